@@ -1,0 +1,97 @@
+# ============================================================================
+# Makefile : lint, test, elaboration and sign-off targets
+# ============================================================================
+
+SHELL      := /bin/bash
+RTL_DIR    := rtl
+BUILD_DIR  := build
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+PYTHON     ?= python3
+FLOW_HOME  ?= /opt/orfs/flow
+JOBS       ?= 2
+
+export TMPDIR ?= /tmp
+
+# Shipped builds: the product top and the two-PU 8x8 layout wrapper
+TOP_LIST    := $(RTL_DIR)/gn_top.f
+LINT_TOPS   := gn_top gn_top_layout
+LAYOUT_WRAP := syn/gn_top_layout.sv
+RAM_BB      := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_*.sv)
+
+UNIT_TESTS     :=
+FORMAL_TARGETS :=
+MODEL_TARGETS  :=
+
+-include dv/unit/*/unit.mk
+-include dv/top.mk
+-include model/*/model.mk
+
+.PHONY: all lint lint-verilator lint-slang test elab model formal mutants \
+        mutants-ci clean $(UNIT_TESTS)
+
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@mkdir -p $(BUILD_DIR)/lint
+	@for top in $(LINT_TOPS); do \
+	  echo "verilator -Wall: $$top"; \
+	  $(VERILATOR) --lint-only -Wall --timing -f $(TOP_LIST) $(LAYOUT_WRAP) \
+	    $(wildcard $(RTL_DIR)/lint/*.vlt) --top-module $$top \
+	    --Mdir $(BUILD_DIR)/lint || exit 1; \
+	done
+
+lint-slang:
+	@for top in $(LINT_TOPS); do \
+	  echo "slang: $$top"; \
+	  $(SLANG) -f $(TOP_LIST) $(LAYOUT_WRAP) --top $$top -Weverything \
+	    -Wno-unused -Wno-padded -Wno-implicit-conv -Wno-sign-conversion \
+	    -Wno-width-expand -Wno-width-trunc --error-limit 50 -q || exit 1; \
+	  $(SLANG) -f $(TOP_LIST) $(LAYOUT_WRAP) --top $$top -DSYNTHESIS \
+	    $(RAM_BB) -q || exit 1; \
+	done
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+
+test:
+	@$(PYTHON) scripts/run_tests.py $(UNIT_TESTS)
+
+# ----------------------------------------------------------------------------
+# Elaboration checks
+# ----------------------------------------------------------------------------
+
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@for top in $(LINT_TOPS); do \
+	  echo "yosys elab: $$top"; \
+	  ELAB_TOP=$$top ELAB_FILES="-f $(TOP_LIST) $(LAYOUT_WRAP) $(RAM_BB)" \
+	    $(YOSYS) -q -l $(BUILD_DIR)/elab/$$top.log -c scripts/elab.tcl \
+	    || exit 1; \
+	  echo "yosys elab: $$top clean"; \
+	done
+
+# ----------------------------------------------------------------------------
+# Outside CI: protocol models, proofs, mutants
+# ----------------------------------------------------------------------------
+
+model: $(MODEL_TARGETS)
+
+formal: $(FORMAL_TARGETS)
+
+mutants:
+	@$(PYTHON) scripts/mutants.py run --all
+
+mutants-ci:
+	@$(PYTHON) scripts/mutants.py run --ci
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,1 @@
+rtl/gn_pkg.sv

@@ -1,0 +1,235 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : draw and run one-line RTL faults
+# ============================================================================
+"""The mutants are deliberate test bugs. Each row of dv/mutants/mutants.tsv
+names one line of one RTL file, the text it holds, the faulty text that
+replaces it and the unit test that must catch it. 'draw' picks new lines with
+shuf from a fixed seed and adds rows; it never changes existing rows. 'run'
+applies each row to a copy of the repository under build/mutants and runs
+its test there. A mutant is killed when the test reports a failing case or
+its cycle watchdog fires; a build error or a wall-clock time-out is not a
+kill."""
+
+import argparse
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+HEADER = ["id", "unit", "class", "file", "line", "old", "new", "test", "ci"]
+
+# Unit of each RTL file, by module name prefix, and its own test
+UNITS = [
+    ("gn_pe", "array"), ("gn_array", "array"),
+    ("gn_sram", "mem"), ("gn_secded", "mem"), ("gn_fifo", "mem"),
+    ("gn_wfifo", "mem"), ("gn_bankbuf", "mem"), ("gn_abuf", "mem"),
+    ("gn_accbuf", "mem"), ("gn_rst_sync", "mem"),
+    ("gn_dma", "dma"), ("gn_vec", "vec"), ("gn_seq", "pu"), ("gn_pu", "pu"),
+    ("gn_ring", "ctl"), ("gn_cmd", "ctl"), ("gn_dist", "ctl"),
+    ("gn_regs", "ctl"), ("gn_errlog", "ctl"), ("gn_irq", "ctl"),
+    ("gn_perf", "ctl"), ("gn_ctl", "ctl"), ("gn_top", "ctl"),
+]
+
+# Fixed list of fault operators, tried in order on a drawn line
+OPERATORS = [
+    (r"==", "!="), (r"!=", "=="), (r"&&", "||"), (r"\|\|", "&&"),
+    (r">=", ">"), (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="), (r"\+ 1\b", "+ 2"), (r"- 1\b", "- 2"),
+    (r"1'b1", "1'b0"), (r"1'b0", "1'b1"), (r"(?<![&])&(?![&])", "|"),
+    (r"(?<![|])\|(?![|])", "&"), (r"~", ""), (r"!(?!=)", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|count|cnt|ptr|seq|busy|done|grant|req|enable|"
+    r"_en\b|err|full|empty|last|first|pend|hold|cancel|abort|clear|idle")
+
+
+def unit_of(path):
+    name = path.stem
+    for prefix, unit in UNITS:
+        if name.startswith(prefix):
+            return unit
+    return None
+
+
+def candidate_lines(path):
+    """Logic lines outside comments and the assertion section."""
+    lines = path.read_text().splitlines()
+    in_checks = False
+    for number, text in enumerate(lines, start=1):
+        stripped = text.strip()
+        if stripped.startswith("`ifndef SYNTHESIS"):
+            in_checks = True
+        if in_checks:
+            if stripped.startswith("`endif"):
+                in_checks = False
+            continue
+        if not stripped or stripped.startswith("//"):
+            continue
+        if re.match(r"(input|output|logic|localparam|parameter|typedef|"
+                    r"import|module|endmodule|function|end|begin)\b",
+                    stripped):
+            continue
+        if "assert" in stripped or "$" in stripped:
+            continue
+        yield number, text
+
+
+def mutate(text):
+    code = text.split("//", 1)[0]
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            start, end = match.span()
+            return code[:start] + replacement + code[end:] + text[len(code):]
+    return None
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for line in TABLE.read_text().splitlines()[1:]:
+        if line.strip() and not line.startswith("#"):
+            rows.append(dict(zip(HEADER, line.split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with open(TABLE, "w") as out:
+        out.write("\t".join(HEADER) + "\n")
+        for row in rows:
+            out.write("\t".join(str(row[key]) for key in HEADER) + "\n")
+
+
+def draw(count, units, seed):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = {"control": [], "data": []}
+    for path in sorted((ROOT / "rtl").glob("gn_*.sv")):
+        unit = unit_of(path)
+        if unit is None or (units and unit not in units):
+            continue
+        rel = str(path.relative_to(ROOT))
+        for number, text in candidate_lines(path):
+            new = mutate(text)
+            if new is None or (rel, str(number)) in taken:
+                continue
+            kind = "control" if CONTROL_WORDS.search(text) else "data"
+            pool[kind].append(f"{rel}\t{number}\t{unit}")
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    for kind in ("control", "data"):
+        want = count // 2 if kind == "control" else count - count // 2
+        picked = subprocess.run(
+            ["shuf", "-n", str(want), f"--random-source=/dev/zero"
+             if seed == 0 else f"--random-source={seed_file(seed)}"],
+            input="\n".join(pool[kind]), capture_output=True, text=True,
+            check=True).stdout.split("\n")
+        for entry in filter(None, picked):
+            rel, number, unit = entry.split("\t")
+            text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
+            rows.append({
+                "id": f"M{next_id:02d}", "unit": unit, "class": kind,
+                "file": rel, "line": number, "old": text.strip(),
+                "new": mutate(text).strip(), "test": f"test-{unit}",
+                "ci": "no"})
+            next_id += 1
+    write_table(rows)
+    print(f"table has {len(rows)} rows")
+
+
+def seed_file(seed):
+    WORK.mkdir(parents=True, exist_ok=True)
+    path = WORK / f"seed{seed}.bin"
+    data = bytearray()
+    state = seed
+    while len(data) < 1 << 16:
+        state = (state * 6364136223846793005 + 1442695040888963407) % (1 << 64)
+        data += state.to_bytes(8, "little")
+    path.write_bytes(bytes(data))
+    return path
+
+
+def run_one(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"],
+                           cwd=ROOT, capture_output=True, text=True,
+                           check=True).stdout.split()
+    for rel in files:
+        src = ROOT / rel
+        if src.is_file():
+            dst = copy / rel
+            dst.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(src, dst)
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    try:
+        proc = subprocess.run(["make", "--no-print-directory", row["test"]],
+                              cwd=copy, capture_output=True, text=True,
+                              timeout=1200)
+    except subprocess.TimeoutExpired:
+        return "survived (time-out)"
+    output = proc.stdout + proc.stderr
+    (copy / "mutant.log").write_text(output)
+    totals = re.findall(r"^(\d+) passed, (\d+) failed", output, re.M)
+    if not totals:
+        return "build error"
+    if int(totals[-1][1]) > 0:
+        return "killed"
+    return "survived"
+
+
+def run(ci_only):
+    rows = read_table()
+    if not rows:
+        print("no mutant table")
+        print("0 passed, 1 failed")
+        return 1
+    selected = [row for row in rows if row["ci"] == "yes" or not ci_only]
+    killed = 0
+    bad = 0
+    for row in selected:
+        result = run_one(row)
+        print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} "
+              f"{result}")
+        if result == "killed":
+            killed += 1
+        else:
+            bad += 1
+    print(f"{killed} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_cmd = sub.add_parser("draw")
+    draw_cmd.add_argument("--count", type=int, default=30)
+    draw_cmd.add_argument("--seed", type=int, default=1)
+    draw_cmd.add_argument("--units", nargs="*", default=[])
+    run_cmd = sub.add_parser("run")
+    run_cmd.add_argument("--ci", action="store_true")
+    run_cmd.add_argument("--all", action="store_true")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.count, args.units, args.seed)
+        return 0
+    return run(args.ci)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,103 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py : run test targets and total their results
+# ============================================================================
+"""Run each make target given on the command line, keep its log under
+build/logs, read its closing 'N passed, N failed' line and its 'FAIL <case>'
+lines, and total them. Failing cases listed in dv/known_failures.txt are
+reported as known issues instead of failures. A target that exits non-zero
+for any other reason, or prints no closing line, fails."""
+
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+LOGS = ROOT / "build" / "logs"
+KNOWN = ROOT / "dv" / "known_failures.txt"
+
+TOTAL_RE = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+FAIL_RE = re.compile(r"^FAIL[:\s]+([\w./-]+)")
+
+
+def load_known():
+    known = {}
+    if not KNOWN.exists():
+        return known
+    for line in KNOWN.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        target, case = line.split()[:2]
+        known.setdefault(target, set()).add(case)
+    return known
+
+
+def run_target(target, known):
+    LOGS.mkdir(parents=True, exist_ok=True)
+    log_path = LOGS / f"{target}.log"
+    start = time.time()
+    with open(log_path, "w") as log:
+        proc = subprocess.run(["make", "--no-print-directory", target],
+                              cwd=ROOT, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True)
+        log.write(proc.stdout)
+    seconds = time.time() - start
+
+    passed = failed = None
+    fails = []
+    for line in proc.stdout.splitlines():
+        match = TOTAL_RE.match(line.strip())
+        if match:
+            passed, failed = int(match.group(1)), int(match.group(2))
+        match = FAIL_RE.match(line.strip())
+        if match:
+            fails.append(match.group(1))
+
+    expected = known.get(target, set())
+    unknown = [case for case in fails if case not in expected]
+    known_hits = [case for case in fails if case in expected]
+
+    if passed is None:
+        status = "ERROR (no closing line)"
+        result = (0, 1, 0)
+    elif failed and (unknown or len(fails) < failed):
+        status = f"FAILED ({failed} failing)"
+        result = (passed, failed - len(known_hits), len(known_hits))
+    elif proc.returncode != 0 and not known_hits:
+        status = f"ERROR (exit {proc.returncode})"
+        result = (passed, max(failed, 1), 0)
+    else:
+        status = "ok" if not known_hits else f"ok, {len(known_hits)} known"
+        result = (passed, 0, len(known_hits))
+
+    print(f"{target:<24} {status:<28} {passed if passed is not None else '-':>6} "
+          f"passed {seconds:7.1f} s   log {log_path.relative_to(ROOT)}")
+    if status.startswith(("FAILED", "ERROR")):
+        tail = proc.stdout.splitlines()[-25:]
+        print("\n".join("    " + line for line in tail))
+    for case in known_hits:
+        print(f"    known failure: {case}")
+    return result
+
+
+def main(targets):
+    if not targets:
+        print("no test targets defined")
+        print("0 passed, 1 failed")
+        return 1
+    known = load_known()
+    totals = [0, 0, 0]
+    for target in targets:
+        result = run_target(target, known)
+        totals = [a + b for a, b in zip(totals, result)]
+    if totals[2]:
+        print(f"{totals[2]} known failures, listed in doc/known_issues.rst")
+    print(f"{totals[0]} passed, {totals[1]} failed")
+    return 1 if totals[1] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
