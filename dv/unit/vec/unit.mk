@@ -1,0 +1,26 @@
+# ============================================================================
+# unit.mk : vector core epilogue test
+# ============================================================================
+
+VERILATOR ?= verilator
+
+VEC_BUILD    := $(BUILD_DIR)/vec
+VEC_DV       := dv/unit/vec
+VEC_SOURCES  := $(RTL_DIR)/gn_vec.f $(RTL_DIR)/gn_pkg.f \
+                $(shell sed -n 's|^rtl/|$(RTL_DIR)/|p' $(RTL_DIR)/gn_pkg.f $(RTL_DIR)/gn_vec.f)
+VEC_VFLAGS   := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+                -O3 -CFLAGS -O2 -CFLAGS -std=c++17 -CFLAGS -ffp-contract=off \
+                -CFLAGS -I$(CURDIR)/$(VEC_DV)
+VEC_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
+
+.PHONY: test-vec
+
+$(VEC_BUILD)/Vgn_vec: $(VEC_SOURCES) $(RTL_DIR)/lint/vec.vlt $(VEC_DV)/test_vec.cpp \
+    $(VEC_DV)/vec_model.h
+	$(VERILATOR) $(VEC_VFLAGS) --Mdir $(VEC_BUILD) --top-module gn_vec \
+	    $(RTL_DIR)/lint/vec.vlt -f $(RTL_DIR)/gn_vec.f $(VEC_DV)/test_vec.cpp
+
+test-vec: $(VEC_BUILD)/Vgn_vec
+	$(VEC_BUILD)/Vgn_vec $(VEC_RUN_ARGS)
+
+UNIT_TESTS += test-vec

@@ -1,0 +1,174 @@
+// ============================================================================
+// gn_vec_fmul.sv : pipelined FP32 multiplier
+// ============================================================================
+
+module gn_vec_fmul
+  import gn_vec_pkg::*;
+(
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  logic     en_i,
+    input  logic     valid_i,
+    input  gn_fp32_t a_i,
+    input  gn_fp32_t b_i,
+    output logic     valid_o,
+    output gn_fp32_t product_o
+);
+
+  localparam int unsigned ShiftBits = 2 * ProdBits;
+
+  // ==========================================================================
+  // Stage valids
+  // ==========================================================================
+
+  logic [FmulStages-1:0] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (en_i) begin
+      valid_q <= {valid_q[FmulStages-2:0], valid_i};
+    end
+  end
+
+  assign valid_o = valid_q[FmulStages-1];
+
+  // ==========================================================================
+  // Stage 1: significand product
+  // ==========================================================================
+
+  gn_fp_kind_t                 a_kind;
+  gn_fp_kind_t                 b_kind;
+  gn_fp_class_t                in_class;
+  logic         [ProdBits-1:0] a_sig;
+  logic         [ProdBits-1:0] b_sig;
+  gn_exp_t                     a_exp;
+  gn_exp_t                     b_exp;
+
+  gn_fp_class_t                mul_class_q;
+  logic         [ProdBits-1:0] mul_prod_q;
+  gn_exp_t                     mul_exp_q;
+
+  assign a_kind = fp32_kind(a_i[30:0]);
+  assign b_kind = fp32_kind(b_i[30:0]);
+  assign a_sig = ProdBits'(fp32_significand(a_i[30:0]));
+  assign b_sig = ProdBits'(fp32_significand(b_i[30:0]));
+  assign a_exp = gn_exp_t'(fp32_exponent(a_i[30:23]));
+  assign b_exp = gn_exp_t'(fp32_exponent(b_i[30:23]));
+
+  assign in_class.sign = a_i[31] ^ b_i[31];
+  assign in_class.nan = a_kind.nan || b_kind.nan || (a_kind.infinite && b_kind.zero)
+      || (a_kind.zero && b_kind.infinite);
+  assign in_class.infinite = a_kind.infinite || b_kind.infinite;
+  assign in_class.zero = a_kind.zero || b_kind.zero;
+
+  // mul_exp_q is the biased exponent of product bit 47
+  always_ff @(posedge clk_i) begin
+    if (en_i && valid_i) begin
+      mul_class_q <= in_class;
+      mul_prod_q  <= a_sig * b_sig;
+      mul_exp_q   <= a_exp + b_exp - gn_exp_t'(ExpBias - 1);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: normalize
+  // ==========================================================================
+
+  logic         [ LzcBits-1:0] norm_shift;
+
+  gn_fp_class_t                norm_class_q;
+  logic         [ProdBits-1:0] norm_prod_q;
+  gn_exp_t                     norm_exp_q;
+
+  assign norm_shift = lead_zeros({mul_prod_q, {(64 - ProdBits) {1'b1}}});
+
+  always_ff @(posedge clk_i) begin
+    if (en_i && valid_q[0]) begin
+      norm_class_q <= mul_class_q;
+      norm_prod_q  <= mul_prod_q << norm_shift;
+      norm_exp_q   <= mul_exp_q - gn_exp_t'(norm_shift);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: denormalize tiny results
+  // ==========================================================================
+
+  logic                         tiny;
+  gn_exp_t                      tiny_shift_full;
+  logic         [          5:0] tiny_shift;
+  logic         [ShiftBits-1:0] tiny_wide;
+
+  gn_fp_class_t                 den_class_q;
+  logic         [ ProdBits-1:0] den_prod_q;
+  logic         [  ExpBits-1:0] den_exp_q;
+  logic                         den_overflow_q;
+
+  assign tiny = norm_exp_q < gn_exp_t'(1);
+  assign tiny_shift_full = gn_exp_t'(1) - norm_exp_q;
+  assign tiny_shift = (tiny_shift_full > gn_exp_t'(ProdBits)) ? 6'(ProdBits) : 6'(tiny_shift_full);
+  assign tiny_wide = {norm_prod_q, {ProdBits{1'b0}}} >> tiny_shift;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i && valid_q[1]) begin
+      den_class_q    <= norm_class_q;
+      den_overflow_q <= norm_exp_q >= gn_exp_t'(ExpAllOnes);
+      if (tiny) begin
+        den_prod_q <= {
+          tiny_wide[ShiftBits-1-:ProdBits-1], tiny_wide[ProdBits] || tiny_wide[ProdBits-1:0] != '0
+        };
+        den_exp_q <= '0;
+      end else begin
+        den_prod_q <= norm_prod_q;
+        den_exp_q  <= norm_exp_q[ExpBits-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 4: round and pack
+  // ==========================================================================
+
+  localparam int unsigned GuardBit = ProdBits - SigBits - 1;
+
+  logic                           round_up;
+  logic     [ExpBits+ManBits-1:0] rounded;
+  gn_fp32_t                       product_q;
+
+  assign round_up = den_prod_q[GuardBit]
+      && (den_prod_q[GuardBit-1:0] != '0 || den_prod_q[GuardBit+1]);
+  assign rounded = {den_exp_q, den_prod_q[ProdBits-2-:ManBits]} + (ExpBits + ManBits)'(round_up);
+
+  always_ff @(posedge clk_i) begin
+    if (en_i && valid_q[2]) begin
+      if (den_class_q.nan) begin
+        product_q <= Fp32CanonNan;
+      end else if (den_class_q.infinite || den_overflow_q) begin
+        product_q <= {den_class_q.sign, ExpAllOnes, ManBits'(0)};
+      end else if (den_class_q.zero) begin
+        product_q <= {den_class_q.sign, 31'(0)};
+      end else begin
+        product_q <= {den_class_q.sign, rounded};
+      end
+    end
+  end
+
+  assign product_o = product_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  normalized_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[1] && !norm_class_q.zero |-> norm_prod_q[ProdBits-1]);
+
+  canonical_nan_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o && fp32_is_nan(
+      product_o[30:0]
+  ) |-> product_o == Fp32CanonNan);
+`endif
+
+endmodule

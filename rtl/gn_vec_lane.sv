@@ -1,0 +1,140 @@
+// ============================================================================
+// gn_vec_lane.sv : one FP32 epilogue lane
+// ============================================================================
+
+module gn_vec_lane
+  import gn_pkg::*;
+  import gn_vec_pkg::*;
+#(
+    parameter int unsigned LsbExpBits = 8
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         en_i,
+    input  logic                         valid_i,
+    input  logic signed [  LaneBits-1:0] acc_i,
+    input  logic signed [LsbExpBits-1:0] lsb_exp_i,
+    input  gn_fp32_t                     wscale_i,
+    input  gn_fp32_t                     resid_i,
+    input  logic                         residual_i,
+    // sampled XscaleStage, OscaleStage and CvtStage cycles after the lane input
+    input  gn_fp32_t                     xscale_i,
+    input  gn_fp32_t                     oscale_i,
+    input  gn_ofmt_e                     ofmt_i,
+    output logic                         valid_o,
+    output gn_fp32_t                     code_o
+);
+
+  // ==========================================================================
+  // Weight scale and addend delay
+  // ==========================================================================
+
+  // Without a residual the addend is -0, which turns the FMA into a single
+  // rounded multiply for every input, signed zeros included.
+  typedef struct packed {
+    gn_fp32_t wscale;
+    gn_fp32_t addend;
+  } side_t;
+
+  logic  [FmaStage-1:0] side_valid_q;
+  side_t                side_q       [FmaStage];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_valid_q <= '0;
+    end else if (en_i) begin
+      side_valid_q <= {side_valid_q[FmaStage-2:0], valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      side_q[0] <= '{wscale: wscale_i, addend: residual_i ? resid_i : Fp32NegZero};
+      for (int unsigned stage = 1; stage < FmaStage; stage++) begin
+        side_q[stage] <= side_q[stage-1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Datapath
+  // ==========================================================================
+
+  logic     fixed_valid;
+  gn_fp32_t fixed_value;
+  logic     xscaled_valid;
+  gn_fp32_t xscaled_value;
+  logic     fma_valid;
+  gn_fp32_t fma_value;
+  logic     oscaled_valid;
+  gn_fp32_t oscaled_value;
+
+  gn_vec_fix2f #(
+      .LsbExpBits(LsbExpBits)
+  ) u_fix2f (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     (en_i),
+      .valid_i  (valid_i),
+      .fixed_i  (acc_i),
+      .lsb_exp_i(lsb_exp_i),
+      .valid_o  (fixed_valid),
+      .value_o  (fixed_value)
+  );
+
+  gn_vec_fmul u_xscale (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     (en_i),
+      .valid_i  (fixed_valid),
+      .a_i      (fixed_value),
+      .b_i      (xscale_i),
+      .valid_o  (xscaled_valid),
+      .product_o(xscaled_value)
+  );
+
+  gn_vec_fma u_fma (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (en_i),
+      .valid_i (xscaled_valid),
+      .a_i     (xscaled_value),
+      .b_i     (side_q[FmaStage-1].wscale),
+      .c_i     (side_q[FmaStage-1].addend),
+      .valid_o (fma_valid),
+      .result_o(fma_value)
+  );
+
+  gn_vec_fmul u_oscale (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     (en_i),
+      .valid_i  (fma_valid),
+      .a_i      (fma_value),
+      .b_i      (oscale_i),
+      .valid_o  (oscaled_valid),
+      .product_o(oscaled_value)
+  );
+
+  gn_vec_cvt u_cvt (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (en_i),
+      .valid_i(oscaled_valid),
+      .ofmt_i (ofmt_i),
+      .value_i(oscaled_value),
+      .valid_o(valid_o),
+      .code_o (code_o)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  fma_operands_aligned_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xscaled_valid == side_valid_q[FmaStage-1]);
+`endif
+
+endmodule

@@ -1,0 +1,114 @@
+// ============================================================================
+// gn_vec_pkg.sv : vector lane formats, depths and helpers
+// ============================================================================
+
+package gn_vec_pkg;
+
+  // ==========================================================================
+  // Binary32 fields
+  // ==========================================================================
+
+  localparam int unsigned Fp32Bits = 32;
+  localparam int unsigned ExpBits = 8;
+  localparam int unsigned ManBits = 23;
+  localparam int unsigned SigBits = ManBits + 1;
+  localparam int unsigned ProdBits = 2 * SigBits;
+  localparam int unsigned ExpCalcBits = 11;
+  localparam int unsigned ExpBias = 127;
+  localparam int unsigned LzcBits = 7;
+
+  localparam logic [ExpBits-1:0] ExpAllOnes = '1;
+
+  localparam logic [Fp32Bits-1:0] Fp32CanonNan = 32'h7FC0_0000;
+  localparam logic [Fp32Bits-1:0] Fp32One = 32'h3F80_0000;
+  localparam logic [Fp32Bits-1:0] Fp32NegZero = 32'h8000_0000;
+
+  typedef logic [Fp32Bits-1:0] gn_fp32_t;
+  typedef logic signed [ExpCalcBits-1:0] gn_exp_t;
+
+  // special-value summary carried beside a datapath stage
+  typedef struct packed {
+    logic sign;
+    logic nan;
+    logic infinite;
+    logic zero;
+  } gn_fp_class_t;
+
+  typedef struct packed {
+    logic nan;
+    logic infinite;
+    logic zero;
+  } gn_fp_kind_t;
+
+  // ==========================================================================
+  // Output codes
+  // ==========================================================================
+
+  localparam logic [15:0] Bf16CanonNan = 16'h7FC0;
+  localparam logic [6:0] E4m3MaxMag = 7'h7E;
+  localparam logic [6:0] E4m3NanMag = 7'h7F;
+  localparam logic [7:0] Int8Max = 8'h7F;
+  localparam logic [7:0] Int8Min = 8'h80;
+
+  // ==========================================================================
+  // Pipeline depths
+  // ==========================================================================
+
+  localparam int unsigned Fix2fStages = 3;
+  localparam int unsigned FmulStages = 4;
+  localparam int unsigned FmaStages = 7;
+  localparam int unsigned CvtStages = 2;
+
+  localparam int unsigned XscaleStage = Fix2fStages;
+  localparam int unsigned FmaStage = XscaleStage + FmulStages;
+  localparam int unsigned OscaleStage = FmaStage + FmaStages;
+  localparam int unsigned CvtStage = OscaleStage + FmulStages;
+  localparam int unsigned LaneStages = CvtStage + CvtStages;
+
+  // ==========================================================================
+  // Field helpers
+  // ==========================================================================
+
+  // helpers take the value without its sign bit
+  function automatic logic fp32_is_nan(input logic [Fp32Bits-2:0] magnitude);
+    return magnitude[30:23] == ExpAllOnes && magnitude[22:0] != '0;
+  endfunction
+
+  function automatic logic fp32_is_inf(input logic [Fp32Bits-2:0] magnitude);
+    return magnitude[30:23] == ExpAllOnes && magnitude[22:0] == '0;
+  endfunction
+
+  function automatic logic fp32_is_zero(input logic [Fp32Bits-2:0] magnitude);
+    return magnitude == '0;
+  endfunction
+
+  function automatic gn_fp_kind_t fp32_kind(input logic [Fp32Bits-2:0] magnitude);
+    return
+    '{
+        nan: fp32_is_nan(magnitude),
+        infinite : fp32_is_inf(magnitude),
+        zero: fp32_is_zero(magnitude)
+    }
+    ;
+  endfunction
+
+  // significand with the hidden bit
+  function automatic logic [SigBits-1:0] fp32_significand(input logic [Fp32Bits-2:0] magnitude);
+    return {magnitude[30:23] != '0, magnitude[22:0]};
+  endfunction
+
+  // subnormals share the scale of exponent 1
+  function automatic logic [ExpBits-1:0] fp32_exponent(input logic [ExpBits-1:0] field);
+    return (field == '0) ? ExpBits'(1) : field;
+  endfunction
+
+  function automatic logic [LzcBits-1:0] lead_zeros(input logic [63:0] value);
+    logic [LzcBits-1:0] count;
+    count = LzcBits'(64);
+    for (int unsigned i = 0; i < 64; i++) begin
+      if (value[i]) count = LzcBits'(63 - i);
+    end
+    return count;
+  endfunction
+
+endpackage

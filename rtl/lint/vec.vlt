@@ -1,0 +1,5 @@
+`verilator_config
+// the shared package declares constants for every unit, not only these
+lint_off -rule UNUSEDPARAM -file "*/gn_pkg.sv"
+// disable iff in the assertions samples the reset, the logic uses it only asynchronously
+lint_off -rule SYNCASYNCNET -file "*/gn_vec*.sv"
