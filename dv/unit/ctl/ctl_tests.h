@@ -1,0 +1,839 @@
+// ============================================================================
+// ctl_tests.h : directed and random control test cases
+// ============================================================================
+
+#pragma once
+
+// ============================================================================
+// Registers and host port
+// ============================================================================
+
+void test_registers() {
+  check.equal(tb->read_reg(kRegId), 0x474E4D50, "ID");
+  check.equal(tb->read_reg(kRegVersion), 0x00010000, "VERSION");
+  check.equal(tb->read_reg(kRegConfig), 0x02102004, "CONFIG");
+  check.equal(tb->read_reg(kRegStatus), 0x8, "STATUS after reset");
+  check.equal(tb->read_reg(kRegCoalCount), 1, "IRQ_COAL_COUNT after reset");
+  check.equal(tb->read_reg(kRegCmdHead), 0, "CMD_HEAD after reset");
+
+  uint32_t value = 0xdead;
+  for (uint16_t addr : {0x00C, 0x018, 0x098, 0x180, 0x300, 0x490, 0x402}) {
+    check.expect(tb->apb(false, addr, 0, &value), name_of("PSLVERR on unmapped read", addr));
+    check.equal(value, 0, "unmapped read data");
+    check.expect(tb->apb(true, addr, 1, nullptr), name_of("PSLVERR on unmapped write", addr));
+  }
+
+  tb->write_reg(kRegId, 0x12345678);
+  check.equal(tb->read_reg(kRegId), 0x474E4D50, "ID ignores writes");
+
+  tb->write_reg(kRegSem + 4 * 7, 0x11223344);
+  tb->apb(true, kRegSem + 4 * 7, 0xAABBCCDD, nullptr, 0x4);
+  check.equal(tb->read_reg(kRegSem + 4 * 7), 0x11BB3344, "SEM[7] byte strobe");
+  tb->write_reg(kRegSem + 4 * 31, 5);
+  check.equal(tb->read_reg(kRegSem + 4 * 31), 5, "SEM[31]");
+  tb->write_reg(kRegErrPop, 1);
+  check.equal(tb->read_reg(kRegErrCount), 0, "ERR_POP on an empty log");
+}
+
+void test_host_port() {
+  // full beats and a four-beat burst
+  std::vector<std::vector<uint8_t>> beats(4, std::vector<uint8_t>(64));
+  for (unsigned beat = 0; beat < 4; ++beat)
+    for (unsigned i = 0; i < 64; ++i) beats[beat][i] = uint8_t(beat * 64 + i + 1);
+  check.equal(tb->host_write(0x1000, 3, 6, 1, beats, {~0ull, ~0ull, ~0ull, ~0ull}), 0,
+              "INCR write OKAY");
+  std::vector<std::vector<uint8_t>> back;
+  check.equal(tb->host_read(0x1000, 3, 6, 1, &back), 0, "INCR read OKAY");
+  for (unsigned beat = 0; beat < 4 && beat < back.size(); ++beat)
+    check.expect(back[beat] == beats[beat], name_of("burst beat", beat));
+
+  // narrow writes with strobes: four-byte transfers walking across a row
+  std::vector<std::vector<uint8_t>> narrow(4, std::vector<uint8_t>(64, 0xEE));
+  std::vector<uint64_t> strb;
+  for (unsigned beat = 0; beat < 4; ++beat) {
+    for (unsigned i = 0; i < 4; ++i) narrow[beat][8 + 4 * beat + i] = uint8_t(0xA0 + 4 * beat + i);
+    strb.push_back(0xfull << (8 + 4 * beat));
+  }
+  check.equal(tb->host_write(0x1008, 3, 2, 1, narrow, strb), 0, "narrow write OKAY");
+  std::vector<uint8_t> row = tb->read_bytes(0x1000, 64);
+  for (unsigned i = 0; i < 64; ++i) {
+    const uint8_t expected = (i >= 8 && i < 24) ? uint8_t(0xA0 + i - 8) : uint8_t(i + 1);
+    if (!check.equal(row[i], expected, name_of("narrow merge byte", i))) break;
+  }
+
+  // unaligned start
+  std::vector<uint8_t> pattern(128);
+  for (unsigned i = 0; i < 128; ++i) pattern[i] = uint8_t(0x40 + i);
+  tb->write_bytes(0x1100, pattern.data(), 128);
+  std::vector<std::vector<uint8_t>> odd(2, std::vector<uint8_t>(64, 0x5C));
+  check.equal(tb->host_write(0x1105, 1, 6, 1, odd, {~0ull, ~0ull}), 0, "unaligned write");
+  row = tb->read_bytes(0x1100, 128);
+  check.equal(row[4], 0x44, "byte below an unaligned start");
+  check.equal(row[5], 0x5C, "first byte of an unaligned start");
+  check.equal(row[127], 0x5C, "last byte of the second beat");
+
+  // DECERR across the window end, data discarded
+  tb->write_bytes(0x3FC0, std::vector<uint8_t>(64, 0x77).data(), 64);
+  std::vector<std::vector<uint8_t>> junk(2, std::vector<uint8_t>(64, 0x99));
+  check.equal(tb->host_write(0x3FC0, 1, 6, 1, junk, {~0ull, ~0ull}), 3, "DECERR write");
+  check.equal(tb->read_bytes(0x3FC0, 1)[0], 0x77, "DECERR write discarded");
+  back.clear();
+  check.equal(tb->host_read(0x3FC0, 1, 6, 1, &back), 3, "DECERR read");
+  check.expect(!back.empty() && back[0] == std::vector<uint8_t>(64, 0), "DECERR read returns zero");
+  check.equal(tb->host_write(0x10000, 0, 6, 1, {junk[0]}, {~0ull}), 3, "DECERR high address");
+
+  // FIXED and WRAP
+  check.equal(tb->host_write(0x3FC0, 0, 6, 0, {junk[0]}, {~0ull}), 2, "FIXED write SLVERR");
+  check.equal(tb->read_bytes(0x3FC0, 1)[0], 0x77, "SLVERR write discarded");
+  check.equal(tb->host_read(0x1000, 1, 6, 2, nullptr), 2, "WRAP read SLVERR");
+}
+
+// Stored bit errors: a single error is corrected and counted, a double error
+// in one 64-bit lane answers SLVERR, and a slot with a double error fails as
+// uncorrectable ECC.
+void test_ring_ecc() {
+  std::vector<uint8_t> row(64);
+  for (unsigned i = 0; i < 64; ++i) row[i] = uint8_t(0x11 * i + 3);
+  tb->write_bytes(0x1800, row.data(), 64);
+  const uint32_t before = tb->read_reg(0x090);
+  check.expect(flip_ring_bit("gen_bank[0].u_data", 0x1800 / 64, 77), "bit flip reached the macro");
+  check.expect(tb->read_bytes(0x1800, 64) == row, "single error corrected");
+  check.equal(tb->read_reg(0x090), before + 1, "ECC_CORRECTED counts the ring");
+
+  flip_ring_bit("gen_bank[1].u_data", 0x1800 / 64, 3);
+  flip_ring_bit("gen_bank[1].u_data", 0x1800 / 64, 9);
+  check.equal(tb->host_read(0x1800, 0, 6, 1, nullptr), 2, "double error answers SLVERR");
+
+  tb->setup();
+  tb->put_slot(make_header(kNop, 0xEC));
+  flip_ring_bit("gen_bank[0].u_data", kCmdBase / 64, 70);
+  flip_ring_bit("gen_bank[0].u_data", kCmdBase / 64, 71);
+  tb->write_reg(kRegCmdTail, tb->tail);
+  std::vector<Record> records = tb->collect(1);
+  if (!records.empty()) {
+    check.equal(records[0].status, kFailed, "slot with a double error fails");
+    check.equal(records[0].err_code, 0x05, "uncorrectable ECC code");
+  }
+  check.equal(tb->read_reg(kRegErrRec0), 0xFF0005, "ECC error record");
+}
+
+// ============================================================================
+// Ordering
+// ============================================================================
+
+void test_nop_order() {
+  tb->setup();
+  std::vector<Slot> slots;
+  for (unsigned i = 0; i < 10; ++i) slots.push_back(make_header(kNop, 0x100 + i));
+  tb->submit(slots);
+  std::vector<Record> records = tb->collect(10);
+  for (unsigned i = 0; i < records.size(); ++i)
+    expect_record(records[i], 0x100 + i, i, kNop, Outcome{}, name_of("NOP", i));
+  check.equal(tb->read_reg(kRegCmdHead), 10, "CMD_HEAD");
+  check.equal(tb->read_reg(kRegIrqStatus) & 1, 1, "COMPLETION raised");
+  tb->wait_status(0x9, 0x8);
+}
+
+// Random GEMMs on random PU sets complete out of order on the PUs and must
+// retire in ring order with the shard width of their placement.
+void test_gemm_random() {
+  tb->setup();
+  for (auto& model : tb->pu) {
+    model.latency_min = 1;
+    model.latency_max = 60;
+    model.ready_percent = 70;
+  }
+  std::vector<Slot> all;
+  uint32_t seq = 0;
+  for (unsigned batch = 0; batch < 4; ++batch) {
+    std::vector<Slot> slots;
+    for (unsigned i = 0; i < 12; ++i) {
+      const unsigned mask = 1 + tb->rng() % 15;
+      const unsigned parts = popcount(mask);
+      const uint32_t n = parts * (1 + tb->rng() % 200);
+      slots.push_back(make_gemm(0x1000 + all.size(), mask, 1 + tb->rng() % 32,
+                                1 + tb->rng() % 4096, n));
+      all.push_back(slots.back());
+    }
+    tb->submit(slots);
+    std::vector<Record> records = tb->collect(slots.size());
+    for (unsigned i = 0; i < records.size(); ++i, ++seq)
+      expect_record(records[i], slots[i].tag(), seq, kGemm, Outcome{}, name_of("GEMM", seq));
+  }
+
+  // placement seen at the PU ports
+  std::map<uint32_t, unsigned> set_of;
+  std::map<uint32_t, uint32_t> n_of;
+  uint32_t last_seq[kPus] = {};
+  bool first[kPus] = {true, true, true, true};
+  for (const Pushed& push : tb->pushed) {
+    set_of[push.seq] |= 1u << push.pu;
+    n_of[push.seq] = push.n;
+    check.equal(push.id, push.seq % 16, "work item in-flight id");
+    check.expect(first[push.pu] || push.seq > last_seq[push.pu], "per-PU dispatch order");
+    first[push.pu] = false;
+    last_seq[push.pu] = push.seq;
+  }
+  for (uint32_t s = 0; s < all.size(); ++s) {
+    const Decoded decoded = decode(all[s], kPus);
+    check.equal(set_of[s], decoded.pu_set, name_of("PU set of", s));
+    check.equal(n_of[s], decoded.shard_n, name_of("shard N of", s));
+  }
+  check.equal(tb->events.size(), tb->pushed.size(), "one event per work item");
+}
+
+void test_tail_race() {
+  tb->setup();
+  tb->put_slot(make_header(kNop, 1));
+  tb->write_reg(kRegCmdTail, tb->tail);
+  tb->put_slot(make_header(kNop, 2));
+  tb->put_slot(make_header(kNop, 3));
+  tb->write_reg(kRegCmdTail, tb->tail);
+  tb->put_slot(make_gemm(4, 1, 8, 64, 32));
+  tb->write_reg(kRegCmdTail, tb->tail);
+  std::vector<Record> records = tb->collect(4);
+  for (unsigned i = 0; i < records.size(); ++i)
+    check.equal(records[i].tag, i + 1, name_of("tag after tail writes", i));
+}
+
+// ============================================================================
+// Legality and errors
+// ============================================================================
+
+void run_illegal(const Slot& bad, const char* what) {
+  tb->reset();
+  tb->setup();
+  tb->submit({make_header(kNop, 1), bad});
+  std::vector<Record> records = tb->collect(2);
+  const Outcome outcome = expect_outcome(bad, kPus, false, nullptr);
+  if (records.size() == 2) expect_record(records[1], bad.tag(), 1, bad.opcode(), outcome, what);
+}
+
+void test_illegal_forms() {
+  struct Case {
+    const char* name;
+    Slot slot;
+  };
+  std::vector<Case> cases;
+  Slot slot = make_gemm(7, 1, 8, 64, 32);
+  cases.push_back({"legal GEMM", slot});
+  slot.word[0] |= 1ull << 12;
+  cases.push_back({"reserved header bit", slot});
+  cases.push_back({"unknown opcode", make_header(0x0A, 7)});
+  cases.push_back({"M = 0", make_gemm(7, 1, 0, 64, 32)});
+  cases.push_back({"M above D", make_gemm(7, 1, 33, 64, 32)});
+  cases.push_back({"K = 0", make_gemm(7, 1, 8, 0, 32)});
+  cases.push_back({"N = 0", make_gemm(7, 1, 8, 64, 0)});
+  cases.push_back({"PU beyond num_pu", make_gemm(7, 0x10, 8, 64, 32)});
+  cases.push_back({"PU mask zero", make_gemm(7, 0, 8, 64, 32)});
+  slot = make_gemm(7, 1, 8, 64, 32);
+  slot.word[6] = 0x10040;
+  cases.push_back({"W_ADDR alignment", slot});
+  slot = make_gemm(7, 1, 8, 64, 32);
+  slot.word[9] |= 1ull << 40;
+  cases.push_back({"Y_ADDR above bit 31", slot});
+  slot = make_gemm(7, 1, 8, 64, 32);
+  slot.word[10] = 65 | (uint64_t(4096) << 32);
+  cases.push_back({"X_STRIDE alignment", slot});
+  slot = make_gemm(7, 1, 8, 64, 32);
+  slot.word[4] |= 2;
+  cases.push_back({"DTYPE 2", slot});
+  slot = make_gemm(7, 1, 8, 64, 32);
+  slot.word[0] |= 3ull << 48;
+  cases.push_back({"DATAFLOW 3", slot});
+  cases.push_back({"POLICY 6", make_gemm(7, 1, 8, 64, 32, 6)});
+  cases.push_back({"single with two PUs", make_gemm(7, 3, 8, 64, 32, 1)});
+  cases.push_back({"OS-S N not a multiple", make_gemm(7, 7, 8, 64, 100)});
+  cases.push_back({"OS-S N multiple of 3", make_gemm(7, 7, 8, 64, 99)});
+  cases.push_back({"IS-S unsupported", make_gemm(7, 3, 8, 64, 32, 3)});
+  cases.push_back({"ATTENTION unsupported", make_header(kAttention, 7)});
+  slot = make_gemm(7, 1, 8, 64, 32);
+  slot.word[13] = 1;
+  cases.push_back({"GEMM reserved word", slot});
+  slot = make_header(kNop, 7);
+  slot.word[5] = 1;
+  cases.push_back({"NOP with a body", slot});
+  cases.push_back({"SEMAPHORE op 2", make_semaphore(7, 2, 1, 1)});
+  for (const Case& item : cases) run_illegal(item.slot, item.name);
+}
+
+// An illegal command halts fetch. Commands fetched behind it are aborted, the
+// rest run after CLEAR_ERROR with the next sequence numbers.
+void test_illegal_halt() {
+  tb->setup();
+  std::vector<Slot> slots = {make_header(kNop, 10), make_gemm(11, 1, 0, 64, 32)};
+  for (unsigned i = 0; i < 6; ++i) slots.push_back(make_header(kNop, 12 + i));
+  tb->submit(slots);
+  tb->wait_status(0x3, 0x2);
+  const uint32_t halt_head = tb->read_reg(kRegCmdHead);
+  check.expect(halt_head >= 2 && halt_head <= slots.size(), "head stops behind the failure");
+  std::vector<Record> records = tb->collect(halt_head);
+  for (unsigned i = 0; i < records.size(); ++i) {
+    const Outcome outcome = expect_outcome(slots[i], kPus, i >= 2, nullptr);
+    expect_record(records[i], slots[i].tag(), i, slots[i].opcode(), outcome, name_of("halt", i));
+  }
+  check.equal(tb->read_reg(kRegIrqStatus) & 2, 2, "ERROR raised");
+  check.equal(tb->read_reg(kRegErrCount), 1, "one error record");
+  check.equal(tb->read_reg(kRegErrRec0), 0xFF0106, "error record code, opcode, PU");
+  check.equal(tb->read_reg(kRegErrRec1), 1, "error record sequence number");
+  check.equal(tb->read_reg(kRegErrRec2), 0, "error record address");
+  tb->ticks(50);
+  check.equal(tb->read_reg(kRegCmdHead), halt_head, "no fetch while halted");
+
+  tb->write_reg(kRegCtrl, kCtrlEnable | kCtrlClearError);
+  check.equal(tb->read_reg(kRegCtrl) & 0xC, 0, "CLEAR_ERROR reads 0");
+  records = tb->collect(slots.size() - halt_head);
+  for (unsigned i = 0; i < records.size(); ++i) {
+    const unsigned slot = halt_head + i;
+    expect_record(records[i], slots[slot].tag(), slot, kNop, Outcome{}, name_of("resume", slot));
+  }
+}
+
+// A GEMM fails on its PU while later commands are queued and running.
+void test_abort_inflight() {
+  tb->setup();
+  for (auto& model : tb->pu) {
+    model.latency_min = 150;
+    model.latency_max = 250;
+  }
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 120;
+  tb->pu[0].faults[1] = Fault{0, kErrWrDecerr, 0x4440};
+  // PU 2 gets more items than its queue holds, so one waits in the
+  // distributor when the cancel arrives
+  std::vector<Slot> slots = {make_gemm(20, 2, 8, 64, 32), make_gemm(21, 1, 8, 64, 32),
+                             make_gemm(22, 2, 8, 64, 32), make_gemm(23, 3, 8, 64, 64)};
+  for (unsigned i = 0; i < 5; ++i) slots.push_back(make_gemm(24 + i, 4, 8, 64, 32));
+  slots.push_back(make_gemm(29, 1, 8, 64, 32));
+  tb->pu[2].latency_min = tb->pu[2].latency_max = 400;
+  tb->submit(slots);
+  tb->wait_status(0x3, 0x2, 40000);
+  const uint32_t halt_head = tb->read_reg(kRegCmdHead);
+  std::vector<Record> records = tb->collect(halt_head);
+  std::map<unsigned, Fault> fault = {{1, tb->pu[0].faults[1]}};
+  for (unsigned i = 0; i < records.size(); ++i) {
+    const Outcome outcome =
+        expect_outcome(slots[i], kPus, i > 1, i == 1 ? &fault : nullptr);
+    expect_record(records[i], slots[i].tag(), i, kGemm, outcome, name_of("abort", i));
+  }
+  check.expect(!tb->cancels.empty() && tb->cancels[0] >= 1 && tb->cancels[0] <= 2,
+               "cancel covers the commands after the failure only");
+  bool late_push = false;
+  for (const Pushed& push : tb->pushed)
+    late_push |= !tb->cancel_cycles.empty() && push.cycle >= tb->cancel_cycles[0] && push.seq >= 1;
+  check.expect(!late_push, "no push of a cancelled command after the cancel");
+  unsigned on_pu2 = 0;
+  for (const Pushed& push : tb->pushed) on_pu2 += push.pu == 2;
+  check.expect(on_pu2 == 4, "fifth PU 2 item dropped in the distributor");
+  check.equal(tb->read_reg(kRegErrRec0), 0x000104, "error record code, opcode, PU");
+  check.equal(tb->read_reg(kRegErrRec1), 1, "error record sequence number");
+  check.equal(tb->read_reg(kRegErrRec2), 0x4440, "error record address");
+  unsigned cancelled = 0;
+  for (const EventSeen& event : tb->events) cancelled += event.cancelled;
+  check.expect(cancelled > 0, "later work items were cancelled at the PUs");
+  check.equal(tb->events.size(), tb->pushed.size(), "one event per work item");
+  check.equal(tb->read_reg(kRegStatus) & 0xff01, 0, "nothing left in flight");
+}
+
+// The failing command still has an item waiting in the distributor for a
+// full PU queue when its other item fails.
+void test_abort_held_in_dist() {
+  tb->setup();
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 60;
+  tb->pu[2].latency_min = tb->pu[2].latency_max = 500;
+  std::vector<Slot> slots;
+  for (unsigned i = 0; i < 4; ++i) slots.push_back(make_gemm(140 + i, 4, 8, 64, 32));
+  slots.push_back(make_gemm(144, 5, 8, 64, 64));
+  slots.push_back(make_gemm(145, 2, 8, 64, 32));
+  tb->pu[0].faults[4] = Fault{0, kErrRdSlverr, 0x40};
+  tb->submit(slots);
+  tb->wait_status(0x3, 0x2, 40000);
+  const uint32_t halt_head = tb->read_reg(kRegCmdHead);
+  std::vector<Record> records = tb->collect(halt_head);
+  std::map<unsigned, Fault> fault = {{4, tb->pu[0].faults[4]}};
+  for (unsigned i = 0; i < records.size(); ++i)
+    expect_record(records[i], slots[i].tag(), i, kGemm,
+                  expect_outcome(slots[i], kPus, i > 4, i == 4 ? &fault : nullptr),
+                  name_of("held in distributor", i));
+  bool late_push = false;
+  for (const Pushed& push : tb->pushed)
+    late_push |= !tb->cancel_cycles.empty() && push.cycle >= tb->cancel_cycles[0] && push.seq >= 4;
+  check.expect(!late_push, "failed command not pushed after its cancel");
+  check.equal(tb->events.size(), tb->pushed.size(), "one event per work item");
+}
+
+void test_watchdog() {
+  tb->setup();
+  tb->write_reg(kRegWatchdog, 300);
+  tb->pu[1].hangs[0] = true;
+  tb->pu[1].latency_min = tb->pu[1].latency_max = 20;
+  std::vector<Slot> slots = {make_gemm(30, 2, 8, 64, 32), make_gemm(31, 1, 8, 64, 32)};
+  tb->submit(slots);
+  std::vector<Record> records = tb->collect(2);
+  if (records.size() == 2) {
+    check.equal(records[0].status, kFailed, "hung command fails");
+    check.equal(records[0].err_code, kErrWatchdog, "watchdog error code");
+    check.equal(records[1].status, kAborted, "later command aborted");
+  }
+  check.equal(tb->read_reg(kRegErrRec0), 0xFF0107, "watchdog record code, opcode, PU");
+}
+
+void test_errlog_overflow() {
+  tb->setup();
+  for (unsigned i = 0; i < 18; ++i) {
+    tb->submit({make_header(0x0B, 40 + i)});
+    tb->collect(1);
+    tb->write_reg(kRegCtrl, kCtrlEnable | kCtrlClearError);
+  }
+  check.equal(tb->read_reg(kRegErrCount), 16, "ERR_COUNT saturates at 16");
+  check.equal(tb->read_reg(kRegErrOverflow), 2, "ERR_OVERFLOW");
+  check.equal(tb->read_reg(kRegErrRec1), 0, "oldest record kept");
+  check.equal(tb->read_reg(kRegErrRec0), 0xFF0B06, "opcode of an unknown command");
+  tb->write_reg(kRegErrPop, 0);
+  check.equal(tb->read_reg(kRegErrCount), 15, "ERR_POP removes one");
+  check.equal(tb->read_reg(kRegErrRec1), 1, "next oldest record");
+  tb->submit({make_header(0x0B, 99)});
+  tb->collect(1);
+  check.equal(tb->read_reg(kRegErrCount), 16, "log refills after a pop");
+  check.equal(tb->read_reg(kRegErrOverflow), 2, "no overflow while room");
+}
+
+// ============================================================================
+// Barrier and semaphores
+// ============================================================================
+
+void test_barrier() {
+  tb->setup();
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 300;
+  tb->pu[1].latency_min = tb->pu[1].latency_max = 5;
+  tb->pu[2].latency_min = tb->pu[2].latency_max = 600;
+  std::vector<Slot> slots = {make_gemm(50, 1, 8, 64, 32), make_gemm(51, 4, 8, 64, 32),
+                             make_header(kBarrier, 52, 0x3), make_gemm(53, 2, 8, 64, 32),
+                             make_header(kBarrier, 54, 0), make_gemm(55, 2, 8, 64, 32)};
+  tb->submit(slots);
+  std::vector<Record> records = tb->collect(slots.size());
+  for (unsigned i = 0; i < records.size(); ++i)
+    expect_record(records[i], slots[i].tag(), i, slots[i].opcode(), Outcome{},
+                  name_of("barrier", i));
+  uint64_t done[8] = {}, pushed_at[8] = {};
+  for (const EventSeen& event : tb->events) done[event.seq] = event.cycle;
+  for (const Pushed& push : tb->pushed) pushed_at[push.seq] = push.cycle;
+  check.expect(pushed_at[3] > done[0], "barrier on PU 0-1 waits for the PU 0 command");
+  check.expect(pushed_at[3] < done[1], "barrier on PU 0-1 does not wait for PU 2");
+  check.expect(pushed_at[5] > done[1], "barrier with mask 0 waits for every PU");
+}
+
+void test_semaphores() {
+  tb->setup();
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 200;
+
+  // wait held until a host write
+  tb->submit({make_semaphore(60, 1, 3, 2), make_gemm(61, 2, 8, 64, 32)});
+  tb->ticks(300);
+  check.expect(tb->pushed.empty(), "SEM WAIT holds later dispatch");
+  check.equal(tb->read_reg(kRegCplTail), 0, "SEM WAIT not retired");
+  tb->write_reg(kRegSem + 4 * 3, 1);
+  tb->ticks(100);
+  check.expect(tb->pushed.empty(), "SEM WAIT still held below its value");
+  tb->write_reg(kRegSem + 4 * 3, 2);
+  std::vector<Record> records = tb->collect(2);
+  check.expect(records.size() == 2 && records[0].status == kOk && records[1].status == kOk,
+               "SEM WAIT passes at its value");
+
+  // add after earlier work on the mask, signal after retire
+  Slot work = make_gemm(62, 1, 8, 64, 32);
+  set_signal(work, 5, 3);
+  Slot failing = make_gemm(63, 2, 8, 64, 32);
+  set_signal(failing, 6, 1);
+  tb->submit({work, make_semaphore(64, 0, 4, 5, 0x1)});
+  tb->ticks(50);
+  check.equal(tb->read_reg(kRegSem + 4 * 4), 0, "SEM ADD waits for PU 0");
+  tb->collect(2);
+  check.equal(tb->read_reg(kRegSem + 4 * 4), 5, "SEM ADD applied");
+  check.equal(tb->read_reg(kRegSem + 4 * 5), 3, "signal after OK retire");
+
+  tb->pu[1].faults[4] = Fault{1, kErrRdSlverr, 0x80};
+  tb->submit({failing});
+  tb->collect(1);
+  check.equal(tb->read_reg(kRegSem + 4 * 6), 0, "no signal from a failed command");
+  tb->write_reg(kRegCtrl, kCtrlEnable | kCtrlClearError);
+
+  // signal of one command feeds the wait of the next
+  Slot first = make_header(kNop, 65);
+  set_signal(first, 8, 1);
+  Slot second = make_header(kNop, 66);
+  set_wait(second, 8, 1);
+  Slot third = make_semaphore(67, 1, 8, 1);
+  tb->submit({first, second, third});
+  records = tb->collect(3);
+  for (unsigned i = 0; i < records.size(); ++i)
+    check.equal(records[i].status, kOk, name_of("signal then wait", i));
+
+  // host write racing a hardware add: the add lands on the old or the
+  // written value, never lost or doubled
+  for (unsigned delay = 0; delay < 12; ++delay) {
+    tb->write_reg(kRegSem + 4 * 10, 100);
+    tb->submit({make_semaphore(68, 0, 10, 7, 0x1)});
+    tb->ticks(delay);
+    tb->write_reg(kRegSem + 4 * 10, 1000);
+    tb->collect(1);
+    const uint32_t value = tb->read_reg(kRegSem + 4 * 10);
+    check.expect(value == 1000 || value == 1007, name_of("host write racing an add", delay));
+  }
+}
+
+// ============================================================================
+// Interrupts and completion ring
+// ============================================================================
+
+void test_irq() {
+  tb->setup(kCplSize, 4);
+  tb->write_reg(kRegMsiLo, 0xFEE00000);
+  tb->write_reg(kRegMsiHi, 0x1);
+  tb->write_reg(kRegMsiData, 0xABCD);
+  tb->write_reg(kRegIrqMask, 0x1F);
+
+  tb->submit({make_header(kNop, 1), make_header(kNop, 2), make_header(kNop, 3)});
+  tb->collect(3);
+  check.equal(tb->read_reg(kRegIrqStatus) & 1, 0, "three of four coalesced");
+  tb->submit({make_header(kNop, 4)});
+  tb->collect(1);
+  check.equal(tb->read_reg(kRegIrqStatus) & 1, 1, "fourth raises COMPLETION");
+  tb->ticks(20);
+  check.equal(tb->msi_count, 1, "one MSI");
+  check.equal(tb->msi_addr, 0x1FEE00000ull, "MSI address");
+  check.equal(tb->msi_data, 0xABCD, "MSI data");
+  tb->write_reg(kRegIrqStatus, 1);
+  check.equal(tb->read_reg(kRegIrqStatus), 0, "W1C");
+
+  // timer
+  tb->write_reg(kRegCoalCount, 100);
+  tb->write_reg(kRegCoalTimer, 200);
+  tb->submit({make_header(kNop, 5)});
+  tb->collect(1);
+  check.equal(tb->read_reg(kRegIrqStatus) & 1, 0, "timer not yet expired");
+  tb->ticks(220);
+  check.equal(tb->read_reg(kRegIrqStatus) & 1, 1, "timer raises COMPLETION");
+  tb->ticks(20);
+  check.equal(tb->msi_count, 2, "MSI for the timer");
+  tb->write_reg(kRegIrqStatus, 1);
+
+  // IRQ bit
+  tb->write_reg(kRegCoalTimer, 0);
+  Slot flagged = make_header(kNop, 6);
+  flagged.word[0] |= 1 << 8;
+  tb->submit({flagged});
+  tb->collect(1);
+  check.equal(tb->read_reg(kRegIrqStatus) & 1, 1, "IRQ bit raises COMPLETION");
+  tb->ticks(20);
+  check.equal(tb->msi_count, 3, "MSI for the IRQ bit");
+
+  // B error
+  tb->msi_resp = 2;
+  tb->write_reg(kRegIrqStatus, 1);
+  tb->submit({flagged});
+  tb->collect(1);
+  tb->ticks(40);
+  check.equal(tb->read_reg(kRegIrqStatus) & 0x8, 0x8, "MSI_ERROR after a B error");
+  tb->msi_resp = 0;
+  tb->ticks(40);
+  check.equal(tb->msi_count, 5, "MSI_ERROR sends one more MSI");
+}
+
+void test_cpl_full() {
+  tb->setup(4);
+  tb->write_reg(kRegWatchdog, 100);
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 10;
+  std::vector<Slot> slots;
+  for (unsigned i = 0; i < 6; ++i) slots.push_back(make_gemm(70 + i, 1, 8, 64, 32));
+  tb->submit(slots);
+  tb->ticks(600);
+  check.equal(tb->read_reg(kRegCplTail), 3, "ring holds CPL_SIZE - 1 records");
+  check.equal(tb->read_reg(kRegIrqStatus) & 0x10, 0x10, "CPL_FULL raised");
+  check.equal(tb->read_reg(kRegStatus) & 0x2, 0, "full ring is no error");
+  std::vector<Record> records = tb->collect(6, 4);
+  for (unsigned i = 0; i < records.size(); ++i)
+    expect_record(records[i], slots[i].tag(), i, kGemm, Outcome{}, name_of("full ring", i));
+}
+
+// ============================================================================
+// Resets
+// ============================================================================
+
+void test_engine_reset() {
+  tb->setup();
+  for (auto& model : tb->pu) model.latency_min = 100, model.latency_max = 300;
+  tb->write_reg(kRegSem, 9);
+  tb->submit({make_header(kNop, 80), make_gemm(81, 3, 8, 64, 64), make_gemm(82, 4, 8, 64, 32),
+              make_gemm(83, 1, 8, 64, 32), make_semaphore(84, 1, 2, 1)});
+  tb->collect(1);
+  tb->ticks(60);
+  for (auto& model : tb->pu) model.cancel_drain = 400;
+  tb->write_reg(kRegCtrl, kCtrlEnable | kCtrlEngReset);
+  check.equal(tb->read_reg(kRegCtrl) & 4, 4, "ENG_RESET reads 1");
+  check.equal(tb->read_reg(kRegStatus) & 4, 4, "STATUS.ENG_RESET");
+  tb->put_slot(make_header(kNop, 85));
+  tb->write_reg(kRegCmdTail, tb->tail);
+
+  // access in the first cycle after the reset completes
+  while (!tb->timed_out && (tb->read_reg(kRegStatus) & 4)) {
+  }
+  check.equal(tb->read_reg(kRegCmdHead), tb->tail, "CMD_HEAD set to the tail");
+  check.equal(tb->read_reg(kRegSem), 0, "semaphores cleared");
+  check.equal(tb->read_reg(kRegCplTail), 1, "no records for cancelled commands");
+  check.equal(tb->read_reg(kRegStatus), 0x8, "idle after engine reset");
+  check.equal(tb->clears, 1, "one PU clear pulse");
+  check.equal(tb->events.size(), tb->pushed.size(), "every pushed item reported");
+
+  tb->submit({make_header(kNop, 86)});
+  std::vector<Record> records = tb->collect(1);
+  if (!records.empty()) expect_record(records[0], 86, 0, kNop, Outcome{}, "sequence restarts");
+}
+
+void test_reset_midtraffic() {
+  tb->setup();
+  for (auto& model : tb->pu) model.latency_min = 50, model.latency_max = 100;
+  tb->submit({make_gemm(90, 15, 8, 64, 64), make_gemm(91, 1, 8, 64, 32)});
+  tb->ticks(80);
+
+  // a host burst is cut by the reset after its first beat
+  tb->top->aw_valid_i = 1;
+  tb->top->aw_addr_i = 0x800;
+  tb->top->aw_len_i = 3;
+  tb->top->aw_size_i = 6;
+  tb->top->aw_burst_i = 1;
+  do tb->tick(); while (!tb->seen_aw_ready && !tb->timed_out);
+  tb->top->aw_valid_i = 0;
+  tb->top->w_valid_i = 1;
+  tb->top->w_strb_i = ~0ull;
+  tb->top->w_last_i = 0;
+  do tb->tick(); while (!tb->seen_w_ready && !tb->timed_out);
+  tb->reset(3);
+  check.expect(!tb->top->b_valid_o && !tb->top->r_valid_o, "no response left after reset");
+  // first cycle after the synchronizer: APB and host accesses
+  check.equal(tb->read_reg(kRegCmdTail), 0, "CMD_TAIL reset");
+  check.equal(tb->read_reg(kRegStatus), 0x8, "STATUS reset");
+  std::vector<uint8_t> fresh(64, 0x3C);
+  tb->write_bytes(0x800, fresh.data(), 64);
+  check.expect(tb->read_bytes(0x800, 64) == fresh, "host port works after reset");
+  tb->setup();
+  tb->submit({make_header(kNop, 92)});
+  std::vector<Record> records = tb->collect(1);
+  if (!records.empty()) expect_record(records[0], 92, 0, kNop, Outcome{}, "after reset");
+}
+
+// ============================================================================
+// Random mix
+// ============================================================================
+
+// GEMMs, barriers, semaphore adds, satisfiable waits and signals in random
+// order. Every command retires OK in ring order, every barrier and add is
+// dispatched only after the earlier work on its PUs, and the counters end at
+// the sum of their adds and signals.
+void test_random_mix() {
+  tb->setup();
+  for (auto& model : tb->pu) {
+    model.latency_min = 1;
+    model.latency_max = 120;
+    model.ready_percent = 60;
+  }
+  const unsigned kSems = 4, base = 16;
+  uint32_t expected_sem[kSems] = {};
+  std::vector<Slot> all;
+  std::vector<Decoded> decoded;
+  for (unsigned batch = 0; batch < 6 && !tb->timed_out; ++batch) {
+    std::vector<Slot> slots;
+    for (unsigned i = 0; i < 10; ++i) {
+      const uint64_t tag = 0x5000 + all.size();
+      const unsigned kind = tb->rng() % 10;
+      const unsigned mask = 1 + tb->rng() % 15;
+      const unsigned sem = tb->rng() % kSems;
+      Slot slot;
+      if (kind < 5) {
+        slot = make_gemm(tag, mask, 8, 64, popcount(mask) * 32);
+      } else if (kind < 7) {
+        slot = make_header(kBarrier, tag, tb->rng() % 2 ? mask : 0);
+      } else if (kind < 8) {
+        const uint32_t amount = 1 + tb->rng() % 5;
+        slot = make_semaphore(tag, 0, base + sem, amount, mask);
+        expected_sem[sem] += amount;
+      } else if (kind < 9) {
+        slot = make_semaphore(tag, 1, base + sem, expected_sem[sem]);
+      } else {
+        slot = make_header(kNop, tag);
+        set_wait(slot, base + sem, expected_sem[sem]);
+      }
+      if (kind < 5 && tb->rng() % 3 == 0) {
+        const uint32_t amount = 1 + tb->rng() % 3;
+        set_signal(slot, base + (tb->rng() % kSems), amount);
+        expected_sem[(slot.word[0] >> 24) & 0x1f & (kSems - 1)] += amount;
+      }
+      slots.push_back(slot);
+      all.push_back(slot);
+      decoded.push_back(decode(slot, kPus));
+    }
+    tb->submit(slots);
+    std::vector<Record> records = tb->collect(slots.size());
+    for (unsigned i = 0; i < records.size(); ++i) {
+      const unsigned seq = all.size() - slots.size() + i;
+      expect_record(records[i], slots[i].tag(), seq, slots[i].opcode(), Outcome{},
+                    name_of("mix", seq));
+    }
+  }
+  for (unsigned sem = 0; sem < kSems; ++sem)
+    check.equal(tb->read_reg(kRegSem + 4 * (base + sem)), expected_sem[sem],
+                name_of("semaphore total", sem));
+
+  // a barrier or add orders every later push after the earlier work on its PUs
+  std::map<uint32_t, uint64_t> finished, first_push;
+  for (const EventSeen& event : tb->events)
+    finished[event.seq] = std::max(finished[event.seq], event.cycle);
+  for (const Pushed& push : tb->pushed)
+    if (!first_push.count(push.seq)) first_push[push.seq] = push.cycle;
+  for (uint32_t b = 0; b < all.size(); ++b) {
+    const bool orders = all[b].opcode() == kBarrier ||
+                        (all[b].opcode() == kSemaphore && ((all[b].word[3] >> 32) & 3) == 0);
+    if (!orders) continue;
+    for (uint32_t j = 0; j < b; ++j) {
+      if (!decoded[j].work || !(decoded[j].pu_set & decoded[b].pu_set)) continue;
+      for (uint32_t c = b + 1; c < all.size(); ++c) {
+        if (!first_push.count(c)) continue;
+        if (!check.expect(first_push[c] > finished[j],
+                          "command " + std::to_string(c) + " pushed at " +
+                              std::to_string(first_push[c]) + " before command " +
+                              std::to_string(j) + " finished at " +
+                              std::to_string(finished[j]) + " across " + std::to_string(b) +
+                              " (opcode " + std::to_string(all[b].opcode()) + ", set " +
+                              std::to_string(decoded[b].pu_set) + " and " +
+                              std::to_string(decoded[j].pu_set) + ")"))
+          return;
+      }
+    }
+  }
+}
+
+// ============================================================================
+// Model decisions
+// ============================================================================
+
+// A second fault in a command that is already aborted is no new error.
+void test_fault_in_aborted() {
+  tb->setup();
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 40;
+  tb->pu[1].latency_min = tb->pu[1].latency_max = 200;
+  tb->pu[0].faults[0] = Fault{0, kErrRdSlverr, 0x100};
+  tb->pu[1].faults[1] = Fault{1, kErrWrDecerr, 0x200, true};
+  std::vector<Slot> slots = {make_gemm(100, 1, 8, 64, 32), make_gemm(101, 2, 8, 64, 32),
+                             make_gemm(102, 3, 8, 64, 64)};
+  tb->submit(slots);
+  std::vector<Record> records = tb->collect(3);
+  std::map<unsigned, Fault> fault = {{0, tb->pu[0].faults[0]}};
+  for (unsigned i = 0; i < records.size(); ++i)
+    expect_record(records[i], slots[i].tag(), i, kGemm,
+                  expect_outcome(slots[i], kPus, i > 0, i == 0 ? &fault : nullptr),
+                  name_of("fault in aborted", i));
+  check.equal(tb->read_reg(kRegErrCount), 1, "one error record");
+}
+
+// A later command fails first, then an earlier one. Each keeps its own error
+// and the earlier failure aborts what lies between.
+void test_earlier_fault_second() {
+  tb->setup();
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 300;
+  tb->pu[1].latency_min = tb->pu[1].latency_max = 300;
+  tb->pu[2].latency_min = tb->pu[2].latency_max = 30;
+  tb->pu[0].faults[0] = Fault{0, kErrRdSlverr, 0x1c0};
+  tb->pu[2].faults[2] = Fault{2, kErrWrDecerr, 0x2c0};
+  std::vector<Slot> slots = {make_gemm(110, 1, 8, 64, 32), make_gemm(111, 2, 8, 64, 32),
+                             make_gemm(112, 4, 8, 64, 32), make_gemm(113, 8, 8, 64, 32)};
+  tb->submit(slots);
+  std::vector<Record> records = tb->collect(4);
+  if (records.size() == 4) {
+    check.equal(records[0].status, kFailed, "earlier command failed");
+    check.equal(records[0].err_code, kErrRdSlverr, "earlier command keeps its code");
+    check.equal(records[1].status, kAborted, "command between the two aborted");
+    check.equal(records[2].status, kFailed, "later command keeps its own failure");
+    check.equal(records[2].err_code, kErrWrDecerr, "later command code");
+    check.equal(records[3].status, kAborted, "last command aborted");
+  }
+  check.equal(tb->read_reg(kRegErrCount), 2, "two error records");
+  check.equal(tb->read_reg(kRegErrRec1), 2, "first record is the first failure in time");
+}
+
+// A PU that cannot run its shard reports it, which is no error.
+void test_pu_unsupported() {
+  tb->setup();
+  tb->pu[1].unsupported[0] = true;
+  std::vector<Slot> slots = {make_gemm(130, 3, 8, 64, 64), make_gemm(131, 2, 8, 64, 32)};
+  tb->submit(slots);
+  std::vector<Record> records = tb->collect(2);
+  Outcome unsupported;
+  unsupported.status = kUnsupported;
+  if (records.size() == 2) {
+    expect_record(records[0], 130, 0, kGemm, unsupported, "PU unsupported");
+    expect_record(records[1], 131, 1, kGemm, Outcome{}, "after PU unsupported");
+  }
+  check.equal(tb->read_reg(kRegErrCount), 0, "no error record");
+}
+
+// ============================================================================
+// Counters
+// ============================================================================
+
+void test_perf() {
+  tb->setup();
+  tb->perf_random = true;
+  for (auto& model : tb->pu) model.latency_min = 20, model.latency_max = 80;
+  std::vector<Slot> slots;
+  for (unsigned i = 0; i < 8; ++i) slots.push_back(make_gemm(120 + i, 1 + i % 15, 8, 64, 96));
+  tb->submit(slots);
+  tb->collect(8);
+  tb->wait_status(0x1, 0x0);
+  tb->perf_random = false;
+  tb->ticks(4);
+  auto counter = [](unsigned index) {
+    const uint32_t low = tb->read_reg(kRegPerf + 8 * index);
+    const uint32_t high = tb->read_reg(kRegPerf + 8 * index + 4);
+    return (uint64_t(high) << 32) | low;
+  };
+  check.equal(counter(0), 8, "commands completed");
+  check.expect(counter(1) > 0, "busy cycles counted");
+  for (unsigned p = 0; p < kPus; ++p) {
+    check.equal(counter(2 + 4 * p), tb->perf_busy[p], name_of("PU busy cycles", p));
+    check.equal(counter(3 + 4 * p), tb->perf_read[p], name_of("PU bytes read", p));
+    check.equal(counter(4 + 4 * p), tb->perf_written[p], name_of("PU bytes written", p));
+    check.equal(counter(5 + 4 * p), tb->perf_macs[p], name_of("PU MAC operations", p));
+  }
+  check.equal(tb->read_reg(0x090), tb->perf_ecc, "ECC_CORRECTED");
+}
+
+// ============================================================================
+// Registry
+// ============================================================================
+
+std::vector<std::pair<const char*, std::function<void()>>> all_tests() {
+  return {
+      {"registers", test_registers},
+      {"host_port", test_host_port},
+      {"ring_ecc", test_ring_ecc},
+      {"nop_order", test_nop_order},
+      {"gemm_random", test_gemm_random},
+      {"tail_race", test_tail_race},
+      {"random_mix", test_random_mix},
+      {"illegal_forms", test_illegal_forms},
+      {"illegal_halt", test_illegal_halt},
+      {"abort_inflight", test_abort_inflight},
+      {"abort_held_in_dist", test_abort_held_in_dist},
+      {"watchdog", test_watchdog},
+      {"errlog_overflow", test_errlog_overflow},
+      {"barrier", test_barrier},
+      {"semaphores", test_semaphores},
+      {"irq", test_irq},
+      {"cpl_full", test_cpl_full},
+      {"engine_reset", test_engine_reset},
+      {"reset_midtraffic", test_reset_midtraffic},
+      {"fault_in_aborted", test_fault_in_aborted},
+      {"earlier_fault_second", test_earlier_fault_second},
+      {"pu_unsupported", test_pu_unsupported},
+      {"perf", test_perf},
+  };
+}

@@ -1,0 +1,550 @@
+// ============================================================================
+// gn_cmd.sv : command processor with in-flight table
+// ============================================================================
+
+module gn_cmd
+  import gn_pkg::*;
+  import gn_cmd_pkg::*;
+#(
+    parameter gn_cfg_t Cfg    = GnCfgFull,
+    parameter type     work_t = gn_work_t,
+
+    localparam int unsigned NumPu      = Cfg.num_pu,
+    localparam int unsigned RowBytes   = HostDataBits / 8,
+    localparam int unsigned RowBits    = $clog2(Cfg.ring_bytes / RowBytes),
+    localparam int unsigned OffsetBits = $clog2(Cfg.ring_bytes),
+    localparam int unsigned SemBits    = $clog2(Cfg.num_sem)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                  enable_i,
+    input logic                  halt_i,
+    input logic                  eng_reset_i,
+    input logic                  clear_error_i,
+    input logic [OffsetBits-1:0] cmd_base_i,
+    input logic [           7:0] cmd_size_i,
+    input logic [           7:0] cmd_tail_i,
+    input logic [OffsetBits-1:0] cpl_base_i,
+    input logic [           9:0] cpl_size_i,
+    input logic [           9:0] cpl_head_i,
+    input logic [          31:0] watchdog_i,
+
+    input  logic                         sem_write_i,
+    input  logic [    SemBits-1:0]       sem_idx_i,
+    input  logic [           31:0]       sem_value_i,
+    output logic [Cfg.num_sem-1:0][31:0] sem_o,
+
+    output logic       busy_o,
+    output logic       err_halt_o,
+    output logic       eng_reset_o,
+    output logic       idle_o,
+    output logic [7:0] inflight_o,
+    output logic [7:0] cmd_head_o,
+    output logic [9:0] cpl_tail_o,
+
+    output logic                    fetch_valid_o,
+    input  logic                    fetch_ready_i,
+    output logic [     RowBits-1:0] fetch_row_o,
+    input  logic                    fetch_rsp_valid_i,
+    input  logic [HostDataBits-1:0] fetch_rsp_data_i,
+    input  logic                    fetch_rsp_double_i,
+
+    output logic                     cpl_valid_o,
+    input  logic                     cpl_ready_i,
+    output logic [   OffsetBits-1:0] cpl_addr_o,
+    output logic [CplRecBytes*8-1:0] cpl_data_o,
+
+    output logic                        disp_valid_o,
+    input  logic                        disp_ready_i,
+    output work_t                       disp_work_o,
+    output logic        [    MaxPu-1:0] disp_pus_o,
+    output logic                        cancel_o,
+    output logic        [         31:0] cancel_seq_o,
+    input  logic                        drop_valid_i,
+    input  logic        [EntryBits-1:0] drop_id_i,
+    input  logic        [    MaxPu-1:0] drop_mask_i,
+    input  gn_cmd_evt_t [  Entries-1:0] evt_i,
+    input  logic                        dist_idle_i,
+    input  logic        [    NumPu-1:0] pu_idle_i,
+    output logic                        pu_clear_o,
+
+    output logic        retire_o,
+    output logic        retire_irq_o,
+    output logic        error_o,
+    output gn_err_rec_t error_rec_o,
+    output logic        cpl_full_o
+);
+
+  typedef enum logic [1:0] {
+    EngIdle,
+    EngCancel,
+    EngDrain,
+    EngClear
+  } eng_state_e;
+
+  localparam logic [EntryBits:0] TableFull = (EntryBits + 1)'(Entries);
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  gn_cmd_entry_t [  Entries-1:0] entries_q;
+  logic          [EntryBits-1:0] head_id_q;
+  logic          [EntryBits-1:0] tail_id_q;
+  logic          [  EntryBits:0] count_q;
+  logic          [         31:0] seq_q;
+  logic                          err_halt_q;
+  logic                          abort_rest_q;
+  logic                          cancel_q;
+  logic          [         31:0] cancel_seq_q;
+  logic                          error_q;
+  gn_err_rec_t                   error_rec_q;
+  eng_state_e                    eng_q;
+  logic          [          1:0] settle_q;
+  logic                          signal_q;
+  logic          [  SemBits-1:0] signal_idx_q;
+  logic          [         31:0] signal_amount_q;
+
+  // ==========================================================================
+  // Fetch and decode
+  // ==========================================================================
+
+  logic                          fetch_allow;
+  logic                          cmd_valid;
+  logic                          cmd_ready;
+  gn_cmd_dec_t                   cmd;
+  logic                          fetch_busy;
+  logic                          head_load;
+
+  assign fetch_allow = enable_i && !halt_i && !err_halt_q && !abort_rest_q && (eng_q == EngIdle) &&
+      (count_q < TableFull);
+
+  gn_cmd_fetch #(
+      .Cfg(Cfg)
+  ) u_fetch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .allow_i           (fetch_allow),
+      .cmd_base_i        (cmd_base_i),
+      .cmd_size_i        (cmd_size_i),
+      .cmd_tail_i        (cmd_tail_i),
+      .head_load_i       (head_load),
+      .head_o            (cmd_head_o),
+      .fetch_valid_o     (fetch_valid_o),
+      .fetch_ready_i     (fetch_ready_i),
+      .fetch_row_o       (fetch_row_o),
+      .fetch_rsp_valid_i (fetch_rsp_valid_i),
+      .fetch_rsp_data_i  (fetch_rsp_data_i),
+      .fetch_rsp_double_i(fetch_rsp_double_i),
+      .cmd_valid_o       (cmd_valid),
+      .cmd_ready_i       (cmd_ready),
+      .cmd_o             (cmd),
+      .discard_i         (eng_q != EngIdle),
+      .busy_o            (fetch_busy)
+  );
+
+  // ==========================================================================
+  // Semaphores
+  // ==========================================================================
+
+  logic               sem_add;
+  logic [SemBits-1:0] sem_add_idx;
+  logic [       31:0] sem_add_amount;
+  logic               sem_clear;
+
+  gn_cmd_sem #(
+      .Cfg(Cfg)
+  ) u_sem (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (sem_clear),
+      .host_write_i(sem_write_i),
+      .host_idx_i  (sem_idx_i),
+      .host_value_i(sem_value_i),
+      .add_i       (sem_add),
+      .add_idx_i   (sem_add_idx),
+      .add_amount_i(sem_add_amount),
+      .value_o     (sem_o)
+  );
+
+  // ==========================================================================
+  // Failure detection
+  // ==========================================================================
+
+  logic [  Entries-1:0] watchdog_hit;
+  logic [  Entries-1:0] fail_request;
+  logic                 abort_now;
+  logic [EntryBits-1:0] abort_id;
+  logic [  Entries-1:0] younger;
+  logic [    MaxPu-1:0] busy_pus;
+  logic                 abort_watchdog;
+
+  function automatic logic live_status(input gn_status_e status);
+    return status == StatusOk || status == StatusUnsupported;
+  endfunction
+
+  always_comb begin
+    busy_pus = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      watchdog_hit[entry] = entries_q[entry].valid && entries_q[entry].running &&
+          (entries_q[entry].pending != '0) && (watchdog_i != '0) &&
+          (entries_q[entry].watchdog >= watchdog_i);
+      fail_request[entry] = entries_q[entry].valid && live_status(entries_q[entry].status) &&
+          ((evt_i[entry].errors != '0) || watchdog_hit[entry]) && (eng_q == EngIdle);
+      // a barrier waits for whole commands, not only their items on its PUs
+      if (entries_q[entry].valid && entries_q[entry].pending != '0) begin
+        busy_pus |= entries_q[entry].pus;
+      end
+    end
+  end
+
+  // oldest failing entry, counted from the retire head
+  always_comb begin
+    abort_now = 1'b0;
+    abort_id  = head_id_q;
+    for (int age = Entries - 1; age >= 0; age--) begin
+      if (fail_request[head_id_q+EntryBits'(age)]) begin
+        abort_now = 1'b1;
+        abort_id  = head_id_q + EntryBits'(age);
+      end
+    end
+    abort_watchdog = (evt_i[abort_id].errors == '0);
+    for (int entry = 0; entry < Entries; entry++) begin
+      younger[entry] = entries_q[entry].valid &&
+          (EntryBits'(entry) - head_id_q > abort_id - head_id_q);
+    end
+  end
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+
+  logic       wait_ok;
+  logic       barrier_ok;
+  logic       allocate;
+  logic       dispatch_work;
+  logic       illegal_now;
+  logic       sem_add_dispatch;
+  gn_status_e alloc_status;
+  logic       alloc_running;
+
+  assign wait_ok = !cmd.wait_en || (sem_o[cmd.wait_idx] >= cmd.wait_value);
+  assign barrier_ok = (busy_pus & cmd.pu_set) == '0;
+
+  always_comb begin
+    allocate = 1'b0;
+    dispatch_work = 1'b0;
+    illegal_now = 1'b0;
+    sem_add_dispatch = 1'b0;
+    alloc_status = StatusOk;
+    alloc_running = 1'b0;
+    if (cmd_valid && eng_q == EngIdle && !abort_now) begin
+      if (abort_rest_q) begin
+        allocate = 1'b1;
+        alloc_status = StatusAborted;
+      end else if (cmd.kind == KindIllegal) begin
+        allocate = 1'b1;
+        illegal_now = 1'b1;
+        alloc_status = StatusFailed;
+      end else if (wait_ok) begin
+        case (cmd.kind)
+          KindWork: begin
+            allocate = disp_ready_i;
+            dispatch_work = disp_ready_i;
+            alloc_running = 1'b1;
+          end
+          KindBarrier: allocate = barrier_ok;
+          KindSemAdd: begin
+            allocate = barrier_ok && !signal_q;
+            sem_add_dispatch = allocate;
+          end
+          KindSemWait: allocate = (sem_o[cmd.sem_idx] >= cmd.sem_value);
+          KindUnsupported: begin
+            allocate = 1'b1;
+            alloc_status = StatusUnsupported;
+          end
+          default: allocate = 1'b1;
+        endcase
+      end
+    end
+  end
+
+  assign cmd_ready = allocate;
+  assign disp_valid_o = dispatch_work;
+  assign disp_pus_o = cmd.pu_set;
+
+  always_comb begin
+    disp_work_o          = '0;
+    disp_work_o.cmd_id   = tail_id_q;
+    disp_work_o.seq      = seq_q;
+    disp_work_o.opcode   = cmd.opcode;
+    disp_work_o.dataflow = cmd.dataflow;
+    disp_work_o.gemm     = cmd.gemm;
+  end
+
+  assign sem_add = signal_q || sem_add_dispatch;
+  assign sem_add_idx = signal_q ? signal_idx_q : cmd.sem_idx;
+  assign sem_add_amount = signal_q ? signal_amount_q : cmd.sem_value;
+
+  // ==========================================================================
+  // Retire
+  // ==========================================================================
+
+  logic          head_done;
+  gn_cmd_entry_t head_entry;
+  logic          retire_busy;
+
+  assign head_entry = entries_q[head_id_q];
+  assign head_done  = head_entry.valid && (head_entry.pending == '0);
+
+  gn_cmd_retire #(
+      .Cfg(Cfg)
+  ) u_retire (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .head_valid_i(head_done),
+      .head_i      (head_entry),
+      .hold_i      (eng_q != EngIdle),
+      .cpl_base_i  (cpl_base_i),
+      .cpl_size_i  (cpl_size_i),
+      .cpl_head_i  (cpl_head_i),
+      .cpl_valid_o (cpl_valid_o),
+      .cpl_ready_i (cpl_ready_i),
+      .cpl_addr_o  (cpl_addr_o),
+      .cpl_data_o  (cpl_data_o),
+      .retire_o    (retire_o),
+      .cpl_tail_o  (cpl_tail_o),
+      .full_o      (cpl_full_o),
+      .busy_o      (retire_busy)
+  );
+
+  assign retire_irq_o = head_entry.irq;
+
+  // ==========================================================================
+  // In-flight table
+  // ==========================================================================
+
+  logic table_clear;
+
+  assign table_clear = (eng_q == EngClear);
+  assign head_load   = table_clear;
+  assign sem_clear   = table_clear;
+  assign pu_clear_o  = table_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entries_q <= '0;
+      head_id_q <= '0;
+      tail_id_q <= '0;
+      count_q   <= '0;
+      seq_q     <= '0;
+    end else if (table_clear) begin
+      entries_q <= '0;
+      head_id_q <= '0;
+      tail_id_q <= '0;
+      count_q   <= '0;
+      seq_q     <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (entries_q[entry].valid) begin
+          // events and dropped pushes
+          entries_q[entry].pending <= entries_q[entry].pending & ~evt_i[entry].hits &
+              ~((drop_valid_i && drop_id_i == EntryBits'(entry)) ? drop_mask_i : '0);
+          entries_q[entry].err_pu_mask <= entries_q[entry].err_pu_mask | evt_i[entry].errors;
+          if (evt_i[entry].unsupported && entries_q[entry].status == StatusOk) begin
+            entries_q[entry].status <= StatusUnsupported;
+          end
+
+          // counters
+          if (entries_q[entry].cycles != '1) begin
+            entries_q[entry].cycles <= entries_q[entry].cycles + 32'd1;
+          end
+          if (entries_q[entry].running && entries_q[entry].pending != '0 &&
+              entries_q[entry].watchdog != '1) begin
+            entries_q[entry].watchdog <= entries_q[entry].watchdog + 32'd1;
+          end
+
+          // abort
+          if (abort_now && EntryBits'(entry) == abort_id) begin
+            entries_q[entry].status   <= StatusFailed;
+            entries_q[entry].err_code <= abort_watchdog ? ErrWatchdog : evt_i[entry].err_code;
+            entries_q[entry].err_addr <= abort_watchdog ? '0 : evt_i[entry].err_addr;
+          end else if (abort_now && younger[entry] && entries_q[entry].status != StatusFailed) begin
+            entries_q[entry].status <= StatusAborted;
+          end
+        end
+      end
+
+      if (retire_o) begin
+        entries_q[head_id_q].valid <= 1'b0;
+        head_id_q <= head_id_q + 1'b1;
+      end
+
+      if (allocate) begin
+        entries_q[tail_id_q] <= '{
+            valid: 1'b1,
+            running: alloc_running,
+            pus: dispatch_work ? cmd.pu_set : '0,
+            pending: dispatch_work ? cmd.pu_set : '0,
+            opcode: cmd.opcode,
+            irq: cmd.irq,
+            tag: cmd.tag,
+            seq: seq_q,
+            signal_en: cmd.signal_en,
+            signal_idx: cmd.signal_idx,
+            signal_amount: cmd.signal_amount,
+            status: alloc_status,
+            err_code: illegal_now ? cmd.err_code : ErrNone,
+            err_pu_mask: '0,
+            err_addr: '0,
+            cycles: 32'd0,
+            watchdog: 32'd0
+        };
+        tail_id_q <= tail_id_q + 1'b1;
+        seq_q <= seq_q + 32'd1;
+      end
+
+      count_q <= count_q + (EntryBits + 1)'(allocate) - (EntryBits + 1)'(retire_o);
+    end
+  end
+
+  // ==========================================================================
+  // Error halt, cancel and error record
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_halt_q      <= 1'b0;
+      abort_rest_q    <= 1'b0;
+      cancel_q        <= 1'b0;
+      cancel_seq_q    <= '0;
+      error_q         <= 1'b0;
+      error_rec_q     <= '0;
+      signal_q        <= 1'b0;
+      signal_idx_q    <= '0;
+      signal_amount_q <= '0;
+    end else begin
+      cancel_q <= 1'b0;
+      error_q  <= 1'b0;
+      signal_q <= 1'b0;
+
+      if (clear_error_i) begin
+        err_halt_q <= 1'b0;
+      end
+      if (abort_rest_q && !fetch_busy && !abort_now && !illegal_now) begin
+        abort_rest_q <= 1'b0;
+      end
+
+      if (abort_now) begin
+        err_halt_q         <= 1'b1;
+        abort_rest_q       <= 1'b1;
+        cancel_q           <= 1'b1;
+        cancel_seq_q       <= entries_q[abort_id].seq;
+        error_q            <= 1'b1;
+        error_rec_q        <= '0;
+        error_rec_q.code   <= abort_watchdog ? ErrWatchdog : evt_i[abort_id].err_code;
+        error_rec_q.opcode <= entries_q[abort_id].opcode;
+        error_rec_q.pu     <= abort_watchdog ? PuNone : evt_i[abort_id].err_pu;
+        error_rec_q.seq    <= entries_q[abort_id].seq;
+        error_rec_q.addr   <= abort_watchdog ? '0 : 64'(evt_i[abort_id].err_addr);
+      end else if (illegal_now) begin
+        err_halt_q         <= 1'b1;
+        abort_rest_q       <= 1'b1;
+        error_q            <= 1'b1;
+        error_rec_q        <= '0;
+        error_rec_q.code   <= cmd.err_code;
+        error_rec_q.opcode <= cmd.opcode;
+        error_rec_q.pu     <= PuNone;
+        error_rec_q.seq    <= seq_q;
+      end else if (eng_q == EngCancel) begin
+        cancel_q     <= 1'b1;
+        cancel_seq_q <= (count_q != '0) ? entries_q[head_id_q].seq : seq_q;
+      end
+
+      if (retire_o && head_entry.status == StatusOk && head_entry.signal_en) begin
+        signal_q        <= 1'b1;
+        signal_idx_q    <= head_entry.signal_idx;
+        signal_amount_q <= head_entry.signal_amount;
+      end
+
+      if (table_clear) begin
+        err_halt_q   <= 1'b0;
+        abort_rest_q <= 1'b0;
+        signal_q     <= 1'b0;
+      end
+    end
+  end
+
+  assign cancel_o = cancel_q;
+  assign cancel_seq_o = cancel_seq_q;
+  assign error_o = error_q;
+  assign error_rec_o = error_rec_q;
+
+  // ==========================================================================
+  // Engine reset
+  // ==========================================================================
+
+  logic drained;
+
+  assign drained = (&pu_idle_i) && dist_idle_i && !fetch_busy && !retire_busy && !cancel_q &&
+      (settle_q == 2'd3);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_q    <= EngIdle;
+      settle_q <= '0;
+    end else begin
+      case (eng_q)
+        EngIdle: begin
+          settle_q <= '0;
+          if (eng_reset_i) eng_q <= EngCancel;
+        end
+        EngCancel: eng_q <= EngDrain;
+        EngDrain: begin
+          if (settle_q != 2'd3) settle_q <= settle_q + 2'd1;
+          if (drained) eng_q <= EngClear;
+        end
+        default:   eng_q <= EngIdle;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+
+  assign busy_o = (count_q != '0);
+  assign err_halt_o = err_halt_q;
+  assign eng_reset_o = (eng_q != EngIdle);
+  assign idle_o      = (count_q == '0) && !fetch_busy && (cmd_head_o == cmd_tail_i) &&
+      (eng_q == EngIdle);
+  assign inflight_o = 8'(count_q);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_no_overfill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) allocate |-> count_q < TableFull);
+
+  a_alloc_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) allocate |-> !entries_q[tail_id_q].valid);
+
+  a_retire_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_o |-> head_entry.valid && head_entry.pending == '0);
+
+  a_event_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || eng_q != EngIdle)
+      (evt_i[head_id_q].hits & ~entries_q[head_id_q].pending) == '0);
+
+  a_cancel_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_q |=> !cancel_q);
+
+  a_dispatch_handshake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_o |-> disp_ready_i);
+`endif
+
+endmodule

@@ -1,0 +1,12 @@
+rtl/gn_cmd_pkg.sv
+rtl/gn_ring.sv
+rtl/gn_cmd_fetch.sv
+rtl/gn_cmd_sem.sv
+rtl/gn_cmd_retire.sv
+rtl/gn_cmd.sv
+rtl/gn_dist.sv
+rtl/gn_regs.sv
+rtl/gn_errlog.sv
+rtl/gn_irq.sv
+rtl/gn_perf.sv
+rtl/gn_ctl.sv

@@ -1,0 +1,280 @@
+// ============================================================================
+// gn_regs.sv : APB4 register file
+// ============================================================================
+
+module gn_regs
+  import gn_pkg::*;
+#(
+    parameter gn_cfg_t Cfg   = GnCfgFull,
+    parameter type     req_t = gn_apb_req_t,
+    parameter type     rsp_t = gn_apb_rsp_t,
+
+    localparam int unsigned NumPu    = Cfg.num_pu,
+    localparam int unsigned Counters = 2 + 4 * NumPu,
+    localparam int unsigned PerfBits = $clog2(Counters),
+    localparam int unsigned SemBits  = $clog2(Cfg.num_sem),
+    localparam int unsigned ErrBits  = $clog2(Cfg.errlog_depth + 1),
+    localparam int unsigned Causes   = 5
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  req_t apb_req_i,
+    output rsp_t apb_rsp_o,
+
+    output logic                enable_o,
+    output logic                halt_o,
+    output logic                eng_reset_o,
+    output logic                clear_error_o,
+    output logic [        31:0] cmd_base_o,
+    output logic [        31:0] cmd_size_o,
+    output logic [        31:0] cmd_tail_o,
+    output logic [        31:0] cpl_base_o,
+    output logic [        31:0] cpl_size_o,
+    output logic [        31:0] cpl_head_o,
+    output logic [        63:0] msi_addr_o,
+    output logic [        31:0] msi_data_o,
+    output logic [  Causes-1:0] irq_mask_o,
+    output logic [        31:0] coal_count_o,
+    output logic [        31:0] coal_timer_o,
+    output logic [        31:0] watchdog_o,
+    output logic                irq_clear_o,
+    output logic [  Causes-1:0] irq_clear_bits_o,
+    output logic                err_pop_o,
+    output logic                sem_write_o,
+    output logic [ SemBits-1:0] sem_idx_o,
+    output logic [        31:0] sem_value_o,
+    output logic                perf_read_o,
+    output logic [PerfBits-1:0] perf_idx_o,
+    output logic                perf_high_o,
+
+    input logic                                busy_i,
+    input logic                                err_halt_i,
+    input logic                                eng_active_i,
+    input logic                                idle_i,
+    input logic        [            7:0]       inflight_i,
+    input logic        [            7:0]       cmd_head_i,
+    input logic        [            9:0]       cpl_tail_i,
+    input logic        [     Causes-1:0]       irq_status_i,
+    input logic        [    ErrBits-1:0]       err_count_i,
+    input logic        [           31:0]       err_overflow_i,
+    input gn_err_rec_t                         err_oldest_i,
+    input logic        [           31:0]       ecc_corrected_i,
+    input logic        [Cfg.num_sem-1:0][31:0] sem_i,
+    input logic        [           31:0]       perf_data_i
+);
+
+  localparam logic [31:0] ConfigValue = {
+    8'(Cfg.mesh_width), 8'(Cfg.vec_lanes), 8'(Cfg.array_dim), 8'(Cfg.num_pu)
+  };
+  localparam logic [ApbAddrBits-1:0] SemEnd = RegSemBase + ApbAddrBits'(4 * Cfg.num_sem);
+  localparam logic [ApbAddrBits-1:0] PerfEnd = RegPerfBase + ApbAddrBits'(8 * Counters);
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    logic [31:0] result;
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      result[byte_index*8+:8] = strb[byte_index] ? data[byte_index*8+:8] : old[byte_index*8+:8];
+    end
+    return result;
+  endfunction
+
+  // ==========================================================================
+  // Access phases
+  // ==========================================================================
+
+  logic                   setup;
+  logic                   write;
+  logic [ApbAddrBits-1:0] addr;
+  logic [           31:0] wdata;
+  logic [            3:0] strb;
+  logic                   is_sem;
+  logic                   is_perf;
+
+  assign setup   = apb_req_i.psel && !apb_req_i.penable;
+  assign write   = apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite;
+  assign addr    = apb_req_i.paddr;
+  assign wdata   = apb_req_i.pwdata;
+  assign strb    = apb_req_i.pstrb;
+  assign is_sem  = (addr >= RegSemBase) && (addr < SemEnd) && (addr[1:0] == 2'b00);
+  assign is_perf = (addr >= RegPerfBase) && (addr < PerfEnd) && (addr[1:0] == 2'b00);
+
+  // ==========================================================================
+  // Writable registers
+  // ==========================================================================
+
+  logic [31:0] ctrl_q;
+  logic [31:0] cmd_base_q;
+  logic [31:0] cmd_size_q;
+  logic [31:0] cmd_tail_q;
+  logic [31:0] cpl_base_q;
+  logic [31:0] cpl_size_q;
+  logic [31:0] cpl_head_q;
+  logic [31:0] msi_lo_q;
+  logic [31:0] msi_hi_q;
+  logic [31:0] msi_data_q;
+  logic [31:0] irq_mask_q;
+  logic [31:0] coal_count_q;
+  logic [31:0] coal_timer_q;
+  logic [31:0] watchdog_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q       <= '0;
+      cmd_base_q   <= '0;
+      cmd_size_q   <= '0;
+      cmd_tail_q   <= '0;
+      cpl_base_q   <= '0;
+      cpl_size_q   <= '0;
+      cpl_head_q   <= '0;
+      msi_lo_q     <= '0;
+      msi_hi_q     <= '0;
+      msi_data_q   <= '0;
+      irq_mask_q   <= '0;
+      coal_count_q <= 32'd1;
+      coal_timer_q <= '0;
+      watchdog_q   <= '0;
+    end else if (write) begin
+      case (addr)
+        RegCtrl:         ctrl_q <= merge(ctrl_q, wdata, strb) & 32'h3;
+        RegCmdBase:      cmd_base_q <= merge(cmd_base_q, wdata, strb);
+        RegCmdSize:      cmd_size_q <= merge(cmd_size_q, wdata, strb);
+        RegCmdTail:      cmd_tail_q <= merge(cmd_tail_q, wdata, strb);
+        RegCplBase:      cpl_base_q <= merge(cpl_base_q, wdata, strb);
+        RegCplSize:      cpl_size_q <= merge(cpl_size_q, wdata, strb);
+        RegCplHead:      cpl_head_q <= merge(cpl_head_q, wdata, strb);
+        RegMsiAddrLo:    msi_lo_q <= merge(msi_lo_q, wdata, strb);
+        RegMsiAddrHi:    msi_hi_q <= merge(msi_hi_q, wdata, strb);
+        RegMsiData:      msi_data_q <= merge(msi_data_q, wdata, strb);
+        RegIrqMask:      irq_mask_q <= merge(irq_mask_q, wdata, strb) & 32'((1 << Causes) - 1);
+        RegIrqCoalCount: coal_count_q <= merge(coal_count_q, wdata, strb);
+        RegIrqCoalTimer: coal_timer_q <= merge(coal_timer_q, wdata, strb);
+        RegWatchdog:     watchdog_q <= merge(watchdog_q, wdata, strb);
+        default:         ;
+      endcase
+    end
+  end
+
+  assign enable_o = ctrl_q[CtrlEnable];
+  assign halt_o = ctrl_q[CtrlHalt];
+  assign eng_reset_o = write && addr == RegCtrl && strb[0] && wdata[CtrlEngReset] && !eng_active_i;
+  assign clear_error_o = write && addr == RegCtrl && strb[0] && wdata[CtrlClearError];
+  assign cmd_base_o = cmd_base_q;
+  assign cmd_size_o = cmd_size_q;
+  assign cmd_tail_o = cmd_tail_q;
+  assign cpl_base_o = cpl_base_q;
+  assign cpl_size_o = cpl_size_q;
+  assign cpl_head_o = cpl_head_q;
+  assign msi_addr_o = {msi_hi_q, msi_lo_q};
+  assign msi_data_o = msi_data_q;
+  assign irq_mask_o = irq_mask_q[Causes-1:0];
+  assign coal_count_o = coal_count_q;
+  assign coal_timer_o = coal_timer_q;
+  assign watchdog_o = watchdog_q;
+
+  assign irq_clear_o = write && addr == RegIrqStatus;
+  assign irq_clear_bits_o = Causes'(merge('0, wdata, strb));
+  assign err_pop_o = write && addr == RegErrPop;
+  assign sem_write_o = write && is_sem;
+  assign sem_idx_o = SemBits'((addr - RegSemBase) >> 2);
+  assign sem_value_o = merge(sem_i[sem_idx_o], wdata, strb);
+
+  assign perf_read_o = setup && !apb_req_i.pwrite && is_perf;
+  assign perf_idx_o = PerfBits'((addr - RegPerfBase) >> 3);
+  assign perf_high_o = addr[2];
+
+  // ==========================================================================
+  // Read data, sampled in the setup phase
+  // ==========================================================================
+
+  logic [31:0] rdata;
+  logic        mapped;
+  logic [31:0] rdata_q;
+  logic        slverr_q;
+
+  always_comb begin
+    rdata  = '0;
+    mapped = 1'b1;
+    case (addr)
+      RegId:           rdata = GnIdValue;
+      RegVersion:      rdata = GnVersionValue;
+      RegConfig:       rdata = ConfigValue;
+      RegCtrl:         rdata = {ctrl_q[31:3], eng_active_i, ctrl_q[1:0]};
+      RegStatus:       rdata = {16'd0, inflight_i, 4'd0, idle_i, eng_active_i, err_halt_i, busy_i};
+      RegCmdBase:      rdata = cmd_base_q;
+      RegCmdSize:      rdata = cmd_size_q;
+      RegCmdTail:      rdata = cmd_tail_q;
+      RegCmdHead:      rdata = 32'(cmd_head_i);
+      RegCplBase:      rdata = cpl_base_q;
+      RegCplSize:      rdata = cpl_size_q;
+      RegCplTail:      rdata = 32'(cpl_tail_i);
+      RegCplHead:      rdata = cpl_head_q;
+      RegMsiAddrLo:    rdata = msi_lo_q;
+      RegMsiAddrHi:    rdata = msi_hi_q;
+      RegMsiData:      rdata = msi_data_q;
+      RegIrqStatus:    rdata = 32'(irq_status_i);
+      RegIrqMask:      rdata = irq_mask_q;
+      RegIrqCoalCount: rdata = coal_count_q;
+      RegIrqCoalTimer: rdata = coal_timer_q;
+      RegWatchdog:     rdata = watchdog_q;
+      RegErrCount:     rdata = 32'(err_count_i);
+      RegErrOverflow:  rdata = err_overflow_i;
+      RegErrPop:       rdata = '0;
+      RegErrRec0:      rdata = {8'd0, err_oldest_i.pu, err_oldest_i.opcode, err_oldest_i.code};
+      RegErrRec1:      rdata = err_oldest_i.seq;
+      RegErrRec2:      rdata = err_oldest_i.addr[31:0];
+      RegErrRec3:      rdata = err_oldest_i.addr[63:32];
+      RegEccCorrected: rdata = ecc_corrected_i;
+      default: begin
+        if (is_sem) begin
+          rdata = sem_i[sem_idx_o];
+        end else if (is_perf) begin
+          rdata = perf_data_i;
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q  <= '0;
+      slverr_q <= 1'b0;
+    end else if (setup) begin
+      rdata_q  <= apb_req_i.pwrite ? '0 : rdata;
+      slverr_q <= !mapped;
+    end
+  end
+
+  always_comb begin
+    apb_rsp_o         = '0;
+    apb_rsp_o.pready  = 1'b1;
+    apb_rsp_o.prdata  = rdata_q;
+    apb_rsp_o.pslverr = apb_req_i.psel && apb_req_i.penable && slverr_q;
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{apb_req_i.pprot, err_oldest_i.rsvd};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_access_follows_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_req_i.psel && apb_req_i.penable |-> $past(
+      apb_req_i.psel
+  ));
+
+  a_stable_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_req_i.psel && apb_req_i.penable |-> $stable(
+      apb_req_i.paddr
+  ) && $stable(
+      apb_req_i.pwrite
+  ));
+`endif
+
+endmodule
