@@ -1,0 +1,1471 @@
+// ============================================================================
+// test_dma.cpp : stream DMA unit tests against port models
+// ============================================================================
+
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vgn_dma_tb.h"
+#include "verilated.h"
+
+namespace {
+
+// ============================================================================
+// Constants and helpers
+// ============================================================================
+
+constexpr int kBeat = 64;
+constexpr int kBurst = 256;
+constexpr int kMaxOutstanding = 64;
+constexpr int kWfRows = 64;
+constexpr int kBufBytes = 65536;
+constexpr uint32_t kMemBytes = 1u << 24;
+constexpr int kDiscardSettle = 4;
+constexpr int kRreadyRun = 16;
+constexpr int kReservedWait = 3;
+
+enum Class { kWeight = 0, kReserved = 1 };
+enum Dest { kAbuf = 0, kAccbuf = 1 };
+
+uint8_t pattern(uint32_t addr) {
+  uint32_t value = addr * 2654435761u;
+  return static_cast<uint8_t>((value >> 13) ^ (addr >> 8) ^ addr);
+}
+
+template <std::size_t N>
+uint8_t get_byte(const VlWide<N>& wide, int index) {
+  return static_cast<uint8_t>(wide[index / 4] >> ((index % 4) * 8));
+}
+
+template <std::size_t N>
+void set_byte(VlWide<N>& wide, int index, uint8_t value) {
+  uint32_t mask = 0xFFu << ((index % 4) * 8);
+  wide[index / 4] = (wide[index / 4] & ~mask) | (uint32_t{value} << ((index % 4) * 8));
+}
+
+template <std::size_t N>
+uint32_t get_field(const VlWide<N>& wide, int lsb, int bits) {
+  uint64_t low = wide[lsb / 32];
+  uint64_t high = (lsb / 32 + 1 < static_cast<int>(N)) ? wide[lsb / 32 + 1] : 0;
+  uint64_t value = ((high << 32) | low) >> (lsb % 32);
+  return static_cast<uint32_t>(value & ((bits >= 32) ? 0xFFFFFFFFull : ((1ull << bits) - 1)));
+}
+
+// ============================================================================
+// Test description
+// ============================================================================
+
+struct Desc {
+  uint32_t base = 0;
+  uint32_t count[4] = {256, 1, 1, 1};
+  uint32_t stride[4] = {0, 0, 0, 0};
+  int cls = kReserved;
+  int rot_step = 0;
+  int dest = kAbuf;
+  uint32_t land_base = 0;
+  uint32_t land_stride[4] = {0, 0, 0, 0};
+  bool last = false;
+  int item = 0;
+};
+
+struct Piece {
+  uint32_t addr;
+  int nbytes;
+  std::vector<uint8_t> data;
+  bool last;
+  int item;
+};
+
+struct ExpectBeat {
+  int dest;
+  uint32_t land;
+  int desc;
+};
+
+struct ExpectWeight {
+  uint32_t addr;
+  int rot;
+  int item;
+  int desc;
+};
+
+struct Config {
+  int latency = 150;
+  int jitter = 16;
+  int ar_ready_pct = 100;
+  bool reorder = true;
+  int land_ready_pct = 100;
+  int wf_consume_pct = 100;
+  int write_latency = 60;
+  int aw_ready_pct = 100;
+  int w_ready_pct = 100;
+  int desc_gap_pct = 0;
+  int piece_gap_pct = 0;
+  bool pieces_before_next_item = false;
+};
+
+// ============================================================================
+// Checker
+// ============================================================================
+
+struct Checker {
+  long passed = 0;
+  long failed = 0;
+  long quiet_failures = 0;
+  std::string test;
+
+  bool expect(bool condition, const std::string& what) {
+    if (condition) {
+      passed++;
+    } else {
+      failed++;
+      if (quiet_failures++ < 12) std::printf("  check failed [%s]: %s\n", test.c_str(), what.c_str());
+    }
+    return condition;
+  }
+};
+
+Checker g_check;
+
+// ============================================================================
+// Bench: DUT plus port models
+// ============================================================================
+
+struct ReadBurst {
+  uint64_t serial;
+  int id;
+  uint32_t addr;
+  int len;
+  int sent = 0;
+  uint64_t ready_at;
+  uint8_t resp;
+  std::vector<uint8_t> data;
+};
+
+struct ReadPort {
+  std::deque<ReadBurst> pending;
+  bool presenting = false;
+  uint64_t present_serial = 0;
+  std::set<int> busy_ids;
+  int outstanding = 0;
+  int weight_outstanding = 0;
+  int peak = 0;
+  int peak_reserved = 0;
+  bool full_mixed = false;
+  int rready_low_run = 0;
+  bool run_excused = false;
+};
+
+struct WriteBurst {
+  uint32_t addr = 0;
+  int len = 0;
+  int beats = 0;
+  uint64_t bytes = 0;
+  std::vector<std::pair<uint32_t, uint8_t>> writes;
+};
+
+struct PendingB {
+  uint64_t at;
+  uint8_t resp;
+  uint64_t bytes;
+  std::vector<std::pair<uint32_t, uint8_t>> writes;
+};
+
+class Bench {
+ public:
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vgn_dma_tb> top;
+  std::mt19937_64 rng;
+  Config cfg;
+  uint64_t cycle = 0;
+
+  std::vector<uint8_t> mem;
+  std::vector<uint8_t> ref;
+  ReadPort port[2];
+  uint64_t serial = 0;
+  std::map<uint32_t, uint8_t> read_errors;
+  std::map<uint32_t, uint8_t> write_errors;
+
+  std::deque<WriteBurst> aw_list;
+  std::deque<std::pair<std::vector<uint8_t>, uint64_t>> w_orphans;
+  std::deque<PendingB> b_queue;
+  uint64_t aw_count = 0;
+  uint64_t w_complete = 0;
+  uint64_t b_bytes = 0;
+  uint64_t w_beats = 0;
+
+  std::vector<uint8_t> buffer[2];
+  std::vector<int> land_count[2];
+
+  struct Row {
+    bool valid = false;
+    int rot = 0;
+    std::vector<uint8_t> data;
+  } rows[kWfRows];
+  unsigned wf_rd_seq = 0;
+  uint64_t wf_released = 0;
+  bool wf_consume = true;
+
+  // stimulus and expectations
+  std::vector<Desc> descs;
+  std::vector<Piece> pieces;
+  size_t next_desc = 0;
+  size_t next_piece = 0;
+  std::map<std::pair<int, uint32_t>, ExpectBeat> expect_land;
+  std::vector<ExpectWeight> expect_weight;
+  std::map<uint32_t, int> weight_index;
+  std::map<uint32_t, int> read_item;
+  std::map<uint32_t, int> beat_reads;
+  std::vector<int> res_desc_list;
+  std::vector<int> desc_beats_left;
+  std::vector<uint64_t> item_write_bytes;
+  std::vector<bool> item_read_started;
+  int items = 0;
+  int res_done_seen = 0;
+  int wr_done_seen = 0;
+  int last_pieces = 0;
+  uint64_t weight_base = 0;
+
+  // error and stop state
+  bool stopped = false;
+  uint64_t stop_cycle = 0;
+  int err_seen = 0;
+  int err_code = 0;
+  uint32_t err_addr = 0;
+
+  // throughput
+  uint64_t first_beat[2] = {0, 0};
+  uint64_t last_beat[2] = {0, 0};
+  uint64_t beats[2] = {0, 0};
+  uint64_t first_w = 0;
+  uint64_t last_w = 0;
+
+  Bench(uint64_t seed, const Config& config) : rng(seed), cfg(config) {
+    context = std::make_unique<VerilatedContext>();
+    const char* args[] = {"test_dma", "+verilator+rand+reset+2"};
+    context->commandArgs(2, args);
+    context->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
+    context->fatalOnError(false);
+    top = std::make_unique<Vgn_dma_tb>(context.get());
+    mem.resize(kMemBytes);
+    for (uint32_t addr = 0; addr < kMemBytes; addr++) mem[addr] = pattern(addr);
+    ref = mem;
+    for (int dest = 0; dest < 2; dest++) {
+      buffer[dest].assign(kBufBytes, 0);
+      land_count[dest].assign(kBufBytes / kBeat, 0);
+    }
+    idle_inputs();
+    top->rst_ni = 0;
+    for (int index = 0; index < 4; index++) clock();
+    top->rst_ni = 1;
+    clock();
+  }
+
+  bool chance(int percent) { return static_cast<int>(rng() % 100) < percent; }
+
+  void idle_inputs() {
+    top->clk_i = 0;
+    top->clear_i = 0;
+    top->abort_i = 0;
+    top->desc_valid_i = 0;
+    top->ar_ready_i = 0;
+    top->r_valid_i = 0;
+    top->aw_ready_i = 0;
+    top->w_ready_i = 0;
+    top->b_valid_i = 0;
+    top->land_ready_i = 0;
+    top->wf_wr_ready_i = 0;
+    top->wf_rd_seq_i = 0;
+    top->wr_valid_i = 0;
+  }
+
+  void clock() {
+    top->clk_i = 0;
+    top->eval();
+    context->timeInc(1);
+    top->clk_i = 1;
+    top->eval();
+    context->timeInc(1);
+    top->clk_i = 0;
+    top->eval();
+    cycle++;
+  }
+
+  // ==========================================================================
+  // Stimulus setup
+  // ==========================================================================
+
+  void add_desc(Desc desc) {
+    int index = static_cast<int>(descs.size());
+    items = std::max(items, desc.item + 1);
+    if (static_cast<int>(item_write_bytes.size()) < items) {
+      item_write_bytes.resize(items, 0);
+      item_read_started.resize(items, false);
+    }
+    int beats_total = 0;
+    for (uint32_t i3 = 0; i3 < desc.count[3]; i3++) {
+      for (uint32_t i2 = 0; i2 < desc.count[2]; i2++) {
+        for (uint32_t i1 = 0; i1 < desc.count[1]; i1++) {
+          uint32_t src = desc.base + i1 * desc.stride[1] + i2 * desc.stride[2] + i3 * desc.stride[3];
+          uint32_t dst = desc.land_base + i1 * desc.land_stride[1] + i2 * desc.land_stride[2] +
+                         i3 * desc.land_stride[3];
+          for (uint32_t offset = 0; offset < desc.count[0]; offset += kBeat) {
+            uint32_t beat_addr = src + offset;
+            beat_reads[beat_addr] = 0;
+            read_item[beat_addr] = desc.item;
+            if (desc.cls == kReserved) {
+              uint32_t land = (dst + offset) % kBufBytes;
+              expect_land[{desc.dest, land}] = ExpectBeat{desc.dest, land, index};
+              beats_total++;
+            } else if (offset % kBurst == 0) {
+              weight_index[beat_addr] = static_cast<int>(expect_weight.size());
+              expect_weight.push_back(
+                  ExpectWeight{beat_addr, static_cast<int>((i1 * desc.rot_step) % 8), desc.item, index});
+            }
+          }
+        }
+      }
+    }
+    desc_beats_left.push_back(beats_total);
+    if (desc.cls == kReserved) {
+      res_desc_list.push_back(index);
+    }
+    descs.push_back(desc);
+  }
+
+  void add_pieces(uint32_t base, int total, int item, bool aligned, bool last = true) {
+    if (static_cast<int>(item_write_bytes.size()) <= item) {
+      items = std::max(items, item + 1);
+      item_write_bytes.resize(items, 0);
+      item_read_started.resize(items, false);
+    }
+    uint32_t addr = base;
+    int written = 0;
+    while (written < total) {
+      int nbytes;
+      if (aligned) {
+        nbytes = kBeat;
+      } else {
+        static const int kSizes[] = {16, 32, 64, 4, 48};
+        nbytes = chance(60) ? kSizes[rng() % 5] : static_cast<int>(1 + rng() % 64);
+      }
+      nbytes = std::min(nbytes, total - written);
+      Piece piece{addr, nbytes, {}, false, item};
+      for (int index = 0; index < nbytes; index++) {
+        uint8_t value = static_cast<uint8_t>(rng());
+        piece.data.push_back(value);
+        ref[addr + index] = value;
+      }
+      pieces.push_back(piece);
+      item_write_bytes[item] += nbytes;
+      addr += nbytes;
+      written += nbytes;
+      if (!aligned && chance(8)) addr += 1 + rng() % 200;
+    }
+    if (!last) return;
+    if (!pieces.empty() && pieces.back().item == item) {
+      pieces.back().last = true;
+    } else {
+      pieces.push_back(Piece{base, 0, {}, true, item});
+    }
+    last_pieces++;
+  }
+
+  void add_marker(int item) {
+    pieces.push_back(Piece{0, 0, {}, true, item});
+    last_pieces++;
+  }
+
+  // ==========================================================================
+  // One cycle: drive, sample handshakes, clock, update models
+  // ==========================================================================
+
+  void drive_requests() {
+    // descriptors
+    bool desc_held = top->desc_valid_i && !desc_fired;
+    desc_fired = false;
+    top->desc_valid_i = 0;
+    if (next_desc < descs.size() && (desc_held || !chance(cfg.desc_gap_pct))) {
+      const Desc& desc = descs[next_desc];
+      bool gated = false;
+      if (cfg.pieces_before_next_item && desc.item > 0) {
+        for (size_t index = next_piece; index < pieces.size(); index++) {
+          if (pieces[index].item < desc.item) gated = true;
+        }
+      }
+      if (!gated) {
+        top->desc_valid_i = 1;
+        top->desc_base_i = desc.base;
+        uint64_t count = 0;
+        uint64_t land_stride = 0;
+        for (int dim = 0; dim < 4; dim++) {
+          count |= uint64_t{desc.count[dim] & 0xFFFF} << (16 * dim);
+          land_stride |= uint64_t{desc.land_stride[dim] & 0xFFFF} << (16 * dim);
+          top->desc_stride_i[dim] = desc.stride[dim];
+        }
+        top->desc_count_i = count;
+        top->desc_land_stride_i = land_stride;
+        top->desc_cls_i = desc.cls;
+        top->desc_rot_step_i = desc.rot_step;
+        top->desc_dest_i = desc.dest;
+        top->desc_land_base_i = desc.land_base;
+        top->desc_last_i = desc.last;
+      }
+    }
+
+    // pieces
+    bool piece_held = top->wr_valid_i && !piece_fired;
+    piece_fired = false;
+    top->wr_valid_i = 0;
+    if (next_piece < pieces.size() && (piece_held || !chance(cfg.piece_gap_pct))) {
+      const Piece& piece = pieces[next_piece];
+      top->wr_valid_i = 1;
+      top->piece_addr_i = piece.addr;
+      top->piece_nbytes_i = piece.nbytes;
+      top->piece_last_i = piece.last;
+      if (!piece_held) {
+        for (int index = 0; index < 16; index++) top->piece_data_i[index] = static_cast<uint32_t>(rng());
+        for (int index = 0; index < piece.nbytes; index++) set_byte(top->piece_data_i, index, piece.data[index]);
+      }
+    }
+
+    // read data
+    for (int p = 0; p < 2; p++) drive_read_port(p);
+
+    // B channel
+    top->b_valid_i = 0;
+    if (!b_queue.empty() && b_queue.front().at <= cycle) {
+      top->b_valid_i = 1;
+      top->b_resp_i = b_queue.front().resp;
+    }
+  }
+
+  void drive_read_port(int p) {
+    ReadPort& rp = port[p];
+    ReadBurst* chosen = nullptr;
+    if (rp.presenting) {
+      for (auto& burst : rp.pending) {
+        if (burst.serial == rp.present_serial) chosen = &burst;
+      }
+    } else {
+      std::vector<ReadBurst*> eligible;
+      std::set<int> seen;
+      ReadBurst* started = nullptr;
+      for (auto& burst : rp.pending) {
+        bool oldest_of_id = !seen.count(burst.id);
+        seen.insert(burst.id);
+        if (!oldest_of_id || burst.ready_at > cycle) continue;
+        if (burst.sent > 0 && !started) started = &burst;
+        eligible.push_back(&burst);
+      }
+      if (!eligible.empty()) {
+        if (!cfg.reorder) {
+          chosen = started ? started : eligible.front();
+        } else if (started && chance(50)) {
+          chosen = started;
+        } else {
+          chosen = eligible[rng() % eligible.size()];
+        }
+      }
+    }
+    uint16_t ids = top->r_id_i;
+    uint8_t resp = top->r_resp_i;
+    uint8_t last = top->r_last_i;
+    uint8_t valid = top->r_valid_i;
+    VlWide<16>& data = (p == 0) ? top->r_data0_i : top->r_data1_i;
+    if (chosen) {
+      valid |= (1 << p);
+      ids = static_cast<uint16_t>((ids & ~(0x3F << (6 * p))) | (chosen->id << (6 * p)));
+      resp = static_cast<uint8_t>((resp & ~(3 << (2 * p))) | (chosen->resp << (2 * p)));
+      last = static_cast<uint8_t>((last & ~(1 << p)) | ((chosen->sent == chosen->len) << p));
+      for (int index = 0; index < kBeat; index++) set_byte(data, index, chosen->data[chosen->sent * kBeat + index]);
+      rp.presenting = true;
+      rp.present_serial = chosen->serial;
+    } else {
+      valid &= ~(1 << p);
+    }
+    top->r_valid_i = valid;
+    top->r_id_i = ids;
+    top->r_resp_i = resp;
+    top->r_last_i = last;
+  }
+
+  void drive_readies() {
+    uint8_t ar_ready = 0;
+    for (int p = 0; p < 2; p++) {
+      if (chance(cfg.ar_ready_pct)) ar_ready |= (1 << p);
+    }
+    top->ar_ready_i = ar_ready;
+    top->aw_ready_i = chance(cfg.aw_ready_pct);
+    top->w_ready_i = chance(cfg.w_ready_pct);
+    uint8_t land_ready = 0;
+    for (int index = 0; index < 4; index++) {
+      if (chance(cfg.land_ready_pct)) land_ready |= (1 << index);
+    }
+    top->land_ready_i = land_ready;
+    top->wf_rd_seq_i = wf_rd_seq & 0x7F;
+    unsigned distance = (top->wf_wr_seq_o - wf_rd_seq) & 0x7F;
+    top->wf_wr_ready_i = (cycle % 2 == 0) && distance < kWfRows;
+  }
+
+  void step() {
+    drive_requests();
+    top->eval();
+    drive_readies();
+    top->eval();
+
+    // sample handshakes before the edge
+    bool desc_fire = top->desc_valid_i && top->desc_ready_o;
+    bool piece_fire = top->wr_valid_i && top->wr_ready_o;
+    bool ar_fire[2];
+    bool r_fire[2];
+    for (int p = 0; p < 2; p++) {
+      ar_fire[p] = ((top->ar_valid_o >> p) & 1) && ((top->ar_ready_i >> p) & 1);
+      r_fire[p] = ((top->r_valid_i >> p) & 1) && ((top->r_ready_o >> p) & 1);
+    }
+    bool aw_fire = top->aw_valid_o && top->aw_ready_i;
+    bool w_fire = top->w_valid_o && top->w_ready_i;
+    bool b_fire = top->b_valid_i && top->b_ready_o;
+    bool wf_fire = top->wf_wr_valid_o && top->wf_wr_ready_i;
+    bool land_fire[4];
+    for (int index = 0; index < 4; index++) {
+      land_fire[index] = ((top->land_valid_o >> index) & 1) && ((top->land_ready_i >> index) & 1);
+    }
+
+    check_rready();
+    for (int p = 0; p < 2; p++) {
+      if (ar_fire[p]) on_ar(p);
+    }
+    for (int p = 0; p < 2; p++) {
+      if (r_fire[p]) on_r(p);
+      else if (!((top->r_valid_i >> p) & 1)) port[p].presenting = false;
+    }
+    if (aw_fire) on_aw();
+    if (w_fire) on_w();
+    if (b_fire) on_b();
+    if (wf_fire) on_wf();
+    for (int index = 0; index < 4; index++) {
+      if (land_fire[index]) on_land(index);
+    }
+    if (desc_fire) on_desc();
+    if (piece_fire) on_piece();
+    consume_rows();
+
+    clock();
+    if (context->gotError()) {
+      g_check.expect(false, "RTL assertion failed at cycle " + std::to_string(cycle));
+      context->gotError(false);
+    }
+
+    if (top->res_done_o) on_res_done();
+    if (top->wr_done_o) on_wr_done();
+    if (top->err_valid_o) on_err();
+  }
+
+  // ==========================================================================
+  // Handshake models
+  // ==========================================================================
+
+  void on_desc() {
+    const Desc& desc = descs[next_desc];
+    if (!stopped) {
+      bool first_of_item = (next_desc == 0) || descs[next_desc - 1].item != desc.item;
+      if (first_of_item) {
+        uint64_t before = 0;
+        for (int item = 0; item < desc.item; item++) before += item_write_bytes[item];
+        raw_need[desc.item] = before;
+      }
+    }
+    next_desc++;
+    desc_fired = true;
+  }
+
+  std::map<int, uint64_t> raw_need;
+
+  void on_piece() {
+    next_piece++;
+    piece_fired = true;
+  }
+
+  bool piece_fired = false;
+  bool desc_fired = false;
+
+  void on_ar(int p) {
+    ReadPort& rp = port[p];
+    int id = (top->ar_id_o >> (6 * p)) & 0x3F;
+    uint32_t addr = static_cast<uint32_t>(top->ar_addr_o >> (32 * p));
+    uint32_t addr_high = get_field(top->ar_addr_full_o, 64 * p + 32, 32);
+    int len = (top->ar_len_o >> (8 * p)) & 0xFF;
+    int size = (top->ar_size_o >> (3 * p)) & 7;
+    int burst_type = (top->ar_burst_o >> (2 * p)) & 3;
+    char where[96];
+    std::snprintf(where, sizeof where, "port %d AR addr 0x%08x len %d id %d", p, addr, len, id);
+    g_check.expect(addr_high == 0, std::string(where) + ": upper address bits zero");
+    g_check.expect(len <= 3 && size == 6 && burst_type == 1, std::string(where) + ": INCR size 6 len<=3");
+    g_check.expect(addr % kBeat == 0 && (addr % kBurst) + (len + 1) * kBeat <= kBurst,
+                   std::string(where) + ": inside one 256-byte window");
+    g_check.expect(((addr >> 8) & 1) == static_cast<uint32_t>(p), std::string(where) + ": address bit 8 picks the port");
+    bool weight = weight_index.count(addr) > 0;
+    if (weight) {
+      g_check.expect(id == 0, std::string(where) + ": weight burst uses ARID 0");
+      g_check.expect(len == 3, std::string(where) + ": weight burst is four beats");
+    } else {
+      g_check.expect(id >= 1 && id <= 63, std::string(where) + ": reserved ARID in 1..63");
+      g_check.expect(!rp.busy_ids.count(id), std::string(where) + ": reserved ARID not outstanding");
+      rp.busy_ids.insert(id);
+    }
+    rp.outstanding++;
+    if (weight) rp.weight_outstanding++;
+    int reserved_outstanding = rp.outstanding - rp.weight_outstanding;
+    rp.peak = std::max(rp.peak, rp.outstanding);
+    rp.peak_reserved = std::max(rp.peak_reserved, reserved_outstanding);
+    if (rp.outstanding == kMaxOutstanding && rp.weight_outstanding > 0 && reserved_outstanding > 0) {
+      rp.full_mixed = true;
+    }
+    g_check.expect(rp.outstanding <= kMaxOutstanding, std::string(where) + ": at most 64 outstanding");
+
+    // fetch once and read-after-write
+    for (int beat = 0; beat <= len; beat++) {
+      auto found = beat_reads.find(addr + beat * kBeat);
+      if (g_check.expect(found != beat_reads.end(), std::string(where) + ": beat was requested by a descriptor")) {
+        found->second++;
+      }
+    }
+    auto item_found = read_item.find(addr);
+    if (item_found != read_item.end()) {
+      int item = item_found->second;
+      if (!item_read_started[item]) {
+        item_read_started[item] = true;
+        g_check.expect(b_bytes >= raw_need[item],
+                       "item " + std::to_string(item) + " read before B of earlier writes");
+      }
+      // reserved reads of the same work item that precede this weight descriptor
+      bool reserved_pending = false;
+      if (weight) {
+        int desc_index = expect_weight[weight_index[addr]].desc;
+        for (int earlier = 0; earlier < desc_index; earlier++) {
+          if (descs[earlier].item == item && descs[earlier].cls == kReserved && desc_beats_left[earlier] > 0) {
+            reserved_pending = true;
+          }
+        }
+      }
+      if (reserved_pending) {
+        uint64_t seq = weight_base + weight_index[addr];
+        g_check.expect(seq < wf_released + kWfRows,
+                       "hold rule: weight burst beyond free rows issued before reserved reads landed");
+      }
+    }
+
+    ReadBurst burst;
+    burst.serial = serial++;
+    burst.id = id;
+    burst.addr = addr;
+    burst.len = len;
+    burst.ready_at = cycle + cfg.latency + (cfg.jitter ? rng() % cfg.jitter : 0);
+    burst.resp = read_errors.count(addr) ? read_errors[addr] : 0;
+    uint64_t end = uint64_t{addr} + (len + 1) * kBeat;
+    if (g_check.expect(end <= kMemBytes, std::string(where) + ": inside the modelled memory")) {
+      burst.data.assign(mem.begin() + addr, mem.begin() + end);
+    } else {
+      burst.data.assign((len + 1) * kBeat, 0);
+    }
+    rp.pending.push_back(burst);
+  }
+
+  int reserved_while_full = 0;
+
+  void on_r(int p) {
+    ReadPort& rp = port[p];
+    if (((top->r_id_i >> (6 * p)) & 0x3F) != 0) {
+      int rows_held = 0;
+      for (auto& row : rows) rows_held += row.valid;
+      if (rows_held == kWfRows) reserved_while_full++;
+    }
+    for (auto it = rp.pending.begin(); it != rp.pending.end(); ++it) {
+      if (it->serial != rp.present_serial) continue;
+      it->sent++;
+      if (it->sent > it->len) {
+        if (it->id != 0) rp.busy_ids.erase(it->id);
+        if (it->id == 0) rp.weight_outstanding--;
+        rp.outstanding--;
+        rp.pending.erase(it);
+      }
+      break;
+    }
+    rp.presenting = false;
+    if (beats[p] == 0) first_beat[p] = cycle;
+    last_beat[p] = cycle;
+    beats[p]++;
+  }
+
+  void on_aw() {
+    uint64_t addr = top->aw_addr_o;
+    int len = top->aw_len_o;
+    char where[80];
+    std::snprintf(where, sizeof where, "AW addr 0x%08llx len %d", static_cast<unsigned long long>(addr), len);
+    g_check.expect(top->aw_id_o == 0 && top->aw_size_o == 6 && top->aw_burst_o == 1 && len <= 3,
+                   std::string(where) + ": AWID 0, INCR, size 6, len<=3");
+    g_check.expect(addr % kBeat == 0 && (addr % kBurst) + (len + 1) * kBeat <= kBurst,
+                   std::string(where) + ": inside one 256-byte window");
+    WriteBurst burst;
+    burst.addr = static_cast<uint32_t>(addr);
+    burst.len = len;
+    aw_list.push_back(burst);
+    aw_count++;
+    drain_orphans();
+  }
+
+  void on_w() {
+    std::vector<uint8_t> beat(kBeat + 8);
+    for (int index = 0; index < kBeat; index++) beat[index] = get_byte(top->w_data_o, index);
+    uint64_t strb = top->w_strb_o;
+    std::memcpy(&beat[kBeat], &strb, 8);
+    w_orphans.push_back({beat, top->w_last_o});
+    if (w_beats == 0) first_w = cycle;
+    last_w = cycle;
+    w_beats++;
+    drain_orphans();
+  }
+
+  void drain_orphans() {
+    while (!w_orphans.empty()) {
+      WriteBurst* target = nullptr;
+      for (auto& burst : aw_list) {
+        if (burst.beats <= burst.len) {
+          target = &burst;
+          break;
+        }
+      }
+      if (!target) return;
+      auto [beat, last] = w_orphans.front();
+      w_orphans.pop_front();
+      uint64_t strb;
+      std::memcpy(&strb, &beat[kBeat], 8);
+      g_check.expect(strb != 0, "W beat has at least one strobe");
+      uint32_t base = target->addr + target->beats * kBeat;
+      for (int index = 0; index < kBeat; index++) {
+        if ((strb >> index) & 1) {
+          target->writes.push_back({base + index, beat[index]});
+          target->bytes++;
+        }
+      }
+      g_check.expect(last == (target->beats == target->len), "WLAST marks exactly the last beat");
+      target->beats++;
+      if (target->beats > target->len) {
+        // the write becomes visible only with its B, the latest the protocol allows
+        uint8_t resp = write_errors.count(target->addr) ? write_errors[target->addr] : 0;
+        b_queue.push_back(PendingB{cycle + cfg.write_latency, resp, target->bytes, target->writes});
+        w_complete++;
+        while (!aw_list.empty() && aw_list.front().beats > aw_list.front().len) aw_list.pop_front();
+      }
+    }
+  }
+
+  void on_b() {
+    for (auto& [addr, value] : b_queue.front().writes) mem[addr] = value;
+    b_bytes += b_queue.front().bytes;
+    b_queue.pop_front();
+  }
+
+  void on_wf() {
+    unsigned seq = top->wf_wr_seq_o;
+    unsigned distance = (seq - wf_rd_seq) & 0x7F;
+    g_check.expect(distance < kWfRows, "weight write only to a free row");
+    Row& row = rows[seq % kWfRows];
+    g_check.expect(!row.valid, "weight row not overwritten");
+    row.valid = true;
+    row.rot = top->wf_wr_rot_o;
+    row.data.resize(kBurst);
+    for (int index = 0; index < kBurst; index++) row.data[index] = get_byte(top->wf_wr_data_o, index);
+  }
+
+  void consume_rows() {
+    Row& row = rows[wf_rd_seq % kWfRows];
+    if (!wf_consume || !row.valid || !chance(cfg.wf_consume_pct)) return;
+    uint64_t index = wf_released - weight_base;
+    if (g_check.expect(index < expect_weight.size(), "weight row expected")) {
+      const ExpectWeight& want = expect_weight[index];
+      bool same = std::equal(row.data.begin(), row.data.end(), mem.begin() + want.addr);
+      char where[96];
+      std::snprintf(where, sizeof where, "weight burst %llu at 0x%08x", static_cast<unsigned long long>(index),
+                    want.addr);
+      g_check.expect(same, std::string(where) + ": data in issue order");
+      g_check.expect(row.rot == want.rot, std::string(where) + ": rotation tag");
+    }
+    row.valid = false;
+    wf_rd_seq = (wf_rd_seq + 1) & 0x7F;
+    wf_released++;
+  }
+
+  void on_land(int index) {
+    int dest = index / 2;
+    uint32_t row = (top->land_row_o >> (8 * index)) & 0xFF;
+    uint32_t banks = (top->land_banks_o >> (8 * index)) & 0xFF;
+    uint32_t lanes = get_field(top->land_lanes_o, 32 * index, 32);
+    g_check.expect(((top->land_write_o >> index) & 1) == 1, "landing request is a write");
+    int low = -1;
+    for (int bank = 0; bank < 8; bank++) {
+      if ((banks >> bank) & 1) {
+        low = bank;
+        break;
+      }
+    }
+    bool shape = low >= 0 && low % 2 == 0 && banks == (3u << low) && lanes == (0xFFu << (4 * low));
+    g_check.expect(shape, "landing touches two adjacent banks with all their lanes");
+    if (!shape) return;
+    const VlWide<64>& wdata = (index == 0)   ? top->land_wdata0_o
+                              : (index == 1) ? top->land_wdata1_o
+                              : (index == 2) ? top->land_wdata2_o
+                                             : top->land_wdata3_o;
+    uint32_t land = row * 256 + low * 32;
+    for (int byte = 0; byte < kBeat; byte++) buffer[dest][land + byte] = get_byte(wdata, low * 32 + byte);
+    land_count[dest][land / kBeat]++;
+    auto found = expect_land.find({dest, land});
+    if (g_check.expect(found != expect_land.end(), "landing address was requested")) {
+      desc_beats_left[found->second.desc]--;
+    }
+  }
+
+  void on_res_done() {
+    if (g_check.expect(res_done_seen < static_cast<int>(res_desc_list.size()), "res_done has a descriptor")) {
+      int desc = res_desc_list[res_done_seen];
+      g_check.expect(desc_beats_left[desc] == 0,
+                     "res_done " + std::to_string(res_done_seen) + " after every beat landed");
+    }
+    res_done_seen++;
+  }
+
+  void on_wr_done() {
+    uint64_t need = 0;
+    for (int item = 0; item < static_cast<int>(item_write_bytes.size()) && item <= wr_done_seen; item++) {
+      need += item_write_bytes[item];
+    }
+    g_check.expect(b_bytes >= need, "wr_done " + std::to_string(wr_done_seen) + " after B of its writes");
+    wr_done_seen++;
+  }
+
+  void on_err() {
+    err_seen++;
+    err_code = top->err_code_o;
+    err_addr = top->err_addr_o;
+    if (!stopped) {
+      stopped = true;
+      stop_cycle = cycle;
+    }
+  }
+
+  void check_rready() {
+    for (int p = 0; p < 2; p++) {
+      ReadPort& rp = port[p];
+      bool valid = (top->r_valid_i >> p) & 1;
+      bool ready = (top->r_ready_o >> p) & 1;
+      bool weight = ((top->r_id_i >> (6 * p)) & 0x3F) == 0;
+      if (stopped && cycle > stop_cycle + kDiscardSettle) {
+        g_check.expect(ready, "RREADY high in discard mode");
+      }
+      if (!valid || ready) {
+        rp.rready_low_run = 0;
+        rp.run_excused = false;
+        continue;
+      }
+      rp.rready_low_run++;
+      if (weight) {
+        int rows_held = 0;
+        for (auto& row : rows) rows_held += row.valid;
+        if (!wf_consume || cfg.wf_consume_pct < 100 || rows_held >= kWfRows - 8) rp.run_excused = true;
+        if (rp.rready_low_run == kRreadyRun && !rp.run_excused) {
+          g_check.expect(false, "RREADY low on a weight beat while the weight FIFO had room");
+        }
+      } else {
+        if (top->land_ready_i != 0xF) rp.run_excused = true;
+        if (rp.rready_low_run == kReservedWait && !rp.run_excused) {
+          g_check.expect(false, "RREADY low on a reserved beat with every landing port ready");
+        }
+      }
+    }
+  }
+
+  // ==========================================================================
+  // Control helpers
+  // ==========================================================================
+
+  void abort() {
+    top->abort_i = 1;
+    step();
+    top->abort_i = 0;
+    if (!stopped) {
+      stopped = true;
+      stop_cycle = cycle;
+    }
+  }
+
+  bool stimulus_done() const { return next_desc >= descs.size() && next_piece >= pieces.size(); }
+
+  bool all_done() {
+    return stimulus_done() && top->drained_o && wf_released - weight_base == expect_weight.size() &&
+           res_done_seen == static_cast<int>(res_desc_list.size()) && wr_done_seen == last_pieces &&
+           b_queue.empty();
+  }
+
+  bool run_until(const std::function<bool()>& done, uint64_t budget, const std::string& what) {
+    uint64_t start = cycle;
+    while (!done()) {
+      if (cycle - start >= budget) {
+        g_check.expect(false, "cycle watchdog expired waiting for " + what);
+        return false;
+      }
+      step();
+    }
+    return true;
+  }
+
+  void clear_engine() {
+    g_check.expect(top->drained_o, "drained before clear");
+    top->clear_i = 1;
+    step();
+    top->clear_i = 0;
+    for (auto& row : rows) row.valid = false;
+    wf_rd_seq = 0;
+    weight_base = wf_released = 0;
+    stopped = false;
+  }
+
+  // pieces and descriptors of a new phase after a drain
+  void reset_expectations() {
+    descs.clear();
+    pieces.clear();
+    next_desc = next_piece = 0;
+    expect_land.clear();
+    expect_weight.clear();
+    weight_index.clear();
+    read_item.clear();
+    beat_reads.clear();
+    res_desc_list.clear();
+    desc_beats_left.clear();
+    item_write_bytes.clear();
+    item_read_started.clear();
+    raw_need.clear();
+    items = 0;
+    res_done_seen = wr_done_seen = last_pieces = 0;
+    b_bytes = 0;
+    for (int dest = 0; dest < 2; dest++) land_count[dest].assign(kBufBytes / kBeat, 0);
+  }
+
+  void final_checks(bool fetch_once) {
+    for (auto& [key, want] : expect_land) {
+      int dest = key.first;
+      uint32_t land = key.second;
+      int count = land_count[dest][land / kBeat];
+      char where[64];
+      std::snprintf(where, sizeof where, "buffer %d landing 0x%04x", dest, land);
+      g_check.expect(count == 1, std::string(where) + ": landed exactly once");
+    }
+    int stray = 0;
+    for (int dest = 0; dest < 2; dest++) {
+      for (int slot = 0; slot < kBufBytes / kBeat; slot++) {
+        if (land_count[dest][slot] && !expect_land.count({dest, static_cast<uint32_t>(slot * kBeat)})) stray++;
+      }
+    }
+    g_check.expect(stray == 0, "no landing outside the descriptors");
+    int data_bad = 0;
+    for (size_t index = 0; index < descs.size(); index++) {
+      const Desc& desc = descs[index];
+      if (desc.cls != kReserved) continue;
+      for (uint32_t i3 = 0; i3 < desc.count[3]; i3++) {
+        for (uint32_t i2 = 0; i2 < desc.count[2]; i2++) {
+          for (uint32_t i1 = 0; i1 < desc.count[1]; i1++) {
+            uint32_t src = desc.base + i1 * desc.stride[1] + i2 * desc.stride[2] + i3 * desc.stride[3];
+            uint32_t dst = desc.land_base + i1 * desc.land_stride[1] + i2 * desc.land_stride[2] +
+                           i3 * desc.land_stride[3];
+            for (uint32_t offset = 0; offset < desc.count[0]; offset++) {
+              if (buffer[desc.dest][(dst + offset) % kBufBytes] != ref[src + offset]) data_bad++;
+            }
+          }
+        }
+      }
+    }
+    g_check.expect(data_bad == 0, "every landed byte matches memory (" + std::to_string(data_bad) + " wrong)");
+    if (fetch_once) {
+      int wrong = 0;
+      for (auto& [addr, count] : beat_reads) {
+        if (count != 1) wrong++;
+      }
+      g_check.expect(wrong == 0, "every requested beat read exactly once (" + std::to_string(wrong) + " not)");
+    }
+    int mem_bad = 0;
+    for (uint32_t addr = 0; addr < kMemBytes; addr++) {
+      if (mem[addr] != ref[addr]) mem_bad++;
+    }
+    g_check.expect(mem_bad == 0, "HBM contents match the written pieces (" + std::to_string(mem_bad) + " wrong)");
+    g_check.expect(aw_count == w_complete && w_orphans.empty(), "every AW got exactly its W beats");
+    g_check.expect(res_done_seen == static_cast<int>(res_desc_list.size()), "one res_done per reserved descriptor");
+    g_check.expect(wr_done_seen == last_pieces, "one wr_done per last piece");
+  }
+};
+
+// ============================================================================
+// Descriptor builders
+// ============================================================================
+
+Desc reserved(uint32_t base, uint32_t run, uint32_t rows, uint32_t stride, int dest, uint32_t land, int item,
+              bool last = false) {
+  Desc desc;
+  desc.base = base;
+  desc.count[0] = run;
+  desc.count[1] = rows;
+  desc.stride[1] = stride;
+  desc.cls = kReserved;
+  desc.dest = dest;
+  desc.land_base = land;
+  desc.land_stride[1] = run;
+  desc.item = item;
+  desc.last = last;
+  return desc;
+}
+
+// panels of G x 256-byte bursts, K steps, tiles, rot step 8/G
+Desc weights(uint32_t base, int panels, int steps, int tiles, int item, bool last) {
+  Desc desc;
+  desc.base = base;
+  desc.count[0] = kBurst;
+  desc.count[1] = panels;
+  desc.count[2] = steps;
+  desc.count[3] = tiles;
+  desc.stride[1] = steps * kBurst;
+  desc.stride[2] = kBurst;
+  desc.stride[3] = panels * steps * kBurst;
+  desc.cls = kWeight;
+  desc.rot_step = (8 / panels) % 8;
+  desc.item = item;
+  desc.last = last;
+  return desc;
+}
+
+using TestFn = std::function<void()>;
+
+uint64_t g_seed = 1;
+
+// ============================================================================
+// Tests
+// ============================================================================
+
+void test_reserved_landing() {
+  Config cfg;
+  cfg.latency = 40;
+  cfg.jitter = 120;
+  cfg.land_ready_pct = 70;
+  cfg.ar_ready_pct = 80;
+  cfg.desc_gap_pct = 30;
+  Bench bench(g_seed++, cfg);
+  bench.add_desc(reserved(0x10000, 512, 8, 4096, kAbuf, 0x0000, 0));
+  bench.add_desc(reserved(0x20040, 192, 16, 640, kAccbuf, 0x1000, 0));
+  Desc four_d = reserved(0x40000, 64, 3, 0x100, kAbuf, 0x2000, 0, true);
+  four_d.count[2] = 4;
+  four_d.stride[2] = 0x1000;
+  four_d.land_stride[2] = 3 * 64;
+  four_d.count[3] = 2;
+  four_d.stride[3] = 0x10000;
+  four_d.land_stride[3] = 12 * 64;
+  bench.add_desc(four_d);
+  bench.add_desc(reserved(0x80000, 256, 32, 256, kAccbuf, 0x8000, 1, true));
+  bench.run_until([&] { return bench.all_done(); }, 40000, "reserved landing");
+  bench.final_checks(true);
+  g_check.expect(bench.err_seen == 0, "no error reported");
+}
+
+void test_weight_stream() {
+  Config cfg;
+  cfg.latency = 100;
+  cfg.jitter = 60;
+  cfg.wf_consume_pct = 30;
+  cfg.desc_gap_pct = 20;
+  Bench bench(g_seed++, cfg);
+  bench.add_desc(weights(0x100000, 4, 24, 2, 0, false));
+  bench.add_desc(weights(0x200000, 2, 16, 1, 0, false));
+  bench.add_desc(weights(0x300000, 1, 40, 1, 0, true));
+  uint64_t start = bench.cycle;
+  bool stalled = false;
+  bench.run_until(
+      [&] {
+        // one long consumer stall with the FIFO full
+        if (!stalled && bench.cycle - start == 600) {
+          bench.wf_consume = false;
+          stalled = true;
+        }
+        if (stalled && bench.cycle - start == 2600) bench.wf_consume = true;
+        return bench.all_done();
+      },
+      60000, "weight stream");
+  bench.final_checks(true);
+  g_check.expect(bench.err_seen == 0, "no error reported");
+}
+
+void test_mixed_outstanding() {
+  Config cfg;
+  cfg.latency = 200;
+  cfg.jitter = 40;
+  cfg.wf_consume_pct = 60;
+  Bench bench(g_seed++, cfg);
+  // 32 KB of activations needs every reserved ID on both ports
+  bench.add_desc(reserved(0x400000, 4096, 8, 4096, kAbuf, 0x0000, 0));
+  bench.add_desc(reserved(0x480000, 256, 32, 256, kAccbuf, 0x0000, 0));
+  bench.add_desc(weights(0x500000, 4, 48, 2, 0, true));
+  bench.add_desc(reserved(0x600000, 256, 64, 256, kAbuf, 0x8000, 1));
+  bench.add_desc(weights(0x700000, 2, 64, 1, 1, true));
+  bench.run_until([&] { return bench.all_done(); }, 80000, "mixed classes");
+  bench.final_checks(true);
+  for (int p = 0; p < 2; p++) {
+    const ReadPort& rp = bench.port[p];
+    std::printf("  port %d: peak %d outstanding, %d reserved, full with both classes: %s\n", p, rp.peak,
+                rp.peak_reserved, rp.full_mixed ? "yes" : "no");
+    g_check.expect(rp.peak == kMaxOutstanding, "port " + std::to_string(p) + " reached 64 outstanding");
+    g_check.expect(rp.peak_reserved == kMaxOutstanding - 1, "port " + std::to_string(p) + " used all 63 IDs");
+    g_check.expect(rp.full_mixed, "port " + std::to_string(p) + " held 64 bursts of both classes at once");
+  }
+  g_check.expect(bench.err_seen == 0, "no error reported");
+}
+
+// activations in two chunks, each followed by the weights that use it
+void test_chunked_hold() {
+  Config cfg;
+  cfg.latency = 180;
+  cfg.jitter = 40;
+  cfg.wf_consume_pct = 40;
+  cfg.land_ready_pct = 90;
+  Bench bench(g_seed++, cfg);
+  bench.add_desc(reserved(0x400000, 4096, 4, 4096, kAbuf, 0x0000, 0));
+  bench.add_desc(weights(0x500000, 4, 40, 1, 0, false));
+  bench.add_desc(reserved(0x440000, 4096, 4, 4096, kAbuf, 0x4000, 0));
+  bench.add_desc(weights(0x540000, 4, 40, 1, 0, true));
+  bench.run_until([&] { return bench.all_done(); }, 60000, "chunked activations");
+  bench.final_checks(true);
+  g_check.expect(bench.err_seen == 0, "no error reported");
+}
+
+// reserved beats keep landing while weight beats wait for a full FIFO
+void test_reserved_past_blocked_weight() {
+  Config cfg;
+  cfg.latency = 100;
+  cfg.jitter = 200;
+  Bench bench(g_seed++, cfg);
+  bench.wf_consume = false;
+  bench.add_desc(reserved(0x400000, 4096, 1, 0, kAbuf, 0x0000, 0));
+  bench.add_desc(weights(0x500000, 4, 25, 1, 0, false));
+  bench.add_desc(reserved(0x440000, 4096, 4, 4096, kAbuf, 0x4000, 0));
+  bench.add_desc(weights(0x540000, 4, 2, 1, 0, true));
+  for (int cycles = 0; cycles < 3000; cycles++) bench.step();
+  int rows_held = 0;
+  for (auto& row : bench.rows) rows_held += row.valid;
+  g_check.expect(rows_held == kWfRows, "weight FIFO full during the stall");
+  std::printf("  reserved beats taken with the weight FIFO full: %d\n", bench.reserved_while_full);
+  g_check.expect(bench.reserved_while_full > 0, "reserved beats taken while weight beats waited");
+  bench.wf_consume = true;
+  bench.run_until([&] { return bench.all_done(); }, 20000, "stream after the stall");
+  bench.final_checks(true);
+  g_check.expect(bench.err_seen == 0, "no error reported");
+}
+
+void test_write_coalesce() {
+  Config cfg;
+  cfg.aw_ready_pct = 70;
+  cfg.w_ready_pct = 70;
+  cfg.piece_gap_pct = 30;
+  cfg.write_latency = 60;
+  Bench bench(g_seed++, cfg);
+  bench.add_pieces(0x900000, 3000, 0, false);
+  bench.add_pieces(0x910010, 777, 1, false);
+  bench.add_marker(2);
+  bench.add_pieces(0x920000, 2048, 3, true);
+  bench.run_until([&] { return bench.all_done(); }, 40000, "write coalescing");
+  bench.final_checks(true);
+  g_check.expect(bench.err_seen == 0, "no error reported");
+}
+
+void test_read_after_write() {
+  Config cfg;
+  cfg.latency = 20;
+  cfg.jitter = 4;
+  cfg.write_latency = 200;
+  cfg.pieces_before_next_item = true;
+  Bench bench(g_seed++, cfg);
+  bench.add_pieces(0xA00000, 4096, 0, true);
+  bench.add_desc(reserved(0xB00000, 256, 2, 256, kAbuf, 0x0000, 0, true));
+  bench.add_desc(reserved(0xA00000, 4096, 1, 0, kAccbuf, 0x0000, 1, true));
+  bench.run_until([&] { return bench.all_done(); }, 40000, "read after write");
+  bench.final_checks(true);
+  g_check.expect(bench.err_seen == 0, "no error reported");
+}
+
+// a partial beat with no last piece behind it must not hold back the next item's reads
+void test_flush_on_hold() {
+  Config cfg;
+  cfg.latency = 30;
+  cfg.jitter = 8;
+  cfg.write_latency = 120;
+  cfg.pieces_before_next_item = true;
+  Bench bench(g_seed++, cfg);
+  bench.add_pieces(0xA00000, 1000, 0, false, false);
+  bench.add_desc(reserved(0xA00000, 1024, 1, 0, kAccbuf, 0x0000, 1, true));
+  bench.run_until([&] { return bench.all_done(); }, 20000, "reads behind a partial beat");
+  bench.final_checks(true);
+  g_check.expect(bench.err_seen == 0, "no error reported");
+}
+
+void clean_item(Bench& bench, const std::string& what) {
+  int errors_before = bench.err_seen;
+  bench.reset_expectations();
+  bench.add_desc(reserved(0xC00000, 1024, 4, 1024, kAbuf, 0x4000, 0));
+  bench.add_desc(weights(0xD00000, 2, 8, 1, 0, true));
+  bench.add_pieces(0xE00000, 640, 0, false);
+  bench.run_until([&] { return bench.all_done(); }, 20000, what);
+  bench.final_checks(true);
+  g_check.expect(bench.err_seen == errors_before, what + ": no error");
+}
+
+void test_read_error_fifo_full() {
+  Config cfg;
+  cfg.latency = 150;
+  cfg.jitter = 20;
+  Bench bench(g_seed++, cfg);
+  bench.wf_consume = false;
+  bench.add_desc(reserved(0x400000, 4096, 4, 4096, kAbuf, 0x0000, 0));
+  bench.add_desc(weights(0x500000, 4, 64, 2, 0, true));
+  // burst 100 in stream order: step 25 of panel 0
+  uint32_t bad = 0x500000 + 25 * kBurst;
+  bench.read_errors[bad] = 2;
+  bench.add_pieces(0xF00000, 4096, 0, true);
+  for (int cycles = 0; cycles < 3000; cycles++) bench.step();
+  g_check.expect(bench.wf_released == 0 && bench.rows[kWfRows - 1].valid, "weight FIFO full before the error");
+
+  // the consumer trickles until the error, then stops as a failed item does
+  bench.wf_consume = true;
+  bench.cfg.wf_consume_pct = 3;
+  bench.run_until([&] { return bench.err_seen > 0; }, 20000, "SLVERR with the FIFO full");
+  bench.wf_consume = false;
+  int rows_held = 0;
+  for (auto& row : bench.rows) rows_held += row.valid;
+  g_check.expect(rows_held >= kWfRows - 4, "weight FIFO nearly full when the error came");
+  g_check.expect(bench.port[0].outstanding + bench.port[1].outstanding >= 100, "reads in flight at the error");
+  g_check.expect(bench.err_code == 0x01, "read SLVERR reports code 0x01");
+  g_check.expect(bench.err_addr == bad, "read error reports the burst address");
+  bench.run_until([&] { return static_cast<bool>(bench.top->drained_o) && bench.b_queue.empty(); }, 4000,
+                  "drain after read error");
+  g_check.expect(bench.port[0].pending.empty() && bench.port[1].pending.empty(), "every read returned in discard");
+  g_check.expect(bench.aw_count == bench.w_complete && bench.w_orphans.empty(),
+                 "every started write burst got its W beats");
+  for (int cycles = 0; cycles < 20; cycles++) bench.step();
+  g_check.expect(bench.err_seen == 1, "exactly one error pulse");
+  bench.clear_engine();
+  bench.wf_consume = true;
+  bench.cfg.wf_consume_pct = 100;
+  bench.ref = bench.mem;
+  clean_item(bench, "clean item after read error");
+}
+
+void test_reserved_decerr() {
+  Config cfg;
+  cfg.latency = 60;
+  cfg.jitter = 60;
+  Bench bench(g_seed++, cfg);
+  bench.add_desc(reserved(0x400000, 1024, 16, 1024, kAccbuf, 0x0000, 0));
+  bench.add_desc(weights(0x500000, 2, 32, 1, 0, true));
+  uint32_t bad = 0x400000 + 5 * 1024 + 256;
+  bench.read_errors[bad] = 3;
+  bench.run_until([&] { return bench.err_seen > 0; }, 20000, "DECERR on a reserved burst");
+  g_check.expect(bench.err_code == 0x02, "read DECERR reports code 0x02");
+  g_check.expect(bench.err_addr == bad, "read DECERR reports the burst address");
+  bench.run_until([&] { return static_cast<bool>(bench.top->drained_o); }, 4000, "drain after DECERR");
+  g_check.expect(bench.top->desc_ready_o, "descriptors are taken and dropped while stopped");
+  bench.clear_engine();
+  clean_item(bench, "clean item after DECERR");
+}
+
+void test_write_error() {
+  Config cfg;
+  cfg.w_ready_pct = 80;
+  Bench bench(g_seed++, cfg);
+  bench.add_pieces(0x900000, 16384, 0, true);
+  uint32_t bad = 0x900000 + 40 * kBurst;
+  bench.write_errors[bad] = 2;
+  bench.write_errors[bad + 2 * kBurst] = 3;
+  bench.run_until([&] { return bench.err_seen > 0; }, 20000, "write SLVERR");
+  g_check.expect(bench.err_code == 0x03, "write SLVERR reports code 0x03");
+  g_check.expect(bench.err_addr == bad, "write error reports the burst address");
+  bench.run_until([&] { return static_cast<bool>(bench.top->drained_o) && bench.b_queue.empty(); }, 4000,
+                  "drain after write error");
+  g_check.expect(bench.aw_count == bench.w_complete && bench.w_orphans.empty(),
+                 "every AW got its W beats after the error");
+  g_check.expect(bench.err_seen == 1, "a later error response raises no second report");
+  bench.clear_engine();
+  bench.ref = bench.mem;
+  clean_item(bench, "clean item after write error");
+}
+
+void test_abort_mid_traffic() {
+  Config cfg;
+  cfg.ar_ready_pct = 70;
+  cfg.latency = 120;
+  cfg.jitter = 50;
+  cfg.wf_consume_pct = 50;
+  cfg.land_ready_pct = 80;
+  cfg.w_ready_pct = 60;
+  Bench bench(g_seed++, cfg);
+  bench.add_desc(reserved(0x400000, 4096, 8, 4096, kAbuf, 0x0000, 0));
+  bench.add_desc(weights(0x500000, 4, 64, 2, 0, true));
+  bench.add_pieces(0xF00000, 8192, 0, false);
+  for (int cycles = 0; cycles < 700; cycles++) bench.step();
+  bench.abort();
+  bench.run_until([&] { return static_cast<bool>(bench.top->drained_o) && bench.b_queue.empty(); }, 4000,
+                  "drain after abort");
+  g_check.expect(bench.err_seen == 0, "abort reports no error");
+  g_check.expect(bench.port[0].pending.empty() && bench.port[1].pending.empty(), "every read returned in discard");
+  g_check.expect(bench.aw_count == bench.w_complete && bench.w_orphans.empty(),
+                 "every AW got its W beats after abort");
+  bench.clear_engine();
+  bench.ref = bench.mem;
+  clean_item(bench, "clean item after abort");
+}
+
+void test_reset_mid_traffic() {
+  Config cfg;
+  cfg.latency = 100;
+  cfg.jitter = 40;
+  Bench bench(g_seed++, cfg);
+  bench.add_desc(reserved(0x400000, 4096, 8, 4096, kAbuf, 0x0000, 0));
+  bench.add_desc(weights(0x500000, 4, 64, 2, 0, true));
+  bench.add_pieces(0xF00000, 8192, 0, true);
+  for (int cycles = 0; cycles < 500; cycles++) bench.step();
+  bench.top->rst_ni = 0;
+  bench.clock();
+  bench.idle_inputs();
+  bench.top->r_valid_i = 3;
+  bench.top->b_valid_i = 1;
+  for (int cycles = 0; cycles < 3; cycles++) {
+    bench.clock();
+    g_check.expect(bench.top->r_ready_o == 0 && bench.top->b_ready_o == 0 && bench.top->ar_valid_o == 0 &&
+                       bench.top->aw_valid_o == 0 && bench.top->w_valid_o == 0 && bench.top->land_valid_o == 0 &&
+                       bench.top->wf_wr_valid_o == 0,
+                   "no HBM, landing or FIFO handshake while in reset");
+  }
+  bench.top->rst_ni = 1;
+  bench.top->eval();
+  g_check.expect(bench.top->r_ready_o == 3 && bench.top->b_ready_o == 1 && bench.top->desc_ready_o &&
+                     bench.top->wr_ready_o,
+                 "every input port accepts in the first cycle after reset");
+  bench.top->r_valid_i = 0;
+  bench.top->b_valid_i = 0;
+  // the port models forget everything that was in flight
+  for (auto& rp : bench.port) rp = ReadPort{};
+  bench.aw_list.clear();
+  bench.w_orphans.clear();
+  bench.b_queue.clear();
+  bench.aw_count = bench.w_complete = 0;
+  for (auto& row : bench.rows) row.valid = false;
+  bench.wf_rd_seq = 0;
+  bench.wf_released = bench.weight_base = 0;
+  bench.ref = bench.mem;
+  g_check.expect(bench.top->drained_o && !bench.top->err_valid_o, "idle and drained right after reset");
+  clean_item(bench, "clean item after reset");
+}
+
+// sustained read rate on both ports, one run per class
+void read_throughput(int latency) {
+  Config cfg;
+  cfg.latency = latency;
+  cfg.jitter = 16;
+  Bench bench(g_seed++, cfg);
+  bench.add_desc(reserved(0x400000, 256, 256, 256, kAbuf, 0x0000, 0));
+  bench.add_desc(reserved(0x480000, 256, 256, 256, kAccbuf, 0x0000, 0, true));
+  bench.run_until([&] { return bench.all_done(); }, 20000, "reserved stream");
+  bench.final_checks(true);
+  for (int p = 0; p < 2; p++) {
+    double rate = 64.0 * bench.beats[p] / (bench.last_beat[p] - bench.first_beat[p] + 1);
+    std::printf("  reserved read port %d latency %d: %.2f B/cycle over %llu beats\n", p, latency, rate,
+                static_cast<unsigned long long>(bench.beats[p]));
+    g_check.expect(rate >= 63.0, "reserved read port " + std::to_string(p) + " sustains 64 B/cycle at latency " +
+                                     std::to_string(latency));
+  }
+  Bench stream(g_seed++, cfg);
+  stream.add_desc(weights(0x100000, 4, 256, 2, 0, true));
+  stream.run_until([&] { return stream.all_done(); }, 40000, "weight stream");
+  stream.final_checks(true);
+  for (int p = 0; p < 2; p++) {
+    double rate = 64.0 * stream.beats[p] / (stream.last_beat[p] - stream.first_beat[p] + 1);
+    std::printf("  weight read port %d latency %d: %.2f B/cycle over %llu beats\n", p, latency, rate,
+                static_cast<unsigned long long>(stream.beats[p]));
+    g_check.expect(rate >= 63.0, "weight read port " + std::to_string(p) + " sustains 64 B/cycle at latency " +
+                                     std::to_string(latency));
+  }
+}
+
+void test_read_throughput_150() { read_throughput(150); }
+void test_read_throughput_200() { read_throughput(200); }
+
+void test_write_throughput() {
+  Config cfg;
+  cfg.write_latency = 60;
+  Bench bench(g_seed++, cfg);
+  bench.add_pieces(0x900000, 256 * 1024, 0, true);
+  bench.run_until([&] { return bench.all_done(); }, 20000, "write stream");
+  bench.final_checks(true);
+  double rate = 64.0 * bench.w_beats / (bench.last_w - bench.first_w + 1);
+  std::printf("  write port: %.2f B/cycle over %llu beats\n", rate, static_cast<unsigned long long>(bench.w_beats));
+  g_check.expect(rate >= 63.0, "write port sustains 64 B/cycle");
+}
+
+}  // namespace
+
+// ============================================================================
+// Main
+// ============================================================================
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  const std::vector<std::pair<std::string, TestFn>> tests = {
+      {"reserved_landing", test_reserved_landing},
+      {"weight_stream", test_weight_stream},
+      {"mixed_outstanding", test_mixed_outstanding},
+      {"chunked_hold", test_chunked_hold},
+      {"reserved_past_blocked", test_reserved_past_blocked_weight},
+      {"write_coalesce", test_write_coalesce},
+      {"read_after_write", test_read_after_write},
+      {"flush_on_hold", test_flush_on_hold},
+      {"read_error_fifo_full", test_read_error_fifo_full},
+      {"reserved_decerr", test_reserved_decerr},
+      {"write_error", test_write_error},
+      {"abort_mid_traffic", test_abort_mid_traffic},
+      {"reset_mid_traffic", test_reset_mid_traffic},
+      {"read_throughput_150", test_read_throughput_150},
+      {"read_throughput_200", test_read_throughput_200},
+      {"write_throughput", test_write_throughput},
+  };
+  std::string only = (argc > 1 && argv[argc - 1][0] != '+') ? argv[argc - 1] : "";
+  int cases_passed = 0;
+  int cases_failed = 0;
+  for (auto& [name, fn] : tests) {
+    if (!only.empty() && only != name) continue;
+    g_check.test = name;
+    g_check.quiet_failures = 0;
+    long before = g_check.failed;
+    fn();
+    if (g_check.failed == before) {
+      std::printf("pass: %s\n", name.c_str());
+      cases_passed++;
+    } else {
+      std::printf("FAIL: %s\n", name.c_str());
+      cases_failed++;
+    }
+  }
+  std::printf("checks: %ld passed, %ld failed\n", g_check.passed, g_check.failed);
+  std::printf("%d passed, %d failed\n", cases_passed, cases_failed);
+  return cases_failed == 0 && g_check.failed == 0 ? 0 : 1;
+}

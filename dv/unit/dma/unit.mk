@@ -1,0 +1,51 @@
+# ============================================================================
+# unit.mk : stream DMA unit test and tracker proof
+# ============================================================================
+
+VERILATOR ?= verilator
+SBY       ?= sby
+
+DMA_BUILD    := $(BUILD_DIR)/dma
+DMA_FORMAL   := $(BUILD_DIR)/formal_dma
+DMA_DV       := dv/unit/dma
+DMA_SOURCES  := $(shell sed -e '/^-f/d' -e 's|^rtl/|$(RTL_DIR)/|' $(RTL_DIR)/gn_dma.f)
+DMA_PKG      := $(shell sed 's|^rtl/|$(RTL_DIR)/|' $(RTL_DIR)/gn_pkg.f)
+DMA_VFLAGS   := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+                -Wno-fatal -CFLAGS -O1 -CFLAGS -std=c++17
+DMA_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
+
+.PHONY: test-dma formal-dma
+
+$(DMA_BUILD)/Vgn_dma_tb: $(DMA_PKG) $(DMA_SOURCES) $(DMA_DV)/gn_dma_tb.sv $(DMA_DV)/test_dma.cpp
+	$(VERILATOR) $(DMA_VFLAGS) --Mdir $(DMA_BUILD) --top-module gn_dma_tb \
+	    $(DMA_PKG) $(DMA_SOURCES) $(DMA_DV)/gn_dma_tb.sv $(DMA_DV)/test_dma.cpp
+
+$(DMA_BUILD)/track/Vgn_dma_track_fv: $(DMA_PKG) $(RTL_DIR)/gn_dma_pkg.sv $(RTL_DIR)/gn_dma_rd_track.sv \
+    formal/dma/gn_dma_track_fv.sv $(DMA_DV)/test_track.cpp
+	$(VERILATOR) $(DMA_VFLAGS) --public-flat-rw --Mdir $(DMA_BUILD)/track --top-module gn_dma_track_fv \
+	    $(DMA_PKG) $(RTL_DIR)/gn_dma_pkg.sv $(RTL_DIR)/gn_dma_rd_track.sv formal/dma/gn_dma_track_fv.sv \
+	    $(DMA_DV)/test_track.cpp
+
+test-dma: $(DMA_BUILD)/Vgn_dma_tb $(DMA_BUILD)/track/Vgn_dma_track_fv
+	@status=0; passed=0; failed=0; \
+	for run in track/Vgn_dma_track_fv Vgn_dma_tb; do \
+	  $(DMA_BUILD)/$$run $(DMA_RUN_ARGS) > $(DMA_BUILD)/$$(basename $$run).log 2>&1 || status=1; \
+	  grep -v "Assertion failed\|passed, [0-9]* failed$$" $(DMA_BUILD)/$$(basename $$run).log; \
+	  grep "^checks:" $(DMA_BUILD)/$$(basename $$run).log; \
+	  total=$$(grep -E "^[0-9]+ passed, [0-9]+ failed$$" $(DMA_BUILD)/$$(basename $$run).log | tail -1); \
+	  [ -n "$$total" ] || { echo "FAIL: $$run gave no closing line"; status=1; failed=$$((failed + 1)); continue; }; \
+	  passed=$$((passed + $$(echo $$total | cut -d' ' -f1))); \
+	  failed=$$((failed + $$(echo $$total | cut -d' ' -f3))); \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] || status=1; \
+	exit $$status
+
+formal-dma:
+	@mkdir -p $(DMA_FORMAL)
+	@rm -rf $(DMA_FORMAL)/track
+	cd formal/dma && TMPDIR=/tmp $(SBY) -f track.sby -d $(CURDIR)/$(DMA_FORMAL)/track
+	@grep -q "^PASS" $(DMA_FORMAL)/track/status || { echo "formal-dma: proof not passed"; exit 1; }
+
+UNIT_TESTS     += test-dma
+FORMAL_TARGETS += formal-dma

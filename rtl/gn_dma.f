@@ -1,0 +1,8 @@
+-f rtl/gn_pkg.f
+rtl/gn_fifo.sv
+rtl/gn_dma_pkg.sv
+rtl/gn_dma_rd_track.sv
+rtl/gn_dma_agen.sv
+rtl/gn_dma_rd_port.sv
+rtl/gn_dma_wr.sv
+rtl/gn_dma.sv

@@ -1,0 +1,363 @@
+// ============================================================================
+// gn_dma.sv : stream DMA with two read engines and one write engine
+// ============================================================================
+
+module gn_dma #(
+    parameter gn_pkg::gn_cfg_t Cfg      = gn_pkg::GnCfgFull,
+    parameter type             rd_req_t = gn_pkg::gn_hbm_rd_req_t,
+    parameter type             rd_rsp_t = gn_pkg::gn_hbm_rd_rsp_t,
+    parameter type             wr_req_t = gn_pkg::gn_hbm_wr_req_t,
+    parameter type             wr_rsp_t = gn_pkg::gn_hbm_wr_rsp_t,
+    parameter type             desc_t   = gn_pkg::gn_rd_desc_t,
+    parameter type             piece_t  = gn_pkg::gn_wr_piece_t,
+
+    localparam int unsigned NumPorts = 2,
+    localparam int unsigned NumBanks = 8,
+    localparam int unsigned NumLanes = 4 * NumBanks,
+    localparam int unsigned RowBits  = 8,
+    localparam int unsigned WordBits = NumBanks * 256,
+    localparam int unsigned SeqBits  = gn_dma_pkg::WgtSeqBits,
+    localparam int unsigned RotBits  = gn_dma_pkg::RotBits
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           clear_i,
+    input  logic                                           abort_i,
+    input  logic                                           desc_valid_i,
+    output logic                                           desc_ready_o,
+    input  desc_t                                          desc_i,
+    output rd_req_t           [NumPorts-1:0]               rd_req_o,
+    input  rd_rsp_t           [NumPorts-1:0]               rd_rsp_i,
+    output wr_req_t                                        wr_req_o,
+    input  wr_rsp_t                                        wr_rsp_i,
+    output logic              [NumPorts-1:0]               abuf_req_valid_o,
+    input  logic              [NumPorts-1:0]               abuf_req_ready_i,
+    output logic              [NumPorts-1:0]               abuf_req_write_o,
+    output logic              [NumPorts-1:0][ RowBits-1:0] abuf_req_row_o,
+    output logic              [NumPorts-1:0][NumBanks-1:0] abuf_req_banks_o,
+    output logic              [NumPorts-1:0][NumLanes-1:0] abuf_req_lanes_o,
+    output logic              [NumPorts-1:0][WordBits-1:0] abuf_req_wdata_o,
+    output logic              [NumPorts-1:0]               accbuf_req_valid_o,
+    input  logic              [NumPorts-1:0]               accbuf_req_ready_i,
+    output logic              [NumPorts-1:0]               accbuf_req_write_o,
+    output logic              [NumPorts-1:0][ RowBits-1:0] accbuf_req_row_o,
+    output logic              [NumPorts-1:0][NumBanks-1:0] accbuf_req_banks_o,
+    output logic              [NumPorts-1:0][NumLanes-1:0] accbuf_req_lanes_o,
+    output logic              [NumPorts-1:0][WordBits-1:0] accbuf_req_wdata_o,
+    output logic                                           res_done_o,
+    output logic                                           wf_wr_valid_o,
+    input  logic                                           wf_wr_ready_i,
+    output logic              [ SeqBits-1:0]               wf_wr_seq_o,
+    output logic              [ RotBits-1:0]               wf_wr_rot_o,
+    output logic              [WordBits-1:0]               wf_wr_data_o,
+    input  logic              [ SeqBits-1:0]               wf_rd_seq_i,
+    input  logic                                           wr_valid_i,
+    output logic                                           wr_ready_o,
+    input  piece_t                                         wr_piece_i,
+    output logic                                           wr_done_o,
+    output logic                                           err_valid_o,
+    output gn_pkg::gn_err_e                                err_code_o,
+    output gn_pkg::gn_laddr_t                              err_addr_o,
+    output logic                                           drained_o,
+    output logic              [NumPorts-1:0]               perf_rd_beat_o,
+    output logic                                           perf_wr_beat_o
+);
+
+  import gn_pkg::*;
+  import gn_dma_pkg::*;
+
+  localparam int unsigned PortBit = $clog2(Cfg.burst_bytes);
+
+  logic  stop_q;
+
+  // ==========================================================================
+  // Descriptor queue
+  // ==========================================================================
+
+  desc_t desc_head;
+  logic  desc_head_valid;
+  logic  desc_pop;
+  logic  desc_queue_ready;
+
+  gn_fifo #(
+      .T    (desc_t),
+      .Depth(2)
+  ) u_desc_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i || stop_q),
+      .in_valid_i (desc_valid_i && !stop_q),
+      .in_ready_o (desc_queue_ready),
+      .in_i       (desc_i),
+      .out_valid_o(desc_head_valid),
+      .out_ready_i(desc_pop),
+      .out_o      (desc_head),
+      .count_o    ()
+  );
+
+  // descriptors that arrive after a stop are taken and dropped
+  assign desc_ready_o = stop_q || desc_queue_ready;
+
+  // ==========================================================================
+  // Address generator
+  // ==========================================================================
+
+  gn_dma_burst_t                                burst;
+  logic                                         burst_valid;
+  logic                                         burst_ready;
+  logic          [NumPorts-1:0]                 port_ready;
+  logic                                         burst_port;
+  logic                                         wr_idle;
+  logic                                         wr_quiet;
+  logic                                         wr_flush;
+  logic          [NumPorts-1:0]                 land_done;
+  logic          [NumPorts-1:0][ResTagBits-1:0] land_done_tag;
+  logic                                         agen_idle;
+
+  gn_dma_agen #(
+      .Cfg    (Cfg),
+      .desc_t (desc_t),
+      .burst_t(gn_dma_burst_t)
+  ) u_agen (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .stop_i         (stop_q),
+      .desc_valid_i   (desc_head_valid),
+      .desc_ready_o   (desc_pop),
+      .desc_i         (desc_head),
+      .burst_valid_o  (burst_valid),
+      .burst_ready_i  (burst_ready),
+      .burst_o        (burst),
+      .wr_idle_i      (wr_idle),
+      .wr_flush_o     (wr_flush),
+      .wf_rd_seq_i    (wf_rd_seq_i),
+      .land_done_i    (land_done),
+      .land_done_tag_i(land_done_tag),
+      .res_done_o     (res_done_o),
+      .idle_o         (agen_idle)
+  );
+
+  assign burst_port  = burst.addr[PortBit];
+  assign burst_ready = port_ready[burst_port];
+
+  // ==========================================================================
+  // Read engines
+  // ==========================================================================
+
+  gn_dma_wslot_t [NumPorts-1:0]               wslot;
+  logic          [NumPorts-1:0]               wslot_valid;
+  logic          [NumPorts-1:0]               wslot_ready;
+  logic          [NumPorts-1:0]               port_err;
+  gn_err_e       [NumPorts-1:0]               port_err_code;
+  gn_laddr_t     [NumPorts-1:0]               port_err_addr;
+  logic          [NumPorts-1:0]               port_idle;
+  logic          [NumPorts-1:0][ RowBits-1:0] land_row;
+  logic          [NumPorts-1:0][NumBanks-1:0] land_banks;
+  logic          [NumPorts-1:0][NumLanes-1:0] land_lanes;
+  logic          [NumPorts-1:0][WordBits-1:0] land_wdata;
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    gn_dma_rd_port #(
+        .Cfg    (Cfg),
+        .req_t  (rd_req_t),
+        .rsp_t  (rd_rsp_t),
+        .burst_t(gn_dma_burst_t)
+    ) u_rd_port (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .clear_i        (clear_i),
+        .stop_i         (stop_q),
+        .burst_valid_i  (burst_valid && (burst_port == 1'(unsigned'(port)))),
+        .burst_ready_o  (port_ready[port]),
+        .burst_i        (burst),
+        .rd_req_o       (rd_req_o[port]),
+        .rd_rsp_i       (rd_rsp_i[port]),
+        .abuf_valid_o   (abuf_req_valid_o[port]),
+        .abuf_ready_i   (abuf_req_ready_i[port]),
+        .accbuf_valid_o (accbuf_req_valid_o[port]),
+        .accbuf_ready_i (accbuf_req_ready_i[port]),
+        .land_row_o     (land_row[port]),
+        .land_banks_o   (land_banks[port]),
+        .land_lanes_o   (land_lanes[port]),
+        .land_wdata_o   (land_wdata[port]),
+        .land_done_o    (land_done[port]),
+        .land_done_tag_o(land_done_tag[port]),
+        .wslot_valid_o  (wslot_valid[port]),
+        .wslot_ready_i  (wslot_ready[port]),
+        .wslot_o        (wslot[port]),
+        .err_valid_o    (port_err[port]),
+        .err_code_o     (port_err_code[port]),
+        .err_addr_o     (port_err_addr[port]),
+        .idle_o         (port_idle[port]),
+        .beat_o         (perf_rd_beat_o[port])
+    );
+  end
+
+  assign abuf_req_write_o   = '1;
+  assign abuf_req_row_o     = land_row;
+  assign abuf_req_banks_o   = land_banks;
+  assign abuf_req_lanes_o   = land_lanes;
+  assign abuf_req_wdata_o   = land_wdata;
+  assign accbuf_req_write_o = '1;
+  assign accbuf_req_row_o   = land_row;
+  assign accbuf_req_banks_o = land_banks;
+  assign accbuf_req_lanes_o = land_lanes;
+  assign accbuf_req_wdata_o = land_wdata;
+
+  // ==========================================================================
+  // Weight FIFO write stage
+  // ==========================================================================
+
+  logic                                      wf_valid_q;
+  gn_dma_wslot_t                             wf_q;
+  logic          [NumPorts-1:0]              wf_ok;
+  logic          [NumPorts-1:0][SeqBits-1:0] wf_distance;
+  logic                                      wf_pick;
+  logic                                      wf_load;
+
+  // Stage only bursts whose row is free. A staged burst waiting for its row would block the
+  // older rows that the consumer must read first.
+  for (genvar port = 0; port < NumPorts; port++) begin : g_wf_ok
+    assign wf_distance[port] = wslot[port].seq - wf_rd_seq_i;
+    assign wf_ok[port]       = wslot_valid[port] && !wf_distance[port][SeqBits-1];
+  end
+
+  assign wf_pick = wf_ok[1] && (!wf_ok[0] || (wf_distance[1] < wf_distance[0]));
+  assign wf_load = (|wf_ok) && (!wf_valid_q || wf_wr_ready_i) && !stop_q;
+
+  assign wslot_ready[0] = wf_load && !wf_pick;
+  assign wslot_ready[1] = wf_load && wf_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wf_valid_q <= 1'b0;
+    end else if (clear_i || stop_q) begin
+      wf_valid_q <= 1'b0;
+    end else if (wf_load) begin
+      wf_valid_q <= 1'b1;
+    end else if (wf_wr_ready_i) begin
+      wf_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wf_load) begin
+      wf_q <= wslot[wf_pick];
+    end
+  end
+
+  assign wf_wr_valid_o = wf_valid_q;
+  assign wf_wr_seq_o   = wf_q.seq;
+  assign wf_wr_rot_o   = wf_q.rot;
+  assign wf_wr_data_o  = wf_q.data;
+
+  // ==========================================================================
+  // Write engine
+  // ==========================================================================
+
+  logic      wr_err;
+  gn_err_e   wr_err_code;
+  gn_laddr_t wr_err_addr;
+
+  gn_dma_wr #(
+      .Cfg    (Cfg),
+      .req_t  (wr_req_t),
+      .rsp_t  (wr_rsp_t),
+      .piece_t(piece_t)
+  ) u_wr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .stop_i       (stop_q),
+      .flush_i      (wr_flush),
+      .piece_valid_i(wr_valid_i),
+      .piece_ready_o(wr_ready_o),
+      .piece_i      (wr_piece_i),
+      .wr_req_o     (wr_req_o),
+      .wr_rsp_i     (wr_rsp_i),
+      .done_o       (wr_done_o),
+      .err_valid_o  (wr_err),
+      .err_code_o   (wr_err_code),
+      .err_addr_o   (wr_err_addr),
+      .idle_o       (wr_idle),
+      .quiet_o      (wr_quiet),
+      .beat_o       (perf_wr_beat_o)
+  );
+
+  // ==========================================================================
+  // Errors, stop and drain
+  // ==========================================================================
+
+  logic      err_any;
+  logic      err_valid_q;
+  gn_err_e   err_code_q;
+  gn_laddr_t err_addr_q;
+
+  assign err_any = (|port_err) || wr_err;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q      <= 1'b0;
+      err_valid_q <= 1'b0;
+      err_code_q  <= ErrNone;
+      err_addr_q  <= '0;
+    end else if (clear_i) begin
+      stop_q      <= 1'b0;
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= err_any && !stop_q;
+      if (abort_i || err_any) begin
+        stop_q <= 1'b1;
+      end
+      if (err_any && !stop_q) begin
+        if (port_err[0]) begin
+          err_code_q <= port_err_code[0];
+          err_addr_q <= port_err_addr[0];
+        end else if (port_err[1]) begin
+          err_code_q <= port_err_code[1];
+          err_addr_q <= port_err_addr[1];
+        end else begin
+          err_code_q <= wr_err_code;
+          err_addr_q <= wr_err_addr;
+        end
+      end
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_code_o = err_code_q;
+  assign err_addr_o = err_addr_q;
+
+  assign drained_o   = !desc_head_valid && agen_idle && (&port_idle) && !wf_valid_q
+                       && (stop_q ? wr_quiet : wr_idle);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic               wf_stall;
+  logic [SeqBits-1:0] wf_distance_out;
+
+  assign wf_stall        = wf_wr_valid_o && !wf_wr_ready_i && !stop_q && !clear_i;
+  assign wf_distance_out = wf_wr_seq_o - wf_rd_seq_i;
+
+  a_wf_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wf_stall |=> wf_wr_valid_o || stop_q);
+
+  a_wf_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wf_stall |=> stop_q || $stable(wf_q));
+
+  a_wf_row_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wf_wr_valid_o |-> !wf_distance_out[SeqBits-1]);
+
+  a_clear_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> drained_o);
+
+  a_one_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_o |=> !err_valid_o);
+`endif
+
+endmodule
