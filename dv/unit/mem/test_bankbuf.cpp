@@ -1,0 +1,455 @@
+// ============================================================================
+// test_bankbuf.cpp : banked buffer against a lane model and arbiter model
+// ============================================================================
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <string>
+
+#include "tb_common.h"
+#include "tb_fields.h"
+#include "tb_flip.h"
+
+#ifdef BANKBUF_ACC
+#include "Vgn_accbuf.h"
+using Top = Vgn_accbuf;
+static const char* const kBankPath = "TOP.gn_accbuf.u_bankbuf.gen_bank[";
+#else
+#include "Vgn_abuf.h"
+using Top = Vgn_abuf;
+static const char* const kBankPath = "TOP.gn_abuf.u_bankbuf.gen_bank[";
+#endif
+
+#ifndef NUM_PORTS
+#define NUM_PORTS 3
+#endif
+
+constexpr unsigned kPorts = NUM_PORTS;
+constexpr unsigned kRows = 256;
+constexpr unsigned kBanks = 8;
+constexpr unsigned kLanesPerBank = 4;
+constexpr unsigned kLanes = kBanks * kLanesPerBank;
+constexpr unsigned kLatency = 3;
+
+enum class Error : uint8_t { kNone, kSingle, kDouble };
+
+struct Request {
+  bool write = false;
+  unsigned row = 0;
+  unsigned banks = 0;
+  uint32_t lanes = 0;
+  std::array<uint64_t, kLanes> data{};
+};
+
+struct Response {
+  uint64_t due = 0;
+  unsigned banks = 0;
+  std::array<uint64_t, kLanes> data{};
+  std::array<bool, kLanes> compare{};
+  bool single = false;
+  bool double_error = false;
+};
+
+struct Traffic {
+  unsigned request_percent = 0;
+  unsigned write_percent = 50;
+  unsigned partial_percent = 50;
+};
+
+// ============================================================================
+// Bench
+// ============================================================================
+
+class Bench {
+ public:
+  Bench(int argc, char** argv) : context_(new VerilatedContext), watchdog_(600000), rng_(0xba4c) {
+    context_->commandArgs(argc, argv);
+    checker.watch_assertions(context_.get());
+    top_.reset(new Top(context_.get()));
+  }
+
+  Checker checker;
+  long grants[kPorts] = {};
+  long read_grants = 0;
+  long write_grants = 0;
+  long partial_grants = 0;
+  long injected = 0;
+  long singles_seen = 0;
+  long doubles_seen = 0;
+  long corrected_pulses = 0;
+  long conflicts = 0;
+
+  void reset() {
+    top_->rst_ni = 0;
+    top_->clk_i = 0;
+    top_->req_valid_i = 0;
+    top_->eval();
+    for (int cycle = 0; cycle < 3; cycle++) tick(top_.get(), context_.get(), watchdog_);
+    top_->rst_ni = 1;
+    drop_in_flight();
+  }
+
+  // Writes granted shortly before a reset may or may not have landed, so
+  // those words are written again before they are read.
+  void reset_in_traffic() {
+    std::deque<Request> rewrites;
+    for (unsigned row = 0; row < kRows; row++) {
+      for (unsigned bank = 0; bank < kBanks; bank++) {
+        if (last_write_[row][bank] + 4 > cycle_) rewrites.push_back(whole_write(row, 1u << bank));
+      }
+    }
+    reset();
+    for (auto& request : rewrites) directed_[0].push_back(request);
+    rewrites_after_reset += rewrites.size();
+  }
+
+  long rewrites_after_reset = 0;
+
+  void cycle(const Traffic& traffic) {
+    for (unsigned port = 0; port < kPorts; port++) {
+      if (pending_[port]) continue;
+      if (!directed_[port].empty()) {
+        request_[port] = directed_[port].front();
+        directed_[port].pop_front();
+        pending_[port] = true;
+      } else if (traffic.request_percent > 0 && chance(rng_, traffic.request_percent)) {
+        request_[port] = random_request(traffic);
+        pending_[port] = true;
+      }
+    }
+
+    drive();
+    top_->clk_i = 0;
+    top_->eval();
+
+    // arbiter model: fixed priority over banks not held by a read-modify-write
+    unsigned free = ~held_ & 0xffu;
+    bool grant[kPorts] = {};
+    for (unsigned port = 0; port < kPorts; port++) {
+      if (pending_[port] && (request_[port].banks & ~free) == 0) {
+        grant[port] = true;
+        free &= ~request_[port].banks;
+      } else if (pending_[port]) {
+        conflicts++;
+      }
+      checker.expect(((top_->req_ready_o >> port) & 1) == grant[port],
+                     "req_ready_o matches fixed-priority arbiter model");
+    }
+    check_responses();
+
+    unsigned held = 0;
+    for (unsigned port = 0; port < kPorts; port++) {
+      if (!grant[port]) continue;
+      const Request& request = request_[port];
+      grants[port]++;
+      if (request.write) {
+        write_grants++;
+        held |= apply_write(request);
+      } else {
+        read_grants++;
+        expected_[port].push_back(expect_read(request));
+      }
+      for (unsigned bank = 0; bank < kBanks; bank++) {
+        if ((request.banks >> bank) & 1) {
+          last_access_[request.row][bank] = cycle_;
+          if (request.write) last_write_[request.row][bank] = cycle_;
+        }
+      }
+      pending_[port] = false;
+    }
+    held_ = held;
+
+    tick(top_.get(), context_.get(), watchdog_);
+    cycle_++;
+  }
+
+  // Inverts one or two bits of a lane that no request touches nearby.
+  void inject(bool double_error) {
+    for (int attempt = 0; attempt < 16; attempt++) {
+      const unsigned row = rng_() % kRows;
+      const unsigned lane = rng_() % kLanes;
+      const unsigned bank = lane / kLanesPerBank;
+      if (last_access_[row][bank] + 5 > cycle_ || error_[row][lane] != Error::kNone) continue;
+      if (in_flight(row, bank)) continue;
+      const unsigned first = rng_() % 72;
+      unsigned second = rng_() % 71;
+      if (second >= first) second++;
+      bool ok = flip(row, lane, first);
+      if (double_error) ok = flip(row, lane, second) && ok;
+      checker.expect(ok, "error injection path resolves");
+      error_[row][lane] = double_error ? Error::kDouble : Error::kSingle;
+      injected++;
+      return;
+    }
+  }
+
+  void queue(unsigned port, const Request& request) { directed_[port].push_back(request); }
+
+  bool quiet() const {
+    for (unsigned port = 0; port < kPorts; port++) {
+      if (pending_[port] || !directed_[port].empty() || !expected_[port].empty()) return false;
+    }
+    return true;
+  }
+
+  Request whole_write(unsigned row, unsigned banks) {
+    Request request;
+    request.write = true;
+    request.row = row;
+    request.banks = banks;
+    request.lanes = lanes_of(banks);
+    for (auto& lane : request.data) lane = rng_();
+    return request;
+  }
+
+  Request read(unsigned row, unsigned banks) {
+    Request request;
+    request.row = row;
+    request.banks = banks;
+    return request;
+  }
+
+  static uint32_t lanes_of(unsigned banks) {
+    uint32_t lanes = 0;
+    for (unsigned bank = 0; bank < kBanks; bank++) {
+      if ((banks >> bank) & 1) lanes |= 0xfu << (bank * kLanesPerBank);
+    }
+    return lanes;
+  }
+
+  bool watchdog_expired() const { return watchdog_.expired(); }
+  uint64_t now() const { return cycle_; }
+  void final() { top_->final(); }
+
+ private:
+  Request random_request(const Traffic& traffic) {
+    Request request;
+    request.write = chance(rng_, traffic.write_percent);
+    request.row = rng_() % kRows;
+    const unsigned shape = rng_() % 10;
+    if (shape < 3) {
+      request.banks = 0xff;
+    } else if (shape < 6) {
+      request.banks = 1u << (rng_() % kBanks);
+    } else {
+      request.banks = 1 + rng_() % 0xff;
+    }
+    for (auto& lane : request.data) lane = rng_();
+    request.lanes = 0;
+    for (unsigned bank = 0; bank < kBanks; bank++) {
+      uint32_t nibble = 0xf;
+      if (chance(rng_, traffic.partial_percent)) nibble = rng_() % 16;
+      request.lanes |= nibble << (bank * kLanesPerBank);
+    }
+    // lanes outside the requested banks are ignored by the buffer
+    if (chance(rng_, 50)) request.lanes &= lanes_of(request.banks);
+    return request;
+  }
+
+  void drive() {
+    uint64_t valid = 0;
+    uint64_t write = 0;
+    for (unsigned port = 0; port < kPorts; port++) {
+      const Request& request = request_[port];
+      valid |= uint64_t{pending_[port]} << port;
+      write |= uint64_t{request.write} << port;
+      set_field(top_->req_row_i, port * 8, 8, request.row);
+      set_field(top_->req_banks_i, port * kBanks, kBanks, request.banks);
+      set_field(top_->req_lanes_i, port * kLanes, kLanes, request.lanes);
+      for (unsigned lane = 0; lane < kLanes; lane++) {
+        set_lane(top_->req_wdata_i, port * kLanes + lane, request.data[lane]);
+      }
+    }
+    top_->req_valid_i = valid;
+    top_->req_write_i = write;
+  }
+
+  unsigned apply_write(const Request& request) {
+    unsigned rmw = 0;
+    for (unsigned bank = 0; bank < kBanks; bank++) {
+      if (((request.banks >> bank) & 1) == 0) continue;
+      const unsigned nibble = (request.lanes >> (bank * kLanesPerBank)) & 0xf;
+      if (nibble != 0xf) rmw |= 1u << bank;
+      for (unsigned offset = 0; offset < kLanesPerBank; offset++) {
+        if (((nibble >> offset) & 1) == 0) continue;
+        const unsigned lane = bank * kLanesPerBank + offset;
+        data_[request.row][lane] = request.data[lane];
+        error_[request.row][lane] = Error::kNone;
+      }
+    }
+    if (rmw != 0) partial_grants++;
+    return rmw;
+  }
+
+  Response expect_read(const Request& request) {
+    Response response;
+    response.due = cycle_ + kLatency;
+    response.banks = request.banks;
+    for (unsigned lane = 0; lane < kLanes; lane++) {
+      if (((request.banks >> (lane / kLanesPerBank)) & 1) == 0) continue;
+      const Error error = error_[request.row][lane];
+      response.data[lane] = data_[request.row][lane];
+      response.compare[lane] = error != Error::kDouble;
+      response.single |= error == Error::kSingle;
+      response.double_error |= error == Error::kDouble;
+    }
+    return response;
+  }
+
+  void check_responses() {
+    bool corrected = false;
+    for (unsigned port = 0; port < kPorts; port++) {
+      const bool valid = (top_->rsp_valid_o >> port) & 1;
+      const bool due = !expected_[port].empty() && expected_[port].front().due == cycle_;
+      checker.expect(valid == due, "rsp_valid_o exactly three cycles after a read grant");
+      if (!due) continue;
+      const Response& response = expected_[port].front();
+      bool match = true;
+      for (unsigned lane = 0; lane < kLanes; lane++) {
+        if (!response.compare[lane] || ((response.banks >> (lane / kLanesPerBank)) & 1) == 0) {
+          continue;
+        }
+        match &= get_lane(top_->rsp_rdata_o, port * kLanes + lane) == response.data[lane];
+      }
+      const bool single = (top_->rsp_single_o >> port) & 1;
+      const bool double_error = (top_->rsp_double_o >> port) & 1;
+      checker.expect(match, "read data matches model after correction");
+      checker.expect(single == response.single, "rsp_single_o flags a corrected lane");
+      checker.expect(double_error == response.double_error, "rsp_double_o flags a double error");
+      singles_seen += single;
+      doubles_seen += double_error;
+      corrected |= response.single;
+      expected_[port].pop_front();
+    }
+    checker.expect(top_->ecc_corrected_o == corrected, "ecc_corrected_o pulses with a correction");
+    corrected_pulses += top_->ecc_corrected_o;
+  }
+
+  bool in_flight(unsigned row, unsigned bank) const {
+    for (unsigned port = 0; port < kPorts; port++) {
+      if (pending_[port] && request_[port].row == row && ((request_[port].banks >> bank) & 1)) {
+        return true;
+      }
+    }
+    return false;
+  }
+
+  bool flip(unsigned row, unsigned lane, unsigned bit) {
+    const unsigned bank = lane / kLanesPerBank;
+    const unsigned offset = lane % kLanesPerBank;
+    const std::string base = std::string(kBankPath) + std::to_string(bank) + "].";
+    if (bit < 64) return flip_stored_bit(base + "u_data.mem", row, offset * 64 + bit);
+    return flip_stored_bit(base + "u_check.mem", row, offset * 8 + (bit - 64));
+  }
+
+  void drop_in_flight() {
+    for (unsigned port = 0; port < kPorts; port++) {
+      pending_[port] = false;
+      directed_[port].clear();
+      expected_[port].clear();
+    }
+    held_ = 0;
+  }
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Top> top_;
+  Watchdog watchdog_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 100;
+  uint64_t data_[kRows][kLanes] = {};
+  Error error_[kRows][kLanes] = {};
+  uint64_t last_access_[kRows][kBanks] = {};
+  uint64_t last_write_[kRows][kBanks] = {};
+  unsigned held_ = 0;
+  bool pending_[kPorts] = {};
+  Request request_[kPorts];
+  std::deque<Request> directed_[kPorts];
+  std::deque<Response> expected_[kPorts];
+};
+
+// ============================================================================
+// Scenarios
+// ============================================================================
+
+static void settle(Bench& bench) {
+  const Traffic idle;
+  while (!bench.quiet() && !bench.watchdog_expired()) bench.cycle(idle);
+  for (unsigned cycle = 0; cycle < kLatency + 1; cycle++) bench.cycle(idle);
+}
+
+// Grants per cycle for back-to-back requests on port 0.
+static double stream_rate(Bench& bench, const Request& pattern, unsigned count) {
+  for (unsigned index = 0; index < count; index++) {
+    Request request = pattern;
+    request.row = index % kRows;
+    bench.queue(0, request);
+  }
+  const uint64_t start = bench.now();
+  const long before = bench.grants[0];
+  const Traffic idle;
+  while (bench.grants[0] - before < static_cast<long>(count) && !bench.watchdog_expired()) {
+    bench.cycle(idle);
+  }
+  const double rate = static_cast<double>(count) / static_cast<double>(bench.now() - start);
+  settle(bench);
+  return rate;
+}
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv);
+  bench.reset();
+
+  // fill every row with whole-word writes
+  for (unsigned row = 0; row < kRows; row++) bench.queue(0, bench.whole_write(row, 0xff));
+  settle(bench);
+
+  // bandwidth of one port
+  const double read_rate = stream_rate(bench, bench.read(0, 0xff), 512);
+  const double write_rate = stream_rate(bench, bench.whole_write(0, 0xff), 512);
+  Request partial = bench.whole_write(0, 0xff);
+  partial.lanes = 0x77777777u;
+  const double partial_rate = stream_rate(bench, partial, 512);
+  std::printf("port 0 rows per cycle: read %.3f, whole write %.3f, partial write %.3f\n",
+              read_rate, write_rate, partial_rate);
+  bench.checker.expect(read_rate > 0.99, "full-row reads every cycle (256 B/cycle)");
+  bench.checker.expect(write_rate > 0.99, "whole-word writes every cycle (256 B/cycle)");
+  bench.checker.expect(partial_rate > 0.49 && partial_rate < 0.51,
+                       "partial writes hold their banks for two cycles");
+
+  // random traffic with contention on every port, errors injected
+  Traffic busy;
+  busy.request_percent = 70;
+  Traffic light;
+  light.request_percent = 25;
+  const uint64_t reset_at = bench.now() + 40000;
+  for (int cycle = 0; cycle < 80000 && !bench.watchdog_expired(); cycle++) {
+    const bool near_reset = bench.now() + 20 > reset_at && bench.now() < reset_at + 200;
+    bench.cycle(((cycle / 2000) % 2) ? busy : light);
+    if (!near_reset && cycle % 53 == 5) bench.inject(false);
+    if (!near_reset && cycle % 211 == 9) bench.inject(true);
+    if (bench.now() == reset_at) {
+      bench.reset_in_traffic();
+      settle(bench);
+    }
+  }
+
+  std::printf("grants per port:");
+  for (unsigned port = 0; port < kPorts; port++) std::printf(" %ld", bench.grants[port]);
+  std::printf("\nreads %ld, writes %ld (partial %ld), blocked %ld, rewrites after reset %ld\n",
+              bench.read_grants, bench.write_grants, bench.partial_grants, bench.conflicts,
+              bench.rewrites_after_reset);
+  std::printf("injected %ld errors, %ld responses single, %ld double, %ld corrected pulses\n",
+              bench.injected, bench.singles_seen, bench.doubles_seen, bench.corrected_pulses);
+  for (unsigned port = 0; port < kPorts; port++) {
+    bench.checker.expect(bench.grants[port] > 1000, "every port was granted");
+  }
+  bench.checker.expect(bench.partial_grants > 5000, "partial writes were exercised");
+  bench.checker.expect(bench.conflicts > 5000, "bank conflicts were exercised");
+  bench.checker.expect(bench.singles_seen > 100, "single errors were seen and corrected");
+  bench.checker.expect(bench.doubles_seen > 20, "double errors were seen and flagged");
+  bench.checker.expect(!bench.watchdog_expired(), "cycle watchdog");
+  bench.final();
+  return bench.checker.finish();
+}

@@ -1,0 +1,64 @@
+// ============================================================================
+// gn_abuf.sv : activation buffer, banked with SECDED
+// ============================================================================
+
+module gn_abuf
+  import gn_pkg::*;
+#(
+    parameter gn_cfg_t     Cfg      = GnCfgFull,
+    parameter int unsigned NumPorts = 2,
+
+    localparam int unsigned Banks     = 8,
+    localparam int unsigned Lanes     = Banks * 4,
+    localparam int unsigned RowBits   = Banks * 256,
+    localparam int unsigned RowIdBits = $clog2(Cfg.abuf_bytes / (RowBits / 8))
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic [NumPorts-1:0]                req_valid_i,
+    output logic [NumPorts-1:0]                req_ready_o,
+    input  logic [NumPorts-1:0]                req_write_i,
+    input  logic [NumPorts-1:0][RowIdBits-1:0] req_row_i,
+    input  logic [NumPorts-1:0][    Banks-1:0] req_banks_i,
+    input  logic [NumPorts-1:0][    Lanes-1:0] req_lanes_i,
+    input  logic [NumPorts-1:0][  RowBits-1:0] req_wdata_i,
+
+    output logic [NumPorts-1:0]              rsp_valid_o,
+    output logic [NumPorts-1:0][RowBits-1:0] rsp_rdata_o,
+    output logic [NumPorts-1:0]              rsp_single_o,
+    output logic [NumPorts-1:0]              rsp_double_o,
+
+    output logic ecc_corrected_o
+);
+
+  gn_bankbuf #(
+      .Cfg     (Cfg),
+      .NumPorts(NumPorts),
+      .Bytes   (Cfg.abuf_bytes)
+  ) u_bankbuf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (req_valid_i),
+      .req_ready_o    (req_ready_o),
+      .req_write_i    (req_write_i),
+      .req_row_i      (req_row_i),
+      .req_banks_i    (req_banks_i),
+      .req_lanes_i    (req_lanes_i),
+      .req_wdata_i    (req_wdata_i),
+      .rsp_valid_o    (rsp_valid_o),
+      .rsp_rdata_o    (rsp_rdata_o),
+      .rsp_single_o   (rsp_single_o),
+      .rsp_double_o   (rsp_double_o),
+      .ecc_corrected_o(ecc_corrected_o)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  if (NumPorts < 1) begin : gen_no_ports
+    $error("%m: at least one client port is needed");
+  end
+
+endmodule

@@ -1,0 +1,32 @@
+// ============================================================================
+// gn_rst_sync.sv : reset synchronizer, asynchronous assert
+// ============================================================================
+
+module gn_rst_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [1:0] stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[0], 1'b1};
+    end
+  end
+
+  assign rst_no = stage_q[1];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_release_two_cycles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(rst_no) |-> $past(stage_q[0], 1));
+`endif
+
+endmodule
