@@ -1,0 +1,244 @@
+// ============================================================================
+// gn_harness.h : Verilator harness around gn_top
+// ============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "gn_bits.h"
+#include "gn_command.h"
+#include "gn_memory.h"
+
+class Vgn_tb_top;
+
+namespace gn {
+
+// Thrown when a test runs past its cycle budget.
+struct WatchdogExpired : std::runtime_error {
+  explicit WatchdogExpired(const std::string& text) : std::runtime_error(text) {}
+};
+
+// ============================================================================
+// Agent state
+// ============================================================================
+
+// one error response to inject on an HBM port
+struct PortFault {
+  bool     armed       = false;
+  bool     write       = false;
+  unsigned pu          = 0;
+  bool     by_address  = true;
+  uint64_t address     = 0;
+  unsigned burst_count = 0;
+  uint8_t  resp        = 2;
+  bool     hit         = false;
+  uint64_t hit_addr    = 0;
+  uint8_t  hit_id      = 0;
+  uint64_t hit_cycle   = 0;
+};
+
+struct ReadBurst {
+  uint8_t              id;
+  uint64_t             addr;
+  unsigned             beats;
+  uint64_t             ready_cycle;
+  uint8_t              resp;
+  unsigned             next_beat = 0;
+  std::vector<uint8_t> data;
+};
+
+struct ReadPort {
+  unsigned              pu;
+  unsigned              channel;
+  std::deque<ReadBurst> bursts;
+  int                   active              = -1;
+  unsigned              accepted            = 0;
+  unsigned              reserved_stall      = 0;
+  unsigned              weight_stall_cycles = 0;
+  Bits                  last_req;
+  bool                  last_ar_pending     = false;
+};
+
+struct WriteBurst {
+  uint64_t             addr;
+  unsigned             beats;
+  unsigned             received = 0;
+  uint8_t              resp     = 0;
+  std::vector<uint8_t> data;
+  std::vector<uint8_t> strb;
+};
+
+struct PendingResponse {
+  uint64_t   due;
+  WriteBurst burst;
+};
+
+struct WritePort {
+  std::deque<WriteBurst>      awaiting_data;
+  std::deque<PendingResponse> responses;
+  unsigned                    accepted = 0;
+  Bits                        last_req;
+  bool                        last_aw_pending = false;
+  bool                        last_w_pending  = false;
+};
+
+struct TempStep {
+  uint64_t cycle;
+  bool     valid;
+  unsigned code;
+};
+
+// ============================================================================
+// Harness
+// ============================================================================
+
+class Harness {
+ public:
+  Harness(const Config& cfg, uint64_t seed);
+  ~Harness();
+
+  const Config& config() const { return cfg_; }
+  uint64_t      cycle() const { return cycle_; }
+
+  // clock, reset and budget
+  void tick();
+  void run(uint64_t cycles);
+  void set_reset(bool asserted);
+  void power_on_reset();
+  void set_watchdog(uint64_t cycles) { watchdog_limit_ = cycle_ + cycles; }
+
+  // APB manager
+  uint32_t apb_read(uint16_t address, bool* slverr = nullptr);
+  void     apb_write(uint16_t address, uint32_t data, bool* slverr = nullptr);
+
+  // host AXI4 manager, one transaction at a time
+  uint8_t              host_write(uint64_t address, const std::vector<uint8_t>& bytes, uint8_t burst = 1,
+                                  unsigned size = 6);
+  std::vector<uint8_t> host_read(uint64_t address, unsigned count, uint8_t* resp = nullptr);
+
+  // HBM memories and models
+  std::vector<SparseMemory>                 memory;
+  std::vector<std::map<uint64_t, unsigned>> beat_reads;
+  std::vector<std::set<uint64_t>>           written_bytes;
+  std::vector<uint64_t>                     last_b_cycle;
+  std::vector<uint64_t>                     first_ar_cycle;
+  unsigned                                  read_latency  = 150;
+  unsigned                                  write_latency = 60;
+  bool                                      reorder       = true;
+  PortFault                                 fault;
+
+  // MSI sink
+  unsigned msi_count       = 0;
+  uint64_t msi_address     = 0;
+  uint32_t msi_data        = 0;
+  uint8_t  msi_inject_resp = 0;
+
+  // temperature sensor scripts, one per PU
+  std::vector<std::vector<TempStep>> temp_script;
+
+  // protocol and data check failures seen so far
+  std::vector<std::string> errors;
+
+  // outputs found high in reset, kept apart so that one reset fault does not
+  // fail every test
+  std::vector<std::string> reset_errors;
+  void                     fail(const std::string& text);
+
+  // ready outputs found low in the first cycle after the reset synchronizer
+  std::vector<std::string> first_cycle_low;
+  bool                     first_cycle_checked = false;
+
+  void     mark_first_reads();
+  unsigned weight_stalls(unsigned pu) const;
+  bool quiet_ports() const;
+
+ private:
+  void drive_inputs();
+  void sample_outputs();
+  void observe();
+  void advance();
+
+  void observe_apb();
+  void observe_host();
+  void observe_msi();
+  void observe_read_port(unsigned port);
+  void observe_write_port(unsigned pu);
+  void check_reset_quiet();
+  void record_first_ready();
+
+  void advance_read_port(unsigned port);
+  void advance_write_port(unsigned pu);
+  void advance_msi();
+  void advance_temp();
+
+  bool inject(bool write, unsigned pu, uint64_t address, unsigned beats, uint8_t id, unsigned count,
+              uint8_t* resp);
+
+  Config                      cfg_;
+  std::unique_ptr<Vgn_tb_top> dut_;
+  std::mt19937_64             random_;
+  uint64_t                    cycle_          = 0;
+  uint64_t                    watchdog_limit_ = 1000000;
+  bool                        reset_asserted_ = true;
+  int                         assert_errors_  = 0;
+  uint64_t                    reset_release_  = 0;
+
+  HbmRdLayout rd_;
+  HbmWrLayout wr_;
+  HostLayout  host_;
+  MsiLayout   msi_;
+  ApbLayout   apb_;
+  TempLayout  temp_;
+
+  Bits apb_req_, apb_rsp_;
+  Bits host_req_, host_rsp_;
+  Bits msi_req_, msi_rsp_;
+  Bits rd_req_, rd_rsp_;
+  Bits wr_req_, wr_rsp_;
+  Bits temp_in_;
+
+  std::vector<ReadPort>  read_ports_;
+  std::vector<WritePort> write_ports_;
+
+  // host manager state
+  bool                 host_aw_pending_ = false;
+  bool                 host_w_pending_  = false;
+  bool                 host_ar_pending_ = false;
+  bool                 host_b_seen_     = false;
+  uint8_t              host_b_resp_     = 0;
+  unsigned             host_w_beat_     = 0;
+  std::vector<uint8_t> host_w_data_;
+  std::vector<uint8_t> host_w_strb_;
+  unsigned             host_w_beats_    = 0;
+  unsigned             host_r_beats_    = 0;
+  unsigned             host_r_expected_ = 0;
+  std::vector<uint8_t> host_r_data_;
+  uint8_t              host_r_resp_ = 0;
+  bool                 host_r_last_ = false;
+  uint8_t              host_id_     = 0;
+
+  // APB state
+  bool     apb_done_    = false;
+  uint32_t apb_rdata_   = 0;
+  bool     apb_slverr_  = false;
+
+  // MSI state
+  unsigned               msi_aw_seen_ = 0;
+  unsigned               msi_w_seen_  = 0;
+  std::deque<uint64_t>   msi_b_due_;
+  bool                   msi_b_valid_ = false;
+  Bits                   msi_last_req_;
+  bool                   msi_last_aw_pending_ = false;
+  bool                   msi_last_w_pending_  = false;
+};
+
+}  // namespace gn

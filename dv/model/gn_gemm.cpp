@@ -1,0 +1,387 @@
+// ============================================================================
+// gn_gemm.cpp : GEMM legality, placement, layout, result and bound
+// ============================================================================
+
+#include "gn_gemm.h"
+
+#include <algorithm>
+#include <bitset>
+
+#include "gn_fp.h"
+
+namespace gn {
+
+bool in_ranges(const std::vector<Range>& ranges, uint64_t address) {
+  for (const Range& range : ranges) {
+    if (address >= range.begin && address < range.end) {
+      return true;
+    }
+  }
+  return false;
+}
+
+uint64_t round_up(uint64_t value, uint64_t step) {
+  return (value + step - 1) / step * step;
+}
+
+uint64_t ceil_div(uint64_t value, uint64_t step) {
+  return (value + step - 1) / step;
+}
+
+// ============================================================================
+// Shape and dataflow
+// ============================================================================
+
+unsigned shape_rows(unsigned dim, unsigned m) {
+  if (m <= dim / 4) {
+    return dim / 4;
+  }
+  if (m <= dim / 2) {
+    return dim / 2;
+  }
+  return dim;
+}
+
+uint8_t resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n_shard) {
+  if (requested == kDfOs || requested == kDfIs) {
+    return requested;
+  }
+  const uint64_t k64 = k;
+  const uint64_t n64 = n_shard;
+  if (2 * k64 >= 3 * n64) {
+    return kDfOs;
+  }
+  if (2 * n64 >= 3 * k64) {
+    return kDfIs;
+  }
+  const uint64_t k_padded = round_up(k64, 8);
+  const uint64_t n_padded = round_up(n64, 8);
+  const uint64_t os_cost  = ceil_div(ceil_div(n64, dim), 4) * k_padded;
+  const uint64_t is_cost  = ceil_div(ceil_div(k64, dim), 4) * n_padded;
+  return os_cost <= is_cost ? kDfOs : kDfIs;
+}
+
+// ============================================================================
+// Placement
+// ============================================================================
+
+GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
+  GemmPlan       plan;
+  const Header   header = decode_header(slot);
+  const GemmArgs gemm   = decode_gemm(slot);
+  const unsigned dim    = cfg.array_dim;
+
+  auto illegal = [&](const char* reason) {
+    plan.illegal = true;
+    plan.reason  = reason;
+    return plan;
+  };
+
+  // reserved body fields
+  const uint64_t mode = slot.words[4];
+  if ((mode & 0xCull) != 0 || (mode & 0xC0ull) != 0 || ((mode >> 10) & 0x3FFFFFull) != 0) {
+    return illegal("reserved mode bits");
+  }
+  for (unsigned w = 12; w < 16; ++w) {
+    if (slot.words[w] != 0) {
+      return illegal("reserved word");
+    }
+  }
+
+  // operands
+  const uint32_t valid_pus = (1u << cfg.num_pu) - 1u;
+  if (header.pu_mask == 0 || (header.pu_mask & ~valid_pus) != 0) {
+    return illegal("pu mask");
+  }
+  if (gemm.m == 0 || gemm.m > dim) {
+    return illegal("M");
+  }
+  if (gemm.k == 0 || gemm.k > cfg.max_k) {
+    return illegal("K");
+  }
+  if (gemm.n == 0) {
+    return illegal("N");
+  }
+  for (uint64_t address : {gemm.x_addr, gemm.w_addr, gemm.ws_addr, gemm.r_addr, gemm.y_addr}) {
+    if ((address >> 32) != 0) {
+      return illegal("address above bit 31");
+    }
+  }
+  for (uint64_t value : {gemm.x_addr, gemm.y_addr, gemm.r_addr, gemm.ws_addr, uint64_t{gemm.x_stride},
+                         uint64_t{gemm.y_stride}, uint64_t{gemm.r_stride}}) {
+    if (value % 64 != 0) {
+      return illegal("alignment");
+    }
+  }
+  if (gemm.w_addr % 256 != 0) {
+    return illegal("weight alignment");
+  }
+  if (gemm.dtype > kFp8) {
+    return illegal("dtype");
+  }
+  if (header.dataflow == 3) {
+    return illegal("dataflow");
+  }
+  if (header.policy > kPolIsSt) {
+    return illegal("policy");
+  }
+
+  // policy
+  const unsigned pu_count = static_cast<unsigned>(std::bitset<16>(header.pu_mask).count());
+  uint8_t        policy   = header.policy;
+  if (policy == kPolAuto) {
+    policy = pu_count == 1 ? kPolSingle : kPolOsS;
+  }
+  if (policy == kPolSingle && pu_count != 1) {
+    return illegal("single policy with several PUs");
+  }
+  if (policy == kPolOsS && gemm.n % pu_count != 0) {
+    return illegal("N not a multiple of the PU count");
+  }
+
+  plan.rows = shape_rows(dim, gemm.m);
+  plan.cols = dim * dim / plan.rows;
+
+  if (policy == kPolIsS || policy == kPolOsSt || policy == kPolIsSt) {
+    plan.unsupported = true;
+    plan.reason      = "policy not built";
+    return plan;
+  }
+
+  // work items in ascending PU order
+  const uint32_t n_shard = gemm.n / pu_count;
+  unsigned       shard   = 0;
+  for (unsigned pu = 0; pu < cfg.num_pu; ++pu) {
+    if ((header.pu_mask >> pu) & 1u) {
+      WorkItem item;
+      item.pu       = pu;
+      item.shard    = shard++;
+      item.n_shard  = n_shard;
+      item.dataflow = resolve_dataflow(dim, header.dataflow, gemm.k, n_shard);
+      plan.items.push_back(item);
+    }
+  }
+
+  // limits of this release
+  const WorkItem& first        = plan.items.front();
+  const uint64_t  rsize        = gemm.residual_bf16 ? 2 : 4;
+  const uint64_t  activations  = uint64_t{gemm.m} * round_up(gemm.k, 64);
+  const uint64_t  scale_bytes  = 4ull * n_shard;
+  const uint64_t  residual     = gemm.residual_en ? uint64_t{gemm.m} * round_up(n_shard * rsize, 64) : 0;
+  if (first.dataflow == kDfIs && gemm.k > plan.cols) {
+    plan.unsupported = true;
+    plan.reason      = "IS with K above one tile";
+  } else if (activations > 65536 || scale_bytes + residual > 32768) {
+    plan.unsupported = true;
+    plan.reason      = "operands do not fit";
+  }
+  return plan;
+}
+
+// ============================================================================
+// Weight layout
+// ============================================================================
+
+uint64_t weight_offset(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_t n_total, uint32_t k,
+                       uint32_t n) {
+  if (dataflow == kDfIs) {
+    const uint64_t n_padded = round_up(n_total, 8);
+    return (k / dim) * n_padded * dim + uint64_t{n} * dim + (k % dim);
+  }
+  const uint64_t k_padded = round_up(k_total, 8);
+  return (n / dim) * k_padded * dim + uint64_t{k} * dim + (n % dim);
+}
+
+uint64_t weight_bytes(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_t n_total) {
+  if (dataflow == kDfIs) {
+    return ceil_div(k_total, dim) * round_up(n_total, 8) * dim;
+  }
+  return ceil_div(n_total, dim) * round_up(k_total, 8) * dim;
+}
+
+void store_weights(SparseMemory& memory, uint64_t w_addr, unsigned dim, uint8_t dataflow, uint32_t k_total,
+                   uint32_t n_total, const std::vector<uint8_t>& w) {
+  for (uint32_t k = 0; k < k_total; ++k) {
+    for (uint32_t n = 0; n < n_total; ++n) {
+      memory.write(w_addr + weight_offset(dim, dataflow, k_total, n_total, k, n),
+                   w[uint64_t{k} * n_total + n]);
+    }
+  }
+}
+
+// ============================================================================
+// Reads, writes and result
+// ============================================================================
+
+ReadRegions gemm_reads(const GemmArgs& gemm, unsigned dim, const WorkItem& item) {
+  ReadRegions    regions;
+  const uint64_t rsize = gemm.residual_bf16 ? 2 : 4;
+  for (uint32_t m = 0; m < gemm.m; ++m) {
+    const uint64_t row = gemm.x_addr + uint64_t{m} * gemm.x_stride;
+    regions.reserved.push_back({row, row + round_up(gemm.k, 64)});
+  }
+  regions.reserved.push_back({gemm.ws_addr, gemm.ws_addr + round_up(4ull * item.n_shard, 64)});
+  if (gemm.residual_en) {
+    for (uint32_t m = 0; m < gemm.m; ++m) {
+      const uint64_t row = gemm.r_addr + uint64_t{m} * gemm.r_stride;
+      regions.reserved.push_back({row, row + round_up(item.n_shard * rsize, 64)});
+    }
+  }
+  regions.weight.push_back(
+      {gemm.w_addr, gemm.w_addr + weight_bytes(dim, item.dataflow, gemm.k, item.n_shard)});
+  return regions;
+}
+
+std::vector<Range> gemm_writes(const GemmArgs& gemm, const WorkItem& item) {
+  std::vector<Range> ranges;
+  const uint64_t     row_bytes = uint64_t{item.n_shard} * out_size(gemm.out_fmt);
+  for (uint32_t m = 0; m < gemm.m; ++m) {
+    const uint64_t row = gemm.y_addr + uint64_t{m} * gemm.y_stride;
+    ranges.push_back({row, row + row_bytes});
+  }
+  return ranges;
+}
+
+int64_t gemm_accumulate(const GemmArgs& gemm, unsigned dim, const WorkItem& item, const SparseMemory& memory,
+                        uint32_t m, uint32_t n) {
+  int64_t        acc = 0;
+  const uint64_t row = gemm.x_addr + uint64_t{m} * gemm.x_stride;
+  for (uint32_t k = 0; k < gemm.k; ++k) {
+    const uint8_t x = memory.read(row + k);
+    const uint8_t w = memory.read(gemm.w_addr + weight_offset(dim, item.dataflow, gemm.k, item.n_shard, k, n));
+    if (gemm.dtype == kInt8) {
+      acc += int64_t{static_cast<int8_t>(x)} * int64_t{static_cast<int8_t>(w)};
+    } else {
+      acc += int64_t{fp8_operand_units(x)} * int64_t{fp8_operand_units(w)};
+    }
+  }
+  return acc;
+}
+
+float gemm_epilogue(const GemmArgs& gemm, const SparseMemory& memory, uint32_t m, uint32_t n, int64_t acc) {
+  const int   lsb_exponent = gemm.dtype == kInt8 ? 0 : -18;
+  const float f0           = fp32_from_fixed(acc, lsb_exponent);
+  const float f1           = fp32_mul(f0, bits_float(gemm.x_scale));
+  const float scale        = bits_float(memory.read_u32(gemm.ws_addr + 4ull * n));
+  if (!gemm.residual_en) {
+    return fp32_mul(f1, scale);
+  }
+  const uint64_t row = gemm.r_addr + uint64_t{m} * gemm.r_stride;
+  float          residual;
+  if (gemm.residual_bf16) {
+    const uint16_t bits =
+        static_cast<uint16_t>(memory.read(row + 2ull * n) | (memory.read(row + 2ull * n + 1) << 8));
+    residual = bf16_decode(bits);
+  } else {
+    residual = bits_float(memory.read_u32(row + 4ull * n));
+  }
+  return fp32_fma(f1, scale, residual);
+}
+
+std::vector<uint8_t> encode_output(uint8_t out_fmt, float y, uint32_t out_scale) {
+  switch (out_fmt) {
+    case kOutFp32: {
+      const uint32_t bits = float_bits(canonical(y));
+      return {static_cast<uint8_t>(bits), static_cast<uint8_t>(bits >> 8), static_cast<uint8_t>(bits >> 16),
+              static_cast<uint8_t>(bits >> 24)};
+    }
+    case kOutBf16: {
+      const uint16_t bits = bf16_encode(y);
+      return {static_cast<uint8_t>(bits), static_cast<uint8_t>(bits >> 8)};
+    }
+    case kOutFp8:
+      return {fp8_encode(fp32_mul(y, bits_float(out_scale)))};
+    default:
+      return {static_cast<uint8_t>(int8_encode(fp32_mul(y, bits_float(out_scale))))};
+  }
+}
+
+void execute_gemm(const GemmArgs& gemm, unsigned dim, const WorkItem& item, SparseMemory& memory) {
+  const unsigned size = out_size(gemm.out_fmt);
+  const uint32_t ns   = item.n_shard;
+
+  // operands as exact integers in units of the LSB
+  std::vector<int32_t> x(uint64_t{gemm.m} * gemm.k);
+  std::vector<int32_t> w(uint64_t{gemm.k} * ns);
+  auto units = [&](uint8_t code) {
+    return gemm.dtype == kInt8 ? int32_t{static_cast<int8_t>(code)} : fp8_operand_units(code);
+  };
+  for (uint32_t m = 0; m < gemm.m; ++m) {
+    const std::vector<uint8_t> row = memory.read_block(gemm.x_addr + uint64_t{m} * gemm.x_stride, gemm.k);
+    for (uint32_t k = 0; k < gemm.k; ++k) {
+      x[uint64_t{m} * gemm.k + k] = units(row[k]);
+    }
+  }
+  const std::vector<uint8_t> stored =
+      memory.read_block(gemm.w_addr, weight_bytes(dim, item.dataflow, gemm.k, ns));
+  for (uint32_t k = 0; k < gemm.k; ++k) {
+    for (uint32_t n = 0; n < ns; ++n) {
+      w[uint64_t{k} * ns + n] = units(stored[weight_offset(dim, item.dataflow, gemm.k, ns, k, n)]);
+    }
+  }
+
+  std::vector<uint8_t> block(uint64_t{gemm.m} * ns * size);
+  std::vector<int64_t> acc(ns);
+  for (uint32_t m = 0; m < gemm.m; ++m) {
+    std::fill(acc.begin(), acc.end(), 0);
+    for (uint32_t k = 0; k < gemm.k; ++k) {
+      const int64_t  left = x[uint64_t{m} * gemm.k + k];
+      const int32_t* row  = &w[uint64_t{k} * ns];
+      for (uint32_t n = 0; n < ns; ++n) {
+        acc[n] += left * row[n];
+      }
+    }
+    for (uint32_t n = 0; n < ns; ++n) {
+      const float                y     = gemm_epilogue(gemm, memory, m, n, acc[n]);
+      const std::vector<uint8_t> bytes = encode_output(gemm.out_fmt, y, gemm.out_scale);
+      std::copy(bytes.begin(), bytes.end(), block.begin() + (uint64_t{m} * ns + n) * size);
+    }
+  }
+
+  for (uint32_t m = 0; m < gemm.m; ++m) {
+    const uint64_t row = gemm.y_addr + uint64_t{m} * gemm.y_stride;
+    for (uint64_t i = 0; i < uint64_t{ns} * size; ++i) {
+      memory.write(row + i, block[uint64_t{m} * ns * size + i]);
+    }
+  }
+}
+
+// ============================================================================
+// Cycle bound
+// ============================================================================
+
+uint64_t gemm_cycle_bound(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, const Latency& latency) {
+  if (plan.illegal || plan.unsupported || plan.items.empty()) {
+    return kShortCommandBound;
+  }
+  const WorkItem& item     = plan.items.front();
+  const uint64_t  ns       = item.n_shard;
+  const uint64_t  m        = gemm.m;
+  const uint64_t  k        = gemm.k;
+  const uint64_t  rows     = plan.rows;
+  const uint64_t  cols     = plan.cols;
+  const uint64_t  rsize    = gemm.residual_bf16 ? 2 : 4;
+  const uint64_t  osize    = out_size(gemm.out_fmt);
+  const uint64_t  k_padded = round_up(k, 8);
+
+  const uint64_t reserved_bytes = m * round_up(k, 64) + round_up(4 * ns, 64) +
+                                  (gemm.residual_en ? m * round_up(ns * rsize, 64) : 0);
+  const uint64_t t_res = ceil_div(reserved_bytes, 128);
+
+  uint64_t t_steps;
+  if (item.dataflow == kDfOs) {
+    const uint64_t group  = cols / dim;
+    const uint64_t panels = ceil_div(ns, dim);
+    const uint64_t tiles  = ceil_div(panels, group);
+    t_steps = std::max(tiles * k_padded, ceil_div(panels * k_padded * dim, 128));
+  } else {
+    t_steps = round_up(ns, 8) * std::max<uint64_t>(1, rows / 16);
+  }
+
+  const uint64_t width  = std::min(cols, ns);
+  const uint64_t t_tail = ceil_div(rows * width, 16) + ceil_div(m * round_up(width * osize, 64), 64);
+
+  return 64 + t_res + 2ull * latency.read + t_steps + (2ull * dim + 32) + t_tail + latency.response + 64;
+}
+
+}  // namespace gn

@@ -1,0 +1,105 @@
+// ============================================================================
+// gn_gemm.h : GEMM legality, placement, layout, result and bound
+// ============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "gn_command.h"
+#include "gn_memory.h"
+
+namespace gn {
+
+struct Range {
+  uint64_t begin;
+  uint64_t end;
+};
+
+bool in_ranges(const std::vector<Range>& ranges, uint64_t address);
+
+uint64_t round_up(uint64_t value, uint64_t step);
+uint64_t ceil_div(uint64_t value, uint64_t step);
+
+// ============================================================================
+// Shape and dataflow
+// ============================================================================
+
+unsigned shape_rows(unsigned dim, unsigned m);
+uint8_t  resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n_shard);
+
+// ============================================================================
+// Placement
+// ============================================================================
+
+struct WorkItem {
+  unsigned pu;
+  unsigned shard;
+  uint32_t n_shard;
+  uint8_t  dataflow;
+};
+
+struct GemmPlan {
+  bool                  illegal     = false;
+  bool                  unsupported = false;
+  std::string           reason;
+  std::vector<WorkItem> items;
+  unsigned              rows = 0;
+  unsigned              cols = 0;
+};
+
+// Reserved fields of the body are checked here, the header by the caller.
+GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot);
+
+// ============================================================================
+// Weight layout
+// ============================================================================
+
+uint64_t weight_offset(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_t n_total, uint32_t k,
+                       uint32_t n);
+uint64_t weight_bytes(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_t n_total);
+
+// w holds W[k, n] at k * n_total + n
+void store_weights(SparseMemory& memory, uint64_t w_addr, unsigned dim, uint8_t dataflow, uint32_t k_total,
+                   uint32_t n_total, const std::vector<uint8_t>& w);
+
+// ============================================================================
+// Reads, writes and result
+// ============================================================================
+
+struct ReadRegions {
+  std::vector<Range> reserved;
+  std::vector<Range> weight;
+};
+
+ReadRegions        gemm_reads(const GemmArgs& gemm, unsigned dim, const WorkItem& item);
+std::vector<Range> gemm_writes(const GemmArgs& gemm, const WorkItem& item);
+
+// exact accumulator in units of the format LSB
+int64_t gemm_accumulate(const GemmArgs& gemm, unsigned dim, const WorkItem& item, const SparseMemory& memory,
+                        uint32_t m, uint32_t n);
+
+// epilogue steps 1 to 3, before the output conversion
+float gemm_epilogue(const GemmArgs& gemm, const SparseMemory& memory, uint32_t m, uint32_t n, int64_t acc);
+
+std::vector<uint8_t> encode_output(uint8_t out_fmt, float y, uint32_t out_scale);
+
+// reads every operand first, then writes the Y block of one work item
+void execute_gemm(const GemmArgs& gemm, unsigned dim, const WorkItem& item, SparseMemory& memory);
+
+// ============================================================================
+// Cycle bound
+// ============================================================================
+
+struct Latency {
+  unsigned read     = 150;
+  unsigned response = 60;
+};
+
+uint64_t gemm_cycle_bound(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, const Latency& latency);
+
+constexpr uint64_t kShortCommandBound = 200;
+
+}  // namespace gn

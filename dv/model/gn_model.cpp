@@ -1,0 +1,318 @@
+// ============================================================================
+// gn_model.cpp : transaction-level model of the command engine
+// ============================================================================
+
+#include "gn_model.h"
+
+#include <algorithm>
+
+namespace gn {
+
+namespace {
+
+constexpr unsigned kIrqCompletion = 0;
+constexpr unsigned kIrqError      = 1;
+
+constexpr uint8_t kPuNone = 0xFF;
+
+bool unsupported_opcode(uint8_t opcode) {
+  return opcode >= kOpAttention && opcode <= kOpMoe;
+}
+
+}  // namespace
+
+Model::Model(const Config& cfg) : cfg_(cfg) {
+  for (unsigned pu = 0; pu < cfg.num_pu; ++pu) {
+    hbm.emplace_back(pu + 1);
+  }
+  writable.resize(cfg.num_pu);
+  unspecified.resize(cfg.num_pu);
+  sem.assign(cfg.num_sem, 0);
+}
+
+// ============================================================================
+// Host actions
+// ============================================================================
+
+void Model::power_on_reset() {
+  cmd_size = 0;
+  cmd_head = 0;
+  cpl_size = 0;
+  cpl_tail = 0;
+  phase    = true;
+  seq      = 0;
+  sem.assign(cfg_.num_sem, 0);
+  err_halt = false;
+  err_log.clear();
+  err_overflow = 0;
+  irq_status   = 0;
+  irq_mask     = 0;
+  coal_count   = 1;
+  uncounted    = 0;
+}
+
+void Model::engine_reset(uint32_t cmd_tail) {
+  seq = 0;
+  sem.assign(cfg_.num_sem, 0);
+  err_halt = false;
+  cmd_head = cmd_tail;
+}
+
+void Model::write_irq_mask(uint32_t value) {
+  const uint32_t rising = irq_status & value & ~irq_mask;
+  for (unsigned bit = 0; bit < 32; ++bit) {
+    if ((rising >> bit) & 1u) {
+      ++msi_events;
+    }
+  }
+  irq_mask = value;
+}
+
+void Model::pop_error() {
+  if (!err_log.empty()) {
+    err_log.pop_front();
+  }
+}
+
+void Model::raise(unsigned cause) {
+  const uint32_t bit = 1u << cause;
+  if ((irq_status & bit) == 0) {
+    irq_status |= bit;
+    if (irq_mask & bit) {
+      ++msi_events;
+    }
+  }
+}
+
+void Model::push_error(const ErrRecord& record) {
+  if (err_log.size() < cfg_.errlog_depth) {
+    err_log.push_back(record);
+  } else if (err_overflow != 0xFFFFFFFFu) {
+    ++err_overflow;
+  }
+}
+
+// ============================================================================
+// Legality outside the GEMM body
+// ============================================================================
+
+bool Model::illegal_command(const CmdSlot& slot, std::string* reason) const {
+  const Header   header = decode_header(slot);
+  const uint64_t word   = slot.words[0];
+  const uint64_t reserved_header = (0x1Full << 11) | (0x7ull << 21) | (0x7ull << 29) | (0x7FFull << 53);
+  if (header.opcode > kOpSemaphore) {
+    *reason = "unknown opcode";
+    return true;
+  }
+  if ((word & reserved_header) != 0) {
+    *reason = "reserved header bits";
+    return true;
+  }
+  if (header.opcode == kOpNop || header.opcode == kOpBarrier) {
+    for (unsigned w = 3; w < 16; ++w) {
+      if (slot.words[w] != 0) {
+        *reason = "body of a command without one";
+        return true;
+      }
+    }
+  }
+  if (header.opcode == kOpSemaphore) {
+    const uint64_t body = slot.words[3];
+    if ((body & (0xFull << 34)) != 0 || (body >> 43) != 0 || ((body >> 32) & 0x3u) > kSemWait) {
+      *reason = "semaphore body";
+      return true;
+    }
+    for (unsigned w = 4; w < 16; ++w) {
+      if (slot.words[w] != 0) {
+        *reason = "semaphore reserved word";
+        return true;
+      }
+    }
+  }
+  return false;
+}
+
+// ============================================================================
+// Commands
+// ============================================================================
+
+bool Model::blocked(const CmdSlot& slot) const {
+  if (err_halt) {
+    return false;
+  }
+  const Header header = decode_header(slot);
+  std::string  reason;
+  if (illegal_command(slot, &reason)) {
+    return false;
+  }
+  if (header.sem_wait_en && sem.at(header.sem_wait_idx) < header.sem_wait_value) {
+    return true;
+  }
+  if (header.opcode == kOpSemaphore) {
+    const SemArgs body = decode_semaphore(slot);
+    if (body.op == kSemWait && sem.at(body.idx) < body.value) {
+      return true;
+    }
+  }
+  return false;
+}
+
+void Model::mark_outputs(const CmdSlot& slot, bool unspecified_data) {
+  const Header header = decode_header(slot);
+  if (header.opcode != kOpGemm) {
+    return;
+  }
+  const GemmPlan plan = plan_gemm(cfg_, slot);
+  if (plan.illegal || plan.unsupported) {
+    return;
+  }
+  const GemmArgs gemm = decode_gemm(slot);
+  for (const WorkItem& item : plan.items) {
+    for (const Range& range : gemm_writes(gemm, item)) {
+      writable[item.pu].push_back(range);
+      if (unspecified_data) {
+        unspecified[item.pu].push_back(range);
+      }
+    }
+  }
+}
+
+void Model::cancel(const CmdSlot& slot) {
+  ++seq;
+  cmd_head = cmd_size == 0 ? 0 : (cmd_head + 1) % cmd_size;
+  mark_outputs(slot, true);
+}
+
+uint64_t Model::cycle_bound(const CmdSlot& slot) const {
+  const Header header = decode_header(slot);
+  std::string  reason;
+  if (header.opcode != kOpGemm || illegal_command(slot, &reason)) {
+    return kShortCommandBound;
+  }
+  return gemm_cycle_bound(decode_gemm(slot), cfg_.array_dim, plan_gemm(cfg_, slot), latency);
+}
+
+void Model::retire(Outcome& outcome, const Header& header) {
+  CplRecord& record = outcome.record;
+  if (record.status == kStatusOk && header.sem_signal_en) {
+    sem.at(header.sem_signal_idx) += header.sem_signal_amount;
+  }
+  if (outcome.error) {
+    push_error(outcome.error_record);
+    raise(kIrqError);
+  }
+  record.phase = phase;
+  cpl_tail     = (cpl_tail + 1) % cpl_size;
+  if (cpl_tail == 0) {
+    phase = !phase;
+  }
+  ++uncounted;
+  if (uncounted >= std::max<uint32_t>(1, coal_count) || header.irq) {
+    uncounted = 0;
+    raise(kIrqCompletion);
+  }
+}
+
+Outcome Model::execute(const CmdSlot& slot) {
+  Outcome      outcome;
+  CplRecord&   record = outcome.record;
+  const Header header = decode_header(slot);
+  record.tag    = header.tag;
+  record.seq    = seq++;
+  record.opcode = header.opcode;
+  cmd_head      = (cmd_head + 1) % cmd_size;
+
+  // fetched behind a failure
+  if (err_halt) {
+    record.status = kStatusAborted;
+    mark_outputs(slot, true);
+    outcome.bound = 0;
+    retire(outcome, header);
+    return outcome;
+  }
+
+  std::string reason;
+  GemmPlan    plan;
+  bool        illegal = illegal_command(slot, &reason);
+  if (!illegal && header.opcode == kOpGemm) {
+    plan    = plan_gemm(cfg_, slot);
+    illegal = plan.illegal;
+  }
+  if (illegal) {
+    record.status        = kStatusFailed;
+    record.err_code      = kErrIllegalCmd;
+    outcome.error        = true;
+    outcome.error_record = ErrRecord{kErrIllegalCmd, header.opcode, kPuNone, record.seq, 0};
+    err_halt             = true;
+    outcome.bound        = kShortCommandBound;
+    retire(outcome, header);
+    return outcome;
+  }
+
+  outcome.bound = cycle_bound(slot);
+  if (unsupported_opcode(header.opcode) || (header.opcode == kOpGemm && plan.unsupported)) {
+    record.status = kStatusUnsupported;
+    retire(outcome, header);
+    return outcome;
+  }
+
+  if (header.opcode == kOpSemaphore) {
+    const SemArgs body = decode_semaphore(slot);
+    if (body.op == kSemAdd) {
+      sem.at(body.idx) += body.value;
+    }
+  }
+
+  if (header.opcode == kOpGemm) {
+    const GemmArgs gemm = decode_gemm(slot);
+    uint16_t       failing_pus = 0;
+    HbmFault       first_fault;
+    bool           faulted     = false;
+    for (const WorkItem& item : plan.items) {
+      const ReadRegions reads = gemm_reads(gemm, cfg_.array_dim, item);
+      outcome.reads_per_pu[item.pu]        = reads.reserved;
+      outcome.weight_reads_per_pu[item.pu] = reads.weight;
+      const std::vector<Range> writes      = gemm_writes(gemm, item);
+      for (auto fault = faults.begin(); fault != faults.end();) {
+        const bool is_read = fault->code == kErrRdSlverr || fault->code == kErrRdDecerr;
+        const bool hit     = fault->pu == item.pu &&
+                         (is_read ? (in_ranges(reads.reserved, fault->address) ||
+                                     in_ranges(reads.weight, fault->address))
+                                  : in_ranges(writes, fault->address));
+        if (hit) {
+          failing_pus |= static_cast<uint16_t>(1u << item.pu);
+          if (!faulted) {
+            first_fault = *fault;
+            faulted     = true;
+          }
+          fault = faults.erase(fault);
+        } else {
+          ++fault;
+        }
+      }
+    }
+    if (faulted) {
+      record.status        = kStatusFailed;
+      record.err_code      = first_fault.code;
+      record.err_pu_mask   = failing_pus;
+      record.err_addr      = first_fault.burst_addr;
+      outcome.error        = true;
+      outcome.error_record = ErrRecord{first_fault.code, header.opcode, static_cast<uint8_t>(first_fault.pu),
+                                       record.seq, first_fault.burst_addr};
+      err_halt             = true;
+      mark_outputs(slot, true);
+      retire(outcome, header);
+      return outcome;
+    }
+    mark_outputs(slot, false);
+    for (const WorkItem& item : plan.items) {
+      execute_gemm(gemm, cfg_.array_dim, item, hbm[item.pu]);
+    }
+  }
+
+  record.status = kStatusOk;
+  retire(outcome, header);
+  return outcome;
+}
+
+}  // namespace gn

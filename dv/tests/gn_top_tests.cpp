@@ -1,0 +1,641 @@
+// ============================================================================
+// gn_top_tests.cpp : top-level tests of gn_top against the model
+// ============================================================================
+
+#include <algorithm>
+#include <chrono>
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "gn_fp.h"
+#include "gn_harness.h"
+#include "gn_model.h"
+#include "gn_scoreboard.h"
+#include "verilated.h"
+
+using namespace gn;
+
+namespace {
+
+constexpr uint64_t kTestWatchdog = 150000;
+constexpr uint64_t kDrainBudget  = 40000;
+
+#ifdef GN_TB_FULL
+Config bench_config() { return config_full(); }
+#else
+Config bench_config() { return config_dual(); }
+#endif
+
+// ============================================================================
+// Bench
+// ============================================================================
+
+struct Bench {
+  Harness    hw;
+  Model      model;
+  Scoreboard sb;
+
+  Bench(uint64_t seed, unsigned read_latency = 150, unsigned write_latency = 60, uint32_t irq_mask = kIrqErrorBit)
+      : hw(bench_config(), seed), model(bench_config()), sb(hw, model, seed * 7919 + 1) {
+    hw.read_latency  = read_latency;
+    hw.write_latency = write_latency;
+    model.latency    = Latency{read_latency, write_latency};
+    hw.set_watchdog(kTestWatchdog);
+    hw.power_on_reset();
+    sb.setup(irq_mask);
+  }
+
+  // one command on an idle block, checked against its own bound
+  void single(const CmdSlot& slot) {
+    sb.stage(slot);
+    sb.doorbell();
+    sb.drain(1, kDrainBudget);
+  }
+};
+
+CmdSlot plain(uint8_t opcode, uint64_t tag, uint16_t mask = 0) {
+  Header header;
+  header.opcode  = opcode;
+  header.tag     = tag;
+  header.pu_mask = mask;
+  return encode_header(header);
+}
+
+CmdSlot semaphore(uint8_t op, unsigned idx, uint32_t value, uint64_t tag, uint16_t mask = 0) {
+  Header header;
+  header.opcode  = kOpSemaphore;
+  header.tag     = tag;
+  header.pu_mask = mask;
+  return encode_semaphore(header, SemArgs{value, op, idx});
+}
+
+GemmSpec spec(uint32_t m, uint32_t k, uint32_t n, uint8_t dtype, uint8_t out_fmt, uint16_t mask = 1,
+              uint8_t dataflow = kDfAuto) {
+  GemmSpec s;
+  s.dataflow = dataflow;
+  s.m       = m;
+  s.k       = k;
+  s.n       = n;
+  s.dtype   = dtype;
+  s.out_fmt = out_fmt;
+  s.pu_mask = mask;
+  return s;
+}
+
+// ============================================================================
+// Registers
+// ============================================================================
+
+void test_registers(Bench& b) {
+  bool slverr = false;
+  b.sb.check(b.hw.apb_read(0x00C, &slverr) == 0 && slverr, "unmapped read gives zero and PSLVERR");
+  b.hw.apb_write(0x200, 0x1234, &slverr);
+  b.sb.check(slverr, "unmapped write gives PSLVERR");
+  b.hw.apb_write(kRegId, 0, &slverr);
+  b.sb.check(!slverr && b.hw.apb_read(kRegId) == 0x474E4D50u, "write to a read-only register is ignored");
+  b.sb.check(b.hw.apb_read(kRegCtrl) == kCtrlEnable, "CTRL reads back ENABLE");
+  b.sb.check(b.hw.apb_read(kRegIrqCoalCount) == 1 && b.hw.apb_read(kRegIrqCoalTimer) == 0,
+             "coalescing registers at reset");
+  b.sb.check(b.hw.apb_read(kRegWatchdog) == 0 && b.hw.apb_read(kRegErrOverflow) == 0, "watchdog and overflow at reset");
+  b.hw.apb_write(kRegWatchdog, 0xABCDE);
+  b.sb.check(b.hw.apb_read(kRegWatchdog) == 0xABCDE, "WATCHDOG read back");
+  b.hw.apb_write(kRegWatchdog, 0);
+  b.hw.apb_write(static_cast<uint16_t>(kRegSemBase + 4 * 5), 0xDEADBEEF);
+  b.model.write_sem(5, 0xDEADBEEF);
+  b.sb.check(b.hw.apb_read(static_cast<uint16_t>(kRegSemBase + 4 * 5)) == 0xDEADBEEF, "SEM[5] read back");
+  b.sb.check(b.hw.apb_read(kRegMsiData) == b.sb.msi_data, "MSI_DATA read back");
+
+  // one command moves the commands-completed counter
+  b.single(plain(kOpNop, 0x050));
+  b.sb.check(b.hw.apb_read(0x400) == 1 && b.hw.apb_read(0x404) == 0, "PERF[0] counts one completed command");
+}
+
+// ============================================================================
+// GEMM datapath
+// ============================================================================
+
+void test_gemv_int8_os(Bench& b) {
+  // The thermal governor is not built, so a sensor ramp must change nothing.
+  const uint64_t now = b.hw.cycle();
+  b.hw.temp_script[0] = {{now + 100, true, 600}, {now + 400, true, 900}, {now + 700, false, 0}, {now + 900, true, 350}};
+  b.hw.temp_script[1] = {{now + 50, true, 1000}};
+  b.single(b.sb.gemm(spec(1, 300, 72, kInt8, kOutFp32), 0x100));
+}
+
+void test_gemv_int8_small(Bench& b) {
+  b.single(b.sb.gemm(spec(1, 64, 32, kInt8, kOutInt8, 2), 0x101));
+}
+
+void test_gemv_int8_is(Bench& b) {
+  b.single(b.sb.gemm(spec(1, 100, 72, kInt8, kOutBf16), 0x102));
+}
+
+void test_gemv_fp8(Bench& b) {
+  b.single(b.sb.gemm(spec(1, 200, 20, kFp8, kOutFp32, 2), 0x301));
+}
+
+void test_gemm_int8_formats(Bench& b) {
+  GemmSpec s = spec(8, 96, 40, kInt8, kOutBf16);
+  s.residual = true;
+  b.single(b.sb.gemm(s, 0x200));
+  b.single(b.sb.gemm(spec(32, 64, 33, kInt8, kOutInt8, 2), 0x201));
+  s               = spec(16, 70, 50, kInt8, kOutFp8, 1, kDfOs);
+  s.residual      = true;
+  s.residual_bf16 = true;
+  b.single(b.sb.gemm(s, 0x202));
+  b.single(b.sb.gemm(spec(1, 33, 65, kInt8, kOutFp32, 2), 0x203));
+}
+
+void test_gemm_fp8_formats(Bench& b) {
+  GemmSpec s      = spec(16, 70, 50, kFp8, kOutFp8, 1, kDfOs);
+  s.residual      = true;
+  s.residual_bf16 = true;
+  b.single(b.sb.gemm(s, 0x300));
+  s          = spec(32, 45, 31, kFp8, kOutInt8, 1, kDfOs);
+  s.residual = true;
+  b.single(b.sb.gemm(s, 0x302));
+  b.single(b.sb.gemm(spec(8, 130, 17, kFp8, kOutBf16, 2), 0x303));
+}
+
+void test_dataflow_is_rule(Bench& b) {
+  b.single(b.sb.gemm(spec(8, 32, 100, kFp8, kOutBf16), 0x400));
+}
+
+void test_dataflow_os_rule(Bench& b) {
+  b.single(b.sb.gemm(spec(8, 300, 40, kInt8, kOutFp32, 2), 0x401));
+}
+
+void test_dataflow_is_override(Bench& b) {
+  b.single(b.sb.gemm(spec(8, 40, 40, kInt8, kOutFp8, 1, kDfIs), 0x402));
+  b.single(b.sb.gemm(spec(32, 32, 16, kInt8, kOutInt8, 2, kDfIs), 0x404));
+}
+
+void test_dataflow_os_override(Bench& b) {
+  b.single(b.sb.gemm(spec(16, 50, 100, kFp8, kOutFp32, 2, kDfOs), 0x403));
+}
+
+void test_os_split_two_pus(Bench& b) {
+  GemmSpec s = spec(8, 128, 64, kInt8, kOutBf16, 3);
+  s.residual = true;
+  b.single(b.sb.gemm(s, 0x405));
+}
+
+void test_back_to_back_shapes(Bench& b) {
+  GemmSpec s = spec(32, 64, 64, kInt8, kOutFp32);
+  s.dataflow = kDfOs;
+  b.sb.stage(b.sb.gemm(s, 0x500));
+  s          = spec(8, 96, 128, kInt8, kOutFp32);
+  s.dataflow = kDfOs;
+  b.sb.stage(b.sb.gemm(s, 0x501));
+  s          = spec(8, 64, 128, kFp8, kOutBf16);
+  s.dataflow = kDfIs;
+  b.sb.stage(b.sb.gemm(s, 0x502));
+  s          = spec(16, 64, 64, kInt8, kOutInt8);
+  s.dataflow = kDfOs;
+  b.sb.stage(b.sb.gemm(s, 0x503));
+  s          = spec(8, 64, 128, kInt8, kOutFp32);
+  s.dataflow = kDfOs;
+  b.sb.stage(b.sb.gemm(s, 0x504));
+  b.sb.doorbell();
+  b.sb.drain(5, kDrainBudget);
+}
+
+// ============================================================================
+// Ordering
+// ============================================================================
+
+void test_disjoint_out_of_order(Bench& b) {
+  b.sb.stage(b.sb.gemm(spec(32, 1024, 64, kInt8, kOutFp32, 1), 0x600));
+  b.sb.stage(b.sb.gemm(spec(1, 64, 32, kInt8, kOutFp32, 2), 0x601));
+  b.sb.doorbell();
+  b.sb.drain(2, kDrainBudget);
+  b.sb.check(b.hw.last_b_cycle[1] < b.hw.last_b_cycle[0],
+             "the short command on PU 1 finishes before the long one on PU 0");
+}
+
+void test_nop_barrier_semaphore(Bench& b) {
+  b.single(plain(kOpNop, 0x700));
+
+  // barrier on PU 0 holds the next PU 1 command until PU 0 is done
+  b.hw.mark_first_reads();
+  b.sb.stage(b.sb.gemm(spec(16, 512, 64, kInt8, kOutFp32, 1), 0x701));
+  b.sb.stage(plain(kOpBarrier, 0x702, 1));
+  b.sb.stage(b.sb.gemm(spec(1, 64, 32, kInt8, kOutFp32, 2), 0x703));
+  b.sb.doorbell();
+  b.sb.drain(3, kDrainBudget);
+  b.sb.check(b.hw.first_ar_cycle[1] > b.hw.last_b_cycle[0], "PU 1 reads only after the barrier released");
+
+  // semaphore add, a passing wait, and a signal on retire
+  b.sb.stage(semaphore(kSemAdd, 2, 5, 0x704, 3));
+  b.sb.stage(semaphore(kSemWait, 2, 5, 0x705));
+  Header signal;
+  signal.opcode            = kOpNop;
+  signal.tag               = 0x706;
+  signal.sem_signal_en     = true;
+  signal.sem_signal_idx    = 7;
+  signal.sem_signal_amount = 3;
+  b.sb.stage(encode_header(signal));
+  b.sb.doorbell();
+  b.sb.drain(3, kDrainBudget);
+
+  // a wait that only the host can release
+  b.sb.stage(semaphore(kSemWait, 9, 1, 0x707), false);
+  b.sb.stage(plain(kOpNop, 0x708), false);
+  b.sb.doorbell();
+  b.hw.run(600);
+  b.sb.check(b.sb.cpl_tail_now() == b.model.cpl_tail, "a blocked semaphore wait retires nothing");
+  b.hw.apb_write(static_cast<uint16_t>(kRegSemBase + 4 * 9), 1);
+  b.model.write_sem(9, 1);
+  b.sb.drain(2, kDrainBudget);
+
+  // a wait on the header field
+  Header waiting;
+  waiting.opcode         = kOpNop;
+  waiting.tag            = 0x709;
+  waiting.sem_wait_en    = true;
+  waiting.sem_wait_idx   = 7;
+  waiting.sem_wait_value = 3;
+  b.single(encode_header(waiting));
+  b.single(plain(kOpBarrier, 0x70A, 0));
+}
+
+// ============================================================================
+// Illegal and unsupported commands
+// ============================================================================
+
+void test_illegal_command(Bench& b) {
+  b.sb.stage(b.sb.gemm(spec(8, 64, 32, kInt8, kOutFp32), 0x800));
+  GemmSpec bad = spec(8, 64, 32, kInt8, kOutFp32);
+  CmdSlot  slot = b.sb.gemm(bad, 0x801);
+  slot.words[3] &= ~0xFFFFull;  // M = 0
+  b.sb.stage(slot);
+  b.sb.stage(plain(kOpNop, 0x802));
+  b.sb.stage(plain(kOpNop, 0x803));
+  b.sb.doorbell();
+  const unsigned fetched = b.sb.drain_halted(kDrainBudget);
+  b.sb.check(fetched >= 2, "the illegal command was fetched");
+  b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqErrorBit) != 0, "ERROR cause raised");
+  b.hw.run(50);
+  b.sb.check(b.hw.msi_count == 1, "one MSI for the error, got " + std::to_string(b.hw.msi_count));
+  b.sb.check_error_log();
+  b.sb.clear_error();
+  b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), kDrainBudget);
+  b.hw.apb_write(kRegIrqStatus, kIrqErrorBit);
+  b.model.write_irq_status(kIrqErrorBit);
+  b.single(b.sb.gemm(spec(8, 64, 32, kInt8, kOutFp32, 2), 0x804));
+
+  // an unknown opcode and a reserved header bit
+  b.sb.stage(plain(0x0A, 0x805));
+  b.sb.doorbell();
+  b.sb.drain_halted(kDrainBudget);
+  b.sb.check_error_log();
+  b.sb.clear_error();
+  CmdSlot reserved = plain(kOpNop, 0x806);
+  reserved.words[0] |= 1ull << 12;
+  b.sb.stage(reserved);
+  b.sb.doorbell();
+  b.sb.drain_halted(kDrainBudget);
+  b.sb.check_error_log();
+  b.sb.clear_error();
+  b.single(plain(kOpNop, 0x807));
+}
+
+void test_unsupported(Bench& b) {
+  // an unsupported GEMM may read its operands before it gives up
+  b.sb.irregular = true;
+  for (uint8_t opcode = kOpAttention; opcode <= kOpMoe; ++opcode) {
+    b.sb.stage(plain(opcode, 0x900 + opcode, 1));
+  }
+  GemmSpec s = spec(8, 64, 32, kInt8, kOutFp32);
+  s.policy   = kPolIsS;
+  b.sb.stage(b.sb.gemm(s, 0x910));
+  s          = spec(8, 200, 64, kInt8, kOutFp32);
+  s.dataflow = kDfIs;
+  b.sb.stage(b.sb.gemm(s, 0x911));
+  b.sb.stage(plain(kOpNop, 0x912));
+  b.sb.doorbell();
+  b.sb.drain(9, kDrainBudget);
+}
+
+// ============================================================================
+// HBM errors and abort
+// ============================================================================
+
+void error_flow(Bench& b, unsigned pu, uint8_t resp, bool weight_burst) {
+  b.sb.irregular = true;
+  const uint16_t mask = static_cast<uint16_t>(1u << pu);
+  const uint16_t other = static_cast<uint16_t>(1u << (1 - pu));
+
+  // Records are not polled while the fault is awaited, so no bound is checked here.
+  b.sb.stage(b.sb.gemm(spec(8, 64, 32, kInt8, kOutFp32, other), 0xA00), false);
+  CmdSlot target = weight_burst ? b.sb.gemm(spec(32, 1024, 128, kInt8, kOutFp32, mask), 0xA01)
+                                : b.sb.gemm(spec(8, 256, 64, kFp8, kOutBf16, mask), 0xA01);
+  const GemmArgs args = decode_gemm(target);
+  b.sb.stage(target, false);
+  b.sb.stage(plain(kOpNop, 0xA02), false);
+  b.sb.stage(b.sb.gemm(spec(8, 64, 32, kInt8, kOutFp32, other), 0xA03), false);
+
+  b.hw.fault            = PortFault{};
+  b.hw.fault.armed      = true;
+  b.hw.fault.pu         = pu;
+  b.hw.fault.resp       = resp;
+  b.hw.fault.address    = weight_burst ? args.w_addr + 96 * 1024 : args.x_addr + 3 * args.x_stride;
+  const uint8_t code    = resp == 2 ? kErrRdSlverr : kErrRdDecerr;
+
+  b.sb.doorbell();
+  uint64_t waited = 0;
+  while (!b.hw.fault.hit && waited++ < kDrainBudget) {
+    b.hw.tick();
+  }
+  b.sb.check(b.hw.fault.hit, "the faulty burst was issued");
+  if (weight_burst) {
+    b.sb.check(b.hw.fault.hit_id == 0, "the fault hit a weight-class burst");
+    b.sb.check(b.hw.weight_stalls(pu) > 0, "the weight FIFO was full before the fault");
+  } else {
+    b.sb.check(b.hw.fault.hit_id != 0, "the fault hit a reserved burst");
+  }
+  b.model.faults.push_back(HbmFault{pu, b.hw.fault.address, code, b.hw.fault.hit_addr});
+
+  b.sb.drain_halted(kDrainBudget);
+  b.hw.run(50);
+  b.sb.check(b.hw.msi_count == 1, "one MSI for the error, got " + std::to_string(b.hw.msi_count));
+  b.sb.check_error_log();
+  b.sb.check(b.hw.quiet_ports(), "the stopped work item drained its AXI transactions");
+  b.sb.clear_error();
+  b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), kDrainBudget);
+  b.single(b.sb.gemm(spec(8, 96, 48, kInt8, kOutInt8, mask), 0xA04));
+}
+
+void test_slverr_weight_fifo_full(Bench& b) {
+  error_flow(b, 0, 2, true);
+}
+
+void test_decerr_reserved(Bench& b) {
+  error_flow(b, 1, 3, false);
+}
+
+// ============================================================================
+// Memory ordering and rings
+// ============================================================================
+
+void test_read_after_write(Bench& b) {
+  // the second command reads the first one's INT8 output as its activations
+  GemmSpec first       = spec(8, 64, 96, kInt8, kOutInt8, 1, kDfOs);
+  CmdSlot  producer    = b.sb.gemm(first, 0xB00);
+  GemmArgs produced    = decode_gemm(producer);
+  CmdSlot  consumer    = b.sb.gemm(spec(8, 96, 40, kInt8, kOutFp32), 0xB01);
+  GemmArgs args        = decode_gemm(consumer);
+  args.x_addr          = produced.y_addr;
+  args.x_stride        = produced.y_stride;
+  consumer             = encode_gemm(decode_header(consumer), args);
+  b.sb.stage(producer);
+  b.sb.stage(consumer);
+  b.sb.doorbell();
+  b.sb.drain(2, kDrainBudget);
+}
+
+void test_cpl_ring_full(Bench& b) {
+  b.hw.apb_write(kRegCtrl, 0);
+  b.sb.cpl_size    = 4;
+  b.model.cpl_size = 4;
+  b.hw.apb_write(kRegCplSize, 4);
+  b.hw.apb_write(kRegCtrl, kCtrlEnable);
+  for (unsigned i = 0; i < 6; ++i) {
+    b.sb.stage(plain(kOpNop, 0xC00 + i), false);
+  }
+  b.sb.doorbell();
+  b.hw.run(1500);
+  b.sb.check(b.sb.cpl_tail_now() == 3, "a ring of four records holds three");
+  const uint32_t irq = b.hw.apb_read(kRegIrqStatus);
+  b.sb.check((irq & kIrqCplFullBit) != 0, "CPL_FULL raised while retirement waits");
+  b.sb.check((b.hw.apb_read(kRegStatus) & kStatusBusy) != 0, "commands still in flight while the ring is full");
+  b.sb.wait_visible(3, kDrainBudget);
+  b.sb.read_records(3);
+  b.sb.drain(3, kDrainBudget);
+  b.hw.apb_write(kRegIrqStatus, kIrqCplFullBit);
+}
+
+// ============================================================================
+// Resets
+// ============================================================================
+
+void test_rst_in_traffic(Bench& b) {
+  b.sb.irregular = true;
+  const CmdSlot first  = b.sb.gemm(spec(32, 1024, 64, kInt8, kOutFp32, 1), 0xD00);
+  const CmdSlot second = b.sb.gemm(spec(8, 512, 64, kFp8, kOutBf16, 2), 0xD01);
+  b.sb.stage(first);
+  b.sb.stage(second);
+  b.sb.doorbell();
+  b.hw.run(400);
+  b.hw.set_reset(true);
+  b.hw.run(5);
+  b.hw.set_reset(false);
+  b.hw.run(2);
+
+  // first cycle after the synchronizer: a host write and then APB
+  const std::vector<uint8_t> probe = {1, 2, 3, 4, 5, 6, 7, 8};
+  b.sb.check(b.hw.host_write(0x3F00, probe) == 0, "host write right after reset");
+  b.sb.check(b.hw.first_cycle_checked, "first cycle after reset was sampled");
+  for (const std::string& text : b.hw.reset_errors) {
+    b.sb.check(false, text);
+  }
+  for (const std::string& name : b.hw.first_cycle_low) {
+    b.sb.check(false, name + " low in the first cycle after reset");
+  }
+  b.sb.check(b.hw.host_read(0x3F00, 8) == probe, "host read back after reset");
+  b.sb.check(b.hw.host_read(b.sb.cmd_base, 128) == first.bytes(), "ring memory kept through reset");
+
+  // a second reset, this time with an APB access in the first cycle
+  b.hw.set_reset(true);
+  b.hw.run(5);
+  b.hw.set_reset(false);
+  b.hw.run(2);
+  b.sb.check(b.hw.apb_read(kRegId) == 0x474E4D50u, "APB read right after reset");
+
+  for (const Submitted& entry : b.sb.queue) {
+    b.model.cancel(entry.slot);
+  }
+  b.sb.queue.clear();
+  b.model.power_on_reset();
+  b.sb.cmd_tail = 0;
+  b.sb.cpl_head = 0;
+  b.sb.setup();
+  b.single(b.sb.gemm(spec(8, 64, 48, kInt8, kOutFp32, 1, kDfOs), 0xD02));
+}
+
+void test_engine_reset_in_traffic(Bench& b) {
+  b.sb.irregular = true;
+  b.sb.stage(b.sb.gemm(spec(32, 1024, 128, kInt8, kOutFp32, 1), 0xE00));
+  b.sb.stage(b.sb.gemm(spec(8, 512, 64, kFp8, kOutBf16, 2), 0xE01));
+  b.sb.doorbell();
+  b.hw.run(600);
+  b.hw.apb_write(kRegCtrl, kCtrlEnable | kCtrlEngReset);
+  b.sb.check((b.hw.apb_read(kRegStatus) & kStatusEngRst) != 0, "STATUS.ENG_RESET while the reset runs");
+
+  // a tail write during the reset is kept, and nothing behind it is fetched
+  const CmdSlot late = plain(kOpNop, 0xE02);
+  b.sb.check(b.hw.host_write(b.sb.cmd_base + 128ull * b.sb.cmd_tail, late.bytes()) == 0,
+             "host port available during engine reset");
+  const uint32_t kept_tail = (b.sb.cmd_tail + 1) % b.sb.cmd_size;
+  b.hw.apb_write(kRegCmdTail, kept_tail);
+
+  uint64_t waited = 0;
+  while ((b.hw.apb_read(kRegCtrl) & kCtrlEngReset) != 0) {
+    if (++waited > kDrainBudget) {
+      b.sb.check(false, "engine reset never completed");
+      return;
+    }
+  }
+
+  // first cycle after it ends: the next command goes in at once
+  b.sb.cmd_tail = kept_tail;
+  for (const Submitted& entry : b.sb.queue) {
+    b.model.cancel(entry.slot);
+  }
+  b.sb.queue.clear();
+  b.model.engine_reset(kept_tail);
+  b.sb.check(b.hw.apb_read(kRegCmdHead) == kept_tail, "CMD_HEAD set to the tail seen at the end of the reset");
+  b.sb.check(b.sb.cpl_tail_now() == b.model.cpl_tail, "no completion records for cancelled commands");
+  b.sb.check(b.hw.quiet_ports(), "PUs drained their AXI transactions");
+  b.single(b.sb.gemm(spec(8, 64, 48, kInt8, kOutFp32, 1, kDfOs), 0xE03));
+  b.single(b.sb.gemm(spec(1, 64, 32, kFp8, kOutFp8, 2), 0xE04));
+}
+
+void test_latency_200_reorder(Bench& b) {
+  b.sb.stage(b.sb.gemm(spec(32, 512, 96, kInt8, kOutFp32, 1), 0xF00));
+  b.sb.stage(b.sb.gemm(spec(8, 300, 64, kFp8, kOutBf16, 2), 0xF01));
+  b.sb.doorbell();
+  b.sb.drain(2, kDrainBudget);
+  b.sb.check(b.hw.weight_stalls(0) > 0, "RREADY backpressure seen on PU 0");
+}
+
+// ============================================================================
+// Performance target
+// ============================================================================
+
+void test_perf(Bench& b) {
+  GemmSpec s = spec(8, 4096, 4096, kInt8, kOutBf16, 0xFFFF);
+  s.policy   = kPolOsS;
+  b.single(b.sb.gemm(s, 0x1000));
+  const uint64_t cycles = b.sb.measured.empty() ? 0 : b.sb.measured.back();
+  std::printf("perf: 4096x4096 INT8 M=8 OS-S 16 PUs Lr=150: %llu cycles, limit 9000, cycle-model bound %llu\n",
+              static_cast<unsigned long long>(cycles),
+              static_cast<unsigned long long>(b.sb.outcomes.empty() ? 0 : b.sb.outcomes.back().bound));
+  b.sb.check(cycles != 0 && cycles <= 9000, "projection within 9000 cycles");
+}
+
+// ============================================================================
+// Runner
+// ============================================================================
+
+struct TestCase {
+  const char*                 name;
+  std::function<void(Bench&)> body;
+  unsigned                    read_latency;
+  unsigned                    write_latency;
+  bool                        full;
+};
+
+const std::vector<TestCase>& all_tests() {
+  static const std::vector<TestCase> tests = {
+      {"registers", test_registers, 150, 60, false},
+      {"gemv_int8_os", test_gemv_int8_os, 150, 60, false},
+      {"gemv_int8_small", test_gemv_int8_small, 150, 60, false},
+      {"gemv_int8_is", test_gemv_int8_is, 150, 60, false},
+      {"gemv_fp8", test_gemv_fp8, 150, 60, false},
+      {"gemm_int8_formats", test_gemm_int8_formats, 150, 60, false},
+      {"gemm_fp8_formats", test_gemm_fp8_formats, 150, 60, false},
+      {"dataflow_is_rule", test_dataflow_is_rule, 150, 60, false},
+      {"dataflow_os_rule", test_dataflow_os_rule, 150, 60, false},
+      {"dataflow_is_override", test_dataflow_is_override, 150, 60, false},
+      {"dataflow_os_override", test_dataflow_os_override, 150, 60, false},
+      {"os_split_two_pus", test_os_split_two_pus, 150, 60, false},
+      {"back_to_back_shapes", test_back_to_back_shapes, 150, 60, false},
+      {"disjoint_out_of_order", test_disjoint_out_of_order, 150, 60, false},
+      {"nop_barrier_semaphore", test_nop_barrier_semaphore, 150, 60, false},
+      {"illegal_command", test_illegal_command, 150, 60, false},
+      {"unsupported", test_unsupported, 150, 60, false},
+      {"slverr_weight_fifo_full", test_slverr_weight_fifo_full, 150, 60, false},
+      {"decerr_reserved", test_decerr_reserved, 150, 60, false},
+      {"read_after_write", test_read_after_write, 100, 250, false},
+      {"cpl_ring_full", test_cpl_ring_full, 150, 60, false},
+      {"rst_in_traffic", test_rst_in_traffic, 150, 60, false},
+      {"engine_reset_in_traffic", test_engine_reset_in_traffic, 150, 60, false},
+      {"latency_200_reorder", test_latency_200_reorder, 200, 60, false},
+      {"perf", test_perf, 150, 60, true},
+  };
+  return tests;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::vector<std::string> selected;
+  uint64_t                 seed    = 1;
+  bool                     verbose = false;
+  for (int i = 1; i < argc; ++i) {
+    if (std::strcmp(argv[i], "--test") == 0 && i + 1 < argc) {
+      selected.push_back(argv[++i]);
+    } else if (std::strcmp(argv[i], "--verbose") == 0) {
+      verbose = true;
+    } else if (std::strcmp(argv[i], "--seed") == 0 && i + 1 < argc) {
+      seed = std::stoull(argv[++i]);
+    }
+  }
+#ifdef GN_TB_FULL
+  const bool full_build = true;
+#else
+  const bool full_build = false;
+#endif
+
+  unsigned passed = 0;
+  unsigned failed = 0;
+  for (const TestCase& test : all_tests()) {
+    const bool chosen = selected.empty() ? test.full == full_build
+                                         : std::find(selected.begin(), selected.end(), test.name) != selected.end();
+    if (!chosen) {
+      continue;
+    }
+    if (test.full != full_build) {
+      std::printf("FAIL %s: needs the %s build\n", test.name, test.full ? "GnCfgFull" : "GnCfgDual");
+      ++failed;
+      continue;
+    }
+    const auto start = std::chrono::steady_clock::now();
+    std::vector<std::string> errors;
+    uint64_t                 cycles = 0;
+    unsigned                 checks = 0;
+    try {
+      Bench bench(seed, test.read_latency, test.write_latency);
+      bench.sb.verbose = verbose;
+      test.body(bench);
+      bench.sb.finish();
+      errors = bench.sb.errors;
+      cycles = bench.hw.cycle();
+      checks = bench.sb.checks;
+    } catch (const std::exception& error) {
+      errors.push_back(error.what());
+    }
+    const double seconds =
+        std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+    if (errors.empty()) {
+      ++passed;
+      std::printf("PASS %s (%u checks, %llu cycles, %.1f s)\n", test.name, checks,
+                  static_cast<unsigned long long>(cycles), seconds);
+    } else {
+      ++failed;
+      std::printf("FAIL %s (%llu cycles, %.1f s)\n", test.name, static_cast<unsigned long long>(cycles), seconds);
+      for (const std::string& text : errors) {
+        std::printf("  %s\n", text.c_str());
+      }
+    }
+    std::fflush(stdout);
+  }
+  std::printf("%u passed, %u failed\n", passed, failed);
+  return failed == 0 && passed > 0 ? 0 : 1;
+}
