@@ -84,6 +84,7 @@ module gn_cmd
   } eng_state_e;
 
   localparam logic [EntryBits:0] TableFull = (EntryBits + 1)'(Entries);
+  localparam logic [MaxPu-1:0] ValidPus = MaxPu'((33'd1 << NumPu) - 1);
 
   // ==========================================================================
   // State
@@ -172,26 +173,31 @@ module gn_cmd
   // Failure detection
   // ==========================================================================
 
-  logic [  Entries-1:0] watchdog_hit;
-  logic [  Entries-1:0] fail_request;
+  logic [  Entries-1:0] fail_detect;
+  logic [  Entries-1:0] fail_pending;
+  logic [  Entries-1:0] cancel_on_live;
   logic                 abort_now;
   logic [EntryBits-1:0] abort_id;
   logic [  Entries-1:0] younger;
   logic [    MaxPu-1:0] busy_pus;
-  logic                 abort_watchdog;
 
   function automatic logic live_status(input gn_status_e status);
     return status == StatusOk || status == StatusUnsupported;
   endfunction
 
+  // A failure is first taken into its entry and aborts one cycle later, so
+  // the watchdog compares and the event decode stay off the abort path.
   always_comb begin
     busy_pus = '0;
     for (int entry = 0; entry < Entries; entry++) begin
-      watchdog_hit[entry] = entries_q[entry].valid && entries_q[entry].running &&
-          (entries_q[entry].pending != '0) && (watchdog_i != '0) &&
-          (entries_q[entry].watchdog >= watchdog_i);
-      fail_request[entry] = entries_q[entry].valid && live_status(entries_q[entry].status) &&
-          ((evt_i[entry].errors != '0) || watchdog_hit[entry]) && (eng_q == EngIdle);
+      fail_detect[entry] = entries_q[entry].valid && live_status(entries_q[entry].status) &&
+          !entries_q[entry].fail && (eng_q == EngIdle) &&
+          ((evt_i[entry].errors != '0) ||
+           (entries_q[entry].running && (entries_q[entry].pending != '0) && (watchdog_i != '0) &&
+            (entries_q[entry].watchdog >= watchdog_i)));
+      fail_pending[entry] = entries_q[entry].fail;
+      cancel_on_live[entry] = entries_q[entry].valid && evt_i[entry].cancelled &&
+          live_status(entries_q[entry].status) && (eng_q == EngIdle);
       // a barrier waits for whole commands, not only their items on its PUs
       if (entries_q[entry].valid && entries_q[entry].pending != '0) begin
         busy_pus |= entries_q[entry].pus;
@@ -201,15 +207,13 @@ module gn_cmd
 
   // oldest failing entry, counted from the retire head
   always_comb begin
-    abort_now = 1'b0;
+    abort_now = (fail_pending != '0) && (eng_q == EngIdle);
     abort_id  = head_id_q;
     for (int age = Entries - 1; age >= 0; age--) begin
-      if (fail_request[head_id_q+EntryBits'(age)]) begin
-        abort_now = 1'b1;
-        abort_id  = head_id_q + EntryBits'(age);
+      if (fail_pending[head_id_q+EntryBits'(age)]) begin
+        abort_id = head_id_q + EntryBits'(age);
       end
     end
-    abort_watchdog = (evt_i[abort_id].errors == '0);
     for (int entry = 0; entry < Entries; entry++) begin
       younger[entry] = entries_q[entry].valid &&
           (EntryBits'(entry) - head_id_q > abort_id - head_id_q);
@@ -296,7 +300,7 @@ module gn_cmd
   logic          retire_busy;
 
   assign head_entry = entries_q[head_id_q];
-  assign head_done  = head_entry.valid && (head_entry.pending == '0);
+  assign head_done  = head_entry.valid && (head_entry.pending == '0) && !head_entry.fail;
 
   gn_cmd_retire #(
       .Cfg(Cfg)
@@ -356,6 +360,12 @@ module gn_cmd
             entries_q[entry].status <= StatusUnsupported;
           end
 
+          // Work of a live command was cancelled by a PU, so it must not
+          // retire OK. Only a PU fault gets here.
+          if (cancel_on_live[entry]) begin
+            entries_q[entry].status <= StatusAborted;
+          end
+
           // counters
           if (entries_q[entry].cycles != '1) begin
             entries_q[entry].cycles <= entries_q[entry].cycles + 32'd1;
@@ -365,13 +375,29 @@ module gn_cmd
             entries_q[entry].watchdog <= entries_q[entry].watchdog + 32'd1;
           end
 
+          // first failure
+          if (fail_detect[entry]) begin
+            entries_q[entry].fail <= 1'b1;
+            if (evt_i[entry].errors != '0) begin
+              entries_q[entry].err_code <= evt_i[entry].err_code;
+              entries_q[entry].err_addr <= evt_i[entry].err_addr;
+              entries_q[entry].fail_pu  <= evt_i[entry].err_pu;
+            end else begin
+              entries_q[entry].err_code <= ErrWatchdog;
+              entries_q[entry].err_addr <= '0;
+              entries_q[entry].fail_pu  <= PuNone;
+            end
+          end
+
           // abort
           if (abort_now && EntryBits'(entry) == abort_id) begin
-            entries_q[entry].status   <= StatusFailed;
-            entries_q[entry].err_code <= abort_watchdog ? ErrWatchdog : evt_i[entry].err_code;
-            entries_q[entry].err_addr <= abort_watchdog ? '0 : evt_i[entry].err_addr;
+            entries_q[entry].status <= StatusFailed;
+            entries_q[entry].fail   <= 1'b0;
           end else if (abort_now && younger[entry] && entries_q[entry].status != StatusFailed) begin
-            entries_q[entry].status <= StatusAborted;
+            entries_q[entry].status   <= StatusAborted;
+            entries_q[entry].fail     <= 1'b0;
+            entries_q[entry].err_code <= ErrNone;
+            entries_q[entry].err_addr <= '0;
           end
         end
       end
@@ -398,6 +424,8 @@ module gn_cmd
             err_code: illegal_now ? cmd.err_code : ErrNone,
             err_pu_mask: '0,
             err_addr: '0,
+            fail: 1'b0,
+            fail_pu: PuNone,
             cycles: 32'd0,
             watchdog: 32'd0
         };
@@ -443,11 +471,11 @@ module gn_cmd
         cancel_seq_q       <= entries_q[abort_id].seq;
         error_q            <= 1'b1;
         error_rec_q        <= '0;
-        error_rec_q.code   <= abort_watchdog ? ErrWatchdog : evt_i[abort_id].err_code;
+        error_rec_q.code   <= entries_q[abort_id].err_code;
         error_rec_q.opcode <= entries_q[abort_id].opcode;
-        error_rec_q.pu     <= abort_watchdog ? PuNone : evt_i[abort_id].err_pu;
+        error_rec_q.pu     <= entries_q[abort_id].fail_pu;
         error_rec_q.seq    <= entries_q[abort_id].seq;
-        error_rec_q.addr   <= abort_watchdog ? '0 : 64'(evt_i[abort_id].err_addr);
+        error_rec_q.addr   <= 64'(entries_q[abort_id].err_addr);
       end else if (illegal_now) begin
         err_halt_q         <= 1'b1;
         abort_rest_q       <= 1'b1;
@@ -543,8 +571,19 @@ module gn_cmd
   a_cancel_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_q |=> !cancel_q);
 
-  a_dispatch_handshake :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_o |-> disp_ready_i);
+  a_dispatch_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      disp_valid_o |-> !err_halt_q && !abort_rest_q && disp_pus_o != '0 &&
+      (disp_pus_o & ~ValidPus) == '0);
+
+  a_cancel_only_dead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_on_live == '0);
+
+  a_abort_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_now |-> entries_q[abort_id].valid && live_status(
+      entries_q[abort_id].status
+  ));
 `endif
 
 endmodule

@@ -139,7 +139,7 @@ module gn_cmd_fetch
       pu_count += 5'(pu_mask[pu]);
     end
     pu_shift = 3'd0;
-    for (int bit_index = 3; bit_index >= 0; bit_index--) begin
+    for (int bit_index = $bits(pu_count) - 1; bit_index >= 0; bit_index--) begin
       if (pu_count[bit_index] && (pu_count & ((5'd1 << bit_index) - 5'd1)) == '0) begin
         pu_shift = 3'(bit_index);
       end
@@ -353,6 +353,11 @@ module gn_cmd_fetch
       cmd_valid_o && !cmd_ready_i && !discard_i |=> cmd_valid_o && $stable(
       cmd_o
   ));
+
+  a_shard_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_o && cmd_o.kind == KindWork && split_q |->
+      64'(cmd_o.gemm.n) * 64'(pu_count) == 64'(dims.n));
 
   a_no_load_while_fetching :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

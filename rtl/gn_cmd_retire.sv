@@ -99,6 +99,8 @@ module gn_cmd_retire
     head_i.signal_en,
     head_i.signal_idx,
     head_i.signal_amount,
+    head_i.fail,
+    head_i.fail_pu,
     head_i.watchdog
   };
 

@@ -48,6 +48,7 @@ module gn_ctl
   localparam int unsigned SemBits = $clog2(Cfg.num_sem);
   localparam int unsigned ErrBits = $clog2(Cfg.errlog_depth + 1);
   localparam int unsigned Causes = 5;
+  localparam int unsigned RingLaneBits = $clog2(HostDataBits / 64 + 1);
 
   // ==========================================================================
   // Registers
@@ -160,7 +161,7 @@ module gn_ctl
   logic                          cpl_ready;
   logic      [   OffsetBits-1:0] cpl_addr;
   logic      [CplRecBytes*8-1:0] cpl_data;
-  logic                          ring_corrected;
+  logic      [ RingLaneBits-1:0] ring_corrected;
 
   gn_ring #(
       .Cfg  (Cfg),
@@ -338,6 +339,7 @@ module gn_ctl
       .msi_data_i      (msi_data),
       .clear_i         (irq_clear),
       .clear_bits_i    (irq_clear_bits),
+      .coal_clear_i    (pu_clear),
       .status_o        (irq_status),
       .msi_req_o       (msi_req),
       .msi_rsp_i       (msi_rsp_i)

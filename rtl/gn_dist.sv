@@ -109,6 +109,9 @@ module gn_dist
           if (evt_i[pu].unsupported) begin
             gather[entry].unsupported = 1'b1;
           end
+          if (evt_i[pu].cancelled) begin
+            gather[entry].cancelled = 1'b1;
+          end
           if (evt_i[pu].error) begin
             gather[entry].errors[pu] = 1'b1;
             gather[entry].err_code = evt_i[pu].err_code;

@@ -34,10 +34,10 @@ module gn_errlog
   logic                 push;
   logic                 pop;
 
-  // A record that arrives while the log is full is dropped and counted, even
-  // when a pop frees a slot in the same cycle.
-  assign push = push_i && (count_q != Full);
+  // A pop in the cycle a record arrives is applied first, so the record is
+  // kept even when the log is full.
   assign pop  = pop_i && (count_q != '0);
+  assign push = push_i && ((count_q != Full) || pop);
 
   // ==========================================================================
   // Pointers and overflow count
@@ -71,12 +71,38 @@ module gn_errlog
   // Assertions
   // ==========================================================================
 
+  if ((1 << PtrBits) != Depth) begin : gen_depth_check
+    $fatal(1, "gn_errlog: errlog_depth must be a power of two");
+  end
+
 `ifndef SYNTHESIS
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= Full);
 
-  a_power_of_two :
-  assert property (@(posedge clk_i) (1 << PtrBits) == Depth);
+  a_count_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> count_q == $past(
+      count_q
+  ) + CountBits'($past(
+      push_i && (count_q != Full || pop_i)
+  )) - CountBits'($past(
+      pop_i && count_q != '0
+  )));
+
+  a_overflow_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_i && count_q == Full && !pop_i && overflow_q != '1 |=> overflow_q == $past(
+      overflow_q
+  ) + 32'd1);
+
+  a_overflow_only_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(push_i && count_q == Full && !pop_i) |=> $stable(
+      overflow_q
+  ));
+
+  a_pointers_match_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_ptr_q - read_ptr_q == PtrBits'(count_q));
 `endif
 
 endmodule

@@ -26,6 +26,7 @@ module gn_irq
     input logic [      31:0] msi_data_i,
     input logic              clear_i,
     input logic [Causes-1:0] clear_bits_i,
+    input logic              coal_clear_i,
 
     output logic [Causes-1:0] status_o,
 
@@ -62,7 +63,7 @@ module gn_irq
     if (!rst_ni) begin
       uncounted_q <= '0;
       timer_q     <= '0;
-    end else if (completion_set) begin
+    end else if (coal_clear_i || completion_set) begin
       uncounted_q <= '0;
       timer_q     <= '0;
     end else if (completion_i) begin

@@ -8,17 +8,19 @@ module gn_perf
     parameter gn_cfg_t Cfg    = GnCfgFull,
     parameter type     perf_t = gn_pu_perf_t,
 
-    localparam int unsigned NumPu    = Cfg.num_pu,
-    localparam int unsigned Counters = 2 + 4 * NumPu,
-    localparam int unsigned IdxBits  = $clog2(Counters)
+    localparam int unsigned NumPu        = Cfg.num_pu,
+    localparam int unsigned Counters     = 2 + 4 * NumPu,
+    localparam int unsigned IdxBits      = $clog2(Counters),
+    localparam int unsigned RingLanes    = HostDataBits / 64,
+    localparam int unsigned RingLaneBits = $clog2(RingLanes + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic              retire_i,
-    input logic              busy_i,
-    input perf_t [NumPu-1:0] pu_i,
-    input logic              ring_corrected_i,
+    input logic                     retire_i,
+    input logic                     busy_i,
+    input perf_t [       NumPu-1:0] pu_i,
+    input logic  [RingLaneBits-1:0] ring_corrected_i,
 
     input  logic               read_i,
     input  logic [IdxBits-1:0] read_idx_i,
@@ -29,12 +31,13 @@ module gn_perf
 );
 
   localparam int unsigned MacPerStep = Cfg.array_dim * Cfg.array_dim;
+  localparam int unsigned EccStepBits = $clog2(RingLanes + NumPu + 1);
 
-  logic [Counters-1:0][63:0] count_q;
-  logic [Counters-1:0][63:0] step;
-  logic [        31:0]       high_q;
-  logic [        31:0]       ecc_q;
-  logic [         5:0]       ecc_step;
+  logic [   Counters-1:0][63:0] count_q;
+  logic [   Counters-1:0][63:0] step;
+  logic [           31:0]       high_q;
+  logic [           31:0]       ecc_q;
+  logic [EccStepBits-1:0]       ecc_step;
 
   // ==========================================================================
   // Increments
@@ -44,13 +47,13 @@ module gn_perf
     step = '0;
     step[0] = 64'(retire_i);
     step[1] = 64'(busy_i);
-    ecc_step = 6'(ring_corrected_i);
+    ecc_step = EccStepBits'(ring_corrected_i);
     for (int pu = 0; pu < NumPu; pu++) begin
       step[2+4*pu] = 64'(pu_i[pu].busy);
       step[3+4*pu] = 64'(32'(pu_i[pu].rd_beat[0]) + 32'(pu_i[pu].rd_beat[1])) * BeatBytes;
       step[4+4*pu] = 64'(pu_i[pu].wr_beat) * BeatBytes;
       step[5+4*pu] = pu_i[pu].step ? 64'(MacPerStep) : 64'd0;
-      ecc_step += 6'(pu_i[pu].ecc_corrected);
+      ecc_step += EccStepBits'(pu_i[pu].ecc_corrected);
     end
   end
 

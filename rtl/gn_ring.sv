@@ -9,10 +9,11 @@ module gn_ring
     parameter type     req_t = gn_host_req_t,
     parameter type     rsp_t = gn_host_rsp_t,
 
-    localparam int unsigned RowBytes   = HostDataBits / 8,
-    localparam int unsigned Rows       = Cfg.ring_bytes / RowBytes,
-    localparam int unsigned RowBits    = $clog2(Rows),
-    localparam int unsigned OffsetBits = $clog2(Cfg.ring_bytes)
+    localparam int unsigned RowBytes      = HostDataBits / 8,
+    localparam int unsigned Rows          = Cfg.ring_bytes / RowBytes,
+    localparam int unsigned RowBits       = $clog2(Rows),
+    localparam int unsigned OffsetBits    = $clog2(Cfg.ring_bytes),
+    localparam int unsigned LaneCountBits = $clog2(HostDataBits / 64 + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,7 +33,7 @@ module gn_ring
     input  logic [   OffsetBits-1:0] cpl_addr_i,
     input  logic [CplRecBytes*8-1:0] cpl_data_i,
 
-    output logic ecc_corrected_o
+    output logic [LaneCountBits-1:0] ecc_corrected_o
 );
 
   localparam int unsigned Lanes = HostDataBits / 64;
@@ -43,6 +44,7 @@ module gn_ring
   localparam logic [SpanBits-1:0] WindowEnd = SpanBits'(Cfg.ring_bytes);
   localparam logic [2:0] MaxSize = 3'($clog2(RowBytes));
   localparam int unsigned RspDepth = 2;
+  localparam logic [7:0] PoisonCheck = 8'h03;
 
   typedef enum logic [2:0] {
     OpHostRead,
@@ -118,6 +120,8 @@ module gn_ring
   logic        [     RowBits-1:0] mem_row;
   logic        [HostDataBits-1:0] mem_wdata;
   logic        [   CheckBits-1:0] mem_wcheck;
+  logic        [   CheckBits-1:0] fresh_check;
+  logic        [       Lanes-1:0] lane_poison;
   logic        [HostDataBits-1:0] mem_rdata;
   logic        [   CheckBits-1:0] mem_rcheck;
   logic        [HostDataBits-1:0] fixed_data;
@@ -350,11 +354,17 @@ module gn_ring
   // Macros and SECDED
   // ==========================================================================
 
+  // A merged lane that read back uncorrectable and is not overwritten whole
+  // is written with two check bits inverted. It then decodes as a double
+  // error again, so fresh check bits cannot hide the corruption.
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
     gn_secded_enc u_enc (
         .data_i (mem_wdata[lane*64+:64]),
-        .check_o(mem_wcheck[lane*8+:8])
+        .check_o(fresh_check[lane*8+:8])
     );
+
+    assign lane_poison[lane] = merge_now && lane_double[lane] && !(&read_mask_q[lane*8+:8]);
+    assign mem_wcheck[lane*8+:8] = fresh_check[lane*8+:8] ^ (lane_poison[lane] ? PoisonCheck : '0);
 
     gn_secded_dec u_dec (
         .data_i  (mem_rdata[lane*64+:64]),
@@ -391,14 +401,21 @@ module gn_ring
     );
   end
 
-  assign ecc_corrected_o = read_valid_q && (|lane_single);
+  always_comb begin
+    ecc_corrected_o = '0;
+    if (read_valid_q) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        ecc_corrected_o += LaneCountBits'(lane_single[lane]);
+      end
+    end
+  end
 
   // ==========================================================================
   // Read returns
   // ==========================================================================
 
-  assign fetch_rsp_valid_o = read_valid_q && read_op_q == OpFetch;
-  assign fetch_rsp_data_o = fixed_data;
+  assign fetch_rsp_valid_o  = read_valid_q && read_op_q == OpFetch;
+  assign fetch_rsp_data_o   = fixed_data;
   assign fetch_rsp_double_o = |lane_double;
 
   always_comb begin

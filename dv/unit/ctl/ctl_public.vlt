@@ -1,3 +1,9 @@
 `verilator_config
-// the ring ECC test flips stored bits in the behavioural macro contents
+// the ring ECC tests flip stored bits in the behavioural macro contents
 public_flat_rw -module "gn_sram_1rw" -var "mem"
+// the wrap tests preset the sequence counter
+public_flat_rw -module "gn_cmd" -var "seq_q"
+// the error log test times an ERR_POP against a record push
+public_flat_rd -module "gn_cmd" -var "illegal_now"
+public_flat_rd -module "gn_ctl" -var "error"
+public_flat_rd -module "gn_ctl" -var "err_pop"

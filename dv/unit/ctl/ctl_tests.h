@@ -11,13 +11,14 @@
 void test_registers() {
   check.equal(tb->read_reg(kRegId), 0x474E4D50, "ID");
   check.equal(tb->read_reg(kRegVersion), 0x00010000, "VERSION");
-  check.equal(tb->read_reg(kRegConfig), 0x02102004, "CONFIG");
+  check.equal(tb->read_reg(kRegConfig), 0x02102000 | kPus, "CONFIG");
   check.equal(tb->read_reg(kRegStatus), 0x8, "STATUS after reset");
   check.equal(tb->read_reg(kRegCoalCount), 1, "IRQ_COAL_COUNT after reset");
   check.equal(tb->read_reg(kRegCmdHead), 0, "CMD_HEAD after reset");
 
   uint32_t value = 0xdead;
-  for (uint16_t addr : {0x00C, 0x018, 0x098, 0x180, 0x300, 0x490, 0x402}) {
+  const uint16_t past_perf = uint16_t(kRegPerf + 8 * (2 + 4 * kPus));
+  for (uint16_t addr : std::vector<uint16_t>{0x00C, 0x018, 0x098, 0x180, 0x300, past_perf, 0x402}) {
     check.expect(tb->apb(false, addr, 0, &value), name_of("PSLVERR on unmapped read", addr));
     check.equal(value, 0, "unmapped read data");
     check.expect(tb->apb(true, addr, 1, nullptr), name_of("PSLVERR on unmapped write", addr));
@@ -148,7 +149,7 @@ void test_gemm_random() {
   for (unsigned batch = 0; batch < 4; ++batch) {
     std::vector<Slot> slots;
     for (unsigned i = 0; i < 12; ++i) {
-      const unsigned mask = 1 + tb->rng() % 15;
+      const unsigned mask = 1 + tb->rng() % kAllPus;
       const unsigned parts = popcount(mask);
       const uint32_t n = parts * (1 + tb->rng() % 200);
       slots.push_back(make_gemm(0x1000 + all.size(), mask, 1 + tb->rng() % 32,
@@ -165,7 +166,8 @@ void test_gemm_random() {
   std::map<uint32_t, unsigned> set_of;
   std::map<uint32_t, uint32_t> n_of;
   uint32_t last_seq[kPus] = {};
-  bool first[kPus] = {true, true, true, true};
+  bool first[kPus];
+  std::fill(first, first + kPus, true);
   for (const Pushed& push : tb->pushed) {
     set_of[push.seq] |= 1u << push.pu;
     n_of[push.seq] = push.n;
@@ -807,27 +809,335 @@ void test_perf() {
 }
 
 // ============================================================================
+// Placement over many PUs
+// ============================================================================
+
+// OS-S shard width and legality on 16, 8, 3 and 1 PUs, as far as the build
+// has them, for automatic and explicit OS-S placement.
+void test_os_split() {
+  tb->setup();
+  std::vector<unsigned> masks;
+  if (kPus >= 16) masks = {0xFFFF, 0xAAAA, 0x8201, 0x0400};
+  else if (kPus >= 3) masks = {0xD, 0x4};
+  else masks = {0x1};
+
+  uint32_t seq = 0;
+  uint64_t tag = 0x7000;
+  for (unsigned mask : masks) {
+    const uint32_t parts = popcount(mask);
+    std::vector<uint32_t> widths = {parts, 256 * parts, 4096, 4097, 1000 * parts + 1,
+                                    1000 * parts + parts - 1, (0xFFFFFFFFu / parts) * parts,
+                                    0xFFFFFFFFu};
+    for (unsigned policy : {0u, 2u}) {
+      for (uint32_t n : widths) {
+        const Slot slot = make_gemm(tag++, mask, 8, 64, n, policy);
+        const Decoded decoded = decode(slot, kPus);
+        const size_t pushed_before = tb->pushed.size();
+        tb->submit({slot});
+        std::vector<Record> records = tb->collect(1);
+        const std::string what = "mask " + std::to_string(mask) + " N " + std::to_string(n) +
+                                 " policy " + std::to_string(policy);
+        if (!records.empty())
+          expect_record(records[0], slot.tag(), seq, kGemm,
+                        expect_outcome(slot, kPus, false, nullptr), what);
+        unsigned pus = 0;
+        for (size_t i = pushed_before; i < tb->pushed.size(); ++i) {
+          pus |= 1u << tb->pushed[i].pu;
+          check.equal(tb->pushed[i].n, decoded.shard_n, what + " shard N");
+        }
+        check.equal(pus, decoded.illegal ? 0 : mask, what + " PUs pushed");
+        if (decoded.illegal) tb->write_reg(kRegCtrl, kCtrlEnable | kCtrlClearError);
+        seq++;
+      }
+    }
+  }
+}
+
+// ============================================================================
+// Error log and interrupt corner cases
+// ============================================================================
+
+// With the log full, ERR_POP and a new record in the same cycle keep the new
+// record and leave ERR_OVERFLOW alone. The pop is timed from the decode of the
+// illegal command, whose record is pushed one cycle after it is taken.
+void test_errlog_pop_full() {
+  tb->setup();
+  for (unsigned i = 0; i < 16; ++i) {
+    tb->submit({make_header(0x0B, 40 + i)});
+    tb->collect(1);
+    tb->write_reg(kRegCtrl, kCtrlEnable | kCtrlClearError);
+  }
+  check.equal(tb->read_reg(kRegErrCount), 16, "log full");
+  check.equal(tb->read_reg(kRegErrOverflow), 0, "no overflow yet");
+
+  tb->put_slot(make_header(0x0B, 56));
+  tb->write_reg(kRegCmdTail, tb->tail);
+  while (!tb->timed_out && !peek("u_cmd.illegal_now")) tb->tick();
+  tb->top->psel_i = 1;
+  tb->top->penable_i = 0;
+  tb->top->pwrite_i = 1;
+  tb->top->paddr_i = kRegErrPop;
+  tb->top->pwdata_i = 0;
+  tb->top->pstrb_i = 0xf;
+  tb->tick();
+  tb->top->penable_i = 1;
+  tb->top->eval();
+  check.expect(peek("error") && peek("err_pop"), "pop and new record in one cycle");
+  tb->tick();
+  tb->top->psel_i = 0;
+  tb->top->penable_i = 0;
+  tb->collect(1);
+
+  check.equal(tb->read_reg(kRegErrCount), 16, "pop first, new record kept");
+  check.equal(tb->read_reg(kRegErrOverflow), 0, "ERR_OVERFLOW unchanged");
+  check.equal(tb->read_reg(kRegErrRec1), 1, "oldest record after the pop");
+  for (unsigned i = 0; i < 15; ++i) tb->write_reg(kRegErrPop, 0);
+  check.equal(tb->read_reg(kRegErrCount), 1, "one record left");
+  check.equal(tb->read_reg(kRegErrRec1), 16, "new record at the end of the log");
+  check.equal(tb->read_reg(kRegErrRec0), 0xFF0B06, "new record code and opcode");
+}
+
+// The engine reset clears the completion count and timer of the coalescing
+// and keeps IRQ_STATUS and IRQ_MASK.
+void test_eng_reset_coalescing() {
+  tb->setup(kCplSize, 4);
+  tb->write_reg(kRegIrqMask, 0x18);
+  auto engine_reset = [] {
+    tb->write_reg(kRegCtrl, kCtrlEnable | kCtrlEngReset);
+    while (!tb->timed_out && (tb->read_reg(kRegStatus) & 4)) {
+    }
+  };
+
+  tb->submit({make_header(0x0B, 1)});
+  tb->collect(1);
+  tb->write_reg(kRegCtrl, kCtrlEnable | kCtrlClearError);
+  tb->submit({make_header(kNop, 2), make_header(kNop, 3)});
+  tb->collect(2);
+  check.equal(tb->read_reg(kRegIrqStatus), 0x2, "three of four counted, ERROR raised");
+  engine_reset();
+  check.equal(tb->read_reg(kRegIrqStatus), 0x2, "IRQ_STATUS kept");
+  check.equal(tb->read_reg(kRegIrqMask), 0x18, "IRQ_MASK kept");
+  tb->submit({make_header(kNop, 4), make_header(kNop, 5)});
+  tb->collect(2);
+  tb->ticks(10);
+  check.equal(tb->read_reg(kRegIrqStatus) & 1, 0, "count restarts after the engine reset");
+  tb->submit({make_header(kNop, 6), make_header(kNop, 7)});
+  tb->collect(2);
+  check.equal(tb->read_reg(kRegIrqStatus) & 1, 1, "fourth completion after the reset");
+
+  tb->write_reg(kRegIrqStatus, 0x3);
+  tb->write_reg(kRegCoalCount, 100);
+  tb->write_reg(kRegCoalTimer, 300);
+  tb->submit({make_header(kNop, 8)});
+  tb->collect(1);
+  tb->ticks(50);
+  engine_reset();
+  tb->ticks(400);
+  check.equal(tb->read_reg(kRegIrqStatus) & 1, 0, "timer cleared by the engine reset");
+  tb->submit({make_header(kNop, 9)});
+  tb->collect(1);
+  tb->ticks(400);
+  check.equal(tb->read_reg(kRegIrqStatus) & 1, 1, "timer runs again after the reset");
+}
+
+// ============================================================================
+// Sequence numbers across the 32-bit wrap
+// ============================================================================
+
+// The sequence counter is preset just below the wrap. A command that fails
+// with sequence number 0xFFFFFFFF cancels and aborts the five after it
+// (sequence numbers 0 to 4), one of them still held in the distributor, and
+// leaves the two before it alone.
+void test_seq_wrap() {
+  tb->setup();
+  poke("u_cmd.seq_q", 0xFFFFFFFD);
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 40;
+  tb->pu[1].latency_min = tb->pu[1].latency_max = 600;
+  tb->pu[2].latency_min = tb->pu[2].latency_max = 150;
+  tb->pu[3].latency_min = tb->pu[3].latency_max = 500;
+  tb->pu[2].faults[0xFFFFFFFF] = Fault{2, kErrRdSlverr, 0x9c0};
+  std::vector<Slot> slots = {make_gemm(150, 1, 8, 64, 32), make_gemm(151, 2, 8, 64, 32),
+                             make_gemm(152, 4, 8, 64, 32)};
+  for (unsigned i = 0; i < 5; ++i) slots.push_back(make_gemm(153 + i, 8, 8, 64, 32));
+  tb->submit(slots);
+  tb->wait_status(0x3, 0x2, 40000);
+  check.equal(tb->read_reg(kRegCmdHead), slots.size(), "all eight fetched before the failure");
+  std::vector<Record> records = tb->collect(slots.size());
+  std::map<unsigned, Fault> fault = {{2, tb->pu[2].faults[0xFFFFFFFF]}};
+  for (unsigned i = 0; i < records.size(); ++i)
+    expect_record(records[i], slots[i].tag(), 0xFFFFFFFD + i, kGemm,
+                  expect_outcome(slots[i], kPus, i > 2, i == 2 ? &fault : nullptr),
+                  name_of("wrap", i));
+  check.expect(!tb->cancels.empty() && tb->cancels[0] == 0xFFFFFFFF,
+               "cancel from the failing sequence number");
+  unsigned on_pu3 = 0;
+  bool late_push = false;
+  for (const Pushed& push : tb->pushed) {
+    on_pu3 += push.pu == 3;
+    late_push |= !tb->cancel_cycles.empty() && push.cycle >= tb->cancel_cycles[0];
+  }
+  check.equal(on_pu3, 4, "fifth PU 3 item dropped across the wrap");
+  check.expect(!late_push, "no push after the cancel");
+  check.equal(tb->events.size(), tb->pushed.size(), "one event per work item");
+  check.equal(tb->read_reg(kRegErrRec1), 0xFFFFFFFF, "error record sequence number");
+}
+
+// A PU that compares sequence numbers without wrap cancels a live command
+// older than the failure. The control block must not retire it OK. It
+// retires ABORTED, and the cancelled-event assertion flags the PU.
+void test_cancel_live() {
+  tb->setup();
+  poke("u_cmd.seq_q", 0xFFFFFFFF);
+  tb->pu[1].unsigned_cancel = true;
+  tb->pu[1].latency_min = tb->pu[1].latency_max = 400;
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 60;
+  tb->pu[2].latency_min = tb->pu[2].latency_max = 300;
+  tb->pu[0].faults[0] = Fault{0, kErrWrDecerr, 0x7c0};
+  std::vector<Slot> slots = {make_gemm(160, 2, 8, 64, 32), make_gemm(161, 1, 8, 64, 32),
+                             make_gemm(162, 4, 8, 64, 32)};
+  std::printf("cancel_live: one failure of a_cancel_only_dead follows and is expected\n");
+  const int errors_before = tb->context->errorCount();
+  tb->submit(slots);
+  std::vector<Record> records = tb->collect(3);
+  const int flagged = tb->context->errorCount() - errors_before;
+  std::map<unsigned, Fault> fault = {{1, tb->pu[0].faults[0]}};
+  if (records.size() == 3) {
+    check.equal(records[0].status, kAborted, "live command cut short by a cancel");
+    expect_record(records[1], 161, 0, kGemm, expect_outcome(slots[1], kPus, false, &fault),
+                  "failing command");
+    check.equal(records[2].status, kAborted, "later command aborted");
+  }
+  check.expect(flagged >= 1, "cancelled event on a live command asserted");
+  tb->assertions_expected = flagged;
+  check.equal(tb->read_reg(kRegErrCount), 1, "one error record");
+}
+
+// ============================================================================
+// Watchdog and fault together
+// ============================================================================
+
+// A later command fails on its PU while an earlier one hangs. The hang is
+// caught by the watchdog between WATCHDOG - 2 and WATCHDOG + 8 cycles after
+// its push (dispatch precedes the push by a cycle or two).
+void test_watchdog_and_fault() {
+  constexpr uint32_t kLimit = 400;
+  tb->setup();
+  tb->write_reg(kRegWatchdog, kLimit);
+  tb->pu[0].hangs[0] = true;
+  tb->pu[1].latency_min = tb->pu[1].latency_max = 100;
+  tb->pu[1].faults[1] = Fault{1, kErrRdSlverr, 0x5c0};
+  tb->pu[2].latency_min = tb->pu[2].latency_max = 50;
+  std::vector<Slot> slots = {make_gemm(170, 1, 8, 64, 32), make_gemm(171, 2, 8, 64, 32),
+                             make_gemm(172, 4, 8, 64, 32)};
+  tb->submit(slots);
+  std::vector<Record> records = tb->collect(3);
+  std::map<unsigned, Fault> fault = {{1, tb->pu[1].faults[1]}};
+  if (records.size() == 3) {
+    check.equal(records[0].status, kFailed, "hung command fails");
+    check.equal(records[0].err_code, kErrWatchdog, "watchdog code");
+    expect_record(records[1], 171, 1, kGemm, expect_outcome(slots[1], kPus, false, &fault),
+                  "faulting command");
+    check.equal(records[2].status, kAborted, "command after the fault aborted");
+  }
+  check.equal(tb->read_reg(kRegErrCount), 2, "two error records");
+  check.equal(tb->read_reg(kRegErrRec1), 1, "fault recorded first");
+  tb->write_reg(kRegErrPop, 0);
+  check.equal(tb->read_reg(kRegErrRec0), 0xFF0107, "watchdog record");
+  uint64_t pushed_at = 0;
+  for (const Pushed& push : tb->pushed)
+    if (push.seq == 0) pushed_at = push.cycle;
+  if (check.equal(tb->cancels.size(), 2, "two cancels")) {
+    const uint64_t late = tb->cancel_cycles[1] - pushed_at;
+    check.expect(late + 2 >= kLimit && late <= kLimit + 8,
+                 "watchdog cancel " + std::to_string(late) + " cycles after the push");
+  }
+}
+
+// ============================================================================
+// Ring ECC per lane
+// ============================================================================
+
+// Single errors in four lanes of one row count four corrections.
+void test_ecc_lanes() {
+  std::vector<uint8_t> row(64);
+  for (unsigned i = 0; i < 64; ++i) row[i] = uint8_t(0x3b * i + 1);
+  tb->write_bytes(0x1A00, row.data(), 64);
+  const uint32_t before = tb->read_reg(0x090);
+  flip_ring_bit("gen_bank[0].u_data", 0x1A00 / 64, 5);
+  flip_ring_bit("gen_bank[0].u_data", 0x1A00 / 64, 130);
+  flip_ring_bit("gen_bank[1].u_data", 0x1A00 / 64, 40);
+  flip_ring_bit("gen_bank[0].u_check", 0x1A00 / 64, 9);
+  check.expect(tb->read_bytes(0x1A00, 64) == row, "four lanes corrected");
+  check.equal(tb->read_reg(0x090), before + 4, "ECC_CORRECTED counts every lane");
+}
+
+// A partial write to a row with a double error rewrites the row. A lane it
+// overwrites whole is clean afterwards, and a lane it does not stays
+// uncorrectable, so a slot fetched from it still fails.
+void test_ecc_rmw() {
+  std::vector<uint8_t> row(64, 0x5A);
+  tb->write_bytes(0x1C00, row.data(), 64);
+  flip_ring_bit("gen_bank[0].u_data", 0x1C00 / 64, 64 * 3 + 2);
+  flip_ring_bit("gen_bank[0].u_data", 0x1C00 / 64, 64 * 3 + 7);
+  std::vector<uint8_t> lane(8, 0xC3);
+  tb->write_bytes(0x1C00 + 24, lane.data(), 8);
+  std::copy(lane.begin(), lane.end(), row.begin() + 24);
+  std::vector<std::vector<uint8_t>> back;
+  check.equal(tb->host_read(0x1C00, 0, 6, 1, &back), 0, "overwritten lane clean");
+  check.expect(!back.empty() && back[0] == row, "overwritten lane data");
+
+  tb->setup();
+  tb->put_slot(make_header(kNop, 0x5EED));
+  flip_ring_bit("gen_bank[0].u_data", kCmdBase / 64, 64 + 3);
+  flip_ring_bit("gen_bank[0].u_data", kCmdBase / 64, 64 + 9);
+  std::vector<uint8_t> zeros(8, 0);
+  tb->write_bytes(kCmdBase + 16, zeros.data(), 8);
+  check.equal(tb->host_read(kCmdBase, 0, 6, 1, nullptr), 2, "double error kept by the merge");
+  tb->write_reg(kRegCmdTail, tb->tail);
+  std::vector<Record> records = tb->collect(1);
+  if (!records.empty()) {
+    check.equal(records[0].status, kFailed, "slot still fails");
+    check.equal(records[0].err_code, 0x05, "uncorrectable ECC code");
+  }
+}
+
+// ============================================================================
 // Registry
 // ============================================================================
 
 std::vector<std::pair<const char*, std::function<void()>>> all_tests() {
+  if (kPus > 4) {
+    return {
+        {"registers", test_registers},
+        {"os_split", test_os_split},
+        {"gemm_random", test_gemm_random},
+    };
+  }
   return {
       {"registers", test_registers},
       {"host_port", test_host_port},
       {"ring_ecc", test_ring_ecc},
+      {"ecc_lanes", test_ecc_lanes},
+      {"ecc_rmw", test_ecc_rmw},
       {"nop_order", test_nop_order},
       {"gemm_random", test_gemm_random},
+      {"os_split", test_os_split},
       {"tail_race", test_tail_race},
       {"random_mix", test_random_mix},
       {"illegal_forms", test_illegal_forms},
       {"illegal_halt", test_illegal_halt},
       {"abort_inflight", test_abort_inflight},
       {"abort_held_in_dist", test_abort_held_in_dist},
+      {"seq_wrap", test_seq_wrap},
+      {"cancel_live", test_cancel_live},
       {"watchdog", test_watchdog},
+      {"watchdog_and_fault", test_watchdog_and_fault},
       {"errlog_overflow", test_errlog_overflow},
+      {"errlog_pop_full", test_errlog_pop_full},
       {"barrier", test_barrier},
       {"semaphores", test_semaphores},
       {"irq", test_irq},
+      {"eng_reset_coalescing", test_eng_reset_coalescing},
       {"cpl_full", test_cpl_full},
       {"engine_reset", test_engine_reset},
       {"reset_midtraffic", test_reset_midtraffic},

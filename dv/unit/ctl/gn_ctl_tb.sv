@@ -5,7 +5,7 @@
 module gn_ctl_tb
   import gn_pkg::*;
 #(
-    localparam int unsigned NumPu = 4
+    parameter int unsigned NumPu = 4
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -2,6 +2,7 @@
 // test_ctl.cpp : command processor, ring, registers and interrupt tests
 // ============================================================================
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -22,7 +23,12 @@ using namespace ctl;
 
 namespace {
 
-constexpr unsigned kPus = 4;
+#ifndef CTL_PUS
+#define CTL_PUS 4
+#endif
+
+constexpr unsigned kPus = CTL_PUS;
+constexpr uint32_t kAllPus = (1u << kPus) - 1;
 
 // ============================================================================
 // Register offsets
@@ -135,6 +141,7 @@ struct PuModel {
   int latency_max = 30;
   unsigned ready_percent = 100;
   int cancel_drain = 3;
+  bool unsigned_cancel = false;  // compares sequence numbers without wrap
   bool ready = true;
   std::map<uint32_t, Fault> faults;  // by seq
   std::map<uint32_t, bool> hangs;    // by seq
@@ -164,6 +171,7 @@ struct Tb {
   std::vector<uint32_t> cancels;
   std::vector<uint64_t> cancel_cycles;
   unsigned clears = 0;
+  int assertions_expected = 0;
 
   // MSI sink
   unsigned msi_count = 0;
@@ -278,7 +286,9 @@ struct Tb {
           cancel_cycles.push_back(cycle);
         }
         for (Item& item : pu[p].queue) {
-          if (int32_t(item.seq - from) >= 0 && !item.cancelled) {
+          const bool hit =
+              pu[p].unsigned_cancel ? item.seq >= from : int32_t(item.seq - from) >= 0;
+          if (hit && !item.cancelled) {
             item.cancelled = true;
             item.remaining = std::min(item.remaining, 1 + int(rng() % pu[p].cancel_drain));
           }
@@ -405,6 +415,7 @@ struct Tb {
     events.clear();
     cancels.clear();
     cancel_cycles.clear();
+    clears = 0;
     msi_aw_seen = msi_w_seen = false;
     msi_b_delay = -1;
   }
@@ -642,6 +653,31 @@ bool flip_ring_bit(const char* macro, unsigned row, unsigned bit) {
   return true;
 }
 
+// Reads or deposits a scalar signal of up to 32 bits through VPI.
+bool signal_handle(const char* path, vpiHandle* handle) {
+  std::string name = std::string("TOP.gn_ctl_tb.u_ctl.") + path;
+  *handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(name.c_str()), nullptr);
+  return check.expect(*handle != nullptr, std::string("VPI handle for ") + path);
+}
+
+uint32_t peek(const char* path) {
+  vpiHandle handle;
+  if (!signal_handle(path, &handle)) return 0;
+  s_vpi_value value;
+  value.format = vpiIntVal;
+  vpi_get_value(handle, &value);
+  return uint32_t(value.value.integer);
+}
+
+void poke(const char* path, uint32_t data) {
+  vpiHandle handle;
+  if (!signal_handle(path, &handle)) return;
+  s_vpi_value value;
+  value.format = vpiIntVal;
+  value.value.integer = PLI_INT32(data);
+  vpi_put_value(handle, &value, nullptr, vpiNoDelay);
+}
+
 void expect_record(const Record& record, uint64_t tag, uint32_t seq, uint8_t opcode,
                    const Outcome& outcome, const std::string& what) {
   check.equal(record.tag, tag, what + " tag");
@@ -675,12 +711,22 @@ int main(int argc, char** argv) {
   const char* seed_arg = bench.context->commandArgsPlusMatch("tb_seed=");
   if (seed_arg && *seed_arg) bench.rng.seed(std::strtoull(seed_arg + 9, nullptr, 10));
 
+  std::printf("configuration with %u PUs\n", kPus);
+
+  // Failed assertions are counted rather than fatal, so that each one fails
+  // its own test and a test can expect a deliberate one.
+  bench.context->errorLimit(1 << 30);
+
   for (const auto& test : all_tests()) {
     check.test = test.first;
     const long failed_before = check.failed;
+    const int errors_before = bench.context->errorCount();
+    bench.assertions_expected = 0;
     bench.reset();
     bench.watchdog(400000);
     test.second();
+    check.equal(bench.context->errorCount() - errors_before, bench.assertions_expected,
+                "failed RTL assertions");
     std::printf("%-28s %s\n", test.first, check.failed == failed_before ? "ok" : "FAILED");
   }
 
