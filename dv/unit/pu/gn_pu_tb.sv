@@ -1,0 +1,173 @@
+// ============================================================================
+// gn_pu_tb.sv : flat-port wrapper of one test-sized PU
+// ============================================================================
+
+module gn_pu_tb
+  import gn_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         clear_i,
+    input  logic         work_valid_i,
+    output logic         work_ready_o,
+    input  logic [  3:0] work_cmd_id_i,
+    input  logic [ 31:0] work_seq_i,
+    input  logic [  7:0] work_opcode_i,
+    input  logic [  1:0] work_dataflow_i,
+    input  logic [  1:0] work_dtype_i,
+    input  logic [  1:0] work_out_fmt_i,
+    input  logic         work_residual_en_i,
+    input  logic         work_residual_bf16_i,
+    input  logic [ 15:0] work_m_i,
+    input  logic [ 15:0] work_k_i,
+    input  logic [ 31:0] work_n_i,
+    input  logic [ 31:0] work_x_scale_i,
+    input  logic [ 31:0] work_out_scale_i,
+    input  logic [ 31:0] work_x_addr_i,
+    input  logic [ 31:0] work_w_addr_i,
+    input  logic [ 31:0] work_ws_addr_i,
+    input  logic [ 31:0] work_r_addr_i,
+    input  logic [ 31:0] work_y_addr_i,
+    input  logic [ 31:0] work_x_stride_i,
+    input  logic [ 31:0] work_y_stride_i,
+    input  logic [ 31:0] work_r_stride_i,
+    input  logic         cancel_i,
+    input  logic [ 31:0] cancel_seq_i,
+    output logic         evt_valid_o,
+    output logic [  3:0] evt_cmd_id_o,
+    output logic         evt_error_o,
+    output logic [  7:0] evt_err_code_o,
+    output logic         evt_unsupported_o,
+    output logic         evt_cancelled_o,
+    output logic [ 31:0] evt_err_addr_o,
+    output logic         idle_o,
+    output logic         perf_step_o,
+    output logic [  1:0] ar_valid_o,
+    input  logic [  1:0] ar_ready_i,
+    output logic [ 11:0] ar_id_o,
+    output logic [127:0] ar_addr_o,
+    output logic [ 15:0] ar_len_o,
+    output logic [  5:0] ar_size_o,
+    output logic [  3:0] ar_burst_o,
+    input  logic [  1:0] r_valid_i,
+    output logic [  1:0] r_ready_o,
+    input  logic [ 11:0] r_id_i,
+    input  logic [511:0] r0_data_i,
+    input  logic [511:0] r1_data_i,
+    input  logic [  3:0] r_resp_i,
+    input  logic [  1:0] r_last_i,
+    output logic         aw_valid_o,
+    input  logic         aw_ready_i,
+    output logic [  5:0] aw_id_o,
+    output logic [ 63:0] aw_addr_o,
+    output logic [  7:0] aw_len_o,
+    output logic [  2:0] aw_size_o,
+    output logic [  1:0] aw_burst_o,
+    output logic         w_valid_o,
+    input  logic         w_ready_i,
+    output logic [511:0] w_data_o,
+    output logic [ 63:0] w_strb_o,
+    output logic         w_last_o,
+    input  logic         b_valid_i,
+    output logic         b_ready_o,
+    input  logic [  5:0] b_id_i,
+    input  logic [  1:0] b_resp_i
+);
+
+  gn_work_t             work;
+  gn_pu_evt_t           evt;
+  gn_pu_perf_t          perf;
+  gn_hbm_rd_req_t [1:0] rd_req;
+  gn_hbm_rd_rsp_t [1:0] rd_rsp;
+  gn_hbm_wr_req_t       wr_req;
+  gn_hbm_wr_rsp_t       wr_rsp;
+
+  assign work = '{
+          cmd_id: work_cmd_id_i,
+          seq: work_seq_i,
+          opcode: gn_opcode_e'(work_opcode_i),
+          dataflow: gn_dataflow_e'(work_dataflow_i),
+          gemm: '{
+              dtype: gn_dtype_e'(work_dtype_i),
+              out_fmt: gn_ofmt_e'(work_out_fmt_i),
+              residual_en: work_residual_en_i,
+              residual_bf16: work_residual_bf16_i,
+              m: work_m_i,
+              k: work_k_i,
+              n: work_n_i,
+              x_scale: work_x_scale_i,
+              out_scale: work_out_scale_i,
+              x_addr: work_x_addr_i,
+              w_addr: work_w_addr_i,
+              ws_addr: work_ws_addr_i,
+              r_addr: work_r_addr_i,
+              y_addr: work_y_addr_i,
+              x_stride: work_x_stride_i,
+              y_stride: work_y_stride_i,
+              r_stride: work_r_stride_i
+          }
+      };
+
+  gn_pu #(
+      .Cfg(GnCfgDual)
+  ) u_pu (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .work_valid_i(work_valid_i),
+      .work_ready_o(work_ready_o),
+      .work_i      (work),
+      .cancel_i    (cancel_i),
+      .cancel_seq_i(cancel_seq_i),
+      .evt_valid_o (evt_valid_o),
+      .evt_o       (evt),
+      .idle_o      (idle_o),
+      .hbm_rd_req_o(rd_req),
+      .hbm_rd_rsp_i(rd_rsp),
+      .hbm_wr_req_o(wr_req),
+      .hbm_wr_rsp_i(wr_rsp),
+      .perf_o      (perf)
+  );
+
+  assign evt_cmd_id_o      = evt.cmd_id;
+  assign evt_error_o       = evt.error;
+  assign evt_err_code_o    = evt.err_code;
+  assign evt_unsupported_o = evt.unsupported;
+  assign evt_cancelled_o   = evt.cancelled;
+  assign evt_err_addr_o    = evt.err_addr;
+  assign perf_step_o       = perf.step;
+
+  for (genvar p = 0; p < 2; p++) begin : gen_rd
+    assign ar_valid_o[p]       = rd_req[p].ar_valid;
+    assign ar_id_o[p*6+:6]     = rd_req[p].ar.id;
+    assign ar_addr_o[p*64+:64] = rd_req[p].ar.addr;
+    assign ar_len_o[p*8+:8]    = rd_req[p].ar.len;
+    assign ar_size_o[p*3+:3]   = rd_req[p].ar.size;
+    assign ar_burst_o[p*2+:2]  = rd_req[p].ar.burst;
+    assign r_ready_o[p]        = rd_req[p].r_ready;
+    assign rd_rsp[p].ar_ready  = ar_ready_i[p];
+    assign rd_rsp[p].r_valid   = r_valid_i[p];
+    assign rd_rsp[p].r.id      = r_id_i[p*6+:6];
+    assign rd_rsp[p].r.data    = (p == 0) ? r0_data_i : r1_data_i;
+    assign rd_rsp[p].r.resp    = r_resp_i[p*2+:2];
+    assign rd_rsp[p].r.last    = r_last_i[p];
+  end
+
+  assign aw_valid_o      = wr_req.aw_valid;
+  assign aw_id_o         = wr_req.aw.id;
+  assign aw_addr_o       = wr_req.aw.addr;
+  assign aw_len_o        = wr_req.aw.len;
+  assign aw_size_o       = wr_req.aw.size;
+  assign aw_burst_o      = wr_req.aw.burst;
+  assign w_valid_o       = wr_req.w_valid;
+  assign w_data_o        = wr_req.w.data;
+  assign w_strb_o        = wr_req.w.strb;
+  assign w_last_o        = wr_req.w.last;
+  assign b_ready_o       = wr_req.b_ready;
+  assign wr_rsp.aw_ready = aw_ready_i;
+  assign wr_rsp.w_ready  = w_ready_i;
+  assign wr_rsp.b_valid  = b_valid_i;
+  assign wr_rsp.b.id     = b_id_i;
+  assign wr_rsp.b.resp   = b_resp_i;
+
+endmodule

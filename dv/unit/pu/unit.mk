@@ -1,0 +1,37 @@
+# ============================================================================
+# unit.mk : processing unit test with HBM models and GEMM reference
+# ============================================================================
+
+VERILATOR ?= verilator
+
+PU_BUILD    := $(BUILD_DIR)/pu
+PU_DV       := dv/unit/pu
+PU_LISTS    := $(RTL_DIR)/gn_mem.f $(RTL_DIR)/gn_array.f $(RTL_DIR)/gn_vec.f \
+               $(RTL_DIR)/gn_dma.f $(RTL_DIR)/gn_pu.f
+
+# flatten the lists, expanding nested -f lines and dropping repeated files
+PU_SOURCES   = $(shell for list in $(PU_LISTS); do \
+                 sed -e 's|^-f *rtl/\(.*\)|cat $(RTL_DIR)/\1|e' $$list; \
+               done | sed -e 's|^rtl/|$(RTL_DIR)/|' | awk 'NF && !seen[$$0]++')
+PU_WAIVERS   = $(wildcard $(RTL_DIR)/lint/*.vlt)
+PU_VFLAGS   := --cc --exe --build --build-jobs 2 --assert --x-assign unique \
+               --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+               -CFLAGS -O1 -CFLAGS -std=c++17 -CFLAGS -I$(abspath $(PU_DV))
+PU_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
+
+UNIT_TESTS += test-pu
+
+.PHONY: test-pu test-pu-known
+
+$(PU_BUILD)/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(PU_DV)/tb_pu.cpp \
+                       $(PU_DV)/gemm_ref.h
+	$(VERILATOR) $(PU_VFLAGS) --Mdir $(PU_BUILD) --top-module gn_pu_tb \
+	    $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(abspath $(PU_DV)/tb_pu.cpp)
+
+test-pu: $(PU_BUILD)/Vgn_pu_tb
+	$(PU_BUILD)/Vgn_pu_tb $(PU_RUN_ARGS)
+
+
+# cases listed as known issues, counted as failures here
+test-pu-known: $(PU_BUILD)/Vgn_pu_tb
+	$(PU_BUILD)/Vgn_pu_tb $(PU_RUN_ARGS) +known

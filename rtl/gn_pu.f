@@ -1,0 +1,8 @@
+rtl/gn_seq_pkg.sv
+rtl/gn_seq_walk.sv
+rtl/gn_seq_feed.sv
+rtl/gn_seq_collect.sv
+rtl/gn_seq_epi.sv
+rtl/gn_seq_ctl.sv
+rtl/gn_seq.sv
+rtl/gn_pu.sv

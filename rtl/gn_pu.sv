@@ -1,0 +1,552 @@
+// ============================================================================
+// gn_pu.sv : processing unit with work queue, buffers and array
+// ============================================================================
+
+module gn_pu
+  import gn_pkg::*;
+  import gn_seq_pkg::*;
+#(
+    parameter gn_cfg_t Cfg      = GnCfgFull,
+    parameter type     work_t   = gn_work_t,
+    parameter type     evt_t    = gn_pu_evt_t,
+    parameter type     perf_t   = gn_pu_perf_t,
+    parameter type     rd_req_t = gn_hbm_rd_req_t,
+    parameter type     rd_rsp_t = gn_hbm_rd_rsp_t,
+    parameter type     wr_req_t = gn_hbm_wr_req_t,
+    parameter type     wr_rsp_t = gn_hbm_wr_rsp_t,
+
+    localparam int unsigned Dim        = Cfg.array_dim,
+    localparam int unsigned Lanes      = Cfg.vec_lanes,
+    localparam int unsigned QueueDepth = Cfg.queue_depth
+) (
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           clear_i,
+    input  logic           work_valid_i,
+    output logic           work_ready_o,
+    input  work_t          work_i,
+    input  logic           cancel_i,
+    input  logic    [31:0] cancel_seq_i,
+    output logic           evt_valid_o,
+    output evt_t           evt_o,
+    output logic           idle_o,
+    output rd_req_t [ 1:0] hbm_rd_req_o,
+    input  rd_rsp_t [ 1:0] hbm_rd_rsp_i,
+    output wr_req_t        hbm_wr_req_o,
+    input  wr_rsp_t        hbm_wr_rsp_i,
+    output perf_t          perf_o
+);
+
+  localparam int unsigned QueueBits = $clog2(QueueDepth);
+  localparam int unsigned AbufPorts = 3;
+  localparam int unsigned SeqAccPorts = BufBanks + 3;
+  localparam int unsigned AccPorts = SeqAccPorts + 2;
+  localparam int unsigned WfifoBits = WfifoMacros * BufWordBits;
+
+  // ==========================================================================
+  // Work queue
+  // ==========================================================================
+
+  work_t [QueueDepth-1:0] queue_q;
+  logic  [QueueDepth-1:0] queue_cancelled_q;
+  logic  [ QueueBits-1:0] head_q;
+  logic  [ QueueBits-1:0] tail_q;
+  logic  [   QueueBits:0] count_q;
+  logic                   push;
+  logic                   pop;
+  logic                   seq_ready;
+
+  assign work_ready_o = count_q != (QueueBits + 1)'(QueueDepth);
+  assign push         = work_valid_i && work_ready_o;
+  assign pop          = count_q != '0 && seq_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else if (clear_i) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (push) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (pop) begin
+        head_q <= head_q + 1'b1;
+      end
+      case ({
+        push, pop
+      })
+        2'b10:   count_q <= count_q + 1'b1;
+        2'b01:   count_q <= count_q - 1'b1;
+        default: count_q <= count_q;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      queue_q[tail_q] <= work_i;
+    end
+  end
+
+  // a cancel marks queued items, which then leave the queue with a cancelled event
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_cancelled_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        if (push && tail_q == QueueBits'(i)) begin
+          queue_cancelled_q[i] <= cancel_i && work_i.seq >= cancel_seq_i;
+        end else if (cancel_i && queue_q[i].seq >= cancel_seq_i) begin
+          queue_cancelled_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  gn_rd_desc_t                                         desc;
+  logic                                                desc_valid;
+  logic                                                desc_ready;
+  logic                                                res_done;
+  logic                                                wr_done;
+  logic                                                err_valid;
+  gn_err_e                                             err_code;
+  gn_laddr_t                                           err_addr;
+  logic                                                abort;
+  logic                                                drained;
+  logic                                                dma_clear;
+  logic                                                wr_valid;
+  logic                                                wr_ready;
+  gn_wr_piece_t                                        wr_piece;
+  logic                                                seq_busy;
+  logic                                                perf_step;
+
+  logic         [   WfifoRows-1:0]                     wf_row_valid;
+  logic                                                wf_rd_valid;
+  logic                                                wf_rd_ready;
+  logic         [ WfifoMacros-1:0][  WfifoRowBits-1:0] wf_rd_addr;
+  logic                                                wf_rdata_valid;
+  logic         [   WfifoBits-1:0]                     wf_rdata;
+  logic                                                wf_rdata_single;
+  logic                                                wf_rdata_double;
+  logic                                                wf_release;
+  logic         [             3:0]                     wf_release_rows;
+  logic                                                wf_clear;
+  logic                                                wf_flush;
+  logic                                                wf_wr_valid;
+  logic                                                wf_wr_ready;
+  logic         [  WfifoRowBits:0]                     wf_wr_seq;
+  logic         [             2:0]                     wf_wr_rot;
+  logic         [   WfifoBits-1:0]                     wf_wr_data;
+  logic         [  WfifoRowBits:0]                     wf_rd_seq;
+
+  logic         [   AbufPorts-1:0]                     ab_req_valid;
+  logic         [   AbufPorts-1:0]                     ab_req_ready;
+  logic         [   AbufPorts-1:0]                     ab_req_write;
+  logic         [   AbufPorts-1:0][    BufRowBits-1:0] ab_req_row;
+  logic         [   AbufPorts-1:0][      BufBanks-1:0] ab_req_banks;
+  logic         [   AbufPorts-1:0][      BufLanes-1:0] ab_req_lanes;
+  logic         [   AbufPorts-1:0][BufRowDataBits-1:0] ab_req_wdata;
+  logic         [   AbufPorts-1:0]                     ab_rsp_valid;
+  logic         [   AbufPorts-1:0][BufRowDataBits-1:0] ab_rsp_rdata;
+  logic         [   AbufPorts-1:0]                     ab_rsp_single;
+  logic         [   AbufPorts-1:0]                     ab_rsp_double;
+  logic                                                ab_corrected;
+
+  logic         [    AccPorts-1:0]                     acc_req_valid;
+  logic         [    AccPorts-1:0]                     acc_req_ready;
+  logic         [    AccPorts-1:0]                     acc_req_write;
+  logic         [    AccPorts-1:0][    BufRowBits-1:0] acc_req_row;
+  logic         [    AccPorts-1:0][      BufBanks-1:0] acc_req_banks;
+  logic         [    AccPorts-1:0][      BufLanes-1:0] acc_req_lanes;
+  logic         [    AccPorts-1:0][BufRowDataBits-1:0] acc_req_wdata;
+  logic         [    AccPorts-1:0]                     acc_rsp_valid;
+  logic         [    AccPorts-1:0][BufRowDataBits-1:0] acc_rsp_rdata;
+  logic         [    AccPorts-1:0]                     acc_rsp_single;
+  logic         [    AccPorts-1:0]                     acc_rsp_double;
+  logic                                                acc_corrected;
+
+  logic                                                step_valid;
+  logic                                                step_ready;
+  gn_step_ctl_t                                        step_ctl;
+  logic         [     4*Dim*8-1:0]                     step_w;
+  logic         [       Dim*8-1:0]                     step_a;
+  logic                                                stat_valid;
+  logic                                                stat_ready;
+  logic         [       Dim*8-1:0]                     stat;
+  logic                                                res_valid;
+  logic                                                res_ready;
+  gn_res_ctl_t                                         res_ctl;
+  logic         [Dim*LaneBits-1:0]                     res;
+  logic         [         Dim-1:0]                     res_mask;
+  logic                                                array_idle;
+
+  logic                                                vec_valid;
+  logic                                                vec_ready;
+  logic         [       Lanes-1:0][      LaneBits-1:0] vec_acc;
+  logic         [       Lanes-1:0]                     vec_mask;
+  logic         [       Lanes-1:0][              31:0] vec_wscale;
+  logic         [       Lanes-1:0][              31:0] vec_resid;
+  logic         [            63:0]                     vec_tag;
+  gn_dtype_e                                           vec_dtype;
+  gn_ofmt_e                                            vec_ofmt;
+  logic                                                vec_residual;
+  logic         [            31:0]                     vec_xscale;
+  logic         [            31:0]                     vec_oscale;
+  logic                                                vec_out_valid;
+  logic                                                vec_out_ready;
+  logic         [       Lanes-1:0][              31:0] vec_out_data;
+  logic         [ HbmDataBits-1:0]                     vec_out_bytes;
+  logic         [       Lanes-1:0]                     vec_out_mask;
+  logic         [            63:0]                     vec_out_tag;
+
+  logic         [ SeqAccPorts-1:0]                     seq_acc_req_valid;
+  logic         [ SeqAccPorts-1:0]                     seq_acc_req_ready;
+  logic         [ SeqAccPorts-1:0]                     seq_acc_req_write;
+  logic         [ SeqAccPorts-1:0][    BufRowBits-1:0] seq_acc_req_row;
+  logic         [ SeqAccPorts-1:0][      BufBanks-1:0] seq_acc_req_banks;
+  logic         [ SeqAccPorts-1:0][      BufLanes-1:0] seq_acc_req_lanes;
+  logic         [ SeqAccPorts-1:0][BufRowDataBits-1:0] seq_acc_req_wdata;
+  logic         [ SeqAccPorts-1:0]                     seq_acc_rsp_valid;
+  logic         [ SeqAccPorts-1:0][BufRowDataBits-1:0] seq_acc_rsp_rdata;
+  logic         [ SeqAccPorts-1:0]                     seq_acc_rsp_double;
+
+  gn_seq #(
+      .Cfg(Cfg)
+  ) u_seq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .work_valid_i     (count_q != '0),
+      .work_ready_o     (seq_ready),
+      .work_i           (queue_q[head_q]),
+      .work_cancelled_i (queue_cancelled_q[head_q]),
+      .cancel_i         (cancel_i),
+      .cancel_seq_i     (cancel_seq_i),
+      .evt_valid_o      (evt_valid_o),
+      .evt_o            (evt_o),
+      .busy_o           (seq_busy),
+      .perf_step_o      (perf_step),
+      .desc_valid_o     (desc_valid),
+      .desc_ready_i     (desc_ready),
+      .desc_o           (desc),
+      .res_done_i       (res_done),
+      .wr_done_i        (wr_done),
+      .err_valid_i      (err_valid),
+      .err_code_i       (err_code),
+      .err_addr_i       (err_addr),
+      .abort_o          (abort),
+      .drained_i        (drained),
+      .dma_clear_o      (dma_clear),
+      .wr_valid_o       (wr_valid),
+      .wr_ready_i       (wr_ready),
+      .wr_piece_o       (wr_piece),
+      .wf_row_valid_i   (wf_row_valid),
+      .wf_rd_valid_o    (wf_rd_valid),
+      .wf_rd_ready_i    (wf_rd_ready),
+      .wf_rd_addr_o     (wf_rd_addr),
+      .wf_rdata_valid_i (wf_rdata_valid),
+      .wf_rdata_i       (wf_rdata),
+      .wf_rdata_double_i(wf_rdata_double),
+      .wf_release_o     (wf_release),
+      .wf_release_rows_o(wf_release_rows),
+      .wf_clear_o       (wf_clear),
+      .abuf_req_valid_o (ab_req_valid[2]),
+      .abuf_req_ready_i (ab_req_ready[2]),
+      .abuf_req_row_o   (ab_req_row[2]),
+      .abuf_req_banks_o (ab_req_banks[2]),
+      .abuf_rsp_valid_i (ab_rsp_valid[2]),
+      .abuf_rsp_rdata_i (ab_rsp_rdata[2]),
+      .abuf_rsp_double_i(ab_rsp_double[2]),
+      .acc_req_valid_o  (seq_acc_req_valid),
+      .acc_req_ready_i  (seq_acc_req_ready),
+      .acc_req_write_o  (seq_acc_req_write),
+      .acc_req_row_o    (seq_acc_req_row),
+      .acc_req_banks_o  (seq_acc_req_banks),
+      .acc_req_lanes_o  (seq_acc_req_lanes),
+      .acc_req_wdata_o  (seq_acc_req_wdata),
+      .acc_rsp_valid_i  (seq_acc_rsp_valid),
+      .acc_rsp_rdata_i  (seq_acc_rsp_rdata),
+      .acc_rsp_double_i (seq_acc_rsp_double),
+      .step_valid_o     (step_valid),
+      .step_ready_i     (step_ready),
+      .step_ctl_o       (step_ctl),
+      .step_w_o         (step_w),
+      .step_a_o         (step_a),
+      .stat_valid_o     (stat_valid),
+      .stat_ready_i     (stat_ready),
+      .stat_o           (stat),
+      .res_valid_i      (res_valid),
+      .res_ready_o      (res_ready),
+      .res_ctl_i        (res_ctl),
+      .res_i            (res),
+      .array_idle_i     (array_idle),
+      .vec_valid_o      (vec_valid),
+      .vec_ready_i      (vec_ready),
+      .vec_acc_o        (vec_acc),
+      .vec_mask_o       (vec_mask),
+      .vec_wscale_o     (vec_wscale),
+      .vec_resid_o      (vec_resid),
+      .vec_tag_o        (vec_tag),
+      .vec_dtype_o      (vec_dtype),
+      .vec_ofmt_o       (vec_ofmt),
+      .vec_residual_o   (vec_residual),
+      .vec_xscale_o     (vec_xscale),
+      .vec_oscale_o     (vec_oscale),
+      .vec_out_valid_i  (vec_out_valid),
+      .vec_out_ready_o  (vec_out_ready),
+      .vec_out_bytes_i  (vec_out_bytes),
+      .vec_out_tag_i    (vec_out_tag)
+  );
+
+  // ==========================================================================
+  // Stream DMA
+  // ==========================================================================
+
+  logic [1:0] dma_ab_valid;
+  logic [1:0] dma_acc_valid;
+  logic [1:0] perf_rd_beat;
+  logic       perf_wr_beat;
+
+  gn_dma #(
+      .Cfg     (Cfg),
+      .rd_req_t(rd_req_t),
+      .rd_rsp_t(rd_rsp_t),
+      .wr_req_t(wr_req_t),
+      .wr_rsp_t(wr_rsp_t)
+  ) u_dma (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (dma_clear),
+      .abort_i           (abort),
+      .desc_valid_i      (desc_valid),
+      .desc_ready_o      (desc_ready),
+      .desc_i            (desc),
+      .rd_req_o          (hbm_rd_req_o),
+      .rd_rsp_i          (hbm_rd_rsp_i),
+      .wr_req_o          (hbm_wr_req_o),
+      .wr_rsp_i          (hbm_wr_rsp_i),
+      .abuf_req_valid_o  (dma_ab_valid),
+      .abuf_req_ready_i  (ab_req_ready[1:0]),
+      .abuf_req_write_o  (ab_req_write[1:0]),
+      .abuf_req_row_o    (ab_req_row[1:0]),
+      .abuf_req_banks_o  (ab_req_banks[1:0]),
+      .abuf_req_lanes_o  (ab_req_lanes[1:0]),
+      .abuf_req_wdata_o  (ab_req_wdata[1:0]),
+      .accbuf_req_valid_o(dma_acc_valid),
+      .accbuf_req_ready_i(acc_req_ready[BufBanks+:2]),
+      .accbuf_req_write_o(acc_req_write[BufBanks+:2]),
+      .accbuf_req_row_o  (acc_req_row[BufBanks+:2]),
+      .accbuf_req_banks_o(acc_req_banks[BufBanks+:2]),
+      .accbuf_req_lanes_o(acc_req_lanes[BufBanks+:2]),
+      .accbuf_req_wdata_o(acc_req_wdata[BufBanks+:2]),
+      .res_done_o        (res_done),
+      .wf_wr_valid_o     (wf_wr_valid),
+      .wf_wr_ready_i     (wf_wr_ready),
+      .wf_wr_seq_o       (wf_wr_seq),
+      .wf_wr_rot_o       (wf_wr_rot),
+      .wf_wr_data_o      (wf_wr_data),
+      .wf_rd_seq_i       (wf_rd_seq),
+      .wr_valid_i        (wr_valid),
+      .wr_ready_o        (wr_ready),
+      .wr_piece_i        (wr_piece),
+      .wr_done_o         (wr_done),
+      .err_valid_o       (err_valid),
+      .err_code_o        (err_code),
+      .err_addr_o        (err_addr),
+      .drained_o         (drained),
+      .perf_rd_beat_o    (perf_rd_beat),
+      .perf_wr_beat_o    (perf_wr_beat)
+  );
+
+  assign ab_req_valid[1:0] = dma_ab_valid;
+  assign acc_req_valid[BufBanks+:2] = dma_acc_valid;
+
+  // ==========================================================================
+  // Buffer client map
+  // ==========================================================================
+
+  // activation buffer: 0 and 1 DMA landing, 2 array feed
+  assign ab_req_write[2] = 1'b0;
+  assign ab_req_lanes[2] = '0;
+  assign ab_req_wdata[2] = '0;
+
+  // accumulator buffer: 0 to 7 array results, 8 and 9 DMA landing, 10 to 12 epilogue reads
+  assign acc_req_valid[BufBanks-1:0] = seq_acc_req_valid[BufBanks-1:0];
+  assign acc_req_write[BufBanks-1:0] = seq_acc_req_write[BufBanks-1:0];
+  assign acc_req_row[BufBanks-1:0] = seq_acc_req_row[BufBanks-1:0];
+  assign acc_req_banks[BufBanks-1:0] = seq_acc_req_banks[BufBanks-1:0];
+  assign acc_req_lanes[BufBanks-1:0] = seq_acc_req_lanes[BufBanks-1:0];
+  assign acc_req_wdata[BufBanks-1:0] = seq_acc_req_wdata[BufBanks-1:0];
+  assign acc_req_valid[AccPorts-1-:3] = seq_acc_req_valid[SeqAccPorts-1-:3];
+  assign acc_req_write[AccPorts-1-:3] = seq_acc_req_write[SeqAccPorts-1-:3];
+  assign acc_req_row[AccPorts-1-:3] = seq_acc_req_row[SeqAccPorts-1-:3];
+  assign acc_req_banks[AccPorts-1-:3] = seq_acc_req_banks[SeqAccPorts-1-:3];
+  assign acc_req_lanes[AccPorts-1-:3] = seq_acc_req_lanes[SeqAccPorts-1-:3];
+  assign acc_req_wdata[AccPorts-1-:3] = seq_acc_req_wdata[SeqAccPorts-1-:3];
+
+  assign seq_acc_req_ready = {acc_req_ready[AccPorts-1-:3], acc_req_ready[BufBanks-1:0]};
+  assign seq_acc_rsp_valid = {acc_rsp_valid[AccPorts-1-:3], acc_rsp_valid[BufBanks-1:0]};
+  assign seq_acc_rsp_rdata = {acc_rsp_rdata[AccPorts-1-:3], acc_rsp_rdata[BufBanks-1:0]};
+  assign seq_acc_rsp_double = {acc_rsp_double[AccPorts-1-:3], acc_rsp_double[BufBanks-1:0]};
+
+  // ==========================================================================
+  // Buffers
+  // ==========================================================================
+
+  // The DMA withdraws a stalled weight burst when it stops, so the FIFO is flushed for as long
+  // as the DMA is stopping. The item is being abandoned then and its rows are not needed.
+  assign wf_flush = wf_clear || abort || err_valid;
+
+  gn_wfifo #(
+      .Cfg(Cfg)
+  ) u_wfifo (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (wf_flush),
+      .wr_valid_i    (wf_wr_valid),
+      .wr_ready_o    (wf_wr_ready),
+      .wr_seq_i      (wf_wr_seq),
+      .wr_rot_i      (wf_wr_rot),
+      .wr_data_i     (wf_wr_data),
+      .rd_seq_o      (wf_rd_seq),
+      .row_valid_o   (wf_row_valid),
+      .rd_valid_i    (wf_rd_valid),
+      .rd_ready_o    (wf_rd_ready),
+      .rd_addr_i     (wf_rd_addr),
+      .rdata_valid_o (wf_rdata_valid),
+      .rdata_o       (wf_rdata),
+      .rdata_single_o(wf_rdata_single),
+      .rdata_double_o(wf_rdata_double),
+      .release_i     (wf_release),
+      .release_rows_i(wf_release_rows)
+  );
+
+  gn_abuf #(
+      .Cfg     (Cfg),
+      .NumPorts(AbufPorts)
+  ) u_abuf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (ab_req_valid),
+      .req_ready_o    (ab_req_ready),
+      .req_write_i    (ab_req_write),
+      .req_row_i      (ab_req_row),
+      .req_banks_i    (ab_req_banks),
+      .req_lanes_i    (ab_req_lanes),
+      .req_wdata_i    (ab_req_wdata),
+      .rsp_valid_o    (ab_rsp_valid),
+      .rsp_rdata_o    (ab_rsp_rdata),
+      .rsp_single_o   (ab_rsp_single),
+      .rsp_double_o   (ab_rsp_double),
+      .ecc_corrected_o(ab_corrected)
+  );
+
+  gn_accbuf #(
+      .Cfg     (Cfg),
+      .NumPorts(AccPorts)
+  ) u_accbuf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (acc_req_valid),
+      .req_ready_o    (acc_req_ready),
+      .req_write_i    (acc_req_write),
+      .req_row_i      (acc_req_row),
+      .req_banks_i    (acc_req_banks),
+      .req_lanes_i    (acc_req_lanes),
+      .req_wdata_i    (acc_req_wdata),
+      .rsp_valid_o    (acc_rsp_valid),
+      .rsp_rdata_o    (acc_rsp_rdata),
+      .rsp_single_o   (acc_rsp_single),
+      .rsp_double_o   (acc_rsp_double),
+      .ecc_corrected_o(acc_corrected)
+  );
+
+  // ==========================================================================
+  // Array and vector core
+  // ==========================================================================
+
+  gn_array #(
+      .Cfg(Cfg)
+  ) u_array (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .step_valid_i(step_valid),
+      .step_ready_o(step_ready),
+      .step_ctl_i  (step_ctl),
+      .w_i         (step_w),
+      .a_i         (step_a),
+      .stat_valid_i(stat_valid),
+      .stat_ready_o(stat_ready),
+      .stat_i      (stat),
+      .res_valid_o (res_valid),
+      .res_ready_i (res_ready),
+      .res_ctl_o   (res_ctl),
+      .res_o       (res),
+      .res_mask_o  (res_mask),
+      .idle_o      (array_idle)
+  );
+
+  gn_vec #(
+      .Cfg(Cfg)
+  ) u_vec (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_valid_i    (vec_valid),
+      .in_ready_o    (vec_ready),
+      .in_acc_i      (vec_acc),
+      .in_mask_i     (vec_mask),
+      .in_wscale_i   (vec_wscale),
+      .in_resid_i    (vec_resid),
+      .in_tag_i      (vec_tag),
+      .cfg_dtype_i   (vec_dtype),
+      .cfg_ofmt_i    (vec_ofmt),
+      .cfg_residual_i(vec_residual),
+      .cfg_xscale_i  (vec_xscale),
+      .cfg_oscale_i  (vec_oscale),
+      .out_valid_o   (vec_out_valid),
+      .out_ready_i   (vec_out_ready),
+      .out_data_o    (vec_out_data),
+      .out_bytes_o   (vec_out_bytes),
+      .out_mask_o    (vec_out_mask),
+      .out_tag_o     (vec_out_tag)
+  );
+
+  // ==========================================================================
+  // Status and counters
+  // ==========================================================================
+
+  assign idle_o = count_q == '0 && !seq_busy && drained;
+
+  assign perf_o = '{
+          busy: seq_busy,
+          rd_beat: perf_rd_beat,
+          wr_beat: perf_wr_beat,
+          step: perf_step,
+          ecc_corrected: ab_corrected || acc_corrected || wf_rdata_single
+      };
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_queue_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= (QueueBits + 1)'(QueueDepth));
+
+  a_work_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      work_valid_i && !work_ready_o |=> work_valid_i);
+
+  a_clear_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> idle_o);
+`endif
+
+endmodule

@@ -1,0 +1,284 @@
+// ============================================================================
+// gn_seq_collect.sv : array results into the accumulator buffer
+// ============================================================================
+
+module gn_seq_collect
+  import gn_pkg::*;
+  import gn_seq_pkg::*;
+#(
+    parameter gn_cfg_t Cfg = GnCfgFull,
+
+    localparam int unsigned Dim   = Cfg.array_dim,
+    localparam int unsigned Ports = BufBanks
+) (
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               start_i,
+    input  logic                                               stop_i,
+    input  gn_seq_job_t                                        job_i,
+    input  logic                                               res_valid_i,
+    output logic                                               res_ready_o,
+    input  gn_res_ctl_t                                        res_ctl_i,
+    input  logic        [Dim*LaneBits-1:0]                     res_i,
+    output logic        [       Ports-1:0]                     acc_req_valid_o,
+    input  logic        [       Ports-1:0]                     acc_req_ready_i,
+    output logic        [       Ports-1:0][    BufRowBits-1:0] acc_req_row_o,
+    output logic        [       Ports-1:0][      BufBanks-1:0] acc_req_banks_o,
+    output logic        [       Ports-1:0][      BufLanes-1:0] acc_req_lanes_o,
+    output logic        [       Ports-1:0][BufRowDataBits-1:0] acc_req_wdata_o,
+    output logic                                               tile_done_o,
+    input  logic                                               slot_free_i,
+    output logic                                               busy_o
+);
+
+  localparam int unsigned BeatBits = $clog2(Dim);
+  localparam int unsigned SlotBits = $clog2(AccSlots);
+  localparam int unsigned WordLanes = BufWordBits / LaneBits;
+  localparam int unsigned WordBits = BufWordBits;
+  localparam int unsigned GroupBits = (Dim > BufBanks) ? $clog2(Dim / BufBanks) : 1;
+
+  // a slot row holds 32 columns of one logical row, word w at bank (w + m) mod 8
+  function automatic logic [BufRowBits-1:0] slot_row(
+      input logic [SlotBits-1:0] slot, input logic [SeqRowBits-1:0] row, input logic [1:0] group,
+      input logic [1:0] groups_log2);
+    return BufRowBits'(AccResultRow) + BufRowBits'({slot, 5'b0})
+           + ((8'(row) << groups_log2) + 8'(group));
+  endfunction
+
+  logic [        SlotBits:0] slots_used_q;
+  logic                      os_tile_done;
+  logic                      is_tile_done;
+
+  // ==========================================================================
+  // Output-stationary drain beats
+  // ==========================================================================
+
+  logic [      BeatBits-1:0] beat_q;
+  logic [      SlotBits-1:0] slot_q;
+  logic                      slot_ok;
+  logic                      row_used;
+  logic                      os_beat;
+  logic                      os_fire;
+  logic [BufRowDataBits-1:0] rotated;
+
+  assign os_beat  = res_valid_i && !res_ctl_i.is_mode && !stop_i;
+  assign slot_ok  = slots_used_q != (SlotBits + 1)'(AccSlots);
+  assign row_used = res_ctl_i.row < job_i.m;
+
+  always_comb begin
+    for (int unsigned w = 0; w < BufBanks; w++) begin
+      logic [2:0] source;
+      source = 3'(w) - res_ctl_i.row[2:0];
+      rotated[w*WordBits+:WordBits] = res_i[source*WordBits+:WordBits];
+    end
+  end
+
+  assign os_fire      = os_beat && slot_ok && (!row_used || acc_req_ready_i[0]);
+  assign os_tile_done = os_fire && beat_q == BeatBits'(Dim - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+      slot_q <= '0;
+    end else if (start_i || stop_i) begin
+      beat_q <= '0;
+      slot_q <= '0;
+    end else begin
+      if (os_fire) begin
+        beat_q <= beat_q + 1'b1;
+      end
+      if (os_tile_done) begin
+        slot_q <= slot_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Input-stationary transpose, four columns per block
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [SeqTileBits-1:0] tile;
+    logic [1:0]             group;
+    logic [2:0]             word;
+    logic                   tile_end;
+  } block_t;
+
+  logic   [          1:0][Dim-1:0][WordBits-1:0] block_q;
+  block_t [          1:0]                        block_info_q;
+  logic   [          1:0]                        block_full_q;
+  logic                                          fill_q;
+  logic                                          drain_q;
+  logic   [GroupBits-1:0]                        drain_group_q;
+  logic                                          is_result;
+  logic   [ SeqNBits-1:0]                        column;
+  logic                                          block_end;
+  logic                                          drain_valid;
+  logic                                          drain_step;
+  logic                                          drain_last;
+  logic   [          7:0]                        column_in_tile;
+  block_t                                        drain_info;
+
+  assign is_result      = res_valid_i && res_ctl_i.is_mode && !stop_i;
+  assign column         = SeqNBits'(res_ctl_i.tag);
+  assign column_in_tile = 8'(column) & (job_i.tile_cols - 1'b1);
+  assign block_end      = column[1:0] == 2'd3 || column == job_i.ns - 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (is_result) begin
+      for (int unsigned m = 0; m < Dim; m++) begin
+        block_q[fill_q][m][column[1:0]*LaneBits+:LaneBits] <= res_i[m*LaneBits+:LaneBits];
+      end
+    end
+    if (is_result && block_end) begin
+      block_info_q[fill_q] <= '{
+          tile: SeqTileBits'(column >> (5 + job_i.groups_log2)),
+          group: column_in_tile[6:5],
+          word: column_in_tile[4:2],
+          tile_end: column_in_tile == job_i.tile_cols - 1'b1 || column == job_i.ns - 1'b1
+      };
+    end
+  end
+
+  assign drain_info  = block_info_q[drain_q];
+  assign drain_valid = block_full_q[drain_q] && !stop_i;
+  assign drain_last  = 8'({drain_group_q, 3'b111}) >= 8'(job_i.m - 1'b1);
+
+  // port p writes bank p, which holds the word of row m with (word + m) mod 8 = p
+  logic [Ports-1:0][SeqRowBits-1:0] drain_row;
+
+  always_comb begin
+    drain_step = drain_valid;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      drain_row[p] = SeqRowBits'({drain_group_q, 3'(p) - drain_info.word});
+      if (drain_valid && drain_row[p] < job_i.m && !acc_req_ready_i[p]) begin
+        drain_step = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_full_q  <= '0;
+      fill_q        <= 1'b0;
+      drain_q       <= 1'b0;
+      drain_group_q <= '0;
+    end else if (start_i || stop_i) begin
+      block_full_q  <= '0;
+      fill_q        <= 1'b0;
+      drain_q       <= 1'b0;
+      drain_group_q <= '0;
+    end else begin
+      if (is_result && block_end) begin
+        block_full_q[fill_q] <= 1'b1;
+        fill_q               <= !fill_q;
+      end
+      if (drain_step) begin
+        if (drain_last) begin
+          block_full_q[drain_q] <= 1'b0;
+          drain_q               <= !drain_q;
+          drain_group_q         <= '0;
+        end else begin
+          drain_group_q <= drain_group_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign is_tile_done = drain_step && drain_last && drain_info.tile_end;
+
+  // ==========================================================================
+  // Buffer ports
+  // ==========================================================================
+
+  always_comb begin
+    acc_req_valid_o = '0;
+    acc_req_row_o   = '0;
+    acc_req_banks_o = '0;
+    acc_req_lanes_o = '1;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      acc_req_wdata_o[p] = '0;
+    end
+    if (os_beat) begin
+      acc_req_valid_o[0] = slot_ok && row_used;
+      acc_req_row_o[0] =
+          slot_row(slot_q, res_ctl_i.row, 2'(res_ctl_i.col_base >> $clog2(Dim)), job_i.groups_log2);
+      acc_req_banks_o[0] = '1;
+      acc_req_wdata_o[0] = rotated;
+    end else begin
+      for (int unsigned p = 0; p < Ports; p++) begin
+        acc_req_valid_o[p] = drain_valid && drain_row[p] < job_i.m;
+        acc_req_row_o[p] =
+            slot_row(SlotBits'(drain_info.tile), drain_row[p], drain_info.group, job_i.groups_log2);
+        acc_req_banks_o[p] = BufBanks'(1) << p;
+        acc_req_wdata_o[p][p*WordBits+:WordBits] = block_q[drain_q][drain_row[p][$clog2(Dim)-1:0]];
+      end
+    end
+  end
+
+  assign res_ready_o = stop_i || res_ctl_i.is_mode
+                       || (slot_ok && (!row_used || acc_req_ready_i[0]));
+
+  // ==========================================================================
+  // Slots
+  // ==========================================================================
+
+  assign tile_done_o = os_tile_done || is_tile_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_used_q <= '0;
+    end else if (start_i || stop_i) begin
+      slots_used_q <= '0;
+    end else begin
+      case ({
+        tile_done_o, slot_free_i
+      })
+        2'b10:   slots_used_q <= slots_used_q + 1'b1;
+        2'b01:   slots_used_q <= slots_used_q - 1'b1;
+        default: slots_used_q <= slots_used_q;
+      endcase
+    end
+  end
+
+  assign busy_o = beat_q != '0 || (|block_full_q);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic [15:0] tile_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tile_q <= '0;
+    end else if (start_i || stop_i) begin
+      tile_q <= '0;
+    end else if (os_tile_done) begin
+      tile_q <= tile_q + 1'b1;
+    end
+  end
+
+  a_tiles_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) os_beat |-> res_ctl_i.tag == tile_q);
+
+  a_is_block_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) is_result |-> !block_full_q[fill_q]);
+
+  a_is_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) is_result |-> slot_ok);
+
+  a_slot_free_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_free_i |-> slots_used_q != '0 || tile_done_o);
+
+  a_write_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acc_req_valid_o[0] && !acc_req_ready_i[0] && os_beat |=> acc_req_valid_o[0] || stop_i);
+
+  a_word_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) WordLanes == 4);
+`endif
+
+endmodule

@@ -1,0 +1,142 @@
+// ============================================================================
+// gn_top.sv : near-memory decode block top level
+// ============================================================================
+
+module gn_top
+  import gn_pkg::*;
+#(
+    parameter gn_cfg_t Cfg        = GnCfgFull,
+    parameter type     apb_req_t  = gn_apb_req_t,
+    parameter type     apb_rsp_t  = gn_apb_rsp_t,
+    parameter type     host_req_t = gn_host_req_t,
+    parameter type     host_rsp_t = gn_host_rsp_t,
+    parameter type     msi_req_t  = gn_msi_req_t,
+    parameter type     msi_rsp_t  = gn_msi_rsp_t,
+    parameter type     rd_req_t   = gn_hbm_rd_req_t,
+    parameter type     rd_rsp_t   = gn_hbm_rd_rsp_t,
+    parameter type     wr_req_t   = gn_hbm_wr_req_t,
+    parameter type     wr_rsp_t   = gn_hbm_wr_rsp_t,
+
+    localparam int unsigned NumPu = Cfg.num_pu
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  apb_req_t  apb_req_i,
+    output apb_rsp_t  apb_rsp_o,
+    input  host_req_t host_req_i,
+    output host_rsp_t host_rsp_o,
+    output msi_req_t  msi_req_o,
+    input  msi_rsp_t  msi_rsp_i,
+
+    output rd_req_t  [2*NumPu-1:0] hbm_rd_req_o,
+    input  rd_rsp_t  [2*NumPu-1:0] hbm_rd_rsp_i,
+    output wr_req_t  [  NumPu-1:0] hbm_wr_req_o,
+    input  wr_rsp_t  [  NumPu-1:0] hbm_wr_rsp_i,
+    input  gn_temp_t [  NumPu-1:0] temp_i
+);
+
+  logic rst_n;
+
+  gn_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+
+  logic        [NumPu-1:0]       work_valid;
+  logic        [NumPu-1:0]       work_ready;
+  gn_work_t    [NumPu-1:0]       work;
+  logic        [NumPu-1:0]       cancel;
+  logic        [NumPu-1:0][31:0] cancel_seq;
+  logic        [NumPu-1:0]       evt_valid;
+  gn_pu_evt_t  [NumPu-1:0]       evt;
+  logic        [NumPu-1:0]       idle;
+  logic        [NumPu-1:0]       clear;
+  gn_pu_perf_t [NumPu-1:0]       perf;
+
+  gn_ctl #(
+      .Cfg       (Cfg),
+      .apb_req_t (apb_req_t),
+      .apb_rsp_t (apb_rsp_t),
+      .host_req_t(host_req_t),
+      .host_rsp_t(host_rsp_t),
+      .msi_req_t (msi_req_t),
+      .msi_rsp_t (msi_rsp_t),
+      .work_t    (gn_work_t),
+      .evt_t     (gn_pu_evt_t),
+      .perf_t    (gn_pu_perf_t)
+  ) u_ctl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .apb_req_i   (apb_req_i),
+      .apb_rsp_o   (apb_rsp_o),
+      .host_req_i  (host_req_i),
+      .host_rsp_o  (host_rsp_o),
+      .msi_req_o   (msi_req_o),
+      .msi_rsp_i   (msi_rsp_i),
+      .work_valid_o(work_valid),
+      .work_ready_i(work_ready),
+      .work_o      (work),
+      .cancel_o    (cancel),
+      .cancel_seq_o(cancel_seq),
+      .evt_valid_i (evt_valid),
+      .evt_i       (evt),
+      .idle_i      (idle),
+      .clear_o     (clear),
+      .perf_i      (perf)
+  );
+
+  // ==========================================================================
+  // Processing units
+  // ==========================================================================
+
+  for (genvar pu = 0; pu < NumPu; pu++) begin : gen_pu
+    gn_pu #(
+        .Cfg     (Cfg),
+        .work_t  (gn_work_t),
+        .evt_t   (gn_pu_evt_t),
+        .perf_t  (gn_pu_perf_t),
+        .rd_req_t(rd_req_t),
+        .rd_rsp_t(rd_rsp_t),
+        .wr_req_t(wr_req_t),
+        .wr_rsp_t(wr_rsp_t)
+    ) u_pu (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .clear_i     (clear[pu]),
+        .work_valid_i(work_valid[pu]),
+        .work_ready_o(work_ready[pu]),
+        .work_i      (work[pu]),
+        .cancel_i    (cancel[pu]),
+        .cancel_seq_i(cancel_seq[pu]),
+        .evt_valid_o (evt_valid[pu]),
+        .evt_o       (evt[pu]),
+        .idle_o      (idle[pu]),
+        .hbm_rd_req_o(hbm_rd_req_o[2*pu+:2]),
+        .hbm_rd_rsp_i(hbm_rd_rsp_i[2*pu+:2]),
+        .hbm_wr_req_o(hbm_wr_req_o[pu]),
+        .hbm_wr_rsp_i(hbm_wr_rsp_i[pu]),
+        .perf_o      (perf[pu])
+    );
+  end
+
+  // the thermal governor is not built in this release
+  logic unused_temp;
+  assign unused_temp = ^temp_i;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_n |-> !host_rsp_o.aw_ready && !host_rsp_o.ar_ready &&
+      !host_rsp_o.w_ready && !apb_rsp_o.pready && !msi_req_o.aw_valid);
+`endif
+
+endmodule
