@@ -12,6 +12,7 @@ its cycle watchdog fires; a build error or a wall-clock time-out is not a
 kill."""
 
 import argparse
+import concurrent.futures
 import pathlib
 import re
 import shutil
@@ -25,15 +26,21 @@ HEADER = ["id", "unit", "class", "file", "line", "old", "new", "test", "ci"]
 
 # Unit of each RTL file, by module name prefix, and its own test
 UNITS = [
-    ("gn_pe", "array"), ("gn_array", "array"),
+    ("gn_perf", "ctl"), ("gn_pe", "array"), ("gn_array", "array"),
     ("gn_sram", "mem"), ("gn_secded", "mem"), ("gn_fifo", "mem"),
     ("gn_wfifo", "mem"), ("gn_bankbuf", "mem"), ("gn_abuf", "mem"),
     ("gn_accbuf", "mem"), ("gn_rst_sync", "mem"),
     ("gn_dma", "dma"), ("gn_vec", "vec"), ("gn_seq", "pu"), ("gn_pu", "pu"),
     ("gn_ring", "ctl"), ("gn_cmd", "ctl"), ("gn_dist", "ctl"),
     ("gn_regs", "ctl"), ("gn_errlog", "ctl"), ("gn_irq", "ctl"),
-    ("gn_perf", "ctl"), ("gn_ctl", "ctl"), ("gn_top", "ctl"),
+    ("gn_ctl", "ctl"), ("gn_top", "ctl"),
 ]
+
+# Test each unit's rows run; the array rows use the quick 8x8 build
+UNIT_TEST = {
+    "array": "test-array ARRAY_DIMS=8", "mem": "test-mem", "dma": "test-dma",
+    "vec": "test-vec", "pu": "test-pu", "ctl": "test-ctl",
+}
 
 # Fixed list of fault operators, tried in order on a drawn line
 OPERATORS = [
@@ -90,56 +97,65 @@ def mutate(text):
     return None
 
 
+NOTE = ("# Deliberate test bugs: each row is a one-line fault applied to a copy\n"
+        "# of the repository by scripts/mutants.py, never to the product.\n")
+
+
 def read_table():
     if not TABLE.exists():
         return []
-    rows = []
-    for line in TABLE.read_text().splitlines()[1:]:
-        if line.strip() and not line.startswith("#"):
-            rows.append(dict(zip(HEADER, line.split("\t"))))
-    return rows
+    lines = [line for line in TABLE.read_text().splitlines()
+             if line.strip() and not line.startswith("#")]
+    return [dict(zip(HEADER, line.split("\t"))) for line in lines[1:]]
 
 
 def write_table(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     with open(TABLE, "w") as out:
+        out.write(NOTE)
         out.write("\t".join(HEADER) + "\n")
         for row in rows:
             out.write("\t".join(str(row[key]) for key in HEADER) + "\n")
 
 
 def draw(count, units, seed):
+    """Draw count rows spread evenly over the units, half of them on
+    control lines, each unit's lines shuffled by shuf from a fixed seed."""
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = {"control": [], "data": []}
+    pool = {}
     for path in sorted((ROOT / "rtl").glob("gn_*.sv")):
         unit = unit_of(path)
         if unit is None or (units and unit not in units):
             continue
         rel = str(path.relative_to(ROOT))
         for number, text in candidate_lines(path):
-            new = mutate(text)
-            if new is None or (rel, str(number)) in taken:
+            if mutate(text) is None or (rel, str(number)) in taken:
                 continue
             kind = "control" if CONTROL_WORDS.search(text) else "data"
-            pool[kind].append(f"{rel}\t{number}\t{unit}")
+            pool.setdefault((unit, kind), []).append(f"{rel}\t{number}")
+    names = sorted({unit for unit, _ in pool})
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
-    for kind in ("control", "data"):
-        want = count // 2 if kind == "control" else count - count // 2
+    for index in range(count):
+        unit = names[index % len(names)]
+        turn = index // len(names) + index % len(names)
+        kind = "control" if turn % 2 == 0 else "data"
+        if not pool.get((unit, kind)):
+            kind = "data" if kind == "control" else "control"
+        entries = pool[(unit, kind)]
         picked = subprocess.run(
-            ["shuf", "-n", str(want), f"--random-source=/dev/zero"
-             if seed == 0 else f"--random-source={seed_file(seed)}"],
-            input="\n".join(pool[kind]), capture_output=True, text=True,
-            check=True).stdout.split("\n")
-        for entry in filter(None, picked):
-            rel, number, unit = entry.split("\t")
-            text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
-            rows.append({
-                "id": f"M{next_id:02d}", "unit": unit, "class": kind,
-                "file": rel, "line": number, "old": text.strip(),
-                "new": mutate(text).strip(), "test": f"test-{unit}",
-                "ci": "no"})
-            next_id += 1
+            ["shuf", "-n", "1", f"--random-source={seed_file(seed + index)}"],
+            input="\n".join(entries), capture_output=True, text=True,
+            check=True).stdout.strip()
+        entries.remove(picked)
+        rel, number = picked.split("\t")
+        text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
+        rows.append({
+            "id": f"M{next_id:02d}", "unit": unit, "class": kind,
+            "file": rel, "line": number, "old": text.strip(),
+            "new": mutate(text).strip(), "test": UNIT_TEST[unit],
+            "ci": "yes"})
+        next_id += 1
     write_table(rows)
     print(f"table has {len(rows)} rows")
 
@@ -178,7 +194,7 @@ def run_one(row):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     try:
-        proc = subprocess.run(["make", "--no-print-directory", row["test"]],
+        proc = subprocess.run(["make", "--no-print-directory"] + row["test"].split(),
                               cwd=copy, capture_output=True, text=True,
                               timeout=1200)
     except subprocess.TimeoutExpired:
@@ -193,25 +209,25 @@ def run_one(row):
     return "survived"
 
 
-def run(ci_only):
+def run(ci_only, jobs):
     rows = read_table()
     if not rows:
         print("no mutant table")
         print("0 passed, 1 failed")
         return 1
     selected = [row for row in rows if row["ci"] == "yes" or not ci_only]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(run_one, selected))
     killed = 0
-    bad = 0
-    for row in selected:
-        result = run_one(row)
+    for row, result in zip(selected, results):
         print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} "
               f"{result}")
         if result == "killed":
             killed += 1
         else:
-            bad += 1
-    print(f"{killed} passed, {bad} failed")
-    return 1 if bad else 0
+            print(f"FAIL {row['id']}: {result}")
+    print(f"{killed} passed, {len(selected) - killed} failed")
+    return 0 if killed == len(selected) else 1
 
 
 def main():
@@ -224,11 +240,12 @@ def main():
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--ci", action="store_true")
     run_cmd.add_argument("--all", action="store_true")
+    run_cmd.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.units, args.seed)
         return 0
-    return run(args.ci)
+    return run(args.ci, args.jobs)
 
 
 if __name__ == "__main__":
