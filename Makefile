@@ -14,9 +14,13 @@ JOBS       ?= 2
 
 export TMPDIR ?= /tmp
 
-# Shipped builds: the product top and the two-PU 8x8 layout wrapper
+# Shipped builds: the product top and the two-PU 8x8 layout wrapper.
+# Verilator flattens the 16-PU top beyond this machine's memory, so it
+# lints the layout top whole and the full-size PU and control separately.
 TOP_LIST    := $(RTL_DIR)/gn_top.f
 LINT_TOPS   := gn_top gn_top_layout
+VLINT_TOPS  := gn_top_layout gn_pu gn_ctl
+ELAB_TOPS   := gn_top_layout gn_pu gn_ctl
 LAYOUT_WRAP := syn/gn_top_layout.sv
 RAM_BB      := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_*.sv)
 
@@ -27,6 +31,9 @@ MODEL_TARGETS  :=
 -include dv/unit/*/unit.mk
 -include dv/top.mk
 -include model/*/model.mk
+
+# Cases that fail against the specification's bound stay in the suite
+UNIT_TESTS += test-pu-known
 
 .PHONY: all lint lint-verilator lint-slang test elab model formal mutants \
         mutants-ci clean $(UNIT_TESTS)
@@ -41,7 +48,7 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	@mkdir -p $(BUILD_DIR)/lint
-	@for top in $(LINT_TOPS); do \
+	@for top in $(VLINT_TOPS); do \
 	  echo "verilator -Wall: $$top"; \
 	  $(VERILATOR) --lint-only -Wall --timing -f $(TOP_LIST) $(LAYOUT_WRAP) \
 	    $(wildcard $(RTL_DIR)/lint/*.vlt) --top-module $$top \
@@ -71,7 +78,7 @@ test:
 
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
-	@for top in $(LINT_TOPS); do \
+	@for top in $(ELAB_TOPS); do \
 	  echo "yosys elab: $$top"; \
 	  ELAB_TOP=$$top ELAB_FILES="-f $(TOP_LIST) $(LAYOUT_WRAP) $(RAM_BB)" \
 	    $(YOSYS) -q -l $(BUILD_DIR)/elab/$$top.log -c scripts/elab.tcl \

@@ -176,15 +176,12 @@ def run_one(row):
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
-    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"],
-                           cwd=ROOT, capture_output=True, text=True,
-                           check=True).stdout.split()
-    for rel in files:
-        src = ROOT / rel
-        if src.is_file():
-            dst = copy / rel
-            dst.parent.mkdir(parents=True, exist_ok=True)
-            shutil.copy2(src, dst)
+    # The committed tree, so that work in progress never leaks into a run
+    copy.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT,
+                             capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(copy)], input=archive, check=True)
+    (copy / "build").mkdir(exist_ok=True)
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
@@ -201,12 +198,14 @@ def run_one(row):
         return "survived (time-out)"
     output = proc.stdout + proc.stderr
     (copy / "mutant.log").write_text(output)
-    totals = re.findall(r"^(\d+) passed, (\d+) failed", output, re.M)
-    if not totals:
+    totals = re.findall(r"(\d+) passed, (\d+) failed", output)
+    if totals:
+        ran_and_failed = proc.returncode != 0 or any(int(f) for _, f in totals)
+        return "killed" if ran_and_failed else "survived"
+    if re.search(r"^%Error|error:|Error: Exiting", output, re.M) and \
+            not re.search(r"Assertion failed|watchdog", output, re.I):
         return "build error"
-    if int(totals[-1][1]) > 0:
-        return "killed"
-    return "survived"
+    return "killed" if proc.returncode != 0 else "survived"
 
 
 def run(ci_only, jobs):

@@ -3,8 +3,9 @@
 # run_tests.py : run test targets and total their results
 # ============================================================================
 """Run each make target given on the command line, keep its log under
-build/logs, read its closing 'N passed, N failed' line and its 'FAIL <case>'
-lines, and total them. Failing cases listed in dv/known_failures.txt are
+build/logs, add up its 'N passed, N failed' lines (one per test binary, a repeated
+total dropped, per-check tallies marked 'checks:' left out) and read its
+'FAIL <case>' lines. Failing cases listed in dv/known_failures.txt are
 reported as known issues instead of failures. A target that exits non-zero
 for any other reason, or prints no closing line, fails."""
 
@@ -46,15 +47,21 @@ def run_target(target, known):
         log.write(proc.stdout)
     seconds = time.time() - start
 
-    passed = failed = None
+    counts = []
     fails = []
     for line in proc.stdout.splitlines():
         match = TOTAL_RE.match(line.strip())
-        if match:
-            passed, failed = int(match.group(1)), int(match.group(2))
+        if match and not line.strip().startswith("checks:"):
+            counts.append((int(match.group(1)), int(match.group(2))))
         match = FAIL_RE.match(line.strip())
         if match:
             fails.append(match.group(1))
+
+    # A closing line that repeats the sum of the lines above it is a total
+    if len(counts) > 2 and counts[-1] == tuple(map(sum, zip(*counts[:-1]))):
+        counts = counts[:-1]
+    passed = sum(c[0] for c in counts) if counts else None
+    failed = sum(c[1] for c in counts) if counts else None
 
     expected = known.get(target, set())
     unknown = [case for case in fails if case not in expected]

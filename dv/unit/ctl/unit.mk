@@ -22,10 +22,12 @@ CTL_RUN     := +verilator+rand+reset+2 +verilator+seed+11
 
 # four PUs for the full test list, sixteen for placement
 $(CTL_BUILD)/pu4/Vgn_ctl_tb: $(CTL_SOURCES) $(CTL_TB)
+	@mkdir -p $(@D)
 	$(VERILATOR) $(CTL_VFLAGS) --Mdir $(CTL_BUILD)/pu4 -GNumPu=4 -CFLAGS -DCTL_PUS=4 \
 	    $(CTL_DV)/ctl_public.vlt $(CTL_SOURCES) $(CTL_DV)/gn_ctl_tb.sv $(CTL_DV)/test_ctl.cpp
 
 $(CTL_BUILD)/pu16/Vgn_ctl_tb: $(CTL_SOURCES) $(CTL_TB)
+	@mkdir -p $(@D)
 	$(VERILATOR) $(CTL_VFLAGS) --Mdir $(CTL_BUILD)/pu16 -GNumPu=16 -CFLAGS -DCTL_PUS=16 \
 	    $(CTL_DV)/ctl_public.vlt $(CTL_SOURCES) $(CTL_DV)/gn_ctl_tb.sv $(CTL_DV)/test_ctl.cpp
 

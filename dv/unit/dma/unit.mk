@@ -17,11 +17,13 @@ DMA_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
 .PHONY: test-dma formal-dma
 
 $(DMA_BUILD)/Vgn_dma_tb: $(DMA_PKG) $(DMA_SOURCES) $(DMA_DV)/gn_dma_tb.sv $(DMA_DV)/test_dma.cpp
+	@mkdir -p $(@D)
 	$(VERILATOR) $(DMA_VFLAGS) --Mdir $(DMA_BUILD) --top-module gn_dma_tb \
 	    $(DMA_PKG) $(DMA_SOURCES) $(DMA_DV)/gn_dma_tb.sv $(DMA_DV)/test_dma.cpp
 
 $(DMA_BUILD)/track/Vgn_dma_track_fv: $(DMA_PKG) $(RTL_DIR)/gn_dma_pkg.sv $(RTL_DIR)/gn_dma_rd_track.sv \
     formal/dma/gn_dma_track_fv.sv $(DMA_DV)/test_track.cpp
+	@mkdir -p $(@D)
 	$(VERILATOR) $(DMA_VFLAGS) --public-flat-rw --Mdir $(DMA_BUILD)/track --top-module gn_dma_track_fv \
 	    $(DMA_PKG) $(RTL_DIR)/gn_dma_pkg.sv $(RTL_DIR)/gn_dma_rd_track.sv formal/dma/gn_dma_track_fv.sv \
 	    $(DMA_DV)/test_track.cpp

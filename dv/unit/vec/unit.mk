@@ -17,6 +17,7 @@ VEC_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
 
 $(VEC_BUILD)/Vgn_vec: $(VEC_SOURCES) $(RTL_DIR)/lint/vec.vlt $(VEC_DV)/test_vec.cpp \
     $(VEC_DV)/vec_model.h
+	@mkdir -p $(@D)
 	$(VERILATOR) $(VEC_VFLAGS) --Mdir $(VEC_BUILD) --top-module gn_vec \
 	    $(RTL_DIR)/lint/vec.vlt -f $(RTL_DIR)/gn_vec.f $(VEC_DV)/test_vec.cpp
 

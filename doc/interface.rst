@@ -1,0 +1,898 @@
+.. ============================================================================
+.. interface.rst : gloucester-nmp interface specification
+.. ============================================================================
+
+##########################################
+gloucester-nmp Interface Specification
+##########################################
+
+1 Design
+========
+
+gloucester-nmp is a near-memory decode engine for the base die of an HBM
+stack. The host writes 128-byte commands into a ring in on-die ring memory and
+then writes the command tail register. The block fetches the commands in ring
+order, runs each one on the processing units (PUs) named in its PU mask, and
+writes a 32-byte completion record per command back to ring memory, in ring
+order. Each PU reads and writes only its own two HBM pseudo-channels. An MSI
+write tells the host that records or errors are waiting.
+
+This document fixes everything that is visible at the ports and in the
+registers. The type definitions are in the SystemVerilog package ``gn_pkg``,
+and this document fixes their meaning. ``D`` denotes the array dimension
+(``array_dim``) throughout.
+
+2 Configurations
+================
+
+Every module takes one configuration struct ``gn_cfg_t`` as a parameter. The
+package holds the three instances below. All sizes other than the PU count,
+the array dimension and the mesh width are the same in the three.
+
+=============== ===== ======= ===== ==========================================
+Instance        PUs   Array   Mesh  Use
+=============== ===== ======= ===== ==========================================
+``GnCfgFull``   16    32x32   4     Product, synthesis, performance targets
+``GnCfgDual``   2     32x32   2     Most simulation tests
+``GnCfgLayout`` 2     8x8     2     Layout build (``make pnr``)
+=============== ===== ======= ===== ==========================================
+
+3 Ports
+=======
+
+3.1 Port list
+-------------
+
+The top level ``gn_top`` has the ports below. ``P`` is ``num_pu``.
+
+======================== ===== ============================ ==========================================
+Port                     Dir   Type                         Function
+======================== ===== ============================ ==========================================
+``clk_i``                in    ``logic``                    Single clock, 2.6 ns target period
+``rst_ni``               in    ``logic``                    Active-low asynchronous reset
+``apb_req_i``            in    ``gn_apb_req_t``             APB4 register access, 16-bit byte address
+``apb_rsp_o``            out   ``gn_apb_rsp_t``             APB4 response, 32-bit data
+``host_req_i``           in    ``gn_host_req_t``            AXI4 subordinate, 512-bit, ring memory
+``host_rsp_o``           out   ``gn_host_rsp_t``            AXI4 subordinate responses
+``msi_req_o``            out   ``gn_msi_req_t``             AXI4 manager, write only, 32-bit
+``msi_rsp_i``            in    ``gn_msi_rsp_t``             MSI write responses
+``hbm_rd_req_o[2P]``     out   ``gn_hbm_rd_req_t``          HBM read, port ``2p+c`` is PU ``p``, pseudo-channel ``c``
+``hbm_rd_rsp_i[2P]``     in    ``gn_hbm_rd_rsp_t``          HBM read data
+``hbm_wr_req_o[P]``      out   ``gn_hbm_wr_req_t``          HBM write, one per PU for both pseudo-channels
+``hbm_wr_rsp_i[P]``      in    ``gn_hbm_wr_rsp_t``          HBM write responses
+``temp_i[P]``            in    ``gn_temp_t``                Temperature sensor code per PU, unused in this release
+======================== ===== ============================ ==========================================
+
+Port arrays are packed arrays ``[N-1:0]`` with element ``i`` in the low-order
+position. A packed struct lists its fields from the most significant bit
+down, so the last field declared sits at bit 0.
+
+3.2 Packed layouts
+------------------
+
+The AXI address channel structs share one field order. The table gives the
+bit positions for the three ID widths (HBM 6 bits, host 8 bits, MSI 4 bits).
+
+========= ============ ============ ============
+Field     HBM ``_ax``  Host ``_ax`` MSI ``_ax``
+========= ============ ============ ============
+``id``    94:89        96:89        92:89
+``addr``  88:25        88:25        88:25
+``len``   24:17        24:17        24:17
+``size``  16:14        16:14        16:14
+``burst`` 13:12        13:12        13:12
+``lock``  11           11           11
+``cache`` 10:7         10:7         10:7
+``prot``  6:4          6:4          6:4
+``qos``   3:0          3:0          3:0
+Width     95           97           93
+========= ============ ============ ============
+
+The data and response channel structs are laid out as follows.
+
+==================== ============================================================ =====
+Struct               Fields (bits)                                                Width
+==================== ============================================================ =====
+``gn_hbm_r_t``       ``id`` 520:515, ``data`` 514:3, ``resp`` 2:1, ``last`` 0     521
+``gn_hbm_w_t``       ``data`` 576:65, ``strb`` 64:1, ``last`` 0                   577
+``gn_hbm_b_t``       ``id`` 7:2, ``resp`` 1:0                                     8
+``gn_host_r_t``      ``id`` 522:515, ``data`` 514:3, ``resp`` 2:1, ``last`` 0     523
+``gn_host_w_t``      ``data`` 576:65, ``strb`` 64:1, ``last`` 0                   577
+``gn_host_b_t``      ``id`` 9:2, ``resp`` 1:0                                     10
+``gn_msi_w_t``       ``data`` 36:5, ``strb`` 4:1, ``last`` 0                      37
+``gn_msi_b_t``       ``id`` 5:2, ``resp`` 1:0                                     6
+==================== ============================================================ =====
+
+The request and response structs that form the ports are laid out as follows.
+
+==================== ================================================================================================ =====
+Struct               Fields (bits)                                                                                    Width
+==================== ================================================================================================ =====
+``gn_hbm_rd_req_t``  ``ar`` 96:2, ``ar_valid`` 1, ``r_ready`` 0                                                       97
+``gn_hbm_rd_rsp_t``  ``ar_ready`` 522, ``r`` 521:1, ``r_valid`` 0                                                     523
+``gn_hbm_wr_req_t``  ``aw`` 674:580, ``aw_valid`` 579, ``w`` 578:2, ``w_valid`` 1, ``b_ready`` 0                      675
+``gn_hbm_wr_rsp_t``  ``aw_ready`` 10, ``w_ready`` 9, ``b`` 8:1, ``b_valid`` 0                                         11
+``gn_host_req_t``    ``aw`` 775:679, ``aw_valid`` 678, ``w`` 677:101, ``w_valid`` 100, ``b_ready`` 99,
+                     ``ar`` 98:2, ``ar_valid`` 1, ``r_ready`` 0                                                       776
+``gn_host_rsp_t``    ``aw_ready`` 537, ``w_ready`` 536, ``b`` 535:526, ``b_valid`` 525, ``ar_ready`` 524,
+                     ``r`` 523:1, ``r_valid`` 0                                                                       538
+``gn_msi_req_t``     ``aw`` 132:40, ``aw_valid`` 39, ``w`` 38:2, ``w_valid`` 1, ``b_ready`` 0                         133
+``gn_msi_rsp_t``     ``aw_ready`` 8, ``w_ready`` 7, ``b`` 6:1, ``b_valid`` 0                                          9
+``gn_apb_req_t``     ``paddr`` 57:42, ``psel`` 41, ``penable`` 40, ``pwrite`` 39, ``pwdata`` 38:7, ``pstrb`` 6:3,
+                     ``pprot`` 2:0                                                                                    58
+``gn_apb_rsp_t``     ``pready`` 33, ``prdata`` 32:1, ``pslverr`` 0                                                    34
+``gn_temp_t``        ``valid`` 10, ``code`` 9:0                                                                       11
+==================== ================================================================================================ =====
+
+3.3 HBM address map
+-------------------
+
+Each PU has a private local space of 2^32 bytes over its two pseudo-channels.
+Addresses on the HBM ports are local byte addresses with the upper 32 bits
+zero. Bit 8 of the address selects the pseudo-channel, and a burst whose
+address has bit 8 equal to ``c`` is issued on read port ``2p+c``. The write
+port of a PU carries writes to both of its pseudo-channels. No burst crosses a
+256-byte boundary. The same local address on two PUs names two different
+bytes, because PUs never share memory.
+
+3.4 AXI use on the HBM and MSI ports
+------------------------------------
+
+The block issues only the transactions in the table below.
+
+================ ======== ====== ============ ========================================================
+Channel          Burst    Size   Length       IDs
+================ ======== ====== ============ ========================================================
+HBM read         INCR     6      0 to 3       0 for the weight class (in order), 1 to 63 for reserved reads
+HBM write        INCR     6      0 to 3       0 only
+MSI write        INCR     2      0            0 only
+================ ======== ====== ============ ========================================================
+
+At most 64 read bursts are outstanding per read port. Write beats are 64-byte
+aligned, and a partial beat uses WSTRB. RREADY is deasserted only while the
+next beat on that port is a weight-class beat (ID 0) that the weight FIFO
+cannot take yet, or for at most a few cycles while a reserved beat waits for
+its landing bank.
+
+3.5 Host port
+-------------
+
+The host port is a window of 16 KB of ring memory at addresses 0x0000 to
+0x3FFF. It takes INCR bursts of up to 256 beats of any size up to 64 bytes,
+with WSTRB. The responses are listed below.
+
+============================================== ==========================================
+Transaction                                    Response
+============================================== ==========================================
+INCR, every byte inside the window             OKAY
+Any byte outside the window                    DECERR, write data discarded, reads return zero
+FIXED or WRAP burst                            SLVERR
+Exclusive access                               Treated as normal, OKAY
+============================================== ==========================================
+
+Reads are served in order of arrival, and so are writes. Responses of one ID
+are returned in order.
+
+4 Clock and reset
+=================
+
+4.1 Clock
+---------
+
+The block runs on the single clock ``clk_i`` with a target period of 2.6 ns.
+Every input other than ``rst_ni`` is sampled, and every output is driven, on
+its rising edge.
+
+4.2 Block reset
+---------------
+
+``rst_ni`` is asserted asynchronously and its deassertion is synchronized
+inside the block by a two-flop synchronizer. It resets every control
+flip-flop, so the state after it is as listed below.
+
+======================================= ==========================================================
+State                                   After ``rst_ni``
+======================================= ==========================================================
+Registers                               Reset values of section 5
+Command and completion pointers         Zero, PHASE of the next record is 1
+Sequence number                         Zero
+Semaphores, error log, counters         Zero, log empty
+In-flight commands, PU queues, DMA      Empty, nothing outstanding
+Interrupt status and pending MSI        Cleared
+Ring memory contents                    Not reset (unknown after power-up)
+======================================= ==========================================================
+
+While ``rst_ni`` is low, and for the two synchronizer cycles after it rises,
+every ready and valid output of every port is low. In the first cycle after
+that, every port accepts a transfer. A host or APB transaction that was in
+progress when ``rst_ni`` fell is lost and gets no response. HBM and MSI
+transactions that were outstanding are abandoned, and a response that arrives
+for one of them afterwards is not expected by the block, so the testbench
+must reset its memory and host models together with the block.
+
+4.3 Engine reset
+----------------
+
+Writing 1 to CTRL.ENG_RESET stops fetching and cancels every command that was
+fetched and has not retired. The cancelled commands get no completion record.
+Each PU drops its queued work and stops its running work item at the next
+burst boundary. The running item then drains its outstanding AXI transactions
+exactly as after an error (section 10). When every PU has drained, the
+command processor, the distributor and the PUs are reset and CMD_HEAD is set
+to the value of CMD_TAIL at that moment, so commands that were written but not
+fetched are skipped. CTRL.ENG_RESET and STATUS.ENG_RESET read 1 from the write
+until the reset is complete.
+
+The engine reset clears and keeps the state below.
+
+====================================================== ===============================
+State                                                  After the engine reset
+====================================================== ===============================
+In-flight commands, PU queues and DMA state            Cleared after the drain
+Sequence number                                        Cleared, restarts at 0
+Semaphores SEM[0] to SEM[31]                           Cleared
+Error halt (STATUS.ERR_HALT)                           Cleared
+Running watchdog timers                                Cleared
+CMD_HEAD                                               Set to CMD_TAIL
+CMD_BASE, CMD_SIZE, CMD_TAIL                           Kept
+CPL_BASE, CPL_SIZE, CPL_TAIL, CPL_HEAD and PHASE       Kept
+CTRL.ENABLE and CTRL.HALT                              Kept
+IRQ_STATUS, IRQ_MASK, IRQ_COAL_COUNT, IRQ_COAL_TIMER   Kept
+WATCHDOG, MSI_ADDR_LO, MSI_ADDR_HI, MSI_DATA           Kept
+Error log, ERR_OVERFLOW, ECC_CORRECTED                 Kept
+Performance counters                                   Kept
+Ring memory                                            Kept
+====================================================== ===============================
+
+A write of CMD_TAIL during the engine reset is kept, and CMD_HEAD takes the
+tail value seen when the reset completes.
+
+4.4 Ports across resets
+-----------------------
+
+Each port behaves as below during and after the two resets.
+
+=============== ================================ ============================================== =========================================
+Port            During ``rst_ni``                During engine reset                            After either reset
+=============== ================================ ============================================== =========================================
+APB             PREADY low                       Available, every register accessible           Available
+Host AXI        All ready and valid low          Available                                      Available
+MSI AXI         All valid and ready low          Not affected, a pending MSI is sent            Available
+HBM read        ARVALID and RREADY low           No new AR, outstanding beats taken with         Idle until a command is dispatched
+                                                 RREADY high and discarded
+HBM write       AWVALID, WVALID, BREADY low      No new AW, started bursts get all W beats,      Idle until a command is dispatched
+                                                 every B is taken
+``temp_i``      Ignored                          Ignored                                        Ignored in this release
+=============== ================================ ============================================== =========================================
+
+5 Registers
+===========
+
+5.1 Register map
+----------------
+
+All registers are 32 bits wide at the APB byte offsets in the table. PREADY is
+asserted in the access phase, so there are no wait states. An access to an
+unmapped offset reads zero and gets PSLVERR. A write to a read-only register
+is ignored and gets no error.
+
+=============== =================== ====== ============ ===============================================================
+Offset          Name                Access Reset        Fields
+=============== =================== ====== ============ ===============================================================
+0x000           ID                  RO     0x474E4D50
+0x004           VERSION             RO     0x00010000
+0x008           CONFIG              RO     by config    [7:0] num_pu, [15:8] array_dim, [23:16] vec_lanes, [31:24] mesh_width
+0x010           CTRL                RW     0            [0] ENABLE, [1] HALT, [2] ENG_RESET, [3] CLEAR_ERROR
+0x014           STATUS              RO     0x00000008   [0] BUSY, [1] ERR_HALT, [2] ENG_RESET, [3] IDLE, [15:8] in-flight count
+0x020           CMD_BASE            RW     0            Command ring offset in ring memory, low 7 bits ignored
+0x024           CMD_SIZE            RW     0            Slots in the command ring, 2 to 128
+0x028           CMD_TAIL            RW     0            Producer index, 0 to CMD_SIZE-1
+0x02C           CMD_HEAD            RO     0            Next slot to fetch
+0x030           CPL_BASE            RW     0            Completion ring offset in ring memory, 32-byte aligned
+0x034           CPL_SIZE            RW     0            Records in the completion ring, 2 to 512
+0x038           CPL_TAIL            RO     0            Next record the block writes
+0x03C           CPL_HEAD            RW     0            Next record the host will read
+0x040           MSI_ADDR_LO         RW     0            MSI address [31:0]
+0x044           MSI_ADDR_HI         RW     0            MSI address [63:32]
+0x048           MSI_DATA            RW     0            MSI write data
+0x050           IRQ_STATUS          W1C    0            [0] COMPLETION, [1] ERROR, [2] THERMAL, [3] MSI_ERROR, [4] CPL_FULL
+0x054           IRQ_MASK            RW     0            1 enables the cause for MSI
+0x058           IRQ_COAL_COUNT      RW     1            Completions per COMPLETION cause, 0 and 1 both mean every one
+0x05C           IRQ_COAL_TIMER      RW     0            Cycles from the first uncounted completion to COMPLETION, 0 is off
+0x060           WATCHDOG            RW     0            Cycles a dispatched command may take for its work, 0 is off
+0x070           ERR_COUNT           RO     0            Records in the error log, 0 to 16
+0x074           ERR_OVERFLOW        RO     0            Records dropped on a full log, saturating
+0x078           ERR_POP             WO     n/a          Any write removes the oldest record
+0x080           ERR_REC0            RO     0            Oldest record [7:0] code, [15:8] opcode, [23:16] PU
+0x084           ERR_REC1            RO     0            Oldest record sequence number
+0x088           ERR_REC2            RO     0            Oldest record address [31:0]
+0x08C           ERR_REC3            RO     0            Oldest record address [63:32]
+0x090           ECC_CORRECTED       RO     0            Corrected single-bit errors in all buffers, saturating
+0x100 + 4i      SEM[i]              RW     0            Semaphore counter, i = 0 to 31
+0x400 + 8j      PERF[j] low         RO     0            Counter j bits [31:0]
+0x404 + 8j      PERF[j] high        RO     0            Counter j bits [63:32]
+=============== =================== ====== ============ ===============================================================
+
+CTRL.ENABLE allows fetching. CTRL.HALT stops fetching while in-flight
+commands finish. Writing 1 to CTRL.ENG_RESET starts an engine reset (section
+4.3), and the bit reads 1 until the reset is done. Writing 1 to
+CTRL.CLEAR_ERROR leaves the error halt (section 10), and the bit reads 0.
+STATUS.BUSY is 1 while a command is in flight. STATUS.IDLE is 1 when nothing
+is fetched, in flight or pending.
+
+5.2 Performance counters
+------------------------
+
+Each counter is 64 bits wide and is read as two words. Reading the low word
+latches the high word, so the low word must be read first. The counters are
+numbered as follows.
+
+================= ===========================================================
+Counter ``j``     Counts
+================= ===========================================================
+0                 Commands completed
+1                 Cycles with any command in flight
+2 + 4p            Busy cycles of PU ``p``
+3 + 4p            HBM bytes read by PU ``p``
+4 + 4p            HBM bytes written by PU ``p``
+5 + 4p            MAC operations issued by PU ``p`` (array steps x D x D)
+================= ===========================================================
+
+6 Command ring
+==============
+
+6.1 Fetch
+---------
+
+The command ring is CMD_SIZE slots of 128 bytes at CMD_BASE in ring memory.
+The host writes the slots and then writes CMD_TAIL. The block fetches slot
+CMD_HEAD and advances CMD_HEAD modulo CMD_SIZE whenever all of these hold:
+CTRL.ENABLE is 1, CTRL.HALT is 0, there is no error halt, and CMD_HEAD
+differs from CMD_TAIL. The ring therefore holds at most CMD_SIZE-1 commands.
+
+Every fetched command gets a sequence number. It is a 32-bit count of the
+commands fetched since the last ``rst_ni`` or engine reset, starting at 0.
+
+6.2 Command slot and header
+---------------------------
+
+A slot is sixteen little-endian 64-bit words, with word ``w`` at bytes
+``8w`` to ``8w+7``. Words 0 to 2 are common to every command. A reserved
+field must be zero, and a nonzero reserved field makes the command illegal.
+
+================= =============== ================================================================
+Word              Bits            Field
+================= =============== ================================================================
+0 (header)        7:0             OPCODE
+0                 8               IRQ, raise COMPLETION when this command retires
+0                 9               SEM_WAIT_EN
+0                 10              SEM_SIGNAL_EN
+0                 20:16           SEM_WAIT_IDX
+0                 28:24           SEM_SIGNAL_IDX
+0                 47:32           PU_MASK
+0                 49:48           DATAFLOW (0 auto, 1 OS, 2 IS)
+0                 52:50           POLICY (0 auto, 1 single, 2 OS-S, 3 IS-S, 4 OS-ST, 5 IS-ST)
+0                 15:11, 23:21,   Reserved
+                  31:29, 63:53
+1                 63:0            TAG, copied to the completion record
+2                 31:0            SEM_WAIT_VALUE
+2                 63:32           SEM_SIGNAL_AMOUNT
+================= =============== ================================================================
+
+The opcodes are listed below. Any other value is illegal.
+
+======== ============== =============================================
+Opcode   Name           Body
+======== ============== =============================================
+0x00     NOP            None
+0x01     GEMM           Section 6.3
+0x02     ATTENTION      Completes UNSUPPORTED (section 9)
+0x03     VECTOR         Completes UNSUPPORTED (section 9)
+0x04     REDUCE         Completes UNSUPPORTED (section 9)
+0x05     BROADCAST      Completes UNSUPPORTED (section 9)
+0x06     SHIFT          Completes UNSUPPORTED (section 9)
+0x07     MOE            Completes UNSUPPORTED (section 9)
+0x08     BARRIER        None
+0x09     SEMAPHORE      Section 6.4
+======== ============== =============================================
+
+6.3 GEMM body
+-------------
+
+The GEMM body occupies words 3 to 11. Words 12 to 15 are reserved.
+
+====== ======= ======================================================================
+Word   Bits    Field
+====== ======= ======================================================================
+3      15:0    M, 1 to D
+3      31:16   K, 1 to 16384
+3      63:32   N, 1 or more
+4      1:0     DTYPE (0 INT8, 1 FP8 E4M3)
+4      5:4     OUT_FMT (0 FP32, 1 BF16, 2 FP8 E4M3, 3 INT8)
+4      8       RESIDUAL_EN
+4      9       RESIDUAL_BF16, residual elements are BF16 (else FP32)
+4      63:32   X_SCALE, FP32
+4      3:2,    Reserved
+       7:6,
+       31:10
+5      63:0    X_ADDR
+6      63:0    W_ADDR
+7      63:0    WS_ADDR, per-channel FP32 weight scales
+8      63:0    R_ADDR, residual
+9      63:0    Y_ADDR
+10     31:0    X_STRIDE, bytes between rows of X
+10     63:32   Y_STRIDE
+11     31:0    R_STRIDE
+11     63:32   OUT_SCALE, FP32, used for FP8 and INT8 output
+====== ======= ======================================================================
+
+6.4 SEMAPHORE body
+------------------
+
+The SEMAPHORE body is word 3. NOP and BARRIER have no body, and their words 3
+to 15 are reserved.
+
+====== ======= =====================================
+Word   Bits    Field
+====== ======= =====================================
+3      31:0    VALUE
+3      33:32   OP (0 ADD, 1 WAIT)
+3      42:38   IDX
+3      37:34,  Reserved
+       63:43
+====== ======= =====================================
+
+6.5 Legality
+------------
+
+A command is illegal when any of the conditions below holds. It then
+completes with status FAILED and error ILLEGAL_CMD, and it is an error in the
+sense of section 10.
+
+* The opcode is not in the opcode table.
+* A reserved field is nonzero.
+* For GEMM, PU_MASK is zero or names a PU at or above ``num_pu``.
+* For GEMM, M is 0 or above D, K is 0 or above 16384, or N is 0.
+* For GEMM, an address has a nonzero bit above bit 31.
+* For GEMM, X_ADDR, Y_ADDR, R_ADDR, WS_ADDR or a stride is not a multiple of
+  64, or W_ADDR is not a multiple of 256.
+* For GEMM, DTYPE or OUT_FMT is out of range, DATAFLOW is 3 or POLICY is
+  above 5.
+* For GEMM with OS-S over ``P`` PUs, N is not a multiple of ``P``.
+
+6.6 Completion ring
+-------------------
+
+The completion ring is CPL_SIZE records of 32 bytes at CPL_BASE. The block
+writes record CPL_TAIL and then advances CPL_TAIL modulo CPL_SIZE. A record
+is visible to reads on the host port no later than the cycle in which
+CPL_TAIL advances past it.
+
+The ring is full when CPL_TAIL + 1 equals CPL_HEAD modulo CPL_SIZE. While it
+is full, retirement waits and IRQ_STATUS.CPL_FULL is set at once. The wait
+does not count towards the watchdog. No record is ever overwritten before the
+host has moved CPL_HEAD past it.
+
+6.7 Completion record
+---------------------
+
+A record is little endian with the fields below.
+
+========== ==============================================================================
+Bytes      Field
+========== ==============================================================================
+0 to 7     TAG
+8 to 11    SEQ, sequence number
+12         OPCODE
+13         [2:0] STATUS (0 OK, 1 FAILED, 2 ABORTED, 3 UNSUPPORTED), [6:3] zero, [7] PHASE
+14         ERR_CODE
+15         Zero
+16 to 17   ERR_PU_MASK, PUs that reported an error
+18 to 19   Zero
+20 to 23   CYCLES from fetch to retire, saturating, informational only
+24 to 31   ERR_ADDR, local address of the first failing access, else 0
+========== ==============================================================================
+
+PHASE is 1 on the first pass through the ring after ``rst_ni`` and flips
+every time CPL_TAIL wraps to 0.
+
+6.8 Error codes
+---------------
+
+The error codes used in completion records and in the error log are listed
+below.
+
+====== ================================
+Code   Meaning
+====== ================================
+0x00   None
+0x01   HBM read SLVERR
+0x02   HBM read DECERR
+0x03   HBM write SLVERR
+0x04   HBM write DECERR
+0x05   Uncorrectable ECC error
+0x06   Illegal command
+0x07   Watchdog
+0x08   Critical temperature
+0x09   Link poison
+0x0A   MSI write error
+====== ================================
+
+7 Dispatch, ordering and retire
+===============================
+
+7.1 Dispatch and retire
+-----------------------
+
+Commands are fetched and decoded one at a time in ring order and dispatched
+in ring order. Up to 16 commands are in flight between dispatch and retire. A
+GEMM is placed on the PUs of its PU_MASK (section 8.5). Each PU runs the work
+items it receives in dispatch order. Commands with disjoint PU sets therefore
+run concurrently, and commands that share a PU are ordered on that PU.
+
+A command completes when all its work items have finished and every HBM write
+they issued has its B response. Completion records are written strictly in
+ring order, so a command that completes early waits for its predecessors.
+
+7.2 Synchronization commands
+----------------------------
+
+NOP completes OK at once, in ring order. BARRIER holds dispatch until every
+earlier command whose PU set intersects its PU_MASK has completed, and then
+completes OK. A BARRIER with a zero PU_MASK covers all PUs. SEMAPHORE ADD
+waits like a barrier for the earlier commands on its PU_MASK, then adds VALUE
+to SEM[IDX] modulo 2^32 and completes OK. SEMAPHORE WAIT holds dispatch until
+SEM[IDX] >= VALUE (unsigned) and then completes OK.
+
+Any command can also carry semaphore fields in its header. With SEM_WAIT_EN
+set, its dispatch is held until SEM[SEM_WAIT_IDX] >= SEM_WAIT_VALUE. With
+SEM_SIGNAL_EN set, SEM_SIGNAL_AMOUNT is added to SEM[SEM_SIGNAL_IDX] when the
+command retires with status OK, and nothing is added for any other status.
+Time spent waiting on a semaphore does not count towards the watchdog.
+
+7.3 Ordering rules
+------------------
+
+The table gives the outcome wherever two requests can meet on one address or
+resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Host writes a slot between CMD_HEAD and CMD_TAIL that may be fetched
+     - Not allowed. The command fetched is any mix of the old and new 64-byte halves of the slot.
+   * - Host rewrites a slot after CMD_HEAD has moved past it
+     - Allowed. The command already fetched from it is not affected.
+   * - CMD_TAIL write while a fetch is in progress
+     - The new tail takes effect for fetch on the next cycle and is never lost.
+   * - CMD_TAIL write during an engine reset
+     - Kept. It applies after the reset (section 4.3).
+   * - A work item reads what an earlier command on the same PU wrote
+     - The read returns the written data, because before a PU issues the reads of a work item it waits for the B response of every earlier write of that PU.
+   * - Two commands write the same local address of one PU
+     - The data of the later command in ring order remains.
+   * - Two PUs write the same local address
+     - No conflict. The addresses name different bytes (section 3.3).
+   * - Commands on disjoint PU sets
+     - They run in any order relative to each other. Their records are still written in ring order.
+   * - Semaphore add and semaphore wait evaluated in one cycle
+     - The wait sees the value before the add. It passes one cycle later at the earliest.
+   * - Host write of SEM[i] and a hardware add to SEM[i] in one cycle
+     - The add is applied to the value written by the host.
+   * - Host read and write of one address in flight together on the host port
+     - They take effect in the order in which the port accepts them, and that order is free.
+   * - Block writes a completion record that the host reads
+     - The record is visible to host reads no later than the cycle in which CPL_TAIL advances past it.
+   * - Completion ring full
+     - Retirement waits for CPL_HEAD to move. No record is overwritten.
+   * - Error in command C
+     - Earlier commands retire normally. C retires FAILED and every later fetched command retires ABORTED (section 10).
+   * - Interrupt causes rise while an MSI is outstanding
+     - They are merged into one further MSI (section 11).
+   * - Software write of 1 to an IRQ_STATUS bit and a hardware set of the same bit in one cycle
+     - The set wins. The bit reads 1 afterwards, so no event is lost.
+   * - ERR_POP and a new error record in one cycle while the log holds 16 records
+     - The pop is applied first, so the new record is kept and ERR_OVERFLOW does not change.
+   * - Engine reset and the COMPLETION coalescing state
+     - The engine reset clears the coalescing count and timer. IRQ_STATUS and IRQ_MASK keep their values.
+   * - Writes of CMD_BASE, CMD_SIZE, CPL_BASE or CPL_SIZE
+     - Software writes them only while STATUS.IDLE is 1. A write at another time leaves the fetch and record addresses unspecified until the block is idle again. CMD_SIZE and CPL_SIZE values outside their legal ranges, and a CMD_TAIL at or above CMD_SIZE, leave fetch unspecified.
+   * - Nonzero body words of ATTENTION, VECTOR, REDUCE, BROADCAST, SHIFT and MOE
+     - Not checked in this release. These commands complete UNSUPPORTED whatever their body holds.
+
+8 GEMM
+======
+
+8.1 Operation
+-------------
+
+GEMM computes ``Y[m, n] = out(scale(acc[m, n]))`` with
+``acc[m, n] = sum over k of X[m, k] * W[k, n]`` for ``m < M``, ``n < N`` and
+``k < K``. X and W have the same DTYPE.
+
+8.2 Number formats
+------------------
+
+INT8 is two's complement. FP8 E4M3 is the variant without infinities (bias
+7, largest magnitude 448, codes 0x7F and 0xFF are NaN). In GEMM inputs a NaN
+code is read as zero, and so is negative zero.
+
+The accumulator holds the exact sum as a two's complement integer in units of
+its LSB, which is 1 for INT8 and 2^-18 for FP8. Every E4M3 product is a whole
+number of 2^-18. The accumulator is 52 bits wide in the PE, never overflows
+for K up to 16384, and is sign-extended to a 64-bit lane when it leaves the
+array.
+
+FP32 is IEEE 754 binary32. Every FP32 operation rounds to nearest with ties to
+even, and subnormal inputs and results are kept (no flush to zero). A NaN
+result is 0x7FC00000.
+
+8.3 Epilogue
+------------
+
+Each output element is formed by the steps below, in this order.
+
+1. ``f0 = FP32(acc x LSB)``, rounded to nearest even from the exact 64-bit lane
+   value.
+2. ``f1 = f0 x X_SCALE`` with one rounding.
+3. With RESIDUAL_EN, ``y = fma(f1, WS[n], r[m, n])`` with one rounding, where
+   the residual element ``r`` is FP32 or BF16 widened exactly. Without it,
+   ``y = f1 x WS[n]`` with one rounding. ``WS[n]`` is the FP32 value at
+   ``WS_ADDR + 4n``.
+4. The output conversion of the table below.
+
+=========== =====================================================================================
+OUT_FMT     Result
+=========== =====================================================================================
+FP32        ``y``
+BF16        ``y`` rounded to nearest even to BF16, which can overflow to infinity. NaN gives 0x7FC0.
+FP8 E4M3    ``q = y x OUT_SCALE`` with one rounding, then rounded to nearest even among E4M3
+            values. A magnitude above 448 after rounding, or an infinity, gives 0x7E or 0xFE. NaN
+            gives 0x7F. A result that rounds to zero keeps its sign (0x80 for negative zero).
+INT8        ``q = y x OUT_SCALE`` with one rounding, then rounded to the nearest integer with ties
+            to even and saturated to -128 and 127, infinities included. NaN gives 0.
+=========== =====================================================================================
+
+8.4 Memory layouts
+------------------
+
+X and Y are row-major. ``X[m, k]`` is at ``X_ADDR + m x X_STRIDE + k`` and
+``Y[m, n]`` is at ``Y_ADDR + m x Y_STRIDE + n x size(OUT_FMT)``. The residual
+``r[m, n]`` is at ``R_ADDR + m x R_STRIDE + n x rsize`` with ``rsize`` 2 for
+BF16 and 4 for FP32. X_STRIDE must be at least K, Y_STRIDE at least
+``N x size(OUT_FMT)`` and R_STRIDE at least ``N x rsize``. Only the bytes of
+``Y[m, n]`` for ``m < M`` and ``n < N`` are written, and no other byte in HBM
+is written.
+
+W is stored in panels of D bytes width. The stored tensor is laid out for one
+dataflow, and the dataflow of the command must match it (section 8.6). The
+two layouts are given below.
+
+====== ====================== =================== ================================================================
+Layout Panels                 Panel size (bytes)  Byte at ``W_ADDR + panel offset + i x D + j`` holds
+====== ====================== =================== ================================================================
+OS     ``ceil(N/D)``          ``Kp x D``          ``W[i, p x D + j]`` in panel ``p``, row ``i``
+IS     ``ceil(K/D)``          ``Np x D``          ``W[q x D + j, i]`` in panel ``q``, column ``i``
+====== ====================== =================== ================================================================
+
+``Kp`` is K rounded up to a multiple of 8, and ``Np`` is N rounded up to a
+multiple of 8. Panel ``p`` of the OS layout starts at ``p x Kp x D`` and panel
+``q`` of the IS layout at ``q x Np x D``. Padding bytes (``k >= K`` or
+``n >= N``) can hold any value and do not affect the result. The layout does
+not depend on M, so one stored weight tensor serves every batch size. For
+D = 32 a panel row or column is 32 bytes, and eight of them form one 256-byte
+burst.
+
+8.5 Placement and partitioning
+------------------------------
+
+POLICY selects how the GEMM is split over the PUs of PU_MASK, as follows.
+
+============ ==================================================================================
+POLICY       Placement
+============ ==================================================================================
+0 (auto)     Single when PU_MASK has one bit set, OS-S otherwise
+1 (single)   PU_MASK must have exactly one bit set, the whole GEMM runs on that PU
+2 (OS-S)     N is split into P equal shards of ``Ns = N/P`` over the P PUs of PU_MASK
+3 to 5       IS-S, OS-ST and IS-ST complete UNSUPPORTED in this release
+============ ==================================================================================
+
+With OS-S, the i-th PU of PU_MASK in ascending index order computes columns
+``i x Ns`` to ``(i+1) x Ns - 1``. Every PU finds its own operands at the same
+local addresses in its own memory. These are the full X (replicated in every
+PU), its own shard of W laid out as a tensor of K x Ns, its Ns weight scales
+and its M x Ns residual block. It writes its M x Ns block of Y at Y_ADDR.
+
+8.6 Dataflow and shape
+----------------------
+
+The array runs in one of three logical shapes with R rows and ``C = D x D / R``
+columns. R is D/4 when M <= D/4, D/2 when M <= D/2, and D otherwise. The
+shape depends only on M.
+
+DATAFLOW 1 selects OS and DATAFLOW 2 selects IS. DATAFLOW 0 (auto) applies
+the rule below to the shard (K, Ns) of the PU and never to M. Software lays W
+out for the dataflow that the rule gives, or for the one it forces.
+
+============================================================= ==========
+Condition on the shard, first match                           Dataflow
+============================================================= ==========
+``2K >= 3Ns``                                                 OS
+``2Ns >= 3K``                                                 IS
+``ceil(ceil(Ns/D)/4) x Kp <= ceil(ceil(K/D)/4) x Np``          OS
+Any other shard                                               IS
+============================================================= ==========
+
+In this release IS runs only when K <= C for the chosen shape, so the
+stationary operand is one tile. An IS GEMM with K > C completes UNSUPPORTED.
+
+Activations, weight scales and residual are loaded at the start of a work
+item and must fit in the PU buffers. A GEMM completes UNSUPPORTED unless both
+limits hold:
+
+* ``M x roundup(K, 64) <= 65536`` bytes
+* ``4 x Ns + (RESIDUAL_EN ? M x roundup(Ns x rsize, 64) : 0) <= 32768`` bytes
+
+8.7 Fetch once
+--------------
+
+Every weight byte of a work item, padding included, is read exactly once. So
+is every byte of the X rows, the scales and the residual rows, each rounded to
+whole 64-byte beats.
+
+9 Commands not built in this release
+====================================
+
+The opcodes in this section are decoded, and a command with one of them and a
+legal header completes with status UNSUPPORTED and error code 0 without
+touching HBM. Its header fields
+(semaphores, IRQ, TAG) act as for any other command, and since it does not
+retire OK its SEM_SIGNAL amount is not added. The body of each command will
+be defined when it is built.
+
+When the collectives are built, a collective that any participant has started
+will run to its last flit after an abort or a failure, with poisoned flits in
+place of the missing data, as the gloucester-nmp Microarchitecture describes
+in section 8.2.
+
+9.1 ATTENTION
+-------------
+
+Completes UNSUPPORTED in this release. The body will be defined when
+attention is built.
+
+9.2 VECTOR
+----------
+
+Completes UNSUPPORTED in this release. The body will be defined when the
+vector operators are built. The results of the vector operators for fully
+masked rows, huge logits and FP8 saturation are not specified in this
+release.
+
+9.3 REDUCE
+----------
+
+Completes UNSUPPORTED in this release. The body will be defined when the link
+router is built.
+
+9.4 BROADCAST
+-------------
+
+Completes UNSUPPORTED in this release. The body will be defined when the link
+router is built.
+
+9.5 SHIFT
+---------
+
+Completes UNSUPPORTED in this release. The body will be defined when the link
+router is built.
+
+9.6 MOE
+-------
+
+Completes UNSUPPORTED in this release. The body will be defined when MoE
+dispatch is built.
+
+10 Errors and abort
+===================
+
+The first error of a command marks it FAILED with the code of that error. The
+errors are an HBM read or write error response (SLVERR or DECERR), an
+uncorrectable ECC error in a PU buffer, an illegal command, and the watchdog.
+After the error the block does the following.
+
+1. It stops fetching and sets STATUS.ERR_HALT.
+2. It cancels every later command that is already dispatched. Their PUs drop
+   queued items and stop running ones at the next burst boundary.
+3. It retires earlier commands normally.
+4. It retires the failed command with its error code, and every later fetched
+   command with status ABORTED and error code 0.
+5. It pushes one error record to the error log and sets IRQ_STATUS.ERROR.
+
+A stopped work item drains its outstanding AXI transactions. Outstanding
+reads are accepted with RREADY high and their data discarded. Started write
+bursts are completed with all their W beats, and their B responses are
+awaited. HBM data written by a FAILED or ABORTED command is unspecified
+within its Y block, and nothing outside its Y block is written.
+
+Writing CTRL.CLEAR_ERROR leaves the halt. Fetching resumes at CMD_HEAD, and
+commands that were fetched and aborted are not fetched again.
+
+An error record holds the code, the opcode, the PU, the sequence number and
+an address. The PU is the lowest PU that reported the error, or 0xFF for an
+error that does not come from a PU. The address is the local address of the
+failing burst for HBM errors and 0 otherwise. The log holds 16 records. When
+it is full, new records are dropped and counted in ERR_OVERFLOW.
+
+Corrected single-bit ECC errors are counted in ECC_CORRECTED and do not fail
+a command.
+
+11 Interrupts and MSI
+=====================
+
+IRQ_STATUS bits are set by the events in the table. Software clears a bit by
+writing 1 to it.
+
+============== =================================================================================
+Bit            Set when
+============== =================================================================================
+COMPLETION     The records retired since COMPLETION was last set reach IRQ_COAL_COUNT, or
+               IRQ_COAL_TIMER (nonzero) cycles have passed since the first such uncounted record,
+               or a command with the IRQ bit retires
+ERROR          A command fails
+THERMAL        Not set in this release
+MSI_ERROR      An MSI write gets a response other than OKAY
+CPL_FULL       Retirement waits on a full completion ring
+============== =================================================================================
+
+For every bit of ``IRQ_STATUS & IRQ_MASK`` that goes from 0 to 1, one MSI
+write of MSI_DATA to the address ``{MSI_ADDR_HI, MSI_ADDR_LO}`` is sent.
+Causes that rise while an MSI is outstanding are merged into one further MSI.
+
+12 Cycle model
+==============
+
+The cycle count of a command runs from the APB write of CMD_TAIL that makes
+it visible to the last beat of its completion record. The HBM model used for
+the bounds has a read latency ``Lr`` from the AR handshake to the first R beat
+(150 cycles for the targets, any value up to 200 in tests), a write-response
+latency ``Lb`` of 60 cycles from the last W beat to B, full rate of one beat
+per cycle per port, and no refresh.
+
+For a GEMM submitted to an idle block, the bound uses the symbols of section
+8.6 on the PU with the largest shard:
+
+``T = 64 + Tres + 2 Lr + Tsteps + (2D + 32) + Ttail + Lb + 64``
+
+The terms are defined in the table.
+
+=========== ==================================================================================================
+Term        Value
+=========== ==================================================================================================
+``Tres``    ``ceil(Bres / 128)``, with
+            ``Bres = M x roundup(K, 64) + roundup(4 Ns, 64) + (RESIDUAL_EN ? M x roundup(Ns x rsize, 64) : 0)``
+``Tsteps``  OS: ``max(Nt x Kp, ceil(Pn x Kp x D / 128))`` with ``G = C / D`` panels per tile,
+            ``Pn = ceil(Ns / D)`` panels and ``Nt = ceil(Pn / G)`` tiles
+``Tsteps``  IS: ``Np x max(1, R / 16)`` with ``Np = roundup(Ns, 8)``
+``Ttail``   ``ceil(R x min(C, Ns) / 16) + ceil(M x roundup(min(C, Ns) x osize, 64) / 64)``, where ``osize``
+            is the output element size in bytes
+=========== ==================================================================================================
+
+NOP, BARRIER and SEMAPHORE on an idle block are bounded by 200 cycles, and so
+is a command that completes UNSUPPORTED or FAILED as illegal. For a sequence
+of commands submitted together, the bound is the sum of their bounds.
+
+13 Targets
+==========
+
+The performance target of this release is given below. It is measured by
+``make perf`` on ``GnCfgFull``.
+
+=============================================================================== ============
+Case                                                                            Limit
+=============================================================================== ============
+4096x4096 INT8 GEMM, M = 8, OS-S over 16 PUs (Ns = 256, K = 4096), ``Lr`` = 150  9,000 cycles
+=============================================================================== ============

@@ -1,0 +1,49 @@
+rtl/gn_pkg.sv
+rtl/gn_sram_1rw.sv
+rtl/gn_secded_enc.sv
+rtl/gn_secded_dec.sv
+rtl/gn_fifo.sv
+rtl/gn_rst_sync.sv
+rtl/gn_wfifo.sv
+rtl/gn_bankbuf.sv
+rtl/gn_abuf.sv
+rtl/gn_accbuf.sv
+rtl/gn_pe.sv
+rtl/gn_array_skew.sv
+rtl/gn_array_grid.sv
+rtl/gn_array_combiner.sv
+rtl/gn_array.sv
+rtl/gn_vec_pkg.sv
+rtl/gn_vec_fix2f.sv
+rtl/gn_vec_fmul.sv
+rtl/gn_vec_fma.sv
+rtl/gn_vec_cvt.sv
+rtl/gn_vec_lane.sv
+rtl/gn_vec.sv
+rtl/gn_dma_pkg.sv
+rtl/gn_dma_rd_track.sv
+rtl/gn_dma_agen.sv
+rtl/gn_dma_rd_port.sv
+rtl/gn_dma_wr.sv
+rtl/gn_dma.sv
+rtl/gn_seq_pkg.sv
+rtl/gn_seq_walk.sv
+rtl/gn_seq_feed.sv
+rtl/gn_seq_collect.sv
+rtl/gn_seq_epi.sv
+rtl/gn_seq_ctl.sv
+rtl/gn_seq.sv
+rtl/gn_pu.sv
+rtl/gn_cmd_pkg.sv
+rtl/gn_ring.sv
+rtl/gn_cmd_fetch.sv
+rtl/gn_cmd_sem.sv
+rtl/gn_cmd_retire.sv
+rtl/gn_cmd.sv
+rtl/gn_dist.sv
+rtl/gn_regs.sv
+rtl/gn_errlog.sv
+rtl/gn_irq.sv
+rtl/gn_perf.sv
+rtl/gn_ctl.sv
+rtl/gn_top.sv
