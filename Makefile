@@ -47,13 +47,13 @@ all: lint test elab
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@mkdir -p $(BUILD_DIR)/lint
-	@for top in $(VLINT_TOPS); do \
-	  echo "verilator -Wall: $$top"; \
-	  $(VERILATOR) --lint-only -Wall --timing -f $(TOP_LIST) $(LAYOUT_WRAP) \
-	    $(wildcard $(RTL_DIR)/lint/*.vlt) --top-module $$top \
-	    --Mdir $(BUILD_DIR)/lint || exit 1; \
-	done
+
+vlint-%:
+	@mkdir -p $(BUILD_DIR)/lint/$*
+	@echo "verilator -Wall: $*"
+	@$(VERILATOR) --lint-only -Wall --timing -f $(TOP_LIST) $(LAYOUT_WRAP) \
+	  $(wildcard $(RTL_DIR)/lint/*.vlt) --top-module $* --Mdir $(BUILD_DIR)/lint/$*
+	@echo "verilator -Wall: $* clean"
 
 lint-slang:
 	@for top in $(LINT_TOPS); do \
@@ -76,15 +76,14 @@ test:
 # Elaboration checks
 # ----------------------------------------------------------------------------
 
-elab:
+elab: $(addprefix elab-,$(ELAB_TOPS))
+
+elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	@for top in $(ELAB_TOPS); do \
-	  echo "yosys elab: $$top"; \
-	  ELAB_TOP=$$top ELAB_FILES="-f $(TOP_LIST) $(LAYOUT_WRAP) $(RAM_BB)" \
-	    $(YOSYS) -q -l $(BUILD_DIR)/elab/$$top.log -c scripts/elab.tcl \
-	    || exit 1; \
-	  echo "yosys elab: $$top clean"; \
-	done
+	@echo "yosys elab: $*"
+	@ELAB_TOP=$* ELAB_FILES="-f $(TOP_LIST) $(LAYOUT_WRAP) $(RAM_BB)" \
+	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c scripts/elab.tcl
+	@echo "yosys elab: $* clean"
 
 # ----------------------------------------------------------------------------
 # Outside CI: protocol models, proofs, mutants

@@ -165,10 +165,20 @@ with WSTRB. The responses are listed below.
 Transaction                                    Response
 ============================================== ==========================================
 INCR, every byte inside the window             OKAY
+Read of a row with an uncorrectable ECC error  SLVERR, data as stored
 Any byte outside the window                    DECERR, write data discarded, reads return zero
 FIXED or WRAP burst                            SLVERR
 Exclusive access                               Treated as normal, OKAY
 ============================================== ==========================================
+
+Ring memory is protected by SECDED on every 64-bit lane and is never
+initialized by the block, so after power-up its check bits are random.
+Software must write the whole completion ring once (zeros will do) before it
+writes CTRL.ENABLE, because the block writes a 32-byte record into a 64-byte
+row by read-modify-write and keeps the error of any lane that was never
+written. A host read of a 64-byte row that holds never-written bytes can get
+SLVERR, and a command fetched from never-written bytes fails with the
+uncorrectable-ECC code.
 
 Reads are served in order of arrival, and so are writes. Responses of one ID
 are returned in order.

@@ -78,8 +78,22 @@ The checks below are missing or limited in this release.
 
    * - Gap
      - Reason
-   * - No Murphi model of the command ring, barrier and retire pipeline
-     - Only the link credit protocol has a model in this release.
+   * - The ring protocol model is cut down
+     - To finish within five minutes it leaves out the engine reset, interrupts, the watchdog and NOP, and uses two-deep queues and a one-record completion ring. Its header lists every cut.
+   * - Verilator ``-Wall`` does not run on the 16-PU top
+     - Flattening 16 PUs of 1,024 PEs needs more than the 23 GB of this machine, even with ``gn_array`` as a hierarchical block. ``make lint`` runs Verilator on the layout top, the full-size ``gn_pu`` and the 16-PU ``gn_ctl``, and slang on both shipped tops.
+   * - ``make elab`` does not flatten the 16-PU top
+     - For the same reason it checks the layout top whole and the full-size ``gn_pu`` and 16-PU ``gn_ctl`` separately.
+   * - Only the PE has been synthesized
+     - ``gn_pe`` meets 2.6 ns with 1,276 ps of slack (syn/pe, ORFS synthesis and STA at the slow corner). One vector lane was estimated at +356 ps outside the make targets. Nothing else is timed, in particular the single drain and stationary shift enables that fan out to every PE, the abort search in the command processor and the merge paths of the buffers.
+   * - ``make test`` takes longer than the ten-minute aim
+     - The top-level and PU testbenches of the 32x32 configuration take several minutes each to verilate, and ``make mutants-ci`` builds 30 copies. A CI run takes about an hour.
+   * - Corrected ECC errors are undercounted in the weight FIFO and banked buffers
+     - Each reports at most one corrected error per cycle, and partial writes do not scrub a corrected word, so a stored single-bit error is counted again on every read.
+   * - Fixed priority in the accumulator buffer
+     - The lowest-priority client can be starved for long stretches under heavy traffic. The sequencer's client set has not been shown to need more.
+   * - Reserved reads of short rows
+     - The DMA generates one burst per cycle over both ports, so rows shorter than 128 bytes load at 64 bytes per cycle while the cycle model's Tres assumes 128.
    * - The link model leaves out payload values, mesh shapes, concurrent collectives and the resets
      - Kept small enough to run in about two minutes. Each left-out part needs its own model or a larger one.
    * - Review findings without a covering test
@@ -94,4 +108,22 @@ Every failing test and every missed target of the release is listed in this
 section, with its reason. A failing test stays in the suite and is reported
 as a known failure, so it does not fail CI.
 
-The results of this release have not been entered in this section yet.
+The failing test cases and missed targets are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test or target
+     - Reason
+   * - ``int8_m32_k8_many_tiles`` (test-pu-known)
+     - M = 32 and K = 8 over ten 32x32 tiles takes 1,720 cycles against a bound of 818. The 16-lane epilogue needs 64 cycles per tile, and the cycle model of the interface specification charges only the last tile's epilogue, so no design meets this bound. The cycle model needs a per-tile term for short K.
+   * - ``gemv_int8_os``, ``gemv_fp8`` (test-top)
+     - M = 1 GEMVs with K = 300 (INT8) and K = 200 (FP8), OS by rule, read every operand and then hang without writing Y. M = 1 with K = 64 passes.
+   * - ``gemv_int8_is``, ``dataflow_is_rule``, ``dataflow_is_override`` (test-top)
+     - IS GEMMs with K at most C end FAILED with an uncorrectable ECC error on the PU, and the accumulator buffer's request-hold assertion fires in the forced case. A read of a buffer word that was never written is the suspected cause.
+   * - 4096x4096 projection over 16 PUs (make perf)
+     - Not measured. Verilating the 16-PU build ran out of memory twice. The reference model puts the specification's bound for this command at 9,136 cycles with BF16 output, above the 9,000-cycle target.
+   * - Layout build cannot run a GEMM
+     - The sequencer supports only D = 32, so the 8x8 layout configuration elaborates and lints but stops at an assertion when a GEMM starts. ``make synth`` and ``make pnr`` are not built.
+

@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 CXX       ?= g++
 PYTHON    ?= python3
 
-TOP_BUILD   := $(BUILD_DIR)/top
+TOP_BUILD   ?= $(BUILD_DIR)/top
 PY_BUILD    := $(BUILD_DIR)/py
 TOP_MODEL   := dv/model
 TOP_HARNESS := dv/harness
@@ -27,11 +27,12 @@ TB_RTL  := $(wildcard $(RTL_DIR)/*.sv) $(wildcard $(RTL_DIR)/*.f) $(wildcard $(R
            $(TOP_HARNESS)/gn_tb_top.sv $(TOP_HARNESS)/gn_tb.vlt
 
 # The verilated design is built once into a library, so that a change in the
-# harness or the tests recompiles only those files.
+# harness or the tests recompiles only those files. Constructor and settle code
+# runs once per test, so it is compiled without optimization to save build time.
 TB_VFLAGS := --cc --build -j 2 --assert -Wno-fatal \
              --x-assign unique --x-initial unique \
              --top-module gn_tb_top --prefix Vgn_tb_top \
-             -CFLAGS "-O1"
+             -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 VERILATOR_ROOT_DIR = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TB_CXXFLAGS = -O1 -std=c++17 -ffp-contract=off -fno-fast-math \
@@ -39,10 +40,11 @@ TB_CXXFLAGS = -O1 -std=c++17 -ffp-contract=off -fno-fast-math \
               -isystem $(VERILATOR_ROOT_DIR)/include -isystem $(VERILATOR_ROOT_DIR)/include/vltstd
 
 TB_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
+TOP_SHARDS  ?= 2
 
 UNIT_TESTS += test-model test-py test-top
 
-.PHONY: test-model test-py test-top perf
+.PHONY: test-model test-py test-top perf perf-dual
 
 # ----------------------------------------------------------------------------
 # Reference model
@@ -82,24 +84,38 @@ $(TOP_BUILD)/dual/libVgn_tb_top.a: $(TB_RTL)
 	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TOP_BUILD)/dual \
 	  $(wildcard $(RTL_DIR)/lint/*.vlt) $(TOP_HARNESS)/gn_tb.vlt -f $(RTL_DIR)/gn_top.f $(TOP_HARNESS)/gn_tb_top.sv
 
-# Verilating sixteen PUs needs more memory than a shared machine may spare, so
-# the build is capped and fails cleanly instead of exhausting the host.
-TOP_FULL_MEMORY_KB ?= 10000000
+# GnCfgFull is verilated hierarchically because the flat build exhausts the
+# memory of a shared host. Each step is capped in memory and the whole build
+# in time, so it fails cleanly and reports its peak memory instead.
+TOP_FULL_MEMORY_KB ?= 12582912
+TOP_FULL_SECONDS   ?= 1800
 
-$(TOP_BUILD)/full/libVgn_tb_top.a: $(TB_RTL)
+$(TOP_BUILD)/full/libVgn_tb_top.a: $(TB_RTL) $(TOP_HARNESS)/gn_tb_hier.vlt
 	@mkdir -p $(TOP_BUILD)/full
 	@start=$$(date +%s); ulimit -v $(TOP_FULL_MEMORY_KB); \
-	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TOP_BUILD)/full +define+GN_TB_FULL \
-	  $(wildcard $(RTL_DIR)/lint/*.vlt) $(TOP_HARNESS)/gn_tb.vlt -f $(RTL_DIR)/gn_top.f $(TOP_HARNESS)/gn_tb_top.sv || exit 1; \
-	echo "perf: GnCfgFull verilator build took $$(( $$(date +%s) - start )) s" | tee $(TOP_BUILD)/full/build_time.txt
+	/usr/bin/time -v -o $(TOP_BUILD)/full/build_usage.txt timeout $(TOP_FULL_SECONDS) \
+	  $(VERILATOR) $(TB_VFLAGS) --hierarchical --Mdir $(TOP_BUILD)/full +define+GN_TB_FULL \
+	  $(wildcard $(RTL_DIR)/lint/*.vlt) $(TOP_HARNESS)/gn_tb_hier.vlt -f $(RTL_DIR)/gn_top.f \
+	  $(TOP_HARNESS)/gn_tb_top.sv; status=$$?; \
+	peak=$$(sed -n 's/.*Maximum resident set size (kbytes): //p' $(TOP_BUILD)/full/build_usage.txt); \
+	echo "perf: GnCfgFull hierarchical build exit $$status after $$(( $$(date +%s) - start )) s," \
+	  "peak resident $${peak:-unknown} kB, cap $(TOP_FULL_MEMORY_KB) kB virtual per process," \
+	  "limit $(TOP_FULL_SECONDS) s" | tee $(TOP_BUILD)/full/build_time.txt; \
+	exit $$status
 
+# A hierarchical build leaves one library per block in its own folder.
 $(TOP_BUILD)/%/tb/gn_tb: $(TOP_BUILD)/%/libVgn_tb_top.a $(TB_SRCS) $(TB_HDRS)
 	@mkdir -p $(dir $@)
 	$(CXX) $(TB_CXXFLAGS) -I$(TOP_BUILD)/$* $(if $(filter full,$*),-DGN_TB_FULL) -o $@ $(TB_SRCS) \
-	  $(TOP_BUILD)/$*/libVgn_tb_top.a $(TOP_BUILD)/$*/libverilated.a -pthread -latomic
+	  $(TOP_BUILD)/$*/libVgn_tb_top.a $$(find $(TOP_BUILD)/$* -mindepth 2 -maxdepth 2 -name 'lib*.a' ! -path '*/tb/*') \
+	  $(TOP_BUILD)/$*/libverilated.a -pthread -latomic
 
 test-top: $(TOP_BUILD)/dual/tb/gn_tb
-	$(TOP_BUILD)/dual/tb/gn_tb $(TB_RUN_ARGS)
+	bash $(TOP_TESTS)/gn_run_shards.sh $(TOP_BUILD)/dual/tb/gn_tb $(TOP_SHARDS) $(TOP_BUILD)/dual/logs \
+	  $(TB_RUN_ARGS)
+
+perf-dual: $(TOP_BUILD)/dual/tb/gn_tb
+	$(TOP_BUILD)/dual/tb/gn_tb $(TB_RUN_ARGS) --test perf_dual
 
 perf: $(TOP_BUILD)/full/tb/gn_tb
 	@cat $(TOP_BUILD)/full/build_time.txt

@@ -198,14 +198,15 @@ def run_one(row):
         return "survived (time-out)"
     output = proc.stdout + proc.stderr
     (copy / "mutant.log").write_text(output)
-    totals = re.findall(r"(\d+) passed, (\d+) failed", output)
-    if totals:
-        ran_and_failed = proc.returncode != 0 or any(int(f) for _, f in totals)
-        return "killed" if ran_and_failed else "survived"
-    if re.search(r"^%Error|error:|Error: Exiting", output, re.M) and \
-            not re.search(r"Assertion failed|watchdog", output, re.I):
+    # make names the target whose recipe failed: a file under build/ is the
+    # simulator build, anything else is a test run that reported a failure
+    failed_targets = re.findall(r"\*\*\* \[[^\]]*?: ([^\]\s]+)\] Error", output)
+    if any(target.startswith("build/") for target in failed_targets):
         return "build error"
-    return "killed" if proc.returncode != 0 else "survived"
+    totals = re.findall(r"(\d+) passed, (\d+) failed", output)
+    if proc.returncode != 0 or any(int(failed) for _, failed in totals):
+        return "killed"
+    return "survived"
 
 
 def run(ci_only, jobs):

@@ -9,6 +9,8 @@ total dropped, per-check tallies marked 'checks:' left out) and read its
 reported as known issues instead of failures. A target that exits non-zero
 for any other reason, or prints no closing line, fails."""
 
+import concurrent.futures
+import os
 import pathlib
 import re
 import subprocess
@@ -80,14 +82,13 @@ def run_target(target, known):
         status = "ok" if not known_hits else f"ok, {len(known_hits)} known"
         result = (passed, 0, len(known_hits))
 
-    print(f"{target:<24} {status:<28} {passed if passed is not None else '-':>6} "
-          f"passed {seconds:7.1f} s   log {log_path.relative_to(ROOT)}")
+    report = [f"{target:<24} {status:<28} "
+              f"{passed if passed is not None else '-':>6} passed "
+              f"{seconds:7.1f} s   log {log_path.relative_to(ROOT)}"]
     if status.startswith(("FAILED", "ERROR")):
-        tail = proc.stdout.splitlines()[-25:]
-        print("\n".join("    " + line for line in tail))
-    for case in known_hits:
-        print(f"    known failure: {case}")
-    return result
+        report += ["    " + line for line in proc.stdout.splitlines()[-25:]]
+    report += [f"    known failure: {case}" for case in known_hits]
+    return result, "\n".join(report)
 
 
 def main(targets):
@@ -97,9 +98,13 @@ def main(targets):
         return 1
     known = load_known()
     totals = [0, 0, 0]
-    for target in targets:
-        result = run_target(target, known)
-        totals = [a + b for a, b in zip(totals, result)]
+    jobs = int(os.environ.get("TEST_JOBS", "3"))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_target, target, known) for target in targets]
+        for future in futures:
+            result, report = future.result()
+            print(report, flush=True)
+            totals = [a + b for a, b in zip(totals, result)]
     if totals[2]:
         print(f"{totals[2]} known failures, listed in doc/known_issues.rst")
     print(f"{totals[0]} passed, {totals[1]} failed")

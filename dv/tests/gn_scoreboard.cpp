@@ -9,6 +9,7 @@
 #include <cmath>
 #include <cstdio>
 #include <map>
+#include <stdexcept>
 
 #include "gn_fp.h"
 
@@ -60,6 +61,12 @@ void Scoreboard::setup(uint32_t irq_mask) {
   hw.apb_write(kRegCmdSize, cmd_size);
   hw.apb_write(kRegCplBase, cpl_base);
   hw.apb_write(kRegCplSize, cpl_size);
+
+  // Ring memory is not initialized, so the completion ring is written once
+  // before use, as the specification asks of software
+  for (uint32_t i = 0; i < cpl_size; i += 2) {
+    hw.host_write(cpl_base + 32ull * i, std::vector<uint8_t>(64, 0));
+  }
   hw.apb_write(kRegMsiAddrLo, static_cast<uint32_t>(msi_addr));
   hw.apb_write(kRegMsiAddrHi, static_cast<uint32_t>(msi_addr >> 32));
   hw.apb_write(kRegMsiData, msi_data);
@@ -274,10 +281,24 @@ uint64_t Scoreboard::allocate(uint64_t bytes) {
 }
 
 CmdSlot Scoreboard::gemm(const GemmSpec& spec, uint64_t tag) {
-  return gemm_at(spec, tag, 0);
+  return build_gemm(spec, tag, 0, nullptr);
 }
 
-CmdSlot Scoreboard::gemm_at(const GemmSpec& spec, uint64_t tag, uint64_t fixed_base) {
+CmdSlot Scoreboard::gemm_at(const GemmSpec& spec, uint64_t tag, uint64_t base) {
+  return build_gemm(spec, tag, base, nullptr);
+}
+
+CmdSlot Scoreboard::gemm_sharing(const GemmSpec& spec, uint64_t tag, const CmdSlot& owner) {
+  const Header   header = decode_header(owner);
+  const GemmArgs shared = decode_gemm(owner);
+  if (header.opcode != kOpGemm || shared.k != spec.k || shared.n != spec.n || shared.dtype != spec.dtype ||
+      header.pu_mask != spec.pu_mask || header.policy != spec.policy || header.dataflow != spec.dataflow) {
+    throw std::invalid_argument("shared weights need the same K, N, DTYPE, PU_MASK, POLICY and DATAFLOW");
+  }
+  return build_gemm(spec, tag, 0, &shared);
+}
+
+CmdSlot Scoreboard::build_gemm(const GemmSpec& spec, uint64_t tag, uint64_t fixed_base, const GemmArgs* shared) {
   const Config&  cfg   = model.config();
   const unsigned dim   = cfg.array_dim;
   const unsigned count = std::max<unsigned>(1, static_cast<unsigned>(std::bitset<16>(spec.pu_mask).count()));
@@ -301,11 +322,17 @@ CmdSlot Scoreboard::gemm_at(const GemmSpec& spec, uint64_t tag, uint64_t fixed_b
   uint64_t cursor    = fixed_base != 0 ? fixed_base : next_base;
   args.x_addr        = cursor;
   cursor += uint64_t{spec.m} * args.x_stride;
-  args.w_addr = round_up(cursor, 256);
-  cursor      = args.w_addr + weight_bytes(dim, df, spec.k, ns);
-  args.ws_addr = round_up(cursor, 64);
-  cursor       = args.ws_addr + round_up(4ull * ns, 64) + 64;
-  args.r_addr  = cursor;
+  if (shared != nullptr) {
+    args.w_addr  = shared->w_addr;
+    args.ws_addr = shared->ws_addr;
+    cursor       = round_up(cursor, 64) + 64;
+  } else {
+    args.w_addr  = round_up(cursor, 256);
+    cursor       = args.w_addr + weight_bytes(dim, df, spec.k, ns);
+    args.ws_addr = round_up(cursor, 64);
+    cursor       = args.ws_addr + round_up(4ull * ns, 64) + 64;
+  }
+  args.r_addr = cursor;
   cursor += uint64_t{spec.m} * args.r_stride;
   args.y_addr = cursor;
   cursor += uint64_t{spec.m} * args.y_stride;
@@ -334,13 +361,17 @@ CmdSlot Scoreboard::gemm_at(const GemmSpec& spec, uint64_t tag, uint64_t fixed_b
       continue;
     }
     std::vector<SparseMemory*> targets = {&hw.memory[pu], &model.hbm[pu]};
-    std::vector<uint8_t>       w(uint64_t{spec.k} * ns);
-    for (auto& value : w) {
-      value = static_cast<uint8_t>(byte(random));
-    }
-    std::vector<uint32_t> scales(ns);
-    for (auto& value : scales) {
-      value = float_bits(scale(-6, -3));
+    std::vector<uint8_t>       w;
+    std::vector<uint32_t>      scales;
+    if (shared == nullptr) {
+      w.resize(uint64_t{spec.k} * ns);
+      for (auto& value : w) {
+        value = static_cast<uint8_t>(byte(random));
+      }
+      scales.resize(ns);
+      for (auto& value : scales) {
+        value = float_bits(scale(-6, -3));
+      }
     }
     std::vector<uint32_t> residual(uint64_t{spec.m} * ns);
     for (auto& value : residual) {
@@ -352,9 +383,11 @@ CmdSlot Scoreboard::gemm_at(const GemmSpec& spec, uint64_t tag, uint64_t fixed_b
                             std::vector<uint8_t>(x.begin() + uint64_t{m} * spec.k,
                                                  x.begin() + uint64_t{m + 1} * spec.k));
       }
-      store_weights(*memory, args.w_addr, dim, df, spec.k, ns, w);
-      for (uint32_t n = 0; n < ns; ++n) {
-        memory->write_u32(args.ws_addr + 4ull * n, scales[n]);
+      if (shared == nullptr) {
+        store_weights(*memory, args.w_addr, dim, df, spec.k, ns, w);
+        for (uint32_t n = 0; n < ns; ++n) {
+          memory->write_u32(args.ws_addr + 4ull * n, scales[n]);
+        }
       }
       if (spec.residual) {
         for (uint32_t m = 0; m < spec.m; ++m) {

@@ -141,6 +141,8 @@ class Scoreboard {
   // stimulus
   CmdSlot gemm(const GemmSpec& spec, uint64_t tag);
   CmdSlot gemm_at(const GemmSpec& spec, uint64_t tag, uint64_t base);
+  // new X, residual and Y, with the weights and scales of an earlier GEMM
+  CmdSlot gemm_sharing(const GemmSpec& spec, uint64_t tag, const CmdSlot& owner);
   uint64_t allocate(uint64_t bytes);
 
   // end of test
@@ -148,6 +150,9 @@ class Scoreboard {
   void check_memory();
   void check_reads();
   void check_registers();
+
+ private:
+  CmdSlot build_gemm(const GemmSpec& spec, uint64_t tag, uint64_t fixed_base, const GemmArgs* shared);
 };
 
 std::string hex_text(uint64_t value);

@@ -204,6 +204,43 @@ void test_back_to_back_shapes(Bench& b) {
   b.sb.drain(5, kDrainBudget);
 }
 
+void test_weights_shared_across_batch(Bench& b) {
+  // OS tensor on PU 0, used by the three logical shapes (R = 8, 16 and 32)
+  const unsigned dim   = b.model.config().array_dim;
+  GemmSpec       os    = spec(8, 256, 128, kInt8, kOutBf16, 1);
+  const CmdSlot  owner = b.sb.gemm(os, 0x480);
+  const GemmArgs first = decode_gemm(owner);
+  b.sb.check(resolve_dataflow(dim, kDfAuto, 256, 128) == kDfOs, "K = 256, N = 128 resolves to OS");
+  b.single(owner);
+  os.m        = 9;
+  os.out_fmt  = kOutFp32;
+  os.residual = true;
+  b.single(b.sb.gemm_sharing(os, 0x481, owner));
+  os.m        = 17;
+  os.out_fmt  = kOutInt8;
+  os.residual = false;
+  b.single(b.sb.gemm_sharing(os, 0x482, owner));
+
+  // IS tensor on PU 1, forced IS, used by R = 8 and R = 16
+  GemmSpec       is       = spec(8, 32, 256, kInt8, kOutBf16, 2, kDfIs);
+  const CmdSlot  is_owner = b.sb.gemm(is, 0x483);
+  const GemmArgs second   = decode_gemm(is_owner);
+  b.single(is_owner);
+  is.m       = 9;
+  is.out_fmt = kOutFp32;
+  b.single(b.sb.gemm_sharing(is, 0x484, is_owner));
+
+  // every command named the one stored copy
+  unsigned os_users = 0;
+  unsigned is_users = 0;
+  for (const CmdSlot& slot : b.sb.all_slots) {
+    const GemmArgs args = decode_gemm(slot);
+    os_users += args.w_addr == first.w_addr && args.ws_addr == first.ws_addr ? 1 : 0;
+    is_users += args.w_addr == second.w_addr && args.ws_addr == second.ws_addr ? 1 : 0;
+  }
+  b.sb.check(os_users == 3 && is_users == 2, "three GEMMs on the OS tensor and two on the IS tensor");
+}
+
 // ============================================================================
 // Ordering
 // ============================================================================
@@ -528,45 +565,72 @@ void test_perf(Bench& b) {
   b.sb.check(cycles != 0 && cycles <= 9000, "projection within 9000 cycles");
 }
 
+// The per-PU share of the projection. The 9,000-cycle target is printed but not
+// checked, because it applies to GnCfgFull.
+void test_perf_dual(Bench& b) {
+  GemmSpec s = spec(8, 4096, 512, kInt8, kOutBf16, 0x3);
+  s.policy   = kPolOsS;
+  const CmdSlot  slot = b.sb.gemm(s, 0x1001);
+  const GemmPlan plan = plan_gemm(b.model.config(), slot);
+  b.sb.check(plan.items.size() == 2 && plan.items[0].n_shard == 256 && plan.items[1].n_shard == 256 &&
+                 plan.items[0].dataflow == kDfOs && plan.items[1].dataflow == kDfOs,
+             "two OS work items of Ns = 256");
+  b.single(slot);
+  const uint64_t cycles = b.sb.measured.empty() ? 0 : b.sb.measured.back();
+  const uint64_t bound  = b.sb.outcomes.empty() ? 0 : b.sb.outcomes.back().bound;
+  b.sb.check(cycles != 0 && bound != 0, "the projection retired and was timed");
+  std::printf("perf-dual: M=8 K=4096 N=512 INT8 to BF16, OS-S over 2 PUs (Ns=256), Lr=150, Lb=60\n");
+  std::printf("perf-dual: measured %llu cycles from the CMD_TAIL write to CPL_TAIL moving past the record\n",
+              static_cast<unsigned long long>(cycles));
+  std::printf("perf-dual: cycle-model bound %llu cycles (checked)\n", static_cast<unsigned long long>(bound));
+  std::printf("perf-dual: 16-PU target 9000 cycles, %s by this per-PU proxy (reported, not checked, because the "
+              "target applies to GnCfgFull under make perf)\n",
+              cycles != 0 && cycles <= 9000 ? "met" : "missed");
+}
+
 // ============================================================================
 // Runner
 // ============================================================================
+
+enum class Group { kDual, kFull, kDualAlone };
 
 struct TestCase {
   const char*                 name;
   std::function<void(Bench&)> body;
   unsigned                    read_latency;
   unsigned                    write_latency;
-  bool                        full;
+  Group                       group;
 };
 
 const std::vector<TestCase>& all_tests() {
   static const std::vector<TestCase> tests = {
-      {"registers", test_registers, 150, 60, false},
-      {"gemv_int8_os", test_gemv_int8_os, 150, 60, false},
-      {"gemv_int8_small", test_gemv_int8_small, 150, 60, false},
-      {"gemv_int8_is", test_gemv_int8_is, 150, 60, false},
-      {"gemv_fp8", test_gemv_fp8, 150, 60, false},
-      {"gemm_int8_formats", test_gemm_int8_formats, 150, 60, false},
-      {"gemm_fp8_formats", test_gemm_fp8_formats, 150, 60, false},
-      {"dataflow_is_rule", test_dataflow_is_rule, 150, 60, false},
-      {"dataflow_os_rule", test_dataflow_os_rule, 150, 60, false},
-      {"dataflow_is_override", test_dataflow_is_override, 150, 60, false},
-      {"dataflow_os_override", test_dataflow_os_override, 150, 60, false},
-      {"os_split_two_pus", test_os_split_two_pus, 150, 60, false},
-      {"back_to_back_shapes", test_back_to_back_shapes, 150, 60, false},
-      {"disjoint_out_of_order", test_disjoint_out_of_order, 150, 60, false},
-      {"nop_barrier_semaphore", test_nop_barrier_semaphore, 150, 60, false},
-      {"illegal_command", test_illegal_command, 150, 60, false},
-      {"unsupported", test_unsupported, 150, 60, false},
-      {"slverr_weight_fifo_full", test_slverr_weight_fifo_full, 150, 60, false},
-      {"decerr_reserved", test_decerr_reserved, 150, 60, false},
-      {"read_after_write", test_read_after_write, 100, 250, false},
-      {"cpl_ring_full", test_cpl_ring_full, 150, 60, false},
-      {"rst_in_traffic", test_rst_in_traffic, 150, 60, false},
-      {"engine_reset_in_traffic", test_engine_reset_in_traffic, 150, 60, false},
-      {"latency_200_reorder", test_latency_200_reorder, 200, 60, false},
-      {"perf", test_perf, 150, 60, true},
+      {"registers", test_registers, 150, 60, Group::kDual},
+      {"gemv_int8_os", test_gemv_int8_os, 150, 60, Group::kDual},
+      {"gemv_int8_small", test_gemv_int8_small, 150, 60, Group::kDual},
+      {"gemv_int8_is", test_gemv_int8_is, 150, 60, Group::kDual},
+      {"gemv_fp8", test_gemv_fp8, 150, 60, Group::kDual},
+      {"gemm_int8_formats", test_gemm_int8_formats, 150, 60, Group::kDual},
+      {"gemm_fp8_formats", test_gemm_fp8_formats, 150, 60, Group::kDual},
+      {"dataflow_is_rule", test_dataflow_is_rule, 150, 60, Group::kDual},
+      {"dataflow_os_rule", test_dataflow_os_rule, 150, 60, Group::kDual},
+      {"dataflow_is_override", test_dataflow_is_override, 150, 60, Group::kDual},
+      {"dataflow_os_override", test_dataflow_os_override, 150, 60, Group::kDual},
+      {"os_split_two_pus", test_os_split_two_pus, 150, 60, Group::kDual},
+      {"weights_shared_across_batch", test_weights_shared_across_batch, 150, 60, Group::kDual},
+      {"back_to_back_shapes", test_back_to_back_shapes, 150, 60, Group::kDual},
+      {"disjoint_out_of_order", test_disjoint_out_of_order, 150, 60, Group::kDual},
+      {"nop_barrier_semaphore", test_nop_barrier_semaphore, 150, 60, Group::kDual},
+      {"illegal_command", test_illegal_command, 150, 60, Group::kDual},
+      {"unsupported", test_unsupported, 150, 60, Group::kDual},
+      {"slverr_weight_fifo_full", test_slverr_weight_fifo_full, 150, 60, Group::kDual},
+      {"decerr_reserved", test_decerr_reserved, 150, 60, Group::kDual},
+      {"read_after_write", test_read_after_write, 100, 250, Group::kDual},
+      {"cpl_ring_full", test_cpl_ring_full, 150, 60, Group::kDual},
+      {"rst_in_traffic", test_rst_in_traffic, 150, 60, Group::kDual},
+      {"engine_reset_in_traffic", test_engine_reset_in_traffic, 150, 60, Group::kDual},
+      {"latency_200_reorder", test_latency_200_reorder, 200, 60, Group::kDual},
+      {"perf", test_perf, 150, 60, Group::kFull},
+      {"perf_dual", test_perf_dual, 150, 60, Group::kDualAlone},
   };
   return tests;
 }
@@ -576,8 +640,10 @@ const std::vector<TestCase>& all_tests() {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::vector<std::string> selected;
-  uint64_t                 seed    = 1;
-  bool                     verbose = false;
+  uint64_t                 seed        = 1;
+  bool                     verbose     = false;
+  unsigned                 shard       = 0;
+  unsigned                 shard_count = 1;
   for (int i = 1; i < argc; ++i) {
     if (std::strcmp(argv[i], "--test") == 0 && i + 1 < argc) {
       selected.push_back(argv[++i]);
@@ -585,24 +651,47 @@ int main(int argc, char** argv) {
       verbose = true;
     } else if (std::strcmp(argv[i], "--seed") == 0 && i + 1 < argc) {
       seed = std::stoull(argv[++i]);
+    } else if (std::strcmp(argv[i], "--shard") == 0 && i + 1 < argc) {
+      if (std::sscanf(argv[++i], "%u/%u", &shard, &shard_count) != 2 || shard >= shard_count) {
+        std::printf("FAIL arguments (bad shard %s)\n0 passed, 1 failed\n", argv[i]);
+        return 1;
+      }
+    } else if (argv[i][0] != '+') {
+      std::printf("FAIL arguments (cannot parse %s)\n0 passed, 1 failed\n", argv[i]);
+      return 1;
     }
   }
 #ifdef GN_TB_FULL
-  const bool full_build = true;
+  const Group build = Group::kFull;
 #else
-  const bool full_build = false;
+  const Group build = Group::kDual;
 #endif
 
   unsigned passed = 0;
   unsigned failed = 0;
+  for (const std::string& name : selected) {
+    const auto& tests = all_tests();
+    if (std::none_of(tests.begin(), tests.end(), [&](const TestCase& test) { return name == test.name; })) {
+      std::printf("FAIL %s (no such test)\n", name.c_str());
+      ++failed;
+    }
+  }
+
+  // Tests in the default list are dealt round-robin over the shards.
+  unsigned listed = 0;
   for (const TestCase& test : all_tests()) {
-    const bool chosen = selected.empty() ? test.full == full_build
-                                         : std::find(selected.begin(), selected.end(), test.name) != selected.end();
+    bool chosen = false;
+    if (selected.empty()) {
+      chosen = test.group == build && listed++ % shard_count == shard;
+    } else {
+      chosen = std::find(selected.begin(), selected.end(), test.name) != selected.end();
+    }
     if (!chosen) {
       continue;
     }
-    if (test.full != full_build) {
-      std::printf("FAIL %s: needs the %s build\n", test.name, test.full ? "GnCfgFull" : "GnCfgDual");
+    const bool full_test = test.group == Group::kFull;
+    if (full_test != (build == Group::kFull)) {
+      std::printf("FAIL %s (needs the %s build)\n", test.name, full_test ? "GnCfgFull" : "GnCfgDual");
       ++failed;
       continue;
     }

@@ -1,0 +1,340 @@
+.. ============================================================================
+.. verification.rst : gloucester-nmp test plan
+.. ============================================================================
+
+###############################
+gloucester-nmp Test Plan
+###############################
+
+1 Approach
+==========
+
+Every expected value comes from a model written from the interface
+specification, never from the design. The block has one transaction-level
+reference model in C++ (``dv/model``), which gives the expected HBM contents,
+completion records, register values and cycle bounds of the top-level tests.
+NumPy with ml-dtypes checks the FP8 conversions and GEMM results of that model
+independently. The harder units have their own testbenches, each with its own
+model of the unit contract.
+
+Every simulation test follows the same rules:
+
+* Verilator builds with ``--assert``, ``--x-assign unique`` and
+  ``--x-initial unique``, and runs with ``+verilator+rand+reset+2`` and a
+  fixed seed, so every run starts from a random but repeatable state.
+* The concurrent assertions at the end of every module are on.
+* Backpressure, error responses and resets are applied in mid-traffic where
+  the unit has them.
+* Every test has a cycle watchdog. A watchdog expiry is a failure.
+* A test ends with the line ``N passed, N failed`` and exits non-zero on any
+  failure.
+
+2 Make targets
+==============
+
+CI runs the targets below on every change, in this order.
+
+==================== =================================================================================
+Target               Content
+==================== =================================================================================
+``make lint``        Verilator ``-Wall`` on the layout top, the full-size ``gn_pu`` and the 16-PU
+                     ``gn_ctl``, and slang on both shipped tops (``gn_top`` and the layout top), every
+                     waiver with a reason
+``make test``        Every unit test and the top-level tests, totalled from their closing lines, with
+                     the failing cases of ``dv/known_failures.txt`` reported as known failures
+``make elab``        Yosys reads the layout top whole and the full-size ``gn_pu`` and 16-PU ``gn_ctl``,
+                     and reports no latch, combinational loop, undriven or multiply driven net
+``make mutants-ci``  The RTL mutants of section 7 whose units pass their own tests
+==================== =================================================================================
+
+Verilator and Yosys cannot flatten the 16-PU top within the 23 GB of the
+build machine, so the full configuration is checked as its full-size PU and
+its 16-PU control block, and slang reads it whole.
+
+The targets below run outside CI because of their run time or their tools.
+
+================= ====================================================================================
+Target            Content
+================= ====================================================================================
+``make model``    Murphi models (``make model-ring``, ``make model-link``), generated with rumur and compiled with
+                  ``-O2 -mcx16``
+``make formal``   SymbiYosys proofs (``make formal-dma``)
+``make perf``     The projection target on ``GnCfgFull``
+``make mutants``  The one-line RTL mutants of section 7
+================= ====================================================================================
+
+A coverage target is not in this release, so the cover points of section 3
+are assigned to tests but their hits are not counted yet.
+
+3 Cover points
+==============
+
+The cover points below come from the corner cases of the requirements and
+from the review findings. Each is assigned to the tests meant to hit it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Point
+     - Condition
+     - Tests
+   * - CP01
+     - Logical shape shrinks between back-to-back operators (32x32 to 8x128, 16x64 to 8x128)
+     - ``back_to_back_shapes`` (test-top, test-pu), ``switch_pairs`` (test-array)
+   * - CP02
+     - Dataflow changes between back-to-back operators
+     - ``back_to_back_shapes`` (test-top), ``switch_pairs`` and ``random_mix`` (test-array)
+   * - CP03
+     - M = 1, and K or N not a multiple of 32
+     - ``gemv_int8`` (test-top), ``int8_m1_one_tile``, ``int8_m16_odd_kn`` and ``int8_m32_odd_kn`` (test-pu)
+   * - CP04
+     - Every DTYPE with every OUT_FMT, residual FP32 and BF16
+     - ``gemm_int8_formats`` and ``gemm_fp8_formats`` (test-top), ``fp8_m12_bf16_resid`` and ``fp8_m5_stream_x_fp8_out_resid`` (test-pu), test-vec
+   * - CP05
+     - Automatic dataflow picks OS and IS, and each override against the rule
+     - ``gemm_dataflow`` (test-top), ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override`` and ``os_override_n_heavy`` (test-pu)
+   * - CP06
+     - RREADY low on a weight beat because the weight FIFO is full
+     - ``latency_200_reorder`` and ``slverr_weight_fifo_full`` (test-top), ``weight_stream`` (test-dma)
+   * - CP07
+     - 64 outstanding bursts of both classes on one port with out-of-order returns
+     - ``mixed_outstanding`` (test-dma), ``latency_200_reorder`` (test-top)
+   * - CP08
+     - Read SLVERR on a weight burst with the FIFO full, then a clean command
+     - ``slverr_weight_fifo_full`` (test-top), ``read_error_fifo_full`` (test-dma), ``slverr_mid_operator`` (test-pu)
+   * - CP09
+     - Read DECERR on a reserved burst, and a write error response
+     - ``decerr_reserved`` (test-top), ``reserved_decerr`` and ``write_error`` (test-dma)
+   * - CP10
+     - Every illegal form of section 6.5 of the interface specification
+     - ``illegal_command`` (test-top), ``illegal_forms``, ``unknown opcode`` and ``reserved header bit`` (test-ctl)
+   * - CP11
+     - Every opcode and GEMM form that completes UNSUPPORTED
+     - ``unsupported`` (test-top), ``abuf_limit_unsupported`` and ``is_k_over_c_unsupported`` (test-pu)
+   * - CP12
+     - BARRIER, SEMAPHORE ADD and WAIT, header wait and signal fields
+     - ``nop_barrier_semaphore`` (test-top), ``barrier`` and ``semaphores`` (test-ctl)
+   * - CP13
+     - CMD_TAIL written while a fetch is in progress
+     - ``tail_race`` (test-ctl)
+   * - CP14
+     - Completion ring full, CPL_FULL raised, retirement resumes after CPL_HEAD moves
+     - ``cpl_ring_full`` (test-top), ``cpl_full`` (test-ctl)
+   * - CP15
+     - Error log full and ERR_OVERFLOW counting
+     - ``errlog_overflow`` (test-ctl)
+   * - CP16
+     - Watchdog expiry
+     - ``watchdog`` (test-ctl)
+   * - CP17
+     - Error with later commands in flight, which retire ABORTED
+     - ``abort_inflight`` (test-ctl), ``slverr_weight_fifo_full`` (test-top), ``cancel_mid_operator`` (test-pu), ``abort_mid_traffic`` (test-dma)
+   * - CP18
+     - ``rst_ni`` in mid-traffic and an access in the first cycle after it
+     - ``rst_in_traffic`` (test-top), ``reset_midtraffic`` (test-ctl), ``reset_mid_operator`` (test-pu), ``reset_mid_traffic`` (test-dma), ``reset_mid_tile`` (test-array)
+   * - CP19
+     - Engine reset in mid-traffic, a tail write during it and an access in the first cycle after it
+     - ``engine_reset_in_traffic`` (test-top), ``engine_reset`` (test-ctl), ``engine_clear_when_idle`` (test-pu)
+   * - CP20
+     - A work item reads what the previous command on its PU wrote, with the write response slower than the read
+     - ``read_after_write`` (test-top, test-dma, test-pu)
+   * - CP21
+     - Commands on disjoint PU sets finish out of order and retire in order
+     - ``disjoint_out_of_order`` (test-top)
+   * - CP22
+     - Read latency of 200 cycles with reordering across IDs
+     - ``latency_200_reorder`` (test-top), ``read_throughput_200`` (test-dma)
+   * - CP23
+     - Corrected single-bit and detected double-bit ECC errors in each buffer
+     - test-mem
+   * - CP24
+     - Partial-word write to a banked buffer (read-modify-write)
+     - test-mem
+   * - CP25
+     - Host port DECERR, SLVERR and register PSLVERR
+     - ``host_port`` and ``registers`` (test-ctl)
+   * - CP26
+     - Every register offset and command field matches the specification and ``gn_pkg``
+     - test-swhdr
+   * - CP27
+     - Projection target within 9,000 cycles
+     - ``perf`` (make perf)
+   * - CP28
+     - Link poison reaching a sink, abort after a collective is committed, every shift buffer full, collective start with credits in flight
+     - make model-link (covers of the model)
+
+4 Unit tests
+============
+
+Each unit test lives in its own folder and builds into its own folder under
+``build``. The unit tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Target
+     - Unit
+     - Cases
+   * - test-mem
+     - SECDED, FIFO, weight FIFO, banked buffers
+     - Encoder and decoder, flop FIFO, weight FIFO, activation buffer with three clients and accumulator buffer with five, each against its own model with ECC injection
+   * - test-array
+     - Systolic array at D = 32 and D = 8
+     - ``os_int8_isolated``, ``os_fp8_isolated``, ``is_int8_isolated``, ``is_fp8_isolated``, ``quarter``, ``long_k_maximum``, ``os_backpressure``, ``drain_overlap``, ``is_resume``, ``switch_pairs``, ``random_mix``, ``random_mix_bubbles``, ``reset_mid_tile``
+   * - test-dma
+     - Stream DMA and read tracker
+     - ``weight_stream``, ``reserved_landing``, ``mixed_outstanding``, ``read_throughput_150``, ``read_throughput_200``, ``write_coalesce``, ``write_throughput``, ``read_after_write``, ``read_error_fifo_full``, ``reserved_decerr``, ``write_error``, ``abort_mid_traffic``, ``reset_mid_traffic``, and the tracker properties in simulation
+   * - test-vec
+     - GEMM epilogue
+     - Random and edge-value vectors for every DTYPE and OUT_FMT against an independent model of the epilogue
+   * - test-pu
+     - PU with sequencer, DMA, buffers, array and epilogue
+     - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_unsupported``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``
+   * - test-ctl
+     - Ring, command processor, distributor, registers, error log, interrupts
+     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``errlog_overflow``, ``watchdog``, ``engine_reset``, ``reset_midtraffic``, ``gemm_random``
+   * - test-swhdr
+     - Register header
+     - Compile-time checks of every offset and record field against the values of the specification, and run-time checks of every register offset, opcode, code and packed field position against ``gn_pkg``, plus the byte images of a command slot and a completion record
+   * - test-model
+     - Reference model
+     - Self-checks of the reference model on hand-worked cases
+   * - test-py
+     - Reference model
+     - NumPy and ml-dtypes check of the model's FP8 decoding and encoding and of its GEMM results
+
+5 Top-level tests
+=================
+
+The top-level tests run ``gn_top`` on ``GnCfgDual`` (``make test-top``)
+against the reference model, with the HBM model at the read and write
+latencies given. Every GEMM result is compared bit for bit, and every command
+is checked against its cycle bound unless the test marks it as irregular (a
+test that injects an error or a reset).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Test
+     - Lr / Lb
+     - Checks
+   * - ``gemv_int8``
+     - 150 / 60
+     - GEMV from ring to HBM on one PU
+   * - ``gemm_int8_formats``
+     - 150 / 60
+     - INT8 GEMM with every output format and both residual formats
+   * - ``gemm_fp8_formats``
+     - 150 / 60
+     - FP8 GEMM with every output format and both residual formats
+   * - ``gemm_dataflow``
+     - 150 / 60
+     - Automatic OS and IS choices and overrides against the rule
+   * - ``back_to_back_shapes``
+     - 150 / 60
+     - Shape and dataflow changes between consecutive commands on one PU
+   * - ``disjoint_out_of_order``
+     - 150 / 60
+     - A short command on PU 1 finishes before a long one on PU 0, records stay in ring order
+   * - ``nop_barrier_semaphore``
+     - 150 / 60
+     - NOP, BARRIER and SEMAPHORE ordering across PUs
+   * - ``illegal_command``
+     - 150 / 60
+     - Illegal commands fail, halt the ring and are logged
+   * - ``unsupported``
+     - 150 / 60
+     - Opcodes and GEMM forms that complete UNSUPPORTED
+   * - ``slverr_weight_fifo_full``
+     - 150 / 60
+     - SLVERR on a weight burst with the FIFO full, drain, error log, MSI, clear and a clean command
+   * - ``decerr_reserved``
+     - 150 / 60
+     - DECERR on a reserved burst, then the same recovery
+   * - ``read_after_write``
+     - 100 / 250
+     - A command reads the previous command's output on the same PU
+   * - ``cpl_ring_full``
+     - 150 / 60
+     - A ring of four records holds three, CPL_FULL, retirement resumes
+   * - ``rst_in_traffic``
+     - 150 / 60
+     - ``rst_ni`` during two running GEMMs, quiet ports, then a clean command
+   * - ``engine_reset_in_traffic``
+     - 150 / 60
+     - Engine reset during two running GEMMs, host port available, tail write kept
+   * - ``latency_200_reorder``
+     - 200 / 60
+     - Read latency of 200 with reordering, RREADY backpressure seen
+   * - ``perf``
+     - 150 / 60
+     - Projection on ``GnCfgFull`` (``make perf`` only) against 9,000 cycles
+
+6 Formal proofs and model checking
+==================================
+
+6.1 DMA read tracker
+--------------------
+
+``make formal-dma`` proves with SymbiYosys (``abc pdr``, unbounded) that the
+read tracker of the DMA loses and duplicates no burst. The same properties run
+as assertions in simulation in test-dma.
+
+6.2 Link credit protocol
+------------------------
+
+``make model-link`` checks the Murphi model of the link credit flow with
+rumur. The model has three routers, two flits per stream and a credit depth of
+two, which is the smallest size at which flits and credits of broadcast,
+reduce and shift collide. A message that a state does not expect is an error.
+The checked properties are listed below.
+
+=============================================== ==============================================
+Property                                        Form
+=============================================== ==============================================
+No flit lost, duplicated or out of order        Error at every sink and forward step
+Clean flits carry exactly the expected data     Error at every sink
+Credits conserved on every link                 Invariant
+No flit outside its collective                  Invariant and error on arrival
+Poison only after a failure or an abort         Invariant
+No deadlock                                     Deadlock detection of the verifier
+Every collective retires                        Liveness
+=============================================== ==============================================
+
+The run also reports four covers (poison at a sink, abort after commit with
+flits on a link, every shift buffer full, and a collective start with credits
+in flight), and it fails if any of them is never hit.
+
+The sanity mutants in the table are deliberate test bugs. Each is applied by
+``sed`` to a copy of the model, and the run fails unless every copy ends in an
+error trace.
+
+========================== ============================================================ ==============================
+Mutant                     Change                                                       Expected result
+========================== ============================================================ ==============================
+credit_reset_on_load       Credit counters reloaded when a collective starts            Credit conservation fails
+poison_dropped_in_add      Add-and-forward drops the poison of its input                Wrong data at a sink
+abort_cancels_committed    Abort after the commit drops the collective                  Flit outside a collective
+failed_pu_stops_sending    A failed or cancelled PU sends nothing                       Deadlock
+forward_keeps_credit       A forwarding router does not return the credit               Credit conservation fails
+sink_waits_on_network      A sink waits for its own output credit                       Deadlock
+========================== ============================================================ ==============================
+
+The model leaves out the payload values, the mesh shapes, more than one
+collective in flight and the two resets. The command ring, barrier, semaphore,
+retire and abort protocol has its own model (``make model-ring``), cut down
+as its header states.
+
+7 RTL mutants
+=============
+
+The RTL mutants are deliberate test bugs. ``scripts/mutants.py`` draws lines
+with ``shuf`` from a fixed seed, gives each the first fault from a fixed list
+of operators that applies, and adds a row to the table in ``dv/mutants``. The
+table is committed before any run, and later draws only add rows. ``make
+mutants`` applies each row to a copy of the repository and runs the unit test
+named in its row. A mutant is killed when that test reports a failure or its
+cycle watchdog fires. A build error or a wall-clock time-out is not a kill.
