@@ -1,0 +1,110 @@
+<!-- =========================================================================
+     README.md : gloucester-nmp overview, build and results
+     ========================================================================= -->
+
+# gloucester-nmp
+
+gloucester-nmp is a near-memory LLM decode accelerator for the base die of an
+HBM stack, written in SystemVerilog. The host writes commands into a ring
+through a 512-bit AXI4 port. Sixteen processing units (PUs) each stream
+weights from their own two pseudo-channels through a 32x32 INT8/FP8 systolic
+array with exact 52-bit accumulation and a 16-lane FP32 epilogue, and write
+the results back to HBM. Completion records return to the ring in ring order,
+followed by an MSI write.
+
+```
+ host AXI4 ──► ring memory ◄──► command processor ──► distributor ──► PU 0 .. PU 15
+ APB ────────► registers, counters, error log, interrupts ──► MSI AXI4
+
+ PU ┌────────────────────────────────────────────────────────────┐
+    │ 2 x AXI4 rd ──► stream DMA ──► weight FIFO ──► sequencer     │
+    │ 1 x AXI4 wr ◄──     │    └──► activation buffer ──┐          │
+    │                     │                             ▼          │
+    │                     │                      32x32 array       │
+    │                     │                             │          │
+    │                     └◄── epilogue ◄── accumulator buffer     │
+    └────────────────────────────────────────────────────────────┘
+```
+
+## 1 Features of this release
+
+* GEMM and GEMV with M from 1 to 32 and K up to 16,384 per PU while the
+  activations fit the 64 KB activation buffer (M x K), INT8 or FP8 E4M3
+  inputs, and FP32, BF16, FP8 E4M3 or INT8 outputs with per-channel FP32
+  scales and an optional FP32 or BF16 residual. The cases that still fail
+  are listed in [Known Issues](doc/known_issues.rst).
+* Logical array shapes 8x128, 16x64 and 32x32 chosen from M, and the
+  output-stationary and input-stationary dataflows chosen from K and N or
+  forced by the command. Input-stationary runs when K fits one stationary
+  tile. One stored weight layout serves every batch size.
+* Single-PU placement and OS-S partitioning over any set of PUs.
+* Ring-ordered completion, BARRIER, SEMAPHORE, per-command semaphore wait and
+  signal, error halt and abort, engine reset, error log, coalesced MSI
+  interrupts and performance counters.
+* SECDED on every operand buffer and on ring memory.
+
+The link router, attention, the vector operators, MoE, the other partition
+policies and the thermal governor are not built in this release. Those
+commands complete UNSUPPORTED. The full list is in
+[Known Issues](doc/known_issues.rst).
+
+## 2 Build and test
+
+The targets are run from the repository root. `make test` is the test
+command, and CI runs `bash .ci/run`, which calls `make lint`, `make test`,
+`make elab` and `make mutants-ci` in that order.
+
+| Target | Content | In CI |
+|---|---|---|
+| `make lint` | Verilator `-Wall` on the layout top, the full-size `gn_pu` and the 16-PU `gn_ctl`; slang on both shipped tops | yes |
+| `make test` | Unit tests, reference model and NumPy checks, top-level tests on `GnCfgDual` | yes |
+| `make elab` | Yosys on the layout top, `gn_pu` and `gn_ctl`: no latch, loop, undriven or multiply driven net | yes |
+| `make mutants-ci` | The 30 one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` | yes |
+| `make model` | Murphi models of the command ring protocol and the link credit protocol (rumur) | no |
+| `make formal` | SymbiYosys proof of the DMA read tracker | no |
+| `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
+| `make perf` | Projection target on `GnCfgFull` (does not build on this machine, see Known Issues) | no |
+
+`.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur and
+the compilers from Debian where they are not already on `PATH`, and the
+`test-py` target installs NumPy 2.4.6 and ml-dtypes 0.6.0 from PyPI into a
+virtual environment under `build/`. slang and the Yosys slang front end are
+not packaged by Debian, and the ASAP7 platform of the OpenROAD flow scripts
+is needed for the RAM macro views; `.ci/run` stops with a message when
+either is missing. Builds use at most two jobs per tool and never
+`-march=native`. A CI run takes about an hour, well above the ten-minute
+aim, mostly in Verilator builds of the 32x32 testbenches and the 30 mutant
+copies.
+
+## 3 Results
+
+Each figure names the make target that measured it.
+
+| Result | Target | Measured | Make target |
+|---|---|---|---|
+| 4096x4096 INT8 projection, M = 8, OS-S over 16 PUs, read latency 150 | at most 9,000 cycles | not measured (the 16-PU build does not fit in memory) | `make perf` |
+| Same per-PU workload (K = 4096, Ns = 256) on two PUs | at most 9,000 cycles | see Known Issues | `make perf-dual` |
+| Read port throughput at latency 150 and 200, random return order | 64 B per cycle | 63.75 to 64.00 B per cycle | `make test-dma` |
+| Write port throughput | 64 B per cycle | 64.00 B per cycle | `make test-dma` |
+| Weight FIFO rate in and out | 128 B per cycle | 128 B per cycle each way | `make test-mem` |
+| `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,276 ps, 2,069 cells | ORFS `synth-report` with `syn/pe/config.mk` |
+| DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
+| Command ring protocol model, 3 PUs, 3 commands, 2 semaphores | no error | no error, 944,763 states | `make model-ring` |
+| Link credit model, 3 routers, 2 flits, credit depth 2 | no error | no error, 2,023,378 states | `make model-link` |
+| Attention for one GQA group on one PU | at most 9,400 cycles | not built | |
+| Reduce of 16 partial 8x1024 blocks | at most 1,200 cycles | not built | |
+| Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built | |
+
+Where a package named in the requirements is not served, the nearest is
+used: none was missing.
+
+## 4 Documents
+
+* [Interface Specification](doc/interface.rst)
+* [Microarchitecture](doc/architecture.rst)
+* [Test Plan](doc/verification.rst)
+* [Design Review Record](doc/design_review.rst)
+* [Known Issues](doc/known_issues.rst)
+
+The register offsets, command slot and completion record layouts for
+software are in `sw/include/gn_regs.h`.
