@@ -36,7 +36,7 @@ MODEL_TARGETS  :=
 UNIT_TESTS += test-pu-known
 
 .PHONY: all lint lint-verilator lint-slang test elab model formal mutants \
-        mutants-ci clean $(UNIT_TESTS)
+        mutants-ci mutants-run clean $(UNIT_TESTS)
 
 all: lint test elab
 
@@ -46,7 +46,7 @@ all: lint test elab
 
 lint: lint-verilator lint-slang
 
-lint-verilator:
+lint-verilator: $(addprefix vlint-,$(VLINT_TOPS))
 
 vlint-%:
 	@mkdir -p $(BUILD_DIR)/lint/$*
@@ -86,7 +86,7 @@ elab-%:
 	@echo "yosys elab: $* clean"
 
 # ----------------------------------------------------------------------------
-# Outside CI: protocol models, proofs, mutants
+# Protocol models, proofs and mutants (mutants-ci runs in CI)
 # ----------------------------------------------------------------------------
 
 model: $(MODEL_TARGETS)
@@ -97,6 +97,9 @@ mutants:
 	@$(PYTHON) scripts/mutants.py run --all
 
 mutants-ci:
+	@$(PYTHON) scripts/run_tests.py mutants-run
+
+mutants-run:
 	@$(PYTHON) scripts/mutants.py run --ci
 
 clean:

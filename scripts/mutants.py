@@ -46,7 +46,7 @@ UNIT_TEST = {
 OPERATORS = [
     (r"==", "!="), (r"!=", "=="), (r"&&", "||"), (r"\|\|", "&&"),
     (r">=", ">"), (r"(?<![<>=!])<(?![<=])", "<="),
-    (r"(?<![<>=!-])>(?![>=])", ">="), (r"\+ 1\b", "+ 2"), (r"- 1\b", "- 2"),
+    (r"(?<![<>=!-])>(?![>=])", ">="), (r"\+ 1\b(?!')", "+ 2"), (r"- 1\b(?!')", "- 2"),
     (r"1'b1", "1'b0"), (r"1'b0", "1'b1"), (r"(?<![&])&(?![&])", "|"),
     (r"(?<![|])\|(?![|])", "&"), (r"~", ""), (r"!(?!=)", ""),
 ]
@@ -64,9 +64,16 @@ def unit_of(path):
     return None
 
 
+def committed_text(path):
+    """The file as committed, so that a draw never sees work in progress."""
+    rel = str(path.relative_to(ROOT))
+    return subprocess.run(["git", "show", f"HEAD:{rel}"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+
+
 def candidate_lines(path):
     """Logic lines outside comments and the assertion section."""
-    lines = path.read_text().splitlines()
+    lines = committed_text(path).splitlines()
     in_checks = False
     for number, text in enumerate(lines, start=1):
         stripped = text.strip()
@@ -124,7 +131,12 @@ def draw(count, units, seed):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     pool = {}
-    for path in sorted((ROOT / "rtl").glob("gn_*.sv")):
+    tracked = subprocess.run(["git", "ls-files", "rtl"], cwd=ROOT,
+                             capture_output=True, text=True,
+                             check=True).stdout.split()
+    for path in sorted(ROOT / rel for rel in tracked
+                       if pathlib.Path(rel).name.startswith("gn_")
+                       and rel.endswith(".sv")):
         unit = unit_of(path)
         if unit is None or (units and unit not in units):
             continue
@@ -149,7 +161,7 @@ def draw(count, units, seed):
             check=True).stdout.strip()
         entries.remove(picked)
         rel, number = picked.split("\t")
-        text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
+        text = committed_text(ROOT / rel).splitlines()[int(number) - 1]
         rows.append({
             "id": f"M{next_id:02d}", "unit": unit, "class": kind,
             "file": rel, "line": number, "old": text.strip(),
