@@ -7,3 +7,6 @@ public_flat_rw -module "gn_cmd" -var "seq_q"
 public_flat_rd -module "gn_cmd" -var "illegal_now"
 public_flat_rd -module "gn_ctl" -var "error"
 public_flat_rd -module "gn_ctl" -var "err_pop"
+// the coalescing timer test times COMPLETION against the retire strobe
+public_flat_rd -module "gn_ctl" -var "retire"
+public_flat_rd -module "gn_ctl" -var "irq_status"

@@ -257,6 +257,20 @@ void test_illegal_forms() {
   cases.push_back({"NOP with a body", slot});
   cases.push_back({"SEMAPHORE op 2", make_semaphore(7, 2, 1, 1)});
   for (const Case& item : cases) run_illegal(item.slot, item.name);
+
+  // reserved GEMM words, one bit and all bits
+  for (int word = 12; word < 16; ++word) {
+    for (uint64_t value : {uint64_t(1) << (word * 4 - 3), ~uint64_t(0)}) {
+      slot = make_gemm(7, 1, 8, 64, 32);
+      slot.word[word] = value;
+      const std::string what = name_of("GEMM reserved word", word) +
+                               (value == ~uint64_t(0) ? " all bits" : " one bit");
+      const Outcome outcome = expect_outcome(slot, kPus, false, nullptr);
+      check.equal(outcome.status, kFailed, what + " model status");
+      check.equal(outcome.err_code, kErrIllegal, what + " model error code");
+      run_illegal(slot, what.c_str());
+    }
+  }
 }
 
 // An illegal command halts fetch. Commands fetched behind it are aborted, the
@@ -539,6 +553,49 @@ void test_irq() {
   tb->msi_resp = 0;
   tb->ticks(40);
   check.equal(tb->msi_count, 5, "MSI_ERROR sends one more MSI");
+}
+
+// The timer is measured from the edge that takes the retire strobe of a lone
+// uncounted record to the edge that sets COMPLETION, which must be exactly
+// IRQ_COAL_TIMER cycles. Two timer values also check the count per cycle.
+void test_irq_timer() {
+  tb->setup();
+  tb->write_reg(kRegCoalCount, 100);
+  vpiHandle retire, status;
+  if (!signal_handle("retire", &retire) || !signal_handle("irq_status", &status)) return;
+  auto value_of = [](vpiHandle handle) {
+    s_vpi_value value;
+    value.format = vpiIntVal;
+    vpi_get_value(handle, &value);
+    return uint32_t(value.value.integer);
+  };
+
+  unsigned retires = 0;
+  uint64_t retire_cycle = 0, raise_cycle = 0;
+  tb->on_cycle = [&] {
+    if (value_of(retire) && retires++ == 0) retire_cycle = tb->cycle + 1;
+    if ((value_of(status) & 1) && raise_cycle == 0) raise_cycle = tb->cycle;
+  };
+
+  const uint32_t timers[2] = {20, 37};
+  uint64_t latency[2] = {};
+  for (unsigned run = 0; run < 2; ++run) {
+    const std::string what = name_of("IRQ_COAL_TIMER", timers[run]);
+    tb->write_reg(kRegCoalTimer, timers[run]);
+    check.equal(tb->read_reg(kRegIrqStatus) & 1, 0, what + " COMPLETION clear before");
+    retires = 0;
+    raise_cycle = 0;
+    tb->submit({make_header(kNop, 90 + run)});
+    tb->collect(1);
+    for (unsigned i = 0; i < 4 * timers[run] && raise_cycle == 0; ++i) tb->tick();
+    check.equal(retires, 1, what + " one retire strobe");
+    check.expect(raise_cycle != 0, what + " COMPLETION raised");
+    latency[run] = raise_cycle - retire_cycle;
+    check.equal(latency[run], timers[run], what + " cycles from retire to COMPLETION");
+    tb->write_reg(kRegIrqStatus, 1);
+  }
+  check.equal(latency[1] - latency[0], timers[1] - timers[0], "latency difference");
+  tb->on_cycle = nullptr;
 }
 
 void test_cpl_full() {
@@ -1137,6 +1194,7 @@ std::vector<std::pair<const char*, std::function<void()>>> all_tests() {
       {"barrier", test_barrier},
       {"semaphores", test_semaphores},
       {"irq", test_irq},
+      {"irq_timer", test_irq_timer},
       {"eng_reset_coalescing", test_eng_reset_coalescing},
       {"cpl_full", test_cpl_full},
       {"engine_reset", test_engine_reset},

@@ -197,6 +197,9 @@ struct Tb {
   bool seen_pready = false, seen_pslverr = false;
   uint32_t seen_prdata = 0;
 
+  // called after every clock edge
+  std::function<void()> on_cycle;
+
   Tb() : context(new VerilatedContext), top(new Vgn_ctl_tb{context.get()}) {}
 
   void watchdog(uint64_t cycles) {
@@ -381,6 +384,7 @@ struct Tb {
     context->timeInc(1);
     advance_pus();
     cycle++;
+    if (on_cycle) on_cycle();
     if (budget && cycle > budget && !timed_out) {
       timed_out = true;
       check.expect(false, "cycle watchdog expired");
