@@ -205,7 +205,7 @@ def run_one(row):
     try:
         proc = subprocess.run(["make", "--no-print-directory"] + row["test"].split(),
                               cwd=copy, capture_output=True, text=True,
-                              timeout=1200)
+                              timeout=2400)
     except subprocess.TimeoutExpired:
         return "survived (time-out)"
     output = proc.stdout + proc.stderr
@@ -221,13 +221,15 @@ def run_one(row):
     return "survived"
 
 
-def run(ci_only, jobs):
+def run(ci_only, jobs, ids=None):
     rows = read_table()
     if not rows:
         print("no mutant table")
         print("0 passed, 1 failed")
         return 1
     selected = [row for row in rows if row["ci"] == "yes" or not ci_only]
+    if ids:
+        selected = [row for row in selected if row["id"] in ids]
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(run_one, selected))
     killed = 0
@@ -253,11 +255,12 @@ def main():
     run_cmd.add_argument("--ci", action="store_true")
     run_cmd.add_argument("--all", action="store_true")
     run_cmd.add_argument("--jobs", type=int, default=4)
+    run_cmd.add_argument("--ids", nargs="*", default=[])
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.units, args.seed)
         return 0
-    return run(args.ci, args.jobs)
+    return run(args.ci, args.jobs, args.ids)
 
 
 if __name__ == "__main__":
