@@ -99,12 +99,16 @@ def main(targets):
     known = load_known()
     totals = [0, 0, 0]
     jobs = int(os.environ.get("TEST_JOBS", "3"))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_target, target, known) for target in targets]
-        for future in futures:
-            result, report = future.result()
-            print(report, flush=True)
-            totals = [a + b for a, b in zip(totals, result)]
+    # A '-known' target reuses the build of its base target, so it runs after
+    first = [target for target in targets if not target.endswith("-known")]
+    later = [target for target in targets if target.endswith("-known")]
+    for phase in (first, later):
+        with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+            futures = [pool.submit(run_target, target, known) for target in phase]
+            for future in futures:
+                result, report = future.result()
+                print(report, flush=True)
+                totals = [a + b for a, b in zip(totals, result)]
     if totals[2]:
         print(f"{totals[2]} known failures, listed in doc/known_issues.rst")
     print(f"{totals[0]} passed, {totals[1]} failed")

@@ -83,7 +83,7 @@ Each figure names the make target that measured it.
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | 4096x4096 INT8 projection, M = 8, OS-S over 16 PUs, read latency 150 | at most 9,000 cycles | not measured (the 16-PU build does not fit in memory) | `make perf` |
-| Same per-PU workload (K = 4096, Ns = 256) on two PUs | at most 9,000 cycles | see Known Issues | `make perf-dual` |
+| Same per-PU workload (K = 4096, Ns = 256, BF16 out) split over two PUs, latency 150 | at most 9,000 cycles | 8,982 cycles, bit-exact, within the cycle-model bound of 9,136 (a proxy, not the 16-PU target) | `make perf-dual` |
 | Read port throughput at latency 150 and 200, random return order | 64 B per cycle | 63.75 to 64.00 B per cycle | `make test-dma` |
 | Write port throughput | 64 B per cycle | 64.00 B per cycle | `make test-dma` |
 | Weight FIFO rate in and out | 128 B per cycle | 128 B per cycle each way | `make test-mem` |
