@@ -124,6 +124,10 @@ The failing test cases and missed targets are listed in the table.
      - IS GEMMs with K at most C end FAILED with an uncorrectable ECC error on the PU, and the accumulator buffer's request-hold assertion fires in the forced case. A read of a buffer word that was never written is the suspected cause.
    * - 4096x4096 projection over 16 PUs (make perf)
      - Not measured. Verilating the 16-PU build ran out of memory twice when flat, and a hierarchical build failed (Verilator stops with an internal error on the type-parameter blocks, and with only ``gn_pe`` as a block the top step needs more than 12 GB). The same per-PU workload on two PUs (``make perf-dual``) takes 8,982 cycles, so the target is expected to hold, but it is not measured. The specification's cycle bound for the command, 9,136 cycles with BF16 output, lies above the 9,000-cycle target.
+   * - Mutant M11 (make mutants-ci)
+     - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) is not caught by ``test-pu``. No test yet stops a work item at a moment when a unit reports idle before the stop has reached it.
+   * - Mutant M17 (make mutants-ci)
+     - Turning the weight FIFO read handshake of the feeder into an OR makes ``test-pu`` hang. Its cycle watchdog of 400,000 cycles did not fire within the 40-minute wall-clock limit of the mutant run on a loaded machine, and a time-out is not a kill.
    * - Layout build cannot run a GEMM
      - The sequencer supports only D = 32, so the 8x8 layout configuration elaborates and lints but stops at an assertion when a GEMM starts. ``make synth`` and ``make pnr`` are not built.
 

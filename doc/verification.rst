@@ -338,3 +338,31 @@ table is committed before any run, and later draws only add rows. ``make
 mutants`` applies each row to a copy of the repository and runs the unit test
 named in its row. A mutant is killed when that test reports a failure or its
 cycle watchdog fires. A build error or a wall-clock time-out is not a kill.
+
+The table holds 30 rows, five for each unit: ``gn_pe`` and the array, the
+buffers and common library, the DMA, the vector epilogue, the sequencer and
+PU, and the control block. Rows M04 and M10 were dropped because their faults
+do not build (an out-of-range loop bound and a truncated literal under
+``-Wall``), and M31 and M32 were drawn in their place. ``make mutants-ci``
+runs every row marked ``yes`` in CI through the test runner, so a listed
+survivor is reported as a known failure. The outcome of the last full run
+(``make mutants-ci``) is given below.
+
+=========== ========================================================================
+Outcome     Rows
+=========== ========================================================================
+Killed      M01, M03, M05 to M09, M12 to M16, M18 to M20, M22, M24, M25, M27 to M30
+Killed      M02 and M26, after the control test gained the exact coalescing-timer
+after new   check (``irq_timer``) and the reserved GEMM words 12 to 15 in
+tests       ``illegal_forms``
+Waived      M21 and M23, see below
+Open        M11 and M17, listed in the known issues
+=========== ========================================================================
+
+Two rows are waived as equivalent. M21 raises a loop bound in the DMA write
+engine from ``lane < HbmStrbBits`` to ``lane <= HbmStrbBits``. The extra
+iteration addresses strobe bit 64 of a 64-bit vector, which SystemVerilog
+reads as zero and never writes, so the logic is unchanged. M23 replaces
+``head_q + 1'b1`` by ``head_q + 2'b1`` in the PU work queue. The literal
+``2'b1`` has the value 1, so the line is unchanged in function. Neither was
+checked with eqy.
