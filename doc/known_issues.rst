@@ -92,6 +92,8 @@ The checks below are missing or limited in this release.
      - Each reports at most one corrected error per cycle, and partial writes do not scrub a corrected word, so a stored single-bit error is counted again on every read.
    * - Fixed priority in the accumulator buffer
      - The lowest-priority client can be starved for long stretches under heavy traffic. The sequencer's client set has not been shown to need more.
+   * - Result collector drops a stalled buffer write on a stop
+     - Found by reading ``gn_seq_collect``. When a stop arrives while an accumulator-buffer write of the collector is stalled, the request is withdrawn, which trips the buffer's request-hold assertion. No test provokes it.
    * - Reserved reads of short rows
      - The DMA generates one burst per cycle over both ports, so rows shorter than 128 bytes load at 64 bytes per cycle while the cycle model's Tres assumes 128.
    * - The link model leaves out payload values, mesh shapes, concurrent collectives and the resets
@@ -118,10 +120,6 @@ The failing test cases and missed targets are listed in the table.
      - Reason
    * - ``int8_m32_k8_many_tiles`` (test-pu-known)
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,720 cycles against a bound of 818. The 16-lane epilogue needs 64 cycles per tile, and the cycle model of the interface specification charges only the last tile's epilogue, so no design meets this bound. The cycle model needs a per-tile term for short K.
-   * - ``gemv_int8_os``, ``gemv_fp8`` (test-top)
-     - M = 1 GEMVs with K = 300 (INT8) and K = 200 (FP8), OS by rule, read every operand and then hang without writing Y. M = 1 with K = 64 passes.
-   * - ``gemv_int8_is``, ``dataflow_is_rule``, ``dataflow_is_override`` (test-top)
-     - IS GEMMs with K at most C end FAILED with an uncorrectable ECC error on the PU, and the accumulator buffer's request-hold assertion fires in the forced case. A read of a buffer word that was never written is the suspected cause.
    * - 4096x4096 projection over 16 PUs (make perf)
      - Not measured. Verilating the 16-PU build ran out of memory twice when flat, and a hierarchical build failed (Verilator stops with an internal error on the type-parameter blocks, and with only ``gn_pe`` as a block the top step needs more than 12 GB). The same per-PU workload on two PUs (``make perf-dual``) takes 8,982 cycles, so the target is expected to hold, but it is not measured. The specification's cycle bound for the command, 9,136 cycles with BF16 output, lies above the 9,000-cycle target.
    * - Mutant M11 (make mutants-ci)

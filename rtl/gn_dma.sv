@@ -229,10 +229,11 @@ module gn_dma #(
   assign wslot_ready[0] = wf_load && !wf_pick;
   assign wslot_ready[1] = wf_load && wf_pick;
 
+  // a staged write is held across a stop until the FIFO takes it or both are cleared
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wf_valid_q <= 1'b0;
-    end else if (clear_i || stop_q) begin
+    end else if (clear_i) begin
       wf_valid_q <= 1'b0;
     end else if (wf_load) begin
       wf_valid_q <= 1'b1;
@@ -329,7 +330,7 @@ module gn_dma #(
   assign err_code_o = err_code_q;
   assign err_addr_o = err_addr_q;
 
-  assign drained_o   = !desc_head_valid && agen_idle && (&port_idle) && !wf_valid_q
+  assign drained_o   = !desc_head_valid && agen_idle && (&port_idle) && (!wf_valid_q || stop_q)
                        && (stop_q ? wr_quiet : wr_idle);
 
   // ==========================================================================
@@ -340,14 +341,14 @@ module gn_dma #(
   logic               wf_stall;
   logic [SeqBits-1:0] wf_distance_out;
 
-  assign wf_stall        = wf_wr_valid_o && !wf_wr_ready_i && !stop_q && !clear_i;
+  assign wf_stall        = wf_wr_valid_o && !wf_wr_ready_i && !clear_i;
   assign wf_distance_out = wf_wr_seq_o - wf_rd_seq_i;
 
   a_wf_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wf_stall |=> wf_wr_valid_o || stop_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wf_stall |=> wf_wr_valid_o);
 
   a_wf_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wf_stall |=> stop_q || $stable(wf_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wf_stall |=> $stable(wf_q));
 
   a_wf_row_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

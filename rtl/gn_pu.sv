@@ -99,8 +99,8 @@ module gn_pu
     end else begin
       for (int unsigned i = 0; i < QueueDepth; i++) begin
         if (push && tail_q == QueueBits'(i)) begin
-          queue_cancelled_q[i] <= cancel_i && work_i.seq >= cancel_seq_i;
-        end else if (cancel_i && queue_q[i].seq >= cancel_seq_i) begin
+          queue_cancelled_q[i] <= cancel_i && seq_at_or_after(work_i.seq, cancel_seq_i);
+        end else if (cancel_i && seq_at_or_after(queue_q[i].seq, cancel_seq_i)) begin
           queue_cancelled_q[i] <= 1'b1;
         end
       end
@@ -139,7 +139,6 @@ module gn_pu
   logic                                                wf_release;
   logic         [             3:0]                     wf_release_rows;
   logic                                                wf_clear;
-  logic                                                wf_flush;
   logic                                                wf_wr_valid;
   logic                                                wf_wr_ready;
   logic         [  WfifoRowBits:0]                     wf_wr_seq;
@@ -401,16 +400,12 @@ module gn_pu
   // Buffers
   // ==========================================================================
 
-  // The DMA withdraws a stalled weight burst when it stops, so the FIFO is flushed for as long
-  // as the DMA is stopping. The item is being abandoned then and its rows are not needed.
-  assign wf_flush = wf_clear || abort || err_valid;
-
   gn_wfifo #(
       .Cfg(Cfg)
   ) u_wfifo (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (wf_flush),
+      .clear_i       (wf_clear),
       .wr_valid_i    (wf_wr_valid),
       .wr_ready_o    (wf_wr_ready),
       .wr_seq_i      (wf_wr_seq),

@@ -202,10 +202,10 @@ module gn_seq_ctl
   logic last_desc;
   logic desc_fire;
 
-  assign cancel_hit   = cancel_i && work_q.seq >= cancel_seq_i;
+  assign cancel_hit   = cancel_i && seq_at_or_after(work_q.seq, cancel_seq_i);
 
   // a cancel in the cycle the queue head is taken applies to that item
-  assign taken_cancel = cancel_i && work_i.seq >= cancel_seq_i;
+  assign taken_cancel = cancel_i && seq_at_or_after(work_i.seq, cancel_seq_i);
   assign stop_request = err_valid_i || ecc_error_i || cancel_hit;
   assign desc_fire    = desc_valid_o && desc_ready_i;
 

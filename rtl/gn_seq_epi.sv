@@ -74,9 +74,13 @@ module gn_seq_epi
   logic    [  Streams-1:0][  SeqRowBits-1:0] walk_row;
   logic    [  Streams-1:0][SeqOctetBits-1:0] walk_vector;
   logic    [  Streams-1:0][    SeqNBits-1:0] walk_col;
+  logic    [  Streams-1:0][             4:0] walk_cols;
+  logic    [  Streams-1:0][             2:0] walk_words;
+  logic    [  Streams-1:0][             3:0] word_mask;
   logic    [  Streams-1:0][ BufAddrBits-1:0] walk_resid;
   logic    [  Streams-1:0]                   stream_enable;
   logic    [  Streams-1:0]                   req_fire;
+  logic    [  Streams-1:0]                   req_held_q;
   logic    [  Streams-1:0][ BufAddrBits-1:0] req_addr;
   logic    [  Streams-1:0][            15:0] acc_banks;
   logic    [  Streams-1:0]                   offset_ready;
@@ -107,7 +111,7 @@ module gn_seq_epi
         .row_o       (walk_row[s]),
         .vector_o    (walk_vector[s]),
         .col_o       (walk_col[s]),
-        .cols_valid_o(),
+        .cols_valid_o(walk_cols[s]),
         .tile_end_o  (),
         .item_end_o  (),
         .resid_addr_o(walk_resid[s]),
@@ -134,15 +138,23 @@ module gn_seq_epi
     end
 
     assign rd_req_row_o[s] = req_addr[s][BufAddrBits-1-:BufRowBits];
+    // Read only the words that hold columns of the item. Input-stationary results are written
+    // four columns at a time, so the words past the last column were never written and their
+    // check bits are not valid.
+    assign walk_words[s] = 3'((6'(walk_cols[s]) + 6'd3) >> 2);
+    assign word_mask[s] = 4'((5'd1 << walk_words[s]) - 5'd1);
+
     // result rows are stored rotated by the row number, word w at bank (w + m) mod 8
-    assign acc_banks[s] = {2{walk_vector[s][0] ? 8'hF0 : 8'h0F}} << walk_row[s][2:0];
+    assign acc_banks[s] = {2{walk_vector[s][0] ? {word_mask[s], 4'h0} : {4'h0, word_mask[s]}}}
+                          << walk_row[s][2:0];
     assign rd_req_banks_o[s] = (s == StreamAcc) ? acc_banks[s][15:8]
                              : (s == StreamResid && job_i.residual_bf16)
                                ? (8'h01 << req_addr[s][7:5]) : (8'h03 << req_addr[s][7:5]);
-    assign rd_req_valid_o[s] = walk_valid[s] && !stop_i && offset_ready[s]
+    // a stalled read is held until taken, also across a stop
+    assign rd_req_valid_o[s] = req_held_q[s] || (walk_valid[s] && !stop_i && offset_ready[s]
                                && (s == StreamAcc || operands_ready_i)
                                && ((SeqTileBits + 1)'(walk_tile[s]) < tiles_ready_q)
-                               && (offset_count[s] + data_count[s] < 3'(Credits));
+                               && (offset_count[s] + data_count[s] < 3'(Credits)));
     assign req_fire[s] = rd_req_valid_o[s] && rd_req_ready_i[s];
     assign offset_in[s]      = (s == StreamAcc) ? {walk_vector[s][0], 4'b0, walk_row[s][2:0]}
                                : req_addr[s][7:0];
@@ -162,6 +174,14 @@ module gn_seq_epi
         .out_o      (offset_out[s]),
         .count_o    (offset_count[s])
     );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_held_q <= '0;
+    end else begin
+      req_held_q <= rd_req_valid_o & ~rd_req_ready_i;
+    end
   end
 
   // ==========================================================================
@@ -354,7 +374,7 @@ module gn_seq_epi
     end
   end
 
-  assign busy_o = (in_flight_q != '0) || (|offset_valid);
+  assign busy_o = (in_flight_q != '0) || (|offset_valid) || (|req_held_q);
 
   // ==========================================================================
   // Assertions

@@ -76,6 +76,7 @@ module gn_seq_feed
   // activation window, two blocks of 64 steps for every logical row
   logic      [             1:0][Dim-1:0][ChunkBits-1:0] window_q;
   logic      [             1:0]                         block_valid_q;
+  logic      [             1:0]                         block_loading_q;
   logic      [             1:0]                         block_set;
   logic      [             1:0]                         block_clear;
 
@@ -95,9 +96,13 @@ module gn_seq_feed
   load_tag_t                                            load_tag_in;
   load_tag_t                                            load_tag_out;
   logic                                                 load_tag_valid;
+  logic                                                 load_held_q;
 
-  assign abuf_req_valid_o = load_active_q && !block_valid_q[load_block_q] && load_tag_ready
-                            && !stop_i;
+  // A block whose last row is still in flight counts as taken. With one row per block the
+  // loader would otherwise come back to the block before its data lands and overwrite it.
+  // A request that stalls is held until taken, also across a stop.
+  assign abuf_req_valid_o = load_held_q || (load_active_q && !block_valid_q[load_block_q]
+                            && !block_loading_q[load_block_q] && load_tag_ready && !stop_i);
   assign abuf_req_row_o = load_addr_q[BufAddrBits-1-:BufRowBits];
   assign abuf_req_banks_o = 8'h03 << {load_addr_q[7:6], 1'b0};
   assign load_fire = abuf_req_valid_o && abuf_req_ready_i;
@@ -147,6 +152,14 @@ module gn_seq_feed
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_held_q <= 1'b0;
+    end else begin
+      load_held_q <= abuf_req_valid_o && !abuf_req_ready_i;
+    end
+  end
+
   gn_fifo #(
       .T    (load_tag_t),
       .Depth(4)
@@ -179,11 +192,20 @@ module gn_seq_feed
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      block_valid_q <= '0;
+      block_valid_q   <= '0;
+      block_loading_q <= '0;
     end else if (start_i || stop_i) begin
-      block_valid_q <= '0;
+      block_valid_q   <= '0;
+      block_loading_q <= '0;
     end else begin
       block_valid_q <= (block_valid_q & ~block_clear) | block_set;
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (load_fire && load_block_q == 1'(b) && load_row_q == job_i.m - 1'b1) begin
+          block_loading_q[b] <= 1'b1;
+        end else if (block_set[b]) begin
+          block_loading_q[b] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -199,6 +221,7 @@ module gn_seq_feed
   logic       [             2:0] read_panels;
   logic                          rows_ready;
   logic                          read_fire;
+  logic                          read_held_q;
   logic                          pending_q;
   read_meta_t                    pending_meta_q;
   logic       [             1:0] entry_count;
@@ -232,8 +255,9 @@ module gn_seq_feed
     end
   end
 
-  assign wf_rd_valid_o = read_active_q && rows_ready && !stop_i
-                         && ({1'b0, entry_count} + 3'(pending_q) < 3'd2);
+  // a stalled read is held across a stop and dropped only by a FIFO clear
+  assign wf_rd_valid_o = read_held_q || (read_active_q && rows_ready && !stop_i
+                         && ({1'b0, entry_count} + 3'(pending_q) < 3'd2));
   assign read_fire = wf_rd_valid_o && wf_rd_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -269,6 +293,14 @@ module gn_seq_feed
           end
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_held_q <= 1'b0;
+    end else begin
+      read_held_q <= wf_rd_valid_o && !wf_rd_ready_i && !wf_clear_i;
     end
   end
 
@@ -489,7 +521,7 @@ module gn_seq_feed
   end
 
   assign done_o = active_q && !read_active_q && !pending_q && !entry_valid;
-  assign busy_o = active_q || load_tag_valid || pending_q;
+  assign busy_o = active_q || load_tag_valid || pending_q || load_held_q || read_held_q;
 
   // ==========================================================================
   // Assertions
@@ -507,6 +539,10 @@ module gn_seq_feed
   assert property (@(posedge clk_i) disable iff (!rst_ni) wf_rdata_valid_i |-> pending_q || $past(
       stop_i || wf_clear_i
   ));
+
+  a_block_not_overwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abuf_rsp_valid_i && !stop_i |-> !block_valid_q[load_tag_out.block]);
 
   a_load_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abuf_rsp_valid_i |-> load_tag_valid);

@@ -27,6 +27,12 @@ package gn_seq_pkg;
   localparam int unsigned AccSlotRows = 32;
   localparam int unsigned AccResultRow = 128;
 
+  // Sequence numbers wrap at 2^32, so order is taken from the signed difference. A cancel
+  // reaches items at most 2^31 - 1 numbers after its own.
+  function automatic logic seq_at_or_after(input logic [31:0] seq, input logic [31:0] from);
+    return $signed(seq - from) >= 0;
+  endfunction
+
   // per work item settings, fixed while the item runs
   typedef struct packed {
     gn_shape_e               shape;

@@ -148,7 +148,7 @@ struct Event {
 
 class Harness {
  public:
-  std::unique_ptr<VerilatedContext> context;
+  VerilatedContext* context;
   std::unique_ptr<Vgn_pu_tb> top;
   Hbm hbm;
   uint64_t cycle = 0;
@@ -158,8 +158,13 @@ class Harness {
   uint64_t steps = 0;
   bool backpressure = false;
 
-  explicit Harness(VerilatedContext* ctx) {
-    top = std::make_unique<Vgn_pu_tb>(ctx, "top");
+  explicit Harness(VerilatedContext* ctx) : context(ctx) { renew(); }
+
+  // A new model draws a new random initial state, buffer contents included, so no test
+  // reads words that an earlier test left with valid check bits.
+  void renew() {
+    if (top) top->final();
+    top = std::make_unique<Vgn_pu_tb>(context, "top");
   }
 
   void reset(int cycles = 5) {
@@ -908,6 +913,92 @@ static std::vector<Test> tests() {
     std::vector<Item> items{make_item(g, 40)};
     return run_items(h, "engine_clear_when_idle", items) && c.failures == 0;
   }});
+
+  list.push_back({"gemv_int8_m1_k300_os", [](Harness& h) { return single(h, "gemv_int8_m1_k300_os", 1, 300, 72, kInt8, kOutFp32); }});
+  list.push_back({"gemv_fp8_m1_k200_os", [](Harness& h) { return single(h, "gemv_fp8_m1_k200_os", 1, 200, 20, kFp8, kOutFp32); }});
+  list.push_back({"gemv_int8_m1_k100_is", [](Harness& h) { return single(h, "gemv_int8_m1_k100_is", 1, 100, 72, kInt8, kOutBf16); }});
+  list.push_back({"is_rule_m8_fp8_n100", [](Harness& h) { return single(h, "is_rule_m8_fp8_n100", 8, 32, 100, kFp8, kOutBf16); }});
+  list.push_back({"is_override_m8_k40_n40", [](Harness& h) { return single(h, "is_override_m8_k40_n40", 8, 40, 40, kInt8, kOutFp8, false, false, 2); }});
+
+  list.push_back({"cancel_across_seq_wrap", [](Harness& h) {
+    Allocator alloc;
+    bool ok = true;
+
+    // a cancel from 1 spares the items numbered just below the wrap
+    {
+      Checker c{"cancel_across_seq_wrap/below"};
+      const uint32_t seqs[4] = {0xFFFFFFFFu, 0x0u, 0x1u, 0x2u};
+      std::vector<Item> items;
+      for (int i = 0; i < 4; i++) {
+        Gemm g = place(alloc, h.hbm, i == 0 ? 8 : 4, i == 0 ? 512 : 64, i == 0 ? 128 : 64, kInt8,
+                       kOutFp32, false, false, 1);
+        Item it = make_item(g, 90 + i);
+        it.seq = seqs[i];
+        if (i >= 2) {
+          it.expect_done = false;
+          it.expect_cancelled = true;
+        }
+        items.push_back(it);
+      }
+      std::vector<uint8_t> model = h.hbm.mem;
+      for (Item& it : items) {
+        allow_y(h.hbm, it.g);
+        if (it.expect_done) it.expected = gemm_ref::compute(it.g, model, false, kDim);
+        h.to_send.push_back(it);
+      }
+      h.events.clear();
+      h.hbm.violations.clear();
+      for (int i = 0; i < 600; i++) h.tick();
+      if (!h.events.empty()) c.fail("event before the cancel");
+      h.top->cancel_i = 1;
+      h.top->cancel_seq_i = 0x1u;
+      h.tick();
+      if (!run_until_events(h, 4, kWatchdog)) c.fail("watchdog waiting for events");
+      check_events(c, h, items);
+      check_violations(c, h);
+      for (const Item& it : items)
+        if (it.expect_done) check_item_data(c, h, it);
+      std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+      ok = c.failures == 0 && ok;
+    }
+
+    // a cancel from 0xFFFFFFFF takes the items numbered past the wrap
+    {
+      Checker c{"cancel_across_seq_wrap/above"};
+      const uint32_t seqs[4] = {0xFFFFFFFEu, 0xFFFFFFFFu, 0x0u, 0x1u};
+      std::vector<Item> items;
+      for (int i = 0; i < 4; i++) {
+        Gemm g = place(alloc, h.hbm, i == 0 ? 8 : 4, i == 0 ? 512 : 64, i == 0 ? 128 : 64, kInt8,
+                       kOutFp32, false, false, 1);
+        Item it = make_item(g, 100 + i);
+        it.seq = seqs[i];
+        if (i >= 1) {
+          it.expect_done = false;
+          it.expect_cancelled = true;
+        }
+        items.push_back(it);
+      }
+      items[0].expected = gemm_ref::compute(items[0].g, h.hbm.mem, false, kDim);
+      for (Item& it : items) {
+        allow_y(h.hbm, it.g);
+        h.to_send.push_back(it);
+      }
+      h.events.clear();
+      h.hbm.violations.clear();
+      for (int i = 0; i < 600; i++) h.tick();
+      if (!h.events.empty()) c.fail("event before the cancel");
+      h.top->cancel_i = 1;
+      h.top->cancel_seq_i = 0xFFFFFFFFu;
+      h.tick();
+      if (!run_until_events(h, 4, kWatchdog)) c.fail("watchdog waiting for events");
+      check_events(c, h, items);
+      check_violations(c, h);
+      check_item_data(c, h, items[0]);
+      std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+      ok = c.failures == 0 && ok;
+    }
+    return ok;
+  }});
   return list;
 }
 
@@ -936,6 +1027,7 @@ int main(int argc, char** argv) {
     g_rng.seed(seed);
     h.hbm.rng.seed(seed + 1000);
     seed++;
+    h.renew();
     h.reset();
     for (size_t i = 0; i < kMemBytes; i += 4) {
       uint32_t value = g_rng();
