@@ -346,7 +346,9 @@ do not build (an out-of-range loop bound and a truncated literal under
 ``-Wall``), and M31 and M32 were drawn in their place. ``make mutants-ci``
 runs every row marked ``yes`` in CI through the test runner, so a listed
 survivor is reported as a known failure. The outcome of the last full run
-(``make mutants-ci``) is given below.
+(``make mutants-ci``, before the latest sequencer fixes) is given below. M31
+and M32 were drawn after it and had not been run, and the sequencer rows
+(M05, M11, M17, M29) were run on the sequencer before its latest fixes.
 
 =========== ========================================================================
 Outcome     Rows
