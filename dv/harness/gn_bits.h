@@ -4,6 +4,7 @@
 
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <initializer_list>
 #include <type_traits>
@@ -28,24 +29,32 @@ class Bits {
 
   unsigned width() const { return width_; }
 
+  // Fields are read and written a 32-bit word at a time, because the harness
+  // moves every port's payload through these calls on every cycle.
   uint64_t get(unsigned lsb, unsigned width) const {
     uint64_t value = 0;
-    for (unsigned i = 0; i < width; ++i) {
-      const unsigned bit = lsb + i;
-      value |= static_cast<uint64_t>((words_[bit / 32] >> (bit % 32)) & 1u) << i;
+    unsigned done  = 0;
+    while (done < width) {
+      const unsigned bit   = lsb + done;
+      const unsigned shift = bit % 32;
+      const unsigned take  = std::min(32u - shift, width - done);
+      const uint32_t mask  = take == 32 ? ~0u : ((1u << take) - 1u);
+      value |= static_cast<uint64_t>((words_[bit / 32] >> shift) & mask) << done;
+      done += take;
     }
     return value;
   }
 
   void set(unsigned lsb, unsigned width, uint64_t value) {
-    for (unsigned i = 0; i < width; ++i) {
-      const unsigned bit  = lsb + i;
-      const uint32_t mask = 1u << (bit % 32);
-      if ((value >> i) & 1u) {
-        words_[bit / 32] |= mask;
-      } else {
-        words_[bit / 32] &= ~mask;
-      }
+    unsigned done = 0;
+    while (done < width) {
+      const unsigned bit   = lsb + done;
+      const unsigned shift = bit % 32;
+      const unsigned take  = std::min(32u - shift, width - done);
+      const uint32_t mask  = (take == 32 ? ~0u : ((1u << take) - 1u)) << shift;
+      const uint32_t part  = static_cast<uint32_t>(value >> done) << shift;
+      words_[bit / 32]     = (words_[bit / 32] & ~mask) | (part & mask);
+      done += take;
     }
   }
 

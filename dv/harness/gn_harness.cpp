@@ -131,6 +131,8 @@ void Harness::set_reset(bool asserted) {
       port.active          = -1;
       port.last_ar_pending = false;
       port.reserved_stall  = 0;
+      port.r_held          = false;
+      port.open_burst      = false;
     }
     for (WritePort& port : write_ports_) {
       port.awaiting_data.clear();
@@ -583,22 +585,35 @@ void Harness::advance_msi() {
 // ============================================================================
 
 bool Harness::inject(bool write, unsigned pu, uint64_t address, unsigned beats, uint8_t id, unsigned count,
-                     uint8_t* resp) {
-  if (!fault.armed || fault.write != write || fault.pu != pu) {
+                     uint8_t* resp, unsigned* delay) {
+  for (PortFault& fault : faults) {
+    if (!fault.armed || fault.write != write || fault.pu != pu) {
+      continue;
+    }
+    const bool hit = fault.by_address
+                         ? (fault.address >= address && fault.address < address + beats * kBeatBytes)
+                         : (count == fault.burst_count);
+    if (!hit) {
+      continue;
+    }
+    fault.armed     = false;
+    fault.hit       = true;
+    fault.hit_addr  = address;
+    fault.hit_id    = id;
+    fault.hit_cycle = cycle_;
+    *resp           = fault.resp;
+    *delay          = fault.delay;
+    return true;
+  }
+  return false;
+}
+
+bool Harness::stall(unsigned percent) {
+  if (!backpressure.enabled || percent == 0) {
     return false;
   }
-  const bool hit = fault.by_address ? (fault.address >= address && fault.address < address + beats * kBeatBytes)
-                                    : (count == fault.burst_count);
-  if (!hit) {
-    return false;
-  }
-  fault.armed     = false;
-  fault.hit       = true;
-  fault.hit_addr  = address;
-  fault.hit_id    = id;
-  fault.hit_cycle = cycle_;
-  *resp           = fault.resp;
-  return true;
+  std::uniform_int_distribution<unsigned> draw(0, 99);
+  return draw(random_) < percent;
 }
 
 // ============================================================================
@@ -632,6 +647,10 @@ void Harness::observe_read_port(unsigned index) {
     port.last_req.set(offset, chunk, rd_req_.get(base + offset, chunk));
   }
 
+  if (ar_valid && !ar_ready) {
+    ++stalls.ar_stalls;
+  }
+
   // read address
   if (ar_valid && ar_ready) {
     const uint64_t address = rd_req_.get(rd_.ax.addr, ar);
@@ -660,7 +679,9 @@ void Harness::observe_read_port(unsigned index) {
     burst.beats       = std::min(beats, 4u);
     burst.ready_cycle = cycle_ + read_latency;
     burst.resp        = 0;
-    inject(false, port.pu, address, burst.beats, id, port.accepted, &burst.resp);
+    unsigned delay    = 0;
+    inject(false, port.pu, address, burst.beats, id, port.accepted, &burst.resp, &delay);
+    burst.ready_cycle += delay;
     ++port.accepted;
     burst.data = memory[port.pu].read_block(address, uint64_t{burst.beats} * kBeatBytes);
     for (unsigned beat = 0; beat < burst.beats; ++beat) {
@@ -675,14 +696,32 @@ void Harness::observe_read_port(unsigned index) {
     }
   }
 
-  // read data
+  // read data, a presented beat held until it is taken
+  if (port.r_held && !(r_valid && port.active >= 0)) {
+    fail("read port " + std::to_string(index) + " model dropped RVALID before the beat was taken");
+  }
+  port.r_held = false;
   if (r_valid && port.active >= 0) {
     ReadBurst& burst = port.bursts[static_cast<std::size_t>(port.active)];
+    if (port.r_held && (burst.addr != port.held_addr || burst.next_beat != port.held_beat)) {
+      fail("read port " + std::to_string(index) + " model changed an R beat that was not taken");
+    }
+    port.r_held    = !r_ready;
+    port.held_addr = burst.addr;
+    port.held_beat = burst.next_beat;
     if (r_ready) {
+      if (port.open_burst && (burst.addr != port.open_addr || burst.id != port.open_id)) {
+        ++stalls.interleaved;
+      }
       port.reserved_stall = 0;
       ++burst.next_beat;
+      port.open_burst = burst.next_beat < burst.beats;
+      port.open_addr  = burst.addr;
+      port.open_id    = burst.id;
       if (burst.next_beat == burst.beats) {
         port.bursts.erase(port.bursts.begin() + port.active);
+        port.active = -1;
+      } else if (backpressure.enabled) {
         port.active = -1;
       }
     } else if (burst.id == 0) {
@@ -701,23 +740,41 @@ void Harness::advance_read_port(unsigned index) {
   ReadPort&      port  = read_ports_[index];
   const unsigned rsp   = index * rd_.rsp_width;
   const bool     quiet = reset_asserted_ || cycle_ < reset_release_ + 2;
-  rd_rsp_.set(rd_.rsp_ar_ready, quiet ? 0 : 1, rsp);
+  rd_rsp_.set(rd_.rsp_ar_ready, quiet || stall(backpressure.ar_stall) ? 0 : 1, rsp);
 
   // choose the next burst, oldest first within an ID
   if (port.active < 0 && !quiet) {
     std::vector<int> candidates;
     std::set<uint8_t> seen;
+    int               started = -1;
     for (std::size_t i = 0; i < port.bursts.size(); ++i) {
       const ReadBurst& burst = port.bursts[i];
       if (seen.count(burst.id)) {
         continue;
       }
       seen.insert(burst.id);
+      if (burst.next_beat > 0) {
+        started = static_cast<int>(i);
+      }
       if (burst.ready_cycle <= cycle_) {
         candidates.push_back(static_cast<int>(i));
       }
     }
-    if (!candidates.empty()) {
+    if (backpressure.enabled) {
+      // Under backpressure each beat is chosen afresh, from the oldest burst
+      // of any ID, unless a gap is drawn or interleaving is off.
+      if (!backpressure.interleave && started >= 0) {
+        candidates.assign(1, started);
+      }
+      if (!candidates.empty() && stall(backpressure.r_gap)) {
+        ++stalls.r_gaps;
+        candidates.clear();
+      }
+      if (!candidates.empty()) {
+        std::uniform_int_distribution<std::size_t> pick(0, candidates.size() - 1);
+        port.active = candidates[pick(random_)];
+      }
+    } else if (!candidates.empty()) {
       if (reorder) {
         std::uniform_int_distribution<std::size_t> pick(0, candidates.size() - 1);
         port.active = candidates[pick(random_)];
@@ -776,6 +833,8 @@ void Harness::observe_write_port(unsigned pu) {
   }
   port.last_aw_pending = aw_valid && !aw_ready;
   port.last_w_pending  = w_valid && !w_ready;
+  stalls.aw_stalls += port.last_aw_pending ? 1 : 0;
+  stalls.w_stalls += port.last_w_pending && !port.awaiting_data.empty() ? 1 : 0;
   for (unsigned offset = 0; offset < wr_.req_width; offset += 64) {
     const unsigned chunk = std::min(64u, wr_.req_width - offset);
     port.last_req.set(offset, chunk, wr_req_.get(base + offset, chunk));
@@ -805,7 +864,7 @@ void Harness::observe_write_port(unsigned pu) {
     burst.beats = beats;
     burst.data.assign(uint64_t{beats} * kBeatBytes, 0);
     burst.strb.assign(uint64_t{beats} * kBeatBytes, 0);
-    inject(true, pu, address, beats, 0, port.accepted, &burst.resp);
+    inject(true, pu, address, beats, 0, port.accepted, &burst.resp, &burst.delay);
     ++port.accepted;
     port.awaiting_data.push_back(burst);
   }
@@ -828,7 +887,14 @@ void Harness::observe_write_port(unsigned pu) {
              std::to_string(burst.beats));
       }
       if (burst.received == burst.beats) {
-        port.responses.push_back(PendingResponse{cycle_ + write_latency, burst});
+        unsigned extra = burst.delay;
+        if (backpressure.enabled && backpressure.b_delay_limit > 0) {
+          std::uniform_int_distribution<unsigned> draw(0, backpressure.b_delay_limit);
+          const unsigned drawn = draw(random_);
+          extra += drawn;
+          stalls.b_delayed += drawn > 0 ? 1 : 0;
+        }
+        port.responses.push_back(PendingResponse{cycle_ + write_latency + extra, burst});
         port.awaiting_data.pop_front();
       }
     }
@@ -856,8 +922,9 @@ void Harness::advance_write_port(unsigned pu) {
   WritePort&     port  = write_ports_[pu];
   const unsigned rsp   = pu * wr_.rsp_width;
   const bool     quiet = reset_asserted_ || cycle_ < reset_release_ + 2;
-  wr_rsp_.set(wr_.rsp_aw_ready, quiet ? 0 : 1, rsp);
-  wr_rsp_.set(wr_.rsp_w_ready, (!quiet && !port.awaiting_data.empty()) ? 1 : 0, rsp);
+  wr_rsp_.set(wr_.rsp_aw_ready, quiet || stall(backpressure.aw_stall) ? 0 : 1, rsp);
+  const bool w_stall = stall(backpressure.w_stall);
+  wr_rsp_.set(wr_.rsp_w_ready, (!quiet && !port.awaiting_data.empty() && !w_stall) ? 1 : 0, rsp);
   const bool due = !quiet && !port.responses.empty() && port.responses.front().due <= cycle_;
   wr_rsp_.set(wr_.rsp_b_valid, due ? 1 : 0, rsp);
   wr_rsp_.set(wr_.b.id, 0, rsp + wr_.rsp_b.lsb);

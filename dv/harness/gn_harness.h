@@ -40,10 +40,34 @@ struct PortFault {
   uint64_t address     = 0;
   unsigned burst_count = 0;
   uint8_t  resp        = 2;
+  unsigned delay       = 0;
   bool     hit         = false;
   uint64_t hit_addr    = 0;
   uint8_t  hit_id      = 0;
   uint64_t hit_cycle   = 0;
+};
+
+// Random stalls on the HBM ports. Every rule of the AXI handshake still holds:
+// a valid beat is held until it is taken, bursts of one ID are never
+// interleaved and ID 0 returns in issue order.
+struct Backpressure {
+  bool     enabled       = false;
+  unsigned ar_stall      = 30;
+  unsigned aw_stall      = 30;
+  unsigned w_stall       = 30;
+  unsigned r_gap         = 25;
+  bool     interleave    = true;
+  unsigned b_delay_limit = 120;
+};
+
+// stall events seen on the ports, to show that a mode took effect
+struct StallCounts {
+  uint64_t ar_stalls   = 0;
+  uint64_t aw_stalls   = 0;
+  uint64_t w_stalls    = 0;
+  uint64_t r_gaps      = 0;
+  uint64_t interleaved = 0;
+  uint64_t b_delayed   = 0;
 };
 
 struct ReadBurst {
@@ -66,6 +90,12 @@ struct ReadPort {
   unsigned              weight_stall_cycles = 0;
   Bits                  last_req;
   bool                  last_ar_pending     = false;
+  bool                  r_held              = false;
+  uint64_t              held_addr           = 0;
+  unsigned              held_beat           = 0;
+  bool                  open_burst          = false;
+  uint64_t              open_addr           = 0;
+  uint8_t               open_id             = 0;
 };
 
 struct WriteBurst {
@@ -73,6 +103,7 @@ struct WriteBurst {
   unsigned             beats;
   unsigned             received = 0;
   uint8_t              resp     = 0;
+  unsigned             delay    = 0;
   std::vector<uint8_t> data;
   std::vector<uint8_t> strb;
 };
@@ -134,7 +165,9 @@ class Harness {
   unsigned                                  read_latency  = 150;
   unsigned                                  write_latency = 60;
   bool                                      reorder       = true;
-  PortFault                                 fault;
+  Backpressure                              backpressure;
+  StallCounts                               stalls;
+  std::vector<PortFault>                    faults;
 
   // MSI sink
   unsigned msi_count       = 0;
@@ -181,7 +214,8 @@ class Harness {
   void advance_temp();
 
   bool inject(bool write, unsigned pu, uint64_t address, unsigned beats, uint8_t id, unsigned count,
-              uint8_t* resp);
+              uint8_t* resp, unsigned* delay);
+  bool stall(unsigned percent);
 
   Config                      cfg_;
   std::unique_ptr<Vgn_tb_top> dut_;

@@ -93,9 +93,10 @@ void Scoreboard::stage(const CmdSlot& slot, bool bounded) {
   const uint32_t index = (cmd_tail + staged) % cmd_size;
   const uint8_t  resp  = hw.host_write(cmd_base + uint64_t{index} * kSlotBytes, slot.bytes());
   check(resp == 0, "host write of slot " + std::to_string(index) + " answered " + std::to_string(resp));
+  // The cycle model assumes full rate, so nothing is timed under backpressure.
   Submitted entry;
   entry.slot    = slot;
-  entry.bounded = bounded;
+  entry.bounded = bounded && full_rate;
   queue.push_back(entry);
   all_slots.push_back(slot);
 }
@@ -243,6 +244,14 @@ void Scoreboard::clear_error() {
     entry.bounded  = false;
     entry.doorbell = entry.doorbell == 0 ? 0 : hw.cycle();
   }
+}
+
+uint64_t Scoreboard::pending_bounds(unsigned count) const {
+  uint64_t total = 0;
+  for (unsigned i = 0; i < count && i < queue.size(); ++i) {
+    total += model.cycle_bound(queue[i].slot);
+  }
+  return total;
 }
 
 void Scoreboard::check_error_log() {

@@ -111,6 +111,7 @@ class Scoreboard {
   uint64_t msi_addr  = 0x00000040FEE00000ull;
   uint32_t msi_data  = 0x5A000001u;
   bool     irregular = false;
+  bool     full_rate = true;
   bool     verbose   = false;
   bool     hung      = false;
 
@@ -136,6 +137,7 @@ class Scoreboard {
   bool     drain(unsigned count, uint64_t budget);
   unsigned drain_halted(uint64_t budget);
   void     clear_error();
+  uint64_t pending_bounds(unsigned count) const;
   void     check_error_log();
 
   // stimulus
