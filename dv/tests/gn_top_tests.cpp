@@ -3,11 +3,14 @@
 // ============================================================================
 
 #include <algorithm>
+#include <bitset>
 #include <chrono>
 #include <cstdio>
 #include <cstring>
 #include <functional>
+#include <limits>
 #include <memory>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -39,11 +42,14 @@ struct Bench {
   Model      model;
   Scoreboard sb;
 
-  Bench(uint64_t seed, unsigned read_latency = 150, unsigned write_latency = 60, uint32_t irq_mask = kIrqErrorBit)
+  Bench(uint64_t seed, unsigned read_latency = 150, unsigned write_latency = 60, bool backpressure = false,
+        uint32_t irq_mask = kIrqErrorBit)
       : hw(bench_config(), seed), model(bench_config()), sb(hw, model, seed * 7919 + 1) {
-    hw.read_latency  = read_latency;
-    hw.write_latency = write_latency;
-    model.latency    = Latency{read_latency, write_latency};
+    hw.read_latency           = read_latency;
+    hw.write_latency          = write_latency;
+    hw.backpressure.enabled   = backpressure;
+    sb.full_rate              = !backpressure;
+    model.latency             = Latency{read_latency, write_latency};
     hw.set_watchdog(kTestWatchdog);
     hw.power_on_reset();
     sb.setup(irq_mask);
@@ -376,26 +382,28 @@ void error_flow(Bench& b, unsigned pu, uint8_t resp, bool weight_burst) {
   b.sb.stage(plain(kOpNop, 0xA02), false);
   b.sb.stage(b.sb.gemm(spec(8, 64, 32, kInt8, kOutFp32, other), 0xA03), false);
 
-  b.hw.fault            = PortFault{};
-  b.hw.fault.armed      = true;
-  b.hw.fault.pu         = pu;
-  b.hw.fault.resp       = resp;
-  b.hw.fault.address    = weight_burst ? args.w_addr + 96 * 1024 : args.x_addr + 3 * args.x_stride;
-  const uint8_t code    = resp == 2 ? kErrRdSlverr : kErrRdDecerr;
+  PortFault fault;
+  fault.armed       = true;
+  fault.pu          = pu;
+  fault.resp        = resp;
+  fault.address     = weight_burst ? args.w_addr + 96 * 1024 : args.x_addr + 3 * args.x_stride;
+  b.hw.faults       = {fault};
+  const uint8_t code = resp == 2 ? kErrRdSlverr : kErrRdDecerr;
 
   b.sb.doorbell();
   uint64_t waited = 0;
-  while (!b.hw.fault.hit && waited++ < kDrainBudget) {
+  while (!b.hw.faults[0].hit && waited++ < kDrainBudget) {
     b.hw.tick();
   }
-  b.sb.check(b.hw.fault.hit, "the faulty burst was issued");
+  const PortFault& seen = b.hw.faults[0];
+  b.sb.check(seen.hit, "the faulty burst was issued");
   if (weight_burst) {
-    b.sb.check(b.hw.fault.hit_id == 0, "the fault hit a weight-class burst");
+    b.sb.check(seen.hit_id == 0, "the fault hit a weight-class burst");
     b.sb.check(b.hw.weight_stalls(pu) > 0, "the weight FIFO was full before the fault");
   } else {
-    b.sb.check(b.hw.fault.hit_id != 0, "the fault hit a reserved burst");
+    b.sb.check(seen.hit_id != 0, "the fault hit a reserved burst");
   }
-  b.model.faults.push_back(HbmFault{pu, b.hw.fault.address, code, b.hw.fault.hit_addr});
+  b.model.faults.push_back(HbmFault{pu, seen.address, code, seen.hit_addr});
 
   b.sb.drain_halted(kDrainBudget);
   b.hw.run(50);
@@ -551,6 +559,448 @@ void test_latency_200_reorder(Bench& b) {
 }
 
 // ============================================================================
+// Constrained-random GEMMs
+// ============================================================================
+
+constexpr uint32_t kRandomKMax    = 640;
+constexpr uint32_t kRandomNsMax   = 144;
+constexpr uint32_t kRandomShortK  = 96;
+constexpr unsigned kOff32Percent  = 85;
+constexpr unsigned kStatusPolls   = 40;
+
+enum class ShortK { kAvoid, kAllow, kOnly };
+
+unsigned popcount(uint16_t mask) {
+  return static_cast<unsigned>(std::bitset<16>(mask).count());
+}
+
+// OS tiles per work item, from the cycle model of the specification
+uint64_t os_tiles(unsigned dim, uint32_t m, uint32_t n_shard) {
+  const uint64_t cols = dim * dim / shape_rows(dim, m);
+  return ceil_div(ceil_div(n_shard, dim), cols / dim);
+}
+
+// An OS work item of several tiles with fewer steps per tile than the 16-lane
+// epilogue takes (R x C / 16 cycles) is timed by a cycle model that charges
+// the epilogue once. Such shapes run bit-exact in every random test, but
+// their bound is checked only in random_short_k.
+bool short_k_tiles(unsigned dim, const GemmSpec& s) {
+  const uint32_t ns = s.n / popcount(s.pu_mask);
+  const uint8_t  df = resolve_dataflow(dim, s.dataflow, s.k, ns);
+  return df == kDfOs && os_tiles(dim, s.m, ns) > 1 && round_up(s.k, 8) < uint64_t{dim} * dim / 16;
+}
+
+// categories that every random run must hit
+struct Mix {
+  std::vector<std::string> seen;
+
+  void add(const std::string& name) {
+    if (std::find(seen.begin(), seen.end(), name) == seen.end()) {
+      seen.push_back(name);
+    }
+  }
+  bool has(const std::string& name) const { return std::find(seen.begin(), seen.end(), name) != seen.end(); }
+};
+
+uint32_t draw_dimension(std::mt19937_64& random, uint32_t high) {
+  std::uniform_int_distribution<uint32_t> value(1, high);
+  std::uniform_int_distribution<unsigned> percent(0, 99);
+  uint32_t                                result = value(random);
+  while (result % 32 == 0 && percent(random) < kOff32Percent) {
+    result = value(random);
+  }
+  return result;
+}
+
+GemmSpec random_spec(std::mt19937_64& random, const Config& cfg, ShortK short_k, Mix& mix) {
+  const unsigned                          dim = cfg.array_dim;
+  std::uniform_int_distribution<unsigned> percent(0, 99);
+  std::uniform_int_distribution<unsigned> any_pu(0, cfg.num_pu - 1);
+  std::uniform_int_distribution<uint32_t> any_m(1, dim);
+  const uint32_t                          edges[] = {1, dim / 4, dim / 4 + 1, dim / 2, dim / 2 + 1, dim};
+
+  for (;;) {
+    GemmSpec s;
+    s.m = percent(random) < 40 ? edges[percent(random) % 6] : any_m(random);
+
+    // placement, a single PU or OS-S over a set of two or more
+    if (cfg.num_pu == 1 || percent(random) < 40) {
+      s.pu_mask = static_cast<uint16_t>(1u << any_pu(random));
+      s.policy  = percent(random) < 50 ? kPolAuto : kPolSingle;
+    } else {
+      do {
+        std::uniform_int_distribution<uint32_t> subset(0, (1u << cfg.num_pu) - 1);
+        s.pu_mask = static_cast<uint16_t>(subset(random));
+      } while (popcount(s.pu_mask) < 2);
+      s.policy = percent(random) < 50 ? kPolAuto : kPolOsS;
+    }
+    const unsigned count = popcount(s.pu_mask);
+
+    // dataflow request, then a shard that the request can run
+    const unsigned request = percent(random);
+    s.dataflow             = request < 50 ? kDfAuto : (request < 75 ? kDfOs : kDfIs);
+    const unsigned rows    = shape_rows(dim, s.m);
+    const unsigned cols    = dim * dim / rows;
+    uint32_t       ns      = draw_dimension(random, kRandomNsMax);
+    uint32_t       k_high  = s.dataflow == kDfIs ? cols : (percent(random) < 35 ? kRandomShortK : kRandomKMax);
+    if (s.dataflow == kDfOs && percent(random) < 40) {
+      k_high = std::max<uint32_t>(1, 2 * ns / 3);
+    }
+    s.k = draw_dimension(random, k_high);
+    if (s.dataflow == kDfIs && percent(random) < 40) {
+      ns = draw_dimension(random, std::max<uint32_t>(1, 2 * s.k / 3));
+    }
+    if (short_k == ShortK::kOnly) {
+      s.dataflow = kDfOs;
+      s.k        = draw_dimension(random, dim * dim / 16 - 8);
+      ns         = std::max<uint32_t>(ns, cols + 1 + ns % dim);
+    }
+    const uint8_t rule     = resolve_dataflow(dim, kDfAuto, s.k, ns);
+    const uint8_t resolved = resolve_dataflow(dim, s.dataflow, s.k, ns);
+    if (resolved == kDfIs && s.k > cols) {
+      continue;
+    }
+    s.n = ns * count;
+
+    s.dtype         = static_cast<uint8_t>(percent(random) % 2);
+    s.out_fmt       = static_cast<uint8_t>(percent(random) % 4);
+    s.residual      = percent(random) < 50;
+    s.residual_bf16 = s.residual && percent(random) < 50;
+
+    // buffer limits of the specification
+    const uint64_t rsize = s.residual_bf16 ? 2 : 4;
+    if (uint64_t{s.m} * round_up(s.k, 64) > 65536 ||
+        4ull * ns + (s.residual ? uint64_t{s.m} * round_up(ns * rsize, 64) : 0) > 32768) {
+      continue;
+    }
+    const bool gap = short_k_tiles(dim, s);
+    if ((short_k == ShortK::kAvoid && gap) || (short_k == ShortK::kOnly && !gap)) {
+      continue;
+    }
+
+    mix.add(s.dtype == kInt8 ? "INT8" : "FP8");
+    mix.add("OUT_FMT " + std::to_string(s.out_fmt));
+    mix.add(!s.residual ? "no residual" : (s.residual_bf16 ? "BF16 residual" : "FP32 residual"));
+    mix.add(resolved == kDfOs ? "OS" : "IS");
+    mix.add(s.dataflow == kDfAuto ? "automatic dataflow" : "forced dataflow");
+    if (s.dataflow != kDfAuto && s.dataflow != rule) {
+      mix.add(s.dataflow == kDfOs ? "OS against the rule" : "IS against the rule");
+    }
+    mix.add(count == 1 ? "single PU" : "OS-S");
+    mix.add("R = " + std::to_string(rows));
+    if (s.m == 1) {
+      mix.add("M = 1");
+    }
+    if (s.k % 32 != 0) {
+      mix.add("K off 32");
+    }
+    if (ns % 32 != 0) {
+      mix.add("Ns off 32");
+    }
+    if (resolved == kDfOs && os_tiles(dim, s.m, ns) > 1) {
+      mix.add("several OS tiles");
+    }
+    return s;
+  }
+}
+
+// Batches of up to five commands share one doorbell, so several are in
+// flight on both PUs at once. Cycle bounds are checked only at full rate,
+// because the cycle model of the specification assumes full rate.
+const char* const kMixNames[] = {
+    "INT8",          "FP8",         "OUT_FMT 0",          "OUT_FMT 1",
+    "OUT_FMT 2",     "OUT_FMT 3",   "no residual",        "FP32 residual",
+    "BF16 residual", "OS",          "IS",                 "automatic dataflow",
+    "forced dataflow", "OS against the rule", "IS against the rule", "single PU",
+    "OS-S",          "R = 8",       "R = 16",             "R = 32",
+    "M = 1",         "K off 32",    "Ns off 32",          "several OS tiles",
+};
+
+bool mix_complete(const Mix& mix) {
+  return std::all_of(std::begin(kMixNames), std::end(kMixNames), [&](const char* name) { return mix.has(name); });
+}
+
+// At least the given number of commands is drawn, and more, up to twice as
+// many, until every category of the mix has been drawn.
+void random_gemms(Bench& b, uint64_t seed, unsigned commands, ShortK short_k, bool check_mix) {
+  const Config&                           cfg = b.model.config();
+  std::mt19937_64                         random(seed);
+  std::uniform_int_distribution<unsigned> batch_size(1, 5);
+  Mix                                     mix;
+  unsigned                                issued       = 0;
+  unsigned                                max_inflight = 0;
+  uint64_t                                tag          = seed << 16;
+
+  const unsigned limit = check_mix ? 2 * commands : commands;
+  while ((issued < commands || (check_mix && issued < limit && !mix_complete(mix))) && !b.sb.hung) {
+    const unsigned batch = std::min(batch_size(random), limit - issued);
+    for (unsigned i = 0; i < batch; ++i) {
+      const GemmSpec s = random_spec(random, cfg, short_k, mix);
+      if (b.sb.verbose) {
+        std::printf("  M=%u K=%u N=%u dtype=%u out=%u res=%d/%d mask=%x policy=%u df=%u\n", s.m, s.k, s.n, s.dtype,
+                    s.out_fmt, s.residual ? 1 : 0, s.residual_bf16 ? 1 : 0, s.pu_mask, s.policy, s.dataflow);
+      }
+      b.sb.stage(b.sb.gemm(s, ++tag));
+    }
+    b.sb.doorbell();
+    for (unsigned poll = 0; poll < kStatusPolls && max_inflight < 2; ++poll) {
+      max_inflight = std::max(max_inflight, (b.hw.apb_read(kRegStatus) >> 8) & 0xFFu);
+    }
+    const uint64_t budget = std::max<uint64_t>(kDrainBudget, 4 * b.sb.pending_bounds(batch) + 20000);
+    b.sb.drain(batch, budget);
+    issued += batch;
+  }
+
+  b.sb.check(max_inflight >= 2, "several commands in flight at once, saw " + std::to_string(max_inflight));
+  if (check_mix) {
+    for (const char* name : kMixNames) {
+      b.sb.check(mix.has(name), std::string("random mix never drew ") + name);
+    }
+  }
+}
+
+// Under backpressure every stall kind must have happened on the ports.
+void check_stalls(Bench& b) {
+  const StallCounts& seen = b.hw.stalls;
+  b.sb.check(seen.ar_stalls > 0 && seen.aw_stalls > 0 && seen.w_stalls > 0,
+             "AR, AW and W stalls seen: " + std::to_string(seen.ar_stalls) + ", " +
+                 std::to_string(seen.aw_stalls) + ", " + std::to_string(seen.w_stalls));
+  b.sb.check(seen.r_gaps > 0 && seen.interleaved > 0 && seen.b_delayed > 0,
+             "R gaps, interleaved R bursts and delayed B seen: " + std::to_string(seen.r_gaps) + ", " +
+                 std::to_string(seen.interleaved) + ", " + std::to_string(seen.b_delayed));
+}
+
+void test_random_full_rate_a(Bench& b) {
+  random_gemms(b, 0xA11, 24, ShortK::kAvoid, true);
+}
+
+void test_random_full_rate_b(Bench& b) {
+  random_gemms(b, 0xB22, 24, ShortK::kAvoid, true);
+}
+
+void test_random_backpressure_a(Bench& b) {
+  random_gemms(b, 0xC33, 24, ShortK::kAllow, true);
+  check_stalls(b);
+}
+
+void test_random_backpressure_b(Bench& b) {
+  random_gemms(b, 0xD44, 24, ShortK::kAllow, true);
+  check_stalls(b);
+}
+
+void test_random_short_k(Bench& b) {
+  random_gemms(b, 0xE55, 8, ShortK::kOnly, false);
+}
+
+// ============================================================================
+// Directed tests under backpressure
+// ============================================================================
+
+void test_read_after_write_backpressure(Bench& b) {
+  test_read_after_write(b);
+  test_back_to_back_shapes(b);
+  check_stalls(b);
+}
+
+// ============================================================================
+// Every PU
+// ============================================================================
+
+uint16_t all_pus(const Config& cfg) {
+  return static_cast<uint16_t>((1u << cfg.num_pu) - 1u);
+}
+
+void test_os_s_all_pus(Bench& b) {
+  const unsigned count = b.model.config().num_pu;
+  GemmSpec       gemv  = spec(1, 300, 40 * count, kInt8, kOutBf16, all_pus(b.model.config()));
+  gemv.policy          = kPolOsS;
+  b.single(b.sb.gemm(gemv, 0x1100));
+
+  GemmSpec fp8      = spec(1, 200, 24 * count, kFp8, kOutFp32, all_pus(b.model.config()));
+  fp8.residual      = true;
+  fp8.residual_bf16 = true;
+  b.single(b.sb.gemm(fp8, 0x1101));
+
+  GemmSpec gemm = spec(9, 96, 36 * count, kInt8, kOutInt8, all_pus(b.model.config()), kDfIs);
+  b.single(b.sb.gemm(gemm, 0x1102));
+
+  for (unsigned pu = 0; pu < count; ++pu) {
+    b.sb.check(!b.hw.written_bytes[pu].empty(), "PU " + std::to_string(pu) + " wrote its shard");
+  }
+}
+
+// A one-PU mask leaves every other PU's ports idle.
+void test_single_pu_mask(Bench& b) {
+  const unsigned count = b.model.config().num_pu;
+  for (unsigned target : {count - 1, 0u}) {
+    b.hw.mark_first_reads();
+    for (unsigned pu = 0; pu < count; ++pu) {
+      b.hw.written_bytes[pu].clear();
+    }
+    GemmSpec s = spec(5, 130, 70, kFp8, kOutFp8, static_cast<uint16_t>(1u << target));
+    s.policy   = kPolSingle;
+    b.single(b.sb.gemm(s, 0x1200 + target));
+    for (unsigned pu = 0; pu < count; ++pu) {
+      const bool used = b.hw.first_ar_cycle[pu] != std::numeric_limits<uint64_t>::max();
+      b.sb.check(used == (pu == target), "PU " + std::to_string(pu) + (used ? " read" : " did not read") +
+                                             " for a command on PU " + std::to_string(target));
+      b.sb.check(b.hw.written_bytes[pu].empty() == (pu != target),
+                 "PU " + std::to_string(pu) + " writes for a command on PU " + std::to_string(target));
+    }
+  }
+}
+
+// Runs until every armed fault has been hit, or the block has settled in the
+// error halt and can issue nothing more.
+void await_faults(Bench& b) {
+  const uint64_t end = b.hw.cycle() + kDrainBudget;
+  while (b.hw.cycle() < end) {
+    b.hw.run(200);
+    if (std::all_of(b.hw.faults.begin(), b.hw.faults.end(), [](const PortFault& fault) { return fault.hit; })) {
+      return;
+    }
+    const uint32_t status = b.hw.apb_read(kRegStatus);
+    if ((status & kStatusErrHalt) != 0 && (status & kStatusBusy) == 0) {
+      return;
+    }
+  }
+}
+
+// Records of an error drain, the halt that follows and the recovery. Commands
+// staged while the ring is halted must not be fetched until CLEAR_ERROR.
+void check_halt_and_recover(Bench& b, unsigned expected_msi) {
+  b.sb.drain_halted(kDrainBudget);
+  b.hw.run(50);
+  b.sb.check(b.hw.msi_count == expected_msi,
+             "MSI writes " + std::to_string(b.hw.msi_count) + " expected " + std::to_string(expected_msi));
+  b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqErrorBit) != 0, "ERROR cause raised");
+  b.sb.check_error_log();
+  b.sb.check(b.hw.quiet_ports(), "stopped work items drained their AXI transactions");
+
+  const uint32_t head = b.hw.apb_read(kRegCmdHead);
+  b.sb.stage(plain(kOpNop, 0x13F0), false);
+  b.sb.doorbell();
+  b.hw.run(400);
+  const uint32_t status = b.hw.apb_read(kRegStatus);
+  b.sb.check((status & kStatusErrHalt) != 0, "STATUS.ERR_HALT holds while the error is not cleared");
+  b.sb.check(b.hw.apb_read(kRegCmdHead) == head, "no fetch while halted");
+  b.sb.check(b.sb.cpl_tail_now() == b.model.cpl_tail, "no record while halted");
+
+  b.sb.clear_error();
+  b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), kDrainBudget);
+  b.hw.apb_write(kRegIrqStatus, kIrqErrorBit);
+  b.model.write_irq_status(kIrqErrorBit);
+  b.model.faults.clear();
+}
+
+// One OS-S command over every PU gets SLVERR on a weight burst of two of its
+// PUs. Each shard sits at the same local address, so the two failing bursts
+// have one address and the record does not depend on which came first. With
+// a stagger, the later PU starts its work item only after the first PU has
+// failed, and that item must still run, because an error cancels only later
+// commands.
+void slverr_two_pus(Bench& b, bool stagger) {
+  b.sb.irregular       = true;
+  const Config&  cfg   = b.model.config();
+  const unsigned count = cfg.num_pu;
+  const unsigned low   = count > 4 ? 3 : 0;
+  const unsigned high  = count > 4 ? 12 : count - 1;
+  const uint16_t every = all_pus(cfg);
+
+  if (stagger) {
+    b.sb.stage(b.sb.gemm(spec(16, 1024, 64, kInt8, kOutFp32, 1u << high), 0x1300), false);
+  } else {
+    b.sb.stage(plain(kOpNop, 0x1300), false);
+  }
+  GemmSpec os   = spec(8, 1024, 64 * count, kInt8, kOutBf16, every, kDfOs);
+  os.policy     = kPolOsS;
+  CmdSlot  slot = b.sb.gemm(os, 0x1301);
+  const GemmArgs args = decode_gemm(slot);
+  b.sb.stage(slot, false);
+  b.sb.stage(plain(kOpNop, 0x1302), false);
+  b.sb.stage(b.sb.gemm(spec(8, 64, 32, kInt8, kOutFp32, 1u << low), 0x1303), false);
+
+  b.hw.faults.clear();
+  for (unsigned pu : {low, high}) {
+    PortFault fault;
+    fault.armed   = true;
+    fault.pu      = pu;
+    fault.resp    = 2;
+    fault.address = args.w_addr + (stagger ? 8 : 40) * 1024;
+    b.hw.faults.push_back(fault);
+  }
+  b.sb.doorbell();
+  await_faults(b);
+  for (const PortFault& fault : b.hw.faults) {
+    b.sb.check(fault.hit && fault.hit_id == 0,
+               "the failing weight burst of PU " + std::to_string(fault.pu) + " was issued");
+    b.model.faults.push_back(HbmFault{fault.pu, fault.address, kErrRdSlverr, fault.hit_addr});
+  }
+  if (stagger) {
+    b.sb.check(b.hw.faults[1].hit_cycle > b.hw.faults[0].hit_cycle + b.hw.read_latency,
+               "PU " + std::to_string(high) + " issued its failing burst after PU " + std::to_string(low) +
+                   " had failed");
+  }
+  check_halt_and_recover(b, 1);
+
+  // every PU again, and the two that failed alone
+  GemmSpec clean = spec(4, 160, 48 * count, kFp8, kOutFp32, every);
+  b.single(b.sb.gemm(clean, 0x1304));
+  b.single(b.sb.gemm(spec(8, 96, 48, kInt8, kOutInt8, 1u << low), 0x1305));
+  b.single(b.sb.gemm(spec(8, 96, 48, kInt8, kOutInt8, 1u << high), 0x1306));
+}
+
+void test_slverr_two_pus_one_command(Bench& b) {
+  slverr_two_pus(b, false);
+}
+
+void test_slverr_two_pus_staggered(Bench& b) {
+  slverr_two_pus(b, true);
+}
+
+// Two commands on disjoint PUs both get an error response. The later command's
+// response is delayed, so the earlier command fails first and the later one
+// is cancelled with its failing read still outstanding. The later command
+// retires ABORTED and only the first error is logged.
+void test_errors_two_commands(Bench& b) {
+  b.sb.irregular       = true;
+  const Config&  cfg   = b.model.config();
+  const unsigned count = cfg.num_pu;
+  const unsigned first = count > 4 ? 10 : 1;
+  const unsigned later = count > 4 ? 5 : 0;
+  const unsigned third = count > 4 ? 14 : 1;
+
+  b.sb.stage(plain(kOpNop, 0x1400), false);
+  CmdSlot failing = b.sb.gemm(spec(16, 512, 96, kInt8, kOutFp32, 1u << first), 0x1401);
+  CmdSlot delayed = b.sb.gemm(spec(8, 256, 64, kFp8, kOutBf16, 1u << later), 0x1402);
+  b.sb.stage(failing, false);
+  b.sb.stage(delayed, false);
+  b.sb.stage(plain(kOpNop, 0x1403), false);
+  b.sb.stage(b.sb.gemm(spec(8, 64, 32, kInt8, kOutFp32, 1u << third), 0x1404), false);
+
+  PortFault early;
+  early.armed    = true;
+  early.pu       = first;
+  early.resp     = 3;
+  early.address  = decode_gemm(failing).x_addr;
+  PortFault late = early;
+  late.pu        = later;
+  late.resp      = 2;
+  late.address   = decode_gemm(delayed).x_addr;
+  late.delay     = 400;
+  b.hw.faults    = {early, late};
+
+  b.sb.doorbell();
+  await_faults(b);
+  b.sb.check(b.hw.faults[0].hit && b.hw.faults[1].hit, "both failing reads were issued");
+  b.model.faults.push_back(HbmFault{first, early.address, kErrRdDecerr, b.hw.faults[0].hit_addr});
+  check_halt_and_recover(b, 1);
+
+  GemmSpec clean = spec(3, 100, 20 * count, kInt8, kOutBf16, all_pus(cfg));
+  b.single(b.sb.gemm(clean, 0x1405));
+}
+
+// ============================================================================
 // Performance target
 // ============================================================================
 
@@ -592,7 +1042,10 @@ void test_perf_dual(Bench& b) {
 // Runner
 // ============================================================================
 
-enum class Group { kDual, kFull, kDualAlone };
+// kBoth tests are written for any PU count and run in both builds.
+enum class Group { kDual, kFull, kBoth, kDualAlone };
+
+enum class Traffic { kFullRate, kBackpressure };
 
 struct TestCase {
   const char*                 name;
@@ -600,6 +1053,7 @@ struct TestCase {
   unsigned                    read_latency;
   unsigned                    write_latency;
   Group                       group;
+  Traffic                     traffic = Traffic::kFullRate;
 };
 
 const std::vector<TestCase>& all_tests() {
@@ -629,6 +1083,23 @@ const std::vector<TestCase>& all_tests() {
       {"rst_in_traffic", test_rst_in_traffic, 150, 60, Group::kDual},
       {"engine_reset_in_traffic", test_engine_reset_in_traffic, 150, 60, Group::kDual},
       {"latency_200_reorder", test_latency_200_reorder, 200, 60, Group::kDual},
+      {"random_full_rate_a", test_random_full_rate_a, 150, 60, Group::kBoth},
+      {"random_full_rate_b", test_random_full_rate_b, 200, 60, Group::kBoth},
+      {"random_backpressure_a", test_random_backpressure_a, 150, 60, Group::kBoth, Traffic::kBackpressure},
+      {"random_backpressure_b", test_random_backpressure_b, 200, 60, Group::kBoth, Traffic::kBackpressure},
+      {"random_short_k", test_random_short_k, 150, 60, Group::kDual},
+      {"read_after_write_backpressure", test_read_after_write_backpressure, 100, 250, Group::kDual,
+       Traffic::kBackpressure},
+      {"slverr_weight_fifo_full_backpressure", test_slverr_weight_fifo_full, 150, 60, Group::kDual,
+       Traffic::kBackpressure},
+      {"decerr_reserved_backpressure", test_decerr_reserved, 150, 60, Group::kDual, Traffic::kBackpressure},
+      {"os_s_all_pus", test_os_s_all_pus, 150, 60, Group::kBoth},
+      {"single_pu_mask", test_single_pu_mask, 150, 60, Group::kBoth},
+      {"slverr_two_pus_one_command", test_slverr_two_pus_one_command, 150, 60, Group::kBoth},
+      {"slverr_two_pus_staggered", test_slverr_two_pus_staggered, 150, 60, Group::kBoth},
+      {"errors_two_commands", test_errors_two_commands, 150, 60, Group::kBoth},
+      {"errors_two_commands_backpressure", test_errors_two_commands, 150, 60, Group::kBoth,
+       Traffic::kBackpressure},
       {"perf", test_perf, 150, 60, Group::kFull},
       {"perf_dual", test_perf_dual, 150, 60, Group::kDualAlone},
   };
@@ -682,7 +1153,8 @@ int main(int argc, char** argv) {
   for (const TestCase& test : all_tests()) {
     bool chosen = false;
     if (selected.empty()) {
-      chosen = test.group == build && listed++ % shard_count == shard;
+      const bool listed_here = test.group == build || test.group == Group::kBoth;
+      chosen                 = listed_here && listed++ % shard_count == shard;
     } else {
       chosen = std::find(selected.begin(), selected.end(), test.name) != selected.end();
     }
@@ -690,7 +1162,7 @@ int main(int argc, char** argv) {
       continue;
     }
     const bool full_test = test.group == Group::kFull;
-    if (full_test != (build == Group::kFull)) {
+    if (test.group != Group::kBoth && full_test != (build == Group::kFull)) {
       std::printf("FAIL %s (needs the %s build)\n", test.name, full_test ? "GnCfgFull" : "GnCfgDual");
       ++failed;
       continue;
@@ -700,7 +1172,7 @@ int main(int argc, char** argv) {
     uint64_t                 cycles = 0;
     unsigned                 checks = 0;
     try {
-      Bench bench(seed, test.read_latency, test.write_latency);
+      Bench bench(seed, test.read_latency, test.write_latency, test.traffic == Traffic::kBackpressure);
       bench.sb.verbose = verbose;
       test.body(bench);
       bench.sb.finish();
