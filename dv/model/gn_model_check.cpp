@@ -297,6 +297,31 @@ void check_engine() {
   check(model.execute(encode_header(nop)).record.status == kStatusOk, "clean after clear");
 }
 
+// One command failing on two PUs, then a failure in a later command
+void check_faults_on_two_pus() {
+  Model model(config_full());
+  model.cmd_size = 8;
+  model.cpl_size = 8;
+  GemmArgs args  = small_args();
+  args.n         = 32;
+  const uint64_t address = args.w_addr + 64;
+  model.faults.push_back(HbmFault{12, address, kErrRdSlverr, args.w_addr});
+  model.faults.push_back(HbmFault{3, address, kErrRdSlverr, args.w_addr});
+  const Outcome failed = model.execute(gemm_slot(args, 0xFFFF, kPolOsS));
+  check(failed.record.status == kStatusFailed && failed.record.err_code == kErrRdSlverr, "OS-S fails on SLVERR");
+  check(failed.record.err_pu_mask == ((1u << 3) | (1u << 12)), "ERR_PU_MASK names both failing PUs");
+  check(failed.record.err_addr == args.w_addr, "ERR_ADDR is the failing burst");
+  check(model.err_log.size() == 1 && model.err_log.front().pu == 3, "one error record with the lowest PU");
+  check(model.faults.empty(), "both faults belong to the failed command");
+
+  model.faults.push_back(HbmFault{5, args.x_addr, kErrRdDecerr, args.x_addr});
+  const Outcome later = model.execute(gemm_slot(args, 1u << 5));
+  check(later.record.status == kStatusAborted && later.record.err_code == 0 && later.record.err_pu_mask == 0,
+        "a later failing command retires ABORTED");
+  check(model.err_log.size() == 1, "a later failure adds no error record");
+  check(model.msi_events == 0 && (model.irq_status & 2u) != 0, "ERROR raised once, masked");
+}
+
 }  // namespace
 
 int main() {
@@ -305,6 +330,7 @@ int main() {
   check_layout_and_rules();
   check_gemm_results();
   check_engine();
+  check_faults_on_two_pus();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
