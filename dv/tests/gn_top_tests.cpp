@@ -651,9 +651,10 @@ GemmSpec random_spec(std::mt19937_64& random, const Config& cfg, ShortK short_k,
       ns = draw_dimension(random, std::max<uint32_t>(1, 2 * s.k / 3));
     }
     if (short_k == ShortK::kOnly) {
+      std::uniform_int_distribution<uint32_t> tiles(3, 10);
       s.dataflow = kDfOs;
       s.k        = draw_dimension(random, dim * dim / 16 - 8);
-      ns         = std::max<uint32_t>(ns, cols + 1 + ns % dim);
+      ns         = cols * tiles(random) - draw_dimension(random, dim - 1);
     }
     const uint8_t rule     = resolve_dataflow(dim, kDfAuto, s.k, ns);
     const uint8_t resolved = resolve_dataflow(dim, s.dataflow, s.k, ns);
