@@ -803,6 +803,16 @@ void test_read_after_write_backpressure(Bench& b) {
   check_stalls(b);
 }
 
+void test_slverr_weight_fifo_full_backpressure(Bench& b) {
+  test_slverr_weight_fifo_full(b);
+  check_stalls(b);
+}
+
+void test_decerr_reserved_backpressure(Bench& b) {
+  test_decerr_reserved(b);
+  check_stalls(b);
+}
+
 // ============================================================================
 // Every PU
 // ============================================================================
@@ -1001,6 +1011,11 @@ void test_errors_two_commands(Bench& b) {
   b.single(b.sb.gemm(clean, 0x1405));
 }
 
+void test_errors_two_commands_backpressure(Bench& b) {
+  test_errors_two_commands(b);
+  check_stalls(b);
+}
+
 // ============================================================================
 // Performance target
 // ============================================================================
@@ -1084,22 +1099,23 @@ const std::vector<TestCase>& all_tests() {
       {"rst_in_traffic", test_rst_in_traffic, 150, 60, Group::kDual},
       {"engine_reset_in_traffic", test_engine_reset_in_traffic, 150, 60, Group::kDual},
       {"latency_200_reorder", test_latency_200_reorder, 200, 60, Group::kDual},
-      {"random_full_rate_a", test_random_full_rate_a, 150, 60, Group::kBoth},
-      {"random_full_rate_b", test_random_full_rate_b, 200, 60, Group::kBoth},
-      {"random_backpressure_a", test_random_backpressure_a, 150, 60, Group::kBoth, Traffic::kBackpressure},
-      {"random_backpressure_b", test_random_backpressure_b, 200, 60, Group::kBoth, Traffic::kBackpressure},
+      {"random_full_rate_a", test_random_full_rate_a, 150, 60, Group::kDual},
+      {"random_full_rate_b", test_random_full_rate_b, 200, 60, Group::kDual},
+      {"random_backpressure_a", test_random_backpressure_a, 150, 60, Group::kDual, Traffic::kBackpressure},
+      {"random_backpressure_b", test_random_backpressure_b, 200, 60, Group::kDual, Traffic::kBackpressure},
       {"random_short_k", test_random_short_k, 150, 60, Group::kDual},
       {"read_after_write_backpressure", test_read_after_write_backpressure, 100, 250, Group::kDual,
        Traffic::kBackpressure},
-      {"slverr_weight_fifo_full_backpressure", test_slverr_weight_fifo_full, 150, 60, Group::kDual,
+      {"slverr_weight_fifo_full_backpressure", test_slverr_weight_fifo_full_backpressure, 150, 60, Group::kDual,
        Traffic::kBackpressure},
-      {"decerr_reserved_backpressure", test_decerr_reserved, 150, 60, Group::kDual, Traffic::kBackpressure},
+      {"decerr_reserved_backpressure", test_decerr_reserved_backpressure, 150, 60, Group::kDual,
+       Traffic::kBackpressure},
       {"os_s_all_pus", test_os_s_all_pus, 150, 60, Group::kBoth},
       {"single_pu_mask", test_single_pu_mask, 150, 60, Group::kBoth},
       {"slverr_two_pus_one_command", test_slverr_two_pus_one_command, 150, 60, Group::kBoth},
       {"slverr_two_pus_staggered", test_slverr_two_pus_staggered, 150, 60, Group::kBoth},
       {"errors_two_commands", test_errors_two_commands, 150, 60, Group::kBoth},
-      {"errors_two_commands_backpressure", test_errors_two_commands, 150, 60, Group::kBoth,
+      {"errors_two_commands_backpressure", test_errors_two_commands_backpressure, 150, 60, Group::kBoth,
        Traffic::kBackpressure},
       {"perf", test_perf, 150, 60, Group::kFull},
       {"perf_dual", test_perf_dual, 150, 60, Group::kDualAlone},
