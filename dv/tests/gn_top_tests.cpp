@@ -45,11 +45,11 @@ struct Bench {
   Bench(uint64_t seed, unsigned read_latency = 150, unsigned write_latency = 60, bool backpressure = false,
         uint32_t irq_mask = kIrqErrorBit)
       : hw(bench_config(), seed), model(bench_config()), sb(hw, model, seed * 7919 + 1) {
-    hw.read_latency           = read_latency;
-    hw.write_latency          = write_latency;
-    hw.backpressure.enabled   = backpressure;
-    sb.full_rate              = !backpressure;
-    model.latency             = Latency{read_latency, write_latency};
+    hw.read_latency         = read_latency;
+    hw.write_latency        = write_latency;
+    hw.backpressure.enabled = backpressure;
+    sb.full_rate            = !backpressure;
+    model.latency           = Latency{read_latency, write_latency};
     hw.set_watchdog(kTestWatchdog);
     hw.power_on_reset();
     sb.setup(irq_mask);
@@ -383,11 +383,11 @@ void error_flow(Bench& b, unsigned pu, uint8_t resp, bool weight_burst) {
   b.sb.stage(b.sb.gemm(spec(8, 64, 32, kInt8, kOutFp32, other), 0xA03), false);
 
   PortFault fault;
-  fault.armed       = true;
-  fault.pu          = pu;
-  fault.resp        = resp;
-  fault.address     = weight_burst ? args.w_addr + 96 * 1024 : args.x_addr + 3 * args.x_stride;
-  b.hw.faults       = {fault};
+  fault.armed        = true;
+  fault.pu           = pu;
+  fault.resp         = resp;
+  fault.address      = weight_burst ? args.w_addr + 96 * 1024 : args.x_addr + 3 * args.x_stride;
+  b.hw.faults        = {fault};
   const uint8_t code = resp == 2 ? kErrRdSlverr : kErrRdDecerr;
 
   b.sb.doorbell();
