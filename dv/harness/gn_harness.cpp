@@ -171,6 +171,10 @@ unsigned Harness::weight_stalls(unsigned pu) const {
   return read_ports_[2 * pu].weight_stall_cycles + read_ports_[2 * pu + 1].weight_stall_cycles;
 }
 
+bool Harness::writes_open(unsigned pu) const {
+  return !write_ports_[pu].awaiting_data.empty() || !write_ports_[pu].responses.empty();
+}
+
 bool Harness::quiet_ports() const {
   for (const ReadPort& port : read_ports_) {
     if (!port.bursts.empty()) {

@@ -192,6 +192,8 @@ class Harness {
 
   void     mark_first_reads();
   unsigned weight_stalls(unsigned pu) const;
+  unsigned write_bursts(unsigned pu) const { return write_ports_[pu].accepted; }
+  bool     writes_open(unsigned pu) const;
   bool quiet_ports() const;
 
  private:

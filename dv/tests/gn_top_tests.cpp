@@ -813,6 +813,45 @@ void test_decerr_reserved_backpressure(Bench& b) {
   check_stalls(b);
 }
 
+// The engine reset is written while both PUs have write bursts open, so the
+// drain must finish their W beats and collect late B responses under stalls.
+void test_engine_reset_mid_write(Bench& b) {
+  b.sb.irregular = true;
+  b.sb.stage(b.sb.gemm(spec(32, 96, 256, kInt8, kOutFp32, 1, kDfOs), 0x1500));
+  b.sb.stage(b.sb.gemm(spec(32, 64, 224, kFp8, kOutFp32, 2, kDfOs), 0x1501));
+  b.sb.doorbell();
+  uint64_t waited = 0;
+  while (!(b.hw.write_bursts(0) >= 4 && b.hw.writes_open(0) && b.hw.writes_open(1)) && waited++ < kDrainBudget) {
+    b.hw.tick();
+  }
+  b.sb.check(b.hw.writes_open(0) && b.hw.writes_open(1), "both PUs have write bursts open at the engine reset");
+  b.hw.apb_write(kRegCtrl, kCtrlEnable | kCtrlEngReset);
+
+  waited = 0;
+  while ((b.hw.apb_read(kRegCtrl) & kCtrlEngReset) != 0) {
+    if (++waited > kDrainBudget) {
+      b.sb.check(false, "engine reset never completed");
+      return;
+    }
+  }
+  b.sb.check(b.hw.quiet_ports(), "every open burst got its W beats and its B before the reset ended");
+  const uint32_t tail = b.sb.cmd_tail;
+  for (const Submitted& entry : b.sb.queue) {
+    b.model.cancel(entry.slot);
+  }
+  b.sb.queue.clear();
+  b.model.engine_reset(tail);
+  b.sb.check(b.hw.apb_read(kRegCmdHead) == tail, "CMD_HEAD at the tail after the reset");
+  b.sb.check(b.sb.cpl_tail_now() == b.model.cpl_tail, "no records for the cancelled commands");
+  b.single(b.sb.gemm(spec(8, 64, 48, kInt8, kOutBf16, 3), 0x1502));
+  b.single(b.sb.gemm(spec(17, 80, 40, kFp8, kOutInt8, 1), 0x1503));
+}
+
+void test_engine_reset_mid_write_backpressure(Bench& b) {
+  test_engine_reset_mid_write(b);
+  check_stalls(b);
+}
+
 // ============================================================================
 // Every PU
 // ============================================================================
@@ -1110,6 +1149,10 @@ const std::vector<TestCase>& all_tests() {
        Traffic::kBackpressure},
       {"decerr_reserved_backpressure", test_decerr_reserved_backpressure, 150, 60, Group::kDual,
        Traffic::kBackpressure},
+      {"engine_reset_mid_write", test_engine_reset_mid_write, 150, 60, Group::kDual},
+      {"engine_reset_mid_write_backpressure", test_engine_reset_mid_write_backpressure, 150, 60, Group::kDual,
+       Traffic::kBackpressure},
+      {"rst_in_traffic_backpressure", test_rst_in_traffic, 150, 60, Group::kDual, Traffic::kBackpressure},
       {"os_s_all_pus", test_os_s_all_pus, 150, 60, Group::kBoth},
       {"single_pu_mask", test_single_pu_mask, 150, 60, Group::kBoth},
       {"slverr_two_pus_one_command", test_slverr_two_pus_one_command, 150, 60, Group::kBoth},
