@@ -84,23 +84,36 @@ $(TOP_BUILD)/dual/libVgn_tb_top.a: $(TB_RTL)
 	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TOP_BUILD)/dual \
 	  $(wildcard $(RTL_DIR)/lint/*.vlt) $(TOP_HARNESS)/gn_tb.vlt -f $(RTL_DIR)/gn_top.f $(TOP_HARNESS)/gn_tb_top.sv
 
-# GnCfgFull is verilated hierarchically because the flat build exhausts the
-# memory of a shared host. Each step is capped in memory and the whole build
-# in time, so it fails cleanly and reports its peak memory instead.
-TOP_FULL_MEMORY_KB ?= 12582912
-TOP_FULL_SECONDS   ?= 1800
+# GnCfgFull is verilated hierarchically with gn_pu_tile as the block (see
+# rtl/gn_top.vlt), so the PU is verilated and compiled once for all sixteen. The build
+# records its peak resident memory and wall time, and a wall-clock limit makes
+# a stuck build fail instead of running on.
+TOP_FULL_SECONDS ?= 3600
 
-$(TOP_BUILD)/full/libVgn_tb_top.a: $(TB_RTL) $(TOP_HARNESS)/gn_tb_hier.vlt
+# Verilation and compilation run as two steps. Verilator's generated make file
+# names the block's two outputs as separate targets of one rule, so a single
+# parallel --build verilates the same block twice at once.
+#
+# Verilator 5.052 skips the library of a parameterized block in the final run
+# and verilates the block into the top again, unless a hierarchical parameter
+# file is given. An empty one turns the lookup back on.
+TOP_FULL_PARAMS := $(TOP_BUILD)/full/gn_hier_params.v
+TOP_FULL_VFLAGS := $(filter-out --build,$(TB_VFLAGS)) --hierarchical --Mdir $(TOP_BUILD)/full +define+GN_TB_FULL \
+                   --hierarchical-params-file $(TOP_FULL_PARAMS)
+TOP_FULL_MAKE   := $(MAKE) -C $(TOP_BUILD)/full -f Vgn_tb_top_hier.mk -j 2 hier_build OPT_FAST=-O1 OPT_SLOW=-O0
+
+$(TOP_BUILD)/full/libVgn_tb_top.a: $(TB_RTL) $(RTL_DIR)/gn_top.vlt
 	@mkdir -p $(TOP_BUILD)/full
-	@start=$$(date +%s); ulimit -v $(TOP_FULL_MEMORY_KB); \
-	/usr/bin/time -v -o $(TOP_BUILD)/full/build_usage.txt timeout $(TOP_FULL_SECONDS) \
-	  $(VERILATOR) $(TB_VFLAGS) --hierarchical --Mdir $(TOP_BUILD)/full +define+GN_TB_FULL \
-	  $(wildcard $(RTL_DIR)/lint/*.vlt) $(TOP_HARNESS)/gn_tb_hier.vlt -f $(RTL_DIR)/gn_top.f \
-	  $(TOP_HARNESS)/gn_tb_top.sv; status=$$?; \
+	@echo "// no parameter declarations" > $(TOP_FULL_PARAMS)
+	@start=$$(date +%s); \
+	/usr/bin/time -v -o $(TOP_BUILD)/full/build_usage.txt timeout $(TOP_FULL_SECONDS) sh -c '\
+	  $(VERILATOR) $(TOP_FULL_VFLAGS) $(wildcard $(RTL_DIR)/lint/*.vlt) $(TOP_HARNESS)/gn_tb.vlt \
+	    $(RTL_DIR)/gn_top.vlt -f $(RTL_DIR)/gn_top.f $(TOP_HARNESS)/gn_tb_top.sv && \
+	  $(TOP_FULL_MAKE)'; status=$$?; \
 	peak=$$(sed -n 's/.*Maximum resident set size (kbytes): //p' $(TOP_BUILD)/full/build_usage.txt); \
 	echo "perf: GnCfgFull hierarchical build exit $$status after $$(( $$(date +%s) - start )) s," \
-	  "peak resident $${peak:-unknown} kB, cap $(TOP_FULL_MEMORY_KB) kB virtual per process," \
-	  "limit $(TOP_FULL_SECONDS) s" | tee $(TOP_BUILD)/full/build_time.txt; \
+	  "peak resident $${peak:-unknown} kB in one process, limit $(TOP_FULL_SECONDS) s" \
+	  | tee $(TOP_BUILD)/full/build_time.txt; \
 	exit $$status
 
 # A hierarchical build leaves one library per block in its own folder.

@@ -95,17 +95,21 @@ module gn_top
   // Processing units
   // ==========================================================================
 
+  // The tiles take the package's HBM structs, so the top's port types must be
+  // the same structs.
+  localparam bit RdTypesMatch = type(rd_req_t) == type(gn_hbm_rd_req_t) &&
+      type(rd_rsp_t) == type(gn_hbm_rd_rsp_t);
+  localparam bit WrTypesMatch = type(wr_req_t) == type(gn_hbm_wr_req_t) &&
+      type(wr_rsp_t) == type(gn_hbm_wr_rsp_t);
+
+  if (!RdTypesMatch || !WrTypesMatch) begin : gen_hbm_type_error
+    $error("gn_top: HBM port types must be the gn_pkg structs of gn_pu_tile");
+  end
+
   for (genvar pu = 0; pu < NumPu; pu++) begin : gen_pu
-    gn_pu #(
-        .Cfg     (Cfg),
-        .work_t  (gn_work_t),
-        .evt_t   (gn_pu_evt_t),
-        .perf_t  (gn_pu_perf_t),
-        .rd_req_t(rd_req_t),
-        .rd_rsp_t(rd_rsp_t),
-        .wr_req_t(wr_req_t),
-        .wr_rsp_t(wr_rsp_t)
-    ) u_pu (
+    gn_pu_tile #(
+        .Cfg(Cfg)
+    ) u_tile (
         .clk_i       (clk_i),
         .rst_ni      (rst_n),
         .clear_i     (clear[pu]),
@@ -121,13 +125,10 @@ module gn_top
         .hbm_rd_rsp_i(hbm_rd_rsp_i[2*pu+:2]),
         .hbm_wr_req_o(hbm_wr_req_o[pu]),
         .hbm_wr_rsp_i(hbm_wr_rsp_i[pu]),
+        .temp_i      (temp_i[pu]),
         .perf_o      (perf[pu])
     );
   end
-
-  // the thermal governor is not built in this release
-  logic unused_temp;
-  assign unused_temp = ^temp_i;
 
   // ==========================================================================
   // Assertions

@@ -1,0 +1,87 @@
+// ============================================================================
+// gn_pu_tile.sv : one PU tile as placed in the top level
+// ============================================================================
+
+// The tile is the simulator's hierarchical block, which Verilator 5.052
+// cannot build with a type parameter, so its ports use the package structs
+// and the configuration is its only parameter.
+module gn_pu_tile
+  import gn_pkg::*;
+#(
+    parameter gn_cfg_t Cfg = GnCfgFull
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  clear_i,
+    input  logic                  work_valid_i,
+    output logic                  work_ready_o,
+    input  gn_work_t              work_i,
+    input  logic                  cancel_i,
+    input  logic           [31:0] cancel_seq_i,
+    output logic                  evt_valid_o,
+    output gn_pu_evt_t            evt_o,
+    output logic                  idle_o,
+    output gn_hbm_rd_req_t [ 1:0] hbm_rd_req_o,
+    input  gn_hbm_rd_rsp_t [ 1:0] hbm_rd_rsp_i,
+    output gn_hbm_wr_req_t        hbm_wr_req_o,
+    input  gn_hbm_wr_rsp_t        hbm_wr_rsp_i,
+    input  gn_temp_t              temp_i,
+    output gn_pu_perf_t           perf_o
+);
+
+  // ==========================================================================
+  // Processing unit
+  // ==========================================================================
+
+  gn_pu #(
+      .Cfg     (Cfg),
+      .work_t  (gn_work_t),
+      .evt_t   (gn_pu_evt_t),
+      .perf_t  (gn_pu_perf_t),
+      .rd_req_t(gn_hbm_rd_req_t),
+      .rd_rsp_t(gn_hbm_rd_rsp_t),
+      .wr_req_t(gn_hbm_wr_req_t),
+      .wr_rsp_t(gn_hbm_wr_rsp_t)
+  ) u_pu (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .work_valid_i(work_valid_i),
+      .work_ready_o(work_ready_o),
+      .work_i      (work_i),
+      .cancel_i    (cancel_i),
+      .cancel_seq_i(cancel_seq_i),
+      .evt_valid_o (evt_valid_o),
+      .evt_o       (evt_o),
+      .idle_o      (idle_o),
+      .hbm_rd_req_o(hbm_rd_req_o),
+      .hbm_rd_rsp_i(hbm_rd_rsp_i),
+      .hbm_wr_req_o(hbm_wr_req_o),
+      .hbm_wr_rsp_i(hbm_wr_rsp_i),
+      .perf_o      (perf_o)
+  );
+
+  // ==========================================================================
+  // Thermal sensor
+  // ==========================================================================
+
+  // the thermal governor is not built in this release
+  logic unused_temp;
+  assign unused_temp = ^temp_i;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The flops start from any value until the first clock edge in reset, so
+  // the check begins one cycle into reset.
+  a_hbm_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !hbm_rd_req_o[0].ar_valid &&
+      !hbm_rd_req_o[1].ar_valid && !hbm_wr_req_o.aw_valid && !hbm_wr_req_o.w_valid);
+
+  a_evt_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !evt_valid_o);
+`endif
+
+endmodule
