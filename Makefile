@@ -14,13 +14,16 @@ JOBS       ?= 2
 
 export TMPDIR ?= /tmp
 
-# Shipped builds: the product top and the two-PU 8x8 layout wrapper.
-# Verilator flattens the 16-PU top beyond this machine's memory, so it
-# lints the layout top whole and the full-size PU and control separately.
+# Shipped builds: the product top and the two-PU 8x8 layout wrapper, each
+# linted and elaborated whole. Verilator and Yosys read the PU tile of a top
+# once for all its instances, because a flat read of the 16-PU top does not
+# fit in the memory of a shared host.
 TOP_LIST    := $(RTL_DIR)/gn_top.f
+TOP_HIER    := $(RTL_DIR)/gn_top.vlt
 LINT_TOPS   := gn_top gn_top_layout
-VLINT_TOPS  := gn_top_layout gn_pu gn_ctl
-ELAB_TOPS   := gn_top_layout gn_pu gn_ctl
+VLINT_TOPS  := gn_top gn_top_layout
+ELAB_TOPS   := gn_top gn_top_layout
+ELAB_BLOCKS := gn_pu_tile
 LAYOUT_WRAP := syn/gn_top_layout.sv
 RAM_BB      := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_*.sv)
 
@@ -47,6 +50,21 @@ all: lint test elab
 lint: lint-verilator lint-slang
 
 lint-verilator: $(addprefix vlint-,$(VLINT_TOPS))
+
+# A flat --lint-only run of the 16-PU top passed 11 GB before it was stopped,
+# so gn_top is verilated with -Wall hierarchically instead, without compiling
+# the C++. Every module is still checked, the tile once for all sixteen. The
+# empty parameter file works around the block lookup of Verilator 5.052 (see
+# dv/top.mk).
+vlint-gn_top:
+	@rm -rf $(BUILD_DIR)/lint/gn_top
+	@mkdir -p $(BUILD_DIR)/lint/gn_top
+	@echo "// no parameter declarations" > $(BUILD_DIR)/lint/gn_top/params.v
+	@echo "verilator -Wall: gn_top, hierarchical"
+	@$(VERILATOR) --cc -Wall --timing --hierarchical \
+	  --hierarchical-params-file $(BUILD_DIR)/lint/gn_top/params.v -f $(TOP_LIST) $(LAYOUT_WRAP) \
+	  $(wildcard $(RTL_DIR)/lint/*.vlt) $(TOP_HIER) --top-module gn_top --Mdir $(BUILD_DIR)/lint/gn_top
+	@echo "verilator -Wall: gn_top clean"
 
 vlint-%:
 	@mkdir -p $(BUILD_DIR)/lint/$*
@@ -81,7 +99,7 @@ elab: $(addprefix elab-,$(ELAB_TOPS))
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "yosys elab: $*"
-	@ELAB_TOP=$* ELAB_FILES="-f $(TOP_LIST) $(LAYOUT_WRAP) $(RAM_BB)" \
+	@ELAB_TOP=$* ELAB_BLOCKS="$(ELAB_BLOCKS)" ELAB_FILES="-f $(TOP_LIST) $(LAYOUT_WRAP) $(RAM_BB)" \
 	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c scripts/elab.tcl
 	@echo "yosys elab: $* clean"
 
