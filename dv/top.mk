@@ -130,6 +130,16 @@ test-top: $(TOP_BUILD)/dual/tb/gn_tb
 perf-dual: $(TOP_BUILD)/dual/tb/gn_tb
 	$(TOP_BUILD)/dual/tb/gn_tb $(TB_RUN_ARGS) --test perf_dual
 
+# Every GnCfgFull test. It stays out of make test because the build and the
+# projection run take about ten minutes together. A shard that is dealt no
+# test fails, so the shard count must not exceed the number of tests.
+TOP_FULL_SHARDS ?= 1
+
+.PHONY: test-top-full
+test-top-full: $(TOP_BUILD)/full/tb/gn_tb
+	bash $(TOP_TESTS)/gn_run_shards.sh $(TOP_BUILD)/full/tb/gn_tb $(TOP_FULL_SHARDS) $(TOP_BUILD)/full/logs \
+	  $(TB_RUN_ARGS)
+
 perf: $(TOP_BUILD)/full/tb/gn_tb
 	@cat $(TOP_BUILD)/full/build_time.txt
 	@start=$$(date +%s); \
