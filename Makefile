@@ -73,12 +73,15 @@ vlint-%:
 	  $(wildcard $(RTL_DIR)/lint/*.vlt) --top-module $* --Mdir $(BUILD_DIR)/lint/$*
 	@echo "verilator -Wall: $* clean"
 
+# slang fails on errors and prints its warnings. Two groups are turned off:
+# unused names, because the packages declare constants for every unit and
+# signals left unread on purpose are named unused_*, and sign conversion,
+# because int loop counters are compared with int unsigned bounds below 2^31.
 lint-slang:
 	@for top in $(LINT_TOPS); do \
 	  echo "slang: $$top"; \
 	  $(SLANG) -f $(TOP_LIST) $(LAYOUT_WRAP) --top $$top -Weverything \
-	    -Wno-unused -Wno-padded -Wno-implicit-conv -Wno-sign-conversion \
-	    -Wno-width-expand -Wno-width-trunc --error-limit 50 -q || exit 1; \
+	    -Wno-unused -Wno-sign-conversion --error-limit 50 -q || exit 1; \
 	  $(SLANG) -f $(TOP_LIST) $(LAYOUT_WRAP) --top $$top -DSYNTHESIS \
 	    $(RAM_BB) -q || exit 1; \
 	done
