@@ -391,20 +391,20 @@ Word              Bits            Field
 
 The opcodes are listed below. Any other value is illegal.
 
-======== ============== =============================================
+======== ============== ======================================================
 Opcode   Name           Body
-======== ============== =============================================
+======== ============== ======================================================
 0x00     NOP            None
 0x01     GEMM           Section 6.3
 0x02     ATTENTION      Completes UNSUPPORTED (section 9)
 0x03     VECTOR         Completes UNSUPPORTED (section 9)
-0x04     REDUCE         Completes UNSUPPORTED (section 9)
-0x05     BROADCAST      Completes UNSUPPORTED (section 9)
-0x06     SHIFT          Completes UNSUPPORTED (section 9)
+0x04     REDUCE         Section 9.3, completes UNSUPPORTED in this release
+0x05     BROADCAST      Section 9.4, completes UNSUPPORTED in this release
+0x06     SHIFT          Section 9.5, completes UNSUPPORTED in this release
 0x07     MOE            Completes UNSUPPORTED (section 9)
 0x08     BARRIER        None
 0x09     SEMAPHORE      Section 6.4
-======== ============== =============================================
+======== ============== ======================================================
 
 6.3 GEMM body
 -------------
@@ -469,6 +469,35 @@ sense of section 10.
 * For GEMM, DTYPE or OUT_FMT is out of range, DATAFLOW is 3 or POLICY is
   above 5.
 * For GEMM with OS-S over ``P`` PUs, N is not a multiple of ``P``.
+
+The rules below apply to REDUCE, BROADCAST and SHIFT once the link router is
+built. In this release their bodies are not checked (section 9). Such a
+command is illegal when any of the following holds.
+
+* PU_MASK is zero or names a PU at or above ``num_pu``.
+* DATAFLOW or POLICY is nonzero.
+* ROWS is 0, or an address has a nonzero bit above bit 31.
+* DST_ADDR, DST_STRIDE or, for SHIFT, DST_STEP is not a multiple of 64.
+* For REDUCE, COLS is 0, ROOT is not a PU of PU_MASK, DTYPE is above 1 or
+  OUT_FMT is above 4.
+* For REDUCE, SRC_ADDR or SRC_STRIDE is not a multiple of 256.
+* For REDUCE with ROWS above 1, SRC_STRIDE is below ``8 x COLS`` or
+  DST_STRIDE is below ``COLS x osize``.
+* For BROADCAST and SHIFT, SRC_ADDR or SRC_STRIDE is not a multiple of 64,
+  or ROW_BYTES is 0 or not a multiple of 8.
+* For BROADCAST and SHIFT with ROWS above 1, SRC_STRIDE or DST_STRIDE is
+  below ROW_BYTES.
+* For BROADCAST, SRC_PU is not a PU of PU_MASK.
+* For SHIFT, TOPO is 3, or TOPO is 1 or 2 and PU_MASK does not name every
+  PU.
+* For SHIFT, STEPS is 0 or not below the number of members of a group (the
+  bits of PU_MASK for TOPO 0, the PUs of a mesh row or column for TOPO 1 or
+  2). A chain SHIFT with one member, and a column SHIFT on the two-PU
+  configurations, are therefore always illegal.
+* For SHIFT with STEPS above 1, DST_STEP is below the span of one received
+  block, ``(ROWS - 1) x DST_STRIDE + ROW_BYTES``, or
+  ``(STEPS - 1) x ROWS x roundup(ROW_BYTES, 64)`` is above 65536 bytes, the
+  size of the activation buffer that holds the blocks a member passes on.
 
 6.6 Completion ring
 -------------------
@@ -610,8 +639,38 @@ resource.
      - The engine reset clears the coalescing count and timer. IRQ_STATUS and IRQ_MASK keep their values.
    * - Writes of CMD_BASE, CMD_SIZE, CPL_BASE or CPL_SIZE
      - Software writes them only while STATUS.IDLE is 1. A write at another time leaves the fetch and record addresses unspecified until the block is idle again. CMD_SIZE and CPL_SIZE values outside their legal ranges, and a CMD_TAIL at or above CMD_SIZE, leave fetch unspecified.
+   * - A collective is dispatched while an earlier collective still has flits on the links
+     - The later collective is committed only after the earlier one has ended on every router (section 9), so flits of two collectives never share a link. Collectives run in ring order.
+   * - A collective and a non-collective command on the same PU
+     - They run in ring order on that PU, because a collective has a work item on every PU, members or not.
+   * - BARRIER or SEMAPHORE ADD after a collective, on any PU_MASK
+     - It waits for the collective, whose PU set is every PU.
+   * - Commands on PUs that are not members of a running collective
+     - They wait behind the collective's forward-only work item in their PU queues, and so do their own reads and writes.
+   * - A collective member reads what an earlier command on the same PU wrote
+     - The read returns the written data, by the same wait for B responses as for any work item.
+   * - A command reads what a collective wrote
+     - It reads the written data. The collective completes only after every one of its writes has its B response, and the PU waits for them before the next item's reads.
+   * - REDUCE partials added in different orders
+     - The order is free. Addition modulo 2^64 gives the same sums whatever the root, member set or direction.
+   * - REDUCE output range overlaps the partial range on ROOT
+     - The overlapping output bytes are unspecified. No other byte is affected.
+   * - BROADCAST destination overlaps the source on SRC_PU without being identical to it
+     - The overlapping destination bytes are unspecified. An identical range (same address and stride) is not written.
+   * - SHIFT destination blocks overlap the source block on a member
+     - The overlapping bytes are unspecified.
+   * - A member of a committed collective fails
+     - The collective runs to its last flit, the failed member's flits are poisoned, the command completes FAILED and its destination bytes are unspecified (section 9).
+   * - Abort or engine reset before a collective is committed
+     - The collective is dropped whole. It retires ABORTED (no record after an engine reset), and no PU reads, writes or sends anything for it.
+   * - Abort after a collective is committed, including the link transfer of a later GEMM
+     - The collective runs to its last flit with the cancelled PUs' flits poisoned, and retires ABORTED. No flit of it is left on a link.
+   * - Engine reset while collectives are committed
+     - The reset completes only after each committed collective has ended on every router, with poisoned flits and no HBM traffic from the cancelled items. The routers are then reset with empty link buffers and full credit counters.
+   * - ``rst_ni`` during a collective
+     - Every link buffer is emptied and every credit counter filled in the same cycle on every router. The collective is lost with the other in-flight commands.
    * - Nonzero body words of ATTENTION, VECTOR, REDUCE, BROADCAST, SHIFT and MOE
-     - Not checked in this release. These commands complete UNSUPPORTED whatever their body holds.
+     - Not checked in this release. These commands complete UNSUPPORTED whatever their body holds. The rules of section 6.5 apply to the collectives once the link router is built.
 
 8 GEMM
 ======
@@ -758,15 +817,83 @@ whole 64-byte beats.
 
 The opcodes in this section are decoded, and a command with one of them and a
 legal header completes with status UNSUPPORTED and error code 0 without
-touching HBM. Its header fields
-(semaphores, IRQ, TAG) act as for any other command, and since it does not
-retire OK its SEM_SIGNAL amount is not added. The body of each command will
-be defined when it is built.
+touching HBM or a link. Its header fields (semaphores, IRQ, TAG) act as for
+any other command, and since it does not retire OK its SEM_SIGNAL amount is
+not added. In this release the body words of these commands are not checked.
 
-When the collectives are built, a collective that any participant has started
-will run to its last flit after an abort or a failure, with poisoned flits in
-place of the missing data, as the gloucester-nmp Microarchitecture describes
-in section 8.2.
+The bodies of the three collectives, REDUCE, BROADCAST and SHIFT, are final.
+Sections 9.3 to 9.5 give them together with their results, and sections 6.5,
+7.3 and 12.1 give the legality rules, ordering rules and cycle bounds that
+will apply to them once the link router is built. Until then a test must
+expect UNSUPPORTED for them. The bodies of ATTENTION, VECTOR and MOE will be
+defined when those commands are built.
+
+The rules below are common to the three collectives.
+
+**Chain and mesh.** Every PU has a link router with four links to its mesh
+neighbours. PU ``p`` sits at row ``p / mesh_width`` and column
+``p % mesh_width``. Its N neighbour is the PU one row up, S one row down, E
+one column right and W one column left. The chain orders the PUs along a
+Hamiltonian cycle of the mesh, as listed below.
+
+=============================== ====================================================
+Configuration                   Chain, from position 0
+=============================== ====================================================
+``GnCfgFull`` (4x4 mesh)        0, 1, 2, 3, 7, 6, 5, 9, 10, 11, 15, 14, 13, 12, 8, 4
+``GnCfgDual``, ``GnCfgLayout``  0, 1 (one row of two PUs, one E-W link)
+=============================== ====================================================
+
+Consecutive positions, the last and the first included, are mesh neighbours,
+so every step of the chain is one hop. Downstream is the direction of
+increasing position and upstream the reverse. BROADCAST uses the chain as an
+open chain from position 0 to position ``P - 1``. REDUCE and SHIFT use it as
+a closed ring, in which position ``P - 1`` is followed by position 0. A link
+is full duplex, so on two PUs the one link carries one channel each way.
+
+**Members.** The members of a collective are the PUs of its PU_MASK. Every
+PU of the block takes part in every collective, whatever the member set,
+because a stream between two members passes through the routers of the
+non-members between them, and those forward it. The PU set of a collective
+command is therefore every PU, for completion as well as for BARRIER and
+SEMAPHORE ADD.
+
+**Commit.** A collective is committed when the distributor pushes one work
+item into the queue of every PU in the same cycle. It does so only when
+every queue has a free slot and the previous collective has ended on every
+router. A collective has ended on a router when each stream of the router
+has passed its last flit and every credit of its output channels is back. At
+most one collective therefore has flits on the links, and collectives run in
+ring order. The link transfers inside GEMM and MOE commands, when they are
+built, are collectives under the same rules. A collective command completes
+when every PU has finished its work item and every HBM write of the command
+has its B response.
+
+**Errors and abort.** An abort or engine reset before the commit drops the
+collective whole, and no PU reads, writes or sends anything for it. After
+the commit the collective is never cancelled, and every router runs its
+streams to their last flits. A member whose work item fails or is cancelled
+stops its HBM traffic and drains as in section 10, and from then on sends
+every flit that it would have formed from its own data with the poison bit
+set. A flit formed from a poisoned flit is poisoned. A PU that receives a
+poisoned flit for its own destination writes none of its bytes and reports
+link poison (0x09). The command completes FAILED, or ABORTED when it was
+cancelled, and the contents of its destination ranges are unspecified. No
+byte outside them is written.
+
+When several PUs report errors for one collective, ERR_CODE and the error
+record carry the code and PU of the lowest PU that reported an error other
+than link poison, and link poison only when no other code was reported.
+ERR_PU_MASK lists every PU that reported an error.
+
+An engine reset lets every committed collective end before it resets the
+PUs. The items of committed collectives are not dropped from the queues but
+run as cancelled items, with poisoned flits and no HBM traffic, so when the
+routers are reset no flit is left in a link buffer and every credit counter
+is full. ``rst_ni`` empties every link buffer and fills every credit counter
+in the same cycle on every router. A watchdog expiry fails a collective
+command like any other but does not stop its routers. A router that never
+ends its streams therefore holds the engine reset, and only ``rst_ni``
+recovers the block.
 
 9.1 ATTENTION
 -------------
@@ -785,20 +912,151 @@ release.
 9.3 REDUCE
 ----------
 
-Completes UNSUPPORTED in this release. The body will be defined when the link
-router is built.
+REDUCE adds one block of 64-bit partials from the memory of every member and
+writes the sums, scaled and converted, to the memory of the member ROOT. It
+completes UNSUPPORTED in this release. The body occupies words 3 to 7, and
+words 8 to 15 are reserved.
+
+====== ======= ======================================================================
+Word   Bits    Field
+====== ======= ======================================================================
+3      15:0    ROWS, 1 to 65535
+3      31:16   COLS, 1 to 65535
+3      39:32   ROOT, index of the PU that receives the sums
+3      41:40   DTYPE of the partials (0 INT8 products, LSB 1, 1 FP8 E4M3 products,
+               LSB 2^-18)
+3      46:44   OUT_FMT (0 FP32, 1 BF16, 2 FP8 E4M3, 3 INT8, 4 INT64)
+3      43:42,  Reserved
+       63:47
+4      31:0    SCALE, FP32
+4      63:32   OUT_SCALE, FP32, used for FP8 and INT8 output
+5      63:0    SRC_ADDR, partials, the same local address in every member
+6      63:0    DST_ADDR, sums, in ROOT
+7      31:0    SRC_STRIDE, bytes between partial rows
+7      63:32   DST_STRIDE, bytes between output rows
+====== ======= ======================================================================
+
+Partial ``P_p[r, c]`` of member ``p`` is the little-endian 64-bit two's
+complement value at ``SRC_ADDR + r x SRC_STRIDE + 8c`` in the memory of
+``p``, for ``r < ROWS`` and ``c < COLS``. The sum is
+
+``s[r, c] = sum over the members p of P_p[r, c]``, modulo 2^64.
+
+The sum is exact whenever the true sum lies in [-2^63, 2^63), which holds for
+16 members when every partial has a magnitude of at most 2^59. Partials of the
+52-bit accumulator are below 2^51 in magnitude, so their sums never wrap. A
+sum out of range wraps and is not an error. The order of the additions is
+free and never changes ``s``.
+
+ROOT writes element ``(r, c)`` at ``DST_ADDR + r x DST_STRIDE + c x osize``,
+where ``osize`` is 4, 2, 1, 1 and 8 bytes for OUT_FMT 0 to 4. With INT64 the
+element is ``s[r, c]`` itself. Every other format applies steps 1, 2 and 4 of
+the GEMM epilogue (section 8.3) with ``acc = s[r, c]``, the LSB of DTYPE,
+SCALE in place of X_SCALE and ``y = f1``. Step 3 is left out, so there is no
+weight scale and no residual. Only the output bytes are written, with WSTRB
+where a beat is partial, and no other PU writes anything.
+
+Each member reads every 64-byte beat of its partial rows that holds an
+element exactly once, as weight-class reads (ARID 0). A row whose
+``8 x COLS`` bytes are not a multiple of 64 ends in a partial flit, whose
+unused lanes are read but never written. Non-members read and write nothing.
+The block travels on the closed ring in both directions at once, split by
+pseudo-channel. A chunk is the part of a row that lies in one aligned
+256-byte range. The flits of chunks at addresses with bit 8 equal to 0
+travel downstream to ROOT and those of chunks with bit 8 equal to 1 travel
+upstream to ROOT, so every member reads one pseudo-channel for each
+direction. On two PUs both directions would end on the one channel from the
+other PU to ROOT, so that channel carries the whole block, chunks in address
+order. A REDUCE reads from HBM, adds on the links and writes from the vector
+lanes, and uses neither the activation buffer nor the accumulator buffer.
 
 9.4 BROADCAST
 -------------
 
-Completes UNSUPPORTED in this release. The body will be defined when the link
-router is built.
+BROADCAST copies one block of bytes from the memory of the member SRC_PU to
+the memory of every member. It completes UNSUPPORTED in this release. The
+body occupies words 3 to 6, and words 7 to 15 are reserved.
+
+====== ======= ======================================================================
+Word   Bits    Field
+====== ======= ======================================================================
+3      15:0    ROWS, 1 to 65535
+3      31:16   ROW_BYTES, 8 to 65528, a multiple of 8
+3      39:32   SRC_PU, index of the member that holds the block
+3      63:40   Reserved
+4      63:0    SRC_ADDR, in SRC_PU
+5      63:0    DST_ADDR, the same local address in every member
+6      31:0    SRC_STRIDE, bytes between source rows
+6      63:32   DST_STRIDE, bytes between destination rows
+====== ======= ======================================================================
+
+For ``r < ROWS`` and ``b < ROW_BYTES``, every member writes the byte at
+``SRC_ADDR + r x SRC_STRIDE + b`` of SRC_PU at ``DST_ADDR + r x DST_STRIDE +
+b`` in its own memory. SRC_PU writes its own copy too, unless DST_ADDR equals
+SRC_ADDR and DST_STRIDE equals SRC_STRIDE, in which case it writes nothing.
+Non-members read and write nothing.
+
+SRC_PU reads each beat of its rows once, as weight-class reads. The block
+travels along the open chain from SRC_PU towards both chain ends at once, and
+every member on the way keeps a copy as the flits pass. A row of ROW_BYTES
+that is not a multiple of 64 ends in a partial flit, whose lane mask names
+its 8-byte lanes. Each member writes one beat per flit, with WSTRB for a
+partial flit. The destination of the command is always HBM. The broadcast
+into the activation buffers belongs to the partitioned GEMM policies and will
+be specified with them.
 
 9.5 SHIFT
 ---------
 
-Completes UNSUPPORTED in this release. The body will be defined when the link
-router is built.
+SHIFT passes a block of bytes from every member to the next member of its
+group, STEPS times over, and every member writes each block it receives. With
+STEPS equal to the group size minus one it is an all-gather. It completes
+UNSUPPORTED in this release. The body occupies words 3 to 7, and words 8 to
+15 are reserved.
+
+====== ======= ======================================================================
+Word   Bits    Field
+====== ======= ======================================================================
+3      15:0    ROWS, 1 to 65535
+3      31:16   ROW_BYTES, 8 to 65528, a multiple of 8
+3      35:32   STEPS, 1 to 15
+3      37:36   TOPO (0 chain ring, 1 mesh rows, 2 mesh columns)
+3      38      DIR (0 forward, 1 reverse)
+3      63:39   Reserved
+4      63:0    SRC_ADDR, the same local address in every member
+5      63:0    DST_ADDR, the same local address in every member
+6      31:0    SRC_STRIDE, bytes between source rows
+6      63:32   DST_STRIDE, bytes between destination rows
+7      31:0    DST_STEP, bytes between the blocks received in successive steps
+7      63:32   Reserved
+====== ======= ======================================================================
+
+The groups and their orders are given below. ``n`` is the number of members
+in a group, and member ``i`` of a group is followed by member ``(i + 1) mod
+n``.
+
+====== =========================================== ============================================== ===================
+TOPO   Groups                                      Order, DIR 0                                   Wrap hop
+====== =========================================== ============================================== ===================
+0      One group, the members of PU_MASK           Increasing chain position                      Chain ring
+1      Each mesh row, every PU a member            Increasing column (E)                          Back W along the row
+2      Each mesh column, every PU a member         Increasing row (S)                             Back N along the column
+====== =========================================== ============================================== ===================
+
+DIR 1 reverses the order. Block ``B_i`` of member ``i`` is the ``ROWS x
+ROW_BYTES`` bytes at ``SRC_ADDR + r x SRC_STRIDE + b``. After the command,
+for every step ``j`` from 1 to STEPS, member ``i`` holds block ``B[(i - j) mod n]``
+at ``DST_ADDR + (j - 1) x DST_STEP + r x DST_STRIDE + b``. Non-members read
+and write nothing. A PU between two consecutive members of a chain group, or
+on the wrap hop of a mesh row or column, forwards the stream.
+
+Each member reads its own block once, as weight-class reads, and writes each
+received block once, one beat per flit. It keeps every block it will pass on
+in its activation buffer and sends it from there, so the blocks it receives
+are never read back from HBM. The OS-S GEMM will gather its activations with
+the same shift into the activation buffers once that is built, so that each
+PU reads only its own slice of X from HBM. The GEMM body of this release does
+not change.
 
 9.6 MOE
 -------
@@ -894,6 +1152,56 @@ Term        Value
 NOP, BARRIER and SEMAPHORE on an idle block are bounded by 200 cycles, and so
 is a command that completes UNSUPPORTED or FAILED as illegal. For a sequence
 of commands submitted together, the bound is the sum of their bounds.
+
+12.1 Collective bounds
+----------------------
+
+The bounds below apply to REDUCE, BROADCAST and SHIFT once the link router is
+built. In this release they complete UNSUPPORTED within 200 cycles. For a
+collective submitted to an idle block, with ``P`` = ``num_pu``,
+
+``T = 64 + Lr + 4 H + Tstream + 48 + Lb + 64``
+
+The first 64 cycles cover fetch, decode and the commit, and the last 64 the
+completion events and the record, as for GEMM. Each hop takes at most 4
+cycles. The 48 cycles cover the weight FIFO, the router's local stage, the
+adder and converter lanes at ROOT and the write assembly. ``H`` and
+``Tstream`` are given in the table.
+
+=========== ========= ==========================================
+Command     ``H``     ``Tstream``
+=========== ========= ==========================================
+REDUCE      ``P - 1`` ``max(Fd, Wb)``
+BROADCAST   ``P - 1`` ``F``
+SHIFT       ``Hs``    ``STEPS x max(F, 4 Hs + 16)``
+=========== ========= ==========================================
+
+The terms are defined as follows.
+
+=========== ==================================================================================================
+Term        Value
+=========== ==================================================================================================
+``F0, F1``  REDUCE: flits of the chunks (section 9.3) whose address has bit 8 equal to 0 and to 1. Chunk ``k``
+            of a row holds ``e = min(32, COLS - 32k)`` elements in ``ceil(e / 8)`` flits
+``Fd``      ``max(F0, F1)`` for ``P >= 3``, ``F0 + F1`` for ``P = 2``
+``Wb``      Sum over all chunks of ``ceil(e x osize / 64)``, the write beats of the output
+``F``       ``ROWS x ceil(ROW_BYTES / 64)``
+``Hs``      TOPO 0: the largest number of hops along the ring from a member to the next member (1 when
+            every PU is a member). TOPO 1 and 2: the group size minus 1, the length of the wrap hop
+=========== ==================================================================================================
+
+The reduce target of the requirements, 16 partial blocks of 8x1024 values
+reduced to one PU within 1,200 cycles on ``GnCfgFull`` at ``Lr`` = 150, is the
+REDUCE with ROWS = 8, COLS = 1024, SRC_STRIDE = 8192 and FP32 output. It has
+``F0 = F1 = 512`` and ``Wb = 512``, so its bound is
+``64 + 150 + 60 + 512 + 48 + 60 + 64 = 958`` cycles for every ROOT and every
+member set. On the two-PU configurations the same block has ``Fd = 1024`` and
+a bound of 1,414 cycles.
+
+A collective that follows another collective waits for it to end on every
+router, and a collective work item on a PU waits for the earlier items of that
+PU, so for commands submitted together the bound is again the sum of their
+bounds.
 
 13 Targets
 ==========
