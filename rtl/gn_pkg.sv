@@ -310,8 +310,12 @@ package gn_pkg;
   } gn_temp_t;
 
   // ==========================================================================
-  // Link flits (credit flow, one credit per flit)
+  // Link flits and router roles (credit flow, one credit per flit)
   // ==========================================================================
+
+  localparam int unsigned LinkCreditDepth = 8;
+  localparam int unsigned LinkStreams     = 3;
+  localparam int unsigned LinkBlockBits   = 4;
 
   typedef enum logic [2:0] {
     LinkOpData   = 3'd0,
@@ -320,8 +324,10 @@ package gn_pkg;
     LinkOpShift  = 3'd3
   } gn_link_op_e;
 
+  // lane i is data[64*i +: 64], byte 8*i of the 64-byte beat
   typedef struct packed {
     gn_link_op_e             op;
+    logic                    epoch;
     logic [LinkLanes-1:0]    lane_mask;
     logic                    last;
     logic                    poison;
@@ -334,6 +340,41 @@ package gn_pkg;
   } gn_link_req_t;
 
   typedef struct packed {logic credit;} gn_link_rsp_t;
+
+  typedef enum logic [2:0] {
+    LinkPortNone  = 3'd0,
+    LinkPortNorth = 3'd1,
+    LinkPortEast  = 3'd2,
+    LinkPortSouth = 3'd3,
+    LinkPortWest  = 3'd4
+  } gn_link_port_e;
+
+  typedef enum logic [2:0] {
+    LinkRoleIdle    = 3'd0,
+    LinkRoleSource  = 3'd1,
+    LinkRoleForward = 3'd2,
+    LinkRoleAdd     = 3'd3,
+    LinkRoleCopy    = 3'd4,
+    LinkRoleSink    = 3'd5,
+    LinkRoleAddSink = 3'd6,
+    LinkRoleLoop    = 3'd7
+  } gn_link_role_e;
+
+  // one stream through a router, ended by its blocks-th last flit
+  typedef struct packed {
+    gn_link_role_e            role;
+    gn_link_port_e            in_port;
+    gn_link_port_e            out_port;
+    logic [LinkBlockBits-1:0] blocks;
+  } gn_link_stream_t;
+
+  // router roles of one collective, loaded at its commit
+  typedef struct packed {
+    logic                              collective;
+    gn_link_op_e                       op;
+    logic                              epoch;
+    gn_link_stream_t [LinkStreams-1:0] stream;
+  } gn_link_cfg_t;
 
   // ==========================================================================
   // Command encodings
