@@ -293,65 +293,380 @@ built.
 ==============
 
 The link router is not built in this release. This section gives the design
-it will follow, including the rules that the model check of the credit
-protocol fixed.
+it will follow. The interface specification fixes the commands, their results
+and their bounds (sections 9 and 12.1), and the rules that the model check of
+the link protocol fixed are given in section 8.8.
 
-8.1 Topology and flits
-----------------------
+8.1 Topology
+------------
 
-Each PU's router will have four 512-bit links (N, S, E, W) to its mesh
-neighbours and a local port to its buffers. PU ``p`` sits at row ``p/4`` and
-column ``p%4``. The 1x16 chain is the Hamiltonian cycle
-0-1-2-3-7-6-5-9-10-11-15-14-13-12-8-4, so every step, the closing one
-included, is one hop. Reduce and broadcast use it as an open chain, and shift
-uses it as a ring. A flit (``gn_link_flit_t``) carries 512 data bits, an
-operation, an eight-lane mask, a last bit and a poison bit. Links are
-credit-flowed with one credit per flit and an input buffer deep enough for the
-credit round trip, and a hop takes at most four cycles.
+Each PU has one router, ``gn_link``, with four links to its mesh neighbours
+and a local port into its own PU. PU ``p`` sits at row ``p / mesh_width`` and
+column ``p % mesh_width``. A link is full duplex, one 512-bit channel each way,
+and every channel is credit-flowed on its own. On ``GnCfgFull`` the 4x4 mesh
+has 24 links. The chain 0-1-2-3-7-6-5-9-10-11-15-14-13-12-8-4 uses 16 of them
+as a closed ring, and the links 1-5, 2-6, 4-5, 6-10, 7-11, 8-9, 9-13 and 10-14
+carry only the mesh row and column shifts. On the two-PU configurations the
+one E-W link is both the chain and the mesh row.
 
-There are no routing tables. For each collective the distributor gives every
-participating router a role per port (source, forward, sink, or add and
-forward). Broadcast copies one stream to every PU of the group, reduce adds
-eight 64-bit lanes per flit exactly as each PU adds its own partial, and
-shift moves each PU's block to the next PU, so 15 shifts make an all-gather.
+The routers hold no routing tables. For each collective the distributor
+computes every router's streams from the constant chain table below and the
+command, and hands them over at the commit (section 8.5). The table gives, for
+each PU of ``GnCfgFull``, its chain position and the ports towards the next
+and the previous position.
 
-8.2 Credit and abort rules
---------------------------
+===== ========== ========== ==============
+PU    Position   Next port  Previous port
+===== ========== ========== ==============
+0     0          E          S
+1     1          E          W
+2     2          E          W
+3     3          S          W
+4     15         N          S
+5     6          S          E
+6     5          W          E
+7     4          W          N
+8     14         N          S
+9     7          E          N
+10    8          E          W
+11    9          S          W
+12    13         N          E
+13    12         W          E
+14    11         W          E
+15    10         W          N
+===== ========== ========== ==============
 
-The Murphi model of the link (``make model-link``) checks three
-routers, two flits per stream and a credit depth of two, with broadcast,
-reduce and shift, PU failures and aborts at any point. It checks that no flit
-is lost, duplicated or reordered, that a clean flit carries exactly the
-expected contributions, that credits are conserved on every link, that no
-flit outlives its collective, and that every collective retires. The rules
-below are the ones it required.
+On the two-PU configurations PU 0 reaches PU 1 through E and PU 1 reaches PU 0
+through W, for the next and the previous position alike.
 
-1. The distributor loads the roles of every participant in one step, and that
-   step commits the collective. An abort before it drops the collective whole.
-   An abort after it never cancels a router role, so no distributed agreement
-   on whether a collective has started is needed.
-2. A cancelled or failed PU keeps its router roles running. Its local data
-   slots are filled with poisoned flits, and its sink ports keep consuming,
-   discarding and returning credits. A PU that stops sending deadlocks the
-   stream.
-3. An add-and-forward router poisons its output when either input is
-   poisoned. A clean flit is therefore always a complete and exact sum.
-4. A sink always consumes into reserved buffer space and never waits on the
-   network. A sink that waited for its own output credit deadlocks the shift
-   ring.
-5. Credit counters are never reinitialized when a collective starts, because
-   credits of the previous collective can still be in flight. Only the two
-   resets set them, and the engine reset does so only after the links have
-   drained.
-6. A flit that arrives on a port with no input role, or from an earlier
+8.2 Ports and flits
+-------------------
+
+The router has the ports below. Link payloads are the ``gn_pkg`` structs
+``gn_link_req_t`` (flit and valid, from sender to receiver) and
+``gn_link_rsp_t`` (credit, from receiver to sender), passed as type
+parameters.
+
+================================ ===== ========================= ===============================================
+Port                             Dir   Type                      Function
+================================ ===== ========================= ===============================================
+``clk_i``, ``rst_ni``            in    ``logic``                 Clock and asynchronous reset
+``link_req_i[4]``                in    ``gn_link_req_t``         Incoming flits from N, E, S, W
+``link_rsp_o[4]``                out   ``gn_link_rsp_t``         Credits returned to N, E, S, W
+``link_req_o[4]``                out   ``gn_link_req_t``         Outgoing flits to N, E, S, W
+``link_rsp_i[4]``                in    ``gn_link_rsp_t``         Credits returned by N, E, S, W
+``cfg_valid_i``, ``cfg_i``       in    ``gn_link_cfg_t``         Streams of the committed collective
+``ended_o``                      out   ``logic``                 Every stream past its last flit, credits home
+``local_*``                      both  valid/ready streams       Two local sources (one per pseudo-channel half of
+                                                                 the weight FIFO, or the activation buffer for
+                                                                 SHIFT), two local sinks (vector lanes, write
+                                                                 engine or activation buffer), poison mode
+================================ ===== ========================= ===============================================
+
+A flit is 526 bits. The fields of ``gn_link_flit_t`` are listed below.
+
+============= ======== ==========================================================================
+Field         Bits     Meaning
+============= ======== ==========================================================================
+``op``        525:523  Operation of the collective (``gn_link_op_e``), checked against the role
+``epoch``     522      Commit count modulo 2, checked against the router's configuration
+``lane_mask`` 521:514  Valid 64-bit lanes. Lane ``i`` is ``data[64i+63:64i]``, bytes ``8i`` to
+                       ``8i+7`` of the beat
+``last``      513      Last flit of a block
+``poison``    512      The data is not valid (section 8.7)
+``data``      511:0    Eight 64-bit lanes
+============= ======== ==========================================================================
+
+8.3 Flow control
+----------------
+
+A sender may put a flit on a channel only while its credit counter for that
+channel is above zero, and it decrements the counter for every flit. The
+receiver writes each flit into the input buffer of its port and returns one
+credit, on the credit wire of the same link, in the cycle after it takes the
+flit out of the buffer. A channel carries at most one flit and one credit per
+cycle. Both resets set every counter to the buffer depth and empty every
+buffer, and nothing else ever reloads a counter.
+
+The depth is set by the credit round trip, counted from the cycle in which a
+flit leaves the sender's output register to the first cycle in which the
+sender can spend the credit that the flit gives back. The steps are listed
+below.
+
+======================================================= ======
+Step                                                    Cycles
+======================================================= ======
+Output register to the link repeater flop               1
+Repeater flop to the receiver's input buffer            1
+Input buffer read by the router stage                   1
+Credit register at the receiver                         1
+Credit repeater flop                                    1
+Counter update at the sender                            1
+Round trip                                              6
+======================================================= ======
+
+A sender that has at least as many credits as the round trip never waits for
+one while its receiver takes one flit per cycle, so the depth must be at least
+six. It is eight (``LinkCreditDepth``), which leaves two entries for a
+receiver stage that is held for a cycle, for example by the local operand of
+an adder. An input buffer of 8 flits of 526 bits per port is 4,208 flops, and
+16,832 per router.
+
+A hop is measured from a flit's entry into the output register of one router
+to the entry of the flit it produces into the output register of the next:
+the repeater flop, the input buffer, the router stage (forward, copy, or the
+64-bit lane adders) and the output register, four cycles in all.
+
+8.4 Streams and roles
+---------------------
+
+A router runs up to three streams at a time (``LinkStreams``), each described
+by a ``gn_link_stream_t``: a role, an input port, an output port and the
+number of blocks the stream carries. A stream has ended when its
+``blocks``-th flit with ``last`` set has passed. The roles are listed below,
+with the position each takes on a chain (head, middle or tail) and the
+condition under which the router stage moves one flit.
+
+============ ======== ============================================= ==================================================
+Role         Position Data                                          Moves a flit when
+============ ======== ============================================= ==================================================
+Idle         none     none                                          never
+Source       head     local to output                               local flit valid and output credit
+Forward      middle   input to output                               input flit and output credit
+Add          middle   input plus local to output, lane by lane      input flit, local flit and output credit
+Copy         middle   input to output and to the local sink         input flit, output credit and sink ready
+Sink         tail     input to the local sink                       input flit and sink ready
+AddSink      tail     input plus local to the local sink            input flit, local flit and sink ready
+Loop         none     local to the local sink                       local flit and sink ready
+============ ======== ============================================= ==================================================
+
+The adders are exact two's complement 64-bit adders, eight per stream, one
+cycle, with the carry out dropped. They add every lane, masked or not, and the
+lane mask and ``last`` of the output come from the input flit. The router
+checks with assertions that the local flit has the same mask and ``last``.
+A local sink is always reserved space (the vector lanes, the write engine or a
+reserved slot of the activation buffer) and never waits on a link, so a sink
+cannot close a cycle of waits around the ring.
+
+When two streams name the same input port or the same output port, which
+happens only for REDUCE on two PUs, the router passes their flits chunk by
+chunk in the order of the block walk (interface specification, section 9.3),
+which both routers follow.
+
+The distributor assigns the streams as follows. Positions are chain
+positions, ``next`` and ``previous`` are the ports of section 8.1, and a PU
+that is not on a stream's path has that stream Idle. Unused streams are Idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Collective
+     - Streams
+   * - REDUCE, one member
+     - ROOT: streams 0 and 1 Loop, one per half. Every other router is Idle.
+   * - REDUCE, ``P >= 3``
+     - Stream 0 carries the chunks with address bit 8 equal to 0 downstream. Its head is the first member after ROOT in increasing position and its path runs from the head to ROOT. Stream 1 carries the other chunks upstream, from the first member before ROOT in decreasing position to ROOT. On each path the head is Source, other members are Add, non-members are Forward and ROOT is AddSink. Stream 0 enters through ``previous`` and leaves through ``next``, and stream 1 the reverse.
+   * - REDUCE, ``P = 2``
+     - The other PU: streams 0 and 1 Source through the port to ROOT. ROOT: streams 0 and 1 AddSink from that port. The channel carries both halves in walk order.
+   * - BROADCAST
+     - Stream 0 runs downstream from SRC_PU to the member with the highest position, stream 1 upstream to the member with the lowest position. SRC_PU is Source on both, feeding both from one local flit, and also writes its own copy. Members on a path are Copy, non-members Forward, and the last member of each path Sink. A stream with no member beyond SRC_PU is Idle.
+   * - SHIFT, TOPO 0, DIR 0
+     - Every member: stream 0 Source through ``next`` and stream 1 Sink from ``previous``, each with STEPS blocks. Every non-member: stream 0 Forward from ``previous`` to ``next`` with STEPS blocks. DIR 1 exchanges ``next`` and ``previous``.
+   * - SHIFT, TOPO 1, DIR 0
+     - Column 0: Source out E, Sink in E. Columns 1 to ``mesh_width - 2``: Source out E, Sink in W, and stream 2 Forward from E to W for the wrap hop. Last column: Source out W, Sink in W. Every stream carries STEPS blocks. DIR 1 mirrors E and W and the column order. TOPO 2 is the same along columns with S, N and rows.
+   * - Link transfers inside GEMM and MOE
+     - Specified with those policies when they are built, from the same roles.
+
+8.5 Work items, commit and end
+------------------------------
+
+A collective is committed when the distributor pushes its work items into
+every PU queue in one cycle and, in the same cycle, drives ``cfg_valid_i``
+and each router's ``gn_link_cfg_t``. It commits only when every queue has a
+free slot and every router asserts ``ended_o``. The configuration holds a
+``collective`` bit, the operation, the epoch (the commit count modulo 2,
+toggled by every commit) and the three streams. A router takes its streams at
+the commit, not when its PU reaches the work item, so a Forward stream never
+waits for its PU. Roles that use local data (Source, Add, Copy, Sink, AddSink,
+Loop) wait for the PU to reach its item, and the flits that arrive meanwhile
+wait in the input buffer under credit flow.
+
+A router asserts ``ended_o`` when every stream has ended, every input buffer
+is empty and every output credit counter is at the depth. Because the next
+commit waits for every router to end, at most one collective has flits or
+credits on the links, and a router that sees a flit on a port that no stream
+uses, or a flit whose epoch differs from its configuration, has found a
+protocol error, which is an assertion.
+
+A member's work item drives the PU's local part: its DMA streams, the local
+sources and sinks of the router, and for REDUCE at ROOT the converter lanes. A
+non-member's item is forward-only and finishes when its router asserts
+``ended_o``, so the later items of that PU stay behind the collective.
+
+``gn_work_t`` needs the fields below for this. They are a proposal, to be
+appended to the work item when the router is built. They are not added in
+this release, because the PU testbench builds a ``gn_work_t`` with a named
+assignment pattern and the sequencer's lint waivers cover the work-item bits
+it reads, both of which belong to other units. The link types that they use
+(``gn_link_cfg_t``, ``gn_link_stream_t``, the port and role enumerations and
+``LinkCreditDepth``, ``LinkStreams`` and ``LinkBlockBits``) are already in
+``gn_pkg``.
+
+=================== ============================ ===============================================================
+Field               Type                         Content
+=================== ============================ ===============================================================
+``link``            ``gn_link_cfg_t``            Router streams of this PU, also driven to the router at commit
+``member``          ``logic``                    The PU reads or writes for the collective
+``root``            ``logic``                    REDUCE ROOT or BROADCAST SRC_PU
+``coll_rows``       ``logic [15:0]``             ROWS
+``coll_width``      ``logic [15:0]``             COLS for REDUCE, ROW_BYTES otherwise
+``coll_steps``      ``logic [3:0]``              STEPS, 1 for REDUCE and BROADCAST
+``coll_dtype``      ``gn_dtype_e``               REDUCE DTYPE
+``coll_out_fmt``    ``logic [2:0]``              REDUCE OUT_FMT
+``coll_scale``      ``logic [31:0]``             REDUCE SCALE
+``coll_out_scale``  ``logic [31:0]``             REDUCE OUT_SCALE
+``coll_src_addr``   ``gn_laddr_t``               SRC_ADDR
+``coll_dst_addr``   ``gn_laddr_t``               DST_ADDR
+``coll_src_stride`` ``logic [31:0]``             SRC_STRIDE
+``coll_dst_stride`` ``logic [31:0]``             DST_STRIDE
+``coll_dst_step``   ``logic [31:0]``             SHIFT DST_STEP
+=================== ============================ ===============================================================
+
+The distributor today drives one work item to every PU. The per-PU ``link``,
+``member`` and ``root`` fields need one small computation per PU from the
+chain table, and the rest is shared.
+
+8.6 Collective datapaths
+------------------------
+
+**REDUCE.** Every member reads its partial as weight-class reads, in row
+order. The weight FIFO runs for a REDUCE as two halves of 32 rows, one per
+read port, each with its own landing order, read pointer and RREADY, and each
+half feeds one stream at one flit per cycle. The DMA walks the chunks of each
+pseudo-channel as a descriptor of its own, so a port whose half is full holds
+back only its own issue. Because address bit 8 picks both the read port and
+the direction, a stream never waits on the other's reads.
+An earlier split into the first and second half of the block put both
+directions on both ports. A member whose upstream stream was late then filled
+the FIFO with its other half, its in-order ports stopped, its own downstream
+stream stalled, and with two neighbouring members each waiting on the other's
+direction the ring deadlocked. The split by pseudo-channel removes that
+coupling, and keeps the rate of one flit per direction per cycle from each
+member's 128 bytes per cycle.
+
+ROOT receives two sum flits per cycle, sixteen 64-bit values, and passes them
+straight to the sixteen converter lanes of the vector core, lanes 0 to 7 for
+the downstream stream and 8 to 15 for the upstream one, each half advancing
+on its own (64-bit fixed
+point to FP32 with the DTYPE LSB, the SCALE multiply and the output
+conversion of the GEMM epilogue). An assembly register per direction collects
+each chunk's results into 64-byte pieces, which go to the write engine. FP32
+output fills the write port exactly (two flits of eight values give 64 bytes
+per cycle), narrower formats leave it idle part of the time, and INT64 output
+needs two beats per cycle, so it runs at half rate, as the bound charges. A
+REDUCE uses neither the activation buffer nor the accumulator buffer. ROOT's
+own partial arrives up to ``4 (P - 1)`` cycles before the streams do, at most
+60 flits per half, well within the 128 flits a FIFO half holds. The reduction
+phase of an IS-S GEMM will use the same streams with its partials read from
+the accumulator buffers.
+
+**BROADCAST.** SRC_PU reads its block as one weight-class stream at one flit
+per cycle through the weight FIFO in its normal mode, and its Source streams
+send every flit both ways. Each Copy and Sink passes the flit to its write
+engine, which writes one beat per flit with the lane mask as strobes.
+
+**SHIFT.** Every member reads its own block through the weight FIFO and sends
+it as the first block of its Source stream. Its Sink stream writes block
+``k`` of STEPS to DST_ADDR plus ``(k - 1) x DST_STEP`` and, for ``k`` below
+STEPS, also into reserved slot ``k`` of the activation buffer, from which the
+Source stream sends it as block ``k + 1``. Each block that will be passed on
+has its own slot, so the sink never waits. The Source stream waits only for
+the block it is about to pass on, and block ``k + 1`` of one member depends
+only on block ``k`` of its predecessor, so the waits cannot close a cycle.
+
+The budget of the reduce target (REDUCE of 16 partial 8x1024 blocks, FP32
+output, ``GnCfgFull``, ``Lr`` = 150, ``Lb`` = 60) is given below. It adds up
+to the specification's bound for that case.
+
+=============================================================== ======
+Contribution                                                    Cycles
+=============================================================== ======
+Fetch, decode, commit and work-item start                       64
+First read beat of every member                                 150
+Fifteen hops of the longer path                                 60
+512 flits per direction at one per cycle                        512
+FIFO, local stage, root adder, converter lanes, write assembly  48
+Write response of the last burst                                60
+Completion events and record                                    64
+Total                                                           958
+=============================================================== ======
+
+8.7 Poison, abort and reset
+---------------------------
+
+A PU whose work item fails or is cancelled keeps its router running and puts
+its local sources and sinks into poison mode. Every local flit that a stream
+has not yet taken is then replaced by a flit with ``poison`` set, the same
+lane mask and ``last`` and undefined data, produced at the rate the stream
+takes it, so the stream keeps its length. The local sinks take and drop
+every flit. A router stage that combines a poisoned flit with anything sends
+a poisoned flit. A healthy member that sinks a poisoned flit drops its data
+and reports link poison in its completion event, and a SHIFT member that
+passes on a block with a poisoned flit sends the whole block poisoned. Poison
+never changes flow control, credits or ``last``.
+
+An abort never clears a committed configuration. The distributor drops a
+collective that it has not yet committed, and after the commit every item of
+the collective runs, as a cancelled item where its PU was cancelled. For the
+engine reset the PUs drop their queued items except those of committed
+collectives, which run as cancelled items, and the engine reset waits for
+every router's ``ended_o`` as well as for the AXI drain. It then resets the
+routers with the PUs. At that moment every input buffer is empty and every
+credit counter is at the depth, which assertions check, so the reset loses no
+credit and no flit of the old collective can reach the next one. ``rst_ni``
+resets every router in the same cycle, empties the buffers and fills the
+counters, and a flit in flight on a repeater flop is lost with everything
+else. No router port accepts a flit while the router is in reset.
+
+8.8 Model check of the link protocol
+------------------------------------
+
+The Murphi model of the link protocol (``make model-link``) checks three
+routers on a closed ring with a channel each way on every link, two flits per
+stream and a credit depth of two, with a reduce in both directions at once, a
+subset reduce through a forwarding non-member, broadcasts from the end and
+the middle of the chain, and an all-gather by two shifts, each with one PU
+failure, an abort or an engine reset at any point. It checks that no flit is
+lost, duplicated or reordered, that a clean flit carries exactly the expected
+contributions, that credits are conserved on every channel and all home when
+no collective is active, that no flit outlives its collective, that the
+engine reset finds empty links and full counters, that nothing deadlocks and
+that every collective ends. Its last run found no error in 1,475,635
+states. The rules below are the ones it required. The Test Plan (section 6.2)
+lists what the model leaves out and the test that covers each of its
+counterexamples.
+
+1. The distributor loads the roles of every router in one step, and that
+   step commits the collective. An abort before it drops the collective
+   whole. An abort after it never cancels a router role, so no distributed
+   agreement on whether a collective has started is needed.
+2. A cancelled or failed PU keeps its router roles running. Its local flits
+   are replaced by poisoned flits and its sinks keep consuming and returning
+   credits. A PU that stops sending deadlocks the stream.
+3. An adding router poisons its output when either operand is poisoned, so a
+   clean flit is always a complete and exact sum.
+4. A sink always consumes into reserved space and never waits on the
+   network. An all-gather sink that waited for its own output credit
+   deadlocks the ring.
+5. A router has ended only when its output credits are home. The next commit
+   and the reset of the routers by the engine reset both wait for every
+   router to end, so credit counters are never reloaded while a credit is in
+   flight.
+6. An all-gather member passes on a block only after it has received it.
+7. A flit that arrives on a port with no input role, or from another
    collective, is a protocol error, and so is a credit returned to a full
    counter.
-
-The model leaves out the data path (payload values are replaced by a count of
-contributions per router), the mesh shapes of the ST policies, more than one
-collective in flight, and the two resets. Its sanity mutants, which are
-deliberate test bugs applied to copies of the model, show that each of the
-checks above can fail.
 
 9 Thermal governor
 ==================

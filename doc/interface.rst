@@ -876,13 +876,13 @@ stops its HBM traffic and drains as in section 10, and from then on sends
 every flit that it would have formed from its own data with the poison bit
 set. A flit formed from a poisoned flit is poisoned. A PU that receives a
 poisoned flit for its own destination writes none of its bytes and reports
-link poison (0x09). The command completes FAILED, or ABORTED when it was
-cancelled, and the contents of its destination ranges are unspecified. No
-byte outside them is written.
+link poison (0x09). The command completes FAILED, or ABORTED with error code
+0 when it was cancelled, and the contents of its destination ranges are
+unspecified. No byte outside them is written.
 
-When several PUs report errors for one collective, ERR_CODE and the error
-record carry the code and PU of the lowest PU that reported an error other
-than link poison, and link poison only when no other code was reported.
+When several PUs report errors for a failed collective, ERR_CODE and the
+error record carry the code and PU of the lowest PU that reported an error
+other than link poison, and link poison only when no other code was reported.
 ERR_PU_MASK lists every PU that reported an error.
 
 An engine reset lets every committed collective end before it resets the
