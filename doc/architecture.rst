@@ -657,13 +657,14 @@ counterexamples.
 3. An adding router poisons its output when either operand is poisoned, so a
    clean flit is always a complete and exact sum.
 4. A sink always consumes into reserved space and never waits on the
-   network. An all-gather sink that waited for its own output credit
+   network. An all-gather sink that waited for its output channel to drain
    deadlocks the ring.
 5. A router has ended only when its output credits are home. The next commit
    and the reset of the routers by the engine reset both wait for every
    router to end, so credit counters are never reloaded while a credit is in
    flight.
-6. An all-gather member passes on a block only after it has received it.
+6. An all-gather member sends its own block without waiting for its input,
+   and passes on a block only after it has received it.
 7. A flit that arrives on a port with no input role, or from another
    collective, is a protocol error, and so is a credit returned to a full
    counter.

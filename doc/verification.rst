@@ -161,8 +161,29 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - Projection target within 9,000 cycles
      - ``perf`` (make perf)
    * - CP28
-     - Link poison reaching a sink, abort after a collective is committed, every shift buffer full, collective start with credits in flight
+     - The seven covers of the link model (section 6.2)
      - make model-link (covers of the model)
+   * - CP29
+     - REDUCE to every ROOT position, over all PUs and over subsets, and on the two-PU ring
+     - ``reduce_every_root``, ``reduce_subsets``, ``reduce_two_pu`` (not yet written)
+   * - CP30
+     - Collective blocks that are not a multiple of the flit, and REDUCE rows that start on either pseudo-channel
+     - ``collective_ragged`` (not yet written)
+   * - CP31
+     - HBM error on one member in mid-REDUCE and in mid-all-gather, poisoned flits reaching ROOT or a member
+     - ``reduce_slverr_mid``, ``allgather_slverr_mid`` (not yet written), make model-link
+   * - CP32
+     - Abort with a committed collective in flight, and engine reset in mid-collective
+     - ``abort_after_commit``, ``engine_reset_mid_collective``, ``engine_reset_at_collective_end`` (not yet written), make model-link
+   * - CP33
+     - A collective commits in the cycle after the previous one ends on every router, with changed roles
+     - ``back_to_back_collectives``, ``subset_reduce_then_allgather`` (not yet written)
+   * - CP34
+     - REDUCE partials near plus and minus 2^51, sums at the wrap limit, every OUT_FMT
+     - ``reduce_exact_extremes`` (not yet written)
+   * - CP35
+     - Reduce target within 1,200 cycles
+     - ``perf_reduce`` (not yet written)
 
 4 Unit tests
 ============
@@ -273,6 +294,98 @@ test that injects an error or a reset).
      - 150 / 60
      - Projection on ``GnCfgFull`` (``make perf`` only) against 9,000 cycles
 
+5.1 Collective tests
+--------------------
+
+The tests below are planned for REDUCE, BROADCAST and SHIFT. None of them is
+written or run in this release, because the collectives complete UNSUPPORTED
+until the link router is built. Each compares every destination byte with the
+reference model, checks guard bytes around every destination row and the
+memory of every non-member for writes that must not happen, and checks every
+command against its bound of the interface specification (section 12.1),
+except where the test injects an error or a reset. Cases marked Mesh need 16
+PUs. The full configuration cannot be verilated on the build machine (see the
+Known Issues), so they are planned on a 16-PU configuration with 8x8 arrays,
+which has the same routers, links and chain and is to be added to ``gn_pkg``
+with the router. The reduce target itself is measured on ``GnCfgFull``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 10 54
+
+   * - Test
+     - Config
+     - Lr / Lb
+     - Checks
+   * - ``reduce_every_root``
+     - Mesh
+     - 150 / 60
+     - REDUCE of 8x1024 partials over all 16 PUs to each ROOT from 0 to 15, FP32 output
+   * - ``reduce_subsets``
+     - Mesh
+     - 150 / 60
+     - Member sets {0, 1, 2, 3} to ROOT 0, {0, 1} to ROOT 1 (one path of 1 hop, the other of 15), {0, 5, 10, 15} to ROOT 10, {3} alone, every PU but the two chain neighbours of ROOT 6, and ROOT 4 at chain position 15
+   * - ``reduce_two_pu``
+     - Dual
+     - 150 / 60
+     - REDUCE to ROOT 0 and to ROOT 1, both halves on the one channel, bound with ``Fd = F0 + F1``
+   * - ``collective_ragged``
+     - Mesh, Dual
+     - 150 / 60
+     - REDUCE with COLS of 1, 7, 33 and 1000, ROWS of 1 and 3, SRC_STRIDE an odd multiple of 256 so that rows start on alternate pseudo-channels, every OUT_FMT; BROADCAST and SHIFT with ROW_BYTES of 8, 72 and 200
+   * - ``reduce_exact_extremes``
+     - Mesh, Dual
+     - 150 / 60
+     - Partials of 2^51 - 1 and -2^51 in equal and mixed signs, sums near plus and minus 2^55, partials of plus and minus 2^59, and one sum that wraps past 2^63. INT64 output bit for bit, the other formats against the model's single rounding
+   * - ``subset_reduce_then_allgather``
+     - Mesh
+     - 150 / 60
+     - REDUCE on {0, 1, 2, 3} followed at once by a 16-PU all-gather (SHIFT with STEPS 15) on the same channels, and by the 16-PU OS-S GEMM whose all-gather uses them once that is built. The second commit waits for the first collective to end on every router
+   * - ``back_to_back_collectives``
+     - Mesh
+     - 150 / 60
+     - REDUCE to ROOT 3, BROADCAST from PU 9, SHIFT along mesh rows, REDUCE on {12, 13} to ROOT 12 and a reverse chain all-gather, submitted together, so every commit changes the roles of every router. Total within the sum of the bounds
+   * - ``reduce_slverr_mid``
+     - Mesh, Dual
+     - 150 / 60
+     - Read SLVERR on a partial burst of a middle member halfway through the stream. FAILED with the read SLVERR code and that PU, ROOT in ERR_PU_MASK for link poison, nothing written outside DST, no hang, then a clean REDUCE exact
+   * - ``allgather_slverr_mid``
+     - Mesh
+     - 150 / 60
+     - Read SLVERR on one member's own block in a 15-step all-gather, with the same checks
+   * - ``abort_after_commit``
+     - Mesh
+     - 150 / 60
+     - A GEMM fails while a later committed REDUCE, and once built a later GEMM's all-gather, is in flight: the later command retires ABORTED, the links drain, and the next collective is exact. A collective held before its commit by full queues is dropped and causes no HBM traffic
+   * - ``engine_reset_mid_collective``
+     - Mesh
+     - 150 / 60
+     - Engine reset while REDUCE streams are in flight and a second collective is committed behind a long GEMM on one PU. STATUS.ENG_RESET clears only after both have ended, an access in the first cycle after works, and a clean REDUCE is exact and within its bound
+   * - ``engine_reset_at_collective_end``
+     - Mesh
+     - 150 / 60
+     - Engine reset in each of the ten cycles after ROOT takes the last flit, while credits are still returning, then a clean REDUCE
+   * - ``reduce_skewed_start``
+     - Mesh
+     - 200 / 60
+     - Members reach the REDUCE at different times (a long GEMM on PU 5 before it, read latency 200 on PU 9), so one direction's flits wait at a member while the other runs. No hang, exact sums
+   * - ``allgather_full_buffers``
+     - Mesh
+     - 150 / 60
+     - All-gather of 64-flit blocks on 16 PUs with write backpressure at one member, so every link buffer of the ring fills. No hang, every block exact
+   * - ``rst_in_collective``
+     - Dual
+     - 150 / 60
+     - ``rst_ni`` in mid-REDUCE, quiet ports, an access in the first cycle after, then a clean REDUCE
+   * - ``collective_illegal``
+     - Dual
+     - 150 / 60
+     - Every illegal collective form of section 6.5 of the interface specification
+   * - ``perf_reduce``
+     - Full
+     - 150 / 60
+     - The reduce target: 16 partial 8x1024 blocks to one PU within 1,200 cycles (``make perf-reduce``)
+
 6 Formal proofs and model checking
 ==================================
 
@@ -286,47 +399,113 @@ as assertions in simulation in test-dma.
 6.2 Link credit protocol
 ------------------------
 
-``make model-link`` checks the Murphi model of the link credit flow with
-rumur. The model has three routers, two flits per stream and a credit depth of
-two, which is the smallest size at which flits and credits of broadcast,
-reduce and shift collide. A message that a state does not expect is an error.
-The checked properties are listed below.
+``make model-link`` checks the Murphi model of the link protocol with rumur.
+The model has three routers on a closed ring with a channel each way on every
+link, two flits per stream and a credit depth of two, which is the smallest
+size at which flits and credits of both ring directions collide. It runs a
+reduce over all three routers in both directions at once, a reduce over two
+members whose downstream stream passes the third router as a forwarder, a
+broadcast from a chain end through a copying router, a broadcast from the
+middle of the chain both ways, and an all-gather by two shifts that passes on
+each received block. One PU can fail in each collective, and an abort or an
+engine reset can arrive before or after the commit. A message that a state
+does not expect is an error. The checked properties are listed below.
 
-=============================================== ==============================================
-Property                                        Form
-=============================================== ==============================================
-No flit lost, duplicated or out of order        Error at every sink and forward step
-Clean flits carry exactly the expected data     Error at every sink
-Credits conserved on every link                 Invariant
-No flit outside its collective                  Invariant and error on arrival
-Poison only after a failure or an abort         Invariant
-No deadlock                                     Deadlock detection of the verifier
-Every collective retires                        Liveness
-=============================================== ==============================================
+=================================================== ==============================================
+Property                                            Form
+=================================================== ==============================================
+No flit lost, duplicated or out of order            Error at every sink and forward step
+Clean flits carry exactly the expected data         Error at every sink
+Credits conserved on every channel                  Invariant
+No flit outside its committed collective            Invariant and error on arrival
+Every credit home when no collective is active      Invariant
+Empty links and full counters at the engine reset   Error when the routers are reset
+Poison only after a failure or an abort             Invariant
+No deadlock                                         Deadlock detection of the verifier
+Every collective ends                               Liveness
+=================================================== ==============================================
 
-The run also reports four covers (poison at a sink, abort after commit with
-flits on a link, every shift buffer full, and a collective start with credits
-in flight), and it fails if any of them is never hit.
+The run also reports seven covers (poison at a sink, abort after the commit
+with flits on a link, engine reset waiting for flits on a link, reduce flits
+entering the root from both directions, a subset reduce forwarded by a
+non-member, every all-gather input buffer holding a flit, and an all-gather
+passing on received blocks), and it fails if any of them is never hit.
+
+The last run of ``make model-link`` found no error in 1,475,635 states and
+hit every cover.
 
 The sanity mutants in the table are deliberate test bugs. Each is applied by
 ``sed`` to a copy of the model, and the run fails unless every copy ends in an
-error trace.
+error trace. The counterexample of each is also the scenario of a top-level
+test of section 5.1.
 
-========================== ============================================================ ==============================
-Mutant                     Change                                                       Expected result
-========================== ============================================================ ==============================
-credit_reset_on_load       Credit counters reloaded when a collective starts            Credit conservation fails
-poison_dropped_in_add      Add-and-forward drops the poison of its input                Wrong data at a sink
-abort_cancels_committed    Abort after the commit drops the collective                  Flit outside a collective
-failed_pu_stops_sending    A failed or cancelled PU sends nothing                       Deadlock
-forward_keeps_credit       A forwarding router does not return the credit               Credit conservation fails
-sink_waits_on_network      A sink waits for its own output credit                       Deadlock
-========================== ============================================================ ==============================
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 20 24
 
-The model leaves out the payload values, the mesh shapes, more than one
-collective in flight and the two resets. The command ring, barrier, semaphore,
-retire and abort protocol has its own model (``make model-ring``), cut down
-as its header states.
+   * - Mutant
+     - Change
+     - Expected result
+     - Top-level test of the scenario
+   * - end_ignores_credits
+     - A router ends its streams before its output credits are back
+     - Credit not home when idle
+     - ``engine_reset_at_collective_end``
+   * - poison_dropped_in_add
+     - Add-and-forward drops the poison of its local operand
+     - Wrong data at a sink
+     - ``reduce_slverr_mid``
+   * - abort_cancels_committed
+     - Abort after the commit drops the collective
+     - Flit outside a collective
+     - ``abort_after_commit``
+   * - failed_pu_stops_sending
+     - A failed or cancelled PU sends nothing
+     - Deadlock
+     - ``reduce_slverr_mid``, ``allgather_slverr_mid``
+   * - forward_keeps_credit
+     - A forwarding router does not return the credit
+     - Credit conservation fails
+     - ``reduce_subsets``
+   * - sink_waits_on_network
+     - An all-gather sink waits until its own output channel has drained
+     - Deadlock
+     - ``allgather_full_buffers``
+   * - source_waits_for_input
+     - An all-gather member holds back its own block until it has received one
+     - Deadlock
+     - ``subset_reduce_then_allgather``
+   * - engine_reset_skips_drain
+     - The engine reset resets the routers without waiting for the collective
+     - Flit or credit on a link at the reset
+     - ``engine_reset_mid_collective``
+   * - end_before_links_drain
+     - The collective ends before its routers have ended
+     - Flit left in a link
+     - ``back_to_back_collectives``, ``subset_reduce_then_allgather``
+   * - shift_resends_own_block
+     - An all-gather passes on its own block instead of the received one
+     - Wrong data at a sink
+     - ``back_to_back_collectives``
+
+A sink that waits for a single output credit does not deadlock at this
+size, because a member passes on only what it has received and its own block
+is one flit, so its output always holds a credit. The mutant therefore waits
+for the whole channel to drain, and blocks longer than the credit depth are
+left to ``allgather_full_buffers``.
+
+The model leaves out the payload values (it tracks which routers' data a flit
+holds), the 16-router ring, the shared channel of the two-PU ring, the mesh
+row and column shifts with three streams per router, the local supply (DMA,
+the weight FIFO halves and the activation buffer slots), more than one
+failure per collective, an abort and an engine reset of the same collective,
+``rst_ni``, more than two flits per stream and all timing. The coupling of
+the two reduce directions through one in-order read port, which deadlocks a
+split of the block into a first and a second half, lies in the local supply,
+so it was found by working the case through and not by the model. It is
+covered by ``reduce_skewed_start``. The command ring, barrier, semaphore,
+retire and abort protocol has its own model (``make model-ring``), cut down as
+its header states.
 
 7 RTL mutants
 =============

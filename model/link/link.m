@@ -6,34 +6,42 @@
 -- Sizes
 -- ============================================================================
 
+-- Three routers on a closed ring with a channel each way on every link. Every
+-- stream carries two flits, as one block of two or two blocks of one.
 const
   NumRouters  : 3;
-  NumFlits    : 2;
+  NumStreams  : 2;
+  NumChannels : 6;
+  StreamFlits : 2;
   CreditDepth : 2;
 
 type
-  RouterId     : 0 .. NumRouters - 1;
-  LinkId       : 0 .. NumRouters - 1;
-  FlitIndex    : 0 .. NumFlits - 1;
-  FlitCount    : 0 .. NumFlits;
-  CreditCount  : 0 .. CreditDepth;
-  SlotIndex    : 0 .. CreditDepth - 1;
-  Epoch        : 0 .. 1;
-  Multiplicity : 0 .. 3;
+  RouterId    : 0 .. NumRouters - 1;
+  StreamId    : 0 .. NumStreams - 1;
+  ChannelId   : 0 .. NumChannels - 1;
+  ChannelOpt  : 0 .. NumChannels;
+  FlitIndex   : 0 .. StreamFlits - 1;
+  FlitCount   : 0 .. StreamFlits;
+  CreditCount : 0 .. CreditDepth;
+  SlotIndex   : 0 .. CreditDepth - 1;
+  Epoch       : 0 .. 1;
 
-  OpKind    : enum { OpBcast, OpReduce, OpShift };
-  InMode    : enum { InNone, InSink, InThrough };
-  OutMode   : enum { OutNone, OutLocal, OutThrough };
+  -- reduce on every router and on routers 0 and 1, broadcast from an end
+  -- through a copy and from the middle both ways, all-gather by two shifts
+  OpKind    : enum { OpReduceAll, OpReduceSub, OpBcastEnd, OpBcastMid,
+                     OpShiftAll };
+  Role      : enum { RoleIdle, RoleSource, RoleForward, RoleAdd, RoleCopy,
+                     RoleSink, RoleAddSink };
   PuState   : enum { PuQueued, PuRunning, PuFailed, PuCancelled };
   DistState : enum { DistIdle, DistPending, DistActive };
 
-  -- contrib counts how often each router's own data was added into the flit
+  -- contrib records whose own data was added into the flit
   Flit : record
     index   : FlitIndex;
     last    : boolean;
     poison  : boolean;
     epoch   : Epoch;
-    contrib : array [RouterId] of Multiplicity;
+    contrib : array [RouterId] of boolean;
   end;
 
   Queue : record
@@ -41,8 +49,7 @@ type
     slot  : array [SlotIndex] of Flit;
   end;
 
-  -- link l runs from router l to router l + 1 (mod NumRouters)
-  Link : record
+  Channel : record
     wire      : Queue;
     buffer    : Queue;
     credits   : CreditCount;
@@ -50,37 +57,162 @@ type
   end;
 
   Router : record
-    inMode     : InMode;
-    outMode    : OutMode;
-    addLocal   : boolean;
-    sinkCopy   : boolean;
-    received   : FlitCount;
-    sent       : FlitCount;
+    received   : array [StreamId] of FlitCount;
+    sent       : array [StreamId] of FlitCount;
+    staged     : Flit;
+    stageValid : boolean;
     pu         : PuState;
     poisonSeen : boolean;
   end;
 
 var
-  op      : OpKind;
-  dist    : DistState;
-  epoch   : Epoch;
-  aborted : boolean;
-  link    : array [LinkId] of Link;
-  router  : array [RouterId] of Router;
+  op       : OpKind;
+  dist     : DistState;
+  epoch    : Epoch;
+  aborted  : boolean;
+  failed   : boolean;
+  engReset : boolean;
+  channel  : array [ChannelId] of Channel;
+  router   : array [RouterId] of Router;
+
+-- ============================================================================
+-- Topology
+-- ============================================================================
+
+-- channel c runs downstream from router c to c + 1, channel 3 + c upstream
+-- from router c + 1 to router c
+const
+  NoChannel : NumChannels;
+
+function Down(r : RouterId) : ChannelId;
+begin
+  return r;
+end;
+
+function Up(r : RouterId) : ChannelId;
+begin
+  return NumRouters + r;
+end;
+
+function Receiver(c : ChannelId) : RouterId;
+begin
+  if c < NumRouters then
+    return (c + 1) % NumRouters;
+  endif;
+  return c - NumRouters;
+end;
+
+function Sender(c : ChannelId) : RouterId;
+begin
+  if c < NumRouters then
+    return c;
+  endif;
+  return (c - NumRouters + 1) % NumRouters;
+end;
+
+-- ============================================================================
+-- Role plan
+-- ============================================================================
+
+-- Roles are a function of the committed operation, as the distributor loads
+-- them at the commit. Reduce and the shifts use the ring, broadcast the open
+-- chain 0-1-2.
+function RoleOf(r : RouterId; s : StreamId) : Role;
+begin
+  switch op
+    case OpReduceAll:
+      if r = 0 then return RoleAddSink; endif;
+      if (s = 0 & r = 1) | (s = 1 & r = 2) then return RoleSource; endif;
+      return RoleAdd;
+    case OpReduceSub:
+      if r = 0 then return RoleAddSink; endif;
+      if r = 1 then return RoleSource; endif;
+      if s = 0 then return RoleForward; endif;
+      return RoleIdle;
+    case OpBcastEnd:
+      if s = 1 then return RoleIdle; endif;
+      if r = 0 then return RoleSource; endif;
+      if r = 1 then return RoleCopy; endif;
+      return RoleSink;
+    case OpBcastMid:
+      if r = 1 then return RoleSource; endif;
+      if (s = 0 & r = 2) | (s = 1 & r = 0) then return RoleSink; endif;
+      return RoleIdle;
+    case OpShiftAll:
+      return (s = 0) ? RoleSource : RoleSink;
+  endswitch;
+end;
+
+function InChannel(r : RouterId; s : StreamId) : ChannelOpt;
+begin
+  switch RoleOf(r, s)
+    case RoleIdle, RoleSource:
+      return NoChannel;
+  endswitch;
+  switch op
+    case OpReduceAll, OpReduceSub:
+      return (s = 0) ? Down((r + NumRouters - 1) % NumRouters) : Up(r);
+    case OpBcastEnd:
+      return Down(r - 1);
+    case OpBcastMid:
+      return (s = 0) ? Down(1) : Up(0);
+    case OpShiftAll:
+      return Down((r + NumRouters - 1) % NumRouters);
+  endswitch;
+end;
+
+function OutChannel(r : RouterId; s : StreamId) : ChannelOpt;
+begin
+  switch RoleOf(r, s)
+    case RoleIdle, RoleSink, RoleAddSink:
+      return NoChannel;
+  endswitch;
+  switch op
+    case OpReduceAll, OpReduceSub:
+      return (s = 0) ? Down(r) : Up((r + NumRouters - 1) % NumRouters);
+    case OpBcastEnd:
+      return Down(r);
+    case OpBcastMid:
+      return (s = 0) ? Down(1) : Up(0);
+    case OpShiftAll:
+      return Down(r);
+  endswitch;
+end;
+
+function BlockFlits() : FlitCount;
+begin
+  return (op = OpShiftAll) ? 1 : 2;
+end;
+
+function Member(r : RouterId) : boolean;
+begin
+  return op != OpReduceSub | r != 2;
+end;
+
+-- the broadcast source feeds both of its streams from one local flit
+function TwinSource(r : RouterId) : boolean;
+begin
+  return op = OpBcastMid & r = 1;
+end;
+
+-- whose data a clean flit must hold when router r takes it from stream s
+function Expected(r : RouterId; s : StreamId; k : FlitIndex; o : RouterId) : boolean;
+begin
+  switch op
+    case OpReduceAll, OpReduceSub:
+      return Member(o);
+    case OpBcastEnd:
+      return o = 0;
+    case OpBcastMid:
+      return o = 1;
+    case OpShiftAll:
+      return o = (r + 2 * NumRouters - 1 - k) % NumRouters;
+  endswitch;
+end;
 
 -- ============================================================================
 -- Helpers
 -- ============================================================================
-
-function NextRouter(l : LinkId) : RouterId;
-begin
-  return (l + 1) % NumRouters;
-end;
-
-function InLink(r : RouterId) : LinkId;
-begin
-  return (r + NumRouters - 1) % NumRouters;
-end;
 
 procedure Push(var q : Queue; f : Flit);
 begin
@@ -111,22 +243,40 @@ begin
   return router[r].pu != PuQueued;
 end;
 
--- a failed or cancelled PU still fills its slot in the stream, poisoned
+function IsLast(k : FlitIndex) : boolean;
+begin
+  return k % BlockFlits() = BlockFlits() - 1;
+end;
+
+-- A failed or cancelled PU still fills its slot in the stream, poisoned. The
+-- second block of an all-gather is the first block received, passed on.
 function LocalFlit(r : RouterId; k : FlitIndex) : Flit;
 var
   f : Flit;
 begin
-  f.index  := k;
-  f.last   := (k = NumFlits - 1);
-  f.epoch  := epoch;
-  f.poison := router[r].pu != PuRunning;
-  for s : RouterId do
-    f.contrib[s] := 0;
-  endfor;
-  if !f.poison then
-    f.contrib[r] := 1;
+  if op = OpShiftAll & k = 1 then
+    f := router[r].staged;
+  else
+    for o : RouterId do
+      f.contrib[o] := (o = r);
+    endfor;
+    f.poison := false;
+  endif;
+  f.index := k;
+  f.last  := IsLast(k);
+  f.epoch := epoch;
+  if router[r].pu != PuRunning then
+    f.poison := true;
+    for o : RouterId do
+      f.contrib[o] := false;
+    endfor;
   endif;
   return f;
+end;
+
+function LocalFlitReady(r : RouterId; k : FlitIndex) : boolean;
+begin
+  return LocalReady(r) & (op != OpShiftAll | k = 0 | router[r].stageValid);
 end;
 
 function AddFlits(a : Flit; b : Flit) : Flit;
@@ -135,114 +285,90 @@ var
 begin
   f := a;
   f.poison := a.poison | b.poison;
-  for s : RouterId do
-    if a.contrib[s] + b.contrib[s] > 3 then
-      error "contribution count out of range";
+  for o : RouterId do
+    if a.contrib[o] & b.contrib[o] then
+      error "contribution added twice";
     endif;
-    f.contrib[s] := a.contrib[s] + b.contrib[s];
+    f.contrib[o] := a.contrib[o] | b.contrib[o];
   endfor;
   return f;
 end;
 
--- contributions a clean flit must carry when router r sinks it
-function Expected(r : RouterId; s : RouterId) : Multiplicity;
+procedure CheckOrder(r : RouterId; s : StreamId; f : Flit);
 begin
-  switch op
-    case OpBcast:
-      return (s = 0) ? 1 : 0;
-    case OpReduce:
-      return 1;
-    case OpShift:
-      return (s = InLink(r)) ? 1 : 0;
-  endswitch;
-end;
-
-procedure CheckOrder(r : RouterId; f : Flit);
-begin
-  if router[r].received = NumFlits then
+  if router[r].received[s] = StreamFlits then
     error "flit after the last flit";
   endif;
-  if f.index != router[r].received then
+  if f.index != router[r].received[s] then
     error "flit lost, duplicated or out of order";
   endif;
-  if f.last != (f.index = NumFlits - 1) then
+  if f.last != IsLast(f.index) then
     error "last bit on the wrong flit";
   endif;
 end;
 
-procedure SinkFlit(r : RouterId; f : Flit);
+procedure SinkFlit(r : RouterId; s : StreamId; f : Flit);
 begin
   if f.poison then
     router[r].poisonSeen := true;
   else
-    for s : RouterId do
-      if f.contrib[s] != Expected(r, s) then
+    for o : RouterId do
+      if f.contrib[o] != Expected(r, s, f.index, o) then
         error "clean flit with wrong data at a sink";
       endif;
     endfor;
   endif;
+  if op = OpShiftAll & f.index = 0 then
+    router[r].staged     := f;
+    router[r].stageValid := true;
+  endif;
 end;
 
-procedure ReturnCredit(l : LinkId);
+procedure ReturnCredit(c : ChannelId);
 begin
-  if link[l].returning = CreditDepth then
+  if channel[c].returning = CreditDepth then
     error "more credits returning than the depth";
   endif;
-  link[l].returning := link[l].returning + 1;
+  channel[c].returning := channel[c].returning + 1;
 end;
 
-function RouterDone(r : RouterId) : boolean;
+procedure Send(c : ChannelId; f : Flit);
 begin
-  return (router[r].outMode = OutNone | router[r].sent = NumFlits)
-       & (router[r].inMode = InNone | router[r].received = NumFlits)
-       & router[r].pu != PuQueued;
+  Push(channel[c].wire, f);
+  channel[c].credits := channel[c].credits - 1;
+end;
+
+function StreamEnded(r : RouterId; s : StreamId) : boolean;
+begin
+  return (InChannel(r, s) = NoChannel | router[r].received[s] = StreamFlits)
+       & (OutChannel(r, s) = NoChannel
+          | (router[r].sent[s] = StreamFlits
+             & channel[OutChannel(r, s)].credits = CreditDepth));
+end;
+
+-- every stream past its last flit and every output credit home
+function RouterEnded(r : RouterId) : boolean;
+begin
+  return forall s : StreamId do StreamEnded(r, s) endforall;
 end;
 
 procedure ClearRouter(r : RouterId);
 begin
-  router[r].inMode     := InNone;
-  router[r].outMode    := OutNone;
-  router[r].addLocal   := false;
-  router[r].sinkCopy   := false;
-  router[r].received   := 0;
-  router[r].sent       := 0;
+  for s : StreamId do
+    router[r].received[s] := 0;
+    router[r].sent[s]     := 0;
+  endfor;
+  undefine router[r].staged;
+  router[r].stageValid := false;
   router[r].pu         := PuQueued;
   router[r].poisonSeen := false;
 end;
 
--- ============================================================================
--- Role plan
--- ============================================================================
-
--- broadcast and reduce use links 0 and 1 as an open chain, shift closes it
--- with link 2. Credits are left alone because the previous collective can
--- still have credits on their way back.
-procedure LoadRoles();
+function LinksEmpty() : boolean;
 begin
-  for r : RouterId do
-    ClearRouter(r);
-  endfor;
-
-  switch op
-    case OpBcast:
-      router[0].outMode  := OutLocal;
-      router[1].inMode   := InThrough;
-      router[1].outMode  := OutThrough;
-      router[1].sinkCopy := true;
-      router[2].inMode   := InSink;
-    case OpReduce:
-      router[0].outMode  := OutLocal;
-      router[1].inMode   := InThrough;
-      router[1].outMode  := OutThrough;
-      router[1].addLocal := true;
-      router[2].inMode   := InSink;
-      router[2].addLocal := true;
-    case OpShift:
-      for r : RouterId do
-        router[r].inMode  := InSink;
-        router[r].outMode := OutLocal;
-      endfor;
-  endswitch;
+  return forall c : ChannelId do
+    channel[c].wire.count = 0 & channel[c].buffer.count = 0
+  endforall;
 end;
 
 -- ============================================================================
@@ -251,17 +377,19 @@ end;
 
 startstate "reset"
 begin
-  op      := OpBcast;
-  dist    := DistIdle;
-  epoch   := 0;
-  aborted := false;
-  for l : LinkId do
-    link[l].wire.count   := 0;
-    link[l].buffer.count := 0;
-    undefine link[l].wire.slot;
-    undefine link[l].buffer.slot;
-    link[l].credits   := CreditDepth;
-    link[l].returning := 0;
+  op       := OpReduceAll;
+  dist     := DistIdle;
+  epoch    := 0;
+  aborted  := false;
+  failed   := false;
+  engReset := false;
+  for c : ChannelId do
+    channel[c].wire.count   := 0;
+    channel[c].buffer.count := 0;
+    undefine channel[c].wire.slot;
+    undefine channel[c].buffer.slot;
+    channel[c].credits   := CreditDepth;
+    channel[c].returning := 0;
   endfor;
   for r : RouterId do
     ClearRouter(r);
@@ -274,35 +402,36 @@ end;
 
 ruleset o : OpKind do
   rule "dispatch collective"
-    dist = DistIdle
+    dist = DistIdle & !engReset
   ==>
   begin
     op      := o;
     dist    := DistPending;
     aborted := false;
-    epoch   := 1 - epoch;
+    failed  := false;
   end;
 endruleset;
 
--- every participant gets its roles in one step, which is the commit point
-rule "load roles"
+-- every router gets its roles in one step, which is the commit point, and
+-- the previous collective has ended on every router before it
+rule "commit"
   dist = DistPending
 ==>
 begin
-  LoadRoles();
-  dist := DistActive;
+  for r : RouterId do
+    ClearRouter(r);
+  endfor;
+  epoch := 1 - epoch;
+  dist  := DistActive;
 end;
 
 -- before the commit the collective is dropped whole, after it every PU that
 -- has not finished is cancelled and its router keeps running
-rule "abort"
-  (dist = DistPending | dist = DistActive) & !aborted
-==>
+procedure CancelCollective();
 begin
-  aborted := true;
   if dist = DistPending then
     dist := DistIdle;
-  else
+  elsif dist = DistActive then
     for r : RouterId do
       if router[r].pu = PuQueued | router[r].pu = PuRunning then
         router[r].pu := PuCancelled;
@@ -311,18 +440,50 @@ begin
   endif;
 end;
 
-rule "retire collective"
-  dist = DistActive & forall r : RouterId do RouterDone(r) endforall
+rule "abort"
+  (dist = DistPending | dist = DistActive) & !aborted & !engReset
 ==>
 begin
-  for l : LinkId do
-    if link[l].wire.count != 0 | link[l].buffer.count != 0 then
-      error "flit left in a link after the collective retired";
+  aborted := true;
+  CancelCollective();
+end;
+
+-- an engine reset and an abort of one collective cancel the same PUs, and an
+-- engine reset on an idle block has nothing to wait for
+rule "engine reset starts"
+  !engReset & !aborted & dist != DistIdle
+==>
+begin
+  engReset := true;
+  CancelCollective();
+end;
+
+-- the routers are reset only once every committed collective has ended
+rule "engine reset completes"
+  engReset & dist = DistIdle
+==>
+begin
+  for c : ChannelId do
+    if channel[c].wire.count != 0 | channel[c].buffer.count != 0
+       | channel[c].returning != 0 | channel[c].credits != CreditDepth then
+      error "engine reset with a flit or credit on a link";
     endif;
   endfor;
   for r : RouterId do
     ClearRouter(r);
   endfor;
+  epoch    := 0;
+  engReset := false;
+end;
+
+rule "collective ends"
+  dist = DistActive
+  & forall r : RouterId do RouterEnded(r) & LocalReady(r) endforall
+==>
+begin
+  if !LinksEmpty() then
+    error "flit left in a link after the collective ended";
+  endif;
   dist := DistIdle;
 end;
 
@@ -338,11 +499,15 @@ ruleset r : RouterId do
     router[r].pu := PuRunning;
   end;
 
+  -- one failure per collective, because poison combines the same way
+  -- whichever PUs fail
   rule "PU fails"
-    dist = DistActive & router[r].pu = PuRunning & !RouterDone(r)
+    dist = DistActive & router[r].pu = PuRunning & Member(r)
+    & !RouterEnded(r) & !failed
   ==>
   begin
     router[r].pu := PuFailed;
+    failed       := true;
   end;
 endruleset;
 
@@ -350,68 +515,74 @@ endruleset;
 -- Routers
 -- ============================================================================
 
-ruleset r : RouterId do
+ruleset r : RouterId; s : StreamId do
   rule "send local flit"
     dist = DistActive
-    & router[r].outMode = OutLocal
-    & router[r].sent < NumFlits
-    & LocalReady(r)
-    & link[r].credits > 0
+    & RoleOf(r, s) = RoleSource
+    & router[r].sent[s] < StreamFlits
+    & LocalFlitReady(r, router[r].sent[s])
+    & channel[OutChannel(r, s)].credits > 0
+    & (!TwinSource(r) | channel[OutChannel(r, 1 - s)].credits > 0)
   ==>
+  var
+    f : Flit;
   begin
-    Push(link[r].wire, LocalFlit(r, router[r].sent));
-    link[r].credits := link[r].credits - 1;
-    router[r].sent  := router[r].sent + 1;
+    f := LocalFlit(r, router[r].sent[s]);
+    Send(OutChannel(r, s), f);
+    router[r].sent[s] := router[r].sent[s] + 1;
+    if TwinSource(r) then
+      Send(OutChannel(r, 1 - s), f);
+      router[r].sent[1 - s] := router[r].sent[1 - s] + 1;
+    endif;
   end;
 
   -- sinks never wait on the network, so a sink always frees its buffer
   rule "sink flit"
     dist = DistActive
-    & router[r].inMode = InSink
-    & link[InLink(r)].buffer.count > 0
-    & (!router[r].addLocal | LocalReady(r))
+    & (RoleOf(r, s) = RoleSink | RoleOf(r, s) = RoleAddSink)
+    & channel[InChannel(r, s)].buffer.count > 0
+    & LocalReady(r)
   ==>
   var
     f : Flit;
   begin
-    f := link[InLink(r)].buffer.slot[0];
-    CheckOrder(r, f);
-    if router[r].addLocal then
-      f := AddFlits(f, LocalFlit(r, router[r].received));
+    f := channel[InChannel(r, s)].buffer.slot[0];
+    CheckOrder(r, s, f);
+    if RoleOf(r, s) = RoleAddSink then
+      f := AddFlits(f, LocalFlit(r, router[r].received[s]));
     endif;
-    SinkFlit(r, f);
-    Pop(link[InLink(r)].buffer);
-    ReturnCredit(InLink(r));
-    router[r].received := router[r].received + 1;
+    SinkFlit(r, s, f);
+    Pop(channel[InChannel(r, s)].buffer);
+    ReturnCredit(InChannel(r, s));
+    router[r].received[s] := router[r].received[s] + 1;
   end;
 
   rule "forward flit"
     dist = DistActive
-    & router[r].inMode = InThrough
-    & router[r].outMode = OutThrough
-    & link[InLink(r)].buffer.count > 0
-    & link[r].credits > 0
-    & (!router[r].addLocal | LocalReady(r))
+    & (RoleOf(r, s) = RoleForward | RoleOf(r, s) = RoleAdd
+       | RoleOf(r, s) = RoleCopy)
+    & channel[InChannel(r, s)].buffer.count > 0
+    & channel[OutChannel(r, s)].credits > 0
+    & (RoleOf(r, s) = RoleForward | LocalReady(r))
   ==>
   var
     f   : Flit;
     out : Flit;
   begin
-    f := link[InLink(r)].buffer.slot[0];
-    CheckOrder(r, f);
+    f := channel[InChannel(r, s)].buffer.slot[0];
+    CheckOrder(r, s, f);
     out := f;
-    if router[r].addLocal then
-      out := AddFlits(f, LocalFlit(r, router[r].received));
+    if RoleOf(r, s) = RoleAdd then
+      out := AddFlits(f, LocalFlit(r, router[r].received[s]));
     endif;
-    if router[r].sinkCopy then
-      SinkFlit(r, f);
+    if RoleOf(r, s) = RoleCopy then
+      SinkFlit(r, s, f);
     endif;
-    Pop(link[InLink(r)].buffer);
-    ReturnCredit(InLink(r));
-    router[r].received := router[r].received + 1;
-    Push(link[r].wire, out);
-    link[r].credits := link[r].credits - 1;
-    router[r].sent  := router[r].sent + 1;
+    Pop(channel[InChannel(r, s)].buffer);
+    ReturnCredit(InChannel(r, s));
+    router[r].received[s] := router[r].received[s] + 1;
+    Send(OutChannel(r, s), out);
+    router[r].sent[s] := router[r].sent[s] + 1;
   end;
 endruleset;
 
@@ -419,39 +590,44 @@ endruleset;
 -- Links
 -- ============================================================================
 
-ruleset l : LinkId do
+function HasInput(r : RouterId; c : ChannelId) : boolean;
+begin
+  return exists s : StreamId do InChannel(r, s) = c endexists;
+end;
+
+ruleset c : ChannelId do
   rule "flit arrives"
-    link[l].wire.count > 0
+    channel[c].wire.count > 0
   ==>
   var
     f : Flit;
   begin
-    f := link[l].wire.slot[0];
+    f := channel[c].wire.slot[0];
     if dist != DistActive then
       error "flit arrives with no collective active";
     endif;
-    if router[NextRouter(l)].inMode = InNone then
+    if !HasInput(Receiver(c), c) then
       error "flit arrives on a port with no input role";
     endif;
     if f.epoch != epoch then
       error "stale flit from an earlier collective";
     endif;
-    if link[l].buffer.count = CreditDepth then
+    if channel[c].buffer.count = CreditDepth then
       error "input buffer overflow";
     endif;
-    Push(link[l].buffer, f);
-    Pop(link[l].wire);
+    Push(channel[c].buffer, f);
+    Pop(channel[c].wire);
   end;
 
   rule "credit arrives"
-    link[l].returning > 0
+    channel[c].returning > 0
   ==>
   begin
-    if link[l].credits = CreditDepth then
+    if channel[c].credits = CreditDepth then
       error "credit arrives at a full counter";
     endif;
-    link[l].credits   := link[l].credits + 1;
-    link[l].returning := link[l].returning - 1;
+    channel[c].credits   := channel[c].credits + 1;
+    channel[c].returning := channel[c].returning - 1;
   end;
 endruleset;
 
@@ -459,41 +635,50 @@ endruleset;
 -- Properties
 -- ============================================================================
 
-invariant "credits conserved on every link"
-  forall l : LinkId do
-    link[l].credits + link[l].wire.count + link[l].buffer.count
-      + link[l].returning = CreditDepth
+invariant "credits conserved on every channel"
+  forall c : ChannelId do
+    channel[c].credits + channel[c].wire.count + channel[c].buffer.count
+      + channel[c].returning = CreditDepth
   endforall;
 
 invariant "poison only after a participant failed or was cancelled"
   forall r : RouterId do
     router[r].poisonSeen ->
-      exists s : RouterId do
-        router[s].pu = PuFailed | router[s].pu = PuCancelled
+      exists o : RouterId do
+        router[o].pu = PuFailed | router[o].pu = PuCancelled
       endexists
   endforall;
 
-invariant "no flit outside a collective"
-  dist != DistActive ->
-    forall l : LinkId do
-      link[l].wire.count = 0 & link[l].buffer.count = 0
-    endforall;
+invariant "no flit outside a committed collective"
+  dist != DistActive -> LinksEmpty();
 
-liveness "every collective retires"
+invariant "every output credit home when no collective is active"
+  dist != DistActive ->
+    forall c : ChannelId do channel[c].credits = CreditDepth endforall;
+
+liveness "every collective ends"
   dist = DistIdle;
 
 cover "poisoned flit reaches a sink"
   exists r : RouterId do router[r].poisonSeen endexists;
 
 cover "abort after commit with flits on a link"
-  dist = DistActive & aborted
-  & exists l : LinkId do link[l].wire.count + link[l].buffer.count > 0 endexists;
+  dist = DistActive & aborted & !LinksEmpty();
 
-cover "every shift buffer full"
-  dist = DistActive & op = OpShift
-  & forall l : LinkId do link[l].buffer.count = CreditDepth endforall;
+cover "engine reset waits for flits on a link"
+  dist = DistActive & engReset & !LinksEmpty();
 
-cover "collective starts while credits are still returning"
-  dist = DistActive
-  & forall r : RouterId do router[r].sent = 0 & router[r].received = 0 endforall
-  & exists l : LinkId do link[l].returning > 0 endexists;
+cover "reduce flits in flight both ways into the root"
+  dist = DistActive & op = OpReduceAll
+  & channel[Down(2)].buffer.count > 0 & channel[Up(0)].buffer.count > 0;
+
+cover "subset reduce forwarded by a non-member"
+  dist = DistActive & op = OpReduceSub & router[2].sent[0] = StreamFlits;
+
+cover "every all-gather input buffer holds a flit"
+  dist = DistActive & op = OpShiftAll
+  & forall r : RouterId do channel[Down(r)].buffer.count > 0 endforall;
+
+cover "all-gather passes on a received block"
+  dist = DistActive & op = OpShiftAll
+  & forall r : RouterId do router[r].sent[0] = StreamFlits endforall;
