@@ -478,6 +478,12 @@ that is not on a stream's path has that stream Idle. Unused streams are Idle.
    * - Link transfers inside GEMM and MOE
      - Specified with those policies when they are built, from the same roles.
 
+For example, a REDUCE on PUs 0 to 3 to ROOT 0 on ``GnCfgFull`` gives stream 0
+the path PU 1 (Source), 2 and 3 (Add), 7, 6, 5, 9, 10, 11, 15, 14, 13, 12, 8
+and 4 (Forward) and 0 (AddSink), 15 hops, and stream 1 the path PU 3
+(Source), 2 and 1 (Add) and 0 (AddSink), 3 hops. PUs 4 to 15 have stream 1
+Idle, and every router ends once both streams have passed their last flits.
+
 8.5 Work items, commit and end
 ------------------------------
 
