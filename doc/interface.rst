@@ -943,7 +943,7 @@ complement value at ``SRC_ADDR + r x SRC_STRIDE + 8c`` in the memory of
 ``s[r, c] = sum over the members p of P_p[r, c]``, modulo 2^64.
 
 The sum is exact whenever the true sum lies in [-2^63, 2^63), which holds for
-16 members when every partial has a magnitude of at most 2^59. Partials of the
+16 members when every partial has a magnitude below 2^59. Partials of the
 52-bit accumulator are below 2^51 in magnitude, so their sums never wrap. A
 sum out of range wraps and is not an error. The order of the additions is
 free and never changes ``s``.

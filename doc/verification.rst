@@ -336,7 +336,7 @@ with the router. The reduce target itself is measured on ``GnCfgFull``.
    * - ``reduce_exact_extremes``
      - Mesh, Dual
      - 150 / 60
-     - Partials of 2^51 - 1 and -2^51 in equal and mixed signs, sums near plus and minus 2^55, partials of plus and minus 2^59, and one sum that wraps past 2^63. INT64 output bit for bit, the other formats against the model's single rounding
+     - Partials of 2^51 - 1 and -2^51 in equal and mixed signs, sums near plus and minus 2^55, 16 partials of -2^59 (sum -2^63, exact) and 16 of +2^59 (sum wraps to -2^63). INT64 output bit for bit, the other formats against the model's single rounding
    * - ``subset_reduce_then_allgather``
      - Mesh
      - 150 / 60
