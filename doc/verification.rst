@@ -431,8 +431,9 @@ entering the root from both directions, a subset reduce forwarded by a
 non-member, every all-gather input buffer holding a flit, and an all-gather
 passing on received blocks), and it fails if any of them is never hit.
 
-The last run of ``make model-link`` found no error in 1,475,635 states and
-hit every cover.
+The last run of ``make model-link`` found no error in 1,475,635 states (168
+seconds), hit every cover, and ended every one of the ten mutants below in an
+error trace.
 
 The sanity mutants in the table are deliberate test bugs. Each is applied by
 ``sed`` to a copy of the model, and the run fails unless every copy ends in an
