@@ -316,6 +316,7 @@ package gn_pkg;
   localparam int unsigned LinkCreditDepth = 8;
   localparam int unsigned LinkStreams     = 3;
   localparam int unsigned LinkBlockBits   = 4;
+  localparam int unsigned LinkCommitBits  = 3;
 
   typedef enum logic [2:0] {
     LinkOpData   = 3'd0,
@@ -328,6 +329,7 @@ package gn_pkg;
   typedef struct packed {
     gn_link_op_e             op;
     logic                    epoch;
+    logic                    stream;
     logic [LinkLanes-1:0]    lane_mask;
     logic                    last;
     logic                    poison;
@@ -368,11 +370,11 @@ package gn_pkg;
     logic [LinkBlockBits-1:0] blocks;
   } gn_link_stream_t;
 
-  // router roles of one collective, loaded at its commit
+  // router roles of one collective, loaded at its commit; the flit epoch is
+  // commit[0]
   typedef struct packed {
-    logic                              collective;
     gn_link_op_e                       op;
-    logic                              epoch;
+    logic [LinkCommitBits-1:0]         commit;
     gn_link_stream_t [LinkStreams-1:0] stream;
   } gn_link_cfg_t;
 
