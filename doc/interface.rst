@@ -148,8 +148,8 @@ HBM write        INCR     6      0 to 3       0 only
 MSI write        INCR     2      0            0 only
 ================ ======== ====== ============ ========================================================
 
-At most 64 read bursts are outstanding per read port. Write beats are 64-byte
-aligned, and a partial beat uses WSTRB. RREADY is deasserted only while the
+At most 64 read bursts are outstanding per read port, and at most 64 write
+bursts per write port. Write beats are 64-byte aligned, and a partial beat uses WSTRB. RREADY is deasserted only while the
 next beat on that port is a weight-class beat (ID 0) that the weight FIFO
 cannot take yet, or for at most a few cycles while a reserved beat waits for
 its landing bank.
@@ -226,9 +226,12 @@ must reset its memory and host models together with the block.
 Writing 1 to CTRL.ENG_RESET stops fetching and cancels every command that was
 fetched and has not retired. The cancelled commands get no completion record.
 Each PU drops its queued work and stops its running work item at the next
-burst boundary. The running item then drains its outstanding AXI transactions
-exactly as after an error (section 10). When every PU has drained, the
-command processor, the distributor and the PUs are reset and CMD_HEAD is set
+burst boundary. The exception is the work items of collectives that are
+already committed (section 9), which stay queued and run as cancelled items
+with no HBM traffic, so that every link router can end them. The running item
+then drains its outstanding AXI transactions exactly as after an error
+(section 10). When every PU has drained and every link router asserts
+``ended_o``, the command processor, the distributor and the PUs are reset and CMD_HEAD is set
 to the value of CMD_TAIL at that moment, so commands that were written but not
 fetched are skipped. CTRL.ENG_RESET and STATUS.ENG_RESET read 1 from the write
 until the reset is complete.
@@ -477,6 +480,13 @@ command is illegal when any of the following holds.
 * PU_MASK is zero or names a PU at or above ``num_pu``.
 * DATAFLOW or POLICY is nonzero.
 * ROWS is 0, or an address has a nonzero bit above bit 31.
+* A byte that the command reads or writes lies at or above 2^32, so no
+  address walk of a collective wraps. The last source byte is
+  ``SRC_ADDR + (ROWS - 1) x SRC_STRIDE + w - 1`` and the last destination
+  byte ``DST_ADDR + (ROWS - 1) x DST_STRIDE + v - 1``, where ``w`` is
+  ``8 x COLS`` for REDUCE and ROW_BYTES otherwise, ``v`` is ``COLS x osize``
+  for REDUCE and ROW_BYTES otherwise, and SHIFT adds ``(STEPS - 1) x
+  DST_STEP`` to the destination.
 * DST_ADDR, DST_STRIDE or, for SHIFT, DST_STEP is not a multiple of 64.
 * For REDUCE, COLS is 0, ROOT is not a PU of PU_MASK, DTYPE is above 1 or
   OUT_FMT is above 4.
@@ -529,7 +539,7 @@ Bytes      Field
 16 to 17   ERR_PU_MASK, PUs that reported an error
 18 to 19   Zero
 20 to 23   CYCLES from fetch to retire, saturating, informational only
-24 to 31   ERR_ADDR, local address of the first failing access, else 0
+24 to 31   ERR_ADDR, local address of the failing burst whose error sets ERR_CODE, else 0
 ========== ==============================================================================
 
 PHASE is 1 on the first pass through the ring after ``rst_ni`` and flips
@@ -863,8 +873,17 @@ every queue has a free slot and the previous collective has ended on every
 router. A collective has ended on a router when each stream of the router
 has passed its last flit and every credit of its output channels is back. At
 most one collective therefore has flits on the links, and collectives run in
-ring order. The link transfers inside GEMM and MOE commands, when they are
-built, are collectives under the same rules. A collective command completes
+ring order.
+
+Each commit carries a commit number, the count of commits modulo 8, and every
+router counts modulo 8 the collectives that have ended on it. The work item of
+a PU that is not a member is forward-only. It finishes as soon as its router
+has ended the collective of its commit number, even when later collectives
+have been committed since. A forward-only item that waited for the router to
+be idle would deadlock a PU that reaches it only after the next collective
+has been committed with a role that needs that PU. The link transfers inside
+GEMM and MOE commands, when they are built, are collectives under the same
+rules. A collective command completes
 when every PU has finished its work item and every HBM write of the command
 has its B response.
 
@@ -880,18 +899,35 @@ link poison (0x09). The command completes FAILED, or ABORTED with error code
 0 when it was cancelled, and the contents of its destination ranges are
 unspecified. No byte outside them is written.
 
-When several PUs report errors for a failed collective, ERR_CODE and the
-error record carry the code and PU of the lowest PU that reported an error
-other than link poison, and link poison only when no other code was reported.
-ERR_PU_MASK lists every PU that reported an error.
+When several PUs report errors for a failed collective, ERR_CODE, the PU of
+the error record and ERR_ADDR all come from the lowest PU that reported an
+error other than link poison, or from the lowest PU that reported link
+poison when no other code was reported. ERR_ADDR is the local address of the
+first failing burst of that PU, or 0 for a code that is not an HBM error.
+ERR_PU_MASK lists every PU that reported an error. The halt and the
+cancellation of later commands (section 10) start at the first error report,
+but ERR_CODE and the record are fixed when the collective retires, after every
+PU has finished its item, and the error record is pushed to the error log
+then. A collective that retires ABORTED has ERR_CODE, ERR_PU_MASK and
+ERR_ADDR of 0 and pushes no error record, because the link poison that its
+PUs report comes from the cancellation.
+
+The watchdog of a collective counts from the cycle in which its last member
+reaches its work item, so time that a member spends queued behind other work,
+forward-only items included, does not count. At expiry the collective fails
+with code 0x07 as an error of PU 0xFF, so in the rule above an HBM or ECC error
+of any PU takes precedence and link poison does not. Every PU whose item has
+not finished is then cancelled and puts its local sources and sinks into
+poison mode, the streams run to their last flits, and the record is pushed
+when the collective retires.
 
 An engine reset lets every committed collective end before it resets the
 PUs. The items of committed collectives are not dropped from the queues but
 run as cancelled items, with poisoned flits and no HBM traffic, so when the
 routers are reset no flit is left in a link buffer and every credit counter
 is full. ``rst_ni`` empties every link buffer and fills every credit counter
-in the same cycle on every router. A watchdog expiry fails a collective
-command like any other but does not stop its routers. A router that never
+in the same cycle on every router. A watchdog expiry does not stop the
+routers of a collective. A router that never
 ends its streams therefore holds the engine reset, and only ``rst_ni``
 recovers the block.
 
@@ -944,7 +980,7 @@ complement value at ``SRC_ADDR + r x SRC_STRIDE + 8c`` in the memory of
 
 The sum is exact whenever the true sum lies in [-2^63, 2^63), which holds for
 16 members when every partial has a magnitude below 2^59. Partials of the
-52-bit accumulator are below 2^51 in magnitude, so their sums never wrap. A
+52-bit accumulator are at most 2^51 in magnitude, so their sums never wrap. A
 sum out of range wraps and is not an error. The order of the additions is
 free and never changes ``s``.
 
@@ -965,9 +1001,14 @@ pseudo-channel. A chunk is the part of a row that lies in one aligned
 256-byte range. The flits of chunks at addresses with bit 8 equal to 0
 travel downstream to ROOT and those of chunks with bit 8 equal to 1 travel
 upstream to ROOT, so every member reads one pseudo-channel for each
-direction. On two PUs both directions would end on the one channel from the
-other PU to ROOT, so that channel carries the whole block, chunks in address
-order. A REDUCE reads from HBM, adds on the links and writes from the vector
+direction. Each direction is one stream, which carries its chunks in row
+order and sets ``last`` on its final flit. A direction that holds no chunk,
+for example with ROWS = 1 and COLS up to 32 at a SRC_ADDR with bit 8 equal to
+0, has its stream Idle on every router, and its read descriptor and converter
+half are unused. On two PUs both streams run on the one channel from the
+other PU to ROOT. That PU interleaves their flits in any order, and the
+``stream`` bit of each flit tells ROOT which half of its own partials and of
+the converter lanes the flit belongs to. A REDUCE reads from HBM, adds on the links and writes from the vector
 lanes, and uses neither the activation buffer nor the accumulator buffer.
 
 9.4 BROADCAST
@@ -1051,7 +1092,10 @@ and write nothing. A PU between two consecutive members of a chain group, or
 on the wrap hop of a mesh row or column, forwards the stream.
 
 Each member reads its own block once, as weight-class reads, and writes each
-received block once, one beat per flit. It keeps every block it will pass on
+received block once, one beat per flit. A member passes on a received block
+flit by flit as it arrives (cut-through), not after the whole block. From the
+first poisoned flit of a received block on, every flit of that block that
+the member passes on is poisoned. A member writes no byte of a poisoned flit. It keeps every block it will pass on
 in its activation buffer and sends it from there, so the blocks it receives
 are never read back from HBM. The OS-S GEMM will gather its activations with
 the same shift into the activation buffers once that is built, so that each
@@ -1168,13 +1212,13 @@ cycles. The 48 cycles cover the weight FIFO, the router's local stage, the
 adder and converter lanes at ROOT and the write assembly. ``H`` and
 ``Tstream`` are given in the table.
 
-=========== ========= ==========================================
+=========== ========= ==============================================================
 Command     ``H``     ``Tstream``
-=========== ========= ==========================================
-REDUCE      ``P - 1`` ``max(Fd, Wb)``
-BROADCAST   ``P - 1`` ``F``
-SHIFT       ``Hs``    ``STEPS x max(F, 4 Hs + 16)``
-=========== ========= ==========================================
+=========== ========= ==============================================================
+REDUCE      ``P - 1`` ``max(Fd, Wb, Tr)``
+BROADCAST   ``P - 1`` ``max(F, Tr)``
+SHIFT       ``Hs``    ``max(F, Tr, 4 Hs + 16) + (STEPS - 1) x max(F, 4 Hs + 16)``
+=========== ========= ==============================================================
 
 The terms are defined as follows.
 
@@ -1188,12 +1232,23 @@ Term        Value
 ``F``       ``ROWS x ceil(ROW_BYTES / 64)``
 ``Hs``      TOPO 0: the largest number of hops along the ring from a member to the next member (1 when
             every PU is a member). TOPO 1 and 2: the group size minus 1, the length of the wrap hop
+``Bp``      The largest number of read bursts that one member issues on one read port. A burst holds the
+            beats of one row within one aligned 256-byte range, so a REDUCE chunk is one burst
+``Tr``      ``ceil(Bp / 64) x (Lr + 1)``, the reads of that port under the limit of 64 outstanding bursts
 =========== ==================================================================================================
+
+The ``Tr`` term matters for short rows. Rows or chunks of 128 bytes or less
+leave a port below one beat per cycle once 64 bursts are outstanding. The
+bounds hold for ``Lb`` up to 60, because a write engine with 64 outstanding
+bursts then issues one one-beat burst per cycle (section 3.4). The SHIFT term
+``4 Hs + 16`` assumes that the activation buffer never delays a member's sink
+or source, which the Microarchitecture (section 8.6) ensures.
 
 The reduce target of the requirements, 16 partial blocks of 8x1024 values
 reduced to one PU within 1,200 cycles on ``GnCfgFull`` at ``Lr`` = 150, is the
 REDUCE with ROWS = 8, COLS = 1024, SRC_STRIDE = 8192 and FP32 output. It has
-``F0 = F1 = 512`` and ``Wb = 512``, so its bound is
+``F0 = F1 = 512``, ``Wb = 512`` and ``Bp = 128`` (``Tr = 302``), so its bound
+is
 ``64 + 150 + 60 + 512 + 48 + 60 + 64 = 958`` cycles for every ROOT and every
 member set. On the two-PU configurations the same block has ``Fd = 1024`` and
 a bound of 1,414 cycles.
