@@ -357,19 +357,21 @@ Port                             Dir   Type                      Function
 ``link_rsp_i[4]``                in    ``gn_link_rsp_t``         Credits returned by N, E, S, W
 ``cfg_valid_i``, ``cfg_i``       in    ``gn_link_cfg_t``         Streams of the committed collective
 ``ended_o``                      out   ``logic``                 Every stream past its last flit, credits home
+``ended_count_o``                out   ``logic [2:0]``           Collectives ended on this router, modulo 8
 ``local_*``                      both  valid/ready streams       Two local sources (one per pseudo-channel half of
                                                                  the weight FIFO, or the activation buffer for
                                                                  SHIFT), two local sinks (vector lanes, write
                                                                  engine or activation buffer), poison mode
 ================================ ===== ========================= ===============================================
 
-A flit is 526 bits. The fields of ``gn_link_flit_t`` are listed below.
+A flit is 527 bits. The fields of ``gn_link_flit_t`` are listed below.
 
 ============= ======== ==========================================================================
 Field         Bits     Meaning
 ============= ======== ==========================================================================
-``op``        525:523  Operation of the collective (``gn_link_op_e``), checked against the role
-``epoch``     522      Commit count modulo 2, checked against the router's configuration
+``op``        526:524  Operation of the collective (``gn_link_op_e``), checked against the role
+``epoch``     523      Commit count modulo 2, checked against the router's configuration
+``stream``    522      Stream of a two-PU REDUCE that shares one channel (section 8.4), else 0
 ``lane_mask`` 521:514  Valid 64-bit lanes. Lane ``i`` is ``data[64i+63:64i]``, bytes ``8i`` to
                        ``8i+7`` of the beat
 ``last``      513      Last flit of a block
@@ -409,8 +411,8 @@ A sender that has at least as many credits as the round trip never waits for
 one while its receiver takes one flit per cycle, so the depth must be at least
 six. It is eight (``LinkCreditDepth``), which leaves two entries for a
 receiver stage that is held for a cycle, for example by the local operand of
-an adder. An input buffer of 8 flits of 526 bits per port is 4,208 flops, and
-16,832 per router.
+an adder. An input buffer of 8 flits of 527 bits per port is 4,216 flops, and
+16,864 per router.
 
 A hop is measured from a flit's entry into the output register of one router
 to the entry of the flit it produces into the output register of the next:
@@ -423,7 +425,11 @@ the repeater flop, the input buffer, the router stage (forward, copy, or the
 A router runs up to three streams at a time (``LinkStreams``), each described
 by a ``gn_link_stream_t``: a role, an input port, an output port and the
 number of blocks the stream carries. A stream has ended when its
-``blocks``-th flit with ``last`` set has passed. The roles are listed below,
+``blocks``-th flit with ``last`` set has passed. A REDUCE or BROADCAST stream
+carries one block (``blocks`` = 1), whose ``last`` flit is the final flit of
+that stream's share of the command. A SHIFT stream carries STEPS blocks, each
+ending in a ``last`` flit. An Idle stream has ``blocks`` = 0 and has ended at
+once. The roles are listed below,
 with the position each takes on a chain (head, middle or tail) and the
 condition under which the router stage moves one flit.
 
@@ -448,14 +454,22 @@ A local sink is always reserved space (the vector lanes, the write engine or a
 reserved slot of the activation buffer) and never waits on a link, so a sink
 cannot close a cycle of waits around the ring.
 
-When two streams name the same input port or the same output port, which
-happens only for REDUCE on two PUs, the router passes their flits chunk by
-chunk in the order of the block walk (interface specification, section 9.3),
-which both routers follow.
+Two streams share a port only in a REDUCE on two PUs. The Source router then
+sends the flits of its two local sources in any order, setting ``stream`` to
+the number of the stream, and ROOT hands each arriving flit to the AddSink
+stream that the bit names. The input buffer stays one queue. A flit at its
+head waits only for ROOT's own partial of its stream, which ROOT reads without
+regard to the link, so sharing the buffer can delay a stream but never stop
+it. The bit is used rather than a walk order that both routers
+follow, because each read port of a member lands its beats on its own and no
+unit holds the merged order. Every other flit has ``stream`` 0.
 
-The distributor assigns the streams as follows. Positions are chain
-positions, ``next`` and ``previous`` are the ports of section 8.1, and a PU
-that is not on a stream's path has that stream Idle. Unused streams are Idle.
+The distributor assigns the streams as follows. ``P`` is ``num_pu``, and the
+first row that matches is used. Positions are chain positions, ``next`` and
+``previous`` are the ports of section 8.1, and a PU that is not on a stream's
+path has that stream Idle. Unused streams are Idle, and so is a REDUCE stream
+whose direction holds no chunk (interface specification, section 9.3), on
+every router.
 
 .. list-table::
    :header-rows: 1
@@ -468,7 +482,7 @@ that is not on a stream's path has that stream Idle. Unused streams are Idle.
    * - REDUCE, ``P >= 3``
      - Stream 0 carries the chunks with address bit 8 equal to 0 downstream. Its head is the first member after ROOT in increasing position and its path runs from the head to ROOT. Stream 1 carries the other chunks upstream, from the first member before ROOT in decreasing position to ROOT. On each path the head is Source, other members are Add, non-members are Forward and ROOT is AddSink. Stream 0 enters through ``previous`` and leaves through ``next``, and stream 1 the reverse.
    * - REDUCE, ``P = 2``
-     - The other PU: streams 0 and 1 Source through the port to ROOT. ROOT: streams 0 and 1 AddSink from that port. The channel carries both halves in walk order.
+     - The other PU: streams 0 and 1 Source through the port to ROOT. ROOT: streams 0 and 1 AddSink from that port. The channel carries both streams, told apart by the ``stream`` bit.
    * - BROADCAST
      - Stream 0 runs downstream from SRC_PU to the member with the highest position, stream 1 upstream to the member with the lowest position. SRC_PU is Source on both, feeding both from one local flit, and also writes its own copy. Members on a path are Copy, non-members Forward, and the last member of each path Sink. A stream with no member beyond SRC_PU is Idle.
    * - SHIFT, TOPO 0, DIR 0
@@ -490,25 +504,38 @@ Idle, and every router ends once both streams have passed their last flits.
 A collective is committed when the distributor pushes its work items into
 every PU queue in one cycle and, in the same cycle, drives ``cfg_valid_i``
 and each router's ``gn_link_cfg_t``. It commits only when every queue has a
-free slot and every router asserts ``ended_o``. The configuration holds a
-``collective`` bit, the operation, the epoch (the commit count modulo 2,
-toggled by every commit) and the three streams. A router takes its streams at
-the commit, not when its PU reaches the work item, so a Forward stream never
-waits for its PU. Roles that use local data (Source, Add, Copy, Sink, AddSink,
-Loop) wait for the PU to reach its item, and the flits that arrive meanwhile
-wait in the input buffer under credit flow.
+free slot and every router asserts ``ended_o``. The configuration holds the
+operation, the commit number (``commit``, the commit count modulo 8, whose bit
+0 is the epoch of the flits) and the three streams. A router takes its
+streams at the commit, not when its PU reaches the work item, so a Forward
+stream never waits for its PU. Roles that use local data (Source, Add, Copy,
+Sink, AddSink, Loop) wait for the PU to reach its item, and the flits that
+arrive meanwhile wait in the input buffer under credit flow.
 
 A router asserts ``ended_o`` when every stream has ended, every input buffer
-is empty and every output credit counter is at the depth. Because the next
-commit waits for every router to end, at most one collective has flits or
-credits on the links, and a router that sees a flit on a port that no stream
-uses, or a flit whose epoch differs from its configuration, has found a
-protocol error, which is an assertion.
+is empty and every output credit counter is at the depth. ``ended_o`` is a
+register. With ``cfg_valid_i`` in cycle ``t`` it is low in cycle ``t + 1``,
+even when every stream is Idle, so the distributor can commit again in cycle
+``t + 2`` at the earliest and never commits on the ``ended_o`` of the previous
+configuration. In the cycle in which ``ended_o`` rises, ``ended_count_o``
+advances by one. The commit count and ``ended_count_o`` are cleared together
+by ``rst_ni`` and by the engine reset. Because the next commit waits for every router to end, at
+most one collective has flits or credits on the links, and a router that sees
+a flit on a port that no stream uses, or a flit whose epoch differs from its
+configuration, has found a protocol error, which is an assertion.
 
 A member's work item drives the PU's local part: its DMA streams, the local
 sources and sinks of the router, and for REDUCE at ROOT the converter lanes. A
-non-member's item is forward-only and finishes when its router asserts
-``ended_o``, so the later items of that PU stay behind the collective.
+non-member's item is forward-only. It carries the commit number of its
+collective and finishes when ``ended_count_o`` minus that number, modulo 8,
+is below 4, which means that its router has ended that collective. The
+later items of the PU therefore stay behind the collective, but the item
+never waits for a later collective. A PU queue holds four items, so at most
+three collectives can be committed after the one of a queued item and the
+count modulo 8 is never ambiguous. The count is used rather than holding each
+commit until every PU has finished the previous collective's item, because
+that hold would stop the in-order dispatch of every later command behind the
+longest work queued on any PU.
 
 ``gn_work_t`` needs the fields below for this. They are a proposal, to be
 appended to the work item when the router is built. They are not added in
@@ -552,14 +579,19 @@ read port, each with its own landing order, read pointer and RREADY, and each
 half feeds one stream at one flit per cycle. The DMA walks the chunks of each
 pseudo-channel as a descriptor of its own, so a port whose half is full holds
 back only its own issue. Because address bit 8 picks both the read port and
-the direction, a stream never waits on the other's reads.
-An earlier split into the first and second half of the block put both
-directions on both ports. A member whose upstream stream was late then filled
-the FIFO with its other half, its in-order ports stopped, its own downstream
-stream stalled, and with two neighbouring members each waiting on the other's
-direction the ring deadlocked. The split by pseudo-channel removes that
-coupling, and keeps the rate of one flit per direction per cycle from each
-member's 128 bytes per cycle.
+the direction, a stream never waits on the other's reads, and each direction
+has its own port, FIFO half and RREADY. The split into the first and second
+half of the block, which the plan proposed, puts both directions on both
+ports. With the in-order weight FIFO a member can then take its local flits
+only in the order in which they landed, so each direction waits on the
+other's flits from the neighbours. Worked through for 16 members and 512
+flits per direction with ideal links, the stream takes about 58,000 cycles
+when the halves are interleaved in the FIFO and about 1,100 when they are read
+one after the other, so that split collapses the throughput. Whether it can
+also deadlock was not settled. It would work if landing space for each half
+were reserved at issue. The split by pseudo-channel needs no reservation and
+keeps the rate of one flit per direction per cycle from each member's 128
+bytes per cycle.
 
 ROOT receives two sum flits per cycle, sixteen 64-bit values, and passes them
 straight to the sixteen converter lanes of the vector core, lanes 0 to 7 for
@@ -567,13 +599,22 @@ the downstream stream and 8 to 15 for the upstream one, each half advancing
 on its own (64-bit fixed
 point to FP32 with the DTYPE LSB, the SCALE multiply and the output
 conversion of the GEMM epilogue). An assembly register per direction collects
-each chunk's results into 64-byte pieces, which go to the write engine. FP32
+each chunk's results into 64-byte pieces, which go to the write engine. With
+FP32 output each piece is a one-beat burst, 512 for the reduce target, and
+each is outstanding for about ``Lb + 2`` cycles, so one burst per cycle needs
+at least ``Lb + 4`` outstanding writes. The write engine allows 64
+(``max_outstanding``), which is enough for ``Lb`` up to 60. Longer write
+responses would need the assembly to emit one two-beat burst per FP32 chunk. FP32
 output fills the write port exactly (two flits of eight values give 64 bytes
 per cycle), narrower formats leave it idle part of the time, and INT64 output
 needs two beats per cycle, so it runs at half rate, as the bound charges. A
 REDUCE uses neither the activation buffer nor the accumulator buffer. ROOT's
 own partial arrives up to ``4 (P - 1)`` cycles before the streams do, at most
-60 flits per half, well within the 128 flits a FIFO half holds. The reduction
+60 flits per half. A FIFO half holds 32 rows of 256 bytes, one chunk each, so
+the headroom is 32 chunks. With chunks of four flits that is 128 flits. With
+one-flit chunks it is 32 flits, and RREADY of that port then stays low until
+the streams arrive. The stall delays only ROOT's own reads, which the ``Tr``
+term of the bound charges, and cannot hang the reduce. The reduction
 phase of an IS-S GEMM will use the same streams with its partials read from
 the accumulator buffers.
 
@@ -588,8 +629,24 @@ it as the first block of its Source stream. Its Sink stream writes block
 STEPS, also into reserved slot ``k`` of the activation buffer, from which the
 Source stream sends it as block ``k + 1``. Each block that will be passed on
 has its own slot, so the sink never waits. The Source stream waits only for
-the block it is about to pass on, and block ``k + 1`` of one member depends
+the flit it is about to pass on, and block ``k + 1`` of one member depends
 only on block ``k`` of its predecessor, so the waits cannot close a cycle.
+Forwarding is cut-through. The source sends a received flit as soon as its
+group of four flits (below) is in the slot, so a step costs the block length
+plus a few cycles and not the block length twice.
+
+The sink and the source use the activation buffer 256 bytes at a time, all
+eight banks in one access. The sink collects four flits in an assembly
+register before it writes them, and the source reads four flits into an
+output register, so at one flit per cycle each takes one buffer cycle in
+four. No other client uses the activation buffer while a SHIFT item runs,
+because a PU runs one work item at a time, and the sink has priority. A read
+that loses to a write waits one cycle, which the four-flit register absorbs,
+so at full rate neither side loses a flit to a bank conflict. The ``16`` of
+the SHIFT bound covers the assembly of four flits, the write, the read and the
+output register. A block end that leaves fewer than four flits is written and
+read as one access with the unused lanes undefined, because the slots are
+private to the item.
 
 The budget of the reduce target (REDUCE of 16 partial 8x1024 blocks, FP32
 output, ``GnCfgFull``, ``Lr`` = 150, ``Lb`` = 60) is given below. It adds up
@@ -618,9 +675,10 @@ lane mask and ``last`` and undefined data, produced at the rate the stream
 takes it, so the stream keeps its length. The local sinks take and drop
 every flit. A router stage that combines a poisoned flit with anything sends
 a poisoned flit. A healthy member that sinks a poisoned flit drops its data
-and reports link poison in its completion event, and a SHIFT member that
-passes on a block with a poisoned flit sends the whole block poisoned. Poison
-never changes flow control, credits or ``last``.
+and reports link poison in its completion event. A SHIFT member poisons every
+flit that it passes on from the first poisoned flit of the block on, because
+the earlier flits have already left under cut-through. Poison never changes
+flow control, credits or ``last``.
 
 An abort never clears a committed configuration. The distributor drops a
 collective that it has not yet committed, and after the commit every item of
@@ -632,8 +690,11 @@ routers with the PUs. At that moment every input buffer is empty and every
 credit counter is at the depth, which assertions check, so the reset loses no
 credit and no flit of the old collective can reach the next one. ``rst_ni``
 resets every router in the same cycle, empties the buffers and fills the
-counters, and a flit in flight on a repeater flop is lost with everything
-else. No router port accepts a flit while the router is in reset.
+counters. The routers take the block's synchronized reset, so every router
+leaves reset in the same cycle. The valid bit and the credit bit of every
+link repeater flop are reset by ``rst_ni`` and their data bits are not, so a
+flit or credit in flight on a repeater flop is lost with everything else. No
+router port accepts a flit while the router is in reset.
 
 8.8 Model check of the link protocol
 ------------------------------------
@@ -670,10 +731,15 @@ counterexamples.
    router to end, so credit counters are never reloaded while a credit is in
    flight.
 6. An all-gather member sends its own block without waiting for its input,
-   and passes on a block only after it has received it.
+   and passes on each flit of a received block only after it has received
+   that flit.
 7. A flit that arrives on a port with no input role, or from another
    collective, is a protocol error, and so is a credit returned to a full
    counter.
+8. The next commit waits only for every router to end, not for every PU to
+   reach its item. A forward-only item then finishes when its router has
+   ended that item's collective. An item that waited for its router's
+   present ``ended_o`` deadlocks a PU that reaches it after the next commit.
 
 9 Thermal governor
 ==================
@@ -684,7 +750,11 @@ threshold for hysteresis. Throttling lowers the array's issue duty without
 changing any result, and a critical temperature stops issue and fails the
 running work item. Only work whose inputs are replicated or delivered by the
 interconnect and whose output goes to a named destination may move away from
-a throttled PU, and collective roles are planned after placement.
+a throttled PU, and collective roles are planned after placement. The ROOT of
+a REDUCE is not placement-free and never moves, because a PU writes only its
+own pseudo-channels and the sums belong in ROOT's memory. A throttled ROOT
+costs the reduce nothing, because throttling lowers only the array's issue
+duty and a REDUCE does not use the array.
 
 10 Performance
 ==============
