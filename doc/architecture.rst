@@ -584,10 +584,8 @@ has its own port, FIFO half and RREADY. The split into the first and second
 half of the block, which the plan proposed, puts both directions on both
 ports. With the in-order weight FIFO a member can then take its local flits
 only in the order in which they landed, so each direction waits on the
-other's flits from the neighbours. Worked through for 16 members and 512
-flits per direction with ideal links, the stream takes about 58,000 cycles
-when the halves are interleaved in the FIFO and about 1,100 when they are read
-one after the other, so that split collapses the throughput. Whether it can
+other's flits from the neighbours, and the throughput collapses unless the
+halves are read one after the other (Design Review Record, section 4). Whether it can
 also deadlock was not settled. It would work if landing space for each half
 were reserved at issue. The split by pseudo-channel needs no reservation and
 keeps the rate of one flit per direction per cycle from each member's 128
@@ -704,13 +702,16 @@ routers on a closed ring with a channel each way on every link, two flits per
 stream and a credit depth of two, with a reduce in both directions at once, a
 subset reduce through a forwarding non-member, broadcasts from the end and
 the middle of the chain, and an all-gather by two shifts, each with one PU
-failure, an abort or an engine reset at any point. It checks that no flit is
+failure, an abort or an engine reset at any point. Collectives follow one
+another under the commit rule of section 8.5, and a PU can still hold its
+forward-only item of the previous collective when the next one commits. It
+checks that no flit is
 lost, duplicated or reordered, that a clean flit carries exactly the expected
 contributions, that credits are conserved on every channel and all home when
 no collective is active, that no flit outlives its collective, that the
 engine reset finds empty links and full counters, that nothing deadlocks and
-that every collective ends. Its last run found no error in 1,475,635
-states. The rules below are the ones it required. The Test Plan (section 6.2)
+that every collective and every queued forward-only item finishes. Its last
+run found no error in 1,567,327 states. The rules below are the ones it required. The Test Plan (section 6.2)
 lists what the model leaves out and the test that covers each of its
 counterexamples.
 

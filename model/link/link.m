@@ -7,13 +7,16 @@
 -- ============================================================================
 
 -- Three routers on a closed ring with a channel each way on every link. Every
--- stream carries two flits, as one block of two or two blocks of one.
+-- stream carries two flits, as one block of two or two blocks of one. A PU
+-- queue holds one forward-only item of an ended collective ahead of the
+-- current item.
 const
   NumRouters  : 3;
   NumStreams  : 2;
   NumChannels : 6;
   StreamFlits : 2;
   CreditDepth : 2;
+  MaxBacklog  : 1;
 
 type
   RouterId    : 0 .. NumRouters - 1;
@@ -25,6 +28,7 @@ type
   CreditCount : 0 .. CreditDepth;
   SlotIndex   : 0 .. CreditDepth - 1;
   Epoch       : 0 .. 1;
+  Backlog     : 0 .. MaxBacklog;
 
   -- reduce on every router and on routers 0 and 1, broadcast from an end
   -- through a copy and from the middle both ways, all-gather by two shifts
@@ -32,7 +36,7 @@ type
                      OpShiftAll };
   Role      : enum { RoleIdle, RoleSource, RoleForward, RoleAdd, RoleCopy,
                      RoleSink, RoleAddSink };
-  PuState   : enum { PuQueued, PuRunning, PuFailed, PuCancelled };
+  PuState   : enum { PuIdle, PuQueued, PuRunning, PuFailed, PuCancelled };
   DistState : enum { DistIdle, DistPending, DistActive };
 
   -- contrib records whose own data was added into the flit
@@ -74,6 +78,7 @@ var
   engReset : boolean;
   channel  : array [ChannelId] of Channel;
   router   : array [RouterId] of Router;
+  backlog  : array [RouterId] of Backlog;
 
 -- ============================================================================
 -- Topology
@@ -238,9 +243,23 @@ begin
   undefine q.slot[q.count];
 end;
 
-function LocalReady(r : RouterId) : boolean;
+function Reached(r : RouterId) : boolean;
 begin
   return router[r].pu != PuQueued;
+end;
+
+function HasLocalRole(r : RouterId) : boolean;
+begin
+  return exists s : StreamId do
+    RoleOf(r, s) != RoleIdle & RoleOf(r, s) != RoleForward
+  endexists;
+end;
+
+-- A PU with a local role is ready once it has worked through its queue to
+-- the item. A forward-only item never holds its router.
+function LocalReady(r : RouterId) : boolean;
+begin
+  return (Reached(r) & backlog[r] = 0) | !HasLocalRole(r);
 end;
 
 function IsLast(k : FlitIndex) : boolean;
@@ -393,6 +412,8 @@ begin
   endfor;
   for r : RouterId do
     ClearRouter(r);
+    router[r].pu := PuIdle;
+    backlog[r]   := 0;
   endfor;
 end;
 
@@ -412,13 +433,21 @@ ruleset o : OpKind do
   end;
 endruleset;
 
--- every router gets its roles in one step, which is the commit point, and
--- the previous collective has ended on every router before it
+-- Every router gets its roles in one step, which is the commit point, and
+-- the previous collective has ended on every router before it. A PU that has
+-- not reached its forward-only item of that collective keeps the item queued
+-- ahead of the new one, and the commit needs a free queue slot.
 rule "commit"
   dist = DistPending
+  & forall r : RouterId do
+      router[r].pu != PuQueued | backlog[r] < MaxBacklog
+    endforall
 ==>
 begin
   for r : RouterId do
+    if router[r].pu = PuQueued then
+      backlog[r] := backlog[r] + 1;
+    endif;
     ClearRouter(r);
   endfor;
   epoch := 1 - epoch;
@@ -461,6 +490,7 @@ end;
 -- the routers are reset only once every committed collective has ended
 rule "engine reset completes"
   engReset & dist = DistIdle
+  & forall r : RouterId do backlog[r] = 0 endforall
 ==>
 begin
   for c : ChannelId do
@@ -471,11 +501,13 @@ begin
   endfor;
   for r : RouterId do
     ClearRouter(r);
+    router[r].pu := PuIdle;
   endfor;
   epoch    := 0;
   engReset := false;
 end;
 
+-- the routers end it, so a PU that forwards only may still be behind
 rule "collective ends"
   dist = DistActive
   & forall r : RouterId do RouterEnded(r) & LocalReady(r) endforall
@@ -493,7 +525,7 @@ end;
 
 ruleset r : RouterId do
   rule "PU reaches the work item"
-    dist = DistActive & router[r].pu = PuQueued
+    dist = DistActive & router[r].pu = PuQueued & backlog[r] = 0
   ==>
   begin
     router[r].pu := PuRunning;
@@ -508,6 +540,15 @@ ruleset r : RouterId do
   begin
     router[r].pu := PuFailed;
     failed       := true;
+  end;
+
+  -- The later commit shows that the collective of a queued forward-only item
+  -- has ended on its router, so the item finishes when the PU reaches it.
+  rule "PU finishes a forward-only item"
+    backlog[r] > 0
+  ==>
+  begin
+    backlog[r] := backlog[r] - 1;
   end;
 endruleset;
 
@@ -659,6 +700,9 @@ invariant "every output credit home when no collective is active"
 liveness "every collective ends"
   dist = DistIdle;
 
+liveness "every forward-only item finishes"
+  forall r : RouterId do backlog[r] = 0 endforall;
+
 cover "poisoned flit reaches a sink"
   exists r : RouterId do router[r].poisonSeen endexists;
 
@@ -682,3 +726,6 @@ cover "every all-gather input buffer holds a flit"
 cover "all-gather passes on a received block"
   dist = DistActive & op = OpShiftAll
   & forall r : RouterId do router[r].sent[0] = StreamFlits endforall;
+
+cover "forward-only item queued behind a later collective"
+  dist = DistActive & op = OpReduceAll & backlog[2] > 0;

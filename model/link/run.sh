@@ -10,7 +10,7 @@ build_dir=${1:?usage: run.sh BUILD_DIR}
 rumur=${RUMUR:-rumur}
 cc=${MODEL_CC:-cc}
 time_limit=300
-expected_covers=7
+expected_covers=8
 passed=0
 failed=0
 
