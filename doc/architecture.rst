@@ -580,16 +580,16 @@ half feeds one stream at one flit per cycle. The DMA walks the chunks of each
 pseudo-channel as a descriptor of its own, so a port whose half is full holds
 back only its own issue. Because address bit 8 picks both the read port and
 the direction, a stream never waits on the other's reads, and each direction
-has its own port, FIFO half and RREADY. The split into the first and second
-half of the block, which the plan proposed, puts both directions on both
-ports. With the in-order weight FIFO a member can then take its local flits
-only in the order in which they landed, so each direction waits on the
-other's flits from the neighbours, and the throughput collapses unless the
-halves are read one after the other (Design Review Record, section 4). Whether it can
-also deadlock was not settled. It would work if landing space for each half
-were reserved at issue. The split by pseudo-channel needs no reservation and
-keeps the rate of one flit per direction per cycle from each member's 128
-bytes per cycle.
+has its own port, FIFO half and RREADY. A split into the first and second
+half of the block instead puts both directions on both ports. With the
+in-order weight FIFO a member can then take its local flits only in the order
+in which they landed, so each direction waits on the other's flits from the
+neighbours, and the throughput collapses unless the halves are read one after
+the other (Design Review Record, section 4). Whether that split can also
+deadlock was not settled. It would work if landing space for each half were
+reserved at issue. The split by pseudo-channel needs no reservation and keeps
+the rate of one flit per direction per cycle from each member's 128 bytes
+per cycle.
 
 ROOT receives two sum flits per cycle, sixteen 64-bit values, and passes them
 straight to the sixteen converter lanes of the vector core, lanes 0 to 7 for

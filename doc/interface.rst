@@ -149,10 +149,10 @@ MSI write        INCR     2      0            0 only
 ================ ======== ====== ============ ========================================================
 
 At most 64 read bursts are outstanding per read port, and at most 64 write
-bursts per write port. Write beats are 64-byte aligned, and a partial beat uses WSTRB. RREADY is deasserted only while the
-next beat on that port is a weight-class beat (ID 0) that the weight FIFO
-cannot take yet, or for at most a few cycles while a reserved beat waits for
-its landing bank.
+bursts per write port. Write beats are 64-byte aligned, and a partial beat
+uses WSTRB. RREADY is deasserted only while the next beat on that port is a
+weight-class beat (ID 0) that the weight FIFO cannot take yet, or for at most
+a few cycles while a reserved beat waits for its landing bank.
 
 3.5 Host port
 -------------
@@ -231,10 +231,10 @@ already committed (section 9), which stay queued and run as cancelled items
 with no HBM traffic, so that every link router can end them. The running item
 then drains its outstanding AXI transactions exactly as after an error
 (section 10). When every PU has drained and every link router asserts
-``ended_o``, the command processor, the distributor and the PUs are reset and CMD_HEAD is set
-to the value of CMD_TAIL at that moment, so commands that were written but not
-fetched are skipped. CTRL.ENG_RESET and STATUS.ENG_RESET read 1 from the write
-until the reset is complete.
+``ended_o``, the command processor, the distributor and the PUs are reset and
+CMD_HEAD is set to the value of CMD_TAIL at that moment, so commands that were
+written but not fetched are skipped. CTRL.ENG_RESET and STATUS.ENG_RESET read
+1 from the write until the reset is complete.
 
 The engine reset clears and keeps the state below.
 
@@ -880,12 +880,11 @@ router counts modulo 8 the collectives that have ended on it. The work item of
 a PU that is not a member is forward-only. It finishes as soon as its router
 has ended the collective of its commit number, even when later collectives
 have been committed since. A forward-only item that waited for the router to
-be idle would deadlock a PU that reaches it only after the next collective
-has been committed with a role that needs that PU. The link transfers inside
-GEMM and MOE commands, when they are built, are collectives under the same
-rules. A collective command completes
-when every PU has finished its work item and every HBM write of the command
-has its B response.
+be idle would deadlock a PU that reaches it only after the next collective has
+been committed with a role that needs that PU. The link transfers inside GEMM
+and MOE commands, when they are built, are collectives under the same rules. A
+collective command completes when every PU has finished its work item and
+every HBM write of the command has its B response.
 
 **Errors and abort.** An abort or engine reset before the commit drops the
 collective whole, and no PU reads, writes or sends anything for it. After
@@ -921,15 +920,14 @@ not finished is then cancelled and puts its local sources and sinks into
 poison mode, the streams run to their last flits, and the record is pushed
 when the collective retires.
 
-An engine reset lets every committed collective end before it resets the
-PUs. The items of committed collectives are not dropped from the queues but
-run as cancelled items, with poisoned flits and no HBM traffic, so when the
-routers are reset no flit is left in a link buffer and every credit counter
-is full. ``rst_ni`` empties every link buffer and fills every credit counter
-in the same cycle on every router. A watchdog expiry does not stop the
-routers of a collective. A router that never
-ends its streams therefore holds the engine reset, and only ``rst_ni``
-recovers the block.
+An engine reset lets every committed collective end before it resets the PUs.
+The items of committed collectives are not dropped from the queues but run as
+cancelled items, with poisoned flits and no HBM traffic, so when the routers
+are reset no flit is left in a link buffer and every credit counter is full.
+``rst_ni`` empties every link buffer and fills every credit counter in the
+same cycle on every router. A watchdog expiry does not stop the routers of a
+collective. A router that never ends its streams therefore holds the engine
+reset, and only ``rst_ni`` recovers the block.
 
 9.1 ATTENTION
 -------------
@@ -992,24 +990,24 @@ SCALE in place of X_SCALE and ``y = f1``. Step 3 is left out, so there is no
 weight scale and no residual. Only the output bytes are written, with WSTRB
 where a beat is partial, and no other PU writes anything.
 
-Each member reads every 64-byte beat of its partial rows that holds an
-element exactly once, as weight-class reads (ARID 0). A row whose
-``8 x COLS`` bytes are not a multiple of 64 ends in a partial flit, whose
-unused lanes are read but never written. Non-members read and write nothing.
-The block travels on the closed ring in both directions at once, split by
-pseudo-channel. A chunk is the part of a row that lies in one aligned
-256-byte range. The flits of chunks at addresses with bit 8 equal to 0
-travel downstream to ROOT and those of chunks with bit 8 equal to 1 travel
-upstream to ROOT, so every member reads one pseudo-channel for each
-direction. Each direction is one stream, which carries its chunks in row
-order and sets ``last`` on its final flit. A direction that holds no chunk,
-for example with ROWS = 1 and COLS up to 32 at a SRC_ADDR with bit 8 equal to
-0, has its stream Idle on every router, and its read descriptor and converter
-half are unused. On two PUs both streams run on the one channel from the
-other PU to ROOT. That PU interleaves their flits in any order, and the
-``stream`` bit of each flit tells ROOT which half of its own partials and of
-the converter lanes the flit belongs to. A REDUCE reads from HBM, adds on the links and writes from the vector
-lanes, and uses neither the activation buffer nor the accumulator buffer.
+Each member reads every 64-byte beat of its partial rows that holds an element
+exactly once, as weight-class reads (ARID 0). A row whose ``8 x COLS`` bytes
+are not a multiple of 64 ends in a partial flit, whose unused lanes are read
+but never written. Non-members read and write nothing. The block travels on
+the closed ring in both directions at once, split by pseudo-channel. A chunk
+is the part of a row that lies in one aligned 256-byte range. The flits of
+chunks at addresses with bit 8 equal to 0 travel downstream to ROOT and those
+of chunks with bit 8 equal to 1 travel upstream to ROOT, so every member reads
+one pseudo-channel for each direction. Each direction is one stream, which
+carries its chunks in row order and sets ``last`` on its final flit. A
+direction that holds no chunk, for example with ROWS = 1 and COLS up to 32 at
+a SRC_ADDR with bit 8 equal to 0, has its stream Idle on every router, and its
+read descriptor and converter half are unused. On two PUs both streams run on
+the one channel from the other PU to ROOT. That PU interleaves their flits in
+any order, and the ``stream`` bit of each flit tells ROOT which half of its
+own partials and of the converter lanes the flit belongs to. A REDUCE reads
+from HBM, adds on the links and writes from the vector lanes, and uses neither
+the activation buffer nor the accumulator buffer.
 
 9.4 BROADCAST
 -------------
@@ -1094,13 +1092,13 @@ on the wrap hop of a mesh row or column, forwards the stream.
 Each member reads its own block once, as weight-class reads, and writes each
 received block once, one beat per flit. A member passes on a received block
 flit by flit as it arrives (cut-through), not after the whole block. From the
-first poisoned flit of a received block on, every flit of that block that
-the member passes on is poisoned. A member writes no byte of a poisoned flit. It keeps every block it will pass on
-in its activation buffer and sends it from there, so the blocks it receives
-are never read back from HBM. The OS-S GEMM will gather its activations with
-the same shift into the activation buffers once that is built, so that each
-PU reads only its own slice of X from HBM. The GEMM body of this release does
-not change.
+first poisoned flit of a received block on, every flit of that block that the
+member passes on is poisoned. A member writes no byte of a poisoned flit. It
+keeps every block it will pass on in its activation buffer and sends it from
+there, so the blocks it receives are never read back from HBM. The OS-S GEMM
+will gather its activations with the same shift into the activation buffers
+once that is built, so that each PU reads only its own slice of X from HBM.
+The GEMM body of this release does not change.
 
 9.6 MOE
 -------
