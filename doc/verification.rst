@@ -184,6 +184,21 @@ from the review findings. Each is assigned to the tests meant to hit it.
    * - CP35
      - Reduce target within 1,200 cycles
      - ``perf_reduce`` (not yet written)
+   * - CP36
+     - A collective committed while a non-member PU has not yet reached its forward-only item of the previous one
+     - ``collective_behind_forward_item`` (not yet written), make model-link
+   * - CP37
+     - REDUCE with one direction empty, and both streams interleaved on the two-PU channel
+     - ``reduce_one_direction``, ``reduce_two_pu_interleave`` (not yet written)
+   * - CP38
+     - Collectives limited by 64 outstanding reads per port, and SHIFT with cut-through forwarding
+     - ``collective_short_rows``, ``allgather_cut_through`` (not yet written)
+   * - CP39
+     - Watchdog expiry, two HBM errors on different PUs and an ABORTED record of a collective
+     - ``collective_watchdog``, ``collective_two_errors`` (not yet written)
+   * - CP40
+     - Poison from the middle of a passed-on block, and ``ended_o`` timing at the commit
+     - ``allgather_poison_mid_block``, ``collective_ended_timing`` (not yet written)
 
 4 Unit tests
 ============
@@ -304,10 +319,8 @@ reference model, checks guard bytes around every destination row and the
 memory of every non-member for writes that must not happen, and checks every
 command against its bound of the interface specification (section 12.1),
 except where the test injects an error or a reset. Cases marked Mesh need 16
-PUs. The full configuration cannot be verilated on the build machine (see the
-Known Issues), so they are planned on a 16-PU configuration with 8x8 arrays,
-which has the same routers, links and chain and is to be added to ``gn_pkg``
-with the router. The reduce target itself is measured on ``GnCfgFull``.
+PUs and are planned on ``GnCfgFull``, which verilates on the build machine as
+a hierarchical build.
 
 .. list-table::
    :header-rows: 1
@@ -336,7 +349,51 @@ with the router. The reduce target itself is measured on ``GnCfgFull``.
    * - ``reduce_exact_extremes``
      - Mesh, Dual
      - 150 / 60
-     - Partials of 2^51 - 1 and -2^51 in equal and mixed signs, sums near plus and minus 2^55, 16 partials of -2^59 (sum -2^63, exact) and 16 of +2^59 (sum wraps to -2^63). INT64 output bit for bit, the other formats against the model's single rounding
+     - Partials of 2^51 - 1 and -2^51 in equal and mixed signs, sixteen partials of -2^51, sixteen of 2^51 - 1, sixteen of 2^59 - 1 (sum 2^63 - 16, FP32 0x5F000000), sixteen of -2^59 (sum -2^63, FP32 0xDF000000) and sixteen of +2^59 (sum wraps to -2^63). INT64 output bit for bit, FP32 with the values given, the other formats against the model's single rounding
+   * - ``reduce_one_direction``
+     - Mesh, Dual
+     - 150 / 60
+     - REDUCE whose chunks all lie in one pseudo-channel: ROWS = 1 with COLS of 1, 8 and 32 at a SRC_ADDR with bit 8 equal to 0 and to 1, and ROWS = 8, COLS = 32, SRC_STRIDE = 512. The empty direction's stream is Idle on every router, the command completes OK within its bound, and a clean REDUCE follows each
+   * - ``reduce_two_pu_interleave``
+     - Dual
+     - 150 / 60
+     - REDUCE with COLS of 40, 33 and 1000, SRC_STRIDE 768, read latencies of 100 and 200 on the two read ports of the source PU, ROOT 0 and ROOT 1. Flits of both streams arrive interleaved on the one channel and ROOT sorts them by the ``stream`` bit. Sums exact
+   * - ``reduce_member_rows``
+     - Mesh, Dual
+     - 150 / 60
+     - A two-member REDUCE on ``GnCfgFull`` with members 0 and 10 (the ``P >= 3`` row), and a one-member REDUCE on ``GnCfgDual`` (the Loop row, not the ``P = 2`` row)
+   * - ``collective_short_rows``
+     - Mesh
+     - 150 / 60
+     - REDUCE of 16 members with ROWS = 2048, COLS of 8 and 16, SRC_STRIDE = 256, DST_STRIDE = 64, FP32 output, and BROADCAST with ROWS = 4096, ROW_BYTES = 64, SRC_STRIDE = 256. Each within its bound with the ``Tr`` term, which these cases make the largest term, and the peak of ROOT's FIFO half at 32 chunks with one-flit chunks
+   * - ``allgather_cut_through``
+     - Mesh
+     - 150 / 60
+     - SHIFT all-gather on 16 PUs, TOPO 0, STEPS = 15, ROWS = 8, ROW_BYTES = 512, within its bound, which holds only with cut-through forwarding. Also TOPO 1 and 2
+   * - ``allgather_poison_mid_block``
+     - Mesh
+     - 150 / 60
+     - One member fails halfway through passing on a block of the all-gather above. Every flit after the first poisoned one is poisoned downstream, each sink writes its clean flits and no byte of a poisoned flit, and the sinks that took a poisoned flit report link poison
+   * - ``collective_behind_forward_item``
+     - Mesh
+     - 150 / 60
+     - A GEMM of about 9,000 cycles on PU 5, then a REDUCE on PUs 0 to 3 to ROOT 0, then a REDUCE on all PUs, submitted together. The second REDUCE commits while PU 5 still runs the GEMM, PU 5 later finishes its forward-only item of the first REDUCE at once, and all three complete OK. Run again with ENG_RESET written after the second commit, which must complete with both collectives ended
+   * - ``collective_watchdog``
+     - Mesh
+     - 150 / 60
+     - REDUCE behind a 9,000-cycle GEMM on one member with WATCHDOG 500 and 20,000: neither expires, because the queued time does not count. An HBM model that holds back one member's R beats for 5,000 cycles with WATCHDOG 500: the REDUCE fails with code 0x07 and PU 0xFF, every stream ends, the record is written at retire, and a clean REDUCE follows
+   * - ``collective_two_errors``
+     - Mesh
+     - 150 / 60
+     - Read SLVERR at 0x1000 on PU 9 at cycle 300 and read DECERR at 0x2100 on PU 3 at cycle 400 of one REDUCE. ERR_CODE 0x02, record PU 3, ERR_ADDR 0x2100, PUs 3 and 9 and every PU that reported link poison in ERR_PU_MASK, one error record pushed at retire. Also a later ABORTED collective, whose record has ERR_CODE, ERR_PU_MASK and ERR_ADDR of 0
+   * - ``collective_ended_timing``
+     - Dual
+     - 150 / 60
+     - Assertions on the router of ``ended_o`` low in the cycle after ``cfg_valid_i`` and of ``ended_count_o`` advancing once per collective, with two collectives whose streams are all Idle on one router committed back to back
+   * - ``gemm_k_split_reduce``
+     - Mesh
+     - 150 / 60
+     - GEMM with K split over 16 PUs into 64-bit partials, then REDUCE, compared bit for bit with the unsplit GEMM. Waits for a 64-bit GEMM output format, which is not specified in this release
    * - ``subset_reduce_then_allgather``
      - Mesh
      - 150 / 60
@@ -360,7 +417,7 @@ with the router. The reduce target itself is measured on ``GnCfgFull``.
    * - ``engine_reset_mid_collective``
      - Mesh
      - 150 / 60
-     - Engine reset while REDUCE streams are in flight and a second collective is committed behind a long GEMM on one PU. STATUS.ENG_RESET clears only after both have ended, an access in the first cycle after works, and a clean REDUCE is exact and within its bound
+     - Engine reset while REDUCE streams are in flight and a second collective is committed behind a long GEMM on one PU, and once more with the GEMM still running and the collective committed but not started on that PU. STATUS.ENG_RESET clears only after both collectives have ended, the committed items cause no HBM traffic, an access in the first cycle after works, and a clean REDUCE is exact and within its bound
    * - ``engine_reset_at_collective_end``
      - Mesh
      - 150 / 60
@@ -384,7 +441,7 @@ with the router. The reduce target itself is measured on ``GnCfgFull``.
    * - ``perf_reduce``
      - Full
      - 150 / 60
-     - The reduce target: 16 partial 8x1024 blocks to one PU within 1,200 cycles (``make perf-reduce``)
+     - The reduce target: 16 partial 8x1024 blocks to one PU within 1,200 cycles (``make perf-reduce``), with ROOT's count of write bursts (512) and its peak number of outstanding writes recorded
 
 6 Formal proofs and model checking
 ==================================
@@ -408,7 +465,12 @@ members whose downstream stream passes the third router as a forwarder, a
 broadcast from a chain end through a copying router, a broadcast from the
 middle of the chain both ways, and an all-gather by two shifts that passes on
 each received block. One PU can fail in each collective, and an abort or an
-engine reset can arrive before or after the commit. A message that a state
+engine reset can arrive before or after the commit. Collectives follow one
+another in any order, and the next commit waits only for every router to
+end, as in the specification. A PU that has not reached its forward-only
+item when the next collective commits keeps the item queued ahead of the new
+one, up to two such items, and finishes it when it reaches it, because its
+collective has ended on its router. A message that a state
 does not expect is an error. The checked properties are listed below.
 
 =================================================== ==============================================
@@ -423,13 +485,15 @@ Empty links and full counters at the engine reset   Error when the routers are r
 Poison only after a failure or an abort             Invariant
 No deadlock                                         Deadlock detection of the verifier
 Every collective ends                               Liveness
+Every queued forward-only item finishes             Liveness
 =================================================== ==============================================
 
-The run also reports seven covers (poison at a sink, abort after the commit
+The run also reports eight covers (poison at a sink, abort after the commit
 with flits on a link, engine reset waiting for flits on a link, reduce flits
 entering the root from both directions, a subset reduce forwarded by a
-non-member, every all-gather input buffer holding a flit, and an all-gather
-passing on received blocks), and it fails if any of them is never hit.
+non-member, every all-gather input buffer holding a flit, an all-gather
+passing on received blocks, and a forward-only item still queued while the
+next reduce runs), and it fails if any of them is never hit.
 
 The last run of ``make model-link`` found no error in 1,475,635 states (168
 seconds), hit every cover, and ended every one of the ten mutants below in an
@@ -488,6 +552,10 @@ test of section 5.1.
      - An all-gather passes on its own block instead of the received one
      - Wrong data at a sink
      - ``back_to_back_collectives``
+   * - forward_item_waits_on_ended_o
+     - A queued forward-only item waits for its router's present ``ended_o`` instead of the end of its own collective
+     - Deadlock
+     - ``collective_behind_forward_item``
 
 A sink that waits for a single output credit does not deadlock at this
 size, because a member passes on only what it has received and its own block
@@ -496,17 +564,34 @@ for the whole channel to drain, and blocks longer than the credit depth are
 left to ``allgather_full_buffers``.
 
 The model leaves out the payload values (it tracks which routers' data a flit
-holds), the 16-router ring, the shared channel of the two-PU ring, the mesh
-row and column shifts with three streams per router, the local supply (DMA,
-the weight FIFO halves and the activation buffer slots), more than one
-failure per collective, an abort and an engine reset of the same collective,
-``rst_ni``, more than two flits per stream and all timing. The coupling of
-the two reduce directions through one in-order read port, which deadlocks a
-split of the block into a first and a second half, lies in the local supply,
-so it was found by working the case through and not by the model. It is
-covered by ``reduce_skewed_start``. The command ring, barrier, semaphore,
-retire and abort protocol has its own model (``make model-ring``), cut down as
-its header states.
+holds), the 16-router ring, the shared channel of the two-PU ring and its
+``stream`` bit, the mesh row and column shifts with three streams per router,
+the local supply (DMA, the weight FIFO halves and the activation buffer
+slots), more than one failure per collective, an abort and an engine reset of
+the same collective, ``rst_ni``, more than two flits per stream and all
+timing. The PU queue is cut down to one forward-only item of an ended
+collective ahead of the current item, where the block allows three, and the
+other work of a PU appears only as an arbitrary delay before it reaches an
+item. The commit number and the count of ended collectives are not modelled
+as counters. The model uses instead the fact that a queued item's collective
+has ended on every router once a later collective has been committed, which
+is what the count modulo 8 tells the PU.
+
+Before the queue was added, the model ended a collective only when every PU
+had reached its item and held one collective at a time, so it could not show
+a forward-only item waiting on a later collective. A copy extended with a
+second collective and a busy PU, with failures and aborts switched off,
+reached that deadlock in 3,245 states under the old rule and found none in
+8,803 states under the present one. That copy
+is not part of ``make model-link``, whose own queue and the mutant
+``forward_item_waits_on_ended_o`` check the same case.
+
+The coupling of the two reduce directions through one in-order read port,
+which stalls a split of the block into a first and a second half, lies in the
+local supply, so it was found by working the case through and not by the
+model. It is covered by ``reduce_skewed_start``. The command ring, barrier,
+semaphore, retire and abort protocol has its own model (``make model-ring``),
+cut down as its header states.
 
 7 RTL mutants
 =============
