@@ -319,8 +319,8 @@ reference model, checks guard bytes around every destination row and the
 memory of every non-member for writes that must not happen, and checks every
 command against its bound of the interface specification (section 12.1),
 except where the test injects an error or a reset. Cases marked Mesh need 16
-PUs and are planned on ``GnCfgFull``, which verilates on the build machine as
-a hierarchical build.
+PUs and are planned on ``GnCfgFull``, which is verilated as a hierarchical
+build, as for ``make perf``.
 
 .. list-table::
    :header-rows: 1
