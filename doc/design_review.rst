@@ -13,7 +13,8 @@ The architecture was reviewed before design work from the requirements and
 the plan alone. The review worked concrete cases through the plan and kept
 only faults that could be shown, each with its failing case. A second
 review covered the weight layout, the attention and collective plans, the
-vector accuracy and the completion ring. Every finding is listed below with
+vector accuracy and the completion ring, and a third the specification of
+the interconnect and the collectives. Every finding is listed below with
 its severity, the fix or the reason for none, and the test or run that covers
 it. Test names are those of ``make test`` (the target is given in
 parentheses). A row that says "test not yet written" has no covering test in
