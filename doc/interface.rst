@@ -1236,7 +1236,10 @@ Term        Value
 =========== ==================================================================================================
 
 The ``Tr`` term matters for short rows. Rows or chunks of 128 bytes or less
-leave a port below one beat per cycle once 64 bursts are outstanding. The
+leave a port below one beat per cycle once 64 bursts are outstanding. The DMA
+issues at most one burst per cycle over both ports of a PU, which needs no
+term of its own, because every REDUCE chunk adds at least one beat to ``Wb``
+and every BROADCAST or SHIFT burst at least one flit to ``F``. The
 bounds hold for ``Lb`` up to 60, because a write engine with 64 outstanding
 bursts then issues one one-beat burst per cycle (section 3.4). The SHIFT term
 ``4 Hs + 16`` assumes that the activation buffer never delays a member's sink
