@@ -495,9 +495,10 @@ non-member, every all-gather input buffer holding a flit, an all-gather
 passing on received blocks, and a forward-only item still queued while the
 next reduce runs), and it fails if any of them is never hit.
 
-The last run of ``make model-link`` found no error in 1,475,635 states (168
-seconds), hit every cover, and ended every one of the ten mutants below in an
-error trace.
+The last run of ``make model-link`` found no error in 1,567,327 states (158
+seconds), hit every cover, and ended every one of the eleven mutants below in
+an error trace. The whole target, with the compilation of every copy, took
+13 minutes.
 
 The sanity mutants in the table are deliberate test bugs. Each is applied by
 ``sed`` to a copy of the model, and the run fails unless every copy ends in an
