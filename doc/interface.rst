@@ -506,8 +506,9 @@ command is illegal when any of the following holds.
   configurations, are therefore always illegal.
 * For SHIFT with STEPS above 1, DST_STEP is below the span of one received
   block, ``(ROWS - 1) x DST_STRIDE + ROW_BYTES``, or
-  ``(STEPS - 1) x ROWS x roundup(ROW_BYTES, 64)`` is above 65536 bytes, the
-  size of the activation buffer that holds the blocks a member passes on.
+  ``(STEPS - 1) x roundup(ROWS x roundup(ROW_BYTES, 64), 256)`` is above
+  65536 bytes, the size of the activation buffer that holds the blocks a
+  member passes on in whole 256-byte words.
 
 6.6 Completion ring
 -------------------
