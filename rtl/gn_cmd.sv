@@ -464,11 +464,14 @@ module gn_cmd
         abort_rest_q <= 1'b0;
       end
 
+      // A PU error leaves the other items of the failed command running, so
+      // its cancel starts at the next command. The watchdog also stops the
+      // items of the command that ran out of time.
       if (abort_now) begin
         err_halt_q         <= 1'b1;
         abort_rest_q       <= 1'b1;
         cancel_q           <= 1'b1;
-        cancel_seq_q       <= entries_q[abort_id].seq;
+        cancel_seq_q       <= entries_q[abort_id].seq + 32'(entries_q[abort_id].fail_pu != PuNone);
         error_q            <= 1'b1;
         error_rec_q        <= '0;
         error_rec_q.code   <= entries_q[abort_id].err_code;

@@ -331,7 +331,7 @@ void test_abort_inflight() {
         expect_outcome(slots[i], kPus, i > 1, i == 1 ? &fault : nullptr);
     expect_record(records[i], slots[i].tag(), i, kGemm, outcome, name_of("abort", i));
   }
-  check.expect(!tb->cancels.empty() && tb->cancels[0] >= 1 && tb->cancels[0] <= 2,
+  check.expect(!tb->cancels.empty() && tb->cancels[0] == 2,
                "cancel covers the commands after the failure only");
   bool late_push = false;
   for (const Pushed& push : tb->pushed)
@@ -351,7 +351,8 @@ void test_abort_inflight() {
 }
 
 // The failing command still has an item waiting in the distributor for a
-// full PU queue when its other item fails.
+// full PU queue when its other item fails. That item is still pushed, because
+// the cancel covers only the later commands.
 void test_abort_held_in_dist() {
   tb->setup();
   tb->pu[0].latency_min = tb->pu[0].latency_max = 60;
@@ -370,11 +371,57 @@ void test_abort_held_in_dist() {
     expect_record(records[i], slots[i].tag(), i, kGemm,
                   expect_outcome(slots[i], kPus, i > 4, i == 4 ? &fault : nullptr),
                   name_of("held in distributor", i));
+  check.expect(!tb->cancels.empty() && tb->cancels[0] == 5, "cancel starts after the failed command");
   bool late_push = false;
-  for (const Pushed& push : tb->pushed)
-    late_push |= !tb->cancel_cycles.empty() && push.cycle >= tb->cancel_cycles[0] && push.seq >= 4;
-  check.expect(!late_push, "failed command not pushed after its cancel");
+  bool held_push = false;
+  for (const Pushed& push : tb->pushed) {
+    const bool after = !tb->cancel_cycles.empty() && push.cycle >= tb->cancel_cycles[0];
+    late_push |= after && push.seq >= 5;
+    held_push |= after && push.seq == 4 && push.pu == 2;
+  }
+  check.expect(!late_push, "later command not pushed after the cancel");
+  check.expect(held_push, "held item of the failed command pushed after the cancel");
+  bool held_done = false;
+  for (const EventSeen& event : tb->events)
+    held_done |= event.pu == 2 && event.seq == 4 && !event.cancelled && !event.error;
+  check.expect(held_done, "held item of the failed command ran to the end");
   check.equal(tb->events.size(), tb->pushed.size(), "one event per work item");
+}
+
+// The failed command's item on PU 1 is queued behind an earlier command when
+// its item on PU 0 fails. The queued item still runs and fails on its own.
+void test_error_two_pus_staggered() {
+  tb->setup();
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 50;
+  tb->pu[1].latency_min = tb->pu[1].latency_max = 400;
+  tb->pu[0].faults[1] = Fault{0, kErrRdSlverr, 0x5c0};
+  tb->pu[1].faults[1] = Fault{1, kErrRdSlverr, 0x5c0};
+  std::vector<Slot> slots = {make_gemm(190, 2, 16, 64, 32), make_gemm(191, 3, 8, 64, 64),
+                             make_gemm(192, 1, 8, 64, 32)};
+  tb->submit(slots);
+  std::vector<Record> records = tb->collect(3);
+  Outcome failed;
+  failed.status = kFailed;
+  failed.err_code = kErrRdSlverr;
+  failed.err_pu_mask = 0x3;
+  failed.err_addr = 0x5c0;
+  Outcome aborted;
+  aborted.status = kAborted;
+  if (records.size() == 3) {
+    expect_record(records[0], 190, 0, kGemm, Outcome{}, "earlier command on PU 1");
+    expect_record(records[1], 191, 1, kGemm, failed, "failed command");
+    expect_record(records[2], 192, 2, kGemm, aborted, "later command on PU 0");
+  }
+  uint64_t halted = tb->cancel_cycles.empty() ? 0 : tb->cancel_cycles[0];
+  bool queued_ran = false;
+  for (const EventSeen& event : tb->events)
+    queued_ran |= event.pu == 1 && event.seq == 1 && event.error && !event.cancelled &&
+                  halted != 0 && event.cycle > halted;
+  check.expect(queued_ran, "queued item of the failed command ran after the cancel and failed");
+  check.expect(!tb->cancels.empty() && tb->cancels[0] == 2, "cancel starts after the failed command");
+  check.equal(tb->read_reg(kRegErrCount), 1, "one error record");
+  check.equal(tb->read_reg(kRegErrRec0), 0x000101, "error record code, opcode and lowest PU");
+  check.equal(tb->read_reg(kRegErrRec1), 1, "error record sequence number");
 }
 
 void test_watchdog() {
@@ -1025,8 +1072,8 @@ void test_seq_wrap() {
     expect_record(records[i], slots[i].tag(), 0xFFFFFFFD + i, kGemm,
                   expect_outcome(slots[i], kPus, i > 2, i == 2 ? &fault : nullptr),
                   name_of("wrap", i));
-  check.expect(!tb->cancels.empty() && tb->cancels[0] == 0xFFFFFFFF,
-               "cancel from the failing sequence number");
+  check.expect(!tb->cancels.empty() && tb->cancels[0] == 0,
+               "cancel from the next sequence number, across the wrap");
   unsigned on_pu3 = 0;
   bool late_push = false;
   for (const Pushed& push : tb->pushed) {
@@ -1185,6 +1232,7 @@ std::vector<std::pair<const char*, std::function<void()>>> all_tests() {
       {"illegal_halt", test_illegal_halt},
       {"abort_inflight", test_abort_inflight},
       {"abort_held_in_dist", test_abort_held_in_dist},
+      {"error_two_pus_staggered", test_error_two_pus_staggered},
       {"seq_wrap", test_seq_wrap},
       {"cancel_live", test_cancel_live},
       {"watchdog", test_watchdog},
