@@ -101,6 +101,8 @@ module gn_cmd
   logic          [         31:0] cancel_seq_q;
   logic                          error_q;
   gn_err_rec_t                   error_rec_q;
+  logic                          log_wait_q;
+  logic          [EntryBits-1:0] log_id_q;
   eng_state_e                    eng_q;
   logic          [          1:0] settle_q;
   logic                          signal_q;
@@ -441,6 +443,26 @@ module gn_cmd
   // Error halt, cancel and error record
   // ==========================================================================
 
+  logic       log_new;
+  logic       log_push;
+  logic [7:0] log_pu;
+
+  // The record of a PU error waits for every item of its command, because it
+  // names the lowest PU that failed. A newer failure or an engine reset pushes
+  // a waiting record at once, so the log keeps the order of the failures.
+  assign log_new = abort_now || illegal_now;
+  assign log_push  = log_wait_q && (log_new || (entries_q[log_id_q].fail_pu == PuNone) ||
+      (entries_q[log_id_q].pending == '0) || (eng_q != EngIdle));
+
+  always_comb begin
+    log_pu = entries_q[log_id_q].fail_pu;
+    if (entries_q[log_id_q].fail_pu != PuNone) begin
+      for (int pu = MaxPu - 1; pu >= 0; pu--) begin
+        if (entries_q[log_id_q].err_pu_mask[pu]) log_pu = 8'(pu);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_halt_q      <= 1'b0;
@@ -449,12 +471,14 @@ module gn_cmd
       cancel_seq_q    <= '0;
       error_q         <= 1'b0;
       error_rec_q     <= '0;
+      log_wait_q      <= 1'b0;
+      log_id_q        <= '0;
       signal_q        <= 1'b0;
       signal_idx_q    <= '0;
       signal_amount_q <= '0;
     end else begin
       cancel_q <= 1'b0;
-      error_q  <= 1'b0;
+      error_q  <= log_push;
       signal_q <= 1'b0;
 
       if (clear_error_i) begin
@@ -468,29 +492,32 @@ module gn_cmd
       // its cancel starts at the next command. The watchdog also stops the
       // items of the command that ran out of time.
       if (abort_now) begin
-        err_halt_q         <= 1'b1;
-        abort_rest_q       <= 1'b1;
-        cancel_q           <= 1'b1;
-        cancel_seq_q       <= entries_q[abort_id].seq + 32'(entries_q[abort_id].fail_pu != PuNone);
-        error_q            <= 1'b1;
-        error_rec_q        <= '0;
-        error_rec_q.code   <= entries_q[abort_id].err_code;
-        error_rec_q.opcode <= entries_q[abort_id].opcode;
-        error_rec_q.pu     <= entries_q[abort_id].fail_pu;
-        error_rec_q.seq    <= entries_q[abort_id].seq;
-        error_rec_q.addr   <= 64'(entries_q[abort_id].err_addr);
+        err_halt_q   <= 1'b1;
+        abort_rest_q <= 1'b1;
+        cancel_q     <= 1'b1;
+        cancel_seq_q <= entries_q[abort_id].seq + 32'(entries_q[abort_id].fail_pu != PuNone);
       end else if (illegal_now) begin
-        err_halt_q         <= 1'b1;
-        abort_rest_q       <= 1'b1;
-        error_q            <= 1'b1;
-        error_rec_q        <= '0;
-        error_rec_q.code   <= cmd.err_code;
-        error_rec_q.opcode <= cmd.opcode;
-        error_rec_q.pu     <= PuNone;
-        error_rec_q.seq    <= seq_q;
+        err_halt_q   <= 1'b1;
+        abort_rest_q <= 1'b1;
       end else if (eng_q == EngCancel) begin
         cancel_q     <= 1'b1;
         cancel_seq_q <= (count_q != '0) ? entries_q[head_id_q].seq : seq_q;
+      end
+
+      // error record
+      if (log_push) begin
+        error_rec_q        <= '0;
+        error_rec_q.code   <= entries_q[log_id_q].err_code;
+        error_rec_q.opcode <= entries_q[log_id_q].opcode;
+        error_rec_q.pu     <= log_pu;
+        error_rec_q.seq    <= entries_q[log_id_q].seq;
+        error_rec_q.addr   <= 64'(entries_q[log_id_q].err_addr);
+      end
+      if (log_new) begin
+        log_wait_q <= 1'b1;
+        log_id_q   <= abort_now ? abort_id : tail_id_q;
+      end else if (log_push) begin
+        log_wait_q <= 1'b0;
       end
 
       if (retire_o && head_entry.status == StatusOk && head_entry.signal_en) begin
@@ -502,6 +529,7 @@ module gn_cmd
       if (table_clear) begin
         err_halt_q   <= 1'b0;
         abort_rest_q <= 1'b0;
+        log_wait_q   <= 1'b0;
         signal_q     <= 1'b0;
       end
     end
@@ -587,6 +615,10 @@ module gn_cmd
       abort_now |-> entries_q[abort_id].valid && live_status(
       entries_q[abort_id].status
   ));
+
+  a_log_entry_failed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      log_wait_q |-> entries_q[log_id_q].valid && entries_q[log_id_q].status == StatusFailed);
 `endif
 
 endmodule

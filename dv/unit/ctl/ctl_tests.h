@@ -388,6 +388,45 @@ void test_abort_held_in_dist() {
   check.equal(tb->events.size(), tb->pushed.size(), "one event per work item");
 }
 
+// Both items of one command fail with one code at one address, the higher PU
+// two cycles first, so both errors arrive before the cancel. The completion
+// record names both PUs and the error record the lower.
+void test_error_two_pus() {
+  tb->setup();
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 42;
+  tb->pu[1].latency_min = tb->pu[1].latency_max = 40;
+  tb->pu[0].faults[1] = Fault{0, kErrRdSlverr, 0x9c0};
+  tb->pu[1].faults[1] = Fault{1, kErrRdSlverr, 0x9c0};
+  std::vector<Slot> slots = {make_header(kNop, 180), make_gemm(181, 3, 8, 64, 64),
+                             make_gemm(182, 4, 8, 64, 32)};
+  tb->submit(slots);
+  std::vector<Record> records = tb->collect(3);
+  Outcome failed;
+  failed.status = kFailed;
+  failed.err_code = kErrRdSlverr;
+  failed.err_pu_mask = 0x3;
+  failed.err_addr = 0x9c0;
+  Outcome aborted;
+  aborted.status = kAborted;
+  if (records.size() == 3) {
+    expect_record(records[0], 180, 0, kNop, Outcome{}, "before the failure");
+    expect_record(records[1], 181, 1, kGemm, failed, "failed on two PUs");
+    expect_record(records[2], 182, 2, kGemm, aborted, "after the failure");
+  }
+  uint64_t first_error = 0;
+  for (const EventSeen& event : tb->events)
+    if (event.seq == 1 && event.error && event.pu == 1) first_error = event.cycle;
+  bool lower_later = false;
+  for (const EventSeen& event : tb->events)
+    lower_later |= event.seq == 1 && event.error && event.pu == 0 && event.cycle > first_error;
+  check.expect(first_error != 0 && lower_later, "PU 1 reported before PU 0");
+  check.expect(!tb->cancels.empty() && tb->cancels[0] == 2, "cancel starts after the failed command");
+  check.equal(tb->read_reg(kRegErrCount), 1, "one error record");
+  check.equal(tb->read_reg(kRegErrRec0), 0x000101, "error record code, opcode and lowest PU");
+  check.equal(tb->read_reg(kRegErrRec1), 1, "error record sequence number");
+  check.equal(tb->read_reg(kRegErrRec2), 0x9c0, "error record address");
+}
+
 // The failed command's item on PU 1 is queued behind an earlier command when
 // its item on PU 0 fails. The queued item still runs and fails on its own.
 void test_error_two_pus_staggered() {
@@ -976,7 +1015,7 @@ void test_errlog_pop_full() {
 
   tb->put_slot(make_header(0x0B, 56));
   tb->write_reg(kRegCmdTail, tb->tail);
-  while (!tb->timed_out && !peek("u_cmd.illegal_now")) tb->tick();
+  while (!tb->timed_out && !peek("u_cmd.log_push")) tb->tick();
   tb->top->psel_i = 1;
   tb->top->penable_i = 0;
   tb->top->pwrite_i = 1;
@@ -1232,6 +1271,7 @@ std::vector<std::pair<const char*, std::function<void()>>> all_tests() {
       {"illegal_halt", test_illegal_halt},
       {"abort_inflight", test_abort_inflight},
       {"abort_held_in_dist", test_abort_held_in_dist},
+      {"error_two_pus", test_error_two_pus},
       {"error_two_pus_staggered", test_error_two_pus_staggered},
       {"seq_wrap", test_seq_wrap},
       {"cancel_live", test_cancel_live},
