@@ -2,6 +2,7 @@
 // test_dma.cpp : stream DMA unit tests against port models
 // ============================================================================
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -32,6 +33,7 @@ constexpr uint32_t kMemBytes = 1u << 24;
 constexpr int kDiscardSettle = 4;
 constexpr int kRreadyRun = 16;
 constexpr int kReservedWait = 3;
+constexpr int kReservedPipe = 12;
 
 enum Class { kWeight = 0, kReserved = 1 };
 enum Dest { kAbuf = 0, kAccbuf = 1 };
@@ -248,6 +250,8 @@ class Bench {
   uint64_t beats[2] = {0, 0};
   uint64_t first_w = 0;
   uint64_t last_w = 0;
+  uint64_t first_desc_cycle = 0;
+  uint64_t res_done_cycle = 0;
 
   Bench(uint64_t seed, const Config& config) : rng(seed), cfg(config) {
     context = std::make_unique<VerilatedContext>();
@@ -577,6 +581,7 @@ class Bench {
 
   void on_desc() {
     const Desc& desc = descs[next_desc];
+    if (next_desc == 0) first_desc_cycle = cycle;
     if (!stopped) {
       bool first_of_item = (next_desc == 0) || descs[next_desc - 1].item != desc.item;
       if (first_of_item) {
@@ -842,6 +847,7 @@ class Bench {
                      "res_done " + std::to_string(res_done_seen) + " after every beat landed");
     }
     res_done_seen++;
+    res_done_cycle = cycle;
   }
 
   void on_wr_done() {
@@ -1407,6 +1413,44 @@ void read_throughput(int latency) {
   }
 }
 
+// Reserved rows of at most three beats, with strides that spread them evenly over the ports. Tres
+// charges 128 bytes per cycle, so the beats of the rows must arrive within ceil(Bres / 128) cycles
+// plus one for the skew between the ports, which needs a burst on each port in the same cycle.
+void test_short_rows() {
+  struct Shape {
+    uint32_t row;
+    uint32_t stride;
+  };
+  static const Shape kShapes[] = {{64, 64},   {64, 128},  {64, 192},  {64, 320},  {128, 128},
+                                  {128, 192}, {128, 384}, {192, 192}, {192, 256}, {192, 448}};
+  constexpr uint32_t kRows = 64;
+  for (const Shape& shape : kShapes) {
+    Config cfg;
+    cfg.latency = 150;
+    cfg.jitter = 0;
+    Bench bench(g_seed++, cfg);
+    bench.add_desc(reserved(0x400000, shape.row, kRows, shape.stride, kAbuf, 0x0000, 0, true));
+    char what[96];
+    std::snprintf(what, sizeof what, "%u-byte rows at stride %u", shape.row, shape.stride);
+    bench.run_until([&] { return bench.all_done(); }, 20000, what);
+    bench.final_checks(true);
+
+    const uint64_t bres = uint64_t{kRows} * shape.row;
+    const uint64_t tres = (bres + 127) / 128;
+    g_check.expect(bench.beats[0] == bench.beats[1], std::string(what) + ": rows spread evenly over the ports");
+    const uint64_t first = std::min(bench.first_beat[0], bench.first_beat[1]);
+    const uint64_t last = std::max(bench.last_beat[0], bench.last_beat[1]);
+    const uint64_t window = last - first + 1;
+    const uint64_t load = bench.res_done_cycle - bench.first_desc_cycle;
+    std::printf("  %s: %.1f B/cycle, beats in %llu cycles against Tres %llu, load %llu cycles\n", what,
+                static_cast<double>(bres) / static_cast<double>(window), static_cast<unsigned long long>(window),
+                static_cast<unsigned long long>(tres), static_cast<unsigned long long>(load));
+    g_check.expect(window <= tres + 1, std::string(what) + ": beats arrive at 128 B/cycle");
+    g_check.expect(load <= tres + cfg.latency + kReservedPipe, std::string(what) + ": load within Tres + Lr");
+    g_check.expect(bench.err_seen == 0, std::string(what) + ": no error reported");
+  }
+}
+
 void test_read_throughput_150() { read_throughput(150); }
 void test_read_throughput_200() { read_throughput(200); }
 
@@ -1447,6 +1491,7 @@ int main(int argc, char** argv) {
       {"read_throughput_150", test_read_throughput_150},
       {"read_throughput_200", test_read_throughput_200},
       {"write_throughput", test_write_throughput},
+      {"short_rows", test_short_rows},
   };
   std::string only = (argc > 1 && argv[argc - 1][0] != '+') ? argv[argc - 1] : "";
   int cases_passed = 0;
