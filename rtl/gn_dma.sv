@@ -102,11 +102,21 @@ module gn_dma #(
   // Address generator
   // ==========================================================================
 
+  localparam int unsigned PortQueue = 8;
+  localparam int unsigned SpaceBits = $clog2(PortQueue + 1);
+  localparam logic [SpaceBits-1:0] PairSpace = 2;
+
   gn_dma_burst_t                                burst;
   logic                                         burst_valid;
   logic                                         burst_ready;
-  logic          [NumPorts-1:0]                 port_ready;
   logic                                         burst_port;
+  gn_dma_burst_t                                pair;
+  logic                                         pair_valid;
+  logic                                         pair_ready;
+  logic                                         pair_port;
+  logic          [NumPorts-1:0][ SpaceBits-1:0] port_space;
+  logic          [NumPorts-1:0][           1:0] port_push;
+  gn_dma_burst_t [NumPorts-1:0][           1:0] port_burst;
   logic                                         wr_idle;
   logic                                         wr_quiet;
   logic                                         wr_flush;
@@ -129,6 +139,9 @@ module gn_dma #(
       .burst_valid_o  (burst_valid),
       .burst_ready_i  (burst_ready),
       .burst_o        (burst),
+      .pair_valid_o   (pair_valid),
+      .pair_ready_i   (pair_ready),
+      .pair_o         (pair),
       .wr_idle_i      (wr_idle),
       .wr_flush_o     (wr_flush),
       .wf_rd_seq_i    (wf_rd_seq_i),
@@ -138,8 +151,29 @@ module gn_dma #(
       .idle_o         (agen_idle)
   );
 
-  assign burst_port  = burst.addr[PortBit];
-  assign burst_ready = port_ready[burst_port];
+  // ==========================================================================
+  // Burst dispatch
+  // ==========================================================================
+
+  // Each port queue takes up to two bursts a cycle. The second burst of a pair
+  // goes along only when its own queue has room after the first.
+  assign burst_port = burst.addr[PortBit];
+  assign pair_port = pair.addr[PortBit];
+  assign burst_ready = port_space[burst_port] != '0;
+  assign pair_ready  = (pair_port == burst_port) ? (port_space[pair_port] >= PairSpace)
+                                                 : (port_space[pair_port] != '0);
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      logic first;
+      logic second;
+      first = burst_valid && burst_ready && (burst_port == 1'(port));
+      second = burst_valid && burst_ready && pair_valid && pair_ready && (pair_port == 1'(port));
+      port_push[port] = {first && second, first || second};
+      port_burst[port][0] = first ? burst : pair;
+      port_burst[port][1] = pair;
+    end
+  end
 
   // ==========================================================================
   // Read engines
@@ -159,18 +193,19 @@ module gn_dma #(
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     gn_dma_rd_port #(
-        .Cfg    (Cfg),
-        .req_t  (rd_req_t),
-        .rsp_t  (rd_rsp_t),
-        .burst_t(gn_dma_burst_t)
+        .Cfg       (Cfg),
+        .req_t     (rd_req_t),
+        .rsp_t     (rd_rsp_t),
+        .burst_t   (gn_dma_burst_t),
+        .QueueDepth(PortQueue)
     ) u_rd_port (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .clear_i        (clear_i),
         .stop_i         (stop_q),
-        .burst_valid_i  (burst_valid && (burst_port == 1'(unsigned'(port)))),
-        .burst_ready_o  (port_ready[port]),
-        .burst_i        (burst),
+        .burst_valid_i  (port_push[port]),
+        .burst_space_o  (port_space[port]),
+        .burst_i        (port_burst[port]),
         .rd_req_o       (rd_req_o[port]),
         .rd_rsp_i       (rd_rsp_i[port]),
         .abuf_valid_o   (abuf_req_valid_o[port]),

@@ -17,6 +17,9 @@ module gn_dma_agen #(
     output logic                                                            burst_valid_o,
     input  logic                                                            burst_ready_i,
     output burst_t                                                          burst_o,
+    output logic                                                            pair_valid_o,
+    input  logic                                                            pair_ready_i,
+    output burst_t                                                          pair_o,
     input  logic                                                            wr_idle_i,
     output logic                                                            wr_flush_o,
     input  logic   [gn_dma_pkg::WgtSeqBits-1:0]                             wf_rd_seq_i,
@@ -37,6 +40,7 @@ module gn_dma_agen #(
   localparam int unsigned TagCountBits = 8;
 
   localparam logic [SpanBits-1:0] SpanFull = SpanBits'(BurstBytes);
+  localparam logic [CountBits-1:0] TwoRows = 2;
 
   // ==========================================================================
   // Walk state
@@ -86,14 +90,25 @@ module gn_dma_agen #(
   logic         [   SpanBits-1:0]                   to_boundary;
   logic         [   SpanBits-1:0]                   burst_bytes;
   logic                                             run_end;
+  logic                                             pair_split;
+  logic                                             pair_row;
+  logic                                             pair_emit;
+  logic         [  CountBits-1:0]                   rest_bytes;
+  logic         [   SpanBits-1:0]                   next_room;
+  logic                                             row_end;
+  logic                                             row_next;
+  logic         [            1:0]                   rows_done;
+  logic                                             final_burst;
   logic                                             step1;
+  logic                                             step1_pair;
   logic                                             step2;
   logic                                             step3;
-  logic                                             walk_end;
   gn_laddr_t                                        next1;
+  gn_laddr_t                                        next1_pair;
   gn_laddr_t                                        next2;
   gn_laddr_t                                        next3;
   logic         [BufAddrBits-1:0]                   land_next1;
+  logic         [BufAddrBits-1:0]                   land_next1_pair;
   logic         [BufAddrBits-1:0]                   land_next2;
   logic         [BufAddrBits-1:0]                   land_next3;
   logic                                             retire;
@@ -140,20 +155,51 @@ module gn_dma_agen #(
   end
 
   // ==========================================================================
+  // Second reserved burst
+  // ==========================================================================
+
+  // A reserved burst can bring a second one along in the same cycle, so that rows shorter than
+  // two bursts still reach both ports every cycle. The second burst is either the rest of the
+  // current row past its 256-byte boundary or the whole next row of dimension 1.
+  assign rest_bytes = remain_q - CountBits'(burst_bytes);
+  assign next_room = SpanFull - SpanBits'(next1[OffsetBits-1:0]);
+  assign pair_split = !run_end && (rest_bytes <= CountBits'(BurstBytes));
+  assign pair_row = run_end && step1 && (count_q[0] <= CountBits'(next_room));
+
+  assign pair_valid_o = burst_valid_o && (cls_q == RdClassReserved) && (pair_split || pair_row);
+  assign pair_emit = emit && pair_valid_o && pair_ready_i;
+
+  always_comb begin
+    pair_o = burst_o;
+    pair_o.addr = pair_split ? (cur_q + LocalAddrBits'(burst_bytes)) : next1;
+    pair_o.len = pair_split ? BeatIdxBits'((rest_bytes >> $clog2(BeatBytes)) - 1'b1) :
+        BeatIdxBits'((count_q[0] >> $clog2(BeatBytes)) - 1'b1);
+    pair_o.land_addr = pair_split ? (land_cur_q + BufAddrBits'(burst_bytes)) : land_next1;
+  end
+
+  // ==========================================================================
   // Dimension walk
   // ==========================================================================
 
-  assign step1      = (idx1_q + 1'b1) != count_q[1];
-  assign step2      = (idx2_q + 1'b1) != count_q[2];
-  assign step3      = (idx3_q + 1'b1) != count_q[3];
-  assign walk_end   = run_end && !step1 && !step2 && !step3;
+  assign step1           = (idx1_q + 1'b1) != count_q[1];
+  assign step1_pair      = (idx1_q + TwoRows) != count_q[1];
+  assign step2           = (idx2_q + 1'b1) != count_q[2];
+  assign step3           = (idx3_q + 1'b1) != count_q[3];
 
-  assign next1      = ptr1_q + stride_q[1];
-  assign next2      = ptr2_q + stride_q[2];
-  assign next3      = ptr3_q + stride_q[3];
-  assign land_next1 = land1_q + land_stride_q[1];
-  assign land_next2 = land2_q + land_stride_q[2];
-  assign land_next3 = land3_q + land_stride_q[3];
+  assign next1           = ptr1_q + stride_q[1];
+  assign next1_pair      = ptr1_q + (stride_q[1] << 1);
+  assign next2           = ptr2_q + stride_q[2];
+  assign next3           = ptr3_q + stride_q[3];
+  assign land_next1      = land1_q + land_stride_q[1];
+  assign land_next1_pair = land1_q + (land_stride_q[1] << 1);
+  assign land_next2      = land2_q + land_stride_q[2];
+  assign land_next3      = land3_q + land_stride_q[3];
+
+  // a paired next row ends row idx1 + 1, every other row end ends row idx1
+  assign row_end         = run_end || pair_emit;
+  assign rows_done       = (pair_emit && pair_row) ? 2'd2 : 2'd1;
+  assign row_next        = (rows_done == 2'd2) ? step1_pair : step1;
+  assign final_burst     = emit && row_end && !row_next && !step2 && !step3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,13 +264,20 @@ module gn_dma_agen #(
         wseq_q <= wseq_q + 1'b1;
       end
 
-      if (!run_end) begin
+      if (!row_end) begin
         cur_q      <= cur_q + LocalAddrBits'(burst_bytes);
         land_cur_q <= land_cur_q + BufAddrBits'(burst_bytes);
         remain_q   <= remain_q - CountBits'(burst_bytes);
       end else begin
         remain_q <= count_q[0];
-        if (step1) begin
+        if (row_next && rows_done == 2'd2) begin
+          idx1_q     <= idx1_q + TwoRows;
+          ptr1_q     <= next1_pair;
+          cur_q      <= next1_pair;
+          land1_q    <= land_next1_pair;
+          land_cur_q <= land_next1_pair;
+          rot_q      <= rot_q + (rot_step_q << 1);
+        end else if (row_next) begin
           idx1_q     <= idx1_q + 1'b1;
           ptr1_q     <= next1;
           cur_q      <= next1;
@@ -287,11 +340,12 @@ module gn_dma_agen #(
       for (int unsigned tag = 0; tag < ResTags; tag++) begin
         tag_count_q[tag] <= tag_count_q[tag]
             + TagCountBits'(emit && (cls_q == RdClassReserved) && (tag_q == ResTagBits'(tag)))
+            + TagCountBits'(pair_emit && (tag_q == ResTagBits'(tag)))
             - TagCountBits'(land_done_i[0] && (land_done_tag_i[0] == ResTagBits'(tag)))
             - TagCountBits'(land_done_i[1] && (land_done_tag_i[1] == ResTagBits'(tag)));
       end
 
-      if (emit && walk_end && (cls_q == RdClassReserved)) begin
+      if (final_burst && (cls_q == RdClassReserved)) begin
         tag_sealed_q[tag_q] <= 1'b1;
       end
       if (retire) begin
@@ -341,6 +395,26 @@ module gn_dma_agen #(
   a_weight_whole_burst :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     burst_valid_o && (cls_q == RdClassWeight) |-> burst_bytes == SpanFull);
+
+  a_pair_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pair_valid_o |-> burst_valid_o && (cls_q == RdClassReserved));
+
+  a_pair_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pair_valid_o |-> (32'(pair_o.addr[OffsetBits-1:0]) + ((32'(pair_o.len) + 1) << BeatShift))
+                     <= BurstBytes);
+
+  a_pair_beat_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pair_valid_o |-> pair_o.addr[BeatShift-1:0] == '0);
+
+  a_pair_split_other_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pair_valid_o && pair_split |-> pair_o.addr[OffsetBits] != cur_q[OffsetBits]);
+
+  a_pair_with_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pair_emit |-> emit);
 
   a_counts_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

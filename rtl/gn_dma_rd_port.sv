@@ -11,20 +11,22 @@ module gn_dma_rd_port #(
     parameter type             res_info_t = gn_dma_pkg::gn_dma_res_info_t,
     parameter type             wgt_info_t = gn_dma_pkg::gn_dma_wgt_info_t,
     parameter type             wslot_t    = gn_dma_pkg::gn_dma_wslot_t,
+    parameter int unsigned     QueueDepth = 8,
 
-    localparam int unsigned BankBits = $clog2(gn_pkg::BeatBytes / 2),
-    localparam int unsigned NumBanks = 8,
-    localparam int unsigned NumLanes = 4 * NumBanks,
-    localparam int unsigned RowBits  = 8,
-    localparam int unsigned WordBits = NumBanks * 256
+    localparam int unsigned BankBits  = $clog2(gn_pkg::BeatBytes / 2),
+    localparam int unsigned NumBanks  = 8,
+    localparam int unsigned NumLanes  = 4 * NumBanks,
+    localparam int unsigned RowBits   = 8,
+    localparam int unsigned WordBits  = NumBanks * 256,
+    localparam int unsigned SpaceBits = $clog2(QueueDepth + 1)
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
     input  logic                                           clear_i,
     input  logic                                           stop_i,
-    input  logic                                           burst_valid_i,
-    output logic                                           burst_ready_o,
-    input  burst_t                                         burst_i,
+    input  logic              [                       1:0] burst_valid_i,
+    output logic              [             SpaceBits-1:0] burst_space_o,
+    input  burst_t            [                       1:0] burst_i,
     output req_t                                           rd_req_o,
     input  rsp_t                                           rd_rsp_i,
     output logic                                           abuf_valid_o,
@@ -58,36 +60,80 @@ module gn_dma_rd_port #(
   // AR queue and issue register
   // ==========================================================================
 
-  burst_t                     queue_head;
-  logic                       queue_valid;
-  logic                       queue_pop;
-  logic                       ar_valid_q;
-  gn_hbm_ax_t                 ar_q;
-  logic                       ar_free;
-  logic                       alloc_ready;
-  logic       [   IdBits-1:0] alloc_id;
-  res_info_t                  alloc_res;
-  wgt_info_t                  alloc_wgt;
-  logic       [CountBits-1:0] outstanding;
+  localparam int unsigned QueuePtrBits = $clog2(QueueDepth);
+  localparam int unsigned PaceBits = 3;
+  localparam logic [PaceBits-1:0] PaceBeats = 3'd2;
 
-  gn_fifo #(
-      .T    (burst_t),
-      .Depth(2)
-  ) u_ar_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i || stop_i),
-      .in_valid_i (burst_valid_i),
-      .in_ready_o (burst_ready_o),
-      .in_i       (burst_i),
-      .out_valid_o(queue_valid),
-      .out_ready_i(queue_pop),
-      .out_o      (queue_head),
-      .count_o    ()
-  );
+  burst_t                        queue_q       [QueueDepth];
+  logic       [QueuePtrBits-1:0] queue_wr_q;
+  logic       [QueuePtrBits-1:0] queue_rd_q;
+  logic       [   SpaceBits-1:0] queue_count_q;
+  logic       [             1:0] queue_push;
+  burst_t                        queue_head;
+  logic                          queue_valid;
+  logic                          queue_pop;
+  logic                          ar_valid_q;
+  gn_hbm_ax_t                    ar_q;
+  logic                          ar_free;
+  logic                          alloc_ready;
+  logic       [      IdBits-1:0] alloc_id;
+  res_info_t                     alloc_res;
+  wgt_info_t                     alloc_wgt;
+  logic       [   CountBits-1:0] outstanding;
 
+  // The generator can hand over two bursts in one cycle, first in [0]. A stop
+  // drops the bursts that have not been issued.
+  assign queue_push    = 2'(burst_valid_i[0]) + 2'(burst_valid_i[1]);
+  assign queue_valid   = queue_count_q != '0;
+  assign queue_head    = queue_q[queue_rd_q];
+  assign burst_space_o = SpaceBits'(QueueDepth) - queue_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_wr_q    <= '0;
+      queue_rd_q    <= '0;
+      queue_count_q <= '0;
+    end else if (clear_i || stop_i) begin
+      queue_wr_q    <= '0;
+      queue_rd_q    <= '0;
+      queue_count_q <= '0;
+    end else begin
+      queue_wr_q    <= queue_wr_q + QueuePtrBits'(queue_push);
+      queue_rd_q    <= queue_rd_q + QueuePtrBits'(queue_pop);
+      queue_count_q <= queue_count_q + SpaceBits'(queue_push) - SpaceBits'(queue_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (burst_valid_i[0]) begin
+      queue_q[queue_wr_q] <= burst_i[0];
+    end
+    if (burst_valid_i[1]) begin
+      queue_q[queue_wr_q+1'b1] <= burst_i[1];
+    end
+  end
+
+  // Requests leave for at most two beats of data per cycle, twice the rate at
+  // which the data returns. The latency window still fills quickly at the start
+  // of a stream, but IDs freed in a bunch go out spread in time. Back-to-back
+  // ARs would come due together and leave the port idle later.
+  logic [PaceBits-1:0] pace_q;
+  logic                pace_ok;
+
+  assign pace_ok   = pace_q <= PaceBeats;
   assign ar_free   = !ar_valid_q || rd_rsp_i.ar_ready;
-  assign queue_pop = queue_valid && ar_free && !stop_i && alloc_ready;
+  assign queue_pop = queue_valid && ar_free && !stop_i && alloc_ready && pace_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pace_q <= '0;
+    end else if (clear_i) begin
+      pace_q <= '0;
+    end else begin
+      pace_q <= ((pace_q > PaceBeats) ? pace_q - PaceBeats : '0)
+                + (queue_pop ? PaceBits'(queue_head.len) + 1'b1 : '0);
+    end
+  end
 
   always_comb begin
     alloc_res           = '0;
@@ -147,7 +193,7 @@ module gn_dma_rd_port #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
-      .alloc_valid_i(queue_valid && ar_free && !stop_i),
+      .alloc_valid_i(queue_valid && ar_free && !stop_i && pace_ok),
       .alloc_ready_o(alloc_ready),
       .alloc_cls_i  (queue_head.cls),
       .alloc_res_i  (alloc_res),
@@ -381,8 +427,19 @@ module gn_dma_rd_port #(
     end
   end
 
+  if (QueueDepth < 2 || (QueueDepth & (QueueDepth - 1)) != 0) begin : gen_bad_queue
+    $error("gn_dma_rd_port: queue depth %0d is not a power of two", QueueDepth);
+  end
+
   a_ar_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_stall |=> ar_valid_q);
+
+  a_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && !stop_i |-> SpaceBits'(queue_push) <= burst_space_o);
+
+  a_queue_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_valid_i[1] |-> burst_valid_i[0]);
 
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_stall |=> $stable(ar_q));

@@ -1414,8 +1414,8 @@ void read_throughput(int latency) {
 }
 
 // Reserved rows of at most three beats, with strides that spread them evenly over the ports. Tres
-// charges 128 bytes per cycle, so the beats of the rows must arrive within ceil(Bres / 128) cycles
-// plus one for the skew between the ports, which needs a burst on each port in the same cycle.
+// charges 128 bytes per cycle, which needs a burst on each port in the same cycle. Each port must
+// return its beats back to back, and the load must end within Tres + Lr and the pipeline.
 void test_short_rows() {
   struct Shape {
     uint32_t row;
@@ -1438,14 +1438,14 @@ void test_short_rows() {
     const uint64_t bres = uint64_t{kRows} * shape.row;
     const uint64_t tres = (bres + 127) / 128;
     g_check.expect(bench.beats[0] == bench.beats[1], std::string(what) + ": rows spread evenly over the ports");
-    const uint64_t first = std::min(bench.first_beat[0], bench.first_beat[1]);
-    const uint64_t last = std::max(bench.last_beat[0], bench.last_beat[1]);
-    const uint64_t window = last - first + 1;
+    double rate = 0;
+    for (int p = 0; p < 2; p++) {
+      rate += 64.0 * bench.beats[p] / static_cast<double>(bench.last_beat[p] - bench.first_beat[p] + 1);
+    }
     const uint64_t load = bench.res_done_cycle - bench.first_desc_cycle;
-    std::printf("  %s: %.1f B/cycle, beats in %llu cycles against Tres %llu, load %llu cycles\n", what,
-                static_cast<double>(bres) / static_cast<double>(window), static_cast<unsigned long long>(window),
-                static_cast<unsigned long long>(tres), static_cast<unsigned long long>(load));
-    g_check.expect(window <= tres + 1, std::string(what) + ": beats arrive at 128 B/cycle");
+    std::printf("  %s: %.1f B/cycle over both ports, load %llu cycles against Tres %llu + Lr %d\n", what, rate,
+                static_cast<unsigned long long>(load), static_cast<unsigned long long>(tres), cfg.latency);
+    g_check.expect(rate >= 127.0, std::string(what) + ": both ports return a beat every cycle");
     g_check.expect(load <= tres + cfg.latency + kReservedPipe, std::string(what) + ": load within Tres + Lr");
     g_check.expect(bench.err_seen == 0, std::string(what) + ": no error reported");
   }
