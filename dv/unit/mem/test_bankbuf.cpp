@@ -2,6 +2,7 @@
 // test_bankbuf.cpp : banked buffer against a lane model and arbiter model
 // ============================================================================
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
@@ -26,7 +27,15 @@ static const char* const kBankPath = "TOP.gn_abuf.u_bankbuf.gen_bank[";
 #define NUM_PORTS 3
 #endif
 
+#ifndef PRIORITY_PORTS
+#define PRIORITY_PORTS 0
+#endif
+
 constexpr unsigned kPorts = NUM_PORTS;
+constexpr unsigned kPriority = PRIORITY_PORTS;
+constexpr unsigned kRoundRobin = kPorts - kPriority;
+constexpr unsigned kWaitBound = 2 * kRoundRobin - 1;
+constexpr unsigned kDrainRows = 32;
 constexpr unsigned kRows = 256;
 constexpr unsigned kBanks = 8;
 constexpr unsigned kLanesPerBank = 4;
@@ -80,6 +89,7 @@ class Bench {
   long doubles_seen = 0;
   long corrected_pulses = 0;
   long conflicts = 0;
+  long longest_wait[kPorts] = {};
 
   void reset() {
     top_->rst_ni = 0;
@@ -139,6 +149,14 @@ class Bench {
     }
     check_responses();
 
+    for (unsigned port = 0; port < kPorts; port++) {
+      if (pending_[port] && !grant[port]) wait_[port]++;
+      if (grant[port]) {
+        longest_wait[port] = std::max(longest_wait[port], wait_[port]);
+        wait_[port] = 0;
+      }
+    }
+
     unsigned held = 0;
     for (unsigned port = 0; port < kPorts; port++) {
       if (!grant[port]) continue;
@@ -186,6 +204,19 @@ class Bench {
   }
 
   void queue(unsigned port, const Request& request) { directed_[port].push_back(request); }
+
+  // Forgets requests that were queued but not yet presented.
+  void drop_queued(unsigned port) { directed_[port].clear(); }
+
+  void clear_waits() {
+    for (unsigned port = 0; port < kPorts; port++) longest_wait[port] = 0;
+  }
+
+  Request partial_write(unsigned row, unsigned bank) {
+    Request request = whole_write(row, 1u << bank);
+    request.lanes = 0x1u << (bank * kLanesPerBank);
+    return request;
+  }
 
   bool quiet() const {
     for (unsigned port = 0; port < kPorts; port++) {
@@ -363,6 +394,7 @@ class Bench {
   uint64_t last_access_[kRows][kBanks] = {};
   uint64_t last_write_[kRows][kBanks] = {};
   unsigned held_ = 0;
+  long wait_[kPorts] = {};
   bool pending_[kPorts] = {};
   Request request_[kPorts];
   std::deque<Request> directed_[kPorts];
@@ -397,6 +429,71 @@ static double stream_rate(Bench& bench, const Request& pattern, unsigned count) 
   return rate;
 }
 
+// Longest wait of each port while the round-robin ports all write part of bank 0 back to back, so
+// that every grant holds the bank for two cycles. The priority ports add the pattern given by
+// priority(), and the run ends with every queue drained.
+template <typename Pattern>
+static void contend(Bench& bench, unsigned cycles, Pattern priority) {
+  const Traffic idle;
+  bench.clear_waits();
+  const uint64_t start = bench.now();
+  while (bench.now() - start < cycles && !bench.watchdog_expired()) {
+    for (unsigned port = kPriority; port < kPorts; port++) {
+      bench.queue(port, bench.partial_write((bench.now() + port) % kRows, 0));
+    }
+    priority(bench.now() - start);
+    bench.cycle(idle);
+    for (unsigned port = kPriority; port < kPorts; port++) bench.drop_queued(port);
+  }
+  settle(bench);
+}
+
+static long longest(const Bench& bench, unsigned first, unsigned last) {
+  long worst = 0;
+  for (unsigned port = first; port < last; port++) worst = std::max(worst, bench.longest_wait[port]);
+  return worst;
+}
+
+static void arbitration(Bench& bench) {
+  contend(bench, 4000, [](uint64_t) {});
+  const long rr_only = longest(bench, kPriority, kPorts);
+  std::printf("longest round-robin wait, %u clients on one bank: %ld cycles (bound %u)\n", kRoundRobin,
+              rr_only, kWaitBound);
+  bench.checker.expect(rr_only == static_cast<long>(kWaitBound),
+                       "round-robin clients wait exactly the bound in the worst case");
+  if (kPriority == 0) return;
+
+  // output-stationary drain: port 0 writes whole rows for 32 cycles of every 73
+  contend(bench, 6000, [&bench](uint64_t time) {
+    if (time % 73 == 0) {
+      for (unsigned row = 0; row < kDrainRows; row++) bench.queue(0, bench.whole_write(row, 0xff));
+    }
+  });
+  const long os_drain = longest(bench, kPriority, kPorts);
+  std::printf("longest round-robin wait with a %u-row drain: %ld cycles (bound %u)\n", kDrainRows,
+              os_drain, kWaitBound + kDrainRows);
+  bench.checker.expect(os_drain <= static_cast<long>(kWaitBound + kDrainRows),
+                       "round-robin wait within the bound plus one drain");
+  bench.checker.expect(longest(bench, 0, 1) <= 1, "the drain waits at most one cycle");
+
+  // input-stationary drain: port p writes bank p for 4 cycles of every 8
+  contend(bench, 6000, [&bench](uint64_t time) {
+    if (time % 8 == 0) {
+      for (unsigned port = 0; port < kPriority; port++) {
+        for (unsigned step = 0; step < 4; step++) {
+          bench.queue(port, bench.whole_write((time / 8 + step) % kRows, 1u << (port % 8)));
+        }
+      }
+    }
+  });
+  const long is_drain = longest(bench, kPriority, kPorts);
+  std::printf("longest round-robin wait with input-stationary drains: %ld cycles (bound %u), "
+              "longest priority wait %ld\n", is_drain, kWaitBound + 12, longest(bench, 0, kPriority));
+  bench.checker.expect(is_drain <= static_cast<long>(kWaitBound + 12),
+                       "round-robin wait within the bound plus three drain windows");
+  bench.checker.expect(longest(bench, 0, kPriority) <= 1, "priority clients wait at most one cycle");
+}
+
 int main(int argc, char** argv) {
   Bench bench(argc, argv);
   bench.reset();
@@ -417,6 +514,8 @@ int main(int argc, char** argv) {
   bench.checker.expect(write_rate > 0.99, "whole-word writes every cycle (256 B/cycle)");
   bench.checker.expect(partial_rate > 0.49 && partial_rate < 0.51,
                        "partial writes hold their banks for two cycles");
+
+  arbitration(bench);
 
   // random traffic with contention on every port, errors injected
   Traffic busy;

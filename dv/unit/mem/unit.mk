@@ -44,8 +44,8 @@ $(MEM_BUILD)/abuf/Vgn_abuf: $(MEM_BANKBUF_DEPS)
 
 $(MEM_BUILD)/accbuf/Vgn_accbuf: $(MEM_BANKBUF_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(MEM_VFLAGS) --vpi --Mdir $(MEM_BUILD)/accbuf --top-module gn_accbuf -GNumPorts=5 \
-	    -CFLAGS -DNUM_PORTS=5 -CFLAGS -DBANKBUF_ACC $(MEM_DV)/mem_public.vlt $(MEM_SOURCES) \
+	$(VERILATOR) $(MEM_VFLAGS) --vpi --Mdir $(MEM_BUILD)/accbuf --top-module gn_accbuf -GNumPorts=13 \
+	    -CFLAGS -DNUM_PORTS=13 -CFLAGS -DPRIORITY_PORTS=8 -CFLAGS -DBANKBUF_ACC $(MEM_DV)/mem_public.vlt $(MEM_SOURCES) \
 	    $(MEM_DV)/test_bankbuf.cpp
 
 test-mem: $(addprefix $(MEM_BUILD)/,$(MEM_BINARIES))
