@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <array>
+#include <initializer_list>
 #include <cstdint>
 #include <deque>
 #include <memory>
@@ -205,6 +206,20 @@ class Bench {
 
   void queue(unsigned port, const Request& request) { directed_[port].push_back(request); }
 
+  // Inverts the given bits (0 to 71) of one stored lane and records the error.
+  void inject_bits(unsigned row, unsigned lane, std::initializer_list<unsigned> bits) {
+    bool ok = true;
+    for (unsigned bit : bits) ok = flip(row, lane, bit) && ok;
+    checker.expect(ok, "error injection path resolves");
+    error_[row][lane] = bits.size() == 1 ? Error::kSingle : Error::kDouble;
+    injected++;
+  }
+
+  // Lanes that the buffer has reported corrected since the start of the run.
+  long counted() const { return corrected_pulses; }
+  bool last_single(unsigned port) const { return last_single_[port]; }
+  bool last_double(unsigned port) const { return last_double_[port]; }
+
   // Forgets requests that were queued but not yet presented.
   void drop_queued(unsigned port) { directed_[port].clear(); }
 
@@ -351,6 +366,8 @@ class Bench {
       checker.expect(double_error == response.double_error, "rsp_double_o flags a double error");
       singles_seen += single;
       doubles_seen += double_error;
+      last_single_[port] = single;
+      last_double_[port] = double_error;
       corrected |= response.single;
       expected_[port].pop_front();
     }
@@ -394,6 +411,8 @@ class Bench {
   uint64_t last_access_[kRows][kBanks] = {};
   uint64_t last_write_[kRows][kBanks] = {};
   unsigned held_ = 0;
+  bool last_single_[kPorts] = {};
+  bool last_double_[kPorts] = {};
   long wait_[kPorts] = {};
   bool pending_[kPorts] = {};
   Request request_[kPorts];
@@ -494,6 +513,82 @@ static void arbitration(Bench& bench) {
   bench.checker.expect(longest(bench, 0, kPriority) <= 1, "priority clients wait at most one cycle");
 }
 
+// Injected single-bit errors are counted once per lane, in one word, in several words read in the
+// same cycle, and across re-reads. A corrected word is written back, so a later read finds it clean.
+static void corrected_counts(Bench& bench) {
+  const unsigned first = kPorts - 1;
+  const unsigned second = kPorts - 2;
+  const unsigned spare = 8;
+  settle(bench);
+
+  // three lanes of the word in bank 5 and one in bank 1, one of them a check bit
+  const unsigned one_word = 10;
+  bench.queue(0, bench.whole_write(one_word, 0xff));
+  settle(bench);
+  bench.inject_bits(one_word, 5 * 4 + 0, {3});
+  bench.inject_bits(one_word, 5 * 4 + 2, {70});
+  bench.inject_bits(one_word, 5 * 4 + 3, {63});
+  bench.inject_bits(one_word, 1 * 4 + 1, {17});
+  long before = bench.counted();
+  bench.queue(first, bench.read(one_word, 0xff));
+  settle(bench);
+  std::printf("one read of four corrected lanes in two words counted %ld\n", bench.counted() - before);
+  bench.checker.expect(bench.counted() - before == 4, "every corrected lane of a read is counted");
+  bench.checker.expect(bench.last_single(first), "the read reports a corrected lane");
+  for (unsigned cycle = 0; cycle < spare; cycle++) bench.cycle(Traffic{});
+  before = bench.counted();
+  bench.queue(first, bench.read(one_word, 0xff));
+  settle(bench);
+  bench.checker.expect(bench.counted() == before, "a scrubbed word is not counted again");
+  bench.checker.expect(!bench.last_single(first), "a scrubbed word reads back clean");
+
+  // five lanes in four words read by two ports in one cycle, then read again at once, and a
+  // double-bit lane that must stay visible
+  const unsigned two_ports = 20;
+  bench.queue(0, bench.whole_write(two_ports, 0xff));
+  settle(bench);
+  bench.inject_bits(two_ports, 0 * 4 + 0, {0});
+  bench.inject_bits(two_ports, 2 * 4 + 0, {40});
+  bench.inject_bits(two_ports, 2 * 4 + 1, {66});
+  bench.inject_bits(two_ports, 4 * 4 + 3, {12});
+  bench.inject_bits(two_ports, 7 * 4 + 2, {55});
+  bench.inject_bits(two_ports, 6 * 4 + 1, {5, 9});
+  before = bench.counted();
+  bench.queue(first, bench.read(two_ports, 0x0f));
+  bench.queue(second, bench.read(two_ports, 0xf0));
+  bench.queue(first, bench.read(two_ports, 0x0f));
+  bench.queue(second, bench.read(two_ports, 0xf0));
+  settle(bench);
+  std::printf("two reads of five corrected lanes in four words, each read twice, counted %ld\n",
+              bench.counted() - before);
+  bench.checker.expect(bench.counted() - before == 5, "each stored single-bit error is counted once");
+  for (unsigned cycle = 0; cycle < spare; cycle++) bench.cycle(Traffic{});
+  before = bench.counted();
+  bench.queue(second, bench.read(two_ports, 0xf0));
+  settle(bench);
+  bench.checker.expect(bench.counted() == before, "scrubbed words are not counted again");
+  bench.checker.expect(!bench.last_single(second), "scrubbed words read back clean");
+  bench.checker.expect(bench.last_double(second), "a double-bit error survives the scrub");
+
+  // a partial write keeps a corrected lane and replaces another
+  const unsigned partial = 30;
+  bench.queue(0, bench.whole_write(partial, 0xff));
+  settle(bench);
+  bench.inject_bits(partial, 3 * 4 + 1, {21});
+  bench.inject_bits(partial, 3 * 4 + 2, {68});
+  before = bench.counted();
+  Request write = bench.whole_write(partial, 1u << 3);
+  write.lanes = 0x3u << (3 * 4);
+  bench.queue(first, write);
+  settle(bench);
+  bench.checker.expect(bench.counted() - before == 1, "a partial write counts the lane it keeps");
+  before = bench.counted();
+  bench.queue(first, bench.read(partial, 1u << 3));
+  settle(bench);
+  bench.checker.expect(bench.counted() == before && !bench.last_single(first),
+                       "a partial write scrubs the lanes it keeps");
+}
+
 int main(int argc, char** argv) {
   Bench bench(argc, argv);
   bench.reset();
@@ -516,6 +611,7 @@ int main(int argc, char** argv) {
                        "partial writes hold their banks for two cycles");
 
   arbitration(bench);
+  corrected_counts(bench);
 
   // random traffic with contention on every port, errors injected
   Traffic busy;

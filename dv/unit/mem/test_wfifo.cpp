@@ -4,6 +4,7 @@
 
 #include <array>
 #include <cstdint>
+#include <initializer_list>
 #include <deque>
 #include <memory>
 #include <string>
@@ -88,7 +89,7 @@ struct Expected {
   bool valid = false;
   uint64_t data[kMacros][kLanes];
   bool compare[kMacros][kLanes];
-  bool single = false;
+  unsigned singles = 0;
   bool double_error = false;
   ReadRequest request;
 };
@@ -234,6 +235,15 @@ class Bench {
     }
   }
 
+  // Inverts the given bits (0 to 71) of one stored lane and records the error.
+  void inject_bits(unsigned row, unsigned macro, unsigned lane, std::initializer_list<unsigned> bits) {
+    bool ok = true;
+    for (unsigned bit : bits) ok = flip(row, macro, lane, bit) && ok;
+    checker.expect(ok, "error injection path resolves");
+    model_.error[row][macro][lane] = bits.size() == 1 ? Error::kSingle : Error::kDouble;
+    injected++;
+  }
+
   void queue_write(unsigned seq, unsigned rot, const Burst& data) { writes_.push_back({seq, rot, data}); }
   void queue_read(const ReadRequest& request) { reads_.push_back(request); }
   void set_next_seq(unsigned seq) { next_seq_ = seq; }
@@ -252,6 +262,7 @@ class Bench {
   long bytes_read = 0;
   long injected = 0;
   long singles_seen = 0;
+  long lanes_counted = 0;
   long doubles_seen = 0;
   long panel_reads = 0;
   long full_stalls = 0;
@@ -312,7 +323,7 @@ class Bench {
         const Error error = model_.error[row][macro][lane];
         next.data[macro][lane] = model_.data[row][macro][lane];
         next.compare[macro][lane] = error != Error::kDouble;
-        next.single |= error == Error::kSingle;
+        next.singles += error == Error::kSingle;
         next.double_error |= error == Error::kDouble;
       }
     }
@@ -344,9 +355,10 @@ class Bench {
       }
     }
     checker.expect(match, "read data matches model after correction");
-    checker.expect(top_->rdata_single_o == expected_.single, "single-error flag");
+    checker.expect(top_->rdata_single_o == expected_.singles, "count of corrected lanes");
     checker.expect(top_->rdata_double_o == expected_.double_error, "double-error flag");
-    singles_seen += top_->rdata_single_o;
+    singles_seen += top_->rdata_single_o != 0;
+    lanes_counted += top_->rdata_single_o;
     doubles_seen += top_->rdata_double_o;
 
     // panel layout: every panel delivers steps base .. base + 8/G - 1 in one read
@@ -414,6 +426,32 @@ static void panel_tile(Bench& bench, unsigned panels) {
   while (!bench.empty() && !bench.watchdog_expired()) bench.cycle(0, 0, 100, false, false);
 }
 
+// Four lanes of one word and one lane in each of two more words, read in one cycle: the read
+// counts every corrected lane, and a double-bit lane in the same read is flagged and not counted.
+static void corrected_counts(Bench& bench) {
+  const unsigned seq = bench.rd_seq();
+  const unsigned row = seq % kRows;
+  bench.queue_write(seq, 0, bench.random_burst());
+  bench.set_next_seq((seq + 1) % kSeqMod);
+  while (!bench.idle() && !bench.watchdog_expired()) bench.cycle(0, 0, 0, false, false);
+  bench.inject_bits(row, 2, 0, {1});
+  bench.inject_bits(row, 2, 1, {64});
+  bench.inject_bits(row, 2, 2, {33});
+  bench.inject_bits(row, 2, 3, {71});
+  bench.inject_bits(row, 5, 0, {8});
+  bench.inject_bits(row, 7, 3, {50});
+  bench.inject_bits(row, 0, 1, {2, 3});
+  const long before = bench.lanes_counted;
+  ReadRequest request;
+  request.rows.fill(row);
+  bench.queue_read(request);
+  while (!bench.idle() && !bench.watchdog_expired()) bench.cycle(0, 0, 0, false, false);
+  bench.cycle(0, 0, 0, false, false);
+  std::printf("one read of six corrected lanes in three words counted %ld\n", bench.lanes_counted - before);
+  bench.checker.expect(bench.lanes_counted - before == 6, "every corrected lane of a read is counted");
+  while (!bench.empty() && !bench.watchdog_expired()) bench.cycle(0, 0, 100, false, false);
+}
+
 int main(int argc, char** argv) {
   Bench bench(argc, argv);
   bench.reset();
@@ -423,6 +461,7 @@ int main(int argc, char** argv) {
     for (unsigned panels : {4u, 2u, 1u}) panel_tile(bench, panels);
   }
   bench.checker.expect(bench.panel_reads == 4 * (4 + 2 + 1), "all panel reads returned");
+  corrected_counts(bench);
 
   // random traffic with backpressure and random per-macro rows
   for (int cycle = 0; cycle < 60000; cycle++) {
@@ -431,8 +470,8 @@ int main(int argc, char** argv) {
     if (cycle % 97 == 3) bench.inject(false);
     if (cycle % 389 == 7) bench.inject(true);
   }
-  std::printf("injected %ld errors, %ld reads flagged single, %ld flagged double\n", bench.injected,
-              bench.singles_seen, bench.doubles_seen);
+  std::printf("injected %ld errors, %ld reads with %ld corrected lanes, %ld flagged double\n",
+              bench.injected, bench.singles_seen, bench.lanes_counted, bench.doubles_seen);
   bench.checker.expect(bench.injected > 500, "errors were injected");
   bench.checker.expect(bench.singles_seen > 50, "single errors were seen and corrected");
   bench.checker.expect(bench.doubles_seen > 10, "double errors were seen and flagged");
