@@ -1,13 +1,14 @@
 // ============================================================================
-// gn_bankbuf.sv : banked SECDED buffer with fixed-priority row ports
+// gn_bankbuf.sv : banked SECDED buffer with arbitrated row ports
 // ============================================================================
 
 module gn_bankbuf
   import gn_pkg::*;
 #(
-    parameter gn_cfg_t     Cfg      = GnCfgFull,
-    parameter int unsigned NumPorts = 2,
-    parameter int unsigned Bytes    = Cfg.abuf_bytes,
+    parameter gn_cfg_t     Cfg           = GnCfgFull,
+    parameter int unsigned NumPorts      = 2,
+    parameter int unsigned PriorityPorts = 0,
+    parameter int unsigned Bytes         = Cfg.abuf_bytes,
 
     localparam int unsigned Banks        = 8,
     localparam int unsigned WordBits     = 256,
@@ -15,7 +16,8 @@ module gn_bankbuf
     localparam int unsigned Lanes        = Banks * LanesPerBank,
     localparam int unsigned RowBits      = Banks * WordBits,
     localparam int unsigned Rows         = Bytes / (RowBits / 8),
-    localparam int unsigned RowIdBits    = $clog2(Rows)
+    localparam int unsigned RowIdBits    = $clog2(Rows),
+    localparam int unsigned CountBits    = $clog2(Lanes + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -35,35 +37,90 @@ module gn_bankbuf
     output logic [NumPorts-1:0]              rsp_single_o,
     output logic [NumPorts-1:0]              rsp_double_o,
 
-    output logic ecc_corrected_o
+    // corrected lanes, three cycles after the grant
+    output logic [CountBits-1:0] ecc_count_o
 );
 
   localparam int unsigned CheckBits = 8;
   localparam int unsigned WordCheckBits = LanesPerBank * CheckBits;
+  localparam int unsigned RoundRobin = NumPorts - PriorityPorts;
+  localparam int unsigned HeadBits = (RoundRobin > 1) ? $clog2(RoundRobin) : 1;
+  localparam int unsigned ScrubSlots = 4;
+  localparam int unsigned ScrubPtrBits = $clog2(ScrubSlots);
   localparam logic [LanesPerBank-1:0] WholeWord = '1;
 
   // ==========================================================================
   // Grant
   // ==========================================================================
 
-  // Requests claim banks in port order. A bank is busy while a read-modify-
-  // write of the previous cycle writes it back.
+  // Priority ports go first in port order. A queued scrub then takes its bank
+  // if that is still free, and the other ports follow in round-robin order
+  // from the head. A priority port and the head claim their banks even when
+  // they are not granted, so no later port can keep them waiting.
   logic [   Banks-1:0] s1_valid_q;
   logic [   Banks-1:0] s1_rmw_q;
+  logic [   Banks-1:0] busy;
+  logic [   Banks-1:0] scrub_waiting;
+  logic [   Banks-1:0] scrub_grant;
   logic [NumPorts-1:0] grant;
+  logic [HeadBits-1:0] head_q;
+  logic                head_valid;
+
+  assign busy = s1_valid_q & s1_rmw_q;
 
   always_comb begin
-    logic [Banks-1:0] free;
-    free = ~(s1_valid_q & s1_rmw_q);
-    for (int port = 0; port < NumPorts; port++) begin
-      grant[port] = req_valid_i[port] && ((req_banks_i[port] & ~free) == '0);
-      if (grant[port]) begin
-        free &= ~req_banks_i[port];
+    logic [Banks-1:0] taken;
+    taken = busy;
+    grant = '0;
+
+    for (int port = 0; port < int'(PriorityPorts); port++) begin
+      if (req_valid_i[port]) begin
+        grant[port] = (req_banks_i[port] & taken) == '0;
+        taken |= req_banks_i[port];
+      end
+    end
+
+    scrub_grant = scrub_waiting & ~taken;
+    taken |= scrub_grant;
+
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int index = 0; index < int'(RoundRobin); index++) begin
+        int   port;
+        logic turn;
+        port = int'(PriorityPorts) + index;
+        turn = (pass == 0) ? (index >= int'(head_q)) : (index < int'(head_q));
+        if (turn && req_valid_i[port]) begin
+          if ((req_banks_i[port] & taken) == '0) begin
+            grant[port] = 1'b1;
+            taken |= req_banks_i[port];
+          end else if (index == int'(head_q)) begin
+            taken |= req_banks_i[port];
+          end
+        end
       end
     end
   end
 
   assign req_ready_o = grant;
+
+  // the head moves on once it is idle or granted
+  if (RoundRobin > 0) begin : gen_head
+    logic head_done;
+
+    assign head_valid = req_valid_i[PriorityPorts+32'(head_q)];
+    assign head_done  = !head_valid || grant[PriorityPorts+32'(head_q)];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_q <= '0;
+      end else if (head_done) begin
+        head_q <= (32'(head_q) == RoundRobin - 1) ? '0 : head_q + 1'b1;
+      end
+    end
+  end else begin : gen_no_head
+    assign head_valid = 1'b0;
+    assign head_q     = '0;
+  end
 
   // ==========================================================================
   // Bank commands
@@ -75,13 +132,15 @@ module gn_bankbuf
   logic [Banks-1:0][   RowIdBits-1:0] bank_row;
   logic [Banks-1:0][LanesPerBank-1:0] bank_lanes;
   logic [Banks-1:0][    WordBits-1:0] bank_wdata;
+  logic [Banks-1:0][   RowIdBits-1:0] scrub_row;
 
-  // one-hot selection, since granted requests never share a bank
+  // A scrub is a read-modify-write that replaces no lane. Granted requests and
+  // scrubs never share a bank, so the selection is one-hot.
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
-      bank_take[bank]  = 1'b0;
-      bank_write[bank] = 1'b0;
-      bank_row[bank]   = '0;
+      bank_take[bank]  = scrub_grant[bank];
+      bank_write[bank] = scrub_grant[bank];
+      bank_row[bank]   = scrub_grant[bank] ? scrub_row[bank] : '0;
       bank_lanes[bank] = '0;
       bank_wdata[bank] = '0;
       for (int port = 0; port < NumPorts; port++) begin
@@ -98,6 +157,7 @@ module gn_bankbuf
   end
 
   logic [Banks-1:0]                   s1_write_q;
+  logic [Banks-1:0]                   s1_scrub_q;
   logic [Banks-1:0][   RowIdBits-1:0] s1_row_q;
   logic [Banks-1:0][LanesPerBank-1:0] s1_lanes_q;
   logic [Banks-1:0][    WordBits-1:0] s1_wdata_q;
@@ -107,10 +167,12 @@ module gn_bankbuf
       s1_valid_q <= '0;
       s1_write_q <= '0;
       s1_rmw_q   <= '0;
+      s1_scrub_q <= '0;
     end else begin
       s1_valid_q <= bank_take;
       s1_write_q <= bank_write;
       s1_rmw_q   <= bank_rmw;
+      s1_scrub_q <= scrub_grant;
     end
   end
 
@@ -130,6 +192,7 @@ module gn_bankbuf
 
   logic [Banks-1:0]                    s2_read_q;
   logic [Banks-1:0]                    s2_rmw_q;
+  logic [Banks-1:0]                    s2_scrub_q;
   logic [Banks-1:0][    RowIdBits-1:0] s2_row_q;
   logic [Banks-1:0][ LanesPerBank-1:0] s2_lanes_q;
   logic [Banks-1:0][     WordBits-1:0] s2_wdata_q;
@@ -137,6 +200,7 @@ module gn_bankbuf
   logic [Banks-1:0][     WordBits-1:0] raw_data;
   logic [Banks-1:0][WordCheckBits-1:0] raw_check;
   logic [Banks-1:0][     WordBits-1:0] corrected;
+  logic [Banks-1:0][WordCheckBits-1:0] corrected_check;
   logic [Banks-1:0][ LanesPerBank-1:0] lane_single;
   logic [Banks-1:0][ LanesPerBank-1:0] lane_double;
 
@@ -156,8 +220,9 @@ module gn_bankbuf
       );
     end
 
-    // Lanes that a partial write leaves alone go back with their stored check
-    // bits, so an error in them stays visible to the next read.
+    // Lanes that a read-modify-write leaves alone go back corrected, which
+    // scrubs a single-bit error. A lane with a double-bit error goes back as
+    // stored, so the next read still reports it.
     always_comb begin
       if (s2_rmw_q[bank]) begin
         ce      = 1'b1;
@@ -167,9 +232,12 @@ module gn_bankbuf
           if (s2_lanes_q[bank][lane]) begin
             wdata[lane*LaneBits+:LaneBits]    = s2_wdata_q[bank][lane*LaneBits+:LaneBits];
             wcheck[lane*CheckBits+:CheckBits] = s2_wcheck_q[bank][lane*CheckBits+:CheckBits];
-          end else begin
+          end else if (lane_double[bank][lane]) begin
             wdata[lane*LaneBits+:LaneBits]    = raw_data[bank][lane*LaneBits+:LaneBits];
             wcheck[lane*CheckBits+:CheckBits] = raw_check[bank][lane*CheckBits+:CheckBits];
+          end else begin
+            wdata[lane*LaneBits+:LaneBits]    = corrected[bank][lane*LaneBits+:LaneBits];
+            wcheck[lane*CheckBits+:CheckBits] = corrected_check[bank][lane*CheckBits+:CheckBits];
           end
         end
       end else begin
@@ -205,7 +273,7 @@ module gn_bankbuf
         .rdata_o(raw_check[bank])
     );
 
-    // decode
+    // decode and re-encode the corrected lanes
     for (genvar lane = 0; lane < LanesPerBank; lane++) begin : gen_decode
       gn_secded_dec u_dec (
           .data_i  (raw_data[bank][lane*LaneBits+:LaneBits]),
@@ -214,11 +282,18 @@ module gn_bankbuf
           .single_o(lane_single[bank][lane]),
           .double_o(lane_double[bank][lane])
       );
+
+      gn_secded_enc u_fix (
+          .data_i (corrected[bank][lane*LaneBits+:LaneBits]),
+          .check_o(corrected_check[bank][lane*CheckBits+:CheckBits])
+      );
     end
 
     always_ff @(posedge clk_i) begin
+      if (s1_valid_q[bank]) begin
+        s2_row_q[bank] <= s1_row_q[bank];
+      end
       if (s1_rmw_q[bank]) begin
-        s2_row_q[bank]    <= s1_row_q[bank];
         s2_lanes_q[bank]  <= s1_lanes_q[bank];
         s2_wdata_q[bank]  <= s1_wdata_q[bank];
         s2_wcheck_q[bank] <= s1_check;
@@ -228,13 +303,101 @@ module gn_bankbuf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_read_q <= '0;
-      s2_rmw_q  <= '0;
+      s2_read_q  <= '0;
+      s2_rmw_q   <= '0;
+      s2_scrub_q <= '0;
     end else begin
-      s2_read_q <= s1_valid_q & ~s1_write_q;
-      s2_rmw_q  <= s1_valid_q & s1_rmw_q;
+      s2_read_q  <= s1_valid_q & ~s1_write_q;
+      s2_rmw_q   <= s1_valid_q & s1_rmw_q;
+      s2_scrub_q <= s1_valid_q & s1_scrub_q;
     end
   end
+
+  // ==========================================================================
+  // Corrected-lane count and scrub queue
+  // ==========================================================================
+
+  // A client read or read-modify-write counts every lane it finds corrected,
+  // unless a scrub of the same row is queued or in its read cycle, because
+  // the read that queued the scrub has counted those lanes. A read that counts
+  // a lane queues a scrub of its row. A scrub counts nothing.
+  logic [    Banks-1:0][LanesPerBank-1:0]                lane_counted;
+  logic [    Banks-1:0]                                  row_pending;
+  logic [    Banks-1:0]                                  scrub_push;
+  logic [    Banks-1:0][  ScrubSlots-1:0]                slot_valid_q;
+  logic [    Banks-1:0][  ScrubSlots-1:0][RowIdBits-1:0] slot_row_q;
+  logic [    Banks-1:0][ScrubPtrBits-1:0]                slot_head_q;
+  logic [    Banks-1:0][ScrubPtrBits-1:0]                slot_tail_q;
+  logic [CountBits-1:0]                                  count;
+  logic [CountBits-1:0]                                  ecc_count_q;
+
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      row_pending[bank] = s1_valid_q[bank] && s1_scrub_q[bank] && (s1_row_q[bank] == s2_row_q[bank]);
+      for (int slot = 0; slot < ScrubSlots; slot++) begin
+        if (slot_valid_q[bank][slot] && (slot_row_q[bank][slot] == s2_row_q[bank])) begin
+          row_pending[bank] = 1'b1;
+        end
+      end
+
+      lane_counted[bank] = '0;
+      if (s2_read_q[bank] && !row_pending[bank]) begin
+        lane_counted[bank] = lane_single[bank];
+      end else if (s2_rmw_q[bank] && !s2_scrub_q[bank] && !row_pending[bank]) begin
+        lane_counted[bank] = lane_single[bank] & ~s2_lanes_q[bank];
+      end
+      scrub_push[bank]    = s2_read_q[bank] && (lane_counted[bank] != '0);
+
+      scrub_waiting[bank] = slot_valid_q[bank][slot_head_q[bank]];
+      scrub_row[bank]     = slot_row_q[bank][slot_head_q[bank]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+      slot_head_q  <= '0;
+      slot_tail_q  <= '0;
+    end else begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (scrub_grant[bank]) begin
+          slot_valid_q[bank][slot_head_q[bank]] <= 1'b0;
+          slot_head_q[bank] <= slot_head_q[bank] + 1'b1;
+        end
+        if (scrub_push[bank] && !slot_valid_q[bank][slot_tail_q[bank]]) begin
+          slot_valid_q[bank][slot_tail_q[bank]] <= 1'b1;
+          slot_tail_q[bank] <= slot_tail_q[bank] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (scrub_push[bank] && !slot_valid_q[bank][slot_tail_q[bank]]) begin
+        slot_row_q[bank][slot_tail_q[bank]] <= s2_row_q[bank];
+      end
+    end
+  end
+
+  always_comb begin
+    count = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int lane = 0; lane < LanesPerBank; lane++) begin
+        count += CountBits'(lane_counted[bank][lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_count_q <= '0;
+    end else begin
+      ecc_count_q <= count;
+    end
+  end
+
+  assign ecc_count_o = ecc_count_q;
 
   // ==========================================================================
   // Read responses
@@ -296,17 +459,20 @@ module gn_bankbuf
     end
   end
 
-  assign ecc_corrected_o = |rsp_single_q;
-
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  localparam int WaitBound = 2 * RoundRobin - 1;
+
   // Build per-port and per-bank terms outside the generate loops. A local
   // inside each loop copy was shared between the copies in simulation.
   logic [NumPorts-1:0]               req_stall;
   logic [   Banks-1:0][NumPorts-1:0] bank_claims;
+  logic [   Banks-1:0]               urgent_taken;
+  logic [   Banks-1:0]               s1_urgent_q;
+  logic                              excused;
 
   assign req_stall = req_valid_i & ~req_ready_o;
 
@@ -318,8 +484,35 @@ module gn_bankbuf
     end
   end
 
+  // banks that a priority port or a scrub holds or claims in this cycle
+  always_comb begin
+    urgent_taken = scrub_grant;
+    for (int port = 0; port < int'(PriorityPorts); port++) begin
+      if (req_valid_i[port]) begin
+        urgent_taken |= req_banks_i[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_urgent_q <= '0;
+    end else begin
+      s1_urgent_q <= (urgent_taken & bank_take) & bank_rmw;
+    end
+  end
+
+  // A round-robin wait is not counted in a cycle in which a priority port or a
+  // scrub holds a bank that the head asks for.
+  assign excused = head_valid && ((req_banks_i[PriorityPorts+32'(head_q)]
+                   & (urgent_taken | (busy & s1_urgent_q))) != '0);
+
   if (Rows * RowBits / 8 != Bytes) begin : gen_bad_size
     $error("gn_bankbuf: %0d bytes is not a whole number of %0d-byte rows", Bytes, RowBits / 8);
+  end
+
+  if (PriorityPorts > NumPorts) begin : gen_bad_priority
+    $error("gn_bankbuf: %0d priority ports of %0d", PriorityPorts, NumPorts);
   end
 
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port_checks
@@ -344,15 +537,78 @@ module gn_bankbuf
     a_read_latency :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         grant[port] && !req_write_i[port] |-> ##3 rsp_valid_o[port]);
+
+  end
+
+  // a priority port waits at most one cycle unless an earlier priority port asks for its banks
+  if (PriorityPorts > 0) begin : gen_priority_checks
+    logic [PriorityPorts-1:0] higher_overlap;
+    logic [PriorityPorts-1:0] stalled_q;
+
+    always_comb begin
+      for (int port = 0; port < int'(PriorityPorts); port++) begin
+        higher_overlap[port] = 1'b0;
+        for (int other = 0; other < port; other++) begin
+          if (req_valid_i[other] && (req_banks_i[other] & req_banks_i[port]) != '0) begin
+            higher_overlap[port] = 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stalled_q <= '0;
+      end else begin
+        stalled_q <= req_stall[PriorityPorts-1:0] & ~higher_overlap;
+      end
+    end
+
+    for (genvar port = 0; port < PriorityPorts; port++) begin : gen_port
+      a_priority_wait :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          req_stall[port] && !higher_overlap[port] |-> !stalled_q[port]);
+    end
+  end
+
+  // a round-robin port is granted within its bound of cycles that are not excused
+  if (RoundRobin > 0) begin : gen_round_robin_checks
+    logic [RoundRobin-1:0][31:0] wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= '0;
+      end else begin
+        for (int index = 0; index < int'(RoundRobin); index++) begin
+          if (!req_stall[int'(PriorityPorts)+index]) begin
+            wait_q[index] <= '0;
+          end else if (!excused) begin
+            wait_q[index] <= wait_q[index] + 1;
+          end
+        end
+      end
+    end
+
+    for (genvar index = 0; index < RoundRobin; index++) begin : gen_port
+      a_round_robin_wait :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          req_stall[PriorityPorts+index] && !excused |-> wait_q[index] < 32'(WaitBound));
+    end
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank_checks
     a_one_owner :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_claims[bank]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        {bank_claims[bank], scrub_grant[bank]}
+    ));
 
     a_rmw_holds_bank :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        s1_valid_q[bank] && s1_rmw_q[bank] |-> bank_claims[bank] == '0);
+        s1_valid_q[bank] && s1_rmw_q[bank] |-> bank_claims[bank] == '0 && !scrub_grant[bank]);
+
+    a_scrub_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        scrub_push[bank] |-> !slot_valid_q[bank][slot_tail_q[bank]]);
   end
 `endif
 

@@ -5,7 +5,8 @@
 module gn_wfifo
   import gn_pkg::*;
 #(
-    parameter gn_cfg_t Cfg = GnCfgFull,
+    parameter gn_cfg_t     Cfg     = GnCfgFull,
+    parameter int unsigned EccBits = 1,
 
     localparam int unsigned RowBytes    = Cfg.burst_bytes,
     localparam int unsigned Rows        = Cfg.wfifo_bytes / RowBytes,
@@ -38,7 +39,7 @@ module gn_wfifo
     input  logic [ Macros-1:0][RowIdBits-1:0] rd_addr_i,
     output logic                              rdata_valid_o,
     output logic [RowBits-1:0]                rdata_o,
-    output logic                              rdata_single_o,
+    output logic [EccBits-1:0]                rdata_single_o,
     output logic                              rdata_double_o,
 
     // row release
@@ -51,6 +52,7 @@ module gn_wfifo
   localparam int unsigned WordCheckBits = LanesPerWord * CheckBits;
   localparam int unsigned CheckWords = 256;
   localparam int unsigned CheckAddrBits = $clog2(CheckWords);
+  localparam int unsigned CountBits = $clog2(Macros * LanesPerWord + 1);
 
   // ==========================================================================
   // Access slots
@@ -216,10 +218,29 @@ module gn_wfifo
   end
 
   // Read data leaves straight from the decoders in the cycle after the grant,
-  // so the consumer registers it.
-  assign rdata_valid_o  = rdata_valid_q;
-  assign rdata_o        = corrected;
-  assign rdata_single_o = rdata_valid_q && (|lane_single);
+  // so the consumer registers it. The single-error output counts the corrected
+  // lanes of the read, saturated to its width.
+  localparam int unsigned EccMax = 2 ** EccBits - 1;
+
+  logic [CountBits-1:0] single_count;
+
+  always_comb begin
+    single_count = '0;
+    for (int macro = 0; macro < Macros; macro++) begin
+      for (int lane = 0; lane < LanesPerWord; lane++) begin
+        single_count += CountBits'(lane_single[macro][lane]);
+      end
+    end
+  end
+
+  assign rdata_valid_o = rdata_valid_q;
+  assign rdata_o = corrected;
+  if (EccBits >= CountBits) begin : gen_count
+    assign rdata_single_o = rdata_valid_q ? EccBits'(single_count) : '0;
+  end else begin : gen_saturate
+    assign rdata_single_o = !rdata_valid_q ? '0
+                          : (32'(single_count) > EccMax) ? EccBits'(EccMax) : EccBits'(single_count);
+  end
   assign rdata_double_o = rdata_valid_q && (|lane_double);
 
   // ==========================================================================

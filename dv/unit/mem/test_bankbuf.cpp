@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <array>
 #include <initializer_list>
+#include <map>
 #include <cstdint>
 #include <deque>
 #include <memory>
@@ -64,9 +65,18 @@ struct Response {
 
 struct Traffic {
   unsigned request_percent = 0;
+  unsigned priority_percent = 0;
   unsigned write_percent = 50;
   unsigned partial_percent = 50;
 };
+
+struct Scrub {
+  unsigned row = 0;
+  uint64_t ready = 0;
+};
+
+constexpr unsigned kScrubSlots = 4;
+constexpr unsigned kScrubDelay = 3;
 
 // ============================================================================
 // Bench
@@ -102,8 +112,8 @@ class Bench {
     drop_in_flight();
   }
 
-  // Writes granted shortly before a reset may or may not have landed, so
-  // those words are written again before they are read.
+  // Writes and scrubs granted shortly before a reset may or may not have
+  // landed, so those words are written again before they are read.
   void reset_in_traffic() {
     std::deque<Request> rewrites;
     for (unsigned row = 0; row < kRows; row++) {
@@ -121,11 +131,12 @@ class Bench {
   void cycle(const Traffic& traffic) {
     for (unsigned port = 0; port < kPorts; port++) {
       if (pending_[port]) continue;
+      const unsigned percent = port < kPriority ? traffic.priority_percent : traffic.request_percent;
       if (!directed_[port].empty()) {
         request_[port] = directed_[port].front();
         directed_[port].pop_front();
         pending_[port] = true;
-      } else if (traffic.request_percent > 0 && chance(rng_, traffic.request_percent)) {
+      } else if (percent > 0 && chance(rng_, percent)) {
         request_[port] = random_request(traffic);
         pending_[port] = true;
       }
@@ -135,30 +146,57 @@ class Bench {
     top_->clk_i = 0;
     top_->eval();
 
-    // arbiter model: fixed priority over banks not held by a read-modify-write
-    unsigned free = ~held_ & 0xffu;
+    // arbiter model: priority ports in order, then queued scrubs, then the
+    // other ports in turn from the head. Priority ports and the head claim
+    // their banks when they wait.
+    unsigned taken = held_;
     bool grant[kPorts] = {};
-    for (unsigned port = 0; port < kPorts; port++) {
-      if (pending_[port] && (request_[port].banks & ~free) == 0) {
-        grant[port] = true;
-        free &= ~request_[port].banks;
-      } else if (pending_[port]) {
-        conflicts++;
+    for (unsigned port = 0; port < kPriority; port++) {
+      if (!pending_[port]) continue;
+      grant[port] = (request_[port].banks & taken) == 0;
+      taken |= request_[port].banks;
+    }
+    unsigned scrubs = 0;
+    for (unsigned bank = 0; bank < kBanks; bank++) {
+      if (!scrub_[bank].empty() && scrub_[bank].front().ready <= cycle_ && ((taken >> bank) & 1) == 0) {
+        scrubs |= 1u << bank;
       }
-      checker.expect(((top_->req_ready_o >> port) & 1) == grant[port],
-                     "req_ready_o matches fixed-priority arbiter model");
+    }
+    taken |= scrubs;
+    for (unsigned step = 0; step < kRoundRobin; step++) {
+      const unsigned index = (head_ + step) % kRoundRobin;
+      const unsigned port = kPriority + index;
+      if (!pending_[port]) continue;
+      if ((request_[port].banks & taken) == 0) {
+        grant[port] = true;
+        taken |= request_[port].banks;
+      } else if (step == 0) {
+        taken |= request_[port].banks;
+      }
+    }
+    if (kRoundRobin > 0 && (!pending_[kPriority + head_] || grant[kPriority + head_])) {
+      head_ = (head_ + 1) % kRoundRobin;
+    }
+    for (unsigned port = 0; port < kPorts; port++) {
+      if (pending_[port] && !grant[port]) conflicts++;
+      checker.expect(((top_->req_ready_o >> port) & 1) == grant[port], "req_ready_o matches arbiter model");
     }
     check_responses();
 
+    // waits as the design grants them
     for (unsigned port = 0; port < kPorts; port++) {
-      if (pending_[port] && !grant[port]) wait_[port]++;
-      if (grant[port]) {
+      const bool ready = (top_->req_ready_o >> port) & 1;
+      if (pending_[port] && !ready) wait_[port]++;
+      if (pending_[port] && ready) {
         longest_wait[port] = std::max(longest_wait[port], wait_[port]);
         wait_[port] = 0;
       }
     }
 
-    unsigned held = 0;
+    unsigned held = scrubs;
+    for (unsigned bank = 0; bank < kBanks; bank++) {
+      if ((scrubs >> bank) & 1) apply_scrub(bank);
+    }
     for (unsigned port = 0; port < kPorts; port++) {
       if (!grant[port]) continue;
       const Request& request = request_[port];
@@ -237,8 +275,14 @@ class Bench {
     for (unsigned port = 0; port < kPorts; port++) {
       if (pending_[port] || !directed_[port].empty() || !expected_[port].empty()) return false;
     }
-    return true;
+    for (unsigned bank = 0; bank < kBanks; bank++) {
+      if (!scrub_[bank].empty()) return false;
+    }
+    return count_due_.empty();
   }
+
+  long scrubs_done = 0;
+  long scrubs_dropped = 0;
 
   Request whole_write(unsigned row, unsigned banks) {
     Request request;
@@ -312,40 +356,84 @@ class Bench {
     top_->req_write_i = write;
   }
 
+  // A read-modify-write counts the corrected lanes it keeps, unless a scrub of
+  // the row is queued, and writes them back corrected.
   unsigned apply_write(const Request& request) {
     unsigned rmw = 0;
+    long counted = 0;
     for (unsigned bank = 0; bank < kBanks; bank++) {
       if (((request.banks >> bank) & 1) == 0) continue;
       const unsigned nibble = (request.lanes >> (bank * kLanesPerBank)) & 0xf;
       if (nibble != 0xf) rmw |= 1u << bank;
+      const bool pending = scrub_queued(bank, request.row);
       for (unsigned offset = 0; offset < kLanesPerBank; offset++) {
-        if (((nibble >> offset) & 1) == 0) continue;
         const unsigned lane = bank * kLanesPerBank + offset;
-        data_[request.row][lane] = request.data[lane];
-        error_[request.row][lane] = Error::kNone;
+        if ((nibble >> offset) & 1) {
+          data_[request.row][lane] = request.data[lane];
+          error_[request.row][lane] = Error::kNone;
+        } else if (error_[request.row][lane] == Error::kSingle) {
+          counted += !pending;
+          error_[request.row][lane] = Error::kNone;
+        }
       }
     }
     if (rmw != 0) partial_grants++;
+    if (counted != 0) count_due_[cycle_ + kScrubDelay] += counted;
     return rmw;
   }
 
+  bool scrub_queued(unsigned bank, unsigned row) const {
+    for (const Scrub& scrub : scrub_[bank]) {
+      if (scrub.row == row) return true;
+    }
+    return false;
+  }
+
+  // A scrub rewrites its word with every single-bit error corrected.
+  void apply_scrub(unsigned bank) {
+    const unsigned row = scrub_[bank].front().row;
+    scrub_[bank].pop_front();
+    for (unsigned offset = 0; offset < kLanesPerBank; offset++) {
+      Error& error = error_[row][bank * kLanesPerBank + offset];
+      if (error == Error::kSingle) error = Error::kNone;
+    }
+    last_access_[row][bank] = cycle_;
+    last_write_[row][bank] = cycle_;
+    scrubs_done++;
+  }
+
+  // A read counts its corrected lanes and queues a scrub of the row, unless a
+  // scrub of the row is already queued.
   Response expect_read(const Request& request) {
     Response response;
     response.due = cycle_ + kLatency;
     response.banks = request.banks;
-    for (unsigned lane = 0; lane < kLanes; lane++) {
-      if (((request.banks >> (lane / kLanesPerBank)) & 1) == 0) continue;
-      const Error error = error_[request.row][lane];
-      response.data[lane] = data_[request.row][lane];
-      response.compare[lane] = error != Error::kDouble;
-      response.single |= error == Error::kSingle;
-      response.double_error |= error == Error::kDouble;
+    long counted = 0;
+    for (unsigned bank = 0; bank < kBanks; bank++) {
+      if (((request.banks >> bank) & 1) == 0) continue;
+      unsigned singles = 0;
+      for (unsigned offset = 0; offset < kLanesPerBank; offset++) {
+        const unsigned lane = bank * kLanesPerBank + offset;
+        const Error error = error_[request.row][lane];
+        response.data[lane] = data_[request.row][lane];
+        response.compare[lane] = error != Error::kDouble;
+        response.single |= error == Error::kSingle;
+        response.double_error |= error == Error::kDouble;
+        singles += error == Error::kSingle;
+      }
+      if (singles == 0 || scrub_queued(bank, request.row)) continue;
+      counted += singles;
+      if (scrub_[bank].size() < kScrubSlots) {
+        scrub_[bank].push_back(Scrub{request.row, cycle_ + kScrubDelay});
+      } else {
+        scrubs_dropped++;
+      }
     }
+    if (counted != 0) count_due_[cycle_ + kScrubDelay] += counted;
     return response;
   }
 
   void check_responses() {
-    bool corrected = false;
     for (unsigned port = 0; port < kPorts; port++) {
       const bool valid = (top_->rsp_valid_o >> port) & 1;
       const bool due = !expected_[port].empty() && expected_[port].front().due == cycle_;
@@ -368,10 +456,16 @@ class Bench {
       doubles_seen += double_error;
       last_single_[port] = single;
       last_double_[port] = double_error;
-      corrected |= response.single;
       expected_[port].pop_front();
     }
-    checker.expect(top_->ecc_corrected_o == corrected, "ecc_corrected_o pulses with a correction");
+    long due = 0;
+    auto found = count_due_.find(cycle_);
+    if (found != count_due_.end()) {
+      due = found->second;
+      count_due_.erase(found);
+    }
+    checker.expect(static_cast<long>(top_->ecc_corrected_o) == due,
+                   "ecc_corrected_o counts the corrected lanes three cycles after the grant");
     corrected_pulses += top_->ecc_corrected_o;
   }
 
@@ -398,7 +492,10 @@ class Bench {
       directed_[port].clear();
       expected_[port].clear();
     }
+    for (auto& queue : scrub_) queue.clear();
+    count_due_.clear();
     held_ = 0;
+    head_ = 0;
   }
 
   std::unique_ptr<VerilatedContext> context_;
@@ -411,6 +508,9 @@ class Bench {
   uint64_t last_access_[kRows][kBanks] = {};
   uint64_t last_write_[kRows][kBanks] = {};
   unsigned held_ = 0;
+  unsigned head_ = 0;
+  std::deque<Scrub> scrub_[kBanks];
+  std::map<uint64_t, long> count_due_;
   bool last_single_[kPorts] = {};
   bool last_double_[kPorts] = {};
   long wait_[kPorts] = {};
@@ -449,16 +549,26 @@ static double stream_rate(Bench& bench, const Request& pattern, unsigned count) 
 }
 
 // Longest wait of each port while the round-robin ports all write part of bank 0 back to back, so
-// that every grant holds the bank for two cycles. The priority ports add the pattern given by
-// priority(), and the run ends with every queue drained.
+// that every grant holds the bank for two cycles, or with the two-bank pattern of wide. The
+// priority ports add the pattern given by priority(), and the run ends with every queue drained.
 template <typename Pattern>
-static void contend(Bench& bench, unsigned cycles, Pattern priority) {
+static void contend(Bench& bench, unsigned cycles, Pattern priority, bool wide = false) {
   const Traffic idle;
   bench.clear_waits();
   const uint64_t start = bench.now();
   while (bench.now() - start < cycles && !bench.watchdog_expired()) {
     for (unsigned port = kPriority; port < kPorts; port++) {
-      bench.queue(port, bench.partial_write((bench.now() + port) % kRows, 0));
+      const unsigned row = (bench.now() + port) % kRows;
+      const uint64_t time = bench.now() - start;
+      if (!wide) {
+        bench.queue(port, bench.partial_write(row, 0));
+      } else if (port == kPorts - 1 && time >= 2) {
+        Request request = bench.partial_write(row, 0);
+        request.banks = 0x3;
+        bench.queue(port, request);
+      } else if (port - kPriority < 2 && time >= port - kPriority) {
+        bench.queue(port, bench.partial_write(row, port - kPriority));
+      }
     }
     priority(bench.now() - start);
     bench.cycle(idle);
@@ -480,6 +590,14 @@ static void arbitration(Bench& bench) {
               rr_only, kWaitBound);
   bench.checker.expect(rr_only == static_cast<long>(kWaitBound),
                        "round-robin clients wait exactly the bound in the worst case");
+
+  // One client writes part of banks 0 and 1. Two others, started a cycle apart, write part of bank 0
+  // and of bank 1, so the two banks are never free together unless the client claims them.
+  contend(bench, 4000, [](uint64_t) {}, true);
+  const long wide = longest(bench, kPorts - 1, kPorts);
+  std::printf("longest wait of a two-bank client among one-bank clients: %ld cycles (bound %u)\n", wide,
+              kWaitBound);
+  bench.checker.expect(wide <= static_cast<long>(kWaitBound), "a two-bank client is not starved");
   if (kPriority == 0) return;
 
   // output-stationary drain: port 0 writes whole rows for 32 cycles of every 73
@@ -616,8 +734,10 @@ int main(int argc, char** argv) {
   // random traffic with contention on every port, errors injected
   Traffic busy;
   busy.request_percent = 70;
+  busy.priority_percent = 15;
   Traffic light;
   light.request_percent = 25;
+  light.priority_percent = 10;
   const uint64_t reset_at = bench.now() + 40000;
   for (int cycle = 0; cycle < 80000 && !bench.watchdog_expired(); cycle++) {
     const bool near_reset = bench.now() + 20 > reset_at && bench.now() < reset_at + 200;
@@ -635,8 +755,9 @@ int main(int argc, char** argv) {
   std::printf("\nreads %ld, writes %ld (partial %ld), blocked %ld, rewrites after reset %ld\n",
               bench.read_grants, bench.write_grants, bench.partial_grants, bench.conflicts,
               bench.rewrites_after_reset);
-  std::printf("injected %ld errors, %ld responses single, %ld double, %ld corrected pulses\n",
-              bench.injected, bench.singles_seen, bench.doubles_seen, bench.corrected_pulses);
+  std::printf("injected %ld errors, %ld responses single, %ld double, %ld lanes counted, %ld scrubs\n",
+              bench.injected, bench.singles_seen, bench.doubles_seen, bench.corrected_pulses,
+              bench.scrubs_done);
   for (unsigned port = 0; port < kPorts; port++) {
     bench.checker.expect(bench.grants[port] > 1000, "every port was granted");
   }
@@ -644,6 +765,8 @@ int main(int argc, char** argv) {
   bench.checker.expect(bench.conflicts > 5000, "bank conflicts were exercised");
   bench.checker.expect(bench.singles_seen > 100, "single errors were seen and corrected");
   bench.checker.expect(bench.doubles_seen > 20, "double errors were seen and flagged");
+  bench.checker.expect(bench.scrubs_done > 100, "corrected words were scrubbed");
+  bench.checker.expect(bench.scrubs_dropped == 0, "no scrub was dropped");
   bench.checker.expect(!bench.watchdog_expired(), "cycle watchdog");
   bench.final();
   return bench.checker.finish();

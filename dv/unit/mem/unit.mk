@@ -31,7 +31,7 @@ $(MEM_BUILD)/fifo/Vgn_mem_fifo_tb: $(MEM_SOURCES) $(MEM_DV)/gn_mem_fifo_tb.sv \
 $(MEM_BUILD)/wfifo/Vgn_wfifo: $(MEM_SOURCES) $(MEM_DV)/mem_public.vlt $(MEM_DV)/test_wfifo.cpp \
     $(MEM_DV)/tb_common.h $(MEM_DV)/tb_flip.h
 	@mkdir -p $(@D)
-	$(VERILATOR) $(MEM_VFLAGS) --vpi --Mdir $(MEM_BUILD)/wfifo --top-module gn_wfifo \
+	$(VERILATOR) $(MEM_VFLAGS) --vpi --Mdir $(MEM_BUILD)/wfifo --top-module gn_wfifo -GEccBits=6 \
 	    $(MEM_DV)/mem_public.vlt $(MEM_SOURCES) $(MEM_DV)/test_wfifo.cpp
 
 MEM_BANKBUF_DEPS := $(MEM_SOURCES) $(MEM_DV)/mem_public.vlt $(MEM_DV)/test_bankbuf.cpp \
@@ -39,12 +39,12 @@ MEM_BANKBUF_DEPS := $(MEM_SOURCES) $(MEM_DV)/mem_public.vlt $(MEM_DV)/test_bankb
 
 $(MEM_BUILD)/abuf/Vgn_abuf: $(MEM_BANKBUF_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(MEM_VFLAGS) --vpi --Mdir $(MEM_BUILD)/abuf --top-module gn_abuf -GNumPorts=3 \
+	$(VERILATOR) $(MEM_VFLAGS) --vpi --Mdir $(MEM_BUILD)/abuf --top-module gn_abuf -GNumPorts=3 -GEccBits=6 \
 	    -CFLAGS -DNUM_PORTS=3 $(MEM_DV)/mem_public.vlt $(MEM_SOURCES) $(MEM_DV)/test_bankbuf.cpp
 
 $(MEM_BUILD)/accbuf/Vgn_accbuf: $(MEM_BANKBUF_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(MEM_VFLAGS) --vpi --Mdir $(MEM_BUILD)/accbuf --top-module gn_accbuf -GNumPorts=13 \
+	$(VERILATOR) $(MEM_VFLAGS) --vpi --Mdir $(MEM_BUILD)/accbuf --top-module gn_accbuf -GNumPorts=13 -GEccBits=6 \
 	    -CFLAGS -DNUM_PORTS=13 -CFLAGS -DPRIORITY_PORTS=8 -CFLAGS -DBANKBUF_ACC $(MEM_DV)/mem_public.vlt $(MEM_SOURCES) \
 	    $(MEM_DV)/test_bankbuf.cpp
 
