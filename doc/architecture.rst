@@ -204,6 +204,33 @@ item have landed. The write engine takes pieces of results and coalesces
 consecutive ones into 64-byte aligned beats with WSTRB and bursts of up to
 four beats that never cross 256 bytes.
 
+The address generator hands over one burst per cycle. A reserved burst can
+bring a second burst along in the same cycle, either the rest of its row past
+the 256-byte boundary or the whole next row of dimension 1 when that row fits
+in one burst. Each read port queues up to eight bursts and takes two in one
+cycle, so both ports issue in the same cycle and rows shorter than a burst
+still load at 128 bytes per cycle, the rate that Tres of the cycle model
+assumes (interface specification, section 12). This holds when the row stride spreads the rows evenly over
+the two pseudo-channels. Weight bursts are always whole bursts and go one per
+cycle.
+
+A port issues at most one burst per cycle and paces its requests to two beats
+of data per cycle, twice the rate of its R channel. This still fills the
+latency window quickly at the start of a stream, but IDs that are freed
+together go out spread over several cycles. Sent back to back, their data
+would come due in the same cycles and leave the port idle later.
+
+The rates below were measured by ``make test-dma`` with the HBM model at
+latency 150, no jitter and 64 rows per stream.
+
+============ ==================== ================ ==========================================
+Row bytes    Strides              Tres (cycles)    Rate over both ports
+============ ==================== ================ ==========================================
+64           64, 128, 192, 320    32               128 B per cycle, load within Tres + Lr + 8
+128          128, 192, 384        64               128 B per cycle, load within Tres + Lr + 7
+192          192, 256, 448        96               128 B per cycle, load within Tres + Lr + 7
+============ ==================== ================ ==========================================
+
 7.2 Operand buffers
 -------------------
 
@@ -228,9 +255,102 @@ Each data macro has its own check macro (fakeram7_256x32, of which 64 words
 are used), because one read addresses every data macro at a different row.
 
 The activation and accumulator buffers are eight banks of 256 rows of 256
-bits. Clients have fixed priority and a request is granted when all its banks
-are free. Because the macros have no write mask, a write of a partial lane
-is a read-modify-write that holds its bank for two cycles.
+bits. A request names one row, a set of banks and, for a write, the lanes it
+replaces. It is granted when every bank it names is free, and read data
+returns three cycles after the grant. Because the macros have no write mask, a
+write of part of a bank's word is a read-modify-write that holds its bank for
+two cycles.
+
+Each buffer serves a fixed list of client ports. The first ports of the list
+are priority ports, which carry the streams that cannot stall, and the others
+are round-robin ports. The clients of this release are listed in the table
+below, with the rate each can reach when no other client holds its banks.
+
+================== ======== ================================================ ============ =========== ==========================
+Buffer             Ports    Client                                           Class        Banks       Rate
+================== ======== ================================================ ============ =========== ==========================
+Activation         0, 1     DMA landing of read ports 0 and 1                round-robin  2           64 B per cycle each
+Activation         2        Array operand feed                               round-robin  1 to 8      256 B per cycle
+Accumulator        0        Array results, OS drain (whole rows)             priority     8           256 B per cycle
+Accumulator        0 to 7   Array results, IS drain, port p writes bank p    priority     1           32 B per cycle each
+Accumulator        8, 9     DMA landing of read ports 0 and 1                round-robin  2           64 B per cycle each
+Accumulator        10       Epilogue read of results                         round-robin  1 to 4      128 B per cycle
+Accumulator        11       Epilogue read of weight scales                   round-robin  2           64 B per cycle
+Accumulator        12       Epilogue read of the residual                    round-robin  1 or 2      64 B per cycle
+================== ======== ================================================ ============ =========== ==========================
+
+Arbitration runs once per cycle in three steps.
+
+1. Priority ports are taken in port order. A waiting priority port claims its
+   banks, so no later port can take them.
+2. Each bank with a queued scrub (below) gives its next cycle to the scrub if
+   the bank is still free.
+3. Round-robin ports are taken in turn, starting at the head. The head claims
+   its banks even when it is not granted, and it moves to the next port once
+   it is idle or granted.
+
+A round-robin port is therefore granted after at most ``2 Nrr - 1`` cycles
+of waiting, where ``Nrr`` is the number of round-robin ports. Cycles in which
+a priority port or a scrub holds or claims a bank that the head asks for are
+not counted. Every port ahead of it is head for at most two counted cycles,
+one while the write-back of an earlier read-modify-write blocks it and one in
+which it is granted, and the port itself waits at most one counted cycle as
+head. A priority port waits at most one cycle when no earlier priority port
+asks for its banks. The bound is carried by the assertions
+``a_round_robin_wait`` and ``a_priority_wait`` of ``gn_bankbuf``.
+
+Priority ports keep their rate, less one cycle after a read-modify-write of
+another client in their banks. A round-robin port is guaranteed one grant in
+every ``2 Nrr`` counted cycles and reaches its full rate when no other port
+shares its banks. The bounds of this release are given in the table below.
+An OS drain holds every bank for at most 32 consecutive cycles once per tile,
+and IS drains hold a bank for at most 4 cycles in every 8, which gives the
+bounds with priority traffic. Each scrub adds at most two cycles in its bank.
+
+==================== ====== ================================= ======== ========================
+Buffer               Nrr    Case                              Bound    Longest measured wait
+==================== ====== ================================= ======== ========================
+Activation           3      round-robin ports only            5        5 (``make test-mem``)
+Accumulator          5      round-robin ports only            9        9 (``make test-mem``)
+Accumulator          5      with an OS drain of 32 rows       41       41 (``make test-mem``)
+Accumulator          5      with IS drains                    21       21 (``make test-mem``)
+==================== ====== ================================= ======== ========================
+
+Corrected errors are counted per 64-bit lane, that is per SECDED code word
+with a corrected single-bit error, and reported as a count per cycle. A
+double-bit error is flagged to the reader and never counted. The weight FIFO
+counts every corrected lane of every read. It does not write corrected words
+back, because the feeder reads each word of a row once before it releases
+the row, and the next burst into the row replaces every lane.
+
+The activation and accumulator buffers count each stored single-bit error
+once, and write it back corrected.
+
+* A client read counts the corrected lanes of the banks it reads and queues a
+  scrub of that row in each such bank.
+* A scrub is a read-modify-write that replaces no lane. It re-reads the word,
+  so a write that came after the queuing read is never undone, and writes it
+  back with every single-bit error corrected. It counts nothing.
+* A client read-modify-write counts the corrected lanes it keeps and writes
+  them back corrected. Lanes that it replaces are not counted.
+* A lane with a double-bit error is written back as stored, so the next read
+  reports it again.
+* While a scrub of a row is queued or in its read cycle, reads and
+  read-modify-writes of that row in that bank count nothing, because the read
+  that queued the scrub has counted the lanes.
+
+Each bank queues up to four scrubs, oldest first. A queued scrub takes its
+bank at the first cycle that no priority port holds or claims, and round-robin
+reads of the bank wait behind it. The priority ports of the client lists above
+only write, so at most three reads of one bank are in flight when a scrub is
+queued and the queue cannot overflow. The assertion ``a_scrub_room`` checks
+this.
+
+The count reaches the PU through the ``ecc_corrected_o`` output of
+``gn_abuf`` and ``gn_accbuf`` and the ``rdata_single_o`` output of
+``gn_wfifo``. The parameter ``EccBits`` sets their width, and a count that
+does not fit is saturated. The default of one bit reports whether any lane was
+counted in the cycle.
 
 7.3 Systolic array
 ------------------
