@@ -215,7 +215,9 @@ the two pseudo-channels. Weight bursts are always whole bursts and go one per
 cycle.
 
 A port issues at most one burst per cycle and paces its requests to two beats
-of data per cycle, twice the rate of its R channel. This still fills the
+of data per cycle, twice the rate of its R channel. It keeps a count that
+adds the beats of each burst it issues and drops by two every cycle, and it
+issues a burst only while the count is at most two. This still fills the
 latency window quickly at the start of a stream, but IDs that are freed
 together go out spread over several cycles. Sent back to back, their data
 would come due in the same cycles and leave the port idle later.

@@ -34,6 +34,7 @@ constexpr int kDiscardSettle = 4;
 constexpr int kRreadyRun = 16;
 constexpr int kReservedWait = 3;
 constexpr int kReservedPipe = 12;
+constexpr uint64_t kPaceLimit = 2 + kBurst / kBeat;
 
 enum Class { kWeight = 0, kReserved = 1 };
 enum Dest { kAbuf = 0, kAccbuf = 1 };
@@ -165,6 +166,8 @@ struct ReadPort {
   bool full_mixed = false;
   int rready_low_run = 0;
   bool run_excused = false;
+  uint64_t paced = 0;
+  uint64_t last_ar = 0;
 };
 
 struct WriteBurst {
@@ -627,6 +630,13 @@ class Bench {
       g_check.expect(id >= 1 && id <= 63, std::string(where) + ": reserved ARID in 1..63");
       g_check.expect(!rp.busy_ids.count(id), std::string(where) + ": reserved ARID not outstanding");
       rp.busy_ids.insert(id);
+    }
+    // issue pacing: the requested beats, less two per cycle, stay within one burst of two
+    if (cfg.ar_ready_pct == 100) {
+      const uint64_t drained = 2 * (cycle - rp.last_ar);
+      rp.paced = (rp.paced > drained ? rp.paced - drained : 0) + len + 1;
+      rp.last_ar = cycle;
+      g_check.expect(rp.paced <= kPaceLimit, std::string(where) + ": requests paced to two beats per cycle");
     }
     rp.outstanding++;
     if (weight) rp.weight_outstanding++;
