@@ -210,9 +210,9 @@ the 256-byte boundary or the whole next row of dimension 1 when that row fits
 in one burst. Each read port queues up to eight bursts and takes two in one
 cycle, so both ports issue in the same cycle and rows shorter than a burst
 still load at 128 bytes per cycle, the rate that Tres of the cycle model
-assumes (interface specification, section 12). This holds when the row stride spreads the rows evenly over
-the two pseudo-channels. Weight bursts are always whole bursts and go one per
-cycle.
+assumes (interface specification, section 12). This holds when the row
+stride spreads the rows evenly over the two pseudo-channels. Weight bursts are
+always whole bursts and go one per cycle.
 
 A port issues at most one burst per cycle and paces its requests to two beats
 of data per cycle, twice the rate of its R channel. It keeps a count that
