@@ -2,6 +2,7 @@
 // test_dma.cpp : stream DMA unit tests against port models
 // ============================================================================
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -32,6 +33,8 @@ constexpr uint32_t kMemBytes = 1u << 24;
 constexpr int kDiscardSettle = 4;
 constexpr int kRreadyRun = 16;
 constexpr int kReservedWait = 3;
+constexpr int kReservedPipe = 12;
+constexpr uint64_t kPaceLimit = 2 + kBurst / kBeat;
 
 enum Class { kWeight = 0, kReserved = 1 };
 enum Dest { kAbuf = 0, kAccbuf = 1 };
@@ -163,6 +166,8 @@ struct ReadPort {
   bool full_mixed = false;
   int rready_low_run = 0;
   bool run_excused = false;
+  uint64_t paced = 0;
+  uint64_t last_ar = 0;
 };
 
 struct WriteBurst {
@@ -248,6 +253,8 @@ class Bench {
   uint64_t beats[2] = {0, 0};
   uint64_t first_w = 0;
   uint64_t last_w = 0;
+  uint64_t first_desc_cycle = 0;
+  uint64_t res_done_cycle = 0;
 
   Bench(uint64_t seed, const Config& config) : rng(seed), cfg(config) {
     context = std::make_unique<VerilatedContext>();
@@ -577,6 +584,7 @@ class Bench {
 
   void on_desc() {
     const Desc& desc = descs[next_desc];
+    if (next_desc == 0) first_desc_cycle = cycle;
     if (!stopped) {
       bool first_of_item = (next_desc == 0) || descs[next_desc - 1].item != desc.item;
       if (first_of_item) {
@@ -622,6 +630,13 @@ class Bench {
       g_check.expect(id >= 1 && id <= 63, std::string(where) + ": reserved ARID in 1..63");
       g_check.expect(!rp.busy_ids.count(id), std::string(where) + ": reserved ARID not outstanding");
       rp.busy_ids.insert(id);
+    }
+    // issue pacing: the requested beats, less two per cycle, stay within one burst of two
+    if (cfg.ar_ready_pct == 100) {
+      const uint64_t drained = 2 * (cycle - rp.last_ar);
+      rp.paced = (rp.paced > drained ? rp.paced - drained : 0) + len + 1;
+      rp.last_ar = cycle;
+      g_check.expect(rp.paced <= kPaceLimit, std::string(where) + ": requests paced to two beats per cycle");
     }
     rp.outstanding++;
     if (weight) rp.weight_outstanding++;
@@ -842,6 +857,7 @@ class Bench {
                      "res_done " + std::to_string(res_done_seen) + " after every beat landed");
     }
     res_done_seen++;
+    res_done_cycle = cycle;
   }
 
   void on_wr_done() {
@@ -1407,6 +1423,44 @@ void read_throughput(int latency) {
   }
 }
 
+// Reserved rows of at most three beats, with strides that spread them evenly over the ports. Tres
+// charges 128 bytes per cycle, which needs a burst on each port in the same cycle. Each port must
+// return its beats back to back, and the load must end within Tres + Lr and the pipeline.
+void test_short_rows() {
+  struct Shape {
+    uint32_t row;
+    uint32_t stride;
+  };
+  static const Shape kShapes[] = {{64, 64},   {64, 128},  {64, 192},  {64, 320},  {128, 128},
+                                  {128, 192}, {128, 384}, {192, 192}, {192, 256}, {192, 448}};
+  constexpr uint32_t kRows = 64;
+  for (const Shape& shape : kShapes) {
+    Config cfg;
+    cfg.latency = 150;
+    cfg.jitter = 0;
+    Bench bench(g_seed++, cfg);
+    bench.add_desc(reserved(0x400000, shape.row, kRows, shape.stride, kAbuf, 0x0000, 0, true));
+    char what[96];
+    std::snprintf(what, sizeof what, "%u-byte rows at stride %u", shape.row, shape.stride);
+    bench.run_until([&] { return bench.all_done(); }, 20000, what);
+    bench.final_checks(true);
+
+    const uint64_t bres = uint64_t{kRows} * shape.row;
+    const uint64_t tres = (bres + 127) / 128;
+    g_check.expect(bench.beats[0] == bench.beats[1], std::string(what) + ": rows spread evenly over the ports");
+    double rate = 0;
+    for (int p = 0; p < 2; p++) {
+      rate += 64.0 * bench.beats[p] / static_cast<double>(bench.last_beat[p] - bench.first_beat[p] + 1);
+    }
+    const uint64_t load = bench.res_done_cycle - bench.first_desc_cycle;
+    std::printf("  %s: %.1f B/cycle over both ports, load %llu cycles against Tres %llu + Lr %d\n", what, rate,
+                static_cast<unsigned long long>(load), static_cast<unsigned long long>(tres), cfg.latency);
+    g_check.expect(rate >= 127.0, std::string(what) + ": both ports return a beat every cycle");
+    g_check.expect(load <= tres + cfg.latency + kReservedPipe, std::string(what) + ": load within Tres + Lr");
+    g_check.expect(bench.err_seen == 0, std::string(what) + ": no error reported");
+  }
+}
+
 void test_read_throughput_150() { read_throughput(150); }
 void test_read_throughput_200() { read_throughput(200); }
 
@@ -1447,6 +1501,7 @@ int main(int argc, char** argv) {
       {"read_throughput_150", test_read_throughput_150},
       {"read_throughput_200", test_read_throughput_200},
       {"write_throughput", test_write_throughput},
+      {"short_rows", test_short_rows},
   };
   std::string only = (argc > 1 && argv[argc - 1][0] != '+') ? argv[argc - 1] : "";
   int cases_passed = 0;
