@@ -739,6 +739,11 @@ Any other shard                                               IS
 In this release IS runs only when K <= C for the chosen shape, so the
 stationary operand is one tile. An IS GEMM with K > C completes UNSUPPORTED.
 
+The weights stream in 256-byte bursts, each holding ``256/D`` rows of one
+panel (section 8.4). When D is below 32, a GEMM therefore completes
+UNSUPPORTED unless its panel length in rows (``Kp`` for OS, ``Np`` for IS) is
+a multiple of ``256/D``. For D = 32 this holds for every K and N.
+
 Activations, weight scales and residual are loaded at the start of a work
 item and must fit in the PU buffers. A GEMM completes UNSUPPORTED unless both
 limits hold:
@@ -877,18 +882,32 @@ For a GEMM submitted to an idle block, the bound uses the symbols of section
 
 ``T = 64 + Tres + 2 Lr + Tsteps + (2D + 32) + Ttail + Lb + 64``
 
-The terms are defined in the table.
+A tile is the C output columns that the array computes at once. While one
+tile computes, the results of the previous tile move into the accumulator
+buffer (an OS tile drains D rows) and its epilogue runs on the 16 vector
+lanes. A tile therefore takes the longest of its compute, its drain, its
+epilogue and its accumulator buffer traffic at 256 bytes per cycle. That
+traffic is the results written and read back by the epilogue (16 bytes per
+element), the C weight scales and the residual. The drain and epilogue of the
+last tile are the ``(2D + 32)`` and ``Ttail`` terms.
+
+The terms are defined in the table, with ``rsize`` the residual element size
+(counted only with RESIDUAL_EN) and ``osize`` the output element size, in
+bytes.
 
 =========== ==================================================================================================
 Term        Value
 =========== ==================================================================================================
 ``Tres``    ``ceil(Bres / 128)``, with
             ``Bres = M x roundup(K, 64) + roundup(4 Ns, 64) + (RESIDUAL_EN ? M x roundup(Ns x rsize, 64) : 0)``
-``Tsteps``  OS: ``max(Nt x Kp, ceil(Pn x Kp x D / 128))`` with ``G = C / D`` panels per tile,
-            ``Pn = ceil(Ns / D)`` panels and ``Nt = ceil(Pn / G)`` tiles
-``Tsteps``  IS: ``Np x max(1, R / 16)`` with ``Np = roundup(Ns, 8)``
-``Ttail``   ``ceil(R x min(C, Ns) / 16) + ceil(M x roundup(min(C, Ns) x osize, 64) / 64)``, where ``osize``
-            is the output element size in bytes
+``Tbuf``    ``ceil((16 x M x C + 4 x C + rsize x M x C) / 256)``, the accumulator buffer cycles of one tile
+``Tepi``    ``M x ceil(C / 16)``, the epilogue cycles of one tile
+``Tsteps``  OS: ``max(Kp + (Nt - 1) x Ttile, ceil(Pn x Kp x D / 128))`` with ``G = C / D`` panels per tile,
+            ``Pn = ceil(Ns / D)`` panels, ``Nt = ceil(Pn / G)`` tiles and
+            ``Ttile = max(Kp, D, Tepi, Tbuf)``
+``Tsteps``  IS: ``(Nt - 1) x Ttile + (Np - (Nt - 1) x C) x S`` with ``Np = roundup(Ns, 8)``,
+            ``S = max(1, R / 16)``, ``Nt = ceil(Ns / C)`` tiles and ``Ttile = max(C x S, Tepi, Tbuf)``
+``Ttail``   ``ceil(R x min(C, Ns) / 16) + ceil(M x roundup(min(C, Ns) x osize, 64) / 64)``
 =========== ==================================================================================================
 
 NOP, BARRIER and SEMAPHORE on an idle block are bounded by 200 cycles, and so

@@ -36,18 +36,30 @@ module gn_seq_collect
   localparam int unsigned WordLanes = BufWordBits / LaneBits;
   localparam int unsigned WordBits = BufWordBits;
   localparam int unsigned GroupBits = (Dim > BufBanks) ? $clog2(Dim / BufBanks) : 1;
+  localparam int unsigned DimLog2 = $clog2(Dim);
+  localparam int unsigned BeatWords = Dim / WordLanes;
 
   // a slot row holds 32 columns of one logical row, word w at bank (w + m) mod 8
   function automatic logic [BufRowBits-1:0] slot_row(
-      input logic [SlotBits-1:0] slot, input logic [SeqRowBits-1:0] row, input logic [1:0] group,
-      input logic [1:0] groups_log2);
+      input logic [SlotBits-1:0] slot, input logic [SeqRowBits-1:0] row, input logic [1:0] part,
+      input logic [1:0] parts_log2);
     return BufRowBits'(AccResultRow) + BufRowBits'({slot, 5'b0})
-           + ((8'(row) << groups_log2) + 8'(group));
+           + ((8'(row) << parts_log2) + 8'(part));
   endfunction
 
-  logic [        SlotBits:0] slots_used_q;
-  logic                      os_tile_done;
-  logic                      is_tile_done;
+  logic [SlotBits:0] slots_used_q;
+  logic              os_tile_done;
+  logic              is_tile_done;
+  logic [ Ports-1:0] held_q;
+  logic              os_held_q;
+  logic              os_path;
+  logic              holding;
+  logic              clear;
+
+  // A stalled write stays asserted until taken, also across a stop, so the position and
+  // the array result behind it are kept until then.
+  assign holding = |held_q;
+  assign clear   = start_i || (stop_i && !holding);
 
   // ==========================================================================
   // Output-stationary drain beats
@@ -60,16 +72,22 @@ module gn_seq_collect
   logic                      os_beat;
   logic                      os_fire;
   logic [BufRowDataBits-1:0] rotated;
+  logic [      BufBanks-1:0] beat_banks;
+  logic [               2:0] beat_word;
 
-  assign os_beat  = res_valid_i && !res_ctl_i.is_mode && !stop_i;
-  assign slot_ok  = slots_used_q != (SlotBits + 1)'(AccSlots);
-  assign row_used = res_ctl_i.row < job_i.m;
+  assign os_beat   = res_valid_i && !res_ctl_i.is_mode && !stop_i;
+  assign slot_ok   = slots_used_q != (SlotBits + 1)'(AccSlots);
+  assign row_used  = res_ctl_i.row < job_i.m;
+
+  // a drain beat carries D/4 words, placed from word (column mod 32) / 4 of the slot row
+  assign beat_word = 3'(res_ctl_i.col_base >> 2);
 
   always_comb begin
     for (int unsigned w = 0; w < BufBanks; w++) begin
       logic [2:0] source;
-      source = 3'(w) - res_ctl_i.row[2:0];
-      rotated[w*WordBits+:WordBits] = res_i[source*WordBits+:WordBits];
+      source = 3'(w) - res_ctl_i.row[2:0] - beat_word;
+      beat_banks[w] = 32'(source) < BeatWords;
+      rotated[w*WordBits+:WordBits] = res_i[(32'(source)&(BeatWords-1))*WordBits+:WordBits];
     end
   end
 
@@ -80,7 +98,7 @@ module gn_seq_collect
     if (!rst_ni) begin
       beat_q <= '0;
       slot_q <= '0;
-    end else if (start_i || stop_i) begin
+    end else if (clear) begin
       beat_q <= '0;
       slot_q <= '0;
     end else begin
@@ -132,7 +150,7 @@ module gn_seq_collect
     end
     if (is_result && block_end) begin
       block_info_q[fill_q] <= '{
-          tile: SeqTileBits'(column >> (5 + job_i.groups_log2)),
+          tile: SeqTileBits'(column >> (DimLog2 + 32'(job_i.groups_log2))),
           group: column_in_tile[6:5],
           word: column_in_tile[4:2],
           tile_end: column_in_tile == job_i.tile_cols - 1'b1 || column == job_i.ns - 1'b1
@@ -163,7 +181,7 @@ module gn_seq_collect
       fill_q        <= 1'b0;
       drain_q       <= 1'b0;
       drain_group_q <= '0;
-    end else if (start_i || stop_i) begin
+    end else if (clear) begin
       block_full_q  <= '0;
       fill_q        <= 1'b0;
       drain_q       <= 1'b0;
@@ -199,25 +217,37 @@ module gn_seq_collect
     for (int unsigned p = 0; p < Ports; p++) begin
       acc_req_wdata_o[p] = '0;
     end
-    if (os_beat) begin
-      acc_req_valid_o[0] = slot_ok && row_used;
+    if (os_path) begin
+      acc_req_valid_o[0] = held_q[0] || (slot_ok && row_used);
       acc_req_row_o[0] =
-          slot_row(slot_q, res_ctl_i.row, 2'(res_ctl_i.col_base >> $clog2(Dim)), job_i.groups_log2);
-      acc_req_banks_o[0] = '1;
+          slot_row(slot_q, res_ctl_i.row, 2'(res_ctl_i.col_base >> 5), job_i.acc_rows_log2);
+      acc_req_banks_o[0] = beat_banks;
       acc_req_wdata_o[0] = rotated;
     end else begin
       for (int unsigned p = 0; p < Ports; p++) begin
-        acc_req_valid_o[p] = drain_valid && drain_row[p] < job_i.m;
-        acc_req_row_o[p] =
-            slot_row(SlotBits'(drain_info.tile), drain_row[p], drain_info.group, job_i.groups_log2);
+        acc_req_valid_o[p] = held_q[p] || (drain_valid && drain_row[p] < job_i.m);
+        acc_req_row_o[p] = slot_row(SlotBits'(drain_info.tile), drain_row[p], drain_info.group,
+                                    job_i.acc_rows_log2);
         acc_req_banks_o[p] = BufBanks'(1) << p;
         acc_req_wdata_o[p][p*WordBits+:WordBits] = block_q[drain_q][drain_row[p][$clog2(Dim)-1:0]];
       end
     end
   end
 
-  assign res_ready_o = stop_i || res_ctl_i.is_mode
+  assign res_ready_o = (stop_i && !holding) || res_ctl_i.is_mode
                        || (slot_ok && (!row_used || acc_req_ready_i[0]));
+
+  assign os_path = os_beat || os_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q    <= '0;
+      os_held_q <= 1'b0;
+    end else begin
+      held_q    <= acc_req_valid_o & ~acc_req_ready_i;
+      os_held_q <= os_path && acc_req_valid_o[0] && !acc_req_ready_i[0];
+    end
+  end
 
   // ==========================================================================
   // Slots
@@ -228,7 +258,7 @@ module gn_seq_collect
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slots_used_q <= '0;
-    end else if (start_i || stop_i) begin
+    end else if (clear) begin
       slots_used_q <= '0;
     end else begin
       case ({
@@ -241,7 +271,7 @@ module gn_seq_collect
     end
   end
 
-  assign busy_o = beat_q != '0 || (|block_full_q);
+  assign busy_o = beat_q != '0 || (|block_full_q) || holding;
 
   // ==========================================================================
   // Assertions
@@ -273,9 +303,15 @@ module gn_seq_collect
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_free_i |-> slots_used_q != '0 || tile_done_o);
 
-  a_write_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      acc_req_valid_o[0] && !acc_req_ready_i[0] && os_beat |=> acc_req_valid_o[0] || stop_i);
+  for (genvar p = 0; p < Ports; p++) begin : gen_hold_checks
+    a_write_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        acc_req_valid_o[p] && !acc_req_ready_i[p] |=> acc_req_valid_o[p] && $stable(
+        acc_req_row_o[p]
+    ) && $stable(
+        acc_req_wdata_o[p]
+    ));
+  end
 
   a_word_lanes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) WordLanes == 4);

@@ -46,6 +46,9 @@ module gn_seq_ctl
 );
 
   localparam int unsigned PanelBytes = Dim;
+  localparam int unsigned DimLog2 = $clog2(Dim);
+  localparam int unsigned BlockSteps = BlockBytes / Dim;
+  localparam int unsigned BlockLog2 = $clog2(BlockSteps);
   localparam int unsigned AbufBytes = Cfg.abuf_bytes;
   localparam int unsigned AccLimit = Cfg.accbuf_bytes / 2;
   localparam int unsigned DrainWait = 4;
@@ -105,6 +108,7 @@ module gn_seq_ctl
   logic        [ 2:0] rows_log2;
   logic        [ 1:0] groups_log2;
   logic        [ 2:0] groups;
+  logic        [ 2:0] cols_log2;
   logic        [ 7:0] tile_cols;
   logic        [ 8:0] tiles;
   logic        [ 8:0] full_tiles;
@@ -145,6 +149,7 @@ module gn_seq_ctl
   end
 
   assign groups = 3'd1 << groups_log2;
+  assign cols_log2 = 3'(DimLog2) + 3'(groups_log2);
   assign tile_cols = 8'(Dim) << groups_log2;
   assign full_tiles = panels >> groups_log2;
   assign partial_panels = 3'(panels) & (groups - 1'b1);
@@ -160,6 +165,8 @@ module gn_seq_ctl
   logic [47:0] cost_os_q;
   logic [47:0] cost_is_q;
   logic [33:0] x_bytes_q;
+  logic        span_whole;
+  logic [16:0] span_pad;
   logic [39:0] resid_bytes_q;
   logic        auto_os_q;
   logic        auto_is_q;
@@ -186,6 +193,10 @@ module gn_seq_ctl
       default: choose_is = 1'b0;
     endcase
   end
+
+  // a panel must be whole weight bursts, which holds for every K and N when D is 32
+  assign span_pad = choose_is ? 17'(n_pad8) : k_pad8;
+  assign span_whole = (span_pad & 17'(BlockSteps - 1)) == '0;
 
   assign shape_ok  = m_full != '0 && k_full != '0 && n_full != '0 && m_full <= 16'(Dim)
                      && work_q.opcode == OpGemm;
@@ -269,7 +280,7 @@ module gn_seq_ctl
           end
           StCost: begin
             if (!shape_ok || !limits_ok || n_full > AccLimit / 4
-                || (choose_is && k_full > 16'(tile_cols))) begin
+                || (choose_is && k_full > 16'(tile_cols)) || !span_whole) begin
               unsupported_q <= 1'b1;
               state_q       <= StEvent;
             end else if (cancel_hit) begin
@@ -348,6 +359,7 @@ module gn_seq_ctl
           rows_log2: rows_log2,
           groups: groups,
           groups_log2: groups_log2,
+          acc_rows_log2: (cols_log2 > 3'd5) ? 2'(cols_log2 - 3'd5) : 2'd0,
           is_mode: choose_is,
           fp8: work_q.gemm.dtype == DtFp8E4m3,
           out_fmt: work_q.gemm.out_fmt,
@@ -358,7 +370,7 @@ module gn_seq_ctl
           ns: SeqNBits'(n_full),
           span: choose_is ? SeqKBits'(n_pad8) : SeqKBits'(k_pad8),
           span_valid: choose_is ? SeqKBits'(n_full) : k_full,
-          octets: choose_is ? SeqOctetBits'(n_pad8 >> 3) : SeqOctetBits'(k_pad8 >> 3),
+          blocks: SeqBlockBits'(span_pad >> BlockLog2),
           chunks: SeqChunkBits'(k_pad64 >> 6),
           stream_x: k_pad64 > 17'd128,
           x_row_bytes: k_pad64,
@@ -433,7 +445,7 @@ module gn_seq_ctl
         desc_o.count[0]  = 16'(BurstBeats * BeatBytes);
         desc_o.count[1]  = 16'(job_q.groups);
         desc_o.stride[1] = panel_stride;
-        desc_o.count[2]  = 16'(job_q.octets);
+        desc_o.count[2]  = 16'(job_q.blocks);
         desc_o.stride[2] = BurstBeats * BeatBytes;
         desc_o.count[3]  = full_tile_count;
         desc_o.stride[3] = tile_stride;
@@ -445,7 +457,7 @@ module gn_seq_ctl
         desc_o.count[0]  = 16'(BurstBeats * BeatBytes);
         desc_o.count[1]  = 16'(job_q.feed_last_panels);
         desc_o.stride[1] = panel_stride;
-        desc_o.count[2]  = 16'(job_q.octets);
+        desc_o.count[2]  = 16'(job_q.blocks);
         desc_o.stride[2] = BurstBeats * BeatBytes;
         desc_o.cls       = RdClassWeight;
         desc_o.rot_step  = 3'(4'd8 >> job_q.groups_log2);

@@ -126,7 +126,7 @@ module gn_seq_epi
         StreamAcc: begin
           req_addr[s] = BufAddrBits'({
             (BufRowBits'(AccResultRow) + BufRowBits'(slot_tile * AccSlotRows)
-                + BufRowBits'((SeqOctetBits'(walk_row[s]) << job_i.groups_log2)
+                + BufRowBits'((SeqOctetBits'(walk_row[s]) << job_i.acc_rows_log2)
                               + (walk_vector[s] >> 1))),
             walk_vector[s][0],
             7'b0
@@ -147,8 +147,10 @@ module gn_seq_epi
     // result rows are stored rotated by the row number, word w at bank (w + m) mod 8
     assign acc_banks[s] = {2{walk_vector[s][0] ? {word_mask[s], 4'h0} : {4'h0, word_mask[s]}}}
                           << walk_row[s][2:0];
+    // A vector of at most 8 FP32 values sits in one bank. Reading a second bank there
+    // could touch a word past the landed scales or residual rows, whose check bits are not set.
     assign rd_req_banks_o[s] = (s == StreamAcc) ? acc_banks[s][15:8]
-                             : (s == StreamResid && job_i.residual_bf16)
+                             : ((s == StreamResid && job_i.residual_bf16) || walk_cols[s] <= 5'd8)
                                ? (8'h01 << req_addr[s][7:5]) : (8'h03 << req_addr[s][7:5]);
     // a stalled read is held until taken, also across a stop
     assign rd_req_valid_o[s] = req_held_q[s] || (walk_valid[s] && !stop_i && offset_ready[s]

@@ -51,6 +51,11 @@ module gn_seq_feed
   localparam int unsigned ChunkBits = ChunkBytes * 8;
   localparam int unsigned SlotBits = $clog2(BufRowDataBits / ChunkBits);
   localparam int unsigned StatBits = $clog2(Dim);
+  localparam int unsigned DimLog2 = $clog2(Dim);
+  localparam int unsigned WordSteps = WordBits / 8 / Dim;
+  localparam int unsigned WordStepsLog2 = $clog2(WordSteps);
+  localparam int unsigned BlockLog2 = 3 + WordStepsLog2;
+  localparam int unsigned SubstepBits = BlockLog2;
 
   typedef struct packed {
     logic                  block;
@@ -60,10 +65,10 @@ module gn_seq_feed
 
   typedef struct packed {
     logic [SeqTileBits-1:0]  tile;
-    logic [SeqOctetBits-1:0] octet;
+    logic [SeqBlockBits-1:0] block;
     logic [1:0]              index;
     logic [2:0]              panels;
-    logic                    last_of_octet;
+    logic                    last_of_block;
   } read_meta_t;
 
   typedef struct packed {
@@ -72,6 +77,8 @@ module gn_seq_feed
   } entry_t;
 
   logic                                                 active_q;
+  logic                                                 step_held_q;
+  logic                                                 step_stop;
 
   // activation window, two blocks of 64 steps for every logical row
   logic      [             1:0][Dim-1:0][ChunkBits-1:0] window_q;
@@ -194,7 +201,7 @@ module gn_seq_feed
     if (!rst_ni) begin
       block_valid_q   <= '0;
       block_loading_q <= '0;
-    end else if (start_i || stop_i) begin
+    end else if (start_i || step_stop) begin
       block_valid_q   <= '0;
       block_loading_q <= '0;
     end else begin
@@ -215,7 +222,7 @@ module gn_seq_feed
 
   logic                          read_active_q;
   logic       [ SeqTileBits-1:0] read_tile_q;
-  logic       [SeqOctetBits-1:0] read_octet_q;
+  logic       [SeqBlockBits-1:0] read_block_q;
   logic       [             1:0] read_index_q;
   logic       [WfifoRowBits-1:0] read_row_q;
   logic       [             2:0] read_panels;
@@ -229,9 +236,13 @@ module gn_seq_feed
   logic                          entry_pop;
   entry_t                        entry_in;
   entry_t                        entry;
-  logic       [             1:0] steps_log2;
+  logic       [             1:0] rot_log2;
+  logic       [             2:0] steps_log2;
 
-  assign steps_log2 = 2'(3'd3 - {1'b0, job_i.groups_log2});
+  // A weight burst holds one block of a panel, word w of burst g of the block in macro
+  // (w + g*8/G) mod 8. A read takes 8/G words of every panel, and a word holds WordSteps steps.
+  assign rot_log2 = 2'(3'd3 - {1'b0, job_i.groups_log2});
+  assign steps_log2 = 3'(rot_log2) + 3'(WordStepsLog2);
   assign read_panels = (read_tile_q == job_i.feed_tiles - 1'b1) ? job_i.feed_last_panels
                        : job_i.groups;
 
@@ -244,13 +255,13 @@ module gn_seq_feed
     end
   end
 
-  // macro q holds step (q - S*index) mod 8 of the octet for panel g = that / S
+  // macro q holds word (q - index*8/G) mod 8 of the block for panel that / (8/G)
   always_comb begin
     for (int unsigned q = 0; q < WfifoMacros; q++) begin
       logic [2:0] offset;
       logic [2:0] panel;
-      offset = 3'(q) - ({1'b0, read_index_q} << steps_log2);
-      panel = offset >> steps_log2;
+      offset = 3'(q) - ({1'b0, read_index_q} << rot_log2);
+      panel = offset >> rot_log2;
       wf_rd_addr_o[q] = read_row_q + ((panel < read_panels) ? WfifoRowBits'(panel) : '0);
     end
   end
@@ -264,7 +275,7 @@ module gn_seq_feed
     if (!rst_ni) begin
       read_active_q <= 1'b0;
       read_tile_q   <= '0;
-      read_octet_q  <= '0;
+      read_block_q  <= '0;
       read_index_q  <= '0;
       read_row_q    <= '0;
     end else if (wf_clear_i) begin
@@ -273,7 +284,7 @@ module gn_seq_feed
     end else if (start_i) begin
       read_active_q <= 1'b1;
       read_tile_q   <= '0;
-      read_octet_q  <= '0;
+      read_block_q  <= '0;
       read_index_q  <= '0;
     end else if (stop_i) begin
       read_active_q <= 1'b0;
@@ -283,10 +294,10 @@ module gn_seq_feed
       end else begin
         read_index_q <= '0;
         read_row_q   <= read_row_q + WfifoRowBits'(read_panels);
-        if (read_octet_q != job_i.octets - 1'b1) begin
-          read_octet_q <= read_octet_q + 1'b1;
+        if (read_block_q != job_i.blocks - 1'b1) begin
+          read_block_q <= read_block_q + 1'b1;
         end else begin
-          read_octet_q <= '0;
+          read_block_q <= '0;
           read_tile_q  <= read_tile_q + 1'b1;
           if (read_tile_q == job_i.feed_tiles - 1'b1) begin
             read_active_q <= 1'b0;
@@ -320,16 +331,16 @@ module gn_seq_feed
     if (read_fire) begin
       pending_meta_q <= '{
           tile: read_tile_q,
-          octet: read_octet_q,
+          block: read_block_q,
           index: read_index_q,
           panels: read_panels,
-          last_of_octet: read_index_q == 2'(job_i.groups - 1'b1)
+          last_of_block: read_index_q == 2'(job_i.groups - 1'b1)
       };
     end
   end
 
   // released rows are held in the entry, so nothing reads them again
-  assign wf_release_o = wf_rdata_valid_i && pending_q && pending_meta_q.last_of_octet;
+  assign wf_release_o = wf_rdata_valid_i && pending_q && pending_meta_q.last_of_block;
   assign wf_release_rows_o = {1'b0, pending_meta_q.panels};
   assign ecc_error_o       = (wf_rdata_valid_i && pending_q && wf_rdata_double_i)
                              || (abuf_rsp_valid_i && abuf_rsp_double_i);
@@ -342,7 +353,7 @@ module gn_seq_feed
   ) u_entries (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (stop_i || wf_clear_i),
+      .clear_i    (step_stop || wf_clear_i),
       .in_valid_i (wf_rdata_valid_i && pending_q && !stop_i),
       .in_ready_o (),
       .in_i       (entry_in),
@@ -360,9 +371,18 @@ module gn_seq_feed
   logic                stat_done_q;
   logic [StatBits-1:0] stat_count_q;
   logic                stat_blocks_ready;
+  logic                stat_held_q;
 
   assign stat_blocks_ready = block_valid_q[0] && (job_i.chunks < 2 || block_valid_q[1]);
-  assign stat_valid_o      = stat_active_q && stat_blocks_ready && !stop_i;
+  assign stat_valid_o      = stat_held_q || (stat_active_q && stat_blocks_ready && !stop_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_held_q <= 1'b0;
+    end else begin
+      stat_held_q <= stat_valid_o && !stat_ready_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -373,7 +393,7 @@ module gn_seq_feed
       stat_active_q <= job_i.is_mode;
       stat_done_q   <= 1'b0;
       stat_count_q  <= '0;
-    end else if (stop_i) begin
+    end else if (stop_i && !stat_held_q) begin
       stat_active_q <= 1'b0;
     end else if (stat_valid_o && stat_ready_i) begin
       stat_count_q <= stat_count_q + 1'b1;
@@ -403,29 +423,32 @@ module gn_seq_feed
   // Step issue
   // ==========================================================================
 
-  logic [          2:0] substep_q;
-  logic [SeqTileBits:0] slots_freed_q;
-  logic                 is_slot_ok;
-  logic                 is_gap_q;
-  logic [ SeqKBits-1:0] step_k;
-  logic                 step_real;
-  logic                 step_block;
-  logic                 consume_block_q;
-  logic                 operands_ready;
-  logic                 step_fire;
-  logic                 step_advance;
-  logic                 chunk_end;
+  logic [SubstepBits-1:0] substep_q;
+  logic [  SeqTileBits:0] slots_freed_q;
+  logic                   is_slot_ok;
+  logic                   is_gap_q;
+  logic [   SeqKBits-1:0] step_k;
+  logic                   step_real;
+  logic                   step_block;
+  logic                   consume_block_q;
+  logic                   operands_ready;
+  logic                   step_fire;
+  logic                   step_advance;
+  logic                   chunk_end;
 
-  assign step_k = {entry.meta.octet, 3'b000}
-                  + SeqKBits'({1'b0, entry.meta.index} << steps_log2) + SeqKBits'(substep_q);
+  assign step_k = (SeqKBits'(entry.meta.block) << BlockLog2)
+                  + (SeqKBits'(entry.meta.index) << steps_log2) + SeqKBits'(substep_q);
   assign step_real = step_k < job_i.span_valid;
   assign step_block = job_i.stream_x ? consume_block_q : step_k[6];
   assign operands_ready = job_i.is_mode ? stat_done_q && is_slot_ok && !is_gap_q
                           : block_valid_q[step_block];
-  assign step_valid_o = entry_valid && step_real && operands_ready && !stop_i;
+  // A step that stalls stays offered until taken, also across a stop, so its entry,
+  // position and activation block are kept until then.
+  assign step_stop = stop_i && !step_held_q;
+  assign step_valid_o = step_held_q || (entry_valid && step_real && operands_ready && !stop_i);
   assign step_fire = step_valid_o && step_ready_i;
-  assign step_advance = entry_valid && !stop_i && (step_fire || !step_real);
-  assign entry_pop = step_advance && (substep_q == 3'((1 << steps_log2) - 1));
+  assign step_advance = entry_valid && !step_stop && (step_fire || !step_real);
+  assign entry_pop = step_advance && (substep_q == SubstepBits'((1 << steps_log2) - 1));
   assign chunk_end = step_k[5:0] == 6'h3F || step_k == job_i.span_valid - 1'b1;
 
   always_comb begin
@@ -437,9 +460,17 @@ module gn_seq_feed
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      step_held_q <= 1'b0;
+    end else begin
+      step_held_q <= step_valid_o && !step_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       substep_q       <= '0;
       consume_block_q <= 1'b0;
-    end else if (start_i || stop_i) begin
+    end else if (start_i || step_stop) begin
       substep_q       <= '0;
       consume_block_q <= 1'b0;
     end else begin
@@ -456,31 +487,33 @@ module gn_seq_feed
 
   // input-stationary results cannot stall, so a step waits for its result slot and
   // the full shape issues every other cycle to stay within the buffer write rate
-  assign is_slot_ok = (SeqTileBits + 1)'(step_k >> (5 + job_i.groups_log2))
+  assign is_slot_ok = (SeqTileBits + 1)'(step_k >> (DimLog2 + 32'(job_i.groups_log2)))
                       < slots_freed_q + (SeqTileBits + 1)'(AccSlots);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slots_freed_q <= '0;
       is_gap_q      <= 1'b0;
-    end else if (start_i || stop_i) begin
+    end else if (start_i || step_stop) begin
       slots_freed_q <= '0;
       is_gap_q      <= 1'b0;
     end else begin
       if (slot_free_i) begin
         slots_freed_q <= slots_freed_q + 1'b1;
       end
-      is_gap_q <= step_fire && job_i.is_mode && job_i.groups_log2 == '0;
+      is_gap_q <= step_fire && job_i.is_mode && job_i.rows_log2 > 3'd4;
     end
   end
 
-  // panel g of this step sits in macro (S*index + substep + S*g) mod 8
+  // panel g of this step sits in macro (step / WordSteps + g*8/G) mod 8
   always_comb begin
     for (int unsigned g = 0; g < MaxGroups; g++) begin
       logic [2:0] macro;
-      macro = 3'(step_k) + (3'(g) << steps_log2);
+      logic [WordStepsLog2:0] part;
+      macro = 3'(step_k >> WordStepsLog2) + (3'(g) << rot_log2);
+      part  = (WordStepsLog2 + 1)'(step_k) & (WordStepsLog2 + 1)'(WordSteps - 1);
       if (3'(g) < entry.meta.panels) begin
-        step_w_o[g*Dim*8+:Dim*8] = entry.data[macro*WordBits+:Dim*8];
+        step_w_o[g*Dim*8+:Dim*8] = entry.data[macro*WordBits+part*Dim*8+:Dim*8];
       end else begin
         step_w_o[g*Dim*8+:Dim*8] = '0;
       end
@@ -521,7 +554,8 @@ module gn_seq_feed
   end
 
   assign done_o = active_q && !read_active_q && !pending_q && !entry_valid;
-  assign busy_o = active_q || load_tag_valid || pending_q || load_held_q || read_held_q;
+  assign busy_o = active_q || load_tag_valid || pending_q || load_held_q || read_held_q
+                  || step_held_q || stat_held_q;
 
   // ==========================================================================
   // Assertions
@@ -529,7 +563,7 @@ module gn_seq_feed
 
 `ifndef SYNTHESIS
   a_dim_supported :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> Dim == 32);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> Dim inside {8, 16, 32});
 
   a_entry_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -549,13 +583,19 @@ module gn_seq_feed
 
   a_step_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_valid_o && !step_ready_i && !stop_i |=> step_valid_o || stop_i);
-
-  a_step_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_valid_o && !step_ready_i && !stop_i |=> $stable(
+      step_valid_o && !step_ready_i |=> step_valid_o && $stable(
       step_ctl_o
-  ) || stop_i);
+  ) && $stable(
+      step_w_o
+  ) && $stable(
+      step_a_o
+  ));
+
+  a_stat_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stat_valid_o && !stat_ready_i |=> stat_valid_o && $stable(
+      stat_o
+  ));
 
   a_stat_before_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -71,7 +71,10 @@ module gn_pu_tb
     input  logic         b_valid_i,
     output logic         b_ready_o,
     input  logic [  5:0] b_id_i,
-    input  logic [  1:0] b_resp_i
+    input  logic [  1:0] b_resp_i,
+    input  logic [  7:0] acc_stall_i,
+    output logic [  7:0] acc_wr_valid_o,
+    output logic [ 15:0] hold_errors_o
 );
 
   gn_work_t             work;
@@ -108,8 +111,14 @@ module gn_pu_tb
           }
       };
 
+`ifdef GN_PU_TB_LAYOUT
+  localparam gn_cfg_t Cfg = GnCfgLayout;
+`else
+  localparam gn_cfg_t Cfg = GnCfgDual;
+`endif
+
   gn_pu #(
-      .Cfg(GnCfgDual)
+      .Cfg(Cfg)
   ) u_pu (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -169,5 +178,70 @@ module gn_pu_tb
   assign wr_rsp.b_valid  = b_valid_i;
   assign wr_rsp.b.id     = b_id_i;
   assign wr_rsp.b.resp   = b_resp_i;
+
+  // ==========================================================================
+  // Result write stall and request-hold monitor
+  // ==========================================================================
+
+  // Arbitration never stalls the result ports, which have the highest priority and meet no
+  // partial write, so the test hides the buffer's grant from them instead.
+  for (genvar p = 0; p < 8; p++) begin : gen_stall
+    initial force u_pu.seq_acc_req_ready[p] = u_pu.acc_req_ready[p] && !acc_stall_i[p];
+  end
+
+  assign acc_wr_valid_o = u_pu.seq_acc_req_valid[7:0];
+
+  localparam int unsigned SeqAccPorts = 11;
+
+  typedef struct packed {
+    logic [7:0]    row;
+    logic [7:0]    banks;
+    logic [2047:0] wdata;
+  } acc_req_t;
+
+  logic     [SeqAccPorts-1:0] acc_stalled_q;
+  acc_req_t [SeqAccPorts-1:0] acc_req;
+  acc_req_t [SeqAccPorts-1:0] acc_req_q;
+  logic                       ab_stalled_q;
+  logic     [            7:0] ab_row_q;
+  logic                       wf_stalled_q;
+  logic     [           15:0] hold_errors_q;
+
+  always_comb begin
+    for (int p = 0; p < SeqAccPorts; p++) begin
+      acc_req[p] = '{
+          row: u_pu.seq_acc_req_row[p],
+          banks: u_pu.seq_acc_req_banks[p],
+          wdata: u_pu.seq_acc_req_wdata[p]
+      };
+    end
+  end
+
+  // a stalled request must stay asserted and unchanged until it is taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_stalled_q <= '0;
+      ab_stalled_q  <= 1'b0;
+      wf_stalled_q  <= 1'b0;
+      hold_errors_q <= '0;
+    end else begin
+      acc_stalled_q <= u_pu.seq_acc_req_valid & ~u_pu.seq_acc_req_ready;
+      acc_req_q     <= acc_req;
+      ab_stalled_q  <= u_pu.ab_req_valid[2] && !u_pu.ab_req_ready[2];
+      ab_row_q      <= u_pu.ab_req_row[2];
+      wf_stalled_q  <= u_pu.wf_rd_valid && !u_pu.wf_rd_ready && !u_pu.wf_clear;
+      for (int p = 0; p < SeqAccPorts; p++) begin
+        if (acc_stalled_q[p] && (!u_pu.seq_acc_req_valid[p] || acc_req[p] != acc_req_q[p])) begin
+          hold_errors_q <= hold_errors_q + 1'b1;
+        end
+      end
+      if ((ab_stalled_q && (!u_pu.ab_req_valid[2] || u_pu.ab_req_row[2] != ab_row_q))
+          || (wf_stalled_q && !u_pu.wf_rd_valid)) begin
+        hold_errors_q <= hold_errors_q + 1'b1;
+      end
+    end
+  end
+
+  assign hold_errors_o = hold_errors_q;
 
 endmodule

@@ -26,11 +26,29 @@ using gemm_ref::Gemm;
 // Constants
 // ============================================================================
 
-static const int kDim = 32;
+#ifndef GN_PU_DIM
+#define GN_PU_DIM 32
+#endif
+
+static const int kDim = GN_PU_DIM;
+static const int kBlockSteps = 256 / kDim;
 static const int kLanes = 16;
 static const size_t kMemBytes = 32u << 20;
 static const uint64_t kWatchdog = 400000;
 static const int kOutstanding = 64;
+static const int kMaxReadLatency = 200;
+static const int kWriteLatency = 60;
+static const int kWriteJitter = 24;
+static const int kWfifoBytes = 16384;
+static const int kAccSlots = 4;
+
+// Longest stretch without a handshake that the specification allows: a read's latency and a
+// write's response with this testbench's jitter, the array working through a full weight
+// FIFO at one panel row every other cycle, and the drain and epilogue of every result slot.
+// It is doubled for margin.
+static const uint64_t kQuietLimit =
+    2 * (2 * (kMaxReadLatency + kWriteLatency + kWriteJitter) + 2 * kWfifoBytes / kDim +
+         (2 * kDim + 32) + kAccSlots * kDim * kDim / kLanes);
 
 // ============================================================================
 // Signal helpers
@@ -157,6 +175,9 @@ class Harness {
   std::vector<uint64_t> accepted;
   uint64_t steps = 0;
   bool backpressure = false;
+  uint64_t last_progress = 0;
+  int hold_reported = 0;
+  uint64_t longest_quiet = 0;
 
   explicit Harness(VerilatedContext* ctx) : context(ctx) { renew(); }
 
@@ -181,6 +202,7 @@ class Harness {
     top->rst_ni = 1;
     top->eval();
     hbm.reset_traffic();
+    hold_reported = 0;
   }
 
   void drive_idle() {
@@ -192,6 +214,7 @@ class Harness {
     top->aw_ready_i = 0;
     top->w_ready_i = 0;
     top->b_valid_i = 0;
+    top->acc_stall_i = 0;
   }
 
   void drive_work() {
@@ -409,8 +432,12 @@ class Harness {
     }
     top->cancel_i = 0;
     top->clear_i = 0;
+    if (s.ar[0] || s.ar[1] || s.r[0] || s.r[1] || s.aw || s.w || s.b || s.work || s.evt)
+      last_progress = cycle;
     cycle++;
   }
+
+  bool stalled() const { return cycle - last_progress > kQuietLimit; }
 };
 
 // ============================================================================
@@ -434,19 +461,39 @@ static bool rule_input_stationary(const Gemm& g) {
   return !(os_cost <= is_cost);
 }
 
+// the GEMM bound of the cycle model in the interface specification
+// a GEMM the PU runs rather than reporting UNSUPPORTED
+static bool supported(const Gemm& g) {
+  const bool is = rule_input_stationary(g);
+  const uint32_t c = kDim * kDim / shape_rows(g.m);
+  const uint32_t span = is ? round_up(g.n, 8) : round_up(g.k, 8);
+  const uint32_t rsize = g.residual_bf16 ? 2 : 4;
+  if (g.m < 1 || g.m > kDim || (is && (uint32_t)g.k > c) || span % kBlockSteps) return false;
+  if ((uint64_t)g.m * round_up(g.k, 64) > 65536) return false;
+  return round_up(4 * g.n, 64) + (g.residual ? g.m * round_up(g.n * rsize, 64) : 0) <= 32768;
+}
+
 static uint64_t cycle_bound(const Gemm& g, int read_latency) {
   const uint64_t r = shape_rows(g.m), c = (uint64_t)kDim * kDim / r, groups = c / kDim;
   const uint64_t rsize = g.residual_bf16 ? 2 : 4, osize = gemm_ref::out_size(g.ofmt);
-  uint64_t bres = (uint64_t)g.m * round_up(g.k, 64) + round_up(4 * g.n, 64) +
-                  (g.residual ? (uint64_t)g.m * round_up(g.n * rsize, 64) : 0);
+  const uint64_t m = g.m, kp = round_up(g.k, 8), np = round_up(g.n, 8);
+  uint64_t bres = m * round_up(g.k, 64) + round_up(4 * g.n, 64) +
+                  (g.residual ? m * round_up(g.n * rsize, 64) : 0);
   uint64_t tres = (bres + 127) / 128;
+
+  // per full tile: compute, drain, epilogue at 16 lanes and accumulator buffer bytes
+  uint64_t vectors = m * ((c + 15) / 16);
+  uint64_t bytes = 16 * m * c + 4 * c + (g.residual ? rsize * m * c : 0);
+  uint64_t ttile = std::max(vectors, (bytes + 255) / 256);
   uint64_t tsteps;
   if (!rule_input_stationary(g)) {
     uint64_t p = (g.n + kDim - 1) / kDim, tiles = (p + groups - 1) / groups;
-    uint64_t kp = round_up(g.k, 8);
-    tsteps = std::max(tiles * kp, (p * kp * kDim + 127) / 128);
+    ttile = std::max({ttile, kp, (uint64_t)kDim});
+    tsteps = std::max(kp + (tiles - 1) * ttile, (p * kp * kDim + 127) / 128);
   } else {
-    tsteps = round_up(g.n, 8) * std::max<uint64_t>(1, r / 16);
+    uint64_t s = std::max<uint64_t>(1, r / 16), tiles = (g.n + c - 1) / c;
+    ttile = std::max(ttile, c * s);
+    tsteps = (tiles - 1) * ttile + (np - (tiles - 1) * c) * s;
   }
   uint64_t cols = std::min<uint64_t>(c, g.n);
   uint64_t ttail = (r * cols + 15) / 16 + ((uint64_t)g.m * round_up(cols * osize, 64) + 63) / 64;
@@ -565,10 +612,18 @@ struct Checker {
   }
 };
 
+// Gives up after limit cycles, or earlier when no handshake has been seen for kQuietLimit.
 static bool run_until_events(Harness& h, size_t count, uint64_t limit) {
   uint64_t start = h.cycle;
+  h.last_progress = h.cycle;
   while (h.events.size() < count) {
     h.tick();
+    h.longest_quiet = std::max(h.longest_quiet, h.cycle - h.last_progress);
+    if (h.stalled()) {
+      std::printf("  no handshake for %" PRIu64 " cycles at cycle %" PRIu64 "\n", kQuietLimit,
+                  h.cycle);
+      return false;
+    }
     if (h.cycle - start > limit) return false;
   }
   return true;
@@ -578,12 +633,14 @@ static void check_item_data(Checker& c, Harness& h, const Item& it) {
   const Gemm& g = it.g;
   int size = gemm_ref::out_size(g.ofmt);
   int shown = 0;
+  std::map<int, int> bad_cols;
   for (int row = 0; row < g.m; row++) {
     for (int col = 0; col < g.n; col++) {
       for (int b = 0; b < size; b++) {
         uint8_t got = h.hbm.mem[g.y_addr + row * g.y_stride + col * size + b];
         uint8_t want = it.expected[((size_t)row * g.n + col) * size + b];
         if (got != want) {
+          bad_cols[col]++;
           if (shown++ < 4)
             c.fail("item %d Y[%d,%d] byte %d got %02x want %02x", it.cmd_id, row, col, b, got, want);
           else
@@ -591,6 +648,14 @@ static void check_item_data(Checker& c, Harness& h, const Item& it) {
         }
       }
     }
+  }
+  if (!bad_cols.empty()) {
+    std::string list;
+    for (const auto& [col, count] : bad_cols) {
+      if (list.size() > 200) break;
+      list += " " + std::to_string(col) + "x" + std::to_string(count);
+    }
+    c.fail("item %d: %zu columns wrong (column x bytes):%s", it.cmd_id, bad_cols.size(), list.c_str());
   }
 }
 
@@ -618,6 +683,9 @@ static void check_events(Checker& c, Harness& h, const std::vector<Item>& items)
 
 static void check_violations(Checker& c, Harness& h) {
   for (const std::string& v : h.hbm.violations) c.fail("%s", v.c_str());
+  int withdrawn = (int)h.top->hold_errors_o - h.hold_reported;
+  if (withdrawn > 0) c.fail("%d stalled buffer or FIFO requests withdrawn or changed", withdrawn);
+  h.hold_reported = h.top->hold_errors_o;
 }
 
 static void check_fetch_once(Checker& c, Harness& h, const std::vector<Item>& items) {
@@ -721,7 +789,7 @@ static std::vector<Test> tests() {
   list.push_back({"os_override_n_heavy", [](Harness& h) { return single(h, "os_override_n_heavy", 3, 40, 300, kInt8, kOutFp32, false, false, 1); }});
 
   list.push_back({"int8_m32_k8_many_tiles", [](Harness& h) { return single(h, "int8_m32_k8_many_tiles", 32, 8, 320, kInt8, kOutFp32, false, false, 1); },
-                  "bound: the epilogue of ten full tiles needs 640 cycles at 16 lanes, the bound charges one tile"});
+                  "bound: a full 32x32 tile takes about 110 cycles, 97 of them set by the array drain rule, against 65 in the cycle model"});
   list.push_back({"shard_m8_k4096_n256", [](Harness& h) { return single(h, "shard_m8_k4096_n256", 8, 4096, 256, kInt8, kOutFp32); }});
   list.push_back({"is_override_m8", [](Harness& h) { return single(h, "is_override_m8", 8, 100, 64, kInt8, kOutFp32, false, false, 2); }});
   list.push_back({"is_rule_m16_fp8", [](Harness& h) { return single(h, "is_rule_m16_fp8", 16, 48, 256, kFp8, kOutBf16); }});
@@ -779,8 +847,7 @@ static std::vector<Test> tests() {
       Gemm g = place(alloc, h.hbm, m, k, n, (int)(g_rng() % 2), (int)(g_rng() % 4), g_rng() % 2,
                      g_rng() % 2, dataflow);
       Item it = make_item(g, 60 + i);
-      int cols = kDim * kDim / shape_rows(m);
-      if (rule_input_stationary(g) && k > cols) {
+      if (!supported(g)) {
         it.expect_done = false;
         it.expect_unsupported = true;
       }
@@ -920,6 +987,121 @@ static std::vector<Test> tests() {
   list.push_back({"is_rule_m8_fp8_n100", [](Harness& h) { return single(h, "is_rule_m8_fp8_n100", 8, 32, 100, kFp8, kOutBf16); }});
   list.push_back({"is_override_m8_k40_n40", [](Harness& h) { return single(h, "is_override_m8_k40_n40", 8, 40, 40, kInt8, kOutFp8, false, false, 2); }});
 
+  // cancel while result writes are held back, then a clean item
+  for (int variant = 0; variant < 2; variant++) {
+    std::string name = variant == 0 ? "stop_during_stalled_result_write_os"
+                                    : "stop_during_stalled_result_write_is";
+    list.push_back({name, [name, variant](Harness& h) {
+      Allocator alloc;
+      Checker c{name};
+      Gemm g = variant == 0 ? place(alloc, h.hbm, 32, 64, 256, kInt8, kOutFp32, false, false, 1)
+                            : place(alloc, h.hbm, 32, 30, 77, kInt8, kOutFp32, false, false, 2);
+      Gemm after = place(alloc, h.hbm, 16, 96, 70, kFp8, kOutBf16, true, false, 1);
+      allow_y(h.hbm, g);
+      h.events.clear();
+      h.hbm.violations.clear();
+      Item it = make_item(g, 110 + variant);
+      it.expect_done = false;
+      it.expect_cancelled = true;
+      h.to_send.push_back(it);
+      const uint8_t mask = variant == 0 ? 0x01 : 0x0F;
+      bool seen = false;
+      for (int i = 0; i < 20000 && !seen && h.events.empty(); i++) {
+        h.tick();
+        seen = (h.top->acc_wr_valid_o & mask) != 0;
+      }
+      if (!seen) c.fail("no result write seen before the item ended");
+      h.top->acc_stall_i = 0xFF;
+      for (int i = 0; i < 3; i++) h.tick();
+      h.top->cancel_i = 1;
+      h.top->cancel_seq_i = it.seq;
+      h.tick();
+      for (int i = 0; i < 6; i++) h.tick();
+      h.top->acc_stall_i = 0;
+      if (!run_until_events(h, 1, kWatchdog)) c.fail("watchdog waiting for the cancelled event");
+      std::vector<Item> items{it};
+      check_events(c, h, items);
+      check_violations(c, h);
+      std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+      std::vector<Item> next{make_item(after, 112 + variant)};
+      bool ok = run_items(h, name + "/after", next);
+      return ok && c.failures == 0;
+    }});
+  }
+
+  // Cancel one item at every few cycles of its life, with a second item queued behind it
+  // that the cancel spares, so each phase of the stop sequence meets a running successor.
+  list.push_back({"cancel_sweep", [](Harness& h) {
+    Checker c{"cancel_sweep"};
+    Allocator alloc;
+    Gemm first = place(alloc, h.hbm, 8, 64, 64, kInt8, kOutFp32, false, false, 1);
+    Gemm second = place(alloc, h.hbm, 4, 40, 36, kFp8, kOutBf16, true, false, 2);
+    std::vector<uint8_t> model = h.hbm.mem;
+    std::vector<uint8_t> first_y = gemm_ref::compute(first, model, false, kDim);
+    std::vector<uint8_t> second_y = gemm_ref::compute(second, model, true, kDim);
+    int length = 0;
+    {
+      Item alone = make_item(first, 120);
+      h.events.clear();
+      allow_y(h.hbm, first);
+      h.to_send.push_back(alone);
+      uint64_t start = h.cycle;
+      if (!run_until_events(h, 1, kWatchdog)) c.fail("watchdog on the uncancelled run");
+      length = (int)(h.cycle - start);
+    }
+    std::vector<int> offsets;
+    for (int o = 0; o < 24; o++) offsets.push_back(o);
+    for (int o = 24; o < length + 8; o += 5) offsets.push_back(o);
+    for (int o = length - 12; o < length + 4; o++) offsets.push_back(o);
+    uint32_t seq = 200;
+    for (int offset : offsets) {
+      Item a = make_item(first, seq);
+      Item b = make_item(second, seq - 1);
+      a.expected = first_y;
+      b.expected = second_y;
+      b.input_stationary = true;
+      seq += 2;
+      for (const Item* it : {&a, &b}) {
+        int size = gemm_ref::out_size(it->g.ofmt);
+        for (int row = 0; row < it->g.m; row++)
+          for (int col = 0; col < it->g.n * size; col++)
+            h.hbm.mem[it->g.y_addr + row * it->g.y_stride + col] =
+                (uint8_t)~it->expected[(size_t)row * it->g.n * size + col];
+      }
+      allow_y(h.hbm, first);
+      allow_y(h.hbm, second);
+      h.events.clear();
+      h.hbm.violations.clear();
+      h.to_send.push_back(a);
+      h.to_send.push_back(b);
+      while (!h.to_send.empty() && h.to_send.size() == 2) h.tick();
+      for (int i = 0; i < offset; i++) h.tick();
+      const uint64_t cancel_cycle = h.cycle;
+      h.top->cancel_i = 1;
+      h.top->cancel_seq_i = a.seq;
+      h.tick();
+      if (!run_until_events(h, 2, kWatchdog)) {
+        c.fail("offset %d: watchdog", offset);
+        break;
+      }
+      const Event& ea = h.events[0];
+      const Event& eb = h.events[1];
+      if (ea.cmd_id != a.cmd_id || eb.cmd_id != b.cmd_id) c.fail("offset %d: event order", offset);
+      if (ea.error || ea.unsupported) c.fail("offset %d: first item error or unsupported", offset);
+      if (!ea.cancelled) {
+        if (ea.cycle > cancel_cycle) c.fail("offset %d: first item done after its cancel", offset);
+        check_item_data(c, h, a);
+      }
+      if (eb.cancelled || eb.error || eb.unsupported) c.fail("offset %d: second item not done", offset);
+      check_item_data(c, h, b);
+      check_violations(c, h);
+      std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+      if (c.failures) break;
+    }
+    std::printf("  [cancel_sweep] %zu cancel offsets over a %d-cycle item\n", offsets.size(), length);
+    return c.failures == 0;
+  }});
+
   list.push_back({"cancel_across_seq_wrap", [](Harness& h) {
     Allocator alloc;
     bool ok = true;
@@ -1002,6 +1184,90 @@ static std::vector<Test> tests() {
   return list;
 }
 
+// random items for a small array, most with whole weight bursts per panel
+static std::vector<Item> random_batch(Harness& h, Allocator& alloc, int count, int first_id) {
+  std::vector<Item> items;
+  for (int i = 0; i < count; i++) {
+    const int c_max = kDim * kDim / (kDim / 4);
+    int m = 1 + (int)(g_rng() % kDim);
+    int dataflow = (int)(g_rng() % 3);
+    int whole = (int)(g_rng() % 4) != 0;
+    int k = whole ? kBlockSteps * (1 + (int)(g_rng() % 12)) - (int)(g_rng() % 8)
+                  : 1 + (int)(g_rng() % 300);
+    int n = whole ? kBlockSteps * (1 + (int)(g_rng() % 8)) - (int)(g_rng() % 8)
+                  : 1 + (int)(g_rng() % 200);
+    if (dataflow == 2 && whole) k = 1 + (int)(g_rng() % c_max);
+    Gemm g = place(alloc, h.hbm, m, k, n, (int)(g_rng() % 2), (int)(g_rng() % 4), g_rng() % 2,
+                   g_rng() % 2, dataflow);
+    Item it = make_item(g, first_id + i);
+    if (!supported(g)) {
+      it.expect_done = false;
+      it.expect_unsupported = true;
+    }
+    items.push_back(it);
+  }
+  return items;
+}
+
+static std::vector<Test> layout_tests() {
+  std::vector<Test> list;
+  list.push_back({"os_m1_gemv", [](Harness& h) { return single(h, "os_m1_gemv", 1, 64, 96, kInt8, kOutFp32, false, false, 1); }});
+  list.push_back({"os_m8_stream_x", [](Harness& h) { return single(h, "os_m8_stream_x", 8, 256, 40, kFp8, kOutBf16, true, false, 1); }});
+  list.push_back({"os_m2_many_tiles", [](Harness& h) { return single(h, "os_m2_many_tiles", 2, 32, 200, kInt8, kOutInt8, false, false, 1); }});
+  list.push_back({"os_m4_fp8_out", [](Harness& h) { return single(h, "os_m4_fp8_out", 4, 96, 70, kFp8, kOutFp8, true, true, 1); }});
+  list.push_back({"is_m8_k8", [](Harness& h) { return single(h, "is_m8_k8", 8, 8, 96, kInt8, kOutFp32, false, false, 2); }});
+  list.push_back({"is_m2_k30_resid", [](Harness& h) { return single(h, "is_m2_k30_resid", 2, 30, 250, kFp8, kOutBf16, true, true, 2); }});
+  list.push_back({"is_m3_k16", [](Harness& h) { return single(h, "is_m3_k16", 3, 16, 64, kInt8, kOutInt8); }});
+  list.push_back({"burst_partial_unsupported", [](Harness& h) {
+    Allocator alloc;
+    Item it = make_item(place(alloc, h.hbm, 4, 40, 64, kInt8, kOutFp32, false, false, 1), 3);
+    it.expect_done = false;
+    it.expect_unsupported = true;
+    std::vector<Item> items{it};
+    return run_items(h, "burst_partial_unsupported", items);
+  }});
+  for (int batch = 0; batch < 3; batch++) {
+    std::string name = "random_items_" + std::to_string(batch);
+    list.push_back({name, [name, batch](Harness& h) {
+      Allocator alloc;
+      std::vector<Item> items = random_batch(h, alloc, 12, 16 * batch);
+      int runs = 0;
+      for (const Item& it : items) runs += it.expect_done;
+      std::printf("  [%s] %d of %zu items run, the others are unsupported\n", name.c_str(), runs,
+                  items.size());
+      h.backpressure = batch == 2;
+      bool ok = run_items(h, name, items, batch != 2);
+      h.backpressure = false;
+      return ok;
+    }});
+  }
+  list.push_back({"cancel_mid_operator", [](Harness& h) {
+    Allocator alloc;
+    Gemm big = place(alloc, h.hbm, 8, 1024, 256, kInt8, kOutFp32, false, false, 1);
+    Gemm after = place(alloc, h.hbm, 4, 128, 96, kInt8, kOutBf16, false, false, 1);
+    Checker c{"cancel_mid_operator"};
+    allow_y(h.hbm, big);
+    h.events.clear();
+    h.hbm.violations.clear();
+    h.backpressure = true;
+    h.to_send.push_back(make_item(big, 20));
+    for (int i = 0; i < 3000; i++) h.tick();
+    if (!h.events.empty()) c.fail("event before the cancel");
+    h.top->cancel_i = 1;
+    h.top->cancel_seq_i = 20;
+    h.tick();
+    if (!run_until_events(h, 1, kWatchdog)) c.fail("watchdog waiting for the cancelled event");
+    for (const Event& e : h.events)
+      if (!e.cancelled || e.error || e.unsupported) c.fail("item %d not reported cancelled", e.cmd_id);
+    check_violations(c, h);
+    h.backpressure = false;
+    std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+    std::vector<Item> items{make_item(after, 22)};
+    return run_items(h, "cancel_mid_operator/after", items) && c.failures == 0;
+  }});
+  return list;
+}
+
 // ============================================================================
 // Main
 // ============================================================================
@@ -1017,7 +1283,7 @@ int main(int argc, char** argv) {
     if (std::string(argv[i]).rfind("+test=", 0) == 0) only = std::string(argv[i]).substr(6);
   }
   Harness h(context.get());
-  std::vector<Test> list = tests();
+  std::vector<Test> list = kDim == 32 ? tests() : layout_tests();
   int passed = 0, failed = 0;
   uint32_t seed = 1;
   int known_failed = 0;
@@ -1044,6 +1310,8 @@ int main(int argc, char** argv) {
     ok ? passed++ : failed++;
   }
   if (known_failed) std::printf("%d known issues, not counted\n", known_failed);
+  std::printf("longest stretch without a handshake %" PRIu64 " cycles, limit %" PRIu64 "\n",
+              h.longest_quiet, kQuietLimit);
 
   h.top->final();
   std::printf("%d passed, %d failed\n", passed, failed);

@@ -19,17 +19,29 @@ PU_VFLAGS   := --cc --exe --build --build-jobs 2 --assert --x-assign unique \
                -CFLAGS -O1 -CFLAGS -std=c++17 -CFLAGS -I$(abspath $(PU_DV))
 PU_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
 
-UNIT_TESTS += test-pu
+UNIT_TESTS += test-pu test-pu-layout
 
-.PHONY: test-pu test-pu-known
+.PHONY: test-pu test-pu-known test-pu-layout
 
 $(PU_BUILD)/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(PU_DV)/tb_pu.cpp \
                        $(PU_DV)/gemm_ref.h
+	@mkdir -p $(PU_BUILD)
 	$(VERILATOR) $(PU_VFLAGS) --Mdir $(PU_BUILD) --top-module gn_pu_tb \
 	    $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(abspath $(PU_DV)/tb_pu.cpp)
 
 test-pu: $(PU_BUILD)/Vgn_pu_tb
 	$(PU_BUILD)/Vgn_pu_tb $(PU_RUN_ARGS)
+
+# the same testbench on the 8x8 layout configuration
+$(BUILD_DIR)/pu_layout/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv \
+                                  $(PU_DV)/tb_pu.cpp $(PU_DV)/gemm_ref.h
+	@mkdir -p $(BUILD_DIR)/pu_layout
+	$(VERILATOR) $(PU_VFLAGS) -DGN_PU_TB_LAYOUT -CFLAGS -DGN_PU_DIM=8 \
+	    --Mdir $(BUILD_DIR)/pu_layout --top-module gn_pu_tb \
+	    $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(abspath $(PU_DV)/tb_pu.cpp)
+
+test-pu-layout: $(BUILD_DIR)/pu_layout/Vgn_pu_tb
+	$(BUILD_DIR)/pu_layout/Vgn_pu_tb $(PU_RUN_ARGS)
 
 
 # cases listed as known issues, counted as failures here
