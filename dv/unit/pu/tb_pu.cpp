@@ -726,9 +726,11 @@ static bool run_items(Harness& h, const std::string& name, std::vector<Item>& it
   h.accepted.clear();
   h.hbm.beat_reads.clear();
   h.hbm.violations.clear();
+  const uint64_t start = h.cycle;
   bool finished = run_until_events(h, items.size(), kWatchdog);
-  if (!finished) c.fail("watchdog: %zu of %zu events after %" PRIu64 " cycles", h.events.size(),
-                        items.size(), kWatchdog);
+  if (!finished)
+    c.fail("watchdog: %zu of %zu events after %" PRIu64 " cycles", h.events.size(), items.size(),
+           h.cycle - start);
   for (int i = 0; i < 50; i++) h.tick();
   check_events(c, h, items);
   check_violations(c, h);
