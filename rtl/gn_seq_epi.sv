@@ -51,6 +51,8 @@ module gn_seq_epi
   localparam int unsigned Credits = 6;
   localparam int unsigned VecBits = Lanes * 32;
   localparam int unsigned AccVecBits = Lanes * LaneBits;
+  localparam int unsigned MaxVectors = 4 * Cfg.array_dim / Lanes;
+  localparam int unsigned VectorBits = (MaxVectors > 1) ? $clog2(MaxVectors) : 1;
 
   // piece sideband carried through the vector core
   typedef struct packed {
@@ -96,6 +98,10 @@ module gn_seq_epi
 
   for (genvar s = 0; s < Streams; s++) begin : gen_stream
     logic [SeqTileBits-1:0] slot_tile;
+    logic                   reused;
+
+    // the scales of a tile are read with its first row, and the other rows reuse them
+    assign reused = (s == StreamScale) && walk_row[s] != '0;
 
     gn_seq_walk #(
         .Cfg(Cfg)
@@ -105,7 +111,7 @@ module gn_seq_epi
         .start_i     (start_i && stream_enable[s]),
         .stop_i      (stop_i),
         .job_i       (job_i),
-        .advance_i   (req_fire[s]),
+        .advance_i   (req_fire[s] || (walk_valid[s] && reused && !stop_i)),
         .valid_o     (walk_valid[s]),
         .tile_o      (walk_tile[s]),
         .row_o       (walk_row[s]),
@@ -153,7 +159,7 @@ module gn_seq_epi
                              : ((s == StreamResid && job_i.residual_bf16) || walk_cols[s] <= 5'd8)
                                ? (8'h01 << req_addr[s][7:5]) : (8'h03 << req_addr[s][7:5]);
     // a stalled read is held until taken, also across a stop
-    assign rd_req_valid_o[s] = req_held_q[s] || (walk_valid[s] && !stop_i && offset_ready[s]
+    assign rd_req_valid_o[s] = req_held_q[s] || (walk_valid[s] && !reused && !stop_i && offset_ready[s]
                                && (s == StreamAcc || operands_ready_i)
                                && ((SeqTileBits + 1)'(walk_tile[s]) < tiles_ready_q)
                                && (offset_count[s] + data_count[s] < 3'(Credits)));
@@ -194,6 +200,12 @@ module gn_seq_epi
   acc_vec_t acc_out;
   word_vec_t scale_in;
   word_vec_t scale_out;
+  word_vec_t scale_word;
+  logic scale_fifo_valid;
+  logic join_first_row;
+  logic [SeqRowBits-1:0] join_row;
+  logic [SeqOctetBits-1:0] join_vector;
+  word_vec_t [MaxVectors-1:0] scale_cache_q;
   word_vec_t resid_in;
   word_vec_t resid_out;
   logic [Lanes*16-1:0] resid_half;
@@ -250,8 +262,8 @@ module gn_seq_epi
       .in_valid_i (rd_rsp_valid_i[StreamScale] && !stop_i),
       .in_ready_o (),
       .in_i       (scale_in),
-      .out_valid_o(data_valid[StreamScale]),
-      .out_ready_i(join_fire),
+      .out_valid_o(scale_fifo_valid),
+      .out_ready_i(join_fire && join_first_row),
       .out_o      (scale_out),
       .count_o    (data_count[StreamScale])
   );
@@ -298,8 +310,8 @@ module gn_seq_epi
       .advance_i   (join_fire),
       .valid_o     (join_valid),
       .tile_o      (),
-      .row_o       (),
-      .vector_o    (),
+      .row_o       (join_row),
+      .vector_o    (join_vector),
       .col_o       (),
       .cols_valid_o(join_cols),
       .tile_end_o  (join_tile_end),
@@ -307,6 +319,16 @@ module gn_seq_epi
       .resid_addr_o(),
       .y_addr_o    (join_addr)
   );
+
+  assign join_first_row = join_row == '0;
+  assign data_valid[StreamScale] = scale_fifo_valid || !join_first_row;
+  assign scale_word = join_first_row ? scale_out : scale_cache_q[VectorBits'(join_vector)];
+
+  always_ff @(posedge clk_i) begin
+    if (join_fire && join_first_row) begin
+      scale_cache_q[VectorBits'(join_vector)] <= scale_out;
+    end
+  end
 
   assign vec_valid_o = join_valid && !stop_i && data_valid[StreamAcc] && data_valid[StreamScale]
                        && (data_valid[StreamResid] || !job_i.residual_en);
@@ -324,7 +346,7 @@ module gn_seq_epi
     for (int unsigned i = 0; i < Lanes; i++) begin
       vec_acc_o[i]    = acc_out[i*LaneBits+:LaneBits];
       vec_mask_o[i]   = 5'(i) < join_cols;
-      vec_wscale_o[i] = scale_out[i*32+:32];
+      vec_wscale_o[i] = scale_word[i*32+:32];
       vec_resid_o[i]  = job_i.residual_en ? resid_out[i*32+:32] : '0;
     end
   end

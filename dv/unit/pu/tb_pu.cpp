@@ -791,7 +791,7 @@ static std::vector<Test> tests() {
   list.push_back({"os_override_n_heavy", [](Harness& h) { return single(h, "os_override_n_heavy", 3, 40, 300, kInt8, kOutFp32, false, false, 1); }});
 
   list.push_back({"int8_m32_k8_many_tiles", [](Harness& h) { return single(h, "int8_m32_k8_many_tiles", 32, 8, 320, kInt8, kOutFp32, false, false, 1); },
-                  "bound: a full 32x32 tile takes about 110 cycles, 97 of them set by the array drain rule, against 65 in the cycle model"});
+                  "bound: a full 32x32 tile takes 108 cycles against 65 in the cycle model, set by the array drain rule and by drains that block epilogue reads"});
   list.push_back({"shard_m8_k4096_n256", [](Harness& h) { return single(h, "shard_m8_k4096_n256", 8, 4096, 256, kInt8, kOutFp32); }});
   list.push_back({"is_override_m8", [](Harness& h) { return single(h, "is_override_m8", 8, 100, 64, kInt8, kOutFp32, false, false, 2); }});
   list.push_back({"is_rule_m16_fp8", [](Harness& h) { return single(h, "is_rule_m16_fp8", 16, 48, 256, kFp8, kOutBf16); }});
