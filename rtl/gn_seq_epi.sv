@@ -433,6 +433,10 @@ module gn_seq_epi
       piece_tag_t
   )] == '0);
 
+  a_vector_cached :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      join_valid |-> join_vector < SeqOctetBits'(MaxVectors));
+
   a_no_flight_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_fire && !join_fire |-> in_flight_q != '0);
