@@ -31,7 +31,7 @@ module gn_perf
 );
 
   localparam int unsigned MacPerStep = Cfg.array_dim * Cfg.array_dim;
-  localparam int unsigned EccStepBits = $clog2(RingLanes + NumPu + 1);
+  localparam int unsigned EccStepBits = $clog2(RingLanes + 96 * NumPu + 1);
 
   logic [   Counters-1:0][63:0] count_q;
   logic [   Counters-1:0][63:0] step;

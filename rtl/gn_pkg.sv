@@ -599,7 +599,7 @@ package gn_pkg;
     logic [1:0] rd_beat;
     logic       wr_beat;
     logic       step;
-    logic       ecc_corrected;
+    logic [6:0] ecc_corrected;
   } gn_pu_perf_t;
 
   // ==========================================================================

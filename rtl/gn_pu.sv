@@ -134,7 +134,7 @@ module gn_pu
   logic         [ WfifoMacros-1:0][  WfifoRowBits-1:0] wf_rd_addr;
   logic                                                wf_rdata_valid;
   logic         [   WfifoBits-1:0]                     wf_rdata;
-  logic                                                wf_rdata_single;
+  logic         [             5:0]                     wf_rdata_single;
   logic                                                wf_rdata_double;
   logic                                                wf_release;
   logic         [             3:0]                     wf_release_rows;
@@ -157,7 +157,7 @@ module gn_pu
   logic         [   AbufPorts-1:0][BufRowDataBits-1:0] ab_rsp_rdata;
   logic         [   AbufPorts-1:0]                     ab_rsp_single;
   logic         [   AbufPorts-1:0]                     ab_rsp_double;
-  logic                                                ab_corrected;
+  logic         [             5:0]                     ab_corrected;
 
   logic         [    AccPorts-1:0]                     acc_req_valid;
   logic         [    AccPorts-1:0]                     acc_req_ready;
@@ -170,7 +170,7 @@ module gn_pu
   logic         [    AccPorts-1:0][BufRowDataBits-1:0] acc_rsp_rdata;
   logic         [    AccPorts-1:0]                     acc_rsp_single;
   logic         [    AccPorts-1:0]                     acc_rsp_double;
-  logic                                                acc_corrected;
+  logic         [             5:0]                     acc_corrected;
 
   logic                                                step_valid;
   logic                                                step_ready;
@@ -401,7 +401,8 @@ module gn_pu
   // ==========================================================================
 
   gn_wfifo #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .EccBits(6)
   ) u_wfifo (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -425,8 +426,10 @@ module gn_pu
   );
 
   gn_abuf #(
-      .Cfg     (Cfg),
-      .NumPorts(AbufPorts)
+      .Cfg          (Cfg),
+      .NumPorts     (AbufPorts),
+      .PriorityPorts(0),
+      .EccBits      (6)
   ) u_abuf (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -445,8 +448,10 @@ module gn_pu
   );
 
   gn_accbuf #(
-      .Cfg     (Cfg),
-      .NumPorts(AccPorts)
+      .Cfg          (Cfg),
+      .NumPorts     (AccPorts),
+      .PriorityPorts(BufBanks),
+      .EccBits      (6)
   ) u_accbuf (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -525,7 +530,7 @@ module gn_pu
           rd_beat: perf_rd_beat,
           wr_beat: perf_wr_beat,
           step: perf_step,
-          ecc_corrected: ab_corrected || acc_corrected || wf_rdata_single
+          ecc_corrected: 7'(ab_corrected) + 7'(acc_corrected) + 7'(wf_rdata_single)
       };
 
   // ==========================================================================

@@ -368,14 +368,21 @@ uint64_t gemm_cycle_bound(const GemmArgs& gemm, unsigned dim, const GemmPlan& pl
                                   (gemm.residual_en ? m * round_up(ns * rsize, 64) : 0);
   const uint64_t t_res = ceil_div(reserved_bytes, 128);
 
-  uint64_t t_steps;
+  // one tile: compute, drain, epilogue at 16 lanes and accumulator buffer traffic
+  const uint64_t t_epi  = m * ceil_div(cols, 16);
+  const uint64_t t_buf  = ceil_div(16 * m * cols + 4 * cols + (gemm.residual_en ? rsize * m * cols : 0), 256);
+  uint64_t       t_steps;
   if (item.dataflow == kDfOs) {
     const uint64_t group  = cols / dim;
     const uint64_t panels = ceil_div(ns, dim);
     const uint64_t tiles  = ceil_div(panels, group);
-    t_steps = std::max(tiles * k_padded, ceil_div(panels * k_padded * dim, 128));
+    const uint64_t t_tile = std::max({k_padded, uint64_t{dim}, t_epi, t_buf});
+    t_steps = std::max(k_padded + (tiles - 1) * t_tile, ceil_div(panels * k_padded * dim, 128));
   } else {
-    t_steps = round_up(ns, 8) * std::max<uint64_t>(1, rows / 16);
+    const uint64_t step   = std::max<uint64_t>(1, rows / 16);
+    const uint64_t tiles  = ceil_div(ns, cols);
+    const uint64_t t_tile = std::max({cols * step, t_epi, t_buf});
+    t_steps = (tiles - 1) * t_tile + (round_up(ns, 8) - (tiles - 1) * cols) * step;
   }
 
   const uint64_t width  = std::min(cols, ns);
