@@ -69,8 +69,29 @@ lint-slang:
 # Tests
 # ----------------------------------------------------------------------------
 
+# Every make that the test runner starts draws its jobs from one jobserver,
+# the caller's under make -jN or else one of JOBS slots, so the Verilator C++
+# compiles of all builds and the test runs share the machine. Verilator joins
+# that jobserver only when it is given no -j or --build-jobs of its own.
+export JOBS
+
+# ccache keeps its objects under the build folder, not in HOME. The base
+# folder makes the paths relative, so that a mutant copy under build/mutants
+# hits the objects of the main build.
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE := $(shell command -v ccache >/dev/null 2>&1 && echo ccache)
+endif
+export OBJCACHE
+export CCACHE_DIR        ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR    ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+
+# Longest targets first, so that their builds start at once
+TEST_FIRST := test-top test-pu test-array test-mem test-vec
+
 test:
-	@$(PYTHON) scripts/run_tests.py $(UNIT_TESTS)
+	+@$(PYTHON) scripts/run_tests.py $(filter $(UNIT_TESTS),$(TEST_FIRST)) \
+	  $(filter-out $(TEST_FIRST),$(UNIT_TESTS))
 
 # ----------------------------------------------------------------------------
 # Elaboration checks
@@ -94,13 +115,13 @@ model: $(MODEL_TARGETS)
 formal: $(FORMAL_TARGETS)
 
 mutants:
-	@$(PYTHON) scripts/mutants.py run --all
+	+@$(PYTHON) scripts/mutants.py run --all
 
 mutants-ci:
-	@$(PYTHON) scripts/run_tests.py mutants-run
+	+@$(PYTHON) scripts/run_tests.py mutants-run
 
 mutants-run:
-	@$(PYTHON) scripts/mutants.py run --ci
+	+@$(PYTHON) scripts/mutants.py run --ci
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -29,7 +29,7 @@ TB_RTL  := $(wildcard $(RTL_DIR)/*.sv) $(wildcard $(RTL_DIR)/*.f) $(wildcard $(R
 # The verilated design is built once into a library, so that a change in the
 # harness or the tests recompiles only those files. Constructor and settle code
 # runs once per test, so it is compiled without optimization to save build time.
-TB_VFLAGS := --cc --build -j 2 --assert -Wno-fatal \
+TB_VFLAGS := --cc --build --assert -Wno-fatal \
              --x-assign unique --x-initial unique \
              --top-module gn_tb_top --prefix Vgn_tb_top \
              -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"

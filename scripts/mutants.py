@@ -9,19 +9,33 @@ shuf from a fixed seed and adds rows; it never changes existing rows. 'run'
 applies each row to a copy of the repository under build/mutants and runs
 its test there. A mutant is killed when the test reports a failing case or
 its cycle watchdog fires; a build error or a wall-clock time-out is not a
-kill."""
+kill.
+
+A copy builds into its own build folder through the ccache of the main
+build, so only the C++ files that the mutated line changes are compiled
+again. The test stops at its first failing case, since one is enough for a
+kill, and a survivor runs every case. Rows start longest test first, each
+once a job slot of the shared jobserver is free."""
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
+
+from run_tests import FAIL_RE, JobSlots, load_known, recorded_seconds
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
+WALL_SECONDS = int(os.environ.get("MUTANT_SECONDS", "2400"))
+FAILED_RE = re.compile(r"^\d+ passed, [1-9]\d* failed")
 HEADER = ["id", "unit", "class", "file", "line", "old", "new", "test", "ci"]
 
 # Unit of each RTL file, by module name prefix, and its own test
@@ -184,6 +198,60 @@ def seed_file(seed):
     return path
 
 
+def test_command(row):
+    """make with the row's target, line-buffered so that a failing case is
+    seen as it is printed."""
+    command = ["make", "--no-print-directory"] + row["test"].split()
+    if shutil.which("stdbuf"):
+        command = ["stdbuf", "-oL", "-eL"] + command
+    return command
+
+
+def stop(proc, sig):
+    try:
+        os.killpg(proc.pid, sig)
+    except ProcessLookupError:
+        pass
+
+
+def reports_failure(line, known_cases):
+    """A failing case that the design as committed does not fail too."""
+    match = FAIL_RE.match(line)
+    if match:
+        return match.group(1) not in known_cases
+    return not known_cases and FAILED_RE.match(line) is not None
+
+
+def run_test(row, copy):
+    known_cases = load_known().get(row["test"].split()[0], set())
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    env.setdefault("CCACHE_BASEDIR", str(ROOT))
+    output = []
+    failed = False
+    timed_out = threading.Event()
+    proc = subprocess.Popen(test_command(row), cwd=copy, env=env, text=True,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            start_new_session=True)
+
+    def time_out():
+        timed_out.set()
+        stop(proc, signal.SIGKILL)
+
+    timer = threading.Timer(WALL_SECONDS, time_out)
+    timer.start()
+    for line in proc.stdout:
+        output.append(line)
+        if reports_failure(line.strip(), known_cases):
+            failed = True
+            stop(proc, signal.SIGTERM)
+            break
+    proc.stdout.close()
+    proc.wait()
+    timer.cancel()
+    return "".join(output), proc.returncode, failed, timed_out.is_set() and not failed
+
+
 def run_one(row):
     copy = WORK / row["id"]
     if copy.exists():
@@ -202,26 +270,34 @@ def run_one(row):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    try:
-        proc = subprocess.run(["make", "--no-print-directory"] + row["test"].split(),
-                              cwd=copy, capture_output=True, text=True,
-                              timeout=2400)
-    except subprocess.TimeoutExpired:
-        return "survived (time-out)"
-    output = proc.stdout + proc.stderr
+    output, status, stopped, timed_out = run_test(row, copy)
     (copy / "mutant.log").write_text(output)
+    if timed_out:
+        return "survived (time-out)"
+    if stopped:
+        shutil.rmtree(copy / "build", ignore_errors=True)
+        return "killed"
     # make names the target whose recipe failed: a file under build/ is the
     # simulator build, anything else is a test run that reported a failure
     failed_targets = re.findall(r"\*\*\* \[[^\]]*?: ([^\]\s]+)\] Error", output)
     if any(target.startswith("build/") for target in failed_targets):
         return "build error"
     totals = re.findall(r"(\d+) passed, (\d+) failed", output)
-    if proc.returncode != 0 or any(int(failed) for _, failed in totals):
+    if status != 0 or any(int(failed) for _, failed in totals):
+        shutil.rmtree(copy / "build", ignore_errors=True)
         return "killed"
     return "survived"
 
 
-def run(ci_only, jobs, ids=None):
+def run_in_slot(slots, token, row):
+    try:
+        start = time.time()
+        return run_one(row), time.time() - start
+    finally:
+        slots.release(token)
+
+
+def run(ci_only, ids=None):
     rows = read_table()
     if not rows:
         print("no mutant table")
@@ -230,12 +306,22 @@ def run(ci_only, jobs, ids=None):
     selected = [row for row in rows if row["ci"] == "yes" or not ci_only]
     if ids:
         selected = [row for row in selected if row["id"] in ids]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(run_one, selected))
+    seconds = recorded_seconds()
+    order = sorted(selected, key=lambda row: -seconds.get(row["test"].split()[0], 0))
+    slots = JobSlots()
+    try:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(order) or 1) as pool:
+            futures = {}
+            for row in order:
+                token = slots.acquire()
+                futures[row["id"]] = pool.submit(run_in_slot, slots, token, row)
+            results = [futures[row["id"]].result() for row in selected]
+    finally:
+        slots.close()
     killed = 0
-    for row, result in zip(selected, results):
+    for row, (result, elapsed) in zip(selected, results):
         print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} "
-              f"{result}")
+              f"{result} ({elapsed:.0f} s)")
         if result == "killed":
             killed += 1
         else:
@@ -254,13 +340,12 @@ def main():
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--ci", action="store_true")
     run_cmd.add_argument("--all", action="store_true")
-    run_cmd.add_argument("--jobs", type=int, default=4)
     run_cmd.add_argument("--ids", nargs="*", default=[])
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.units, args.seed)
         return 0
-    return run(args.ci, args.jobs, args.ids)
+    return run(args.ci, args.ids)
 
 
 if __name__ == "__main__":

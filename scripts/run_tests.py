@@ -7,7 +7,12 @@ build/logs, add up its 'N passed, N failed' lines (one per test binary, a repeat
 total dropped, per-check tallies marked 'checks:' left out) and read its
 'FAIL <case>' lines. Failing cases listed in dv/known_failures.txt are
 reported as known issues instead of failures. A target that exits non-zero
-for any other reason, or prints no closing line, fails."""
+for any other reason, or prints no closing line, fails.
+
+The targets start in the order given, each once a job slot is free, and
+every make started here draws its own jobs (Verilator's C++ compiles among
+them) from the same jobserver. That is the calling make's under make -jN,
+or else a new one of JOBS slots."""
 
 import concurrent.futures
 import os
@@ -15,11 +20,68 @@ import pathlib
 import re
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 LOGS = ROOT / "build" / "logs"
 KNOWN = ROOT / "dv" / "known_failures.txt"
+SECONDS = LOGS / "seconds.tsv"
+
+
+class JobSlots:
+    """Client of the GNU make jobserver. The first slot is the one this
+    process already runs in, every further slot is a token of the pool."""
+
+    def __init__(self):
+        flags = os.environ.get("MAKEFLAGS", "")
+        fifo = re.search(r"--jobserver-auth=fifo:(\S+)", flags)
+        self.own = None
+        if fifo:
+            self.fd = os.open(fifo.group(1), os.O_RDWR)
+        else:
+            # A pipe jobserver's descriptors are not passed down reliably,
+            # so without a named one a new pool is opened
+            jobs = max(1, int(os.environ.get("JOBS", "2")))
+            self.own = ROOT / "build" / f"jobserver.{os.getpid()}"
+            self.own.parent.mkdir(parents=True, exist_ok=True)
+            os.mkfifo(self.own)
+            self.fd = os.open(self.own, os.O_RDWR)
+            os.write(self.fd, b"+" * (jobs - 1))
+            words = [word for word in flags.split()
+                     if not word.startswith(("-j", "--jobserver"))]
+            if words and not words[0].startswith("-") and "=" not in words[0]:
+                words[0] = "-" + words[0]
+            os.environ["MAKEFLAGS"] = " ".join(
+                [f"-j{jobs}", f"--jobserver-auth=fifo:{self.own}"] + words)
+        self.lock = threading.Lock()
+        self.free = True
+
+    def acquire(self):
+        with self.lock:
+            if self.free:
+                self.free = False
+                return None
+        return os.read(self.fd, 1)
+
+    def release(self, token):
+        if token is None:
+            with self.lock:
+                self.free = True
+        else:
+            os.write(self.fd, token)
+
+    def close(self):
+        if self.own:
+            self.own.unlink(missing_ok=True)
+
+
+def recorded_seconds():
+    """Seconds of each target in the last run, to start the longest first."""
+    if not SECONDS.exists():
+        return {}
+    rows = (line.split("\t") for line in SECONDS.read_text().splitlines())
+    return {row[0]: float(row[1]) for row in rows if len(row) == 2}
 
 TOTAL_RE = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
 FAIL_RE = re.compile(r"^FAIL[:\s]+([\w./-]+)")
@@ -91,6 +153,15 @@ def run_target(target, known):
     return result, "\n".join(report)
 
 
+def run_in_slot(slots, token, target, known):
+    try:
+        start = time.time()
+        result, report = run_target(target, known)
+        return result, report, time.time() - start
+    finally:
+        slots.release(token)
+
+
 def main(targets):
     if not targets:
         print("no test targets defined")
@@ -98,19 +169,31 @@ def main(targets):
         return 1
     known = load_known()
     totals = [0, 0, 0]
-    jobs = int(os.environ.get("TEST_JOBS", "3"))
+    start = time.time()
+    slots = JobSlots()
+    seconds = {}
     # A '-known' target reuses the build of its base target, so it runs after
     first = [target for target in targets if not target.endswith("-known")]
     later = [target for target in targets if target.endswith("-known")]
-    for phase in (first, later):
-        with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-            futures = [pool.submit(run_target, target, known) for target in phase]
-            for future in futures:
-                result, report = future.result()
-                print(report, flush=True)
-                totals = [a + b for a, b in zip(totals, result)]
+    try:
+        for phase in (first, later):
+            with concurrent.futures.ThreadPoolExecutor(max_workers=len(phase) or 1) as pool:
+                futures = []
+                for target in phase:
+                    token = slots.acquire()
+                    futures.append(pool.submit(run_in_slot, slots, token, target, known))
+                for target, future in zip(phase, futures):
+                    result, report, seconds[target] = future.result()
+                    print(report, flush=True)
+                    totals = [a + b for a, b in zip(totals, result)]
+    finally:
+        slots.close()
+    LOGS.mkdir(parents=True, exist_ok=True)
+    merged = {**recorded_seconds(), **seconds}
+    SECONDS.write_text("".join(f"{target}\t{value:.1f}\n" for target, value in merged.items()))
     if totals[2]:
         print(f"{totals[2]} known failures, listed in doc/known_issues.rst")
+    print(f"{len(targets)} targets in {time.time() - start:.0f} s")
     print(f"{totals[0]} passed, {totals[1]} failed")
     return 1 if totals[1] else 0
 

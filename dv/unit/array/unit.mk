@@ -10,10 +10,10 @@ ARRAY_DEPS   := $(RTL_DIR)/gn_array.f $(RTL_DIR)/lint/array.vlt \
                 $(shell sed -n 's|^rtl/|$(RTL_DIR)/|p' $(RTL_DIR)/gn_array.f) \
                 $(RTL_DIR)/gn_pkg.sv \
                 $(ARRAY_TB_DIR)/gn_array_harness.sv $(ARRAY_TB_DIR)/tb_array.cpp
-ARRAY_VFLAGS := --cc --exe --build -j 2 --assert -Wall \
+ARRAY_VFLAGS := --cc --exe --build --assert -Wall \
                 --x-assign unique --x-initial unique \
                 --top-module gn_array_harness \
-                -CFLAGS -O1
+                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 UNIT_TESTS += test-array
 

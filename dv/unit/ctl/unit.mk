@@ -13,7 +13,7 @@ CTL_TB      := $(CTL_DV)/gn_ctl_tb.sv $(CTL_DV)/test_ctl.cpp $(CTL_DV)/ctl_tests
                $(CTL_DV)/ctl_model.h $(CTL_DV)/ctl_public.vlt
 # The models are small and the run is short, so they are compiled without
 # optimization to keep the two builds quick.
-CTL_VFLAGS  := --cc --exe --build -j 2 --vpi --assert --x-assign unique --x-initial unique \
+CTL_VFLAGS  := --cc --exe --build --vpi --assert --x-assign unique --x-initial unique \
                -Wno-fatal -CFLAGS -std=c++17 -CFLAGS -I$(CURDIR)/$(CTL_DV) \
                -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module gn_ctl_tb
 CTL_RUN     := +verilator+rand+reset+2 +verilator+seed+11

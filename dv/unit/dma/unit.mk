@@ -10,7 +10,7 @@ DMA_FORMAL   := $(BUILD_DIR)/formal_dma
 DMA_DV       := dv/unit/dma
 DMA_SOURCES  := $(shell sed -e '/^-f/d' -e 's|^rtl/|$(RTL_DIR)/|' $(RTL_DIR)/gn_dma.f)
 DMA_PKG      := $(shell sed 's|^rtl/|$(RTL_DIR)/|' $(RTL_DIR)/gn_pkg.f)
-DMA_VFLAGS   := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+DMA_VFLAGS   := --cc --exe --build --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -CFLAGS -O1 -CFLAGS -std=c++17
 DMA_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
 

@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 
 MEM_BUILD    := $(BUILD_DIR)/mem
 MEM_DV       := dv/unit/mem
-MEM_VFLAGS   := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+MEM_VFLAGS   := --cc --exe --build --assert --x-assign unique --x-initial unique \
                 -CFLAGS -O1 -CFLAGS -std=c++17 -CFLAGS -I$(CURDIR)/$(MEM_DV)
 MEM_LIST     := $(shell cat $(RTL_DIR)/gn_pkg.f) $(shell grep -v '^-f' $(RTL_DIR)/gn_mem.f)
 MEM_SOURCES  := $(patsubst rtl/%,$(RTL_DIR)/%,$(MEM_LIST))

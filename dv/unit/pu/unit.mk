@@ -14,9 +14,9 @@ PU_SOURCES   = $(shell for list in $(PU_LISTS); do \
                  sed -e 's|^-f *rtl/\(.*\)|cat $(RTL_DIR)/\1|e' $$list; \
                done | sed -e 's|^rtl/|$(RTL_DIR)/|' | awk 'NF && !seen[$$0]++')
 PU_WAIVERS   = $(wildcard $(RTL_DIR)/lint/*.vlt)
-PU_VFLAGS   := --cc --exe --build --build-jobs 2 --assert --x-assign unique \
+PU_VFLAGS   := --cc --exe --build --assert --x-assign unique \
                --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-               -CFLAGS -O1 -CFLAGS -std=c++17 -CFLAGS -I$(abspath $(PU_DV))
+               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -CFLAGS -std=c++17 -CFLAGS -I$(abspath $(PU_DV))
 PU_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
 
 UNIT_TESTS += test-pu

@@ -8,7 +8,7 @@ VEC_BUILD    := $(BUILD_DIR)/vec
 VEC_DV       := dv/unit/vec
 VEC_SOURCES  := $(RTL_DIR)/gn_vec.f $(RTL_DIR)/gn_pkg.f \
                 $(shell sed -n 's|^rtl/|$(RTL_DIR)/|p' $(RTL_DIR)/gn_pkg.f $(RTL_DIR)/gn_vec.f)
-VEC_VFLAGS   := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+VEC_VFLAGS   := --cc --exe --build --assert --x-assign unique --x-initial unique \
                 -O3 -CFLAGS -O2 -CFLAGS -std=c++17 -CFLAGS -ffp-contract=off \
                 -CFLAGS -I$(CURDIR)/$(VEC_DV)
 VEC_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
