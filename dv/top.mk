@@ -40,7 +40,7 @@ TB_CXXFLAGS = -O1 -std=c++17 -ffp-contract=off -fno-fast-math \
               -isystem $(VERILATOR_ROOT_DIR)/include -isystem $(VERILATOR_ROOT_DIR)/include/vltstd
 
 TB_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
-TOP_SHARDS  ?= 2
+TOP_SHARDS  ?= 4
 
 UNIT_TESTS += test-model test-py test-top
 
@@ -83,6 +83,20 @@ $(TOP_BUILD)/dual/libVgn_tb_top.a: $(TB_RTL)
 	@mkdir -p $(TOP_BUILD)/dual
 	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TOP_BUILD)/dual \
 	  $(wildcard $(RTL_DIR)/lint/*.vlt) $(TOP_HARNESS)/gn_tb.vlt -f $(RTL_DIR)/gn_top.f $(TOP_HARNESS)/gn_tb_top.sv
+
+# The GnCfgDual testbench is compiled one object per source, so that the
+# objects build in parallel and through ccache.
+TB_DUAL_OBJS := $(patsubst %.cpp,$(TOP_BUILD)/dual/tb/%.o,$(notdir $(TB_SRCS)))
+
+vpath %.cpp $(TOP_MODEL) $(TOP_HARNESS) $(TOP_TESTS)
+
+$(TOP_BUILD)/dual/tb/%.o: %.cpp $(TB_HDRS) $(TOP_BUILD)/dual/libVgn_tb_top.a
+	@mkdir -p $(dir $@)
+	$(OBJCACHE) $(CXX) $(TB_CXXFLAGS) -I$(TOP_BUILD)/dual -c -o $@ $<
+
+$(TOP_BUILD)/dual/tb/gn_tb: $(TB_DUAL_OBJS) $(TOP_BUILD)/dual/libVgn_tb_top.a
+	$(CXX) -o $@ $(TB_DUAL_OBJS) $(TOP_BUILD)/dual/libVgn_tb_top.a $(TOP_BUILD)/dual/libverilated.a \
+	  -pthread -latomic
 
 # GnCfgFull is verilated hierarchically because the flat build exhausts the
 # memory of a shared host. Each step is capped in memory and the whole build

@@ -10,6 +10,8 @@ ARRAY_DEPS   := $(RTL_DIR)/gn_array.f $(RTL_DIR)/lint/array.vlt \
                 $(shell sed -n 's|^rtl/|$(RTL_DIR)/|p' $(RTL_DIR)/gn_array.f) \
                 $(RTL_DIR)/gn_pkg.sv \
                 $(ARRAY_TB_DIR)/gn_array_harness.sv $(ARRAY_TB_DIR)/tb_array.cpp
+# Constructor code of the 1,024 PEs runs once, so it is compiled without
+# optimization to shorten the build.
 ARRAY_VFLAGS := --cc --exe --build --assert -Wall \
                 --x-assign unique --x-initial unique \
                 --top-module gn_array_harness \

@@ -14,6 +14,7 @@ PU_SOURCES   = $(shell for list in $(PU_LISTS); do \
                  sed -e 's|^-f *rtl/\(.*\)|cat $(RTL_DIR)/\1|e' $$list; \
                done | sed -e 's|^rtl/|$(RTL_DIR)/|' | awk 'NF && !seen[$$0]++')
 PU_WAIVERS   = $(wildcard $(RTL_DIR)/lint/*.vlt)
+# Constructor code runs once, so it is compiled without optimization
 PU_VFLAGS   := --cc --exe --build --assert --x-assign unique \
                --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -CFLAGS -std=c++17 -CFLAGS -I$(abspath $(PU_DV))
