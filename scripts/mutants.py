@@ -13,8 +13,8 @@ kill.
 
 A copy builds into its own build folder through the ccache of the main
 build, so only the C++ files that the mutated line changes are compiled
-again. The test stops at its first failing case, since one is enough for a
-kill, and a survivor runs every case. Rows start longest test first, each
+again. The test stops at its first failing case or watchdog expiry, since
+one is enough for a kill, and a survivor runs every case. Rows start longest test first, each
 once a job slot of the shared jobserver is free."""
 
 import argparse
@@ -36,6 +36,8 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 WALL_SECONDS = int(os.environ.get("MUTANT_SECONDS", "2400"))
 FAILED_RE = re.compile(r"^\d+ passed, [1-9]\d* failed")
+# Expiry messages of the testbenches' cycle watchdogs, printed as they fire
+WATCHDOG_RE = re.compile(r"^\[[\w./-]+\] watchdog\b|cycle watchdog expired")
 HEADER = ["id", "unit", "class", "file", "line", "old", "new", "test", "ci"]
 
 # Unit of each RTL file, by module name prefix, and its own test
@@ -215,11 +217,14 @@ def stop(proc, sig):
 
 
 def reports_failure(line, known_cases):
-    """A failing case that the design as committed does not fail too."""
+    """A failing case that the design as committed does not fail too, or a
+    cycle watchdog that fired."""
     match = FAIL_RE.match(line)
     if match:
         return match.group(1) not in known_cases
-    return not known_cases and FAILED_RE.match(line) is not None
+    if known_cases:
+        return False
+    return FAILED_RE.match(line) is not None or WATCHDOG_RE.search(line) is not None
 
 
 def run_test(row, copy):
