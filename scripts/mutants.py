@@ -279,6 +279,8 @@ def run_one(row):
     (copy / "mutant.log").write_text(output)
     if timed_out:
         return "survived (time-out)"
+    if status < 0 and not stopped:
+        return f"not run to the end (signal {-status})"
     if stopped:
         shutil.rmtree(copy / "build", ignore_errors=True)
         return "killed"
