@@ -36,7 +36,7 @@ MODEL_TARGETS  :=
 UNIT_TESTS += test-pu-known
 
 .PHONY: all lint lint-verilator lint-slang test elab model formal mutants \
-        mutants-ci mutants-run clean $(UNIT_TESTS)
+        mutants-ci mutants-run synth clean $(UNIT_TESTS)
 
 all: lint test elab
 
@@ -101,6 +101,48 @@ mutants-ci:
 
 mutants-run:
 	@$(PYTHON) scripts/mutants.py run --ci
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing (outside CI)
+# ----------------------------------------------------------------------------
+
+# One flow run at a time, because the full PU is the largest job on the
+# machine. synth-array and synth-pe are optional single-unit builds.
+SYN_BUILDS := pu top
+SYN_DIR     = $(CURDIR)/$(BUILD_DIR)/syn/$*
+SYN_FLOW    = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+                DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk WORK_HOME=$(SYN_DIR) \
+                NUM_CORES=$(JOBS)
+SYN_TIME    = /usr/bin/time -v -o
+
+synth:
+	@for build in $(SYN_BUILDS); do \
+	  $(MAKE) --no-print-directory synth-$$build || exit 1; \
+	done
+
+synth-%:
+	@mkdir -p $(SYN_DIR)
+	@echo "synth: $* (logs in $(SYN_DIR))"
+	@$(SYN_TIME) $(SYN_DIR)/synth.time $(SYN_FLOW) synth > $(SYN_DIR)/synth.log 2>&1
+	@rm -f $(SYN_DIR)/reports/asap7/*/base/gn_sta.txt
+	@$(SYN_TIME) $(SYN_DIR)/sta.time $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
+	  RUN_LOG_NAME_STEM=gn_sta > $(SYN_DIR)/sta.log 2>&1
+	@report=$$(ls $(SYN_DIR)/reports/asap7/*/base/gn_sta.txt) && \
+	  units=$$(grep -c '=' <(tr ' ' '\n' <<< "$$($(SYN_FLOW) -s print-GN_STA_UNITS)")) && \
+	  awk -v units=$$units ' \
+	    NR == 1 { next } \
+	    $$0 !~ /^[a-z_]+ +-?[0-9]+\.[0-9] +[0-9]+ +[0-9]+ +[0-9]+ +[0-9]+  .+ -> .+, [0-9]+$$/ { \
+	      print "unparsed: " $$0; exit 1 } \
+	    { rows++ } \
+	    END { if (rows != units + 1) { print "expected " units + 1 " rows"; exit 1 } }' \
+	    $$report && cat $$report
+	@for step in synth sta; do \
+	  awk -v step=$$step -F': ' \
+	    '/Elapsed \(wall clock\)/ { time = $$2 } /Maximum resident set size/ { mem = $$2 } \
+	     END { if (time == "" || mem == "") exit 1; \
+	           printf "%s: %s elapsed, %.1f GB peak\n", step, time, mem / 1048576 }' \
+	    $(SYN_DIR)/$$step.time || exit 1; \
+	done
 
 clean:
 	rm -rf $(BUILD_DIR)

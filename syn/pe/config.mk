@@ -23,3 +23,6 @@ export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE      =
+
+# units reported by syn/sta.tcl
+export GN_STA_UNITS        = pe=.

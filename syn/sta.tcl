@@ -1,0 +1,140 @@
+# ============================================================================
+# sta.tcl : worst setup slack and cell counts per unit
+# ============================================================================
+
+# The constraints are read from the source tree, so a budget change needs no
+# new synthesis run.
+source $::env(SCRIPTS_DIR)/util.tcl
+source_env_var_if_exists PLATFORM_TCL
+source $::env(SCRIPTS_DIR)/read_liberty.tcl
+read_db $::env(RESULTS_DIR)/1_synth.odb
+read_sdc $::env(SDC_FILE)
+
+set corner      WC
+set report_file $::env(REPORTS_DIR)/gn_sta.txt
+
+# GN_STA_UNITS holds label=regex pairs, matched in order against instance
+# paths. Port endpoints and top-level cells fall into the last label.
+set units {}
+foreach pair $::env(GN_STA_UNITS) {
+  lassign [split $pair =] label pattern
+  lappend units $label $pattern
+}
+
+proc unit_of { name } {
+  foreach {label pattern} $::units {
+    if { [regexp -- $pattern $name] } {
+      return $label
+    }
+  }
+  return [lindex $::units end-1]
+}
+
+# ----------------------------------------------------------------------------
+# Cells and macros
+# ----------------------------------------------------------------------------
+
+foreach {label pattern} $units {
+  set cells($label)  0
+  set macros($label) 0
+  set ends($label)   0
+  set failing($label) 0
+}
+
+foreach inst [[ord::get_db_block] getInsts] {
+  set label [unit_of [$inst getName]]
+  if { [[$inst getMaster] isBlock] } {
+    incr macros($label)
+  } else {
+    incr cells($label)
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Worst setup slack per unit
+# ----------------------------------------------------------------------------
+
+report_tns -max
+report_wns -max
+
+foreach pin [sta::endpoints] {
+  set slack [get_property $pin slack_max]
+  if { $slack == "INF" || $slack > 1e29 } {
+    continue
+  }
+  set label [unit_of [get_full_name $pin]]
+  incr ends($label)
+  if { $slack < 0 } {
+    incr failing($label)
+  }
+  if { ![info exists worst($label)] || $slack < $worst($label) } {
+    set worst($label) $slack
+    set worst_pin($label) $pin
+  }
+}
+
+# logic depth counts the cells between launch and capture
+proc path_summary { pin } {
+  set path [lindex [find_timing_paths -to $pin -path_delay max -corner $::corner \
+    -group_path_count 1] 0]
+  set start [get_property $path startpoint]
+  set start_inst ""
+  if { ![$start is_top_level_port] } {
+    set start_inst [get_full_name [$start instance]]
+  }
+  set depth 0
+  set last_inst $start_inst
+  foreach point [lrange [get_property $path points] 0 end-1] {
+    set point_pin [get_property $point pin]
+    if { [$point_pin is_top_level_port] } {
+      continue
+    }
+    set inst [get_full_name [$point_pin instance]]
+    if { $inst != $last_inst && $inst != $start_inst } {
+      incr depth
+      set last_inst $inst
+    }
+  }
+  return [list [get_property $path slack] \
+    "[get_full_name $start] -> [get_full_name $pin], $depth"]
+}
+
+set row_format "%-10s %12.1f %10d %10d %8d %7d  %s"
+set out [open $report_file w]
+puts $out [format "%-10s %12s %10s %10s %8s %7s  %s" unit slack_ps endpoints failing cells macros \
+  "worst path (start -> end, logic depth)"]
+set total_cells  0
+set total_macros 0
+set total_ends   0
+set total_failing 0
+foreach {label pattern} $units {
+  if { $cells($label) == 0 } {
+    error "unit $label matches no cell"
+  }
+  if { ![info exists worst($label)] } {
+    error "unit $label has no timed endpoint"
+  }
+  lassign [path_summary $worst_pin($label)] slack text
+  puts $out [format $row_format $label $slack $ends($label) $failing($label) $cells($label) \
+    $macros($label) $text]
+  incr total_cells $cells($label)
+  incr total_macros $macros($label)
+  incr total_ends $ends($label)
+  incr total_failing $failing($label)
+  if { ![info exists worst_all] || $worst($label) < $worst_all } {
+    set worst_all $worst($label)
+    set worst_all_pin $worst_pin($label)
+  }
+}
+lassign [path_summary $worst_all_pin] slack text
+puts $out [format $row_format all $slack $total_ends $total_failing $total_cells $total_macros $text]
+close $out
+
+foreach {label pattern} $units {
+  if { [info exists worst_pin($label)] } {
+    report_checks -to $worst_pin($label) -path_delay max -corner $corner -format full_clock_expanded \
+      -fields {fanout cap slew} -digits 1
+  }
+}
+
+puts [exec cat $report_file]

@@ -1,0 +1,19 @@
+# ============================================================================
+# config.mk : shared control of gn_top on ASAP7
+# ============================================================================
+
+include $(abspath $(dir $(DESIGN_CONFIG))/../common.mk)
+
+# The PUs sit outside this netlist, so their pins are its ports.
+export DESIGN_NAME          = gn_ctl
+export DESIGN_NICKNAME      = gn_ctl
+
+# units reported by syn/sta.tcl, first match wins
+export GN_STA_UNITS         = cmd=^u_cmd[./] \
+                              dist=^u_dist[./] \
+                              ring=^u_ring[./] \
+                              regs=^u_regs[./] \
+                              errlog=^u_errlog[./] \
+                              irq=^u_irq[./] \
+                              perf=^u_perf[./] \
+                              ctl=.
