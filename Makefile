@@ -10,6 +10,7 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 PYTHON     ?= python3
 FLOW_HOME  ?= /opt/orfs/flow
+STA        ?= sta
 JOBS       ?= 2
 
 export TMPDIR ?= /tmp
@@ -107,8 +108,8 @@ mutants-run:
 # ----------------------------------------------------------------------------
 
 # One flow run at a time, because the full PU is the largest job on the
-# machine. synth-array and synth-pe are optional single-unit builds.
-SYN_BUILDS := pu top
+# machine. The PU build links the array netlist, so the array comes first.
+SYN_BUILDS := array pu top
 SYN_DIR     = $(CURDIR)/$(BUILD_DIR)/syn/$*
 SYN_FLOW    = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                 DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk WORK_HOME=$(SYN_DIR) \
@@ -123,10 +124,11 @@ synth:
 synth-%:
 	@mkdir -p $(SYN_DIR)
 	@echo "synth: $* (logs in $(SYN_DIR))"
-	@$(SYN_TIME) $(SYN_DIR)/synth.time $(SYN_FLOW) synth > $(SYN_DIR)/synth.log 2>&1
+	@$(SYN_TIME) $(SYN_DIR)/synth.time $(SYN_FLOW) do-yosys-canonicalize do-yosys \
+	  > $(SYN_DIR)/synth.log 2>&1
 	@rm -f $(SYN_DIR)/reports/asap7/*/base/gn_sta.txt
-	@$(SYN_TIME) $(SYN_DIR)/sta.time $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
-	  RUN_LOG_NAME_STEM=gn_sta > $(SYN_DIR)/sta.log 2>&1
+	@$(SYN_TIME) $(SYN_DIR)/sta.time $(SYN_FLOW) run OPENROAD_EXE=$(STA) \
+	  RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=gn_sta > $(SYN_DIR)/sta.log 2>&1
 	@report=$$(ls $(SYN_DIR)/reports/asap7/*/base/gn_sta.txt) && \
 	  units=$$(grep -c '=' <(tr ' ' '\n' <<< "$$($(SYN_FLOW) -s print-GN_STA_UNITS)")) && \
 	  awk -v units=$$units ' \

@@ -2,15 +2,20 @@
 # sta.tcl : worst setup slack and cell counts per unit
 # ============================================================================
 
-# The constraints are read from the source tree, so a budget change needs no
-# new synthesis run.
-source $::env(SCRIPTS_DIR)/util.tcl
-source_env_var_if_exists PLATFORM_TCL
-source $::env(SCRIPTS_DIR)/read_liberty.tcl
-read_db $::env(RESULTS_DIR)/1_synth.odb
+# OpenSTA on the hierarchical Yosys netlist at the slow corner. A build that
+# leaves a unit as a black box names the unit's own netlist in
+# GN_STA_NETLISTS. The constraints are read from the source tree, so a budget
+# change needs no new synthesis run.
+foreach lib $::env(WC_LIB_FILES) {
+  read_liberty $lib
+}
+set netlists [expr { [info exists ::env(GN_STA_NETLISTS)] ? $::env(GN_STA_NETLISTS) : "" }]
+foreach netlist [concat $netlists $::env(RESULTS_DIR)/1_2_yosys.v] {
+  read_verilog $netlist
+}
+link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
-set corner      WC
 set report_file $::env(REPORTS_DIR)/gn_sta.txt
 
 # GN_STA_UNITS holds label=regex pairs, matched in order against instance
@@ -41,9 +46,9 @@ foreach {label pattern} $units {
   set failing($label) 0
 }
 
-foreach inst [[ord::get_db_block] getInsts] {
-  set label [unit_of [$inst getName]]
-  if { [[$inst getMaster] isBlock] } {
+foreach inst [sta::network_leaf_instances] {
+  set label [unit_of [get_full_name $inst]]
+  if { [string match fakeram* [get_name [$inst cell]]] } {
     incr macros($label)
   } else {
     incr cells($label)
@@ -75,7 +80,7 @@ foreach pin [sta::endpoints] {
 
 # logic depth counts the cells between launch and capture
 proc path_summary { pin } {
-  set path [lindex [find_timing_paths -to $pin -path_delay max -corner $::corner \
+  set path [lindex [find_timing_paths -to $pin -path_delay max \
     -group_path_count 1] 0]
   set start [get_property $path startpoint]
   set start_inst ""
@@ -132,7 +137,7 @@ close $out
 
 foreach {label pattern} $units {
   if { [info exists worst_pin($label)] } {
-    report_checks -to $worst_pin($label) -path_delay max -corner $corner -format full_clock_expanded \
+    report_checks -to $worst_pin($label) -path_delay max -format full_clock_expanded \
       -fields {fanout cap slew} -digits 1
   }
 }
