@@ -127,7 +127,7 @@ module gn_array
   acc_t      [          Dim-1:0]               row_acc;
   acc_t      [          Dim-1:0]               drain_row;
   acc_t      [          Dim-1:0]               is_sum;
-  logic                                        drain_shift;
+  logic      [          Dim-1:0]               drain_shift;
 
   gn_array_skew #(
       .Cfg       (Cfg),
@@ -185,14 +185,14 @@ module gn_array
   logic      [RowBits-1:0] drain_row_q;
   gn_shape_e               drain_shape_q;
   logic      [TagBits-1:0] drain_tag_q;
-  logic                    out_free;
-  logic                    is_arrive;
+  logic                    beat_q;
+  logic      [    Dim-1:0] row_shift_q;
   logic                    os_capture;
+  logic                    is_arrive;
 
   assign os_capture  = step_fire && !step_ctl_i.is_mode && step_ctl_i.last;
-  assign out_free    = !res_valid_o || res_ready_i;
   assign is_arrive   = line_valid[ResultTap] && line_ctl[ResultTap].is_mode;
-  assign drain_shift = drain_state_q == DrainShift && out_free && !is_arrive;
+  assign drain_shift = row_shift_q;
 
   // The last PE captures Rows + Dim cycles after accept.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -220,13 +220,58 @@ module gn_array
           end
         end
         DrainShift: begin
-          if (drain_shift) begin
+          if (beat_q) begin
             drain_row_q <= drain_row_q - 1'b1;
             if (drain_row_q == '0) drain_state_q <= DrainIdle;
           end
         end
         default: drain_state_q <= DrainIdle;
       endcase
+    end
+  end
+
+  // The beat and the shift enables are chosen a cycle ahead and registered,
+  // with one shift enable per grid row to keep each fanout at one row. The
+  // choice cannot see res_ready_i in the beat's own cycle, so the result queue
+  // keeps a spare entry for a beat that lands on a stalled output.
+  logic               shift_next;
+  logic [RowBits-1:0] row_next;
+  logic               beat_next;
+  logic [        1:0] count;
+  logic [        1:0] count_next;
+  logic               push;
+  logic               pop;
+  logic               spare_valid_q;
+
+  assign count      = 2'(res_valid_o) + 2'(spare_valid_q);
+  assign push       = is_arrive || beat_q;
+  assign pop        = res_valid_o && res_ready_i;
+  assign count_next = count + 2'(push) - 2'(pop);
+
+  always_comb begin
+    shift_next = (drain_state_q == DrainWait && drain_wait_q == gap_t'(1)) ||
+        (drain_state_q == DrainShift && !(beat_q && drain_row_q == '0));
+    if (drain_state_q == DrainWait) row_next = RowBits'(Dim - 1);
+    else if (beat_q) row_next = drain_row_q - 1'b1;
+    else row_next = drain_row_q;
+
+    // An IS result owns its cycle and finds a free entry two cycles later.
+    beat_next = shift_next && count_next != 2'd2 &&
+        !(line_valid[ResultTap-1] && line_ctl[ResultTap-1].is_mode) &&
+        !(line_valid[ResultTap-2] && line_ctl[ResultTap-2].is_mode && count_next != '0);
+  end
+
+  // Beat k sends row k of the bottom edge. Row r then only moves the values
+  // of rows above it, so it shifts while k >= Dim - r and row 0 never does.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q      <= 1'b0;
+      row_shift_q <= '0;
+    end else begin
+      beat_q <= beat_next;
+      for (int unsigned row = 0; row < Dim; row++) begin
+        row_shift_q[row] <= beat_next && 32'(row_next) + row >= Dim;
+      end
     end
   end
 
@@ -248,11 +293,21 @@ module gn_array
   end
 
   // ==========================================================================
-  // Result register
+  // Result queue
   // ==========================================================================
 
-  lanes_t           res_q;
-  logic   [Dim-1:0] is_mask;
+  lanes_t             res_q;
+  logic     [Dim-1:0] is_mask;
+  res_ctl_t           new_ctl;
+  logic     [Dim-1:0] new_mask;
+  lanes_t             new_lanes;
+  res_ctl_t           spare_ctl_q;
+  logic     [Dim-1:0] spare_mask_q;
+  lanes_t             spare_q;
+  logic               head_free;
+  logic               head_from_spare;
+  logic               head_from_new;
+  logic               spare_load;
 
   function automatic logic [LaneBits-1:0] widen(input acc_t value);
     return {{(LaneBits - AccBits) {value[AccBits-1]}}, value};
@@ -262,41 +317,69 @@ module gn_array
     is_mask = '1;
     if (line_ctl[ResultTap].shape == ShapeQuarter) is_mask[Dim-1:Quarter] = '0;
     if (line_ctl[ResultTap].shape == ShapeHalf) is_mask[Dim-1:Half] = '0;
+
+    new_ctl = '0;
+    if (is_arrive) begin
+      new_ctl.is_mode = 1'b1;
+      new_ctl.tag     = line_ctl[ResultTap].tag;
+      new_mask        = is_mask;
+    end else begin
+      new_ctl.row      = 6'(beat_row);
+      new_ctl.col_base = beat_col_base;
+      new_ctl.tag      = drain_tag_q;
+      new_mask         = '1;
+    end
+
+    for (int unsigned lane = 0; lane < Dim; lane++) begin
+      new_lanes[lane] = is_arrive ? widen(is_sum[lane]) : widen(drain_row[lane]);
+    end
   end
+
+  assign head_free       = !res_valid_o || res_ready_i;
+  assign head_from_spare = head_free && spare_valid_q;
+  assign head_from_new   = head_free && !spare_valid_q && push;
+  assign spare_load      = push && !head_from_new;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      res_valid_o <= 1'b0;
-      res_ctl_o   <= '0;
-      res_mask_o  <= '0;
-    end else if (is_arrive) begin
-      res_valid_o        <= 1'b1;
-      res_ctl_o.is_mode  <= 1'b1;
-      res_ctl_o.row      <= '0;
-      res_ctl_o.col_base <= '0;
-      res_ctl_o.tag      <= line_ctl[ResultTap].tag;
-      res_mask_o         <= is_mask;
-    end else if (drain_shift) begin
-      res_valid_o        <= 1'b1;
-      res_ctl_o.is_mode  <= 1'b0;
-      res_ctl_o.row      <= 6'(beat_row);
-      res_ctl_o.col_base <= beat_col_base;
-      res_ctl_o.tag      <= drain_tag_q;
-      res_mask_o         <= '1;
-    end else if (res_ready_i) begin
-      res_valid_o <= 1'b0;
+      res_valid_o   <= 1'b0;
+      res_ctl_o     <= '0;
+      res_mask_o    <= '0;
+      spare_valid_q <= 1'b0;
+      spare_ctl_q   <= '0;
+      spare_mask_q  <= '0;
+    end else begin
+      if (head_from_spare) begin
+        res_valid_o <= 1'b1;
+        res_ctl_o   <= spare_ctl_q;
+        res_mask_o  <= spare_mask_q;
+      end else if (head_from_new) begin
+        res_valid_o <= 1'b1;
+        res_ctl_o   <= new_ctl;
+        res_mask_o  <= new_mask;
+      end else if (res_ready_i) begin
+        res_valid_o <= 1'b0;
+      end
+
+      if (spare_load) begin
+        spare_valid_q <= 1'b1;
+        spare_ctl_q   <= new_ctl;
+        spare_mask_q  <= new_mask;
+      end else if (head_from_spare) begin
+        spare_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < Dim; lane++) begin
-      if (is_arrive) res_q[lane] <= widen(is_sum[lane]);
-      else if (drain_shift) res_q[lane] <= widen(drain_row[lane]);
-    end
+    if (head_from_spare) res_q <= spare_q;
+    else if (head_from_new) res_q <= new_lanes;
+    if (spare_load) spare_q <= new_lanes;
   end
 
-  assign res_o  = res_q;
-  assign idle_o = gap_step_q == gap_t'(PipeClear) && drain_state_q == DrainIdle && !res_valid_o;
+  assign res_o = res_q;
+  assign idle_o = gap_step_q == gap_t'(PipeClear) && drain_state_q == DrainIdle &&
+      !res_valid_o && !spare_valid_q;
 
   // ==========================================================================
   // Assertions
@@ -328,14 +411,14 @@ module gn_array
       res_valid_o && !res_ready_i |=> $stable(res_ctl_o) && $stable(res_mask_o));
   // verilog_format: on
 
-  // IS results are never stalled and never meet a full result register
+  // IS results are never stalled, and the result queue never overflows
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       res_valid_o && res_ctl_o.is_mode |-> res_ready_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) is_arrive |-> out_free);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> count != 2'd2 || pop);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(is_arrive && beat_q));
 
   // drain order
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drain_shift |-> drain_state_q == DrainShift);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_q |-> drain_state_q == DrainShift);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       os_capture |-> drain_state_q == DrainIdle);
 `endif

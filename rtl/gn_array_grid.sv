@@ -22,7 +22,7 @@ module gn_array_grid
     input  logic                                                    stat_shift_i,
     input  logic        [          Cfg.array_dim-1:0][ByteBits-1:0] stat_i,
     // edges
-    input  logic                                                    drain_shift_i,
+    input  logic        [          Cfg.array_dim-1:0]               drain_shift_i,
     output logic signed [          Cfg.array_dim-1:0][ AccBits-1:0] row_acc_o,
     output logic signed [          Cfg.array_dim-1:0][ AccBits-1:0] drain_o
 );
@@ -176,7 +176,7 @@ module gn_array_grid
           .stat_shift_i  (stat_shift_i),
           .stat_i        (stat),
           .stat_o        (stat_out[row][col]),
-          .drain_shift_i (drain_shift_i),
+          .drain_shift_i (drain_shift_i[row]),
           .drain_i       (drain),
           .drain_o       (drain_out[row][col])
       );
