@@ -107,9 +107,10 @@ mutants-run:
 # Synthesis and timing (outside CI)
 # ----------------------------------------------------------------------------
 
-# One flow run at a time, because the full PU is the largest job on the
-# machine. The PU build links the array netlist, so the array comes first.
-SYN_BUILDS := array pu top
+# One flow run at a time. Slang keeps one module per instance, so the PE and
+# the vector lane are built once and timed in their parents through models,
+# and a build comes after the builds whose models it reads.
+SYN_BUILDS := pe lane array top pu
 SYN_DIR     = $(CURDIR)/$(BUILD_DIR)/syn/$*
 SYN_FLOW    = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                 DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk WORK_HOME=$(SYN_DIR) \
@@ -133,7 +134,7 @@ synth-%:
 	  units=$$(grep -c '=' <(tr ' ' '\n' <<< "$$($(SYN_FLOW) -s print-GN_STA_UNITS)")) && \
 	  awk -v units=$$units ' \
 	    NR == 1 { next } \
-	    $$0 !~ /^[a-z_]+ +-?[0-9]+\.[0-9] +[0-9]+ +[0-9]+ +[0-9]+ +[0-9]+  .+ -> .+, [0-9]+$$/ { \
+	    $$0 !~ /^[a-z_]+ +-?[0-9]+\.[0-9] +[0-9]+ +[0-9]+ +[0-9]+ +[0-9]+ +[0-9]+  .+ -> .+, [0-9]+$$/ { \
 	      print "unparsed: " $$0; exit 1 } \
 	    { rows++ } \
 	    END { if (rows != units + 1) { print "expected " units + 1 " rows"; exit 1 } }' \

@@ -16,6 +16,9 @@ export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 export SYNTH_HIERARCHICAL   = 1
 
+# A black-boxed unit has no size estimate, so every module is kept.
+export SYNTH_MINIMUM_KEEP_SIZE =
+
 export ADDITIONAL_LEFS      = $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS      = $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 

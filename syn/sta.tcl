@@ -2,19 +2,37 @@
 # sta.tcl : worst setup slack and cell counts per unit
 # ============================================================================
 
-# OpenSTA on the hierarchical Yosys netlist at the slow corner. A build that
-# leaves a unit as a black box names the unit's own netlist in
-# GN_STA_NETLISTS. The constraints are read from the source tree, so a budget
-# change needs no new synthesis run.
-foreach lib $::env(WC_LIB_FILES) {
+# OpenSTA on the Yosys netlist at the slow corner. A unit left as a black box
+# is timed through the model that its own build wrote (GN_STA_MODELS). The
+# constraints are read from the source tree, so a budget change needs no new
+# synthesis run.
+proc env_list { name } {
+  return [expr { [info exists ::env($name)] ? $::env($name) : "" }]
+}
+
+foreach lib [concat $::env(WC_LIB_FILES) [env_list GN_STA_MODELS]] {
   read_liberty $lib
 }
-set netlists [expr { [info exists ::env(GN_STA_NETLISTS)] ? $::env(GN_STA_NETLISTS) : "" }]
-foreach netlist [concat $netlists $::env(RESULTS_DIR)/1_2_yosys.v] {
-  read_verilog $netlist
+# OpenSTA takes no parameter list on an instance, and a model cell needs none.
+set netlist $::env(RESULTS_DIR)/1_2_yosys.v
+if { [env_list GN_STA_MODELS] != "" } {
+  set in [open $netlist]
+  set text [read $in]
+  close $in
+  regsub -all {([A-Za-z_][A-Za-z0-9_$]*) #\(\n(?:    \.[^\n]*\n)*  \) } $text {\1 } text
+  set netlist $::env(RESULTS_DIR)/1_2_yosys_sta.v
+  set out [open $netlist w]
+  puts -nonewline $out $text
+  close $out
 }
+read_verilog $netlist
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
+
+set model_cells {}
+foreach model [env_list GN_STA_MODELS] {
+  lappend model_cells [file rootname [file tail $model]]
+}
 
 set report_file $::env(REPORTS_DIR)/gn_sta.txt
 
@@ -42,14 +60,18 @@ proc unit_of { name } {
 foreach {label pattern} $units {
   set cells($label)  0
   set macros($label) 0
+  set blocks($label) 0
   set ends($label)   0
   set failing($label) 0
 }
 
 foreach inst [sta::network_leaf_instances] {
   set label [unit_of [get_full_name $inst]]
-  if { [string match fakeram* [get_name [$inst cell]]] } {
+  set cell [get_name [$inst cell]]
+  if { [string match fakeram* $cell] } {
     incr macros($label)
+  } elseif { [lsearch -exact $model_cells $cell] >= 0 } {
+    incr blocks($label)
   } else {
     incr cells($label)
   }
@@ -104,16 +126,18 @@ proc path_summary { pin } {
     "[get_full_name $start] -> [get_full_name $pin], $depth"]
 }
 
-set row_format "%-10s %12.1f %10d %10d %8d %7d  %s"
+set row_format "%-10s %12.1f %10d %10d %8d %7d %7d  %s"
 set out [open $report_file w]
-puts $out [format "%-10s %12s %10s %10s %8s %7s  %s" unit slack_ps endpoints failing cells macros \
+puts $out [format "%-10s %12s %10s %10s %8s %7s %7s  %s" unit slack_ps endpoints failing cells macros \
+  blocks \
   "worst path (start -> end, logic depth)"]
 set total_cells  0
 set total_macros 0
 set total_ends   0
 set total_failing 0
+set total_blocks 0
 foreach {label pattern} $units {
-  if { $cells($label) == 0 } {
+  if { $cells($label) + $macros($label) + $blocks($label) == 0 } {
     error "unit $label matches no cell"
   }
   if { ![info exists worst($label)] } {
@@ -121,9 +145,10 @@ foreach {label pattern} $units {
   }
   lassign [path_summary $worst_pin($label)] slack text
   puts $out [format $row_format $label $slack $ends($label) $failing($label) $cells($label) \
-    $macros($label) $text]
+    $macros($label) $blocks($label) $text]
   incr total_cells $cells($label)
   incr total_macros $macros($label)
+  incr total_blocks $blocks($label)
   incr total_ends $ends($label)
   incr total_failing $failing($label)
   if { ![info exists worst_all] || $worst($label) < $worst_all } {
@@ -132,7 +157,8 @@ foreach {label pattern} $units {
   }
 }
 lassign [path_summary $worst_all_pin] slack text
-puts $out [format $row_format all $slack $total_ends $total_failing $total_cells $total_macros $text]
+puts $out [format $row_format all $slack $total_ends $total_failing $total_cells $total_macros \
+  $total_blocks $text]
 close $out
 
 foreach {label pattern} $units {
@@ -141,5 +167,9 @@ foreach {label pattern} $units {
       -fields {fanout cap slew} -digits 1
   }
 }
+
+# a unit that another build instantiates leaves its model for that build
+write_timing_model -library_name $::env(DESIGN_NAME) -cell_name $::env(DESIGN_NAME) \
+  $::env(RESULTS_DIR)/$::env(DESIGN_NAME).lib
 
 puts [exec cat $report_file]
