@@ -259,6 +259,7 @@ module gn_ring
   logic cpl_grant;
   logic fetch_grant;
   logic write_wants;
+  logic write_slot;
   logic read_wants;
 
   assign write_wants = (write_state_q == PortData) && (write_err_q == AxiRespOkay) &&
@@ -267,8 +268,8 @@ module gn_ring
 
   assign cpl_grant = !merge_now && cpl_valid_i && !(read_valid_q && read_op_q == OpCplMerge);
   assign fetch_grant = !merge_now && !cpl_grant && fetch_valid_i;
-  assign write_grant = !merge_now && !cpl_grant && !fetch_valid_i && write_wants &&
-      (!read_wants || host_turn_q);
+  assign write_slot = !merge_now && !cpl_grant && !fetch_valid_i && (!read_wants || host_turn_q);
+  assign write_grant = write_wants && write_slot;
   assign read_grant = !merge_now && !cpl_grant && !fetch_valid_i && read_wants &&
       (!write_wants || !host_turn_q);
 
@@ -457,8 +458,10 @@ module gn_ring
   always_comb begin
     host_rsp_o = '0;
     host_rsp_o.aw_ready = (write_state_q == PortIdle);
+    // W_READY does not wait for W_VALID, to keep the host port free of a
+    // combinational path from request to response.
     host_rsp_o.w_ready  = (write_state_q == PortData) &&
-        ((write_err_q != AxiRespOkay) || write_grant);
+        ((write_err_q != AxiRespOkay) || write_slot);
     host_rsp_o.b_valid = (write_state_q == PortResp);
     host_rsp_o.b.id = write_id_q;
     host_rsp_o.b.resp = write_err_q;
