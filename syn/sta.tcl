@@ -13,6 +13,7 @@ proc env_list { name } {
 foreach lib [concat $::env(WC_LIB_FILES) [env_list GN_STA_MODELS]] {
   read_liberty $lib
 }
+
 # OpenSTA takes no parameter list on an instance, and a model cell needs none.
 set netlist $::env(RESULTS_DIR)/1_2_yosys.v
 if { [env_list GN_STA_MODELS] != "" } {
