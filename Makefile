@@ -109,7 +109,7 @@ export CCACHE_BASEDIR    ?= $(CURDIR)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 # Longest targets first, so that their builds start at once
-TEST_FIRST := test-top test-pu test-array test-mem test-vec
+TEST_FIRST := test-top-full test-top test-pu test-array test-mem test-vec
 
 test:
 	+@$(PYTHON) scripts/run_tests.py $(filter $(UNIT_TESTS),$(TEST_FIRST)) \

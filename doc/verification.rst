@@ -37,19 +37,22 @@ CI runs the targets below on every change, in this order.
 ==================== =================================================================================
 Target               Content
 ==================== =================================================================================
-``make lint``        Verilator ``-Wall`` on the layout top, the full-size ``gn_pu`` and the 16-PU
-                     ``gn_ctl``, and slang on both shipped tops (``gn_top`` and the layout top), every
-                     waiver with a reason
-``make test``        Every unit test and the top-level tests, totalled from their closing lines, with
-                     the failing cases of ``dv/known_failures.txt`` reported as known failures
-``make elab``        Yosys reads the layout top whole and the full-size ``gn_pu`` and 16-PU ``gn_ctl``,
-                     and reports no latch, combinational loop, undriven or multiply driven net
+``make lint``        Verilator ``-Wall`` on the 16-PU ``gn_top`` (a hierarchical verilation with
+                     ``gn_pu_tile`` as the block, no C++ compiled) and on the layout top, and slang on
+                     both shipped tops, every waiver with a reason
+``make test``        Every unit test and the top-level tests on ``GnCfgDual`` and ``GnCfgFull``,
+                     totalled from their closing lines, with the failing cases of
+                     ``dv/known_failures.txt`` reported as known failures
+``make elab``        Yosys reads the 16-PU ``gn_top`` with the PU tile elaborated once and the layout
+                     top whole, and reports no latch, combinational loop, undriven or multiply driven
+                     net
 ``make mutants-ci``  The RTL mutants of section 7 whose units pass their own tests
 ==================== =================================================================================
 
-Verilator and Yosys cannot flatten the 16-PU top within the 23 GB of the
-build machine, so the full configuration is checked as its full-size PU and
-its 16-PU control block, and slang reads it whole.
+Verilator cannot flatten the 16-PU top within the memory of the build
+machine, so it verilates the 16-PU top hierarchically with ``gn_pu_tile`` as
+the block, once for lint and once for the ``GnCfgFull`` testbench. Yosys
+reads each top with the tile as a black box and elaborates the tile once.
 
 The targets below run outside CI because of their run time or their tools.
 
@@ -59,7 +62,8 @@ Target            Content
 ``make model``    Murphi models (``make model-ring``, ``make model-link``), generated with rumur and compiled with
                   ``-O2 -mcx16``
 ``make formal``   SymbiYosys proofs (``make formal-dma``)
-``make perf``     The projection target on ``GnCfgFull``
+``make perf``     The projection target on ``GnCfgFull`` alone (it also runs in ``make test``)
+``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, array, shared control and PU
 ``make mutants``  The one-line RTL mutants of section 7
 ================= ====================================================================================
 
@@ -215,22 +219,25 @@ Each unit test lives in its own folder and builds into its own folder under
      - Cases
    * - test-mem
      - SECDED, FIFO, weight FIFO, banked buffers
-     - Encoder and decoder, flop FIFO, weight FIFO, activation buffer with three clients and accumulator buffer with five, each against its own model with ECC injection
+     - Encoder and decoder, flop FIFO, weight FIFO, activation buffer with three clients and accumulator buffer with thirteen (eight of them priority ports), each against its own model with ECC injection, with corrected-lane counts, scrubbing of corrected words and the longest arbitration wait against its stated bound
    * - test-array
      - Systolic array at D = 32 and D = 8
      - ``os_int8_isolated``, ``os_fp8_isolated``, ``is_int8_isolated``, ``is_fp8_isolated``, ``quarter``, ``long_k_maximum``, ``os_backpressure``, ``drain_overlap``, ``is_resume``, ``switch_pairs``, ``random_mix``, ``random_mix_bubbles``, ``reset_mid_tile``
    * - test-dma
      - Stream DMA and read tracker
-     - ``weight_stream``, ``reserved_landing``, ``mixed_outstanding``, ``read_throughput_150``, ``read_throughput_200``, ``write_coalesce``, ``write_throughput``, ``read_after_write``, ``read_error_fifo_full``, ``reserved_decerr``, ``write_error``, ``abort_mid_traffic``, ``reset_mid_traffic``, and the tracker properties in simulation
+     - ``weight_stream``, ``reserved_landing``, ``mixed_outstanding``, ``read_throughput_150``, ``read_throughput_200``, ``write_coalesce``, ``write_throughput``, ``read_after_write``, ``read_error_fifo_full``, ``reserved_decerr``, ``write_error``, ``abort_mid_traffic``, ``reset_mid_traffic``, ``short_rows`` (reserved rows of 64 to 192 bytes at 128 bytes per cycle, with the issue pacing), and the tracker properties in simulation
    * - test-vec
      - GEMM epilogue
      - Random and edge-value vectors for every DTYPE and OUT_FMT against an independent model of the epilogue
    * - test-pu
      - PU with sequencer, DMA, buffers, array and epilogue
-     - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_unsupported``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``
+     - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_unsupported``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it). Every case has a progress watchdog of 3,888 cycles without a handshake
+   * - test-pu-layout
+     - PU at D = 8
+     - Seven directed shapes, three random batches of twelve items (those whose panels are not whole bursts must complete UNSUPPORTED) and a cancel, both dataflows, INT8 and FP8, every output format, within the cycle bound
    * - test-ctl
      - Ring, command processor, distributor, registers, error log, interrupts
-     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``errlog_overflow``, ``watchdog``, ``engine_reset``, ``reset_midtraffic``, ``gemm_random``
+     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``errlog_overflow``, ``watchdog``, ``engine_reset``, ``reset_midtraffic``, ``gemm_random``
    * - test-swhdr
      - Register header
      - Compile-time checks of every offset and record field against the values of the specification, and run-time checks of every register offset, opcode, code and packed field position against ``gn_pkg``, plus the byte images of a command slot and a completion record
@@ -245,8 +252,20 @@ Each unit test lives in its own folder and builds into its own folder under
 =================
 
 The top-level tests run ``gn_top`` on ``GnCfgDual`` (``make test-top``)
-against the reference model, with the HBM model at the read and write
-latencies given. Every GEMM result is compared bit for bit, and every command
+and on ``GnCfgFull`` (``make test-top-full``) against the reference model,
+with the HBM model at the read and write latencies given. Tests named with
+backpressure run the HBM port models in their backpressure mode. Each model
+then holds ARREADY, AWREADY and WREADY low on 30 % of the cycles, sends no R
+beat on 25 % of the cycles in which one is ready, interleaves the beats of
+bursts with different IDs and delays every B by up to 120 further cycles, all
+drawn from the test seed. A beat that is presented is held until it is taken,
+the bursts of one ID are never interleaved and ID 0 bursts return in issue
+order. The cycle bound is checked only at full rate, because the cycle model
+assumes full rate, and a backpressure test checks instead that every kind of
+stall was applied. The tests ``os_s_all_pus``, ``single_pu_mask``,
+``slverr_two_pus_one_command``, ``slverr_two_pus_staggered``,
+``errors_two_commands`` and ``errors_two_commands_backpressure`` are written
+for any PU count and run in both builds. Every GEMM result is compared bit for bit, and every command
 is checked against its cycle bound unless the test marks it as irregular (a
 test that injects an error or a reset).
 
@@ -307,7 +326,40 @@ test that injects an error or a reset).
      - Read latency of 200 with reordering, RREADY backpressure seen
    * - ``perf``
      - 150 / 60
-     - Projection on ``GnCfgFull`` (``make perf`` only) against 9,000 cycles
+     - Projection on ``GnCfgFull`` (``make test-top-full`` and ``make perf``) against 9,000 cycles
+   * - ``random_full_rate_a``, ``random_full_rate_b``
+     - 150 / 60, 200 / 60
+     - Constrained-random GEMMs in batches of one to five commands under one doorbell, at least two in flight: M from 1 to 32, K and Ns mostly off multiples of 32, INT8 and FP8, every OUT_FMT, no, FP32 and BF16 residual, automatic and forced dataflow, one PU and OS-S. At least 24 commands, more until every category has been drawn. Bit-exact, fetch-once, within the cycle bound
+   * - ``random_backpressure_a``, ``random_backpressure_b``
+     - 150 / 60, 200 / 60
+     - The same draw, short K included, under backpressure
+   * - ``random_short_k``
+     - 150 / 60
+     - Eight OS GEMMs of 3 to 10 tiles with K below 57, against the cycle bound
+   * - ``read_after_write_backpressure``
+     - 100 / 250
+     - ``read_after_write`` and ``back_to_back_shapes`` under backpressure
+   * - ``slverr_weight_fifo_full_backpressure``, ``decerr_reserved_backpressure``, ``rst_in_traffic_backpressure``
+     - 150 / 60
+     - The error, recovery and reset tests under backpressure
+   * - ``engine_reset_mid_write``, ``engine_reset_mid_write_backpressure``
+     - 150 / 60
+     - Engine reset while both PUs have write bursts open: every open burst completes before the reset ends, CMD_HEAD at the tail, no records for cancelled commands, then clean commands
+   * - ``os_s_all_pus``
+     - 150 / 60
+     - OS-S over every PU: INT8 GEMV, FP8 GEMV with BF16 residual and an M = 9 IS GEMM, every PU writing its shard
+   * - ``single_pu_mask``
+     - 150 / 60
+     - A one-PU command on the highest PU and on PU 0, with no read or write on any other PU
+   * - ``slverr_two_pus_one_command``
+     - 150 / 60
+     - SLVERR on a weight burst of two PUs (3 and 12, or 0 and 1 on ``GnCfgDual``) of one OS-S command over every PU: both PUs in ERR_PU_MASK, later commands ABORTED, one error record with the lower PU, one MSI, no fetch while halted, then clean commands
+   * - ``slverr_two_pus_staggered``
+     - 150 / 60
+     - As above, with the second PU's item queued behind an earlier command, which still runs and fails
+   * - ``errors_two_commands``, ``errors_two_commands_backpressure``
+     - 150 / 60
+     - DECERR in a command on one PU and a delayed SLVERR in the next command on another PU: the first FAILED, the second and later ones ABORTED, one error record, one MSI, then a clean OS-S command over every PU
 
 5.1 Collective tests
 --------------------
@@ -609,7 +661,11 @@ The table holds 30 rows, five for each unit: ``gn_pe`` and the array, the
 buffers and common library, the DMA, the vector epilogue, the sequencer and
 PU, and the control block. Rows M04 and M10 were dropped because their faults
 do not build (an out-of-range loop bound and a truncated literal under
-``-Wall``), and M31 and M32 were drawn in their place. ``make mutants-ci``
+``-Wall``), and M31 and M32 were drawn in their place. Rows M01 and M28 left
+the table because their lines are gone (the array's result register and the
+buffers' corrected-error output were rewritten), and M33 (array) and M34
+(buffers) were drawn in their place. Rows whose text moved keep their text
+with the new line number. ``make mutants-ci``
 runs every row marked ``yes`` in CI through the test runner, so a listed
 survivor is reported as a known failure. The outcome of the last full run
 (``make mutants-ci``) is given below. The sequencer rows M05 and M29 and the
@@ -619,12 +675,13 @@ and were killed.
 =========== ========================================================================
 Outcome     Rows
 =========== ========================================================================
-Killed      M01, M03, M05 to M09, M12 to M16, M18 to M20, M22, M24, M25, M27 to M32
+Killed      M03, M05 to M09, M12 to M16, M18 to M20, M22, M24, M25, M27, M29 to M32
 Killed      M02 and M26, after the control test gained the exact coalescing-timer
 after new   check (``irq_timer``) and the reserved GEMM words 12 to 15 in
 tests       ``illegal_forms``
 Waived      M21 and M23, see below
-Open        M11 and M17, listed in the known issues
+Killed      M17, by the PU test's progress watchdog
+Open        M11, listed in the known issues
 =========== ========================================================================
 
 Two rows are waived as equivalent. M21 raises a loop bound in the DMA write

@@ -144,10 +144,11 @@ test-top: $(TOP_BUILD)/dual/tb/gn_tb
 perf-dual: $(TOP_BUILD)/dual/tb/gn_tb
 	$(TOP_BUILD)/dual/tb/gn_tb $(TB_RUN_ARGS) --test perf_dual
 
-# Every GnCfgFull test. It stays out of make test because the build and the
-# projection run take about ten minutes together. A shard that is dealt no
-# test fails, so the shard count must not exceed the number of tests.
-TOP_FULL_SHARDS ?= 1
+# Every GnCfgFull test, the projection target among them. A shard that is
+# dealt no test fails, so the shard count must not exceed the number of tests.
+TOP_FULL_SHARDS ?= 3
+
+UNIT_TESTS += test-top-full
 
 .PHONY: test-top-full
 test-top-full: $(TOP_BUILD)/full/tb/gn_tb

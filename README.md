@@ -36,45 +36,56 @@ followed by an MSI write.
 * Logical array shapes 8x128, 16x64 and 32x32 chosen from M, and the
   output-stationary and input-stationary dataflows chosen from K and N or
   forced by the command. Input-stationary runs when K fits one stationary
-  tile. One stored weight layout serves every batch size.
-* Single-PU placement and OS-S partitioning over any set of PUs.
+  tile. One stored weight layout serves every batch size. The 8x8 layout
+  configuration runs GEMMs whose panels are whole 256-byte bursts.
+* Single-PU placement and OS-S partitioning over any set of PUs, simulated
+  on the full 16-PU configuration.
 * Ring-ordered completion, BARRIER, SEMAPHORE, per-command semaphore wait and
   signal, error halt and abort, engine reset, error log, coalesced MSI
   interrupts and performance counters.
-* SECDED on every operand buffer and on ring memory.
+* SECDED on every operand buffer and on ring memory, with every corrected
+  64-bit lane counted and corrected words written back in the banked buffers.
 
 The link router, attention, the vector operators, MoE, the other partition
 policies and the thermal governor are not built in this release. Those
-commands complete UNSUPPORTED. The full list is in
+commands complete UNSUPPORTED. The REDUCE, BROADCAST and SHIFT bodies and the
+link router are specified for the next release. The full list is in
 [Known Issues](doc/known_issues.rst).
 
 ## 2 Build and test
 
 The targets are run from the repository root. `make test` is the test
-command, and CI runs `bash .ci/run`, which calls `make lint`, `make test`,
-`make elab` and `make mutants-ci` in that order.
+command. CI runs `bash .ci/run`, which calls `make lint`, `make elab`,
+`make test` and `make mutants-ci`. Lint and elaboration need no simulator
+build, so they run beside the tests, and the mutants start when the tests
+have passed. The run prints the time of each stage and the total.
 
 | Target | Content | In CI |
 |---|---|---|
-| `make lint` | Verilator `-Wall` on the layout top, the full-size `gn_pu` and the 16-PU `gn_ctl`; slang on both shipped tops | yes |
-| `make test` | Unit tests, reference model and NumPy checks, top-level tests on `GnCfgDual` | yes |
-| `make elab` | Yosys on the layout top, `gn_pu` and `gn_ctl`: no latch, loop, undriven or multiply driven net | yes |
+| `make lint` | Verilator `-Wall` on the 16-PU `gn_top` (hierarchical, with `gn_pu_tile` as the block) and the layout top; slang on both | yes |
+| `make test` | Unit tests, reference model and NumPy checks, top-level tests on `GnCfgDual` and on the 16-PU `GnCfgFull`, the projection target among them | yes |
+| `make elab` | Yosys on the 16-PU `gn_top` with the PU tile elaborated once, and on the layout top: no latch, loop, undriven or multiply driven net | yes |
 | `make mutants-ci` | The 30 one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` | yes |
 | `make model` | Murphi models of the command ring protocol and the link credit protocol (rumur) | no |
 | `make formal` | SymbiYosys proof of the DMA read tracker | no |
+| `make perf` | Projection target on `GnCfgFull` alone | no |
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
-| `make perf` | Projection target on `GnCfgFull` (does not build on this machine, see Known Issues) | no |
+| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the array, the shared control and the full-size PU | no |
 
-`.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur and
-the compilers from Debian where they are not already on `PATH`, and the
-`test-py` target installs NumPy 2.4.6 and ml-dtypes 0.6.0 from PyPI into a
-virtual environment under `build/`. slang and the Yosys slang front end are
-not packaged by Debian, and the ASAP7 platform of the OpenROAD flow scripts
-is needed for the RAM macro views; `.ci/run` stops with a message when
-either is missing. Builds use at most two jobs per tool and never
-`-march=native`. A CI run takes about an hour, well above the ten-minute
-aim, mostly in Verilator builds of the 32x32 testbenches and the 30 mutant
-copies.
+`.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur,
+ccache and the compilers from Debian where they are not already on `PATH`,
+and the `test-py` target installs NumPy 2.4.6 and ml-dtypes 0.6.0 from PyPI
+into a virtual environment under `build/`. slang and the Yosys slang front
+end are not packaged by Debian, and the ASAP7 platform of the OpenROAD flow
+scripts is needed for the RAM macro views, so `.ci/run` stops with a message
+when either is missing. Builds never use `-march=native`.
+
+All makes of a CI run take their jobs from one GNU make jobserver of `JOBS`
+slots, one per core but at most one per 2 GB of available memory. `make test`
+alone uses the caller's `make -jN`, or else `JOBS` slots (2 by default).
+Verilator's C++ is compiled through ccache in `build/ccache`, so a mutant
+copy recompiles only what its fault changes, and a mutant's test stops at its
+first failing case or cycle watchdog expiry.
 
 ## 3 Results
 
@@ -82,17 +93,25 @@ Each figure names the make target that measured it.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| 4096x4096 INT8 projection, M = 8, OS-S over 16 PUs, read latency 150 | at most 9,000 cycles | not measured (the 16-PU build does not fit in memory) | `make perf` |
-| Same per-PU workload (K = 4096, Ns = 256, BF16 out) split over two PUs, latency 150 | at most 9,000 cycles | 8,982 cycles, bit-exact, within the cycle-model bound of 9,136 (a proxy, not the 16-PU target) | `make perf-dual` |
+| 4096x4096 INT8 projection, M = 8, OS-S over 16 PUs, read latency 150 | at most 9,000 cycles | 9,000 cycles, bit-exact, within the cycle-model bound of 9,136 | `make perf` (also in `make test-top-full`) |
+| 16-PU testbench build, Verilator 5.052 hierarchical | none | 280 to 343 s, 1.8 to 2.0 GB peak in one process | `make perf` |
+| Same per-PU workload split over two PUs, latency 150 | at most 9,000 cycles | 8,982 cycles, bit-exact | `make perf-dual` |
 | Read port throughput at latency 150 and 200, random return order | 64 B per cycle | 63.75 to 64.00 B per cycle | `make test-dma` |
+| Reserved reads of 64 to 192-byte rows over both ports, latency 150 | 128 B per cycle (Tres) | 128.0 B per cycle | `make test-dma` |
 | Write port throughput | 64 B per cycle | 64.00 B per cycle | `make test-dma` |
 | Weight FIFO rate in and out | 128 B per cycle | 128 B per cycle each way | `make test-mem` |
-| `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,276 ps, 2,069 cells | ORFS `synth-report` with `syn/pe/config.mk` |
+| Longest wait of a round-robin accumulator-buffer client | stated bound 9 cycles, 41 behind a 32-row drain | 9 and 41 cycles | `make test-mem` |
+| `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,276 ps, 2,069 cells | `make synth` |
+| `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,563 cells | `make synth` |
+| `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | -12,620 ps on the stationary shift enable to 1,024 PEs, -157 ps in the array logic, drain enables +1,601 ps; 2,207,350 cells | `make synth` |
+| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | units +244 to +771 ps, -329 ps at the host port before the W_READY change (not timed again); 148,025 cells, 4 macros | `make synth` |
+| Full-size `gn_pu`, same conditions | no negative slack | not measured, synthesis did not finish | `make synth` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
 | Command ring protocol model, 3 PUs, 3 commands, 2 semaphores | no error | no error, 944,763 states | `make model-ring` |
-| Link credit model, 3 routers, 2 flits, credit depth 2 | no error | no error, 2,023,378 states | `make model-link` |
+| Link credit model, 3 routers, bidirectional ring, credit depth 2, one queued forward-only item | no error | no error, 1,567,327 states, 8 covers, 11 of 11 model mutants caught | `make model-link` |
+| CI run, 8 cores | at most 30 minutes | 1,242 s before the 16-PU tests joined `make test` | `.ci/run` |
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built | |
-| Reduce of 16 partial 8x1024 blocks | at most 1,200 cycles | not built | |
+| Reduce of 16 partial 8x1024 blocks | at most 1,200 cycles | not built (specified bound 958 cycles) | |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built | |
 
 Where a package named in the requirements is not served, the nearest is
