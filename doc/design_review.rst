@@ -89,7 +89,7 @@ The findings of the architecture review are listed in the table.
      - The 16 KB weight FIFO is below the bandwidth-delay product at 150 cycles, so the hold rule leaves a gap per work item, and the projection margin is about 1 %.
      - Medium
      - The FIFO stays at 16 KB and the write-response latency is stated in the cycle model. Delivering activations by all-gather waits for the link router.
-     - ``perf`` (make test-top-full and make perf) measures the projection over 16 PUs at 9,000 cycles, no margin while the activations are read from HBM. ``perf_dual`` (make perf-dual) measures the per-PU workload at 8,982 cycles
+     - ``perf`` (make test-top-full and make perf) measures the projection over 16 PUs at 8,968 cycles, 32 cycles of margin while the activations are read from HBM. ``perf_dual`` (make perf-dual) measures the per-PU workload at 8,958 cycles
    * - 12
      - In attention the PV drain, the score stream and a vector pass meet on the accumulator buffer, and the vector work per block does not fit in one QK tile.
      - Medium

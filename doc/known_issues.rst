@@ -38,7 +38,7 @@ user sees.
    * - Thermal governor
      - Last stage of the build order. ``temp_i`` is ignored, IRQ_STATUS.THERMAL is never set and the critical temperature error is never raised.
    * - Activations by all-gather for the projection
-     - Needs the link router. Every PU reads its activations from its own HBM, which leaves the projection no margin against its 9,000-cycle limit (9,000 cycles, ``make perf``).
+     - Needs the link router. Every PU reads its activations from its own HBM, which leaves the projection a margin of 32 cycles against its 9,000-cycle limit (8,968 cycles, ``make test-top-full``).
    * - Weight bursts shorter than 256 bytes
      - The DMA reads weights only as full 256-byte bursts. With D < 32 (the layout configuration) a GEMM whose panel length is not a whole number of bursts completes UNSUPPORTED (interface specification, section 8.6). D = 16 is accepted by the sequencer but has not been built or run.
    * - Attention, reduce and vector accuracy targets
