@@ -116,8 +116,8 @@ The checks below are missing or limited in this release.
      - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The host port W_READY change has not been timed again
      - ``gn_ctl`` showed -329 ps from W_VALID to W_READY before the change that removes this path, and ``make synth`` has not been run on ``gn_ctl`` since.
-   * - A CI run takes about 20 to 30 minutes
-     - ``.ci/run`` took 1,242 s on 8 cores before the 16-PU tests joined ``make test``, above the ten-minute aim. On a shared machine it took 2,720 s. The 16-PU build and its tests add about ten minutes of work in parallel. Elaborating the full-size PU takes about ten minutes on one core, and the mutant stage ends with the longest mutant runs.
+   * - A CI run takes about 17 minutes
+     - ``.ci/run`` took 1,018 s on an otherwise idle 8-core machine, above the ten-minute aim and within the half hour. On a machine shared with other builds an earlier version took 2,720 s, and on 2 cores it would take about 45 minutes. The 16-PU tests (``make test-top-full``, 731 s) set the length of the test stage.
    * - The backpressure mode covers the HBM ports only
      - The host and MSI models answer at once, and the HBM write model never takes W before its AW.
    * - The reference model reports the lowest failing PU's code and address
@@ -174,6 +174,8 @@ The failing test cases and missed targets are listed in the table.
      - The test checks that every kind of HBM stall was applied. With the present design the two failing commands write so few beats that no W stall was drawn (98 AR, 5 AW and 0 W stalls), so the check fails. The results, records and recovery it checks are correct.
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
+   * - Mutant M33 (make mutants-ci)
+     - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``. The flop only lets the accumulator load during reset, and every tile's first wavefront overwrites the accumulator, so by reading the fault is invisible at the array's ports. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
    * - Stationary shift enable of the array (make synth)
      - One enable, decoded from the step controls, drives all 1,024 PEs (4.3 pF) and fails 2.6 ns by 12,620 ps before placement. A per-row enable needs a row-by-row stationary load. Not fixed after one attempt at the array's enables (the drain enables were fixed).
    * - Array step handshake (make synth)

@@ -667,21 +667,19 @@ buffers' corrected-error output were rewritten), and M33 (array) and M34
 (buffers) were drawn in their place. Rows whose text moved keep their text
 with the new line number. ``make mutants-ci``
 runs every row marked ``yes`` in CI through the test runner, so a listed
-survivor is reported as a known failure. The outcome of the last full run
-(``make mutants-ci``) is given below. The sequencer rows M05 and M29 and the
-replacement rows M31 and M32 were run again after the latest sequencer fixes
-and were killed.
+survivor is reported as a known failure. The outcome of the last CI run
+(``make mutants-ci`` in ``.ci/run``) is given below.
 
 =========== ========================================================================
 Outcome     Rows
 =========== ========================================================================
-Killed      M03, M05 to M09, M12 to M16, M18 to M20, M22, M24, M25, M27, M29 to M32
+Killed      M03, M05 to M09, M12 to M16, M18 to M20, M22, M24, M25, M27, M29 to M32, M34
 Killed      M02 and M26, after the control test gained the exact coalescing-timer
 after new   check (``irq_timer``) and the reserved GEMM words 12 to 15 in
 tests       ``illegal_forms``
 Waived      M21 and M23, see below
 Killed      M17, by the PU test's progress watchdog
-Open        M11, listed in the known issues
+Open        M11 and M33, listed in the known issues
 =========== ========================================================================
 
 Two rows are waived as equivalent. M21 raises a loop bound in the DMA write

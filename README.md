@@ -109,7 +109,7 @@ Each figure names the make target that measured it.
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
 | Command ring protocol model, 3 PUs, 3 commands, 2 semaphores | no error | no error, 944,763 states | `make model-ring` |
 | Link credit model, 3 routers, bidirectional ring, credit depth 2, one queued forward-only item | no error | no error, 1,567,327 states, 8 covers, 11 of 11 model mutants caught | `make model-link` |
-| CI run, 8 cores | at most 30 minutes | 1,242 s before the 16-PU tests joined `make test` | `.ci/run` |
+| CI run, 8 cores, 8 job slots | at most 30 minutes | 1,018 s (lint 114 s, elaboration 575 s and tests 735 s side by side, mutants 283 s) | `.ci/run` |
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built | |
 | Reduce of 16 partial 8x1024 blocks | at most 1,200 cycles | not built (specified bound 958 cycles) | |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built | |
