@@ -480,11 +480,29 @@ Port                             Dir   Type                      Function
 ``cfg_valid_i``, ``cfg_i``       in    ``gn_link_cfg_t``         Streams of the committed collective
 ``ended_o``                      out   ``logic``                 Every stream past its last flit, credits home
 ``ended_count_o``                out   ``logic [2:0]``           Collectives ended on this router, modulo 8
-``local_*``                      both  valid/ready streams       Two local sources (one per pseudo-channel half of
-                                                                 the weight FIFO, or the activation buffer for
-                                                                 SHIFT), two local sinks (vector lanes, write
-                                                                 engine or activation buffer), poison mode
+``src_valid_i[2]``, ``src_flit_i[2]`` in ``gn_link_flit_t``  Local sources, valid/ready
+``src_ready_o[2]``               out   ``logic``                 Local source taken
+``sink_valid_o[2]``, ``sink_flit_o[2]`` out ``gn_link_flit_t``  Local sinks, valid/ready
+``sink_ready_i[2]``              in    ``logic``                 Local sink taken
 ================================ ===== ========================= ===============================================
+
+The links are indexed 0 to 3 for N, E, S and W, which is the port
+enumeration ``gn_link_port_e`` minus one. Stream ``s`` of the configuration
+takes local flits from source ``s`` and hands local flits to sink ``s``, for
+``s`` of 0 and 1. Stream 2 only forwards. The one exception is BROADCAST at
+SRC_PU, where streams 0 and 1 are both Source and both send each flit of
+source 0, which is taken when every such stream has taken it. A local source
+drives ``data``, ``lane_mask``, ``last`` and ``poison``. The router sets
+``op``, ``epoch`` and ``stream`` of every flit it sends. The router never
+changes ``poison`` of a local flit and never poisons a flit itself except by
+combining it with a poisoned one, because poison mode (section 8.7) is
+produced by the PU's local sources and sinks.
+
+The PU takes the router's local ports under the names ``link_src_*`` and
+``link_sink_*``, and ``link_ended_count_i`` for its forward-only items. The
+tile ``gn_pu_tile`` holds the PU and its router, so the top level connects
+only the links, the configuration and ``ended_o``. The link repeater flops of
+section 8.3 sit in ``gn_top`` between the tiles.
 
 A flit is 527 bits. The fields of ``gn_link_flit_t`` are listed below.
 
@@ -659,14 +677,9 @@ commit until every PU has finished the previous collective's item, because
 that hold would stop the in-order dispatch of every later command behind the
 longest work queued on any PU.
 
-``gn_work_t`` needs the fields below for this. They are a proposal, to be
-appended to the work item when the router is built. They are not added in
-this release, because the PU testbench builds a ``gn_work_t`` with a named
-assignment pattern and the sequencer's lint waivers cover the work-item bits
-it reads, both of which belong to other units. The link types that they use
-(``gn_link_cfg_t``, ``gn_link_stream_t``, the port and role enumerations and
-``LinkCreditDepth``, ``LinkStreams`` and ``LinkBlockBits``) are already in
-``gn_pkg``.
+The work item carries this in its field ``coll`` (``gn_coll_t``), which
+holds the fields below and is zero for every command that is not a
+collective.
 
 =================== ============================ ===============================================================
 Field               Type                         Content
@@ -674,23 +687,32 @@ Field               Type                         Content
 ``link``            ``gn_link_cfg_t``            Router streams of this PU, also driven to the router at commit
 ``member``          ``logic``                    The PU reads or writes for the collective
 ``root``            ``logic``                    REDUCE ROOT or BROADCAST SRC_PU
-``coll_rows``       ``logic [15:0]``             ROWS
-``coll_width``      ``logic [15:0]``             COLS for REDUCE, ROW_BYTES otherwise
-``coll_steps``      ``logic [3:0]``              STEPS, 1 for REDUCE and BROADCAST
-``coll_dtype``      ``gn_dtype_e``               REDUCE DTYPE
-``coll_out_fmt``    ``logic [2:0]``              REDUCE OUT_FMT
-``coll_scale``      ``logic [31:0]``             REDUCE SCALE
-``coll_out_scale``  ``logic [31:0]``             REDUCE OUT_SCALE
-``coll_src_addr``   ``gn_laddr_t``               SRC_ADDR
-``coll_dst_addr``   ``gn_laddr_t``               DST_ADDR
-``coll_src_stride`` ``logic [31:0]``             SRC_STRIDE
-``coll_dst_stride`` ``logic [31:0]``             DST_STRIDE
-``coll_dst_step``   ``logic [31:0]``             SHIFT DST_STEP
+``rows``            ``logic [15:0]``             ROWS
+``width``           ``logic [15:0]``             COLS for REDUCE, ROW_BYTES otherwise
+``steps``           ``logic [3:0]``              STEPS, 1 for REDUCE and BROADCAST
+``dtype``           ``gn_dtype_e``               REDUCE DTYPE
+``out_fmt``         ``logic [2:0]``              REDUCE OUT_FMT
+``scale``           ``logic [31:0]``             REDUCE SCALE
+``out_scale``       ``logic [31:0]``             REDUCE OUT_SCALE
+``src_addr``        ``gn_laddr_t``               SRC_ADDR
+``dst_addr``        ``gn_laddr_t``               DST_ADDR
+``src_stride``      ``logic [31:0]``             SRC_STRIDE
+``dst_stride``      ``logic [31:0]``             DST_STRIDE
+``dst_step``        ``logic [31:0]``             SHIFT DST_STEP
 =================== ============================ ===============================================================
 
-The distributor today drives one work item to every PU. The per-PU ``link``,
-``member`` and ``root`` fields need one small computation per PU from the
-chain table, and the rest is shared.
+The per-PU ``link``, ``member`` and ``root`` fields need one small
+computation per PU from the chain table, and the rest is shared by every PU.
+
+The PU's collective unit asks the DMA for its block reads with one
+``gn_coll_rd_t`` (base, rows, row bytes, stride and ``split``). The DMA
+returns up to two flit streams as valid/ready ``gn_link_flit_t`` with
+``data``, ``lane_mask`` and ``last`` set and ``op``, ``epoch``, ``stream`` and
+``poison`` zero. With ``split`` set (REDUCE) stream 0 carries the chunks with
+address bit 8 equal to 0 and stream 1 the others, each in row order with
+``last`` on its final flit. Without ``split`` (BROADCAST and SHIFT) stream 0
+carries every flit of the block in row order and stream 1 is unused. A read
+error of the block is reported on the DMA's error outputs as for a GEMM.
 
 8.6 Collective datapaths
 ------------------------

@@ -38,7 +38,12 @@ module gn_ctl
     input  evt_t  [NumPu-1:0]       evt_i,
     input  logic  [NumPu-1:0]       idle_i,
     output logic  [NumPu-1:0]       clear_o,
-    input  perf_t [NumPu-1:0]       perf_i
+    input  perf_t [NumPu-1:0]       perf_i,
+
+    output logic                       link_cfg_valid_o,
+    output gn_link_cfg_t [NumPu-1:0]   link_cfg_o,
+    input  logic         [NumPu-1:0]   link_ended_i,
+    input  logic         [NumPu-1:0]   coll_active_i
 );
 
   localparam int unsigned OffsetBits = $clog2(Cfg.ring_bytes);
@@ -300,6 +305,13 @@ module gn_ctl
 
   assign cancel_seq_o = {NumPu{pu_cancel_seq}};
   assign clear_o = {NumPu{pu_clear}};
+
+  // no collective is committed until the distributor builds router streams
+  assign link_cfg_valid_o = 1'b0;
+  assign link_cfg_o       = '0;
+
+  logic unused_link;
+  assign unused_link = ^{link_ended_i, coll_active_i};
 
   // ==========================================================================
   // Error log, interrupts and counters

@@ -577,12 +577,32 @@ package gn_pkg;
     logic [31:0]  r_stride;
   } gn_gemm_t;
 
+  // collective part of a work item, zero for other commands
+  typedef struct packed {
+    gn_link_cfg_t link;
+    logic         member;
+    logic         root;
+    logic [15:0]  rows;
+    logic [15:0]  width;
+    logic [3:0]   steps;
+    gn_dtype_e    dtype;
+    logic [2:0]   out_fmt;
+    logic [31:0]  scale;
+    logic [31:0]  out_scale;
+    gn_laddr_t    src_addr;
+    gn_laddr_t    dst_addr;
+    logic [31:0]  src_stride;
+    logic [31:0]  dst_stride;
+    logic [31:0]  dst_step;
+  } gn_coll_t;
+
   typedef struct packed {
     logic [InflightBits-1:0] cmd_id;
     logic [31:0]             seq;
     gn_opcode_e              opcode;
     gn_dataflow_e            dataflow;
     gn_gemm_t                gemm;
+    gn_coll_t                coll;
   } gn_work_t;
 
   typedef struct packed {
@@ -651,6 +671,15 @@ package gn_pkg;
     logic [DescDims-1:0][BufAddrBits-1:0] land_stride;
     logic                               last;
   } gn_rd_desc_t;
+
+  // collective block read, one or two flit streams (PU to DMA)
+  typedef struct packed {
+    gn_laddr_t   base;
+    logic [15:0] rows;
+    logic [15:0] row_bytes;
+    logic [31:0] stride;
+    logic        split;
+  } gn_coll_rd_t;
 
   // one contiguous piece of results for the write coalescer
   typedef struct packed {

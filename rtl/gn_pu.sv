@@ -34,7 +34,16 @@ module gn_pu
     input  rd_rsp_t [ 1:0] hbm_rd_rsp_i,
     output wr_req_t        hbm_wr_req_o,
     input  wr_rsp_t        hbm_wr_rsp_i,
-    output perf_t          perf_o
+    output perf_t          perf_o,
+
+    output logic          [               1:0] link_src_valid_o,
+    input  logic          [               1:0] link_src_ready_i,
+    output gn_link_flit_t [               1:0] link_src_flit_o,
+    input  logic          [               1:0] link_sink_valid_i,
+    output logic          [               1:0] link_sink_ready_o,
+    input  gn_link_flit_t [               1:0] link_sink_flit_i,
+    input  logic          [LinkCommitBits-1:0] link_ended_count_i,
+    output logic                               coll_active_o
 );
 
   localparam int unsigned QueueBits = $clog2(QueueDepth);
@@ -518,6 +527,20 @@ module gn_pu
       .out_mask_o    (vec_out_mask),
       .out_tag_o     (vec_out_tag)
   );
+
+  // ==========================================================================
+  // Router local ports
+  // ==========================================================================
+
+  // Collectives complete UNSUPPORTED until the PU's collective unit is in, so
+  // no router stream is ever configured and nothing reaches these ports.
+  assign link_src_valid_o  = '0;
+  assign link_src_flit_o   = '0;
+  assign link_sink_ready_o = '1;
+  assign coll_active_o     = 1'b0;
+
+  logic unused_link;
+  assign unused_link = ^{link_src_ready_i, link_sink_valid_i, link_sink_flit_i, link_ended_count_i};
 
   // ==========================================================================
   // Status and counters

@@ -33,6 +33,11 @@ module gn_pu_tile
   // Processing unit
   // ==========================================================================
 
+  logic          [1:0] link_src_valid;
+  gn_link_flit_t [1:0] link_src_flit;
+  logic          [1:0] link_sink_ready;
+  logic                coll_active;
+
   gn_pu #(
       .Cfg     (Cfg),
       .work_t  (gn_work_t),
@@ -58,8 +63,21 @@ module gn_pu_tile
       .hbm_rd_rsp_i(hbm_rd_rsp_i),
       .hbm_wr_req_o(hbm_wr_req_o),
       .hbm_wr_rsp_i(hbm_wr_rsp_i),
-      .perf_o      (perf_o)
+      .perf_o      (perf_o),
+
+      .link_src_valid_o  (link_src_valid),
+      .link_src_ready_i  ('0),
+      .link_src_flit_o   (link_src_flit),
+      .link_sink_valid_i ('0),
+      .link_sink_ready_o (link_sink_ready),
+      .link_sink_flit_i  ('0),
+      .link_ended_count_i('0),
+      .coll_active_o     (coll_active)
   );
+
+  // the router is not in the tile yet, so its local ports are idle
+  logic unused_link;
+  assign unused_link = ^{link_src_valid, link_src_flit, link_sink_ready, coll_active};
 
   // ==========================================================================
   // Thermal sensor

@@ -231,6 +231,10 @@ module gn_seq_ctl
     endcase
   end
 
+  // collective items never reach the sequencer
+  logic unused_coll;
+  assign unused_coll = ^work_q.coll;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= StIdle;

@@ -58,6 +58,8 @@ module gn_top
   logic        [NumPu-1:0]       idle;
   logic        [NumPu-1:0]       clear;
   gn_pu_perf_t [NumPu-1:0]       perf;
+  logic                          link_cfg_valid;
+  gn_link_cfg_t [NumPu-1:0]      link_cfg;
 
   gn_ctl #(
       .Cfg       (Cfg),
@@ -88,8 +90,17 @@ module gn_top
       .evt_i       (evt),
       .idle_i      (idle),
       .clear_o     (clear),
-      .perf_i      (perf)
+      .perf_i      (perf),
+
+      .link_cfg_valid_o(link_cfg_valid),
+      .link_cfg_o      (link_cfg),
+      .link_ended_i    ('1),
+      .coll_active_i   ('0)
   );
+
+  // the tiles take no router configuration yet
+  logic unused_link;
+  assign unused_link = ^{link_cfg_valid, link_cfg};
 
   // ==========================================================================
   // Processing units

@@ -199,7 +199,12 @@ module gn_ctl_tb
       .evt_i       (evt),
       .idle_i      (idle_i),
       .clear_o     (clear_o),
-      .perf_i      (perf)
+      .perf_i      (perf),
+
+      .link_cfg_valid_o(),
+      .link_cfg_o      (),
+      .link_ended_i    ('1),
+      .coll_active_i   ('0)
   );
 
   // ==========================================================================

@@ -108,7 +108,8 @@ module gn_pu_tb
               x_stride: work_x_stride_i,
               y_stride: work_y_stride_i,
               r_stride: work_r_stride_i
-          }
+          },
+          coll: '0
       };
 
 `ifdef GN_PU_TB_LAYOUT
@@ -135,7 +136,16 @@ module gn_pu_tb
       .hbm_rd_rsp_i(rd_rsp),
       .hbm_wr_req_o(wr_req),
       .hbm_wr_rsp_i(wr_rsp),
-      .perf_o      (perf)
+      .perf_o      (perf),
+
+      .link_src_valid_o  (),
+      .link_src_ready_i  ('0),
+      .link_src_flit_o   (),
+      .link_sink_valid_i ('0),
+      .link_sink_ready_o (),
+      .link_sink_flit_i  ('0),
+      .link_ended_count_i('0),
+      .coll_active_o     ()
   );
 
   assign evt_cmd_id_o      = evt.cmd_id;
