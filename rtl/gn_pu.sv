@@ -529,6 +529,29 @@ module gn_pu
   );
 
   // ==========================================================================
+  // Collective block reads
+  // ==========================================================================
+
+  logic                coll_rd_valid;
+  logic                coll_rd_ready;
+  gn_coll_rd_t         coll_rd;
+  logic          [1:0] coll_flit_valid;
+  logic          [1:0] coll_flit_ready;
+  gn_link_flit_t [1:0] coll_flit;
+
+  // no collective item runs until the collective unit and its DMA reads are in
+  assign coll_rd_valid   = 1'b0;
+  assign coll_rd         = '0;
+  assign coll_flit_ready = '0;
+  assign coll_rd_ready   = 1'b0;
+  assign coll_flit_valid = '0;
+  assign coll_flit       = '0;
+
+  logic unused_coll_rd;
+  assign unused_coll_rd = ^{coll_rd_valid, coll_rd, coll_flit_ready, coll_rd_ready,
+                            coll_flit_valid, coll_flit};
+
+  // ==========================================================================
   // Router local ports
   // ==========================================================================
 
