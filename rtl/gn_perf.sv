@@ -35,6 +35,7 @@ module gn_perf
 
   logic [   Counters-1:0][63:0] count_q;
   logic [   Counters-1:0][63:0] step;
+  perf_t [      NumPu-1:0]       pu_q;
   logic [           31:0]       high_q;
   logic [           31:0]       ecc_q;
   logic [EccStepBits-1:0]       ecc_step;
@@ -43,17 +44,27 @@ module gn_perf
   // Increments
   // ==========================================================================
 
+  // The PU events are registered here because they arrive late from the
+  // tiles, which delays every PU count by one cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pu_q <= '0;
+    end else begin
+      pu_q <= pu_i;
+    end
+  end
+
   always_comb begin
     step = '0;
     step[0] = 64'(retire_i);
     step[1] = 64'(busy_i);
     ecc_step = EccStepBits'(ring_corrected_i);
     for (int pu = 0; pu < NumPu; pu++) begin
-      step[2+4*pu] = 64'(pu_i[pu].busy);
-      step[3+4*pu] = 64'(32'(pu_i[pu].rd_beat[0]) + 32'(pu_i[pu].rd_beat[1])) * BeatBytes;
-      step[4+4*pu] = 64'(pu_i[pu].wr_beat) * BeatBytes;
-      step[5+4*pu] = pu_i[pu].step ? 64'(MacPerStep) : 64'd0;
-      ecc_step += EccStepBits'(pu_i[pu].ecc_corrected);
+      step[2+4*pu] = 64'(pu_q[pu].busy);
+      step[3+4*pu] = 64'(32'(pu_q[pu].rd_beat[0]) + 32'(pu_q[pu].rd_beat[1])) * BeatBytes;
+      step[4+4*pu] = 64'(pu_q[pu].wr_beat) * BeatBytes;
+      step[5+4*pu] = pu_q[pu].step ? 64'(MacPerStep) : 64'd0;
+      ecc_step += EccStepBits'(pu_q[pu].ecc_corrected);
     end
   end
 

@@ -251,7 +251,9 @@ module gn_regs
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = 1'b1;
     apb_rsp_o.prdata  = rdata_q;
-    apb_rsp_o.pslverr = apb_req_i.psel && apb_req_i.penable && slverr_q;
+    // PSLVERR is sampled only in the access cycle, so it comes straight from
+    // the flop and no request input reaches a response output
+    apb_rsp_o.pslverr = slverr_q;
   end
 
   logic unused_inputs;
