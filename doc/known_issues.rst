@@ -114,8 +114,8 @@ The checks below are missing or limited in this release.
      - ``make synth`` times the PE, the vector lane, the array (with the PE as a timing model) and the shared control. The full-size PU did not finish synthesis (slang keeps one module per instance, and Yosys spends about eight minutes per ``check`` pass on ``gn_pu``), so the sequencer, DMA and buffers are untimed. The buffers' new read-modify-write and scrub path, the round-robin grant chain and the weight FIFO's corrected-lane count, which is combinational from the macro output to the performance outputs, are among the untimed paths.
    * - Timing is before placement
      - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
-   * - The host port W_READY change has not been timed again
-     - ``gn_ctl`` showed -329 ps from W_VALID to W_READY before the change that removes this path, and ``make synth`` has not been run on ``gn_ctl`` since.
+   * - The shared control passes 2.6 ns with 96 ps to spare
+     - The worst path of ``gn_ctl`` (``make synth-top``) runs from a ring memory macro output through the SECDED decoder and the corrected-lane count to the ECC counter, 46 cells deep. Any growth of the counter block or of the ring decoder can make it fail.
    * - A CI run takes about 17 minutes
      - ``.ci/run`` took 1,018 s on an otherwise idle 8-core machine, above the ten-minute aim and within the half hour. On a machine shared with other builds an earlier version took 2,720 s, and on 2 cores it would take about 45 minutes. The 16-PU tests (``make test-top-full``, 731 s) set the length of the test stage.
    * - The backpressure mode covers the HBM ports only

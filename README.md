@@ -104,7 +104,7 @@ Each figure names the make target that measured it.
 | `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,276 ps, 2,069 cells | `make synth` |
 | `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,563 cells | `make synth` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | -12,620 ps on the stationary shift enable to 1,024 PEs, -157 ps in the array logic, drain enables +1,601 ps; 2,207,350 cells | `make synth` |
-| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | units +244 to +771 ps, -329 ps at the host port before the W_READY change (not timed again); 148,025 cells, 4 macros | `make synth` |
+| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros | `make synth-top` |
 | Full-size `gn_pu`, same conditions | no negative slack | not measured, synthesis did not finish | `make synth` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
 | Command ring protocol model, 3 PUs, 3 commands, 2 semaphores | no error | no error, 944,763 states | `make model-ring` |
