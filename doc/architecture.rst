@@ -469,22 +469,22 @@ The router has the ports below. Link payloads are the ``gn_pkg`` structs
 ``gn_link_rsp_t`` (credit, from receiver to sender), passed as type
 parameters.
 
-================================ ===== ========================= ===============================================
-Port                             Dir   Type                      Function
-================================ ===== ========================= ===============================================
-``clk_i``, ``rst_ni``            in    ``logic``                 Clock and asynchronous reset
-``link_req_i[4]``                in    ``gn_link_req_t``         Incoming flits from N, E, S, W
-``link_rsp_o[4]``                out   ``gn_link_rsp_t``         Credits returned to N, E, S, W
-``link_req_o[4]``                out   ``gn_link_req_t``         Outgoing flits to N, E, S, W
-``link_rsp_i[4]``                in    ``gn_link_rsp_t``         Credits returned by N, E, S, W
-``cfg_valid_i``, ``cfg_i``       in    ``gn_link_cfg_t``         Streams of the committed collective
-``ended_o``                      out   ``logic``                 Every stream past its last flit, credits home
-``ended_count_o``                out   ``logic [2:0]``           Collectives ended on this router, modulo 8
-``src_valid_i[2]``, ``src_flit_i[2]`` in ``gn_link_flit_t``  Local sources, valid/ready
-``src_ready_o[2]``               out   ``logic``                 Local source taken
-``sink_valid_o[2]``, ``sink_flit_o[2]`` out ``gn_link_flit_t``  Local sinks, valid/ready
-``sink_ready_i[2]``              in    ``logic``                 Local sink taken
-================================ ===== ========================= ===============================================
+======================================= === ================== ===============================================
+Port                                    Dir Type               Function
+======================================= === ================== ===============================================
+``clk_i``, ``rst_ni``                   in  ``logic``          Clock and asynchronous reset
+``link_req_i[4]``                       in  ``gn_link_req_t``  Incoming flits from N, E, S, W
+``link_rsp_o[4]``                       out ``gn_link_rsp_t``  Credits returned to N, E, S, W
+``link_req_o[4]``                       out ``gn_link_req_t``  Outgoing flits to N, E, S, W
+``link_rsp_i[4]``                       in  ``gn_link_rsp_t``  Credits returned by N, E, S, W
+``cfg_valid_i``, ``cfg_i``              in  ``gn_link_cfg_t``  Streams of the committed collective
+``ended_o``                             out ``logic``          Every stream past its last flit, credits home
+``ended_count_o``                       out ``logic [2:0]``    Collectives ended on this router, modulo 8
+``src_valid_i[2]``, ``src_flit_i[2]``   in  ``gn_link_flit_t`` Local sources, valid/ready
+``src_ready_o[2]``                      out ``logic``          Local source taken
+``sink_valid_o[2]``, ``sink_flit_o[2]`` out ``gn_link_flit_t`` Local sinks, valid/ready
+``sink_ready_i[2]``                     in  ``logic``          Local sink taken
+======================================= === ================== ===============================================
 
 The links are indexed 0 to 3 for N, E, S and W, which is the port
 enumeration ``gn_link_port_e`` minus one. Stream ``s`` of the configuration
