@@ -400,7 +400,7 @@ Opcode   Name           Body
 0x00     NOP            None
 0x01     GEMM           Section 6.3
 0x02     ATTENTION      Completes UNSUPPORTED (section 9)
-0x03     VECTOR         Completes UNSUPPORTED (section 9)
+0x03     VECTOR         Section 9.2, completes UNSUPPORTED in this release
 0x04     REDUCE         Section 9.3, completes UNSUPPORTED in this release
 0x05     BROADCAST      Section 9.4, completes UNSUPPORTED in this release
 0x06     SHIFT          Section 9.5, completes UNSUPPORTED in this release
@@ -509,6 +509,33 @@ command is illegal when any of the following holds.
   ``(STEPS - 1) x roundup(ROWS x roundup(ROW_BYTES, 64), 256)`` is above
   65536 bytes, the size of the activation buffer that holds the blocks a
   member passes on in whole 256-byte words.
+
+The rules below apply to VECTOR once the vector operators are built. In this
+release its body is not checked. A VECTOR command is illegal when any of the
+following holds.
+
+* PU_MASK is zero or names a PU at or above ``num_pu``, or DATAFLOW or
+  POLICY is nonzero.
+* OP is not in the operator table of section 9.2.2, or a field that OP does
+  not use is nonzero.
+* ROWS or COLS is 0, IN_FMT, IN2_FMT or OUT_FMT is out of range, or ACT is 3.
+* An address has a nonzero bit above bit 31, or a byte that the command reads
+  or writes, other than a rotary table row, lies at or above 2^32.
+* X_ADDR, X2_ADDR, Y_ADDR, P_ADDR, B_ADDR, LEN_ADDR, AUX_ADDR or a stride is
+  not a multiple of 64.
+* With ROWS above 1, a stride is below the bytes of one row of its tensor
+  (COLS times the element size, and ``8 x TOPK_K`` for the Y of TOPK).
+* For SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM and TOPK,
+  ``roundup(COLS x isize, 64)`` is above 32768, the size of one row slot.
+* The sum of ``roundup(4 x COLS, 64)`` for each of P and B and
+  ``roundup(4 x ROWS, 64)`` for each of LEN and the positions, counting those
+  the command uses, is above 65536.
+* SCALE, where it is used, is zero, infinite or a NaN, or EPS of RMSNORM or
+  LAYERNORM is not positive and finite.
+* OUT_FMT of REQUANT is not 2 or 3, or OUT_FMT of TOPK is not 0.
+* For TOPK, COLS is above 64, or TOPK_K is 0, above 8 or above COLS.
+* For ROTARY, HEAD_DIM is 0, odd or above 512, or COLS is not a multiple of
+  HEAD_DIM.
 
 6.6 Completion ring
 -------------------
@@ -680,6 +707,12 @@ resource.
      - The reset completes only after each committed collective has ended on every router, with poisoned flits and no HBM traffic from the cancelled items. The routers are then reset with empty link buffers and full credit counters.
    * - ``rst_ni`` during a collective
      - Every link buffer is emptied and every credit counter filled in the same cycle on every router. The collective is lost with the other in-flight commands.
+   * - VECTOR writes Y over its own X rows (Y_ADDR equal to X_ADDR, Y_STRIDE equal to X_STRIDE, output element no wider than the input element)
+     - Allowed. Each unit (section 9.2.7) is read whole before any of its results are written, so the result is as if X were read first.
+   * - VECTOR Y bytes overlap X, X2, P, B, LEN, the positions, a rotary table row or the states in any other way
+     - The overlapping Y bytes are unspecified. No other byte is affected.
+   * - SOFTMAX_BLOCK state of a row
+     - Read before the row's step and written after it, so consecutive steps on one PU chain their states (section 9.2.5).
    * - Nonzero body words of ATTENTION, VECTOR, REDUCE, BROADCAST, SHIFT and MOE
      - Not checked in this release. These commands complete UNSUPPORTED whatever their body holds. The rules of section 6.5 apply to the collectives once the link router is built.
 
@@ -841,8 +874,9 @@ The bodies of the three collectives, REDUCE, BROADCAST and SHIFT, are final.
 Sections 9.3 to 9.5 give them together with their results, and sections 6.5,
 7.3 and 12.1 give the legality rules, ordering rules and cycle bounds that
 will apply to them once the link router is built. Until then a test must
-expect UNSUPPORTED for them. The bodies of ATTENTION, VECTOR and MOE will be
-defined when those commands are built.
+expect UNSUPPORTED for them. The VECTOR body (section 9.2) is final in the
+same way. The bodies of ATTENTION and MOE will be defined when those commands
+are built.
 
 The rules below are common to the three collectives.
 
@@ -944,10 +978,360 @@ attention is built.
 9.2 VECTOR
 ----------
 
-Completes UNSUPPORTED in this release. The body will be defined when the
-vector operators are built. The results of the vector operators for fully
-masked rows, huge logits and FP8 saturation are not specified in this
-release.
+VECTOR applies one vector-core operator to a block of ROWS rows of COLS
+elements and writes the results to HBM. Every PU of PU_MASK runs the whole
+command on its own memory, at the same local addresses, so software places
+the operands of each PU in that PU's pseudo-channels. The body is final, and
+sections 6.5, 7.3 and 12.2 give its legality, ordering rules and cycle bound.
+VECTOR completes UNSUPPORTED in this release, whatever its body holds, until
+the vector operators are built.
+
+9.2.1 Body
+~~~~~~~~~~
+
+The body occupies words 3 to 14, and word 15 is reserved.
+
+====== ======= ======================================================================
+Word   Bits    Field
+====== ======= ======================================================================
+3      7:0     OP, operator code (section 9.2.2)
+3      9:8     IN_FMT of X (0 FP32, 1 BF16, 2 FP8 E4M3, 3 INT8)
+3      11:10   IN2_FMT of X2 (0 FP32, 1 BF16, 2 FP8 E4M3, 3 INT8)
+3      13:12   OUT_FMT of Y (0 FP32, 1 BF16, 2 FP8 E4M3, 3 INT8)
+3      15:14   ACT, activation of X in MUL (0 none, 1 SiLU, 2 GELU)
+3      16      LEN_EN, per-row valid lengths at LEN_ADDR
+3      17      CHAN_EN, per-channel scales at P_ADDR for DEQUANT and REQUANT
+3      23:20   TOPK_K, 1 to 8
+3      47:32   ROWS, 1 to 65535
+3      19:18,  Reserved
+       31:24,
+       63:48
+4      15:0    COLS, 1 to 65535
+4      31:16   HEAD_DIM, rotary head dimension
+4      63:32   SCALE, FP32 input scale
+5      31:0    EPS, FP32
+5      63:32   OUT_SCALE, FP32, used for FP8 and INT8 output
+6      63:0    X_ADDR
+7      63:0    X2_ADDR, second source
+8      63:0    Y_ADDR
+9      63:0    P_ADDR, learned scale, per-channel scales or rotary table
+10     63:0    B_ADDR, LayerNorm bias
+11     63:0    LEN_ADDR, valid lengths
+12     63:0    AUX_ADDR, softmax state or rotary positions
+13     31:0    X_STRIDE, bytes between rows of X
+13     63:32   X2_STRIDE, bytes between rows of X2
+14     31:0    Y_STRIDE, bytes between rows of Y
+14     63:32   Reserved
+====== ======= ======================================================================
+
+Element ``i`` of row ``r`` of X is at ``X_ADDR + r x X_STRIDE + i x isize``,
+where ``isize`` is 4, 2, 1 and 1 bytes for IN_FMT 0 to 3, and X2 and Y are
+laid out in the same way with their own stride and element size. ``P[i]`` and
+``B[i]`` are FP32 values at ``P_ADDR + 4i`` and ``B_ADDR + 4i``. ``LEN[r]``
+is an unsigned 32-bit value at ``LEN_ADDR + 4r``. Every value is little
+endian. Each operator uses only the fields marked in the table of section
+9.2.2, and every field it does not use must be zero.
+
+9.2.2 Operators
+~~~~~~~~~~~~~~~
+
+The operators and the fields each one uses are listed below. All of them take
+X in any IN_FMT. Row operators need the whole row at once, element-wise
+operators and ROTARY work on parts of a row.
+
+====== ================= ======== ===================================================================
+OP     Name              Kind     Fields used besides ROWS, COLS, X_ADDR, X_STRIDE, Y_ADDR, Y_STRIDE
+====== ================= ======== ===================================================================
+0x01   SOFTMAX           row      SCALE, LEN_EN, LEN_ADDR, OUT_FMT, OUT_SCALE
+0x02   SOFTMAX_BLOCK     row      SCALE, LEN_EN, LEN_ADDR, AUX_ADDR (state), OUT_FMT, OUT_SCALE
+0x03   RMSNORM           row      EPS, P_ADDR, LEN_EN, LEN_ADDR, OUT_FMT, OUT_SCALE
+0x04   LAYERNORM         row      EPS, P_ADDR, B_ADDR, LEN_EN, LEN_ADDR, OUT_FMT, OUT_SCALE
+0x05   SILU              element  LEN_EN, LEN_ADDR, OUT_FMT, OUT_SCALE
+0x06   GELU              element  LEN_EN, LEN_ADDR, OUT_FMT, OUT_SCALE
+0x07   ROTARY            head     HEAD_DIM, P_ADDR (table), AUX_ADDR (positions), OUT_FMT, OUT_SCALE
+0x08   DEQUANT           element  SCALE or CHAN_EN and P_ADDR, LEN_EN, LEN_ADDR, OUT_FMT, OUT_SCALE
+0x09   REQUANT           element  SCALE or CHAN_EN and P_ADDR, LEN_EN, LEN_ADDR, OUT_FMT (2 or 3)
+0x0A   ADD               element  X2 (IN2_FMT, X2_ADDR, X2_STRIDE), LEN_EN, LEN_ADDR, OUT_FMT, OUT_SCALE
+0x0B   MUL               element  X2 (IN2_FMT, X2_ADDR, X2_STRIDE), ACT, LEN_EN, LEN_ADDR, OUT_FMT, OUT_SCALE
+0x0C   TOPK              row      SCALE, TOPK_K, LEN_EN, LEN_ADDR
+====== ================= ======== ===================================================================
+
+The valid length of row ``r`` is ``n = min(LEN[r], COLS)`` with LEN_EN and
+``n = COLS`` without it. Only elements ``i < n`` take part in the operator.
+Every operator except TOPK writes all COLS elements of every Y row, and an
+element ``i >= n`` is written as the encoding of +0 in OUT_FMT (all bits
+zero). Except where section 9.2.5 says otherwise, the result ``y`` of an
+element is converted to OUT_FMT by step 4 of the GEMM epilogue (section 8.3),
+with OUT_SCALE for FP8 E4M3 and INT8. OUT_SCALE is used only for those two
+formats and must be zero with FP32 and BF16 output.
+
+9.2.3 Number handling
+~~~~~~~~~~~~~~~~~~~~~
+
+Every input element is widened exactly to FP32. BF16 is the upper half of an
+FP32 value, FP8 E4M3 and INT8 are decoded as in section 8.2, and an FP8 NaN
+code decodes to a NaN and 0x80 to -0, unlike in GEMM inputs. All arithmetic
+is FP32 as in section 8.2: every operation rounds once to nearest with ties to
+even, subnormal inputs and results are kept, and every NaN result is
+0x7FC00000. In the definitions, ``a (x) b``, ``a (+) b`` and ``a (-) b`` are
+the rounded product, sum and difference, ``fma(a, b, c)`` is ``a x b + c``
+rounded once, and ``ldexp(v, k)`` is ``v x 2^k`` rounded once, which is exact
+unless the result is subnormal or overflows. Infinities and NaN follow IEEE
+754 through each step, except in the cases that section 9.2.5 lists.
+
+``max(a, b)`` is a NaN when either operand is a NaN, and otherwise the larger
+operand, with +0 taken as larger than -0.
+
+Sums and maxima over the elements of a row are formed in a fixed order, so
+the result never depends on timing. Element ``i`` goes to partial
+``p = i mod 128``, which is lane ``i mod 16`` and accumulator ``(i / 16) mod
+8`` of that lane. Each partial starts at the identity (+0 for a sum, -inf for
+a maximum) and takes its elements in increasing ``i``. The 128 partials are
+then combined in seven levels: for ``w`` = 64, 32, 16, 8, 4, 2 and 1 in turn,
+partial ``p`` becomes the combination of partial ``p`` (first operand) and
+partial ``p + w`` (second operand) for every ``p < w``. The result is partial
+0. A plain sum adds with ``(+)``, and a sum of squares takes each element
+into its partial as ``q = fma(d, d, q)``.
+
+A compensated sum carries each partial as a pair ``(s, c)`` that starts at
+(+0, +0). ``two_sum(a, b)`` returns ``s = a (+) b`` and the rounding error
+``e = (a (-) (s (-) (s (-) a))) (+) (b (-) (s (-) a))``, in that order of
+operations. An element ``x`` enters its partial as ``(s, e) = two_sum(s, x)``
+and ``c = c (+) e``. Two partials combine as ``(s, e) = two_sum(s1, s2)`` and
+``c = (c1 (+) c2) (+) e``. The result is ``(S_hi, S_lo) = two_sum(s, c)`` of
+partial 0.
+
+9.2.4 Special functions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+EXP, RECIP and RSQRT are defined by the steps below, which the special
+function unit follows exactly. The constants and the three 64-entry tables are
+FP32 values. ``rn32(v)`` is the real value ``v`` rounded to the nearest FP32
+value with ties to even, and the tables and constants are generated from this
+rule by ``scripts/gn_vec_tables.py``.
+
+============= =================================================================
+Constant      Value
+============= =================================================================
+``E_SCALE``   ``rn32(64 / ln 2)``
+``E_LN2_HI``  ``rn32(ln 2 / 64)``
+``E_LN2_LO``  ``rn32(ln 2 / 64 - E_LN2_HI)``
+``E_C3``      ``rn32(1 / 6)``
+``G_C1``      ``rn32(2 sqrt(2 / pi))``
+``G_C2``      ``rn32(0.044715 x 2 sqrt(2 / pi))``
+``T[j]``      ``rn32(2^(j / 64))``, ``j`` = 0 to 63
+``R0[j]``     ``rn32(1 / a)`` with ``a = 1 + j / 64``
+``R1[j]``     ``rn32(-1 / (a x b))`` with ``b = a + 1 / 64``
+``S0[j]``     ``rn32(1 / sqrt(a))`` with ``a = 1 + j / 32`` for ``j < 32`` and ``a = 2 + (j - 32) / 16`` above
+``S1[j]``     ``rn32((1 / sqrt(b) - 1 / sqrt(a)) / (b - a))`` with ``b = a + 1 / 32`` for ``j < 32``, ``a + 1 / 16`` above
+============= =================================================================
+
+**EXP(x)**, the natural exponential:
+
+1. A NaN gives a NaN. ``x > 128`` gives +inf and ``x < -128`` gives +0.
+2. ``k = rint(x (x) E_SCALE)``, the nearest integer with ties to even, and
+   ``j = k mod 64`` (0 to 63), ``q = (k - j) / 64``.
+3. ``r = fma(-k, E_LN2_HI, x)``, then ``r = fma(-k, E_LN2_LO, r)``.
+4. ``a = fma(r, E_C3, 0.5)``, ``a = fma(a, r, 1)``, ``u = a (x) r``.
+5. The result is ``ldexp(fma(T[j], u, T[j]), q)``.
+
+**RECIP(x)**, the reciprocal:
+
+1. A NaN gives a NaN, ±0 gives ±inf and ±inf gives ±0.
+2. ``|x| = m x 2^e`` with ``1 <= m < 2``, subnormals normalized.
+   ``j = floor(64 (m - 1))`` and ``u = m - (1 + j / 64)``, which is exact.
+3. ``y = fma(R1[j], u, R0[j])``, ``h = fma(-m, y, 1)``, ``y = fma(y, h, y)``.
+4. The result is ``ldexp(y, -e)`` with the sign of ``x``.
+
+**RSQRT(x)**, the reciprocal square root:
+
+1. A NaN or a negative nonzero ``x`` gives a NaN, +0 gives +inf, -0 gives
+   -inf and +inf gives +0.
+2. ``x = m x 2^(2e)`` with ``1 <= m < 4``, subnormals normalized. For
+   ``m < 2``, ``j = floor(32 (m - 1))`` and ``u = m - (1 + j / 32)``, and for
+   ``m >= 2``, ``j = 32 + floor(16 (m - 2))`` and
+   ``u = m - (2 + (j - 32) / 16)``. ``u`` is exact.
+3. ``y = fma(S1[j], u, S0[j])``, ``p = m (x) y``, ``h = fma(-p, y, 1)``,
+   ``y = fma(y (x) 0.5, h, y)``.
+4. The result is ``ldexp(y, -e)``.
+
+EXP(0), RECIP(1) and RSQRT(1) are exactly 1. The logistic function is built
+from EXP and RECIP as
+
+``SIGMOID(z)``: ``e = EXP(-|z|)``, ``v = RECIP(1 (+) e)``, and the result is
+``v`` for ``z >= 0`` (-0 included) and ``e (x) v`` otherwise.
+
+9.2.5 Operator definitions
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each definition below is for one row with valid length ``n``, input elements
+``x_i`` (and ``x2_i`` from X2) for ``i < n`` and ``nf``, the FP32 value of
+``n``. Reductions use the order of section 9.2.3.
+
+**SOFTMAX.** ``s_i = x_i (x) SCALE`` and ``m`` is the maximum of the ``s_i``.
+For each valid element, ``d_i = fma(x_i, SCALE, -m)``, except that ``d_i`` is
+0 when ``m`` is infinite and ``s_i = m``. ``e_i = EXP(d_i)``, ``l`` is the
+plain sum of the ``e_i``, and ``y_i = e_i (x) RECIP(l)``. Because ``d_i`` is
+formed from the exact product, the rounding of ``m`` shifts every ``d_i``
+alike and cancels in the normalization. A row with ``n = 0`` or ``m = -inf``
+is fully masked and every ``y_i`` is +0. A row with ``m`` NaN gives a NaN at
+every valid element. With one valid element, or when ``m = +inf`` and one
+element equals it, that element gives exactly 1.
+
+**SOFTMAX_BLOCK** is one step of an online softmax over a row that arrives in
+blocks, as attention uses it. The state of row ``r`` is four FP32 values at
+``AUX_ADDR + 16r``: the running maximum ``m``, the running sum ``l``, the
+rescale factor ``alpha`` and a zero word. Software starts a row with
+``m = -inf`` and ``l = 0``. The step reads ``m_prev`` and ``l_prev``, forms
+``s_i`` as for SOFTMAX, and computes
+
+* ``m_new = max(m_prev, max of the s_i)``,
+* ``alpha = EXP(t)`` with ``t = m_prev (-) m_new``, or ``t = 0`` when
+  ``m_prev = m_new`` (infinities included),
+* ``y_i = e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX against ``m_new``,
+* ``l_new = fma(l_prev, alpha, L)`` with ``L`` the plain sum of the ``e_i``.
+
+It writes ``y_i`` to Y (not normalized) and the state ``(m_new, l_new,
+alpha, 0)``. A reader rescales its running output by ``alpha`` and divides by
+the final ``l``. When ``m_new`` is -inf (nothing valid so far), every
+``y_i`` is +0 and the state written is ``(-inf, l_prev, 1, 0)``. When
+``m_new`` is a NaN, every valid ``y_i`` and the three state values are NaN.
+
+**RMSNORM.** ``Q`` is the sum of squares of the ``x_i``,
+``v = fma(Q, RECIP(nf), EPS)``, ``g = RSQRT(v)`` and
+``y_i = (x_i (x) g) (x) P[i]``.
+
+**LAYERNORM.** ``(S_hi, S_lo)`` is the compensated sum of the ``x_i``, and
+the mean is carried as the pair
+
+* ``rn = RECIP(nf)``, ``m_hi = S_hi (x) rn``,
+* ``t = fma(-m_hi, nf, S_hi)``, which is exact, ``m_lo = (t (+) S_lo) (x) rn``.
+
+Then ``d_i = (x_i (-) m_hi) (-) m_lo``, ``Q`` is the sum of squares of the
+``d_i``, ``v = fma(Q, rn, EPS)``, ``g = RSQRT(v)`` and
+``y_i = fma(d_i (x) g, P[i], B[i])``. A plain FP32 mean is not enough. A row
+of 5,120 elements holding 5,118 ones, one ``1 + 2^-7`` and one ``1 - 2^-8``
+has its mean rounded by about 0.4 FP32 ulp, which is 6 % of every
+``x_i - mean`` of the ones and more than 8 BF16 ulp in their outputs.
+
+**SILU.** ``y = x (x) SIGMOID(x)``, and ``y = -0`` for ``x = -inf``.
+
+**GELU** is the tanh form, ``0.5 x (1 + tanh(sqrt(2 / pi) (x + 0.044715
+x^3)))``, which equals ``x`` times the logistic function of
+``2 sqrt(2 / pi) (x + 0.044715 x^3)``. With ``w = x (x) x``,
+``a = fma(G_C2, w, G_C1)`` and ``z = x (x) a``, ``y = x (x) SIGMOID(z)``, and
+``y = -0`` for ``x = -inf``.
+
+**ROTARY** rotates each head of ``D = HEAD_DIM`` elements in the
+half-split convention. ``POS[r]`` is the unsigned 32-bit position at
+``AUX_ADDR + 4r``, and the table row of position ``p`` holds ``D`` FP32 values
+at ``P_ADDR + p x 4D``, the cosines ``c_j`` (``j < D/2``) followed by the sines
+``s_j``. Bits of the table address above bit 31 are dropped. For a head
+starting at element ``h0`` and ``j < D/2``, with ``a = x[h0 + j]`` and
+``b = x[h0 + j + D/2]``,
+
+* ``y[h0 + j] = dp(a, c_j, b, s_j)``, that is ``a c_j - b s_j``,
+* ``y[h0 + j + D/2] = dp(b, c_j, -a, s_j)``, that is ``b c_j + a s_j``,
+
+where ``dp(a, b, c, d)`` carries the product ``c x d`` as a value and its
+exact residual: ``w = c (x) d``, ``e = fma(-c, d, w)``, ``f = fma(a, b, -w)``
+and the result is ``f (+) e``. Its error stays within two FP32 ulp of the
+result even when the two products nearly cancel.
+
+**DEQUANT.** ``y_i = x_i (x) k_i`` with ``k_i = P[i]`` with CHAN_EN and
+``k_i = SCALE`` without it. **REQUANT** computes the same ``y_i`` and encodes
+it as FP8 E4M3 or INT8 by the rounding and saturation of step 4 of section
+8.3, without the OUT_SCALE product, so ``k_i`` is the quantization
+multiplier. A ``y_i`` at or above 448 in magnitude, infinities included,
+gives 0x7E or 0xFE, and a NaN gives 0x7F or, for INT8, 0.
+
+**ADD.** ``y_i = x_i (+) x2_i``, the residual add.
+
+**MUL.** ``y_i = f(x_i) (x) x2_i``, where ``f`` is the identity, SILU or GELU
+by ACT, for the gated feed-forward product.
+
+**TOPK** selects the ``K = TOPK_K`` largest of the ``n`` expert logits of a
+row (``COLS`` at most 64) and their renormalized softmax weights. The
+experts are ranked by ``s_i = x_i (x) SCALE``, larger first, ties to the lower
+index and every NaN below every number. With ``m`` the ``s_i`` of rank 0,
+``e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX, ``W`` is the sum of the
+``e_i`` of ranks 0 to ``K' - 1`` added in rank order, ``K' = min(K, n)``, and
+the weight of rank ``k`` is ``e (x) RECIP(W)``. This equals the softmax over
+all ``n`` experts renormalized over the selected ones, because the common
+denominator cancels. Y row ``r`` holds ``K`` entries of 8 bytes in rank
+order, each the expert index as an unsigned 32-bit value followed by its FP32
+weight. Ranks at or above ``n`` hold index 0xFFFFFFFF and weight +0. A row
+with ``n = 0`` or ``m = -inf`` writes only such entries. A NaN in any valid
+logit makes every weight of the row NaN, and the indices still follow the
+ranking. OUT_FMT must be 0.
+
+9.2.6 Edge cases
+~~~~~~~~~~~~~~~~
+
+The results that tests check at the edges of the number range are collected
+below. They follow from the definitions above.
+
+=================================================== ===================================================================
+Case                                                Result
+=================================================== ===================================================================
+Fully masked row (``n = 0``)                        Every Y element +0 in OUT_FMT. SOFTMAX_BLOCK writes the state
+                                                    ``(m_prev, l_prev, 1, 0)``. TOPK writes index 0xFFFFFFFF and
+                                                    weight +0 at every rank
+Logits all -inf (SOFTMAX, TOPK)                     As a fully masked row
+One valid element                                   SOFTMAX 1.0, TOPK weight 1.0 at rank 0, LAYERNORM ``B[0]``,
+                                                    RMSNORM ``(x (x) RSQRT((x (x) x) (+) EPS)) (x) P[0]``
+Logits near the FP32 limit (``|s_i|`` to 3.4e38)    ``d_i`` formed from the exact product, so the result is as for
+                                                    small logits. A difference that overflows gives ``d_i = -inf``
+                                                    and ``e_i = 0``
+Logit +inf                                          Every +inf element gets ``d_i = 0``, every other element 0
+NaN in a valid element                              SOFTMAX, SOFTMAX_BLOCK, norms and TOPK weights: NaN in the whole
+                                                    row. Element-wise operators: NaN in that element
+Infinite element in RMSNORM or LAYERNORM            LAYERNORM gives NaN in the whole row. RMSNORM gives NaN at the
+                                                    infinite element and ±0 at the finite ones (``g`` = 0)
+Row sum of squares above the FP32 range             ``g`` = 0, so RMSNORM and LAYERNORM give ±0 (or ``B[i]``) at
+                                                    every finite element
+Subnormal inputs and results                        Kept. EXP results below 2^-126 are rounded once by ``ldexp``
+FP8 E4M3 input 0x7E, 0xFE                           ±448. 0x7F and 0xFF are NaN
+FP8 E4M3 output at 448, past 448, or infinite       0x7E (0xFE when negative)
+INT8 output beyond -128 or 127, or infinite         -128 or 127. NaN gives 0
+BF16 output beyond the BF16 range                   ±inf, as in section 8.3
+=================================================== ===================================================================
+
+9.2.7 Buffers and HBM traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each PU loads P, B, LEN and the positions once per work item into its
+activation buffer, as reserved reads, before the first row. The rows are then
+processed in units, in order. A unit is a whole row for the row operators,
+and at most 2,048 elements of a row for the element-wise operators and ROTARY
+(whole heads for ROTARY). The sources of a unit (its X and X2 elements, the
+state of its row and, for ROTARY, the table row of its position) land by
+reserved reads in one of two 32 KB slots
+of the accumulator buffer, so that the next unit loads while the current one
+computes. The vector core reads the unit from its slot once per pass and
+streams the results of the last pass through the output converters to the
+write coalescer. No result is written back to a buffer.
+
+Every byte of X, X2, P, B, LEN, the positions and the states that the
+command uses is read exactly once per PU, rounded to whole 64-byte beats. A rotary table row is read once for every
+unit that uses it. The command writes the COLS elements of each Y row (the
+TOPK entries for TOPK) and, for SOFTMAX_BLOCK, the 16 state bytes of each
+row, and no other byte.
+
+9.2.8 Accuracy
+~~~~~~~~~~~~~~
+
+The definitions above are bit exact, and the reference model follows them.
+Against the real-valued operator computed in float64 from the same inputs,
+every operator must be within 1 BF16 ulp on 99.9 % of the elements of every
+test and within 2 BF16 ulp on all of them. The ulp is that of BF16 at the
+float64 result, with the ulp of the smallest normal BF16 below it, and an FP32
+output counts its distance to the float64 result in that unit. For FP8 E4M3
+and INT8 outputs the float64 result is first encoded by the same rule, so any
+difference of code is a miss. For SOFTMAX_BLOCK the float64 reference takes
+the written ``m_new`` as its maximum, because the output is not normalized,
+and ``m_new`` itself must equal the rounded maximum exactly. TOPK indices must
+match the float64 ranking of the same ``s_i`` exactly.
 
 9.3 REDUCE
 ----------
@@ -1278,6 +1662,63 @@ A collective that follows another collective waits for it to end on every
 router, and a collective work item on a PU waits for the earlier items of that
 PU, so for commands submitted together the bound is again the sum of their
 bounds.
+
+12.2 Vector bounds
+------------------
+
+The bound below applies to VECTOR once the vector operators are built. In
+this release it completes UNSUPPORTED within 200 cycles. For a VECTOR command
+submitted to an idle block, the PU with the most work gives
+
+``T = 64 + Lr + Tpre + Tld(0) + sum over u < U - 1 of max(Tu(u), Lr + Tld(u + 1)) + Tu(U - 1) + 16 + Lb + 64``
+
+where the units ``u`` = 0 to ``U - 1`` are those of section 9.2.7, in order.
+The first 64 cycles cover fetch, decode and dispatch and the last 64 the
+completion record, as for GEMM, and the 16 cycles cover the output
+converters and write assembly of the last unit. A unit's sources load while
+the previous unit computes, so each step is the longer of the two. The terms
+are defined in the table.
+
+=========== ==================================================================================================
+Term        Value
+=========== ==================================================================================================
+``Tpre``    ``ceil(Bpre / 128)``, with ``Bpre`` the bytes of P, B, LEN and the positions that the command uses,
+            each rounded up to a multiple of 64
+``Tld(u)``  ``ceil(Bu / 128)``, with ``Bu`` the bytes of unit ``u``'s X and X2 elements, its state and its rotary
+            table row, each rounded up to whole 64-byte beats
+``Tu(u)``   ``S x ceil(e / 16) + Np x 9 + L``, with ``e`` the elements of the unit and ``S``, ``Np`` and ``L`` from
+            the table below
+=========== ==================================================================================================
+
+``S`` is the number of lane issue cycles per 16 elements, summed over the
+passes, ``Np`` the number of passes and ``L`` the latency that the passes and
+the per-row scalar steps add. Every pass starts with a read of the
+accumulator buffer, which waits at most 9 cycles (the round-robin bound of
+the buffer with no priority client, Microarchitecture section 7.2), and the
+``Np x 9`` term charges that wait. The values are given per operator.
+
+================= ========= ==== ======
+OP                ``S``     Np   ``L``
+================= ========= ==== ======
+SOFTMAX           5         3    320
+SOFTMAX_BLOCK     3         2    256
+RMSNORM           3         2    192
+LAYERNORM         14        3    448
+SILU              3         1    128
+GELU              6         1    128
+ROTARY            4         1    64
+DEQUANT           1         1    64
+REQUANT           1         1    64
+ADD               1         1    64
+MUL, ACT 0        1         1    64
+MUL, ACT 1        4         1    128
+MUL, ACT 2        7         1    128
+TOPK              1         1    256
+================= ========= ==== ======
+
+The bound assumes that during a VECTOR work item only the DMA landing ports
+and the vector core use the accumulator buffer. They need at most 128 and
+128 bytes per cycle, which the buffer's 256 bytes per cycle carry.
 
 13 Targets
 ==========
