@@ -42,9 +42,9 @@ TB_CXXFLAGS = -O1 -std=c++17 -ffp-contract=off -fno-fast-math \
 TB_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
 TOP_SHARDS  ?= 4
 
-UNIT_TESTS += test-model test-py test-top
+UNIT_TESTS += test-model test-py test-vec-accuracy test-top
 
-.PHONY: test-model test-py test-top perf perf-dual
+.PHONY: test-model test-py test-vec-accuracy test-top perf perf-dual
 
 # ----------------------------------------------------------------------------
 # Reference model
@@ -74,6 +74,21 @@ $(PY_BUILD)/venv/.installed: dv/py/requirements.txt
 test-py: $(TOP_BUILD)/model/gn_model_dump $(PY_BUILD)/venv/.installed
 	$(TOP_BUILD)/model/gn_model_dump > $(PY_BUILD)/model_dump.txt
 	$(PY_BUILD)/venv/bin/python dv/py/check_model.py $(PY_BUILD)/model_dump.txt
+
+# ----------------------------------------------------------------------------
+# Vector operators against float64, and the generated tables
+# ----------------------------------------------------------------------------
+
+VEC_MODEL_SRCS := $(TOP_MODEL)/gn_fp.cpp $(TOP_MODEL)/gn_memory.cpp $(TOP_MODEL)/gn_vector.cpp \
+                  $(TOP_MODEL)/gn_vec_run.cpp
+
+$(TOP_BUILD)/model/gn_vec_run: $(VEC_MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(dir $@)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(VEC_MODEL_SRCS)
+
+test-vec-accuracy: $(TOP_BUILD)/model/gn_vec_run $(PY_BUILD)/venv/.installed
+	$(PY_BUILD)/venv/bin/python scripts/gn_vec_tables.py --check $(TOP_MODEL)/gn_vec_tables.h
+	$(PY_BUILD)/venv/bin/python dv/py/check_vec.py $(TOP_BUILD)/model/gn_vec_run
 
 # ----------------------------------------------------------------------------
 # gn_top tests, GnCfgDual and GnCfgFull

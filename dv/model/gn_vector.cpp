@@ -1,0 +1,875 @@
+// ============================================================================
+// gn_vector.cpp : vector-core operators of the VECTOR command
+// ============================================================================
+
+#include "gn_vector.h"
+
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <limits>
+#include <numeric>
+
+#include "gn_fp.h"
+#include "gn_vec_tables.h"
+
+namespace gn {
+
+namespace {
+
+constexpr uint32_t kPartials    = 128;
+constexpr uint32_t kUnitElems   = 2048;
+constexpr uint32_t kSlotBytes   = 32768;
+constexpr uint32_t kParamBytes  = 65536;
+constexpr uint32_t kNoExpert    = 0xFFFFFFFFu;
+constexpr uint32_t kMaxExperts  = 64;
+constexpr uint32_t kMaxTopk     = 8;
+constexpr uint32_t kMaxHeadDim  = 512;
+constexpr uint64_t kAddressSpan = 1ull << 32;
+
+const float kInf = std::numeric_limits<float>::infinity();
+const float kNan = bits_float(kFp32CanonicalNan);
+
+float table_value(uint32_t bits) {
+  return bits_float(bits);
+}
+
+uint64_t up_to(uint64_t value, uint64_t step) {
+  return (value + step - 1) / step * step;
+}
+
+uint64_t div_up(uint64_t value, uint64_t step) {
+  return (value + step - 1) / step;
+}
+
+uint64_t field(uint64_t word, unsigned low, unsigned width) {
+  return (word >> low) & ((width == 64) ? ~0ull : ((1ull << width) - 1));
+}
+
+// ============================================================================
+// Fixed reduction order
+// ============================================================================
+
+using Partials = std::array<float, kPartials>;
+
+float vec_max(float a, float b) {
+  if (std::isnan(a) || std::isnan(b)) {
+    return kNan;
+  }
+  if (a == b) {
+    return std::signbit(a) ? b : a;
+  }
+  return a > b ? a : b;
+}
+
+template <typename Combine>
+float combine_tree(Partials& part, Combine combine) {
+  for (uint32_t width = kPartials / 2; width >= 1; width /= 2) {
+    for (uint32_t p = 0; p < width; p++) {
+      part[p] = combine(part[p], part[p + width]);
+    }
+  }
+  return part[0];
+}
+
+float tree_sum(const std::vector<float>& values, uint32_t n) {
+  Partials part;
+  part.fill(0.0f);
+  for (uint32_t i = 0; i < n; i++) {
+    part[i % kPartials] = part[i % kPartials] + values[i];
+  }
+  return combine_tree(part, [](float a, float b) { return a + b; });
+}
+
+float tree_sum_squares(const std::vector<float>& values, uint32_t n) {
+  Partials part;
+  part.fill(0.0f);
+  for (uint32_t i = 0; i < n; i++) {
+    part[i % kPartials] = std::fmaf(values[i], values[i], part[i % kPartials]);
+  }
+  return combine_tree(part, [](float a, float b) { return a + b; });
+}
+
+float tree_max(const std::vector<float>& values, uint32_t n) {
+  Partials part;
+  part.fill(-kInf);
+  for (uint32_t i = 0; i < n; i++) {
+    part[i % kPartials] = vec_max(part[i % kPartials], values[i]);
+  }
+  return combine_tree(part, vec_max);
+}
+
+struct Pair {
+  float value;
+  float residual;
+};
+
+Pair two_sum(float a, float b) {
+  const float sum       = a + b;
+  const float b_virtual = sum - a;
+  const float a_virtual = sum - b_virtual;
+  return {sum, (a - a_virtual) + (b - b_virtual)};
+}
+
+Pair tree_compensated_sum(const float* values, uint32_t n) {
+  std::array<Pair, kPartials> part;
+  part.fill({0.0f, 0.0f});
+  for (uint32_t i = 0; i < n; i++) {
+    Pair&      slot   = part[i % kPartials];
+    const Pair summed = two_sum(slot.value, values[i]);
+    slot              = {summed.value, slot.residual + summed.residual};
+  }
+  for (uint32_t width = kPartials / 2; width >= 1; width /= 2) {
+    for (uint32_t p = 0; p < width; p++) {
+      const Pair summed = two_sum(part[p].value, part[p + width].value);
+      part[p]           = {summed.value, (part[p].residual + part[p + width].residual) + summed.residual};
+    }
+  }
+  return two_sum(part[0].value, part[0].residual);
+}
+
+// ============================================================================
+// Softmax helpers
+// ============================================================================
+
+float shifted(float x, float scale, float s, float m) {
+  if (std::isinf(m) && s == m) {
+    return 0.0f;
+  }
+  return std::fmaf(x, scale, -m);
+}
+
+std::vector<float> scaled(const float* x, uint32_t n, float scale) {
+  std::vector<float> s(n);
+  for (uint32_t i = 0; i < n; i++) {
+    s[i] = x[i] * scale;
+  }
+  return s;
+}
+
+float dot_difference(float a, float b, float c, float d) {
+  const float product  = c * d;
+  const float residual = std::fmaf(-c, d, product);
+  const float head     = std::fmaf(a, b, -product);
+  return head + residual;
+}
+
+}  // namespace
+
+// ============================================================================
+// Special functions
+// ============================================================================
+
+float vec_exp(float x) {
+  using namespace vec_tables;
+  if (std::isnan(x)) {
+    return kNan;
+  }
+  if (x > 128.0f) {
+    return kInf;
+  }
+  if (x < -128.0f) {
+    return 0.0f;
+  }
+  const float k_real = std::nearbyint(x * table_value(kExpScale));
+  const int   k      = static_cast<int>(k_real);
+  const int   j      = k & 63;
+  const int   q      = (k - j) / 64;
+
+  float r = std::fmaf(-k_real, table_value(kExpLn2Hi), x);
+  r       = std::fmaf(-k_real, table_value(kExpLn2Lo), r);
+
+  float a       = std::fmaf(r, table_value(kExpC3), 0.5f);
+  a             = std::fmaf(a, r, 1.0f);
+  const float u = a * r;
+
+  const float base = table_value(kExp2Table[j]);
+  return std::ldexp(std::fmaf(base, u, base), q);
+}
+
+float vec_recip(float x) {
+  using namespace vec_tables;
+  if (std::isnan(x)) {
+    return kNan;
+  }
+  if (x == 0.0f) {
+    return std::copysign(kInf, x);
+  }
+  if (std::isinf(x)) {
+    return std::copysign(0.0f, x);
+  }
+  int         binade;
+  const float m = 2.0f * std::frexp(std::fabs(x), &binade);
+  const int   e = binade - 1;
+  const int   j = static_cast<int>((m - 1.0f) * 64.0f);
+  const float u = m - (1.0f + static_cast<float>(j) / 64.0f);
+
+  float       y = std::fmaf(table_value(kRecipSlope[j]), u, table_value(kRecipBase[j]));
+  const float h = std::fmaf(-m, y, 1.0f);
+  y             = std::fmaf(y, h, y);
+  return std::copysign(std::ldexp(y, -e), x);
+}
+
+float vec_rsqrt(float x) {
+  using namespace vec_tables;
+  if (std::isnan(x)) {
+    return kNan;
+  }
+  if (x == 0.0f) {
+    return std::copysign(kInf, x);
+  }
+  if (x < 0.0f) {
+    return kNan;
+  }
+  if (std::isinf(x)) {
+    return 0.0f;
+  }
+  int         binade;
+  const float mantissa = 2.0f * std::frexp(x, &binade);
+  const int   exponent = binade - 1;
+  float       m;
+  int         e;
+  if ((exponent & 1) != 0) {
+    m = 2.0f * mantissa;
+    e = (exponent - 1) / 2;
+  } else {
+    m = mantissa;
+    e = exponent / 2;
+  }
+  int   j;
+  float u;
+  if (m < 2.0f) {
+    j = static_cast<int>((m - 1.0f) * 32.0f);
+    u = m - (1.0f + static_cast<float>(j) / 32.0f);
+  } else {
+    j = 32 + static_cast<int>((m - 2.0f) * 16.0f);
+    u = m - (2.0f + static_cast<float>(j - 32) / 16.0f);
+  }
+
+  float       y = std::fmaf(table_value(kRsqrtSlope[j]), u, table_value(kRsqrtBase[j]));
+  const float p = m * y;
+  const float h = std::fmaf(-p, y, 1.0f);
+  y             = std::fmaf(y * 0.5f, h, y);
+  return std::ldexp(y, -e);
+}
+
+float vec_sigmoid(float z) {
+  const float e = vec_exp(-std::fabs(z));
+  const float v = vec_recip(1.0f + e);
+  return z >= 0.0f ? v : e * v;
+}
+
+float vec_silu(float x) {
+  if (x == -kInf) {
+    return -0.0f;
+  }
+  return x * vec_sigmoid(x);
+}
+
+float vec_gelu(float x) {
+  using namespace vec_tables;
+  if (x == -kInf) {
+    return -0.0f;
+  }
+  const float w = x * x;
+  const float a = std::fmaf(table_value(kGeluC2), w, table_value(kGeluC1));
+  const float z = x * a;
+  return x * vec_sigmoid(z);
+}
+
+// ============================================================================
+// Row operators
+// ============================================================================
+
+void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, float* y) {
+  std::fill(y, y + cols, 0.0f);
+  if (n == 0) {
+    return;
+  }
+  const std::vector<float> s = scaled(x, n, scale);
+  const float              m = tree_max(s, n);
+  if (std::isnan(m)) {
+    std::fill(y, y + n, kNan);
+    return;
+  }
+  if (m == -kInf) {
+    return;
+  }
+
+  std::vector<float> e(n);
+  for (uint32_t i = 0; i < n; i++) {
+    e[i] = vec_exp(shifted(x[i], scale, s[i], m));
+  }
+  const float r = vec_recip(tree_sum(e, n));
+  for (uint32_t i = 0; i < n; i++) {
+    y[i] = e[i] * r;
+  }
+}
+
+void vec_softmax_block(const float* x, uint32_t n, uint32_t cols, float scale, SoftmaxState& state,
+                       float* y) {
+  std::fill(y, y + cols, 0.0f);
+  const std::vector<float> s     = scaled(x, n, scale);
+  const float              m_new = vec_max(state.m, tree_max(s, n));
+  if (std::isnan(m_new)) {
+    std::fill(y, y + n, kNan);
+    state = {kNan, kNan, kNan};
+    return;
+  }
+  if (m_new == -kInf) {
+    state = {-kInf, state.l, 1.0f};
+    return;
+  }
+
+  const float t     = (state.m == m_new) ? 0.0f : state.m - m_new;
+  const float alpha = vec_exp(t);
+  std::vector<float> e(n);
+  for (uint32_t i = 0; i < n; i++) {
+    e[i] = vec_exp(shifted(x[i], scale, s[i], m_new));
+    y[i] = e[i];
+  }
+  const float sum = tree_sum(e, n);
+  state           = {m_new, std::fmaf(state.l, alpha, sum), alpha};
+}
+
+void vec_rmsnorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain, float* y) {
+  std::fill(y, y + cols, 0.0f);
+  if (n == 0) {
+    return;
+  }
+  const std::vector<float> values(x, x + n);
+  const float              squares = tree_sum_squares(values, n);
+  const float              v       = std::fmaf(squares, vec_recip(static_cast<float>(n)), eps);
+  const float              g       = vec_rsqrt(v);
+  for (uint32_t i = 0; i < n; i++) {
+    y[i] = (x[i] * g) * gain[i];
+  }
+}
+
+void vec_layernorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain,
+                   const float* bias, float* y) {
+  std::fill(y, y + cols, 0.0f);
+  if (n == 0) {
+    return;
+  }
+  const Pair  sum     = tree_compensated_sum(x, n);
+  const float count   = static_cast<float>(n);
+  const float rn      = vec_recip(count);
+  const float mean_hi = sum.value * rn;
+  const float t       = std::fmaf(-mean_hi, count, sum.value);
+  const float mean_lo = (t + sum.residual) * rn;
+
+  std::vector<float> d(n);
+  for (uint32_t i = 0; i < n; i++) {
+    d[i] = (x[i] - mean_hi) - mean_lo;
+  }
+  const float v = std::fmaf(tree_sum_squares(d, n), rn, eps);
+  const float g = vec_rsqrt(v);
+  for (uint32_t i = 0; i < n; i++) {
+    y[i] = std::fmaf(d[i] * g, gain[i], bias[i]);
+  }
+}
+
+void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* table, float* y) {
+  const uint32_t half = head_dim / 2;
+  for (uint32_t head = 0; head + head_dim <= cols; head += head_dim) {
+    for (uint32_t j = 0; j < half; j++) {
+      const float a      = x[head + j];
+      const float b      = x[head + j + half];
+      const float cosine = table[j];
+      const float sine   = table[half + j];
+      y[head + j]        = dot_difference(a, cosine, b, sine);
+      y[head + j + half] = dot_difference(b, cosine, -a, sine);
+    }
+  }
+}
+
+void vec_topk(const float* x, uint32_t n, uint32_t cols, float scale, uint32_t k, uint32_t* index,
+              float* weight) {
+  (void)cols;
+  for (uint32_t rank = 0; rank < k; rank++) {
+    index[rank]  = kNoExpert;
+    weight[rank] = 0.0f;
+  }
+  if (n == 0) {
+    return;
+  }
+  const std::vector<float> s = scaled(x, n, scale);
+  std::vector<uint32_t>    order(n);
+  std::iota(order.begin(), order.end(), 0u);
+  std::stable_sort(order.begin(), order.end(), [&](uint32_t a, uint32_t b) {
+    const bool a_nan = std::isnan(s[a]);
+    const bool b_nan = std::isnan(s[b]);
+    if (a_nan || b_nan) {
+      return !a_nan && b_nan;
+    }
+    return s[a] > s[b];
+  });
+  const float m = s[order[0]];
+  if (m == -kInf) {
+    return;
+  }
+  const bool any_nan = std::any_of(s.begin(), s.end(), [](float value) { return std::isnan(value); });
+
+  const uint32_t     selected = std::min(k, n);
+  std::vector<float> e(selected);
+  float              total = 0.0f;
+  for (uint32_t rank = 0; rank < selected; rank++) {
+    const uint32_t expert = order[rank];
+    e[rank]               = vec_exp(shifted(x[expert], scale, s[expert], m));
+    total                 = (rank == 0) ? e[rank] : total + e[rank];
+  }
+  const float r = vec_recip(total);
+  for (uint32_t rank = 0; rank < selected; rank++) {
+    index[rank]  = order[rank];
+    weight[rank] = any_nan ? kNan : e[rank] * r;
+  }
+}
+
+// ============================================================================
+// Formats
+// ============================================================================
+
+uint32_t vec_in_size(VecFmt fmt) {
+  switch (fmt) {
+    case VecFmt::kFp32: return 4;
+    case VecFmt::kBf16: return 2;
+    default: return 1;
+  }
+}
+
+uint32_t vec_out_size(VecFmt fmt) {
+  return vec_in_size(fmt);
+}
+
+float vec_widen(uint32_t code, VecFmt fmt) {
+  switch (fmt) {
+    case VecFmt::kFp32: return bits_float(code);
+    case VecFmt::kBf16: return bf16_decode(static_cast<uint16_t>(code));
+    case VecFmt::kFp8: return fp8_decode(static_cast<uint8_t>(code));
+    default: return static_cast<float>(static_cast<int8_t>(code));
+  }
+}
+
+uint32_t vec_encode(float y, VecFmt fmt, float out_scale) {
+  switch (fmt) {
+    case VecFmt::kFp32: return float_bits(canonical(y));
+    case VecFmt::kBf16: return bf16_encode(y);
+    default: return vec_encode_direct(fp32_mul(y, out_scale), fmt);
+  }
+}
+
+uint32_t vec_encode_direct(float y, VecFmt fmt) {
+  if (fmt == VecFmt::kFp8) {
+    return fp8_encode(y);
+  }
+  return static_cast<uint8_t>(int8_encode(y));
+}
+
+// ============================================================================
+// Body, legality and bound
+// ============================================================================
+
+VectorBody vector_decode(const uint64_t* words) {
+  VectorBody body;
+  const uint64_t w3 = words[3];
+  body.op        = static_cast<VecOp>(field(w3, 0, 8));
+  body.in_fmt    = static_cast<VecFmt>(field(w3, 8, 2));
+  body.in2_fmt   = static_cast<VecFmt>(field(w3, 10, 2));
+  body.out_fmt   = static_cast<VecFmt>(field(w3, 12, 2));
+  body.act       = static_cast<VecAct>(field(w3, 14, 2));
+  body.len_en    = field(w3, 16, 1) != 0;
+  body.chan_en   = field(w3, 17, 1) != 0;
+  body.topk_k    = static_cast<uint32_t>(field(w3, 20, 4));
+  body.rows      = static_cast<uint32_t>(field(w3, 32, 16));
+  body.cols      = static_cast<uint32_t>(field(words[4], 0, 16));
+  body.head_dim  = static_cast<uint32_t>(field(words[4], 16, 16));
+  body.scale     = bits_float(static_cast<uint32_t>(field(words[4], 32, 32)));
+  body.eps       = bits_float(static_cast<uint32_t>(field(words[5], 0, 32)));
+  body.out_scale = bits_float(static_cast<uint32_t>(field(words[5], 32, 32)));
+  body.x_addr    = words[6];
+  body.x2_addr   = words[7];
+  body.y_addr    = words[8];
+  body.p_addr    = words[9];
+  body.b_addr    = words[10];
+  body.len_addr  = words[11];
+  body.aux_addr  = words[12];
+  body.x_stride  = static_cast<uint32_t>(field(words[13], 0, 32));
+  body.x2_stride = static_cast<uint32_t>(field(words[13], 32, 32));
+  body.y_stride  = static_cast<uint32_t>(field(words[14], 0, 32));
+  return body;
+}
+
+namespace {
+
+struct Uses {
+  bool row       = false;
+  bool x2        = false;
+  bool scale     = false;
+  bool eps       = false;
+  bool params    = false;
+  bool table     = false;
+  bool bias      = false;
+  bool lengths   = false;
+  bool state     = false;
+  bool positions = false;
+  bool head_dim  = false;
+  bool act       = false;
+  bool chan      = false;
+  bool topk      = false;
+  bool out_scale = false;
+};
+
+bool known_op(uint64_t op) {
+  return op >= 0x01 && op <= 0x0C;
+}
+
+Uses uses_of(const VectorBody& body) {
+  Uses uses;
+  const VecOp op = body.op;
+  uses.row     = op == VecOp::kSoftmax || op == VecOp::kSoftmaxBlock || op == VecOp::kRmsNorm ||
+             op == VecOp::kLayerNorm || op == VecOp::kTopk;
+  uses.x2      = op == VecOp::kAdd || op == VecOp::kMul;
+  uses.chan    = op == VecOp::kDequant || op == VecOp::kRequant;
+  uses.scale   = op == VecOp::kSoftmax || op == VecOp::kSoftmaxBlock || op == VecOp::kTopk ||
+               (uses.chan && !body.chan_en);
+  uses.eps     = op == VecOp::kRmsNorm || op == VecOp::kLayerNorm;
+  uses.params  = uses.eps || (uses.chan && body.chan_en);
+  uses.table   = op == VecOp::kRotary;
+  uses.bias    = op == VecOp::kLayerNorm;
+  uses.lengths = op != VecOp::kRotary && body.len_en;
+  uses.state   = op == VecOp::kSoftmaxBlock;
+  uses.positions = op == VecOp::kRotary;
+  uses.head_dim  = op == VecOp::kRotary;
+  uses.act       = op == VecOp::kMul;
+  uses.topk      = op == VecOp::kTopk;
+  uses.out_scale = op != VecOp::kRequant && op != VecOp::kTopk &&
+                   (body.out_fmt == VecFmt::kFp8 || body.out_fmt == VecFmt::kInt8);
+  return uses;
+}
+
+uint64_t y_row_bytes(const VectorBody& body) {
+  if (body.op == VecOp::kTopk) {
+    return 8ull * body.topk_k;
+  }
+  return static_cast<uint64_t>(body.cols) * vec_out_size(body.out_fmt);
+}
+
+bool finite_nonzero(float value) {
+  return std::isfinite(value) && value != 0.0f;
+}
+
+}  // namespace
+
+bool vector_legal(const VectorBody& body, const uint64_t* words, uint16_t pu_mask, uint32_t dataflow,
+                  uint32_t policy, uint32_t num_pu) {
+  if (pu_mask == 0 || (num_pu < 16 && (pu_mask >> num_pu) != 0) || dataflow != 0 || policy != 0) {
+    return false;
+  }
+  const uint64_t w3 = words[3];
+  if (!known_op(field(w3, 0, 8)) || field(w3, 18, 2) != 0 || field(w3, 24, 8) != 0 ||
+      field(w3, 48, 16) != 0 || field(words[14], 32, 32) != 0 || words[15] != 0) {
+    return false;
+  }
+  const Uses uses = uses_of(body);
+
+  // unused fields must be zero
+  if ((!uses.x2 && (field(w3, 10, 2) != 0 || body.x2_addr != 0 || body.x2_stride != 0)) ||
+      (!uses.act && field(w3, 14, 2) != 0) ||
+      (body.op == VecOp::kRotary && body.len_en) || (!uses.lengths && body.len_addr != 0) ||
+      (!uses.chan && body.chan_en) || (!uses.topk && body.topk_k != 0) ||
+      (!uses.head_dim && body.head_dim != 0) ||
+      (!uses.scale && field(words[4], 32, 32) != 0) || (!uses.eps && field(words[5], 0, 32) != 0) ||
+      (!uses.out_scale && field(words[5], 32, 32) != 0) ||
+      (!uses.params && !uses.table && body.p_addr != 0) || (!uses.bias && body.b_addr != 0) ||
+      (!uses.state && !uses.positions && body.aux_addr != 0)) {
+    return false;
+  }
+  if (body.rows == 0 || body.cols == 0 || field(w3, 14, 2) == 3) {
+    return false;
+  }
+
+  // addresses, alignment and strides
+  const uint64_t addresses[] = {body.x_addr,   body.x2_addr,  body.y_addr,  body.p_addr,
+                                body.b_addr,   body.len_addr, body.aux_addr};
+  for (uint64_t address : addresses) {
+    if ((address >> 32) != 0 || address % 64 != 0) {
+      return false;
+    }
+  }
+  if (body.x_stride % 64 != 0 || body.x2_stride % 64 != 0 || body.y_stride % 64 != 0) {
+    return false;
+  }
+  const uint64_t x_row  = static_cast<uint64_t>(body.cols) * vec_in_size(body.in_fmt);
+  const uint64_t x2_row = static_cast<uint64_t>(body.cols) * vec_in_size(body.in2_fmt);
+  const uint64_t y_row  = y_row_bytes(body);
+  const uint64_t last   = body.rows - 1;
+  if (body.rows > 1 &&
+      (body.x_stride < x_row || (uses.x2 && body.x2_stride < x2_row) || body.y_stride < y_row)) {
+    return false;
+  }
+  struct Span {
+    bool     used;
+    uint64_t end;
+  };
+  const Span spans[] = {
+      {true, body.x_addr + last * body.x_stride + x_row},
+      {uses.x2, body.x2_addr + last * body.x2_stride + x2_row},
+      {true, body.y_addr + last * body.y_stride + y_row},
+      {uses.params, body.p_addr + 4ull * body.cols},
+      {uses.bias, body.b_addr + 4ull * body.cols},
+      {uses.lengths, body.len_addr + 4ull * body.rows},
+      {uses.state, body.aux_addr + 16ull * body.rows},
+      {uses.positions, body.aux_addr + 4ull * body.rows},
+  };
+  for (const Span& span : spans) {
+    if (span.used && span.end > kAddressSpan) {
+      return false;
+    }
+  }
+
+  // buffer capacity
+  if (uses.row && up_to(x_row, 64) > kSlotBytes) {
+    return false;
+  }
+  uint64_t preload = 0;
+  preload += uses.params ? up_to(4ull * body.cols, 64) : 0;
+  preload += uses.bias ? up_to(4ull * body.cols, 64) : 0;
+  preload += uses.lengths ? up_to(4ull * body.rows, 64) : 0;
+  preload += uses.positions ? up_to(4ull * body.rows, 64) : 0;
+  if (preload > kParamBytes) {
+    return false;
+  }
+
+  // operator fields
+  if (uses.scale && !finite_nonzero(body.scale)) {
+    return false;
+  }
+  if (uses.eps && !(std::isfinite(body.eps) && body.eps > 0.0f)) {
+    return false;
+  }
+  if (body.op == VecOp::kRequant && body.out_fmt != VecFmt::kFp8 && body.out_fmt != VecFmt::kInt8) {
+    return false;
+  }
+  if (body.op == VecOp::kTopk &&
+      (body.out_fmt != VecFmt::kFp32 || body.cols > kMaxExperts || body.topk_k == 0 ||
+       body.topk_k > kMaxTopk || body.topk_k > body.cols)) {
+    return false;
+  }
+  if (body.op == VecOp::kRotary && (body.head_dim == 0 || body.head_dim % 2 != 0 ||
+                                    body.head_dim > kMaxHeadDim || body.cols % body.head_dim != 0)) {
+    return false;
+  }
+  return true;
+}
+
+namespace {
+
+struct OpCost {
+  uint32_t issue;
+  uint32_t passes;
+  uint32_t latency;
+};
+
+OpCost cost_of(const VectorBody& body) {
+  switch (body.op) {
+    case VecOp::kSoftmax: return {5, 3, 320};
+    case VecOp::kSoftmaxBlock: return {3, 2, 256};
+    case VecOp::kRmsNorm: return {3, 2, 192};
+    case VecOp::kLayerNorm: return {14, 3, 448};
+    case VecOp::kSilu: return {3, 1, 128};
+    case VecOp::kGelu: return {6, 1, 128};
+    case VecOp::kRotary: return {4, 1, 64};
+    case VecOp::kMul:
+      if (body.act == VecAct::kSilu) {
+        return {4, 1, 128};
+      }
+      if (body.act == VecAct::kGelu) {
+        return {7, 1, 128};
+      }
+      return {1, 1, 64};
+    case VecOp::kTopk: return {1, 1, 256};
+    default: return {1, 1, 64};
+  }
+}
+
+// 64-byte beats touched by bytes [begin, end) of a 64-byte aligned row
+uint64_t beats(uint64_t begin, uint64_t end) {
+  return end <= begin ? 0 : div_up(end, 64) - begin / 64;
+}
+
+}  // namespace
+
+uint64_t vector_bound(const VectorBody& body, uint32_t read_latency, uint32_t write_latency) {
+  const Uses   uses = uses_of(body);
+  const OpCost cost = cost_of(body);
+
+  uint64_t preload = 0;
+  preload += uses.params ? up_to(4ull * body.cols, 64) : 0;
+  preload += uses.bias ? up_to(4ull * body.cols, 64) : 0;
+  preload += uses.lengths ? up_to(4ull * body.rows, 64) : 0;
+  preload += uses.positions ? up_to(4ull * body.rows, 64) : 0;
+
+  // units in order: bytes loaded and elements computed
+  std::vector<std::pair<uint64_t, uint64_t>> units;
+  uint32_t unit_elems = body.cols;
+  if (!uses.row) {
+    unit_elems = (body.op == VecOp::kRotary) ? (kUnitElems / body.head_dim) * body.head_dim : kUnitElems;
+  }
+  const uint64_t x_size  = vec_in_size(body.in_fmt);
+  const uint64_t x2_size = vec_in_size(body.in2_fmt);
+  for (uint32_t row = 0; row < body.rows; row++) {
+    for (uint32_t first = 0; first < body.cols; first += unit_elems) {
+      const uint32_t last  = std::min(body.cols, first + unit_elems);
+      uint64_t       bytes = 64 * beats(first * x_size, last * x_size);
+      if (uses.x2) {
+        bytes += 64 * beats(first * x2_size, last * x2_size);
+      }
+      if (uses.state) {
+        bytes += 64;
+      }
+      if (uses.table) {
+        const uint64_t table_bytes = 4ull * body.head_dim;
+        bytes += 64 * (div_up(table_bytes, 64) + (table_bytes % 64 != 0 ? 1 : 0));
+      }
+      units.emplace_back(bytes, last - first);
+    }
+  }
+
+  auto compute = [&](uint64_t elems) {
+    return cost.issue * div_up(elems, 16) + cost.passes * 9ull + cost.latency;
+  };
+  uint64_t total = 64 + read_latency + div_up(preload, 128) + div_up(units[0].first, 128);
+  for (size_t u = 0; u + 1 < units.size(); u++) {
+    total += std::max<uint64_t>(compute(units[u].second), read_latency + div_up(units[u + 1].first, 128));
+  }
+  total += compute(units.back().second) + 16 + write_latency + 64;
+  return total;
+}
+
+// ============================================================================
+// Whole command
+// ============================================================================
+
+namespace {
+
+std::vector<float> read_values(const SparseMemory& memory, uint64_t address, uint32_t count, VecFmt fmt) {
+  std::vector<float> values(count);
+  const uint32_t     size = vec_in_size(fmt);
+  for (uint32_t i = 0; i < count; i++) {
+    uint32_t code = 0;
+    for (uint32_t byte = 0; byte < size; byte++) {
+      code |= static_cast<uint32_t>(memory.read(address + i * size + byte)) << (8 * byte);
+    }
+    values[i] = vec_widen(code, fmt);
+  }
+  return values;
+}
+
+void write_code(SparseMemory& memory, uint64_t address, uint32_t code, uint32_t size) {
+  for (uint32_t byte = 0; byte < size; byte++) {
+    memory.write(address + byte, static_cast<uint8_t>(code >> (8 * byte)));
+  }
+}
+
+}  // namespace
+
+void vector_execute(const VectorBody& body, SparseMemory& memory) {
+  const Uses         uses  = uses_of(body);
+  const uint32_t     cols  = body.cols;
+  std::vector<float> gain  = uses.params ? read_values(memory, body.p_addr, cols, VecFmt::kFp32)
+                                         : std::vector<float>();
+  std::vector<float> bias  = uses.bias ? read_values(memory, body.b_addr, cols, VecFmt::kFp32)
+                                       : std::vector<float>();
+  const uint32_t     osize = vec_out_size(body.out_fmt);
+
+  for (uint32_t row = 0; row < body.rows; row++) {
+    const std::vector<float> x =
+        read_values(memory, body.x_addr + static_cast<uint64_t>(row) * body.x_stride, cols, body.in_fmt);
+    const uint32_t n =
+        uses.lengths ? std::min(memory.read_u32(body.len_addr + 4ull * row), cols) : cols;
+    const uint64_t     y_row = body.y_addr + static_cast<uint64_t>(row) * body.y_stride;
+    std::vector<float> y(cols, 0.0f);
+
+    switch (body.op) {
+      case VecOp::kSoftmax: vec_softmax(x.data(), n, cols, body.scale, y.data()); break;
+      case VecOp::kSoftmaxBlock: {
+        const uint64_t address = body.aux_addr + 16ull * row;
+        SoftmaxState   state{bits_float(memory.read_u32(address)), bits_float(memory.read_u32(address + 4)),
+                           0.0f};
+        vec_softmax_block(x.data(), n, cols, body.scale, state, y.data());
+        memory.write_u32(address, float_bits(canonical(state.m)));
+        memory.write_u32(address + 4, float_bits(canonical(state.l)));
+        memory.write_u32(address + 8, float_bits(canonical(state.alpha)));
+        memory.write_u32(address + 12, 0);
+        break;
+      }
+      case VecOp::kRmsNorm: vec_rmsnorm(x.data(), n, cols, body.eps, gain.data(), y.data()); break;
+      case VecOp::kLayerNorm:
+        vec_layernorm(x.data(), n, cols, body.eps, gain.data(), bias.data(), y.data());
+        break;
+      case VecOp::kRotary: {
+        const uint32_t position = memory.read_u32(body.aux_addr + 4ull * row);
+        const uint64_t table = (body.p_addr + static_cast<uint64_t>(position) * 4 * body.head_dim) %
+                               kAddressSpan;
+        std::vector<float> values(body.head_dim);
+        for (uint32_t i = 0; i < body.head_dim; i++) {
+          values[i] = bits_float(memory.read_u32((table + 4ull * i) % kAddressSpan));
+        }
+        vec_rotary(x.data(), cols, body.head_dim, values.data(), y.data());
+        break;
+      }
+      case VecOp::kTopk: {
+        std::vector<uint32_t> index(body.topk_k);
+        std::vector<float>    weight(body.topk_k);
+        vec_topk(x.data(), n, cols, body.scale, body.topk_k, index.data(), weight.data());
+        for (uint32_t rank = 0; rank < body.topk_k; rank++) {
+          memory.write_u32(y_row + 8ull * rank, index[rank]);
+          memory.write_u32(y_row + 8ull * rank + 4, float_bits(canonical(weight[rank])));
+        }
+        continue;
+      }
+      default: {
+        std::vector<float> x2;
+        if (uses.x2) {
+          x2 = read_values(memory, body.x2_addr + static_cast<uint64_t>(row) * body.x2_stride, cols,
+                           body.in2_fmt);
+        }
+        for (uint32_t i = 0; i < n; i++) {
+          switch (body.op) {
+            case VecOp::kSilu: y[i] = vec_silu(x[i]); break;
+            case VecOp::kGelu: y[i] = vec_gelu(x[i]); break;
+            case VecOp::kDequant:
+            case VecOp::kRequant: y[i] = x[i] * (body.chan_en ? gain[i] : body.scale); break;
+            case VecOp::kAdd: y[i] = x[i] + x2[i]; break;
+            default: {
+              float activated = x[i];
+              if (body.act == VecAct::kSilu) {
+                activated = vec_silu(x[i]);
+              } else if (body.act == VecAct::kGelu) {
+                activated = vec_gelu(x[i]);
+              }
+              y[i] = activated * x2[i];
+              break;
+            }
+          }
+        }
+        break;
+      }
+    }
+
+    for (uint32_t i = 0; i < cols; i++) {
+      uint32_t code;
+      if (i >= n && body.op != VecOp::kRotary) {
+        code = 0;
+      } else if (body.op == VecOp::kRequant) {
+        code = vec_encode_direct(y[i], body.out_fmt);
+      } else {
+        code = vec_encode(y[i], body.out_fmt, body.out_scale);
+      }
+      write_code(memory, y_row + static_cast<uint64_t>(i) * osize, code, osize);
+    }
+  }
+}
+
+}  // namespace gn

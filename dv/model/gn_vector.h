@@ -1,0 +1,129 @@
+// ============================================================================
+// gn_vector.h : vector-core operators of the VECTOR command
+// ============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "gn_memory.h"
+
+namespace gn {
+
+// ============================================================================
+// Codes and body
+// ============================================================================
+
+enum class VecOp : uint8_t {
+  kSoftmax      = 0x01,
+  kSoftmaxBlock = 0x02,
+  kRmsNorm      = 0x03,
+  kLayerNorm    = 0x04,
+  kSilu         = 0x05,
+  kGelu         = 0x06,
+  kRotary       = 0x07,
+  kDequant      = 0x08,
+  kRequant      = 0x09,
+  kAdd          = 0x0A,
+  kMul          = 0x0B,
+  kTopk         = 0x0C
+};
+
+enum class VecFmt : uint8_t { kFp32 = 0, kBf16 = 1, kFp8 = 2, kInt8 = 3 };
+
+enum class VecAct : uint8_t { kNone = 0, kSilu = 1, kGelu = 2 };
+
+struct VectorBody {
+  VecOp    op        = VecOp::kAdd;
+  VecFmt   in_fmt    = VecFmt::kFp32;
+  VecFmt   in2_fmt   = VecFmt::kFp32;
+  VecFmt   out_fmt   = VecFmt::kFp32;
+  VecAct   act       = VecAct::kNone;
+  bool     len_en    = false;
+  bool     chan_en   = false;
+  uint32_t topk_k    = 0;
+  uint32_t rows      = 0;
+  uint32_t cols      = 0;
+  uint32_t head_dim  = 0;
+  float    scale     = 0.0f;
+  float    eps       = 0.0f;
+  float    out_scale = 0.0f;
+  uint64_t x_addr    = 0;
+  uint64_t x2_addr   = 0;
+  uint64_t y_addr    = 0;
+  uint64_t p_addr    = 0;
+  uint64_t b_addr    = 0;
+  uint64_t len_addr  = 0;
+  uint64_t aux_addr  = 0;
+  uint32_t x_stride  = 0;
+  uint32_t x2_stride = 0;
+  uint32_t y_stride  = 0;
+};
+
+// words 3 to 15 of the command slot
+VectorBody vector_decode(const uint64_t* words);
+
+// legality of section 6.5, num_pu for the PU_MASK rule
+bool vector_legal(const VectorBody& body, const uint64_t* words, uint16_t pu_mask,
+                  uint32_t dataflow, uint32_t policy, uint32_t num_pu);
+
+// cycle bound of section 12.2 on one PU
+uint64_t vector_bound(const VectorBody& body, uint32_t read_latency, uint32_t write_latency);
+
+// ============================================================================
+// Special functions and activations
+// ============================================================================
+
+float vec_exp(float x);
+float vec_recip(float x);
+float vec_rsqrt(float x);
+float vec_sigmoid(float z);
+float vec_silu(float x);
+float vec_gelu(float x);
+
+// ============================================================================
+// Row operators on widened FP32 values, n valid of cols
+// ============================================================================
+
+struct SoftmaxState {
+  float m     = 0.0f;
+  float l     = 0.0f;
+  float alpha = 0.0f;
+};
+
+void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, float* y);
+void vec_softmax_block(const float* x, uint32_t n, uint32_t cols, float scale, SoftmaxState& state,
+                       float* y);
+void vec_rmsnorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain, float* y);
+void vec_layernorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain,
+                   const float* bias, float* y);
+
+// cosines then sines of one position, head_dim values
+void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* table, float* y);
+
+// index 0xFFFFFFFF and weight +0 for ranks without an expert
+void vec_topk(const float* x, uint32_t n, uint32_t cols, float scale, uint32_t k, uint32_t* index,
+              float* weight);
+
+// ============================================================================
+// Formats
+// ============================================================================
+
+uint32_t vec_in_size(VecFmt fmt);
+uint32_t vec_out_size(VecFmt fmt);
+float    vec_widen(uint32_t code, VecFmt fmt);
+
+// step 4 of the GEMM epilogue
+uint32_t vec_encode(float y, VecFmt fmt, float out_scale);
+
+// REQUANT rounding and saturation without the OUT_SCALE product
+uint32_t vec_encode_direct(float y, VecFmt fmt);
+
+// ============================================================================
+// Whole command on the memory of one PU
+// ============================================================================
+
+void vector_execute(const VectorBody& body, SparseMemory& memory);
+
+}  // namespace gn

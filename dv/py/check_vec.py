@@ -1,0 +1,839 @@
+#!/usr/bin/env python3
+# ============================================================================
+# check_vec.py : float64 accuracy check of the VECTOR operators
+# ============================================================================
+"""Build VECTOR cases on fixed seeds (random data and the edge cases), run
+them through the reference model binary, and compare every output element
+with the operator computed in float64 from the same inputs. The error is
+counted in BF16 ulps of the float64 result, and each operator must be within
+1 ulp on 99.9 % of its elements and within 2 ulp on all of them."""
+
+import math
+import pathlib
+import struct
+import subprocess
+import sys
+import tempfile
+
+import ml_dtypes
+import numpy as np
+
+FP8 = ml_dtypes.float8_e4m3fn
+BF16 = ml_dtypes.bfloat16
+FLT_MAX = float(np.finfo(np.float32).max)
+
+OPS = {
+    0x01: "SOFTMAX", 0x02: "SOFTMAX_BLOCK", 0x03: "RMSNORM", 0x04: "LAYERNORM",
+    0x05: "SILU", 0x06: "GELU", 0x07: "ROTARY", 0x08: "DEQUANT", 0x09: "REQUANT",
+    0x0A: "ADD", 0x0B: "MUL", 0x0C: "TOPK",
+}
+OP_CODE = {name: code for code, name in OPS.items()}
+ROW_OPS = {"SOFTMAX", "SOFTMAX_BLOCK", "RMSNORM", "LAYERNORM", "TOPK"}
+FP32, BF16_FMT, FP8_FMT, INT8 = 0, 1, 2, 3
+SIZE = {FP32: 4, BF16_FMT: 2, FP8_FMT: 1, INT8: 1}
+
+TARGET_ONE = 0.999
+TARGET_ALL = 2.0
+
+
+# ============================================================================
+# Number formats
+# ============================================================================
+
+def f32_bits(value):
+    return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
+
+
+def decode(codes, fmt):
+    codes = np.asarray(codes, dtype=np.uint64)
+    if fmt == FP32:
+        return codes.astype(np.uint32).view(np.float32).astype(np.float64)
+    if fmt == BF16_FMT:
+        return codes.astype(np.uint16).view(BF16).astype(np.float64)
+    if fmt == FP8_FMT:
+        return codes.astype(np.uint8).view(FP8).astype(np.float64)
+    return codes.astype(np.uint8).view(np.int8).astype(np.float64)
+
+
+def encode(values, fmt):
+    """Input codes of values already representable in fmt."""
+    values = np.asarray(values)
+    if fmt == FP32:
+        return values.astype(np.float32).view(np.uint32).astype(np.uint64)
+    if fmt == BF16_FMT:
+        return values.astype(np.float32).astype(BF16).view(np.uint16).astype(np.uint64)
+    if fmt == FP8_FMT:
+        return values.astype(np.float32).astype(FP8).view(np.uint8).astype(np.uint64)
+    return np.asarray(values, dtype=np.int64).astype(np.int8).view(np.uint8).astype(np.uint64)
+
+
+def representable(values, fmt):
+    values = np.asarray(values, dtype=np.float64)
+    if fmt == FP32:
+        return values.astype(np.float32).astype(np.float64)
+    if fmt == BF16_FMT:
+        return values.astype(np.float32).astype(BF16).astype(np.float64)
+    if fmt == FP8_FMT:
+        clipped = np.clip(values, -448.0, 448.0)
+        return clipped.astype(np.float32).astype(FP8).astype(np.float64)
+    return np.clip(np.rint(values), -128, 127)
+
+
+def fp8_from_real(values):
+    """E4M3 code of each float64 value, one rounding to nearest even,
+    saturated to 448, NaN 0x7F, zero keeping its sign."""
+    values = np.asarray(values, dtype=np.float64)
+    codes = np.zeros(values.shape, dtype=np.uint64)
+    for index, value in np.ndenumerate(values):
+        if math.isnan(value):
+            codes[index] = 0x7F
+            continue
+        sign = 0x80 if math.copysign(1.0, value) < 0 else 0
+        magnitude = abs(value)
+        if magnitude >= 448.0:
+            codes[index] = sign | 0x7E
+            continue
+        if magnitude < 2.0 ** -6:
+            steps = int(np.rint(magnitude * 2.0 ** 9))
+            codes[index] = sign | steps
+            continue
+        exponent = math.frexp(magnitude)[1] - 1
+        steps = int(np.rint(magnitude * 2.0 ** (3 - exponent)))
+        if steps == 16:
+            steps = 8
+            exponent += 1
+        code = ((exponent + 7) << 3) | (steps - 8)
+        codes[index] = sign | min(code, 0x7E)
+    return codes
+
+
+def int8_from_real(values):
+    values = np.asarray(values, dtype=np.float64)
+    rounded = np.clip(np.rint(np.nan_to_num(values, nan=0.0, posinf=127.0, neginf=-128.0)), -128, 127)
+    return rounded.astype(np.int64).astype(np.int8).view(np.uint8).astype(np.uint64)
+
+
+def bf16_ulp(reference):
+    magnitude = np.abs(reference)
+    exponent = np.frexp(np.where(magnitude > 0, magnitude, 1.0))[1] - 1
+    exponent = np.maximum(exponent, -126)
+    return np.where(magnitude > 0, np.ldexp(1.0, exponent - 7), 2.0 ** -133)
+
+
+def ulp_error(model, reference):
+    """BF16 ulps between model values and float64 results, with NaN and
+    infinity matched exactly."""
+    model = np.asarray(model, dtype=np.float64)
+    reference = np.asarray(reference, dtype=np.float64)
+    error = np.zeros(model.shape)
+    both_nan = np.isnan(model) & np.isnan(reference)
+    special = np.isnan(model) | np.isnan(reference) | np.isinf(model) | np.isinf(reference)
+    same_special = both_nan | (np.isinf(model) & (model == reference))
+    finite = ~special
+    with np.errstate(invalid="ignore", over="ignore"):
+        error[finite] = np.abs(model[finite] - reference[finite]) / bf16_ulp(reference[finite])
+    error[special & ~same_special] = np.inf
+    return error
+
+
+# ============================================================================
+# Float64 operators
+# ============================================================================
+
+def expit(z):
+    z = np.asarray(z, dtype=np.float64)
+    with np.errstate(over="ignore"):
+        e = np.exp(-np.abs(z))
+    return np.where(z >= 0, 1.0 / (1.0 + e), e / (1.0 + e))
+
+
+def silu64(x):
+    with np.errstate(invalid="ignore"):
+        y = x * expit(x)
+    return np.where(x == -np.inf, 0.0, y)
+
+
+def gelu64(x):
+    # 0.5 (1 + tanh(u)) equals the logistic function of 2u
+    with np.errstate(over="ignore", invalid="ignore"):
+        u = math.sqrt(2.0 / math.pi) * (x + 0.044715 * x ** 3)
+        y = x * expit(2.0 * u)
+    return np.where(x == -np.inf, 0.0, y)
+
+
+def softmax64(s):
+    if s.size == 0 or np.all(s == -np.inf):
+        return np.zeros(s.shape)
+    if np.any(np.isnan(s)):
+        return np.full(s.shape, np.nan)
+    m = np.max(s)
+    if m == np.inf:
+        e = (s == np.inf).astype(np.float64)
+    else:
+        e = np.exp(s - m)
+    return e / math.fsum(e)
+
+
+# ============================================================================
+# Cases
+# ============================================================================
+
+class Case:
+    def __init__(self, op, label, rows, cols, **fields):
+        self.op = op
+        self.label = label
+        self.rows = rows
+        self.cols = cols
+        self.fields = fields
+        self.blocks = []
+        self.ranges = []
+        self.next_address = 0x10000
+        self.data = {}
+
+    def place(self, payload):
+        address = self.next_address
+        self.blocks.append((address, bytes(payload)))
+        self.next_address = (address + len(payload) + 4095) // 4096 * 4096 + 0x1000
+        return address
+
+    def reserve(self, length):
+        address = self.next_address
+        self.ranges.append((address, length))
+        self.next_address = (address + length + 4095) // 4096 * 4096 + 0x1000
+        return address
+
+
+def row_bytes(codes, fmt, stride):
+    size = SIZE[fmt]
+    rows = []
+    for row in codes:
+        payload = b"".join(int(code).to_bytes(size, "little") for code in row)
+        rows.append(payload + bytes(stride - len(payload)))
+    return b"".join(rows)
+
+
+def stride_of(cols, size):
+    return (cols * size + 63) // 64 * 64 + 64
+
+
+def f32_payload(values):
+    return np.asarray(values, dtype=np.float32).tobytes()
+
+
+def u32_payload(values):
+    return np.asarray(values, dtype=np.uint32).tobytes()
+
+
+def build_words(case):
+    f = case.fields
+    words = [0] * 16
+    words[0] = OP_CODE_HEADER | (1 << 32)
+    words[3] = (case.op | f.get("in_fmt", 0) << 8 | f.get("in2_fmt", 0) << 10 | f.get("out_fmt", 0) << 12
+                | f.get("act", 0) << 14 | f.get("len_en", 0) << 16 | f.get("chan_en", 0) << 17
+                | f.get("topk_k", 0) << 20 | case.rows << 32)
+    words[4] = case.cols | f.get("head_dim", 0) << 16 | f32_bits(f.get("scale", 0.0)) << 32
+    words[5] = f32_bits(f.get("eps", 0.0)) | f32_bits(f.get("out_scale", 0.0)) << 32
+    for word, name in zip(range(6, 13), ("x", "x2", "y", "p", "b", "len", "aux")):
+        words[word] = f.get(name + "_addr", 0)
+    words[13] = f.get("x_stride", 0) | f.get("x2_stride", 0) << 32
+    words[14] = f.get("y_stride", 0)
+    return words
+
+
+OP_CODE_HEADER = 0x03
+
+
+def make_case(op_name, label, x_values, in_fmt=FP32, out_fmt=FP32, lengths=None, scale=None, eps=None,
+              out_scale=None, gain=None, bias=None, x2_values=None, in2_fmt=FP32, act=0, chan=None,
+              state=None, head_dim=0, positions=None, table=None, topk_k=0):
+    x_values = np.atleast_2d(np.asarray(x_values, dtype=np.float64))
+    rows, cols = x_values.shape
+    case = Case(OP_CODE[op_name], label, rows, cols)
+    f = case.fields
+    f["in_fmt"] = in_fmt
+    f["out_fmt"] = out_fmt
+    x_codes = encode(x_values, in_fmt) if in_fmt != FP8_FMT else encode_fp8_exact(x_values)
+    case.data["x_codes"] = x_codes
+    f["x_stride"] = stride_of(cols, SIZE[in_fmt])
+    f["x_addr"] = case.place(row_bytes(x_codes, in_fmt, f["x_stride"]))
+    if x2_values is not None:
+        x2_values = np.atleast_2d(np.asarray(x2_values, dtype=np.float64))
+        x2_codes = encode(x2_values, in2_fmt)
+        case.data["x2_codes"] = x2_codes
+        f["in2_fmt"] = in2_fmt
+        f["x2_stride"] = stride_of(cols, SIZE[in2_fmt])
+        f["x2_addr"] = case.place(row_bytes(x2_codes, in2_fmt, f["x2_stride"]))
+        f["act"] = act
+    if lengths is not None:
+        f["len_en"] = 1
+        f["len_addr"] = case.place(u32_payload(lengths))
+        case.data["lengths"] = np.asarray(lengths, dtype=np.int64)
+    for name, value in (("scale", scale), ("eps", eps), ("out_scale", out_scale)):
+        if value is not None:
+            f[name] = float(np.float32(value))
+    if gain is not None:
+        f["p_addr"] = case.place(f32_payload(gain))
+        case.data["gain"] = np.asarray(gain, dtype=np.float32).astype(np.float64)
+    if chan is not None:
+        f["chan_en"] = 1
+        f["p_addr"] = case.place(f32_payload(chan))
+        case.data["chan"] = np.asarray(chan, dtype=np.float32).astype(np.float64)
+    if bias is not None:
+        f["b_addr"] = case.place(f32_payload(bias))
+        case.data["bias"] = np.asarray(bias, dtype=np.float32).astype(np.float64)
+    if state is not None:
+        state = np.asarray(state, dtype=np.float32).reshape(rows, 4)
+        f["aux_addr"] = case.place(state.tobytes())
+        case.data["state"] = state.astype(np.float64)
+        case.data["state_range"] = len(case.ranges)
+        case.ranges.append((f["aux_addr"], 16 * rows))
+    if head_dim:
+        f["head_dim"] = head_dim
+        f["aux_addr"] = case.place(u32_payload(positions))
+        f["p_addr"] = case.place(f32_payload(table))
+        case.data["positions"] = np.asarray(positions, dtype=np.int64)
+        case.data["table"] = np.asarray(table, dtype=np.float32).astype(np.float64).reshape(-1, head_dim)
+    if topk_k:
+        f["topk_k"] = topk_k
+        f["y_stride"] = stride_of(2 * topk_k, 4)
+    else:
+        f["y_stride"] = stride_of(cols, SIZE[out_fmt])
+    case.data["y_range"] = len(case.ranges)
+    f["y_addr"] = case.reserve(f["y_stride"] * rows)
+    return case
+
+
+def encode_fp8_exact(values):
+    codes = fp8_from_real(values)
+    return codes
+
+
+# ============================================================================
+# Reference and comparison per case
+# ============================================================================
+
+def valid_lengths(case):
+    if "lengths" in case.data:
+        return np.minimum(case.data["lengths"], case.cols)
+    return np.full(case.rows, case.cols)
+
+
+def output_values(case, codes):
+    fmt = case.fields["out_fmt"]
+    return decode(codes, fmt)
+
+
+def compare_row(case, row_codes, reference, n, direct=False):
+    """Errors of one Y row, masked elements required to be zero codes."""
+    fmt = case.fields["out_fmt"]
+    cols = case.cols
+    errors = np.zeros(cols)
+    if fmt in (FP32, BF16_FMT):
+        model = decode(row_codes[:n], fmt)
+        errors[:n] = ulp_error(model, reference[:n])
+    else:
+        if direct:
+            scaled_reference = reference[:n]
+        else:
+            out_scale = np.float64(np.float32(case.fields["out_scale"]))
+            with np.errstate(invalid="ignore"):
+                scaled_reference = reference[:n] * out_scale
+        expected = fp8_from_real(scaled_reference) if fmt == FP8_FMT else int8_from_real(scaled_reference)
+        model_codes = row_codes[:n]
+        mismatch = model_codes != expected
+        errors[:n][mismatch] = np.maximum(
+            ulp_error(decode(model_codes[mismatch], fmt), decode(expected[mismatch], fmt)), 16.0)
+    errors[n:] = np.where(row_codes[n:] == 0, 0.0, np.inf)
+    return errors
+
+
+def reference_row(case, row, x, n):
+    name = OPS[case.op]
+    f = case.fields
+    valid = x[:n]
+    if name == "SOFTMAX":
+        return softmax64(valid * f["scale"])
+    if name == "RMSNORM":
+        if n == 0:
+            return np.zeros(0)
+        with np.errstate(over="ignore", invalid="ignore"):
+            mean_square = math.fsum(valid * valid) / n
+            return valid / math.sqrt(mean_square + f["eps"]) * case.data["gain"][:n]
+    if name == "LAYERNORM":
+        if n == 0:
+            return np.zeros(0)
+        mean = math.fsum(valid) / n
+        deviation = valid - mean
+        variance = math.fsum(deviation * deviation) / n
+        return deviation / math.sqrt(variance + f["eps"]) * case.data["gain"][:n] + case.data["bias"][:n]
+    if name == "SILU":
+        return silu64(valid)
+    if name == "GELU":
+        return gelu64(valid)
+    if name in ("DEQUANT", "REQUANT"):
+        k = case.data["chan"][:n] if "chan" in case.data else f["scale"]
+        with np.errstate(invalid="ignore"):
+            return valid * k
+    x2 = decode(case.data["x2_codes"][row], f["in2_fmt"])[:n]
+    if name == "ADD":
+        with np.errstate(invalid="ignore"):
+            return valid + x2
+    activated = {0: valid, 1: silu64(valid), 2: gelu64(valid)}[f["act"]]
+    with np.errstate(invalid="ignore"):
+        return activated * x2
+
+
+class Figures:
+    def __init__(self):
+        self.errors = {}
+        self.fp32_errors = {}
+        self.failures = []
+        self.exact_checks = 0
+
+    def add(self, op_name, errors, label, fp32_output):
+        self.errors.setdefault(op_name, []).append(errors)
+        if fp32_output:
+            self.fp32_errors.setdefault(op_name, []).append(errors)
+        worst = float(np.max(errors)) if errors.size else 0.0
+        if worst > TARGET_ALL and len(self.failures) < 40:
+            self.failures.append(f"{op_name} {label}: worst element {worst:.3g} ulp")
+
+    def exact(self, condition, message):
+        self.exact_checks += 1
+        if not condition:
+            self.failures.append(message)
+
+
+def check_case(case, legal, bound, ranges, figures):
+    name = OPS[case.op]
+    figures.exact(legal == 1, f"{name} {case.label}: model calls the command illegal")
+    if legal != 1:
+        return
+    figures.exact(bound > 0, f"{name} {case.label}: no cycle bound")
+    x_all = decode(case.data["x_codes"], case.fields["in_fmt"])
+    lengths = valid_lengths(case)
+    y_bytes = ranges[case.data["y_range"]]
+    stride = case.fields["y_stride"]
+    if name == "TOPK":
+        check_topk(case, x_all, lengths, y_bytes, stride, figures)
+        return
+    out_size = SIZE[case.fields["out_fmt"]]
+    errors = []
+    for row in range(case.rows):
+        n = int(lengths[row])
+        raw = y_bytes[row * stride: row * stride + case.cols * out_size]
+        codes = np.array([int.from_bytes(raw[i * out_size:(i + 1) * out_size], "little")
+                          for i in range(case.cols)], dtype=np.uint64)
+        x = x_all[row]
+        if name == "SOFTMAX_BLOCK":
+            errors.append(check_block_row(case, row, x, n, codes, ranges, figures))
+            continue
+        if name == "ROTARY":
+            reference = rotary64(case, row, x)
+            errors.append(compare_row(case, codes, reference, case.cols))
+            continue
+        reference = reference_row(case, row, x, n)
+        errors.append(compare_row(case, codes, reference, n, direct=(name == "REQUANT")))
+    figures.add(name, np.concatenate(errors), case.label, case.fields["out_fmt"] == FP32)
+
+
+def rotary64(case, row, x):
+    d = case.fields["head_dim"]
+    half = d // 2
+    table = case.data["table"][case.data["positions"][row]]
+    cosine, sine = table[:half], table[half:]
+    y = np.zeros(case.cols)
+    for head in range(0, case.cols, d):
+        a = x[head:head + half]
+        b = x[head + half:head + d]
+        y[head:head + half] = a * cosine - b * sine
+        y[head + half:head + d] = b * cosine + a * sine
+    return y
+
+
+def check_block_row(case, row, x, n, codes, ranges, figures):
+    f = case.fields
+    state_in = case.data["state"][row]
+    state_raw = ranges[case.data["state_range"]][16 * row:16 * row + 16]
+    m_out, l_out, alpha_out, zero_out = np.frombuffer(state_raw, dtype=np.float32).astype(np.float64)
+    m_prev, l_prev = state_in[0], state_in[1]
+    s = x[:n] * f["scale"]
+    m_block = np.max(s) if n else -np.inf
+    if np.isnan(m_block) or np.isnan(m_prev):
+        expected_m = np.nan
+    else:
+        expected_m = float(np.float32(max(m_prev, m_block)))
+    label = f"SOFTMAX_BLOCK {case.label} row {row}"
+    figures.exact(zero_out == 0.0 and np.float32(zero_out).view(np.uint32) == 0, f"{label}: state word 3 not zero")
+    figures.exact((np.isnan(expected_m) and np.isnan(m_out)) or m_out == expected_m,
+                  f"{label}: m_new {m_out!r}, rounded maximum {expected_m!r}")
+    if np.isnan(expected_m):
+        reference = np.full(n, np.nan)
+        alpha, l_new = np.nan, np.nan
+    elif m_out == -np.inf:
+        reference = np.zeros(n)
+        alpha, l_new = 1.0, l_prev
+    else:
+        with np.errstate(invalid="ignore"):
+            if m_out == np.inf:
+                reference = (s == np.inf).astype(np.float64)
+            else:
+                reference = np.exp(s - m_out)
+            alpha = 1.0 if m_prev == m_out else math.exp(m_prev - m_out)
+        l_new = l_prev * alpha + math.fsum(reference)
+    errors = compare_row(case, codes, reference, n)
+    state_errors = ulp_error(np.array([l_out, alpha_out]), np.array([l_new, alpha]))
+    return np.concatenate([errors, state_errors])
+
+
+def check_topk(case, x_all, lengths, y_bytes, stride, figures):
+    f = case.fields
+    k = f["topk_k"]
+    errors = []
+    for row in range(case.rows):
+        n = int(lengths[row])
+        raw = np.frombuffer(y_bytes[row * stride:row * stride + 8 * k], dtype=np.uint32).reshape(k, 2)
+        index = raw[:, 0].astype(np.int64)
+        weight = raw[:, 1].view(np.float32).astype(np.float64)
+        label = f"TOPK {case.label} row {row}"
+        exact = x_all[row][:n] * f["scale"]
+        ranked_on = exact.astype(np.float32).astype(np.float64)
+        key = np.where(np.isnan(ranked_on), -np.inf, ranked_on)
+        nan_rank = np.isnan(ranked_on).astype(np.int64)
+        order = list(np.lexsort((np.arange(n), -key, nan_rank)))
+        selected = min(k, n)
+        empty = n == 0 or ranked_on[order[0]] == -np.inf
+        expected_index = [0xFFFFFFFF] * k
+        expected_weight = np.zeros(k)
+        if not empty:
+            expected_index[:selected] = [int(i) for i in order[:selected]]
+            if np.any(np.isnan(exact)):
+                expected_weight[:selected] = np.nan
+            else:
+                p = softmax64(exact)
+                chosen = p[order[:selected]]
+                expected_weight[:selected] = chosen / math.fsum(chosen)
+        figures.exact(list(index) == expected_index, f"{label}: indices {list(index)} expected {expected_index}")
+        errors.append(ulp_error(weight, expected_weight))
+    figures.add("TOPK", np.concatenate(errors), case.label, True)
+
+
+# ============================================================================
+# Random and edge cases, fixed seeds
+# ============================================================================
+
+def random_values(rng, shape, fmt, spread):
+    values = rng.standard_normal(shape) * spread
+    return representable(values, fmt)
+
+
+def random_cases():
+    cases = []
+    rng = np.random.default_rng(20261220)
+    formats = (FP32, BF16_FMT, FP8_FMT, INT8)
+    out_formats = (FP32, BF16_FMT)
+
+    def lengths_for(rows, cols):
+        if rng.random() < 0.5:
+            return None
+        return rng.integers(0, cols + 8, rows)
+
+    for index in range(24):
+        cols = int(rng.choice([1, 7, 16, 100, 129, 1000, 2048, 4099, 8192]))
+        rows = int(rng.integers(1, 5))
+        fmt = int(rng.choice(formats[:3]))
+        spread = float(rng.choice([0.5, 3.0, 20.0]))
+        scale = float(rng.choice([1.0, 0.125, 1 / math.sqrt(96), 0.7]))
+        cases.append(make_case("SOFTMAX", f"random {index}", random_values(rng, (rows, cols), fmt, spread),
+                               in_fmt=fmt, out_fmt=int(rng.choice(out_formats)), scale=scale,
+                               lengths=lengths_for(rows, cols)))
+        m_prev = np.where(rng.random(rows) < 0.3, -np.inf, rng.standard_normal(rows) * spread)
+        l_prev = np.where(m_prev == -np.inf, 0.0, rng.random(rows) * 50)
+        state = np.stack([m_prev, l_prev, np.zeros(rows), np.zeros(rows)], axis=1)
+        cases.append(make_case("SOFTMAX_BLOCK", f"random {index}",
+                               random_values(rng, (rows, cols), fmt, spread), in_fmt=fmt, scale=scale,
+                               state=state, lengths=lengths_for(rows, cols)))
+        norm_fmt = int(rng.choice(formats))
+        offset = float(rng.choice([0.0, 0.0, 100.0, -3.0]))
+        x = representable(rng.standard_normal((rows, cols)) * spread + offset, norm_fmt)
+        gain = (1.0 + 0.1 * rng.standard_normal(cols)).astype(np.float32)
+        bias = (0.1 * rng.standard_normal(cols)).astype(np.float32)
+        eps = float(rng.choice([1e-5, 1e-6]))
+        cases.append(make_case("RMSNORM", f"random {index}", x, in_fmt=norm_fmt,
+                               out_fmt=int(rng.choice(out_formats)), eps=eps, gain=gain,
+                               lengths=lengths_for(rows, cols)))
+        # P and B of 8,192 columns fill the activation buffer, so no lengths
+        cases.append(make_case("LAYERNORM", f"random {index}", x, in_fmt=norm_fmt,
+                               out_fmt=int(rng.choice(out_formats)), eps=eps, gain=gain, bias=bias,
+                               lengths=lengths_for(rows, cols) if cols < 8192 else None))
+
+    for index in range(16):
+        cols = int(rng.choice([5, 64, 1000, 2048, 3000, 5000]))
+        rows = int(rng.integers(1, 4))
+        fmt = int(rng.choice([FP32, BF16_FMT]))
+        wide = rng.uniform(-110, 110, (rows, cols))
+        narrow = rng.standard_normal((rows, cols)) * 3
+        x = representable(np.where(rng.random((rows, cols)) < 0.3, wide, narrow), fmt)
+        x2 = representable(rng.standard_normal((rows, cols)) * 2, fmt)
+        out = int(rng.choice(out_formats))
+        cases.append(make_case("SILU", f"random {index}", x, in_fmt=fmt, out_fmt=out,
+                               lengths=lengths_for(rows, cols)))
+        cases.append(make_case("GELU", f"random {index}", x, in_fmt=fmt, out_fmt=out))
+        cases.append(make_case("ADD", f"random {index}", x, in_fmt=fmt, x2_values=x2, in2_fmt=fmt,
+                               out_fmt=out, lengths=lengths_for(rows, cols)))
+        cases.append(make_case("MUL", f"random {index}", x, in_fmt=fmt, x2_values=x2, in2_fmt=FP32,
+                               act=index % 3, out_fmt=out))
+        quant_fmt = int(rng.choice([FP8_FMT, INT8]))
+        codes = rng.integers(0, 256, (rows, cols))
+        q = decode(codes, quant_fmt)
+        q = np.where(np.isnan(q), 1.0, q)
+        chan = np.exp(rng.standard_normal(cols)).astype(np.float32) * rng.choice([-1, 1], cols)
+        cases.append(make_case("DEQUANT", f"random {index}", q, in_fmt=quant_fmt, out_fmt=out,
+                               chan=chan if index % 2 else None,
+                               scale=None if index % 2 else float(np.exp(rng.standard_normal()))))
+        requant_x = representable(rng.standard_normal((rows, cols)) * 100, FP32)
+        cases.append(make_case("REQUANT", f"random {index}", requant_x, out_fmt=int(rng.choice([FP8_FMT, INT8])),
+                               scale=float(rng.choice([1.0, 0.37, 2.5])), lengths=lengths_for(rows, cols)))
+
+        head_dim = int(rng.choice([64, 128, 256]))
+        heads = int(rng.integers(1, 20))
+        positions = rng.integers(0, 64, rows)
+        theta = 10000.0 ** (-np.arange(head_dim // 2) * 2.0 / head_dim)
+        angles = np.arange(64)[:, None] * theta[None, :]
+        table = np.concatenate([np.cos(angles), np.sin(angles)], axis=1).astype(np.float32)
+        x = representable(rng.standard_normal((rows, heads * head_dim)) * 2, fmt)
+        cases.append(make_case("ROTARY", f"random {index}", x, in_fmt=fmt, out_fmt=out, head_dim=head_dim,
+                               positions=positions, table=table))
+
+        for batch in range(8):
+            experts = int(rng.choice([8, 16, 60, 64]))
+            k = int(rng.integers(1, 9))
+            logits = rng.standard_normal((32, experts)) * float(rng.choice([0.5, 2.0, 8.0]))
+            if batch % 3 == 0:
+                logits = np.round(logits * 2) / 2
+            cases.append(make_case("TOPK", f"random {index}.{batch}", representable(logits, FP32),
+                                   scale=float(rng.choice([1.0, 0.7])), topk_k=min(k, experts),
+                                   lengths=lengths_for(32, experts)))
+    return cases
+
+
+def edge_cases():
+    cases = []
+    rng = np.random.default_rng(7)
+
+    # LayerNorm row whose mean is rounded by 0.4 FP32 ulp
+    for position in (0, 777, 5119):
+        x = np.ones(5120)
+        x[position] = 1 + 2.0 ** -7
+        x[(position + 2500) % 5120] = 1 - 2.0 ** -8
+        cases.append(make_case("LAYERNORM", f"mean pair at {position}", x, eps=2.0 ** -60,
+                               gain=np.ones(5120), bias=np.zeros(5120)))
+    cases.append(make_case("LAYERNORM", "large offset", 1e6 + rng.standard_normal((2, 3000)), eps=1e-6,
+                           gain=np.ones(3000), bias=np.zeros(3000)))
+
+    # rotary products that nearly cancel
+    half = 64
+    a = rng.standard_normal((4, half)).astype(np.float32).astype(np.float64)
+    cosine = rng.uniform(0.1, 1, half).astype(np.float32).astype(np.float64)
+    sine = rng.uniform(0.1, 1, half).astype(np.float32).astype(np.float64)
+    b = (a * cosine / sine).astype(np.float32).astype(np.float64)
+    table = np.concatenate([cosine, sine])[None, :]
+    cases.append(make_case("ROTARY", "near cancellation", np.concatenate([a, b], axis=1), head_dim=128,
+                           positions=[0, 0, 0, 0], table=table))
+    exact = np.concatenate([sine[None, :].repeat(2, 0), cosine[None, :].repeat(2, 0)], axis=1)
+    cases.append(make_case("ROTARY", "exact cancellation", exact, head_dim=128, positions=[0, 0],
+                           table=table))
+
+    # logits near the FP32 limit
+    top = np.float32(FLT_MAX)
+    near = np.array([np.nextafter(top, np.float32(0), dtype=np.float32) if i % 3 else top
+                     for i in range(300)], dtype=np.float32).astype(np.float64)
+    near[::7] = -FLT_MAX
+    near[::11] = FLT_MAX / 2
+    for scale in (1.0, 0.5, 0.0625):
+        cases.append(make_case("SOFTMAX", f"near FP32 limit, scale {scale}", near, scale=scale))
+        cases.append(make_case("TOPK", f"near FP32 limit, scale {scale}", near[:64], scale=scale, topk_k=8))
+    state = np.array([[FLT_MAX, 3.0, 0, 0], [-np.inf, 0, 0, 0], [1e38, 1.0, 0, 0]])
+    cases.append(make_case("SOFTMAX_BLOCK", "near FP32 limit", np.stack([near[:200]] * 3), scale=1.0,
+                           state=state))
+    large = 1e6 + rng.standard_normal((2, 500)) * 4
+    cases.append(make_case("SOFTMAX", "large logits, scale 0.7", representable(large, FP32), scale=0.7))
+    spread = np.array([3e38, -3e38, 0.0, 1e30, -1e30, 2.9e38], dtype=np.float64)
+    cases.append(make_case("SOFTMAX", "huge spread", representable(spread, FP32), scale=1.0))
+    with_inf = np.array([1.0, np.inf, 3.0, np.inf, -np.inf])
+    cases.append(make_case("SOFTMAX", "infinite logits", with_inf, scale=1.0))
+    cases.append(make_case("SOFTMAX", "minus infinity logits", np.array([-np.inf, -np.inf, 2.0, -np.inf]),
+                           scale=1.0))
+    cases.append(make_case("SOFTMAX", "all minus infinity", np.full((1, 40), -np.inf), scale=1.0))
+    cases.append(make_case("SOFTMAX", "NaN logit", np.array([[1.0, np.nan, 2.0], [1.0, 2.0, 3.0]]),
+                           scale=1.0))
+
+    # rows with one valid element and with none
+    x = rng.standard_normal((4, 300)) * 3
+    masked = [1, 0, 1, 0]
+    for name in ("SOFTMAX", "RMSNORM", "LAYERNORM", "SILU", "GELU", "ADD", "MUL", "DEQUANT", "REQUANT"):
+        extra = {}
+        if name in ("SOFTMAX",):
+            extra["scale"] = 0.125
+        if name in ("RMSNORM", "LAYERNORM"):
+            extra.update(eps=1e-5, gain=np.ones(300) * 1.5)
+        if name == "LAYERNORM":
+            extra["bias"] = np.full(300, 0.25)
+        if name in ("ADD", "MUL"):
+            extra["x2_values"] = rng.standard_normal((4, 300))
+        if name in ("DEQUANT", "REQUANT"):
+            extra["scale"] = 0.5
+        if name == "REQUANT":
+            extra["out_fmt"] = FP8_FMT
+        cases.append(make_case(name, "one or no valid element", representable(x, FP32), lengths=masked,
+                               **extra))
+    state = np.array([[-np.inf, 0, 0, 0], [2.0, 5.0, 0, 0], [-np.inf, 0, 0, 0], [0.5, 1.0, 0, 0]])
+    cases.append(make_case("SOFTMAX_BLOCK", "one or no valid element", representable(x, FP32), scale=0.125,
+                           state=state, lengths=masked))
+    cases.append(make_case("TOPK", "one or no valid expert", representable(x[:, :64], FP32), scale=1.0,
+                           topk_k=4, lengths=[1, 0, 3, 0]))
+    ties = np.array([[2.0, 5.0, 5.0, 1.0, 5.0, -np.inf, 0.0, 5.0],
+                     [1.0, np.nan, 3.0, 3.0, 0.0, 0.0, 0.0, 0.0],
+                     [-np.inf] * 8])
+    cases.append(make_case("TOPK", "ties, NaN and minus infinity", ties, scale=1.0, topk_k=5))
+
+    # subnormals
+    tiny = rng.standard_normal((2, 500)) * 1e-39
+    tiny = representable(tiny, FP32)
+    for name in ("SILU", "GELU", "RMSNORM", "LAYERNORM", "SOFTMAX"):
+        extra = {}
+        if name in ("RMSNORM", "LAYERNORM"):
+            extra.update(eps=1e-30, gain=np.ones(500))
+        if name == "LAYERNORM":
+            extra["bias"] = np.zeros(500)
+        if name == "SOFTMAX":
+            extra["scale"] = 1.0
+        cases.append(make_case(name, "subnormal inputs", tiny, **extra))
+    cases.append(make_case("ADD", "subnormal inputs", tiny, x2_values=-tiny[:, ::-1]))
+    cases.append(make_case("MUL", "subnormal inputs", tiny, x2_values=np.full((2, 500), 0.75)))
+    deep = np.linspace(-104, -85, 400)
+    cases.append(make_case("SOFTMAX", "subnormal exponentials", np.concatenate([[0.0], deep]), scale=1.0))
+    cases.append(make_case("SILU", "subnormal exponentials", representable(deep, FP32)))
+
+    # activation ends
+    ends = np.array([np.inf, -np.inf, np.nan, 0.0, -0.0, 1e30, -1e30, 88.7, -88.7, 89.0, -89.0, 103.0,
+                     -103.0, 104.0, -104.0, 3e38, -3e38, 1e-45, -1e-45])
+    for name in ("SILU", "GELU"):
+        cases.append(make_case(name, "range ends", ends))
+    cases.append(make_case("GELU", "negative tail", representable(np.linspace(-20, -3, 500), FP32)))
+
+    # FP8 at and past 448
+    codes = np.arange(256)
+    cases.append(make_case("DEQUANT", "every FP8 code", decode(codes, FP8_FMT), in_fmt=FP8_FMT, scale=1.0))
+    cases.append(make_case("DEQUANT", "every INT8 code", decode(codes, INT8), in_fmt=INT8, scale=0.01))
+    past = np.array([440.0, 447.99, 448.0, 449.0, 463.9, 464.0, 464.1, 480.0, 1e30, np.inf, -np.inf,
+                     np.nan, -448.0, -464.0, -500.0, 1e-10, -0.0, 0.0, 2.0 ** -9, 2.0 ** -10,
+                     3 * 2.0 ** -10, 0.0029296875])
+    cases.append(make_case("REQUANT", "FP8 at and past 448", past, scale=1.0, out_fmt=FP8_FMT))
+    cases.append(make_case("REQUANT", "FP8 past 448 by scale", past, scale=2.0, out_fmt=FP8_FMT))
+    int_edges = np.array([126.5, 127.5, 127.49, -128.5, -127.5, 1e10, -1e10, np.inf, -np.inf, np.nan, 2.5,
+                          -2.5, 0.5, -0.5, 1.5])
+    cases.append(make_case("REQUANT", "INT8 saturation", int_edges, scale=1.0, out_fmt=INT8))
+    cases.append(make_case("SILU", "FP8 output past 448", representable(np.linspace(0, 2000, 300), FP32),
+                           out_fmt=FP8_FMT, out_scale=1.0))
+    cases.append(make_case("ADD", "INT8 output", representable(rng.standard_normal((1, 300)) * 100, FP32),
+                           x2_values=rng.standard_normal((1, 300)) * 60, out_fmt=INT8, out_scale=0.5))
+    return cases
+
+
+# ============================================================================
+# Model run
+# ============================================================================
+
+def write_cases(path, cases):
+    with open(path, "wb") as handle:
+        handle.write(struct.pack("<I", len(cases)))
+        for case in cases:
+            handle.write(struct.pack("<16Q", *build_words(case)))
+            handle.write(struct.pack("<I", len(case.blocks)))
+            for address, payload in case.blocks:
+                handle.write(struct.pack("<QI", address, len(payload)))
+                handle.write(payload)
+            handle.write(struct.pack("<I", len(case.ranges)))
+            for address, length in case.ranges:
+                handle.write(struct.pack("<QI", address, length))
+
+
+def read_results(path, cases):
+    results = []
+    with open(path, "rb") as handle:
+        for case in cases:
+            legal, bound = struct.unpack("<IQ", handle.read(12))
+            ranges = [handle.read(length) for _, length in case.ranges]
+            results.append((legal, bound, ranges))
+    return results
+
+
+def plain_mean_figure():
+    """Worst LayerNorm error of the design-review row with a plain FP32 mean,
+    to show why the mean is carried as a pair."""
+    x = np.ones(5120, dtype=np.float32)
+    x[0] = 1 + 2.0 ** -7
+    x[2500] = 1 - 2.0 ** -8
+    mean = np.float32(np.float32(np.sum(x, dtype=np.float64)) * np.float32(1 / 5120))
+    deviation = (x - mean).astype(np.float32)
+    variance = np.float32(np.sum(deviation.astype(np.float64) ** 2) / 5120)
+    y = deviation / np.sqrt(variance)
+    exact = x.astype(np.float64) - math.fsum(x.astype(np.float64)) / 5120
+    reference = exact / math.sqrt(math.fsum(exact * exact) / 5120)
+    return float(np.max(ulp_error(y.astype(np.float64), reference)))
+
+
+def main(argv):
+    model = pathlib.Path(argv[1])
+    cases = random_cases() + edge_cases()
+    with tempfile.TemporaryDirectory() as folder:
+        case_path = pathlib.Path(folder) / "cases.bin"
+        result_path = pathlib.Path(folder) / "results.bin"
+        write_cases(case_path, cases)
+        run = subprocess.run([str(model), str(case_path), str(result_path)])
+        if run.returncode != 0:
+            print(f"FAIL model run exited with {run.returncode}")
+            print("0 passed, 1 failed")
+            return 1
+        results = read_results(result_path, cases)
+
+    figures = Figures()
+    for case, (legal, bound, ranges) in zip(cases, results):
+        check_case(case, legal, bound, ranges, figures)
+
+    passed = 0
+    failed = 0
+    print(f"{'operator':<14} {'elements':>9} {'<=1 ulp':>9} {'<=2 ulp':>9} {'worst ulp':>10} "
+          f"{'worst FP32 out':>15}")
+    for code in sorted(OPS):
+        name = OPS[code]
+        if name not in figures.errors:
+            print(f"FAIL {name}: no elements checked")
+            failed += 1
+            continue
+        errors = np.concatenate(figures.errors[name])
+        within_one = float(np.mean(errors <= 1.0))
+        within_two = float(np.mean(errors <= 2.0))
+        worst = float(np.max(errors))
+        fp32 = figures.fp32_errors.get(name)
+        fp32_worst = f"{float(np.max(np.concatenate(fp32))):.4g}" if fp32 else "none"
+        print(f"{name:<14} {errors.size:>9} {100 * within_one:>8.3f}% {100 * within_two:>8.3f}% {worst:>10.4g} "
+              f"{fp32_worst:>15}")
+        if within_one >= TARGET_ONE and worst <= TARGET_ALL:
+            passed += 1
+        else:
+            print(f"FAIL {name}: {100 * within_one:.3f} % within 1 ulp, worst {worst:.4g} ulp")
+            failed += 1
+    print(f"LayerNorm design-review row with a plain FP32 mean: worst {plain_mean_figure():.1f} ulp "
+          "(not part of the model)")
+    for message in figures.failures:
+        print("FAIL " + message)
+    failed += len([m for m in figures.failures if "worst element" not in m])
+    passed += figures.exact_checks - len([m for m in figures.failures if "worst element" not in m])
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
