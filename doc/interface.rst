@@ -527,7 +527,8 @@ following holds.
   (COLS times the element size, and ``8 x TOPK_K`` for the Y of TOPK).
 * For SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM and TOPK,
   ``roundup(COLS x isize, 64)`` is above 32768, the size of one row slot.
-* The sum of ``roundup(4 x COLS, 64)`` for each of P and B and
+* The sum of ``roundup(4 x COLS, 64)`` for each of P and B (not the rotary
+  table) and
   ``roundup(4 x ROWS, 64)`` for each of LEN and the positions, counting those
   the command uses, is above 65536.
 * SCALE, where it is used, is zero, infinite or a NaN, or EPS of RMSNORM or
@@ -1036,11 +1037,12 @@ endian. Each operator uses only the fields marked in the table of section
 ~~~~~~~~~~~~~~~
 
 The operators and the fields each one uses are listed below. All of them take
-X in any IN_FMT. Row operators need the whole row at once, element-wise
+X in any IN_FMT and use ROWS, COLS, IN_FMT, X_ADDR, X_STRIDE, Y_ADDR and
+Y_STRIDE. Row operators need the whole row at once, element-wise
 operators and ROTARY work on parts of a row.
 
 ====== ================= ======== ===================================================================
-OP     Name              Kind     Fields used besides ROWS, COLS, X_ADDR, X_STRIDE, Y_ADDR, Y_STRIDE
+OP     Name              Kind     Further fields used
 ====== ================= ======== ===================================================================
 0x01   SOFTMAX           row      SCALE, LEN_EN, LEN_ADDR, OUT_FMT, OUT_SCALE
 0x02   SOFTMAX_BLOCK     row      SCALE, LEN_EN, LEN_ADDR, AUX_ADDR (state), OUT_FMT, OUT_SCALE
@@ -1252,8 +1254,8 @@ by ACT, for the gated feed-forward product.
 
 **TOPK** selects the ``K = TOPK_K`` largest of the ``n`` expert logits of a
 row (``COLS`` at most 64) and their renormalized softmax weights. The
-experts are ranked by ``s_i = x_i (x) SCALE``, larger first, ties to the lower
-index and every NaN below every number. With ``m`` the ``s_i`` of rank 0,
+experts are ranked by ``s_i = x_i (x) SCALE``, larger first, ties (+0 and -0
+included) to the lower index and every NaN below every number. With ``m`` the ``s_i`` of rank 0,
 ``e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX, ``W`` is the sum of the
 ``e_i`` of ranks 0 to ``K' - 1`` added in rank order, ``K' = min(K, n)``, and
 the weight of rank ``k`` is ``e (x) RECIP(W)``. This equals the softmax over
@@ -1261,9 +1263,9 @@ all ``n`` experts renormalized over the selected ones, because the common
 denominator cancels. Y row ``r`` holds ``K`` entries of 8 bytes in rank
 order, each the expert index as an unsigned 32-bit value followed by its FP32
 weight. Ranks at or above ``n`` hold index 0xFFFFFFFF and weight +0. A row
-with ``n = 0`` or ``m = -inf`` writes only such entries. A NaN in any valid
-logit makes every weight of the row NaN, and the indices still follow the
-ranking. OUT_FMT must be 0.
+with ``n = 0`` or ``m = -inf`` writes only such entries. Otherwise a NaN in
+any valid logit makes every weight of the row NaN, and the indices still
+follow the ranking. OUT_FMT must be 0.
 
 9.2.6 Edge cases
 ~~~~~~~~~~~~~~~~
@@ -1283,7 +1285,8 @@ One valid element                                   SOFTMAX 1.0, TOPK weight 1.0
 Logits near the FP32 limit (``|s_i|`` to 3.4e38)    ``d_i`` formed from the exact product, so the result is as for
                                                     small logits. A difference that overflows gives ``d_i = -inf``
                                                     and ``e_i = 0``
-Logit +inf                                          Every +inf element gets ``d_i = 0``, every other element 0
+Logit +inf                                          Every +inf element gets ``d_i = 0``, every other element
+                                                    ``e_i = 0``
 NaN in a valid element                              SOFTMAX, SOFTMAX_BLOCK, norms and TOPK weights: NaN in the whole
                                                     row. Element-wise operators: NaN in that element
 Infinite element in RMSNORM or LAYERNORM            LAYERNORM gives NaN in the whole row. RMSNORM gives NaN at the
@@ -1325,8 +1328,9 @@ The definitions above are bit exact, and the reference model follows them.
 Against the real-valued operator computed in float64 from the same inputs,
 every operator must be within 1 BF16 ulp on 99.9 % of the elements of every
 test and within 2 BF16 ulp on all of them. The ulp is that of BF16 at the
-float64 result, with the ulp of the smallest normal BF16 below it, and an FP32
-output counts its distance to the float64 result in that unit. For FP8 E4M3
+float64 result, 2^-133 for results below the smallest normal BF16 value, and
+an FP32 output counts its distance to the float64 result in that unit. A NaN
+or an infinity must be matched exactly. For FP8 E4M3
 and INT8 outputs the float64 result is first encoded by the same rule, so any
 difference of code is a miss. For SOFTMAX_BLOCK the float64 reference takes
 the written ``m_new`` as its maximum, because the output is not normalized,
@@ -1684,8 +1688,9 @@ Term        Value
 =========== ==================================================================================================
 ``Tpre``    ``ceil(Bpre / 128)``, with ``Bpre`` the bytes of P, B, LEN and the positions that the command uses,
             each rounded up to a multiple of 64
-``Tld(u)``  ``ceil(Bu / 128)``, with ``Bu`` the bytes of unit ``u``'s X and X2 elements, its state and its rotary
-            table row, each rounded up to whole 64-byte beats
+``Tld(u)``  ``ceil(Bu / 128)``, with ``Bu`` the bytes of the 64-byte beats that unit ``u``'s X and X2 elements
+            touch, 64 bytes for its state and, for ROTARY, ``64 x (ceil(4 HEAD_DIM / 64) + 1)`` bytes for its
+            table row, or ``4 HEAD_DIM`` when that is a multiple of 64
 ``Tu(u)``   ``S x ceil(e / 16) + Np x 9 + L``, with ``e`` the elements of the unit and ``S``, ``Np`` and ``L`` from
             the table below
 =========== ==================================================================================================

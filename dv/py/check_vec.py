@@ -189,6 +189,8 @@ class Case:
         self.ranges = []
         self.next_address = 0x10000
         self.data = {}
+        self.patch = None
+        self.expect_legal = True
 
     def place(self, payload):
         address = self.next_address
@@ -237,6 +239,8 @@ def build_words(case):
         words[word] = f.get(name + "_addr", 0)
     words[13] = f.get("x_stride", 0) | f.get("x2_stride", 0) << 32
     words[14] = f.get("y_stride", 0)
+    if case.patch:
+        case.patch(words)
     return words
 
 
@@ -405,11 +409,15 @@ class Figures:
 
 
 def check_case(case, legal, bound, ranges, figures):
-    name = OPS[case.op]
+    name = OPS.get(case.op, f"OP {case.op:#x}")
+    if not case.expect_legal:
+        figures.exact(legal == 0, f"{name} {case.label}: model accepts an illegal command")
+        return
     figures.exact(legal == 1, f"{name} {case.label}: model calls the command illegal")
     if legal != 1:
         return
-    figures.exact(bound > 0, f"{name} {case.label}: no cycle bound")
+    expected_bound = cycle_bound(case)
+    figures.exact(bound == expected_bound, f"{name} {case.label}: bound {bound}, section 12.2 gives {expected_bound}")
     x_all = decode(case.data["x_codes"], case.fields["in_fmt"])
     lengths = valid_lengths(case)
     y_bytes = ranges[case.data["y_range"]]
@@ -741,6 +749,105 @@ def edge_cases():
     return cases
 
 
+def illegal_cases():
+    cases = []
+    x = np.ones((2, 64))
+
+    def illegal(case, label, patch=None):
+        case.label = label
+        case.expect_legal = False
+        case.patch = patch
+        cases.append(case)
+
+    def set_field(word, low, width, value):
+        def patch(words):
+            words[word] = (words[word] & ~(((1 << width) - 1) << low)) | (value << low)
+        return patch
+
+    illegal(make_case("ADD", "", x, x2_values=x), "unknown operator", set_field(3, 0, 8, 0x0D))
+    illegal(make_case("SILU", "", x), "no rows", set_field(3, 32, 16, 0))
+    illegal(make_case("SILU", "", x), "reserved bit", set_field(3, 18, 1, 1))
+    illegal(make_case("SILU", "", x), "unused SCALE", set_field(4, 32, 32, f32_bits(1.0)))
+    illegal(make_case("SILU", "", x), "OUT_SCALE with FP32 output", set_field(5, 32, 32, f32_bits(1.0)))
+    illegal(make_case("SILU", "", x), "PU_MASK zero", set_field(0, 32, 16, 0))
+    illegal(make_case("SILU", "", x), "POLICY set", set_field(0, 50, 3, 1))
+    illegal(make_case("SILU", "", x), "X_ADDR unaligned", lambda words: words.__setitem__(6, words[6] + 32))
+    illegal(make_case("SILU", "", x), "X_ADDR above 2^32", lambda words: words.__setitem__(6, 1 << 32))
+    illegal(make_case("LAYERNORM", "", x, eps=1e-5, gain=np.ones(64), bias=np.zeros(64)), "EPS zero",
+            set_field(5, 0, 32, 0))
+    illegal(make_case("TOPK", "", x, scale=1.0, topk_k=8), "TOPK_K of 9", set_field(3, 20, 4, 9))
+    illegal(make_case("TOPK", "", x, scale=1.0, topk_k=8), "SCALE infinite",
+            set_field(4, 32, 32, 0x7F800000))
+    illegal(make_case("ROTARY", "", np.ones((1, 128)), head_dim=64, positions=[0],
+                      table=np.ones((1, 64))), "odd head dimension", set_field(4, 16, 16, 63))
+    illegal(make_case("REQUANT", "", x, scale=1.0, out_fmt=FP8_FMT), "REQUANT to FP32",
+            set_field(3, 12, 2, FP32))
+    illegal(make_case("SOFTMAX", "", np.ones((1, 8200)), scale=1.0), "row above one slot")
+    legal_edge = make_case("SOFTMAX", "row of one whole slot", np.ones((1, 8192)), scale=1.0)
+    cases.append(legal_edge)
+    return cases
+
+
+# ============================================================================
+# Cycle bound of section 12.2, written from the text
+# ============================================================================
+
+COST = {"SOFTMAX": (5, 3, 320), "SOFTMAX_BLOCK": (3, 2, 256), "RMSNORM": (3, 2, 192),
+        "LAYERNORM": (14, 3, 448), "SILU": (3, 1, 128), "GELU": (6, 1, 128), "ROTARY": (4, 1, 64),
+        "DEQUANT": (1, 1, 64), "REQUANT": (1, 1, 64), "ADD": (1, 1, 64), "TOPK": (1, 1, 256)}
+MUL_COST = {0: (1, 1, 64), 1: (4, 1, 128), 2: (7, 1, 128)}
+
+
+def cycle_bound(case, read_latency=150, write_latency=60):
+    f = case.fields
+    name = OPS[case.op]
+    issue, passes, latency = MUL_COST[f.get("act", 0)] if name == "MUL" else COST[name]
+    cols, rows = case.cols, case.rows
+
+    def up64(value):
+        return -(-value // 64) * 64
+
+    preload = 0
+    if name in ("RMSNORM", "LAYERNORM") or (name in ("DEQUANT", "REQUANT") and f.get("chan_en")):
+        preload += up64(4 * cols)
+    if name == "LAYERNORM":
+        preload += up64(4 * cols)
+    if f.get("len_en"):
+        preload += up64(4 * rows)
+    if name == "ROTARY":
+        preload += up64(4 * rows)
+
+    if name in ROW_OPS:
+        unit = cols
+    elif name == "ROTARY":
+        unit = 2048 // f["head_dim"] * f["head_dim"]
+    else:
+        unit = 2048
+
+    def touched(first, last, size):
+        return 64 * (-(-(last * size) // 64) - (first * size) // 64)
+
+    loads = []
+    computes = []
+    for _ in range(rows):
+        for first in range(0, cols, unit):
+            last = min(cols, first + unit)
+            size = touched(first, last, SIZE[f["in_fmt"]])
+            if name in ("ADD", "MUL"):
+                size += touched(first, last, SIZE[f["in2_fmt"]])
+            if name == "SOFTMAX_BLOCK":
+                size += 64
+            if name == "ROTARY":
+                table = 4 * f["head_dim"]
+                size += table if table % 64 == 0 else 64 * (-(-table // 64) + 1)
+            loads.append(-(-size // 128))
+            computes.append(issue * -(-(last - first) // 16) + passes * 9 + latency)
+    total = 64 + read_latency + -(-preload // 128) + loads[0]
+    for index in range(len(loads) - 1):
+        total += max(computes[index], read_latency + loads[index + 1])
+    return total + computes[-1] + 16 + write_latency + 64
+
+
 # ============================================================================
 # Model run
 # ============================================================================
@@ -786,7 +893,7 @@ def plain_mean_figure():
 
 def main(argv):
     model = pathlib.Path(argv[1])
-    cases = random_cases() + edge_cases()
+    cases = random_cases() + edge_cases() + illegal_cases()
     with tempfile.TemporaryDirectory() as folder:
         case_path = pathlib.Path(folder) / "cases.bin"
         result_path = pathlib.Path(folder) / "results.bin"
