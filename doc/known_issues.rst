@@ -26,7 +26,7 @@ user sees.
    * - ATTENTION
      - Needs the vector operators and the link router. ATTENTION completes UNSUPPORTED.
    * - Vector operators beyond the GEMM epilogue
-     - Built together with attention. VECTOR completes UNSUPPORTED.
+     - Built together with attention. The VECTOR body, its operators, legality and cycle bound are specified (interface specification, sections 6.5, 9.2 and 12.2) and the reference model implements them (``dv/model/gn_vector.cpp``), but no RTL exists and the command-level model does not run VECTOR. VECTOR completes UNSUPPORTED.
    * - IS-S, OS-ST and IS-ST partitioning
      - Need the reduce and broadcast collectives. These policies complete UNSUPPORTED.
    * - Input-stationary across several K tiles
@@ -42,7 +42,7 @@ user sees.
    * - Weight bursts shorter than 256 bytes
      - The DMA reads weights only as full 256-byte bursts. With D < 32 (the layout configuration) a GEMM whose panel length is not a whole number of bursts completes UNSUPPORTED (interface specification, section 8.6). D = 16 is accepted by the sequencer but has not been built or run.
    * - Attention, reduce and vector accuracy targets
-     - The features they measure are not built, so the 9,400-cycle attention target, the 1,200-cycle reduce target and the vector accuracy target are not measured.
+     - The features they measure are not built, so the 9,400-cycle attention target, the 1,200-cycle reduce target and the vector accuracy target are not measured on the design. The vector accuracy of the specified arithmetic is measured on the reference model (``make test-vec-accuracy``).
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` are not in this release.
 
@@ -58,14 +58,10 @@ not depend on them until it does.
 
    * - Point
      - Reason
-   * - Vector operator results for fully masked rows, huge logits and FP8 saturation
-     - The vector operators are not built in this release.
-   * - Bodies of ATTENTION, VECTOR and MOE
-     - Each body is defined when its command is built.
+   * - Bodies of ATTENTION and MOE
+     - Each body is defined when its command is built. MOE gating will use the TOPK definition of the VECTOR command.
    * - MQA partial scores against the accumulator buffer's bandwidth and capacity
      - Settled when attention is built.
-   * - Compensated sums for LayerNorm
-     - Specified with the vector operators.
    * - 64-bit GEMM output for REDUCE partials
      - No command writes the exact 64-bit partials that REDUCE reads. A GEMM output format INT64 would widen the OUT_FMT field and change the epilogue, the write path and the output term of the GEMM bound, so it is left open.
    * - ERR_CODE and ERR_ADDR of a GEMM that fails on several PUs with different codes or addresses
@@ -80,6 +76,18 @@ not depend on them until it does.
      - The text handles it, but no model checks it.
    * - ECC-flagged flit leaving a link member unpoisoned
      - Not analysed.
+   * - Vector cycle bound constants
+     - The issue cycles ``S`` of section 12.2 follow from the operation counts of the definitions, but the latencies ``L`` are estimates made without RTL or a cycle-level model, and the bound assumes that the DMA landing and the vector core never delay each other beyond the 9-cycle wait charged once per pass. Both are to be confirmed when the vector core is built.
+   * - Size of the special-function unit
+     - The definitions of EXP, RECIP and RSQRT take eight, three and four dependent FP32 operations. Evaluating them at one argument per lane per cycle needs their own pipelined FP32 stages in each of the 16 lanes, whose area and timing have not been estimated.
+   * - Scaled logits beyond the FP32 range
+     - SOFTMAX, SOFTMAX_BLOCK and TOPK round ``x_i x SCALE`` to FP32, so a product above the FP32 range becomes +inf and the result departs from the real softmax, which still orders such logits. The accuracy check keeps ``|x_i x SCALE|`` within the FP32 range.
+   * - Norm rows whose sum of squares overflows
+     - RMSNORM and LAYERNORM give ±0 (LAYERNORM ``B[i]``) at every element of a row whose FP32 sum of squares overflows (elements near 2^64 and above), where the real operator is finite. No test reaches this.
+   * - LayerNorm outputs that nearly cancel against the bias
+     - ``fma(d_i (x) g, P[i], B[i])`` rounds the product ``d_i x g`` first, so an output smaller than about 2^-16 of ``d_i x g x P[i]`` can miss the 2-ulp bound. No random case came within 1 ulp of it (worst 0.28 ulp with FP32 output).
+   * - SOFTMAX_BLOCK chains
+     - The accuracy check runs single steps from random states and checks the written state. A chain of steps over one row, compared with the softmax of the whole row, is not tested.
 
 3 Verification gaps
 ===================
@@ -150,6 +158,10 @@ The checks below are missing or limited in this release.
      - The coverage target is not in this release.
    * - Review findings without a covering test
      - The rows marked "test not yet written" in the design review record belong to features that are not built.
+   * - Bit exactness of the vector model is not checked independently
+     - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. For example, forming the softmax shift from the rounded ``s_i`` instead of the exact product is caught only by the large-logit case. No second bit-exact implementation of section 9.2 exists.
+   * - Vector legality is checked on a sample
+     - The check offers the model 15 illegal VECTOR bodies, one per rule or less, and one legal boundary. Not every rule of section 6.5 has a case.
 
 4 Failing tests and missed targets
 ==================================

@@ -14,7 +14,8 @@ specification, never from the design. The block has one transaction-level
 reference model in C++ (``dv/model``), which gives the expected HBM contents,
 completion records, register values and cycle bounds of the top-level tests.
 NumPy with ml-dtypes checks the FP8 conversions and GEMM results of that model
-independently. The harder units have their own testbenches, each with its own
+independently, and checks its vector operators against the same operators
+computed in float64. The harder units have their own testbenches, each with its own
 model of the unit contract.
 
 Every simulation test follows the same rules:
@@ -203,6 +204,12 @@ from the review findings. Each is assigned to the tests meant to hit it.
    * - CP40
      - Poison from the middle of a passed-on block, and ``ended_o`` timing at the commit
      - ``allgather_poison_mid_block``, ``collective_ended_timing`` (not yet written)
+   * - CP41
+     - Vector rows fully masked and with one valid element, logits near the FP32 limit and infinite, subnormal inputs and exponentials, FP8 E4M3 at and past 448, INT8 saturation
+     - test-vec-accuracy on the reference model. Tests of the vector core RTL are not yet written
+   * - CP42
+     - The LayerNorm row of 5,118 ones, one ``1 + 2^-7`` and one ``1 - 2^-8``, and rotary products that nearly or exactly cancel
+     - test-vec-accuracy on the reference model. Tests of the vector core RTL are not yet written
 
 4 Unit tests
 ============
@@ -247,6 +254,9 @@ Each unit test lives in its own folder and builds into its own folder under
    * - test-py
      - Reference model
      - NumPy and ml-dtypes check of the model's FP8 decoding and encoding and of its GEMM results
+   * - test-vec-accuracy
+     - Reference model of the vector operators
+     - Every VECTOR operator of the model against the operator computed in float64 with NumPy and ml-dtypes, on random rows from fixed seeds and the edge cases of CP41 and CP42, with the accuracy target of the interface specification (section 9.2.8) per operator; TOPK indices and the SOFTMAX_BLOCK maximum exactly; the model's legality decision on 15 illegal bodies and one legal edge; the model's cycle bound against a separate Python reading of section 12.2 on every legal case; and the committed special-function tables against their generator
 
 5 Top-level tests
 =================
