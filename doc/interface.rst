@@ -1038,7 +1038,7 @@ endian. Each operator uses only the fields marked in the table of section
 
 The operators and the fields each one uses are listed below. All of them take
 X in any IN_FMT and use ROWS, COLS, IN_FMT, X_ADDR, X_STRIDE, Y_ADDR and
-Y_STRIDE. Row operators need the whole row at once, element-wise
+Y_STRIDE. Row operators need the whole row at once, and element-wise
 operators and ROTARY work on parts of a row.
 
 ====== ================= ======== ===================================================================
@@ -1079,7 +1079,8 @@ even, subnormal inputs and results are kept, and every NaN result is
 the rounded product, sum and difference, ``fma(a, b, c)`` is ``a x b + c``
 rounded once, and ``ldexp(v, k)`` is ``v x 2^k`` rounded once, which is exact
 unless the result is subnormal or overflows. Infinities and NaN follow IEEE
-754 through each step, except in the cases that section 9.2.5 lists.
+754 through each step, except in the cases that sections 9.2.4 and 9.2.5
+list.
 
 ``max(a, b)`` is a NaN when either operand is a NaN, and otherwise the larger
 operand, with +0 taken as larger than -0.
@@ -1107,8 +1108,8 @@ partial 0.
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 EXP, RECIP and RSQRT are defined by the steps below, which the special
-function unit follows exactly. The constants and the three 64-entry tables are
-FP32 values. ``rn32(v)`` is the real value ``v`` rounded to the nearest FP32
+function unit follows exactly. The constants and the 64-entry tables (one for
+EXP, two each for RECIP and RSQRT) are FP32 values. ``rn32(v)`` is the real value ``v`` rounded to the nearest FP32
 value with ties to even, and the tables and constants are generated from this
 rule by ``scripts/gn_vec_tables.py``.
 
@@ -1207,7 +1208,7 @@ the final ``l``. When ``m_new`` is -inf (nothing valid so far), every
 the mean is carried as the pair
 
 * ``rn = RECIP(nf)``, ``m_hi = S_hi (x) rn``,
-* ``t = fma(-m_hi, nf, S_hi)``, which is exact, ``m_lo = (t (+) S_lo) (x) rn``.
+* ``t = fma(-m_hi, nf, S_hi)`` and ``m_lo = (t (+) S_lo) (x) rn``.
 
 Then ``d_i = (x_i (-) m_hi) (-) m_lo``, ``Q`` is the sum of squares of the
 ``d_i``, ``v = fma(Q, rn, EPS)``, ``g = RSQRT(v)`` and
@@ -1255,10 +1256,11 @@ by ACT, for the gated feed-forward product.
 **TOPK** selects the ``K = TOPK_K`` largest of the ``n`` expert logits of a
 row (``COLS`` at most 64) and their renormalized softmax weights. The
 experts are ranked by ``s_i = x_i (x) SCALE``, larger first, ties (+0 and -0
-included) to the lower index and every NaN below every number. With ``m`` the ``s_i`` of rank 0,
-``e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX, ``W`` is the sum of the
-``e_i`` of ranks 0 to ``K' - 1`` added in rank order, ``K' = min(K, n)``, and
-the weight of rank ``k`` is ``e (x) RECIP(W)``. This equals the softmax over
+included) to the lower index and every NaN below every number. With ``m``
+the ``s_i`` of rank 0, ``e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX,
+``W`` is the sum of the ``e_i`` of ranks 0 to ``K' - 1`` added in rank
+order, ``K' = min(K, n)``, and the weight of the expert ``i`` at rank ``k``
+is ``e_i (x) RECIP(W)``. This equals the softmax over
 all ``n`` experts renormalized over the selected ones, because the common
 denominator cancels. Y row ``r`` holds ``K`` entries of 8 bytes in rank
 order, each the expert index as an unsigned 32-bit value followed by its FP32
@@ -1309,15 +1311,14 @@ processed in units, in order. A unit is a whole row for the row operators,
 and at most 2,048 elements of a row for the element-wise operators and ROTARY
 (whole heads for ROTARY). The sources of a unit (its X and X2 elements, the
 state of its row and, for ROTARY, the table row of its position) land by
-reserved reads in one of two 32 KB slots
-of the accumulator buffer, so that the next unit loads while the current one
-computes. The vector core reads the unit from its slot once per pass and
+reserved reads in one of two 32 KB slots of the accumulator buffer, so that
+the next unit loads while the current one computes. The vector core reads the unit from its slot once per pass and
 streams the results of the last pass through the output converters to the
 write coalescer. No result is written back to a buffer.
 
 Every byte of X, X2, P, B, LEN, the positions and the states that the
-command uses is read exactly once per PU, rounded to whole 64-byte beats. A rotary table row is read once for every
-unit that uses it. The command writes the COLS elements of each Y row (the
+command uses is read exactly once per PU, rounded to whole 64-byte beats. A
+rotary table row is read once for every unit that uses it. The command writes the COLS elements of each Y row (the
 TOPK entries for TOPK) and, for SOFTMAX_BLOCK, the 16 state bytes of each
 row, and no other byte.
 
@@ -1330,9 +1331,9 @@ every operator must be within 1 BF16 ulp on 99.9 % of the elements of every
 test and within 2 BF16 ulp on all of them. The ulp is that of BF16 at the
 float64 result, 2^-133 for results below the smallest normal BF16 value, and
 an FP32 output counts its distance to the float64 result in that unit. A NaN
-or an infinity must be matched exactly. For FP8 E4M3
-and INT8 outputs the float64 result is first encoded by the same rule, so any
-difference of code is a miss. For SOFTMAX_BLOCK the float64 reference takes
+or an infinity must be matched exactly. For FP8 E4M3 and INT8 outputs the
+float64 result is first encoded by the same rule, so any difference of code
+is a miss. For SOFTMAX_BLOCK the float64 reference takes
 the written ``m_new`` as its maximum, because the output is not normalized,
 and ``m_new`` itself must equal the rounded maximum exactly. TOPK indices must
 match the float64 ranking of the same ``s_i`` exactly.
