@@ -525,8 +525,9 @@ following holds.
   not a multiple of 64.
 * With ROWS above 1, a stride is below the bytes of one row of its tensor
   (COLS times the element size, and ``8 x TOPK_K`` for the Y of TOPK).
-* For SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM and TOPK,
-  ``roundup(COLS x isize, 64)`` is above 32768, the size of one row slot.
+* For SOFTMAX, RMSNORM, LAYERNORM and TOPK, ``roundup(COLS x isize, 64)`` is
+  above 32768, the size of one unit slot, or for SOFTMAX_BLOCK, which also
+  keeps the state of the row in the slot, above 32704.
 * The sum of ``roundup(4 x COLS, 64)`` for each of P and B (not the rotary
   table) and
   ``roundup(4 x ROWS, 64)`` for each of LEN and the positions, counting those

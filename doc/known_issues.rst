@@ -86,6 +86,12 @@ not depend on them until it does.
      - RMSNORM and LAYERNORM give ±0 (LAYERNORM ``B[i]``) at every element of a row whose FP32 sum of squares overflows (elements near 2^64 and above), where the real operator is finite. No test reaches this.
    * - LayerNorm outputs that nearly cancel against the bias
      - ``fma(d_i (x) g, P[i], B[i])`` rounds the product ``d_i x g`` first, so an output smaller than about 2^-16 of ``d_i x g x P[i]`` can miss the 2-ulp bound. No random case came within 1 ulp of it (worst 0.28 ulp with FP32 output).
+   * - Short vector units are bound by the read latency
+     - A unit's sources are loaded only one unit ahead, so a unit whose computation takes less than ``Lr`` plus its load takes about ``Lr`` cycles. SILU on 64 rows of 16 elements has a bound of 10,008 cycles at ``Lr`` = 150, against about 1,000 for the same elements in one row.
+   * - LayerNorm and softmax throughput
+     - The compensated sum costs 7 issue cycles per 16 elements, so LAYERNORM takes 14 issue cycles per 16 elements in all, and a row of 5,120 elements has a bound of 5,789 cycles on one PU. SOFTMAX of 8 rows of 4,096 has a bound of 13,498 cycles. Rows spread over PUs (every PU of PU_MASK runs its own rows at the same addresses) divide these times, but no measurement against a decode-step budget has been made.
+   * - Attention scores and the block step
+     - SOFTMAX_BLOCK reads its logits from HBM as FP32, BF16, FP8 or INT8. Attention keeps its scores as 64-bit fixed-point lanes in the accumulator buffer and takes the running maximum on them, so the ATTENTION body will need its own form of the step, built from the same EXP and reductions.
    * - SOFTMAX_BLOCK chains
      - The accuracy check runs single steps from random states and checks the written state. A chain of steps over one row, compared with the softmax of the whole row, is not tested.
 

@@ -629,7 +629,7 @@ bool vector_legal(const VectorBody& body, const uint64_t* words, uint16_t pu_mas
   }
 
   // buffer capacity
-  if (uses.row && up_to(x_row, 64) > kSlotBytes) {
+  if (uses.row && up_to(x_row, 64) + (uses.state ? 64 : 0) > kSlotBytes) {
     return false;
   }
   uint64_t preload = 0;

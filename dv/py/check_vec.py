@@ -558,9 +558,11 @@ def random_cases():
         m_prev = np.where(rng.random(rows) < 0.3, -np.inf, rng.standard_normal(rows) * spread)
         l_prev = np.where(m_prev == -np.inf, 0.0, rng.random(rows) * 50)
         state = np.stack([m_prev, l_prev, np.zeros(rows), np.zeros(rows)], axis=1)
+        # the state beat shares the slot with the row
+        block_cols = min(cols, 32704 // SIZE[fmt])
         cases.append(make_case("SOFTMAX_BLOCK", f"random {index}",
-                               random_values(rng, (rows, cols), fmt, spread), in_fmt=fmt, scale=scale,
-                               state=state, lengths=lengths_for(rows, cols)))
+                               random_values(rng, (rows, block_cols), fmt, spread), in_fmt=fmt, scale=scale,
+                               state=state, lengths=lengths_for(rows, block_cols)))
         norm_fmt = int(rng.choice(formats))
         offset = float(rng.choice([0.0, 0.0, 100.0, -3.0]))
         x = representable(rng.standard_normal((rows, cols)) * spread + offset, norm_fmt)
@@ -783,6 +785,10 @@ def illegal_cases():
     illegal(make_case("REQUANT", "", x, scale=1.0, out_fmt=FP8_FMT), "REQUANT to FP32",
             set_field(3, 12, 2, FP32))
     illegal(make_case("SOFTMAX", "", np.ones((1, 8200)), scale=1.0), "row above one slot")
+    illegal(make_case("SOFTMAX_BLOCK", "", np.ones((1, 8192)), scale=1.0, state=np.zeros((1, 4))),
+            "row and state above one slot")
+    cases.append(make_case("SOFTMAX_BLOCK", "row and state of one whole slot", np.ones((1, 8176)),
+                           scale=1.0, state=np.zeros((1, 4))))
     legal_edge = make_case("SOFTMAX", "row of one whole slot", np.ones((1, 8192)), scale=1.0)
     cases.append(legal_edge)
     return cases
