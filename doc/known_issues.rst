@@ -87,7 +87,7 @@ not depend on them until it does.
    * - LayerNorm outputs that nearly cancel against the bias
      - ``fma(d_i (x) g, P[i], B[i])`` rounds the product ``d_i x g`` first, so an output smaller than about 2^-16 of ``d_i x g x P[i]`` can miss the 2-ulp bound. No random case came within 1 ulp of it (worst 0.28 ulp with FP32 output).
    * - Short vector units are bound by the read latency
-     - A unit's sources are loaded only one unit ahead, so a unit whose computation takes less than ``Lr`` plus its load takes about ``Lr`` cycles. SILU on 64 rows of 16 elements has a bound of 10,008 cycles at ``Lr`` = 150, against about 1,000 for the same elements in one row.
+     - A unit's sources are loaded only one unit ahead, so a unit whose computation takes less than ``Lr`` plus its load takes about ``Lr`` cycles. SILU on 64 rows of 16 elements has a bound of 10,008 cycles at ``Lr`` = 150, against 715 for the same 1,024 elements in one row.
    * - LayerNorm and softmax throughput
      - The compensated sum costs 7 issue cycles per 16 elements, so LAYERNORM takes 14 issue cycles per 16 elements in all, and a row of 5,120 elements has a bound of 5,789 cycles on one PU. SOFTMAX of 8 rows of 4,096 has a bound of 13,498 cycles. Rows spread over PUs (every PU of PU_MASK runs its own rows at the same addresses) divide these times, but no measurement against a decode-step budget has been made.
    * - Attention scores and the block step
