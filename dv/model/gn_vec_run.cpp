@@ -6,8 +6,10 @@
 #include <cstdio>
 #include <fstream>
 #include <iostream>
+#include <string>
 #include <vector>
 
+#include "gn_fp.h"
 #include "gn_memory.h"
 #include "gn_vector.h"
 
@@ -27,14 +29,40 @@ void write_value(std::ostream& out, const T& value) {
   out.write(reinterpret_cast<const char*>(&value), sizeof(value));
 }
 
+// EXP, RECIP and RSQRT of each FP32 input, for the special-function sweep
+int run_functions(const char* input_path, const char* output_path) {
+  std::ifstream in(input_path, std::ios::binary);
+  std::ofstream out(output_path, std::ios::binary);
+  uint32_t      count = 0;
+  if (!in || !out || !read_value(in, count)) {
+    std::cerr << "gn_vec_run: cannot open the input or output file\n";
+    return 2;
+  }
+  for (uint32_t index = 0; index < count; index++) {
+    uint32_t bits = 0;
+    if (!read_value(in, bits)) {
+      std::cerr << "gn_vec_run: input " << index << " is missing\n";
+      return 2;
+    }
+    const float x = gn::bits_float(bits);
+    write_value(out, gn::float_bits(gn::vec_exp(x)));
+    write_value(out, gn::float_bits(gn::vec_recip(x)));
+    write_value(out, gn::float_bits(gn::vec_rsqrt(x)));
+  }
+  return out ? 0 : 2;
+}
+
 }  // namespace
 
 // Each case is 16 command words, the memory blocks to load and the ranges to
 // read back. The output per case is the legality, the cycle bound and the
 // bytes of every range after the command.
 int main(int argc, char** argv) {
+  if (argc == 4 && std::string(argv[1]) == "--functions") {
+    return run_functions(argv[2], argv[3]);
+  }
   if (argc != 3) {
-    std::cerr << "usage: gn_vec_run cases.bin results.bin\n";
+    std::cerr << "usage: gn_vec_run cases.bin results.bin | --functions inputs.bin outputs.bin\n";
     return 2;
   }
   std::ifstream in(argv[1], std::ios::binary);

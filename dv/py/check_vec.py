@@ -2,11 +2,6 @@
 # ============================================================================
 # check_vec.py : float64 accuracy check of the VECTOR operators
 # ============================================================================
-"""Build VECTOR cases on fixed seeds (random data and the edge cases), run
-them through the reference model binary, and compare every output element
-with the operator computed in float64 from the same inputs. The error is
-counted in BF16 ulps of the float64 result, and each operator must be within
-1 ulp on 99.9 % of its elements and within 2 ulp on all of them."""
 
 import math
 import pathlib
@@ -249,14 +244,16 @@ OP_CODE_HEADER = 0x03
 
 def make_case(op_name, label, x_values, in_fmt=FP32, out_fmt=FP32, lengths=None, scale=None, eps=None,
               out_scale=None, gain=None, bias=None, x2_values=None, in2_fmt=FP32, act=0, chan=None,
-              state=None, head_dim=0, positions=None, table=None, topk_k=0):
+              state=None, head_dim=0, positions=None, table=None, topk_k=0, x_codes=None):
     x_values = np.atleast_2d(np.asarray(x_values, dtype=np.float64))
     rows, cols = x_values.shape
     case = Case(OP_CODE[op_name], label, rows, cols)
     f = case.fields
     f["in_fmt"] = in_fmt
     f["out_fmt"] = out_fmt
-    x_codes = encode(x_values, in_fmt) if in_fmt != FP8_FMT else encode_fp8_exact(x_values)
+    if x_codes is None:
+        x_codes = encode(x_values, in_fmt) if in_fmt != FP8_FMT else fp8_from_real(x_values)
+    x_codes = np.atleast_2d(np.asarray(x_codes, dtype=np.uint64))
     case.data["x_codes"] = x_codes
     f["x_stride"] = stride_of(cols, SIZE[in_fmt])
     f["x_addr"] = case.place(row_bytes(x_codes, in_fmt, f["x_stride"]))
@@ -305,11 +302,6 @@ def make_case(op_name, label, x_values, in_fmt=FP32, out_fmt=FP32, lengths=None,
     case.data["y_range"] = len(case.ranges)
     f["y_addr"] = case.reserve(f["y_stride"] * rows)
     return case
-
-
-def encode_fp8_exact(values):
-    codes = fp8_from_real(values)
-    return codes
 
 
 # ============================================================================
@@ -734,8 +726,10 @@ def edge_cases():
 
     # FP8 at and past 448
     codes = np.arange(256)
-    cases.append(make_case("DEQUANT", "every FP8 code", decode(codes, FP8_FMT), in_fmt=FP8_FMT, scale=1.0))
-    cases.append(make_case("DEQUANT", "every INT8 code", decode(codes, INT8), in_fmt=INT8, scale=0.01))
+    cases.append(make_case("DEQUANT", "every FP8 code", np.zeros(256), in_fmt=FP8_FMT, scale=1.0,
+                           x_codes=codes))
+    cases.append(make_case("DEQUANT", "every INT8 code", np.zeros(256), in_fmt=INT8, scale=0.01,
+                           x_codes=codes))
     past = np.array([440.0, 447.99, 448.0, 449.0, 463.9, 464.0, 464.1, 480.0, 1e30, np.inf, -np.inf,
                      np.nan, -448.0, -464.0, -500.0, 1e-10, -0.0, 0.0, 2.0 ** -9, 2.0 ** -10,
                      3 * 2.0 ** -10, 0.0029296875])
@@ -897,6 +891,70 @@ def plain_mean_figure():
     return float(np.max(ulp_error(y.astype(np.float64), reference)))
 
 
+def fp32_ulp(reference):
+    magnitude = np.abs(reference)
+    exponent = np.frexp(np.where(magnitude > 0, magnitude, 1.0))[1] - 1
+    return np.ldexp(1.0, np.maximum(exponent, -126) - 23)
+
+
+def check_functions(model, folder, figures):
+    """EXP, RECIP and RSQRT against float64: the special values of section
+    9.2.4 exactly, and the worst FP32 ulp over sweeps of their ranges."""
+    rng = np.random.default_rng(94)
+    specials = [
+        ("EXP", np.nan, np.nan), ("EXP", np.inf, np.inf), ("EXP", -np.inf, 0.0), ("EXP", 0.0, 1.0),
+        ("EXP", -0.0, 1.0), ("EXP", 129.0, np.inf), ("EXP", 88.8, np.inf), ("EXP", -129.0, 0.0),
+        ("EXP", -104.0, 0.0),
+        ("RECIP", np.nan, np.nan), ("RECIP", 0.0, np.inf), ("RECIP", -0.0, -np.inf), ("RECIP", np.inf, 0.0),
+        ("RECIP", -np.inf, -0.0), ("RECIP", 1.0, 1.0), ("RECIP", -1.0, -1.0), ("RECIP", 2.0 ** -149, np.inf),
+        ("RSQRT", np.nan, np.nan), ("RSQRT", -1.0, np.nan), ("RSQRT", -np.inf, np.nan),
+        ("RSQRT", 0.0, np.inf), ("RSQRT", -0.0, -np.inf), ("RSQRT", np.inf, 0.0), ("RSQRT", 1.0, 1.0),
+        ("RSQRT", 4.0, 0.5),
+    ]
+    sweeps = {
+        "EXP": np.concatenate([rng.uniform(-104, 89, 200000), rng.uniform(-1, 1, 50000),
+                               np.ldexp(rng.uniform(1, 2, 10000), rng.integers(-149, -1, 10000))]),
+        "RECIP": np.ldexp(rng.uniform(1, 2, 200000), rng.integers(-160, 128, 200000)) * rng.choice([-1, 1], 200000),
+        "RSQRT": np.ldexp(rng.uniform(1, 2, 200000), rng.integers(-160, 128, 200000)),
+    }
+    inputs = [value for _, value, _ in specials]
+    for values in sweeps.values():
+        inputs.extend(values.astype(np.float32).astype(np.float64))
+    bits = np.array(inputs, dtype=np.float64).astype(np.float32).view(np.uint32)
+    input_path = pathlib.Path(folder) / "functions.bin"
+    output_path = pathlib.Path(folder) / "functions_out.bin"
+    with open(input_path, "wb") as handle:
+        handle.write(struct.pack("<I", bits.size))
+        handle.write(bits.tobytes())
+    run = subprocess.run([str(model), "--functions", str(input_path), str(output_path)])
+    figures.exact(run.returncode == 0, f"function sweep exited with {run.returncode}")
+    if run.returncode != 0:
+        return {}
+    results = np.fromfile(output_path, dtype=np.uint32).reshape(-1, 3).view(np.float32).astype(np.float64)
+    column = {"EXP": 0, "RECIP": 1, "RSQRT": 2}
+
+    for index, (name, value, expected) in enumerate(specials):
+        got = results[index, column[name]]
+        same = (np.isnan(got) and np.isnan(expected)) or (got == expected and
+                                                          np.signbit(got) == np.signbit(expected))
+        figures.exact(same, f"{name}({value!r}) gives {got!r}, section 9.2.4 gives {expected!r}")
+
+    worst = {}
+    start = len(specials)
+    for name, values in sweeps.items():
+        x = values.astype(np.float32).astype(np.float64)
+        got = results[start:start + x.size, column[name]]
+        start += x.size
+        with np.errstate(over="ignore", divide="ignore"):
+            reference = {"EXP": np.exp, "RECIP": lambda v: 1.0 / v, "RSQRT": lambda v: 1.0 / np.sqrt(v)}[name](x)
+        representable_range = np.abs(reference) <= FLT_MAX
+        overflow_ok = np.all(np.isinf(got[~representable_range]))
+        figures.exact(overflow_ok, f"{name}: a result beyond the FP32 range is not infinite")
+        error = np.abs(got - reference)[representable_range] / fp32_ulp(reference[representable_range])
+        worst[name] = float(np.max(error))
+    return worst
+
+
 def main(argv):
     model = pathlib.Path(argv[1])
     cases = random_cases() + edge_cases() + illegal_cases()
@@ -910,8 +968,9 @@ def main(argv):
             print("0 passed, 1 failed")
             return 1
         results = read_results(result_path, cases)
+        figures = Figures()
+        function_worst = check_functions(model, folder, figures)
 
-    figures = Figures()
     for case, (legal, bound, ranges) in zip(cases, results):
         check_case(case, legal, bound, ranges, figures)
 
@@ -938,6 +997,8 @@ def main(argv):
         else:
             print(f"FAIL {name}: {100 * within_one:.3f} % within 1 ulp, worst {worst:.4g} ulp")
             failed += 1
+    for name, worst in function_worst.items():
+        print(f"{name} against float64: worst {worst:.3f} FP32 ulp")
     print(f"LayerNorm design-review row with a plain FP32 mean: worst {plain_mean_figure():.1f} ulp "
           "(not part of the model)")
     for message in figures.failures:
