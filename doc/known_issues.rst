@@ -167,7 +167,7 @@ The checks below are missing or limited in this release.
    * - Bit exactness of the vector model is not checked independently
      - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. For example, forming the softmax shift from the rounded ``s_i`` instead of the exact product is caught only by the large-logit case. No second bit-exact implementation of section 9.2 exists.
    * - Vector legality is checked on a sample
-     - The check offers the model 15 illegal VECTOR bodies, one per rule or less, and one legal boundary. Not every rule of section 6.5 has a case.
+     - The check offers the model 16 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
 
 4 Failing tests and missed targets
 ==================================

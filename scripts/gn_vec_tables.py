@@ -2,9 +2,6 @@
 # ============================================================================
 # gn_vec_tables.py : vector special-function tables and constants
 # ============================================================================
-"""Write the constants and the three 64-entry tables of EXP, RECIP and RSQRT
-as a C++ header, each value the nearest FP32 (ties to even) to its exact
-real value. With --check, compare the header with the committed file."""
 
 import argparse
 import decimal
