@@ -99,7 +99,7 @@ The findings of the architecture review are listed in the table.
      - An IS-S FP8 reduce over 16 PUs at K = 16384 exceeds 2^51, which a 52-bit converter input cannot hold.
      - Medium
      - The fixed-to-FP32 converter takes the full 64-bit lane. IS-S is not built in this release.
-     - Test not yet written
+     - The reference model's converter on lane values around ±2^51, ±2^52, ±2^62 and the ends of the lane, ties included, against exact rounding (test-vec-accuracy). The top-level test is not yet written
    * - 14
      - MQA with 32 query heads on one KV head does not fit the array as a stationary operand.
      - Medium
@@ -148,8 +148,8 @@ The cases of the second review are listed in the table.
    * - 5
      - LayerNorm in plain FP32 loses more than 2 BF16 ulp to cancellation.
      - Medium
-     - The vector operators are not built. Compensated sums will be specified with them.
-     - Test not yet written
+     - LAYERNORM carries its sum and mean as FP32 value-plus-residual pairs (interface specification, section 9.2.5). The vector operators are not built.
+     - ``mean pair at 0``, ``777`` and ``5119`` (test-vec-accuracy, on the reference model, within 0.5 BF16 ulp where a plain FP32 mean misses by 19). RTL test not yet written
    * - 6
      - A full completion ring overwrote records that the host had not read.
      - High

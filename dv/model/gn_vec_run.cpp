@@ -52,6 +52,27 @@ int run_functions(const char* input_path, const char* output_path) {
   return out ? 0 : 2;
 }
 
+// FP32 of each 64-bit lane value times 2^exponent, for the converter check
+int run_fixed(const char* input_path, const char* output_path) {
+  std::ifstream in(input_path, std::ios::binary);
+  std::ofstream out(output_path, std::ios::binary);
+  uint32_t      count = 0;
+  if (!in || !out || !read_value(in, count)) {
+    std::cerr << "gn_vec_run: cannot open the input or output file\n";
+    return 2;
+  }
+  for (uint32_t index = 0; index < count; index++) {
+    int64_t value    = 0;
+    int32_t exponent = 0;
+    if (!read_value(in, value) || !read_value(in, exponent)) {
+      std::cerr << "gn_vec_run: input " << index << " is missing\n";
+      return 2;
+    }
+    write_value(out, gn::float_bits(gn::fp32_from_fixed(value, exponent)));
+  }
+  return out ? 0 : 2;
+}
+
 }  // namespace
 
 // Each case is 16 command words, the memory blocks to load and the ranges to
@@ -61,8 +82,11 @@ int main(int argc, char** argv) {
   if (argc == 4 && std::string(argv[1]) == "--functions") {
     return run_functions(argv[2], argv[3]);
   }
+  if (argc == 4 && std::string(argv[1]) == "--fixed") {
+    return run_fixed(argv[2], argv[3]);
+  }
   if (argc != 3) {
-    std::cerr << "usage: gn_vec_run cases.bin results.bin | --functions inputs.bin outputs.bin\n";
+    std::cerr << "usage: gn_vec_run cases.bin results.bin | --functions|--fixed inputs.bin outputs.bin\n";
     return 2;
   }
   std::ifstream in(argv[1], std::ios::binary);

@@ -9,6 +9,7 @@ import struct
 import subprocess
 import sys
 import tempfile
+from fractions import Fraction
 
 import ml_dtypes
 import numpy as np
@@ -955,6 +956,64 @@ def check_functions(model, folder, figures):
     return worst
 
 
+def fp32_of_exact(exact):
+    """Nearest FP32 to an exact rational, ties to even, as a float."""
+    if exact == 0:
+        return 0.0
+    magnitude = abs(exact)
+    exponent = magnitude.numerator.bit_length() - magnitude.denominator.bit_length()
+    if Fraction(2) ** exponent > magnitude:
+        exponent -= 1
+    exponent = max(exponent, -126)
+    steps = magnitude / Fraction(2) ** (exponent - 23)
+    whole = steps.numerator // steps.denominator
+    rest = steps - whole
+    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and whole % 2 == 1):
+        whole += 1
+    value = float(Fraction(whole) * Fraction(2) ** (exponent - 23))
+    return -value if exact < 0 else value
+
+
+def check_fixed(model, folder, figures):
+    """The fixed-to-FP32 converter on whole 64-bit lanes, around the 52-bit
+    accumulator limits of plus and minus 2^51 and at the ends of the lane,
+    against exact rounding."""
+    rng = np.random.default_rng(51)
+    values = []
+    # offsets around each centre in units of half its FP32 ulp, ties and their neighbours
+    for centre in (1 << 51, -(1 << 51), 1 << 52, -(1 << 52), 1 << 54, 1 << 62, -(1 << 62), (1 << 63) - 1,
+                   -(1 << 63), 1 << 24, 1):
+        half = 1 << max(abs(centre).bit_length() - 25, 0)
+        for offset in (-2 * half, -half - 1, -half, -half + 1, -1, 0, 1, half - 1, half, half + 1,
+                       3 * half, 3 * half + 1, 2 * half):
+            value = centre + offset
+            if -(1 << 63) <= value < (1 << 63):
+                values.append(value)
+    values += [int(v) for v in rng.integers(-(1 << 53), 1 << 53, 3000)]
+    values += [int(v) for v in rng.integers(-(1 << 62), 1 << 62, 3000)]
+    pairs = [(value, exponent) for value in values for exponent in (0, -18)]
+    input_path = pathlib.Path(folder) / "fixed.bin"
+    output_path = pathlib.Path(folder) / "fixed_out.bin"
+    with open(input_path, "wb") as handle:
+        handle.write(struct.pack("<I", len(pairs)))
+        for value, exponent in pairs:
+            handle.write(struct.pack("<qi", value, exponent))
+    run = subprocess.run([str(model), "--fixed", str(input_path), str(output_path)])
+    figures.exact(run.returncode == 0, f"converter run exited with {run.returncode}")
+    if run.returncode != 0:
+        return 0
+    got = np.fromfile(output_path, dtype=np.uint32).view(np.float32).astype(np.float64)
+    wrong = 0
+    for (value, exponent), result in zip(pairs, got):
+        expected = fp32_of_exact(Fraction(value) * Fraction(2) ** exponent)
+        if result != expected:
+            wrong += 1
+            if wrong <= 5:
+                figures.failures.append(f"converter {value} x 2^{exponent}: model {result!r}, exact {expected!r}")
+    figures.exact(wrong == 0, f"converter: {wrong} of {len(pairs)} lane values rounded wrongly")
+    return len(pairs)
+
+
 def main(argv):
     model = pathlib.Path(argv[1])
     cases = random_cases() + edge_cases() + illegal_cases()
@@ -970,6 +1029,7 @@ def main(argv):
         results = read_results(result_path, cases)
         figures = Figures()
         function_worst = check_functions(model, folder, figures)
+        converted = check_fixed(model, folder, figures)
 
     for case, (legal, bound, ranges) in zip(cases, results):
         check_case(case, legal, bound, ranges, figures)
@@ -997,6 +1057,7 @@ def main(argv):
         else:
             print(f"FAIL {name}: {100 * within_one:.3f} % within 1 ulp, worst {worst:.4g} ulp")
             failed += 1
+    print(f"Fixed-to-FP32 converter: {converted} lane values against exact rounding")
     for name, worst in function_worst.items():
         print(f"{name} against float64: worst {worst:.3f} FP32 ulp")
     print(f"LayerNorm design-review row with a plain FP32 mean: worst {plain_mean_figure():.1f} ulp "
