@@ -149,7 +149,7 @@ The cases of the second review are listed in the table.
      - LayerNorm in plain FP32 loses more than 2 BF16 ulp to cancellation.
      - Medium
      - LAYERNORM carries its sum and mean as FP32 value-plus-residual pairs (interface specification, section 9.2.5). The vector operators are not built.
-     - ``mean pair at 0``, ``777`` and ``5119`` (test-vec-accuracy, on the reference model, within 0.5 BF16 ulp where a plain FP32 mean misses by 19). RTL test not yet written
+     - ``mean pair at 0``, ``777`` and ``5119`` (test-vec-accuracy, on the reference model, within 10^-4 BF16 ulp where a plain FP32 mean misses by 19). RTL test not yet written
    * - 6
      - A full completion ring overwrote records that the host had not read.
      - High
