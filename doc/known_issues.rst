@@ -92,8 +92,6 @@ not depend on them until it does.
      - The compensated sum costs 7 issue cycles per 16 elements, so LAYERNORM takes 14 issue cycles per 16 elements in all, and a row of 5,120 elements has a bound of 5,789 cycles on one PU. SOFTMAX of 8 rows of 4,096 has a bound of 13,498 cycles. Rows spread over PUs (every PU of PU_MASK runs its own rows at the same addresses) divide these times, but no measurement against a decode-step budget has been made.
    * - Attention scores and the block step
      - SOFTMAX_BLOCK reads its logits from HBM as FP32, BF16, FP8 or INT8. Attention keeps its scores as 64-bit fixed-point lanes in the accumulator buffer and takes the running maximum on them, so the ATTENTION body will need its own form of the step, built from the same EXP and reductions.
-   * - SOFTMAX_BLOCK chains
-     - The accuracy check runs single steps from random states and checks the written state. A chain of steps over one row, compared with the softmax of the whole row, is not tested.
 
 3 Verification gaps
 ===================

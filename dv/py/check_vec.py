@@ -1014,6 +1014,58 @@ def check_fixed(model, folder, figures):
     return len(pairs)
 
 
+def run_cases(model, folder, cases, name):
+    case_path = pathlib.Path(folder) / f"{name}.bin"
+    result_path = pathlib.Path(folder) / f"{name}_out.bin"
+    write_cases(case_path, cases)
+    run = subprocess.run([str(model), str(case_path), str(result_path)])
+    if run.returncode != 0:
+        return None
+    return read_results(result_path, cases)
+
+
+def check_chain(model, folder, figures):
+    """SOFTMAX_BLOCK steps over the blocks of whole rows, one command per
+    block, with the probabilities rebuilt from the written outputs and states
+    and compared with the softmax of the whole row."""
+    rng = np.random.default_rng(4096)
+    errors = []
+    for trial, (cols, block, spread) in enumerate(((1000, 256, 3.0), (4096, 256, 8.0), (777, 100, 30.0),
+                                                    (300, 64, 1.0))):
+        rows = 4
+        logits = representable(rng.standard_normal((rows, cols)) * spread, FP32)
+        logits[1, :block] = -np.inf
+        logits[2, block:2 * block] += 40.0
+        logits[3, :] = representable(np.linspace(-90, 10, cols), FP32)
+        scale = float(np.float32(0.125))
+        state = np.stack([np.full(rows, -np.inf), np.zeros(rows), np.zeros(rows), np.zeros(rows)], axis=1)
+        outputs = []
+        alphas = []
+        for first in range(0, cols, block):
+            case = make_case("SOFTMAX_BLOCK", f"chain {trial}", logits[:, first:first + block], scale=scale,
+                             state=state)
+            results = run_cases(model, folder, [case], "chain")
+            figures.exact(results is not None and results[0][0] == 1, f"SOFTMAX_BLOCK chain {trial}: model run")
+            if results is None or results[0][0] != 1:
+                return
+            _, _, ranges = results[0]
+            width = case.cols
+            y = np.frombuffer(ranges[case.data["y_range"]], dtype=np.float32).reshape(rows, -1)[:, :width]
+            state = np.frombuffer(ranges[case.data["state_range"]], dtype=np.float32).reshape(rows, 4)
+            outputs.append(y.astype(np.float64))
+            alphas.append(state[:, 2].astype(np.float64))
+        final_l = state[:, 1].astype(np.float64)
+        for row in range(rows):
+            pieces = []
+            for index, y in enumerate(outputs):
+                later = math.prod(alpha[row] for alpha in alphas[index + 1:])
+                pieces.append(y[row] * later / final_l[row])
+            model_row = np.concatenate(pieces)
+            reference = softmax64(logits[row] * scale)
+            errors.append(ulp_error(model_row, reference))
+    figures.add("SOFTMAX_BLOCK chain", np.concatenate(errors), "chain", True)
+
+
 def main(argv):
     model = pathlib.Path(argv[1])
     cases = random_cases() + edge_cases() + illegal_cases()
@@ -1030,16 +1082,16 @@ def main(argv):
         figures = Figures()
         function_worst = check_functions(model, folder, figures)
         converted = check_fixed(model, folder, figures)
+        check_chain(model, folder, figures)
 
     for case, (legal, bound, ranges) in zip(cases, results):
         check_case(case, legal, bound, ranges, figures)
 
     passed = 0
     failed = 0
-    print(f"{'operator':<14} {'elements':>9} {'<=1 ulp':>9} {'<=2 ulp':>9} {'worst ulp':>10} "
+    print(f"{'operator':<20} {'elements':>9} {'<=1 ulp':>9} {'<=2 ulp':>9} {'worst ulp':>10} "
           f"{'worst FP32 out':>15}")
-    for code in sorted(OPS):
-        name = OPS[code]
+    for name in [OPS[code] for code in sorted(OPS)] + ["SOFTMAX_BLOCK chain"]:
         if name not in figures.errors:
             print(f"FAIL {name}: no elements checked")
             failed += 1
@@ -1050,7 +1102,7 @@ def main(argv):
         worst = float(np.max(errors))
         fp32 = figures.fp32_errors.get(name)
         fp32_worst = f"{float(np.max(np.concatenate(fp32))):.4g}" if fp32 else "none"
-        print(f"{name:<14} {errors.size:>9} {100 * within_one:>8.3f}% {100 * within_two:>8.3f}% {worst:>10.4g} "
+        print(f"{name:<20} {errors.size:>9} {100 * within_one:>8.3f}% {100 * within_two:>8.3f}% {worst:>10.4g} "
               f"{fp32_worst:>15}")
         if within_one >= TARGET_ONE and worst <= TARGET_ALL:
             passed += 1
