@@ -64,11 +64,11 @@ struct VectorBody {
 // words 3 to 15 of the command slot
 VectorBody vector_decode(const uint64_t* words);
 
-// legality of section 6.5, num_pu for the PU_MASK rule
+// legality of the body and header, num_pu for the PU_MASK rule
 bool vector_legal(const VectorBody& body, const uint64_t* words, uint16_t pu_mask,
                   uint32_t dataflow, uint32_t policy, uint32_t num_pu);
 
-// cycle bound of section 12.2 on one PU
+// cycle bound on one PU
 uint64_t vector_bound(const VectorBody& body, uint32_t read_latency, uint32_t write_latency);
 
 // ============================================================================

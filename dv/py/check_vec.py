@@ -790,7 +790,7 @@ def illegal_cases():
 
 
 # ============================================================================
-# Cycle bound of section 12.2, written from the text
+# Cycle bound, written separately from the model
 # ============================================================================
 
 COST = {"SOFTMAX": (5, 3, 320), "SOFTMAX_BLOCK": (3, 2, 256), "RMSNORM": (3, 2, 192),
@@ -878,8 +878,7 @@ def read_results(path, cases):
 
 
 def plain_mean_figure():
-    """Worst LayerNorm error of the design-review row with a plain FP32 mean,
-    to show why the mean is carried as a pair."""
+    """Worst error of the row of 5,118 ones with a plain FP32 mean."""
     x = np.ones(5120, dtype=np.float32)
     x[0] = 1 + 2.0 ** -7
     x[2500] = 1 - 2.0 ** -8
@@ -899,8 +898,7 @@ def fp32_ulp(reference):
 
 
 def check_functions(model, folder, figures):
-    """EXP, RECIP and RSQRT against float64: the special values of section
-    9.2.4 exactly, and the worst FP32 ulp over sweeps of their ranges."""
+    """Special values exactly, and the worst FP32 ulp over sweeps."""
     rng = np.random.default_rng(94)
     specials = [
         ("EXP", np.nan, np.nan), ("EXP", np.inf, np.inf), ("EXP", -np.inf, 0.0), ("EXP", 0.0, 1.0),
@@ -975,9 +973,7 @@ def fp32_of_exact(exact):
 
 
 def check_fixed(model, folder, figures):
-    """The fixed-to-FP32 converter on whole 64-bit lanes, around the 52-bit
-    accumulator limits of plus and minus 2^51 and at the ends of the lane,
-    against exact rounding."""
+    """Whole 64-bit lanes around plus and minus 2^51 and the lane ends."""
     rng = np.random.default_rng(51)
     values = []
     # offsets around each centre in units of half its FP32 ulp, ties and their neighbours
@@ -1025,9 +1021,7 @@ def run_cases(model, folder, cases, name):
 
 
 def check_chain(model, folder, figures):
-    """SOFTMAX_BLOCK steps over the blocks of whole rows, one command per
-    block, with the probabilities rebuilt from the written outputs and states
-    and compared with the softmax of the whole row."""
+    """Block steps over whole rows against the softmax of the row."""
     rng = np.random.default_rng(4096)
     errors = []
     for trial, (cols, block, spread) in enumerate(((1000, 256, 3.0), (4096, 256, 8.0), (777, 100, 30.0),
@@ -1112,7 +1106,7 @@ def main(argv):
     print(f"Fixed-to-FP32 converter: {converted} lane values against exact rounding")
     for name, worst in function_worst.items():
         print(f"{name} against float64: worst {worst:.3f} FP32 ulp")
-    print(f"LayerNorm design-review row with a plain FP32 mean: worst {plain_mean_figure():.1f} ulp "
+    print(f"LayerNorm row of 5,118 ones with a plain FP32 mean: worst {plain_mean_figure():.1f} ulp "
           "(not part of the model)")
     for message in figures.failures:
         print("FAIL " + message)
