@@ -256,7 +256,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - NumPy and ml-dtypes check of the model's FP8 decoding and encoding and of its GEMM results
    * - test-vec-accuracy
      - Reference model of the vector operators
-     - Every VECTOR operator of the model against the operator computed in float64 with NumPy and ml-dtypes, on random rows from fixed seeds and the edge cases of CP41 and CP42, with the accuracy target of the interface specification (section 9.2.8) per operator; TOPK indices and the SOFTMAX_BLOCK maximum exactly; chains of SOFTMAX_BLOCK steps over whole rows of 300 to 4,096 logits, rebuilt from the written outputs and states and compared with the softmax of the row; EXP, RECIP and RSQRT over sweeps of their ranges against float64 (worst FP32 ulp printed) with the special values of section 9.2.4 exactly; the fixed-to-FP32 converter on 64-bit lane values around ±2^51 and the ends of the lane against exact rounding; the model's legality decision on 16 illegal bodies and two legal edges; the model's cycle bound against a separate Python reading of section 12.2 on every legal case; and the committed special-function tables against their generator
+     - Every VECTOR operator of the model is compared with the operator computed in float64 with NumPy and ml-dtypes, on random rows from fixed seeds and the edge cases of CP41 and CP42, against the accuracy target of the interface specification (section 9.2.8). TOPK indices and the SOFTMAX_BLOCK maximum must match exactly. Chains of SOFTMAX_BLOCK steps over rows of 300 to 4,096 logits are rebuilt from the written outputs and states and compared with the softmax of the row. EXP, RECIP and RSQRT are swept over their ranges against float64, with the special values of section 9.2.4 checked exactly and the worst FP32 ulp printed. The fixed-to-FP32 converter is checked against exact rounding on 64-bit lane values around ±2^51 and the ends of the lane. The model's legality decision is checked on 16 illegal bodies and two legal edges, its cycle bound against a separate Python reading of section 12.2 on every legal case, and the committed special-function tables against their generator
 
 5 Top-level tests
 =================
