@@ -518,7 +518,7 @@ following holds.
   POLICY is nonzero.
 * OP is not in the operator table of section 9.2.2, or a field that OP does
   not use is nonzero.
-* ROWS or COLS is 0, IN_FMT, IN2_FMT or OUT_FMT is out of range, or ACT is 3.
+* ROWS or COLS is 0, or ACT is 3.
 * An address has a nonzero bit above bit 31, or a byte that the command reads
   or writes, other than a rotary table row, lies at or above 2^32.
 * X_ADDR, X2_ADDR, Y_ADDR, P_ADDR, B_ADDR, LEN_ADDR, AUX_ADDR or a stride is
