@@ -14,9 +14,10 @@ the plan alone. The review worked concrete cases through the plan and kept
 only faults that could be shown, each with its failing case. A second
 review covered the weight layout, the attention and collective plans, the
 vector accuracy and the completion ring, and a third the specification of
-the interconnect and the collectives. Every finding is listed below with
-its severity, the fix or the reason for none, and the test or run that covers
-it. Test names are those of ``make test`` (the target is given in
+the interconnect and the collectives. A fourth review covered the VECTOR
+command and the vector operators before their RTL. Every finding is listed
+below with its severity, the fix or the reason for none, and the test or run
+that covers it. Test names are those of ``make test`` (the target is given in
 parentheses). A row that says "test not yet written" has no covering test in
 this release, and the interface specification and the known-issues list say
 what is missing.
@@ -248,3 +249,98 @@ the Test Plan that will cover it.
      - Low
      - The plan's split fails by a throughput collapse with the in-order weight FIFO (worked through cycle by cycle for 16 members and 512 flits per direction on ideal links, about 58,000 cycles with the halves interleaved in the FIFO against about 1,100 with the halves read in sequence), and whether it deadlocks is not settled. It would work if landing space were reserved at issue. The fixed ROOT stands because a PU writes only its own pseudo-channels and throttling does not slow a REDUCE, and the thermal section now says that a REDUCE root never moves.
      - ``reduce_skewed_start``, test not yet written
+
+5 Vector review
+===============
+
+The VECTOR command was reviewed before any RTL against the requirements and
+the architecture plan. The text read was the VECTOR legality rules of section
+6.5, its rows of section 7.3, section 9.2 and the vector bound of section 12.2
+of the interface specification, and section 7.5 of the Microarchitecture with
+the buffer rules of its section 7.2. ``make test-vec-accuracy`` was run and
+passed. Probe cases were then run through the reference model and scored with
+the functions of the float64 check, outside the test suite, and the pipeline
+latencies were counted by hand from the 7-stage fused multiply-add of the
+Microarchitecture, section 7.5. Several probes found no fault: LAYERNORM on
+rows of 8,192 elements at a mean of 2^20 with a spread of one to four FP32 ulp
+(worst 10^-4 BF16 ulp), SOFTMAX, RMSNORM and LAYERNORM on rows of 1, 2, 15,
+16, 17, 127 and 129 elements (worst 0.5 ulp with BF16 output), RMSNORM and
+LAYERNORM near 2^-70 with EPS of 2^-140, the reduction order against the lane
+and accumulator assignment of the Microarchitecture, and the capacity rules at
+LAYERNORM of 8,192 FP32 elements (legal, with P and B filling the activation
+buffer) and 12,288 BF16 elements (illegal). The hand count of the latencies,
+in which the levels of each reduction tree overlap, gave about 235 cycles for
+SOFTMAX, 150 for SOFTMAX_BLOCK, 125 for RMSNORM, 385 for LAYERNORM and 215 for
+TOPK, each within its ``L``. The cases that the text could not carry are
+listed in the table. The specification has not been changed, so every fix
+below is proposed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 26 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - SOFTMAX, SOFTMAX_BLOCK and TOPK subtract the rounded maximum ``m`` from the exact product, so the largest element gets ``d`` equal to the rounding error of its product, up to half an FP32 ulp of ``m``. From ``|m|`` of 2^32 on, that can exceed 128, and EXP then gives +inf or +0. One valid logit of 1e30 at SCALE 0.1 gives NaN where sections 9.2.5 and 9.2.6 promise exactly 1, and so does a row of 8.59e10 and 8.59e10 - 2048. TOPK weights of such rows are NaN. SOFTMAX_BLOCK on (1e30, 0.999e30) writes y = (+inf, 0) and the state (1e29, +inf, 0), which section 9.2.8 accepts because its reference takes the written ``m_new``. At SCALE 1/sqrt(128), single logits between 2^20 and 2^21 gave 0.99999994 in 7 of 64 rows (smaller logits were not tried). The near-limit cases of the check use only the scales 1, 0.5 and 0.0625, whose products are exact, and its case at scale 0.7 stays near 10^6.
+     - High
+     - Proposed. Carry the maximum as the pair ``(m, r)`` with ``r = fma(x_max, SCALE, -m)``, form ``d_i = fma(x_i, SCALE, -m) (-) r``, keep ``r`` in the fourth state word of SOFTMAX_BLOCK, and score SOFTMAX_BLOCK against the real maximum.
+     - Large logits at SCALE 0.1 and 1/sqrt(128) for SOFTMAX, SOFTMAX_BLOCK and TOPK (test-vec-accuracy), test not yet written
+   * - 2
+     - Attention is to use the SOFTMAX_BLOCK passes, but every row runs its passes and scalar steps alone. One block of 8 heads by 256 scores costs ``8 x (3 x 16 + 2 x 9 + 256) = 2,576`` cycles of vector work against the two tile times of 512 cycles (a 32 KB K block and a 32 KB V block at 128 B per cycle) that the attention plan allows. Over 16 blocks that is about 41,000 cycles against the 9,400-cycle target. The 9-cycle waits and the latency ``L`` are paid per row, and the issue cycles alone are 384.
+     - High
+     - Proposed. Let one unit hold several rows and run each pass over all of them before the scalar steps, so that the latency is paid once per block, and give the per-block bound in section 12.2.
+     - Cycle-model check of SOFTMAX_BLOCK on 8 rows of 256 within 512 cycles, and the attention target run, test not yet written
+   * - 3
+     - For FP8 and INT8 outputs section 9.2.8 calls any difference of code from the encoded float64 result a miss, yet the bit-exact definition rounds ``y x OUT_SCALE`` to FP32 before encoding. REQUANT to INT8 of x = 1 + 2^-23 at SCALE 2.5 - 2^-22 has the exact product 2.5 + 2^-24 - 2^-45, which rounds to 2.5 and then to code 2, where float64 gives 3 (scored 64 ulp). REQUANT to FP8 at SCALE 1.0625 - 2^-23 misses by one code (scored 16 ulp). SOFTMAX with FP8 output on 48 random rows of 4,096 missed on 1 of 196,608 elements, so the rule of 2 ulp on all elements fails as soon as a run is long enough.
+     - High
+     - Proposed. Score an FP8 or INT8 element on the FP32 value ``y x OUT_SCALE`` against float64 in the usual unit, and require its code to be the encoding of that FP32 value.
+     - The two REQUANT ties above and a SOFTMAX FP8 run of 10^6 elements (test-vec-accuracy), test not yet written
+   * - 4
+     - The vector bound charges one 9-cycle wait per pass and says that 128 B per cycle of landing and 128 B per cycle of lane reads fit the buffer's 256. The buffer gives a round-robin port only one grant in every ``2 Nrr`` = 10 counted cycles, the client table of Microarchitecture section 7.2 offers the lane reads only the epilogue's result port, and nothing keeps the two 32 KB slots in separate banks. ADD of FP32 and FP32 reads four banks per cycle while the two landing ports write two banks each, so every bank is needed every cycle, and a bank conflict stalls the lane read. By the stated rules a pass of 128 reads takes up to 1,280 cycles, not 137. Scrubs add up to two cycles per bank.
+     - Medium
+     - Proposed. Place slot ``s`` in banks ``4s`` to ``4s + 3``, so that landing and lane reads never share a bank, give the lane read its own port in the client table, and derive the wait from those rules.
+     - ``gn_bankbuf`` unit test with the lane read and both landing ports at full rate and an assertion on the lane-read wait (test-mem), test not yet written
+   * - 5
+     - Units are loaded only one ahead, so the read latency is exposed on every unit, not only on short ones. ADD of 8 rows of 4,096 FP32 and FP32 takes ``max(201, 150 + 128) = 278`` cycles per 2,048-element unit and has a bound of 4,853 cycles, where its 256 KB need 2,048 cycles of port time. TOPK of 8 rows of 64, one decode batch of MoE gating, has a bound of 2,508 cycles because each row pays the 256-cycle latency alone.
+     - Medium
+     - Proposed. Issue the loads of the next units as soon as slot space frees (four slots of 16 KB for the element-wise operators), let short rows share a unit, and restate the bound as the read latency plus the larger of the summed load and compute times.
+     - Cycle-model checks of ADD on 8 rows of 4,096 and TOPK on 8 rows of 64 against a streaming bound, test not yet written
+   * - 6
+     - Section 9.2.8 asks for 2 ulp on every element of every test but states no input range, and legal rows miss it. RMSNORM of sixteen elements of 2^-76 with EPS 2^-149 squares them to zero and gives 0.354 against 0.333 (10.4 ulp on every element). RMSNORM at 2^65 overflows the sum of squares and gives 0 against 1 (128 ulp), which section 9.2.6 prescribes. SOFTMAX of (3e38, 2e38, 0) at SCALE 2 gives 0.5 and 0.5 against 1 and 0. The known-issues list names the last two but no test reaches them.
+     - Medium
+     - Proposed. Scale each norm row by a power of two from the largest exponent found in pass 1 before squaring, or state in section 9.2.8 the range of inputs, EPS and scaled logits over which the bound applies.
+     - RMSNORM at 2^-76 with EPS 2^-149 and at 2^65, SOFTMAX with scaled overflow (test-vec-accuracy), test not yet written
+   * - 7
+     - TOPK ranks a logit of -inf as an expert. A row (1, -inf, -inf, 0.5) with TOPK_K = 3 gives experts 0, 3 and 1, the last with weight 0, so a masked expert reaches the MoE dispatcher and its FFN runs for nothing. A fully masked row and a rank at or above ``n`` give 0xFFFFFFFF instead.
+     - Medium
+     - Proposed. Give every rank whose ``s_i`` is -inf index 0xFFFFFFFF and weight +0, and have MOE dispatch skip that index.
+     - TOPK with masked experts (test-vec-accuracy) and a top-level MOE with a masked expert, test not yet written
+   * - 8
+     - Each of the 16 lanes gets EXP, RECIP and RSQRT at one argument per cycle, which is 15 FP32 operations with their own stages in each lane and 240 per PU beyond the lane's own multiplier and fused multiply-add, with no area or timing estimate at 2.6 ns. RSQRT is used only in the scalar step of the norms on lane 0, and no pass needs more than two special functions in three issue cycles (SILU, EXP and RECIP at ``S`` = 3).
+     - Medium
+     - Proposed. Keep RSQRT on lane 0 only, size the per-lane EXP and RECIP datapath to two results per lane in three cycles, and synthesize it before the ``S`` values are fixed.
+     - make synth of the vector core at the stated clock, run not yet possible
+   * - 9
+     - TOPK always renormalizes over the selected experts, so top-1 gating gives weight 1.0 for every token. Gating that scales an expert by its softmax probability over all experts, with top-1 or without renormalization, cannot be expressed.
+     - Low
+     - Proposed. Add a body bit that selects the weight ``e_i (x) RECIP(l)`` with ``l`` the sum over all ``n`` experts, at the cost of one more pass.
+     - TOPK with each weighting (test-vec-accuracy), test not yet written
+   * - 10
+     - SOFTMAX_BLOCK with ``n`` = 0 and a NaN ``m_prev`` writes (NaN, NaN, NaN, 0) by section 9.2.5, and the model does so, but the table of section 9.2.6 gives ``(m_prev, l_prev, 1, 0)``. ``max`` returns "a NaN" without its bits, so a state word holding a NaN other than 0x7FC00000 leaves the written ``m_new`` undefined.
+     - Low
+     - Proposed. Except a NaN ``m_prev`` in the edge-case row, and let ``max`` return 0x7FC00000.
+     - SOFTMAX_BLOCK with ``n`` = 0 and NaN states of two encodings (test-vec-accuracy), test not yet written
+   * - 11
+     - OUT_SCALE of 0, infinity or NaN is legal with FP8 or INT8 output (SILU to FP8 with OUT_SCALE 0 writes 0x00 everywhere, with a NaN 0x7F), while REQUANT with a nonzero OUT_SCALE is illegal although section 9.2.2 says that OUT_SCALE is used for those two formats.
+     - Low
+     - Proposed. Apply the SCALE rule of section 6.5 to OUT_SCALE where it is used, and say in section 9.2.2 that REQUANT takes no OUT_SCALE.
+     - Further illegal bodies in the legality sample (test-vec-accuracy), test not yet written
+   * - 12
+     - Section 9.2.7 reads every state byte once per PU in whole beats, but the bound charges 64 bytes of state for every row, so the beat that holds the states of rows 0 to 3 is loaded four times. Element-wise units are "at most 2,048 elements" while the model and the check split at exactly 2,048 (whole heads for ROTARY), and the text does not say whether X bytes past ``LEN`` are read, which the bound counts.
+     - Low
+     - Proposed. State the unit split and that whole rows of COLS elements are read, and count the state beats per row in section 9.2.7.
+     - Top-level VECTOR tests that compare the HBM byte counters with the model, test not yet written
