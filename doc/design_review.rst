@@ -290,7 +290,7 @@ below is proposed.
      - Proposed. Carry the maximum as the pair ``(m, r)`` with ``r = fma(x_max, SCALE, -m)``, form ``d_i = fma(x_i, SCALE, -m) (-) r``, keep ``r`` in the fourth state word of SOFTMAX_BLOCK, and score SOFTMAX_BLOCK against the real maximum.
      - Large logits at SCALE 0.1 and 1/sqrt(128) for SOFTMAX, SOFTMAX_BLOCK and TOPK (test-vec-accuracy), test not yet written
    * - 2
-     - Attention is to use the SOFTMAX_BLOCK passes, but every row runs its passes and scalar steps alone. One block of 8 heads by 256 scores costs ``8 x (3 x 16 + 2 x 9 + 256) = 2,576`` cycles of vector work against the two tile times of 512 cycles (a 32 KB K block and a 32 KB V block at 128 B per cycle) that the attention plan allows. Over 16 blocks that is about 41,000 cycles against the 9,400-cycle target. The 9-cycle waits and the latency ``L`` are paid per row, and the issue cycles alone are 384.
+     - Attention is to use the SOFTMAX_BLOCK passes, but every row runs its passes and scalar steps alone. One block of 8 heads by 256 scores costs ``8 x (3 x 16 + 2 x 9 + 256) = 2,576`` cycles of vector work against the 512 cycles in which the array runs the block's QK and PV tiles (a 32 KB K block and a 32 KB V block at 128 B per cycle), the window that the 256-token block of row 12 of section 2 was chosen to give. Over 16 blocks that is about 41,000 cycles against the 9,400-cycle target. The 9-cycle waits and the latency ``L`` are paid per row, and the issue cycles alone are 384.
      - High
      - Proposed. Let one unit hold several rows and run each pass over all of them before the scalar steps, so that the latency is paid once per block, and give the per-block bound in section 12.2.
      - Cycle-model check of SOFTMAX_BLOCK on 8 rows of 256 within 512 cycles, and the attention target run, test not yet written
