@@ -19,6 +19,7 @@ namespace {
 
 constexpr uint32_t kPartials    = 128;
 constexpr uint32_t kUnitElems   = 2048;
+constexpr uint32_t kMaxUnitRows = 16;
 constexpr uint32_t kSlotBytes   = 32768;
 constexpr uint32_t kParamBytes  = 65536;
 constexpr uint32_t kNoExpert    = 0xFFFFFFFFu;
@@ -52,16 +53,6 @@ uint64_t field(uint64_t word, unsigned low, unsigned width) {
 
 using Partials = std::array<float, kPartials>;
 
-float vec_max(float a, float b) {
-  if (std::isnan(a) || std::isnan(b)) {
-    return kNan;
-  }
-  if (a == b) {
-    return std::signbit(a) ? b : a;
-  }
-  return a > b ? a : b;
-}
-
 template <typename Combine>
 float combine_tree(Partials& part, Combine combine) {
   for (uint32_t width = kPartials / 2; width >= 1; width /= 2) {
@@ -88,15 +79,6 @@ float tree_sum_squares(const std::vector<float>& values, uint32_t n) {
     part[i % kPartials] = std::fmaf(values[i], values[i], part[i % kPartials]);
   }
   return combine_tree(part, [](float a, float b) { return a + b; });
-}
-
-float tree_max(const std::vector<float>& values, uint32_t n) {
-  Partials part;
-  part.fill(-kInf);
-  for (uint32_t i = 0; i < n; i++) {
-    part[i % kPartials] = vec_max(part[i % kPartials], values[i]);
-  }
-  return combine_tree(part, vec_max);
 }
 
 struct Pair {
@@ -132,19 +114,67 @@ Pair tree_compensated_sum(const float* values, uint32_t n) {
 // Softmax helpers
 // ============================================================================
 
-float shifted(float x, float scale, float s, float m) {
-  if (std::isinf(m) && s == m) {
-    return 0.0f;
+// scaled logit and its rounding error, compared as one value
+struct Logit {
+  float value;
+  float residual;
+};
+
+Logit logit_of(float x, float scale) {
+  const float s = x * scale;
+  if (std::isinf(s) || std::isnan(s)) {
+    return {s, 0.0f};
   }
-  return std::fmaf(x, scale, -m);
+  return {s, std::fmaf(x, scale, -s)};
 }
 
-std::vector<float> scaled(const float* x, uint32_t n, float scale) {
-  std::vector<float> s(n);
+bool logit_above(const Logit& a, const Logit& b) {
+  if (a.value != b.value) {
+    return a.value > b.value;
+  }
+  if (std::signbit(a.value) != std::signbit(b.value)) {
+    return !std::signbit(a.value);
+  }
+  return a.residual > b.residual ||
+         (a.residual == b.residual && !std::signbit(a.residual) && std::signbit(b.residual));
+}
+
+Logit logit_max(const Logit& a, const Logit& b) {
+  if (std::isnan(a.value) || std::isnan(b.value)) {
+    return {kNan, kNan};
+  }
+  return logit_above(b, a) ? b : a;
+}
+
+Logit tree_logit_max(const std::vector<Logit>& values, uint32_t n) {
+  std::array<Logit, kPartials> part;
+  part.fill({-kInf, 0.0f});
   for (uint32_t i = 0; i < n; i++) {
-    s[i] = x[i] * scale;
+    part[i % kPartials] = logit_max(part[i % kPartials], values[i]);
+  }
+  for (uint32_t width = kPartials / 2; width >= 1; width /= 2) {
+    for (uint32_t p = 0; p < width; p++) {
+      part[p] = logit_max(part[p], part[p + width]);
+    }
+  }
+  return part[0];
+}
+
+std::vector<Logit> logits_of(const float* x, uint32_t n, float scale) {
+  std::vector<Logit> s(n);
+  for (uint32_t i = 0; i < n; i++) {
+    s[i] = logit_of(x[i], scale);
   }
   return s;
+}
+
+// The residual of the maximum is subtracted in the input stage of the
+// special-function unit, so the largest logit gets d = 0 however large m is.
+float shifted(float x, float scale, const Logit& s, const Logit& m) {
+  if (std::isinf(m.value)) {
+    return s.value == m.value ? 0.0f : -kInf;
+  }
+  return std::fmaf(x, scale, -m.value) - m.residual;
 }
 
 float dot_difference(float a, float b, float c, float d) {
@@ -286,13 +316,13 @@ void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, float* 
   if (n == 0) {
     return;
   }
-  const std::vector<float> s = scaled(x, n, scale);
-  const float              m = tree_max(s, n);
-  if (std::isnan(m)) {
+  const std::vector<Logit> s = logits_of(x, n, scale);
+  const Logit              m = tree_logit_max(s, n);
+  if (std::isnan(m.value)) {
     std::fill(y, y + n, kNan);
     return;
   }
-  if (m == -kInf) {
+  if (m.value == -kInf) {
     return;
   }
 
@@ -309,19 +339,21 @@ void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, float* 
 void vec_softmax_block(const float* x, uint32_t n, uint32_t cols, float scale, SoftmaxState& state,
                        float* y) {
   std::fill(y, y + cols, 0.0f);
-  const std::vector<float> s     = scaled(x, n, scale);
-  const float              m_new = vec_max(state.m, tree_max(s, n));
-  if (std::isnan(m_new)) {
+  const std::vector<Logit> s      = logits_of(x, n, scale);
+  const Logit              m_prev = {state.m, state.r};
+  const Logit              m_new  = logit_max(m_prev, tree_logit_max(s, n));
+  if (std::isnan(m_new.value)) {
     std::fill(y, y + n, kNan);
-    state = {kNan, kNan, kNan};
+    state = {kNan, kNan, kNan, kNan};
     return;
   }
-  if (m_new == -kInf) {
-    state = {-kInf, state.l, 1.0f};
+  if (m_new.value == -kInf) {
+    state = {-kInf, state.l, 1.0f, 0.0f};
     return;
   }
 
-  const float t     = (state.m == m_new) ? 0.0f : state.m - m_new;
+  const bool  same  = m_prev.value == m_new.value && m_prev.residual == m_new.residual;
+  const float t     = same ? 0.0f : ((m_prev.value - m_new.value) + m_prev.residual) - m_new.residual;
   const float alpha = vec_exp(t);
   std::vector<float> e(n);
   for (uint32_t i = 0; i < n; i++) {
@@ -329,7 +361,7 @@ void vec_softmax_block(const float* x, uint32_t n, uint32_t cols, float scale, S
     y[i] = e[i];
   }
   const float sum = tree_sum(e, n);
-  state           = {m_new, std::fmaf(state.l, alpha, sum), alpha};
+  state           = {m_new.value, std::fmaf(state.l, alpha, sum), alpha, m_new.residual};
 }
 
 void vec_rmsnorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain, float* y) {
@@ -394,24 +426,31 @@ void vec_topk(const float* x, uint32_t n, uint32_t cols, float scale, uint32_t k
   if (n == 0) {
     return;
   }
-  const std::vector<float> s = scaled(x, n, scale);
-  std::vector<uint32_t>    order(n);
-  std::iota(order.begin(), order.end(), 0u);
+  // masked experts (-inf) take no rank
+  const std::vector<Logit> s = logits_of(x, n, scale);
+  std::vector<uint32_t>    order;
+  for (uint32_t i = 0; i < n; i++) {
+    if (s[i].value != -kInf) {
+      order.push_back(i);
+    }
+  }
+  if (order.empty()) {
+    return;
+  }
   std::stable_sort(order.begin(), order.end(), [&](uint32_t a, uint32_t b) {
-    const bool a_nan = std::isnan(s[a]);
-    const bool b_nan = std::isnan(s[b]);
+    const bool a_nan = std::isnan(s[a].value);
+    const bool b_nan = std::isnan(s[b].value);
     if (a_nan || b_nan) {
       return !a_nan && b_nan;
     }
-    return s[a] > s[b];
+    if (s[a].value == s[b].value) {
+      return s[a].residual > s[b].residual;
+    }
+    return s[a].value > s[b].value;
   });
-  const float m = s[order[0]];
-  if (m == -kInf) {
-    return;
-  }
-  const bool any_nan = std::any_of(s.begin(), s.end(), [](float value) { return std::isnan(value); });
-
-  const uint32_t     selected = std::min(k, n);
+  const Logit    m        = s[order[0]];
+  const bool     any_nan  = std::any_of(s.begin(), s.end(), [](const Logit& value) { return std::isnan(value.value); });
+  const uint32_t selected = std::min<uint32_t>(k, static_cast<uint32_t>(order.size()));
   std::vector<float> e(selected);
   float              total = 0.0f;
   for (uint32_t rank = 0; rank < selected; rank++) {
@@ -645,6 +684,9 @@ bool vector_legal(const VectorBody& body, const uint64_t* words, uint16_t pu_mas
   if (uses.scale && !finite_nonzero(body.scale)) {
     return false;
   }
+  if (uses.out_scale && !finite_nonzero(body.out_scale)) {
+    return false;
+  }
   if (uses.eps && !(std::isfinite(body.eps) && body.eps > 0.0f)) {
     return false;
   }
@@ -668,28 +710,30 @@ namespace {
 struct OpCost {
   uint32_t issue;
   uint32_t passes;
-  uint32_t latency;
+  uint32_t gap;
+  uint32_t tail;
+  uint32_t row_step;
 };
 
 OpCost cost_of(const VectorBody& body) {
   switch (body.op) {
-    case VecOp::kSoftmax: return {5, 3, 320};
-    case VecOp::kSoftmaxBlock: return {3, 2, 256};
-    case VecOp::kRmsNorm: return {3, 2, 192};
-    case VecOp::kLayerNorm: return {14, 3, 448};
-    case VecOp::kSilu: return {3, 1, 128};
-    case VecOp::kGelu: return {6, 1, 128};
-    case VecOp::kRotary: return {4, 1, 64};
+    case VecOp::kSoftmax: return {5, 3, 96, 128, 0};
+    case VecOp::kSoftmaxBlock: return {3, 2, 80, 96, 0};
+    case VecOp::kRmsNorm: return {3, 2, 96, 96, 0};
+    case VecOp::kLayerNorm: return {14, 3, 160, 128, 0};
+    case VecOp::kSilu: return {3, 1, 0, 128, 0};
+    case VecOp::kGelu: return {6, 1, 0, 128, 0};
+    case VecOp::kRotary: return {4, 1, 0, 64, 0};
     case VecOp::kMul:
       if (body.act == VecAct::kSilu) {
-        return {4, 1, 128};
+        return {4, 1, 0, 128, 0};
       }
       if (body.act == VecAct::kGelu) {
-        return {7, 1, 128};
+        return {7, 1, 0, 128, 0};
       }
-      return {1, 1, 64};
-    case VecOp::kTopk: return {1, 1, 256};
-    default: return {1, 1, 64};
+      return {1, 1, 0, 64, 0};
+    case VecOp::kTopk: return {16, 1, 0, 192, 64};
+    default: return {1, 1, 0, 64, 0};
   }
 }
 
@@ -697,6 +741,22 @@ OpCost cost_of(const VectorBody& body) {
 uint64_t beats(uint64_t begin, uint64_t end) {
   return end <= begin ? 0 : div_up(end, 64) - begin / 64;
 }
+
+// rows per unit of a row operator, a power of two up to 16
+uint32_t rows_per_unit(const VectorBody& body, bool state) {
+  const uint64_t row_bytes = up_to(static_cast<uint64_t>(body.cols) * vec_in_size(body.in_fmt), 64);
+  uint32_t       rows      = kMaxUnitRows;
+  while (rows > 1 && rows * row_bytes + (state ? 64 * div_up(rows, 4) : 0) > kSlotBytes) {
+    rows /= 2;
+  }
+  return rows;
+}
+
+struct Unit {
+  uint64_t bytes;
+  uint64_t elements;
+  uint32_t rows;
+};
 
 }  // namespace
 
@@ -710,40 +770,51 @@ uint64_t vector_bound(const VectorBody& body, uint32_t read_latency, uint32_t wr
   preload += uses.lengths ? up_to(4ull * body.rows, 64) : 0;
   preload += uses.positions ? up_to(4ull * body.rows, 64) : 0;
 
-  // units in order: bytes loaded and elements computed
-  std::vector<std::pair<uint64_t, uint64_t>> units;
-  uint32_t unit_elems = body.cols;
-  if (!uses.row) {
-    unit_elems = (body.op == VecOp::kRotary) ? (kUnitElems / body.head_dim) * body.head_dim : kUnitElems;
-  }
-  const uint64_t x_size  = vec_in_size(body.in_fmt);
-  const uint64_t x2_size = vec_in_size(body.in2_fmt);
-  for (uint32_t row = 0; row < body.rows; row++) {
-    for (uint32_t first = 0; first < body.cols; first += unit_elems) {
-      const uint32_t last  = std::min(body.cols, first + unit_elems);
-      uint64_t       bytes = 64 * beats(first * x_size, last * x_size);
-      if (uses.x2) {
-        bytes += 64 * beats(first * x2_size, last * x2_size);
-      }
+  // units in order: bytes loaded, elements per row, rows
+  std::vector<Unit> units;
+  const uint64_t    x_size  = vec_in_size(body.in_fmt);
+  const uint64_t    x2_size = vec_in_size(body.in2_fmt);
+  if (uses.row) {
+    const uint32_t per_unit = rows_per_unit(body, uses.state);
+    for (uint32_t first = 0; first < body.rows; first += per_unit) {
+      const uint32_t rows  = std::min(per_unit, body.rows - first);
+      uint64_t       bytes = rows * 64 * beats(0, body.cols * x_size);
       if (uses.state) {
-        bytes += 64;
+        bytes += 64 * beats(16ull * first, 16ull * (first + rows));
       }
-      if (uses.table) {
-        const uint64_t table_bytes = 4ull * body.head_dim;
-        bytes += 64 * (div_up(table_bytes, 64) + (table_bytes % 64 != 0 ? 1 : 0));
+      units.push_back({bytes, body.cols, rows});
+    }
+  } else {
+    const uint32_t unit_elems =
+        (body.op == VecOp::kRotary) ? (kUnitElems / body.head_dim) * body.head_dim : kUnitElems;
+    for (uint32_t row = 0; row < body.rows; row++) {
+      for (uint32_t first = 0; first < body.cols; first += unit_elems) {
+        const uint32_t last  = std::min(body.cols, first + unit_elems);
+        uint64_t       bytes = 64 * beats(first * x_size, last * x_size);
+        if (uses.x2) {
+          bytes += 64 * beats(first * x2_size, last * x2_size);
+        }
+        if (uses.table) {
+          const uint64_t table_bytes = 4ull * body.head_dim;
+          bytes += 64 * (div_up(table_bytes, 64) + (table_bytes % 64 != 0 ? 1 : 0));
+        }
+        units.push_back({bytes, last - first, 1});
       }
-      units.emplace_back(bytes, last - first);
     }
   }
 
-  auto compute = [&](uint64_t elems) {
-    return cost.issue * div_up(elems, 16) + cost.passes * 9ull + cost.latency;
+  auto compute = [&](const Unit& unit) {
+    const uint64_t groups = div_up(unit.elements, 16);
+    const uint64_t issue  = std::max<uint64_t>(cost.issue * groups, cost.row_step);
+    const uint64_t hidden = (unit.rows - 1) * groups;
+    const uint64_t stall  = cost.gap > hidden ? cost.gap - hidden : 0;
+    return unit.rows * issue + (cost.passes - 1) * stall + cost.tail;
   };
-  uint64_t total = 64 + read_latency + div_up(preload, 128) + div_up(units[0].first, 128);
+  uint64_t total = 64 + read_latency + div_up(preload, 128) + div_up(units[0].bytes, 128);
   for (size_t u = 0; u + 1 < units.size(); u++) {
-    total += std::max<uint64_t>(compute(units[u].second), read_latency + div_up(units[u + 1].first, 128));
+    total += std::max<uint64_t>(compute(units[u]), read_latency + div_up(units[u + 1].bytes, 128));
   }
-  total += compute(units.back().second) + 16 + write_latency + 64;
+  total += compute(units.back()) + 16 + write_latency + 64;
   return total;
 }
 
@@ -796,12 +867,12 @@ void vector_execute(const VectorBody& body, SparseMemory& memory) {
       case VecOp::kSoftmaxBlock: {
         const uint64_t address = body.aux_addr + 16ull * row;
         SoftmaxState   state{bits_float(memory.read_u32(address)), bits_float(memory.read_u32(address + 4)),
-                           0.0f};
+                           0.0f, bits_float(memory.read_u32(address + 12))};
         vec_softmax_block(x.data(), n, cols, body.scale, state, y.data());
         memory.write_u32(address, float_bits(canonical(state.m)));
         memory.write_u32(address + 4, float_bits(canonical(state.l)));
         memory.write_u32(address + 8, float_bits(canonical(state.alpha)));
-        memory.write_u32(address + 12, 0);
+        memory.write_u32(address + 12, float_bits(canonical(state.r)));
         break;
       }
       case VecOp::kRmsNorm: vec_rmsnorm(x.data(), n, cols, body.eps, gain.data(), y.data()); break;

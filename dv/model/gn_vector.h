@@ -90,6 +90,7 @@ struct SoftmaxState {
   float m     = 0.0f;
   float l     = 0.0f;
   float alpha = 0.0f;
+  float r     = 0.0f;
 };
 
 void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, float* y);

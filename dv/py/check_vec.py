@@ -187,6 +187,8 @@ class Case:
         self.data = {}
         self.patch = None
         self.expect_legal = True
+        self.outside = None
+        self.arguments = None
 
     def place(self, payload):
         address = self.next_address
@@ -246,9 +248,11 @@ OP_CODE_HEADER = 0x03
 def make_case(op_name, label, x_values, in_fmt=FP32, out_fmt=FP32, lengths=None, scale=None, eps=None,
               out_scale=None, gain=None, bias=None, x2_values=None, in2_fmt=FP32, act=0, chan=None,
               state=None, head_dim=0, positions=None, table=None, topk_k=0, x_codes=None):
+    arguments = dict(locals())
     x_values = np.atleast_2d(np.asarray(x_values, dtype=np.float64))
     rows, cols = x_values.shape
     case = Case(OP_CODE[op_name], label, rows, cols)
+    case.arguments = arguments
     f = case.fields
     f["in_fmt"] = in_fmt
     f["out_fmt"] = out_fmt
@@ -320,8 +324,10 @@ def output_values(case, codes):
     return decode(codes, fmt)
 
 
-def compare_row(case, row_codes, reference, n, direct=False):
-    """Errors of one Y row, masked elements required to be zero codes."""
+def compare_row(case, row_codes, reference, n, fp32_value=None, figures=None, label=""):
+    """Errors of one Y row, masked elements required to be zero codes. An FP8
+    or INT8 element is scored on its FP32 value before encoding, which must
+    encode to the written code."""
     fmt = case.fields["out_fmt"]
     cols = case.cols
     errors = np.zeros(cols)
@@ -329,17 +335,15 @@ def compare_row(case, row_codes, reference, n, direct=False):
         model = decode(row_codes[:n], fmt)
         errors[:n] = ulp_error(model, reference[:n])
     else:
-        if direct:
-            scaled_reference = reference[:n]
-        else:
-            out_scale = np.float64(np.float32(case.fields["out_scale"]))
-            with np.errstate(invalid="ignore"):
-                scaled_reference = reference[:n] * out_scale
-        expected = fp8_from_real(scaled_reference) if fmt == FP8_FMT else int8_from_real(scaled_reference)
-        model_codes = row_codes[:n]
-        mismatch = model_codes != expected
-        errors[:n][mismatch] = np.maximum(
-            ulp_error(decode(model_codes[mismatch], fmt), decode(expected[mismatch], fmt)), 16.0)
+        direct = OPS[case.op] == "REQUANT"
+        out_scale = 1.0 if direct else np.float64(np.float32(case.fields["out_scale"]))
+        with np.errstate(invalid="ignore", over="ignore"):
+            product = (np.asarray(fp32_value[:n], dtype=np.float32) * np.float32(out_scale)).astype(np.float64)
+            scaled_reference = reference[:n] * out_scale
+        expected = fp8_from_real(product) if fmt == FP8_FMT else int8_from_real(product)
+        wrong = int(np.count_nonzero(row_codes[:n] != expected))
+        figures.exact(wrong == 0, f"{label}: {wrong} codes differ from the encoding of y x OUT_SCALE")
+        errors[:n] = ulp_error(product, scaled_reference)
     errors[n:] = np.where(row_codes[n:] == 0, 0.0, np.inf)
     return errors
 
@@ -401,7 +405,28 @@ class Figures:
             self.failures.append(message)
 
 
-def check_case(case, legal, bound, ranges, figures):
+def row_codes(y_bytes, row, stride, cols, size):
+    raw = y_bytes[row * stride: row * stride + cols * size]
+    return np.array([int.from_bytes(raw[i * size:(i + 1) * size], "little") for i in range(cols)],
+                    dtype=np.uint64)
+
+
+def fp32_values(case, x, row, twin):
+    """FP32 results before encoding: the product itself for REQUANT, the
+    FP32 run of the same case otherwise."""
+    if OPS[case.op] == "REQUANT":
+        k = case.data["chan"] if "chan" in case.data else np.full(case.cols, case.fields["scale"])
+        with np.errstate(invalid="ignore", over="ignore"):
+            return (x.astype(np.float32) * k.astype(np.float32)).astype(np.float64)
+    if twin is None:
+        return None
+    twin_case, twin_ranges = twin
+    stride = twin_case.fields["y_stride"]
+    codes = row_codes(twin_ranges[twin_case.data["y_range"]], row, stride, case.cols, 4)
+    return decode(codes, FP32)
+
+
+def check_case(case, legal, bound, ranges, figures, twin=None):
     name = OPS.get(case.op, f"OP {case.op:#x}")
     if not case.expect_legal:
         figures.exact(legal == 0, f"{name} {case.label}: model accepts an illegal command")
@@ -422,20 +447,21 @@ def check_case(case, legal, bound, ranges, figures):
     errors = []
     for row in range(case.rows):
         n = int(lengths[row])
-        raw = y_bytes[row * stride: row * stride + case.cols * out_size]
-        codes = np.array([int.from_bytes(raw[i * out_size:(i + 1) * out_size], "little")
-                          for i in range(case.cols)], dtype=np.uint64)
+        codes = row_codes(y_bytes, row, stride, case.cols, out_size)
         x = x_all[row]
+        label = f"{name} {case.label} row {row}"
+        value = None if case.fields["out_fmt"] in (FP32, BF16_FMT) else fp32_values(case, x, row, twin)
         if name == "SOFTMAX_BLOCK":
-            errors.append(check_block_row(case, row, x, n, codes, ranges, figures))
+            errors.append(check_block_row(case, row, x, n, codes, ranges, figures, value))
             continue
         if name == "ROTARY":
             reference = rotary64(case, row, x)
-            errors.append(compare_row(case, codes, reference, case.cols))
+            errors.append(compare_row(case, codes, reference, case.cols, value, figures, label))
             continue
-        reference = reference_row(case, row, x, n)
-        errors.append(compare_row(case, codes, reference, n, direct=(name == "REQUANT")))
-    figures.add(name, np.concatenate(errors), case.label, case.fields["out_fmt"] == FP32)
+        reference = case.outside(row, x, n) if case.outside else reference_row(case, row, x, n)
+        errors.append(compare_row(case, codes, reference, n, value, figures, label))
+    bucket = "outside the range" if case.outside else name
+    figures.add(bucket, np.concatenate(errors), case.label, case.fields["out_fmt"] == FP32)
 
 
 def rotary64(case, row, x):
@@ -452,37 +478,56 @@ def rotary64(case, row, x):
     return y
 
 
-def check_block_row(case, row, x, n, codes, ranges, figures):
+def logit_pair(exact):
+    """FP32 logit and its rounding error, from the exact float64 product."""
+    exact = np.asarray(exact, dtype=np.float64)
+    with np.errstate(over="ignore", invalid="ignore"):
+        value = exact.astype(np.float32).astype(np.float64)
+        residual = np.where(np.isfinite(value), (exact - value).astype(np.float32).astype(np.float64), 0.0)
+    return value, residual
+
+
+def check_block_row(case, row, x, n, codes, ranges, figures, value=None):
     f = case.fields
     state_in = case.data["state"][row]
     state_raw = ranges[case.data["state_range"]][16 * row:16 * row + 16]
-    m_out, l_out, alpha_out, zero_out = np.frombuffer(state_raw, dtype=np.float32).astype(np.float64)
-    m_prev, l_prev = state_in[0], state_in[1]
+    state_bits = np.frombuffer(state_raw, dtype=np.uint32)
+    m_out, l_out, alpha_out, r_out = state_bits.view(np.float32).astype(np.float64)
+    m_prev, l_prev, r_prev = state_in[0], state_in[1], state_in[3]
     s = x[:n] * f["scale"]
-    m_block = np.max(s) if n else -np.inf
-    if np.isnan(m_block) or np.isnan(m_prev):
-        expected_m = np.nan
-    else:
-        expected_m = float(np.float32(max(m_prev, m_block)))
     label = f"SOFTMAX_BLOCK {case.label} row {row}"
-    figures.exact(zero_out == 0.0 and np.float32(zero_out).view(np.uint32) == 0, f"{label}: state word 3 not zero")
-    figures.exact((np.isnan(expected_m) and np.isnan(m_out)) or m_out == expected_m,
-                  f"{label}: m_new {m_out!r}, rounded maximum {expected_m!r}")
-    if np.isnan(expected_m):
+
+    # real running maximum, the previous pair taken as its exact sum
+    prev_real = m_prev if np.isinf(m_prev) else m_prev + r_prev
+    candidates = np.concatenate([[prev_real], s])
+    if np.any(np.isnan(candidates)):
+        real_max = np.nan
+    else:
+        real_max = float(np.max(candidates))
+    expected_m, expected_r = logit_pair(real_max)
+    if np.isnan(real_max):
+        figures.exact(bool(np.all(state_bits == 0x7FC00000)),
+                      f"{label}: NaN state {[hex(int(v)) for v in state_bits]}, not 0x7FC00000")
+    else:
+        figures.exact(m_out == expected_m and r_out == expected_r,
+                      f"{label}: state maximum ({m_out!r}, {r_out!r}), the real maximum gives "
+                      f"({float(expected_m)!r}, {float(expected_r)!r})")
+    if np.isnan(real_max):
         reference = np.full(n, np.nan)
         alpha, l_new = np.nan, np.nan
-    elif m_out == -np.inf:
+    elif real_max == -np.inf:
         reference = np.zeros(n)
         alpha, l_new = 1.0, l_prev
     else:
         with np.errstate(invalid="ignore"):
-            if m_out == np.inf:
+            if real_max == np.inf:
                 reference = (s == np.inf).astype(np.float64)
+                alpha = 1.0 if m_prev == np.inf else 0.0
             else:
-                reference = np.exp(s - m_out)
-            alpha = 1.0 if m_prev == m_out else math.exp(m_prev - m_out)
+                reference = np.exp(s - real_max)
+                alpha = math.exp(prev_real - real_max) if prev_real > -np.inf else 0.0
         l_new = l_prev * alpha + math.fsum(reference)
-    errors = compare_row(case, codes, reference, n)
+    errors = compare_row(case, codes, reference, n, value, figures, label)
     state_errors = ulp_error(np.array([l_out, alpha_out]), np.array([l_new, alpha]))
     return np.concatenate([errors, state_errors])
 
@@ -498,22 +543,21 @@ def check_topk(case, x_all, lengths, y_bytes, stride, figures):
         weight = raw[:, 1].view(np.float32).astype(np.float64)
         label = f"TOPK {case.label} row {row}"
         exact = x_all[row][:n] * f["scale"]
-        ranked_on = exact.astype(np.float32).astype(np.float64)
-        key = np.where(np.isnan(ranked_on), -np.inf, ranked_on)
-        nan_rank = np.isnan(ranked_on).astype(np.int64)
-        order = list(np.lexsort((np.arange(n), -key, nan_rank)))
-        selected = min(k, n)
-        empty = n == 0 or ranked_on[order[0]] == -np.inf
+        value, residual = logit_pair(exact)
+        key = np.where(np.isnan(value), -np.inf, value)
+        nan_rank = np.isnan(value).astype(np.int64)
+        order = list(np.lexsort((np.arange(n), -residual, -key, nan_rank)))
+        ranked = [i for i in order if value[i] != -np.inf][:k]
         expected_index = [0xFFFFFFFF] * k
         expected_weight = np.zeros(k)
-        if not empty:
-            expected_index[:selected] = [int(i) for i in order[:selected]]
+        if ranked:
+            expected_index[:len(ranked)] = [int(i) for i in ranked]
             if np.any(np.isnan(exact)):
-                expected_weight[:selected] = np.nan
+                expected_weight[:len(ranked)] = np.nan
             else:
                 p = softmax64(exact)
-                chosen = p[order[:selected]]
-                expected_weight[:selected] = chosen / math.fsum(chosen)
+                chosen = p[ranked]
+                expected_weight[:len(ranked)] = chosen / math.fsum(chosen)
         figures.exact(list(index) == expected_index, f"{label}: indices {list(index)} expected {expected_index}")
         errors.append(ulp_error(weight, expected_weight))
     figures.add("TOPK", np.concatenate(errors), case.label, True)
@@ -693,6 +737,14 @@ def edge_cases():
     state = np.array([[-np.inf, 0, 0, 0], [2.0, 5.0, 0, 0], [-np.inf, 0, 0, 0], [0.5, 1.0, 0, 0]])
     cases.append(make_case("SOFTMAX_BLOCK", "one or no valid element", representable(x, FP32), scale=0.125,
                            state=state, lengths=masked))
+    nan_state = np.array([[0x7FC00000, f32_bits(1.0), 0, 0], [0xFFC00001, f32_bits(2.0), 0, 0]],
+                         dtype=np.uint32).view(np.float32)
+    case = make_case("SOFTMAX_BLOCK", "no valid element, NaN states", representable(x[:2, :16], FP32),
+                     scale=1.0, state=nan_state, lengths=[0, 0])
+    cases.append(case)
+    cases.append(make_case("SOFTMAX_BLOCK", "attention block of 8 rows of 256",
+                           representable(rng.standard_normal((8, 256)) * 4, FP32), scale=1 / math.sqrt(128),
+                           state=np.stack([np.full(8, -np.inf), np.zeros(8), np.zeros(8), np.zeros(8)], axis=1)))
     cases.append(make_case("TOPK", "one or no valid expert", representable(x[:, :64], FP32), scale=1.0,
                            topk_k=4, lengths=[1, 0, 3, 0]))
     ties = np.array([[2.0, 5.0, 5.0, 1.0, 5.0, -np.inf, 0.0, 5.0],
@@ -743,7 +795,108 @@ def edge_cases():
                            out_fmt=FP8_FMT, out_scale=1.0))
     cases.append(make_case("ADD", "INT8 output", representable(rng.standard_normal((1, 300)) * 100, FP32),
                            x2_values=rng.standard_normal((1, 300)) * 60, out_fmt=INT8, out_scale=0.5))
+    cases += large_logit_cases() + encoding_cases() + masked_expert_cases()
     return cases
+
+
+def large_logit_cases():
+    """Logits whose scaled products round by more than the EXP range."""
+    cases = []
+    rng = np.random.default_rng(1030)
+    root = 1 / math.sqrt(128)
+    cases.append(make_case("SOFTMAX", "one logit of 1e30, scale 0.1", representable([[1e30]], FP32), scale=0.1))
+    pair = representable([[8.59e10, 8.59e10 - 2048]], FP32)
+    for scale in (0.1, root):
+        cases.append(make_case("SOFTMAX", f"pair near 8.59e10, scale {scale:.4g}", pair, scale=scale))
+        cases.append(make_case("TOPK", f"pair near 8.59e10, scale {scale:.4g}", pair, scale=scale, topk_k=2))
+    singles = representable(rng.uniform(2.0 ** 20, 2.0 ** 21, (64, 1)), FP32)
+    cases.append(make_case("SOFTMAX", "single logits 2^20 to 2^21, scale 1/sqrt(128)", singles, scale=root))
+    cases.append(make_case("TOPK", "single logits 2^20 to 2^21, scale 1/sqrt(128)", singles, scale=root,
+                           topk_k=1))
+
+    # rows a few FP32 steps apart at magnitudes 2^20 to 2^120
+    rows = []
+    for exponent in range(20, 121, 5):
+        steps = rng.integers(0, 24, 64)
+        rows.append(np.ldexp(1.0 + steps * 2.0 ** -23, exponent) * rng.choice([1, -1]))
+    big = representable(np.array(rows), FP32)
+    for scale in (0.1, root, 0.7):
+        cases.append(make_case("SOFTMAX", f"large-magnitude rows, scale {scale:.4g}", big, scale=scale))
+        cases.append(make_case("TOPK", f"large-magnitude rows, scale {scale:.4g}", big, scale=scale, topk_k=8))
+        state = np.zeros((big.shape[0], 4))
+        state[:, 0] = -np.inf
+        cases.append(make_case("SOFTMAX_BLOCK", f"large-magnitude rows, scale {scale:.4g}", big, scale=scale,
+                               state=state))
+    block = representable([[1e30, 0.999e30]], FP32)
+    cases.append(make_case("SOFTMAX_BLOCK", "pair near 1e30, scale 0.1", block, scale=0.1,
+                           state=[[-np.inf, 0, 0, 0]]))
+
+    # a later block whose maximum differs from the carried one by its residual only
+    carried = np.float32(1e29)
+    residual = np.float32(np.float64(np.float32(1e30)) * np.float64(np.float32(0.1)) - np.float64(carried))
+    later = representable([[1e30, 0.9999999e30, 1e30]], FP32)
+    cases.append(make_case("SOFTMAX_BLOCK", "carried pair near 1e29, scale 0.1", np.repeat(later, 2, axis=0),
+                           scale=0.1, state=[[carried, 1.0, 0, residual], [carried, 2.5, 0, 0.0]]))
+    return cases
+
+
+def encoding_cases():
+    """FP8 and INT8 outputs whose FP32 value sits on a rounding tie."""
+    cases = []
+    rng = np.random.default_rng(8)
+    one_up = 1 + 2.0 ** -23
+    cases.append(make_case("REQUANT", "INT8 tie after FP32 rounding", representable([[one_up, -one_up]], FP32),
+                           scale=2.5 - 2.0 ** -22, out_fmt=INT8))
+    cases.append(make_case("REQUANT", "FP8 tie after FP32 rounding", representable([[one_up, -one_up]], FP32),
+                           scale=1.0625 - 2.0 ** -23, out_fmt=FP8_FMT))
+    logits = representable(rng.standard_normal((245, 4096)) * 3, FP32)
+    cases.append(make_case("SOFTMAX", "FP8 output, 10^6 elements", logits, scale=0.125, out_fmt=FP8_FMT,
+                           out_scale=448.0))
+    cases.append(make_case("SOFTMAX", "INT8 output", logits[:8], scale=0.125, out_fmt=INT8, out_scale=127.0))
+    return cases
+
+
+def masked_expert_cases():
+    cases = []
+    rng = np.random.default_rng(64)
+    rows = np.array([[1.0, -np.inf, -np.inf, 0.5], [-np.inf, -np.inf, -np.inf, 2.0],
+                     [-np.inf, np.nan, -np.inf, 1.0], [-np.inf] * 4])
+    cases.append(make_case("TOPK", "masked experts", rows, scale=1.0, topk_k=3))
+    logits = rng.standard_normal((32, 64)) * 2
+    logits[rng.random((32, 64)) < 0.9] = -np.inf
+    cases.append(make_case("TOPK", "mostly masked experts", representable(logits, FP32), scale=0.7, topk_k=8))
+    return cases
+
+
+def range_cases():
+    """Rows outside the range of the accuracy target, scored against the
+    values that the definitions give there."""
+    cases = []
+    tiny = np.full((1, 16), 2.0 ** -76)
+    case = make_case("RMSNORM", "squares below the FP32 range", tiny, eps=2.0 ** -149, gain=np.ones(16))
+    case.outside = lambda row, x, n: x[:n] / math.sqrt(2.0 ** -149)
+    cases.append(case)
+    case = make_case("RMSNORM", "sum of squares above the FP32 range", np.full((1, 16), 2.0 ** 65), eps=1e-5,
+                     gain=np.ones(16))
+    case.outside = lambda row, x, n: np.zeros(n)
+    cases.append(case)
+    case = make_case("SOFTMAX", "scaled logits above the FP32 range", representable([[3e38, 2e38, 0.0]], FP32),
+                     scale=2.0)
+    case.outside = lambda row, x, n: np.array([0.5, 0.5, 0.0])
+    cases.append(case)
+    return cases
+
+
+def check_block_window(figures):
+    """One attention block of 8 heads by 256 FP32 scores as one unit."""
+    case = make_case("SOFTMAX_BLOCK", "attention block", np.zeros((8, 256)), scale=0.125,
+                     state=np.zeros((8, 4)))
+    rows = unit_rows(case)
+    cycles = unit_compute("SOFTMAX_BLOCK", 0, 8, 256)
+    figures.exact(rows >= 8, f"SOFTMAX_BLOCK: a unit of 256 FP32 scores holds {rows} rows, not 8")
+    figures.exact(cycles <= BLOCK_WINDOW, f"SOFTMAX_BLOCK: 8 rows of 256 take {cycles} cycles, "
+                  f"above the {BLOCK_WINDOW}-cycle block window")
+    return cycles
 
 
 def illegal_cases():
@@ -779,6 +932,11 @@ def illegal_cases():
                       table=np.ones((1, 64))), "odd head dimension", set_field(4, 16, 16, 63))
     illegal(make_case("REQUANT", "", x, scale=1.0, out_fmt=FP8_FMT), "REQUANT to FP32",
             set_field(3, 12, 2, FP32))
+    for value, text in ((0, "zero"), (0x7F800000, "infinite"), (0x7FC00000, "NaN")):
+        illegal(make_case("SILU", "", x, out_fmt=FP8_FMT, out_scale=1.0), f"OUT_SCALE {text} with FP8 output",
+                set_field(5, 32, 32, value))
+    illegal(make_case("REQUANT", "", x, scale=1.0, out_fmt=INT8), "OUT_SCALE with REQUANT",
+            set_field(5, 32, 32, f32_bits(1.0)))
     illegal(make_case("SOFTMAX", "", np.ones((1, 8200)), scale=1.0), "row above one slot")
     illegal(make_case("SOFTMAX_BLOCK", "", np.ones((1, 8192)), scale=1.0, state=np.zeros((1, 4))),
             "row and state above one slot")
@@ -793,20 +951,44 @@ def illegal_cases():
 # Cycle bound, written separately from the model
 # ============================================================================
 
-COST = {"SOFTMAX": (5, 3, 320), "SOFTMAX_BLOCK": (3, 2, 256), "RMSNORM": (3, 2, 192),
-        "LAYERNORM": (14, 3, 448), "SILU": (3, 1, 128), "GELU": (6, 1, 128), "ROTARY": (4, 1, 64),
-        "DEQUANT": (1, 1, 64), "REQUANT": (1, 1, 64), "ADD": (1, 1, 64), "TOPK": (1, 1, 256)}
-MUL_COST = {0: (1, 1, 64), 1: (4, 1, 128), 2: (7, 1, 128)}
+# S, passes, gap between passes, tail, per-row step
+COST = {"SOFTMAX": (5, 3, 96, 128, 0), "SOFTMAX_BLOCK": (3, 2, 80, 96, 0), "RMSNORM": (3, 2, 96, 96, 0),
+        "LAYERNORM": (14, 3, 160, 128, 0), "SILU": (3, 1, 0, 128, 0), "GELU": (6, 1, 0, 128, 0),
+        "ROTARY": (4, 1, 0, 64, 0), "DEQUANT": (1, 1, 0, 64, 0), "REQUANT": (1, 1, 0, 64, 0),
+        "ADD": (1, 1, 0, 64, 0), "TOPK": (16, 1, 0, 192, 64)}
+MUL_COST = {0: (1, 1, 0, 64, 0), 1: (4, 1, 0, 128, 0), 2: (7, 1, 0, 128, 0)}
+SLOT = 32768
+BLOCK_WINDOW = 512
+
+
+def up64(value):
+    return -(-value // 64) * 64
+
+
+def unit_rows(case):
+    """Rows of one unit of a row operator: the largest power of two up to 16
+    whose rows, and states for SOFTMAX_BLOCK, fit one slot."""
+    row = up64(case.cols * SIZE[case.fields["in_fmt"]])
+    rows = 16
+    while rows > 1:
+        states = 64 * -(-rows // 4) if OPS[case.op] == "SOFTMAX_BLOCK" else 0
+        if rows * row + states <= SLOT:
+            break
+        rows //= 2
+    return rows
+
+
+def unit_compute(name, act, rows, elements):
+    issue, passes, gap, tail, row_step = MUL_COST[act] if name == "MUL" else COST[name]
+    groups = -(-elements // 16)
+    stall = max(0, gap - (rows - 1) * groups)
+    return rows * max(issue * groups, row_step) + (passes - 1) * stall + tail
 
 
 def cycle_bound(case, read_latency=150, write_latency=60):
     f = case.fields
     name = OPS[case.op]
-    issue, passes, latency = MUL_COST[f.get("act", 0)] if name == "MUL" else COST[name]
     cols, rows = case.cols, case.rows
-
-    def up64(value):
-        return -(-value // 64) * 64
 
     preload = 0
     if name in ("RMSNORM", "LAYERNORM") or (name in ("DEQUANT", "REQUANT") and f.get("chan_en")):
@@ -818,31 +1000,33 @@ def cycle_bound(case, read_latency=150, write_latency=60):
     if name == "ROTARY":
         preload += up64(4 * rows)
 
-    if name in ROW_OPS:
-        unit = cols
-    elif name == "ROTARY":
-        unit = 2048 // f["head_dim"] * f["head_dim"]
-    else:
-        unit = 2048
-
     def touched(first, last, size):
         return 64 * (-(-(last * size) // 64) - (first * size) // 64)
 
     loads = []
     computes = []
-    for _ in range(rows):
-        for first in range(0, cols, unit):
-            last = min(cols, first + unit)
-            size = touched(first, last, SIZE[f["in_fmt"]])
-            if name in ("ADD", "MUL"):
-                size += touched(first, last, SIZE[f["in2_fmt"]])
+    if name in ROW_OPS:
+        per_unit = unit_rows(case)
+        for first in range(0, rows, per_unit):
+            count = min(per_unit, rows - first)
+            size = count * touched(0, cols, SIZE[f["in_fmt"]])
             if name == "SOFTMAX_BLOCK":
-                size += 64
-            if name == "ROTARY":
-                table = 4 * f["head_dim"]
-                size += table if table % 64 == 0 else 64 * (-(-table // 64) + 1)
+                size += touched(16 * first, 16 * (first + count), 1)
             loads.append(-(-size // 128))
-            computes.append(issue * -(-(last - first) // 16) + passes * 9 + latency)
+            computes.append(unit_compute(name, f.get("act", 0), count, cols))
+    else:
+        unit = 2048 // f["head_dim"] * f["head_dim"] if name == "ROTARY" else 2048
+        for _ in range(rows):
+            for first in range(0, cols, unit):
+                last = min(cols, first + unit)
+                size = touched(first, last, SIZE[f["in_fmt"]])
+                if name in ("ADD", "MUL"):
+                    size += touched(first, last, SIZE[f["in2_fmt"]])
+                if name == "ROTARY":
+                    table = 4 * f["head_dim"]
+                    size += table if table % 64 == 0 else 64 * (-(-table // 64) + 1)
+                loads.append(-(-size // 128))
+                computes.append(unit_compute(name, f.get("act", 0), 1, last - first))
     total = 64 + read_latency + -(-preload // 128) + loads[0]
     for index in range(len(loads) - 1):
         total += max(computes[index], read_latency + loads[index + 1])
@@ -1024,14 +1208,17 @@ def check_chain(model, folder, figures):
     """Block steps over whole rows against the softmax of the row."""
     rng = np.random.default_rng(4096)
     errors = []
-    for trial, (cols, block, spread) in enumerate(((1000, 256, 3.0), (4096, 256, 8.0), (777, 100, 30.0),
-                                                    (300, 64, 1.0))):
+    # the last trials sit at 10^9 and 10^30, where FP32 steps of the logits exceed the EXP range
+    trials = ((1000, 256, 3.0, 0.0, 0.125), (4096, 256, 8.0, 0.0, 0.125), (777, 100, 30.0, 0.0, 0.125),
+              (300, 64, 1.0, 0.0, 0.125), (1000, 256, 300.0, 1e9, 0.1), (600, 128, 1e24, 1e30, 0.1))
+    for trial, (cols, block, spread, offset, scale) in enumerate(trials):
         rows = 4
-        logits = representable(rng.standard_normal((rows, cols)) * spread, FP32)
+        logits = representable(rng.standard_normal((rows, cols)) * spread + offset, FP32)
         logits[1, :block] = -np.inf
-        logits[2, block:2 * block] += 40.0
-        logits[3, :] = representable(np.linspace(-90, 10, cols), FP32)
-        scale = float(np.float32(0.125))
+        logits[2, block:2 * block] += 40.0 * max(1.0, spread)
+        logits[3, :] = representable(offset + np.linspace(-90, 10, cols) * max(1.0, spread), FP32)
+        logits = representable(logits, FP32)
+        scale = float(np.float32(scale))
         state = np.stack([np.full(rows, -np.inf), np.zeros(rows), np.zeros(rows), np.zeros(rows)], axis=1)
         outputs = []
         alphas = []
@@ -1062,30 +1249,40 @@ def check_chain(model, folder, figures):
 
 def main(argv):
     model = pathlib.Path(argv[1])
-    cases = random_cases() + edge_cases() + illegal_cases()
+    cases = random_cases() + edge_cases() + range_cases() + illegal_cases()
+    twins = {}
+    for index, case in enumerate(cases):
+        if case.expect_legal and OPS[case.op] not in ("REQUANT", "TOPK") and case.fields["out_fmt"] in (FP8_FMT, INT8):
+            arguments = dict(case.arguments, out_fmt=FP32, out_scale=None)
+            twins[index] = make_case(**arguments)
+    twin_list = list(twins.values())
+    cases_run = cases + twin_list
     with tempfile.TemporaryDirectory() as folder:
         case_path = pathlib.Path(folder) / "cases.bin"
         result_path = pathlib.Path(folder) / "results.bin"
-        write_cases(case_path, cases)
+        write_cases(case_path, cases_run)
         run = subprocess.run([str(model), str(case_path), str(result_path)])
         if run.returncode != 0:
             print(f"FAIL model run exited with {run.returncode}")
             print("0 passed, 1 failed")
             return 1
-        results = read_results(result_path, cases)
+        results = read_results(result_path, cases_run)
+        twin_results = dict(zip(twins, results[len(cases):]))
         figures = Figures()
         function_worst = check_functions(model, folder, figures)
         converted = check_fixed(model, folder, figures)
         check_chain(model, folder, figures)
 
-    for case, (legal, bound, ranges) in zip(cases, results):
-        check_case(case, legal, bound, ranges, figures)
+    for index, (case, (legal, bound, ranges)) in enumerate(zip(cases, results)):
+        twin = (twins[index], twin_results[index][2]) if index in twins else None
+        check_case(case, legal, bound, ranges, figures, twin)
+    block_cycles = check_block_window(figures)
 
     passed = 0
     failed = 0
     print(f"{'operator':<20} {'elements':>9} {'<=1 ulp':>9} {'<=2 ulp':>9} {'worst ulp':>10} "
           f"{'worst FP32 out':>15}")
-    for name in [OPS[code] for code in sorted(OPS)] + ["SOFTMAX_BLOCK chain"]:
+    for name in [OPS[code] for code in sorted(OPS)] + ["SOFTMAX_BLOCK chain", "outside the range"]:
         if name not in figures.errors:
             print(f"FAIL {name}: no elements checked")
             failed += 1
@@ -1103,6 +1300,8 @@ def main(argv):
         else:
             print(f"FAIL {name}: {100 * within_one:.3f} % within 1 ulp, worst {worst:.4g} ulp")
             failed += 1
+    print(f"SOFTMAX_BLOCK unit of 8 rows of 256 FP32 scores: {block_cycles} cycles "
+          f"(attention block window {BLOCK_WINDOW})")
     print(f"Fixed-to-FP32 converter: {converted} lane values against exact rounding")
     for name, worst in function_worst.items():
         print(f"{name} against float64: worst {worst:.3f} FP32 ulp")
