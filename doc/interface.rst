@@ -532,8 +532,8 @@ following holds.
   table) and
   ``roundup(4 x ROWS, 64)`` for each of LEN and the positions, counting those
   the command uses, is above 65536.
-* SCALE, where it is used, is zero, infinite or a NaN, or EPS of RMSNORM or
-  LAYERNORM is not positive and finite.
+* SCALE or OUT_SCALE, where it is used, is zero, infinite or a NaN, or EPS of
+  RMSNORM or LAYERNORM is not positive and finite.
 * OUT_FMT of REQUANT is not 2 or 3, or OUT_FMT of TOPK is not 0.
 * For TOPK, COLS is above 64, or TOPK_K is 0, above 8 or above COLS.
 * For ROTARY, HEAD_DIM is 0, odd or above 512, or COLS is not a multiple of
@@ -1066,7 +1066,8 @@ element ``i >= n`` is written as the encoding of +0 in OUT_FMT (all bits
 zero). Except where section 9.2.5 says otherwise, the result ``y`` of an
 element is converted to OUT_FMT by step 4 of the GEMM epilogue (section 8.3),
 with OUT_SCALE for FP8 E4M3 and INT8. OUT_SCALE is used only for those two
-formats and must be zero with FP32 and BF16 output.
+formats and must be zero with FP32 and BF16 output. REQUANT takes no
+OUT_SCALE, so its OUT_SCALE must be zero.
 
 9.2.3 Number handling
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1083,8 +1084,18 @@ unless the result is subnormal or overflows. Infinities and NaN follow IEEE
 754 through each step, except in the cases that sections 9.2.4 and 9.2.5
 list.
 
-``max(a, b)`` is a NaN when either operand is a NaN, and otherwise the larger
-operand, with +0 taken as larger than -0.
+``max(a, b)`` is 0x7FC00000 when either operand is a NaN, and otherwise the
+larger operand, with +0 taken as larger than -0.
+
+A scaled logit is carried as the pair ``(s_i, e_i)`` with ``s_i = x_i (x)
+SCALE`` and its rounding error ``e_i = fma(x_i, SCALE, -s_i)``, which is exact
+unless the product is subnormal. ``e_i`` is +0 when ``s_i`` is infinite or a
+NaN. Pairs are ordered as the exact products they stand for: the pair with
+the larger ``s`` is larger, and for equal ``s`` the pair with the larger
+``e``, with +0 taken as larger than -0 in either word. The maximum of two
+pairs is (0x7FC00000, 0x7FC00000) when either ``s`` is a NaN. The row
+maximum ``(m, r)`` is the maximum of the pairs of the valid elements, formed
+in the order below from partials that start at (-inf, +0).
 
 Sums and maxima over the elements of a row are formed in a fixed order, so
 the result never depends on timing. Element ``i`` goes to partial
@@ -1172,34 +1183,39 @@ Each definition below is for one row with valid length ``n``, input elements
 ``x_i`` (and ``x2_i`` from X2) for ``i < n`` and ``nf``, the FP32 value of
 ``n``. Reductions use the order of section 9.2.3.
 
-**SOFTMAX.** ``s_i = x_i (x) SCALE`` and ``m`` is the maximum of the ``s_i``.
-For each valid element, ``d_i = fma(x_i, SCALE, -m)``, except that ``d_i`` is
-0 when ``m`` is infinite and ``s_i = m``. ``e_i = EXP(d_i)``, ``l`` is the
-plain sum of the ``e_i``, and ``y_i = e_i (x) RECIP(l)``. Because ``d_i`` is
-formed from the exact product, the rounding of ``m`` shifts every ``d_i``
-alike and cancels in the normalization. A row with ``n = 0`` or ``m = -inf``
-is fully masked and every ``y_i`` is +0. A row with ``m`` NaN gives a NaN at
-every valid element. With one valid element, or when ``m = +inf`` and one
-element equals it, that element gives exactly 1.
+**SOFTMAX.** ``(m, r)`` is the row maximum of the scaled logits (section
+9.2.3). For each valid element, ``d_i = fma(x_i, SCALE, -m) (-) r``, except
+that when ``m`` is infinite ``d_i`` is 0 for ``s_i = m`` and -inf otherwise.
+``e_i = EXP(d_i)``, ``l`` is the plain sum of the ``e_i``, and
+``y_i = e_i (x) RECIP(l)``. The largest element gets ``d = 0`` however large
+``m`` is, because its ``fma(x_i, SCALE, -m)`` equals ``r``, and every other
+``d_i`` is its distance to that element rounded once. A row with ``n = 0`` or
+``m = -inf`` is fully masked and every ``y_i`` is +0. A row with ``m`` NaN
+gives a NaN at every valid element. With one valid element, or when
+``m = +inf`` and one element equals it, that element gives exactly 1.
 
 **SOFTMAX_BLOCK** is one step of an online softmax over a row that arrives in
-blocks, as attention uses it. The state of row ``r`` is four FP32 values at
-``AUX_ADDR + 16r``: the running maximum ``m``, the running sum ``l``, the
-rescale factor ``alpha`` and a zero word. Software starts a row with
-``m = -inf`` and ``l = 0``. The step reads ``m_prev`` and ``l_prev``, forms
-``s_i`` as for SOFTMAX, and computes
+blocks, as attention uses it. The state of row ``j`` is four FP32 values at
+``AUX_ADDR + 16j``: the running maximum as the pair ``(m, r)`` in words 0
+and 3, the running sum ``l`` in word 1 and the rescale factor ``alpha`` in
+word 2. Software starts a row with ``m = -inf`` and the other three words
+zero. The step reads ``(m_prev, r_prev)`` and ``l_prev``, forms the pairs of
+the scaled logits as for SOFTMAX, and computes
 
-* ``m_new = max(m_prev, max of the s_i)``,
-* ``alpha = EXP(t)`` with ``t = m_prev (-) m_new``, or ``t = 0`` when
-  ``m_prev = m_new`` (infinities included),
-* ``y_i = e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX against ``m_new``,
+* ``(m_new, r_new)``, the maximum of ``(m_prev, r_prev)`` and the row
+  maximum of the block,
+* ``alpha = EXP(t)`` with ``t = ((m_prev (-) m_new) (+) r_prev) (-) r_new``,
+  or ``t = 0`` when the two pairs are equal (infinities included),
+* ``y_i = e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX against
+  ``(m_new, r_new)``,
 * ``l_new = fma(l_prev, alpha, L)`` with ``L`` the plain sum of the ``e_i``.
 
 It writes ``y_i`` to Y (not normalized) and the state ``(m_new, l_new,
-alpha, 0)``. A reader rescales its running output by ``alpha`` and divides by
-the final ``l``. When ``m_new`` is -inf (nothing valid so far), every
-``y_i`` is +0 and the state written is ``(-inf, l_prev, 1, 0)``. When
-``m_new`` is a NaN, every valid ``y_i`` and the three state values are NaN.
+alpha, r_new)``. A reader rescales its running output by ``alpha`` and
+divides by the final ``l``. When ``m_new`` is -inf (nothing valid so far),
+every ``y_i`` is +0 and the state written is ``(-inf, l_prev, 1, +0)``. When
+``m_new`` is a NaN, every valid ``y_i`` and all four state words are
+0x7FC00000.
 
 **RMSNORM.** ``Q`` is the sum of squares of the ``x_i``,
 ``v = fma(Q, RECIP(nf), EPS)``, ``g = RSQRT(v)`` and
@@ -1255,20 +1271,22 @@ gives 0x7E or 0xFE, and a NaN gives 0x7F or, for INT8, 0.
 by ACT, for the gated feed-forward product.
 
 **TOPK** selects the ``K = TOPK_K`` largest of the ``n`` expert logits of a
-row (``COLS`` at most 64) and their renormalized softmax weights. The
-experts are ranked by ``s_i = x_i (x) SCALE``, larger first, ties (+0 and -0
-included) to the lower index and every NaN below every number. With ``m``
-the ``s_i`` of rank 0, ``e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX,
-``W`` is the sum of the ``e_i`` of ranks 0 to ``K' - 1`` added in rank
-order, ``K' = min(K, n)``, and the weight of the expert ``i`` at rank ``k``
-is ``e_i (x) RECIP(W)``. This equals the softmax over
-all ``n`` experts renormalized over the selected ones, because the common
-denominator cancels. Y row ``r`` holds ``K`` entries of 8 bytes in rank
-order, each the expert index as an unsigned 32-bit value followed by its FP32
-weight. Ranks at or above ``n`` hold index 0xFFFFFFFF and weight +0. A row
-with ``n = 0`` or ``m = -inf`` writes only such entries. Otherwise a NaN in
-any valid logit makes every weight of the row NaN, and the indices still
-follow the ranking. OUT_FMT must be 0.
+row (``COLS`` at most 64) and their renormalized softmax weights. An expert
+whose ``s_i`` is -inf is masked and takes no rank. The others are ranked by
+their pairs ``(s_i, e_i)``, that is by the exact products, larger first,
+ties to the lower index and every NaN below every number. ``K'`` is the
+smaller of ``K`` and the number of ranked experts. With ``(m, r)`` the pair
+of rank 0, ``e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX, ``W`` is the sum
+of the ``e_i`` of ranks 0 to ``K' - 1`` added in rank order, and the weight
+of the expert ``i`` at rank ``k`` is ``e_i (x) RECIP(W)``. This equals the
+softmax over all ``n`` experts renormalized over the selected ones, because
+the common denominator cancels. Y row ``j`` holds ``K`` entries of 8 bytes
+in rank order, each the expert index as an unsigned 32-bit value followed by
+its FP32 weight. Ranks at or above ``K'`` hold index 0xFFFFFFFF and weight
++0, an entry that names no expert, and MOE will dispatch nothing for it. A
+row with no ranked expert writes only such entries. Otherwise a NaN in any
+valid logit makes every weight of the row NaN, and the indices still follow
+the ranking. OUT_FMT must be 0.
 
 9.2.6 Edge cases
 ~~~~~~~~~~~~~~~~
@@ -1280,14 +1298,18 @@ below. They follow from the definitions above.
 Case                                                Result
 =================================================== ===================================================================
 Fully masked row (``n = 0``)                        Every Y element +0 in OUT_FMT. SOFTMAX_BLOCK writes the state
-                                                    ``(m_prev, l_prev, 1, 0)``. TOPK writes index 0xFFFFFFFF and
-                                                    weight +0 at every rank
+                                                    ``(m_prev, l_prev, 1, r_prev)``, or four words 0x7FC00000 when
+                                                    ``m_prev`` is a NaN, and ``(-inf, l_prev, 1, +0)`` when it is
+                                                    -inf. TOPK writes index 0xFFFFFFFF and weight +0 at every rank
 Logits all -inf (SOFTMAX, TOPK)                     As a fully masked row
+Masked expert (TOPK, ``s_i = -inf``)                No rank. The ranks past the last ranked expert hold 0xFFFFFFFF
 One valid element                                   SOFTMAX 1.0, TOPK weight 1.0 at rank 0, LAYERNORM ``B[0]``,
                                                     RMSNORM ``(x (x) RSQRT((x (x) x) (+) EPS)) (x) P[0]``
-Logits near the FP32 limit (``|s_i|`` to 3.4e38)    ``d_i`` formed from the exact product, so the result is as for
-                                                    small logits. A difference that overflows gives ``d_i = -inf``
-                                                    and ``e_i = 0``
+Large logits (``|s_i|`` from 2^32 to 3.4e38)        ``d_i`` taken against the pair ``(m, r)``, so the largest element
+                                                    gets ``d = 0`` and the result is as for small logits. A
+                                                    difference that overflows gives ``d_i = -inf`` and ``e_i = 0``
+Scaled logit beyond the FP32 range                  ``s_i`` is ±inf with ``e_i = +0``, and the element counts as an
+                                                    infinite logit. (3e38, 2e38, 0) at SCALE 2 gives (0.5, 0.5, 0)
 Logit +inf                                          Every +inf element gets ``d_i = 0``, every other element
                                                     ``e_i = 0``
 NaN in a valid element                              SOFTMAX, SOFTMAX_BLOCK, norms and TOPK weights: NaN in the whole
@@ -1296,6 +1318,8 @@ Infinite element in RMSNORM or LAYERNORM            LAYERNORM gives NaN in the w
                                                     infinite element and ±0 at the finite ones (``g`` = 0)
 Row sum of squares above the FP32 range             ``g`` = 0, so RMSNORM and LAYERNORM give ±0 (or ``B[i]``) at
                                                     every finite element
+Squares below the FP32 range                        Rounded to +0 in the sum. Sixteen RMSNORM elements of 2^-76 with
+                                                    EPS 2^-149 give ``x_i (x) RSQRT(EPS) (x) P[i]``
 Subnormal inputs and results                        Kept. EXP results below 2^-126 are rounded once by ``ldexp``
 FP8 E4M3 input 0x7E, 0xFE                           ±448. 0x7F and 0xFF are NaN
 FP8 E4M3 output at 448, past 448, or infinite       0x7E (0xFE when negative)
@@ -1308,17 +1332,29 @@ BF16 output beyond the BF16 range                   ±inf, as in section 8.3
 
 Each PU loads P, B, LEN and the positions once per work item into its
 activation buffer, as reserved reads, before the first row. The rows are then
-processed in units, in order. A unit is a whole row for the row operators,
-and at most 2,048 elements of a row for the element-wise operators and ROTARY
-(whole heads for ROTARY). The sources of a unit (its X and X2 elements, the
-state of its row and, for ROTARY, the table row of its position) land by
-reserved reads in one of two 32 KB slots of the accumulator buffer, so that
-the next unit loads while the current one computes. The vector core reads the unit from its slot once per pass and
-streams the results of the last pass through the output converters to the
-write coalescer. No result is written back to a buffer.
+processed in units, in order. The sources of a unit (its X and X2 elements,
+the states of its rows and, for ROTARY, the table row of its position) land
+by reserved reads in one of two 32 KB slots of the accumulator buffer, so
+that the next unit loads while the current one computes. The vector core
+reads the unit from its slot once per pass and streams the results of the
+last pass through the output converters to the write coalescer. No result is
+written back to a buffer.
+
+A unit of a row operator holds ``R`` consecutive whole rows, starting at a
+row that is a multiple of ``R``. ``R`` is the largest of 16, 8, 4, 2 and 1
+for which ``R x roundup(COLS x isize, 64)`` bytes, plus ``64 x ceil(R / 4)``
+bytes of states for SOFTMAX_BLOCK, fit one slot, and the last unit holds the
+rows that remain. Each pass runs over every row of the unit before the next
+pass starts, so the scalar steps of one row overlap the issue of the others.
+A unit of an element-wise operator is exactly 2,048 elements of one row, and
+the last unit of a row holds the rest. A unit of ROTARY is the largest number
+of whole heads that fits in 2,048 elements, and the last unit of a row holds
+the rest.
 
 Every byte of X, X2, P, B, LEN, the positions and the states that the
-command uses is read exactly once per PU, rounded to whole 64-byte beats. A
+command uses is read exactly once per PU, rounded to whole 64-byte beats.
+The X and X2 bytes of all COLS elements of a row are read whatever its valid
+length. The states of a unit's rows are read in the beats that they touch. A
 rotary table row is read once for every unit that uses it. The command writes the COLS elements of each Y row (the
 TOPK entries for TOPK) and, for SOFTMAX_BLOCK, the 16 state bytes of each
 row, and no other byte.
@@ -1329,15 +1365,43 @@ row, and no other byte.
 The definitions above are bit exact, and the reference model follows them.
 Against the real-valued operator computed in float64 from the same inputs,
 every operator must be within 1 BF16 ulp on 99.9 % of the elements of every
-test and within 2 BF16 ulp on all of them. The ulp is that of BF16 at the
-float64 result, 2^-133 for results below the smallest normal BF16 value, and
-an FP32 output counts its distance to the float64 result in that unit. A NaN
-or an infinity must be matched exactly. For FP8 E4M3 and INT8 outputs the
-float64 result is first encoded by the same rule, so any difference of code
-is a miss. For SOFTMAX_BLOCK the float64 reference takes
-the written ``m_new`` as its maximum, because the output is not normalized,
-and ``m_new`` itself must equal the rounded maximum exactly. TOPK indices must
-match the float64 ranking of the same ``s_i`` exactly.
+test and within 2 BF16 ulp on all of them, for inputs in the range given
+below. The ulp is that of BF16 at the float64 result, 2^-133 for results
+below the smallest normal BF16 value, and an FP32 output counts its distance
+to the float64 result in that unit. A NaN or an infinity must be matched
+exactly.
+
+An FP8 E4M3 or INT8 element is scored on the FP32 value that its definition
+encodes, ``y (x) OUT_SCALE`` (``y_i`` itself for REQUANT), against the
+float64 result times OUT_SCALE. Its code must be the encoding of that FP32
+value by step 4 of section 8.3. The encoding is not scored, because one
+rounding to 3 or 4 significant bits can move a value that lies within a
+fraction of an FP32 ulp of a tie by a whole code.
+
+For SOFTMAX_BLOCK the float64 reference takes as its maximum the largest of
+``m_prev + r_prev`` and the exact products ``x_i x SCALE``, because the
+output is not normalized. The written ``m_new`` must be that maximum rounded
+to FP32, and ``r_new`` the rest rounded to FP32. TOPK indices must match the
+ranking of the exact products exactly.
+
+The target applies to the inputs listed in the table below. Infinite and NaN
+inputs are in the range, and their results are matched exactly.
+
+================================= ==============================================================================
+Operator                          Range of the accuracy target
+================================= ==============================================================================
+SOFTMAX, SOFTMAX_BLOCK, TOPK      Every finite ``x_i x SCALE`` rounds to a finite FP32 value
+RMSNORM                           The mean of the ``x_i^2`` is at most 2^110, and with EPS added at least 2^-120
+LAYERNORM                         Every ``|x_i|`` is at most 2^110. The mean of the squared deviations from the
+                                  mean is at most 2^110, and with EPS added at least 2^-120
+Every operator                    The float64 result, times OUT_SCALE for FP8 and INT8 output, is infinite, a NaN
+                                  or below the overflow threshold of FP32 (of BF16 for BF16 output)
+================================= ==============================================================================
+
+Outside this range the definitions still give every bit of the result, and
+tests compare such elements with the values that the definitions give (the
+cases of section 9.2.6 with squares below or above the FP32 range and scaled
+logits beyond it) to the same number of ulps.
 
 9.3 REDUCE
 ----------
@@ -1691,41 +1755,64 @@ Term        Value
 ``Tpre``    ``ceil(Bpre / 128)``, with ``Bpre`` the bytes of P, B, LEN and the positions that the command uses,
             each rounded up to a multiple of 64
 ``Tld(u)``  ``ceil(Bu / 128)``, with ``Bu`` the bytes of the 64-byte beats that unit ``u``'s X and X2 elements
-            touch, 64 bytes for its state and, for ROTARY, ``64 x (ceil(4 HEAD_DIM / 64) + 1)`` bytes for its
-            table row, or ``4 HEAD_DIM`` when that is a multiple of 64
-``Tu(u)``   ``S x ceil(e / 16) + Np x 9 + L``, with ``e`` the elements of the unit and ``S``, ``Np`` and ``L`` from
-            the table below
+            and the states of its rows touch and, for ROTARY, ``64 x (ceil(4 HEAD_DIM / 64) + 1)`` bytes for
+            its table row, or ``4 HEAD_DIM`` when that is a multiple of 64. For ADD and MUL, ``Bu`` is twice
+            the larger of the beats of X and of X2, because each source lands through its own read port
+``Tu(u)``   ``R x max(S x G, Lrow) + (Np - 1) x max(0, Lg - (R - 1) x G) + Lt``, with ``R`` the rows of the
+            unit (1 for element-wise operators and ROTARY), ``G = ceil(e / 16)`` for ``e`` the elements of
+            one of its rows, and ``S``, ``Np``, ``Lg``, ``Lt`` and ``Lrow`` from the table below
 =========== ==================================================================================================
 
 ``S`` is the number of lane issue cycles per 16 elements, summed over the
-passes, ``Np`` the number of passes and ``L`` the latency that the passes and
-the per-row scalar steps add. Every pass starts with a read of the
-accumulator buffer, which waits at most 9 cycles (the round-robin bound of
-the buffer with no priority client, Microarchitecture section 7.2), and the
-``Np x 9`` term charges that wait. The values are given per operator.
+passes, and ``Np`` the number of passes. ``Lg`` is the latency from the last
+issue of a row in one pass to the first issue of that row in the next, which
+covers the reduction tree and the scalar step. It is hidden when the other
+rows of the unit take at least as long to issue. ``Lt`` is the latency of
+the last pass to the output converters, and ``Lrow`` the per-row scalar step
+of TOPK, which overlaps the next row. For TOPK, ``S`` = 16 because the
+streaming top-k unit takes one candidate per cycle. The values are given per
+operator.
 
-================= ========= ==== ======
-OP                ``S``     Np   ``L``
-================= ========= ==== ======
-SOFTMAX           5         3    320
-SOFTMAX_BLOCK     3         2    256
-RMSNORM           3         2    192
-LAYERNORM         14        3    448
-SILU              3         1    128
-GELU              6         1    128
-ROTARY            4         1    64
-DEQUANT           1         1    64
-REQUANT           1         1    64
-ADD               1         1    64
-MUL, ACT 0        1         1    64
-MUL, ACT 1        4         1    128
-MUL, ACT 2        7         1    128
-TOPK              1         1    256
-================= ========= ==== ======
+================= ========= ==== ====== ====== ======
+OP                ``S``     Np   ``Lg`` ``Lt`` Lrow
+================= ========= ==== ====== ====== ======
+SOFTMAX           5         3    96     128    0
+SOFTMAX_BLOCK     3         2    80     96     0
+RMSNORM           3         2    96     96     0
+LAYERNORM         14        3    160    128    0
+SILU              3         1    0      128    0
+GELU              6         1    0      128    0
+ROTARY            4         1    0      64     0
+DEQUANT           1         1    0      64     0
+REQUANT           1         1    0      64     0
+ADD               1         1    0      64     0
+MUL, ACT 0        1         1    0      64     0
+MUL, ACT 1        4         1    0      128    0
+MUL, ACT 2        7         1    0      128    0
+TOPK              16        1    0      192    64
+================= ========= ==== ====== ====== ======
 
 The bound assumes that during a VECTOR work item only the DMA landing ports
-and the vector core use the accumulator buffer. They need at most 128 and
-128 bytes per cycle, which the buffer's 256 bytes per cycle carry.
+and the vector core use the accumulator buffer, and that no read of the work
+item finds a correctable error. The landing ports write only the banks of
+the slot that is loading and the lane read port reads only those of the slot
+that computes (Microarchitecture, section 7.2), so the lane read is granted
+in the cycle it asks and no wait is charged. Each corrected error adds at
+most two cycles, the scrub of its row.
+
+One attention block of a GQA group is SOFTMAX_BLOCK on 8 rows of 256 FP32
+scores. The rows fill one unit (``R`` = 8, ``G`` = 16), so
+``Tu = 8 x 48 + max(0, 80 - 112) + 96 = 480`` cycles, within the 512 cycles
+in which the array streams the block's 32 KB of K and 32 KB of V at 128 bytes
+per cycle. The same block as eight one-row units would take
+``8 x (48 + 80 + 96) = 1,792`` cycles.
+
+An element-wise operator loads one unit ahead, so each of its units after
+the first takes at least ``Lr + Tld(u + 1)`` cycles. With ``Lr`` = 150,
+ADD of 8 rows of 4,096 FP32 values to FP32 values has 16 units of 16 KB and
+a bound of 4,844 cycles, where the port time of its 256 KB is 2,048 cycles.
+TOPK of 8 rows of 64 experts, one decode batch of MoE gating, is one unit
+and has a bound of 1,074 cycles.
 
 13 Targets
 ==========

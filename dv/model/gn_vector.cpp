@@ -792,7 +792,8 @@ uint64_t vector_bound(const VectorBody& body, uint32_t read_latency, uint32_t wr
         const uint32_t last  = std::min(body.cols, first + unit_elems);
         uint64_t       bytes = 64 * beats(first * x_size, last * x_size);
         if (uses.x2) {
-          bytes += 64 * beats(first * x2_size, last * x2_size);
+          // X and X2 land through their own read ports
+          bytes = 2 * std::max(bytes, 64 * beats(first * x2_size, last * x2_size));
         }
         if (uses.table) {
           const uint64_t table_bytes = 4ull * body.head_dim;

@@ -1021,7 +1021,7 @@ def cycle_bound(case, read_latency=150, write_latency=60):
                 last = min(cols, first + unit)
                 size = touched(first, last, SIZE[f["in_fmt"]])
                 if name in ("ADD", "MUL"):
-                    size += touched(first, last, SIZE[f["in2_fmt"]])
+                    size = 2 * max(size, touched(first, last, SIZE[f["in2_fmt"]]))
                 if name == "ROTARY":
                     table = 4 * f["head_dim"]
                     size += table if table % 64 == 0 else 64 * (-(-table // 64) + 1)
