@@ -272,8 +272,14 @@ buffer) and 12,288 BF16 elements (illegal). The hand count of the latencies,
 in which the levels of each reduction tree overlap, gave about 235 cycles for
 SOFTMAX, 150 for SOFTMAX_BLOCK, 125 for RMSNORM, 385 for LAYERNORM and 215 for
 TOPK, each within its ``L``. The cases that the text could not carry are
-listed in the table. The specification has not been changed, so every fix
-below is proposed.
+listed in the table. The specification and the reference model were then
+changed for every finding except 9, and each fix column says where the text
+now handles the case. The new cases of ``make test-vec-accuracy`` were run
+on the reference model as it was before the change. Those of findings 1, 2,
+7, 10, 11 and 12 failed there, except the pair near 8.59e10 at SCALE
+1/sqrt(128), which passed. Those of findings 3 and 6 test the scoring rule,
+not the model, and failed when scored by the old rule. Every case passes on
+the changed model.
 
 .. list-table::
    :header-rows: 1
@@ -287,60 +293,60 @@ below is proposed.
    * - 1
      - SOFTMAX, SOFTMAX_BLOCK and TOPK subtract the rounded maximum ``m`` from the exact product, so the largest element gets ``d`` equal to the rounding error of its product, up to half an FP32 ulp of ``m``. From ``|m|`` of 2^32 on, that can exceed 128, and EXP then gives +inf or +0. One valid logit of 1e30 at SCALE 0.1 gives NaN where sections 9.2.5 and 9.2.6 promise exactly 1, and so does a row of 8.59e10 and 8.59e10 - 2048. TOPK weights of such rows are NaN. SOFTMAX_BLOCK on (1e30, 0.999e30) writes y = (+inf, 0) and the state (1e29, +inf, 0), which section 9.2.8 accepts because its reference takes the written ``m_new``. At SCALE 1/sqrt(128), single logits between 2^20 and 2^21 gave 0.99999994 in 7 of 64 rows (smaller logits were not tried). The near-limit cases of the check use only the scales 1, 0.5 and 0.0625, whose products are exact, and its case at scale 0.7 stays near 10^6.
      - High
-     - Proposed. Carry the maximum as the pair ``(m, r)`` with ``r = fma(x_max, SCALE, -m)``, form ``d_i = fma(x_i, SCALE, -m) (-) r``, keep ``r`` in the fourth state word of SOFTMAX_BLOCK, and score SOFTMAX_BLOCK against the real maximum.
-     - Large logits at SCALE 0.1 and 1/sqrt(128) for SOFTMAX, SOFTMAX_BLOCK and TOPK (test-vec-accuracy), test not yet written
+     - Fixed as proposed, with ``r`` found without a tie rule. Every scaled logit is carried as the pair ``(s_i, e_i)`` with ``e_i = fma(x_i, SCALE, -s_i)``, and the row maximum ``(m, r)`` is the maximum of the pairs, which orders as the exact products (interface specification, section 9.2.3). SOFTMAX forms ``d_i = fma(x_i, SCALE, -m) (-) r`` (section 9.2.5), SOFTMAX_BLOCK keeps ``r`` in state word 3 and forms ``alpha`` from both pairs, and TOPK ranks by the pairs. Section 9.2.8 scores SOFTMAX_BLOCK against the real maximum and requires the written pair exactly. The subtraction of ``r`` runs in the input stage of the special-function unit, so ``S`` is unchanged (Microarchitecture, section 7.5).
+     - test-vec-accuracy cases "one logit of 1e30, scale 0.1", "pair near 8.59e10" at SCALE 0.1 and 1/sqrt(128) (SOFTMAX and TOPK), "single logits 2^20 to 2^21, scale 1/sqrt(128)", "large-magnitude rows" at SCALE 0.1, 1/sqrt(128) and 0.7 (SOFTMAX, SOFTMAX_BLOCK and TOPK), "pair near 1e30, scale 0.1", "carried pair near 1e29, scale 0.1", and the SOFTMAX_BLOCK chains at 10^9 and 10^30. An exact check that one valid SOFTMAX element, or one selected TOPK expert, gives 1.0 also failed before on random TOPK rows with K = 1 at SCALE 0.7
    * - 2
      - Attention is to use the SOFTMAX_BLOCK passes, but every row runs its passes and scalar steps alone. One block of 8 heads by 256 scores costs ``8 x (3 x 16 + 2 x 9 + 256) = 2,576`` cycles of vector work against the 512 cycles in which the array runs the block's QK and PV tiles (a 32 KB K block and a 32 KB V block at 128 B per cycle), the window that the 256-token block of row 12 of section 2 was chosen to give. Over 16 blocks that is about 41,000 cycles against the 9,400-cycle target. The 9-cycle waits and the latency ``L`` are paid per row, and the issue cycles alone are 384.
      - High
-     - Proposed. Let one unit hold several rows and run each pass over all of them before the scalar steps, so that the latency is paid once per block, and give the per-block bound in section 12.2.
-     - Cycle-model check of SOFTMAX_BLOCK on 8 rows of 256 within 512 cycles, and the attention target run, test not yet written
+     - Fixed as proposed. A unit of a row operator holds up to 16 whole rows (section 9.2.7), each pass runs over all of them, and section 12.2 charges the gap between passes only where the other rows do not hide it. The block of 8 rows of 256 FP32 scores is one unit of 480 cycles, which section 12.2 states against the 512-cycle window.
+     - test-vec-accuracy: the SOFTMAX_BLOCK block-window check (480 cycles) and the case "attention block of 8 rows of 256", whose model bound is compared with the check's own reading of section 12.2. The attention target run needs the ATTENTION command, which is not built
    * - 3
      - For FP8 and INT8 outputs section 9.2.8 calls any difference of code from the encoded float64 result a miss, yet the bit-exact definition rounds ``y x OUT_SCALE`` to FP32 before encoding. REQUANT to INT8 of x = 1 + 2^-23 at SCALE 2.5 - 2^-22 has the exact product 2.5 + 2^-24 - 2^-45, which rounds to 2.5 and then to code 2, where float64 gives 3 (scored 64 ulp). REQUANT to FP8 at SCALE 1.0625 - 2^-23 misses by one code (scored 16 ulp). SOFTMAX with FP8 output on 48 random rows of 4,096 missed on 1 of 196,608 elements, so the rule of 2 ulp on all elements fails as soon as a run is long enough.
      - High
-     - Proposed. Score an FP8 or INT8 element on the FP32 value ``y x OUT_SCALE`` against float64 in the usual unit, and require its code to be the encoding of that FP32 value.
-     - The two REQUANT ties above and a SOFTMAX FP8 run of 10^6 elements (test-vec-accuracy), test not yet written
+     - Fixed as proposed. Section 9.2.8 scores an FP8 or INT8 element on its FP32 value ``y (x) OUT_SCALE`` (``y_i`` for REQUANT) in BF16 ulps, and requires its code to be the encoding of that value by step 4 of section 8.3. The accuracy target itself is unchanged.
+     - test-vec-accuracy cases "INT8 tie after FP32 rounding", "FP8 tie after FP32 rounding", "FP8 output, 10^6 elements" (SOFTMAX, 1,003,520 elements) and "INT8 output", each checked against an FP32 run of the same case
    * - 4
      - The vector bound charges one 9-cycle wait per pass and says that 128 B per cycle of landing and 128 B per cycle of lane reads fit the buffer's 256. The buffer gives a round-robin port only one grant in every ``2 Nrr`` = 10 counted cycles, the client table of Microarchitecture section 7.2 offers the lane reads only the epilogue's result port, and nothing keeps the two 32 KB slots in separate banks. ADD of FP32 and FP32 reads four banks per cycle while the two landing ports write two banks each, so every bank is needed every cycle, and a bank conflict stalls the lane read. By the stated rules a pass of 128 reads takes up to 1,280 cycles, not 137. Scrubs add up to two cycles per bank.
      - Medium
-     - Proposed. Place slot ``s`` in banks ``4s`` to ``4s + 3``, so that landing and lane reads never share a bank, give the lane read its own port in the client table, and derive the wait from those rules.
-     - ``gn_bankbuf`` unit test with the lane read and both landing ports at full rate and an assertion on the lane-read wait (test-mem), test not yet written
+     - Fixed with the proposed placement, but the lane read keeps port 10, which no other client uses during a VECTOR work item. Slot ``s`` occupies banks ``4s`` to ``4s + 3``, landing port ``p`` writes only banks ``4s + 2p`` and ``4s + 2p + 1`` of the loading slot, and X and X2 land through different ports (Microarchitecture, section 7.2). Section 12.2 therefore charges no wait and states that each corrected error adds at most two cycles. ADD and MUL load at the rate of the busier port.
+     - Not yet covered. The ``gn_bankbuf`` test of the lane read with both landing ports at full rate needs the vector core RTL. The load term is checked in test-vec-accuracy on every ADD and MUL case, including mixed formats
    * - 5
      - Units are loaded only one ahead, so the read latency is exposed on every unit, not only on short ones. ADD of 8 rows of 4,096 FP32 and FP32 takes ``max(201, 150 + 128) = 278`` cycles per 2,048-element unit and has a bound of 4,853 cycles, where its 256 KB need 2,048 cycles of port time. TOPK of 8 rows of 64, one decode batch of MoE gating, has a bound of 2,508 cycles because each row pays the 256-cycle latency alone.
      - Medium
-     - Proposed. Issue the loads of the next units as soon as slot space frees (four slots of 16 KB for the element-wise operators), let short rows share a unit, and restate the bound as the read latency plus the larger of the summed load and compute times.
-     - Cycle-model checks of ADD on 8 rows of 4,096 and TOPK on 8 rows of 64 against a streaming bound, test not yet written
+     - Fixed in part. Short rows of the row operators share a unit (section 9.2.7), so TOPK of 8 rows of 64 is one unit with a bound of 1,074 cycles. Element-wise units are still loaded one ahead, because smaller slots would break the bank placement of finding 4, and section 12.2 now states the cost (ADD of 8 rows of 4,096 at 4,844 cycles against 2,048 of port time). It is listed as a known issue.
+     - test-vec-accuracy compares the model's bound with the check's reading of section 12.2 on every legal case, including multi-row TOPK units. No streaming bound for element-wise operators exists to test
    * - 6
      - Section 9.2.8 asks for 2 ulp on every element of every test but states no input range, and legal rows miss it. RMSNORM of sixteen elements of 2^-76 with EPS 2^-149 squares them to zero and gives 0.354 against 0.333 (10.4 ulp on every element). RMSNORM at 2^65 overflows the sum of squares and gives 0 against 1 (128 ulp), which section 9.2.6 prescribes. SOFTMAX of (3e38, 2e38, 0) at SCALE 2 gives 0.5 and 0.5 against 1 and 0. The known-issues list names the last two but no test reaches them.
      - Medium
-     - Proposed. Scale each norm row by a power of two from the largest exponent found in pass 1 before squaring, or state in section 9.2.8 the range of inputs, EPS and scaled logits over which the bound applies.
-     - RMSNORM at 2^-76 with EPS 2^-149 and at 2^65, SOFTMAX with scaled overflow (test-vec-accuracy), test not yet written
+     - Fixed by the second proposal. Section 9.2.8 gives the range of the accuracy target in a table (scaled logits that round to finite values, mean squares between 2^-120 and 2^110 with EPS, results below the overflow threshold), and section 9.2.6 lists the results outside it that tests check. The row scaling was not adopted, and the loss is listed as a known issue.
+     - test-vec-accuracy cases "squares below the FP32 range", "sum of squares above the FP32 range" (RMSNORM) and "scaled logits above the FP32 range" (SOFTMAX), scored against the values of section 9.2.6 and printed as "outside the range"
    * - 7
      - TOPK ranks a logit of -inf as an expert. A row (1, -inf, -inf, 0.5) with TOPK_K = 3 gives experts 0, 3 and 1, the last with weight 0, so a masked expert reaches the MoE dispatcher and its FFN runs for nothing. A fully masked row and a rank at or above ``n`` give 0xFFFFFFFF instead.
      - Medium
-     - Proposed. Give every rank whose ``s_i`` is -inf index 0xFFFFFFFF and weight +0, and have MOE dispatch skip that index.
-     - TOPK with masked experts (test-vec-accuracy) and a top-level MOE with a masked expert, test not yet written
+     - Fixed as proposed. An expert whose ``s_i`` is -inf takes no rank, and ranks past the last ranked expert hold 0xFFFFFFFF and +0, which names no expert for MOE (section 9.2.5 and the edge cases of section 9.2.6).
+     - test-vec-accuracy cases "masked experts" (the row of the finding and three others) and "mostly masked experts". The top-level MOE test needs the MOE command, which is not built
    * - 8
      - Each of the 16 lanes gets EXP, RECIP and RSQRT at one argument per cycle, which is 15 FP32 operations with their own stages in each lane and 240 per PU beyond the lane's own multiplier and fused multiply-add, with no area or timing estimate at 2.6 ns. RSQRT is used only in the scalar step of the norms on lane 0, and no pass needs more than two special functions in three issue cycles (SILU, EXP and RECIP at ``S`` = 3).
      - Medium
-     - Proposed. Keep RSQRT on lane 0 only, size the per-lane EXP and RECIP datapath to two results per lane in three cycles, and synthesize it before the ``S`` values are fixed.
-     - make synth of the vector core at the stated clock, run not yet possible
+     - Fixed in the text. Microarchitecture, section 7.5, states as its own choice one EXP or RECIP argument per lane per cycle and RSQRT on lane 0 only. It has not been synthesized, which is listed as a known issue.
+     - make synth of the vector core at 2.6 ns, not possible until the vector core RTL exists
    * - 9
      - TOPK always renormalizes over the selected experts, so top-1 gating gives weight 1.0 for every token. Gating that scales an expert by its softmax probability over all experts, with top-1 or without renormalization, cannot be expressed.
      - Low
-     - Proposed. Add a body bit that selects the weight ``e_i (x) RECIP(l)`` with ``l`` the sum over all ``n`` experts, at the cost of one more pass.
-     - TOPK with each weighting (test-vec-accuracy), test not yet written
+     - Not fixed. The proposed body bit remains open and is listed as a known issue.
+     - None
    * - 10
      - SOFTMAX_BLOCK with ``n`` = 0 and a NaN ``m_prev`` writes (NaN, NaN, NaN, 0) by section 9.2.5, and the model does so, but the table of section 9.2.6 gives ``(m_prev, l_prev, 1, 0)``. ``max`` returns "a NaN" without its bits, so a state word holding a NaN other than 0x7FC00000 leaves the written ``m_new`` undefined.
      - Low
-     - Proposed. Except a NaN ``m_prev`` in the edge-case row, and let ``max`` return 0x7FC00000.
-     - SOFTMAX_BLOCK with ``n`` = 0 and NaN states of two encodings (test-vec-accuracy), test not yet written
+     - Fixed as proposed. ``max`` returns 0x7FC00000 (section 9.2.3), a NaN maximum writes all four state words as 0x7FC00000 (section 9.2.5), and the edge-case row for ``n`` = 0 names the NaN and -inf states (section 9.2.6).
+     - test-vec-accuracy case "no valid element, NaN states" with states 0x7FC00000 and 0xFFC00001, checked to the bit
    * - 11
      - OUT_SCALE of 0, infinity or NaN is legal with FP8 or INT8 output (SILU to FP8 with OUT_SCALE 0 writes 0x00 everywhere, with a NaN 0x7F), while REQUANT with a nonzero OUT_SCALE is illegal although section 9.2.2 says that OUT_SCALE is used for those two formats.
      - Low
-     - Proposed. Apply the SCALE rule of section 6.5 to OUT_SCALE where it is used, and say in section 9.2.2 that REQUANT takes no OUT_SCALE.
-     - Further illegal bodies in the legality sample (test-vec-accuracy), test not yet written
+     - Fixed as proposed in sections 6.5 and 9.2.2.
+     - test-vec-accuracy illegal bodies "OUT_SCALE zero", "infinite" and "NaN with FP8 output" and "OUT_SCALE with REQUANT"
    * - 12
      - Section 9.2.7 reads every state byte once per PU in whole beats, but the bound charges 64 bytes of state for every row, so the beat that holds the states of rows 0 to 3 is loaded four times. Element-wise units are "at most 2,048 elements" while the model and the check split at exactly 2,048 (whole heads for ROTARY), and the text does not say whether X bytes past ``LEN`` are read, which the bound counts.
      - Low
-     - Proposed. State the unit split and that whole rows of COLS elements are read, and count the state beats per row in section 9.2.7.
-     - Top-level VECTOR tests that compare the HBM byte counters with the model, test not yet written
+     - Fixed as proposed. Section 9.2.7 gives the exact unit split, says that all COLS elements of a row are read whatever its valid length, and reads the states of a unit's rows in the beats they touch, which ``Tld`` of section 12.2 counts.
+     - test-vec-accuracy compares the model's bound, which counts these bytes, with the check's reading of section 12.2. The HBM byte counters need the vector core RTL

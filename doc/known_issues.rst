@@ -77,19 +77,25 @@ not depend on them until it does.
    * - ECC-flagged flit leaving a link member unpoisoned
      - Not analysed.
    * - Vector cycle bound constants
-     - The issue cycles ``S`` of section 12.2 follow from the operation counts of the definitions, but the latencies ``L`` are estimates made without RTL or a cycle-level model, and the bound assumes that the DMA landing and the vector core never delay each other beyond the 9-cycle wait charged once per pass. Both are to be confirmed when the vector core is built.
+     - The issue cycles ``S`` of section 12.2 follow from the operation counts of the definitions, but the latencies ``Lg``, ``Lt`` and ``Lrow`` are estimates made without RTL or a cycle-level model. A hand count of the single-row latencies gave about 150 cycles for SOFTMAX_BLOCK against ``Lg + Lt`` = 176, so the 480-cycle attention block leaves 32 cycles of the 512-cycle window. The bound charges no wait for the lane read, which rests on the bank placement of Microarchitecture section 7.2 and on no corrected error being found. These are to be confirmed when the vector core is built.
    * - Size of the special-function unit
-     - The definitions of EXP, RECIP and RSQRT take eight, three and four dependent FP32 operations. Evaluating them at one argument per lane per cycle needs their own pipelined FP32 stages in each of the 16 lanes, whose area and timing have not been estimated.
+     - Each lane gets one EXP or RECIP argument per cycle and RSQRT is built on lane 0 only (Microarchitecture, section 7.5). EXP alone still takes eight dependent FP32 operations, and the input stage adds a subtraction. The 16 units have not been synthesized, so their area and whether they close at 2.6 ns are unknown.
    * - Scaled logits beyond the FP32 range
-     - SOFTMAX, SOFTMAX_BLOCK and TOPK round ``x_i x SCALE`` to FP32, so a product above the FP32 range becomes +inf and the result departs from the real softmax, which still orders such logits. The accuracy check keeps ``|x_i x SCALE|`` within the FP32 range.
-   * - Norm rows whose sum of squares overflows
-     - RMSNORM and LAYERNORM give ±0 (LAYERNORM ``B[i]``) at every element of a row whose FP32 sum of squares overflows (elements near 2^64 and above), where the real operator is finite. No test reaches this.
+     - SOFTMAX, SOFTMAX_BLOCK and TOPK round ``x_i x SCALE`` to FP32, so a product above the FP32 range becomes infinite and the result departs from the real softmax, which still orders such logits. Such rows are outside the range of the accuracy target, and the check compares one of them, (3e38, 2e38, 0) at SCALE 2, with the (0.5, 0.5, 0) that the definition gives.
+   * - Norm rows outside the FP32 range
+     - RMSNORM and LAYERNORM give ±0 (LAYERNORM ``B[i]``) at every element of a row whose FP32 sum of squares overflows (elements near 2^64 and above), where the real operator is finite, and lose squares below 2^-149, so sixteen RMSNORM elements of 2^-76 with EPS 2^-149 give 0.354 where the real operator gives 0.333. Such rows are outside the range of the accuracy target. Scaling each row by a power of two before squaring, which the review proposed as the other fix, would remove both at the cost of a pass and was not adopted.
+   * - Element-wise operators are bound by the read latency
+     - Element-wise units are loaded one ahead in two 32 KB slots, so each unit after the first takes at least ``Lr`` plus its load. ADD of 8 rows of 4,096 FP32 values to FP32 values has a bound of 4,844 cycles against 2,048 cycles of port time. Loading further ahead needs more or smaller slots, which conflicts with the bank placement that gives the lane read its 128 bytes per cycle, and was not attempted.
+   * - TOPK weighting over all experts
+     - TOPK always renormalizes over the selected experts, so top-1 gating gives weight 1.0 and gating that scales an expert by its softmax probability over all experts cannot be expressed. A body bit for that weighting, at the cost of one more pass, was proposed and not added.
+   * - Masked experts in MOE
+     - TOPK writes index 0xFFFFFFFF for a rank without an expert, and MOE is to dispatch nothing for it. The MOE body is not defined, so this is a rule for that body, not yet a tested behaviour.
    * - LayerNorm outputs that nearly cancel against the bias
      - ``fma(d_i (x) g, P[i], B[i])`` rounds the product ``d_i x g`` first, so an output smaller than about 2^-16 of ``d_i x g x P[i]`` can miss the 2-ulp bound. No random case came within 1 ulp of it (worst 0.28 ulp with FP32 output).
-   * - Short vector units are bound by the read latency
-     - A unit's sources are loaded only one unit ahead, so a unit whose computation takes less than ``Lr`` plus its load takes about ``Lr`` cycles. SILU on 64 rows of 16 elements has a bound of 10,008 cycles at ``Lr`` = 150, against 715 for the same 1,024 elements in one row.
+   * - Short element-wise rows are bound by the read latency
+     - An element-wise unit never spans two rows, so each short row pays about ``Lr``. SILU on 64 rows of 16 elements has a bound of 9,999 cycles at ``Lr`` = 150, against 706 for the same 1,024 elements in one row. Row operators put up to 16 short rows in one unit and do not have this cost.
    * - LayerNorm and softmax throughput
-     - The compensated sum costs 7 issue cycles per 16 elements, so LAYERNORM takes 14 issue cycles per 16 elements in all, and a row of 5,120 elements has a bound of 5,789 cycles on one PU. SOFTMAX of 8 rows of 4,096 has a bound of 13,498 cycles. Rows spread over PUs (every PU of PU_MASK runs its own rows at the same addresses) divide these times, but no measurement against a decode-step budget has been made.
+     - The compensated sum costs 7 issue cycles per 16 elements, so LAYERNORM takes 14 issue cycles per 16 elements in all, and a row of 5,120 elements has a bound of 5,762 cycles on one PU. SOFTMAX of 8 rows of 4,096 has a bound of 11,362 cycles. Rows spread over PUs (every PU of PU_MASK runs its own rows at the same addresses) divide these times, but no measurement against a decode-step budget has been made.
    * - Attention scores and the block step
      - SOFTMAX_BLOCK reads its logits from HBM as FP32, BF16, FP8 or INT8. Attention keeps its scores as 64-bit fixed-point lanes in the accumulator buffer and takes the running maximum on them, so the ATTENTION body will need its own form of the step, built from the same EXP and reductions.
 
@@ -163,9 +169,9 @@ The checks below are missing or limited in this release.
    * - Review findings without a covering test
      - The rows marked "test not yet written" in the design review record belong to features that are not built.
    * - Bit exactness of the vector model is not checked independently
-     - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. For example, forming the softmax shift from the rounded ``s_i`` instead of the exact product is caught only by the large-logit case. No second bit-exact implementation of section 9.2 exists.
+     - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values before encoding, and the NaN state encodings, but no second bit-exact implementation of section 9.2 exists.
    * - Vector legality is checked on a sample
-     - The check offers the model 16 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
+     - The check offers the model 20 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
 
 4 Failing tests and missed targets
 ==================================

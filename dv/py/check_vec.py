@@ -458,6 +458,9 @@ def check_case(case, legal, bound, ranges, figures, twin=None):
             reference = rotary64(case, row, x)
             errors.append(compare_row(case, codes, reference, case.cols, value, figures, label))
             continue
+        if name == "SOFTMAX" and n == 1 and np.isfinite(x[0]) and case.fields["out_fmt"] == FP32:
+            figures.exact(decode(codes[:1], FP32)[0] == 1.0, f"{label}: one valid element gives "
+                          f"{decode(codes[:1], FP32)[0]!r}, not exactly 1")
         reference = case.outside(row, x, n) if case.outside else reference_row(case, row, x, n)
         errors.append(compare_row(case, codes, reference, n, value, figures, label))
     bucket = "outside the range" if case.outside else name
@@ -559,6 +562,8 @@ def check_topk(case, x_all, lengths, y_bytes, stride, figures):
                 chosen = p[ranked]
                 expected_weight[:len(ranked)] = chosen / math.fsum(chosen)
         figures.exact(list(index) == expected_index, f"{label}: indices {list(index)} expected {expected_index}")
+        if ranked and not np.any(np.isnan(exact)) and (len(ranked) == 1 or k == 1):
+            figures.exact(weight[0] == 1.0, f"{label}: one selected expert has weight {weight[0]!r}, not exactly 1")
         errors.append(ulp_error(weight, expected_weight))
     figures.add("TOPK", np.concatenate(errors), case.label, True)
 
