@@ -91,7 +91,7 @@ not depend on them until it does.
    * - Masked experts in MOE
      - TOPK writes index 0xFFFFFFFF for a rank without an expert, and MOE is to dispatch nothing for it. The MOE body is not defined, so this is a rule for that body, not yet a tested behaviour.
    * - LayerNorm outputs that nearly cancel against the bias
-     - ``fma(d_i (x) g, P[i], B[i])`` rounds the product ``d_i x g`` first, so an output smaller than about 2^-16 of ``d_i x g x P[i]`` can miss the 2-ulp bound. No random case came within 1 ulp of it (worst 0.28 ulp with FP32 output).
+     - ``fma(d_i (x) g, P[i], B[i])`` rounds the product ``d_i x g`` first, so an output smaller than about 2^-16 of ``d_i x g x P[i]`` can miss the 2-ulp bound. No random case came within 1 ulp of it (worst 0.13 ulp with FP32 output).
    * - Short element-wise rows are bound by the read latency
      - An element-wise unit never spans two rows, so each short row pays about ``Lr``. SILU on 64 rows of 16 elements has a bound of 9,999 cycles at ``Lr`` = 150, against 706 for the same 1,024 elements in one row. Row operators put up to 16 short rows in one unit and do not have this cost.
    * - LayerNorm and softmax throughput
