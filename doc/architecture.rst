@@ -459,9 +459,9 @@ each operator are listed below, with the lane operations per element.
 ================= ============================================================ =========================================
 Operator          Passes                                                       Issue cycles per 16 elements
 ================= ============================================================ =========================================
-SOFTMAX           1: ``s`` and ``e``, pair maximum. 2: ``d``, EXP, sum.          1 + 2 + 2
+SOFTMAX           1: ``s`` and ``e``, pair maximum. 2: ``d``, EXP, sum.        1 + 2 + 2
                   3: ``d``, EXP, ``e (x) RECIP(l)``, output
-SOFTMAX_BLOCK     1: ``s`` and ``e``, pair maximum. 2: ``d``, EXP, sum, output   1 + 2
+SOFTMAX_BLOCK     1: ``s`` and ``e``, pair maximum. 2: ``d``, EXP, sum, output 1 + 2
 RMSNORM           1: sum of squares. 2: two products, output                   1 + 2
 LAYERNORM         1: compensated sum (``two_sum`` and the residual add).       7 + 3 + 4
                   2: ``d``, sum of squares. 3: ``d``, product, FMA, output
@@ -469,8 +469,9 @@ SILU, GELU        1: argument, EXP, RECIP, products, output                    3
 ROTARY            1: four operations per output element, output                4
 DEQUANT, REQUANT  1: product, output                                           1
 ADD, MUL          1: sum or product (and the activation), output               1 (4 or 7 with SiLU or GELU)
-TOPK              1: ``s`` and ``e``, streaming top-k. Scalar step: EXP of K    16 (one candidate per cycle)
-                  values, sum, RECIP, weights
+TOPK              1: ``s`` and ``e``, streaming top-k. Scalar step: EXP of     16 (one candidate per cycle),
+                  K values, sum, RECIP, weights. With TOPK_ALL, 2: ``d``,      18 with TOPK_ALL
+                  EXP, sum
 ================= ============================================================ =========================================
 
 In pass 1 of the softmax operators the multiplier forms ``s`` and the fused

@@ -273,12 +273,13 @@ in which the levels of each reduction tree overlap, gave about 235 cycles for
 SOFTMAX, 150 for SOFTMAX_BLOCK, 125 for RMSNORM, 385 for LAYERNORM and 215 for
 TOPK, each within its ``L``. The cases that the text could not carry are
 listed in the table. The specification and the reference model were then
-changed for every finding except 9, and each fix column says where the text
-now handles the case. The new cases of ``make test-vec-accuracy`` were run
+changed for every finding, and each fix column says where the text now
+handles the case. The new cases of ``make test-vec-accuracy`` were run
 on the reference model as it was before the change. Those of findings 1, 2,
-7, 10, 11 and 12 failed there, except the pair near 8.59e10 at SCALE
-1/sqrt(128), which passed. Those of findings 3 and 6 test the scoring rule,
-not the model, and failed when scored by the old rule. Every case passes on
+7, 9, 10, 11 and 12 failed there, except the pair near 8.59e10 at SCALE
+1/sqrt(128) and the two illegal bodies of finding 9, which passed. Those of findings 3 and 6 test the scoring rule,
+not the model. Scored by the old rule, the two REQUANT ties, the FP8 run and
+the three rows outside the range failed, and the INT8 output case passed. Every case passes on
 the changed model.
 
 .. list-table::
@@ -333,8 +334,8 @@ the changed model.
    * - 9
      - TOPK always renormalizes over the selected experts, so top-1 gating gives weight 1.0 for every token. Gating that scales an expert by its softmax probability over all experts, with top-1 or without renormalization, cannot be expressed.
      - Low
-     - Not fixed. The proposed body bit remains open and is listed as a known issue.
-     - None
+     - Fixed as proposed. Body bit TOPK_ALL (word 3, bit 18) selects the weight ``e_i (x) RECIP(W)`` with ``W`` the plain sum over all valid experts (interface specification, sections 9.2.1 and 9.2.5), and section 12.2 charges its second pass.
+     - test-vec-accuracy: every random TOPK batch again with TOPK_ALL, "masked experts, weights over all experts", and the illegal bodies "TOPK_ALL without TOPK" and "reserved bit"
    * - 10
      - SOFTMAX_BLOCK with ``n`` = 0 and a NaN ``m_prev`` writes (NaN, NaN, NaN, 0) by section 9.2.5, and the model does so, but the table of section 9.2.6 gives ``(m_prev, l_prev, 1, 0)``. ``max`` returns "a NaN" without its bits, so a state word holding a NaN other than 0x7FC00000 leaves the written ``m_new`` undefined.
      - Low

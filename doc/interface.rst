@@ -1003,9 +1003,10 @@ Word   Bits    Field
 3      15:14   ACT, activation of X in MUL (0 none, 1 SiLU, 2 GELU)
 3      16      LEN_EN, per-row valid lengths at LEN_ADDR
 3      17      CHAN_EN, per-channel scales at P_ADDR for DEQUANT and REQUANT
+3      18      TOPK_ALL, TOPK weights over all experts
 3      23:20   TOPK_K, 1 to 8
 3      47:32   ROWS, 1 to 65535
-3      19:18,  Reserved
+3      19,     Reserved
        31:24,
        63:48
 4      15:0    COLS, 1 to 65535
@@ -1056,7 +1057,7 @@ OP     Name              Kind     Further fields used
 0x09   REQUANT           element  SCALE or CHAN_EN and P_ADDR, LEN_EN, LEN_ADDR, OUT_FMT (2 or 3)
 0x0A   ADD               element  X2 (IN2_FMT, X2_ADDR, X2_STRIDE), LEN_EN, LEN_ADDR, OUT_FMT, OUT_SCALE
 0x0B   MUL               element  X2 (IN2_FMT, X2_ADDR, X2_STRIDE), ACT, LEN_EN, LEN_ADDR, OUT_FMT, OUT_SCALE
-0x0C   TOPK              row      SCALE, TOPK_K, LEN_EN, LEN_ADDR
+0x0C   TOPK              row      SCALE, TOPK_K, TOPK_ALL, LEN_EN, LEN_ADDR
 ====== ================= ======== ===================================================================
 
 The valid length of row ``r`` is ``n = min(LEN[r], COLS)`` with LEN_EN and
@@ -1280,7 +1281,10 @@ of rank 0, ``e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX, ``W`` is the sum
 of the ``e_i`` of ranks 0 to ``K' - 1`` added in rank order, and the weight
 of the expert ``i`` at rank ``k`` is ``e_i (x) RECIP(W)``. This equals the
 softmax over all ``n`` experts renormalized over the selected ones, because
-the common denominator cancels. Y row ``j`` holds ``K`` entries of 8 bytes
+the common denominator cancels. With TOPK_ALL set, ``W`` is instead the plain
+sum of ``EXP(d_i)`` over all ``n`` valid experts, masked ones giving 0, and
+each weight is the expert's softmax probability over all experts, as gating
+without renormalization and top-1 gating use it. Y row ``j`` holds ``K`` entries of 8 bytes
 in rank order, each the expert index as an unsigned 32-bit value followed by
 its FP32 weight. Ranks at or above ``K'`` hold index 0xFFFFFFFF and weight
 +0, an entry that names no expert, and MOE will dispatch nothing for it. A
@@ -1790,6 +1794,7 @@ MUL, ACT 0        1         1    0      64     0
 MUL, ACT 1        4         1    0      128    0
 MUL, ACT 2        7         1    0      128    0
 TOPK              16        1    0      192    64
+TOPK, TOPK_ALL    18        2    96     192    64
 ================= ========= ==== ====== ====== ======
 
 The bound assumes that during a VECTOR work item only the DMA landing ports

@@ -86,8 +86,6 @@ not depend on them until it does.
      - RMSNORM and LAYERNORM give ±0 (LAYERNORM ``B[i]``) at every element of a row whose FP32 sum of squares overflows (elements near 2^64 and above), where the real operator is finite, and lose squares below 2^-149, so sixteen RMSNORM elements of 2^-76 with EPS 2^-149 give 0.354 where the real operator gives 0.333. Such rows are outside the range of the accuracy target. Scaling each row by a power of two before squaring, which the review proposed as the other fix, would remove both at the cost of a pass and was not adopted.
    * - Element-wise operators are bound by the read latency
      - Element-wise units are loaded one ahead in two 32 KB slots, so each unit after the first takes at least ``Lr`` plus its load. ADD of 8 rows of 4,096 FP32 values to FP32 values has a bound of 4,844 cycles against 2,048 cycles of port time. Loading further ahead needs more or smaller slots, which conflicts with the bank placement that gives the lane read its 128 bytes per cycle, and was not attempted.
-   * - TOPK weighting over all experts
-     - TOPK always renormalizes over the selected experts, so top-1 gating gives weight 1.0 and gating that scales an expert by its softmax probability over all experts cannot be expressed. A body bit for that weighting, at the cost of one more pass, was proposed and not added.
    * - Masked experts in MOE
      - TOPK writes index 0xFFFFFFFF for a rank without an expert, and MOE is to dispatch nothing for it. The MOE body is not defined, so this is a rule for that body, not yet a tested behaviour.
    * - LayerNorm outputs that nearly cancel against the bias
@@ -171,7 +169,7 @@ The checks below are missing or limited in this release.
    * - Bit exactness of the vector model is not checked independently
      - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values before encoding, and the NaN state encodings, but no second bit-exact implementation of section 9.2 exists.
    * - Vector legality is checked on a sample
-     - The check offers the model 20 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
+     - The check offers the model 21 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
 
 4 Failing tests and missed targets
 ==================================

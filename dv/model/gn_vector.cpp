@@ -416,8 +416,8 @@ void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* t
   }
 }
 
-void vec_topk(const float* x, uint32_t n, uint32_t cols, float scale, uint32_t k, uint32_t* index,
-              float* weight) {
+void vec_topk(const float* x, uint32_t n, uint32_t cols, float scale, uint32_t k, bool all_experts,
+              uint32_t* index, float* weight) {
   (void)cols;
   for (uint32_t rank = 0; rank < k; rank++) {
     index[rank]  = kNoExpert;
@@ -457,6 +457,15 @@ void vec_topk(const float* x, uint32_t n, uint32_t cols, float scale, uint32_t k
     const uint32_t expert = order[rank];
     e[rank]               = vec_exp(shifted(x[expert], scale, s[expert], m));
     total                 = (rank == 0) ? e[rank] : total + e[rank];
+  }
+
+  // softmax over every expert, in the fixed reduction order
+  if (all_experts) {
+    std::vector<float> every(n);
+    for (uint32_t i = 0; i < n; i++) {
+      every[i] = vec_exp(shifted(x[i], scale, s[i], m));
+    }
+    total = tree_sum(every, n);
   }
   const float r = vec_recip(total);
   for (uint32_t rank = 0; rank < selected; rank++) {
@@ -520,6 +529,7 @@ VectorBody vector_decode(const uint64_t* words) {
   body.len_en    = field(w3, 16, 1) != 0;
   body.chan_en   = field(w3, 17, 1) != 0;
   body.topk_k    = static_cast<uint32_t>(field(w3, 20, 4));
+  body.topk_all  = field(w3, 18, 1) != 0;
   body.rows      = static_cast<uint32_t>(field(w3, 32, 16));
   body.cols      = static_cast<uint32_t>(field(words[4], 0, 16));
   body.head_dim  = static_cast<uint32_t>(field(words[4], 16, 16));
@@ -606,7 +616,7 @@ bool vector_legal(const VectorBody& body, const uint64_t* words, uint16_t pu_mas
     return false;
   }
   const uint64_t w3 = words[3];
-  if (!known_op(field(w3, 0, 8)) || field(w3, 18, 2) != 0 || field(w3, 24, 8) != 0 ||
+  if (!known_op(field(w3, 0, 8)) || field(w3, 19, 1) != 0 || field(w3, 24, 8) != 0 ||
       field(w3, 48, 16) != 0 || field(words[14], 32, 32) != 0 || words[15] != 0) {
     return false;
   }
@@ -616,7 +626,7 @@ bool vector_legal(const VectorBody& body, const uint64_t* words, uint16_t pu_mas
   if ((!uses.x2 && (field(w3, 10, 2) != 0 || body.x2_addr != 0 || body.x2_stride != 0)) ||
       (!uses.act && field(w3, 14, 2) != 0) ||
       (body.op == VecOp::kRotary && body.len_en) || (!uses.lengths && body.len_addr != 0) ||
-      (!uses.chan && body.chan_en) || (!uses.topk && body.topk_k != 0) ||
+      (!uses.chan && body.chan_en) || (!uses.topk && (body.topk_k != 0 || body.topk_all)) ||
       (!uses.head_dim && body.head_dim != 0) ||
       (!uses.scale && field(words[4], 32, 32) != 0) || (!uses.eps && field(words[5], 0, 32) != 0) ||
       (!uses.out_scale && field(words[5], 32, 32) != 0) ||
@@ -732,7 +742,7 @@ OpCost cost_of(const VectorBody& body) {
         return {7, 1, 0, 128, 0};
       }
       return {1, 1, 0, 64, 0};
-    case VecOp::kTopk: return {16, 1, 0, 192, 64};
+    case VecOp::kTopk: return body.topk_all ? OpCost{18, 2, 96, 192, 64} : OpCost{16, 1, 0, 192, 64};
     default: return {1, 1, 0, 64, 0};
   }
 }
@@ -894,7 +904,7 @@ void vector_execute(const VectorBody& body, SparseMemory& memory) {
       case VecOp::kTopk: {
         std::vector<uint32_t> index(body.topk_k);
         std::vector<float>    weight(body.topk_k);
-        vec_topk(x.data(), n, cols, body.scale, body.topk_k, index.data(), weight.data());
+        vec_topk(x.data(), n, cols, body.scale, body.topk_k, body.topk_all, index.data(), weight.data());
         for (uint32_t rank = 0; rank < body.topk_k; rank++) {
           memory.write_u32(y_row + 8ull * rank, index[rank]);
           memory.write_u32(y_row + 8ull * rank + 4, float_bits(canonical(weight[rank])));

@@ -43,6 +43,7 @@ struct VectorBody {
   bool     len_en    = false;
   bool     chan_en   = false;
   uint32_t topk_k    = 0;
+  bool     topk_all  = false;
   uint32_t rows      = 0;
   uint32_t cols      = 0;
   uint32_t head_dim  = 0;
@@ -103,9 +104,10 @@ void vec_layernorm(const float* x, uint32_t n, uint32_t cols, float eps, const f
 // cosines then sines of one position, head_dim values
 void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* table, float* y);
 
-// index 0xFFFFFFFF and weight +0 for ranks without an expert
-void vec_topk(const float* x, uint32_t n, uint32_t cols, float scale, uint32_t k, uint32_t* index,
-              float* weight);
+// index 0xFFFFFFFF and weight +0 for ranks without an expert, weights over
+// all experts with all_experts
+void vec_topk(const float* x, uint32_t n, uint32_t cols, float scale, uint32_t k, bool all_experts,
+              uint32_t* index, float* weight);
 
 // ============================================================================
 // Formats

@@ -230,7 +230,7 @@ def build_words(case):
     words[0] = OP_CODE_HEADER | (1 << 32)
     words[3] = (case.op | f.get("in_fmt", 0) << 8 | f.get("in2_fmt", 0) << 10 | f.get("out_fmt", 0) << 12
                 | f.get("act", 0) << 14 | f.get("len_en", 0) << 16 | f.get("chan_en", 0) << 17
-                | f.get("topk_k", 0) << 20 | case.rows << 32)
+                | f.get("topk_all", 0) << 18 | f.get("topk_k", 0) << 20 | case.rows << 32)
     words[4] = case.cols | f.get("head_dim", 0) << 16 | f32_bits(f.get("scale", 0.0)) << 32
     words[5] = f32_bits(f.get("eps", 0.0)) | f32_bits(f.get("out_scale", 0.0)) << 32
     for word, name in zip(range(6, 13), ("x", "x2", "y", "p", "b", "len", "aux")):
@@ -247,7 +247,7 @@ OP_CODE_HEADER = 0x03
 
 def make_case(op_name, label, x_values, in_fmt=FP32, out_fmt=FP32, lengths=None, scale=None, eps=None,
               out_scale=None, gain=None, bias=None, x2_values=None, in2_fmt=FP32, act=0, chan=None,
-              state=None, head_dim=0, positions=None, table=None, topk_k=0, x_codes=None):
+              state=None, head_dim=0, positions=None, table=None, topk_k=0, topk_all=0, x_codes=None):
     arguments = dict(locals())
     x_values = np.atleast_2d(np.asarray(x_values, dtype=np.float64))
     rows, cols = x_values.shape
@@ -301,6 +301,7 @@ def make_case(op_name, label, x_values, in_fmt=FP32, out_fmt=FP32, lengths=None,
         case.data["table"] = np.asarray(table, dtype=np.float32).astype(np.float64).reshape(-1, head_dim)
     if topk_k:
         f["topk_k"] = topk_k
+        f["topk_all"] = topk_all
         f["y_stride"] = stride_of(2 * topk_k, 4)
     else:
         f["y_stride"] = stride_of(cols, SIZE[out_fmt])
@@ -560,9 +561,9 @@ def check_topk(case, x_all, lengths, y_bytes, stride, figures):
             else:
                 p = softmax64(exact)
                 chosen = p[ranked]
-                expected_weight[:len(ranked)] = chosen / math.fsum(chosen)
+                expected_weight[:len(ranked)] = chosen if f["topk_all"] else chosen / math.fsum(chosen)
         figures.exact(list(index) == expected_index, f"{label}: indices {list(index)} expected {expected_index}")
-        if ranked and not np.any(np.isnan(exact)) and (len(ranked) == 1 or k == 1):
+        if ranked and not f["topk_all"] and not np.any(np.isnan(exact)) and (len(ranked) == 1 or k == 1):
             figures.exact(weight[0] == 1.0, f"{label}: one selected expert has weight {weight[0]!r}, not exactly 1")
         errors.append(ulp_error(weight, expected_weight))
     figures.add("TOPK", np.concatenate(errors), case.label, True)
@@ -666,6 +667,9 @@ def random_cases():
             cases.append(make_case("TOPK", f"random {index}.{batch}", representable(logits, FP32),
                                    scale=float(rng.choice([1.0, 0.7])), topk_k=min(k, experts),
                                    lengths=lengths_for(32, experts)))
+            cases.append(make_case("TOPK", f"random {index}.{batch}, weights over all experts",
+                                   representable(logits, FP32), scale=0.7, topk_k=min(k, experts),
+                                   topk_all=1))
     return cases
 
 
@@ -867,6 +871,8 @@ def masked_expert_cases():
     rows = np.array([[1.0, -np.inf, -np.inf, 0.5], [-np.inf, -np.inf, -np.inf, 2.0],
                      [-np.inf, np.nan, -np.inf, 1.0], [-np.inf] * 4])
     cases.append(make_case("TOPK", "masked experts", rows, scale=1.0, topk_k=3))
+    cases.append(make_case("TOPK", "masked experts, weights over all experts", rows, scale=1.0, topk_k=3,
+                           topk_all=1))
     logits = rng.standard_normal((32, 64)) * 2
     logits[rng.random((32, 64)) < 0.9] = -np.inf
     cases.append(make_case("TOPK", "mostly masked experts", representable(logits, FP32), scale=0.7, topk_k=8))
@@ -921,7 +927,8 @@ def illegal_cases():
 
     illegal(make_case("ADD", "", x, x2_values=x), "unknown operator", set_field(3, 0, 8, 0x0D))
     illegal(make_case("SILU", "", x), "no rows", set_field(3, 32, 16, 0))
-    illegal(make_case("SILU", "", x), "reserved bit", set_field(3, 18, 1, 1))
+    illegal(make_case("SILU", "", x), "TOPK_ALL without TOPK", set_field(3, 18, 1, 1))
+    illegal(make_case("TOPK", "", x, scale=1.0, topk_k=2), "reserved bit", set_field(3, 19, 1, 1))
     illegal(make_case("SILU", "", x), "unused SCALE", set_field(4, 32, 32, f32_bits(1.0)))
     illegal(make_case("SILU", "", x), "OUT_SCALE with FP32 output", set_field(5, 32, 32, f32_bits(1.0)))
     illegal(make_case("SILU", "", x), "PU_MASK zero", set_field(0, 32, 16, 0))
@@ -960,7 +967,7 @@ def illegal_cases():
 COST = {"SOFTMAX": (5, 3, 96, 128, 0), "SOFTMAX_BLOCK": (3, 2, 80, 96, 0), "RMSNORM": (3, 2, 96, 96, 0),
         "LAYERNORM": (14, 3, 160, 128, 0), "SILU": (3, 1, 0, 128, 0), "GELU": (6, 1, 0, 128, 0),
         "ROTARY": (4, 1, 0, 64, 0), "DEQUANT": (1, 1, 0, 64, 0), "REQUANT": (1, 1, 0, 64, 0),
-        "ADD": (1, 1, 0, 64, 0), "TOPK": (16, 1, 0, 192, 64)}
+        "ADD": (1, 1, 0, 64, 0), "TOPK": (16, 1, 0, 192, 64), "TOPK_ALL": (18, 2, 96, 192, 64)}
 MUL_COST = {0: (1, 1, 0, 64, 0), 1: (4, 1, 0, 128, 0), 2: (7, 1, 0, 128, 0)}
 SLOT = 32768
 BLOCK_WINDOW = 512
@@ -1018,7 +1025,8 @@ def cycle_bound(case, read_latency=150, write_latency=60):
             if name == "SOFTMAX_BLOCK":
                 size += touched(16 * first, 16 * (first + count), 1)
             loads.append(-(-size // 128))
-            computes.append(unit_compute(name, f.get("act", 0), count, cols))
+            cost_name = "TOPK_ALL" if f.get("topk_all") else name
+            computes.append(unit_compute(cost_name, f.get("act", 0), count, cols))
     else:
         unit = 2048 // f["head_dim"] * f["head_dim"] if name == "ROTARY" else 2048
         for _ in range(rows):
