@@ -1090,7 +1090,7 @@ larger operand, with +0 taken as larger than -0.
 
 A scaled logit is carried as the pair ``(s_i, e_i)`` with ``s_i = x_i (x)
 SCALE`` and its rounding error ``e_i = fma(x_i, SCALE, -s_i)``, which is exact
-unless the product is subnormal. ``e_i`` is +0 when ``s_i`` is infinite or a
+unless ``|x_i x SCALE|`` is below 2^-102. ``e_i`` is +0 when ``s_i`` is infinite or a
 NaN. Pairs are ordered as the exact products they stand for: the pair with
 the larger ``s`` is larger, and for equal ``s`` the pair with the larger
 ``e``, with +0 taken as larger than -0 in either word. The maximum of two
