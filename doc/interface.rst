@@ -1090,11 +1090,11 @@ larger operand, with +0 taken as larger than -0.
 
 A scaled logit is carried as the pair ``(s_i, e_i)`` with ``s_i = x_i (x)
 SCALE`` and its rounding error ``e_i = fma(x_i, SCALE, -s_i)``, which is exact
-unless ``|x_i x SCALE|`` is below 2^-102. ``e_i`` is +0 when ``s_i`` is infinite or a
-NaN. Pairs are ordered as the exact products they stand for: the pair with
-the larger ``s`` is larger, and for equal ``s`` the pair with the larger
-``e``, with +0 taken as larger than -0 in either word. The maximum of two
-pairs is (0x7FC00000, 0x7FC00000) when either ``s`` is a NaN. The row
+unless ``|x_i x SCALE|`` is below 2^-102. ``e_i`` is +0 when ``s_i`` is
+infinite or a NaN. Pairs are ordered as the exact products they stand for: the
+pair with the larger ``s`` is larger, and for equal ``s`` the pair with the
+larger ``e``, with +0 taken as larger than -0 in either word. The maximum of
+two pairs is (0x7FC00000, 0x7FC00000) when either ``s`` is a NaN. The row
 maximum ``(m, r)`` is the maximum of the pairs of the valid elements, formed
 in the order below from partials that start at (-inf, +0).
 
@@ -1274,23 +1274,23 @@ by ACT, for the gated feed-forward product.
 **TOPK** selects the ``K = TOPK_K`` largest of the ``n`` expert logits of a
 row (``COLS`` at most 64) and their renormalized softmax weights. An expert
 whose ``s_i`` is -inf is masked and takes no rank. The others are ranked by
-their pairs ``(s_i, e_i)``, that is by the exact products, larger first,
-ties to the lower index and every NaN below every number. ``K'`` is the
-smaller of ``K`` and the number of ranked experts. With ``(m, r)`` the pair
-of rank 0, ``e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX, ``W`` is the sum
-of the ``e_i`` of ranks 0 to ``K' - 1`` added in rank order, and the weight
-of the expert ``i`` at rank ``k`` is ``e_i (x) RECIP(W)``. This equals the
-softmax over all ``n`` experts renormalized over the selected ones, because
-the common denominator cancels. With TOPK_ALL set, ``W`` is instead the plain
-sum of ``EXP(d_i)`` over all ``n`` valid experts, masked ones giving 0, and
-each weight is the expert's softmax probability over all experts, as gating
-without renormalization and top-1 gating use it. Y row ``j`` holds ``K`` entries of 8 bytes
-in rank order, each the expert index as an unsigned 32-bit value followed by
-its FP32 weight. Ranks at or above ``K'`` hold index 0xFFFFFFFF and weight
-+0, an entry that names no expert, and MOE will dispatch nothing for it. A
-row with no ranked expert writes only such entries. Otherwise a NaN in any
-valid logit makes every weight of the row NaN, and the indices still follow
-the ranking. OUT_FMT must be 0.
+their pairs ``(s_i, e_i)``, that is by the exact products, larger first, ties
+to the lower index and every NaN below every number. ``K'`` is the smaller of
+``K`` and the number of ranked experts. With ``(m, r)`` the pair of rank 0,
+``e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX, ``W`` is the sum of the
+``e_i`` of ranks 0 to ``K' - 1`` added in rank order, and the weight of the
+expert ``i`` at rank ``k`` is ``e_i (x) RECIP(W)``. This equals the softmax
+over all ``n`` experts renormalized over the selected ones, because the common
+denominator cancels. With TOPK_ALL set, ``W`` is instead the plain sum of
+``EXP(d_i)`` over all ``n`` valid experts, masked ones giving 0, and each
+weight is the expert's softmax probability over all experts, as gating without
+renormalization and top-1 gating use it. Y row ``j`` holds ``K`` entries of 8
+bytes in rank order, each the expert index as an unsigned 32-bit value
+followed by its FP32 weight. Ranks at or above ``K'`` hold index 0xFFFFFFFF
+and weight +0, an entry that names no expert, and MOE will dispatch nothing
+for it. A row with no ranked expert writes only such entries. Otherwise a NaN
+in any valid logit makes every weight of the row NaN, and the indices still
+follow the ranking. OUT_FMT must be 0.
 
 9.2.6 Edge cases
 ~~~~~~~~~~~~~~~~
