@@ -83,7 +83,7 @@ not depend on them until it does.
    * - Scaled logits beyond the FP32 range
      - SOFTMAX, SOFTMAX_BLOCK and TOPK round ``x_i x SCALE`` to FP32, so a product above the FP32 range becomes infinite and the result departs from the real softmax, which still orders such logits. Such rows are outside the range of the accuracy target, and the check compares one of them, (3e38, 2e38, 0) at SCALE 2, with the (0.5, 0.5, 0) that the definition gives.
    * - Norm rows outside the FP32 range
-     - RMSNORM and LAYERNORM give ±0 (LAYERNORM ``B[i]``) at every element of a row whose FP32 sum of squares overflows (elements near 2^64 and above), where the real operator is finite, and lose squares below 2^-149, so sixteen RMSNORM elements of 2^-76 with EPS 2^-149 give 0.354 where the real operator gives 0.333. Such rows are outside the range of the accuracy target. Scaling each row by a power of two before squaring, which the review proposed as the other fix, would remove both at the cost of a pass and was not adopted.
+     - RMSNORM and LAYERNORM give ±0 (LAYERNORM ``B[i]``) at every element of a row whose FP32 sum of squares overflows (elements near 2^64 and above), where the real operator is finite, and lose squares below 2^-149, so sixteen RMSNORM elements of 2^-76 with EPS 2^-149 give 0.354 where the real operator gives 0.333. Such rows are outside the range of the accuracy target, and so is every LAYERNORM row above about 2^78 that holds two different values, because the square of one FP32 step there overflows. Scaling each row by a power of two before squaring, which the review proposed as the other fix, would remove both at the cost of a pass and was not adopted.
    * - Element-wise operators are bound by the read latency
      - Element-wise units are loaded one ahead in two 32 KB slots, so each unit after the first takes at least ``Lr`` plus its load. ADD of 8 rows of 4,096 FP32 values to FP32 values has a bound of 4,844 cycles against 2,048 cycles of port time. Loading further ahead needs more or smaller slots, which conflicts with the bank placement that gives the lane read its 128 bytes per cycle, and was not attempted.
    * - Masked experts in MOE

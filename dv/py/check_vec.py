@@ -804,7 +804,7 @@ def edge_cases():
                            out_fmt=FP8_FMT, out_scale=1.0))
     cases.append(make_case("ADD", "INT8 output", representable(rng.standard_normal((1, 300)) * 100, FP32),
                            x2_values=rng.standard_normal((1, 300)) * 60, out_fmt=INT8, out_scale=0.5))
-    cases += large_logit_cases() + encoding_cases() + masked_expert_cases()
+    cases += large_logit_cases() + encoding_cases() + masked_expert_cases() + range_end_cases()
     return cases
 
 
@@ -876,6 +876,21 @@ def masked_expert_cases():
     logits = rng.standard_normal((32, 64)) * 2
     logits[rng.random((32, 64)) < 0.9] = -np.inf
     cases.append(make_case("TOPK", "mostly masked experts", representable(logits, FP32), scale=0.7, topk_k=8))
+    return cases
+
+
+def range_end_cases():
+    """Norm rows at the ends of the range of the accuracy target."""
+    cases = []
+    rng = np.random.default_rng(120)
+    for exponent, eps in ((-60, 2.0 ** -149), (-61, 2.0 ** -121), (55, 1e-5), (-76, 2.0 ** -120)):
+        x = representable(np.ldexp(rng.uniform(0.5, 1.0, (2, 64)) * rng.choice([-1, 1], (2, 64)), exponent), FP32)
+        cases.append(make_case("RMSNORM", f"range end 2^{exponent}, EPS {eps:.3g}", x, eps=eps, gain=np.ones(64)))
+    # at 2^100 any two different FP32 values differ by 2^77, whose square is beyond the range
+    wide = representable(2.0 ** 50 * (1 + rng.integers(-40, 40, (2, 256)) * 2.0 ** -23), FP32)
+    wide[1] = 2.0 ** 100
+    cases.append(make_case("LAYERNORM", "range end, mean 2^50 and 2^100", wide, eps=1e-5, gain=np.ones(256),
+                           bias=np.full(256, 0.25)))
     return cases
 
 

@@ -113,7 +113,7 @@ Each figure names the make target that measured it.
 | CI run, 8 cores, 8 job slots | at most 30 minutes | 1,018 s (lint 114 s, elaboration 575 s and tests 735 s side by side, mutants 283 s) | `.ci/run` |
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built | |
 | Reduce of 16 partial 8x1024 blocks | at most 1,200 cycles | not built (specified bound 958 cycles) | |
-| Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built in RTL. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.5 ulp with BF16 output and 0.13 ulp with FP32 output, over 2,037,819 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value | `make test-vec-accuracy` |
+| Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built in RTL. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.5 ulp with BF16 output and 0.13 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value | `make test-vec-accuracy` |
 
 Where a package named in the requirements is not served, the nearest is
 used: none was missing.
