@@ -707,6 +707,40 @@ static void corrected_counts(Bench& bench) {
                        "a partial write scrubs the lanes it keeps");
 }
 
+#ifdef BANKBUF_ACC
+// Vector slots: the lane read of port 10 takes one slot's four banks every cycle while landing
+// ports 8 and 9 write two banks each of the other slot, and no port may wait.
+static void vector_slots(Bench& bench) {
+  constexpr unsigned kLaneRead = 10;
+  constexpr unsigned kReads = 512;
+  for (unsigned slot = 0; slot < 2; slot++) {
+    const unsigned computing = 0xfu << (4 * slot);
+    const unsigned loading = 0xfu << (4 * (1 - slot));
+    const unsigned low_pair = loading & 0x33u;
+    const unsigned high_pair = loading & 0xccu;
+    for (unsigned index = 0; index < kReads; index++) {
+      bench.queue(kLaneRead, bench.read(index % kRows, computing));
+      bench.queue(8, bench.whole_write(index % kRows, low_pair));
+      bench.queue(9, bench.whole_write(index % kRows, high_pair));
+    }
+    bench.clear_waits();
+    const uint64_t start = bench.now();
+    const long before = bench.grants[kLaneRead];
+    const Traffic idle;
+    while (bench.grants[kLaneRead] - before < static_cast<long>(kReads) && !bench.watchdog_expired()) {
+      bench.cycle(idle);
+    }
+    const uint64_t cycles = bench.now() - start;
+    settle(bench);
+    const long wait = std::max({bench.longest_wait[8], bench.longest_wait[9], bench.longest_wait[kLaneRead]});
+    std::printf("vector slot %u: %u lane reads of 128 B in %llu cycles beside two landing ports, longest "
+                "wait %ld\n", slot, kReads, static_cast<unsigned long long>(cycles), wait);
+    bench.checker.expect(wait == 0, "lane read and landing ports on separate banks never wait");
+    bench.checker.expect(cycles <= kReads + 1, "lane read of one slot at one grant per cycle");
+  }
+}
+#endif
+
 int main(int argc, char** argv) {
   Bench bench(argc, argv);
   bench.reset();
@@ -730,6 +764,9 @@ int main(int argc, char** argv) {
 
   arbitration(bench);
   corrected_counts(bench);
+#ifdef BANKBUF_ACC
+  vector_slots(bench);
+#endif
 
   // random traffic with contention on every port, errors injected
   Traffic busy;
