@@ -316,6 +316,7 @@ Activation           3      round-robin ports only            5        5 (``make
 Accumulator          5      round-robin ports only            9        9 (``make test-mem``)
 Accumulator          5      with an OS drain of 32 rows       41       41 (``make test-mem``)
 Accumulator          5      with IS drains                    21       21 (``make test-mem``)
+Accumulator          5      vector slots, lane read port 10   0        0 (``make test-mem``)
 ==================== ====== ================================= ======== ========================
 
 During a VECTOR work item the accumulator buffer holds two 32 KB unit slots,

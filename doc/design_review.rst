@@ -273,14 +273,16 @@ in which the levels of each reduction tree overlap, gave about 235 cycles for
 SOFTMAX, 150 for SOFTMAX_BLOCK, 125 for RMSNORM, 385 for LAYERNORM and 215 for
 TOPK, each within its ``L``. The cases that the text could not carry are
 listed in the table. The specification and the reference model were then
-changed for every finding, and each fix column says where the text now
-handles the case. The new cases of ``make test-vec-accuracy`` were run
-on the reference model as it was before the change. Those of findings 1, 2,
-7, 9, 10, 11 and 12 failed there, except the pair near 8.59e10 at SCALE
-1/sqrt(128) and the two illegal bodies of finding 9, which passed. Those of findings 3 and 6 test the scoring rule,
-not the model. Scored by the old rule, the two REQUANT ties, the FP8 run and
-the three rows outside the range failed, and the INT8 output case passed. Every case passes on
-the changed model.
+changed for every finding, and each fix column says where the text now handles
+the case. The new cases of ``make test-vec-accuracy`` were run on the
+reference model as it was before the change. Those of findings 1, 2, 7, 9, 10,
+11 and 12 failed there, except the pair near 8.59e10 at SCALE 1/sqrt(128) and
+the two illegal bodies of finding 9, which passed. Those of findings 3 and 6
+test the scoring rule, not the model. Scored by the old rule, the two REQUANT
+ties, the FP8 run and the three rows outside the range failed, and the INT8
+output case passed. The bank check of finding 4 runs on the accumulator buffer
+RTL and failed when the landing ports were moved into the banks of the slot
+being read. Every case passes on the changed model.
 
 .. list-table::
    :header-rows: 1
@@ -310,7 +312,7 @@ the changed model.
      - The vector bound charges one 9-cycle wait per pass and says that 128 B per cycle of landing and 128 B per cycle of lane reads fit the buffer's 256. The buffer gives a round-robin port only one grant in every ``2 Nrr`` = 10 counted cycles, the client table of Microarchitecture section 7.2 offers the lane reads only the epilogue's result port, and nothing keeps the two 32 KB slots in separate banks. ADD of FP32 and FP32 reads four banks per cycle while the two landing ports write two banks each, so every bank is needed every cycle, and a bank conflict stalls the lane read. By the stated rules a pass of 128 reads takes up to 1,280 cycles, not 137. Scrubs add up to two cycles per bank.
      - Medium
      - Fixed with the proposed placement, but the lane read keeps port 10, which no other client uses during a VECTOR work item. Slot ``s`` occupies banks ``4s`` to ``4s + 3``, landing port ``p`` writes only banks ``4s + 2p`` and ``4s + 2p + 1`` of the loading slot, and X and X2 land through different ports (Microarchitecture, section 7.2). Section 12.2 therefore charges no wait and states that each corrected error adds at most two cycles. ADD and MUL load at the rate of the busier port.
-     - Not yet covered. The ``gn_bankbuf`` test of the lane read with both landing ports at full rate needs the vector core RTL. The load term is checked in test-vec-accuracy on every ADD and MUL case, including mixed formats
+     - test-mem: 512 lane reads of 128 bytes on port 10 from each slot beside both landing ports writing the other slot at 64 bytes per cycle take 512 cycles with no wait on the accumulator buffer RTL. With the landing ports moved into the read slot the same run takes 1,024 cycles and waits 4, so the check fails. The load term is checked in test-vec-accuracy on every ADD and MUL case, including mixed formats
    * - 5
      - Units are loaded only one ahead, so the read latency is exposed on every unit, not only on short ones. ADD of 8 rows of 4,096 FP32 and FP32 takes ``max(201, 150 + 128) = 278`` cycles per 2,048-element unit and has a bound of 4,853 cycles, where its 256 KB need 2,048 cycles of port time. TOPK of 8 rows of 64, one decode batch of MoE gating, has a bound of 2,508 cycles because each row pays the 256-cycle latency alone.
      - Medium

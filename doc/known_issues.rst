@@ -165,7 +165,7 @@ The checks below are missing or limited in this release.
    * - Cover point hits are not counted
      - The coverage target is not in this release.
    * - Review findings without a covering test
-     - The rows marked "test not yet written" in the design review record belong to features that are not built. In the vector review, finding 4 (the lane read against both landing ports in ``gn_bankbuf``) and finding 8 (synthesis of the special-function unit) have no covering test, and the top-level parts of findings 2, 7 and 12 (the attention target, MOE with a masked expert and the HBM byte counters) wait for the ATTENTION, MOE and VECTOR RTL.
+     - The rows marked "test not yet written" in the design review record belong to features that are not built. In the vector review, finding 8 (synthesis of the special-function unit) has no covering run, and the top-level parts of findings 2, 7 and 12 (the attention target, MOE with a masked expert and the HBM byte counters) wait for the ATTENTION, MOE and VECTOR RTL.
    * - Bit exactness of the vector model is not checked independently
      - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values before encoding, and the NaN state encodings, but no second bit-exact implementation of section 9.2 exists.
    * - Vector legality is checked on a sample

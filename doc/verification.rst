@@ -226,7 +226,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Cases
    * - test-mem
      - SECDED, FIFO, weight FIFO, banked buffers
-     - Encoder and decoder, flop FIFO, weight FIFO, activation buffer with three clients and accumulator buffer with thirteen (eight of them priority ports), each against its own model with ECC injection, with corrected-lane counts, scrubbing of corrected words and the longest arbitration wait against its stated bound
+     - Encoder and decoder, flop FIFO, weight FIFO, activation buffer with three clients and accumulator buffer with thirteen (eight of them priority ports), each against its own model with ECC injection, with corrected-lane counts, scrubbing of corrected words and the longest arbitration wait against its stated bound. The accumulator buffer also runs 512 lane reads of one vector slot's four banks on port 10 beside whole-word landing writes of the other slot on ports 8 and 9, which must finish in 512 cycles with no wait
    * - test-array
      - Systolic array at D = 32 and D = 8
      - ``os_int8_isolated``, ``os_fp8_isolated``, ``is_int8_isolated``, ``is_fp8_isolated``, ``quarter``, ``long_k_maximum``, ``os_backpressure``, ``drain_overlap``, ``is_resume``, ``switch_pairs``, ``random_mix``, ``random_mix_bubbles``, ``reset_mid_tile``
