@@ -1091,7 +1091,7 @@ larger operand, with +0 taken as larger than -0.
 A scaled logit is carried as the pair ``(s_i, e_i)`` with ``s_i = x_i (x)
 SCALE`` and its rounding error ``e_i = fma(x_i, SCALE, -s_i)``, which is exact
 unless ``|x_i x SCALE|`` is below 2^-102. ``e_i`` is +0 when ``s_i`` is
-infinite or a NaN. Pairs are ordered as the exact products they stand for: the
+infinite or a NaN. Pairs are ordered as the exact products they stand for. The
 pair with the larger ``s`` is larger, and for equal ``s`` the pair with the
 larger ``e``, with +0 taken as larger than -0 in either word. The maximum of
 two pairs is (0x7FC00000, 0x7FC00000) when either ``s`` is a NaN. The row
