@@ -26,7 +26,7 @@ user sees.
    * - ATTENTION
      - Needs the vector operators and the link router. ATTENTION completes UNSUPPORTED.
    * - Vector operators beyond the GEMM epilogue
-     - Built together with attention. VECTOR completes UNSUPPORTED.
+     - Built together with attention. The VECTOR body, its operators, legality and cycle bound are specified (interface specification, sections 6.5, 9.2 and 12.2) and the reference model implements them (``dv/model/gn_vector.cpp``), but no RTL exists and the command-level model does not run VECTOR. VECTOR completes UNSUPPORTED.
    * - IS-S, OS-ST and IS-ST partitioning
      - Need the reduce and broadcast collectives. These policies complete UNSUPPORTED.
    * - Input-stationary across several K tiles
@@ -42,7 +42,7 @@ user sees.
    * - Weight bursts shorter than 256 bytes
      - The DMA reads weights only as full 256-byte bursts. With D < 32 (the layout configuration) a GEMM whose panel length is not a whole number of bursts completes UNSUPPORTED (interface specification, section 8.6). D = 16 is accepted by the sequencer but has not been built or run.
    * - Attention, reduce and vector accuracy targets
-     - The features they measure are not built, so the 9,400-cycle attention target, the 1,200-cycle reduce target and the vector accuracy target are not measured.
+     - The features they measure are not built, so the 9,400-cycle attention target, the 1,200-cycle reduce target and the vector accuracy target are not measured on the design. The vector accuracy of the specified arithmetic is measured on the reference model (``make test-vec-accuracy``).
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` are not in this release.
 
@@ -58,14 +58,10 @@ not depend on them until it does.
 
    * - Point
      - Reason
-   * - Vector operator results for fully masked rows, huge logits and FP8 saturation
-     - The vector operators are not built in this release.
-   * - Bodies of ATTENTION, VECTOR and MOE
-     - Each body is defined when its command is built.
+   * - Bodies of ATTENTION and MOE
+     - Each body is defined when its command is built. MOE gating will use the TOPK definition of the VECTOR command.
    * - MQA partial scores against the accumulator buffer's bandwidth and capacity
      - Settled when attention is built.
-   * - Compensated sums for LayerNorm
-     - Specified with the vector operators.
    * - 64-bit GEMM output for REDUCE partials
      - No command writes the exact 64-bit partials that REDUCE reads. A GEMM output format INT64 would widen the OUT_FMT field and change the epilogue, the write path and the output term of the GEMM bound, so it is left open.
    * - ERR_CODE and ERR_ADDR of a GEMM that fails on several PUs with different codes or addresses
@@ -80,6 +76,26 @@ not depend on them until it does.
      - The text handles it, but no model checks it.
    * - ECC-flagged flit leaving a link member unpoisoned
      - Not analysed.
+   * - Vector cycle bound constants
+     - The issue cycles ``S`` of section 12.2 follow from the operation counts of the definitions, but the latencies ``Lg``, ``Lt`` and ``Lrow`` are estimates made without RTL or a cycle-level model. A hand count of the single-row latencies gave about 150 cycles for SOFTMAX_BLOCK against ``Lg + Lt`` = 176, so the 480-cycle attention block leaves 32 cycles of the 512-cycle window. The bound charges no wait for the lane read, which rests on the bank placement of Microarchitecture section 7.2 and on no corrected error being found. These are to be confirmed when the vector core is built.
+   * - Size of the special-function unit
+     - Each lane gets one EXP or RECIP argument per cycle and RSQRT is built on lane 0 only (Microarchitecture, section 7.5). EXP alone still takes eight dependent FP32 operations, and the input stage adds a subtraction. The 16 units have not been synthesized, so their area and whether they close at 2.6 ns are unknown.
+   * - Scaled logits beyond the FP32 range
+     - SOFTMAX, SOFTMAX_BLOCK and TOPK round ``x_i x SCALE`` to FP32, so a product above the FP32 range becomes infinite and the result departs from the real softmax, which still orders such logits. Such rows are outside the range of the accuracy target, and the check compares one of them, (3e38, 2e38, 0) at SCALE 2, with the (0.5, 0.5, 0) that the definition gives.
+   * - Norm rows outside the FP32 range
+     - RMSNORM and LAYERNORM give ±0 (LAYERNORM ``B[i]``) at every element of a row whose FP32 sum of squares overflows (elements near 2^64 and above), where the real operator is finite, and lose squares below 2^-149, so sixteen RMSNORM elements of 2^-76 with EPS 2^-149 give 0.354 where the real operator gives 0.333. Such rows are outside the range of the accuracy target, and so is every LAYERNORM row above about 2^78 that holds two different values, because the square of one FP32 step there overflows. Scaling each row by a power of two before squaring, which the review proposed as the other fix, would remove both at the cost of a pass and was not adopted.
+   * - Element-wise operators are bound by the read latency
+     - Element-wise units are loaded one ahead in two 32 KB slots, so each unit after the first takes at least ``Lr`` plus its load. ADD of 8 rows of 4,096 FP32 values to FP32 values has a bound of 4,844 cycles against 2,048 cycles of port time. Loading further ahead needs more or smaller slots, which conflicts with the bank placement that gives the lane read its 128 bytes per cycle, and was not attempted.
+   * - Masked experts in MOE
+     - TOPK writes index 0xFFFFFFFF for a rank without an expert, and MOE is to dispatch nothing for it. The MOE body is not defined, so this is a rule for that body, not yet a tested behaviour.
+   * - LayerNorm outputs that nearly cancel against the bias
+     - ``fma(d_i (x) g, P[i], B[i])`` rounds the product ``d_i x g`` first, so an output smaller than about 2^-16 of ``d_i x g x P[i]`` can miss the 2-ulp bound. No random case came within 1 ulp of it (worst 0.13 ulp with FP32 output).
+   * - Short element-wise rows are bound by the read latency
+     - An element-wise unit never spans two rows, so each short row pays about ``Lr``. SILU on 64 rows of 16 elements has a bound of 9,999 cycles at ``Lr`` = 150, against 706 for the same 1,024 elements in one row. Row operators put up to 16 short rows in one unit and do not have this cost.
+   * - LayerNorm and softmax throughput
+     - The compensated sum costs 7 issue cycles per 16 elements, so LAYERNORM takes 14 issue cycles per 16 elements in all, and a row of 5,120 elements has a bound of 5,762 cycles on one PU. SOFTMAX of 8 rows of 4,096 has a bound of 11,362 cycles. Rows spread over PUs (every PU of PU_MASK runs its own rows at the same addresses) divide these times, but no measurement against a decode-step budget has been made.
+   * - Attention scores and the block step
+     - SOFTMAX_BLOCK reads its logits from HBM as FP32, BF16, FP8 or INT8. Attention keeps its scores as 64-bit fixed-point lanes in the accumulator buffer and takes the running maximum on them, so the ATTENTION body will need its own form of the step, built from the same EXP and reductions.
 
 3 Verification gaps
 ===================
@@ -149,7 +165,11 @@ The checks below are missing or limited in this release.
    * - Cover point hits are not counted
      - The coverage target is not in this release.
    * - Review findings without a covering test
-     - The rows marked "test not yet written" in the design review record belong to features that are not built.
+     - The rows marked "test not yet written" in the design review record belong to features that are not built. In the vector review, finding 8 (synthesis of the special-function unit) has no covering run, and the top-level parts of findings 2, 7 and 12 (the attention target, MOE with a masked expert and the HBM byte counters) wait for the ATTENTION, MOE and VECTOR RTL.
+   * - Bit exactness of the vector model is not checked independently
+     - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values before encoding, and the NaN state encodings, but no second bit-exact implementation of section 9.2 exists.
+   * - Vector legality is checked on a sample
+     - The check offers the model 21 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
 
 4 Failing tests and missed targets
 ==================================
