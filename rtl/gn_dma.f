@@ -5,4 +5,6 @@ rtl/gn_dma_rd_track.sv
 rtl/gn_dma_agen.sv
 rtl/gn_dma_rd_port.sv
 rtl/gn_dma_wr.sv
+rtl/gn_dma_coll_walk.sv
+rtl/gn_dma_coll.sv
 rtl/gn_dma.sv

@@ -10,6 +10,8 @@ module gn_dma #(
     parameter type             wr_rsp_t = gn_pkg::gn_hbm_wr_rsp_t,
     parameter type             desc_t   = gn_pkg::gn_rd_desc_t,
     parameter type             piece_t  = gn_pkg::gn_wr_piece_t,
+    parameter type             coll_t   = gn_pkg::gn_coll_rd_t,
+    parameter type             flit_t   = gn_pkg::gn_link_flit_t,
 
     localparam int unsigned NumPorts = 2,
     localparam int unsigned NumBanks = 8,
@@ -17,7 +19,9 @@ module gn_dma #(
     localparam int unsigned RowBits  = 8,
     localparam int unsigned WordBits = NumBanks * 256,
     localparam int unsigned SeqBits  = gn_dma_pkg::WgtSeqBits,
-    localparam int unsigned RotBits  = gn_dma_pkg::RotBits
+    localparam int unsigned RotBits  = gn_dma_pkg::RotBits,
+    localparam int unsigned WfRows   = 2 ** (SeqBits - 1),
+    localparam int unsigned WfRowBits = SeqBits - 1
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -51,6 +55,22 @@ module gn_dma #(
     output logic              [ RotBits-1:0]               wf_wr_rot_o,
     output logic              [WordBits-1:0]               wf_wr_data_o,
     input  logic              [ SeqBits-1:0]               wf_rd_seq_i,
+    output logic                                           wf_coll_o,
+    input  logic              [  WfRows-1:0]               wf_row_valid_i,
+    output logic                                           wf_coll_rd_valid_o,
+    input  logic                                           wf_coll_rd_ready_i,
+    output logic              [WfRowBits-1:0]              wf_coll_rd_row_o,
+    input  logic                                           wf_coll_rdata_valid_i,
+    input  logic              [WordBits-1:0]               wf_rdata_i,
+    input  logic                                           wf_rdata_double_i,
+    output logic                                           wf_coll_release_o,
+    output logic              [WfRowBits-1:0]              wf_coll_release_row_o,
+    input  logic                                           coll_rd_valid_i,
+    output logic                                           coll_rd_ready_o,
+    input  coll_t                                          coll_rd_i,
+    output logic              [NumPorts-1:0]               coll_flit_valid_o,
+    input  logic              [NumPorts-1:0]               coll_flit_ready_i,
+    output flit_t             [NumPorts-1:0]               coll_flit_o,
     input  logic                                           wr_valid_i,
     output logic                                           wr_ready_o,
     input  piece_t                                         wr_piece_i,
@@ -69,6 +89,15 @@ module gn_dma #(
   localparam int unsigned PortBit = $clog2(Cfg.burst_bytes);
 
   logic  stop_q;
+
+  logic                                        coll_active;
+  logic                                        coll_idle;
+  logic          [NumPorts-1:0]                coll_push;
+  logic          [NumPorts-1:0]                coll_room;
+  gn_dma_burst_t [NumPorts-1:0]                coll_burst;
+  logic          [NumPorts-1:0][WfRowBits-2:0] coll_land_ptr;
+  logic                                        coll_land;
+  logic                                        coll_ecc_err;
 
   // ==========================================================================
   // Descriptor queue
@@ -163,6 +192,7 @@ module gn_dma #(
   assign pair_ready  = (pair_port == burst_port) ? (port_space[pair_port] >= PairSpace)
                                                  : (port_space[pair_port] != '0);
 
+  // collective bursts take the queues while no descriptor runs
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       logic first;
@@ -172,6 +202,10 @@ module gn_dma #(
       port_push[port] = {first && second, first || second};
       port_burst[port][0] = first ? burst : pair;
       port_burst[port][1] = pair;
+      if (coll_active) begin
+        port_push[port] = {1'b0, coll_push[port]};
+        port_burst[port][0] = coll_burst[port];
+      end
     end
   end
 
@@ -203,6 +237,7 @@ module gn_dma #(
         .rst_ni         (rst_ni),
         .clear_i        (clear_i),
         .stop_i         (stop_q),
+        .pack_i         (coll_active),
         .burst_valid_i  (port_push[port]),
         .burst_space_o  (port_space[port]),
         .burst_i        (port_burst[port]),
@@ -250,16 +285,35 @@ module gn_dma #(
   logic          [NumPorts-1:0][SeqBits-1:0] wf_distance;
   logic                                      wf_pick;
   logic                                      wf_load;
+  logic          [NumPorts-1:0][WfRowBits-1:0] wf_half_row;
+  logic          [WfRowBits-1:0]             wf_row_pick;
+  logic                                      wf_pick_last_q;
 
   // Stage only bursts whose row is free. A staged burst waiting for its row would block the
-  // older rows that the consumer must read first.
+  // older rows that the consumer must read first. A collective read gives each port its own
+  // half of the rows, filled in order, and the ports take turns.
   for (genvar port = 0; port < NumPorts; port++) begin : g_wf_ok
     assign wf_distance[port] = wslot[port].seq - wf_rd_seq_i;
-    assign wf_ok[port]       = wslot_valid[port] && !wf_distance[port][SeqBits-1];
+    assign wf_half_row[port] = {1'(port), coll_land_ptr[port]};
+    assign wf_ok[port]       = wslot_valid[port] && (coll_active ? !wf_row_valid_i[wf_half_row[port]]
+                                                                 : !wf_distance[port][SeqBits-1]);
   end
 
-  assign wf_pick = wf_ok[1] && (!wf_ok[0] || (wf_distance[1] < wf_distance[0]));
+  assign wf_pick = coll_active ? (wf_ok[1] && (!wf_ok[0] || !wf_pick_last_q))
+                               : (wf_ok[1] && (!wf_ok[0] || (wf_distance[1] < wf_distance[0])));
   assign wf_load = (|wf_ok) && (!wf_valid_q || wf_wr_ready_i) && !stop_q;
+  assign wf_row_pick = wf_half_row[wf_pick];
+  assign coll_land = wf_load && coll_active;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wf_pick_last_q <= 1'b0;
+    end else if (clear_i) begin
+      wf_pick_last_q <= 1'b0;
+    end else if (coll_land) begin
+      wf_pick_last_q <= wf_pick;
+    end
+  end
 
   assign wslot_ready[0] = wf_load && !wf_pick;
   assign wslot_ready[1] = wf_load && wf_pick;
@@ -280,6 +334,9 @@ module gn_dma #(
   always_ff @(posedge clk_i) begin
     if (wf_load) begin
       wf_q <= wslot[wf_pick];
+      if (coll_active) begin
+        wf_q.seq <= {1'b0, wf_row_pick};
+      end
     end
   end
 
@@ -287,6 +344,54 @@ module gn_dma #(
   assign wf_wr_seq_o   = wf_q.seq;
   assign wf_wr_rot_o   = wf_q.rot;
   assign wf_wr_data_o  = wf_q.data;
+
+  // ==========================================================================
+  // Collective reads
+  // ==========================================================================
+
+  assign coll_idle = !desc_head_valid && agen_idle && (&port_idle) && !wf_valid_q;
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_coll_room
+    assign coll_room[port] = port_space[port] != '0;
+  end
+
+  gn_dma_coll #(
+      .req_t  (coll_t),
+      .flit_t (flit_t),
+      .burst_t(gn_dma_burst_t)
+  ) u_coll (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .stop_i        (stop_q),
+      .idle_i        (coll_idle),
+      .req_valid_i   (coll_rd_valid_i),
+      .req_ready_o   (coll_rd_ready_o),
+      .req_i         (coll_rd_i),
+      .active_o      (coll_active),
+      .push_o        (coll_push),
+      .room_i        (coll_room),
+      .burst_o       (coll_burst),
+      .land_ptr_o    (coll_land_ptr),
+      .land_i        (coll_land),
+      .land_row_i    (wf_row_pick),
+      .land_count_i  (wslot[wf_pick].count),
+      .row_valid_i   (wf_row_valid_i),
+      .rd_valid_o    (wf_coll_rd_valid_o),
+      .rd_ready_i    (wf_coll_rd_ready_i),
+      .rd_row_o      (wf_coll_rd_row_o),
+      .rdata_valid_i (wf_coll_rdata_valid_i),
+      .rdata_i       (wf_rdata_i),
+      .rdata_double_i(wf_rdata_double_i),
+      .release_o     (wf_coll_release_o),
+      .release_row_o (wf_coll_release_row_o),
+      .ecc_err_o     (coll_ecc_err),
+      .flit_valid_o  (coll_flit_valid_o),
+      .flit_ready_i  (coll_flit_ready_i),
+      .flit_o        (coll_flit_o)
+  );
+
+  assign wf_coll_o = coll_active;
 
   // ==========================================================================
   // Write engine
@@ -330,7 +435,7 @@ module gn_dma #(
   gn_err_e   err_code_q;
   gn_laddr_t err_addr_q;
 
-  assign err_any = (|port_err) || wr_err;
+  assign err_any = (|port_err) || wr_err || coll_ecc_err;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -353,6 +458,9 @@ module gn_dma #(
         end else if (port_err[1]) begin
           err_code_q <= port_err_code[1];
           err_addr_q <= port_err_addr[1];
+        end else if (coll_ecc_err) begin
+          err_code_q <= ErrEccUncorr;
+          err_addr_q <= '0;
         end else begin
           err_code_q <= wr_err_code;
           err_addr_q <= wr_err_addr;
@@ -366,7 +474,7 @@ module gn_dma #(
   assign err_addr_o = err_addr_q;
 
   assign drained_o   = !desc_head_valid && agen_idle && (&port_idle) && (!wf_valid_q || stop_q)
-                       && (stop_q ? wr_quiet : wr_idle);
+                       && (stop_q ? wr_quiet : wr_idle) && (!coll_active || stop_q);
 
   // ==========================================================================
   // Assertions
@@ -387,7 +495,11 @@ module gn_dma #(
 
   a_wf_row_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wf_wr_valid_o |-> !wf_distance_out[SeqBits-1]);
+    wf_wr_valid_o && !coll_active |-> !wf_distance_out[SeqBits-1]);
+
+  a_coll_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    coll_active && !stop_q |-> !desc_head_valid && agen_idle && !burst_valid);
 
   a_clear_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> drained_o);

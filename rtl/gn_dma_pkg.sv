@@ -40,8 +40,9 @@ package gn_dma_pkg;
     logic [RotBits-1:0]    rot;
   } gn_dma_wgt_info_t;
 
-  // assembled weight burst for the weight FIFO
+  // assembled weight burst for the weight FIFO, or up to four packed beats of a collective read
   typedef struct packed {
+    logic [BeatIdxBits:0]              count;
     logic [WgtSeqBits-1:0]             seq;
     logic [RotBits-1:0]                rot;
     logic [BurstBeats*HbmDataBits-1:0] data;

@@ -24,6 +24,7 @@ module gn_dma_rd_port #(
     input  logic                                           rst_ni,
     input  logic                                           clear_i,
     input  logic                                           stop_i,
+    input  logic                                           pack_i,
     input  logic              [                       1:0] burst_valid_i,
     output logic              [             SpaceBits-1:0] burst_space_o,
     input  burst_t            [                       1:0] burst_i,
@@ -362,19 +363,40 @@ module gn_dma_rd_port #(
   // Weight burst assembly
   // ==========================================================================
 
+  // A collective read packs the beats of the port into slots in arrival
+  // order, whatever their bursts. A part-filled slot is closed once the port
+  // has nothing outstanding, because the stream may need its beats before
+  // any more are issued.
+  logic [BeatIdxBits-1:0] pack_fill_q;
+  logic [BeatIdxBits-1:0] slot_beat;
+  logic                   slot_close;
+  logic                   pack_flush;
+
+  assign slot_beat  = pack_i ? pack_fill_q : ret_beat;
+  assign slot_close = slot_write && (pack_i ? (pack_fill_q == BeatIdxBits'(BurstBeats - 1)) : head.last);
+  assign pack_flush = pack_i && !slot_write && !slot_full_q[fill_q] && (pack_fill_q != '0)
+                      && (outstanding == '0) && !weight_valid;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_full_q <= '0;
       fill_q      <= 1'b0;
       drain_q     <= 1'b0;
+      pack_fill_q <= '0;
     end else if (clear_i || stop_i) begin
       slot_full_q <= '0;
       fill_q      <= 1'b0;
       drain_q     <= 1'b0;
+      pack_fill_q <= '0;
     end else begin
-      if (slot_write && head.last) begin
+      if (slot_close || pack_flush) begin
         slot_full_q[fill_q] <= 1'b1;
         fill_q              <= !fill_q;
+      end
+      if (slot_close || pack_flush) begin
+        pack_fill_q <= '0;
+      end else if (slot_write && pack_i) begin
+        pack_fill_q <= pack_fill_q + 1'b1;
       end
       if (wslot_valid_o && wslot_ready_i) begin
         slot_full_q[drain_q] <= 1'b0;
@@ -386,14 +408,19 @@ module gn_dma_rd_port #(
   always_ff @(posedge clk_i) begin
     if (slot_write) begin
       for (int unsigned beat = 0; beat < BurstBeats; beat++) begin
-        if (ret_beat == BeatIdxBits'(beat)) begin
+        if (slot_beat == BeatIdxBits'(beat)) begin
           slot_q[fill_q].data[beat*HbmDataBits+:HbmDataBits] <= head.data;
         end
       end
-      if (head.last) begin
-        slot_q[fill_q].seq <= ret_wgt.seq;
-        slot_q[fill_q].rot <= ret_wgt.rot;
-      end
+    end
+    if (slot_close) begin
+      slot_q[fill_q].seq   <= pack_i ? '0 : ret_wgt.seq;
+      slot_q[fill_q].rot   <= pack_i ? '0 : ret_wgt.rot;
+      slot_q[fill_q].count <= (BeatIdxBits + 1)'(slot_beat) + 1'b1;
+    end else if (pack_flush) begin
+      slot_q[fill_q].seq   <= '0;
+      slot_q[fill_q].rot   <= '0;
+      slot_q[fill_q].count <= (BeatIdxBits + 1)'(pack_fill_q);
     end
   end
 
@@ -401,7 +428,7 @@ module gn_dma_rd_port #(
   assign wslot_o = slot_q[drain_q];
 
   assign idle_o = !queue_valid && !ar_valid_q && (outstanding == '0) && !weight_valid
-                  && !reserved_valid && !land_valid_q && (slot_full_q == '0);
+                  && !reserved_valid && !land_valid_q && (slot_full_q == '0) && (pack_fill_q == '0);
 
   // ==========================================================================
   // Assertions
@@ -465,7 +492,11 @@ module gn_dma_rd_port #(
 
   a_weight_four_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slot_write && head.last |-> ret_beat == BeatIdxBits'(BurstBeats - 1));
+    slot_write && head.last && !pack_i |-> ret_beat == BeatIdxBits'(BurstBeats - 1));
+
+  a_pack_weight_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pack_i && head_take |-> head_weight);
 
   // discard mode empties both two-beat skid buffers within four cycles
   a_discard_rready :

@@ -44,7 +44,16 @@ module gn_wfifo
 
     // row release
     input logic                   release_i,
-    input logic [ReleaseBits-1:0] release_rows_i
+    input logic [ReleaseBits-1:0] release_rows_i,
+
+    // collective reads, one row at a time in two halves
+    input  logic                 coll_i,
+    input  logic                 coll_rd_valid_i,
+    output logic                 coll_rd_ready_o,
+    input  logic [RowIdBits-1:0] coll_rd_row_i,
+    output logic                 coll_rdata_valid_o,
+    input  logic                 coll_release_i,
+    input  logic [RowIdBits-1:0] coll_release_row_i
 );
 
   localparam int unsigned LanesPerWord = WordBits / LaneBits;
@@ -80,16 +89,22 @@ module gn_wfifo
   logic               row_free;
   logic               write_fire;
   logic               read_fire;
+  logic               coll_read_fire;
   logic [   Rows-1:0] release_mask;
+  logic [   Rows-1:0] coll_release_mask;
   logic [   Rows-1:0] landed_mask;
 
-  assign write_distance = wr_seq_i - rd_seq_q;
-  assign row_free       = !write_distance[SeqBits-1];
+  // A collective read fills each half in order and frees rows one at a time,
+  // so a write needs only its own row to be free.
+  assign write_distance  = wr_seq_i - rd_seq_q;
+  assign row_free        = coll_i ? !row_valid_q[wr_seq_i[RowIdBits-1:0]] : !write_distance[SeqBits-1];
 
-  assign wr_ready_o     = !read_slot_q && row_free && !clear_i;
-  assign rd_ready_o     = read_slot_q && !clear_i;
-  assign write_fire     = wr_valid_i && wr_ready_o;
-  assign read_fire      = rd_valid_i && rd_ready_o;
+  assign wr_ready_o      = !read_slot_q && row_free && !clear_i;
+  assign rd_ready_o      = read_slot_q && !clear_i && !coll_i;
+  assign coll_rd_ready_o = read_slot_q && !clear_i && coll_i;
+  assign write_fire      = wr_valid_i && wr_ready_o;
+  assign read_fire       = rd_valid_i && rd_ready_o;
+  assign coll_read_fire  = coll_rd_valid_i && coll_rd_ready_o;
 
   always_comb begin
     for (int row = 0; row < Rows; row++) begin
@@ -100,6 +115,7 @@ module gn_wfifo
   end
 
   assign landed_mask = write_fire ? (Rows'(1) << wr_seq_i[RowIdBits-1:0]) : '0;
+  assign coll_release_mask = coll_release_i ? (Rows'(1) << coll_release_row_i) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,7 +128,7 @@ module gn_wfifo
       if (release_i) begin
         rd_seq_q <= rd_seq_q + SeqBits'(release_rows_i);
       end
-      row_valid_q <= (row_valid_q & ~release_mask) | landed_mask;
+      row_valid_q <= (row_valid_q & ~release_mask & ~coll_release_mask) | landed_mask;
     end
   end
 
@@ -159,14 +175,15 @@ module gn_wfifo
   for (genvar macro = 0; macro < Macros; macro++) begin : gen_macro
     logic [RowIdBits-1:0] address;
 
-    assign address = write_fire ? wr_seq_i[RowIdBits-1:0] : rd_addr_i[macro];
+    assign address = write_fire ? wr_seq_i[RowIdBits-1:0]
+                   : coll_read_fire ? coll_rd_row_i : rd_addr_i[macro];
 
     gn_sram_1rw #(
         .Words(Rows),
         .Bits (WordBits)
     ) u_data (
         .clk_i  (clk_i),
-        .ce_i   (write_fire || read_fire),
+        .ce_i   (write_fire || read_fire || coll_read_fire),
         .we_i   (write_fire),
         .addr_i (address),
         .wdata_i(macro_wdata[macro]),
@@ -180,7 +197,7 @@ module gn_wfifo
         .Bits (WordCheckBits)
     ) u_check (
         .clk_i  (clk_i),
-        .ce_i   (write_fire || read_fire),
+        .ce_i   (write_fire || read_fire || coll_read_fire),
         .we_i   (write_fire),
         .addr_i (CheckAddrBits'(address)),
         .wdata_i(macro_wcheck[macro]),
@@ -193,15 +210,19 @@ module gn_wfifo
   // ==========================================================================
 
   logic                                rdata_valid_q;
+  logic                                coll_rdata_valid_q;
+  logic                                any_rdata_valid;
   logic [Macros-1:0][LanesPerWord-1:0] lane_single;
   logic [Macros-1:0][LanesPerWord-1:0] lane_double;
   logic [Macros-1:0][    WordBits-1:0] corrected;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdata_valid_q <= 1'b0;
+      rdata_valid_q      <= 1'b0;
+      coll_rdata_valid_q <= 1'b0;
     end else begin
-      rdata_valid_q <= read_fire;
+      rdata_valid_q      <= read_fire;
+      coll_rdata_valid_q <= coll_read_fire;
     end
   end
 
@@ -233,15 +254,17 @@ module gn_wfifo
     end
   end
 
+  assign any_rdata_valid = rdata_valid_q || coll_rdata_valid_q;
   assign rdata_valid_o = rdata_valid_q;
+  assign coll_rdata_valid_o = coll_rdata_valid_q;
   assign rdata_o = corrected;
   if (EccBits >= CountBits) begin : gen_count
-    assign rdata_single_o = rdata_valid_q ? EccBits'(single_count) : '0;
+    assign rdata_single_o = any_rdata_valid ? EccBits'(single_count) : '0;
   end else begin : gen_saturate
-    assign rdata_single_o = !rdata_valid_q ? '0
+    assign rdata_single_o = !any_rdata_valid ? '0
                           : (32'(single_count) > EccMax) ? EccBits'(EccMax) : EccBits'(single_count);
   end
-  assign rdata_double_o = rdata_valid_q && (|lane_double);
+  assign rdata_double_o = any_rdata_valid && (|lane_double);
 
   // ==========================================================================
   // Assertions
@@ -272,6 +295,18 @@ module gn_wfifo
 
   a_read_rows_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_fire |-> rows_addressed_valid);
+
+  a_coll_read_row_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coll_read_fire |-> row_valid_q[coll_rd_row_i]);
+
+  a_coll_release_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coll_release_i && !clear_i |-> row_valid_q[coll_release_row_i]);
+
+  a_coll_mode_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coll_i |-> !rd_valid_i && !release_i);
 
   a_release_rows_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

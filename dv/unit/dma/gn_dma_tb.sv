@@ -78,6 +78,26 @@ module gn_dma_tb
     output logic [2047:0] wf_wr_data_o,
     input  logic [   6:0] wf_rd_seq_i,
 
+    // collective block reads through a real weight FIFO
+    input  logic            coll_valid_i,
+    output logic            coll_ready_o,
+    input  logic [    31:0] coll_base_i,
+    input  logic [    15:0] coll_rows_i,
+    input  logic [    15:0] coll_row_bytes_i,
+    input  logic [    31:0] coll_stride_i,
+    input  logic            coll_split_i,
+    output logic [     1:0] flit_valid_o,
+    input  logic [     1:0] flit_ready_i,
+    output logic [   511:0] flit_data0_o,
+    output logic [   511:0] flit_data1_o,
+    output logic [    15:0] flit_mask_o,
+    output logic [     1:0] flit_last_o,
+    output logic [     1:0] flit_other_o,
+    output logic            wf_coll_o,
+    output logic [     5:0] wf_single_o,
+    output logic            wf_fifo_write_o,
+    output logic [     5:0] wf_fifo_row_o,
+
     // write pieces
     input  logic         wr_valid_i,
     output logic         wr_ready_o,
@@ -115,6 +135,19 @@ module gn_dma_tb
   logic           [1:0][  31:0] accbuf_lanes;
   logic           [1:0][2047:0] abuf_wdata;
   logic           [1:0][2047:0] accbuf_wdata;
+  gn_coll_rd_t                  coll;
+  gn_link_flit_t  [1:0]         flit;
+  logic                         dma_wf_valid;
+  logic                         fifo_wr_ready;
+  logic           [      63:0]  fifo_row_valid;
+  logic                         fifo_rd_valid;
+  logic                         fifo_rd_ready;
+  logic           [       5:0]  fifo_rd_row;
+  logic                         fifo_rdata_valid;
+  logic           [    2047:0]  fifo_rdata;
+  logic                         fifo_double;
+  logic                         fifo_release;
+  logic           [       5:0]  fifo_release_row;
 
   // ==========================================================================
   // Descriptor and piece packing
@@ -136,7 +169,23 @@ module gn_dma_tb
     piece.nbytes     = piece_nbytes_i;
     piece.data       = piece_data_i;
     piece.last       = piece_last_i;
+    coll             = '0;
+    coll.base        = coll_base_i;
+    coll.rows        = coll_rows_i;
+    coll.row_bytes   = coll_row_bytes_i;
+    coll.stride      = coll_stride_i;
+    coll.split       = coll_split_i;
   end
+
+  for (genvar stream = 0; stream < 2; stream++) begin : g_flit
+    assign flit_mask_o[stream*8+:8] = flit[stream].lane_mask;
+    assign flit_last_o[stream]      = flit[stream].last;
+    assign flit_other_o[stream]     = (flit[stream].op != LinkOpData) || flit[stream].epoch
+                                      || flit[stream].stream || flit[stream].poison;
+  end
+
+  assign flit_data0_o = flit[0].data;
+  assign flit_data1_o = flit[1].data;
 
   // ==========================================================================
   // Read ports
@@ -230,12 +279,28 @@ module gn_dma_tb
       .accbuf_req_lanes_o(accbuf_lanes),
       .accbuf_req_wdata_o(accbuf_wdata),
       .res_done_o        (res_done_o),
-      .wf_wr_valid_o     (wf_wr_valid_o),
-      .wf_wr_ready_i     (wf_wr_ready_i),
+      .wf_wr_valid_o     (dma_wf_valid),
+      .wf_wr_ready_i     (wf_coll_o ? fifo_wr_ready : wf_wr_ready_i),
       .wf_wr_seq_o       (wf_wr_seq_o),
       .wf_wr_rot_o       (wf_wr_rot_o),
       .wf_wr_data_o      (wf_wr_data_o),
       .wf_rd_seq_i       (wf_rd_seq_i),
+      .wf_coll_o         (wf_coll_o),
+      .wf_row_valid_i    (fifo_row_valid),
+      .wf_coll_rd_valid_o(fifo_rd_valid),
+      .wf_coll_rd_ready_i(fifo_rd_ready),
+      .wf_coll_rd_row_o  (fifo_rd_row),
+      .wf_coll_rdata_valid_i(fifo_rdata_valid),
+      .wf_rdata_i        (fifo_rdata),
+      .wf_rdata_double_i (fifo_double),
+      .wf_coll_release_o (fifo_release),
+      .wf_coll_release_row_o(fifo_release_row),
+      .coll_rd_valid_i   (coll_valid_i),
+      .coll_rd_ready_o   (coll_ready_o),
+      .coll_rd_i         (coll),
+      .coll_flit_valid_o (flit_valid_o),
+      .coll_flit_ready_i (flit_ready_i),
+      .coll_flit_o       (flit),
       .wr_valid_i        (wr_valid_i),
       .wr_ready_o        (wr_ready_o),
       .wr_piece_i        (piece),
@@ -246,6 +311,47 @@ module gn_dma_tb
       .drained_o         (drained_o),
       .perf_rd_beat_o    (perf_rd_beat_o),
       .perf_wr_beat_o    (perf_wr_beat_o)
+  );
+
+  // ==========================================================================
+  // Weight FIFO of collective reads
+  // ==========================================================================
+
+  // GEMM weight writes go to the C++ model, collective ones to the real FIFO
+  assign wf_wr_valid_o   = dma_wf_valid && !wf_coll_o;
+  assign wf_fifo_write_o = dma_wf_valid && wf_coll_o && fifo_wr_ready;
+  assign wf_fifo_row_o   = wf_wr_seq_o[5:0];
+
+  gn_wfifo #(
+      .Cfg    (GnCfgFull),
+      .EccBits(6)
+  ) u_wfifo (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .wr_valid_i        (dma_wf_valid && wf_coll_o),
+      .wr_ready_o        (fifo_wr_ready),
+      .wr_seq_i          (wf_wr_seq_o),
+      .wr_rot_i          (wf_wr_rot_o),
+      .wr_data_i         (wf_wr_data_o),
+      .rd_seq_o          (),
+      .row_valid_o       (fifo_row_valid),
+      .rd_valid_i        (1'b0),
+      .rd_ready_o        (),
+      .rd_addr_i         ('0),
+      .rdata_valid_o     (),
+      .rdata_o           (fifo_rdata),
+      .rdata_single_o    (wf_single_o),
+      .rdata_double_o    (fifo_double),
+      .release_i         (1'b0),
+      .release_rows_i    ('0),
+      .coll_i            (wf_coll_o),
+      .coll_rd_valid_i   (fifo_rd_valid),
+      .coll_rd_ready_o   (fifo_rd_ready),
+      .coll_rd_row_i     (fifo_rd_row),
+      .coll_rdata_valid_o(fifo_rdata_valid),
+      .coll_release_i    (fifo_release),
+      .coll_release_row_i(fifo_release_row)
   );
 
 endmodule

@@ -16,6 +16,7 @@
 #include <vector>
 
 #include "Vgn_dma_tb.h"
+#include "tb_flip.h"
 #include "verilated.h"
 
 namespace {
@@ -35,6 +36,7 @@ constexpr int kRreadyRun = 16;
 constexpr int kReservedWait = 3;
 constexpr int kReservedPipe = 12;
 constexpr uint64_t kPaceLimit = 2 + kBurst / kBeat;
+constexpr int kCollPipe = 16;
 
 enum Class { kWeight = 0, kReserved = 1 };
 enum Dest { kAbuf = 0, kAccbuf = 1 };
@@ -240,6 +242,38 @@ class Bench {
   int last_pieces = 0;
   uint64_t weight_base = 0;
 
+  // collective reads
+  struct Flit {
+    uint32_t addr;
+    uint8_t mask;
+    bool last;
+  };
+  struct CollReq {
+    uint32_t base = 0;
+    int rows = 0;
+    int row_bytes = 0;
+    uint32_t stride = 0;
+    bool split = false;
+  };
+  CollReq coll_req;
+  bool coll_pending = false;
+  bool coll_fired = false;
+  uint64_t coll_accept_cycle = 0;
+  std::vector<Flit> coll_expect[2];
+  size_t coll_got[2] = {0, 0};
+  std::map<uint32_t, int> coll_chunk_len;
+  std::map<uint32_t, int> coll_chunk_seen;
+  uint64_t coll_bursts[2] = {0, 0};
+  uint64_t flit_first[2] = {0, 0};
+  uint64_t flit_last[2] = {0, 0};
+  int flit_ready_pct = 100;
+  bool flit_hold[2] = {false, false};
+  uint64_t wf_single_total = 0;
+  int coll_rows_written = 0;
+  int inject_at_row = -1;
+  int inject_bits = 0;
+  bool injected = false;
+
   // error and stop state
   bool stopped = false;
   uint64_t stop_cycle = 0;
@@ -293,6 +327,8 @@ class Bench {
     top->wf_wr_ready_i = 0;
     top->wf_rd_seq_i = 0;
     top->wr_valid_i = 0;
+    top->coll_valid_i = 0;
+    top->flit_ready_i = 0;
   }
 
   void clock() {
@@ -445,6 +481,14 @@ class Bench {
       }
     }
 
+    // collective request, held until taken
+    top->coll_valid_i = coll_pending;
+    top->coll_base_i = coll_req.base;
+    top->coll_rows_i = static_cast<uint16_t>(coll_req.rows);
+    top->coll_row_bytes_i = static_cast<uint16_t>(coll_req.row_bytes);
+    top->coll_stride_i = coll_req.stride;
+    top->coll_split_i = coll_req.split;
+
     // read data
     for (int p = 0; p < 2; p++) drive_read_port(p);
 
@@ -519,6 +563,11 @@ class Bench {
       if (chance(cfg.land_ready_pct)) land_ready |= (1 << index);
     }
     top->land_ready_i = land_ready;
+    uint8_t flit_ready = 0;
+    for (int stream = 0; stream < 2; stream++) {
+      if (!flit_hold[stream] && chance(flit_ready_pct)) flit_ready |= (1 << stream);
+    }
+    top->flit_ready_i = flit_ready;
     top->wf_rd_seq_i = wf_rd_seq & 0x7F;
     unsigned distance = (top->wf_wr_seq_o - wf_rd_seq) & 0x7F;
     top->wf_wr_ready_i = (cycle % 2 == 0) && distance < kWfRows;
@@ -547,6 +596,13 @@ class Bench {
     for (int index = 0; index < 4; index++) {
       land_fire[index] = ((top->land_valid_o >> index) & 1) && ((top->land_ready_i >> index) & 1);
     }
+    bool coll_fire = top->coll_valid_i && top->coll_ready_o;
+    bool flit_fire[2];
+    for (int stream = 0; stream < 2; stream++) {
+      flit_fire[stream] = ((top->flit_valid_o >> stream) & 1) && ((top->flit_ready_i >> stream) & 1);
+    }
+    bool fifo_write = top->wf_fifo_write_o;
+    wf_single_total += top->wf_single_o;
 
     check_rready();
     for (int p = 0; p < 2; p++) {
@@ -565,9 +621,18 @@ class Bench {
     }
     if (desc_fire) on_desc();
     if (piece_fire) on_piece();
+    if (coll_fire) on_coll();
+    for (int stream = 0; stream < 2; stream++) {
+      if (flit_fire[stream]) on_flit(stream);
+    }
     consume_rows();
+    int fifo_row = top->wf_fifo_row_o;
 
     clock();
+    if (fifo_write) {
+      if (coll_rows_written == inject_at_row && !injected) inject(fifo_row);
+      coll_rows_written++;
+    }
     if (context->gotError()) {
       g_check.expect(false, "RTL assertion failed at cycle " + std::to_string(cycle));
       context->gotError(false);
@@ -623,7 +688,13 @@ class Bench {
                    std::string(where) + ": inside one 256-byte window");
     g_check.expect(((addr >> 8) & 1) == static_cast<uint32_t>(p), std::string(where) + ": address bit 8 picks the port");
     bool weight = weight_index.count(addr) > 0;
-    if (weight) {
+    bool coll = coll_chunk_len.count(addr) > 0;
+    if (coll) {
+      weight = true;
+      g_check.expect(id == 0, std::string(where) + ": collective burst uses ARID 0");
+      g_check.expect(len == coll_chunk_len[addr], std::string(where) + ": collective burst is one whole chunk");
+      coll_chunk_seen[addr]++;
+    } else if (weight) {
       g_check.expect(id == 0, std::string(where) + ": weight burst uses ARID 0");
       g_check.expect(len == 3, std::string(where) + ": weight burst is four beats");
     } else {
@@ -898,6 +969,7 @@ class Bench {
         int rows_held = 0;
         for (auto& row : rows) rows_held += row.valid;
         if (!wf_consume || cfg.wf_consume_pct < 100 || rows_held >= kWfRows - 8) rp.run_excused = true;
+        if (top->wf_coll_o) rp.run_excused = true;
         if (rp.rready_low_run == kRreadyRun && !rp.run_excused) {
           g_check.expect(false, "RREADY low on a weight beat while the weight FIFO had room");
         }
@@ -908,6 +980,107 @@ class Bench {
         }
       }
     }
+  }
+
+  // ==========================================================================
+  // Collective reads
+  // ==========================================================================
+
+  // The model of the specification: chunks in row order, each one burst on the port of its bit 8,
+  // and with split the chunks of bit 8 equal to s on stream s.
+  void add_coll(const CollReq& req) {
+    coll_req = req;
+    coll_pending = true;
+    for (int stream = 0; stream < 2; stream++) {
+      coll_expect[stream].clear();
+      coll_got[stream] = 0;
+      coll_bursts[stream] = 0;
+      flit_first[stream] = flit_last[stream] = 0;
+    }
+    coll_chunk_len.clear();
+    coll_chunk_seen.clear();
+    for (int row = 0; row < req.rows; row++) {
+      uint32_t row_addr = req.base + static_cast<uint32_t>(row) * req.stride;
+      uint32_t row_end = row_addr + static_cast<uint32_t>(req.row_bytes);
+      uint32_t addr = row_addr;
+      while (addr < row_end) {
+        uint32_t chunk_end = std::min(row_end, (addr & ~uint32_t{kBurst - 1}) + kBurst);
+        int beats = static_cast<int>((chunk_end - addr + kBeat - 1) / kBeat);
+        int port = (addr >> 8) & 1;
+        int stream = req.split ? port : 0;
+        coll_chunk_len[addr] = beats - 1;
+        coll_bursts[port]++;
+        for (int beat = 0; beat < beats; beat++) {
+          uint32_t beat_addr = addr + static_cast<uint32_t>(beat * kBeat);
+          uint32_t lanes = std::min<uint32_t>(8, (chunk_end - beat_addr) / 8);
+          uint8_t mask = lanes == 8 ? 0xFF : static_cast<uint8_t>((1u << lanes) - 1);
+          coll_expect[stream].push_back(Flit{beat_addr, mask, false});
+          beat_reads[beat_addr] = 0;
+        }
+        addr = chunk_end;
+      }
+    }
+    for (auto& list : coll_expect) {
+      if (!list.empty()) list.back().last = true;
+    }
+  }
+
+  void on_coll() {
+    coll_pending = false;
+    coll_accept_cycle = cycle;
+  }
+
+  void on_flit(int stream) {
+    size_t index = coll_got[stream]++;
+    char where[80];
+    std::snprintf(where, sizeof where, "stream %d flit %zu", stream, index);
+    if (!g_check.expect(index < coll_expect[stream].size(), std::string(where) + ": inside the stream")) return;
+    const Flit& want = coll_expect[stream][index];
+    const VlWide<16>& data = stream == 0 ? top->flit_data0_o : top->flit_data1_o;
+    uint8_t mask = (top->flit_mask_o >> (8 * stream)) & 0xFF;
+    bool last = (top->flit_last_o >> stream) & 1;
+    bool other = (top->flit_other_o >> stream) & 1;
+    int bad = 0;
+    for (int byte = 0; byte < kBeat; byte++) {
+      if (((want.mask >> (byte / 8)) & 1) && get_byte(data, byte) != mem[want.addr + byte]) bad++;
+    }
+    g_check.expect(bad == 0, std::string(where) + ": data of its beat in stream order");
+    g_check.expect(mask == want.mask, std::string(where) + ": lane mask");
+    g_check.expect(last == want.last, std::string(where) + ": last on the final flit only");
+    g_check.expect(!other, std::string(where) + ": op, epoch, stream and poison zero");
+    if (index == 0) flit_first[stream] = cycle;
+    flit_last[stream] = cycle;
+  }
+
+  void inject(int row) {
+    injected = true;
+    const std::string path = "TOP.gn_dma_tb.u_wfifo.gen_macro[0].u_data.mem";
+    bool ok = flip_stored_bit(path, static_cast<unsigned>(row), 5);
+    if (inject_bits > 1) ok = flip_stored_bit(path, static_cast<unsigned>(row), 40) && ok;
+    g_check.expect(ok, "bit error injected into weight FIFO row " + std::to_string(row));
+  }
+
+  bool coll_done() {
+    return !coll_pending && coll_got[0] >= coll_expect[0].size() && coll_got[1] >= coll_expect[1].size() &&
+           top->drained_o && !top->wf_coll_o;
+  }
+
+  void coll_checks(const std::string& what) {
+    for (int stream = 0; stream < 2; stream++) {
+      g_check.expect(coll_got[stream] == coll_expect[stream].size(),
+                     what + ": stream " + std::to_string(stream) + " delivered every flit once");
+    }
+    int wrong = 0;
+    for (auto& [addr, len] : coll_chunk_len) {
+      auto found = coll_chunk_seen.find(addr);
+      if (found == coll_chunk_seen.end() || found->second != 1) wrong++;
+    }
+    g_check.expect(wrong == 0, what + ": every chunk read as exactly one burst (" + std::to_string(wrong) + " not)");
+    int beats_wrong = 0;
+    for (auto& [addr, count] : beat_reads) {
+      if (count != 1) beats_wrong++;
+    }
+    g_check.expect(beats_wrong == 0, what + ": every beat read exactly once (" + std::to_string(beats_wrong) + " not)");
   }
 
   // ==========================================================================
@@ -970,6 +1143,10 @@ class Bench {
     item_write_bytes.clear();
     item_read_started.clear();
     raw_need.clear();
+    coll_chunk_len.clear();
+    coll_chunk_seen.clear();
+    for (auto& list : coll_expect) list.clear();
+    coll_got[0] = coll_got[1] = 0;
     items = 0;
     res_done_seen = wr_done_seen = last_pieces = 0;
     b_bytes = 0;
@@ -1476,6 +1653,255 @@ void test_write_throughput() {
   g_check.expect(rate >= 63.0, "write port sustains 64 B/cycle");
 }
 
+
+// ============================================================================
+// Collective block reads
+// ============================================================================
+
+using CollReq = Bench::CollReq;
+
+CollReq coll(uint32_t base, int rows, int row_bytes, uint32_t stride, bool split) {
+  CollReq req;
+  req.base = base;
+  req.rows = rows;
+  req.row_bytes = row_bytes;
+  req.stride = stride;
+  req.split = split;
+  return req;
+}
+
+// random shapes under the alignment rules: REDUCE rows of 8 x COLS bytes at 256-byte bases and
+// strides, BROADCAST and SHIFT rows of 8-byte multiples at 64-byte bases and strides
+CollReq random_coll(std::mt19937_64& rng, bool split) {
+  CollReq req;
+  req.split = split;
+  int shape = static_cast<int>(rng() % 4);
+  req.rows = shape == 0 ? 1 : shape == 1 ? static_cast<int>(1 + rng() % 200) : static_cast<int>(1 + rng() % 40);
+  int cols = shape == 1 ? static_cast<int>(1 + rng() % 40) : static_cast<int>(1 + rng() % 300);
+  req.row_bytes = 8 * cols;
+  uint32_t align = split ? 256 : 64;
+  uint32_t min_stride = (static_cast<uint32_t>(req.row_bytes) + align - 1) / align * align;
+  req.stride = min_stride + align * static_cast<uint32_t>(rng() % 4);
+  req.base = 0x100000 + align * static_cast<uint32_t>(rng() % 4096);
+  return req;
+}
+
+void run_coll(Bench& bench, const CollReq& req, const std::string& what, uint64_t budget = 60000) {
+  bench.reset_expectations();
+  bench.add_coll(req);
+  bench.run_until([&] { return bench.coll_done(); }, budget, what);
+  bench.coll_checks(what);
+}
+
+void test_coll_random() {
+  Config cfg;
+  cfg.latency = 90;
+  cfg.jitter = 60;
+  cfg.ar_ready_pct = 80;
+  Bench bench(g_seed++, cfg);
+  bench.flit_ready_pct = 70;
+  for (int index = 0; index < 40; index++) {
+    bool split = index % 2 == 0;
+    CollReq req = random_coll(bench.rng, split);
+    bench.cfg.latency = static_cast<int>(20 + bench.rng() % 180);
+    bench.cfg.jitter = static_cast<int>(bench.rng() % 40);
+    bench.flit_ready_pct = static_cast<int>(30 + bench.rng() % 71);
+    char what[128];
+    std::snprintf(what, sizeof what, "%s base 0x%06x rows %d row_bytes %d stride %u", split ? "split" : "whole",
+                  req.base, req.rows, req.row_bytes, req.stride);
+    run_coll(bench, req, what);
+  }
+  g_check.expect(bench.err_seen == 0, "no error reported");
+}
+
+// fixed corner shapes: one row with an idle stream, one-beat chunks, rows that end mid-beat
+void test_coll_shapes() {
+  Config cfg;
+  cfg.latency = 60;
+  cfg.jitter = 20;
+  Bench bench(g_seed++, cfg);
+  bench.flit_ready_pct = 80;
+  const CollReq shapes[] = {
+      coll(0x200000, 1, 256, 256, true),     coll(0x200100, 1, 256, 256, true),
+      coll(0x200000, 1, 8, 256, true),       coll(0x200000, 9, 8, 256, true),
+      coll(0x200000, 9, 264, 512, true),     coll(0x200100, 7, 520, 768, true),
+      coll(0x200000, 16, 64, 512, true),     coll(0x200040, 5, 8, 64, false),
+      coll(0x2000C0, 3, 200, 256, false),    coll(0x200000, 70, 64, 64, false),
+      coll(0x200040, 2, 65528, 65536, false), coll(0x200000, 1, 65528, 65536, true),
+  };
+  for (const CollReq& req : shapes) {
+    char what[128];
+    std::snprintf(what, sizeof what, "%s base 0x%06x rows %d row_bytes %d stride %u", req.split ? "split" : "whole",
+                  req.base, req.rows, req.row_bytes, req.stride);
+    run_coll(bench, req, what, 200000);
+  }
+  CollReq one = coll(0x200000, 1, 256, 256, true);
+  bench.reset_expectations();
+  bench.add_coll(one);
+  g_check.expect(bench.coll_expect[1].empty(), "one row at bit 8 zero leaves stream 1 without chunks");
+  g_check.expect(bench.err_seen == 0, "no error reported");
+}
+
+// Full rate: HBM at latency 150, no jitter, every flit taken. Each stream must deliver within
+// Lr + max(F, Tr) plus the DMA pipeline, with Tr = ceil(Bp / 64) x (Lr + 1).
+void test_coll_rate() {
+  struct Case {
+    CollReq req;
+    const char* name;
+  };
+  const Case cases[] = {
+      {coll(0x100000, 8, 8192, 8192, true), "reduce target block 8x1024"},
+      {coll(0x100000, 64, 512, 512, true), "split rows of two chunks"},
+      {coll(0x100000, 256, 64, 256, true), "split rows of one beat"},
+      {coll(0x100000, 128, 256, 256, true), "split rows of one chunk"},
+      {coll(0x100000, 32, 1024, 1024, false), "whole rows of 1024 bytes"},
+      {coll(0x100000, 512, 64, 64, false), "whole rows of one beat"},
+      {coll(0x100000, 128, 200, 256, false), "whole rows of 200 bytes"},
+      {coll(0x100040, 128, 128, 192, false), "whole rows of 128 bytes at stride 192"},
+  };
+  for (const Case& item : cases) {
+    Config cfg;
+    cfg.latency = 150;
+    cfg.jitter = 0;
+    Bench bench(g_seed++, cfg);
+    run_coll(bench, item.req, item.name, 100000);
+    uint64_t flits = std::max(bench.coll_expect[0].size(), bench.coll_expect[1].size());
+    uint64_t bursts = std::max(bench.coll_bursts[0], bench.coll_bursts[1]);
+    uint64_t tr = (bursts + 63) / 64 * (cfg.latency + 1);
+    uint64_t stream = std::max(flits, tr);
+    uint64_t end = 0;
+    for (int s = 0; s < 2; s++) {
+      if (!bench.coll_expect[s].empty()) end = std::max(end, bench.flit_last[s] - bench.coll_accept_cycle);
+    }
+    double rate[2] = {0, 0};
+    for (int s = 0; s < 2; s++) {
+      if (bench.coll_expect[s].size() > 1) {
+        rate[s] = static_cast<double>(bench.coll_expect[s].size()) / (bench.flit_last[s] - bench.flit_first[s] + 1);
+      }
+    }
+    std::printf("  %s: F %llu Bp %llu Tr %llu, last flit at %llu against Lr + max(F, Tr) = %llu, "
+                "flits per cycle %.2f and %.2f\n",
+                item.name, static_cast<unsigned long long>(flits), static_cast<unsigned long long>(bursts),
+                static_cast<unsigned long long>(tr), static_cast<unsigned long long>(end),
+                static_cast<unsigned long long>(cfg.latency + stream), rate[0], rate[1]);
+    g_check.expect(end <= cfg.latency + stream + kCollPipe,
+                   std::string(item.name) + ": last flit within Lr + max(F, Tr) + " + std::to_string(kCollPipe));
+    g_check.expect(bench.err_seen == 0, std::string(item.name) + ": no error reported");
+  }
+}
+
+// A stream whose consumer stops holds back only its own port, FIFO half and RREADY.
+void test_coll_own_half() {
+  Config cfg;
+  cfg.latency = 120;
+  cfg.jitter = 10;
+  Bench bench(g_seed++, cfg);
+  bench.reset_expectations();
+  bench.add_coll(coll(0x300000, 16, 4096, 4096, true));
+  bench.flit_hold[1] = true;
+  bench.run_until([&] { return bench.coll_got[0] == bench.coll_expect[0].size(); }, 20000,
+                  "stream 0 while stream 1 is held");
+  g_check.expect(bench.coll_got[1] == 0, "stream 1 held back");
+  g_check.expect(bench.port[1].pending.size() > 0 || bench.port[1].outstanding > 0,
+                 "port 1 has reads waiting behind its full half");
+  bench.flit_hold[1] = false;
+  bench.run_until([&] { return bench.coll_done(); }, 20000, "stream 1 after release");
+  bench.coll_checks("own half");
+  g_check.expect(bench.err_seen == 0, "no error reported");
+}
+
+void clean_coll(Bench& bench, const std::string& what) {
+  int errors_before = bench.err_seen;
+  run_coll(bench, coll(0x600100, 6, 1200, 1536, true), what + " (split)");
+  run_coll(bench, coll(0x6400C0, 5, 328, 384, false), what + " (whole)");
+  g_check.expect(bench.err_seen == errors_before, what + ": no error");
+}
+
+void coll_read_error(uint8_t resp, bool split) {
+  Config cfg;
+  cfg.latency = 100;
+  cfg.jitter = 30;
+  Bench bench(g_seed++, cfg);
+  bench.flit_ready_pct = 60;
+  CollReq req = split ? coll(0x400000, 24, 2048, 2048, true) : coll(0x400040, 40, 520, 576, false);
+  bench.reset_expectations();
+  bench.add_coll(req);
+  auto middle = bench.coll_chunk_len.begin();
+  std::advance(middle, bench.coll_chunk_len.size() / 2);
+  uint32_t bad = middle->first;
+  bench.read_errors[bad] = resp;
+  bench.run_until([&] { return bench.err_seen > 0; }, 40000, "collective read error");
+  g_check.expect(bench.err_code == (resp == 2 ? 0x01 : 0x02), "read error code");
+  g_check.expect(bench.err_addr == bad, "read error reports the chunk address");
+  bench.run_until([&] { return static_cast<bool>(bench.top->drained_o); }, 4000, "drain after collective error");
+  g_check.expect(bench.port[0].pending.empty() && bench.port[1].pending.empty(), "every read returned in discard");
+  size_t got = bench.coll_got[0] + bench.coll_got[1];
+  for (int cycles = 0; cycles < 50; cycles++) bench.step();
+  g_check.expect(bench.coll_got[0] + bench.coll_got[1] <= got + 2, "no flit after the stop but the two held");
+  g_check.expect(bench.err_seen == 1, "exactly one error pulse");
+  bench.read_errors.clear();
+  bench.clear_engine();
+  clean_coll(bench, "clean collective after read error");
+  clean_item(bench, "clean GEMM item after collective error");
+}
+
+void test_coll_slverr() { coll_read_error(2, true); }
+void test_coll_decerr() { coll_read_error(3, false); }
+
+void test_coll_abort() {
+  Config cfg;
+  cfg.latency = 140;
+  cfg.jitter = 40;
+  cfg.ar_ready_pct = 70;
+  Bench bench(g_seed++, cfg);
+  bench.flit_ready_pct = 50;
+  for (int round = 0; round < 4; round++) {
+    bool split = round % 2 == 0;
+    bench.reset_expectations();
+    bench.add_coll(split ? coll(0x500000, 32, 3000, 3072, true) : coll(0x500040, 64, 1000, 1024, false));
+    int when = 100 + static_cast<int>(bench.rng() % 600);
+    for (int cycles = 0; cycles < when; cycles++) bench.step();
+    bench.abort();
+    bench.run_until([&] { return static_cast<bool>(bench.top->drained_o); }, 4000, "drain after abort");
+    g_check.expect(bench.err_seen == 0, "abort reports no error");
+    g_check.expect(bench.port[0].pending.empty() && bench.port[1].pending.empty(),
+                   "every read returned in discard");
+    bench.clear_engine();
+    g_check.expect(!bench.top->wf_coll_o, "clear leaves collective mode");
+  }
+  clean_coll(bench, "clean collective after abort");
+  clean_item(bench, "clean GEMM item after abort");
+  clean_coll(bench, "clean collective after a GEMM item");
+}
+
+void test_coll_ecc() {
+  Config cfg;
+  cfg.latency = 60;
+  cfg.jitter = 0;
+  {
+    Bench bench(g_seed++, cfg);
+    bench.inject_at_row = 5;
+    bench.inject_bits = 1;
+    run_coll(bench, coll(0x700000, 8, 2048, 2048, true), "single-bit error");
+    g_check.expect(bench.injected, "single-bit error injected");
+    g_check.expect(bench.wf_single_total == 1, "one corrected lane counted (" +
+                                                   std::to_string(bench.wf_single_total) + ")");
+    g_check.expect(bench.err_seen == 0, "a corrected error is not reported");
+  }
+  {
+    Bench bench(g_seed++, cfg);
+    bench.inject_at_row = 9;
+    bench.inject_bits = 2;
+    bench.reset_expectations();
+    bench.add_coll(coll(0x700040, 40, 320, 384, false));
+    bench.run_until([&] { return bench.err_seen > 0; }, 20000, "double-bit error");
+    g_check.expect(bench.err_code == 0x05 && bench.err_addr == 0, "uncorrectable ECC error, code 0x05 at address 0");
+    bench.run_until([&] { return static_cast<bool>(bench.top->drained_o); }, 4000, "drain after ECC error");
+    bench.clear_engine();
+    bench.inject_at_row = -1;
+    clean_coll(bench, "clean collective after ECC error");
+  }
+}
 }  // namespace
 
 // ============================================================================
@@ -1502,6 +1928,14 @@ int main(int argc, char** argv) {
       {"read_throughput_200", test_read_throughput_200},
       {"write_throughput", test_write_throughput},
       {"short_rows", test_short_rows},
+      {"coll_random", test_coll_random},
+      {"coll_shapes", test_coll_shapes},
+      {"coll_rate", test_coll_rate},
+      {"coll_own_half", test_coll_own_half},
+      {"coll_slverr", test_coll_slverr},
+      {"coll_decerr", test_coll_decerr},
+      {"coll_abort", test_coll_abort},
+      {"coll_ecc", test_coll_ecc},
   };
   std::string only = (argc > 1 && argv[argc - 1][0] != '+') ? argv[argc - 1] : "";
   int cases_passed = 0;

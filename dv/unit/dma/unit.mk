@@ -12,14 +12,19 @@ DMA_SOURCES  := $(shell sed -e '/^-f/d' -e 's|^rtl/|$(RTL_DIR)/|' $(RTL_DIR)/gn_
 DMA_PKG      := $(shell sed 's|^rtl/|$(RTL_DIR)/|' $(RTL_DIR)/gn_pkg.f)
 DMA_VFLAGS   := --cc --exe --build --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -CFLAGS -O1 -CFLAGS -std=c++17
+DMA_TB_FLAGS := --vpi --build-jobs 2 -CFLAGS -I$(CURDIR)/dv/unit/mem
+DMA_WFIFO    := $(RTL_DIR)/gn_sram_1rw.sv $(RTL_DIR)/gn_secded_enc.sv $(RTL_DIR)/gn_secded_dec.sv \
+                $(RTL_DIR)/gn_wfifo.sv
 DMA_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
 
 .PHONY: test-dma formal-dma
 
-$(DMA_BUILD)/Vgn_dma_tb: $(DMA_PKG) $(DMA_SOURCES) $(DMA_DV)/gn_dma_tb.sv $(DMA_DV)/test_dma.cpp
+$(DMA_BUILD)/Vgn_dma_tb: $(DMA_PKG) $(DMA_SOURCES) $(DMA_WFIFO) $(DMA_DV)/gn_dma_tb.sv $(DMA_DV)/test_dma.cpp \
+    dv/unit/mem/mem_public.vlt dv/unit/mem/tb_flip.h
 	@mkdir -p $(@D)
-	$(VERILATOR) $(DMA_VFLAGS) --Mdir $(DMA_BUILD) --top-module gn_dma_tb \
-	    $(DMA_PKG) $(DMA_SOURCES) $(DMA_DV)/gn_dma_tb.sv $(DMA_DV)/test_dma.cpp
+	$(VERILATOR) $(DMA_VFLAGS) $(DMA_TB_FLAGS) --Mdir $(DMA_BUILD) --top-module gn_dma_tb \
+	    dv/unit/mem/mem_public.vlt $(DMA_PKG) $(DMA_SOURCES) $(DMA_WFIFO) $(DMA_DV)/gn_dma_tb.sv \
+	    $(DMA_DV)/test_dma.cpp
 
 $(DMA_BUILD)/track/Vgn_dma_track_fv: $(DMA_PKG) $(RTL_DIR)/gn_dma_pkg.sv $(RTL_DIR)/gn_dma_rd_track.sv \
     formal/dma/gn_dma_track_fv.sv $(DMA_DV)/test_track.cpp
