@@ -323,6 +323,20 @@ module gn_pu
   logic [1:0] perf_rd_beat;
   logic       perf_wr_beat;
 
+  logic                                   wf_coll;
+  logic                                   wf_coll_rd_valid;
+  logic                                   wf_coll_rd_ready;
+  logic                [WfifoRowBits-1:0] wf_coll_rd_row;
+  logic                                   wf_coll_rdata_valid;
+  logic                                   wf_coll_release;
+  logic                [WfifoRowBits-1:0] wf_coll_release_row;
+  logic                                   dma_coll_rd_valid;
+  logic                                   dma_coll_rd_ready;
+  gn_coll_rd_t                            dma_coll_rd;
+  logic                [           1:0] dma_flit_valid;
+  logic                [           1:0] dma_flit_ready;
+  gn_link_flit_t       [           1:0] dma_flit;
+
   gn_dma #(
       .Cfg     (Cfg),
       .rd_req_t(rd_req_t),
@@ -362,6 +376,22 @@ module gn_pu
       .wf_wr_rot_o       (wf_wr_rot),
       .wf_wr_data_o      (wf_wr_data),
       .wf_rd_seq_i       (wf_rd_seq),
+      .wf_coll_o            (wf_coll),
+      .wf_row_valid_i       (wf_row_valid),
+      .wf_coll_rd_valid_o   (wf_coll_rd_valid),
+      .wf_coll_rd_ready_i   (wf_coll_rd_ready),
+      .wf_coll_rd_row_o     (wf_coll_rd_row),
+      .wf_coll_rdata_valid_i(wf_coll_rdata_valid),
+      .wf_rdata_i           (wf_rdata),
+      .wf_rdata_double_i    (wf_rdata_double),
+      .wf_coll_release_o    (wf_coll_release),
+      .wf_coll_release_row_o(wf_coll_release_row),
+      .coll_rd_valid_i      (dma_coll_rd_valid),
+      .coll_rd_ready_o      (dma_coll_rd_ready),
+      .coll_rd_i            (dma_coll_rd),
+      .coll_flit_valid_o    (dma_flit_valid),
+      .coll_flit_ready_i    (dma_flit_ready),
+      .coll_flit_o          (dma_flit),
       .wr_valid_i        (wr_valid),
       .wr_ready_o        (wr_ready),
       .wr_piece_i        (wr_piece),
@@ -431,7 +461,14 @@ module gn_pu
       .rdata_single_o(wf_rdata_single),
       .rdata_double_o(wf_rdata_double),
       .release_i     (wf_release),
-      .release_rows_i(wf_release_rows)
+      .release_rows_i(wf_release_rows),
+      .coll_i            (wf_coll),
+      .coll_rd_valid_i   (wf_coll_rd_valid),
+      .coll_rd_ready_o   (wf_coll_rd_ready),
+      .coll_rd_row_i     (wf_coll_rd_row),
+      .coll_rdata_valid_o(wf_coll_rdata_valid),
+      .coll_release_i    (wf_coll_release),
+      .coll_release_row_i(wf_coll_release_row)
   );
 
   gn_abuf #(
@@ -543,9 +580,12 @@ module gn_pu
   assign coll_rd_valid   = 1'b0;
   assign coll_rd         = '0;
   assign coll_flit_ready = '0;
-  assign coll_rd_ready   = 1'b0;
-  assign coll_flit_valid = '0;
-  assign coll_flit       = '0;
+  assign coll_rd_ready     = dma_coll_rd_ready;
+  assign coll_flit_valid   = dma_flit_valid;
+  assign coll_flit         = dma_flit;
+  assign dma_coll_rd_valid = coll_rd_valid;
+  assign dma_coll_rd       = coll_rd;
+  assign dma_flit_ready    = coll_flit_ready;
 
   logic unused_coll_rd;
   assign unused_coll_rd = ^{coll_rd_valid, coll_rd, coll_flit_ready, coll_rd_ready,

@@ -12,7 +12,7 @@ DMA_SOURCES  := $(shell sed -e '/^-f/d' -e 's|^rtl/|$(RTL_DIR)/|' $(RTL_DIR)/gn_
 DMA_PKG      := $(shell sed 's|^rtl/|$(RTL_DIR)/|' $(RTL_DIR)/gn_pkg.f)
 DMA_VFLAGS   := --cc --exe --build --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -CFLAGS -O1 -CFLAGS -std=c++17
-DMA_TB_FLAGS := --vpi --build-jobs 2 -CFLAGS -I$(CURDIR)/dv/unit/mem
+DMA_TB_FLAGS := --vpi -CFLAGS -I$(CURDIR)/dv/unit/mem
 DMA_WFIFO    := $(RTL_DIR)/gn_sram_1rw.sv $(RTL_DIR)/gn_secded_enc.sv $(RTL_DIR)/gn_secded_dec.sv \
                 $(RTL_DIR)/gn_wfifo.sv
 DMA_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
