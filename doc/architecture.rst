@@ -233,6 +233,65 @@ Row bytes    Strides              Tres (cycles)    Rate over both ports
 192          192, 256, 448        96               128 B per cycle, load within Tres + Lr + 7
 ============ ==================== ================ ==========================================
 
+A collective block read (``gn_coll_rd_t``, section 8.5) is walked by one
+chunk walker per stream, each handing one chunk per cycle to the queue of the
+port that its address bit 8 selects, as one weight-class burst of one to four
+beats. With ``split`` the walker of stream ``s`` visits only the chunks whose
+bit 8 equals ``s``, so it feeds port ``s`` alone, and a full queue or FIFO half
+holds back only its own stream. Rows of one chunk are skipped in closed form.
+A stride with bit 8 clear gives every row to the stream of the base, and a
+stride with bit 8 set gives the rows to the streams in turn, so each walker
+then steps two rows at a time. Without ``split`` one walker visits every chunk
+in row order and sends each to the port of its bit 8, so up to two bursts
+are issued per cycle with ``split`` and one without.
+
+While a collective read runs, each read port packs its beats into its
+assembly slots in arrival order, four to a slot whatever the burst
+boundaries, and the slots of port ``p`` go in order to half ``p`` of the
+weight FIFO (rows 0 to 31 for port 0 and 32 to 63 for port 1) with the number
+of beats they hold. ID 0 returns in order on a port, so each half holds its
+port's beats in walk order. A slot with fewer than four beats is closed when
+its port has nothing outstanding and no beat waiting, because the stream may
+need those beats before more are issued on that port. A second walker per
+stream replays the same walk beat by beat and takes each beat from the half of
+its port. It sets the lane mask of the last beat of each row and ``last`` on
+the final flit. Each half reads whole rows into a two-row buffer and frees a
+row as its data returns, and the halves take the FIFO's read cycles in turn.
+One row write and one row read every two cycles carry four flits each, which
+is the rate of both streams.
+
+A read error of a collective burst is reported with the burst address, and an
+uncorrectable ECC error in a row with address 0, as for a GEMM. A stop ends
+the issue, discards returning beats as for a GEMM and presents no further
+flit. A flit already presented stays valid until it is taken or the engine is
+cleared, and the clear leaves collective mode. The DMA takes a request only
+when no descriptor, read or FIFO write is in progress, and it takes and drops
+a request that arrives during a stop.
+
+The collective rates below were measured by ``make test-dma`` with the HBM
+model at latency 150, no jitter and every flit taken at once. The bound
+column is ``Lr + max(F, Tr)`` of the stream with the most flits, with ``Tr``
+taken from ``Bp`` as in the interface specification (section 12.1). The last
+flit is counted from the cycle in which the request was taken.
+
+=============================================== ====== ===== ======= ========== =========
+Block                                           Split  F     Bp      Bound      Last flit
+=============================================== ====== ===== ======= ========== =========
+8 rows of 8,192 bytes, stride 8,192             yes    512   128     662        678
+64 rows of 512 bytes, stride 512                yes    256   64      406        422
+256 rows of 64 bytes, stride 256                yes    128   128     452        382
+128 rows of 256 bytes, stride 256               yes    256   64      406        422
+32 rows of 1,024 bytes, stride 1,024            no     512   64      662        676
+512 rows of 64 bytes, stride 64                 no     512   256     754        750
+128 rows of 200 bytes, stride 256               no     512   64      662        676
+128 rows of 128 bytes, stride 192, base 0x40    no     256   80      452        420
+=============================================== ====== ===== ======= ========== =========
+
+Every stream whose flits are not limited by ``Tr`` delivers one flit per
+cycle after its first, and the last flit comes at most 16 cycles after the
+bound. The 16 cycles are the DMA's share of the 48 that the collective bound
+gives the weight FIFO and the stages behind it.
+
 7.2 Operand buffers
 -------------------
 
@@ -253,6 +312,10 @@ The weight FIFO holds 64 rows of 256 bytes. A weight burst lands in the row
 given by its issue sequence number, and its 32-byte words are rotated across
 the eight data macros so that one read returns the same step of every panel in
 a tile. Writes and reads alternate cycles because the macros are single-port.
+During a collective read the FIFO runs as two halves of 32 rows with
+unrotated rows (section 7.1). A write then needs only its own row to be free,
+a read addresses every macro at one row, and the DMA frees rows one at a
+time.
 Each data macro has its own check macro (fakeram7_256x32, of which 64 words
 are used), because one read addresses every data macro at a different row.
 
@@ -752,17 +815,19 @@ per cycle), narrower formats leave it idle part of the time, and INT64 output
 needs two beats per cycle, so it runs at half rate, as the bound charges. A
 REDUCE uses neither the activation buffer nor the accumulator buffer. ROOT's
 own partial arrives up to ``4 (P - 1)`` cycles before the streams do, at most
-60 flits per half. A FIFO half holds 32 rows of 256 bytes, one chunk each, so
-the headroom is 32 chunks. With chunks of four flits that is 128 flits. With
-one-flit chunks it is 32 flits, and RREADY of that port then stays low until
-the streams arrive. The stall delays only ROOT's own reads, which the ``Tr``
-term of the bound charges, and cannot hang the reduce. The reduction
+60 flits per half. A FIFO half holds 32 rows of 256 bytes, and each port packs
+four beats into a row whatever the chunk size (section 7.1), so the headroom
+is 128 flits per half. Should the streams arrive later, RREADY of the port
+stays low until they do. The stall delays only ROOT's own reads and cannot
+hang the reduce. The reduction
 phase of an IS-S GEMM will use the same streams with its partials read from
 the accumulator buffers.
 
 **BROADCAST.** SRC_PU reads its block as one weight-class stream at one flit
-per cycle through the weight FIFO in its normal mode, and its Source streams
-send every flit both ways. Each Copy and Sink passes the flit to its write
+per cycle through the weight FIFO. Its chunks go to the port of their bit 8,
+each port fills its own half of the FIFO, and the stream takes each chunk from
+the half of its port (section 7.1). Its Source streams send every flit both
+ways. Each Copy and Sink passes the flit to its write
 engine, which writes one beat per flit with the lane mask as strobes.
 
 **SHIFT.** Every member reads its own block through the weight FIFO and sends

@@ -97,7 +97,17 @@ The checks below are missing or limited in this release.
    * - The link model is cut down
      - It leaves out payload values, the 16-router ring, the two-PU shared channel and stream bit, mesh shapes, the read side that feeds a router, more than one queued forward-only item and more than one failure per collective, commit numbers modulo 8, and ``rst_ni``. It runs in about three minutes (1,567,327 states, ``make model-link``).
    * - Collective tests are planned only
-     - The test plan lists the collective cases (section 5.1), and none is written, because the RTL does not exist.
+     - The test plan lists the collective cases (section 5.1), and none is written, because the link router does not exist. Only the DMA's block reads are tested, in ``make test-dma``, and no PU or top-level test issues a collective read.
+   * - The RREADY rule is not checked during collective reads
+     - The DMA testbench excuses RREADY low on weight beats while a collective read runs. That a full FIFO half holds back only its own port is checked only through progress (``coll_own_half``: stream 0 completes while stream 1 is held).
+   * - The collective pipeline allowance has no margin
+     - The 8 x 8,192-byte split block delivers its last flit 16 cycles after ``Lr + max(F, Tr)``, exactly the allowance that ``coll_rate`` checks (``make test-dma``).
+   * - Part-filled FIFO rows under AR stalls
+     - A port that has nothing outstanding closes its part-filled row. With the AR channel stalled this can happen in mid-stream and costs FIFO rows and read cycles. The rate under such stalls is not measured, only the data and order.
+   * - The collective read path has no formal proof
+     - The tracker proof (``make formal-dma``) is unchanged. The packing into halves, the row counts and the flit walk are checked by simulation and assertions only.
+   * - The specification's issue rate for collectives is out of date
+     - Section 12.1 of the interface specification says that the DMA issues at most one burst per cycle over both ports. With ``split`` the two walkers issue one burst per port per cycle. More issue can only shorten a read, so the bound is unaffected, but the text needs a change.
    * - Verilator lints the 16-PU top hierarchically
      - A flat ``--lint-only`` of ``gn_top`` passed 11 GB after 259 s and was stopped. ``make lint`` therefore runs ``-Wall`` as a hierarchical verilation with ``gn_pu_tile`` as the block and compiles no C++ (96 s, 2.8 GB). Every module is checked, the tile once with ``GnCfgFull``.
    * - ``make elab`` reads the PU tile once per top
@@ -111,7 +121,7 @@ The checks below are missing or limited in this release.
    * - slang warnings do not fail lint
      - About 120 warnings per top are printed and not waived one by one.
    * - Only parts of the design are timed
-     - ``make synth`` times the PE, the vector lane, the array (with the PE as a timing model) and the shared control. The full-size PU did not finish synthesis (slang keeps one module per instance, and Yosys spends about eight minutes per ``check`` pass on ``gn_pu``), so the sequencer, DMA and buffers are untimed. The buffers' new read-modify-write and scrub path, the round-robin grant chain and the weight FIFO's corrected-lane count, which is combinational from the macro output to the performance outputs, are among the untimed paths.
+     - ``make synth`` times the PE, the vector lane, the array (with the PE as a timing model) and the shared control. The full-size PU did not finish synthesis (slang keeps one module per instance, and Yosys spends about eight minutes per ``check`` pass on ``gn_pu``), so the sequencer, DMA and buffers are untimed. The collective read path adds four row buffers of 2,048 bits, a 512-bit four-to-one beat select and a row address select in front of the weight FIFO macros, all untimed. The buffers' new read-modify-write and scrub path, the round-robin grant chain and the weight FIFO's corrected-lane count, which is combinational from the macro output to the performance outputs, are among the untimed paths.
    * - Timing is before placement
      - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The host port W_READY change has not been timed again
