@@ -16,71 +16,71 @@ module gn_dma #(
     localparam int unsigned NumPorts = 2,
     localparam int unsigned NumBanks = 8,
     localparam int unsigned NumLanes = 4 * NumBanks,
-    localparam int unsigned RowBits  = 8,
+    localparam int unsigned RowBits = 8,
     localparam int unsigned WordBits = NumBanks * 256,
-    localparam int unsigned SeqBits  = gn_dma_pkg::WgtSeqBits,
-    localparam int unsigned RotBits  = gn_dma_pkg::RotBits,
-    localparam int unsigned WfRows   = 2 ** (SeqBits - 1),
+    localparam int unsigned SeqBits = gn_dma_pkg::WgtSeqBits,
+    localparam int unsigned RotBits = gn_dma_pkg::RotBits,
+    localparam int unsigned WfRows = 2 ** (SeqBits - 1),
     localparam int unsigned WfRowBits = SeqBits - 1
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           clear_i,
-    input  logic                                           abort_i,
-    input  logic                                           desc_valid_i,
-    output logic                                           desc_ready_o,
-    input  desc_t                                          desc_i,
-    output rd_req_t           [NumPorts-1:0]               rd_req_o,
-    input  rd_rsp_t           [NumPorts-1:0]               rd_rsp_i,
-    output wr_req_t                                        wr_req_o,
-    input  wr_rsp_t                                        wr_rsp_i,
-    output logic              [NumPorts-1:0]               abuf_req_valid_o,
-    input  logic              [NumPorts-1:0]               abuf_req_ready_i,
-    output logic              [NumPorts-1:0]               abuf_req_write_o,
-    output logic              [NumPorts-1:0][ RowBits-1:0] abuf_req_row_o,
-    output logic              [NumPorts-1:0][NumBanks-1:0] abuf_req_banks_o,
-    output logic              [NumPorts-1:0][NumLanes-1:0] abuf_req_lanes_o,
-    output logic              [NumPorts-1:0][WordBits-1:0] abuf_req_wdata_o,
-    output logic              [NumPorts-1:0]               accbuf_req_valid_o,
-    input  logic              [NumPorts-1:0]               accbuf_req_ready_i,
-    output logic              [NumPorts-1:0]               accbuf_req_write_o,
-    output logic              [NumPorts-1:0][ RowBits-1:0] accbuf_req_row_o,
-    output logic              [NumPorts-1:0][NumBanks-1:0] accbuf_req_banks_o,
-    output logic              [NumPorts-1:0][NumLanes-1:0] accbuf_req_lanes_o,
-    output logic              [NumPorts-1:0][WordBits-1:0] accbuf_req_wdata_o,
-    output logic                                           res_done_o,
-    output logic                                           wf_wr_valid_o,
-    input  logic                                           wf_wr_ready_i,
-    output logic              [ SeqBits-1:0]               wf_wr_seq_o,
-    output logic              [ RotBits-1:0]               wf_wr_rot_o,
-    output logic              [WordBits-1:0]               wf_wr_data_o,
-    input  logic              [ SeqBits-1:0]               wf_rd_seq_i,
-    output logic                                           wf_coll_o,
-    input  logic              [  WfRows-1:0]               wf_row_valid_i,
-    output logic                                           wf_coll_rd_valid_o,
-    input  logic                                           wf_coll_rd_ready_i,
-    output logic              [WfRowBits-1:0]              wf_coll_rd_row_o,
-    input  logic                                           wf_coll_rdata_valid_i,
-    input  logic              [WordBits-1:0]               wf_rdata_i,
-    input  logic                                           wf_rdata_double_i,
-    output logic                                           wf_coll_release_o,
-    output logic              [WfRowBits-1:0]              wf_coll_release_row_o,
-    input  logic                                           coll_rd_valid_i,
-    output logic                                           coll_rd_ready_o,
-    input  coll_t                                          coll_rd_i,
-    output logic              [NumPorts-1:0]               coll_flit_valid_o,
-    input  logic              [NumPorts-1:0]               coll_flit_ready_i,
-    output flit_t             [NumPorts-1:0]               coll_flit_o,
-    input  logic                                           wr_valid_i,
-    output logic                                           wr_ready_o,
-    input  piece_t                                         wr_piece_i,
-    output logic                                           wr_done_o,
-    output logic                                           err_valid_o,
-    output gn_pkg::gn_err_e                                err_code_o,
-    output gn_pkg::gn_laddr_t                              err_addr_o,
-    output logic                                           drained_o,
-    output logic              [NumPorts-1:0]               perf_rd_beat_o,
-    output logic                                           perf_wr_beat_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            clear_i,
+    input  logic                                            abort_i,
+    input  logic                                            desc_valid_i,
+    output logic                                            desc_ready_o,
+    input  desc_t                                           desc_i,
+    output rd_req_t           [ NumPorts-1:0]               rd_req_o,
+    input  rd_rsp_t           [ NumPorts-1:0]               rd_rsp_i,
+    output wr_req_t                                         wr_req_o,
+    input  wr_rsp_t                                         wr_rsp_i,
+    output logic              [ NumPorts-1:0]               abuf_req_valid_o,
+    input  logic              [ NumPorts-1:0]               abuf_req_ready_i,
+    output logic              [ NumPorts-1:0]               abuf_req_write_o,
+    output logic              [ NumPorts-1:0][ RowBits-1:0] abuf_req_row_o,
+    output logic              [ NumPorts-1:0][NumBanks-1:0] abuf_req_banks_o,
+    output logic              [ NumPorts-1:0][NumLanes-1:0] abuf_req_lanes_o,
+    output logic              [ NumPorts-1:0][WordBits-1:0] abuf_req_wdata_o,
+    output logic              [ NumPorts-1:0]               accbuf_req_valid_o,
+    input  logic              [ NumPorts-1:0]               accbuf_req_ready_i,
+    output logic              [ NumPorts-1:0]               accbuf_req_write_o,
+    output logic              [ NumPorts-1:0][ RowBits-1:0] accbuf_req_row_o,
+    output logic              [ NumPorts-1:0][NumBanks-1:0] accbuf_req_banks_o,
+    output logic              [ NumPorts-1:0][NumLanes-1:0] accbuf_req_lanes_o,
+    output logic              [ NumPorts-1:0][WordBits-1:0] accbuf_req_wdata_o,
+    output logic                                            res_done_o,
+    output logic                                            wf_wr_valid_o,
+    input  logic                                            wf_wr_ready_i,
+    output logic              [  SeqBits-1:0]               wf_wr_seq_o,
+    output logic              [  RotBits-1:0]               wf_wr_rot_o,
+    output logic              [ WordBits-1:0]               wf_wr_data_o,
+    input  logic              [  SeqBits-1:0]               wf_rd_seq_i,
+    output logic                                            wf_coll_o,
+    input  logic              [   WfRows-1:0]               wf_row_valid_i,
+    output logic                                            wf_coll_rd_valid_o,
+    input  logic                                            wf_coll_rd_ready_i,
+    output logic              [WfRowBits-1:0]               wf_coll_rd_row_o,
+    input  logic                                            wf_coll_rdata_valid_i,
+    input  logic              [ WordBits-1:0]               wf_rdata_i,
+    input  logic                                            wf_rdata_double_i,
+    output logic                                            wf_coll_release_o,
+    output logic              [WfRowBits-1:0]               wf_coll_release_row_o,
+    input  logic                                            coll_rd_valid_i,
+    output logic                                            coll_rd_ready_o,
+    input  coll_t                                           coll_rd_i,
+    output logic              [ NumPorts-1:0]               coll_flit_valid_o,
+    input  logic              [ NumPorts-1:0]               coll_flit_ready_i,
+    output flit_t             [ NumPorts-1:0]               coll_flit_o,
+    input  logic                                            wr_valid_i,
+    output logic                                            wr_ready_o,
+    input  piece_t                                          wr_piece_i,
+    output logic                                            wr_done_o,
+    output logic                                            err_valid_o,
+    output gn_pkg::gn_err_e                                 err_code_o,
+    output gn_pkg::gn_laddr_t                               err_addr_o,
+    output logic                                            drained_o,
+    output logic              [ NumPorts-1:0]               perf_rd_beat_o,
+    output logic                                            perf_wr_beat_o
 );
 
   import gn_pkg::*;
@@ -88,7 +88,7 @@ module gn_dma #(
 
   localparam int unsigned PortBit = $clog2(Cfg.burst_bytes);
 
-  logic  stop_q;
+  logic                                        stop_q;
 
   logic                                        coll_active;
   logic                                        coll_idle;
@@ -103,10 +103,10 @@ module gn_dma #(
   // Descriptor queue
   // ==========================================================================
 
-  desc_t desc_head;
-  logic  desc_head_valid;
-  logic  desc_pop;
-  logic  desc_queue_ready;
+  desc_t                                       desc_head;
+  logic                                        desc_head_valid;
+  logic                                        desc_pop;
+  logic                                        desc_queue_ready;
 
   gn_fifo #(
       .T    (desc_t),
@@ -115,7 +115,7 @@ module gn_dma #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i || stop_q),
-      .in_valid_i (desc_valid_i && !stop_q),
+      .in_valid_i (desc_valid_i && !stop_q && !coll_active),
       .in_ready_o (desc_queue_ready),
       .in_i       (desc_i),
       .out_valid_o(desc_head_valid),
@@ -124,8 +124,10 @@ module gn_dma #(
       .count_o    ()
   );
 
-  // descriptors that arrive after a stop are taken and dropped
-  assign desc_ready_o = stop_q || desc_queue_ready;
+  // Descriptors that arrive after a stop are taken and dropped. A collective
+  // read owns the ports and the weight FIFO until its last flit, so
+  // descriptors wait for it.
+  assign desc_ready_o = stop_q || (desc_queue_ready && !coll_active);
 
   // ==========================================================================
   // Address generator
@@ -279,15 +281,15 @@ module gn_dma #(
   // Weight FIFO write stage
   // ==========================================================================
 
-  logic                                      wf_valid_q;
-  gn_dma_wslot_t                             wf_q;
-  logic          [NumPorts-1:0]              wf_ok;
-  logic          [NumPorts-1:0][SeqBits-1:0] wf_distance;
-  logic                                      wf_pick;
-  logic                                      wf_load;
-  logic          [NumPorts-1:0][WfRowBits-1:0] wf_half_row;
-  logic          [WfRowBits-1:0]             wf_row_pick;
-  logic                                      wf_pick_last_q;
+  logic                                         wf_valid_q;
+  gn_dma_wslot_t                                wf_q;
+  logic          [ NumPorts-1:0]                wf_ok;
+  logic          [ NumPorts-1:0][  SeqBits-1:0] wf_distance;
+  logic                                         wf_pick;
+  logic                                         wf_load;
+  logic          [ NumPorts-1:0][WfRowBits-1:0] wf_half_row;
+  logic          [WfRowBits-1:0]                wf_row_pick;
+  logic                                         wf_pick_last_q;
 
   // Stage only bursts whose row is free. A staged burst waiting for its row would block the
   // older rows that the consumer must read first. A collective read gives each port its own
@@ -341,15 +343,16 @@ module gn_dma #(
   end
 
   assign wf_wr_valid_o = wf_valid_q;
-  assign wf_wr_seq_o   = wf_q.seq;
-  assign wf_wr_rot_o   = wf_q.rot;
-  assign wf_wr_data_o  = wf_q.data;
+  assign wf_wr_seq_o = wf_q.seq;
+  assign wf_wr_rot_o = wf_q.rot;
+  assign wf_wr_data_o = wf_q.data;
 
   // ==========================================================================
   // Collective reads
   // ==========================================================================
 
-  assign coll_idle = !desc_head_valid && agen_idle && (&port_idle) && !wf_valid_q;
+  // a descriptor presented in the same cycle goes first
+  assign coll_idle = !desc_valid_i && !desc_head_valid && agen_idle && (&port_idle) && !wf_valid_q;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_coll_room
     assign coll_room[port] = port_space[port] != '0;

@@ -14,35 +14,35 @@ module gn_dma_coll #(
     localparam int unsigned RowBits   = gn_pkg::BurstBeats * gn_pkg::HbmDataBits,
     localparam int unsigned CountBits = gn_dma_pkg::BeatIdxBits + 1
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  clear_i,
-    input  logic                                  stop_i,
-    input  logic                                  idle_i,
-    input  logic                                  req_valid_i,
-    output logic                                  req_ready_o,
-    input  req_t                                  req_i,
-    output logic                                  active_o,
-    output logic   [NumPorts-1:0]                 push_o,
-    input  logic   [NumPorts-1:0]                 room_i,
-    output burst_t [NumPorts-1:0]                 burst_o,
-    output logic   [NumPorts-1:0][  HalfBits-1:0] land_ptr_o,
-    input  logic                                  land_i,
-    input  logic   [ RowIdBits-1:0]               land_row_i,
-    input  logic   [ CountBits-1:0]               land_count_i,
-    input  logic   [      Rows-1:0]               row_valid_i,
-    output logic                                  rd_valid_o,
-    input  logic                                  rd_ready_i,
-    output logic   [ RowIdBits-1:0]               rd_row_o,
-    input  logic                                  rdata_valid_i,
-    input  logic   [   RowBits-1:0]               rdata_i,
-    input  logic                                  rdata_double_i,
-    output logic                                  release_o,
-    output logic   [ RowIdBits-1:0]               release_row_o,
-    output logic                                  ecc_err_o,
-    output logic   [NumPorts-1:0]                 flit_valid_o,
-    input  logic   [NumPorts-1:0]                 flit_ready_i,
-    output flit_t  [NumPorts-1:0]                 flit_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 clear_i,
+    input  logic                                 stop_i,
+    input  logic                                 idle_i,
+    input  logic                                 req_valid_i,
+    output logic                                 req_ready_o,
+    input  req_t                                 req_i,
+    output logic                                 active_o,
+    output logic   [ NumPorts-1:0]               push_o,
+    input  logic   [ NumPorts-1:0]               room_i,
+    output burst_t [ NumPorts-1:0]               burst_o,
+    output logic   [ NumPorts-1:0][HalfBits-1:0] land_ptr_o,
+    input  logic                                 land_i,
+    input  logic   [RowIdBits-1:0]               land_row_i,
+    input  logic   [CountBits-1:0]               land_count_i,
+    input  logic   [     Rows-1:0]               row_valid_i,
+    output logic                                 rd_valid_o,
+    input  logic                                 rd_ready_i,
+    output logic   [RowIdBits-1:0]               rd_row_o,
+    input  logic                                 rdata_valid_i,
+    input  logic   [  RowBits-1:0]               rdata_i,
+    input  logic                                 rdata_double_i,
+    output logic                                 release_o,
+    output logic   [RowIdBits-1:0]               release_row_o,
+    output logic                                 ecc_err_o,
+    output logic   [ NumPorts-1:0]               flit_valid_o,
+    input  logic   [ NumPorts-1:0]               flit_ready_i,
+    output flit_t  [ NumPorts-1:0]               flit_o
 );
 
   import gn_pkg::*;
@@ -60,7 +60,7 @@ module gn_dma_coll #(
   // ==========================================================================
 
   // A request that arrives during a stop is taken and dropped, as descriptors are.
-  assign req_ready_o = !clear_i && (stop_i || (idle_i && !active_q));
+  assign req_ready_o = rst_ni && !clear_i && (stop_i || (idle_i && !active_q));
   assign start = req_valid_i && req_ready_o && !stop_i && !clear_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -84,12 +84,12 @@ module gn_dma_coll #(
   // Burst issue
   // ==========================================================================
 
-  logic      [NumPorts-1:0]                        issue_valid;
-  logic      [NumPorts-1:0]                        issue_next;
-  gn_laddr_t [NumPorts-1:0]                        issue_addr;
-  logic      [NumPorts-1:0][         BeatIdxBits-1:0] issue_len;
-  logic      [NumPorts-1:0]                        issue_busy;
-  logic      [NumPorts-1:0]                        issue_port;
+  logic      [NumPorts-1:0]                  issue_valid;
+  logic      [NumPorts-1:0]                  issue_next;
+  gn_laddr_t [NumPorts-1:0]                  issue_addr;
+  logic      [NumPorts-1:0][BeatIdxBits-1:0] issue_len;
+  logic      [NumPorts-1:0]                  issue_busy;
+  logic      [NumPorts-1:0]                  issue_port;
 
   for (genvar stream = 0; stream < NumPorts; stream++) begin : g_issue
     gn_dma_coll_walk #(
@@ -120,10 +120,10 @@ module gn_dma_coll #(
     burst_o = '0;
     for (int unsigned stream = 0; stream < NumPorts; stream++) begin
       if (issue_next[stream]) begin
-        push_o[issue_port[stream]]         = 1'b1;
-        burst_o[issue_port[stream]].addr   = issue_addr[stream];
-        burst_o[issue_port[stream]].len    = issue_len[stream];
-        burst_o[issue_port[stream]].cls    = RdClassWeight;
+        push_o[issue_port[stream]]       = 1'b1;
+        burst_o[issue_port[stream]].addr = issue_addr[stream];
+        burst_o[issue_port[stream]].len  = issue_len[stream];
+        burst_o[issue_port[stream]].cls  = RdClassWeight;
       end
     end
   end
@@ -161,23 +161,23 @@ module gn_dma_coll #(
 
   localparam int unsigned Slots = 2;
 
-  logic [NumPorts-1:0][  HalfBits-1:0]              read_ptr_q;
-  logic [NumPorts-1:0]                              want;
-  logic                                             pick;
-  logic                                             pick_last_q;
-  logic                                             rd_fire;
-  logic                                             inflight_q;
-  logic                                             inflight_half_q;
-  logic [ RowIdBits-1:0]                            inflight_row_q;
-  logic [NumPorts-1:0][           1:0]              held_q;
-  logic [NumPorts-1:0][     Slots-1:0][RowBits-1:0] row_q;
-  logic [NumPorts-1:0][     Slots-1:0][CountBits-1:0] row_count_q;
-  logic [NumPorts-1:0]                              row_in_q;
-  logic [NumPorts-1:0]                              row_out_q;
-  logic [NumPorts-1:0][BeatIdxBits-1:0]             beat_q;
-  logic [NumPorts-1:0]                              pop;
-  logic [NumPorts-1:0]                              pop_row;
-  logic [NumPorts-1:0]                              push;
+  logic [ NumPorts-1:0][   HalfBits-1:0]                read_ptr_q;
+  logic [ NumPorts-1:0]                                 want;
+  logic                                                 pick;
+  logic                                                 pick_last_q;
+  logic                                                 rd_fire;
+  logic                                                 inflight_q;
+  logic                                                 inflight_half_q;
+  logic [RowIdBits-1:0]                                 inflight_row_q;
+  logic [ NumPorts-1:0][            1:0]                held_q;
+  logic [ NumPorts-1:0][      Slots-1:0][  RowBits-1:0] row_q;
+  logic [ NumPorts-1:0][      Slots-1:0][CountBits-1:0] row_count_q;
+  logic [ NumPorts-1:0]                                 row_in_q;
+  logic [ NumPorts-1:0]                                 row_out_q;
+  logic [ NumPorts-1:0][BeatIdxBits-1:0]                beat_q;
+  logic [ NumPorts-1:0]                                 pop;
+  logic [ NumPorts-1:0]                                 pop_row;
+  logic [ NumPorts-1:0]                                 push;
 
   // A half asks for its next row while it holds fewer than two, counting the
   // read in flight.
@@ -264,18 +264,18 @@ module gn_dma_coll #(
   // Flit streams
   // ==========================================================================
 
-  logic      [NumPorts-1:0]                   flit_valid;
-  logic      [NumPorts-1:0]                   flit_next;
-  gn_laddr_t [NumPorts-1:0]                   flit_addr;
-  logic      [NumPorts-1:0][BeatIdxBits-1:0]  flit_len;
-  logic      [NumPorts-1:0][  LinkLanes-1:0]  flit_mask;
-  logic      [NumPorts-1:0]                   flit_last;
-  logic      [NumPorts-1:0]                   flit_busy;
-  logic      [NumPorts-1:0]                   source;
-  logic      [NumPorts-1:0]                   load;
-  logic      [NumPorts-1:0][BeatIdxBits-1:0]  chunk_beat_q;
-  logic      [NumPorts-1:0]                   out_valid_q;
-  flit_t     [NumPorts-1:0]                   out_q;
+  logic      [NumPorts-1:0]                  flit_valid;
+  logic      [NumPorts-1:0]                  flit_next;
+  gn_laddr_t [NumPorts-1:0]                  flit_addr;
+  logic      [NumPorts-1:0][BeatIdxBits-1:0] flit_len;
+  logic      [NumPorts-1:0][  LinkLanes-1:0] flit_mask;
+  logic      [NumPorts-1:0]                  flit_last;
+  logic      [NumPorts-1:0]                  flit_busy;
+  logic      [NumPorts-1:0]                  source;
+  logic      [NumPorts-1:0]                  load;
+  logic      [NumPorts-1:0][BeatIdxBits-1:0] chunk_beat_q;
+  logic      [NumPorts-1:0]                  out_valid_q;
+  flit_t     [NumPorts-1:0]                  out_q;
 
   for (genvar stream = 0; stream < NumPorts; stream++) begin : g_flit
     logic chunk_end;
@@ -328,11 +328,11 @@ module gn_dma_coll #(
 
     always_ff @(posedge clk_i) begin
       if (load[stream]) begin
-        out_q[stream]           <= '0;
+        out_q[stream] <= '0;
         out_q[stream].data      <= row_q[source[stream]][row_out_q[source[stream]]]
                                    [beat_q[source[stream]]*HbmDataBits+:HbmDataBits];
         out_q[stream].lane_mask <= chunk_end ? flit_mask[stream] : '1;
-        out_q[stream].last      <= chunk_end && flit_last[stream];
+        out_q[stream].last <= chunk_end && flit_last[stream];
       end
     end
   end
@@ -365,16 +365,14 @@ module gn_dma_coll #(
     &issue_next |-> issue_port[0] != issue_port[1]);
 
   a_one_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    &load |-> source[0] != source[1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &load |-> source[0] != source[1]);
 
   a_split_one_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     active_q && !split_q |-> !flit_busy[1] && !issue_busy[1] && !out_valid_q[1]);
 
   a_rows_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    held_q[0] <= 2'd2 && held_q[1] <= 2'd2);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q[0] <= 2'd2 && held_q[1] <= 2'd2);
 
   a_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -386,11 +384,15 @@ module gn_dma_coll #(
 
   a_flit_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    flit_stall[0] && !clear_i |=> out_valid_q[0] && $stable(out_q[0]));
+    flit_stall[0] && !clear_i |=> out_valid_q[0] && $stable(
+      out_q[0]
+  ));
 
   a_flit_held_1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    flit_stall[1] && !clear_i |=> out_valid_q[1] && $stable(out_q[1]));
+    flit_stall[1] && !clear_i |=> out_valid_q[1] && $stable(
+      out_q[1]
+  ));
 
   a_start_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,18 +8,18 @@ module gn_dma_coll_walk #(
 
     localparam int unsigned LaneCount = gn_pkg::LinkLanes
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      clear_i,
-    input  logic                                      start_i,
-    input  req_t                                      req_i,
-    output logic                                      valid_o,
-    input  logic                                      next_i,
-    output gn_pkg::gn_laddr_t                         addr_o,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            clear_i,
+    input  logic                                            start_i,
+    input  req_t                                            req_i,
+    output logic                                            valid_o,
+    input  logic                                            next_i,
+    output gn_pkg::gn_laddr_t                               addr_o,
     output logic              [gn_dma_pkg::BeatIdxBits-1:0] len_o,
-    output logic              [            LaneCount-1:0] mask_o,
-    output logic                                      last_o,
-    output logic                                      busy_o
+    output logic              [              LaneCount-1:0] mask_o,
+    output logic                                            last_o,
+    output logic                                            busy_o
 );
 
   import gn_pkg::*;
@@ -38,15 +38,15 @@ module gn_dma_coll_walk #(
     StRun
   } state_e;
 
-  state_e                    state_q;
-  logic                      split_q;
-  logic                      multi_q;
-  logic   [RowBytesBits-1:0] row_bytes_q;
-  logic   [            16:0] rows_q;
-  gn_laddr_t                 next_row_q;
-  gn_laddr_t                 step_q;
-  gn_laddr_t                 chunk_q;
-  logic   [    LeftBits-1:0] left_q;
+  state_e                       state_q;
+  logic                         split_q;
+  logic                         multi_q;
+  logic      [RowBytesBits-1:0] row_bytes_q;
+  logic      [            16:0] rows_q;
+  gn_laddr_t                    next_row_q;
+  gn_laddr_t                    step_q;
+  gn_laddr_t                    chunk_q;
+  logic      [    LeftBits-1:0] left_q;
 
   // ==========================================================================
   // Request decode
@@ -55,13 +55,13 @@ module gn_dma_coll_walk #(
   // With split, a row of one chunk belongs to one stream by its bit 8. An odd
   // stride then alternates the rows between the streams, so each walker steps
   // two rows at a time and never visits a row without a chunk of its own.
-  logic      start_multi;
-  logic      start_odd;
-  logic      start_enable;
-  logic      start_skip;
-  gn_laddr_t start_row;
-  gn_laddr_t start_step;
-  logic [16:0] start_rows;
+  logic                         start_multi;
+  logic                         start_odd;
+  logic                         start_enable;
+  logic                         start_skip;
+  gn_laddr_t                    start_row;
+  gn_laddr_t                    start_step;
+  logic      [            16:0] start_rows;
 
   always_comb begin
     start_multi  = req_i.split && (req_i.row_bytes > RowBytesBits'(BeatBytes * BurstBeats));
@@ -90,7 +90,7 @@ module gn_dma_coll_walk #(
   logic [LeftBits-1:0] advance;
   logic [LeftBits-1:0] bytes;
   logic                row_end;
-  logic [ LeftBits-1:0] bytes_less;
+  logic [LeftBits-1:0] bytes_less;
 
   // without split a chunk runs from a 64-byte aligned address to the next 256-byte boundary
   assign span = split_q ? ChunkSize : ChunkSize - LeftBits'(chunk_q[ChunkBits-1:0]);
@@ -100,10 +100,10 @@ module gn_dma_coll_walk #(
   assign bytes_less = bytes - 1'b1;
 
   assign valid_o = state_q == StRun;
-  assign addr_o  = chunk_q;
-  assign len_o   = BeatIdxBits'(bytes_less >> $clog2(BeatBytes));
-  assign last_o  = row_end && (rows_q == '0);
-  assign busy_o  = state_q != StIdle;
+  assign addr_o = chunk_q;
+  assign len_o = BeatIdxBits'(bytes_less >> $clog2(BeatBytes));
+  assign last_o = row_end && (rows_q == '0);
+  assign busy_o = state_q != StIdle;
 
   // lanes of the last beat that lie inside the row
   always_comb begin
@@ -116,10 +116,10 @@ module gn_dma_coll_walk #(
   // Row and chunk stepping
   // ==========================================================================
 
-  logic                load_row;
-  logic                row_offset;
-  gn_laddr_t           row_chunk;
-  logic [LeftBits-1:0] row_left;
+  logic                     load_row;
+  logic                     row_offset;
+  gn_laddr_t                row_chunk;
+  logic      [LeftBits-1:0] row_left;
 
   assign load_row   = (state_q == StLoad) || (valid_o && next_i && row_end && (rows_q != '0));
   assign row_offset = multi_q && (next_row_q[ChunkBits] ^ StreamBit);
@@ -170,8 +170,9 @@ module gn_dma_coll_walk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
 
   a_chunk_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_o |-> (chunk_q[$clog2(BeatBytes)-1:0] == '0) && (bytes != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> (chunk_q[$clog2(
+      BeatBytes
+  )-1:0] == '0) && (bytes != '0));
 
   a_chunk_inside :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -372,7 +372,7 @@ module gn_dma_rd_port #(
   logic                   slot_close;
   logic                   pack_flush;
 
-  assign slot_beat  = pack_i ? pack_fill_q : ret_beat;
+  assign slot_beat = pack_i ? pack_fill_q : ret_beat;
   assign slot_close = slot_write && (pack_i ? (pack_fill_q == BeatIdxBits'(BurstBeats - 1)) : head.last);
   assign pack_flush = pack_i && !slot_write && !slot_full_q[fill_q] && (pack_fill_q != '0)
                       && (outstanding == '0) && !weight_valid;
@@ -495,8 +495,7 @@ module gn_dma_rd_port #(
     slot_write && head.last && !pack_i |-> ret_beat == BeatIdxBits'(BurstBeats - 1));
 
   a_pack_weight_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pack_i && head_take |-> head_weight);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pack_i && head_take |-> head_weight);
 
   // discard mode empties both two-beat skid buffers within four cycles
   a_discard_rready :

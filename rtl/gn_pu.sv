@@ -318,24 +318,24 @@ module gn_pu
   // Stream DMA
   // ==========================================================================
 
-  logic [1:0] dma_ab_valid;
-  logic [1:0] dma_acc_valid;
-  logic [1:0] perf_rd_beat;
-  logic       perf_wr_beat;
+  logic          [             1:0] dma_ab_valid;
+  logic          [             1:0] dma_acc_valid;
+  logic          [             1:0] perf_rd_beat;
+  logic                             perf_wr_beat;
 
-  logic                                   wf_coll;
-  logic                                   wf_coll_rd_valid;
-  logic                                   wf_coll_rd_ready;
-  logic                [WfifoRowBits-1:0] wf_coll_rd_row;
-  logic                                   wf_coll_rdata_valid;
-  logic                                   wf_coll_release;
-  logic                [WfifoRowBits-1:0] wf_coll_release_row;
-  logic                                   dma_coll_rd_valid;
-  logic                                   dma_coll_rd_ready;
-  gn_coll_rd_t                            dma_coll_rd;
-  logic                [           1:0] dma_flit_valid;
-  logic                [           1:0] dma_flit_ready;
-  gn_link_flit_t       [           1:0] dma_flit;
+  logic                             wf_coll;
+  logic                             wf_coll_rd_valid;
+  logic                             wf_coll_rd_ready;
+  logic          [WfifoRowBits-1:0] wf_coll_rd_row;
+  logic                             wf_coll_rdata_valid;
+  logic                             wf_coll_release;
+  logic          [WfifoRowBits-1:0] wf_coll_release_row;
+  logic                             dma_coll_rd_valid;
+  logic                             dma_coll_rd_ready;
+  gn_coll_rd_t                      dma_coll_rd;
+  logic          [             1:0] dma_flit_valid;
+  logic          [             1:0] dma_flit_ready;
+  gn_link_flit_t [             1:0] dma_flit;
 
   gn_dma #(
       .Cfg     (Cfg),
@@ -344,38 +344,38 @@ module gn_pu
       .wr_req_t(wr_req_t),
       .wr_rsp_t(wr_rsp_t)
   ) u_dma (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .clear_i           (dma_clear),
-      .abort_i           (abort),
-      .desc_valid_i      (desc_valid),
-      .desc_ready_o      (desc_ready),
-      .desc_i            (desc),
-      .rd_req_o          (hbm_rd_req_o),
-      .rd_rsp_i          (hbm_rd_rsp_i),
-      .wr_req_o          (hbm_wr_req_o),
-      .wr_rsp_i          (hbm_wr_rsp_i),
-      .abuf_req_valid_o  (dma_ab_valid),
-      .abuf_req_ready_i  (ab_req_ready[1:0]),
-      .abuf_req_write_o  (ab_req_write[1:0]),
-      .abuf_req_row_o    (ab_req_row[1:0]),
-      .abuf_req_banks_o  (ab_req_banks[1:0]),
-      .abuf_req_lanes_o  (ab_req_lanes[1:0]),
-      .abuf_req_wdata_o  (ab_req_wdata[1:0]),
-      .accbuf_req_valid_o(dma_acc_valid),
-      .accbuf_req_ready_i(acc_req_ready[BufBanks+:2]),
-      .accbuf_req_write_o(acc_req_write[BufBanks+:2]),
-      .accbuf_req_row_o  (acc_req_row[BufBanks+:2]),
-      .accbuf_req_banks_o(acc_req_banks[BufBanks+:2]),
-      .accbuf_req_lanes_o(acc_req_lanes[BufBanks+:2]),
-      .accbuf_req_wdata_o(acc_req_wdata[BufBanks+:2]),
-      .res_done_o        (res_done),
-      .wf_wr_valid_o     (wf_wr_valid),
-      .wf_wr_ready_i     (wf_wr_ready),
-      .wf_wr_seq_o       (wf_wr_seq),
-      .wf_wr_rot_o       (wf_wr_rot),
-      .wf_wr_data_o      (wf_wr_data),
-      .wf_rd_seq_i       (wf_rd_seq),
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .clear_i              (dma_clear),
+      .abort_i              (abort),
+      .desc_valid_i         (desc_valid),
+      .desc_ready_o         (desc_ready),
+      .desc_i               (desc),
+      .rd_req_o             (hbm_rd_req_o),
+      .rd_rsp_i             (hbm_rd_rsp_i),
+      .wr_req_o             (hbm_wr_req_o),
+      .wr_rsp_i             (hbm_wr_rsp_i),
+      .abuf_req_valid_o     (dma_ab_valid),
+      .abuf_req_ready_i     (ab_req_ready[1:0]),
+      .abuf_req_write_o     (ab_req_write[1:0]),
+      .abuf_req_row_o       (ab_req_row[1:0]),
+      .abuf_req_banks_o     (ab_req_banks[1:0]),
+      .abuf_req_lanes_o     (ab_req_lanes[1:0]),
+      .abuf_req_wdata_o     (ab_req_wdata[1:0]),
+      .accbuf_req_valid_o   (dma_acc_valid),
+      .accbuf_req_ready_i   (acc_req_ready[BufBanks+:2]),
+      .accbuf_req_write_o   (acc_req_write[BufBanks+:2]),
+      .accbuf_req_row_o     (acc_req_row[BufBanks+:2]),
+      .accbuf_req_banks_o   (acc_req_banks[BufBanks+:2]),
+      .accbuf_req_lanes_o   (acc_req_lanes[BufBanks+:2]),
+      .accbuf_req_wdata_o   (acc_req_wdata[BufBanks+:2]),
+      .res_done_o           (res_done),
+      .wf_wr_valid_o        (wf_wr_valid),
+      .wf_wr_ready_i        (wf_wr_ready),
+      .wf_wr_seq_o          (wf_wr_seq),
+      .wf_wr_rot_o          (wf_wr_rot),
+      .wf_wr_data_o         (wf_wr_data),
+      .wf_rd_seq_i          (wf_rd_seq),
       .wf_coll_o            (wf_coll),
       .wf_row_valid_i       (wf_row_valid),
       .wf_coll_rd_valid_o   (wf_coll_rd_valid),
@@ -392,16 +392,16 @@ module gn_pu
       .coll_flit_valid_o    (dma_flit_valid),
       .coll_flit_ready_i    (dma_flit_ready),
       .coll_flit_o          (dma_flit),
-      .wr_valid_i        (wr_valid),
-      .wr_ready_o        (wr_ready),
-      .wr_piece_i        (wr_piece),
-      .wr_done_o         (wr_done),
-      .err_valid_o       (err_valid),
-      .err_code_o        (err_code),
-      .err_addr_o        (err_addr),
-      .drained_o         (drained),
-      .perf_rd_beat_o    (perf_rd_beat),
-      .perf_wr_beat_o    (perf_wr_beat)
+      .wr_valid_i           (wr_valid),
+      .wr_ready_o           (wr_ready),
+      .wr_piece_i           (wr_piece),
+      .wr_done_o            (wr_done),
+      .err_valid_o          (err_valid),
+      .err_code_o           (err_code),
+      .err_addr_o           (err_addr),
+      .drained_o            (drained),
+      .perf_rd_beat_o       (perf_rd_beat),
+      .perf_wr_beat_o       (perf_wr_beat)
   );
 
   assign ab_req_valid[1:0] = dma_ab_valid;
@@ -443,25 +443,25 @@ module gn_pu
       .Cfg    (Cfg),
       .EccBits(6)
   ) u_wfifo (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (wf_clear),
-      .wr_valid_i    (wf_wr_valid),
-      .wr_ready_o    (wf_wr_ready),
-      .wr_seq_i      (wf_wr_seq),
-      .wr_rot_i      (wf_wr_rot),
-      .wr_data_i     (wf_wr_data),
-      .rd_seq_o      (wf_rd_seq),
-      .row_valid_o   (wf_row_valid),
-      .rd_valid_i    (wf_rd_valid),
-      .rd_ready_o    (wf_rd_ready),
-      .rd_addr_i     (wf_rd_addr),
-      .rdata_valid_o (wf_rdata_valid),
-      .rdata_o       (wf_rdata),
-      .rdata_single_o(wf_rdata_single),
-      .rdata_double_o(wf_rdata_double),
-      .release_i     (wf_release),
-      .release_rows_i(wf_release_rows),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (wf_clear),
+      .wr_valid_i        (wf_wr_valid),
+      .wr_ready_o        (wf_wr_ready),
+      .wr_seq_i          (wf_wr_seq),
+      .wr_rot_i          (wf_wr_rot),
+      .wr_data_i         (wf_wr_data),
+      .rd_seq_o          (wf_rd_seq),
+      .row_valid_o       (wf_row_valid),
+      .rd_valid_i        (wf_rd_valid),
+      .rd_ready_o        (wf_rd_ready),
+      .rd_addr_i         (wf_rd_addr),
+      .rdata_valid_o     (wf_rdata_valid),
+      .rdata_o           (wf_rdata),
+      .rdata_single_o    (wf_rdata_single),
+      .rdata_double_o    (wf_rdata_double),
+      .release_i         (wf_release),
+      .release_rows_i    (wf_release_rows),
       .coll_i            (wf_coll),
       .coll_rd_valid_i   (wf_coll_rd_valid),
       .coll_rd_ready_o   (wf_coll_rd_ready),
@@ -577,9 +577,9 @@ module gn_pu
   gn_link_flit_t [1:0] coll_flit;
 
   // no collective item runs until the collective unit and its DMA reads are in
-  assign coll_rd_valid   = 1'b0;
-  assign coll_rd         = '0;
-  assign coll_flit_ready = '0;
+  assign coll_rd_valid     = 1'b0;
+  assign coll_rd           = '0;
+  assign coll_flit_ready   = '0;
   assign coll_rd_ready     = dma_coll_rd_ready;
   assign coll_flit_valid   = dma_flit_valid;
   assign coll_flit         = dma_flit;
@@ -597,10 +597,10 @@ module gn_pu
 
   // Collectives complete UNSUPPORTED until the PU's collective unit is in, so
   // no router stream is ever configured and nothing reaches these ports.
-  assign link_src_valid_o  = '0;
-  assign link_src_flit_o   = '0;
+  assign link_src_valid_o = '0;
+  assign link_src_flit_o = '0;
   assign link_sink_ready_o = '1;
-  assign coll_active_o     = 1'b0;
+  assign coll_active_o = 1'b0;
 
   logic unused_link;
   assign unused_link = ^{link_src_ready_i, link_sink_valid_i, link_sink_flit_i, link_ended_count_i};

@@ -96,15 +96,15 @@ module gn_wfifo
 
   // A collective read fills each half in order and frees rows one at a time,
   // so a write needs only its own row to be free.
-  assign write_distance  = wr_seq_i - rd_seq_q;
-  assign row_free        = coll_i ? !row_valid_q[wr_seq_i[RowIdBits-1:0]] : !write_distance[SeqBits-1];
+  assign write_distance = wr_seq_i - rd_seq_q;
+  assign row_free = coll_i ? !row_valid_q[wr_seq_i[RowIdBits-1:0]] : !write_distance[SeqBits-1];
 
-  assign wr_ready_o      = !read_slot_q && row_free && !clear_i;
-  assign rd_ready_o      = read_slot_q && !clear_i && !coll_i;
+  assign wr_ready_o = !read_slot_q && row_free && !clear_i;
+  assign rd_ready_o = read_slot_q && !clear_i && !coll_i;
   assign coll_rd_ready_o = read_slot_q && !clear_i && coll_i;
-  assign write_fire      = wr_valid_i && wr_ready_o;
-  assign read_fire       = rd_valid_i && rd_ready_o;
-  assign coll_read_fire  = coll_rd_valid_i && coll_rd_ready_o;
+  assign write_fire = wr_valid_i && wr_ready_o;
+  assign read_fire = rd_valid_i && rd_ready_o;
+  assign coll_read_fire = coll_rd_valid_i && coll_rd_ready_o;
 
   always_comb begin
     for (int row = 0; row < Rows; row++) begin
@@ -305,8 +305,7 @@ module gn_wfifo
       coll_release_i && !clear_i |-> row_valid_q[coll_release_row_i]);
 
   a_coll_mode_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      coll_i |-> !rd_valid_i && !release_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) coll_i |-> !rd_valid_i && !release_i);
 
   a_release_rows_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

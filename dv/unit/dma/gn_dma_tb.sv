@@ -79,24 +79,24 @@ module gn_dma_tb
     input  logic [   6:0] wf_rd_seq_i,
 
     // collective block reads through a real weight FIFO
-    input  logic            coll_valid_i,
-    output logic            coll_ready_o,
-    input  logic [    31:0] coll_base_i,
-    input  logic [    15:0] coll_rows_i,
-    input  logic [    15:0] coll_row_bytes_i,
-    input  logic [    31:0] coll_stride_i,
-    input  logic            coll_split_i,
-    output logic [     1:0] flit_valid_o,
-    input  logic [     1:0] flit_ready_i,
-    output logic [   511:0] flit_data0_o,
-    output logic [   511:0] flit_data1_o,
-    output logic [    15:0] flit_mask_o,
-    output logic [     1:0] flit_last_o,
-    output logic [     1:0] flit_other_o,
-    output logic            wf_coll_o,
-    output logic [     5:0] wf_single_o,
-    output logic            wf_fifo_write_o,
-    output logic [     5:0] wf_fifo_row_o,
+    input  logic         coll_valid_i,
+    output logic         coll_ready_o,
+    input  logic [ 31:0] coll_base_i,
+    input  logic [ 15:0] coll_rows_i,
+    input  logic [ 15:0] coll_row_bytes_i,
+    input  logic [ 31:0] coll_stride_i,
+    input  logic         coll_split_i,
+    output logic [  1:0] flit_valid_o,
+    input  logic [  1:0] flit_ready_i,
+    output logic [511:0] flit_data0_o,
+    output logic [511:0] flit_data1_o,
+    output logic [ 15:0] flit_mask_o,
+    output logic [  1:0] flit_last_o,
+    output logic [  1:0] flit_other_o,
+    output logic         wf_coll_o,
+    output logic [  5:0] wf_single_o,
+    output logic         wf_fifo_write_o,
+    output logic [  5:0] wf_fifo_row_o,
 
     // write pieces
     input  logic         wr_valid_i,
@@ -116,38 +116,38 @@ module gn_dma_tb
     output logic        perf_wr_beat_o
 );
 
-  gn_rd_desc_t                  desc;
-  gn_wr_piece_t                 piece;
-  gn_hbm_rd_req_t [1:0]         rd_req;
-  gn_hbm_rd_rsp_t [1:0]         rd_rsp;
-  gn_hbm_wr_req_t               wr_req;
-  gn_hbm_wr_rsp_t               wr_rsp;
-  gn_err_e                      err_code;
-  logic           [1:0]         abuf_valid;
-  logic           [1:0]         accbuf_valid;
-  logic           [1:0]         abuf_write;
-  logic           [1:0]         accbuf_write;
-  logic           [1:0][   7:0] abuf_row;
-  logic           [1:0][   7:0] accbuf_row;
-  logic           [1:0][   7:0] abuf_banks;
-  logic           [1:0][   7:0] accbuf_banks;
-  logic           [1:0][  31:0] abuf_lanes;
-  logic           [1:0][  31:0] accbuf_lanes;
-  logic           [1:0][2047:0] abuf_wdata;
-  logic           [1:0][2047:0] accbuf_wdata;
-  gn_coll_rd_t                  coll;
-  gn_link_flit_t  [1:0]         flit;
-  logic                         dma_wf_valid;
-  logic                         fifo_wr_ready;
-  logic           [      63:0]  fifo_row_valid;
-  logic                         fifo_rd_valid;
-  logic                         fifo_rd_ready;
-  logic           [       5:0]  fifo_rd_row;
-  logic                         fifo_rdata_valid;
-  logic           [    2047:0]  fifo_rdata;
-  logic                         fifo_double;
-  logic                         fifo_release;
-  logic           [       5:0]  fifo_release_row;
+  gn_rd_desc_t                     desc;
+  gn_wr_piece_t                    piece;
+  gn_hbm_rd_req_t [   1:0]         rd_req;
+  gn_hbm_rd_rsp_t [   1:0]         rd_rsp;
+  gn_hbm_wr_req_t                  wr_req;
+  gn_hbm_wr_rsp_t                  wr_rsp;
+  gn_err_e                         err_code;
+  logic           [   1:0]         abuf_valid;
+  logic           [   1:0]         accbuf_valid;
+  logic           [   1:0]         abuf_write;
+  logic           [   1:0]         accbuf_write;
+  logic           [   1:0][   7:0] abuf_row;
+  logic           [   1:0][   7:0] accbuf_row;
+  logic           [   1:0][   7:0] abuf_banks;
+  logic           [   1:0][   7:0] accbuf_banks;
+  logic           [   1:0][  31:0] abuf_lanes;
+  logic           [   1:0][  31:0] accbuf_lanes;
+  logic           [   1:0][2047:0] abuf_wdata;
+  logic           [   1:0][2047:0] accbuf_wdata;
+  gn_coll_rd_t                     coll;
+  gn_link_flit_t  [   1:0]         flit;
+  logic                            dma_wf_valid;
+  logic                            fifo_wr_ready;
+  logic           [  63:0]         fifo_row_valid;
+  logic                            fifo_rd_valid;
+  logic                            fifo_rd_ready;
+  logic           [   5:0]         fifo_rd_row;
+  logic                            fifo_rdata_valid;
+  logic           [2047:0]         fifo_rdata;
+  logic                            fifo_double;
+  logic                            fifo_release;
+  logic           [   5:0]         fifo_release_row;
 
   // ==========================================================================
   // Descriptor and piece packing
@@ -179,7 +179,7 @@ module gn_dma_tb
 
   for (genvar stream = 0; stream < 2; stream++) begin : g_flit
     assign flit_mask_o[stream*8+:8] = flit[stream].lane_mask;
-    assign flit_last_o[stream]      = flit[stream].last;
+    assign flit_last_o[stream] = flit[stream].last;
     assign flit_other_o[stream]     = (flit[stream].op != LinkOpData) || flit[stream].epoch
                                       || flit[stream].stream || flit[stream].poison;
   end
@@ -253,64 +253,64 @@ module gn_dma_tb
   gn_dma #(
       .Cfg(GnCfgFull)
   ) u_dma (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .clear_i           (clear_i),
-      .abort_i           (abort_i),
-      .desc_valid_i      (desc_valid_i),
-      .desc_ready_o      (desc_ready_o),
-      .desc_i            (desc),
-      .rd_req_o          (rd_req),
-      .rd_rsp_i          (rd_rsp),
-      .wr_req_o          (wr_req),
-      .wr_rsp_i          (wr_rsp),
-      .abuf_req_valid_o  (abuf_valid),
-      .abuf_req_ready_i  (land_ready_i[1:0]),
-      .abuf_req_write_o  (abuf_write),
-      .abuf_req_row_o    (abuf_row),
-      .abuf_req_banks_o  (abuf_banks),
-      .abuf_req_lanes_o  (abuf_lanes),
-      .abuf_req_wdata_o  (abuf_wdata),
-      .accbuf_req_valid_o(accbuf_valid),
-      .accbuf_req_ready_i(land_ready_i[3:2]),
-      .accbuf_req_write_o(accbuf_write),
-      .accbuf_req_row_o  (accbuf_row),
-      .accbuf_req_banks_o(accbuf_banks),
-      .accbuf_req_lanes_o(accbuf_lanes),
-      .accbuf_req_wdata_o(accbuf_wdata),
-      .res_done_o        (res_done_o),
-      .wf_wr_valid_o     (dma_wf_valid),
-      .wf_wr_ready_i     (wf_coll_o ? fifo_wr_ready : wf_wr_ready_i),
-      .wf_wr_seq_o       (wf_wr_seq_o),
-      .wf_wr_rot_o       (wf_wr_rot_o),
-      .wf_wr_data_o      (wf_wr_data_o),
-      .wf_rd_seq_i       (wf_rd_seq_i),
-      .wf_coll_o         (wf_coll_o),
-      .wf_row_valid_i    (fifo_row_valid),
-      .wf_coll_rd_valid_o(fifo_rd_valid),
-      .wf_coll_rd_ready_i(fifo_rd_ready),
-      .wf_coll_rd_row_o  (fifo_rd_row),
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .clear_i              (clear_i),
+      .abort_i              (abort_i),
+      .desc_valid_i         (desc_valid_i),
+      .desc_ready_o         (desc_ready_o),
+      .desc_i               (desc),
+      .rd_req_o             (rd_req),
+      .rd_rsp_i             (rd_rsp),
+      .wr_req_o             (wr_req),
+      .wr_rsp_i             (wr_rsp),
+      .abuf_req_valid_o     (abuf_valid),
+      .abuf_req_ready_i     (land_ready_i[1:0]),
+      .abuf_req_write_o     (abuf_write),
+      .abuf_req_row_o       (abuf_row),
+      .abuf_req_banks_o     (abuf_banks),
+      .abuf_req_lanes_o     (abuf_lanes),
+      .abuf_req_wdata_o     (abuf_wdata),
+      .accbuf_req_valid_o   (accbuf_valid),
+      .accbuf_req_ready_i   (land_ready_i[3:2]),
+      .accbuf_req_write_o   (accbuf_write),
+      .accbuf_req_row_o     (accbuf_row),
+      .accbuf_req_banks_o   (accbuf_banks),
+      .accbuf_req_lanes_o   (accbuf_lanes),
+      .accbuf_req_wdata_o   (accbuf_wdata),
+      .res_done_o           (res_done_o),
+      .wf_wr_valid_o        (dma_wf_valid),
+      .wf_wr_ready_i        (wf_coll_o ? fifo_wr_ready : wf_wr_ready_i),
+      .wf_wr_seq_o          (wf_wr_seq_o),
+      .wf_wr_rot_o          (wf_wr_rot_o),
+      .wf_wr_data_o         (wf_wr_data_o),
+      .wf_rd_seq_i          (wf_rd_seq_i),
+      .wf_coll_o            (wf_coll_o),
+      .wf_row_valid_i       (fifo_row_valid),
+      .wf_coll_rd_valid_o   (fifo_rd_valid),
+      .wf_coll_rd_ready_i   (fifo_rd_ready),
+      .wf_coll_rd_row_o     (fifo_rd_row),
       .wf_coll_rdata_valid_i(fifo_rdata_valid),
-      .wf_rdata_i        (fifo_rdata),
-      .wf_rdata_double_i (fifo_double),
-      .wf_coll_release_o (fifo_release),
+      .wf_rdata_i           (fifo_rdata),
+      .wf_rdata_double_i    (fifo_double),
+      .wf_coll_release_o    (fifo_release),
       .wf_coll_release_row_o(fifo_release_row),
-      .coll_rd_valid_i   (coll_valid_i),
-      .coll_rd_ready_o   (coll_ready_o),
-      .coll_rd_i         (coll),
-      .coll_flit_valid_o (flit_valid_o),
-      .coll_flit_ready_i (flit_ready_i),
-      .coll_flit_o       (flit),
-      .wr_valid_i        (wr_valid_i),
-      .wr_ready_o        (wr_ready_o),
-      .wr_piece_i        (piece),
-      .wr_done_o         (wr_done_o),
-      .err_valid_o       (err_valid_o),
-      .err_code_o        (err_code),
-      .err_addr_o        (err_addr_o),
-      .drained_o         (drained_o),
-      .perf_rd_beat_o    (perf_rd_beat_o),
-      .perf_wr_beat_o    (perf_wr_beat_o)
+      .coll_rd_valid_i      (coll_valid_i),
+      .coll_rd_ready_o      (coll_ready_o),
+      .coll_rd_i            (coll),
+      .coll_flit_valid_o    (flit_valid_o),
+      .coll_flit_ready_i    (flit_ready_i),
+      .coll_flit_o          (flit),
+      .wr_valid_i           (wr_valid_i),
+      .wr_ready_o           (wr_ready_o),
+      .wr_piece_i           (piece),
+      .wr_done_o            (wr_done_o),
+      .err_valid_o          (err_valid_o),
+      .err_code_o           (err_code),
+      .err_addr_o           (err_addr_o),
+      .drained_o            (drained_o),
+      .perf_rd_beat_o       (perf_rd_beat_o),
+      .perf_wr_beat_o       (perf_wr_beat_o)
   );
 
   // ==========================================================================

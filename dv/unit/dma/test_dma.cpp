@@ -1810,6 +1810,35 @@ void test_coll_own_half() {
   g_check.expect(bench.err_seen == 0, "no error reported");
 }
 
+// A GEMM item and a collective read presented together run one after the other, and a descriptor
+// that arrives during a collective read waits for its last flit.
+void test_coll_with_gemm() {
+  Config cfg;
+  cfg.latency = 80;
+  cfg.jitter = 30;
+  Bench bench(g_seed++, cfg);
+  bench.flit_ready_pct = 70;
+  bench.reset_expectations();
+  bench.add_desc(reserved(0xC00000, 1024, 4, 1024, kAbuf, 0x4000, 0));
+  bench.add_desc(weights(0xD00000, 2, 8, 1, 0, true));
+  bench.add_coll(coll(0x600100, 12, 1200, 1536, true));
+  bench.run_until([&] { return bench.all_done() && bench.coll_done(); }, 40000, "GEMM item and collective read");
+  bench.final_checks(true);
+  bench.coll_checks("collective read after a GEMM item");
+
+  bench.reset_expectations();
+  bench.weight_base = bench.wf_released;
+  bench.add_coll(coll(0x6400C0, 40, 328, 384, false));
+  for (int cycles = 0; cycles < 30; cycles++) bench.step();
+  g_check.expect(static_cast<bool>(bench.top->wf_coll_o), "collective read running");
+  bench.add_desc(reserved(0xC80000, 512, 4, 512, kAccbuf, 0x0000, 0));
+  bench.add_desc(weights(0xD80000, 2, 8, 1, 0, true));
+  bench.run_until([&] { return bench.all_done() && bench.coll_done(); }, 40000, "GEMM item behind a collective");
+  bench.final_checks(true);
+  bench.coll_checks("collective read ahead of a GEMM item");
+  g_check.expect(bench.err_seen == 0, "no error reported");
+}
+
 void clean_coll(Bench& bench, const std::string& what) {
   int errors_before = bench.err_seen;
   run_coll(bench, coll(0x600100, 6, 1200, 1536, true), what + " (split)");
@@ -1874,6 +1903,38 @@ void test_coll_abort() {
   clean_coll(bench, "clean collective after a GEMM item");
 }
 
+void test_coll_reset() {
+  Config cfg;
+  cfg.latency = 100;
+  cfg.jitter = 40;
+  Bench bench(g_seed++, cfg);
+  bench.flit_ready_pct = 60;
+  bench.reset_expectations();
+  bench.add_coll(coll(0x500000, 32, 3000, 3072, true));
+  for (int cycles = 0; cycles < 400; cycles++) bench.step();
+  g_check.expect(bench.coll_got[0] + bench.coll_got[1] > 0, "flits delivered before the reset");
+  bench.top->rst_ni = 0;
+  bench.clock();
+  bench.idle_inputs();
+  bench.top->r_valid_i = 3;
+  bench.top->coll_valid_i = 1;
+  bench.top->flit_ready_i = 3;
+  for (int cycles = 0; cycles < 3; cycles++) {
+    bench.clock();
+    g_check.expect(bench.top->r_ready_o == 0 && bench.top->ar_valid_o == 0 && bench.top->flit_valid_o == 0 &&
+                       bench.top->coll_ready_o == 0 && bench.top->wf_coll_o == 0,
+                   "no HBM, request or flit handshake while in reset");
+  }
+  bench.top->rst_ni = 1;
+  bench.top->coll_valid_i = 0;
+  bench.top->eval();
+  g_check.expect(bench.top->r_ready_o == 3 && bench.top->coll_ready_o, "ports accept in the first cycle after reset");
+  bench.top->r_valid_i = 0;
+  for (auto& rp : bench.port) rp = ReadPort{};
+  bench.coll_pending = false;
+  clean_coll(bench, "clean collective after reset");
+}
+
 void test_coll_ecc() {
   Config cfg;
   cfg.latency = 60;
@@ -1935,7 +1996,9 @@ int main(int argc, char** argv) {
       {"coll_slverr", test_coll_slverr},
       {"coll_decerr", test_coll_decerr},
       {"coll_abort", test_coll_abort},
+      {"coll_with_gemm", test_coll_with_gemm},
       {"coll_ecc", test_coll_ecc},
+      {"coll_reset", test_coll_reset},
   };
   std::string only = (argc > 1 && argv[argc - 1][0] != '+') ? argv[argc - 1] : "";
   int cases_passed = 0;
