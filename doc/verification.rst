@@ -225,7 +225,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - ``os_int8_isolated``, ``os_fp8_isolated``, ``is_int8_isolated``, ``is_fp8_isolated``, ``quarter``, ``long_k_maximum``, ``os_backpressure``, ``drain_overlap``, ``is_resume``, ``switch_pairs``, ``random_mix``, ``random_mix_bubbles``, ``reset_mid_tile``
    * - test-dma
      - Stream DMA and read tracker
-     - ``weight_stream``, ``reserved_landing``, ``mixed_outstanding``, ``read_throughput_150``, ``read_throughput_200``, ``write_coalesce``, ``write_throughput``, ``read_after_write``, ``read_error_fifo_full``, ``reserved_decerr``, ``write_error``, ``abort_mid_traffic``, ``reset_mid_traffic``, ``short_rows`` (reserved rows of 64 to 192 bytes at 128 bytes per cycle, with the issue pacing), and the tracker properties in simulation
+     - ``weight_stream``, ``reserved_landing``, ``mixed_outstanding``, ``read_throughput_150``, ``read_throughput_200``, ``write_coalesce``, ``write_throughput``, ``read_after_write``, ``read_error_fifo_full``, ``reserved_decerr``, ``write_error``, ``abort_mid_traffic``, ``reset_mid_traffic``, ``short_rows`` (reserved rows of 64 to 192 bytes at 128 bytes per cycle, with the issue pacing), the tracker properties in simulation, and the collective block reads through a real weight FIFO: ``coll_random`` (40 random shapes, strides and bases in both modes, random HBM latency and AR stalls, random flit backpressure), ``coll_shapes`` (an idle stream, one-beat chunks, rows ending mid-beat, the longest rows), ``coll_rate`` (one flit per cycle per stream and the last flit within ``Lr + max(F, Tr) + 16``), ``coll_own_half`` (one stream held while the other completes), ``coll_slverr``, ``coll_decerr``, ``coll_abort``, ``coll_with_gemm`` (a GEMM item and a collective read in both orders), ``coll_ecc`` (a corrected and an uncorrectable FIFO error) and ``coll_reset``. Each checks every chunk read as one burst with ARID 0, every beat read once, and each flit's data, lane mask and ``last`` against a model of the walk
    * - test-vec
      - GEMM epilogue
      - Random and edge-value vectors for every DTYPE and OUT_FMT against an independent model of the epilogue
