@@ -49,7 +49,8 @@ followed by an MSI write.
 The link router, attention, the vector operators, MoE, the other partition
 policies and the thermal governor are not built in this release. Those
 commands complete UNSUPPORTED. The REDUCE, BROADCAST and SHIFT bodies and the
-link router are specified for the next release. The full list is in
+link router are specified for the next release, and the DMA already reads
+their blocks into flit streams. The full list is in
 [Known Issues](doc/known_issues.rst).
 
 ## 2 Build and test
@@ -99,6 +100,7 @@ Each figure names the make target that measured it.
 | Read port throughput at latency 150 and 200, random return order | 64 B per cycle | 63.75 to 64.00 B per cycle | `make test-dma` |
 | Reserved reads of 64 to 192-byte rows over both ports, latency 150 | 128 B per cycle (Tres) | 128.0 B per cycle | `make test-dma` |
 | Write port throughput | 64 B per cycle | 64.00 B per cycle | `make test-dma` |
+| Collective block reads, split and whole, latency 150 | one flit per cycle per stream, last flit within Lr + max(F, Tr) | 1.00 flit per cycle where Tr does not limit, last flit at most 16 cycles after Lr + max(F, Tr) | `make test-dma` |
 | Weight FIFO rate in and out | 128 B per cycle | 128 B per cycle each way | `make test-mem` |
 | Longest wait of a round-robin accumulator-buffer client | stated bound 9 cycles, 41 behind a 32-row drain | 9 and 41 cycles | `make test-mem` |
 | `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,276 ps, 2,069 cells | `make synth` |
