@@ -238,10 +238,11 @@ chunk walker per stream, each handing one chunk per cycle to the queue of the
 port that its address bit 8 selects, as one weight-class burst of one to four
 beats. With ``split`` the walker of stream ``s`` visits only the chunks whose
 bit 8 equals ``s``, so it feeds port ``s`` alone, and a full queue or FIFO half
-holds back only its own stream. Rows of one chunk are skipped in closed form.
-A stride with bit 8 clear gives every row to the stream of the base, and a
-stride with bit 8 set gives the rows to the streams in turn, so each walker
-then steps two rows at a time. Without ``split`` one walker visits every chunk
+holds back only its own stream. A row of one chunk belongs to one stream
+only. A stride with bit 8 clear gives every such row to the stream of the
+base, and a stride with bit 8 set gives the rows to the streams in turn, so
+each walker then steps two rows at a time and never visits a row without a
+chunk of its own. Without ``split`` one walker visits every chunk
 in row order and sends each to the port of its bit 8, so up to two bursts
 are issued per cycle with ``split`` and one without.
 
@@ -289,8 +290,8 @@ Block                                           Split  F     Bp      Bound      
 
 Every stream whose flits are not limited by ``Tr`` delivers one flit per
 cycle after its first, and the last flit comes at most 16 cycles after the
-bound. The 16 cycles are the DMA's share of the 48 that the collective bound
-gives the weight FIFO and the stages behind it.
+bound. These 16 cycles fall within the 48 that the collective bound gives
+the weight FIFO and the stages behind it.
 
 7.2 Operand buffers
 -------------------
