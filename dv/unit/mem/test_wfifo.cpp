@@ -115,6 +115,10 @@ class Bench {
     top_->rd_valid_i = 0;
     top_->release_i = 0;
     top_->clear_i = 0;
+    // the collective read mode is tested with the DMA (make test-dma)
+    top_->coll_i = 0;
+    top_->coll_rd_valid_i = 0;
+    top_->coll_release_i = 0;
     top_->eval();
     for (int cycle = 0; cycle < 3; cycle++) tick(top_.get(), context_.get(), watchdog_);
     top_->rst_ni = 1;
