@@ -232,7 +232,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - ``os_int8_isolated``, ``os_fp8_isolated``, ``is_int8_isolated``, ``is_fp8_isolated``, ``quarter``, ``long_k_maximum``, ``os_backpressure``, ``drain_overlap``, ``is_resume``, ``switch_pairs``, ``random_mix``, ``random_mix_bubbles``, ``reset_mid_tile``
    * - test-dma
      - Stream DMA and read tracker
-     - ``weight_stream``, ``reserved_landing``, ``mixed_outstanding``, ``read_throughput_150``, ``read_throughput_200``, ``write_coalesce``, ``write_throughput``, ``read_after_write``, ``read_error_fifo_full``, ``reserved_decerr``, ``write_error``, ``abort_mid_traffic``, ``reset_mid_traffic``, ``short_rows`` (reserved rows of 64 to 192 bytes at 128 bytes per cycle, with the issue pacing), and the tracker properties in simulation
+     - ``weight_stream``, ``reserved_landing``, ``mixed_outstanding``, ``read_throughput_150``, ``read_throughput_200``, ``write_coalesce``, ``write_throughput``, ``read_after_write``, ``read_error_fifo_full``, ``reserved_decerr``, ``write_error``, ``abort_mid_traffic``, ``reset_mid_traffic``, ``short_rows`` (reserved rows of 64 to 192 bytes at 128 bytes per cycle, with the issue pacing), the tracker properties in simulation, and the collective block reads through a real weight FIFO: ``coll_random`` (40 random shapes, strides and bases in both modes, random HBM latency and AR stalls, random flit backpressure), ``coll_shapes`` (an idle stream, one-beat chunks, rows ending mid-beat, the longest rows), ``coll_rate`` (one flit per cycle per stream and the last flit within ``Lr + max(F, Tr) + 16``), ``coll_own_half`` (one stream held while the other completes), ``coll_slverr``, ``coll_decerr``, ``coll_abort``, ``coll_with_gemm`` (a GEMM item and a collective read in both orders), ``coll_ecc`` (a corrected and an uncorrectable FIFO error) and ``coll_reset``. Each checks every chunk read as one burst with ARID 0, every beat read once, and each flit's data, lane mask and ``last`` against a model of the walk
    * - test-vec
      - GEMM epilogue
      - Random and edge-value vectors for every DTYPE and OUT_FMT against an independent model of the epilogue
@@ -691,6 +691,14 @@ Waived      M21 and M23, see below
 Killed      M17, by the PU test's progress watchdog
 Open        M11 and M33, listed in the known issues
 =========== ========================================================================
+
+Rows M35 to M43 were placed by hand on lines of the collective block reads
+(``gn_dma_coll``, ``gn_dma_coll_walk``, the packing of ``gn_dma_rd_port``, the
+weight FIFO stage of ``gn_dma`` and the row check of ``gn_wfifo``), each with
+the first operator of the fixed list that applies. They were not drawn with
+``shuf``, so they are marked ``no`` and stay out of the 30 rows of
+``make mutants-ci``. ``make mutants`` runs them with the others, and every
+one was killed by ``test-dma`` (``scripts/mutants.py run --ids M35 ... M43``).
 
 Two rows are waived as equivalent. M21 raises a loop bound in the DMA write
 engine from ``lane < HbmStrbBits`` to ``lane <= HbmStrbBits``. The extra
