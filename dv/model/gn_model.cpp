@@ -6,6 +6,8 @@
 
 #include <algorithm>
 
+#include "gn_collective.h"
+
 namespace gn {
 
 namespace {
@@ -16,7 +18,7 @@ constexpr unsigned kIrqError      = 1;
 constexpr uint8_t kPuNone = 0xFF;
 
 bool unsupported_opcode(uint8_t opcode) {
-  return opcode >= kOpAttention && opcode <= kOpMoe;
+  return opcode == kOpAttention || opcode == kOpVector || opcode == kOpMoe;
 }
 
 }  // namespace
@@ -159,6 +161,10 @@ bool Model::blocked(const CmdSlot& slot) const {
 
 void Model::mark_outputs(const CmdSlot& slot, bool unspecified_data) {
   const Header header = decode_header(slot);
+  if (is_collective(header.opcode)) {
+    mark_collective_outputs(slot, unspecified_data);
+    return;
+  }
   if (header.opcode != kOpGemm) {
     return;
   }
@@ -186,7 +192,14 @@ void Model::cancel(const CmdSlot& slot) {
 uint64_t Model::cycle_bound(const CmdSlot& slot) const {
   const Header header = decode_header(slot);
   std::string  reason;
-  if (header.opcode != kOpGemm || illegal_command(slot, &reason)) {
+  if (illegal_command(slot, &reason)) {
+    return kShortCommandBound;
+  }
+  if (is_collective(header.opcode)) {
+    const CollectivePlan plan = plan_collective(cfg_, slot, latency);
+    return plan.illegal ? kShortCommandBound : plan.terms.bound;
+  }
+  if (header.opcode != kOpGemm) {
     return kShortCommandBound;
   }
   return gemm_cycle_bound(decode_gemm(slot), cfg_.array_dim, plan_gemm(cfg_, slot), latency);
@@ -238,6 +251,9 @@ Outcome Model::execute(const CmdSlot& slot) {
     plan    = plan_gemm(cfg_, slot);
     illegal = plan.illegal;
   }
+  if (!illegal && is_collective(header.opcode)) {
+    illegal = plan_collective(cfg_, slot, latency).illegal;
+  }
   if (illegal) {
     record.status        = kStatusFailed;
     record.err_code      = kErrIllegalCmd;
@@ -252,6 +268,12 @@ Outcome Model::execute(const CmdSlot& slot) {
   outcome.bound = cycle_bound(slot);
   if (unsupported_opcode(header.opcode) || (header.opcode == kOpGemm && plan.unsupported)) {
     record.status = kStatusUnsupported;
+    retire(outcome, header);
+    return outcome;
+  }
+
+  if (is_collective(header.opcode)) {
+    run_collective(slot, outcome);
     retire(outcome, header);
     return outcome;
   }

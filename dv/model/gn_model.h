@@ -103,6 +103,8 @@ class Model {
  private:
   bool illegal_command(const CmdSlot& slot, std::string* reason) const;
   void mark_outputs(const CmdSlot& slot, bool unspecified_data);
+  void mark_collective_outputs(const CmdSlot& slot, bool unspecified_data);
+  void run_collective(const CmdSlot& slot, Outcome& outcome);
   void push_error(const ErrRecord& record);
   void retire(Outcome& outcome, const Header& header);
 
