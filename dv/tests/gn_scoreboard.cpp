@@ -11,6 +11,7 @@
 #include <map>
 #include <stdexcept>
 
+#include "gn_collective.h"
 #include "gn_fp.h"
 
 namespace gn {
@@ -517,7 +518,8 @@ void Scoreboard::check_reads() {
   for (unsigned pu = 0; pu < cfg.num_pu; ++pu) {
     std::map<uint64_t, unsigned> expected;
     for (const Outcome& outcome : outcomes) {
-      if (outcome.record.opcode != kOpGemm || outcome.record.status != kStatusOk) {
+      const bool reads = outcome.record.opcode == kOpGemm || is_collective(outcome.record.opcode);
+      if (!reads || outcome.record.status != kStatusOk) {
         continue;
       }
       for (const auto* list : {&outcome.reads_per_pu[pu], &outcome.weight_reads_per_pu[pu]}) {
@@ -532,6 +534,13 @@ void Scoreboard::check_reads() {
     // with errors or resets, reads must still fall inside some command's operands
     std::vector<Range> allowed;
     for (const CmdSlot& slot : all_slots) {
+      if (is_collective(decode_header(slot).opcode)) {
+        const CollectivePlan plan = plan_collective(cfg, slot, model.latency);
+        if (!plan.illegal) {
+          allowed.insert(allowed.end(), plan.reads[pu].begin(), plan.reads[pu].end());
+        }
+        continue;
+      }
       if (decode_header(slot).opcode != kOpGemm) {
         continue;
       }

@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <bitset>
 #include <chrono>
+#include <cmath>
 #include <cstdio>
 #include <cstring>
 #include <functional>
@@ -14,6 +15,7 @@
 #include <string>
 #include <vector>
 
+#include "gn_collective.h"
 #include "gn_fp.h"
 #include "gn_harness.h"
 #include "gn_model.h"
@@ -350,7 +352,7 @@ void test_illegal_command(Bench& b) {
 void test_unsupported(Bench& b) {
   // an unsupported GEMM may read its operands before it gives up
   b.sb.irregular = true;
-  for (uint8_t opcode = kOpAttention; opcode <= kOpMoe; ++opcode) {
+  for (uint8_t opcode : {kOpAttention, kOpVector, kOpMoe}) {
     b.sb.stage(plain(opcode, 0x900 + opcode, 1));
   }
   GemmSpec s = spec(8, 64, 32, kInt8, kOutFp32);
@@ -361,7 +363,7 @@ void test_unsupported(Bench& b) {
   b.sb.stage(b.sb.gemm(s, 0x911));
   b.sb.stage(plain(kOpNop, 0x912));
   b.sb.doorbell();
-  b.sb.drain(9, kDrainBudget);
+  b.sb.drain(6, kDrainBudget);
 }
 
 // ============================================================================
@@ -1166,6 +1168,8 @@ const std::vector<TestCase>& all_tests() {
   return tests;
 }
 
+#include "gn_collective_tests.h"
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1201,7 +1205,7 @@ int main(int argc, char** argv) {
   unsigned passed = 0;
   unsigned failed = 0;
   for (const std::string& name : selected) {
-    const auto& tests = all_tests();
+    const auto& tests = every_test();
     if (std::none_of(tests.begin(), tests.end(), [&](const TestCase& test) { return name == test.name; })) {
       std::printf("FAIL %s (no such test)\n", name.c_str());
       ++failed;
@@ -1210,7 +1214,7 @@ int main(int argc, char** argv) {
 
   // Tests in the default list are dealt round-robin over the shards.
   unsigned listed = 0;
-  for (const TestCase& test : all_tests()) {
+  for (const TestCase& test : every_test()) {
     bool chosen = false;
     if (selected.empty()) {
       const bool listed_here = test.group == build || test.group == Group::kBoth;
