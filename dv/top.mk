@@ -77,9 +77,15 @@ $(PY_BUILD)/venv/.installed: dv/py/requirements.txt
 	$(PY_BUILD)/venv/bin/pip install --quiet --disable-pip-version-check -r dv/py/requirements.txt
 	@touch $@
 
-test-py: $(TOP_BUILD)/model/gn_model_dump $(PY_BUILD)/venv/.installed
+$(TOP_BUILD)/model/gn_collective_dump: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_collective_dump.cpp
+	@mkdir -p $(dir $@)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_collective_dump.cpp
+
+test-py: $(TOP_BUILD)/model/gn_model_dump $(TOP_BUILD)/model/gn_collective_dump $(PY_BUILD)/venv/.installed
 	$(TOP_BUILD)/model/gn_model_dump > $(PY_BUILD)/model_dump.txt
 	$(PY_BUILD)/venv/bin/python dv/py/check_model.py $(PY_BUILD)/model_dump.txt
+	$(TOP_BUILD)/model/gn_collective_dump > $(PY_BUILD)/collective_dump.txt
+	$(PY_BUILD)/venv/bin/python dv/py/check_collectives.py $(PY_BUILD)/collective_dump.txt
 
 # ----------------------------------------------------------------------------
 # gn_top tests, GnCfgDual and GnCfgFull
