@@ -681,7 +681,8 @@ void Harness::observe_read_port(unsigned index) {
     burst.id          = id;
     burst.addr        = address;
     burst.beats       = std::min(beats, 4u);
-    burst.ready_cycle = cycle_ + read_latency;
+    const bool own    = index < port_latency.size() && port_latency[index] != 0;
+    burst.ready_cycle = cycle_ + (own ? port_latency[index] : read_latency);
     burst.resp        = 0;
     unsigned delay    = 0;
     inject(false, port.pu, address, burst.beats, id, port.accepted, &burst.resp, &delay);

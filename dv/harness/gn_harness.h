@@ -163,6 +163,7 @@ class Harness {
   std::vector<uint64_t>                     last_b_cycle;
   std::vector<uint64_t>                     first_ar_cycle;
   unsigned                                  read_latency  = 150;
+  std::vector<unsigned>                     port_latency;  // per read port, 0 for read_latency
   unsigned                                  write_latency = 60;
   bool                                      reorder       = true;
   Backpressure                              backpressure;

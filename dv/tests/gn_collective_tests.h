@@ -285,7 +285,7 @@ void test_reduce_subsets(Bench& b) {
     uint16_t but_neighbours = static_cast<uint16_t>(0xFFFF & ~bit(5) & ~bit(7));
     subsets = {{0x000F, 0},       {0x0003, 1},  {0x8421, 10},
                {bit(3), 3},       {but_neighbours, 6},
-               {0x0111, 4}};
+               {0x0111, 4},       {0x0401, 10}};
   } else {
     subsets = {{bit(0), 0}, {bit(1), 1}, {0x3, 0}};
   }
@@ -414,6 +414,128 @@ void test_subset_reduce_then_gemm(Bench& b) {
   b.sb.stage(b.sb.gemm(os, 0x2701));
   b.sb.doorbell();
   b.sb.drain(2, kDrainBudget);
+
+  // the same subset followed by an all-gather on every channel of the ring
+  b.sb.stage(reduce_command(b, target_block(few, cfg.num_pu == 16 ? 3 : 1), 0x2702));
+  MoveSpec gather;
+  gather.mask  = every;
+  gather.steps = cfg.num_pu - 1;
+  b.sb.stage(shift_command(b, gather, 0x2703));
+  b.sb.stage(b.sb.gemm(os, 0x2704));
+  b.sb.doorbell();
+  b.sb.drain(3, kDrainBudget);
+}
+
+// Rows of one or two flits, where the limit of 64 reads per port sets the
+// bound through Tr.
+void test_collective_short_rows(Bench& b) {
+  const Config&  cfg   = b.model.config();
+  const uint16_t every = all_pus(cfg);
+  for (uint32_t cols : {8u, 16u}) {
+    ReduceSpec spec = target_block(every, cols == 8 ? 0 : cfg.num_pu - 1);
+    spec.rows       = 2048;
+    spec.cols       = cols;
+    spec.src_stride = 256;
+    spec.dst_stride = 64;
+    const CmdSlot slot = reduce_command(b, spec, 0x2680 + cols);
+    print_terms("short-rows", b, slot);
+    b.single(slot);
+  }
+  MoveSpec cast;
+  cast.mask       = every;
+  cast.src_pu     = chain_pu(cfg, cfg.num_pu / 2);
+  cast.rows       = 4096;
+  cast.row_bytes  = 64;
+  cast.src_stride = 256;
+  cast.dst_stride = 64;
+  const CmdSlot slot = broadcast_command(b, cast, 0x2690);
+  print_terms("short-rows", b, slot);
+  b.single(slot);
+}
+
+// The two streams share the one channel of the two-PU ring. The source PU's
+// ports return at different latencies, so the flits of the two halves reach
+// ROOT interleaved. The bound assumes one latency, so it is not checked.
+void test_reduce_two_pu_interleave(Bench& b) {
+  unsigned tag = 0x26A0;
+  for (unsigned root : {0u, 1u}) {
+    const unsigned source = 1 - root;
+    b.hw.port_latency.assign(4, 0);
+    b.hw.port_latency[2 * source]     = 100;
+    b.hw.port_latency[2 * source + 1] = 200;
+    for (uint32_t cols : {40u, 33u, 1000u}) {
+      ReduceSpec spec = target_block(0x3, root);
+      spec.rows       = 3;
+      spec.cols       = cols;
+      spec.src_stride = cols > 96 ? 8448 : 768;
+      b.sb.stage(reduce_command(b, spec, tag++), false);
+      b.sb.doorbell();
+      b.sb.drain(1, kDrainBudget);
+    }
+  }
+  b.hw.port_latency.clear();
+}
+
+// One member starts late behind a long GEMM and another reads slowly, so one
+// direction's flits wait at a member while the other direction runs.
+void test_reduce_skewed_start(Bench& b) {
+  const Config&  cfg  = b.model.config();
+  const bool     full = cfg.num_pu == 16;
+  const unsigned busy = full ? 5 : 1;
+  const unsigned slow = full ? 9 : 0;
+  b.hw.port_latency.assign(2 * cfg.num_pu, 0);
+  b.hw.port_latency[2 * slow]     = 200;
+  b.hw.port_latency[2 * slow + 1] = 200;
+  b.sb.stage(b.sb.gemm(spec(8, 2048, 256, kInt8, kOutBf16, bit(busy)), 0x26B0), false);
+  b.sb.stage(reduce_command(b, target_block(all_pus(cfg), full ? 2 : 0), 0x26B1), false);
+  b.sb.doorbell();
+  b.sb.drain(2, kDrainBudget);
+  b.hw.port_latency.clear();
+  clean_reduce(b, 0x26B2);
+}
+
+// A long GEMM on one PU, a subset REDUCE that leaves that PU out, and a REDUCE
+// on every PU. The second REDUCE commits while the GEMM still runs, and the
+// busy PU later finishes its forward-only item of the first one at once.
+void test_collective_behind_forward_item(Bench& b) {
+  const Config&  cfg    = b.model.config();
+  const bool     full   = cfg.num_pu == 16;
+  const unsigned busy   = full ? 5 : 1;
+  const uint16_t subset = full ? 0x000F : bit(0);
+  for (bool reset : {false, true}) {
+    b.sb.stage(b.sb.gemm(spec(8, 4096, 256, kInt8, kOutBf16, bit(busy)), 0x26C0 + reset), !reset);
+    ReduceSpec first = target_block(subset, 0);
+    first.rows       = 2;
+    b.sb.stage(reduce_command(b, first, 0x26C2 + reset), !reset);
+    ReduceSpec second = target_block(all_pus(cfg), full ? 12 : 1);
+    second.rows       = 2;
+    b.sb.stage(reduce_command(b, second, 0x26C4 + reset), !reset);
+    b.sb.doorbell();
+    if (!reset) {
+      b.sb.drain(3, kDrainBudget);
+      continue;
+    }
+
+    // engine reset with both collectives committed and the GEMM running
+    b.sb.irregular = true;
+    b.hw.run(3000);
+    b.hw.apb_write(kRegCtrl, kCtrlEnable | kCtrlEngReset);
+    uint64_t waited = 0;
+    while ((b.hw.apb_read(kRegStatus) & kStatusEngRst) != 0) {
+      if (++waited > kDrainBudget) {
+        b.sb.check(false, "engine reset never completed");
+        return;
+      }
+    }
+    for (const Submitted& entry : b.sb.queue) {
+      b.model.cancel(entry.slot);
+    }
+    b.sb.queue.clear();
+    b.model.engine_reset(b.sb.cmd_tail);
+    b.sb.check(b.sb.cpl_tail_now() == b.model.cpl_tail, "no completion records for cancelled commands");
+    b.sb.check(b.hw.quiet_ports(), "every PU drained its AXI transactions");
+    clean_reduce(b, 0x26C6);
+  }
 }
 
 // ============================================================================
@@ -748,6 +870,42 @@ void test_abort_before_commit(Bench& b) {
   clean_reduce(b, 0x3107);
 }
 
+// Read errors on two members of one REDUCE. The code, the record's PU and
+// ERR_ADDR come from the lower PU, and the ABORTED collective behind it
+// carries no error fields.
+void test_collective_two_errors(Bench& b) {
+  b.sb.irregular        = true;
+  const Config&  cfg    = b.model.config();
+  const bool     full   = cfg.num_pu == 16;
+  const unsigned high   = full ? 9 : 1;
+  const unsigned low    = full ? 3 : 0;
+  const CmdSlot  slot   = reduce_command(b, target_block(all_pus(cfg), full ? 0 : 1), 0x3180);
+  const ReduceArgs args = decode_reduce(slot);
+  b.sb.stage(slot, false);
+  MoveSpec cast;
+  cast.mask   = all_pus(cfg);
+  cast.src_pu = high;
+  b.sb.stage(broadcast_command(b, cast, 0x3181), false);
+
+  PortFault first;
+  first.armed    = true;
+  first.pu       = high;
+  first.resp     = 2;
+  first.address  = args.src_addr + 1ull * args.src_stride + 256;
+  PortFault second = first;
+  second.pu        = low;
+  second.resp      = 3;
+  second.address   = args.src_addr + 3ull * args.src_stride + 512;
+  b.hw.faults      = {first, second};
+  b.sb.doorbell();
+  await_faults(b);
+  b.sb.check(b.hw.faults[0].hit && b.hw.faults[1].hit, "both failing partial bursts were issued");
+  b.model.faults.push_back(HbmFault{high, first.address, kErrRdSlverr, b.hw.faults[0].hit_addr});
+  b.model.faults.push_back(HbmFault{low, second.address, kErrRdDecerr, b.hw.faults[1].hit_addr});
+  check_halt_and_recover(b, 1);
+  clean_reduce(b, 0x3182);
+}
+
 void test_engine_reset_mid_collective(Bench& b) {
   b.sb.irregular     = true;
   const Config& cfg  = b.model.config();
@@ -780,6 +938,43 @@ void test_engine_reset_mid_collective(Bench& b) {
   b.single(plain(kOpNop, 0x3203));
   b.sb.check(b.hw.quiet_ports(), "every PU drained its AXI transactions");
   b.single(reduce_command(b, target_block(all_pus(cfg), 0), 0x3204));
+}
+
+// rst_ni in mid-REDUCE empties the links. Ports stay quiet in reset, and the
+// first access after it and a clean REDUCE work.
+void test_rst_in_collective(Bench& b) {
+  b.sb.irregular    = true;
+  const Config& cfg = b.model.config();
+  b.sb.stage(reduce_command(b, target_block(all_pus(cfg), 0), 0x3280));
+  MoveSpec gather;
+  gather.mask  = all_pus(cfg);
+  gather.steps = cfg.num_pu - 1;
+  b.sb.stage(shift_command(b, gather, 0x3281));
+  b.sb.doorbell();
+  b.hw.run(450);
+  b.hw.set_reset(true);
+  b.hw.run(5);
+  b.hw.set_reset(false);
+  b.hw.run(2);
+  b.sb.check(b.hw.apb_read(kRegId) == 0x474E4D50u, "APB read right after reset");
+  b.sb.check(b.hw.first_cycle_checked, "first cycle after reset was sampled");
+  for (const std::string& text : b.hw.reset_errors) {
+    b.sb.check(false, text);
+  }
+  for (const std::string& name : b.hw.first_cycle_low) {
+    b.sb.check(false, name + " low in the first cycle after reset");
+  }
+
+  for (const Submitted& entry : b.sb.queue) {
+    b.model.cancel(entry.slot);
+  }
+  b.sb.queue.clear();
+  b.model.power_on_reset();
+  b.sb.cmd_tail = 0;
+  b.sb.cpl_head = 0;
+  b.sb.setup();
+  b.single(reduce_command(b, target_block(all_pus(cfg), cfg.num_pu - 1), 0x3282));
+  b.single(shift_command(b, gather, 0x3283));
 }
 
 // Each rule of the Legality section, one command at a time.
@@ -946,6 +1141,10 @@ const std::vector<TestCase>& collective_tests() {
       {"reduce_exact_extremes", test_reduce_exact_extremes, 150, 60, Group::kBoth},
       {"reduce_one_direction", test_reduce_one_direction, 150, 60, Group::kBoth},
       {"subset_reduce_then_gemm", test_subset_reduce_then_gemm, 150, 60, Group::kBoth},
+      {"collective_short_rows", test_collective_short_rows, 150, 60, Group::kBoth},
+      {"reduce_two_pu_interleave", test_reduce_two_pu_interleave, 150, 60, Group::kDual},
+      {"reduce_skewed_start", test_reduce_skewed_start, 150, 60, Group::kBoth},
+      {"collective_behind_forward_item", test_collective_behind_forward_item, 150, 60, Group::kBoth},
       {"broadcast_placement", test_broadcast_placement, 150, 60, Group::kBoth},
       {"allgather_cut_through", test_allgather_cut_through, 150, 60, Group::kBoth},
       {"shift_forms", test_shift_forms, 150, 60, Group::kBoth},
@@ -956,7 +1155,9 @@ const std::vector<TestCase>& collective_tests() {
       {"allgather_slverr_mid", test_allgather_slverr_mid, 150, 60, Group::kBoth},
       {"abort_after_commit", test_abort_after_commit, 150, 60, Group::kBoth},
       {"abort_before_commit", test_abort_before_commit, 150, 60, Group::kBoth},
+      {"collective_two_errors", test_collective_two_errors, 150, 60, Group::kBoth},
       {"engine_reset_mid_collective", test_engine_reset_mid_collective, 150, 60, Group::kBoth},
+      {"rst_in_collective", test_rst_in_collective, 150, 60, Group::kBoth},
       {"collective_illegal", test_collective_illegal, 150, 60, Group::kBoth},
   };
   return tests;
