@@ -59,7 +59,7 @@ The findings of the architecture review are listed in the table.
      - An all-gather by shifts along the open chain never reaches PU 0, because the chain ends are not linked.
      - Medium
      - The chain is the Hamiltonian cycle 0-1-2-3-7-6-5-9-10-11-15-14-13-12-8-4, open for reduce and broadcast and closed for shift. The link router is not built in this release.
-     - Test not yet written. Shift on a closed ring is checked by make model-link
+     - ``allgather_cut_through`` (test-top, test-top-full) (written, fails until the link router is built). Shift on a closed ring is checked by make model-link
    * - 6
      - A weight burst returns SLVERR while the weight FIFO is full. RREADY stays low, the drain never ends, and the engine reset hangs as well.
      - High
@@ -74,7 +74,7 @@ The findings of the architecture review are listed in the table.
      - A command fails while a later REDUCE has started on the other PUs. Cancelling the reduce leaves stale flits and spent credits on the links.
      - High
      - A collective that any participant has started runs to its last flit, and a failing participant sends poisoned flits. The link router is not built in this release.
-     - make model-link. Top-level test not yet written
+     - ``abort_after_commit`` (test-top, test-top-full) (written, fails until the link router is built), make model-link
    * - 9
      - With pair-replicated weights, a throttled PU's item moves to its partner, which writes the same local output address and overwrites the partner's slice.
      - High
@@ -144,7 +144,7 @@ The cases of the second review are listed in the table.
      - The reduce budget leaves out the HBM read of the partials.
      - Medium
      - Reduce is not built. The budget will be settled with the REDUCE command.
-     - Test not yet written
+     - ``perf_reduce`` (test-top-full) (written, fails until the link router is built)
    * - 5
      - LayerNorm in plain FP32 loses more than 2 BF16 ulp to cancellation.
      - Medium
@@ -166,8 +166,10 @@ budget of 958 cycles against the 1,200-cycle target, the link buffer depth,
 the path lengths and the channel use of every collective on ``GnCfgFull`` to
 hold, and both departures from the plan (the split by pseudo-channel and the
 fixed ROOT) to hold with the reasons given in row 14. The collectives are not
-built in this release, so no row has a test yet, and each names the test of
-the Test Plan that will cover it.
+built in this release. The tests named in the table are written against the
+reference model and run in ``make test-top`` and ``make test-top-full``, and
+they fail as known failures until the link router is built. A row that says
+"test not yet written" gives its reason in the Test Plan (section 5.1).
 
 .. list-table::
    :header-rows: 1
@@ -182,27 +184,27 @@ the Test Plan that will cover it.
      - A long GEMM on PU 5, a REDUCE on PUs 0 to 3 and a REDUCE on all PUs. The second REDUCE commits while PU 5 still runs the GEMM, and PU 5's forward-only item of the first REDUCE then waits for its router's ``ended_o``, which waits for PU 5 to reach the second REDUCE. The block hangs, and the engine reset cannot recover it. A copy of the link model with a second collective and a busy PU reached the deadlock in 3,245 states.
      - High
      - Every commit carries a commit number modulo 8, every router counts its ended collectives modulo 8 (``ended_count_o``), and a forward-only item finishes when its router has ended the item's collective (interface specification, section 9, and Microarchitecture, section 8.5). The link model now keeps forward-only items queued across later commits, as the specification does.
-     - ``collective_behind_forward_item``, test not yet written. make model-link, with the mutant ``forward_item_waits_on_ended_o``
+     - ``collective_behind_forward_item``, make model-link, with the mutant ``forward_item_waits_on_ended_o``
    * - 2
      - A REDUCE whose chunks all lie in one pseudo-channel (ROWS = 1 and COLS = 8 at SRC_ADDR 0, or ROWS = 8, COLS = 32, SRC_STRIDE = 512) still assigns the empty direction a stream, which never sees a last flit, so no router ends.
      - High
      - A REDUCE stream whose direction holds no chunk is Idle on every router, and its read descriptor and converter half are unused (interface specification, section 9.3).
-     - ``reduce_one_direction``, test not yet written
+     - ``reduce_one_direction``
    * - 3
      - Short rows (REDUCE with COLS = 8, ROWS = 2048, SRC_STRIDE = 256, or BROADCAST of 64-byte rows) are limited by 64 outstanding reads per port. The case above takes about 2,774 cycles against a bound of 2,494.
      - Medium
      - The stream term of every collective bound includes ``Tr = ceil(Bp / 64) x (Lr + 1)`` for the largest number of bursts ``Bp`` on one read port (interface specification, section 12.1).
-     - ``collective_short_rows``, test not yet written
+     - ``collective_short_rows`` (the bound with ``Tr``)
    * - 4
      - The SHIFT bound assumes cut-through forwarding, but the specification passed on a block only after receiving it whole and poisoned a whole block for one poisoned flit, which costs about 300 cycles over the bound of a 16-PU all-gather of 64-flit blocks.
      - Medium
      - Forwarding is cut-through, and a member poisons every flit it passes on from the first poisoned flit of the block on. The rule of the link model reads flit by flit.
-     - ``allgather_cut_through``, ``allgather_poison_mid_block``, test not yet written
+     - ``allgather_cut_through``. ``allgather_poison_mid_block``, test not yet written
    * - 5
      - On two PUs both REDUCE streams share one channel, but no unit holds the merged walk order that both routers were to follow, so ROOT cannot tell the two streams apart (COLS = 40).
      - Medium
      - The flit carries a ``stream`` bit (527 bits in all). The source PU interleaves its two streams freely and ROOT sorts the flits by the bit. The walk-order rule is removed.
-     - ``reduce_two_pu_interleave``, test not yet written
+     - ``reduce_two_pu_interleave`` (test-top only)
    * - 6
      - The watchdog of a collective had no start point, no record timing and no rule for the stalled members, so a REDUCE behind a long GEMM had no defined outcome at WATCHDOG = 500.
      - Medium
@@ -212,12 +214,12 @@ the Test Plan that will cover it.
      - With a read SLVERR on PU 9 and a later read DECERR on PU 3, ERR_CODE came from PU 3 but ERR_ADDR from PU 9's earlier access.
      - Medium
      - For a collective, ERR_CODE, the record's PU and ERR_ADDR come from the same PU, and the record is pushed when the collective retires. The same choice for GEMM is left to the GEMM text of section 10.
-     - ``collective_two_errors``, test not yet written
+     - ``collective_two_errors``
    * - 8
      - The reduce target depends on an outstanding-write limit that was not stated. ROOT writes 512 one-beat bursts, and with ``Lb`` = 60 one per cycle needs about 62 outstanding writes.
      - Medium
      - At most 64 write bursts are outstanding per write port, the value of the write engine (interface specification, section 3.4), which is enough for ``Lb`` up to 60.
-     - ``perf_reduce``, test not yet written
+     - ``perf_reduce``, which prints the cycle count and the bound terms. The peak number of outstanding writes is not measured
    * - 9
      - REDUCE has no producer in this release, because GEMM has no 64-bit output format.
      - Low
@@ -227,24 +229,24 @@ the Test Plan that will cover it.
      - The engine reset said that every PU drops its queued work and that the reset waits only for the drain, against the collective rules, which keep committed items and wait for every router.
      - Low
      - Section 4.3 of the interface specification states the exception for committed collectives and the wait for every router's ``ended_o``.
-     - ``engine_reset_mid_collective``, test not yet written
+     - ``engine_reset_mid_collective``, ``collective_behind_forward_item``
    * - 11
      - The partials of the 52-bit accumulator were said to be below 2^51 in magnitude, but -2^51 has magnitude exactly 2^51.
      - Low
      - "At most 2^51".
-     - ``reduce_exact_extremes``, test not yet written
+     - ``reduce_exact_extremes``
    * - 12
      - ``P`` was undefined in the stream table, so a two-member REDUCE on ``GnCfgFull`` and a one-member REDUCE on ``GnCfgDual`` matched no row or two rows.
      - Low
      - ``P`` is ``num_pu`` and the first matching row applies (Microarchitecture, section 8.4).
-     - ``reduce_member_rows``, test not yet written
+     - ``reduce_subsets`` ({0, 10} on ``GnCfgFull``, {0} and {1} on ``GnCfgDual``)
    * - 13
      - ROOT's early flits were said to fit in the 128 flits of a FIFO half, but with one-flit chunks a half of 32 rows holds 32 flits and RREADY stalls.
      - Low
      - The headroom is stated as 32 chunks, with the stall and its cost.
-     - ``collective_short_rows``, test not yet written
+     - ``collective_short_rows`` covers the bound. The FIFO headroom is inside the PU and is not visible to the 16-PU testbench
    * - 14
      - The reason given for the split by pseudo-channel was a deadlock of the plan's split into first and second halves, and a reduce root was still called placement-free.
      - Low
      - The plan's split fails by a throughput collapse with the in-order weight FIFO (worked through cycle by cycle for 16 members and 512 flits per direction on ideal links, about 58,000 cycles with the halves interleaved in the FIFO against about 1,100 with the halves read in sequence), and whether it deadlocks is not settled. It would work if landing space were reserved at issue. The fixed ROOT stands because a PU writes only its own pseudo-channels and throttling does not slow a REDUCE, and the thermal section now says that a REDUCE root never moves.
-     - ``reduce_skewed_start``, test not yet written
+     - ``reduce_skewed_start``

@@ -42,7 +42,7 @@ user sees.
    * - Weight bursts shorter than 256 bytes
      - The DMA reads weights only as full 256-byte bursts. With D < 32 (the layout configuration) a GEMM whose panel length is not a whole number of bursts completes UNSUPPORTED (interface specification, section 8.6). D = 16 is accepted by the sequencer but has not been built or run.
    * - Attention, reduce and vector accuracy targets
-     - The features they measure are not built, so the 9,400-cycle attention target, the 1,200-cycle reduce target and the vector accuracy target are not measured.
+     - The features they measure are not built, so the 9,400-cycle attention target, the 1,200-cycle reduce target and the vector accuracy target are not measured. The reduce target is written as ``perf_reduce`` (``make perf-reduce``) and fails until the link router is built.
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` are not in this release.
 
@@ -80,6 +80,12 @@ not depend on them until it does.
      - The text handles it, but no model checks it.
    * - ECC-flagged flit leaving a link member unpoisoned
      - Not analysed.
+   * - ERR_PU_MASK after a collective watchdog expiry
+     - Section 9 cancels every unfinished item and puts its sources and sinks into poison mode, but does not say whether a PU that then takes a poisoned flit reports link poison and joins ERR_PU_MASK. ``collective_watchdog`` is not written until it does.
+   * - A failed SHIFT member that passes on received blocks
+     - Section 9 poisons the flits a failed member forms from its own data. Whether the blocks of other members that it still passes on stay clean, and so which later members report link poison, is not stated. The model takes them as clean, and the tests inject SHIFT errors only in an all-gather over every member, where every member reports either way.
+   * - ERR_PU_MASK of a failing ROOT
+     - A ROOT whose own partial read fails reports its read error. The model does not also count it as a link-poison report, which leaves ERR_PU_MASK the same.
 
 3 Verification gaps
 ===================
@@ -96,8 +102,14 @@ The checks below are missing or limited in this release.
      - To finish within five minutes it leaves out the engine reset, interrupts, the watchdog and NOP, and uses two-deep queues and a one-record completion ring. Its header lists every cut.
    * - The link model is cut down
      - It leaves out payload values, the 16-router ring, the two-PU shared channel and stream bit, mesh shapes, the read side that feeds a router, more than one queued forward-only item and more than one failure per collective, commit numbers modulo 8, and ``rst_ni``. It runs in about three minutes (1,567,327 states, ``make model-link``).
-   * - Collective tests are planned only
-     - The test plan lists the collective cases (section 5.1), and none is written, because the RTL does not exist.
+   * - Collective tests fail until the link router is built
+     - The collective tests of the Test Plan (section 5.1) are written against the reference model and run in ``make test-top`` and ``make test-top-full``. Today every collective completes UNSUPPORTED, so each of them fails and is listed in section 4. ``allgather_poison_mid_block``, ``collective_watchdog``, ``collective_ended_timing``, ``engine_reset_at_collective_end``, ``allgather_full_buffers`` and ``gemm_k_split_reduce`` are not written, for the reasons given there.
+   * - The reference model expects the collectives to be built
+     - The model follows sections 9.3 to 9.5 of the interface specification, not the UNSUPPORTED status that section 9 gives them in this release, and ``unsupported`` (test-top) checks ATTENTION, VECTOR and MOE only. Sections 6.2 and 9 must be brought in line when the router lands.
+   * - ROOT's FIFO headroom and outstanding writes are not observed
+     - The 16-PU testbench sees only the ports of the PU tiles, so ``collective_short_rows`` and ``perf_reduce`` check the bounds but not the FIFO peak of 32 chunks or the number of writes outstanding at ROOT.
+   * - Collective errors are injected by address only
+     - A fault hits the first burst that covers its address. The tests place it in the middle of a block, but cannot tie it to a cycle or to a member's progress through a received block.
    * - Verilator lints the 16-PU top hierarchically
      - A flat ``--lint-only`` of ``gn_top`` passed 11 GB after 259 s and was stopped. ``make lint`` therefore runs ``-Wall`` as a hierarchical verilation with ``gn_pu_tile`` as the block and compiles no C++ (96 s, 2.8 GB). Every module is checked, the tile once with ``GnCfgFull``.
    * - ``make elab`` reads the PU tile once per top
@@ -172,6 +184,8 @@ The failing test cases and missed targets are listed in the table.
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test checks that every kind of HBM stall was applied. With the present design the two failing commands write so few beats that no W stall was drawn (98 AR, 5 AW and 0 W stalls), so the check fails. The results, records and recovery it checks are correct.
+   * - Collective tests (test-top, test-top-full)
+     - ``perf_reduce``, ``reduce_every_root``, ``reduce_subsets``, ``reduce_formats``, ``collective_ragged``, ``reduce_exact_extremes``, ``reduce_one_direction``, ``subset_reduce_then_gemm``, ``collective_short_rows``, ``reduce_skewed_start``, ``collective_behind_forward_item``, ``broadcast_placement``, ``allgather_cut_through``, ``shift_forms``, ``back_to_back_collectives``, ``collectives_with_gemms``, ``collective_backpressure``, ``reduce_slverr_mid``, ``allgather_slverr_mid``, ``collective_two_errors``, ``abort_after_commit``, ``abort_before_commit``, ``engine_reset_mid_collective``, ``rst_in_collective`` and ``collective_illegal`` in both builds, and ``reduce_two_pu_interleave`` in test-top. The link router is not built, so every collective completes UNSUPPORTED where the model expects its result, its error or ILLEGAL_CMD.
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)

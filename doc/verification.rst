@@ -62,7 +62,9 @@ Target            Content
 ``make model``    Murphi models (``make model-ring``, ``make model-link``), generated with rumur and compiled with
                   ``-O2 -mcx16``
 ``make formal``   SymbiYosys proofs (``make formal-dma``)
-``make perf``     The projection target on ``GnCfgFull`` alone (it also runs in ``make test``)
+``make perf``     The projection target on ``GnCfgFull`` alone (it also runs in ``make test``).
+                  ``make perf-reduce`` runs the reduce target in the same way, and
+                  ``make perf-reduce-dual`` the same block on ``GnCfgDual``
 ``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, array, shared control and PU
 ``make mutants``  The one-line RTL mutants of section 7
 ================= ====================================================================================
@@ -112,7 +114,7 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``decerr_reserved`` (test-top), ``reserved_decerr`` and ``write_error`` (test-dma)
    * - CP10
      - Every illegal form of section 6.5 of the interface specification
-     - ``illegal_command`` (test-top), ``illegal_forms``, ``unknown opcode`` and ``reserved header bit`` (test-ctl)
+     - ``illegal_command`` and ``collective_illegal`` (test-top), ``illegal_forms``, ``unknown opcode`` and ``reserved header bit`` (test-ctl)
    * - CP11
      - Every opcode and GEMM form that completes UNSUPPORTED
      - ``unsupported`` (test-top), ``abuf_limit_unsupported`` and ``is_k_over_c_unsupported`` (test-pu)
@@ -169,37 +171,37 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - make model-link (covers of the model)
    * - CP29
      - REDUCE to every ROOT position, over all PUs and over subsets, and on the two-PU ring
-     - ``reduce_every_root``, ``reduce_subsets``, ``reduce_two_pu`` (not yet written)
+     - ``reduce_every_root``, ``reduce_subsets`` (test-top, test-top-full)
    * - CP30
      - Collective blocks that are not a multiple of the flit, and REDUCE rows that start on either pseudo-channel
-     - ``collective_ragged`` (not yet written)
+     - ``collective_ragged`` (test-top, test-top-full)
    * - CP31
      - HBM error on one member in mid-REDUCE and in mid-all-gather, poisoned flits reaching ROOT or a member
-     - ``reduce_slverr_mid``, ``allgather_slverr_mid`` (not yet written), make model-link
+     - ``reduce_slverr_mid``, ``allgather_slverr_mid`` (test-top, test-top-full), make model-link
    * - CP32
      - Abort with a committed collective in flight, and engine reset in mid-collective
-     - ``abort_after_commit``, ``engine_reset_mid_collective``, ``engine_reset_at_collective_end`` (not yet written), make model-link
+     - ``abort_after_commit``, ``abort_before_commit``, ``engine_reset_mid_collective`` (test-top, test-top-full), make model-link
    * - CP33
      - A collective commits in the cycle after the previous one ends on every router, with changed roles
-     - ``back_to_back_collectives``, ``subset_reduce_then_allgather`` (not yet written)
+     - ``back_to_back_collectives``, ``subset_reduce_then_gemm`` (test-top, test-top-full)
    * - CP34
      - REDUCE partials near plus and minus 2^51, sums at the wrap limit, every OUT_FMT
-     - ``reduce_exact_extremes`` (not yet written)
+     - ``reduce_exact_extremes``, ``reduce_formats`` (test-top, test-top-full), test-py
    * - CP35
      - Reduce target within 1,200 cycles
-     - ``perf_reduce`` (not yet written)
+     - ``perf_reduce`` (test-top-full, make perf-reduce)
    * - CP36
      - A collective committed while a non-member PU has not yet reached its forward-only item of the previous one
-     - ``collective_behind_forward_item`` (not yet written), make model-link
+     - ``collective_behind_forward_item`` (test-top, test-top-full), make model-link
    * - CP37
      - REDUCE with one direction empty, and both streams interleaved on the two-PU channel
-     - ``reduce_one_direction``, ``reduce_two_pu_interleave`` (not yet written)
+     - ``reduce_one_direction`` (test-top, test-top-full), ``reduce_two_pu_interleave`` (test-top)
    * - CP38
      - Collectives limited by 64 outstanding reads per port, and SHIFT with cut-through forwarding
-     - ``collective_short_rows``, ``allgather_cut_through`` (not yet written)
+     - ``collective_short_rows``, ``allgather_cut_through`` (test-top, test-top-full)
    * - CP39
      - Watchdog expiry, two HBM errors on different PUs and an ABORTED record of a collective
-     - ``collective_watchdog``, ``collective_two_errors`` (not yet written)
+     - ``collective_two_errors`` (test-top, test-top-full). ``collective_watchdog`` not yet written
    * - CP40
      - Poison from the middle of a passed-on block, and ``ended_o`` timing at the commit
      - ``allgather_poison_mid_block``, ``collective_ended_timing`` (not yet written)
@@ -243,10 +245,10 @@ Each unit test lives in its own folder and builds into its own folder under
      - Compile-time checks of every offset and record field against the values of the specification, and run-time checks of every register offset, opcode, code and packed field position against ``gn_pkg``, plus the byte images of a command slot and a completion record
    * - test-model
      - Reference model
-     - Self-checks of the reference model on hand-worked cases
+     - Self-checks of the reference model on hand-worked cases, among them the collective bounds of section 12.1 of the interface specification (958 and 1,414 cycles for the reduce target), every legality rule of the collectives, REDUCE conversions and wrap, the error mask of a failing member and the SHIFT groups
    * - test-py
      - Reference model
-     - NumPy and ml-dtypes check of the model's FP8 decoding and encoding and of its GEMM results
+     - NumPy and ml-dtypes check of the model's FP8 decoding and encoding, of its GEMM results, and of its REDUCE sums and conversions, BROADCAST and SHIFT placement and collective bounds
 
 5 Top-level tests
 =================
@@ -364,136 +366,163 @@ test that injects an error or a reset).
 5.1 Collective tests
 --------------------
 
-The tests below are planned for REDUCE, BROADCAST and SHIFT. None of them is
-written or run in this release, because the collectives complete UNSUPPORTED
-until the link router is built. Each compares every destination byte with the
-reference model, checks guard bytes around every destination row and the
-memory of every non-member for writes that must not happen, and checks every
-command against its bound of the interface specification (section 12.1),
-except where the test injects an error or a reset. Cases marked Mesh need 16
-PUs and are planned on ``GnCfgFull``, which is verilated as a hierarchical
-build, as for ``make perf``.
+The collective tests are written for any PU count and run in ``make
+test-top`` on ``GnCfgDual`` and in ``make test-top-full`` on ``GnCfgFull``,
+except ``reduce_two_pu_interleave``, which needs the two-PU ring. The link
+router is not in this release and the collectives complete UNSUPPORTED, so
+every test below fails today and is listed in ``dv/known_failures.txt``. Each
+test compares every byte of HBM on every PU with the reference model, so a
+write outside a destination row, a write by a non-member or a wrong guard
+byte fails it. It checks every read beat against the reads of section 9 of
+the interface specification (each source beat exactly once, none on a
+non-member) and every command against its bound of section 12.1, as computed
+by the model, except where the test injects an error or a reset or sets a
+read latency that the bound does not assume. Sums are random 64-bit partials
+whose magnitudes spread over every power of two up to 2^51, on members and
+non-members alike. A test is run alone with ``gn_tb --test <name>`` from
+``build/top/dual/tb`` or ``build/top/full/tb``, with the arguments of
+``TB_RUN_ARGS`` in ``dv/top.mk``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 10 10 54
+   :widths: 26 8 8 58
 
    * - Test
      - Config
      - Lr / Lb
      - Checks
+   * - ``perf_reduce``
+     - Both
+     - 150 / 60
+     - The reduce target: 8x1024 partials over every PU, SRC_STRIDE 8192, FP32. On ``GnCfgFull`` within 1,200 cycles and the bound of 958, on ``GnCfgDual`` within the bound of 1,414. Prints the cycle count and the bound terms (``make perf-reduce``, ``make perf-reduce-dual``)
    * - ``reduce_every_root``
-     - Mesh
+     - Both
      - 150 / 60
-     - REDUCE of 8x1024 partials over all 16 PUs to each ROOT from 0 to 15, FP32 output
+     - The same block to every ROOT in turn, each within its bound. On ``GnCfgDual`` this is the two-PU case with ``Fd = F0 + F1``
    * - ``reduce_subsets``
-     - Mesh
+     - Both
      - 150 / 60
-     - Member sets {0, 1, 2, 3} to ROOT 0, {0, 1} to ROOT 1 (one path of 1 hop, the other of 15), {0, 5, 10, 15} to ROOT 10, {3} alone, every PU but the two chain neighbours of ROOT 6, and ROOT 4 at chain position 15
-   * - ``reduce_two_pu``
-     - Dual
+     - Member sets {0, 1, 2, 3} to ROOT 0, {0, 1} to ROOT 1, {0, 5, 10, 15} to ROOT 10, {3} alone, every PU but 5 and 7 (the chain neighbours of ROOT 6), {0, 4, 8} to ROOT 4 at chain position 15 and {0, 10} to ROOT 10. On ``GnCfgDual`` {0}, {1} and both
+   * - ``reduce_formats``
+     - Both
      - 150 / 60
-     - REDUCE to ROOT 0 and to ROOT 1, both halves on the one channel, bound with ``Fd = F0 + F1``
+     - Every OUT_FMT with both DTYPE LSBs, 3 rows of 100 columns, OUT_SCALE chosen to spread FP8 and INT8 results over their range with some saturation
    * - ``collective_ragged``
-     - Mesh, Dual
+     - Both
      - 150 / 60
-     - REDUCE with COLS of 1, 7, 33 and 1000, ROWS of 1 and 3, SRC_STRIDE an odd multiple of 256 so that rows start on alternate pseudo-channels, every OUT_FMT; BROADCAST and SHIFT with ROW_BYTES of 8, 72 and 200
+     - REDUCE with COLS of 1, 7, 33 and 1000 and ROWS of 1 and 3, SRC_STRIDE an odd multiple of 256 so that rows start on alternate pseudo-channels, OUT_FMT cycling through all five. BROADCAST and all-gather with ROW_BYTES of 8, 72 and 200
    * - ``reduce_exact_extremes``
-     - Mesh, Dual
+     - Both
      - 150 / 60
-     - Partials of 2^51 - 1 and -2^51 in equal and mixed signs, sixteen partials of -2^51, sixteen of 2^51 - 1, sixteen of 2^59 - 1 (sum 2^63 - 16, FP32 0x5F000000), sixteen of -2^59 (sum -2^63, FP32 0xDF000000) and sixteen of +2^59 (sum wraps to -2^63). INT64 output bit for bit, FP32 with the values given, the other formats against the model's single rounding
+     - Columns of 2^51 - 1, -2^51, both signs mixed, 2^59 - 1, -2^59, 2^59 and two columns that wrap past plus and minus 2^63, with SCALE 1 and FP32, then every OUT_FMT with both DTYPEs on the same partials. On ``GnCfgFull`` the FP32 words 0x5F000000, 0xDF000000 and 0xDF000000 (sixteen of 2^59 wrap to -2^63) are also checked directly
    * - ``reduce_one_direction``
-     - Mesh, Dual
+     - Both
      - 150 / 60
-     - REDUCE whose chunks all lie in one pseudo-channel: ROWS = 1 with COLS of 1, 8 and 32 at a SRC_ADDR with bit 8 equal to 0 and to 1, and ROWS = 8, COLS = 32, SRC_STRIDE = 512. The empty direction's stream is Idle on every router, the command completes OK within its bound, and a clean REDUCE follows each
+     - ROWS = 1 with COLS of 1, 8 and 32 at a SRC_ADDR with bit 8 equal to 0 and to 1, and ROWS = 8, COLS = 32, SRC_STRIDE = 512, each followed by a clean REDUCE
+   * - ``subset_reduce_then_gemm``
+     - Both
+     - 150 / 60
+     - REDUCE on {0, 1, 2, 3} (on {1} for two PUs) followed at once by an OS-S GEMM over every PU, then the subset REDUCE, an all-gather over every PU and the GEMM again, all submitted together
+   * - ``collective_short_rows``
+     - Both
+     - 150 / 60
+     - REDUCE with ROWS = 2048, COLS of 8 and 16, SRC_STRIDE = 256, DST_STRIDE = 64, FP32, and BROADCAST with ROWS = 4096, ROW_BYTES = 64, SRC_STRIDE = 256, each within its bound with the ``Tr`` term
    * - ``reduce_two_pu_interleave``
      - Dual
      - 150 / 60
-     - REDUCE with COLS of 40, 33 and 1000, SRC_STRIDE 768, read latencies of 100 and 200 on the two read ports of the source PU, ROOT 0 and ROOT 1. Flits of both streams arrive interleaved on the one channel and ROOT sorts them by the ``stream`` bit. Sums exact
-   * - ``reduce_member_rows``
-     - Mesh, Dual
-     - 150 / 60
-     - A two-member REDUCE on ``GnCfgFull`` with members 0 and 10 (the ``P >= 3`` row), and a one-member REDUCE on ``GnCfgDual`` (the Loop row, not the ``P = 2`` row)
-   * - ``collective_short_rows``
-     - Mesh
-     - 150 / 60
-     - REDUCE of 16 members with ROWS = 2048, COLS of 8 and 16, SRC_STRIDE = 256, DST_STRIDE = 64, FP32 output, and BROADCAST with ROWS = 4096, ROW_BYTES = 64, SRC_STRIDE = 256. Each within its bound with the ``Tr`` term, which these cases make the largest term, and the peak of ROOT's FIFO half at 32 chunks with one-flit chunks
-   * - ``allgather_cut_through``
-     - Mesh
-     - 150 / 60
-     - SHIFT all-gather on 16 PUs, TOPO 0, STEPS = 15, ROWS = 8, ROW_BYTES = 512, within its bound, which holds only with cut-through forwarding. Also TOPO 1 and 2
-   * - ``allgather_poison_mid_block``
-     - Mesh
-     - 150 / 60
-     - One member fails halfway through passing on a block of the all-gather above. Every flit after the first poisoned one is poisoned downstream, each sink writes its clean flits and no byte of a poisoned flit, and the sinks that took a poisoned flit report link poison
-   * - ``collective_behind_forward_item``
-     - Mesh
-     - 150 / 60
-     - A GEMM of about 9,000 cycles on PU 5, then a REDUCE on PUs 0 to 3 to ROOT 0, then a REDUCE on all PUs, submitted together. The second REDUCE commits while PU 5 still runs the GEMM, PU 5 later finishes its forward-only item of the first REDUCE at once, and all three complete OK. Run again with ENG_RESET written after the second commit, which must complete with both collectives ended
-   * - ``collective_watchdog``
-     - Mesh
-     - 150 / 60
-     - REDUCE behind a 9,000-cycle GEMM on one member with WATCHDOG 500 and 20,000: neither expires, because the queued time does not count. An HBM model that holds back one member's R beats for 5,000 cycles with WATCHDOG 500: the REDUCE fails with code 0x07 and PU 0xFF, every stream ends, the record is written at retire, and a clean REDUCE follows
-   * - ``collective_two_errors``
-     - Mesh
-     - 150 / 60
-     - Read SLVERR at 0x1000 on PU 9 at cycle 300 and read DECERR at 0x2100 on PU 3 at cycle 400 of one REDUCE. ERR_CODE 0x02, record PU 3, ERR_ADDR 0x2100, PUs 3 and 9 and every PU that reported link poison in ERR_PU_MASK, one error record pushed at retire. Also a later ABORTED collective, whose record has ERR_CODE, ERR_PU_MASK and ERR_ADDR of 0
-   * - ``collective_ended_timing``
-     - Dual
-     - 150 / 60
-     - Assertions on the router of ``ended_o`` low in the cycle after ``cfg_valid_i`` and of ``ended_count_o`` advancing once per collective, with two collectives whose streams are all Idle on one router committed back to back
-   * - ``gemm_k_split_reduce``
-     - Mesh
-     - 150 / 60
-     - GEMM with K split over 16 PUs into 64-bit partials, then REDUCE, compared bit for bit with the unsplit GEMM. Waits for a 64-bit GEMM output format, which is not specified in this release
-   * - ``subset_reduce_then_allgather``
-     - Mesh
-     - 150 / 60
-     - REDUCE on {0, 1, 2, 3} followed at once by a 16-PU all-gather (SHIFT with STEPS 15) on the same channels, and by the 16-PU OS-S GEMM whose all-gather uses them once that is built. The second commit waits for the first collective to end on every router
-   * - ``back_to_back_collectives``
-     - Mesh
-     - 150 / 60
-     - REDUCE to ROOT 3, BROADCAST from PU 9, SHIFT along mesh rows, REDUCE on {12, 13} to ROOT 12 and a reverse chain all-gather, submitted together, so every commit changes the roles of every router. Total within the sum of the bounds
-   * - ``reduce_slverr_mid``
-     - Mesh, Dual
-     - 150 / 60
-     - Read SLVERR on a partial burst of a middle member halfway through the stream. FAILED with the read SLVERR code and that PU, ROOT in ERR_PU_MASK for link poison, nothing written outside DST, no hang, then a clean REDUCE exact
-   * - ``allgather_slverr_mid``
-     - Mesh
-     - 150 / 60
-     - Read SLVERR on one member's own block in a 15-step all-gather, with the same checks
-   * - ``abort_after_commit``
-     - Mesh
-     - 150 / 60
-     - A GEMM fails while a later committed REDUCE, and once built a later GEMM's all-gather, is in flight: the later command retires ABORTED, the links drain, and the next collective is exact. A collective held before its commit by full queues is dropped and causes no HBM traffic
-   * - ``engine_reset_mid_collective``
-     - Mesh
-     - 150 / 60
-     - Engine reset while REDUCE streams are in flight and a second collective is committed behind a long GEMM on one PU, and once more with the GEMM still running and the collective committed but not started on that PU. STATUS.ENG_RESET clears only after both collectives have ended, the committed items cause no HBM traffic, an access in the first cycle after works, and a clean REDUCE is exact and within its bound
-   * - ``engine_reset_at_collective_end``
-     - Mesh
-     - 150 / 60
-     - Engine reset in each of the ten cycles after ROOT takes the last flit, while credits are still returning, then a clean REDUCE
+     - REDUCE with COLS of 40, 33 and 1000 to ROOT 0 and ROOT 1, with read latencies of 100 and 200 on the two read ports of the source PU. Sums exact, bound not checked
    * - ``reduce_skewed_start``
-     - Mesh
-     - 200 / 60
-     - Members reach the REDUCE at different times (a long GEMM on PU 5 before it, read latency 200 on PU 9), so one direction's flits wait at a member while the other runs. No hang, exact sums
-   * - ``allgather_full_buffers``
-     - Mesh
+     - Both
      - 150 / 60
-     - All-gather of 64-flit blocks on 16 PUs with write backpressure at one member, so every link buffer of the ring fills. No hang, every block exact
+     - A GEMM on PU 5 (PU 1) ahead of a REDUCE over every PU, with read latency 200 on PU 9 (PU 0). No hang, exact sums, then a clean REDUCE within its bound
+   * - ``collective_behind_forward_item``
+     - Both
+     - 150 / 60
+     - A GEMM of about 8,500 cycles on PU 5 (PU 1), a REDUCE on {0, 1, 2, 3} (on {0}) and a REDUCE on every PU, submitted together and within the sum of their bounds. Then the same three with an engine reset 3,000 cycles after the doorbell, no records for the cancelled commands, quiet ports, and a clean REDUCE
+   * - ``broadcast_placement``
+     - Both
+     - 150 / 60
+     - BROADCAST of 5 rows of 200 bytes (a partial last flit) from chain positions 0, ``P - 1`` and ``P / 2``, an in-place BROADCAST whose SRC_PU writes nothing, the subsets {0, 4, 9} from PU 9 and {3, 12} from PU 12 on ``GnCfgFull``, and a one-member BROADCAST
+   * - ``allgather_cut_through``
+     - Both
+     - 150 / 60
+     - SHIFT with TOPO 0 and STEPS ``P - 1``, ROWS = 8, ROW_BYTES = 512, within its bound. TOPO 1 and 2 with three steps on ``GnCfgFull``, TOPO 1 with one step on ``GnCfgDual``
+   * - ``shift_forms``
+     - Both
+     - 150 / 60
+     - Chain SHIFT with STEPS 1, 5, 9 and 13 (1 on two PUs) in both directions, on ``GnCfgFull`` also the subsets {0, 5, 10, 15} with DIR 1 and {2, 13}, TOPO 1 with DIR 1 and TOPO 2
+   * - ``back_to_back_collectives``
+     - Both
+     - 150 / 60
+     - REDUCE to ROOT 3, BROADCAST from PU 9, SHIFT along mesh rows, REDUCE on {12, 13} to ROOT 12 and a reverse chain all-gather, submitted together, within the sum of their bounds
+   * - ``collectives_with_gemms``
+     - Both
+     - 150 / 60
+     - One ring of a GEMM on the last PU, an in-place BROADCAST of X from PU 0, an OS-S GEMM over every PU whose other PUs hold only random bytes at X before the BROADCAST, a REDUCE and a GEMM on PU 0, within the sum of their bounds
+   * - ``collective_backpressure``
+     - Both
+     - 150 / 60
+     - A GEMM, a REDUCE, a BROADCAST and an all-gather under HBM backpressure, with every kind of stall seen
+   * - ``reduce_slverr_mid``
+     - Both
+     - 150 / 60
+     - Read SLVERR on row 4 of the partials of PU 9 (PU 1) in the reduce target to ROOT 3 (ROOT 0). FAILED with the read SLVERR code and the failing burst address, PU 9 and ROOT in ERR_PU_MASK, the GEMM behind it ABORTED, one error record and one MSI, no fetch while halted, then a clean REDUCE
+   * - ``allgather_slverr_mid``
+     - Both
+     - 150 / 60
+     - Read SLVERR on row 4 of the block of PU 6 (PU 1) in an all-gather over every PU. Every PU in ERR_PU_MASK, the REDUCE behind it ABORTED, then the same recovery
+   * - ``collective_two_errors``
+     - Both
+     - 150 / 60
+     - Read SLVERR on PU 9 and read DECERR on PU 3 in one REDUCE (on two PUs, SLVERR on PU 1 and DECERR on PU 0). ERR_CODE 0x02 with the record PU and ERR_ADDR of the lower PU, both PUs and ROOT in ERR_PU_MASK, one error record, and an ABORTED BROADCAST behind it with zero error fields
+   * - ``abort_after_commit``
+     - Both
+     - 150 / 60
+     - A GEMM on the last PU fails on a late weight burst while the REDUCE behind it has been committed and runs on the other PUs. The REDUCE retires ABORTED with zero error fields, and the next REDUCE is exact
+   * - ``abort_before_commit``
+     - Both
+     - 150 / 60
+     - Six GEMMs fill the queue of PU 0, so the REDUCE behind them cannot commit when the first GEMM fails. The REDUCE retires ABORTED, and no PU reads a beat of its partials
+   * - ``engine_reset_mid_collective``
+     - Both
+     - 150 / 60
+     - Engine reset 500 cycles into a REDUCE over every PU, with a GEMM on PU 0 and an all-gather queued behind it. STATUS.ENG_RESET clears, no records for the cancelled commands, a NOP right after, quiet ports, and a clean REDUCE within its bound
    * - ``rst_in_collective``
-     - Dual
+     - Both
      - 150 / 60
-     - ``rst_ni`` in mid-REDUCE, quiet ports, an access in the first cycle after, then a clean REDUCE
+     - ``rst_ni`` 450 cycles into a REDUCE with an all-gather behind it, quiet ports in reset, an APB read in the first cycle after, then a clean REDUCE and all-gather
    * - ``collective_illegal``
-     - Dual
+     - Both
      - 150 / 60
-     - Every illegal collective form of section 6.5 of the interface specification
-   * - ``perf_reduce``
-     - Full
-     - 150 / 60
-     - The reduce target: 16 partial 8x1024 blocks to one PU within 1,200 cycles (``make perf-reduce``), with ROOT's count of write bursts (512) and its peak number of outstanding writes recorded
+     - Every rule of section 6.5 of the interface specification for REDUCE, BROADCAST and SHIFT, one command at a time, each FAILED with ILLEGAL_CMD and its error record, then one legal command of each kind
+
+The model's results are checked independently by ``make test-py``: the
+REDUCE sums modulo 2^64 and their conversion to every OUT_FMT from partials
+near plus and minus 2^51, at 2^59 and across the wrap, the placement of
+BROADCAST and SHIFT blocks (chain, subsets, both directions, mesh rows and
+columns, the in-place rule) and the bound of section 12.1 for 240 shapes
+on both configurations, all recomputed in NumPy from the specification.
+
+The planned cases below are not written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``allgather_poison_mid_block``
+     - A member must fail while it passes on a received block, which needs a fault on a beat that is read only after the first received flits have been passed on. The harness can place the fault but cannot see the member's progress, and the destination bytes of a failed collective are unspecified, so the test would check only the record
+   * - ``collective_watchdog``
+     - The specification does not say which PUs are in ERR_PU_MASK after a watchdog expiry, whose cancelled items send poisoned flits. The harness can hold a burst back (a fault with an OKAY response and a delay)
+   * - ``collective_ended_timing``
+     - Assertions on router signals, which the 16-PU testbench cannot see. They belong in the router's own assertions
+   * - ``engine_reset_at_collective_end``
+     - The cycle in which ROOT takes its last flit is not visible at the ports. ``collective_behind_forward_item`` and ``engine_reset_mid_collective`` reset with collectives committed
+   * - ``allgather_full_buffers``
+     - The HBM model applies backpressure to every port at once and cannot slow the writes of one member alone
+   * - ``gemm_k_split_reduce``
+     - No command writes 64-bit partials (see the known issues)
 
 6 Formal proofs and model checking
 ==================================

@@ -45,7 +45,7 @@ TOP_SHARDS  ?= 4
 
 UNIT_TESTS += test-model test-py test-top
 
-.PHONY: test-model test-py test-top perf perf-dual
+.PHONY: test-model test-py test-top perf perf-dual perf-reduce perf-reduce-dual
 
 # ----------------------------------------------------------------------------
 # Reference model
@@ -156,6 +156,9 @@ test-top: $(TOP_BUILD)/dual/tb/gn_tb
 perf-dual: $(TOP_BUILD)/dual/tb/gn_tb
 	$(TOP_BUILD)/dual/tb/gn_tb $(TB_RUN_ARGS) --test perf_dual
 
+perf-reduce-dual: $(TOP_BUILD)/dual/tb/gn_tb
+	$(TOP_BUILD)/dual/tb/gn_tb $(TB_RUN_ARGS) --test perf_reduce
+
 # Every GnCfgFull test, the projection target among them. A shard that is
 # dealt no test fails, so the shard count must not exceed the number of tests.
 TOP_FULL_SHARDS ?= 3
@@ -172,3 +175,7 @@ perf: $(TOP_BUILD)/full/tb/gn_tb
 	@start=$$(date +%s); \
 	$(TOP_BUILD)/full/tb/gn_tb $(TB_RUN_ARGS) --test perf; status=$$?; \
 	echo "perf: run took $$(( $$(date +%s) - start )) s"; exit $$status
+
+# The reduce target on GnCfgFull alone (it also runs in make test-top-full)
+perf-reduce: $(TOP_BUILD)/full/tb/gn_tb
+	$(TOP_BUILD)/full/tb/gn_tb $(TB_RUN_ARGS) --test perf_reduce
