@@ -70,6 +70,7 @@ have passed. The run prints the time of each stage and the total.
 | `make formal` | SymbiYosys proof of the DMA read tracker | no |
 | `make perf` | Projection target on `GnCfgFull` alone | no |
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
+| `make perf-reduce` | Reduce target on `GnCfgFull` alone (`make perf-reduce-dual` runs the same block on `GnCfgDual`) | no |
 | `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the array, the shared control and the full-size PU | no |
 
 `.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur,
@@ -111,7 +112,7 @@ Each figure names the make target that measured it.
 | Link credit model, 3 routers, bidirectional ring, credit depth 2, one queued forward-only item | no error | no error, 1,567,327 states, 8 covers, 11 of 11 model mutants caught | `make model-link` |
 | CI run, 8 cores, 8 job slots | at most 30 minutes | 1,018 s (lint 114 s, elaboration 575 s and tests 735 s side by side, mutants 283 s) | `.ci/run` |
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built | |
-| Reduce of 16 partial 8x1024 blocks | at most 1,200 cycles | not built (specified bound 958 cycles) | |
+| Reduce of 16 partial 8x1024 blocks | at most 1,200 cycles | not built (specified bound 958 cycles, test `perf_reduce` written) | `make perf-reduce` |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built | |
 
 Where a package named in the requirements is not served, the nearest is
