@@ -219,7 +219,7 @@ they fail as known failures until the link router is built. A row that says
      - The reduce target depends on an outstanding-write limit that was not stated. ROOT writes 512 one-beat bursts, and with ``Lb`` = 60 one per cycle needs about 62 outstanding writes.
      - Medium
      - At most 64 write bursts are outstanding per write port, the value of the write engine (interface specification, section 3.4), which is enough for ``Lb`` up to 60.
-     - ``perf_reduce``, which prints the cycle count and the bound terms. The peak number of outstanding writes is not measured
+     - ``perf_reduce``, which prints the cycle count, the bound terms and ROOT's write bursts. The peak number of outstanding writes is not measured
    * - 9
      - REDUCE has no producer in this release, because GEMM has no 64-bit output format.
      - Low

@@ -394,7 +394,7 @@ non-members alike. A test is run alone with ``gn_tb --test <name>`` from
    * - ``perf_reduce``
      - Both
      - 150 / 60
-     - The reduce target: 8x1024 partials over every PU, SRC_STRIDE 8192, FP32. On ``GnCfgFull`` within 1,200 cycles and the bound of 958, on ``GnCfgDual`` within the bound of 1,414. Prints the cycle count and the bound terms (``make perf-reduce``, ``make perf-reduce-dual``)
+     - The reduce target: 8x1024 partials over every PU, SRC_STRIDE 8192, FP32. On ``GnCfgFull`` within 1,200 cycles and the bound of 958, on ``GnCfgDual`` within the bound of 1,414. Prints the cycle count, the bound terms and the write bursts taken from ROOT (``make perf-reduce``, ``make perf-reduce-dual``)
    * - ``reduce_every_root``
      - Both
      - 150 / 60

@@ -260,6 +260,7 @@ void test_perf_reduce(Bench& b) {
               "cycle-model bound %llu\n",
               full ? 5u : 1u, cfg.num_pu, b.hw.read_latency, static_cast<unsigned long long>(cycles),
               full ? "1200" : "none on two PUs", static_cast<unsigned long long>(bound));
+  std::printf("perf-reduce: ROOT took %u write bursts\n", b.hw.write_bursts(full ? 5 : 1));
   b.sb.check(bound == (full ? 958u : 1414u), "bound of section 12.1: " + std::to_string(bound));
   b.sb.check(cycles != 0, "the reduce retired and was timed");
   if (full) {
