@@ -438,7 +438,7 @@ non-members alike. A test is run alone with ``gn_tb --test <name>`` from
    * - ``collective_behind_forward_item``
      - Both
      - 150 / 60
-     - A GEMM of about 8,500 cycles on PU 5 (PU 1), a REDUCE on {0, 1, 2, 3} (on {0}) and a REDUCE on every PU, submitted together and within the sum of their bounds. Then the same three with an engine reset 3,000 cycles after the doorbell, no records for the cancelled commands, quiet ports, and a clean REDUCE
+     - A GEMM of about 4,300 cycles on PU 5 (PU 1), a REDUCE on {0, 1, 2, 3} (on {0}) and a REDUCE on every PU, submitted together and within the sum of their bounds. Then the same three with an engine reset 2,000 cycles after the doorbell, no records for the cancelled commands, quiet ports, and a clean REDUCE
    * - ``broadcast_placement``
      - Both
      - 150 / 60

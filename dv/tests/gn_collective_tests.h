@@ -487,7 +487,7 @@ void test_reduce_skewed_start(Bench& b) {
   b.hw.port_latency.assign(2 * cfg.num_pu, 0);
   b.hw.port_latency[2 * slow]     = 200;
   b.hw.port_latency[2 * slow + 1] = 200;
-  b.sb.stage(b.sb.gemm(spec(8, 2048, 256, kInt8, kOutBf16, bit(busy)), 0x26B0), false);
+  b.sb.stage(b.sb.gemm(spec(8, 1024, 256, kInt8, kOutBf16, bit(busy)), 0x26B0), false);
   b.sb.stage(reduce_command(b, target_block(all_pus(cfg), full ? 2 : 0), 0x26B1), false);
   b.sb.doorbell();
   b.sb.drain(2, kDrainBudget);
@@ -504,7 +504,7 @@ void test_collective_behind_forward_item(Bench& b) {
   const unsigned busy   = full ? 5 : 1;
   const uint16_t subset = full ? 0x000F : bit(0);
   for (bool reset : {false, true}) {
-    b.sb.stage(b.sb.gemm(spec(8, 4096, 256, kInt8, kOutBf16, bit(busy)), 0x26C0 + reset), !reset);
+    b.sb.stage(b.sb.gemm(spec(8, 2048, 256, kInt8, kOutBf16, bit(busy)), 0x26C0 + reset), !reset);
     ReduceSpec first = target_block(subset, 0);
     first.rows       = 2;
     b.sb.stage(reduce_command(b, first, 0x26C2 + reset), !reset);
@@ -519,7 +519,7 @@ void test_collective_behind_forward_item(Bench& b) {
 
     // engine reset with both collectives committed and the GEMM running
     b.sb.irregular = true;
-    b.hw.run(3000);
+    b.hw.run(2000);
     b.hw.apb_write(kRegCtrl, kCtrlEnable | kCtrlEngReset);
     uint64_t waited = 0;
     while ((b.hw.apb_read(kRegStatus) & kStatusEngRst) != 0) {
@@ -750,6 +750,33 @@ void test_collective_backpressure(Bench& b) {
 // Errors, abort and engine reset
 // ============================================================================
 
+// Runs until every armed fault has been hit, the block has settled in the
+// error halt, or every staged command has retired without one. Returns true
+// in the halt, and otherwise fails the test and reads the records, so that a
+// collective that never fails does not hold the test for the drain budget.
+bool await_halt(Bench& b) {
+  const uint64_t end    = b.hw.cycle() + kDrainBudget;
+  const unsigned staged = static_cast<unsigned>(b.sb.queue.size());
+  while (b.hw.cycle() < end) {
+    b.hw.run(100);
+    const uint32_t status = b.hw.apb_read(kRegStatus);
+    if ((status & kStatusErrHalt) != 0) {
+      if ((status & kStatusBusy) == 0 ||
+          std::all_of(b.hw.faults.begin(), b.hw.faults.end(), [](const PortFault& fault) { return fault.hit; })) {
+        return true;
+      }
+      continue;
+    }
+    const unsigned retired = (b.sb.cpl_tail_now() + b.sb.cpl_size - b.sb.cpl_head) % b.sb.cpl_size;
+    if (retired >= staged) {
+      break;
+    }
+  }
+  b.sb.check(false, "the block did not halt on the injected error");
+  b.sb.drain(staged, kDrainBudget);
+  return false;
+}
+
 // A read error on one member's partials halfway through the block.
 void test_reduce_slverr_mid(Bench& b) {
   b.sb.irregular       = true;
@@ -770,7 +797,9 @@ void test_reduce_slverr_mid(Bench& b) {
   fault.address = args.src_addr + 4ull * args.src_stride + 512;
   b.hw.faults   = {fault};
   b.sb.doorbell();
-  await_faults(b);
+  if (!await_halt(b)) {
+    return;
+  }
   b.sb.check(b.hw.faults[0].hit && b.hw.faults[0].hit_id == 0, "the failing partial burst was a weight-class read");
   b.model.faults.push_back(HbmFault{bad, fault.address, kErrRdSlverr, b.hw.faults[0].hit_addr});
   check_halt_and_recover(b, 1);
@@ -800,7 +829,9 @@ void test_allgather_slverr_mid(Bench& b) {
   fault.address = args.src_addr + 4ull * args.src_stride;
   b.hw.faults   = {fault};
   b.sb.doorbell();
-  await_faults(b);
+  if (!await_halt(b)) {
+    return;
+  }
   b.sb.check(b.hw.faults[0].hit, "the failing block burst was issued");
   b.model.faults.push_back(HbmFault{bad, fault.address, kErrRdSlverr, b.hw.faults[0].hit_addr});
   check_halt_and_recover(b, 1);
@@ -899,7 +930,9 @@ void test_collective_two_errors(Bench& b) {
   second.address   = args.src_addr + 3ull * args.src_stride + 512;
   b.hw.faults      = {first, second};
   b.sb.doorbell();
-  await_faults(b);
+  if (!await_halt(b)) {
+    return;
+  }
   b.sb.check(b.hw.faults[0].hit && b.hw.faults[1].hit, "both failing partial bursts were issued");
   b.model.faults.push_back(HbmFault{high, first.address, kErrRdSlverr, b.hw.faults[0].hit_addr});
   b.model.faults.push_back(HbmFault{low, second.address, kErrRdDecerr, b.hw.faults[1].hit_addr});
@@ -1117,7 +1150,8 @@ void test_collective_illegal(Bench& b) {
     b.sb.check(plan_collective(cfg, entry.second, b.model.latency).illegal, "model finds " + entry.first + " illegal");
     b.sb.stage(entry.second);
     b.sb.doorbell();
-    b.sb.drain_halted(kDrainBudget);
+    b.sb.drain(1, kDrainBudget);
+    b.sb.check((b.hw.apb_read(kRegStatus) & kStatusErrHalt) != 0, entry.first + " halts the ring");
     b.sb.check_error_log();
     b.sb.clear_error();
     b.hw.apb_write(kRegIrqStatus, kIrqErrorBit);
