@@ -108,6 +108,8 @@ The checks below are missing or limited in this release.
      - The model follows sections 9.3 to 9.5 of the interface specification, not the UNSUPPORTED status that section 9 gives them in this release, and ``unsupported`` (test-top) checks ATTENTION, VECTOR and MOE only. Sections 6.2 and 9 must be brought in line when the router lands.
    * - ROOT's FIFO headroom and outstanding writes are not observed
      - The 16-PU testbench sees only the ports of the PU tiles, so ``collective_short_rows`` and ``perf_reduce`` check the bounds but not the FIFO peak of 32 chunks or the number of writes outstanding at ROOT.
+   * - The collective tests lengthen ``make test-top-full``
+     - The 25 collective tests run in the 16-PU list. While they fail early, one ``make test-top-full`` of 32 tests took about 22 minutes on a shared 8-core machine at a load of about 17, with ``perf`` alone taking 575 s. Once the collectives run, the new tests simulate about 150,000 more cycles of the 16-PU build (an estimate from their command bounds), so the shard count or the test sizes may have to change to keep CI within half an hour.
    * - Collective errors are injected by address only
      - A fault hits the first burst that covers its address. The tests place it in the middle of a block, but cannot tie it to a cycle or to a member's progress through a received block.
    * - Verilator lints the 16-PU top hierarchically
