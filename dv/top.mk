@@ -13,7 +13,8 @@ TOP_HARNESS := dv/harness
 TOP_TESTS   := dv/tests
 
 MODEL_SRCS := $(TOP_MODEL)/gn_fp.cpp $(TOP_MODEL)/gn_memory.cpp $(TOP_MODEL)/gn_command.cpp \
-              $(TOP_MODEL)/gn_gemm.cpp $(TOP_MODEL)/gn_model.cpp
+              $(TOP_MODEL)/gn_gemm.cpp $(TOP_MODEL)/gn_model.cpp \
+              $(TOP_MODEL)/gn_collective.cpp $(TOP_MODEL)/gn_model_collective.cpp
 MODEL_HDRS := $(wildcard $(TOP_MODEL)/*.h)
 
 # The model relies on IEEE round-to-nearest-even with subnormals, so no
@@ -44,7 +45,7 @@ TOP_SHARDS  ?= 4
 
 UNIT_TESTS += test-model test-py test-vec-accuracy test-top
 
-.PHONY: test-model test-py test-vec-accuracy test-top perf perf-dual
+.PHONY: test-model test-py test-vec-accuracy test-top perf perf-dual perf-reduce perf-reduce-dual
 
 # ----------------------------------------------------------------------------
 # Reference model
@@ -58,8 +59,13 @@ $(TOP_BUILD)/model/gn_model_dump: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_mo
 	@mkdir -p $(dir $@)
 	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_model_dump.cpp
 
-test-model: $(TOP_BUILD)/model/gn_model_check
+$(TOP_BUILD)/model/gn_collective_check: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_collective_check.cpp
+	@mkdir -p $(dir $@)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_collective_check.cpp
+
+test-model: $(TOP_BUILD)/model/gn_model_check $(TOP_BUILD)/model/gn_collective_check
 	$(TOP_BUILD)/model/gn_model_check
+	$(TOP_BUILD)/model/gn_collective_check
 
 # ----------------------------------------------------------------------------
 # NumPy and ml-dtypes check of the model
@@ -71,9 +77,15 @@ $(PY_BUILD)/venv/.installed: dv/py/requirements.txt
 	$(PY_BUILD)/venv/bin/pip install --quiet --disable-pip-version-check -r dv/py/requirements.txt
 	@touch $@
 
-test-py: $(TOP_BUILD)/model/gn_model_dump $(PY_BUILD)/venv/.installed
+$(TOP_BUILD)/model/gn_collective_dump: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_collective_dump.cpp
+	@mkdir -p $(dir $@)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_collective_dump.cpp
+
+test-py: $(TOP_BUILD)/model/gn_model_dump $(TOP_BUILD)/model/gn_collective_dump $(PY_BUILD)/venv/.installed
 	$(TOP_BUILD)/model/gn_model_dump > $(PY_BUILD)/model_dump.txt
 	$(PY_BUILD)/venv/bin/python dv/py/check_model.py $(PY_BUILD)/model_dump.txt
+	$(TOP_BUILD)/model/gn_collective_dump > $(PY_BUILD)/collective_dump.txt
+	$(PY_BUILD)/venv/bin/python dv/py/check_collectives.py $(PY_BUILD)/collective_dump.txt
 
 # ----------------------------------------------------------------------------
 # Vector operators against float64, and the generated tables
@@ -159,6 +171,9 @@ test-top: $(TOP_BUILD)/dual/tb/gn_tb
 perf-dual: $(TOP_BUILD)/dual/tb/gn_tb
 	$(TOP_BUILD)/dual/tb/gn_tb $(TB_RUN_ARGS) --test perf_dual
 
+perf-reduce-dual: $(TOP_BUILD)/dual/tb/gn_tb
+	$(TOP_BUILD)/dual/tb/gn_tb $(TB_RUN_ARGS) --test perf_reduce
+
 # Every GnCfgFull test, the projection target among them. A shard that is
 # dealt no test fails, so the shard count must not exceed the number of tests.
 TOP_FULL_SHARDS ?= 3
@@ -175,3 +190,7 @@ perf: $(TOP_BUILD)/full/tb/gn_tb
 	@start=$$(date +%s); \
 	$(TOP_BUILD)/full/tb/gn_tb $(TB_RUN_ARGS) --test perf; status=$$?; \
 	echo "perf: run took $$(( $$(date +%s) - start )) s"; exit $$status
+
+# The reduce target on GnCfgFull alone (it also runs in make test-top-full)
+perf-reduce: $(TOP_BUILD)/full/tb/gn_tb
+	$(TOP_BUILD)/full/tb/gn_tb $(TB_RUN_ARGS) --test perf_reduce
