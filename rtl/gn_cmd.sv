@@ -59,6 +59,12 @@ module gn_cmd
     input  logic                        disp_ready_i,
     output work_t                       disp_work_o,
     output logic        [    MaxPu-1:0] disp_pus_o,
+    output gn_coll_plan_t               disp_plan_o,
+    input  logic                        commit_i,
+    input  logic        [EntryBits-1:0] commit_id_i,
+    input  logic   [LinkCommitBits-1:0] commit_num_i,
+    input  logic        [    NumPu-1:0] coll_active_i,
+    input  logic        [    NumPu-1:0] link_ended_i,
     output logic                        cancel_o,
     output logic        [         31:0] cancel_seq_o,
     input  logic                        drop_valid_i,
@@ -176,6 +182,8 @@ module gn_cmd
   // ==========================================================================
 
   logic [  Entries-1:0] fail_detect;
+  logic [  Entries-1:0] wd_expire;
+  logic [  Entries-1:0] late_detect;
   logic [  Entries-1:0] fail_pending;
   logic [  Entries-1:0] cancel_on_live;
   logic                 abort_now;
@@ -189,20 +197,63 @@ module gn_cmd
 
   // A failure is first taken into its entry and aborts one cycle later, so
   // the watchdog compares and the event decode stay off the abort path.
+  // A collective that has failed on a PU report still gets its watchdog,
+  // which cancels the items that have not finished. It goes through the
+  // abort again as a late failure that pushes no second record.
   always_comb begin
     busy_pus = '0;
     for (int entry = 0; entry < Entries; entry++) begin
+      wd_expire[entry] = entries_q[entry].valid && entries_q[entry].running &&
+          !entries_q[entry].wd_fired && (entries_q[entry].pending != '0) && (watchdog_i != '0) &&
+          (entries_q[entry].watchdog >= watchdog_i);
+      late_detect[entry] = entries_q[entry].valid && entries_q[entry].coll &&
+          (entries_q[entry].status == StatusFailed) && !entries_q[entry].fail &&
+          (eng_q == EngIdle) && wd_expire[entry];
       fail_detect[entry] = entries_q[entry].valid && live_status(entries_q[entry].status) &&
           !entries_q[entry].fail && (eng_q == EngIdle) &&
-          ((evt_i[entry].errors != '0) ||
-           (entries_q[entry].running && (entries_q[entry].pending != '0) && (watchdog_i != '0) &&
-            (entries_q[entry].watchdog >= watchdog_i)));
+          ((evt_i[entry].errors != '0) || wd_expire[entry]);
       fail_pending[entry] = entries_q[entry].fail;
       cancel_on_live[entry] = entries_q[entry].valid && evt_i[entry].cancelled &&
           live_status(entries_q[entry].status) && (eng_q == EngIdle);
       // a barrier waits for whole commands, not only their items on its PUs
       if (entries_q[entry].valid && entries_q[entry].pending != '0) begin
         busy_pus |= entries_q[entry].pus;
+      end
+    end
+  end
+
+  // best error report of each collective
+  logic      [Entries-1:0]      merge_take;
+  logic      [Entries-1:0][1:0] merge_rank;
+  gn_err_e   [Entries-1:0]      merge_code;
+  gn_laddr_t [Entries-1:0]      merge_addr;
+  logic      [Entries-1:0][7:0] merge_pu;
+  logic      [Entries-1:0][1:0] report_rank;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      merge_take[entry]  = 1'b0;
+      merge_rank[entry]  = entries_q[entry].err_rank;
+      merge_code[entry]  = entries_q[entry].err_code;
+      merge_addr[entry]  = entries_q[entry].err_addr;
+      merge_pu[entry]    = entries_q[entry].fail_pu;
+      report_rank[entry] = (evt_i[entry].err_code == ErrLinkPoison) ? RankPoison : RankPu;
+      if (evt_i[entry].errors != '0 && (report_rank[entry] < merge_rank[entry] ||
+          (report_rank[entry] == merge_rank[entry] && evt_i[entry].err_pu < merge_pu[entry])))
+      begin
+        merge_take[entry] = 1'b1;
+        merge_rank[entry] = report_rank[entry];
+        merge_code[entry] = evt_i[entry].err_code;
+        merge_addr[entry] = evt_i[entry].err_addr;
+        merge_pu[entry]   = evt_i[entry].err_pu;
+      end
+      if ((fail_detect[entry] || late_detect[entry]) && wd_expire[entry] &&
+          RankWatchdog < merge_rank[entry]) begin
+        merge_take[entry] = 1'b1;
+        merge_rank[entry] = RankWatchdog;
+        merge_code[entry] = ErrWatchdog;
+        merge_addr[entry] = '0;
+        merge_pu[entry]   = PuNone;
       end
     end
   end
@@ -260,6 +311,10 @@ module gn_cmd
             dispatch_work = disp_ready_i;
             alloc_running = 1'b1;
           end
+          KindColl: begin
+            allocate = disp_ready_i;
+            dispatch_work = disp_ready_i;
+          end
           KindBarrier: allocate = barrier_ok;
           KindSemAdd: begin
             allocate = barrier_ok && !signal_q;
@@ -287,7 +342,10 @@ module gn_cmd
     disp_work_o.opcode   = cmd.opcode;
     disp_work_o.dataflow = cmd.dataflow;
     disp_work_o.gemm     = cmd.gemm;
+    disp_work_o.coll     = cmd.coll;
   end
+
+  assign disp_plan_o = cmd.plan;
 
   assign sem_add = signal_q || sem_add_dispatch;
   assign sem_add_idx = signal_q ? signal_idx_q : cmd.sem_idx;
@@ -326,6 +384,53 @@ module gn_cmd
   );
 
   assign retire_irq_o = head_entry.irq;
+
+  // ==========================================================================
+  // Collective progress
+  // ==========================================================================
+
+  // Collective items leave every PU in commit order, so the count of finished
+  // collective items of a PU is one below the commit number of the one it
+  // runs.
+  logic [NumPu-1:0]                     coll_finished;
+  logic [NumPu-1:0][LinkCommitBits-1:0] coll_done_q;
+  logic [Entries-1:0][MaxPu-1:0]        reached_next;
+  logic [Entries-1:0]                   all_reached;
+
+  always_comb begin
+    coll_finished = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (entries_q[entry].valid && entries_q[entry].coll) begin
+        coll_finished |= evt_i[entry].hits[NumPu-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      reached_next[entry] = entries_q[entry].reached | ~entries_q[entry].pending;
+      for (int pu = 0; pu < NumPu; pu++) begin
+        if (entries_q[entry].committed && coll_active_i[pu] &&
+            coll_done_q[pu] + 1'b1 == entries_q[entry].commit) begin
+          reached_next[entry][pu] = 1'b1;
+        end
+      end
+      all_reached[entry] = entries_q[entry].committed &&
+          ((entries_q[entry].members & ~reached_next[entry]) == '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coll_done_q <= '0;
+    end else if (eng_q == EngClear) begin
+      coll_done_q <= '0;
+    end else begin
+      for (int pu = 0; pu < NumPu; pu++) begin
+        if (coll_finished[pu]) coll_done_q[pu] <= coll_done_q[pu] + 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // In-flight table
@@ -377,8 +482,36 @@ module gn_cmd
             entries_q[entry].watchdog <= entries_q[entry].watchdog + 32'd1;
           end
 
+          // collective start of the watchdog
+          if (entries_q[entry].coll) begin
+            entries_q[entry].reached <= reached_next[entry];
+            if (all_reached[entry]) entries_q[entry].running <= 1'b1;
+          end
+          if (commit_i && commit_id_i == EntryBits'(entry)) begin
+            entries_q[entry].committed <= 1'b1;
+            entries_q[entry].commit    <= commit_num_i;
+          end
+
+          // The error fields of a collective come from its best report, with
+          // its rank and PU order, and are fixed only when every item is in.
+          if (entries_q[entry].coll && entries_q[entry].status != StatusAborted &&
+              merge_take[entry]) begin
+            entries_q[entry].err_rank <= merge_rank[entry];
+            entries_q[entry].err_code <= merge_code[entry];
+            entries_q[entry].err_addr <= merge_addr[entry];
+            entries_q[entry].fail_pu  <= merge_pu[entry];
+          end
+          if (late_detect[entry]) begin
+            entries_q[entry].fail     <= 1'b1;
+            entries_q[entry].late     <= 1'b1;
+            entries_q[entry].wd_fired <= 1'b1;
+          end
+
           // first failure
-          if (fail_detect[entry]) begin
+          if (fail_detect[entry] && entries_q[entry].coll) begin
+            entries_q[entry].fail     <= 1'b1;
+            entries_q[entry].wd_fired <= wd_expire[entry];
+          end else if (fail_detect[entry]) begin
             entries_q[entry].fail <= 1'b1;
             if (evt_i[entry].errors != '0) begin
               entries_q[entry].err_code <= evt_i[entry].err_code;
@@ -429,7 +562,15 @@ module gn_cmd
             fail: 1'b0,
             fail_pu: PuNone,
             cycles: 32'd0,
-            watchdog: 32'd0
+            watchdog: 32'd0,
+            coll: cmd.kind == KindColl,
+            members: cmd.plan.members,
+            committed: 1'b0,
+            commit: '0,
+            reached: '0,
+            err_rank: RankNone,
+            wd_fired: 1'b0,
+            late: 1'b0
         };
         tail_id_q <= tail_id_q + 1'b1;
         seq_q <= seq_q + 32'd1;
@@ -446,17 +587,22 @@ module gn_cmd
   logic       log_new;
   logic       log_push;
   logic [7:0] log_pu;
+  logic       cancel_self;
+
+  // a watchdog expiry also cancels the items of its own command
+  assign cancel_self = (entries_q[abort_id].fail_pu == PuNone) ||
+      (entries_q[abort_id].coll && entries_q[abort_id].wd_fired);
 
   // The record of a PU error waits for every item of its command, because it
   // names the lowest PU that failed. A newer failure or an engine reset pushes
   // a waiting record at once, so the log keeps the order of the failures.
-  assign log_new = abort_now || illegal_now;
-  assign log_push  = log_wait_q && (log_new || (entries_q[log_id_q].fail_pu == PuNone) ||
-      (entries_q[log_id_q].pending == '0) || (eng_q != EngIdle));
+  assign log_new = (abort_now && !entries_q[abort_id].late) || illegal_now;
+  assign log_push  = log_wait_q && (log_new || (entries_q[log_id_q].fail_pu == PuNone &&
+      !entries_q[log_id_q].coll) || (entries_q[log_id_q].pending == '0) || (eng_q != EngIdle));
 
   always_comb begin
     log_pu = entries_q[log_id_q].fail_pu;
-    if (entries_q[log_id_q].fail_pu != PuNone) begin
+    if (entries_q[log_id_q].fail_pu != PuNone && !entries_q[log_id_q].coll) begin
       for (int pu = MaxPu - 1; pu >= 0; pu--) begin
         if (entries_q[log_id_q].err_pu_mask[pu]) log_pu = 8'(pu);
       end
@@ -495,7 +641,7 @@ module gn_cmd
         err_halt_q   <= 1'b1;
         abort_rest_q <= 1'b1;
         cancel_q     <= 1'b1;
-        cancel_seq_q <= entries_q[abort_id].seq + 32'(entries_q[abort_id].fail_pu != PuNone);
+        cancel_seq_q <= entries_q[abort_id].seq + 32'(!cancel_self);
       end else if (illegal_now) begin
         err_halt_q   <= 1'b1;
         abort_rest_q <= 1'b1;
@@ -515,7 +661,7 @@ module gn_cmd
       end
       if (log_new) begin
         log_wait_q <= 1'b1;
-        log_id_q   <= abort_now ? abort_id : tail_id_q;
+        log_id_q   <= (abort_now && !entries_q[abort_id].late) ? abort_id : tail_id_q;
       end else if (log_push) begin
         log_wait_q <= 1'b0;
       end
@@ -546,8 +692,10 @@ module gn_cmd
 
   logic drained;
 
-  assign drained = (&pu_idle_i) && dist_idle_i && !fetch_busy && !retire_busy && !cancel_q &&
-      (settle_q == 2'd3);
+  // the routers are reset with the PUs, so every committed collective must
+  // have ended on every router first
+  assign drained = (&pu_idle_i) && (&link_ended_i) && dist_idle_i && !fetch_busy && !retire_busy &&
+      !cancel_q && (settle_q == 2'd3);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -612,9 +760,9 @@ module gn_cmd
 
   a_abort_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      abort_now |-> entries_q[abort_id].valid && live_status(
+      abort_now |-> entries_q[abort_id].valid && (entries_q[abort_id].late || live_status(
       entries_q[abort_id].status
-  ));
+  )));
 
   a_log_entry_failed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -39,6 +39,10 @@ module gn_cmd_fetch
   localparam int unsigned SlotWords = CmdSlotBytes / 8;
   localparam int unsigned Dim = Cfg.array_dim;
   localparam logic [MaxPu-1:0] ValidPus = MaxPu'((32'd1 << Cfg.num_pu) - 1);
+  localparam int unsigned NumPu = Cfg.num_pu;
+  localparam int unsigned MeshRows = Cfg.num_pu / Cfg.mesh_width;
+  localparam logic [32:0] AddrLimit = 33'h1_0000_0000;
+  localparam logic [36:0] ShiftBufferBytes = 37'(Cfg.abuf_bytes);
 
   typedef enum logic [2:0] {
     FetchIdle,
@@ -120,6 +124,8 @@ module gn_cmd_fetch
   logic          [      3:0] pu_odd;
   logic                      body_zero_from3;
   logic                      body_zero_from4;
+  logic                      body_zero_from7;
+  logic                      body_zero_from8;
   logic                      body_zero_from12;
   logic                      addr_high;
   logic                      addr_align;
@@ -150,11 +156,15 @@ module gn_cmd_fetch
   always_comb begin
     body_zero_from3  = 1'b1;
     body_zero_from4  = 1'b1;
+    body_zero_from7  = 1'b1;
+    body_zero_from8  = 1'b1;
     body_zero_from12 = 1'b1;
     for (int word = 3; word < SlotWords; word++) begin
       if (slot_q[word] != '0) begin
         body_zero_from3 = 1'b0;
         if (word >= 4) body_zero_from4 = 1'b0;
+        if (word >= 7) body_zero_from7 = 1'b0;
+        if (word >= 8) body_zero_from8 = 1'b0;
         if (word >= 12) body_zero_from12 = 1'b0;
       end
     end
@@ -180,6 +190,170 @@ module gn_cmd_fetch
       (mode.rsvd6 != '0) || (mode.rsvd2 != '0) || !body_zero_from12 ||
       (hdr.dataflow == 2'd3) || (hdr.policy > PolIsSt) ||
       (hdr.policy == PolSingle && pu_count != 5'd1);
+
+
+  // ==========================================================================
+  // Collective bodies
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    TopoChain   = 2'd0,
+    TopoRows    = 2'd1,
+    TopoColumns = 2'd2
+  } topo_e;
+
+  logic        is_reduce;
+  logic        is_bcast;
+  logic        is_shift;
+  logic        is_coll;
+  logic [63:0] body;
+  logic [15:0] coll_rows;
+  logic [15:0] coll_width;
+  logic [ 7:0] coll_root;
+  logic [63:0] coll_src;
+  logic [63:0] coll_dst;
+  logic [31:0] coll_src_stride;
+  logic [31:0] coll_dst_stride;
+  logic [31:0] coll_dst_step;
+  logic [ 3:0] coll_steps;
+  logic [ 1:0] coll_topo;
+  logic        coll_dir;
+  logic [ 1:0] reduce_dtype;
+  logic [ 2:0] reduce_ofmt;
+  logic [ 1:0] osize_shift;
+  logic [18:0] src_row_bytes;
+  logic [18:0] dst_row_bytes;
+  logic        root_in_mask;
+  logic [ 4:0] group;
+  logic        coll_bad;
+
+  assign is_reduce = (hdr.opcode == OpReduce);
+  assign is_bcast  = (hdr.opcode == OpBroadcast);
+  assign is_shift  = (hdr.opcode == OpShift);
+  assign is_coll   = is_reduce || is_bcast || is_shift;
+  assign body      = slot_q[3];
+
+  always_comb begin
+    coll_rows       = body[15:0];
+    coll_width      = body[31:16];
+    coll_root       = body[39:32];
+    coll_steps      = is_shift ? body[35:32] : 4'd1;
+    coll_topo       = is_shift ? body[37:36] : 2'd0;
+    coll_dir        = is_shift && body[38];
+    reduce_dtype    = body[41:40];
+    reduce_ofmt     = body[46:44];
+    coll_src        = is_reduce ? slot_q[5] : slot_q[4];
+    coll_dst        = is_reduce ? slot_q[6] : slot_q[5];
+    coll_src_stride = is_reduce ? slot_q[7][31:0] : slot_q[6][31:0];
+    coll_dst_stride = is_reduce ? slot_q[7][63:32] : slot_q[6][63:32];
+    coll_dst_step   = is_shift ? slot_q[7][31:0] : 32'd0;
+    case (reduce_ofmt)
+      3'd0:    osize_shift = 2'd2;
+      3'd1:    osize_shift = 2'd1;
+      3'd4:    osize_shift = 2'd3;
+      default: osize_shift = 2'd0;
+    endcase
+    src_row_bytes = is_reduce ? {coll_width, 3'd0} : 19'(coll_width);
+    dst_row_bytes = is_reduce ? (19'(coll_width) << osize_shift) : 19'(coll_width);
+    root_in_mask  = (coll_root[7:4] == '0) && pu_mask[coll_root[3:0]];
+    case (coll_topo)
+      TopoRows:    group = 5'(Cfg.mesh_width);
+      TopoColumns: group = 5'(MeshRows);
+      default:     group = pu_count;
+    endcase
+  end
+
+  // rules that need no arithmetic on two fields
+  always_comb begin
+    coll_bad = (pu_mask == '0) || ((pu_mask & ~ValidPus) != '0) || (hdr.dataflow != DfAuto) ||
+        (hdr.policy != PolAuto) || (coll_rows == '0) || (coll_src[63:32] != '0) ||
+        (coll_dst[63:32] != '0) || (coll_dst[5:0] != '0) || (coll_dst_stride[5:0] != '0);
+    if (is_reduce) begin
+      coll_bad |= (coll_width == '0) || !root_in_mask || (reduce_dtype > 2'd1) ||
+          (reduce_ofmt > 3'd4) || (coll_src[7:0] != '0) || (coll_src_stride[7:0] != '0) ||
+          (coll_rows > 16'd1 && (coll_src_stride < 32'(src_row_bytes) ||
+                                 coll_dst_stride < 32'(dst_row_bytes))) ||
+          (body[43:42] != '0) || (body[63:47] != '0) || !body_zero_from8;
+    end else begin
+      coll_bad |= (coll_src[5:0] != '0) || (coll_src_stride[5:0] != '0) ||
+          (coll_width == '0) || (coll_width[2:0] != '0) ||
+          (coll_rows > 16'd1 && (coll_src_stride < 32'(coll_width) ||
+                                 coll_dst_stride < 32'(coll_width)));
+    end
+    if (is_bcast) begin
+      coll_bad |= !root_in_mask || (body[63:40] != '0) || !body_zero_from7;
+    end
+    if (is_shift) begin
+      coll_bad |= (coll_topo == 2'd3) || (coll_topo != TopoChain && pu_mask != ValidPus) ||
+          (coll_steps == '0) || (5'(coll_steps) >= group) || (coll_dst_step[5:0] != '0) ||
+          (body[63:39] != '0) || (slot_q[7][63:32] != '0) || !body_zero_from8;
+    end
+  end
+
+  // Address ranges in three steps: products, sums, compares
+  logic [47:0] src_product_q;
+  logic [47:0] dst_product_q;
+  logic [35:0] step_product_q;
+  logic [32:0] block_q;
+  logic [49:0] src_end_q;
+  logic [49:0] dst_end_q;
+  logic [49:0] step_need_q;
+  logic [36:0] buffer_q;
+  logic        range_bad;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == FetchSplit) begin
+      src_product_q  <= 48'(coll_rows) * 48'(coll_src_stride);
+      dst_product_q  <= 48'(coll_rows) * 48'(coll_dst_stride);
+      step_product_q <= 36'(coll_steps - 4'd1) * 36'(coll_dst_step);
+      block_q        <= 33'(coll_rows) *
+          33'({11'(coll_width[15:6]) + 11'(coll_width[5:0] != '0), 6'd0});
+    end
+    if (state_q == FetchShard) begin
+      src_end_q   <= 50'(coll_src[31:0]) + 50'(src_product_q) - 50'(coll_src_stride) +
+          50'(src_row_bytes);
+      dst_end_q   <= 50'(coll_dst[31:0]) + 50'(dst_product_q) - 50'(coll_dst_stride) +
+          50'(dst_row_bytes) + (is_shift ? 50'(step_product_q) : 50'd0);
+      step_need_q <= 50'(dst_product_q) - 50'(coll_dst_stride) + 50'(coll_width);
+      buffer_q    <= 37'(coll_steps - 4'd1) *
+          37'({block_q[32:8] + 25'(block_q[7:0] != '0), 8'd0});
+    end
+  end
+
+  assign range_bad = (src_end_q > 50'(AddrLimit)) || (dst_end_q > 50'(AddrLimit)) ||
+      (is_shift && coll_steps > 4'd1 &&
+       (step_need_q > 50'(coll_dst_step) || buffer_q > ShiftBufferBytes));
+
+  // chain order of the members
+  function automatic logic [MaxPu*4-1:0] chain_positions();
+    logic [MaxPu*4-1:0] table_bits;
+    table_bits = '0;
+    for (int unsigned pu = 0; pu < NumPu; pu++) begin
+      table_bits[pu*4+:4] = 4'(chain_pos(NumPu, Cfg.mesh_width, pu));
+    end
+    return table_bits;
+  endfunction
+
+  localparam logic [MaxPu*4-1:0] ChainPos = chain_positions();
+
+  gn_coll_plan_t plan;
+
+  always_comb begin
+    plan         = '0;
+    plan.members = pu_mask & ValidPus;
+    for (int unsigned position = 0; position < NumPu; position++) begin
+      plan.ring[position] = pu_mask[chain_pu(NumPu, Cfg.mesh_width, position)];
+    end
+    plan.root     = coll_root[3:0];
+    plan.root_pos = ChainPos[coll_root[3:0]*4+:4];
+    plan.single   = (pu_count == 5'd1);
+    if (is_reduce) begin
+      if (coll_width > 16'd32 || (coll_rows > 16'd1 && coll_src_stride[8])) plan.halves = 2'b11;
+      else plan.halves = coll_src[8] ? 2'b10 : 2'b01;
+    end
+    plan.topo = coll_topo;
+    plan.dir  = coll_dir;
+  end
 
   // ==========================================================================
   // Decode pipeline
@@ -217,7 +391,8 @@ module gn_cmd_fetch
           kind = KindWork;
         end
       end
-      OpAttention, OpVector, OpReduce, OpBroadcast, OpShift, OpMoe: kind = KindUnsupported;
+      OpReduce, OpBroadcast, OpShift: kind = coll_bad ? KindIllegal : KindColl;
+      OpAttention, OpVector, OpMoe: kind = KindUnsupported;
       default: kind = KindIllegal;
     endcase
     if (header_bad) kind = KindIllegal;
@@ -304,7 +479,7 @@ module gn_cmd_fetch
       dec_q.signal_en          <= hdr.sem_signal_en;
       dec_q.signal_idx         <= hdr.sem_signal_idx;
       dec_q.signal_amount      <= sem.sem_signal_amount;
-      dec_q.pu_set             <= (pu_mask == '0) ? ValidPus : (pu_mask & ValidPus);
+      dec_q.pu_set             <= (pu_mask == '0 || is_coll) ? ValidPus : (pu_mask & ValidPus);
       dec_q.sem_idx            <= sem_body.idx;
       dec_q.sem_value          <= sem_body.value;
       dec_q.dataflow           <= hdr.dataflow;
@@ -325,6 +500,27 @@ module gn_cmd_fetch
       dec_q.gemm.x_stride      <= slot_q[GemmWordStrides][31:0];
       dec_q.gemm.y_stride      <= slot_q[GemmWordStrides][63:32];
       dec_q.gemm.r_stride      <= slot_q[GemmWordRStride][31:0];
+      dec_q.coll               <= '0;
+      dec_q.plan               <= plan;
+      if (is_coll) begin
+        dec_q.coll.rows       <= coll_rows;
+        dec_q.coll.width      <= coll_width;
+        dec_q.coll.steps      <= coll_steps;
+        dec_q.coll.src_addr   <= coll_src[31:0];
+        dec_q.coll.dst_addr   <= coll_dst[31:0];
+        dec_q.coll.src_stride <= coll_src_stride;
+        dec_q.coll.dst_stride <= coll_dst_stride;
+        dec_q.coll.dst_step   <= coll_dst_step;
+      end
+      if (is_reduce) begin
+        dec_q.coll.dtype     <= gn_dtype_e'(reduce_dtype);
+        dec_q.coll.out_fmt   <= reduce_ofmt;
+        dec_q.coll.scale     <= slot_q[4][31:0];
+        dec_q.coll.out_scale <= slot_q[4][63:32];
+      end
+      if (kind == KindColl && range_bad) begin
+        dec_q.kind <= KindIllegal;
+      end
       if (kind == KindWork && split_q && (shifted_q << pu_shift != dims.n || quotient_q > odd_bound(
               odd_q
           ))) begin

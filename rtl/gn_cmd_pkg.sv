@@ -21,8 +21,24 @@ package gn_cmd_pkg;
     KindSemAdd,
     KindSemWait,
     KindUnsupported,
-    KindIllegal
+    KindIllegal,
+    KindColl
   } gn_cmd_kind_e;
+
+  // ==========================================================================
+  // Collective plan, the inputs of the per-PU router streams
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [MaxPu-1:0] members;
+    logic [MaxPu-1:0] ring;
+    logic [3:0]       root;
+    logic [3:0]       root_pos;
+    logic             single;
+    logic [1:0]       halves;
+    logic [1:0]       topo;
+    logic             dir;
+  } gn_coll_plan_t;
 
   typedef struct packed {
     gn_cmd_kind_e          kind;
@@ -41,6 +57,8 @@ package gn_cmd_pkg;
     logic [31:0]           sem_value;
     gn_dataflow_e          dataflow;
     gn_gemm_t              gemm;
+    gn_coll_t              coll;
+    gn_coll_plan_t         plan;
   } gn_cmd_dec_t;
 
   // ==========================================================================
@@ -81,6 +99,67 @@ package gn_cmd_pkg;
     logic [7:0]            fail_pu;
     logic [31:0]           cycles;
     logic [31:0]           watchdog;
+    logic                  coll;
+    logic [MaxPu-1:0]      members;
+    logic                  committed;
+    logic [LinkCommitBits-1:0] commit;
+    logic [MaxPu-1:0]      reached;
+    logic [1:0]            err_rank;
+    logic                  wd_fired;
+    logic                  late;
   } gn_cmd_entry_t;
+
+  // error ranks of a collective, lowest wins
+  localparam logic [1:0] RankPu = 2'd0;
+  localparam logic [1:0] RankWatchdog = 2'd1;
+  localparam logic [1:0] RankPoison = 2'd2;
+  localparam logic [1:0] RankNone = 2'd3;
+
+  // ==========================================================================
+  // Chain of the mesh
+  // ==========================================================================
+
+  // PU at a chain position: row 0 left to right, a snake over columns 1 and
+  // up of the other rows, then column 0 back up. It gives the chain of the
+  // specification for 4x4 and for one row of two, and 0-1-3-2 for the 2x2
+  // mesh of the control testbench.
+  function automatic int unsigned chain_pu(input int unsigned num_pu, input int unsigned width,
+                                           input int unsigned position);
+    int unsigned rows;
+    int unsigned rest;
+    int unsigned span;
+    int unsigned row;
+    int unsigned offset;
+    rows = num_pu / width;
+    span = width - 1;
+    if (rows == 1 || position < width) return position;
+    rest = position - width;
+    if (rest < (rows - 1) * span) begin
+      row    = 1 + rest / span;
+      offset = rest % span;
+      return row * width + ((row % 2 == 1) ? width - 1 - offset : 1 + offset);
+    end
+    rest = rest - (rows - 1) * span;
+    return (rows - 1 - rest) * width;
+  endfunction
+
+  function automatic int unsigned chain_pos(input int unsigned num_pu, input int unsigned width,
+                                            input int unsigned pu);
+    for (int unsigned position = 0; position < num_pu; position++) begin
+      if (chain_pu(num_pu, width, position) == pu) return position;
+    end
+    return 0;
+  endfunction
+
+  // link port of a PU towards a mesh neighbour
+  function automatic gn_link_port_e port_to(input int unsigned width, input int unsigned from,
+                                            input int unsigned to);
+    if (to == from + 1 && to / width == from / width) return LinkPortEast;
+    if (to + 1 == from && to / width == from / width) return LinkPortWest;
+    if (to == from + width) return LinkPortSouth;
+    if (to + width == from) return LinkPortNorth;
+    return LinkPortNone;
+  endfunction
+
 
 endpackage

@@ -76,6 +76,12 @@ module gn_cmd_retire
       record_q.err_pu_mask <= head_i.err_pu_mask;
       record_q.cycles      <= head_i.cycles;
       record_q.err_addr    <= 64'(head_i.err_addr);
+      // the link poison of a cancelled collective is no error of its own
+      if (head_i.coll && head_i.status == StatusAborted) begin
+        record_q.err_code    <= ErrNone;
+        record_q.err_pu_mask <= '0;
+        record_q.err_addr    <= '0;
+      end
     end
   end
 
@@ -101,7 +107,14 @@ module gn_cmd_retire
     head_i.signal_amount,
     head_i.fail,
     head_i.fail_pu,
-    head_i.watchdog
+    head_i.watchdog,
+    head_i.members,
+    head_i.committed,
+    head_i.commit,
+    head_i.reached,
+    head_i.err_rank,
+    head_i.wd_fired,
+    head_i.late
   };
 
   // ==========================================================================

@@ -198,6 +198,10 @@ module gn_ctl
   logic                        disp_ready;
   work_t                       disp_work;
   logic        [    MaxPu-1:0] disp_pus;
+  gn_coll_plan_t               disp_plan;
+  logic                        commit;
+  logic        [EntryBits-1:0] commit_id;
+  logic   [LinkCommitBits-1:0] commit_num;
   logic                        cancel;
   logic        [         31:0] cancel_seq;
   logic                        drop_valid;
@@ -254,6 +258,12 @@ module gn_ctl
       .disp_ready_i      (disp_ready),
       .disp_work_o       (disp_work),
       .disp_pus_o        (disp_pus),
+      .disp_plan_o       (disp_plan),
+      .commit_i          (commit),
+      .commit_id_i       (commit_id),
+      .commit_num_i      (commit_num),
+      .coll_active_i     (coll_active_i),
+      .link_ended_i      (link_ended_i),
       .cancel_o          (cancel),
       .cancel_seq_o      (cancel_seq),
       .drop_valid_i      (drop_valid),
@@ -287,6 +297,8 @@ module gn_ctl
       .disp_ready_o(disp_ready),
       .disp_work_i (disp_work),
       .disp_pus_i  (disp_pus),
+      .disp_plan_i (disp_plan),
+      .clear_i     (pu_clear),
       .cancel_i    (cancel),
       .cancel_seq_i(cancel_seq),
       .drop_valid_o(drop_valid),
@@ -297,6 +309,12 @@ module gn_ctl
       .work_o      (work_o),
       .cancel_o    (cancel_o),
       .cancel_seq_o(pu_cancel_seq),
+      .link_cfg_valid_o(link_cfg_valid_o),
+      .link_cfg_o      (link_cfg_o),
+      .link_ended_i    (link_ended_i),
+      .commit_o        (commit),
+      .commit_id_o     (commit_id),
+      .commit_num_o    (commit_num),
       .evt_valid_i (evt_valid_i),
       .evt_i       (evt_i),
       .evt_o       (evt),
@@ -305,13 +323,6 @@ module gn_ctl
 
   assign cancel_seq_o = {NumPu{pu_cancel_seq}};
   assign clear_o = {NumPu{pu_clear}};
-
-  // no collective is committed until the distributor builds router streams
-  assign link_cfg_valid_o = 1'b0;
-  assign link_cfg_o       = '0;
-
-  logic unused_link;
-  assign unused_link = ^{link_ended_i, coll_active_i};
 
   // ==========================================================================
   // Error log, interrupts and counters

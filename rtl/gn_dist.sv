@@ -15,10 +15,12 @@ module gn_dist
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic              disp_valid_i,
-    output logic              disp_ready_o,
-    input  work_t             disp_work_i,
-    input  logic  [MaxPu-1:0] disp_pus_i,
+    input  logic                  disp_valid_i,
+    output logic                  disp_ready_o,
+    input  work_t                 disp_work_i,
+    input  logic         [MaxPu-1:0] disp_pus_i,
+    input  gn_coll_plan_t         disp_plan_i,
+    input  logic                  clear_i,
 
     input  logic                 cancel_i,
     input  logic [         31:0] cancel_seq_i,
@@ -32,6 +34,13 @@ module gn_dist
     output logic  [NumPu-1:0] cancel_o,
     output logic  [     31:0] cancel_seq_o,
 
+    output logic                                   link_cfg_valid_o,
+    output gn_link_cfg_t [NumPu-1:0]               link_cfg_o,
+    input  logic         [NumPu-1:0]               link_ended_i,
+    output logic                                   commit_o,
+    output logic         [EntryBits-1:0]           commit_id_o,
+    output logic         [LinkCommitBits-1:0]      commit_num_o,
+
     input logic [NumPu-1:0] evt_valid_i,
     input evt_t [NumPu-1:0] evt_i,
 
@@ -43,48 +52,146 @@ module gn_dist
   // Held command and per-PU push
   // ==========================================================================
 
-  logic                    held_q;
-  work_t                   work_q;
-  logic        [NumPu-1:0] left_q;
-  logic        [NumPu-1:0] push;
-  logic        [NumPu-1:0] left_next;
-  logic                    drop;
-  logic signed [     31:0] seq_distance;
+  logic                        held_q;
+  work_t                       work_q;
+  logic        [   NumPu-1:0] left_q;
+  logic                        coll_q;
+  gn_coll_plan_t               plan_q;
+  logic                        planned_q;
+  logic        [   NumPu-1:0] push;
+  logic        [   NumPu-1:0] left_next;
+  logic                        drop;
+  logic                        commit;
+  logic signed [        31:0] seq_distance;
+  logic                        disp_coll;
 
   // Wrap-safe age test, because at most a few commands separate the two
   assign seq_distance = signed'(work_q.seq - cancel_seq_i);
   assign drop = held_q && cancel_i && (seq_distance >= 0);
 
+  assign disp_coll = (disp_work_i.opcode == OpReduce) || (disp_work_i.opcode == OpBroadcast) ||
+      (disp_work_i.opcode == OpShift);
+
+  // A collective goes to every queue in one cycle, and only once every router
+  // has ended the previous one, so a drop before it leaves nothing behind.
+  assign commit = held_q && coll_q && planned_q && !drop && (&work_ready_i) && (&link_ended_i);
+
   // A cancelled command is never pushed in the cancel cycle, so every item a
   // PU must cancel is already in its queue when the cancel arrives.
-  assign push = (drop || !held_q) ? '0 : (left_q & work_ready_i);
+  always_comb begin
+    if (drop || !held_q) push = '0;
+    else if (coll_q) push = commit ? left_q : '0;
+    else push = left_q & work_ready_i;
+  end
   assign left_next = left_q & ~push;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= 1'b0;
-      left_q <= '0;
+      held_q    <= 1'b0;
+      left_q    <= '0;
+      coll_q    <= 1'b0;
+      planned_q <= 1'b0;
     end else if (drop) begin
-      held_q <= 1'b0;
-      left_q <= '0;
+      held_q    <= 1'b0;
+      left_q    <= '0;
+      planned_q <= 1'b0;
     end else if (held_q) begin
-      left_q <= left_next;
-      held_q <= (left_next != '0);
+      left_q    <= left_next;
+      held_q    <= (left_next != '0);
+      planned_q <= 1'b1;
     end else if (disp_valid_i) begin
-      held_q <= 1'b1;
-      left_q <= disp_pus_i[NumPu-1:0];
+      held_q    <= 1'b1;
+      left_q    <= disp_pus_i[NumPu-1:0];
+      coll_q    <= disp_coll;
+      planned_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!held_q && disp_valid_i) begin
       work_q <= disp_work_i;
+      plan_q <= disp_plan_i;
     end
   end
 
+  // ==========================================================================
+  // Router streams and commit number
+  // ==========================================================================
+
+  gn_link_stream_t [NumPu-1:0][LinkStreams-1:0] streams;
+  gn_link_stream_t [NumPu-1:0][LinkStreams-1:0] streams_q;
+  logic            [NumPu-1:0]                  member;
+  logic            [NumPu-1:0]                  member_q;
+  logic            [NumPu-1:0]                  root;
+  logic            [NumPu-1:0]                  root_q;
+  logic            [LinkCommitBits-1:0]         commit_count_q;
+  gn_link_op_e                                  link_op;
+  logic            [LinkCommitBits-1:0]         commit_number;
+
+  // The number counts this commit, so the first collective after a reset
+  // carries 1 while every router has ended 0.
+  assign commit_number = commit_count_q + 1'b1;
+
+  for (genvar pu = 0; pu < NumPu; pu++) begin : gen_link
+    gn_dist_link #(
+        .Cfg(Cfg),
+        .Pu (pu)
+    ) u_link (
+        .opcode_i(work_q.opcode),
+        .plan_i  (plan_q),
+        .steps_i (work_q.coll.steps),
+        .stream_o(streams[pu]),
+        .member_o(member[pu]),
+        .root_o  (root[pu])
+    );
+  end
+
+  // streams settle in the cycle after the command is taken
+  always_ff @(posedge clk_i) begin
+    if (held_q && !planned_q) begin
+      streams_q <= streams;
+      member_q  <= member;
+      root_q    <= root;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_count_q <= '0;
+    end else if (clear_i) begin
+      commit_count_q <= '0;
+    end else if (commit) begin
+      commit_count_q <= commit_count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    case (work_q.opcode)
+      OpReduce:    link_op = LinkOpReduce;
+      OpBroadcast: link_op = LinkOpBcast;
+      default:     link_op = LinkOpShift;
+    endcase
+  end
+
+  always_comb begin
+    for (int pu = 0; pu < NumPu; pu++) begin
+      work_o[pu] = work_q;
+      link_cfg_o[pu] = '{op: link_op, commit: commit_number, stream: streams_q[pu]};
+      if (coll_q) begin
+        work_o[pu].coll.link   = link_cfg_o[pu];
+        work_o[pu].coll.member = member_q[pu];
+        work_o[pu].coll.root   = root_q[pu];
+      end
+    end
+  end
+
+  assign link_cfg_valid_o = commit;
+  assign commit_o = commit;
+  assign commit_id_o = work_q.cmd_id;
+  assign commit_num_o = commit_number;
+
   assign disp_ready_o = !held_q;
-  assign work_valid_o = (held_q && !drop) ? left_q : '0;
-  assign work_o = {NumPu{work_q}};
+  assign work_valid_o = (held_q && !drop && (!coll_q || commit)) ? left_q : '0;
   assign cancel_o = {NumPu{cancel_i}};
   assign cancel_seq_o = cancel_seq_i;
   assign idle_o = !held_q;
@@ -112,8 +219,11 @@ module gn_dist
           if (evt_i[pu].cancelled) begin
             gather[entry].cancelled = 1'b1;
           end
-          if (evt_i[pu].error) begin
-            gather[entry].errors[pu] = 1'b1;
+          gather[entry].errors[pu] = evt_i[pu].error;
+          // the lowest PU wins, except that link poison yields to any other code
+          if (evt_i[pu].error && (evt_i[pu].err_code != ErrLinkPoison ||
+                                  gather[entry].err_code == ErrLinkPoison ||
+                                  gather[entry].err_pu == PuNone)) begin
             gather[entry].err_code = evt_i[pu].err_code;
             gather[entry].err_pu = 8'(pu);
             gather[entry].err_addr = evt_i[pu].err_addr;
@@ -148,6 +258,14 @@ module gn_dist
   a_work_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (work_valid_o & ~work_ready_i) != '0 && !cancel_i |=> held_q);
+
+  a_commit_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_q && coll_q |-> work_valid_o == '0 || (commit && work_valid_o == left_q &&
+      left_q == NumPu'((33'd1 << NumPu) - 1)));
+
+  a_commit_ended :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_cfg_valid_o |-> &link_ended_i);
 
   a_pu_set_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

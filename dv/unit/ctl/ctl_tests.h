@@ -11,7 +11,7 @@
 void test_registers() {
   check.equal(tb->read_reg(kRegId), 0x474E4D50, "ID");
   check.equal(tb->read_reg(kRegVersion), 0x00010000, "VERSION");
-  check.equal(tb->read_reg(kRegConfig), 0x02102000 | kPus, "CONFIG");
+  check.equal(tb->read_reg(kRegConfig), (Mesh(kPus).width << 24) | 0x102000 | kPus, "CONFIG");
   check.equal(tb->read_reg(kRegStatus), 0x8, "STATUS after reset");
   check.equal(tb->read_reg(kRegCoalCount), 1, "IRQ_COAL_COUNT after reset");
   check.equal(tb->read_reg(kRegCmdHead), 0, "CMD_HEAD after reset");
@@ -1248,14 +1248,26 @@ void test_ecc_rmw() {
 // Registry
 // ============================================================================
 
+std::vector<std::pair<const char*, std::function<void()>>> all_four_pu_tests();
+
 std::vector<std::pair<const char*, std::function<void()>>> all_tests() {
+  std::vector<std::pair<const char*, std::function<void()>>> tests;
   if (kPus > 4) {
-    return {
+    tests = {
         {"registers", test_registers},
         {"os_split", test_os_split},
         {"gemm_random", test_gemm_random},
     };
+  } else if (kPus < 4) {
+    tests = {{"registers", test_registers}};
+  } else {
+    tests = all_four_pu_tests();
   }
+  for (const auto& test : coll_tests()) tests.push_back(test);
+  return tests;
+}
+
+std::vector<std::pair<const char*, std::function<void()>>> all_four_pu_tests() {
   return {
       {"registers", test_registers},
       {"host_port", test_host_port},

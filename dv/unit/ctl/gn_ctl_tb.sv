@@ -84,7 +84,13 @@ module gn_ctl_tb
     input  logic [NumPu-1:0][ 1:0] perf_rd_beat_i,
     input  logic [NumPu-1:0]       perf_wr_beat_i,
     input  logic [NumPu-1:0]       perf_step_i,
-    input  logic [NumPu-1:0]       perf_ecc_i
+    input  logic [NumPu-1:0]       perf_ecc_i,
+
+    output logic [NumPu-1:0][$bits(gn_coll_t)-1:0]     work_coll_o,
+    output logic                                       link_cfg_valid_o,
+    output logic [NumPu-1:0][$bits(gn_link_cfg_t)-1:0] link_cfg_o,
+    input  logic [NumPu-1:0]                           link_ended_i,
+    input  logic [NumPu-1:0]                           coll_active_i
 );
 
   localparam gn_cfg_t TbCfg = '{
@@ -96,7 +102,7 @@ module gn_ctl_tb
       accbuf_bytes: 65536,
       max_outstanding: 64,
       burst_bytes: 256,
-      mesh_width: 2,
+      mesh_width: (NumPu == 16) ? 4 : 2,
       ring_bytes: 16384,
       num_sem: 32,
       queue_depth: 4,
@@ -126,6 +132,7 @@ module gn_ctl_tb
   gn_work_t     [NumPu-1:0] work;
   gn_pu_evt_t   [NumPu-1:0] evt;
   gn_pu_perf_t  [NumPu-1:0] perf;
+  gn_link_cfg_t [NumPu-1:0] link_cfg;
 
   always_comb begin
     apb_req           = '0;
@@ -201,10 +208,10 @@ module gn_ctl_tb
       .clear_o     (clear_o),
       .perf_i      (perf),
 
-      .link_cfg_valid_o(),
-      .link_cfg_o      (),
-      .link_ended_i    ('1),
-      .coll_active_i   ('0)
+      .link_cfg_valid_o(link_cfg_valid_o),
+      .link_cfg_o      (link_cfg),
+      .link_ended_i    (link_ended_i),
+      .coll_active_i   (coll_active_i)
   );
 
   // ==========================================================================
@@ -242,6 +249,8 @@ module gn_ctl_tb
       work_n_o[pu]      = work[pu].gemm.n;
       work_k_o[pu]      = 32'(work[pu].gemm.k);
       work_y_addr_o[pu] = work[pu].gemm.y_addr;
+      work_coll_o[pu]   = work[pu].coll;
+      link_cfg_o[pu]    = link_cfg[pu];
     end
   end
 

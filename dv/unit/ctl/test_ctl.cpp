@@ -117,6 +117,109 @@ struct Item {
   uint32_t n;
   bool cancelled;
   int remaining;
+  bool coll = false;
+  bool member = false;
+  unsigned commit = 0;
+  unsigned at_head = 0;
+};
+
+// 32-bit lanes of the flat per-PU ports, which are one 64-bit word on two PUs
+inline uint32_t word_at(QData value, unsigned index) { return uint32_t(value >> (32 * index)); }
+template <std::size_t Words>
+uint32_t word_at(const VlWide<Words>& value, unsigned index) {
+  return value[index];
+}
+inline void set_word(QData& value, unsigned index, uint32_t data) {
+  value = (value & ~(0xffffffffull << (32 * index))) | (QData(data) << (32 * index));
+}
+template <std::size_t Words>
+void set_word(VlWide<Words>& value, unsigned index, uint32_t data) {
+  value[index] = data;
+}
+
+// Bit fields of the flat collective ports (gn_link_cfg_t and gn_coll_t)
+template <typename Wide>
+uint64_t field(const Wide& wide, unsigned lsb, unsigned width) {
+  uint64_t value = 0;
+  for (unsigned i = 0; i < width; ++i) {
+    const unsigned bit = lsb + i;
+    value |= uint64_t((wide[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+constexpr unsigned kLinkCfgBits = 45;
+constexpr unsigned kCollBits = 312;
+
+struct LinkCfg {
+  unsigned op = 0, commit = 0;
+  StreamCfg stream[3];
+};
+
+template <typename Wide>
+LinkCfg link_cfg_at(const Wide& wide, unsigned base) {
+  LinkCfg cfg;
+  for (unsigned s = 0; s < 3; ++s) {
+    const unsigned lsb = base + 13 * s;
+    cfg.stream[s].blocks = field(wide, lsb, 4);
+    cfg.stream[s].out = field(wide, lsb + 4, 3);
+    cfg.stream[s].in = field(wide, lsb + 7, 3);
+    cfg.stream[s].role = field(wide, lsb + 10, 3);
+  }
+  cfg.commit = field(wide, base + 39, 3);
+  cfg.op = field(wide, base + 42, 3);
+  return cfg;
+}
+
+struct WorkColl {
+  LinkCfg link;
+  bool member = false, root = false;
+  CollFields fields;
+};
+
+template <typename Wide>
+WorkColl work_coll_at(const Wide& wide, unsigned pu) {
+  const unsigned base = pu * kCollBits;
+  WorkColl coll;
+  coll.fields.dst_step = field(wide, base + 0, 32);
+  coll.fields.dst_stride = field(wide, base + 32, 32);
+  coll.fields.src_stride = field(wide, base + 64, 32);
+  coll.fields.dst = field(wide, base + 96, 32);
+  coll.fields.src = field(wide, base + 128, 32);
+  coll.fields.out_scale = field(wide, base + 160, 32);
+  coll.fields.scale = field(wide, base + 192, 32);
+  coll.fields.out_fmt = field(wide, base + 224, 3);
+  coll.fields.dtype = field(wide, base + 227, 2);
+  coll.fields.steps = field(wide, base + 229, 4);
+  coll.fields.width = field(wide, base + 233, 16);
+  coll.fields.rows = field(wide, base + 249, 16);
+  coll.root = field(wide, base + 265, 1);
+  coll.member = field(wide, base + 266, 1);
+  coll.link = link_cfg_at(wide, base + 267);
+  return coll;
+}
+
+// One commit as seen at the control ports
+struct Commit {
+  uint64_t cycle = 0;
+  uint32_t seq = 0;
+  uint8_t opcode = 0;
+  unsigned number = 0;
+  std::vector<LinkCfg> link;
+  std::vector<WorkColl> work;
+  unsigned started = 0;
+  uint64_t all_started = 0;
+  uint64_t last_start = 0;
+};
+
+// Router stand-in: ended_o drops in the cycle after the commit and rises
+// once every PU has reached its item and a random delay has passed
+struct Router {
+  bool active = false;
+  bool hold = false;
+  unsigned ended_count = 0;
+  unsigned delay = 0;
+  int commit = -1;
 };
 
 struct Pushed {
@@ -152,6 +255,7 @@ struct PuModel {
   uint32_t event_addr = 0;
   bool event_error = false;
   bool event_unsupported = false;
+  unsigned start_delay = 2;  // cycles as head before a collective item is active
 };
 
 // ============================================================================
@@ -169,6 +273,11 @@ struct Tb {
   std::vector<Pushed> pushed;
   std::vector<EventSeen> events;
   std::vector<uint32_t> cancels;
+  Router router[kPus];
+  std::vector<Commit> commits;
+  unsigned commit_count = 0;
+  unsigned router_min = 3, router_max = 20;
+  uint64_t ended_low_cycles = 0;
   std::vector<uint64_t> cancel_cycles;
   unsigned clears = 0;
   int assertions_expected = 0;
@@ -228,8 +337,19 @@ struct Tb {
       }
       reinterpret_cast<uint8_t*>(&top->evt_id_i)[p] = model.event_item.id;
       reinterpret_cast<uint8_t*>(&top->evt_code_i)[p] = model.event_code;
-      top->evt_addr_i[p] = model.event_addr;
+      set_word(top->evt_addr_i, p, model.event_addr);
     }
+    uint32_t ended = 0, active = 0;
+    for (unsigned p = 0; p < kPus; ++p) {
+      if (!router[p].active) ended |= 1u << p;
+      const PuModel& model = pu[p];
+      if (!model.queue.empty() && model.queue.front().coll &&
+          model.queue.front().at_head >= model.start_delay)
+        active |= 1u << p;
+    }
+    top->link_ended_i = ended;
+    top->coll_active_i = active;
+    if (ended != kAllPus) ended_low_cycles++;
     top->evt_valid_i = evt_valid;
     top->evt_error_i = evt_error;
     top->evt_unsupported_i = evt_unsup;
@@ -264,14 +384,50 @@ struct Tb {
   }
 
   void update_models() {
+    // commit of a collective
+    if (top->link_cfg_valid_o) {
+      Commit commit;
+      commit.cycle = cycle;
+      commit.seq = word_at(top->work_seq_o, 0);
+      commit.opcode = reinterpret_cast<uint8_t*>(&top->work_opcode_o)[0];
+      check.equal(top->link_ended_i, kAllPus, "commit only with every router ended");
+      check.equal(top->work_valid_o, kAllPus, "commit pushes every PU");
+      check.equal(top->work_ready_i, kAllPus, "commit only with room in every queue");
+      commit_count = (commit_count + 1) % 8;
+      for (unsigned p = 0; p < kPus; ++p) {
+        commit.link.push_back(link_cfg_at(top->link_cfg_o, p * kLinkCfgBits));
+        commit.work.push_back(work_coll_at(top->work_coll_o, p));
+        const WorkColl& work = commit.work.back();
+        check.equal(work.link.commit, commit.link.back().commit, "work item carries the commit");
+        check.expect(work.link.stream[0] == commit.link.back().stream[0] &&
+                         work.link.stream[1] == commit.link.back().stream[1] &&
+                         work.link.stream[2] == commit.link.back().stream[2],
+                     "work item carries the router streams");
+        check.equal(word_at(top->work_seq_o, p), commit.seq, "one command in a commit");
+        router[p].active = true;
+        router[p].commit = int(commits.size());
+        router[p].delay = router_min + rng() % (router_max - router_min + 1);
+      }
+      commit.number = commit.link[0].commit;
+      check.equal(commit.number, commit_count, "commit number counts commits modulo 8");
+      commits.push_back(commit);
+    }
+
     // pushes
     for (unsigned p = 0; p < kPus; ++p) {
       if (((top->work_valid_o >> p) & 1) && pu[p].ready) {
         Item item;
         item.id = reinterpret_cast<uint8_t*>(&top->work_id_o)[p];
-        item.seq = top->work_seq_o[p];
-        item.n = top->work_n_o[p];
+        item.seq = word_at(top->work_seq_o, p);
+        item.n = word_at(top->work_n_o, p);
         item.cancelled = false;
+        item.coll = is_collective(reinterpret_cast<uint8_t*>(&top->work_opcode_o)[p]);
+        if (item.coll) {
+          check.expect(top->link_cfg_valid_o, "collective item pushed only at a commit");
+          const WorkColl work = work_coll_at(top->work_coll_o, p);
+          item.member = work.member;
+          item.commit = work.link.commit;
+        }
         const int span = pu[p].latency_max - pu[p].latency_min + 1;
         item.remaining = pu[p].latency_min + int(rng() % span);
         pu[p].queue.push_back(item);
@@ -283,7 +439,7 @@ struct Tb {
   void sample_cancel() {
     for (unsigned p = 0; p < kPus; ++p) {
       if ((top->cancel_o >> p) & 1) {
-        const uint32_t from = top->cancel_seq_o[p];
+        const uint32_t from = word_at(top->cancel_seq_o, p);
         if (p == 0) {
           cancels.push_back(from);
           cancel_cycles.push_back(cycle);
@@ -301,8 +457,26 @@ struct Tb {
     if (top->clear_o) {
       clears++;
       for (unsigned p = 0; p < kPus; ++p) {
+        check.expect(!router[p].active, "engine reset clears only ended routers");
+        router[p].ended_count = 0;
+      }
+      commit_count = 0;
+      for (unsigned p = 0; p < kPus; ++p) {
         check.expect(pu[p].queue.empty(), "clear only while the PU is idle");
         pu[p].queue.clear();
+      }
+    }
+  }
+
+  void advance_routers() {
+    for (unsigned p = 0; p < kPus; ++p) {
+      Router& link = router[p];
+      if (!link.active || link.hold) continue;
+      const Commit& commit = commits[link.commit];
+      if (commit.started != kAllPus) continue;
+      if (cycle >= commit.cycle + 2 && cycle >= commit.all_started + link.delay) {
+        link.active = false;
+        link.ended_count = (link.ended_count + 1) % 8;
       }
     }
   }
@@ -313,7 +487,20 @@ struct Tb {
       model.event_valid = false;
       if (model.queue.empty()) continue;
       Item& head = model.queue.front();
-      const bool hang = model.hangs.count(head.seq) && !head.cancelled;
+      head.at_head++;
+      for (auto commit = commits.rbegin(); head.coll && commit != commits.rend(); ++commit) {
+        if (commit->seq != head.seq) continue;
+        if (!((commit->started >> p) & 1)) {
+          commit->started |= 1u << p;
+          commit->last_start = cycle;
+          if (commit->started == kAllPus) commit->all_started = cycle;
+        }
+        break;
+      }
+      // A forward-only item finishes once its router has ended its commit.
+      const bool forward_wait =
+          head.coll && !head.member && ((router[p].ended_count - head.commit + 8) % 8) >= 4;
+      const bool hang = (model.hangs.count(head.seq) && !head.cancelled) || forward_wait;
       if (!hang && --head.remaining <= 0) {
         model.event_valid = true;
         model.event_item = head;
@@ -383,6 +570,7 @@ struct Tb {
     top->eval();
     context->timeInc(1);
     advance_pus();
+    advance_routers();
     cycle++;
     if (on_cycle) on_cycle();
     if (budget && cycle > budget && !timed_out) {
@@ -417,6 +605,12 @@ struct Tb {
     perf_ecc = 0;
     pushed.clear();
     events.clear();
+    for (auto& link : router) link = Router{};
+    commits.clear();
+    commit_count = 0;
+    router_min = 3;
+    router_max = 20;
+    ended_low_cycles = 0;
     cancels.clear();
     cancel_cycles.clear();
     clears = 0;
@@ -705,6 +899,7 @@ std::string name_of(const char* prefix, unsigned index) {
 // Tests
 // ============================================================================
 
+#include "ctl_coll_tests.h"
 #include "ctl_tests.h"
 
 int main(int argc, char** argv) {

@@ -10,6 +10,7 @@ CTL_SOURCES := $(RTL_DIR)/gn_pkg.sv $(RTL_DIR)/gn_sram_1rw.sv $(RTL_DIR)/gn_secd
                $(RTL_DIR)/gn_secded_dec.sv $(RTL_DIR)/gn_fifo.sv $(RTL_DIR)/gn_rst_sync.sv \
                $(shell sed 's|^rtl/|$(RTL_DIR)/|' $(RTL_DIR)/gn_ctl.f)
 CTL_TB      := $(CTL_DV)/gn_ctl_tb.sv $(CTL_DV)/test_ctl.cpp $(CTL_DV)/ctl_tests.h \
+               $(CTL_DV)/ctl_coll_tests.h \
                $(CTL_DV)/ctl_model.h $(CTL_DV)/ctl_public.vlt
 # The models are small and the run is short, so they are compiled without
 # optimization to keep the two builds quick.
@@ -20,7 +21,8 @@ CTL_RUN     := +verilator+rand+reset+2 +verilator+seed+11
 
 .PHONY: test-ctl
 
-# four PUs for the full test list, sixteen for placement
+# four PUs for the full test list, sixteen for placement and the 4x4 chain,
+# two for the one-row mesh
 $(CTL_BUILD)/pu4/Vgn_ctl_tb: $(CTL_SOURCES) $(CTL_TB)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(CTL_VFLAGS) --Mdir $(CTL_BUILD)/pu4 -GNumPu=4 -CFLAGS -DCTL_PUS=4 \
@@ -31,9 +33,15 @@ $(CTL_BUILD)/pu16/Vgn_ctl_tb: $(CTL_SOURCES) $(CTL_TB)
 	$(VERILATOR) $(CTL_VFLAGS) --Mdir $(CTL_BUILD)/pu16 -GNumPu=16 -CFLAGS -DCTL_PUS=16 \
 	    $(CTL_DV)/ctl_public.vlt $(CTL_SOURCES) $(CTL_DV)/gn_ctl_tb.sv $(CTL_DV)/test_ctl.cpp
 
-test-ctl: $(CTL_BUILD)/pu4/Vgn_ctl_tb $(CTL_BUILD)/pu16/Vgn_ctl_tb
+$(CTL_BUILD)/pu2/Vgn_ctl_tb: $(CTL_SOURCES) $(CTL_TB)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(CTL_VFLAGS) --Mdir $(CTL_BUILD)/pu2 -GNumPu=2 -CFLAGS -DCTL_PUS=2 \
+	    $(CTL_DV)/ctl_public.vlt $(CTL_SOURCES) $(CTL_DV)/gn_ctl_tb.sv $(CTL_DV)/test_ctl.cpp
+
+test-ctl: $(CTL_BUILD)/pu4/Vgn_ctl_tb $(CTL_BUILD)/pu16/Vgn_ctl_tb $(CTL_BUILD)/pu2/Vgn_ctl_tb
 	status=0; \
 	$(CTL_BUILD)/pu4/Vgn_ctl_tb $(CTL_RUN) || status=1; \
+	$(CTL_BUILD)/pu2/Vgn_ctl_tb $(CTL_RUN) || status=1; \
 	$(CTL_BUILD)/pu16/Vgn_ctl_tb $(CTL_RUN) || status=1; \
 	exit $$status
 
