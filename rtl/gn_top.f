@@ -41,6 +41,7 @@ rtl/gn_cmd_fetch.sv
 rtl/gn_cmd_sem.sv
 rtl/gn_cmd_retire.sv
 rtl/gn_cmd.sv
+rtl/gn_dist_link.sv
 rtl/gn_dist.sv
 rtl/gn_regs.sv
 rtl/gn_errlog.sv

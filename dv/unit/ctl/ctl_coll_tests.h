@@ -159,6 +159,45 @@ std::vector<CollCase> config_cases() {
   return cases;
 }
 
+// The worked examples of the stream table, typed in role by role
+void check_worked_examples() {
+  if (kPus == 16) {
+    const Slot slot = make_reduce(0xC800, 0x000F, block_8x1024(0));
+    const uint32_t seq = tb->cpl_index;
+    expect_ok(slot, "worked example");
+    const Commit* commit = commit_of(seq);
+    if (!check.expect(commit != nullptr, "worked example committed")) return;
+    std::vector<uint8_t> down(16, kForward), up(16, kIdle);
+    down[1] = kSource;
+    down[2] = down[3] = kAdd;
+    down[0] = kAddSink;
+    up[3] = kSource;
+    up[2] = up[1] = kAdd;
+    up[0] = kAddSink;
+    for (unsigned p = 0; p < 16; ++p) {
+      check.equal(commit->link[p].stream[0].role, down[p], name_of("worked example stream 0 PU", p));
+      check.equal(commit->link[p].stream[1].role, up[p], name_of("worked example stream 1 PU", p));
+      check.equal(commit->link[p].stream[2].role, kIdle, name_of("worked example stream 2 PU", p));
+    }
+    check.equal(commit->link[1].stream[0].out, kEast, "PU 1 sends east");
+    check.equal(commit->link[4].stream[0].out, kNorth, "PU 4 sends north to PU 0");
+    check.equal(commit->link[0].stream[0].in, kSouth, "ROOT 0 takes stream 0 from the south");
+    check.equal(commit->link[0].stream[1].in, kEast, "ROOT 0 takes stream 1 from the east");
+  } else if (kPus == 2) {
+    const Slot slot = make_reduce(0xC801, 0x3, block_8x1024(1));
+    const uint32_t seq = tb->cpl_index;
+    expect_ok(slot, "two-PU example");
+    const Commit* commit = commit_of(seq);
+    if (!check.expect(commit != nullptr, "two-PU example committed")) return;
+    for (unsigned s = 0; s < 2; ++s) {
+      check.expect(commit->link[0].stream[s] == StreamCfg{kSource, kNone, kEast, 1},
+                   name_of("two-PU source stream", s));
+      check.expect(commit->link[1].stream[s] == StreamCfg{kAddSink, kWest, kNone, 1},
+                   name_of("two-PU ROOT stream", s));
+    }
+  }
+}
+
 void test_coll_config() {
   tb->setup();
   for (auto& model : tb->pu) model.latency_min = 5, model.latency_max = 40;
@@ -170,6 +209,7 @@ void test_coll_config() {
     check_commit(item.slot, seq, item.name);
   }
   check.equal(tb->events.size(), tb->pushed.size(), "one event per work item");
+  check_worked_examples();
 }
 
 // ============================================================================
