@@ -95,7 +95,7 @@ Unit                   Modules                                      Per      Fun
 Ring memory            ``gn_ring``                                  block    16 KB ring memory, host AXI port, fetch and record ports
 Command processor      ``gn_cmd``, ``gn_cmd_*``                     block    Fetch, decode, semaphores, in-flight table, retire,
                                                                              watchdog, abort, engine reset
-Distributor            ``gn_dist``                                  block    Placement and per-PU work queues
+Distributor            ``gn_dist``, ``gn_dist_link``                block    Placement, per-PU work queues, router streams
 Registers              ``gn_regs``, ``gn_errlog``, ``gn_irq``,      block    APB registers, error log, interrupts and MSI,
                        ``gn_perf``                                           performance counters
 Stream DMA             ``gn_dma``, ``gn_dma_*``                     PU       Descriptor walk, read trackers, landing, write
@@ -645,8 +645,8 @@ A collective is committed when the distributor pushes its work items into
 every PU queue in one cycle and, in the same cycle, drives ``cfg_valid_i``
 and each router's ``gn_link_cfg_t``. It commits only when every queue has a
 free slot and every router asserts ``ended_o``. The configuration holds the
-operation, the commit number (``commit``, the commit count modulo 8, whose bit
-0 is the epoch of the flits) and the three streams. A router takes its
+operation, the commit number (``commit``, the commit count modulo 8 including
+this commit, whose bit 0 is the epoch of the flits) and the three streams. A router takes its
 streams at the commit, not when its PU reaches the work item, so a Forward
 stream never waits for its PU. Roles that use local data (Source, Add, Copy,
 Sink, AddSink, Loop) wait for the PU to reach its item, and the flits that

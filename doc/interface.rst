@@ -473,9 +473,8 @@ sense of section 10.
   above 5.
 * For GEMM with OS-S over ``P`` PUs, N is not a multiple of ``P``.
 
-The rules below apply to REDUCE, BROADCAST and SHIFT once the link router is
-built. In this release their bodies are not checked (section 9). Such a
-command is illegal when any of the following holds.
+A REDUCE, BROADCAST or SHIFT command is illegal when any of the following
+holds.
 
 * PU_MASK is zero or names a PU at or above ``num_pu``.
 * DATAFLOW or POLICY is nonzero.
@@ -680,8 +679,8 @@ resource.
      - The reset completes only after each committed collective has ended on every router, with poisoned flits and no HBM traffic from the cancelled items. The routers are then reset with empty link buffers and full credit counters.
    * - ``rst_ni`` during a collective
      - Every link buffer is emptied and every credit counter filled in the same cycle on every router. The collective is lost with the other in-flight commands.
-   * - Nonzero body words of ATTENTION, VECTOR, REDUCE, BROADCAST, SHIFT and MOE
-     - Not checked in this release. These commands complete UNSUPPORTED whatever their body holds. The rules of section 6.5 apply to the collectives once the link router is built.
+   * - Nonzero body words of ATTENTION, VECTOR and MOE
+     - Not checked in this release. These commands complete UNSUPPORTED whatever their body holds.
 
 8 GEMM
 ======
@@ -835,14 +834,18 @@ The opcodes in this section are decoded, and a command with one of them and a
 legal header completes with status UNSUPPORTED and error code 0 without
 touching HBM or a link. Its header fields (semaphores, IRQ, TAG) act as for
 any other command, and since it does not retire OK its SEM_SIGNAL amount is
-not added. In this release the body words of these commands are not checked.
+not added. In this release the body words of ATTENTION, VECTOR and MOE are
+not checked.
 
 The bodies of the three collectives, REDUCE, BROADCAST and SHIFT, are final.
 Sections 9.3 to 9.5 give them together with their results, and sections 6.5,
-7.3 and 12.1 give the legality rules, ordering rules and cycle bounds that
-will apply to them once the link router is built. Until then a test must
-expect UNSUPPORTED for them. The bodies of ATTENTION, VECTOR and MOE will be
-defined when those commands are built.
+7.3 and 12.1 give the legality rules, ordering rules and cycle bounds. A
+collective is checked by the rules of section 6.5 and committed to every PU
+as described below. Until the link router and the collective unit of the PU
+are built, every PU reports its item of a collective unsupported without
+touching HBM or a link, so a legal collective completes UNSUPPORTED and an
+illegal one FAILED with ILLEGAL_CMD. The bodies of ATTENTION, VECTOR and MOE
+will be defined when those commands are built.
 
 The rules below are common to the three collectives.
 
@@ -881,8 +884,10 @@ has passed its last flit and every credit of its output channels is back. At
 most one collective therefore has flits on the links, and collectives run in
 ring order.
 
-Each commit carries a commit number, the count of commits modulo 8, and every
-router counts modulo 8 the collectives that have ended on it. The work item of
+Each commit carries a commit number, the count of commits modulo 8 including
+this one, and every router counts modulo 8 the collectives that have ended on
+it. The first collective after ``rst_ni`` or an engine reset therefore
+carries 1, and it has ended on a router whose count has reached its number. The work item of
 a PU that is not a member is forward-only. It finishes as soon as its router
 has ended the collective of its commit number, even when later collectives
 have been committed since. A forward-only item that waited for the router to
@@ -924,7 +929,10 @@ with code 0x07 as an error of PU 0xFF, so in the rule above an HBM or ECC error
 of any PU takes precedence and link poison does not. Every PU whose item has
 not finished is then cancelled and puts its local sources and sinks into
 poison mode, the streams run to their last flits, and the record is pushed
-when the collective retires.
+when the collective retires. The watchdog keeps running after a PU has
+reported an error for the collective. Its expiry then cancels the unfinished
+items in the same way, sets STATUS.ERR_HALT again and aborts every later
+command, and ERR_CODE follows the rule above, but no second record is pushed.
 
 An engine reset lets every committed collective end before it resets the PUs.
 The items of committed collectives are not dropped from the queues but run as

@@ -22,7 +22,7 @@ user sees.
    * - Feature
      - Reason and visible effect
    * - Link router and interconnect
-     - Next stage of the build order. The REDUCE, BROADCAST and SHIFT bodies, the link router, its roles, credits, commit numbers, poison and watchdog rules are specified (interface specification, sections 9 and 12.1, and the microarchitecture, section 8), but no RTL exists. REDUCE, BROADCAST and SHIFT complete UNSUPPORTED.
+     - Next stage of the build order. The REDUCE, BROADCAST and SHIFT bodies, the link router, its roles, credits, commit numbers, poison and watchdog rules are specified (interface specification, sections 9 and 12.1, and the microarchitecture, section 8). The control side is built: it checks the bodies, plans every router's streams, commits each collective to every PU, merges collective errors and runs their watchdog. The router and the collective unit of the PU are not built, so ``gn_top`` holds every ``ended_o`` high and every PU active signal low, every PU reports its collective item unsupported, and a legal collective completes UNSUPPORTED.
    * - ATTENTION
      - Needs the vector operators and the link router. ATTENTION completes UNSUPPORTED.
    * - Vector operators beyond the GEMM epilogue
@@ -96,8 +96,14 @@ The checks below are missing or limited in this release.
      - To finish within five minutes it leaves out the engine reset, interrupts, the watchdog and NOP, and uses two-deep queues and a one-record completion ring. Its header lists every cut.
    * - The link model is cut down
      - It leaves out payload values, the 16-router ring, the two-PU shared channel and stream bit, mesh shapes, the read side that feeds a router, more than one queued forward-only item and more than one failure per collective, commit numbers modulo 8, and ``rst_ni``. It runs in about three minutes (1,567,327 states, ``make model-link``).
-   * - Collective tests are planned only
-     - The test plan lists the collective cases (section 5.1), and none is written, because the RTL does not exist.
+   * - Top-level collective tests are planned only
+     - The test plan lists the top-level collective cases (section 5.1), and none is written, because the router and the collective unit of the PU do not exist. The control side is tested alone with PU and router stand-ins (test plan, section 4.1).
+   * - The four-PU control test uses a 2x2 mesh
+     - The specification gives the chain of ``GnCfgFull`` and of the two-PU configurations only. The distributor builds the chain by one rule for every mesh with one row of two PUs or an even number of rows, which gives both specified chains and 0-1-3-2 on 2x2, and the four-PU build of test-ctl relies on that. An elaboration check stops any other mesh shape.
+   * - The collective control logic is not timed
+     - ``make synth`` has not been run on ``gn_ctl`` since the collectives were added. The range check of a collective multiplies ROWS by a 32-bit stride in one decode stage, the stream planner is a cycle of logic from the decoded plan to a register per PU, and the event gathering now ranks link poison below other codes in its PU chain.
+   * - The start of a collective's watchdog depends on the PU active signal
+     - The command processor marks a member as started when the PU's active signal is high while the PU's count of finished collective items is one below the item's commit number. An item that is active for a single cycle right after the previous collective item of that PU, before that item's event has passed the distributor's register, is not seen, and its member then counts as started only when its own event arrives. Found by reading, not provoked.
    * - Verilator lints the 16-PU top hierarchically
      - A flat ``--lint-only`` of ``gn_top`` passed 11 GB after 259 s and was stopped. ``make lint`` therefore runs ``-Wall`` as a hierarchical verilation with ``gn_pu_tile`` as the block and compiles no C++ (96 s, 2.8 GB). Every module is checked, the tile once with ``GnCfgFull``.
    * - ``make elab`` reads the PU tile once per top
@@ -131,9 +137,11 @@ The checks below are missing or limited in this release.
    * - Descriptor, write-piece and vector-core inputs are withdrawn on a stop
      - The DMA and the vector core accept it, but it departs from the rule that a stalled request is held.
    * - Items of a failed command are not watched
-     - After a PU error the other items of the command keep running, but the watchdog no longer covers them. A hang among them keeps the block busy until an engine reset.
+     - After a PU error the other items of a command that is not a collective keep running, but the watchdog no longer covers them. A hang among them keeps the block busy until an engine reset.
    * - The error record waits for the failed command's items
-     - STATUS.ERR_HALT is set at the failure, and the error record and IRQ_STATUS.ERROR follow when every item of the command has reported. A new failure after CLEAR_ERROR, or an engine reset, pushes a waiting record early with the lowest PU seen so far.
+     - STATUS.ERR_HALT is set at the failure, and the error record and IRQ_STATUS.ERROR follow when every item of the command has reported, for a collective when it retires. A new failure after CLEAR_ERROR, or an engine reset, pushes a waiting record early with the lowest PU seen so far, or for a collective with the fields merged so far.
+   * - A watchdog expiry after a collective's first error halts the ring again
+     - The expiry cancels the collective's unfinished items through the same abort as a first failure, so it sets STATUS.ERR_HALT even when software has written CLEAR_ERROR since, and aborts the commands fetched after it, which wait behind the collective on every PU. It pushes no second record (interface specification, section 9).
    * - OS drains have priority in the accumulator buffer
      - Port 0 carries the input-stationary drain, which cannot stall, and the output-stationary drain, so both have priority, although the architecture puts drains below streams that cannot stall. A round-robin client waits up to 41 cycles behind a 32-row drain.
    * - Tres assumes both pseudo-channels

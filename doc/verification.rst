@@ -169,7 +169,7 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - make model-link (covers of the model)
    * - CP29
      - REDUCE to every ROOT position, over all PUs and over subsets, and on the two-PU ring
-     - ``reduce_every_root``, ``reduce_subsets``, ``reduce_two_pu`` (not yet written)
+     - ``reduce_every_root``, ``reduce_subsets``, ``reduce_two_pu`` (not yet written); router streams alone in ``coll_config`` (test-ctl)
    * - CP30
      - Collective blocks that are not a multiple of the flit, and REDUCE rows that start on either pseudo-channel
      - ``collective_ragged`` (not yet written)
@@ -178,7 +178,7 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``reduce_slverr_mid``, ``allgather_slverr_mid`` (not yet written), make model-link
    * - CP32
      - Abort with a committed collective in flight, and engine reset in mid-collective
-     - ``abort_after_commit``, ``engine_reset_mid_collective``, ``engine_reset_at_collective_end`` (not yet written), make model-link
+     - ``abort_after_commit``, ``engine_reset_mid_collective``, ``engine_reset_at_collective_end`` (not yet written), make model-link; the control side in ``coll_abort_before_commit``, ``coll_abort_after_commit`` and ``coll_eng_reset`` (test-ctl)
    * - CP33
      - A collective commits in the cycle after the previous one ends on every router, with changed roles
      - ``back_to_back_collectives``, ``subset_reduce_then_allgather`` (not yet written)
@@ -190,7 +190,7 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``perf_reduce`` (not yet written)
    * - CP36
      - A collective committed while a non-member PU has not yet reached its forward-only item of the previous one
-     - ``collective_behind_forward_item`` (not yet written), make model-link
+     - ``collective_behind_forward_item`` (not yet written), make model-link; the commit against ``ended_o`` in ``coll_commit`` (test-ctl)
    * - CP37
      - REDUCE with one direction empty, and both streams interleaved on the two-PU channel
      - ``reduce_one_direction``, ``reduce_two_pu_interleave`` (not yet written)
@@ -199,7 +199,7 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``collective_short_rows``, ``allgather_cut_through`` (not yet written)
    * - CP39
      - Watchdog expiry, two HBM errors on different PUs and an ABORTED record of a collective
-     - ``collective_watchdog``, ``collective_two_errors`` (not yet written)
+     - ``collective_watchdog``, ``collective_two_errors`` (not yet written); the control side in ``coll_watchdog`` and ``coll_error_merge`` (test-ctl)
    * - CP40
      - Poison from the middle of a passed-on block, and ``ended_o`` timing at the commit
      - ``allgather_poison_mid_block``, ``collective_ended_timing`` (not yet written)
@@ -237,7 +237,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Seven directed shapes, three random batches of twelve items (those whose panels are not whole bursts must complete UNSUPPORTED) and a cancel, both dataflows, INT8 and FP8, every output format, within the cycle bound
    * - test-ctl
      - Ring, command processor, distributor, registers, error log, interrupts
-     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``errlog_overflow``, ``watchdog``, ``engine_reset``, ``reset_midtraffic``, ``gemm_random``
+     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``errlog_overflow``, ``watchdog``, ``engine_reset``, ``reset_midtraffic``, ``gemm_random``, and the collective cases below
    * - test-swhdr
      - Register header
      - Compile-time checks of every offset and record field against the values of the specification, and run-time checks of every register offset, opcode, code and packed field position against ``gn_pkg``, plus the byte images of a command slot and a completion record
@@ -247,6 +247,48 @@ Each unit test lives in its own folder and builds into its own folder under
    * - test-py
      - Reference model
      - NumPy and ml-dtypes check of the model's FP8 decoding and encoding and of its GEMM results
+
+4.1 Collective control tests
+----------------------------
+
+The control test checks the control side of REDUCE, BROADCAST and SHIFT with
+PU and router stand-ins in C++. It runs in three builds of ``gn_ctl``: four
+PUs on a 2x2 mesh, sixteen PUs on the 4x4 mesh of ``GnCfgFull`` and two PUs
+in one row. The 2x2 mesh is a testbench configuration, whose chain 0-1-3-2
+follows the construction of the 4x4 chain. The PU stand-in raises its active
+signal a few cycles after a collective item reaches the head of its queue,
+finishes a forward-only item once its router has ended the item's commit
+number, and can hang, fail or report link poison. The router stand-in drops
+``ended_o`` in the cycle after the commit and raises it once every PU has
+reached its item and a random delay has passed, and a test can hold it. The
+expected streams are computed in the test by walking each path of the stream
+table of the Microarchitecture (section 8.4) on the chain, and the worked
+examples of that table are typed in role by role.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Checks
+   * - ``coll_config``
+     - Streams, member, root and shared fields on every PU for REDUCE to every ROOT, subsets with forwarding non-members, two-member and one-member REDUCE, REDUCE with one direction empty, BROADCAST from every PU and from a chain end, and SHIFT for TOPO 0, 1 and 2 in both directions
+   * - ``coll_rules``
+     - Every legality rule of the interface specification (section 6.5) alone, and the legal forms at each limit, with the model's verdict checked against the case
+   * - ``coll_commit``
+     - The commit within 64 cycles of CMD_TAIL on an idle block, a held router and a full queue holding the commit for every PU, commit numbers modulo 8, and no commit in the cycle after a commit
+   * - ``coll_abort_before_commit``
+     - A collective held by a full queue is dropped whole by an earlier failure and retires ABORTED with zero error fields
+   * - ``coll_abort_after_commit``
+     - A committed collective cancelled by an earlier failure runs its items, reports link poison, and retires ABORTED with zero error fields and no record of its own
+   * - ``coll_error_merge``
+     - HBM errors and link poison on several PUs in different orders: ERR_CODE, ERR_ADDR and the record PU by the merge rule, every reporting PU in ERR_PU_MASK, the cancel at the first report and the record at the retire
+   * - ``coll_watchdog``
+     - No expiry for time queued behind a GEMM, expiry counted from the last member's start with its own items cancelled, a queued non-member that does not delay the start, and an expiry after an HBM error that keeps the HBM code
+   * - ``coll_eng_reset``
+     - The engine reset waits for a router that has not ended, drops a collective held before its commit, and restarts the commit count
+   * - ``coll_random``
+     - Random collectives among GEMMs and barriers with queue backpressure and random router delays, every record OK in ring order and every commit in ring order with the model's streams
 
 5 Top-level tests
 =================

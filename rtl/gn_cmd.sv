@@ -588,6 +588,9 @@ module gn_cmd
   logic       log_push;
   logic [7:0] log_pu;
   logic       cancel_self;
+  logic       log_retire;
+
+  assign log_retire = retire_o && (head_id_q == log_id_q);
 
   // a watchdog expiry also cancels the items of its own command
   assign cancel_self = (entries_q[abort_id].fail_pu == PuNone) ||
@@ -597,8 +600,11 @@ module gn_cmd
   // names the lowest PU that failed. A newer failure or an engine reset pushes
   // a waiting record at once, so the log keeps the order of the failures.
   assign log_new = (abort_now && !entries_q[abort_id].late) || illegal_now;
-  assign log_push  = log_wait_q && (log_new || (entries_q[log_id_q].fail_pu == PuNone &&
-      !entries_q[log_id_q].coll) || (entries_q[log_id_q].pending == '0) || (eng_q != EngIdle));
+  // A collective's record waits for its retire, because its fields are
+  // merged from every PU's report.
+  assign log_push  = log_wait_q && (log_new || (entries_q[log_id_q].coll ? log_retire :
+      ((entries_q[log_id_q].fail_pu == PuNone) || (entries_q[log_id_q].pending == '0))) ||
+      (eng_q != EngIdle));
 
   always_comb begin
     log_pu = entries_q[log_id_q].fail_pu;

@@ -664,14 +664,16 @@ void test_coll_error_merge() {
     unsigned mask = 0;
     for (const auto& [pu, fault] : item.faults) mask |= 1u << pu;
 
-    vpiHandle error_strobe;
-    uint64_t pushed_at = 0;
-    if (signal_handle("error", &error_strobe)) {
+    vpiHandle error_strobe, retire_strobe;
+    uint64_t pushed_at = 0, retired_at = 0;
+    if (signal_handle("error", &error_strobe) && signal_handle("retire", &retire_strobe)) {
       tb->on_cycle = [&] {
         s_vpi_value value;
         value.format = vpiIntVal;
         vpi_get_value(error_strobe, &value);
         if (value.value.integer && pushed_at == 0) pushed_at = tb->cycle;
+        vpi_get_value(retire_strobe, &value);
+        if (value.value.integer && retired_at == 0) retired_at = tb->cycle;
       };
     }
     std::vector<Slot> slots = {make_reduce(0x90, kAllPus, block_8x1024(0)), make_header(kNop, 0x91)};
@@ -707,6 +709,9 @@ void test_coll_error_merge() {
                    item.name + " halt at the first report");
     }
     check.expect(pushed_at > last_event, item.name + " record pushed after the last item");
+    check.expect(retired_at != 0 && pushed_at >= retired_at && pushed_at <= retired_at + 2,
+                 item.name + " record pushed at the retire, cycle " + std::to_string(pushed_at) +
+                     " against " + std::to_string(retired_at));
   }
 }
 
@@ -865,6 +870,104 @@ void test_coll_eng_reset() {
   (void)seq;
 }
 
+// ============================================================================
+// Random mix
+// ============================================================================
+
+// Random collectives among GEMMs and barriers, with queue backpressure and
+// random router delays. Every command retires OK in ring order, every
+// collective commits once in ring order with the streams of the model, and
+// each PU takes its collective items in commit order.
+void test_coll_random() {
+  tb->setup();
+  tb->router_min = 1;
+  tb->router_max = 60;
+  for (auto& model : tb->pu) {
+    model.latency_min = 1;
+    model.latency_max = 90;
+    model.ready_percent = 60;
+    model.start_delay = 1 + tb->rng() % 4;
+  }
+  const Mesh mesh(kPus);
+  std::vector<Slot> all;
+  for (unsigned batch = 0; batch < 5 && !tb->timed_out; ++batch) {
+    std::vector<Slot> slots;
+    for (unsigned i = 0; i < 12; ++i) {
+      const uint64_t tag = 0xF000 + all.size();
+      const unsigned kind = tb->rng() % 8;
+      unsigned mask = 1 + tb->rng() % kAllPus;
+      unsigned member = 0;
+      for (unsigned p = 0; p < kPus; ++p)
+        if ((mask >> p) & 1) member = p;
+      Slot slot;
+      if (kind < 2) {
+        slot = make_gemm(tag, mask, 8, 64, popcount(mask) * 32);
+      } else if (kind < 3) {
+        slot = make_header(kBarrier, tag, tb->rng() % 2 ? mask : 0);
+      } else if (kind < 5) {
+        Reduce body = block_8x1024(member);
+        body.rows = 1 + tb->rng() % 8;
+        body.cols = 1 + tb->rng() % 100;
+        body.src = 0x10000 + 256 * (tb->rng() % 4);
+        body.src_stride = 256 * (4 + tb->rng() % 4);
+        slot = make_reduce(tag, mask, body);
+      } else if (kind < 6) {
+        Broadcast body;
+        body.src_pu = member;
+        body.rows = 1 + tb->rng() % 4;
+        slot = make_broadcast(tag, mask, body);
+      } else {
+        Shift body;
+        body.topo = tb->rng() % 3;
+        body.dir = tb->rng() % 2;
+        if (body.topo != 0) mask = kAllPus;
+        const unsigned group = body.topo == 0 ? popcount(mask) : body.topo == 1 ? mesh.width
+                                                                                 : mesh.rows();
+        if (group < 2) {
+          body.topo = 0;
+          mask = kAllPus;
+        }
+        const unsigned size = body.topo == 0 ? popcount(mask) : group;
+        body.steps = 1 + tb->rng() % (std::max(size, 2u) - 1);
+        slot = make_shift(tag, mask, body);
+      }
+      check.expect(!decode(slot, kPus).illegal, "random command " + std::to_string(all.size()) +
+                                                    " legal in the model");
+      slots.push_back(slot);
+      all.push_back(slot);
+    }
+    tb->submit(slots);
+    std::vector<Record> records = tb->collect(slots.size());
+    for (unsigned i = 0; i < records.size(); ++i) {
+      const unsigned seq = all.size() - slots.size() + i;
+      expect_record(records[i], slots[i].tag(), seq, slots[i].opcode(), Outcome{},
+                    name_of("random", seq));
+    }
+  }
+
+  unsigned collectives = 0;
+  uint32_t last_seq = 0;
+  for (size_t i = 0; i < tb->commits.size(); ++i) {
+    const Commit& commit = tb->commits[i];
+    if (i > 0) check.expect(commit.seq > last_seq, "commits in ring order");
+    last_seq = commit.seq;
+  }
+  for (uint32_t seq = 0; seq < all.size(); ++seq) {
+    if (!is_collective(all[seq].opcode())) continue;
+    collectives++;
+    check_commit(all[seq], seq, name_of("random collective", seq));
+  }
+  check.equal(tb->commits.size(), collectives, "one commit per collective");
+  std::map<unsigned, uint32_t> last_on;
+  for (const EventSeen& event : tb->events) {
+    if (!is_collective(all[event.seq].opcode())) continue;
+    check.expect(!last_on.count(event.pu) || event.seq > last_on[event.pu],
+                 "collective items finish in commit order");
+    last_on[event.pu] = event.seq;
+  }
+  check.equal(tb->events.size(), tb->pushed.size(), "one event per work item");
+}
+
 std::vector<std::pair<const char*, std::function<void()>>> coll_tests() {
   std::vector<std::pair<const char*, std::function<void()>>> tests = {
       {"coll_config", test_coll_config},
@@ -874,6 +977,7 @@ std::vector<std::pair<const char*, std::function<void()>>> coll_tests() {
       {"coll_error_merge", test_coll_error_merge},
       {"coll_watchdog", test_coll_watchdog},
       {"coll_eng_reset", test_coll_eng_reset},
+      {"coll_random", test_coll_random},
   };
   if (kPus >= 2) tests.push_back({"coll_abort_before_commit", test_coll_abort_before_commit});
   return tests;

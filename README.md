@@ -48,9 +48,10 @@ followed by an MSI write.
 
 The link router, attention, the vector operators, MoE, the other partition
 policies and the thermal governor are not built in this release. Those
-commands complete UNSUPPORTED. The REDUCE, BROADCAST and SHIFT bodies and the
-link router are specified for the next release. The full list is in
-[Known Issues](doc/known_issues.rst).
+commands complete UNSUPPORTED. REDUCE, BROADCAST and SHIFT are checked and
+committed to every PU with their router streams, but complete UNSUPPORTED
+until the link router and the collective unit of the PU are built. The full
+list is in [Known Issues](doc/known_issues.rst).
 
 ## 2 Build and test
 
