@@ -287,6 +287,8 @@ examples of that table are typed in role by role.
      - No expiry for time queued behind a GEMM, expiry counted from the last member's start with its own items cancelled, a queued non-member that does not delay the start, and an expiry after an HBM error that keeps the HBM code
    * - ``coll_eng_reset``
      - The engine reset waits for a router that has not ended, drops a collective held before its commit, and restarts the commit count
+   * - ``coll_rst``
+     - ``rst_ni`` with a committed collective and one behind it, quiet ports after the reset, and the commit number back at 1
    * - ``coll_random``
      - Random collectives among GEMMs and barriers with queue backpressure and random router delays, every record OK in ring order and every commit in ring order with the model's streams
 

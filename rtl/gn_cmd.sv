@@ -55,25 +55,25 @@ module gn_cmd
     output logic [   OffsetBits-1:0] cpl_addr_o,
     output logic [CplRecBytes*8-1:0] cpl_data_o,
 
-    output logic                        disp_valid_o,
-    input  logic                        disp_ready_i,
-    output work_t                       disp_work_o,
-    output logic        [    MaxPu-1:0] disp_pus_o,
-    output gn_coll_plan_t               disp_plan_o,
-    input  logic                        commit_i,
-    input  logic        [EntryBits-1:0] commit_id_i,
-    input  logic   [LinkCommitBits-1:0] commit_num_i,
-    input  logic        [    NumPu-1:0] coll_active_i,
-    input  logic        [    NumPu-1:0] link_ended_i,
-    output logic                        cancel_o,
-    output logic        [         31:0] cancel_seq_o,
-    input  logic                        drop_valid_i,
-    input  logic        [EntryBits-1:0] drop_id_i,
-    input  logic        [    MaxPu-1:0] drop_mask_i,
-    input  gn_cmd_evt_t [  Entries-1:0] evt_i,
-    input  logic                        dist_idle_i,
-    input  logic        [    NumPu-1:0] pu_idle_i,
-    output logic                        pu_clear_o,
+    output logic                               disp_valid_o,
+    input  logic                               disp_ready_i,
+    output work_t                              disp_work_o,
+    output logic          [         MaxPu-1:0] disp_pus_o,
+    output gn_coll_plan_t                      disp_plan_o,
+    input  logic                               commit_i,
+    input  logic          [     EntryBits-1:0] commit_id_i,
+    input  logic          [LinkCommitBits-1:0] commit_num_i,
+    input  logic          [         NumPu-1:0] coll_active_i,
+    input  logic          [         NumPu-1:0] link_ended_i,
+    output logic                               cancel_o,
+    output logic          [              31:0] cancel_seq_o,
+    input  logic                               drop_valid_i,
+    input  logic          [     EntryBits-1:0] drop_id_i,
+    input  logic          [         MaxPu-1:0] drop_mask_i,
+    input  gn_cmd_evt_t   [       Entries-1:0] evt_i,
+    input  logic                               dist_idle_i,
+    input  logic          [         NumPu-1:0] pu_idle_i,
+    output logic                               pu_clear_o,
 
     output logic        retire_o,
     output logic        retire_irq_o,
@@ -222,42 +222,6 @@ module gn_cmd
     end
   end
 
-  // best error report of each collective
-  logic      [Entries-1:0]      merge_take;
-  logic      [Entries-1:0][1:0] merge_rank;
-  gn_err_e   [Entries-1:0]      merge_code;
-  gn_laddr_t [Entries-1:0]      merge_addr;
-  logic      [Entries-1:0][7:0] merge_pu;
-  logic      [Entries-1:0][1:0] report_rank;
-
-  always_comb begin
-    for (int entry = 0; entry < Entries; entry++) begin
-      merge_take[entry]  = 1'b0;
-      merge_rank[entry]  = entries_q[entry].err_rank;
-      merge_code[entry]  = entries_q[entry].err_code;
-      merge_addr[entry]  = entries_q[entry].err_addr;
-      merge_pu[entry]    = entries_q[entry].fail_pu;
-      report_rank[entry] = (evt_i[entry].err_code == ErrLinkPoison) ? RankPoison : RankPu;
-      if (evt_i[entry].errors != '0 && (report_rank[entry] < merge_rank[entry] ||
-          (report_rank[entry] == merge_rank[entry] && evt_i[entry].err_pu < merge_pu[entry])))
-      begin
-        merge_take[entry] = 1'b1;
-        merge_rank[entry] = report_rank[entry];
-        merge_code[entry] = evt_i[entry].err_code;
-        merge_addr[entry] = evt_i[entry].err_addr;
-        merge_pu[entry]   = evt_i[entry].err_pu;
-      end
-      if ((fail_detect[entry] || late_detect[entry]) && wd_expire[entry] &&
-          RankWatchdog < merge_rank[entry]) begin
-        merge_take[entry] = 1'b1;
-        merge_rank[entry] = RankWatchdog;
-        merge_code[entry] = ErrWatchdog;
-        merge_addr[entry] = '0;
-        merge_pu[entry]   = PuNone;
-      end
-    end
-  end
-
   // oldest failing entry, counted from the retire head
   always_comb begin
     abort_now = (fail_pending != '0) && (eng_q == EngIdle);
@@ -389,48 +353,32 @@ module gn_cmd
   // Collective progress
   // ==========================================================================
 
-  // Collective items leave every PU in commit order, so the count of finished
-  // collective items of a PU is one below the commit number of the one it
-  // runs.
-  logic [NumPu-1:0]                     coll_finished;
-  logic [NumPu-1:0][LinkCommitBits-1:0] coll_done_q;
-  logic [Entries-1:0][MaxPu-1:0]        reached_next;
-  logic [Entries-1:0]                   all_reached;
+  logic      [Entries-1:0][MaxPu-1:0] reached_next;
+  logic      [Entries-1:0]            all_reached;
+  logic      [Entries-1:0]            merge_take;
+  logic      [Entries-1:0][      1:0] merge_rank;
+  gn_err_e   [Entries-1:0]            merge_code;
+  gn_laddr_t [Entries-1:0]            merge_addr;
+  logic      [Entries-1:0][      7:0] merge_pu;
 
-  always_comb begin
-    coll_finished = '0;
-    for (int entry = 0; entry < Entries; entry++) begin
-      if (entries_q[entry].valid && entries_q[entry].coll) begin
-        coll_finished |= evt_i[entry].hits[NumPu-1:0];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int entry = 0; entry < Entries; entry++) begin
-      reached_next[entry] = entries_q[entry].reached | ~entries_q[entry].pending;
-      for (int pu = 0; pu < NumPu; pu++) begin
-        if (entries_q[entry].committed && coll_active_i[pu] &&
-            coll_done_q[pu] + 1'b1 == entries_q[entry].commit) begin
-          reached_next[entry][pu] = 1'b1;
-        end
-      end
-      all_reached[entry] = entries_q[entry].committed &&
-          ((entries_q[entry].members & ~reached_next[entry]) == '0);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coll_done_q <= '0;
-    end else if (eng_q == EngClear) begin
-      coll_done_q <= '0;
-    end else begin
-      for (int pu = 0; pu < NumPu; pu++) begin
-        if (coll_finished[pu]) coll_done_q[pu] <= coll_done_q[pu] + 1'b1;
-      end
-    end
-  end
+  gn_cmd_coll #(
+      .Cfg(Cfg)
+  ) u_coll (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (eng_q == EngClear),
+      .entries_i      (entries_q),
+      .evt_i          (evt_i),
+      .coll_active_i  (coll_active_i),
+      .watchdog_fire_i((fail_detect | late_detect) & wd_expire),
+      .reached_o      (reached_next),
+      .started_o      (all_reached),
+      .merge_take_o   (merge_take),
+      .merge_rank_o   (merge_rank),
+      .merge_code_o   (merge_code),
+      .merge_addr_o   (merge_addr),
+      .merge_pu_o     (merge_pu)
+  );
 
   // ==========================================================================
   // In-flight table
@@ -769,6 +717,11 @@ module gn_cmd
       abort_now |-> entries_q[abort_id].valid && (entries_q[abort_id].late || live_status(
       entries_q[abort_id].status
   )));
+
+  a_commit_collective :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_i |-> entries_q[commit_id_i].valid && entries_q[commit_id_i].coll &&
+      !entries_q[commit_id_i].committed);
 
   a_log_entry_failed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

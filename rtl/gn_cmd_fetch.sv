@@ -303,11 +303,10 @@ module gn_cmd_fetch
 
   always_ff @(posedge clk_i) begin
     if (state_q == FetchSplit) begin
-      src_product_q  <= 48'(coll_rows) * 48'(coll_src_stride);
-      dst_product_q  <= 48'(coll_rows) * 48'(coll_dst_stride);
+      src_product_q <= 48'(coll_rows) * 48'(coll_src_stride);
+      dst_product_q <= 48'(coll_rows) * 48'(coll_dst_stride);
       step_product_q <= 36'(coll_steps - 4'd1) * 36'(coll_dst_step);
-      block_q        <= 33'(coll_rows) *
-          33'({11'(coll_width[15:6]) + 11'(coll_width[5:0] != '0), 6'd0});
+      block_q <= 33'(coll_rows) * 33'({11'(coll_width[15:6]) + 11'(coll_width[5:0] != '0), 6'd0});
     end
     if (state_q == FetchShard) begin
       src_end_q   <= 50'(coll_src[31:0]) + 50'(src_product_q) - 50'(coll_src_stride) +
@@ -315,8 +314,7 @@ module gn_cmd_fetch
       dst_end_q   <= 50'(coll_dst[31:0]) + 50'(dst_product_q) - 50'(coll_dst_stride) +
           50'(dst_row_bytes) + (is_shift ? 50'(step_product_q) : 50'd0);
       step_need_q <= 50'(dst_product_q) - 50'(coll_dst_stride) + 50'(coll_width);
-      buffer_q    <= 37'(coll_steps - 4'd1) *
-          37'({block_q[32:8] + 25'(block_q[7:0] != '0), 8'd0});
+      buffer_q <= 37'(coll_steps - 4'd1) * 37'({block_q[32:8] + 25'(block_q[7:0] != '0), 8'd0});
     end
   end
 

@@ -40,10 +40,10 @@ module gn_ctl
     output logic  [NumPu-1:0]       clear_o,
     input  perf_t [NumPu-1:0]       perf_i,
 
-    output logic                       link_cfg_valid_o,
-    output gn_link_cfg_t [NumPu-1:0]   link_cfg_o,
-    input  logic         [NumPu-1:0]   link_ended_i,
-    input  logic         [NumPu-1:0]   coll_active_i
+    output logic                     link_cfg_valid_o,
+    output gn_link_cfg_t [NumPu-1:0] link_cfg_o,
+    input  logic         [NumPu-1:0] link_ended_i,
+    input  logic         [NumPu-1:0] coll_active_i
 );
 
   localparam int unsigned OffsetBits = $clog2(Cfg.ring_bytes);
@@ -194,27 +194,27 @@ module gn_ctl
   // Command processor
   // ==========================================================================
 
-  logic                        disp_valid;
-  logic                        disp_ready;
-  work_t                       disp_work;
-  logic        [    MaxPu-1:0] disp_pus;
-  gn_coll_plan_t               disp_plan;
-  logic                        commit;
-  logic        [EntryBits-1:0] commit_id;
-  logic   [LinkCommitBits-1:0] commit_num;
-  logic                        cancel;
-  logic        [         31:0] cancel_seq;
-  logic                        drop_valid;
-  logic        [EntryBits-1:0] drop_id;
-  logic        [    MaxPu-1:0] drop_mask;
-  gn_cmd_evt_t [  Entries-1:0] evt;
-  logic                        dist_idle;
-  logic                        pu_clear;
-  logic                        retire;
-  logic                        retire_irq;
-  logic                        error;
-  gn_err_rec_t                 error_rec;
-  logic                        cpl_full;
+  logic                               disp_valid;
+  logic                               disp_ready;
+  work_t                              disp_work;
+  logic          [         MaxPu-1:0] disp_pus;
+  gn_coll_plan_t                      disp_plan;
+  logic                               commit;
+  logic          [     EntryBits-1:0] commit_id;
+  logic          [LinkCommitBits-1:0] commit_num;
+  logic                               cancel;
+  logic          [              31:0] cancel_seq;
+  logic                               drop_valid;
+  logic          [     EntryBits-1:0] drop_id;
+  logic          [         MaxPu-1:0] drop_mask;
+  gn_cmd_evt_t   [       Entries-1:0] evt;
+  logic                               dist_idle;
+  logic                               pu_clear;
+  logic                               retire;
+  logic                               retire_irq;
+  logic                               error;
+  gn_err_rec_t                        error_rec;
+  logic                               cpl_full;
 
   gn_cmd #(
       .Cfg   (Cfg),
@@ -291,34 +291,34 @@ module gn_ctl
       .work_t(work_t),
       .evt_t (evt_t)
   ) u_dist (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .disp_valid_i(disp_valid),
-      .disp_ready_o(disp_ready),
-      .disp_work_i (disp_work),
-      .disp_pus_i  (disp_pus),
-      .disp_plan_i (disp_plan),
-      .clear_i     (pu_clear),
-      .cancel_i    (cancel),
-      .cancel_seq_i(cancel_seq),
-      .drop_valid_o(drop_valid),
-      .drop_id_o   (drop_id),
-      .drop_mask_o (drop_mask),
-      .work_valid_o(work_valid_o),
-      .work_ready_i(work_ready_i),
-      .work_o      (work_o),
-      .cancel_o    (cancel_o),
-      .cancel_seq_o(pu_cancel_seq),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .disp_valid_i    (disp_valid),
+      .disp_ready_o    (disp_ready),
+      .disp_work_i     (disp_work),
+      .disp_pus_i      (disp_pus),
+      .disp_plan_i     (disp_plan),
+      .clear_i         (pu_clear),
+      .cancel_i        (cancel),
+      .cancel_seq_i    (cancel_seq),
+      .drop_valid_o    (drop_valid),
+      .drop_id_o       (drop_id),
+      .drop_mask_o     (drop_mask),
+      .work_valid_o    (work_valid_o),
+      .work_ready_i    (work_ready_i),
+      .work_o          (work_o),
+      .cancel_o        (cancel_o),
+      .cancel_seq_o    (pu_cancel_seq),
       .link_cfg_valid_o(link_cfg_valid_o),
       .link_cfg_o      (link_cfg_o),
       .link_ended_i    (link_ended_i),
       .commit_o        (commit),
       .commit_id_o     (commit_id),
       .commit_num_o    (commit_num),
-      .evt_valid_i (evt_valid_i),
-      .evt_i       (evt_i),
-      .evt_o       (evt),
-      .idle_o      (dist_idle)
+      .evt_valid_i     (evt_valid_i),
+      .evt_i           (evt_i),
+      .evt_o           (evt),
+      .idle_o          (dist_idle)
   );
 
   assign cancel_seq_o = {NumPu{pu_cancel_seq}};

@@ -15,12 +15,12 @@ module gn_dist
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                  disp_valid_i,
-    output logic                  disp_ready_o,
-    input  work_t                 disp_work_i,
-    input  logic         [MaxPu-1:0] disp_pus_i,
-    input  gn_coll_plan_t         disp_plan_i,
-    input  logic                  clear_i,
+    input  logic                      disp_valid_i,
+    output logic                      disp_ready_o,
+    input  work_t                     disp_work_i,
+    input  logic          [MaxPu-1:0] disp_pus_i,
+    input  gn_coll_plan_t             disp_plan_i,
+    input  logic                      clear_i,
 
     input  logic                 cancel_i,
     input  logic [         31:0] cancel_seq_i,
@@ -34,12 +34,12 @@ module gn_dist
     output logic  [NumPu-1:0] cancel_o,
     output logic  [     31:0] cancel_seq_o,
 
-    output logic                                   link_cfg_valid_o,
-    output gn_link_cfg_t [NumPu-1:0]               link_cfg_o,
-    input  logic         [NumPu-1:0]               link_ended_i,
-    output logic                                   commit_o,
-    output logic         [EntryBits-1:0]           commit_id_o,
-    output logic         [LinkCommitBits-1:0]      commit_num_o,
+    output logic                              link_cfg_valid_o,
+    output gn_link_cfg_t [         NumPu-1:0] link_cfg_o,
+    input  logic         [         NumPu-1:0] link_ended_i,
+    output logic                              commit_o,
+    output logic         [     EntryBits-1:0] commit_id_o,
+    output logic         [LinkCommitBits-1:0] commit_num_o,
 
     input logic [NumPu-1:0] evt_valid_i,
     input evt_t [NumPu-1:0] evt_i,
@@ -52,18 +52,18 @@ module gn_dist
   // Held command and per-PU push
   // ==========================================================================
 
-  logic                        held_q;
-  work_t                       work_q;
-  logic        [   NumPu-1:0] left_q;
-  logic                        coll_q;
-  gn_coll_plan_t               plan_q;
-  logic                        planned_q;
-  logic        [   NumPu-1:0] push;
-  logic        [   NumPu-1:0] left_next;
-  logic                        drop;
-  logic                        commit;
-  logic signed [        31:0] seq_distance;
-  logic                        disp_coll;
+  logic                      held_q;
+  work_t                     work_q;
+  logic          [NumPu-1:0] left_q;
+  logic                      coll_q;
+  gn_coll_plan_t             plan_q;
+  logic                      planned_q;
+  logic          [NumPu-1:0] push;
+  logic          [NumPu-1:0] left_next;
+  logic                      drop;
+  logic                      commit;
+  logic signed   [     31:0] seq_distance;
+  logic                      disp_coll;
 
   // Wrap-safe age test, because at most a few commands separate the two
   assign seq_distance = signed'(work_q.seq - cancel_seq_i);
@@ -118,15 +118,15 @@ module gn_dist
   // Router streams and commit number
   // ==========================================================================
 
-  gn_link_stream_t [NumPu-1:0][LinkStreams-1:0] streams;
-  gn_link_stream_t [NumPu-1:0][LinkStreams-1:0] streams_q;
-  logic            [NumPu-1:0]                  member;
-  logic            [NumPu-1:0]                  member_q;
-  logic            [NumPu-1:0]                  root;
-  logic            [NumPu-1:0]                  root_q;
-  logic            [LinkCommitBits-1:0]         commit_count_q;
-  gn_link_op_e                                  link_op;
-  logic            [LinkCommitBits-1:0]         commit_number;
+  gn_link_stream_t [         NumPu-1:0][LinkStreams-1:0] streams;
+  gn_link_stream_t [         NumPu-1:0][LinkStreams-1:0] streams_q;
+  logic            [         NumPu-1:0]                  member;
+  logic            [         NumPu-1:0]                  member_q;
+  logic            [         NumPu-1:0]                  root;
+  logic            [         NumPu-1:0]                  root_q;
+  logic            [LinkCommitBits-1:0]                  commit_count_q;
+  gn_link_op_e                                           link_op;
+  logic            [LinkCommitBits-1:0]                  commit_number;
 
   // The number counts this commit, so the first collective after a reset
   // carries 1 while every router has ended 0.
@@ -225,7 +225,7 @@ module gn_dist
                                   gather[entry].err_code == ErrLinkPoison ||
                                   gather[entry].err_pu == PuNone)) begin
             gather[entry].err_code = evt_i[pu].err_code;
-            gather[entry].err_pu = 8'(pu);
+            gather[entry].err_pu   = 8'(pu);
             gather[entry].err_addr = evt_i[pu].err_addr;
           end
         end

@@ -11,7 +11,7 @@ module gn_dist_link
 ) (
     input  gn_opcode_e                        opcode_i,
     input  gn_coll_plan_t                     plan_i,
-    input  logic          [              3:0] steps_i,
+    input  logic            [            3:0] steps_i,
     output gn_link_stream_t [LinkStreams-1:0] stream_o,
     output logic                              member_o,
     output logic                              root_o
@@ -25,8 +25,9 @@ module gn_dist_link
   localparam int unsigned Row = Pu / Width;
 
   localparam gn_link_port_e Next = port_to(Width, Pu, chain_pu(NumPu, Width, (Pos + 1) % NumPu));
-  localparam gn_link_port_e Prev =
-      port_to(Width, Pu, chain_pu(NumPu, Width, (Pos + NumPu - 1) % NumPu));
+  localparam gn_link_port_e Prev = port_to(
+      Width, Pu, chain_pu(NumPu, Width, (Pos + NumPu - 1) % NumPu)
+  );
 
   // chain positions below and above this PU
   localparam logic [MaxPu-1:0] BelowMe = MaxPu'((33'd1 << Pos) - 1);
@@ -49,14 +50,14 @@ module gn_dist_link
   logic             after_root;
   logic             before_root;
 
-  assign root_below = MaxPu'((17'd1 << plan_i.root_pos) - 17'd1);
-  assign root_above = MaxPu'((33'd1 << NumPu) - 1) & ~MaxPu'((17'd2 << plan_i.root_pos) - 17'd1);
+  assign root_below  = MaxPu'((17'd1 << plan_i.root_pos) - 17'd1);
+  assign root_above  = MaxPu'((33'd1 << NumPu) - 1) & ~MaxPu'((17'd2 << plan_i.root_pos) - 17'd1);
 
   // Stream 0 runs up the ring into the root and stream 1 down it. A member
   // heads its stream when no member lies between it and the root against
   // the flow.
-  assign up_span   = after_root ? (root_above & BelowMe) : (root_above | BelowMe);
-  assign down_span = before_root ? (AboveMe & root_below) : (AboveMe | root_below);
+  assign up_span     = after_root ? (root_above & BelowMe) : (root_above | BelowMe);
+  assign down_span   = before_root ? (AboveMe & root_below) : (AboveMe | root_below);
 
   assign is_root     = (plan_i.root == 4'(Pu));
   assign member      = plan_i.members[Pu];
@@ -71,9 +72,9 @@ module gn_dist_link
   // Streams by collective
   // ==========================================================================
 
-  function automatic gn_link_stream_t stream(input gn_link_role_e role, input gn_link_port_e in_port,
-                                             input gn_link_port_e out_port,
-                                             input logic [LinkBlockBits-1:0] blocks);
+  function automatic gn_link_stream_t stream(
+      input gn_link_role_e role, input gn_link_port_e in_port, input gn_link_port_e out_port,
+      input logic [LinkBlockBits-1:0] blocks);
     return '{role: role, in_port: in_port, out_port: out_port, blocks: blocks};
   endfunction
 
@@ -129,13 +130,13 @@ module gn_dist_link
   end
 
   // SHIFT on the ring, the mesh rows or the mesh columns
-  gn_link_port_e  ahead;
-  gn_link_port_e  behind;
-  logic           first;
-  logic           last;
-  logic           forward_dir;
-  int unsigned    place;
-  int unsigned    group;
+  gn_link_port_e ahead;
+  gn_link_port_e behind;
+  logic          first;
+  logic          last;
+  logic          forward_dir;
+  int unsigned   place;
+  int unsigned   group;
 
   always_comb begin
     place = (plan_i.topo == 2'd2) ? Row : Column;
@@ -156,8 +157,8 @@ module gn_dist_link
         shift[0] = stream(LinkRoleSource, LinkPortNone, plan_i.dir ? Prev : Next, steps_i);
         shift[1] = stream(LinkRoleSink, plan_i.dir ? Next : Prev, LinkPortNone, steps_i);
       end else begin
-        shift[0] = stream(LinkRoleForward, plan_i.dir ? Next : Prev, plan_i.dir ? Prev : Next,
-                          steps_i);
+        shift[0] =
+            stream(LinkRoleForward, plan_i.dir ? Next : Prev, plan_i.dir ? Prev : Next, steps_i);
       end
     end else if (first) begin
       shift[0] = stream(LinkRoleSource, LinkPortNone, ahead, steps_i);

@@ -504,6 +504,8 @@ void test_coll_commit() {
   tb->collect(1);
   if (check.equal(tb->commits.size(), 1, "first commit")) {
     const uint64_t latency = tb->commits[0].cycle - written;
+    std::printf("coll_commit: commit %llu cycles after the CMD_TAIL write\n",
+                (unsigned long long)latency);
     check.expect(latency <= 64, "commit " + std::to_string(latency) + " cycles after CMD_TAIL");
   }
 
@@ -738,33 +740,36 @@ void test_coll_watchdog() {
   for (unsigned i = 0; i < records.size(); ++i)
     expect_record(records[i], slots[i].tag(), i, slots[i].opcode(), Outcome{}, name_of("queued", i));
 
-  // a member hangs after the last member has reached its item
+  // A member hangs after the last member has reached its item. Two
+  // collectives go first, so that the start is found by commit number 3.
   tb->reset();
   tb->setup();
   tb->write_reg(kRegWatchdog, kLimit);
   for (auto& model : tb->pu) model.latency_min = model.latency_max = 40;
-  tb->pu[late_pu].latency_min = tb->pu[late_pu].latency_max = 500;
-  tb->pu[0].hangs[1] = true;
-  if (kPus > 2) tb->pu[1].faults[1] = Fault{1, kErrPoison, 0, true};
-  slots = {make_gemm(0x72, 1u << late_pu, 8, 64, 32), make_reduce(0x73, kAllPus, block_8x1024(0)),
-           make_header(kNop, 0x74)};
-  for (auto& model : tb->pu) model.latency_min = model.latency_max = 40;
+  tb->submit({make_reduce(0x7A, kAllPus, block_8x1024(0)), make_broadcast(0x7B, kAllPus, Broadcast{})});
+  records = tb->collect(2);
+  for (const Record& record : records) check.equal(record.status, kOk, "collectives before the hang");
   tb->pu[late_pu].latency_min = tb->pu[late_pu].latency_max = 500;
   if (kPus > 2) tb->pu[1].latency_min = tb->pu[1].latency_max = 2000;
+  tb->pu[0].hangs[3] = true;
+  if (kPus > 2) tb->pu[1].faults[3] = Fault{1, kErrPoison, 0, true};
+  slots = {make_gemm(0x72, 1u << late_pu, 8, 64, 32), make_reduce(0x73, kAllPus, block_8x1024(0)),
+           make_header(kNop, 0x74)};
   tb->submit(slots);
   tb->wait_status(0x3, 0x2, 40000);
-  records = tb->collect(tb->read_reg(kRegCmdHead));
+  records = tb->collect(tb->read_reg(kRegCmdHead) - 2);
   if (records.size() >= 3) {
-    expect_record(records[0], 0x72, 0, kGemm, Outcome{}, "GEMM before the hang");
+    expect_record(records[0], 0x72, 2, kGemm, Outcome{}, "GEMM before the hang");
     check.equal(records[1].status, kFailed, "hung collective fails");
     check.equal(records[1].err_code, kErrWatchdog, "watchdog code wins over link poison");
     check.equal(records[1].err_addr, 0, "watchdog address");
     check.equal(records[2].status, kAborted, "later command aborted");
   }
   check.equal(tb->read_reg(kRegErrRec0), 0xFF0407, "watchdog record of PU 0xFF");
-  const Commit* commit = commit_of(1);
+  const Commit* commit = commit_of(3);
   if (check.expect(commit != nullptr && !tb->cancels.empty(), "watchdog cancel")) {
-    check.equal(tb->cancels[0], 1, "the watchdog cancels the collective's own items");
+    check.equal(commit->number, 3, "third commit since the reset");
+    check.equal(tb->cancels[0], 3, "the watchdog cancels the collective's own items");
     const uint64_t after = tb->cancel_cycles[0] - commit->last_start;
     check.expect(after >= kLimit && after <= kLimit + 12,
                  "watchdog " + std::to_string(after) + " cycles after the last member started");
@@ -868,6 +873,26 @@ void test_coll_eng_reset() {
   const Commit* commit = commit_of(0);
   check.expect(commit != nullptr && commit->number == 1, "commit number restarts at 1");
   (void)seq;
+}
+
+// rst_ni with a committed collective and one held behind it, then a clean
+// collective whose commit number starts again at 1
+void test_coll_rst() {
+  tb->setup();
+  for (auto& model : tb->pu) model.latency_min = model.latency_max = 300;
+  tb->submit({make_reduce(0x50, kAllPus, block_8x1024(0)), make_broadcast(0x51, kAllPus, Broadcast{})});
+  while (!tb->timed_out && tb->commits.empty()) tb->tick();
+  tb->ticks(30);
+  tb->reset(3);
+  check.equal(tb->top->link_cfg_valid_o, 0, "no commit after the reset");
+  check.equal(tb->top->work_valid_o, 0, "no push after the reset");
+  check.equal(tb->read_reg(kRegStatus), 0x8, "idle after the reset");
+  tb->setup();
+  tb->submit({make_shift(0x52, kAllPus, Shift{})});
+  std::vector<Record> records = tb->collect(1);
+  if (!records.empty()) expect_record(records[0], 0x52, 0, kShift, Outcome{}, "after rst_ni");
+  check.equal(tb->commits.size(), 1, "one commit since the reset");
+  if (!tb->commits.empty()) check.equal(tb->commits[0].number, 1, "commit number restarts at 1");
 }
 
 // ============================================================================
@@ -978,6 +1003,7 @@ std::vector<std::pair<const char*, std::function<void()>>> coll_tests() {
       {"coll_watchdog", test_coll_watchdog},
       {"coll_eng_reset", test_coll_eng_reset},
       {"coll_random", test_coll_random},
+      {"coll_rst", test_coll_rst},
   };
   if (kPus >= 2) tests.push_back({"coll_abort_before_commit", test_coll_abort_before_commit});
   return tests;

@@ -86,7 +86,7 @@ module gn_ctl_tb
     input  logic [NumPu-1:0]       perf_step_i,
     input  logic [NumPu-1:0]       perf_ecc_i,
 
-    output logic [NumPu-1:0][$bits(gn_coll_t)-1:0]     work_coll_o,
+    output logic [NumPu-1:0][    $bits(gn_coll_t)-1:0] work_coll_o,
     output logic                                       link_cfg_valid_o,
     output logic [NumPu-1:0][$bits(gn_link_cfg_t)-1:0] link_cfg_o,
     input  logic [NumPu-1:0]                           link_ended_i,
