@@ -178,6 +178,8 @@ The failing test cases and missed targets are listed in the table.
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
+   * - ``unsupported`` (test-top)
+     - The test sends REDUCE, BROADCAST and SHIFT with zero bodies and expects UNSUPPORTED, as the reference model still does. The control side now checks the collective bodies (interface specification, section 6.5), so a zero body fails with ILLEGAL_CMD (ROWS = 0) and halts the ring, and the later commands of the test are aborted. The reference model and the test need the legality rules of the collectives, and a legal body where UNSUPPORTED is meant.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test checks that every kind of HBM stall was applied. With the present design the two failing commands write so few beats that no W stall was drawn (98 AR, 5 AW and 0 W stalls), so the check fails. The results, records and recovery it checks are correct.
    * - Mutant M11 (make mutants-ci)

@@ -74,6 +74,8 @@ module gn_dist
 
   // A collective goes to every queue in one cycle, and only once every router
   // has ended the previous one, so a drop before it leaves nothing behind.
+  // Its valid therefore follows the ready of every PU, which must come from
+  // the queue count alone.
   assign commit = held_q && coll_q && planned_q && !drop && (&work_ready_i) && (&link_ended_i);
 
   // A cancelled command is never pushed in the cancel cycle, so every item a
