@@ -190,6 +190,20 @@ module gn_dist_link
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // a stream with a head takes no input, a tail sends nothing, Idle carries nothing
+  always_comb begin
+    for (int index = 0; index < LinkStreams; index++) begin
+      a_idle_empty :
+      assert (stream_o[index].role != LinkRoleIdle || stream_o[index].blocks == '0);
+      a_head_no_input :
+      assert (!(stream_o[index].role inside {LinkRoleSource, LinkRoleLoop}) ||
+              stream_o[index].in_port == LinkPortNone);
+      a_tail_no_output :
+      assert (!(stream_o[index].role inside {LinkRoleSink, LinkRoleAddSink, LinkRoleLoop}) ||
+              stream_o[index].out_port == LinkPortNone);
+    end
+  end
+
   initial begin
     assert (Rows == 1 && Width == 2 || Rows % 2 == 0 && Width >= 2)
     else $error("the chain needs one row of two PUs or an even number of rows");
