@@ -701,7 +701,7 @@ mutants`` applies each row to a copy of the repository and runs the unit test
 named in its row. A mutant is killed when that test reports a failure or its
 cycle watchdog fires. A build error or a wall-clock time-out is not a kill.
 
-The table holds 30 rows, five for each unit: ``gn_pe`` and the array, the
+The first draw holds 30 rows, five for each unit: ``gn_pe`` and the array, the
 buffers and common library, the DMA, the vector epilogue, the sequencer and
 PU, and the control block. Rows M04 and M10 were dropped because their faults
 do not build (an out-of-range loop bound and a truncated literal under
@@ -709,7 +709,11 @@ do not build (an out-of-range loop bound and a truncated literal under
 the table because their lines are gone (the array's result register and the
 buffers' corrected-error output were rewritten), and M33 (array) and M34
 (buffers) were drawn in their place. Rows whose text moved keep their text
-with the new line number. ``make mutants-ci``
+with the new line number. Rows M35 to M43 were drawn with ``shuf`` from the
+lines that the collective control side added to the control block. M38 left
+the table because its line was rewritten before any run, and M43 was drawn in
+its place. M37 moved with its line into ``gn_cmd_coll``, where its signals
+were renamed. ``make mutants-ci``
 runs every row marked ``yes`` in CI through the test runner, so a listed
 survivor is reported as a known failure. The outcome of the last CI run
 (``make mutants-ci`` in ``.ci/run``) is given below.
@@ -724,6 +728,9 @@ tests       ``illegal_forms``
 Waived      M21 and M23, see below
 Killed      M17, by the PU test's progress watchdog
 Open        M11 and M33, listed in the known issues
+Killed      M35, M36, M39 to M43 and M37 (the last after ``coll_watchdog`` ran its
+by          hanging collective as the third commit), by ``make mutants`` with
+test-ctl    these rows alone, not yet in a CI run
 =========== ========================================================================
 
 Two rows are waived as equivalent. M21 raises a loop bound in the DMA write
