@@ -172,7 +172,7 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - make model-link (covers of the model)
    * - CP29
      - REDUCE to every ROOT position, over all PUs and over subsets, and on the two-PU ring
-     - ``reduce_every_root``, ``reduce_subsets`` (test-top, test-top-full)
+     - ``reduce_every_root``, ``reduce_subsets`` (test-top, test-top-full); router streams alone in ``coll_config`` (test-ctl)
    * - CP30
      - Collective blocks that are not a multiple of the flit, and REDUCE rows that start on either pseudo-channel
      - ``collective_ragged`` (test-top, test-top-full)
@@ -181,7 +181,7 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``reduce_slverr_mid``, ``allgather_slverr_mid`` (test-top, test-top-full), make model-link
    * - CP32
      - Abort with a committed collective in flight, and engine reset in mid-collective
-     - ``abort_after_commit``, ``abort_before_commit``, ``engine_reset_mid_collective`` (test-top, test-top-full), make model-link
+     - ``abort_after_commit``, ``abort_before_commit``, ``engine_reset_mid_collective`` (test-top, test-top-full), make model-link; the control side in ``coll_abort_before_commit``, ``coll_abort_after_commit`` and ``coll_eng_reset`` (test-ctl)
    * - CP33
      - A collective commits in the cycle after the previous one ends on every router, with changed roles
      - ``back_to_back_collectives``, ``subset_reduce_then_gemm`` (test-top, test-top-full)
@@ -193,7 +193,7 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``perf_reduce`` (test-top-full, make perf-reduce)
    * - CP36
      - A collective committed while a non-member PU has not yet reached its forward-only item of the previous one
-     - ``collective_behind_forward_item`` (test-top, test-top-full), make model-link
+     - ``collective_behind_forward_item`` (test-top, test-top-full), make model-link; the commit against ``ended_o`` in ``coll_commit`` (test-ctl)
    * - CP37
      - REDUCE with one direction empty, and both streams interleaved on the two-PU channel
      - ``reduce_one_direction`` (test-top, test-top-full), ``reduce_two_pu_interleave`` (test-top)
@@ -202,7 +202,7 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``collective_short_rows``, ``allgather_cut_through`` (test-top, test-top-full)
    * - CP39
      - Watchdog expiry, two HBM errors on different PUs and an ABORTED record of a collective
-     - ``collective_two_errors`` (test-top, test-top-full). ``collective_watchdog`` not yet written
+     - ``collective_two_errors`` (test-top, test-top-full); the control side in ``coll_watchdog`` and ``coll_error_merge`` (test-ctl). ``collective_watchdog`` not yet written
    * - CP40
      - Poison from the middle of a passed-on block, and ``ended_o`` timing at the commit
      - ``allgather_poison_mid_block``, ``collective_ended_timing`` (not yet written)
@@ -246,7 +246,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Seven directed shapes, three random batches of twelve items (those whose panels are not whole bursts must complete UNSUPPORTED) and a cancel, both dataflows, INT8 and FP8, every output format, within the cycle bound
    * - test-ctl
      - Ring, command processor, distributor, registers, error log, interrupts
-     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``errlog_overflow``, ``watchdog``, ``engine_reset``, ``reset_midtraffic``, ``gemm_random``
+     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``errlog_overflow``, ``watchdog``, ``engine_reset``, ``reset_midtraffic``, ``gemm_random``, and the collective cases below
    * - test-swhdr
      - Register header
      - Compile-time checks of every offset and record field against the values of the specification, and run-time checks of every register offset, opcode, code and packed field position against ``gn_pkg``, plus the byte images of a command slot and a completion record
@@ -259,6 +259,50 @@ Each unit test lives in its own folder and builds into its own folder under
    * - test-vec-accuracy
      - Reference model of the vector operators
      - Every VECTOR operator of the model is compared with the operator computed in float64 with NumPy and ml-dtypes, on random rows from fixed seeds and the edge cases of CP41 and CP42, against the accuracy target of the interface specification (section 9.2.8) within its stated input range. FP8 and INT8 outputs are scored on the FP32 value before encoding, taken from an FP32 run of the same case (computed directly for REQUANT), and each code must equal the encoding of that value. Rows outside the range are scored against the values that section 9.2.6 gives and reported as their own line. TOPK indices, the SOFTMAX_BLOCK maximum pair and NaN state words, and the 1.0 of a single softmax element or selected expert must match exactly. Chains of SOFTMAX_BLOCK steps over rows of 300 to 4,096 logits, at magnitudes up to 10^30, are rebuilt from the written outputs and states and compared with the softmax of the row. The compute time of one attention block, SOFTMAX_BLOCK on 8 rows of 256 FP32 scores, is checked against the 512-cycle window of section 12.2. EXP, RECIP and RSQRT are swept over their ranges against float64, with the special values of section 9.2.4 checked exactly and the worst FP32 ulp printed. The fixed-to-FP32 converter is checked against exact rounding on 64-bit lane values around ±2^51 and the ends of the lane. The model's legality decision is checked on 21 illegal bodies and two legal edges, its cycle bound against a separate Python reading of section 12.2 on every legal case, and the committed special-function tables against their generator
+
+4.1 Collective control tests
+----------------------------
+
+The control test checks the control side of REDUCE, BROADCAST and SHIFT with
+PU and router stand-ins in C++. It runs in three builds of ``gn_ctl``: four
+PUs on a 2x2 mesh, sixteen PUs on the 4x4 mesh of ``GnCfgFull`` and two PUs
+in one row. The 2x2 mesh is a testbench configuration, whose chain 0-1-3-2
+follows the construction of the 4x4 chain. The PU stand-in raises its active
+signal a few cycles after a collective item reaches the head of its queue,
+finishes a forward-only item once its router has ended the item's commit
+number, and can hang, fail or report link poison. The router stand-in drops
+``ended_o`` in the cycle after the commit and raises it once every PU has
+reached its item and a random delay has passed, and a test can hold it. The
+expected streams are computed in the test by walking each path of the stream
+table of the Microarchitecture (section 8.4) on the chain, and the worked
+examples of that table are typed in role by role.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Checks
+   * - ``coll_config``
+     - Streams, member, root and shared fields on every PU for REDUCE to every ROOT, subsets with forwarding non-members, two-member and one-member REDUCE, REDUCE with one direction empty, BROADCAST from every PU and from a chain end, and SHIFT for TOPO 0, 1 and 2 in both directions
+   * - ``coll_rules``
+     - Every legality rule of the interface specification (section 6.5) alone, and the legal forms at each limit, with the model's verdict checked against the case
+   * - ``coll_commit``
+     - The commit within 64 cycles of CMD_TAIL on an idle block, a held router and a full queue holding the commit for every PU, commit numbers modulo 8, and no commit in the cycle after a commit
+   * - ``coll_abort_before_commit``
+     - A collective held by a full queue is dropped whole by an earlier failure and retires ABORTED with zero error fields
+   * - ``coll_abort_after_commit``
+     - A committed collective cancelled by an earlier failure runs its items, reports link poison, and retires ABORTED with zero error fields and no record of its own
+   * - ``coll_error_merge``
+     - HBM errors and link poison on several PUs in different orders: ERR_CODE, ERR_ADDR and the record PU by the merge rule, every reporting PU in ERR_PU_MASK, the cancel at the first report and the record at the retire
+   * - ``coll_watchdog``
+     - No expiry for time queued behind a GEMM, expiry counted from the last member's start with its own items cancelled, a queued non-member that does not delay the start, and an expiry after an HBM error that keeps the HBM code
+   * - ``coll_eng_reset``
+     - The engine reset waits for a router that has not ended, drops a collective held before its commit, and restarts the commit count
+   * - ``coll_rst``
+     - ``rst_ni`` with a committed collective and one behind it, quiet ports after the reset, and the commit number back at 1
+   * - ``coll_random``
+     - Random collectives among GEMMs and barriers with queue backpressure and random router delays, every record OK in ring order and every commit in ring order with the model's streams
 
 5 Top-level tests
 =================
@@ -696,7 +740,7 @@ mutants`` applies each row to a copy of the repository and runs the unit test
 named in its row. A mutant is killed when that test reports a failure or its
 cycle watchdog fires. A build error or a wall-clock time-out is not a kill.
 
-The table holds 30 rows, five for each unit: ``gn_pe`` and the array, the
+The first draw holds 30 rows, five for each unit: ``gn_pe`` and the array, the
 buffers and common library, the DMA, the vector epilogue, the sequencer and
 PU, and the control block. Rows M04 and M10 were dropped because their faults
 do not build (an out-of-range loop bound and a truncated literal under
@@ -704,7 +748,11 @@ do not build (an out-of-range loop bound and a truncated literal under
 the table because their lines are gone (the array's result register and the
 buffers' corrected-error output were rewritten), and M33 (array) and M34
 (buffers) were drawn in their place. Rows whose text moved keep their text
-with the new line number. ``make mutants-ci``
+with the new line number. Rows M44 to M51 were drawn with ``shuf`` from the
+lines that the collective control side added to the control block. One drawn
+row left the table because its line was rewritten before any run, and M51 was
+drawn in its place. M46 moved with its line into ``gn_cmd_coll``, where its
+signals were renamed. ``make mutants-ci``
 runs every row marked ``yes`` in CI through the test runner, so a listed
 survivor is reported as a known failure. The outcome of the last CI run
 (``make mutants-ci`` in ``.ci/run``) is given below.
@@ -719,6 +767,9 @@ tests       ``illegal_forms``
 Waived      M21 and M23, see below
 Killed      M17, by the PU test's progress watchdog
 Open        M11 and M33, listed in the known issues
+Killed      M44, M45, M47 to M51 and M46 (the last after ``coll_watchdog`` ran
+by          its hanging collective as the third commit), by ``make mutants`` with
+test-ctl    these rows alone
 =========== ========================================================================
 
 Rows M35 to M43 were placed by hand on lines of the collective block reads

@@ -48,10 +48,11 @@ followed by an MSI write.
 
 The link router, attention, the vector operators, MoE, the other partition
 policies and the thermal governor are not built in this release. Those
-commands complete UNSUPPORTED. The REDUCE, BROADCAST and SHIFT bodies, the
-link router and the VECTOR body with its operators are specified for the next
-release, and the DMA already reads collective blocks into flit streams. The
-full list is in
+commands complete UNSUPPORTED. REDUCE, BROADCAST and SHIFT are checked and
+committed to every PU with their router streams, and the DMA reads their
+blocks into flit streams, but they complete UNSUPPORTED until the link router
+and the collective unit of the PU are built. The VECTOR body and its operators
+are specified and modelled. The full list is in
 [Known Issues](doc/known_issues.rst).
 
 ## 2 Build and test
