@@ -5,9 +5,10 @@
 module gn_link
   import gn_pkg::*;
 #(
-    parameter type req_t  = gn_link_req_t,
-    parameter type rsp_t  = gn_link_rsp_t,
+    parameter type req_t = gn_link_req_t,
+    parameter type rsp_t = gn_link_rsp_t,
     parameter type flit_t = gn_link_flit_t,
+    parameter int unsigned LaneWidth = LaneBits,
 
     localparam int unsigned Ports  = 4,
     localparam int unsigned Locals = 2
@@ -168,6 +169,10 @@ module gn_link
           in_flit[s]  = head[port];
         end
       end
+      // a port shared against the rules goes to the lower streams alone
+      if (s >= Locals && (in_sel[s] & (in_sel[0] | in_sel[1])) != '0) begin
+        in_valid[s] = 1'b0;
+      end
       stream_bit[s] = ((out_sel[s] & out_shared) != '0) && s[0];
 
       // BROADCAST at SRC_PU feeds both Source streams from source 0
@@ -221,7 +226,8 @@ module gn_link
 
   for (genvar s = 0; s < Streams; s++) begin : gen_stream
     gn_link_stage #(
-        .flit_t(flit_t)
+        .flit_t   (flit_t),
+        .LaneWidth(LaneWidth)
     ) u_stage (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -253,7 +259,9 @@ module gn_link
   // ==========================================================================
 
   // Streams meet on one output only in the two-PU REDUCE, always streams 0
-  // and 1. The stream granted last yields to the other.
+  // and 1. The stream granted last yields to the other. Stream 2 yields to
+  // both, so that a configuration against the rules still sends one flit per
+  // credit.
   logic [ Ports-1:0] last_grant_q;
   logic [Locals-1:0] beaten;
 
@@ -266,6 +274,13 @@ module gn_link
     for (int s = 0; s < Streams; s++) begin
       out_grant[s] = out_request[s] && ((out_sel[s] & credit_available) != '0) &&
           !(s < Locals && beaten[s]);
+      if (s >= Locals) begin
+        for (int other = 0; other < Locals; other++) begin
+          if (out_request[other] && (out_sel[s] & out_sel[other]) != '0) begin
+            out_grant[s] = 1'b0;
+          end
+        end
+      end
       spend |= out_sel[s] & {Ports{out_grant[s]}};
     end
   end

@@ -5,7 +5,8 @@
 module gn_link_stage
   import gn_pkg::*;
 #(
-    parameter type flit_t = gn_link_flit_t
+    parameter type         flit_t    = gn_link_flit_t,
+    parameter int unsigned LaneWidth = LaneBits
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -117,8 +118,8 @@ module gn_link_stage
     result.poison = (uses_in && in_flit_i.poison) || (uses_local && local_flit_i.poison);
     if (adds) begin
       for (int lane = 0; lane < LinkLanes; lane++) begin
-        result.data[lane*LaneBits+:LaneBits] = in_flit_i.data[lane*LaneBits+:LaneBits] +
-            local_flit_i.data[lane*LaneBits+:LaneBits];
+        result.data[lane*LaneWidth+:LaneWidth] = in_flit_i.data[lane*LaneWidth+:LaneWidth] +
+            local_flit_i.data[lane*LaneWidth+:LaneWidth];
       end
     end
     result.op     = op_i;

@@ -26,17 +26,29 @@ module gn_pu_tile
     output gn_hbm_wr_req_t        hbm_wr_req_o,
     input  gn_hbm_wr_rsp_t        hbm_wr_rsp_i,
     input  gn_temp_t              temp_i,
-    output gn_pu_perf_t           perf_o
+    output gn_pu_perf_t           perf_o,
+
+    input  gn_link_req_t [3:0] link_req_i,
+    output gn_link_rsp_t [3:0] link_rsp_o,
+    output gn_link_req_t [3:0] link_req_o,
+    input  gn_link_rsp_t [3:0] link_rsp_i,
+    input  logic               link_cfg_valid_i,
+    input  gn_link_cfg_t       link_cfg_i,
+    output logic               link_ended_o,
+    output logic               coll_active_o
 );
 
   // ==========================================================================
   // Processing unit
   // ==========================================================================
 
-  logic          [1:0] link_src_valid;
-  gn_link_flit_t [1:0] link_src_flit;
-  logic          [1:0] link_sink_ready;
-  logic                coll_active;
+  logic          [               1:0] link_src_valid;
+  logic          [               1:0] link_src_ready;
+  gn_link_flit_t [               1:0] link_src_flit;
+  logic          [               1:0] link_sink_valid;
+  logic          [               1:0] link_sink_ready;
+  gn_link_flit_t [               1:0] link_sink_flit;
+  logic          [LinkCommitBits-1:0] link_ended_count;
 
   gn_pu #(
       .Cfg     (Cfg),
@@ -66,18 +78,42 @@ module gn_pu_tile
       .perf_o      (perf_o),
 
       .link_src_valid_o  (link_src_valid),
-      .link_src_ready_i  ('0),
+      .link_src_ready_i  (link_src_ready),
       .link_src_flit_o   (link_src_flit),
-      .link_sink_valid_i ('0),
+      .link_sink_valid_i (link_sink_valid),
       .link_sink_ready_o (link_sink_ready),
-      .link_sink_flit_i  ('0),
-      .link_ended_count_i('0),
-      .coll_active_o     (coll_active)
+      .link_sink_flit_i  (link_sink_flit),
+      .link_ended_count_i(link_ended_count),
+      .coll_active_o     (coll_active_o)
   );
 
-  // the router is not in the tile yet, so its local ports are idle
-  logic unused_link;
-  assign unused_link = ^{link_src_valid, link_src_flit, link_sink_ready, coll_active};
+  // ==========================================================================
+  // Link router
+  // ==========================================================================
+
+  gn_link #(
+      .req_t (gn_link_req_t),
+      .rsp_t (gn_link_rsp_t),
+      .flit_t(gn_link_flit_t)
+  ) u_link (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .link_req_i   (link_req_i),
+      .link_rsp_o   (link_rsp_o),
+      .link_req_o   (link_req_o),
+      .link_rsp_i   (link_rsp_i),
+      .cfg_valid_i  (link_cfg_valid_i),
+      .cfg_i        (link_cfg_i),
+      .ended_o      (link_ended_o),
+      .ended_count_o(link_ended_count),
+      .src_valid_i  (link_src_valid),
+      .src_flit_i   (link_src_flit),
+      .src_ready_o  (link_src_ready),
+      .sink_valid_o (link_sink_valid),
+      .sink_flit_o  (link_sink_flit),
+      .sink_ready_i (link_sink_ready)
+  );
 
   // ==========================================================================
   // Thermal sensor
@@ -100,6 +136,12 @@ module gn_pu_tile
 
   a_evt_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !evt_valid_o);
+
+  a_link_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !link_req_o[0].valid &&
+      !link_req_o[1].valid && !link_req_o[2].valid && !link_req_o[3].valid &&
+      !link_rsp_o[0].credit && !link_rsp_o[1].credit && !link_rsp_o[2].credit &&
+      !link_rsp_o[3].credit);
 `endif
 
 endmodule

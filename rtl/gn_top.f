@@ -34,6 +34,11 @@ rtl/gn_seq_epi.sv
 rtl/gn_seq_ctl.sv
 rtl/gn_seq.sv
 rtl/gn_pu.sv
+rtl/gn_link_credit.sv
+rtl/gn_link_inbuf.sv
+rtl/gn_link_stage.sv
+rtl/gn_link.sv
+rtl/gn_link_repeater.sv
 rtl/gn_pu_tile.sv
 rtl/gn_cmd_pkg.sv
 rtl/gn_ring.sv

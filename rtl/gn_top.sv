@@ -36,6 +36,23 @@ module gn_top
     input  gn_temp_t [  NumPu-1:0] temp_i
 );
 
+  localparam int unsigned MeshWidth = Cfg.mesh_width;
+  localparam int unsigned MeshRows = NumPu / MeshWidth;
+
+  // PU at the far end of link N, E, S or W, or -1 on the mesh edge
+  function automatic int mesh_neighbour(int pu, int port);
+    int row;
+    int column;
+    row    = pu / int'(MeshWidth);
+    column = pu % int'(MeshWidth);
+    case (port)
+      0:       return (row > 0) ? pu - int'(MeshWidth) : -1;
+      1:       return (column < int'(MeshWidth) - 1) ? pu + 1 : -1;
+      2:       return (row < int'(MeshRows) - 1) ? pu + int'(MeshWidth) : -1;
+      default: return (column > 0) ? pu - 1 : -1;
+    endcase
+  endfunction
+
   logic rst_n;
 
   gn_rst_sync u_rst_sync (
@@ -48,18 +65,20 @@ module gn_top
   // Control
   // ==========================================================================
 
-  logic        [NumPu-1:0]       work_valid;
-  logic        [NumPu-1:0]       work_ready;
-  gn_work_t    [NumPu-1:0]       work;
-  logic        [NumPu-1:0]       cancel;
-  logic        [NumPu-1:0][31:0] cancel_seq;
-  logic        [NumPu-1:0]       evt_valid;
-  gn_pu_evt_t  [NumPu-1:0]       evt;
-  logic        [NumPu-1:0]       idle;
-  logic        [NumPu-1:0]       clear;
-  gn_pu_perf_t [NumPu-1:0]       perf;
-  logic                          link_cfg_valid;
-  gn_link_cfg_t [NumPu-1:0]      link_cfg;
+  logic         [NumPu-1:0]       work_valid;
+  logic         [NumPu-1:0]       work_ready;
+  gn_work_t     [NumPu-1:0]       work;
+  logic         [NumPu-1:0]       cancel;
+  logic         [NumPu-1:0][31:0] cancel_seq;
+  logic         [NumPu-1:0]       evt_valid;
+  gn_pu_evt_t   [NumPu-1:0]       evt;
+  logic         [NumPu-1:0]       idle;
+  logic         [NumPu-1:0]       clear;
+  gn_pu_perf_t  [NumPu-1:0]       perf;
+  logic                           link_cfg_valid;
+  gn_link_cfg_t [NumPu-1:0]       link_cfg;
+  logic         [NumPu-1:0]       link_ended;
+  logic         [NumPu-1:0]       coll_active;
 
   gn_ctl #(
       .Cfg       (Cfg),
@@ -94,17 +113,18 @@ module gn_top
 
       .link_cfg_valid_o(link_cfg_valid),
       .link_cfg_o      (link_cfg),
-      .link_ended_i    ('1),
-      .coll_active_i   ('0)
+      .link_ended_i    (link_ended),
+      .coll_active_i   (coll_active)
   );
-
-  // the tiles take no router configuration yet
-  logic unused_link;
-  assign unused_link = ^{link_cfg_valid, link_cfg};
 
   // ==========================================================================
   // Processing units
   // ==========================================================================
+
+  gn_link_req_t [NumPu-1:0][3:0] link_req_out;
+  gn_link_rsp_t [NumPu-1:0][3:0] link_rsp_out;
+  gn_link_req_t [NumPu-1:0][3:0] link_req_in;
+  gn_link_rsp_t [NumPu-1:0][3:0] link_rsp_in;
 
   // The tiles take the package's HBM structs, so the top's port types must be
   // the same structs.
@@ -137,8 +157,50 @@ module gn_top
         .hbm_wr_req_o(hbm_wr_req_o[pu]),
         .hbm_wr_rsp_i(hbm_wr_rsp_i[pu]),
         .temp_i      (temp_i[pu]),
-        .perf_o      (perf[pu])
+        .perf_o      (perf[pu]),
+
+        .link_req_i      (link_req_in[pu]),
+        .link_rsp_o      (link_rsp_out[pu]),
+        .link_req_o      (link_req_out[pu]),
+        .link_rsp_i      (link_rsp_in[pu]),
+        .link_cfg_valid_i(link_cfg_valid),
+        .link_cfg_i      (link_cfg[pu]),
+        .link_ended_o    (link_ended[pu]),
+        .coll_active_o   (coll_active[pu])
     );
+  end
+
+  // ==========================================================================
+  // Link mesh
+  // ==========================================================================
+
+  // Every channel passes one repeater flop between the tiles. Ports on the
+  // mesh edge see no flit and no credit.
+  for (genvar pu = 0; pu < NumPu; pu++) begin : gen_mesh
+    for (genvar port = 0; port < 4; port++) begin : gen_port
+      localparam int Neighbour = mesh_neighbour(pu, port);
+      localparam int Facing = (port + 2) % 4;
+
+      if (Neighbour < 0) begin : gen_edge
+        assign link_req_in[pu][port] = '0;
+        assign link_rsp_in[pu][port] = '0;
+
+        logic unused_edge;
+        assign unused_edge = ^{link_req_out[pu][port], link_rsp_out[pu][port]};
+      end else begin : gen_channel
+        gn_link_repeater #(
+            .req_t(gn_link_req_t),
+            .rsp_t(gn_link_rsp_t)
+        ) u_repeater (
+            .clk_i (clk_i),
+            .rst_ni(rst_n),
+            .req_i (link_req_out[pu][port]),
+            .req_o (link_req_in[Neighbour][Facing]),
+            .rsp_i (link_rsp_out[Neighbour][Facing]),
+            .rsp_o (link_rsp_in[pu][port])
+        );
+      end
+    end
   end
 
   // ==========================================================================

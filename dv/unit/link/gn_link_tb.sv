@@ -36,6 +36,8 @@ module gn_link_tb
   gn_link_req_t [Routers-1:0][3:0] wire_req;
   gn_link_rsp_t [Routers-1:0][3:0] wire_rsp;
   gn_link_rsp_t [Routers-1:0][3:0] peer_rsp;
+  int unsigned                     sent     [Routers][4];
+  int unsigned                     received [Routers][4];
 
   // ==========================================================================
   // Channels
@@ -91,6 +93,18 @@ module gn_link_tb
 
     assign buffers_empty_o[r] = &u_link.buffer_empty;
     assign credits_full_o[r]  = &u_link.credit_full;
+
+    for (genvar p = 0; p < 4; p++) begin : gen_account
+      always_comb begin
+        sent[r][p] = int'(u_link.gen_credit[p].u_credit.count_q) + int'(u_link.out_valid_q[p]) +
+            int'(gen_wire[p].u_repeater.valid_q) + int'(gen_wire[p].u_repeater.credit_q);
+        for (int s = 0; s < LinkStreams; s++) begin
+          sent[r][p] += int'(u_link.link_valid[s] && u_link.out_sel[s][p]);
+        end
+        received[r][p] = int'(u_link.gen_in[p].u_inbuf.count) +
+            int'(u_link.gen_in[p].u_inbuf.credit_q);
+      end
+    end
   end
 
   // ==========================================================================
@@ -106,5 +120,26 @@ module gn_link_tb
       end
     end
   end
+
+  // ==========================================================================
+  // Credit conservation
+  // ==========================================================================
+
+  // On every joined channel the sender's counter, the flits in its stage and
+  // output registers and on the wire, the receiver's buffer and the credits
+  // on their way back add up to the depth.
+  logic [Routers-1:0][3:0] unbalanced;
+
+  always_comb begin
+    for (int r = 0; r < Routers; r++) begin
+      for (int p = 0; p < 4; p++) begin
+        unbalanced[r][p] = peer_i[r][p][6] && sent[r][p] +
+            received[peer_i[r][p][5:2]][peer_i[r][p][1:0]] != LinkCreditDepth;
+      end
+    end
+  end
+
+  a_credits_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unbalanced == '0);
 
 endmodule

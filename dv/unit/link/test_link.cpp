@@ -680,6 +680,8 @@ struct Bench {
           ended_count[r] = (ended_count[r] + 1) & 7;
           if (count(r) != ended_count[r])
             error("router %d: ended count %d, expected %d", r, count(r), ended_count[r]);
+          if (!((dut->buffers_empty_o >> r) & 1) || !((dut->credits_full_o >> r) & 1))
+            error("router %d: ended with a flit buffered or a credit away", r);
           for (int l = 0; l < kLocals; l++) {
             if (got[l][r] != plan.expect[l][r].size())
               error("router %d: ended with sink %d at %zu of %zu flits", r, l, got[l][r],
@@ -756,7 +758,7 @@ int main(int argc, char** argv) {
   {
     bench.set_topology(mesh);
     for (int i = 0; i < 3; i++) bench.run(mesh, empty_plan(mesh, kOpData), full);
-    bench.report("idle commits");
+    bench.report("idle_commits");
   }
 
   // reduce with every member, random roots, wrap-around sums and poison
@@ -767,7 +769,7 @@ int main(int argc, char** argv) {
       int flits[2] = {1 + (int)(rng() % 24), 1 + (int)(rng() % 24)};
       bench.run(*topo, plan_reduce(*topo, member, rng() % topo->pus, flits, 0.05), gaps);
     }
-    bench.report("reduce all members " + topo->name);
+    bench.report("reduce_all_" + topo->name);
   }
 
   // reduce on subsets, through forwarding non-members, one direction idle
@@ -783,7 +785,7 @@ int main(int argc, char** argv) {
       if (iter % 2) std::swap(flits[0], flits[1]);
       bench.run(*topo, plan_reduce(*topo, member, root, flits, 0.05), gaps);
     }
-    bench.report("reduce member subsets " + topo->name);
+    bench.report("reduce_subsets_" + topo->name);
   }
 
   // broadcast from the ends and the middle of the open chain
@@ -800,7 +802,7 @@ int main(int argc, char** argv) {
       member[src] = true;
       bench.run(*topo, plan_bcast(*topo, member, src, 1 + rng() % 30, 0.05), gaps);
     }
-    bench.report("broadcast " + topo->name);
+    bench.report("broadcast_" + topo->name);
   }
 
   // shift on the chain ring, both directions, member subsets
@@ -813,7 +815,7 @@ int main(int argc, char** argv) {
       int steps = (iter == 0) ? std::max(1, members - 1) : 1 + (int)(rng() % 3);
       bench.run(*topo, plan_shift(*topo, member, 0, iter % 2, steps, 1 + rng() % 12, 0.03), gaps);
     }
-    bench.report("shift chain " + topo->name);
+    bench.report("shift_chain_" + topo->name);
   }
 
   // shift along mesh rows and columns
@@ -826,7 +828,7 @@ int main(int argc, char** argv) {
                 full);
     }
   }
-  bench.report("shift mesh rows and columns");
+  bench.report("shift_mesh_rows_columns");
 
   // full rate: one flit per cycle per hop and four cycles per hop
   {
@@ -839,12 +841,12 @@ int main(int argc, char** argv) {
     bench.run(mesh, plan_reduce(mesh, everyone, 5, flits, 0.0), full);
     bench.run(mesh, plan_bcast(mesh, everyone, 0, 96, 0.0), full);
     bench.run(mesh, plan_bcast(mesh, member, 7, 96, 0.0), full);
-    bench.report("full rate reduce and broadcast mesh4x4");
+    bench.report("full_rate_mesh4x4");
 
     bench.set_topology(ring2);
     bench.run(ring2, plan_reduce(ring2, std::vector<bool>(2, true), 1, flits, 0.0), full);
     bench.run(ring2, plan_bcast(ring2, std::vector<bool>(2, true), 0, 64, 0.0), full);
-    bench.report("full rate ring2");
+    bench.report("full_rate_ring2");
   }
 
   // rst_ni in mid-traffic, then a clean collective
@@ -862,7 +864,7 @@ int main(int argc, char** argv) {
       flits[0] = flits[1] = 8;
       bench.run(*topo, plan_reduce(*topo, member, rng() % topo->pus, flits, 0.0), gaps);
     }
-    bench.report("reset in traffic " + topo->name);
+    bench.report("reset_in_traffic_" + topo->name);
   }
 
   // engine reset between collectives clears the counts
@@ -882,7 +884,7 @@ int main(int argc, char** argv) {
     bench.tick();
     bench.check_rest("after the engine reset");
     bench.run(ring3, plan_reduce(ring3, member, 2, flits, 0.0), gaps);
-    bench.report("engine reset");
+    bench.report("engine_reset");
   }
 
   // eight commits wrap the ended count
@@ -892,7 +894,7 @@ int main(int argc, char** argv) {
       int flits[2] = {2, 3};
       bench.run(ring4, plan_reduce(ring4, std::vector<bool>(4, true), i % 4, flits, 0.1), gaps);
     }
-    bench.report("ended count wrap");
+    bench.report("ended_count_wrap");
   }
 
   printf("%d passed, %d failed\n", bench.passed, bench.failed);
