@@ -53,7 +53,7 @@ interface specification describes in section 9.
 =============================================== ===================================================
 Not built                                       Visible effect
 =============================================== ===================================================
-Link router and interconnect                    REDUCE, BROADCAST and SHIFT complete UNSUPPORTED
+Collective commit and the PU collective unit    REDUCE, BROADCAST and SHIFT complete UNSUPPORTED
 Thermal governor                                ``temp_i`` is ignored, THERMAL is never set
 Vector operators beyond the GEMM epilogue       VECTOR and ATTENTION complete UNSUPPORTED
 Input-stationary across several K tiles         IS with K > C completes UNSUPPORTED
@@ -107,7 +107,7 @@ Sequencer              ``gn_seq``, ``gn_seq_*``                     PU       Wor
                                                                              epilogue
 Vector core            ``gn_vec``, ``gn_vec_*``                     PU       16-lane FP32 GEMM epilogue
 PU shell               ``gn_pu``                                    PU       Work queue and the PU units above
-Link router            not built                                    PU       Credit-flowed links, broadcast, reduce, shift
+Link router            ``gn_link``, ``gn_link_*``                   PU       Credit-flowed links, broadcast, reduce, shift
 Thermal governor       not built                                    PU       Thresholds, hysteresis, issue-duty throttle
 ====================== ============================================ ======== =====================================================
 
@@ -414,8 +414,10 @@ built.
 8 Interconnect
 ==============
 
-The link router is not built in this release. This section gives the design
-it will follow. The interface specification fixes the commands, their results
+The link router and the mesh wiring between the tiles are built. The
+distributor does not yet commit collectives and the PU has no collective unit,
+so in this release every router stays idle and the three collectives complete
+UNSUPPORTED. The interface specification fixes the commands, their results
 and their bounds (sections 9 and 12.1), and the rules that the model check of
 the link protocol fixed are given in section 8.8.
 
@@ -480,11 +482,26 @@ Port                             Dir   Type                      Function
 ``cfg_valid_i``, ``cfg_i``       in    ``gn_link_cfg_t``         Streams of the committed collective
 ``ended_o``                      out   ``logic``                 Every stream past its last flit, credits home
 ``ended_count_o``                out   ``logic [2:0]``           Collectives ended on this router, modulo 8
-``src_valid_i[2]``, ``src_flit_i[2]`` in ``gn_link_flit_t``  Local sources, valid/ready
+``src_valid_i[2]``               in    ``logic``                 Local source flit offered
+``src_flit_i[2]``                in    ``gn_link_flit_t``        Local source flit
 ``src_ready_o[2]``               out   ``logic``                 Local source taken
-``sink_valid_o[2]``, ``sink_flit_o[2]`` out ``gn_link_flit_t``  Local sinks, valid/ready
+``sink_valid_o[2]``              out   ``logic``                 Local sink flit offered
+``sink_flit_o[2]``               out   ``gn_link_flit_t``        Local sink flit
 ``sink_ready_i[2]``              in    ``logic``                 Local sink taken
+``clear_i``                      in    ``logic``                 Engine reset
 ================================ ===== ========================= ===============================================
+
+The router takes the parameters below.
+
+============= ==================== ================================================
+Parameter     Default              Use
+============= ==================== ================================================
+``req_t``     ``gn_link_req_t``    Flit and valid of a channel
+``rsp_t``     ``gn_link_rsp_t``    Credit of a channel
+``flit_t``    ``gn_link_flit_t``   Flit, also of the local ports
+``LaneWidth`` ``LaneBits`` (64)    Width of one adder lane, narrowed only by the
+                                   credit proof
+============= ==================== ================================================
 
 The links are indexed 0 to 3 for N, E, S and W, which is the port
 enumeration ``gn_link_port_e`` minus one. Stream ``s`` of the configuration
@@ -499,7 +516,10 @@ combining it with a poisoned one, because poison mode (section 8.7) is
 produced by the PU's local sources and sinks.
 
 The PU takes the router's local ports under the names ``link_src_*`` and
-``link_sink_*``, and ``link_ended_count_i`` for its forward-only items. The
+``link_sink_*``, and ``link_ended_count_i`` for its forward-only items. A
+local sink is driven from a register. ``src_ready_o`` is combinational from
+``src_valid_i``, ``sink_ready_i``, the input buffer heads and the credit
+counters, so the PU must not make ``src_valid_i`` depend on ``src_ready_o``. The
 tile ``gn_pu_tile`` holds the PU and its router, so the top level connects
 only the links, the configuration and ``ended_o``. The link repeater flops of
 section 8.3 sit in ``gn_top`` between the tiles.
@@ -523,41 +543,47 @@ Field         Bits     Meaning
 ----------------
 
 A sender may put a flit on a channel only while its credit counter for that
-channel is above zero, and it decrements the counter for every flit. The
-receiver writes each flit into the input buffer of its port and returns one
-credit, on the credit wire of the same link, in the cycle after it takes the
-flit out of the buffer. A channel carries at most one flit and one credit per
-cycle. Both resets set every counter to the buffer depth and empty every
-buffer, and nothing else ever reloads a counter.
+channel is above zero. The router stage spends the credit in the cycle in
+which it moves the flit, and the flit then passes the stage register and the
+output register, neither of which ever stalls. The receiver writes each flit
+into the input buffer of its port and returns one credit, on the credit wire
+of the same link, in the cycle after it takes the flit out of the buffer. A
+channel carries at most one flit and one credit per cycle. ``rst_ni`` sets
+every counter to the buffer depth and empties every buffer, and nothing else
+ever reloads a counter.
 
-The depth is set by the credit round trip, counted from the cycle in which a
-flit leaves the sender's output register to the first cycle in which the
-sender can spend the credit that the flit gives back. The steps are listed
-below.
+The depth is set by the credit round trip, counted from the cycle in which
+the stage spends a credit to the first cycle in which it can spend the credit
+that the flit gives back. The steps are listed below.
 
 ======================================================= ======
 Step                                                    Cycles
 ======================================================= ======
-Output register to the link repeater flop               1
-Repeater flop to the receiver's input buffer            1
-Input buffer read by the router stage                   1
+Stage register                                          1
+Output register                                         1
+Link repeater flop                                      1
+Receiver's input buffer, read by its stage              1
 Credit register at the receiver                         1
 Credit repeater flop                                    1
 Counter update at the sender                            1
-Round trip                                              6
+Round trip                                              7
 ======================================================= ======
 
 A sender that has at least as many credits as the round trip never waits for
 one while its receiver takes one flit per cycle, so the depth must be at least
-six. It is eight (``LinkCreditDepth``), which leaves two entries for a
+seven. It is eight (``LinkCreditDepth``), which leaves one entry for a
 receiver stage that is held for a cycle, for example by the local operand of
 an adder. An input buffer of 8 flits of 527 bits per port is 4,216 flops, and
 16,864 per router.
 
 A hop is measured from a flit's entry into the output register of one router
-to the entry of the flit it produces into the output register of the next:
-the repeater flop, the input buffer, the router stage (forward, copy, or the
-64-bit lane adders) and the output register, four cycles in all.
+to the entry of the flit it produces into the output register of the next.
+It passes the repeater flop, the input buffer, the router stage (forward,
+copy, or the 64-bit lane adders, one registered stage) and the output
+register, four cycles in all. A flit for a local sink leaves the stage
+register one cycle after the stage moves it, so the first flit of a stream
+reaches the tail's sink ``4 H + 1`` cycles after the head takes it from its
+local source, where ``H`` is the number of hops.
 
 8.4 Streams and roles
 ---------------------
@@ -597,7 +623,12 @@ cannot close a cycle of waits around the ring.
 Two streams share a port only in a REDUCE on two PUs. The Source router then
 sends the flits of its two local sources in any order, setting ``stream`` to
 the number of the stream, and ROOT hands each arriving flit to the AddSink
-stream that the bit names. The input buffer stays one queue. A flit at its
+stream that the bit names. The router sets ``stream`` on every flit of a
+stream whose output port another stream also uses, and reads it on every
+input port that two streams use. When both streams have a flit and a credit,
+the one granted last yields, so they alternate. A configuration against
+these rules still sends one flit per credit, because stream 2 then yields
+the port to the other streams. The input buffer stays one queue. A flit at its
 head waits only for ROOT's own partial of its stream, which ROOT reads without
 regard to the link, so sharing the buffer can delay a stream but never stop
 it. The bit is used rather than a walk order that both routers
@@ -652,9 +683,10 @@ stream never waits for its PU. Roles that use local data (Source, Add, Copy,
 Sink, AddSink, Loop) wait for the PU to reach its item, and the flits that
 arrive meanwhile wait in the input buffer under credit flow.
 
-A router asserts ``ended_o`` when every stream has ended, every input buffer
-is empty and every output credit counter is at the depth. ``ended_o`` is a
-register. With ``cfg_valid_i`` in cycle ``t`` it is low in cycle ``t + 1``,
+A router asserts ``ended_o`` when every stream has ended, its stage and sink
+registers are empty, every input buffer is empty and every output credit
+counter is at the depth. ``ended_o`` is a register, and both resets set it
+with an Idle configuration. With ``cfg_valid_i`` in cycle ``t`` it is low in cycle ``t + 1``,
 even when every stream is Idle, so the distributor can commit again in cycle
 ``t + 2`` at the earliest and never commits on the ``ended_o`` of the previous
 configuration. In the cycle in which ``ended_o`` rises, ``ended_count_o``
@@ -830,7 +862,9 @@ collectives, which run as cancelled items, and the engine reset waits for
 every router's ``ended_o`` as well as for the AXI drain. It then resets the
 routers with the PUs. At that moment every input buffer is empty and every
 credit counter is at the depth, which assertions check, so the reset loses no
-credit and no flit of the old collective can reach the next one. ``rst_ni``
+credit and no flit of the old collective can reach the next one. The router
+takes the engine reset on ``clear_i``, which clears its configuration, its
+block counts and ``ended_count_o`` but leaves the buffers and counters alone. ``rst_ni``
 resets every router in the same cycle, empties the buffers and fills the
 counters. The routers take the block's synchronized reset, so every router
 leaves reset in the same cycle. The valid bit and the credit bit of every
@@ -885,6 +919,52 @@ counterexamples.
    reach its item. A forward-only item then finishes when its router has
    ended that item's collective. An item that waited for its router's
    present ``ended_o`` deadlocks a PU that reaches it after the next commit.
+
+8.9 Router structure and checks
+-------------------------------
+
+The router is split into the modules below, one per file.
+
+======================= ===========================================================
+Module                  Content
+======================= ===========================================================
+``gn_link``             Configuration register, operand selection, output arbitration,
+                        output registers and the end of a collective
+``gn_link_inbuf``       Input buffer of one port (``gn_fifo``, eight flits) and its
+                        credit register
+``gn_link_credit``      Credit counter of one output channel
+``gn_link_stage``       One stream, with its move condition, eight lane adders, stage
+                        register, sink register and block count
+``gn_link_repeater``    Repeater flop of one channel between tiles, in ``gn_top``
+======================= ===========================================================
+
+``gn_top`` places PU ``p`` of the mesh as in section 8.1, joins every pair of
+neighbours by one channel each way through a repeater flop, and ties the
+input and credit of every port on the mesh edge to zero. Every output of a
+tile that faces a link comes from a register, so no path runs
+combinationally from a tile input to a tile output.
+
+The assertions at the end of the modules check the rules below in
+simulation.
+
+===================================================================== ======================
+Rule                                                                  Module
+===================================================================== ======================
+Credit counter never above the depth, never spent at zero             ``gn_link_credit``
+No credit returned to a full counter                                  ``gn_link_credit``
+No flit into a full input buffer                                      ``gn_link_inbuf``
+No flit on a port that no stream takes input from                     ``gn_link``
+No flit with another epoch or operation than the configuration        ``gn_link``
+Commit and engine reset only while ``ended_o`` is high, and the       ``gn_link``
+engine reset only with empty buffers and full counters
+``ended_o`` implies empty buffers, full counters and idle outputs     ``gn_link``
+``ended_count_o`` advances when ``ended_o`` rises                     ``gn_link``
+At most one pop per input port and one flit per output per cycle      ``gn_link``
+Stream 2 never uses a local port and never shares a port              ``gn_link``
+Local flit of Add and AddSink has the input flit's mask and ``last``  ``gn_link_stage``
+A held sink flit stays unchanged                                      ``gn_link_stage``
+Valid and credit low in the cycle after reset                         ``gn_link_repeater``
+===================================================================== ======================
 
 9 Thermal governor
 ==================

@@ -21,8 +21,8 @@ user sees.
 
    * - Feature
      - Reason and visible effect
-   * - Link router and interconnect
-     - Next stage of the build order. The REDUCE, BROADCAST and SHIFT bodies, the link router, its roles, credits, commit numbers, poison and watchdog rules are specified (interface specification, sections 9 and 12.1, and the microarchitecture, section 8), but no RTL exists. REDUCE, BROADCAST and SHIFT complete UNSUPPORTED.
+   * - Collective commit and the PU collective unit
+     - Next stage of the build order. The link router and the mesh wiring are built and tested on their own (``make test-link``, ``make formal-link``), but the distributor does not yet commit collectives and the PU has no collective unit. Every router therefore stays idle, and REDUCE, BROADCAST and SHIFT complete UNSUPPORTED.
    * - ATTENTION
      - Needs the vector operators and the link router. ATTENTION completes UNSUPPORTED.
    * - Vector operators beyond the GEMM epilogue
@@ -146,6 +146,16 @@ The checks below are missing or limited in this release.
      - Four entries per bank suffice while the priority ports only write, as now. A dropped scrub leaves its error to be counted again, and the assertion ``a_scrub_room`` flags it.
    * - The array's drain fix leaves stale values in the upper drain rows
      - Each grid row now shifts only during the beats that reach it. This relies on every OS tile capturing into every PE, which holds for every shape of this release.
+   * - The link mesh of ``gn_top`` carries no traffic in any test
+     - The top-level tests run with the routers idle, because nothing commits a collective yet. The neighbour wiring of ``gn_top`` was read but not simulated with flits, and test-link wires its routers itself.
+   * - The router's protocol-error assertions are not provoked
+     - No test sends a flit to an unused port, a flit of another epoch or a credit to a full counter, so those assertions are known to compile and hold on legal traffic only.
+   * - The router is not timed
+     - ``make synth`` does not include ``gn_link``. The stage reads the input buffer through an 8-to-1 and a 4-to-1 flit multiplexer ahead of the 64-bit lane adders in one cycle, and ``src_ready_o`` is combinational from the local source, the sink ready, the buffer heads and the credit counters, so both paths are unmeasured against 2.6 ns.
+   * - The router's credit round trip leaves one spare buffer entry
+     - The stage register adds a cycle to the round trip (seven cycles against a depth of eight), so a receiver stage held for two cycles in a row slows a full-rate stream. test-link measured full rate only with local operands always ready.
+   * - test-link passes on SHIFT poison flit by flit
+     - The test's member model passes each received flit on with its own poison bit. The rule that a member poisons every later flit of a block after the first poisoned one belongs to the PU's collective unit and is not tested.
    * - Cover point hits are not counted
      - The coverage target is not in this release.
    * - Review findings without a covering test

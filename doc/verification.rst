@@ -61,7 +61,8 @@ Target            Content
 ================= ====================================================================================
 ``make model``    Murphi models (``make model-ring``, ``make model-link``), generated with rumur and compiled with
                   ``-O2 -mcx16``
-``make formal``   SymbiYosys proofs (``make formal-dma``)
+``make formal``   SymbiYosys proofs (``make formal-dma``, ``make formal-link``, which also runs in
+                  ``make test``)
 ``make perf``     The projection target on ``GnCfgFull`` alone (it also runs in ``make test``)
 ``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, array, shared control and PU
 ``make mutants``  The one-line RTL mutants of section 7
@@ -238,6 +239,12 @@ Each unit test lives in its own folder and builds into its own folder under
    * - test-ctl
      - Ring, command processor, distributor, registers, error log, interrupts
      - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``errlog_overflow``, ``watchdog``, ``engine_reset``, ``reset_midtraffic``, ``gemm_random``
+   * - test-link
+     - Link router
+     - Sixteen routers joined through repeater flops as rings of two, three and four PUs and as the 4x4 mesh with the ``GnCfgFull`` chain, configured with the roles of the Microarchitecture (section 8.4) as the test computes them. The local sources and sinks have random valid and ready gaps, and a model in the test gives the exact 64-bit lane sums with wrap, the broadcast copies, the shifted blocks (passed on cut-through by the test's member model), their order, mask, ``last``, poison and block count, ``ended_o`` and ``ended_count_o``. Cases ``idle_commits``, ``reduce_all_*``, ``reduce_subsets_*`` (a direction with no flits, one member, forwarding non-members, the two-PU shared channel), ``broadcast_*``, ``shift_chain_*`` (both directions, member subsets), ``shift_mesh_rows_columns``, ``full_rate_mesh4x4`` and ``full_rate_ring2`` (one flit per cycle at the sink and the first flit within ``4 H + 1`` cycles), ``reset_in_traffic_*``, ``engine_reset`` and ``ended_count_wrap``. Credit conservation on every joined channel runs as an assertion. Every collective has a watchdog of 200,000 cycles
+   * - formal-link
+     - Link credits
+     - The proof of section 6.3, with its closing line
    * - test-swhdr
      - Register header
      - Compile-time checks of every offset and record field against the values of the specification, and run-time checks of every register offset, opcode, code and packed field position against ``gn_pkg``, plus the byte images of a command slot and a completion record
@@ -505,8 +512,8 @@ build, as for ``make perf``.
 read tracker of the DMA loses and duplicates no burst. The same properties run
 as assertions in simulation in test-dma.
 
-6.2 Link credit protocol
-------------------------
+6.2 Link credit model
+---------------------
 
 ``make model-link`` checks the Murphi model of the link protocol with rumur.
 The model has three routers on a closed ring with a channel each way on every
@@ -622,7 +629,10 @@ holds), the 16-router ring, the shared channel of the two-PU ring and its
 the local supply (DMA, the weight FIFO halves and the activation buffer
 slots), more than one failure per collective, an abort and an engine reset of
 the same collective, ``rst_ni``, more than two flits per stream and all
-timing. The PU queue is cut down to one forward-only item of an ended
+timing. test-link runs the 16-router ring, the shared channel with its
+``stream`` bit, the mesh shifts, ``rst_ni`` in mid-traffic and the commit
+numbers modulo 8 on the router RTL, with local sources and sinks driven by
+the test. The PU queue is cut down to one forward-only item of an ended
 collective ahead of the current item, where the block allows three, and the
 other work of a PU appears only as an arbitrary delay before it reaches an
 item. The commit number and the count of ended collectives are not modelled
@@ -645,6 +655,26 @@ local supply, so it was found by working the case through and not by the
 model. It is covered by ``reduce_skewed_start``. The command ring, barrier,
 semaphore, retire and abort protocol has its own model (``make model-ring``),
 cut down as its header states.
+
+6.3 Link credits
+----------------
+
+``make formal-link`` proves with SymbiYosys (smtbmc with yices, k-induction
+of depth 12, unbounded) on two routers joined by one channel each way
+through repeater flops that credits are conserved on both channels, that no
+flit enters a full input buffer and that ``ended_o`` implies that every
+credit of the joined port is home. On each channel the sender's counter, the
+flits in its stage and output registers and on the repeater flop, the
+receiver's buffered flits and the credits in its credit register and on the
+repeater flop add up to the depth in every cycle. The configurations are
+free, so a stream can take any role and any port, and a commit or an engine
+reset is taken only while both routers have ended. The flits carry one bit
+per adder lane (``LaneWidth`` of 1), because the data never steers flow
+control. The proof takes about 15 seconds, so it also runs in ``make test``.
+``abc pdr`` proved the same properties in 258 seconds. The conservation
+property also runs in test-link as a concurrent assertion on every joined
+channel. A copy whose credit counter drops a returned credit that meets a
+spent one failed the base case at step 9.
 
 7 RTL mutants
 =============

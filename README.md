@@ -45,11 +45,17 @@ followed by an MSI write.
   interrupts and performance counters.
 * SECDED on every operand buffer and on ring memory, with every corrected
   64-bit lane counted and corrected words written back in the banked buffers.
+* A link router in every PU tile, joined into the 4x4 mesh (one row of two
+  on the two-PU builds) by credit-flowed 512-bit channels with repeater
+  flops, eight-flit input buffers and one registered stage of exact 64-bit
+  lane adders per stream, at one flit per cycle and four cycles per hop. It
+  is tested on its own, since no collective is committed yet.
 
-The link router, attention, the vector operators, MoE, the other partition
-policies and the thermal governor are not built in this release. Those
-commands complete UNSUPPORTED. The REDUCE, BROADCAST and SHIFT bodies and the
-link router are specified for the next release. The full list is in
+The link router and the 4x4 mesh are built and tested on their own, but the
+distributor does not yet commit collectives, so REDUCE, BROADCAST and SHIFT
+complete UNSUPPORTED. Attention, the vector operators, MoE, the other
+partition policies and the thermal governor are not built in this release,
+and those commands complete UNSUPPORTED too. The full list is in
 [Known Issues](doc/known_issues.rst).
 
 ## 2 Build and test
@@ -67,7 +73,7 @@ have passed. The run prints the time of each stage and the total.
 | `make elab` | Yosys on the 16-PU `gn_top` with the PU tile elaborated once, and on the layout top: no latch, loop, undriven or multiply driven net | yes |
 | `make mutants-ci` | The 30 one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` | yes |
 | `make model` | Murphi models of the command ring protocol and the link credit protocol (rumur) | no |
-| `make formal` | SymbiYosys proof of the DMA read tracker | no |
+| `make formal` | SymbiYosys proofs of the DMA read tracker and of link credit conservation (the latter also in `make test`) | no |
 | `make perf` | Projection target on `GnCfgFull` alone | no |
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
 | `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the array, the shared control and the full-size PU | no |
@@ -107,6 +113,9 @@ Each figure names the make target that measured it.
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | units +244 to +771 ps, -329 ps at the host port before the W_READY change (not timed again); 148,025 cells, 4 macros | `make synth` |
 | Full-size `gn_pu`, same conditions | no negative slack | not measured, synthesis did not finish | `make synth` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
+| Link credits, two routers, one channel each way | proof | proved (smtbmc k-induction, depth 12, 15 s) | `make formal-link` |
+| Link hop, 15 hops of the 16-PU chain | at most 4 cycles per hop | first flit at the sink after 61 cycles (4 per hop plus the sink register) | `make test-link` |
+| Link rate in steady state | one flit per cycle per hop | 96 flits in 96 cycles over 15 hops | `make test-link` |
 | Command ring protocol model, 3 PUs, 3 commands, 2 semaphores | no error | no error, 944,763 states | `make model-ring` |
 | Link credit model, 3 routers, bidirectional ring, credit depth 2, one queued forward-only item | no error | no error, 1,567,327 states, 8 covers, 11 of 11 model mutants caught | `make model-link` |
 | CI run, 8 cores, 8 job slots | at most 30 minutes | 1,018 s (lint 114 s, elaboration 575 s and tests 735 s side by side, mutants 283 s) | `.ci/run` |
