@@ -712,6 +712,14 @@ Killed      M17, by the PU test's progress watchdog
 Open        M11 and M33, listed in the known issues
 =========== ========================================================================
 
+Rows M35 to M40 were drawn later for the link router (``--units link``, seed
+1) and run against test-link with ``scripts/mutants.py run --ids``, outside a
+full CI run. M36 to M40 were killed. M35 survives and is open. It sets the
+sink ready of stream 2, which has no local sink, to 1. Stream 2 never takes a
+sink role in a legal configuration (the assertion
+``a_forward_only_stream_two``), so by reading the fault changes nothing, but
+no eqy proof was run and the table already holds its two waivers.
+
 Two rows are waived as equivalent. M21 raises a loop bound in the DMA write
 engine from ``lane < HbmStrbBits`` to ``lane <= HbmStrbBits``. The extra
 iteration addresses strobe bit 64 of a 64-bit vector, which SystemVerilog
