@@ -71,7 +71,7 @@ have passed. The run prints the time of each stage and the total.
 | `make lint` | Verilator `-Wall` on the 16-PU `gn_top` (hierarchical, with `gn_pu_tile` as the block) and the layout top; slang on both | yes |
 | `make test` | Unit tests, reference model and NumPy checks, top-level tests on `GnCfgDual` and on the 16-PU `GnCfgFull`, the projection target among them | yes |
 | `make elab` | Yosys on the 16-PU `gn_top` with the PU tile elaborated once, and on the layout top: no latch, loop, undriven or multiply driven net | yes |
-| `make mutants-ci` | The 30 one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` | yes |
+| `make mutants-ci` | The one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` | yes |
 | `make model` | Murphi models of the command ring protocol and the link credit protocol (rumur) | no |
 | `make formal` | SymbiYosys proofs of the DMA read tracker and of link credit conservation (the latter also in `make test`) | no |
 | `make perf` | Projection target on `GnCfgFull` alone | no |
