@@ -148,8 +148,6 @@ The checks below are missing or limited in this release.
      - Each grid row now shifts only during the beats that reach it. This relies on every OS tile capturing into every PE, which holds for every shape of this release.
    * - The link mesh of ``gn_top`` carries no traffic in any test
      - The top-level tests run with the routers idle, because nothing commits a collective yet. The neighbour wiring of ``gn_top`` was read but not simulated with flits, and test-link wires its routers itself.
-   * - The router's protocol-error assertions are not provoked
-     - No test sends a flit to an unused port, a flit of another epoch or a credit to a full counter, so those assertions are known to compile and hold on legal traffic only.
    * - The router is not timed
      - ``make synth`` does not include ``gn_link``. The stage reads the input buffer through an 8-to-1 and a 4-to-1 flit multiplexer ahead of the 64-bit lane adders in one cycle, and ``src_ready_o`` is combinational from the local source, the sink ready, the buffer heads and the credit counters, so both paths are unmeasured against 2.6 ns.
    * - The router's credit round trip leaves one spare buffer entry

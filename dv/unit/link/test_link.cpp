@@ -897,6 +897,105 @@ int main(int argc, char** argv) {
     bench.report("ended_count_wrap");
   }
 
+  // Protocol errors of the Microarchitecture, section 8.5. Each must fire a
+  // router assertion, so the error limit is raised for this case alone and
+  // the assertion messages printed here are expected.
+  {
+    VerilatedContext& context = *bench.context;
+    int limit = context.errorLimit();
+    context.errorLimit(1 << 30);
+    printf("  protocol_errors: the assertion messages below are expected\n");
+
+    auto drive = [&](int cycles, uint32_t src_valid, uint32_t sink_ready) {
+      bench.dut->src_valid_i = src_valid;
+      bench.dut->sink_ready_i = sink_ready;
+      for (int i = 0; i < cycles; i++) {
+        bench.dut->eval();
+        bool taken = bench.dut->src_ready_o & 1;
+        bench.tick();
+        if (taken) bench.dut->src_valid_i &= ~1u;
+      }
+      bench.idle_inputs();
+    };
+    auto commit = [&](const Plan& plan, int second_commit) {
+      for (int r = 0; r < kRouters; r++) {
+        uint64_t word = 0;
+        for (int s = 0; s < kStreams; s++) {
+          const StreamCfg& stream = plan.cfg[r].stream[s];
+          word |= (((uint64_t)stream.role << 10) | ((uint64_t)stream.in << 7) |
+                   ((uint64_t)stream.out << 4) | (uint64_t)stream.blocks)
+                  << (s * kStreamCfgBits);
+        }
+        word |= (uint64_t)((r == 1) ? second_commit : 0) << 39;
+        word |= (uint64_t)plan.op << 42;
+        set_bits(bench.dut->cfg_i, r * kCfgBits, kCfgBits, word);
+      }
+      Flit flit;
+      flit.last = true;
+      put_flit(bench.dut->src_flit_i, 0, flit);
+      bench.dut->cfg_valid_i = 1;
+      bench.dut->eval();
+      bench.tick();
+      bench.dut->cfg_valid_i = 0;
+    };
+    int fired[3];
+
+    // a flit on a port that no stream takes input from
+    bench.reset(3);
+    bench.set_topology(ring3);
+    Plan plan = empty_plan(ring3, kOpData);
+    set_stream(plan, 0, 0, kSource, kNone, kEast, 1);
+    int before = context.errorCount();
+    commit(plan, 0);
+    drive(20, 1, 0);
+    fired[0] = context.errorCount() - before;
+
+    // a flit whose epoch is not the receiver's
+    bench.reset(3);
+    set_stream(plan, 1, 0, kSink, kWest, kNone, 1);
+    before = context.errorCount();
+    commit(plan, 1);
+    drive(20, 1, 0x4);
+    fired[1] = context.errorCount() - before;
+
+    // a credit returned to a full counter: router 1 takes the flits of
+    // router 2 on W, and its credits reach router 0 on E
+    bench.reset(3);
+    Topology crossed = ring3;
+    crossed.peer_router[1][kWest] = 2;
+    crossed.peer_port[1][kWest] = kWest;
+    crossed.peer_router[2][kWest] = -1;
+    bench.set_topology(crossed);
+    Plan cross = empty_plan(crossed, kOpData);
+    set_stream(cross, 2, 0, kSource, kNone, kWest, 1);
+    set_stream(cross, 1, 0, kSink, kWest, kNone, 1);
+    before = context.errorCount();
+    {
+      Flit flit;
+      flit.last = true;
+      put_flit(bench.dut->src_flit_i, 4 * kFlitBits, flit);
+    }
+    commit(cross, 0);
+    bench.dut->src_valid_i = 1u << 4;
+    bench.dut->sink_ready_i = 1u << 2;
+    for (int i = 0; i < 20; i++) {
+      bench.dut->eval();
+      bool taken = (bench.dut->src_ready_o >> 4) & 1;
+      bench.tick();
+      if (taken) bench.dut->src_valid_i = 0;
+    }
+    bench.idle_inputs();
+    fired[2] = context.errorCount() - before;
+
+    bench.reset(3);
+    context.errorLimit(limit);
+    printf("  protocol_errors: %d, %d and %d assertion failures\n", fired[0], fired[1], fired[2]);
+    if (!fired[0]) bench.error("a flit on an unused port fired no assertion");
+    if (!fired[1]) bench.error("a flit of another epoch fired no assertion");
+    if (!fired[2]) bench.error("a credit to a full counter fired no assertion");
+    bench.report("protocol_errors");
+  }
+
   printf("%d passed, %d failed\n", bench.passed, bench.failed);
   bench.dut->final();
   return bench.failed ? 1 : 0;
