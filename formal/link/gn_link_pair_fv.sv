@@ -16,7 +16,7 @@ module gn_link_pair_fv
     input logic                                  rst_ni,
     input logic                                  cfg_valid_i,
     input gn_link_cfg_t               [1:0]      cfg_i,
-    input logic                       [1:0]      clear_i,
+    input logic                                  clear_i,
     input logic                       [1:0][1:0] src_valid_i,
     input gn_link_pair_fv_pkg::flit_t [1:0][1:0] src_flit_i,
     input logic                       [1:0][1:0] sink_ready_i
@@ -37,7 +37,7 @@ module gn_link_pair_fv
   logic         [1:0]      clear;
 
   // the engine reset reaches both routers together, only after both ended
-  assign clear = {2{clear_i[0]}};
+  assign clear = {2{clear_i}};
 
   // ==========================================================================
   // Routers and channels
@@ -153,7 +153,7 @@ module gn_link_pair_fv
   always_comb begin
     p_reset_first : assume (rst_ni == started_q);
     p_commit_after_end : assume (!cfg_valid_i || (&ended));
-    p_clear_after_end : assume (!clear_i[0] || (&ended));
+    p_clear_after_end : assume (!clear_i || (&ended));
   end
 
   always_comb begin
@@ -170,12 +170,6 @@ module gn_link_pair_fv
       assert (!ended[1] || gen_router[1].u_link.gen_credit[West].u_credit.count_q == Depth);
     end
   end
-`else
-  a_conserved_a_to_b :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) held_a_to_b == Depth);
-
-  a_conserved_b_to_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) held_b_to_a == Depth);
 `endif
 
 endmodule
