@@ -670,7 +670,8 @@ repeater flop add up to the depth in every cycle. The configurations are
 free, so a stream can take any role and any port, and a commit or an engine
 reset is taken only while both routers have ended. The flits carry one bit
 per adder lane (``LaneWidth`` of 1), because the data never steers flow
-control. The proof takes about 15 seconds, so it also runs in ``make test``.
+control. The proof took 8 to 15 seconds on a shared machine, so it also runs in
+``make test``.
 ``abc pdr`` proved the same properties in 258 seconds. The conservation
 property also runs in test-link as a concurrent assertion on every joined
 channel. A copy whose credit counter drops a returned credit that meets a

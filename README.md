@@ -113,7 +113,7 @@ Each figure names the make target that measured it.
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | units +244 to +771 ps, -329 ps at the host port before the W_READY change (not timed again); 148,025 cells, 4 macros | `make synth` |
 | Full-size `gn_pu`, same conditions | no negative slack | not measured, synthesis did not finish | `make synth` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
-| Link credits, two routers, one channel each way | proof | proved (smtbmc k-induction, depth 12, 15 s) | `make formal-link` |
+| Link credits, two routers, one channel each way | proof | proved (smtbmc k-induction, depth 12, 8 to 15 s) | `make formal-link` |
 | Link hop, 15 hops of the 16-PU chain | at most 4 cycles per hop | first flit at the sink after 61 cycles (4 per hop plus the sink register) | `make test-link` |
 | Link rate in steady state | one flit per cycle per hop | 96 flits in 96 cycles over 15 hops | `make test-link` |
 | Command ring protocol model, 3 PUs, 3 commands, 2 semaphores | no error | no error, 944,763 states | `make model-ring` |
