@@ -249,7 +249,7 @@ static std::vector<Flit> random_block(int flits) {
   return block;
 }
 
-static Plan empty_plan(const Topology& topo, int op) {
+static Plan empty_plan(int op) {
   Plan plan;
   plan.op = op;
   plan.cfg.resize(kRouters);
@@ -259,7 +259,6 @@ static Plan empty_plan(const Topology& topo, int op) {
   }
   plan.echo_blocks.assign(kRouters, 0);
   for (auto& cfg : plan.cfg) cfg.op = op;
-  (void)topo;
   return plan;
 }
 
@@ -270,7 +269,7 @@ static void set_stream(Plan& plan, int pu, int s, int role, int in, int out, int
 // REDUCE of one block per direction, flits[0] and flits[1] per stream
 static Plan plan_reduce(const Topology& topo, const std::vector<bool>& member, int root,
                         const int flits[2], double poison) {
-  Plan plan = empty_plan(topo, kOpReduce);
+  Plan plan = empty_plan(kOpReduce);
   int P = topo.pus;
   std::vector<int> members;
   for (int pu = 0; pu < P; pu++)
@@ -345,7 +344,7 @@ static Plan plan_reduce(const Topology& topo, const std::vector<bool>& member, i
 // BROADCAST of one block from src along the open chain
 static Plan plan_bcast(const Topology& topo, const std::vector<bool>& member, int src, int flits,
                        double poison) {
-  Plan plan = empty_plan(topo, kOpBcast);
+  Plan plan = empty_plan(kOpBcast);
   std::vector<Flit> block = random_block(flits);
   for (auto& flit : block) flit.poison = (rng() % 1000) < poison * 1000;
   for (auto& flit : block) plan.source[0][src].push_back(flit);
@@ -394,7 +393,7 @@ static Plan plan_bcast(const Topology& topo, const std::vector<bool>& member, in
 // SHIFT on the chain ring (topo 0) or along mesh rows (1) or columns (2)
 static Plan plan_shift(const Topology& topo, const std::vector<bool>& member, int mode, int dir,
                        int steps, int flits, double poison) {
-  Plan plan = empty_plan(topo, kOpShift);
+  Plan plan = empty_plan(kOpShift);
   std::vector<std::vector<int>> groups;
 
   if (mode == 0) {
@@ -740,9 +739,6 @@ static std::vector<bool> random_members(int pus, int min_members) {
 
 int main(int argc, char** argv) {
   Bench bench(argc, argv);
-  bool known = false;
-  for (int i = 1; i < argc; i++) known = known || !strcmp(argv[i], "+known");
-  (void)known;
 
   Topology ring2 = make_ring(2), ring3 = make_ring(3), ring4 = make_ring(4), mesh = make_mesh();
   const Topology* rings[] = {&ring2, &ring3, &ring4, &mesh};
@@ -757,7 +753,7 @@ int main(int argc, char** argv) {
   // idle commit: ended_o low for one cycle, then the count advances
   {
     bench.set_topology(mesh);
-    for (int i = 0; i < 3; i++) bench.run(mesh, empty_plan(mesh, kOpData), full);
+    for (int i = 0; i < 3; i++) bench.run(mesh, empty_plan(kOpData), full);
     bench.report("idle_commits");
   }
 
@@ -943,7 +939,7 @@ int main(int argc, char** argv) {
     // a flit on a port that no stream takes input from
     bench.reset(3);
     bench.set_topology(ring3);
-    Plan plan = empty_plan(ring3, kOpData);
+    Plan plan = empty_plan(kOpData);
     set_stream(plan, 0, 0, kSource, kNone, kEast, 1);
     int before = context.errorCount();
     commit(plan, 0);
@@ -966,7 +962,7 @@ int main(int argc, char** argv) {
     crossed.peer_port[1][kWest] = kWest;
     crossed.peer_router[2][kWest] = -1;
     bench.set_topology(crossed);
-    Plan cross = empty_plan(crossed, kOpData);
+    Plan cross = empty_plan(kOpData);
     set_stream(cross, 2, 0, kSource, kNone, kWest, 1);
     set_stream(cross, 1, 0, kSink, kWest, kNone, 1);
     before = context.errorCount();
