@@ -316,7 +316,20 @@ Activation           3      round-robin ports only            5        5 (``make
 Accumulator          5      round-robin ports only            9        9 (``make test-mem``)
 Accumulator          5      with an OS drain of 32 rows       41       41 (``make test-mem``)
 Accumulator          5      with IS drains                    21       21 (``make test-mem``)
+Accumulator          5      vector slots, lane read port 10   0        0 (``make test-mem``)
 ==================== ====== ================================= ======== ========================
+
+During a VECTOR work item the accumulator buffer holds two 32 KB unit slots,
+and slot ``s`` (0 or 1) occupies banks ``4s`` to ``4s + 3``. The vector core
+reads its slot through port 10 at up to 128 bytes per cycle, because the
+array drains and the other epilogue ports are idle while a VECTOR item runs.
+Landing port ``p`` writes only banks ``4s + 2p`` and ``4s + 2p + 1`` of the
+slot that is loading. A unit with one source sends its 256-byte bursts
+alternately through read ports 0 and 1. X of ADD and MUL lands through port
+0 and X2 through port 1, so the 16 X and 16 X2 values of one issue cycle lie
+in different bank pairs. No port therefore names a bank of the slot that the
+vector core reads, and each of its reads is granted in the cycle it asks
+unless a scrub holds the bank.
 
 Corrected errors are counted per 64-bit lane, that is per SECDED code word
 with a corrected single-bit error, and reported as a count per cycle. A
@@ -409,7 +422,77 @@ is fully pipelined with one vector per cycle, and contains the fixed-to-FP32
 converter (which takes the full 64-bit lane), an FP32 multiplier, a fused
 multiply-add and the converters to BF16, FP8 E4M3 and INT8. The softmax,
 normalization, activation, rotary, quantization and top-k operators are not
-built.
+built. The interface specification (section 9.2) defines them to the bit,
+and the rest of this section gives the structure they will be built on.
+
+Each lane gains a special-function unit and eight accumulator registers, and
+the core gains a microcode ROM, a cross-lane tree and a streaming top-k
+unit. The special-function unit of a lane evaluates EXP or RECIP, one
+argument per cycle in total, with its own FP32 stages and tables. No pass
+needs more, because the densest (SILU, with EXP and RECIP in three issue
+cycles) uses two arguments in three cycles. RSQRT is needed only in the
+scalar step of the norms, so it is built once, on lane 0. This sizing is a
+choice of this microarchitecture and is not visible at the interface. It
+has not been synthesized, and the ``S`` values of the interface
+specification (section 12.2) assume it closes at 2.6 ns. The input stage of
+the special-function unit subtracts an optional second operand, which takes
+the residual ``r`` of the softmax maximum off ``fma(x_i, SCALE, -m)``
+without an issue cycle of the lane. The tables and constants are generated
+by ``scripts/gn_vec_tables.py``. The lane's multiplier and
+fused multiply-add carry every other operation. A step that needs a value and
+its rounding error (the compensated sums of LayerNorm and the rotary
+products) is a short sequence of ordinary rounded operations on the same
+units, so no wider adder is needed, and the extra issue cycles are charged in
+the cycle model.
+
+An operator is a fixed list of passes. A pass streams the unit in its
+accumulator buffer slot through the lanes, 16 elements per issue cycle, and
+spends as many issue cycles per 16 elements as it has multiply and
+fused multiply-add operations per element. Element ``i`` of a pass goes to
+lane ``i mod 16`` and, for a reduction, to accumulator ``(i / 16) mod 8`` of
+that lane, so that a dependent add of the 7-stage fused multiply-add never
+waits on its own result. The eight accumulators and then the 16 lanes are
+combined in the fixed tree of the specification. Between passes a scalar step
+on lane 0 turns the reduction into the next pass's operands (``m``,
+``RECIP(l)``, the mean pair, ``RSQRT(v)``) and broadcasts them. The passes of
+each operator are listed below, with the lane operations per element.
+
+================= ============================================================ =========================================
+Operator          Passes                                                       Issue cycles per 16 elements
+================= ============================================================ =========================================
+SOFTMAX           1: ``s`` and ``e``, pair maximum. 2: ``d``, EXP, sum.        1 + 2 + 2
+                  3: ``d``, EXP, ``e (x) RECIP(l)``, output
+SOFTMAX_BLOCK     1: ``s`` and ``e``, pair maximum. 2: ``d``, EXP, sum, output 1 + 2
+RMSNORM           1: sum of squares. 2: two products, output                   1 + 2
+LAYERNORM         1: compensated sum (``two_sum`` and the residual add).       7 + 3 + 4
+                  2: ``d``, sum of squares. 3: ``d``, product, FMA, output
+SILU, GELU        1: argument, EXP, RECIP, products, output                    3, 6
+ROTARY            1: four operations per output element, output                4
+DEQUANT, REQUANT  1: product, output                                           1
+ADD, MUL          1: sum or product (and the activation), output               1 (4 or 7 with SiLU or GELU)
+TOPK              1: ``s`` and ``e``, streaming top-k. Scalar step: EXP of     16 (one candidate per cycle),
+                  K values, sum, RECIP, weights. With TOPK_ALL, 2: ``d``,      18 with TOPK_ALL
+                  EXP, sum
+================= ============================================================ =========================================
+
+In pass 1 of the softmax operators the multiplier forms ``s`` and the fused
+multiply-add forms ``e`` from it in the same issue cycle, and the lane keeps
+a running pair maximum per accumulator. A unit of a row operator can hold up
+to 16 rows. Each pass issues the rows one after another, and the tree and
+scalar step of a row run while the next rows issue, so their latency is paid
+once per unit and not once per row. This is what lets one attention block of
+8 rows of 256 scores finish in 480 cycles.
+
+The output converters take the last pass's results to OUT_FMT and hand them
+to the write coalescer at up to 64 bytes per cycle, the rate of the write
+port, so a unit's results never return to a buffer. The sources of the next
+unit land in the other 32 KB slot of the accumulator buffer while a unit
+computes, and P, B, the valid lengths and the positions stay in the
+activation buffer for the whole work item. The streaming top-k unit keeps the
+best eight (pair, index) entries of the row in a sorted register file,
+inserts one candidate per cycle and drops masked experts. The scalar step of
+a row runs on lane 0 while the unit takes the next row. Attention will use the SOFTMAX_BLOCK passes
+on the scores of each block.
 
 8 Interconnect
 ==============

@@ -55,7 +55,9 @@ The link router and the 4x4 mesh are built and tested on their own, but the
 distributor does not yet commit collectives, so REDUCE, BROADCAST and SHIFT
 complete UNSUPPORTED. Attention, the vector operators, MoE, the other
 partition policies and the thermal governor are not built in this release,
-and those commands complete UNSUPPORTED too. The full list is in
+and those commands complete UNSUPPORTED too. The REDUCE, BROADCAST and SHIFT
+bodies and the VECTOR body with its operators are specified for the next
+release. The full list is in
 [Known Issues](doc/known_issues.rst).
 
 ## 2 Build and test
@@ -110,7 +112,7 @@ Each figure names the make target that measured it.
 | `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,276 ps, 2,069 cells | `make synth` |
 | `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,563 cells | `make synth` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | -12,620 ps on the stationary shift enable to 1,024 PEs, -157 ps in the array logic, drain enables +1,601 ps; 2,207,350 cells | `make synth` |
-| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | units +244 to +771 ps, -329 ps at the host port before the W_READY change (not timed again); 148,025 cells, 4 macros | `make synth` |
+| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros | `make synth-top` |
 | Full-size `gn_pu`, same conditions | no negative slack | not measured, synthesis did not finish | `make synth` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
 | Link credits, two routers, one channel each way | proof | proved (smtbmc k-induction, depth 12, 8 to 15 s) | `make formal-link` |
@@ -121,7 +123,7 @@ Each figure names the make target that measured it.
 | CI run, 8 cores, 8 job slots | at most 30 minutes | 1,018 s (lint 114 s, elaboration 575 s and tests 735 s side by side, mutants 283 s) | `.ci/run` |
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built | |
 | Reduce of 16 partial 8x1024 blocks | at most 1,200 cycles | not built (specified bound 958 cycles) | |
-| Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built | |
+| Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built in RTL. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.5 ulp with BF16 output and 0.13 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value | `make test-vec-accuracy` |
 
 Where a package named in the requirements is not served, the nearest is
 used: none was missing.
