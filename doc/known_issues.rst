@@ -21,8 +21,8 @@ user sees.
 
    * - Feature
      - Reason and visible effect
-   * - Link router and interconnect
-     - Next stage of the build order. The REDUCE, BROADCAST and SHIFT bodies, the link router, its roles, credits, commit numbers, poison and watchdog rules are specified (interface specification, sections 9 and 12.1, and the microarchitecture, section 8). The control side is built: it checks the bodies, plans every router's streams, commits each collective to every PU, merges collective errors and runs their watchdog. The router and the collective unit of the PU are not built, so ``gn_top`` holds every ``ended_o`` high and every PU active signal low, every PU reports its collective item unsupported, and a legal collective completes UNSUPPORTED.
+   * - The collective unit of the PU
+     - Next stage of the build order. The link router, the mesh wiring (``make test-link``, ``make formal-link``) and the control side are built: the control checks the bodies, plans every router's streams, commits each collective to every PU and its router, merges collective errors and runs their watchdog. The PU has no collective unit, so every PU reports its collective item unsupported, and a legal collective completes UNSUPPORTED.
    * - ATTENTION
      - Needs the vector operators and the link router. ATTENTION completes UNSUPPORTED.
    * - Vector operators beyond the GEMM epilogue
@@ -194,6 +194,14 @@ The checks below are missing or limited in this release.
      - Four entries per bank suffice while the priority ports only write, as now. A dropped scrub leaves its error to be counted again, and the assertion ``a_scrub_room`` flags it.
    * - The array's drain fix leaves stale values in the upper drain rows
      - Each grid row now shifts only during the beats that reach it. This relies on every OS tile capturing into every PE, which holds for every shape of this release.
+   * - The link mesh of ``gn_top`` carries no traffic in any test
+     - The top-level tests run with the routers idle, because nothing commits a collective yet. The neighbour wiring of ``gn_top`` was read but not simulated with flits, and test-link wires its routers itself.
+   * - The router is not timed
+     - ``make synth`` does not include ``gn_link``. The stage reads the input buffer through an 8-to-1 and a 4-to-1 flit multiplexer ahead of the 64-bit lane adders in one cycle, and ``src_ready_o`` is combinational from the local source, the sink ready, the buffer heads and the credit counters, so both paths are unmeasured against 2.6 ns.
+   * - The router's credit round trip leaves one spare buffer entry
+     - The stage register adds a cycle to the round trip (seven cycles against a depth of eight), so a receiver stage held for two cycles in a row slows a full-rate stream. test-link measured full rate only with local operands always ready.
+   * - test-link passes on SHIFT poison flit by flit
+     - The test's member model passes each received flit on with its own poison bit. The rule that a member poisons every later flit of a block after the first poisoned one belongs to the PU's collective unit and is not tested.
    * - Cover point hits are not counted
      - The coverage target is not in this release.
    * - Review findings without a covering test
@@ -232,6 +240,8 @@ The failing test cases and missed targets are listed in the table.
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)
      - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``. The flop only lets the accumulator load during reset, and every tile's first wavefront overwrites the accumulator, so by reading the fault is invisible at the array's ports. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
+   * - Mutant M52 (make mutants-ci)
+     - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
    * - Stationary shift enable of the array (make synth)
      - One enable, decoded from the step controls, drives all 1,024 PEs (4.3 pF) and fails 2.6 ns by 12,620 ps before placement. A per-row enable needs a row-by-row stationary load. Not fixed after one attempt at the array's enables (the drain enables were fixed).
    * - Array step handshake (make synth)
