@@ -65,9 +65,20 @@ module gn_pu
   logic                   pop;
   logic                   seq_ready;
 
+  logic                   head_coll;
+  logic                   coll_ready;
+  logic                   coll_busy;
+  logic                   seq_busy;
+  logic                   seq_take;
+  logic                   coll_take;
+
+  // collective items go to the collective unit, one item at a time across both
+  assign head_coll    = queue_q[head_q].opcode inside {OpReduce, OpBroadcast, OpShift};
+  assign seq_take     = count_q != '0 && !head_coll && !coll_busy;
+  assign coll_take    = count_q != '0 && head_coll && !seq_busy;
   assign work_ready_o = count_q != (QueueBits + 1)'(QueueDepth);
   assign push         = work_valid_i && work_ready_o;
-  assign pop          = count_q != '0 && seq_ready;
+  assign pop          = (seq_take && seq_ready) || (coll_take && coll_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,7 +145,6 @@ module gn_pu
   logic                                                wr_valid;
   logic                                                wr_ready;
   gn_wr_piece_t                                        wr_piece;
-  logic                                                seq_busy;
   logic                                                perf_step;
 
   logic         [   WfifoRows-1:0]                     wf_row_valid;
@@ -226,20 +236,40 @@ module gn_pu
   logic         [ SeqAccPorts-1:0][BufRowDataBits-1:0] seq_acc_rsp_rdata;
   logic         [ SeqAccPorts-1:0]                     seq_acc_rsp_double;
 
+  logic                                                seq_evt_valid;
+  evt_t                                                seq_evt;
+  logic                                                seq_abort;
+  logic                                                seq_dma_clear;
+  logic                                                seq_wf_clear;
+  logic                                                seq_wr_valid;
+  gn_wr_piece_t                                        seq_wr_piece;
+  logic                                                seq_vec_valid;
+  logic         [       Lanes-1:0][      LaneBits-1:0] seq_vec_acc;
+  logic         [       Lanes-1:0]                     seq_vec_mask;
+  logic         [       Lanes-1:0][              31:0] seq_vec_wscale;
+  logic         [       Lanes-1:0][              31:0] seq_vec_resid;
+  logic         [            63:0]                     seq_vec_tag;
+  gn_dtype_e                                           seq_vec_dtype;
+  gn_ofmt_e                                            seq_vec_ofmt;
+  logic                                                seq_vec_residual;
+  logic         [            31:0]                     seq_vec_xscale;
+  logic         [            31:0]                     seq_vec_oscale;
+  logic                                                seq_vec_out_ready;
+
   gn_seq #(
       .Cfg(Cfg)
   ) u_seq (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (clear_i),
-      .work_valid_i     (count_q != '0),
+      .work_valid_i     (seq_take),
       .work_ready_o     (seq_ready),
       .work_i           (queue_q[head_q]),
       .work_cancelled_i (queue_cancelled_q[head_q]),
       .cancel_i         (cancel_i),
       .cancel_seq_i     (cancel_seq_i),
-      .evt_valid_o      (evt_valid_o),
-      .evt_o            (evt_o),
+      .evt_valid_o      (seq_evt_valid),
+      .evt_o            (seq_evt),
       .busy_o           (seq_busy),
       .perf_step_o      (perf_step),
       .desc_valid_o     (desc_valid),
@@ -250,12 +280,12 @@ module gn_pu
       .err_valid_i      (err_valid),
       .err_code_i       (err_code),
       .err_addr_i       (err_addr),
-      .abort_o          (abort),
+      .abort_o          (seq_abort),
       .drained_i        (drained),
-      .dma_clear_o      (dma_clear),
-      .wr_valid_o       (wr_valid),
+      .dma_clear_o      (seq_dma_clear),
+      .wr_valid_o       (seq_wr_valid),
       .wr_ready_i       (wr_ready),
-      .wr_piece_o       (wr_piece),
+      .wr_piece_o       (seq_wr_piece),
       .wf_row_valid_i   (wf_row_valid),
       .wf_rd_valid_o    (wf_rd_valid),
       .wf_rd_ready_i    (wf_rd_ready),
@@ -265,7 +295,7 @@ module gn_pu
       .wf_rdata_double_i(wf_rdata_double),
       .wf_release_o     (wf_release),
       .wf_release_rows_o(wf_release_rows),
-      .wf_clear_o       (wf_clear),
+      .wf_clear_o       (seq_wf_clear),
       .abuf_req_valid_o (ab_req_valid[2]),
       .abuf_req_ready_i (ab_req_ready[2]),
       .abuf_req_row_o   (ab_req_row[2]),
@@ -296,20 +326,20 @@ module gn_pu
       .res_ctl_i        (res_ctl),
       .res_i            (res),
       .array_idle_i     (array_idle),
-      .vec_valid_o      (vec_valid),
+      .vec_valid_o      (seq_vec_valid),
       .vec_ready_i      (vec_ready),
-      .vec_acc_o        (vec_acc),
-      .vec_mask_o       (vec_mask),
-      .vec_wscale_o     (vec_wscale),
-      .vec_resid_o      (vec_resid),
-      .vec_tag_o        (vec_tag),
-      .vec_dtype_o      (vec_dtype),
-      .vec_ofmt_o       (vec_ofmt),
-      .vec_residual_o   (vec_residual),
-      .vec_xscale_o     (vec_xscale),
-      .vec_oscale_o     (vec_oscale),
+      .vec_acc_o        (seq_vec_acc),
+      .vec_mask_o       (seq_vec_mask),
+      .vec_wscale_o     (seq_vec_wscale),
+      .vec_resid_o      (seq_vec_resid),
+      .vec_tag_o        (seq_vec_tag),
+      .vec_dtype_o      (seq_vec_dtype),
+      .vec_ofmt_o       (seq_vec_ofmt),
+      .vec_residual_o   (seq_vec_residual),
+      .vec_xscale_o     (seq_vec_xscale),
+      .vec_oscale_o     (seq_vec_oscale),
       .vec_out_valid_i  (vec_out_valid),
-      .vec_out_ready_o  (vec_out_ready),
+      .vec_out_ready_o  (seq_vec_out_ready),
       .vec_out_bytes_i  (vec_out_bytes),
       .vec_out_tag_i    (vec_out_tag)
   );
@@ -539,40 +569,145 @@ module gn_pu
   logic          [1:0] coll_flit_ready;
   gn_link_flit_t [1:0] coll_flit;
 
-  // no collective item runs until the collective unit and its DMA reads are in
-  assign coll_rd_valid   = 1'b0;
-  assign coll_rd         = '0;
-  assign coll_flit_ready = '0;
+  // the DMA answers no collective read until its collective side is in
   assign coll_rd_ready   = 1'b0;
   assign coll_flit_valid = '0;
   assign coll_flit       = '0;
 
   logic unused_coll_rd;
-  assign unused_coll_rd = ^{coll_rd_valid, coll_rd, coll_flit_ready, coll_rd_ready,
-                            coll_flit_valid, coll_flit};
+  assign unused_coll_rd = ^{coll_rd_valid, coll_rd, coll_flit_ready};
 
   // ==========================================================================
-  // Router local ports
+  // Collective unit
   // ==========================================================================
 
-  // Collectives complete UNSUPPORTED until the PU's collective unit is in, so
-  // no router stream is ever configured and nothing reaches these ports.
-  assign link_src_valid_o  = '0;
-  assign link_src_flit_o   = '0;
-  assign link_sink_ready_o = '1;
-  assign coll_active_o     = 1'b0;
+  logic                                      coll_evt_valid;
+  evt_t                                      coll_evt;
+  logic                                      coll_abort;
+  logic                                      coll_dma_clear;
+  logic                                      coll_wr_valid;
+  gn_wr_piece_t                              coll_wr_piece;
+  logic                                      coll_vec_valid;
+  logic         [Lanes-1:0][   LaneBits-1:0] coll_vec_acc;
+  logic         [Lanes-1:0]                  coll_vec_mask;
+  logic         [     63:0]                  coll_vec_tag;
+  gn_dtype_e                                 coll_vec_dtype;
+  gn_ofmt_e                                  coll_vec_ofmt;
+  logic         [     31:0]                  coll_vec_scale;
+  logic         [     31:0]                  coll_vec_oscale;
+  logic                                      coll_vec_out_ready;
 
-  logic unused_link;
-  assign unused_link = ^{link_src_ready_i, link_sink_valid_i, link_sink_flit_i, link_ended_count_i};
+  gn_pu_coll #(
+      .Cfg   (Cfg),
+      .work_t(work_t),
+      .evt_t (evt_t)
+  ) u_coll (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .work_valid_i      (coll_take),
+      .work_ready_o      (coll_ready),
+      .work_i            (queue_q[head_q]),
+      .work_cancelled_i  (queue_cancelled_q[head_q]),
+      .cancel_i          (cancel_i),
+      .cancel_seq_i      (cancel_seq_i),
+      .evt_valid_o       (coll_evt_valid),
+      .evt_o             (coll_evt),
+      .busy_o            (coll_busy),
+      .coll_rd_valid_o   (coll_rd_valid),
+      .coll_rd_ready_i   (coll_rd_ready),
+      .coll_rd_o         (coll_rd),
+      .flit_valid_i      (coll_flit_valid),
+      .flit_ready_o      (coll_flit_ready),
+      .flit_i            (coll_flit),
+      .link_src_valid_o  (link_src_valid_o),
+      .link_src_ready_i  (link_src_ready_i),
+      .link_src_flit_o   (link_src_flit_o),
+      .link_sink_valid_i (link_sink_valid_i),
+      .link_sink_ready_o (link_sink_ready_o),
+      .link_sink_flit_i  (link_sink_flit_i),
+      .link_ended_count_i(link_ended_count_i),
+      .vec_valid_o       (coll_vec_valid),
+      .vec_ready_i       (vec_ready),
+      .vec_acc_o         (coll_vec_acc),
+      .vec_mask_o        (coll_vec_mask),
+      .vec_tag_o         (coll_vec_tag),
+      .vec_dtype_o       (coll_vec_dtype),
+      .vec_ofmt_o        (coll_vec_ofmt),
+      .vec_scale_o       (coll_vec_scale),
+      .vec_oscale_o      (coll_vec_oscale),
+      .vec_out_valid_i   (vec_out_valid),
+      .vec_out_ready_o   (coll_vec_out_ready),
+      .vec_out_data_i    (vec_out_data),
+      .vec_out_tag_i     (vec_out_tag),
+      .wr_valid_o        (coll_wr_valid),
+      .wr_ready_i        (wr_ready),
+      .wr_piece_o        (coll_wr_piece),
+      .wr_done_i         (wr_done),
+      .err_valid_i       (err_valid),
+      .err_code_i        (err_code),
+      .err_addr_i        (err_addr),
+      .abort_o           (coll_abort),
+      .drained_i         (drained),
+      .dma_clear_o       (coll_dma_clear)
+  );
+
+  assign coll_active_o = coll_busy;
+
+  // ==========================================================================
+  // Sequencer and collective muxes
+  // ==========================================================================
+
+  // one item runs at a time, so each mux follows the collective unit's busy flag
+  assign evt_valid_o = seq_evt_valid || coll_evt_valid;
+  assign evt_o = coll_evt_valid ? coll_evt : seq_evt;
+  assign abort = seq_abort || coll_abort;
+  assign dma_clear = seq_dma_clear || coll_dma_clear;
+  assign wf_clear = seq_wf_clear || coll_dma_clear;
+  assign wr_valid = coll_busy ? coll_wr_valid : seq_wr_valid;
+  assign wr_piece = coll_busy ? coll_wr_piece : seq_wr_piece;
+
+  // the collective path converts with a unit weight scale and no residual, so y = f1
+  always_comb begin
+    if (coll_busy) begin
+      vec_valid    = coll_vec_valid;
+      vec_acc      = coll_vec_acc;
+      vec_mask     = coll_vec_mask;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        vec_wscale[lane] = 32'h3F80_0000;
+      end
+      vec_resid    = '0;
+      vec_tag      = coll_vec_tag;
+      vec_dtype    = coll_vec_dtype;
+      vec_ofmt     = coll_vec_ofmt;
+      vec_residual = 1'b0;
+      vec_xscale   = coll_vec_scale;
+      vec_oscale   = coll_vec_oscale;
+      vec_out_ready = coll_vec_out_ready;
+    end else begin
+      vec_valid    = seq_vec_valid;
+      vec_acc      = seq_vec_acc;
+      vec_mask     = seq_vec_mask;
+      vec_wscale   = seq_vec_wscale;
+      vec_resid    = seq_vec_resid;
+      vec_tag      = seq_vec_tag;
+      vec_dtype    = seq_vec_dtype;
+      vec_ofmt     = seq_vec_ofmt;
+      vec_residual = seq_vec_residual;
+      vec_xscale   = seq_vec_xscale;
+      vec_oscale   = seq_vec_oscale;
+      vec_out_ready = seq_vec_out_ready;
+    end
+  end
 
   // ==========================================================================
   // Status and counters
   // ==========================================================================
 
-  assign idle_o = count_q == '0 && !seq_busy && drained;
+  assign idle_o = count_q == '0 && !seq_busy && !coll_busy && drained;
 
   assign perf_o = '{
-          busy: seq_busy,
+          busy: seq_busy || coll_busy,
           rd_beat: perf_rd_beat,
           wr_beat: perf_wr_beat,
           step: perf_step,

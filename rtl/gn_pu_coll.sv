@@ -1,0 +1,592 @@
+// ============================================================================
+// gn_pu_coll.sv : collective work items of one PU
+// ============================================================================
+
+module gn_pu_coll
+  import gn_pkg::*;
+  import gn_seq_pkg::*;
+#(
+    parameter gn_cfg_t Cfg     = GnCfgFull,
+    parameter type     work_t  = gn_work_t,
+    parameter type     evt_t   = gn_pu_evt_t,
+    parameter type     piece_t = gn_wr_piece_t,
+    parameter type     flit_t  = gn_link_flit_t,
+
+    localparam int unsigned Lanes = Cfg.vec_lanes
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      clear_i,
+    input  logic                                      work_valid_i,
+    output logic                                      work_ready_o,
+    input  work_t                                     work_i,
+    input  logic                                      work_cancelled_i,
+    input  logic                                      cancel_i,
+    input  logic          [                     31:0] cancel_seq_i,
+    output logic                                      evt_valid_o,
+    output evt_t                                      evt_o,
+    output logic                                      busy_o,
+    output logic                                      coll_rd_valid_o,
+    input  logic                                      coll_rd_ready_i,
+    output gn_coll_rd_t                               coll_rd_o,
+    input  logic          [                      1:0] flit_valid_i,
+    output logic          [                      1:0] flit_ready_o,
+    input  flit_t         [                      1:0] flit_i,
+    output logic          [                      1:0] link_src_valid_o,
+    input  logic          [                      1:0] link_src_ready_i,
+    output flit_t         [                      1:0] link_src_flit_o,
+    input  logic          [                      1:0] link_sink_valid_i,
+    output logic          [                      1:0] link_sink_ready_o,
+    input  flit_t         [                      1:0] link_sink_flit_i,
+    input  logic          [       LinkCommitBits-1:0] link_ended_count_i,
+    output logic                                      vec_valid_o,
+    input  logic                                      vec_ready_i,
+    output logic          [Lanes-1:0][  LaneBits-1:0] vec_acc_o,
+    output logic          [                Lanes-1:0] vec_mask_o,
+    output logic          [                     63:0] vec_tag_o,
+    output gn_dtype_e                                 vec_dtype_o,
+    output gn_ofmt_e                                  vec_ofmt_o,
+    output logic          [                     31:0] vec_scale_o,
+    output logic          [                     31:0] vec_oscale_o,
+    input  logic                                      vec_out_valid_i,
+    output logic                                      vec_out_ready_o,
+    input  logic          [Lanes-1:0][          31:0] vec_out_data_i,
+    input  logic          [                     63:0] vec_out_tag_i,
+    output logic                                      wr_valid_o,
+    input  logic                                      wr_ready_i,
+    output piece_t                                    wr_piece_o,
+    input  logic                                      wr_done_i,
+    input  logic                                      err_valid_i,
+    input  gn_err_e                                   err_code_i,
+    input  gn_laddr_t                                 err_addr_i,
+    output logic                                      abort_o,
+    input  logic                                      drained_i,
+    output logic                                      dma_clear_o
+);
+
+  localparam int unsigned HalfLanes = LinkLanes;
+  localparam int unsigned DrainWait = 4;
+  localparam int unsigned OfmtInt64 = 4;
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StStart,
+    StForward,
+    StRead,
+    StRun,
+    StStop,
+    StDrain,
+    StClear,
+    StEvent
+  } state_e;
+
+  // ==========================================================================
+  // Item register
+  // ==========================================================================
+
+  state_e             state_q;
+  work_t              work_q;
+  logic               cancelled_q;
+  logic               failed_q;
+  logic               poison_seen_q;
+  logic               unsupported_q;
+  gn_err_e            err_code_q;
+  gn_laddr_t          err_addr_q;
+  logic         [2:0] drain_wait_q;
+  logic         [1:0] done_count_q;
+  logic         [1:0] src_done_q;
+  logic         [1:0] sink_done_q;
+  logic [1:0][LinkBlockBits-1:0] sink_blocks_q;
+
+  gn_coll_t           coll;
+  logic               reduce;
+  logic               bcast;
+  logic               shift;
+  logic               int64;
+  logic               own_copy;
+  logic         [1:0] src_active;
+  logic         [1:0] sink_active;
+  logic         [1:0] wr_active;
+  logic               reads_needed;
+  logic         [1:0] osize_log2;
+  logic        [15:0] lanes;
+  logic               poison_mode;
+
+  assign coll = work_q.coll;
+  assign reduce = work_q.opcode == OpReduce;
+  assign bcast = work_q.opcode == OpBroadcast;
+  assign shift = work_q.opcode == OpShift;
+  assign int64 = coll.out_fmt == 3'(OfmtInt64);
+  assign own_copy = bcast && coll.root
+                    && !(coll.dst_addr == coll.src_addr && coll.dst_stride == coll.src_stride);
+
+  function automatic logic local_source(input gn_link_role_e role);
+    return role inside {LinkRoleSource, LinkRoleAdd, LinkRoleAddSink, LinkRoleLoop};
+  endfunction
+
+  function automatic logic local_sink(input gn_link_role_e role);
+    return role inside {LinkRoleCopy, LinkRoleSink, LinkRoleAddSink, LinkRoleLoop};
+  endfunction
+
+  // BROADCAST SRC_PU feeds both of its Source streams from source 0
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      src_active[s]  = coll.member && local_source(coll.link.stream[s].role);
+      sink_active[s] = coll.member && local_sink(coll.link.stream[s].role);
+    end
+    if (bcast) begin
+      src_active = {1'b0, |src_active};
+    end
+    wr_active = sink_active;
+    if (own_copy) begin
+      wr_active[0] = 1'b1;
+    end
+  end
+
+  assign reads_needed = reduce ? |src_active : (bcast ? coll.root : 1'b0);
+  assign lanes = reduce ? coll.width : 16'(coll.width[15:3]);
+  assign poison_mode = state_q inside {StStop, StDrain, StClear};
+
+  always_comb begin
+    if (!reduce) begin
+      osize_log2 = 2'd3;
+    end else begin
+      case (coll.out_fmt)
+        3'd0:    osize_log2 = 2'd2;
+        3'd1:    osize_log2 = 2'd1;
+        3'd4:    osize_log2 = 2'd3;
+        default: osize_log2 = 2'd0;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Sources
+  // ==========================================================================
+
+  logic [1:0]                 src_walk_valid;
+  logic [1:0][LinkLanes-1:0]  src_walk_mask;
+  logic [1:0]                 src_walk_last;
+  logic [1:0]                 src_walk_block_last;
+  logic [1:0]                 src_take;
+  logic                       walk_start;
+  logic [1:0]                 wr_in_valid;
+  logic [1:0]                 wr_in_ready;
+  logic [1:0][LinkLanes-1:0]  wr_in_mask;
+  logic [1:0][HbmDataBits-1:0] wr_in_bytes;
+  logic [1:0]                 wr_in_poison;
+  logic                       copy_ok;
+
+  assign walk_start = state_q == StStart;
+
+  for (genvar s = 0; s < 2; s++) begin : gen_src
+    logic              unused_chunk;
+    gn_laddr_t         unused_addr;
+
+    gn_pu_coll_walk u_walk (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .start_i     (walk_start),
+        .step_i      (src_take[s]),
+        .rows_i      (coll.rows),
+        .lanes_i     (lanes),
+        .blocks_i    (coll.link.stream[s].blocks),
+        .split_i     (reduce),
+        .dir_i       (1'(s)),
+        .row_par_i   (coll.src_addr[8]),
+        .stride_par_i(coll.src_stride[8]),
+        .dst_base_i  ('0),
+        .dst_stride_i('0),
+        .dst_step_i  ('0),
+        .osize_log2_i(2'd3),
+        .valid_o     (src_walk_valid[s]),
+        .mask_o      (src_walk_mask[s]),
+        .last_o      (src_walk_last[s]),
+        .block_last_o(src_walk_block_last[s]),
+        .chunk_end_o (unused_chunk),
+        .addr_o      (unused_addr)
+    );
+  end
+
+  // SRC_PU's own copy of a BROADCAST leaves with the flit that goes to the router
+  assign copy_ok = !own_copy || wr_in_ready[0];
+
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      link_src_flit_o[s] = '0;
+      link_src_valid_o[s] = 1'b0;
+      flit_ready_o[s] = 1'b0;
+      if (poison_mode) begin
+        link_src_valid_o[s]          = src_active[s] && src_walk_valid[s] && !src_done_q[s];
+        link_src_flit_o[s].lane_mask = src_walk_mask[s];
+        link_src_flit_o[s].last      = src_walk_block_last[s];
+        link_src_flit_o[s].poison    = 1'b1;
+        flit_ready_o[s]              = 1'b1;
+      end else if (state_q == StRun) begin
+        link_src_flit_o[s].lane_mask = flit_i[s].lane_mask;
+        link_src_flit_o[s].last      = flit_i[s].last;
+        link_src_flit_o[s].data      = flit_i[s].data;
+        link_src_valid_o[s]          = src_active[s] && flit_valid_i[s] && (s != 0 || copy_ok);
+        if (src_active[s]) begin
+          flit_ready_o[s] = link_src_ready_i[s] && (s != 0 || copy_ok);
+        end else if (s == 0 && own_copy) begin
+          flit_ready_o[s] = wr_in_ready[0];
+        end
+      end
+    end
+  end
+
+  assign src_take = link_src_valid_o & link_src_ready_i;
+
+  // ==========================================================================
+  // Sinks and the converter lanes
+  // ==========================================================================
+
+  logic [1:0] sink_take;
+  logic       vec_path;
+  logic [1:0] vec_half_valid;
+  logic [1:0] vec_half_poison;
+  logic       vec_fire;
+
+  assign vec_path = reduce && !int64;
+
+  always_comb begin
+    link_sink_ready_o = '0;
+    vec_valid_o = 1'b0;
+    for (int unsigned s = 0; s < 2; s++) begin
+      if (poison_mode) begin
+        link_sink_ready_o[s] = 1'b1;
+      end else if (state_q == StRun && sink_active[s]) begin
+        link_sink_ready_o[s] = vec_path ? vec_ready_i : wr_in_ready[s];
+        vec_valid_o = vec_valid_o || (vec_path && link_sink_valid_i[s]);
+      end
+    end
+  end
+
+  assign sink_take = link_sink_valid_i & link_sink_ready_o;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      vec_acc_o[lane] = link_sink_flit_i[lane/HalfLanes].data[64*(lane%HalfLanes)+:64];
+      vec_mask_o[lane] = link_sink_valid_i[lane/HalfLanes] && sink_active[lane/HalfLanes]
+                         && link_sink_flit_i[lane/HalfLanes].lane_mask[lane%HalfLanes];
+    end
+  end
+
+  // tag: half valid, half poison, then each half's lane mask
+  assign vec_tag_o = {
+    44'd0,
+    link_sink_flit_i[1].lane_mask,
+    link_sink_flit_i[0].lane_mask,
+    link_sink_flit_i[1].poison,
+    link_sink_flit_i[0].poison,
+    link_sink_valid_i & sink_active
+  };
+  assign vec_dtype_o = coll.dtype;
+  assign vec_ofmt_o = gn_ofmt_e'(coll.out_fmt[1:0]);
+  assign vec_scale_o = coll.scale;
+  assign vec_oscale_o = coll.out_scale;
+
+  assign vec_half_valid = vec_out_tag_i[1:0];
+  assign vec_half_poison = vec_out_tag_i[3:2];
+  assign vec_fire = vec_out_valid_i && &wr_in_ready;
+  assign vec_out_ready_o = poison_mode || &wr_in_ready;
+
+  // ==========================================================================
+  // Result writers, one per direction
+  // ==========================================================================
+
+  logic [1:0][HbmDataBits-1:0] vec_half_bytes;
+
+  always_comb begin
+    vec_half_bytes = '0;
+    for (int unsigned half = 0; half < 2; half++) begin
+      for (int unsigned lane = 0; lane < HalfLanes; lane++) begin
+        case (coll.out_fmt[1:0])
+          2'd0:    vec_half_bytes[half][32*lane+:32] = vec_out_data_i[HalfLanes*half+lane];
+          2'd1:    vec_half_bytes[half][16*lane+:16] = vec_out_data_i[HalfLanes*half+lane][15:0];
+          default: vec_half_bytes[half][8*lane+:8] = vec_out_data_i[HalfLanes*half+lane][7:0];
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned d = 0; d < 2; d++) begin
+      wr_in_valid[d]  = 1'b0;
+      wr_in_mask[d]   = link_sink_flit_i[d].lane_mask;
+      wr_in_bytes[d]  = link_sink_flit_i[d].data;
+      wr_in_poison[d] = link_sink_flit_i[d].poison;
+      if (poison_mode) begin
+        wr_in_valid[d] = 1'b0;
+      end else if (vec_path) begin
+        wr_in_valid[d]  = vec_fire && vec_half_valid[d];
+        wr_in_mask[d]   = vec_out_tag_i[4+8*d+:8];
+        wr_in_bytes[d]  = vec_half_bytes[d];
+        wr_in_poison[d] = vec_half_poison[d];
+      end else if (d == 0 && own_copy) begin
+        wr_in_valid[d]  = state_q == StRun && flit_valid_i[0]
+                          && (!src_active[0] || link_src_ready_i[0]);
+        wr_in_mask[d]   = flit_i[0].lane_mask;
+        wr_in_bytes[d]  = flit_i[0].data;
+        wr_in_poison[d] = 1'b0;
+      end else begin
+        wr_in_valid[d] = state_q == StRun && sink_active[d] && link_sink_valid_i[d];
+      end
+    end
+  end
+
+  logic   [1:0] piece_valid;
+  logic   [1:0] piece_ready;
+  piece_t [1:0] piece;
+  logic   [1:0] wr_last;
+  logic         wr_clear;
+
+  assign wr_clear = clear_i || state_q == StClear;
+
+  for (genvar d = 0; d < 2; d++) begin : gen_wr
+    gn_pu_coll_wr #(
+        .piece_t(piece_t)
+    ) u_wr (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .clear_i      (wr_clear),
+        .start_i      (walk_start),
+        .rows_i       (coll.rows),
+        .lanes_i      (lanes),
+        .split_i      (reduce),
+        .dir_i        (1'(d)),
+        .row_par_i    (coll.src_addr[8]),
+        .stride_par_i (coll.src_stride[8]),
+        .dst_base_i   (coll.dst_addr),
+        .dst_stride_i (coll.dst_stride),
+        .osize_log2_i (osize_log2),
+        .in_valid_i   (wr_in_valid[d]),
+        .in_ready_o   (wr_in_ready[d]),
+        .in_mask_i    (wr_in_mask[d]),
+        .in_bytes_i   (wr_in_bytes[d]),
+        .in_poison_i  (wr_in_poison[d]),
+        .in_last_o    (wr_last[d]),
+        .piece_valid_o(piece_valid[d]),
+        .piece_ready_i(piece_ready[d]),
+        .piece_o      (piece[d])
+    );
+  end
+
+  // two directions share the write engine, taken in turn
+  logic wr_turn_q;
+  logic wr_pick;
+
+  assign wr_pick = (piece_valid[1] && (wr_turn_q || !piece_valid[0]));
+  assign wr_valid_o = |piece_valid;
+  assign wr_piece_o = piece[wr_pick];
+  assign piece_ready[0] = wr_ready_i && !wr_pick;
+  assign piece_ready[1] = wr_ready_i && wr_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_turn_q <= 1'b0;
+    end else if (wr_valid_o && wr_ready_i) begin
+      wr_turn_q <= !wr_pick;
+    end
+  end
+
+  // ==========================================================================
+  // Item control
+  // ==========================================================================
+
+  logic       cancel_hit;
+  logic       taken_cancel;
+  logic       stop_request;
+  logic       streams_done;
+  logic [1:0] writes_expected;
+  logic       writes_done;
+  logic [LinkCommitBits-1:0] ended_since;
+  logic       poison_in;
+
+  assign cancel_hit = cancel_i && seq_at_or_after(work_q.seq, cancel_seq_i);
+  assign taken_cancel = cancel_i && seq_at_or_after(work_i.seq, cancel_seq_i);
+  assign stop_request = err_valid_i || cancel_hit;
+  assign streams_done = &src_done_q && &sink_done_q;
+  assign writes_expected = 2'(wr_active[0]) + 2'(wr_active[1]);
+  assign writes_done = done_count_q == writes_expected;
+  assign ended_since = link_ended_count_i - coll.link.commit;
+  assign poison_in = |(sink_take & {link_sink_flit_i[1].poison, link_sink_flit_i[0].poison})
+                     && state_q == StRun;
+  assign work_ready_o = state_q == StIdle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_done_q    <= '0;
+      sink_done_q   <= '0;
+      sink_blocks_q <= '0;
+      done_count_q  <= '0;
+      poison_seen_q <= 1'b0;
+    end else if (walk_start) begin
+      src_done_q    <= ~src_active;
+      sink_done_q   <= ~sink_active;
+      sink_blocks_q <= '0;
+      done_count_q  <= '0;
+      poison_seen_q <= 1'b0;
+    end else begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        if (src_take[s] && src_walk_last[s]) begin
+          src_done_q[s] <= 1'b1;
+        end
+        if (sink_take[s] && link_sink_flit_i[s].last) begin
+          sink_blocks_q[s] <= sink_blocks_q[s] + 1'b1;
+          if (sink_blocks_q[s] + 1'b1 == coll.link.stream[s].blocks) begin
+            sink_done_q[s] <= 1'b1;
+          end
+        end
+      end
+      if (wr_done_i) begin
+        done_count_q <= done_count_q + 1'b1;
+      end
+      if (poison_in) begin
+        poison_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= StIdle;
+      work_q        <= '0;
+      cancelled_q   <= 1'b0;
+      failed_q      <= 1'b0;
+      unsupported_q <= 1'b0;
+      err_code_q    <= ErrNone;
+      err_addr_q    <= '0;
+      drain_wait_q  <= '0;
+    end else if (clear_i) begin
+      state_q <= StIdle;
+    end else if (state_q inside {StRead, StRun} && stop_request && !failed_q && !cancelled_q) begin
+      failed_q    <= err_valid_i;
+      cancelled_q <= !err_valid_i;
+      err_code_q  <= err_valid_i ? err_code_i : ErrNone;
+      err_addr_q  <= err_valid_i ? err_addr_i : '0;
+      state_q     <= StStop;
+    end else begin
+      case (state_q)
+        StIdle: begin
+          if (work_valid_i) begin
+            work_q        <= work_i;
+            cancelled_q   <= work_cancelled_i || taken_cancel;
+            failed_q      <= 1'b0;
+            unsupported_q <= 1'b0;
+            err_code_q    <= ErrNone;
+            err_addr_q    <= '0;
+            state_q       <= StStart;
+          end
+        end
+        StStart: begin
+          if (!coll.member) begin
+            state_q <= StForward;
+          end else if (cancelled_q || shift) begin
+            // SHIFT keeps its streams' lengths with poisoned flits until its datapath is built
+            unsupported_q <= shift && !cancelled_q;
+            state_q       <= StStop;
+          end else begin
+            state_q <= reads_needed ? StRead : StRun;
+          end
+        end
+        StForward: begin
+          if (!ended_since[LinkCommitBits-1]) begin
+            state_q <= StEvent;
+          end
+        end
+        StRead: begin
+          if (coll_rd_ready_i) begin
+            state_q <= StRun;
+          end
+        end
+        StRun: begin
+          if (streams_done && writes_done) begin
+            state_q <= StEvent;
+          end
+        end
+        StStop: begin
+          drain_wait_q <= '0;
+          state_q      <= StDrain;
+        end
+        StDrain: begin
+          if (drain_wait_q != 3'(DrainWait)) begin
+            drain_wait_q <= drain_wait_q + 1'b1;
+          end else if (drained_i && streams_done) begin
+            state_q <= StClear;
+          end
+        end
+        StClear: begin
+          state_q <= StEvent;
+        end
+        StEvent: begin
+          state_q <= StIdle;
+        end
+        default: begin
+          state_q <= StIdle;
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Read request, DMA control and event
+  // ==========================================================================
+
+  assign coll_rd_valid_o = state_q == StRead;
+  assign coll_rd_o = '{
+          base: coll.src_addr,
+          rows: coll.rows,
+          row_bytes: reduce ? coll.width << 3 : coll.width,
+          stride: coll.src_stride,
+          split: reduce
+      };
+
+  assign abort_o = state_q inside {StStop, StDrain};
+  assign dma_clear_o = state_q == StClear;
+  assign busy_o = state_q != StIdle;
+
+  logic item_error;
+  logic poison_error;
+
+  assign poison_error = poison_seen_q && !failed_q && !cancelled_q;
+  assign item_error = failed_q || poison_error;
+  assign evt_valid_o = state_q == StEvent;
+  assign evt_o = '{
+          cmd_id: work_q.cmd_id,
+          error: item_error,
+          err_code: failed_q ? err_code_q : (poison_error ? ErrLinkPoison : ErrNone),
+          unsupported: unsupported_q && !item_error,
+          cancelled: cancelled_q && !failed_q,
+          err_addr: failed_q ? err_addr_q : '0
+      };
+
+  logic unused_work;
+  assign unused_work = ^{work_q.gemm, work_q.dataflow, coll.steps, coll.dst_step, wr_last,
+                         src_walk_last};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_src_matches_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      src_take[0] && state_q == StRun |->
+      link_src_flit_o[0].lane_mask == src_walk_mask[0]
+      && link_src_flit_o[0].last == src_walk_block_last[0]);
+
+  a_src_in_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      |src_take |-> |(src_take & src_walk_valid));
+
+  a_one_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evt_valid_o |-> $onehot0({evt_o.error, evt_o.unsupported, evt_o.cancelled}));
+
+  a_vec_half_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vec_valid_o |-> vec_path);
+`endif
+
+endmodule
