@@ -338,7 +338,7 @@ module gn_pu
       .vec_residual_o   (seq_vec_residual),
       .vec_xscale_o     (seq_vec_xscale),
       .vec_oscale_o     (seq_vec_oscale),
-      .vec_out_valid_i  (vec_out_valid),
+      .vec_out_valid_i  (vec_out_valid && !coll_busy),
       .vec_out_ready_o  (seq_vec_out_ready),
       .vec_out_bytes_i  (vec_out_bytes),
       .vec_out_tag_i    (vec_out_tag)
@@ -636,7 +636,7 @@ module gn_pu
       .vec_ofmt_o        (coll_vec_ofmt),
       .vec_scale_o       (coll_vec_scale),
       .vec_oscale_o      (coll_vec_oscale),
-      .vec_out_valid_i   (vec_out_valid),
+      .vec_out_valid_i   (vec_out_valid && coll_busy),
       .vec_out_ready_o   (coll_vec_out_ready),
       .vec_out_data_i    (vec_out_data),
       .vec_out_tag_i     (vec_out_tag),

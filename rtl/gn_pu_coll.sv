@@ -190,7 +190,7 @@ module gn_pu_coll
         .step_i      (src_take[s]),
         .rows_i      (coll.rows),
         .lanes_i     (lanes),
-        .blocks_i    (coll.link.stream[s].blocks),
+        .blocks_i    (bcast ? LinkBlockBits'(1) : coll.link.stream[s].blocks),
         .split_i     (reduce),
         .dir_i       (1'(s)),
         .row_par_i   (coll.src_addr[8]),

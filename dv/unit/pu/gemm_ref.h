@@ -85,6 +85,25 @@ inline uint8_t int8_encode(float q) {
   return (uint8_t)(int8_t)rounded;
 }
 
+// step 4 of the epilogue, the output conversion
+inline void convert(float y, int ofmt, float out_scale, uint8_t* dst) {
+  switch (ofmt) {
+    case kOutFp32: {
+      uint32_t bits = std::isnan(y) ? 0x7FC00000u : float_bits(y);
+      std::memcpy(dst, &bits, 4);
+      break;
+    }
+    case kOutBf16: {
+      uint32_t bits = float_bits(y);
+      uint16_t half = std::isnan(y) ? 0x7FC0 : (uint16_t)((bits + 0x7FFF + ((bits >> 16) & 1)) >> 16);
+      std::memcpy(dst, &half, 2);
+      break;
+    }
+    case kOutFp8: *dst = fp8_encode(y * out_scale); break;
+    default: *dst = int8_encode(y * out_scale); break;
+  }
+}
+
 struct Gemm {
   int m = 1, k = 1, n = 1;
   int dtype = kInt8, ofmt = kOutFp32;
@@ -142,23 +161,7 @@ inline std::vector<uint8_t> compute(const Gemm& g, const std::vector<uint8_t>& m
       } else {
         y = f1 * scale;
       }
-      uint8_t* dst = &out[((size_t)row * g.n + col) * size];
-      switch (g.ofmt) {
-        case kOutFp32: {
-          uint32_t bits = std::isnan(y) ? 0x7FC00000u : float_bits(y);
-          std::memcpy(dst, &bits, 4);
-          break;
-        }
-        case kOutBf16: {
-          uint32_t bits = float_bits(y);
-          uint16_t half = std::isnan(y) ? 0x7FC0
-                                        : (uint16_t)((bits + 0x7FFF + ((bits >> 16) & 1)) >> 16);
-          std::memcpy(dst, &half, 2);
-          break;
-        }
-        case kOutFp8: *dst = fp8_encode(y * out_scale); break;
-        default: *dst = int8_encode(y * out_scale); break;
-      }
+      convert(y, g.ofmt, out_scale, &out[((size_t)row * g.n + col) * size]);
     }
   }
   return out;

@@ -31,6 +31,21 @@ module gn_pu_tb
     input  logic [ 31:0] work_x_stride_i,
     input  logic [ 31:0] work_y_stride_i,
     input  logic [ 31:0] work_r_stride_i,
+    input  logic [ 44:0] work_coll_link_i,
+    input  logic         work_coll_member_i,
+    input  logic         work_coll_root_i,
+    input  logic [ 15:0] work_coll_rows_i,
+    input  logic [ 15:0] work_coll_width_i,
+    input  logic [  3:0] work_coll_steps_i,
+    input  logic [  1:0] work_coll_dtype_i,
+    input  logic [  2:0] work_coll_out_fmt_i,
+    input  logic [ 31:0] work_coll_scale_i,
+    input  logic [ 31:0] work_coll_out_scale_i,
+    input  logic [ 31:0] work_coll_src_addr_i,
+    input  logic [ 31:0] work_coll_dst_addr_i,
+    input  logic [ 31:0] work_coll_src_stride_i,
+    input  logic [ 31:0] work_coll_dst_stride_i,
+    input  logic [ 31:0] work_coll_dst_step_i,
     input  logic         cancel_i,
     input  logic [ 31:0] cancel_seq_i,
     output logic         evt_valid_o,
@@ -74,7 +89,38 @@ module gn_pu_tb
     input  logic [  1:0] b_resp_i,
     input  logic [  7:0] acc_stall_i,
     output logic [  7:0] acc_wr_valid_o,
-    output logic [ 15:0] hold_errors_o
+    output logic [ 15:0] hold_errors_o,
+    output logic [  1:0] link_src_valid_o,
+    input  logic [  1:0] link_src_ready_i,
+    output logic [511:0] link_src0_data_o,
+    output logic [511:0] link_src1_data_o,
+    output logic [ 15:0] link_src_mask_o,
+    output logic [  1:0] link_src_last_o,
+    output logic [  1:0] link_src_poison_o,
+    input  logic [  1:0] link_sink_valid_i,
+    output logic [  1:0] link_sink_ready_o,
+    input  logic [511:0] link_sink0_data_i,
+    input  logic [511:0] link_sink1_data_i,
+    input  logic [ 15:0] link_sink_mask_i,
+    input  logic [  1:0] link_sink_last_i,
+    input  logic [  1:0] link_sink_poison_i,
+    input  logic [  2:0] link_ended_count_i,
+    output logic         coll_active_o,
+    output logic         coll_standin_o,
+    output logic         coll_rd_valid_o,
+    input  logic         coll_rd_ready_i,
+    output logic [ 31:0] coll_rd_base_o,
+    output logic [ 15:0] coll_rd_rows_o,
+    output logic [ 15:0] coll_rd_row_bytes_o,
+    output logic [ 31:0] coll_rd_stride_o,
+    output logic         coll_rd_split_o,
+    input  logic [  1:0] coll_flit_valid_i,
+    output logic [  1:0] coll_flit_ready_o,
+    input  logic [511:0] coll_flit0_data_i,
+    input  logic [511:0] coll_flit1_data_i,
+    input  logic [ 15:0] coll_flit_mask_i,
+    input  logic [  1:0] coll_flit_last_i,
+    output logic         dma_abort_o
 );
 
   gn_work_t             work;
@@ -84,6 +130,8 @@ module gn_pu_tb
   gn_hbm_rd_rsp_t [1:0] rd_rsp;
   gn_hbm_wr_req_t       wr_req;
   gn_hbm_wr_rsp_t       wr_rsp;
+  gn_link_flit_t  [1:0] src_flit;
+  gn_link_flit_t  [1:0] sink_flit;
 
   assign work = '{
           cmd_id: work_cmd_id_i,
@@ -109,7 +157,23 @@ module gn_pu_tb
               y_stride: work_y_stride_i,
               r_stride: work_r_stride_i
           },
-          coll: '0
+          coll: '{
+              link: work_coll_link_i,
+              member: work_coll_member_i,
+              root: work_coll_root_i,
+              rows: work_coll_rows_i,
+              width: work_coll_width_i,
+              steps: work_coll_steps_i,
+              dtype: gn_dtype_e'(work_coll_dtype_i),
+              out_fmt: work_coll_out_fmt_i,
+              scale: work_coll_scale_i,
+              out_scale: work_coll_out_scale_i,
+              src_addr: work_coll_src_addr_i,
+              dst_addr: work_coll_dst_addr_i,
+              src_stride: work_coll_src_stride_i,
+              dst_stride: work_coll_dst_stride_i,
+              dst_step: work_coll_dst_step_i
+          }
       };
 
 `ifdef GN_PU_TB_LAYOUT
@@ -138,15 +202,79 @@ module gn_pu_tb
       .hbm_wr_rsp_i(wr_rsp),
       .perf_o      (perf),
 
-      .link_src_valid_o  (),
-      .link_src_ready_i  ('0),
-      .link_src_flit_o   (),
-      .link_sink_valid_i ('0),
-      .link_sink_ready_o (),
-      .link_sink_flit_i  ('0),
-      .link_ended_count_i('0),
-      .coll_active_o     ()
+      .link_src_valid_o  (link_src_valid_o),
+      .link_src_ready_i  (link_src_ready_i),
+      .link_src_flit_o   (src_flit),
+      .link_sink_valid_i (link_sink_valid_i),
+      .link_sink_ready_o (link_sink_ready_o),
+      .link_sink_flit_i  (sink_flit),
+      .link_ended_count_i(link_ended_count_i),
+      .coll_active_o     (coll_active_o)
   );
+
+  // ==========================================================================
+  // Router local ports
+  // ==========================================================================
+
+  assign link_src0_data_o = src_flit[0].data;
+  assign link_src1_data_o = src_flit[1].data;
+  assign link_src_mask_o  = {src_flit[1].lane_mask, src_flit[0].lane_mask};
+  assign link_src_last_o  = {src_flit[1].last, src_flit[0].last};
+  assign link_src_poison_o = {src_flit[1].poison, src_flit[0].poison};
+
+  always_comb begin
+    sink_flit = '0;
+    sink_flit[0].data = link_sink0_data_i;
+    sink_flit[1].data = link_sink1_data_i;
+    for (int s = 0; s < 2; s++) begin
+      sink_flit[s].lane_mask = link_sink_mask_i[8*s+:8];
+      sink_flit[s].last      = link_sink_last_i[s];
+      sink_flit[s].poison    = link_sink_poison_i[s];
+    end
+  end
+
+  // ==========================================================================
+  // Collective block reads
+  // ==========================================================================
+
+  assign coll_rd_valid_o     = u_pu.coll_rd_valid;
+  assign coll_rd_base_o      = u_pu.coll_rd.base;
+  assign coll_rd_rows_o      = u_pu.coll_rd.rows;
+  assign coll_rd_row_bytes_o = u_pu.coll_rd.row_bytes;
+  assign coll_rd_stride_o    = u_pu.coll_rd.stride;
+  assign coll_rd_split_o     = u_pu.coll_rd.split;
+  assign coll_flit_ready_o   = u_pu.coll_flit_ready;
+  assign dma_abort_o         = u_pu.abort;
+
+  // Until the DMA serves collective reads, the C++ stand-in answers them
+  // through these forces from the testbench's HBM image.
+`ifdef GN_PU_TB_COLL_STANDIN
+  gn_link_flit_t [1:0] standin_flit;
+
+  always_comb begin
+    standin_flit = '0;
+    standin_flit[0].data = coll_flit0_data_i;
+    standin_flit[1].data = coll_flit1_data_i;
+    for (int s = 0; s < 2; s++) begin
+      standin_flit[s].lane_mask = coll_flit_mask_i[8*s+:8];
+      standin_flit[s].last      = coll_flit_last_i[s];
+    end
+  end
+
+  initial begin
+    force u_pu.coll_rd_ready = coll_rd_ready_i;
+    force u_pu.coll_flit_valid = coll_flit_valid_i;
+    force u_pu.coll_flit = standin_flit;
+  end
+
+  assign coll_standin_o = 1'b1;
+`else
+  assign coll_standin_o = 1'b0;
+
+  logic unused_standin;
+  assign unused_standin = ^{coll_rd_ready_i, coll_flit_valid_i, coll_flit0_data_i,
+                            coll_flit1_data_i, coll_flit_mask_i, coll_flit_last_i};
+`endif
 
   assign evt_cmd_id_o      = evt.cmd_id;
   assign evt_error_o       = evt.error;

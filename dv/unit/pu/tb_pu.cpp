@@ -3,6 +3,7 @@
 // ============================================================================
 
 #include <algorithm>
+#include <array>
 #include <cinttypes>
 #include <cstdarg>
 #include <cstdio>
@@ -13,10 +14,12 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
 #include "Vgn_pu_tb.h"
+#include "coll_ref.h"
 #include "gemm_ref.h"
 #include "verilated.h"
 
@@ -108,9 +111,11 @@ struct Hbm {
   std::vector<uint8_t> writable;
   std::map<uint64_t, int> beat_reads;
   std::vector<uint64_t> error_bursts;
+  std::vector<uint64_t> error_writes;
+  uint64_t first_error_write = 0;
   ReadPort port[2];
   std::deque<WriteBurst> aw_queue;
-  std::deque<uint64_t> b_queue;
+  std::deque<std::pair<uint64_t, int>> b_queue;
   int latency = 150;
   int b_latency = 60;
   int writes_open = 0;
@@ -139,7 +144,40 @@ struct Hbm {
 // Harness
 // ============================================================================
 
+// collective part of a work item
+struct CollSetup {
+  int opcode = coll_ref::kReduce;
+  bool member = true;
+  bool root = true;
+  int roles[3] = {0, 0, 0};
+  int blocks[3] = {0, 0, 0};
+  int commit = 0;
+  coll_ref::Block block;
+  int steps = 1;
+  int dtype = 0;
+  int ofmt = 0;
+  uint32_t scale = 0x3F800000;
+  uint32_t out_scale = 0x3F800000;
+  uint32_t dst_addr = 0;
+  uint32_t dst_stride = 0;
+  uint32_t dst_step = 0;
+
+  // gn_link_cfg_t: op, commit, then streams 2 to 0 of role, in port, out port and blocks
+  uint64_t link() const {
+    static const int ops[8] = {0, 0, 0, 0, 1, 2, 3, 0};
+    uint64_t value = ((uint64_t)ops[opcode & 7] << 42) | ((uint64_t)(commit & 7) << 39);
+    for (int s = 0; s < 3; s++) {
+      uint64_t stream = ((uint64_t)roles[s] << 10) | ((uint64_t)(roles[s] ? 1 : 0) << 7) |
+                        ((uint64_t)(roles[s] ? 2 : 0) << 4) | (uint64_t)(blocks[s] & 15);
+      value |= stream << (13 * s);
+    }
+    return value;
+  }
+};
+
 struct Item {
+  bool coll = false;
+  CollSetup cs;
   Gemm g;
   uint32_t seq = 0;
   int cmd_id = 0;
@@ -243,6 +281,22 @@ class Harness {
     top->work_x_stride_i = g.x_stride;
     top->work_y_stride_i = g.y_stride;
     top->work_r_stride_i = g.r_stride;
+    const CollSetup& cs = it.cs;
+    top->work_coll_link_i = it.coll ? cs.link() : 0;
+    top->work_coll_member_i = it.coll && cs.member;
+    top->work_coll_root_i = it.coll && cs.root;
+    top->work_coll_rows_i = it.coll ? cs.block.rows : 0;
+    top->work_coll_width_i = it.coll ? cs.block.width : 0;
+    top->work_coll_steps_i = it.coll ? cs.steps : 0;
+    top->work_coll_dtype_i = cs.dtype;
+    top->work_coll_out_fmt_i = cs.ofmt;
+    top->work_coll_scale_i = cs.scale;
+    top->work_coll_out_scale_i = cs.out_scale;
+    top->work_coll_src_addr_i = cs.block.src_addr;
+    top->work_coll_dst_addr_i = cs.dst_addr;
+    top->work_coll_src_stride_i = cs.block.src_stride;
+    top->work_coll_dst_stride_i = cs.dst_stride;
+    top->work_coll_dst_step_i = cs.dst_step;
   }
 
   bool random_ready(int percent) {
@@ -292,9 +346,206 @@ class Harness {
 
     top->aw_ready_i = random_ready(80);
     top->w_ready_i = !hbm.aw_queue.empty() && random_ready(80);
-    top->b_valid_i = !hbm.b_queue.empty() && hbm.b_queue.front() <= cycle;
+    top->b_valid_i = !hbm.b_queue.empty() && hbm.b_queue.front().first <= cycle;
     top->b_id_i = 0;
-    top->b_resp_i = 0;
+    top->b_resp_i = hbm.b_queue.empty() ? 0 : hbm.b_queue.front().second;
+  }
+
+  // ==========================================================================
+  // Collective read stand-in and router stand-in
+  // ==========================================================================
+
+  struct LinkFlit {
+    std::array<uint8_t, 64> data{};
+    uint8_t mask = 0;
+    bool last = false;
+    bool poison = false;
+    uint64_t ready = 0;
+  };
+
+  // One local stream of the router. A Source or Add stream checks the PU's flits against
+  // expect; an AddSink stream returns each of them plus others, a Loop stream returns it, and
+  // a Copy or Sink stream delivers the flits queued in sink.
+  struct RouterStream {
+    int role = coll_ref::kIdle;
+    bool takes_source = false;
+    std::vector<LinkFlit> expect;
+    std::vector<std::array<int64_t, 8>> others;
+    std::vector<bool> others_poison;
+    size_t taken = 0;
+    size_t poisoned = 0;
+    size_t first_poison = SIZE_MAX;
+    std::deque<LinkFlit> sink;
+    size_t sunk = 0;
+    uint64_t sink_start = 0;
+    std::vector<std::string> errors;
+  };
+
+  RouterStream router[2];
+  std::deque<LinkFlit> dma_flits[2];
+  int coll_reads = 0;
+  uint32_t coll_rd_fields[5] = {0, 0, 0, 0, 0};
+  bool abort_seen = false;
+  int ended_count = 0;
+  uint64_t coll_active_cycles = 0;
+
+  void reset_coll() {
+    for (auto& r : router) r = RouterStream{};
+    for (auto& q : dma_flits) q.clear();
+    coll_reads = 0;
+    abort_seen = false;
+  }
+
+  static bool local_source(int role) {
+    return role == coll_ref::kSource || role == coll_ref::kAdd || role == coll_ref::kAddSink ||
+           role == coll_ref::kLoop;
+  }
+
+  void drive_coll() {
+    top->coll_rd_ready_i = random_ready(70);
+    uint8_t flit_valid = 0, src_ready = 0, sink_valid = 0, sink_last = 0, sink_poison = 0;
+    uint16_t flit_mask = 0, sink_mask = 0;
+    uint8_t flit_last = 0;
+    for (int s = 0; s < 2; s++) {
+      auto& q = dma_flits[s];
+      if (!q.empty() && q.front().ready <= cycle && random_ready(85)) {
+        flit_valid |= 1 << s;
+        flit_mask |= (uint16_t)(q.front().mask << (8 * s));
+        flit_last |= (uint8_t)(q.front().last << s);
+        auto& data = s == 0 ? top->coll_flit0_data_i : top->coll_flit1_data_i;
+        for (int w = 0; w < 16; w++) std::memcpy(&data[w], &q.front().data[4 * w], 4);
+      }
+      RouterStream& r = router[s];
+      if (r.takes_source && random_ready(85)) src_ready |= 1 << s;
+      if (!r.sink.empty() && r.sink.front().ready <= cycle && cycle >= r.sink_start &&
+          random_ready(85)) {
+        const LinkFlit& f = r.sink.front();
+        sink_valid |= 1 << s;
+        sink_mask |= (uint16_t)(f.mask << (8 * s));
+        sink_last |= (uint8_t)(f.last << s);
+        sink_poison |= (uint8_t)(f.poison << s);
+        auto& data = s == 0 ? top->link_sink0_data_i : top->link_sink1_data_i;
+        for (int w = 0; w < 16; w++) std::memcpy(&data[w], &f.data[4 * w], 4);
+      }
+    }
+    top->coll_flit_valid_i = flit_valid;
+    top->coll_flit_mask_i = flit_mask;
+    top->coll_flit_last_i = flit_last;
+    top->link_src_ready_i = src_ready;
+    top->link_sink_valid_i = sink_valid;
+    top->link_sink_mask_i = sink_mask;
+    top->link_sink_last_i = sink_last;
+    top->link_sink_poison_i = sink_poison;
+    top->link_ended_count_i = ended_count & 7;
+  }
+
+  struct CollSampled {
+    bool rd, flit[2], src[2], sink[2], abort;
+    LinkFlit src_flit[2];
+  };
+
+  CollSampled sample_coll() {
+    CollSampled c{};
+    c.rd = top->coll_rd_valid_o && top->coll_rd_ready_i;
+    if (c.rd) {
+      coll_rd_fields[0] = top->coll_rd_base_o;
+      coll_rd_fields[1] = top->coll_rd_rows_o;
+      coll_rd_fields[2] = top->coll_rd_row_bytes_o;
+      coll_rd_fields[3] = top->coll_rd_stride_o;
+      coll_rd_fields[4] = top->coll_rd_split_o;
+    }
+    c.abort = top->dma_abort_o;
+    for (int s = 0; s < 2; s++) {
+      c.flit[s] = ((top->coll_flit_valid_i >> s) & 1) && ((top->coll_flit_ready_o >> s) & 1);
+      c.src[s] = ((top->link_src_valid_o >> s) & 1) && ((top->link_src_ready_i >> s) & 1);
+      c.sink[s] = ((top->link_sink_valid_i >> s) & 1) && ((top->link_sink_ready_o >> s) & 1);
+      if (c.src[s]) {
+        LinkFlit& f = c.src_flit[s];
+        const auto& data = s == 0 ? top->link_src0_data_o : top->link_src1_data_o;
+        for (int w = 0; w < 16; w++) std::memcpy(&f.data[4 * w], &data[w], 4);
+        f.mask = (uint8_t)(top->link_src_mask_o >> (8 * s));
+        f.last = (top->link_src_last_o >> s) & 1;
+        f.poison = (top->link_src_poison_o >> s) & 1;
+      }
+    }
+    return c;
+  }
+
+  // a collective read lands its first flit after the HBM latency, then one flit a cycle
+  void start_coll_read() {
+    coll_reads++;
+    bool split = coll_rd_fields[4];
+    coll_ref::Block b;
+    b.rows = (int)coll_rd_fields[1];
+    b.width = split ? (int)coll_rd_fields[2] / 8 : (int)coll_rd_fields[2];
+    b.src_addr = coll_rd_fields[0];
+    b.src_stride = coll_rd_fields[3];
+    for (int s = 0; s < (split ? 2 : 1); s++) {
+      uint64_t ready = cycle + hbm.latency;
+      for (const coll_ref::Flit& f : coll_ref::stream_flits(b, split, s)) {
+        LinkFlit lf;
+        uint64_t addr = (uint64_t)b.src_addr + (uint64_t)f.row * b.src_stride + 8ull * f.col;
+        uint64_t beat = addr & ~63ull;
+        std::memcpy(lf.data.data(), &hbm.mem[beat], 64);
+        lf.mask = (uint8_t)((1u << f.lanes) - 1);
+        lf.last = f.last;
+        lf.ready = ready++;
+        dma_flits[s].push_back(lf);
+      }
+    }
+  }
+
+  void take_source(int s, const LinkFlit& f) {
+    RouterStream& r = router[s];
+    char text[160];
+    if (r.taken >= r.expect.size()) {
+      r.errors.push_back("source flit beyond the stream");
+      return;
+    }
+    const LinkFlit& want = r.expect[r.taken];
+    if (f.mask != want.mask || f.last != want.last) {
+      std::snprintf(text, sizeof text, "source %d flit %zu mask %02x last %d, want %02x %d", s,
+                    r.taken, f.mask, f.last, want.mask, want.last);
+      r.errors.push_back(text);
+    }
+    // the PU poisons exactly the flits that its router takes after it stopped its HBM traffic
+    if (f.poison != abort_seen) {
+      std::snprintf(text, sizeof text, "source %d flit %zu poison %d after the abort %d", s, r.taken,
+                    f.poison, abort_seen);
+      r.errors.push_back(text);
+    }
+    if (f.poison) {
+      r.poisoned++;
+      r.first_poison = std::min(r.first_poison, r.taken);
+    } else if (r.poisoned) {
+      r.errors.push_back("clean source flit after a poisoned one");
+    } else {
+      for (int lane = 0; lane < 8; lane++) {
+        if (!((want.mask >> lane) & 1)) continue;
+        if (std::memcmp(&f.data[8 * lane], &want.data[8 * lane], 8) != 0) {
+          std::snprintf(text, sizeof text, "source %d flit %zu lane %d data differs", s, r.taken, lane);
+          r.errors.push_back(text);
+          break;
+        }
+      }
+    }
+    if (r.role == coll_ref::kAddSink || r.role == coll_ref::kLoop) {
+      LinkFlit out = f;
+      out.mask = want.mask;
+      out.last = want.last;
+      if (r.role == coll_ref::kAddSink) {
+        for (int lane = 0; lane < 8; lane++) {
+          uint64_t local, sum;
+          std::memcpy(&local, &f.data[8 * lane], 8);
+          sum = local + (uint64_t)r.others[r.taken][lane];
+          std::memcpy(&out.data[8 * lane], &sum, 8);
+        }
+        out.poison = f.poison || r.others_poison[r.taken];
+      }
+      out.ready = cycle + 2;
+      r.sink.push_back(out);
+    }
+    r.taken++;
   }
 
   struct Sampled {
@@ -366,16 +617,21 @@ class Harness {
     wb.beat++;
     if (wb.beat > wb.len) {
       hbm.aw_queue.pop_front();
-      hbm.b_queue.push_back(cycle + hbm.b_latency + (backpressure ? hbm.rng() % 24 : 0));
+      bool error = false;
+      for (uint64_t a : hbm.error_writes) error |= a >= wb.addr && a < wb.addr + 64ull * (wb.len + 1);
+      if (error && !hbm.first_error_write) hbm.first_error_write = wb.addr;
+      hbm.b_queue.push_back({cycle + hbm.b_latency + (backpressure ? hbm.rng() % 24 : 0), error ? 2 : 0});
     }
   }
 
   void tick() {
     drive_work();
     drive_hbm();
+    drive_coll();
     top->clk_i = 0;
     top->eval();
     Sampled s = sample();
+    CollSampled cs = sample_coll();
     if (top->perf_step_o) steps++;
     Event e{};
     if (s.evt) {
@@ -396,6 +652,23 @@ class Harness {
     if (s.w) accept_write_data();
     top->clk_i = 1;
     top->eval();
+
+    if (cs.rd && top->coll_standin_o) start_coll_read();
+    abort_seen = abort_seen || cs.abort;
+    for (int p = 0; p < 2; p++) {
+      if (cs.flit[p]) dma_flits[p].pop_front();
+      if (cs.src[p]) take_source(p, cs.src_flit[p]);
+      if (cs.sink[p]) {
+        router[p].sink.pop_front();
+        router[p].sunk++;
+      }
+    }
+    // an abort ends the stand-in's collective reads, as the DMA's drain does
+    if (cs.abort) {
+      for (auto& q : dma_flits) q.clear();
+      abort_seen = true;
+    }
+    if (top->coll_active_o) coll_active_cycles++;
 
     for (int p = 0; p < 2; p++) {
       ReadPort& port = hbm.port[p];
@@ -432,7 +705,8 @@ class Harness {
     }
     top->cancel_i = 0;
     top->clear_i = 0;
-    if (s.ar[0] || s.ar[1] || s.r[0] || s.r[1] || s.aw || s.w || s.b || s.work || s.evt)
+    if (s.ar[0] || s.ar[1] || s.r[0] || s.r[1] || s.aw || s.w || s.b || s.work || s.evt || cs.rd ||
+        cs.flit[0] || cs.flit[1] || cs.src[0] || cs.src[1] || cs.sink[0] || cs.sink[1])
       last_progress = cycle;
     cycle++;
   }
@@ -1186,6 +1460,513 @@ static std::vector<Test> tests() {
   return list;
 }
 
+// ============================================================================
+// Collective items
+// ============================================================================
+
+struct CollCase {
+  CollSetup cs;
+  int cmd_id = 1;
+  int expect_error = 0;
+  uint64_t expect_err_addr = 0;
+  bool expect_cancelled = false;
+  bool expect_unsupported = false;
+  bool check_bound = true;
+  bool cancel_in_queue = false;
+  uint64_t cancel_after = 0;
+  int poison_flit = -1;
+  int error_write_piece = -1;
+  uint64_t ended_after = 0;
+  int ended_step = 1;
+  size_t ahead = 0;
+  std::vector<int64_t> others;
+};
+
+static int64_t random_partial() {
+  switch (g_rng() % 4) {
+    case 0: return (int64_t)(g_rng() % 2000) - 1000;
+    case 1: return ((int64_t)g_rng() << 8) - ((int64_t)1 << 39);
+    case 2: return (((int64_t)g_rng() << 19) ^ g_rng()) - ((int64_t)1 << 50);
+    default: return (int64_t)(g_rng() % 64) - 32;
+  }
+}
+
+// the flits of one local stream of the PU, with their bytes taken from memory
+static std::vector<Harness::LinkFlit> block_flits(const std::vector<uint8_t>& mem, const coll_ref::Block& b,
+                                                  bool reduce, int stream, int blocks = 1) {
+  std::vector<Harness::LinkFlit> out;
+  for (int k = 0; k < blocks; k++) {
+    for (const coll_ref::Flit& f : coll_ref::stream_flits(b, reduce, stream)) {
+      Harness::LinkFlit lf;
+      uint64_t addr = (uint64_t)b.src_addr + (uint64_t)f.row * b.src_stride + 8ull * f.col;
+      std::memcpy(lf.data.data(), &mem[addr & ~63ull], 64);
+      lf.mask = (uint8_t)((1u << f.lanes) - 1);
+      lf.last = f.last;
+      out.push_back(lf);
+    }
+  }
+  return out;
+}
+
+// the PU's part of the bound of section 12.1: the first 64 cycles (fetch, decode, commit) and
+// the hops are outside the PU, so H is 0
+static uint64_t coll_bound(const CollSetup& cs, int read_latency, int write_latency) {
+  const coll_ref::Block& b = cs.block;
+  const bool reduce = cs.opcode == coll_ref::kReduce;
+  uint64_t tstream = 0, bursts[2] = {0, 0};
+  if (reduce) {
+    uint64_t flits[2] = {0, 0}, wb = 0;
+    for (int s = 0; s < 2; s++) flits[s] = coll_ref::stream_flits(b, true, s).size();
+    for (int row = 0; row < b.rows; row++) {
+      for (int chunk = 0; 32 * chunk < b.width; chunk++) {
+        int e = std::min(32, b.width - 32 * chunk);
+        wb += (e * coll_ref::out_size(cs.ofmt) + 63) / 64;
+        uint64_t addr = (uint64_t)b.src_addr + (uint64_t)row * b.src_stride + 256ull * chunk;
+        bursts[(addr >> 8) & 1]++;
+      }
+    }
+    tstream = std::max(std::max(flits[0], flits[1]), wb);
+  } else {
+    uint64_t f = (uint64_t)b.rows * ((b.width + 63) / 64);
+    for (int row = 0; row < b.rows; row++) {
+      uint64_t first = ((uint64_t)b.src_addr + (uint64_t)row * b.src_stride) >> 8;
+      uint64_t last = ((uint64_t)b.src_addr + (uint64_t)row * b.src_stride + b.width - 1) >> 8;
+      for (uint64_t range = first; range <= last; range++) bursts[range & 1]++;
+    }
+    tstream = f;
+  }
+  uint64_t bp = std::max(bursts[0], bursts[1]);
+  uint64_t tr = (bp + 63) / 64 * (read_latency + 1);
+  tstream = std::max(tstream, tr);
+  return read_latency + tstream + 48 + write_latency + 64;
+}
+
+static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocator& alloc,
+                     bool backpressure = false) {
+  Checker c{name};
+  CollSetup& cs = cc.cs;
+  const bool reduce = cs.opcode == coll_ref::kReduce;
+  const bool bcast = cs.opcode == coll_ref::kBroadcast;
+  coll_ref::Block& b = cs.block;
+  h.reset_coll();
+  h.backpressure = backpressure;
+
+  // operands
+  const int elements = reduce ? b.width : b.width / 8;
+  const int osize = reduce ? coll_ref::out_size(cs.ofmt) : 1;
+  const int row_out = reduce ? b.width * osize : b.width;
+  if (b.src_addr == 0) {
+    if (b.src_stride == 0) b.src_stride = round_up(8 * elements, reduce ? 256 : 64) + (reduce ? 256 : 64);
+    b.src_addr = alloc.take(b.src_stride * b.rows, 512) + (reduce ? 0 : 64);
+  }
+  if (cs.dst_addr == 0) {
+    if (cs.dst_stride == 0) cs.dst_stride = round_up(row_out, 64) + 64;
+    cs.dst_addr = alloc.take(cs.dst_stride * b.rows * std::max(1, cs.steps), 64);
+  }
+  if (reduce) {
+    for (int row = 0; row < b.rows; row++)
+      for (int col = 0; col < b.width; col++) {
+        int64_t v = random_partial();
+        std::memcpy(&h.hbm.mem[b.src_addr + (size_t)row * b.src_stride + 8 * col], &v, 8);
+      }
+  }
+  std::vector<uint8_t> before = h.hbm.mem;
+
+  // router streams
+  const bool member = cs.member;
+  for (int s = 0; s < 2; s++) {
+    Harness::RouterStream& r = h.router[s];
+    r.role = cs.roles[s];
+    if (!member) continue;
+    if (reduce) {
+      // the distributor makes a direction without chunks Idle, and the test follows it
+      if ((r.role != coll_ref::kIdle) != !coll_ref::stream_flits(b, true, s).empty())
+        c.fail("test setup: stream %d role %d does not match its chunks", s, r.role);
+      r.takes_source = Harness::local_source(r.role);
+      if (r.takes_source) r.expect = block_flits(h.hbm.mem, b, true, s);
+      if (r.role == coll_ref::kAddSink) {
+        for (const coll_ref::Flit& f : coll_ref::stream_flits(b, true, s)) {
+          std::array<int64_t, 8> lanes{};
+          for (int lane = 0; lane < f.lanes; lane++)
+            lanes[lane] = cc.others[(size_t)f.row * b.width + f.col + lane];
+          r.others.push_back(lanes);
+          r.others_poison.push_back(s == 0 && (int)r.others.size() - 1 == cc.poison_flit);
+        }
+      }
+    } else if (bcast) {
+      r.takes_source = s == 0 && cs.root && (cs.roles[0] == coll_ref::kSource || cs.roles[1] == coll_ref::kSource);
+      if (r.takes_source) r.expect = block_flits(h.hbm.mem, b, false, 0);
+      if (r.role == coll_ref::kCopy || r.role == coll_ref::kSink) {
+        int k = 0;
+        for (Harness::LinkFlit f : block_flits(h.hbm.mem, b, false, 0)) {
+          f.poison = k++ == cc.poison_flit;
+          r.sink.push_back(f);
+        }
+        r.sink_start = h.cycle + 40;
+      }
+    } else {
+      r.takes_source = s == 0 && r.role == coll_ref::kSource;
+      if (r.takes_source) r.expect = block_flits(h.hbm.mem, b, false, 0, cs.steps);
+      if (r.role == coll_ref::kSink)
+        for (const Harness::LinkFlit& f : block_flits(h.hbm.mem, b, false, 0, cs.steps)) r.sink.push_back(f);
+    }
+  }
+
+  // expected destination bytes, and the bytes of a poisoned flit that must stay untouched
+  std::map<uint64_t, uint8_t> want;
+  std::set<uint64_t> keep;
+  if (member && reduce && (cs.roles[0] == coll_ref::kAddSink || cs.roles[0] == coll_ref::kLoop ||
+                           cs.roles[1] == coll_ref::kAddSink || cs.roles[1] == coll_ref::kLoop)) {
+    for (int row = 0; row < b.rows; row++) {
+      for (int col = 0; col < b.width; col++) {
+        int64_t own;
+        std::memcpy(&own, &h.hbm.mem[b.src_addr + (size_t)row * b.src_stride + 8 * col], 8);
+        uint64_t addr = (uint64_t)b.src_addr + (uint64_t)row * b.src_stride + 8ull * col;
+        int stream = (int)((addr >> 8) & 1);
+        int64_t sum = (int64_t)((uint64_t)own +
+                                (cs.roles[stream] == coll_ref::kAddSink ? (uint64_t)cc.others[(size_t)row * b.width + col] : 0));
+        uint8_t bytes[8];
+        coll_ref::reduce_element(sum, cs.dtype, cs.scale, cs.ofmt, cs.out_scale, bytes);
+        for (int i = 0; i < osize; i++) want[cs.dst_addr + (uint64_t)row * cs.dst_stride + col * osize + i] = bytes[i];
+      }
+    }
+    if (cc.poison_flit >= 0) {
+      const auto flits = coll_ref::stream_flits(b, true, 0);
+      const coll_ref::Flit& f = flits[cc.poison_flit];
+      for (int i = 0; i < f.lanes * osize; i++)
+        keep.insert(cs.dst_addr + (uint64_t)f.row * cs.dst_stride + (uint64_t)f.col * osize + i);
+    }
+  } else if (member && bcast) {
+    bool own_copy = cs.root && !(cs.dst_addr == b.src_addr && cs.dst_stride == b.src_stride);
+    bool sinks = cs.roles[0] == coll_ref::kCopy || cs.roles[0] == coll_ref::kSink ||
+                 cs.roles[1] == coll_ref::kCopy || cs.roles[1] == coll_ref::kSink;
+    if (own_copy || sinks) {
+      for (int row = 0; row < b.rows; row++)
+        for (int i = 0; i < b.width; i++)
+          want[cs.dst_addr + (uint64_t)row * cs.dst_stride + i] = h.hbm.mem[b.src_addr + (uint64_t)row * b.src_stride + i];
+    }
+    if (cc.poison_flit >= 0) {
+      const auto flits = coll_ref::stream_flits(b, false, 0);
+      const coll_ref::Flit& f = flits[cc.poison_flit];
+      for (int i = 0; i < f.lanes * 8; i++) keep.insert(cs.dst_addr + (uint64_t)f.row * cs.dst_stride + 8ull * f.col + i);
+    }
+  }
+  for (const auto& [addr, value] : want) h.hbm.writable[addr] = 1;
+  uint64_t error_addr = 0;
+  if (cc.error_write_piece >= 0 && !want.empty()) {
+    auto it = want.begin();
+    std::advance(it, std::min<size_t>(want.size() - 1, (size_t)cc.error_write_piece * 64));
+    error_addr = it->first & ~63ull;
+    h.hbm.error_writes = {error_addr};
+    h.hbm.first_error_write = 0;
+  }
+
+  // run
+  Item it;
+  it.coll = true;
+  it.cs = cs;
+  it.cmd_id = cc.cmd_id & 15;
+  it.seq = (uint32_t)cc.cmd_id;
+  it.opcode = cs.opcode;
+  it.expect_error = cc.expect_error;
+  it.expect_err_addr = cc.expect_err_addr;
+  it.expect_cancelled = cc.expect_cancelled;
+  it.expect_unsupported = cc.expect_unsupported;
+  if (!cc.ahead) {
+    h.events.clear();
+    h.accepted.clear();
+  }
+  h.hbm.violations.clear();
+  h.coll_active_cycles = 0;
+  const int ended_start = h.ended_count;
+  h.to_send.push_back(it);
+  if (cc.cancel_in_queue) {
+    h.top->cancel_i = 1;
+    h.top->cancel_seq_i = (uint32_t)cc.cmd_id;
+  }
+  const uint64_t start = h.cycle;
+  h.last_progress = h.cycle;
+  bool finished = true;
+  while (h.events.size() < cc.ahead + 1) {
+    if (cc.cancel_after && h.cycle == start + cc.cancel_after) {
+      h.top->cancel_i = 1;
+      h.top->cancel_seq_i = (uint32_t)cc.cmd_id;
+    }
+    if (cc.ended_after && h.cycle == start + cc.ended_after) h.ended_count = ended_start + cc.ended_step;
+    h.tick();
+    if (h.cycle - start > kWatchdog || (h.stalled() && !cc.ended_after)) {
+      finished = false;
+      break;
+    }
+  }
+  if (!finished) c.fail("watchdog: no event after %" PRIu64 " cycles", h.cycle - start);
+  const uint64_t event_cycle = finished ? h.events.back().cycle : h.cycle;
+  for (int i = 0; i < 200; i++) h.tick();
+  if (cc.ahead && h.events.size() > cc.ahead) {
+    h.events.erase(h.events.begin(), h.events.begin() + cc.ahead);
+    h.accepted.erase(h.accepted.begin(), h.accepted.begin() + std::min(cc.ahead, h.accepted.size()));
+  }
+
+  // checks
+  std::vector<Item> items{it};
+  // the error address is the one of the burst that holds the failing beat
+  if (cc.error_write_piece >= 0) {
+    if (!h.hbm.first_error_write) c.fail("no write met the injected error");
+    items[0].expect_err_addr = h.hbm.first_error_write;
+  }
+  check_events(c, h, items);
+  check_violations(c, h);
+  if (cc.ended_after && finished && event_cycle < start + cc.ended_after)
+    c.fail("forward-only item finished before its router ended the collective");
+  bool clean = !cc.expect_error && !cc.expect_cancelled && !cc.expect_unsupported;
+  bool poison_expected = !clean && cc.expect_error != 0x09;
+  if (poison_expected && member && !h.abort_seen) c.fail("the PU never stopped its HBM traffic");
+  if (!poison_expected && h.abort_seen) c.fail("the PU stopped its HBM traffic");
+  for (int s = 0; s < 2; s++) {
+    Harness::RouterStream& r = h.router[s];
+    for (const std::string& e : r.errors) c.fail("%s", e.c_str());
+    if (r.taken != r.expect.size())
+      c.fail("source %d sent %zu flits, the stream has %zu", s, r.taken, r.expect.size());
+    if (!poison_expected && r.poisoned) c.fail("source %d sent %zu poisoned flits", s, r.poisoned);
+    if (!r.sink.empty()) c.fail("sink %d left %zu flits untaken", s, r.sink.size());
+  }
+  if (!member && h.coll_reads) c.fail("non-member read its block");
+  if (cc.cancel_in_queue && h.coll_reads) c.fail("an item cancelled before it ran read its block");
+  if (h.coll_reads > 1) c.fail("%d block reads", h.coll_reads);
+  int shown = 0;
+  for (const auto& [addr, value] : want) {
+    uint8_t got = h.hbm.mem[addr];
+    bool ok = keep.count(addr) ? got == before[addr] : (clean ? got == value : (got == value || got == before[addr]));
+    if (!ok && shown++ < 6)
+      c.fail("byte %08" PRIx64 " got %02x want %02x (before %02x)%s", addr, got, value, before[addr],
+             keep.count(addr) ? ", inside a poisoned flit" : "");
+  }
+  if (shown > 6) c.fail("%d wrong bytes in all", shown);
+  if (finished) {
+    uint64_t cycles = event_cycle - h.accepted.front();
+    uint64_t bound = coll_bound(cs, h.hbm.latency, h.hbm.b_latency);
+    std::printf("  [%s] %" PRIu64 " cycles, bound %" PRIu64 "%s\n", name.c_str(), cycles, bound,
+                clean && cc.check_bound && !backpressure ? "" : " (not checked)");
+    if (clean && cc.check_bound && !backpressure && cycles > bound)
+      c.fail("%" PRIu64 " cycles exceed the bound %" PRIu64, cycles, bound);
+    // the item leaves the queue in the cycle after it is written
+    if (!cc.ahead && h.coll_active_cycles + 1 < cycles)
+      c.fail("coll_active high for %" PRIu64 " of %" PRIu64 " cycles", h.coll_active_cycles, cycles);
+  }
+  std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+  h.hbm.error_writes.clear();
+  h.backpressure = false;
+  return c.failures == 0;
+}
+
+static CollCase reduce_case(int rows, int cols, int role0, int role1, int dtype, int ofmt) {
+  CollCase cc;
+  cc.cs.opcode = coll_ref::kReduce;
+  cc.cs.roles[0] = role0;
+  cc.cs.roles[1] = role1;
+  cc.cs.blocks[0] = role0 ? 1 : 0;
+  cc.cs.blocks[1] = role1 ? 1 : 0;
+  cc.cs.root = role0 == coll_ref::kAddSink || role0 == coll_ref::kLoop || role1 == coll_ref::kAddSink ||
+               role1 == coll_ref::kLoop;
+  cc.cs.block.rows = rows;
+  cc.cs.block.width = cols;
+  cc.cs.dtype = dtype;
+  cc.cs.ofmt = ofmt;
+  cc.cs.scale = gemm_ref::float_bits(dtype == kFp8 ? 3.0f : 1.0f / 1024.0f);
+  cc.cs.out_scale = gemm_ref::float_bits(ofmt == kOutInt8 ? 1.0f / 4096.0f : 1.0f / 64.0f);
+  for (int i = 0; i < rows * cols; i++) cc.others.push_back(random_partial());
+  return cc;
+}
+
+static CollCase bcast_case(int rows, int row_bytes, bool root, int role0, int role1) {
+  CollCase cc;
+  cc.cs.opcode = coll_ref::kBroadcast;
+  cc.cs.root = root;
+  cc.cs.roles[0] = role0;
+  cc.cs.roles[1] = role1;
+  cc.cs.blocks[0] = role0 ? 1 : 0;
+  cc.cs.blocks[1] = role1 ? 1 : 0;
+  cc.cs.block.rows = rows;
+  cc.cs.block.width = row_bytes;
+  return cc;
+}
+
+static void add_coll_tests(std::vector<Test>& list) {
+  using namespace coll_ref;
+  struct Shape {
+    const char* name;
+    int rows, cols, role0, role1, dtype, ofmt;
+    uint32_t stride;
+  };
+  static const Shape shapes[] = {
+      {"reduce_loop_fp32", 4, 100, kLoop, kLoop, kInt8, kOutFp32, 0},
+      {"reduce_root_bf16", 3, 200, kAddSink, kAddSink, kInt8, kOutBf16, 0},
+      {"reduce_root_fp8_odd_stride", 5, 72, kAddSink, kAddSink, kFp8, kOutFp8, 768},
+      {"reduce_root_int8_narrow", 6, 20, kAddSink, kAddSink, kInt8, kOutInt8, 256},
+      {"reduce_root_int8_narrow_even", 3, 24, kAddSink, kIdle, kFp8, kOutInt8, 512},
+      {"reduce_root_int64", 2, 130, kAddSink, kAddSink, kInt8, kOutInt64, 0},
+      {"reduce_root_one_direction", 4, 32, kIdle, kAddSink, kInt8, kOutFp32, 512},
+      {"reduce_member_add", 3, 90, kAdd, kSource, kInt8, kOutFp32, 0},
+  };
+  for (const Shape& shape : shapes) {
+    list.push_back({shape.name, [shape](Harness& h) {
+      Allocator alloc;
+      bool ok = true;
+      for (int pass = 0; pass < 2; pass++) {
+        CollCase cc = reduce_case(shape.rows, shape.cols, shape.role0, shape.role1, shape.dtype, shape.ofmt);
+        cc.cs.block.src_stride = shape.stride;
+        cc.cmd_id = 1 + pass;
+        if (shape.stride % 512 || shape.role0 == kIdle)
+          cc.cs.block.src_addr = alloc.take(shape.stride * shape.rows, 512) + 256;
+        ok = run_coll(h, std::string(shape.name) + (pass ? "/backpressure" : ""), cc, alloc, pass == 1) && ok;
+      }
+      return ok;
+    }});
+  }
+
+  list.push_back({"reduce_poisoned_partial", [](Harness& h) {
+    Allocator alloc;
+    CollCase cc = reduce_case(4, 64, kAddSink, kAddSink, kInt8, kOutFp32);
+    cc.poison_flit = 3;
+    cc.expect_error = 0x09;
+    return run_coll(h, "reduce_poisoned_partial", cc, alloc);
+  }});
+
+  list.push_back({"reduce_write_error", [](Harness& h) {
+    Allocator alloc;
+    CollCase cc = reduce_case(8, 128, kAddSink, kAddSink, kInt8, kOutFp32);
+    cc.error_write_piece = 2;
+    cc.expect_error = 0x03;
+    return run_coll(h, "reduce_write_error", cc, alloc);
+  }});
+
+  list.push_back({"reduce_cancel_running", [](Harness& h) {
+    Allocator alloc;
+    bool ok = true;
+    const uint64_t offsets[] = {3, 60, 170, 200, 260};
+    for (int i = 0; i < 5; i++) {
+      CollCase cc = reduce_case(6, 160, i % 2 ? kAdd : kAddSink, kAddSink, kInt8, kOutBf16);
+      cc.cmd_id = 4 + i;
+      cc.cancel_after = offsets[i];
+      cc.expect_cancelled = true;
+      ok = run_coll(h, "reduce_cancel_running/" + std::to_string(offsets[i]), cc, alloc, i == 4) && ok;
+    }
+    return ok;
+  }});
+
+  list.push_back({"reduce_cancelled_in_queue", [](Harness& h) {
+    Allocator alloc;
+    CollCase cc = reduce_case(2, 40, kAddSink, kSource, kInt8, kOutFp32);
+    cc.cancel_in_queue = true;
+    cc.expect_cancelled = true;
+    return run_coll(h, "reduce_cancelled_in_queue", cc, alloc);
+  }});
+
+  list.push_back({"forward_only", [](Harness& h) {
+    Allocator alloc;
+    bool ok = true;
+    // the router ends this collective, then two later ones pass before the PU looks
+    const int steps[] = {1, 3};
+    for (int i = 0; i < 2; i++) {
+      CollCase cc = reduce_case(2, 64, kForward, kForward, kInt8, kOutFp32);
+      cc.cs.member = false;
+      cc.cs.root = false;
+      // the commit count includes this collective, which the router has not yet ended
+      cc.cs.commit = (h.ended_count + 1) & 7;
+      cc.cmd_id = 9 + i;
+      cc.ended_after = 300;
+      cc.ended_step = steps[i];
+      ok = run_coll(h, "forward_only/" + std::to_string(steps[i]), cc, alloc) && ok;
+    }
+    return ok;
+  }});
+
+  list.push_back({"bcast_src_pu", [](Harness& h) {
+    Allocator alloc;
+    bool ok = true;
+    for (int pass = 0; pass < 2; pass++) {
+      CollCase cc = bcast_case(5, 200, true, kSource, kSource);
+      cc.cmd_id = 1 + pass;
+      ok = run_coll(h, pass ? "bcast_src_pu/backpressure" : "bcast_src_pu", cc, alloc, pass == 1) && ok;
+    }
+    CollCase same = bcast_case(3, 72, true, kIdle, kSource);
+    same.cs.block.src_stride = 128;
+    same.cs.block.src_addr = alloc.take(128 * 3, 64);
+    same.cs.dst_addr = same.cs.block.src_addr;
+    same.cs.dst_stride = 128;
+    ok = run_coll(h, "bcast_src_pu/in_place", same, alloc) && ok;
+    CollCase alone = bcast_case(2, 64, true, kIdle, kIdle);
+    ok = run_coll(h, "bcast_src_pu/one_member", alone, alloc) && ok;
+    return ok;
+  }});
+
+  list.push_back({"bcast_copy_member", [](Harness& h) {
+    Allocator alloc;
+    bool ok = true;
+    CollCase copy = bcast_case(4, 136, false, kCopy, kIdle);
+    ok = run_coll(h, "bcast_copy_member", copy, alloc) && ok;
+    CollCase sink = bcast_case(3, 64, false, kIdle, kSink);
+    ok = run_coll(h, "bcast_copy_member/sink_backpressure", sink, alloc, true) && ok;
+    CollCase poisoned = bcast_case(4, 136, false, kSink, kIdle);
+    poisoned.poison_flit = 5;
+    poisoned.expect_error = 0x09;
+    ok = run_coll(h, "bcast_copy_member/poisoned", poisoned, alloc) && ok;
+    return ok;
+  }});
+
+  list.push_back({"bcast_src_write_error", [](Harness& h) {
+    Allocator alloc;
+    CollCase cc = bcast_case(6, 256, true, kSource, kIdle);
+    cc.error_write_piece = 3;
+    cc.expect_error = 0x03;
+    return run_coll(h, "bcast_src_write_error", cc, alloc);
+  }});
+
+  list.push_back({"shift_member_unsupported", [](Harness& h) {
+    Allocator alloc;
+    CollCase cc;
+    cc.cs.opcode = coll_ref::kShift;
+    cc.cs.roles[0] = kSource;
+    cc.cs.roles[1] = kSink;
+    cc.cs.blocks[0] = 3;
+    cc.cs.blocks[1] = 3;
+    cc.cs.steps = 3;
+    cc.cs.block.rows = 2;
+    cc.cs.block.width = 96;
+    cc.expect_unsupported = true;
+    return run_coll(h, "shift_member_unsupported", cc, alloc);
+  }});
+
+  list.push_back({"gemm_reduce_gemm_order", [](Harness& h) {
+    Allocator alloc;
+    Checker c{"gemm_reduce_gemm_order"};
+    std::vector<Item> gemms{make_item(place(alloc, h.hbm, 4, 64, 64, kInt8, kOutFp32, false, false, 1), 1),
+                            make_item(place(alloc, h.hbm, 4, 64, 64, kInt8, kOutBf16, false, false, 1), 3)};
+    for (Item& it : gemms) {
+      it.expected = gemm_ref::compute(it.g, h.hbm.mem, false, kDim);
+      allow_y(h.hbm, it.g);
+    }
+    h.to_send.push_back(gemms[0]);
+    CollCase cc = reduce_case(2, 48, kLoop, kLoop, kInt8, kOutFp32);
+    cc.cmd_id = 2;
+    cc.check_bound = false;
+    cc.ahead = 1;
+    h.events.clear();
+    h.accepted.clear();
+    // the REDUCE waits behind the first GEMM in the queue, and the second GEMM behind it
+    bool ok = run_coll(h, "gemm_reduce_gemm_order/reduce", cc, alloc);
+    for (const Item& it : gemms) allow_y(h.hbm, it.g);
+    check_item_data(c, h, gemms[0]);
+    h.events.clear();
+    h.to_send.push_back(gemms[1]);
+    if (!run_until_events(h, 1, kWatchdog)) c.fail("watchdog on the last GEMM");
+    for (int i = 0; i < 100; i++) h.tick();
+    check_item_data(c, h, gemms[1]);
+    std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+    return ok && c.failures == 0;
+  }});
+}
+
 // random items for a small array, most with whole weight bursts per panel
 static std::vector<Item> random_batch(Harness& h, Allocator& alloc, int count, int first_id) {
   std::vector<Item> items;
@@ -1286,6 +2067,7 @@ int main(int argc, char** argv) {
   }
   Harness h(context.get());
   std::vector<Test> list = kDim == 32 ? tests() : layout_tests();
+  add_coll_tests(list);
   int passed = 0, failed = 0;
   uint32_t seed = 1;
   int known_failed = 0;

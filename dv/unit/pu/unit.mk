@@ -15,7 +15,8 @@ PU_SOURCES   = $(shell for list in $(PU_LISTS); do \
                done | sed -e 's|^rtl/|$(RTL_DIR)/|' | awk 'NF && !seen[$$0]++')
 PU_WAIVERS   = $(wildcard $(RTL_DIR)/lint/*.vlt)
 # Constructor code runs once, so it is compiled without optimization
-PU_VFLAGS   := --cc --exe --build --assert --x-assign unique \
+# the collective read stand-in serves the PU until the DMA answers collective reads
+PU_VFLAGS   := --cc --exe --build --assert --x-assign unique -DGN_PU_TB_COLL_STANDIN \
                --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -CFLAGS -std=c++17 -CFLAGS -I$(abspath $(PU_DV))
 PU_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
@@ -25,7 +26,7 @@ UNIT_TESTS += test-pu test-pu-layout
 .PHONY: test-pu test-pu-known test-pu-layout
 
 $(PU_BUILD)/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(PU_DV)/tb_pu.cpp \
-                       $(PU_DV)/gemm_ref.h
+                       $(PU_DV)/gemm_ref.h $(PU_DV)/coll_ref.h
 	@mkdir -p $(PU_BUILD)
 	$(VERILATOR) $(PU_VFLAGS) --Mdir $(PU_BUILD) --top-module gn_pu_tb \
 	    $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(abspath $(PU_DV)/tb_pu.cpp)
@@ -35,7 +36,7 @@ test-pu: $(PU_BUILD)/Vgn_pu_tb
 
 # the same testbench on the 8x8 layout configuration
 $(BUILD_DIR)/pu_layout/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv \
-                                  $(PU_DV)/tb_pu.cpp $(PU_DV)/gemm_ref.h
+                                  $(PU_DV)/tb_pu.cpp $(PU_DV)/gemm_ref.h $(PU_DV)/coll_ref.h
 	@mkdir -p $(BUILD_DIR)/pu_layout
 	$(VERILATOR) $(PU_VFLAGS) -DGN_PU_TB_LAYOUT -CFLAGS -DGN_PU_DIM=8 \
 	    --Mdir $(BUILD_DIR)/pu_layout --top-module gn_pu_tb \
