@@ -47,7 +47,7 @@ module gn_pu
 );
 
   localparam int unsigned QueueBits = $clog2(QueueDepth);
-  localparam int unsigned AbufPorts = 3;
+  localparam int unsigned AbufPorts = 4;
   localparam int unsigned SeqAccPorts = BufBanks + 3;
   localparam int unsigned AccPorts = SeqAccPorts + 2;
   localparam int unsigned WfifoBits = WfifoMacros * BufWordBits;
@@ -411,7 +411,7 @@ module gn_pu
   // Buffer client map
   // ==========================================================================
 
-  // activation buffer: 0 and 1 DMA landing, 2 array feed
+  // activation buffer: 0 and 1 DMA landing, 2 array feed, 3 SHIFT slots
   assign ab_req_write[2] = 1'b0;
   assign ab_req_lanes[2] = '0;
   assign ab_req_wdata[2] = '0;
@@ -649,7 +649,17 @@ module gn_pu
       .err_addr_i        (err_addr),
       .abort_o           (coll_abort),
       .drained_i         (drained),
-      .dma_clear_o       (coll_dma_clear)
+      .dma_clear_o       (coll_dma_clear),
+      .abuf_req_valid_o  (ab_req_valid[3]),
+      .abuf_req_ready_i  (ab_req_ready[3]),
+      .abuf_req_write_o  (ab_req_write[3]),
+      .abuf_req_row_o    (ab_req_row[3]),
+      .abuf_req_banks_o  (ab_req_banks[3]),
+      .abuf_req_lanes_o  (ab_req_lanes[3]),
+      .abuf_req_wdata_o  (ab_req_wdata[3]),
+      .abuf_rsp_valid_i  (ab_rsp_valid[3]),
+      .abuf_rsp_rdata_i  (ab_rsp_rdata[3]),
+      .abuf_rsp_double_i (ab_rsp_double[3])
   );
 
   assign coll_active_o = coll_busy;

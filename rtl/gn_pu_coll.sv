@@ -61,7 +61,17 @@ module gn_pu_coll
     input  gn_laddr_t                                 err_addr_i,
     output logic                                      abort_o,
     input  logic                                      drained_i,
-    output logic                                      dma_clear_o
+    output logic                                      dma_clear_o,
+    output logic                                      abuf_req_valid_o,
+    input  logic                                      abuf_req_ready_i,
+    output logic                                      abuf_req_write_o,
+    output logic          [           BufRowBits-1:0] abuf_req_row_o,
+    output logic          [             BufBanks-1:0] abuf_req_banks_o,
+    output logic          [             BufLanes-1:0] abuf_req_lanes_o,
+    output logic          [       BufRowDataBits-1:0] abuf_req_wdata_o,
+    input  logic                                      abuf_rsp_valid_i,
+    input  logic          [       BufRowDataBits-1:0] abuf_rsp_rdata_i,
+    input  logic                                      abuf_rsp_double_i
 );
 
   localparam int unsigned HalfLanes = LinkLanes;
@@ -89,7 +99,6 @@ module gn_pu_coll
   logic               cancelled_q;
   logic               failed_q;
   logic               poison_seen_q;
-  logic               unsupported_q;
   gn_err_e            err_code_q;
   gn_laddr_t          err_addr_q;
   logic         [2:0] drain_wait_q;
@@ -143,7 +152,7 @@ module gn_pu_coll
     end
   end
 
-  assign reads_needed = reduce ? |src_active : (bcast ? coll.root : 1'b0);
+  assign reads_needed = reduce ? |src_active : (bcast ? coll.root : src_active[0]);
   assign lanes = reduce ? coll.width : 16'(coll.width[15:3]);
   assign poison_mode = state_q inside {StStop, StDrain, StClear};
 
@@ -168,6 +177,7 @@ module gn_pu_coll
   logic [1:0][LinkLanes-1:0]  src_walk_mask;
   logic [1:0]                 src_walk_last;
   logic [1:0]                 src_walk_block_last;
+  logic [1:0][LinkBlockBits-1:0] src_walk_block;
   logic [1:0]                 src_take;
   logic                       walk_start;
   logic [1:0]                 wr_in_valid;
@@ -204,6 +214,7 @@ module gn_pu_coll
         .last_o      (src_walk_last[s]),
         .block_last_o(src_walk_block_last[s]),
         .chunk_end_o (unused_chunk),
+        .block_o     (src_walk_block[s]),
         .addr_o      (unused_addr)
     );
   end
@@ -222,6 +233,12 @@ module gn_pu_coll
         link_src_flit_o[s].last      = src_walk_block_last[s];
         link_src_flit_o[s].poison    = 1'b1;
         flit_ready_o[s]              = 1'b1;
+      end else if (state_q == StRun && s == 0 && from_slot) begin
+        link_src_flit_o[s].lane_mask = src_walk_mask[s];
+        link_src_flit_o[s].last      = src_walk_block_last[s];
+        link_src_flit_o[s].data      = slot_out_data;
+        link_src_flit_o[s].poison    = slot_poison;
+        link_src_valid_o[s]          = src_active[s] && slot_out_valid;
       end else if (state_q == StRun) begin
         link_src_flit_o[s].lane_mask = flit_i[s].lane_mask;
         link_src_flit_o[s].last      = flit_i[s].last;
@@ -257,7 +274,7 @@ module gn_pu_coll
       if (poison_mode) begin
         link_sink_ready_o[s] = 1'b1;
       end else if (state_q == StRun && sink_active[s]) begin
-        link_sink_ready_o[s] = vec_path ? vec_ready_i : wr_in_ready[s];
+        link_sink_ready_o[s] = vec_path ? vec_ready_i : wr_in_ready[s] && (!keep_needed || s != 1 || keep_ready);
         vec_valid_o = vec_valid_o || (vec_path && link_sink_valid_i[s]);
       end
     end
@@ -331,7 +348,8 @@ module gn_pu_coll
         wr_in_bytes[d]  = flit_i[0].data;
         wr_in_poison[d] = 1'b0;
       end else begin
-        wr_in_valid[d] = state_q == StRun && sink_active[d] && link_sink_valid_i[d];
+        wr_in_valid[d] = state_q == StRun && sink_active[d] && link_sink_valid_i[d]
+                         && (!keep_needed || d != 1 || keep_ready);
       end
     end
   end
@@ -354,12 +372,14 @@ module gn_pu_coll
         .start_i      (walk_start),
         .rows_i       (coll.rows),
         .lanes_i      (lanes),
+        .blocks_i     (shift ? LinkBlockBits'(coll.steps) : LinkBlockBits'(1)),
         .split_i      (reduce),
         .dir_i        (1'(d)),
         .row_par_i    (coll.src_addr[8]),
         .stride_par_i (coll.src_stride[8]),
         .dst_base_i   (coll.dst_addr),
         .dst_stride_i (coll.dst_stride),
+        .dst_step_i   (coll.dst_step),
         .osize_log2_i (osize_log2),
         .in_valid_i   (wr_in_valid[d]),
         .in_ready_o   (wr_in_ready[d]),
@@ -392,6 +412,91 @@ module gn_pu_coll
   end
 
   // ==========================================================================
+  // SHIFT slots
+  // ==========================================================================
+
+  // Received block k of STEPS goes to slot k of the activation buffer for k
+  // below STEPS, and the source sends it on as its block k + 1.
+  localparam int unsigned Slots = 14;
+
+  logic                                  from_slot;
+  logic                                  keep_needed;
+  logic                                  keep_ready;
+  logic                                  keep_valid;
+  logic                                  slot_out_valid;
+  logic [LinkDataBits-1:0]               slot_out_data;
+  logic                                  slot_poison;
+  logic                                  slot_ecc_error;
+  logic                                  slot_busy;
+  logic [15:0]                           src_index_q;
+  logic [15:0]                           sink_index_q;
+  logic [Slots-1:0]                      poison_from_valid_q;
+  logic [Slots-1:0][15:0]                poison_from_q;
+  logic [LinkBlockBits-1:0]              slot_read;
+  logic [LinkBlockBits-1:0]              slot_write;
+
+  assign from_slot = shift && src_walk_block[0] != '0;
+  assign slot_read = src_walk_block[0] - 1'b1;
+  assign slot_write = sink_blocks_q[1];
+  assign keep_needed = shift && 5'(sink_blocks_q[1]) + 5'd1 < 5'(coll.steps);
+  assign keep_valid = state_q == StRun && sink_active[1] && keep_needed && link_sink_valid_i[1]
+                      && wr_in_ready[1];
+  assign slot_poison = poison_from_valid_q[slot_read] && src_index_q >= poison_from_q[slot_read];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_index_q         <= '0;
+      sink_index_q        <= '0;
+      poison_from_valid_q <= '0;
+      poison_from_q       <= '0;
+    end else if (walk_start) begin
+      src_index_q         <= '0;
+      sink_index_q        <= '0;
+      poison_from_valid_q <= '0;
+    end else begin
+      if (src_take[0]) begin
+        src_index_q <= src_walk_block_last[0] ? '0 : src_index_q + 1'b1;
+      end
+      if (sink_take[1]) begin
+        sink_index_q <= link_sink_flit_i[1].last ? '0 : sink_index_q + 1'b1;
+        if (shift && link_sink_flit_i[1].poison && keep_needed
+            && !poison_from_valid_q[slot_write]) begin
+          poison_from_valid_q[slot_write] <= 1'b1;
+          poison_from_q[slot_write]       <= sink_index_q;
+        end
+      end
+    end
+  end
+
+  gn_pu_coll_slot #(
+      .Cfg(Cfg)
+  ) u_slot (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (wr_clear || walk_start),
+      .keep_valid_i(keep_valid),
+      .keep_ready_o(keep_ready),
+      .keep_data_i (link_sink_flit_i[1].data),
+      .keep_end_i  (link_sink_flit_i[1].last),
+      .out_valid_o (slot_out_valid),
+      .out_data_o  (slot_out_data),
+      .out_take_i  (src_take[0] && from_slot && !poison_mode),
+      .out_end_i   (src_walk_block_last[0]),
+      .req_valid_o (abuf_req_valid_o),
+      .req_ready_i (abuf_req_ready_i),
+      .req_write_o (abuf_req_write_o),
+      .req_row_o   (abuf_req_row_o),
+      .req_banks_o (abuf_req_banks_o),
+      .req_lanes_o (abuf_req_lanes_o),
+      .req_wdata_o (abuf_req_wdata_o),
+      .rsp_valid_i (abuf_rsp_valid_i),
+      .rsp_rdata_i (abuf_rsp_rdata_i),
+      .rsp_double_i(abuf_rsp_double_i),
+      .ecc_error_o (slot_ecc_error),
+      .busy_o      (slot_busy)
+  );
+
+  // ==========================================================================
   // Item control
   // ==========================================================================
 
@@ -406,7 +511,7 @@ module gn_pu_coll
 
   assign cancel_hit = cancel_i && seq_at_or_after(work_q.seq, cancel_seq_i);
   assign taken_cancel = cancel_i && seq_at_or_after(work_i.seq, cancel_seq_i);
-  assign stop_request = err_valid_i || cancel_hit;
+  assign stop_request = err_valid_i || slot_ecc_error || cancel_hit;
   assign streams_done = &src_done_q && &sink_done_q;
   assign writes_expected = 2'(wr_active[0]) + 2'(wr_active[1]);
   assign writes_done = done_count_q == writes_expected;
@@ -455,16 +560,15 @@ module gn_pu_coll
       work_q        <= '0;
       cancelled_q   <= 1'b0;
       failed_q      <= 1'b0;
-      unsupported_q <= 1'b0;
       err_code_q    <= ErrNone;
       err_addr_q    <= '0;
       drain_wait_q  <= '0;
     end else if (clear_i) begin
       state_q <= StIdle;
     end else if (state_q inside {StRead, StRun} && stop_request && !failed_q && !cancelled_q) begin
-      failed_q    <= err_valid_i;
-      cancelled_q <= !err_valid_i;
-      err_code_q  <= err_valid_i ? err_code_i : ErrNone;
+      failed_q    <= err_valid_i || slot_ecc_error;
+      cancelled_q <= !(err_valid_i || slot_ecc_error);
+      err_code_q  <= err_valid_i ? err_code_i : (slot_ecc_error ? ErrEccUncorr : ErrNone);
       err_addr_q  <= err_valid_i ? err_addr_i : '0;
       state_q     <= StStop;
     end else begin
@@ -474,7 +578,6 @@ module gn_pu_coll
             work_q        <= work_i;
             cancelled_q   <= work_cancelled_i || taken_cancel;
             failed_q      <= 1'b0;
-            unsupported_q <= 1'b0;
             err_code_q    <= ErrNone;
             err_addr_q    <= '0;
             state_q       <= StStart;
@@ -483,10 +586,8 @@ module gn_pu_coll
         StStart: begin
           if (!coll.member) begin
             state_q <= StForward;
-          end else if (cancelled_q || shift) begin
-            // SHIFT keeps its streams' lengths with poisoned flits until its datapath is built
-            unsupported_q <= shift && !cancelled_q;
-            state_q       <= StStop;
+          end else if (cancelled_q) begin
+            state_q <= StStop;
           end else begin
             state_q <= reads_needed ? StRead : StRun;
           end
@@ -513,7 +614,7 @@ module gn_pu_coll
         StDrain: begin
           if (drain_wait_q != 3'(DrainWait)) begin
             drain_wait_q <= drain_wait_q + 1'b1;
-          end else if (drained_i && streams_done) begin
+          end else if (drained_i && streams_done && !slot_busy) begin
             state_q <= StClear;
           end
         end
@@ -557,14 +658,13 @@ module gn_pu_coll
           cmd_id: work_q.cmd_id,
           error: item_error,
           err_code: failed_q ? err_code_q : (poison_error ? ErrLinkPoison : ErrNone),
-          unsupported: unsupported_q && !item_error,
+          unsupported: 1'b0,
           cancelled: cancelled_q && !failed_q,
           err_addr: failed_q ? err_addr_q : '0
       };
 
   logic unused_work;
-  assign unused_work = ^{work_q.gemm, work_q.dataflow, coll.steps, coll.dst_step, wr_last,
-                         src_walk_last};
+  assign unused_work = ^{work_q.gemm, work_q.dataflow, wr_last, src_walk_last, src_walk_block[1]};
 
   // ==========================================================================
   // Assertions

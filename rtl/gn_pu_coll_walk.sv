@@ -25,6 +25,7 @@ module gn_pu_coll_walk
     output logic                       last_o,
     output logic                       block_last_o,
     output logic                       chunk_end_o,
+    output logic      [LinkBlockBits-1:0] block_o,
     output gn_laddr_t                  addr_o
 );
 
@@ -141,6 +142,7 @@ module gn_pu_coll_walk
   assign last_o = stream_end;
   assign block_last_o = block_end;
   assign chunk_end_o = !row_stay || chunk_cross;
+  assign block_o = block_q;
   assign addr_o = row_addr_q + (gn_laddr_t'(col_q) << osize_log2_i);
 
   // ==========================================================================

@@ -13,12 +13,14 @@ module gn_pu_coll_wr
     input  logic                          start_i,
     input  logic      [             15:0] rows_i,
     input  logic      [             15:0] lanes_i,
+    input  logic      [LinkBlockBits-1:0] blocks_i,
     input  logic                          split_i,
     input  logic                          dir_i,
     input  logic                          row_par_i,
     input  logic                          stride_par_i,
     input  gn_laddr_t                     dst_base_i,
     input  logic      [             31:0] dst_stride_i,
+    input  logic      [             31:0] dst_step_i,
     input  logic      [              1:0] osize_log2_i,
     input  logic                          in_valid_i,
     output logic                          in_ready_o,
@@ -43,6 +45,7 @@ module gn_pu_coll_wr
   logic                   walk_block_last;
   logic                   walk_chunk_end;
   gn_laddr_t              walk_addr;
+  logic [LinkBlockBits-1:0] walk_block;
   logic                   take;
 
   gn_pu_coll_walk u_walk (
@@ -52,20 +55,21 @@ module gn_pu_coll_wr
       .step_i      (take),
       .rows_i      (rows_i),
       .lanes_i     (lanes_i),
-      .blocks_i    (LinkBlockBits'(1)),
+      .blocks_i    (blocks_i),
       .split_i     (split_i),
       .dir_i       (dir_i),
       .row_par_i   (row_par_i),
       .stride_par_i(stride_par_i),
       .dst_base_i  (dst_base_i),
       .dst_stride_i(dst_stride_i),
-      .dst_step_i  ('0),
+      .dst_step_i  (dst_step_i),
       .osize_log2_i(osize_log2_i),
       .valid_o     (walk_valid),
       .mask_o      (walk_mask),
       .last_o      (walk_last),
       .block_last_o(walk_block_last),
       .chunk_end_o (walk_chunk_end),
+      .block_o     (walk_block),
       .addr_o      (walk_addr)
   );
 
@@ -114,7 +118,7 @@ module gn_pu_coll_wr
     end
   end
 
-  assign complete = new_fill >= FillBits'(BeatBytes) || walk_chunk_end || walk_last;
+  assign complete = new_fill >= FillBits'(BeatBytes) || walk_chunk_end || walk_block_last;
   assign piece_poison = poison_q || in_poison_i;
 
   // A poisoned piece writes nothing. The stream's final piece still goes out
@@ -180,7 +184,7 @@ module gn_pu_coll_wr
   );
 
   logic unused_walk;
-  assign unused_walk = ^{walk_mask, walk_block_last, piece_count};
+  assign unused_walk = ^{walk_mask, walk_block, piece_count};
 
   // ==========================================================================
   // Assertions

@@ -35,6 +35,7 @@ rtl/gn_seq_ctl.sv
 rtl/gn_seq.sv
 rtl/gn_pu_coll_walk.sv
 rtl/gn_pu_coll_wr.sv
+rtl/gn_pu_coll_slot.sv
 rtl/gn_pu_coll.sv
 rtl/gn_pu.sv
 rtl/gn_pu_tile.sv

@@ -508,8 +508,9 @@ class Harness {
                     r.taken, f.mask, f.last, want.mask, want.last);
       r.errors.push_back(text);
     }
-    // the PU poisons exactly the flits that its router takes after it stopped its HBM traffic
-    if (f.poison != abort_seen) {
+    // The PU poisons exactly the flits that its router takes after it stopped its HBM traffic,
+    // and the SHIFT flits that it passes on from a poisoned received flit on.
+    if (f.poison != (abort_seen || want.poison)) {
       std::snprintf(text, sizeof text, "source %d flit %zu poison %d after the abort %d", s, r.taken,
                     f.poison, abort_seen);
       r.errors.push_back(text);
@@ -517,8 +518,6 @@ class Harness {
     if (f.poison) {
       r.poisoned++;
       r.first_poison = std::min(r.first_poison, r.taken);
-    } else if (r.poisoned) {
-      r.errors.push_back("clean source flit after a poisoned one");
     } else {
       for (int lane = 0; lane < 8; lane++) {
         if (!((want.mask >> lane) & 1)) continue;
@@ -1561,7 +1560,8 @@ static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocato
   }
   if (cs.dst_addr == 0) {
     if (cs.dst_stride == 0) cs.dst_stride = round_up(row_out, 64) + 64;
-    cs.dst_addr = alloc.take(cs.dst_stride * b.rows * std::max(1, cs.steps), 64);
+    if (cs.opcode == coll_ref::kShift && cs.dst_step == 0) cs.dst_step = cs.dst_stride * b.rows + 64;
+    cs.dst_addr = alloc.take(std::max(cs.dst_stride * b.rows, cs.dst_step) * std::max(1, cs.steps), 64);
   }
   if (reduce) {
     for (int row = 0; row < b.rows; row++)
@@ -1574,6 +1574,7 @@ static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocato
 
   // router streams
   const bool member = cs.member;
+  std::vector<coll_ref::Block> shift_remote;
   for (int s = 0; s < 2; s++) {
     Harness::RouterStream& r = h.router[s];
     r.role = cs.roles[s];
@@ -1605,10 +1606,39 @@ static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocato
         r.sink_start = h.cycle + 40;
       }
     } else {
+      // The predecessor's blocks come from their own region. The source sends the own block,
+      // then each received block but the last, poisoned from a poisoned received flit on.
       r.takes_source = s == 0 && r.role == coll_ref::kSource;
-      if (r.takes_source) r.expect = block_flits(h.hbm.mem, b, false, 0, cs.steps);
-      if (r.role == coll_ref::kSink)
-        for (const Harness::LinkFlit& f : block_flits(h.hbm.mem, b, false, 0, cs.steps)) r.sink.push_back(f);
+      if (shift_remote.empty()) {
+        for (int k = 0; k < cs.steps; k++) {
+          coll_ref::Block rb = b;
+          rb.src_addr = alloc.take(b.src_stride * b.rows, 64);
+          for (uint32_t i = 0; i < b.src_stride * b.rows; i++) h.hbm.mem[rb.src_addr + i] = (uint8_t)g_rng();
+          shift_remote.push_back(rb);
+        }
+      }
+      if (r.takes_source) {
+        r.expect = block_flits(h.hbm.mem, b, false, 0);
+        for (int k = 0; k + 1 < cs.steps; k++) {
+          bool poisoned = false;
+          int index = 0;
+          for (Harness::LinkFlit f : block_flits(h.hbm.mem, shift_remote[k], false, 0)) {
+            poisoned = poisoned || (k == 0 && index++ == cc.poison_flit);
+            f.poison = poisoned;
+            r.expect.push_back(f);
+          }
+        }
+      }
+      if (r.role == coll_ref::kSink) {
+        for (int k = 0; k < cs.steps; k++) {
+          int index = 0;
+          for (Harness::LinkFlit f : block_flits(h.hbm.mem, shift_remote[k], false, 0)) {
+            f.poison = k == 0 && index++ == cc.poison_flit;
+            r.sink.push_back(f);
+          }
+        }
+        r.sink_start = h.cycle + 20;
+      }
     }
   }
 
@@ -1645,6 +1675,17 @@ static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocato
         for (int i = 0; i < b.width; i++)
           want[cs.dst_addr + (uint64_t)row * cs.dst_stride + i] = h.hbm.mem[b.src_addr + (uint64_t)row * b.src_stride + i];
     }
+    if (cc.poison_flit >= 0) {
+      const auto flits = coll_ref::stream_flits(b, false, 0);
+      const coll_ref::Flit& f = flits[cc.poison_flit];
+      for (int i = 0; i < f.lanes * 8; i++) keep.insert(cs.dst_addr + (uint64_t)f.row * cs.dst_stride + 8ull * f.col + i);
+    }
+  } else if (member && !reduce && !bcast && cs.roles[1] == coll_ref::kSink) {
+    for (int k = 0; k < cs.steps; k++)
+      for (int row = 0; row < b.rows; row++)
+        for (int i = 0; i < b.width; i++)
+          want[cs.dst_addr + (uint64_t)k * cs.dst_step + (uint64_t)row * cs.dst_stride + i] =
+              h.hbm.mem[shift_remote[k].src_addr + (uint64_t)row * b.src_stride + i];
     if (cc.poison_flit >= 0) {
       const auto flits = coll_ref::stream_flits(b, false, 0);
       const coll_ref::Flit& f = flits[cc.poison_flit];
@@ -1727,7 +1768,10 @@ static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocato
     for (const std::string& e : r.errors) c.fail("%s", e.c_str());
     if (r.taken != r.expect.size())
       c.fail("source %d sent %zu flits, the stream has %zu", s, r.taken, r.expect.size());
-    if (!poison_expected && r.poisoned) c.fail("source %d sent %zu poisoned flits", s, r.poisoned);
+    size_t forwarded = 0;
+    for (const Harness::LinkFlit& f : r.expect) forwarded += f.poison;
+    if (!poison_expected && r.poisoned != forwarded)
+      c.fail("source %d sent %zu poisoned flits, want %zu", s, r.poisoned, forwarded);
     if (!r.sink.empty()) c.fail("sink %d left %zu flits untaken", s, r.sink.size());
   }
   if (!member && h.coll_reads) c.fail("non-member read its block");
@@ -1922,20 +1966,41 @@ static void add_coll_tests(std::vector<Test>& list) {
     return run_coll(h, "bcast_src_write_error", cc, alloc);
   }});
 
-  list.push_back({"shift_member_unsupported", [](Harness& h) {
-    Allocator alloc;
-    CollCase cc;
-    cc.cs.opcode = coll_ref::kShift;
-    cc.cs.roles[0] = kSource;
-    cc.cs.roles[1] = kSink;
-    cc.cs.blocks[0] = 3;
-    cc.cs.blocks[1] = 3;
-    cc.cs.steps = 3;
-    cc.cs.block.rows = 2;
-    cc.cs.block.width = 96;
-    cc.expect_unsupported = true;
-    return run_coll(h, "shift_member_unsupported", cc, alloc);
-  }});
+  // The stand-in router delivers the predecessor's blocks on its own schedule, so the SHIFT
+  // cycle counts depend on it and are not checked against the bound.
+  struct ShiftShape {
+    const char* name;
+    int rows, row_bytes, steps, poison_flit;
+    uint64_t cancel_after;
+    bool backpressure;
+  };
+  static const ShiftShape shift_shapes[] = {
+      {"shift_member", 2, 96, 3, -1, 0, false},
+      {"shift_member_long", 5, 200, 4, -1, 0, true},
+      {"shift_member_one_step", 3, 64, 1, -1, 0, false},
+      {"shift_poisoned_block", 4, 136, 3, 5, 0, false},
+      {"shift_cancel_running", 6, 256, 5, -1, 200, false},
+  };
+  for (const ShiftShape& shape : shift_shapes) {
+    list.push_back({shape.name, [shape](Harness& h) {
+      Allocator alloc;
+      CollCase cc;
+      cc.cs.opcode = coll_ref::kShift;
+      cc.cs.roles[0] = kSource;
+      cc.cs.roles[1] = kSink;
+      cc.cs.blocks[0] = shape.steps;
+      cc.cs.blocks[1] = shape.steps;
+      cc.cs.steps = shape.steps;
+      cc.cs.block.rows = shape.rows;
+      cc.cs.block.width = shape.row_bytes;
+      cc.check_bound = false;
+      cc.poison_flit = shape.poison_flit;
+      cc.cancel_after = shape.cancel_after;
+      if (shape.poison_flit >= 0) cc.expect_error = 0x09;
+      if (shape.cancel_after) cc.expect_cancelled = true;
+      return run_coll(h, shape.name, cc, alloc, shape.backpressure);
+    }});
+  }
 
   list.push_back({"gemm_reduce_gemm_order", [](Harness& h) {
     Allocator alloc;
