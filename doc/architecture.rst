@@ -411,6 +411,16 @@ multiply-add and the converters to BF16, FP8 E4M3 and INT8. The softmax,
 normalization, activation, rotary, quantization and top-k operators are not
 built.
 
+For a REDUCE at ROOT the PU's collective unit (section 8.6) drives the lanes
+in place of the epilogue. Lanes 0 to 7 take the flit of sink 0 and lanes 8 to
+15 the flit of sink 1. A half whose sink has no flit in that cycle enters with
+its lanes masked, so each half advances on its own and one half never waits
+for the other. The unit sets every lane's weight scale to 1.0 and turns the
+residual off, so the multiply of step 3 returns ``f1`` unchanged and the lanes
+give steps 1, 2 and 4 of the epilogue with SCALE in place of X_SCALE. The
+vector tag carries each half's valid bit, poison bit and lane mask to the
+unit's writers. INT64 output does not use the lanes.
+
 8 Interconnect
 ==============
 
@@ -789,6 +799,74 @@ the SHIFT bound covers the assembly of four flits, the write, the read and the
 output register. A block end that leaves fewer than four flits is written and
 read as one access with the unused lanes undefined, because the slots are
 private to the item.
+
+**PU collective unit.** The work queue of the PU hands an item with opcode
+REDUCE, BROADCAST or SHIFT to the collective unit (``gn_pu_coll``) and every
+other item to the sequencer. Only one of the two holds an item at a time, so
+events leave in queue order, and the unit shares the DMA's abort and clear,
+the write engine's piece port and the vector core with the sequencer through
+muxes that follow its busy flag (``coll_active_o``). The unit uses the
+streams of ``coll.link`` as listed below, where ``s`` is 0 or 1.
+
+================================= ==================================================================
+Role of stream ``s``              Local use
+================================= ==================================================================
+Source, Add                       Source ``s`` carries the PU's own flits of stream ``s``
+AddSink, Loop                     Source ``s`` as above, and sink ``s`` returns the sums
+Copy, Sink                        Sink ``s`` is written to HBM, and for SHIFT kept in the slots
+Forward, Idle                     Neither
+================================= ==================================================================
+
+At a BROADCAST SRC_PU only source 0 is used, whichever of its streams are
+Source. A non-member's item is forward-only. The commit number in
+``coll.link.commit`` counts the collective itself, so the item ends when
+``link_ended_count_i`` minus that number, modulo 8, is below 4, which holds
+from the cycle in which the router has ended that collective.
+
+A walker (``gn_pu_coll_walk``) follows each local source and each
+destination stream flit by flit from the item's fields. It holds the row,
+the first 8-byte element of the flit, the row's address parity and, for
+SHIFT, the block number. For REDUCE it visits only the chunks of its
+direction, stepping over the other direction's chunk at each 256-byte
+boundary and over a row that holds no chunk of its direction (possible only
+for COLS up to 32, with SRC_STRIDE an odd multiple of 256). Every next
+position is found in one cycle. The walker gives the lane mask and ``last``
+of every flit, which poison mode needs, and the destination address of every
+flit.
+
+Two writers (``gn_pu_coll_wr``), one per direction, assemble results into
+pieces of at most 64 bytes. A piece closes when it holds 64 bytes, at the end
+of a chunk or row, and at the end of a block. Its ``nbytes`` gives the write
+engine its strobes. The final piece of each writer carries ``last``, and the
+item counts the write engine's done pulses, one per active writer, so it
+ends only after the B response of every write. A piece that holds a byte of
+a poisoned flit is dropped. The final piece is then sent empty, because its
+``last`` is still needed. At BROADCAST SRC_PU writer 0 takes its own copy from
+the flit that source 0 sends, and the DMA flit is taken only when both the
+router and the writer take it.
+
+For SHIFT, sink 1 writes received block ``k`` through writer 1 at DST_ADDR
+plus ``(k - 1) x DST_STEP`` and, for ``k`` below STEPS, into the slots
+(``gn_pu_coll_slot``) on port 3 of the activation buffer. The slots are
+whole 256-byte words written in arrival order from row 0, so slot ``k``
+starts where slot ``k - 1`` ends and no multiply is needed. The sink collects
+four flits, or fewer at a block end, in an assembly register and writes them
+as one word. Source 0 sends its own block from the DMA, then reads word ``w``
+as soon as ``w`` words have been written and sends its flits from a
+two-word output FIFO, which hides the buffer's read latency at one flit per
+cycle. A write waits for no read, and a read is issued only in a cycle
+without a write. For each slot the unit keeps the index of the first
+poisoned flit it received, and every flit sent from that slot from that
+index on is poisoned.
+
+On a cancel, on an HBM or ECC error of its own, or for an item that is
+cancelled before it starts, the unit enters poison mode. It aborts and
+drains the DMA as the sequencer does, sends every remaining flit of each
+active source with ``poison`` set and the walker's mask and ``last``, takes
+and drops every sink flit, and ends the item when the streams have ended and
+the DMA has drained. An item that is cancelled before it starts issues no
+read. A member that sinks a poisoned flit without an error of its own
+reports link poison (0x09) and keeps running.
 
 The budget of the reduce target (REDUCE of 16 partial 8x1024 blocks, FP32
 output, ``GnCfgFull``, ``Lr`` = 150, ``Lb`` = 60) is given below. It adds up

@@ -80,6 +80,10 @@ not depend on them until it does.
      - The text handles it, but no model checks it.
    * - ECC-flagged flit leaving a link member unpoisoned
      - Not analysed.
+   * - Commit number of a forward-only item
+     - The PU reads ``coll.link.commit`` as the commit count including the item's own collective, so the item ends when the router's ended count has reached it. The distributor, not yet built, must number commits the same way.
+   * - A source flit replaced while the router holds it
+     - On entering poison mode the PU replaces a local flit that the router has not yet taken with a poisoned one, so ``data`` and ``poison`` of a valid flit can change before it is taken. The router must not assume a held flit stays stable.
 
 3 Verification gaps
 ===================
@@ -96,8 +100,18 @@ The checks below are missing or limited in this release.
      - To finish within five minutes it leaves out the engine reset, interrupts, the watchdog and NOP, and uses two-deep queues and a one-record completion ring. Its header lists every cut.
    * - The link model is cut down
      - It leaves out payload values, the 16-router ring, the two-PU shared channel and stream bit, mesh shapes, the read side that feeds a router, more than one queued forward-only item and more than one failure per collective, commit numbers modulo 8, and ``rst_ni``. It runs in about three minutes (1,567,327 states, ``make model-link``).
-   * - Collective tests are planned only
-     - The test plan lists the collective cases (section 5.1), and none is written, because the RTL does not exist.
+   * - Collective tests run at the PU only
+     - ``test-pu`` runs the PU's collective items against a router stand-in and a collective read stand-in in the testbench (Test Plan, section 5.1). The system cases of that section are not written, because the router is not built.
+   * - Collective reads come from a testbench stand-in
+     - The DMA does not yet serve ``gn_coll_rd_t`` reads, so the PU tests force a C++ model onto the DMA's collective read signals. Its timing (first flit after the read latency, one flit per cycle per stream) sets the measured REDUCE and BROADCAST cycle counts, it has no error path, so no collective read error is injected, and the fetch-once rule of the collective reads is not checked. The tests switch to the DMA when the ``GN_PU_TB_COLL_STANDIN`` define is dropped from the PU test's build.
+   * - SHIFT cycle counts are not checked
+     - The stand-in router delivers the predecessor's blocks on its own schedule, so the SHIFT bound of the interface specification (section 12.1) cannot be applied at the PU.
+   * - The collective unit is not timed
+     - ``gn_pu_coll`` and its walkers, writers and slots have not been through ``make synth``. The writer's merge of a flit into its 64-byte assembly and the walker's choice of the next position are the likely long paths.
+   * - Clean bytes next to a poisoned flit can stay unwritten
+     - A write piece that holds a byte of a poisoned flit is dropped whole, so a clean flit that shares the piece is not written either. The destination of a failed collective is unspecified, so the tests accept it.
+   * - The collective read descriptor limits REDUCE rows
+     - ``gn_coll_rd_t.row_bytes`` has 16 bits, so a REDUCE with COLS above 8,191 cannot be described to the DMA. The specification allows COLS up to 65,535.
    * - Verilator lints the 16-PU top hierarchically
      - A flat ``--lint-only`` of ``gn_top`` passed 11 GB after 259 s and was stopped. ``make lint`` therefore runs ``-Wall`` as a hierarchical verilation with ``gn_pu_tile`` as the block and compiles no C++ (96 s, 2.8 GB). Every module is checked, the tile once with ``GnCfgFull``.
    * - ``make elab`` reads the PU tile once per top

@@ -231,7 +231,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Random and edge-value vectors for every DTYPE and OUT_FMT against an independent model of the epilogue
    * - test-pu
      - PU with sequencer, DMA, buffers, array and epilogue
-     - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_unsupported``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it). Every case has a progress watchdog of 3,888 cycles without a handshake
+     - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_unsupported``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), and the collective items of section 5.1 at the PU's ports. Every case has a progress watchdog of 3,888 cycles without a handshake
    * - test-pu-layout
      - PU at D = 8
      - Seven directed shapes, three random batches of twelve items (those whose panels are not whole bursts must complete UNSUPPORTED) and a cancel, both dataflows, INT8 and FP8, every output format, within the cycle bound
@@ -364,9 +364,51 @@ test that injects an error or a reset).
 5.1 Collective tests
 --------------------
 
-The tests below are planned for REDUCE, BROADCAST and SHIFT. None of them is
-written or run in this release, because the collectives complete UNSUPPORTED
-until the link router is built. Each compares every destination byte with the
+The PU's own part of the collectives is tested in ``test-pu`` and
+``test-pu-layout`` against a router stand-in in the testbench. The stand-in
+checks every flit of each local source against the PU's memory, returns for
+an AddSink stream the PU's flit plus partials drawn by the test, and delivers
+Copy, Sink and SHIFT blocks. Until the DMA serves collective reads, a C++
+stand-in answers them from the testbench's HBM image (first flit after the
+read latency, then one flit per cycle per stream, or fewer under
+backpressure). Every HBM byte of ROOT, of a BROADCAST member and of a SHIFT
+member is compared with the testbench's REDUCE reference (steps 1, 2 and
+4 of the GEMM epilogue, reusing its output conversion) or with the source
+bytes, and any other write is an error. The cases are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Stimulus and check
+   * - ``reduce_loop_fp32``, ``reduce_root_bf16``, ``reduce_root_fp8_odd_stride``, ``reduce_root_int8_narrow``, ``reduce_root_int8_narrow_even``, ``reduce_root_int64``, ``reduce_root_one_direction``, ``reduce_member_add``
+     - Loop, AddSink, Add and Source roles, every OUT_FMT, both DTYPEs, SRC_STRIDE an odd and even multiple of 256, COLS up to 32 with rows of one direction only, each at full rate against the PU's part of the bound and again under backpressure
+   * - ``reduce_poisoned_partial``, ``bcast_copy_member/poisoned``, ``shift_poisoned_block``
+     - A poisoned flit from the router: link poison (0x09), no byte of that flit written, SHIFT passes on the rest of the block poisoned
+   * - ``reduce_write_error``, ``bcast_src_write_error``
+     - Write SLVERR: code 0x03 with the failing burst's address, poisoned flits from the abort on, every stream run to its length
+   * - ``reduce_cancel_running``, ``reduce_cancelled_in_queue``, ``shift_cancel_running``
+     - A cancel at five points of a REDUCE, before one starts and during a SHIFT: cancelled event, no read for an item cancelled in the queue, every flit after the abort poisoned with the walker's mask and ``last``
+   * - ``forward_only``
+     - A non-member item ends only when the router's ended count passes its commit number, also when two later collectives have ended
+   * - ``bcast_src_pu``, ``bcast_copy_member``
+     - SRC_PU with its own copy, in place, and as the only member, and Copy and Sink members
+   * - ``shift_member``, ``shift_member_long``, ``shift_member_one_step``
+     - STEPS of 1, 3 and 4 with partial last flits, each received block written at its step and passed on from the slots
+   * - ``gemm_reduce_gemm_order``
+     - A REDUCE queued between two GEMMs: events in queue order and every result exact
+
+The PU's part of the bound is the bound of the interface specification
+(section 12.1) without the first 64 cycles and with ``H`` of 0, measured from
+the item's entry into the queue to its event. It is checked for the clean
+REDUCE and BROADCAST cases at full rate. The SHIFT cases are not checked
+against it, because the stand-in delivers the predecessor's blocks on its own
+schedule.
+
+The system tests below are planned for REDUCE, BROADCAST and SHIFT. None of
+them is written or run in this release, because the collectives complete
+UNSUPPORTED until the link router is built. Each compares every destination byte with the
 reference model, checks guard bytes around every destination row and the
 memory of every non-member for writes that must not happen, and checks every
 command against its bound of the interface specification (section 12.1),
