@@ -2002,6 +2002,31 @@ static void add_coll_tests(std::vector<Test>& list) {
     }});
   }
 
+  // items of one PU follow each other, so every counter of the unit starts again per item
+  list.push_back({"collectives_back_to_back", [](Harness& h) {
+    Allocator alloc;
+    bool ok = true;
+    const int shapes[3][3] = {{3, 200, 3}, {2, 72, 2}, {4, 128, 4}};
+    for (int i = 0; i < 3; i++) {
+      CollCase cc;
+      cc.cs.opcode = coll_ref::kShift;
+      cc.cs.roles[0] = kSource;
+      cc.cs.roles[1] = kSink;
+      cc.cs.blocks[0] = shapes[i][2];
+      cc.cs.blocks[1] = shapes[i][2];
+      cc.cs.steps = shapes[i][2];
+      cc.cs.block.rows = shapes[i][0];
+      cc.cs.block.width = shapes[i][1];
+      cc.check_bound = false;
+      cc.cmd_id = 1 + i;
+      ok = run_coll(h, "collectives_back_to_back/shift" + std::to_string(i), cc, alloc) && ok;
+      CollCase reduce = reduce_case(2 + i, 40 + 30 * i, kAddSink, kAddSink, kInt8, i);
+      reduce.cmd_id = 5 + i;
+      ok = run_coll(h, "collectives_back_to_back/reduce" + std::to_string(i), reduce, alloc) && ok;
+    }
+    return ok;
+  }});
+
   list.push_back({"gemm_reduce_gemm_order", [](Harness& h) {
     Allocator alloc;
     Checker c{"gemm_reduce_gemm_order"};
