@@ -77,6 +77,7 @@ module gn_pu_coll
   localparam int unsigned HalfLanes = LinkLanes;
   localparam int unsigned DrainWait = 4;
   localparam int unsigned OfmtInt64 = 4;
+  localparam int unsigned SlotCount = 14;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -120,6 +121,23 @@ module gn_pu_coll
   logic         [1:0] osize_log2;
   logic        [15:0] lanes;
   logic               poison_mode;
+
+  // SHIFT slots
+  logic                                  from_slot;
+  logic                                  keep_needed;
+  logic                                  keep_ready;
+  logic                                  keep_valid;
+  logic                                  slot_out_valid;
+  logic [LinkDataBits-1:0]               slot_out_data;
+  logic                                  slot_poison;
+  logic                                  slot_ecc_error;
+  logic                                  slot_busy;
+  logic [15:0]                           src_index_q;
+  logic [15:0]                           sink_index_q;
+  logic [SlotCount-1:0]                      poison_from_valid_q;
+  logic [SlotCount-1:0][15:0]                poison_from_q;
+  logic [LinkBlockBits-1:0]              slot_read;
+  logic [LinkBlockBits-1:0]              slot_write;
 
   assign coll = work_q.coll;
   assign reduce = work_q.opcode == OpReduce;
@@ -372,7 +390,7 @@ module gn_pu_coll
         .start_i      (walk_start),
         .rows_i       (coll.rows),
         .lanes_i      (lanes),
-        .blocks_i     (shift ? LinkBlockBits'(coll.steps) : LinkBlockBits'(1)),
+        .blocks_i     (shift ? coll.steps : LinkBlockBits'(1)),
         .split_i      (reduce),
         .dir_i        (1'(d)),
         .row_par_i    (coll.src_addr[8]),
@@ -417,23 +435,6 @@ module gn_pu_coll
 
   // Received block k of STEPS goes to slot k of the activation buffer for k
   // below STEPS, and the source sends it on as its block k + 1.
-  localparam int unsigned Slots = 14;
-
-  logic                                  from_slot;
-  logic                                  keep_needed;
-  logic                                  keep_ready;
-  logic                                  keep_valid;
-  logic                                  slot_out_valid;
-  logic [LinkDataBits-1:0]               slot_out_data;
-  logic                                  slot_poison;
-  logic                                  slot_ecc_error;
-  logic                                  slot_busy;
-  logic [15:0]                           src_index_q;
-  logic [15:0]                           sink_index_q;
-  logic [Slots-1:0]                      poison_from_valid_q;
-  logic [Slots-1:0][15:0]                poison_from_q;
-  logic [LinkBlockBits-1:0]              slot_read;
-  logic [LinkBlockBits-1:0]              slot_write;
 
   assign from_slot = shift && src_walk_block[0] != '0;
   assign slot_read = src_walk_block[0] - 1'b1;

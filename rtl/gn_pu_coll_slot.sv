@@ -166,7 +166,7 @@ module gn_pu_coll_slot
   );
 
   assign out_valid_o = out_word_valid;
-  assign out_data_o = out_word[LinkDataBits*out_flit_q+:LinkDataBits];
+  assign out_data_o = out_word[LinkDataBits*32'(out_flit_q)+:LinkDataBits];
 
   // ==========================================================================
   // Buffer port, the sink first
