@@ -581,21 +581,21 @@ module gn_pu
   // Collective unit
   // ==========================================================================
 
-  logic                                      coll_evt_valid;
-  evt_t                                      coll_evt;
-  logic                                      coll_abort;
-  logic                                      coll_dma_clear;
-  logic                                      coll_wr_valid;
-  gn_wr_piece_t                              coll_wr_piece;
-  logic                                      coll_vec_valid;
-  logic         [Lanes-1:0][   LaneBits-1:0] coll_vec_acc;
-  logic         [Lanes-1:0]                  coll_vec_mask;
-  logic         [     63:0]                  coll_vec_tag;
-  gn_dtype_e                                 coll_vec_dtype;
-  gn_ofmt_e                                  coll_vec_ofmt;
-  logic         [     31:0]                  coll_vec_scale;
-  logic         [     31:0]                  coll_vec_oscale;
-  logic                                      coll_vec_out_ready;
+  logic                                   coll_evt_valid;
+  evt_t                                   coll_evt;
+  logic                                   coll_abort;
+  logic                                   coll_dma_clear;
+  logic                                   coll_wr_valid;
+  gn_wr_piece_t                           coll_wr_piece;
+  logic                                   coll_vec_valid;
+  logic         [Lanes-1:0][LaneBits-1:0] coll_vec_acc;
+  logic         [Lanes-1:0]               coll_vec_mask;
+  logic         [     63:0]               coll_vec_tag;
+  gn_dtype_e                              coll_vec_dtype;
+  gn_ofmt_e                               coll_vec_ofmt;
+  logic         [     31:0]               coll_vec_scale;
+  logic         [     31:0]               coll_vec_oscale;
+  logic                                   coll_vec_out_ready;
 
   gn_pu_coll #(
       .Cfg   (Cfg),
@@ -680,32 +680,32 @@ module gn_pu
   // the collective path converts with a unit weight scale and no residual, so y = f1
   always_comb begin
     if (coll_busy) begin
-      vec_valid    = coll_vec_valid;
-      vec_acc      = coll_vec_acc;
-      vec_mask     = coll_vec_mask;
+      vec_valid = coll_vec_valid;
+      vec_acc   = coll_vec_acc;
+      vec_mask  = coll_vec_mask;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         vec_wscale[lane] = 32'h3F80_0000;
       end
-      vec_resid    = '0;
-      vec_tag      = coll_vec_tag;
-      vec_dtype    = coll_vec_dtype;
-      vec_ofmt     = coll_vec_ofmt;
-      vec_residual = 1'b0;
-      vec_xscale   = coll_vec_scale;
-      vec_oscale   = coll_vec_oscale;
+      vec_resid     = '0;
+      vec_tag       = coll_vec_tag;
+      vec_dtype     = coll_vec_dtype;
+      vec_ofmt      = coll_vec_ofmt;
+      vec_residual  = 1'b0;
+      vec_xscale    = coll_vec_scale;
+      vec_oscale    = coll_vec_oscale;
       vec_out_ready = coll_vec_out_ready;
     end else begin
-      vec_valid    = seq_vec_valid;
-      vec_acc      = seq_vec_acc;
-      vec_mask     = seq_vec_mask;
-      vec_wscale   = seq_vec_wscale;
-      vec_resid    = seq_vec_resid;
-      vec_tag      = seq_vec_tag;
-      vec_dtype    = seq_vec_dtype;
-      vec_ofmt     = seq_vec_ofmt;
-      vec_residual = seq_vec_residual;
-      vec_xscale   = seq_vec_xscale;
-      vec_oscale   = seq_vec_oscale;
+      vec_valid     = seq_vec_valid;
+      vec_acc       = seq_vec_acc;
+      vec_mask      = seq_vec_mask;
+      vec_wscale    = seq_vec_wscale;
+      vec_resid     = seq_vec_resid;
+      vec_tag       = seq_vec_tag;
+      vec_dtype     = seq_vec_dtype;
+      vec_ofmt      = seq_vec_ofmt;
+      vec_residual  = seq_vec_residual;
+      vec_xscale    = seq_vec_xscale;
+      vec_oscale    = seq_vec_oscale;
       vec_out_ready = seq_vec_out_ready;
     end
   end

@@ -14,64 +14,64 @@ module gn_pu_coll
 
     localparam int unsigned Lanes = Cfg.vec_lanes
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      clear_i,
-    input  logic                                      work_valid_i,
-    output logic                                      work_ready_o,
-    input  work_t                                     work_i,
-    input  logic                                      work_cancelled_i,
-    input  logic                                      cancel_i,
-    input  logic          [                     31:0] cancel_seq_i,
-    output logic                                      evt_valid_o,
-    output evt_t                                      evt_o,
-    output logic                                      busy_o,
-    output logic                                      coll_rd_valid_o,
-    input  logic                                      coll_rd_ready_i,
-    output gn_coll_rd_t                               coll_rd_o,
-    input  logic          [                      1:0] flit_valid_i,
-    output logic          [                      1:0] flit_ready_o,
-    input  flit_t         [                      1:0] flit_i,
-    output logic          [                      1:0] link_src_valid_o,
-    input  logic          [                      1:0] link_src_ready_i,
-    output flit_t         [                      1:0] link_src_flit_o,
-    input  logic          [                      1:0] link_sink_valid_i,
-    output logic          [                      1:0] link_sink_ready_o,
-    input  flit_t         [                      1:0] link_sink_flit_i,
-    input  logic          [       LinkCommitBits-1:0] link_ended_count_i,
-    output logic                                      vec_valid_o,
-    input  logic                                      vec_ready_i,
-    output logic          [Lanes-1:0][  LaneBits-1:0] vec_acc_o,
-    output logic          [                Lanes-1:0] vec_mask_o,
-    output logic          [                     63:0] vec_tag_o,
-    output gn_dtype_e                                 vec_dtype_o,
-    output gn_ofmt_e                                  vec_ofmt_o,
-    output logic          [                     31:0] vec_scale_o,
-    output logic          [                     31:0] vec_oscale_o,
-    input  logic                                      vec_out_valid_i,
-    output logic                                      vec_out_ready_o,
-    input  logic          [Lanes-1:0][          31:0] vec_out_data_i,
-    input  logic          [                     63:0] vec_out_tag_i,
-    output logic                                      wr_valid_o,
-    input  logic                                      wr_ready_i,
-    output piece_t                                    wr_piece_o,
-    input  logic                                      wr_done_i,
-    input  logic                                      err_valid_i,
-    input  gn_err_e                                   err_code_i,
-    input  gn_laddr_t                                 err_addr_i,
-    output logic                                      abort_o,
-    input  logic                                      drained_i,
-    output logic                                      dma_clear_o,
-    output logic                                      abuf_req_valid_o,
-    input  logic                                      abuf_req_ready_i,
-    output logic                                      abuf_req_write_o,
-    output logic          [           BufRowBits-1:0] abuf_req_row_o,
-    output logic          [             BufBanks-1:0] abuf_req_banks_o,
-    output logic          [             BufLanes-1:0] abuf_req_lanes_o,
-    output logic          [       BufRowDataBits-1:0] abuf_req_wdata_o,
-    input  logic                                      abuf_rsp_valid_i,
-    input  logic          [       BufRowDataBits-1:0] abuf_rsp_rdata_i,
-    input  logic                                      abuf_rsp_double_i
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           clear_i,
+    input  logic                                           work_valid_i,
+    output logic                                           work_ready_o,
+    input  work_t                                          work_i,
+    input  logic                                           work_cancelled_i,
+    input  logic                                           cancel_i,
+    input  logic        [              31:0]               cancel_seq_i,
+    output logic                                           evt_valid_o,
+    output evt_t                                           evt_o,
+    output logic                                           busy_o,
+    output logic                                           coll_rd_valid_o,
+    input  logic                                           coll_rd_ready_i,
+    output gn_coll_rd_t                                    coll_rd_o,
+    input  logic        [               1:0]               flit_valid_i,
+    output logic        [               1:0]               flit_ready_o,
+    input  flit_t       [               1:0]               flit_i,
+    output logic        [               1:0]               link_src_valid_o,
+    input  logic        [               1:0]               link_src_ready_i,
+    output flit_t       [               1:0]               link_src_flit_o,
+    input  logic        [               1:0]               link_sink_valid_i,
+    output logic        [               1:0]               link_sink_ready_o,
+    input  flit_t       [               1:0]               link_sink_flit_i,
+    input  logic        [LinkCommitBits-1:0]               link_ended_count_i,
+    output logic                                           vec_valid_o,
+    input  logic                                           vec_ready_i,
+    output logic        [         Lanes-1:0][LaneBits-1:0] vec_acc_o,
+    output logic        [         Lanes-1:0]               vec_mask_o,
+    output logic        [              63:0]               vec_tag_o,
+    output gn_dtype_e                                      vec_dtype_o,
+    output gn_ofmt_e                                       vec_ofmt_o,
+    output logic        [              31:0]               vec_scale_o,
+    output logic        [              31:0]               vec_oscale_o,
+    input  logic                                           vec_out_valid_i,
+    output logic                                           vec_out_ready_o,
+    input  logic        [         Lanes-1:0][        31:0] vec_out_data_i,
+    input  logic        [              63:0]               vec_out_tag_i,
+    output logic                                           wr_valid_o,
+    input  logic                                           wr_ready_i,
+    output piece_t                                         wr_piece_o,
+    input  logic                                           wr_done_i,
+    input  logic                                           err_valid_i,
+    input  gn_err_e                                        err_code_i,
+    input  gn_laddr_t                                      err_addr_i,
+    output logic                                           abort_o,
+    input  logic                                           drained_i,
+    output logic                                           dma_clear_o,
+    output logic                                           abuf_req_valid_o,
+    input  logic                                           abuf_req_ready_i,
+    output logic                                           abuf_req_write_o,
+    output logic        [    BufRowBits-1:0]               abuf_req_row_o,
+    output logic        [      BufBanks-1:0]               abuf_req_banks_o,
+    output logic        [      BufLanes-1:0]               abuf_req_lanes_o,
+    output logic        [BufRowDataBits-1:0]               abuf_req_wdata_o,
+    input  logic                                           abuf_rsp_valid_i,
+    input  logic        [BufRowDataBits-1:0]               abuf_rsp_rdata_i,
+    input  logic                                           abuf_rsp_double_i
 );
 
   localparam int unsigned HalfLanes = LinkLanes;
@@ -95,49 +95,49 @@ module gn_pu_coll
   // Item register
   // ==========================================================================
 
-  state_e             state_q;
-  work_t              work_q;
-  logic               cancelled_q;
-  logic               failed_q;
-  logic               poison_seen_q;
-  gn_err_e            err_code_q;
-  gn_laddr_t          err_addr_q;
-  logic         [2:0] drain_wait_q;
-  logic         [1:0] done_count_q;
-  logic         [1:0] src_done_q;
-  logic         [1:0] sink_done_q;
-  logic [1:0][LinkBlockBits-1:0] sink_blocks_q;
+  state_e                                           state_q;
+  work_t                                            work_q;
+  logic                                             cancelled_q;
+  logic                                             failed_q;
+  logic                                             poison_seen_q;
+  gn_err_e                                          err_code_q;
+  gn_laddr_t                                        err_addr_q;
+  logic      [              2:0]                    drain_wait_q;
+  logic      [              1:0]                    done_count_q;
+  logic      [              1:0]                    src_done_q;
+  logic      [              1:0]                    sink_done_q;
+  logic      [              1:0][LinkBlockBits-1:0] sink_blocks_q;
 
-  gn_coll_t           coll;
-  logic               reduce;
-  logic               bcast;
-  logic               shift;
-  logic               int64;
-  logic               own_copy;
-  logic         [1:0] src_active;
-  logic         [1:0] sink_active;
-  logic         [1:0] wr_active;
-  logic               reads_needed;
-  logic         [1:0] osize_log2;
-  logic        [15:0] lanes;
-  logic               poison_mode;
+  gn_coll_t                                         coll;
+  logic                                             reduce;
+  logic                                             bcast;
+  logic                                             shift;
+  logic                                             int64;
+  logic                                             own_copy;
+  logic      [              1:0]                    src_active;
+  logic      [              1:0]                    sink_active;
+  logic      [              1:0]                    wr_active;
+  logic                                             reads_needed;
+  logic      [              1:0]                    osize_log2;
+  logic      [             15:0]                    lanes;
+  logic                                             poison_mode;
 
   // SHIFT slots
-  logic                                  from_slot;
-  logic                                  keep_needed;
-  logic                                  keep_ready;
-  logic                                  keep_valid;
-  logic                                  slot_out_valid;
-  logic [LinkDataBits-1:0]               slot_out_data;
-  logic                                  slot_poison;
-  logic                                  slot_ecc_error;
-  logic                                  slot_busy;
-  logic [15:0]                           src_index_q;
-  logic [15:0]                           sink_index_q;
-  logic [SlotCount-1:0]                      poison_from_valid_q;
-  logic [SlotCount-1:0][15:0]                poison_from_q;
-  logic [LinkBlockBits-1:0]              slot_read;
-  logic [LinkBlockBits-1:0]              slot_write;
+  logic                                             from_slot;
+  logic                                             keep_needed;
+  logic                                             keep_ready;
+  logic                                             keep_valid;
+  logic                                             slot_out_valid;
+  logic      [ LinkDataBits-1:0]                    slot_out_data;
+  logic                                             slot_poison;
+  logic                                             slot_ecc_error;
+  logic                                             slot_busy;
+  logic      [             15:0]                    src_index_q;
+  logic      [             15:0]                    sink_index_q;
+  logic      [    SlotCount-1:0]                    poison_from_valid_q;
+  logic      [    SlotCount-1:0][             15:0] poison_from_q;
+  logic      [LinkBlockBits-1:0]                    slot_read;
+  logic      [LinkBlockBits-1:0]                    slot_write;
 
   assign coll = work_q.coll;
   assign reduce = work_q.opcode == OpReduce;
@@ -191,25 +191,25 @@ module gn_pu_coll
   // Sources
   // ==========================================================================
 
-  logic [1:0]                 src_walk_valid;
-  logic [1:0][LinkLanes-1:0]  src_walk_mask;
-  logic [1:0]                 src_walk_last;
-  logic [1:0]                 src_walk_block_last;
+  logic [1:0]                    src_walk_valid;
+  logic [1:0][    LinkLanes-1:0] src_walk_mask;
+  logic [1:0]                    src_walk_last;
+  logic [1:0]                    src_walk_block_last;
   logic [1:0][LinkBlockBits-1:0] src_walk_block;
-  logic [1:0]                 src_take;
-  logic                       walk_start;
-  logic [1:0]                 wr_in_valid;
-  logic [1:0]                 wr_in_ready;
-  logic [1:0][LinkLanes-1:0]  wr_in_mask;
-  logic [1:0][HbmDataBits-1:0] wr_in_bytes;
-  logic [1:0]                 wr_in_poison;
-  logic                       copy_ok;
+  logic [1:0]                    src_take;
+  logic                          walk_start;
+  logic [1:0]                    wr_in_valid;
+  logic [1:0]                    wr_in_ready;
+  logic [1:0][    LinkLanes-1:0] wr_in_mask;
+  logic [1:0][  HbmDataBits-1:0] wr_in_bytes;
+  logic [1:0]                    wr_in_poison;
+  logic                          copy_ok;
 
   assign walk_start = state_q == StStart;
 
   for (genvar s = 0; s < 2; s++) begin : gen_src
-    logic              unused_chunk;
-    gn_laddr_t         unused_addr;
+    logic      unused_chunk;
+    gn_laddr_t unused_addr;
 
     gn_pu_coll_walk u_walk (
         .clk_i       (clk_i),
@@ -362,8 +362,8 @@ module gn_pu_coll
       end else if (d == 0 && own_copy) begin
         wr_in_valid[d]  = state_q == StRun && flit_valid_i[0]
                           && (!src_active[0] || link_src_ready_i[0]);
-        wr_in_mask[d]   = flit_i[0].lane_mask;
-        wr_in_bytes[d]  = flit_i[0].data;
+        wr_in_mask[d] = flit_i[0].lane_mask;
+        wr_in_bytes[d] = flit_i[0].data;
         wr_in_poison[d] = 1'b0;
       end else begin
         wr_in_valid[d] = state_q == StRun && sink_active[d] && link_sink_valid_i[d]
@@ -501,14 +501,14 @@ module gn_pu_coll
   // Item control
   // ==========================================================================
 
-  logic       cancel_hit;
-  logic       taken_cancel;
-  logic       stop_request;
-  logic       streams_done;
-  logic [1:0] writes_expected;
-  logic       writes_done;
+  logic                      cancel_hit;
+  logic                      taken_cancel;
+  logic                      stop_request;
+  logic                      streams_done;
+  logic [               1:0] writes_expected;
+  logic                      writes_done;
   logic [LinkCommitBits-1:0] ended_since;
-  logic       poison_in;
+  logic                      poison_in;
 
   assign cancel_hit = cancel_i && seq_at_or_after(work_q.seq, cancel_seq_i);
   assign taken_cancel = cancel_i && seq_at_or_after(work_i.seq, cancel_seq_i);
@@ -557,13 +557,13 @@ module gn_pu_coll
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= StIdle;
-      work_q        <= '0;
-      cancelled_q   <= 1'b0;
-      failed_q      <= 1'b0;
-      err_code_q    <= ErrNone;
-      err_addr_q    <= '0;
-      drain_wait_q  <= '0;
+      state_q      <= StIdle;
+      work_q       <= '0;
+      cancelled_q  <= 1'b0;
+      failed_q     <= 1'b0;
+      err_code_q   <= ErrNone;
+      err_addr_q   <= '0;
+      drain_wait_q <= '0;
     end else if (clear_i) begin
       state_q <= StIdle;
     end else if (state_q inside {StRead, StRun} && stop_request && !failed_q && !cancelled_q) begin
@@ -576,12 +576,12 @@ module gn_pu_coll
       case (state_q)
         StIdle: begin
           if (work_valid_i) begin
-            work_q        <= work_i;
-            cancelled_q   <= work_cancelled_i || taken_cancel;
-            failed_q      <= 1'b0;
-            err_code_q    <= ErrNone;
-            err_addr_q    <= '0;
-            state_q       <= StStart;
+            work_q      <= work_i;
+            cancelled_q <= work_cancelled_i || taken_cancel;
+            failed_q    <= 1'b0;
+            err_code_q  <= ErrNone;
+            err_addr_q  <= '0;
+            state_q     <= StStart;
           end
         end
         StStart: begin
@@ -683,8 +683,9 @@ module gn_pu_coll
       |src_take |-> |(src_take & src_walk_valid));
 
   a_one_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      evt_valid_o |-> $onehot0({evt_o.error, evt_o.unsupported, evt_o.cancelled}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_valid_o |-> $onehot0(
+      {evt_o.error, evt_o.unsupported, evt_o.cancelled}
+  ));
 
   a_vec_half_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vec_valid_o |-> vec_path);

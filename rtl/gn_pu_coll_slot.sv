@@ -46,15 +46,15 @@ module gn_pu_coll_slot
   // Sink assembly, four flits to a word
   // ==========================================================================
 
-  logic [WordFlits-2:0][LinkDataBits-1:0] assembly_q;
-  logic [                            1:0] assembly_count_q;
-  logic                                   write_pending_q;
-  logic [                  RowBits-1:0]   write_data_q;
-  word_t                                  written_q;
-  logic                                   keep_take;
-  logic                                   word_end;
-  logic                                   write_grant;
-  logic [                  RowBits-1:0]   word;
+  logic  [WordFlits-2:0][LinkDataBits-1:0] assembly_q;
+  logic  [          1:0]                   assembly_count_q;
+  logic                                    write_pending_q;
+  logic  [  RowBits-1:0]                   write_data_q;
+  word_t                                   written_q;
+  logic                                    keep_take;
+  logic                                    word_end;
+  logic                                    write_grant;
+  logic  [  RowBits-1:0]                   word;
 
   assign write_grant = req_valid_o && req_write_o && req_ready_i;
   assign keep_ready_o = !write_pending_q || write_grant;
@@ -108,16 +108,16 @@ module gn_pu_coll_slot
   // Source words, read once their word is written
   // ==========================================================================
 
-  word_t                                   read_q;
-  logic  [                            1:0] in_flight_q;
-  logic  [                            1:0] out_flit_q;
-  logic                                    read_issue;
-  logic                                    words_ready;
-  logic                                    word_pop;
-  logic  [                            1:0] out_count;
-  logic  [                  RowBits-1:0]   out_word;
-  logic                                    out_word_valid;
-  logic                                    out_room;
+  word_t               read_q;
+  logic  [        1:0] in_flight_q;
+  logic  [        1:0] out_flit_q;
+  logic                read_issue;
+  logic                words_ready;
+  logic                word_pop;
+  logic  [        1:0] out_count;
+  logic  [RowBits-1:0] out_word;
+  logic                out_word_valid;
+  logic                out_room;
 
   assign words_ready = read_q < written_q;
   assign read_issue = !write_pending_q && words_ready && 3'(in_flight_q) + 3'(out_count) < 3'(OutWords);

@@ -5,28 +5,28 @@
 module gn_pu_coll_walk
   import gn_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       start_i,
-    input  logic                       step_i,
-    input  logic      [          15:0] rows_i,
-    input  logic      [          15:0] lanes_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          start_i,
+    input  logic                          step_i,
+    input  logic      [             15:0] rows_i,
+    input  logic      [             15:0] lanes_i,
     input  logic      [LinkBlockBits-1:0] blocks_i,
-    input  logic                       split_i,
-    input  logic                       dir_i,
-    input  logic                       row_par_i,
-    input  logic                       stride_par_i,
-    input  gn_laddr_t                  dst_base_i,
-    input  logic      [          31:0] dst_stride_i,
-    input  logic      [          31:0] dst_step_i,
-    input  logic      [           1:0] osize_log2_i,
-    output logic                       valid_o,
-    output logic      [ LinkLanes-1:0] mask_o,
-    output logic                       last_o,
-    output logic                       block_last_o,
-    output logic                       chunk_end_o,
+    input  logic                          split_i,
+    input  logic                          dir_i,
+    input  logic                          row_par_i,
+    input  logic                          stride_par_i,
+    input  gn_laddr_t                     dst_base_i,
+    input  logic      [             31:0] dst_stride_i,
+    input  logic      [             31:0] dst_step_i,
+    input  logic      [              1:0] osize_log2_i,
+    output logic                          valid_o,
+    output logic      [    LinkLanes-1:0] mask_o,
+    output logic                          last_o,
+    output logic                          block_last_o,
+    output logic                          chunk_end_o,
     output logic      [LinkBlockBits-1:0] block_o,
-    output gn_laddr_t                  addr_o
+    output gn_laddr_t                     addr_o
 );
 
   localparam int unsigned ColBits = 18;
@@ -34,24 +34,24 @@ module gn_pu_coll_walk
 
   typedef logic [ColBits-1:0] col_t;
 
-  logic                     valid_q;
-  logic      [        15:0] row_q;
-  col_t                     col_q;
-  logic                     par_q;
-  gn_laddr_t                row_addr_q;
-  gn_laddr_t                block_addr_q;
-  logic [LinkBlockBits-1:0] block_q;
+  logic                          valid_q;
+  logic      [             15:0] row_q;
+  col_t                          col_q;
+  logic                          par_q;
+  gn_laddr_t                     row_addr_q;
+  gn_laddr_t                     block_addr_q;
+  logic      [LinkBlockBits-1:0] block_q;
 
   // ==========================================================================
   // First flit of a block
   // ==========================================================================
 
-  col_t      lanes;
-  col_t      first_col_row0;
-  col_t      first_col_row1;
-  logic      row0_has;
-  logic      row1_has;
-  logic      block_empty;
+  col_t                          lanes;
+  col_t                          first_col_row0;
+  col_t                          first_col_row1;
+  logic                          row0_has;
+  logic                          row1_has;
+  logic                          block_empty;
 
   assign lanes = ColBits'(lanes_i);
   assign first_col_row0 = (split_i && row_par_i != dir_i) ? col_t'(ChunkLanes) : '0;
@@ -64,16 +64,16 @@ module gn_pu_coll_walk
   // Next flit
   // ==========================================================================
 
-  col_t      col_step;
-  logic      chunk_cross;
-  logic      row_stay;
-  logic      par_next;
-  col_t      first_col_next;
-  logic      next_row_has;
-  logic      next_row_in;
-  logic      skip_row_in;
-  logic      stream_end;
-  logic      block_end;
+  col_t col_step;
+  logic chunk_cross;
+  logic row_stay;
+  logic par_next;
+  col_t first_col_next;
+  logic next_row_has;
+  logic next_row_in;
+  logic skip_row_in;
+  logic stream_end;
+  logic block_end;
 
   assign col_step = col_q + col_t'(LinkLanes);
   assign chunk_cross = split_i && col_step[4:0] == '0;
@@ -119,11 +119,11 @@ module gn_pu_coll_walk
       end else if (stream_end) begin
         valid_q <= 1'b0;
       end else begin
-        block_q      <= block_q + 1'b1;
+        block_q <= block_q + 1'b1;
         block_addr_q <= block_addr_q + dst_step_i;
-        row_q        <= row0_has ? 16'd0 : 16'd1;
-        col_q        <= row0_has ? first_col_row0 : first_col_row1;
-        par_q        <= row0_has ? row_par_i : row_par_i ^ stride_par_i;
+        row_q <= row0_has ? 16'd0 : 16'd1;
+        col_q <= row0_has ? first_col_row0 : first_col_row1;
+        par_q <= row0_has ? row_par_i : row_par_i ^ stride_par_i;
         row_addr_q   <= row0_has ? block_addr_q + dst_step_i
                                  : block_addr_q + dst_step_i + dst_stride_i;
       end

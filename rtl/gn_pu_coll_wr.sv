@@ -39,14 +39,14 @@ module gn_pu_coll_wr
   // Destination walk
   // ==========================================================================
 
-  logic                   walk_valid;
-  logic [LinkLanes-1:0]   walk_mask;
-  logic                   walk_last;
-  logic                   walk_block_last;
-  logic                   walk_chunk_end;
-  gn_laddr_t              walk_addr;
-  logic [LinkBlockBits-1:0] walk_block;
-  logic                   take;
+  logic                          walk_valid;
+  logic      [    LinkLanes-1:0] walk_mask;
+  logic                          walk_last;
+  logic                          walk_block_last;
+  logic                          walk_chunk_end;
+  gn_laddr_t                     walk_addr;
+  logic      [LinkBlockBits-1:0] walk_block;
+  logic                          take;
 
   gn_pu_coll_walk u_walk (
       .clk_i       (clk_i),
@@ -77,21 +77,21 @@ module gn_pu_coll_wr
   // Assembly register
   // ==========================================================================
 
-  logic [   FillBits-1:0] fill_q;
-  logic [HbmDataBits-1:0] data_q;
-  gn_laddr_t              addr_q;
-  logic                   poison_q;
+  logic      [   FillBits-1:0] fill_q;
+  logic      [HbmDataBits-1:0] data_q;
+  gn_laddr_t                   addr_q;
+  logic                        poison_q;
 
-  logic                   fifo_ready;
-  logic [   FillBits-1:0] in_lanes;
-  logic [   FillBits-1:0] in_nbytes;
-  logic [   FillBits-1:0] new_fill;
-  logic [HbmDataBits-1:0] in_kept;
-  logic [HbmDataBits-1:0] merged;
-  logic                   complete;
-  logic                   piece_poison;
-  logic                   push;
-  piece_t                 piece;
+  logic                        fifo_ready;
+  logic      [   FillBits-1:0] in_lanes;
+  logic      [   FillBits-1:0] in_nbytes;
+  logic      [   FillBits-1:0] new_fill;
+  logic      [HbmDataBits-1:0] in_kept;
+  logic      [HbmDataBits-1:0] merged;
+  logic                        complete;
+  logic                        piece_poison;
+  logic                        push;
+  piece_t                      piece;
 
   assign in_ready_o = fifo_ready;
   assign take = in_valid_i && in_ready_o;
@@ -105,8 +105,8 @@ module gn_pu_coll_wr
   end
 
   assign in_nbytes = in_lanes << osize_log2_i;
-  assign new_fill = fill_q + in_nbytes;
-  assign in_kept = in_bytes_i & ~({HbmDataBits{1'b1}} << {in_nbytes, 3'b000});
+  assign new_fill  = fill_q + in_nbytes;
+  assign in_kept   = in_bytes_i & ~({HbmDataBits{1'b1}} << {in_nbytes, 3'b000});
 
   // every flit of a chunk before its last is full, so the fill is a multiple of 8 bytes
   always_comb begin

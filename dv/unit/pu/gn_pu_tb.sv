@@ -216,10 +216,10 @@ module gn_pu_tb
   // Router local ports
   // ==========================================================================
 
-  assign link_src0_data_o = src_flit[0].data;
-  assign link_src1_data_o = src_flit[1].data;
-  assign link_src_mask_o  = {src_flit[1].lane_mask, src_flit[0].lane_mask};
-  assign link_src_last_o  = {src_flit[1].last, src_flit[0].last};
+  assign link_src0_data_o  = src_flit[0].data;
+  assign link_src1_data_o  = src_flit[1].data;
+  assign link_src_mask_o   = {src_flit[1].lane_mask, src_flit[0].lane_mask};
+  assign link_src_last_o   = {src_flit[1].last, src_flit[0].last};
   assign link_src_poison_o = {src_flit[1].poison, src_flit[0].poison};
 
   always_comb begin
