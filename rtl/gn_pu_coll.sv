@@ -170,7 +170,8 @@ module gn_pu_coll
     end
   end
 
-  assign reads_needed = reduce ? |src_active : (bcast ? coll.root : src_active[0]);
+  // a lone SRC_PU that broadcasts in place has nothing to move, so it reads nothing
+  assign reads_needed = reduce ? |src_active : (bcast ? src_active[0] || own_copy : src_active[0]);
   assign lanes = reduce ? coll.width : 16'(coll.width[15:3]);
   assign poison_mode = state_q inside {StStop, StDrain, StClear};
 

@@ -253,6 +253,10 @@ class Harness {
     top->w_ready_i = 0;
     top->b_valid_i = 0;
     top->acc_stall_i = 0;
+    top->coll_rd_ready_i = 0;
+    top->coll_flit_valid_i = 0;
+    top->link_src_ready_i = 0;
+    top->link_sink_valid_i = 0;
   }
 
   void drive_work() {
@@ -1478,6 +1482,7 @@ struct CollCase {
   uint64_t ended_after = 0;
   int ended_step = 1;
   size_t ahead = 0;
+  uint64_t reset_after = 0;
   std::vector<int64_t> others;
 };
 
@@ -1734,6 +1739,17 @@ static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocato
       h.top->cancel_seq_i = (uint32_t)cc.cmd_id;
     }
     if (cc.ended_after && h.cycle == start + cc.ended_after) h.ended_count = ended_start + cc.ended_step;
+    // rst_ni in mid-item ends the test's part here, and the caller runs a clean item next
+    if (cc.reset_after && h.cycle == start + cc.reset_after) {
+      h.reset();
+      h.reset_coll();
+      h.to_send.clear();
+      h.hbm.violations.clear();
+      if (!h.events.empty()) c.fail("event before the reset");
+      std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+      h.backpressure = false;
+      return c.failures == 0;
+    }
     h.tick();
     if (h.cycle - start > kWatchdog || (h.stalled() && !cc.ended_after)) {
       finished = false;
@@ -1941,6 +1957,16 @@ static void add_coll_tests(std::vector<Test>& list) {
     ok = run_coll(h, "bcast_src_pu/in_place", same, alloc) && ok;
     CollCase alone = bcast_case(2, 64, true, kIdle, kIdle);
     ok = run_coll(h, "bcast_src_pu/one_member", alone, alloc) && ok;
+    CollCase idle = bcast_case(2, 64, true, kIdle, kIdle);
+    idle.cs.block.src_stride = 64;
+    idle.cs.block.src_addr = alloc.take(128, 64);
+    idle.cs.dst_addr = idle.cs.block.src_addr;
+    idle.cs.dst_stride = 64;
+    ok = run_coll(h, "bcast_src_pu/one_member_in_place", idle, alloc) && ok;
+    if (h.coll_reads) {
+      std::printf("  [bcast_src_pu/one_member_in_place] read a block that goes nowhere\n");
+      ok = false;
+    }
     return ok;
   }});
 
@@ -2001,6 +2027,36 @@ static void add_coll_tests(std::vector<Test>& list) {
       return run_coll(h, shape.name, cc, alloc, shape.backpressure);
     }});
   }
+
+  list.push_back({"collective_reset_mid_item", [](Harness& h) {
+    Allocator alloc;
+    bool ok = true;
+    const uint64_t points[] = {2, 120, 230};
+    for (int i = 0; i < 3; i++) {
+      CollCase cut = reduce_case(8, 128, kAddSink, kAddSink, kInt8, kOutFp32);
+      cut.cmd_id = 1 + i;
+      cut.reset_after = points[i];
+      ok = run_coll(h, "collective_reset_mid_item/reduce" + std::to_string(points[i]), cut, alloc, i == 2) && ok;
+      CollCase after = reduce_case(3, 100, kAddSink, kAddSink, kInt8, kOutBf16);
+      after.cmd_id = 4 + i;
+      ok = run_coll(h, "collective_reset_mid_item/after" + std::to_string(points[i]), after, alloc) && ok;
+    }
+    CollCase shift;
+    shift.cs.opcode = coll_ref::kShift;
+    shift.cs.roles[0] = kSource;
+    shift.cs.roles[1] = kSink;
+    shift.cs.blocks[0] = 3;
+    shift.cs.blocks[1] = 3;
+    shift.cs.steps = 3;
+    shift.cs.block.rows = 4;
+    shift.cs.block.width = 192;
+    shift.reset_after = 190;
+    ok = run_coll(h, "collective_reset_mid_item/shift", shift, alloc) && ok;
+    CollCase after = bcast_case(3, 128, true, kSource, kSource);
+    after.cmd_id = 9;
+    ok = run_coll(h, "collective_reset_mid_item/after_shift", after, alloc) && ok;
+    return ok;
+  }});
 
   // items of one PU follow each other, so every counter of the unit starts again per item
   list.push_back({"collectives_back_to_back", [](Harness& h) {
