@@ -1884,6 +1884,15 @@ static void add_coll_tests(std::vector<Test>& list) {
     }});
   }
 
+  // ROOT's part of the reduce target's block (8 x 1024 partials, FP32 output), whose flits
+  // arrive at one per cycle per direction
+  list.push_back({"reduce_root_target_block", [](Harness& h) {
+    Allocator alloc;
+    CollCase cc = reduce_case(8, 1024, kAddSink, kAddSink, kInt8, kOutFp32);
+    cc.cs.block.src_stride = 8192;
+    return run_coll(h, "reduce_root_target_block", cc, alloc);
+  }});
+
   list.push_back({"reduce_poisoned_partial", [](Harness& h) {
     Allocator alloc;
     CollCase cc = reduce_case(4, 64, kAddSink, kAddSink, kInt8, kOutFp32);
