@@ -384,6 +384,8 @@ bytes, and any other write is an error. The cases are listed below.
      - Stimulus and check
    * - ``reduce_loop_fp32``, ``reduce_root_bf16``, ``reduce_root_fp8_odd_stride``, ``reduce_root_int8_narrow``, ``reduce_root_int8_narrow_even``, ``reduce_root_int64``, ``reduce_root_one_direction``, ``reduce_member_add``
      - Loop, AddSink, Add and Source roles, every OUT_FMT, both DTYPEs, SRC_STRIDE an odd and even multiple of 256, COLS up to 32 with rows of one direction only, each at full rate against the PU's part of the bound and again under backpressure
+   * - ``reduce_root_target_block``
+     - ROOT's part of the reduce target's block (ROWS 8, COLS 1,024, SRC_STRIDE 8,192, FP32 output), both directions AddSink at one flit per cycle, against the PU's part of the bound
    * - ``reduce_poisoned_partial``, ``bcast_copy_member/poisoned``, ``shift_poisoned_block``
      - A poisoned flit from the router: link poison (0x09), no byte of that flit written, SHIFT passes on the rest of the block poisoned
    * - ``reduce_write_error``, ``bcast_src_write_error``
@@ -396,6 +398,8 @@ bytes, and any other write is an error. The cases are listed below.
      - SRC_PU with its own copy, in place, and as the only member, and Copy and Sink members
    * - ``shift_member``, ``shift_member_long``, ``shift_member_one_step``
      - STEPS of 1, 3 and 4 with partial last flits, each received block written at its step and passed on from the slots
+   * - ``collective_reset_mid_item``, ``collectives_back_to_back``
+     - ``rst_ni`` at three points of a REDUCE and during a SHIFT, each followed at once by a clean item, and SHIFT and REDUCE items of different shapes one after the other
    * - ``gemm_reduce_gemm_order``
      - A REDUCE queued between two GEMMs: events in queue order and every result exact
 
