@@ -373,11 +373,13 @@ module gn_pu_coll
     end
   end
 
-  logic   [1:0] piece_valid;
-  logic   [1:0] piece_ready;
-  piece_t [1:0] piece;
-  logic   [1:0] wr_last;
-  logic         wr_clear;
+  logic      [1:0] piece_valid;
+  logic      [1:0] piece_ready;
+  piece_t    [1:0] piece;
+  logic      [1:0] wr_last;
+  logic      [1:0] wr_pending;
+  gn_laddr_t [1:0] wr_pending_addr;
+  logic            wr_clear;
 
   assign wr_clear = clear_i || state_q == StClear;
 
@@ -385,50 +387,54 @@ module gn_pu_coll
     gn_pu_coll_wr #(
         .piece_t(piece_t)
     ) u_wr (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .clear_i      (wr_clear),
-        .start_i      (walk_start),
-        .rows_i       (coll.rows),
-        .lanes_i      (lanes),
-        .blocks_i     (shift ? coll.steps : LinkBlockBits'(1)),
-        .split_i      (reduce),
-        .dir_i        (1'(d)),
-        .row_par_i    (coll.src_addr[8]),
-        .stride_par_i (coll.src_stride[8]),
-        .dst_base_i   (coll.dst_addr),
-        .dst_stride_i (coll.dst_stride),
-        .dst_step_i   (coll.dst_step),
-        .osize_log2_i (osize_log2),
-        .in_valid_i   (wr_in_valid[d]),
-        .in_ready_o   (wr_in_ready[d]),
-        .in_mask_i    (wr_in_mask[d]),
-        .in_bytes_i   (wr_in_bytes[d]),
-        .in_poison_i  (wr_in_poison[d]),
-        .in_last_o    (wr_last[d]),
-        .piece_valid_o(piece_valid[d]),
-        .piece_ready_i(piece_ready[d]),
-        .piece_o      (piece[d])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .clear_i       (wr_clear),
+        .start_i       (walk_start),
+        .rows_i        (coll.rows),
+        .lanes_i       (lanes),
+        .blocks_i      (shift ? coll.steps : LinkBlockBits'(1)),
+        .split_i       (reduce),
+        .dir_i         (1'(d)),
+        .row_par_i     (coll.src_addr[8]),
+        .stride_par_i  (coll.src_stride[8]),
+        .dst_base_i    (coll.dst_addr),
+        .dst_stride_i  (coll.dst_stride),
+        .dst_step_i    (coll.dst_step),
+        .osize_log2_i  (osize_log2),
+        .in_valid_i    (wr_in_valid[d]),
+        .in_ready_o    (wr_in_ready[d]),
+        .in_mask_i     (wr_in_mask[d]),
+        .in_bytes_i    (wr_in_bytes[d]),
+        .in_poison_i   (wr_in_poison[d]),
+        .in_last_o     (wr_last[d]),
+        .pending_o     (wr_pending[d]),
+        .pending_addr_o(wr_pending_addr[d]),
+        .piece_valid_o (piece_valid[d]),
+        .piece_ready_i (piece_ready[d]),
+        .piece_o       (piece[d])
     );
   end
 
-  // two directions share the write engine, taken in turn
-  logic wr_turn_q;
-  logic wr_pick;
+  // The two directions share the write engine in destination order, so that
+  // the pieces of neighbouring chunks meet as one burst. A burst that a
+  // piece cannot extend costs the write engine a cycle to close. A direction
+  // waits for the other's lower piece only while its own queue has room, so
+  // the converter lanes, which feed both, never stall on the wait.
+  logic       wr_pick;
+  logic       wr_prefer;
 
-  assign wr_pick = (piece_valid[1] && (wr_turn_q || !piece_valid[0]));
-  assign wr_valid_o = |piece_valid;
+  logic [1:0] wr_waiting;
+
+  assign wr_waiting = wr_pending & wr_active & {2{state_q == StRun}};
+  assign wr_prefer = wr_waiting[1] && (!wr_waiting[0] || wr_pending_addr[1] < wr_pending_addr[0]);
+  assign wr_pick = piece_valid[wr_prefer] ? wr_prefer
+                   : (piece_valid[!wr_prefer] && !wr_in_ready[!wr_prefer]) ? !wr_prefer : wr_prefer;
+  assign wr_valid_o = piece_valid[wr_pick];
   assign wr_piece_o = piece[wr_pick];
   assign piece_ready[0] = wr_ready_i && !wr_pick;
   assign piece_ready[1] = wr_ready_i && wr_pick;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_turn_q <= 1'b0;
-    end else if (wr_valid_o && wr_ready_i) begin
-      wr_turn_q <= !wr_pick;
-    end
-  end
 
   // ==========================================================================
   // SHIFT slots

@@ -28,6 +28,8 @@ module gn_pu_coll_wr
     input  logic      [  HbmDataBits-1:0] in_bytes_i,
     input  logic                          in_poison_i,
     output logic                          in_last_o,
+    output logic                          pending_o,
+    output gn_laddr_t                     pending_addr_o,
     output logic                          piece_valid_o,
     input  logic                          piece_ready_i,
     output piece_t                        piece_o
@@ -182,6 +184,10 @@ module gn_pu_coll_wr
       .out_o      (piece_o),
       .count_o    (piece_count)
   );
+
+  // lowest destination address still to leave this writer
+  assign pending_o = piece_valid_o || fill_q != '0 || walk_valid;
+  assign pending_addr_o = piece_valid_o ? piece_o.addr : (fill_q != '0 ? addr_q : walk_addr);
 
   logic unused_walk;
   assign unused_walk = ^{walk_mask, walk_block, piece_count};
