@@ -839,7 +839,13 @@ pieces of at most 64 bytes. A piece closes when it holds 64 bytes, at the end
 of a chunk or row, and at the end of a block. Its ``nbytes`` gives the write
 engine its strobes. The final piece of each writer carries ``last``, and the
 item counts the write engine's done pulses, one per active writer, so it
-ends only after the B response of every write. A piece that holds a byte of
+ends only after the B response of every write. The write engine takes the
+two writers' pieces in destination order, so the pieces of neighbouring
+chunks, which come from different directions, extend one burst. The write
+engine spends a cycle closing a burst that the next piece cannot extend, so
+pieces taken in turn would halve its rate. A writer waits for the other's
+lower piece only while its own piece queue has room, because both directions
+leave the converter lanes in one vector. A piece that holds a byte of
 a poisoned flit is dropped. The final piece is then sent empty, because its
 ``last`` is still needed. At BROADCAST SRC_PU writer 0 takes its own copy from
 the flit that source 0 sends, and the DMA flit is taken only when both the
