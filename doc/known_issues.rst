@@ -102,6 +102,8 @@ not depend on them until it does.
      - Section 9 poisons the flits a failed member forms from its own data. Whether the blocks of other members that it still passes on stay clean, and so which later members report link poison, is not stated. The model takes them as clean, and the tests inject SHIFT errors only in an all-gather over every member, where every member reports either way.
    * - ERR_PU_MASK of a failing ROOT
      - A ROOT whose own partial read fails reports its read error. The model does not also count it as a link-poison report, which leaves ERR_PU_MASK the same.
+   * - A source flit replaced while the router holds it
+     - On entering poison mode the PU replaces a local flit that the router has not yet taken with a poisoned one, so ``data`` and ``poison`` of a valid flit can change before it is taken. The router must not assume a held flit stays stable.
 
 3 Verification gaps
 ===================
@@ -144,6 +146,14 @@ The checks below are missing or limited in this release.
      - ``make synth`` has not been run on ``gn_ctl`` since the collectives were added. The range check of a collective multiplies ROWS by a 32-bit stride in one decode stage, the stream planner is a cycle of logic from the decoded plan to a register per PU, and the event gathering now ranks link poison below other codes in its PU chain.
    * - The start of a collective's watchdog depends on the PU active signal
      - The command processor marks a member as started when the PU's active signal is high while the PU's count of finished collective items is one below the item's commit number. An item that is active for a single cycle right after the previous collective item of that PU, before that item's event has passed the distributor's register, is not seen, and its member then counts as started only when its own event arrives. Found by reading, not provoked.
+   * - SHIFT cycle counts are not checked
+     - The stand-in router delivers the predecessor's blocks on its own schedule, so the SHIFT bound of the interface specification (section 12.1) cannot be applied at the PU.
+   * - The collective unit is not timed
+     - ``gn_pu_coll`` and its walkers, writers and slots have not been through ``make synth``. The writer's merge of a flit into its 64-byte assembly and the walker's choice of the next position are the likely long paths.
+   * - Clean bytes next to a poisoned flit can stay unwritten
+     - A write piece that holds a byte of a poisoned flit is dropped whole, so a clean flit that shares the piece is not written either. The destination of a failed collective is unspecified, so the tests accept it.
+   * - The collective read descriptor limits REDUCE rows
+     - ``gn_coll_rd_t.row_bytes`` has 16 bits, so a REDUCE with COLS above 8,191 cannot be described to the DMA. The specification allows COLS up to 65,535.
    * - Verilator lints the 16-PU top hierarchically
      - A flat ``--lint-only`` of ``gn_top`` passed 11 GB after 259 s and was stopped. ``make lint`` therefore runs ``-Wall`` as a hierarchical verilation with ``gn_pu_tile`` as the block and compiles no C++ (96 s, 2.8 GB). Every module is checked, the tile once with ``GnCfgFull``.
    * - ``make elab`` reads the PU tile once per top
