@@ -55,6 +55,7 @@ Not built                                       Visible effect
 =============================================== ===================================================
 Link router and interconnect                    REDUCE, BROADCAST and SHIFT complete UNSUPPORTED
 Thermal governor                                ``temp_i`` is ignored, THERMAL is never set
+Counters 120 and up, strobed write bytes        Unmapped, counter ``4 + 4p`` counts 64 bytes per W beat
 Vector operators beyond the GEMM epilogue       VECTOR and ATTENTION complete UNSUPPORTED
 Input-stationary across several K tiles         IS with K > C completes UNSUPPORTED
 Chunked activation loads                        GEMMs beyond the activation buffer complete UNSUPPORTED
@@ -889,17 +890,103 @@ counterexamples.
 9 Thermal governor
 ==================
 
-The thermal governor is not built in this release. Each PU will compare its
-sensor code with warn, throttle and critical thresholds, each with a release
-threshold for hysteresis. Throttling lowers the array's issue duty without
-changing any result, and a critical temperature stops issue and fails the
-running work item. Only work whose inputs are replicated or delivered by the
-interconnect and whose output goes to a named destination may move away from
-a throttled PU, and collective roles are planned after placement. The ROOT of
-a REDUCE is not placement-free and never moves, because a PU writes only its
-own pseudo-channels and the sums belong in ROOT's memory. A throttled ROOT
-costs the reduce nothing, because throttling lowers only the array's issue
-duty and a REDUCE does not use the array.
+The thermal governor is not built in this release. This section gives the
+design it will follow, and the interface specification fixes its behaviour
+(sections 5, 12.2 and 14).
+
+9.1 Structure
+-------------
+
+Each PU tile holds one ``gn_thermal``. It is reset by the block reset and
+not by the engine reset, because a temperature outlives any command, so the
+tile passes it the synchronized ``rst_ni`` apart from the engine reset of the
+PU. ``temp_i`` is synchronous to ``clk_i`` and needs no synchronizer. A
+sensor in another clock domain must be brought in outside the block through a
+handshake, because a multi-bit code cannot pass through per-bit
+synchronizers.
+
+The governor is a pipeline of three register stages, which gives the latency
+of three cycles from a reading to its effect.
+
+================ ==============================================================
+Stage            Work
+================ ==============================================================
+Sample           ``valid`` and ``code`` registered at the tile boundary
+Compare          Six comparisons of the code with SET and RELEASE of the three
+                 levels, read from the threshold registers in this cycle, and
+                 the results registered
+Flags            Warn, throttle and critical flags updated by the hysteresis
+                 rule, THERM_CODE updated, and a change bit registered
+================ ==============================================================
+
+The threshold registers and THERM_DUTY live in ``gn_regs`` and are wired to
+every tile without a register stage. A stage between the registers and the
+tiles would move the point at which a threshold write meets a reading, so it
+must be matched by a stage on ``temp_i``.
+
+A 4-bit window phase counts cycles in every ``gn_thermal``. All of them leave
+reset together, so their phases agree without a shared wire. The gate is
+computed one cycle ahead, from the next phase and the next flags, and
+registered, so the PU sees it as a flop output (``open_o``).
+
+9.2 Gating
+----------
+
+The sequencer adds ``open_o`` to the condition of its step handshake, so a
+step is never issued in a closed cycle and the step that was due waits with
+its operands in place. Each DMA read port keeps a 3-bit allowance next to its
+pacing count. The allowance is held at 4 while the throttle flag is 0, rises
+at the end of an open cycle and falls by the burst's beats at issue, and an
+AR is issued only in an open cycle with enough allowance. The port's burst
+queue and its two-burst intake are not changed. Nothing else in the PU sees
+the gate.
+
+The critical flag goes to the PU shell as an error source of the running
+work item with code 0x08 and address 0, next to the HBM and ECC errors. The
+item then stops and drains on the path that an HBM error uses, and an item
+that leaves the queue while the flag is set reports the error before it
+issues anything. An HBM or ECC error of the same cycle is taken first.
+Forward-only items of a collective ignore the flag, so a critical PU never
+stops a ring.
+
+9.3 Placement
+-------------
+
+The distributor receives the throttle flags of every PU. Only work whose
+inputs are replicated or delivered by the interconnect and whose output goes
+to a named destination may move away from a throttled PU, and collective
+roles are planned after placement. No work of this release is of that kind,
+so the flags do not change a placement yet, and every throttled PU runs its
+own items at the reduced duty. The ROOT of a REDUCE is not placement-free and
+never moves, because a PU writes only its own pseudo-channels and the sums
+belong in ROOT's memory. A throttled member of a collective slows the
+collective, because its reads are gated, while a throttled ROOT or
+non-member does not, because a router forwards, adds and writes at full rate.
+
+9.4 Counter sources
+-------------------
+
+The counters of the interface specification (section 5.2) are kept in
+``gn_perf``. Each PU reports the events of a cycle in ``gn_pu_perf_t``, which
+gains the fields below.
+
+=================== ============= ============================================================
+Field               Source        Meaning in the cycle
+=================== ============= ============================================================
+``wr_bytes``        DMA write     WSTRB bits set in the accepted W beat, 0 to 64
+``stall_weight``    Sequencer     Gate open, no step, activations present, weight row missing
+``stall_result``    Sequencer     Gate open, no step, operands present, result path full
+``item_done``       PU shell      A work item finished with status done
+``throttle``        Governor      Throttle flag in effect
+``critical``        Governor      Critical flag in effect
+=================== ============= ============================================================
+
+The WSTRB count replaces ``wr_beat``. It is a 64-bit population count, which
+the write engine registers once before it leaves the DMA. The command
+processor adds pulses for records retired FAILED and ABORTED. The counter
+index decode becomes sparse (0 to ``1 + 4P``, 120 to 123, 128 to ``127 +
+4P``), and an index outside it answers with PSLVERR, as any unmapped offset
+does.
 
 10 Performance
 ==============

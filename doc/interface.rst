@@ -60,7 +60,7 @@ Port                     Dir   Type                         Function
 ``hbm_rd_rsp_i[2P]``     in    ``gn_hbm_rd_rsp_t``          HBM read data
 ``hbm_wr_req_o[P]``      out   ``gn_hbm_wr_req_t``          HBM write, one per PU for both pseudo-channels
 ``hbm_wr_rsp_i[P]``      in    ``gn_hbm_wr_rsp_t``          HBM write responses
-``temp_i[P]``            in    ``gn_temp_t``                Temperature sensor code per PU, unused in this release
+``temp_i[P]``            in    ``gn_temp_t``                Temperature sensor reading per PU (section 14.1)
 ======================== ===== ============================ ==========================================
 
 Port arrays are packed arrays ``[N-1:0]`` with element ``i`` in the low-order
@@ -207,6 +207,7 @@ Registers                               Reset values of section 5
 Command and completion pointers         Zero, PHASE of the next record is 1
 Sequence number                         Zero
 Semaphores, error log, counters         Zero, log empty
+Thermal flags and THERM_CODE            Zero, no reading taken, window phase 0
 In-flight commands, PU queues, DMA      Empty, nothing outstanding
 Interrupt status and pending MSI        Cleared
 Ring memory contents                    Not reset (unknown after power-up)
@@ -254,6 +255,7 @@ IRQ_STATUS, IRQ_MASK, IRQ_COAL_COUNT, IRQ_COAL_TIMER   Kept
 WATCHDOG, MSI_ADDR_LO, MSI_ADDR_HI, MSI_DATA           Kept
 Error log, ERR_OVERFLOW, ECC_CORRECTED                 Kept
 Performance counters                                   Kept
+Thermal flags, THERM_CODE, thermal registers           Kept, readings are taken throughout
 Ring memory                                            Kept
 ====================================================== ===============================
 
@@ -275,7 +277,7 @@ HBM read        ARVALID and RREADY low           No new AR, outstanding beats ta
                                                  RREADY high and discarded
 HBM write       AWVALID, WVALID, BREADY low      No new AW, started bursts get all W beats,      Idle until a command is dispatched
                                                  every B is taken
-``temp_i``      Ignored                          Ignored                                        Ignored in this release
+``temp_i``      Ignored                          Sampled                                        Sampled
 =============== ================================ ============================================== =========================================
 
 5 Registers
@@ -321,6 +323,14 @@ Offset          Name                Access Reset        Fields
 0x088           ERR_REC2            RO     0            Oldest record address [31:0]
 0x08C           ERR_REC3            RO     0            Oldest record address [63:32]
 0x090           ECC_CORRECTED       RO     0            Corrected single-bit errors in all buffers, saturating
+0x0A0           THERM_WARN          RW     0x01E001F4   Warn level [10:0] SET, [25:16] RELEASE
+0x0A4           THERM_THROTTLE      RW     0x0208021C   Throttle level [10:0] SET, [25:16] RELEASE
+0x0A8           THERM_CRIT          RW     0x02300244   Critical level [10:0] SET, [25:16] RELEASE
+0x0AC           THERM_DUTY          RW     0x00000008   [4:0] DUTY, open cycles in every window of 16, 1 to 16
+0x0B0           THERM_STATE_WARN    RO     0            Bit ``p`` is the warn flag of PU ``p``
+0x0B4           THERM_STATE_THROT   RO     0            Bit ``p`` is the throttle flag of PU ``p``
+0x0B8           THERM_STATE_CRIT    RO     0            Bit ``p`` is the critical flag of PU ``p``
+0x0C0 + 4p      THERM_CODE[p]       RO     0            [9:0] last reading of PU ``p``, [31] SEEN, a reading was taken
 0x100 + 4i      SEM[i]              RW     0            Semaphore counter, i = 0 to 31
 0x400 + 8j      PERF[j] low         RO     0            Counter j bits [31:0]
 0x404 + 8j      PERF[j] high        RO     0            Counter j bits [63:32]
@@ -333,23 +343,62 @@ CTRL.CLEAR_ERROR leaves the error halt (section 10), and the bit reads 0.
 STATUS.BUSY is 1 while a command is in flight. STATUS.IDLE is 1 when nothing
 is fetched, in flight or pending.
 
+The thermal registers are described in section 14. In them, bits outside the
+listed fields read zero and ignore writes. THERM_CODE[p], the bits of the
+state registers and the counters of a PU exist for ``p`` below ``num_pu``, and
+the offsets of other PUs are unmapped. THERM_CODE[p] holds the code of the
+latest reading in effect and keeps it when ``valid`` is 0. It reads 0 until
+the first reading after ``rst_ni``.
+
 5.2 Performance counters
 ------------------------
 
-Each counter is 64 bits wide and is read as two words. Reading the low word
-latches the high word, so the low word must be read first. The counters are
-numbered as follows.
+Counter ``j`` is 64 bits wide and is read as two words at ``0x400 + 8j``.
+Reading the low word latches the high word, so the low word must be read
+first. Every counter wraps modulo 2^64, is cleared by ``rst_ni`` and keeps
+counting through an engine reset. An index that the table does not list is
+unmapped. The counters are numbered as follows.
 
-================= ===========================================================
-Counter ``j``     Counts
-================= ===========================================================
-0                 Commands completed
-1                 Cycles with any command in flight
-2 + 4p            Busy cycles of PU ``p``
-3 + 4p            HBM bytes read by PU ``p``
-4 + 4p            HBM bytes written by PU ``p``
-5 + 4p            MAC operations issued by PU ``p`` (array steps x D x D)
-================= ===========================================================
+============ =================================================================================
+Counter      Counts
+============ =================================================================================
+0            Completion records written, whatever their status
+1            Cycles with a command in flight (STATUS.BUSY is 1)
+2 + 4p       Busy cycles of PU ``p``
+3 + 4p       Bytes read by PU ``p``, 64 for every R beat accepted on its two read ports
+4 + 4p       Bytes written by PU ``p``, the WSTRB bits set in the W beats accepted on its write port
+5 + 4p       MAC operations of PU ``p``, ``D x D`` for every array step it issues
+120          Completion records with status FAILED
+121          Completion records with status ABORTED
+122          Cycles in which the throttle flag of at least one PU is 1
+123          Cycles in which the critical flag of at least one PU is 1
+128 + 4p     Weight-stall cycles of PU ``p``
+129 + 4p     Result-stall cycles of PU ``p``
+130 + 4p     Throttled cycles of PU ``p``, in which its throttle flag is 1
+131 + 4p     Work items of PU ``p`` that finished with status done
+============ =================================================================================
+
+Counters 0 to ``1 + 4P`` keep the numbers of the previous release. Counter
+``4 + 4p`` counts strobed bytes, where the previous release counted 64 bytes
+for every W beat. Beats that a stopped work item discards are read bytes.
+
+A PU is busy in a cycle in which it holds a work item that has left its queue
+and has not yet sent its finish event. An OS work item issues K steps in each
+of its ``Nt`` tiles (section 12), and an IS work item issues ``Ns`` steps,
+whatever the shape and the masked rows and columns. In a busy cycle in which
+the issue gate (section 14.3) is open and no step is issued, the PU counts at
+most one stall.
+
+* A weight stall, when the activations of the next step are in the
+  activation buffer and its weights are not yet in the weight FIFO.
+* A result stall, when both operands of the next step are present and the
+  step waits for room in the drain registers, the accumulator buffer or the
+  epilogue.
+
+Every other busy cycle without a step counts as neither, for example a cycle
+of the operand loads, of the wait for earlier B responses, of the last tile's
+epilogue and writes, or a closed cycle. Steps, weight stalls and result
+stalls of a PU therefore never add up to more than its busy cycles.
 
 6 Command ring
 ==============
@@ -680,6 +729,16 @@ resource.
      - The reset completes only after each committed collective has ended on every router, with poisoned flits and no HBM traffic from the cancelled items. The routers are then reset with empty link buffers and full credit counters.
    * - ``rst_ni`` during a collective
      - Every link buffer is emptied and every credit counter filled in the same cycle on every router. The collective is lost with the other in-flight commands.
+   * - A sensor reading and a write of a threshold register in one cycle
+     - The reading is compared with the written values (section 14.2).
+   * - Write of THERM_DUTY while a PU is throttled
+     - The new duty applies from the next cycle, within the current window.
+   * - Critical flag and an HBM or ECC error of one work item in one cycle
+     - The HBM or ECC error sets the code (section 14.4).
+   * - CTRL.CLEAR_ERROR while a critical flag is set
+     - The halt is left. A work item that reaches the critical PU fails with code 0x08 and halts the ring again.
+   * - Dispatch to a throttled or critical PU
+     - Dispatch is never held. The item runs at the PU's duty, or fails at its start on a critical PU.
    * - Nonzero body words of ATTENTION, VECTOR, REDUCE, BROADCAST, SHIFT and MOE
      - Not checked in this release. These commands complete UNSUPPORTED whatever their body holds. The rules of section 6.5 apply to the collectives once the link router is built.
 
@@ -1117,7 +1176,8 @@ dispatch is built.
 
 The first error of a command marks it FAILED with the code of that error. The
 errors are an HBM read or write error response (SLVERR or DECERR), an
-uncorrectable ECC error in a PU buffer, an illegal command, and the watchdog.
+uncorrectable ECC error in a PU buffer, an illegal command, the watchdog and a
+critical temperature (section 14.4).
 After the error the block does the following.
 
 1. It stops fetching and sets STATUS.ERR_HALT.
@@ -1159,7 +1219,7 @@ COMPLETION     The records retired since COMPLETION was last set reach IRQ_COAL_
                IRQ_COAL_TIMER (nonzero) cycles have passed since the first such uncounted record,
                or a command with the IRQ bit retires
 ERROR          A command fails
-THERMAL        Not set in this release
+THERMAL        A thermal flag of any PU changes, in either direction (section 14.2)
 MSI_ERROR      An MSI write gets a response other than OKAY
 CPL_FULL       Retirement waits on a full completion ring
 ============== =================================================================================
@@ -1279,6 +1339,33 @@ router, and a collective work item on a PU waits for the earlier items of that
 PU, so for commands submitted together the bound is again the sum of their
 bounds.
 
+12.2 Throttled bounds
+---------------------
+
+A command whose PUs include one with its throttle flag set in any cycle
+between the command's CMD_TAIL write and its record has a throttled bound.
+With ``N`` the lowest THERM_DUTY in effect in those cycles and
+
+``thr(x) = ceil(16 x / N) + 16``
+
+the bound of section 12 or 12.1 changes as follows. The PUs of a collective
+are every PU (section 9).
+
+=========================== ==========================================================
+Command                     Throttled bound
+=========================== ==========================================================
+GEMM                        ``Tres`` and ``Tsteps`` replaced by ``thr(Tres)`` and
+                            ``thr(Tsteps)``
+REDUCE, BROADCAST, SHIFT    ``Tstream`` replaced by ``thr(Tstream)``
+Any other command           Unchanged
+=========================== ==========================================================
+
+The bound holds whenever the flag is set or cleared during the command, and
+for commands submitted together the sum rule of section 12 applies. A
+command that fails because a critical flag took effect ``c`` cycles after its
+CMD_TAIL write retires within ``max(T, c + Lr + Lb + 400)`` cycles, where
+``T`` is its bound without the failure.
+
 13 Targets
 ==========
 
@@ -1290,3 +1377,163 @@ Case                                                                            
 =============================================================================== ============
 4096x4096 INT8 GEMM, M = 8, OS-S over 16 PUs (Ns = 256, K = 4096), ``Lr`` = 150  9,000 cycles
 =============================================================================== ============
+
+14 Thermal governor
+===================
+
+Every PU has a thermal governor that compares the readings of its own sensor
+with three levels, warn, throttle and critical. Each level has a set
+threshold and a lower release threshold, so it is entered at one code and
+left at a lower one. The warn level only reports. The throttle level lowers
+the rate at which the PU issues array steps and HBM reads, which never
+changes a result. The critical level stops that issue and fails the work
+item running on the PU.
+
+The governor is not built in this release. Until it is, ``temp_i`` is
+ignored, THERMAL is never set, the thermal registers and counters 120 and up
+are unmapped, and counter ``4 + 4p`` counts 64 bytes for every W beat. The
+tests of this section fail until then and are listed in Known Issues.
+
+14.1 Sensor input
+-----------------
+
+``temp_i[p]`` carries the readings of the sensor of PU ``p`` and is sampled on
+``clk_i`` like every other input (section 4.1). In a cycle in which ``valid``
+is 1, ``code`` is a new reading. ``code`` is ignored in other cycles, and
+``valid`` can be 1 in any number of consecutive cycles, each of which is one
+reading. The code is an unsigned temperature in steps of 0.25 °C from
+-40 °C, so code ``c`` stands for ``c / 4 - 40`` °C. The governor compares
+codes and never converts them.
+
+A reading taken in cycle ``t`` is in effect from cycle ``t + 3``. From that
+cycle on the level flags, the issue gate and the counters follow it, and APB
+reads of the state registers, THERM_CODE and IRQ_STATUS return it. Readings are
+taken during an engine reset, and ``temp_i`` is ignored while ``rst_ni`` is
+low and in the two synchronizer cycles after it.
+
+14.2 Levels and hysteresis
+--------------------------
+
+Each level of PU ``p`` has one flag. A reading ``c`` taken in cycle ``t`` is
+compared with the SET and RELEASE fields of the level's register as they stand
+in cycle ``t + 1``, and the flag becomes
+
+``flag = (c >= SET) or (flag and c >= RELEASE)``
+
+so a level is entered by a reading at or above SET and left by a reading
+below RELEASE. Between readings the flags hold, and a threshold write alone
+changes no flag. The three levels are evaluated independently, so one reading
+can change several flags. Every flag is 0 after ``rst_ni`` until the first
+reading.
+
+Software should program RELEASE at or below SET for each level and
+``WARN.SET <= THROTTLE.SET <= CRIT.SET``, so that the levels nest. Every other combination is legal and
+follows the rule above. A RELEASE above SET turns the level into a plain
+comparison with SET, and a SET of 1024 or more disables the level. The reset
+values are given below.
+
+======== ========================= ==========================
+Level    SET                       RELEASE
+======== ========================= ==========================
+Warn     500 (85 °C)               480 (80 °C)
+Throttle 540 (95 °C)               520 (90 °C)
+Critical 580 (105 °C)              560 (100 °C)
+======== ========================= ==========================
+
+Every change of a flag of any PU, in either direction, sets
+IRQ_STATUS.THERMAL in the cycle in which the reading takes effect.
+
+14.3 Issue-duty throttling
+--------------------------
+
+Each PU has a window phase that counts cycles modulo 16. It is 0 in the first
+cycle after the synchronizer cycles that follow ``rst_ni``, is the same on
+every PU and is not affected by an engine reset. A window is the 16 cycles
+from phase 0 to phase 15. With ``N`` the value of THERM_DUTY, each cycle of
+PU ``p`` is open or closed as follows.
+
+======================================== ===============================
+Flags in effect                          Open cycles
+======================================== ===============================
+Throttle 0, critical 0                   Every cycle
+Throttle 1, critical 0                   Phase below ``N``
+Critical 1                               None
+======================================== ===============================
+
+The gate acts on two kinds of issue and on nothing else.
+
+1. The array of PU ``p`` issues a step only in an open cycle, so a throttled
+   PU issues at most ``N`` steps in every window.
+2. Each read port of PU ``p`` issues an AR only in an open cycle and only
+   when its allowance covers the burst. The allowance counts beats from 0 to
+   4. It is 4 while the throttle flag is 0, rises by one at the end of every
+   open cycle up to 4, and falls by the burst's ARLEN + 1 when an AR is
+   issued. A port of a throttled PU therefore issues at most ``4 + N x w``
+   beats in any ``w`` consecutive windows.
+
+The R, W and B channels, the vector core, the buffers, the link router and
+APB keep their rates, so a throttled work item takes its read data, writes
+its results and retires at the normal rate. Throttling never changes a
+result, a read address, the number of reads or the order of weight-class
+beats. At ``N = 8`` a GEMM in the 8x128 shape runs its steps and its weight
+stream at half rate, because the two ports then supply 16 beats in every
+window, exactly the weights of 8 steps.
+
+A write of THERM_DUTY takes effect in the next cycle. The field holds 1 to
+16, a write of 0 stores 1 and a write above 16 stores 16. The watchdog is not
+stretched by throttling, so a WATCHDOG value must allow for the throttled
+bounds of section 12.2.
+
+14.4 Critical temperature
+-------------------------
+
+When the critical flag of PU ``p`` takes effect in cycle ``t``, the PU issues
+no step and no AR from cycle ``t`` on, and the work item running on it fails
+with code 0x08 unless it has already failed. A work item runs from the cycle
+in which it leaves the PU's queue to its finish event. A work item that
+leaves the queue while the flag is 1 fails at once and issues no read or
+write. The failed item drains its outstanding transactions as in section 10,
+and its command fails as in section 10 with ERR_CODE 0x08, bit ``p`` set in
+ERR_PU_MASK and ERR_ADDR 0. The error record holds code 0x08, the lowest PU
+that reported it, the command's opcode and sequence number, and address 0.
+An HBM or ECC error of the same item reported in the same cycle takes
+precedence. A forward-only item of a collective never fails for temperature,
+because the router is not gated.
+
+When PU ``p`` holds no work item, entering the critical level fails no
+command and logs no record. The event is then seen only in THERM_STATE_CRIT and
+IRQ_STATUS.THERMAL, and the next work item that reaches the PU while the flag
+is still 1 fails.
+
+A reading below CRIT.RELEASE clears the flag, and the PU issues again from
+the next cycle under the throttle rule. The critical level never clears the
+error halt. To recover, software waits until THERM_STATE_CRIT shows no
+critical PU, pops the error log and writes CTRL.CLEAR_ERROR. Fetching then resumes at
+CMD_HEAD, and a command that reaches a PU whose flag is set again fails
+again. An engine reset neither clears nor waits for the flags.
+
+14.5 Placement and collectives
+------------------------------
+
+The distributor reads the throttle flags at dispatch. Work is placement-free
+when its inputs are replicated in the memory of every candidate PU or arrive
+over the interconnect and its output goes to a PU that the command names.
+Placement-free work is placed on PUs whose throttle flag is 0 when the
+command leaves a choice. All other work is pinned by its placement or by its
+collective role. It runs on the PU that these name, at that PU's duty, with
+the same result, and it is never moved.
+
+No work of this release is placement-free. A GEMM work item reads its own
+shard of W, its scales and its residual from the memory of its PU and writes
+Y there, and the members, ROOT and SRC_PU of a collective are named by the
+command, each reading its own memory. Every work item is therefore pinned,
+and a throttled PU slows every command it takes part in. The distributor
+never holds dispatch for a throttled or critical PU.
+
+In a collective only the members' reads are gated. A router forwards and adds
+at full rate, so a throttled non-member costs nothing, while a throttled
+member sources its flits at its allowance and the PUs downstream of it wait
+for them through the link credits. ROOT writes at full rate. A member whose
+critical flag takes effect fails, sends poisoned flits and fails the
+collective as in section 9, with code 0x08 under the precedence rule given
+there, and a critical non-member keeps forwarding.

@@ -51,10 +51,19 @@ extern "C" {
 #define GN_REG_ERR_REC2           0x088u
 #define GN_REG_ERR_REC3           0x08Cu
 #define GN_REG_ECC_CORRECTED      0x090u
+#define GN_REG_THERM_WARN         0x0A0u
+#define GN_REG_THERM_THROTTLE     0x0A4u
+#define GN_REG_THERM_CRIT         0x0A8u
+#define GN_REG_THERM_DUTY         0x0ACu
+#define GN_REG_THERM_STATE_WARN   0x0B0u
+#define GN_REG_THERM_STATE_THROT  0x0B4u
+#define GN_REG_THERM_STATE_CRIT   0x0B8u
+#define GN_REG_THERM_CODE_BASE    0x0C0u
 #define GN_REG_SEM_BASE           0x100u
 #define GN_REG_PERF_BASE          0x400u
 
 #define GN_REG_SEM(i)             (GN_REG_SEM_BASE + 4u * (uint32_t)(i))
+#define GN_REG_THERM_CODE(p)      (GN_REG_THERM_CODE_BASE + 4u * (uint32_t)(p))
 #define GN_REG_PERF_LO(j)         (GN_REG_PERF_BASE + 8u * (uint32_t)(j))
 #define GN_REG_PERF_HI(j)         (GN_REG_PERF_LO(j) + 4u)
 
@@ -103,6 +112,29 @@ extern "C" {
 #define GN_ERR_REC0_PU_MASK         0x00FF0000u
 #define GN_ERR_PU_NONE              0xFFu
 
+/* THERM_WARN, THERM_THROTTLE and THERM_CRIT */
+#define GN_THERM_SET_SHIFT          0u
+#define GN_THERM_SET_MASK           0x000007FFu
+#define GN_THERM_RELEASE_SHIFT      16u
+#define GN_THERM_RELEASE_MASK       0x03FF0000u
+#define GN_THERM_WARN_RESET         0x01E001F4u
+#define GN_THERM_THROTTLE_RESET     0x0208021Cu
+#define GN_THERM_CRIT_RESET         0x02300244u
+
+/* THERM_DUTY */
+#define GN_THERM_DUTY_MASK          0x0000001Fu
+#define GN_THERM_DUTY_MIN           1u
+#define GN_THERM_DUTY_MAX           16u
+#define GN_THERM_DUTY_RESET         8u
+#define GN_THERM_WINDOW             16u
+
+/* THERM_CODE[p] */
+#define GN_THERM_CODE_MASK          0x000003FFu
+#define GN_THERM_CODE_SEEN          (1u << 31)
+
+/* Sensor code c stands for c / 4 - 40 degrees C */
+#define GN_THERM_CODE_OF_CELSIUS(t) ((uint32_t)(((t) + 40) * 4))
+
 /* ============================================================================
  * Limits
  * ============================================================================ */
@@ -136,6 +168,14 @@ extern "C" {
 #define GN_PERF_PU_RD_BYTES(p)      (3u + 4u * (uint32_t)(p))
 #define GN_PERF_PU_WR_BYTES(p)      (4u + 4u * (uint32_t)(p))
 #define GN_PERF_PU_MACS(p)          (5u + 4u * (uint32_t)(p))
+#define GN_PERF_CMDS_FAILED         120u
+#define GN_PERF_CMDS_ABORTED        121u
+#define GN_PERF_ANY_THROTTLED       122u
+#define GN_PERF_ANY_CRITICAL        123u
+#define GN_PERF_PU_WEIGHT_STALL(p)  (128u + 4u * (uint32_t)(p))
+#define GN_PERF_PU_RESULT_STALL(p)  (129u + 4u * (uint32_t)(p))
+#define GN_PERF_PU_THROTTLED(p)     (130u + 4u * (uint32_t)(p))
+#define GN_PERF_PU_ITEMS_DONE(p)    (131u + 4u * (uint32_t)(p))
 
 /* ============================================================================
  * Encodings
