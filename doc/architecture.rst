@@ -959,9 +959,9 @@ roles are planned after placement. No work of this release is of that kind,
 so the flags do not change a placement yet, and every throttled PU runs its
 own items at the reduced duty. The ROOT of a REDUCE is not placement-free and
 never moves, because a PU writes only its own pseudo-channels and the sums
-belong in ROOT's memory. A throttled member of a collective slows the
-collective, because its reads are gated, while a throttled ROOT or
-non-member does not, because a router forwards, adds and writes at full rate.
+belong in ROOT's memory. A throttled member of a collective, ROOT included,
+slows the collective, because its reads are gated, while a throttled
+non-member does not, because a router forwards and adds at full rate.
 
 9.4 Counter sources
 -------------------

@@ -246,5 +246,5 @@ the Test Plan that will cover it.
    * - 14
      - The reason given for the split by pseudo-channel was a deadlock of the plan's split into first and second halves, and a reduce root was still called placement-free.
      - Low
-     - The plan's split fails by a throughput collapse with the in-order weight FIFO (worked through cycle by cycle for 16 members and 512 flits per direction on ideal links, about 58,000 cycles with the halves interleaved in the FIFO against about 1,100 with the halves read in sequence), and whether it deadlocks is not settled. It would work if landing space were reserved at issue. The fixed ROOT stands because a PU writes only its own pseudo-channels and throttling does not slow a REDUCE, and the thermal section now says that a REDUCE root never moves.
+     - The plan's split fails by a throughput collapse with the in-order weight FIFO (worked through cycle by cycle for 16 members and 512 flits per direction on ideal links, about 58,000 cycles with the halves interleaved in the FIFO against about 1,100 with the halves read in sequence), and whether it deadlocks is not settled. It would work if landing space were reserved at issue. The fixed ROOT stands because a PU writes only its own pseudo-channels, and the thermal section now says that a REDUCE root never moves. A throttled ROOT slows the reduce like any throttled member, because the read issue of a throttled PU is gated.
      - ``reduce_skewed_start``, test not yet written

@@ -1497,8 +1497,9 @@ and its command fails as in section 10 with ERR_CODE 0x08, bit ``p`` set in
 ERR_PU_MASK and ERR_ADDR 0. The error record holds code 0x08, the lowest PU
 that reported it, the command's opcode and sequence number, and address 0.
 An HBM or ECC error of the same item reported in the same cycle takes
-precedence. A forward-only item of a collective never fails for temperature,
-because the router is not gated.
+precedence. A GEMM item that completes UNSUPPORTED (section 8.6) does so
+whatever the flags, because it issues nothing. A forward-only item of a
+collective never fails for temperature, because the router is not gated.
 
 When PU ``p`` holds no work item, entering the critical level fails no
 command and logs no record. The event is then seen only in THERM_STATE_CRIT and
