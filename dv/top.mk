@@ -13,7 +13,8 @@ TOP_HARNESS := dv/harness
 TOP_TESTS   := dv/tests
 
 MODEL_SRCS := $(TOP_MODEL)/gn_fp.cpp $(TOP_MODEL)/gn_memory.cpp $(TOP_MODEL)/gn_command.cpp \
-              $(TOP_MODEL)/gn_gemm.cpp $(TOP_MODEL)/gn_model.cpp
+              $(TOP_MODEL)/gn_gemm.cpp $(TOP_MODEL)/gn_model.cpp $(TOP_MODEL)/gn_thermal.cpp \
+              $(TOP_MODEL)/gn_counters.cpp
 MODEL_HDRS := $(wildcard $(TOP_MODEL)/*.h)
 
 # The model relies on IEEE round-to-nearest-even with subnormals, so no
@@ -58,8 +59,13 @@ $(TOP_BUILD)/model/gn_model_dump: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_mo
 	@mkdir -p $(dir $@)
 	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_model_dump.cpp
 
-test-model: $(TOP_BUILD)/model/gn_model_check
+$(TOP_BUILD)/model/gn_thermal_check: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_thermal_check.cpp
+	@mkdir -p $(dir $@)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_thermal_check.cpp
+
+test-model: $(TOP_BUILD)/model/gn_model_check $(TOP_BUILD)/model/gn_thermal_check
 	$(TOP_BUILD)/model/gn_model_check
+	$(TOP_BUILD)/model/gn_thermal_check
 
 # ----------------------------------------------------------------------------
 # NumPy and ml-dtypes check of the model

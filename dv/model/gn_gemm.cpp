@@ -354,6 +354,25 @@ uint64_t gemm_cycle_bound(const GemmArgs& gemm, unsigned dim, const GemmPlan& pl
   if (plan.illegal || plan.unsupported || plan.items.empty()) {
     return kShortCommandBound;
   }
+  const GemmBoundTerms terms = gemm_bound_terms(gemm, dim, plan, latency);
+  return terms.fixed + terms.t_res + terms.t_steps;
+}
+
+uint64_t gemm_item_steps(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, const WorkItem& item) {
+  if (item.dataflow == kDfIs) {
+    return item.n_shard;
+  }
+  const uint64_t group = plan.cols / dim;
+  const uint64_t tiles = ceil_div(ceil_div(item.n_shard, dim), group);
+  return tiles * gemm.k;
+}
+
+GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, const Latency& latency) {
+  if (plan.illegal || plan.unsupported || plan.items.empty()) {
+    GemmBoundTerms terms;
+    terms.fixed = kShortCommandBound;
+    return terms;
+  }
   const WorkItem& item     = plan.items.front();
   const uint64_t  ns       = item.n_shard;
   const uint64_t  m        = gemm.m;
@@ -388,7 +407,11 @@ uint64_t gemm_cycle_bound(const GemmArgs& gemm, unsigned dim, const GemmPlan& pl
   const uint64_t width  = std::min(cols, ns);
   const uint64_t t_tail = ceil_div(rows * width, 16) + ceil_div(m * round_up(width * osize, 64), 64);
 
-  return 64 + t_res + 2ull * latency.read + t_steps + (2ull * dim + 32) + t_tail + latency.response + 64;
+  GemmBoundTerms terms;
+  terms.t_res   = t_res;
+  terms.t_steps = t_steps;
+  terms.fixed   = 64 + 2ull * latency.read + (2ull * dim + 32) + t_tail + latency.response + 64;
+  return terms;
 }
 
 }  // namespace gn

@@ -100,6 +100,18 @@ struct Latency {
 
 uint64_t gemm_cycle_bound(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, const Latency& latency);
 
+// the Tres and Tsteps terms of the bound, and the sum of all the others
+struct GemmBoundTerms {
+  uint64_t t_res   = 0;
+  uint64_t t_steps = 0;
+  uint64_t fixed   = 0;
+};
+
+GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, const Latency& latency);
+
+// array steps of one work item (interface specification, section 5.2)
+uint64_t gemm_item_steps(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, const WorkItem& item);
+
 constexpr uint64_t kShortCommandBound = 200;
 
 }  // namespace gn

@@ -6,6 +6,8 @@
 
 #include <algorithm>
 
+#include "gn_thermal.h"
+
 namespace gn {
 
 namespace {
@@ -189,7 +191,7 @@ uint64_t Model::cycle_bound(const CmdSlot& slot) const {
   if (header.opcode != kOpGemm || illegal_command(slot, &reason)) {
     return kShortCommandBound;
   }
-  return gemm_cycle_bound(decode_gemm(slot), cfg_.array_dim, plan_gemm(cfg_, slot), latency);
+  return gemm_throttled_bound(decode_gemm(slot), cfg_.array_dim, plan_gemm(cfg_, slot), latency, throttle_duty);
 }
 
 void Model::retire(Outcome& outcome, const Header& header) {
@@ -289,6 +291,21 @@ Outcome Model::execute(const CmdSlot& slot) {
         } else {
           ++fault;
         }
+      }
+    }
+    // a critical PU fails the item unless an HBM error already has
+    if (!faulted) {
+      for (const WorkItem& item : plan.items) {
+        const auto hot = std::find(critical_pus.begin(), critical_pus.end(), item.pu);
+        if (hot == critical_pus.end()) {
+          continue;
+        }
+        failing_pus |= static_cast<uint16_t>(1u << item.pu);
+        if (!faulted) {
+          first_fault = HbmFault{item.pu, 0, kErrThermal, 0};
+          faulted     = true;
+        }
+        critical_pus.erase(hot);
       }
     }
     if (faulted) {

@@ -69,6 +69,14 @@ class Model {
   std::vector<HbmFault> faults;
   Latency               latency;
 
+  // Set by a test around commands that run on a throttled PU, so that their
+  // bounds are those of section 12.2 at this duty. Zero is unthrottled.
+  uint32_t throttle_duty = 0;
+
+  // PUs whose critical flag is set while the next GEMM with an item on them
+  // runs. Each entry fails one such command with code 0x08.
+  std::vector<unsigned> critical_pus;
+
   // ==========================================================================
   // Host actions
   // ==========================================================================
