@@ -36,7 +36,9 @@ user sees.
    * - MoE gating and expert dispatch
      - Last stage of the build order with partitioning. MOE completes UNSUPPORTED.
    * - Thermal governor
-     - Last stage of the build order. ``temp_i`` is ignored, IRQ_STATUS.THERMAL is never set and the critical temperature error is never raised.
+     - Last stage of the build order. It is specified (interface specification, sections 12.2 and 14, and the microarchitecture, section 9) and modelled, but no RTL exists. ``temp_i`` is ignored, the thermal registers are unmapped, IRQ_STATUS.THERMAL is never set and the critical temperature error is never raised.
+   * - Performance counters 120 and up, and strobed write bytes
+     - Specified with the governor (interface specification, section 5.2). The indices are unmapped, and counter ``4 + 4p`` still counts 64 bytes for every W beat.
    * - Activations by all-gather for the projection
      - Needs the link router. Every PU reads its activations from its own HBM, which leaves the projection a margin of 32 cycles against its 9,000-cycle limit (8,968 cycles, ``make test-top-full``).
    * - Weight bursts shorter than 256 bytes
@@ -80,6 +82,12 @@ not depend on them until it does.
      - The text handles it, but no model checks it.
    * - ECC-flagged flit leaving a link member unpoisoned
      - Not analysed.
+   * - Distributor placement of placement-free work away from throttled PUs
+     - No work of this release is placement-free, so the rule has no case to act on. How the distributor chooses among unthrottled candidates is left to the commands that bring such work.
+   * - Step count of an IS work item in the 32-row shape
+     - Section 5.2 of the interface specification counts ``Ns`` steps for an IS item. This follows the cycle model's one step per output column, but no test has yet compared it with the MAC counter in the 32-row shape, where the cycle model spaces steps two cycles apart.
+   * - Sensor readings in another clock domain
+     - ``temp_i`` is synchronous to ``clk_i``. A sensor that runs on its own clock needs a handshake outside the block, which the specification leaves to the integrator.
 
 3 Verification gaps
 ===================
@@ -148,6 +156,16 @@ The checks below are missing or limited in this release.
      - Each grid row now shifts only during the beats that reach it. This relies on every OS tile capturing into every PE, which holds for every shape of this release.
    * - Cover point hits are not counted
      - The coverage target is not in this release.
+   * - Thermal tests compare cycles from two edges
+     - The harness and the block count cycles from different clock edges. Exact thermal counts are compared as lengths of intervals, whose offsets cancel, and the read allowance and the critical stop are checked with a margin of four and two cycles at the ends of each interval.
+   * - Busy and stall counters are checked by relations only
+     - The model cannot predict stall cycles, so ``thermal_counters`` checks that steps and stalls never exceed busy cycles, that busy cycles cover every step and one read latency per item, and that they stay within the in-flight cycles. A wrong split between weight and result stalls passes these checks.
+   * - The throttled bound is not tight
+     - Section 12.2 scales the whole of ``Tres`` and ``Tsteps``, including the epilogue and buffer terms that the gate does not slow. A design that throttles less than specified can still meet it, so the tests check the read allowance of each port directly, and a lower limit on the time of a command run at duty 4 throughout.
+   * - The existing GEMV test drives hot readings
+     - ``gemv_int8_os`` drives codes 600, 900 and 1000 to show that ``temp_i`` is ignored. Once the governor is built those readings are critical, so that test must drive cool readings or expect the failure.
+   * - The throttled REDUCE test needs the collectives
+     - ``thermal_reduce_throttled`` checks its sums and bound itself, but the end-of-test memory and read checks of the scoreboard rely on the model's REDUCE, which belongs to the collective work.
    * - Review findings without a covering test
      - The rows marked "test not yet written" in the design review record belong to features that are not built.
 
@@ -170,6 +188,10 @@ The failing test cases and missed targets are listed in the table.
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
+   * - ``thermal_registers``, ``thermal_levels``, ``thermal_throttle_mid_gemm``, ``thermal_throttle_duty4``, ``thermal_critical_mid_gemm``, ``thermal_critical_idle``, ``thermal_counters`` (test-top)
+     - The thermal governor and counters 120 and up are not built, so the registers are unmapped, readings change nothing and the new counters read zero with PSLVERR.
+   * - ``thermal_reduce_throttled`` (test-top)
+     - REDUCE completes UNSUPPORTED until the link router is built, and the governor is not built.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test checks that every kind of HBM stall was applied. With the present design the two failing commands write so few beats that no W stall was drawn (98 AR, 5 AW and 0 W stalls), so the check fails. The results, records and recovery it checks are correct.
    * - Mutant M11 (make mutants-ci)

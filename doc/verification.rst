@@ -203,6 +203,18 @@ from the review findings. Each is assigned to the tests meant to hit it.
    * - CP40
      - Poison from the middle of a passed-on block, and ``ended_o`` timing at the commit
      - ``allgather_poison_mid_block``, ``collective_ended_timing`` (not yet written)
+   * - CP41
+     - Every thermal level entered and left through its release threshold, and a reading held between RELEASE and SET
+     - ``thermal_levels``, ``thermal_throttle_mid_gemm`` (fail until the governor is built)
+   * - CP42
+     - Throttle entered and left during a GEMM and during a REDUCE, at duties 4 and 8
+     - ``thermal_throttle_mid_gemm``, ``thermal_throttle_duty4``, ``thermal_reduce_throttled`` (fail until the governor is built)
+   * - CP43
+     - Critical temperature during a work item and on an idle PU, and recovery
+     - ``thermal_critical_mid_gemm``, ``thermal_critical_idle`` (fail until the governor is built)
+   * - CP44
+     - Every counter of section 5.2 after a workload with every record status
+     - ``thermal_counters`` (fails until the counters are built)
 
 4 Unit tests
 ============
@@ -494,6 +506,50 @@ build, as for ``make perf``.
      - Full
      - 150 / 60
      - The reduce target: 16 partial 8x1024 blocks to one PU within 1,200 cycles (``make perf-reduce``), with ROOT's count of write bursts (512) and its peak number of outstanding writes recorded
+
+5.2 Thermal and counter tests
+-----------------------------
+
+The tests below check the thermal governor and the performance counters of
+the interface specification (sections 5.2, 12.2 and 14) on ``GnCfgDual``.
+They are written and built, and they fail until the governor and the new
+counters are built, so they are listed as known failures. The harness drives
+``temp_i`` from a script per PU, which the thermal model of ``dv/model``
+reads as well, and logs every AR with its cycle and beat count. A read port
+is checked against its allowance in every interval of 16, 64, 256 and 1,024
+cycles that lies inside a throttled interval, four cycles in from each end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Test
+     - Lr / Lb
+     - Checks
+   * - ``thermal_registers``
+     - 150 / 60
+     - Reset values, field widths, the duty clamp, read-only state registers, unmapped THERM_CODE and counter offsets
+   * - ``thermal_levels``
+     - 150 / 60
+     - PU 1 ramped through every level and back while idle: state registers and THERM_CODE at each plateau, hysteresis between RELEASE and SET, readings stopped and resumed, THERMAL set, cleared and set again, MSI, no failure of an idle critical PU, exact throttled and any-PU counters, a threshold write applied to a steady reading
+   * - ``thermal_throttle_mid_gemm``
+     - 150 / 60
+     - Throttle at duty 8 entered, held between the thresholds and released during one GEMM: bit-exact result, the throttled bound, the read allowance while throttled, reads after the release, exact throttled cycles and MACs
+   * - ``thermal_throttle_duty4``
+     - 150 / 60
+     - OS-S GEMM with PU 1 throttled at duty 4 throughout: bit-exact, within the throttled bound and no faster than the allowance allows, then release through hysteresis and the plain bound
+   * - ``thermal_critical_mid_gemm``
+     - 150 / 60
+     - Critical on PU 1 in mid-GEMM: FAILED with code 0x08 and ERR_PU_MASK of PU 1, later commands ABORTED, the error record, ERROR and THERMAL, no AR after the flag, the retire bound of section 12.2, recovery by cooling and CLEAR_ERROR
+   * - ``thermal_critical_idle``
+     - 150 / 60
+     - Critical on an idle PU fails nothing, the next item on it fails at its start with no read or write, then recovery
+   * - ``thermal_reduce_throttled``
+     - 150 / 60
+     - REDUCE of 8x1024 INT64 partials with the last PU throttled at duty 4: exact sums computed in the test, the throttled bound of section 12.2, no faster than the member's allowance
+   * - ``thermal_counters``
+     - 150 / 60
+     - A workload of GEMMs on both PUs (OS, OS-S, IS under a throttle window), NOP, BARRIER, SEMAPHORE and an illegal command with aborted commands behind it, then every counter: exact record, status, byte, MAC, item and throttle counts against the model and the port observations, and busy and stall cycles against their stated relations, kept through an engine reset
 
 6 Formal proofs and model checking
 ==================================

@@ -23,7 +23,8 @@ MODEL_CXXFLAGS := -O2 -std=c++17 -Wall -Wextra -ffp-contract=off -fno-fast-math
 
 TB_SRCS := $(MODEL_SRCS) $(TOP_HARNESS)/gn_harness.cpp $(TOP_TESTS)/gn_scoreboard.cpp \
            $(TOP_TESTS)/gn_top_tests.cpp
-TB_HDRS := $(MODEL_HDRS) $(wildcard $(TOP_HARNESS)/*.h) $(wildcard $(TOP_TESTS)/*.h)
+TB_HDRS := $(MODEL_HDRS) $(wildcard $(TOP_HARNESS)/*.h) $(wildcard $(TOP_TESTS)/*.h) \
+           $(TOP_TESTS)/gn_thermal_tests.cpp
 TB_RTL  := $(wildcard $(RTL_DIR)/*.sv) $(wildcard $(RTL_DIR)/*.f) $(wildcard $(RTL_DIR)/lint/*.vlt) \
            $(TOP_HARNESS)/gn_tb_top.sv $(TOP_HARNESS)/gn_tb.vlt
 

@@ -21,7 +21,6 @@ constexpr unsigned kMsiResponseDelay   = 4;
 constexpr unsigned kApbWaitLimit       = 16;
 constexpr unsigned kHostTimeout        = 20000;
 constexpr uint64_t kNever              = std::numeric_limits<uint64_t>::max();
-constexpr unsigned kNormalTempCode     = 300;
 
 std::string hex(uint64_t value) {
   char text[32];
@@ -59,6 +58,9 @@ Harness::Harness(const Config& cfg, uint64_t seed)
   last_b_cycle.assign(cfg.num_pu, 0);
   first_ar_cycle.assign(cfg.num_pu, kNever);
   temp_script.resize(cfg.num_pu);
+  ar_log.resize(2 * cfg.num_pu);
+  r_beats.assign(cfg.num_pu, 0);
+  strobed_bytes.assign(cfg.num_pu, 0);
   for (unsigned port = 0; port < 2 * cfg.num_pu; ++port) {
     ReadPort state;
     state.pu       = port / 2;
@@ -687,6 +689,9 @@ void Harness::observe_read_port(unsigned index) {
     inject(false, port.pu, address, burst.beats, id, port.accepted, &burst.resp, &delay);
     burst.ready_cycle += delay;
     ++port.accepted;
+    if (log_reads) {
+      ar_log[index].push_back(ArEvent{cycle_, burst.beats});
+    }
     burst.data = memory[port.pu].read_block(address, uint64_t{burst.beats} * kBeatBytes);
     for (unsigned beat = 0; beat < burst.beats; ++beat) {
       ++beat_reads[port.pu][address + uint64_t{beat} * kBeatBytes];
@@ -718,6 +723,7 @@ void Harness::observe_read_port(unsigned index) {
         ++stalls.interleaved;
       }
       port.reserved_stall = 0;
+      ++r_beats[port.pu];
       ++burst.next_beat;
       port.open_burst = burst.next_beat < burst.beats;
       port.open_addr  = burst.addr;
@@ -914,6 +920,7 @@ void Harness::observe_write_port(unsigned pu) {
         if (burst.strb[i]) {
           memory[pu].write(burst.addr + i, burst.data[i]);
           written_bytes[pu].insert(burst.addr + i);
+          ++strobed_bytes[pu];
         }
       }
       last_b_cycle[pu] = cycle_;
@@ -942,7 +949,7 @@ void Harness::advance_write_port(unsigned pu) {
 void Harness::advance_temp() {
   for (unsigned pu = 0; pu < cfg_.num_pu; ++pu) {
     bool     valid = true;
-    unsigned code  = kNormalTempCode;
+    unsigned code  = kIdleTempCode;
     for (const TempStep& step : temp_script[pu]) {
       if (step.cycle <= cycle_) {
         valid = step.valid;

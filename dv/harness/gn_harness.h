@@ -128,6 +128,11 @@ struct TempStep {
   unsigned code;
 };
 
+struct ArEvent {
+  uint64_t cycle;
+  unsigned beats;
+};
+
 // ============================================================================
 // Harness
 // ============================================================================
@@ -139,6 +144,7 @@ class Harness {
 
   const Config& config() const { return cfg_; }
   uint64_t      cycle() const { return cycle_; }
+  uint64_t      reset_release() const { return reset_release_; }
 
   // clock, reset and budget
   void tick();
@@ -175,8 +181,17 @@ class Harness {
   uint32_t msi_data        = 0;
   uint8_t  msi_inject_resp = 0;
 
-  // temperature sensor scripts, one per PU
+  // temperature sensor scripts, one per PU, with this reading before a
+  // PU's first step
+  static constexpr unsigned          kIdleTempCode = 300;
   std::vector<std::vector<TempStep>> temp_script;
+
+  // AR handshakes per read port while log_reads is set, and R beats taken
+  // and strobed bytes written per PU since construction
+  bool                              log_reads = false;
+  std::vector<std::vector<ArEvent>> ar_log;
+  std::vector<uint64_t>             r_beats;
+  std::vector<uint64_t>             strobed_bytes;
 
   // protocol and data check failures seen so far
   std::vector<std::string> errors;

@@ -14,10 +14,12 @@
 #include <string>
 #include <vector>
 
+#include "gn_counters.h"
 #include "gn_fp.h"
 #include "gn_harness.h"
 #include "gn_model.h"
 #include "gn_scoreboard.h"
+#include "gn_thermal.h"
 #include "verilated.h"
 
 using namespace gn;
@@ -1093,6 +1095,8 @@ void test_perf_dual(Bench& b) {
               cycles != 0 && cycles <= 9000 ? "met" : "missed");
 }
 
+#include "gn_thermal_tests.cpp"
+
 // ============================================================================
 // Runner
 // ============================================================================
@@ -1114,6 +1118,14 @@ struct TestCase {
 const std::vector<TestCase>& all_tests() {
   static const std::vector<TestCase> tests = {
       {"registers", test_registers, 150, 60, Group::kDual},
+      {"thermal_registers", test_thermal_registers, 150, 60, Group::kDual},
+      {"thermal_levels", test_thermal_levels, 150, 60, Group::kDual},
+      {"thermal_throttle_mid_gemm", test_thermal_throttle_mid_gemm, 150, 60, Group::kDual},
+      {"thermal_throttle_duty4", test_thermal_throttle_duty4, 150, 60, Group::kDual},
+      {"thermal_critical_mid_gemm", test_thermal_critical_mid_gemm, 150, 60, Group::kDual},
+      {"thermal_critical_idle", test_thermal_critical_idle, 150, 60, Group::kDual},
+      {"thermal_reduce_throttled", test_thermal_reduce_throttled, 150, 60, Group::kDual},
+      {"thermal_counters", test_thermal_counters, 150, 60, Group::kDual},
       {"gemv_int8_os", test_gemv_int8_os, 150, 60, Group::kDual},
       {"gemv_int8_small", test_gemv_int8_small, 150, 60, Group::kDual},
       {"gemv_int8_is", test_gemv_int8_is, 150, 60, Group::kDual},

@@ -1,0 +1,622 @@
+// ============================================================================
+// gn_thermal_tests.cpp : thermal governor and counter tests of gn_top
+// ============================================================================
+
+// Included by gn_top_tests.cpp inside its unnamed namespace, after Bench.
+
+// ============================================================================
+// Sensors and counters
+// ============================================================================
+
+// The sensor scripts of the harness and the thermal model, driven together.
+struct Sensors {
+  Bench&       b;
+  ThermalModel model;
+
+  explicit Sensors(Bench& bench)
+      : b(bench), model(bench.model.config().num_pu, Harness::kIdleTempCode) {
+    model.power_on_reset(bench.hw.reset_release());
+  }
+
+  void reading(unsigned pu, uint64_t cycle, unsigned code, bool valid = true) {
+    b.hw.temp_script[pu].push_back(TempStep{cycle, valid, code});
+    model.drive(pu, cycle, valid, code);
+  }
+
+  void reading_in(unsigned pu, uint64_t delay, unsigned code, bool valid = true) {
+    reading(pu, b.hw.cycle() + delay, code, valid);
+  }
+
+  // Only while the readings are steady, so that the few cycles between the
+  // four writes change no flag.
+  void write(const ThermalRegs& regs) {
+    b.hw.apb_write(kRegThermWarn, regs.warn.word());
+    b.hw.apb_write(kRegThermThrottle, regs.throttle.word());
+    b.hw.apb_write(kRegThermCrit, regs.critical.word());
+    b.hw.apb_write(kRegThermDuty, regs.duty);
+    model.write_regs(b.hw.cycle(), regs);
+  }
+
+  void check_state(const std::string& label) {
+    const uint32_t warn  = b.hw.apb_read(kRegThermStateWarn);
+    const uint32_t throt = b.hw.apb_read(kRegThermStateThrot);
+    const uint32_t crit  = b.hw.apb_read(kRegThermStateCrit);
+    const uint64_t now   = b.hw.cycle();
+    b.sb.check(warn == model.state_register(kFlagWarn, now) && throt == model.state_register(kFlagThrottle, now) &&
+                   crit == model.state_register(kFlagCritical, now),
+               label + ": state warn " + hex_text(warn) + " throttle " + hex_text(throt) + " critical " +
+                   hex_text(crit) + ", expected " + hex_text(model.state_register(kFlagWarn, now)) + " " +
+                   hex_text(model.state_register(kFlagThrottle, now)) + " " +
+                   hex_text(model.state_register(kFlagCritical, now)));
+    for (unsigned pu = 0; pu < b.model.config().num_pu; ++pu) {
+      const uint32_t code = b.hw.apb_read(static_cast<uint16_t>(kRegThermCodeBase + 4 * pu));
+      const uint32_t want = model.code_register(pu, b.hw.cycle());
+      b.sb.check(code == want, label + ": THERM_CODE[" + std::to_string(pu) + "] " + hex_text(code) + " expected " +
+                                   hex_text(want));
+    }
+  }
+};
+
+uint64_t read_counter(Bench& b, unsigned index, bool* slverr = nullptr) {
+  bool           low_error  = false;
+  bool           high_error = false;
+  const uint64_t low        = b.hw.apb_read(perf_offset(index), &low_error);
+  const uint64_t high       = b.hw.apb_read(static_cast<uint16_t>(perf_offset(index) + 4), &high_error);
+  if (slverr != nullptr) {
+    *slverr = low_error || high_error;
+  }
+  return low | (high << 32);
+}
+
+// The counters of section 5.2 that follow from the records, against the model.
+CounterExpectation expected_counters(Bench& b) {
+  const Config&      cfg = b.model.config();
+  CounterExpectation expect(cfg.num_pu);
+  const size_t       count = std::min(b.sb.outcomes.size(), b.sb.all_slots.size());
+  for (size_t i = 0; i < count; ++i) {
+    expect.add(cfg, b.sb.all_slots[i], b.sb.outcomes[i]);
+  }
+  return expect;
+}
+
+// Every read port of the PU stays within its allowance in [from, to), and
+// at least one AR falls in that interval. The interval is shrunk by a few
+// cycles on each side because the harness and the block count cycles from
+// different edges.
+void check_read_allowance(Bench& b, unsigned pu, uint32_t duty, uint64_t from, uint64_t to,
+                          const std::string& label) {
+  constexpr uint64_t kEdge    = 4;
+  const uint64_t     begin    = from + kEdge;
+  const uint64_t     end      = to > kEdge ? to - kEdge : 0;
+  unsigned           observed = 0;
+  for (unsigned port = 2 * pu; port < 2 * pu + 2; ++port) {
+    std::vector<ArEvent> events;
+    for (const ArEvent& event : b.hw.ar_log[port]) {
+      if (event.cycle >= begin && event.cycle < end) {
+        events.push_back(event);
+      }
+    }
+    observed += static_cast<unsigned>(events.size());
+    for (uint64_t span : {16ull, 64ull, 256ull, 1024ull}) {
+      uint64_t worst = 0;
+      for (size_t first = 0; first < events.size(); ++first) {
+        uint64_t beats = 0;
+        for (size_t next = first; next < events.size() && events[next].cycle < events[first].cycle + span; ++next) {
+          beats += events[next].beats;
+        }
+        worst = std::max(worst, beats);
+      }
+      b.sb.check(worst <= read_beat_limit(span, duty),
+                 label + ": port " + std::to_string(port) + " issued " + std::to_string(worst) + " beats in " +
+                     std::to_string(span) + " throttled cycles, allowance " +
+                     std::to_string(read_beat_limit(span, duty)));
+    }
+  }
+  b.sb.check(observed > 0, label + ": the PU issued reads while throttled, so the gate was exercised");
+}
+
+unsigned ar_count(Bench& b, unsigned pu, uint64_t from, uint64_t to) {
+  unsigned count = 0;
+  for (unsigned port = 2 * pu; port < 2 * pu + 2; ++port) {
+    for (const ArEvent& event : b.hw.ar_log[port]) {
+      count += event.cycle >= from && event.cycle < to ? 1 : 0;
+    }
+  }
+  return count;
+}
+
+// ============================================================================
+// Registers and levels
+// ============================================================================
+
+void test_thermal_registers(Bench& b) {
+  Sensors        s(b);
+  const Config&  cfg   = b.model.config();
+  const uint32_t seen  = Harness::kIdleTempCode | kThermCodeSeen;
+  const ThermalRegs reset;
+
+  b.sb.check(b.hw.apb_read(kRegThermWarn) == reset.warn.word(), "THERM_WARN reset value");
+  b.sb.check(b.hw.apb_read(kRegThermThrottle) == reset.throttle.word(), "THERM_THROTTLE reset value");
+  b.sb.check(b.hw.apb_read(kRegThermCrit) == reset.critical.word(), "THERM_CRIT reset value");
+  b.sb.check(b.hw.apb_read(kRegThermDuty) == 8, "THERM_DUTY reset value");
+  s.check_state("after reset with idle readings");
+  b.sb.check(b.hw.apb_read(kRegThermCodeBase) == seen, "THERM_CODE[0] holds the idle reading with SEEN");
+  b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqThermalBit) == 0, "cool readings raise no THERMAL");
+
+  // field widths and the duty clamp
+  b.hw.apb_write(kRegThermWarn, 0xFFFFFFFFu);
+  b.sb.check(b.hw.apb_read(kRegThermWarn) == 0x03FF07FFu, "THERM_WARN keeps [10:0] and [25:16]");
+  b.hw.apb_write(kRegThermWarn, reset.warn.word());
+  const std::pair<uint32_t, uint32_t> duties[] = {{0, 1}, {1, 1}, {16, 16}, {17, 16}, {0x28, 8}, {5, 5}};
+  for (const auto& duty : duties) {
+    b.hw.apb_write(kRegThermDuty, duty.first);
+    const uint32_t value = b.hw.apb_read(kRegThermDuty);
+    b.sb.check(value == duty.second && value == duty_after_write(duty.first),
+               "THERM_DUTY write " + hex_text(duty.first) + " reads " + hex_text(value));
+  }
+  b.hw.apb_write(kRegThermDuty, 8);
+
+  // read-only state, unmapped PUs
+  bool slverr = false;
+  b.hw.apb_write(kRegThermStateCrit, 0xFFFF, &slverr);
+  b.sb.check(!slverr && b.hw.apb_read(kRegThermStateCrit) == 0, "state registers ignore writes");
+  for (unsigned pu = cfg.num_pu; pu < 16; pu += 13) {
+    const uint32_t value = b.hw.apb_read(static_cast<uint16_t>(kRegThermCodeBase + 4 * pu), &slverr);
+    b.sb.check(slverr && value == 0, "THERM_CODE[" + std::to_string(pu) + "] is unmapped");
+  }
+
+  // counter numbering
+  for (unsigned index : {kPerfFailed, kPerfAborted, kPerfAnyThrottled, kPerfAnyCritical, perf_throttled(0),
+                         perf_items_done(cfg.num_pu - 1)}) {
+    const uint64_t value = read_counter(b, index, &slverr);
+    b.sb.check(!slverr && value == 0, "counter " + std::to_string(index) + " is mapped and zero");
+  }
+  for (unsigned index : {2 + 4 * cfg.num_pu, 119u, 124u, 127u, 128 + 4 * cfg.num_pu}) {
+    if (perf_mapped(index, cfg.num_pu)) {
+      continue;
+    }
+    const uint32_t value = b.hw.apb_read(perf_offset(index), &slverr);
+    b.sb.check(slverr && value == 0, "counter " + std::to_string(index) + " is unmapped");
+  }
+}
+
+// PU 1 is ramped through every level and back while idle.
+void test_thermal_levels(Bench& b) {
+  Sensors        s(b);
+  const unsigned pu    = b.model.config().num_pu - 1;
+  const uint64_t start = b.hw.cycle();
+  b.hw.apb_write(kRegIrqMask, kIrqErrorBit | kIrqThermalBit);
+  b.model.write_irq_mask(kIrqErrorBit | kIrqThermalBit);
+  const unsigned msi_before = b.hw.msi_count;
+
+  struct Plateau {
+    unsigned    code;
+    const char* what;
+  };
+  const Plateau plateaus[] = {
+      {505, "warn"},
+      {545, "throttle"},
+      {525, "throttle held between RELEASE and SET"},
+      {585, "critical"},
+      {565, "critical held"},
+      {555, "critical released, throttle held"},
+      {515, "throttle released, warn held"},
+      {470, "every level released"},
+  };
+  constexpr uint64_t kPlateau = 400;
+  uint64_t           at       = start + 100;
+  for (const Plateau& plateau : plateaus) {
+    s.reading(pu, at, plateau.code);
+    at += kPlateau;
+  }
+
+  // readings stop, then resume cool: flags and code hold meanwhile
+  s.reading(pu, at, 0, false);
+  s.reading(pu, at + 200, Harness::kIdleTempCode);
+  const uint64_t last = at + 200;
+
+  at = start + 100;
+  for (const Plateau& plateau : plateaus) {
+    b.hw.run(at + kPlateau / 2 - b.hw.cycle());
+    s.check_state(plateau.what);
+    at += kPlateau;
+  }
+  b.hw.run(at + 100 - b.hw.cycle());
+  s.check_state("readings stopped");
+  b.hw.run(last + 50 - b.hw.cycle());
+  s.check_state("readings resumed");
+
+  // the critical level of an idle PU fails nothing
+  b.sb.check((b.hw.apb_read(kRegStatus) & kStatusErrHalt) == 0, "critical on an idle PU leaves the ring running");
+  b.sb.check(b.hw.apb_read(kRegErrCount) == 0, "critical on an idle PU logs nothing");
+
+  // THERMAL, W1C and set again by the next change
+  const uint64_t now     = b.hw.cycle();
+  const unsigned changes = static_cast<unsigned>(s.model.changes(start, now).size());
+  b.sb.check(changes == 6, "six flag changes expected by the model, got " + std::to_string(changes));
+  b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqThermalBit) != 0, "THERMAL set by the changes");
+  const unsigned msi = b.hw.msi_count - msi_before;
+  b.sb.check(msi >= 1 && msi <= changes, "MSI writes for THERMAL: " + std::to_string(msi));
+  b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+  b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqThermalBit) == 0, "THERMAL cleared by W1C");
+  s.reading_in(pu, 10, 510);
+  b.hw.run(40);
+  b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqThermalBit) != 0, "THERMAL set again by the next change");
+  s.reading_in(pu, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+
+  // counters of the level time, exact
+  const uint64_t end = b.hw.cycle();
+  for (unsigned p = 0; p < b.model.config().num_pu; ++p) {
+    const uint64_t want = s.model.cycles_with(p, kFlagThrottle, 0, end);
+    const uint64_t got  = read_counter(b, perf_throttled(p));
+    b.sb.check(got == want, "throttled cycles of PU " + std::to_string(p) + ": " + std::to_string(got) +
+                                " expected " + std::to_string(want));
+  }
+  const uint64_t any_throttled = read_counter(b, kPerfAnyThrottled);
+  const uint64_t any_critical  = read_counter(b, kPerfAnyCritical);
+  b.sb.check(any_throttled == s.model.cycles_with_any(kFlagThrottle, 0, end),
+             "cycles with a PU throttled: " + std::to_string(any_throttled));
+  b.sb.check(any_critical == s.model.cycles_with_any(kFlagCritical, 0, end),
+             "cycles with a PU critical: " + std::to_string(any_critical));
+
+  // a lower threshold applies to the steady reading
+  ThermalRegs regs;
+  regs.warn = {250, 240};
+  s.write(regs);
+  b.hw.run(20);
+  s.check_state("warn SET below the idle reading");
+  s.write(ThermalRegs{});
+  s.reading_in(pu, 5, 200);
+  b.hw.run(20);
+  s.check_state("warn released after the thresholds were restored");
+}
+
+// ============================================================================
+// Throttling
+// ============================================================================
+
+// Throttle, hold between the thresholds and release, all during one GEMM.
+void test_thermal_throttle_mid_gemm(Bench& b) {
+  Sensors s(b);
+  b.hw.log_reads = true;
+  const CmdSlot slot = b.sb.gemm(spec(8, 2048, 256, kInt8, kOutBf16, 1), 0x2100);
+  b.sb.stage(slot);
+  b.sb.doorbell();
+  const uint64_t start = b.hw.cycle();
+  s.reading(0, start + 1500, 545);
+  s.reading(0, start + 3000, 528);
+  s.reading(0, start + 5000, 500);
+  b.model.throttle_duty = s.model.regs_at(start).duty;
+  b.sb.drain(1, kDrainBudget);
+  b.model.throttle_duty = 0;
+
+  const uint64_t from = start + 1500 + kThermalLatency;
+  const uint64_t to   = start + 5000 + kThermalLatency;
+  b.sb.check(s.model.first_with(0, kFlagThrottle, start) == from && (s.model.flags_at(0, to - 1) & kFlagThrottle) &&
+                 s.model.flags_at(0, to) == kFlagWarn,
+             "model places the throttled interval");
+  check_read_allowance(b, 0, 8, from, to, "mid-GEMM duty 8");
+  b.sb.check(ar_count(b, 0, to + 4, b.hw.cycle()) > 0, "reads continue after the release");
+  b.sb.check(read_counter(b, perf_throttled(0)) == to - from, "throttled cycles of PU 0");
+  const CounterExpectation expect = expected_counters(b);
+  const uint64_t           dim    = b.model.config().array_dim;
+  b.sb.check(expect.steps[0] == 4096 && read_counter(b, perf_macs(0)) == expect.steps[0] * dim * dim,
+             "MAC count of the throttled GEMM");
+  s.check_state("after the release");
+}
+
+// PU 1 throttled at duty 4 for a whole OS-S GEMM, PU 0 not, then released.
+void test_thermal_throttle_duty4(Bench& b) {
+  Sensors     s(b);
+  ThermalRegs regs;
+  regs.duty = 4;
+  s.write(regs);
+  b.sb.check(b.hw.apb_read(kRegThermDuty) == 4, "THERM_DUTY holds 4");
+  b.hw.log_reads = true;
+  s.reading_in(1, 10, 550);
+  b.hw.run(60);
+  s.check_state("PU 1 throttled before the command");
+
+  GemmSpec g    = spec(8, 512, 512, kInt8, kOutFp32, 3);
+  g.policy      = kPolOsS;
+  const CmdSlot slot = b.sb.gemm(g, 0x2200);
+  b.model.throttle_duty = 4;
+  b.single(slot);
+  b.model.throttle_duty = 0;
+
+  // PU 1 reads 512 x 256 weight bytes, half on each port, besides X and scales
+  const uint64_t beats_per_port = 512 * 256 / 64 / 2;
+  const uint64_t slowest        = (beats_per_port - kReadAllowance) / 4 * kThermalWindow;
+  const uint64_t taken          = b.sb.measured.empty() ? 0 : b.sb.measured.back();
+  b.sb.check(taken >= slowest, "duty 4 holds PU 1 to its allowance: " + std::to_string(taken) + " cycles, at least " +
+                                   std::to_string(slowest));
+  check_read_allowance(b, 1, 4, b.hw.cycle() - taken, b.hw.cycle(), "whole GEMM duty 4");
+
+  // released through hysteresis, the next GEMM has the plain bound
+  s.reading_in(1, 10, 530);
+  b.hw.run(40);
+  s.check_state("between RELEASE and SET");
+  s.reading_in(1, 10, 519);
+  b.hw.run(40);
+  s.check_state("released");
+  b.single(b.sb.gemm(g, 0x2201));
+}
+
+// ============================================================================
+// Critical temperature
+// ============================================================================
+
+void test_thermal_critical_mid_gemm(Bench& b) {
+  Sensors s(b);
+  b.sb.irregular = true;
+  b.hw.log_reads = true;
+  GemmSpec g     = spec(8, 2048, 512, kInt8, kOutFp32, 3);
+  g.policy       = kPolOsS;
+  const CmdSlot hot_slot = b.sb.gemm(g, 0x2300);
+  b.sb.stage(hot_slot, false);
+  b.sb.stage(plain(kOpNop, 0x2301), false);
+  b.sb.stage(b.sb.gemm(spec(8, 64, 64, kInt8, kOutFp32, 1), 0x2302), false);
+  b.sb.doorbell();
+  const uint64_t start = b.hw.cycle();
+  s.reading(1, start + 1500, 590);
+  b.model.critical_pus.push_back(1);
+  b.sb.drain_halted(kDrainBudget);
+
+  const uint64_t critical = s.model.first_with(1, kFlagCritical, start);
+  b.sb.check(critical == start + 1503, "model places the critical reading");
+  b.sb.check(!b.sb.outcomes.empty() && b.sb.outcomes.front().record.err_code == kErrThermal,
+             "the running GEMM fails with code 0x08");
+  const uint32_t irq = b.hw.apb_read(kRegIrqStatus);
+  b.sb.check((irq & kIrqErrorBit) != 0 && (irq & kIrqThermalBit) != 0, "ERROR and THERMAL raised");
+  b.sb.check((b.hw.apb_read(kRegStatus) & kStatusErrHalt) != 0, "ring halted");
+  b.sb.check(ar_count(b, 1, critical + 2, b.hw.cycle()) == 0, "PU 1 issues no AR once critical");
+
+  // retire bound of a command failed by a critical temperature
+  if (!b.sb.measured.empty()) {
+    const Latency  latency = b.model.latency;
+    const uint32_t duty    = s.model.throttle_duty(0x3, start, start + b.sb.measured.front());
+    const uint64_t bound   = gemm_throttled_bound(decode_gemm(hot_slot), b.model.config().array_dim,
+                                                  plan_gemm(b.model.config(), hot_slot), latency, duty);
+    const uint64_t limit   = std::max(bound, critical - start + latency.read + latency.response + 400);
+    b.sb.check(b.sb.measured.front() <= limit, "failed record after " + std::to_string(b.sb.measured.front()) +
+                                                   " cycles, limit " + std::to_string(limit));
+  }
+  s.check_state("critical after the failure");
+
+  // recovery: cool down, read the log, clear the error, run again
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  b.sb.check(b.hw.apb_read(kRegThermStateCrit) == 0, "no PU critical after cooling");
+  b.sb.check_error_log();
+  b.sb.clear_error();
+  b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), kDrainBudget);
+  b.hw.apb_write(kRegIrqStatus, kIrqErrorBit | kIrqThermalBit);
+  b.model.write_irq_status(kIrqErrorBit);
+  b.single(b.sb.gemm(g, 0x2303));
+}
+
+void test_thermal_critical_idle(Bench& b) {
+  Sensors s(b);
+  b.sb.irregular = true;
+  b.hw.log_reads = true;
+  s.reading_in(1, 10, 600);
+  b.hw.run(100);
+  s.check_state("PU 1 critical while idle");
+  b.sb.check((b.hw.apb_read(kRegStatus) & kStatusErrHalt) == 0 && b.hw.apb_read(kRegErrCount) == 0,
+             "no failure without a work item");
+  b.sb.check((b.hw.apb_read(kRegIrqStatus) & (kIrqThermalBit | kIrqErrorBit)) == kIrqThermalBit,
+             "THERMAL without ERROR");
+
+  // the next item on the critical PU fails at its start and touches nothing
+  const uint64_t written = b.hw.strobed_bytes[1];
+  const uint64_t start   = b.hw.cycle();
+  b.sb.stage(b.sb.gemm(spec(8, 256, 64, kInt8, kOutFp32, 2), 0x2400), false);
+  b.sb.stage(b.sb.gemm(spec(8, 256, 64, kInt8, kOutFp32, 1), 0x2401), false);
+  b.sb.doorbell();
+  b.model.critical_pus.push_back(1);
+  b.sb.drain_halted(kDrainBudget);
+  b.sb.check(ar_count(b, 1, start, b.hw.cycle()) == 0, "no read by the critical PU");
+  b.sb.check(b.hw.strobed_bytes[1] == written, "no write by the critical PU");
+
+  s.reading_in(1, 10, 450);
+  b.hw.run(40);
+  s.check_state("cooled");
+  b.sb.check_error_log();
+  b.sb.clear_error();
+  b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), kDrainBudget);
+  b.hw.apb_write(kRegIrqStatus, kIrqErrorBit | kIrqThermalBit);
+  b.model.write_irq_status(kIrqErrorBit);
+  b.single(b.sb.gemm(spec(8, 256, 64, kInt8, kOutFp32, 2), 0x2402));
+}
+
+// ============================================================================
+// Throttling during a collective
+// ============================================================================
+
+// REDUCE of 8 x 1024 INT64 partials from every PU to PU 0, with the last PU
+// throttled at duty 4 for the whole command. The sums are computed here from
+// the partials, and the bound is that of sections 12.1 and 12.2.
+void test_thermal_reduce_throttled(Bench& b) {
+  Sensors        s(b);
+  const Config&  cfg     = b.model.config();
+  const unsigned hot     = cfg.num_pu - 1;
+  const uint32_t rows    = 8;
+  const uint32_t cols    = 1024;
+  const uint64_t stride  = 8ull * cols;
+  const uint64_t source  = b.sb.allocate(rows * stride);
+  const uint64_t target  = b.sb.allocate(rows * stride);
+  std::mt19937_64 random(0x7E3A1);
+
+  std::vector<uint64_t> sums(uint64_t{rows} * cols, 0);
+  for (unsigned pu = 0; pu < cfg.num_pu; ++pu) {
+    for (uint64_t i = 0; i < sums.size(); ++i) {
+      const uint64_t value = random() >> 5;
+      sums[i] += value;
+      for (unsigned byte = 0; byte < 8; ++byte) {
+        const uint8_t part = static_cast<uint8_t>(value >> (8 * byte));
+        b.hw.memory[pu].write(source + 8 * i + byte, part);
+        b.model.hbm[pu].write(source + 8 * i + byte, part);
+      }
+    }
+  }
+
+  Header header;
+  header.opcode  = kOpReduce;
+  header.pu_mask = static_cast<uint16_t>((1u << cfg.num_pu) - 1);
+  header.tag     = 0x2500;
+  CmdSlot slot   = encode_header(header);
+  slot.words[3]  = rows | (uint64_t{cols} << 16) | (0ull << 32) | (4ull << 44);
+  slot.words[4]  = float_bits(1.0f) | (uint64_t{float_bits(1.0f)} << 32);
+  slot.words[5]  = source;
+  slot.words[6]  = target;
+  slot.words[7]  = stride | (stride << 32);
+
+  ThermalRegs regs;
+  regs.duty = 4;
+  s.write(regs);
+  s.reading_in(hot, 10, 550);
+  b.hw.run(60);
+  b.hw.log_reads = true;
+  b.sb.stage(slot, false);
+  b.sb.doorbell();
+  const uint64_t start = b.hw.cycle();
+  b.sb.drain(1, kDrainBudget);
+  const uint64_t taken = b.sb.measured.empty() ? 0 : b.sb.measured.back();
+  s.reading_in(hot, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+
+  b.sb.check(!b.sb.outcomes.empty() && b.sb.outcomes.back().record.status == kStatusOk,
+             "REDUCE with a throttled member completes OK");
+  unsigned wrong = 0;
+  for (uint64_t i = 0; i < sums.size(); ++i) {
+    uint64_t got = 0;
+    for (unsigned byte = 0; byte < 8; ++byte) {
+      got |= uint64_t{b.hw.memory[0].read(target + 8 * i + byte)} << (8 * byte);
+    }
+    wrong += got != sums[i] ? 1 : 0;
+  }
+  b.sb.check(wrong == 0, "REDUCE sums at ROOT, " + std::to_string(wrong) + " wrong");
+
+  // Each row is 32 chunks, half per direction, 4 flits and 4 write beats each.
+  // P = 2 puts both directions on one channel.
+  const uint64_t half    = uint64_t{rows} * 16 * 4;
+  const uint64_t flits   = cfg.num_pu == 2 ? 2 * half : half;
+  const uint64_t writes  = uint64_t{rows} * 32 * 4;
+  const uint64_t bursts  = uint64_t{rows} * 16;
+  const uint64_t reads   = ceil_div(bursts, 64) * (b.model.latency.read + 1);
+  const uint64_t stream  = std::max({flits, writes, reads});
+  const uint64_t bound   = collective_bound(cfg.num_pu - 1, stream, b.model.latency, 4);
+  const uint64_t per_port = uint64_t{rows} * stride / 64 / 2;
+  const uint64_t slowest  = (per_port - kReadAllowance) / 4 * kThermalWindow;
+  b.sb.check(taken != 0 && taken <= bound,
+             "throttled REDUCE took " + std::to_string(taken) + " cycles, bound " + std::to_string(bound));
+  b.sb.check(taken >= slowest, "the throttled member held the REDUCE to its allowance: " + std::to_string(taken) +
+                                   " cycles, at least " + std::to_string(slowest));
+  check_read_allowance(b, hot, 4, start, start + taken, "REDUCE member at duty 4");
+}
+
+// ============================================================================
+// Counters after a workload
+// ============================================================================
+
+void test_thermal_counters(Bench& b) {
+  Sensors        s(b);
+  const Config&  cfg  = b.model.config();
+  const unsigned last = cfg.num_pu - 1;
+
+  GemmSpec a  = spec(8, 256, 128, kInt8, kOutFp32, 1);
+  a.residual  = true;
+  b.single(b.sb.gemm(a, 0x2600));
+  GemmSpec c  = spec(1, 300, 144, kFp8, kOutBf16, 3);
+  c.policy    = kPolOsS;
+  b.single(b.sb.gemm(c, 0x2601));
+
+  // an IS GEMM on the last PU with a throttle window over it
+  const CmdSlot is_slot = b.sb.gemm(spec(4, 64, 200, kInt8, kOutInt8, static_cast<uint16_t>(1u << last)), 0x2602);
+  s.reading_in(last, 150, 545);
+  s.reading_in(last, 700, 470);
+  b.model.throttle_duty = 8;
+  b.single(is_slot);
+  b.model.throttle_duty = 0;
+  b.hw.run(800);
+
+  b.single(plain(kOpNop, 0x2603));
+  b.single(plain(kOpBarrier, 0x2604));
+  b.single(semaphore(kSemAdd, 3, 7, 0x2605));
+
+  // one illegal command and the NOPs behind it
+  CmdSlot bad = plain(kOpNop, 0x2606);
+  bad.words[0] |= 1ull << 12;
+  b.sb.stage(bad);
+  b.sb.stage(plain(kOpNop, 0x2607));
+  b.sb.stage(plain(kOpNop, 0x2608));
+  b.sb.doorbell();
+  b.sb.drain_halted(kDrainBudget);
+  b.sb.check_error_log();
+  b.sb.clear_error();
+  b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), kDrainBudget);
+  b.hw.run(50);
+
+  // exact counts
+  const CounterExpectation expect = expected_counters(b);
+  const uint64_t           end    = b.hw.cycle();
+  const uint64_t           macs   = uint64_t{cfg.array_dim} * cfg.array_dim;
+  b.sb.check(read_counter(b, kPerfCompleted) == expect.completed,
+             "records written: " + std::to_string(expect.completed));
+  b.sb.check(read_counter(b, kPerfFailed) == expect.failed && expect.failed == 1, "records FAILED");
+  b.sb.check(read_counter(b, kPerfAborted) == expect.aborted, "records ABORTED: " + std::to_string(expect.aborted));
+  b.sb.check(read_counter(b, kPerfAnyThrottled) == s.model.cycles_with_any(kFlagThrottle, 0, end),
+             "cycles with a PU throttled");
+  b.sb.check(read_counter(b, kPerfAnyCritical) == 0, "no critical cycle");
+
+  uint64_t measured = 0;
+  for (uint64_t taken : b.sb.measured) {
+    measured += taken;
+  }
+  const uint64_t in_flight = read_counter(b, kPerfInFlight);
+  b.sb.check(in_flight > 0 && in_flight <= measured,
+             "in-flight cycles " + std::to_string(in_flight) + " within the commands' " + std::to_string(measured));
+
+  for (unsigned pu = 0; pu < cfg.num_pu; ++pu) {
+    const std::string name  = "PU " + std::to_string(pu) + " ";
+    const uint64_t    read  = read_counter(b, perf_read_bytes(pu));
+    const uint64_t    wrote = read_counter(b, perf_write_bytes(pu));
+    const uint64_t    mac   = read_counter(b, perf_macs(pu));
+    const uint64_t    items = read_counter(b, perf_items_done(pu));
+    const uint64_t    busy  = read_counter(b, perf_busy(pu));
+    const uint64_t    wait  = read_counter(b, perf_weight_stall(pu));
+    const uint64_t    full  = read_counter(b, perf_result_stall(pu));
+    const uint64_t    throt = read_counter(b, perf_throttled(pu));
+    b.sb.check(expect.exact[pu], name + "ran only commands that retired OK");
+    b.sb.check(read == expect.read_bytes[pu] && read == 64 * b.hw.r_beats[pu],
+               name + "bytes read " + std::to_string(read) + ", model " + std::to_string(expect.read_bytes[pu]) +
+                   ", port " + std::to_string(64 * b.hw.r_beats[pu]));
+    b.sb.check(wrote == expect.write_bytes[pu] && wrote == b.hw.strobed_bytes[pu],
+               name + "bytes written " + std::to_string(wrote) + ", model " +
+                   std::to_string(expect.write_bytes[pu]) + ", port " + std::to_string(b.hw.strobed_bytes[pu]));
+    b.sb.check(mac == expect.steps[pu] * macs, name + "MACs " + std::to_string(mac) + ", model " +
+                                                   std::to_string(expect.steps[pu] * macs));
+    b.sb.check(items == expect.items_done[pu], name + "work items done " + std::to_string(items));
+    b.sb.check(throt == s.model.cycles_with(pu, kFlagThrottle, 0, end), name + "throttled cycles " +
+                                                                            std::to_string(throt));
+    b.sb.check(expect.steps[pu] + wait + full <= busy,
+               name + "steps " + std::to_string(expect.steps[pu]) + " and stalls " + std::to_string(wait) + " + " +
+                   std::to_string(full) + " exceed busy " + std::to_string(busy));
+    b.sb.check(busy >= expect.steps[pu] + expect.items_done[pu] * b.model.latency.read,
+               name + "busy " + std::to_string(busy) + " covers every step and the first read latency of each item");
+    b.sb.check(busy <= in_flight, name + "busy within the in-flight cycles");
+  }
+
+  // kept through an engine reset
+  const uint64_t completed = read_counter(b, kPerfCompleted);
+  const uint64_t read_zero = read_counter(b, perf_read_bytes(0));
+  b.hw.apb_write(kRegCtrl, kCtrlEnable | kCtrlEngReset);
+  uint64_t waited = 0;
+  while ((b.hw.apb_read(kRegCtrl) & kCtrlEngReset) != 0 && ++waited < kDrainBudget) {
+  }
+  b.model.engine_reset(b.sb.cmd_tail);
+  b.sb.check(read_counter(b, kPerfCompleted) == completed && read_counter(b, perf_read_bytes(0)) == read_zero,
+             "counters kept through an engine reset");
+}
