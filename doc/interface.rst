@@ -378,9 +378,9 @@ Counter      Counts
 131 + 4p     Work items of PU ``p`` that finished with status done
 ============ =================================================================================
 
-Counters 0 to ``1 + 4P`` keep the numbers of the previous release. Counter
-``4 + 4p`` counts strobed bytes, where the previous release counted 64 bytes
-for every W beat. Beats that a stopped work item discards are read bytes.
+Counters 0 to ``1 + 4P`` keep their numbers. Counter ``4 + 4p`` counts
+strobed bytes, where it used to count 64 bytes for every W beat. Beats that a
+stopped work item discards count as read bytes.
 
 A PU is busy in a cycle in which it holds a work item that has left its queue
 and has not yet sent its finish event. An OS work item issues K steps in each
