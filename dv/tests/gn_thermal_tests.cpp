@@ -57,6 +57,12 @@ struct Sensors {
   }
 };
 
+void run_until(Bench& b, uint64_t cycle) {
+  if (b.hw.cycle() < cycle) {
+    b.hw.run(cycle - b.hw.cycle());
+  }
+}
+
 uint64_t read_counter(Bench& b, unsigned index, bool* slverr = nullptr) {
   bool           low_error  = false;
   bool           high_error = false;
@@ -217,13 +223,13 @@ void test_thermal_levels(Bench& b) {
 
   at = start + 100;
   for (const Plateau& plateau : plateaus) {
-    b.hw.run(at + kPlateau / 2 - b.hw.cycle());
+    run_until(b, at + kPlateau / 2);
     s.check_state(plateau.what);
     at += kPlateau;
   }
-  b.hw.run(at + 100 - b.hw.cycle());
+  run_until(b, at + 100);
   s.check_state("readings stopped");
-  b.hw.run(last + 50 - b.hw.cycle());
+  run_until(b, last + 50);
   s.check_state("readings resumed");
 
   // the critical level of an idle PU fails nothing
