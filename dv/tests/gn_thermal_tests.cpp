@@ -303,8 +303,10 @@ void test_thermal_throttle_mid_gemm(Bench& b) {
   b.sb.check(s.model.first_with(0, kFlagThrottle, start) == from && (s.model.flags_at(0, to - 1) & kFlagThrottle) &&
                  s.model.flags_at(0, to) == kFlagWarn,
              "model places the throttled interval");
-  check_read_allowance(b, 0, 8, from, to, "mid-GEMM duty 8");
-  b.sb.check(ar_count(b, 0, to + 4, b.hw.cycle()) > 0, "reads continue after the release");
+  const uint64_t done = b.hw.cycle();
+  check_read_allowance(b, 0, 8, from, std::min(to, done), "mid-GEMM duty 8");
+  b.sb.check(ar_count(b, 0, to + 4, done) > 0, "reads continue after the release");
+  run_until(b, to + 10);
   b.sb.check(read_counter(b, perf_throttled(0)) == to - from, "throttled cycles of PU 0");
   const CounterExpectation expect = expected_counters(b);
   const uint64_t           dim    = b.model.config().array_dim;
@@ -368,7 +370,13 @@ void test_thermal_critical_mid_gemm(Bench& b) {
   const uint64_t start = b.hw.cycle();
   s.reading(1, start + 1500, 590);
   b.model.critical_pus.push_back(1);
-  b.sb.drain_halted(kDrainBudget);
+
+  // The critical PU is also throttled, so the throttled bound applies, and
+  // the failed record is due within it (section 12.2).
+  b.model.throttle_duty = s.model.regs_at(start).duty;
+  b.sb.drain_halted(b.model.cycle_bound(hot_slot) + 2000);
+
+  b.model.throttle_duty = 0;
 
   const uint64_t critical = s.model.first_with(1, kFlagCritical, start);
   b.sb.check(critical == start + 1503, "model places the critical reading");
@@ -422,7 +430,7 @@ void test_thermal_critical_idle(Bench& b) {
   b.sb.stage(b.sb.gemm(spec(8, 256, 64, kInt8, kOutFp32, 1), 0x2401), false);
   b.sb.doorbell();
   b.model.critical_pus.push_back(1);
-  b.sb.drain_halted(kDrainBudget);
+  b.sb.drain_halted(5000);
   b.sb.check(ar_count(b, 1, start, b.hw.cycle()) == 0, "no read by the critical PU");
   b.sb.check(b.hw.strobed_bytes[1] == written, "no write by the critical PU");
 
