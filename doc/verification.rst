@@ -208,7 +208,7 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``thermal_levels``, ``thermal_throttle_mid_gemm`` (fail until the governor is built)
    * - CP42
      - Throttle entered and left during a GEMM and during a REDUCE, at duties 4 and 8
-     - ``thermal_throttle_mid_gemm``, ``thermal_throttle_duty4``, ``thermal_reduce_throttled`` (fail until the governor is built)
+     - ``thermal_throttle_mid_gemm``, ``thermal_throttle_duty4``, ``thermal_throttle_backpressure``, ``thermal_reduce_throttled`` (fail until the governor is built)
    * - CP43
      - Critical temperature during a work item and on an idle PU, and recovery
      - ``thermal_critical_mid_gemm``, ``thermal_critical_idle`` (fail until the governor is built)
@@ -538,6 +538,12 @@ cycles that lies inside a throttled interval, four cycles in from each end.
    * - ``thermal_throttle_duty4``
      - 150 / 60
      - OS-S GEMM with PU 1 throttled at duty 4 throughout: bit-exact, within the throttled bound and no faster than the allowance allows, then release through hysteresis and the plain bound
+   * - ``thermal_throttle_backpressure``
+     - 150 / 60
+     - Throttle entered and left during a GEMM under HBM backpressure: bit-exact result, the read allowance while throttled, exact throttled cycles, AR backpressure applied
+   * - ``thermal_resets``
+     - 150 / 60
+     - Levels, THERM_CODE and the thermal registers kept through an engine reset in mid-GEMM, cleared by ``rst_ni`` in mid-GEMM and set again by the next readings, throttled cycles counted from ``rst_ni``, then a clean GEMM
    * - ``thermal_critical_mid_gemm``
      - 150 / 60
      - Critical on PU 1 in mid-GEMM: FAILED with code 0x08 and ERR_PU_MASK of PU 1, later commands ABORTED, the error record, ERROR and THERMAL, no AR after the flag, the retire bound of section 12.2, recovery by cooling and CLEAR_ERROR

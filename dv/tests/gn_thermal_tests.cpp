@@ -352,6 +352,84 @@ void test_thermal_throttle_duty4(Bench& b) {
   b.single(b.sb.gemm(g, 0x2201));
 }
 
+// Throttle entered and left during a GEMM while the HBM models apply
+// backpressure. The cycle bound is not checked under backpressure.
+void test_thermal_throttle_backpressure(Bench& b) {
+  Sensors s(b);
+  b.hw.log_reads = true;
+  b.sb.stage(b.sb.gemm(spec(8, 1024, 256, kInt8, kOutBf16, 1), 0x2800));
+  b.sb.doorbell();
+  const uint64_t start = b.hw.cycle();
+  s.reading(0, start + 600, 545);
+  s.reading(0, start + 2600, 500);
+  b.sb.drain(1, kDrainBudget);
+
+  const uint64_t from = start + 600 + kThermalLatency;
+  const uint64_t to   = start + 2600 + kThermalLatency;
+  check_read_allowance(b, 0, 8, from, std::min(to, b.hw.cycle()), "duty 8 under backpressure");
+  run_until(b, to + 10);
+  b.sb.check(read_counter(b, perf_throttled(0)) == to - from, "throttled cycles of PU 0 under backpressure");
+  b.sb.check(b.hw.stalls.ar_stalls > 0, "AR backpressure was applied");
+}
+
+// Levels and thresholds survive an engine reset in mid-GEMM. rst_ni in
+// mid-GEMM clears them, and the next readings set the levels again.
+void test_thermal_resets(Bench& b) {
+  Sensors s(b);
+  b.sb.irregular = true;
+  ThermalRegs regs;
+  regs.duty = 5;
+  s.write(regs);
+  s.reading_in(1, 10, 550);
+  b.hw.run(60);
+  s.check_state("throttled before the resets");
+
+  b.sb.stage(b.sb.gemm(spec(8, 1024, 128, kInt8, kOutFp32, 2), 0x2700), false);
+  b.sb.doorbell();
+  b.hw.run(600);
+  b.hw.apb_write(kRegCtrl, kCtrlEnable | kCtrlEngReset);
+  uint64_t waited = 0;
+  while ((b.hw.apb_read(kRegCtrl) & kCtrlEngReset) != 0 && ++waited < kDrainBudget) {
+  }
+  b.sb.check(waited < kDrainBudget, "engine reset completed");
+  for (const Submitted& entry : b.sb.queue) {
+    b.model.cancel(entry.slot);
+  }
+  b.sb.queue.clear();
+  b.model.engine_reset(b.sb.cmd_tail);
+  s.check_state("levels kept through an engine reset");
+  b.sb.check(b.hw.apb_read(kRegThermDuty) == 5 && b.hw.apb_read(kRegThermThrottle) == regs.throttle.word(),
+             "thermal registers kept through an engine reset");
+
+  b.sb.stage(b.sb.gemm(spec(8, 1024, 128, kInt8, kOutFp32, 2), 0x2701), false);
+  b.sb.doorbell();
+  b.hw.run(400);
+  b.hw.set_reset(true);
+  b.hw.run(5);
+  b.hw.set_reset(false);
+  b.hw.run(2);
+  for (const Submitted& entry : b.sb.queue) {
+    b.model.cancel(entry.slot);
+  }
+  b.sb.queue.clear();
+  b.model.power_on_reset();
+  s.model.power_on_reset(b.hw.reset_release());
+  b.sb.cmd_tail = 0;
+  b.sb.cpl_head = 0;
+  b.sb.check(b.hw.apb_read(kRegThermDuty) == 8, "THERM_DUTY back to its reset value after rst_ni");
+  b.sb.setup();
+  b.hw.run(20);
+  s.check_state("throttle set again by the readings after rst_ni");
+
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  s.check_state("released after rst_ni");
+  const uint64_t now = b.hw.cycle();
+  b.sb.check(read_counter(b, perf_throttled(1)) == s.model.cycles_with(1, kFlagThrottle, 0, now),
+             "throttled cycles count from rst_ni");
+  b.single(b.sb.gemm(spec(8, 1024, 128, kInt8, kOutFp32, 2), 0x2702));
+}
+
 // ============================================================================
 // Critical temperature
 // ============================================================================
