@@ -2,8 +2,11 @@
 // gn_thermal_check.cpp : hand-worked thermal and counter cases for the model
 // ============================================================================
 
+#include <algorithm>
 #include <cstdio>
+#include <random>
 #include <string>
+#include <vector>
 
 #include "gn_counters.h"
 #include "gn_fp.h"
@@ -116,6 +119,50 @@ void check_rules() {
   check(!open_cycle(kFlagCritical | kFlagThrottle, 0, 16), "critical closes every cycle");
   check(open_cycle(kFlagThrottle, 15, 16), "duty 16 opens every cycle");
   check(read_beat_limit(160, 4) == 44 && read_beat_limit(161, 4) == 48, "read allowance over an interval");
+}
+
+// A port that issues whenever the allowance rule lets it, with random burst
+// lengths, never beats 4 + N x w beats in any 16 w cycles, and still reaches
+// N beats per window on average, also when N is below one burst.
+void check_allowance_rule() {
+  std::mt19937 random(0x5EED);
+  for (uint32_t duty = 1; duty <= kThermalWindow; ++duty) {
+    std::vector<unsigned> issued;
+    unsigned              allowance = kReadAllowance;
+    unsigned              length    = 1 + random() % 4;
+    const unsigned        offset    = random() % kThermalWindow;
+    for (unsigned cycle = 0; cycle < 4096; ++cycle) {
+      const bool open = open_cycle(kFlagThrottle, cycle + offset, duty);
+      unsigned   beats = 0;
+      if (open && allowance >= length) {
+        beats = length;
+        allowance -= length;
+        length = 1 + random() % 4;
+      }
+      if (open) {
+        allowance = std::min(allowance + 1, kReadAllowance);
+      }
+      issued.push_back(beats);
+    }
+    bool within = true;
+    for (unsigned windows : {1u, 2u, 4u, 16u, 64u}) {
+      const unsigned span = windows * kThermalWindow;
+      for (unsigned first = 0; first + span <= issued.size(); ++first) {
+        uint64_t beats = 0;
+        for (unsigned cycle = first; cycle < first + span; ++cycle) {
+          beats += issued[cycle];
+        }
+        within = within && beats <= read_beat_limit(span, duty);
+      }
+    }
+    uint64_t total = 0;
+    for (unsigned beats : issued) {
+      total += beats;
+    }
+    check(within, "allowance bound at duty " + std::to_string(duty));
+    check(total + kReadAllowance >= uint64_t{duty} * (issued.size() / kThermalWindow) - 2 * kReadAllowance,
+          "allowance rate at duty " + std::to_string(duty) + ": " + std::to_string(total) + " beats");
+  }
 }
 
 // ============================================================================
@@ -277,6 +324,7 @@ void check_critical() {
 
 int main() {
   check_rules();
+  check_allowance_rule();
   check_timeline();
   check_bounds_and_counters();
   check_critical();
