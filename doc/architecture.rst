@@ -897,10 +897,9 @@ design it will follow, and the interface specification fixes its behaviour
 9.1 Structure
 -------------
 
-Each PU tile holds one ``gn_thermal``. It is reset by the block reset and
-not by the engine reset, because a temperature outlives any command, so the
-tile passes it the synchronized ``rst_ni`` apart from the engine reset of the
-PU. ``temp_i`` is synchronous to ``clk_i`` and needs no synchronizer. A
+Each PU tile holds one ``gn_thermal``. The tile resets it with the
+synchronized ``rst_ni`` and never with the PU's engine reset, because a
+temperature outlives any command. ``temp_i`` is synchronous to ``clk_i`` and needs no synchronizer. A
 sensor in another clock domain must be brought in outside the block through a
 handshake, because a multi-bit code cannot pass through per-bit
 synchronizers.

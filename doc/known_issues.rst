@@ -86,6 +86,10 @@ not depend on them until it does.
      - No work of this release is placement-free, so the rule has no case to act on. How the distributor chooses among unthrottled candidates is left to the commands that bring such work.
    * - Step count of an IS work item in the 32-row shape
      - Section 5.2 of the interface specification counts ``Ns`` steps for an IS item. This follows the cycle model's one step per output column, but no test has yet compared it with the MAC counter in the 32-row shape, where the cycle model spaces steps two cycles apart.
+   * - One throttle level and one duty for every PU
+     - The governor has a single throttle level, and THERM_DUTY applies to every throttled PU. Deeper throttling, such as a quarter duty above a half-duty level, needs software to lower THERM_DUTY on the THERMAL interrupt.
+   * - Every PU opens its window in the same cycles
+     - The window phase is the same on every PU, so throttled PUs issue in the same cycles of each window and the supply sees their steps together. Staggering the phases by PU would spread that load but changes the phase rule of section 14.3 of the interface specification.
    * - Sensor readings in another clock domain
      - ``temp_i`` is synchronous to ``clk_i``. A sensor that runs on its own clock needs a handshake outside the block, which the specification leaves to the integrator.
 
