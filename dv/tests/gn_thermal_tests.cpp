@@ -241,16 +241,21 @@ void test_thermal_levels(Bench& b) {
   const unsigned changes = static_cast<unsigned>(s.model.changes(start, now).size());
   b.sb.check(changes == 6, "six flag changes expected by the model, got " + std::to_string(changes));
   b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqThermalBit) != 0, "THERMAL set by the changes");
+  b.model.raise(kIrqThermal);
   const unsigned msi = b.hw.msi_count - msi_before;
-  b.sb.check(msi >= 1 && msi <= changes, "MSI writes for THERMAL: " + std::to_string(msi));
+  b.sb.check(msi == 1, "one MSI while THERMAL stayed set, got " + std::to_string(msi));
   b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+  b.model.write_irq_status(kIrqThermalBit);
   b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqThermalBit) == 0, "THERMAL cleared by W1C");
   s.reading_in(pu, 10, 510);
   b.hw.run(40);
   b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqThermalBit) != 0, "THERMAL set again by the next change");
+  b.model.raise(kIrqThermal);
   s.reading_in(pu, 10, Harness::kIdleTempCode);
   b.hw.run(40);
+  b.sb.check(b.hw.msi_count - msi_before == 2, "a second MSI after the W1C");
   b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+  b.model.write_irq_status(kIrqThermalBit);
 
   // counters of the level time, exact
   const uint64_t end = b.hw.cycle();
