@@ -86,6 +86,10 @@ not depend on them until it does.
      - No work of this release is placement-free, so the rule has no case to act on. How the distributor chooses among unthrottled candidates is left to the commands that bring such work.
    * - Step count of an IS work item in the 32-row shape
      - Section 5.2 of the interface specification counts ``Ns`` steps for an IS item. This follows the cycle model's one step per output column, but no test has yet compared it with the MAC counter in the 32-row shape, where the cycle model spaces steps two cycles apart.
+   * - One throttle level and one duty for every PU
+     - The governor has a single throttle level, and THERM_DUTY applies to every throttled PU. Deeper throttling, such as a quarter duty above a half-duty level, needs software to lower THERM_DUTY on the THERMAL interrupt.
+   * - Every PU opens its window in the same cycles
+     - The window phase is the same on every PU, so throttled PUs issue in the same cycles of each window and the supply sees their steps together. Staggering the phases by PU would spread that load but changes the phase rule of section 14.3 of the interface specification.
    * - Sensor readings in another clock domain
      - ``temp_i`` is synchronous to ``clk_i``. A sensor that runs on its own clock needs a handshake outside the block, which the specification leaves to the integrator.
 
@@ -188,7 +192,7 @@ The failing test cases and missed targets are listed in the table.
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
-   * - ``thermal_registers``, ``thermal_levels``, ``thermal_throttle_mid_gemm``, ``thermal_throttle_duty4``, ``thermal_critical_mid_gemm``, ``thermal_critical_idle``, ``thermal_counters`` (test-top)
+   * - ``thermal_registers``, ``thermal_levels``, ``thermal_throttle_mid_gemm``, ``thermal_throttle_duty4``, ``thermal_throttle_backpressure``, ``thermal_resets``, ``thermal_critical_mid_gemm``, ``thermal_critical_idle``, ``thermal_counters`` (test-top)
      - The thermal governor and counters 120 and up are not built, so the registers are unmapped, readings change nothing and the new counters read zero with PSLVERR.
    * - ``thermal_reduce_throttled`` (test-top)
      - REDUCE completes UNSUPPORTED until the link router is built, and the governor is not built.

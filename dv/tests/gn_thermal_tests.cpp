@@ -241,16 +241,21 @@ void test_thermal_levels(Bench& b) {
   const unsigned changes = static_cast<unsigned>(s.model.changes(start, now).size());
   b.sb.check(changes == 6, "six flag changes expected by the model, got " + std::to_string(changes));
   b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqThermalBit) != 0, "THERMAL set by the changes");
+  b.model.raise(kIrqThermal);
   const unsigned msi = b.hw.msi_count - msi_before;
-  b.sb.check(msi >= 1 && msi <= changes, "MSI writes for THERMAL: " + std::to_string(msi));
+  b.sb.check(msi == 1, "one MSI while THERMAL stayed set, got " + std::to_string(msi));
   b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+  b.model.write_irq_status(kIrqThermalBit);
   b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqThermalBit) == 0, "THERMAL cleared by W1C");
   s.reading_in(pu, 10, 510);
   b.hw.run(40);
   b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqThermalBit) != 0, "THERMAL set again by the next change");
+  b.model.raise(kIrqThermal);
   s.reading_in(pu, 10, Harness::kIdleTempCode);
   b.hw.run(40);
+  b.sb.check(b.hw.msi_count - msi_before == 2, "a second MSI after the W1C");
   b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+  b.model.write_irq_status(kIrqThermalBit);
 
   // counters of the level time, exact
   const uint64_t end = b.hw.cycle();
@@ -303,8 +308,10 @@ void test_thermal_throttle_mid_gemm(Bench& b) {
   b.sb.check(s.model.first_with(0, kFlagThrottle, start) == from && (s.model.flags_at(0, to - 1) & kFlagThrottle) &&
                  s.model.flags_at(0, to) == kFlagWarn,
              "model places the throttled interval");
-  check_read_allowance(b, 0, 8, from, to, "mid-GEMM duty 8");
-  b.sb.check(ar_count(b, 0, to + 4, b.hw.cycle()) > 0, "reads continue after the release");
+  const uint64_t done = b.hw.cycle();
+  check_read_allowance(b, 0, 8, from, std::min(to, done), "mid-GEMM duty 8");
+  b.sb.check(ar_count(b, 0, to + 4, done) > 0, "reads continue after the release");
+  run_until(b, to + 10);
   b.sb.check(read_counter(b, perf_throttled(0)) == to - from, "throttled cycles of PU 0");
   const CounterExpectation expect = expected_counters(b);
   const uint64_t           dim    = b.model.config().array_dim;
@@ -350,6 +357,84 @@ void test_thermal_throttle_duty4(Bench& b) {
   b.single(b.sb.gemm(g, 0x2201));
 }
 
+// Throttle entered and left during a GEMM while the HBM models apply
+// backpressure. The cycle bound is not checked under backpressure.
+void test_thermal_throttle_backpressure(Bench& b) {
+  Sensors s(b);
+  b.hw.log_reads = true;
+  b.sb.stage(b.sb.gemm(spec(8, 1024, 256, kInt8, kOutBf16, 1), 0x2800));
+  b.sb.doorbell();
+  const uint64_t start = b.hw.cycle();
+  s.reading(0, start + 600, 545);
+  s.reading(0, start + 2600, 500);
+  b.sb.drain(1, kDrainBudget);
+
+  const uint64_t from = start + 600 + kThermalLatency;
+  const uint64_t to   = start + 2600 + kThermalLatency;
+  check_read_allowance(b, 0, 8, from, std::min(to, b.hw.cycle()), "duty 8 under backpressure");
+  run_until(b, to + 10);
+  b.sb.check(read_counter(b, perf_throttled(0)) == to - from, "throttled cycles of PU 0 under backpressure");
+  b.sb.check(b.hw.stalls.ar_stalls > 0, "AR backpressure was applied");
+}
+
+// Levels and thresholds survive an engine reset in mid-GEMM. rst_ni in
+// mid-GEMM clears them, and the next readings set the levels again.
+void test_thermal_resets(Bench& b) {
+  Sensors s(b);
+  b.sb.irregular = true;
+  ThermalRegs regs;
+  regs.duty = 5;
+  s.write(regs);
+  s.reading_in(1, 10, 550);
+  b.hw.run(60);
+  s.check_state("throttled before the resets");
+
+  b.sb.stage(b.sb.gemm(spec(8, 1024, 128, kInt8, kOutFp32, 2), 0x2700), false);
+  b.sb.doorbell();
+  b.hw.run(600);
+  b.hw.apb_write(kRegCtrl, kCtrlEnable | kCtrlEngReset);
+  uint64_t waited = 0;
+  while ((b.hw.apb_read(kRegCtrl) & kCtrlEngReset) != 0 && ++waited < kDrainBudget) {
+  }
+  b.sb.check(waited < kDrainBudget, "engine reset completed");
+  for (const Submitted& entry : b.sb.queue) {
+    b.model.cancel(entry.slot);
+  }
+  b.sb.queue.clear();
+  b.model.engine_reset(b.sb.cmd_tail);
+  s.check_state("levels kept through an engine reset");
+  b.sb.check(b.hw.apb_read(kRegThermDuty) == 5 && b.hw.apb_read(kRegThermThrottle) == regs.throttle.word(),
+             "thermal registers kept through an engine reset");
+
+  b.sb.stage(b.sb.gemm(spec(8, 1024, 128, kInt8, kOutFp32, 2), 0x2701), false);
+  b.sb.doorbell();
+  b.hw.run(400);
+  b.hw.set_reset(true);
+  b.hw.run(5);
+  b.hw.set_reset(false);
+  b.hw.run(2);
+  for (const Submitted& entry : b.sb.queue) {
+    b.model.cancel(entry.slot);
+  }
+  b.sb.queue.clear();
+  b.model.power_on_reset();
+  s.model.power_on_reset(b.hw.reset_release());
+  b.sb.cmd_tail = 0;
+  b.sb.cpl_head = 0;
+  b.sb.check(b.hw.apb_read(kRegThermDuty) == 8, "THERM_DUTY back to its reset value after rst_ni");
+  b.sb.setup();
+  b.hw.run(20);
+  s.check_state("throttle set again by the readings after rst_ni");
+
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  s.check_state("released after rst_ni");
+  const uint64_t now = b.hw.cycle();
+  b.sb.check(read_counter(b, perf_throttled(1)) == s.model.cycles_with(1, kFlagThrottle, 0, now),
+             "throttled cycles count from rst_ni");
+  b.single(b.sb.gemm(spec(8, 1024, 128, kInt8, kOutFp32, 2), 0x2702));
+}
+
 // ============================================================================
 // Critical temperature
 // ============================================================================
@@ -368,7 +453,13 @@ void test_thermal_critical_mid_gemm(Bench& b) {
   const uint64_t start = b.hw.cycle();
   s.reading(1, start + 1500, 590);
   b.model.critical_pus.push_back(1);
-  b.sb.drain_halted(kDrainBudget);
+
+  // The critical PU is also throttled, so the throttled bound applies, and
+  // the failed record is due within it (section 12.2).
+  b.model.throttle_duty = s.model.regs_at(start).duty;
+  b.sb.drain_halted(b.model.cycle_bound(hot_slot) + 2000);
+
+  b.model.throttle_duty = 0;
 
   const uint64_t critical = s.model.first_with(1, kFlagCritical, start);
   b.sb.check(critical == start + 1503, "model places the critical reading");
@@ -422,7 +513,7 @@ void test_thermal_critical_idle(Bench& b) {
   b.sb.stage(b.sb.gemm(spec(8, 256, 64, kInt8, kOutFp32, 1), 0x2401), false);
   b.sb.doorbell();
   b.model.critical_pus.push_back(1);
-  b.sb.drain_halted(kDrainBudget);
+  b.sb.drain_halted(5000);
   b.sb.check(ar_count(b, 1, start, b.hw.cycle()) == 0, "no read by the critical PU");
   b.sb.check(b.hw.strobed_bytes[1] == written, "no write by the critical PU");
 
