@@ -54,8 +54,7 @@ interface specification describes in section 9.
 Not built                                       Visible effect
 =============================================== ===================================================
 Link router and interconnect                    REDUCE, BROADCAST and SHIFT complete UNSUPPORTED
-Thermal governor                                ``temp_i`` is ignored, THERMAL is never set
-Counters 120 and up, strobed write bytes        Unmapped, counter ``4 + 4p`` counts 64 bytes per W beat
+Throttle-aware placement                        Throttled PUs keep their work (section 9.3)
 Vector operators beyond the GEMM epilogue       VECTOR and ATTENTION complete UNSUPPORTED
 Input-stationary across several K tiles         IS with K > C completes UNSUPPORTED
 Chunked activation loads                        GEMMs beyond the activation buffer complete UNSUPPORTED
@@ -109,7 +108,7 @@ Sequencer              ``gn_seq``, ``gn_seq_*``                     PU       Wor
 Vector core            ``gn_vec``, ``gn_vec_*``                     PU       16-lane FP32 GEMM epilogue
 PU shell               ``gn_pu``                                    PU       Work queue and the PU units above
 Link router            not built                                    PU       Credit-flowed links, broadcast, reduce, shift
-Thermal governor       not built                                    PU       Thresholds, hysteresis, issue-duty throttle
+Thermal governor       ``gn_thermal``                               PU       Thresholds, hysteresis, issue-duty throttle
 ====================== ============================================ ======== =====================================================
 
 5 Commands and ordering
@@ -890,63 +889,78 @@ counterexamples.
 9 Thermal governor
 ==================
 
-The thermal governor is not built in this release. This section gives the
-design it will follow, and the interface specification fixes its behaviour
-(sections 5, 12.2 and 14).
+The interface specification fixes the behaviour of the governor in sections
+5, 12.2 and 14. This section gives the design.
 
 9.1 Structure
 -------------
 
-Each PU tile holds one ``gn_thermal``. The tile resets it with the
-synchronized ``rst_ni`` and never with the PU's engine reset, because a
-temperature outlives any command. ``temp_i`` is synchronous to ``clk_i`` and needs no synchronizer. A
-sensor in another clock domain must be brought in outside the block through a
+Each PU tile holds one ``gn_thermal``. The tile resets it with ``rst_ni`` and
+never with the PU's engine reset, because a temperature outlives any command.
+``temp_i`` is synchronous to ``clk_i`` and needs no synchronizer. A sensor in
+another clock domain must be brought in outside the block through a
 handshake, because a multi-bit code cannot pass through per-bit
 synchronizers.
 
 The governor is a pipeline of three register stages, which gives the latency
-of three cycles from a reading to its effect.
+of three cycles from a reading to its effect. The stages are listed below.
 
 ================ ==============================================================
 Stage            Work
 ================ ==============================================================
-Sample           ``valid`` and ``code`` registered at the tile boundary
-Compare          Six comparisons of the code with SET and RELEASE of the three
-                 levels, read from the threshold registers in this cycle, and
-                 the results registered
+Sample           The code of a valid reading held at the tile boundary, with
+                 SEEN
+Compare          Six comparisons of the held code with SET and RELEASE of the
+                 three levels, taken from the staged thresholds, registered
 Flags            Warn, throttle and critical flags updated by the hysteresis
-                 rule, THERM_CODE updated, and a change bit registered
+                 rule in every cycle, and a change bit registered
 ================ ==============================================================
 
-The threshold registers and THERM_DUTY live in ``gn_regs`` and are wired to
-every tile without a register stage. A stage between the registers and the
-tiles would move the point at which a threshold write meets a reading, so it
-must be matched by a stage on ``temp_i``.
+The threshold registers and THERM_DUTY live in ``gn_regs``. Each tile
+registers them once on entry, so the wire across the die has a cycle of its
+own and the compare stage starts from a flop. A threshold write whose access
+phase is in cycle ``a`` is in the register from ``a + 1``, in the tile from
+``a + 2`` and in the flags from ``a + 4``. The stage on ``temp_i`` that the
+specification's ``t - 1`` rule asks for is the sample stage itself.
 
-A 4-bit window phase counts cycles in every ``gn_thermal``. All of them leave
-reset together, so their phases agree without a shared wire. The gate is
-computed one cycle ahead, from the next phase and the next flags, and
-registered, so the PU sees it as a flop output (``open_o``).
+The tile sends the flags, the held code and the change bit to ``gn_ctl``,
+which registers them on arrival for the same reason, so the state registers
+and THERM_CODE show a reading one cycle after the PU acts on it and
+IRQ_STATUS.THERMAL one cycle after that.
+
+A 4-bit window phase counts cycles in every ``gn_thermal``. The tiles leave
+reset in the same cycle today, so their phases agree, but nothing relies on
+it, and a reset stage per tile may be added. The gate is computed one cycle
+ahead, from the next phase, the next flags and the staged duty, and
+registered, so the array sees it as a flop output (``open_o``). The read
+ports take the unregistered next-cycle gate (``open_next_o``), because an AR
+decided in cycle ``x`` raises ARVALID in ``x + 1``, which is the cycle to
+which the gate and the allowance apply.
 
 9.2 Gating
 ----------
 
-The sequencer adds ``open_o`` to the condition of its step handshake, so a
-step is never issued in a closed cycle and the step that was due waits with
-its operands in place. Each DMA read port keeps a 3-bit allowance next to its
-pacing count. The allowance is held at 4 while the throttle flag is 0, rises
-at the end of an open cycle and falls by the burst's beats at issue, and an
-AR is issued only in an open cycle with enough allowance. The port's burst
-queue and its two-burst intake are not changed. Nothing else in the PU sees
-the gate.
+The PU adds ``open_o`` to both sides of the step handshake between the
+sequencer and the array, so a step is never issued in a closed cycle and the
+step that was due waits with its operands in place. Each DMA read port keeps
+a 3-bit allowance next to its pacing count. The register holds the allowance
+of the next cycle, because that is the cycle in which an AR popped now is
+first presented. It is set to 4 after a cycle with the throttle flag at 0 and
+otherwise follows ``min(4, a + open - beats)``. A burst leaves the queue only
+when the next cycle is open and the allowance covers it. An AR already
+presented is never withdrawn. The port's burst queue and its two-burst intake
+are not changed. Nothing else in the PU sees the gate.
 
-The critical flag goes to the PU shell as an error source of the running
-work item with code 0x08 and address 0, next to the HBM and ECC errors. The
-item then stops and drains on the path that an HBM error uses, and an item
-that leaves the queue while the flag is set reports the error before it
-issues anything. An HBM or ECC error of the same cycle is taken first.
-Forward-only items of a collective ignore the flag, so a critical PU never
-stops a ring.
+The critical flag goes to the sequencer as an error source of the running
+work item with code 0x08 and address 0, next to the HBM and ECC errors. It is
+taken in the descriptor, load and run states, and never once the epilogue has
+handed over the last result, nor for an item that is cancelled or cancelled
+in the same cycle. The item then stops and drains on the path that an HBM
+error uses, and an item that leaves the queue while the flag is set reports
+the error before it issues anything. An HBM or ECC error of the same cycle is
+taken first. Forward-only items of a collective never reach the sequencer,
+so a critical PU never stops a ring. The failure of a collective member is
+the collective unit's and is not built with the governor.
 
 9.3 Placement
 -------------
@@ -981,7 +995,8 @@ Field               Source        Meaning in the cycle
 =================== ============= ============================================================
 
 The WSTRB count replaces ``wr_beat``. It is a 64-bit population count, which
-the write engine registers once before it leaves the DMA. The command
+the write engine registers once before it leaves the DMA, so the count trails
+the beat by one more cycle than the other PU events. The command
 processor adds pulses for records retired FAILED and ABORTED. The counter
 index decode becomes sparse (0 to ``1 + 4P``, 120 to 123, 128 to ``127 +
 4P``), and an index outside it answers with PSLVERR, as any unmapped offset

@@ -207,7 +207,7 @@ Registers                               Reset values of section 5
 Command and completion pointers         Zero, PHASE of the next record is 1
 Sequence number                         Zero
 Semaphores, error log, counters         Zero, log empty
-Thermal flags and THERM_CODE            Zero, no reading taken, window phase 0
+Thermal flags and THERM_CODE            Zero, no reading taken
 In-flight commands, PU queues, DMA      Empty, nothing outstanding
 Interrupt status and pending MSI        Cleared
 Ring memory contents                    Not reset (unknown after power-up)
@@ -295,7 +295,7 @@ is ignored and gets no error.
 Offset          Name                Access Reset        Fields
 =============== =================== ====== ============ ===============================================================
 0x000           ID                  RO     0x474E4D50
-0x004           VERSION             RO     0x00010000
+0x004           VERSION             RO     0x00010100
 0x008           CONFIG              RO     by config    [7:0] num_pu, [15:8] array_dim, [23:16] vec_lanes, [31:24] mesh_width
 0x010           CTRL                RW     0            [0] ENABLE, [1] HALT, [2] ENG_RESET, [3] CLEAR_ERROR
 0x014           STATUS              RO     0x00000008   [0] BUSY, [1] ERR_HALT, [2] ENG_RESET, [3] IDLE, [15:8] in-flight count
@@ -355,7 +355,10 @@ the first reading after ``rst_ni``.
 
 Counter ``j`` is 64 bits wide and is read as two words at ``0x400 + 8j``.
 Reading the low word latches the high word, so the low word must be read
-first. Every counter wraps modulo 2^64, is cleared by ``rst_ni`` and keeps
+first. One latch serves every counter, so a high-word read returns the word
+latched by the last low-word read of any counter. Software must read the two
+words of a counter with no other counter read between them, which takes a
+lock when more than one APB master or an interrupt handler reads counters. Every counter wraps modulo 2^64, is cleared by ``rst_ni`` and keeps
 counting through an engine reset. An index that the table does not list is
 unmapped. The counters are numbered as follows.
 
@@ -379,8 +382,17 @@ Counter      Counts
 ============ =================================================================================
 
 Counters 0 to ``1 + 4P`` keep their numbers. Counter ``4 + 4p`` counts
-strobed bytes, where it used to count 64 bytes for every W beat. Beats that a
-stopped work item discards count as read bytes.
+strobed bytes from VERSION 0x00010100 on, where VERSION 0x00010000 counted 64
+bytes for every W beat, so a driver tells the two meanings apart by VERSION.
+The thermal registers and counters 120 and up also exist from VERSION
+0x00010100 on. Beats that a stopped work item discards count as read bytes.
+ECC_CORRECTED stays one count for the whole block, and no per-PU count of
+corrected lanes is kept.
+
+The PU counters take their events one cycle later than the PU, so a counter
+read whose setup phase is in cycle ``s`` holds the events of every cycle up
+to ``s - 2``. Counters 122, 123 and ``130 + 4p`` count the cycles in which the
+flag is in effect (section 14.1) at the same delay.
 
 A PU is busy in a cycle in which it holds a work item that has left its queue
 and has not yet sent its finish event. An OS work item issues K steps in each
@@ -394,6 +406,10 @@ most one stall.
 * A result stall, when both operands of the next step are present and the
   step waits for room in the drain registers, the accumulator buffer or the
   epilogue.
+
+A forward-only item of a collective is a work item like any other. Its PU is
+busy while it holds the item, counts no step and no stall for it, and counts
+it in ``131 + 4p`` when it finishes with status done.
 
 Every other busy cycle without a step counts as neither, for example a cycle
 of the operand loads, of the wait for earlier B responses, of the last tile's
@@ -729,10 +745,12 @@ resource.
      - The reset completes only after each committed collective has ended on every router, with poisoned flits and no HBM traffic from the cancelled items. The routers are then reset with empty link buffers and full credit counters.
    * - ``rst_ni`` during a collective
      - Every link buffer is emptied and every credit counter filled in the same cycle on every router. The collective is lost with the other in-flight commands.
-   * - A sensor reading and a write of a threshold register in one cycle
-     - The reading is compared with the written values (section 14.2).
+   * - A sensor reading in cycle ``t`` and a threshold write whose access phase is in cycle ``a``
+     - The reading meets the written values when ``a <= t - 1``. The held code meets them from cycle ``a + 4`` in every case (section 14.2).
    * - Write of THERM_DUTY while a PU is throttled
-     - The new duty applies from the next cycle, within the current window.
+     - The new duty applies from cycle ``a + 3`` after the access phase ``a``, within the current window (section 14.3).
+   * - Cancel by an abort or an engine reset and the critical flag in one cycle
+     - The item is cancelled and does not fail for temperature (section 14.4).
    * - Critical flag and an HBM or ECC error of one work item in one cycle
      - The HBM or ECC error sets the code (section 14.4).
    * - CTRL.CLEAR_ERROR while a critical flag is set
@@ -1389,11 +1407,6 @@ the rate at which the PU issues array steps and HBM reads, which never
 changes a result. The critical level stops that issue and fails the work
 item running on the PU.
 
-The governor is not built in this release. Until it is, ``temp_i`` is
-ignored, THERMAL is never set, the thermal registers and counters 120 and up
-are unmapped, and counter ``4 + 4p`` counts 64 bytes for every W beat. The
-tests of this section fail until then and are listed in Known Issues.
-
 14.1 Sensor input
 -----------------
 
@@ -1405,32 +1418,55 @@ reading. The code is an unsigned temperature in steps of 0.25 °C from
 -40 °C, so code ``c`` stands for ``c / 4 - 40`` °C. The governor compares
 codes and never converts them.
 
-A reading taken in cycle ``t`` is in effect from cycle ``t + 3``. From that
-cycle on the level flags, the issue gate and the counters follow it, and APB
-reads of the state registers, THERM_CODE and IRQ_STATUS return it. Readings are
-taken during an engine reset, and ``temp_i`` is ignored while ``rst_ni`` is
-low and in the two synchronizer cycles after it.
+Every reading counts. The governor has no filter, so a single reading at or
+above SET enters a level and a code that alternates across a threshold
+changes the flag on every reading. The sensor must deliver settled codes. A
+sensor that stops asserting ``valid`` is not detected by the block, and the
+last reading then stays in effect.
+
+The governor holds the latest reading of each PU. A reading taken in cycle
+``t`` is in effect from cycle ``t + 3``, and the latencies at which the rest
+of the block follows it are given below.
+
+============================================== =====================================
+Effect of a reading taken in cycle ``t``       From
+============================================== =====================================
+Level flags, issue gate, work item failure     Cycle ``t + 3``
+State registers and THERM_CODE                 APB reads with setup phase ``t + 4``
+IRQ_STATUS.THERMAL set                         APB reads with setup phase ``t + 5``
+Counters 122, 123 and ``130 + 4p``             Counter reads with setup phase ``t + 5``
+============================================== =====================================
+
+Readings are taken during an engine reset, and ``temp_i`` is ignored while
+``rst_ni`` is low and in the two synchronizer cycles after it.
 
 14.2 Levels and hysteresis
 --------------------------
 
-Each level of PU ``p`` has one flag. A reading ``c`` taken in cycle ``t`` is
-compared with the SET and RELEASE fields of the level's register as they stand
-in cycle ``t + 1``, and the flag becomes
+Each level of PU ``p`` has one flag. In every cycle after the first reading,
+the held code ``c`` is compared with the SET and RELEASE fields of the
+level's register, and the flag becomes
 
-``flag = (c >= SET) or (flag and c >= RELEASE)``
+``flag = (SET < 1024) and ((c >= SET) or (flag and c >= RELEASE))``
 
-so a level is entered by a reading at or above SET and left by a reading
-below RELEASE. Between readings the flags hold, and a threshold write alone
-changes no flag. The three levels are evaluated independently, so one reading
-can change several flags. Every flag is 0 after ``rst_ni`` until the first
-reading.
+so a level is entered by a code at or above SET and left by a code below
+RELEASE or by a SET of 1024 or more. The rule is applied in every cycle, so
+a threshold write acts on the held code without a new reading. Software can
+therefore release a flag whose sensor has stopped, for example by writing a
+SET of 1024 or more. The three levels are evaluated independently, so one
+reading can change several flags. Every flag is 0 after ``rst_ni`` until the
+first reading.
+
+A reading taken in cycle ``t`` is compared with the thresholds written by
+APB accesses whose access phase is in cycle ``t - 1`` or earlier. A threshold
+write whose access phase is in cycle ``a`` acts on the held code from cycle
+``a + 4``, and that is the first cycle in which it can change a flag. The
+thresholds are staged to the PU tiles for this reason.
 
 Software should program RELEASE at or below SET for each level and
-``WARN.SET <= THROTTLE.SET <= CRIT.SET``, so that the levels nest. Every other combination is legal and
-follows the rule above. A RELEASE above SET turns the level into a plain
-comparison with SET, and a SET of 1024 or more disables the level. The reset
-values are given below.
+``WARN.SET <= THROTTLE.SET <= CRIT.SET``, so that the levels nest. Every other
+combination is legal and follows the rule above. A RELEASE above SET turns the
+level into a plain comparison with SET. The reset values are given below.
 
 ======== ========================= ==========================
 Level    SET                       RELEASE
@@ -1441,16 +1477,16 @@ Critical 580 (105 °C)              560 (100 °C)
 ======== ========================= ==========================
 
 Every change of a flag of any PU, in either direction, sets
-IRQ_STATUS.THERMAL in the cycle in which the reading takes effect.
+IRQ_STATUS.THERMAL at the latency of section 14.1.
 
 14.3 Issue-duty throttling
 --------------------------
 
-Each PU has a window phase that counts cycles modulo 16. It is 0 in the first
-cycle after the synchronizer cycles that follow ``rst_ni``, is the same on
-every PU and is not affected by an engine reset. A window is the 16 cycles
-from phase 0 to phase 15. With ``N`` the value of THERM_DUTY, each cycle of
-PU ``p`` is open or closed as follows.
+Each PU has a window phase that counts cycles modulo 16. A window is the 16
+cycles from phase 0 to phase 15. The phase after ``rst_ni`` is not specified,
+it is not affected by an engine reset, and the phases of different PUs need
+not agree. With ``N`` the value of THERM_DUTY, each cycle of PU ``p`` is open
+or closed as follows.
 
 ======================================== ===============================
 Flags in effect                          Open cycles
@@ -1465,11 +1501,21 @@ The gate acts on two kinds of issue and on nothing else.
 1. The array of PU ``p`` issues a step only in an open cycle, so a throttled
    PU issues at most ``N`` steps in every window.
 2. Each read port of PU ``p`` issues an AR only in an open cycle and only
-   when its allowance covers the burst. The allowance counts beats from 0 to
-   4. It is 4 while the throttle flag is 0, rises by one at the end of every
-   open cycle up to 4, and falls by the burst's ARLEN + 1 when an AR is
-   issued. A port of a throttled PU therefore issues at most ``4 + N x w``
-   beats in any ``w`` consecutive windows.
+   when its allowance ``a`` covers the burst. An AR is issued in the first
+   cycle in which ARVALID is asserted for it, and the gate and the allowance
+   apply to that cycle. An AR whose ARVALID is asserted stays valid until
+   ARREADY, whatever the flags do meanwhile.
+
+The allowance counts beats from 0 to 4. It is 4 after either reset and in
+every cycle that follows a cycle in which the throttle flag is 0. After a
+cycle in which the throttle flag is 1 it becomes
+
+``a' = min(4, a + open - beats)``
+
+where ``open`` is 1 for an open cycle and ``beats`` is ARLEN + 1 of the AR
+issued in the cycle, or 0. An AR needs ``beats <= a``. A port of a throttled
+PU therefore issues at most ``4 + N x w`` beats in any ``w`` consecutive
+windows.
 
 The R, W and B channels, the vector core, the buffers, the link router and
 APB keep their rates, so a throttled work item takes its read data, writes
@@ -1477,41 +1523,69 @@ its results and retires at the normal rate. Throttling never changes a
 result, a read address, the number of reads or the order of weight-class
 beats. At ``N = 8`` a GEMM in the 8x128 shape runs its steps and its weight
 stream at half rate, because the two ports then supply 16 beats in every
-window, exactly the weights of 8 steps.
+window, exactly the weights of 8 steps. In the 32x32 shape a step takes 32
+weight bytes, so the allowance covers more than ``N`` steps and the step
+gate alone sets the rate.
 
-A write of THERM_DUTY takes effect in the next cycle. The field holds 1 to
-16, a write of 0 stores 1 and a write above 16 stores 16. The watchdog is not
-stretched by throttling, so a WATCHDOG value must allow for the throttled
-bounds of section 12.2.
+THERM_DUTY holds 1 to 16. Bits [4:0] of the written value are clamped, so a
+value of 0 stores 1 and a value of 17 to 31 stores 16, and the other bits are
+ignored. A write whose access phase is in cycle ``a`` sets the duty of the
+gate from cycle ``a + 3``. The watchdog is not stretched by throttling, and it
+runs from dispatch while a command waits in a PU queue, so WATCHDOG must
+cover the throttled bounds of section 12.2 of every command that can be
+queued ahead of a command on one of its PUs.
 
 14.4 Critical temperature
 -------------------------
 
 When the critical flag of PU ``p`` takes effect in cycle ``t``, the PU issues
-no step and no AR from cycle ``t`` on, and the work item running on it fails
-with code 0x08 unless it has already failed. A work item runs from the cycle
-in which it leaves the PU's queue to its finish event. A work item that
-leaves the queue while the flag is 1 fails at once and issues no read or
-write. The failed item drains its outstanding transactions as in section 10,
-and its command fails as in section 10 with ERR_CODE 0x08, bit ``p`` set in
-ERR_PU_MASK and ERR_ADDR 0. The error record holds code 0x08, the lowest PU
-that reported it, the command's opcode and sequence number, and address 0.
-An HBM or ECC error of the same item reported in the same cycle takes
-precedence. A GEMM item that completes UNSUPPORTED (section 8.6) does so
-whatever the flags, because it issues nothing. A forward-only item of a
-collective never fails for temperature, because the router is not gated.
+no step and no AR from cycle ``t`` on. An AR already issued stays valid until
+it is accepted (section 14.3).
+
+A work item is exposed to the flag from the cycle in which it leaves the
+PU's queue to the cycle in which its epilogue has handed its last result to
+the write port. Every step and every AR of the item have issued by then, so
+a flag that takes effect while only write bursts and B responses remain
+fails nothing. A work item that is exposed in a cycle in which the flag is in
+effect fails with code 0x08 unless it has already failed or been cancelled.
+A work item that leaves the queue while the flag is 1 therefore fails at
+once and issues no read and no write. An HBM or ECC error of the same item
+reported in the same cycle takes precedence.
+
+A work item cancelled by an abort (section 10) or by an engine reset
+(section 4.3) never fails for temperature. The flag only closes its gate, the
+command retires ABORTED after an abort and has no record after an engine
+reset, and no error record is pushed for the flag. The same holds when the
+cancel and the flag arrive in the same cycle.
+
+The failed item drains its outstanding transactions as in section 10, and
+its command fails as in section 10 with ERR_CODE 0x08, bit ``p`` set in
+ERR_PU_MASK and ERR_ADDR 0. The error record holds code 0x08, the PU, the
+command's opcode and sequence number, and address 0. When several PUs of one
+command report errors, the code, the address and the record's PU are those
+of the error that reaches the command processor first, with ties in one
+cycle going to the lowest PU, and ERR_PU_MASK shows every PU that reported
+one. The order of reports from different PUs is not specified, so neighbours
+that heat together can leave either error in the record. A GEMM item that
+completes UNSUPPORTED (section 8.6) does so whatever the flags, because it
+issues nothing. A forward-only item of a collective never fails for
+temperature, because the router is not gated. A member item of a collective
+that leaves the queue while the flag is 1 fails at once, runs its streams in
+poison mode and finishes as every failed member does (section 9).
 
 When PU ``p`` holds no work item, entering the critical level fails no
-command and logs no record. The event is then seen only in THERM_STATE_CRIT and
-IRQ_STATUS.THERMAL, and the next work item that reaches the PU while the flag
-is still 1 fails.
+command and logs no record. The event is then seen only in THERM_STATE_CRIT
+and IRQ_STATUS.THERMAL, and the next work item that reaches the PU while the
+flag is still 1 fails.
 
-A reading below CRIT.RELEASE clears the flag, and the PU issues again from
+A code below CRIT.RELEASE clears the flag, and the PU issues again from
 the next cycle under the throttle rule. The critical level never clears the
 error halt. To recover, software waits until THERM_STATE_CRIT shows no
-critical PU, pops the error log and writes CTRL.CLEAR_ERROR. Fetching then resumes at
-CMD_HEAD, and a command that reaches a PU whose flag is set again fails
-again. An engine reset neither clears nor waits for the flags.
+critical PU, pops the error log and writes CTRL.CLEAR_ERROR. Fetching then
+resumes at CMD_HEAD, and a command that reaches a PU whose flag is set again
+fails again. When the sensor of a critical PU has stopped, software can
+release the flag by writing a CRIT.SET of 1024 or more (section 14.2). An
+engine reset neither clears nor waits for the flags.
 
 14.5 Placement and collectives
 ------------------------------
@@ -1529,7 +1603,8 @@ shard of W, its scales and its residual from the memory of its PU and writes
 Y there, and the members, ROOT and SRC_PU of a collective are named by the
 command, each reading its own memory. Every work item is therefore pinned,
 and a throttled PU slows every command it takes part in. The distributor
-never holds dispatch for a throttled or critical PU.
+never holds dispatch for a throttled or critical PU. Throttle-aware
+placement is therefore not built, and it is listed in Known Issues.
 
 In a collective only the members' reads are gated. A router forwards and adds
 at full rate, so a throttled non-member costs nothing, while a throttled
