@@ -14,6 +14,7 @@ module gn_array
     // steps
     input  logic                                   step_valid_i,
     output logic                                   step_ready_o,
+    input  logic                                   open_i,
     input  step_ctl_t                              step_ctl_i,
     input  logic      [     4*Cfg.array_dim*8-1:0] w_i,
     input  logic      [       Cfg.array_dim*8-1:0] a_i,
@@ -110,7 +111,8 @@ module gn_array
 
   // The PEs hold one drain, so a capture waits until the last one has left.
   assign capture_ok = step_ctl_i.is_mode || !step_ctl_i.last || drain_state_q == DrainIdle;
-  assign step_ready_o = shrink_ok && capture_ok;
+  // closed cycles of the thermal gate take no step
+  assign step_ready_o = shrink_ok && capture_ok && open_i;
 
   // Hold loads while a swap is reading the shadow registers.
   assign stat_ready_o = gap_swap_q >= gap_t'(SwapClear) &&

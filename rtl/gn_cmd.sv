@@ -70,6 +70,7 @@ module gn_cmd
     output logic                        pu_clear_o,
 
     output logic        retire_o,
+    output gn_status_e  retire_status_o,
     output logic        retire_irq_o,
     output logic        error_o,
     output gn_err_rec_t error_rec_o,
@@ -326,6 +327,7 @@ module gn_cmd
   );
 
   assign retire_irq_o = head_entry.irq;
+  assign retire_status_o = head_entry.status;
 
   // ==========================================================================
   // In-flight table

@@ -39,6 +39,8 @@ module gn_ctl
     input  logic  [NumPu-1:0]       idle_i,
     output logic  [NumPu-1:0]       clear_o,
     input  perf_t [NumPu-1:0]       perf_i,
+    output gn_therm_cfg_t           therm_cfg_o,
+    input  gn_therm_state_t [NumPu-1:0] therm_state_i,
 
     output logic                       link_cfg_valid_o,
     output gn_link_cfg_t [NumPu-1:0]   link_cfg_o,
@@ -48,8 +50,7 @@ module gn_ctl
 
   localparam int unsigned OffsetBits = $clog2(Cfg.ring_bytes);
   localparam int unsigned RowBits = $clog2(Cfg.ring_bytes / (HostDataBits / 8));
-  localparam int unsigned Counters = 2 + 4 * NumPu;
-  localparam int unsigned PerfBits = $clog2(Counters);
+  localparam int unsigned PerfBits = PerfIndexBits;
   localparam int unsigned SemBits = $clog2(Cfg.num_sem);
   localparam int unsigned ErrBits = $clog2(Cfg.errlog_depth + 1);
   localparam int unsigned Causes = 5;
@@ -100,6 +101,24 @@ module gn_ctl
   logic        [           31:0]       ecc_corrected;
   logic        [Cfg.num_sem-1:0][31:0] sem;
   logic        [           31:0]       perf_data;
+  gn_therm_state_t [NumPu-1:0]         therm_state_q;
+  logic                                thermal_change;
+
+  // The tile outputs cross the die, so they are registered on arrival.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      therm_state_q <= '0;
+    end else begin
+      therm_state_q <= therm_state_i;
+    end
+  end
+
+  always_comb begin
+    thermal_change = 1'b0;
+    for (int pu = 0; pu < NumPu; pu++) begin
+      thermal_change |= therm_state_q[pu].change;
+    end
+  end
 
   gn_regs #(
       .Cfg  (Cfg),
@@ -148,7 +167,9 @@ module gn_ctl
       .err_oldest_i    (err_oldest),
       .ecc_corrected_i (ecc_corrected),
       .sem_i           (sem),
-      .perf_data_i     (perf_data)
+      .perf_data_i     (perf_data),
+      .therm_cfg_o     (therm_cfg_o),
+      .therm_state_i   (therm_state_q)
   );
 
   // ==========================================================================
@@ -207,6 +228,7 @@ module gn_ctl
   logic                        dist_idle;
   logic                        pu_clear;
   logic                        retire;
+  gn_status_e                  retire_status;
   logic                        retire_irq;
   logic                        error;
   gn_err_rec_t                 error_rec;
@@ -264,6 +286,7 @@ module gn_ctl
       .pu_idle_i         (idle_i),
       .pu_clear_o        (pu_clear),
       .retire_o          (retire),
+      .retire_status_o   (retire_status),
       .retire_irq_o      (retire_irq),
       .error_o           (error),
       .error_rec_o       (error_rec),
@@ -342,7 +365,7 @@ module gn_ctl
       .completion_i    (retire),
       .completion_irq_i(retire_irq),
       .error_i         (error),
-      .thermal_i       (1'b0),
+      .thermal_i       (thermal_change),
       .cpl_full_i      (cpl_full),
       .coal_count_i    (coal_count),
       .coal_timer_i    (coal_timer),
@@ -364,6 +387,7 @@ module gn_ctl
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .retire_i        (retire),
+      .retire_status_i (retire_status),
       .busy_i          (busy),
       .pu_i            (perf_i),
       .ring_corrected_i(ring_corrected),

@@ -24,6 +24,8 @@ module gn_dma_rd_port #(
     input  logic                                           rst_ni,
     input  logic                                           clear_i,
     input  logic                                           stop_i,
+    input  logic                                           open_next_i,
+    input  logic                                           throttle_next_i,
     input  logic              [                       1:0] burst_valid_i,
     output logic              [             SpaceBits-1:0] burst_space_o,
     input  burst_t            [                       1:0] burst_i,
@@ -119,10 +121,40 @@ module gn_dma_rd_port #(
   // ARs would come due together and leave the port idle later.
   logic [PaceBits-1:0] pace_q;
   logic                pace_ok;
+  logic                gate_ok;
 
   assign pace_ok   = pace_q <= PaceBeats;
   assign ar_free   = !ar_valid_q || rd_rsp_i.ar_ready;
-  assign queue_pop = queue_valid && ar_free && !stop_i && alloc_ready && pace_ok;
+  assign queue_pop = queue_valid && ar_free && !stop_i && alloc_ready && pace_ok && gate_ok;
+
+  // ==========================================================================
+  // Thermal read allowance
+  // ==========================================================================
+
+  // An AR popped now raises ARVALID in the next cycle, which is the cycle that
+  // the gate and the allowance apply to, so the register holds the allowance
+  // of the next cycle and the gate comes one cycle ahead.
+  localparam int unsigned AllowBits = $clog2(gn_pkg::ThermAllow + 1);
+  localparam logic [AllowBits-1:0] AllowFull = AllowBits'(gn_pkg::ThermAllow);
+
+  logic [AllowBits-1:0] allow_q;
+  logic [AllowBits:0]   allow_sum;
+  logic [AllowBits-1:0] pop_beats;
+
+  assign pop_beats = AllowBits'(queue_head.len) + 1'b1;
+  assign gate_ok   = open_next_i && pop_beats <= allow_q;
+  assign allow_sum = (AllowBits + 1)'(allow_q) + (AllowBits + 1)'(open_next_i)
+                     - (queue_pop ? (AllowBits + 1)'(pop_beats) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allow_q <= AllowFull;
+    end else if (clear_i || !throttle_next_i) begin
+      allow_q <= AllowFull;
+    end else begin
+      allow_q <= (allow_sum > (AllowBits + 1)'(AllowFull)) ? AllowFull : AllowBits'(allow_sum);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,7 +225,7 @@ module gn_dma_rd_port #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
-      .alloc_valid_i(queue_valid && ar_free && !stop_i && pace_ok),
+      .alloc_valid_i(queue_valid && ar_free && !stop_i && pace_ok && gate_ok),
       .alloc_ready_o(alloc_ready),
       .alloc_cls_i  (queue_head.cls),
       .alloc_res_i  (alloc_res),
@@ -433,6 +465,13 @@ module gn_dma_rd_port #(
 
   a_ar_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_stall |=> ar_valid_q);
+
+  a_ar_in_allowance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      queue_pop |-> open_next_i && pop_beats <= allow_q);
+
+  a_allowance_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) allow_q <= AllowFull);
 
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -9,8 +9,7 @@ module gn_perf
     parameter type     perf_t = gn_pu_perf_t,
 
     localparam int unsigned NumPu        = Cfg.num_pu,
-    localparam int unsigned Counters     = 2 + 4 * NumPu,
-    localparam int unsigned IdxBits      = $clog2(Counters),
+    localparam int unsigned IdxBits      = PerfIndexBits,
     localparam int unsigned RingLanes    = HostDataBits / 64,
     localparam int unsigned RingLaneBits = $clog2(RingLanes + 1)
 ) (
@@ -18,6 +17,7 @@ module gn_perf
     input logic rst_ni,
 
     input logic                     retire_i,
+    input gn_status_e               retire_status_i,
     input logic                     busy_i,
     input perf_t [       NumPu-1:0] pu_i,
     input logic  [RingLaneBits-1:0] ring_corrected_i,
@@ -32,13 +32,27 @@ module gn_perf
 
   localparam int unsigned MacPerStep = Cfg.array_dim * Cfg.array_dim;
   localparam int unsigned EccStepBits = $clog2(RingLanes + 96 * NumPu + 1);
+  localparam int unsigned BaseCount = 2 + 4 * NumPu;
+  localparam int unsigned PuCount = 4 * NumPu;
+  localparam int unsigned Counters = BaseCount + PerfBlockCount + PuCount;
+
+  // counter slots: base group, then 120 to 123, then 128 and up
+  function automatic int unsigned slot_of(input logic [IdxBits-1:0] index);
+    if (32'(index) < BaseCount) return 32'(index);
+    if (32'(index) < PerfPuBase) return BaseCount + 32'(index) - PerfBlockBase;
+    return BaseCount + PerfBlockCount + 32'(index) - PerfPuBase;
+  endfunction
 
   logic [   Counters-1:0][63:0] count_q;
   logic [   Counters-1:0][63:0] step;
   perf_t [      NumPu-1:0]       pu_q;
+  logic                         retire_q;
+  gn_status_e                   retire_status_q;
   logic [           31:0]       high_q;
   logic [           31:0]       ecc_q;
   logic [EccStepBits-1:0]       ecc_step;
+  logic                         any_throttle;
+  logic                         any_critical;
 
   // ==========================================================================
   // Increments
@@ -48,30 +62,50 @@ module gn_perf
   // tiles, which delays every PU count by one cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pu_q <= '0;
+      pu_q            <= '0;
+      retire_q        <= 1'b0;
+      retire_status_q <= StatusOk;
     end else begin
-      pu_q <= pu_i;
+      pu_q            <= pu_i;
+      retire_q        <= retire_i;
+      retire_status_q <= retire_status_i;
     end
   end
 
   always_comb begin
-    step = '0;
+    for (int counter = 0; counter < Counters; counter++) begin
+      step[counter] = '0;
+    end
     step[0] = 64'(retire_i);
     step[1] = 64'(busy_i);
     ecc_step = EccStepBits'(ring_corrected_i);
+    any_throttle = 1'b0;
+    any_critical = 1'b0;
     for (int pu = 0; pu < NumPu; pu++) begin
       step[2+4*pu] = 64'(pu_q[pu].busy);
       step[3+4*pu] = 64'(32'(pu_q[pu].rd_beat[0]) + 32'(pu_q[pu].rd_beat[1])) * BeatBytes;
-      step[4+4*pu] = 64'(pu_q[pu].wr_beat) * BeatBytes;
+      step[4+4*pu] = 64'(pu_q[pu].wr_bytes);
       step[5+4*pu] = pu_q[pu].step ? 64'(MacPerStep) : 64'd0;
+      step[BaseCount+PerfBlockCount+4*pu] = 64'(pu_q[pu].stall_weight);
+      step[BaseCount+PerfBlockCount+4*pu+1] = 64'(pu_q[pu].stall_result);
+      step[BaseCount+PerfBlockCount+4*pu+2] = 64'(pu_q[pu].throttle);
+      step[BaseCount+PerfBlockCount+4*pu+3] = 64'(pu_q[pu].item_done);
       ecc_step += EccStepBits'(pu_q[pu].ecc_corrected);
+      any_throttle |= pu_q[pu].throttle;
+      any_critical |= pu_q[pu].critical;
     end
+    step[BaseCount]   = 64'(retire_q && retire_status_q == StatusFailed);
+    step[BaseCount+1] = 64'(retire_q && retire_status_q == StatusAborted);
+    step[BaseCount+2] = 64'(any_throttle);
+    step[BaseCount+3] = 64'(any_critical);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      ecc_q   <= '0;
+      for (int counter = 0; counter < Counters; counter++) begin
+        count_q[counter] <= '0;
+      end
+      ecc_q <= '0;
     end else begin
       for (int counter = 0; counter < Counters; counter++) begin
         count_q[counter] <= count_q[counter] + step[counter];
@@ -84,15 +118,20 @@ module gn_perf
   // Register read with high-word latch
   // ==========================================================================
 
+  // one latch for every counter, as the register map states
+  logic [$clog2(Counters)-1:0] read_slot;
+
+  assign read_slot = ($clog2(Counters))'(slot_of(read_idx_i));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       high_q <= '0;
     end else if (read_i && !read_high_i) begin
-      high_q <= count_q[read_idx_i][63:32];
+      high_q <= count_q[read_slot][63:32];
     end
   end
 
-  assign read_data_o = read_high_i ? high_q : count_q[read_idx_i][31:0];
+  assign read_data_o = read_high_i ? high_q : count_q[read_slot][31:0];
   assign ecc_corrected_o = ecc_q;
 
   // ==========================================================================
@@ -100,8 +139,16 @@ module gn_perf
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_index_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> 32'(read_idx_i) < Counters);
+  a_index_mapped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> perf_mapped(read_idx_i, NumPu));
+
+  a_stalls_in_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (pu_q[0].stall_weight || pu_q[0].stall_result || pu_q[0].step) |-> pu_q[0].busy);
+
+  a_one_stall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(pu_q[0].stall_weight && pu_q[0].stall_result) && !(pu_q[0].step && pu_q[0].stall_weight));
 `endif
 
 endmodule

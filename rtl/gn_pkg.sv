@@ -309,6 +309,36 @@ package gn_pkg;
     logic [TempCodeBits-1:0] code;
   } gn_temp_t;
 
+  localparam int unsigned ThermSetBits  = 11;
+  localparam int unsigned ThermDutyBits = 5;
+  localparam int unsigned ThermWindow   = 16;
+  localparam int unsigned ThermAllow    = 4;
+
+  typedef struct packed {
+    logic [TempCodeBits-1:0] release_code;
+    logic [ThermSetBits-1:0] set_code;
+  } gn_therm_level_t;
+
+  typedef struct packed {
+    gn_therm_level_t          warn;
+    gn_therm_level_t          throttle;
+    gn_therm_level_t          critical;
+    logic [ThermDutyBits-1:0] duty;
+  } gn_therm_cfg_t;
+
+  typedef struct packed {
+    logic warn;
+    logic throttle;
+    logic critical;
+  } gn_therm_flags_t;
+
+  typedef struct packed {
+    gn_therm_flags_t         flags;
+    logic                    change;
+    logic                    seen;
+    logic [TempCodeBits-1:0] code;
+  } gn_therm_state_t;
+
   // ==========================================================================
   // Link flits and router roles (credit flow, one credit per flit)
   // ==========================================================================
@@ -617,8 +647,13 @@ package gn_pkg;
   typedef struct packed {
     logic       busy;
     logic [1:0] rd_beat;
-    logic       wr_beat;
+    logic [6:0] wr_bytes;
     logic       step;
+    logic       stall_weight;
+    logic       stall_result;
+    logic       item_done;
+    logic       throttle;
+    logic       critical;
     logic [6:0] ecc_corrected;
   } gn_pu_perf_t;
 
@@ -722,11 +757,19 @@ package gn_pkg;
   localparam logic [ApbAddrBits-1:0] RegErrRec2      = 16'h0088;
   localparam logic [ApbAddrBits-1:0] RegErrRec3      = 16'h008C;
   localparam logic [ApbAddrBits-1:0] RegEccCorrected = 16'h0090;
+  localparam logic [ApbAddrBits-1:0] RegThermWarn    = 16'h00A0;
+  localparam logic [ApbAddrBits-1:0] RegThermThrot   = 16'h00A4;
+  localparam logic [ApbAddrBits-1:0] RegThermCrit    = 16'h00A8;
+  localparam logic [ApbAddrBits-1:0] RegThermDuty    = 16'h00AC;
+  localparam logic [ApbAddrBits-1:0] RegThermWarnSt  = 16'h00B0;
+  localparam logic [ApbAddrBits-1:0] RegThermThrotSt = 16'h00B4;
+  localparam logic [ApbAddrBits-1:0] RegThermCritSt  = 16'h00B8;
+  localparam logic [ApbAddrBits-1:0] RegThermCode    = 16'h00C0;
   localparam logic [ApbAddrBits-1:0] RegSemBase      = 16'h0100;
   localparam logic [ApbAddrBits-1:0] RegPerfBase     = 16'h0400;
 
   localparam logic [31:0] GnIdValue      = 32'h474E_4D50;
-  localparam logic [31:0] GnVersionValue = 32'h0001_0000;
+  localparam logic [31:0] GnVersionValue = 32'h0001_0100;
 
   // control register bits
   localparam int unsigned CtrlEnable     = 0;
@@ -750,6 +793,23 @@ package gn_pkg;
   // ==========================================================================
   // Helpers
   // ==========================================================================
+
+  // sparse counter numbering: 0 to 1 + 4P, 120 to 123, 128 to 127 + 4P
+  localparam int unsigned PerfIndexBits = 8;
+  localparam int unsigned PerfBlockBase = 120;
+  localparam int unsigned PerfBlockCount = 4;
+  localparam int unsigned PerfPuBase = 128;
+
+  function automatic int unsigned perf_index_end(input int unsigned num_pu);
+    return PerfPuBase + 4 * num_pu;
+  endfunction
+
+  function automatic logic perf_mapped(input logic [PerfIndexBits-1:0] index,
+                                       input int unsigned num_pu);
+    return (32'(index) < 2 + 4 * num_pu)
+        || (32'(index) >= PerfBlockBase && 32'(index) < PerfBlockBase + PerfBlockCount)
+        || (32'(index) >= PerfPuBase && 32'(index) < PerfPuBase + 4 * num_pu);
+  endfunction
 
   function automatic int unsigned shape_rows(input int unsigned dim, input gn_shape_e shape);
     case (shape)

@@ -36,6 +36,12 @@ module gn_pu
     input  wr_rsp_t        hbm_wr_rsp_i,
     output perf_t          perf_o,
 
+    input logic            therm_open_i,
+    input logic            therm_open_next_i,
+    input logic            therm_throttle_next_i,
+    input logic            therm_critical_i,
+    input logic            therm_throttle_i,
+
     output logic          [               1:0] link_src_valid_o,
     input  logic          [               1:0] link_src_ready_i,
     output gn_link_flit_t [               1:0] link_src_flit_o,
@@ -136,6 +142,7 @@ module gn_pu
   gn_wr_piece_t                                        wr_piece;
   logic                                                seq_busy;
   logic                                                perf_step;
+  logic                                                wait_weight;
 
   logic         [   WfifoRows-1:0]                     wf_row_valid;
   logic                                                wf_rd_valid;
@@ -242,6 +249,8 @@ module gn_pu
       .evt_o            (evt_o),
       .busy_o           (seq_busy),
       .perf_step_o      (perf_step),
+      .wait_weight_o    (wait_weight),
+      .thermal_i        (therm_critical_i),
       .desc_valid_o     (desc_valid),
       .desc_ready_i     (desc_ready),
       .desc_o           (desc),
@@ -334,6 +343,8 @@ module gn_pu
       .rst_ni            (rst_ni),
       .clear_i           (dma_clear),
       .abort_i           (abort),
+      .open_next_i       (therm_open_next_i),
+      .throttle_next_i   (therm_throttle_next_i),
       .desc_valid_i      (desc_valid),
       .desc_ready_o      (desc_ready),
       .desc_i            (desc),
@@ -489,6 +500,7 @@ module gn_pu
       .rst_ni      (rst_ni),
       .step_valid_i(step_valid),
       .step_ready_o(step_ready),
+      .open_i      (therm_open_i),
       .step_ctl_i  (step_ctl),
       .w_i         (step_w),
       .a_i         (step_a),
@@ -571,11 +583,27 @@ module gn_pu
 
   assign idle_o = count_q == '0 && !seq_busy && drained;
 
+  // strobed bytes of the accepted W beat, registered once
+  logic [6:0] wr_bytes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_bytes_q <= '0;
+    end else begin
+      wr_bytes_q <= perf_wr_beat ? 7'($countones(hbm_wr_req_o.w.strb)) : 7'd0;
+    end
+  end
+
   assign perf_o = '{
           busy: seq_busy,
           rd_beat: perf_rd_beat,
-          wr_beat: perf_wr_beat,
+          wr_bytes: wr_bytes_q,
           step: perf_step,
+          stall_weight: seq_busy && therm_open_i && wait_weight,
+          stall_result: seq_busy && therm_open_i && step_valid && !step_ready,
+          item_done: evt_valid_o && !evt_o.error && !evt_o.unsupported && !evt_o.cancelled,
+          throttle: therm_throttle_i,
+          critical: therm_critical_i,
           ecc_corrected: 7'(ab_corrected) + 7'(acc_corrected) + 7'(wf_rdata_single)
       };
 
@@ -593,6 +621,14 @@ module gn_pu
 
   a_clear_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> idle_o);
+
+  a_step_in_open_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) perf_step |-> therm_open_i);
+
+  a_no_ar_raised_when_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (hbm_rd_req_o[0].ar_valid && !$past(hbm_rd_req_o[0].ar_valid && !hbm_rd_rsp_i[0].ar_ready))
+      |-> therm_open_i);
 `endif
 
 endmodule

@@ -26,6 +26,8 @@ module gn_pu_tile
     output gn_hbm_wr_req_t        hbm_wr_req_o,
     input  gn_hbm_wr_rsp_t        hbm_wr_rsp_i,
     input  gn_temp_t              temp_i,
+    input  gn_therm_cfg_t         therm_cfg_i,
+    output gn_therm_state_t       therm_state_o,
     output gn_pu_perf_t           perf_o
 );
 
@@ -37,6 +39,10 @@ module gn_pu_tile
   gn_link_flit_t [1:0] link_src_flit;
   logic          [1:0] link_sink_ready;
   logic                coll_active;
+  logic                therm_open;
+  logic                therm_open_next;
+  logic                therm_throttle_next;
+  logic                therm_critical;
 
   gn_pu #(
       .Cfg     (Cfg),
@@ -65,6 +71,12 @@ module gn_pu_tile
       .hbm_wr_rsp_i(hbm_wr_rsp_i),
       .perf_o      (perf_o),
 
+      .therm_open_i         (therm_open),
+      .therm_open_next_i    (therm_open_next),
+      .therm_throttle_next_i(therm_throttle_next),
+      .therm_critical_i     (therm_critical),
+      .therm_throttle_i     (therm_state_o.flags.throttle),
+
       .link_src_valid_o  (link_src_valid),
       .link_src_ready_i  ('0),
       .link_src_flit_o   (link_src_flit),
@@ -83,9 +95,18 @@ module gn_pu_tile
   // Thermal sensor
   // ==========================================================================
 
-  // the thermal governor is not built in this release
-  logic unused_temp;
-  assign unused_temp = ^temp_i;
+  // reset by rst_ni only, a temperature outlives an engine reset
+  gn_thermal u_thermal (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .temp_i         (temp_i),
+      .cfg_i          (therm_cfg_i),
+      .state_o        (therm_state_o),
+      .open_o         (therm_open),
+      .open_next_o    (therm_open_next),
+      .throttle_next_o(therm_throttle_next),
+      .critical_o     (therm_critical)
+  );
 
   // ==========================================================================
   // Assertions

@@ -10,8 +10,7 @@ module gn_regs
     parameter type     rsp_t = gn_apb_rsp_t,
 
     localparam int unsigned NumPu    = Cfg.num_pu,
-    localparam int unsigned Counters = 2 + 4 * NumPu,
-    localparam int unsigned PerfBits = $clog2(Counters),
+    localparam int unsigned PerfBits = PerfIndexBits,
     localparam int unsigned SemBits  = $clog2(Cfg.num_sem),
     localparam int unsigned ErrBits  = $clog2(Cfg.errlog_depth + 1),
     localparam int unsigned Causes   = 5
@@ -47,6 +46,7 @@ module gn_regs
     output logic                perf_read_o,
     output logic [PerfBits-1:0] perf_idx_o,
     output logic                perf_high_o,
+    output gn_therm_cfg_t       therm_cfg_o,
 
     input logic                                busy_i,
     input logic                                err_halt_i,
@@ -61,14 +61,17 @@ module gn_regs
     input gn_err_rec_t                         err_oldest_i,
     input logic        [           31:0]       ecc_corrected_i,
     input logic        [Cfg.num_sem-1:0][31:0] sem_i,
-    input logic        [           31:0]       perf_data_i
+    input logic        [           31:0]       perf_data_i,
+    input gn_therm_state_t [NumPu-1:0]         therm_state_i
 );
 
   localparam logic [31:0] ConfigValue = {
     8'(Cfg.mesh_width), 8'(Cfg.vec_lanes), 8'(Cfg.array_dim), 8'(Cfg.num_pu)
   };
   localparam logic [ApbAddrBits-1:0] SemEnd = RegSemBase + ApbAddrBits'(4 * Cfg.num_sem);
-  localparam logic [ApbAddrBits-1:0] PerfEnd = RegPerfBase + ApbAddrBits'(8 * Counters);
+  localparam logic [ApbAddrBits-1:0] PerfEnd = RegPerfBase + ApbAddrBits'(8 * perf_index_end(NumPu));
+  localparam logic [ApbAddrBits-1:0] CodeEnd = RegThermCode + ApbAddrBits'(4 * NumPu);
+  localparam logic [31:0] ThermLevelMask = 32'h03FF_07FF;
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
                                         input logic [3:0] strb);
@@ -90,6 +93,8 @@ module gn_regs
   logic [            3:0] strb;
   logic                   is_sem;
   logic                   is_perf;
+  logic                   is_code;
+  logic [$clog2(NumPu)-1:0] code_pu;
 
   assign setup   = apb_req_i.psel && !apb_req_i.penable;
   assign write   = apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite;
@@ -97,7 +102,10 @@ module gn_regs
   assign wdata   = apb_req_i.pwdata;
   assign strb    = apb_req_i.pstrb;
   assign is_sem  = (addr >= RegSemBase) && (addr < SemEnd) && (addr[1:0] == 2'b00);
-  assign is_perf = (addr >= RegPerfBase) && (addr < PerfEnd) && (addr[1:0] == 2'b00);
+  assign is_perf = (addr >= RegPerfBase) && (addr < PerfEnd) && (addr[1:0] == 2'b00)
+                   && perf_mapped(PerfBits'((addr - RegPerfBase) >> 3), NumPu);
+  assign is_code = (addr >= RegThermCode) && (addr < CodeEnd) && (addr[1:0] == 2'b00);
+  assign code_pu = ($clog2(NumPu))'((addr - RegThermCode) >> 2);
 
   // ==========================================================================
   // Writable registers
@@ -117,6 +125,14 @@ module gn_regs
   logic [31:0] coal_count_q;
   logic [31:0] coal_timer_q;
   logic [31:0] watchdog_q;
+  logic [31:0] therm_warn_q;
+  logic [31:0] therm_throt_q;
+  logic [31:0] therm_crit_q;
+  logic [ThermDutyBits-1:0] therm_duty_q;
+  logic [31:0] duty_written;
+
+  // clamp of bits [4:0] of the written duty to 1 to 16
+  assign duty_written = merge(32'(therm_duty_q), wdata, strb);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,6 +150,10 @@ module gn_regs
       coal_count_q <= 32'd1;
       coal_timer_q <= '0;
       watchdog_q   <= '0;
+      therm_warn_q  <= 32'h01E0_01F4;
+      therm_throt_q <= 32'h0208_021C;
+      therm_crit_q  <= 32'h0230_0244;
+      therm_duty_q  <= ThermDutyBits'(8);
     end else if (write) begin
       case (addr)
         RegCtrl:         ctrl_q <= merge(ctrl_q, wdata, strb) & 32'h3;
@@ -150,6 +170,18 @@ module gn_regs
         RegIrqCoalCount: coal_count_q <= merge(coal_count_q, wdata, strb);
         RegIrqCoalTimer: coal_timer_q <= merge(coal_timer_q, wdata, strb);
         RegWatchdog:     watchdog_q <= merge(watchdog_q, wdata, strb);
+        RegThermWarn:    therm_warn_q <= merge(therm_warn_q, wdata, strb) & ThermLevelMask;
+        RegThermThrot:   therm_throt_q <= merge(therm_throt_q, wdata, strb) & ThermLevelMask;
+        RegThermCrit:    therm_crit_q <= merge(therm_crit_q, wdata, strb) & ThermLevelMask;
+        RegThermDuty: begin
+          if (duty_written[4:0] == 5'd0) begin
+            therm_duty_q <= ThermDutyBits'(1);
+          end else if (duty_written[4:0] > 5'(ThermWindow)) begin
+            therm_duty_q <= ThermDutyBits'(ThermWindow);
+          end else begin
+            therm_duty_q <= duty_written[4:0];
+          end
+        end
         default:         ;
       endcase
     end
@@ -172,6 +204,19 @@ module gn_regs
   assign coal_timer_o = coal_timer_q;
   assign watchdog_o = watchdog_q;
 
+  assign therm_cfg_o.warn.release_code = therm_warn_q[16+:TempCodeBits];
+  assign therm_cfg_o.warn.set_code = therm_warn_q[ThermSetBits-1:0];
+  assign therm_cfg_o.throttle.release_code = therm_throt_q[16+:TempCodeBits];
+  assign therm_cfg_o.throttle.set_code = therm_throt_q[ThermSetBits-1:0];
+  assign therm_cfg_o.critical.release_code = therm_crit_q[16+:TempCodeBits];
+  assign therm_cfg_o.critical.set_code = therm_crit_q[ThermSetBits-1:0];
+  assign therm_cfg_o.duty = therm_duty_q;
+
+  // bits outside the fields are masked to zero on write
+  logic unused_therm;
+  assign unused_therm = ^{therm_warn_q[31:26], therm_warn_q[15:11], therm_throt_q[31:26],
+                          therm_throt_q[15:11], therm_crit_q[31:26], therm_crit_q[15:11]};
+
   assign irq_clear_o = write && addr == RegIrqStatus;
   assign irq_clear_bits_o = Causes'(merge('0, wdata, strb));
   assign err_pop_o = write && addr == RegErrPop;
@@ -189,6 +234,20 @@ module gn_regs
 
   logic [31:0] rdata;
   logic        mapped;
+  logic [31:0] state_warn;
+  logic [31:0] state_throt;
+  logic [31:0] state_crit;
+
+  always_comb begin
+    state_warn  = '0;
+    state_throt = '0;
+    state_crit  = '0;
+    for (int pu = 0; pu < NumPu; pu++) begin
+      state_warn[pu]  = therm_state_i[pu].flags.warn;
+      state_throt[pu] = therm_state_i[pu].flags.throttle;
+      state_crit[pu]  = therm_state_i[pu].flags.critical;
+    end
+  end
   logic [31:0] rdata_q;
   logic        slverr_q;
 
@@ -225,8 +284,17 @@ module gn_regs
       RegErrRec2:      rdata = err_oldest_i.addr[31:0];
       RegErrRec3:      rdata = err_oldest_i.addr[63:32];
       RegEccCorrected: rdata = ecc_corrected_i;
+      RegThermWarn:    rdata = therm_warn_q;
+      RegThermThrot:   rdata = therm_throt_q;
+      RegThermCrit:    rdata = therm_crit_q;
+      RegThermDuty:    rdata = 32'(therm_duty_q);
+      RegThermWarnSt:  rdata = state_warn;
+      RegThermThrotSt: rdata = state_throt;
+      RegThermCritSt:  rdata = state_crit;
       default: begin
-        if (is_sem) begin
+        if (is_code) begin
+          rdata = {therm_state_i[code_pu].seen, 21'd0, therm_state_i[code_pu].code};
+        end else if (is_sem) begin
           rdata = sem_i[sem_idx_o];
         end else if (is_perf) begin
           rdata = perf_data_i;
@@ -257,7 +325,7 @@ module gn_regs
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{apb_req_i.pprot, err_oldest_i.rsvd};
+  assign unused_inputs = ^{apb_req_i.pprot, err_oldest_i.rsvd, duty_written[31:5]};
 
   // ==========================================================================
   // Assertions
@@ -269,6 +337,14 @@ module gn_regs
       apb_req_i.psel && apb_req_i.penable |-> $past(
       apb_req_i.psel
   ));
+
+  a_duty_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      therm_duty_q >= ThermDutyBits'(1) && therm_duty_q <= ThermDutyBits'(ThermWindow));
+
+  a_perf_read_mapped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      perf_read_o |-> perf_mapped(perf_idx_o, NumPu));
 
   a_stable_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -35,6 +35,7 @@ module gn_seq_ctl
     input  logic               res_done_i,
     input  logic               wr_done_i,
     input  logic               err_valid_i,
+    input  logic               thermal_i,
     input  gn_err_e            err_code_i,
     input  gn_laddr_t          err_addr_i,
     output logic               abort_o,
@@ -208,6 +209,7 @@ module gn_seq_ctl
   // ==========================================================================
 
   logic stop_request;
+  logic thermal_fail;
   logic cancel_hit;
   logic taken_cancel;
   logic last_desc;
@@ -217,7 +219,10 @@ module gn_seq_ctl
 
   // a cancel in the cycle the queue head is taken applies to that item
   assign taken_cancel = cancel_i && seq_at_or_after(work_i.seq, cancel_seq_i);
-  assign stop_request = err_valid_i || ecc_error_i || cancel_hit;
+  // The critical flag fails an item only up to its last result and never a
+  // cancelled one, also when the cancel comes in the same cycle.
+  assign thermal_fail = thermal_i && !cancel_hit && state_q inside {StDesc, StLoad, StRun};
+  assign stop_request = err_valid_i || ecc_error_i || cancel_hit || thermal_fail;
   assign desc_fire    = desc_valid_o && desc_ready_i;
 
   always_comb begin
@@ -262,9 +267,10 @@ module gn_seq_ctl
       end
       if (state_q inside {StDesc, StLoad, StRun, StWrite} && stop_request && !failed_q
           && !cancelled_q) begin
-        failed_q   <= err_valid_i || ecc_error_i;
-        cancelled_q <= !(err_valid_i || ecc_error_i);
-        err_code_q <= err_valid_i ? err_code_i : (ecc_error_i ? ErrEccUncorr : ErrNone);
+        failed_q   <= err_valid_i || ecc_error_i || thermal_fail;
+        cancelled_q <= !(err_valid_i || ecc_error_i || thermal_fail);
+        err_code_q <= err_valid_i ? err_code_i : (ecc_error_i ? ErrEccUncorr
+                      : (thermal_fail ? ErrThermalCrit : ErrNone));
         err_addr_q <= err_valid_i ? err_addr_i : '0;
         state_q    <= StStop;
       end else begin

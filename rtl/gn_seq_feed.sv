@@ -19,6 +19,7 @@ module gn_seq_feed
     input  gn_seq_job_t                                               job_i,
     input  logic                                                      slot_free_i,
     output logic                                                      busy_o,
+    output logic                                                      wait_weight_o,
     output logic                                                      done_o,
     output logic                                                      ecc_error_o,
     input  logic         [           WfifoRows-1:0]                   wf_row_valid_i,
@@ -554,6 +555,10 @@ module gn_seq_feed
   end
 
   assign done_o = active_q && !read_active_q && !pending_q && !entry_valid;
+
+  // activations present while the next weight rows are missing from the FIFO
+  assign wait_weight_o = active_q && read_active_q && !rows_ready && !entry_valid && !pending_q
+                         && (job_i.is_mode ? stat_done_q : (|block_valid_q));
   assign busy_o = active_q || load_tag_valid || pending_q || load_held_q || read_held_q
                   || step_held_q || stat_held_q;
 

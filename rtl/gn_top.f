@@ -34,6 +34,7 @@ rtl/gn_seq_epi.sv
 rtl/gn_seq_ctl.sv
 rtl/gn_seq.sv
 rtl/gn_pu.sv
+rtl/gn_thermal.sv
 rtl/gn_pu_tile.sv
 rtl/gn_cmd_pkg.sv
 rtl/gn_ring.sv

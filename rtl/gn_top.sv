@@ -58,6 +58,8 @@ module gn_top
   logic        [NumPu-1:0]       idle;
   logic        [NumPu-1:0]       clear;
   gn_pu_perf_t [NumPu-1:0]       perf;
+  gn_therm_cfg_t                 therm_cfg;
+  gn_therm_state_t [NumPu-1:0]   therm_state;
   logic                          link_cfg_valid;
   gn_link_cfg_t [NumPu-1:0]      link_cfg;
 
@@ -91,6 +93,8 @@ module gn_top
       .idle_i      (idle),
       .clear_o     (clear),
       .perf_i      (perf),
+      .therm_cfg_o (therm_cfg),
+      .therm_state_i(therm_state),
 
       .link_cfg_valid_o(link_cfg_valid),
       .link_cfg_o      (link_cfg),
@@ -137,6 +141,8 @@ module gn_top
         .hbm_wr_req_o(hbm_wr_req_o[pu]),
         .hbm_wr_rsp_i(hbm_wr_rsp_i[pu]),
         .temp_i      (temp_i[pu]),
+        .therm_cfg_i  (therm_cfg),
+        .therm_state_o(therm_state[pu]),
         .perf_o      (perf[pu])
     );
   end

@@ -647,6 +647,10 @@ void Harness::observe_read_port(unsigned index) {
       fail("read port " + std::to_string(index) + " AR dropped or changed while waiting");
     }
   }
+  // an AR is issued in the cycle in which its ARVALID rises
+  if (ar_valid && !port.last_ar_pending) {
+    port.ar_raised = cycle_;
+  }
   port.last_ar_pending = ar_valid && !ar_ready;
   for (unsigned offset = 0; offset < rd_.req_width; offset += 64) {
     const unsigned chunk = std::min(64u, rd_.req_width - offset);
@@ -690,7 +694,7 @@ void Harness::observe_read_port(unsigned index) {
     burst.ready_cycle += delay;
     ++port.accepted;
     if (log_reads) {
-      ar_log[index].push_back(ArEvent{cycle_, burst.beats});
+      ar_log[index].push_back(ArEvent{port.ar_raised, burst.beats});
     }
     burst.data = memory[port.pu].read_block(address, uint64_t{burst.beats} * kBeatBytes);
     for (unsigned beat = 0; beat < burst.beats; ++beat) {

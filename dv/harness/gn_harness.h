@@ -90,6 +90,7 @@ struct ReadPort {
   unsigned              weight_stall_cycles = 0;
   Bits                  last_req;
   bool                  last_ar_pending     = false;
+  uint64_t              ar_raised           = 0;
   bool                  r_held              = false;
   uint64_t              held_addr           = 0;
   unsigned              held_beat           = 0;

@@ -33,6 +33,9 @@ uint8_t next_flags(uint8_t flags, unsigned code, const ThermalRegs& regs) {
   uint8_t            result    = 0;
   for (unsigned level = 0; level < 3; ++level) {
     const bool held = (flags & bits[level]) != 0 && code >= levels[level].release;
+    if (levels[level].set >= kLevelDisabled) {
+      continue;
+    }
     if (code >= levels[level].set || held) {
       result |= bits[level];
     }
@@ -80,12 +83,12 @@ void ThermalModel::write_regs(uint64_t cycle, const ThermalRegs& regs) {
   stale_ = true;
 }
 
-// A reading in cycle t meets the thresholds of cycle t + 1, which hold every
-// write whose access phase was in cycle t or earlier.
+// A reading in cycle t meets every write whose access phase was in cycle
+// t - 1 or earlier.
 const ThermalRegs& ThermalModel::regs_at(uint64_t cycle) const {
   const ThermalRegs* regs = &writes_.front().regs;
   for (const RegWrite& write : writes_) {
-    if (write.cycle <= cycle) {
+    if (write.cycle + kThresholdDelay <= cycle) {
       regs = &write.regs;
     }
   }
@@ -104,13 +107,14 @@ void ThermalModel::rebuild() const {
       events.push_back(std::max(step.cycle, origin_));
     }
     for (const RegWrite& write : writes_) {
-      events.push_back(std::max(write.cycle, origin_));
+      events.push_back(std::max(write.cycle + kThresholdDelay, origin_));
     }
     std::sort(events.begin(), events.end());
     events.erase(std::unique(events.begin(), events.end()), events.end());
 
-    // Readings of one constant code under constant thresholds give the same
-    // flags after the first, so one evaluation per event is exact.
+    // The rule is applied to the held code in every cycle, and one constant
+    // code under constant thresholds gives the same flags after the first
+    // cycle, so one evaluation per event is exact.
     Effect state = out.front();
     for (uint64_t event : events) {
       bool     valid = true;
@@ -122,7 +126,10 @@ void ThermalModel::rebuild() const {
         }
       }
       if (!valid) {
-        continue;
+        if (!state.seen) {
+          continue;
+        }
+        code = state.code;
       }
       Effect next = state;
       next.flags  = next_flags(state.flags, code, regs_at(event));
@@ -245,7 +252,7 @@ unsigned ThermalModel::phase(uint64_t cycle) const {
   return static_cast<unsigned>((cycle - origin_) % kThermalWindow);
 }
 
-// A duty write takes effect in the cycle after its access phase.
+// A duty write takes effect three cycles after its access phase.
 uint32_t ThermalModel::throttle_duty(uint16_t pu_mask, uint64_t from, uint64_t to) const {
   bool throttled = false;
   for (unsigned pu = 0; pu < num_pu_; ++pu) {
@@ -256,9 +263,14 @@ uint32_t ThermalModel::throttle_duty(uint16_t pu_mask, uint64_t from, uint64_t t
   if (!throttled) {
     return 0;
   }
-  uint32_t lowest = regs_at(from == 0 ? 0 : from - 1).duty;
+  uint32_t lowest = writes_.front().regs.duty;
   for (const RegWrite& write : writes_) {
-    if (write.cycle + 1 > from && write.cycle + 1 < to) {
+    if (write.cycle + kDutyDelay <= from) {
+      lowest = write.regs.duty;
+    }
+  }
+  for (const RegWrite& write : writes_) {
+    if (write.cycle + kDutyDelay > from && write.cycle + kDutyDelay < to) {
       lowest = std::min(lowest, write.regs.duty);
     }
   }

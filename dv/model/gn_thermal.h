@@ -17,6 +17,11 @@ namespace gn {
 // ============================================================================
 
 constexpr unsigned kThermalLatency = 3;
+// a register write with its access phase in cycle a meets the held code from
+// cycle a + 2, so it changes a flag from a + 4, and a duty write acts from a + 3
+constexpr unsigned kThresholdDelay  = 1;
+constexpr unsigned kDutyDelay       = 3;
+constexpr uint32_t kLevelDisabled   = 1024;
 constexpr unsigned kThermalWindow  = 16;
 constexpr unsigned kReadAllowance  = 4;
 
@@ -59,7 +64,7 @@ enum ThermalFlag : uint8_t {
   kFlagCritical = 4,
 };
 
-// hysteresis rule of one reading on all three flags
+// hysteresis rule of the held code on all three flags
 uint8_t next_flags(uint8_t flags, unsigned code, const ThermalRegs& regs);
 
 // whether the issue gate is open in a cycle of the given window phase
@@ -104,7 +109,7 @@ class ThermalModel {
   // first cycle at or after from with the flag in effect, or UINT64_MAX
   uint64_t first_with(unsigned pu, uint8_t flag, uint64_t from) const;
 
-  // window phase of a cycle
+  // window phase of a cycle, for a design whose phase is 0 after reset
   unsigned phase(uint64_t cycle) const;
 
   // lowest duty in effect in [from, to) while some PU of the mask is throttled, 0 if none is

@@ -203,16 +203,52 @@ void check_timeline() {
         "cycles in which a flag changes");
   check(model.throttle_duty(1, 0, 900) == 0 && model.throttle_duty(1, 900, 1100) == 8, "duty seen by a command");
 
-  // a threshold write meets the reading of its own cycle
+  // a threshold write acts on the held code four cycles after its access phase
   model.drive(0, 3000, true, 525);
   ThermalRegs lower;
   lower.throttle = {520, 510};
   lower.duty     = 3;
   model.write_regs(3100, lower);
-  check(model.flags_at(0, 3102) == kFlagWarn && model.flags_at(0, 3103) == (kFlagWarn | kFlagThrottle),
-        "a lower SET applies to the reading of the write cycle");
+  check(model.flags_at(0, 3103) == kFlagWarn && model.flags_at(0, 3104) == (kFlagWarn | kFlagThrottle),
+        "a lower SET applies to the held code from the fourth cycle");
   check(model.throttle_duty(1, 3050, 3200) == 3, "the lowest duty in effect");
-  check(model.first_with(0, kFlagThrottle, 2100) == 3103, "first throttled cycle");
+  check(model.first_with(0, kFlagThrottle, 2100) == 3104, "first throttled cycle");
+
+  // a reading meets the writes of earlier cycles only
+  ThermalModel same(1, 300);
+  same.power_on_reset(0);
+  same.write_regs(199, lower);
+  same.drive(0, 200, true, 525);
+  check(same.flags_at(0, 203) == (kFlagWarn | kFlagThrottle), "a write one cycle before the reading applies to it");
+  ThermalModel late(1, 300);
+  late.power_on_reset(0);
+  late.drive(0, 200, true, 525);
+  late.write_regs(200, lower);
+  check(late.flags_at(0, 203) == kFlagWarn && late.flags_at(0, 204) == (kFlagWarn | kFlagThrottle),
+        "a write in the reading's cycle applies to the held code a cycle later");
+
+  // a SET of 1024 or more clears a set flag, and a threshold write acts without readings
+  ThermalModel stuck(1, 300);
+  stuck.power_on_reset(0);
+  stuck.drive(0, 100, true, 600);
+  stuck.drive(0, 101, false, 0);
+  ThermalRegs off;
+  off.critical = {2047, 560};
+  stuck.write_regs(500, off);
+  check(stuck.flags_at(0, 503) & kFlagCritical, "critical held by a silent sensor");
+  check((stuck.flags_at(0, 504) & kFlagCritical) == 0 && (stuck.flags_at(0, 504) & kFlagThrottle),
+        "a disabled critical level releases the silent sensor's flag");
+  ThermalModel disable(1, 300);
+  disable.power_on_reset(0);
+  disable.drive(0, 100, true, 530);
+  ThermalRegs warm;
+  warm.throttle = {520, 510};
+  disable.write_regs(50, warm);
+  ThermalRegs gone;
+  gone.throttle = {2047, 520};
+  disable.write_regs(400, gone);
+  check((disable.flags_at(0, 403) & kFlagThrottle) && (disable.flags_at(0, 404) & kFlagThrottle) == 0,
+        "a SET of 1024 or more leaves the level with the code above RELEASE");
 
   // readings inside the reset are ignored
   ThermalModel early(1, 300);

@@ -127,10 +127,11 @@ void test_registers(Bench& b) {
 // ============================================================================
 
 void test_gemv_int8_os(Bench& b) {
-  // The thermal governor is not built, so a sensor ramp must change nothing.
+  // Cool readings below every warn level, changing and pausing, leave the
+  // result and the unthrottled bound alone.
   const uint64_t now = b.hw.cycle();
-  b.hw.temp_script[0] = {{now + 100, true, 600}, {now + 400, true, 900}, {now + 700, false, 0}, {now + 900, true, 350}};
-  b.hw.temp_script[1] = {{now + 50, true, 1000}};
+  b.hw.temp_script[0] = {{now + 100, true, 420}, {now + 400, true, 470}, {now + 700, false, 0}, {now + 900, true, 350}};
+  b.hw.temp_script[1] = {{now + 50, true, 479}};
   b.single(b.sb.gemm(spec(1, 300, 72, kInt8, kOutFp32), 0x100));
 }
 

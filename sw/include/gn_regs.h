@@ -16,7 +16,7 @@ extern "C" {
  * ============================================================================ */
 
 #define GN_ID_VALUE               0x474E4D50u
-#define GN_VERSION_VALUE          0x00010000u
+#define GN_VERSION_VALUE          0x00010100u
 
 /* ============================================================================
  * Register offsets (APB byte offsets)

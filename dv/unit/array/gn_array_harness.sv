@@ -60,6 +60,7 @@ module gn_array_harness
       .rst_ni      (rst_ni),
       .step_valid_i(step_valid_i),
       .step_ready_o(step_ready_o),
+      .open_i      (1'b1),
       .step_ctl_i  (step_ctl),
       .w_i         (w_i),
       .a_i         (a_i),

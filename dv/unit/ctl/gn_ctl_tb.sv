@@ -173,7 +173,7 @@ module gn_ctl_tb
       perf[pu]               = '0;
       perf[pu].busy          = perf_busy_i[pu];
       perf[pu].rd_beat       = perf_rd_beat_i[pu];
-      perf[pu].wr_beat       = perf_wr_beat_i[pu];
+      perf[pu].wr_bytes      = perf_wr_beat_i[pu] ? 7'd64 : 7'd0;
       perf[pu].step          = perf_step_i[pu];
       perf[pu].ecc_corrected = perf_ecc_i[pu];
     end
@@ -200,6 +200,8 @@ module gn_ctl_tb
       .idle_i      (idle_i),
       .clear_o     (clear_o),
       .perf_i      (perf),
+      .therm_cfg_o (),
+      .therm_state_i('0),
 
       .link_cfg_valid_o(),
       .link_cfg_o      (),

@@ -208,6 +208,8 @@ module gn_dma_tb
       .rst_ni            (rst_ni),
       .clear_i           (clear_i),
       .abort_i           (abort_i),
+      .open_next_i       (1'b1),
+      .throttle_next_i   (1'b0),
       .desc_valid_i      (desc_valid_i),
       .desc_ready_o      (desc_ready_o),
       .desc_i            (desc),

@@ -138,6 +138,12 @@ module gn_pu_tb
       .hbm_wr_rsp_i(wr_rsp),
       .perf_o      (perf),
 
+      .therm_open_i         (1'b1),
+      .therm_open_next_i    (1'b1),
+      .therm_throttle_next_i(1'b0),
+      .therm_critical_i     (1'b0),
+      .therm_throttle_i     (1'b0),
+
       .link_src_valid_o  (),
       .link_src_ready_i  ('0),
       .link_src_flit_o   (),
