@@ -277,9 +277,10 @@ comparison as stated, and a low-word read that meets a carry still returns a
 consistent pair. The THERMAL cause is not coalesced, and the MSI merge rule
 of section 11 bounds the writes that a toggling flag can cause.
 
-The cases that the text could not carry are listed in the table. The text
-is not yet changed, so every fix is a proposal, and no row has a passing
-test.
+The cases that the text could not carry are listed in the table. The fix
+column gives what the specification now says and where, and the test column
+names the test or check that covers it. A test that is named as not written
+is listed in Known Issues.
 
 .. list-table::
    :header-rows: 1
@@ -293,105 +294,105 @@ test.
    * - 1
      - PU 0 is throttled at DUTY 8. Read port 0 raises ARVALID for a four-beat weight burst at phase 7 with an allowance of 4, and the HBM model holds ARREADY low for three cycles, so the handshake falls at phase 10, in a closed cycle. The same happens when the critical flag takes effect while an AR waits for ARREADY. AXI forbids withdrawing ARVALID, yet section 14.3 allows an AR only in an open cycle and section 14.4 allows none from the cycle in which the flag takes effect. Neither says whether the allowance falls at ARVALID or at the handshake. The harness logs each AR at its handshake, so ``thermal_critical_mid_gemm`` fails a design that obeys AXI whenever ARREADY is held longer than the two-cycle margin of its check.
      - High
-     - Proposed. The issue of an AR is the first cycle in which ARVALID is asserted for it, and the gate and the allowance apply to that cycle. An AR already presented stays valid until it is accepted and counts as issued before the gate closed. The AR log records the cycle in which ARVALID rises.
-     - ``thermal_critical_mid_gemm`` and ``thermal_throttle_mid_gemm`` with AR backpressure, test not yet written
+     - The interface specification, section 14.3, now says that an AR is issued in the first cycle in which ARVALID is asserted for it, that the gate and the allowance apply to that cycle, and that an AR once presented stays valid until ARREADY whatever the flags do. Section 14.4 repeats this for the critical flag. The harness logs each AR at the cycle in which its ARVALID rose.
+     - ``thermal_throttle_backpressure`` (AR backpressure, allowance checked on the rise cycles) and the assertions ``a_ar_in_allowance`` of ``gn_dma_rd_port`` and ``a_no_ar_raised_when_closed`` of ``gn_pu``. ``thermal_critical_mid_gemm`` with AR backpressure is not written
    * - 2
      - Command C1 on PU 0 gets a read SLVERR, and C2, later in ring order on PU 1, is cancelled with 64 reads outstanding. While C2's item drains, PU 1's critical flag takes effect. Section 14.4 fails the running item with code 0x08 unless it has already failed, and a cancelled item has not, so C2 would retire FAILED and push a second error record. Section 10 retires C2 ABORTED with code 0 and pushes one record. With CTRL.ENG_RESET in place of the SLVERR, the text does not say whether the failure pushes an error record and sets ERR_HALT, which the engine reset then clears, or is dropped with the cancelled command.
      - High
-     - Proposed. An item cancelled by an abort or an engine reset never fails for temperature. The critical flag only closes its gate, the command retires ABORTED or gets no record as before, and no error record is pushed for it.
-     - ``thermal_critical_during_abort``, ``thermal_critical_engine_reset``, test not yet written
+     - Section 14.4 now says that an item cancelled by an abort or an engine reset never fails for temperature, also when the cancel and the flag arrive in one cycle, that the flag only closes its gate, and that no error record is pushed for it. The ordering table of section 7.3 has a row for the same cycle.
+     - ``thermal_critical_during_abort`` and ``thermal_critical_engine_reset`` are not written
    * - 3
      - PU 1 reads 600 once and its sensor then stops asserting ``valid``. The critical flag holds until ``rst_ni``, because flags change only on readings, a threshold write alone changes no flag and the engine reset keeps the flags. Every item that reaches PU 1 fails and halts the ring, and the recovery of section 14.4, which waits until THERM_STATE_CRIT shows no critical PU, never ends. CRIT.RELEASE of 0 gives the same latch with a working sensor. A sensor that stops while cool leaves its PU unthrottled for good, and only THERM_CODE shows it.
      - Medium
-     - Proposed. Evaluate the flags in every cycle from the held code and the current thresholds, so that a threshold write acts on the held reading and software can release a PU whose sensor has failed. State that a silent sensor is not detected by the block.
-     - ``thermal_sensor_silent``, test not yet written
+     - Section 14.2 now applies the hysteresis rule to the held code in every cycle, so a threshold write acts without a reading, and a SET of 1024 or more clears the flag. Section 14.4 gives that write as the way to release a PU whose sensor has stopped, and section 14.1 says that a silent sensor is not detected.
+     - ``thermal_sensor_silent`` (test-top) and the model check ``check_timeline``
    * - 4
      - PU 0 is throttled with steady readings of 530. Software writes THERM_THROTTLE with SET 2047 and RELEASE 520 to turn throttling off, which section 14.2 offers by saying that a SET of 1024 or more disables the level. By the rule ``flag = (c >= SET) or (flag and c >= RELEASE)`` the flag stays 1 while the readings stay at 520 or above, so the level can no longer be entered but is not left.
      - Medium
-     - Proposed. Either say that a SET of 1024 or more prevents entry and that a set flag still leaves only below RELEASE, or hold the flag at 0 while SET is 1024 or more.
-     - ``thermal_disable_while_set``, test not yet written
+     - Section 14.2 now holds a flag at 0 while its SET is 1024 or more, so the write leaves the level at once.
+     - ``thermal_disable_while_set`` (test-top) and the model check ``check_timeline``
    * - 5
      - A reading in cycle ``t`` changes the throttle flag of PU 1. Section 14.1 says that APB reads of THERM_STATE_THROT, THERM_CODE and IRQ_STATUS return it from ``t + 3``, and section 14.2 sets IRQ_STATUS.THERMAL in ``t + 3``. In the Microarchitecture (section 9.1) the flags and the change bit are registered in the tile at the end of ``t + 2``, so IRQ_STATUS, a flop in ``gn_irq``, holds the bit at ``t + 4`` at the earliest. ``gn_regs`` samples read data in the setup phase, so a read whose access phase is ``t + 3`` returns the state of ``t + 2``. The path from the tiles to the registers also crosses the die, and ``gn_perf`` registers the PU events from the tiles for that reason, which moves counters ``130 + 4p`` by one more cycle. The text does not say which APB phase a read in cycle ``t`` refers to.
      - Medium
-     - Proposed. Keep ``t + 3`` for the flags inside the PU, which drive the gate, and state a separate latency for what APB, IRQ_STATUS and the counters show, with a read taken at its setup phase. The tests already compare counters as intervals, so only the register and interrupt checks change.
-     - ``thermal_visibility_latency``, test not yet written
+     - Section 14.1 now has a table of latencies. The flags, the gate and the failure follow a reading from ``t + 3``, the state registers and THERM_CODE from reads with setup phase ``t + 4``, IRQ_STATUS.THERMAL and the flag counters from setup phase ``t + 5``. Section 5.2 says that a counter read at setup phase ``s`` holds the PU events up to ``s - 2``.
+     - ``thermal_visibility_latency`` is not written. ``thermal_levels`` and ``thermal_counters`` check the values away from the edges
    * - 6
      - Software writes THERM_DUTY from 8 to 4 with its access phase in cycle ``a`` while PU 0 is throttled, and cycle ``a + 1`` has phase 5. Section 14.3 and the ordering table make ``a + 1`` closed. The Microarchitecture (section 9.1) registers the gate one cycle ahead from the next phase and the next flags, so the gate of ``a + 1`` was computed in ``a`` with the old duty and is open, unless PWDATA reaches the gate flop of every tile in the same cycle. The threshold registers also reach the compare stage of all 16 tiles with no register stage, so a wire across the die and an 11-bit compare must fit in one 2.6 ns cycle.
      - Medium
-     - Proposed. State that a write of THERM_DUTY or of a threshold register takes effect a fixed number of cycles after its access phase (three would match ``temp_i``), so that the register outputs can be staged to the tiles with a matching stage on ``temp_i``, and change the ordering table to agree.
-     - ``thermal_duty_write_timing``, test not yet written
+     - Section 14.2 now says that a threshold write with access phase ``a`` acts on the held code from ``a + 4`` and that a reading in ``t`` meets the writes up to ``t - 1``, and section 14.3 that a duty write acts on the gate from ``a + 3``. The Microarchitecture (section 9.1) stages the thresholds and the duty once in each tile, and the ordering table of section 7.3 agrees.
+     - Model check ``check_timeline``. ``thermal_duty_write_timing`` is not written
    * - 7
      - The last B response of PU 1's GEMM item arrives in cycle ``f``, the item sends its done event in ``f + 1``, and PU 1's critical flag takes effect in ``f + 1``. Section 14.4 fails a running item, and an item runs until its finish event, but the text does not say whether the cycle of that event is included, so the record can be OK or FAILED. A flag that takes effect after the item's last step and last AR, while only its writes remain, also fails a command whose result is completely written, although nothing that remains is gated.
      - Medium
-     - Proposed. Fail an item only when the flag takes effect before its last step and its last AR have issued, because nothing later is gated, and give that boundary cycle exactly.
-     - ``thermal_critical_at_finish``, test not yet written
+     - Section 14.4 now exposes an item from the cycle it leaves its queue to the cycle in which its epilogue has handed over its last result, by which every step and AR have issued, and a flag that takes effect later fails nothing.
+     - ``thermal_critical_at_finish`` is not written
    * - 8
      - A GEMM runs on PUs 0 to 3. PU 3's critical flag takes effect in the cycle in which PU 2 reports a read SLVERR, or in which the command's watchdog expires, and PU 0 goes critical 50 cycles later while its item still runs. Section 14.4 orders only errors of the same item, section 10 takes the first error and the lowest PU that reported it, and the rule of section 9 that fixes the code, the PU and the address together at retire applies to collectives only. ERR_CODE, the record's PU (0, 2 or 3) and ERR_ADDR are therefore open. Neighbouring PUs heat together, so such ties are likely.
      - Medium
-     - Proposed. Apply the collective rule of section 9 to every command. The code, the PU and the address come from the lowest PU that reported an error other than link poison, with the watchdog as PU 0xFF, and the record is pushed at retire.
-     - ``thermal_critical_with_slverr``, test not yet written
+     - Section 14.4 now says that the code, the address and the record's PU are those of the error that reaches the command processor first, with same-cycle ties to the lowest PU, that ERR_PU_MASK shows every PU that reported one, and that the order of reports from different PUs is not specified. The collective rule was not taken for every command, because it would change the command processor's retire path.
+     - ``thermal_critical_with_slverr`` is not written
    * - 9
      - WATCHDOG is 40,000 and THERM_DUTY is 1. Four GEMMs on PU 1, each with a throttled bound near 20,000 cycles, are dispatched together into its four-deep queue. The text counts the watchdog from dispatch (WATCHDOG in section 5.1) and gives a GEMM no later start, so the third and the fourth time out while they wait behind the others, although each runs within its own throttled bound. Section 14.3 asks only that WATCHDOG allow for the throttled bounds, which is not enough.
      - Medium
-     - Proposed. Start the watchdog of every command when its last item leaves its queue, as for collectives, or state that WATCHDOG must cover the throttled bounds of every command that can be queued ahead of it on a PU.
-     - ``thermal_watchdog_queued``, test not yet written
+     - Section 14.3 now says that the watchdog runs from dispatch while a command waits in a PU queue and that WATCHDOG must cover the throttled bounds of every command that can be queued ahead of it on one of its PUs.
+     - None, a rule for software
    * - 10
      - A driver built on the register header computes write bandwidth from counter ``4 + 4p``. When the governor is built, the same index changes from 64 bytes per W beat to strobed bytes while VERSION stays 0x00010000, so one driver cannot tell which meaning a part has, and the figure for a strobed workload drops without notice. The thermal registers and the new counters are also found only through PSLVERR.
      - Medium
-     - Proposed. Keep counter ``4 + 4p`` as 64 bytes per W beat and add the strobed count at a new index, or raise VERSION when the governor and the counters are built and say so in section 5.2.
-     - ``thermal_counters`` (test-top) for the byte counts. The VERSION check is not yet written
+     - VERSION is now 0x00010100 (section 5.1), and section 5.2 says that counter ``4 + 4p`` counts strobed bytes, and the thermal registers and counters 120 and up exist, from that version on.
+     - The VERSION check of every test-top setup and of ``test-ctl``, and ``thermal_counters`` for the byte counts
    * - 11
      - Software reads the low word of counter 130, an interrupt handler then reads both words of counter 2, and software reads the high word of counter 130. ``gn_perf`` has one high-word latch for every counter, so the last read returns the high word of counter 2. Two APB masters interleave in the same way. Section 5.2 says only that the low word latches the high word.
      - Medium
-     - Proposed. State that one latch serves every counter and that a high-word read returns the word latched by the last low-word read of any counter. Software must then read the two words of a counter with no other counter read between them.
-     - ``perf_interleaved_reads``, test not yet written
+     - Section 5.2 now says that one latch serves every counter, that a high-word read returns the word latched by the last low-word read of any counter, and that software must read the two words of a counter with nothing between them.
+     - ``perf_interleaved_reads`` is not written, because no counter passes 2^32 in a simulation of this length and every high word reads 0
    * - 12
      - A design whose counters ``128 + 4p`` and ``129 + 4p`` never count passes ``thermal_counters``, because the relations of section 5.2 (steps and stalls never exceed busy cycles) hold at zero, and so does a design that swaps the two causes. The counters are specified, but no test can fail on them.
      - Medium
-     - Proposed. Add directed cases with a known lower bound, such as a GEMM whose weight port the HBM model stalls for a fixed time after the weight FIFO has drained, and one whose W channel is held until the result path is full.
-     - ``perf_stall_weight``, ``perf_stall_result``, test not yet written
+     - No text change. The directed cases are tests.
+     - ``perf_stall_weight`` and ``perf_stall_result`` are not written
    * - 13
      - Every GEMM of the thermal tests has M of 8 or less, so it runs in the 8x128 shape, where the read allowance at DUTY ``N`` supplies the weights of exactly ``N`` steps per window. A design that never gates the array passes all of them. In the 32x32 shape a step takes 32 weight bytes, the allowance feeds ``4 N`` steps per window, and the step gate is the only limit, which no test exercises.
      - Medium
-     - Proposed. Add a GEMM with M = 32 throttled at DUTY 4 with a lower limit of four cycles per step on its step phase, and an assertion in the PU that no step issues while ``open_o`` is low.
-     - ``thermal_throttle_m32``, test not yet written
+     - Section 14.3 now says that in the 32x32 shape the step gate alone sets the rate. ``gn_pu`` asserts that no step issues while ``open_o`` is low.
+     - ``thermal_throttle_m32`` (test-top) and the assertion ``a_step_in_open_cycle`` of ``gn_pu``
    * - 14
      - The requirements give the work distributor the job of skipping throttled PUs. Section 14.5 makes every work item of this release pinned, so the distributor never moves work, and the known-issues list files this among the points not yet specified rather than among the features not built. Throttling PU 1 during an OS-S GEMM over PUs 0 and 1 only slows it, and no test can show a skip.
      - Medium
-     - Proposed. List throttle-aware placement as a feature not built in the known-issues list, or define one placement-free case now (a GEMM whose operands are replicated on every PU of its mask and whose output PU is named) and test it.
-     - ``thermal_placement_skip``, test not yet written
+     - Section 14.5 and the build status of the Microarchitecture now list throttle-aware placement as not built, and Known Issues lists it among the features not built.
+     - None, not built
    * - 15
      - Software writes 0x28 to THERM_DUTY. Section 14.3 says that a write above 16 stores 16, and 0x28 is 40, but section 5.1 says that bits outside [4:0] ignore writes, which leaves 8. ``thermal_registers`` expects 8.
      - Low
-     - Proposed. Say that the clamp applies to bits [4:0] of the written value.
-     - ``thermal_registers`` (test-top), which fails until the governor is built
+     - Section 14.3 now says that bits [4:0] of the written value are clamped and the other bits ignored, so 0x28 stores 8.
+     - ``thermal_registers`` (test-top)
    * - 16
      - The sensor's first reading after power-up is 1023, or its code alternates between 545 and 515 on successive readings. Both are taken at face value. The first fails the running item at once, and the second toggles the throttle flag and sets IRQ_STATUS.THERMAL on every reading. The text does not say that the governor has no filter.
      - Low
-     - Proposed. State that every reading counts and that the sensor must deliver only settled codes, or require two consecutive readings at or above SET before a level is entered.
-     - ``thermal_levels`` (test-top) for the hysteresis band. ``thermal_glitch``, test not yet written
+     - Section 14.1 now says that every reading counts, that the governor has no filter and that the sensor must deliver settled codes.
+     - ``thermal_levels`` (test-top) for the hysteresis band. A glitch test is not needed for a rule with no filter
    * - 17
      - Section 14.3 promises the same window phase on every PU, and the Microarchitecture (section 9.1) gets it from the synchronized ``rst_ni`` leaving reset in the same cycle in all 16 tiles. A reset that crosses the die at 2.6 ns is likely to need a stage per tile, which breaks the promise, and no rule of the text needs the phases to agree.
      - Low
-     - Proposed. Drop the promise, or count the phase once in ``gn_regs`` and send it to the tiles through matched stages.
-     - None needed if the promise is dropped. Otherwise ``thermal_phase_alignment``, test not yet written
+     - Section 14.3 no longer promises equal phases. The phase after ``rst_ni`` is not specified and the phases of different PUs need not agree.
+     - None needed, the allowance checks hold for any phase
    * - 18
      - PU 2 is critical when its REDUCE member item leaves the queue. Section 14.4 fails the item at once with no read or write, while section 9 requires a failed member to send poisoned flits to the last flit before its item finishes. Failing at once can be read as a finish event at once, which would retire the collective before its routers have ended.
      - Low
-     - Proposed. Say that such an item fails at once, runs its streams in poison mode and finishes as any failed member does.
-     - ``thermal_critical_reduce_member``, test not yet written
+     - Section 14.4 now says that a member item that leaves the queue while the flag is 1 fails at once, runs its streams in poison mode and finishes as every failed member does.
+     - ``thermal_critical_reduce_member`` is not written, the collective unit is not built
    * - 19
      - A non-member PU holds a forward-only item of a REDUCE for the whole collective. By section 5.2 it is busy in every one of those cycles, with no step and no stall, and counter ``131 + 4p`` counts the item as done, so the busy and item counts of non-members rise with collectives that they do not compute.
      - Low
-     - Proposed. State whether forward-only items count as busy cycles and as items done, and which statuses a forward-only item can finish with.
-     - ``thermal_counters`` with a collective, test not yet written
+     - Section 5.2 now says that a forward-only item is busy while held, counts no step and no stall, and counts as done when it finishes with status done.
+     - ``thermal_counters`` with a collective is not written, the collective unit is not built
    * - 20
      - PU 0 is throttled at DUTY 1 with an allowance of 4 and issues a four-beat burst in an open cycle. The text gives the rise and the fall of the allowance separately, so it ends the cycle at 0 or at 1 depending on their order, which moves every later AR of the port by one window. The allowance after an engine reset that meets a set throttle flag is not given either.
      - Low
-     - Proposed. Give the update as one formula, for example ``min(4, a + open - beats)`` with the burst checked against ``a``, and reset the allowance to 4 with the DMA.
-     - ``thermal_allowance_exact``, test not yet written
+     - Section 14.3 now gives the allowance as ``a' = min(4, a + open - beats)`` after a throttled cycle, 4 after either reset and after every unthrottled cycle, with ``beats <= a`` required for an AR.
+     - The assertions ``a_ar_in_allowance`` and ``a_allowance_range`` of ``gn_dma_rd_port``, and the windowed beat checks of every throttled test. ``thermal_allowance_exact`` is not written
    * - 21
      - The architecture plan lists corrected ECC errors among the per-PU counters, but section 5.2 adds none and keeps one 32-bit saturating ECC_CORRECTED for all buffers, so a PU with a weak macro cannot be located.
      - Low
-     - Proposed. Add a per-PU count of corrected lanes in the new counter groups, or record why it is left out.
-     - ``thermal_counters`` with ECC injection, test not yet written
+     - Section 5.2 now says that ECC_CORRECTED stays one count for the block and that no per-PU count is kept. Known Issues lists it.
+     - None, not built

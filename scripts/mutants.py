@@ -49,13 +49,13 @@ UNITS = [
     ("gn_dma", "dma"), ("gn_vec", "vec"), ("gn_seq", "pu"), ("gn_pu", "pu"),
     ("gn_ring", "ctl"), ("gn_cmd", "ctl"), ("gn_dist", "ctl"),
     ("gn_regs", "ctl"), ("gn_errlog", "ctl"), ("gn_irq", "ctl"),
-    ("gn_ctl", "ctl"), ("gn_top", "ctl"),
+    ("gn_ctl", "ctl"), ("gn_top", "ctl"), ("gn_thermal", "therm"),
 ]
 
 # Test each unit's rows run; the array rows use the quick 8x8 build
 UNIT_TEST = {
     "array": "test-array ARRAY_DIMS=8", "mem": "test-mem", "dma": "test-dma",
-    "vec": "test-vec", "pu": "test-pu", "ctl": "test-ctl",
+    "vec": "test-vec", "pu": "test-pu", "ctl": "test-ctl", "therm": "test-therm",
 }
 
 # Fixed list of fault operators, tried in order on a drawn line

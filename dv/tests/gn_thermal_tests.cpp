@@ -717,3 +717,113 @@ void test_thermal_counters(Bench& b) {
   b.sb.check(read_counter(b, kPerfCompleted) == completed && read_counter(b, perf_read_bytes(0)) == read_zero,
              "counters kept through an engine reset");
 }
+
+// ============================================================================
+// Recovery and the 32x32 shape
+// ============================================================================
+
+// PU 1 reads 600 once and its sensor then stops. Disabled levels release the
+// held code, and restored thresholds set the levels again without a reading.
+void test_thermal_sensor_silent(Bench& b) {
+  Sensors s(b);
+  b.sb.irregular = true;
+  const uint64_t at = b.hw.cycle() + 10;
+  s.reading(1, at, 600);
+  s.reading(1, at + 1, 0, false);
+  b.hw.run(100);
+  s.check_state("critical held by one reading");
+
+  ThermalRegs off;
+  off.critical = {2047, 560};
+  s.write(off);
+  b.hw.run(20);
+  s.check_state("critical SET of 2047 releases the silent sensor");
+  b.sb.check(b.hw.apb_read(kRegThermStateCrit) == 0 && (b.hw.apb_read(kRegThermStateThrot) & 2u) != 0,
+             "PU 1 left critical and stays throttled");
+
+  // a GEMM on PU 1 runs throttled and completes
+  b.model.throttle_duty = off.duty;
+  b.single(b.sb.gemm(spec(8, 256, 128, kInt8, kOutFp32, 2), 0x2900));
+  b.model.throttle_duty = 0;
+
+  ThermalRegs none = off;
+  none.throttle    = {2047, 520};
+  none.warn        = {2047, 480};
+  s.write(none);
+  b.hw.run(20);
+  s.check_state("every level disabled");
+  b.sb.check(b.hw.apb_read(kRegThermStateWarn) == 0, "no PU warm with every level disabled");
+
+  s.write(ThermalRegs{});
+  b.hw.run(20);
+  s.check_state("restored thresholds set the levels from the held code");
+  b.sb.check((b.hw.apb_read(kRegThermStateCrit) & 2u) != 0, "critical again from the held code");
+
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  s.check_state("cooled");
+  b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+}
+
+// Throttle entered at 545 and held at 530, then disabled by a SET of 2047.
+void test_thermal_disable_while_set(Bench& b) {
+  Sensors s(b);
+  s.reading_in(0, 10, 545);
+  s.reading_in(0, 40, 530);
+  b.hw.run(100);
+  s.check_state("throttled at 530");
+  b.sb.check((b.hw.apb_read(kRegThermStateThrot) & 1u) != 0, "PU 0 throttled");
+
+  ThermalRegs off;
+  off.throttle = {2047, 520};
+  s.write(off);
+  b.hw.run(20);
+  s.check_state("SET of 2047 leaves the level with the code above RELEASE");
+  b.sb.check((b.hw.apb_read(kRegThermStateThrot) & 1u) == 0, "PU 0 no longer throttled");
+
+  // the GEMM now has the plain bound
+  b.single(b.sb.gemm(spec(8, 512, 128, kInt8, kOutFp32, 1), 0x2A00));
+
+  s.write(ThermalRegs{});
+  b.hw.run(20);
+  s.check_state("throttled again from the held code");
+  s.reading_in(0, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  s.check_state("released");
+  b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+}
+
+// A GEMM with M = 32 runs in the 32x32 shape on PU 1 throttled at duty 4. A
+// step there takes 32 weight bytes, so the read allowance covers far more
+// than four steps a window, and only the step gate holds the rate.
+void test_thermal_throttle_m32(Bench& b) {
+  Sensors     s(b);
+  ThermalRegs regs;
+  regs.duty = 4;
+  s.write(regs);
+  b.hw.log_reads = true;
+  s.reading_in(1, 10, 550);
+  b.hw.run(60);
+  s.check_state("PU 1 throttled before the command");
+
+  const CmdSlot slot = b.sb.gemm(spec(32, 256, 128, kInt8, kOutFp32, 2), 0x2B00);
+  b.model.throttle_duty = 4;
+  b.single(slot);
+  b.model.throttle_duty = 0;
+
+  const CounterExpectation expect = expected_counters(b);
+  const uint64_t           dim    = b.model.config().array_dim;
+  const uint64_t           steps  = expect.steps[1];
+  const uint64_t           taken  = b.sb.measured.empty() ? 0 : b.sb.measured.back();
+  b.sb.check(steps > 0 && read_counter(b, perf_macs(1)) == steps * dim * dim,
+             "MAC count of the 32x32 GEMM, " + std::to_string(steps) + " steps");
+  b.sb.check(taken >= steps * kThermalWindow / 4,
+             "duty 4 holds the steps to four a window: " + std::to_string(taken) + " cycles for " +
+                 std::to_string(steps) + " steps");
+  check_read_allowance(b, 1, 4, b.hw.cycle() - taken, b.hw.cycle(), "32x32 GEMM duty 4");
+
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  s.check_state("released");
+  b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+}
