@@ -981,22 +981,25 @@ non-member does not, because a router forwards and adds at full rate.
 
 The counters of the interface specification (section 5.2) are kept in
 ``gn_perf``. Each PU reports the events of a cycle in ``gn_pu_perf_t``, which
-gains the fields below.
+holds the fields below.
 
 =================== ============= ============================================================
 Field               Source        Meaning in the cycle
 =================== ============= ============================================================
-``wr_bytes``        DMA write     WSTRB bits set in the accepted W beat, 0 to 64
-``stall_weight``    Sequencer     Gate open, no step, activations present, weight row missing
-``stall_result``    Sequencer     Gate open, no step, operands present, result path full
+``wr_bytes``        PU shell      WSTRB bits set in the accepted W beat, 0 to 64
+``stall_weight``    Sequencer     Gate open, no step, activations present, weight rows missing
+``stall_result``    PU shell      Gate open, step offered, array not ready
 ``item_done``       PU shell      A work item finished with status done
 ``throttle``        Governor      Throttle flag in effect
 ``critical``        Governor      Critical flag in effect
 =================== ============= ============================================================
 
-The WSTRB count replaces ``wr_beat``. It is a 64-bit population count, which
-the write engine registers once before it leaves the DMA, so the count trails
-the beat by one more cycle than the other PU events. The command
+The WSTRB count replaces ``wr_beat``. It is a 64-bit population count of the
+accepted W beat, which the PU shell registers once, so the count trails the
+beat by one more cycle than the other PU events. The weight stall is taken
+from the array feed (active, next weight rows missing from the FIFO, an
+activation block or the stationary load present), and the result stall from
+a step that the array refuses in an open cycle. The command
 processor adds pulses for records retired FAILED and ABORTED. The counter
 index decode becomes sparse (0 to ``1 + 4P``, 120 to 123, 128 to ``127 +
 4P``), and an index outside it answers with PSLVERR, as any unmapped offset

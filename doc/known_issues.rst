@@ -35,10 +35,12 @@ user sees.
      - Needs the per-chunk hold rule in the sequencer and DMA. GEMMs beyond the activation buffer limit complete UNSUPPORTED.
    * - MoE gating and expert dispatch
      - Last stage of the build order with partitioning. MOE completes UNSUPPORTED.
-   * - Thermal governor
-     - Last stage of the build order. It is specified (interface specification, sections 12.2 and 14, and the microarchitecture, section 9) and modelled, but no RTL exists. ``temp_i`` is ignored, the thermal registers are unmapped, IRQ_STATUS.THERMAL is never set and the critical temperature error is never raised.
-   * - Performance counters 120 and up, and strobed write bytes
-     - Specified with the governor (interface specification, section 5.2). The indices are unmapped, and counter ``4 + 4p`` still counts 64 bytes for every W beat.
+   * - Throttle-aware placement
+     - No work of this release is placement-free (interface specification, section 14.5), so the distributor never moves work away from a throttled PU. A throttled PU runs its own items at the reduced duty, and no test can show a skip.
+   * - Critical failure of a collective member
+     - The governor fails the running GEMM item through the sequencer. Collective items never reach the sequencer, and the PU's collective unit, which would fail a member and send poisoned flits (interface specification, section 14.4), is not in this release. The read gate applies to every AR of the PU.
+   * - Per-PU count of corrected ECC lanes
+     - ECC_CORRECTED is one saturating count for the block (interface specification, section 5.2), so a PU with a weak macro cannot be located from the counters.
    * - Activations by all-gather for the projection
      - Needs the link router. Every PU reads its activations from its own HBM, which leaves the projection a margin of 32 cycles against its 9,000-cycle limit (8,968 cycles, ``make test-top-full``).
    * - Weight bursts shorter than 256 bytes
@@ -82,14 +84,14 @@ not depend on them until it does.
      - The text handles it, but no model checks it.
    * - ECC-flagged flit leaving a link member unpoisoned
      - Not analysed.
-   * - Distributor placement of placement-free work away from throttled PUs
-     - No work of this release is placement-free, so the rule has no case to act on. How the distributor chooses among unthrottled candidates is left to the commands that bring such work.
+   * - How the distributor chooses among unthrottled candidates
+     - Left to the commands that bring placement-free work.
    * - Step count of an IS work item in the 32-row shape
      - Section 5.2 of the interface specification counts ``Ns`` steps for an IS item. This follows the cycle model's one step per output column, but no test has yet compared it with the MAC counter in the 32-row shape, where the cycle model spaces steps two cycles apart.
    * - One throttle level and one duty for every PU
      - The governor has a single throttle level, and THERM_DUTY applies to every throttled PU. Deeper throttling, such as a quarter duty above a half-duty level, needs software to lower THERM_DUTY on the THERMAL interrupt.
    * - Every PU opens its window in the same cycles
-     - The window phase is the same on every PU, so throttled PUs issue in the same cycles of each window and the supply sees their steps together. Staggering the phases by PU would spread that load but changes the phase rule of section 14.3 of the interface specification.
+     - The specification leaves the phase after reset open (section 14.3). In this design every tile leaves reset in the same cycle, so throttled PUs issue in the same cycles of each window and the supply sees their steps together. Staggering the phases by PU would spread that load.
    * - Sensor readings in another clock domain
      - ``temp_i`` is synchronous to ``clk_i``. A sensor that runs on its own clock needs a handshake outside the block, which the specification leaves to the integrator.
 
@@ -166,12 +168,16 @@ The checks below are missing or limited in this release.
      - The model cannot predict stall cycles, so ``thermal_counters`` checks that steps and stalls never exceed busy cycles, that busy cycles cover every step and one read latency per item, and that they stay within the in-flight cycles. A wrong split between weight and result stalls passes these checks.
    * - The throttled bound is not tight
      - Section 12.2 scales the whole of ``Tres`` and ``Tsteps``, including the epilogue and buffer terms that the gate does not slow. A design that throttles less than specified can still meet it, so the tests check the read allowance of each port directly, and a lower limit on the time of a command run at duty 4 throughout.
-   * - The existing GEMV test drives hot readings
-     - ``gemv_int8_os`` drives codes 600, 900 and 1000 to show that ``temp_i`` is ignored. Once the governor is built those readings are critical, so that test must drive cool readings or expect the failure.
+   * - Stall counters follow signals of the sequencer, not the text word for word
+     - A weight stall is counted in an open busy cycle in which the array feed is active, its next weight rows are missing from the FIFO and an activation block (or the IS stationary load) is present. A result stall is counted when a step is offered and the array refuses it in an open cycle, which includes the array's wavefront hold between shapes. These are the nearest signals to the definitions of section 5.2 of the interface specification, and no test has a lower bound on either count.
+   * - Register write timings are checked in the unit only
+     - ``test-therm`` checks the flags ``a + 3`` cycles after thresholds reach ``gn_thermal`` and the gate ``a + 2`` cycles after the duty does, against its own cycle model. The register stage in ``gn_regs`` that makes these ``a + 4`` and ``a + 3`` after the APB access phase is not checked by any top-level test, whose thermal model places every write in the cycle after the test's last APB write and checks the state twenty cycles later.
+   * - Visibility latencies of section 14.1 are not measured
+     - The tests read the state registers, THERM_CODE, IRQ_STATUS.THERMAL and the counters well away from a change. The stated latencies (setup phase ``t + 4`` and ``t + 5``) follow from the register stages described in the microarchitecture, section 9.1, and are not checked cycle by cycle.
    * - The throttled REDUCE test needs the collectives
      - ``thermal_reduce_throttled`` checks its sums and bound itself, but the end-of-test memory and read checks of the scoreboard rely on the model's REDUCE, which belongs to the collective work.
    * - Review findings without a covering test
-     - The rows marked "test not yet written" in the design review record belong to features that are not built.
+     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_critical_mid_gemm`` with AR backpressure, ``thermal_critical_during_abort``, ``thermal_critical_engine_reset``, ``thermal_visibility_latency``, ``thermal_duty_write_timing``, ``thermal_critical_at_finish``, ``thermal_critical_with_slverr``, ``perf_interleaved_reads``, ``perf_stall_weight``, ``perf_stall_result``, ``thermal_critical_reduce_member``, ``thermal_counters`` with a collective and ``thermal_allowance_exact``. The cancel rule of a critical PU (the cancel wins in the same cycle) is in the RTL but is not exercised by any test. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
 
 4 Failing tests and missed targets
 ==================================

@@ -45,9 +45,16 @@ followed by an MSI write.
   interrupts and performance counters.
 * SECDED on every operand buffer and on ring memory, with every corrected
   64-bit lane counted and corrected words written back in the banked buffers.
+* A thermal governor in every PU tile with warn, throttle and critical levels
+  and their hysteresis, issue-duty throttling of array steps and HBM reads,
+  failure of the running work item at the critical level, the thermal
+  registers (THERM_WARN, THERM_THROTTLE, THERM_CRIT, THERM_DUTY, the three
+  state registers and THERM_CODE), IRQ_STATUS.THERMAL and the counters of
+  stalls, throttled and critical cycles, finished items, failed and aborted
+  records and strobed write bytes (VERSION 0x00010100).
 
 The link router, attention, the vector operators, MoE, the other partition
-policies and the thermal governor are not built in this release. Those
+policies and throttle-aware placement are not built in this release. Those
 commands complete UNSUPPORTED. The REDUCE, BROADCAST and SHIFT bodies and the
 link router are specified for the next release. The full list is in
 [Known Issues](doc/known_issues.rst).
@@ -65,7 +72,7 @@ have passed. The run prints the time of each stage and the total.
 | `make lint` | Verilator `-Wall` on the 16-PU `gn_top` (hierarchical, with `gn_pu_tile` as the block) and the layout top; slang on both | yes |
 | `make test` | Unit tests, reference model and NumPy checks, top-level tests on `GnCfgDual` and on the 16-PU `GnCfgFull`, the projection target among them | yes |
 | `make elab` | Yosys on the 16-PU `gn_top` with the PU tile elaborated once, and on the layout top: no latch, loop, undriven or multiply driven net | yes |
-| `make mutants-ci` | The 30 one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` | yes |
+| `make mutants-ci` | The 34 one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` marked for CI | yes |
 | `make model` | Murphi models of the command ring protocol and the link credit protocol (rumur) | no |
 | `make formal` | SymbiYosys proof of the DMA read tracker | no |
 | `make perf` | Projection target on `GnCfgFull` alone | no |
