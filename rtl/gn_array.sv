@@ -394,13 +394,13 @@ module gn_array
   end
 
   // verilog_format: off
-  // step handshake
+  // step handshake, which a stop may end in a cycle closed by the thermal gate
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_valid_i && !step_ready_o |=> step_valid_i);
+      step_valid_i && !step_ready_o |=> step_valid_i || !$past(open_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_valid_i && !step_ready_o |=> $stable(step_ctl_i));
+      step_valid_i && !step_ready_o ##1 step_valid_i |-> $stable(step_ctl_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_valid_i && !step_ready_o |=> $stable(w_i) && $stable(a_i));
+      step_valid_i && !step_ready_o ##1 step_valid_i |-> $stable(w_i) && $stable(a_i));
 
   // stationary handshake
   assert property (@(posedge clk_i) disable iff (!rst_ni)

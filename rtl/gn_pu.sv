@@ -251,6 +251,7 @@ module gn_pu
       .perf_step_o      (perf_step),
       .wait_weight_o    (wait_weight),
       .thermal_i        (therm_critical_i),
+      .open_i           (therm_open_i),
       .desc_valid_o     (desc_valid),
       .desc_ready_i     (desc_ready),
       .desc_o           (desc),

@@ -20,6 +20,7 @@ module gn_seq_feed
     input  logic                                                      slot_free_i,
     output logic                                                      busy_o,
     output logic                                                      wait_weight_o,
+    input  logic                                                      open_i,
     output logic                                                      done_o,
     output logic                                                      ecc_error_o,
     input  logic         [           WfifoRows-1:0]                   wf_row_valid_i,
@@ -80,6 +81,8 @@ module gn_seq_feed
   logic                                                 active_q;
   logic                                                 step_held_q;
   logic                                                 step_stop;
+  logic                                                 step_drop;
+  logic                                                 step_held;
 
   // activation window, two blocks of 64 steps for every logical row
   logic      [             1:0][Dim-1:0][ChunkBits-1:0] window_q;
@@ -445,8 +448,12 @@ module gn_seq_feed
                           : block_valid_q[step_block];
   // A step that stalls stays offered until taken, also across a stop, so its entry,
   // position and activation block are kept until then.
-  assign step_stop = stop_i && !step_held_q;
-  assign step_valid_o = step_held_q || (entry_valid && step_real && operands_ready && !stop_i);
+  // A held step is dropped by a stop in a closed cycle, because a critical
+  // gate stays closed and the drain would otherwise wait for it forever.
+  assign step_drop = stop_i && !open_i;
+  assign step_held = step_held_q && !step_drop;
+  assign step_stop = stop_i && !step_held;
+  assign step_valid_o = step_held || (entry_valid && step_real && operands_ready && !stop_i);
   assign step_fire = step_valid_o && step_ready_i;
   assign step_advance = entry_valid && !step_stop && (step_fire || !step_real);
   assign entry_pop = step_advance && (substep_q == SubstepBits'((1 << steps_log2) - 1));
