@@ -142,13 +142,9 @@ module gn_perf
   a_index_mapped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> perf_mapped(read_idx_i, NumPu));
 
-  a_stalls_in_busy :
+  a_failed_at_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (pu_q[0].stall_weight || pu_q[0].stall_result || pu_q[0].step) |-> pu_q[0].busy);
-
-  a_one_stall :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(pu_q[0].stall_weight && pu_q[0].stall_result) && !(pu_q[0].step && pu_q[0].stall_weight));
+      step[BaseCount] != '0 || step[BaseCount+1] != '0 |-> $past(retire_i));
 `endif
 
 endmodule

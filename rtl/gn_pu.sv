@@ -623,6 +623,11 @@ module gn_pu
   a_clear_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> idle_o);
 
+  a_one_stall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(perf_o.stall_weight && perf_o.stall_result)
+      && !(perf_o.step && (perf_o.stall_weight || perf_o.stall_result)));
+
   a_step_in_open_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) perf_step |-> therm_open_i);
 
