@@ -205,13 +205,13 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``allgather_poison_mid_block``, ``collective_ended_timing`` (not yet written)
    * - CP41
      - Every thermal level entered and left through its release threshold, and a reading held between RELEASE and SET
-     - ``thermal_levels``, ``thermal_throttle_mid_gemm`` (fail until the governor is built)
+     - ``thermal_levels``, ``thermal_throttle_mid_gemm``
    * - CP42
      - Throttle entered and left during a GEMM and during a REDUCE, at duties 4 and 8
-     - ``thermal_throttle_mid_gemm``, ``thermal_throttle_duty4``, ``thermal_throttle_backpressure``, ``thermal_reduce_throttled`` (fail until the governor is built)
+     - ``thermal_throttle_mid_gemm``, ``thermal_throttle_duty4``, ``thermal_throttle_backpressure``, ``thermal_reduce_throttled``
    * - CP43
      - Critical temperature during a work item and on an idle PU, and recovery
-     - ``thermal_critical_mid_gemm``, ``thermal_critical_idle`` (fail until the governor is built)
+     - ``thermal_critical_mid_gemm``, ``thermal_critical_idle``
    * - CP44
      - Every counter of section 5.2 after a workload with every record status
      - ``thermal_counters`` (fails until the counters are built)
@@ -250,6 +250,9 @@ Each unit test lives in its own folder and builds into its own folder under
    * - test-ctl
      - Ring, command processor, distributor, registers, error log, interrupts
      - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``errlog_overflow``, ``watchdog``, ``engine_reset``, ``reset_midtraffic``, ``gemm_random``
+   * - test-therm
+     - Thermal governor
+     - Six runs of 40,000 cycles from a reset with random inputs, with readings that wander around the levels in bursts and pauses, rare threshold and duty changes (SET of 1024 and up, RELEASE above SET among them) and odd codes, against a cycle model written from the specification's latencies: flags, change bit, held code and SEEN, the gate and the next-cycle gate and throttle flag in every cycle
    * - test-swhdr
      - Register header
      - Compile-time checks of every offset and record field against the values of the specification, and run-time checks of every register offset, opcode, code and packed field position against ``gn_pkg``, plus the byte images of a command slot and a completion record
@@ -512,10 +515,9 @@ build, as for ``make perf``.
 
 The tests below check the thermal governor and the performance counters of
 the interface specification (sections 5.2, 12.2 and 14) on ``GnCfgDual``.
-They are written and built, and they fail until the governor and the new
-counters are built, so they are listed as known failures. The harness drives
-``temp_i`` from a script per PU, which the thermal model of ``dv/model``
-reads as well, and logs every AR with its cycle and beat count. A read port
+The harness drives ``temp_i`` from a script per PU, which the thermal model
+of ``dv/model`` reads as well, and logs every AR with the cycle in which its
+ARVALID rose and its beat count. A read port
 is checked against its allowance in every interval of 16, 64, 256 and 1,024
 cycles that lies inside a throttled interval, four cycles in from each end.
 
@@ -556,6 +558,15 @@ cycles that lies inside a throttled interval, four cycles in from each end.
    * - ``thermal_counters``
      - 150 / 60
      - A workload of GEMMs on both PUs (OS, OS-S, IS under a throttle window), NOP, BARRIER, SEMAPHORE and an illegal command with aborted commands behind it, then every counter: exact record, status, byte, MAC, item and throttle counts against the model and the port observations, and busy and stall cycles against their stated relations, kept through an engine reset
+   * - ``thermal_sensor_silent``
+     - 150 / 60
+     - PU 1 reads 600 once and its sensor stops: critical held, released by a CRIT.SET of 2047 while throttle stays, a throttled GEMM that completes, every level disabled, restored thresholds setting the levels from the held code
+   * - ``thermal_disable_while_set``
+     - 150 / 60
+     - Throttle held at 530 and left at once by a THROTTLE.SET of 2047, a GEMM at the plain bound, the level set again by restored thresholds
+   * - ``thermal_throttle_m32``
+     - 150 / 60
+     - A GEMM with M = 32 in the 32x32 shape on PU 1 at duty 4: bit-exact, MACs, at least 16 / 4 cycles per step, the read allowance
 
 6 Formal proofs and model checking
 ==================================

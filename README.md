@@ -133,4 +133,17 @@ used: none was missing.
 * [Known Issues](doc/known_issues.rst)
 
 The register offsets, command slot and completion record layouts for
-software are in `sw/include/gn_regs.h`.
+software are in `sw/include/gn_regs.h`. The APB registers are grouped as
+follows, and section 5 of the interface specification gives every field.
+
+| Offsets | Registers |
+|---|---|
+| 0x000 to 0x014 | ID, VERSION (0x00010100), CONFIG, CTRL, STATUS |
+| 0x020 to 0x03C | Command and completion ring base, size, head and tail |
+| 0x040 to 0x060 | MSI address and data, IRQ_STATUS (COMPLETION, ERROR, THERMAL, MSI_ERROR, CPL_FULL), IRQ_MASK, coalescing, WATCHDOG |
+| 0x070 to 0x090 | Error log and ECC_CORRECTED |
+| 0x0A0 to 0x0AC | THERM_WARN, THERM_THROTTLE, THERM_CRIT, THERM_DUTY |
+| 0x0B0 to 0x0B8 | THERM_STATE_WARN, THERM_STATE_THROT, THERM_STATE_CRIT |
+| 0x0C0 + 4p | THERM_CODE of PU p |
+| 0x100 + 4i | SEM[0] to SEM[31] |
+| 0x400 + 8j | Counter j: 0 to 1 + 4P, 120 to 123, 128 to 127 + 4P |
