@@ -272,12 +272,15 @@ void test_thermal_levels(Bench& b) {
   b.sb.check(any_critical == s.model.cycles_with_any(kFlagCritical, 0, end),
              "cycles with a PU critical: " + std::to_string(any_critical));
 
-  // a lower threshold applies to the steady reading
+  // a lower threshold applies to the steady reading, and the change sets
+  // THERMAL again, which the unmasked cause sends as an MSI
   ThermalRegs regs;
   regs.warn = {250, 240};
   s.write(regs);
   b.hw.run(20);
   s.check_state("warn SET below the idle reading");
+  b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqThermalBit) != 0, "THERMAL set by a threshold write");
+  b.model.raise(kIrqThermal);
   s.write(ThermalRegs{});
   s.reading_in(pu, 5, 200);
   b.hw.run(20);
