@@ -738,7 +738,14 @@ do not build (an out-of-range loop bound and a truncated literal under
 the table because their lines are gone (the array's result register and the
 buffers' corrected-error output were rewritten), and M33 (array) and M34
 (buffers) were drawn in their place. Rows whose text moved keep their text
-with the new line number. ``make mutants-ci``
+with the new line number.
+
+Rows M35 to M46 were written by hand for the thermal governor and its gate
+terms, not drawn. M35 to M40 change ``gn_thermal`` and run in CI against
+``test-therm``. M41 to M46 change the read allowance, the step gate, the
+cancel rule of the critical failure, the any-throttled counter and the duty
+clamp, which only the top-level tests reach, so they are marked ``no`` and
+run in ``make mutants`` only. ``make mutants-ci``
 runs every row marked ``yes`` in CI through the test runner, so a listed
 survivor is reported as a known failure. The outcome of the last CI run
 (``make mutants-ci`` in ``.ci/run``) is given below.
