@@ -198,10 +198,8 @@ The failing test cases and missed targets are listed in the table.
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
-   * - ``thermal_registers``, ``thermal_levels``, ``thermal_throttle_mid_gemm``, ``thermal_throttle_duty4``, ``thermal_throttle_backpressure``, ``thermal_resets``, ``thermal_critical_mid_gemm``, ``thermal_critical_idle``, ``thermal_counters`` (test-top)
-     - The thermal governor and counters 120 and up are not built, so the registers are unmapped, readings change nothing and the new counters read zero with PSLVERR.
    * - ``thermal_reduce_throttled`` (test-top)
-     - REDUCE completes UNSUPPORTED until the link router is built, and the governor is not built.
+     - REDUCE completes UNSUPPORTED until the link router and the PU's collective unit are built, so the record is not OK, the sums at ROOT are wrong and the command takes 14 cycles against the member's lower limit of 2,032.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test checks that every kind of HBM stall was applied. With the present design the two failing commands write so few beats that no W stall was drawn (98 AR, 5 AW and 0 W stalls), so the check fails. The results, records and recovery it checks are correct.
    * - Mutant M11 (make mutants-ci)
