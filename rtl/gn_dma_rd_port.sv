@@ -138,11 +138,11 @@ module gn_dma_rd_port #(
   localparam logic [AllowBits-1:0] AllowFull = AllowBits'(gn_pkg::ThermAllow);
 
   logic [AllowBits-1:0] allow_q;
-  logic [AllowBits:0]   allow_sum;
+  logic [  AllowBits:0] allow_sum;
   logic [AllowBits-1:0] pop_beats;
 
   assign pop_beats = AllowBits'(queue_head.len) + 1'b1;
-  assign gate_ok   = open_next_i && pop_beats <= allow_q;
+  assign gate_ok = open_next_i && pop_beats <= allow_q;
   assign allow_sum = (AllowBits + 1)'(allow_q) + (AllowBits + 1)'(open_next_i)
                      - (queue_pop ? (AllowBits + 1)'(pop_beats) : '0);
 

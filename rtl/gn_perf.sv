@@ -16,11 +16,11 @@ module gn_perf
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                     retire_i,
-    input gn_status_e               retire_status_i,
-    input logic                     busy_i,
-    input perf_t [       NumPu-1:0] pu_i,
-    input logic  [RingLaneBits-1:0] ring_corrected_i,
+    input logic                          retire_i,
+    input gn_status_e                    retire_status_i,
+    input logic                          busy_i,
+    input perf_t      [       NumPu-1:0] pu_i,
+    input logic       [RingLaneBits-1:0] ring_corrected_i,
 
     input  logic               read_i,
     input  logic [IdxBits-1:0] read_idx_i,
@@ -43,16 +43,16 @@ module gn_perf
     return BaseCount + PerfBlockCount + 32'(index) - PerfPuBase;
   endfunction
 
-  logic [   Counters-1:0][63:0] count_q;
-  logic [   Counters-1:0][63:0] step;
-  perf_t [      NumPu-1:0]       pu_q;
-  logic                         retire_q;
-  gn_status_e                   retire_status_q;
-  logic [           31:0]       high_q;
-  logic [           31:0]       ecc_q;
-  logic [EccStepBits-1:0]       ecc_step;
-  logic                         any_throttle;
-  logic                         any_critical;
+  logic       [   Counters-1:0][63:0] count_q;
+  logic       [   Counters-1:0][63:0] step;
+  perf_t      [      NumPu-1:0]       pu_q;
+  logic                               retire_q;
+  gn_status_e                         retire_status_q;
+  logic       [           31:0]       high_q;
+  logic       [           31:0]       ecc_q;
+  logic       [EccStepBits-1:0]       ecc_step;
+  logic                               any_throttle;
+  logic                               any_critical;
 
   // ==========================================================================
   // Increments
@@ -140,11 +140,15 @@ module gn_perf
 
 `ifndef SYNTHESIS
   a_index_mapped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> perf_mapped(read_idx_i, NumPu));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> perf_mapped(
+      read_idx_i, NumPu
+  ));
 
   a_failed_at_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step[BaseCount] != '0 || step[BaseCount+1] != '0 |-> $past(retire_i));
+      step[BaseCount] != '0 || step[BaseCount+1] != '0 |-> $past(
+      retire_i
+  ));
 `endif
 
 endmodule

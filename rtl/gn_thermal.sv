@@ -18,7 +18,7 @@ module gn_thermal
     output logic            critical_o
 );
 
-  localparam int unsigned Levels    = 3;
+  localparam int unsigned Levels = 3;
   localparam int unsigned PhaseBits = $clog2(ThermWindow);
 
   // ==========================================================================
@@ -52,12 +52,12 @@ module gn_thermal
   // Compare stage
   // ==========================================================================
 
-  gn_therm_level_t [Levels-1:0] levels;
-  logic            [Levels-1:0] at_set_q;
-  logic            [Levels-1:0] at_release_q;
-  logic            [Levels-1:0] enabled_q;
-  logic                         seen_compare_q;
-  logic [TempCodeBits-1:0]      code_compare_q;
+  gn_therm_level_t [      Levels-1:0] levels;
+  logic            [      Levels-1:0] at_set_q;
+  logic            [      Levels-1:0] at_release_q;
+  logic            [      Levels-1:0] enabled_q;
+  logic                               seen_compare_q;
+  logic            [TempCodeBits-1:0] code_compare_q;
 
   assign levels = {cfg_q.critical, cfg_q.throttle, cfg_q.warn};
 
@@ -83,10 +83,10 @@ module gn_thermal
   // Flag stage
   // ==========================================================================
 
-  logic [Levels-1:0] flags_q;
-  logic [Levels-1:0] flags_d;
-  logic              change_q;
-  logic              seen_state_q;
+  logic [      Levels-1:0] flags_q;
+  logic [      Levels-1:0] flags_d;
+  logic                    change_q;
+  logic                    seen_state_q;
   logic [TempCodeBits-1:0] code_state_q;
 
   assign flags_d = {Levels{seen_compare_q}} & enabled_q & (at_set_q | (flags_q & at_release_q));

@@ -49,9 +49,9 @@ module gn_thermal_tb
       .critical_o     (critical_o)
   );
 
-  assign flags_o = {state.flags.critical, state.flags.throttle, state.flags.warn};
+  assign flags_o  = {state.flags.critical, state.flags.throttle, state.flags.warn};
   assign change_o = state.change;
-  assign seen_o = state.seen;
-  assign code_o = state.code;
+  assign seen_o   = state.seen;
+  assign code_o   = state.code;
 
 endmodule
