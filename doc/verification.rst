@@ -765,8 +765,8 @@ Open        M11 and M33, listed in the known issues
 The thermal rows were run one by one with ``scripts/mutants.py run --ids``.
 M35 to M40 were killed by ``test-therm``, and M41 (read allowance) and M43
 (step gate) by ``test-top``, M41 through the allowance assertion of the read
-port. M45 and M46 are given in Known Issues with the outcome of their run.
-M42 and M44 were not run for lack of time, and M44, a cancel in the same
+port. M45 (any-throttled counter) and M46 (duty clamp) were killed by
+``test-top``, M46 in ``thermal_registers``. M42 and M44 were not run for lack of time, and M44, a cancel in the same
 cycle as a critical flag, has no test that reaches it.
 
 Two rows are waived as equivalent. M21 raises a loop bound in the DMA write
