@@ -53,8 +53,7 @@ interface specification describes in section 9.
 =============================================== ===================================================
 Not built                                       Visible effect
 =============================================== ===================================================
-Collective commit and the PU collective unit    REDUCE, BROADCAST and SHIFT complete UNSUPPORTED
-Thermal governor                                ``temp_i`` is ignored, THERMAL is never set
+Throttle-aware placement                        Throttled PUs keep their work (section 9.3)
 Vector operators beyond the GEMM epilogue       VECTOR and ATTENTION complete UNSUPPORTED
 Input-stationary across several K tiles         IS with K > C completes UNSUPPORTED
 Chunked activation loads                        GEMMs beyond the activation buffer complete UNSUPPORTED
@@ -108,7 +107,7 @@ Sequencer              ``gn_seq``, ``gn_seq_*``                     PU       Wor
 Vector core            ``gn_vec``, ``gn_vec_*``                     PU       16-lane FP32 GEMM epilogue
 PU shell               ``gn_pu``                                    PU       Work queue and the PU units above
 Link router            ``gn_link``, ``gn_link_*``                   PU       Credit-flowed links, broadcast, reduce, shift
-Thermal governor       not built                                    PU       Thresholds, hysteresis, issue-duty throttle
+Thermal governor       ``gn_thermal``                               PU       Thresholds, hysteresis, issue-duty throttle
 ====================== ============================================ ======== =====================================================
 
 5 Commands and ordering
@@ -1202,17 +1201,121 @@ Valid and credit low in the cycle after reset                         ``gn_link_
 9 Thermal governor
 ==================
 
-The thermal governor is not built in this release. Each PU will compare its
-sensor code with warn, throttle and critical thresholds, each with a release
-threshold for hysteresis. Throttling lowers the array's issue duty without
-changing any result, and a critical temperature stops issue and fails the
-running work item. Only work whose inputs are replicated or delivered by the
-interconnect and whose output goes to a named destination may move away from
-a throttled PU, and collective roles are planned after placement. The ROOT of
-a REDUCE is not placement-free and never moves, because a PU writes only its
-own pseudo-channels and the sums belong in ROOT's memory. A throttled ROOT
-costs the reduce nothing, because throttling lowers only the array's issue
-duty and a REDUCE does not use the array.
+The interface specification fixes the behaviour of the governor in sections
+5, 12.3 and 14. This section gives the design.
+
+9.1 Structure
+-------------
+
+Each PU tile holds one ``gn_thermal``. The tile resets it with ``rst_ni`` and
+never with the PU's engine reset, because a temperature outlives any command.
+``temp_i`` is synchronous to ``clk_i`` and needs no synchronizer. A sensor in
+another clock domain must be brought in outside the block through a
+handshake, because a multi-bit code cannot pass through per-bit
+synchronizers.
+
+The governor is a pipeline of three register stages, which gives the latency
+of three cycles from a reading to its effect. The stages are listed below.
+
+================ ==============================================================
+Stage            Work
+================ ==============================================================
+Sample           The code of a valid reading held at the tile boundary, with
+                 SEEN
+Compare          Six comparisons of the held code with SET and RELEASE of the
+                 three levels, taken from the staged thresholds, registered
+Flags            Warn, throttle and critical flags updated by the hysteresis
+                 rule in every cycle, and a change bit registered
+================ ==============================================================
+
+The threshold registers and THERM_DUTY live in ``gn_regs``. Each tile
+registers them once on entry, so the wire across the die has a cycle of its
+own and the compare stage starts from a flop. A threshold write whose access
+phase is in cycle ``a`` is in the register from ``a + 1``, in the tile from
+``a + 2`` and in the flags from ``a + 4``. The stage on ``temp_i`` that the
+specification's ``t - 1`` rule asks for is the sample stage itself.
+
+The tile sends the flags, the held code and the change bit to ``gn_ctl``,
+which registers them on arrival for the same reason, so the state registers
+and THERM_CODE show a reading one cycle after the PU acts on it and
+IRQ_STATUS.THERMAL one cycle after that.
+
+A 4-bit window phase counts cycles in every ``gn_thermal``. The tiles leave
+reset in the same cycle today, so their phases agree, but nothing relies on
+it, and a reset stage per tile may be added. The gate is computed one cycle
+ahead, from the next phase, the next flags and the staged duty, and
+registered, so the array sees it as a flop output (``open_o``). The read
+ports take the unregistered next-cycle gate (``open_next_o``), because an AR
+decided in cycle ``x`` raises ARVALID in ``x + 1``, which is the cycle to
+which the gate and the allowance apply.
+
+9.2 Gating
+----------
+
+The PU adds ``open_o`` to both sides of the step handshake between the
+sequencer and the array, so a step is never issued in a closed cycle and the
+step that was due waits with its operands in place. Each DMA read port keeps
+a 3-bit allowance next to its pacing count. The register holds the allowance
+of the next cycle, because that is the cycle in which an AR popped now is
+first presented. It is set to 4 after a cycle with the throttle flag at 0 and
+otherwise follows ``min(4, a + open - beats)``. A burst leaves the queue only
+when the next cycle is open and the allowance covers it. An AR already
+presented is never withdrawn. The port's burst queue and its two-burst intake
+are not changed. Nothing else in the PU sees the gate.
+
+The critical flag goes to the sequencer as an error source of the running
+work item with code 0x08 and address 0, next to the HBM and ECC errors. It is
+taken in the descriptor, load and run states, and never once the epilogue has
+handed over the last result, nor for an item that is cancelled or cancelled
+in the same cycle. The item then stops and drains on the path that an HBM
+error uses, and an item that leaves the queue while the flag is set reports
+the error before it issues anything. An HBM or ECC error of the same cycle is
+taken first. Forward-only items of a collective never reach the sequencer,
+so a critical PU never stops a ring. The failure of a collective member is
+the collective unit's and is not built with the governor.
+
+9.3 Placement
+-------------
+
+The distributor receives the throttle flags of every PU. Only work whose
+inputs are replicated or delivered by the interconnect and whose output goes
+to a named destination may move away from a throttled PU, and collective
+roles are planned after placement. No work of this release is of that kind,
+so the flags do not change a placement yet, and every throttled PU runs its
+own items at the reduced duty. The ROOT of a REDUCE is not placement-free and
+never moves, because a PU writes only its own pseudo-channels and the sums
+belong in ROOT's memory. A throttled member of a collective, ROOT included,
+slows the collective, because its reads are gated, while a throttled
+non-member does not, because a router forwards and adds at full rate.
+
+9.4 Counter sources
+-------------------
+
+The counters of the interface specification (section 5.2) are kept in
+``gn_perf``. Each PU reports the events of a cycle in ``gn_pu_perf_t``, which
+holds the fields below.
+
+=================== ============= ============================================================
+Field               Source        Meaning in the cycle
+=================== ============= ============================================================
+``wr_bytes``        PU shell      WSTRB bits set in the accepted W beat, 0 to 64
+``stall_weight``    Sequencer     Gate open, no step, activations present, weight rows missing
+``stall_result``    PU shell      Gate open, step offered, array not ready
+``item_done``       PU shell      A work item finished with status done
+``throttle``        Governor      Throttle flag in effect
+``critical``        Governor      Critical flag in effect
+=================== ============= ============================================================
+
+The WSTRB count replaces ``wr_beat``. It is a 64-bit population count of the
+accepted W beat, which the PU shell registers once, so the count trails the
+beat by one more cycle than the other PU events. The weight stall is taken
+from the array feed (active, next weight rows missing from the FIFO, an
+activation block or the stationary load present), and the result stall from
+a step that the array refuses in an open cycle. The command
+processor adds pulses for records retired FAILED and ABORTED. The counter
+index decode becomes sparse (0 to ``1 + 4P``, 120 to 123, 128 to ``127 +
+4P``), and an index outside it answers with PSLVERR, as any unmapped offset
+does.
 
 10 Performance
 ==============

@@ -35,8 +35,12 @@ user sees.
      - Needs the per-chunk hold rule in the sequencer and DMA. GEMMs beyond the activation buffer limit complete UNSUPPORTED.
    * - MoE gating and expert dispatch
      - Last stage of the build order with partitioning. MOE completes UNSUPPORTED.
-   * - Thermal governor
-     - Last stage of the build order. ``temp_i`` is ignored, IRQ_STATUS.THERMAL is never set and the critical temperature error is never raised.
+   * - Throttle-aware placement
+     - No work of this release is placement-free (interface specification, section 14.5), so the distributor never moves work away from a throttled PU. A throttled PU runs its own items at the reduced duty, and no test can show a skip.
+   * - Critical failure of a collective member
+     - The governor fails the running GEMM item through the sequencer. Collective items never reach the sequencer, and the PU's collective unit, which would fail a member and send poisoned flits (interface specification, section 14.4), is not in this release. The read gate applies to every AR of the PU.
+   * - Per-PU count of corrected ECC lanes
+     - ECC_CORRECTED is one saturating count for the block (interface specification, section 5.2), so a PU with a weak macro cannot be located from the counters.
    * - Activations by all-gather for the projection
      - Needs the link router. Every PU reads its activations from its own HBM, which leaves the projection a margin of 32 cycles against its 9,000-cycle limit (8,968 cycles, ``make test-top-full``).
    * - Weight bursts shorter than 256 bytes
@@ -104,6 +108,16 @@ not depend on them until it does.
      - A ROOT whose own partial read fails reports its read error. The model does not also count it as a link-poison report, which leaves ERR_PU_MASK the same.
    * - A source flit replaced while the router holds it
      - On entering poison mode the PU replaces a local flit that the router has not yet taken with a poisoned one, so ``data`` and ``poison`` of a valid flit can change before it is taken. The router must not assume a held flit stays stable.
+   * - How the distributor chooses among unthrottled candidates
+     - Left to the commands that bring placement-free work.
+   * - Step count of an IS work item in the 32-row shape
+     - Section 5.2 of the interface specification counts ``Ns`` steps for an IS item. This follows the cycle model's one step per output column, but no test has yet compared it with the MAC counter in the 32-row shape, where the cycle model spaces steps two cycles apart.
+   * - One throttle level and one duty for every PU
+     - The governor has a single throttle level, and THERM_DUTY applies to every throttled PU. Deeper throttling, such as a quarter duty above a half-duty level, needs software to lower THERM_DUTY on the THERMAL interrupt.
+   * - Every PU opens its window in the same cycles
+     - The specification leaves the phase after reset open (section 14.3). In this design every tile leaves reset in the same cycle, so throttled PUs issue in the same cycles of each window and the supply sees their steps together. Staggering the phases by PU would spread that load.
+   * - Sensor readings in another clock domain
+     - ``temp_i`` is synchronous to ``clk_i``. A sensor that runs on its own clock needs a handshake outside the block, which the specification leaves to the integrator.
 
 3 Verification gaps
 ===================
@@ -214,12 +228,29 @@ The checks below are missing or limited in this release.
      - The test's member model passes each received flit on with its own poison bit. The rule that a member poisons every later flit of a block after the first poisoned one belongs to the PU's collective unit and is not tested.
    * - Cover point hits are not counted
      - The coverage target is not in this release.
+   * - Thermal tests compare cycles from two edges
+     - The harness and the block count cycles from different clock edges. Exact thermal counts are compared as lengths of intervals, whose offsets cancel, and the read allowance and the critical stop are checked with a margin of four and two cycles at the ends of each interval.
+   * - Busy and stall counters are checked by relations only
+     - The model cannot predict stall cycles, so ``thermal_counters`` checks that steps and stalls never exceed busy cycles, that busy cycles cover every step and one read latency per item, and that they stay within the in-flight cycles. A wrong split between weight and result stalls passes these checks.
+   * - The throttled bound is not tight
+     - Section 12.3 scales the whole of ``Tres`` and ``Tsteps``, including the epilogue and buffer terms that the gate does not slow. A design that throttles less than specified can still meet it, so the tests check the read allowance of each port directly, and a lower limit on the time of a command run at duty 4 throughout.
+   * - Stall counters follow signals of the sequencer, not the text word for word
+     - A weight stall is counted in an open busy cycle in which the array feed is active, its next weight rows are missing from the FIFO and an activation block (or the IS stationary load) is present. A result stall is counted when a step is offered and the array refuses it in an open cycle, which includes the array's wavefront hold between shapes. These are the nearest signals to the definitions of section 5.2 of the interface specification, and no test has a lower bound on either count.
+   * - Register write timings are checked in the unit only
+     - ``test-therm`` checks the flags ``a + 3`` cycles after thresholds reach ``gn_thermal`` and the gate ``a + 2`` cycles after the duty does, against its own cycle model. The register stage in ``gn_regs`` that makes these ``a + 4`` and ``a + 3`` after the APB access phase is not checked by any top-level test, whose thermal model places every write in the cycle after the test's last APB write and checks the state twenty cycles later.
+   * - Visibility latencies of section 14.1 are not measured
+     - The tests read the state registers, THERM_CODE, IRQ_STATUS.THERMAL and the counters well away from a change. The stated latencies (setup phase ``t + 4`` and ``t + 5``) follow from the register stages described in the microarchitecture, section 9.1, and are not checked cycle by cycle.
+   * - The throttled REDUCE test needs the collectives
+     - ``thermal_reduce_throttled`` checks its sums and bound itself, but the end-of-test memory and read checks of the scoreboard rely on the model's REDUCE, which belongs to the collective work.
+   * - Thermal mutants outside CI
+     - Rows M70 to M75 need ``test-top`` and are not run in CI. M71 (allowance held at 4 only while throttled) and M73 (a same-cycle cancel fails for temperature) were not run, and no test reaches the case of M73.
    * - Review findings without a covering test
      - The rows marked "test not yet written" in the design review record belong to features that are not built. In the vector review, finding 8 (synthesis of the special-function unit) has no covering run, and the top-level parts of findings 2, 7 and 12 (the attention target, MOE with a masked expert and the HBM byte counters) wait for the ATTENTION, MOE and VECTOR RTL.
    * - Bit exactness of the vector model is not checked independently
      - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values before encoding, and the NaN state encodings, but no second bit-exact implementation of section 9.2 exists.
    * - Vector legality is checked on a sample
      - The check offers the model 21 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
+     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_critical_mid_gemm`` with AR backpressure, ``thermal_critical_during_abort``, ``thermal_critical_engine_reset``, ``thermal_visibility_latency``, ``thermal_duty_write_timing``, ``thermal_critical_at_finish``, ``thermal_critical_with_slverr``, ``perf_interleaved_reads``, ``perf_stall_weight``, ``perf_stall_result``, ``thermal_critical_reduce_member``, ``thermal_counters`` with a collective and ``thermal_allowance_exact``. The cancel rule of a critical PU (the cancel wins in the same cycle) is in the RTL but is not exercised by any test. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
 
 4 Failing tests and missed targets
 ==================================
@@ -240,8 +271,8 @@ The failing test cases and missed targets are listed in the table.
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
-   * - ``unsupported`` (test-top)
-     - The test sends REDUCE, BROADCAST and SHIFT with zero bodies and expects UNSUPPORTED, as the reference model still does. The control side now checks the collective bodies (interface specification, section 6.5), so a zero body fails with ILLEGAL_CMD (ROWS = 0) and halts the ring, and the later commands of the test are aborted. The reference model and the test need the legality rules of the collectives, and a legal body where UNSUPPORTED is meant.
+   * - ``thermal_reduce_throttled`` (test-top)
+     - REDUCE completes UNSUPPORTED until the link router and the PU's collective unit are built, so the record is not OK, the sums at ROOT are wrong and the command takes 14 cycles against the member's lower limit of 2,032.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test checks that every kind of HBM stall was applied. With the present design the two failing commands write so few beats that no W stall was drawn (98 AR, 5 AW and 0 W stalls), so the check fails. The results, records and recovery it checks are correct.
    * - Collective tests (test-top, test-top-full)

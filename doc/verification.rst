@@ -213,6 +213,18 @@ from the review findings. Each is assigned to the tests meant to hit it.
    * - CP42
      - The LayerNorm row of 5,118 ones, one ``1 + 2^-7`` and one ``1 - 2^-8``, and rotary products that nearly or exactly cancel
      - test-vec-accuracy on the reference model. Tests of the vector core RTL are not yet written
+   * - CP43
+     - Every thermal level entered and left through its release threshold, and a reading held between RELEASE and SET
+     - ``thermal_levels``, ``thermal_throttle_mid_gemm``
+   * - CP44
+     - Throttle entered and left during a GEMM and during a REDUCE, at duties 4 and 8
+     - ``thermal_throttle_mid_gemm``, ``thermal_throttle_duty4``, ``thermal_throttle_backpressure``, ``thermal_reduce_throttled``
+   * - CP45
+     - Critical temperature during a work item and on an idle PU, and recovery
+     - ``thermal_critical_mid_gemm``, ``thermal_critical_idle``
+   * - CP46
+     - Every counter of section 5.2 after a workload with every record status
+     - ``thermal_counters``
 
 4 Unit tests
 ============
@@ -254,6 +266,9 @@ Each unit test lives in its own folder and builds into its own folder under
    * - formal-link
      - Link credits
      - The proof of section 6.3, with its closing line
+   * - test-therm
+     - Thermal governor
+     - Six runs of 40,000 cycles from a reset with random inputs, with readings that wander around the levels in bursts and pauses, rare threshold and duty changes (SET of 1024 and up, RELEASE above SET among them) and odd codes, against a cycle model written from the specification's latencies: flags, change bit, held code and SEEN, the gate and the next-cycle gate and throttle flag in every cycle
    * - test-swhdr
      - Register header
      - Compile-time checks of every offset and record field against the values of the specification, and run-time checks of every register offset, opcode, code and packed field position against ``gn_pkg``, plus the byte images of a command slot and a completion record
@@ -630,6 +645,64 @@ The planned cases below are not written yet.
    * - ``gemm_k_split_reduce``
      - No command writes 64-bit partials (see the known issues)
 
+5.2 Thermal and counter tests
+-----------------------------
+
+The tests below check the thermal governor and the performance counters of
+the interface specification (sections 5.2, 12.3 and 14) on ``GnCfgDual``.
+The harness drives ``temp_i`` from a script per PU, which the thermal model
+of ``dv/model`` reads as well, and logs every AR with the cycle in which its
+ARVALID rose and its beat count. A read port
+is checked against its allowance in every interval of 16, 64, 256 and 1,024
+cycles that lies inside a throttled interval, four cycles in from each end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Test
+     - Lr / Lb
+     - Checks
+   * - ``thermal_registers``
+     - 150 / 60
+     - Reset values, field widths, the duty clamp, read-only state registers, unmapped THERM_CODE and counter offsets
+   * - ``thermal_levels``
+     - 150 / 60
+     - PU 1 ramped through every level and back while idle: state registers and THERM_CODE at each plateau, hysteresis between RELEASE and SET, readings stopped and resumed, THERMAL set, cleared and set again, MSI, no failure of an idle critical PU, exact throttled and any-PU counters, a threshold write applied to a steady reading
+   * - ``thermal_throttle_mid_gemm``
+     - 150 / 60
+     - Throttle at duty 8 entered, held between the thresholds and released during one GEMM: bit-exact result, the throttled bound, the read allowance while throttled, reads after the release, exact throttled cycles and MACs
+   * - ``thermal_throttle_duty4``
+     - 150 / 60
+     - OS-S GEMM with PU 1 throttled at duty 4 throughout: bit-exact, within the throttled bound and no faster than the allowance allows, then release through hysteresis and the plain bound
+   * - ``thermal_throttle_backpressure``
+     - 150 / 60
+     - Throttle entered and left during a GEMM under HBM backpressure: bit-exact result, the read allowance while throttled, exact throttled cycles, AR backpressure applied
+   * - ``thermal_resets``
+     - 150 / 60
+     - Levels, THERM_CODE and the thermal registers kept through an engine reset in mid-GEMM, cleared by ``rst_ni`` in mid-GEMM and set again by the next readings, throttled cycles counted from ``rst_ni``, then a clean GEMM
+   * - ``thermal_critical_mid_gemm``
+     - 150 / 60
+     - Critical on PU 1 in mid-GEMM: FAILED with code 0x08 and ERR_PU_MASK of PU 1, later commands ABORTED, the error record, ERROR and THERMAL, no AR after the flag, the retire bound of section 12.2, recovery by cooling and CLEAR_ERROR
+   * - ``thermal_critical_idle``
+     - 150 / 60
+     - Critical on an idle PU fails nothing, the next item on it fails at its start with no read or write, then recovery
+   * - ``thermal_reduce_throttled``
+     - 150 / 60
+     - REDUCE of 8x1024 INT64 partials with the last PU throttled at duty 4: exact sums computed in the test, the throttled bound of section 12.3, no faster than the member's allowance
+   * - ``thermal_counters``
+     - 150 / 60
+     - A workload of GEMMs on both PUs (OS, OS-S, IS under a throttle window), NOP, BARRIER, SEMAPHORE and an illegal command with aborted commands behind it, then every counter: exact record, status, byte, MAC, item and throttle counts against the model and the port observations, and busy and stall cycles against their stated relations, kept through an engine reset
+   * - ``thermal_sensor_silent``
+     - 150 / 60
+     - PU 1 reads 600 once and its sensor stops: critical held, released by a CRIT.SET of 2047 while throttle stays, a throttled GEMM that completes, every level disabled, restored thresholds setting the levels from the held code
+   * - ``thermal_disable_while_set``
+     - 150 / 60
+     - Throttle held at 530 and left at once by a THROTTLE.SET of 2047, a GEMM at the plain bound, the level set again by restored thresholds
+   * - ``thermal_throttle_m32``
+     - 150 / 60
+     - A GEMM with M = 32 in the 32x32 shape on PU 1 at duty 4: bit-exact, MACs, at least 16 / 4 cycles per step, the read allowance
+
 6 Formal proofs and model checking
 ==================================
 
@@ -829,6 +902,14 @@ lines that the collective control side added to the control block. One drawn
 row left the table because its line was rewritten before any run, and M51 was
 drawn in its place. M46 moved with its line into ``gn_cmd_coll``, where its
 signals were renamed. ``make mutants-ci``
+
+
+Rows M64 to M75 were written by hand for the thermal governor and its gate
+terms, not drawn. M64 to M69 change ``gn_thermal`` and run in CI against
+``test-therm``. M70 to M75 change the read allowance, the step gate, the
+cancel rule of the critical failure, the any-throttled counter and the duty
+clamp, which only the top-level tests reach, so they are marked ``no`` and
+run in ``make mutants`` only. ``make mutants-ci``
 runs every row marked ``yes`` in CI through the test runner, so a listed
 survivor is reported as a known failure. The outcome of the last CI run
 (``make mutants-ci`` in ``.ci/run``) is given below.
@@ -863,6 +944,13 @@ sink ready of stream 2, which has no local sink, to 1. Stream 2 never takes a
 sink role in a legal configuration (the assertion
 ``a_forward_only_stream_two``), so by reading the fault changes nothing, but
 no eqy proof was run and the table already holds its two waivers.
+
+The thermal rows were run one by one with ``scripts/mutants.py run --ids``.
+M64 to M69 were killed by ``test-therm``, and M70 (read allowance) and M72
+(step gate) by ``test-top``, M70 through the allowance assertion of the read
+port. M74 (any-throttled counter) and M75 (duty clamp) were killed by
+``test-top``, M75 in ``thermal_registers``. M71 and M73 were not run for lack of time, and M73, a cancel in the same
+cycle as a critical flag, has no test that reaches it.
 
 Two rows are waived as equivalent. M21 raises a loop bound in the DMA write
 engine from ``lane < HbmStrbBits`` to ``lane <= HbmStrbBits``. The extra

@@ -14,7 +14,8 @@ TOP_TESTS   := dv/tests
 
 MODEL_SRCS := $(TOP_MODEL)/gn_fp.cpp $(TOP_MODEL)/gn_memory.cpp $(TOP_MODEL)/gn_command.cpp \
               $(TOP_MODEL)/gn_gemm.cpp $(TOP_MODEL)/gn_model.cpp \
-              $(TOP_MODEL)/gn_collective.cpp $(TOP_MODEL)/gn_model_collective.cpp
+              $(TOP_MODEL)/gn_collective.cpp $(TOP_MODEL)/gn_model_collective.cpp \
+              $(TOP_MODEL)/gn_thermal.cpp $(TOP_MODEL)/gn_counters.cpp
 MODEL_HDRS := $(wildcard $(TOP_MODEL)/*.h)
 
 # The model relies on IEEE round-to-nearest-even with subnormals, so no
@@ -23,7 +24,8 @@ MODEL_CXXFLAGS := -O2 -std=c++17 -Wall -Wextra -ffp-contract=off -fno-fast-math
 
 TB_SRCS := $(MODEL_SRCS) $(TOP_HARNESS)/gn_harness.cpp $(TOP_TESTS)/gn_scoreboard.cpp \
            $(TOP_TESTS)/gn_top_tests.cpp
-TB_HDRS := $(MODEL_HDRS) $(wildcard $(TOP_HARNESS)/*.h) $(wildcard $(TOP_TESTS)/*.h)
+TB_HDRS := $(MODEL_HDRS) $(wildcard $(TOP_HARNESS)/*.h) $(wildcard $(TOP_TESTS)/*.h) \
+           $(TOP_TESTS)/gn_thermal_tests.cpp
 TB_RTL  := $(wildcard $(RTL_DIR)/*.sv) $(wildcard $(RTL_DIR)/*.f) $(wildcard $(RTL_DIR)/lint/*.vlt) \
            $(TOP_HARNESS)/gn_tb_top.sv $(TOP_HARNESS)/gn_tb.vlt
 
@@ -63,9 +65,15 @@ $(TOP_BUILD)/model/gn_collective_check: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)
 	@mkdir -p $(dir $@)
 	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_collective_check.cpp
 
-test-model: $(TOP_BUILD)/model/gn_model_check $(TOP_BUILD)/model/gn_collective_check
+$(TOP_BUILD)/model/gn_thermal_check: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_thermal_check.cpp
+	@mkdir -p $(dir $@)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_thermal_check.cpp
+
+test-model: $(TOP_BUILD)/model/gn_model_check $(TOP_BUILD)/model/gn_collective_check \
+            $(TOP_BUILD)/model/gn_thermal_check
 	$(TOP_BUILD)/model/gn_model_check
 	$(TOP_BUILD)/model/gn_collective_check
+	$(TOP_BUILD)/model/gn_thermal_check
 
 # ----------------------------------------------------------------------------
 # NumPy and ml-dtypes check of the model

@@ -19,6 +19,8 @@ module gn_seq_feed
     input  gn_seq_job_t                                               job_i,
     input  logic                                                      slot_free_i,
     output logic                                                      busy_o,
+    output logic                                                      wait_weight_o,
+    input  logic                                                      open_i,
     output logic                                                      done_o,
     output logic                                                      ecc_error_o,
     input  logic         [           WfifoRows-1:0]                   wf_row_valid_i,
@@ -79,6 +81,8 @@ module gn_seq_feed
   logic                                                 active_q;
   logic                                                 step_held_q;
   logic                                                 step_stop;
+  logic                                                 step_drop;
+  logic                                                 step_held;
 
   // activation window, two blocks of 64 steps for every logical row
   logic      [             1:0][Dim-1:0][ChunkBits-1:0] window_q;
@@ -444,8 +448,12 @@ module gn_seq_feed
                           : block_valid_q[step_block];
   // A step that stalls stays offered until taken, also across a stop, so its entry,
   // position and activation block are kept until then.
-  assign step_stop = stop_i && !step_held_q;
-  assign step_valid_o = step_held_q || (entry_valid && step_real && operands_ready && !stop_i);
+  // A held step is dropped by a stop in a closed cycle, because a critical
+  // gate stays closed and the drain would otherwise wait for it forever.
+  assign step_drop = stop_i && !open_i;
+  assign step_held = step_held_q && !step_drop;
+  assign step_stop = stop_i && !step_held;
+  assign step_valid_o = step_held || (entry_valid && step_real && operands_ready && !stop_i);
   assign step_fire = step_valid_o && step_ready_i;
   assign step_advance = entry_valid && !step_stop && (step_fire || !step_real);
   assign entry_pop = step_advance && (substep_q == SubstepBits'((1 << steps_log2) - 1));
@@ -554,6 +562,10 @@ module gn_seq_feed
   end
 
   assign done_o = active_q && !read_active_q && !pending_q && !entry_valid;
+
+  // activations present while the next weight rows are missing from the FIFO
+  assign wait_weight_o = active_q && read_active_q && !rows_ready && !entry_valid && !pending_q
+                         && (job_i.is_mode ? stat_done_q : (|block_valid_q));
   assign busy_o = active_q || load_tag_valid || pending_q || load_held_q || read_held_q
                   || step_held_q || stat_held_q;
 
@@ -583,7 +595,7 @@ module gn_seq_feed
 
   a_step_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_valid_o && !step_ready_i |=> step_valid_o && $stable(
+      step_valid_o && !step_ready_i |=> step_drop || step_valid_o && $stable(
       step_ctl_o
   ) && $stable(
       step_w_o

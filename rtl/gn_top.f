@@ -45,6 +45,7 @@ rtl/gn_link_inbuf.sv
 rtl/gn_link_stage.sv
 rtl/gn_link.sv
 rtl/gn_link_repeater.sv
+rtl/gn_thermal.sv
 rtl/gn_pu_tile.sv
 rtl/gn_cmd_pkg.sv
 rtl/gn_ring.sv

@@ -90,6 +90,7 @@ struct ReadPort {
   unsigned              weight_stall_cycles = 0;
   Bits                  last_req;
   bool                  last_ar_pending     = false;
+  uint64_t              ar_raised           = 0;
   bool                  r_held              = false;
   uint64_t              held_addr           = 0;
   unsigned              held_beat           = 0;
@@ -128,6 +129,11 @@ struct TempStep {
   unsigned code;
 };
 
+struct ArEvent {
+  uint64_t cycle;
+  unsigned beats;
+};
+
 // ============================================================================
 // Harness
 // ============================================================================
@@ -139,6 +145,7 @@ class Harness {
 
   const Config& config() const { return cfg_; }
   uint64_t      cycle() const { return cycle_; }
+  uint64_t      reset_release() const { return reset_release_; }
 
   // clock, reset and budget
   void tick();
@@ -176,8 +183,17 @@ class Harness {
   uint32_t msi_data        = 0;
   uint8_t  msi_inject_resp = 0;
 
-  // temperature sensor scripts, one per PU
+  // temperature sensor scripts, one per PU, with this reading before a
+  // PU's first step
+  static constexpr unsigned          kIdleTempCode = 300;
   std::vector<std::vector<TempStep>> temp_script;
+
+  // AR handshakes per read port while log_reads is set, and R beats taken
+  // and strobed bytes written per PU since construction
+  bool                              log_reads = false;
+  std::vector<std::vector<ArEvent>> ar_log;
+  std::vector<uint64_t>             r_beats;
+  std::vector<uint64_t>             strobed_bytes;
 
   // protocol and data check failures seen so far
   std::vector<std::string> errors;

@@ -16,10 +16,12 @@
 #include <vector>
 
 #include "gn_collective.h"
+#include "gn_counters.h"
 #include "gn_fp.h"
 #include "gn_harness.h"
 #include "gn_model.h"
 #include "gn_scoreboard.h"
+#include "gn_thermal.h"
 #include "verilated.h"
 
 using namespace gn;
@@ -127,10 +129,11 @@ void test_registers(Bench& b) {
 // ============================================================================
 
 void test_gemv_int8_os(Bench& b) {
-  // The thermal governor is not built, so a sensor ramp must change nothing.
+  // Cool readings below every warn level, changing and pausing, leave the
+  // result and the unthrottled bound alone.
   const uint64_t now = b.hw.cycle();
-  b.hw.temp_script[0] = {{now + 100, true, 600}, {now + 400, true, 900}, {now + 700, false, 0}, {now + 900, true, 350}};
-  b.hw.temp_script[1] = {{now + 50, true, 1000}};
+  b.hw.temp_script[0] = {{now + 100, true, 420}, {now + 400, true, 470}, {now + 700, false, 0}, {now + 900, true, 350}};
+  b.hw.temp_script[1] = {{now + 50, true, 479}};
   b.single(b.sb.gemm(spec(1, 300, 72, kInt8, kOutFp32), 0x100));
 }
 
@@ -1095,6 +1098,8 @@ void test_perf_dual(Bench& b) {
               cycles != 0 && cycles <= 9000 ? "met" : "missed");
 }
 
+#include "gn_thermal_tests.cpp"
+
 // ============================================================================
 // Runner
 // ============================================================================
@@ -1116,6 +1121,20 @@ struct TestCase {
 const std::vector<TestCase>& all_tests() {
   static const std::vector<TestCase> tests = {
       {"registers", test_registers, 150, 60, Group::kDual},
+      {"thermal_registers", test_thermal_registers, 150, 60, Group::kDual},
+      {"thermal_levels", test_thermal_levels, 150, 60, Group::kDual},
+      {"thermal_throttle_mid_gemm", test_thermal_throttle_mid_gemm, 150, 60, Group::kDual},
+      {"thermal_throttle_duty4", test_thermal_throttle_duty4, 150, 60, Group::kDual},
+      {"thermal_throttle_backpressure", test_thermal_throttle_backpressure, 150, 60, Group::kDual,
+       Traffic::kBackpressure},
+      {"thermal_resets", test_thermal_resets, 150, 60, Group::kDual},
+      {"thermal_critical_mid_gemm", test_thermal_critical_mid_gemm, 150, 60, Group::kDual},
+      {"thermal_critical_idle", test_thermal_critical_idle, 150, 60, Group::kDual},
+      {"thermal_reduce_throttled", test_thermal_reduce_throttled, 150, 60, Group::kDual},
+      {"thermal_counters", test_thermal_counters, 150, 60, Group::kDual},
+      {"thermal_sensor_silent", test_thermal_sensor_silent, 150, 60, Group::kDual},
+      {"thermal_disable_while_set", test_thermal_disable_while_set, 150, 60, Group::kDual},
+      {"thermal_throttle_m32", test_thermal_throttle_m32, 150, 60, Group::kDual},
       {"gemv_int8_os", test_gemv_int8_os, 150, 60, Group::kDual},
       {"gemv_int8_small", test_gemv_int8_small, 150, 60, Group::kDual},
       {"gemv_int8_is", test_gemv_int8_is, 150, 60, Group::kDual},

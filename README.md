@@ -59,6 +59,18 @@ the vector operators, MoE, the other partition policies and the thermal
 governor are not built in this release, and those commands complete
 UNSUPPORTED too. The VECTOR body and its operators are specified and
 modelled. The full list is in
+* A thermal governor in every PU tile with warn, throttle and critical levels
+  and their hysteresis, issue-duty throttling of array steps and HBM reads,
+  failure of the running work item at the critical level, the thermal
+  registers (THERM_WARN, THERM_THROTTLE, THERM_CRIT, THERM_DUTY, the three
+  state registers and THERM_CODE), IRQ_STATUS.THERMAL and the counters of
+  stalls, throttled and critical cycles, finished items, failed and aborted
+  records and strobed write bytes (VERSION 0x00010100).
+
+The link router, attention, the vector operators, MoE, the other partition
+policies and throttle-aware placement are not built in this release. Those
+commands complete UNSUPPORTED. The REDUCE, BROADCAST and SHIFT bodies and the
+link router are specified for the next release. The full list is in
 [Known Issues](doc/known_issues.rst).
 
 ## 2 Build and test
@@ -74,7 +86,7 @@ have passed. The run prints the time of each stage and the total.
 | `make lint` | Verilator `-Wall` on the 16-PU `gn_top` (hierarchical, with `gn_pu_tile` as the block) and the layout top; slang on both | yes |
 | `make test` | Unit tests, reference model and NumPy checks, top-level tests on `GnCfgDual` and on the 16-PU `GnCfgFull`, the projection target among them | yes |
 | `make elab` | Yosys on the 16-PU `gn_top` with the PU tile elaborated once, and on the layout top: no latch, loop, undriven or multiply driven net | yes |
-| `make mutants-ci` | The one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` | yes |
+| `make mutants-ci` | The one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` marked for CI | yes |
 | `make model` | Murphi models of the command ring protocol and the link credit protocol (rumur) | no |
 | `make formal` | SymbiYosys proofs of the DMA read tracker and of link credit conservation (the latter also in `make test`) | no |
 | `make perf` | Projection target on `GnCfgFull` alone | no |
@@ -140,4 +152,17 @@ used: none was missing.
 * [Known Issues](doc/known_issues.rst)
 
 The register offsets, command slot and completion record layouts for
-software are in `sw/include/gn_regs.h`.
+software are in `sw/include/gn_regs.h`. The APB registers are grouped as
+follows, and section 5 of the interface specification gives every field.
+
+| Offsets | Registers |
+|---|---|
+| 0x000 to 0x014 | ID, VERSION (0x00010100), CONFIG, CTRL, STATUS |
+| 0x020 to 0x03C | Command and completion ring base, size, head and tail |
+| 0x040 to 0x060 | MSI address and data, IRQ_STATUS (COMPLETION, ERROR, THERMAL, MSI_ERROR, CPL_FULL), IRQ_MASK, coalescing, WATCHDOG |
+| 0x070 to 0x090 | Error log and ECC_CORRECTED |
+| 0x0A0 to 0x0AC | THERM_WARN, THERM_THROTTLE, THERM_CRIT, THERM_DUTY |
+| 0x0B0 to 0x0B8 | THERM_STATE_WARN, THERM_STATE_THROT, THERM_STATE_CRIT |
+| 0x0C0 + 4p | THERM_CODE of PU p |
+| 0x100 + 4i | SEM[0] to SEM[31] |
+| 0x400 + 8j | Counter j: 0 to 1 + 4P, 120 to 123, 128 to 127 + 4P |
