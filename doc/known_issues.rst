@@ -182,6 +182,8 @@ The failing test cases and missed targets are listed in the table.
      - Reason
    * - ``int8_m32_k8_many_tiles`` (test-pu-known)
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
+   * - ``reduce_root_target_block`` (test-pu-known)
+     - ROOT's part of the reduce target's block (8 x 1,024 partials, FP32 output, both directions AddSink) takes 1,013 cycles in the PU test against the PU's part of the bound, 834 cycles (150 + 512 + 48 + 60 + 64). The flits and the 512 write pieces should pass at one per cycle, so about 180 cycles are lost in ROOT's sink, converter or write path. Taking the two directions' pieces in destination order instead of in turn brought it from 1,048 cycles. The cause of the rest was not found. Suspects are the write engine, which spends a cycle closing every burst that the next piece cannot extend, and the converter lanes' output buffer, whose ready follows the writers' piece queues with a cycle's delay.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
    * - ``errors_two_commands_backpressure`` (test-top)

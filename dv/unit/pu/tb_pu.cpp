@@ -1891,7 +1891,7 @@ static void add_coll_tests(std::vector<Test>& list) {
     CollCase cc = reduce_case(8, 1024, kAddSink, kAddSink, kInt8, kOutFp32);
     cc.cs.block.src_stride = 8192;
     return run_coll(h, "reduce_root_target_block", cc, alloc);
-  }});
+  }, "bound: ROOT takes about 1,013 cycles against the PU's part of 834, so the sums leave ROOT below one flit per cycle per direction"});
 
   list.push_back({"reduce_poisoned_partial", [](Harness& h) {
     Allocator alloc;
