@@ -192,6 +192,8 @@ The failing test cases and missed targets are listed in the table.
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)
      - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``. The flop only lets the accumulator load during reset, and every tile's first wavefront overwrites the accumulator, so by reading the fault is invisible at the array's ports. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
+   * - Mutant M39 (make mutants-ci)
+     - Leaving the SHIFT slots uncleared at the start of an item survived ``test-pu``, because the slot counters of a clean item end equal and the buffer rows wrap. The fault shows only once the word counters wrap past twice the buffer's rows across items. ``shift_slots_refilled`` was added for it (three items of 192 slot words each), and the mutant has not been run against it yet, so the row stays open.
    * - Stationary shift enable of the array (make synth)
      - One enable, decoded from the step controls, drives all 1,024 PEs (4.3 pF) and fails 2.6 ns by 12,620 ps before placement. A per-row enable needs a row-by-row stationary load. Not fixed after one attempt at the array's enables (the drain enables were fixed).
    * - Array step handshake (make synth)

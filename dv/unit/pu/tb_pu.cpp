@@ -2067,6 +2067,28 @@ static void add_coll_tests(std::vector<Test>& list) {
     return ok;
   }});
 
+  // three SHIFT items pass more words through the slots than the buffer holds, so the slot
+  // counters must start again with every item
+  list.push_back({"shift_slots_refilled", [](Harness& h) {
+    Allocator alloc;
+    bool ok = true;
+    for (int i = 0; i < 3; i++) {
+      CollCase cc;
+      cc.cs.opcode = coll_ref::kShift;
+      cc.cs.roles[0] = kSource;
+      cc.cs.roles[1] = kSink;
+      cc.cs.blocks[0] = 5;
+      cc.cs.blocks[1] = 5;
+      cc.cs.steps = 5;
+      cc.cs.block.rows = 48;
+      cc.cs.block.width = 256;
+      cc.check_bound = false;
+      cc.cmd_id = 1 + i;
+      ok = run_coll(h, "shift_slots_refilled/" + std::to_string(i), cc, alloc) && ok;
+    }
+    return ok;
+  }});
+
   // items of one PU follow each other, so every counter of the unit starts again per item
   list.push_back({"collectives_back_to_back", [](Harness& h) {
     Allocator alloc;
