@@ -1891,7 +1891,7 @@ static void add_coll_tests(std::vector<Test>& list) {
     CollCase cc = reduce_case(8, 1024, kAddSink, kAddSink, kInt8, kOutFp32);
     cc.cs.block.src_stride = 8192;
     return run_coll(h, "reduce_root_target_block", cc, alloc);
-  }});
+  }, "bound: ROOT takes about 1,013 cycles against the PU's part of 834, so the sums leave ROOT below one flit per cycle per direction"});
 
   list.push_back({"reduce_poisoned_partial", [](Harness& h) {
     Allocator alloc;
@@ -2064,6 +2064,28 @@ static void add_coll_tests(std::vector<Test>& list) {
     CollCase after = bcast_case(3, 128, true, kSource, kSource);
     after.cmd_id = 9;
     ok = run_coll(h, "collective_reset_mid_item/after_shift", after, alloc) && ok;
+    return ok;
+  }});
+
+  // three SHIFT items pass more words through the slots than the buffer holds, so the slot
+  // counters must start again with every item
+  list.push_back({"shift_slots_refilled", [](Harness& h) {
+    Allocator alloc;
+    bool ok = true;
+    for (int i = 0; i < 3; i++) {
+      CollCase cc;
+      cc.cs.opcode = coll_ref::kShift;
+      cc.cs.roles[0] = kSource;
+      cc.cs.roles[1] = kSink;
+      cc.cs.blocks[0] = 5;
+      cc.cs.blocks[1] = 5;
+      cc.cs.steps = 5;
+      cc.cs.block.rows = 48;
+      cc.cs.block.width = 256;
+      cc.check_bound = false;
+      cc.cmd_id = 1 + i;
+      ok = run_coll(h, "shift_slots_refilled/" + std::to_string(i), cc, alloc) && ok;
+    }
     return ok;
   }});
 
