@@ -46,7 +46,8 @@ figures are not used.
 ==============
 
 The release contains the units needed to run GEMM and GEMV from the ring to
-HBM on one or more PUs. The units and features below are not built in this
+HBM on one or more PUs, the link router with the REDUCE, BROADCAST and SHIFT
+collectives, and the thermal governor. The units and features below are not built in this
 release, and the commands that need them complete UNSUPPORTED as the
 interface specification describes in section 9.
 
@@ -570,10 +571,9 @@ unit's writers. INT64 output does not use the lanes.
 8 Interconnect
 ==============
 
-The link router and the mesh wiring between the tiles are built. The
-distributor does not yet commit collectives and the PU has no collective unit,
-so in this release every router stays idle and the three collectives complete
-UNSUPPORTED. The interface specification fixes the commands, their results
+The link router, the mesh wiring between the tiles, the distributor's commit
+of collectives and the PU's collective unit are built, and REDUCE, BROADCAST
+and SHIFT run on them. The interface specification fixes the commands, their results
 and their bounds (sections 9 and 12.1), and the rules that the model check of
 the link protocol fixed are given in section 8.8.
 

@@ -467,9 +467,9 @@ Opcode   Name           Body
 0x01     GEMM           Section 6.3
 0x02     ATTENTION      Completes UNSUPPORTED (section 9)
 0x03     VECTOR         Section 9.2, completes UNSUPPORTED in this release
-0x04     REDUCE         Section 9.3, completes UNSUPPORTED in this release
-0x05     BROADCAST      Section 9.4, completes UNSUPPORTED in this release
-0x06     SHIFT          Section 9.5, completes UNSUPPORTED in this release
+0x04     REDUCE         Section 9.3
+0x05     BROADCAST      Section 9.4
+0x06     SHIFT          Section 9.5
 0x07     MOE            Completes UNSUPPORTED (section 9)
 0x08     BARRIER        None
 0x09     SEMAPHORE      Section 6.4
@@ -794,8 +794,6 @@ resource.
      - The halt is left. A work item that reaches the critical PU fails with code 0x08 and halts the ring again.
    * - Dispatch to a throttled or critical PU
      - Dispatch is never held. The item runs at the PU's duty, or fails at its start on a critical PU.
-   * - Nonzero body words of ATTENTION, VECTOR, REDUCE, BROADCAST, SHIFT and MOE
-     - Not checked in this release. These commands complete UNSUPPORTED whatever their body holds. The rules of section 6.5 apply to the collectives once the link router is built.
 
 8 GEMM
 ======
@@ -942,26 +940,23 @@ Every weight byte of a work item, padding included, is read exactly once. So
 is every byte of the X rows, the scales and the residual rows, each rounded to
 whole 64-byte beats.
 
-9 Commands not built in this release
-====================================
+9 Vector, attention, MoE and collective commands
+================================================
 
-The opcodes in this section are decoded, and a command with one of them and a
+The three collectives, REDUCE, BROADCAST and SHIFT, are built. Sections 9.3
+to 9.5 give their bodies and results, and sections 6.5, 7.3 and 12.1 give
+their legality rules, ordering rules and cycle bounds. A collective is
+checked by the rules of section 6.5 and committed to every PU as described
+below.
+
+ATTENTION, VECTOR and MOE are decoded, and a command with one of them and a
 legal header completes with status UNSUPPORTED and error code 0 without
 touching HBM or a link. Its header fields (semaphores, IRQ, TAG) act as for
 any other command, and since it does not retire OK its SEM_SIGNAL amount is
-not added. In this release the body words of ATTENTION, VECTOR and MOE are
-not checked.
-
-The bodies of the three collectives, REDUCE, BROADCAST and SHIFT, are final.
-Sections 9.3 to 9.5 give them together with their results, and sections 6.5,
-7.3 and 12.1 give the legality rules, ordering rules and cycle bounds. A
-collective is checked by the rules of section 6.5 and committed to every PU
-as described below. Until the link router and the collective unit of the PU
-are built, every PU reports its item of a collective unsupported without
-touching HBM or a link, so a legal collective completes UNSUPPORTED and an
-illegal one FAILED with ILLEGAL_CMD. The VECTOR body (section 9.2) is final, and VECTOR
-completes UNSUPPORTED until the vector core is built. The bodies of ATTENTION
-and MOE will be defined when those commands are built.
+not added. Their body words are not checked in this release. The VECTOR body
+(section 9.2) is final, and VECTOR completes UNSUPPORTED until the vector
+core is built. The bodies of ATTENTION and MOE will be defined when those
+commands are built.
 
 The rules below are common to the three collectives.
 
@@ -1499,9 +1494,8 @@ logits beyond it) to the same number of ulps.
 ----------
 
 REDUCE adds one block of 64-bit partials from the memory of every member and
-writes the sums, scaled and converted, to the memory of the member ROOT. It
-completes UNSUPPORTED in this release. The body occupies words 3 to 7, and
-words 8 to 15 are reserved.
+writes the sums, scaled and converted, to the memory of the member ROOT. The
+body occupies words 3 to 7, and words 8 to 15 are reserved.
 
 ====== ======= ======================================================================
 Word   Bits    Field
@@ -1565,8 +1559,7 @@ the activation buffer nor the accumulator buffer.
 -------------
 
 BROADCAST copies one block of bytes from the memory of the member SRC_PU to
-the memory of every member. It completes UNSUPPORTED in this release. The
-body occupies words 3 to 6, and words 7 to 15 are reserved.
+the memory of every member. The body occupies words 3 to 6, and words 7 to 15 are reserved.
 
 ====== ======= ======================================================================
 Word   Bits    Field
@@ -1601,8 +1594,8 @@ be specified with them.
 
 SHIFT passes a block of bytes from every member to the next member of its
 group, STEPS times over, and every member writes each block it receives. With
-STEPS equal to the group size minus one it is an all-gather. It completes
-UNSUPPORTED in this release. The body occupies words 3 to 7, and words 8 to
+STEPS equal to the group size minus one it is an all-gather. The body
+occupies words 3 to 7, and words 8 to
 15 are reserved.
 
 ====== ======= ======================================================================
@@ -1765,9 +1758,8 @@ of commands submitted together, the bound is the sum of their bounds.
 12.1 Collective bounds
 ----------------------
 
-The bounds below apply to REDUCE, BROADCAST and SHIFT once the link router is
-built. In this release they complete UNSUPPORTED within 200 cycles. For a
-collective submitted to an idle block, with ``P`` = ``num_pu``,
+The bounds below apply to REDUCE, BROADCAST and SHIFT. For a collective
+submitted to an idle block, with ``P`` = ``num_pu``,
 
 ``T = 64 + Lr + 4 H + Tstream + 48 + Lb + 64``
 
