@@ -1026,7 +1026,12 @@ chunks, which come from different directions, extend one burst. The write
 engine spends a cycle closing a burst that the next piece cannot extend, so
 pieces taken in turn would halve its rate. A writer waits for the other's
 lower piece only while its own piece queue has room, because both directions
-leave the converter lanes in one vector. A piece that holds a byte of
+leave the converter lanes in one vector. Each piece queue holds four pieces,
+and a writer accepts a flit that closes no piece even when its queue is full.
+Otherwise the waiting writer stalls the converter lanes. With two entries
+ROOT's part of the reduce target block at FP32 output took 1,130 cycles, and
+1,384 when every flit also waited for an entry, against its bound of 834
+(``make test-pu``). A piece that holds a byte of
 a poisoned flit is dropped. The final piece is then sent empty, because its
 ``last`` is still needed. At BROADCAST SRC_PU writer 0 takes its own copy from
 the flit that source 0 sends, and the DMA flit is taken only when both the

@@ -91,11 +91,16 @@ module gn_pu_coll_wr
   logic      [HbmDataBits-1:0] in_kept;
   logic      [HbmDataBits-1:0] merged;
   logic                        complete;
+  logic                        piece_due;
+  logic      [   FillBits-1:0] full_bytes;
   logic                        piece_poison;
   logic                        push;
   piece_t                      piece;
 
-  assign in_ready_o = fifo_ready;
+  // A flit that only adds to the assembly register needs no room in the queue.
+  // Without this, the direction that waits for the other's lower piece holds
+  // the converter lanes on every flit and halves the rate of both directions.
+  assign in_ready_o = fifo_ready || !piece_due;
   assign take = in_valid_i && in_ready_o;
   assign in_last_o = walk_last;
 
@@ -121,6 +126,10 @@ module gn_pu_coll_wr
   end
 
   assign complete = new_fill >= FillBits'(BeatBytes) || walk_chunk_end || walk_block_last;
+
+  // every flit but a chunk's last is full, so the piece is known before the mask
+  assign full_bytes = FillBits'(LinkLanes) << osize_log2_i;
+  assign piece_due  = fill_q + full_bytes >= FillBits'(BeatBytes) || walk_chunk_end || walk_block_last;
   assign piece_poison = poison_q || in_poison_i;
 
   // A poisoned piece writes nothing. The stream's final piece still goes out
@@ -167,11 +176,11 @@ module gn_pu_coll_wr
   // Piece queue
   // ==========================================================================
 
-  logic [1:0] piece_count;
+  logic [2:0] piece_count;
 
   gn_fifo #(
       .T    (piece_t),
-      .Depth(2)
+      .Depth(4)
   ) u_pieces (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -202,6 +211,9 @@ module gn_pu_coll_wr
 
   a_mask_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> in_mask_i == walk_mask);
+
+  a_piece_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take && complete |-> piece_due && fifo_ready);
 
   a_piece_in_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> new_fill <= FillBits'(BeatBytes));
