@@ -25,7 +25,7 @@ module gn_dma_coll_walk #(
   import gn_pkg::*;
   import gn_dma_pkg::*;
 
-  localparam int unsigned RowBytesBits = 16;
+  localparam int unsigned RowBytesBits = gn_pkg::CollRowBytesBits;
   localparam int unsigned LeftBits = RowBytesBits + 1;
   localparam int unsigned ChunkBits = $clog2(BeatBytes * BurstBeats);
   localparam logic [LeftBits-1:0] ChunkSize = LeftBits'(BeatBytes * BurstBeats);

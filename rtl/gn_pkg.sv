@@ -672,13 +672,16 @@ package gn_pkg;
     logic                               last;
   } gn_rd_desc_t;
 
+  // a REDUCE row is eight bytes for each of up to 65,535 columns
+  localparam int unsigned CollRowBytesBits = 19;
+
   // collective block read, one or two flit streams (PU to DMA)
   typedef struct packed {
-    gn_laddr_t   base;
-    logic [15:0] rows;
-    logic [15:0] row_bytes;
-    logic [31:0] stride;
-    logic        split;
+    gn_laddr_t                   base;
+    logic [15:0]                 rows;
+    logic [CollRowBytesBits-1:0] row_bytes;
+    logic [31:0]                 stride;
+    logic                        split;
   } gn_coll_rd_t;
 
   // one contiguous piece of results for the write coalescer

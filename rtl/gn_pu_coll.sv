@@ -647,7 +647,7 @@ module gn_pu_coll
   assign coll_rd_o = '{
           base: coll.src_addr,
           rows: coll.rows,
-          row_bytes: reduce ? coll.width << 3 : coll.width,
+          row_bytes: reduce ? {coll.width, 3'b000} : CollRowBytesBits'(coll.width),
           stride: coll.src_stride,
           split: reduce
       };

@@ -83,7 +83,7 @@ module gn_dma_tb
     output logic         coll_ready_o,
     input  logic [ 31:0] coll_base_i,
     input  logic [ 15:0] coll_rows_i,
-    input  logic [ 15:0] coll_row_bytes_i,
+    input  logic [ 18:0] coll_row_bytes_i,
     input  logic [ 31:0] coll_stride_i,
     input  logic         coll_split_i,
     output logic [  1:0] flit_valid_o,

@@ -485,7 +485,7 @@ class Bench {
     top->coll_valid_i = coll_pending;
     top->coll_base_i = coll_req.base;
     top->coll_rows_i = static_cast<uint16_t>(coll_req.rows);
-    top->coll_row_bytes_i = static_cast<uint16_t>(coll_req.row_bytes);
+    top->coll_row_bytes_i = static_cast<uint32_t>(coll_req.row_bytes);
     top->coll_stride_i = coll_req.stride;
     top->coll_split_i = coll_req.split;
 
@@ -1790,6 +1790,27 @@ void test_coll_rate() {
   }
 }
 
+// REDUCE rows of more than 8,191 columns, whose byte count needs more than 16 bits
+void test_coll_wide_rows() {
+  Config cfg;
+  cfg.latency = 100;
+  cfg.jitter = 20;
+  Bench bench(g_seed++, cfg);
+  bench.flit_ready_pct = 90;
+  const CollReq shapes[] = {
+      coll(0x100000, 3, 8 * 8192, 8 * 8192, true),
+      coll(0x100000, 3, 8 * 12000, 8 * 12000, true),
+      coll(0x100100, 2, 8 * 65535, 8 * 65536, true),
+  };
+  for (const CollReq& req : shapes) {
+    char what[128];
+    std::snprintf(what, sizeof what, "split base 0x%06x rows %d row_bytes %d stride %u", req.base, req.rows,
+                  req.row_bytes, req.stride);
+    run_coll(bench, req, what, 400000);
+  }
+  g_check.expect(bench.err_seen == 0, "no error reported");
+}
+
 // A stream whose consumer stops holds back only its own port, FIFO half and RREADY.
 void test_coll_own_half() {
   Config cfg;
@@ -1992,6 +2013,7 @@ int main(int argc, char** argv) {
       {"coll_random", test_coll_random},
       {"coll_shapes", test_coll_shapes},
       {"coll_rate", test_coll_rate},
+      {"coll_wide_rows", test_coll_wide_rows},
       {"coll_own_half", test_coll_own_half},
       {"coll_slverr", test_coll_slverr},
       {"coll_decerr", test_coll_decerr},

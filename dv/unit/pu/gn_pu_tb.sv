@@ -111,7 +111,7 @@ module gn_pu_tb
     input  logic         coll_rd_ready_i,
     output logic [ 31:0] coll_rd_base_o,
     output logic [ 15:0] coll_rd_rows_o,
-    output logic [ 15:0] coll_rd_row_bytes_o,
+    output logic [ 18:0] coll_rd_row_bytes_o,
     output logic [ 31:0] coll_rd_stride_o,
     output logic         coll_rd_split_o,
     input  logic [  1:0] coll_flit_valid_i,

@@ -1893,6 +1893,13 @@ static void add_coll_tests(std::vector<Test>& list) {
     return run_coll(h, "reduce_root_target_block", cc, alloc);
   }});
 
+  // COLS above 8,191 make a source row of more than 65,535 bytes
+  list.push_back({"reduce_wide_rows", [](Harness& h) {
+    Allocator alloc;
+    CollCase cc = reduce_case(2, 9000, kAddSink, kAddSink, kInt8, kOutBf16);
+    return run_coll(h, "reduce_wide_rows", cc, alloc);
+  }});
+
   list.push_back({"reduce_poisoned_partial", [](Harness& h) {
     Allocator alloc;
     CollCase cc = reduce_case(4, 64, kAddSink, kAddSink, kInt8, kOutFp32);
