@@ -152,8 +152,12 @@ The checks below are missing or limited in this release.
      - ``gn_pu_coll`` and its walkers, writers and slots have not been through ``make synth``. The writer's merge of a flit into its 64-byte assembly and the walker's choice of the next position are the likely long paths.
    * - Clean bytes next to a poisoned flit can stay unwritten
      - A write piece that holds a byte of a poisoned flit is dropped whole, so a clean flit that shares the piece is not written either. The destination of a failed collective is unspecified, so the tests accept it.
-   * - The collective read descriptor limits REDUCE rows
-     - ``gn_coll_rd_t.row_bytes`` has 16 bits, so a REDUCE with COLS above 8,191 cannot be described to the DMA. The specification allows COLS up to 65,535.
+   * - REDUCE rows above 8,191 columns are tested at two sizes only
+     - ``gn_coll_rd_t.row_bytes`` now has 19 bits (8 x 65,535 bytes). ``coll_wide_rows`` (``make test-dma``) reads split rows of 8,192, 12,000 and 65,535 columns, and ``reduce_wide_rows`` (``make test-pu``) reduces two rows of 9,000 columns at ROOT. No top-level test uses COLS above 8,191, and neither test was run against the 16-bit field.
+   * - The two-PU reduce target is measured once
+     - ``perf_reduce`` on ``GnCfgDual`` (``make perf-reduce-dual``, seed 11) now completes in 1,306 cycles against the bound of 1,414, where it took 1,650 before the writer change below. The 16-PU run (``make test-top-full``) was not repeated after the change.
+   * - ROOT's writer queues are sized by measurement
+     - Integrated with the real DMA, ROOT's part of the reduce target block took 1,384 cycles against its bound of 834 (``reduce_root_target_block``, ``make test-pu``). Both flit streams ran at one flit per cycle from the DMA, but the converter lanes were taken only two cycles in four, because the writer that waits for the other direction's lower piece filled its two-entry piece queue and then refused every flit. Taking flits that close no piece without a queue entry gave 1,130 cycles, and four entries per queue give 782. The depth of four is not derived for other output formats, strides or ROOT positions.
    * - Verilator lints the 16-PU top hierarchically
      - A flat ``--lint-only`` of ``gn_top`` passed 11 GB after 259 s and was stopped. ``make lint`` therefore runs ``-Wall`` as a hierarchical verilation with ``gn_pu_tile`` as the block and compiles no C++ (96 s, 2.8 GB). Every module is checked, the tile once with ``GnCfgFull``.
    * - ``make elab`` reads the PU tile once per top
@@ -245,7 +249,7 @@ The failing test cases and missed targets are listed in the table.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test checks that every kind of HBM stall was applied. With the present design the two failing commands write so few beats that no W stall was drawn (98 AR, 5 AW and 0 W stalls), so the check fails. The results, records and recovery it checks are correct.
    * - Collective tests (test-top, test-top-full)
-     - ``perf_reduce``, ``reduce_every_root``, ``reduce_subsets``, ``reduce_formats``, ``collective_ragged``, ``reduce_exact_extremes``, ``reduce_one_direction``, ``subset_reduce_then_gemm``, ``collective_short_rows``, ``reduce_skewed_start``, ``collective_behind_forward_item``, ``broadcast_placement``, ``allgather_cut_through``, ``shift_forms``, ``back_to_back_collectives``, ``collectives_with_gemms``, ``collective_backpressure``, ``reduce_slverr_mid``, ``allgather_slverr_mid``, ``collective_two_errors``, ``abort_after_commit``, ``abort_before_commit``, ``engine_reset_mid_collective``, ``rst_in_collective`` and ``collective_illegal`` in both builds, and ``reduce_two_pu_interleave`` in test-top. The link router is not built, so every collective completes UNSUPPORTED where the model expects its result, its error or ILLEGAL_CMD.
+     - ``perf_reduce`` (test-top-full only), ``reduce_every_root``, ``reduce_subsets``, ``reduce_formats``, ``collective_ragged``, ``reduce_exact_extremes``, ``reduce_one_direction``, ``subset_reduce_then_gemm``, ``collective_short_rows``, ``reduce_skewed_start``, ``collective_behind_forward_item``, ``broadcast_placement``, ``allgather_cut_through``, ``shift_forms``, ``back_to_back_collectives``, ``collectives_with_gemms``, ``collective_backpressure``, ``reduce_slverr_mid``, ``allgather_slverr_mid``, ``collective_two_errors``, ``abort_after_commit``, ``abort_before_commit``, ``engine_reset_mid_collective``, ``rst_in_collective`` and ``collective_illegal`` in both builds, and ``reduce_two_pu_interleave`` in test-top. The link router is not built, so every collective completes UNSUPPORTED where the model expects its result, its error or ILLEGAL_CMD.
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)
