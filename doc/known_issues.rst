@@ -156,6 +156,8 @@ The checks below are missing or limited in this release.
      - ``gn_coll_rd_t.row_bytes`` now has 19 bits (8 x 65,535 bytes). ``coll_wide_rows`` (``make test-dma``) reads split rows of 8,192, 12,000 and 65,535 columns, and ``reduce_wide_rows`` (``make test-pu``) reduces two rows of 9,000 columns at ROOT. No top-level test uses COLS above 8,191, and neither test was run against the 16-bit field.
    * - The two-PU reduce target is measured once
      - ``perf_reduce`` on ``GnCfgDual`` (``make perf-reduce-dual``, seed 11) now completes in 1,306 cycles against the bound of 1,414, where it took 1,650 before the writer change below. The 16-PU run (``make test-top-full``) was not repeated after the change.
+   * - ``collective_short_rows`` still misses its first bound
+     - Its first REDUCE (F0 = F1 = 1,024, Bp = 1,024) takes 4,376 cycles against 2,806 in ``make test-top`` (5,838 before the writer change), and its second REDUCE now meets its bound of 4,486. The remaining gap was not analysed. ``collective_ragged``, ``reduce_one_direction`` and ``collective_illegal`` fail on ``a_col_in_row`` or ``a_row_in_block`` of the write walker of an unused direction, which the writer change does not touch.
    * - ROOT's writer queues are sized by measurement
      - Integrated with the real DMA, ROOT's part of the reduce target block took 1,384 cycles against its bound of 834 (``reduce_root_target_block``, ``make test-pu``). Both flit streams ran at one flit per cycle from the DMA, but the converter lanes were taken only two cycles in four, because the writer that waits for the other direction's lower piece filled its two-entry piece queue and then refused every flit. Taking flits that close no piece without a queue entry gave 1,130 cycles, and four entries per queue give 782. The depth of four is not derived for other output formats, strides or ROOT positions.
    * - Verilator lints the 16-PU top hierarchically
