@@ -184,7 +184,7 @@ perf-reduce-dual: $(TOP_BUILD)/dual/tb/gn_tb
 
 # Every GnCfgFull test, the projection target among them. A shard that is
 # dealt no test fails, so the shard count must not exceed the number of tests.
-TOP_FULL_SHARDS ?= 3
+TOP_FULL_SHARDS ?= 5
 
 UNIT_TESTS += test-top-full
 
