@@ -215,6 +215,7 @@ module gn_pu_coll
     gn_pu_coll_walk u_walk (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
+        .clear_i     (clear_i),
         .start_i     (walk_start),
         .step_i      (src_take[s]),
         .rows_i      (coll.rows),
@@ -381,7 +382,17 @@ module gn_pu_coll
   gn_laddr_t [1:0] wr_pending_addr;
   logic            wr_clear;
 
+  logic      [1:0][LinkBlockBits-1:0] wr_blocks;
+
   assign wr_clear = clear_i || state_q == StClear;
+
+  // A direction that writes nothing starts its walk idle. A walk left valid
+  // would otherwise hold its last position into the next command's shape.
+  always_comb begin
+    for (int unsigned d = 0; d < 2; d++) begin
+      wr_blocks[d] = !wr_active[d] ? '0 : (shift ? coll.steps : LinkBlockBits'(1));
+    end
+  end
 
   for (genvar d = 0; d < 2; d++) begin : gen_wr
     gn_pu_coll_wr #(
@@ -393,7 +404,7 @@ module gn_pu_coll
         .start_i       (walk_start),
         .rows_i        (coll.rows),
         .lanes_i       (lanes),
-        .blocks_i      (shift ? coll.steps : LinkBlockBits'(1)),
+        .blocks_i      (wr_blocks[d]),
         .split_i       (reduce),
         .dir_i         (1'(d)),
         .row_par_i     (coll.src_addr[8]),

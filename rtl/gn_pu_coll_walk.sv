@@ -7,6 +7,7 @@ module gn_pu_coll_walk
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
+    input  logic                          clear_i,
     input  logic                          start_i,
     input  logic                          step_i,
     input  logic      [             15:0] rows_i,
@@ -95,6 +96,8 @@ module gn_pu_coll_walk
       row_addr_q   <= '0;
       block_addr_q <= '0;
       block_q      <= '0;
+    end else if (clear_i) begin
+      valid_q      <= 1'b0;
     end else if (start_i) begin
       valid_q      <= blocks_i != '0 && !block_empty;
       row_q        <= row0_has ? 16'd0 : 16'd1;

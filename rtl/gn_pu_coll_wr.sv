@@ -53,6 +53,7 @@ module gn_pu_coll_wr
   gn_pu_coll_walk u_walk (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
       .start_i     (start_i),
       .step_i      (take),
       .rows_i      (rows_i),

@@ -2092,6 +2092,19 @@ static void add_coll_tests(std::vector<Test>& list) {
     return ok;
   }});
 
+  // A member with no sink leaves both write walks unused. The narrow REDUCE
+  // after it must find them idle, not at column 32 of the wide one.
+  list.push_back({"reduce_narrow_after_member", [](Harness& h) {
+    Allocator alloc;
+    CollCase member = reduce_case(3, 90, kAdd, kSource, kInt8, kOutFp32);
+    member.cmd_id = 1;
+    bool ok = run_coll(h, "reduce_narrow_after_member/member", member, alloc);
+    CollCase narrow = reduce_case(1, 20, kAddSink, kIdle, kInt8, kOutFp32);
+    narrow.cmd_id = 2;
+    ok = run_coll(h, "reduce_narrow_after_member/narrow", narrow, alloc) && ok;
+    return ok;
+  }});
+
   list.push_back({"gemm_reduce_gemm_order", [](Harness& h) {
     Allocator alloc;
     Checker c{"gemm_reduce_gemm_order"};
