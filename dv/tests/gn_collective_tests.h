@@ -1139,7 +1139,14 @@ void test_collective_illegal(Bench& b) {
                a.steps      = 2;
              },
              every);
-  shift_case("destination past 2^32", [](ShiftArgs& a) { a.dst_addr = (1ull << 32) - 4096; }, every);
+  // the last destination byte lands in the first 64 bytes at or above 2^32
+  shift_case("destination past 2^32",
+             [](ShiftArgs& a) {
+               const uint64_t span = uint64_t{a.rows - 1} * a.dst_stride + a.row_bytes +
+                                     uint64_t{a.steps - 1} * a.dst_step;
+               a.dst_addr          = ((1ull << 32) - span) / 64 * 64 + 64;
+             },
+             every);
   slot = good_shift;
   slot.words[7] |= 1ull << 40;
   add("shift reserved word 7", slot);
