@@ -240,12 +240,10 @@ The failing test cases and missed targets are listed in the table.
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
-   * - ``unsupported`` (test-top)
-     - The test sends REDUCE, BROADCAST and SHIFT with zero bodies and expects UNSUPPORTED, as the reference model still does. The control side now checks the collective bodies (interface specification, section 6.5), so a zero body fails with ILLEGAL_CMD (ROWS = 0) and halts the ring, and the later commands of the test are aborted. The reference model and the test need the legality rules of the collectives, and a legal body where UNSUPPORTED is meant.
-   * - ``errors_two_commands_backpressure`` (test-top)
-     - The test checks that every kind of HBM stall was applied. With the present design the two failing commands write so few beats that no W stall was drawn (98 AR, 5 AW and 0 W stalls), so the check fails. The results, records and recovery it checks are correct.
-   * - Collective tests (test-top, test-top-full)
-     - ``perf_reduce``, ``reduce_every_root``, ``reduce_subsets``, ``reduce_formats``, ``collective_ragged``, ``reduce_exact_extremes``, ``reduce_one_direction``, ``subset_reduce_then_gemm``, ``collective_short_rows``, ``reduce_skewed_start``, ``collective_behind_forward_item``, ``broadcast_placement``, ``allgather_cut_through``, ``shift_forms``, ``back_to_back_collectives``, ``collectives_with_gemms``, ``collective_backpressure``, ``reduce_slverr_mid``, ``allgather_slverr_mid``, ``collective_two_errors``, ``abort_after_commit``, ``abort_before_commit``, ``engine_reset_mid_collective``, ``rst_in_collective`` and ``collective_illegal`` in both builds, and ``reduce_two_pu_interleave`` in test-top. The link router is not built, so every collective completes UNSUPPORTED where the model expects its result, its error or ILLEGAL_CMD.
+   * - Collective cycle bounds (test-top)
+     - ``perf_reduce``, ``reduce_every_root``, ``engine_reset_mid_collective`` and ``rst_in_collective`` see the reduce of the target block complete in 1,650 cycles against its bound of 1,414, and ``collective_short_rows`` takes 5,838 cycles against 2,806 and 5,390 against 4,486. Their data, records and errors are correct. The REDUCE is held back by the throughput of the collective read, the weight FIFO and the collective unit's sink path.
+   * - Collective tests (test-top-full)
+     - ``perf_reduce``, ``reduce_every_root``, ``reduce_subsets``, ``reduce_formats``, ``collective_ragged``, ``reduce_exact_extremes``, ``reduce_one_direction``, ``subset_reduce_then_gemm``, ``collective_short_rows``, ``reduce_skewed_start``, ``collective_behind_forward_item``, ``broadcast_placement``, ``allgather_cut_through``, ``shift_forms``, ``back_to_back_collectives``, ``collectives_with_gemms``, ``collective_backpressure``, ``reduce_slverr_mid``, ``allgather_slverr_mid``, ``collective_two_errors``, ``abort_after_commit``, ``abort_before_commit``, ``engine_reset_mid_collective``, ``rst_in_collective`` and ``collective_illegal`` have not been run on the 16-PU build since the collective unit was built, so they stay listed until they are.
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)
