@@ -240,6 +240,8 @@ The failing test cases and missed targets are listed in the table.
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
+   * - ``reduce_root_target_block`` (test-pu)
+     - ROOT's part of the 8x1024 target block takes 1,384 cycles in the PU testbench against its bound of 834, for the same throughput reason as the collective bounds below. Its data and event are correct.
    * - Collective cycle bounds (test-top)
      - ``perf_reduce``, ``reduce_every_root``, ``engine_reset_mid_collective`` and ``rst_in_collective`` see the reduce of the target block complete in 1,650 cycles against its bound of 1,414, and ``collective_short_rows`` takes 5,838 cycles against 2,806 and 5,390 against 4,486. Their data, records and errors are correct. The REDUCE is held back by the throughput of the collective read, the weight FIFO and the collective unit's sink path.
    * - Collective tests (test-top-full)
