@@ -281,10 +281,12 @@ The failing test cases and missed targets are listed in the table.
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
    * - ``thermal_reduce_throttled`` (test-top)
      - REDUCE completes UNSUPPORTED until the link router and the PU's collective unit are built, so the record is not OK, the sums at ROOT are wrong and the command takes 14 cycles against the member's lower limit of 2,032.
-   * - ``errors_two_commands_backpressure`` (test-top)
-     - The test checks that every kind of HBM stall was applied. With the present design the two failing commands write so few beats that no W stall was drawn (98 AR, 5 AW and 0 W stalls), so the check fails. The results, records and recovery it checks are correct.
-   * - Collective tests (test-top, test-top-full)
-     - ``perf_reduce`` (test-top-full only), ``reduce_every_root``, ``reduce_subsets``, ``reduce_formats``, ``collective_ragged``, ``reduce_exact_extremes``, ``reduce_one_direction``, ``subset_reduce_then_gemm``, ``collective_short_rows``, ``reduce_skewed_start``, ``collective_behind_forward_item``, ``broadcast_placement``, ``allgather_cut_through``, ``shift_forms``, ``back_to_back_collectives``, ``collectives_with_gemms``, ``collective_backpressure``, ``reduce_slverr_mid``, ``allgather_slverr_mid``, ``collective_two_errors``, ``abort_after_commit``, ``abort_before_commit``, ``engine_reset_mid_collective``, ``rst_in_collective`` and ``collective_illegal`` in both builds, and ``reduce_two_pu_interleave`` in test-top. The link router is not built, so every collective completes UNSUPPORTED where the model expects its result, its error or ILLEGAL_CMD.
+   * - ``reduce_root_target_block`` (test-pu)
+     - ROOT's part of the 8x1024 target block takes 1,384 cycles in the PU testbench against its bound of 834, for the same throughput reason as the collective bounds below. Its data and event are correct.
+   * - Collective cycle bounds (test-top)
+     - ``perf_reduce``, ``reduce_every_root``, ``engine_reset_mid_collective`` and ``rst_in_collective`` see the reduce of the target block complete in 1,650 cycles against its bound of 1,414, and ``collective_short_rows`` takes 5,838 cycles against 2,806 and 5,390 against 4,486. Their data, records and errors are correct. The REDUCE is held back by the throughput of the collective read, the weight FIFO and the collective unit's sink path.
+   * - Collective tests (test-top-full)
+     - ``perf_reduce``, ``reduce_every_root``, ``reduce_subsets``, ``reduce_formats``, ``collective_ragged``, ``reduce_exact_extremes``, ``reduce_one_direction``, ``subset_reduce_then_gemm``, ``collective_short_rows``, ``reduce_skewed_start``, ``collective_behind_forward_item``, ``broadcast_placement``, ``allgather_cut_through``, ``shift_forms``, ``back_to_back_collectives``, ``collectives_with_gemms``, ``collective_backpressure``, ``reduce_slverr_mid``, ``allgather_slverr_mid``, ``collective_two_errors``, ``abort_after_commit``, ``abort_before_commit``, ``engine_reset_mid_collective``, ``rst_in_collective`` and ``collective_illegal`` have not been run on the 16-PU build since the collective unit was built, so they stay listed until they are.
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)
