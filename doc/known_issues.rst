@@ -12,8 +12,9 @@ gloucester-nmp Known Issues
 The features below are not built in this release. The requirements build the
 block in stages (GEMV on one PU, then all PUs with reduce, then attention,
 then partitioning and MoE, then throttling), and this release covers GEMM and
-GEMV on one or more PUs. Each item gives the reason it is missing and what a
-user sees.
+GEMV on one or more PUs, the REDUCE, BROADCAST and SHIFT collectives on the
+link router, and the thermal governor. Each item gives the reason it is
+missing and what a user sees.
 
 .. list-table::
    :header-rows: 1
@@ -21,14 +22,12 @@ user sees.
 
    * - Feature
      - Reason and visible effect
-   * - The collective unit of the PU
-     - Next stage of the build order. The link router, the mesh wiring (``make test-link``, ``make formal-link``) and the control side are built: the control checks the bodies, plans every router's streams, commits each collective to every PU and its router, merges collective errors and runs their watchdog. The PU has no collective unit, so every PU reports its collective item unsupported, and a legal collective completes UNSUPPORTED.
    * - ATTENTION
-     - Needs the vector operators and the link router. ATTENTION completes UNSUPPORTED.
+     - Needs the vector operators. ATTENTION completes UNSUPPORTED.
    * - Vector operators beyond the GEMM epilogue
-     - Built together with attention. The VECTOR body, its operators, legality and cycle bound are specified (interface specification, sections 6.5, 9.2 and 12.2) and the reference model implements them (``dv/model/gn_vector.cpp``), but no RTL exists and the command-level model does not run VECTOR. VECTOR completes UNSUPPORTED.
+     - Built together with attention. The VECTOR body, its operators, legality and cycle bound are specified (interface specification, sections 6.5, 9.2 and 12.2) and the reference model implements them (``dv/model/gn_vector.cpp``), but no RTL exists, so VECTOR completes UNSUPPORTED.
    * - IS-S, OS-ST and IS-ST partitioning
-     - Need the reduce and broadcast collectives. These policies complete UNSUPPORTED.
+     - The collectives they need are built, but the link transfers inside a GEMM are not specified. These policies complete UNSUPPORTED.
    * - Input-stationary across several K tiles
      - Needs partial accumulation in the accumulator buffer. IS with K > C completes UNSUPPORTED.
    * - Chunked activation loads
@@ -38,15 +37,15 @@ user sees.
    * - Throttle-aware placement
      - No work of this release is placement-free (interface specification, section 14.5), so the distributor never moves work away from a throttled PU. A throttled PU runs its own items at the reduced duty, and no test can show a skip.
    * - Critical failure of a collective member
-     - The governor fails the running GEMM item through the sequencer. Collective items never reach the sequencer, and the PU's collective unit, which would fail a member and send poisoned flits (interface specification, section 14.4), is not in this release. The read gate applies to every AR of the PU.
+     - The governor fails the running GEMM item through the sequencer. The PU's collective unit does not take the critical flag, so a member whose critical flag is set keeps running its collective item instead of failing with code 0x08 and sending poisoned flits (interface specification, section 14.4). By reading of the RTL, its collective reads pass the same read-port gate, so it issues no read while critical and the collective waits on it until the flag clears or the watchdog expires. No test covers the case.
    * - Per-PU count of corrected ECC lanes
      - ECC_CORRECTED is one saturating count for the block (interface specification, section 5.2), so a PU with a weak macro cannot be located from the counters.
    * - Activations by all-gather for the projection
-     - Needs the link router. Every PU reads its activations from its own HBM, which leaves the projection a margin of 32 cycles against its 9,000-cycle limit (8,968 cycles, ``make test-top-full``).
+     - SHIFT is built, but the OS-S GEMM's use of an all-gather into the activation buffers is not specified (interface specification, section 9.5), so every PU reads its activations from its own HBM. The projection keeps a margin of 32 cycles against its 9,000-cycle limit (8,968 cycles, ``make test-top-full``) and was not measured again with an all-gather.
    * - Weight bursts shorter than 256 bytes
      - The DMA reads weights only as full 256-byte bursts. With D < 32 (the layout configuration) a GEMM whose panel length is not a whole number of bursts completes UNSUPPORTED (interface specification, section 8.6). D = 16 is accepted by the sequencer but has not been built or run.
-   * - Attention, reduce and vector accuracy targets
-     - The features they measure are not built, so the 9,400-cycle attention target, the 1,200-cycle reduce target and the vector accuracy target are not measured on the design. The vector accuracy of the specified arithmetic is measured on the reference model (``make test-vec-accuracy``). The reduce target is written as ``perf_reduce`` (``make perf-reduce``).
+   * - Attention and vector accuracy targets
+     - The features they measure are not built, so the 9,400-cycle attention target and the vector accuracy target are not measured on the design. The vector accuracy of the specified arithmetic is measured on the reference model (``make test-vec-accuracy``).
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` are not in this release.
 

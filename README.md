@@ -10,7 +10,9 @@ through a 512-bit AXI4 port. Sixteen processing units (PUs) each stream
 weights from their own two pseudo-channels through a 32x32 INT8/FP8 systolic
 array with exact 52-bit accumulation and a 16-lane FP32 epilogue, and write
 the results back to HBM. Completion records return to the ring in ring order,
-followed by an MSI write.
+followed by an MSI write. Each PU tile also holds a link router to its mesh
+neighbours, on which the REDUCE, BROADCAST and SHIFT collectives run, and a
+thermal governor that throttles the PU's issue.
 
 ```
  host AXI4 ──► ring memory ◄──► command processor ──► distributor ──► PU 0 .. PU 15
@@ -45,32 +47,30 @@ followed by an MSI write.
   interrupts and performance counters.
 * SECDED on every operand buffer and on ring memory, with every corrected
   64-bit lane counted and corrected words written back in the banked buffers.
-* A link router in every PU tile, joined into the 4x4 mesh (one row of two
-  on the two-PU builds) by credit-flowed 512-bit channels with repeater
-  flops, eight-flit input buffers and one registered stage of exact 64-bit
-  lane adders per stream, at one flit per cycle and four cycles per hop. It
-  is tested on its own, since no collective is committed yet.
-
-The link router and the 4x4 mesh are built and tested on their own.
-REDUCE, BROADCAST and SHIFT are checked and committed to every PU with their
-router streams, and the DMA reads their blocks into flit streams, but they
-complete UNSUPPORTED until the collective unit of the PU is built. Attention,
-the vector operators, MoE, the other partition policies and the thermal
-governor are not built in this release, and those commands complete
-UNSUPPORTED too. The VECTOR body and its operators are specified and
-modelled. The full list is in
+* REDUCE, BROADCAST and SHIFT (with the all-gather as a SHIFT of n - 1
+  steps) over any set of PUs, on a link router in every PU tile joined into
+  the 4x4 mesh (one row of two on the two-PU builds) by credit-flowed 512-bit
+  channels with repeater flops, eight-flit input buffers and one registered
+  stage of exact 64-bit lane adders per stream. REDUCE reads its partials
+  from HBM, adds them on the ring in both directions at once and converts
+  the sums in ROOT's vector lanes to FP32, BF16, FP8 E4M3, INT8 or INT64.
+  Collectives run one at a time in ring order, with poisoned flits, abort
+  and engine reset as the interface specification describes. The cycle
+  bounds that some collectives still miss are listed in
+  [Known Issues](doc/known_issues.rst).
 * A thermal governor in every PU tile with warn, throttle and critical levels
   and their hysteresis, issue-duty throttling of array steps and HBM reads,
-  failure of the running work item at the critical level, the thermal
+  failure of the running GEMM item at the critical level, the thermal
   registers (THERM_WARN, THERM_THROTTLE, THERM_CRIT, THERM_DUTY, the three
   state registers and THERM_CODE), IRQ_STATUS.THERMAL and the counters of
   stalls, throttled and critical cycles, finished items, failed and aborted
   records and strobed write bytes (VERSION 0x00010100).
 
-The link router, attention, the vector operators, MoE, the other partition
-policies and throttle-aware placement are not built in this release. Those
-commands complete UNSUPPORTED. The REDUCE, BROADCAST and SHIFT bodies and the
-link router are specified for the next release. The full list is in
+Attention, the vector operators, MoE, the IS-S, OS-ST and IS-ST partition
+policies, long GEMMs beyond one stationary tile or the activation buffer and
+throttle-aware placement are not built in this release, and those commands
+complete UNSUPPORTED. The VECTOR body and its operators are specified and
+implemented in the reference model. The full list is in
 [Known Issues](doc/known_issues.rst).
 
 ## 2 Build and test
