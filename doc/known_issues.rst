@@ -143,14 +143,10 @@ The checks below are missing or limited in this release.
      - The tracker proof (``make formal-dma``) is unchanged. The packing into halves, the row counts and the flit walk are checked by simulation and assertions only.
    * - The specification's issue rate for collectives is out of date
      - Section 12.1 of the interface specification says that the DMA issues at most one burst per cycle over both ports. With ``split`` the two walkers issue one burst per port per cycle. More issue can only shorten a read, so the bound is unaffected, but the text needs a change.
-   * - Collective tests fail until the link router is built
-     - The collective tests of the Test Plan (section 5.1) are written against the reference model and run in ``make test-top`` and ``make test-top-full``. Today every collective completes UNSUPPORTED, so each of them fails and is listed in section 4. ``allgather_poison_mid_block``, ``collective_watchdog``, ``collective_ended_timing``, ``engine_reset_at_collective_end``, ``allgather_full_buffers`` and ``gemm_k_split_reduce`` are not written, for the reasons given there.
-   * - The reference model expects the collectives to be built
-     - The model follows sections 9.3 to 9.5 of the interface specification, not the UNSUPPORTED status that section 9 gives them in this release, and ``unsupported`` (test-top) checks ATTENTION, VECTOR and MOE only. Sections 6.2 and 9 must be brought in line when the router lands.
    * - ROOT's FIFO headroom and outstanding writes are not observed
      - The 16-PU testbench sees only the ports of the PU tiles, so ``collective_short_rows`` and ``perf_reduce`` check the bounds but not the FIFO peak of 32 chunks or the number of writes outstanding at ROOT.
    * - The collective tests lengthen ``make test-top-full``
-     - The 25 collective tests run in the 16-PU list. While they fail early, one ``make test-top-full`` of 32 tests took about 22 minutes on a shared 8-core machine at a load of about 17, with ``perf`` alone taking 575 s. Once the collectives run, the new tests simulate about 150,000 more cycles of the 16-PU build (an estimate from their command bounds), so the shard count or the test sizes may have to change to keep CI within half an hour.
+     - The 25 collective tests run in the 16-PU list, in five shards. In the last CI run ``make test-top-full`` took 1,363 s and ``make test-top`` 1,103 s side by side, and ``reduce_every_root`` alone takes about 420 s on 16 PUs. The tests of ``allgather_poison_mid_block``, ``collective_watchdog``, ``collective_ended_timing``, ``engine_reset_at_collective_end`` and ``allgather_full_buffers`` are not written (Test Plan, section 5.1).
    * - Collective errors are injected by address only
      - A fault hits the first burst that covers its address. The tests place it in the middle of a block, but cannot tie it to a cycle or to a member's progress through a received block.
    * - The four-PU control test uses a 2x2 mesh
@@ -274,18 +270,12 @@ The failing test cases and missed targets are listed in the table.
      - Reason
    * - ``int8_m32_k8_many_tiles`` (test-pu-known)
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
-   * - ``reduce_root_target_block`` (test-pu-known)
-     - ROOT's part of the reduce target's block (8 x 1,024 partials, FP32 output, both directions AddSink) takes 1,013 cycles in the PU test against the PU's part of the bound, 834 cycles (150 + 512 + 48 + 60 + 64). The flits and the 512 write pieces should pass at one per cycle, so about 180 cycles are lost in ROOT's sink, converter or write path. Taking the two directions' pieces in destination order instead of in turn brought it from 1,048 cycles. The cause of the rest was not found. Suspects are the write engine, which spends a cycle closing every burst that the next piece cannot extend, and the converter lanes' output buffer, whose ready follows the writers' piece queues with a cycle's delay.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
-   * - ``thermal_reduce_throttled`` (test-top)
-     - REDUCE completes UNSUPPORTED until the link router and the PU's collective unit are built, so the record is not OK, the sums at ROOT are wrong and the command takes 14 cycles against the member's lower limit of 2,032.
-   * - ``reduce_root_target_block`` (test-pu)
-     - ROOT's part of the 8x1024 target block takes 1,384 cycles in the PU testbench against its bound of 834, for the same throughput reason as the collective bounds below. Its data and event are correct.
-   * - Collective cycle bounds (test-top)
-     - ``perf_reduce``, ``reduce_every_root``, ``engine_reset_mid_collective`` and ``rst_in_collective`` see the reduce of the target block complete in 1,650 cycles against its bound of 1,414, and ``collective_short_rows`` takes 5,838 cycles against 2,806 and 5,390 against 4,486. Their data, records and errors are correct. The REDUCE is held back by the throughput of the collective read, the weight FIFO and the collective unit's sink path.
-   * - Collective tests (test-top-full)
-     - ``perf_reduce``, ``reduce_every_root``, ``reduce_subsets``, ``reduce_formats``, ``collective_ragged``, ``reduce_exact_extremes``, ``reduce_one_direction``, ``subset_reduce_then_gemm``, ``collective_short_rows``, ``reduce_skewed_start``, ``collective_behind_forward_item``, ``broadcast_placement``, ``allgather_cut_through``, ``shift_forms``, ``back_to_back_collectives``, ``collectives_with_gemms``, ``collective_backpressure``, ``reduce_slverr_mid``, ``allgather_slverr_mid``, ``collective_two_errors``, ``abort_after_commit``, ``abort_before_commit``, ``engine_reset_mid_collective``, ``rst_in_collective`` and ``collective_illegal`` have not been run on the 16-PU build since the collective unit was built, so they stay listed until they are.
+   * - ``collective_short_rows`` (test-top, test-top-full)
+     - The first REDUCE of the test, 2,048 rows of 64-byte partials whose bound is set by the 64 outstanding reads per port (``Tr``), takes 4,376 cycles against its bound of 2,806 on ``GnCfgDual`` and 4,432 against 2,862 on ``GnCfgFull``. The two longer cases of the test meet their bounds, and every result is exact. The cause has not been found. The collective writer's change that brought the target block within its bound moved this case from 5,838 cycles to 4,376.
+   * - ``subset_reduce_then_gemm`` (test-top-full)
+     - A REDUCE over a subset of the 16 PUs followed at once by an OS-S GEMM over every PU. The subset REDUCE takes 1,510 and 1,272 cycles against its bound of 958 in the two rounds of the test, and the GEMM behind it inherits the delay (2,440 against 2,136 and 2,038 against 1,947). The same block over all 16 PUs takes 860 cycles (``perf_reduce``), so the loss lies in a path that non-members forward. Results are exact. The cause has not been found. The test passes on ``GnCfgDual``.
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)

@@ -444,9 +444,8 @@ test that injects an error or a reset).
 
 The collective tests are written for any PU count and run in ``make
 test-top`` on ``GnCfgDual`` and in ``make test-top-full`` on ``GnCfgFull``,
-except ``reduce_two_pu_interleave``, which needs the two-PU ring. The link
-router is not in this release and the collectives complete UNSUPPORTED, so
-every test below fails today and is listed in ``dv/known_failures.txt``. Each
+except ``reduce_two_pu_interleave``, which needs the two-PU ring. The tests
+that still miss a cycle bound are listed in ``dv/known_failures.txt``. Each
 test compares every byte of HBM on every PU with the reference model, so a
 write outside a destination row, a write by a non-member or a wrong guard
 byte fails it. It checks every read beat against the reads of section 9 of

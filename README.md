@@ -100,7 +100,8 @@ and the `test-py` target installs NumPy 2.4.6 and ml-dtypes 0.6.0 from PyPI
 into a virtual environment under `build/`. slang and the Yosys slang front
 end are not packaged by Debian, and the ASAP7 platform of the OpenROAD flow
 scripts is needed for the RAM macro views, so `.ci/run` stops with a message
-when either is missing. Builds never use `-march=native`.
+when either is missing. The same holds for SymbiYosys and Yices, which the
+link credit proof in `make test` needs. Builds never use `-march=native`.
 
 All makes of a CI run take their jobs from one GNU make jobserver of `JOBS`
 slots, one per core but at most one per 2 GB of available memory. `make test`
@@ -137,7 +138,8 @@ Each figure names the make target that measured it.
 | Link credit model, 3 routers, bidirectional ring, credit depth 2, one queued forward-only item | no error | no error, 1,567,327 states, 8 covers, 11 of 11 model mutants caught | `make model-link` |
 | CI run, 8 cores, 8 job slots | at most 30 minutes | 1,018 s (lint 114 s, elaboration 575 s and tests 735 s side by side, mutants 283 s) | `.ci/run` |
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built | |
-| Reduce of 16 partial 8x1024 blocks | at most 1,200 cycles | not built (specified bound 958 cycles, test `perf_reduce` written) | `make perf-reduce` |
+| Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 860 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
+| Same block on two PUs | none (cycle-model bound 1,414) | 1,306 cycles, bit-exact | `make test-top` (also `make perf-reduce-dual`) |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built in RTL. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.5 ulp with BF16 output and 0.13 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value | `make test-vec-accuracy` |
 
 Where a package named in the requirements is not served, the nearest is
