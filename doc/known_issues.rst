@@ -187,8 +187,8 @@ The checks below are missing or limited in this release.
      - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The shared control passes 2.6 ns with 96 ps to spare
      - The worst path of ``gn_ctl`` (``make synth-top``) runs from a ring memory macro output through the SECDED decoder and the corrected-lane count to the ECC counter, 46 cells deep. Any growth of the counter block or of the ring decoder can make it fail.
-   * - A CI run takes about 17 minutes
-     - ``.ci/run`` took 1,018 s on an otherwise idle 8-core machine, above the ten-minute aim and within the half hour. On a machine shared with other builds an earlier version took 2,720 s, and on 2 cores it would take about 45 minutes. The 16-PU tests (``make test-top-full``, 731 s) set the length of the test stage.
+   * - A CI run takes 35 minutes
+     - ``.ci/run`` took 2,114 s on an otherwise idle 8-core machine (lint 169 s, elaboration 727 s and tests 1,368 s side by side, then mutants 746 s), above the half hour that the run is allowed and far above the ten-minute aim. The 16-PU tests (``make test-top-full``, 1,363 s in five shards) set the test stage, and the 44 CI mutants, whose PU and collective rows rebuild the PU testbench, set the mutant stage. This is a defect. It is not yet fixed, and no test was dropped or shortened for it.
    * - The backpressure mode covers the HBM ports only
      - The host and MSI models answer at once, and the HBM write model never takes W before its AW.
    * - The reference model reports the lowest failing PU's code and address
@@ -282,8 +282,6 @@ The failing test cases and missed targets are listed in the table.
      - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``. The flop only lets the accumulator load during reset, and every tile's first wavefront overwrites the accumulator, so by reading the fault is invisible at the array's ports. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
    * - Mutant M52 (make mutants-ci)
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
-   * - Mutant M62 (make mutants-ci)
-     - Leaving the SHIFT slots uncleared at the start of an item survived ``test-pu``, because the slot counters of a clean item end equal and the buffer rows wrap. The fault shows only once the word counters wrap past twice the buffer's rows across items. ``shift_slots_refilled`` was added for it (three items of 192 slot words each), and the mutant has not been run against it yet, so the row stays open.
    * - Stationary shift enable of the array (make synth)
      - One enable, decoded from the step controls, drives all 1,024 PEs (4.3 pF) and fails 2.6 ns by 12,620 ps before placement. A per-row enable needs a row-by-row stationary load. Not fixed after one attempt at the array's enables (the drain enables were fixed).
    * - Array step handshake (make synth)

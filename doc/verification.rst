@@ -922,10 +922,10 @@ after new   check (``irq_timer``) and the reserved GEMM words 12 to 15 in
 tests       ``illegal_forms``
 Waived      M21 and M23, see below
 Killed      M17, by the PU test's progress watchdog
-Open        M11 and M33, listed in the known issues
-Killed      M44, M45, M47 to M51 and M46 (the last after ``coll_watchdog`` ran
-by          its hanging collective as the third commit), by ``make mutants`` with
-test-ctl    these rows alone
+Open        M11, M33 and M52, listed in the known issues
+Killed      M44 to M51 (M46 after ``coll_watchdog`` ran its hanging collective
+            as the third commit), M53 to M57, M58 to M63 (M62 after
+            ``shift_slots_refilled`` was added) and M64 to M69
 =========== ========================================================================
 
 Rows M35 to M43 were placed by hand on lines of the collective block reads

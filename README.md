@@ -136,7 +136,7 @@ Each figure names the make target that measured it.
 | Link rate in steady state | one flit per cycle per hop | 96 flits in 96 cycles over 15 hops | `make test-link` |
 | Command ring protocol model, 3 PUs, 3 commands, 2 semaphores | no error | no error, 944,763 states | `make model-ring` |
 | Link credit model, 3 routers, bidirectional ring, credit depth 2, one queued forward-only item | no error | no error, 1,567,327 states, 8 covers, 11 of 11 model mutants caught | `make model-link` |
-| CI run, 8 cores, 8 job slots | at most 30 minutes | 1,018 s (lint 114 s, elaboration 575 s and tests 735 s side by side, mutants 283 s) | `.ci/run` |
+| CI run, 8 cores, 8 job slots | at most 30 minutes | 2,114 s, missed (lint 169 s, elaboration 727 s and tests 1,368 s side by side, mutants 746 s) | `.ci/run` |
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built | |
 | Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 860 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
 | Same block on two PUs | none (cycle-model bound 1,414) | 1,306 cycles, bit-exact | `make test-top` (also `make perf-reduce-dual`) |
