@@ -188,7 +188,7 @@ The checks below are missing or limited in this release.
    * - The shared control passes 2.6 ns with 96 ps to spare
      - The worst path of ``gn_ctl`` (``make synth-top``) runs from a ring memory macro output through the SECDED decoder and the corrected-lane count to the ECC counter, 46 cells deep. Any growth of the counter block or of the ring decoder can make it fail.
    * - A CI run takes 35 minutes
-     - ``.ci/run`` took 2,114 s on an otherwise idle 8-core machine (lint 169 s, elaboration 727 s and tests 1,368 s side by side, then mutants 746 s), above the half hour that the run is allowed and far above the ten-minute aim. The 16-PU tests (``make test-top-full``, 1,363 s in five shards) set the test stage, and the 44 CI mutants, whose PU and collective rows rebuild the PU testbench, set the mutant stage. This is a defect. It is not yet fixed, and no test was dropped or shortened for it.
+     - ``.ci/run`` took 2,114 s on an otherwise idle 8-core machine (lint 169 s, elaboration 727 s and tests 1,368 s side by side, then mutants 746 s), above the half hour that the run is allowed and far above the ten-minute aim. The 16-PU tests (``make test-top-full``, 1,363 s in five shards) set the test stage, and the 54 CI mutants, whose PU and collective rows rebuild the PU testbench, set the mutant stage. This is a defect. It is not yet fixed, and no test was dropped or shortened for it.
    * - The backpressure mode covers the HBM ports only
      - The host and MSI models answer at once, and the HBM write model never takes W before its AW.
    * - The reference model reports the lowest failing PU's code and address

@@ -932,7 +932,7 @@ Rows M35 to M43 were placed by hand on lines of the collective block reads
 (``gn_dma_coll``, ``gn_dma_coll_walk``, the packing of ``gn_dma_rd_port``, the
 weight FIFO stage of ``gn_dma`` and the row check of ``gn_wfifo``), each with
 the first operator of the fixed list that applies. They were not drawn with
-``shuf``, so they are marked ``no`` and stay out of the 30 rows of
+``shuf``, so they are marked ``no`` and stay out of the CI rows of
 ``make mutants-ci``. ``make mutants`` runs them with the others, and every
 one was killed by ``test-dma`` (``scripts/mutants.py run --ids M35 ... M43``).
 
