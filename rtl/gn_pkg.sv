@@ -626,6 +626,64 @@ package gn_pkg;
     logic [31:0]  dst_step;
   } gn_coll_t;
 
+  // VECTOR operator codes and element formats
+  typedef enum logic [7:0] {
+    VopSoftmax      = 8'h01,
+    VopSoftmaxBlock = 8'h02,
+    VopRmsnorm      = 8'h03,
+    VopLayernorm    = 8'h04,
+    VopSilu         = 8'h05,
+    VopGelu         = 8'h06,
+    VopRotary       = 8'h07,
+    VopDequant      = 8'h08,
+    VopRequant      = 8'h09,
+    VopAdd          = 8'h0A,
+    VopMul          = 8'h0B,
+    VopTopk         = 8'h0C
+  } gn_vop_e;
+
+  typedef enum logic [1:0] {
+    VfmtFp32 = 2'd0,
+    VfmtBf16 = 2'd1,
+    VfmtFp8  = 2'd2,
+    VfmtInt8 = 2'd3
+  } gn_vfmt_e;
+
+  typedef enum logic [1:0] {
+    VactNone = 2'd0,
+    VactSilu = 2'd1,
+    VactGelu = 2'd2
+  } gn_vact_e;
+
+  // VECTOR part of a work item, the decoded body, zero for other commands
+  typedef struct packed {
+    gn_vop_e      op;
+    gn_vfmt_e     in_fmt;
+    gn_vfmt_e     in2_fmt;
+    gn_vfmt_e     out_fmt;
+    gn_vact_e     act;
+    logic         len_en;
+    logic         chan_en;
+    logic         topk_all;
+    logic [3:0]   topk_k;
+    logic [15:0]  rows;
+    logic [15:0]  cols;
+    logic [15:0]  head_dim;
+    logic [31:0]  scale;
+    logic [31:0]  eps;
+    logic [31:0]  out_scale;
+    gn_laddr_t    x_addr;
+    gn_laddr_t    x2_addr;
+    gn_laddr_t    y_addr;
+    gn_laddr_t    p_addr;
+    gn_laddr_t    b_addr;
+    gn_laddr_t    len_addr;
+    gn_laddr_t    aux_addr;
+    logic [31:0]  x_stride;
+    logic [31:0]  x2_stride;
+    logic [31:0]  y_stride;
+  } gn_vec_t;
+
   typedef struct packed {
     logic [InflightBits-1:0] cmd_id;
     logic [31:0]             seq;
@@ -633,6 +691,7 @@ package gn_pkg;
     gn_dataflow_e            dataflow;
     gn_gemm_t                gemm;
     gn_coll_t                coll;
+    gn_vec_t                 vec;
   } gn_work_t;
 
   typedef struct packed {

@@ -13,3 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/gn_pu.sv" -match "*'a*_rsp_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*/gn_pu.sv" -match "*'vec_out_data'*"
 lint_off -rule UNUSEDSIGNAL -file "*/gn_pu.sv" -match "*'vec_out_mask'*"
 lint_off -rule UNUSEDSIGNAL -file "*/gn_pu.sv" -match "*'res_mask'*"
+// the GEMM and collective item registers hold the VECTOR part of the work item unread
+lint_off -rule UNUSEDSIGNAL -file "*/gn_seq_ctl.sv" -match "*'work_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/gn_pu_coll.sv" -match "*'work_q'*"
