@@ -111,9 +111,19 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_f
 # Longest targets first, so that their builds start at once
 TEST_FIRST := test-top-full test-top test-pu test-array test-mem test-vec
 
+TEST_ORDER = $(filter $(UNIT_TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(UNIT_TESTS))
+
+# With MUTANTS=ci (as CI calls it) the CI mutants of make mutants-ci join the
+# same job pool. They start once the unit tests whose objects they reuse
+# through ccache have finished, and run beside the gn_top tests.
+MUTANTS      ?=
+MUTANT_AFTER := test-pu test-array test-mem test-vec test-ctl test-dma test-link test-therm
+empty :=
+space := $(empty) $(empty)
+TEST_MUTANTS  = $(if $(filter ci,$(MUTANTS)),mutants-run@$(subst $(space),+,$(MUTANT_AFTER)))
+
 test:
-	+@$(PYTHON) scripts/run_tests.py $(filter $(UNIT_TESTS),$(TEST_FIRST)) \
-	  $(filter-out $(TEST_FIRST),$(UNIT_TESTS))
+	+@$(PYTHON) scripts/run_tests.py $(TEST_ORDER) $(TEST_MUTANTS)
 
 # ----------------------------------------------------------------------------
 # Elaboration checks

@@ -162,8 +162,18 @@ def run_in_slot(slots, token, target, known):
         slots.release(token)
 
 
-def main(targets):
-    if not targets:
+def split_target(word):
+    """'name@a+b' starts once a and b have finished. A '-known' target reuses
+    the build of its base target, so it waits for that target."""
+    name, _, after = word.partition("@")
+    deps = [dep for dep in after.split("+") if dep]
+    if name.endswith("-known"):
+        deps.append(name[:-len("-known")])
+    return name, deps
+
+
+def main(words):
+    if not words:
         print("no test targets defined")
         print("0 passed, 1 failed")
         return 1
@@ -172,20 +182,21 @@ def main(targets):
     start = time.time()
     slots = JobSlots()
     seconds = {}
-    # A '-known' target reuses the build of its base target, so it runs after
-    first = [target for target in targets if not target.endswith("-known")]
-    later = [target for target in targets if target.endswith("-known")]
+    plan = [split_target(word) for word in words]
+    targets = [name for name, _ in plan]
     try:
-        for phase in (first, later):
-            with concurrent.futures.ThreadPoolExecutor(max_workers=len(phase) or 1) as pool:
-                futures = []
-                for target in phase:
-                    token = slots.acquire()
-                    futures.append(pool.submit(run_in_slot, slots, token, target, known))
-                for target, future in zip(phase, futures):
-                    result, report, seconds[target] = future.result()
-                    print(report, flush=True)
-                    totals = [a + b for a, b in zip(totals, result)]
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(plan)) as pool:
+            futures = {}
+            # submit in the order given, a target with dependencies once
+            # they are done, so a waiting target holds back only later ones
+            for name, deps in plan:
+                concurrent.futures.wait([futures[dep] for dep in deps if dep in futures])
+                token = slots.acquire()
+                futures[name] = pool.submit(run_in_slot, slots, token, name, known)
+            for name in targets:
+                result, report, seconds[name] = futures[name].result()
+                print(report, flush=True)
+                totals = [a + b for a, b in zip(totals, result)]
     finally:
         slots.close()
     LOGS.mkdir(parents=True, exist_ok=True)

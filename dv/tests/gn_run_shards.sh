@@ -15,8 +15,15 @@ mkdir -p "$logs"
 declare -a pids
 
 # launch
+# Each shard's lines are passed on as they come, so that a caller that
+# watches for the first FAIL line (the mutant runner) sees it at once. The
+# summary lines are kept to the shard logs and added up below.
 for ((shard = 0; shard < shards; shard++)); do
-  "$bench" "$@" --shard "$shard/$shards" > "$logs/shard_$shard.log" 2>&1 &
+  (
+    set -o pipefail
+    "$bench" "$@" --shard "$shard/$shards" 2>&1 | tee "$logs/shard_$shard.log" |
+      sed -u -E '/^[0-9]+ passed, [0-9]+ failed$/d'
+  ) &
   pids[shard]=$!
 done
 
@@ -27,7 +34,6 @@ for ((shard = 0; shard < shards; shard++)); do
   wait "${pids[shard]}"
   status=$?
   log="$logs/shard_$shard.log"
-  grep -v -E '^[0-9]+ passed, [0-9]+ failed$' "$log"
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
 
   # A shard that dies or exits without its summary line counts as a failure.

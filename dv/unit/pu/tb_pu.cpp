@@ -2258,22 +2258,35 @@ int main(int argc, char** argv) {
   context->randReset(2);
   std::string only;
   bool known = false;
+  unsigned shard = 0, shards = 1;
   for (int i = 1; i < argc; i++) {
     if (std::string(argv[i]) == "+known") known = true;
     if (std::string(argv[i]).rfind("+test=", 0) == 0) only = std::string(argv[i]).substr(6);
+    if (std::string(argv[i]) == "--shard" && i + 1 < argc &&
+        std::sscanf(argv[i + 1], "%u/%u", &shard, &shards) != 2) {
+      std::printf("bad --shard %s\n0 passed, 1 failed\n", argv[i + 1]);
+      return 1;
+    }
+  }
+  if (shards == 0 || shard >= shards) {
+    std::printf("bad shard %u/%u\n0 passed, 1 failed\n", shard, shards);
+    return 1;
   }
   Harness h(context.get());
   std::vector<Test> list = kDim == 32 ? tests() : layout_tests();
   add_coll_tests(list);
   int passed = 0, failed = 0;
-  uint32_t seed = 1;
   int known_failed = 0;
-  for (const Test& t : list) {
+  for (size_t index = 0; index < list.size(); index++) {
+    const Test& t = list[index];
+    if (index % shards != shard) continue;
     if (!only.empty() && t.name != only) continue;
     if (known && t.known_issue.empty()) continue;
+    // the seed follows the position in the list, so a shard or a single
+    // case sees the stimulus of the full run
+    const uint32_t seed = static_cast<uint32_t>(index) + 1;
     g_rng.seed(seed);
     h.hbm.rng.seed(seed + 1000);
-    seed++;
     h.renew();
     h.reset();
     for (size_t i = 0; i < kMemBytes; i += 4) {

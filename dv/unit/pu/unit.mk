@@ -31,8 +31,12 @@ $(PU_BUILD)/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(PU_DV)/t
 	$(VERILATOR) $(PU_VFLAGS) --Mdir $(PU_BUILD) --top-module gn_pu_tb \
 	    $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(abspath $(PU_DV)/tb_pu.cpp)
 
+# The cases are dealt to shards that run side by side
+PU_SHARDS        ?= 3
+PU_LAYOUT_SHARDS ?= 2
+
 test-pu: $(PU_BUILD)/Vgn_pu_tb
-	$(PU_BUILD)/Vgn_pu_tb $(PU_RUN_ARGS)
+	bash dv/tests/gn_run_shards.sh $(PU_BUILD)/Vgn_pu_tb $(PU_SHARDS) $(PU_BUILD)/logs $(PU_RUN_ARGS)
 
 # the same testbench on the 8x8 layout configuration
 $(BUILD_DIR)/pu_layout/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv \
@@ -43,7 +47,8 @@ $(BUILD_DIR)/pu_layout/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv
 	    $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(abspath $(PU_DV)/tb_pu.cpp)
 
 test-pu-layout: $(BUILD_DIR)/pu_layout/Vgn_pu_tb
-	$(BUILD_DIR)/pu_layout/Vgn_pu_tb $(PU_RUN_ARGS)
+	bash dv/tests/gn_run_shards.sh $(BUILD_DIR)/pu_layout/Vgn_pu_tb $(PU_LAYOUT_SHARDS) \
+	  $(BUILD_DIR)/pu_layout/logs $(PU_RUN_ARGS)
 
 
 # cases listed as known issues, counted as failures here

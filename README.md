@@ -76,17 +76,19 @@ implemented in the reference model. The full list is in
 ## 2 Build and test
 
 The targets are run from the repository root. `make test` is the test
-command. CI runs `bash .ci/run`, which calls `make lint`, `make elab`,
-`make test` and `make mutants-ci`. Lint and elaboration need no simulator
-build, so they run beside the tests, and the mutants start when the tests
-have passed. The run prints the time of each stage and the total.
+command. CI runs `bash .ci/run`, which calls `make lint`, `make elab` and
+`make test MUTANTS=ci`. The setting adds the CI mutants of
+`make mutants-ci` to the job pool of `make test`, started once the unit
+tests whose objects they reuse have finished, so they run beside the
+`gn_top` tests. Lint and elaboration need no simulator build, so they run beside the
+tests. The run prints the time of each stage and the total.
 
 | Target | Content | In CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` on the 16-PU `gn_top` (hierarchical, with `gn_pu_tile` as the block) and the layout top; slang on both | yes |
 | `make test` | Unit tests, reference model and NumPy checks, top-level tests on `GnCfgDual` and on the 16-PU `GnCfgFull`, the projection target among them | yes |
 | `make elab` | Yosys on the 16-PU `gn_top` with the PU tile elaborated once, and on the layout top: no latch, loop, undriven or multiply driven net | yes |
-| `make mutants-ci` | The one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` marked for CI | yes |
+| `make mutants-ci` | The one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` marked for CI (in CI through `make test MUTANTS=ci`) | yes |
 | `make model` | Murphi models of the command ring protocol and the link credit protocol (rumur) | no |
 | `make formal` | SymbiYosys proofs of the DMA read tracker and of link credit conservation (the latter also in `make test`) | no |
 | `make perf` | Projection target on `GnCfgFull` alone | no |
