@@ -157,8 +157,8 @@ The checks below are missing or limited in this release.
      - The command processor marks a member as started when the PU's active signal is high while the PU's count of finished collective items is one below the item's commit number. An item that is active for a single cycle right after the previous collective item of that PU, before that item's event has passed the distributor's register, is not seen, and its member then counts as started only when its own event arrives. Found by reading, not provoked.
    * - SHIFT cycle counts are not checked
      - The stand-in router delivers the predecessor's blocks on its own schedule, so the SHIFT bound of the interface specification (section 12.1) cannot be applied at the PU.
-   * - The collective unit is not timed
-     - ``gn_pu_coll`` and its walkers, writers and slots have not been through ``make synth``. The writer's merge of a flit into its 64-byte assembly and the walker's choice of the next position are the likely long paths.
+   * - The collective unit fails 2.6 ns by 599 ps
+     - ``make synth-coll`` times ``gn_pu_coll`` alone, with each port given half the cycle. The walkers (+601 ps), writers (+209 ps) and slot (+869 ps) pass. The unit's own logic fails on 2,663 endpoints, and the worst path runs 43 cells from the registered work item to the write piece output ``wr_piece_o``. Timing is before placement.
    * - Clean bytes next to a poisoned flit can stay unwritten
      - A write piece that holds a byte of a poisoned flit is dropped whole, so a clean flit that shares the piece is not written either. The destination of a failed collective is unspecified, so the tests accept it.
    * - REDUCE rows above 8,191 columns are tested at two sizes only
@@ -219,10 +219,8 @@ The checks below are missing or limited in this release.
      - Four entries per bank suffice while the priority ports only write, as now. A dropped scrub leaves its error to be counted again, and the assertion ``a_scrub_room`` flags it.
    * - The array's drain fix leaves stale values in the upper drain rows
      - Each grid row now shifts only during the beats that reach it. This relies on every OS tile capturing into every PE, which holds for every shape of this release.
-   * - The link mesh of ``gn_top`` carries no traffic in any test
-     - The top-level tests run with the routers idle, because nothing commits a collective yet. The neighbour wiring of ``gn_top`` was read but not simulated with flits, and test-link wires its routers itself.
-   * - The router is not timed
-     - ``make synth`` does not include ``gn_link``. The stage reads the input buffer through an 8-to-1 and a 4-to-1 flit multiplexer ahead of the 64-bit lane adders in one cycle, and ``src_ready_o`` is combinational from the local source, the sink ready, the buffer heads and the credit counters, so both paths are unmeasured against 2.6 ns.
+   * - The router's local ready fails 2.6 ns by 745 ps
+     - ``make synth-link`` times ``gn_link`` alone, with each port given half the cycle. The input buffers (+317 ps), credit counters (+597 ps) and stages (+436 ps) pass. ``src_ready_o`` is combinational from ``src_valid_i`` through 22 cells, and this path through the router fails by 745 ps on two endpoints, because an input-to-output path has no share of the cycle under the even split. Timing is before placement.
    * - The router's credit round trip leaves one spare buffer entry
      - The stage register adds a cycle to the round trip (seven cycles against a depth of eight), so a receiver stage held for two cycles in a row slows a full-rate stream. test-link measured full rate only with local operands always ready.
    * - test-link passes on SHIFT poison flit by flit

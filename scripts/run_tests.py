@@ -9,7 +9,9 @@ total dropped, per-check tallies marked 'checks:' left out) and read its
 reported as known issues instead of failures. A target that exits non-zero
 for any other reason, or prints no closing line, fails.
 
-The targets start in the order given, each once a job slot is free, and
+The targets start in the order given, each once a job slot is free (a
+target written 'name@a+b' also waits until targets a and b have finished,
+and a '-known' target waits for its base target), and
 every make started here draws its own jobs (Verilator's C++ compiles among
 them) from the same jobserver. That is the calling make's under make -jN,
 or else a new one of JOBS slots."""

@@ -21,12 +21,13 @@ UNIT_TESTS += test-array
 
 .PHONY: test-array
 test-array: $(foreach dim,$(ARRAY_DIMS),$(BUILD_DIR)/array/d$(dim)/Vgn_array_harness)
-	@status=0; \
+	@status=0; pids=""; \
 	for dim in $(ARRAY_DIMS); do \
 	  $(BUILD_DIR)/array/d$$dim/Vgn_array_harness +verilator+rand+reset+2 +verilator+seed+7 \
-	    > $(BUILD_DIR)/array/d$$dim/run.log 2>&1 || status=1; \
-	  cat $(BUILD_DIR)/array/d$$dim/run.log; \
+	    > $(BUILD_DIR)/array/d$$dim/run.log 2>&1 & pids="$$pids $$!"; \
 	done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	cat $(foreach dim,$(ARRAY_DIMS),$(BUILD_DIR)/array/d$(dim)/run.log); \
 	cat $(foreach dim,$(ARRAY_DIMS),$(BUILD_DIR)/array/d$(dim)/run.log) | \
 	  awk -v status=$$status -v runs=$(words $(ARRAY_DIMS)) \
 	    '/^[0-9]+ passed, [0-9]+ failed$$/ { passed += $$1; failed += $$3; seen++ } \

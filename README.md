@@ -94,7 +94,7 @@ tests. The run prints the time of each stage and the total.
 | `make perf` | Projection target on `GnCfgFull` alone | no |
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
 | `make perf-reduce` | Reduce target on `GnCfgFull` alone (`make perf-reduce-dual` runs the same block on `GnCfgDual`) | no |
-| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the array, the shared control and the full-size PU | no |
+| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the array, the shared control, the link router, the collective unit and the full-size PU | no |
 
 `.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur,
 ccache and the compilers from Debian where they are not already on `PATH`,
@@ -131,6 +131,8 @@ Each figure names the make target that measured it.
 | `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,563 cells | `make synth` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | -12,620 ps on the stationary shift enable to 1,024 PEs, -157 ps in the array logic, drain enables +1,601 ps; 2,207,350 cells | `make synth` |
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros | `make synth-top` |
+| `gn_link`, the router of one PU, same conditions | no negative slack | -745 ps on `src_valid_i` to `src_ready_o` (combinational through the router), units +317 ps and above; 135,921 cells | `make synth-link` |
+| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | -599 ps from the work item register to the write piece output, walkers, writers and slot +209 ps and above; 93,001 cells | `make synth-coll` |
 | Full-size `gn_pu`, same conditions | no negative slack | not measured, synthesis did not finish | `make synth` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
 | Link credits, two routers, one channel each way | proof | proved (smtbmc k-induction, depth 12, 8 to 15 s) | `make formal-link` |
