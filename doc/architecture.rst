@@ -555,8 +555,8 @@ computes, and P, B, the valid lengths and the positions stay in the
 activation buffer for the whole work item. The streaming top-k unit keeps the
 best eight (pair, index) entries of the row in a sorted register file,
 inserts one candidate per cycle and drops masked experts. The scalar step of
-a row runs on lane 0 while the unit takes the next row. Attention will use the SOFTMAX_BLOCK passes
-on the scores of each block.
+a row runs on lane 0 while the unit takes the next row. Attention uses its
+own fixed-point form of the block step (section 7.6).
 
 For a REDUCE at ROOT the PU's collective unit (section 8.6) drives the lanes
 in place of the epilogue. Lanes 0 to 7 take the flit of sink 0 and lanes 8 to
@@ -567,6 +567,105 @@ residual off, so the multiply of step 3 returns ``f1`` unchanged and the lanes
 give steps 1, 2 and 4 of the epilogue with SCALE in place of X_SCALE. The
 vector tag carries each half's valid bit, poison bit and lane mask to the
 unit's writers. INT64 output does not use the lanes.
+
+7.6 Attention
+-------------
+
+ATTENTION is not built in this release. The interface specification defines
+its body, its result and its bound (sections 9.1 and 12.4), and this section
+gives the structure that the sequencer, the buffers and the vector core will
+follow. Every PU of PU_MASK runs the command alone on its own memory.
+
+**Tile schedule.** The sequencer alternates QK and PV tiles on the array in
+the order QK(0), QK(1), PV(0), QK(2), PV(1) and so on, ending with PV(NB - 1).
+The weight-class stream carries K and V in the same order, so the array never
+waits for a block out of turn, and the vector core has the time of one PV
+tile and one QK tile to turn the scores of block ``b`` into P before PV(b)
+starts. The alternation is by tile, not by step. A PE has one 52-bit register
+that serves as the IS partial-sum stage or the OS accumulator, so a QK step
+and a PV step cannot share a PE in alternate cycles. Over a GQA block the
+array still takes one K row and one V row per two cycles on average, which
+is the 128 bytes per cycle that the two ports deliver.
+
+The tiles of the two kinds of group are listed below.
+
+====== ========= ========= =================== ======================================== =======================
+Group  Tile      Dataflow  Shape               Operands per step                        Output
+====== ========= ========= =================== ======================================== =======================
+GQA    QK(b)     IS        8x128               Q stationary, one K row of 128 bytes     8 scores per cycle
+GQA    PV(b)     OS        8x128               P column of 8 heads, one V row           8 x 128 lanes, drained
+MQA    QK(b, g)  OS        32x32               Q column of 32 heads, one K panel row    32 x 32 scores, drained
+MQA    PV(b, g)  OS        32x32               P column of 32 heads, one V panel row    32 x 32 lanes per slice
+====== ========= ========= =================== ======================================== =======================
+
+A GQA QK tile is the IS GEMM with M = HEADS, K = 128 and one token per
+step, and its scores leave the combiner at one token per cycle. A GQA PV
+tile is the OS GEMM with M = HEADS and N = 128 over the tokens of the block.
+An MQA QK tile holds up to 32 heads as rows and 32 tokens as columns and
+reduces over d inside the PEs, so only final scores are drained. An MQA PV
+block runs as four d-slices of 32 columns. Rows beyond HEADS are masked, so
+an MQA group of 9 to 32 heads runs in the 32x32 shape with the cycles of 32.
+
+**Weight FIFO.** A GQA row of K or V is 128 bytes, so one 256-byte FIFO row
+holds two steps. The FIFO runs with unrotated rows, as for a collective, and
+the feeder reads one row every other cycle. For an MQA group of more than 32
+heads, each block's K panels and V panels are read by every head group. The
+feeder sets a mark at the first FIFO row of a block's K (or V) and rewinds to
+it for the next group, and the rows are freed only after the last group has
+read them. K(b + 1) and V(b) are 8 KB each and fill the 16 KB FIFO
+together, so K(b + 2) enters only after the last QK group of block ``b + 1``
+has released K(b + 1). It then lands during the PV tiles of block ``b``, which
+take at least 388 cycles against the 64 that 8 KB needs at the FIFO's rate.
+Its bursts are issued earlier and wait in the ports with RREADY low, which is
+allowed for weight-class beats. Every KV byte is therefore fetched once.
+
+**Buffers.** The accumulator buffer holds the scores and the PV results as
+64-bit lanes, and the activation buffer holds Q, P and the running output.
+The use of each buffer is given below, in bytes.
+
+==================== ================================ ============ ============ =========================
+Buffer               Contents                         GQA          MQA, H = 64  Access
+==================== ================================ ============ ============ =========================
+Accumulator          Scores, two blocks               32,768       32,768       Priority write (GQA), drain
+Accumulator          PV results, two tiles            16,384       16,384       Drain at 16 lanes per cycle
+Activation           Q rows                           1,024        8,192        Loaded once
+Activation           P, two blocks of every group     4,096        8,192        Whole 32-byte words
+Activation           Running output ``O``, FP32       4,096        32,768       Vector read and write
+==================== ================================ ============ ============ =========================
+
+Both buffers stay within 64 KB, which is what limits an MQA group to 64
+heads. GQA scores arrive at 64 bytes per cycle and cannot stall, so they
+take a priority port. The PV drain and the vector passes use round-robin
+ports. Over a GQA block the accumulator buffer carries 16 KB of scores in,
+16 KB of score reads, 8 KB of drain and 8 KB of PV reads in 512 cycles, 96
+bytes per cycle against 256.
+
+**Vector core step.** The running maximum of each head is taken on the
+64-bit scores as they are written, by a comparator tree on the score write
+port, so it is known when the last score of a block lands. The block's pass
+then streams the scores through the 16 lanes. Each lane subtracts the
+maximum in integer form ahead of the fixed-to-FP32 converter, multiplies by
+SCALE, evaluates EXP in its special-function unit, and encodes ``e_t x 256``
+as E4M3 in its output converter. An integer adder per head sums the P values
+exactly, and one scalar step per head forms ``L``, ``alpha`` and the new
+``l``. A GQA pass runs token-major, two tokens of 8 heads per cycle, and a
+word assembler per head writes P to the activation buffer in whole 32-byte
+words. P of 32 tokens is complete after 16 cycles, so PV can start on the
+first words while the pass continues at twice the rate at which PV takes
+them. An MQA pass runs head-major, one head row of 64 scores in four cycles.
+After each PV tile has drained, a combine pass forms ``fma(O[j], alpha,
+PV_j)`` per element into the running output. After the last block a final
+pass forms ``w`` per head, multiplies, converts to OUT_FMT and hands the rows
+to the write coalescer.
+
+**Hazards.** PV(b) must not take a P word before the pass has written it. The
+sequencer holds the first PV step of a block until the pass of that block
+has written the first P word of every head, and the pass stays ahead after
+that because it runs at twice the PV rate. At the start and at a short last
+block this costs the ``bub(b)`` wait of the bound. The combine of PV(b) must
+finish before PV(b + 1) is drained, which the 512-cycle block time covers.
+An error or an abort stops the work item at the next burst boundary and
+drains it as a GEMM item does, and the Y rows then hold unspecified data.
 
 8 Interconnect
 ==============

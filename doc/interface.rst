@@ -465,7 +465,7 @@ Opcode   Name           Body
 ======== ============== ======================================================
 0x00     NOP            None
 0x01     GEMM           Section 6.3
-0x02     ATTENTION      Completes UNSUPPORTED (section 9)
+0x02     ATTENTION      Section 9.1, completes UNSUPPORTED in this release
 0x03     VECTOR         Section 9.2, completes UNSUPPORTED in this release
 0x04     REDUCE         Section 9.3
 0x05     BROADCAST      Section 9.4
@@ -575,6 +575,29 @@ holds.
   65536 bytes, the size of the activation buffer that holds the blocks a
   member passes on in whole 256-byte words.
 
+The rules below apply to ATTENTION once it is built. In this release its
+body is not checked. An ATTENTION command is illegal when any of the
+following holds.
+
+* PU_MASK is zero or names a PU at or above ``num_pu``, or DATAFLOW or
+  POLICY is nonzero.
+* HEADS is 0 or above 64, HEAD_DIM is not 128, CTX is 0 or above 32768, or
+  OUT_FMT is above 3.
+* SCALE is not a positive finite value, or V_SCALE is zero, infinite or a
+  NaN.
+* OUT_SCALE is nonzero with FP32 or BF16 output, or zero, infinite or a NaN
+  with FP8 or INT8 output.
+* LEN_EN is 0 and LEN_ADDR is nonzero.
+* An address has a nonzero bit above bit 31, or a byte that the command
+  reads (section 9.1.5) or writes lies at or above 2^32.
+* Q_ADDR, Y_ADDR, LEN_ADDR, Q_STRIDE or Y_STRIDE is not a multiple of 64, or
+  K_ADDR or V_ADDR is not a multiple of 256.
+* With HEADS above 1, Q_STRIDE is below 128 or Y_STRIDE is below
+  ``128 x osize``.
+* For a GQA group (HEADS up to 8), V_PANEL is nonzero.
+* For an MQA group (HEADS above 8), V_PANEL is not a multiple of 256 or is
+  below ``32 x roundup(CTX, 8)``.
+
 The rules below apply to VECTOR once the vector operators are built. In this
 release its body is not checked. A VECTOR command is illegal when any of the
 following holds.
@@ -587,7 +610,12 @@ following holds.
 * An address has a nonzero bit above bit 31, or a byte that the command reads
   or writes, other than a rotary table row, lies at or above 2^32.
 * X_ADDR, X2_ADDR, Y_ADDR, P_ADDR, B_ADDR, LEN_ADDR, AUX_ADDR or a stride is
-  not a multiple of 64.
+  not a multiple of 64, except Y_ADDR and Y_STRIDE with a nonzero Y_LAYOUT.
+* Y_LAYOUT is 3, or Y_LAYOUT is nonzero and OP is not ROTARY or REQUANT,
+  ROWS is not 1, COLS is not 128 or OUT_FMT is not 2.
+* With Y_LAYOUT 1, ``Y_ADDR mod 4096`` is 32 or more, or Y_STRIDE is nonzero.
+* With Y_LAYOUT 2, Y_ADDR is not a multiple of 32, or Y_STRIDE is not a
+  multiple of 256.
 * With ROWS above 1, a stride is below the bytes of one row of its tensor
   (COLS times the element size, and ``8 x TOPK_K`` for the Y of TOPK).
 * For SOFTMAX, RMSNORM, LAYERNORM and TOPK, ``roundup(COLS x isize, 64)`` is
@@ -782,6 +810,18 @@ resource.
      - Read before the row's step and written after it, so consecutive steps on one PU chain their states (section 9.2.5).
    * - Nonzero body words of ATTENTION, VECTOR and MOE
      - Not checked in this release. These commands complete UNSUPPORTED whatever their body holds.
+   * - ATTENTION reads a KV entry that an earlier command on the same PU wrote, for example the K and V entries of the current decode step
+     - The read returns the written entry, by the wait for B responses before a work item's reads. No barrier is needed on one PU.
+   * - ATTENTION on several PUs of PU_MASK
+     - Each PU reads and writes only its own memory at the same local addresses. The PUs finish in any order and the command completes when every one has finished.
+   * - ATTENTION Y bytes overlap Q, K, V or LEN
+     - The overlapping Y bytes are unspecified. No other byte is affected.
+   * - K and V ranges of one ATTENTION overlap each other
+     - Allowed. Both are only read.
+   * - A KV entry written by VECTOR with Y_LAYOUT 1 or 2 and a neighbouring entry in the same 64-byte beat
+     - The write strobes only the entry's bytes, so the neighbour keeps its value, whatever the order of the two writes.
+   * - ATTENTION followed by a GEMM or VECTOR on the same PU that changes the shape or the dataflow
+     - They run in ring order on the PU, and the result of each is as if it ran alone.
    * - A sensor reading in cycle ``t`` and a threshold write whose access phase is in cycle ``a``
      - The reading meets the written values when ``a <= t - 1``. The held code meets them from cycle ``a + 4`` in every case (section 14.2).
    * - Write of THERM_DUTY while a PU is throttled
@@ -953,10 +993,11 @@ ATTENTION, VECTOR and MOE are decoded, and a command with one of them and a
 legal header completes with status UNSUPPORTED and error code 0 without
 touching HBM or a link. Its header fields (semaphores, IRQ, TAG) act as for
 any other command, and since it does not retire OK its SEM_SIGNAL amount is
-not added. Their body words are not checked in this release. The VECTOR body
-(section 9.2) is final, and VECTOR completes UNSUPPORTED until the vector
-core is built. The bodies of ATTENTION and MOE will be defined when those
-commands are built.
+not added. Their body words are not checked in this release. The ATTENTION
+body (section 9.1) and the VECTOR body (section 9.2) are final, and both
+commands complete UNSUPPORTED until the vector core and the attention
+sequencing are built. The body of MOE will be defined when MoE dispatch is
+built.
 
 The rules below are common to the three collectives.
 
@@ -1057,8 +1098,220 @@ reset, and only ``rst_ni`` recovers the block.
 9.1 ATTENTION
 -------------
 
-Completes UNSUPPORTED in this release. The body will be defined when
-attention is built.
+ATTENTION computes the attention of one decode token for a group of query
+heads that share one key-value head, over a KV cache of up to 32,768 tokens
+in HBM. Every PU of PU_MASK runs the whole command on its own memory, at the
+same local addresses, so that one command can serve one KV head on each of
+several PUs. The body is final, and sections 6.5, 7.3 and 12.4 give its
+legality, ordering rules and cycle bound. ATTENTION completes UNSUPPORTED in
+this release, whatever its body holds, until it is built.
+
+The dataflow follows HEADS. A group of up to 8 query heads is a GQA group,
+and a group of 9 to 64 heads on one KV head is an MQA group. The two kinds
+store K and V in different layouts and use different block sizes, and the
+block size enters the result (section 9.1.3).
+
+9.1.1 Body
+~~~~~~~~~~
+
+The body occupies words 3 to 11, and words 12 to 15 are reserved.
+
+====== ======= ======================================================================
+Word   Bits    Field
+====== ======= ======================================================================
+3      7:0     HEADS, query heads on the KV head, 1 to 64
+3      8       LEN_EN, per-head valid lengths at LEN_ADDR
+3      13:12   OUT_FMT of Y (0 FP32, 1 BF16, 2 FP8 E4M3, 3 INT8)
+3      31:16   HEAD_DIM, 128
+3      63:32   CTX, tokens in the cache, 1 to 32768
+3      11:9,   Reserved
+       15:14
+4      31:0    SCALE, FP32, multiplies the scores
+4      63:32   V_SCALE, FP32, multiplies the output
+5      31:0    OUT_SCALE, FP32, used for FP8 and INT8 output
+5      63:32   Q_STRIDE, bytes between the rows of Q
+6      63:0    Q_ADDR
+7      63:0    K_ADDR
+8      63:0    V_ADDR
+9      63:0    Y_ADDR
+10     63:0    LEN_ADDR
+11     31:0    Y_STRIDE, bytes between the rows of Y
+11     63:32   V_PANEL, bytes between the V panels of an MQA group, 0 for GQA
+====== ======= ======================================================================
+
+Q, K and V are FP8 E4M3 and are read as GEMM operands (section 8.2), so a NaN
+code and negative zero count as zero. Row ``h`` of Q holds the 128 values
+``Q[h, i]`` at ``Q_ADDR + h x Q_STRIDE + i``. ``LEN[h]`` is an unsigned
+32-bit value at ``LEN_ADDR + 4h``. ``Y[h, j]`` is written at ``Y_ADDR + h x
+Y_STRIDE + j x osize``, with ``osize`` 4, 2, 1 and 1 bytes for OUT_FMT 0 to 3.
+SCALE normally holds the product of the Q and K scales and ``1/sqrt(128)``,
+and V_SCALE the scale of V. With LEN_EN clear, LEN_ADDR must be zero, and
+with FP32 or BF16 output, OUT_SCALE must be zero.
+
+9.1.2 KV cache layouts
+~~~~~~~~~~~~~~~~~~~~~~
+
+``K[t, i]`` and ``V[t, j]`` are the key and value elements of token ``t``,
+for ``t < CTX`` and ``i, j < 128``. They are placed as given in the table.
+
+====== ============================================================ ============================================================
+Group  ``K[t, i]`` at                                               ``V[t, j]`` at
+====== ============================================================ ============================================================
+GQA    ``K_ADDR + 128 t + i``                                       ``V_ADDR + 128 t + j``
+MQA    ``K_ADDR + 4096 floor(t / 32) + 32 i + (t mod 32)``          ``V_ADDR + V_PANEL x floor(j / 32) + 32 t + (j mod 32)``
+====== ============================================================ ============================================================
+
+A GQA cache is token-major, 128 bytes per token, which is the GEMM layout of
+section 8.4 with a panel width of 128 bytes, the column count of the 8x128
+shape. An MQA cache uses the GEMM OS layout with D = 32. K is stored as the
+``128 x CTX`` tensor ``K^T``, so every 32 tokens form one panel of 4,096
+bytes and a token's K entry is one byte column of a panel. V is stored as the
+``CTX x 128`` tensor, in four panels of 32 bytes per token, so a token's V
+entry is four 32-byte pieces, one in each panel. V_PANEL sets the panel
+pitch so that the panels can hold the longest context software plans for,
+and the layout does not change as the cache grows.
+
+A token's entries are written into the cache by the decode step that
+produces them, as described in section 9.1.6.
+
+9.1.3 Result
+~~~~~~~~~~~~
+
+The valid length of head ``h`` is ``n_h = min(LEN[h], CTX)`` with LEN_EN and
+``n_h = CTX`` without it. Token ``t`` is valid for head ``h`` when ``t <
+n_h``. The score of head ``h`` and token ``t`` is the exact dot product
+
+``a[h, t] = sum over i < 128 of Q[h, i] x K[t, i]``
+
+held as a two's complement integer in units of 2^-18, as the FP8 GEMM
+accumulator holds it. Its magnitude is below 2^43.
+
+The tokens are taken in blocks of ``B`` tokens, with ``B`` = 256 for a GQA
+group and 64 for an MQA group. Block ``b`` holds tokens ``bB`` to
+``min((b + 1) B, CTX) - 1``, and there are ``NB = ceil(CTX / B)`` blocks. Each
+head keeps a state that is either empty or holds a maximum ``m`` (an integer
+in units of 2^-18), a sum ``l`` (FP32) and a running output ``O[j]`` for ``j
+< 128`` (FP32). Every state starts empty. FP32 arithmetic follows section
+9.2.3, with ``(x)`` the rounded product and ``fma`` rounded once, and
+``FP32(v)`` is the exact value ``v`` rounded once to nearest even, as the
+fixed-to-FP32 converter forms it. The blocks are processed in order. A block
+in which head ``h`` has no valid token leaves its state unchanged. Otherwise
+the step below is applied to the head, with the sums taken over the tokens
+``t`` of the block.
+
+1. ``m_b`` is the largest ``a[h, t]`` of the valid tokens, and ``m_new`` is
+   ``m_b`` for an empty state and ``max(m, m_b)`` otherwise. Both are exact.
+2. For each valid token, ``x_t = FP32((a[h, t] - m_new) x 2^-18)``,
+   ``z_t = x_t (x) SCALE`` and ``e_t = EXP(z_t)``, with EXP from section
+   9.2.4.
+3. ``p_t`` is ``e_t x 256`` encoded as FP8 E4M3 by step 4 of section 8.3
+   (round to nearest even), and ``p_t`` is 0x00 for an invalid token.
+   ``P_t`` is the value of the code.
+4. ``L = FP32(sum of P_t)``, the exact sum of the block's P values rounded
+   once.
+5. ``c_j = sum of P_t x V[t, j]``, exact in units of 2^-18 as in the array,
+   and ``PV_j = FP32(c_j)``.
+6. For an empty state, ``l = L`` and ``O[j] = PV_j``. Otherwise
+   ``alpha = EXP(FP32((m - m_new) x 2^-18) (x) SCALE)``,
+   ``l = fma(l, alpha, L)`` and ``O[j] = fma(O[j], alpha, PV_j)``.
+7. ``m = m_new``.
+
+After the last block, a head whose state is empty has no valid token, and
+every element of its Y row is +0 in OUT_FMT. For any other head,
+``w = RECIP(l) (x) V_SCALE`` and ``y_j = O[j] (x) w``, and ``y_j`` is
+converted to OUT_FMT by step 4 of section 8.3 with OUT_SCALE. The command
+writes the ``128 x osize`` bytes of each of the HEADS rows of Y and no other
+byte.
+
+Every sum above is exact, so no result depends on the order in which the
+hardware adds the products, the P values or the scores. The running maximum
+is taken on the integer scores, the token with the largest score gets
+``x_t = +0`` and ``e_t = 1`` exactly, and ``p_t`` is then 0x78 (256). So ``L``
+and ``l`` are at least 256, ``alpha`` is exactly 1 when the maximum does not
+grow, and no FP32 value of the state is infinite or a NaN. ``z_t`` can
+overflow to -inf for a large SCALE, and then ``e_t`` is +0.
+
+The scale of 256 in step 3 places the largest P at 256, within the E4M3 range
+of 448, so P never saturates. An ``e_t`` below 2^-18 gives ``p_t = 0`` and its
+token adds nothing. P has a 3-bit significand, so each weight can differ from the real softmax
+weight by up to 1/16 of itself, and the output from the real
+softmax-weighted sum by up to about 6 % of the largest ``|V[t, j]|``. The
+accuracy target of section 9.2.8 therefore does not apply to ATTENTION.
+
+9.1.4 Edge cases
+~~~~~~~~~~~~~~~~
+
+The results at the edges follow from section 9.1.3 and are collected below
+for the tests.
+
+=================================================== ===================================================================
+Case                                                Result
+=================================================== ===================================================================
+Fully masked row (``n_h = 0``)                      Every element of the Y row is +0 in OUT_FMT
+One valid token ``t``                               ``l = 256`` and ``O[j] = 256 x V[t, j]`` exactly, so ``y_j`` is
+                                                    ``V[t, j] x V_SCALE`` rounded once whenever ``2^-8 x V_SCALE``
+                                                    is a normal FP32 value
+Several tokens with the same largest score          Each gets ``p_t`` = 0x78 and the same weight
+Large logits (SCALE near the FP32 limit)            Only score differences are scaled, so nothing overflows except
+                                                    ``z_t``, which becomes -inf and gives ``e_t = +0``. Only the
+                                                    tokens with the largest score keep their weight
+Block with no valid token of a head                 The head's state is unchanged
+Maximum that grows by more than 104 / SCALE         ``alpha`` is +0, so the earlier blocks drop out of ``l`` and ``O``
+FP8 Q, K or V code 0x7E or 0xFE                     ±448, an ordinary value. Scores and ``c_j`` stay exact
+FP8 code 0x7F, 0xFF or 0x80                         Read as zero, as in GEMM
+``y_j`` beyond the range of OUT_FMT                 As in section 8.3. FP8 gives 0x7E or 0xFE, INT8 gives -128 or 127,
+                                                    BF16 and FP32 give ±inf
+=================================================== ===================================================================
+
+9.1.5 Buffers and HBM traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each PU first loads the HEADS rows of Q and, with LEN_EN, the HEADS valid
+lengths as reserved reads, and then streams K and V as weight-class reads
+(ARID 0) in the order K0, K1, V0, K2, V1 and so on to V(NB-1), where Kb and
+Vb are the rows or panels of block ``b``. The bytes read for a block are
+listed below. Every one of them is read exactly once, in 256-byte bursts.
+
+====== ======================================================== ========================================================
+Group  K of block ``b`` with ``nb`` tokens                       V of block ``b``
+====== ======================================================== ========================================================
+GQA    Rows ``bB`` to ``bB + roundup(nb, 2) - 1``               The same rows of V
+MQA    Panels ``2b`` to ``2b + ceil(nb / 32) - 1``, whole       In each of the four panels, rows ``bB`` to
+                                                                ``bB + roundup(nb, 8) - 1``
+====== ======================================================== ========================================================
+
+So the bytes of tokens from CTX up to the end of the last burst are read and
+take no part in the result. They can hold any value but must lie below 2^32.
+Tokens at or beyond a head's valid length are read like any other. The
+stream does not depend on LEN. The Q rows are read in whole 64-byte beats,
+and the valid lengths in the beats they touch.
+
+9.1.6 KV cache write
+~~~~~~~~~~~~~~~~~~~~
+
+The decode step writes its new K and V entries into the cache slot of its
+position before the ATTENTION command that reads them. A GQA entry is one
+128-byte row, which the ordinary row output of VECTOR or GEMM writes, for
+example ROTARY with FP8 output and ``Y_ADDR = K_ADDR + 128 t`` for K, and a
+GEMM with FP8 output and ``Y_ADDR = V_ADDR + 128 t`` for V. An MQA entry is
+scattered over a panel, and the Y_LAYOUT field of VECTOR (section 9.2.1)
+writes it.
+
+=========== ======================================================== =================================================
+Y_LAYOUT    Element ``i`` of the row at                              Use
+=========== ======================================================== =================================================
+1 (column)  ``Y_ADDR + 32 i``                                        MQA K entry, ``Y_ADDR = K_ADDR + 4096
+                                                                     floor(t / 32) + (t mod 32)``
+2 (pieces)  ``Y_ADDR + Y_STRIDE x floor(i / 32) + (i mod 32)``       MQA V entry, ``Y_ADDR = V_ADDR + 32 t`` and
+                                                                     ``Y_STRIDE = V_PANEL``
+=========== ======================================================== =================================================
+
+Y_LAYOUT 1 and 2 are legal only for ROTARY and REQUANT with ROWS = 1, COLS =
+128 and FP8 E4M3 output, so the K projection writes its entry with rotary
+applied and quantized in one command. A column entry is written as 64 or 65
+beats with two or one strobed bytes each, and a pieces entry as four beats of
+32 strobed bytes. No other byte is written, so the neighbouring tokens of
+the panel keep their values.
 
 9.2 VECTOR
 ----------
@@ -1088,9 +1341,10 @@ Word   Bits    Field
 3      17      CHAN_EN, per-channel scales at P_ADDR for DEQUANT and REQUANT
 3      18      TOPK_ALL, TOPK weights over all experts
 3      23:20   TOPK_K, 1 to 8
+3      25:24   Y_LAYOUT (0 rows, 1 column, 2 pieces), section 9.1.6
 3      47:32   ROWS, 1 to 65535
 3      19,     Reserved
-       31:24,
+       31:26,
        63:48
 4      15:0    COLS, 1 to 65535
 4      31:16   HEAD_DIM, rotary head dimension
@@ -1112,7 +1366,9 @@ Word   Bits    Field
 
 Element ``i`` of row ``r`` of X is at ``X_ADDR + r x X_STRIDE + i x isize``,
 where ``isize`` is 4, 2, 1 and 1 bytes for IN_FMT 0 to 3, and X2 and Y are
-laid out in the same way with their own stride and element size. ``P[i]`` and
+laid out in the same way with their own stride and element size. A nonzero
+Y_LAYOUT places the one row of Y as a KV cache entry instead (section
+9.1.6). ``P[i]`` and
 ``B[i]`` are FP32 values at ``P_ADDR + 4i`` and ``B_ADDR + 4i``. ``LEN[r]``
 is an unsigned 32-bit value at ``LEN_ADDR + 4r``. Every value is little
 endian. Each operator uses only the fields marked in the table of section
@@ -1444,7 +1700,8 @@ The X and X2 bytes of all COLS elements of a row are read whatever its valid
 length. The states of a unit's rows are read in the beats that they touch. A
 rotary table row is read once for every unit that uses it. The command writes the COLS elements of each Y row (the
 TOPK entries for TOPK) and, for SOFTMAX_BLOCK, the 16 state bytes of each
-row, and no other byte.
+row, and no other byte. With a nonzero Y_LAYOUT the COLS elements are placed as in
+section 9.1.6.
 
 9.2.8 Accuracy
 ~~~~~~~~~~~~~~
@@ -1830,7 +2087,8 @@ submitted to an idle block, the PU with the most work gives
 where the units ``u`` = 0 to ``U - 1`` are those of section 9.2.7, in order.
 The first 64 cycles cover fetch, decode and dispatch and the last 64 the
 completion record, as for GEMM, and the 16 cycles cover the output
-converters and write assembly of the last unit. A unit's sources load while
+converters and write assembly of the last unit. With Y_LAYOUT 1 the 16 cycles become
+80, because a column entry takes up to 65 write beats. A unit's sources load while
 the previous unit computes, so each step is the longer of the two. The terms
 are defined in the table.
 
@@ -1926,6 +2184,94 @@ command that fails because a critical flag took effect ``c`` cycles after its
 CMD_TAIL write retires within ``max(T, c + Lr + Lb + 400)`` cycles, where
 ``T`` is its bound without the failure.
 
+12.4 Attention bounds
+---------------------
+
+The bound below applies to ATTENTION once it is built. In this release it
+completes UNSUPPORTED within 200 cycles. For an ATTENTION command submitted
+to an idle block, every PU of PU_MASK has the same work, and
+
+``T = 64 + Tq + 2 Lr + Tsteps + Ttail + Lb + 64``
+
+The first 64 cycles cover fetch, decode and dispatch and the last 64 the
+completion record, as for GEMM. ``Tq`` is the load of Q and the valid
+lengths, and the second ``Lr`` covers the weight-class reads that the hold
+rule keeps back until Q has landed, as in the GEMM bound. ``Tsteps`` is the
+array time and ``Ttail`` the end of the last block, normalization and the
+output writes. The terms are defined in the table, with ``nb`` the tokens of
+block ``b``, ``R`` the rows and ``G = ceil(HEADS / 32)`` the head groups.
+
+=========== ==================================================================================================
+Term        Value
+=========== ==================================================================================================
+``Tq``      ``ceil(Bq / 128)``, with ``Bq = 128 x HEADS + (LEN_EN ? roundup(4 HEADS, 64) : 0)``
+``Tsteps``  ``max(Tarr, ceil(Bkv / 128))``, with ``Bkv`` the bytes of K and V read (section 9.1.5)
+``Tarr``    The sum of the tile times in the order below, plus ``bub(b) = max(0, Dsm - gap(b))`` for every
+            block
+``gap(b)``  The sum of the tile times between the QK tiles of block ``b`` for its first head group and its
+            first PV tile
+``Ttail``   ``(2D + 32) + 2 ceil(128 x HEADS / 16) + 96 + 2 x osize x HEADS``
+=========== ==================================================================================================
+
+The array runs the tiles in the order QK(0), then QK(b) and PV(b - 1) for
+``b`` = 1 to NB - 1, then PV(NB - 1). For an MQA group each QK(b) and PV(b)
+stands for the tiles of its G groups in group order. The tiles and their
+times are given below.
+
+====== ========= ============================================== ================================================
+Group  Tile      Work                                           Time
+====== ========= ============================================== ================================================
+GQA    QK(b)     IS, 8x128 shape, Q stationary, one token       ``roundup(nb, 2)``
+                 per step
+GQA    PV(b)     OS, 8x128 shape, one token per step            ``roundup(nb, 2)``, and at least ``R + 2D + 1``
+                                                                (73) when it follows another PV tile
+MQA    QK(b)     OS, 32x32 shape, ``ceil(nb / 32)`` tiles of     ``128 x ceil(nb / 32)`` per group
+                 32 tokens and 128 steps
+MQA    PV(b)     OS, 32x32 shape, four d-slices of 32           ``4 x max(roundup(nb, 8), R + 2D + 1)`` per
+                                                                group, with ``R + 2D + 1`` = 97
+====== ========= ============================================== ================================================
+
+``Dsm`` is the time from the last step of a QK tile to the first P value of
+its block that the array can take. It covers the score pipeline out of the
+array, the running maximum, the vector-core step of section 9.1.3 and the
+write of P to the activation buffer, and it is 192 cycles for GQA and 288
+for MQA, where the scores leave the array by an OS drain. Only a block
+whose gap is shorter than ``Dsm`` waits, which happens for one-block
+contexts and for a short last block.
+
+The bound assumes that the vector core keeps pace with the array, which it
+does with a margin. A GQA block of 256 tokens needs 128 lane issue cycles for
+its P values and 64 for its combine against 512 array cycles, and an MQA
+block of one group needs 128 and 256 against 644. It also assumes that the
+scores, the PV drain and the vector passes find the accumulator buffer free
+as Microarchitecture section 7.6 arranges, and that no read finds a
+correctable error.
+
+The attention target of the requirements is the GQA group of 8 heads on one
+FP8 KV head of 4,096 tokens on one PU at ``Lr`` = 150. It has NB = 16,
+``Bkv`` = 1 MiB, ``Tq`` = 8 and every gap at least 256 cycles, so no block
+waits. Its budget is given below for FP32 output, the widest.
+
+================================================= =========
+Part                                              Cycles
+================================================= =========
+Fetch, decode and dispatch                        64
+Q load, ``Tq``                                    8
+Read latency and the reads kept back, ``2 Lr``    300
+K and V stream, 32 tiles of 256 steps             8,192
+Last PV drain, ``2D + 32``                        96
+Last combine and the output pass                  128
+Normalization and converter latency               96
+Output writes, 64 beats                           64
+Write response, ``Lb``                            60
+Completion record                                 64
+Total                                             9,072
+================================================= =========
+
+The total is within the target of 9,400 cycles by 328 cycles. The stream
+alone is 8,192 cycles, and every other term is paid once per command. With
+BF16 output the bound is 9,040 cycles.
+
 13 Targets
 ==========
 
@@ -1937,6 +2283,12 @@ Case                                                                            
 =============================================================================== ============
 4096x4096 INT8 GEMM, M = 8, OS-S over 16 PUs (Ns = 256, K = 4096), ``Lr`` = 150  9,000 cycles
 =============================================================================== ============
+
+The attention target of the requirements, one GQA group of 8 heads on one
+FP8 KV head of 4,096 tokens with d = 128 on one PU at ``Lr`` = 150, has a
+limit of 9,400 cycles. ATTENTION is not built in this release, so the target
+is not measured, and section 12.4 gives the budget that its bound of 9,072
+cycles follows from.
 
 14 Thermal governor
 ===================

@@ -23,7 +23,7 @@ missing and what a user sees.
    * - Feature
      - Reason and visible effect
    * - ATTENTION
-     - Needs the vector operators. ATTENTION completes UNSUPPORTED.
+     - Needs the vector operators and the attention tile schedule. The body, result, legality, ordering rules and cycle bound are specified (interface specification, sections 6.5, 7.3, 9.1 and 12.4), but no RTL exists, so ATTENTION completes UNSUPPORTED.
    * - Vector operators beyond the GEMM epilogue
      - Built together with attention. The VECTOR body, its operators, legality and cycle bound are specified (interface specification, sections 6.5, 9.2 and 12.2) and the reference model implements them (``dv/model/gn_vector.cpp``), but no RTL exists, so VECTOR completes UNSUPPORTED.
    * - IS-S, OS-ST and IS-ST partitioning
@@ -61,10 +61,8 @@ not depend on them until it does.
 
    * - Point
      - Reason
-   * - Bodies of ATTENTION and MOE
-     - Each body is defined when its command is built. MOE gating will use the TOPK definition of the VECTOR command.
-   * - MQA partial scores against the accumulator buffer's bandwidth and capacity
-     - Settled when attention is built.
+   * - Body of MOE
+     - Defined when MoE dispatch is built. MOE gating will use the TOPK definition of the VECTOR command.
    * - 64-bit GEMM output for REDUCE partials
      - No command writes the exact 64-bit partials that REDUCE reads. A GEMM output format INT64 would widen the OUT_FMT field and change the epilogue, the write path and the output term of the GEMM bound, so it is left open.
    * - ERR_CODE and ERR_ADDR of a GEMM that fails on several PUs with different codes or addresses
@@ -97,8 +95,16 @@ not depend on them until it does.
      - An element-wise unit never spans two rows, so each short row pays about ``Lr``. SILU on 64 rows of 16 elements has a bound of 9,999 cycles at ``Lr`` = 150, against 706 for the same 1,024 elements in one row. Row operators put up to 16 short rows in one unit and do not have this cost.
    * - LayerNorm and softmax throughput
      - The compensated sum costs 7 issue cycles per 16 elements, so LAYERNORM takes 14 issue cycles per 16 elements in all, and a row of 5,120 elements has a bound of 5,762 cycles on one PU. SOFTMAX of 8 rows of 4,096 has a bound of 11,362 cycles. Rows spread over PUs (every PU of PU_MASK runs its own rows at the same addresses) divide these times, but no measurement against a decode-step budget has been made.
-   * - Attention scores and the block step
-     - SOFTMAX_BLOCK reads its logits from HBM as FP32, BF16, FP8 or INT8. Attention keeps its scores as 64-bit fixed-point lanes in the accumulator buffer and takes the running maximum on them, so the ATTENTION body will need its own form of the step, built from the same EXP and reductions.
+   * - Attention accuracy
+     - ATTENTION quantizes P to E4M3 before the PV products (interface specification, section 9.1.3), so each weight can be off by 1/16 of itself and the output by up to about 6 % of the largest ``|V|``. The vector accuracy target does not apply to it, and the requirements set no accuracy target for attention.
+   * - MQA group size
+     - An MQA group holds at most 64 query heads, because the FP32 running output of 64 heads (32 KB) with Q and P fills the activation buffer as far as the tile schedule allows. A model with more heads on one KV head must split them over two commands, which reads its KV cache twice.
+   * - MQA PV tiles and the drain rule
+     - An MQA PV tile has 64 steps, but an OS tile after an OS tile needs 97 steps for the drain, so an MQA block of one head group takes 644 array cycles where its steps are 512. Longer blocks would not fit the score buffers.
+   * - Attention latency constants
+     - ``Dsm`` (192 and 288 cycles) and the 96 cycles of the attention tail (interface specification, section 12.4) are estimates made without RTL or a cycle-level model. They matter only for one-block contexts and a short last block, and for the target they leave 328 cycles of margin.
+   * - KV cache write of an MQA model
+     - VECTOR writes an MQA K or V entry only from ROTARY or REQUANT (Y_LAYOUT, section 9.1.6). A V entry therefore needs the V projection in FP32 and a REQUANT, one more command than a GQA entry, which a GEMM writes directly.
    * - ERR_PU_MASK after a collective watchdog expiry
      - Section 9 cancels every unfinished item and puts its sources and sinks into poison mode, but does not say whether a PU that then takes a poisoned flit reports link poison and joins ERR_PU_MASK. ``collective_watchdog`` is not written until it does.
    * - A failed SHIFT member that passes on received blocks
