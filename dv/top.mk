@@ -69,11 +69,23 @@ $(TOP_BUILD)/model/gn_thermal_check: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn
 	@mkdir -p $(dir $@)
 	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_thermal_check.cpp
 
+ATTN_MODEL_SRCS := $(TOP_MODEL)/gn_fp.cpp $(TOP_MODEL)/gn_memory.cpp $(TOP_MODEL)/gn_vector.cpp \
+                   $(TOP_MODEL)/gn_attention.cpp
+
+$(TOP_BUILD)/model/gn_attn_check: $(ATTN_MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_attn_check.cpp
+	@mkdir -p $(dir $@)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(ATTN_MODEL_SRCS) $(TOP_MODEL)/gn_attn_check.cpp
+
+$(TOP_BUILD)/model/gn_attn_run: $(ATTN_MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_attn_run.cpp
+	@mkdir -p $(dir $@)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(ATTN_MODEL_SRCS) $(TOP_MODEL)/gn_attn_run.cpp
+
 test-model: $(TOP_BUILD)/model/gn_model_check $(TOP_BUILD)/model/gn_collective_check \
-            $(TOP_BUILD)/model/gn_thermal_check
+            $(TOP_BUILD)/model/gn_thermal_check $(TOP_BUILD)/model/gn_attn_check
 	$(TOP_BUILD)/model/gn_model_check
 	$(TOP_BUILD)/model/gn_collective_check
 	$(TOP_BUILD)/model/gn_thermal_check
+	$(TOP_BUILD)/model/gn_attn_check
 
 # ----------------------------------------------------------------------------
 # NumPy and ml-dtypes check of the model
@@ -89,11 +101,13 @@ $(TOP_BUILD)/model/gn_collective_dump: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/
 	@mkdir -p $(dir $@)
 	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_collective_dump.cpp
 
-test-py: $(TOP_BUILD)/model/gn_model_dump $(TOP_BUILD)/model/gn_collective_dump $(PY_BUILD)/venv/.installed
+test-py: $(TOP_BUILD)/model/gn_model_dump $(TOP_BUILD)/model/gn_collective_dump \
+         $(TOP_BUILD)/model/gn_attn_run $(PY_BUILD)/venv/.installed
 	$(TOP_BUILD)/model/gn_model_dump > $(PY_BUILD)/model_dump.txt
 	$(PY_BUILD)/venv/bin/python dv/py/check_model.py $(PY_BUILD)/model_dump.txt
 	$(TOP_BUILD)/model/gn_collective_dump > $(PY_BUILD)/collective_dump.txt
 	$(PY_BUILD)/venv/bin/python dv/py/check_collectives.py $(PY_BUILD)/collective_dump.txt
+	$(PY_BUILD)/venv/bin/python dv/py/check_attn.py $(TOP_BUILD)/model/gn_attn_run
 
 # ----------------------------------------------------------------------------
 # Vector operators against float64, and the generated tables
