@@ -1233,10 +1233,13 @@ overflow to -inf for a large SCALE, and then ``e_t`` is +0.
 
 The scale of 256 in step 3 places the largest P at 256, within the E4M3 range
 of 448, so P never saturates. An ``e_t`` below 2^-18 gives ``p_t = 0`` and its
-token adds nothing. P has a 3-bit significand, so each weight can differ from the real softmax
-weight by up to 1/16 of itself, and the output from the real
-softmax-weighted sum by up to about 6 % of the largest ``|V[t, j]|``. The
-accuracy target of section 9.2.8 therefore does not apply to ATTENTION.
+token adds nothing. P has a 3-bit significand, so each P value differs from ``e_t x 256`` by up
+to 1/16 of itself, and a normalized weight from the real softmax weight by
+up to 2/15 of itself. The output therefore differs from the real
+softmax-weighted sum of the same FP8 operands by at most ``1/15 + n_h x
+2^-18`` times the range of ``V[t, j] x V_SCALE`` over the valid tokens, where
+the second term covers the tokens whose P rounds to zero. The accuracy target
+of section 9.2.8 does not apply to ATTENTION.
 
 9.1.4 Edge cases
 ~~~~~~~~~~~~~~~~

@@ -96,7 +96,7 @@ not depend on them until it does.
    * - LayerNorm and softmax throughput
      - The compensated sum costs 7 issue cycles per 16 elements, so LAYERNORM takes 14 issue cycles per 16 elements in all, and a row of 5,120 elements has a bound of 5,762 cycles on one PU. SOFTMAX of 8 rows of 4,096 has a bound of 11,362 cycles. Rows spread over PUs (every PU of PU_MASK runs its own rows at the same addresses) divide these times, but no measurement against a decode-step budget has been made.
    * - Attention accuracy
-     - ATTENTION quantizes P to E4M3 before the PV products (interface specification, section 9.1.3), so each weight can be off by 1/16 of itself and the output by up to about 6 % of the largest ``|V|``. The vector accuracy target does not apply to it, and the requirements set no accuracy target for attention.
+     - ATTENTION quantizes P to E4M3 before the PV products (interface specification, section 9.1.3), so a normalized weight can be off by up to 2/15 of itself and the output by up to 1/15 of the range of V plus ``2^-18`` of it per valid token. The worst case measured on the model's random cases is 0.0074 of the range (``make test-py``). The vector accuracy target does not apply to it, and the requirements set no accuracy target for attention.
    * - MQA group size
      - An MQA group holds at most 64 query heads, because the FP32 running output of 64 heads (32 KB) with Q and P fills the activation buffer as far as the tile schedule allows. A model with more heads on one KV head must split them over two commands, which reads its KV cache twice.
    * - MQA PV tiles and the drain rule

@@ -162,6 +162,17 @@ std::vector<float> attention_values(const std::vector<uint8_t>& q, const std::ve
   std::vector<float> y(static_cast<size_t>(heads) * dim, 0.0f);
   empty.assign(heads, true);
 
+  auto units_of = [](const std::vector<uint8_t>& codes) {
+    std::vector<int64_t> units(codes.size());
+    for (size_t index = 0; index < codes.size(); index++) {
+      units[index] = fp8_operand_units(codes[index]);
+    }
+    return units;
+  };
+  const std::vector<int64_t> q_units = units_of(q);
+  const std::vector<int64_t> k_units = units_of(k);
+  const std::vector<int64_t> v_units = units_of(v);
+
   for (uint32_t h = 0; h < heads; h++) {
     const uint32_t     valid = std::min(lengths[h], ctx);
     int64_t            m     = 0;
@@ -180,8 +191,7 @@ std::vector<float> attention_values(const std::vector<uint8_t>& q, const std::ve
       for (uint32_t t = first; t < end; t++) {
         int64_t sum = 0;
         for (uint32_t i = 0; i < dim; i++) {
-          sum += static_cast<int64_t>(fp8_operand_units(q[h * dim + i])) *
-                 fp8_operand_units(k[static_cast<size_t>(t) * dim + i]);
+          sum += q_units[h * dim + i] * k_units[static_cast<size_t>(t) * dim + i];
         }
         score[t - first] = sum;
       }
@@ -198,7 +208,7 @@ std::vector<float> attention_values(const std::vector<uint8_t>& q, const std::ve
         const int64_t p    = fp8_operand_units(code);
         p_sum += p;
         for (uint32_t j = 0; j < dim; j++) {
-          pv[j] += p * fp8_operand_units(v[static_cast<size_t>(t) * dim + j]);
+          pv[j] += p * v_units[static_cast<size_t>(t) * dim + j];
         }
       }
       const float block_sum = fp32_from_fixed(p_sum, kCodeExp);
