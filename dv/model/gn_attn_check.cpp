@@ -13,6 +13,7 @@
 #include "gn_attention.h"
 #include "gn_fp.h"
 #include "gn_memory.h"
+#include "gn_vector.h"
 
 using namespace gn;
 
@@ -311,6 +312,132 @@ void check_layouts() {
   }
 }
 
+// ============================================================================
+// KV cache entries written by VECTOR
+// ============================================================================
+
+struct VectorWords {
+  uint64_t w[16] = {};
+};
+
+VectorWords vector_words(const VectorBody& body) {
+  VectorWords words;
+  words.w[0]  = 0x03 | (1ull << 32);
+  words.w[3]  = static_cast<uint64_t>(body.op) | (static_cast<uint64_t>(body.in_fmt) << 8) |
+               (static_cast<uint64_t>(body.out_fmt) << 12) | (static_cast<uint64_t>(body.y_layout) << 24) |
+               (static_cast<uint64_t>(body.rows) << 32);
+  words.w[4]  = body.cols | (static_cast<uint64_t>(body.head_dim) << 16) |
+               (static_cast<uint64_t>(float_bits(body.scale)) << 32);
+  words.w[5]  = static_cast<uint64_t>(float_bits(body.out_scale)) << 32;
+  words.w[6]  = body.x_addr;
+  words.w[8]  = body.y_addr;
+  words.w[9]  = body.p_addr;
+  words.w[12] = body.aux_addr;
+  words.w[13] = body.x_stride;
+  words.w[14] = body.y_stride;
+  return words;
+}
+
+bool vector_ok(const VectorBody& body) {
+  const VectorWords words = vector_words(body);
+  return vector_legal(vector_decode(words.w), words.w, 1, 0, 0, 16);
+}
+
+VectorBody entry_body(VecOp op, uint32_t layout, uint64_t y_addr, uint32_t y_stride) {
+  VectorBody body;
+  body.op        = op;
+  body.in_fmt    = VecFmt::kFp32;
+  body.out_fmt   = VecFmt::kFp8;
+  body.rows      = 1;
+  body.cols      = kDim;
+  body.x_addr    = 0x50000;
+  body.y_addr    = y_addr;
+  body.y_stride  = y_stride;
+  body.y_layout  = layout;
+  body.out_scale = op == VecOp::kRotary ? 0.5f : 0.0f;
+  body.scale     = op == VecOp::kRequant ? 4.0f : 0.0f;
+  if (op == VecOp::kRotary) {
+    body.head_dim = kDim;
+    body.p_addr   = 0x60000;
+    body.aux_addr = 0x58000;
+  }
+  return body;
+}
+
+void check_entries() {
+  std::mt19937                          rng(17);
+  std::uniform_real_distribution<float> value(-60.0f, 60.0f);
+  AttentionBody cache = base_body(16, 200);
+
+  for (VecOp op : {VecOp::kRotary, VecOp::kRequant}) {
+    const uint32_t token  = op == VecOp::kRotary ? 77 : 150;
+    const uint32_t layout = op == VecOp::kRotary ? kVecLayoutColumn : kVecLayoutPieces;
+    const uint64_t slot   = op == VecOp::kRotary ? kKAddr + kAttnPanelSize * (token / 32) + token % 32
+                                                 : kVAddr + 32ull * token;
+    const VectorBody entry = entry_body(op, layout, slot, layout == kVecLayoutPieces ? kVPanel : 0);
+    VectorBody       rows  = entry_body(op, kVecLayoutRows, 0x70000, 0);
+    check(vector_ok(entry), "entry layout " + std::to_string(layout) + " legal");
+    check(vector_ok(rows), "row layout legal");
+
+    SparseMemory memory(9);
+    for (uint32_t i = 0; i < kDim; i++) {
+      memory.write_u32(entry.x_addr + 4 * i, float_bits(value(rng)));
+      memory.write_u32(entry.p_addr + 4 * i, float_bits(std::cos(0.01f * i)));
+      memory.write_u32(entry.p_addr + 4 * (i + kDim), float_bits(std::sin(0.01f * i)));
+    }
+    memory.write_u32(entry.aux_addr, 0);
+    const uint64_t panel_base = op == VecOp::kRotary ? kKAddr + kAttnPanelSize * (token / 32) : kVAddr;
+    const uint64_t panel_span = op == VecOp::kRotary ? kAttnPanelSize : 3ull * kVPanel + 32 * 256;
+    for (uint64_t address = panel_base; address < panel_base + panel_span; address++) {
+      memory.write(address, 0xA5);
+    }
+    vector_execute(entry, memory);
+    vector_execute(rows, memory);
+
+    bool placed = true;
+    for (uint32_t i = 0; i < kDim; i++) {
+      const uint64_t cache_address = op == VecOp::kRotary ? attention_k_address(cache, token, i)
+                                                          : attention_v_address(cache, token, i);
+      placed = placed && cache_address == vector_entry_address(entry, i) &&
+               memory.read(cache_address) == memory.read(rows.y_addr + i);
+    }
+    check(placed, "entry layout " + std::to_string(layout) + " places the row at the cache slot");
+
+    uint64_t touched = 0;
+    for (uint64_t address = panel_base; address < panel_base + panel_span; address++) {
+      touched += memory.read(address) != 0xA5 ? 1 : 0;
+    }
+    uint64_t changed = 0;
+    for (uint32_t i = 0; i < kDim; i++) {
+      changed += memory.read(vector_entry_address(entry, i)) != 0xA5 ? 1 : 0;
+    }
+    check(touched == changed, "entry layout " + std::to_string(layout) + " writes no other byte");
+
+    const uint64_t extra = vector_bound(entry, 150, 60) - vector_bound(rows, 150, 60);
+    check(extra == (layout == kVecLayoutColumn ? 64u : 0u), "entry layout bound term");
+  }
+
+  VectorBody body = entry_body(VecOp::kRotary, kVecLayoutColumn, kKAddr + 32, 0);
+  check(!vector_ok(body), "column entry outside row 0 of a panel illegal");
+  body = entry_body(VecOp::kRequant, kVecLayoutPieces, kVAddr + 16, kVPanel);
+  check(!vector_ok(body), "pieces entry not 32-byte aligned illegal");
+  body = entry_body(VecOp::kRequant, kVecLayoutPieces, kVAddr, 4000);
+  check(!vector_ok(body), "pieces stride not a multiple of 256 illegal");
+  body = entry_body(VecOp::kRequant, 3, kVAddr, kVPanel);
+  check(!vector_ok(body), "Y_LAYOUT 3 illegal");
+  body = entry_body(VecOp::kRequant, kVecLayoutPieces, kVAddr, kVPanel);
+  body.rows     = 2;
+  body.x_stride = 512;
+  check(!vector_ok(body), "entry with two rows illegal");
+  body = entry_body(VecOp::kRequant, kVecLayoutPieces, kVAddr, kVPanel);
+  body.out_fmt = VecFmt::kInt8;
+  check(!vector_ok(body), "entry with INT8 output illegal");
+  body = entry_body(VecOp::kDequant, kVecLayoutPieces, kVAddr, kVPanel);
+  body.scale     = 1.0f;
+  body.out_scale = 1.0f;
+  check(!vector_ok(body), "entry from DEQUANT illegal");
+}
+
 }  // namespace
 
 int main() {
@@ -318,6 +445,7 @@ int main() {
   check_legality();
   check_edges();
   check_layouts();
+  check_entries();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

@@ -546,7 +546,15 @@ VectorBody vector_decode(const uint64_t* words) {
   body.x_stride  = static_cast<uint32_t>(field(words[13], 0, 32));
   body.x2_stride = static_cast<uint32_t>(field(words[13], 32, 32));
   body.y_stride  = static_cast<uint32_t>(field(words[14], 0, 32));
+  body.y_layout  = static_cast<uint32_t>(field(w3, 24, 2));
   return body;
+}
+
+uint64_t vector_entry_address(const VectorBody& body, uint32_t i) {
+  if (body.y_layout == kVecLayoutColumn) {
+    return body.y_addr + 32ull * i;
+  }
+  return body.y_addr + static_cast<uint64_t>(body.y_stride) * (i / 32) + i % 32;
 }
 
 namespace {
@@ -616,7 +624,7 @@ bool vector_legal(const VectorBody& body, const uint64_t* words, uint16_t pu_mas
     return false;
   }
   const uint64_t w3 = words[3];
-  if (!known_op(field(w3, 0, 8)) || field(w3, 19, 1) != 0 || field(w3, 24, 8) != 0 ||
+  if (!known_op(field(w3, 0, 8)) || field(w3, 19, 1) != 0 || field(w3, 26, 6) != 0 ||
       field(w3, 48, 16) != 0 || field(words[14], 32, 32) != 0 || words[15] != 0) {
     return false;
   }
@@ -638,15 +646,32 @@ bool vector_legal(const VectorBody& body, const uint64_t* words, uint16_t pu_mas
     return false;
   }
 
+  // KV cache entry layouts
+  const bool entry = body.y_layout != kVecLayoutRows;
+  if (body.y_layout == 3 ||
+      (entry && ((body.op != VecOp::kRotary && body.op != VecOp::kRequant) || body.rows != 1 ||
+                 body.cols != 128 || body.out_fmt != VecFmt::kFp8))) {
+    return false;
+  }
+  if (body.y_layout == kVecLayoutColumn && (body.y_addr % 4096 >= 32 || body.y_stride != 0)) {
+    return false;
+  }
+  if (body.y_layout == kVecLayoutPieces && (body.y_addr % 32 != 0 || body.y_stride % 256 != 0)) {
+    return false;
+  }
+
   // addresses, alignment and strides
-  const uint64_t addresses[] = {body.x_addr,   body.x2_addr,  body.y_addr,  body.p_addr,
-                                body.b_addr,   body.len_addr, body.aux_addr};
+  const uint64_t addresses[] = {body.x_addr, body.x2_addr,  body.p_addr,
+                                body.b_addr, body.len_addr, body.aux_addr};
   for (uint64_t address : addresses) {
     if ((address >> 32) != 0 || address % 64 != 0) {
       return false;
     }
   }
-  if (body.x_stride % 64 != 0 || body.x2_stride % 64 != 0 || body.y_stride % 64 != 0) {
+  if ((body.y_addr >> 32) != 0 || (!entry && body.y_addr % 64 != 0)) {
+    return false;
+  }
+  if (body.x_stride % 64 != 0 || body.x2_stride % 64 != 0 || (!entry && body.y_stride % 64 != 0)) {
     return false;
   }
   const uint64_t x_row  = static_cast<uint64_t>(body.cols) * vec_in_size(body.in_fmt);
@@ -664,7 +689,7 @@ bool vector_legal(const VectorBody& body, const uint64_t* words, uint16_t pu_mas
   const Span spans[] = {
       {true, body.x_addr + last * body.x_stride + x_row},
       {uses.x2, body.x2_addr + last * body.x2_stride + x2_row},
-      {true, body.y_addr + last * body.y_stride + y_row},
+      {true, entry ? vector_entry_address(body, body.cols - 1) + 1 : body.y_addr + last * body.y_stride + y_row},
       {uses.params, body.p_addr + 4ull * body.cols},
       {uses.bias, body.b_addr + 4ull * body.cols},
       {uses.lengths, body.len_addr + 4ull * body.rows},
@@ -825,7 +850,7 @@ uint64_t vector_bound(const VectorBody& body, uint32_t read_latency, uint32_t wr
   for (size_t u = 0; u + 1 < units.size(); u++) {
     total += std::max<uint64_t>(compute(units[u]), read_latency + div_up(units[u + 1].bytes, 128));
   }
-  total += compute(units.back()) + 16 + write_latency + 64;
+  total += compute(units.back()) + (body.y_layout == kVecLayoutColumn ? 80 : 16) + write_latency + 64;
   return total;
 }
 
@@ -949,7 +974,9 @@ void vector_execute(const VectorBody& body, SparseMemory& memory) {
       } else {
         code = vec_encode(y[i], body.out_fmt, body.out_scale);
       }
-      write_code(memory, y_row + static_cast<uint64_t>(i) * osize, code, osize);
+      const uint64_t address = body.y_layout == kVecLayoutRows ? y_row + static_cast<uint64_t>(i) * osize
+                                                               : vector_entry_address(body, i);
+      write_code(memory, address, code, osize);
     }
   }
 }

@@ -60,7 +60,16 @@ struct VectorBody {
   uint32_t x_stride  = 0;
   uint32_t x2_stride = 0;
   uint32_t y_stride  = 0;
+  uint32_t y_layout  = 0;
 };
+
+// Y_LAYOUT values, the KV cache entry placements of an MQA cache
+constexpr uint32_t kVecLayoutRows   = 0;
+constexpr uint32_t kVecLayoutColumn = 1;
+constexpr uint32_t kVecLayoutPieces = 2;
+
+// HBM byte of element i of the one row of a KV cache entry
+uint64_t vector_entry_address(const VectorBody& body, uint32_t i);
 
 // words 3 to 15 of the command slot
 VectorBody vector_decode(const uint64_t* words);
