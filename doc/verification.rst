@@ -225,6 +225,18 @@ from the review findings. Each is assigned to the tests meant to hit it.
    * - CP46
      - Every counter of section 5.2 after a workload with every record status
      - ``thermal_counters``
+   * - CP47
+     - ATTENTION on a GQA group at contexts 1, 255, 256, 257 and 32,768, and on an MQA group of 64 heads at contexts 1 and 32,768
+     - test-py and test-model on the reference model. The top-level tests of section 5.3 are not yet written
+   * - CP48
+     - ATTENTION heads fully masked, with one valid token, with a length past CTX, logits near the FP32 limit and FP8 Q, K and V at saturation and NaN codes
+     - test-py and test-model on the reference model. The top-level tests of section 5.3 are not yet written
+   * - CP49
+     - An HBM error response and an engine reset in mid-ATTENTION, and ATTENTION followed at once by a GEMM that changes shape and dataflow
+     - Section 5.3, not yet written
+   * - CP50
+     - KV cache entries written by VECTOR (Y_LAYOUT 1 and 2) and by GEMM, then read by the next ATTENTION on the same PU
+     - Placement and strobes on the reference model in test-model. ``attention_after_kv_write`` (section 5.3) is not yet written
 
 4 Unit tests
 ============
@@ -701,6 +713,63 @@ cycles that lies inside a throttled interval, four cycles in from each end.
    * - ``thermal_throttle_m32``
      - 150 / 60
      - A GEMM with M = 32 in the 32x32 shape on PU 1 at duty 4: bit-exact, MACs, at least 16 / 4 cycles per step, the read allowance
+
+5.3 Attention tests
+-------------------
+
+ATTENTION is not built in this release, so the top-level tests below are
+planned and not yet written. Each is to compare every Y byte with the
+reference model, and every command that the test does not mark as irregular
+with its bound of section 12.4 of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Test
+     - Lr / Lb
+     - Checks
+   * - ``attention_gqa_contexts``
+     - 150 / 60
+     - GQA groups of 8 heads at contexts 1, 255, 256, 257 and 4,096, one command each, and 32,768 on ``GnCfgFull``
+   * - ``attention_mqa_contexts``
+     - 150 / 60
+     - MQA groups of 9, 32, 33 and 64 heads at context 1 and at 32,768, with the K and V panels replayed for the second head group
+   * - ``attention_masked_rows``
+     - 150 / 60
+     - Valid lengths 0, 1, 255, 256, 257, CTX and above CTX in one GQA command and one MQA command
+   * - ``attention_extremes``
+     - 150 / 60
+     - SCALE 3e38 with tied maxima, FP8 Q, K and V of 0x7E, 0xFE, 0x7F, 0xFF and 0x80, V_SCALE that overflows FP32, and FP8 and INT8 outputs that saturate
+   * - ``attention_slverr_mid``
+     - 150 / 60
+     - SLVERR on a V burst of block 7 of 16 with the weight FIFO full. The command fails with the burst's address, the later commands retire ABORTED, no byte outside Y is written, and a clean ATTENTION follows
+   * - ``attention_engine_reset_mid``
+     - 150 / 60
+     - Engine reset in the tenth block of a GQA command on PU 0 with an MQA command queued behind it, then a NOP and a clean ATTENTION within its bound
+   * - ``attention_then_gemm``
+     - 150 / 60
+     - ATTENTION (8x128 IS and OS tiles) followed at once by a 32x32 OS GEMM and a 16x64 IS GEMM on the same PU, each bit-exact and within its bound
+   * - ``attention_after_kv_write``
+     - 150 / 60
+     - The decode step of one GQA and one MQA layer: ROTARY and REQUANT write the new K and V entries (rows, Y_LAYOUT 1 and 2), then ATTENTION reads them at CTX = position + 1, with the write response slower than the read
+   * - ``attention_backpressure``
+     - 200 / 60
+     - The GQA target shape with the HBM backpressure mode and reordering on, bit-exact. The bound is not checked
+   * - ``perf_attention``
+     - 150 / 60
+     - The target of section 13, one GQA group of 8 heads and 4,096 tokens on one PU, within 9,400 cycles
+
+The reference model of ATTENTION is checked now. ``make test-model`` runs
+hand-worked cases (the target bound of 9,072 cycles, the waits of short
+contexts, a fully masked row, one valid token, tied maxima at a SCALE of
+3e38, saturated codes, NaN codes, both MQA layouts, every legality rule and
+the KV cache entries of VECTOR). ``make test-py`` recomputes the result of
+59 commands bit for bit in NumPy from section 9.1 of the interface
+specification, among them the contexts and cases of CP47 and CP48, checks
+the legality of 20 illegal forms and the bound of every legal command, and
+measures the error against a float64 softmax of the same operands (0.0074 of
+the range of V at worst, against the limit of section 9.1.3).
 
 6 Formal proofs and model checking
 ==================================
