@@ -599,7 +599,9 @@ MQA    PV(b, g)  OS        32x32               P column of 32 heads, one V panel
 ====== ========= ========= =================== ======================================== =======================
 
 A GQA QK tile is the IS GEMM with M = HEADS, K = 128 and one token per
-step, and its scores leave the combiner at one token per cycle. A GQA PV
+step, and its scores leave the combiner at one token per cycle. Q is loaded
+into the stationary registers once per command and stays there through the
+PV tiles, which do not use them. A GQA PV
 tile is the OS GEMM with M = HEADS and N = 128 over the tokens of the block.
 An MQA QK tile holds up to 32 heads as rows and 32 tokens as columns and
 reduces over d inside the PEs, so only final scores are drained. An MQA PV
@@ -641,8 +643,9 @@ ports. Over a GQA block the accumulator buffer carries 16 KB of scores in,
 bytes per cycle against 256.
 
 **Vector core step.** The running maximum of each head is taken on the
-64-bit scores as they are written, by a comparator tree on the score write
-port, so it is known when the last score of a block lands. The block's pass
+64-bit scores of its valid tokens as they are written, by a comparator tree
+on the score write port, so it is known when the last score of a block
+lands. The block's pass
 then streams the scores through the 16 lanes. Each lane subtracts the
 maximum in integer form ahead of the fixed-to-FP32 converter, multiplies by
 SCALE, evaluates EXP in its special-function unit, and encodes ``e_t x 256``

@@ -1174,7 +1174,7 @@ pitch so that the panels can hold the longest context software plans for,
 and the layout does not change as the cache grows.
 
 A token's entries are written into the cache by the decode step that
-produces them, as described in section 9.1.6.
+produces them, as described in section 9.1.7.
 
 9.1.3 Result
 ~~~~~~~~~~~~
@@ -1239,8 +1239,9 @@ token adds nothing. P has a 3-bit significand, so each P value differs from ``e_
 to 1/16 of itself, and a normalized weight from the real softmax weight by
 up to 2/15 of itself. The output therefore differs from the real
 softmax-weighted sum of the same FP8 operands by at most ``1/15 + n_h x
-2^-18`` times the range of ``V[t, j] x V_SCALE`` over the valid tokens, where
-the second term covers the tokens whose P rounds to zero. The accuracy target
+2^-18`` times the range of ``V[t, j] x V_SCALE`` over the valid tokens, apart
+from the FP32 roundings of the state. The second term covers the tokens
+whose P is subnormal or rounds to zero. The accuracy target
 of section 9.2.8 does not apply to ATTENTION.
 
 9.1.4 Edge cases
@@ -1291,7 +1292,21 @@ Tokens at or beyond a head's valid length are read like any other. The
 stream does not depend on LEN. The Q rows are read in whole 64-byte beats,
 and the valid lengths in the beats they touch.
 
-9.1.6 KV cache write
+9.1.6 Errors
+~~~~~~~~~~~~
+
+ATTENTION fails and aborts as a GEMM does (section 10). An HBM error response
+on a read of Q, the valid lengths, K or V, or on a write of Y, an
+uncorrectable ECC error in a buffer of the PU, the watchdog and a critical
+temperature fail the command, and the PU stops its work item at the next
+burst boundary and drains it. On several PUs the error fields follow section
+14.4. The Y rows of every PU of a FAILED or ABORTED ATTENTION are
+unspecified, and no byte outside them is written. An engine reset cancels the
+command like any other, with no record. The state of section 9.1.3 lives
+only in the PU's buffers, so a command is never resumed and software issues
+it again.
+
+9.1.7 KV cache write
 ~~~~~~~~~~~~~~~~~~~~
 
 The decode step writes its new K and V entries into the cache slot of its
@@ -1346,7 +1361,7 @@ Word   Bits    Field
 3      17      CHAN_EN, per-channel scales at P_ADDR for DEQUANT and REQUANT
 3      18      TOPK_ALL, TOPK weights over all experts
 3      23:20   TOPK_K, 1 to 8
-3      25:24   Y_LAYOUT (0 rows, 1 column, 2 pieces), section 9.1.6
+3      25:24   Y_LAYOUT (0 rows, 1 column, 2 pieces), section 9.1.7
 3      47:32   ROWS, 1 to 65535
 3      19,     Reserved
        31:26,
@@ -1706,7 +1721,7 @@ length. The states of a unit's rows are read in the beats that they touch. A
 rotary table row is read once for every unit that uses it. The command writes the COLS elements of each Y row (the
 TOPK entries for TOPK) and, for SOFTMAX_BLOCK, the 16 state bytes of each
 row, and no other byte. With a nonzero Y_LAYOUT the COLS elements are placed as in
-section 9.1.6.
+section 9.1.7.
 
 9.2.8 Accuracy
 ~~~~~~~~~~~~~~
@@ -2178,6 +2193,8 @@ are every PU (section 9).
 Command                     Throttled bound
 =========================== ==========================================================
 GEMM                        ``Tres`` and ``Tsteps`` replaced by ``thr(Tres)`` and
+                            ``thr(Tsteps)``
+ATTENTION                   ``Tq`` and ``Tsteps`` replaced by ``thr(Tq)`` and
                             ``thr(Tsteps)``
 REDUCE, BROADCAST, SHIFT    ``Tstream`` replaced by ``thr(Tstream)``
 Any other command           Unchanged

@@ -104,7 +104,7 @@ not depend on them until it does.
    * - Attention latency constants
      - ``Dsm`` (192 and 288 cycles) and the 96 cycles of the attention tail (interface specification, section 12.4) are estimates made without RTL or a cycle-level model. They matter only for one-block contexts and a short last block, and for the target they leave 328 cycles of margin.
    * - KV cache write of an MQA model
-     - VECTOR writes an MQA K or V entry only from ROTARY or REQUANT (Y_LAYOUT, section 9.1.6). A V entry therefore needs the V projection in FP32 and a REQUANT, one more command than a GQA entry, which a GEMM writes directly.
+     - VECTOR writes an MQA K or V entry only from ROTARY or REQUANT (Y_LAYOUT, section 9.1.7). A V entry therefore needs the V projection in FP32 and a REQUANT, one more command than a GQA entry, which a GEMM writes directly.
    * - ERR_PU_MASK after a collective watchdog expiry
      - Section 9 cancels every unfinished item and puts its sources and sinks into poison mode, but does not say whether a PU that then takes a poisoned flit reports link poison and joins ERR_PU_MASK. ``collective_watchdog`` is not written until it does.
    * - A failed SHIFT member that passes on received blocks

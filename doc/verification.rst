@@ -763,11 +763,12 @@ with its bound of section 12.4 of the interface specification.
 The reference model of ATTENTION is checked now. ``make test-model`` runs
 hand-worked cases (the target bound of 9,072 cycles, the waits of short
 contexts, a fully masked row, one valid token, tied maxima at a SCALE of
-3e38, saturated codes, NaN codes, both MQA layouts, every legality rule and
-the KV cache entries of VECTOR). ``make test-py`` recomputes the result of
-59 commands bit for bit in NumPy from section 9.1 of the interface
-specification, among them the contexts and cases of CP47 and CP48, checks
-the legality of 20 illegal forms and the bound of every legal command, and
+3e38, saturated codes, NaN codes, both MQA layouts, 18 illegal forms and
+the KV cache entries of VECTOR with 7 illegal forms of Y_LAYOUT). ``make
+test-py`` recomputes the result of 39 legal commands bit for bit in NumPy
+from section 9.1 of the interface specification, among them the contexts
+and cases of CP47 and CP48, checks the legality of 20 illegal forms and the
+bound of every legal command, and
 measures the error against a float64 softmax of the same operands (0.0074 of
 the range of V at worst, against the limit of section 9.1.3).
 
