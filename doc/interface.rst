@@ -1327,10 +1327,10 @@ Y_LAYOUT    Element ``i`` of the row at                              Use
 =========== ======================================================== =================================================
 
 Y_LAYOUT 1 and 2 are legal only for ROTARY and REQUANT with ROWS = 1, COLS =
-128 and FP8 E4M3 output, so the K projection writes its entry with rotary
-applied and quantized in one command. A column entry is written as 64 or 65
-beats with two or one strobed bytes each, and a pieces entry as four beats of
-32 strobed bytes. No other byte is written, so the neighbouring tokens of
+128 and FP8 E4M3 output, so one command after the K projection writes the K
+entry with rotary applied and quantized. A column entry lies in row 0 of its panel,
+so it is written as 64 beats of two strobed bytes, and a pieces entry as
+four beats of 32 strobed bytes. No other byte is written, so the neighbouring tokens of
 the panel keep their values.
 
 9.2 VECTOR
@@ -2108,7 +2108,7 @@ where the units ``u`` = 0 to ``U - 1`` are those of section 9.2.7, in order.
 The first 64 cycles cover fetch, decode and dispatch and the last 64 the
 completion record, as for GEMM, and the 16 cycles cover the output
 converters and write assembly of the last unit. With Y_LAYOUT 1 the 16 cycles become
-80, because a column entry takes up to 65 write beats. A unit's sources load while
+80, because a column entry takes 64 write beats. A unit's sources load while
 the previous unit computes, so each step is the longer of the two. The terms
 are defined in the table.
 
