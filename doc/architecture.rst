@@ -622,53 +622,100 @@ Its bursts are issued earlier and wait in the ports with RREADY low, which is
 allowed for weight-class beats. Every KV byte is therefore fetched once.
 
 **Buffers.** The accumulator buffer holds the scores and the PV results as
-64-bit lanes, and the activation buffer holds Q, P and the running output.
-The use of each buffer is given below, in bytes.
+64-bit lanes, and the activation buffer holds Q, the valid lengths, P and the
+running output. The architecture plan placed the running output in the
+accumulator buffer, but the MQA score and PV slots take 48 KB of it, so the
+output is kept in the activation buffer. Each buffer is divided into slots
+as given below, in bytes.
 
-==================== ================================ ============ ============ =========================
-Buffer               Contents                         GQA          MQA, H = 64  Access
-==================== ================================ ============ ============ =========================
-Accumulator          Scores, two blocks               32,768       32,768       Priority write (GQA), drain
-Accumulator          PV results, two tiles            16,384       16,384       Drain at 16 lanes per cycle
-Activation           Q rows                           1,024        8,192        Loaded once
-Activation           P, two blocks of every group     4,096        8,192        Whole 32-byte words
-Activation           Running output ``O``, FP32       4,096        32,768       Vector read and write
-==================== ================================ ============ ============ =========================
+==================== ====================================== ============ ============
+Buffer               Slots                                  GQA          MQA, H = 80
+==================== ====================================== ============ ============
+Accumulator          Scores, two slots of one block         32,768       32,768
+                     and head group
+Accumulator          PV results, two slots of one tile      16,384       16,384
+Activation           Q rows and valid lengths               1,056        10,560
+Activation           P, two slots for every head group      4,096        12,288
+Activation           Running output ``O``, FP32             4,096        40,960
+==================== ====================================== ============ ============
 
-Both buffers stay within 64 KB, which is what limits an MQA group to 64
-heads. GQA scores arrive at 64 bytes per cycle and cannot stall, so they
-take a priority port. The PV drain and the vector passes use round-robin
-ports. Over a GQA block the accumulator buffer carries 16 KB of scores in,
-16 KB of score reads, 8 KB of drain and 8 KB of PV reads in 512 cycles, 96
-bytes per cycle against 256.
+Both buffers stay within 64 KB, and the activation buffer sets the limit of
+80 heads for an MQA group. The clients and their ports are listed below.
+They use the ports of section 7.2 that GEMM uses, and the pass and the
+combine share the epilogue read port of the vector core.
 
-**Vector core step.** The running maximum of each head is taken on the
-64-bit scores of its valid tokens as they are written, by a comparator tree
-on the score write port, so it is known when the last score of a block
-lands. The block's pass
-then streams the scores through the 16 lanes. Each lane subtracts the
-maximum in integer form ahead of the fixed-to-FP32 converter, multiplies by
-SCALE, evaluates EXP in its special-function unit, and encodes ``e_t x 256``
-as E4M3 in its output converter. An integer adder per head sums the P values
-exactly, and one scalar step per head forms ``L``, ``alpha`` and the new
-``l``. A GQA pass runs token-major, two tokens of 8 heads per cycle, and a
+=============================== ============ ========================= ======================================
+Client                          Buffer       Port                      Rate
+=============================== ============ ========================= ======================================
+GQA scores (IS results)         Accumulator  Priority, IS drain        64 B per cycle while QK runs
+MQA scores and all PV results   Accumulator  Priority, OS drain        8 KB per tile, 128 B per cycle
+Pass reads of scores            Accumulator  Round-robin, epilogue     128 B per cycle
+Combine reads of PV results     Accumulator  Round-robin, epilogue     128 B per cycle
+P writes, output reads/writes   Activation   Round-robin, vector       Whole 32-byte words
+Q and P reads of the array      Activation   Array feed                As for GEMM activations
+=============================== ============ ========================= ======================================
+
+Over a GQA block the accumulator buffer carries 16 KB of scores in, 16 KB
+of score reads, 8 KB of drain and 8 KB of PV reads in 512 cycles, 96 bytes
+per cycle against 256. In an MQA PV slice of 97 cycles it carries 8 KB of
+drain, 8 KB of combine reads of the previous slice and on average 4 KB of
+the next block's pass, 20 KB against 24.8 KB. The round-robin clients can
+fall behind within one slice, which the interlocks below make safe, and the
+bound charges no stall for it (Known Issues).
+
+**Vector core step.** The maximum of each head over the block is taken on
+the 64-bit scores of its valid tokens as they are written, by a comparator
+tree on the score write port, so it is known when the last score of a block
+lands. The block's pass then streams the scores through the 16 lanes. Each
+lane subtracts the block maximum in integer form ahead of the fixed-to-FP32
+converter, multiplies by SCALE, evaluates EXP in its special-function unit,
+and encodes ``e_t x 256`` as E4M3 in its output converter. An integer adder
+per head sums the P values exactly, and one scalar step per head compares
+the block maximum with the running one, forms ``alpha`` or ``beta`` with one
+EXP, and updates ``l``. A GQA pass runs token-major, two tokens of 8 heads per cycle, and a
 word assembler per head writes P to the activation buffer in whole 32-byte
 words. P of 32 tokens is complete after 16 cycles, so PV can start on the
 first words while the pass continues at twice the rate at which PV takes
 them. An MQA pass runs head-major, one head row of 64 scores in four cycles.
 After each PV tile has drained, a combine pass forms ``fma(O[j], alpha,
-PV_j)`` per element into the running output. After the last block a final
+PV_j)`` or ``fma(PV_j, beta, O[j])`` per element into the running output,
+one issue cycle per 16 elements. After the last block a final
 pass forms ``w`` per head, multiplies, converts to OUT_FMT and hands the rows
 to the write coalescer.
 
-**Hazards.** PV(b) must not take a P word before the pass has written it. The
-sequencer holds the first PV step of a block until the pass of that block
-has written the first P word of every head, and the pass stays ahead after
-that because it runs at twice the PV rate. At the start and at a short last
-block this costs the ``bub(b)`` wait of the bound. The combine of PV(b) must
-finish before PV(b + 1) is drained, which the 512-cycle block time covers.
-An error or an abort stops the work item at the next burst boundary and
-drains it as a GEMM item does, and the Y rows then hold unspecified data.
+**Interlocks.** The result must not depend on the rates above, so every
+reuse of a slot is held by a flag and never left to timing. The holds are
+listed below, and each cycle that one of them costs the array counts as a
+result stall.
+
+* A GQA P slot counts, per head, the 32-token words that the pass has
+  written. A PV step for token ``t`` waits until word ``floor(t / 32)`` is
+  written in every head. An MQA PV tile waits until the pass of its block
+  and head group has written every P row.
+* A score slot is free once the pass of its block has read its last score.
+  A QK tile is not issued until its slot is free, so the score write, which
+  cannot stall, never meets a full slot.
+* A PV result slot is free once the combine has read it. A PV tile or slice
+  is not issued until the slot for its drain is free.
+* A P slot is free once the last PV step of its block and head group has
+  read it, and the pass that would overwrite it waits for that.
+* The combines of one head run in block order on the vector core, so the
+  running output is never read before the previous combine has written it.
+
+At the rates of the schedule none of the holds is taken in a GQA command
+after the first PV step of each block, and the bound of the interface
+specification (section 12.4) charges only the wait for the first P word.
+
+**KV cache entries.** The write coalescer merges the pieces of one 64-byte
+beat, so a column entry (Y_LAYOUT 1) leaves as 64 one-beat bursts, each with
+the two strobed bytes that lie 32 bytes apart in its beat, and a pieces entry
+(Y_LAYOUT 2) as four one-beat bursts of 32 strobed bytes, V_PANEL apart. An
+abort completes a started burst with its own strobes (interface
+specification, section 10).
+
+**Errors.** An error or an abort stops the work item at the next burst
+boundary and drains it as a GEMM item does, also when MQA bursts wait at the
+read ports with RREADY low, and the Y rows then hold unspecified data.
 
 8 Interconnect
 ==============

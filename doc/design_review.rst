@@ -16,7 +16,9 @@ review covered the weight layout, the attention and collective plans, the
 vector accuracy and the completion ring, and a third the specification of
 the interconnect and the collectives. A fourth review covered the VECTOR
 command and the vector operators before their RTL, and a fifth the
-specification of the thermal governor and the extended counters. Every finding is listed
+specification of the thermal governor and the extended counters. A sixth
+review covered the ATTENTION command and the KV cache entries before their
+RTL. Every finding is listed
 below with its severity, the fix or the reason for none, and the test or run
 that covers it. Test names are those of ``make test`` (the target is given in
 parentheses). A row that says "test not yet written" has no covering test in
@@ -503,3 +505,123 @@ is listed in Known Issues.
      - Low
      - Section 5.2 now says that ECC_CORRECTED stays one count for the block and that no per-PU count is kept. Known Issues lists it.
      - None, not built
+
+7 Attention review
+==================
+
+The ATTENTION command, its KV cache layouts, its bound and the VECTOR field
+that writes KV cache entries were reviewed before any of their RTL. The
+review read the requirements, the architecture plan and its review, the
+changed sections of the interface specification (sections 5.2, 6.5, 7.3, 9,
+9.1, 10, 12.3, 12.4, 13 and 14) and of the Microarchitecture (sections 7.1 to
+7.6), and the attention parts of the reference model. It ran one probe of
+its own against the model, outside the repository, for findings 3 and 4,
+and worked every other case by hand.
+
+Several points held. The target budget adds up to 9,072 cycles (9,040 with
+BF16 output), no block of the target waits for P, the buffer capacities of
+both kinds of group are within 64 KB, the MQA replay fits the weight FIFO,
+every sum is exact within the 52-bit accumulator and the state stays
+finite. The edge cases of section 9.1.4 follow from the definition, the read
+ranges are whole bursts, and the KV write followed by ATTENTION is ordered
+on one PU. The review also asked that the test plan add an error on a K
+burst, an abort during the MQA replay and an engine reset during the output
+writes, which section 5.3 of the test plan now lists.
+
+The findings are listed in the table. A test named as not written waits for
+the ATTENTION RTL and is listed in Known Issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - The target body, block 0. PV(0) starts when the pass has written the first P word of every head, and the text relies on the pass staying ahead at twice the PV rate. The pass reads its scores through a round-robin port, which is guaranteed one grant in 10 cycles, so PV can reach token 32 before the second P word is written and read stale P. Score and PV result slots are reused on the same rate argument.
+     - High
+     - Microarchitecture 7.6 now holds every slot reuse by a flag: per-head P word counts gate each PV step, score and PV result slots gate QK and PV issue, and P slots gate the pass. Each hold counts as a result stall, and the rates are used only for the bound. Section 9.1.3 says that the result never depends on timing.
+     - ``attention_interlocks`` (not yet written, ATTENTION is not built)
+   * - 2
+     - Two tokens with a scaled score difference of ln 0.53 give ``y`` = 0.6667 against 0.6536, 3.3 BF16 ulps, so ATTENTION misses the vector accuracy target that the requirements set for the vector path, and the specification had declared the target not to apply.
+     - High
+     - Not fixed. The conflict with the 9,400-cycle target is recorded in Known Issues as a missed requirement for the customer to settle. ``make test-py`` reports the ulp distribution of the model (32.0 % within 1 ulp, 45.6 % within 2).
+     - ``make test-py`` (``check_attn.py``), measured and reported
+   * - 3
+     - One head at 32,768 tokens in which every token but the first has ``e`` = 0.9 x 2^-18 relative to the first. Every P rounds to zero, so the model gives 0 where float64 gives 0.1011, and the stated bound of 6 % of the largest ``|V|`` did not hold.
+     - Medium
+     - Section 9.1.3 now takes each block's P against the block's own maximum and scales a block below the running maximum once by ``beta``, with one fused multiply-add per element as before. The bound is ``1/15 + B x 2^-18`` of the range of V. The case now gives 0.1004 against 0.1011.
+     - ``make test-model`` (low blocks against float64) and ``make test-py`` (both SCALE values, bit-exact and against float64)
+   * - 4
+     - The same head gives different bits in a command of 8 heads (blocks of 256) and of 9 heads (blocks of 64), which departs from the invariant that results do not depend on the partition.
+     - Medium
+     - Not fixed, because one block size does not fit the buffers with the GQA schedule. Section 9.1.3 states that HEADS decides the result, and Known Issues lists the departure for the customer.
+     - ``attention_head_groups`` (not yet written)
+   * - 5
+     - Whether Q stays in the PE stationary registers across the OS PV tiles was not stated. A reload before each QK tile would cost about 480 cycles and miss the target.
+     - Medium
+     - Microarchitecture 7.6 says that Q is loaded once per command and that the PV tiles do not use the stationary registers.
+     - ``perf_attention`` (not yet written)
+   * - 6
+     - MQA, 32 heads, 4,096 tokens. A PV slice of 97 cycles drains 8 KB while the combine reads 8 KB and the next pass up to 12 KB, 296 bytes per cycle against 256, and the attention clients were not in the client table.
+     - Medium
+     - Microarchitecture 7.6 now lists the attention clients and ports (both drains on priority ports) and the per-slice budget of 20 KB on average against 24.8 KB. The interlocks of finding 1 keep the result safe when a slice falls behind, and Known Issues lists the stall that the bound does not charge.
+     - ``attention_interlocks`` and ``attention_mqa_contexts`` (not yet written)
+   * - 7
+     - The target body at THERM_DUTY 8 needs at least 16,384 cycles, and ATTENTION had no throttled bound. The exposure window of section 14.4 ended at an epilogue that ATTENTION does not have.
+     - Medium
+     - Section 12.3 gives ATTENTION ``thr(Tq)`` and ``thr(Tsteps)``, and section 14.4 ends the exposure at the pass that converts the output.
+     - ``attention_throttled`` (not yet written)
+   * - 8
+     - HEADS 32 with K_ADDR 0x10100 is legal, but no legal VECTOR column entry can write its K panels, because the entry must start in row 0 of a 4,096-byte panel.
+     - Medium
+     - Section 6.5 now requires K_ADDR of an MQA group to be a multiple of 4,096, and section 9.1.7 says that a column entry is always 64 beats.
+     - ``make test-model`` and ``make test-py`` (illegal K_ADDR, column entry placement)
+   * - 9
+     - A column entry that fails on its tenth beat leaves its whole 4 KB panel unspecified by the wording of section 10, which would corrupt 31 other tokens of the cache.
+     - Medium
+     - Section 10 now completes started bursts with their own strobes and defines the Y block of a KV entry as its 128 bytes.
+     - ``attention_after_kv_write`` (not yet written)
+   * - 10
+     - The VECTOR model rejected every command with Y_LAYOUT set, so the KV entry write had no expected values.
+     - Medium
+     - Already fixed before the review ended. The model decodes Y_LAYOUT, checks its rules and places the entries.
+     - ``make test-model`` (entries beside pre-filled neighbours and 7 illegal forms)
+   * - 11
+     - The cap of 64 heads was explained by the activation buffer, but 80 heads fit it.
+     - Medium
+     - The cap is now 80 heads (three head groups), the limit that the activation buffer sets. A larger group split over two commands reads its cache twice, which Known Issues lists.
+     - ``make test-model`` and ``make test-py`` (80 heads legal, 81 illegal)
+   * - 12
+     - 64 heads with Q_STRIDE 512 load all Q rows through one port, 128 cycles against ``Tq`` = 64.
+     - Low
+     - ``Tq`` is now the larger of the beat counts of the two ports.
+     - ``make test-model`` and ``make test-py`` (Q rows on one port). ``attention_q_one_port`` not yet written
+   * - 13
+     - Y_LAYOUT 2 with Y_STRIDE 0 is legal and writes four pieces over the same 32 bytes.
+     - Low
+     - Section 6.5 makes Y_STRIDE 0 illegal with Y_LAYOUT 2.
+     - ``make test-model``
+   * - 14
+     - The step and stall counters were not defined for ATTENTION tiles, their padding steps and the waits for P and the drain.
+     - Low
+     - Section 5.2 now counts the steps of each tile kind, padding included, and counts waits for P and for the drain as result stalls.
+     - Counter checks in the attention tests (not yet written)
+   * - 15
+     - The buffer table said two score blocks of 32 KB for MQA, which is one block of 64 heads, and moved the running output away from the accumulator buffer without saying so.
+     - Low
+     - The table now names two slots of one block and head group and says why the running output is in the activation buffer.
+     - None, text only
+   * - 16
+     - Cycles jump from about 65,536 at 8 heads to 329,728 at 9 heads for 32,768 tokens, which the text did not say.
+     - Low
+     - Known Issues states it. The bound gives both.
+     - ``make test-model`` and ``make test-py`` (bounds of both kinds)
+   * - 17
+     - The write engine's handling of column and pieces entries was not described.
+     - Low
+     - Microarchitecture 7.6 now describes the one-beat bursts and their strobes.
+     - Write engine unit test of both layouts (not yet written)

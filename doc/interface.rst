@@ -398,7 +398,11 @@ flag is in effect (section 14.1) at the same delay.
 A PU is busy in a cycle in which it holds a work item that has left its queue
 and has not yet sent its finish event. An OS work item issues K steps in each
 of its ``Nt`` tiles (section 12), and an IS work item issues ``Ns`` steps,
-whatever the shape and the masked rows and columns. In a busy cycle in which
+whatever the shape and the masked rows and columns. An ATTENTION work item
+issues the steps of its tiles (section 12.4), one per token of a GQA tile
+and the padding token of an odd block included, 128 per MQA QK tile and
+``roundup(nb, 8)`` per MQA PV slice. A cycle in which its next PV step waits
+for P, or for the drain of the previous OS tile, counts as a result stall. In a busy cycle in which
 the issue gate (section 14.3) is open and no step is issued, the PU counts at
 most one stall.
 
@@ -581,7 +585,7 @@ following holds.
 
 * PU_MASK is zero or names a PU at or above ``num_pu``, or DATAFLOW or
   POLICY is nonzero.
-* HEADS is 0 or above 64, HEAD_DIM is not 128, CTX is 0 or above 32768, or
+* HEADS is 0 or above 80, HEAD_DIM is not 128, CTX is 0 or above 32768, or
   OUT_FMT is above 3.
 * SCALE is not a positive finite value, or V_SCALE is zero, infinite or a
   NaN.
@@ -595,8 +599,10 @@ following holds.
 * With HEADS above 1, Q_STRIDE is below 128 or Y_STRIDE is below
   ``128 x osize``.
 * For a GQA group (HEADS up to 8), V_PANEL is nonzero.
-* For an MQA group (HEADS above 8), V_PANEL is not a multiple of 256 or is
-  below ``32 x roundup(CTX, 8)``.
+* For an MQA group (HEADS above 8), K_ADDR is not a multiple of 4096, or
+  V_PANEL is not a multiple of 256 or is below ``32 x roundup(CTX, 8)``. The
+  K panels then start at panel boundaries, where the column entries of
+  section 9.1.7 can write them.
 
 The rules below apply to VECTOR once the vector operators are built. In this
 release its body is not checked. A VECTOR command is illegal when any of the
@@ -614,8 +620,8 @@ following holds.
 * Y_LAYOUT is 3, or Y_LAYOUT is nonzero and OP is not ROTARY or REQUANT,
   ROWS is not 1, COLS is not 128 or OUT_FMT is not 2.
 * With Y_LAYOUT 1, ``Y_ADDR mod 4096`` is 32 or more, or Y_STRIDE is nonzero.
-* With Y_LAYOUT 2, Y_ADDR is not a multiple of 32, or Y_STRIDE is not a
-  multiple of 256.
+* With Y_LAYOUT 2, Y_ADDR is not a multiple of 32, or Y_STRIDE is zero or
+  not a multiple of 256.
 * With ROWS above 1, a stride is below the bytes of one row of its tensor
   (COLS times the element size, and ``8 x TOPK_K`` for the Y of TOPK).
 * For SOFTMAX, RMSNORM, LAYERNORM and TOPK, ``roundup(COLS x isize, 64)`` is
@@ -1109,7 +1115,7 @@ this release, whatever its body holds, until it is built.
 The tile shapes below assume D = 32, and on a configuration with a smaller
 array ATTENTION completes UNSUPPORTED. The dataflow follows HEADS. A group
 of up to 8 query heads is a GQA group,
-and a group of 9 to 64 heads on one KV head is an MQA group. The two kinds
+and a group of 9 to 80 heads on one KV head is an MQA group. The two kinds
 store K and V in different layouts and use different block sizes, and the
 block size enters the result (section 9.1.3).
 
@@ -1121,7 +1127,7 @@ The body occupies words 3 to 11, and words 12 to 15 are reserved.
 ====== ======= ======================================================================
 Word   Bits    Field
 ====== ======= ======================================================================
-3      7:0     HEADS, query heads on the KV head, 1 to 64
+3      7:0     HEADS, query heads on the KV head, 1 to 80
 3      8       LEN_EN, per-head valid lengths at LEN_ADDR
 3      13:12   OUT_FMT of Y (0 FP32, 1 BF16, 2 FP8 E4M3, 3 INT8)
 3      31:16   HEAD_DIM, 128
@@ -1201,9 +1207,9 @@ in which head ``h`` has no valid token leaves its state unchanged. Otherwise
 the step below is applied to the head, with the sums taken over the tokens
 ``t`` of the block.
 
-1. ``m_b`` is the largest ``a[h, t]`` of the valid tokens, and ``m_new`` is
-   ``m_b`` for an empty state and ``max(m, m_b)`` otherwise. Both are exact.
-2. For each valid token, ``x_t = FP32((a[h, t] - m_new) x 2^-18)``,
+1. ``m_b`` is the largest ``a[h, t]`` of the valid tokens of the block,
+   which is exact.
+2. For each valid token, ``x_t = FP32((a[h, t] - m_b) x 2^-18)``,
    ``z_t = x_t (x) SCALE`` and ``e_t = EXP(z_t)``, with EXP from section
    9.2.4.
 3. ``p_t`` is ``e_t x 256`` encoded as FP8 E4M3 by step 4 of section 8.3
@@ -1213,10 +1219,14 @@ the step below is applied to the head, with the sums taken over the tokens
    once.
 5. ``c_j = sum of P_t x V[t, j]``, exact in units of 2^-18 as in the array,
    and ``PV_j = FP32(c_j)``.
-6. For an empty state, ``l = L`` and ``O[j] = PV_j``. Otherwise
-   ``alpha = EXP(FP32((m - m_new) x 2^-18) (x) SCALE)``,
-   ``l = fma(l, alpha, L)`` and ``O[j] = fma(O[j], alpha, PV_j)``.
-7. ``m = m_new``.
+6. For an empty state, ``m = m_b``, ``l = L`` and ``O[j] = PV_j``.
+7. Otherwise, when ``m_b >= m``, the maximum grows or stays, and with
+   ``alpha = EXP(FP32((m - m_b) x 2^-18) (x) SCALE)`` the state becomes
+   ``m = m_b``, ``l = fma(l, alpha, L)`` and ``O[j] = fma(O[j], alpha,
+   PV_j)``.
+8. Otherwise ``m_b < m``, and with ``beta = EXP(FP32((m_b - m) x 2^-18) (x)
+   SCALE)`` the state becomes ``l = fma(L, beta, l)`` and ``O[j] =
+   fma(PV_j, beta, O[j])``, and ``m`` is kept.
 
 After the last block, a head whose state is empty has no valid token, and
 every element of its Y row is +0 in OUT_FMT. For any other head,
@@ -1226,23 +1236,34 @@ writes the ``128 x osize`` bytes of each of the HEADS rows of Y and no other
 byte.
 
 Every sum above is exact, so no result depends on the order in which the
-hardware adds the products, the P values or the scores. The running maximum
-is taken on the integer scores, the token with the largest score gets
-``x_t = +0`` and ``e_t = 1`` exactly, and ``p_t`` is then 0x78 (256). So ``L``
-and ``l`` are at least 256, ``alpha`` is exactly 1 when the maximum does not
-grow, and no FP32 value of the state is infinite or a NaN. ``z_t`` can
-overflow to -inf for a large SCALE, and then ``e_t`` is +0.
+hardware adds the products, the P values or the scores, or on its timing.
+Each block's P values are taken against the block's own maximum, so the
+token with the largest score of the block gets ``x_t = +0`` and ``e_t = 1``
+exactly, and ``p_t`` is then 0x78 (256). A block whose maximum lies below the
+running maximum therefore keeps the full precision of E4M3 and is scaled
+down once by ``beta``. Only one of the two factors applies in a step, so
+every element of the state is updated by one fused multiply-add. ``L`` is at
+least 256, ``l`` is at least 256 after the first block, ``alpha`` is exactly
+1 when the maximum stays, and no FP32 value of the state is infinite or a
+NaN. ``z_t`` can overflow to -inf for a large SCALE, and then ``e_t`` is +0.
 
 The scale of 256 in step 3 places the largest P at 256, within the E4M3 range
-of 448, so P never saturates. An ``e_t`` below 2^-18 gives ``p_t = 0`` and its
-token adds nothing. P has a 3-bit significand, so each P value differs from ``e_t x 256`` by up
-to 1/16 of itself, and a normalized weight from the real softmax weight by
-up to 2/15 of itself. The output therefore differs from the real
-softmax-weighted sum of the same FP8 operands by at most ``1/15 + n_h x
-2^-18`` times the range of ``V[t, j] x V_SCALE`` over the valid tokens, apart
-from the FP32 roundings of the state. The second term covers the tokens
-whose P is subnormal or rounds to zero. The accuracy target
-of section 9.2.8 does not apply to ATTENTION.
+of 448, so P never saturates. An ``e_t`` at or below 2^-18 gives ``p_t = 0``
+and its token adds nothing. P has a 3-bit significand, so a normal P value
+differs from ``e_t x 256`` by up to 1/16 of itself, and a subnormal one by up
+to 2^-18 of the block's largest P. A normalized weight therefore differs from
+the real softmax weight by up to 2/15 of itself plus 2^-18 of the block's
+largest weight, and the output differs from the real softmax-weighted sum
+of the same FP8 operands by at most ``1/15 + B x 2^-18`` times the range of
+``V[t, j] x V_SCALE`` over the valid tokens, apart from the FP32 roundings of
+the state. This is an error of up to several BF16 ulps, so ATTENTION does not
+meet the vector accuracy target of section 9.2.8 (Known Issues).
+
+The block size enters the result through the roundings of each block's
+maximum, ``alpha`` and ``beta``. HEADS therefore decides the result as well
+as the data. The same head gives different bits in a GQA command of 8 heads
+and in an MQA command of 9, and software must not split or merge groups
+across the boundary of 8 heads where it expects identical results.
 
 9.1.4 Edge cases
 ~~~~~~~~~~~~~~~~
@@ -1263,6 +1284,7 @@ Large logits (SCALE near the FP32 limit)            Only score differences are s
                                                     tokens with the largest score keep their weight
 Block with no valid token of a head                 The head's state is unchanged
 Maximum that grows by more than 104 / SCALE         ``alpha`` is +0, so the earlier blocks drop out of ``l`` and ``O``
+Block maximum more than 104 / SCALE below ``m``     ``beta`` is +0, so the block adds nothing
 FP8 Q, K or V code 0x7E or 0xFE                     ±448, an ordinary value. Scores and ``c_j`` stay exact
 FP8 code 0x7F, 0xFF or 0x80                         Read as zero, as in GEMM
 ``y_j`` beyond the range of OUT_FMT                 As in section 8.3. FP8 gives 0x7E or 0xFE, INT8 gives -128 or 127,
@@ -1947,9 +1969,12 @@ After the error the block does the following.
 
 A stopped work item drains its outstanding AXI transactions. Outstanding
 reads are accepted with RREADY high and their data discarded. Started write
-bursts are completed with all their W beats, and their B responses are
-awaited. HBM data written by a FAILED or ABORTED command is unspecified
-within its Y block, and nothing outside its Y block is written.
+bursts are completed with all their W beats, with the strobes they were
+started with, and their B responses are awaited. HBM data written by a
+FAILED or ABORTED command is unspecified within its Y block, and nothing
+outside its Y block is written. The Y block of a VECTOR with a nonzero
+Y_LAYOUT is the 128 bytes of its KV entry, so the other tokens of a panel
+keep their values.
 
 Writing CTRL.CLEAR_ERROR leaves the halt. Fetching resumes at CMD_HEAD, and
 commands that were fetched and aborted are not fetched again.
@@ -2226,7 +2251,8 @@ block ``b``, ``R`` the rows and ``G = ceil(HEADS / 32)`` the head groups.
 =========== ==================================================================================================
 Term        Value
 =========== ==================================================================================================
-``Tq``      ``ceil(Bq / 128)``, with ``Bq = 128 x HEADS + (LEN_EN ? roundup(4 HEADS, 64) : 0)``
+``Tq``      The larger of the beat counts of the two read ports for the Q rows (two beats per row) and, with
+            LEN_EN, the beats of the valid lengths, with each beat on the port that bit 8 of its address selects
 ``Tsteps``  ``max(Tarr, ceil(Bkv / 128))``, with ``Bkv`` the bytes of K and V read (section 9.1.5)
 ``Tarr``    The sum of the tile times in the order below, plus ``bub(b) = max(0, Dsm - gap(b))`` for every
             block
@@ -2270,9 +2296,9 @@ as Microarchitecture section 7.6 arranges, and that no read finds a
 correctable error.
 
 The attention target of the requirements is the GQA group of 8 heads on one
-FP8 KV head of 4,096 tokens on one PU at ``Lr`` = 150. It has NB = 16,
-``Bkv`` = 1 MiB, ``Tq`` = 8 and every gap at least 256 cycles, so no block
-waits. Its budget is given below for FP32 output, the widest.
+FP8 KV head of 4,096 tokens on one PU at ``Lr`` = 150, with Q rows at a
+stride of 128 bytes. It has NB = 16, ``Bkv`` = 1 MiB, ``Tq`` = 8 and every gap
+at least 256 cycles, so no block waits. Its budget is given below for FP32 output, the widest.
 
 ================================================= =========
 Part                                              Cycles
@@ -2459,8 +2485,8 @@ no step and no AR from cycle ``t`` on. An AR already issued stays valid until
 it is accepted (section 14.3).
 
 A work item is exposed to the flag from the cycle in which it leaves the
-PU's queue to the cycle in which its epilogue has handed its last result to
-the write port. Every step and every AR of the item have issued by then, so
+PU's queue to the cycle in which its epilogue (for ATTENTION and VECTOR, the
+pass that converts the output) has handed its last result to the write port. Every step and every AR of the item have issued by then, so
 a flag that takes effect while only write bursts and B responses remain
 fails nothing. A work item that is exposed in a cycle in which the flag is in
 effect fails with code 0x08 unless it has already failed or been cancelled.

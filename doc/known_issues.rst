@@ -95,14 +95,18 @@ not depend on them until it does.
      - An element-wise unit never spans two rows, so each short row pays about ``Lr``. SILU on 64 rows of 16 elements has a bound of 9,999 cycles at ``Lr`` = 150, against 706 for the same 1,024 elements in one row. Row operators put up to 16 short rows in one unit and do not have this cost.
    * - LayerNorm and softmax throughput
      - The compensated sum costs 7 issue cycles per 16 elements, so LAYERNORM takes 14 issue cycles per 16 elements in all, and a row of 5,120 elements has a bound of 5,762 cycles on one PU. SOFTMAX of 8 rows of 4,096 has a bound of 11,362 cycles. Rows spread over PUs (every PU of PU_MASK runs its own rows at the same addresses) divide these times, but no measurement against a decode-step budget has been made.
-   * - Attention accuracy
-     - ATTENTION quantizes P to E4M3 before the PV products (interface specification, section 9.1.3), so a normalized weight can be off by up to 2/15 of itself and the output by up to 1/15 of the range of V plus ``2^-18`` of it per valid token. The worst case measured on the model's random cases is 0.0074 of the range (``make test-py``). The vector accuracy target does not apply to it, and the requirements set no accuracy target for attention.
+   * - Attention accuracy against the vector accuracy target
+     - Missed requirement. The requirements give the vector path, which handles attention, a target of 1 BF16 ulp on 99.9 % of elements and 2 ulp on all. ATTENTION quantizes P to E4M3 before the PV products (interface specification, section 9.1.3), as the architecture's dataflow needs, so its output is within ``1/15 + B x 2^-18`` of the range of V of a float64 softmax but not within the ulp target. On the model's random cases 32.0 % of 89,344 elements are within 1 BF16 ulp and 45.6 % within 2, and the worst error is 0.0074 of the range of V (``make test-py``). A P path in two E4M3 terms would double the PV time and miss the 9,400-cycle target, so the two requirements conflict under this architecture, and the choice is for the customer.
+   * - Attention result depends on HEADS
+     - A GQA command (up to 8 heads) uses blocks of 256 tokens and an MQA command blocks of 64, and the block size enters the roundings of the result (interface specification, section 9.1.3). The same head therefore gives different bits in a group of 8 and a group of 9, which departs from the invariant that results do not depend on the partition. One block size for both kinds does not fit the buffers with the GQA tile schedule, so the departure is for the customer to accept.
    * - MQA group size
-     - An MQA group holds at most 64 query heads, because the FP32 running output of 64 heads (32 KB) with Q and P fills the activation buffer as far as the tile schedule allows. A model with more heads on one KV head must split them over two commands, which reads its KV cache twice.
+     - An MQA group holds at most 80 query heads, because the FP32 running output (40 KB), Q and the lengths (10 KB) and two P slots for each of three head groups (12 KB) then fill the activation buffer. A model with more heads on one KV head must split them over two commands, which reads its KV cache twice and changes the bits as described for HEADS.
+   * - Attention cycles from 8 to 9 heads
+     - A GQA command of 8 heads at 32,768 tokens takes about 65,536 array cycles, and an MQA command of 9 heads about 329,728, as many as 32 heads, because every MQA block of 64 tokens and one head group takes 644 cycles in the 32x32 shape. The bound gives both.
    * - MQA PV tiles and the drain rule
      - An MQA PV tile has 64 steps, but an OS tile after an OS tile needs 97 steps for the drain, so an MQA block of one head group takes 644 array cycles where its steps are 512. Longer blocks would not fit the score buffers.
-   * - Attention latency constants
-     - ``Dsm`` (192 and 288 cycles) and the 96 cycles of the attention tail (interface specification, section 12.4) are estimates made without RTL or a cycle-level model. They matter only for one-block contexts and a short last block, and for the target they leave 328 cycles of margin.
+   * - Attention latency constants and buffer rates
+     - ``Dsm`` (192 and 288 cycles) and the 96 cycles of the attention tail (interface specification, section 12.4) are estimates made without RTL or a cycle-level model. They matter only for one-block contexts and a short last block, and for the target they leave 328 cycles of margin. The bound also charges no stall for the round-robin attention clients of the accumulator buffer. In an MQA PV slice of 97 cycles they need on average 20 KB against 24.8 KB (Microarchitecture, section 7.6), but a slice in which the next block's pass reads at full rate needs more, and the interlocks then hold the array.
    * - KV cache write of an MQA model
      - VECTOR writes an MQA K or V entry only from ROTARY or REQUANT (Y_LAYOUT, section 9.1.7). A V entry therefore needs the V projection in FP32 and a REQUANT, one more command than a GQA entry, which a GEMM writes directly.
    * - ERR_PU_MASK after a collective watchdog expiry
@@ -257,6 +261,8 @@ The checks below are missing or limited in this release.
      - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values before encoding, and the NaN state encodings, but no second bit-exact implementation of section 9.2 exists.
    * - Vector legality is checked on a sample
      - The check offers the model 21 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
+   * - Attention review tests
+     - The rows of the attention review that name a test as not written (``attention_interlocks``, ``attention_head_groups``, ``perf_attention``, ``attention_mqa_contexts``, ``attention_throttled``, ``attention_after_kv_write``, ``attention_q_one_port``, the attention counter checks and the write engine test of KV entries) wait for the ATTENTION RTL. Finding 2 (accuracy) and finding 4 (result depends on HEADS) are not fixed and are listed above.
    * - Thermal review findings without a covering test
      - The rows of the thermal and counter review that name a test as not written have none: ``thermal_critical_mid_gemm`` with AR backpressure, ``thermal_critical_during_abort``, ``thermal_critical_engine_reset``, ``thermal_visibility_latency``, ``thermal_duty_write_timing``, ``thermal_critical_at_finish``, ``thermal_critical_with_slverr``, ``perf_interleaved_reads``, ``perf_stall_weight``, ``perf_stall_result``, ``thermal_critical_reduce_member``, ``thermal_counters`` with a collective and ``thermal_allowance_exact``. The cancel rule of a critical PU (the cancel wins in the same cycle) is in the RTL but is not exercised by any test. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
 

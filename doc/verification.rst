@@ -226,14 +226,17 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - Every counter of section 5.2 after a workload with every record status
      - ``thermal_counters``
    * - CP47
-     - ATTENTION on a GQA group at contexts 1, 255, 256, 257 and 32,768, and on an MQA group of 64 heads at contexts 1 and 32,768
+     - ATTENTION on a GQA group at contexts 1, 255, 256, 257 and 32,768, and on an MQA group of 64 and 80 heads at contexts 1 and 32,768
      - test-py and test-model on the reference model. The top-level tests of section 5.3 are not yet written
    * - CP48
      - ATTENTION heads fully masked, with one valid token, with a length past CTX, logits near the FP32 limit and FP8 Q, K and V at saturation and NaN codes
      - test-py and test-model on the reference model. The top-level tests of section 5.3 are not yet written
    * - CP49
-     - An HBM error response and an engine reset in mid-ATTENTION, and ATTENTION followed at once by a GEMM that changes shape and dataflow
+     - An HBM error response on a K and on a V burst, an abort while MQA bursts wait at RREADY low, an engine reset in mid-ATTENTION and during its output writes, and ATTENTION followed at once by a GEMM that changes shape and dataflow
      - Section 5.3, not yet written
+   * - CP51
+     - Every attention interlock of Microarchitecture section 7.6 taken, with round-robin grants withheld and scrubs queued
+     - ``attention_interlocks`` (section 5.3), not yet written
    * - CP50
      - KV cache entries written by VECTOR (Y_LAYOUT 1 and 2) and by GEMM, then read by the next ATTENTION on the same PU
      - Placement and strobes on the reference model in test-model. ``attention_after_kv_write`` (section 5.3) is not yet written
@@ -743,16 +746,31 @@ with its bound of section 12.4 of the interface specification.
      - SCALE 3e38 with tied maxima, FP8 Q, K and V of 0x7E, 0xFE, 0x7F, 0xFF and 0x80, V_SCALE that overflows FP32, and FP8 and INT8 outputs that saturate
    * - ``attention_slverr_mid``
      - 150 / 60
-     - SLVERR on a V burst of block 7 of 16 with the weight FIFO full. The command fails with the burst's address, the later commands retire ABORTED, no byte outside Y is written, and a clean ATTENTION follows
+     - SLVERR on a V burst of block 7 of 16 with the weight FIFO full, and in a second command on a K burst. Each command fails with the burst's address, the later commands retire ABORTED, no byte outside Y is written, and a clean ATTENTION follows
+   * - ``attention_abort_replay``
+     - 150 / 60
+     - An MQA command of 64 heads is aborted by an error of an earlier command on another PU while its bursts wait at RREADY low during the replay of a block. The drain completes and a clean ATTENTION follows
+   * - ``attention_interlocks``
+     - 150 / 60
+     - The target shape and MQA groups of 32 and 64 heads with the round-robin grants of both buffers withheld at random from the testbench and single-bit errors in score rows, bit-exact, with assertions that no P word is read and no slot is written before it is released
+   * - ``attention_head_groups``
+     - 150 / 60
+     - The same head data as a command of 8 heads and of 9 heads, and 16 heads as one command and as two of 8, each bit-exact against the model of its own command
+   * - ``attention_q_one_port``
+     - 150 / 60
+     - 64 heads with Q rows at a stride of 512 bytes, so that they load through one port, at context 1 within its bound
+   * - ``attention_throttled``
+     - 150 / 60
+     - The target shape with the throttle set before and in the middle of the command, within the throttled bound, and the critical flag in the middle of a QK tile, a PV tile and the output pass
    * - ``attention_engine_reset_mid``
      - 150 / 60
-     - Engine reset in the tenth block of a GQA command on PU 0 with an MQA command queued behind it, then a NOP and a clean ATTENTION within its bound
+     - Engine reset in the tenth block of a GQA command on PU 0 with an MQA command queued behind it, and in a second run during the output writes, each then a NOP and a clean ATTENTION within its bound
    * - ``attention_then_gemm``
      - 150 / 60
      - ATTENTION (8x128 IS and OS tiles) followed at once by a 32x32 OS GEMM and a 16x64 IS GEMM on the same PU, each bit-exact and within its bound
    * - ``attention_after_kv_write``
      - 150 / 60
-     - The decode step of one GQA and one MQA layer: ROTARY and REQUANT write the new K and V entries (rows, Y_LAYOUT 1 and 2), then ATTENTION reads them at CTX = position + 1, with the write response slower than the read
+     - The decode step of one GQA and one MQA layer: ROTARY and REQUANT write the new K and V entries (rows, Y_LAYOUT 1 and 2), then ATTENTION reads them at CTX = position + 1, with the write response slower than the read. A second run gives the column entry SLVERR on its tenth beat and an engine reset during the pieces entry, and checks that every other byte of the panels is unchanged
    * - ``attention_backpressure``
      - 200 / 60
      - The GQA target shape with the HBM backpressure mode and reordering on, bit-exact. The bound is not checked
@@ -762,15 +780,17 @@ with its bound of section 12.4 of the interface specification.
 
 The reference model of ATTENTION is checked now. ``make test-model`` runs
 hand-worked cases (the target bound of 9,072 cycles, the waits of short
-contexts, a fully masked row, one valid token, tied maxima at a SCALE of
-3e38, saturated codes, NaN codes, both MQA layouts, 18 illegal forms and
-the KV cache entries of VECTOR with 7 illegal forms of Y_LAYOUT). ``make
-test-py`` recomputes the result of 39 legal commands bit for bit in NumPy
-from section 9.1 of the interface specification, among them the contexts
-and cases of CP47 and CP48, checks the legality of 20 illegal forms and the
-bound of every legal command, and
-measures the error against a float64 softmax of the same operands (0.0074 of
-the range of V at worst, against the limit of section 9.1.3).
+contexts, three head groups, Q rows on one port, a fully masked row, one
+valid token, blocks below the running maximum against float64, tied maxima
+at a SCALE of 3e38, saturated codes, NaN codes, both MQA layouts, 19 illegal
+forms and the KV cache entries of VECTOR with 7 illegal forms of Y_LAYOUT).
+``make test-py`` recomputes the result of 44 legal commands bit for bit in
+NumPy from section 9.1 of the interface specification, among them the
+contexts and cases of CP47 and CP48, checks the legality of 22 illegal forms
+and the bound of every legal command, and measures the error against a
+float64 softmax of the same operands. The worst error is 0.0074 of the range
+of V against the limit of section 9.1.3, and 32.0 % of the elements are
+within 1 BF16 ulp, which misses the vector accuracy target (Known Issues).
 
 6 Formal proofs and model checking
 ==================================

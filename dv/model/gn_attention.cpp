@@ -122,7 +122,8 @@ bool attention_legal(const AttentionBody& body, const uint64_t* words, uint16_t 
   if (!mqa && body.v_panel != 0) {
     return false;
   }
-  if (mqa && (body.v_panel % 256 != 0 || body.v_panel < 32 * up_to(body.ctx, 8))) {
+  if (mqa && (body.k_addr % kAttnPanelSize != 0 || body.v_panel % 256 != 0 ||
+              body.v_panel < 32 * up_to(body.ctx, 8))) {
     return false;
   }
 
@@ -196,13 +197,12 @@ std::vector<float> attention_values(const std::vector<uint8_t>& q, const std::ve
         score[t - first] = sum;
       }
       const int64_t block_max = *std::max_element(score.begin(), score.end());
-      const int64_t m_new     = empty[h] ? block_max : std::max(m, block_max);
 
       // P codes, their exact sum and the exact PV sums
       int64_t              p_sum = 0;
       std::vector<int64_t> pv(dim, 0);
       for (uint32_t t = first; t < end; t++) {
-        const float   x    = fp32_from_fixed(score[t - first] - m_new, kScoreExp);
+        const float   x    = fp32_from_fixed(score[t - first] - block_max, kScoreExp);
         const float   e    = vec_exp(x * scale);
         const uint8_t code = static_cast<uint8_t>(vec_encode(e, VecFmt::kFp8, kPScale));
         const int64_t p    = fp8_operand_units(code);
@@ -213,19 +213,27 @@ std::vector<float> attention_values(const std::vector<uint8_t>& q, const std::ve
       }
       const float block_sum = fp32_from_fixed(p_sum, kCodeExp);
 
+      // only one of the two factors applies in a step
       if (empty[h]) {
+        m = block_max;
         l = block_sum;
         for (uint32_t j = 0; j < dim; j++) {
           out[j] = fp32_from_fixed(pv[j], kScoreExp);
         }
-      } else {
-        const float alpha = vec_exp(fp32_from_fixed(m - m_new, kScoreExp) * scale);
+      } else if (block_max >= m) {
+        const float alpha = vec_exp(fp32_from_fixed(m - block_max, kScoreExp) * scale);
+        m                 = block_max;
         l                 = std::fmaf(l, alpha, block_sum);
         for (uint32_t j = 0; j < dim; j++) {
           out[j] = std::fmaf(out[j], alpha, fp32_from_fixed(pv[j], kScoreExp));
         }
+      } else {
+        const float beta = vec_exp(fp32_from_fixed(block_max - m, kScoreExp) * scale);
+        l                = std::fmaf(block_sum, beta, l);
+        for (uint32_t j = 0; j < dim; j++) {
+          out[j] = std::fmaf(fp32_from_fixed(pv[j], kScoreExp), beta, out[j]);
+        }
       }
-      m        = m_new;
       empty[h] = false;
     }
 
@@ -373,7 +381,19 @@ AttentionBound attention_bound(const AttentionBody& body, uint32_t dim, uint32_t
   bound.array += bound.wait;
 
   const uint64_t heads = body.heads;
-  bound.load   = div_up(128 * heads + (body.len_en ? up_to(4 * heads, 64) : 0), 128);
+  // Q and length beats on the port that address bit 8 selects
+  uint64_t port_beats[2] = {0, 0};
+  for (uint64_t h = 0; h < heads; h++) {
+    for (uint64_t beat = 0; beat < 2; beat++) {
+      port_beats[((body.q_addr + h * body.q_stride + 64 * beat) >> 8) & 1]++;
+    }
+  }
+  if (body.len_en) {
+    for (uint64_t beat = 0; beat < div_up(4 * heads, 64); beat++) {
+      port_beats[((body.len_addr + 64 * beat) >> 8) & 1]++;
+    }
+  }
+  bound.load   = std::max(port_beats[0], port_beats[1]);
   bound.stream = div_up(attention_kv_bytes(body), 128);
   bound.tail   = (2ull * dim + 32) + 2 * div_up(128 * heads, 16) + 96 + 2ull * vec_out_size(body.out_fmt) * heads;
   bound.total  = 64 + bound.load + 2ull * read_latency + std::max(bound.array, bound.stream) + bound.tail +

@@ -17,7 +17,7 @@ namespace gn {
 // ============================================================================
 
 constexpr uint32_t kAttnHeadDim   = 128;
-constexpr uint32_t kAttnMaxHeads  = 64;
+constexpr uint32_t kAttnMaxHeads  = 80;
 constexpr uint32_t kAttnMaxCtx    = 32768;
 constexpr uint32_t kAttnGqaHeads  = 8;
 constexpr uint32_t kAttnGqaBlock  = 256;

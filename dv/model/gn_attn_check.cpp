@@ -154,6 +154,14 @@ void check_target_bound() {
   AttentionBody wide = base_body(64, 4096);
   const AttentionBound many = attention_bound(wide, 32, 150, 60);
   check(many.array == 64ull * 2 * 644 && many.wait == 0, "MQA 64 heads, 4,096 tokens, 644 cycles per block and group");
+  AttentionBody most = base_body(80, 4096);
+  check(attention_bound(most, 32, 150, 60).array == 64ull * 3 * 644, "MQA 80 heads, three head groups");
+
+  // Q rows that all sit on one pseudo-channel load through one port
+  AttentionBody one_port = base_body(64, 1);
+  one_port.q_stride      = 512;
+  check(attention_bound(one_port, 32, 150, 60).load == 128, "Q rows on one port take 128 cycles");
+  check(fp32.load == 8, "target Q rows spread over both ports");
 }
 
 void check_legality() {
@@ -164,8 +172,12 @@ void check_legality() {
   check(!legal(body), "CTX 0 illegal");
   body = base_body(8, 32769);
   check(!legal(body), "CTX above 32768 illegal");
-  body = base_body(65, 64);
-  check(!legal(body), "65 heads illegal");
+  body = base_body(81, 64);
+  check(!legal(body), "81 heads illegal");
+  check(legal(base_body(80, 64)), "80 heads legal");
+  body = base_body(9, 64);
+  body.k_addr += 256;
+  check(!legal(body), "MQA K_ADDR off a panel boundary illegal");
   body = base_body(8, 64);
   body.head_dim = 64;
   check(!legal(body), "HEAD_DIM 64 illegal");
@@ -215,6 +227,22 @@ void check_legality() {
 
 void check_edges() {
   std::mt19937 rng(7);
+
+  // blocks below the running maximum keep their P precision
+  for (const auto& [scale, real] : {std::pair<float, double>{12.582009f, 0.101121}, {12.466699f, 0.112095}}) {
+    Operands spread;
+    spread.q.assign(kDim, 0);
+    spread.k.assign(32768 * kDim, 0);
+    spread.v.assign(32768 * kDim, 0x38);
+    spread.q[0] = 0x38;
+    spread.k[0] = 0x38;
+    std::fill(spread.v.begin(), spread.v.begin() + kDim, 0);
+    spread.lengths = {32768};
+    std::vector<bool>        empty;
+    const std::vector<float> y = attention_values(spread.q, spread.k, spread.v, spread.lengths, 1, 32768, 256,
+                                                  scale, 1.0f, empty);
+    check(std::fabs(y[0] - real) < 0.002, "low blocks within 0.002 of float64 at SCALE " + std::to_string(scale));
+  }
 
   // one valid token gives V x V_SCALE
   AttentionBody body = base_body(8, 300);

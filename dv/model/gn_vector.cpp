@@ -656,7 +656,8 @@ bool vector_legal(const VectorBody& body, const uint64_t* words, uint16_t pu_mas
   if (body.y_layout == kVecLayoutColumn && (body.y_addr % 4096 >= 32 || body.y_stride != 0)) {
     return false;
   }
-  if (body.y_layout == kVecLayoutPieces && (body.y_addr % 32 != 0 || body.y_stride % 256 != 0)) {
+  if (body.y_layout == kVecLayoutPieces &&
+      (body.y_addr % 32 != 0 || body.y_stride == 0 || body.y_stride % 256 != 0)) {
     return false;
   }
 

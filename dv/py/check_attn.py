@@ -25,7 +25,7 @@ WRITE_LATENCY = 60
 FILL = 0xA5
 
 # accuracy against the real softmax, as a share of the range of V, plus
-# 2^-18 for every valid token (section 9.1.3)
+# 2^-18 for every token of a block (section 9.1.3)
 RANGE_ERROR = 1.0 / 15.0
 TOKEN_ERROR = 2.0 ** -18
 
@@ -147,18 +147,21 @@ def attention(q, k, v, lengths, ctx, block, scale, v_scale):
             break
         a = scores[:, first:first + tokens.size]
         block_max = np.where(mask, a, np.iinfo(np.int64).min).max(axis=1)
-        m_new = np.where(empty, block_max, np.maximum(m, block_max))
-        m_new = np.where(active, m_new, m)
-        e = exp32(mul32(fixed32(np.where(mask, a - m_new[:, None], 0), -18), scale))
+        block_max = np.where(active, block_max, 0)
+        e = exp32(mul32(fixed32(np.where(mask, a - block_max[:, None], 0), -18), scale))
         p = np.where(mask, units(mul32(e, F32(256.0)).astype(FP8).view(np.uint8)), 0)
         block_sum = fixed32(p.sum(axis=1), -9)
         pv = fixed32(p @ vu[first:first + tokens.size], -18)
-        alpha = exp32(mul32(fixed32(m - m_new, -18), scale))
-        new_l = np.where(empty, block_sum, fma32(l, alpha, block_sum))
-        new_out = np.where(empty[:, None], pv, fma32(out, alpha[:, None], pv))
+        grows = empty | (block_max >= m)
+        factor = exp32(mul32(fixed32(np.where(grows, m - block_max, block_max - m), -18), scale))
+        new_l = np.where(empty, block_sum,
+                         np.where(grows, fma32(l, factor, block_sum), fma32(block_sum, factor, l)))
+        new_out = np.where(empty[:, None], pv,
+                           np.where(grows[:, None], fma32(out, factor[:, None], pv),
+                                    fma32(pv, factor[:, None], out)))
         l = np.where(active, new_l, l)
         out = np.where(active[:, None], new_out, out)
-        m = m_new
+        m = np.where(active & grows, block_max, m)
         empty = empty & ~active
     results = []
     for h in range(heads):
@@ -210,7 +213,7 @@ def legal(case):
     heads, ctx, osize = case["heads"], case["ctx"], OSIZE[case["out_fmt"]]
     if case["mask"] == 0 or case["dataflow"] or case["policy"] or case["reserved"]:
         return False
-    if not 1 <= heads <= 64 or case["head_dim"] != 128 or not 1 <= ctx <= 32768 or case["out_fmt"] > 3:
+    if not 1 <= heads <= 80 or case["head_dim"] != 128 or not 1 <= ctx <= 32768 or case["out_fmt"] > 3:
         return False
     if not (np.isfinite(case["scale"]) and case["scale"] > 0):
         return False
@@ -231,7 +234,7 @@ def legal(case):
         return False
     if not is_mqa(case) and case["v_panel"]:
         return False
-    if is_mqa(case) and (case["v_panel"] % 256 or case["v_panel"] < 32 * up(ctx, 8)):
+    if is_mqa(case) and (case["k_addr"] % 4096 or case["v_panel"] % 256 or case["v_panel"] < 32 * up(ctx, 8)):
         return False
     ends = [case["q_addr"] + (heads - 1) * case["q_stride"] + 128,
             case["y_addr"] + (heads - 1) * case["y_stride"] + 128 * osize,
@@ -271,7 +274,11 @@ def bound(case, dim=32):
         pv = order.index(next(t for t in order if t[:3] == ("PV", b, 0)))
         gap = sum(tile[3] for tile in order[qk + 1:pv])
         array += max(0, ready - gap)
-    load = -(-(128 * heads + (up(4 * heads, 64) if case["len_en"] else 0)) // 128)
+    beats = [case["q_addr"] + h * case["q_stride"] + 64 * beat for h in range(heads) for beat in range(2)]
+    if case["len_en"]:
+        beats += [case["len_addr"] + 64 * beat for beat in range(-(-4 * heads // 64))]
+    ports = [address >> 8 & 1 for address in beats]
+    load = max(ports.count(0), ports.count(1))
     steps = max(array, -(-kv_bytes(case) // 128))
     tail = (2 * dim + 32) + 2 * -(-128 * heads // 16) + 96 + 2 * OSIZE[case["out_fmt"]] * heads
     return 64 + load + 2 * READ_LATENCY + steps + tail + WRITE_LATENCY + 64
@@ -424,6 +431,14 @@ def random_cases(rng):
         scores = (units(case["q"]) @ units(case["k"]).T).astype(F64) / 2.0 ** 18
         case["scale"] = F32(spread / max(1e-30, float(np.ptp(scores, axis=1).max())))
         cases.append(case)
+    for heads, stride in ((64, 512), (80, 128), (12, 256)):
+        cases.append(make_case(rng, f"MQA {heads} heads, Q stride {stride}", heads, 300, q_stride=stride))
+    for label, scale in (("P rounds to zero", 12.582009), ("P one subnormal step", 12.466699)):
+        case = make_case(rng, f"GQA low blocks, {label}", 1, 32768, scale=scale,
+                         codes=lambda shape: np.zeros(shape, dtype=np.uint8))
+        case["q"][0, 0] = case["k"][0, 0] = 0x38
+        case["v"][1:, :] = 0x38
+        cases.append(case)
     cases.append(make_case(rng, "GQA maximum context", 8, 32768))
     cases.append(make_case(rng, "MQA maximum context", 64, 32768))
     return cases
@@ -438,6 +453,7 @@ def illegal_cases(rng):
         ("OUT_SCALE with FP32", {"out_scale_bits": 0x3F800000}), ("reserved bit", {"reserved": 1}),
         ("K_ADDR alignment", {"k_addr": 0x100040}), ("Q_ADDR alignment", {"q_addr": 0x10020}),
         ("Y_STRIDE below a row", {"y_stride": 448}), ("V_PANEL on GQA", {"v_panel": 4096}),
+        ("81 heads", {"heads": 81}),
         ("LEN_ADDR without LEN_EN", {"len_addr": 0x40}), ("PU_MASK 0", {"mask": 0}),
         ("DATAFLOW", {"dataflow": 1}), ("POLICY", {"policy": 2}),
         ("V beyond 2^32", {"v_addr": 2 ** 32 - 8192}), ("address bit 32", {"y_addr": 2 ** 32}),
@@ -449,6 +465,9 @@ def illegal_cases(rng):
         cases.append(case)
     mqa = make_case(rng, "illegal MQA V_PANEL below the context", 16, 100)
     mqa["v_panel"] = 32 * 96
+    cases.append(mqa)
+    mqa = make_case(rng, "illegal MQA K_ADDR off a panel boundary", 16, 100)
+    mqa["k_addr"] = 0x100100
     cases.append(mqa)
     return cases
 
@@ -483,7 +502,13 @@ def expected_bytes(case):
     return image, results
 
 
-def check_accuracy(case, results, figures):
+def bf16_ulps(got, reference):
+    magnitude = np.maximum(np.abs(reference), 2.0 ** -126)
+    ulp = np.power(2.0, np.floor(np.log2(magnitude)) - 7)
+    return np.abs(got - reference) / ulp
+
+
+def check_accuracy(case, results, figures, ulps):
     """Worst error against the real softmax, as a share of the range of V."""
     if case["out_fmt"] != FP32_FMT or case["label"].endswith("codes") or "scale" in case["label"].lower():
         return None
@@ -498,9 +523,10 @@ def check_accuracy(case, results, figures):
         valid = min(int(case["lengths"][h]), case["ctx"])
         spread = vf[:valid].max(axis=0) - vf[:valid].min(axis=0)
         error = np.abs(got.astype(F64) - reference)
+        ulps.append(bf16_ulps(got.astype(F64), reference))
         share = np.where(spread > 0, error / np.where(spread > 0, spread, 1.0), error)
         worst = max(worst, float(share.max()))
-        limit = RANGE_ERROR + valid * TOKEN_ERROR
+        limit = RANGE_ERROR + (64 if is_mqa(case) else 256) * TOKEN_ERROR
         figures.exact(float(share.max()) <= limit,
                       f"{case['label']}: head {h} error {float(share.max()):.4f} of the range of V, limit {limit:.4f}")
     return worst
@@ -528,6 +554,7 @@ def main(argv):
         results = read_results(result_path, cases)
 
     worst_accuracy = 0.0
+    ulps = []
     for case, (is_legal, cycles, got) in zip(cases, results):
         expect_legal = legal(case)
         figures.exact(bool(is_legal) == expect_legal,
@@ -539,7 +566,7 @@ def main(argv):
         mismatch = np.flatnonzero(image != got)
         figures.exact(mismatch.size == 0,
                       f"{case['label']}: {mismatch.size} bytes differ, first at offset {mismatch[:1]}")
-        accuracy = check_accuracy(case, values, figures)
+        accuracy = check_accuracy(case, values, figures, ulps)
         if accuracy is not None:
             worst_accuracy = max(worst_accuracy, accuracy)
 
@@ -551,7 +578,11 @@ def main(argv):
         print("FAIL " + message)
     print(f"attention: {len(cases)} cases, {figures.checks} checks, {len(figures.failures)} failed")
     print(f"attention: worst error against float64 softmax {worst_accuracy:.4f} of the range of V "
-          f"(limit {RANGE_ERROR:.4f} plus {TOKEN_ERROR:.2g} per valid token)")
+          f"(limit {RANGE_ERROR:.4f} plus {TOKEN_ERROR:.2g} per token of a block)")
+    ulps = np.concatenate(ulps)
+    print(f"attention: vector accuracy target not met, as listed in the known issues: "
+          f"{np.mean(ulps <= 1.0) * 100:.1f} % of {ulps.size} elements within 1 BF16 ulp of float64 "
+          f"(target 99.9 %), {np.mean(ulps <= 2.0) * 100:.1f} % within 2 (target 100 %), worst {ulps.max():.1f}")
     print(f"attention: GQA target bound {bound(target)} cycles against {TARGET_LIMIT}")
     return 1 if figures.failures else 0
 
