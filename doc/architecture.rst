@@ -702,9 +702,10 @@ result stall.
 * The combines of one head run in block order on the vector core, so the
   running output is never read before the previous combine has written it.
 
-At the rates of the schedule none of the holds is taken in a GQA command
-after the first PV step of each block, and the bound of the interface
-specification (section 12.4) charges only the wait for the first P word.
+When the epilogue port is granted at its full rate, none of the holds is
+taken in a GQA command after the first PV step of each block, and the bound
+of the interface specification (section 12.4) charges only the wait for the
+first P word.
 
 **KV cache entries.** The write coalescer merges the pieces of one 64-byte
 beat, so a column entry (Y_LAYOUT 1) leaves as 64 one-beat bursts, each with

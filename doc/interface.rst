@@ -1112,12 +1112,12 @@ several PUs. The body is final, and sections 6.5, 7.3 and 12.4 give its
 legality, ordering rules and cycle bound. ATTENTION completes UNSUPPORTED in
 this release, whatever its body holds, until it is built.
 
-The tile shapes below assume D = 32, and on a configuration with a smaller
-array ATTENTION completes UNSUPPORTED. The dataflow follows HEADS. A group
-of up to 8 query heads is a GQA group,
+The dataflow follows HEADS. A group of up to 8 query heads is a GQA group,
 and a group of 9 to 80 heads on one KV head is an MQA group. The two kinds
 store K and V in different layouts and use different block sizes, and the
-block size enters the result (section 9.1.3).
+block size enters the result (section 9.1.3). The tile shapes assume D = 32,
+and on a configuration with a smaller array ATTENTION completes
+UNSUPPORTED.
 
 9.1.1 Body
 ~~~~~~~~~~
