@@ -555,8 +555,8 @@ computes, and P, B, the valid lengths and the positions stay in the
 activation buffer for the whole work item. The streaming top-k unit keeps the
 best eight (pair, index) entries of the row in a sorted register file,
 inserts one candidate per cycle and drops masked experts. The scalar step of
-a row runs on lane 0 while the unit takes the next row. Attention will use the SOFTMAX_BLOCK passes
-on the scores of each block.
+a row runs on lane 0 while the unit takes the next row. Attention uses its
+own fixed-point form of the block step (section 7.6).
 
 For a REDUCE at ROOT the PU's collective unit (section 8.6) drives the lanes
 in place of the epilogue. Lanes 0 to 7 take the flit of sink 0 and lanes 8 to
@@ -567,6 +567,156 @@ residual off, so the multiply of step 3 returns ``f1`` unchanged and the lanes
 give steps 1, 2 and 4 of the epilogue with SCALE in place of X_SCALE. The
 vector tag carries each half's valid bit, poison bit and lane mask to the
 unit's writers. INT64 output does not use the lanes.
+
+7.6 Attention
+-------------
+
+ATTENTION is not built in this release. The interface specification defines
+its body, its result and its bound (sections 9.1 and 12.4), and this section
+gives the structure that the sequencer, the buffers and the vector core will
+follow. Every PU of PU_MASK runs the command alone on its own memory.
+
+**Tile schedule.** The sequencer alternates QK and PV tiles on the array in
+the order QK(0), QK(1), PV(0), QK(2), PV(1) and so on, ending with PV(NB - 1).
+The weight-class stream carries K and V in the same order, so the array never
+waits for a block out of turn, and the vector core has the time of one PV
+tile and one QK tile to turn the scores of block ``b`` into P before PV(b)
+starts. The alternation is by tile, not by step. A PE has one 52-bit register
+that serves as the IS partial-sum stage or the OS accumulator, so a QK step
+and a PV step cannot share a PE in alternate cycles. Over a GQA block the
+array still takes one K row and one V row per two cycles on average, which
+is the 128 bytes per cycle that the two ports deliver.
+
+The tiles of the two kinds of group are listed below.
+
+====== ========= ========= =================== ======================================== =======================
+Group  Tile      Dataflow  Shape               Operands per step                        Output
+====== ========= ========= =================== ======================================== =======================
+GQA    QK(b)     IS        8x128               Q stationary, one K row of 128 bytes     8 scores per cycle
+GQA    PV(b)     OS        8x128               P column of 8 heads, one V row           8 x 128 lanes, drained
+MQA    QK(b, g)  OS        32x32               Q column of 32 heads, one K panel row    32 x 32 scores, drained
+MQA    PV(b, g)  OS        32x32               P column of 32 heads, one V panel row    32 x 32 lanes per slice
+====== ========= ========= =================== ======================================== =======================
+
+A GQA QK tile is the IS GEMM with M = HEADS, K = 128 and one token per
+step, and its scores leave the combiner at one token per cycle. Q is loaded
+into the stationary registers once per command and stays there through the
+PV tiles, which do not use them. A GQA PV
+tile is the OS GEMM with M = HEADS and N = 128 over the tokens of the block.
+An MQA QK tile holds up to 32 heads as rows and 32 tokens as columns and
+reduces over d inside the PEs, so only final scores are drained. An MQA PV
+block runs as four d-slices of 32 columns. Rows beyond HEADS are masked, so
+an MQA group of 9 to 32 heads runs in the 32x32 shape with the cycles of 32.
+
+**Weight FIFO.** A GQA row of K or V is 128 bytes, so one 256-byte FIFO row
+holds two steps. The FIFO runs with unrotated rows, as for a collective, and
+the feeder reads one row every other cycle. For an MQA group of more than 32
+heads, each block's K panels and V panels are read by every head group. The
+feeder sets a mark at the first FIFO row of a block's K (or V) and rewinds to
+it for the next group, and the rows are freed only after the last group has
+read them. K(b + 1) and V(b) are 8 KB each and fill the 16 KB FIFO
+together, so K(b + 2) enters only after the last QK group of block ``b + 1``
+has released K(b + 1). It then lands during the PV tiles of block ``b``, which
+take at least 388 cycles against the 64 that 8 KB needs at the FIFO's rate.
+Its bursts are issued earlier and wait in the ports with RREADY low, which is
+allowed for weight-class beats. Every KV byte is therefore fetched once.
+
+**Buffers.** The accumulator buffer holds the scores and the PV results as
+64-bit lanes, and the activation buffer holds Q, the valid lengths, P and the
+running output. The architecture plan placed the running output in the
+accumulator buffer, but the MQA score and PV slots take 48 KB of it, so the
+output is kept in the activation buffer. Each buffer is divided into slots
+as given below, in bytes.
+
+==================== ====================================== ============ ============
+Buffer               Slots                                  GQA          MQA, H = 80
+==================== ====================================== ============ ============
+Accumulator          Scores, two slots of one block         32,768       32,768
+                     and head group
+Accumulator          PV results, two slots of one tile      16,384       16,384
+Activation           Q rows and valid lengths               1,056        10,560
+Activation           P, two slots for every head group      4,096        12,288
+Activation           Running output ``O``, FP32             4,096        40,960
+==================== ====================================== ============ ============
+
+Both buffers stay within 64 KB, and the activation buffer sets the limit of
+80 heads for an MQA group. The clients and their ports are listed below.
+They use the ports of section 7.2 that GEMM uses, and the pass and the
+combine share the epilogue read port of the vector core.
+
+=============================== ============ ========================= ======================================
+Client                          Buffer       Port                      Rate
+=============================== ============ ========================= ======================================
+GQA scores (IS results)         Accumulator  Priority, IS drain        64 B per cycle while QK runs
+MQA scores and all PV results   Accumulator  Priority, OS drain        8 KB per tile, 128 B per cycle
+Pass reads of scores            Accumulator  Round-robin, epilogue     128 B per cycle
+Combine reads of PV results     Accumulator  Round-robin, epilogue     128 B per cycle
+P writes, output reads/writes   Activation   Round-robin, vector       Whole 32-byte words
+Q and P reads of the array      Activation   Array feed                As for GEMM activations
+=============================== ============ ========================= ======================================
+
+Over a GQA block the accumulator buffer carries 16 KB of scores in, 16 KB
+of score reads, 8 KB of drain and 8 KB of PV reads in 512 cycles, 96 bytes
+per cycle against 256. In an MQA PV slice of 97 cycles it carries 8 KB of
+drain, 8 KB of combine reads of the previous slice and on average 4 KB of
+the next block's pass, 20 KB against 24.8 KB. The round-robin clients can
+fall behind within one slice, which the interlocks below make safe, and the
+bound charges no stall for it (Known Issues).
+
+**Vector core step.** The maximum of each head over the block is taken on
+the 64-bit scores of its valid tokens as they are written, by a comparator
+tree on the score write port, so it is known when the last score of a block
+lands. The block's pass then streams the scores through the 16 lanes. Each
+lane subtracts the block maximum in integer form ahead of the fixed-to-FP32
+converter, multiplies by SCALE, evaluates EXP in its special-function unit,
+and encodes ``e_t x 256`` as E4M3 in its output converter. An integer adder
+per head sums the P values exactly, and one scalar step per head compares
+the block maximum with the running one, forms ``alpha`` or ``beta`` with one
+EXP, and updates ``l``. A GQA pass runs token-major, two tokens of 8 heads per cycle, and a
+word assembler per head writes P to the activation buffer in whole 32-byte
+words. P of 32 tokens is complete after 16 cycles, so PV can start on the
+first words while the pass continues at twice the rate at which PV takes
+them. An MQA pass runs head-major, one head row of 64 scores in four cycles.
+After each PV tile has drained, a combine pass forms ``fma(O[j], alpha,
+PV_j)`` or ``fma(PV_j, beta, O[j])`` per element into the running output,
+one issue cycle per 16 elements. After the last block a final
+pass forms ``w`` per head, multiplies, converts to OUT_FMT and hands the rows
+to the write coalescer.
+
+**Interlocks.** The result must not depend on the rates above, so every
+reuse of a slot is held by a flag and never left to timing. The holds are
+listed below, and each cycle that one of them costs the array counts as a
+result stall.
+
+* A GQA P slot counts, per head, the 32-token words that the pass has
+  written. A PV step for token ``t`` waits until word ``floor(t / 32)`` is
+  written in every head. An MQA PV tile waits until the pass of its block
+  and head group has written every P row.
+* A score slot is free once the pass of its block has read its last score.
+  A QK tile is not issued until its slot is free, so the score write, which
+  cannot stall, never meets a full slot.
+* A PV result slot is free once the combine has read it. A PV tile or slice
+  is not issued until the slot for its drain is free.
+* A P slot is free once the last PV step of its block and head group has
+  read it, and the pass that would overwrite it waits for that.
+* The combines of one head run in block order on the vector core, so the
+  running output is never read before the previous combine has written it.
+
+When the epilogue port is granted at its full rate, none of the holds is
+taken in a GQA command after the first PV step of each block, and the bound
+of the interface specification (section 12.4) charges only the wait for the
+first P word.
+
+**KV cache entries.** The write coalescer merges the pieces of one 64-byte
+beat, so a column entry (Y_LAYOUT 1) leaves as 64 one-beat bursts, each with
+the two strobed bytes that lie 32 bytes apart in its beat, and a pieces entry
+(Y_LAYOUT 2) as four one-beat bursts of 32 strobed bytes, V_PANEL apart. An
+abort completes a started burst with its own strobes (interface
+specification, section 10).
+
+**Errors.** An error or an abort stops the work item at the next burst
+boundary and drains it as a GEMM item does, also when MQA bursts wait at the
+read ports with RREADY low, and the Y rows then hold unspecified data.
 
 8 Interconnect
 ==============
