@@ -107,7 +107,8 @@ $(TOP_BUILD)/model/gn_vec_run: $(VEC_MODEL_SRCS) $(MODEL_HDRS)
 	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(VEC_MODEL_SRCS)
 
 test-vec-accuracy: $(TOP_BUILD)/model/gn_vec_run $(PY_BUILD)/venv/.installed
-	$(PY_BUILD)/venv/bin/python scripts/gn_vec_tables.py --check $(TOP_MODEL)/gn_vec_tables.h
+	$(PY_BUILD)/venv/bin/python scripts/gn_vec_tables.py --check $(TOP_MODEL)/gn_vec_tables.h \
+	  --rtl $(RTL_DIR)/gn_vec_tab_pkg.sv
 	$(PY_BUILD)/venv/bin/python dv/py/check_vec.py $(TOP_BUILD)/model/gn_vec_run
 
 # ----------------------------------------------------------------------------

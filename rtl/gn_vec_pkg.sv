@@ -22,6 +22,7 @@ package gn_vec_pkg;
   localparam logic [Fp32Bits-1:0] Fp32CanonNan = 32'h7FC0_0000;
   localparam logic [Fp32Bits-1:0] Fp32One = 32'h3F80_0000;
   localparam logic [Fp32Bits-1:0] Fp32NegZero = 32'h8000_0000;
+  localparam logic [Fp32Bits-1:0] Fp32Half = 32'h3F00_0000;
 
   typedef logic [Fp32Bits-1:0] gn_fp32_t;
   typedef logic signed [ExpCalcBits-1:0] gn_exp_t;
@@ -64,6 +65,25 @@ package gn_vec_pkg;
   localparam int unsigned OscaleStage = FmaStage + FmaStages;
   localparam int unsigned CvtStage = OscaleStage + FmulStages;
   localparam int unsigned LaneStages = CvtStage + CvtStages;
+
+  // ==========================================================================
+  // Special-function units
+  // ==========================================================================
+
+  typedef enum logic {
+    SfuExp,
+    SfuRecip
+  } gn_sfu_op_e;
+
+  localparam int unsigned LdexpStages = 2;
+  localparam int unsigned RoundStages = 2;
+
+  // subtract, scale, round, four FMAs, product, FMA, ldexp
+  localparam int unsigned SfuStages = FmaStages + FmulStages + RoundStages + 4 * FmaStages
+      + FmulStages + FmaStages + LdexpStages;
+
+  // decompose and look up, FMA, product, two FMAs, ldexp
+  localparam int unsigned RsqrtStages = 2 + 3 * FmaStages + FmulStages + LdexpStages;
 
   // ==========================================================================
   // Field helpers

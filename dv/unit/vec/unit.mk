@@ -13,7 +13,7 @@ VEC_VFLAGS   := --cc --exe --build --assert --x-assign unique --x-initial unique
                 -CFLAGS -I$(CURDIR)/$(VEC_DV)
 VEC_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
 
-.PHONY: test-vec
+.PHONY: test-vec test-vec-sfu
 
 $(VEC_BUILD)/Vgn_vec: $(VEC_SOURCES) $(RTL_DIR)/lint/vec.vlt $(VEC_DV)/test_vec.cpp \
     $(VEC_DV)/vec_model.h
@@ -25,3 +25,27 @@ test-vec: $(VEC_BUILD)/Vgn_vec
 	$(VEC_BUILD)/Vgn_vec $(VEC_RUN_ARGS)
 
 UNIT_TESTS += test-vec
+
+# ----------------------------------------------------------------------------
+# Special-function units against the reference model
+# ----------------------------------------------------------------------------
+
+SFU_BUILD   := $(BUILD_DIR)/vec_sfu
+SFU_MODEL   := dv/model/gn_vector.cpp dv/model/gn_fp.cpp dv/model/gn_memory.cpp
+SFU_VFLAGS  := --cc --exe --build --assert --x-assign unique --x-initial unique \
+               -O3 -CFLAGS -O2 -CFLAGS -std=c++17 -CFLAGS -ffp-contract=off \
+               -CFLAGS -fno-fast-math -CFLAGS -I$(CURDIR)/dv/model
+SFU_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+23
+
+$(SFU_BUILD)/Vgn_vec_sfu_tb: $(VEC_SOURCES) $(RTL_DIR)/lint/vec.vlt $(VEC_DV)/gn_vec_sfu_tb.sv \
+    $(VEC_DV)/test_vec_sfu.cpp $(SFU_MODEL) $(wildcard dv/model/*.h)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SFU_VFLAGS) --Mdir $(SFU_BUILD) --top-module gn_vec_sfu_tb \
+	    $(RTL_DIR)/lint/vec.vlt -f $(RTL_DIR)/gn_vec.f $(VEC_DV)/gn_vec_sfu_tb.sv \
+	    $(VEC_DV)/test_vec_sfu.cpp $(addprefix $(CURDIR)/,$(SFU_MODEL))
+
+test-vec-sfu: $(SFU_BUILD)/Vgn_vec_sfu_tb
+	$(PYTHON) scripts/gn_vec_tables.py --check dv/model/gn_vec_tables.h --rtl $(RTL_DIR)/gn_vec_tab_pkg.sv
+	$(SFU_BUILD)/Vgn_vec_sfu_tb $(SFU_RUN_ARGS)
+
+UNIT_TESTS += test-vec-sfu

@@ -1,0 +1,574 @@
+// ============================================================================
+// test_vec_sfu.cpp : special-function unit testbench
+// ============================================================================
+
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vgn_vec_sfu_tb.h"
+#include "gn_vector.h"
+#include "verilated.h"
+
+namespace {
+
+// ============================================================================
+// Settings
+// ============================================================================
+
+constexpr uint64_t kSeed         = 0x5F0E'C1A5ull;
+constexpr unsigned kRandomInputs = 600000;
+constexpr unsigned kMaxReports   = 20;
+constexpr unsigned kResetEvery   = 90000;
+
+// The last pass of GELU and SILU runs its dependent chain through the lane
+// units and both special functions. Lt of the specification's cycle model
+// (section 12.2) bounds it at 128 cycles.
+constexpr unsigned kFmulStages = 4;
+constexpr unsigned kFmaStages  = 7;
+constexpr unsigned kCvtStages  = 2;
+constexpr unsigned kLastPassLt = 128;
+
+enum class Unit { kExp, kRecip, kRsqrt };
+
+const char* unit_name(Unit unit) {
+  switch (unit) {
+    case Unit::kExp:
+      return "sfu.exp";
+    case Unit::kRecip:
+      return "sfu.recip";
+    default:
+      return "rsqrt";
+  }
+}
+
+uint32_t float_bits(float value) {
+  uint32_t bits;
+  std::memcpy(&bits, &value, sizeof bits);
+  return bits;
+}
+
+float bits_float(uint32_t bits) {
+  float value;
+  std::memcpy(&value, &bits, sizeof value);
+  return value;
+}
+
+// Every NaN result of the specification is 0x7FC00000
+uint32_t expected(Unit unit, uint32_t a, uint32_t b) {
+  switch (unit) {
+    case Unit::kExp:
+      return float_bits(gn::vec_exp(bits_float(a) - bits_float(b)));
+    case Unit::kRecip:
+      return float_bits(gn::vec_recip(bits_float(a)));
+    default:
+      return float_bits(gn::vec_rsqrt(bits_float(a)));
+  }
+}
+
+// ============================================================================
+// Stimulus
+// ============================================================================
+
+struct Input {
+  Unit unit;
+  uint32_t a;
+  uint32_t b;
+};
+
+class Stimulus {
+ public:
+  explicit Stimulus(uint64_t seed) : rng_(seed) {}
+
+  uint32_t bits32() { return static_cast<uint32_t>(rng_()); }
+  unsigned below(unsigned n) { return static_cast<unsigned>(rng_() % n); }
+  bool chance(unsigned percent) { return below(100) < percent; }
+
+  // any FP32 value with its biased exponent in [lo, hi]
+  uint32_t fp32(unsigned lo, unsigned hi) {
+    const uint32_t exponent = lo + below(hi - lo + 1);
+    return (bits32() & 0x807FFFFFu) | (exponent << 23);
+  }
+
+  float uniform(float lo, float hi) {
+    std::uniform_real_distribution<float> dist(lo, hi);
+    return dist(rng_);
+  }
+
+  // EXP arguments: the whole range, the working range around the result
+  // edges, and large pairs whose difference cancels as in softmax
+  Input exp_input() {
+    Input in{Unit::kExp, 0, 0};
+    switch (below(8)) {
+      case 0:
+        in.a = bits32();
+        in.b = bits32();
+        break;
+      case 1:
+        in.a = float_bits(uniform(-130.0f, 130.0f));
+        in.b = chance(50) ? 0u : fp32(0, 110);
+        break;
+      case 2: {
+        // overflow, subnormal and underflow edges of the result
+        const float edges[] = {88.72283f, -87.33655f, -103.27893f, -103.972f, 128.0f, -128.0f};
+        in.a = float_bits(edges[below(6)]) + below(4001) - 2000;
+        in.b = chance(70) ? 0u : fp32(0, 100);
+        break;
+      }
+      case 3: {
+        // softmax pair: a = fma(x, SCALE, -m), b = r, both around large m
+        const uint32_t m = fp32(120, 254) & 0x7FFFFFFFu;
+        const float x = bits_float(m) * uniform(0.9f, 1.0f);
+        in.a = float_bits(x - bits_float(m));
+        in.b = float_bits(bits_float(m) * 1e-8f * uniform(-1.0f, 1.0f));
+        break;
+      }
+      case 4: {
+        // x (x) E_SCALE close to a half integer, and j at every table index
+        const int k = static_cast<int>(below(2 * 11820)) - 11820;
+        const float near = (static_cast<float>(k) + (chance(50) ? 0.5f : 0.0f)) *
+                           0.010830424696249145f;
+        in.a = float_bits(near) + below(9) - 4;
+        in.b = chance(80) ? 0u : 0x80000000u;
+        break;
+      }
+      case 5:
+        in.a = fp32(0, 140);
+        in.b = fp32(0, 140);
+        break;
+      default:
+        in.a = float_bits(uniform(-20.0f, 5.0f));
+        in.b = float_bits(uniform(-2.0f, 2.0f));
+        break;
+    }
+    return in;
+  }
+
+  // RECIP arguments: every binade, the table segment boundaries and the
+  // exponents whose results are subnormal or overflow
+  Input recip_input() {
+    Input in{Unit::kRecip, 0, bits32()};
+    switch (below(5)) {
+      case 0:
+        in.a = bits32();
+        break;
+      case 1:
+        in.a = (bits32() & 0x80000000u) | (below(256) << 23) |
+               (((below(64) << 17) + below(5) - 2) & 0x007FFFFFu);
+        break;
+      case 2:
+        in.a = (bits32() & 0x807FFFFFu) | ((chance(50) ? 250 + below(5) : below(4)) << 23);
+        break;
+      case 3:
+        in.a = bits32() & 0x807FFFFFu;
+        break;
+      default:
+        in.a = fp32(100, 154);
+        break;
+    }
+    return in;
+  }
+
+  // RSQRT arguments: both binade parities, the segment boundaries of both
+  // halves of the table, subnormals and negative values
+  Input rsqrt_input() {
+    Input in{Unit::kRsqrt, 0, 0};
+    switch (below(5)) {
+      case 0:
+        in.a = bits32();
+        break;
+      case 1:
+        in.a = (below(256) << 23) | (((below(32) << 18) + below(5) - 2) & 0x007FFFFFu);
+        break;
+      case 2:
+        in.a = bits32() & 0x007FFFFFu;
+        break;
+      case 3:
+        in.a = fp32(0, 254) & 0x7FFFFFFFu;
+        break;
+      default:
+        in.a = fp32(110, 145) & 0x7FFFFFFFu;
+        break;
+    }
+    return in;
+  }
+
+ private:
+  std::mt19937_64 rng_;
+};
+
+std::vector<uint32_t> special_values() {
+  std::vector<uint32_t> values = {
+      0x00000000u, 0x80000000u, 0x00000001u, 0x80000001u, 0x007FFFFFu, 0x807FFFFFu,
+      0x00400000u, 0x00000002u, 0x00800000u, 0x80800000u, 0x7F7FFFFFu, 0xFF7FFFFFu,
+      0x7F800000u, 0xFF800000u, 0x7FC00000u, 0xFFC00000u, 0x7F800001u, 0xFFBFFFFFu,
+      0x3F800000u, 0xBF800000u, 0x3F800001u, 0x3F7FFFFFu, 0x40000000u, 0x407FFFFFu,
+      0x43000000u, 0xC3000000u, 0x43000001u, 0xC3000001u, 0x42FFFFFFu, 0xC2FFFFFFu,
+      0x42B17217u, 0x42B17218u, 0xC2AEAC4Fu, 0xC2AEAC50u, 0xC2CFF1B4u, 0xC2CFF1B5u,
+      0xC2CE8ED0u, 0x7E800000u, 0x7E7FFFFFu, 0x7F000000u, 0x00000003u, 0x3F000000u,
+  };
+  return values;
+}
+
+// ============================================================================
+// Harness
+// ============================================================================
+
+struct Pending {
+  Input input;
+  uint32_t want;
+  uint64_t due;
+};
+
+class Harness {
+ public:
+  explicit Harness(VerilatedContext* context) : top_(new Vgn_vec_sfu_tb(context)) {
+    top_->clk_i = 0;
+    top_->rst_ni = 0;
+    top_->sfu_valid_i = 0;
+    top_->rsqrt_valid_i = 0;
+    top_->eval();
+    for (unsigned cycle = 0; cycle < 3; ++cycle) tick();
+    top_->rst_ni = 1;
+    top_->eval();
+    sfu_stages_ = top_->sfu_stages_o;
+    rsqrt_stages_ = top_->rsqrt_stages_o;
+  }
+
+  ~Harness() { top_->final(); }
+
+  unsigned sfu_stages() const { return sfu_stages_; }
+  unsigned rsqrt_stages() const { return rsqrt_stages_; }
+  unsigned passed() const { return passed_; }
+  unsigned failed() const { return failed_; }
+  uint64_t cycles() const { return cycle_; }
+  size_t dropped() const { return dropped_; }
+
+  // One cycle with at most one SFU and one RSQRT input
+  void step(const Input* sfu, const Input* rsqrt) {
+    top_->sfu_valid_i = sfu != nullptr;
+    if (sfu != nullptr) {
+      top_->sfu_op_i = sfu->unit == Unit::kRecip;
+      top_->sfu_a_i = sfu->a;
+      top_->sfu_b_i = sfu->b;
+      sfu_queue_.push_back({*sfu, expected(sfu->unit, sfu->a, sfu->b), cycle_ + sfu_stages_});
+    } else {
+      top_->sfu_op_i = rng_() & 1;
+      top_->sfu_a_i = static_cast<uint32_t>(rng_());
+      top_->sfu_b_i = static_cast<uint32_t>(rng_());
+    }
+    top_->rsqrt_valid_i = rsqrt != nullptr;
+    if (rsqrt != nullptr) {
+      top_->rsqrt_a_i = rsqrt->a;
+      rsqrt_queue_.push_back({*rsqrt, expected(Unit::kRsqrt, rsqrt->a, 0), cycle_ + rsqrt_stages_});
+    } else {
+      top_->rsqrt_a_i = static_cast<uint32_t>(rng_());
+    }
+    tick();
+    ++cycle_;
+    check(sfu_queue_, top_->sfu_valid_o, top_->sfu_y_o, "sfu");
+    check(rsqrt_queue_, top_->rsqrt_valid_o, top_->rsqrt_y_o, "rsqrt");
+  }
+
+  void idle(unsigned cycles) {
+    for (unsigned cycle = 0; cycle < cycles; ++cycle) step(nullptr, nullptr);
+  }
+
+  // Reset in mid-stream. Everything in flight is lost and nothing may come
+  // out afterwards, which the idle cycles check.
+  void reset(unsigned cycles) {
+    top_->sfu_valid_i = 0;
+    top_->rsqrt_valid_i = 0;
+    top_->rst_ni = 0;
+    top_->eval();
+    if (top_->sfu_valid_o || top_->rsqrt_valid_o) fail("reset", 0, 0, "output valid in reset");
+    for (unsigned cycle = 0; cycle < cycles; ++cycle) {
+      tick();
+      if (top_->sfu_valid_o || top_->rsqrt_valid_o) fail("reset", 0, 0, "output valid in reset");
+    }
+    dropped_ += sfu_queue_.size() + rsqrt_queue_.size();
+    sfu_queue_.clear();
+    rsqrt_queue_.clear();
+    top_->rst_ni = 1;
+    top_->eval();
+  }
+
+  void drain() { idle(std::max(sfu_stages_, rsqrt_stages_) + 2); }
+
+  bool empty() const { return sfu_queue_.empty() && rsqrt_queue_.empty(); }
+
+ private:
+  void tick() {
+    top_->clk_i = 1;
+    top_->eval();
+    top_->clk_i = 0;
+    top_->eval();
+  }
+
+  void check(std::deque<Pending>& queue, bool valid, uint32_t y, const char* port) {
+    if (!queue.empty() && queue.front().due < cycle_) {
+      std::printf("[%s] cycle watchdog expired: no result %" PRIu64 " cycles after issue\n", port,
+                  cycle_ - queue.front().due + (port[0] == 's' ? sfu_stages_ : rsqrt_stages_));
+      ++failed_;
+      queue.pop_front();
+    }
+    if (!valid) return;
+    if (queue.empty()) {
+      fail(port, 0, 0, "result without an input");
+      return;
+    }
+    const Pending head = queue.front();
+    queue.pop_front();
+    if (head.due != cycle_) {
+      fail(unit_name(head.input.unit), head.input.a, head.input.b, "result at the wrong cycle");
+      return;
+    }
+    if (y != head.want) {
+      char text[96];
+      std::snprintf(text, sizeof text, "got %08" PRIX32 ", model %08" PRIX32, y, head.want);
+      fail(unit_name(head.input.unit), head.input.a, head.input.b, text);
+      return;
+    }
+    ++passed_;
+  }
+
+  void fail(const char* name, uint32_t a, uint32_t b, const char* what) {
+    ++failed_;
+    if (failed_ <= kMaxReports) {
+      std::printf("FAIL: %s a=%08" PRIX32 " b=%08" PRIX32 " at cycle %" PRIu64 ": %s\n", name, a, b,
+                  cycle_, what);
+    }
+  }
+
+  std::unique_ptr<Vgn_vec_sfu_tb> top_;
+  std::mt19937_64 rng_{7};
+  std::deque<Pending> sfu_queue_;
+  std::deque<Pending> rsqrt_queue_;
+  unsigned sfu_stages_ = 0;
+  unsigned rsqrt_stages_ = 0;
+  unsigned passed_ = 0;
+  unsigned failed_ = 0;
+  uint64_t cycle_ = 0;
+  size_t dropped_ = 0;
+};
+
+// ============================================================================
+// Coverage
+// ============================================================================
+
+// Result classes and table indices reached, counted from the model
+struct Coverage {
+  unsigned subnormal[3] = {};
+  unsigned infinite[3] = {};
+  unsigned zero[3] = {};
+  unsigned nan[3] = {};
+  unsigned index[3][64] = {};
+
+  void count(const Input& in) {
+    const unsigned u = static_cast<unsigned>(in.unit);
+    const float y = bits_float(expected(in.unit, in.a, in.b));
+    if (std::fpclassify(y) == FP_SUBNORMAL) ++subnormal[u];
+    if (std::isinf(y)) ++infinite[u];
+    if (y == 0.0f) ++zero[u];
+    if (std::isnan(y)) ++nan[u];
+    const float x = in.unit == Unit::kExp ? bits_float(in.a) - bits_float(in.b) : bits_float(in.a);
+    if (!std::isfinite(x) || x == 0.0f) return;
+    if (in.unit == Unit::kExp) {
+      if (std::fabs(x) <= 128.0f) {
+        const int k = static_cast<int>(std::nearbyint(x * bits_float(0x42B8AA3Bu)));
+        ++index[u][k & 63];
+      }
+    } else if (in.unit == Unit::kRecip) {
+      int binade;
+      const float m = 2.0f * std::frexp(std::fabs(x), &binade);
+      ++index[u][static_cast<int>((m - 1.0f) * 64.0f)];
+    } else if (x > 0.0f) {
+      int binade;
+      float m = 2.0f * std::frexp(x, &binade);
+      if (((binade - 1) & 1) != 0) m *= 2.0f;
+      const int j = m < 2.0f ? static_cast<int>((m - 1.0f) * 32.0f)
+                             : 32 + static_cast<int>((m - 2.0f) * 16.0f);
+      ++index[u][j];
+    }
+  }
+
+  // every class and index must be reached, else the test is not complete
+  unsigned missing() const {
+    unsigned gaps = 0;
+    for (unsigned u = 0; u < 3; ++u) {
+      const Unit unit = static_cast<Unit>(u);
+      std::printf("reached %s: %u subnormal, %u infinite, %u zero, %u NaN\n", unit_name(unit),
+                  subnormal[u], infinite[u], zero[u], nan[u]);
+      const bool needs_subnormal = unit != Unit::kRsqrt;
+      if ((needs_subnormal && subnormal[u] == 0) || infinite[u] == 0 || zero[u] == 0 ||
+          nan[u] == 0) {
+        std::printf("FAIL: coverage.%s a result class was never reached\n", unit_name(unit));
+        ++gaps;
+      }
+      for (unsigned j = 0; j < 64; ++j) {
+        if (index[u][j] == 0) {
+          std::printf("FAIL: coverage.%s table index %u never used\n", unit_name(unit), j);
+          ++gaps;
+        }
+      }
+    }
+    return gaps;
+  }
+};
+
+// ============================================================================
+// Test phases
+// ============================================================================
+
+void directed(Harness& harness, Coverage& coverage) {
+  const std::vector<uint32_t> values = special_values();
+  std::vector<Input> inputs;
+  for (uint32_t a : values) {
+    inputs.push_back({Unit::kRecip, a, 0});
+    inputs.push_back({Unit::kRsqrt, a, 0});
+    for (uint32_t b : values) inputs.push_back({Unit::kExp, a, b});
+  }
+
+  // every table segment start and its neighbours in three binades
+  for (uint32_t j = 0; j < 64; ++j) {
+    for (uint32_t exponent : {1u, 127u, 254u}) {
+      for (int delta : {-1, 0, 1}) {
+        const uint32_t recip = (exponent << 23) + (j << 17) + delta;
+        inputs.push_back({Unit::kRecip, recip, 0});
+        inputs.push_back({Unit::kRecip, recip | 0x80000000u, 0});
+      }
+    }
+    for (uint32_t exponent : {1u, 2u, 126u, 127u, 253u, 254u}) {
+      for (int delta : {-1, 0, 1}) {
+        inputs.push_back({Unit::kRsqrt, (exponent << 23) + ((j & 31) << 18) + delta, 0});
+      }
+    }
+  }
+
+  // EXP at every j with k = j, at q from the subnormal range to overflow
+  for (int k = -11820; k <= 11820; k += 13) {
+    const float x = static_cast<float>(k) * 0.010830424696249145f;
+    inputs.push_back({Unit::kExp, float_bits(x), 0});
+  }
+
+  for (const Input& in : inputs) {
+    coverage.count(in);
+    if (in.unit == Unit::kRsqrt) {
+      harness.step(nullptr, &in);
+    } else {
+      harness.step(&in, nullptr);
+    }
+  }
+  harness.drain();
+  std::printf("directed: %zu inputs\n", inputs.size());
+}
+
+// Random inputs with valid gaps at the given rates, and resets in mid-stream
+void random_phase(Harness& harness, Stimulus& stim, Coverage& coverage, unsigned count,
+                  unsigned sfu_rate, unsigned rsqrt_rate, bool resets) {
+  unsigned issued = 0;
+  unsigned since_reset = 0;
+  const unsigned reset_at = kResetEvery / 2 + stim.below(kResetEvery);
+  while (issued < count) {
+    Input sfu_in{};
+    Input rsqrt_in{};
+    const bool sfu_go = stim.chance(sfu_rate);
+    const bool rsqrt_go = stim.chance(rsqrt_rate);
+    if (sfu_go) {
+      sfu_in = stim.chance(50) ? stim.exp_input() : stim.recip_input();
+      coverage.count(sfu_in);
+      ++issued;
+    }
+    if (rsqrt_go) {
+      rsqrt_in = stim.rsqrt_input();
+      coverage.count(rsqrt_in);
+      ++issued;
+    }
+    harness.step(sfu_go ? &sfu_in : nullptr, rsqrt_go ? &rsqrt_in : nullptr);
+    if (resets && ++since_reset == reset_at) {
+      harness.reset(1 + stim.below(3));
+      since_reset = 0;
+    }
+  }
+  harness.drain();
+}
+
+// The dependent chain of the last pass of SILU and GELU: argument, EXP,
+// 1 (+) e, RECIP, e (x) v, x (x) sigmoid and the converter
+bool latency_budget(const Harness& harness) {
+  const unsigned sfu = harness.sfu_stages();
+  const unsigned silu = sfu + kFmaStages + sfu + kFmulStages + kFmulStages + kCvtStages;
+  const unsigned gelu = kFmulStages + kFmaStages + kFmulStages + silu;
+  std::printf("latency: EXP and RECIP %u cycles, RSQRT %u cycles\n", sfu, harness.rsqrt_stages());
+  std::printf("last pass chain: SILU %u cycles, GELU %u cycles, Lt %u\n", silu, gelu, kLastPassLt);
+  bool ok = true;
+  if (silu > kLastPassLt) {
+    std::printf("FAIL: budget.silu chain of %u cycles exceeds Lt of %u\n", silu, kLastPassLt);
+    ok = false;
+  }
+  if (gelu > kLastPassLt) {
+    std::printf("FAIL: budget.gelu chain of %u cycles exceeds Lt of %u\n", gelu, kLastPassLt);
+    ok = false;
+  }
+  return ok;
+}
+
+}  // namespace
+
+// ============================================================================
+// Main
+// ============================================================================
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  uint64_t seed = kSeed;
+  if (const char* arg = context->commandArgsPlusMatch("seed=")) {
+    if (arg[0] != '\0') seed = std::strtoull(arg + 6, nullptr, 0);
+  }
+  Stimulus stim(seed);
+  Coverage coverage;
+
+  unsigned passed = 0;
+  unsigned failed = 0;
+  {
+    Harness harness(context.get());
+    directed(harness, coverage);
+
+    // full rate on both units, then sparse and bursty traffic with resets
+    random_phase(harness, stim, coverage, kRandomInputs / 3, 100, 100, false);
+    random_phase(harness, stim, coverage, kRandomInputs / 3, 60, 30, true);
+    random_phase(harness, stim, coverage, kRandomInputs / 3, 15, 85, true);
+
+    // reset with a full pipeline, then an input in the first cycle after it
+    random_phase(harness, stim, coverage, 200, 100, 100, false);
+    harness.reset(1);
+    random_phase(harness, stim, coverage, 200, 100, 100, false);
+
+    std::printf("%" PRIu64 " cycles, %zu inputs dropped by resets\n", harness.cycles(),
+                harness.dropped());
+    if (!harness.empty()) {
+      std::printf("FAIL: drain results still outstanding\n");
+      ++failed;
+    }
+    failed += coverage.missing();
+    if (!latency_budget(harness)) ++failed;
+    passed += harness.passed();
+    failed += harness.failed();
+  }
+  if (context->gotError()) {
+    std::printf("FAIL: assertion fired in simulation\n");
+    ++failed;
+  }
+
+  std::printf("%u passed, %u failed\n", passed, failed);
+  return failed == 0 ? EXIT_SUCCESS : EXIT_FAILURE;
+}
