@@ -25,7 +25,7 @@ missing and what a user sees.
    * - ATTENTION
      - Needs the vector operators. ATTENTION completes UNSUPPORTED.
    * - Vector operators beyond the GEMM epilogue
-     - Built together with attention. The VECTOR body, its operators, legality and cycle bound are specified (interface specification, sections 6.5, 9.2 and 12.2) and the reference model implements them (``dv/model/gn_vector.cpp``), but no RTL exists, so VECTOR completes UNSUPPORTED.
+     - Built together with attention. The VECTOR body, its operators, legality and cycle bound are specified (interface specification, sections 6.5, 9.2 and 12.2) and the reference model implements them (``dv/model/gn_vector.cpp``). The special-function units for EXP, RECIP and RSQRT are built and tested on their own (``make test-vec-sfu``), but the operators and their connection to the lanes are not, so VECTOR completes UNSUPPORTED.
    * - IS-S, OS-ST and IS-ST partitioning
      - The collectives they need are built, but the link transfers inside a GEMM are not specified. These policies complete UNSUPPORTED.
    * - Input-stationary across several K tiles
@@ -129,6 +129,10 @@ The checks below are missing or limited in this release.
 
    * - Gap
      - Reason
+   * - The special-function units are tested only at their own ports
+     - ``make test-vec-sfu`` checks EXP, RECIP and RSQRT against the reference model, but the units are not connected to the lanes, so SIGMOID, SILU and GELU, which the core composes from them, are not run on RTL.
+   * - The last GELU pass has no latency margin
+     - The dependent chain of the last GELU pass through the lane units and the special-function unit (three lane operations, EXP, ``1 (+) e``, RECIP, two products and the converter) takes exactly the 128 cycles of ``Lt`` (``make test-vec-sfu``). The read of the accumulator buffer ahead of the lane is not counted, so the pass exceeds ``Lt`` unless that read overlaps the issue of the other rows.
    * - The ring protocol model is cut down
      - To finish within five minutes it leaves out the engine reset, interrupts, the watchdog and NOP, and uses two-deep queues and a one-record completion ring. Its header lists every cut.
    * - The link model is cut down
@@ -277,8 +281,6 @@ The failing test cases and missed targets are listed in the table.
      - The first REDUCE of the test, 2,048 rows of 64-byte partials whose bound is set by the 64 outstanding reads per port (``Tr``), takes 4,376 cycles against its bound of 2,806 on ``GnCfgDual`` and 4,432 against 2,862 on ``GnCfgFull``. The two longer cases of the test meet their bounds, and every result is exact. The cause has not been found. The collective writer's change that brought the target block within its bound moved this case from 5,838 cycles to 4,376.
    * - ``subset_reduce_then_gemm`` (test-top-full)
      - A REDUCE over a subset of the 16 PUs followed at once by an OS-S GEMM over every PU. The subset REDUCE takes 1,510 and 1,272 cycles against its bound of 958 in the two rounds of the test, and the GEMM behind it inherits the delay (2,440 against 2,136 and 2,038 against 1,947). The same block over all 16 PUs takes 860 cycles (``perf_reduce``), so the loss lies in a path that non-members forward. Results are exact. The cause has not been found. The test passes on ``GnCfgDual``.
-   * - ``budget.gelu`` (test-vec-sfu)
-     - EXP and RECIP take 54 cycles each in the special-function unit, so the dependent chain of the last GELU pass (three lane operations, EXP, ``1 (+) e``, RECIP, two products and the converter) takes 140 cycles against ``Lt`` of 128 (interface specification, section 12.2). SILU takes 125 cycles and fits. Both counts leave out the accumulator buffer read.
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)

@@ -75,12 +75,13 @@ package gn_vec_pkg;
     SfuRecip
   } gn_sfu_op_e;
 
+  localparam int unsigned FaddStages = 4;
+  localparam int unsigned ScaleStages = 3;
   localparam int unsigned LdexpStages = 2;
-  localparam int unsigned RoundStages = 2;
 
-  // subtract, scale, round, four FMAs, product, FMA, ldexp
-  localparam int unsigned SfuStages = FmaStages + FmulStages + RoundStages + 4 * FmaStages
-      + FmulStages + FmaStages + LdexpStages;
+  // subtract, scale and round, four FMAs, product, FMA, ldexp
+  localparam int unsigned SfuStages = FaddStages + ScaleStages + 4 * FmaStages + FmulStages
+      + FmaStages + LdexpStages;
 
   // decompose and look up, FMA, product, two FMAs, ldexp
   localparam int unsigned RsqrtStages = 2 + 3 * FmaStages + FmulStages + LdexpStages;

@@ -18,7 +18,7 @@ module gn_vec_sfu
 
   localparam int unsigned IndexBits = 6;
   localparam int unsigned IntBits = 16;
-  localparam int unsigned RoundShiftBits = 2 * SigBits + 2;
+  localparam int unsigned TBits = SigBits + 1;
 
   // |x| above 128
   localparam logic [Fp32Bits-2:0] ExpLimit = 31'h4300_0000;
@@ -38,13 +38,6 @@ module gn_vec_sfu
   } side_t;
 
   typedef struct packed {
-    side_t              side;
-    gn_fp32_t           work;
-    logic               k_sign;
-    logic [IntBits-1:0] k_mag;
-  } round_t;
-
-  typedef struct packed {
     gn_fp32_t a;
     gn_fp32_t b;
     gn_fp32_t c;
@@ -60,21 +53,19 @@ module gn_vec_sfu
   gn_fp32_t   sub_result;
 
   // RECIP adds -0, which returns a unchanged with its sign
-  gn_vec_fma u_sub (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .en_i    (1'b1),
-      .valid_i (valid_i),
-      .a_i     (a_i),
-      .b_i     (Fp32One),
-      .c_i     ((op_i == SfuExp) ? {~b_i[31], b_i[30:0]} : Fp32NegZero),
-      .valid_o (sub_unit_valid),
-      .result_o(sub_result)
+  gn_vec_fadd u_sub (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_i),
+      .a_i    (a_i),
+      .b_i    ((op_i == SfuExp) ? {~b_i[31], b_i[30:0]} : Fp32NegZero),
+      .valid_o(sub_unit_valid),
+      .sum_o  (sub_result)
   );
 
   gn_vec_delay #(
       .data_t(gn_sfu_op_e),
-      .Depth (FmaStages)
+      .Depth (FaddStages)
   ) u_sub_side (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -124,73 +115,71 @@ module gn_vec_sfu
   end
 
   // ==========================================================================
-  // EXP: t = x (x) E_SCALE
+  // Scale stage 1: x E_SCALE, exact
   // ==========================================================================
 
-  logic     scale_valid;
-  logic     scale_unit_valid;
-  gn_fp32_t scale_result;
-  side_t    scale_side;
+  // EXP arguments that reach the result are normal or zero, so the product
+  // has its leading bit at 47 or 46. A subnormal x gives |t| far below 0.5
+  // and k = 0 whatever the alignment.
+  logic                   prod_valid_q;
+  side_t                  prod_side_q;
+  logic                   prod_sign_q;
+  logic    [ProdBits-1:0] prod_q;
+  gn_exp_t                prod_exp_q;
 
-  gn_vec_fmul u_scale (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .en_i     (1'b1),
-      .valid_i  (sub_valid && sub_op == SfuExp),
-      .a_i      (sub_result),
-      .b_i      (ExpScale),
-      .valid_o  (scale_unit_valid),
-      .product_o(scale_result)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_valid_q <= 1'b0;
+    end else begin
+      prod_valid_q <= sub_valid;
+    end
+  end
 
-  gn_vec_delay #(
-      .data_t(side_t),
-      .Depth (FmulStages)
-  ) u_scale_side (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(sub_valid),
-      .data_i (classify),
-      .valid_o(scale_valid),
-      .data_o (scale_side)
-  );
+  always_ff @(posedge clk_i) begin
+    if (sub_valid) begin
+      prod_side_q <= classify;
+      prod_sign_q <= sub_result[31];
+      prod_q <= ProdBits'(fp32_significand(
+          sub_result[30:0]
+      )) * ProdBits'(fp32_significand(
+          ExpScale[30:0]
+      ));
+      prod_exp_q <= gn_exp_t'(fp32_exponent(
+          sub_result[30:23]
+      )) + gn_exp_t'(ExpScale[30:23]) - gn_exp_t'(ExpBias - 1);
+    end
+  end
 
   // ==========================================================================
-  // Round stage 1: k = rint(t), RECIP index and u
+  // Scale stage 2: t = x (x) E_SCALE, RECIP u
   // ==========================================================================
 
-  logic                             t_inc;
-  logic     [                  4:0] t_shift;
-  gn_exp_t                          t_shift_full;
-  logic     [   RoundShiftBits-1:0] t_wide;
-  logic     [          SigBits-1:0] t_int;
-  logic                             t_guard;
-  logic                             t_sticky;
+  logic                             t_high;
+  logic     [          SigBits-1:0] t_trunc;
+  logic                             t_round_up;
+  logic     [            SigBits:0] t_rounded;
 
   logic     [ManBits-IndexBits-1:0] m_low;
   logic     [          LzcBits-1:0] m_lead;
   logic     [ManBits-IndexBits-1:0] m_low_norm;
   gn_fp32_t                         recip_u;
 
-  logic                             round_valid_q;
-  round_t                           round_q;
+  logic                             t_valid_q;
+  side_t                            t_side_q;
+  gn_fp32_t                         t_work_q;
+  logic                             t_sign_q;
+  logic     [          SigBits-1:0] t_sig_q;
+  gn_exp_t                          t_exp_q;
 
-  // The integer part of t sits above bit SigBits + 1 of t_wide, then guard and
-  // sticky bits. Only |t| below 2^14 reaches the result, larger values are
-  // overridden as out of range.
-  assign t_shift_full = gn_exp_t'(ExpBias + ManBits) - gn_exp_t'(fp32_exponent(
-      scale_result[30:23]
-  ));
-  assign t_shift = (t_shift_full < 0) ? '0 :
-      (t_shift_full > gn_exp_t'(SigBits + 2)) ? 5'(SigBits + 2) : 5'(t_shift_full);
-  assign t_wide = {fp32_significand(scale_result[30:0]), (SigBits + 2)'(0)} >> t_shift;
-  assign t_int = t_wide[RoundShiftBits-1-:SigBits];
-  assign t_guard = t_wide[SigBits+1];
-  assign t_sticky = t_wide[SigBits:0] != '0;
-  assign t_inc = t_guard && (t_sticky || t_int[0]);
+  assign t_high = prod_q[ProdBits-1];
+  assign t_trunc = t_high ? prod_q[ProdBits-1-:SigBits] : prod_q[ProdBits-2-:SigBits];
+  assign t_round_up = t_high ?
+      prod_q[SigBits-1] && (prod_q[SigBits-2:0] != '0 || t_trunc[0]) :
+      prod_q[SigBits-2] && (prod_q[SigBits-3:0] != '0 || t_trunc[0]);
+  assign t_rounded = {1'b0, t_trunc} + (SigBits + 1)'(t_round_up);
 
   // RECIP: j is the top six fraction bits of m, u the rest, exact
-  assign m_low = scale_side.hold[ManBits-IndexBits-1:0];
+  assign m_low = prod_side_q.hold[ManBits-IndexBits-1:0];
   assign m_lead = lead_zeros({m_low, {(64 - ManBits + IndexBits) {1'b1}}});
   assign m_low_norm = m_low << m_lead;
   assign recip_u = (m_low == '0) ? '0 : {
@@ -202,71 +191,98 @@ module gn_vec_sfu
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      round_valid_q <= 1'b0;
+      t_valid_q <= 1'b0;
     end else begin
-      round_valid_q <= scale_valid;
+      t_valid_q <= prod_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (scale_valid) begin
-      round_q.side   <= scale_side;
-      round_q.work   <= recip_u;
-      round_q.k_sign <= scale_result[31];
-      round_q.k_mag  <= IntBits'(t_int) + IntBits'(t_inc);
-      if (scale_side.op == SfuRecip) begin
-        round_q.side.index <= scale_side.hold[ManBits-1-:IndexBits];
-      end
+    if (prod_valid_q) begin
+      t_side_q <= prod_side_q;
+      if (prod_side_q.op == SfuRecip) t_side_q.index <= prod_side_q.hold[ManBits-1-:IndexBits];
+      t_work_q <= recip_u;
+      t_sign_q <= prod_sign_q;
+      t_sig_q  <= t_rounded[SigBits] ? t_rounded[SigBits:1] : t_rounded[SigBits-1:0];
+      t_exp_q  <= prod_exp_q - gn_exp_t'(!t_high) + gn_exp_t'(t_rounded[SigBits]);
     end
   end
 
   // ==========================================================================
-  // Round stage 2: -k as FP32, j and q, operands of the first FMA
+  // Scale stage 3: k = rint(t), -k and the first FMA operands
   // ==========================================================================
 
-  logic        [LzcBits-1:0] k_lead;
-  logic        [IntBits-1:0] k_norm;
-  gn_fp32_t                  k_neg;
-  logic signed [  IntBits:0] k_int;
+  // t_exp_q is the biased exponent of t, so t has ExpBias + ManBits - t_exp_q
+  // fraction bits. Only |t| below 2^14 reaches the result, larger values are
+  // out of range and overridden.
+  gn_exp_t                 frac_full;
+  logic      [        4:0] frac_bits;
+  logic      [  TBits-1:0] low_mask;
+  logic      [  TBits-1:0] guard_mask;
+  logic                    k_guard;
+  logic                    k_sticky;
+  logic                    k_lsb;
+  logic                    k_inc;
+  logic      [  TBits-1:0] k_rounded;
+  logic      [SigBits-1:0] t_int;
+  gn_fp32_t                k_neg;
 
-  logic                      ops_valid_q;
-  side_t                     ops_side_q;
-  operands_t                 ops_q;
+  logic                    ops_valid_q;
+  side_t                   ops_side_q;
+  operands_t               ops_q;
+  logic                    ops_k_sign_q;
+  logic      [IntBits-1:0] ops_k_mag_q;
 
-  // k = 0 keeps the sign of t, so -k is -0 for t >= +0
-  assign k_lead = lead_zeros({round_q.k_mag, {(64 - IntBits) {1'b1}}});
-  assign k_norm = round_q.k_mag << k_lead;
-  assign k_neg = (round_q.k_mag == '0) ? {~round_q.k_sign, 31'(0)} : {
-    ~round_q.k_sign,
-    ExpBits'(ExpBias + IntBits - 1) - ExpBits'(k_lead),
-    k_norm[IntBits-2:0],
-    (ManBits - IntBits + 1)'(0)
-  };
-  assign k_int = round_q.k_sign ? -$signed({1'b0, round_q.k_mag}) : $signed({1'b0, round_q.k_mag});
+  assign frac_full = gn_exp_t'(ExpBias + ManBits) - t_exp_q;
+  assign frac_bits = (frac_full < 0) ? '0 :
+      (frac_full > gn_exp_t'(TBits)) ? 5'(TBits) : 5'(frac_full);
+  assign low_mask = ~({TBits{1'b1}} << frac_bits);
+  assign guard_mask = low_mask ^ (low_mask >> 1);
+  assign k_guard = ({1'b0, t_sig_q} & guard_mask) != '0;
+  assign k_sticky = ({1'b0, t_sig_q} & (low_mask >> 1)) != '0;
+  assign k_lsb = ({1'b0, t_sig_q} & (guard_mask << 1)) != '0;
+  assign k_inc = k_guard && (k_sticky || k_lsb);
+
+  // k rounded in place gives -k as FP32 without a normalizing shift
+  assign k_rounded = ({1'b0, t_sig_q} & ~low_mask) + (TBits'(k_inc) << frac_bits);
+  assign t_int = t_sig_q >> frac_bits;
+  assign k_neg = (k_rounded == '0) ? {~t_sign_q, 31'(0)} :
+      k_rounded[TBits-1] ? {~t_sign_q, t_exp_q[ExpBits-1:0] + 8'd1, k_rounded[TBits-2:1]} :
+      {~t_sign_q, t_exp_q[ExpBits-1:0], k_rounded[ManBits-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ops_valid_q <= 1'b0;
     end else begin
-      ops_valid_q <= round_valid_q;
+      ops_valid_q <= t_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (round_valid_q) begin
-      ops_side_q <= round_q.side;
-      if (round_q.side.op == SfuExp) begin
-        ops_side_q.index <= k_int[IndexBits-1:0];
-        ops_side_q.scale <= gn_exp_t'(k_int >>> IndexBits);
-        ops_side_q.hold  <= k_neg;
-        ops_q            <= '{a: k_neg, b: ExpLn2Hi, c: round_q.side.hold};
+    if (t_valid_q) begin
+      ops_side_q   <= t_side_q;
+      ops_k_sign_q <= t_sign_q;
+      ops_k_mag_q  <= IntBits'(t_int) + IntBits'(k_inc);
+      if (t_side_q.op == SfuExp) begin
+        ops_side_q.hold <= k_neg;
+        ops_q           <= '{a: k_neg, b: ExpLn2Hi, c: t_side_q.hold};
       end else begin
-        ops_q <= '{
-            a: RecipSlope[round_q.side.index],
-            b: round_q.work,
-            c: RecipBase[round_q.side.index]
-        };
+        ops_q <= '{a: RecipSlope[t_side_q.index], b: t_work_q, c: RecipBase[t_side_q.index]};
       end
+    end
+  end
+
+  // EXP: j = k mod 64 and q = (k - j) / 64 ride beside the first FMA
+  logic signed [IntBits:0] k_int;
+  side_t                   fma1_side_in;
+
+  assign k_int = ops_k_sign_q ? -$signed({1'b0, ops_k_mag_q}) : $signed({1'b0, ops_k_mag_q});
+
+  always_comb begin
+    fma1_side_in = ops_side_q;
+    if (ops_side_q.op == SfuExp) begin
+      fma1_side_in.index = k_int[IndexBits-1:0];
+      fma1_side_in.scale = gn_exp_t'(k_int >>> IndexBits);
     end
   end
 
@@ -298,7 +314,7 @@ module gn_vec_sfu
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(ops_valid_q),
-      .data_i (ops_side_q),
+      .data_i (fma1_side_in),
       .valid_o(fma1_valid),
       .data_o (fma1_side)
   );
@@ -511,8 +527,9 @@ module gn_vec_sfu
   end
 
   logic unused_bits;
-  assign unused_bits = ^{x_norm[SigBits-1], t_int[SigBits-1:IntBits], m_low_norm[ManBits-IndexBits-1],
-                         k_norm[IntBits-1], table_side.index};
+  assign unused_bits = ^{
+    x_norm[SigBits-1], t_int[SigBits-1:IntBits], m_low_norm[ManBits-IndexBits-1], table_side.index
+  };
 
   gn_vec_ldexp u_ldexp (
       .clk_i   (clk_i),
@@ -532,10 +549,6 @@ module gn_vec_sfu
   sub_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sub_unit_valid == sub_valid);
 
-  scale_aligned_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scale_unit_valid == (scale_valid && scale_side.op == SfuExp));
-
   fma_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fma1_unit_valid == fma1_valid && fma2_unit_valid == fma2_valid
@@ -548,11 +561,11 @@ module gn_vec_sfu
       && table_unit_valid == (table_valid && table_side.op == SfuExp));
 
   // EXP k stays within the integer width for every argument in range
-  round_in_range_a :
+  k_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      round_valid_q && round_q.side.op == SfuExp
-      && !(round_q.side.cls.nan || round_q.side.cls.infinite || round_q.side.cls.zero)
-      |-> round_q.k_mag[IntBits-1-:2] == '0);
+      t_valid_q && t_side_q.op == SfuExp
+      && !(t_side_q.cls.nan || t_side_q.cls.infinite || t_side_q.cls.zero)
+      |-> t_int[SigBits-1:IntBits-2] == '0);
 
   // ldexp takes a normal value in [0.5, 4) from both functions
   result_normal_a :

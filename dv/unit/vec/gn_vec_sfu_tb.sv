@@ -1,5 +1,5 @@
 // ============================================================================
-// gn_vec_sfu_tb.sv : special-function units under one testbench top
+// gn_vec_sfu_tb.sv : special-function units and adder under test
 // ============================================================================
 
 module gn_vec_sfu_tb
@@ -17,8 +17,17 @@ module gn_vec_sfu_tb
     input  gn_fp32_t       rsqrt_a_i,
     output logic           rsqrt_valid_o,
     output gn_fp32_t       rsqrt_y_o,
+    input  logic           add_valid_i,
+    input  gn_fp32_t       add_a_i,
+    input  gn_fp32_t       add_b_i,
+    output logic           add_valid_o,
+    output gn_fp32_t       add_sum_o,
     output logic     [7:0] sfu_stages_o,
-    output logic     [7:0] rsqrt_stages_o
+    output logic     [7:0] rsqrt_stages_o,
+    output logic     [7:0] add_stages_o,
+    output logic     [7:0] fmul_stages_o,
+    output logic     [7:0] fma_stages_o,
+    output logic     [7:0] cvt_stages_o
 );
 
   gn_vec_sfu u_sfu (
@@ -41,7 +50,21 @@ module gn_vec_sfu_tb
       .y_o    (rsqrt_y_o)
   );
 
+  gn_vec_fadd u_fadd (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(add_valid_i),
+      .a_i    (add_a_i),
+      .b_i    (add_b_i),
+      .valid_o(add_valid_o),
+      .sum_o  (add_sum_o)
+  );
+
   assign sfu_stages_o   = 8'(SfuStages);
   assign rsqrt_stages_o = 8'(RsqrtStages);
+  assign add_stages_o   = 8'(FaddStages);
+  assign fmul_stages_o  = 8'(FmulStages);
+  assign fma_stages_o   = 8'(FmaStages);
+  assign cvt_stages_o   = 8'(CvtStages);
 
 endmodule

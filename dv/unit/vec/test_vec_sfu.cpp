@@ -31,12 +31,9 @@ constexpr unsigned kResetEvery   = 90000;
 // The last pass of GELU and SILU runs its dependent chain through the lane
 // units and both special functions. Lt of the specification's cycle model
 // (section 12.2) bounds it at 128 cycles.
-constexpr unsigned kFmulStages = 4;
-constexpr unsigned kFmaStages  = 7;
-constexpr unsigned kCvtStages  = 2;
 constexpr unsigned kLastPassLt = 128;
 
-enum class Unit { kExp, kRecip, kRsqrt };
+enum class Unit { kExp, kRecip, kRsqrt, kAdd };
 
 const char* unit_name(Unit unit) {
   switch (unit) {
@@ -44,8 +41,10 @@ const char* unit_name(Unit unit) {
       return "sfu.exp";
     case Unit::kRecip:
       return "sfu.recip";
-    default:
+    case Unit::kRsqrt:
       return "rsqrt";
+    default:
+      return "fadd";
   }
 }
 
@@ -68,8 +67,12 @@ uint32_t expected(Unit unit, uint32_t a, uint32_t b) {
       return float_bits(gn::vec_exp(bits_float(a) - bits_float(b)));
     case Unit::kRecip:
       return float_bits(gn::vec_recip(bits_float(a)));
-    default:
+    case Unit::kRsqrt:
       return float_bits(gn::vec_rsqrt(bits_float(a)));
+    default: {
+      const float sum = bits_float(a) + bits_float(b);
+      return std::isnan(sum) ? 0x7FC00000u : float_bits(sum);
+    }
   }
 }
 
@@ -200,6 +203,39 @@ class Stimulus {
     return in;
   }
 
+  // adder operands: any pair, near cancellation, far apart, subnormal and
+  // at the overflow edge
+  Input add_input() {
+    Input in{Unit::kAdd, bits32(), 0};
+    switch (below(6)) {
+      case 0:
+        in.b = bits32();
+        break;
+      case 1:
+        in.b = (in.a ^ 0x80000000u) + below(64) - 32;
+        break;
+      case 2: {
+        const unsigned exponent = below(255);
+        in.a = fp32(exponent, exponent);
+        in.b = fp32(exponent > 30 ? exponent - 30 : 0, std::min(exponent + 30, 254u));
+        break;
+      }
+      case 3:
+        in.a &= 0x807FFFFFu;
+        in.b = bits32() & (chance(50) ? 0x807FFFFFu : 0x80FFFFFFu);
+        break;
+      case 4:
+        in.a = fp32(250, 254);
+        in.b = fp32(240, 254);
+        break;
+      default:
+        in.a = fp32(0, 254);
+        in.b = fp32(0, 254);
+        break;
+    }
+    return in;
+  }
+
  private:
   std::mt19937_64 rng_;
 };
@@ -227,6 +263,13 @@ struct Pending {
   uint64_t due;
 };
 
+// One pipelined port with its fixed latency and the results it owes
+struct Port {
+  const char* name;
+  unsigned stages = 0;
+  std::deque<Pending> queue;
+};
+
 class Harness {
  public:
   explicit Harness(VerilatedContext* context) : top_(new Vgn_vec_sfu_tb(context)) {
@@ -234,47 +277,49 @@ class Harness {
     top_->rst_ni = 0;
     top_->sfu_valid_i = 0;
     top_->rsqrt_valid_i = 0;
+    top_->add_valid_i = 0;
     top_->eval();
     for (unsigned cycle = 0; cycle < 3; ++cycle) tick();
     top_->rst_ni = 1;
     top_->eval();
-    sfu_stages_ = top_->sfu_stages_o;
-    rsqrt_stages_ = top_->rsqrt_stages_o;
+    sfu_.stages = top_->sfu_stages_o;
+    rsqrt_.stages = top_->rsqrt_stages_o;
+    add_.stages = top_->add_stages_o;
   }
 
   ~Harness() { top_->final(); }
 
-  unsigned sfu_stages() const { return sfu_stages_; }
-  unsigned rsqrt_stages() const { return rsqrt_stages_; }
+  unsigned stages(Unit unit) const {
+    return unit == Unit::kRsqrt ? rsqrt_.stages : unit == Unit::kAdd ? add_.stages : sfu_.stages;
+  }
+  unsigned fmul_stages() const { return top_->fmul_stages_o; }
+  unsigned fma_stages() const { return top_->fma_stages_o; }
+  unsigned cvt_stages() const { return top_->cvt_stages_o; }
   unsigned passed() const { return passed_; }
   unsigned failed() const { return failed_; }
   uint64_t cycles() const { return cycle_; }
   size_t dropped() const { return dropped_; }
 
-  // One cycle with at most one SFU and one RSQRT input
-  void step(const Input* sfu, const Input* rsqrt) {
+  // One cycle with at most one input on each port. An idle port sees random
+  // operands with its valid low.
+  void step(const Input* sfu, const Input* rsqrt, const Input* add = nullptr) {
     top_->sfu_valid_i = sfu != nullptr;
-    if (sfu != nullptr) {
-      top_->sfu_op_i = sfu->unit == Unit::kRecip;
-      top_->sfu_a_i = sfu->a;
-      top_->sfu_b_i = sfu->b;
-      sfu_queue_.push_back({*sfu, expected(sfu->unit, sfu->a, sfu->b), cycle_ + sfu_stages_});
-    } else {
-      top_->sfu_op_i = rng_() & 1;
-      top_->sfu_a_i = static_cast<uint32_t>(rng_());
-      top_->sfu_b_i = static_cast<uint32_t>(rng_());
-    }
+    top_->sfu_op_i = sfu != nullptr ? sfu->unit == Unit::kRecip : rng_() & 1;
+    top_->sfu_a_i = sfu != nullptr ? sfu->a : static_cast<uint32_t>(rng_());
+    top_->sfu_b_i = sfu != nullptr ? sfu->b : static_cast<uint32_t>(rng_());
     top_->rsqrt_valid_i = rsqrt != nullptr;
-    if (rsqrt != nullptr) {
-      top_->rsqrt_a_i = rsqrt->a;
-      rsqrt_queue_.push_back({*rsqrt, expected(Unit::kRsqrt, rsqrt->a, 0), cycle_ + rsqrt_stages_});
-    } else {
-      top_->rsqrt_a_i = static_cast<uint32_t>(rng_());
-    }
+    top_->rsqrt_a_i = rsqrt != nullptr ? rsqrt->a : static_cast<uint32_t>(rng_());
+    top_->add_valid_i = add != nullptr;
+    top_->add_a_i = add != nullptr ? add->a : static_cast<uint32_t>(rng_());
+    top_->add_b_i = add != nullptr ? add->b : static_cast<uint32_t>(rng_());
+    issue(sfu_, sfu);
+    issue(rsqrt_, rsqrt);
+    issue(add_, add);
     tick();
     ++cycle_;
-    check(sfu_queue_, top_->sfu_valid_o, top_->sfu_y_o, "sfu");
-    check(rsqrt_queue_, top_->rsqrt_valid_o, top_->rsqrt_y_o, "rsqrt");
+    check(sfu_, top_->sfu_valid_o, top_->sfu_y_o);
+    check(rsqrt_, top_->rsqrt_valid_o, top_->rsqrt_y_o);
+    check(add_, top_->add_valid_o, top_->add_sum_o);
   }
 
   void idle(unsigned cycles) {
@@ -282,27 +327,30 @@ class Harness {
   }
 
   // Reset in mid-stream. Everything in flight is lost and nothing may come
-  // out afterwards, which the idle cycles check.
+  // out afterwards, which the following cycles check.
   void reset(unsigned cycles) {
     top_->sfu_valid_i = 0;
     top_->rsqrt_valid_i = 0;
+    top_->add_valid_i = 0;
     top_->rst_ni = 0;
     top_->eval();
-    if (top_->sfu_valid_o || top_->rsqrt_valid_o) fail("reset", 0, 0, "output valid in reset");
-    for (unsigned cycle = 0; cycle < cycles; ++cycle) {
-      tick();
-      if (top_->sfu_valid_o || top_->rsqrt_valid_o) fail("reset", 0, 0, "output valid in reset");
+    for (unsigned cycle = 0; cycle <= cycles; ++cycle) {
+      if (top_->sfu_valid_o || top_->rsqrt_valid_o || top_->add_valid_o) {
+        fail("reset", 0, 0, "output valid in reset");
+      }
+      if (cycle < cycles) tick();
     }
-    dropped_ += sfu_queue_.size() + rsqrt_queue_.size();
-    sfu_queue_.clear();
-    rsqrt_queue_.clear();
+    for (Port* port : {&sfu_, &rsqrt_, &add_}) {
+      dropped_ += port->queue.size();
+      port->queue.clear();
+    }
     top_->rst_ni = 1;
     top_->eval();
   }
 
-  void drain() { idle(std::max(sfu_stages_, rsqrt_stages_) + 2); }
+  void drain() { idle(std::max({sfu_.stages, rsqrt_.stages, add_.stages}) + 2); }
 
-  bool empty() const { return sfu_queue_.empty() && rsqrt_queue_.empty(); }
+  bool empty() const { return sfu_.queue.empty() && rsqrt_.queue.empty() && add_.queue.empty(); }
 
  private:
   void tick() {
@@ -312,27 +360,32 @@ class Harness {
     top_->eval();
   }
 
-  void check(std::deque<Pending>& queue, bool valid, uint32_t y, const char* port) {
-    if (!queue.empty() && queue.front().due < cycle_) {
-      std::printf("[%s] cycle watchdog expired: no result %" PRIu64 " cycles after issue\n", port,
-                  cycle_ - queue.front().due + (port[0] == 's' ? sfu_stages_ : rsqrt_stages_));
+  void issue(Port& port, const Input* in) {
+    if (in == nullptr) return;
+    port.queue.push_back({*in, expected(in->unit, in->a, in->b), cycle_ + port.stages});
+  }
+
+  void check(Port& port, bool valid, uint32_t y) {
+    if (!port.queue.empty() && port.queue.front().due < cycle_) {
+      std::printf("[%s] cycle watchdog expired: no result %u cycles after issue\n", port.name,
+                  port.stages);
       ++failed_;
-      queue.pop_front();
+      port.queue.pop_front();
     }
     if (!valid) return;
-    if (queue.empty()) {
-      fail(port, 0, 0, "result without an input");
+    if (port.queue.empty()) {
+      fail(port.name, 0, 0, "result without an input");
       return;
     }
-    const Pending head = queue.front();
-    queue.pop_front();
+    const Pending head = port.queue.front();
+    port.queue.pop_front();
     if (head.due != cycle_) {
       fail(unit_name(head.input.unit), head.input.a, head.input.b, "result at the wrong cycle");
       return;
     }
     if (y != head.want) {
       char text[96];
-      std::snprintf(text, sizeof text, "got %08" PRIX32 ", model %08" PRIX32, y, head.want);
+      std::snprintf(text, sizeof text, "got %08" PRIX32 ", expected %08" PRIX32, y, head.want);
       fail(unit_name(head.input.unit), head.input.a, head.input.b, text);
       return;
     }
@@ -349,10 +402,9 @@ class Harness {
 
   std::unique_ptr<Vgn_vec_sfu_tb> top_;
   std::mt19937_64 rng_{7};
-  std::deque<Pending> sfu_queue_;
-  std::deque<Pending> rsqrt_queue_;
-  unsigned sfu_stages_ = 0;
-  unsigned rsqrt_stages_ = 0;
+  Port sfu_{"sfu"};
+  Port rsqrt_{"rsqrt"};
+  Port add_{"fadd"};
   unsigned passed_ = 0;
   unsigned failed_ = 0;
   uint64_t cycle_ = 0;
@@ -365,10 +417,10 @@ class Harness {
 
 // Result classes and table indices reached, counted from the model
 struct Coverage {
-  unsigned subnormal[3] = {};
-  unsigned infinite[3] = {};
-  unsigned zero[3] = {};
-  unsigned nan[3] = {};
+  unsigned subnormal[4] = {};
+  unsigned infinite[4] = {};
+  unsigned zero[4] = {};
+  unsigned nan[4] = {};
   unsigned index[3][64] = {};
 
   void count(const Input& in) {
@@ -378,6 +430,7 @@ struct Coverage {
     if (std::isinf(y)) ++infinite[u];
     if (y == 0.0f) ++zero[u];
     if (std::isnan(y)) ++nan[u];
+    if (in.unit == Unit::kAdd) return;
     const float x = in.unit == Unit::kExp ? bits_float(in.a) - bits_float(in.b) : bits_float(in.a);
     if (!std::isfinite(x) || x == 0.0f) return;
     if (in.unit == Unit::kExp) {
@@ -402,7 +455,7 @@ struct Coverage {
   // every class and index must be reached, else the test is not complete
   unsigned missing() const {
     unsigned gaps = 0;
-    for (unsigned u = 0; u < 3; ++u) {
+    for (unsigned u = 0; u < 4; ++u) {
       const Unit unit = static_cast<Unit>(u);
       std::printf("reached %s: %u subnormal, %u infinite, %u zero, %u NaN\n", unit_name(unit),
                   subnormal[u], infinite[u], zero[u], nan[u]);
@@ -412,7 +465,7 @@ struct Coverage {
         std::printf("FAIL: coverage.%s a result class was never reached\n", unit_name(unit));
         ++gaps;
       }
-      for (unsigned j = 0; j < 64; ++j) {
+      for (unsigned j = 0; j < 64 && unit != Unit::kAdd; ++j) {
         if (index[u][j] == 0) {
           std::printf("FAIL: coverage.%s table index %u never used\n", unit_name(unit), j);
           ++gaps;
@@ -433,7 +486,10 @@ void directed(Harness& harness, Coverage& coverage) {
   for (uint32_t a : values) {
     inputs.push_back({Unit::kRecip, a, 0});
     inputs.push_back({Unit::kRsqrt, a, 0});
-    for (uint32_t b : values) inputs.push_back({Unit::kExp, a, b});
+    for (uint32_t b : values) {
+      inputs.push_back({Unit::kExp, a, b});
+      inputs.push_back({Unit::kAdd, a, b});
+    }
   }
 
   // every table segment start and its neighbours in three binades
@@ -462,6 +518,8 @@ void directed(Harness& harness, Coverage& coverage) {
     coverage.count(in);
     if (in.unit == Unit::kRsqrt) {
       harness.step(nullptr, &in);
+    } else if (in.unit == Unit::kAdd) {
+      harness.step(nullptr, nullptr, &in);
     } else {
       harness.step(&in, nullptr);
     }
@@ -491,7 +549,11 @@ void random_phase(Harness& harness, Stimulus& stim, Coverage& coverage, unsigned
       coverage.count(rsqrt_in);
       ++issued;
     }
-    harness.step(sfu_go ? &sfu_in : nullptr, rsqrt_go ? &rsqrt_in : nullptr);
+    const bool add_go = stim.chance(sfu_rate);
+    const Input add_in = stim.add_input();
+    if (add_go) coverage.count(add_in);
+    harness.step(sfu_go ? &sfu_in : nullptr, rsqrt_go ? &rsqrt_in : nullptr,
+                 add_go ? &add_in : nullptr);
     if (resets && ++since_reset == reset_at) {
       harness.reset(1 + stim.below(3));
       since_reset = 0;
@@ -501,12 +563,16 @@ void random_phase(Harness& harness, Stimulus& stim, Coverage& coverage, unsigned
 }
 
 // The dependent chain of the last pass of SILU and GELU: argument, EXP,
-// 1 (+) e, RECIP, e (x) v, x (x) sigmoid and the converter
+// 1 (+) e, RECIP, e (x) v, x (x) sigmoid and the converter. The read of the
+// accumulator buffer ahead of the lane is not counted.
 bool latency_budget(const Harness& harness) {
-  const unsigned sfu = harness.sfu_stages();
-  const unsigned silu = sfu + kFmaStages + sfu + kFmulStages + kFmulStages + kCvtStages;
-  const unsigned gelu = kFmulStages + kFmaStages + kFmulStages + silu;
-  std::printf("latency: EXP and RECIP %u cycles, RSQRT %u cycles\n", sfu, harness.rsqrt_stages());
+  const unsigned sfu = harness.stages(Unit::kExp);
+  const unsigned fmul = harness.fmul_stages();
+  const unsigned fma = harness.fma_stages();
+  const unsigned silu = sfu + fma + sfu + fmul + fmul + harness.cvt_stages();
+  const unsigned gelu = fmul + fma + fmul + silu;
+  std::printf("latency: EXP and RECIP %u cycles, RSQRT %u cycles, adder %u cycles\n", sfu,
+              harness.stages(Unit::kRsqrt), harness.stages(Unit::kAdd));
   std::printf("last pass chain: SILU %u cycles, GELU %u cycles, Lt %u\n", silu, gelu, kLastPassLt);
   bool ok = true;
   if (silu > kLastPassLt) {
