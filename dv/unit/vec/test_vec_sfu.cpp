@@ -422,6 +422,7 @@ struct Coverage {
   unsigned zero[4] = {};
   unsigned nan[4] = {};
   unsigned index[3][64] = {};
+  unsigned exp_ties = 0;
 
   void count(const Input& in) {
     const unsigned u = static_cast<unsigned>(in.unit);
@@ -455,6 +456,11 @@ struct Coverage {
   // every class and index must be reached, else the test is not complete
   unsigned missing() const {
     unsigned gaps = 0;
+    std::printf("reached sfu.exp: %u arguments with x (x) E_SCALE on a rint tie\n", exp_ties);
+    if (exp_ties == 0) {
+      std::printf("FAIL: coverage.sfu.exp no rint tie\n");
+      ++gaps;
+    }
     for (unsigned u = 0; u < 4; ++u) {
       const Unit unit = static_cast<Unit>(u);
       std::printf("reached %s: %u subnormal, %u infinite, %u zero, %u NaN\n", unit_name(unit),
@@ -513,6 +519,22 @@ void directed(Harness& harness, Coverage& coverage) {
     const float x = static_cast<float>(k) * 0.010830424696249145f;
     inputs.push_back({Unit::kExp, float_bits(x), 0});
   }
+
+  // x (x) E_SCALE exactly halfway between two integers, where rint ties to
+  // even
+  const float scale = bits_float(0x42B8AA3Bu);
+  unsigned ties = 0;
+  for (int k = -11820; k <= 11820; k += 7) {
+    const float target = static_cast<float>(k) + 0.5f;
+    const uint32_t start = float_bits(static_cast<float>(static_cast<double>(target) / scale));
+    for (uint32_t x = start - 16; x != start + 17; ++x) {
+      if (bits_float(x) * scale == target) {
+        inputs.push_back({Unit::kExp, x, 0});
+        ++ties;
+      }
+    }
+  }
+  coverage.exp_ties = ties;
 
   for (const Input& in : inputs) {
     coverage.count(in);
