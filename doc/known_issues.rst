@@ -132,7 +132,7 @@ The checks below are missing or limited in this release.
    * - The special-function units are tested only at their own ports
      - ``make test-vec-sfu`` checks EXP, RECIP and RSQRT against the reference model, but the units are not connected to the lanes, so SIGMOID, SILU and GELU, which the core composes from them, are not run on RTL.
    * - The last GELU pass has no latency margin
-     - The dependent chain of the last GELU pass through the lane units and the special-function unit (three lane operations, EXP, ``1 (+) e``, RECIP, two products and the converter) takes exactly the 128 cycles of ``Lt`` (``make test-vec-sfu``). The read of the accumulator buffer ahead of the lane is not counted, so the pass exceeds ``Lt`` unless that read overlaps the issue of the other rows.
+     - The dependent chain of the last GELU pass through the lane units and the special-function unit (three lane operations, EXP, ``1 (+) e``, RECIP, two products and the converter) takes exactly the 128 cycles of ``Lt`` (``make test-vec-sfu``). The read of the accumulator buffer ahead of the lane is not counted, so the pass exceeds ``Lt`` if ``Lt`` is meant to cover that read as well.
    * - The ring protocol model is cut down
      - To finish within five minutes it leaves out the engine reset, interrupts, the watchdog and NOP, and uses two-deep queues and a one-record completion ring. Its header lists every cut.
    * - The link model is cut down
@@ -252,7 +252,7 @@ The checks below are missing or limited in this release.
    * - Review findings without a covering test
      - The rows marked "test not yet written" in the design review record belong to features that are not built. In the vector review, finding 8 (synthesis of the special-function unit) has no covering run, and the top-level parts of findings 2, 7 and 12 (the attention target, MOE with a masked expert and the HBM byte counters) wait for the ATTENTION, MOE and VECTOR RTL.
    * - Bit exactness of the vector model is not checked independently
-     - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values before encoding, and the NaN state encodings, but no second bit-exact implementation of section 9.2 exists.
+     - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values before encoding, and the NaN state encodings. The special-function unit RTL, written from the same definitions, agrees with the model's EXP, RECIP and RSQRT to the bit (``make test-vec-sfu``), but no second bit-exact implementation of the operators of section 9.2 exists.
    * - Vector legality is checked on a sample
      - The check offers the model 21 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
    * - Thermal review findings without a covering test
