@@ -954,6 +954,15 @@ port. M74 (any-throttled counter) and M75 (duty clamp) were killed by
 ``test-top``, M75 in ``thermal_registers``. M71 and M73 were not run for lack of time, and M73, a cancel in the same
 cycle as a critical flag, has no test that reaches it.
 
+Rows M300 to M313 were written by hand for the special-function units, the
+adder, the ``ldexp`` stage and the delay line, not drawn. Four of them (M300,
+M302, M307 and M312) are marked ``yes``. All fourteen were killed by
+``test-vec-sfu`` (``scripts/mutants.py run --ids M300 ... M313``). The first
+versions of M302 and M306 survived because they were equivalent to the
+design, a logical shift whose extra bits the cast to ``gn_exp_t`` drops and a
+zero flag that the infinite flag always overrides. They were replaced by the
+present rows, which were killed.
+
 Two rows are waived as equivalent. M21 raises a loop bound in the DMA write
 engine from ``lane < HbmStrbBits`` to ``lane <= HbmStrbBits``. The extra
 iteration addresses strobe bit 64 of a 64-bit vector, which SystemVerilog

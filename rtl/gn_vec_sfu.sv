@@ -121,11 +121,20 @@ module gn_vec_sfu
   // EXP arguments that reach the result are normal or zero, so the product
   // has its leading bit at 47 or 46. A subnormal x gives |t| far below 0.5
   // and k = 0 whatever the alignment.
+  localparam logic [SigBits-1:0] ScaleSig = {1'b1, ExpScale[ManBits-1:0]};
+  localparam gn_exp_t ScaleExp = gn_exp_t'(ExpScale[30:23]);
+
+  logic    [ SigBits-1:0] x_sig;
+  gn_exp_t                x_exp_field;
+
   logic                   prod_valid_q;
   side_t                  prod_side_q;
   logic                   prod_sign_q;
   logic    [ProdBits-1:0] prod_q;
   gn_exp_t                prod_exp_q;
+
+  assign x_sig = fp32_significand(sub_result[30:0]);
+  assign x_exp_field = gn_exp_t'(fp32_exponent(sub_result[30:23]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,14 +148,8 @@ module gn_vec_sfu
     if (sub_valid) begin
       prod_side_q <= classify;
       prod_sign_q <= sub_result[31];
-      prod_q <= ProdBits'(fp32_significand(
-          sub_result[30:0]
-      )) * ProdBits'(fp32_significand(
-          ExpScale[30:0]
-      ));
-      prod_exp_q <= gn_exp_t'(fp32_exponent(
-          sub_result[30:23]
-      )) + gn_exp_t'(ExpScale[30:23]) - gn_exp_t'(ExpBias - 1);
+      prod_q      <= ProdBits'(x_sig) * ProdBits'(ScaleSig);
+      prod_exp_q  <= x_exp_field + ScaleExp - gn_exp_t'(ExpBias - 1);
     end
   end
 
