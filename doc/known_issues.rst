@@ -130,7 +130,7 @@ The checks below are missing or limited in this release.
    * - Gap
      - Reason
    * - The special-function units are tested only at their own ports
-     - ``make test-vec-sfu`` checks EXP, RECIP and RSQRT against the reference model, but the units are not connected to the lanes, so SIGMOID, SILU and GELU, which the core composes from them, are not run on RTL.
+     - ``make test-vec-sfu`` checks EXP, RECIP and RSQRT against the reference model, but the units are not connected to the lanes. SIGMOID, SILU and GELU are composed in the testbench from the units' results with the lane products done on the host, not by the core, whose sequencing of these steps is not built.
    * - The last GELU pass has no latency margin
      - The dependent chain of the last GELU pass through the lane units and the special-function unit (three lane operations, EXP, ``1 (+) e``, RECIP, two products and the converter) takes exactly the 128 cycles of ``Lt`` (``make test-vec-sfu``). The read of the accumulator buffer ahead of the lane is not counted, so the pass exceeds ``Lt`` if ``Lt`` is meant to cover that read as well.
    * - The ring protocol model is cut down

@@ -268,6 +268,8 @@ struct Port {
   const char* name;
   unsigned stages = 0;
   std::deque<Pending> queue;
+  bool capture = false;
+  std::vector<uint32_t> captured;
 };
 
 class Harness {
@@ -352,6 +354,24 @@ class Harness {
 
   bool empty() const { return sfu_.queue.empty() && rsqrt_.queue.empty() && add_.queue.empty(); }
 
+  // Runs a batch through the SFU or the adder at full rate and returns the
+  // design's results in order
+  std::vector<uint32_t> batch(const std::vector<Input>& inputs) {
+    Port& port = inputs.empty() || inputs[0].unit != Unit::kAdd ? sfu_ : add_;
+    port.capture = true;
+    port.captured.clear();
+    for (const Input& in : inputs) {
+      if (in.unit == Unit::kAdd) {
+        step(nullptr, nullptr, &in);
+      } else {
+        step(&in, nullptr);
+      }
+    }
+    drain();
+    port.capture = false;
+    return port.captured;
+  }
+
  private:
   void tick() {
     top_->clk_i = 1;
@@ -379,6 +399,7 @@ class Harness {
     }
     const Pending head = port.queue.front();
     port.queue.pop_front();
+    if (port.capture) port.captured.push_back(y);
     if (head.due != cycle_) {
       fail(unit_name(head.input.unit), head.input.a, head.input.b, "result at the wrong cycle");
       return;
@@ -584,6 +605,64 @@ void random_phase(Harness& harness, Stimulus& stim, Coverage& coverage, unsigned
   harness.drain();
 }
 
+// SIGMOID, SILU and GELU composed as the core will compose them: EXP, the
+// adder and RECIP from the design, the lane products on the host. Each result
+// must match the model's composition to the bit.
+unsigned compositions(Harness& harness, Stimulus& stim) {
+  std::vector<float> x;
+  for (uint32_t bits : special_values()) x.push_back(bits_float(bits));
+  for (unsigned index = 0; index < 3000; ++index) {
+    x.push_back(stim.uniform(-30.0f, 30.0f));
+    x.push_back(stim.uniform(-120.0f, 120.0f));
+    x.push_back(bits_float(stim.fp32(90, 140)));
+  }
+  const float c1 = bits_float(0x3FCC422Au);
+  const float c2 = bits_float(0x3D922279u);
+
+  // z for SIGMOID and SILU is x itself, for GELU x (x) fma(G_C2, x (x) x, G_C1)
+  std::vector<float> z = x;
+  for (float value : x) z.push_back(value * std::fmaf(c2, value * value, c1));
+
+  std::vector<Input> exp_in;
+  for (float value : z) exp_in.push_back({Unit::kExp, float_bits(-std::fabs(value)), 0});
+  const std::vector<uint32_t> e = harness.batch(exp_in);
+  std::vector<Input> add_in;
+  for (uint32_t bits : e) add_in.push_back({Unit::kAdd, 0x3F800000u, bits});
+  const std::vector<uint32_t> sum = harness.batch(add_in);
+  std::vector<Input> recip_in;
+  for (uint32_t bits : sum) recip_in.push_back({Unit::kRecip, bits, 0});
+  const std::vector<uint32_t> v = harness.batch(recip_in);
+  if (v.size() != z.size()) {
+    std::printf("FAIL: compose lost results, %zu of %zu\n", v.size(), z.size());
+    return 1;
+  }
+
+  unsigned failures = 0;
+  auto compare = [&](const char* name, float value, float got, float want) {
+    if (float_bits(got) == float_bits(want)) return;
+    if (++failures <= kMaxReports) {
+      std::printf("FAIL: compose.%s x=%08" PRIX32 ": got %08" PRIX32 ", model %08" PRIX32 "\n",
+                  name, float_bits(value), float_bits(got), float_bits(want));
+    }
+  };
+  const size_t n = x.size();
+  for (size_t i = 0; i < n; ++i) {
+    const auto sigmoid = [&](size_t k) {
+      const float ek = bits_float(e[k]);
+      const float vk = bits_float(v[k]);
+      return z[k] >= 0.0f ? vk : ek * vk;
+    };
+    compare("sigmoid", x[i], sigmoid(i), gn::vec_sigmoid(x[i]));
+    const float silu = x[i] == -INFINITY ? -0.0f : x[i] * sigmoid(i);
+    compare("silu", x[i], silu, gn::vec_silu(x[i]));
+    const float gelu = x[i] == -INFINITY ? -0.0f : x[i] * sigmoid(n + i);
+    compare("gelu", x[i], gelu, gn::vec_gelu(x[i]));
+  }
+  std::printf("compositions: %zu arguments each for SIGMOID, SILU and GELU, %u mismatches\n", n,
+              failures);
+  return failures;
+}
+
 // The dependent chain of the last pass of SILU and GELU: argument, EXP,
 // 1 (+) e, RECIP, e (x) v, x (x) sigmoid and the converter. The read of the
 // accumulator buffer ahead of the lane is not counted.
@@ -640,6 +719,8 @@ int main(int argc, char** argv) {
     random_phase(harness, stim, coverage, 200, 100, 100, false);
     harness.reset(1);
     random_phase(harness, stim, coverage, 200, 100, 100, false);
+
+    failed += compositions(harness, stim);
 
     std::printf("%" PRIu64 " cycles, %zu inputs dropped by resets\n", harness.cycles(),
                 harness.dropped());
