@@ -496,9 +496,10 @@ argument per cycle in total, with its own FP32 stages and tables. No pass
 needs more, because the densest (SILU, with EXP and RECIP in three issue
 cycles) uses two arguments in three cycles. RSQRT is needed only in the
 scalar step of the norms, so it is built once, on lane 0. This sizing is a
-choice of this microarchitecture and is not visible at the interface. It
-has not been synthesized, and the ``S`` values of the interface
-specification (section 12.2) assume it closes at 2.6 ns. The input stage of
+choice of this microarchitecture and is not visible at the interface. The
+``S`` values of the interface specification (section 12.2) assume that the
+unit closes at 2.6 ns, which it does after synthesis but before placement
+(``make synth-sfu``). The input stage of
 the special-function unit subtracts an optional second operand, which takes
 the residual ``r`` of the softmax maximum off ``fma(x_i, SCALE, -m)``
 without an issue cycle of the lane. The tables and constants are generated

@@ -67,7 +67,8 @@ Target            Content
 ``make perf``     The projection target on ``GnCfgFull`` alone (it also runs in ``make test``).
                   ``make perf-reduce`` runs the reduce target in the same way, and
                   ``make perf-reduce-dual`` the same block on ``GnCfgDual``
-``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, array, shared control and PU
+``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, special-function units, array,
+                  shared control and PU
 ``make mutants``  The one-line RTL mutants of section 7
 ================= ====================================================================================
 
