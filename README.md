@@ -92,7 +92,7 @@ have passed. The run prints the time of each stage and the total.
 | `make perf` | Projection target on `GnCfgFull` alone | no |
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
 | `make perf-reduce` | Reduce target on `GnCfgFull` alone (`make perf-reduce-dual` runs the same block on `GnCfgDual`) | no |
-| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the array, the shared control and the full-size PU | no |
+| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the special-function units, the array, the shared control and the full-size PU | no |
 
 `.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur,
 ccache and the compilers from Debian where they are not already on `PATH`,
