@@ -123,67 +123,58 @@ module gn_vec_fadd
   end
 
   // ==========================================================================
-  // Stage 3: normalize
+  // Stage 3: normalize, round and pack
   // ==========================================================================
 
   // The left shift stops at the exponent of the smallest normal, which leaves
   // a subnormal result with its exponent field at zero.
-  logic     [  LzcBits-1:0] sum_lead;
-  logic                     sum_carry;
-  logic                     sum_subnormal;
-  logic     [  LzcBits-1:0] sum_shift;
+  logic                           sum_zero;
+  logic     [        LzcBits-1:0] sum_lead;
+  logic                           sum_carry;
+  logic                           sum_subnormal;
+  logic     [        LzcBits-1:0] sum_shift;
+  logic                           norm_sign;
+  logic                           norm_overflow;
+  logic     [      FrameBits-1:0] norm_frame;
+  logic     [        ExpBits-1:0] norm_exp;
+  logic                           round_up;
+  logic     [ExpBits+ManBits-1:0] rounded;
 
-  special_t                 norm_special_q;
-  logic                     norm_sign_q;
-  logic                     norm_zero_q;
-  logic                     norm_overflow_q;
-  logic     [FrameBits-1:0] norm_frame_q;
-  logic     [  ExpBits-1:0] norm_exp_q;
+  gn_fp32_t                       sum_result_q;
 
+  assign sum_zero = sum_q == '0;
   assign sum_carry = sum_q[FrameBits];
   assign sum_lead = lead_zeros({sum_q[FrameBits-1:0], {(64 - FrameBits) {1'b1}}});
   assign sum_subnormal = gn_exp_t'(sum_lead) >= gn_exp_t'(sum_exp_q);
   assign sum_shift = sum_subnormal ? LzcBits'(sum_exp_q - 8'd1) : sum_lead;
+  assign norm_sign = sum_zero ? sum_sign_q && !sum_subtract_q : sum_sign_q;
+  assign norm_overflow = sum_carry && sum_exp_q >= ExpAllOnes - 8'd1;
 
-  always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      norm_special_q  <= sum_special_q;
-      norm_zero_q     <= sum_q == '0;
-      norm_sign_q     <= (sum_q == '0) ? sum_sign_q && !sum_subtract_q : sum_sign_q;
-      norm_overflow_q <= sum_carry && sum_exp_q >= ExpAllOnes - 8'd1;
-      if (sum_carry) begin
-        norm_frame_q <= {sum_q[FrameBits:2], sum_q[1] || sum_q[0]};
-        norm_exp_q   <= sum_exp_q + 8'd1;
-      end else begin
-        norm_frame_q <= sum_q[FrameBits-1:0] << sum_shift;
-        norm_exp_q   <= sum_subnormal ? '0 : sum_exp_q - ExpBits'(sum_lead);
-      end
+  always_comb begin
+    if (sum_carry) begin
+      norm_frame = {sum_q[FrameBits:2], sum_q[1] || sum_q[0]};
+      norm_exp   = sum_exp_q + 8'd1;
+    end else begin
+      norm_frame = sum_q[FrameBits-1:0] << sum_shift;
+      norm_exp   = sum_subnormal ? '0 : sum_exp_q - ExpBits'(sum_lead);
     end
   end
 
-  // ==========================================================================
-  // Stage 4: round and pack
-  // ==========================================================================
-
-  logic                           round_up;
-  logic     [ExpBits+ManBits-1:0] rounded;
-  gn_fp32_t                       sum_result_q;
-
-  assign round_up = norm_frame_q[2] && (norm_frame_q[1] || norm_frame_q[0] || norm_frame_q[3]);
-  assign rounded = {norm_exp_q, norm_frame_q[FrameBits-2-:ManBits]} + (ExpBits + ManBits)'(round_up);
+  assign round_up = norm_frame[2] && (norm_frame[1] || norm_frame[0] || norm_frame[3]);
+  assign rounded  = {norm_exp, norm_frame[FrameBits-2-:ManBits]} + (ExpBits + ManBits)'(round_up);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      if (norm_special_q.nan) begin
+    if (valid_q[1]) begin
+      if (sum_special_q.nan) begin
         sum_result_q <= Fp32CanonNan;
-      end else if (norm_special_q.infinite) begin
-        sum_result_q <= {norm_special_q.inf_sign, ExpAllOnes, ManBits'(0)};
-      end else if (norm_overflow_q) begin
-        sum_result_q <= {norm_sign_q, ExpAllOnes, ManBits'(0)};
-      end else if (norm_zero_q) begin
-        sum_result_q <= {norm_sign_q, 31'(0)};
+      end else if (sum_special_q.infinite) begin
+        sum_result_q <= {sum_special_q.inf_sign, ExpAllOnes, ManBits'(0)};
+      end else if (norm_overflow) begin
+        sum_result_q <= {norm_sign, ExpAllOnes, ManBits'(0)};
+      end else if (sum_zero) begin
+        sum_result_q <= {norm_sign, 31'(0)};
       end else begin
-        sum_result_q <= {norm_sign_q, rounded};
+        sum_result_q <= {norm_sign, rounded};
       end
     end
   end
@@ -197,7 +188,7 @@ module gn_vec_fadd
 `ifndef SYNTHESIS
   normalized_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[2] && !norm_zero_q && norm_exp_q != '0 |-> norm_frame_q[FrameBits-1]);
+      valid_q[1] && !sum_zero && norm_exp != '0 |-> norm_frame[FrameBits-1]);
 
   canonical_nan_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o && fp32_is_nan(

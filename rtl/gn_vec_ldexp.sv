@@ -19,95 +19,75 @@ module gn_vec_ldexp
   localparam int unsigned ShiftBits = SigBits + DenBits;
 
   // ==========================================================================
-  // Stage valids
+  // Scale, denormalize, round and pack
   // ==========================================================================
 
-  logic [LdexpStages-1:0] valid_q;
+  gn_fp_kind_t                       in_kind;
+  gn_exp_t                           exp_sum;
+  logic                              tiny;
+  logic                              overflow;
+  gn_exp_t                           tiny_shift_full;
+  logic        [                4:0] tiny_shift;
+  logic        [      ShiftBits-1:0] tiny_wide;
+  logic        [        DenBits-1:0] den_sig;
+  logic        [        ExpBits-1:0] den_exp;
+  logic                              round_up;
+  logic        [ExpBits+ManBits-1:0] rounded;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[LdexpStages-2:0], valid_i};
-    end
-  end
-
-  assign valid_o = valid_q[LdexpStages-1];
-
-  // ==========================================================================
-  // Stage 1: scale and denormalize
-  // ==========================================================================
-
-  gn_fp_kind_t                  in_kind;
-  gn_exp_t                      exp_sum;
-  logic                         tiny;
-  gn_exp_t                      tiny_shift_full;
-  logic         [          4:0] tiny_shift;
-  logic         [ShiftBits-1:0] tiny_wide;
-
-  gn_fp_class_t                 den_class_q;
-  logic         [  DenBits-1:0] den_sig_q;
-  logic         [  ExpBits-1:0] den_exp_q;
-  logic                         den_overflow_q;
+  logic                              valid_q;
+  gn_fp32_t                          result_q;
 
   // A zero, infinite or NaN value passes unchanged. A subnormal value is not
   // expected (see the assertion below).
   assign in_kind = fp32_kind(value_i[30:0]);
   assign exp_sum = gn_exp_t'(value_i[30:23]) + scale_i;
   assign tiny = exp_sum < gn_exp_t'(1);
+  assign overflow = exp_sum >= gn_exp_t'(ExpAllOnes);
   assign tiny_shift_full = gn_exp_t'(1) - exp_sum;
   assign tiny_shift = (tiny_shift_full > gn_exp_t'(DenBits)) ? 5'(DenBits) : 5'(tiny_shift_full);
   assign tiny_wide = {fp32_significand(value_i[30:0]), DenBits'(0)} >> tiny_shift;
 
+  always_comb begin
+    if (tiny) begin
+      den_sig = {tiny_wide[ShiftBits-1-:DenBits-1], tiny_wide[ShiftBits-DenBits:0] != '0};
+      den_exp = '0;
+    end else begin
+      den_sig = {fp32_significand(value_i[30:0]), 2'b00};
+      den_exp = exp_sum[ExpBits-1:0];
+    end
+  end
+
+  assign round_up = den_sig[1] && (den_sig[0] || den_sig[2]);
+  assign rounded  = {den_exp, den_sig[DenBits-2-:ManBits]} + (ExpBits + ManBits)'(round_up);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= valid_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      den_class_q <= '{
-          sign: value_i[31],
-          nan: in_kind.nan,
-          infinite : in_kind.infinite,
-          zero: in_kind.zero
-      };
-      den_overflow_q <= exp_sum >= gn_exp_t'(ExpAllOnes);
-      if (tiny) begin
-        den_sig_q <= {tiny_wide[ShiftBits-1-:DenBits-1], tiny_wide[ShiftBits-DenBits:0] != '0};
-        den_exp_q <= '0;
-      end else begin
-        den_sig_q <= {fp32_significand(value_i[30:0]), 2'b00};
-        den_exp_q <= exp_sum[ExpBits-1:0];
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Stage 2: round and pack
-  // ==========================================================================
-
-  logic                           round_up;
-  logic     [ExpBits+ManBits-1:0] rounded;
-  gn_fp32_t                       result_q;
-
-  assign round_up = den_sig_q[1] && (den_sig_q[0] || den_sig_q[2]);
-  assign rounded  = {den_exp_q, den_sig_q[DenBits-2-:ManBits]} + (ExpBits + ManBits)'(round_up);
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      if (den_class_q.nan) begin
+      if (in_kind.nan) begin
         result_q <= Fp32CanonNan;
-      end else if (den_class_q.infinite || (den_overflow_q && !den_class_q.zero)) begin
-        result_q <= {den_class_q.sign, ExpAllOnes, ManBits'(0)};
-      end else if (den_class_q.zero) begin
-        result_q <= {den_class_q.sign, 31'(0)};
+      end else if (in_kind.infinite || (overflow && !in_kind.zero)) begin
+        result_q <= {value_i[31], ExpAllOnes, ManBits'(0)};
+      end else if (in_kind.zero) begin
+        result_q <= {value_i[31], 31'(0)};
       end else begin
-        result_q <= {den_class_q.sign, rounded};
+        result_q <= {value_i[31], rounded};
       end
     end
   end
 
+  assign valid_o  = valid_q;
   assign result_o = result_q;
 
   // the hidden bit is carried by the exponent field
   logic unused_hidden;
-  assign unused_hidden = den_sig_q[DenBits-1];
+  assign unused_hidden = den_sig[DenBits-1];
 
   // ==========================================================================
   // Assertions

@@ -75,9 +75,9 @@ package gn_vec_pkg;
     SfuRecip
   } gn_sfu_op_e;
 
-  localparam int unsigned FaddStages = 4;
+  localparam int unsigned FaddStages = 3;
   localparam int unsigned ScaleStages = 3;
-  localparam int unsigned LdexpStages = 2;
+  localparam int unsigned LdexpStages = 1;
 
   // subtract, scale and round, four FMAs, product, FMA, ldexp
   localparam int unsigned SfuStages = FaddStages + ScaleStages + 4 * FmaStages + FmulStages
