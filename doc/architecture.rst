@@ -515,21 +515,21 @@ The special-function units are built as ``gn_vec_sfu`` (EXP and RECIP) and
 steps of the interface specification (section 9.2.4) with one FP32 unit per
 step, so every rounding happens where the definition puts it. The fused
 multiply-add and multiplier of the lane are reused. The input subtraction has
-its own four-stage adder (``gn_vec_fadd``), and ``x (x) E_SCALE`` with its
+its own three-stage adder (``gn_vec_fadd``), and ``x (x) E_SCALE`` with its
 rounding to an integer takes three stages, because a product with the
 constant needs no general normalization. A RECIP argument passes the
 EXP-only units in a side register, so both functions have one latency. The
-final ``ldexp`` (``gn_vec_ldexp``) rounds a subnormal result once. The tables
+final ``ldexp`` (``gn_vec_ldexp``) takes one stage and rounds a subnormal result once. The tables
 are the generated constant package ``gn_vec_tab_pkg``. The latencies are
 given in the table below.
 
 ================ ===================== =====================================================
 Unit             Stages                Steps
 ================ ===================== =====================================================
-``gn_vec_sfu``   48 (``SfuStages``)    Subtract 4, scale and round 3, four FMAs 28, product
-                                       4, FMA 7, ``ldexp`` 2
-``gn_vec_rsqrt`` 29 (``RsqrtStages``)  Decompose and look up 2, FMA 7, product 4, two FMAs
-                                       14, ``ldexp`` 2
+``gn_vec_sfu``   46 (``SfuStages``)    Subtract 3, scale and round 3, four FMAs 28, product
+                                       4, FMA 7, ``ldexp`` 1
+``gn_vec_rsqrt`` 28 (``RsqrtStages``)  Decompose and look up 2, FMA 7, product 4, two FMAs
+                                       14, ``ldexp`` 1
 ================ ===================== =====================================================
 
 An operator is a fixed list of passes. A pass streams the unit in its

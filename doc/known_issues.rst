@@ -82,7 +82,7 @@ not depend on them until it does.
    * - Vector cycle bound constants
      - The issue cycles ``S`` of section 12.2 follow from the operation counts of the definitions, but the latencies ``Lg``, ``Lt`` and ``Lrow`` are estimates made without RTL or a cycle-level model. A hand count of the single-row latencies gave about 150 cycles for SOFTMAX_BLOCK against ``Lg + Lt`` = 176, so the 480-cycle attention block leaves 32 cycles of the 512-cycle window. The bound charges no wait for the lane read, which rests on the bank placement of Microarchitecture section 7.2 and on no corrected error being found. These are to be confirmed when the vector core is built.
    * - Size of the special-function unit
-     - Each lane gets one EXP or RECIP argument per cycle and RSQRT is built on lane 0 only (Microarchitecture, section 7.5). EXP alone still takes eight dependent FP32 operations, and the input stage adds a subtraction. Before placement ``gn_vec_sfu`` closes at 2.6 ns on the slow corner with 64,755 cells (``make synth-sfu``), which is 2.7 times a lane, so the 16 units add about 1.04 million cells to a PU. Placement, wires and the PU-level area budget have not been checked.
+     - Each lane gets one EXP or RECIP argument per cycle and RSQRT is built on lane 0 only (Microarchitecture, section 7.5). EXP alone still takes eight dependent FP32 operations, and the input stage adds a subtraction. Before placement ``gn_vec_sfu`` closes at 2.6 ns on the slow corner with 65,632 cells (``make synth-sfu``), which is 2.8 times a lane, so the 16 units add about 1.05 million cells to a PU. Placement, wires and the PU-level area budget have not been checked.
    * - Scaled logits beyond the FP32 range
      - SOFTMAX, SOFTMAX_BLOCK and TOPK round ``x_i x SCALE`` to FP32, so a product above the FP32 range becomes infinite and the result departs from the real softmax, which still orders such logits. Such rows are outside the range of the accuracy target, and the check compares one of them, (3e38, 2e38, 0) at SCALE 2, with the (0.5, 0.5, 0) that the definition gives.
    * - Norm rows outside the FP32 range
@@ -131,8 +131,8 @@ The checks below are missing or limited in this release.
      - Reason
    * - The special-function units are tested only at their own ports
      - ``make test-vec-sfu`` checks EXP, RECIP and RSQRT against the reference model, but the units are not connected to the lanes. SIGMOID, SILU and GELU are composed in the testbench from the units' results with the lane products done on the host, not by the core, whose sequencing of these steps is not built.
-   * - The last GELU pass has no latency margin
-     - The dependent chain of the last GELU pass through the lane units and the special-function unit (three lane operations, EXP, ``1 (+) e``, RECIP, two products and the converter) takes exactly the 128 cycles of ``Lt`` (``make test-vec-sfu``). The read of the accumulator buffer ahead of the lane is not counted, so the pass exceeds ``Lt`` if ``Lt`` is meant to cover that read as well.
+   * - The last GELU pass has a small latency margin
+     - The dependent chain of the last GELU pass through the lane units and the special-function unit (three lane operations, EXP, ``1 (+) e``, RECIP, two products and the converter) takes 124 of the 128 cycles of ``Lt`` (``make test-vec-sfu``). The read of the accumulator buffer ahead of the lane is not counted and must fit in the 4 cycles left if ``Lt`` is meant to cover it.
    * - The ring protocol model is cut down
      - To finish within five minutes it leaves out the engine reset, interrupts, the watchdog and NOP, and uses two-deep queues and a one-record completion ring. Its header lists every cut.
    * - The link model is cut down

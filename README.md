@@ -127,8 +127,8 @@ Each figure names the make target that measured it.
 | Longest wait of a round-robin accumulator-buffer client | stated bound 9 cycles, 41 behind a 32-row drain | 9 and 41 cycles | `make test-mem` |
 | `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,276 ps, 2,069 cells | `make synth` |
 | `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,563 cells | `make synth` |
-| `gn_vec_sfu` (EXP and RECIP), same conditions | no negative slack | +375 ps (the `op_i` port into the input adder), 64,755 cells | `make synth-sfu` |
-| `gn_vec_rsqrt`, same conditions | no negative slack | +805 ps (the `a_i` port into the decompose stage), 37,705 cells | `make synth-rsqrt` |
+| `gn_vec_sfu` (EXP and RECIP), same conditions | no negative slack | +282 ps (the `op_i` port into the input adder), +1,013 ps between registers; 65,632 cells | `make synth-sfu` |
+| `gn_vec_rsqrt`, same conditions | no negative slack | +805 ps (the `a_i` port into the decompose stage), 37,741 cells | `make synth-rsqrt` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | -12,620 ps on the stationary shift enable to 1,024 PEs, -157 ps in the array logic, drain enables +1,601 ps; 2,207,350 cells | `make synth` |
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros | `make synth-top` |
 | Full-size `gn_pu`, same conditions | no negative slack | not measured, synthesis did not finish | `make synth` |
