@@ -334,8 +334,8 @@ being read. Every case passes on the changed model.
    * - 8
      - Each of the 16 lanes gets EXP, RECIP and RSQRT at one argument per cycle, which is 15 FP32 operations with their own stages in each lane and 240 per PU beyond the lane's own multiplier and fused multiply-add, with no area or timing estimate at 2.6 ns. RSQRT is used only in the scalar step of the norms on lane 0, and no pass needs more than two special functions in three issue cycles (SILU, EXP and RECIP at ``S`` = 3).
      - Medium
-     - Fixed in the text. Microarchitecture, section 7.5, states as its own choice one EXP or RECIP argument per lane per cycle and RSQRT on lane 0 only. It has not been synthesized, which is listed as a known issue.
-     - make synth of the vector core at 2.6 ns, not possible until the vector core RTL exists
+     - Fixed in the text. Microarchitecture, section 7.5, states as its own choice one EXP or RECIP argument per lane per cycle and RSQRT on lane 0 only. Its size is listed as a known issue.
+     - ``make synth-sfu`` and ``make synth-rsqrt`` time one special-function unit and the RSQRT unit at 2.6 ns before placement. Synthesis of the whole vector core waits for its RTL
    * - 9
      - TOPK always renormalizes over the selected experts, so top-1 gating gives weight 1.0 for every token. Gating that scales an expert by its softmax probability over all experts, with top-1 or without renormalization, cannot be expressed.
      - Low

@@ -250,7 +250,7 @@ The checks below are missing or limited in this release.
    * - Thermal mutants outside CI
      - Rows M70 to M75 need ``test-top`` and are not run in CI. M71 (allowance held at 4 only while throttled) and M73 (a same-cycle cancel fails for temperature) were not run, and no test reaches the case of M73.
    * - Review findings without a covering test
-     - The rows marked "test not yet written" in the design review record belong to features that are not built. In the vector review, finding 8 (synthesis of the special-function unit) has no covering run, and the top-level parts of findings 2, 7 and 12 (the attention target, MOE with a masked expert and the HBM byte counters) wait for the ATTENTION, MOE and VECTOR RTL.
+     - The rows marked "test not yet written" in the design review record belong to features that are not built. In the vector review, finding 8 is covered only by the synthesis of one special-function unit and the RSQRT unit before placement, not of the vector core, and the top-level parts of findings 2, 7 and 12 (the attention target, MOE with a masked expert and the HBM byte counters) wait for the ATTENTION, MOE and VECTOR RTL.
    * - Bit exactness of the vector model is not checked independently
      - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values before encoding, and the NaN state encodings. The special-function unit RTL, written from the same definitions, agrees with the model's EXP, RECIP and RSQRT to the bit (``make test-vec-sfu``), but no second bit-exact implementation of the operators of section 9.2 exists.
    * - Vector legality is checked on a sample
