@@ -496,9 +496,10 @@ argument per cycle in total, with its own FP32 stages and tables. No pass
 needs more, because the densest (SILU, with EXP and RECIP in three issue
 cycles) uses two arguments in three cycles. RSQRT is needed only in the
 scalar step of the norms, so it is built once, on lane 0. This sizing is a
-choice of this microarchitecture and is not visible at the interface. It
-has not been synthesized, and the ``S`` values of the interface
-specification (section 12.2) assume it closes at 2.6 ns. The input stage of
+choice of this microarchitecture and is not visible at the interface. The
+``S`` values of the interface specification (section 12.2) assume that the
+unit closes at 2.6 ns, which it does after synthesis but before placement
+(``make synth-sfu``). The input stage of
 the special-function unit subtracts an optional second operand, which takes
 the residual ``r`` of the softmax maximum off ``fma(x_i, SCALE, -m)``
 without an issue cycle of the lane. The tables and constants are generated
@@ -508,6 +509,28 @@ its rounding error (the compensated sums of LayerNorm and the rotary
 products) is a short sequence of ordinary rounded operations on the same
 units, so no wider adder is needed, and the extra issue cycles are charged in
 the cycle model.
+
+The special-function units are built as ``gn_vec_sfu`` (EXP and RECIP) and
+``gn_vec_rsqrt`` but are not yet connected to the lanes. They follow the
+steps of the interface specification (section 9.2.4) with one FP32 unit per
+step, so every rounding happens where the definition puts it. The fused
+multiply-add and multiplier of the lane are reused. The input subtraction has
+its own three-stage adder (``gn_vec_fadd``), and ``x (x) E_SCALE`` with its
+rounding to an integer takes three stages, because a product with the
+constant needs no general normalization. A RECIP argument passes the
+EXP-only units in a side register, so both functions have one latency. The
+final ``ldexp`` (``gn_vec_ldexp``) takes one stage and rounds a subnormal result once. The tables
+are the generated constant package ``gn_vec_tab_pkg``. The latencies are
+given in the table below.
+
+================ ===================== =====================================================
+Unit             Stages                Steps
+================ ===================== =====================================================
+``gn_vec_sfu``   46 (``SfuStages``)    Subtract 3, scale and round 3, four FMAs 28, product
+                                       4, FMA 7, ``ldexp`` 1
+``gn_vec_rsqrt`` 28 (``RsqrtStages``)  Decompose and look up 2, FMA 7, product 4, two FMAs
+                                       14, ``ldexp`` 1
+================ ===================== =====================================================
 
 An operator is a fixed list of passes. A pass streams the unit in its
 accumulator buffer slot through the lanes, 16 elements per issue cycle, and

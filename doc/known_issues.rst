@@ -25,7 +25,7 @@ missing and what a user sees.
    * - ATTENTION
      - Needs the vector operators and the attention tile schedule. The body, result, legality, ordering rules and cycle bound are specified (interface specification, sections 6.5, 7.3, 9.1 and 12.4), but no RTL exists, so ATTENTION completes UNSUPPORTED.
    * - Vector operators beyond the GEMM epilogue
-     - Built together with attention. The VECTOR body, its operators, legality and cycle bound are specified (interface specification, sections 6.5, 9.2 and 12.2) and the reference model implements them (``dv/model/gn_vector.cpp``), but no RTL exists, so VECTOR completes UNSUPPORTED.
+     - Built together with attention. The VECTOR body, its operators, legality and cycle bound are specified (interface specification, sections 6.5, 9.2 and 12.2) and the reference model implements them (``dv/model/gn_vector.cpp``). The special-function units for EXP, RECIP and RSQRT are built and tested on their own (``make test-vec-sfu``), but the operators and their connection to the lanes are not, so VECTOR completes UNSUPPORTED.
    * - IS-S, OS-ST and IS-ST partitioning
      - The collectives they need are built, but the link transfers inside a GEMM are not specified. These policies complete UNSUPPORTED.
    * - Input-stationary across several K tiles
@@ -80,7 +80,7 @@ not depend on them until it does.
    * - Vector cycle bound constants
      - The issue cycles ``S`` of section 12.2 follow from the operation counts of the definitions, but the latencies ``Lg``, ``Lt`` and ``Lrow`` are estimates made without RTL or a cycle-level model. A hand count of the single-row latencies gave about 150 cycles for SOFTMAX_BLOCK against ``Lg + Lt`` = 176, so the 480-cycle attention block leaves 32 cycles of the 512-cycle window. The bound charges no wait for the lane read, which rests on the bank placement of Microarchitecture section 7.2 and on no corrected error being found. These are to be confirmed when the vector core is built.
    * - Size of the special-function unit
-     - Each lane gets one EXP or RECIP argument per cycle and RSQRT is built on lane 0 only (Microarchitecture, section 7.5). EXP alone still takes eight dependent FP32 operations, and the input stage adds a subtraction. The 16 units have not been synthesized, so their area and whether they close at 2.6 ns are unknown.
+     - Each lane gets one EXP or RECIP argument per cycle and RSQRT is built on lane 0 only (Microarchitecture, section 7.5). EXP alone still takes eight dependent FP32 operations, and the input stage adds a subtraction. Before placement ``gn_vec_sfu`` closes at 2.6 ns on the slow corner with 65,632 cells (``make synth-sfu``), which is 2.8 times a lane, so the 16 units add about 1.05 million cells to a PU. Placement, wires and the PU-level area budget have not been checked.
    * - Scaled logits beyond the FP32 range
      - SOFTMAX, SOFTMAX_BLOCK and TOPK round ``x_i x SCALE`` to FP32, so a product above the FP32 range becomes infinite and the result departs from the real softmax, which still orders such logits. Such rows are outside the range of the accuracy target, and the check compares one of them, (3e38, 2e38, 0) at SCALE 2, with the (0.5, 0.5, 0) that the definition gives.
    * - Norm rows outside the FP32 range
@@ -139,6 +139,10 @@ The checks below are missing or limited in this release.
 
    * - Gap
      - Reason
+   * - The special-function units are tested only at their own ports
+     - ``make test-vec-sfu`` checks EXP, RECIP and RSQRT against the reference model, but the units are not connected to the lanes. SIGMOID, SILU and GELU are composed in the testbench from the units' results with the lane products done on the host, not by the core, whose sequencing of these steps is not built.
+   * - The last GELU pass has a small latency margin
+     - The dependent chain of the last GELU pass through the lane units and the special-function unit (three lane operations, EXP, ``1 (+) e``, RECIP, two products and the converter) takes 124 of the 128 cycles of ``Lt`` (``make test-vec-sfu``). The read of the accumulator buffer ahead of the lane is not counted and must fit in the 4 cycles left if ``Lt`` is meant to cover it.
    * - The ring protocol model is cut down
      - To finish within five minutes it leaves out the engine reset, interrupts, the watchdog and NOP, and uses two-deep queues and a one-record completion ring. Its header lists every cut.
    * - The link model is cut down
@@ -254,9 +258,9 @@ The checks below are missing or limited in this release.
    * - Thermal mutants outside CI
      - Rows M70 to M75 need ``test-top`` and are not run in CI. M71 (allowance held at 4 only while throttled) and M73 (a same-cycle cancel fails for temperature) were not run, and no test reaches the case of M73.
    * - Review findings without a covering test
-     - The rows marked "test not yet written" in the design review record belong to features that are not built. In the vector review, finding 8 (synthesis of the special-function unit) has no covering run, and the top-level parts of findings 2, 7 and 12 (the attention target, MOE with a masked expert and the HBM byte counters) wait for the ATTENTION, MOE and VECTOR RTL.
+     - The rows marked "test not yet written" in the design review record belong to features that are not built. In the vector review, finding 8 is covered only by the synthesis of one special-function unit and the RSQRT unit before placement, not of the vector core, and the top-level parts of findings 2, 7 and 12 (the attention target, MOE with a masked expert and the HBM byte counters) wait for the ATTENTION, MOE and VECTOR RTL.
    * - Bit exactness of the vector model is not checked independently
-     - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values before encoding, and the NaN state encodings, but no second bit-exact implementation of section 9.2 exists.
+     - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values before encoding, and the NaN state encodings. The special-function unit RTL, written from the same definitions, agrees with the model's EXP, RECIP and RSQRT to the bit (``make test-vec-sfu``), but no second bit-exact implementation of the operators of section 9.2 exists.
    * - Vector legality is checked on a sample
      - The check offers the model 21 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
    * - Attention review tests

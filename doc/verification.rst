@@ -67,7 +67,8 @@ Target            Content
 ``make perf``     The projection target on ``GnCfgFull`` alone (it also runs in ``make test``).
                   ``make perf-reduce`` runs the reduce target in the same way, and
                   ``make perf-reduce-dual`` the same block on ``GnCfgDual``
-``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, array, shared control and PU
+``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, special-function units, array,
+                  shared control and PU
 ``make mutants``  The one-line RTL mutants of section 7
 ================= ====================================================================================
 
@@ -266,6 +267,9 @@ Each unit test lives in its own folder and builds into its own folder under
    * - test-vec
      - GEMM epilogue
      - Random and edge-value vectors for every DTYPE and OUT_FMT against an independent model of the epilogue
+   * - test-vec-sfu
+     - Special-function units and the FP32 adder
+     - EXP, RECIP and RSQRT against the reference model's functions and the adder against host FP32 addition, bit for bit, on about 930,000 inputs: every pair of 42 special values (zeros, subnormals, the normal and infinite limits, NaNs, the EXP range limits and the edges of its subnormal and zero results), every table segment start and its neighbours in several binades, EXP arguments whose scaled value ties between two integers, and random operands over the whole range and the working ranges, with valid gaps and resets in mid-stream. Every result must arrive exactly ``SfuStages``, ``RsqrtStages`` or ``FaddStages`` cycles after its input, and nothing may come out without one. The test fails if a result class (subnormal, infinite, zero, NaN, with no subnormal class for RSQRT, which has none) or a table index is never reached, and if the dependent chain of the last GELU or SILU pass exceeds ``Lt``. SIGMOID, SILU and GELU of about 9,000 arguments are composed from the design's EXP, adder and RECIP with the lane products done by the testbench, and must match the model's compositions to the bit. The target also checks the committed table package against its generator
    * - test-pu
      - PU with sequencer, DMA, buffers, array and epilogue
      - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_unsupported``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), and the collective items of section 5.1 at the PU's ports. Every case has a progress watchdog of 3,888 cycles without a handshake
@@ -1040,6 +1044,15 @@ M64 to M69 were killed by ``test-therm``, and M70 (read allowance) and M72
 port. M74 (any-throttled counter) and M75 (duty clamp) were killed by
 ``test-top``, M75 in ``thermal_registers``. M71 and M73 were not run for lack of time, and M73, a cancel in the same
 cycle as a critical flag, has no test that reaches it.
+
+Rows M300 to M313 were written by hand for the special-function units, the
+adder, the ``ldexp`` stage and the delay line, not drawn. Four of them (M300,
+M302, M307 and M312) are marked ``yes``. All fourteen were killed by
+``test-vec-sfu`` (``scripts/mutants.py run --ids M300 ... M313``). The first
+versions of M302 and M306 survived because they were equivalent to the
+design, a logical shift whose extra bits the cast to ``gn_exp_t`` drops and a
+zero flag that the infinite flag always overrides. They were replaced by the
+present rows, which were killed.
 
 Two rows are waived as equivalent. M21 raises a loop bound in the DMA write
 engine from ``lane < HbmStrbBits`` to ``lane <= HbmStrbBits``. The extra

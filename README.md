@@ -94,7 +94,7 @@ tests. The run prints the time of each stage and the total.
 | `make perf` | Projection target on `GnCfgFull` alone | no |
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
 | `make perf-reduce` | Reduce target on `GnCfgFull` alone (`make perf-reduce-dual` runs the same block on `GnCfgDual`) | no |
-| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the array, the shared control, the link router, the collective unit and the full-size PU | no |
+| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the special-function units, the array, the shared control, the link router, the collective unit and the full-size PU | no |
 
 `.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur,
 ccache and the compilers from Debian where they are not already on `PATH`,
@@ -129,6 +129,8 @@ Each figure names the make target that measured it.
 | Longest wait of a round-robin accumulator-buffer client | stated bound 9 cycles, 41 behind a 32-row drain | 9 and 41 cycles | `make test-mem` |
 | `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,276 ps, 2,069 cells | `make synth` |
 | `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,563 cells | `make synth` |
+| `gn_vec_sfu` (EXP and RECIP), same conditions | no negative slack | +282 ps (the `op_i` port into the input adder), +1,013 ps between registers; 65,632 cells | `make synth-sfu` |
+| `gn_vec_rsqrt`, same conditions | no negative slack | +805 ps (the `a_i` port into the decompose stage), 37,741 cells | `make synth-rsqrt` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | -12,620 ps on the stationary shift enable to 1,024 PEs, -157 ps in the array logic, drain enables +1,601 ps; 2,207,350 cells | `make synth` |
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros | `make synth-top` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | -745 ps on `src_valid_i` to `src_ready_o` (combinational through the router), units +317 ps and above; 135,921 cells | `make synth-link` |
