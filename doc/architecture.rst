@@ -56,8 +56,9 @@ Not built                                       Visible effect
 =============================================== ===================================================
 Throttle-aware placement                        Throttled PUs keep their work (section 9.3)
 Vector operators beyond the GEMM epilogue       VECTOR and ATTENTION complete UNSUPPORTED
-Input-stationary across several K tiles         IS with K > C completes UNSUPPORTED
+Input-stationary across several K tiles         IS with K > C completes UNSUPPORTED (specified, section 7.4.1)
 Chunked activation loads                        GEMMs beyond the activation buffer complete UNSUPPORTED
+                                                (specified, section 7.4.1)
 Policies other than single and OS-S             IS-S, OS-ST and IS-ST complete UNSUPPORTED
 MoE gating and expert dispatch                  MOE completes UNSUPPORTED
 =============================================== ===================================================
@@ -473,10 +474,86 @@ accumulator buffer, runs the epilogue through the vector core at 16 lanes per
 cycle and hands the output pieces to the DMA write engine.
 
 The dataflow is a property of the stored weight tensor, chosen from K and Ns
-and never from M, so one stored tensor serves every batch size. IS across
-several K tiles would accumulate partials in the accumulator buffer, which in
-the 16x64 and 32x32 shapes is faster than the buffer allows. It is not built
-in this release, and an IS work item with K above C completes UNSUPPORTED.
+and never from M, so one stored tensor serves every batch size.
+
+7.4.1 K tiles and activation chunks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+IS across several K tiles and chunked activation loads are specified in the
+interface specification (sections 8.8, 8.9 and 12) and are not built in this
+release. The sequencer, the collector, the DMA and the accumulator buffer
+will change as described here, and until they do such a GEMM completes
+UNSUPPORTED.
+
+The sequencer runs a work item as up to three nested loops. The outer loop
+takes the activation chunks, the middle loop the output tiles, and the inner
+loop the K steps of the chunk (OS) or the passes over the chunk's K tiles
+(IS). An item without chunks has one chunk, and an OS item or an IS item with
+K <= C has one pass per tile, so the loops reduce to the tile loop of this
+release. The table lists the state that the loops keep.
+
+=================== ===================================================== ==============================
+State               Meaning                                               Range
+=================== ===================================================== ==============================
+``chunk``           Activation chunk, its half is ``chunk mod 2``         0 to ``Nc - 1``, at most 15
+``tile``            Output tile, also the result slot while chunked       0 to ``Nt - 1``
+``ktile``           K tile of an IS pass                                  0 to ``Kt - 1``, at most 511
+``first_pass``      The pass writes its lanes instead of adding           chunk 0 and K tile 0
+``last_pass``       The epilogue follows the pass or the drain            last chunk and last K tile
+=================== ===================================================== ==============================
+
+An IS pass starts with a swap step, which moves the shadow registers into the
+stationary registers, and the feed then loads the next K tile into the
+shadow registers as soon as the array allows a load, 2D cycles after the
+swap. The load takes D cycles, so the next swap waits only when a pass is
+shorter than 3D cycles. With K > C the feed issues a step at most every
+``S_K = max(1, R / 8)`` cycles, which extends the gap that the 32x32 shape
+already keeps between IS steps.
+
+The collector adds partial sums on their way into the accumulator buffer.
+For an IS result it reads the old words of the next four-column block
+through the same bank ports that write them, while the current block fills,
+and adds four 64-bit lanes per word as the block is written. For an OS drain
+with accumulation it reads each slot row through port 0 and writes the sum
+one cycle later, so the drain takes 2D cycles instead of D. The 32 adders of
+64 bits serve both cases, because one item never drains in both dataflows.
+The buffer use per step and shape is given in the table.
+
+======= ======= ================================ ===================================
+Shape   ``S_K`` IS bank accesses per port        OS accumulating drain
+======= ======= ================================ ===================================
+8x128   1       2 in every 4 cycles              All banks, 2D cycles per tile
+16x64   2       4 in every 8 cycles              All banks, 2D cycles per tile
+32x32   4       8 in every 16 cycles             All banks, 2D cycles per tile
+======= ======= ================================ ===================================
+
+Both leave at least half of every bank to the round-robin ports over each
+window of ``4 S_K`` cycles. The wait bound of the round-robin ports becomes
+9 + 2D cycles (73 at D = 32) next to an accumulating OS drain. Neither bound
+is measured, because no RTL exists yet.
+
+The DMA changes in three points.
+
+1. The address generator gets a second descriptor slot, for reserved reads,
+   and issues its bursts ahead of those of the weight slot. The sequencer
+   hands over chunk ``c + 1`` when the array frees half ``(c + 1) mod 2``,
+   while the weight stream of chunk ``c`` keeps running.
+2. A chunk descriptor lands row ``m`` of chunk ``c`` at byte
+   ``32768 x (c mod 2) + m x Kx`` of the activation buffer, with the landing
+   stride Kx. It reads ``roundup(Kc, 64)`` bytes of each row, where Kc is the
+   chunk's width.
+3. Every weight descriptor carries the number of its chunk. The hold rule
+   lets the bursts of a descriptor go without limit once that chunk and every
+   earlier one have landed, and otherwise only while the FIFO has a free row
+   for the burst after every burst already issued.
+
+The weight stream is programmed in the order in which the array takes it.
+For an OS item, chunk ``c`` and tile ``t`` read rows ``c Kx`` to
+``c Kx + Kc - 1`` of the tile's G panels, one run of ``Kc x D`` bytes per
+panel. For an IS item, tile ``t`` and K tile ``j`` read columns ``tC`` to
+``tC + w - 1`` of panels ``jG`` to ``jG + G - 1``, one run of ``w x D`` bytes
+per panel. Each run is a whole number of 256-byte bursts at D = 32, and the
+runs of one item cover each panel exactly once.
 
 7.5 Vector core
 ---------------

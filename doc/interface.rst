@@ -397,8 +397,9 @@ flag is in effect (section 14.1) at the same delay.
 
 A PU is busy in a cycle in which it holds a work item that has left its queue
 and has not yet sent its finish event. An OS work item issues K steps in each
-of its ``Nt`` tiles (section 12), and an IS work item issues ``Ns`` steps,
-whatever the shape and the masked rows and columns. In a busy cycle in which
+of its ``Nt`` tiles (section 12), and an IS work item issues ``Ns`` steps in
+each of its ``Kt`` K tiles (``Kt`` is 1 when K <= C, section 8.8), whatever
+the shape, the chunks and the masked rows and columns. In a busy cycle in which
 the issue gate (section 14.3) is open and no step is issued, the PU counts at
 most one stall.
 
@@ -414,7 +415,10 @@ it in ``131 + 4p`` when it finishes with status done.
 
 Every other busy cycle without a step counts as neither, for example a cycle
 of the operand loads, of the wait for earlier B responses, of the last tile's
-epilogue and writes, or a closed cycle. Steps, weight stalls and result
+epilogue and writes, or a closed cycle. So do the cycles by which IS steps
+are spaced (sections 8.8 and 12), the cycles in which the next IS pass waits
+for its stationary load, and the cycles in which the next step waits for its
+activation chunk to land (section 8.9). Steps, weight stalls and result
 stalls of a PU therefore never add up to more than its busy cycles.
 
 6 Command ring
@@ -780,6 +784,8 @@ resource.
      - The overlapping Y bytes are unspecified. No other byte is affected.
    * - SOFTMAX_BLOCK state of a row
      - Read before the row's step and written after it, so consecutive steps on one PU chain their states (section 9.2.5).
+   * - Y of a GEMM overlaps its own X rows
+     - Allowed. Every chunk of X (section 8.9) has landed before the first Y byte is written, so the result is as if X were read first.
    * - Nonzero body words of ATTENTION, VECTOR and MOE
      - Not checked in this release. These commands complete UNSUPPORTED whatever their body holds.
    * - A sensor reading in cycle ``t`` and a threshold write whose access phase is in cycle ``a``
@@ -814,9 +820,20 @@ code is read as zero, and so is negative zero.
 
 The accumulator holds the exact sum as a two's complement integer in units of
 its LSB, which is 1 for INT8 and 2^-18 for FP8. Every E4M3 product is a whole
-number of 2^-18. The accumulator is 52 bits wide in the PE, never overflows
-for K up to 16384, and is sign-extended to a 64-bit lane when it leaves the
-array.
+number of 2^-18. The accumulator is 52 bits wide in the PE and is
+sign-extended to a 64-bit lane when it leaves the array. Partial sums of
+several K tiles or activation chunks (sections 8.8 and 8.9) are added as
+64-bit lanes in two's complement.
+
+Every partial sum and every final sum of a legal command is exact. Its
+magnitude is at most ``K x 448 x 448 x 2^18`` units for FP8, which is
+862,017,116,176,384 (below 2^50) at K = 16384, and at most ``K x 2^14``
+units for INT8, which is 2^28. The 52-bit PE register is the narrowest
+place. It would first wrap for FP8 after 42,800 products of magnitude
+``448 x 448`` and one sign, because ``2^51 / (448 x 448 x 2^18)`` is
+42,799.1, and a 64-bit lane only beyond 2^63. The legal K of 16384 (section
+6.5) is therefore the exactness limit, and no shape, dataflow, chunking or
+order of the additions changes a sum.
 
 FP32 is IEEE 754 binary32. Every FP32 operation rounds to nearest with ties to
 even, and subnormal inputs and results are kept (no flush to zero). A NaN
@@ -918,27 +935,173 @@ Condition on the shard, first match                           Dataflow
 Any other shard                                               IS
 ============================================================= ==========
 
-In this release IS runs only when K <= C for the chosen shape, so the
-stationary operand is one tile. An IS GEMM with K > C completes UNSUPPORTED.
+An IS work item with K <= C holds its activations in the array for the
+whole item. With K > C it runs over several K tiles and adds their partial
+sums in the accumulator buffer (section 8.8).
 
 The weights stream in 256-byte bursts, each holding ``256/D`` rows of one
 panel (section 8.4). When D is below 32, a GEMM therefore completes
 UNSUPPORTED unless its panel length in rows (``Kp`` for OS, ``Np`` for IS) is
 a multiple of ``256/D``. For D = 32 this holds for every K and N.
 
-Activations, weight scales and residual are loaded at the start of a work
-item and must fit in the PU buffers. A GEMM completes UNSUPPORTED unless both
-limits hold:
+Weight scales and residual are loaded at the start of a work item into the
+accumulator buffer. A GEMM completes UNSUPPORTED unless
 
-* ``M x roundup(K, 64) <= 65536`` bytes
-* ``4 x Ns + (RESIDUAL_EN ? M x roundup(Ns x rsize, 64) : 0) <= 32768`` bytes
+``4 x Ns + (RESIDUAL_EN ? M x roundup(Ns x rsize, 64) : 0) <= 32768`` bytes.
+
+Activations with ``M x roundup(K, 64) <= 65536`` bytes are loaded whole at
+the start of the work item. Larger activations are loaded in chunks (section
+8.9), which has a limit of its own.
+
+Sections 8.8 and 8.9 are final, and the reference model follows them, but the
+RTL of this release builds neither. Until it does, an IS GEMM with K > C and
+a GEMM with ``M x roundup(K, 64) > 65536`` complete UNSUPPORTED with error
+code 0 after their legality check.
 
 8.7 Fetch once
 --------------
 
 Every weight byte of a work item, padding included, is read exactly once. So
 is every byte of the X rows, the scales and the residual rows, each rounded to
-whole 64-byte beats.
+whole 64-byte beats. This holds across K tiles and chunks. A work item reads
+each chunk of X once, its partial sums stay on chip between chunks, and every
+weight burst belongs to exactly one chunk, one output tile and one K tile.
+
+8.8 Input-stationary across K tiles
+-----------------------------------
+
+An IS work item with K > C splits K into ``Kt = ceil(K / C)`` K tiles. K
+tile ``j`` holds columns ``jC`` to ``min(K, (j+1)C) - 1`` of X, which are
+panels ``jG`` to ``jG + G - 1`` of the IS layout with ``G = C / D``. The last
+K tile holds only the panels that exist. The output tiles are those of the
+case K <= C. Tile ``t`` holds columns ``tC`` to ``min(Np, (t+1)C) - 1``, so
+its width is ``w = min(C, Np - tC)``.
+
+A pass is the steps of one output tile with one K tile stationary in the
+array. Each step takes the weights of one column ``n`` from the panels of the
+K tile and produces the R partial sums of that column, one per logical row.
+Without chunks the item runs its output tiles in order and, within each, its
+K tiles in order. Section 8.9 gives the order with chunks. The activations of
+the next pass are read from the activation buffer into the shadow registers
+while the current pass runs.
+
+The partial sums of output tile ``t`` stay in one of the four 8 KB result
+slots of the accumulator buffer for all its passes. The first pass writes
+each partial as a sign-extended 64-bit lane. Every later pass reads the lane,
+adds its own partial with a 64-bit adder and writes the sum back. After the
+last pass the epilogue of section 8.3 reads the lanes and frees the slot, so
+the epilogue of tile ``t`` overlaps the passes of tile ``t + 1``. Lanes of
+masked rows (``m >= M``) are neither read nor written.
+
+Each step moves 16 bytes per logical row through the accumulator buffer, the
+read of the old lane and the write of the new one. The first pass only
+writes, and the epilogue reads each lane once more, so the average is also
+16 bytes per row and step. The table compares this traffic with the 256 bytes
+per cycle of the buffer.
+
+======= ==== ===== =================== ========= =================== ===================
+Shape   R    C     Partials per step   ``S_K``   Partials per cycle  Weights per cycle
+======= ==== ===== =================== ========= =================== ===================
+8x128   8    128   128 B               1         128 B               128 B
+16x64   16   64    256 B               2         128 B               32 B
+32x32   32   32    512 B               4         128 B               8 B
+======= ==== ===== =================== ========= =================== ===================
+
+The 8x128 shape sustains one step per cycle, the rate of the weight stream.
+At one step per cycle the 16x64 shape would take the whole buffer and the
+32x32 shape twice its rate, with no room left for the epilogue, weight scale
+and residual reads of the previous tile. The sequencer therefore issues the
+steps of an IS item with K > C at most one every ``S_K = max(1, R / 8)``
+cycles. The partials then take at most 128 bytes per cycle in every shape,
+and the other half of the buffer rate is left to the epilogue. The spacing
+depends on the shape alone, not on M.
+
+The cycle model charges every pass at least 4D cycles (128 for D = 32),
+whatever its width (section 12). In that time the previous swap clears the
+shadow registers (2D cycles), the next K tile is loaded into them (D
+cycles), and the epilogue of the previous tile reads its 8 KB of lanes, C
+weight scales and M x C residual elements within the half of the buffer rate
+that the partials leave. A full pass takes 4D cycles in every shape at
+D = 32. The result slots are not reused before the fourth tile after their
+own, so an epilogue that runs longer than one pass delays only the last
+tile, which the ``Ttail`` term of section 12 covers.
+
+The dataflow rule of section 8.6 does not depend on M, so a shard stored for
+IS with K > C runs at one half (16x64) or one quarter (32x32) of the 8x128
+step rate. Software that runs such a shard mostly at M above D/4 can store
+its weights in the OS layout and set DATAFLOW to 1.
+
+8.9 Chunked activation loads
+----------------------------
+
+When ``M x roundup(K, 64) > 65536``, the work item loads X in
+``Nc = ceil(K / Kx)`` chunks of ``Kx = 128 x floor(256 / M)`` columns, the
+last holding the rest. Chunk ``c`` holds columns ``c Kx`` to
+``min(K, (c+1) Kx) - 1`` of every row ``m < M``, read as whole 64-byte beats
+from ``X_ADDR + m x X_STRIDE + c x Kx``. The activation buffer serves as two
+halves of 32 KB, and chunk ``c`` lands in half ``c mod 2``, so the load of
+chunk ``c + 1`` overlaps the steps on chunk ``c``. Kx is a multiple of 128,
+so a chunk boundary is also a boundary of K tiles in every shape, and M of 4
+or less never needs chunks. The table gives Kx and Nc at K = 16384 for some
+values of M.
+
+====== ======= ====================
+M      Kx      Nc at K = 16384
+====== ======= ====================
+5      6528    3
+8      4096    4
+16     2048    8
+32     1024    16
+====== ======= ====================
+
+Chunks form the outer loop. Within chunk ``c`` the item runs its output tiles
+in order, and each tile runs the K steps of the chunk (OS) or the passes of
+the chunk's K tiles (IS). The partial sums of every output tile therefore
+stay in the accumulator buffer from the first chunk to the last, one result
+slot per tile, and the epilogue of a tile runs after its work on the last
+chunk. An OS tile sums the K steps of its chunk in the PEs, and its drain
+adds the result to the lanes of its slot. The drain writes the lanes in chunk
+0 and reads, adds and writes them in later chunks. An IS pass adds its
+partials as in section 8.8.
+
+Every output tile of the shard keeps its slot until the last chunk, so a
+chunked GEMM completes UNSUPPORTED unless ``ceil(Ns / C) <= 4``. At D = 32
+that allows Ns up to 512 in 8x128, 256 in 16x64 and 128 in 32x32. With more
+tiles X would have to be read again for every group of four tiles, which
+breaks fetch once (section 8.7), or the partials would have to leave the
+chip. OS-S over more PUs divides Ns and brings such a GEMM within the limit.
+
+The reads of the chunks follow the three rules below, which apply the hold
+rule of the DMA (Microarchitecture, section 7.1) to each chunk.
+
+1. Chunk 0, the weight scales and the residual are the first reads of the
+   work item. Chunk 1 can follow them at once, because its half is free.
+2. Chunk ``c + 1``, for ``c >= 1``, is issued only after the array has taken
+   its last operand from chunk ``c - 1``, which frees its half. For OS that is
+   the last step on chunk ``c - 1``, for IS its last stationary load.
+3. The weight stream is cut into segments, segment ``c`` holding the weights
+   of the steps on chunk ``c``. Once every read of chunks 0 to ``c`` has
+   landed, the bursts of segment ``c`` are issued without limit. Before that,
+   a burst of segment ``c`` is issued only while it and every earlier weight
+   burst that the array has not yet taken fit in the 64 rows of the weight
+   FIFO.
+
+The array waits for a chunk only after it has taken every weight of the
+earlier segments. By rule 3 every weight burst then outstanding has a FIFO
+row of its own, so no weight beat holds RREADY low and every read of the
+chunk lands. Rule 2 keeps a chunk from overwriting activations that a step or
+a stationary load still needs.
+
+An error, an abort or an engine reset stops a chunked or K-tiled item at the
+next burst boundary like any other item (section 10). Chunk reads in flight
+drain as reserved reads, weight reads are discarded, and the partial sums in
+the accumulator buffer are dropped with the item. The next work item finds
+both halves of the activation buffer and every result slot free. The
+schedule writes no Y byte before the epilogue of the first output tile, which
+runs in the last chunk and after the tile's last K tile, but the Y block of a
+FAILED or ABORTED command stays unspecified as section 10 states. An
+uncorrectable ECC error in a lane that an accumulation reads fails the item
+with code 0x05 and address 0, as in any buffer read.
 
 9 Vector, attention, MoE and collective commands
 ================================================
@@ -1750,6 +1913,36 @@ Term        Value
             ``S = max(1, R / 16)``, ``Nt = ceil(Ns / C)`` tiles and ``Ttile = max(C x S, Tepi, Tbuf)``
 ``Ttail``   ``ceil(R x min(C, Ns) / 16) + ceil(M x roundup(min(C, Ns) x osize, 64) / 64)``
 =========== ==================================================================================================
+
+An IS item with K > C and an item with chunked activations (sections 8.8
+and 8.9) use the terms below instead, with ``Nc`` the number of chunks (1
+without chunks), ``Kt`` and ``S_K`` of section 8.8 and ``Kx`` of section 8.9.
+
+=========== ==================================================================================================
+Term        Value
+=========== ==================================================================================================
+``Tpass``   ``Tpass(w) = max(w x S_K, 4D)``, one pass of an output tile of width ``w``
+``Tsteps``  IS with K > C: ``Kt x ((Nt - 1) x Tpass(C) + Tpass(Np - (Nt - 1) x C)) + (Nc - 1) x (Lr + 32)``
+            with ``Np = roundup(Ns, 8)`` and ``Nt = ceil(Ns / C)``
+``Tsteps``  OS with chunks: ``max(Nt x ((Nc - 1) x Kx + Tlast), ceil(Pn x Kp x D / 128)) + (Nc - 1) x (Lr + 32)``
+            with ``Pn``, ``Nt`` and ``G`` as for OS above,
+            ``Tlast = max(Kp - (Nc - 1) x Kx, R + 3D + 1, Tepi, Tacc)`` and
+            ``Tacc = ceil((24 x M x C + 4 x C + rsize x M x C) / 256)``
+=========== ==================================================================================================
+
+The drain term ``(2D + 32)`` becomes ``(3D + 32)`` for an OS item with
+chunks, because its last drain adds to the lanes of its slot, which takes a
+read and a write of each row. The other terms are unchanged, and ``Tres``
+already counts the port time of every chunk. The term ``(Nc - 1) x (Lr + 32)``
+covers each chunk load that can start only when the array frees its half
+(section 8.9), which can leave the array waiting for up to one read latency
+at a chunk boundary. In an IS pass the epilogue and buffer traffic of the
+previous tile fit within the 4D cycles of the pass (section 8.8). ``Tlast`` is
+the time of a tile on the last chunk, which has its drain with accumulation
+(a tile of at least ``R + 3D + 1`` steps never waits for it), its epilogue
+and 24 bytes of buffer traffic per element (the lane read, the sum written
+and read back by the epilogue). Earlier chunks are ``Kx`` steps long, at
+least 1,024, which covers their drains and their 16 bytes per element.
 
 NOP, BARRIER and SEMAPHORE on an idle block are bounded by 200 cycles, and so
 is a command that completes UNSUPPORTED or FAILED as illegal. For a sequence

@@ -29,9 +29,9 @@ missing and what a user sees.
    * - IS-S, OS-ST and IS-ST partitioning
      - The collectives they need are built, but the link transfers inside a GEMM are not specified. These policies complete UNSUPPORTED.
    * - Input-stationary across several K tiles
-     - Needs partial accumulation in the accumulator buffer. IS with K > C completes UNSUPPORTED.
+     - Specified (interface specification, sections 8.8 and 12) and followed by the reference model, but the sequencer, collector and accumulator-buffer changes are not built. IS with K > C completes UNSUPPORTED.
    * - Chunked activation loads
-     - Needs the per-chunk hold rule in the sequencer and DMA. GEMMs beyond the activation buffer limit complete UNSUPPORTED.
+     - Specified (interface specification, sections 8.9 and 12) and followed by the reference model, but the per-chunk hold rule and the second descriptor slot of the DMA and the chunk loop of the sequencer are not built. GEMMs beyond the activation buffer limit complete UNSUPPORTED.
    * - MoE gating and expert dispatch
      - Last stage of the build order with partitioning. MOE completes UNSUPPORTED.
    * - Throttle-aware placement
