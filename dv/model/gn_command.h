@@ -25,6 +25,8 @@ struct Config {
   unsigned max_inflight;
   unsigned errlog_depth;
   unsigned ring_bytes;
+  // IS across K tiles and chunked activation loads, specified but not built
+  bool     long_gemm = false;
 };
 
 Config config_full();

@@ -62,6 +62,30 @@ uint8_t resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n
 }
 
 // ============================================================================
+// K tiles and activation chunks
+// ============================================================================
+
+bool chunked(uint32_t m, uint32_t k) {
+  return uint64_t{m} * round_up(k, 64) > kActivationBytes;
+}
+
+uint32_t chunk_columns(uint32_t m) {
+  return 128 * (256 / m);
+}
+
+uint32_t chunk_count(uint32_t m, uint32_t k) {
+  return chunked(m, k) ? static_cast<uint32_t>(ceil_div(k, chunk_columns(m))) : 1;
+}
+
+uint32_t k_tiles(unsigned cols, uint32_t k) {
+  return static_cast<uint32_t>(ceil_div(k, cols));
+}
+
+unsigned is_step_spacing(unsigned rows) {
+  return std::max(1u, rows / 8);
+}
+
+// ============================================================================
 // Placement
 // ============================================================================
 
@@ -162,18 +186,25 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
     }
   }
 
-  // limits of this release
-  const WorkItem& first        = plan.items.front();
-  const uint64_t  rsize        = gemm.residual_bf16 ? 2 : 4;
-  const uint64_t  activations  = uint64_t{gemm.m} * round_up(gemm.k, 64);
-  const uint64_t  scale_bytes  = 4ull * n_shard;
-  const uint64_t  residual     = gemm.residual_en ? uint64_t{gemm.m} * round_up(n_shard * rsize, 64) : 0;
-  if (first.dataflow == kDfIs && gemm.k > plan.cols) {
-    plan.unsupported = true;
-    plan.reason      = "IS with K above one tile";
-  } else if (activations > 65536 || scale_bytes + residual > 32768) {
+  // limits
+  const WorkItem& first       = plan.items.front();
+  const uint64_t  rsize       = gemm.residual_bf16 ? 2 : 4;
+  const uint64_t  scale_bytes = 4ull * n_shard;
+  const uint64_t  residual    = gemm.residual_en ? uint64_t{gemm.m} * round_up(n_shard * rsize, 64) : 0;
+  const bool      long_is     = first.dataflow == kDfIs && gemm.k > plan.cols;
+  const bool      chunks      = chunked(gemm.m, gemm.k);
+  if (scale_bytes + residual > 32768) {
     plan.unsupported = true;
     plan.reason      = "operands do not fit";
+  } else if (!cfg.long_gemm && long_is) {
+    plan.unsupported = true;
+    plan.reason      = "IS with K above one tile";
+  } else if (!cfg.long_gemm && chunks) {
+    plan.unsupported = true;
+    plan.reason      = "operands do not fit";
+  } else if (chunks && ceil_div(n_shard, plan.cols) > kResultSlots) {
+    plan.unsupported = true;
+    plan.reason      = "chunked partials beyond the result slots";
   }
   return plan;
 }
@@ -360,7 +391,7 @@ uint64_t gemm_cycle_bound(const GemmArgs& gemm, unsigned dim, const GemmPlan& pl
 
 uint64_t gemm_item_steps(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, const WorkItem& item) {
   if (item.dataflow == kDfIs) {
-    return item.n_shard;
+    return uint64_t{item.n_shard} * k_tiles(plan.cols, gemm.k);
   }
   const uint64_t group = plan.cols / dim;
   const uint64_t tiles = ceil_div(ceil_div(item.n_shard, dim), group);
@@ -388,10 +419,36 @@ GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPl
   const uint64_t t_res = ceil_div(reserved_bytes, 128);
 
   // one tile: compute, drain, epilogue at 16 lanes and accumulator buffer traffic
-  const uint64_t t_epi  = m * ceil_div(cols, 16);
-  const uint64_t t_buf  = ceil_div(16 * m * cols + 4 * cols + (gemm.residual_en ? rsize * m * cols : 0), 256);
-  uint64_t       t_steps;
-  if (item.dataflow == kDfOs) {
+  const uint64_t residual_bytes = gemm.residual_en ? rsize * m * cols : 0;
+  const uint64_t t_epi          = m * ceil_div(cols, 16);
+  const uint64_t t_buf          = ceil_div(16 * m * cols + 4 * cols + residual_bytes, 256);
+
+  // chunk loads that wait for their half of the activation buffer
+  const uint64_t chunk_total = chunk_count(gemm.m, gemm.k);
+  const uint64_t chunk_wait  = (chunk_total - 1) * (latency.read + 32);
+
+  uint64_t drain = 2ull * dim + 32;
+  uint64_t t_steps;
+  if (item.dataflow == kDfOs && chunk_total > 1) {
+    // tiles of the last chunk drain with accumulation and run their epilogues
+    const uint64_t group  = cols / dim;
+    const uint64_t panels = ceil_div(ns, dim);
+    const uint64_t tiles  = ceil_div(panels, group);
+    const uint64_t width  = chunk_columns(gemm.m);
+    const uint64_t t_acc  = ceil_div(24 * m * cols + 4 * cols + residual_bytes, 256);
+    const uint64_t t_last = std::max<uint64_t>({k_padded - (chunk_total - 1) * width, rows + 3ull * dim + 1, t_epi, t_acc});
+    t_steps = std::max(tiles * ((chunk_total - 1) * width + t_last), ceil_div(panels * k_padded * dim, 128)) +
+              chunk_wait;
+    drain = 3ull * dim + 32;
+  } else if (item.dataflow == kDfIs && k > cols) {
+    const uint64_t spacing  = is_step_spacing(static_cast<unsigned>(rows));
+    const uint64_t tiles    = ceil_div(ns, cols);
+    const uint64_t n_padded = round_up(ns, 8);
+    auto           pass     = [&](uint64_t width) { return std::max<uint64_t>(width * spacing, 4ull * dim); };
+    t_steps = k_tiles(static_cast<unsigned>(cols), gemm.k) *
+                  ((tiles - 1) * pass(cols) + pass(n_padded - (tiles - 1) * cols)) +
+              chunk_wait;
+  } else if (item.dataflow == kDfOs) {
     const uint64_t group  = cols / dim;
     const uint64_t panels = ceil_div(ns, dim);
     const uint64_t tiles  = ceil_div(panels, group);
@@ -410,7 +467,7 @@ GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPl
   GemmBoundTerms terms;
   terms.t_res   = t_res;
   terms.t_steps = t_steps;
-  terms.fixed   = 64 + 2ull * latency.read + (2ull * dim + 32) + t_tail + latency.response + 64;
+  terms.fixed   = 64 + 2ull * latency.read + drain + t_tail + latency.response + 64;
   return terms;
 }
 

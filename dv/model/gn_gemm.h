@@ -31,6 +31,19 @@ unsigned shape_rows(unsigned dim, unsigned m);
 uint8_t  resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n_shard);
 
 // ============================================================================
+// K tiles and activation chunks
+// ============================================================================
+
+constexpr uint64_t kActivationBytes = 65536;
+constexpr uint64_t kResultSlots     = 4;
+
+bool     chunked(uint32_t m, uint32_t k);
+uint32_t chunk_columns(uint32_t m);
+uint32_t chunk_count(uint32_t m, uint32_t k);
+uint32_t k_tiles(unsigned cols, uint32_t k);
+unsigned is_step_spacing(unsigned rows);
+
+// ============================================================================
 // Placement
 // ============================================================================
 

@@ -2,6 +2,7 @@
 // gn_model_check.cpp : hand-worked cases for the reference model
 // ============================================================================
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <string>
@@ -247,6 +248,283 @@ void check_gemm_results() {
 }
 
 // ============================================================================
+// K tiles, activation chunks and the exactness limit
+// ============================================================================
+
+Config long_config() {
+  Config cfg    = config_dual();
+  cfg.long_gemm = true;
+  return cfg;
+}
+
+GemmArgs long_args(uint32_t m, uint32_t k, uint32_t n) {
+  GemmArgs args = small_args();
+  args.m        = m;
+  args.k        = k;
+  args.n        = n;
+  args.x_addr   = 0x100000;
+  args.w_addr   = 0x1000000;
+  args.ws_addr  = 0x3000000;
+  args.y_addr   = 0x4000000;
+  args.x_stride = static_cast<uint32_t>(round_up(k, 64));
+  args.y_stride = static_cast<uint32_t>(round_up(4ull * n, 64));
+  args.x_scale  = float_bits(1.0f);
+  return args;
+}
+
+void check_long_rules() {
+  check(chunk_columns(5) == 6528 && chunk_columns(8) == 4096 && chunk_columns(16) == 2048 &&
+            chunk_columns(32) == 1024,
+        "chunk widths");
+  check(chunk_count(5, 16384) == 3 && chunk_count(8, 16384) == 4 && chunk_count(16, 16384) == 8 &&
+            chunk_count(32, 16384) == 16,
+        "chunk counts at K = 16384");
+  check(!chunked(4, 16384) && !chunked(8, 8192) && !chunked(32, 2048), "whole loads up to 64 KB");
+  check(chunked(8, 8193) && chunk_count(8, 8193) == 3, "one column past the buffer takes a third chunk");
+  check(is_step_spacing(8) == 1 && is_step_spacing(16) == 2 && is_step_spacing(32) == 4, "IS step spacing");
+
+  const Config built = long_config();
+  GemmArgs     args  = long_args(8, 200, 64);
+  check(!plan_gemm(built, gemm_slot(args, 1, kPolAuto, kDfIs)).unsupported, "IS with K above C runs");
+  check(plan_gemm(config_dual(), gemm_slot(args, 1, kPolAuto, kDfIs)).unsupported,
+        "IS with K above C unsupported in this release");
+
+  args = long_args(8, 16384, 512);
+  check(!plan_gemm(built, gemm_slot(args, 1)).unsupported, "chunked M = 8, Ns = 512 runs");
+  check(plan_gemm(config_dual(), gemm_slot(args, 1)).unsupported, "chunked GEMM unsupported in this release");
+  args = long_args(8, 16384, 520);
+  check(plan_gemm(built, gemm_slot(args, 1)).unsupported, "chunked M = 8, Ns = 520 needs a fifth slot");
+  args = long_args(8, 16384, 1024);
+  check(plan_gemm(built, gemm_slot(args, 1)).unsupported, "chunked N = 1024 on one PU needs eight slots");
+  check(!plan_gemm(built, gemm_slot(args, 3, kPolOsS)).unsupported, "OS-S over two PUs brings Ns to 512");
+  args = long_args(32, 4096, 128);
+  check(!plan_gemm(built, gemm_slot(args, 1)).unsupported, "chunked M = 32, Ns = 128 runs");
+  args = long_args(32, 4096, 136);
+  check(plan_gemm(built, gemm_slot(args, 1)).unsupported, "chunked M = 32, Ns = 136 needs a fifth slot");
+  args = long_args(16, 16384, 256);
+  check(!plan_gemm(built, gemm_slot(args, 1, kPolAuto, kDfIs)).unsupported, "chunked IS M = 16, Ns = 256 runs");
+  args             = long_args(8, 256, 4096);
+  args.residual_en = true;
+  args.r_stride    = 16384;
+  check(plan_gemm(built, gemm_slot(args, 1)).unsupported, "scale and residual limit still applies");
+
+  // steps: one per column in every K tile
+  args                = long_args(8, 256, 512);
+  const GemmPlan plan = plan_gemm(built, gemm_slot(args, 1, kPolAuto, kDfIs));
+  check(gemm_item_steps(args, 32, plan, plan.items[0]) == 2 * 512, "IS steps are Kt x Ns");
+}
+
+uint64_t long_bound(const GemmArgs& args, uint8_t dataflow) {
+  const GemmPlan plan = plan_gemm(long_config(), gemm_slot(args, 1, kPolAuto, dataflow));
+  if (plan.unsupported || plan.illegal) {
+    return 0;
+  }
+  return gemm_cycle_bound(args, 32, plan, Latency{});
+}
+
+void check_long_bounds() {
+  // IS 8x128, K = 256, Ns = 512: Kt = 2, four tiles of 128 steps
+  // 64 + 32 + 300 + 2 x 4 x 128 + 96 + (64 + 64) + 60 + 64
+  check(long_bound(long_args(8, 256, 512), kDfIs) == 1768, "IS 8x128 over two K tiles");
+
+  // IS 32x32, K = 256, N = 4096: Kt = 8, 128 tiles of 32 steps spaced by 4
+  // 64 + 192 + 300 + 8 x 128 x 128 + 96 + (64 + 64) + 60 + 64
+  check(long_bound(long_args(32, 256, 4096), kDfIs) == 131976, "IS 32x32 over eight K tiles");
+  // the same shard stored for OS: 128 tiles of 256 steps
+  check(long_bound(long_args(32, 256, 4096), kDfOs) == 33672, "OS for the same shard");
+
+  // OS 8x128 chunked, K = 16384, Ns = 256: 4 chunks of 4096, 2 tiles, weight bound 32768
+  // 64 + 1032 + 300 + (32768 + 3 x 182) + 128 + (64 + 64) + 60 + 64
+  check(long_bound(long_args(8, 16384, 256), kDfAuto) == 35090, "OS M = 8, K = 16384 in four chunks");
+
+  // OS 32x32 chunked, K = 4096, Ns = 128: 4 chunks of 1024, 4 tiles
+  // 64 + 1028 + 300 + (4 x 4096 + 3 x 182) + 128 + (64 + 64) + 60 + 64
+  check(long_bound(long_args(32, 4096, 128), kDfAuto) == 18702, "OS M = 32, K = 4096 in four chunks");
+
+  // IS 32x32 chunked, K = 16384, Ns = 128: 16 chunks, Kt = 512, 4 tiles of 128 cycles per pass
+  // 64 + 4100 + 300 + (512 x 512 + 15 x 182) + 96 + (64 + 64) + 60 + 64
+  check(long_bound(long_args(32, 16384, 128), kDfIs) == 269686, "IS M = 32, K = 16384 in sixteen chunks");
+
+  // OS chunked with a last chunk of one column: M = 8, K = 8193, Ns = 128, one tile
+  // Kp = 8200, Tlast = max(8, 105, 64, 98) = 105, weight bound ceil(4 x 8200 x 32 / 128) = 8200
+  // Tsteps = max(2 x 4096 + 105, 8200) + 2 x 182 = 8661
+  // Tres = ceil((8 x 8256 + 512) / 128) = 520, Ttail = 64 + 64
+  check(long_bound(long_args(8, 8193, 128), kDfAuto) == 64 + 520 + 300 + 8661 + 128 + 128 + 60 + 64,
+        "OS chunked with a one-column last chunk");
+}
+
+// Sums of one (m, n) taken in the order of the schedule: chunks, then K tiles
+// (IS) or the chunk's steps (OS). Each PE partial must fit 52 bits.
+struct ScheduledSum {
+  int64_t lane      = 0;
+  bool    pe_fits   = true;
+  __int128 direct   = 0;
+};
+
+ScheduledSum scheduled_sum(const std::vector<int32_t>& x_row, const std::vector<int32_t>& w_col, uint32_t m,
+                           uint8_t dataflow, unsigned cols) {
+  ScheduledSum   sum;
+  const uint32_t k_total = static_cast<uint32_t>(x_row.size());
+  const uint32_t width   = chunked(m, k_total) ? chunk_columns(m) : k_total;
+  const uint32_t span    = dataflow == kDfIs ? cols : width;
+  const int64_t  limit   = int64_t{1} << 51;
+  for (uint32_t chunk = 0; chunk < k_total; chunk += width) {
+    const uint32_t chunk_end = std::min(k_total, chunk + width);
+    for (uint32_t begin = chunk; begin < chunk_end; begin += span) {
+      int64_t partial = 0;
+      for (uint32_t k = begin; k < std::min(chunk_end, begin + span); ++k) {
+        partial += int64_t{x_row[k]} * w_col[k];
+        sum.direct += static_cast<__int128>(x_row[k]) * w_col[k];
+      }
+      if (partial >= limit || partial < -limit) {
+        sum.pe_fits = false;
+      }
+      sum.lane += partial;
+    }
+  }
+  return sum;
+}
+
+// Runs a GEMM through the model and checks every Y element against the
+// scheduled sum, converted to FP32 from the exact value in double.
+void check_long_result(const std::string& name, uint32_t m, uint32_t k, uint32_t n, uint8_t dtype, uint8_t dataflow,
+                       uint32_t seed) {
+  Model model(long_config());
+  model.cmd_size = 8;
+  model.cpl_size = 4;
+  SparseMemory& memory = model.hbm[0];
+  GemmArgs      args   = long_args(m, k, n);
+  args.dtype           = dtype;
+
+  uint32_t state = seed;
+  auto     next  = [&]() {
+    state = state * 1664525u + 1013904223u;
+    return static_cast<uint8_t>(state >> 24);
+  };
+  auto units = [&](uint8_t code) {
+    return dtype == kInt8 ? int32_t{static_cast<int8_t>(code)} : fp8_operand_units(code);
+  };
+
+  std::vector<std::vector<int32_t>> x(m, std::vector<int32_t>(k));
+  std::vector<std::vector<int32_t>> w(n, std::vector<int32_t>(k));
+  std::vector<uint8_t>              w_bytes(uint64_t{k} * n);
+  for (uint32_t row = 0; row < m; ++row) {
+    std::vector<uint8_t> bytes(k);
+    for (uint32_t col = 0; col < k; ++col) {
+      bytes[col]   = next();
+      x[row][col] = units(bytes[col]);
+    }
+    memory.write_block(args.x_addr + uint64_t{row} * args.x_stride, bytes);
+  }
+  for (uint32_t kk = 0; kk < k; ++kk) {
+    for (uint32_t col = 0; col < n; ++col) {
+      const uint8_t code           = next();
+      w_bytes[uint64_t{kk} * n + col] = code;
+      w[col][kk]                   = units(code);
+    }
+  }
+  const GemmPlan plan = plan_gemm(long_config(), gemm_slot(args, 1, kPolAuto, dataflow));
+  check(!plan.unsupported && !plan.illegal && plan.items.size() == 1, name + " plan");
+  if (plan.unsupported || plan.illegal || plan.items.empty()) {
+    return;
+  }
+  store_weights(memory, args.w_addr, 32, plan.items[0].dataflow, k, n, w_bytes);
+  for (uint32_t col = 0; col < n; ++col) {
+    memory.write_u32(args.ws_addr + 4ull * col, float_bits(1.0f));
+  }
+  const Outcome outcome = model.execute(gemm_slot(args, 1, kPolAuto, dataflow));
+  check(outcome.record.status == kStatusOk, name + " status");
+
+  const double lsb        = dtype == kInt8 ? 1.0 : std::ldexp(1.0, -18);
+  bool         exact      = true;
+  bool         fits       = true;
+  bool         y_matches  = true;
+  for (uint32_t row = 0; row < m; ++row) {
+    for (uint32_t col = 0; col < n; ++col) {
+      const ScheduledSum sum = scheduled_sum(x[row], w[col], m, plan.items[0].dataflow, plan.cols);
+      exact                  = exact && static_cast<__int128>(sum.lane) == sum.direct;
+      fits                   = fits && sum.pe_fits;
+      const float expected   = static_cast<float>(static_cast<double>(sum.lane) * lsb);
+      const uint32_t got     = memory.read_u32(args.y_addr + uint64_t{row} * args.y_stride + 4ull * col);
+      y_matches              = y_matches && got == float_bits(expected);
+    }
+  }
+  check(exact, name + " lane sum is exact");
+  check(fits, name + " every PE partial fits 52 bits");
+  check(y_matches, name + " Y matches the scheduled sum");
+}
+
+// Every product at the largest magnitude, one sign, at the legal K limit.
+void check_exactness_limit() {
+  const uint32_t k = 16384;
+  struct Case {
+    const char* name;
+    uint8_t     dtype;
+    uint8_t     x;
+    uint8_t     w;
+    int64_t     acc;
+    float       y;
+  };
+  const Case cases[] = {
+      {"FP8 +448 x +448", kFp8, 0x7E, 0x7E, 862017116176384ll, 3288334336.0f},
+      {"FP8 +448 x -448", kFp8, 0x7E, 0xFE, -862017116176384ll, -3288334336.0f},
+      {"INT8 -128 x -128", kInt8, 0x80, 0x80, 268435456ll, 268435456.0f},
+      {"INT8 -128 x 127", kInt8, 0x80, 0x7F, -266338304ll, -266338304.0f},
+  };
+  check(862017116176384ll == 16384ll * 448 * 448 * (1ll << 18) && 862017116176384ll < (1ll << 50),
+        "FP8 limit below 2^50");
+  check((1ll << 51) / (448ll * 448 * (1ll << 18)) == 42799, "52-bit register first wraps after 42,799 products");
+
+  for (const Case& item : cases) {
+    for (uint32_t m : {8u, 32u}) {
+      for (uint8_t dataflow : {kDfOs, kDfIs}) {
+        Model model(long_config());
+        model.cmd_size = 8;
+        model.cpl_size = 4;
+        SparseMemory& memory = model.hbm[0];
+        GemmArgs      args   = long_args(m, k, 8);
+        args.dtype           = item.dtype;
+        const std::string name = std::string(item.name) + " M = " + std::to_string(m) +
+                                 (dataflow == kDfOs ? " OS" : " IS");
+        for (uint32_t row = 0; row < m; ++row) {
+          memory.write_block(args.x_addr + uint64_t{row} * args.x_stride, std::vector<uint8_t>(k, item.x));
+        }
+        store_weights(memory, args.w_addr, 32, dataflow, k, 8, std::vector<uint8_t>(uint64_t{k} * 8, item.w));
+        for (uint32_t col = 0; col < 8; ++col) {
+          memory.write_u32(args.ws_addr + 4ull * col, float_bits(1.0f));
+        }
+        const GemmPlan plan = plan_gemm(long_config(), gemm_slot(args, 1, kPolAuto, dataflow));
+        check(!plan.unsupported && chunk_count(m, k) > 1, name + " runs chunked");
+        if (plan.unsupported || plan.items.empty()) {
+          continue;
+        }
+        check(gemm_accumulate(args, 32, plan.items[0], memory, m - 1, 7) == item.acc, name + " accumulator");
+        const Outcome outcome = model.execute(gemm_slot(args, 1, kPolAuto, dataflow));
+        bool          all     = outcome.record.status == kStatusOk;
+        for (uint32_t row = 0; row < m; ++row) {
+          for (uint32_t col = 0; col < 8; ++col) {
+            all = all && memory.read_u32(args.y_addr + uint64_t{row} * args.y_stride + 4ull * col) ==
+                             float_bits(item.y);
+          }
+        }
+        check(all, name + " Y");
+      }
+    }
+  }
+}
+
+void check_long_gemm() {
+  check_long_rules();
+  check_long_bounds();
+  check_exactness_limit();
+  check_long_result("INT8 OS M = 8, K = 16384", 8, 16384, 64, kInt8, kDfOs, 11);
+  check_long_result("FP8 IS M = 8, K = 16384", 8, 16384, 64, kFp8, kDfIs, 12);
+  check_long_result("INT8 OS M = 32, K = 16384", 32, 16384, 64, kInt8, kDfOs, 13);
+  check_long_result("FP8 IS M = 32, K = 16384", 32, 16384, 64, kFp8, kDfIs, 14);
+  check_long_result("FP8 IS M = 8, K = 200, unchunked", 8, 200, 136, kFp8, kDfIs, 15);
+}
+
+// ============================================================================
 // Command engine
 // ============================================================================
 
@@ -329,6 +607,7 @@ int main() {
   check_bf16_int8();
   check_layout_and_rules();
   check_gemm_results();
+  check_long_gemm();
   check_engine();
   check_faults_on_two_pus();
   std::printf("%u passed, %u failed\n", passed, failed);
