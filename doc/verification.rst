@@ -225,6 +225,24 @@ from the review findings. Each is assigned to the tests meant to hit it.
    * - CP46
      - Every counter of section 5.2 after a workload with every record status
      - ``thermal_counters``
+   * - CP47
+     - IS with K > C in each shape, with a narrow last output tile and a last K tile of fewer panels
+     - test-model on the reference model. The tests of section 5.3 are not yet written
+   * - CP48
+     - Chunked activations in OS and IS, with M of 5, 8, 16 and 32 and a last chunk of one column
+     - test-model on the reference model. The tests of section 5.3 are not yet written
+   * - CP49
+     - A chunk load held for its half while the weight FIFO is full, and weight bursts held by the per-chunk hold rule
+     - Tests of section 5.3, not yet written
+   * - CP50
+     - Every product at the largest magnitude and one sign at K = 16384, OS and IS, M = 8 and 32
+     - test-model on the reference model. ``exactness_limit`` of section 5.3 is not yet written
+   * - CP51
+     - Error, abort and engine reset in each chunk and during an accumulating drain
+     - Tests of section 5.3, not yet written
+   * - CP52
+     - A chunked GEMM with more than four output tiles completes UNSUPPORTED
+     - test-model on the reference model. ``chunked_slot_limit_unsupported`` of section 5.3 is not yet written
 
 4 Unit tests
 ============
@@ -274,7 +292,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Compile-time checks of every offset and record field against the values of the specification, and run-time checks of every register offset, opcode, code and packed field position against ``gn_pkg``, plus the byte images of a command slot and a completion record
    * - test-model
      - Reference model
-     - Self-checks of the reference model on hand-worked cases, among them the collective bounds of section 12.1 of the interface specification (958 and 1,414 cycles for the reduce target), every legality rule of the collectives, REDUCE conversions and wrap, the error mask of a failing member and the SHIFT groups
+     - Self-checks of the reference model on hand-worked cases, among them the collective bounds of section 12.1 of the interface specification (958 and 1,414 cycles for the reduce target), every legality rule of the collectives, REDUCE conversions and wrap, the error mask of a failing member and the SHIFT groups. For IS across K tiles and chunked loads (interface specification, sections 8.8, 8.9 and 12) it checks the chunk widths and counts, the slot limit, the step count, six bounds worked by hand (among them 35,090 cycles for M = 8, K = 16384 and 18,702 for M = 32, K = 4096), the exactness limit (every FP8 product at ``448 x 448`` of one sign and the INT8 extremes at K = 16384 for M = 8 and 32 in both dataflows, against their closed-form values), and random INT8 and FP8 GEMMs at K = 16384 with M = 8 and 32, whose every result is compared with a sum taken in the order of the schedule, each PE partial within 52 bits, and with a 128-bit direct sum
    * - test-py
      - Reference model
      - NumPy and ml-dtypes check of the model's FP8 decoding and encoding, of its GEMM results, and of its REDUCE sums and conversions, BROADCAST and SHIFT placement and collective bounds
@@ -643,6 +661,74 @@ The planned cases below are not written yet.
      - The HBM model applies backpressure to every port at once and cannot slow the writes of one member alone
    * - ``gemm_k_split_reduce``
      - No command writes 64-bit partials (see the known issues)
+
+5.3 K tiles and chunked loads
+-----------------------------
+
+The tests below are planned for IS across K tiles and chunked activation
+loads (interface specification, sections 8.8, 8.9 and 12). None is written,
+because the RTL is not built and such a GEMM completes UNSUPPORTED. Each
+compares every result with the reference model run with the feature on, and
+checks the bound at full rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Test
+     - Lr / Lb
+     - Checks
+   * - ``is_k_tiles_m8``
+     - 150 / 60
+     - IS, M = 8, K = 256, Ns = 512: bit-exact, the bound of 1,768 cycles, ``Kt x Ns`` steps in the MAC counter
+   * - ``is_k_tiles_spaced``
+     - 150 / 60
+     - IS with M = 16 and 32, K = 200, N = 200: bit-exact, within the bound, no two steps closer than ``S_K`` cycles, spacing cycles counted as neither stall
+   * - ``chunked_os_m8_k16384``
+     - 150 / 60
+     - OS, M = 8, K = 16384, Ns = 256 on one PU, INT8 and FP8: bit-exact, the bound of 35,090 cycles, every X and weight beat read once
+   * - ``chunked_os_m32_k4096``
+     - 150 / 60
+     - OS, M = 32, K = 4096, Ns = 128 on one PU (the failing case of row 7 of the architecture review): bit-exact, the bound of 18,702 cycles
+   * - ``chunked_is_m32_k16384``
+     - 150 / 60
+     - IS, M = 32, K = 16384, Ns = 128, FP8: bit-exact, the bound of 269,686 cycles
+   * - ``chunk_last_one_column``
+     - 150 / 60
+     - OS, M = 8, K = 8193: a last chunk of one column, bit-exact and within the bound
+   * - ``exactness_limit``
+     - 150 / 60
+     - Every FP8 product at ``448 x 448`` of one sign and the INT8 extremes at K = 16384, M = 8 and 32, OS and IS: Y of exactly ±3,288,334,336, 268,435,456 and -266,338,304
+   * - ``chunked_slot_limit_unsupported``
+     - 150 / 60
+     - M = 8, K = 16384, Ns = 520: UNSUPPORTED with no read, within 200 cycles
+   * - ``chunked_latency_200_reorder``
+     - 200 / 60
+     - Chunked OS and IS with the weight FIFO full while a chunk waits for its half, reordering on: bit-exact, within the bound
+   * - ``chunked_backpressure``
+     - 150 / 60
+     - Chunked OS and IS under HBM backpressure: bit-exact, every stall kind applied
+   * - ``chunked_errors``
+     - 150 / 60
+     - SLVERR on a reserved burst of chunk 1 with the weight FIFO full, DECERR on a weight burst of the last chunk, and an engine reset in chunk 2, each followed by a clean command
+   * - ``chunked_y_over_x``
+     - 150 / 60
+     - Y_ADDR equal to X_ADDR in a chunked GEMM: the result of section 7.3
+   * - ``chunked_os_s_all_pus``
+     - 150 / 60
+     - (test-top-full) M = 8, K = 16384, N = 4096 as OS-S over 16 PUs: bit-exact, within the bound
+   * - ``chunked_throttled``
+     - 150 / 60
+     - Throttle at duty 8 entered during a chunked GEMM: bit-exact, the throttled bound of section 12.3
+
+The unit cases planned with them are ``is_k_tiles``, ``is_k_tiles_spaced``,
+``chunked_os``, ``chunked_is``, ``chunk_cancel_sweep`` and
+``stop_while_half_held`` in test-pu, ``chunk_hold_rule`` (reserved bursts
+ahead of weight bursts, the weight limit of a segment whose chunk is out,
+with the FIFO full), ``chunk_landing_halves`` and ``chunk_abort_held`` in
+test-dma, and in test-mem the accumulator buffer with accumulating IS drains
+in each shape and an accumulating OS drain, with the round-robin wait against
+9 + 2D cycles and an uncorrectable error in a lane that an accumulation reads.
 
 5.2 Thermal and counter tests
 -----------------------------
