@@ -1081,7 +1081,8 @@ rule of the DMA (Microarchitecture, section 7.1) to each chunk.
    the last step on chunk ``c - 1``, for IS its last stationary load.
 3. The weight stream is cut into segments, segment ``c`` holding the weights
    of the steps on chunk ``c``. Once every read of chunks 0 to ``c`` has
-   landed, the bursts of segment ``c`` are issued without limit. Before that,
+   landed, the weight scales and the residual counting with chunk 0, the
+   bursts of segment ``c`` are issued without limit. Before that,
    a burst of segment ``c`` is issued only while it and every earlier weight
    burst that the array has not yet taken fit in the 64 rows of the weight
    FIFO.
