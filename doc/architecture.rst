@@ -527,6 +527,12 @@ Shape   ``S_K`` IS bank accesses per port        OS accumulating drain
 32x32   4       8 in every 16 cycles             All banks, 2D cycles per tile
 ======= ======= ================================ ===================================
 
+An accumulation read counts the corrected lanes of the word it reads and
+queues no scrub, because the sum it writes back replaces every lane of that
+word. A double-bit error in the word fails the item as any uncorrectable
+buffer error does. The priority ports therefore still queue no scrub, and the
+bound on the scrub queue of section 7.2 holds.
+
 Both leave at least half of every bank to the round-robin ports over each
 window of ``4 S_K`` cycles. The wait bound of the round-robin ports becomes
 9 + 2D cycles (73 at D = 32) next to an accumulating OS drain. Neither bound
