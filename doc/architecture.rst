@@ -422,7 +422,8 @@ once, and write it back corrected.
 Each bank queues up to four scrubs, oldest first. A queued scrub takes its
 bank at the first cycle that no priority port holds or claims, and round-robin
 reads of the bank wait behind it. The priority ports of the client lists above
-only write, so at most three reads of one bank are in flight when a scrub is
+only write or, for the accumulation of section 7.4.1, read without queuing a
+scrub, so at most three reads of one bank are in flight when a scrub is
 queued and the queue cannot overflow. The assertion ``a_scrub_room`` checks
 this.
 
@@ -485,35 +486,42 @@ release. The sequencer, the collector, the DMA and the accumulator buffer
 will change as described here, and until they do such a GEMM completes
 UNSUPPORTED.
 
-The sequencer runs a work item as up to three nested loops. The outer loop
-takes the activation chunks, the middle loop the output tiles, and the inner
-loop the K steps of the chunk (OS) or the passes over the chunk's K tiles
-(IS). An item without chunks has one chunk, and an OS item or an IS item with
-K <= C has one pass per tile, so the loops reduce to the tile loop of this
-release. The table lists the state that the loops keep.
+The sequencer runs a work item as up to four nested loops. The outer loop
+takes the groups of at most four output tiles, the next the activation
+chunks, the next the output tiles of the group, and the inner loop the K
+steps of the chunk (OS) or the passes over the chunk's K tiles (IS). An item
+without chunks has one group and one chunk, and an OS item or an IS item
+with K <= C has one pass per tile, so the loops reduce to the tile loop of
+this release. The table lists the state that the loops keep.
 
 =================== ===================================================== ==============================
 State               Meaning                                               Range
 =================== ===================================================== ==============================
-``chunk``           Activation chunk, its half is ``chunk mod 2``         0 to ``Nc - 1``, at most 15
-``tile``            Output tile, also the result slot while chunked       0 to ``Nt - 1``
+``group``           Group of output tiles, chunked items only             0 to ``Ng - 1``
+``chunk``           Activation chunk of the group                         0 to ``Nc - 1``, at most 15
+``half``            Half of the next chunk load, flips on every load      0 or 1
+``tile``            Output tile, its result slot is ``tile mod 4``        0 to ``Nt - 1``
 ``ktile``           K tile of an IS pass                                  0 to ``Kt - 1``, at most 511
 ``first_pass``      The pass writes its lanes instead of adding           chunk 0 and K tile 0
 ``last_pass``       The epilogue follows the pass or the drain            last chunk and last K tile
 =================== ===================================================== ==============================
 
-An IS pass starts with a swap step, which moves the shadow registers into the
-stationary registers, and the feed then loads the next K tile into the
-shadow registers as soon as the array allows a load, 2D cycles after the
-swap. The load takes D cycles, so the next swap waits only when a pass is
+The first step of an IS pass carries the swap, which moves the shadow
+registers into the stationary registers without a cycle of its own, and the
+feed then loads the next K tile into the shadow registers as soon as the
+array allows a load, 2D cycles after the swap. The load takes D cycles, so the next swap waits only when a pass is
 shorter than 3D cycles. With K > C the feed issues a step at most every
 ``S_K = max(1, R / 8)`` cycles, which extends the gap that the 32x32 shape
 already keeps between IS steps.
 
 The collector adds partial sums on their way into the accumulator buffer.
-For an IS result it reads the old words of the next four-column block
-through the same bank ports that write them, while the current block fills,
-and adds four 64-bit lanes per word as the block is written. For an OS drain
+For an IS result it reads the old words of a four-column block two blocks
+ahead, through the same bank ports that write them, into a buffer of two
+words per port, and adds four 64-bit lanes per word as the block is written.
+At ``S_K = 1`` a block lasts four cycles, and the read returns three cycles
+after its grant, which may slip by one cycle behind a scrub or another
+client's read-modify-write, so reading one block ahead would leave no
+margin before the results, which cannot stall. For an OS drain
 with accumulation it reads each slot row through port 0 and writes the sum
 one cycle later, so the drain takes 2D cycles instead of D. The 32 adders of
 64 bits serve both cases, because one item never drains in both dataflows.
@@ -542,12 +550,11 @@ The DMA changes in three points.
 
 1. The address generator gets a second descriptor slot, for reserved reads,
    and issues its bursts ahead of those of the weight slot. The sequencer
-   hands over chunk ``c + 1`` when the array frees half ``(c + 1) mod 2``,
-   while the weight stream of chunk ``c`` keeps running.
-2. A chunk descriptor lands row ``m`` of chunk ``c`` at byte
-   ``32768 x (c mod 2) + m x Kx`` of the activation buffer, with the landing
-   stride Kx. It reads ``roundup(Kc, 64)`` bytes of each row, where Kc is the
-   chunk's width.
+   hands over the next chunk load when the array frees its half, while the
+   weight stream of the current chunk keeps running.
+2. A chunk descriptor lands row ``m`` at byte ``32768 x half + m x Kx`` of
+   the activation buffer, with the landing stride Kx. It reads
+   ``roundup(Kc, 64)`` bytes of each row, where Kc is the chunk's width.
 3. Every weight descriptor carries the number of its chunk. The hold rule
    lets the bursts of a descriptor go without limit once that chunk and every
    earlier one have landed, and otherwise only while the FIFO has a free row
@@ -555,8 +562,8 @@ The DMA changes in three points.
 
 The weight stream is programmed in the order in which the array takes it.
 For an OS item, chunk ``c`` and tile ``t`` read rows ``c Kx`` to
-``c Kx + Kc - 1`` of the tile's G panels, one run of ``Kc x D`` bytes per
-panel. For an IS item, tile ``t`` and K tile ``j`` read columns ``tC`` to
+``min(Kp, (c + 1) Kx) - 1`` of the tile's G panels, one run per panel, so the
+last chunk takes the padding rows up to ``Kp - 1``. For an IS item, tile ``t`` and K tile ``j`` read columns ``tC`` to
 ``tC + w - 1`` of panels ``jG`` to ``jG + G - 1``, one run of ``w x D`` bytes
 per panel. Each run is a whole number of 256-byte bursts at D = 32, and the
 runs of one item cover each panel exactly once.

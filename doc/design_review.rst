@@ -16,7 +16,9 @@ review covered the weight layout, the attention and collective plans, the
 vector accuracy and the completion ring, and a third the specification of
 the interconnect and the collectives. A fourth review covered the VECTOR
 command and the vector operators before their RTL, and a fifth the
-specification of the thermal governor and the extended counters. Every finding is listed
+specification of the thermal governor and the extended counters. A sixth
+review covered input-stationary GEMM across K tiles and chunked activation
+loads before their RTL. Every finding is listed
 below with its severity, the fix or the reason for none, and the test or run
 that covers it. Test names are those of ``make test`` (the target is given in
 parentheses). A row that says "test not yet written" has no covering test in
@@ -503,3 +505,91 @@ is listed in Known Issues.
      - Low
      - Section 5.2 now says that ECC_CORRECTED stays one count for the block and that no per-PU count is kept. Known Issues lists it.
      - None, not built
+
+7 K-tile and chunked-load review
+================================
+
+The specification of input-stationary GEMM across several K tiles and of
+chunked activation loads was reviewed before any of their RTL. The review
+read the requirements, the architecture plan and its review, the changed text
+of the interface specification (sections 5.2, 6.3, 6.5 to 6.8, 7.3, 8, 10,
+11, 12 and 12.3, 14.3 to 14.5) and of the Microarchitecture (sections 7.1 to
+7.4.1), and the chunk helpers, limits, step count and bound terms of the
+reference model. Nothing was simulated, and every figure was worked by hand
+from the formulas.
+
+Several points held. The exactness argument of section 8.2 holds (at most
+862,017,116,176,384 units, below 2^50, at K = 16384, and the 52-bit register
+would first wrap after 42,800 FP8 products), and so do the chunk widths and
+counts, the hand-worked bounds of the model check, the per-bank rate of IS
+accumulation and the throttled bounds. The three chunk rules of section 8.9
+were worked with segment ``c`` unlimited while chunk ``c + 1`` sits behind a
+blocked weight beat, with IS stationary loads waiting for chunk ``c + 1``
+during the last pass of chunk ``c``, and with chunk 1 issued at once. In
+each case the array keeps consuming and the item makes progress.
+
+The cases that the text could not carry are listed in the table, numbered
+on from the earlier reviews. The fix column gives what the specification now
+says. The tests are planned in the Verification Plan (section 5.3 and the
+unit cases there) and are not written, because no RTL exists. The
+reference-model checks of ``make test-model`` cover the figures they name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 22
+     - M = 32, K = 4096, N = 4096 as OS-S over 16 PUs gives Ns = 256, eight output tiles in 32x32 and a chunked load. The limit of four tiles per chunked item made it UNSUPPORTED, and the suggested remedy of more PUs does not exist once every PU is used.
+     - High
+     - Chunked items take their output tiles in groups of four, with groups outside chunks. X is read once per group, which section 8.7 now states as the one exception to fetch once (the requirements bind weight and KV bytes), and the weights, scales and residual are still read once. ``Tres`` counts X once per group and ``Twait`` each chunk load (sections 8.9 and 12). The limit is gone.
+     - ``chunked_os_s_m32`` and ``chunked_groups`` (test-top, not written). test-model checks the groups, the X reads and the bounds of 36,842 and 86,003 cycles
+   * - 23
+     - With K > C the automatic rule chose IS, which is never faster than OS and is about four times slower in 32x32. M = 32, K = 256, N = 4096 has a bound of 131,976 cycles in IS against 33,672 in OS, and M = 8, K = 136 pays a full pass for a K tile of eight columns.
+     - Medium
+     - The rule of section 8.6 gives OS first whenever K > 4D, where IS needs K tiles in every shape. It stays independent of M, so one stored tensor still serves every batch size. Automatic IS with K > C remains only for K from C + 1 to 4D at M above D/4, with its cost stated. The row applies once the feature is built, because such a shard completes UNSUPPORTED today. This takes up case 10 of the architecture review.
+     - ``dataflow_rule_k_over_4d`` (test-top, not written). test-model checks the rule and the two bounds
+   * - 24
+     - Accumulation reads through priority ports would each count a corrected lane and queue a scrub, up to 32 per bank in one drain against a queue of four, so ``a_scrub_room`` fails and ECC_CORRECTED cannot be predicted.
+     - Medium
+     - An accumulation read counts the corrected lanes it reads and queues no scrub, because the sum replaces every lane of the word. A double-bit error fails the item with code 0x05. The scrub-queue argument is restated (Microarchitecture, sections 7.2 and 7.4.1).
+     - test-mem cases with single-bit errors in every row of one bank, planned
+   * - 25
+     - The Microarchitecture began each IS pass with a swap step. If it took an issue cycle, DATAFLOW 2 with M = 4, K = 16384, N = 512 (512 passes in 8x128 at the full weight rate) would run 512 cycles past its bound.
+     - Medium
+     - The swap rides on the first step of the pass and takes no cycle of its own (interface specification, section 8.8, and Microarchitecture, section 7.4.1), as the array of this release already takes it.
+     - ``is_swap_cost`` (test-top, not written)
+   * - 26
+     - A spacing cycle with the weights also missing fitted both the weight-stall rule and the spacing rule, and section 8.8 stepped the padded width while section 5.2 and the model counted Ns steps (M = 32, K = 100, N = 203).
+     - Medium
+     - Section 5.2 counts a cycle within the spacing as neither stall whatever the FIFO holds, and sections 5.2 and 8.8 say that padding rows and columns are streamed but never stepped.
+     - ``is_k_tiles_spaced`` (test-top, not written). test-model checks 4 x 203 steps
+   * - 27
+     - ``Tlast`` assumed that the epilogue reads at 256 bytes per cycle beside an accumulating drain that holds every bank for 2D cycles. M = 8, K = 8193, Ns = 512 needs at least 128 cycles per last-chunk tile against 105.
+     - Low
+     - ``Tlast`` gains the term ``2D + Tread`` for the drain followed by the epilogue reads at 128 bytes per cycle (section 12).
+     - ``chunk_last_one_column`` (test-top, not written). test-model checks the bound of that case at Ns = 128
+   * - 28
+     - The OS weight run of the last chunk was given as ``Kc x D`` bytes, 32 bytes for K = 8193, not a whole burst.
+     - Low
+     - The run of the last chunk ends at row ``Kp - 1`` (Microarchitecture, section 7.4.1).
+     - ``chunk_last_one_column`` checks ``Pn x Kp x D / 64`` weight beats (not written)
+   * - 29
+     - Section 8.9 said that chunk reads in flight land after a stop, and section 10 that outstanding reads are discarded.
+     - Low
+     - Section 8.9 now uses the discard wording of section 10.
+     - ``chunked_errors`` (test-top, not written)
+   * - 30
+     - At ``S_K = 1`` the collector read the old words one block ahead, four cycles, against a read latency of three cycles after a grant that can slip by one behind a scrub, while IS results cannot stall.
+     - Low
+     - The collector reads two blocks ahead into a buffer of two words per port (Microarchitecture, section 7.4.1).
+     - test-mem case with a scrub queued in every bank at every block boundary, planned
+   * - 31
+     - Chunked IS is reachable only with DATAFLOW 2, because a chunked item has K > 2048 and the rule gives OS.
+     - Low
+     - Kept, because a tensor that software stores for IS with DATAFLOW 2 must run at every batch size, one whose activations exceed the buffer included. Section 8.9 says that only DATAFLOW 2 reaches it.
+     - ``chunked_is_m32_k16384`` (test-top, not written). test-model checks its result at K = 16384 and its bound

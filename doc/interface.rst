@@ -415,10 +415,12 @@ it in ``131 + 4p`` when it finishes with status done.
 
 Every other busy cycle without a step counts as neither, for example a cycle
 of the operand loads, of the wait for earlier B responses, of the last tile's
-epilogue and writes, or a closed cycle. So do the cycles by which IS steps
-are spaced (sections 8.8 and 12), the cycles in which the next IS pass waits
-for its stationary load, and the cycles in which the next step waits for its
-activation chunk to land (section 8.9). Steps, weight stalls and result
+epilogue and writes, or a closed cycle. So do the cycles within the spacing
+of IS steps after a step (sections 8.8 and 12), whatever the weight FIFO
+holds, the cycles in which the next IS pass waits for its stationary load,
+and the cycles in which the next step waits for its activation chunk to land
+(section 8.9). Padding rows (``k >= K``) and columns (``n >= Ns``) are
+streamed but never stepped. Steps, weight stalls and result
 stalls of a PU therefore never add up to more than its busy cycles.
 
 6 Command ring
@@ -929,6 +931,7 @@ out for the dataflow that the rule gives, or for the one it forces.
 ============================================================= ==========
 Condition on the shard, first match                           Dataflow
 ============================================================= ==========
+``K > 4D``                                                    OS
 ``2K >= 3Ns``                                                 OS
 ``2Ns >= 3K``                                                 IS
 ``ceil(ceil(Ns/D)/4) x Kp <= ceil(ceil(K/D)/4) x Np``          OS
@@ -937,7 +940,14 @@ Any other shard                                               IS
 
 An IS work item with K <= C holds its activations in the array for the
 whole item. With K > C it runs over several K tiles and adds their partial
-sums in the accumulator buffer (section 8.8).
+sums in the accumulator buffer (section 8.8). IS across K tiles is never
+faster than OS and in the 16x64 and 32x32 shapes is slower by up to the
+step spacing of section 8.8, so the first row of the rule keeps every shard
+with K above 4D, which needs K tiles in every shape, in OS. Automatic IS
+with K > C therefore occurs only for K from C + 1 to 4D at M above D/4, and
+any other IS item with K > C comes from DATAFLOW 2. An example is M = 32,
+K = 256, N = 4096 on one PU, which the rule gives OS with a bound of 33,672
+cycles (section 12), against 131,976 cycles when forced to IS.
 
 The weights stream in 256-byte bursts, each holding ``256/D`` rows of one
 panel (section 8.4). When D is below 32, a GEMM therefore completes
@@ -954,17 +964,20 @@ the start of the work item. Larger activations are loaded in chunks (section
 8.9), which has a limit of its own.
 
 Sections 8.8 and 8.9 are final, and the reference model follows them, but the
-RTL of this release builds neither. Until it does, an IS GEMM with K > C and
-a GEMM with ``M x roundup(K, 64) > 65536`` complete UNSUPPORTED with error
-code 0 after their legality check.
+RTL of this release builds neither. Until it does, the first row of the rule
+above is not applied, and an IS GEMM with K > C and a GEMM with
+``M x roundup(K, 64) > 65536`` complete UNSUPPORTED with error code 0 after
+their legality check.
 
 8.7 Fetch once
 --------------
 
 Every weight byte of a work item, padding included, is read exactly once. So
 is every byte of the X rows, the scales and the residual rows, each rounded to
-whole 64-byte beats. This holds across K tiles and chunks. A work item reads
-each chunk of X once, its partial sums stay on chip between chunks, and every
+whole 64-byte beats. This holds across K tiles and chunks, with one
+exception. A chunked work item with more than four output tiles reads X once
+for every group of four output tiles (section 8.9), and every chunk once per
+group. Its weights, scales and residual are still read once, because every
 weight burst belongs to exactly one chunk, one output tile and one K tile.
 
 8.8 Input-stationary across K tiles
@@ -980,6 +993,10 @@ its width is ``w = min(C, Np - tC)``.
 A pass is the steps of one output tile with one K tile stationary in the
 array. Each step takes the weights of one column ``n`` from the panels of the
 K tile and produces the R partial sums of that column, one per logical row.
+The swap of the stationary registers rides on the first step of a pass and
+takes no cycle of its own. Padding columns (``n >= Ns``) are streamed but
+not stepped, so a pass issues ``min(C, Ns - tC)`` steps, while the cycle
+model (section 12) charges the padded width.
 Without chunks the item runs its output tiles in order and, within each, its
 K tiles in order. Section 8.9 gives the order with chunks. The activations of
 the next pass are read from the activation buffer into the shadow registers
@@ -1054,28 +1071,32 @@ M      Kx      Nc at K = 16384
 32     1024    16
 ====== ======= ====================
 
-Chunks form the outer loop. Within chunk ``c`` the item runs its output tiles
-in order, and each tile runs the K steps of the chunk (OS) or the passes of
-the chunk's K tiles (IS). The partial sums of every output tile therefore
-stay in the accumulator buffer from the first chunk to the last, one result
-slot per tile, and the epilogue of a tile runs after its work on the last
-chunk. An OS tile sums the K steps of its chunk in the PEs, and its drain
-adds the result to the lanes of its slot. The drain writes the lanes in chunk
-0 and reads, adds and writes them in later chunks. An IS pass adds its
-partials as in section 8.8.
+The output tiles are taken in groups of at most four, ``Ng = ceil(Nt / 4)``
+groups, because the partial sums of every tile of a group stay in the
+accumulator buffer, one result slot per tile, until the group's last chunk.
+Groups form the outer loop and chunks the next. Within chunk ``c`` the item
+runs the output tiles of the group in order, and each tile runs the K steps
+of the chunk (OS) or the passes of the chunk's K tiles (IS). The epilogue of
+a tile runs after its work on the last chunk. An OS tile sums the K steps of
+its chunk in the PEs, and its drain adds the result to the lanes of its
+slot. The drain writes the lanes in chunk 0 and reads, adds and writes them
+in later chunks. An IS pass adds its partials as in section 8.8.
 
-Every output tile of the shard keeps its slot until the last chunk, so a
-chunked GEMM completes UNSUPPORTED unless ``ceil(Ns / C) <= 4``. At D = 32
-that allows Ns up to 512 in 8x128, 256 in 16x64 and 128 in 32x32. With more
-tiles X would have to be read again for every group of four tiles, which
-breaks fetch once (section 8.7), or the partials would have to leave the
-chip. OS-S over more PUs divides Ns and brings such a GEMM within the limit.
+X is read once per group, so ``Ng x Nc`` chunk loads are made in all, and the
+sequence of halves and the rules below run over them as one sequence. A
+chunked item with at most four output tiles (Ns up to 512 in 8x128, 256 in
+16x64 and 128 in 32x32 at D = 32) reads X once. The weights need no second
+read, because each group streams only the panels of its own tiles. A chunked
+item needs K above 2048, so the dataflow rule of section 8.6 always gives it
+OS, and only DATAFLOW 2 runs a chunked IS item.
 
 The reads of the chunks follow the three rules below, which apply the hold
 rule of the DMA (Microarchitecture, section 7.1) to each chunk.
 
 1. Chunk 0, the weight scales and the residual are the first reads of the
-   work item. Chunk 1 can follow them at once, because its half is free.
+   work item. Chunk 1 can follow them at once, because its half is free. The
+   chunks of later groups continue the sequence, so the chunk that follows
+   the last chunk of a group is chunk 0 of the next.
 2. Chunk ``c + 1``, for ``c >= 1``, is issued only after the array has taken
    its last operand from chunk ``c - 1``, which frees its half. For OS that is
    the last step on chunk ``c - 1``, for IS its last stationary load.
@@ -1094,9 +1115,9 @@ chunk lands. Rule 2 keeps a chunk from overwriting activations that a step or
 a stationary load still needs.
 
 An error, an abort or an engine reset stops a chunked or K-tiled item at the
-next burst boundary like any other item (section 10). Chunk reads in flight
-drain as reserved reads, weight reads are discarded, and the partial sums in
-the accumulator buffer are dropped with the item. The next work item finds
+next burst boundary like any other item (section 10). Its outstanding reads,
+chunk reads among them, are accepted and their data discarded, and the
+partial sums in the accumulator buffer are dropped with the item. The next work item finds
 both halves of the activation buffer and every result slot free. The
 schedule writes no Y byte before the epilogue of the first output tile, which
 runs in the last chunk and after the tile's last K tile, but the Y block of a
@@ -1916,33 +1937,38 @@ Term        Value
 =========== ==================================================================================================
 
 An IS item with K > C and an item with chunked activations (sections 8.8
-and 8.9) use the terms below instead, with ``Nc`` the number of chunks (1
-without chunks), ``Kt`` and ``S_K`` of section 8.8 and ``Kx`` of section 8.9.
+and 8.9) use the terms below instead, with ``Nc`` the number of chunks and
+``Ng`` the number of tile groups (both 1 without chunks), ``Kt`` and ``S_K``
+of section 8.8 and ``Kx`` of section 8.9.
 
 =========== ==================================================================================================
 Term        Value
 =========== ==================================================================================================
+``Tres``    ``ceil(Bres / 128)`` as above, with X counted ``Ng`` times in ``Bres``
+``Twait``   ``(Ng x Nc - 1) x (Lr + 32)``, the chunk loads that wait for their half
 ``Tpass``   ``Tpass(w) = max(w x S_K, 4D)``, one pass of an output tile of width ``w``
-``Tsteps``  IS with K > C: ``Kt x ((Nt - 1) x Tpass(C) + Tpass(Np - (Nt - 1) x C)) + (Nc - 1) x (Lr + 32)``
+``Tsteps``  IS with K > C: ``Kt x ((Nt - 1) x Tpass(C) + Tpass(Np - (Nt - 1) x C)) + Twait``
             with ``Np = roundup(Ns, 8)`` and ``Nt = ceil(Ns / C)``
-``Tsteps``  OS with chunks: ``max(Nt x ((Nc - 1) x Kx + Tlast), ceil(Pn x Kp x D / 128)) + (Nc - 1) x (Lr + 32)``
+``Tsteps``  OS with chunks: ``max(Nt x ((Nc - 1) x Kx + Tlast), ceil(Pn x Kp x D / 128)) + Twait``
             with ``Pn``, ``Nt`` and ``G`` as for OS above,
-            ``Tlast = max(Kp - (Nc - 1) x Kx, R + 3D + 1, Tepi, Tacc)`` and
-            ``Tacc = ceil((24 x M x C + 4 x C + rsize x M x C) / 256)``
+            ``Tlast = max(Kp - (Nc - 1) x Kx, R + 3D + 1, Tepi, Tacc, 2D + Tread)``,
+            ``Tacc = ceil((24 x M x C + 4 x C + rsize x M x C) / 256)`` and
+            ``Tread = ceil((8 x M x C + 4 x C + rsize x M x C) / 128)``
 =========== ==================================================================================================
 
 The drain term ``(2D + 32)`` becomes ``(3D + 32)`` for an OS item with
 chunks, because its last drain adds to the lanes of its slot, which takes a
 read and a write of each row. The other terms are unchanged, and ``Tres``
-already counts the port time of every chunk. The term ``(Nc - 1) x (Lr + 32)``
-covers each chunk load that can start only when the array frees its half
-(section 8.9), which can leave the array waiting for up to one read latency
-at a chunk boundary. In an IS pass the epilogue and buffer traffic of the
+counts the port time of every chunk load. ``Twait`` covers each chunk load
+that can start only when the array frees its half (section 8.9), which can
+leave the array waiting for up to one read latency at a chunk boundary. In an IS pass the epilogue and buffer traffic of the
 previous tile fit within the 4D cycles of the pass (section 8.8). ``Tlast`` is
 the time of a tile on the last chunk, which has its drain with accumulation
 (a tile of at least ``R + 3D + 1`` steps never waits for it), its epilogue
 and 24 bytes of buffer traffic per element (the lane read, the sum written
-and read back by the epilogue). Earlier chunks are ``Kx`` steps long, at
+and read back by the epilogue). The drain holds every bank for 2D cycles,
+and the epilogue reads of lanes, scales and residual, at up to 128 bytes
+per cycle, cannot overlap it, which gives the last term. Earlier chunks are ``Kx`` steps long, at
 least 1,024, which covers their drains and their 16 bytes per element.
 
 NOP, BARRIER and SEMAPHORE on an idle block are bounded by 200 cycles, and so

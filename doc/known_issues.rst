@@ -29,9 +29,9 @@ missing and what a user sees.
    * - IS-S, OS-ST and IS-ST partitioning
      - The collectives they need are built, but the link transfers inside a GEMM are not specified. These policies complete UNSUPPORTED.
    * - Input-stationary across several K tiles
-     - Specified (interface specification, sections 8.8 and 12) and followed by the reference model, but the sequencer, collector and accumulator-buffer changes are not built. IS with K > C completes UNSUPPORTED.
+     - Specified (interface specification, sections 8.6, 8.8 and 12) and followed by the reference model when its build flag is set, but the sequencer, collector and accumulator-buffer changes and the first row of the dataflow rule are not built. IS with K > C completes UNSUPPORTED.
    * - Chunked activation loads
-     - Specified (interface specification, sections 8.9 and 12) and followed by the reference model, but the per-chunk hold rule and the second descriptor slot of the DMA and the chunk loop of the sequencer are not built. GEMMs beyond the activation buffer limit complete UNSUPPORTED.
+     - Specified (interface specification, sections 8.9 and 12) and followed by the reference model when its build flag is set, but the per-chunk hold rule and the second descriptor slot of the DMA and the group and chunk loops of the sequencer are not built. GEMMs beyond the activation buffer limit complete UNSUPPORTED.
    * - MoE gating and expert dispatch
      - Last stage of the build order with partitioning. MOE completes UNSUPPORTED.
    * - Throttle-aware placement
@@ -129,6 +129,14 @@ The checks below are missing or limited in this release.
 
    * - Gap
      - Reason
+   * - K tiles and chunked loads have no test on the design
+     - The tests and cover points CP47 to CP52 (Test Plan, section 5.3) wait for the RTL. Only ``make test-model`` checks the specified figures, on the reference model, whose bounds were worked by the same hand that wrote the formulas, and whose results are compared with a sum taken in the order of the schedule.
+   * - Slow IS across K tiles in the taller shapes
+     - IS with K > C runs its steps at one half (16x64) or one quarter (32x32) of the 8x128 rate, so the accumulator buffer keeps half its rate for the epilogue. The dataflow rule does not depend on M, so automatic IS with K from C + 1 to 4D at M above D/4 pays that cost. It is stated, not removed (interface specification, section 8.8).
+   * - X read more than once in wide chunked items
+     - A chunked item with more than four output tiles reads X once per group of four tiles (interface specification, section 8.7). Weights stay fetch-once.
+   * - Chunk-boundary and pass allowances are argued, not measured
+     - ``Twait`` and the 4D minimum of a pass rest on timing arguments (interface specification, sections 8.8, 8.9 and 12), and the round-robin wait of 9 + 2D cycles next to an accumulating drain is derived. None can be measured before the RTL exists.
    * - The ring protocol model is cut down
      - To finish within five minutes it leaves out the engine reset, interrupts, the watchdog and NOP, and uses two-deep queues and a one-record completion ring. Its header lists every cut.
    * - The link model is cut down

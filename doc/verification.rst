@@ -241,8 +241,8 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - Error, abort and engine reset in each chunk and during an accumulating drain
      - Tests of section 5.3, not yet written
    * - CP52
-     - A chunked GEMM with more than four output tiles completes UNSUPPORTED
-     - test-model on the reference model. ``chunked_slot_limit_unsupported`` of section 5.3 is not yet written
+     - A chunked GEMM with more than four output tiles, run in groups that read X once each
+     - test-model on the reference model. ``chunked_groups`` and ``chunked_os_s_m32`` of section 5.3 are not yet written
 
 4 Unit tests
 ============
@@ -292,7 +292,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Compile-time checks of every offset and record field against the values of the specification, and run-time checks of every register offset, opcode, code and packed field position against ``gn_pkg``, plus the byte images of a command slot and a completion record
    * - test-model
      - Reference model
-     - Self-checks of the reference model on hand-worked cases, among them the collective bounds of section 12.1 of the interface specification (958 and 1,414 cycles for the reduce target), every legality rule of the collectives, REDUCE conversions and wrap, the error mask of a failing member and the SHIFT groups. For IS across K tiles and chunked loads (interface specification, sections 8.8, 8.9 and 12) it checks the chunk widths and counts, the slot limit, the step count, six bounds worked by hand (among them 35,090 cycles for M = 8, K = 16384 and 18,702 for M = 32, K = 4096), the exactness limit (every FP8 product at ``448 x 448`` of one sign and the INT8 extremes at K = 16384 for M = 8 and 32 in both dataflows, against their closed-form values), and random INT8 and FP8 GEMMs at K = 16384 with M = 8 and 32, whose every result is compared with a sum taken in the order of the schedule, each PE partial within 52 bits, and with a 128-bit direct sum
+     - Self-checks of the reference model on hand-worked cases, among them the collective bounds of section 12.1 of the interface specification (958 and 1,414 cycles for the reduce target), every legality rule of the collectives, REDUCE conversions and wrap, the error mask of a failing member and the SHIFT groups. For IS across K tiles and chunked loads (interface specification, sections 8.8, 8.9 and 12) it checks the chunk widths and counts, the tile groups and the X reads they cost, the first row of the dataflow rule, the step counts, nine bounds worked by hand (among them 35,090 cycles for M = 8, K = 16384, 18,702 for M = 32, K = 4096 on one PU and 36,842 for M = 32, K = 4096, N = 4096 over 16 PUs), the exactness limit (every FP8 product at ``448 x 448`` of one sign and the INT8 extremes at K = 16384 for M = 8 and 32 in both dataflows, against their closed-form values), and random INT8 and FP8 GEMMs at K = 16384 with M = 8 and 32, in two tile groups and with an odd N, whose every result is compared with a sum taken in the order of the schedule, each PE partial within 52 bits, and with a 128-bit direct sum
    * - test-py
      - Reference model
      - NumPy and ml-dtypes check of the model's FP8 decoding and encoding, of its GEMM results, and of its REDUCE sums and conversions, BROADCAST and SHIFT placement and collective bounds
@@ -683,7 +683,13 @@ checks the bound at full rate.
      - IS, M = 8, K = 256, Ns = 512: bit-exact, the bound of 1,768 cycles, ``Kt x Ns`` steps in the MAC counter
    * - ``is_k_tiles_spaced``
      - 150 / 60
-     - IS with M = 16 and 32, K = 200, N = 200: bit-exact, within the bound, no two steps closer than ``S_K`` cycles, spacing cycles counted as neither stall
+     - IS with M = 16 and 32, K = 100, N = 203, and K = 200, N = 200, with weight beats delayed: bit-exact, within the bound, no two steps closer than ``S_K`` cycles, steps, MACs and both stall counters against the model
+   * - ``is_swap_cost``
+     - 200 / 60
+     - DATAFLOW 2, M = 4, K = 16384, N = 512 (512 passes in 8x128, no chunks): bit-exact and within the bound
+   * - ``dataflow_rule_k_over_4d``
+     - 150 / 60
+     - DATAFLOW 0 with M = 32, K = 256, N = 4096 and with M = 8, K = 136, N = 4096 picks OS: bit-exact, the first within 33,672 cycles
    * - ``chunked_os_m8_k16384``
      - 150 / 60
      - OS, M = 8, K = 16384, Ns = 256 on one PU, INT8 and FP8: bit-exact, the bound of 35,090 cycles, every X and weight beat read once
@@ -695,13 +701,13 @@ checks the bound at full rate.
      - IS, M = 32, K = 16384, Ns = 128, FP8: bit-exact, the bound of 269,686 cycles
    * - ``chunk_last_one_column``
      - 150 / 60
-     - OS, M = 8, K = 8193: a last chunk of one column, bit-exact and within the bound
+     - OS, M = 8, K = 8193, Ns = 128 and 512: a last chunk of one column, bit-exact, within the bound, ``Pn x Kp x D / 64`` weight beats
    * - ``exactness_limit``
      - 150 / 60
      - Every FP8 product at ``448 x 448`` of one sign and the INT8 extremes at K = 16384, M = 8 and 32, OS and IS: Y of exactly ±3,288,334,336, 268,435,456 and -266,338,304
-   * - ``chunked_slot_limit_unsupported``
+   * - ``chunked_groups``
      - 150 / 60
-     - M = 8, K = 16384, Ns = 520: UNSUPPORTED with no read, within 200 cycles
+     - OS, M = 8, K = 16384, Ns = 520 on one PU (two tile groups): bit-exact, the bound of 86,003 cycles, every X beat read twice and every weight beat once
    * - ``chunked_latency_200_reorder``
      - 200 / 60
      - Chunked OS and IS with the weight FIFO full while a chunk waits for its half, reordering on: bit-exact, within the bound
@@ -710,13 +716,16 @@ checks the bound at full rate.
      - Chunked OS and IS under HBM backpressure: bit-exact, every stall kind applied
    * - ``chunked_errors``
      - 150 / 60
-     - SLVERR on a reserved burst of chunk 1 with the weight FIFO full, DECERR on a weight burst of the last chunk, and an engine reset in chunk 2, each followed by a clean command
+     - SLVERR on a reserved burst of chunk 1 with the weight FIFO full, SLVERR on the first burst of chunk 2 with chunk 3 in flight, DECERR on a weight burst of the last chunk, and an engine reset in chunk 2, each followed by a clean command, with the read-byte counter against the model
    * - ``chunked_y_over_x``
      - 150 / 60
      - Y_ADDR equal to X_ADDR in a chunked GEMM: the result of section 7.3
    * - ``chunked_os_s_all_pus``
      - 150 / 60
      - (test-top-full) M = 8, K = 16384, N = 4096 as OS-S over 16 PUs: bit-exact, within the bound
+   * - ``chunked_os_s_m32``
+     - 150 / 60
+     - (test-top-full) M = 32, K = 4096, N = 4096 as OS-S over 16 PUs, INT8 and FP8: bit-exact, the bound of 36,842 cycles, X read twice and weights once on every PU
    * - ``chunked_throttled``
      - 150 / 60
      - Throttle at duty 8 entered during a chunked GEMM: bit-exact, the throttled bound of section 12.3
@@ -728,7 +737,10 @@ ahead of weight bursts, the weight limit of a segment whose chunk is out,
 with the FIFO full), ``chunk_landing_halves`` and ``chunk_abort_held`` in
 test-dma, and in test-mem the accumulator buffer with accumulating IS drains
 in each shape and an accumulating OS drain, with the round-robin wait against
-9 + 2D cycles and an uncorrectable error in a lane that an accumulation reads.
+9 + 2D cycles, single-bit errors in every row of one bank (ECC_CORRECTED
+against the model, ``a_scrub_room`` holding), a scrub queued in every bank at
+every block boundary of an 8x128 IS accumulation (no partial lost or
+stalled), and an uncorrectable error in a lane that an accumulation reads.
 
 5.2 Thermal and counter tests
 -----------------------------

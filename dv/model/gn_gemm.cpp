@@ -42,9 +42,12 @@ unsigned shape_rows(unsigned dim, unsigned m) {
   return dim;
 }
 
-uint8_t resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n_shard) {
+uint8_t resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n_shard, bool long_gemm) {
   if (requested == kDfOs || requested == kDfIs) {
     return requested;
+  }
+  if (long_gemm && k > 4 * dim) {
+    return kDfOs;
   }
   const uint64_t k64 = k;
   const uint64_t n64 = n_shard;
@@ -83,6 +86,13 @@ uint32_t k_tiles(unsigned cols, uint32_t k) {
 
 unsigned is_step_spacing(unsigned rows) {
   return std::max(1u, rows / 8);
+}
+
+uint32_t tile_groups(unsigned cols, uint32_t m, uint32_t k, uint32_t n_shard) {
+  if (!chunked(m, k)) {
+    return 1;
+  }
+  return static_cast<uint32_t>(ceil_div(ceil_div(n_shard, cols), kResultSlots));
 }
 
 // ============================================================================
@@ -181,7 +191,7 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
       item.pu       = pu;
       item.shard    = shard++;
       item.n_shard  = n_shard;
-      item.dataflow = resolve_dataflow(dim, header.dataflow, gemm.k, n_shard);
+      item.dataflow = resolve_dataflow(dim, header.dataflow, gemm.k, n_shard, cfg.long_gemm);
       plan.items.push_back(item);
     }
   }
@@ -202,9 +212,6 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
   } else if (!cfg.long_gemm && chunks) {
     plan.unsupported = true;
     plan.reason      = "operands do not fit";
-  } else if (chunks && ceil_div(n_shard, plan.cols) > kResultSlots) {
-    plan.unsupported = true;
-    plan.reason      = "chunked partials beyond the result slots";
   }
   return plan;
 }
@@ -260,6 +267,7 @@ ReadRegions gemm_reads(const GemmArgs& gemm, unsigned dim, const WorkItem& item)
   }
   regions.weight.push_back(
       {gemm.w_addr, gemm.w_addr + weight_bytes(dim, item.dataflow, gemm.k, item.n_shard)});
+  regions.x_reads = tile_groups(dim * dim / shape_rows(dim, gemm.m), gemm.m, gemm.k, item.n_shard);
   return regions;
 }
 
@@ -414,7 +422,8 @@ GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPl
   const uint64_t  osize    = out_size(gemm.out_fmt);
   const uint64_t  k_padded = round_up(k, 8);
 
-  const uint64_t reserved_bytes = m * round_up(k, 64) + round_up(4 * ns, 64) +
+  const uint64_t groups         = tile_groups(static_cast<unsigned>(cols), gemm.m, gemm.k, item.n_shard);
+  const uint64_t reserved_bytes = groups * m * round_up(k, 64) + round_up(4 * ns, 64) +
                                   (gemm.residual_en ? m * round_up(ns * rsize, 64) : 0);
   const uint64_t t_res = ceil_div(reserved_bytes, 128);
 
@@ -425,7 +434,7 @@ GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPl
 
   // chunk loads that wait for their half of the activation buffer
   const uint64_t chunk_total = chunk_count(gemm.m, gemm.k);
-  const uint64_t chunk_wait  = (chunk_total - 1) * (latency.read + 32);
+  const uint64_t chunk_wait  = (groups * chunk_total - 1) * (latency.read + 32);
 
   uint64_t drain = 2ull * dim + 32;
   uint64_t t_steps;
@@ -436,7 +445,9 @@ GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPl
     const uint64_t tiles  = ceil_div(panels, group);
     const uint64_t width  = chunk_columns(gemm.m);
     const uint64_t t_acc  = ceil_div(24 * m * cols + 4 * cols + residual_bytes, 256);
-    const uint64_t t_last = std::max<uint64_t>({k_padded - (chunk_total - 1) * width, rows + 3ull * dim + 1, t_epi, t_acc});
+    const uint64_t t_read = ceil_div(8 * m * cols + 4 * cols + residual_bytes, 128);
+    const uint64_t t_last = std::max<uint64_t>(
+        {k_padded - (chunk_total - 1) * width, rows + 3ull * dim + 1, t_epi, t_acc, 2ull * dim + t_read});
     t_steps = std::max(tiles * ((chunk_total - 1) * width + t_last), ceil_div(panels * k_padded * dim, 128)) +
               chunk_wait;
     drain = 3ull * dim + 32;

@@ -28,7 +28,8 @@ uint64_t ceil_div(uint64_t value, uint64_t step);
 // ============================================================================
 
 unsigned shape_rows(unsigned dim, unsigned m);
-uint8_t  resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n_shard);
+// long_gemm applies the first row of the rule, OS for K above 4D
+uint8_t  resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n_shard, bool long_gemm = false);
 
 // ============================================================================
 // K tiles and activation chunks
@@ -42,6 +43,9 @@ uint32_t chunk_columns(uint32_t m);
 uint32_t chunk_count(uint32_t m, uint32_t k);
 uint32_t k_tiles(unsigned cols, uint32_t k);
 unsigned is_step_spacing(unsigned rows);
+
+// groups of output tiles that share the result slots, each reading X once
+uint32_t tile_groups(unsigned cols, uint32_t m, uint32_t k, uint32_t n_shard);
 
 // ============================================================================
 // Placement
@@ -85,6 +89,8 @@ void store_weights(SparseMemory& memory, uint64_t w_addr, unsigned dim, uint8_t 
 struct ReadRegions {
   std::vector<Range> reserved;
   std::vector<Range> weight;
+  // times each X beat is read, once per tile group
+  uint32_t           x_reads = 1;
 };
 
 ReadRegions        gemm_reads(const GemmArgs& gemm, unsigned dim, const WorkItem& item);

@@ -257,6 +257,12 @@ Config long_config() {
   return cfg;
 }
 
+Config config_full_long() {
+  Config cfg    = config_full();
+  cfg.long_gemm = true;
+  return cfg;
+}
+
 GemmArgs long_args(uint32_t m, uint32_t k, uint32_t n) {
   GemmArgs args = small_args();
   args.m        = m;
@@ -292,15 +298,25 @@ void check_long_rules() {
   args = long_args(8, 16384, 512);
   check(!plan_gemm(built, gemm_slot(args, 1)).unsupported, "chunked M = 8, Ns = 512 runs");
   check(plan_gemm(config_dual(), gemm_slot(args, 1)).unsupported, "chunked GEMM unsupported in this release");
+  check(gemm_reads(args, 32, plan_gemm(built, gemm_slot(args, 1)).items[0]).x_reads == 1,
+        "four tiles read X once");
   args = long_args(8, 16384, 520);
-  check(plan_gemm(built, gemm_slot(args, 1)).unsupported, "chunked M = 8, Ns = 520 needs a fifth slot");
-  args = long_args(8, 16384, 1024);
-  check(plan_gemm(built, gemm_slot(args, 1)).unsupported, "chunked N = 1024 on one PU needs eight slots");
-  check(!plan_gemm(built, gemm_slot(args, 3, kPolOsS)).unsupported, "OS-S over two PUs brings Ns to 512");
+  check(!plan_gemm(built, gemm_slot(args, 1)).unsupported, "chunked M = 8, Ns = 520 runs in two groups");
+  check(tile_groups(128, 8, 16384, 520) == 2 && tile_groups(128, 8, 16384, 512) == 1, "tile groups at M = 8");
+  check(gemm_reads(args, 32, plan_gemm(built, gemm_slot(args, 1)).items[0]).x_reads == 2,
+        "two groups read X twice");
   args = long_args(32, 4096, 128);
   check(!plan_gemm(built, gemm_slot(args, 1)).unsupported, "chunked M = 32, Ns = 128 runs");
-  args = long_args(32, 4096, 136);
-  check(plan_gemm(built, gemm_slot(args, 1)).unsupported, "chunked M = 32, Ns = 136 needs a fifth slot");
+  args = long_args(32, 4096, 4096);
+  check(!plan_gemm(config_full_long(), gemm_slot(args, 0xFFFF, kPolOsS)).unsupported,
+        "chunked M = 32, K = 4096, N = 4096 over 16 PUs runs");
+  check(tile_groups(32, 32, 4096, 256) == 2 && tile_groups(32, 32, 2048, 256) == 1, "tile groups at M = 32");
+
+  // first row of the rule, applied only when built
+  check(resolve_dataflow(32, kDfAuto, 256, 4096, true) == kDfOs, "K above 4D picks OS");
+  check(resolve_dataflow(32, kDfAuto, 256, 4096, false) == kDfIs, "release rule picks IS for K = 256");
+  check(resolve_dataflow(32, kDfAuto, 128, 4096, true) == kDfIs, "K of 4D keeps IS");
+  check(resolve_dataflow(32, kDfAuto, 136, 4096, true) == kDfOs, "K = 136 picks OS");
   args = long_args(16, 16384, 256);
   check(!plan_gemm(built, gemm_slot(args, 1, kPolAuto, kDfIs)).unsupported, "chunked IS M = 16, Ns = 256 runs");
   args             = long_args(8, 256, 4096);
@@ -312,6 +328,10 @@ void check_long_rules() {
   args                = long_args(8, 256, 512);
   const GemmPlan plan = plan_gemm(built, gemm_slot(args, 1, kPolAuto, kDfIs));
   check(gemm_item_steps(args, 32, plan, plan.items[0]) == 2 * 512, "IS steps are Kt x Ns");
+  args                     = long_args(32, 100, 203);
+  const GemmPlan odd_plan  = plan_gemm(built, gemm_slot(args, 1));
+  check(odd_plan.items[0].dataflow == kDfIs && gemm_item_steps(args, 32, odd_plan, odd_plan.items[0]) == 4 * 203,
+        "automatic IS at M = 32 steps the unpadded columns of four K tiles");
 }
 
 uint64_t long_bound(const GemmArgs& args, uint8_t dataflow) {
@@ -330,8 +350,8 @@ void check_long_bounds() {
   // IS 32x32, K = 256, N = 4096: Kt = 8, 128 tiles of 32 steps spaced by 4
   // 64 + 192 + 300 + 8 x 128 x 128 + 96 + (64 + 64) + 60 + 64
   check(long_bound(long_args(32, 256, 4096), kDfIs) == 131976, "IS 32x32 over eight K tiles");
-  // the same shard stored for OS: 128 tiles of 256 steps
-  check(long_bound(long_args(32, 256, 4096), kDfOs) == 33672, "OS for the same shard");
+  // the rule gives OS: 128 tiles of 256 steps
+  check(long_bound(long_args(32, 256, 4096), kDfAuto) == 33672, "automatic OS for the same shard");
 
   // OS 8x128 chunked, K = 16384, Ns = 256: 4 chunks of 4096, 2 tiles, weight bound 32768
   // 64 + 1032 + 300 + (32768 + 3 x 182) + 128 + (64 + 64) + 60 + 64
@@ -346,11 +366,26 @@ void check_long_bounds() {
   check(long_bound(long_args(32, 16384, 128), kDfIs) == 269686, "IS M = 32, K = 16384 in sixteen chunks");
 
   // OS chunked with a last chunk of one column: M = 8, K = 8193, Ns = 128, one tile
-  // Kp = 8200, Tlast = max(8, 105, 64, 98) = 105, weight bound ceil(4 x 8200 x 32 / 128) = 8200
-  // Tsteps = max(2 x 4096 + 105, 8200) + 2 x 182 = 8661
+  // Kp = 8200, Tlast = max(8, 105, 64, 98, 64 + 68) = 132, weight bound ceil(4 x 8200 x 32 / 128) = 8200
+  // Tsteps = max(2 x 4096 + 132, 8200) + 2 x 182 = 8688
   // Tres = ceil((8 x 8256 + 512) / 128) = 520, Ttail = 64 + 64
-  check(long_bound(long_args(8, 8193, 128), kDfAuto) == 64 + 520 + 300 + 8661 + 128 + 128 + 60 + 64,
+  check(long_bound(long_args(8, 8193, 128), kDfAuto) == 64 + 520 + 300 + 8688 + 128 + 128 + 60 + 64,
         "OS chunked with a one-column last chunk");
+
+  // OS chunked in two groups: M = 8, K = 16384, Ns = 520, 17 panels in 5 tiles
+  // Tres = ceil((2 x 8 x 16384 + 2112) / 128) = 2065
+  // Tsteps = max(5 x 16384, ceil(17 x 16384 x 32 / 128)) + 7 x 182 = 83194
+  // 64 + 2065 + 300 + 83194 + 128 + (64 + 64) + 60 + 64
+  check(long_bound(long_args(8, 16384, 520), kDfAuto) == 86003, "OS M = 8, Ns = 520 in two groups");
+
+  // OS-S over 16 PUs, M = 32, K = 4096, N = 4096: Ns = 256, 8 tiles in two groups of four chunks
+  // Tres = ceil((2 x 32 x 4096 + 1024) / 128) = 2056
+  // Tsteps = max(8 x 4096, 8192) + 7 x 182 = 34042
+  // 64 + 2056 + 300 + 34042 + 128 + (64 + 64) + 60 + 64
+  const GemmArgs wide      = long_args(32, 4096, 4096);
+  const GemmPlan wide_plan = plan_gemm(config_full_long(), gemm_slot(wide, 0xFFFF, kPolOsS));
+  check(!wide_plan.unsupported && gemm_cycle_bound(wide, 32, wide_plan, Latency{}) == 36842,
+        "OS-S M = 32, K = 4096, N = 4096 over 16 PUs");
 }
 
 // Sums of one (m, n) taken in the order of the schedule: chunks, then K tiles
@@ -522,6 +557,8 @@ void check_long_gemm() {
   check_long_result("INT8 OS M = 32, K = 16384", 32, 16384, 64, kInt8, kDfOs, 13);
   check_long_result("FP8 IS M = 32, K = 16384", 32, 16384, 64, kFp8, kDfIs, 14);
   check_long_result("FP8 IS M = 8, K = 200, unchunked", 8, 200, 136, kFp8, kDfIs, 15);
+  check_long_result("INT8 OS M = 32, K = 4096, two groups", 32, 4096, 160, kInt8, kDfAuto, 16);
+  check_long_result("FP8 IS M = 32, K = 100, N = 203", 32, 100, 203, kFp8, kDfAuto, 17);
 }
 
 // ============================================================================
