@@ -787,7 +787,7 @@ resource.
    * - SOFTMAX_BLOCK state of a row
      - Read before the row's step and written after it, so consecutive steps on one PU chain their states (section 9.2.5).
    * - Y of a GEMM overlaps its own X rows
-     - Allowed. Every chunk of X (section 8.9) has landed before the first Y byte is written, so the result is as if X were read first.
+     - Allowed when the work item reads X once. Every chunk of X (section 8.9) has then landed before the first Y byte is written, so the result is as if X were read first. A chunked item with more than four output tiles reads X again for each later group of tiles after writing Y, and its whole Y block is then unspecified.
    * - Nonzero body words of ATTENTION, VECTOR and MOE
      - Not checked in this release. These commands complete UNSUPPORTED whatever their body holds.
    * - A sensor reading in cycle ``t`` and a threshold write whose access phase is in cycle ``a``

@@ -130,7 +130,7 @@ The checks below are missing or limited in this release.
    * - Gap
      - Reason
    * - K tiles and chunked loads have no test on the design
-     - The tests and cover points CP47 to CP52 (Test Plan, section 5.3) wait for the RTL. Only ``make test-model`` checks the specified figures, on the reference model, whose bounds were worked by the same hand that wrote the formulas, and whose results are compared with a sum taken in the order of the schedule.
+     - The tests and cover points CP47 to CP52 (Test Plan, section 5.3) wait for the RTL. Only ``make test-model`` checks the specified figures, on the reference model, whose hand-worked bounds come from the same reading of the formulas as the model, and whose results are compared with a sum taken in the order of the schedule.
    * - Slow IS across K tiles in the taller shapes
      - IS with K > C runs its steps at one half (16x64) or one quarter (32x32) of the 8x128 rate, so the accumulator buffer keeps half its rate for the epilogue. The dataflow rule does not depend on M, so automatic IS with K from C + 1 to 4D at M above D/4 pays that cost. It is stated, not removed (interface specification, section 8.8).
    * - X read more than once in wide chunked items
