@@ -996,8 +996,7 @@ K tile and produces the R partial sums of that column, one per logical row.
 The swap of the stationary registers rides on the first step of a pass and
 takes no cycle of its own. Padding columns (``n >= Ns``) are streamed but
 not stepped, so a pass issues ``min(C, Ns - tC)`` steps, while the cycle
-model (section 12) charges the padded width.
-Without chunks the item runs its output tiles in order and, within each, its
+model (section 12) charges the padded width. Without chunks the item runs its output tiles in order and, within each, its
 K tiles in order. Section 8.9 gives the order with chunks. The activations of
 the next pass are read from the activation buffer into the shadow registers
 while the current pass runs.
@@ -1056,8 +1055,8 @@ When ``M x roundup(K, 64) > 65536``, the work item loads X in
 last holding the rest. Chunk ``c`` holds columns ``c Kx`` to
 ``min(K, (c+1) Kx) - 1`` of every row ``m < M``, read as whole 64-byte beats
 from ``X_ADDR + m x X_STRIDE + c x Kx``. The activation buffer serves as two
-halves of 32 KB, and chunk ``c`` lands in half ``c mod 2``, so the load of
-chunk ``c + 1`` overlaps the steps on chunk ``c``. Kx is a multiple of 128,
+halves of 32 KB, and the chunk loads land in the halves in turn, the first in
+half 0, so each load overlaps the steps on the chunk before it. Kx is a multiple of 128,
 so a chunk boundary is also a boundary of K tiles in every shape, and M of 4
 or less never needs chunks. The table gives Kx and Nc at K = 16384 for some
 values of M.
@@ -1083,7 +1082,8 @@ slot. The drain writes the lanes in chunk 0 and reads, adds and writes them
 in later chunks. An IS pass adds its partials as in section 8.8.
 
 X is read once per group, so ``Ng x Nc`` chunk loads are made in all, and the
-sequence of halves and the rules below run over them as one sequence. A
+halves and the rules below run over them as one sequence, in which chunk
+``c`` of the rules means the c-th load. A
 chunked item with at most four output tiles (Ns up to 512 in 8x128, 256 in
 16x64 and 128 in 32x32 at D = 32) reads X once. The weights need no second
 read, because each group streams only the panels of its own tiles. A chunked
@@ -1117,8 +1117,9 @@ a stationary load still needs.
 An error, an abort or an engine reset stops a chunked or K-tiled item at the
 next burst boundary like any other item (section 10). Its outstanding reads,
 chunk reads among them, are accepted and their data discarded, and the
-partial sums in the accumulator buffer are dropped with the item. The next work item finds
-both halves of the activation buffer and every result slot free. The
+partial sums in the accumulator buffer are dropped with the item. The next
+work item finds both halves of the activation buffer and every result slot
+free. The
 schedule writes no Y byte before the epilogue of the first output tile, which
 runs in the last chunk and after the tile's last K tile, but the Y block of a
 FAILED or ABORTED command stays unspecified as section 10 states. An
