@@ -507,25 +507,25 @@ State               Meaning                                               Range
 =================== ===================================================== ==============================
 
 The first step of an IS pass carries the swap, which moves the shadow
-registers into the stationary registers without a cycle of its own, and the
-feed then loads the next K tile into the shadow registers as soon as the
-array allows a load, 2D cycles after the swap. The load takes D cycles, so the next swap waits only when a pass is
-shorter than 3D cycles. With K > C the feed issues a step at most every
-``S_K = max(1, R / 8)`` cycles, which extends the gap that the 32x32 shape
-already keeps between IS steps.
+registers into the stationary registers without a cycle of its own. The feed
+then loads the next K tile into the shadow registers as soon as the array
+allows a load, 2D cycles after the swap. The load takes D cycles, so the
+next swap waits only when a pass is shorter than 3D cycles. With K > C the
+feed issues a step at most every ``S_K = max(1, R / 8)`` cycles, which
+extends the gap that the 32x32 shape already keeps between IS steps.
 
 The collector adds partial sums on their way into the accumulator buffer.
 For an IS result it reads the old words of a four-column block two blocks
 ahead, through the same bank ports that write them, into a buffer of two
 words per port, and adds four 64-bit lanes per word as the block is written.
-At ``S_K = 1`` a block lasts four cycles, and the read returns three cycles
+At ``S_K = 1`` a block lasts four cycles, and a read returns three cycles
 after its grant, which may slip by one cycle behind a scrub or another
-client's read-modify-write, so reading one block ahead would leave no
-margin before the results, which cannot stall. For an OS drain
-with accumulation it reads each slot row through port 0 and writes the sum
-one cycle later, so the drain takes 2D cycles instead of D. The 32 adders of
-64 bits serve both cases, because one item never drains in both dataflows.
-The buffer use per step and shape is given in the table.
+client's read-modify-write. Reading only one block ahead would therefore
+leave no margin before the results, which cannot stall. For an OS drain with
+accumulation the collector reads each slot row through port 0 and writes the
+sum one cycle later, so the drain takes 2D cycles instead of D. The 32 adders
+of 64 bits serve both cases, because one item never drains in both
+dataflows. The buffer use per step and shape is given in the table.
 
 ======= ======= ================================ ===================================
 Shape   ``S_K`` IS bank accesses per port        OS accumulating drain
@@ -535,16 +535,16 @@ Shape   ``S_K`` IS bank accesses per port        OS accumulating drain
 32x32   4       8 in every 16 cycles             All banks, 2D cycles per tile
 ======= ======= ================================ ===================================
 
+IS accumulation leaves at least half of every bank to the round-robin ports
+over each window of ``4 S_K`` cycles. Next to an accumulating OS drain the
+wait bound of the round-robin ports becomes 9 + 2D cycles (73 at D = 32).
+Neither figure is measured, because no RTL exists yet.
+
 An accumulation read counts the corrected lanes of the word it reads and
 queues no scrub, because the sum it writes back replaces every lane of that
 word. A double-bit error in the word fails the item as any uncorrectable
 buffer error does. The priority ports therefore still queue no scrub, and the
 bound on the scrub queue of section 7.2 holds.
-
-Both leave at least half of every bank to the round-robin ports over each
-window of ``4 S_K`` cycles. The wait bound of the round-robin ports becomes
-9 + 2D cycles (73 at D = 32) next to an accumulating OS drain. Neither bound
-is measured, because no RTL exists yet.
 
 The DMA changes in three points.
 
@@ -555,18 +555,19 @@ The DMA changes in three points.
 2. A chunk descriptor lands row ``m`` at byte ``32768 x half + m x Kx`` of
    the activation buffer, with the landing stride Kx. It reads
    ``roundup(Kc, 64)`` bytes of each row, where Kc is the chunk's width.
-3. Every weight descriptor carries the number of its chunk. The hold rule
-   lets the bursts of a descriptor go without limit once that chunk and every
-   earlier one have landed, and otherwise only while the FIFO has a free row
-   for the burst after every burst already issued.
+3. Every weight descriptor carries the index of its chunk load. The hold
+   rule lets the bursts of a descriptor go without limit once that load and
+   every earlier one have landed, and otherwise only while the FIFO has a
+   free row for the burst after every burst already issued.
 
 The weight stream is programmed in the order in which the array takes it.
 For an OS item, chunk ``c`` and tile ``t`` read rows ``c Kx`` to
-``min(Kp, (c + 1) Kx) - 1`` of the tile's G panels, one run per panel, so the
-last chunk takes the padding rows up to ``Kp - 1``. For an IS item, tile ``t`` and K tile ``j`` read columns ``tC`` to
-``tC + w - 1`` of panels ``jG`` to ``jG + G - 1``, one run of ``w x D`` bytes
-per panel. Each run is a whole number of 256-byte bursts at D = 32, and the
-runs of one item cover each panel exactly once.
+``min(Kp, (c + 1) Kx) - 1`` of the tile's G panels, one run per panel, so
+the last chunk takes the padding rows up to ``Kp - 1``. For an IS item, tile
+``t`` and K tile ``j`` read columns ``tC`` to ``tC + w - 1`` of panels
+``jG`` to ``jG + G - 1``, one run of ``w x D`` bytes per panel. Each run is a
+whole number of 256-byte bursts at D = 32, and the runs of one item cover
+each panel exactly once.
 
 7.5 Vector core
 ---------------
