@@ -69,8 +69,9 @@ thermal governor that throttles the PU's issue.
 Attention, the vector operators, MoE, the IS-S, OS-ST and IS-ST partition
 policies, long GEMMs beyond one stationary tile or the activation buffer and
 throttle-aware placement are not built in this release, and those commands
-complete UNSUPPORTED. The VECTOR body and its operators are specified and
-implemented in the reference model. The full list is in
+complete UNSUPPORTED. The VECTOR body and its operators, and long GEMMs over
+several K tiles and in activation chunks, are specified and implemented in
+the reference model. The full list is in
 [Known Issues](doc/known_issues.rst).
 
 ## 2 Build and test
