@@ -530,7 +530,7 @@ each case the array keeps consuming and the item makes progress.
 
 The cases that the text could not carry are listed in the table, numbered
 on from the earlier reviews. The fix column gives what the specification now
-says. The tests are planned in the Verification Plan (section 5.3 and the
+says. The tests are planned in the Test Plan (section 5.3 and the
 unit cases there) and are not written, because no RTL exists. The
 reference-model checks of ``make test-model`` cover the figures they name.
 
