@@ -328,8 +328,8 @@ void check_long_rules() {
   args                = long_args(8, 256, 512);
   const GemmPlan plan = plan_gemm(built, gemm_slot(args, 1, kPolAuto, kDfIs));
   check(gemm_item_steps(args, 32, plan, plan.items[0]) == 2 * 512, "IS steps are Kt x Ns");
-  args                     = long_args(32, 100, 203);
-  const GemmPlan odd_plan  = plan_gemm(built, gemm_slot(args, 1));
+  args                    = long_args(32, 100, 203);
+  const GemmPlan odd_plan = plan_gemm(built, gemm_slot(args, 1));
   check(odd_plan.items[0].dataflow == kDfIs && gemm_item_steps(args, 32, odd_plan, odd_plan.items[0]) == 4 * 203,
         "automatic IS at M = 32 steps the unpadded columns of four K tiles");
 }
@@ -391,9 +391,9 @@ void check_long_bounds() {
 // Sums of one (m, n) taken in the order of the schedule: chunks, then K tiles
 // (IS) or the chunk's steps (OS). Each PE partial must fit 52 bits.
 struct ScheduledSum {
-  int64_t lane      = 0;
-  bool    pe_fits   = true;
-  __int128 direct   = 0;
+  int64_t  lane    = 0;
+  bool     pe_fits = true;
+  __int128 direct  = 0;
 };
 
 ScheduledSum scheduled_sum(const std::vector<int32_t>& x_row, const std::vector<int32_t>& w_col, uint32_t m,
@@ -446,16 +446,16 @@ void check_long_result(const std::string& name, uint32_t m, uint32_t k, uint32_t
   for (uint32_t row = 0; row < m; ++row) {
     std::vector<uint8_t> bytes(k);
     for (uint32_t col = 0; col < k; ++col) {
-      bytes[col]   = next();
+      bytes[col]  = next();
       x[row][col] = units(bytes[col]);
     }
     memory.write_block(args.x_addr + uint64_t{row} * args.x_stride, bytes);
   }
   for (uint32_t kk = 0; kk < k; ++kk) {
     for (uint32_t col = 0; col < n; ++col) {
-      const uint8_t code           = next();
+      const uint8_t code              = next();
       w_bytes[uint64_t{kk} * n + col] = code;
-      w[col][kk]                   = units(code);
+      w[col][kk]                      = units(code);
     }
   }
   const GemmPlan plan = plan_gemm(long_config(), gemm_slot(args, 1, kPolAuto, dataflow));
@@ -470,18 +470,18 @@ void check_long_result(const std::string& name, uint32_t m, uint32_t k, uint32_t
   const Outcome outcome = model.execute(gemm_slot(args, 1, kPolAuto, dataflow));
   check(outcome.record.status == kStatusOk, name + " status");
 
-  const double lsb        = dtype == kInt8 ? 1.0 : std::ldexp(1.0, -18);
-  bool         exact      = true;
-  bool         fits       = true;
-  bool         y_matches  = true;
+  const double lsb       = dtype == kInt8 ? 1.0 : std::ldexp(1.0, -18);
+  bool         exact     = true;
+  bool         fits      = true;
+  bool         y_matches = true;
   for (uint32_t row = 0; row < m; ++row) {
     for (uint32_t col = 0; col < n; ++col) {
-      const ScheduledSum sum = scheduled_sum(x[row], w[col], m, plan.items[0].dataflow, plan.cols);
-      exact                  = exact && static_cast<__int128>(sum.lane) == sum.direct;
-      fits                   = fits && sum.pe_fits;
-      const float expected   = static_cast<float>(static_cast<double>(sum.lane) * lsb);
-      const uint32_t got     = memory.read_u32(args.y_addr + uint64_t{row} * args.y_stride + 4ull * col);
-      y_matches              = y_matches && got == float_bits(expected);
+      const ScheduledSum sum      = scheduled_sum(x[row], w[col], m, plan.items[0].dataflow, plan.cols);
+      const float        expected = static_cast<float>(static_cast<double>(sum.lane) * lsb);
+      const uint32_t     got      = memory.read_u32(args.y_addr + uint64_t{row} * args.y_stride + 4ull * col);
+      exact                       = exact && static_cast<__int128>(sum.lane) == sum.direct;
+      fits                        = fits && sum.pe_fits;
+      y_matches                   = y_matches && got == float_bits(expected);
     }
   }
   check(exact, name + " lane sum is exact");
