@@ -42,9 +42,12 @@ unsigned shape_rows(unsigned dim, unsigned m) {
   return dim;
 }
 
-uint8_t resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n_shard) {
+uint8_t resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n_shard, bool long_gemm) {
   if (requested == kDfOs || requested == kDfIs) {
     return requested;
+  }
+  if (long_gemm && k > 4 * dim) {
+    return kDfOs;
   }
   const uint64_t k64 = k;
   const uint64_t n64 = n_shard;
@@ -59,6 +62,37 @@ uint8_t resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n
   const uint64_t os_cost  = ceil_div(ceil_div(n64, dim), 4) * k_padded;
   const uint64_t is_cost  = ceil_div(ceil_div(k64, dim), 4) * n_padded;
   return os_cost <= is_cost ? kDfOs : kDfIs;
+}
+
+// ============================================================================
+// K tiles and activation chunks
+// ============================================================================
+
+bool chunked(uint32_t m, uint32_t k) {
+  return uint64_t{m} * round_up(k, 64) > kActivationBytes;
+}
+
+uint32_t chunk_columns(uint32_t m) {
+  return 128 * (256 / m);
+}
+
+uint32_t chunk_count(uint32_t m, uint32_t k) {
+  return chunked(m, k) ? static_cast<uint32_t>(ceil_div(k, chunk_columns(m))) : 1;
+}
+
+uint32_t k_tiles(unsigned cols, uint32_t k) {
+  return static_cast<uint32_t>(ceil_div(k, cols));
+}
+
+unsigned is_step_spacing(unsigned rows) {
+  return std::max(1u, rows / 8);
+}
+
+uint32_t tile_groups(unsigned cols, uint32_t m, uint32_t k, uint32_t n_shard) {
+  if (!chunked(m, k)) {
+    return 1;
+  }
+  return static_cast<uint32_t>(ceil_div(ceil_div(n_shard, cols), kResultSlots));
 }
 
 // ============================================================================
@@ -157,21 +191,25 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
       item.pu       = pu;
       item.shard    = shard++;
       item.n_shard  = n_shard;
-      item.dataflow = resolve_dataflow(dim, header.dataflow, gemm.k, n_shard);
+      item.dataflow = resolve_dataflow(dim, header.dataflow, gemm.k, n_shard, cfg.long_gemm);
       plan.items.push_back(item);
     }
   }
 
-  // limits of this release
-  const WorkItem& first        = plan.items.front();
-  const uint64_t  rsize        = gemm.residual_bf16 ? 2 : 4;
-  const uint64_t  activations  = uint64_t{gemm.m} * round_up(gemm.k, 64);
-  const uint64_t  scale_bytes  = 4ull * n_shard;
-  const uint64_t  residual     = gemm.residual_en ? uint64_t{gemm.m} * round_up(n_shard * rsize, 64) : 0;
-  if (first.dataflow == kDfIs && gemm.k > plan.cols) {
+  // limits
+  const WorkItem& first       = plan.items.front();
+  const uint64_t  rsize       = gemm.residual_bf16 ? 2 : 4;
+  const uint64_t  scale_bytes = 4ull * n_shard;
+  const uint64_t  residual    = gemm.residual_en ? uint64_t{gemm.m} * round_up(n_shard * rsize, 64) : 0;
+  const bool      long_is     = first.dataflow == kDfIs && gemm.k > plan.cols;
+  const bool      chunks      = chunked(gemm.m, gemm.k);
+  if (scale_bytes + residual > 32768) {
+    plan.unsupported = true;
+    plan.reason      = "operands do not fit";
+  } else if (!cfg.long_gemm && long_is) {
     plan.unsupported = true;
     plan.reason      = "IS with K above one tile";
-  } else if (activations > 65536 || scale_bytes + residual > 32768) {
+  } else if (!cfg.long_gemm && chunks) {
     plan.unsupported = true;
     plan.reason      = "operands do not fit";
   }
@@ -229,6 +267,7 @@ ReadRegions gemm_reads(const GemmArgs& gemm, unsigned dim, const WorkItem& item)
   }
   regions.weight.push_back(
       {gemm.w_addr, gemm.w_addr + weight_bytes(dim, item.dataflow, gemm.k, item.n_shard)});
+  regions.x_reads = tile_groups(dim * dim / shape_rows(dim, gemm.m), gemm.m, gemm.k, item.n_shard);
   return regions;
 }
 
@@ -360,7 +399,7 @@ uint64_t gemm_cycle_bound(const GemmArgs& gemm, unsigned dim, const GemmPlan& pl
 
 uint64_t gemm_item_steps(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, const WorkItem& item) {
   if (item.dataflow == kDfIs) {
-    return item.n_shard;
+    return uint64_t{item.n_shard} * k_tiles(plan.cols, gemm.k);
   }
   const uint64_t group = plan.cols / dim;
   const uint64_t tiles = ceil_div(ceil_div(item.n_shard, dim), group);
@@ -383,15 +422,44 @@ GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPl
   const uint64_t  osize    = out_size(gemm.out_fmt);
   const uint64_t  k_padded = round_up(k, 8);
 
-  const uint64_t reserved_bytes = m * round_up(k, 64) + round_up(4 * ns, 64) +
+  const uint64_t groups         = tile_groups(static_cast<unsigned>(cols), gemm.m, gemm.k, item.n_shard);
+  const uint64_t reserved_bytes = groups * m * round_up(k, 64) + round_up(4 * ns, 64) +
                                   (gemm.residual_en ? m * round_up(ns * rsize, 64) : 0);
   const uint64_t t_res = ceil_div(reserved_bytes, 128);
 
   // one tile: compute, drain, epilogue at 16 lanes and accumulator buffer traffic
-  const uint64_t t_epi  = m * ceil_div(cols, 16);
-  const uint64_t t_buf  = ceil_div(16 * m * cols + 4 * cols + (gemm.residual_en ? rsize * m * cols : 0), 256);
-  uint64_t       t_steps;
-  if (item.dataflow == kDfOs) {
+  const uint64_t residual_bytes = gemm.residual_en ? rsize * m * cols : 0;
+  const uint64_t t_epi          = m * ceil_div(cols, 16);
+  const uint64_t t_buf          = ceil_div(16 * m * cols + 4 * cols + residual_bytes, 256);
+
+  // chunk loads that wait for their half of the activation buffer
+  const uint64_t chunk_total = chunk_count(gemm.m, gemm.k);
+  const uint64_t chunk_wait  = (groups * chunk_total - 1) * (latency.read + 32);
+
+  uint64_t drain = 2ull * dim + 32;
+  uint64_t t_steps;
+  if (item.dataflow == kDfOs && chunk_total > 1) {
+    // tiles of the last chunk drain with accumulation and run their epilogues
+    const uint64_t group  = cols / dim;
+    const uint64_t panels = ceil_div(ns, dim);
+    const uint64_t tiles  = ceil_div(panels, group);
+    const uint64_t width  = chunk_columns(gemm.m);
+    const uint64_t t_acc  = ceil_div(24 * m * cols + 4 * cols + residual_bytes, 256);
+    const uint64_t t_read = ceil_div(8 * m * cols + 4 * cols + residual_bytes, 128);
+    const uint64_t t_last = std::max<uint64_t>(
+        {k_padded - (chunk_total - 1) * width, rows + 3ull * dim + 1, t_epi, t_acc, 2ull * dim + t_read});
+    t_steps = std::max(tiles * ((chunk_total - 1) * width + t_last), ceil_div(panels * k_padded * dim, 128)) +
+              chunk_wait;
+    drain = 3ull * dim + 32;
+  } else if (item.dataflow == kDfIs && k > cols) {
+    const uint64_t spacing  = is_step_spacing(static_cast<unsigned>(rows));
+    const uint64_t tiles    = ceil_div(ns, cols);
+    const uint64_t n_padded = round_up(ns, 8);
+    auto           pass     = [&](uint64_t width) { return std::max<uint64_t>(width * spacing, 4ull * dim); };
+    t_steps = k_tiles(static_cast<unsigned>(cols), gemm.k) *
+                  ((tiles - 1) * pass(cols) + pass(n_padded - (tiles - 1) * cols)) +
+              chunk_wait;
+  } else if (item.dataflow == kDfOs) {
     const uint64_t group  = cols / dim;
     const uint64_t panels = ceil_div(ns, dim);
     const uint64_t tiles  = ceil_div(panels, group);
@@ -410,7 +478,7 @@ GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPl
   GemmBoundTerms terms;
   terms.t_res   = t_res;
   terms.t_steps = t_steps;
-  terms.fixed   = 64 + 2ull * latency.read + (2ull * dim + 32) + t_tail + latency.response + 64;
+  terms.fixed   = 64 + 2ull * latency.read + drain + t_tail + latency.response + 64;
   return terms;
 }
 

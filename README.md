@@ -70,7 +70,8 @@ Attention, the vector operators, MoE, the IS-S, OS-ST and IS-ST partition
 policies, long GEMMs beyond one stationary tile or the activation buffer and
 throttle-aware placement are not built in this release, and those commands
 complete UNSUPPORTED. The VECTOR and ATTENTION bodies, their results and
-their cycle bounds are specified and implemented in the reference model. The full list is in
+their cycle bounds, and long GEMMs over several K tiles and in activation
+chunks, are specified and implemented in the reference model. The full list is in
 [Known Issues](doc/known_issues.rst).
 
 ## 2 Build and test
