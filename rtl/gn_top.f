@@ -19,6 +19,7 @@ rtl/gn_vec_fmul.sv
 rtl/gn_vec_fma.sv
 rtl/gn_vec_cvt.sv
 rtl/gn_vec_lane.sv
+rtl/gn_vec_topk.sv
 rtl/gn_vec.sv
 rtl/gn_dma_pkg.sv
 rtl/gn_dma_rd_track.sv

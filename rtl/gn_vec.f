@@ -5,4 +5,5 @@ rtl/gn_vec_fmul.sv
 rtl/gn_vec_fma.sv
 rtl/gn_vec_cvt.sv
 rtl/gn_vec_lane.sv
+rtl/gn_vec_topk.sv
 rtl/gn_vec.sv

@@ -25,3 +25,29 @@ test-vec: $(VEC_BUILD)/Vgn_vec
 	$(VEC_BUILD)/Vgn_vec $(VEC_RUN_ARGS)
 
 UNIT_TESTS += test-vec
+
+# ----------------------------------------------------------------------------
+# Streaming top-k unit against the reference model
+# ----------------------------------------------------------------------------
+
+TOPK_BUILD    := $(BUILD_DIR)/vec_topk
+TOPK_MODEL    := dv/model/gn_vector.cpp dv/model/gn_fp.cpp dv/model/gn_memory.cpp
+TOPK_VFLAGS   := --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM \
+                 --x-assign unique --x-initial unique \
+                 -O3 -CFLAGS -O2 -CFLAGS -std=c++17 -CFLAGS -ffp-contract=off \
+                 -CFLAGS -fno-fast-math -CFLAGS -I$(CURDIR)/dv/model
+TOPK_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+29
+
+.PHONY: test-vec-topk
+
+$(TOPK_BUILD)/Vgn_vec_topk: $(VEC_SOURCES) $(RTL_DIR)/lint/vec.vlt $(VEC_DV)/test_vec_topk.cpp \
+    $(TOPK_MODEL) $(wildcard dv/model/*.h)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOPK_VFLAGS) --Mdir $(TOPK_BUILD) --top-module gn_vec_topk \
+	    $(RTL_DIR)/lint/vec.vlt -f $(RTL_DIR)/gn_vec.f \
+	    $(abspath $(VEC_DV)/test_vec_topk.cpp) $(addprefix $(CURDIR)/,$(TOPK_MODEL))
+
+test-vec-topk: $(TOPK_BUILD)/Vgn_vec_topk
+	$(TOPK_BUILD)/Vgn_vec_topk $(TOPK_RUN_ARGS)
+
+UNIT_TESTS += test-vec-topk

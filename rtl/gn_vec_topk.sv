@@ -1,0 +1,201 @@
+// ============================================================================
+// gn_vec_topk.sv : streaming top-k of expert logit pairs
+// ============================================================================
+
+module gn_vec_topk
+  import gn_vec_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    output logic                              ready_o,
+    input  logic                              start_i,
+    input  logic           [   TopkKBits-1:0] k_i,
+    input  logic                              cand_valid_i,
+    input  gn_topk_cand_t                     cand_i,
+    input  logic                              end_i,
+    output logic                              res_valid_o,
+    input  logic                              res_ready_i,
+    output logic           [   TopkKBits-1:0] res_k_o,
+    output logic           [TopkRankBits-1:0] res_ranked_o,
+    output gn_topk_entry_t [ TopkEntries-1:0] res_entry_o
+);
+
+  // ==========================================================================
+  // Input stage
+  // ==========================================================================
+
+  logic                           advance;
+  logic                           res_full_q;
+
+  logic                           in_start_q;
+  logic                           in_cand_q;
+  logic                           in_end_q;
+  logic           [TopkKBits-1:0] in_k_q;
+  gn_topk_entry_t                 in_entry_q;
+
+  logic                           cand_ranked;
+
+  // A row end waits here while the result register is still held, and every
+  // input waits with it.
+  assign advance = !(in_end_q && res_full_q && !res_ready_i);
+  assign ready_o = advance;
+
+  assign cand_ranked = cand_valid_i && !cand_i.masked && cand_i.s != Fp32NegInf;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_start_q <= 1'b0;
+      in_cand_q  <= 1'b0;
+      in_end_q   <= 1'b0;
+      in_k_q     <= '0;
+    end else if (advance) begin
+      in_start_q <= start_i;
+      in_cand_q  <= cand_ranked;
+      in_end_q   <= end_i;
+      if (start_i) in_k_q <= k_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && cand_ranked) begin
+      in_entry_q <= '{s: cand_i.s, e: cand_i.e, index: cand_i.index};
+    end
+  end
+
+  // ==========================================================================
+  // Sorted register file
+  // ==========================================================================
+
+  gn_topk_entry_t [TopkEntries-1:0] live_q;
+  logic           [TopkEntries-1:0] live_valid_q;
+  logic           [  TopkKBits-1:0] live_k_q;
+
+  logic           [TopkEntries-1:0] base_valid;
+  logic           [TopkEntries-1:0] above;
+  gn_topk_entry_t [TopkEntries-1:0] live_next;
+  logic           [TopkEntries-1:0] valid_next;
+  logic           [  TopkKBits-1:0] k_next;
+
+  // a row start empties the file for its own first candidate
+  assign base_valid = in_start_q ? '0 : live_valid_q;
+  assign k_next = in_start_q ? in_k_q : live_k_q;
+
+  // compare and shift
+  always_comb begin
+    for (int unsigned j = 0; j < TopkEntries; j++) begin
+      above[j] = !base_valid[j] || topk_above(in_entry_q, live_q[j]);
+    end
+    for (int unsigned j = 0; j < TopkEntries; j++) begin
+      live_next[j]  = live_q[j];
+      valid_next[j] = base_valid[j];
+      if (in_cand_q && above[j]) begin
+        if (j == 0 || !above[j-1]) begin
+          live_next[j]  = in_entry_q;
+          valid_next[j] = 1'b1;
+        end else begin
+          live_next[j]  = live_q[j-1];
+          valid_next[j] = base_valid[j-1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_valid_q <= '0;
+      live_k_q     <= '0;
+    end else if (advance) begin
+      live_valid_q <= valid_next;
+      live_k_q     <= k_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && in_cand_q) begin
+      live_q <= live_next;
+    end
+  end
+
+  // ==========================================================================
+  // Result register
+  // ==========================================================================
+
+  logic           [TopkRankBits-1:0] filled;
+  logic           [TopkRankBits-1:0] ranked;
+  logic                              res_load;
+
+  gn_topk_entry_t [ TopkEntries-1:0] res_entry_q;
+  logic           [   TopkKBits-1:0] res_k_q;
+  logic           [TopkRankBits-1:0] res_ranked_q;
+
+  always_comb begin
+    filled = '0;
+    for (int unsigned j = 0; j < TopkEntries; j++) begin
+      if (valid_next[j]) filled = TopkRankBits'(j + 1);
+    end
+  end
+
+  assign ranked   = (k_next < filled) ? k_next : filled;
+  assign res_load = advance && in_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_full_q   <= 1'b0;
+      res_k_q      <= '0;
+      res_ranked_q <= '0;
+    end else if (res_load) begin
+      res_full_q   <= 1'b1;
+      res_k_q      <= k_next;
+      res_ranked_q <= ranked;
+    end else if (res_ready_i) begin
+      res_full_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (res_load) begin
+      res_entry_q <= live_next;
+    end
+  end
+
+  assign res_valid_o  = res_full_q;
+  assign res_k_o      = res_k_q;
+  assign res_ranked_o = res_ranked_q;
+  assign res_entry_o  = res_entry_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  k_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i && ready_o |-> k_i != '0 && k_i <= TopkKBits'(TopkEntries));
+
+  live_prefix_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (live_valid_q & (live_valid_q + 1'b1)) == '0);
+
+  ready_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ready_o |-> res_valid_o && in_end_q);
+
+  result_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      res_valid_o && !res_ready_i |=> res_valid_o && $stable(
+      res_entry_o
+  ) && $stable(
+      res_ranked_o
+  ));
+
+  ranked_in_k_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o |-> res_ranked_o <= res_k_o);
+
+  for (genvar j = 1; j < TopkEntries; j++) begin : g_order
+    live_sorted_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live_valid_q[j] |-> topk_above(
+        live_q[j-1], live_q[j]
+    ));
+  end
+`endif
+
+endmodule
