@@ -137,24 +137,4 @@ package gn_vec_pkg;
     logic [TopkIndexBits-1:0] index;
   } gn_topk_entry_t;
 
-  // unsigned image of one word, -0 below +0
-  function automatic logic [Fp32Bits-1:0] topk_word_key(input gn_fp32_t word);
-    return word[31] ? ~word : {1'b1, word[30:0]};
-  endfunction
-
-  // a NaN s maps below every number
-  function automatic logic [TopkKeyBits-1:0] topk_key(input gn_fp32_t s, input gn_fp32_t e);
-    if (fp32_is_nan(s[30:0])) return '0;
-    return {topk_word_key(s), topk_word_key(e)};
-  endfunction
-
-  // rank order, equal pairs to the lower index
-  function automatic logic topk_above(input gn_topk_entry_t a, input gn_topk_entry_t b);
-    logic [TopkKeyBits-1:0] a_key;
-    logic [TopkKeyBits-1:0] b_key;
-    a_key = topk_key(a.s, a.e);
-    b_key = topk_key(b.s, b.e);
-    return a_key > b_key || (a_key == b_key && a.index < b.index);
-  endfunction
-
 endpackage
