@@ -49,7 +49,8 @@ module gn_vec_topk
   // ==========================================================================
 
   logic                           advance;
-  logic                           res_full_q;
+  logic                           head_full_q;
+  logic                           next_full_q;
 
   logic                           in_start_q;
   logic                           in_cand_q;
@@ -59,9 +60,10 @@ module gn_vec_topk
 
   logic                           cand_ranked;
 
-  // A row end waits here while the result register is still held, and every
-  // input waits with it.
-  assign advance = !(in_end_q && res_full_q && !res_ready_i);
+  // A row end waits here while both result registers are held, and every
+  // input waits with it. The wait is taken from flops only, so that ready_o
+  // has no path from res_ready_i.
+  assign advance = !(in_end_q && head_full_q && next_full_q);
   assign ready_o = advance;
 
   assign cand_ranked = cand_valid_i && !cand_i.masked && cand_i.s != Fp32NegInf;
@@ -141,16 +143,26 @@ module gn_vec_topk
   end
 
   // ==========================================================================
-  // Result register
+  // Result registers
   // ==========================================================================
 
-  logic           [TopkRankBits-1:0] filled;
-  logic           [TopkRankBits-1:0] ranked;
-  logic                              res_load;
+  typedef struct packed {
+    logic [TopkKBits-1:0]             k;
+    logic [TopkRankBits-1:0]          ranked;
+    gn_topk_entry_t [TopkEntries-1:0] entry;
+  } result_t;
 
-  gn_topk_entry_t [ TopkEntries-1:0] res_entry_q;
-  logic           [   TopkKBits-1:0] res_k_q;
-  logic           [TopkRankBits-1:0] res_ranked_q;
+  logic    [TopkRankBits-1:0] filled;
+  logic                       res_load;
+  logic                       res_take;
+  logic                       head_keep;
+  result_t                    res_new;
+  result_t                    head_q;
+  result_t                    next_q;
+  result_t                    head_next;
+  result_t                    next_next;
+  logic                       head_full_next;
+  logic                       next_full_next;
 
   always_comb begin
     filled = '0;
@@ -159,33 +171,55 @@ module gn_vec_topk
     end
   end
 
-  assign ranked   = (k_next < filled) ? k_next : filled;
-  assign res_load = advance && in_end_q;
+  assign res_new.k      = k_next;
+  assign res_new.ranked = (k_next < filled) ? k_next : filled;
+  assign res_new.entry  = live_next;
+
+  assign res_load       = advance && in_end_q;
+  assign res_take       = head_full_q && res_ready_i;
+  assign head_keep      = head_full_q && !res_take;
+
+  // two-entry queue, the head is presented
+  always_comb begin
+    head_next      = head_q;
+    next_next      = next_q;
+    head_full_next = head_full_q;
+    next_full_next = next_full_q;
+    if (head_keep) begin
+      if (res_load) begin
+        next_next      = res_new;
+        next_full_next = 1'b1;
+      end
+    end else if (next_full_q) begin
+      head_next      = next_q;
+      head_full_next = 1'b1;
+      next_next      = res_new;
+      next_full_next = res_load;
+    end else begin
+      head_next      = res_new;
+      head_full_next = res_load;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      res_full_q   <= 1'b0;
-      res_k_q      <= '0;
-      res_ranked_q <= '0;
-    end else if (res_load) begin
-      res_full_q   <= 1'b1;
-      res_k_q      <= k_next;
-      res_ranked_q <= ranked;
-    end else if (res_ready_i) begin
-      res_full_q <= 1'b0;
+      head_full_q <= 1'b0;
+      next_full_q <= 1'b0;
+    end else begin
+      head_full_q <= head_full_next;
+      next_full_q <= next_full_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (res_load) begin
-      res_entry_q <= live_next;
-    end
+    head_q <= head_next;
+    next_q <= next_next;
   end
 
-  assign res_valid_o  = res_full_q;
-  assign res_k_o      = res_k_q;
-  assign res_ranked_o = res_ranked_q;
-  assign res_entry_o  = res_entry_q;
+  assign res_valid_o  = head_full_q;
+  assign res_k_o      = head_q.k;
+  assign res_ranked_o = head_q.ranked;
+  assign res_entry_o  = head_q.entry;
 
   // ==========================================================================
   // Assertions
@@ -201,7 +235,11 @@ module gn_vec_topk
       (live_valid_q & (live_valid_q + 1'b1)) == '0);
 
   ready_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !ready_o |-> res_valid_o && in_end_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ready_o |-> in_end_q && head_full_q && next_full_q);
+
+  queue_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_full_q |-> head_full_q);
 
   result_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

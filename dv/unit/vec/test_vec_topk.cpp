@@ -419,6 +419,7 @@ class Bench {
       dut_->clk_i       = 0;
       dut_->eval();
 
+      const size_t held = pending_.size();
       if (dut_->res_valid_o) {
         if (pending_.empty()) {
           report("result without a row end", cycle);
@@ -444,7 +445,8 @@ class Bench {
         if (!beats.empty()) beats.pop_front();
       } else {
         stalls++;
-        if (!dut_->res_valid_o || take) report("input held while the result is taken", cycle);
+        // only a row end behind two results that are not yet taken waits
+        if (held < 3) report("input held with " + std::to_string(held) + " results pending", cycle);
       }
 
       dut_->clk_i = 1;
