@@ -162,7 +162,7 @@ mutants-run:
 # One flow run at a time. Slang keeps one module per instance, so the PE and
 # the vector lane are built once and timed in their parents through models,
 # and a build comes after the builds whose models it reads.
-SYN_BUILDS := pe lane array top link coll pu
+SYN_BUILDS := pe lane array top link coll pu topk
 SYN_DIR     = $(CURDIR)/$(BUILD_DIR)/syn/$*
 SYN_FLOW    = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                 DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk WORK_HOME=$(SYN_DIR) \

@@ -558,6 +558,50 @@ inserts one candidate per cycle and drops masked experts. The scalar step of
 a row runs on lane 0 while the unit takes the next row. Attention will use the SOFTMAX_BLOCK passes
 on the scores of each block.
 
+The streaming top-k unit is built as ``gn_vec_topk`` but is not yet
+connected to the lanes. Every entry of its sorted file compares the candidate
+with its own contents in the same cycle, and the entries below the insertion
+point move down by one, so a candidate is inserted in one cycle without a
+search. The file holds eight entries whatever K is, and the result gives K
+and the count ``K'`` of ranked entries. The pair order is that of the
+interface specification (section 9.2.3). Each word of the pair is compared
+through an unsigned image in which -0 lies below +0, a NaN ``s`` lies below
+every number, and equal pairs go to the lower index, so candidates may
+arrive in any index order. A candidate whose masked flag is set or whose
+``s`` is -inf takes no entry. A NaN ``e`` beside a number ``s`` does not
+arise from section 9.2.3 and is ordered by its bits.
+
+Within one cycle a row start empties the file, the candidate is inserted and
+a row end copies the file to a two-entry result queue. The file is therefore
+free for the next row in the cycle after a row end, and the queue head
+appears two cycles after the row end. A row end waits in the input stage
+only while both queue entries are held, and ``ready_o`` then holds every
+input. Because ``ready_o`` is taken from flops, it has no path from
+``res_ready_i``. When the scalar step takes longer per row than the rows
+take to stream, the queue fills and the candidates wait, which the cycle
+bound charges as ``Lrow`` per row (interface specification, section 12.2).
+The ports are listed in the table below, where the structures are those of
+``gn_vec_pkg``.
+
+================ ====== ============================================================================
+Port             Dir    Function
+================ ====== ============================================================================
+``ready_o``      out    Inputs of this cycle are taken. Low only while a row end waits behind two
+                        held results
+``start_i``      in     Row start. Empties the file before the candidate of the same cycle
+``k_i``          in     K of the row, 1 to 8, taken with ``start_i``
+``cand_valid_i`` in     A candidate in ``cand_i``
+``cand_i``       in     ``gn_topk_cand_t``: ``s`` and ``e`` (FP32), expert index (6 bits), masked flag
+``end_i``        in     Row end, after the candidate of the same cycle. A row without candidates has
+                        its start and end in one cycle or in two
+``res_valid_o``  out    The queue head holds a row's result
+``res_ready_i``  in     The scalar step takes the head
+``res_k_o``      out    K of the row
+``res_ranked_o`` out    ``K'``, the smaller of K and the number of ranked candidates
+``res_entry_o``  out    Eight ``gn_topk_entry_t`` (``s``, ``e``, index) in rank order, rank 0 in
+                        element 0. Entries at rank ``K'`` and above are not used
+================ ====== ============================================================================
+
 For a REDUCE at ROOT the PU's collective unit (section 8.6) drives the lanes
 in place of the epilogue. Lanes 0 to 7 take the flit of sink 0 and lanes 8 to
 15 the flit of sink 1. A half whose sink has no flit in that cycle enters with

@@ -191,10 +191,9 @@ module gn_vec_topk
         next_full_next = 1'b1;
       end
     end else if (next_full_q) begin
+      // no row end is taken while both entries are held
       head_next      = next_q;
-      head_full_next = 1'b1;
-      next_next      = res_new;
-      next_full_next = res_load;
+      next_full_next = 1'b0;
     end else begin
       head_next      = res_new;
       head_full_next = res_load;
@@ -237,6 +236,9 @@ module gn_vec_topk
   ready_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !ready_o |-> in_end_q && head_full_q && next_full_q);
+
+  load_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_load |-> !(head_full_q && next_full_q));
 
   queue_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) next_full_q |-> head_full_q);
