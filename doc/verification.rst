@@ -67,7 +67,8 @@ Target            Content
 ``make perf``     The projection target on ``GnCfgFull`` alone (it also runs in ``make test``).
                   ``make perf-reduce`` runs the reduce target in the same way, and
                   ``make perf-reduce-dual`` the same block on ``GnCfgDual``
-``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, array, shared control and PU
+``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, array, shared control, PU and
+                  top-k unit
 ``make mutants``  The one-line RTL mutants of section 7
 ================= ====================================================================================
 
@@ -956,6 +957,24 @@ M64 to M69 were killed by ``test-therm``, and M70 (read allowance) and M72
 port. M74 (any-throttled counter) and M75 (duty clamp) were killed by
 ``test-top``, M75 in ``thermal_registers``. M71 and M73 were not run for lack of time, and M73, a cancel in the same
 cycle as a critical flag, has no test that reaches it.
+
+Rows M600 to M621 were written by hand for the streaming top-k unit
+(``gn_vec_topk``), not drawn, and run against ``test-vec-topk`` with
+``scripts/mutants.py run --ids``. They change the unsigned image of a pair
+word, the place of a NaN ``s``, the order of the two words, the tie to the
+lower index, the drop of masked and -inf candidates, the input hold, the
+row start, the shift of the file, the count ``K'``, and the take, hold and
+refill of the result queue. M600, M603, M608, M614 and M620 run in CI.
+M605 and M616 were dropped because they do not build under ``-Wall`` (an
+input bit and a signal left unread), and M614 and M620 were placed in their
+stead. M604 and M611 to M613 were killed on an earlier version with one
+result register, and their lines were rewritten when it became a two-entry
+queue with a ready taken from flops, so they left the table and M615, M617
+and M619 were placed on the new lines. M618 survived, because no row end is taken while
+both queue entries are held, so the refill of the second entry on its line
+could never happen. That line was then written as the constant it is, and
+the row left the table. Every remaining row, M600 to M603, M606 to M610,
+M614, M615, M617 and M619 to M621, was killed.
 
 Two rows are waived as equivalent. M21 raises a loop bound in the DMA write
 engine from ``lane < HbmStrbBits`` to ``lane <= HbmStrbBits``. The extra
