@@ -210,7 +210,7 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``allgather_poison_mid_block``, ``collective_ended_timing`` (not yet written)
    * - CP41
      - Vector rows fully masked and with one valid element, logits near the FP32 limit and infinite, large logits whose FP32 step exceeds the EXP range (single logits, pairs and rows from 2^20 to 2^120 at SCALE 0.1, 1/sqrt(128) and 0.7), masked TOPK experts, NaN softmax states of two encodings, subnormal inputs and exponentials, FP8 E4M3 at and past 448, INT8 saturation, FP8 and INT8 outputs on a rounding tie after the FP32 product, norm rows at the ends of the range of the accuracy target, and rows outside it
-     - test-vec-accuracy on the reference model. Tests of the vector core RTL are not yet written
+     - test-vec-accuracy on the reference model, and the masked TOPK experts also at the top-k unit (test-vec-topk). Other tests of the vector core RTL are not yet written
    * - CP42
      - The LayerNorm row of 5,118 ones, one ``1 + 2^-7`` and one ``1 - 2^-8``, and rotary products that nearly or exactly cancel
      - test-vec-accuracy on the reference model. Tests of the vector core RTL are not yet written
