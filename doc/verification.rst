@@ -67,8 +67,8 @@ Target            Content
 ``make perf``     The projection target on ``GnCfgFull`` alone (it also runs in ``make test``).
                   ``make perf-reduce`` runs the reduce target in the same way, and
                   ``make perf-reduce-dual`` the same block on ``GnCfgDual``
-``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, special-function units, array,
-                  shared control and PU
+``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, special-function units, top-k
+                  unit, array, shared control, link router, collective unit and PU
 ``make mutants``  The one-line RTL mutants of section 7
 ================= ====================================================================================
 
@@ -210,7 +210,7 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``allgather_poison_mid_block``, ``collective_ended_timing`` (not yet written)
    * - CP41
      - Vector rows fully masked and with one valid element, logits near the FP32 limit and infinite, large logits whose FP32 step exceeds the EXP range (single logits, pairs and rows from 2^20 to 2^120 at SCALE 0.1, 1/sqrt(128) and 0.7), masked TOPK experts, NaN softmax states of two encodings, subnormal inputs and exponentials, FP8 E4M3 at and past 448, INT8 saturation, FP8 and INT8 outputs on a rounding tie after the FP32 product, norm rows at the ends of the range of the accuracy target, and rows outside it
-     - test-vec-accuracy on the reference model. Tests of the vector core RTL are not yet written
+     - test-vec-accuracy on the reference model, and the masked TOPK experts also at the top-k unit (test-vec-topk). Other tests of the vector core RTL are not yet written
    * - CP42
      - The LayerNorm row of 5,118 ones, one ``1 + 2^-7`` and one ``1 - 2^-8``, and rotary products that nearly or exactly cancel
      - test-vec-accuracy on the reference model. Tests of the vector core RTL are not yet written
@@ -288,6 +288,12 @@ Each unit test lives in its own folder and builds into its own folder under
    * - test-vec-sfu
      - Special-function units and the FP32 adder
      - EXP, RECIP and RSQRT against the reference model's functions and the adder against host FP32 addition, bit for bit, on about 930,000 inputs: every pair of 42 special values (zeros, subnormals, the normal and infinite limits, NaNs, the EXP range limits and the edges of its subnormal and zero results), every table segment start and its neighbours in several binades, EXP arguments whose scaled value ties between two integers, and random operands over the whole range and the working ranges, with valid gaps and resets in mid-stream. Every result must arrive exactly ``SfuStages``, ``RsqrtStages`` or ``FaddStages`` cycles after its input, and nothing may come out without one. The test fails if a result class (subnormal, infinite, zero, NaN, with no subnormal class for RSQRT, which has none) or a table index is never reached, and if the dependent chain of the last GELU or SILU pass exceeds ``Lt``. SIGMOID, SILU and GELU of about 9,000 arguments are composed from the design's EXP, adder and RECIP with the lane products done by the testbench, and must match the model's compositions to the bit. The target also checks the committed table package against its generator
+   * - test-vec-topk
+     - Streaming top-k unit
+     - Rows of 1 to 64 experts with K from 1 to 8, valid lengths shorter than COLS (the experts past them sent masked or not sent), -inf, +inf and NaN logits, scaled logits past the FP32 range and below it, equal pairs and pairs with equal ``s`` and different ``e``, candidates in random index order in a fifth of the rows, and rows left without an end. The cases are ``back_to_back`` (each row start with its first candidate and each row end with its last, every result taken at once, which must cost no input cycle), ``random_gaps``, ``long_stalls`` (results held 97 % of the cycles), ``special_values``, ``reset_mid_row`` (a reset in mid-row in about one row of 40), ``directed`` (16 fixed rows four times) and ``signed_zero_spec``. Each case starts from random flop contents and a reset, and drives noise on every idle input field. The K entries of every row are checked against ``vec_topk`` of the reference model (index, ``s`` and ``e``) and ``K'`` against its count of ranked experts. ``signed_zero_spec`` checks rows that mix +0 and -0 against the pair order of the interface specification (section 9.2.3) written out in the test, because the model ranks the two zeros as equal. Every result must appear exactly two cycles after its row end, or one cycle after the previous result is taken if that is later, and the input may wait only behind a row end with two results held
+   * - test-vec-topk-known
+     - Streaming top-k unit
+     - ``signed_zero``, the rows of ``signed_zero_spec`` checked against ``vec_topk``. Listed as a known failure
    * - test-pu
      - PU with sequencer, DMA, buffers, array and epilogue
      - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_unsupported``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), and the collective items of section 5.1 at the PU's ports. Every case has a progress watchdog of 3,888 cycles without a handshake
@@ -1151,6 +1157,24 @@ versions of M302 and M306 survived because they were equivalent to the
 design, a logical shift whose extra bits the cast to ``gn_exp_t`` drops and a
 zero flag that the infinite flag always overrides. They were replaced by the
 present rows, which were killed.
+
+Rows M600 to M621 were written by hand for the streaming top-k unit
+(``gn_vec_topk``), not drawn, and run against ``test-vec-topk`` with
+``scripts/mutants.py run --ids``. They change the unsigned image of a pair
+word, the place of a NaN ``s``, the order of the two words, the tie to the
+lower index, the drop of masked and -inf candidates, the input hold, the
+row start, the shift of the file, the count ``K'``, and the take, hold and
+refill of the result queue. M600, M603, M608, M614 and M620 run in CI.
+M605 and M616 were dropped because they do not build under ``-Wall`` (an
+input bit and a signal left unread), and M614 and M620 were placed in their
+stead. M604 and M611 to M613 were killed on an earlier version with one
+result register, and their lines were rewritten when it became a two-entry
+queue with a ready taken from flops, so they left the table and M615, M617
+and M619 were placed on the new lines. M618 survived, because no row end is taken while
+both queue entries are held, so the refill of the second entry on its line
+could never happen. That line was then written as the constant it is, and
+the row left the table. Every remaining row, M600 to M603, M606 to M610,
+M614, M615, M617 and M619 to M621, was killed.
 
 Two rows are waived as equivalent. M21 raises a loop bound in the DMA write
 engine from ``lane < HbmStrbBits`` to ``lane <= HbmStrbBits``. The extra

@@ -25,6 +25,7 @@ rtl/gn_vec_ldexp.sv
 rtl/gn_vec_sfu.sv
 rtl/gn_vec_rsqrt.sv
 rtl/gn_vec_lane.sv
+rtl/gn_vec_topk.sv
 rtl/gn_vec.sv
 rtl/gn_dma_pkg.sv
 rtl/gn_dma_rd_track.sv

@@ -11,4 +11,5 @@ rtl/gn_vec_ldexp.sv
 rtl/gn_vec_sfu.sv
 rtl/gn_vec_rsqrt.sv
 rtl/gn_vec_lane.sv
+rtl/gn_vec_topk.sv
 rtl/gn_vec.sv

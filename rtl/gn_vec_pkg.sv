@@ -132,4 +132,30 @@ package gn_vec_pkg;
     return count;
   endfunction
 
+  // ==========================================================================
+  // Streaming top-k unit
+  // ==========================================================================
+
+  localparam int unsigned TopkEntries = 8;
+  localparam int unsigned TopkKBits = 4;
+  localparam int unsigned TopkRankBits = 4;
+  localparam int unsigned TopkIndexBits = 6;
+  localparam int unsigned TopkKeyBits = 2 * Fp32Bits;
+  localparam int unsigned TopkLatency = 2;
+
+  localparam logic [Fp32Bits-1:0] Fp32NegInf = 32'hFF80_0000;
+
+  typedef struct packed {
+    gn_fp32_t                 s;
+    gn_fp32_t                 e;
+    logic [TopkIndexBits-1:0] index;
+    logic                     masked;
+  } gn_topk_cand_t;
+
+  typedef struct packed {
+    gn_fp32_t                 s;
+    gn_fp32_t                 e;
+    logic [TopkIndexBits-1:0] index;
+  } gn_topk_entry_t;
+
 endpackage
