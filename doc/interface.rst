@@ -1841,8 +1841,9 @@ by ACT, for the gated feed-forward product.
 **TOPK** selects the ``K = TOPK_K`` largest of the ``n`` expert logits of a
 row (``COLS`` at most 64) and their renormalized softmax weights. An expert
 whose ``s_i`` is -inf is masked and takes no rank. The others are ranked by
-their pairs ``(s_i, e_i)``, that is by the exact products, larger first, ties
-to the lower index and every NaN below every number. ``K'`` is the smaller of
+their pairs ``(s_i, e_i)`` in the order of section 9.2.3, larger first, so
++0 ranks above -0 in either word. Pairs of equal words go to the lower index,
+and every NaN ranks below every number. ``K'`` is the smaller of
 ``K`` and the number of ranked experts. With ``(m, r)`` the pair of rank 0,
 ``e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX, ``W`` is the sum of the
 ``e_i`` of ranks 0 to ``K' - 1`` added in rank order, and the weight of the

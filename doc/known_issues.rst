@@ -87,8 +87,6 @@ not depend on them until it does.
      - RMSNORM and LAYERNORM give ±0 (LAYERNORM ``B[i]``) at every element of a row whose FP32 sum of squares overflows (elements near 2^64 and above), where the real operator is finite, and lose squares below 2^-149, so sixteen RMSNORM elements of 2^-76 with EPS 2^-149 give 0.354 where the real operator gives 0.333. Such rows are outside the range of the accuracy target, and so is every LAYERNORM row above about 2^78 that holds two different values, because the square of one FP32 step there overflows. Scaling each row by a power of two before squaring, which the review proposed as the other fix, would remove both at the cost of a pass and was not adopted.
    * - Element-wise operators are bound by the read latency
      - Element-wise units are loaded one ahead in two 32 KB slots, so each unit after the first takes at least ``Lr`` plus its load. ADD of 8 rows of 4,096 FP32 values to FP32 values has a bound of 4,844 cycles against 2,048 cycles of port time. Loading further ahead needs more or smaller slots, which conflicts with the bank placement that gives the lane read its 128 bytes per cycle, and was not attempted.
-   * - Order of +0 and -0 among TOPK experts
-     - Section 9.2.5 of the interface specification ranks TOPK experts by their exact products, which are equal for a +0 and a -0 pair, while section 9.2.3 orders pairs with +0 above -0 in either word. The top-k unit follows section 9.2.3. The reference model's ``vec_topk`` ranks the two zeros as equal and so puts the lower index first, which the failing case ``signed_zero`` (test-vec-topk-known) shows. A row of experts (-0, +0) at SCALE 1 gives ranks (1, 0) in the unit and (0, 1) in the model.
    * - Masked experts in MOE
      - TOPK writes index 0xFFFFFFFF for a rank without an expert, and MOE is to dispatch nothing for it. The MOE body is not defined, so this is a rule for that body, not yet a tested behaviour.
    * - LayerNorm outputs that nearly cancel against the bias
@@ -162,7 +160,7 @@ The checks below are missing or limited in this release.
    * - The collective pipeline allowance has no margin
      - The 8 x 8,192-byte split block delivers its last flit 16 cycles after ``Lr + max(F, Tr)``, exactly the allowance that ``coll_rate`` checks (``make test-dma``).
    * - The top-k unit is tested alone
-     - ``gn_vec_topk`` is not connected to the lanes or the scalar step, so only its own ports are tested (``make test-vec-topk``). The random rows of that test hold zeros of one sign per row, because the model ranks +0 and -0 as equal, and rows that mix them are checked against the specification's pair order written out in the test (``signed_zero_spec``). An ``s`` of -inf with a nonzero ``e`` and a NaN ``e`` beside a number ``s``, which section 9.2.3 of the interface specification does not produce, are not driven.
+     - ``gn_vec_topk`` is not connected to the lanes or the scalar step, so only its own ports are tested (``make test-vec-topk``). The random rows of that test hold zeros of one sign per row, and only ``signed_zero`` and ``signed_zero_spec`` mix the two signs. An ``s`` of -inf with a nonzero ``e`` and a NaN ``e`` beside a number ``s``, which section 9.2.3 of the interface specification does not produce, are not driven.
    * - Part-filled FIFO rows under AR stalls
      - A port that has nothing outstanding closes its part-filled row. With the AR channel stalled this can happen in mid-stream and costs FIFO rows and read cycles. The rate under such stalls is not measured, only the data and order.
    * - The collective read path has no formal proof
@@ -303,8 +301,6 @@ The failing test cases and missed targets are listed in the table.
      - The first REDUCE of the test, 2,048 rows of 64-byte partials whose bound is set by the 64 outstanding reads per port (``Tr``), takes 4,376 cycles against its bound of 2,806 on ``GnCfgDual`` and 4,432 against 2,862 on ``GnCfgFull``. The two longer cases of the test meet their bounds, and every result is exact. The cause has not been found. The collective writer's change that brought the target block within its bound moved this case from 5,838 cycles to 4,376.
    * - ``subset_reduce_then_gemm`` (test-top-full)
      - A REDUCE over a subset of the 16 PUs followed at once by an OS-S GEMM over every PU. The subset REDUCE takes 1,510 and 1,272 cycles against its bound of 958 in the two rounds of the test, and the GEMM behind it inherits the delay (2,440 against 2,136 and 2,038 against 1,947). The same block over all 16 PUs takes 860 cycles (``perf_reduce``), so the loss lies in a path that non-members forward. Results are exact. The cause has not been found. The test passes on ``GnCfgDual``.
-   * - ``signed_zero`` (test-vec-topk-known)
-     - Rows that mix +0 and -0 logits, and tiny products whose ``s`` and ``e`` round to zeros of either sign. The top-k unit ranks them by the pair order of the interface specification (section 9.2.3), which ``signed_zero_spec`` checks, and ``vec_topk`` of the reference model ranks the zeros as equal (section 2 of this list).
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)

@@ -290,10 +290,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - EXP, RECIP and RSQRT against the reference model's functions and the adder against host FP32 addition, bit for bit, on about 930,000 inputs: every pair of 42 special values (zeros, subnormals, the normal and infinite limits, NaNs, the EXP range limits and the edges of its subnormal and zero results), every table segment start and its neighbours in several binades, EXP arguments whose scaled value ties between two integers, and random operands over the whole range and the working ranges, with valid gaps and resets in mid-stream. Every result must arrive exactly ``SfuStages``, ``RsqrtStages`` or ``FaddStages`` cycles after its input, and nothing may come out without one. The test fails if a result class (subnormal, infinite, zero, NaN, with no subnormal class for RSQRT, which has none) or a table index is never reached, and if the dependent chain of the last GELU or SILU pass exceeds ``Lt``. SIGMOID, SILU and GELU of about 9,000 arguments are composed from the design's EXP, adder and RECIP with the lane products done by the testbench, and must match the model's compositions to the bit. The target also checks the committed table package against its generator
    * - test-vec-topk
      - Streaming top-k unit
-     - Rows of 1 to 64 experts with K from 1 to 8, valid lengths shorter than COLS (the experts past them sent masked or not sent), -inf, +inf and NaN logits, scaled logits past the FP32 range and below it, equal pairs and pairs with equal ``s`` and different ``e``, candidates in random index order in a fifth of the rows, and rows left without an end. The cases are ``back_to_back`` (each row start with its first candidate and each row end with its last, every result taken at once, which must cost no input cycle), ``random_gaps``, ``long_stalls`` (results held 97 % of the cycles), ``special_values``, ``reset_mid_row`` (a reset in mid-row in about one row of 40), ``directed`` (16 fixed rows four times) and ``signed_zero_spec``. Each case starts from random flop contents and a reset, and drives noise on every idle input field. The K entries of every row are checked against ``vec_topk`` of the reference model (index, ``s`` and ``e``) and ``K'`` against its count of ranked experts. ``signed_zero_spec`` checks rows that mix +0 and -0 against the pair order of the interface specification (section 9.2.3) written out in the test, because the model ranks the two zeros as equal. Every result must appear exactly two cycles after its row end, or one cycle after the previous result is taken if that is later, and the input may wait only behind a row end with two results held
-   * - test-vec-topk-known
-     - Streaming top-k unit
-     - ``signed_zero``, the rows of ``signed_zero_spec`` checked against ``vec_topk``. Listed as a known failure
+     - Rows of 1 to 64 experts with K from 1 to 8, valid lengths shorter than COLS (the experts past them sent masked or not sent), -inf, +inf and NaN logits, scaled logits past the FP32 range and below it, equal pairs and pairs with equal ``s`` and different ``e``, candidates in random index order in a fifth of the rows, and rows left without an end. The cases are ``back_to_back`` (each row start with its first candidate and each row end with its last, every result taken at once, which must cost no input cycle), ``random_gaps``, ``long_stalls`` (results held 97 % of the cycles), ``special_values``, ``reset_mid_row`` (a reset in mid-row in about one row of 40), ``directed`` (16 fixed rows four times), ``signed_zero`` and ``signed_zero_spec``. Each case starts from random flop contents and a reset, and drives noise on every idle input field. The K entries of every row are checked against ``vec_topk`` of the reference model (index, ``s`` and ``e``) and ``K'`` against its count of ranked experts. ``signed_zero`` checks rows that mix +0 and -0 against the model, and ``signed_zero_spec`` checks the same rows against the pair order of the interface specification (section 9.2.3) written out in the test. Every result must appear exactly two cycles after its row end, or one cycle after the previous result is taken if that is later, and the input may wait only behind a row end with two results held
    * - test-pu
      - PU with sequencer, DMA, buffers, array and epilogue
      - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_unsupported``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), and the collective items of section 5.1 at the PU's ports. Every case has a progress watchdog of 3,888 cycles without a handshake

@@ -443,10 +443,14 @@ void vec_topk(const float* x, uint32_t n, uint32_t cols, float scale, uint32_t k
     if (a_nan || b_nan) {
       return !a_nan && b_nan;
     }
-    if (s[a].value == s[b].value) {
-      return s[a].residual > s[b].residual;
+    // +0 ranks above -0 in either word of the pair
+    const auto above = [](float x, float y) {
+      return x > y || (x == y && !std::signbit(x) && std::signbit(y));
+    };
+    if (s[a].value == s[b].value && std::signbit(s[a].value) == std::signbit(s[b].value)) {
+      return above(s[a].residual, s[b].residual);
     }
-    return s[a].value > s[b].value;
+    return above(s[a].value, s[b].value);
   });
   const Logit    m        = s[order[0]];
   const bool     any_nan  = std::any_of(s.begin(), s.end(), [](const Logit& value) { return std::isnan(value.value); });

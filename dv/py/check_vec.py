@@ -550,7 +550,9 @@ def check_topk(case, x_all, lengths, y_bytes, stride, figures):
         value, residual = logit_pair(exact)
         key = np.where(np.isnan(value), -np.inf, value)
         nan_rank = np.isnan(value).astype(np.int64)
-        order = list(np.lexsort((np.arange(n), -residual, -key, nan_rank)))
+        # section 9.2.3 puts +0 above -0 in either word of a pair
+        order = list(np.lexsort((np.arange(n), np.signbit(residual), -residual,
+                                 np.signbit(value), -key, nan_rank)))
         ranked = [i for i in order if value[i] != -np.inf][:k]
         expected_index = [0xFFFFFFFF] * k
         expected_weight = np.zeros(k)

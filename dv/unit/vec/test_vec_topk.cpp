@@ -178,7 +178,7 @@ const Profile kProfiles[] = {
     {"special_values", 0x70C4ull, 20000, 0.1, 0.2, 0.5, 0.3, 0.6, 0.0, false, false, false, false},
     {"reset_mid_row", 0x70C5ull, 10000, 0.1, 0.2, 0.5, 0.3, 0.2, 0.02, false, false, false, false},
     {"directed", 0x70C6ull, 0, 0.0, 0.0, 0.5, 0.2, 0.0, 0.0, true, false, false, false},
-    {"signed_zero", 0x70C7ull, 2000, 0.1, 0.1, 0.5, 0.2, 0.0, 0.0, false, true, false, true},
+    {"signed_zero", 0x70C7ull, 2000, 0.1, 0.1, 0.5, 0.2, 0.0, 0.0, false, true, false, false},
     {"signed_zero_spec", 0x70C7ull, 2000, 0.1, 0.1, 0.5, 0.2, 0.0, 0.0, false, true, true, false},
 };
 
@@ -242,15 +242,14 @@ class Generator {
       row.x[i] = value;
     }
     if (profile.signed_zero) {
-      // both zero signs in one row, where the model ranks them as equal
+      // both zero signs in one row
       for (unsigned i = 0; i < row.cols; i++) {
         if (chance(0.4)) row.x[i] = chance(0.5) ? 0.0f : -0.0f;
         if (chance(0.1)) row.x[i] = chance(0.5) ? 1.0e-30f : -1.0e-30f;
       }
       row.scale = chance(0.5) ? 1.0f : 1.0e-30f;
     } else {
-      // Zero words of one sign per row. The model ranks +0 and -0 as equal,
-      // which the signed_zero profile checks on its own.
+      // zero words of one sign per row, the signed_zero profile mixes them
       const float zero = std::copysign(0.0f, (zero_negative != std::signbit(row.scale)) ? -1.0f : 1.0f);
       for (unsigned i = 0; i < row.cols; i++) {
         const Pair pair = pair_of(row.x[i], row.scale);

@@ -62,7 +62,7 @@ TOPK_VFLAGS   := --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM \
                  -CFLAGS -fno-fast-math -CFLAGS -I$(CURDIR)/dv/model
 TOPK_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+29
 
-.PHONY: test-vec-topk test-vec-topk-known
+.PHONY: test-vec-topk
 
 $(TOPK_BUILD)/Vgn_vec_topk: $(VEC_SOURCES) $(RTL_DIR)/lint/vec.vlt $(VEC_DV)/test_vec_topk.cpp \
     $(TOPK_MODEL) $(wildcard dv/model/*.h)
@@ -74,8 +74,4 @@ $(TOPK_BUILD)/Vgn_vec_topk: $(VEC_SOURCES) $(RTL_DIR)/lint/vec.vlt $(VEC_DV)/tes
 test-vec-topk: $(TOPK_BUILD)/Vgn_vec_topk
 	$(TOPK_BUILD)/Vgn_vec_topk $(TOPK_RUN_ARGS)
 
-# cases listed as known issues, counted as failures here
-test-vec-topk-known: $(TOPK_BUILD)/Vgn_vec_topk
-	$(TOPK_BUILD)/Vgn_vec_topk $(TOPK_RUN_ARGS) +known
-
-UNIT_TESTS += test-vec-topk test-vec-topk-known
+UNIT_TESTS += test-vec-topk
