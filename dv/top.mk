@@ -15,7 +15,8 @@ TOP_TESTS   := dv/tests
 MODEL_SRCS := $(TOP_MODEL)/gn_fp.cpp $(TOP_MODEL)/gn_memory.cpp $(TOP_MODEL)/gn_command.cpp \
               $(TOP_MODEL)/gn_gemm.cpp $(TOP_MODEL)/gn_model.cpp \
               $(TOP_MODEL)/gn_collective.cpp $(TOP_MODEL)/gn_model_collective.cpp \
-              $(TOP_MODEL)/gn_thermal.cpp $(TOP_MODEL)/gn_counters.cpp
+              $(TOP_MODEL)/gn_thermal.cpp $(TOP_MODEL)/gn_counters.cpp \
+              $(TOP_MODEL)/gn_vector.cpp $(TOP_MODEL)/gn_model_vector.cpp $(TOP_MODEL)/gn_layer.cpp
 MODEL_HDRS := $(wildcard $(TOP_MODEL)/*.h)
 
 # The model relies on IEEE round-to-nearest-even with subnormals, so no
@@ -89,11 +90,18 @@ $(TOP_BUILD)/model/gn_collective_dump: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/
 	@mkdir -p $(dir $@)
 	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_collective_dump.cpp
 
-test-py: $(TOP_BUILD)/model/gn_model_dump $(TOP_BUILD)/model/gn_collective_dump $(PY_BUILD)/venv/.installed
+$(TOP_BUILD)/model/gn_layer_dump: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_layer_dump.cpp
+	@mkdir -p $(dir $@)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_layer_dump.cpp
+
+test-py: $(TOP_BUILD)/model/gn_model_dump $(TOP_BUILD)/model/gn_collective_dump $(TOP_BUILD)/model/gn_layer_dump \
+         $(PY_BUILD)/venv/.installed
 	$(TOP_BUILD)/model/gn_model_dump > $(PY_BUILD)/model_dump.txt
 	$(PY_BUILD)/venv/bin/python dv/py/check_model.py $(PY_BUILD)/model_dump.txt
 	$(TOP_BUILD)/model/gn_collective_dump > $(PY_BUILD)/collective_dump.txt
 	$(PY_BUILD)/venv/bin/python dv/py/check_collectives.py $(PY_BUILD)/collective_dump.txt
+	$(TOP_BUILD)/model/gn_layer_dump > $(PY_BUILD)/layer_dump.txt
+	$(PY_BUILD)/venv/bin/python dv/py/check_layer.py $(PY_BUILD)/layer_dump.txt
 
 # ----------------------------------------------------------------------------
 # Vector operators against float64, and the generated tables

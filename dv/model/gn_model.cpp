@@ -18,8 +18,8 @@ constexpr unsigned kIrqError      = 1;
 
 constexpr uint8_t kPuNone = 0xFF;
 
-bool unsupported_opcode(uint8_t opcode) {
-  return opcode == kOpAttention || opcode == kOpVector || opcode == kOpMoe;
+bool unsupported_opcode(uint8_t opcode, bool vector_built) {
+  return opcode == kOpAttention || opcode == kOpMoe || (opcode == kOpVector && !vector_built);
 }
 
 }  // namespace
@@ -166,6 +166,10 @@ void Model::mark_outputs(const CmdSlot& slot, bool unspecified_data) {
     mark_collective_outputs(slot, unspecified_data);
     return;
   }
+  if (header.opcode == kOpVector) {
+    mark_vector_outputs(slot, unspecified_data);
+    return;
+  }
   if (header.opcode != kOpGemm) {
     return;
   }
@@ -199,6 +203,9 @@ uint64_t Model::cycle_bound(const CmdSlot& slot) const {
   if (is_collective(header.opcode)) {
     const CollectivePlan plan = plan_collective(cfg_, slot, latency);
     return plan.illegal ? kShortCommandBound : plan.terms.bound;
+  }
+  if (header.opcode == kOpVector && vector_built) {
+    return vector_illegal(slot) ? kShortCommandBound : vector_cycle_bound(slot);
   }
   if (header.opcode != kOpGemm) {
     return kShortCommandBound;
@@ -255,6 +262,9 @@ Outcome Model::execute(const CmdSlot& slot) {
   if (!illegal && is_collective(header.opcode)) {
     illegal = plan_collective(cfg_, slot, latency).illegal;
   }
+  if (!illegal && header.opcode == kOpVector && vector_built) {
+    illegal = vector_illegal(slot);
+  }
   if (illegal) {
     record.status        = kStatusFailed;
     record.err_code      = kErrIllegalCmd;
@@ -267,7 +277,7 @@ Outcome Model::execute(const CmdSlot& slot) {
   }
 
   outcome.bound = cycle_bound(slot);
-  if (unsupported_opcode(header.opcode) || (header.opcode == kOpGemm && plan.unsupported)) {
+  if (unsupported_opcode(header.opcode, vector_built) || (header.opcode == kOpGemm && plan.unsupported)) {
     record.status = kStatusUnsupported;
     retire(outcome, header);
     return outcome;
@@ -275,6 +285,12 @@ Outcome Model::execute(const CmdSlot& slot) {
 
   if (is_collective(header.opcode)) {
     run_collective(slot, outcome);
+    retire(outcome, header);
+    return outcome;
+  }
+
+  if (header.opcode == kOpVector) {
+    run_vector(slot, outcome);
     retire(outcome, header);
     return outcome;
   }

@@ -13,8 +13,19 @@
 #include "gn_command.h"
 #include "gn_gemm.h"
 #include "gn_memory.h"
+#include "gn_vector.h"
 
 namespace gn {
+
+// Beats a VECTOR reads on one PU, with repeats, and the bytes it writes
+struct VectorRegions {
+  std::vector<Range> reads;
+  std::vector<Range> writes;
+};
+
+VectorRegions vector_regions(const VectorBody& body, const SparseMemory& memory);
+
+CmdSlot encode_vector(const Header& header, const VectorBody& body);
 
 // An error response that the HBM port model will return. The harness fills
 // in the burst address it answered with the error.
@@ -73,6 +84,10 @@ class Model {
   // bounds are those of section 12.3 at this duty. Zero is unthrottled.
   uint32_t throttle_duty = 0;
 
+  // VECTOR runs its operator when set, and completes UNSUPPORTED otherwise,
+  // as the specification has it until the vector core is built.
+  bool vector_built = false;
+
   // PUs whose critical flag is set while the next GEMM with an item on them
   // runs. Each entry fails one such command with code 0x08.
   std::vector<unsigned> critical_pus;
@@ -113,6 +128,10 @@ class Model {
   void mark_outputs(const CmdSlot& slot, bool unspecified_data);
   void mark_collective_outputs(const CmdSlot& slot, bool unspecified_data);
   void run_collective(const CmdSlot& slot, Outcome& outcome);
+  bool vector_illegal(const CmdSlot& slot) const;
+  uint64_t vector_cycle_bound(const CmdSlot& slot) const;
+  void mark_vector_outputs(const CmdSlot& slot, bool unspecified_data);
+  void run_vector(const CmdSlot& slot, Outcome& outcome);
   void push_error(const ErrRecord& record);
   void retire(Outcome& outcome, const Header& header);
 

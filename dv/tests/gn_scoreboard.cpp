@@ -518,7 +518,8 @@ void Scoreboard::check_reads() {
   for (unsigned pu = 0; pu < cfg.num_pu; ++pu) {
     std::map<uint64_t, unsigned> expected;
     for (const Outcome& outcome : outcomes) {
-      const bool reads = outcome.record.opcode == kOpGemm || is_collective(outcome.record.opcode);
+      const bool reads = outcome.record.opcode == kOpGemm || outcome.record.opcode == kOpVector ||
+                         is_collective(outcome.record.opcode);
       if (!reads || outcome.record.status != kStatusOk) {
         continue;
       }
@@ -538,6 +539,16 @@ void Scoreboard::check_reads() {
         const CollectivePlan plan = plan_collective(cfg, slot, model.latency);
         if (!plan.illegal) {
           allowed.insert(allowed.end(), plan.reads[pu].begin(), plan.reads[pu].end());
+        }
+        continue;
+      }
+      if (decode_header(slot).opcode == kOpVector) {
+        const Header     header = decode_header(slot);
+        const VectorBody body   = vector_decode(slot.words.data());
+        if (model.vector_built && ((header.pu_mask >> pu) & 1u) != 0 &&
+            vector_legal(body, slot.words.data(), header.pu_mask, header.dataflow, header.policy, cfg.num_pu)) {
+          const VectorRegions regions = vector_regions(body, model.hbm[pu]);
+          allowed.insert(allowed.end(), regions.reads.begin(), regions.reads.end());
         }
         continue;
       }
