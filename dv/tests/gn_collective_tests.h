@@ -1210,6 +1210,7 @@ const std::vector<TestCase>& every_test() {
   static const std::vector<TestCase> tests = [] {
     std::vector<TestCase> list = all_tests();
     list.insert(list.end(), collective_tests().begin(), collective_tests().end());
+    list.insert(list.end(), vector_tests().begin(), vector_tests().end());
     return list;
   }();
   return tests;

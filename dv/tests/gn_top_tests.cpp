@@ -19,6 +19,7 @@
 #include "gn_counters.h"
 #include "gn_fp.h"
 #include "gn_harness.h"
+#include "gn_layer.h"
 #include "gn_model.h"
 #include "gn_scoreboard.h"
 #include "gn_thermal.h"
@@ -1187,7 +1188,10 @@ const std::vector<TestCase>& all_tests() {
   return tests;
 }
 
+const std::vector<TestCase>& vector_tests();
+
 #include "gn_collective_tests.h"
+#include "gn_vector_tests.h"
 
 }  // namespace
 
