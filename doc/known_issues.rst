@@ -129,6 +129,16 @@ The checks below are missing or limited in this release.
 
    * - Gap
      - Reason
+   * - The VECTOR tests have not passed on a design
+     - They were built and run against the design of this release, where VECTOR completes UNSUPPORTED, and every one of them failed on its record, its Y bytes or its reads (Test Plan, section 5.3). That shows that their checks can fail, but not that every expectation is right, and an error in a test can still show when the vector core lands.
+   * - SOFTMAX_BLOCK state reads of units of fewer than four rows
+     - Section 9.2.7 of the interface specification reads every state byte once per PU and also reads the states of a unit's rows in the beats they touch. For units of one or two rows (rows of more than 8,176 bytes, 2,044 FP32 elements) a state beat holds the states of several units and is read once per unit. The model (``vector_regions``) and ``vector_bound`` follow the per-unit rule, so a design that reads such a beat once fails the fetch-once check. The random tests do not reach such rows, so the point is open.
+   * - The decoder layer has no attention
+     - ``decoder_layer`` and its NumPy check requantize the rotated queries to FP8 in place of the attention output, and the K, V and rotated K tensors are written but not read. The per-step accuracy is within the target (worst 0.50 BF16 ulp, ``make test-py``). The layer output against a float64 layer without FP8 activations differs by 7.6 % relative RMS, which the FP8 quantization of the four GEMM inputs explains and which is reported, not checked.
+   * - VECTOR tests on ``GnCfgFull``
+     - Only ``vector_pu_masks`` and ``reduce_converter_extremes`` are in the 16-PU list, because the 16-PU testbench runs at about 30 cycles per second. Multi-PU VECTOR error, reset and abort cases run on two PUs only.
+   * - ``vector_abort`` depends on timing
+     - The GEMM's failing read is answered 900 cycles late so that the ADD on the other PU is writing when the error arrives, and the test checks that it was. A design much slower to start the ADD makes the check fail without a fault in the abort.
    * - The ring protocol model is cut down
      - To finish within five minutes it leaves out the engine reset, interrupts, the watchdog and NOP, and uses two-deep queues and a one-record completion ring. Its header lists every cut.
    * - The link model is cut down
@@ -277,6 +287,8 @@ The failing test cases and missed targets are listed in the table.
      - The first REDUCE of the test, 2,048 rows of 64-byte partials whose bound is set by the 64 outstanding reads per port (``Tr``), takes 4,376 cycles against its bound of 2,806 on ``GnCfgDual`` and 4,432 against 2,862 on ``GnCfgFull``. The two longer cases of the test meet their bounds, and every result is exact. The cause has not been found. The collective writer's change that brought the target block within its bound moved this case from 5,838 cycles to 4,376.
    * - ``subset_reduce_then_gemm`` (test-top-full)
      - A REDUCE over a subset of the 16 PUs followed at once by an OS-S GEMM over every PU. The subset REDUCE takes 1,510 and 1,272 cycles against its bound of 958 in the two rounds of the test, and the GEMM behind it inherits the delay (2,440 against 2,136 and 2,038 against 1,947). The same block over all 16 PUs takes 860 cycles (``perf_reduce``), so the loss lies in a path that non-members forward. Results are exact. The cause has not been found. The test passes on ``GnCfgDual``.
+   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_silu``, ``vector_gelu``, ``vector_rotary``, ``vector_dequant``, ``vector_requant``, ``vector_add``, ``vector_mul``, ``vector_mul_silu``, ``vector_mul_gelu``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
+     - VECTOR RTL not merged. The tests expect the vector operators of the interface specification (sections 6.5, 9.2 and 12.2), but VECTOR still completes UNSUPPORTED, so its records, Y bytes and reads differ from the model and illegal bodies are not rejected. The lines in ``dv/known_failures.txt`` go when the RTL lands.
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)

@@ -188,7 +188,7 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``back_to_back_collectives``, ``subset_reduce_then_gemm`` (test-top, test-top-full)
    * - CP34
      - REDUCE partials near plus and minus 2^51, sums at the wrap limit, every OUT_FMT
-     - ``reduce_exact_extremes``, ``reduce_formats`` (test-top, test-top-full), test-py
+     - ``reduce_exact_extremes``, ``reduce_formats``, ``reduce_converter_extremes`` (test-top, test-top-full), test-py
    * - CP35
      - Reduce target within 1,200 cycles
      - ``perf_reduce`` (test-top-full, make perf-reduce)
@@ -209,10 +209,10 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``allgather_poison_mid_block``, ``collective_ended_timing`` (not yet written)
    * - CP41
      - Vector rows fully masked and with one valid element, logits near the FP32 limit and infinite, large logits whose FP32 step exceeds the EXP range (single logits, pairs and rows from 2^20 to 2^120 at SCALE 0.1, 1/sqrt(128) and 0.7), masked TOPK experts, NaN softmax states of two encodings, subnormal inputs and exponentials, FP8 E4M3 at and past 448, INT8 saturation, FP8 and INT8 outputs on a rounding tie after the FP32 product, norm rows at the ends of the range of the accuracy target, and rows outside it
-     - test-vec-accuracy on the reference model. Tests of the vector core RTL are not yet written
+     - test-vec-accuracy on the reference model, ``vector_edge_inputs`` (test-top, listed as failing until the VECTOR RTL is merged)
    * - CP42
      - The LayerNorm row of 5,118 ones, one ``1 + 2^-7`` and one ``1 - 2^-8``, and rotary products that nearly or exactly cancel
-     - test-vec-accuracy on the reference model. Tests of the vector core RTL are not yet written
+     - test-vec-accuracy on the reference model, ``vector_edge_inputs`` (test-top, listed as failing until the VECTOR RTL is merged)
    * - CP43
      - Every thermal level entered and left through its release threshold, and a reading held between RELEASE and SET
      - ``thermal_levels``, ``thermal_throttle_mid_gemm``
@@ -277,7 +277,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Self-checks of the reference model on hand-worked cases, among them the collective bounds of section 12.1 of the interface specification (958 and 1,414 cycles for the reduce target), every legality rule of the collectives, REDUCE conversions and wrap, the error mask of a failing member and the SHIFT groups
    * - test-py
      - Reference model
-     - NumPy and ml-dtypes check of the model's FP8 decoding and encoding, of its GEMM results, and of its REDUCE sums and conversions, BROADCAST and SHIFT placement and collective bounds
+     - NumPy and ml-dtypes check of the model's FP8 decoding and encoding, of its GEMM results, and of its REDUCE sums and conversions, BROADCAST and SHIFT placement and collective bounds. It also runs the decoder layer of ``decoder_layer`` (section 5.3) through the model and checks every GEMM of it bit for bit against a NumPy epilogue and every VECTOR step against the float64 operator on that step's own inputs, with the accuracy target of section 9.2.8 of the interface specification (1 BF16 ulp on 99.9 % of elements, 2 on all)
    * - test-vec-accuracy
      - Reference model of the vector operators
      - Every VECTOR operator of the model is compared with the operator computed in float64 with NumPy and ml-dtypes, on random rows from fixed seeds and the edge cases of CP41 and CP42, against the accuracy target of the interface specification (section 9.2.8) within its stated input range. FP8 and INT8 outputs are scored on the FP32 value before encoding, taken from an FP32 run of the same case (computed directly for REQUANT), and each code must equal the encoding of that value. Rows outside the range are scored against the values that section 9.2.6 gives and reported as their own line. TOPK indices, the SOFTMAX_BLOCK maximum pair and NaN state words, and the 1.0 of a single softmax element or selected expert must match exactly. Chains of SOFTMAX_BLOCK steps over rows of 300 to 4,096 logits, at magnitudes up to 10^30, are rebuilt from the written outputs and states and compared with the softmax of the row. The compute time of one attention block, SOFTMAX_BLOCK on 8 rows of 256 FP32 scores, is checked against the 512-cycle window of section 12.2. EXP, RECIP and RSQRT are swept over their ranges against float64, with the special values of section 9.2.4 checked exactly and the worst FP32 ulp printed. The fixed-to-FP32 converter is checked against exact rounding on 64-bit lane values around ±2^51 and the ends of the lane. The model's legality decision is checked on 21 illegal bodies and two legal edges, its cycle bound against a separate Python reading of section 12.2 on every legal case, and the committed special-function tables against their generator
@@ -701,6 +701,80 @@ cycles that lies inside a throttled interval, four cycles in from each end.
    * - ``thermal_throttle_m32``
      - 150 / 60
      - A GEMM with M = 32 in the 32x32 shape on PU 1 at duty 4: bit-exact, MACs, at least 16 / 4 cycles per step, the read allowance
+
+5.3 VECTOR and decoder-layer tests
+----------------------------------
+
+The tests below run VECTOR commands on ``gn_top`` against the reference
+model with its vector operators turned on (``Model::vector_built``), so they
+expect the operators of section 9.2 of the interface specification, its
+legality rules of section 6.5 and its bounds of section 12.2. Until the
+VECTOR RTL is merged, VECTOR completes UNSUPPORTED, and every test of the
+table except ``reduce_converter_extremes`` fails and is listed in
+``dv/known_failures.txt``. The test ``unsupported`` still expects VECTOR to
+complete UNSUPPORTED and changes when the RTL lands.
+
+Each test compares every HBM byte of every PU with the model, so a Y byte,
+a SOFTMAX_BLOCK state or a write outside them that differs fails it. It
+compares every completion record, checks every read beat against the beats
+of section 9.2.7 (each X, X2, P, B, LEN, position and state beat once per
+PU, a rotary table row once per unit) and checks every command from its
+CMD_TAIL write to its record against ``vector_bound``, except where the
+test injects an error or a reset or runs under backpressure. Operands are
+drawn separately for every PU of the mask from fixed seeds. FP8 and INT8
+outputs get an OUT_SCALE that spreads the FP32 results over the format's
+range with some saturation. With LEN_EN, the valid lengths are drawn from 0,
+1, COLS, above COLS, 0xFFFFFFFF and values below COLS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Test
+     - Lr / Lb
+     - Checks
+   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_silu``, ``vector_gelu``, ``vector_rotary``, ``vector_dequant``, ``vector_requant``, ``vector_add``, ``vector_mul``, ``vector_mul_silu``, ``vector_mul_gelu``, ``vector_topk``
+     - 150 / 60
+     - One operator (MUL once per ACT) with every IN_FMT and every OUT_FMT it allows, and every IN2_FMT for ADD and MUL, in batches of one to three commands per doorbell. Random shapes of 1 to 4 rows, row operators up to 298 columns and units of 17 to 20 short rows, element-wise operators up to 397 columns and rows of 2,049 to 2,544 columns over two units, rotary head dimensions from 2 to 128 and rows of 22 heads of 96 over two units, TOPK of 1 to 64 experts with TOPK_K up to 8 and TOPK_ALL, CHAN_EN, strides with a spare beat
+   * - ``vector_edge_inputs``
+     - 150 / 60
+     - The LayerNorm row of 5,118 ones with one ``1 + 2^-7`` and one ``1 - 2^-8`` (FP32 and BF16 output), rotary products that nearly or exactly cancel, logits near the FP32 limit at SCALE 1 and 2 in SOFTMAX, TOPK and SOFTMAX_BLOCK, rows with every element masked and all but one, LEN 0 and 1 with finite, -inf and NaN states, subnormal inputs and results in element-wise operators, RMSNORM of 2^-76 with EPS 2^-149, FP8 at and past 448 and INT8 past its ends in REQUANT and in scaled outputs, FP8 input codes 0x7E, 0xFE, 0x7F, 0xFF and 0x80, NaN and infinity in every operator, BF16 overflow
+   * - ``vector_pu_masks``
+     - 150 / 60
+     - RMSNORM and MUL with SiLU on the lowest PU, the highest PU, every PU and, on ``GnCfgFull``, 0x0F0F: every PU of the mask reads and writes its own operands, no other PU reads or writes (test-top and test-top-full)
+   * - ``vector_ordering``
+     - 100 / 250
+     - Section 7.3 with write responses slower than reads: GEMM output as the X of RMSNORM and its FP8 output as the X of the next GEMM on one PU, an in-place GELU (Y over X) after a SiLU that read the same X and before a DEQUANT that reads the result, two commands writing one Y, a VECTOR output carried by BROADCAST to the last PU and read there by SOFTMAX, REDUCE sums read by SiLU on ROOT before a GEMM, and a VECTOR on one PU released by the semaphore signal of a VECTOR on the other, closed by a BARRIER
+   * - ``vector_backpressure``
+     - 150 / 60
+     - Three rounds of eight operators and a GEMM under one doorbell on masks of one and both PUs, under backpressure, with every stall kind seen
+   * - ``vector_slverr_read``, ``vector_slverr_write``
+     - 150 / 60
+     - SLVERR on an X2 read burst, or on a Y write burst, in the middle of a 16-unit ADD on the last PU: FAILED with code 0x01 or 0x03 and the burst address, the next VECTOR ABORTED, one error record, one MSI, ports drained, no fetch while halted, then a clean LAYERNORM and GEMM on the same PU
+   * - ``vector_engine_reset``
+     - 150 / 60
+     - Engine reset while both PUs run a 16-unit ADD with write bursts open: every open burst completes before the reset ends, CMD_HEAD at the tail, no records, then a clean VECTOR on each PU
+   * - ``vector_abort``
+     - 150 / 60
+     - A GEMM on PU 0 fails on a delayed SLVERR while a later 16-unit ADD on the last PU is writing: the ADD is cancelled and retires ABORTED, then a clean VECTOR on that PU
+   * - ``vector_illegal``
+     - 150 / 60
+     - 74 bodies, each a legal command with one rule of section 6.5 broken (PU_MASK, DATAFLOW and POLICY, unknown OP, every reserved field, every field that the operator does not use, ROWS, COLS and ACT 3, addresses above bit 31 and ranges past 2^32, every address and stride alignment, strides below a row, the slot limits of row operators and SOFTMAX_BLOCK, the 64 KB parameter limit, SCALE, OUT_SCALE and EPS values, OUT_FMT of REQUANT and TOPK, TOPK limits and HEAD_DIM rules), each checked illegal by ``vector_legal`` and expected to retire FAILED with ILLEGAL_CMD, log its record and halt the ring, after the twelve legal bases have run
+   * - ``decoder_layer``
+     - 150 / 60
+     - Two small decoder layers, on PU 0 and on the last PU, their commands interleaved in one ring: RMSNORM to FP8, Q, K and V projections (FP8 GEMMs, K = 128, to FP32 and BF16), ROTARY of Q and K (head dimension 32), the rotated Q requantized to FP8 in place of attention, output projection, residual ADD, RMSNORM, gate and up projections (N = 256), MUL with SiLU to FP8, down projection (K = 256) and residual ADD, for four tokens at width 128. Each step reads what the step before it wrote on its PU. The first layer's last step signals a semaphore that a SEMAPHORE WAIT then takes, before a BARRIER. The same layer is checked against NumPy in test-py
+   * - ``reduce_converter_extremes``
+     - 150 / 60
+     - REDUCE over every PU whose column sums lie on each side of the FP32 rounding boundaries at 2^50, 2^51, 2^52 and 2^62 (ties to even and to odd, one above a tie), at 2^24, at -2^63, -2^63 + 1 and 2^63 - 1, and their negatives, each sum split into random 64-bit parts. FP32 output at SCALE 1 for INT8 and FP8 partials, compared with the model and with exact rounding computed by integer arithmetic in the test (test-top and test-top-full)
+
+The existing ``reduce_exact_extremes`` converts the sums of eight fixed
+partial patterns (``2^51 - 1`` and ``-2^51`` on every member, the two
+alternating, ``2^59 - 1``, ``-2^59``, ``2^59``, and ``2^63 - 1`` or ``-2^63``
+plus ones that wrap), so it reaches the lane ends and ``P x (2^51 - 1)`` but
+no sum that lies on or next to a rounding tie. ``reduce_converter_extremes``
+adds those. No single GEMM of this release reaches 2^51, because an FP8 sum of
+16,384 products stays below 2^50, so the 64-bit converter input of the design
+review is reached only through REDUCE.
 
 6 Formal proofs and model checking
 ==================================
