@@ -838,6 +838,22 @@ void test_vector_backpressure(Bench& b) {
   check_stalls(b);
 }
 
+// Runs until every armed fault has been hit, or the block has nothing left
+// to do, halted or not, so a design that never issues the faulty burst
+// ends the wait early.
+void await_faults_or_idle(Bench& b) {
+  const uint64_t end = b.hw.cycle() + kDrainBudget;
+  while (b.hw.cycle() < end) {
+    b.hw.run(200);
+    if (std::all_of(b.hw.faults.begin(), b.hw.faults.end(), [](const PortFault& fault) { return fault.hit; })) {
+      return;
+    }
+    if ((b.hw.apb_read(kRegStatus) & kStatusBusy) == 0) {
+      return;
+    }
+  }
+}
+
 // A long element-wise command on one PU, 16 units of FP32 ADD
 CmdSlot long_vector(Bench& b, unsigned pu, uint64_t tag) {
   VectorBody body = edge_body(VecOp::kAdd, 4, 4096);
@@ -865,9 +881,13 @@ void vector_error(Bench& b, bool write) {
   fault.address = write ? body.y_addr + 2 * body.y_stride + 4 * 2100 : body.x2_addr + 2 * body.x2_stride + 4 * 3000;
   b.hw.faults   = {fault};
   b.sb.doorbell();
-  await_faults(b);
+  await_faults_or_idle(b);
   const PortFault& seen = b.hw.faults[0];
   b.sb.check(seen.hit, "the failing burst was issued");
+  if (!seen.hit) {
+    b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), kDrainBudget);
+    return;
+  }
   b.sb.check(b.hw.write_bursts(pu) > 0, "the PU had written results before the fault");
   b.model.faults.push_back(HbmFault{pu, fault.address, write ? kErrWrSlverr : kErrRdSlverr, seen.hit_addr});
   check_halt_and_recover(b, 1);
@@ -897,8 +917,16 @@ void test_vector_engine_reset(Bench& b) {
   while (!(b.hw.write_bursts(0) >= 8 && b.hw.writes_open(0) && b.hw.writes_open(count - 1)) &&
          waited++ < kDrainBudget) {
     b.hw.tick();
+    if (waited % 512 == 0 && (b.hw.apb_read(kRegStatus) & kStatusBusy) == 0) {
+      break;
+    }
   }
-  b.sb.check(b.hw.writes_open(0) && b.hw.writes_open(count - 1), "both PUs have write bursts open at the reset");
+  const bool open = b.hw.writes_open(0) && b.hw.writes_open(count - 1);
+  b.sb.check(open, "both PUs have write bursts open at the reset");
+  if (!open) {
+    b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), kDrainBudget);
+    return;
+  }
   b.hw.apb_write(kRegCtrl, kCtrlEnable | kCtrlEngReset);
   waited = 0;
   while ((b.hw.apb_read(kRegCtrl) & kCtrlEngReset) != 0) {
@@ -1160,8 +1188,9 @@ void test_vector_illegal(Bench& b) {
 
 // One layer on PU 0 and one on the last PU, their commands interleaved in one
 // ring, each step reading what the step before it wrote on the same PU
-// (section 7.3). The first layer signals a semaphore when it retires, and the
-// host waits on it with a SEMAPHORE WAIT ahead of a closing BARRIER.
+// (section 7.3). The first layer's last step signals a semaphore when it
+// retires, which a SEMAPHORE WAIT after the layers takes before a closing
+// BARRIER.
 void test_decoder_layer(Bench& b) {
   b.model.vector_built = true;
   const Config&    cfg  = b.model.config();
@@ -1190,10 +1219,12 @@ void test_decoder_layer(Bench& b) {
       b.sb.doorbell();
     }
   }
+  b.sb.doorbell();
+  b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), 8 * kDrainBudget);
   b.sb.stage(semaphore(kSemWait, 11, 1, 0x5A00));
   b.sb.stage(plain(kOpBarrier, 0x5A01, 0));
   b.sb.doorbell();
-  b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), 8 * kDrainBudget);
+  b.sb.drain(2, kDrainBudget);
   b.sb.check(b.model.sem[11] == 1, "the first layer signalled its semaphore");
 }
 
