@@ -322,6 +322,108 @@ void check_faults_on_two_pus() {
   check(model.msi_events == 0 && (model.irq_status & 2u) != 0, "ERROR raised once, masked");
 }
 
+
+// ============================================================================
+// VECTOR in the engine
+// ============================================================================
+
+CmdSlot vector_slot(const VectorBody& body, uint16_t mask) {
+  Header header;
+  header.opcode  = kOpVector;
+  header.pu_mask = mask;
+  header.tag     = 0x33;
+  return encode_vector(header, body);
+}
+
+VectorBody add_body(uint32_t rows, uint32_t cols) {
+  VectorBody body;
+  body.op        = VecOp::kAdd;
+  body.rows      = rows;
+  body.cols      = cols;
+  body.x_stride  = static_cast<uint32_t>(round_up(4ull * cols, 64));
+  body.x2_stride = body.x_stride;
+  body.y_stride  = body.x_stride;
+  body.x_addr    = 0x100000;
+  body.x2_addr   = 0x200000;
+  body.y_addr    = 0x300000;
+  return body;
+}
+
+void check_vector_engine() {
+  Model model(config_dual());
+  model.cmd_size = 16;
+  model.cpl_size = 16;
+
+  // the specification's bound examples (section 12.2)
+  const CmdSlot wide = vector_slot(add_body(8, 4096), 1);
+  check(model.execute(wide).record.status == kStatusUnsupported, "VECTOR unsupported until the core is built");
+  model.vector_built = true;
+  check(model.cycle_bound(wide) == 4844, "ADD of 8 rows of 4,096 FP32 values is bounded by 4,844 cycles");
+  VectorBody topk = add_body(8, 64);
+  topk.op         = VecOp::kTopk;
+  topk.x2_addr    = 0;
+  topk.x2_stride  = 0;
+  topk.topk_k     = 2;
+  topk.scale      = 1.0f;
+  topk.y_stride   = 64;
+  check(model.cycle_bound(vector_slot(topk, 1)) == 1074, "TOPK of 8 rows of 64 experts is bounded by 1,074 cycles");
+
+  // a small ADD on both PUs, its reads and writes
+  VectorBody small = add_body(1, 2);
+  for (unsigned pu = 0; pu < 2; ++pu) {
+    model.hbm[pu].write_u32(small.x_addr, float_bits(1.5f + pu));
+    model.hbm[pu].write_u32(small.x_addr + 4, float_bits(2.0f));
+    model.hbm[pu].write_u32(small.x2_addr, float_bits(0.25f));
+    model.hbm[pu].write_u32(small.x2_addr + 4, float_bits(-3.0f));
+  }
+  const Outcome added = model.execute(vector_slot(small, 3));
+  check(added.record.status == kStatusOk, "ADD retires OK");
+  check(model.hbm[0].read_u32(small.y_addr) == float_bits(1.75f) &&
+            model.hbm[1].read_u32(small.y_addr) == float_bits(2.75f) &&
+            model.hbm[0].read_u32(small.y_addr + 4) == float_bits(-1.0f),
+        "ADD results on each PU's own data");
+  check(model.hbm[0].read(small.y_addr + 8) == model.hbm[0].background(small.y_addr + 8), "ADD writes only Y");
+  check(added.reads_per_pu[1].size() == 2 && added.reads_per_pu[1][0].begin == small.x_addr &&
+            added.reads_per_pu[1][0].end == small.x_addr + 64 && added.reads_per_pu[1][1].begin == small.x2_addr,
+        "ADD reads one beat of X and of X2 on each PU");
+
+  // state beats per unit and a rotary table row per unit
+  VectorBody block = add_body(20, 8);
+  block.op         = VecOp::kSoftmaxBlock;
+  block.x2_addr    = 0;
+  block.x2_stride  = 0;
+  block.scale      = 1.0f;
+  block.aux_addr   = 0x400000;
+  const VectorRegions states = vector_regions(block, model.hbm[0]);
+  check(states.reads.size() == 20 + 2 && states.reads[20].begin == 0x400000 && states.reads[20].end == 0x400100 &&
+            states.reads[21].begin == 0x400100 && states.reads[21].end == 0x400140,
+        "SOFTMAX_BLOCK of 20 rows reads the state beats of units of 16 and 4 rows");
+  check(states.writes.back().begin == 0x400000 && states.writes.back().end == 0x400000 + 16 * 20,
+        "SOFTMAX_BLOCK writes 16 state bytes per row");
+  VectorBody rotary = add_body(1, 2112);
+  rotary.op         = VecOp::kRotary;
+  rotary.x2_addr    = 0;
+  rotary.x2_stride  = 0;
+  rotary.head_dim   = 96;
+  rotary.p_addr     = 0x500000;
+  rotary.aux_addr   = 0x600000;
+  model.hbm[0].write_u32(rotary.aux_addr, 3);
+  const VectorRegions table = vector_regions(rotary, model.hbm[0]);
+  check(table.reads.size() == 4 && table.reads[2].begin == 0x500000 + 3 * 384 &&
+            table.reads[3].begin == table.reads[2].begin,
+        "ROTARY of two units reads its table row twice");
+
+  // an illegal body and a read error
+  VectorBody empty = add_body(0, 2);
+  const Outcome illegal = model.execute(vector_slot(empty, 1));
+  check(illegal.record.status == kStatusFailed && illegal.record.err_code == kErrIllegalCmd, "ROWS 0 is illegal");
+  model.clear_error();
+  model.faults.push_back(HbmFault{1, small.x2_addr + 4, kErrRdSlverr, small.x2_addr});
+  const Outcome failed_read = model.execute(vector_slot(small, 3));
+  check(failed_read.record.status == kStatusFailed && failed_read.record.err_code == kErrRdSlverr &&
+            failed_read.record.err_pu_mask == 2 && failed_read.record.err_addr == small.x2_addr,
+        "SLVERR on X2 of PU 1 fails the VECTOR");
+}
 }  // namespace
 
 int main() {
@@ -331,6 +433,7 @@ int main() {
   check_gemm_results();
   check_engine();
   check_faults_on_two_pus();
+  check_vector_engine();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
