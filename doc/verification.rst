@@ -735,7 +735,7 @@ range with some saturation. With LEN_EN, the valid lengths are drawn from 0,
      - Checks
    * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_silu``, ``vector_gelu``, ``vector_rotary``, ``vector_dequant``, ``vector_requant``, ``vector_add``, ``vector_mul``, ``vector_mul_silu``, ``vector_mul_gelu``, ``vector_topk``
      - 150 / 60
-     - One operator (MUL once per ACT) with every IN_FMT and every OUT_FMT it allows, and every IN2_FMT for ADD and MUL, in batches of one to three commands per doorbell. Random shapes of 1 to 4 rows, row operators up to 298 columns and units of 17 to 20 short rows, element-wise operators up to 397 columns and rows of 2,049 to 2,544 columns over two units, rotary head dimensions from 2 to 128 and rows of 22 heads of 96 over two units, TOPK of 1 to 64 experts with TOPK_K up to 8 and TOPK_ALL, CHAN_EN, strides with a spare beat
+     - One operator (MUL once per ACT) with every IN_FMT and every OUT_FMT it allows, and every IN2_FMT for ADD and MUL, in batches of one to three commands per doorbell. Random shapes of 1 to 4 rows, row operators up to 298 columns and units of 17 to 20 short rows, element-wise operators up to 397 columns and rows of 2,049 to 2,544 columns over two units, rotary head dimensions from 2 to 128 and rows of 22 heads of 96 over two units, TOPK of 1 to 64 experts with TOPK_K up to 8 and TOPK_ALL, CHAN_EN, rows packed or spaced by one or two spare beats
    * - ``vector_edge_inputs``
      - 150 / 60
      - The LayerNorm row of 5,118 ones with one ``1 + 2^-7`` and one ``1 - 2^-8`` (FP32 and BF16 output), rotary products that nearly or exactly cancel, logits near the FP32 limit at SCALE 1 and 2 in SOFTMAX, TOPK and SOFTMAX_BLOCK, rows with every element masked and all but one, LEN 0 and 1 with finite, -inf and NaN states, subnormal inputs and results in element-wise operators, RMSNORM of 2^-76 with EPS 2^-149, FP8 at and past 448 and INT8 past its ends in REQUANT and in scaled outputs, FP8 input codes 0x7E, 0xFE, 0x7F, 0xFF and 0x80, NaN and infinity in every operator, BF16 overflow

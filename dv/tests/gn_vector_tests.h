@@ -365,8 +365,9 @@ std::vector<VecFmt> out_formats(VecOp op) {
 const VecFmt kEveryFormat[] = {VecFmt::kFp32, VecFmt::kBf16, VecFmt::kFp8, VecFmt::kInt8};
 
 // Every IN_FMT with every OUT_FMT the operator allows, and every IN2_FMT for
-// ADD and MUL, in batches of up to three commands per doorbell. Every
-// command is timed against its bound.
+// ADD and MUL, in batches of up to three commands per doorbell, with rows
+// packed or spaced by one or two spare beats. Every command is timed against
+// its bound.
 void random_vectors(Bench& b, VecOp op, VecAct act, uint64_t seed, uint16_t mask = 1) {
   b.model.vector_built = true;
   std::mt19937_64                         random(seed);
@@ -389,7 +390,9 @@ void random_vectors(Bench& b, VecOp op, VecAct act, uint64_t seed, uint16_t mask
   for (size_t next = 0; next < bodies.size() && !b.sb.hung;) {
     const size_t batch = std::min<size_t>(batch_size(random), bodies.size() - next);
     for (size_t i = 0; i < batch; ++i) {
-      const CmdSlot slot = vector_command(b, bodies[next + i], mask, ++tag);
+      VecData data;
+      data.stride_gap    = static_cast<unsigned>(random() % 3);
+      const CmdSlot slot = vector_command(b, bodies[next + i], mask, ++tag, data);
       b.sb.check(vector_legal(vector_decode(slot.words.data()), slot.words.data(), mask, 0, 0,
                               b.model.config().num_pu),
                  "drawn command " + hex_text(tag) + " is legal");
