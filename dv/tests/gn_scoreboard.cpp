@@ -172,9 +172,11 @@ void Scoreboard::read_records(unsigned count) {
 
     check(!model.blocked(entry.slot), "record for a command the model still holds back: " + observed.describe());
     const Outcome outcome = model.execute(entry.slot);
+    // The comparison runs first, because the order in which call arguments
+    // are evaluated is unspecified and the text needs its result.
     std::string   why;
-    check(same_record(outcome.record, observed, &why),
-          "record " + std::to_string(outcome.record.seq) + " mismatch:" + why + " observed " + observed.describe());
+    const bool    same = same_record(outcome.record, observed, &why);
+    check(same, "record " + std::to_string(outcome.record.seq) + " mismatch:" + why + " observed " + observed.describe());
     outcomes.push_back(outcome);
     if (verbose) {
       std::printf("  record %s\n", observed.describe().c_str());
