@@ -682,8 +682,9 @@ void test_vector_pu_masks(Bench& b) {
       const bool used = b.hw.first_ar_cycle[pu] != std::numeric_limits<uint64_t>::max();
       b.sb.check(used == is_member(mask, pu), "PU " + std::to_string(pu) + (used ? " read" : " did not read") +
                                                   " for a VECTOR on mask " + hex_text(mask));
-      b.sb.check(b.hw.written_bytes[pu].empty() != is_member(mask, pu),
-                 "PU " + std::to_string(pu) + " writes for a VECTOR on mask " + hex_text(mask));
+      const bool wrote = !b.hw.written_bytes[pu].empty();
+      b.sb.check(wrote == is_member(mask, pu), "PU " + std::to_string(pu) + (wrote ? " wrote" : " did not write") +
+                                                   " for a VECTOR on mask " + hex_text(mask));
     }
   }
 }
