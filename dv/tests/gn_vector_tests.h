@@ -183,7 +183,8 @@ float spread_scale(const VectorBody& body, const Placed& first) {
   }
   std::nth_element(magnitudes.begin(), magnitudes.begin() + magnitudes.size() / 2, magnitudes.end());
   const float middle = magnitudes[magnitudes.size() / 2];
-  return (body.out_fmt == VecFmt::kInt8 ? 60.0f : 150.0f) / middle;
+  const float scale  = (body.out_fmt == VecFmt::kInt8 ? 60.0f : 150.0f) / middle;
+  return std::isfinite(scale) && scale != 0.0f ? scale : 1.0f;
 }
 
 // Places every operand the body's operator uses and returns the command.
