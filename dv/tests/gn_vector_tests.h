@@ -1155,16 +1155,22 @@ void test_vector_illegal(Bench& b) {
     b.single(slot);
   }
 
-  uint64_t tag = 0x5980;
+  // every case is illegal to the model before any runs
   for (const Illegal& entry : cases) {
     CmdSlot slot = entry.base;
     entry.patch(slot);
-    slot.words[1] = tag++;
     const Header     header = decode_header(slot);
     const VectorBody body   = vector_decode(slot.words.data());
     const bool       legal =
         vector_legal(body, slot.words.data(), header.pu_mask, header.dataflow, header.policy, count);
     b.sb.check(!legal, std::string("the model calls the case legal: ") + entry.rule);
+  }
+
+  uint64_t tag = 0x5980;
+  for (const Illegal& entry : cases) {
+    CmdSlot slot = entry.base;
+    entry.patch(slot);
+    slot.words[1] = tag++;
     b.sb.stage(slot);
     b.sb.stage(plain(kOpNop, tag++));
     b.sb.doorbell();
