@@ -172,9 +172,11 @@ void Scoreboard::read_records(unsigned count) {
 
     check(!model.blocked(entry.slot), "record for a command the model still holds back: " + observed.describe());
     const Outcome outcome = model.execute(entry.slot);
+    // The comparison runs first, because the order in which call arguments
+    // are evaluated is unspecified and the text needs its result.
     std::string   why;
-    check(same_record(outcome.record, observed, &why),
-          "record " + std::to_string(outcome.record.seq) + " mismatch:" + why + " observed " + observed.describe());
+    const bool    same = same_record(outcome.record, observed, &why);
+    check(same, "record " + std::to_string(outcome.record.seq) + " mismatch:" + why + " observed " + observed.describe());
     outcomes.push_back(outcome);
     if (verbose) {
       std::printf("  record %s\n", observed.describe().c_str());
@@ -518,7 +520,8 @@ void Scoreboard::check_reads() {
   for (unsigned pu = 0; pu < cfg.num_pu; ++pu) {
     std::map<uint64_t, unsigned> expected;
     for (const Outcome& outcome : outcomes) {
-      const bool reads = outcome.record.opcode == kOpGemm || is_collective(outcome.record.opcode);
+      const bool reads = outcome.record.opcode == kOpGemm || outcome.record.opcode == kOpVector ||
+                         is_collective(outcome.record.opcode);
       if (!reads || outcome.record.status != kStatusOk) {
         continue;
       }
@@ -538,6 +541,16 @@ void Scoreboard::check_reads() {
         const CollectivePlan plan = plan_collective(cfg, slot, model.latency);
         if (!plan.illegal) {
           allowed.insert(allowed.end(), plan.reads[pu].begin(), plan.reads[pu].end());
+        }
+        continue;
+      }
+      if (decode_header(slot).opcode == kOpVector) {
+        const Header     header = decode_header(slot);
+        const VectorBody body   = vector_decode(slot.words.data());
+        if (model.vector_built && ((header.pu_mask >> pu) & 1u) != 0 &&
+            vector_legal(body, slot.words.data(), header.pu_mask, header.dataflow, header.policy, cfg.num_pu)) {
+          const VectorRegions regions = vector_regions(body, model.hbm[pu]);
+          allowed.insert(allowed.end(), regions.reads.begin(), regions.reads.end());
         }
         continue;
       }
