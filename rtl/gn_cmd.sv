@@ -308,6 +308,7 @@ module gn_cmd
     disp_work_o.dataflow = cmd.dataflow;
     disp_work_o.gemm     = cmd.gemm;
     disp_work_o.coll     = cmd.coll;
+    disp_work_o.vec      = cmd.vec;
   end
 
   assign disp_plan_o = cmd.plan;

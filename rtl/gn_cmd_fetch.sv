@@ -182,7 +182,8 @@ module gn_cmd_fetch
   end
 
   // OS-S applies by default whenever the mask holds more than one PU
-  assign os_split = (hdr.policy == PolOsS) || (hdr.policy == PolAuto && pu_count > 5'd1);
+  assign os_split = (hdr.opcode == OpGemm) &&
+      ((hdr.policy == PolOsS) || (hdr.policy == PolAuto && pu_count > 5'd1));
 
   assign gemm_bad = (pu_mask == '0) || ((pu_mask & ~ValidPus) != '0) || (dims.m == '0) ||
       (32'(dims.m) > Dim) || (dims.k == '0) || (32'(dims.k) > Cfg.max_k) || (dims.n == '0) ||
@@ -354,6 +355,25 @@ module gn_cmd_fetch
   end
 
   // ==========================================================================
+  // VECTOR body
+  // ==========================================================================
+
+  gn_vec_t vec;
+  logic    vec_bad;
+
+  gn_cmd_vec #(
+      .Cfg(Cfg)
+  ) u_vec (
+      .clk_i     (clk_i),
+      .slot_i    (slot_q),
+      .products_i(state_q == FetchSplit),
+      .sums_i    (state_q == FetchShard),
+      .check_i   (state_q == FetchCheck),
+      .vec_o     (vec),
+      .bad_o     (vec_bad)
+  );
+
+  // ==========================================================================
   // Decode pipeline
   // ==========================================================================
 
@@ -390,7 +410,8 @@ module gn_cmd_fetch
         end
       end
       OpReduce, OpBroadcast, OpShift: kind = coll_bad ? KindIllegal : KindColl;
-      OpAttention, OpVector, OpMoe: kind = KindUnsupported;
+      OpVector: kind = KindWork;
+      OpAttention, OpMoe: kind = KindUnsupported;
       default: kind = KindIllegal;
     endcase
     if (header_bad) kind = KindIllegal;
@@ -500,6 +521,7 @@ module gn_cmd_fetch
       dec_q.gemm.r_stride      <= slot_q[GemmWordRStride][31:0];
       dec_q.coll               <= '0;
       dec_q.plan               <= plan;
+      dec_q.vec                <= (hdr.opcode == OpVector) ? vec : '0;
       if (is_coll) begin
         dec_q.coll.rows       <= coll_rows;
         dec_q.coll.width      <= coll_width;
@@ -517,6 +539,9 @@ module gn_cmd_fetch
         dec_q.coll.out_scale <= slot_q[4][63:32];
       end
       if (kind == KindColl && range_bad) begin
+        dec_q.kind <= KindIllegal;
+      end
+      if (kind == KindWork && hdr.opcode == OpVector && vec_bad) begin
         dec_q.kind <= KindIllegal;
       end
       if (kind == KindWork && split_q && (shifted_q << pu_shift != dims.n || quotient_q > odd_bound(

@@ -59,6 +59,7 @@ package gn_cmd_pkg;
     gn_gemm_t              gemm;
     gn_coll_t              coll;
     gn_coll_plan_t         plan;
+    gn_vec_t               vec;
   } gn_cmd_dec_t;
 
   // ==========================================================================

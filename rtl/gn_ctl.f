@@ -1,5 +1,6 @@
 rtl/gn_cmd_pkg.sv
 rtl/gn_ring.sv
+rtl/gn_cmd_vec.sv
 rtl/gn_cmd_fetch.sv
 rtl/gn_cmd_sem.sv
 rtl/gn_cmd_retire.sv

@@ -49,6 +49,7 @@ rtl/gn_thermal.sv
 rtl/gn_pu_tile.sv
 rtl/gn_cmd_pkg.sv
 rtl/gn_ring.sv
+rtl/gn_cmd_vec.sv
 rtl/gn_cmd_fetch.sv
 rtl/gn_cmd_sem.sv
 rtl/gn_cmd_retire.sv
