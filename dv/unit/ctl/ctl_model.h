@@ -9,6 +9,8 @@
 #include <map>
 #include <vector>
 
+#include "gn_vector.h"
+
 namespace ctl {
 
 // ============================================================================
@@ -19,6 +21,7 @@ enum Opcode : uint8_t {
   kNop       = 0x00,
   kGemm      = 0x01,
   kAttention = 0x02,
+  kVector    = 0x03,
   kReduce    = 0x04,
   kBroadcast = 0x05,
   kShift     = 0x06,
@@ -508,8 +511,15 @@ inline Decoded decode(const Slot& slot, unsigned num_pu) {
       result.work = !result.illegal;
       result.pu_set = all;
       break;
+    case kVector: {
+      const gn::VectorBody body = gn::vector_decode(slot.word);
+      result.illegal = !gn::vector_legal(body, slot.word, uint16_t(slot.pu_mask()), slot.dataflow(),
+                                         slot.policy(), num_pu);
+      result.work = !result.illegal;
+      result.pu_set = slot.pu_mask();
+      break;
+    }
     case kAttention:
-    case 0x03:
     case kMoe:
       result.unsupported = true;
       break;

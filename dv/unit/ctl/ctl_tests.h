@@ -1264,6 +1264,7 @@ std::vector<std::pair<const char*, std::function<void()>>> all_tests() {
     tests = all_four_pu_tests();
   }
   for (const auto& test : coll_tests()) tests.push_back(test);
+  for (const auto& test : vec_tests()) tests.push_back(test);
   return tests;
 }
 

@@ -87,6 +87,7 @@ module gn_ctl_tb
     input  logic [NumPu-1:0]       perf_ecc_i,
 
     output logic [NumPu-1:0][    $bits(gn_coll_t)-1:0] work_coll_o,
+    output logic [NumPu-1:0][     $bits(gn_vec_t)-1:0] work_vec_o,
     output logic                                       link_cfg_valid_o,
     output logic [NumPu-1:0][$bits(gn_link_cfg_t)-1:0] link_cfg_o,
     input  logic [NumPu-1:0]                           link_ended_i,
@@ -252,6 +253,7 @@ module gn_ctl_tb
       work_k_o[pu]      = 32'(work[pu].gemm.k);
       work_y_addr_o[pu] = work[pu].gemm.y_addr;
       work_coll_o[pu]   = work[pu].coll;
+      work_vec_o[pu]    = work[pu].vec;
       link_cfg_o[pu]    = link_cfg[pu];
     end
   end

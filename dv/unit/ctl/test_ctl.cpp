@@ -199,6 +199,33 @@ WorkColl work_coll_at(const Wide& wide, unsigned pu) {
   return coll;
 }
 
+// gn_vec_t fields in declaration order, the first at the most significant end
+constexpr unsigned kVecWidths[] = {8,  2,  2,  2,  2,  1,  1,  1,  4,  16, 16, 16, 32,
+                                   32, 32, 32, 32, 32, 32, 32, 32, 32, 32, 32, 32};
+constexpr unsigned kVecFieldCount = sizeof(kVecWidths) / sizeof(kVecWidths[0]);
+constexpr const char* kVecNames[] = {
+    "op",        "in_fmt",   "in2_fmt",  "out_fmt", "act",      "len_en",   "chan_en",
+    "topk_all",  "topk_k",   "rows",     "cols",    "head_dim", "scale",    "eps",
+    "out_scale", "x_addr",   "x2_addr",  "y_addr",  "p_addr",   "b_addr",   "len_addr",
+    "aux_addr",  "x_stride", "x2_stride", "y_stride"};
+
+constexpr unsigned vec_bits() {
+  unsigned total = 0;
+  for (unsigned width : kVecWidths) total += width;
+  return total;
+}
+
+template <typename Wide>
+std::vector<uint64_t> vec_at(const Wide& wide, unsigned pu) {
+  std::vector<uint64_t> values;
+  unsigned top = (pu + 1) * vec_bits();
+  for (unsigned width : kVecWidths) {
+    top -= width;
+    values.push_back(field(wide, top, width));
+  }
+  return values;
+}
+
 // One commit as seen at the control ports
 struct Commit {
   uint64_t cycle = 0;
@@ -228,6 +255,8 @@ struct Pushed {
   uint32_t id;
   uint32_t n;
   uint64_t cycle;
+  uint8_t opcode = 0;
+  std::vector<uint64_t> vec;
 };
 
 struct EventSeen {
@@ -432,6 +461,8 @@ struct Tb {
         item.remaining = pu[p].latency_min + int(rng() % span);
         pu[p].queue.push_back(item);
         pushed.push_back({p, item.seq, item.id, item.n, cycle});
+        pushed.back().opcode = reinterpret_cast<uint8_t*>(&top->work_opcode_o)[p];
+        if (pushed.back().opcode == kVector) pushed.back().vec = vec_at(top->work_vec_o, p);
       }
     }
   }
@@ -900,6 +931,7 @@ std::string name_of(const char* prefix, unsigned index) {
 // ============================================================================
 
 #include "ctl_coll_tests.h"
+#include "ctl_vec_tests.h"
 #include "ctl_tests.h"
 
 int main(int argc, char** argv) {

@@ -9,13 +9,16 @@ CTL_DV      := dv/unit/ctl
 CTL_SOURCES := $(RTL_DIR)/gn_pkg.sv $(RTL_DIR)/gn_sram_1rw.sv $(RTL_DIR)/gn_secded_enc.sv \
                $(RTL_DIR)/gn_secded_dec.sv $(RTL_DIR)/gn_fifo.sv $(RTL_DIR)/gn_rst_sync.sv \
                $(shell sed 's|^rtl/|$(RTL_DIR)/|' $(RTL_DIR)/gn_ctl.f)
+# VECTOR legality comes from the reference model
+CTL_MODEL   := dv/model/gn_vector.cpp dv/model/gn_fp.cpp dv/model/gn_memory.cpp
 CTL_TB      := $(CTL_DV)/gn_ctl_tb.sv $(CTL_DV)/test_ctl.cpp $(CTL_DV)/ctl_tests.h \
-               $(CTL_DV)/ctl_coll_tests.h \
-               $(CTL_DV)/ctl_model.h $(CTL_DV)/ctl_public.vlt
+               $(CTL_DV)/ctl_coll_tests.h $(CTL_DV)/ctl_vec_tests.h \
+               $(CTL_DV)/ctl_model.h $(CTL_DV)/ctl_public.vlt $(CTL_MODEL)
 # The models are small and the run is short, so they are compiled without
 # optimization to keep the two builds quick.
 CTL_VFLAGS  := --cc --exe --build --vpi --assert --x-assign unique --x-initial unique \
                -Wno-fatal -CFLAGS -std=c++17 -CFLAGS -I$(CURDIR)/$(CTL_DV) \
+               -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -ffp-contract=off \
                -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module gn_ctl_tb
 CTL_RUN     := +verilator+rand+reset+2 +verilator+seed+11
 
@@ -26,17 +29,20 @@ CTL_RUN     := +verilator+rand+reset+2 +verilator+seed+11
 $(CTL_BUILD)/pu4/Vgn_ctl_tb: $(CTL_SOURCES) $(CTL_TB)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(CTL_VFLAGS) --Mdir $(CTL_BUILD)/pu4 -GNumPu=4 -CFLAGS -DCTL_PUS=4 \
-	    $(CTL_DV)/ctl_public.vlt $(CTL_SOURCES) $(CTL_DV)/gn_ctl_tb.sv $(CTL_DV)/test_ctl.cpp
+	    $(CTL_DV)/ctl_public.vlt $(CTL_SOURCES) $(CTL_DV)/gn_ctl_tb.sv $(CTL_DV)/test_ctl.cpp \
+	    $(addprefix $(CURDIR)/,$(CTL_MODEL))
 
 $(CTL_BUILD)/pu16/Vgn_ctl_tb: $(CTL_SOURCES) $(CTL_TB)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(CTL_VFLAGS) --Mdir $(CTL_BUILD)/pu16 -GNumPu=16 -CFLAGS -DCTL_PUS=16 \
-	    $(CTL_DV)/ctl_public.vlt $(CTL_SOURCES) $(CTL_DV)/gn_ctl_tb.sv $(CTL_DV)/test_ctl.cpp
+	    $(CTL_DV)/ctl_public.vlt $(CTL_SOURCES) $(CTL_DV)/gn_ctl_tb.sv $(CTL_DV)/test_ctl.cpp \
+	    $(addprefix $(CURDIR)/,$(CTL_MODEL))
 
 $(CTL_BUILD)/pu2/Vgn_ctl_tb: $(CTL_SOURCES) $(CTL_TB)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(CTL_VFLAGS) --Mdir $(CTL_BUILD)/pu2 -GNumPu=2 -CFLAGS -DCTL_PUS=2 \
-	    $(CTL_DV)/ctl_public.vlt $(CTL_SOURCES) $(CTL_DV)/gn_ctl_tb.sv $(CTL_DV)/test_ctl.cpp
+	    $(CTL_DV)/ctl_public.vlt $(CTL_SOURCES) $(CTL_DV)/gn_ctl_tb.sv $(CTL_DV)/test_ctl.cpp \
+	    $(addprefix $(CURDIR)/,$(CTL_MODEL))
 
 test-ctl: $(CTL_BUILD)/pu4/Vgn_ctl_tb $(CTL_BUILD)/pu16/Vgn_ctl_tb $(CTL_BUILD)/pu2/Vgn_ctl_tb
 	status=0; \
