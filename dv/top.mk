@@ -15,7 +15,7 @@ TOP_TESTS   := dv/tests
 MODEL_SRCS := $(TOP_MODEL)/gn_fp.cpp $(TOP_MODEL)/gn_memory.cpp $(TOP_MODEL)/gn_command.cpp \
               $(TOP_MODEL)/gn_gemm.cpp $(TOP_MODEL)/gn_model.cpp \
               $(TOP_MODEL)/gn_collective.cpp $(TOP_MODEL)/gn_model_collective.cpp \
-              $(TOP_MODEL)/gn_thermal.cpp $(TOP_MODEL)/gn_counters.cpp
+              $(TOP_MODEL)/gn_thermal.cpp $(TOP_MODEL)/gn_counters.cpp $(TOP_MODEL)/gn_vector.cpp
 MODEL_HDRS := $(wildcard $(TOP_MODEL)/*.h)
 
 # The model relies on IEEE round-to-nearest-even with subnormals, so no

@@ -8,6 +8,7 @@
 
 #include "gn_collective.h"
 #include "gn_thermal.h"
+#include "gn_vector.h"
 
 namespace gn {
 
@@ -19,7 +20,66 @@ constexpr unsigned kIrqError      = 1;
 constexpr uint8_t kPuNone = 0xFF;
 
 bool unsupported_opcode(uint8_t opcode) {
-  return opcode == kOpAttention || opcode == kOpVector || opcode == kOpMoe;
+  return opcode == kOpAttention || opcode == kOpMoe;
+}
+
+// ============================================================================
+// VECTOR byte ranges of one PU
+// ============================================================================
+
+struct VectorRegions {
+  std::vector<Range> reads;
+  std::vector<Range> writes;
+};
+
+void add_rows(std::vector<Range>& ranges, uint64_t base, uint32_t stride, uint32_t rows, uint64_t bytes) {
+  for (uint32_t row = 0; row < rows; ++row) {
+    const uint64_t begin = base + static_cast<uint64_t>(row) * stride;
+    ranges.push_back({begin, begin + bytes});
+  }
+}
+
+// The rotary table rows follow the positions in the PU's memory, so they are
+// read from it.
+VectorRegions vector_regions(const VectorBody& body, const SparseMemory& memory) {
+  VectorRegions  regions;
+  const VecOp    op      = body.op;
+  const bool     x2      = op == VecOp::kAdd || op == VecOp::kMul;
+  const bool     chan    = op == VecOp::kDequant || op == VecOp::kRequant;
+  const bool     params  = op == VecOp::kRmsNorm || op == VecOp::kLayerNorm || (chan && body.chan_en);
+  const bool     lengths = op != VecOp::kRotary && body.len_en;
+  const uint64_t y_row   = op == VecOp::kTopk ? 8ull * body.topk_k
+                                              : static_cast<uint64_t>(body.cols) * vec_out_size(body.out_fmt);
+
+  add_rows(regions.reads, body.x_addr, body.x_stride, body.rows,
+           static_cast<uint64_t>(body.cols) * vec_in_size(body.in_fmt));
+  if (x2) {
+    add_rows(regions.reads, body.x2_addr, body.x2_stride, body.rows,
+             static_cast<uint64_t>(body.cols) * vec_in_size(body.in2_fmt));
+  }
+  if (params) {
+    regions.reads.push_back({body.p_addr, body.p_addr + 4ull * body.cols});
+  }
+  if (op == VecOp::kLayerNorm) {
+    regions.reads.push_back({body.b_addr, body.b_addr + 4ull * body.cols});
+  }
+  if (lengths) {
+    regions.reads.push_back({body.len_addr, body.len_addr + 4ull * body.rows});
+  }
+  if (op == VecOp::kSoftmaxBlock) {
+    regions.reads.push_back({body.aux_addr, body.aux_addr + 16ull * body.rows});
+    regions.writes.push_back({body.aux_addr, body.aux_addr + 16ull * body.rows});
+  }
+  if (op == VecOp::kRotary) {
+    regions.reads.push_back({body.aux_addr, body.aux_addr + 4ull * body.rows});
+    for (uint32_t row = 0; row < body.rows; ++row) {
+      const uint64_t position = memory.read_u32(body.aux_addr + 4ull * row);
+      const uint64_t table    = (body.p_addr + position * 4 * body.head_dim) & 0xFFFFFFFFull;
+      regions.reads.push_back({table, table + 4ull * body.head_dim});
+    }
+  }
+  add_rows(regions.writes, body.y_addr, body.y_stride, body.rows, y_row);
+  return regions;
 }
 
 }  // namespace
@@ -119,6 +179,13 @@ bool Model::illegal_command(const CmdSlot& slot, std::string* reason) const {
       }
     }
   }
+  if (header.opcode == kOpVector &&
+      !vector_legal(vector_decode(slot.words.data()), slot.words.data(), header.pu_mask,
+                    static_cast<uint32_t>((word >> 48) & 0x3u), static_cast<uint32_t>((word >> 50) & 0x7u),
+                    cfg_.num_pu)) {
+    *reason = "vector body";
+    return true;
+  }
   if (header.opcode == kOpSemaphore) {
     const uint64_t body = slot.words[3];
     if ((body & (0xFull << 34)) != 0 || (body >> 43) != 0 || ((body >> 32) & 0x3u) > kSemWait) {
@@ -166,6 +233,25 @@ void Model::mark_outputs(const CmdSlot& slot, bool unspecified_data) {
     mark_collective_outputs(slot, unspecified_data);
     return;
   }
+  if (header.opcode == kOpVector) {
+    std::string reason;
+    if (illegal_command(slot, &reason)) {
+      return;
+    }
+    const VectorBody body = vector_decode(slot.words.data());
+    for (unsigned pu = 0; pu < cfg_.num_pu; ++pu) {
+      if (((header.pu_mask >> pu) & 1u) == 0) {
+        continue;
+      }
+      for (const Range& range : vector_regions(body, hbm[pu]).writes) {
+        writable[pu].push_back(range);
+        if (unspecified_data) {
+          unspecified[pu].push_back(range);
+        }
+      }
+    }
+    return;
+  }
   if (header.opcode != kOpGemm) {
     return;
   }
@@ -199,6 +285,9 @@ uint64_t Model::cycle_bound(const CmdSlot& slot) const {
   if (is_collective(header.opcode)) {
     const CollectivePlan plan = plan_collective(cfg_, slot, latency);
     return plan.illegal ? kShortCommandBound : plan.terms.bound;
+  }
+  if (header.opcode == kOpVector) {
+    return vector_bound(vector_decode(slot.words.data()), latency.read, latency.response);
   }
   if (header.opcode != kOpGemm) {
     return kShortCommandBound;
@@ -286,6 +375,12 @@ Outcome Model::execute(const CmdSlot& slot) {
     }
   }
 
+  if (header.opcode == kOpVector) {
+    run_vector(slot, outcome);
+    retire(outcome, header);
+    return outcome;
+  }
+
   if (header.opcode == kOpGemm) {
     const GemmArgs gemm = decode_gemm(slot);
     uint16_t       failing_pus = 0;
@@ -351,6 +446,58 @@ Outcome Model::execute(const CmdSlot& slot) {
   record.status = kStatusOk;
   retire(outcome, header);
   return outcome;
+}
+
+// Every PU of PU_MASK runs the whole command on its own memory. An HBM fault
+// in a range of an item fails the command as for a GEMM, with the lowest such
+// PU in the error record.
+void Model::run_vector(const CmdSlot& slot, Outcome& outcome) {
+  CplRecord&       record = outcome.record;
+  const Header     header = decode_header(slot);
+  const VectorBody body   = vector_decode(slot.words.data());
+  uint16_t         failing_pus = 0;
+  HbmFault         first_fault;
+  bool             faulted = false;
+  for (unsigned pu = 0; pu < cfg_.num_pu; ++pu) {
+    if (((header.pu_mask >> pu) & 1u) == 0) {
+      continue;
+    }
+    const VectorRegions regions = vector_regions(body, hbm[pu]);
+    outcome.reads_per_pu[pu]    = regions.reads;
+    for (auto fault = faults.begin(); fault != faults.end();) {
+      const bool is_read = fault->code == kErrRdSlverr || fault->code == kErrRdDecerr;
+      const bool hit     = fault->pu == pu && in_ranges(is_read ? regions.reads : regions.writes, fault->address);
+      if (hit) {
+        failing_pus |= static_cast<uint16_t>(1u << pu);
+        if (!faulted) {
+          first_fault = *fault;
+          faulted     = true;
+        }
+        fault = faults.erase(fault);
+      } else {
+        ++fault;
+      }
+    }
+  }
+  if (faulted) {
+    record.status        = kStatusFailed;
+    record.err_code      = first_fault.code;
+    record.err_pu_mask   = failing_pus;
+    record.err_addr      = first_fault.burst_addr;
+    outcome.error        = true;
+    outcome.error_record = ErrRecord{first_fault.code, header.opcode, static_cast<uint8_t>(first_fault.pu),
+                                     record.seq, first_fault.burst_addr};
+    err_halt             = true;
+    mark_outputs(slot, true);
+    return;
+  }
+  mark_outputs(slot, false);
+  for (unsigned pu = 0; pu < cfg_.num_pu; ++pu) {
+    if ((header.pu_mask >> pu) & 1u) {
+      vector_execute(body, hbm[pu]);
+    }
+  }
+  record.status = kStatusOk;
 }
 
 }  // namespace gn

@@ -113,6 +113,7 @@ class Model {
   void mark_outputs(const CmdSlot& slot, bool unspecified_data);
   void mark_collective_outputs(const CmdSlot& slot, bool unspecified_data);
   void run_collective(const CmdSlot& slot, Outcome& outcome);
+  void run_vector(const CmdSlot& slot, Outcome& outcome);
   void push_error(const ErrRecord& record);
   void retire(Outcome& outcome, const Header& header);
 

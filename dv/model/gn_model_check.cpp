@@ -10,6 +10,7 @@
 #include "gn_fp.h"
 #include "gn_gemm.h"
 #include "gn_model.h"
+#include "gn_vector.h"
 
 using namespace gn;
 
@@ -322,6 +323,64 @@ void check_faults_on_two_pus() {
   check(model.msi_events == 0 && (model.irq_status & 2u) != 0, "ERROR raised once, masked");
 }
 
+// ============================================================================
+// VECTOR commands
+// ============================================================================
+
+// A residual ADD of two FP32 rows on both PUs, each on its own memory
+CmdSlot vector_add_slot(uint16_t mask) {
+  Header header;
+  header.opcode  = kOpVector;
+  header.tag     = 0x33;
+  header.pu_mask = mask;
+  CmdSlot slot   = encode_header(header);
+  slot.words[3]  = 0x0A | (2ull << 32);
+  slot.words[4]  = 4;
+  slot.words[6]  = 0x1000;
+  slot.words[7]  = 0x2000;
+  slot.words[8]  = 0x3000;
+  slot.words[13] = 64 | (64ull << 32);
+  slot.words[14] = 64;
+  return slot;
+}
+
+void check_vector() {
+  Model model(config_dual());
+  model.cmd_size = 8;
+  model.cpl_size = 8;
+  for (unsigned pu = 0; pu < 2; ++pu) {
+    for (unsigned row = 0; row < 2; ++row) {
+      for (unsigned i = 0; i < 4; ++i) {
+        model.hbm[pu].write_u32(0x1000 + 64 * row + 4 * i, float_bits(1.5f * (i + 1) + 10.0f * row + pu));
+        model.hbm[pu].write_u32(0x2000 + 64 * row + 4 * i, float_bits(0.25f));
+      }
+    }
+  }
+  const Outcome done = model.execute(vector_add_slot(3));
+  check(done.record.status == kStatusOk && done.record.err_code == 0, "VECTOR ADD retires OK");
+  check(done.bound == vector_bound(vector_decode(vector_add_slot(3).words.data()), 150, 60),
+        "VECTOR bound of section 12.2");
+  check(model.hbm[0].read_u32(0x3000) == float_bits(1.75f), "VECTOR ADD PU 0 row 0");
+  check(model.hbm[1].read_u32(0x3000 + 64 + 12) == float_bits(17.25f), "VECTOR ADD PU 1 row 1");
+  check(model.hbm[0].read(0x3000 + 16) == model.hbm[0].background(0x3000 + 16), "VECTOR writes only Y rows");
+
+  // an ACT on ADD is an unused nonzero field
+  CmdSlot bad = vector_add_slot(1);
+  bad.words[3] |= 1ull << 14;
+  const Outcome failure = model.execute(bad);
+  check(failure.record.status == kStatusFailed && failure.record.err_code == kErrIllegalCmd, "illegal VECTOR body");
+  check(model.err_log.size() == 1 && model.err_log.front().opcode == kOpVector, "illegal VECTOR error record");
+  model.clear_error();
+
+  // a read fault on PU 1's X2 fails the command there
+  model.faults.push_back(HbmFault{1, 0x2000 + 64, kErrRdDecerr, 0x2000 + 64});
+  const Outcome faulted = model.execute(vector_add_slot(3));
+  check(faulted.record.status == kStatusFailed && faulted.record.err_code == kErrRdDecerr &&
+            faulted.record.err_pu_mask == 2 && faulted.record.err_addr == 0x2040,
+        "VECTOR read fault on PU 1");
+  check(model.faults.empty(), "the fault belongs to the VECTOR");
+}
+
 }  // namespace
 
 int main() {
@@ -331,6 +390,7 @@ int main() {
   check_gemm_results();
   check_engine();
   check_faults_on_two_pus();
+  check_vector();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
