@@ -83,13 +83,6 @@ module gn_cmd
     output logic        cpl_full_o
 );
 
-  typedef enum logic [1:0] {
-    EngIdle,
-    EngCancel,
-    EngDrain,
-    EngClear
-  } eng_state_e;
-
   localparam logic [EntryBits:0] TableFull = (EntryBits + 1)'(Entries);
   localparam logic [MaxPu-1:0] ValidPus = MaxPu'((33'd1 << NumPu) - 1);
 
@@ -110,8 +103,7 @@ module gn_cmd
   gn_err_rec_t                   error_rec_q;
   logic                          log_wait_q;
   logic          [EntryBits-1:0] log_id_q;
-  eng_state_e                    eng_q;
-  logic          [          1:0] settle_q;
+  gn_eng_state_e                 eng_q;
   logic                          signal_q;
   logic          [  SemBits-1:0] signal_idx_q;
   logic          [         31:0] signal_amount_q;
@@ -647,32 +639,20 @@ module gn_cmd
   // Engine reset
   // ==========================================================================
 
-  logic drained;
+  logic quiet;
 
   // the routers are reset with the PUs, so every committed collective must
   // have ended on every router first
-  assign drained = (&pu_idle_i) && (&link_ended_i) && dist_idle_i && !fetch_busy && !retire_busy &&
-      !cancel_q && (settle_q == 2'd3);
+  assign quiet = (&pu_idle_i) && (&link_ended_i) && dist_idle_i && !fetch_busy && !retire_busy &&
+      !cancel_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      eng_q    <= EngIdle;
-      settle_q <= '0;
-    end else begin
-      case (eng_q)
-        EngIdle: begin
-          settle_q <= '0;
-          if (eng_reset_i) eng_q <= EngCancel;
-        end
-        EngCancel: eng_q <= EngDrain;
-        EngDrain: begin
-          if (settle_q != 2'd3) settle_q <= settle_q + 2'd1;
-          if (drained) eng_q <= EngClear;
-        end
-        default:   eng_q <= EngIdle;
-      endcase
-    end
-  end
+  gn_cmd_eng u_eng (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .eng_reset_i(eng_reset_i),
+      .quiet_i    (quiet),
+      .state_o    (eng_q)
+  );
 
   // ==========================================================================
   // Status

@@ -25,6 +25,14 @@ package gn_cmd_pkg;
     KindColl
   } gn_cmd_kind_e;
 
+  // engine reset sequence
+  typedef enum logic [1:0] {
+    EngIdle,
+    EngCancel,
+    EngDrain,
+    EngClear
+  } gn_eng_state_e;
+
   // ==========================================================================
   // Collective plan, the inputs of the per-PU router streams
   // ==========================================================================

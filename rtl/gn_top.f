@@ -54,6 +54,7 @@ rtl/gn_cmd_fetch.sv
 rtl/gn_cmd_sem.sv
 rtl/gn_cmd_retire.sv
 rtl/gn_cmd_coll.sv
+rtl/gn_cmd_eng.sv
 rtl/gn_cmd.sv
 rtl/gn_dist_link.sv
 rtl/gn_dist.sv
