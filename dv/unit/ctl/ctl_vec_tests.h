@@ -4,8 +4,6 @@
 
 #pragma once
 
-#include <cmath>
-
 // ============================================================================
 // Body encoding (interface specification, section 9.2.1)
 // ============================================================================
@@ -93,7 +91,7 @@ VecCmd legal_vector(unsigned op) {
     v.topk_k = 1 + pick(std::min(8u, v.cols));
     v.topk_all = pick(2);
   }
-  if (row_op && op != 0x0C) v.cols = 1 + pick(row_op ? 2000 : 300);
+  if (row_op && op != 0x0C) v.cols = 1 + pick(2000);
   if (v.len_en) v.len = address();
   if ((v.out_fmt == 2 || v.out_fmt == 3) && op != 0x09 && op != 0x0C)
     v.out_scale = pick(2) ? kOne : 0x3b000000 + pick(1 << 22);
@@ -365,7 +363,6 @@ std::vector<Rule> vector_rules() {
     VecCmd w = base_of(op);
     w.rows = 1, w.cols = cols, w.in_fmt = fmt, w.x_stride = w.y_stride = 0;
     w.out_fmt = 2, w.out_scale = kOne;
-    if (op == 0x0C) w.out_fmt = 0, w.out_scale = 0;
     return w;
   };
   add("SOFTMAX row of 32768 bytes", wide_row(0x01, 8192, 0), false);
