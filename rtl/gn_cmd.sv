@@ -692,6 +692,11 @@ module gn_cmd
       disp_valid_o |-> !err_halt_q && !abort_rest_q && disp_pus_o != '0 &&
       (disp_pus_o & ~ValidPus) == '0);
 
+  a_vector_legal_work :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      disp_valid_o && cmd.opcode == OpVector |-> cmd.kind == KindWork && cmd.vec.rows != '0 &&
+      cmd.vec.cols != '0);
+
   a_cancel_only_dead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_on_live == '0);
 

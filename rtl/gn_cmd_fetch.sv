@@ -578,6 +578,10 @@ module gn_cmd_fetch
       cmd_valid_o && cmd_o.kind == KindWork && split_q |->
       64'(cmd_o.gemm.n) * 64'(pu_count) == 64'(dims.n));
 
+  a_vector_part_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_o && cmd_o.opcode != OpVector |-> cmd_o.vec == '0);
+
   a_no_load_while_fetching :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       head_load_i |-> state_q == FetchIdle || state_q == FetchHold);
