@@ -259,7 +259,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Seven directed shapes, three random batches of twelve items (those whose panels are not whole bursts must complete UNSUPPORTED) and a cancel, both dataflows, INT8 and FP8, every output format, within the cycle bound
    * - test-ctl
      - Ring, command processor, distributor, registers, error log, interrupts
-     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``errlog_overflow``, ``watchdog``, ``engine_reset``, ``reset_midtraffic``, ``gemm_random``, and the collective cases below
+     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``errlog_overflow``, ``watchdog``, ``engine_reset``, ``reset_midtraffic``, ``gemm_random``, and the collective and VECTOR cases below
    * - test-link
      - Link router
      - Sixteen routers joined through repeater flops as rings of two, three and four PUs and as the 4x4 mesh with the ``GnCfgFull`` chain, configured with the roles of the Microarchitecture (section 8.4) as the test computes them. The local sources and sinks have random valid and ready gaps, and a model in the test gives the exact 64-bit lane sums with wrap, the broadcast copies, the shifted blocks (passed on cut-through by the test's member model), their order, mask, ``last``, poison and block count, ``ended_o`` and ``ended_count_o``. Cases ``idle_commits``, ``reduce_all_*``, ``reduce_subsets_*`` (a direction with no flits, one member, forwarding non-members, the two-PU shared channel), ``broadcast_*``, ``shift_chain_*`` (both directions, member subsets), ``shift_mesh_rows_columns``, ``full_rate_mesh4x4`` and ``full_rate_ring2`` (one flit per cycle at the sink and the first flit within ``4 H + 1`` cycles), ``reset_in_traffic_*``, ``engine_reset``, ``ended_count_wrap`` and ``protocol_errors`` (a flit on a port without an input stream, a flit of another epoch and a credit returned to a full counter must each fire a router assertion, under a raised error limit). Credit conservation on every joined channel runs as an assertion. Every collective has a watchdog of 200,000 cycles
@@ -274,7 +274,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Compile-time checks of every offset and record field against the values of the specification, and run-time checks of every register offset, opcode, code and packed field position against ``gn_pkg``, plus the byte images of a command slot and a completion record
    * - test-model
      - Reference model
-     - Self-checks of the reference model on hand-worked cases, among them the collective bounds of section 12.1 of the interface specification (958 and 1,414 cycles for the reduce target), every legality rule of the collectives, REDUCE conversions and wrap, the error mask of a failing member and the SHIFT groups
+     - Self-checks of the reference model on hand-worked cases, among them the collective bounds of section 12.1 of the interface specification (958 and 1,414 cycles for the reduce target), every legality rule of the collectives, REDUCE conversions and wrap, the error mask of a failing member, the SHIFT groups, and a VECTOR ADD on two PUs, an illegal VECTOR body and a VECTOR read fault
    * - test-py
      - Reference model
      - NumPy and ml-dtypes check of the model's FP8 decoding and encoding, of its GEMM results, and of its REDUCE sums and conversions, BROADCAST and SHIFT placement and collective bounds
@@ -325,6 +325,44 @@ examples of that table are typed in role by role.
      - ``rst_ni`` with a committed collective and one behind it, quiet ports after the reset, and the commit number back at 1
    * - ``coll_random``
      - Random collectives among GEMMs and barriers with queue backpressure and random router delays, every record OK in ring order and every commit in ring order with the model's streams
+
+4.2 VECTOR control tests
+------------------------
+
+The control test checks the decode, legality and dispatch of VECTOR with the
+same PU stand-in, which finishes, fails, hangs or reports unsupported for a
+VECTOR item as for a GEMM item. The expected legality of every body comes
+from ``vector_legal`` of the reference model, and each directed case also
+states the verdict that the interface specification (section 6.5) gives it,
+which the model must match. The expected work-item fields come from
+``vector_decode`` of the model, and the test writes the slot words from the
+body table (section 9.2.1). ``vec_legality`` and ``vec_dispatch`` run in all
+three builds, the other cases in the four-PU build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Checks
+   * - ``vec_decode``
+     - Four legal bodies of every operator with random fields and PU masks. Every field of the work item on every PU of the mask, one item per PU and none elsewhere
+   * - ``vec_legality``
+     - Every VECTOR rule of section 6.5 alone on a legal body of its operator, with the legal forms at each limit: the header fields, unknown operators, the reserved bits, every unused field, ROWS, COLS and ACT, the address bits above 31, every alignment, the last byte of X, X2, Y, P, B, LEN, the states and the positions at and past 2^32 (the rotary table excepted), the strides against one row, the unit slot and the state slot, the 65,536 bytes of preloaded parameters, the scalar values (zeros, infinities, NaN, subnormals, negative EPS), the REQUANT and TOPK formats, COLS and TOPK_K of TOPK, and HEAD_DIM and its multiples. The record of an illegal body is FAILED with code 0x06 and an error record of PU 0xFF
+   * - ``vec_legality_random``
+     - 240 random bodies of every operator, with single flipped bits, strides, widths and addresses near their limits and random scalar words, about half of them illegal
+   * - ``vec_dispatch``
+     - PU masks of one PU, of every PU, of three PUs in the four- and sixteen-PU builds and of four PUs in the sixteen-PU build, with different PU latencies and queue backpressure. Each command retires after its last item has finished
+   * - ``vec_ordering``
+     - VECTOR commands before and after GEMMs, a REDUCE, a BROADCAST, a BARRIER and a SEMAPHORE ADD: ring order of the pushes on every PU, and the commands behind the BARRIER and the ADD pushed only after the VECTOR items on their PUs have finished
+   * - ``vec_abort``
+     - A GEMM failure with two VECTOR commands behind it in flight: both retire ABORTED and their items are cancelled
+   * - ``vec_error_merge``
+     - A VECTOR item fails on two PUs, the higher first: ERR_PU_MASK holds both, the error record names the lower PU, and the next command is aborted
+   * - ``vec_watchdog_unsupported``
+     - An item reported unsupported makes its command UNSUPPORTED without an error record, and a hung item fails its command with code 0x07
+   * - ``vec_engine_reset``
+     - An engine reset with VECTOR items queued and running drops them without records, and a VECTOR after it starts at sequence number 0
 
 5 Top-level tests
 =================
@@ -950,6 +988,14 @@ M64 to M69 were killed by ``test-therm``, and M70 (read allowance) and M72
 port. M74 (any-throttled counter) and M75 (duty clamp) were killed by
 ``test-top``, M75 in ``thermal_registers``. M71 and M73 were not run for lack of time, and M73, a cancel in the same
 cycle as a critical flag, has no test that reaches it.
+
+Rows M500 to M512 were written by hand for the VECTOR decode, legality and
+dispatch in the control block (``gn_cmd_vec``, ``gn_cmd_fetch`` and
+``gn_cmd``), each on a line that one rule or one field of the work item
+depends on, and they run in CI against ``test-ctl``. Each was run with
+``scripts/mutants.py run --ids`` and killed by ``test-ctl``. Rows M14, M44,
+M48, M50, M51 and M512, whose lines moved, were run again at their new lines
+and killed.
 
 Two rows are waived as equivalent. M21 raises a loop bound in the DMA write
 engine from ``lane < HbmStrbBits`` to ``lane <= HbmStrbBits``. The extra
