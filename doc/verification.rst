@@ -992,8 +992,11 @@ cycle as a critical flag, has no test that reaches it.
 Rows M500 to M512 were written by hand for the VECTOR decode, legality and
 dispatch in the control block (``gn_cmd_vec``, ``gn_cmd_fetch`` and
 ``gn_cmd``), each on a line that one rule or one field of the work item
-depends on, and they run in CI against ``test-ctl``. Each was run with
-``scripts/mutants.py run --ids`` and killed by ``test-ctl``. Rows M14, M44,
+depends on. Each was run with ``scripts/mutants.py run --ids`` and killed
+by ``test-ctl``. M500 (a length field), M502 (the HEAD_DIM multiple), M509
+(the illegal kind) and M510 (the decoded body) run in CI. The others are
+marked ``no`` and run in ``make mutants`` only, because every control row
+rebuilds three testbenches and the CI run is already over its time. Rows M14, M44,
 M48, M50, M51 and M512, whose lines moved, were run again at their new lines
 and killed.
 
