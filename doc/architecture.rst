@@ -154,6 +154,44 @@ response of every earlier write before it issues the reads of a work item. A
 work item therefore reads what an earlier command on the same PU wrote. The
 cycle model charges the wait.
 
+5.5 Partition plans
+-------------------
+
+The distributor resolves the policy of a GEMM at decode from the selection
+table of the interface specification (section 8.5). The table needs only
+compares and the grid test, which is a compare of PU_MASK with the product of
+its row and column occupancy (two 4-bit ORs and a 16-bit compare), so it
+fits in the decode cycle. The uneven split needs ``floor(L / n)`` and ``L mod
+n`` for ``n`` up to 16. No divider is built: a constant table of reciprocals
+for ``n`` = 1 to 16 gives the quotient by one multiply and a one-step
+correction in a pipelined stage, and the remainder follows from it. Each
+member's ``(Ki, oi)`` or ``(Ka, Nb)`` then comes from one multiply-add by its
+rank.
+
+A GEMM with IS-S, OS-ST or IS-ST is dispatched as a collective. The
+distributor writes the shard, the epilogue role (none, or root) and the
+router roles of every PU in the commit cycle, as for REDUCE and SHIFT. The
+roles of IS-S are those of a two-direction REDUCE whose local source is the
+accumulator buffer instead of the weight FIFO. The roles of OS-ST and IS-ST
+are one broadcast line per head and one reduce line per root, set up on the
+row and column ports of the mesh, which never collide (section 8.10).
+
+5.6 MoE dispatch
+----------------
+
+MOE takes the distributor through three steps. The gating item goes to
+GATE_PU, and the vector core writes each top-k entry into the gating table,
+a 256-entry register file of a 6-bit expert index, a valid bit and the FP32
+weight, indexed by token and rank. Dispatch of later commands waits for the
+last entry. A 64-bit mask of picked experts is kept beside the table, so the
+distributor steps through the picked experts only, one per cycle in
+ascending index, with a priority encoder over the mask. For each it forms the
+token list from a compare of the table's index column with the expert (32
+tokens by 8 ranks, one cycle), places the item on the home or the replica by
+the throttle flags, and pushes it into that PU's queue, waiting when the
+queue is full. It then commits the combine collective with the segment list
+of every PU, which it reads from the table in token and rank order.
+
 6 Errors, abort and drain
 =========================
 
@@ -477,6 +515,26 @@ and never from M, so one stored tensor serves every batch size. IS across
 several K tiles would accumulate partials in the accumulator buffer, which in
 the 16x64 and 32x32 shapes is faster than the buffer allows. It is not built
 in this release, and an IS work item with K above C completes UNSUPPORTED.
+
+7.4.2 Partial output and expert items
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A member of a partitioned GEMM runs its shard as an ordinary work item with
+the epilogue replaced by a partial output. The drain or the IS partials land
+in the result slots as 64-bit lanes, and the router reads each slot once all
+its lanes are written and frees it once both of its streams have taken the
+last flit. A slot that the router has not freed holds the next tile, so the
+link credits pace the array and no lane is overwritten. A root runs the
+epilogue on the sums that the router delivers, with the scales and residual
+that it loaded at the start of the item.
+
+An expert item runs the gate and up projections as two GEMM passes over the
+same gathered rows in the activation buffer, the rows being landed by one
+reserved read per token. The epilogue of each tile pair computes SILU and the
+product on the vector lanes, quantizes ``h`` and writes it to the second half
+of the activation buffer, where the down projection finds it as its X. The
+down projection's epilogue multiplies by the gate weight of each row and
+writes the FP32 rows to the staging rows of their tokens and ranks.
 
 7.5 Vector core
 ---------------
@@ -1203,6 +1261,40 @@ A held sink flit stays unchanged                                      ``gn_link_
 Valid and credit low in the cycle after reset                         ``gn_link_repeater``
 ===================================================================== ======================
 
+8.10 Links of partitioned GEMM and MOE
+--------------------------------------
+
+The table gives the streams of each transfer that a GEMM or MOE command
+puts on the links. Each is committed and ended under the rules of section
+8.5, and the command holds the links from its commit until every router has
+ended it.
+
+=================== ============================== ============================== ========================
+Transfer            Source                         Path                           Sink
+=================== ============================== ============================== ========================
+IS-S reduce         Accumulator buffer, 128 B per  Closed ring, both directions,  ROOT epilogue lanes
+                    cycle                          add and forward
+OS-ST broadcast     Head's activation buffer       E along a mesh row             Activation buffers
+OS-ST reduce        Accumulator buffer, 64 B       N along a mesh column, add     Root epilogue lanes
+                    per cycle                      and forward
+IS-ST broadcast     Head's activation buffer       S along a mesh column          Activation buffers
+IS-ST reduce        Accumulator buffer, 64 B       W along a mesh row, add and    Root epilogue lanes
+                    per cycle                      forward
+MOE grant           DST_PU                         Upstream on the chain ring     Segment source
+MOE combine         Staging rows through the       Downstream on the chain ring   DST_PU FP32 adders
+                    weight FIFO
+=================== ============================== ============================== ========================
+
+A row broadcast and a column reduce use different link directions, so one
+command of OS-ST or IS-ST has at most two streams on a router and each port
+direction carries one. The MOE grant is a single flit with no data, and a
+source sends a segment only after its grant, so the segments reach DST_PU
+one after another in token and rank order and DST_PU needs no reorder
+buffer. A sink always has room: the activation buffer space of a broadcast is
+reserved by the work item before the commit, the epilogue lanes of a root
+take one flit per cycle and direction, and DST_PU adds a combine flit into
+the FP32 row of the current token.
+
 9 Thermal governor
 ==================
 
@@ -1285,8 +1377,9 @@ the collective unit's and is not built with the governor.
 The distributor receives the throttle flags of every PU. Only work whose
 inputs are replicated or delivered by the interconnect and whose output goes
 to a named destination may move away from a throttled PU, and collective
-roles are planned after placement. No work of this release is of that kind,
-so the flags do not change a placement yet, and every throttled PU runs its
+roles are planned after placement. The expert items of a MOE with REPLICA
+set are the only work of that kind (section 5.6), and MOE is not built, so
+the flags do not change a placement yet, and every throttled PU runs its
 own items at the reduced duty. The ROOT of a REDUCE is not placement-free and
 never moves, because a PU writes only its own pseudo-channels and the sums
 belong in ROOT's memory. A throttled member of a collective, ROOT included,

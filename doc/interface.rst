@@ -470,7 +470,7 @@ Opcode   Name           Body
 0x04     REDUCE         Section 9.3
 0x05     BROADCAST      Section 9.4
 0x06     SHIFT          Section 9.5
-0x07     MOE            Completes UNSUPPORTED (section 9)
+0x07     MOE            Section 9.6, completes UNSUPPORTED in this release
 0x08     BARRIER        None
 0x09     SEMAPHORE      Section 6.4
 ======== ============== ======================================================
@@ -478,7 +478,7 @@ Opcode   Name           Body
 6.3 GEMM body
 -------------
 
-The GEMM body occupies words 3 to 11. Words 12 to 15 are reserved.
+The GEMM body occupies words 3 to 12. Words 13 to 15 are reserved.
 
 ====== ======= ======================================================================
 Word   Bits    Field
@@ -503,6 +503,8 @@ Word   Bits    Field
 10     63:32   Y_STRIDE
 11     31:0    R_STRIDE
 11     63:32   OUT_SCALE, FP32, used for FP8 and INT8 output
+12     7:0     ROOT, the PU that writes Y under IS-S (section 8.11)
+12     63:8    Reserved
 ====== ======= ======================================================================
 
 6.4 SEMAPHORE body
@@ -538,6 +540,16 @@ sense of section 10.
 * For GEMM, DTYPE or OUT_FMT is out of range, DATAFLOW is 3 or POLICY is
   above 5.
 * For GEMM with OS-S over ``P`` PUs, N is not a multiple of ``P``.
+* For GEMM, ROOT is at or above ``num_pu``, or ROOT is nonzero and POLICY is
+  1, 2, 4 or 5.
+* For GEMM with POLICY 3 (IS-S), PU_MASK has fewer than two PUs, ROOT is not
+  a PU of PU_MASK, or K is below the number of PUs of PU_MASK.
+* For GEMM with POLICY 4 (OS-ST) or 5 (IS-ST), PU_MASK has fewer than two
+  PUs or is not a grid (section 8.12), or a length is shorter than the number
+  of parts it is split into (N below ``nc`` or K below ``nr`` for OS-ST, K
+  below ``nc`` or N below ``nr`` for IS-ST).
+* For GEMM with POLICY 0 and more than one PU in PU_MASK, no row of the
+  selection table of section 8.5 applies.
 
 A REDUCE, BROADCAST or SHIFT command is illegal when any of the following
 holds.
@@ -603,6 +615,28 @@ following holds.
 * For TOPK, COLS is above 64, or TOPK_K is 0, above 8 or above COLS.
 * For ROTARY, HEAD_DIM is 0, odd or above 512, or COLS is not a multiple of
   HEAD_DIM.
+
+A MOE command (section 9.6) is illegal when any of the following holds. In
+this release its body is checked by these rules before it completes
+UNSUPPORTED.
+
+* PU_MASK is zero or names a PU at or above ``num_pu``, or DATAFLOW or
+  POLICY is nonzero.
+* TOKENS is 0 or above D, EXPERTS is 0 or above 64, TOPK_K is 0, above 8 or
+  above EXPERTS, HIDDEN or FFN is 0 or above 16384, or OUT_FMT is above 3.
+* GATE_PU or DST_PU is not a PU of PU_MASK.
+* An address has a nonzero bit above bit 31, or a byte that the command
+  reads or writes lies at or above 2^32. The last byte of the expert blocks
+  is ``W_ADDR + (EXPERTS - 1) x E_STRIDE + Se - 1`` with ``Se`` of section
+  9.6.3.
+* G_ADDR, X_ADDR, S_ADDR, Y_ADDR, T_ADDR, G_STRIDE, X_STRIDE or Y_STRIDE is
+  not a multiple of 64, or W_ADDR or E_STRIDE is not a multiple of 256.
+* With TOKENS above 1, G_STRIDE is below ``4 x EXPERTS``, X_STRIDE below
+  HIDDEN or Y_STRIDE below ``HIDDEN x osize``.
+* With EXPERTS above 1, E_STRIDE is below ``Se``.
+* GATE_SCALE, X_SCALE, H_SCALE or D_SCALE is zero, infinite or a NaN, or
+  OUT_SCALE is zero, infinite or a NaN with FP8 or INT8 output, or nonzero
+  with FP32 or BF16 output.
 
 6.6 Completion ring
 -------------------
@@ -780,8 +814,20 @@ resource.
      - The overlapping Y bytes are unspecified. No other byte is affected.
    * - SOFTMAX_BLOCK state of a row
      - Read before the row's step and written after it, so consecutive steps on one PU chain their states (section 9.2.5).
-   * - Nonzero body words of ATTENTION, VECTOR and MOE
+   * - Nonzero body words of ATTENTION and VECTOR
      - Not checked in this release. These commands complete UNSUPPORTED whatever their body holds.
+   * - A GEMM with IS-S, OS-ST or IS-ST and any other collective
+     - The GEMM is a collective (section 8.13), so it is committed only after the earlier collective has ended on every router, and the two run in ring order.
+   * - IS-S partials added in different orders, or on different members and masks
+     - The order is free. The 64-bit sums are exact, so Y is the same in every bit for every policy and PU_MASK (section 8.10).
+   * - Y of a partitioned GEMM overlaps its X slice, W shard, scales or residual on the root
+     - The overlapping Y bytes are unspecified. No other byte is affected.
+   * - MOE expert outputs arriving from different PUs
+     - The destination adds them in ascending rank order per token (section 9.6.5), so Y does not depend on placement, replicas or throttling.
+   * - MOE staging rows, T rows or Y overlapping each other or an operand of the command
+     - The overlapping bytes are unspecified. No other byte is affected.
+   * - MOE and a VECTOR TOPK or GEMM that writes its logits or tokens earlier in ring order
+     - MOE reads the written data. Each of its work items runs after the earlier items of its PU and waits for their B responses (this section).
    * - A sensor reading in cycle ``t`` and a threshold write whose access phase is in cycle ``a``
      - The reading meets the written values when ``a <= t - 1``. The held code meets them from cycle ``a + 4`` in every case (section 14.2).
    * - Write of THERM_DUTY while a PU is throttled
@@ -881,16 +927,54 @@ burst.
 8.5 Placement and partitioning
 ------------------------------
 
-POLICY selects how the GEMM is split over the PUs of PU_MASK, as follows.
+POLICY selects how the GEMM is split over the ``P`` PUs of PU_MASK, as
+follows.
 
 ============ ==================================================================================
 POLICY       Placement
 ============ ==================================================================================
-0 (auto)     Single when PU_MASK has one bit set, OS-S otherwise
+0 (auto)     The policy given by the selection table below
 1 (single)   PU_MASK must have exactly one bit set, the whole GEMM runs on that PU
 2 (OS-S)     N is split into P equal shards of ``Ns = N/P`` over the P PUs of PU_MASK
-3 to 5       IS-S, OS-ST and IS-ST complete UNSUPPORTED in this release
+3 (IS-S)     K is split over the P PUs, and the partial sums are added on the ring and
+             written by ROOT (section 8.11)
+4 (OS-ST)    N is split over the mesh columns and K over the mesh rows of PU_MASK, with a
+             row broadcast of X and a reduce along each column (section 8.12)
+5 (IS-ST)    K is split over the mesh columns and N over the mesh rows of PU_MASK, with a
+             column broadcast of X and a reduce along each row (section 8.12)
 ============ ==================================================================================
+
+With POLICY 0 the distributor takes the policy of the first row below whose
+condition the command meets. The table depends only on the opcode, the
+shape, X_GATHER, ROOT and PU_MASK, never on the state of the block, so
+software knows which policy a command will get and lays out its operands for
+it. ``nr`` and ``nc`` are the numbers of mesh rows and columns of the grid of
+PU_MASK (section 8.12).
+
+===== =========================================================================== ===========
+Row   Condition                                                                   Policy
+===== =========================================================================== ===========
+1     ``P = 1``                                                                   single
+2     X_GATHER is set                                                             OS-S
+3     N is a multiple of ``P`` and ``M x roundup(K, 64) <= 65536``                OS-S
+4     ROOT is a PU of PU_MASK and ``K >= P x max(D, 8M)``                         IS-S
+5     PU_MASK is a grid, ``N >= nc``, ``K >= nr`` and ``(N >= K) = (nc >= nr)``   OS-ST
+6     PU_MASK is a grid, ``K >= nc`` and ``N >= nr``                              IS-ST
+7     PU_MASK is a grid, ``N >= nc`` and ``K >= nr``                              OS-ST
+8     ROOT is a PU of PU_MASK and ``K >= P``                                      IS-S
+===== =========================================================================== ===========
+
+A command with POLICY 0 and more than one PU that meets no row is illegal
+(section 6.5). Row 3 keeps on OS-S every GEMM that OS-S takes, and leaves
+to IS-S the GEMMs whose X does not fit one PU, which OS-S would read whole on
+every PU. Row 4 takes
+IS-S where each PU holds at least D rows of W and at least ``8M``, so that
+its partials (8 bytes per row of X and column of W, sent at 128 bytes per
+cycle) take no longer than its weights (``Ki`` bytes per column, streamed at
+128 bytes per cycle). Rows 5 to
+7 split the longer of N and K over the longer side of the grid. The policies
+give the same Y bytes for every PU_MASK (section 8.10), so the table chooses
+only the speed and the operand layout.
 
 With OS-S, the i-th PU of PU_MASK in ascending index order computes columns
 ``i x Ns`` to ``(i+1) x Ns - 1``. Every PU finds its own operands at the same
@@ -940,6 +1024,188 @@ Every weight byte of a work item, padding included, is read exactly once. So
 is every byte of the X rows, the scales and the residual rows, each rounded to
 whole 64-byte beats.
 
+8.10 Uneven splits
+------------------
+
+IS-S, OS-ST and IS-ST split a length ``L`` (K or N) into ``n`` parts, with
+``n <= L``. Part ``i`` (0 to ``n - 1``) holds the ``Li`` consecutive indices
+from ``oi``, where
+
+``Li = floor(L / n) + (i < L mod n ? 1 : 0)`` and
+``oi = i x floor(L / n) + min(i, L mod n)``.
+
+The first ``L mod n`` parts are one index longer than the others. Every part
+is a tensor of its own at the local addresses of the command in the memory
+of its PU, so the split needs no alignment, and a part whose length is not a
+multiple of D or 8 is padded as section 8.4 pads any tensor. The table gives
+the parts for some masks of the examples.
+
+======== ====== ================================ ====================================
+Length   ``n``  Part lengths                     Offsets
+======== ====== ================================ ====================================
+4096     3      1366, 1365, 1365                 0, 1366, 2731
+4096     5      820, 819, 819, 819, 819          0, 820, 1639, 2458, 3277
+4096     7      586, then six of 585             0, 586, 1171, ...
+4096     13     316, then twelve of 315          0, 316, 631, ...
+======== ====== ================================ ====================================
+
+OS-S keeps its equal split. Under every policy, each output element is
+``out(scale(acc))`` with ``acc`` the exact sum of section 8.1, because each
+PU adds an exact 64-bit partial over its own K indices and the partials of
+all PUs are added exactly, in any order, as 64-bit lanes (section 8.2). The
+magnitude of ``acc`` and of every partial is below 2^50, so no lane wraps.
+The epilogue of section 8.3 runs once per element, on the PU that writes it.
+Y is therefore the same in every bit for every policy, PU_MASK, shape and
+dataflow.
+
+8.11 IS-S
+---------
+
+IS-S splits K into ``P`` parts (section 8.10). The ``i``-th PU of PU_MASK in
+ascending index order holds part ``i``, with ``Ki`` columns of X and rows of
+W from ``oi``. Each member computes the partial sums of the whole M x N
+output over its own part of K, and the partials are added on the ring and
+written by ROOT. The table gives what each PU holds at the local addresses of
+the command.
+
+=============== ===============================================================================
+PU              Operands at the addresses of the command
+=============== ===============================================================================
+Every member    Its slice of X, ``X[m, oi + k]`` at ``X_ADDR + m x X_STRIDE + k`` for ``k < Ki``,
+                and its shard of W as a ``Ki x N`` tensor in the layout of section 8.4
+ROOT            In addition, the N weight scales at WS_ADDR and the ``M x N`` residual at
+                R_ADDR. It writes the whole ``M x N`` Y block at Y_ADDR
+Non-member      Nothing. Its router forwards the partials
+=============== ===============================================================================
+
+X_STRIDE must be at least ``K0``, the longest part. The dataflow of each
+member follows section 8.6 on its shard ``(Ki, N)``, so with DATAFLOW 0 two
+members can run different dataflows when their ``Ki`` differ, and software
+stores each shard in the layout that its own shard gives.
+
+A member runs its shard as a GEMM work item without the epilogue. It keeps
+the partials of each output tile as sign-extended 64-bit lanes in a result
+slot of its accumulator buffer. The partials then travel on the closed ring
+in both directions at once, as the partials of a REDUCE do (section 9.3), and
+each router adds its own partial to the incoming flit. A chunk of a row is 32
+output columns, ``32j`` to ``min(N, 32j + 32) - 1``. Chunks with ``j`` even
+travel downstream to ROOT and chunks with ``j`` odd upstream. Each direction
+is one stream that carries its chunks in the order of output tiles, then
+rows ``m < M``, then chunks, with 8 lanes per flit and a partial last flit
+per chunk whose lane mask names its lanes. A member reads its partials from
+its accumulator buffer at up to one flit per direction per cycle, 128 bytes,
+and frees a result slot once both streams have taken its last flit. ROOT
+adds its own partial to each incoming flit and applies steps 1 to 4 of
+section 8.3 to the 16 sums of a cycle. Only ROOT writes, and only the bytes
+of ``Y[m, n]``. Masked rows and columns (``m >= M``, ``n >= N``) are never
+sent.
+
+A GEMM with IS-S completes UNSUPPORTED when a member's shard fails the limits
+of section 8.6 (with ``Ns = N`` and ``K = Ki``), or when ROOT fails
+
+``4 x N + (RESIDUAL_EN ? M x roundup(N x rsize, 64) : 0) <= 32768`` bytes,
+
+because ROOT holds every weight scale and residual row while the sums arrive.
+
+8.12 OS-ST and IS-ST
+--------------------
+
+The spatiotemporal policies place PU_MASK on the 4x4 mesh. The grid of
+PU_MASK is the set of mesh rows and the set of mesh columns that hold a PU of
+PU_MASK, with ``nr`` rows and ``nc`` columns. PU_MASK is a grid when it holds
+every PU of those rows and columns, that is ``P = nr x nc``. A member has row
+rank ``a`` (its mesh row among the rows of the grid, in increasing order) and
+column rank ``b``, and ``(a, b)`` names it. For example PU_MASK 0x0033 is a
+grid of 2 x 2 and 0x0007 one of 1 x 3, while 0x0421 (PUs 0, 5 and 10) and
+every mask of 5, 7 or 13 PUs are not grids. The two policies are given below.
+
+================== ====================================== ======================================
+Item               OS-ST                                  IS-ST
+================== ====================================== ======================================
+N split            over ``nc`` parts, part ``b``          over ``nr`` parts, part ``a``
+K split            over ``nr`` parts, part ``a``          over ``nc`` parts, part ``b``
+Shard of ``(a,b)`` ``Ka x Nb``, rows ``oa``, cols ``ob``  ``Kb x Na``, rows ``ob``, cols ``oa``
+Head               ``(a, 0)``, holds X slice ``a``        ``(0, b)``, holds X slice ``b``
+Broadcast          E along the mesh row of ``a``          S along the mesh column of ``b``
+Reduce             N along the mesh column of ``b``       W along the mesh row of ``a``
+Root               ``(0, b)``, writes columns ``ob`` to   ``(a, 0)``, writes columns ``oa`` to
+                   ``ob + Nb - 1`` of Y                   ``oa + Na - 1`` of Y
+================== ====================================== ======================================
+
+X slice ``s`` is ``X[m, os + k]`` for the ``Ks`` columns of K part ``s``.
+Only its head holds it, at ``X_ADDR + m x X_STRIDE + k``. Every member holds
+its shard of W in the layout of section 8.4 for its dataflow, which follows
+section 8.6 on the shard. Each root holds the weight scales and the residual
+of its own columns, at WS_ADDR and R_ADDR as a GEMM of N equal to its part
+would, and writes its block at Y_ADDR, column ``oj + n`` of Y at
+``Y_ADDR + m x Y_STRIDE + n x size(OUT_FMT)``. Other members hold no scales or
+residual and write nothing.
+
+A head reads its X slice with reserved reads and sends it, one 64-byte beat
+of a row per flit, along its mesh row (OS-ST) or column (IS-ST) away from
+rank 0. Every other member of that line keeps the flits in its activation
+buffer as its own X and passes them on. A member starts its first step once
+its whole slice is in its activation buffer. Members run their shards as
+GEMM work items without the epilogue and keep their partials in the result
+slots as an IS-S member does. The partials of a reduce line flow towards the
+root, in the order of output tiles, then rows ``m < M``, then groups of 8
+columns, one flit each. The member at the far end sources its flits, each
+member on the way adds its own partial, and the root adds its own and applies
+steps 1 to 4 of section 8.3 to the 8 sums of a flit. A member reads its
+partials at one flit per cycle. Non-members on a broadcast or reduce line
+forward. With ``nc = 1`` there is no broadcast in OS-ST and with ``nr = 1``
+there is no reduce, the root then being the member itself, and IS-ST is the
+same with rows and columns exchanged. A broadcast and a reduce of one policy
+never share a link direction, because one runs along rows and the other along
+columns.
+
+A GEMM with OS-ST or IS-ST completes UNSUPPORTED when a member's shard fails
+the limits of section 8.6, or when a root fails the limit of section 8.11
+with its own number of columns in place of N.
+
+8.13 Partitioned GEMM as a collective
+-------------------------------------
+
+A GEMM whose policy, given or selected, is IS-S, OS-ST or IS-ST over two or
+more PUs is a collective, and every rule of section 9 for collectives applies
+to it. It is committed to every PU in one cycle, non-members get a
+forward-only item, its PU set is every PU, and it runs in ring order with
+every other collective. A member's item finishes when its steps, its own
+streams and, on a root, its writes have ended. Within one command the
+broadcast (section 8.12) and the reduce use separate streams, and a router
+carries both.
+
+A member poisons the flits it forms in the cases below. A flit that a member
+only forwards keeps its poison bit.
+
+* Its item fails or is cancelled (an HBM or ECC error, the watchdog, a
+  critical temperature, an abort or an engine reset). Every partial flit it
+  sends or adds to from then on is poisoned, and a head sends every X flit
+  that has not yet left poisoned.
+* It receives a poisoned X flit. It fails with link poison (0x09), and every
+  partial flit it sends or adds to is poisoned.
+* It receives a poisoned partial flit. The sum it passes on is poisoned.
+
+A root writes no byte of a poisoned sum and reports link poison. The command
+completes FAILED or ABORTED, ERR_CODE, ERR_PU_MASK, ERR_ADDR and the error
+record follow the rule of section 9, and every Y block of the command is
+unspecified (section 10). No byte outside the Y blocks is written.
+
+Each member's item counts for the counters of section 5.2 as a GEMM item on
+its shard (its steps, weight stalls and result stalls), its bytes read are
+those of its own slice, shard, scales and residual, and the flits on the
+links are not counted. Every weight byte of a shard, every byte of an X
+slice at its head and every scale and residual byte at a root is read
+exactly once, as section 8.7 requires, and a member that is not a head reads
+no byte of X.
+
+Every work item of these policies is pinned, because its operands are in the
+memory of its PU (section 14.5). Sections 8.10 to 8.13 are final, and the
+reference model follows them, but the RTL of this release does not build
+them. Until it does, a legal GEMM whose policy is IS-S, OS-ST or IS-ST over
+two or more PUs completes UNSUPPORTED with error code 0 after its legality
+check, before it is committed.
+
 9 Vector, attention, MoE and collective commands
 ================================================
 
@@ -953,10 +1219,12 @@ ATTENTION, VECTOR and MOE are decoded, and a command with one of them and a
 legal header completes with status UNSUPPORTED and error code 0 without
 touching HBM or a link. Its header fields (semaphores, IRQ, TAG) act as for
 any other command, and since it does not retire OK its SEM_SIGNAL amount is
-not added. Their body words are not checked in this release. The VECTOR body
-(section 9.2) is final, and VECTOR completes UNSUPPORTED until the vector
-core is built. The bodies of ATTENTION and MOE will be defined when those
-commands are built.
+not added. The body words of ATTENTION and VECTOR are not checked in this
+release, and the MOE body is checked by the rules of section 6.5. The VECTOR
+body (section 9.2) is final, and VECTOR completes UNSUPPORTED until the
+vector core is built. The MOE body (section 9.6) is final, and the reference
+model follows it, and MOE completes UNSUPPORTED until MoE dispatch is built.
+The body of ATTENTION will be defined when that command is built.
 
 The rules below are common to the three collectives.
 
@@ -1648,8 +1916,202 @@ The GEMM body of this release does not change.
 9.6 MOE
 -------
 
-Completes UNSUPPORTED in this release. The body will be defined when MoE
-dispatch is built.
+MOE runs the mixture-of-experts feed-forward block of one decode step for up
+to D tokens. It runs in three phases within one command. In the gating phase
+GATE_PU computes the top-k experts of every token and their gate weights and
+pushes them into the gating table of the distributor. In the expert phase
+the distributor dispatches one expert work item for every expert that at
+least one token picked, to a PU that holds the expert's weights, and each
+item computes the expert's feed-forward output for its tokens, scaled by
+their gate weights. In the combine phase the scaled outputs travel to DST_PU,
+which adds them per token in FP32 in ascending rank order and writes Y. The
+order of that sum is fixed, so Y does not depend on which PU runs an expert.
+Sections 6.5, 7.3 and 12.5 give the legality, ordering rules and cycle bound.
+
+9.6.1 Body
+~~~~~~~~~~
+
+The body occupies words 3 to 14, and word 15 is reserved. ``M`` is TOKENS,
+``E`` EXPERTS, ``k`` TOPK_K, ``H`` HIDDEN and ``F`` FFN.
+
+====== ======= ======================================================================
+Word   Bits    Field
+====== ======= ======================================================================
+3      15:0    TOKENS, 1 to D
+3      22:16   EXPERTS, 1 to 64
+3      27:24   TOPK_K, 1 to 8
+3      28      TOPK_ALL, gate weights over all experts (section 9.2.5)
+3      29      REPLICA, every expert is also stored on its replica PU
+3      30      DTYPE of X, the weights and the hidden activation (0 INT8, 1 FP8 E4M3)
+3      34:32   OUT_FMT of Y (0 FP32, 1 BF16, 2 FP8 E4M3, 3 INT8)
+3      47:40   GATE_PU, the PU that holds the logits and runs the gating
+3      55:48   DST_PU, the PU that combines and writes Y
+3      23,     Reserved
+       31,
+       39:35,
+       63:56
+4      15:0    HIDDEN, 1 to 16384, the model width
+4      31:16   FFN, 1 to 16384, the expert width
+4      63:32   GATE_SCALE, FP32, the SCALE of the top-k
+5      31:0    X_SCALE, FP32, the activation scale of X
+5      63:32   H_SCALE, FP32, the quantization scale of the hidden activation
+6      31:0    D_SCALE, FP32, the activation scale of the down projection
+6      63:32   OUT_SCALE, FP32, used for FP8 and INT8 output
+7      63:0    G_ADDR, gating logits, in GATE_PU
+8      63:0    X_ADDR, tokens, in every PU of PU_MASK
+9      63:0    W_ADDR, expert blocks
+10     63:0    S_ADDR, staging rows, in every PU of PU_MASK
+11     63:0    Y_ADDR, in DST_PU
+12     63:0    T_ADDR, gating rows, in GATE_PU
+13     31:0    G_STRIDE, bytes between logit rows
+13     63:32   X_STRIDE, bytes between token rows
+14     31:0    Y_STRIDE, bytes between output rows
+14     63:32   E_STRIDE, bytes between expert blocks
+====== ======= ======================================================================
+
+Logit ``i`` of token ``m`` is the FP32 value at ``G_ADDR + m x G_STRIDE +
+4i``. Token ``m`` is the H bytes of DTYPE at ``X_ADDR + m x X_STRIDE``, the
+same in every PU of PU_MASK. ``Y[m, n]`` is at ``Y_ADDR + m x Y_STRIDE + n x
+osize`` in DST_PU, with ``osize`` the size of OUT_FMT. The staging row of
+token ``m`` and rank ``r`` is the ``4H`` bytes at ``S_ADDR + (m x k + r) x
+Sr`` with ``Sr = roundup(4H, 64)``.
+
+9.6.2 Gating
+~~~~~~~~~~~~
+
+GATE_PU runs TOPK (section 9.2.5) on the logits, with ROWS = M, COLS = E,
+SCALE = GATE_SCALE, TOPK_K = k, TOPK_ALL and no valid lengths. It writes the
+k entries of token ``m`` (expert index and FP32 weight, in rank order) at
+``T_ADDR + 64m``, the layout of the TOPK Y row, and pushes them into the
+gating table of the distributor, which holds 32 tokens of 8 ranks. An entry
+with index 0xFFFFFFFF names no expert and is skipped. The expert phase starts
+only once the whole table is written, so no later command is dispatched
+before the gating of MOE has ended. ``k'm`` is the number of entries of
+token ``m`` that name an expert.
+
+9.6.3 Expert placement and layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The home of expert ``e`` is the ``(e mod P)``-th PU of PU_MASK in ascending
+index order, and with REPLICA set and ``P >= 2`` its replica is the
+``((e + 1) mod P)``-th. Every PU that holds expert ``e`` holds its block at
+``W_ADDR + e x E_STRIDE`` in its own memory. The block holds the gate
+projection ``Wg`` and the up projection ``Wu`` (H x F each), the down
+projection ``Wd`` (F x H) and their FP32 weight scales, at the offsets below.
+``Sg = roundup(Bw(H, F), 256)`` and ``Sd = roundup(Bw(F, H), 256)``, where
+``Bw(K, N)`` is the size of a K x N tensor in the layout of section 8.4 for
+the dataflow that section 8.6 gives with DATAFLOW 0 and ``Ns = N``.
+
+=========== =============================================== ========================================
+Part        Offset in the block                             Content
+=========== =============================================== ========================================
+``Wg``      0                                               H x F weights, ``K = H``, ``N = F``
+``Wu``      ``Sg``                                          H x F weights
+``Wd``      ``2 Sg``                                        F x H weights, ``K = F``, ``N = H``
+``WSg``     ``2 Sg + Sd``                                   F scales
+``WSu``     ``2 Sg + Sd + roundup(4F, 256)``                F scales
+``WSd``     ``2 Sg + Sd + 2 x roundup(4F, 256)``            H scales
+=========== =============================================== ========================================
+
+The block is ``Se = 2 Sg + Sd + 2 x roundup(4F, 256) + roundup(4H, 256)``
+bytes. The expert table of the distributor is this rule evaluated for
+PU_MASK at decode, so it needs no registers. An expert item of expert ``e``
+is placed on its home, or on its replica when the throttle flag of the home
+is 1 and that of the replica is 0 at dispatch. An expert item is
+placement-free in the sense of section 14.5, because X is in every PU of
+PU_MASK and its output goes to DST_PU.
+
+9.6.4 Expert items
+~~~~~~~~~~~~~~~~~~
+
+The tokens of expert ``e`` are the tokens ``m`` with an entry of index ``e``,
+in ascending order, and ``Me`` is their number. The k experts of a token are
+distinct, so ``Me <= M`` and no token is ever dropped for capacity. An
+expert that no token picks gets no item, and none of its bytes is read. The
+items are dispatched in ascending expert index, and a PU runs the items it
+receives in that order. Row ``i`` of the item is token ``t(i)``, the ``i``-th
+of its tokens, with rank ``r(i)`` and gate weight ``w(i)``. The item computes
+
+1. ``g[i, n]``, steps 1 to 3 of section 8.3 without a residual for the GEMM
+   of the gathered rows ``X[t(i)]`` with ``Wg``, with X_SCALE and ``WSg``,
+2. ``u[i, n]`` in the same way with ``Wu`` and ``WSu``,
+3. ``a[i, n] = SILU(g[i, n]) (x) u[i, n]``, the MUL of section 9.2.5 with
+   ACT 1,
+4. ``h[i, n]``, the encoding of ``a[i, n]`` in DTYPE by step 4 of section 8.3
+   with OUT_SCALE = H_SCALE,
+5. ``o[i, j]``, steps 1 to 3 of section 8.3 for the GEMM of ``h`` with
+   ``Wd``, with X_SCALE = D_SCALE and ``WSd``, and
+6. ``p[i, j] = o[i, j] (x) w(i)``,
+
+for ``n < F`` and ``j < H``. It writes row ``p[i]`` as FP32 to the staging row
+of token ``t(i)`` and rank ``r(i)`` in its own memory. The token rows are read
+from HBM once per item, and ``h`` stays in the activation buffer between the
+up and the down projection. An item completes UNSUPPORTED when ``M x
+(roundup(H, 64) + roundup(F, 64))`` is above 65536 bytes or ``2 x roundup(4F,
+64) + roundup(4H, 64)`` is above 32768 bytes, and the command does so before
+its gating phase.
+
+9.6.5 Combine
+~~~~~~~~~~~~~
+
+DST_PU forms each output row as
+
+``y = p(m, 0)``, then ``y = y (+) p(m, r)`` for ``r = 1`` to ``k'm - 1``,
+
+where ``p(m, r)`` is the staging row of token ``m`` and rank ``r``, and
+writes ``Y[m, j]`` as ``y[j]`` converted by step 4 of section 8.3 with
+OUT_FMT and OUT_SCALE. A token with ``k'm = 0`` gets a row of +0 encodings.
+The ranks of one token are always added in ascending order, whatever PU ran
+each expert.
+
+The combine phase is a collective (section 9) whose commit follows the
+dispatch of the last expert item. Its segments are the staging rows in the
+order of tokens and then ranks. DST_PU requests each segment in turn with a
+grant flit, sent upstream along the chain ring to the PU that ran the expert,
+and that PU sends the row, ``ceil(4H / 64)`` flits, downstream along the
+chain ring to DST_PU. A row of DST_PU itself is read from its own memory. A
+PU reads its staging rows once, as weight-class reads, in its segment order
+and ahead of the grants. DST_PU keeps ``y`` in its accumulator buffer, so
+the command completes UNSUPPORTED before its gating phase when ``4H`` is above
+32768 bytes.
+
+9.6.6 Edge cases
+~~~~~~~~~~~~~~~~
+
+The cases below follow from the definitions and are listed for verification.
+
+========================================= =====================================================================
+Case                                      Result
+========================================= =====================================================================
+TOPK_K of 1 without TOPK_ALL              Every weight is 1.0, so ``Y`` row ``m`` is the output of its one expert
+TOPK_K of 1 with TOPK_ALL                 The weight is the softmax probability of the expert over all experts
+TOPK_K of 8                               Up to 8 staging rows per token, added in rank order
+Expert that no token picks                No item and no read of its block
+Every token picks one and the same expert One item with ``Me = M`` on one PU. The others only forward
+All logits of a token -inf                ``k'm = 0``, and the Y row is +0
+NaN logit of a token                      Every gate weight of the token is NaN (section 9.2.5), and so is ``y``
+Expert home throttled, replica not        The item runs on the replica, with the same Y
+========================================= =====================================================================
+
+9.6.7 Errors
+~~~~~~~~~~~~
+
+An error of the gating item (an HBM or ECC error on GATE_PU, or a critical
+temperature) fails the command before any expert item is dispatched, and the
+combine is not committed. An error of an expert item fails that item with
+its code as for a GEMM. The other expert items run to their end, and the
+combine, which is committed, runs to its last flit. The PU of the failed item
+sends every row it has not yet sent poisoned, and DST_PU writes no byte of a
+token with a poisoned row and reports link poison. ERR_CODE, ERR_PU_MASK,
+ERR_ADDR and the error record follow the rule of section 9, and the Y rows,
+T rows and staging rows of a FAILED or ABORTED MOE are unspecified. The
+watchdog counts from the dispatch of the gating item. An abort or engine
+reset before the combine is committed cancels the dispatched items and
+commits nothing.
+
+The counters of section 5.2 count the gating item as a VECTOR item and each
+expert item as a GEMM item with the steps of its three GEMMs. Flits on the
+links are not counted.
 
 10 Errors and abort
 ===================
@@ -1917,6 +2379,10 @@ Command                     Throttled bound
 GEMM                        ``Tres`` and ``Tsteps`` replaced by ``thr(Tres)`` and
                             ``thr(Tsteps)``
 REDUCE, BROADCAST, SHIFT    ``Tstream`` replaced by ``thr(Tstream)``
+Partitioned GEMM            ``Tres``, ``Tbc`` and ``Tsteps`` of each member replaced by
+                            ``thr(Tres)``, ``thr(Tbc)`` and ``thr(Tsteps)``
+MOE                         ``Tgate`` and each ``Texp`` replaced by ``thr(Tgate)`` and
+                            ``thr(Texp)``
 Any other command           Unchanged
 =========================== ==========================================================
 
@@ -1925,6 +2391,67 @@ for commands submitted together the sum rule of section 12 applies. A
 command that fails because a critical flag took effect ``c`` cycles after its
 CMD_TAIL write retires within ``max(T, c + Lr + Lb + 400)`` cycles, where
 ``T`` is its bound without the failure.
+
+12.4 Partitioned GEMM bounds
+----------------------------
+
+For a GEMM with IS-S, OS-ST or IS-ST over two or more PUs, submitted to an
+idle block, the bound is
+
+``T = 64 + max over members (Tres + Tbc + Tsteps) + 2 Lr + (2D + 32) + 4 Hr + Fr + 48 + Lb + 64``
+
+with ``Tres`` and ``Tsteps`` of section 12 for the member's own shard and the
+terms below. The bound does not credit the overlap of the reduction with the
+steps, which the Microarchitecture allows, so it holds for every order in
+which the members reach their last tiles. The 48 cycles cover the adders, the
+epilogue lanes and the write assembly at the root, as for REDUCE.
+
+=========== ==================================================================================================
+Term        Value
+=========== ==================================================================================================
+``Tres``    ``ceil(Bres / 128)`` of section 12, with ``Bres`` counting only what the member reads: its X slice
+            if it is a head or an IS-S member, and the weight scales and residual of its columns if it is a
+            root
+``Tbc``     OS-ST and IS-ST, a member that is not a head: ``4 Hb + M x ceil(Ks / 64)``, with ``Hb`` the hops
+            from its head and ``Ks`` the length of its slice. Otherwise 0
+``Hr``      IS-S: ``num_pu - 1``. OS-ST and IS-ST: the largest number of hops from a member to its root
+``Fr``      IS-S: ``max(F0, F1)`` for ``num_pu >= 3`` and ``F0 + F1`` on two PUs, with ``F0`` and ``F1`` the
+            flits of the chunks with ``j`` even and odd, ``M x ceil(e / 8)`` for a chunk of ``e`` columns.
+            OS-ST and IS-ST: the largest ``M x ceil(Nj / 8)`` over the roots
+=========== ==================================================================================================
+
+A down projection of K = 16384 and N = 1024 in INT8 at M = 8, whose X of
+128 KB does not fit one PU, takes IS-S by row 4 of section 8.5. Over 16 PUs
+each member runs OS on ``Ki`` = 1024 with ``Tsteps`` = 8192, ``Fr`` is 512,
+and the bound is BOUND_ISS cycles at ``Lr`` = 150 with BF16 output.
+``make test-model`` prints the bound of each policy for the shapes of its
+check.
+
+12.5 MOE bound
+--------------
+
+For a MOE submitted to an idle block, the bound is
+
+``T = 64 + Tgate + 32 + max over PUs q of (sum over the items on q of Texp) + Tcomb + Lb + 64``
+
+with the terms below. The 32 cycles cover the table push and the dispatch of
+the expert items.
+
+=========== ==================================================================================================
+Term        Value
+=========== ==================================================================================================
+``Tgate``   The bound of section 12.2 for the TOPK of the gating phase (ROWS = M, COLS = E, TOPK_K = k,
+            TOPK_ALL, FP32 logits) less its 128 cycles of fetch and record
+``Texp``    For an item of ``Me`` rows, ``2 x Tg + Td + ceil(Me x Sr / 64) + Lb``, where ``Tg`` and ``Td`` are
+            the bounds of section 12 for a single-PU GEMM of ``Me x H x F`` and ``Me x F x H`` without a residual,
+            with FP32 output, less 128 cycles each
+``Tcomb``   ``Lr + sum over the segments of (8 h + ceil(4H / 64) + 16) + M x ceil(H x osize / 64) + 48``, with
+            ``h`` the hops along the chain ring from the PU of the segment to DST_PU (0 for DST_PU itself)
+=========== ==================================================================================================
+
+The expert phase is bound by its weights, ``3 x H x F`` bytes per item at 128
+bytes per cycle, and the busiest PU sets the term. An expert that runs on its
+replica is counted on the replica.
 
 13 Targets
 ==========
@@ -2140,7 +2667,9 @@ command leaves a choice. All other work is pinned by its placement or by its
 collective role. It runs on the PU that these name, at that PU's duty, with
 the same result, and it is never moved.
 
-No work of this release is placement-free. A GEMM work item reads its own
+The expert items of a MOE with REPLICA set are placement-free (section
+9.6.3), and they are the only such work. Until MOE is built, no work of this
+release is placement-free. A GEMM work item reads its own
 shard of W, its scales and its residual from the memory of its PU and writes
 Y there, and the members, ROOT and SRC_PU of a collective are named by the
 command, each reading its own memory. Every work item is therefore pinned,

@@ -27,13 +27,13 @@ missing and what a user sees.
    * - Vector operators beyond the GEMM epilogue
      - Built together with attention. The VECTOR body, its operators, legality and cycle bound are specified (interface specification, sections 6.5, 9.2 and 12.2) and the reference model implements them (``dv/model/gn_vector.cpp``), but no RTL exists, so VECTOR completes UNSUPPORTED.
    * - IS-S, OS-ST and IS-ST partitioning
-     - The collectives they need are built, but the link transfers inside a GEMM are not specified. These policies complete UNSUPPORTED.
+     - Specified (interface specification, sections 8.5 and 8.10 to 8.13, bounds in section 12.4) and implemented in the reference model (``dv/model/gn_partition.cpp``), but no RTL exists, so these policies complete UNSUPPORTED. The RTL also still decodes POLICY 0 as OS-S for every PU_MASK of more than one PU, so a GEMM with POLICY 0 whose N is not a multiple of the PU count completes FAILED as illegal instead of following the selection table. ROOT (GEMM word 12) is not decoded by the RTL, which treats word 12 as reserved.
    * - Input-stationary across several K tiles
      - Needs partial accumulation in the accumulator buffer. IS with K > C completes UNSUPPORTED.
    * - Chunked activation loads
      - Needs the per-chunk hold rule in the sequencer and DMA. GEMMs beyond the activation buffer limit complete UNSUPPORTED.
    * - MoE gating and expert dispatch
-     - Last stage of the build order with partitioning. MOE completes UNSUPPORTED.
+     - Specified (interface specification, section 9.6, bound in section 12.5) and implemented in the reference model (``dv/model/gn_moe.cpp``), but no RTL exists, so MOE completes UNSUPPORTED. The RTL does not yet check the MOE body by the rules of section 6.5.
    * - Throttle-aware placement
      - No work of this release is placement-free (interface specification, section 14.5), so the distributor never moves work away from a throttled PU. A throttled PU runs its own items at the reduced duty, and no test can show a skip.
    * - Critical failure of a collective member
@@ -61,8 +61,8 @@ not depend on them until it does.
 
    * - Point
      - Reason
-   * - Bodies of ATTENTION and MOE
-     - Each body is defined when its command is built. MOE gating will use the TOPK definition of the VECTOR command.
+   * - Body of ATTENTION
+     - Defined when the command is built.
    * - MQA partial scores against the accumulator buffer's bandwidth and capacity
      - Settled when attention is built.
    * - 64-bit GEMM output for REDUCE partials
@@ -90,7 +90,7 @@ not depend on them until it does.
    * - Element-wise operators are bound by the read latency
      - Element-wise units are loaded one ahead in two 32 KB slots, so each unit after the first takes at least ``Lr`` plus its load. ADD of 8 rows of 4,096 FP32 values to FP32 values has a bound of 4,844 cycles against 2,048 cycles of port time. Loading further ahead needs more or smaller slots, which conflicts with the bank placement that gives the lane read its 128 bytes per cycle, and was not attempted.
    * - Masked experts in MOE
-     - TOPK writes index 0xFFFFFFFF for a rank without an expert, and MOE is to dispatch nothing for it. The MOE body is not defined, so this is a rule for that body, not yet a tested behaviour.
+     - TOPK writes index 0xFFFFFFFF for a rank without an expert, and MOE dispatches nothing for it (interface specification, section 9.6.2). The reference model follows the rule, and no RTL test can run it until MOE is built.
    * - LayerNorm outputs that nearly cancel against the bias
      - ``fma(d_i (x) g, P[i], B[i])`` rounds the product ``d_i x g`` first, so an output smaller than about 2^-16 of ``d_i x g x P[i]`` can miss the 2-ulp bound. No random case came within 1 ulp of it (worst 0.13 ulp with FP32 output).
    * - Short element-wise rows are bound by the read latency
