@@ -2423,7 +2423,7 @@ Term        Value
 A down projection of K = 16384 and N = 1024 in INT8 at M = 8, whose X of
 128 KB does not fit one PU, takes IS-S by row 4 of section 8.5. Over 16 PUs
 each member runs OS on ``Ki`` = 1024 with ``Tsteps`` = 8192, ``Fr`` is 512,
-and the bound is BOUND_ISS cycles at ``Lr`` = 150 with BF16 output.
+and the bound is 9,492 cycles at ``Lr`` = 150 with BF16 output.
 ``make test-model`` prints the bound of each policy for the shapes of its
 check.
 
