@@ -1100,8 +1100,10 @@ section 8.3 to the 16 sums of a cycle. Only ROOT writes, and only the bytes
 of ``Y[m, n]``. Masked rows and columns (``m >= M``, ``n >= N``) are never
 sent.
 
-A GEMM with IS-S completes UNSUPPORTED when a member's shard fails the limits
-of section 8.6 (with ``Ns = N`` and ``K = Ki``), or when ROOT fails
+A GEMM with IS-S completes UNSUPPORTED when a member's shard fails the
+activation limit ``M x roundup(Ki, 64) <= 65536`` bytes or the dataflow and
+burst limits of section 8.6 (with ``Ns = N`` and ``K = Ki``), or when ROOT
+fails
 
 ``4 x N + (RESIDUAL_EN ? M x roundup(N x rsize, 64) : 0) <= 32768`` bytes,
 
@@ -1160,8 +1162,9 @@ never share a link direction, because one runs along rows and the other along
 columns.
 
 A GEMM with OS-ST or IS-ST completes UNSUPPORTED when a member's shard fails
-the limits of section 8.6, or when a root fails the limit of section 8.11
-with its own number of columns in place of N.
+the activation, dataflow or burst limits of section 8.6, or when a root
+fails the limit of section 8.11 with its own number of columns in place of
+N. Members that are not roots load no scales or residual.
 
 8.13 Partitioned GEMM as a collective
 -------------------------------------
@@ -1999,8 +2002,10 @@ index order, and with REPLICA set and ``P >= 2`` its replica is the
 projection ``Wg`` and the up projection ``Wu`` (H x F each), the down
 projection ``Wd`` (F x H) and their FP32 weight scales, at the offsets below.
 ``Sg = roundup(Bw(H, F), 256)`` and ``Sd = roundup(Bw(F, H), 256)``, where
-``Bw(K, N)`` is the size of a K x N tensor in the layout of section 8.4 for
-the dataflow that section 8.6 gives with DATAFLOW 0 and ``Ns = N``.
+``Bw(K, N)`` is the size of a K x N tensor in the OS layout of section 8.4.
+Every expert projection runs OS, because the rule of section 8.6 would give
+IS with K above C for the usual widths (F above 1.5 H), and at ``Me <= 8``
+both dataflows are bound by the weight stream.
 
 =========== =============================================== ========================================
 Part        Offset in the block                             Content
@@ -2400,8 +2405,9 @@ idle block, the bound is
 
 ``T = 64 + max over members (Tres + Tbc + Tsteps) + 2 Lr + (2D + 32) + 4 Hr + Fr + 48 + Lb + 64``
 
-with ``Tres`` and ``Tsteps`` of section 12 for the member's own shard and the
-terms below. The bound does not credit the overlap of the reduction with the
+with ``Tsteps`` of section 12 for the member's own shard (K and ``Ns`` of
+the shard, the residual counted in ``Tbuf`` only on a root) and the terms
+below. The bound does not credit the overlap of the reduction with the
 steps, which the Microarchitecture allows, so it holds for every order in
 which the members reach their last tiles. The 48 cycles cover the adders, the
 epilogue lanes and the write assembly at the root, as for REDUCE.
