@@ -69,11 +69,19 @@ $(TOP_BUILD)/model/gn_thermal_check: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn
 	@mkdir -p $(dir $@)
 	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_thermal_check.cpp
 
+PART_MODEL_SRCS := $(MODEL_SRCS) $(TOP_MODEL)/gn_vector.cpp $(TOP_MODEL)/gn_partition.cpp \
+                   $(TOP_MODEL)/gn_moe.cpp
+
+$(TOP_BUILD)/model/gn_partition_check: $(PART_MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_partition_check.cpp
+	@mkdir -p $(dir $@)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(PART_MODEL_SRCS) $(TOP_MODEL)/gn_partition_check.cpp
+
 test-model: $(TOP_BUILD)/model/gn_model_check $(TOP_BUILD)/model/gn_collective_check \
-            $(TOP_BUILD)/model/gn_thermal_check
+            $(TOP_BUILD)/model/gn_thermal_check $(TOP_BUILD)/model/gn_partition_check
 	$(TOP_BUILD)/model/gn_model_check
 	$(TOP_BUILD)/model/gn_collective_check
 	$(TOP_BUILD)/model/gn_thermal_check
+	$(TOP_BUILD)/model/gn_partition_check
 
 # ----------------------------------------------------------------------------
 # NumPy and ml-dtypes check of the model
