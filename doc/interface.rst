@@ -2105,9 +2105,10 @@ An error of the gating item (an HBM or ECC error on GATE_PU, or a critical
 temperature) fails the command before any expert item is dispatched, and the
 combine is not committed. An error of an expert item fails that item with
 its code as for a GEMM. The other expert items run to their end, and the
-combine, which is committed, runs to its last flit. The PU of the failed item
-sends every row it has not yet sent poisoned, and DST_PU writes no byte of a
-token with a poisoned row and reports link poison. ERR_CODE, ERR_PU_MASK,
+combine, which is committed, runs to its last flit. Every staging row of
+the failed item is sent poisoned, the rows of the other items of the same PU
+are sent clean, and DST_PU writes no byte of a token with a poisoned row and
+reports link poison. ERR_CODE, ERR_PU_MASK,
 ERR_ADDR and the error record follow the rule of section 9, and the Y rows,
 T rows and staging rows of a FAILED or ABORTED MOE are unspecified. The
 watchdog counts from the dispatch of the gating item. An abort or engine
