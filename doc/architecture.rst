@@ -183,14 +183,20 @@ MOE takes the distributor through three steps. The gating item goes to
 GATE_PU, and the vector core writes each top-k entry into the gating table,
 a 256-entry register file of a 6-bit expert index, a valid bit and the FP32
 weight, indexed by token and rank. Dispatch of later commands waits for the
-last entry. A 64-bit mask of picked experts is kept beside the table, so the
-distributor steps through the picked experts only, one per cycle in
-ascending index, with a priority encoder over the mask. For each it forms the
-token list from a compare of the table's index column with the expert (32
-tokens by 8 ranks, one cycle), places the item on the home or the replica by
-the throttle flags, and pushes it into that PU's queue, waiting when the
-queue is full. It then commits the combine collective with the segment list
-of every PU, which it reads from the table in token and rank order.
+gating item's finish event, which follows the B responses of its T rows. A
+64-bit mask of picked experts is kept beside the table. The distributor
+places every picked expert on its home or replica by the throttle flags and
+keeps one 64-bit pending mask per PU. Each cycle it takes the lowest pending
+expert of the next PU, in round-robin order, whose queue has a free slot, so
+a full queue never stalls the items of other PUs and every PU still receives
+its items in ascending expert index. For each item it forms the token list
+from a compare of the table's index column with the expert (32 tokens by 8
+ranks, one cycle) and writes the expert index, the 32-bit token mask and the
+rank and gate weight of each token (1,158 bits) into a four-entry item table
+of the PU, one entry per queue slot, which the PU's sequencer reads at the
+start of the item. After the last item it commits the combine collective
+with a schedule for every router, built from the table in token and rank
+order (section 8.10).
 
 6 Errors, abort and drain
 =========================
@@ -521,18 +527,28 @@ in this release, and an IS work item with K above C completes UNSUPPORTED.
 
 A member of a partitioned GEMM runs its shard as an ordinary work item with
 the epilogue replaced by a partial output. The drain or the IS partials land
-in the result slots as 64-bit lanes, and the router reads each slot once all
-its lanes are written and frees it once both of its streams have taken the
-last flit. A slot that the router has not freed holds the next tile, so the
-link credits pace the array and no lane is overwritten. A root runs the
-epilogue on the sums that the router delivers, with the scales and residual
-that it loaded at the start of the item.
+in the result slots as 64-bit lanes, and the router reads a slot once the
+last pass or chunk of its tile has written it and frees it once both of its
+streams have taken the last flit. A slot that the router has not freed holds
+back the tile that would reuse it, so the link credits pace the array and no
+lane is overwritten. The router reads partials through a priority port of
+the accumulator buffer at up to 128 bytes per cycle, the rate that the IS
+accumulation of section 7.4.1 also uses, and the sinks and sources of a
+broadcast use the activation buffer ports of SHIFT. A root runs the epilogue
+on the sums that the router delivers. It loads the scales and residual of
+each tile with reserved reads while the previous tile is reduced, keeps the
+tile's scales in a 512-byte register, read once per tile, and reads the
+residual through a round-robin port at up to 64 bytes per cycle. Its buffer
+then carries at most 192 bytes per cycle in the reduction, plus the drain of
+its own later tiles when they overlap, which the ``Br`` term of the interface
+specification (section 12.4) charges.
 
 An expert item runs the gate and up projections as two GEMM passes over the
-same gathered rows in the activation buffer, the rows being landed by one
-reserved read per token. The epilogue of each tile pair computes SILU and the
-product on the vector lanes, quantizes ``h`` and writes it to the second half
-of the activation buffer, where the down projection finds it as its X. The
+same gathered rows in the activation buffer, the rows being landed from byte
+0 by one reserved read per token. The epilogue of each tile pair computes
+SILU and the product on the vector lanes, quantizes ``h`` and writes it to
+the activation buffer from byte ``roundup(M x roundup(H, 64), 256)``, past
+every token row, where the down projection finds it as its X. The
 down projection's epilogue multiplies by the gate weight of each row and
 writes the FP32 rows to the staging rows of their tokens and ranks.
 
@@ -1280,20 +1296,29 @@ OS-ST reduce        Accumulator buffer, 64 B       N along a mesh column, add   
 IS-ST broadcast     Head's activation buffer       S along a mesh column          Activation buffers
 IS-ST reduce        Accumulator buffer, 64 B       W along a mesh row, add and    Root epilogue lanes
                     per cycle                      forward
-MOE grant           DST_PU                         Upstream on the chain ring     Segment source
-MOE combine         Staging rows through the       Downstream on the chain ring   DST_PU FP32 adders
-                    weight FIFO
+MOE combine         Staging rows through the       Downstream on the chain ring,  DST_PU FP32 adders
+                    weight FIFO                    forward or source by schedule
 =================== ============================== ============================== ========================
 
 A row broadcast and a column reduce use different link directions, so one
 command of OS-ST or IS-ST has at most two streams on a router and each port
-direction carries one. The MOE grant is a single flit with no data, and a
-source sends a segment only after its grant, so the segments reach DST_PU
-one after another in token and rank order and DST_PU needs no reorder
-buffer. A sink always has room: the activation buffer space of a broadcast is
-reserved by the work item before the commit, the epilogue lanes of a root
-take one flit per cycle and direction, and DST_PU adds a combine flit into
-the FP32 row of the current token.
+direction carries one. The MOE combine schedule of a router is a list of up
+to 256 segments, each one bit (own or forwarded) with the fixed flit count of
+a row. The router's downstream output takes the segments in list order. An
+upstream segment that arrives while the router still sends its own waits in
+the input buffer and holds its sender through the credits, so segments reach
+DST_PU one after another in token and rank order and DST_PU needs no reorder
+buffer. A source in poison mode still takes its turns and sends each of its
+segments as poisoned flits without reading them, so every router reaches the
+end of its list. A sink always has room: a broadcast sink reserves its
+activation buffer space when its item starts, before it returns the first
+credit, the epilogue lanes of a root take one flit per cycle and direction,
+and DST_PU adds a combine flit into the FP32 row of the current token. A
+member that has not yet reached its item holds its line through the credits,
+which the bounds do not charge because they assume an idle block. The merge
+of own and forwarded segments is a role that the link model of section 8.8
+does not contain, and the model must be extended with it before the RTL is
+written.
 
 9 Thermal governor
 ==================

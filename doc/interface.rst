@@ -550,6 +550,8 @@ sense of section 10.
   below ``nc`` or N below ``nr`` for IS-ST).
 * For GEMM with POLICY 0 and more than one PU in PU_MASK, no row of the
   selection table of section 8.5 applies.
+* For GEMM with IS-S, OS-ST or IS-ST and M above 1, X_STRIDE is below the
+  longest K part (section 8.10).
 
 A REDUCE, BROADCAST or SHIFT command is illegal when any of the following
 holds.
@@ -627,13 +629,14 @@ UNSUPPORTED.
 * GATE_PU or DST_PU is not a PU of PU_MASK.
 * An address has a nonzero bit above bit 31, or a byte that the command
   reads or writes lies at or above 2^32. The last byte of the expert blocks
-  is ``W_ADDR + (EXPERTS - 1) x E_STRIDE + Se - 1`` with ``Se`` of section
-  9.6.3.
+  is ``W_ADDR + (S - 1) x E_STRIDE + Se - 1``, with ``Se`` and ``Q`` of
+  section 9.6.3 and ``S`` equal to ``Q``, or ``2Q`` with REPLICA set and two
+  or more PUs.
 * G_ADDR, X_ADDR, S_ADDR, Y_ADDR, T_ADDR, G_STRIDE, X_STRIDE or Y_STRIDE is
   not a multiple of 64, or W_ADDR or E_STRIDE is not a multiple of 256.
 * With TOKENS above 1, G_STRIDE is below ``4 x EXPERTS``, X_STRIDE below
   HIDDEN or Y_STRIDE below ``HIDDEN x osize``.
-* With EXPERTS above 1, E_STRIDE is below ``Se``.
+* With ``S`` above 1, E_STRIDE is below ``Se``.
 * GATE_SCALE, X_SCALE, H_SCALE or D_SCALE is zero, infinite or a NaN, or
   OUT_SCALE is zero, infinite or a NaN with FP8 or INT8 output, or nonzero
   with FP32 or BF16 output.
@@ -820,7 +823,9 @@ resource.
      - The GEMM is a collective (section 8.13), so it is committed only after the earlier collective has ended on every router, and the two run in ring order.
    * - IS-S partials added in different orders, or on different members and masks
      - The order is free. The 64-bit sums are exact, so Y is the same in every bit for every policy and PU_MASK (section 8.10).
-   * - Y of a partitioned GEMM overlaps its X slice, W shard, scales or residual on the root
+   * - Y of a partitioned GEMM lies exactly on its residual on the root (same address and stride, element size equal to ``rsize``)
+     - Allowed. Every residual element of a tile is read before any Y byte of that tile is written (section 8.11).
+   * - Y of a partitioned GEMM overlaps its X slice, W shard, scales or residual on the root in any other way
      - The overlapping Y bytes are unspecified. No other byte is affected.
    * - MOE expert outputs arriving from different PUs
      - The destination adds them in ascending rank order per token (section 9.6.5), so Y does not depend on placement, replicas or throttling.
@@ -973,8 +978,12 @@ its partials (8 bytes per row of X and column of W, sent at 128 bytes per
 cycle) take no longer than its weights (``Ki`` bytes per column, streamed at
 128 bytes per cycle). Rows 5 to
 7 split the longer of N and K over the longer side of the grid. The policies
-give the same Y bytes for every PU_MASK (section 8.10), so the table chooses
-only the speed and the operand layout.
+give the same Y values for every PU_MASK (section 8.10), but the policy
+decides where the operands must lie and which PUs write Y, and a small change
+of shape can move the command between rows. For example N of 4096 on 16 PUs
+takes OS-S, with Y spread over the 16 PUs, and N of 4100 takes IS-S, with the
+whole Y on ROOT. Software therefore evaluates the table for each command
+before it lays out the operands.
 
 With OS-S, the i-th PU of PU_MASK in ascending index order computes columns
 ``i x Ns`` to ``(i+1) x Ns - 1``. Every PU finds its own operands at the same
@@ -1078,10 +1087,12 @@ ROOT            In addition, the N weight scales at WS_ADDR and the ``M x N`` re
 Non-member      Nothing. Its router forwards the partials
 =============== ===============================================================================
 
-X_STRIDE must be at least ``K0``, the longest part. The dataflow of each
-member follows section 8.6 on its shard ``(Ki, N)``, so with DATAFLOW 0 two
-members can run different dataflows when their ``Ki`` differ, and software
-stores each shard in the layout that its own shard gives.
+X_STRIDE must be at least ``K0``, the longest part (section 6.5). With
+DATAFLOW 0 every member of IS-S, OS-ST and IS-ST runs OS, whatever the rule
+of section 8.6 gives for its shard, because a shard of a split K is short
+and an IS shard would then need K tiles for any K above C. DATAFLOW 2 runs
+every member IS under the limits of section 8.6. Software stores each shard
+in the layout of the dataflow that its member runs.
 
 A member runs its shard as a GEMM work item without the epilogue. It keeps
 the partials of each output tile as sign-extended 64-bit lanes in a result
@@ -1094,20 +1105,28 @@ is one stream that carries its chunks in the order of output tiles, then
 rows ``m < M``, then chunks, with 8 lanes per flit and a partial last flit
 per chunk whose lane mask names its lanes. A member reads its partials from
 its accumulator buffer at up to one flit per direction per cycle, 128 bytes,
-and frees a result slot once both streams have taken its last flit. ROOT
+and frees a result slot once both streams have taken its last flit. A slot
+is read only after the last pass or chunk of its tile has written it. ROOT
 adds its own partial to each incoming flit and applies steps 1 to 4 of
 section 8.3 to the 16 sums of a cycle. Only ROOT writes, and only the bytes
 of ``Y[m, n]``. Masked rows and columns (``m >= M``, ``n >= N``) are never
 sent.
 
+ROOT reads the weight scales and the residual of each output tile with
+reserved reads while the previous tile is reduced, so it never holds more
+than two tiles of them, and it keeps the scales of the current tile in a
+register. In the reduction its accumulator buffer then carries its own
+partials (128 bytes per cycle) and the residual (up to 64 bytes per cycle),
+and the bound of section 12.4 charges the buffer time of ROOT
+(Microarchitecture, section 7.4.2). Because every residual element of a tile
+is read before any Y byte of that tile is written, Y may lie exactly on the
+residual (same address and stride and an element size equal to ``rsize``).
+
 A GEMM with IS-S completes UNSUPPORTED when a member's shard fails the
-activation limit ``M x roundup(Ki, 64) <= 65536`` bytes or the dataflow and
-burst limits of section 8.6 (with ``Ns = N`` and ``K = Ki``), or when ROOT
-fails
-
-``4 x N + (RESIDUAL_EN ? M x roundup(N x rsize, 64) : 0) <= 32768`` bytes,
-
-because ROOT holds every weight scale and residual row while the sums arrive.
+activation limit of section 8.6 (with ``Ns = N`` and ``K = Ki``, chunked
+where the build loads activations in chunks), or the dataflow and burst
+limits of that section. ROOT has no limit of its own, because it loads its
+scales and residual per tile.
 
 8.12 OS-ST and IS-ST
 --------------------
@@ -1135,9 +1154,10 @@ Root               ``(0, b)``, writes columns ``ob`` to   ``(a, 0)``, writes col
 ================== ====================================== ======================================
 
 X slice ``s`` is ``X[m, os + k]`` for the ``Ks`` columns of K part ``s``.
-Only its head holds it, at ``X_ADDR + m x X_STRIDE + k``. Every member holds
-its shard of W in the layout of section 8.4 for its dataflow, which follows
-section 8.6 on the shard. Each root holds the weight scales and the residual
+Only its head holds it, at ``X_ADDR + m x X_STRIDE + k``, and X_STRIDE must
+be at least the longest slice (section 6.5). Every member holds its shard of
+W in the layout of section 8.4 for its dataflow, which is OS with DATAFLOW 0
+as in section 8.11. Each root holds the weight scales and the residual
 of its own columns, at WS_ADDR and R_ADDR as a GEMM of N equal to its part
 would, and writes its block at Y_ADDR, column ``oj + n`` of Y at
 ``Y_ADDR + m x Y_STRIDE + n x size(OUT_FMT)``. Other members hold no scales or
@@ -1162,16 +1182,20 @@ never share a link direction, because one runs along rows and the other along
 columns.
 
 A GEMM with OS-ST or IS-ST completes UNSUPPORTED when a member's shard fails
-the activation, dataflow or burst limits of section 8.6, or when a root
-fails the limit of section 8.11 with its own number of columns in place of
-N. Members that are not roots load no scales or residual.
+the activation, dataflow or burst limits of section 8.6. A root loads its
+scales and residual per tile as the IS-S ROOT does, and members that are not
+roots load none.
 
 8.13 Partitioned GEMM as a collective
 -------------------------------------
 
 A GEMM whose policy, given or selected, is IS-S, OS-ST or IS-ST over two or
 more PUs is a collective, and every rule of section 9 for collectives applies
-to it. It is committed to every PU in one cycle, non-members get a
+to it. It therefore holds every PU and every link from its commit until its
+last router has ended, so two partitioned GEMMs on disjoint PU sets run one
+after the other, and a later command on a PU outside PU_MASK waits behind the
+forward-only item. Partitioning speeds up one operator and never runs two
+operators side by side. It is committed to every PU in one cycle, non-members get a
 forward-only item, its PU set is every PU, and it runs in ring order with
 every other collective. A member's item finishes when its steps, its own
 streams and, on a root, its writes have ended. Within one command the
@@ -1195,7 +1219,9 @@ record follow the rule of section 9, and every Y block of the command is
 unspecified (section 10). No byte outside the Y blocks is written.
 
 Each member's item counts for the counters of section 5.2 as a GEMM item on
-its shard (its steps, weight stalls and result stalls), its bytes read are
+its shard (its steps, weight stalls and result stalls, a step that waits for
+a result slot still held by the link counting as a result stall), a member
+that waits for its X slice counts neither, its bytes read are
 those of its own slice, shard, scales and residual, and the flits on the
 links are not counted. Every weight byte of a shard, every byte of an X
 slice at its head and every scale and residual byte at a root is read
@@ -1986,10 +2012,13 @@ GATE_PU runs TOPK (section 9.2.5) on the logits, with ROWS = M, COLS = E,
 SCALE = GATE_SCALE, TOPK_K = k, TOPK_ALL and no valid lengths. It writes the
 k entries of token ``m`` (expert index and FP32 weight, in rank order) at
 ``T_ADDR + 64m``, the layout of the TOPK Y row, and pushes them into the
-gating table of the distributor, which holds 32 tokens of 8 ranks. An entry
-with index 0xFFFFFFFF names no expert and is skipped. The expert phase starts
-only once the whole table is written, so no later command is dispatched
-before the gating of MOE has ended. ``k'm`` is the number of entries of
+gating table of the distributor, which holds 32 tokens of 8 ranks, one entry
+per cycle. An entry with index 0xFFFFFFFF names no expert and is skipped.
+The expert phase starts only once the gating item has finished, the B
+responses of its T rows included, so a gating error is known before any
+expert item is dispatched. No later command is dispatched before then, so a
+long item queued ahead of the gating item on GATE_PU holds the dispatch of
+every later command. ``k'm`` is the number of entries of
 token ``m`` that name an expert.
 
 9.6.3 Expert placement and layout
@@ -1997,15 +2026,17 @@ token ``m`` that name an expert.
 
 The home of expert ``e`` is the ``(e mod P)``-th PU of PU_MASK in ascending
 index order, and with REPLICA set and ``P >= 2`` its replica is the
-``((e + 1) mod P)``-th. Every PU that holds expert ``e`` holds its block at
-``W_ADDR + e x E_STRIDE`` in its own memory. The block holds the gate
+``((e + 1) mod P)``-th. The home holds the block of expert ``e`` at
+``W_ADDR + floor(e / P) x E_STRIDE`` and the replica at ``W_ADDR + (Q +
+floor(e / P)) x E_STRIDE``, with ``Q = ceil(E / P)`` home slots per PU, so a
+PU spans ``Q`` slots, or ``2Q`` with REPLICA set. The block holds the gate
 projection ``Wg`` and the up projection ``Wu`` (H x F each), the down
 projection ``Wd`` (F x H) and their FP32 weight scales, at the offsets below.
 ``Sg = roundup(Bw(H, F), 256)`` and ``Sd = roundup(Bw(F, H), 256)``, where
 ``Bw(K, N)`` is the size of a K x N tensor in the OS layout of section 8.4.
-Every expert projection runs OS, because the rule of section 8.6 would give
-IS with K above C for the usual widths (F above 1.5 H), and at ``Me <= 8``
-both dataflows are bound by the weight stream.
+Every expert projection runs OS. At ``Me <= 8`` both dataflows are bound by
+the weight stream, and OS needs no K tiles, which the rule of section 8.6
+would bring for the usual widths (F above 1.5 H).
 
 =========== =============================================== ========================================
 Part        Offset in the block                             Content
@@ -2032,9 +2063,12 @@ PU_MASK and its output goes to DST_PU.
 The tokens of expert ``e`` are the tokens ``m`` with an entry of index ``e``,
 in ascending order, and ``Me`` is their number. The k experts of a token are
 distinct, so ``Me <= M`` and no token is ever dropped for capacity. An
-expert that no token picks gets no item, and none of its bytes is read. The
-items are dispatched in ascending expert index, and a PU runs the items it
-receives in that order. Row ``i`` of the item is token ``t(i)``, the ``i``-th
+expert that no token picks gets no item, and none of its bytes is read. Each
+PU receives its items in ascending expert index and runs them in that order.
+The distributor dispatches one item per cycle and never waits for one PU
+while another has room, so a full queue delays only the items of its own
+PU. An item carries the expert index, the token mask and, per token, the
+rank and the FP32 gate weight. Row ``i`` of the item is token ``t(i)``, the ``i``-th
 of its tokens, with rank ``r(i)`` and gate weight ``w(i)``. The item computes
 
 1. ``g[i, n]``, steps 1 to 3 of section 8.3 without a residual for the GEMM
@@ -2050,11 +2084,12 @@ of its tokens, with rank ``r(i)`` and gate weight ``w(i)``. The item computes
 
 for ``n < F`` and ``j < H``. It writes row ``p[i]`` as FP32 to the staging row
 of token ``t(i)`` and rank ``r(i)`` in its own memory. The token rows are read
-from HBM once per item, and ``h`` stays in the activation buffer between the
-up and the down projection. An item completes UNSUPPORTED when ``M x
-(roundup(H, 64) + roundup(F, 64))`` is above 65536 bytes or ``2 x roundup(4F,
-64) + roundup(4H, 64)`` is above 32768 bytes, and the command does so before
-its gating phase.
+from HBM once per item into the activation buffer from its byte 0, and ``h``
+is placed after them, from byte ``Ah = roundup(M x roundup(H, 64), 256)``, so
+that it never overwrites a token row that a later tile still reads. The
+command completes UNSUPPORTED before its gating phase when ``Ah + M x
+roundup(F, 64)`` is above 65536 bytes or ``2 x roundup(4F, 64) + roundup(4H,
+64)`` is above 32768 bytes.
 
 9.6.5 Combine
 ~~~~~~~~~~~~~
@@ -2071,14 +2106,27 @@ each expert.
 
 The combine phase is a collective (section 9) whose commit follows the
 dispatch of the last expert item. Its segments are the staging rows in the
-order of tokens and then ranks. DST_PU requests each segment in turn with a
-grant flit, sent upstream along the chain ring to the PU that ran the expert,
-and that PU sends the row, ``ceil(4H / 64)`` flits, downstream along the
-chain ring to DST_PU. A row of DST_PU itself is read from its own memory. A
-PU reads its staging rows once, as weight-class reads, in its segment order
-and ahead of the grants. DST_PU keeps ``y`` in its accumulator buffer, so
-the command completes UNSUPPORTED before its gating phase when ``4H`` is above
-32768 bytes.
+order of tokens and then ranks, each ``ceil(4H / 64)`` flits, and every
+segment travels downstream along the chain ring from the PU that ran its
+expert to DST_PU. The distributor derives from the gating table, at the
+commit, a fixed schedule for every router: the list of segments that leave
+it downstream, in the global order, each marked as its own or as forwarded
+from upstream. A router sends its own segment only after it has forwarded
+every earlier segment of its list, holding a later upstream segment in its
+input buffer through the credits meanwhile, so the segments reach DST_PU one
+after another in order and no request travels back. A row of DST_PU itself
+is read from its own memory in its turn. A PU reads its staging rows once,
+as weight-class reads, in its schedule order and ahead of its turns. DST_PU
+keeps ``y`` in its accumulator buffer, so the command completes UNSUPPORTED
+before its gating phase when ``4H`` is above 32768 bytes.
+
+Every router runs its schedule to its end whatever the state of its PU. A
+source whose item for the combine is cancelled or failed sends each of its
+segments in turn with every flit poisoned and reads nothing for them, and a
+DST_PU whose item is cancelled or failed still sinks every flit and writes
+nothing. The schedule uses only the forward, source and sink roles of the
+routers with fixed block counts, as SHIFT does (Microarchitecture, section
+8.10).
 
 9.6.6 Edge cases
 ~~~~~~~~~~~~~~~~
@@ -2101,23 +2149,34 @@ Expert home throttled, replica not        The item runs on the replica, with the
 9.6.7 Errors
 ~~~~~~~~~~~~
 
-An error of the gating item (an HBM or ECC error on GATE_PU, or a critical
-temperature) fails the command before any expert item is dispatched, and the
-combine is not committed. An error of an expert item fails that item with
-its code as for a GEMM. The other expert items run to their end, and the
-combine, which is committed, runs to its last flit. Every staging row of
+An error of the gating item (an HBM or ECC error on GATE_PU, a T-row write
+error or a critical temperature) fails the command before any expert item is
+dispatched, and the combine is not committed. Once the gating item has
+finished without error, the distributor dispatches every expert item and
+commits the combine, whatever happens to the items. An error of an expert
+item fails that item with its code as for a GEMM, the other expert items run
+to their end, and the combine runs to its last flit. Every staging row of
 the failed item is sent poisoned, the rows of the other items of the same PU
 are sent clean, and DST_PU writes no byte of a token with a poisoned row and
-reports link poison. ERR_CODE, ERR_PU_MASK,
-ERR_ADDR and the error record follow the rule of section 9, and the Y rows,
-T rows and staging rows of a FAILED or ABORTED MOE are unspecified. The
-watchdog counts from the dispatch of the gating item. An abort or engine
-reset before the combine is committed cancels the dispatched items and
-commits nothing.
+reports link poison. ERR_PU_MASK therefore holds the failing PU and DST_PU
+(DST_PU alone when it is the failing PU), ERR_CODE, ERR_ADDR and the error
+record follow the rule of section 9, and the Y rows, T rows and staging rows
+of a FAILED or ABORTED MOE are unspecified.
+
+The watchdog of a MOE counts from the cycle in which its gating item leaves
+the queue of GATE_PU, and it covers all three phases. At expiry before the
+combine is committed, every dispatched item is cancelled and nothing more is
+dispatched or committed. At expiry after the commit, every unfinished item,
+the combine items included, is cancelled, and the routers run the schedule to
+its end with poisoned flits as section 9 describes. An abort or engine reset
+before the combine is committed cancels the dispatched items and commits
+nothing, and after the commit it acts as the watchdog does.
 
 The counters of section 5.2 count the gating item as a VECTOR item and each
-expert item as a GEMM item with the steps of its three GEMMs. Flits on the
-links are not counted.
+expert item as a GEMM item with the steps of its three GEMMs. The combine
+item of a PU counts as a collective item, whose bytes read are its staging
+rows, and DST_PU counts the bytes of Y it writes. Flits on the links are not
+counted.
 
 10 Errors and abort
 ===================
@@ -2404,13 +2463,17 @@ CMD_TAIL write retires within ``max(T, c + Lr + Lb + 400)`` cycles, where
 For a GEMM with IS-S, OS-ST or IS-ST over two or more PUs, submitted to an
 idle block, the bound is
 
-``T = 64 + max over members (Tres + Tbc + Tsteps) + 2 Lr + (2D + 32) + 4 Hr + Fr + 48 + Lb + 64``
+``T = 64 + max over members (Tres + Tbc + Tsteps) + Tcpl + 2 Lr + (2D + 32) + 4 Hr + Fr + 48 + Lb + 64``
 
 with ``Tsteps`` of section 12 for the member's own shard (K and ``Ns`` of
 the shard, the residual counted in ``Tbuf`` only on a root) and the terms
 below. The bound does not credit the overlap of the reduction with the
-steps, which the Microarchitecture allows, so it holds for every order in
-which the members reach their last tiles. The 48 cycles cover the adders, the
+steps, which the Microarchitecture allows. The members are coupled through
+their four result slots during the whole item, because a member can reuse a
+slot only once the reduction has taken the same tile from every member. The
+term ``Tcpl`` charges that coupling as the largest difference between the
+start times of the members plus one reduction latency. It is derived from
+this argument and not proved. The 48 cycles cover the adders, the
 epilogue lanes and the write assembly at the root, as for REDUCE.
 
 =========== ==================================================================================================
@@ -2422,15 +2485,20 @@ Term        Value
 ``Tbc``     OS-ST and IS-ST, a member that is not a head: ``4 Hb + M x ceil(Ks / 64)``, with ``Hb`` the hops
             from its head and ``Ks`` the length of its slice. Otherwise 0
 ``Hr``      IS-S: ``num_pu - 1``. OS-ST and IS-ST: the largest number of hops from a member to its root
-``Fr``      IS-S: ``max(F0, F1)`` for ``num_pu >= 3`` and ``F0 + F1`` on two PUs, with ``F0`` and ``F1`` the
-            flits of the chunks with ``j`` even and odd, ``M x ceil(e / 8)`` for a chunk of ``e`` columns.
+``Fr``      IS-S: the larger of ``Fd`` and ``Br``. ``Fd`` is ``max(F0, F1)`` for ``num_pu >= 3`` and ``F0 + F1``
+            on two PUs, with ``F0`` and ``F1`` the flits of the chunks with ``j`` even and odd,
+            ``M x ceil(e / 8)`` for a chunk of ``e`` columns. ``Br = ceil((16 + rsize) x M x N / 256)`` is the
+            accumulator buffer time of ROOT for its partials written and read and its residual (``rsize``
+            counted only with RESIDUAL_EN).
             OS-ST and IS-ST: the largest ``M x ceil(Nj / 8)`` over the roots
+``Tcpl``    ``max - min`` over the members of ``(Tres + Tbc)``, plus ``4 Hr + 16``
 =========== ==================================================================================================
 
 A down projection of K = 16384 and N = 1024 in INT8 at M = 8, whose X of
 128 KB does not fit one PU, takes IS-S by row 4 of section 8.5. Over 16 PUs
 each member runs OS on ``Ki`` = 1024 with ``Tsteps`` = 8192, ``Fr`` is 512,
-and the bound is 9,492 cycles at ``Lr`` = 150 with BF16 output.
+``Tcpl`` is 108 (ROOT reads 32 more cycles of scales than the other members)
+and the bound is 9,600 cycles at ``Lr`` = 150 with BF16 output.
 ``make test-model`` prints the bound of each policy for the shapes of its
 check.
 
@@ -2439,10 +2507,14 @@ check.
 
 For a MOE submitted to an idle block, the bound is
 
-``T = 64 + Tgate + 32 + max over PUs q of (sum over the items on q of Texp) + Tcomb + Lb + 64``
+``T = 64 + Tgate + 32 + M x k + Ep + max over PUs q of (sum over the items on q of Texp) + Tcomb + Lb + 64``
 
-with the terms below. The 32 cycles cover the table push and the dispatch of
-the expert items.
+with the terms below. ``M x k`` cycles cover the table push at one entry per
+cycle, ``Ep`` cycles the dispatch of the ``Ep`` picked experts at one per
+cycle, and 32 cycles the hand-over between the phases. Every PU receives its
+first four items within those ``Ep`` cycles and each later item as soon as a
+slot of its own queue frees, because a full queue never holds the items of
+another PU (section 9.6.4), so every PU runs its items back to back.
 
 =========== ==================================================================================================
 Term        Value
@@ -2452,7 +2524,7 @@ Term        Value
 ``Texp``    For an item of ``Me`` rows, ``2 x Tg + Td + ceil(Me x Sr / 64) + Lb``, where ``Tg`` and ``Td`` are
             the bounds of section 12 for a single-PU GEMM of ``Me x H x F`` and ``Me x F x H`` without a residual,
             with FP32 output, less 128 cycles each
-``Tcomb``   ``Lr + sum over the segments of (8 h + ceil(4H / 64) + 16) + M x ceil(H x osize / 64) + 48``, with
+``Tcomb``   ``Lr + sum over the segments of (4 h + ceil(4H / 64) + 16) + M x ceil(H x osize / 64) + 48``, with
             ``h`` the hops along the chain ring from the PU of the segment to DST_PU (0 for DST_PU itself)
 =========== ==================================================================================================
 

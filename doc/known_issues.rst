@@ -132,7 +132,7 @@ The checks below are missing or limited in this release.
    * - Partitioned GEMM and MOE are checked on the model only
      - ``make test-model`` (``gn_partition_check``) runs every legal policy on masks of 3, 5, 7, 13 and 16 PUs and compares each Y with the single-PU result, and runs MOE against a direct evaluation with placement on homes and replicas. No RTL runs them. The direct MOE evaluation uses the model's own FP32 primitives, so it checks gating, dispatch, layout and the order of the sum, not the arithmetic, and the NumPy check does not cover either feature. The cycle bounds of sections 12.4 and 12.5 are computed and printed but nothing is measured against them.
    * - Partitioned GEMM bound is loose
-     - The bound of the interface specification, section 12.4, charges the reduction after the steps instead of overlapping them, so it holds for any overlap but does not show whether the RTL overlaps. For the 8 x 16384 x 1024 IS-S example it is 9,492 cycles, of which 512 are the reduction.
+     - The bound of the interface specification, section 12.4, charges the reduction after the steps instead of overlapping them, so it holds for any overlap but does not show whether the RTL overlaps. For the 8 x 16384 x 1024 IS-S example it is 9,600 cycles, of which 512 are the reduction and 108 the coupling term ``Tcpl``, which is argued but not proved.
    * - MOE expert widths
      - An expert item keeps the gathered tokens and the hidden activation in the activation buffer and all its scales in the accumulator buffer (interface specification, section 9.6.4). With ``M x (H + F)`` above 64 KB or ``8F + 4H`` above 32 KB the command completes UNSUPPORTED, which excludes experts of H = 4096 and F = 14336 at M = 8. Chunked loads and a spill of the hidden activation to the staging area would lift it.
    * - MOE combine cost

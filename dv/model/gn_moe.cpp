@@ -176,8 +176,13 @@ MoePlan moe_check(const Config& cfg, const CmdSlot& slot) {
                           args.y_stride < uint64_t{args.hidden} * osize)) {
     return illegal("stride");
   }
+  unsigned members = 0;
+  for (unsigned pu = 0; pu < cfg.num_pu; ++pu) {
+    members += (header.pu_mask >> pu) & 1u;
+  }
   const ExpertLayout layout = expert_layout(dim, args.hidden, args.ffn);
-  if (args.experts > 1 && args.e_stride < layout.size) {
+  const uint64_t     slots  = expert_slots(args, members);
+  if (slots > 1 && args.e_stride < layout.size) {
     return illegal("expert stride");
   }
 
@@ -187,7 +192,7 @@ MoePlan moe_check(const Config& cfg, const CmdSlot& slot) {
   const uint64_t last_byte = std::max<uint64_t>({
       args.g_addr + rows * args.g_stride + 4ull * args.experts - 1,
       args.x_addr + rows * args.x_stride + args.hidden - 1,
-      args.w_addr + uint64_t{args.experts - 1} * args.e_stride + layout.size - 1,
+      args.w_addr + (slots - 1) * args.e_stride + layout.size - 1,
       args.s_addr + uint64_t{args.tokens} * args.topk_k * slot_row - 1,
       args.y_addr + rows * args.y_stride + uint64_t{args.hidden} * osize - 1,
       args.t_addr + 64 * rows + 8ull * args.topk_k - 1,
@@ -212,13 +217,25 @@ MoePlan moe_check(const Config& cfg, const CmdSlot& slot) {
   }
 
   // buffer limits, decidable before the gating
-  if (uint64_t{args.tokens} * (round_up(args.hidden, 64) + round_up(args.ffn, 64)) > 65536 ||
+  const uint64_t hidden_at = round_up(uint64_t{args.tokens} * round_up(args.hidden, 64), 256);
+  if (hidden_at + uint64_t{args.tokens} * round_up(args.ffn, 64) > 65536 ||
       2 * round_up(4ull * args.ffn, 64) + round_up(4ull * args.hidden, 64) > 32768 ||
       4ull * args.hidden > 32768) {
     plan.unsupported = true;
     plan.reason      = "buffer limit";
   }
   return plan;
+}
+
+uint64_t expert_slots(const MoeArgs& args, unsigned members) {
+  const uint64_t home = ceil_div(args.experts, members);
+  return args.replica && members >= 2 ? 2 * home : home;
+}
+
+uint64_t expert_base(const MoeArgs& args, const MoePlan& plan, unsigned expert, bool replica) {
+  const uint64_t members = plan.members.size();
+  const uint64_t slot    = expert / members + (replica ? ceil_div(args.experts, members) : 0);
+  return args.w_addr + slot * args.e_stride;
 }
 
 unsigned expert_home(const MoePlan& plan, unsigned expert) {
@@ -324,7 +341,8 @@ void moe_execute(const Config& cfg, const CmdSlot& slot, const std::vector<bool>
     if (args.replica && plan.members.size() >= 2) {
       const unsigned replica = expert_replica(plan, e);
       if (throttled[item.pu] && !throttled[replica]) {
-        item.pu = replica;
+        item.pu         = replica;
+        item.on_replica = true;
       }
     }
     plan.items.push_back(item);
@@ -336,7 +354,7 @@ void moe_execute(const Config& cfg, const CmdSlot& slot, const std::vector<bool>
   const uint8_t      hidden_fmt = args.dtype == kInt8 ? kOutInt8 : kOutFp8;
   for (const ExpertItem& item : plan.items) {
     SparseMemory&  memory = memories[item.pu];
-    const uint64_t base   = args.w_addr + uint64_t{item.expert} * args.e_stride;
+    const uint64_t base   = expert_base(args, plan, item.expert, item.on_replica);
 
     std::vector<std::vector<uint8_t>> rows;
     for (uint32_t token : item.tokens) {
@@ -480,12 +498,13 @@ MoeBoundTerms moe_bound(const Config& cfg, const MoeArgs& args, const MoePlan& p
       continue;
     }
     const uint64_t hops = ring_hops_downstream(cfg, owner[entry], args.dst_pu);
-    segments += 8 * hops + ceil_div(4ull * args.hidden, 64) + 16;
+    segments += 4 * hops + ceil_div(4ull * args.hidden, 64) + 16;
   }
   terms.combine = latency.read + segments +
                   uint64_t{args.tokens} * ceil_div(uint64_t{args.hidden} * out_size(args.out_fmt), 64) + 48;
 
-  terms.total = 64 + terms.gate + 32 + terms.experts + terms.combine + latency.response + 64;
+  terms.dispatch = 32 + uint64_t{args.tokens} * args.topk_k + plan.items.size();
+  terms.total    = 64 + terms.gate + terms.dispatch + terms.experts + terms.combine + latency.response + 64;
   return terms;
 }
 

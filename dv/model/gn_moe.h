@@ -85,8 +85,9 @@ void store_expert(SparseMemory& memory, uint64_t base, unsigned dim, uint32_t hi
 // ============================================================================
 
 struct ExpertItem {
-  unsigned              expert = 0;
-  unsigned              pu     = 0;
+  unsigned              expert     = 0;
+  unsigned              pu         = 0;
+  bool                  on_replica = false;
   std::vector<uint32_t> tokens;
   std::vector<uint32_t> ranks;
   std::vector<float>    weights;
@@ -104,6 +105,10 @@ struct MoePlan {
 
 // legality and the limits of section 9.6, before the gating
 MoePlan moe_check(const Config& cfg, const CmdSlot& slot);
+
+// home slots, doubled with replicas on two or more PUs
+uint64_t expert_slots(const MoeArgs& args, unsigned members);
+uint64_t expert_base(const MoeArgs& args, const MoePlan& plan, unsigned expert, bool replica);
 
 unsigned expert_home(const MoePlan& plan, unsigned expert);
 unsigned expert_replica(const MoePlan& plan, unsigned expert);
@@ -127,8 +132,9 @@ MoeErrorOutcome moe_expert_error(const MoeArgs& args, const MoePlan& plan, unsig
 // ============================================================================
 
 struct MoeBoundTerms {
-  uint64_t gate    = 0;
-  uint64_t experts = 0;
+  uint64_t gate     = 0;
+  uint64_t dispatch = 0;
+  uint64_t experts  = 0;
   uint64_t combine = 0;
   uint64_t total   = 0;
 };

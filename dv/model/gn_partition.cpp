@@ -159,7 +159,8 @@ const char* shard_limit(const Config& cfg, const GemmArgs& gemm, const Partition
       return "panel length";
     }
   }
-  if (item.root) {
+  // a partitioned root loads its scales and residual per tile
+  if (item.root && !is_collective_policy(plan.policy, static_cast<unsigned>(plan.items.size()))) {
     const uint64_t bytes =
         4ull * item.n.length + (gemm.residual_en ? uint64_t{gemm.m} * round_up(item.n.length * rsize, 64) : 0);
     if (bytes > 32768) {
@@ -315,8 +316,23 @@ PartitionPlan plan_partition(const Config& cfg, const CmdSlot& slot) {
       }
     }
   }
+  // members of a split K run OS unless DATAFLOW forces IS
+  const bool collective = is_collective_policy(policy, pu_count);
   for (ShardItem& item : plan.items) {
-    item.dataflow = resolve_dataflow(dim, header.dataflow, item.k.length, item.n.length);
+    if (collective) {
+      item.dataflow = header.dataflow == kDfIs ? kDfIs : kDfOs;
+    } else {
+      item.dataflow = resolve_dataflow(dim, header.dataflow, item.k.length, item.n.length);
+    }
+  }
+  if (collective && gemm.m > 1) {
+    uint32_t longest = 0;
+    for (const ShardItem& item : plan.items) {
+      longest = std::max(longest, item.k.length);
+    }
+    if (gemm.x_stride < longest) {
+      return illegal("X_STRIDE below the longest K part");
+    }
   }
 
   for (const ShardItem& item : plan.items) {
@@ -434,6 +450,8 @@ PartitionBoundTerms partition_bound(const Config& cfg, const GemmArgs& gemm, con
   }
 
   const bool spatiotemporal = plan.policy == kPolOsSt || plan.policy == kPolIsSt;
+  uint64_t   start_max      = 0;
+  uint64_t   start_min      = ~0ull;
   for (const ShardItem& item : plan.items) {
     GemmArgs shard    = gemm;
     shard.k           = item.k.length;
@@ -456,7 +474,10 @@ PartitionBoundTerms partition_bound(const Config& cfg, const GemmArgs& gemm, con
     const uint64_t t_bc  = spatiotemporal && !item.head ? 4ull * item.bc_hops + m * ceil_div(item.k.length, 64) : 0;
     terms.member         = std::max(terms.member, t_res + t_bc + t_steps);
     terms.hops           = std::max<uint64_t>(terms.hops, item.red_hops);
+    start_max            = std::max(start_max, t_res + t_bc);
+    start_min            = std::min(start_min, t_res + t_bc);
   }
+  terms.coupling = start_max - start_min + 4 * terms.hops + 16;
 
   if (plan.policy == kPolIsS) {
     uint64_t f0 = 0;
@@ -465,7 +486,9 @@ PartitionBoundTerms partition_bound(const Config& cfg, const GemmArgs& gemm, con
       const uint64_t elements = std::min<uint64_t>(32, gemm.n - chunk * 32);
       (chunk % 2 == 0 ? f0 : f1) += m * ceil_div(elements, 8);
     }
-    terms.flits = cfg.num_pu >= 3 ? std::max(f0, f1) : f0 + f1;
+    const uint64_t fd     = cfg.num_pu >= 3 ? std::max(f0, f1) : f0 + f1;
+    const uint64_t buffer = ceil_div((16 + (gemm.residual_en ? rsize : 0)) * m * gemm.n, 256);
+    terms.flits           = std::max(fd, buffer);
   } else {
     for (const ShardItem& item : plan.items) {
       if (item.root) {
@@ -474,7 +497,7 @@ PartitionBoundTerms partition_bound(const Config& cfg, const GemmArgs& gemm, con
     }
   }
 
-  terms.total = 64 + terms.member + 2ull * latency.read + (2ull * dim + 32) + 4 * terms.hops + terms.flits + 48 +
+  terms.total = 64 + terms.member + terms.coupling + 2ull * latency.read + (2ull * dim + 32) + 4 * terms.hops + terms.flits + 48 +
                 latency.response + 64;
   return terms;
 }

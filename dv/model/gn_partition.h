@@ -91,8 +91,9 @@ void execute_partition(const Config& cfg, const GemmArgs& gemm, const PartitionP
                        std::vector<SparseMemory>& memories);
 
 struct PartitionBoundTerms {
-  uint64_t member = 0;
-  uint64_t hops   = 0;
+  uint64_t member   = 0;
+  uint64_t coupling = 0;
+  uint64_t hops     = 0;
   uint64_t flits  = 0;
   uint64_t total  = 0;
 };

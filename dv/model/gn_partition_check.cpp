@@ -469,16 +469,48 @@ void check_bounds() {
   std::printf("IS-S 8x16384x1024 over 16 PUs: member %llu, flits %llu, bound %llu cycles\n",
               static_cast<unsigned long long>(terms.member), static_cast<unsigned long long>(terms.flits),
               static_cast<unsigned long long>(terms.total));
-  check(terms.total == 9492, "IS-S example bound of section 12.4");
+  check(terms.total == 9600, "IS-S example bound of section 12.4");
 
   // the same shape on the mesh policies, for comparison
   for (uint8_t policy : {kPolOsSt, kPolIsSt}) {
     header.policy         = policy;
-    CmdSlot       st_slot = encode_gemm(header, gemm);
+    GemmArgs mesh         = gemm;
+    mesh.x_stride         = 4096;
+    CmdSlot       st_slot = encode_gemm(header, mesh);
     PartitionPlan st      = plan_partition(cfg, st_slot);
-    const PartitionBoundTerms st_terms = partition_bound(cfg, gemm, st, Latency{});
+    const PartitionBoundTerms st_terms = partition_bound(cfg, mesh, st, Latency{});
+    check(!st.illegal && !st.unsupported, "mesh policy runs the down projection");
     std::printf("%s 8x16384x1024 over 16 PUs: %s, bound %llu cycles\n", policy == kPolOsSt ? "OS-ST" : "IS-ST",
                 st.unsupported ? st.reason.c_str() : "runs", static_cast<unsigned long long>(st_terms.total));
+  }
+
+  // shapes that POLICY 0 sends to IS-S must run there
+  struct Auto {
+    uint16_t    mask;
+    uint32_t    k;
+    uint32_t    n;
+    bool        residual;
+    const char* name;
+  };
+  for (const Auto& a : std::vector<Auto>{{0xFFFF, 11008, 4096, true, "7B down projection with a residual"},
+                                         {0xFFFF, 4096, 4100, false, "N of 4100 on 16 PUs"},
+                                         {0x1FFF, 4096, 4100, false, "N of 4100 on 13 PUs"},
+                                         {0xFFFF, 16384, 1024, true, "the example with an FP32 residual"}}) {
+    Header   auto_header;
+    auto_header.opcode  = kOpGemm;
+    auto_header.pu_mask = a.mask;
+    GemmArgs shape      = gemm;
+    shape.k             = a.k;
+    shape.n             = a.n;
+    shape.residual_en   = a.residual;
+    shape.x_stride      = static_cast<uint32_t>(round_up(a.k, 64));
+    shape.y_stride      = static_cast<uint32_t>(round_up(a.n * 2ull, 64));
+    shape.r_stride      = static_cast<uint32_t>(round_up(a.n * 4ull, 64));
+    CmdSlot auto_slot   = encode_gemm(auto_header, shape);
+    set_gemm_root(auto_slot, 0);
+    const PartitionPlan chosen = plan_partition(cfg, auto_slot);
+    check(!chosen.illegal && !chosen.unsupported && chosen.policy == kPolIsS,
+          std::string("selected IS-S runs: ") + a.name + " " + chosen.reason);
   }
 
   // the projection stays on OS-S with the section 12 bound
@@ -628,9 +660,11 @@ std::vector<uint8_t> run_moe(const Config& cfg, const MoeWorld& world, const std
     }
   }
   for (uint32_t e = 0; e < a.experts; ++e) {
-    for (unsigned pu : {expert_home(checked, e), expert_replica(checked, e)}) {
-      store_expert(memories[pu], a.w_addr + uint64_t{e} * a.e_stride, cfg.array_dim, a.hidden, a.ffn,
-                   world.weights[e]);
+    store_expert(memories[expert_home(checked, e)], expert_base(a, checked, e, false), cfg.array_dim, a.hidden,
+                 a.ffn, world.weights[e]);
+    if (checked.members.size() >= 2) {
+      store_expert(memories[expert_replica(checked, e)], expert_base(a, checked, e, true), cfg.array_dim,
+                   a.hidden, a.ffn, world.weights[e]);
     }
   }
   moe_execute(cfg, slot, throttled, memories, plan);
