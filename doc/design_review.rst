@@ -503,3 +503,109 @@ is listed in Known Issues.
      - Low
      - Section 5.2 now says that ECC_CORRECTED stays one count for the block and that no per-PU count is kept. Known Issues lists it.
      - None, not built
+
+10 Partition and MoE review
+===========================
+
+The specification of the IS-S, OS-ST and IS-ST policies, the POLICY 0
+selection table and the MOE command was reviewed before any of their RTL by
+working concrete cases through it. The review read the requirements, the
+architecture plan and the first review, the changed text of the interface
+specification (sections 6.3, 6.5, 7.3, 8, 9, 9.6, 10, 12 and 14.5) and of
+the Microarchitecture (sections 5.5, 5.6, 7.2, 7.4.2, 8.2 to 8.6 and 8.10),
+and the specification changes of the activation all-gather and of the long
+GEMMs on their branches. It ran the model's planner and bound on a few
+shapes. Nothing was simulated, and the cycle figures of the cases are
+hand-worked.
+
+Several points held. The uneven split and its table, the exactness argument
+of section 8.10 (every partial below 2^50 in a 64-bit lane, the epilogue run
+once per element), the grid test, the link directions of OS-ST and IS-ST on
+grids with holes, the home and replica rule, the rank-order FP32 sum at
+DST_PU and the cases of TOPK_K 1, 2 and 8 were found sound.
+
+The cases that the text could not carry are listed in the table. The fix
+column gives what the specification now says and where. The covering checks
+of ``make test-model`` run on the reference model, and every top-level test
+named below is not written, because the partitioned policies and MOE have no
+RTL. Known Issues lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - GEMM INT8, M = 8, K = 11008, N = 4096, 16 PUs, POLICY 0. Row 4 of the selection table picks IS-S, each shard of 688 x 4096 gets IS from the rule of section 8.6 with K above C, and the command completes UNSUPPORTED. With a BF16 residual ROOT needs 81,920 bytes of scales and residual against 32,768. N of 4100 on 13 or 16 PUs and the 12.4 example with an FP32 residual fail the same way, while OS-ST runs them.
+     - High
+     - Sections 8.11 and 8.12 now run every member of IS-S, OS-ST and IS-ST as OS under DATAFLOW 0. ROOT and the mesh roots load their scales and residual per tile while the previous tile is reduced, so no root limit is left.
+     - ``gn_partition_check``: the four cases run on the policy that POLICY 0 gives. Top-level run of the 11008 x 4096 case with a residual on POLICY 0, not written
+   * - 2
+     - MOE, E = 8, k = 2, DST_PU 0. An engine reset, the watchdog or a critical flag on DST_PU arrives in mid-combine. Nothing said that a cancelled DST_PU keeps granting segments, so the sources' streams never end and the engine reset hangs. The grant and the merge of own and forwarded segments also fit no router role, and the grant is a request and response on the links that the link model does not contain.
+     - High
+     - Section 9.6.5 now drops the grant. The distributor gives every router a fixed schedule of own and forwarded segments at the commit, every router runs it to its end whatever the state of its PU, and a source in poison mode sends its segments poisoned without reads. The Microarchitecture (section 8.10) describes the merge role and says that the link model must be extended with it before RTL.
+     - Engine reset, watchdog expiry and a critical flag on DST_PU and on a source in mid-combine, each followed by a clean REDUCE, not written. Link model with the merge role, not written
+   * - 3
+     - IS-S, M = 8, K = 16384, N = 896, FP32 residual. In the reduction ROOT reads its partials (128 B per cycle), 16 scales (64 B) and 16 residual elements (64 B) per cycle, the whole 256 B per cycle of the accumulator buffer, and no buffer port was given for the router, so ``Fr`` was not shown.
+     - High
+     - ROOT keeps the scales of a tile in a register read once per tile, and the router reads partials through a priority port (Microarchitecture, section 7.4.2). Section 12.4 charges ``Br``, the buffer time of ROOT for partials written and read and the residual, inside ``Fr``.
+     - ``gn_partition_check`` computes ``Br`` for every IS-S case. Top-level run of the case against section 12.4, not written
+   * - 4
+     - MOE INT8, M = 8, H = 4608, F = 1024. The token rows fill 36,864 bytes, and ``h`` written to the second half of the activation buffer overwrites token row 7 while later tiles still read it.
+     - High
+     - Section 9.6.4 and the Microarchitecture (section 7.4.2) now place ``h`` from ``Ah = roundup(M x roundup(H, 64), 256)``, and the limit is ``Ah + M x roundup(F, 64) <= 65536``.
+     - ``gn_partition_check`` applies the limit. Top-level MOE with these sizes against the model, not written
+   * - 5
+     - MOE on two PUs, E = 32, k = 1, M = 16, with 8 experts on each PU. Dispatch in ascending expert index stalls on PU 0's full queue, so PU 1 starts about 4 ``Texp`` late and ends near 12 ``Texp`` against a bound of 8. The 32 cycles of 12.5 also did not cover a 256-entry table push or 64 dispatches.
+     - High
+     - Section 9.6.4 now dispatches one item per cycle to any PU with room, in ascending index per PU, and the Microarchitecture (section 5.6) gives the per-PU pending masks. Section 12.5 charges ``M x k`` push cycles and ``Ep`` dispatch cycles.
+     - Top-level run of the case against section 12.5, not written. The model computes the bound but does not simulate the queues
+   * - 6
+     - MOE on two PUs, E = 64, k = 8, M = 32. An SLVERR in the first expert item arrives while dispatch still runs. The text did not say whether the rest is dispatched and the combine committed, so ERR_PU_MASK was open, and the MOE watchdog was defined twice.
+     - Medium
+     - Section 9.6.7 now says that after a clean gating item every expert item is dispatched and the combine committed, gives ERR_PU_MASK (the failing PU and DST_PU), and gives one watchdog rule for the three phases and what its expiry cancels in each.
+     - ``gn_partition_check`` checks the error outcome of an expert item. Top-level SLVERR during dispatch and watchdog expiry in each phase, not written
+   * - 7
+     - MOE with GATE_PU 2 and SLVERR on the B of the last T row. The table push ends about 60 cycles before the B arrives, so experts are already dispatched when the gating fails.
+     - Medium
+     - Section 9.6.2 now starts the expert phase only after the gating item has finished, B responses included. ``Tgate`` already holds ``Lb``.
+     - Top-level B error on the last T row with no expert read, not written
+   * - 8
+     - IS-S, M = 4, K = 512, N = 8192, PU 7 at half duty. ROOT starts 256 cycles late for its scales, and the members are coupled through four result slots during the whole item, so PU 7 stalls about 100 cycles that no term charged.
+     - Medium
+     - Section 12.4 adds ``Tcpl``, the largest difference of member start times plus one reduction latency. The term is argued, not proved, and Known Issues says so.
+     - Top-level run of the case with the throttle against section 12.4, not written
+   * - 9
+     - Four IS-S GEMMs on PU_MASK 0x000F, 0x00F0, 0x0F00 and 0xF000, or an IS-ST GEMM on 0x0033 followed by a GEMM on PU 8. Each partitioned GEMM holds every PU and link, so nothing runs side by side.
+     - Medium
+     - Not changed, because a collective that occupies every router is the rule that keeps link transfers in ring order. Section 8.13 and Known Issues now state the cost.
+     - Performance run of the four-quad case, not written
+   * - 10
+     - The change did not agree with the long-GEMM and all-gather specifications: a slot read after its first IS pass, activation limits without chunks, row 2 naming X_GATHER that exists only with the all-gather, collective rows that name IS-S, OS-ST and IS-ST but not the OS-S GEMM with X_GATHER, and both other changes numbered 8.8.
+     - Medium
+     - A slot is now read only after the last pass or chunk of its tile (section 8.11), members use the activation limit of section 8.6 as the build defines it, chunks included, and the expert layout no longer cites IS with K above C. Row 2 and the numbering are left to the merge of the three changes, which must also add the OS-S GEMM with X_GATHER to the collective rows of sections 7.3 and 8.13.
+     - ``gn_partition_check`` after the merge, for the chunked and gathered cases
+   * - 11
+     - MOE with E = 64 on 16 PUs and H = 2048, F = 3072. Each PU needed the range up to ``W_ADDR + 63 x E_STRIDE + Se``, about 1.2 GB, to hold 4 blocks, and wider experts would make the command illegal.
+     - Low
+     - Section 9.6.3 now stores expert ``e`` at home slot ``floor(e / P)`` and at replica slot ``Q + floor(e / P)``, and the legality rule of section 6.5 uses ``Q`` or ``2Q`` slots.
+     - ``gn_partition_check`` lays out the experts by these slots and checks Y on homes and replicas
+   * - 12
+     - An expert item needs up to 32 tokens with rank and gate weight, about 1.2 kbit, and no work item field carried them.
+     - Low
+     - Section 9.6.4 lists the fields of an item, and the Microarchitecture (section 5.6) holds them in a four-entry item table per PU read at the start of the item.
+     - Top-level MOE runs, not written
+   * - 13
+     - IS-S with a BF16 residual and BF16 output, Y_ADDR equal to R_ADDR on ROOT. The overlap was unspecified, although the residual could be read first.
+     - Low
+     - Section 8.11 and the ordering table of section 7.3 now allow Y exactly on the residual, because every residual element of a tile is read before any Y byte of that tile.
+     - Top-level in-place residual on IS-S, not written
+   * - 14
+     - X_STRIDE rules of 8.11 and 8.12 were not legality rules, a broadcast sink reserved space before its item existed, a stalled member and the MOE combine items had no counter rule, and the table did not say that POLICY 0 can move Y between 16 PUs and ROOT when N changes from 4096 to 4100.
+     - Low
+     - Section 6.5 now makes X_STRIDE below the longest K part illegal for the partitioned policies. The Microarchitecture (section 8.10) reserves sink space when the item starts and states the stalled line. Sections 8.13 and 9.6.7 give the counter rules, and section 8.5 gives the example of the moved Y.
+     - ``gn_partition_check`` legality of the stride. Counter check of a stalled member, not written

@@ -136,7 +136,15 @@ The checks below are missing or limited in this release.
    * - MOE expert widths
      - An expert item keeps the gathered tokens and the hidden activation in the activation buffer and all its scales in the accumulator buffer (interface specification, section 9.6.4). With ``M x (H + F)`` above 64 KB or ``8F + 4H`` above 32 KB the command completes UNSUPPORTED, which excludes experts of H = 4096 and F = 14336 at M = 8. Chunked loads and a spill of the hidden activation to the staging area would lift it.
    * - MOE combine cost
-     - The combine sends each staging row after a grant round trip (interface specification, section 9.6.5), so at M = 32 and k = 8 it has 256 segments of up to 120 cycles of hops each, beyond the row flits.
+     - The combine sends the staging rows one segment after another along the chain ring (interface specification, section 9.6.5), and the bound of section 12.5 charges up to 60 cycles of hops per segment, so at M = 32 and k = 8 its 256 segments can add about 15,000 cycles beyond the row flits.
+   * - Link model lacks the MOE merge role
+     - The combine schedule merges own and forwarded segments on one output (Microarchitecture, section 8.10). The Murphi link model does not contain that role, and it must be extended before the RTL of the combine is written.
+   * - Partitioned GEMMs never run side by side
+     - A GEMM with IS-S, OS-ST or IS-ST is a collective that holds every PU and link until it ends (interface specification, section 8.13), so partitioned GEMMs on disjoint PU sets, and later commands on PUs outside PU_MASK, wait for it.
+   * - MOE gating holds dispatch
+     - No command after a MOE is dispatched before its gating item has finished (interface specification, section 9.6.2), so a long item queued ahead of it on GATE_PU stalls the dispatch to every PU.
+   * - MOE queue behaviour is not modelled
+     - The reference model computes the MOE bound from the per-PU sums of section 12.5 but does not simulate the four-deep queues or the dispatch order, so the claim that a full queue never delays another PU is checked by no run.
    * - The ring protocol model is cut down
      - To finish within five minutes it leaves out the engine reset, interrupts, the watchdog and NOP, and uses two-deep queues and a one-record completion ring. Its header lists every cut.
    * - The link model is cut down

@@ -161,6 +161,17 @@ void check_selection() {
   slot   = encode_gemm(header, gemm);
   set_gemm_root(slot, 0);
   check(plan_partition(cfg, slot).illegal, "IS-S with K below the PU count is illegal");
+
+  // X_STRIDE against the longest K part: 200 over three PUs gives 67
+  gemm.k        = 200;
+  gemm.x_stride = 64;
+  slot          = encode_gemm(header, gemm);
+  set_gemm_root(slot, 0);
+  check(plan_partition(cfg, slot).illegal, "X_STRIDE below the longest K part is illegal");
+  gemm.x_stride = 128;
+  slot          = encode_gemm(header, gemm);
+  set_gemm_root(slot, 0);
+  check(!plan_partition(cfg, slot).illegal, "X_STRIDE of the longest K part is legal");
 }
 
 // ============================================================================
