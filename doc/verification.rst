@@ -274,7 +274,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Compile-time checks of every offset and record field against the values of the specification, and run-time checks of every register offset, opcode, code and packed field position against ``gn_pkg``, plus the byte images of a command slot and a completion record
    * - test-model
      - Reference model
-     - Self-checks of the reference model on hand-worked cases, among them the collective bounds of section 12.1 of the interface specification (958 and 1,414 cycles for the reduce target), every legality rule of the collectives, REDUCE conversions and wrap, the error mask of a failing member and the SHIFT groups. ``gn_partition_check`` adds the uneven split table, the grid test and the policy selection table of sections 8.5, 8.10 and 8.12, the legality of the new policies and of the MOE body, every legal policy (OS-S, IS-S, OS-ST, IS-ST, given and selected) on PU masks of 3, 5, 7, 13 and 16 PUs and on 2x2, 4x2 and 1x3 grids for seven shapes, INT8 and FP8 at all four output formats, at maximum magnitude with K = 16384, each with a check that the shards cover W exactly once and that Y equals the single-PU result in every byte. MOE runs on eleven cases (k of 1, 2, 4 and 8, TOPK_ALL, unpicked experts, every token on one expert, a fully masked token) against a direct evaluation of section 9.6 from the flat tensors, once with every expert on its home and once with a throttled home moved to the replica. It checks the IS-S example bound of section 12.4 (9,600 cycles), that every shape that POLICY 0 sends to IS-S in the review cases runs there and prints the bounds of sections 12.4 and 12.5
+     - Self-checks of the reference model on hand-worked cases, among them the collective bounds of section 12.1 of the interface specification (958 and 1,414 cycles for the reduce target), every legality rule of the collectives, REDUCE conversions and wrap, the error mask of a failing member and the SHIFT groups. ``gn_partition_check`` adds the uneven split table, the grid test and the policy selection table of sections 8.5, 8.10 and 8.12, the legality of the new policies and of the MOE body, every legal policy (OS-S, IS-S, OS-ST, IS-ST, given and selected) on PU masks of 3, 5, 7, 13 and 16 PUs and on 2x2, 2x3, 4x2 and 1x3 grids for seven shapes, INT8 and FP8 at all four output formats, at maximum magnitude with K = 16384, each with a check that the shards cover W exactly once and that Y equals the single-PU result in every byte. MOE runs on eleven cases (k of 1, 2, 4 and 8, TOPK_ALL, unpicked experts, every token on one expert, a fully masked token) against a direct evaluation of section 9.6 from the flat tensors, once with every expert on its home and once with a throttled home moved to the replica. It checks the IS-S example bound of section 12.4 (9,600 cycles), that every shape that POLICY 0 sends to IS-S in the review cases runs there and prints the bounds of sections 12.4 and 12.5
    * - test-py
      - Reference model
      - NumPy and ml-dtypes check of the model's FP8 decoding and encoding, of its GEMM results, and of its REDUCE sums and conversions, BROADCAST and SHIFT placement and collective bounds
