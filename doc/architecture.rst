@@ -155,6 +155,50 @@ response of every earlier write before it issues the reads of a work item. A
 work item therefore reads what an earlier command on the same PU wrote. The
 cycle model charges the wait.
 
+5.5 Partition plans
+-------------------
+
+The distributor resolves the policy of a GEMM at decode from the selection
+table of the interface specification (section 8.5). The table needs only
+compares and the grid test, which is a compare of PU_MASK with the product of
+its row and column occupancy (two 4-bit ORs and a 16-bit compare), so it
+fits in the decode cycle. The uneven split needs ``floor(L / n)`` and ``L mod
+n`` for ``n`` up to 16. No divider is built: a constant table of reciprocals
+for ``n`` = 1 to 16 gives the quotient by one multiply and a one-step
+correction in a pipelined stage, and the remainder follows from it. Each
+member's ``(Ki, oi)`` or ``(Ka, Nb)`` then comes from one multiply-add by its
+rank.
+
+A GEMM with IS-S, OS-ST or IS-ST is dispatched as a collective. The
+distributor writes the shard, the epilogue role (none, or root) and the
+router roles of every PU in the commit cycle, as for REDUCE and SHIFT. The
+roles of IS-S are those of a two-direction REDUCE whose local source is the
+accumulator buffer instead of the weight FIFO. The roles of OS-ST and IS-ST
+are one broadcast line per head and one reduce line per root, set up on the
+row and column ports of the mesh, which never collide (section 8.10).
+
+5.6 MoE dispatch
+----------------
+
+MOE takes the distributor through three steps. The gating item goes to
+GATE_PU, and the vector core writes each top-k entry into the gating table,
+a 256-entry register file of a 6-bit expert index, a valid bit and the FP32
+weight, indexed by token and rank. Dispatch of later commands waits for the
+gating item's finish event, which follows the B responses of its T rows. A
+64-bit mask of picked experts is kept beside the table. The distributor
+places every picked expert on its home or replica by the throttle flags and
+keeps one 64-bit pending mask per PU. Each cycle it takes the lowest pending
+expert of the next PU, in round-robin order, whose queue has a free slot, so
+a full queue never stalls the items of other PUs and every PU still receives
+its items in ascending expert index. For each item it forms the token list
+from a compare of the table's index column with the expert (32 tokens by 8
+ranks, one cycle) and writes the expert index, the 32-bit token mask and the
+rank and gate weight of each token (1,158 bits) into a four-entry item table
+of the PU, one entry per queue slot, which the PU's sequencer reads at the
+start of the item. After the last item it commits the combine collective
+with a schedule for every router, built from the table in token and rank
+order (section 8.10).
+
 6 Errors, abort and drain
 =========================
 
@@ -568,6 +612,36 @@ the last chunk takes the padding rows up to ``Kp - 1``. For an IS item, tile
 ``jG`` to ``jG + G - 1``, one run of ``w x D`` bytes per panel. Each run is a
 whole number of 256-byte bursts at D = 32, and the runs of one item cover
 each panel exactly once.
+
+7.4.2 Partial output and expert items
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A member of a partitioned GEMM runs its shard as an ordinary work item with
+the epilogue replaced by a partial output. The drain or the IS partials land
+in the result slots as 64-bit lanes, and the router reads a slot once the
+last pass or chunk of its tile has written it and frees it once both of its
+streams have taken the last flit. A slot that the router has not freed holds
+back the tile that would reuse it, so the link credits pace the array and no
+lane is overwritten. The router reads partials through a priority port of
+the accumulator buffer at up to 128 bytes per cycle, the rate that the IS
+accumulation of section 7.4.1 also uses, and the sinks and sources of a
+broadcast use the activation buffer ports of SHIFT. A root runs the epilogue
+on the sums that the router delivers. It loads the scales and residual of
+each tile with reserved reads while the previous tile is reduced, keeps the
+tile's scales in a 512-byte register, read once per tile, and reads the
+residual through a round-robin port at up to 64 bytes per cycle. Its buffer
+then carries at most 192 bytes per cycle in the reduction, plus the drain of
+its own later tiles when they overlap, which the ``Br`` term of the interface
+specification (section 12.5) charges.
+
+An expert item runs the gate and up projections as two GEMM passes over the
+same gathered rows in the activation buffer, the rows being landed from byte
+0 by one reserved read per token. The epilogue of each tile pair computes
+SILU and the product on the vector lanes, quantizes ``h`` and writes it to
+the activation buffer from byte ``roundup(M x roundup(H, 64), 256)``, past
+every token row, where the down projection finds it as its X. The
+down projection's epilogue multiplies by the gate weight of each row and
+writes the FP32 rows to the staging rows of their tokens and ranks.
 
 7.5 Vector core
 ---------------
@@ -1513,6 +1587,49 @@ A held sink flit stays unchanged                                      ``gn_link_
 Valid and credit low in the cycle after reset                         ``gn_link_repeater``
 ===================================================================== ======================
 
+8.10 Links of partitioned GEMM and MOE
+--------------------------------------
+
+The table gives the streams of each transfer that a GEMM or MOE command
+puts on the links. Each is committed and ended under the rules of section
+8.5, and the command holds the links from its commit until every router has
+ended it.
+
+=================== ============================== ============================== ========================
+Transfer            Source                         Path                           Sink
+=================== ============================== ============================== ========================
+IS-S reduce         Accumulator buffer, 128 B per  Closed ring, both directions,  ROOT epilogue lanes
+                    cycle                          add and forward
+OS-ST broadcast     Head's activation buffer       E along a mesh row             Activation buffers
+OS-ST reduce        Accumulator buffer, 64 B       N along a mesh column, add     Root epilogue lanes
+                    per cycle                      and forward
+IS-ST broadcast     Head's activation buffer       S along a mesh column          Activation buffers
+IS-ST reduce        Accumulator buffer, 64 B       W along a mesh row, add and    Root epilogue lanes
+                    per cycle                      forward
+MOE combine         Staging rows through the       Downstream on the chain ring,  DST_PU FP32 adders
+                    weight FIFO                    forward or source by schedule
+=================== ============================== ============================== ========================
+
+A row broadcast and a column reduce use different link directions, so one
+command of OS-ST or IS-ST has at most two streams on a router and each port
+direction carries one. The MOE combine schedule of a router is a list of up
+to 256 segments, each one bit (own or forwarded) with the fixed flit count of
+a row. The router's downstream output takes the segments in list order. An
+upstream segment that arrives while the router still sends its own waits in
+the input buffer and holds its sender through the credits, so segments reach
+DST_PU one after another in token and rank order and DST_PU needs no reorder
+buffer. A source in poison mode still takes its turns and sends each of its
+segments as poisoned flits without reading them, so every router reaches the
+end of its list. A sink always has room: a broadcast sink reserves its
+activation buffer space when its item starts, before it returns the first
+credit, the epilogue lanes of a root take one flit per cycle and direction,
+and DST_PU adds a combine flit into the FP32 row of the current token. A
+member that has not yet reached its item holds its line through the credits,
+which the bounds do not charge because they assume an idle block. The merge
+of own and forwarded segments is a role that the link model of section 8.8
+does not contain, and the model must be extended with it before the RTL is
+written.
+
 9 Thermal governor
 ==================
 
@@ -1595,8 +1712,9 @@ the collective unit's and is not built with the governor.
 The distributor receives the throttle flags of every PU. Only work whose
 inputs are replicated or delivered by the interconnect and whose output goes
 to a named destination may move away from a throttled PU, and collective
-roles are planned after placement. No work of this release is of that kind,
-so the flags do not change a placement yet, and every throttled PU runs its
+roles are planned after placement. The expert items of a MOE with REPLICA
+set are the only work of that kind (section 5.6), and MOE is not built, so
+the flags do not change a placement yet, and every throttled PU runs its
 own items at the reduced duty. The ROOT of a REDUCE is not placement-free and
 never moves, because a PU writes only its own pseudo-channels and the sums
 belong in ROOT's memory. A throttled member of a collective, ROOT included,

@@ -27,13 +27,13 @@ missing and what a user sees.
    * - Vector operators beyond the GEMM epilogue
      - Built together with attention. The VECTOR body, its operators, legality and cycle bound are specified (interface specification, sections 6.5, 9.2 and 12.2) and the reference model implements them (``dv/model/gn_vector.cpp``). The special-function units for EXP, RECIP and RSQRT are built and tested on their own (``make test-vec-sfu``), but the operators and their connection to the lanes are not, so VECTOR completes UNSUPPORTED.
    * - IS-S, OS-ST and IS-ST partitioning
-     - The collectives they need are built, but the link transfers inside a GEMM are not specified. These policies complete UNSUPPORTED.
+     - Specified (interface specification, sections 8.5 and 8.10 to 8.13, bounds in section 12.5) and implemented in the reference model (``dv/model/gn_partition.cpp``), but no RTL exists, so these policies complete UNSUPPORTED. The RTL also still decodes POLICY 0 as OS-S for every PU_MASK of more than one PU, so a GEMM with POLICY 0 whose N is not a multiple of the PU count completes FAILED as illegal instead of following the selection table. ROOT (GEMM word 12) is not decoded by the RTL, which treats word 12 as reserved.
    * - Input-stationary across several K tiles
      - Specified (interface specification, sections 8.6, 8.8 and 12) and followed by the reference model when its build flag is set, but the sequencer, collector and accumulator-buffer changes and the first row of the dataflow rule are not built. IS with K > C completes UNSUPPORTED.
    * - Chunked activation loads
      - Specified (interface specification, sections 8.9 and 12) and followed by the reference model when its build flag is set, but the per-chunk hold rule and the second descriptor slot of the DMA and the group and chunk loops of the sequencer are not built. GEMMs beyond the activation buffer limit complete UNSUPPORTED.
    * - MoE gating and expert dispatch
-     - Last stage of the build order with partitioning. MOE completes UNSUPPORTED.
+     - Specified (interface specification, section 9.6, bound in section 12.6) and implemented in the reference model (``dv/model/gn_moe.cpp``), but no RTL exists, so MOE completes UNSUPPORTED. The RTL does not yet check the MOE body by the rules of section 6.5.
    * - Throttle-aware placement
      - No work of this release is placement-free (interface specification, section 14.5), so the distributor never moves work away from a throttled PU. A throttled PU runs its own items at the reduced duty, and no test can show a skip.
    * - Critical failure of a collective member
@@ -61,8 +61,6 @@ not depend on them until it does.
 
    * - Point
      - Reason
-   * - Body of MOE
-     - Defined when MoE dispatch is built. MOE gating will use the TOPK definition of the VECTOR command.
    * - 64-bit GEMM output for REDUCE partials
      - No command writes the exact 64-bit partials that REDUCE reads. A GEMM output format INT64 would widen the OUT_FMT field and change the epilogue, the write path and the output term of the GEMM bound, so it is left open.
    * - ERR_CODE and ERR_ADDR of a GEMM that fails on several PUs with different codes or addresses
@@ -88,7 +86,7 @@ not depend on them until it does.
    * - Element-wise operators are bound by the read latency
      - Element-wise units are loaded one ahead in two 32 KB slots, so each unit after the first takes at least ``Lr`` plus its load. ADD of 8 rows of 4,096 FP32 values to FP32 values has a bound of 4,844 cycles against 2,048 cycles of port time. Loading further ahead needs more or smaller slots, which conflicts with the bank placement that gives the lane read its 128 bytes per cycle, and was not attempted.
    * - Masked experts in MOE
-     - TOPK writes index 0xFFFFFFFF for a rank without an expert, and MOE is to dispatch nothing for it. The MOE body is not defined, so this is a rule for that body, not yet a tested behaviour.
+     - TOPK writes index 0xFFFFFFFF for a rank without an expert, and MOE dispatches nothing for it (interface specification, section 9.6.2). The reference model follows the rule, and no RTL test can run it until MOE is built.
    * - LayerNorm outputs that nearly cancel against the bias
      - ``fma(d_i (x) g, P[i], B[i])`` rounds the product ``d_i x g`` first, so an output smaller than about 2^-16 of ``d_i x g x P[i]`` can miss the 2-ulp bound. No random case came within 1 ulp of it (worst 0.13 ulp with FP32 output).
    * - Short element-wise rows are bound by the read latency
@@ -161,6 +159,22 @@ The checks below are missing or limited in this release.
      - Only ``vector_pu_masks`` and ``reduce_converter_extremes`` are in the 16-PU list, because the 16-PU testbench runs at about 30 cycles per second. Multi-PU VECTOR error, reset and abort cases run on two PUs only.
    * - ``vector_abort`` depends on timing
      - The GEMM's failing read is answered 900 cycles late so that the ADD on the other PU is writing when the error arrives, and the test checks that it was. A design much slower to start the ADD makes the check fail without a fault in the abort.
+   * - Partitioned GEMM and MOE are checked on the model only
+     - ``make test-model`` (``gn_partition_check``) runs every legal policy on masks of 3, 5, 7, 13 and 16 PUs and compares each Y with the single-PU result, and runs MOE against a direct evaluation with placement on homes and replicas. No RTL runs them. The direct MOE evaluation uses the model's own FP32 primitives, so it checks gating, dispatch, layout and the order of the sum, not the arithmetic, and the NumPy check does not cover either feature. The cycle bounds of sections 12.5 and 12.6 are computed and printed but nothing is measured against them.
+   * - Partitioned GEMM bound is loose
+     - The bound of the interface specification, section 12.5, charges the reduction after the steps instead of overlapping them, so it holds for any overlap but does not show whether the RTL overlaps. For the 8 x 16384 x 1024 IS-S example it is 9,600 cycles, of which 512 are the reduction and 108 the coupling term ``Tcpl``, which is argued but not proved.
+   * - MOE expert widths
+     - An expert item keeps the gathered tokens and the hidden activation in the activation buffer and all its scales in the accumulator buffer (interface specification, section 9.6.4). With ``M x (H + F)`` above 64 KB or ``8F + 4H`` above 32 KB the command completes UNSUPPORTED, which excludes experts of H = 4096 and F = 14336 at M = 8. Chunked loads and a spill of the hidden activation to the staging area would lift it.
+   * - MOE combine cost
+     - The combine sends the staging rows one segment after another along the chain ring (interface specification, section 9.6.5), and the bound of section 12.6 charges up to 60 cycles of hops per segment, so at M = 32 and k = 8 its 256 segments can add about 15,000 cycles beyond the row flits.
+   * - Link model lacks the MOE merge role
+     - The combine schedule merges own and forwarded segments on one output (Microarchitecture, section 8.10). The Murphi link model does not contain that role, and it must be extended before the RTL of the combine is written.
+   * - Partitioned GEMMs never run side by side
+     - A GEMM with IS-S, OS-ST or IS-ST is a collective that holds every PU and link until it ends (interface specification, section 8.13), so partitioned GEMMs on disjoint PU sets, and later commands on PUs outside PU_MASK, wait for it.
+   * - MOE gating holds dispatch
+     - No command after a MOE is dispatched before its gating item has finished (interface specification, section 9.6.2), so a long item queued ahead of it on GATE_PU stalls the dispatch to every PU.
+   * - MOE queue behaviour is not modelled
+     - The reference model computes the MOE bound from the per-PU sums of section 12.6 but does not simulate the four-deep queues or the dispatch order, so the claim that a full queue never delays another PU is checked by no run.
    * - The ring protocol model is cut down
      - To finish within five minutes it leaves out the engine reset, interrupts, the watchdog and NOP, and uses two-deep queues and a one-record completion ring. Its header lists every cut.
    * - The link model is cut down

@@ -314,7 +314,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Compile-time checks of every offset and record field against the values of the specification, and run-time checks of every register offset, opcode, code and packed field position against ``gn_pkg``, plus the byte images of a command slot and a completion record
    * - test-model
      - Reference model
-     - Self-checks of the reference model on hand-worked cases, among them the collective bounds of section 12.1 of the interface specification (958 and 1,414 cycles for the reduce target), every legality rule of the collectives, REDUCE conversions and wrap, the error mask of a failing member and the SHIFT groups. For IS across K tiles and chunked loads (interface specification, sections 8.8, 8.9 and 12) it checks the chunk widths and counts, the tile groups and the X reads they cost, the first row of the dataflow rule, the step counts, nine bounds worked by hand (among them 35,090 cycles for M = 8, K = 16384, 18,702 for M = 32, K = 4096 on one PU and 36,842 for M = 32, K = 4096, N = 4096 over 16 PUs), the exactness limit (every FP8 product at ``448 x 448`` of one sign and the INT8 extremes at K = 16384 for M = 8 and 32 in both dataflows, against their closed-form values), and random INT8 and FP8 GEMMs at K = 16384 with M = 8 and 32, in two tile groups and with an odd N, whose every result is compared with a sum taken in the order of the schedule, each PE partial within 52 bits, and with a 128-bit direct sum, and the VECTOR command in the engine (its two bound examples of section 12.2, 4,844 and 1,074 cycles, results on each PU's own data, the beats of units and rotary table rows, an illegal body and a read error)
+     - Self-checks of the reference model on hand-worked cases, among them the collective bounds of section 12.1 of the interface specification (958 and 1,414 cycles for the reduce target), every legality rule of the collectives, REDUCE conversions and wrap, the error mask of a failing member and the SHIFT groups. For IS across K tiles and chunked loads (interface specification, sections 8.8, 8.9 and 12) it checks the chunk widths and counts, the tile groups and the X reads they cost, the first row of the dataflow rule, the step counts, nine bounds worked by hand (among them 35,090 cycles for M = 8, K = 16384, 18,702 for M = 32, K = 4096 on one PU and 36,842 for M = 32, K = 4096, N = 4096 over 16 PUs), the exactness limit (every FP8 product at ``448 x 448`` of one sign and the INT8 extremes at K = 16384 for M = 8 and 32 in both dataflows, against their closed-form values), and random INT8 and FP8 GEMMs at K = 16384 with M = 8 and 32, in two tile groups and with an odd N, whose every result is compared with a sum taken in the order of the schedule, each PE partial within 52 bits, and with a 128-bit direct sum, and the VECTOR command in the engine (its two bound examples of section 12.2, 4,844 and 1,074 cycles, results on each PU's own data, the beats of units and rotary table rows, an illegal body and a read error). ``gn_partition_check`` adds the uneven split table, the grid test and the policy selection table of sections 8.5, 8.10 and 8.12, the legality of the new policies and of the MOE body, every legal policy (OS-S, IS-S, OS-ST, IS-ST, given and selected) on PU masks of 3, 5, 7, 13 and 16 PUs and on 2x2, 2x3, 4x2 and 1x3 grids for seven shapes, INT8 and FP8 at all four output formats, at maximum magnitude with K = 16384, each with a check that the shards cover W exactly once and that Y equals the single-PU result in every byte. MOE runs on eleven cases (k of 1, 2, 4 and 8, TOPK_ALL, unpicked experts, every token on one expert, a fully masked token) against a direct evaluation of section 9.6 from the flat tensors, once with every expert on its home and once with a throttled home moved to the replica. It checks the IS-S example bound of section 12.5 (9,600 cycles), that every shape that POLICY 0 sends to IS-S in the review cases runs there and prints the bounds of sections 12.5 and 12.6
    * - test-py
      - Reference model
      - NumPy and ml-dtypes check of the model's FP8 decoding and encoding, of its GEMM results, and of its REDUCE sums and conversions, BROADCAST and SHIFT placement and collective bounds. It also runs the decoder layer of ``decoder_layer`` (section 5.5) through the model and checks every GEMM of it bit for bit against a NumPy epilogue and every VECTOR step against the float64 operator on that step's own inputs, with the accuracy target of section 9.2.8 of the interface specification (1 BF16 ulp on 99.9 % of elements, 2 on all)
