@@ -902,6 +902,6 @@ int main() {
   check_bit_identity();
   check_bounds();
   check_moe();
-  std::printf("partition check: %u passed, %u failed\n", passed, failed);
+  std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
