@@ -38,6 +38,7 @@ Harness::Harness(const Config& cfg, uint64_t seed)
     : cfg_(cfg),
       dut_(new Vgn_tb_top),
       random_(seed),
+      hold_random_(seed ^ 0x5EEDull),
       apb_req_(apb_.req_width),
       apb_rsp_(apb_.rsp_width),
       host_req_(host_.req_width),
@@ -61,6 +62,11 @@ Harness::Harness(const Config& cfg, uint64_t seed)
   ar_log.resize(2 * cfg.num_pu);
   r_beats.assign(cfg.num_pu, 0);
   strobed_bytes.assign(cfg.num_pu, 0);
+  ar_hold_until.assign(2 * cfg.num_pu, 0);
+  write_hold_until.assign(cfg.num_pu, 0);
+  write_stall_percent.assign(cfg.num_pu, 0);
+  ar_held_cycles.assign(2 * cfg.num_pu, 0);
+  write_held_cycles.assign(cfg.num_pu, 0);
   for (unsigned port = 0; port < 2 * cfg.num_pu; ++port) {
     ReadPort state;
     state.pu       = port / 2;
@@ -614,6 +620,18 @@ bool Harness::inject(bool write, unsigned pu, uint64_t address, unsigned beats, 
   return false;
 }
 
+// Drawn once per cycle and PU, from its own generator, so that a test
+// without holds sees the same random stream as before.
+bool Harness::write_held(unsigned pu) {
+  bool held = cycle_ < write_hold_until[pu];
+  if (!held && write_stall_percent[pu] != 0) {
+    std::uniform_int_distribution<unsigned> draw(0, 99);
+    held = draw(hold_random_) < write_stall_percent[pu];
+  }
+  write_ports_[pu].hold_now = held;
+  return held;
+}
+
 bool Harness::stall(unsigned percent) {
   if (!backpressure.enabled || percent == 0) {
     return false;
@@ -659,6 +677,7 @@ void Harness::observe_read_port(unsigned index) {
 
   if (ar_valid && !ar_ready) {
     ++stalls.ar_stalls;
+    ar_held_cycles[index] += cycle_ < ar_hold_until[index] ? 1 : 0;
   }
 
   // read address
@@ -755,7 +774,8 @@ void Harness::advance_read_port(unsigned index) {
   ReadPort&      port  = read_ports_[index];
   const unsigned rsp   = index * rd_.rsp_width;
   const bool     quiet = reset_asserted_ || cycle_ < reset_release_ + 2;
-  rd_rsp_.set(rd_.rsp_ar_ready, quiet || stall(backpressure.ar_stall) ? 0 : 1, rsp);
+  const bool     held  = cycle_ < ar_hold_until[index];
+  rd_rsp_.set(rd_.rsp_ar_ready, quiet || held || stall(backpressure.ar_stall) ? 0 : 1, rsp);
 
   // choose the next burst, oldest first within an ID
   if (port.active < 0 && !quiet) {
@@ -848,6 +868,9 @@ void Harness::observe_write_port(unsigned pu) {
   }
   port.last_aw_pending = aw_valid && !aw_ready;
   port.last_w_pending  = w_valid && !w_ready;
+  if (port.last_aw_pending || port.last_w_pending) {
+    write_held_cycles[pu] += port.hold_now ? 1 : 0;
+  }
   stalls.aw_stalls += port.last_aw_pending ? 1 : 0;
   stalls.w_stalls += port.last_w_pending && !port.awaiting_data.empty() ? 1 : 0;
   for (unsigned offset = 0; offset < wr_.req_width; offset += 64) {
@@ -938,8 +961,9 @@ void Harness::advance_write_port(unsigned pu) {
   WritePort&     port  = write_ports_[pu];
   const unsigned rsp   = pu * wr_.rsp_width;
   const bool     quiet = reset_asserted_ || cycle_ < reset_release_ + 2;
-  wr_rsp_.set(wr_.rsp_aw_ready, quiet || stall(backpressure.aw_stall) ? 0 : 1, rsp);
-  const bool w_stall = stall(backpressure.w_stall);
+  const bool     held  = write_held(pu);
+  wr_rsp_.set(wr_.rsp_aw_ready, quiet || held || stall(backpressure.aw_stall) ? 0 : 1, rsp);
+  const bool w_stall = held || stall(backpressure.w_stall);
   wr_rsp_.set(wr_.rsp_w_ready, (!quiet && !port.awaiting_data.empty() && !w_stall) ? 1 : 0, rsp);
   const bool due = !quiet && !port.responses.empty() && port.responses.front().due <= cycle_;
   wr_rsp_.set(wr_.rsp_b_valid, due ? 1 : 0, rsp);

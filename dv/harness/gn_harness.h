@@ -121,6 +121,7 @@ struct WritePort {
   Bits                        last_req;
   bool                        last_aw_pending = false;
   bool                        last_w_pending  = false;
+  bool                        hold_now        = false;
 };
 
 struct TempStep {
@@ -176,6 +177,16 @@ class Harness {
   Backpressure                              backpressure;
   StallCounts                               stalls;
   std::vector<PortFault>                    faults;
+
+  // Holds on single ports, apart from the backpressure mode: ARREADY of a
+  // read port low until a cycle, and AWREADY and WREADY of a PU's write port
+  // low until a cycle and then on a share of the cycles. The held cycles in
+  // which a valid was waiting are counted.
+  std::vector<uint64_t> ar_hold_until;
+  std::vector<uint64_t> write_hold_until;
+  std::vector<unsigned> write_stall_percent;
+  std::vector<uint64_t> ar_held_cycles;
+  std::vector<uint64_t> write_held_cycles;
 
   // MSI sink
   unsigned msi_count       = 0;
@@ -235,10 +246,12 @@ class Harness {
   bool inject(bool write, unsigned pu, uint64_t address, unsigned beats, uint8_t id, unsigned count,
               uint8_t* resp, unsigned* delay);
   bool stall(unsigned percent);
+  bool write_held(unsigned pu);
 
   Config                      cfg_;
   std::unique_ptr<Vgn_tb_top> dut_;
   std::mt19937_64             random_;
+  std::mt19937_64             hold_random_;
   uint64_t                    cycle_          = 0;
   uint64_t                    watchdog_limit_ = 1000000;
   bool                        reset_asserted_ = true;

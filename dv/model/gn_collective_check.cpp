@@ -400,6 +400,36 @@ void check_reduce_values() {
         "read error on PU 9: FAILED, PUs 9 and ROOT 6 in ERR_PU_MASK");
   check(model.execute(encode_reduce(header_of(kOpReduce, 0xFFFF), wrap)).record.status == kStatusAborted,
         "command after the failed reduce is aborted");
+
+  // a critical member, then a critical non-member, then a watchdog expiry
+  model.clear_error();
+  model.critical_pus.push_back(11);
+  const Outcome hot = model.execute(encode_reduce(header_of(kOpReduce, 0x0FF1), wrap));
+  check(hot.record.status == kStatusFailed && hot.record.err_code == kErrThermal &&
+            hot.record.err_pu_mask == ((1u << 11) | (1u << 6)) && hot.record.err_addr == 0 &&
+            hot.error_record.pu == 11 && model.critical_pus.empty(),
+        "critical member 11: FAILED with 0x08, PU 11 and ROOT 6 in ERR_PU_MASK, address 0");
+  model.clear_error();
+  model.critical_pus.push_back(15);
+  const Outcome forwarder = model.execute(encode_reduce(header_of(kOpReduce, 0x00F0), wrap));
+  check(forwarder.record.status == kStatusOk && model.critical_pus.size() == 1,
+        "a critical non-member fails nothing");
+  model.critical_pus.clear();
+  model.faults.push_back(HbmFault{12, 0x1000, kErrRdDecerr, 0x1000});
+  model.critical_pus.push_back(4);
+  const Outcome both = model.execute(encode_reduce(header_of(kOpReduce, 0xFFFF), wrap));
+  check(both.record.err_code == kErrThermal && both.error_record.pu == 4 && both.record.err_addr == 0 &&
+            both.record.err_pu_mask == ((1u << 4) | (1u << 12) | (1u << 6)),
+        "the lowest failing PU sets the code: 0x08 of PU 4 over the DECERR of PU 12");
+  model.clear_error();
+  model.watchdog_tags.push_back(0x77);
+  Header timed   = header_of(kOpReduce, 0xFFFF);
+  timed.tag      = 0x77;
+  const Outcome late = model.execute(encode_reduce(timed, wrap));
+  check(late.record.status == kStatusFailed && late.record.err_code == kErrWatchdog &&
+            late.error_record.pu == 0xFF && late.record.err_addr == 0 && late.err_pu_mask_free == 0xFFFF &&
+            model.watchdog_tags.empty(),
+        "watchdog expiry: FAILED with 0x07 of PU 0xFF, ERR_PU_MASK left open on the members");
 }
 
 void check_placement() {

@@ -31,6 +31,8 @@ struct Outcome {
   uint64_t           bound = kShortCommandBound;
   bool               error = false;
   ErrRecord          error_record;
+  // ERR_PU_MASK bits that the specification leaves open for this record
+  uint16_t           err_pu_mask_free = 0;
   std::vector<Range> reads_per_pu[16];
   std::vector<Range> weight_reads_per_pu[16];
 };
@@ -76,6 +78,11 @@ class Model {
   // PUs whose critical flag is set while the next GEMM with an item on them
   // runs. Each entry fails one such command with code 0x08.
   std::vector<unsigned> critical_pus;
+
+  // Tags of collectives whose watchdog expires. Such a collective fails with
+  // code 0x07 as an error of PU 0xFF unless a PU reports another error, and
+  // ERR_PU_MASK is left open on its members (Known Issues, section 2).
+  std::vector<uint64_t> watchdog_tags;
 
   // ==========================================================================
   // Host actions

@@ -2,6 +2,8 @@
 // gn_model_collective.cpp : collective commands in the engine model
 // ============================================================================
 
+#include <algorithm>
+
 #include "gn_collective.h"
 #include "gn_model.h"
 
@@ -56,6 +58,22 @@ void Model::run_collective(const CmdSlot& slot, Outcome& outcome) {
     fault = faults.erase(fault);
   }
 
+  // A critical member fails with code 0x08 and poisons its flits. An HBM
+  // error of the same PU takes precedence.
+  for (auto hot = critical_pus.begin(); hot != critical_pus.end();) {
+    if (*hot >= cfg_.num_pu || ((plan.members >> *hot) & 1u) == 0) {
+      ++hot;
+      continue;
+    }
+    if (!failed[*hot]) {
+      failed[*hot] = true;
+      first[*hot]  = HbmFault{*hot, 0, kErrThermal, 0};
+    }
+    reporters |= static_cast<uint16_t>(1u << *hot);
+    reporters |= poison_receivers(cfg_, slot, *hot);
+    hot = critical_pus.erase(hot);
+  }
+
   for (unsigned pu = 0; pu < cfg_.num_pu; ++pu) {
     if (!failed[pu]) {
       continue;
@@ -69,6 +87,22 @@ void Model::run_collective(const CmdSlot& slot, Outcome& outcome) {
     outcome.error_record  = ErrRecord{fault.code, header.opcode, static_cast<uint8_t>(pu), record.seq,
                                      fault.burst_addr};
     err_halt              = true;
+    mark_outputs(slot, true);
+    return;
+  }
+
+  // watchdog expiry with no PU error
+  const auto expired = std::find(watchdog_tags.begin(), watchdog_tags.end(), header.tag);
+  if (expired != watchdog_tags.end()) {
+    watchdog_tags.erase(expired);
+    record.status            = kStatusFailed;
+    record.err_code          = kErrWatchdog;
+    record.err_pu_mask       = 0;
+    record.err_addr          = 0;
+    outcome.err_pu_mask_free = plan.members;
+    outcome.error            = true;
+    outcome.error_record     = ErrRecord{kErrWatchdog, header.opcode, 0xFF, record.seq, 0};
+    err_halt                 = true;
     mark_outputs(slot, true);
     return;
   }

@@ -1204,13 +1204,3 @@ const std::vector<TestCase>& collective_tests() {
   };
   return tests;
 }
-
-// Every test of the bench, the GEMM list first.
-const std::vector<TestCase>& every_test() {
-  static const std::vector<TestCase> tests = [] {
-    std::vector<TestCase> list = all_tests();
-    list.insert(list.end(), collective_tests().begin(), collective_tests().end());
-    return list;
-  }();
-  return tests;
-}

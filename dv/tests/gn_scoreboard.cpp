@@ -168,10 +168,14 @@ void Scoreboard::read_records(unsigned count) {
     uint8_t                    resp  = 0;
     const std::vector<uint8_t> bytes = hw.host_read(cpl_base + uint64_t{cpl_head} * kRecordBytes, kRecordBytes, &resp);
     check(resp == 0, "host read of completion record answered " + std::to_string(resp));
-    const CplRecord observed = CplRecord::unpack(bytes.data());
+    CplRecord observed = CplRecord::unpack(bytes.data());
 
     check(!model.blocked(entry.slot), "record for a command the model still holds back: " + observed.describe());
     const Outcome outcome = model.execute(entry.slot);
+    const uint16_t open_bits = outcome.err_pu_mask_free;
+    records.push_back(observed);
+    observed.err_pu_mask = static_cast<uint16_t>((observed.err_pu_mask & ~open_bits) |
+                                                 (outcome.record.err_pu_mask & open_bits));
     std::string   why;
     check(same_record(outcome.record, observed, &why),
           "record " + std::to_string(outcome.record.seq) + " mismatch:" + why + " observed " + observed.describe());

@@ -117,6 +117,7 @@ class Scoreboard {
 
   std::deque<Submitted> queue;
   std::vector<Outcome>  outcomes;
+  std::vector<CplRecord> records;
   std::vector<CmdSlot>  all_slots;
   std::vector<uint64_t> measured;
 

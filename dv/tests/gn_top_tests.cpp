@@ -1188,6 +1188,18 @@ const std::vector<TestCase>& all_tests() {
 }
 
 #include "gn_collective_tests.h"
+#include "gn_collective_fault_tests.h"
+
+// Every test of the bench, the GEMM list first.
+const std::vector<TestCase>& every_test() {
+  static const std::vector<TestCase> tests = [] {
+    std::vector<TestCase> list = all_tests();
+    list.insert(list.end(), collective_tests().begin(), collective_tests().end());
+    list.insert(list.end(), collective_fault_tests().begin(), collective_fault_tests().end());
+    return list;
+  }();
+  return tests;
+}
 
 }  // namespace
 
