@@ -615,6 +615,30 @@ schedule.
      - Both
      - 150 / 60
      - Every rule of section 6.5 of the interface specification for REDUCE, BROADCAST and SHIFT, one command at a time, each FAILED with ILLEGAL_CMD and its error record, then one legal command of each kind
+   * - ``collective_watchdog``
+     - Both
+     - 150 / 60
+     - WATCHDOG of 1,500 cycles and a REDUCE of 2 rows of 300 columns over every PU, whose member PU 6 (PU 1) has ARREADY held low on both read ports for 2,600 cycles. No halt before the expiry, STATUS.ERR_HALT after it with no record while the held AR waits, then FAILED with code 0x07, error record PU 0xFF and address 0, ERR_PU_MASK within the members (the rest is not specified), the NOP and REDUCE behind it ABORTED, one MSI, no new AR from the cancelled member, and a clean REDUCE with the watchdog still armed. The record must not come before the expiry, and no upper bound is checked, because the specification gives none for a command failed by the watchdog
+   * - ``allgather_poison_mid_block``
+     - Both
+     - 150 / 60
+     - Read SLVERR on the second half of row 2 of one member's block, answered 200 cycles late, in a chain all-gather over {1, 4, 6, 11, 14} with PU 6 failing and in a mesh-row all-gather with PU 9 failing (on ``GnCfgDual`` a chain all-gather with PU 0 failing and a row all-gather with PU 1 failing). FAILED with the read SLVERR code and the burst address, ERR_PU_MASK of the failing member and of every member of its group that receives its block and no other PU, the SHIFT behind it ABORTED, then a clean all-gather of the same form
+   * - ``collective_ended_timing``
+     - Both
+     - 150 / 60
+     - Nine collectives submitted together, so that each one commits as the one before it ends and the commit numbers and ended counts wrap past 8: REDUCEs over every PU and over subsets, a one-member REDUCE, a BROADCAST whose copy is the partials of the REDUCE behind it and a subset all-gather. Every result exact, records in ring order, within the sum of their bounds
+   * - ``engine_reset_at_collective_end``
+     - Both
+     - 150 / 60
+     - A REDUCE of 2 rows of 300 columns to ROOT 8 (ROOT 1) is timed from the doorbell to ROOT's last W beat, with the HBM model answering in issue order. The same REDUCE is then run six times with CTRL.ENG_RESET written 24 and 8 cycles before that point, at it, and 8, 40 and 80 cycles after, so that some resets fall before the record and some after it. A record written before the reset is checked against the model, the others are cancelled without a record, CMD_HEAD at the tail, quiet ports, and a clean REDUCE within its bound after each reset
+   * - ``allgather_full_buffers``
+     - Both
+     - 150 / 60
+     - Chain all-gather over every PU (4 rows of 512 bytes) with the write port of PU 5 (PU 1) taking nothing for 800 cycles and then only half of the cycles, then the same with every write port stalled on 60 % of the cycles, then at full rate. Exact results and the held port seen waiting. Section 12.1 has no allowance for write backpressure, so only the full-rate run is checked against its bound
+   * - ``thermal_critical_reduce_member``
+     - Both
+     - 150 / 60
+     - The reduce target's block to ROOT 3 (ROOT 0), with member PU 9 (PU 1) reading 590 from 400 cycles after the doorbell. FAILED with code 0x08, ERR_PU_MASK of PU 9 and ROOT, address 0, the error record of PU 9, the NOP and GEMM behind it ABORTED, the ring halted within the retire limit of section 12.3, no AR from the member once critical, THERMAL raised, then recovery by cooling, popping the log and CLEAR_ERROR, and a clean REDUCE within its bound
 
 The model's results are checked independently by ``make test-py``: the
 REDUCE sums modulo 2^64 and their conversion to every OUT_FMT from partials
@@ -623,7 +647,7 @@ BROADCAST and SHIFT blocks (chain, subsets, both directions, mesh rows and
 columns, the in-place rule) and the bound of section 12.1 for 240 shapes
 on both configurations, all recomputed in NumPy from the specification.
 
-The planned cases below are not written yet.
+The planned case below is not written yet.
 
 .. list-table::
    :header-rows: 1
@@ -631,18 +655,18 @@ The planned cases below are not written yet.
 
    * - Test
      - Reason
-   * - ``allgather_poison_mid_block``
-     - A member must fail while it passes on a received block, which needs a fault on a beat that is read only after the first received flits have been passed on. The harness can place the fault but cannot see the member's progress, and the destination bytes of a failed collective are unspecified, so the test would check only the record
-   * - ``collective_watchdog``
-     - The specification does not say which PUs are in ERR_PU_MASK after a watchdog expiry, whose cancelled items send poisoned flits. The harness can hold a burst back (a fault with an OKAY response and a delay)
-   * - ``collective_ended_timing``
-     - Assertions on router signals, which the 16-PU testbench cannot see. They belong in the router's own assertions
-   * - ``engine_reset_at_collective_end``
-     - The cycle in which ROOT takes its last flit is not visible at the ports. ``collective_behind_forward_item`` and ``engine_reset_mid_collective`` reset with collectives committed
-   * - ``allgather_full_buffers``
-     - The HBM model applies backpressure to every port at once and cannot slow the writes of one member alone
    * - ``gemm_k_split_reduce``
      - No command writes 64-bit partials (see the known issues)
+
+The harness holds single ports for the tests above, apart from the
+backpressure mode: ARREADY of one read port until a given cycle, and
+AWREADY and WREADY of one write port until a given cycle and then on a share
+of the cycles, drawn from a generator of their own. Several points of these
+tests cannot be seen at the ports of the 16-PU testbench. The cycle of ROOT's
+last flit is estimated from its last W beat, the router's ended counts and
+commit numbers are exercised but observed only through results and record
+order, and a poisoned flit shows only through the PUs that report link
+poison, because the destination of a failed collective is not specified.
 
 5.2 Thermal and counter tests
 -----------------------------

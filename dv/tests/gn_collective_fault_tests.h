@@ -264,7 +264,7 @@ void test_engine_reset_at_collective_end(Bench& b) {
 
   unsigned tag     = 0x3710;
   unsigned retired = 0;
-  for (int offset : {-24, -8, 0, 8, 40}) {
+  for (int offset : {-24, -8, 0, 8, 40, 80}) {
     b.sb.stage(reduce_command(b, spec, tag++), false);
     b.sb.doorbell();
     run_until(b, b.sb.queue.back().doorbell + end + offset);
@@ -277,7 +277,8 @@ void test_engine_reset_at_collective_end(Bench& b) {
     b.sb.check((b.hw.apb_read(kRegStatus) & ~0xFF00u) == kStatusIdle, "block idle after the engine reset");
     b.single(reduce_command(b, spec, tag++));
   }
-  std::printf("engine_reset_at_collective_end: %u of 5 reset REDUCEs retired before the reset\n", retired);
+  std::printf("engine_reset_at_collective_end: %u of 6 reset REDUCEs retired before the reset\n", retired);
+  b.sb.check(retired > 0 && retired < 6, "the offsets fall on both sides of the retire");
 }
 
 // ============================================================================
@@ -366,13 +367,26 @@ void test_thermal_critical_reduce_member(Bench& b) {
   s.reading_in(hot, 10, Harness::kIdleTempCode);
   if (halted) {
     b.sb.drain_halted(kDrainBudget);
-  } else if (settle_halted(b, b.hw.cycle() + kDrainBudget / 4)) {
-    // a design that fails the member late
-    b.sb.drain_halted(kDrainBudget);
   } else {
-    // A design that never fails the member runs on once the PU cools, and
-    // whatever retires is compared with the model.
-    b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), kDrainBudget / 4);
+    // A design that fails the member late halts, and one that never fails it
+    // runs on once the PU cools. Whatever retires is compared with the model.
+    const unsigned staged = static_cast<unsigned>(b.sb.queue.size());
+    const uint64_t end    = b.hw.cycle() + kDrainBudget / 4;
+    bool           late   = false;
+    while (b.hw.cycle() < end) {
+      const uint32_t status  = b.hw.apb_read(kRegStatus);
+      const unsigned retired = (b.sb.cpl_tail_now() + b.sb.cpl_size - b.sb.cpl_head) % b.sb.cpl_size;
+      late = (status & kStatusErrHalt) != 0 && (status & kStatusBusy) == 0;
+      if (late || retired >= staged) {
+        break;
+      }
+      b.hw.run(20);
+    }
+    if (late) {
+      b.sb.drain_halted(kDrainBudget);
+    } else {
+      b.sb.drain(staged, kDrainBudget / 4);
+    }
   }
   b.sb.check(!b.sb.outcomes.empty() && b.sb.outcomes.front().record.err_code == kErrThermal,
              "model fails the REDUCE with code 0x08");
