@@ -201,7 +201,7 @@ they fail as known failures until the link router is built. A row that says
      - The SHIFT bound assumes cut-through forwarding, but the specification passed on a block only after receiving it whole and poisoned a whole block for one poisoned flit, which costs about 300 cycles over the bound of a 16-PU all-gather of 64-flit blocks.
      - Medium
      - Forwarding is cut-through, and a member poisons every flit it passes on from the first poisoned flit of the block on. The rule of the link model reads flit by flit.
-     - ``allgather_cut_through``. ``allgather_poison_mid_block``, test not yet written
+     - ``allgather_cut_through`` and ``allgather_poison_mid_block``
    * - 5
      - On two PUs both REDUCE streams share one channel, but no unit holds the merged walk order that both routers were to follow, so ROOT cannot tell the two streams apart (COLS = 40).
      - Medium
@@ -211,7 +211,7 @@ they fail as known failures until the link router is built. A row that says
      - The watchdog of a collective had no start point, no record timing and no rule for the stalled members, so a REDUCE behind a long GEMM had no defined outcome at WATCHDOG = 500.
      - Medium
      - The timer starts when the last member reaches its item, so queued time does not count. At expiry the unfinished items are cancelled and run in poison mode, the streams end, and the FAILED record (code 0x07, PU 0xFF) is pushed at retire.
-     - ``collective_watchdog``, test not yet written
+     - ``collective_watchdog``
    * - 7
      - With a read SLVERR on PU 9 and a later read DECERR on PU 3, ERR_CODE came from PU 3 but ERR_ADDR from PU 9's earlier access.
      - Medium
@@ -487,7 +487,7 @@ is listed in Known Issues.
      - PU 2 is critical when its REDUCE member item leaves the queue. Section 14.4 fails the item at once with no read or write, while section 9 requires a failed member to send poisoned flits to the last flit before its item finishes. Failing at once can be read as a finish event at once, which would retire the collective before its routers have ended.
      - Low
      - Section 14.4 now says that a member item that leaves the queue while the flag is 1 fails at once, runs its streams in poison mode and finishes as every failed member does.
-     - ``thermal_critical_reduce_member`` is not written, the collective unit is not built
+     - ``thermal_critical_reduce_member``, a known failure until the collective unit takes the critical flag
    * - 19
      - A non-member PU holds a forward-only item of a REDUCE for the whole collective. By section 5.2 it is busy in every one of those cycles, with no step and no stall, and counter ``131 + 4p`` counts the item as done, so the busy and item counts of non-members rise with collectives that they do not compute.
      - Low

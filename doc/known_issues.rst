@@ -37,7 +37,7 @@ missing and what a user sees.
    * - Throttle-aware placement
      - No work of this release is placement-free (interface specification, section 14.5), so the distributor never moves work away from a throttled PU. A throttled PU runs its own items at the reduced duty, and no test can show a skip.
    * - Critical failure of a collective member
-     - The governor fails the running GEMM item through the sequencer. The PU's collective unit does not take the critical flag, so a member whose critical flag is set keeps running its collective item instead of failing with code 0x08 and sending poisoned flits (interface specification, section 14.4). By reading of the RTL, its collective reads pass the same read-port gate, so it issues no read while critical and the collective waits on it until the flag clears or the watchdog expires. No test covers the case.
+     - The governor fails the running GEMM item through the sequencer. The PU's collective unit does not take the critical flag, so a member whose critical flag is set keeps running its collective item instead of failing with code 0x08 and sending poisoned flits (interface specification, section 14.4). Its collective reads pass the same read-port gate, so it issues no read while critical and the collective waits on it until the flag clears or the watchdog expires. ``thermal_critical_reduce_member`` shows this on both configurations and is listed in section 4.
    * - Per-PU count of corrected ECC lanes
      - ECC_CORRECTED is one saturating count for the block (interface specification, section 5.2), so a PU with a weak macro cannot be located from the counters.
    * - Activations by all-gather for the projection
@@ -100,7 +100,7 @@ not depend on them until it does.
    * - Attention scores and the block step
      - SOFTMAX_BLOCK reads its logits from HBM as FP32, BF16, FP8 or INT8. Attention keeps its scores as 64-bit fixed-point lanes in the accumulator buffer and takes the running maximum on them, so the ATTENTION body will need its own form of the step, built from the same EXP and reductions.
    * - ERR_PU_MASK after a collective watchdog expiry
-     - Section 9 cancels every unfinished item and puts its sources and sinks into poison mode, but does not say whether a PU that then takes a poisoned flit reports link poison and joins ERR_PU_MASK. ``collective_watchdog`` is not written until it does.
+     - Section 9 cancels every unfinished item and puts its sources and sinks into poison mode, but does not say whether a PU that then takes a poisoned flit reports link poison and joins ERR_PU_MASK. ``collective_watchdog`` therefore accepts any set of members in ERR_PU_MASK and fails a non-member in it. The design reported 0x0000 on both configurations.
    * - A failed SHIFT member that passes on received blocks
      - Section 9 poisons the flits a failed member forms from its own data. Whether the blocks of other members that it still passes on stay clean, and so which later members report link poison, is not stated. The model takes them as clean, and the tests inject SHIFT errors only in an all-gather over every member, where every member reports either way.
    * - ERR_PU_MASK of a failing ROOT
@@ -146,7 +146,7 @@ The checks below are missing or limited in this release.
    * - ROOT's FIFO headroom and outstanding writes are not observed
      - The 16-PU testbench sees only the ports of the PU tiles, so ``collective_short_rows`` and ``perf_reduce`` check the bounds but not the FIFO peak of 32 chunks or the number of writes outstanding at ROOT.
    * - The collective tests lengthen ``make test-top-full``
-     - The 25 collective tests run in the 16-PU list, in five shards. In the last CI run ``make test-top-full`` took 1,363 s and ``make test-top`` 1,103 s side by side, and ``reduce_every_root`` alone takes about 420 s on 16 PUs. The tests of ``allgather_poison_mid_block``, ``collective_watchdog``, ``collective_ended_timing``, ``engine_reset_at_collective_end`` and ``allgather_full_buffers`` are not written (Test Plan, section 5.1).
+     - The 31 collective tests run in the 16-PU list, in five shards. In the last CI run ``make test-top-full`` took 1,363 s and ``make test-top`` 1,103 s side by side, and ``reduce_every_root`` alone takes about 420 s on 16 PUs. The six collective tests added last took between 225 s and 530 s each on ``GnCfgFull`` when run alone on a loaded machine (between 2,800 and 4,600 cycles, at 10 to 15 cycles per second), and were not timed inside a CI run.
    * - Collective errors are injected by address only
      - A fault hits the first burst that covers its address. The tests place it in the middle of a block, but cannot tie it to a cycle or to a member's progress through a received block.
    * - The four-PU control test uses a 2x2 mesh
@@ -252,7 +252,17 @@ The checks below are missing or limited in this release.
    * - Vector legality is checked on a sample
      - The check offers the model 21 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
    * - Thermal review findings without a covering test
-     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_critical_mid_gemm`` with AR backpressure, ``thermal_critical_during_abort``, ``thermal_critical_engine_reset``, ``thermal_visibility_latency``, ``thermal_duty_write_timing``, ``thermal_critical_at_finish``, ``thermal_critical_with_slverr``, ``perf_interleaved_reads``, ``perf_stall_weight``, ``perf_stall_result``, ``thermal_critical_reduce_member``, ``thermal_counters`` with a collective and ``thermal_allowance_exact``. The cancel rule of a critical PU (the cancel wins in the same cycle) is in the RTL but is not exercised by any test. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
+     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_critical_mid_gemm`` with AR backpressure, ``thermal_critical_during_abort``, ``thermal_critical_engine_reset``, ``thermal_visibility_latency``, ``thermal_duty_write_timing``, ``thermal_critical_at_finish``, ``thermal_critical_with_slverr``, ``perf_interleaved_reads``, ``perf_stall_weight``, ``perf_stall_result``, ``thermal_counters`` with a collective and ``thermal_allowance_exact``. The cancel rule of a critical PU (the cancel wins in the same cycle) is in the RTL but is not exercised by any test. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
+   * - The collective watchdog has no retire bound
+     - The specification bounds the retire of a command failed by a critical temperature (section 12.3) but gives no bound for one failed by the watchdog. ``collective_watchdog`` checks that the record does not come before the expiry and that none comes while the held member's AR waits, and otherwise only the drain budget of the test applies.
+   * - Write backpressure has no bound
+     - Section 12.1 assumes full-rate HBM ports. ``allgather_full_buffers`` checks exact results, that the held write port had a valid waiting and that the all-gather did not end before the hold, but no cycle count under backpressure, and whether the link buffers actually filled cannot be seen at the ports.
+   * - The end of a collective is estimated at the ports
+     - ``engine_reset_at_collective_end`` places its resets around ROOT's last W beat of a timed clean run, which follows the last flit by a few cycles, and relies on the HBM model answering in issue order for the runs to repeat. ``collective_ended_timing`` commits each collective as the previous one ends, but the commit number and the ended counts are seen only through results and record order, so a second collective whose flits entered early without changing any result would pass.
+   * - Port holds are single-port only
+     - The harness holds ARREADY of one read port until a cycle, and AWREADY and WREADY of one write port until a cycle and then on a share of the cycles. R data, B responses and the host and MSI ports are not held per port.
+   * - ``allgather_poison_mid_block`` sees poison only through the reports
+     - The destination of a failed collective is not specified, so the test cannot check that the flits after the first poisoned one were poisoned, only which PUs reported link poison. The failing read is answered 200 cycles late so that the member has taken received flits by then, but the member's progress is not observed.
 
 4 Failing tests and missed targets
 ==================================
@@ -277,6 +287,8 @@ The failing test cases and missed targets are listed in the table.
      - The first REDUCE of the test, 2,048 rows of 64-byte partials whose bound is set by the 64 outstanding reads per port (``Tr``), takes 4,376 cycles against its bound of 2,806 on ``GnCfgDual`` and 4,432 against 2,862 on ``GnCfgFull``. The two longer cases of the test meet their bounds, and every result is exact. The cause has not been found. The collective writer's change that brought the target block within its bound moved this case from 5,838 cycles to 4,376.
    * - ``subset_reduce_then_gemm`` (test-top-full)
      - A REDUCE over a subset of the 16 PUs followed at once by an OS-S GEMM over every PU. The subset REDUCE takes 1,510 and 1,272 cycles against its bound of 958 in the two rounds of the test, and the GEMM behind it inherits the delay (2,440 against 2,136 and 2,038 against 1,947). The same block over all 16 PUs takes 860 cycles (``perf_reduce``), so the loss lies in a path that non-members forward. Results are exact. The cause has not been found. The test passes on ``GnCfgDual``.
+   * - ``thermal_critical_reduce_member`` (test-top, test-top-full)
+     - A member other than ROOT reads 590, above CRIT.SET, 400 cycles into the reduce target's block. The specification fails the member with code 0x08 and the REDUCE with it (ERR_PU_MASK of the member and ROOT), within 1,486 cycles on ``GnCfgFull`` and 2,454 on ``GnCfgDual``. The design's collective unit does not take the critical flag, so the REDUCE did not halt the block within that limit, no AR was issued by the member while critical, and once the member was cooled the REDUCE and the two commands behind it retired OK with exact sums (record CYCLES 1,883 on ``GnCfgFull`` and 2,823 on ``GnCfgDual``). No error record, ERROR or MSI followed. The collective unit's support is being built.
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)

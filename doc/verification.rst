@@ -678,6 +678,8 @@ of ``dv/model`` reads as well, and logs every AR with the cycle in which its
 ARVALID rose and its beat count. A read port
 is checked against its allowance in every interval of 16, 64, 256 and 1,024
 cycles that lies inside a throttled interval, four cycles in from each end.
+``thermal_critical_reduce_member`` runs on both configurations and is listed
+with the collective tests (section 5.1).
 
 .. list-table::
    :header-rows: 1
