@@ -402,12 +402,12 @@ is listed in Known Issues.
      - PU 0 is throttled at DUTY 8. Read port 0 raises ARVALID for a four-beat weight burst at phase 7 with an allowance of 4, and the HBM model holds ARREADY low for three cycles, so the handshake falls at phase 10, in a closed cycle. The same happens when the critical flag takes effect while an AR waits for ARREADY. AXI forbids withdrawing ARVALID, yet section 14.3 allows an AR only in an open cycle and section 14.4 allows none from the cycle in which the flag takes effect. Neither says whether the allowance falls at ARVALID or at the handshake. The harness logs each AR at its handshake, so ``thermal_critical_mid_gemm`` fails a design that obeys AXI whenever ARREADY is held longer than the two-cycle margin of its check.
      - High
      - The interface specification, section 14.3, now says that an AR is issued in the first cycle in which ARVALID is asserted for it, that the gate and the allowance apply to that cycle, and that an AR once presented stays valid until ARREADY whatever the flags do. Section 14.4 repeats this for the critical flag. The harness logs each AR at the cycle in which its ARVALID rose.
-     - ``thermal_throttle_backpressure`` (AR backpressure, allowance checked on the rise cycles) and the assertions ``a_ar_in_allowance`` of ``gn_dma_rd_port`` and ``a_no_ar_raised_when_closed`` of ``gn_pu``. ``thermal_critical_mid_gemm`` with AR backpressure is not written
+     - ``thermal_throttle_backpressure`` (AR backpressure, allowance checked on the rise cycles) and the assertions ``a_ar_in_allowance`` of ``gn_dma_rd_port`` and ``a_no_ar_raised_when_closed`` of ``gn_pu``. ``thermal_critical_mid_gemm_backpressure`` (an AR held across the flag)
    * - 2
      - Command C1 on PU 0 gets a read SLVERR, and C2, later in ring order on PU 1, is cancelled with 64 reads outstanding. While C2's item drains, PU 1's critical flag takes effect. Section 14.4 fails the running item with code 0x08 unless it has already failed, and a cancelled item has not, so C2 would retire FAILED and push a second error record. Section 10 retires C2 ABORTED with code 0 and pushes one record. With CTRL.ENG_RESET in place of the SLVERR, the text does not say whether the failure pushes an error record and sets ERR_HALT, which the engine reset then clears, or is dropped with the cancelled command.
      - High
      - Section 14.4 now says that an item cancelled by an abort or an engine reset never fails for temperature, also when the cancel and the flag arrive in one cycle, that the flag only closes its gate, and that no error record is pushed for it. The ordering table of section 7.3 has a row for the same cycle.
-     - ``thermal_critical_during_abort`` and ``thermal_critical_engine_reset`` are not written
+     - ``thermal_critical_during_abort`` (a known failure, the ABORTED record names the critical PU) and ``thermal_critical_engine_reset``
    * - 3
      - PU 1 reads 600 once and its sensor then stops asserting ``valid``. The critical flag holds until ``rst_ni``, because flags change only on readings, a threshold write alone changes no flag and the engine reset keeps the flags. Every item that reaches PU 1 fails and halts the ring, and the recovery of section 14.4, which waits until THERM_STATE_CRIT shows no critical PU, never ends. CRIT.RELEASE of 0 gives the same latch with a working sensor. A sensor that stops while cool leaves its PU unthrottled for good, and only THERM_CODE shows it.
      - Medium

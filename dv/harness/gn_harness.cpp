@@ -183,6 +183,10 @@ bool Harness::writes_open(unsigned pu) const {
   return !write_ports_[pu].awaiting_data.empty() || !write_ports_[pu].responses.empty();
 }
 
+unsigned Harness::reads_outstanding(unsigned pu) const {
+  return static_cast<unsigned>(read_ports_[2 * pu].bursts.size() + read_ports_[2 * pu + 1].bursts.size());
+}
+
 bool Harness::quiet_ports() const {
   for (const ReadPort& port : read_ports_) {
     if (!port.bursts.empty()) {

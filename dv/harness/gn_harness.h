@@ -222,6 +222,7 @@ class Harness {
   unsigned weight_stalls(unsigned pu) const;
   unsigned write_bursts(unsigned pu) const { return write_ports_[pu].accepted; }
   bool     writes_open(unsigned pu) const;
+  unsigned reads_outstanding(unsigned pu) const;
   bool quiet_ports() const;
 
  private:

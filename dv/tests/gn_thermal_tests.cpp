@@ -442,7 +442,10 @@ void test_thermal_resets(Bench& b) {
 // Critical temperature
 // ============================================================================
 
-void test_thermal_critical_mid_gemm(Bench& b) {
+// With hold_ar, ARREADY of PU 1 is low from 100 cycles before the flag takes
+// effect to 27 cycles after, so an AR raised before the flag is accepted
+// after it.
+void critical_mid_gemm(Bench& b, bool hold_ar) {
   Sensors s(b);
   b.sb.irregular = true;
   b.hw.log_reads = true;
@@ -456,6 +459,11 @@ void test_thermal_critical_mid_gemm(Bench& b) {
   const uint64_t start = b.hw.cycle();
   s.reading(1, start + 1500, 590);
   b.model.critical_pus.push_back(1);
+  if (hold_ar) {
+    run_until(b, start + 1403);
+    b.hw.ar_hold_until[2] = start + 1530;
+    b.hw.ar_hold_until[3] = start + 1530;
+  }
 
   // The critical PU is also throttled, so the throttled bound applies, and
   // the failed record is due within it (section 12.3).
@@ -473,8 +481,12 @@ void test_thermal_critical_mid_gemm(Bench& b) {
   b.sb.check((b.hw.apb_read(kRegStatus) & kStatusErrHalt) != 0, "ring halted");
   b.sb.check(ar_count(b, 1, critical + 2, b.hw.cycle()) == 0, "PU 1 issues no AR once critical");
 
-  // retire bound of a command failed by a critical temperature
-  if (!b.sb.measured.empty()) {
+  if (hold_ar) {
+    b.sb.check(b.hw.ar_held_cycles[2] + b.hw.ar_held_cycles[3] > 0, "an AR of PU 1 waited across the flag");
+  }
+
+  // retire bound of a command failed by a critical temperature, at full rate
+  if (!b.sb.measured.empty() && b.sb.full_rate) {
     const Latency  latency = b.model.latency;
     const uint32_t duty    = s.model.throttle_duty(0x3, start, start + b.sb.measured.front());
     const uint64_t bound   = gemm_throttled_bound(decode_gemm(hot_slot), b.model.config().array_dim,
@@ -495,6 +507,110 @@ void test_thermal_critical_mid_gemm(Bench& b) {
   b.hw.apb_write(kRegIrqStatus, kIrqErrorBit | kIrqThermalBit);
   b.model.write_irq_status(kIrqErrorBit);
   b.single(b.sb.gemm(g, 0x2303));
+}
+
+void test_thermal_critical_mid_gemm(Bench& b) {
+  critical_mid_gemm(b, false);
+}
+
+void test_thermal_critical_mid_gemm_backpressure(Bench& b) {
+  critical_mid_gemm(b, true);
+  check_stalls(b);
+}
+
+// A read SLVERR on PU 0's GEMM cancels the later GEMM on PU 1, and PU 1's
+// critical flag takes effect while that item still drains its reads. The
+// cancelled item must not fail for temperature, so one record is pushed,
+// for PU 0's error, and the GEMM on PU 1 retires ABORTED with code 0.
+void test_thermal_critical_during_abort(Bench& b) {
+  Sensors s(b);
+  b.sb.irregular = true;
+  b.hw.log_reads = true;
+  const CmdSlot first = b.sb.gemm(spec(8, 1024, 128, kInt8, kOutFp32, 1), 0x3B00);
+  b.sb.stage(first, false);
+  b.sb.stage(b.sb.gemm(spec(8, 2048, 256, kInt8, kOutFp32, 2), 0x3B01), false);
+  b.sb.stage(plain(kOpNop, 0x3B02), false);
+
+  PortFault fault;
+  fault.armed   = true;
+  fault.pu      = 0;
+  fault.resp    = 2;
+  fault.address = decode_gemm(first).w_addr + 32 * 1024;
+  b.hw.faults   = {fault};
+  b.sb.doorbell();
+  uint64_t waited = 0;
+  while (!b.hw.faults[0].hit && waited++ < kDrainBudget) {
+    b.hw.tick();
+  }
+  b.sb.check(b.hw.faults[0].hit && b.hw.faults[0].hit_id == 0, "the failing weight burst of PU 0 was issued");
+  b.model.faults.push_back(HbmFault{0, fault.address, kErrRdSlverr, b.hw.faults[0].hit_addr});
+
+  // The error reaches PU 1 soon after the SLVERR beat, Lr after the hit,
+  // and its outstanding reads take about Lr more to return.
+  const uint64_t hot_at = b.hw.faults[0].hit_cycle + b.hw.read_latency + 80;
+  s.reading(1, hot_at, 590);
+  const uint64_t critical = s.model.first_with(1, kFlagCritical, b.hw.cycle());
+  b.sb.check(critical == hot_at + kThermalLatency, "model places the critical reading");
+  run_until(b, hot_at + kThermalLatency);
+  b.sb.check(b.hw.reads_outstanding(1) > 0, "PU 1 still drained reads when its flag took effect, " +
+                                                std::to_string(b.hw.reads_outstanding(1)) + " outstanding");
+  b.sb.drain_halted(kDrainBudget);
+  b.sb.check(b.sb.outcomes.size() >= 2 && b.sb.outcomes[1].record.status == kStatusAborted,
+             "the cancelled GEMM on PU 1 is expected ABORTED");
+  b.sb.check(ar_count(b, 1, critical + 2, b.hw.cycle()) == 0, "PU 1 issues no AR once critical");
+
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  b.sb.check(b.hw.apb_read(kRegThermStateCrit) == 0, "no PU critical after cooling");
+  b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+  check_halt_and_recover(b, 1);
+  b.single(b.sb.gemm(spec(8, 256, 64, kInt8, kOutFp32, 2), 0x3B03));
+}
+
+// An engine reset cancels a GEMM on PU 1, and PU 1's critical flag takes
+// effect while the item drains. No record, no error record and no halt
+// follow, the flag is kept through the reset, and a GEMM runs once PU 1
+// has cooled.
+void test_thermal_critical_engine_reset(Bench& b) {
+  Sensors s(b);
+  b.sb.irregular = true;
+  b.hw.log_reads = true;
+  b.sb.stage(b.sb.gemm(spec(8, 2048, 256, kInt8, kOutFp32, 2), 0x3C00), false);
+  b.sb.stage(plain(kOpNop, 0x3C01), false);
+  b.sb.doorbell();
+  b.hw.run(600);
+  b.sb.check(b.hw.reads_outstanding(1) > 0, "PU 1 reads when the engine reset is written");
+  const uint64_t written = b.hw.cycle();
+  b.hw.apb_write(kRegCtrl, kCtrlEnable | kCtrlEngReset);
+  s.reading(1, written + 20, 590);
+  const uint64_t critical = s.model.first_with(1, kFlagCritical, written);
+  b.sb.check(critical == written + 20 + kThermalLatency, "model places the critical reading");
+  run_until(b, written + 20 + kThermalLatency);
+  const unsigned draining = b.hw.reads_outstanding(1);
+  const bool     resetting = (b.hw.apb_read(kRegStatus) & kStatusEngRst) != 0;
+  b.sb.check(draining > 0 && resetting, "PU 1 drained " + std::to_string(draining) +
+                                            " reads in the engine reset when its flag took effect");
+  uint64_t waited = 0;
+  while ((b.hw.apb_read(kRegStatus) & kStatusEngRst) != 0 && ++waited < kDrainBudget) {
+  }
+  b.sb.check(waited < kDrainBudget, "engine reset completed");
+  for (const Submitted& entry : b.sb.queue) {
+    b.model.cancel(entry.slot);
+  }
+  b.sb.queue.clear();
+  b.model.engine_reset(b.sb.cmd_tail);
+  b.sb.check(b.sb.cpl_tail_now() == b.model.cpl_tail, "no record for the cancelled commands");
+  b.sb.check(b.hw.apb_read(kRegErrCount) == 0, "no error record for the flag");
+  b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqErrorBit) == 0, "no ERROR cause");
+  b.sb.check((b.hw.apb_read(kRegStatus) & kStatusErrHalt) == 0, "no error halt");
+  b.sb.check(b.hw.quiet_ports(), "PU 1 drained its AXI transactions");
+  s.check_state("critical kept through the engine reset");
+
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  s.check_state("cooled");
+  b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+  b.single(b.sb.gemm(spec(8, 256, 64, kInt8, kOutFp32, 2), 0x3C02));
 }
 
 void test_thermal_critical_idle(Bench& b) {
