@@ -711,7 +711,7 @@ with the collective tests (section 5.1).
      - Critical on PU 1 in mid-GEMM: FAILED with code 0x08 and ERR_PU_MASK of PU 1, later commands ABORTED, the error record, ERROR and THERMAL, no AR after the flag, the retire bound of section 12.2, recovery by cooling and CLEAR_ERROR
    * - ``thermal_critical_mid_gemm_backpressure``
      - 150 / 60
-     - ``thermal_critical_mid_gemm`` under HBM backpressure, with ARREADY of PU 1 also held from 97 cycles before the flag takes effect to 27 cycles after, so that an AR raised before the flag is accepted after it. Every stall kind seen, an AR waiting across the flag, no AR raised after it, and no retire limit, because the cycle model assumes full rate
+     - ``thermal_critical_mid_gemm`` under HBM backpressure, with ARREADY of PU 1 also held from 100 cycles before the flag takes effect to 27 cycles after, so that an AR raised before the flag is accepted after it. Every stall kind seen, an AR waiting across the flag, no AR raised after it, and no retire limit, because the cycle model assumes full rate
    * - ``thermal_critical_during_abort``
      - 150 / 60
      - A read SLVERR on PU 0's GEMM cancels the later GEMM on PU 1, and PU 1's critical flag takes effect while that item still has reads outstanding. The first GEMM FAILED with the SLVERR code and ERR_PU_MASK of PU 0, the cancelled GEMM ABORTED with code 0 and an empty ERR_PU_MASK, one error record and one MSI, no AR from PU 1 once critical, then recovery and a clean GEMM on PU 1
