@@ -437,7 +437,7 @@ is listed in Known Issues.
      - A GEMM runs on PUs 0 to 3. PU 3's critical flag takes effect in the cycle in which PU 2 reports a read SLVERR, or in which the command's watchdog expires, and PU 0 goes critical 50 cycles later while its item still runs. Section 14.4 orders only errors of the same item, section 10 takes the first error and the lowest PU that reported it, and the rule of section 9 that fixes the code, the PU and the address together at retire applies to collectives only. ERR_CODE, the record's PU (0, 2 or 3) and ERR_ADDR are therefore open. Neighbouring PUs heat together, so such ties are likely.
      - Medium
      - Section 14.4 now says that the code, the address and the record's PU are those of the error that reaches the command processor first, with same-cycle ties to the lowest PU, that ERR_PU_MASK shows every PU that reported one, and that the order of reports from different PUs is not specified. The collective rule was not taken for every command, because it would change the command processor's retire path.
-     - ``thermal_critical_with_slverr`` is not written
+     - ``thermal_critical_with_slverr`` (a known failure, the error record names the lowest PU)
    * - 9
      - WATCHDOG is 40,000 and THERM_DUTY is 1. Four GEMMs on PU 1, each with a throttled bound near 20,000 cycles, are dispatched together into its four-deep queue. The text counts the watchdog from dispatch (WATCHDOG in section 5.1) and gives a GEMM no later start, so the third and the fourth time out while they wait behind the others, although each runs within its own throttled bound. Section 14.3 asks only that WATCHDOG allow for the throttled bounds, which is not enough.
      - Medium

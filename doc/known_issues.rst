@@ -68,7 +68,7 @@ not depend on them until it does.
    * - 64-bit GEMM output for REDUCE partials
      - No command writes the exact 64-bit partials that REDUCE reads. A GEMM output format INT64 would widen the OUT_FMT field and change the epilogue, the write path and the output term of the GEMM bound, so it is left open.
    * - ERR_CODE and ERR_ADDR of a GEMM that fails on several PUs with different codes or addresses
-     - The design takes the code and addresses from the first error in time and names the lowest failing PU in the error record, while the reference model takes all of them from the lowest failing PU. Every test gives the failing PUs one code and one address. The rule is stated for collectives only.
+     - The design takes the code and addresses from the first error in time and names the lowest failing PU in the error record, while the reference model takes all of them from the lowest failing PU. Section 14.4 of the interface specification now states the rule of the first error for every command, and ``thermal_critical_with_slverr`` fails on the record's PU (section 4). The other tests give the failing PUs one code and one address.
    * - Items of a command that fails on the watchdog
      - Section 10 of the interface specification cancels only later commands. The design also stops the items of a command that fails on the watchdog, because a hung item would otherwise keep it from retiring.
    * - A later command that fails before an earlier one
@@ -252,7 +252,7 @@ The checks below are missing or limited in this release.
    * - Vector legality is checked on a sample
      - The check offers the model 21 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
    * - Thermal review findings without a covering test
-     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_visibility_latency``, ``thermal_duty_write_timing``, ``thermal_critical_at_finish``, ``thermal_critical_with_slverr``, ``perf_interleaved_reads``, ``perf_stall_weight``, ``perf_stall_result``, ``thermal_counters`` with a collective and ``thermal_allowance_exact``. The cancel rule of a critical PU is exercised only with the flag taking effect some cycles after the cancel (``thermal_critical_during_abort``, ``thermal_critical_engine_reset``), not in the same cycle. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
+     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_visibility_latency``, ``thermal_duty_write_timing``, ``thermal_critical_at_finish``, ``perf_interleaved_reads``, ``perf_stall_weight``, ``perf_stall_result``, ``thermal_counters`` with a collective and ``thermal_allowance_exact``. The cancel rule of a critical PU is exercised only with the flag taking effect some cycles after the cancel (``thermal_critical_during_abort``, ``thermal_critical_engine_reset``), not in the same cycle. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
    * - The collective watchdog has no retire bound
      - The specification bounds the retire of a command failed by a critical temperature (section 12.3) but gives no bound for one failed by the watchdog. ``collective_watchdog`` checks that the record does not come before the expiry and that none comes while the held member's AR waits, and otherwise only the drain budget of the test applies.
    * - Write backpressure has no bound
@@ -291,6 +291,8 @@ The failing test cases and missed targets are listed in the table.
      - A member other than ROOT reads 590, above CRIT.SET, 400 cycles into the reduce target's block. The specification fails the member with code 0x08 and the REDUCE with it (ERR_PU_MASK of the member and ROOT), within 1,486 cycles on ``GnCfgFull`` and 2,454 on ``GnCfgDual``. The design's collective unit does not take the critical flag, so the REDUCE did not halt the block within that limit, no AR was issued by the member while critical, and once the member was cooled the REDUCE and the two commands behind it retired OK with exact sums (record CYCLES 1,883 on ``GnCfgFull`` and 2,823 on ``GnCfgDual``). No error record, ERROR or MSI followed. The collective unit's support is being built.
    * - ``thermal_critical_during_abort`` (test-top)
      - A read SLVERR on PU 0's GEMM cancels the later GEMM on PU 1, and PU 1's critical flag takes effect 233 cycles after the failing burst was issued, while the cancelled item still has reads outstanding. The specification (section 14.4) says that a cancelled item never fails for temperature, so PU 1 reports no error and the ABORTED record has ERR_PU_MASK 0. The design retires it ABORTED with code 0 and no second error record, but with ERR_PU_MASK 0x0002. The same test with a cool reading in place of the critical one gives ERR_PU_MASK 0, so the bit comes from the flag.
+   * - ``thermal_critical_with_slverr`` (test-top)
+     - An OS-S GEMM on PUs 0 and 1. With PU 1's critical flag 400 cycles after the doorbell and PU 0's read SLVERR well after it, the record is FAILED with code 0x08, ERR_PU_MASK 0x0003 and address 0 as expected, but the error record names PU 0 where section 14.4 gives the PU of the first error, PU 1. The design names the lowest failing PU (see section 2). The case with the SLVERR first passes.
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)

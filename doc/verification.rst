@@ -718,6 +718,9 @@ with the collective tests (section 5.1).
    * - ``thermal_critical_engine_reset``
      - 150 / 60
      - An engine reset cancels a GEMM on PU 1, whose critical flag takes effect while the item drains in the reset. No record, no error record, no ERROR cause and no halt, the flag kept through the reset, quiet ports, then a clean GEMM once PU 1 has cooled
+   * - ``thermal_critical_with_slverr``
+     - 150 / 60
+     - An OS-S GEMM on both PUs with a read SLVERR on PU 0 and a critical flag on PU 1 while the other item still runs, first with the flag 50 cycles after the SLVERR has halted the ring, then with the flag 400 cycles after the doorbell and the SLVERR on a weight burst read well after it. Both items fail, ERR_PU_MASK holds both PUs, and the code, the address and the error record's PU come from the error that came first, then recovery and a clean GEMM
    * - ``thermal_critical_idle``
      - 150 / 60
      - Critical on an idle PU fails nothing, the next item on it fails at its start with no read or write, then recovery

@@ -314,20 +314,22 @@ Outcome Model::execute(const CmdSlot& slot) {
         }
       }
     }
-    // a critical PU fails the item unless an HBM error already has
-    if (!faulted) {
-      for (const WorkItem& item : plan.items) {
-        const auto hot = std::find(critical_pus.begin(), critical_pus.end(), item.pu);
-        if (hot == critical_pus.end()) {
-          continue;
-        }
+    // A critical PU fails its item unless an HBM error of that item already
+    // has. The code comes from the first error to reach the command
+    // processor, the HBM error unless the test has set critical_first.
+    for (const WorkItem& item : plan.items) {
+      const auto hot = std::find(critical_pus.begin(), critical_pus.end(), item.pu);
+      if (hot == critical_pus.end()) {
+        continue;
+      }
+      if (((failing_pus >> item.pu) & 1u) == 0) {
         failing_pus |= static_cast<uint16_t>(1u << item.pu);
-        if (!faulted) {
+        if (!faulted || critical_first) {
           first_fault = HbmFault{item.pu, 0, kErrThermal, 0};
           faulted     = true;
         }
-        critical_pus.erase(hot);
       }
+      critical_pus.erase(hot);
     }
     if (faulted) {
       record.status        = kStatusFailed;

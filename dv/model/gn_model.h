@@ -79,6 +79,10 @@ class Model {
   // runs. Each entry fails one such command with code 0x08.
   std::vector<unsigned> critical_pus;
 
+  // Set when a test makes a critical failure reach the command processor
+  // before the HBM errors of the same command, so that it gives the code.
+  bool critical_first = false;
+
   // Tags of collectives whose watchdog expires. Such a collective fails with
   // code 0x07 as an error of PU 0xFF unless a PU reports another error, and
   // ERR_PU_MASK is left open on its members (Known Issues, section 2).

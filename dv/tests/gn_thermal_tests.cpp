@@ -613,6 +613,70 @@ void test_thermal_critical_engine_reset(Bench& b) {
   b.single(b.sb.gemm(spec(8, 256, 64, kInt8, kOutFp32, 2), 0x3C02));
 }
 
+// An OS-S GEMM on both PUs gets a read SLVERR on PU 0 and a critical flag on
+// PU 1, while the other PU's item still runs. Only later commands are
+// cancelled, so both items fail. The error that reaches the command
+// processor first gives the code, the address and the record's PU, and
+// ERR_PU_MASK shows both PUs. With slverr_first the flag follows the halt by
+// 50 cycles, otherwise the flag comes 400 cycles after the doorbell and the
+// SLVERR on a weight burst that PU 0 reads much later.
+void critical_with_slverr(Bench& b, Sensors& s, bool slverr_first, uint64_t tag) {
+  GemmSpec g = spec(8, 2048, 512, kInt8, kOutFp32, 3);
+  g.policy   = kPolOsS;
+  const CmdSlot slot = b.sb.gemm(g, tag);
+  b.sb.stage(slot, false);
+  b.sb.stage(plain(kOpNop, tag + 1), false);
+
+  PortFault fault;
+  fault.armed   = true;
+  fault.pu      = 0;
+  fault.resp    = 2;
+  fault.address = decode_gemm(slot).w_addr + (slverr_first ? 32 : 160) * 1024;
+  b.hw.faults   = {fault};
+  b.sb.doorbell();
+  b.model.critical_pus.push_back(1);
+  b.model.critical_first = !slverr_first;
+  uint64_t hot_at = b.hw.cycle() + 400;
+  if (slverr_first) {
+    uint64_t waited = 0;
+    while ((b.hw.apb_read(kRegStatus) & kStatusErrHalt) == 0 && waited++ < kDrainBudget) {
+    }
+    hot_at = b.hw.cycle() + 50;
+  }
+  s.reading(1, hot_at, 590);
+  run_until(b, hot_at + kThermalLatency);
+  b.sb.check(b.hw.reads_outstanding(1) > 0, "PU 1's item still read when its flag took effect");
+  b.sb.check(((b.hw.apb_read(kRegStatus) & kStatusErrHalt) != 0) == slverr_first,
+             slverr_first ? "the SLVERR halted the ring before the flag" : "no halt before the flag");
+  uint64_t waited = 0;
+  while (!b.hw.faults[0].hit && waited++ < kDrainBudget) {
+    b.hw.tick();
+  }
+  b.sb.check(b.hw.faults[0].hit && b.hw.faults[0].hit_id == 0, "the failing weight burst of PU 0 was issued");
+  b.model.faults.push_back(HbmFault{0, fault.address, kErrRdSlverr, b.hw.faults[0].hit_addr});
+  b.sb.drain_halted(kDrainBudget);
+  b.sb.check(slverr_first || b.hw.faults[0].hit_cycle > hot_at + kThermalLatency + 100,
+             "PU 0 issued the failing burst well after the flag");
+  b.sb.check(ar_count(b, 1, hot_at + kThermalLatency + 2, b.hw.cycle()) == 0, "PU 1 issues no AR once critical");
+  b.model.critical_first = false;
+
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+}
+
+void test_thermal_critical_with_slverr(Bench& b) {
+  Sensors s(b);
+  b.sb.irregular = true;
+  b.hw.log_reads = true;
+  unsigned msi   = 0;
+  for (bool slverr_first : {true, false}) {
+    critical_with_slverr(b, s, slverr_first, slverr_first ? 0x3D00 : 0x3D10);
+    check_halt_and_recover(b, ++msi);
+  }
+  b.single(b.sb.gemm(spec(8, 256, 64, kInt8, kOutFp32, 3), 0x3D20));
+}
+
 void test_thermal_critical_idle(Bench& b) {
   Sensors s(b);
   b.sb.irregular = true;
