@@ -677,6 +677,61 @@ void test_thermal_critical_with_slverr(Bench& b) {
   b.single(b.sb.gemm(spec(8, 256, 64, kInt8, kOutFp32, 3), 0x3D20));
 }
 
+// A GEMM on PU 1 is timed once, with the HBM model answering in issue order
+// so that the runs repeat. In a second run PU 1's critical flag takes
+// effect after the item's last W beat, while only B responses remain, which
+// fails nothing. In a third it takes effect 100 cycles before the item's
+// last AR, which fails the GEMM.
+void test_thermal_critical_at_finish(Bench& b) {
+  Sensors s(b);
+  b.sb.irregular = true;
+  b.hw.log_reads = true;
+  b.hw.reorder   = false;
+  const GemmSpec g = spec(8, 512, 128, kInt8, kOutFp32, 2, kDfOs);
+
+  b.sb.stage(b.sb.gemm(g, 0x3E00));
+  b.sb.doorbell();
+  const uint64_t bell = b.hw.cycle();
+  b.sb.drain(1, kDrainBudget);
+  const uint64_t last_w  = b.hw.last_b_cycle[1] - b.hw.write_latency - bell;
+  uint64_t       last_ar = 0;
+  for (unsigned port = 2; port < 4; ++port) {
+    for (const ArEvent& event : b.hw.ar_log[port]) {
+      last_ar = std::max(last_ar, event.cycle - bell);
+    }
+  }
+  std::printf("thermal_critical_at_finish: last AR %llu, last W about %llu cycles after the doorbell\n",
+              static_cast<unsigned long long>(last_ar), static_cast<unsigned long long>(last_w));
+
+  // only B responses remain
+  b.sb.stage(b.sb.gemm(g, 0x3E01), false);
+  b.sb.doorbell();
+  const uint64_t late = b.hw.cycle() + last_w + 5;
+  s.reading(1, late, 590);
+  run_until(b, late + kThermalLatency);
+  b.sb.check(b.hw.writes_open(1), "a B response of PU 1 was outstanding when its flag took effect");
+  b.sb.drain(1, kDrainBudget);
+  b.sb.check(!b.sb.outcomes.empty() && b.sb.outcomes.back().record.status == kStatusOk,
+             "a flag after the last W fails nothing");
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+
+  // before the last AR
+  b.sb.stage(b.sb.gemm(g, 0x3E02), false);
+  b.sb.stage(plain(kOpNop, 0x3E03), false);
+  b.sb.doorbell();
+  const uint64_t early = b.hw.cycle() + last_ar - 100;
+  s.reading(1, early, 590);
+  b.model.critical_pus.push_back(1);
+  b.sb.drain_halted(kDrainBudget);
+  b.sb.check(ar_count(b, 1, early + kThermalLatency + 2, b.hw.cycle()) == 0, "PU 1 issues no AR once critical");
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+  check_halt_and_recover(b, 1);
+  b.single(b.sb.gemm(g, 0x3E04));
+}
+
 void test_thermal_critical_idle(Bench& b) {
   Sensors s(b);
   b.sb.irregular = true;
