@@ -432,7 +432,7 @@ is listed in Known Issues.
      - The last B response of PU 1's GEMM item arrives in cycle ``f``, the item sends its done event in ``f + 1``, and PU 1's critical flag takes effect in ``f + 1``. Section 14.4 fails a running item, and an item runs until its finish event, but the text does not say whether the cycle of that event is included, so the record can be OK or FAILED. A flag that takes effect after the item's last step and last AR, while only its writes remain, also fails a command whose result is completely written, although nothing that remains is gated.
      - Medium
      - Section 14.4 now exposes an item from the cycle it leaves its queue to the cycle in which its epilogue has handed over its last result, by which every step and AR have issued, and a flag that takes effect later fails nothing.
-     - ``thermal_critical_at_finish`` is not written
+     - ``thermal_critical_at_finish`` (the flag after the last W beat and before the last AR)
    * - 8
      - A GEMM runs on PUs 0 to 3. PU 3's critical flag takes effect in the cycle in which PU 2 reports a read SLVERR, or in which the command's watchdog expires, and PU 0 goes critical 50 cycles later while its item still runs. Section 14.4 orders only errors of the same item, section 10 takes the first error and the lowest PU that reported it, and the rule of section 9 that fixes the code, the PU and the address together at retire applies to collectives only. ERR_CODE, the record's PU (0, 2 or 3) and ERR_ADDR are therefore open. Neighbouring PUs heat together, so such ties are likely.
      - Medium

@@ -721,6 +721,9 @@ with the collective tests (section 5.1).
    * - ``thermal_critical_with_slverr``
      - 150 / 60
      - An OS-S GEMM on both PUs with a read SLVERR on PU 0 and a critical flag on PU 1 while the other item still runs, first with the flag 50 cycles after the SLVERR has halted the ring, then with the flag 400 cycles after the doorbell and the SLVERR on a weight burst read well after it. Both items fail, ERR_PU_MASK holds both PUs, and the code, the address and the error record's PU come from the error that came first, then recovery and a clean GEMM
+   * - ``thermal_critical_at_finish``
+     - 150 / 60
+     - A GEMM on PU 1 timed once with the HBM model answering in issue order, then run with PU 1's critical flag taking effect 8 cycles after the item's last W beat, while a B response is outstanding, which completes OK and exact, then with the flag 97 cycles before the item's last AR, which fails the GEMM with code 0x08 and no AR after the flag, then recovery. The cycle in which the epilogue hands over its last result is not visible, so the flag is not placed between it and the last W beat
    * - ``thermal_critical_idle``
      - 150 / 60
      - Critical on an idle PU fails nothing, the next item on it fails at its start with no read or write, then recovery
