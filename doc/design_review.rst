@@ -457,7 +457,7 @@ is listed in Known Issues.
      - A design whose counters ``128 + 4p`` and ``129 + 4p`` never count passes ``thermal_counters``, because the relations of section 5.2 (steps and stalls never exceed busy cycles) hold at zero, and so does a design that swaps the two causes. The counters are specified, but no test can fail on them.
      - Medium
      - No text change. The directed cases are tests.
-     - ``perf_stall_weight`` and ``perf_stall_result`` are not written
+     - ``perf_stall_weight`` and ``perf_stall_result``
    * - 13
      - Every GEMM of the thermal tests has M of 8 or less, so it runs in the 8x128 shape, where the read allowance at DUTY ``N`` supplies the weights of exactly ``N`` steps per window. A design that never gates the array passes all of them. In the 32x32 shape a step takes 32 weight bytes, the allowance feeds ``4 N`` steps per window, and the step gate is the only limit, which no test exercises.
      - Medium

@@ -231,8 +231,8 @@ The checks below are missing or limited in this release.
      - The coverage target is not in this release.
    * - Thermal tests compare cycles from two edges
      - The harness and the block count cycles from different clock edges. Exact thermal counts are compared as lengths of intervals, whose offsets cancel, and the read allowance and the critical stop are checked with a margin of four and two cycles at the ends of each interval.
-   * - Busy and stall counters are checked by relations only
-     - The model cannot predict stall cycles, so ``thermal_counters`` checks that steps and stalls never exceed busy cycles, that busy cycles cover every step and one read latency per item, and that they stay within the in-flight cycles. A wrong split between weight and result stalls passes these checks.
+   * - Busy and stall counters are checked by relations and two directed cases
+     - The model cannot predict stall cycles. ``perf_stall_weight`` and ``perf_stall_result`` check that a held read port raises the weight stalls and a held write port the result stalls, each by a share of the hold against a clean run, and not the other count, but no exact count. ``thermal_counters`` checks that steps and stalls never exceed busy cycles, that busy cycles cover every step and one read latency per item, and that they stay within the in-flight cycles. A count that is off by a share of the hold, or wrong outside the two directed cases, passes.
    * - The throttled bound is not tight
      - Section 12.3 scales the whole of ``Tres`` and ``Tsteps``, including the epilogue and buffer terms that the gate does not slow. A design that throttles less than specified can still meet it, so the tests check the read allowance of each port directly, and a lower limit on the time of a command run at duty 4 throughout.
    * - Stall counters follow signals of the sequencer, not the text word for word
@@ -252,7 +252,7 @@ The checks below are missing or limited in this release.
    * - Vector legality is checked on a sample
      - The check offers the model 21 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
    * - Thermal review findings without a covering test
-     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_visibility_latency``, ``thermal_duty_write_timing``, ``perf_interleaved_reads``, ``perf_stall_weight``, ``perf_stall_result``, ``thermal_counters`` with a collective and ``thermal_allowance_exact``. The cancel rule of a critical PU is exercised only with the flag taking effect some cycles after the cancel (``thermal_critical_during_abort``, ``thermal_critical_engine_reset``), not in the same cycle. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
+     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_visibility_latency``, ``thermal_duty_write_timing``, ``perf_interleaved_reads``, ``thermal_counters`` with a collective and ``thermal_allowance_exact``. The cancel rule of a critical PU is exercised only with the flag taking effect some cycles after the cancel (``thermal_critical_during_abort``, ``thermal_critical_engine_reset``), not in the same cycle. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
    * - The collective watchdog has no retire bound
      - The specification bounds the retire of a command failed by a critical temperature (section 12.3) but gives no bound for one failed by the watchdog. ``collective_watchdog`` checks that the record does not come before the expiry and that none comes while the held member's AR waits, and otherwise only the drain budget of the test applies.
    * - Write backpressure has no bound

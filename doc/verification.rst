@@ -724,6 +724,12 @@ with the collective tests (section 5.1).
    * - ``thermal_critical_at_finish``
      - 150 / 60
      - A GEMM on PU 1 timed once with the HBM model answering in issue order, then run with PU 1's critical flag taking effect 8 cycles after the item's last W beat, while a B response is outstanding, which completes OK and exact, then with the flag 97 cycles before the item's last AR, which fails the GEMM with code 0x08 and no AR after the flag, then recovery. The cycle in which the epilogue hands over its last result is not visible, so the flag is not placed between it and the last W beat
+   * - ``perf_stall_weight``
+     - 150 / 60
+     - An OS GEMM on PU 1 (M = 8, K = 2,048, N = 256) run clean and then with both read ports of PU 1 holding ARREADY low for 500 cycles from 800 cycles after the doorbell. The weight stalls of PU 1 grow by at least 250 over the clean run, the result stalls by at most 50, and stalls stay within busy cycles
+   * - ``perf_stall_result``
+     - 150 / 60
+     - An OS GEMM on PU 1 (M = 32, K = 256, N = 1,024) run clean and then with PU 1's write port taking nothing for 4,000 cycles from 400 cycles after the doorbell. The result stalls grow by at least 1,000 over the clean run, the weight stalls by at most 400, and stalls stay within busy cycles
    * - ``thermal_critical_idle``
      - 150 / 60
      - Critical on an idle PU fails nothing, the next item on it fails at its start with no read or write, then recovery

@@ -732,6 +732,88 @@ void test_thermal_critical_at_finish(Bench& b) {
   b.single(b.sb.gemm(g, 0x3E04));
 }
 
+// ============================================================================
+// Stall counters
+// ============================================================================
+
+struct StallDelta {
+  uint64_t weight = 0;
+  uint64_t result = 0;
+  uint64_t busy   = 0;
+};
+
+// Runs one GEMM on PU 1, with a hold of the given kind starting some cycles
+// after the doorbell, and returns the change of PU 1's counters.
+StallDelta stalled_gemm(Bench& b, const GemmSpec& g, uint64_t tag, bool hold_reads, uint64_t from,
+                        uint64_t length) {
+  const uint64_t weight = read_counter(b, perf_weight_stall(1));
+  const uint64_t result = read_counter(b, perf_result_stall(1));
+  const uint64_t busy   = read_counter(b, perf_busy(1));
+  b.sb.stage(b.sb.gemm(g, tag), length == 0);
+  b.sb.doorbell();
+  if (length != 0) {
+    run_until(b, b.hw.cycle() + from);
+    if (hold_reads) {
+      b.hw.ar_hold_until[2] = b.hw.cycle() + length;
+      b.hw.ar_hold_until[3] = b.hw.cycle() + length;
+    } else {
+      b.hw.write_hold_until[1] = b.hw.cycle() + length;
+    }
+  }
+  b.sb.drain(1, kDrainBudget);
+  b.hw.run(10);
+  StallDelta delta;
+  delta.weight = read_counter(b, perf_weight_stall(1)) - weight;
+  delta.result = read_counter(b, perf_result_stall(1)) - result;
+  delta.busy   = read_counter(b, perf_busy(1)) - busy;
+  return delta;
+}
+
+void print_stalls(const char* name, const char* label, const StallDelta& delta) {
+  std::printf("%s: %s, busy %llu, weight stalls %llu, result stalls %llu\n", name, label,
+              static_cast<unsigned long long>(delta.busy), static_cast<unsigned long long>(delta.weight),
+              static_cast<unsigned long long>(delta.result));
+}
+
+// Both read ports of PU 1 hold ARREADY low for 500 cycles in mid-stream,
+// after the activations have landed. No weight arrives for about that long,
+// so the weight stalls must grow by well over half of it against the same
+// GEMM run without the hold.
+void test_perf_stall_weight(Bench& b) {
+  constexpr uint64_t kHold = 500;
+  const GemmSpec     g     = spec(8, 2048, 256, kInt8, kOutFp32, 2, kDfOs);
+  const StallDelta   clean = stalled_gemm(b, g, 0x3F00, true, 0, 0);
+  const StallDelta   held  = stalled_gemm(b, g, 0x3F01, true, 800, kHold);
+  print_stalls("perf_stall_weight", "clean", clean);
+  print_stalls("perf_stall_weight", "reads held", held);
+  b.sb.check(b.hw.ar_held_cycles[2] + b.hw.ar_held_cycles[3] > 0, "an AR of PU 1 waited on the hold");
+  b.sb.check(held.weight >= clean.weight + kHold / 2, "weight stalls grow by at least half the hold");
+  b.sb.check(held.result <= clean.result + kHold / 10, "the held reads are not counted as result stalls");
+  for (const StallDelta& delta : {clean, held}) {
+    b.sb.check(delta.weight + delta.result <= delta.busy, "stalls within busy cycles");
+  }
+}
+
+// The write port of PU 1 takes nothing for 4,000 cycles while an OS GEMM
+// with 32 output tiles of 32 rows runs, so the epilogue cannot hand over
+// results, the accumulator buffer and the drain registers fill, and the
+// array must wait for room. The result stalls must grow against the same
+// GEMM without the hold.
+void test_perf_stall_result(Bench& b) {
+  constexpr uint64_t kHold = 4000;
+  const GemmSpec     g     = spec(32, 256, 1024, kInt8, kOutFp32, 2, kDfOs);
+  const StallDelta   clean = stalled_gemm(b, g, 0x3F10, false, 0, 0);
+  const StallDelta   held  = stalled_gemm(b, g, 0x3F11, false, 400, kHold);
+  print_stalls("perf_stall_result", "clean", clean);
+  print_stalls("perf_stall_result", "writes held", held);
+  b.sb.check(b.hw.write_held_cycles[1] > 0, "a write of PU 1 waited on the hold");
+  b.sb.check(held.result >= clean.result + kHold / 4, "result stalls grow by at least a quarter of the hold");
+  b.sb.check(held.weight <= clean.weight + kHold / 10, "the held writes are not counted as weight stalls");
+  for (const StallDelta& delta : {clean, held}) {
+    b.sb.check(delta.weight + delta.result <= delta.busy, "stalls within busy cycles");
+  }
+}
+
 void test_thermal_critical_idle(Bench& b) {
   Sensors s(b);
   b.sb.irregular = true;
