@@ -492,7 +492,7 @@ is listed in Known Issues.
      - A non-member PU holds a forward-only item of a REDUCE for the whole collective. By section 5.2 it is busy in every one of those cycles, with no step and no stall, and counter ``131 + 4p`` counts the item as done, so the busy and item counts of non-members rise with collectives that they do not compute.
      - Low
      - Section 5.2 now says that a forward-only item is busy while held, counts no step and no stall, and counts as done when it finishes with status done.
-     - ``thermal_counters`` with a collective is not written, the collective unit is not built
+     - ``thermal_counters_collective``
    * - 20
      - PU 0 is throttled at DUTY 1 with an allowance of 4 and issues a four-beat burst in an open cycle. The text gives the rise and the fall of the allowance separately, so it ends the cycle at 0 or at 1 depending on their order, which moves every later AR of the port by one window. The allowance after an engine reset that meets a set throttle flag is not given either.
      - Low

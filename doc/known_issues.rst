@@ -252,7 +252,7 @@ The checks below are missing or limited in this release.
    * - Vector legality is checked on a sample
      - The check offers the model 21 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
    * - Thermal review findings without a covering test
-     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_visibility_latency``, ``thermal_duty_write_timing``, ``perf_interleaved_reads``, ``thermal_counters`` with a collective and ``thermal_allowance_exact``. The cancel rule of a critical PU is exercised only with the flag taking effect some cycles after the cancel (``thermal_critical_during_abort``, ``thermal_critical_engine_reset``), not in the same cycle. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
+     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_visibility_latency``, ``thermal_duty_write_timing``, ``perf_interleaved_reads`` and ``thermal_allowance_exact``. The cancel rule of a critical PU is exercised only with the flag taking effect some cycles after the cancel (``thermal_critical_during_abort``, ``thermal_critical_engine_reset``), not in the same cycle. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
    * - The collective watchdog has no retire bound
      - The specification bounds the retire of a command failed by a critical temperature (section 12.3) but gives no bound for one failed by the watchdog. ``collective_watchdog`` checks that the record does not come before the expiry and that none comes while the held member's AR waits, and otherwise only the drain budget of the test applies.
    * - Write backpressure has no bound

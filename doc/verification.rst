@@ -635,6 +635,10 @@ schedule.
      - Both
      - 150 / 60
      - Chain all-gather over every PU (4 rows of 512 bytes) with the write port of PU 5 (PU 1) taking nothing for 800 cycles and then only half of the cycles, then the same with every write port stalled on 60 % of the cycles, then at full rate. Exact results and the held port seen waiting. Section 12.1 has no allowance for write backpressure, so only the full-rate run is checked against its bound
+   * - ``thermal_counters_collective``
+     - Both
+     - 150 / 60
+     - A REDUCE of 2 rows of 300 columns over {0, 1, 2, 3} (over {0} on ``GnCfgDual``) to ROOT 0, so every other PU holds a forward-only item. Per PU, one item done, no MAC, no weight or result stall, read bytes of exactly the partial beats of the plan, written bytes of the strobed output at ROOT and none elsewhere, and busy cycles above zero and within the in-flight cycles
    * - ``thermal_critical_reduce_member``
      - Both
      - 150 / 60

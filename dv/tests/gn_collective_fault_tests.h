@@ -421,6 +421,68 @@ void test_thermal_critical_reduce_member(Bench& b) {
 }
 
 // ============================================================================
+// Counters of a collective
+// ============================================================================
+
+// A subset REDUCE leaves forward-only items on the other PUs. Each such PU
+// is busy while it holds the item, counts no step, stall, byte or MAC for
+// it, and counts the item as done. Members count their partial beats as
+// read bytes, ROOT its strobed output bytes as written bytes.
+void test_thermal_counters_collective(Bench& b) {
+  const Config&  cfg     = b.model.config();
+  const unsigned count   = cfg.num_pu;
+  const uint16_t members = count == 16 ? 0x000F : bit(0);
+  ReduceSpec     sums    = target_block(members, 0);
+  sums.rows              = 2;
+  sums.cols              = 300;
+  const CmdSlot        slot = reduce_command(b, sums, 0x3A80);
+  const CollectivePlan plan = plan_collective(cfg, slot, b.model.latency);
+
+  std::vector<uint64_t> before(132 + 4 * count);
+  auto snapshot = [&](std::vector<uint64_t>& values) {
+    for (unsigned pu = 0; pu < count; ++pu) {
+      for (unsigned index : {perf_busy(pu), perf_read_bytes(pu), perf_write_bytes(pu), perf_macs(pu),
+                             perf_weight_stall(pu), perf_result_stall(pu), perf_items_done(pu)}) {
+        values[index] = read_counter(b, index);
+      }
+    }
+    values[kPerfCompleted] = read_counter(b, kPerfCompleted);
+    values[kPerfInFlight]  = read_counter(b, kPerfInFlight);
+  };
+  snapshot(before);
+  const uint64_t strobed = b.hw.strobed_bytes[0];
+  b.single(slot);
+  b.hw.run(10);
+  std::vector<uint64_t> after(before.size());
+  snapshot(after);
+  auto delta = [&](unsigned index) { return after[index] - before[index]; };
+
+  b.sb.check(delta(kPerfCompleted) == 1, "one record counted");
+  for (unsigned pu = 0; pu < count; ++pu) {
+    const std::string name = "PU " + std::to_string(pu);
+    uint64_t          beats = 0;
+    for (const Range& range : plan.reads[pu]) {
+      beats += (range.end - range.begin) / 64;
+    }
+    const uint64_t written = pu == 0 ? b.hw.strobed_bytes[0] - strobed : 0;
+    b.sb.check(delta(perf_items_done(pu)) == 1, name + " counts its collective item as done");
+    b.sb.check(delta(perf_macs(pu)) == 0, name + " counts no MAC for a REDUCE");
+    b.sb.check(delta(perf_weight_stall(pu)) == 0 && delta(perf_result_stall(pu)) == 0,
+               name + " counts no stall for a collective item, " + std::to_string(delta(perf_weight_stall(pu))) +
+                   " and " + std::to_string(delta(perf_result_stall(pu))));
+    b.sb.check(delta(perf_read_bytes(pu)) == 64 * beats,
+               name + " read bytes " + std::to_string(delta(perf_read_bytes(pu))) + " expected " +
+                   std::to_string(64 * beats));
+    b.sb.check(delta(perf_write_bytes(pu)) == written, name + " written bytes " +
+                                                           std::to_string(delta(perf_write_bytes(pu))) +
+                                                           " expected " + std::to_string(written));
+    b.sb.check(delta(perf_busy(pu)) > 0 && delta(perf_busy(pu)) <= delta(kPerfInFlight),
+               name + " busy " + std::to_string(delta(perf_busy(pu))) + " cycles within " +
+                   std::to_string(delta(kPerfInFlight)) + " in flight");
+  }
+}
+
+// ============================================================================
 // List
 // ============================================================================
 
@@ -432,6 +494,7 @@ const std::vector<TestCase>& collective_fault_tests() {
       {"engine_reset_at_collective_end", test_engine_reset_at_collective_end, 150, 60, Group::kBoth},
       {"allgather_full_buffers", test_allgather_full_buffers, 150, 60, Group::kBoth},
       {"thermal_critical_reduce_member", test_thermal_critical_reduce_member, 150, 60, Group::kBoth},
+      {"thermal_counters_collective", test_thermal_counters_collective, 150, 60, Group::kBoth},
   };
   return tests;
 }
