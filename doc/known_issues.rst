@@ -146,7 +146,7 @@ The checks below are missing or limited in this release.
    * - ROOT's FIFO headroom and outstanding writes are not observed
      - The 16-PU testbench sees only the ports of the PU tiles, so ``collective_short_rows`` and ``perf_reduce`` check the bounds but not the FIFO peak of 32 chunks or the number of writes outstanding at ROOT.
    * - The collective tests lengthen ``make test-top-full``
-     - The 31 collective tests run in the 16-PU list, in five shards. In the last CI run ``make test-top-full`` took 1,363 s and ``make test-top`` 1,103 s side by side, and ``reduce_every_root`` alone takes about 420 s on 16 PUs. The six collective tests added last took between 225 s and 530 s each on ``GnCfgFull`` when run alone on a loaded machine (between 2,800 and 4,600 cycles, at 10 to 15 cycles per second), and were not timed inside a CI run.
+     - The 32 collective tests run in the 16-PU list, in five shards. In the last CI run ``make test-top-full`` took 1,363 s and ``make test-top`` 1,103 s side by side, and ``reduce_every_root`` alone takes about 420 s on 16 PUs. The seven collective tests added last took between 100 s and 530 s each on ``GnCfgFull`` when run alone on a loaded machine (between 1,600 and 12,900 cycles, at 10 to 25 cycles per second), and were not timed inside a CI run. They add to the defect of the CI run time below.
    * - Collective errors are injected by address only
      - A fault hits the first burst that covers its address. The tests place it in the middle of a block, but cannot tie it to a cycle or to a member's progress through a received block.
    * - The four-PU control test uses a 2x2 mesh
@@ -290,7 +290,7 @@ The failing test cases and missed targets are listed in the table.
    * - ``thermal_critical_reduce_member`` (test-top, test-top-full)
      - A member other than ROOT reads 590, above CRIT.SET, 400 cycles into the reduce target's block. The specification fails the member with code 0x08 and the REDUCE with it (ERR_PU_MASK of the member and ROOT), within 1,486 cycles on ``GnCfgFull`` and 2,454 on ``GnCfgDual``. The design's collective unit does not take the critical flag, so the REDUCE did not halt the block within that limit, no AR was issued by the member while critical, and once the member was cooled the REDUCE and the two commands behind it retired OK with exact sums (record CYCLES 1,883 on ``GnCfgFull`` and 2,823 on ``GnCfgDual``). No error record, ERROR or MSI followed. The collective unit's support is being built.
    * - ``thermal_critical_during_abort`` (test-top)
-     - A read SLVERR on PU 0's GEMM cancels the later GEMM on PU 1, and PU 1's critical flag takes effect 233 cycles after the failing burst was issued, while the cancelled item still has reads outstanding. The specification (section 14.4) says that a cancelled item never fails for temperature, so PU 1 reports no error and the ABORTED record has ERR_PU_MASK 0. The design retires it ABORTED with code 0 and no second error record, but with ERR_PU_MASK 0x0002. The same test with a cool reading in place of the critical one gives ERR_PU_MASK 0, so the bit comes from the flag.
+     - A read SLVERR on PU 0's GEMM cancels the later GEMM on PU 1, and PU 1's critical flag takes effect 233 cycles after the failing burst was issued, while the cancelled item still has reads outstanding. The specification (section 14.4) says that a cancelled item never fails for temperature, so PU 1 reports no error and the ABORTED record has ERR_PU_MASK 0. The design retires it ABORTED with code 0 and no second error record, but with ERR_PU_MASK 0x0002. A run of the same test with a cool reading in place of the critical one, made with a temporary change that was not kept, gave ERR_PU_MASK 0, so the bit comes from the flag.
    * - ``thermal_critical_with_slverr`` (test-top)
      - An OS-S GEMM on PUs 0 and 1. With PU 1's critical flag 400 cycles after the doorbell and PU 0's read SLVERR well after it, the record is FAILED with code 0x08, ERR_PU_MASK 0x0003 and address 0 as expected, but the error record names PU 0 where section 14.4 gives the PU of the first error, PU 1. The design names the lowest failing PU (see section 2). The case with the SLVERR first passes.
    * - Mutant M11 (make mutants-ci)
