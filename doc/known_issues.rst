@@ -146,7 +146,7 @@ The checks below are missing or limited in this release.
    * - ROOT's FIFO headroom and outstanding writes are not observed
      - The 16-PU testbench sees only the ports of the PU tiles, so ``collective_short_rows`` and ``perf_reduce`` check the bounds but not the FIFO peak of 32 chunks or the number of writes outstanding at ROOT.
    * - The collective tests lengthen ``make test-top-full``
-     - The 32 collective tests run in the 16-PU list, in five shards. In the last CI run ``make test-top-full`` took 1,363 s and ``make test-top`` 1,103 s side by side, and ``reduce_every_root`` alone takes about 420 s on 16 PUs. The seven collective tests added last took between 100 s and 530 s each on ``GnCfgFull`` when run alone on a loaded machine (between 1,600 and 12,900 cycles, at 10 to 25 cycles per second), and were not timed inside a CI run. They add to the defect of the CI run time below.
+     - The 32 collective tests run in the 16-PU list, in five shards. In the last CI run ``make test-top-full`` took 1,363 s and ``make test-top`` 1,103 s side by side, and ``reduce_every_root`` alone takes about 420 s on 16 PUs. The seven collective tests added last took between 100 s and 390 s each on ``GnCfgFull`` when run alone on a loaded machine (between 1,600 and 5,500 cycles, at 8 to 16 cycles per second), and were not timed inside a CI run. They add to the defect of the CI run time below.
    * - Collective errors are injected by address only
      - A fault hits the first burst that covers its address. The tests place it in the middle of a block, but cannot tie it to a cycle or to a member's progress through a received block.
    * - The four-PU control test uses a 2x2 mesh
