@@ -203,10 +203,10 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``collective_short_rows``, ``allgather_cut_through`` (test-top, test-top-full)
    * - CP39
      - Watchdog expiry, two HBM errors on different PUs and an ABORTED record of a collective
-     - ``collective_two_errors`` (test-top, test-top-full); the control side in ``coll_watchdog`` and ``coll_error_merge`` (test-ctl). ``collective_watchdog`` not yet written
+     - ``collective_two_errors`` (test-top, test-top-full); the control side in ``coll_watchdog`` and ``coll_error_merge`` (test-ctl), ``collective_watchdog`` (test-top, test-top-full)
    * - CP40
      - Poison from the middle of a passed-on block, and ``ended_o`` timing at the commit
-     - ``allgather_poison_mid_block``, ``collective_ended_timing`` (not yet written)
+     - ``allgather_poison_mid_block``, ``collective_ended_timing`` (test-top, test-top-full). Both see the case only through results, records and link-poison reports
    * - CP41
      - Vector rows fully masked and with one valid element, logits near the FP32 limit and infinite, large logits whose FP32 step exceeds the EXP range (single logits, pairs and rows from 2^20 to 2^120 at SCALE 0.1, 1/sqrt(128) and 0.7), masked TOPK experts, NaN softmax states of two encodings, subnormal inputs and exponentials, FP8 E4M3 at and past 448, INT8 saturation, FP8 and INT8 outputs on a rounding tie after the FP32 product, norm rows at the ends of the range of the accuracy target, and rows outside it
      - test-vec-accuracy on the reference model. Tests of the vector core RTL are not yet written
