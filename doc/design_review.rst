@@ -427,7 +427,7 @@ is listed in Known Issues.
      - Software writes THERM_DUTY from 8 to 4 with its access phase in cycle ``a`` while PU 0 is throttled, and cycle ``a + 1`` has phase 5. Section 14.3 and the ordering table make ``a + 1`` closed. The Microarchitecture (section 9.1) registers the gate one cycle ahead from the next phase and the next flags, so the gate of ``a + 1`` was computed in ``a`` with the old duty and is open, unless PWDATA reaches the gate flop of every tile in the same cycle. The threshold registers also reach the compare stage of all 16 tiles with no register stage, so a wire across the die and an 11-bit compare must fit in one 2.6 ns cycle.
      - Medium
      - Section 14.2 now says that a threshold write with access phase ``a`` acts on the held code from ``a + 4`` and that a reading in ``t`` meets the writes up to ``t - 1``, and section 14.3 that a duty write acts on the gate from ``a + 3``. The Microarchitecture (section 9.1) stages the thresholds and the duty once in each tile, and the ordering table of section 7.3 agrees.
-     - Model check ``check_timeline``. ``thermal_duty_write_timing`` is not written
+     - Model check ``check_timeline`` and ``thermal_duty_write_timing``, which places the duty write to within a window only
    * - 7
      - The last B response of PU 1's GEMM item arrives in cycle ``f``, the item sends its done event in ``f + 1``, and PU 1's critical flag takes effect in ``f + 1``. Section 14.4 fails a running item, and an item runs until its finish event, but the text does not say whether the cycle of that event is included, so the record can be OK or FAILED. A flag that takes effect after the item's last step and last AR, while only its writes remain, also fails a command whose result is completely written, although nothing that remains is gated.
      - Medium

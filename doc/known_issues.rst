@@ -237,7 +237,7 @@ The checks below are missing or limited in this release.
      - Section 12.3 scales the whole of ``Tres`` and ``Tsteps``, including the epilogue and buffer terms that the gate does not slow. A design that throttles less than specified can still meet it, so the tests check the read allowance of each port directly, and a lower limit on the time of a command run at duty 4 throughout.
    * - Stall counters follow signals of the sequencer, not the text word for word
      - A weight stall is counted in an open busy cycle in which the array feed is active, its next weight rows are missing from the FIFO and an activation block (or the IS stationary load) is present. A result stall is counted when a step is offered and the array refuses it in an open cycle, which includes the array's wavefront hold between shapes. These are the nearest signals to the definitions of section 5.2 of the interface specification, and no test has a lower bound on either count.
-   * - Register write timings are checked in the unit only
+   * - Register write timings are checked in the unit only, apart from a coarse duty check
      - ``test-therm`` checks the flags ``a + 3`` cycles after thresholds reach ``gn_thermal`` and the gate ``a + 2`` cycles after the duty does, against its own cycle model. The register stage in ``gn_regs`` that makes these ``a + 4`` and ``a + 3`` after the APB access phase is not checked by any top-level test, whose thermal model places every write in the cycle after the test's last APB write and checks the state twenty cycles later.
    * - Visibility latencies of section 14.1 are not measured
      - The tests read the state registers, THERM_CODE, IRQ_STATUS.THERMAL and the counters well away from a change. The stated latencies (setup phase ``t + 4`` and ``t + 5``) follow from the register stages described in the microarchitecture, section 9.1, and are not checked cycle by cycle.
@@ -252,7 +252,7 @@ The checks below are missing or limited in this release.
    * - Vector legality is checked on a sample
      - The check offers the model 21 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
    * - Thermal review findings without a covering test
-     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_visibility_latency``, ``thermal_duty_write_timing``, ``perf_interleaved_reads`` and ``thermal_allowance_exact``. The cancel rule of a critical PU is exercised only with the flag taking effect some cycles after the cancel (``thermal_critical_during_abort``, ``thermal_critical_engine_reset``), not in the same cycle. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
+     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_visibility_latency``, ``perf_interleaved_reads`` and ``thermal_allowance_exact``. ``thermal_duty_write_timing`` checks the duty write only to within a window. The cancel rule of a critical PU is exercised only with the flag taking effect some cycles after the cancel (``thermal_critical_during_abort``, ``thermal_critical_engine_reset``), not in the same cycle. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
    * - The collective watchdog has no retire bound
      - The specification bounds the retire of a command failed by a critical temperature (section 12.3) but gives no bound for one failed by the watchdog. ``collective_watchdog`` checks that the record does not come before the expiry and that none comes while the held member's AR waits, and otherwise only the drain budget of the test applies.
    * - Write backpressure has no bound

@@ -734,6 +734,9 @@ with the collective tests (section 5.1).
    * - ``perf_stall_result``
      - 150 / 60
      - An OS GEMM on PU 1 (M = 32, K = 256, N = 1,024) run clean and then with PU 1's write port taking nothing for 4,000 cycles from 400 cycles after the doorbell. The result stalls grow by at least 1,000 over the clean run, the weight stalls by at most 400, and stalls stay within busy cycles
+   * - ``thermal_duty_write_timing``
+     - 150 / 60
+     - PU 1 throttled at duty 1 during an OS GEMM, and THERM_DUTY written to 16 after 1,500 cycles. The duty-1 allowance before the write, the duty-16 allowance from ``a + 3``, and more than the duty-1 allowance of beats in the 16 cycles from 7 cycles after the write. The cycle ``a + 3`` is not resolved at the ports, and a design that waited for the next window could pass when the write falls late in a window
    * - ``thermal_critical_idle``
      - 150 / 60
      - Critical on an idle PU fails nothing, the next item on it fails at its start with no read or write, then recovery

@@ -360,6 +360,52 @@ void test_thermal_throttle_duty4(Bench& b) {
   b.single(b.sb.gemm(g, 0x2201));
 }
 
+// PU 1 is throttled at duty 1 during a GEMM, and THERM_DUTY is written to 16
+// in mid-GEMM. The reads before the write keep the duty-1 allowance, and the
+// new duty acts within the current window, so more than the duty-1
+// allowance of beats is issued in the 16 cycles that start 7 cycles after the
+// write. The cycle a + 3 itself is not resolved, because the harness and the
+// block count cycles from different edges, and a design that waited for the
+// next window could still pass when the write falls late in a window.
+void test_thermal_duty_write_timing(Bench& b) {
+  Sensors     s(b);
+  ThermalRegs regs;
+  regs.duty = 1;
+  s.write(regs);
+  b.hw.log_reads = true;
+  s.reading_in(1, 10, 550);
+  b.hw.run(60);
+  s.check_state("PU 1 throttled at duty 1");
+
+  const CmdSlot slot = b.sb.gemm(spec(8, 2048, 256, kInt8, kOutFp32, 2, kDfOs), 0x3F20);
+  b.model.throttle_duty = 1;
+  b.sb.stage(slot);
+  b.sb.doorbell();
+  const uint64_t start = b.hw.cycle();
+  b.hw.run(1500);
+  regs.duty = 16;
+  s.write(regs);
+  const uint64_t written = b.hw.cycle();
+  b.sb.drain(1, kDrainBudget);
+  b.model.throttle_duty = 0;
+
+  check_read_allowance(b, 1, 1, start + 300, written, "duty 1 before the write");
+  check_read_allowance(b, 1, 16, written + kDutyDelay, b.hw.cycle(), "duty 16 after the write");
+  uint64_t beats = 0;
+  for (unsigned port = 2; port < 4; ++port) {
+    for (const ArEvent& event : b.hw.ar_log[port]) {
+      beats += event.cycle >= written + 7 && event.cycle < written + 23 ? event.beats : 0;
+    }
+  }
+  b.sb.check(beats > 2 * read_beat_limit(16, 1), "the new duty acts at once: " + std::to_string(beats) +
+                                                  " beats in 16 cycles on PU 1, duty-1 allowance " +
+                                                  std::to_string(2 * read_beat_limit(16, 1)) + " on two ports");
+
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  s.check_state("released");
+}
+
 // Throttle entered and left during a GEMM while the HBM models apply
 // backpressure. The cycle bound is not checked under backpressure.
 void test_thermal_throttle_backpressure(Bench& b) {

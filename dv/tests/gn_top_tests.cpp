@@ -1138,6 +1138,7 @@ const std::vector<TestCase>& all_tests() {
       {"thermal_critical_at_finish", test_thermal_critical_at_finish, 150, 60, Group::kDual},
       {"perf_stall_weight", test_perf_stall_weight, 150, 60, Group::kDual},
       {"perf_stall_result", test_perf_stall_result, 150, 60, Group::kDual},
+      {"thermal_duty_write_timing", test_thermal_duty_write_timing, 150, 60, Group::kDual},
       {"thermal_reduce_throttled", test_thermal_reduce_throttled, 150, 60, Group::kDual},
       {"thermal_counters", test_thermal_counters, 150, 60, Group::kDual},
       {"thermal_sensor_silent", test_thermal_sensor_silent, 150, 60, Group::kDual},
