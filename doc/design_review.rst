@@ -205,7 +205,7 @@ they fail as known failures until the link router is built. A row that says
      - The SHIFT bound assumes cut-through forwarding, but the specification passed on a block only after receiving it whole and poisoned a whole block for one poisoned flit, which costs about 300 cycles over the bound of a 16-PU all-gather of 64-flit blocks.
      - Medium
      - Forwarding is cut-through, and a member poisons every flit it passes on from the first poisoned flit of the block on. The rule of the link model reads flit by flit.
-     - ``allgather_cut_through``. ``allgather_poison_mid_block``, test not yet written
+     - ``allgather_cut_through`` and ``allgather_poison_mid_block``
    * - 5
      - On two PUs both REDUCE streams share one channel, but no unit holds the merged walk order that both routers were to follow, so ROOT cannot tell the two streams apart (COLS = 40).
      - Medium
@@ -215,7 +215,7 @@ they fail as known failures until the link router is built. A row that says
      - The watchdog of a collective had no start point, no record timing and no rule for the stalled members, so a REDUCE behind a long GEMM had no defined outcome at WATCHDOG = 500.
      - Medium
      - The timer starts when the last member reaches its item, so queued time does not count. At expiry the unfinished items are cancelled and run in poison mode, the streams end, and the FAILED record (code 0x07, PU 0xFF) is pushed at retire.
-     - ``collective_watchdog``, test not yet written
+     - ``collective_watchdog``
    * - 7
      - With a read SLVERR on PU 9 and a later read DECERR on PU 3, ERR_CODE came from PU 3 but ERR_ADDR from PU 9's earlier access.
      - Medium
@@ -406,12 +406,12 @@ is listed in Known Issues.
      - PU 0 is throttled at DUTY 8. Read port 0 raises ARVALID for a four-beat weight burst at phase 7 with an allowance of 4, and the HBM model holds ARREADY low for three cycles, so the handshake falls at phase 10, in a closed cycle. The same happens when the critical flag takes effect while an AR waits for ARREADY. AXI forbids withdrawing ARVALID, yet section 14.3 allows an AR only in an open cycle and section 14.4 allows none from the cycle in which the flag takes effect. Neither says whether the allowance falls at ARVALID or at the handshake. The harness logs each AR at its handshake, so ``thermal_critical_mid_gemm`` fails a design that obeys AXI whenever ARREADY is held longer than the two-cycle margin of its check.
      - High
      - The interface specification, section 14.3, now says that an AR is issued in the first cycle in which ARVALID is asserted for it, that the gate and the allowance apply to that cycle, and that an AR once presented stays valid until ARREADY whatever the flags do. Section 14.4 repeats this for the critical flag. The harness logs each AR at the cycle in which its ARVALID rose.
-     - ``thermal_throttle_backpressure`` (AR backpressure, allowance checked on the rise cycles) and the assertions ``a_ar_in_allowance`` of ``gn_dma_rd_port`` and ``a_no_ar_raised_when_closed`` of ``gn_pu``. ``thermal_critical_mid_gemm`` with AR backpressure is not written
+     - ``thermal_throttle_backpressure`` (AR backpressure, allowance checked on the rise cycles) and the assertions ``a_ar_in_allowance`` of ``gn_dma_rd_port`` and ``a_no_ar_raised_when_closed`` of ``gn_pu``. ``thermal_critical_mid_gemm_backpressure`` (an AR held across the flag)
    * - 2
      - Command C1 on PU 0 gets a read SLVERR, and C2, later in ring order on PU 1, is cancelled with 64 reads outstanding. While C2's item drains, PU 1's critical flag takes effect. Section 14.4 fails the running item with code 0x08 unless it has already failed, and a cancelled item has not, so C2 would retire FAILED and push a second error record. Section 10 retires C2 ABORTED with code 0 and pushes one record. With CTRL.ENG_RESET in place of the SLVERR, the text does not say whether the failure pushes an error record and sets ERR_HALT, which the engine reset then clears, or is dropped with the cancelled command.
      - High
      - Section 14.4 now says that an item cancelled by an abort or an engine reset never fails for temperature, also when the cancel and the flag arrive in one cycle, that the flag only closes its gate, and that no error record is pushed for it. The ordering table of section 7.3 has a row for the same cycle.
-     - ``thermal_critical_during_abort`` and ``thermal_critical_engine_reset`` are not written
+     - ``thermal_critical_during_abort`` (a known failure, the ABORTED record names the critical PU) and ``thermal_critical_engine_reset``
    * - 3
      - PU 1 reads 600 once and its sensor then stops asserting ``valid``. The critical flag holds until ``rst_ni``, because flags change only on readings, a threshold write alone changes no flag and the engine reset keeps the flags. Every item that reaches PU 1 fails and halts the ring, and the recovery of section 14.4, which waits until THERM_STATE_CRIT shows no critical PU, never ends. CRIT.RELEASE of 0 gives the same latch with a working sensor. A sensor that stops while cool leaves its PU unthrottled for good, and only THERM_CODE shows it.
      - Medium
@@ -431,17 +431,17 @@ is listed in Known Issues.
      - Software writes THERM_DUTY from 8 to 4 with its access phase in cycle ``a`` while PU 0 is throttled, and cycle ``a + 1`` has phase 5. Section 14.3 and the ordering table make ``a + 1`` closed. The Microarchitecture (section 9.1) registers the gate one cycle ahead from the next phase and the next flags, so the gate of ``a + 1`` was computed in ``a`` with the old duty and is open, unless PWDATA reaches the gate flop of every tile in the same cycle. The threshold registers also reach the compare stage of all 16 tiles with no register stage, so a wire across the die and an 11-bit compare must fit in one 2.6 ns cycle.
      - Medium
      - Section 14.2 now says that a threshold write with access phase ``a`` acts on the held code from ``a + 4`` and that a reading in ``t`` meets the writes up to ``t - 1``, and section 14.3 that a duty write acts on the gate from ``a + 3``. The Microarchitecture (section 9.1) stages the thresholds and the duty once in each tile, and the ordering table of section 7.3 agrees.
-     - Model check ``check_timeline``. ``thermal_duty_write_timing`` is not written
+     - Model check ``check_timeline`` and ``thermal_duty_write_timing``, which places the duty write to within a window only
    * - 7
      - The last B response of PU 1's GEMM item arrives in cycle ``f``, the item sends its done event in ``f + 1``, and PU 1's critical flag takes effect in ``f + 1``. Section 14.4 fails a running item, and an item runs until its finish event, but the text does not say whether the cycle of that event is included, so the record can be OK or FAILED. A flag that takes effect after the item's last step and last AR, while only its writes remain, also fails a command whose result is completely written, although nothing that remains is gated.
      - Medium
      - Section 14.4 now exposes an item from the cycle it leaves its queue to the cycle in which its epilogue has handed over its last result, by which every step and AR have issued, and a flag that takes effect later fails nothing.
-     - ``thermal_critical_at_finish`` is not written
+     - ``thermal_critical_at_finish`` (the flag after the last W beat and before the last AR)
    * - 8
      - A GEMM runs on PUs 0 to 3. PU 3's critical flag takes effect in the cycle in which PU 2 reports a read SLVERR, or in which the command's watchdog expires, and PU 0 goes critical 50 cycles later while its item still runs. Section 14.4 orders only errors of the same item, section 10 takes the first error and the lowest PU that reported it, and the rule of section 9 that fixes the code, the PU and the address together at retire applies to collectives only. ERR_CODE, the record's PU (0, 2 or 3) and ERR_ADDR are therefore open. Neighbouring PUs heat together, so such ties are likely.
      - Medium
      - Section 14.4 now says that the code, the address and the record's PU are those of the error that reaches the command processor first, with same-cycle ties to the lowest PU, that ERR_PU_MASK shows every PU that reported one, and that the order of reports from different PUs is not specified. The collective rule was not taken for every command, because it would change the command processor's retire path.
-     - ``thermal_critical_with_slverr`` is not written
+     - ``thermal_critical_with_slverr`` (a known failure, the error record names the lowest PU)
    * - 9
      - WATCHDOG is 40,000 and THERM_DUTY is 1. Four GEMMs on PU 1, each with a throttled bound near 20,000 cycles, are dispatched together into its four-deep queue. The text counts the watchdog from dispatch (WATCHDOG in section 5.1) and gives a GEMM no later start, so the third and the fourth time out while they wait behind the others, although each runs within its own throttled bound. Section 14.3 asks only that WATCHDOG allow for the throttled bounds, which is not enough.
      - Medium
@@ -461,7 +461,7 @@ is listed in Known Issues.
      - A design whose counters ``128 + 4p`` and ``129 + 4p`` never count passes ``thermal_counters``, because the relations of section 5.2 (steps and stalls never exceed busy cycles) hold at zero, and so does a design that swaps the two causes. The counters are specified, but no test can fail on them.
      - Medium
      - No text change. The directed cases are tests.
-     - ``perf_stall_weight`` and ``perf_stall_result`` are not written
+     - ``perf_stall_weight`` and ``perf_stall_result``
    * - 13
      - Every GEMM of the thermal tests has M of 8 or less, so it runs in the 8x128 shape, where the read allowance at DUTY ``N`` supplies the weights of exactly ``N`` steps per window. A design that never gates the array passes all of them. In the 32x32 shape a step takes 32 weight bytes, the allowance feeds ``4 N`` steps per window, and the step gate is the only limit, which no test exercises.
      - Medium
@@ -491,12 +491,12 @@ is listed in Known Issues.
      - PU 2 is critical when its REDUCE member item leaves the queue. Section 14.4 fails the item at once with no read or write, while section 9 requires a failed member to send poisoned flits to the last flit before its item finishes. Failing at once can be read as a finish event at once, which would retire the collective before its routers have ended.
      - Low
      - Section 14.4 now says that a member item that leaves the queue while the flag is 1 fails at once, runs its streams in poison mode and finishes as every failed member does.
-     - ``thermal_critical_reduce_member`` is not written, the collective unit is not built
+     - ``thermal_critical_reduce_member``, a known failure until the collective unit takes the critical flag
    * - 19
      - A non-member PU holds a forward-only item of a REDUCE for the whole collective. By section 5.2 it is busy in every one of those cycles, with no step and no stall, and counter ``131 + 4p`` counts the item as done, so the busy and item counts of non-members rise with collectives that they do not compute.
      - Low
      - Section 5.2 now says that a forward-only item is busy while held, counts no step and no stall, and counts as done when it finishes with status done.
-     - ``thermal_counters`` with a collective is not written, the collective unit is not built
+     - ``thermal_counters_collective``
    * - 20
      - PU 0 is throttled at DUTY 1 with an allowance of 4 and issues a four-beat burst in an open cycle. The text gives the rise and the fall of the allowance separately, so it ends the cycle at 0 or at 1 depending on their order, which moves every later AR of the port by one window. The allowance after an engine reset that meets a set throttle flag is not given either.
      - Low

@@ -37,7 +37,7 @@ missing and what a user sees.
    * - Throttle-aware placement
      - No work of this release is placement-free (interface specification, section 14.5), so the distributor never moves work away from a throttled PU. A throttled PU runs its own items at the reduced duty, and no test can show a skip.
    * - Critical failure of a collective member
-     - The governor fails the running GEMM item through the sequencer. The PU's collective unit does not take the critical flag, so a member whose critical flag is set keeps running its collective item instead of failing with code 0x08 and sending poisoned flits (interface specification, section 14.4). By reading of the RTL, its collective reads pass the same read-port gate, so it issues no read while critical and the collective waits on it until the flag clears or the watchdog expires. No test covers the case.
+     - The governor fails the running GEMM item through the sequencer. The PU's collective unit does not take the critical flag, so a member whose critical flag is set keeps running its collective item instead of failing with code 0x08 and sending poisoned flits (interface specification, section 14.4). Its collective reads pass the same read-port gate, so it issues no read while critical and the collective waits on it until the flag clears or the watchdog expires. ``thermal_critical_reduce_member`` shows this on both configurations and is listed in section 4.
    * - Per-PU count of corrected ECC lanes
      - ECC_CORRECTED is one saturating count for the block (interface specification, section 5.2), so a PU with a weak macro cannot be located from the counters.
    * - Activations by all-gather for the projection
@@ -64,7 +64,7 @@ not depend on them until it does.
    * - 64-bit GEMM output for REDUCE partials
      - No command writes the exact 64-bit partials that REDUCE reads. A GEMM output format INT64 would widen the OUT_FMT field and change the epilogue, the write path and the output term of the GEMM bound, so it is left open.
    * - ERR_CODE and ERR_ADDR of a GEMM that fails on several PUs with different codes or addresses
-     - The design takes the code and addresses from the first error in time and names the lowest failing PU in the error record, while the reference model takes all of them from the lowest failing PU. Every test gives the failing PUs one code and one address. The rule is stated for collectives only.
+     - The design takes the code and addresses from the first error in time and names the lowest failing PU in the error record, while the reference model takes all of them from the lowest failing PU. Section 14.4 of the interface specification now states the rule of the first error for every command, and ``thermal_critical_with_slverr`` fails on the record's PU (section 4). The other tests give the failing PUs one code and one address.
    * - Items of a command that fails on the watchdog
      - Section 10 of the interface specification cancels only later commands. The design also stops the items of a command that fails on the watchdog, because a hung item would otherwise keep it from retiring.
    * - A later command that fails before an earlier one
@@ -108,7 +108,7 @@ not depend on them until it does.
    * - KV cache write of an MQA model
      - VECTOR writes an MQA K or V entry only from ROTARY or REQUANT (Y_LAYOUT, section 9.1.7). A V entry therefore needs the V projection in FP32 and a REQUANT, one more command than a GQA entry, which a GEMM writes directly.
    * - ERR_PU_MASK after a collective watchdog expiry
-     - Section 9 cancels every unfinished item and puts its sources and sinks into poison mode, but does not say whether a PU that then takes a poisoned flit reports link poison and joins ERR_PU_MASK. ``collective_watchdog`` is not written until it does.
+     - Section 9 cancels every unfinished item and puts its sources and sinks into poison mode, but does not say whether a PU that then takes a poisoned flit reports link poison and joins ERR_PU_MASK. ``collective_watchdog`` therefore accepts any set of members in ERR_PU_MASK and fails a non-member in it. The design reported 0x0000 on both configurations.
    * - A failed SHIFT member that passes on received blocks
      - Section 9 poisons the flits a failed member forms from its own data. Whether the blocks of other members that it still passes on stay clean, and so which later members report link poison, is not stated. The model takes them as clean, and the tests inject SHIFT errors only in an all-gather over every member, where every member reports either way.
    * - ERR_PU_MASK of a failing ROOT
@@ -194,7 +194,7 @@ The checks below are missing or limited in this release.
    * - ROOT's FIFO headroom and outstanding writes are not observed
      - The 16-PU testbench sees only the ports of the PU tiles, so ``collective_short_rows`` and ``perf_reduce`` check the bounds but not the FIFO peak of 32 chunks or the number of writes outstanding at ROOT.
    * - The collective tests lengthen ``make test-top-full``
-     - The 25 collective tests run in the 16-PU list, in five shards. In the last CI run ``make test-top-full`` took 1,363 s and ``make test-top`` 1,103 s side by side, and ``reduce_every_root`` alone takes about 420 s on 16 PUs. The tests of ``allgather_poison_mid_block``, ``collective_watchdog``, ``collective_ended_timing``, ``engine_reset_at_collective_end`` and ``allgather_full_buffers`` are not written (Test Plan, section 5.1).
+     - The 32 collective tests run in the 16-PU list, in five shards. In the last CI run ``make test-top-full`` took 1,363 s and ``make test-top`` 1,103 s side by side, and ``reduce_every_root`` alone takes about 420 s on 16 PUs. The seven collective tests added last took between 100 s and 390 s each on ``GnCfgFull`` when run alone on a loaded machine (between 1,600 and 5,500 cycles, at 8 to 16 cycles per second), and were not timed inside a CI run. They add to the defect of the CI run time below.
    * - Collective errors are injected by address only
      - A fault hits the first burst that covers its address. The tests place it in the middle of a block, but cannot tie it to a cycle or to a member's progress through a received block.
    * - The four-PU control test uses a 2x2 mesh
@@ -277,14 +277,14 @@ The checks below are missing or limited in this release.
      - The coverage target is not in this release.
    * - Thermal tests compare cycles from two edges
      - The harness and the block count cycles from different clock edges. Exact thermal counts are compared as lengths of intervals, whose offsets cancel, and the read allowance and the critical stop are checked with a margin of four and two cycles at the ends of each interval.
-   * - Busy and stall counters are checked by relations only
-     - The model cannot predict stall cycles, so ``thermal_counters`` checks that steps and stalls never exceed busy cycles, that busy cycles cover every step and one read latency per item, and that they stay within the in-flight cycles. A wrong split between weight and result stalls passes these checks.
+   * - Busy and stall counters are checked by relations and two directed cases
+     - The model cannot predict stall cycles. ``perf_stall_weight`` and ``perf_stall_result`` check that a held read port raises the weight stalls and a held write port the result stalls, each by a share of the hold against a clean run, and not the other count, but no exact count. ``thermal_counters`` checks that steps and stalls never exceed busy cycles, that busy cycles cover every step and one read latency per item, and that they stay within the in-flight cycles. A count that is off by a share of the hold, or wrong outside the two directed cases, passes.
    * - The throttled bound is not tight
      - Section 12.3 scales the whole of ``Tres`` and ``Tsteps``, including the epilogue and buffer terms that the gate does not slow. A design that throttles less than specified can still meet it, so the tests check the read allowance of each port directly, and a lower limit on the time of a command run at duty 4 throughout.
    * - Stall counters follow signals of the sequencer, not the text word for word
      - A weight stall is counted in an open busy cycle in which the array feed is active, its next weight rows are missing from the FIFO and an activation block (or the IS stationary load) is present. A result stall is counted when a step is offered and the array refuses it in an open cycle, which includes the array's wavefront hold between shapes. These are the nearest signals to the definitions of section 5.2 of the interface specification, and no test has a lower bound on either count.
-   * - Register write timings are checked in the unit only
-     - ``test-therm`` checks the flags ``a + 3`` cycles after thresholds reach ``gn_thermal`` and the gate ``a + 2`` cycles after the duty does, against its own cycle model. The register stage in ``gn_regs`` that makes these ``a + 4`` and ``a + 3`` after the APB access phase is not checked by any top-level test, whose thermal model places every write in the cycle after the test's last APB write and checks the state twenty cycles later.
+   * - Register write timings are checked in the unit only, apart from a coarse duty check
+     - ``test-therm`` checks the flags ``a + 3`` cycles after thresholds reach ``gn_thermal`` and the gate ``a + 2`` cycles after the duty does, against its own cycle model. The register stage in ``gn_regs`` that makes these ``a + 4`` and ``a + 3`` after the APB access phase is not checked by any top-level test, whose thermal model places every write in the cycle after the test's last APB write and checks the state twenty cycles later. ``thermal_duty_write_timing`` shows only that a duty write acts on the reads within about a window.
    * - Visibility latencies of section 14.1 are not measured
      - The tests read the state registers, THERM_CODE, IRQ_STATUS.THERMAL and the counters well away from a change. The stated latencies (setup phase ``t + 4`` and ``t + 5``) follow from the register stages described in the microarchitecture, section 9.1, and are not checked cycle by cycle.
    * - The throttled REDUCE test needs the collectives
@@ -300,7 +300,17 @@ The checks below are missing or limited in this release.
    * - Attention review tests
      - The rows of the attention review that name a test as not written (``attention_interlocks``, ``attention_head_groups``, ``perf_attention``, ``attention_mqa_contexts``, ``attention_throttled``, ``attention_after_kv_write``, ``attention_q_one_port``, the attention counter checks and the write engine test of KV entries) wait for the ATTENTION RTL. Finding 2 (accuracy) and finding 4 (result depends on HEADS) are not fixed and are listed above.
    * - Thermal review findings without a covering test
-     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_critical_mid_gemm`` with AR backpressure, ``thermal_critical_during_abort``, ``thermal_critical_engine_reset``, ``thermal_visibility_latency``, ``thermal_duty_write_timing``, ``thermal_critical_at_finish``, ``thermal_critical_with_slverr``, ``perf_interleaved_reads``, ``perf_stall_weight``, ``perf_stall_result``, ``thermal_critical_reduce_member``, ``thermal_counters`` with a collective and ``thermal_allowance_exact``. The cancel rule of a critical PU (the cancel wins in the same cycle) is in the RTL but is not exercised by any test. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
+     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_visibility_latency``, ``perf_interleaved_reads`` and ``thermal_allowance_exact``. ``thermal_duty_write_timing`` checks the duty write only to within a window. The cancel rule of a critical PU is exercised only with the flag taking effect some cycles after the cancel (``thermal_critical_during_abort``, ``thermal_critical_engine_reset``), not in the same cycle. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
+   * - The collective watchdog has no retire bound
+     - The specification bounds the retire of a command failed by a critical temperature (section 12.3) but gives no bound for one failed by the watchdog. ``collective_watchdog`` checks that the record does not come before the expiry and that none comes while the held member's AR waits, and otherwise only the drain budget of the test applies.
+   * - Write backpressure has no bound
+     - Section 12.1 assumes full-rate HBM ports. ``allgather_full_buffers`` checks exact results, that the held write port had a valid waiting and that the all-gather did not end before the hold, but no cycle count under backpressure, and whether the link buffers actually filled cannot be seen at the ports.
+   * - The end of a collective is estimated at the ports
+     - ``engine_reset_at_collective_end`` places its resets around ROOT's last W beat of a timed clean run, which follows the last flit by a few cycles, and relies on the HBM model answering in issue order for the runs to repeat. ``collective_ended_timing`` commits each collective as the previous one ends, but the commit number and the ended counts are seen only through results and record order, so a second collective whose flits entered early without changing any result would pass.
+   * - Port holds are single-port only
+     - The harness holds ARREADY of one read port until a cycle, and AWREADY and WREADY of one write port until a cycle and then on a share of the cycles. R data, B responses and the host and MSI ports are not held per port.
+   * - ``allgather_poison_mid_block`` sees poison only through the reports
+     - The destination of a failed collective is not specified, so the test cannot check that the flits after the first poisoned one were poisoned, only which PUs reported link poison. The failing read is answered 200 cycles late so that the member has taken received flits by then, but the member's progress is not observed.
 
 4 Failing tests and missed targets
 ==================================
@@ -327,6 +337,12 @@ The failing test cases and missed targets are listed in the table.
      - A REDUCE over a subset of the 16 PUs followed at once by an OS-S GEMM over every PU. The subset REDUCE takes 1,510 and 1,272 cycles against its bound of 958 in the two rounds of the test, and the GEMM behind it inherits the delay (2,440 against 2,136 and 2,038 against 1,947). The same block over all 16 PUs takes 860 cycles (``perf_reduce``), so the loss lies in a path that non-members forward. Results are exact. The cause has not been found. The test passes on ``GnCfgDual``.
    * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_silu``, ``vector_gelu``, ``vector_rotary``, ``vector_dequant``, ``vector_requant``, ``vector_add``, ``vector_mul``, ``vector_mul_silu``, ``vector_mul_gelu``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
      - VECTOR RTL not merged. The tests expect the vector operators of the interface specification (sections 6.5, 9.2 and 12.2), but VECTOR still completes UNSUPPORTED, so its records, Y bytes and reads differ from the model and illegal bodies are not rejected. The lines in ``dv/known_failures.txt`` go when the RTL lands.
+   * - ``thermal_critical_reduce_member`` (test-top, test-top-full)
+     - A member other than ROOT reads 590, above CRIT.SET, 400 cycles into the reduce target's block. The specification fails the member with code 0x08 and the REDUCE with it (ERR_PU_MASK of the member and ROOT), within 1,486 cycles on ``GnCfgFull`` and 2,454 on ``GnCfgDual``. The design's collective unit does not take the critical flag, so the REDUCE did not halt the block within that limit, no AR was issued by the member while critical, and once the member was cooled the REDUCE and the two commands behind it retired OK with exact sums (record CYCLES 1,883 on ``GnCfgFull`` and 2,823 on ``GnCfgDual``). No error record, ERROR or MSI followed. The collective unit's support is being built.
+   * - ``thermal_critical_during_abort`` (test-top)
+     - A read SLVERR on PU 0's GEMM cancels the later GEMM on PU 1, and PU 1's critical flag takes effect 233 cycles after the failing burst was issued, while the cancelled item still has reads outstanding. The specification (section 14.4) says that a cancelled item never fails for temperature, so PU 1 reports no error and the ABORTED record has ERR_PU_MASK 0. The design retires it ABORTED with code 0 and no second error record, but with ERR_PU_MASK 0x0002. A run of the same test with a cool reading in place of the critical one, made with a temporary change that was not kept, gave ERR_PU_MASK 0, so the bit comes from the flag.
+   * - ``thermal_critical_with_slverr`` (test-top)
+     - An OS-S GEMM on PUs 0 and 1. With PU 1's critical flag 400 cycles after the doorbell and PU 0's read SLVERR well after it, the record is FAILED with code 0x08, ERR_PU_MASK 0x0003 and address 0 as expected, but the error record names PU 0 where section 14.4 gives the PU of the first error, PU 1. The design names the lowest failing PU (see section 2). The case with the SLVERR first passes.
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)

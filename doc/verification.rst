@@ -204,10 +204,10 @@ from the review findings. Each is assigned to the tests meant to hit it.
      - ``collective_short_rows``, ``allgather_cut_through`` (test-top, test-top-full)
    * - CP39
      - Watchdog expiry, two HBM errors on different PUs and an ABORTED record of a collective
-     - ``collective_two_errors`` (test-top, test-top-full); the control side in ``coll_watchdog`` and ``coll_error_merge`` (test-ctl). ``collective_watchdog`` not yet written
+     - ``collective_two_errors`` (test-top, test-top-full); the control side in ``coll_watchdog`` and ``coll_error_merge`` (test-ctl), ``collective_watchdog`` (test-top, test-top-full)
    * - CP40
      - Poison from the middle of a passed-on block, and ``ended_o`` timing at the commit
-     - ``allgather_poison_mid_block``, ``collective_ended_timing`` (not yet written)
+     - ``allgather_poison_mid_block``, ``collective_ended_timing`` (test-top, test-top-full). Both see the case only through results, records and link-poison reports
    * - CP41
      - Vector rows fully masked and with one valid element, logits near the FP32 limit and infinite, large logits whose FP32 step exceeds the EXP range (single logits, pairs and rows from 2^20 to 2^120 at SCALE 0.1, 1/sqrt(128) and 0.7), masked TOPK experts, NaN softmax states of two encodings, subnormal inputs and exponentials, FP8 E4M3 at and past 448, INT8 saturation, FP8 and INT8 outputs on a rounding tie after the FP32 product, norm rows at the ends of the range of the accuracy target, and rows outside it
      - test-vec-accuracy on the reference model, the masked TOPK experts also at the top-k unit (test-vec-topk), and ``vector_edge_inputs`` (test-top, listed as failing until the VECTOR RTL is merged)
@@ -693,6 +693,34 @@ schedule.
      - Both
      - 150 / 60
      - Every rule of section 6.5 of the interface specification for REDUCE, BROADCAST and SHIFT, one command at a time, each FAILED with ILLEGAL_CMD and its error record, then one legal command of each kind
+   * - ``collective_watchdog``
+     - Both
+     - 150 / 60
+     - WATCHDOG of 1,500 cycles and a REDUCE of 2 rows of 300 columns over every PU, whose member PU 6 (PU 1) has ARREADY held low on both read ports for 2,600 cycles. No halt before the expiry, STATUS.ERR_HALT after it with no record while the held AR waits, then FAILED with code 0x07, error record PU 0xFF and address 0, ERR_PU_MASK within the members (the rest is not specified), the NOP and REDUCE behind it ABORTED, one MSI, no new AR from the cancelled member, and a clean REDUCE with the watchdog still armed. The record must not come before the expiry, and no upper bound is checked, because the specification gives none for a command failed by the watchdog
+   * - ``allgather_poison_mid_block``
+     - Both
+     - 150 / 60
+     - Read SLVERR on the second half of row 2 of one member's block, answered 200 cycles late, in a chain all-gather over {1, 4, 6, 11, 14} with PU 6 failing and in a mesh-row all-gather with PU 9 failing (on ``GnCfgDual`` a chain all-gather with PU 0 failing and a row all-gather with PU 1 failing). FAILED with the read SLVERR code and the burst address, ERR_PU_MASK of the failing member and of every member of its group that receives its block and no other PU, the SHIFT behind it ABORTED, then a clean all-gather of the same form
+   * - ``collective_ended_timing``
+     - Both
+     - 150 / 60
+     - Nine collectives submitted together, so that each one commits as the one before it ends and the commit numbers and ended counts wrap past 8: REDUCEs over every PU and over subsets, a one-member REDUCE, a BROADCAST whose copy is the partials of the REDUCE behind it and a subset all-gather. Every result exact, records in ring order, within the sum of their bounds
+   * - ``engine_reset_at_collective_end``
+     - Both
+     - 150 / 60
+     - A REDUCE of 2 rows of 300 columns to ROOT 8 (ROOT 1) is timed from the doorbell to ROOT's last W beat, with the HBM model answering in issue order. The same REDUCE is then run six times with CTRL.ENG_RESET written 24 and 8 cycles before that point, at it, and 8, 40 and 80 cycles after, so that some resets fall before the record and some after it. A record written before the reset is checked against the model, the others are cancelled without a record, CMD_HEAD at the tail, quiet ports, and a clean REDUCE within its bound after each reset
+   * - ``allgather_full_buffers``
+     - Both
+     - 150 / 60
+     - Chain all-gather over every PU (4 rows of 512 bytes) with the write port of PU 5 (PU 1) taking nothing for 800 cycles and then only half of the cycles, then the same with every write port stalled on 60 % of the cycles, then at full rate. Exact results and the held port seen waiting. Section 12.1 has no allowance for write backpressure, so only the full-rate run is checked against its bound
+   * - ``thermal_counters_collective``
+     - Both
+     - 150 / 60
+     - A REDUCE of 2 rows of 300 columns over {0, 1, 2, 3} (over {0} on ``GnCfgDual``) to ROOT 0, so every other PU holds a forward-only item. Per PU, one item done, no MAC, no weight or result stall, read bytes of exactly the partial beats of the plan, written bytes of the strobed output at ROOT and none elsewhere, and busy cycles above zero and within the in-flight cycles
+   * - ``thermal_critical_reduce_member``
+     - Both
+     - 150 / 60
+     - The reduce target's block to ROOT 3 (ROOT 0), with member PU 9 (PU 1) reading 590 from 400 cycles after the doorbell. FAILED with code 0x08, ERR_PU_MASK of PU 9 and ROOT, address 0, the error record of PU 9, the NOP and GEMM behind it ABORTED, the ring halted within the retire limit of section 12.3, no AR from the member once critical, THERMAL raised, then recovery by cooling, popping the log and CLEAR_ERROR, and a clean REDUCE within its bound
 
 The model's results are checked independently by ``make test-py``: the
 REDUCE sums modulo 2^64 and their conversion to every OUT_FMT from partials
@@ -701,7 +729,7 @@ BROADCAST and SHIFT blocks (chain, subsets, both directions, mesh rows and
 columns, the in-place rule) and the bound of section 12.1 for 240 shapes
 on both configurations, all recomputed in NumPy from the specification.
 
-The planned cases below are not written yet.
+The planned case below is not written yet.
 
 .. list-table::
    :header-rows: 1
@@ -709,18 +737,18 @@ The planned cases below are not written yet.
 
    * - Test
      - Reason
-   * - ``allgather_poison_mid_block``
-     - A member must fail while it passes on a received block, which needs a fault on a beat that is read only after the first received flits have been passed on. The harness can place the fault but cannot see the member's progress, and the destination bytes of a failed collective are unspecified, so the test would check only the record
-   * - ``collective_watchdog``
-     - The specification does not say which PUs are in ERR_PU_MASK after a watchdog expiry, whose cancelled items send poisoned flits. The harness can hold a burst back (a fault with an OKAY response and a delay)
-   * - ``collective_ended_timing``
-     - Assertions on router signals, which the 16-PU testbench cannot see. They belong in the router's own assertions
-   * - ``engine_reset_at_collective_end``
-     - The cycle in which ROOT takes its last flit is not visible at the ports. ``collective_behind_forward_item`` and ``engine_reset_mid_collective`` reset with collectives committed
-   * - ``allgather_full_buffers``
-     - The HBM model applies backpressure to every port at once and cannot slow the writes of one member alone
    * - ``gemm_k_split_reduce``
      - No command writes 64-bit partials (see the known issues)
+
+The harness holds single ports for the tests above, apart from the
+backpressure mode: ARREADY of one read port until a given cycle, and
+AWREADY and WREADY of one write port until a given cycle and then on a share
+of the cycles, drawn from a generator of their own. Several points of these
+tests cannot be seen at the ports of the 16-PU testbench. The cycle of ROOT's
+last flit is estimated from its last W beat, the router's ended counts and
+commit numbers are exercised but observed only through results and record
+order, and a poisoned flit shows only through the PUs that report link
+poison, because the destination of a failed collective is not specified.
 
 5.2 Thermal and counter tests
 -----------------------------
@@ -732,6 +760,8 @@ of ``dv/model`` reads as well, and logs every AR with the cycle in which its
 ARVALID rose and its beat count. A read port
 is checked against its allowance in every interval of 16, 64, 256 and 1,024
 cycles that lies inside a throttled interval, four cycles in from each end.
+``thermal_critical_reduce_member`` runs on both configurations and is listed
+with the collective tests (section 5.1).
 
 .. list-table::
    :header-rows: 1
@@ -761,6 +791,30 @@ cycles that lies inside a throttled interval, four cycles in from each end.
    * - ``thermal_critical_mid_gemm``
      - 150 / 60
      - Critical on PU 1 in mid-GEMM: FAILED with code 0x08 and ERR_PU_MASK of PU 1, later commands ABORTED, the error record, ERROR and THERMAL, no AR after the flag, the retire bound of section 12.2, recovery by cooling and CLEAR_ERROR
+   * - ``thermal_critical_mid_gemm_backpressure``
+     - 150 / 60
+     - ``thermal_critical_mid_gemm`` under HBM backpressure, with ARREADY of PU 1 also held from 100 cycles before the flag takes effect to 27 cycles after, so that an AR raised before the flag is accepted after it. Every stall kind seen, an AR waiting across the flag, no AR raised after it, and no retire limit, because the cycle model assumes full rate
+   * - ``thermal_critical_during_abort``
+     - 150 / 60
+     - A read SLVERR on PU 0's GEMM cancels the later GEMM on PU 1, and PU 1's critical flag takes effect while that item still has reads outstanding. The first GEMM FAILED with the SLVERR code and ERR_PU_MASK of PU 0, the cancelled GEMM ABORTED with code 0 and an empty ERR_PU_MASK, one error record and one MSI, no AR from PU 1 once critical, then recovery and a clean GEMM on PU 1
+   * - ``thermal_critical_engine_reset``
+     - 150 / 60
+     - An engine reset cancels a GEMM on PU 1, whose critical flag takes effect while the item drains in the reset. No record, no error record, no ERROR cause and no halt, the flag kept through the reset, quiet ports, then a clean GEMM once PU 1 has cooled
+   * - ``thermal_critical_with_slverr``
+     - 150 / 60
+     - An OS-S GEMM on both PUs with a read SLVERR on PU 0 and a critical flag on PU 1 while the other item still runs, first with the flag 50 cycles after the SLVERR has halted the ring, then with the flag 400 cycles after the doorbell and the SLVERR on a weight burst read well after it. Both items fail, ERR_PU_MASK holds both PUs, and the code, the address and the error record's PU come from the error that came first, then recovery and a clean GEMM
+   * - ``thermal_critical_at_finish``
+     - 150 / 60
+     - A GEMM on PU 1 timed once with the HBM model answering in issue order, then run with PU 1's critical flag taking effect 8 cycles after the item's last W beat, while a B response is outstanding, which completes OK and exact, then with the flag 97 cycles before the item's last AR, which fails the GEMM with code 0x08 and no AR after the flag, then recovery. The cycle in which the epilogue hands over its last result is not visible, so the flag is not placed between it and the last W beat
+   * - ``perf_stall_weight``
+     - 150 / 60
+     - An OS GEMM on PU 1 (M = 8, K = 2,048, N = 256) run clean and then with both read ports of PU 1 holding ARREADY low for 500 cycles from 800 cycles after the doorbell. The weight stalls of PU 1 grow by at least 250 over the clean run, the result stalls by at most 50, and stalls stay within busy cycles
+   * - ``perf_stall_result``
+     - 150 / 60
+     - An OS GEMM on PU 1 (M = 32, K = 256, N = 1,024) run clean and then with PU 1's write port taking nothing for 4,000 cycles from 400 cycles after the doorbell. The result stalls grow by at least 1,000 over the clean run, the weight stalls by at most 400, and stalls stay within busy cycles
+   * - ``thermal_duty_write_timing``
+     - 150 / 60
+     - PU 1 throttled at duty 1 during an OS GEMM, and THERM_DUTY written to 16 after 1,500 cycles. The duty-1 allowance before the write, the duty-16 allowance from ``a + 3``, and more than the duty-1 allowance of beats in the 16 cycles from 7 cycles after the write. The cycle ``a + 3`` is not resolved at the ports, and a design that waited for the next window could pass when the write falls late in a window
    * - ``thermal_critical_idle``
      - 150 / 60
      - Critical on an idle PU fails nothing, the next item on it fails at its start with no read or write, then recovery

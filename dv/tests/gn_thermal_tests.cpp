@@ -360,6 +360,52 @@ void test_thermal_throttle_duty4(Bench& b) {
   b.single(b.sb.gemm(g, 0x2201));
 }
 
+// PU 1 is throttled at duty 1 during a GEMM, and THERM_DUTY is written to 16
+// in mid-GEMM. The reads before the write keep the duty-1 allowance, and the
+// new duty acts within the current window, so more than the duty-1
+// allowance of beats is issued in the 16 cycles that start 7 cycles after the
+// write. The cycle a + 3 itself is not resolved, because the harness and the
+// block count cycles from different edges, and a design that waited for the
+// next window could still pass when the write falls late in a window.
+void test_thermal_duty_write_timing(Bench& b) {
+  Sensors     s(b);
+  ThermalRegs regs;
+  regs.duty = 1;
+  s.write(regs);
+  b.hw.log_reads = true;
+  s.reading_in(1, 10, 550);
+  b.hw.run(60);
+  s.check_state("PU 1 throttled at duty 1");
+
+  const CmdSlot slot = b.sb.gemm(spec(8, 2048, 256, kInt8, kOutFp32, 2, kDfOs), 0x3F20);
+  b.model.throttle_duty = 1;
+  b.sb.stage(slot);
+  b.sb.doorbell();
+  const uint64_t start = b.hw.cycle();
+  b.hw.run(1500);
+  regs.duty = 16;
+  s.write(regs);
+  const uint64_t written = b.hw.cycle();
+  b.sb.drain(1, kDrainBudget);
+  b.model.throttle_duty = 0;
+
+  check_read_allowance(b, 1, 1, start + 300, written, "duty 1 before the write");
+  check_read_allowance(b, 1, 16, written + kDutyDelay, b.hw.cycle(), "duty 16 after the write");
+  uint64_t beats = 0;
+  for (unsigned port = 2; port < 4; ++port) {
+    for (const ArEvent& event : b.hw.ar_log[port]) {
+      beats += event.cycle >= written + 7 && event.cycle < written + 23 ? event.beats : 0;
+    }
+  }
+  b.sb.check(beats > 2 * read_beat_limit(16, 1), "the new duty acts at once: " + std::to_string(beats) +
+                                                  " beats in 16 cycles on PU 1, duty-1 allowance " +
+                                                  std::to_string(2 * read_beat_limit(16, 1)) + " on two ports");
+
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  s.check_state("released");
+}
+
 // Throttle entered and left during a GEMM while the HBM models apply
 // backpressure. The cycle bound is not checked under backpressure.
 void test_thermal_throttle_backpressure(Bench& b) {
@@ -442,7 +488,10 @@ void test_thermal_resets(Bench& b) {
 // Critical temperature
 // ============================================================================
 
-void test_thermal_critical_mid_gemm(Bench& b) {
+// With hold_ar, ARREADY of PU 1 is low from 100 cycles before the flag takes
+// effect to 27 cycles after, so an AR raised before the flag is accepted
+// after it.
+void critical_mid_gemm(Bench& b, bool hold_ar) {
   Sensors s(b);
   b.sb.irregular = true;
   b.hw.log_reads = true;
@@ -456,6 +505,11 @@ void test_thermal_critical_mid_gemm(Bench& b) {
   const uint64_t start = b.hw.cycle();
   s.reading(1, start + 1500, 590);
   b.model.critical_pus.push_back(1);
+  if (hold_ar) {
+    run_until(b, start + 1403);
+    b.hw.ar_hold_until[2] = start + 1530;
+    b.hw.ar_hold_until[3] = start + 1530;
+  }
 
   // The critical PU is also throttled, so the throttled bound applies, and
   // the failed record is due within it (section 12.3).
@@ -473,8 +527,12 @@ void test_thermal_critical_mid_gemm(Bench& b) {
   b.sb.check((b.hw.apb_read(kRegStatus) & kStatusErrHalt) != 0, "ring halted");
   b.sb.check(ar_count(b, 1, critical + 2, b.hw.cycle()) == 0, "PU 1 issues no AR once critical");
 
-  // retire bound of a command failed by a critical temperature
-  if (!b.sb.measured.empty()) {
+  if (hold_ar) {
+    b.sb.check(b.hw.ar_held_cycles[2] + b.hw.ar_held_cycles[3] > 0, "an AR of PU 1 waited across the flag");
+  }
+
+  // retire bound of a command failed by a critical temperature, at full rate
+  if (!b.sb.measured.empty() && b.sb.full_rate) {
     const Latency  latency = b.model.latency;
     const uint32_t duty    = s.model.throttle_duty(0x3, start, start + b.sb.measured.front());
     const uint64_t bound   = gemm_throttled_bound(decode_gemm(hot_slot), b.model.config().array_dim,
@@ -495,6 +553,311 @@ void test_thermal_critical_mid_gemm(Bench& b) {
   b.hw.apb_write(kRegIrqStatus, kIrqErrorBit | kIrqThermalBit);
   b.model.write_irq_status(kIrqErrorBit);
   b.single(b.sb.gemm(g, 0x2303));
+}
+
+void test_thermal_critical_mid_gemm(Bench& b) {
+  critical_mid_gemm(b, false);
+}
+
+void test_thermal_critical_mid_gemm_backpressure(Bench& b) {
+  critical_mid_gemm(b, true);
+  check_stalls(b);
+}
+
+// A read SLVERR on PU 0's GEMM cancels the later GEMM on PU 1, and PU 1's
+// critical flag takes effect while that item still drains its reads. The
+// cancelled item must not fail for temperature, so one record is pushed,
+// for PU 0's error, and the GEMM on PU 1 retires ABORTED with code 0.
+void test_thermal_critical_during_abort(Bench& b) {
+  Sensors s(b);
+  b.sb.irregular = true;
+  b.hw.log_reads = true;
+  const CmdSlot first = b.sb.gemm(spec(8, 1024, 128, kInt8, kOutFp32, 1), 0x3B00);
+  b.sb.stage(first, false);
+  b.sb.stage(b.sb.gemm(spec(8, 2048, 256, kInt8, kOutFp32, 2), 0x3B01), false);
+  b.sb.stage(plain(kOpNop, 0x3B02), false);
+
+  PortFault fault;
+  fault.armed   = true;
+  fault.pu      = 0;
+  fault.resp    = 2;
+  fault.address = decode_gemm(first).w_addr + 32 * 1024;
+  b.hw.faults   = {fault};
+  b.sb.doorbell();
+  uint64_t waited = 0;
+  while (!b.hw.faults[0].hit && waited++ < kDrainBudget) {
+    b.hw.tick();
+  }
+  b.sb.check(b.hw.faults[0].hit && b.hw.faults[0].hit_id == 0, "the failing weight burst of PU 0 was issued");
+  b.model.faults.push_back(HbmFault{0, fault.address, kErrRdSlverr, b.hw.faults[0].hit_addr});
+
+  // The error reaches PU 1 soon after the SLVERR beat, Lr after the hit,
+  // and its outstanding reads take about Lr more to return.
+  const uint64_t hot_at = b.hw.faults[0].hit_cycle + b.hw.read_latency + 80;
+  s.reading(1, hot_at, 590);
+  const uint64_t critical = s.model.first_with(1, kFlagCritical, b.hw.cycle());
+  b.sb.check(critical == hot_at + kThermalLatency, "model places the critical reading");
+  run_until(b, hot_at + kThermalLatency);
+  b.sb.check(b.hw.reads_outstanding(1) > 0, "PU 1 still drained reads when its flag took effect, " +
+                                                std::to_string(b.hw.reads_outstanding(1)) + " outstanding");
+  b.sb.drain_halted(kDrainBudget);
+  b.sb.check(b.sb.outcomes.size() >= 2 && b.sb.outcomes[1].record.status == kStatusAborted,
+             "the cancelled GEMM on PU 1 is expected ABORTED");
+  b.sb.check(ar_count(b, 1, critical + 2, b.hw.cycle()) == 0, "PU 1 issues no AR once critical");
+
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  b.sb.check(b.hw.apb_read(kRegThermStateCrit) == 0, "no PU critical after cooling");
+  b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+  check_halt_and_recover(b, 1);
+  b.single(b.sb.gemm(spec(8, 256, 64, kInt8, kOutFp32, 2), 0x3B03));
+}
+
+// An engine reset cancels a GEMM on PU 1, and PU 1's critical flag takes
+// effect while the item drains. No record, no error record and no halt
+// follow, the flag is kept through the reset, and a GEMM runs once PU 1
+// has cooled.
+void test_thermal_critical_engine_reset(Bench& b) {
+  Sensors s(b);
+  b.sb.irregular = true;
+  b.hw.log_reads = true;
+  b.sb.stage(b.sb.gemm(spec(8, 2048, 256, kInt8, kOutFp32, 2), 0x3C00), false);
+  b.sb.stage(plain(kOpNop, 0x3C01), false);
+  b.sb.doorbell();
+  b.hw.run(600);
+  b.sb.check(b.hw.reads_outstanding(1) > 0, "PU 1 reads when the engine reset is written");
+  const uint64_t written = b.hw.cycle();
+  b.hw.apb_write(kRegCtrl, kCtrlEnable | kCtrlEngReset);
+  s.reading(1, written + 20, 590);
+  const uint64_t critical = s.model.first_with(1, kFlagCritical, written);
+  b.sb.check(critical == written + 20 + kThermalLatency, "model places the critical reading");
+  run_until(b, written + 20 + kThermalLatency);
+  const unsigned draining = b.hw.reads_outstanding(1);
+  const bool     resetting = (b.hw.apb_read(kRegStatus) & kStatusEngRst) != 0;
+  b.sb.check(draining > 0 && resetting, "PU 1 drained " + std::to_string(draining) +
+                                            " reads in the engine reset when its flag took effect");
+  uint64_t waited = 0;
+  while ((b.hw.apb_read(kRegStatus) & kStatusEngRst) != 0 && ++waited < kDrainBudget) {
+  }
+  b.sb.check(waited < kDrainBudget, "engine reset completed");
+  for (const Submitted& entry : b.sb.queue) {
+    b.model.cancel(entry.slot);
+  }
+  b.sb.queue.clear();
+  b.model.engine_reset(b.sb.cmd_tail);
+  b.sb.check(b.sb.cpl_tail_now() == b.model.cpl_tail, "no record for the cancelled commands");
+  b.sb.check(b.hw.apb_read(kRegErrCount) == 0, "no error record for the flag");
+  b.sb.check((b.hw.apb_read(kRegIrqStatus) & kIrqErrorBit) == 0, "no ERROR cause");
+  b.sb.check((b.hw.apb_read(kRegStatus) & kStatusErrHalt) == 0, "no error halt");
+  b.sb.check(b.hw.quiet_ports(), "PU 1 drained its AXI transactions");
+  s.check_state("critical kept through the engine reset");
+
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  s.check_state("cooled");
+  b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+  b.single(b.sb.gemm(spec(8, 256, 64, kInt8, kOutFp32, 2), 0x3C02));
+}
+
+// An OS-S GEMM on both PUs gets a read SLVERR on PU 0 and a critical flag on
+// PU 1, while the other PU's item still runs. Only later commands are
+// cancelled, so both items fail. The error that reaches the command
+// processor first gives the code, the address and the record's PU, and
+// ERR_PU_MASK shows both PUs. With slverr_first the flag follows the halt by
+// 50 cycles, otherwise the flag comes 400 cycles after the doorbell and the
+// SLVERR on a weight burst that PU 0 reads much later.
+void critical_with_slverr(Bench& b, Sensors& s, bool slverr_first, uint64_t tag) {
+  GemmSpec g = spec(8, 2048, 512, kInt8, kOutFp32, 3);
+  g.policy   = kPolOsS;
+  const CmdSlot slot = b.sb.gemm(g, tag);
+  b.sb.stage(slot, false);
+  b.sb.stage(plain(kOpNop, tag + 1), false);
+
+  PortFault fault;
+  fault.armed   = true;
+  fault.pu      = 0;
+  fault.resp    = 2;
+  fault.address = decode_gemm(slot).w_addr + (slverr_first ? 32 : 160) * 1024;
+  b.hw.faults   = {fault};
+  b.sb.doorbell();
+  b.model.critical_pus.push_back(1);
+  b.model.critical_first = !slverr_first;
+  uint64_t hot_at = b.hw.cycle() + 400;
+  if (slverr_first) {
+    uint64_t waited = 0;
+    while ((b.hw.apb_read(kRegStatus) & kStatusErrHalt) == 0 && waited++ < kDrainBudget) {
+    }
+    hot_at = b.hw.cycle() + 50;
+  }
+  s.reading(1, hot_at, 590);
+  run_until(b, hot_at + kThermalLatency);
+  b.sb.check(b.hw.reads_outstanding(1) > 0, "PU 1's item still read when its flag took effect");
+  b.sb.check(((b.hw.apb_read(kRegStatus) & kStatusErrHalt) != 0) == slverr_first,
+             slverr_first ? "the SLVERR halted the ring before the flag" : "no halt before the flag");
+  uint64_t waited = 0;
+  while (!b.hw.faults[0].hit && waited++ < kDrainBudget) {
+    b.hw.tick();
+  }
+  b.sb.check(b.hw.faults[0].hit && b.hw.faults[0].hit_id == 0, "the failing weight burst of PU 0 was issued");
+  b.model.faults.push_back(HbmFault{0, fault.address, kErrRdSlverr, b.hw.faults[0].hit_addr});
+  b.sb.drain_halted(kDrainBudget);
+  b.sb.check(slverr_first || b.hw.faults[0].hit_cycle > hot_at + kThermalLatency + 100,
+             "PU 0 issued the failing burst well after the flag");
+  b.sb.check(ar_count(b, 1, hot_at + kThermalLatency + 2, b.hw.cycle()) == 0, "PU 1 issues no AR once critical");
+  b.model.critical_first = false;
+
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+}
+
+void test_thermal_critical_with_slverr(Bench& b) {
+  Sensors s(b);
+  b.sb.irregular = true;
+  b.hw.log_reads = true;
+  unsigned msi   = 0;
+  for (bool slverr_first : {true, false}) {
+    critical_with_slverr(b, s, slverr_first, slverr_first ? 0x3D00 : 0x3D10);
+    check_halt_and_recover(b, ++msi);
+  }
+  b.single(b.sb.gemm(spec(8, 256, 64, kInt8, kOutFp32, 3), 0x3D20));
+}
+
+// A GEMM on PU 1 is timed once, with the HBM model answering in issue order
+// so that the runs repeat. In a second run PU 1's critical flag takes
+// effect after the item's last W beat, while only B responses remain, which
+// fails nothing. In a third it takes effect 100 cycles before the item's
+// last AR, which fails the GEMM.
+void test_thermal_critical_at_finish(Bench& b) {
+  Sensors s(b);
+  b.sb.irregular = true;
+  b.hw.log_reads = true;
+  b.hw.reorder   = false;
+  const GemmSpec g = spec(8, 512, 128, kInt8, kOutFp32, 2, kDfOs);
+
+  b.sb.stage(b.sb.gemm(g, 0x3E00));
+  b.sb.doorbell();
+  const uint64_t bell = b.hw.cycle();
+  b.sb.drain(1, kDrainBudget);
+  const uint64_t last_w  = b.hw.last_b_cycle[1] - b.hw.write_latency - bell;
+  uint64_t       last_ar = 0;
+  for (unsigned port = 2; port < 4; ++port) {
+    for (const ArEvent& event : b.hw.ar_log[port]) {
+      last_ar = std::max(last_ar, event.cycle - bell);
+    }
+  }
+  std::printf("thermal_critical_at_finish: last AR %llu, last W about %llu cycles after the doorbell\n",
+              static_cast<unsigned long long>(last_ar), static_cast<unsigned long long>(last_w));
+
+  // only B responses remain
+  b.sb.stage(b.sb.gemm(g, 0x3E01), false);
+  b.sb.doorbell();
+  const uint64_t late = b.hw.cycle() + last_w + 5;
+  s.reading(1, late, 590);
+  run_until(b, late + kThermalLatency);
+  b.sb.check(b.hw.writes_open(1), "a B response of PU 1 was outstanding when its flag took effect");
+  b.sb.drain(1, kDrainBudget);
+  b.sb.check(!b.sb.outcomes.empty() && b.sb.outcomes.back().record.status == kStatusOk,
+             "a flag after the last W fails nothing");
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+
+  // before the last AR
+  b.sb.stage(b.sb.gemm(g, 0x3E02), false);
+  b.sb.stage(plain(kOpNop, 0x3E03), false);
+  b.sb.doorbell();
+  const uint64_t early = b.hw.cycle() + last_ar - 100;
+  s.reading(1, early, 590);
+  b.model.critical_pus.push_back(1);
+  b.sb.drain_halted(kDrainBudget);
+  b.sb.check(ar_count(b, 1, early + kThermalLatency + 2, b.hw.cycle()) == 0, "PU 1 issues no AR once critical");
+  s.reading_in(1, 10, Harness::kIdleTempCode);
+  b.hw.run(40);
+  b.hw.apb_write(kRegIrqStatus, kIrqThermalBit);
+  check_halt_and_recover(b, 1);
+  b.single(b.sb.gemm(g, 0x3E04));
+}
+
+// ============================================================================
+// Stall counters
+// ============================================================================
+
+struct StallDelta {
+  uint64_t weight = 0;
+  uint64_t result = 0;
+  uint64_t busy   = 0;
+};
+
+// Runs one GEMM on PU 1, with a hold of the given kind starting some cycles
+// after the doorbell, and returns the change of PU 1's counters.
+StallDelta stalled_gemm(Bench& b, const GemmSpec& g, uint64_t tag, bool hold_reads, uint64_t from,
+                        uint64_t length) {
+  const uint64_t weight = read_counter(b, perf_weight_stall(1));
+  const uint64_t result = read_counter(b, perf_result_stall(1));
+  const uint64_t busy   = read_counter(b, perf_busy(1));
+  b.sb.stage(b.sb.gemm(g, tag), length == 0);
+  b.sb.doorbell();
+  if (length != 0) {
+    run_until(b, b.hw.cycle() + from);
+    if (hold_reads) {
+      b.hw.ar_hold_until[2] = b.hw.cycle() + length;
+      b.hw.ar_hold_until[3] = b.hw.cycle() + length;
+    } else {
+      b.hw.write_hold_until[1] = b.hw.cycle() + length;
+    }
+  }
+  b.sb.drain(1, kDrainBudget);
+  b.hw.run(10);
+  StallDelta delta;
+  delta.weight = read_counter(b, perf_weight_stall(1)) - weight;
+  delta.result = read_counter(b, perf_result_stall(1)) - result;
+  delta.busy   = read_counter(b, perf_busy(1)) - busy;
+  return delta;
+}
+
+void print_stalls(const char* name, const char* label, const StallDelta& delta) {
+  std::printf("%s: %s, busy %llu, weight stalls %llu, result stalls %llu\n", name, label,
+              static_cast<unsigned long long>(delta.busy), static_cast<unsigned long long>(delta.weight),
+              static_cast<unsigned long long>(delta.result));
+}
+
+// Both read ports of PU 1 hold ARREADY low for 500 cycles in mid-stream,
+// after the activations have landed. No weight arrives for about that long,
+// so the weight stalls must grow by well over half of it against the same
+// GEMM run without the hold.
+void test_perf_stall_weight(Bench& b) {
+  constexpr uint64_t kHold = 500;
+  const GemmSpec     g     = spec(8, 2048, 256, kInt8, kOutFp32, 2, kDfOs);
+  const StallDelta   clean = stalled_gemm(b, g, 0x3F00, true, 0, 0);
+  const StallDelta   held  = stalled_gemm(b, g, 0x3F01, true, 800, kHold);
+  print_stalls("perf_stall_weight", "clean", clean);
+  print_stalls("perf_stall_weight", "reads held", held);
+  b.sb.check(b.hw.ar_held_cycles[2] + b.hw.ar_held_cycles[3] > 0, "an AR of PU 1 waited on the hold");
+  b.sb.check(held.weight >= clean.weight + kHold / 2, "weight stalls grow by at least half the hold");
+  b.sb.check(held.result <= clean.result + kHold / 10, "the held reads are not counted as result stalls");
+  for (const StallDelta& delta : {clean, held}) {
+    b.sb.check(delta.weight + delta.result <= delta.busy, "stalls within busy cycles");
+  }
+}
+
+// The write port of PU 1 takes nothing for 4,000 cycles while an OS GEMM
+// with 32 output tiles of 32 rows runs, so the epilogue cannot hand over
+// results, the accumulator buffer and the drain registers fill, and the
+// array must wait for room. The result stalls must grow against the same
+// GEMM without the hold.
+void test_perf_stall_result(Bench& b) {
+  constexpr uint64_t kHold = 4000;
+  const GemmSpec     g     = spec(32, 256, 1024, kInt8, kOutFp32, 2, kDfOs);
+  const StallDelta   clean = stalled_gemm(b, g, 0x3F10, false, 0, 0);
+  const StallDelta   held  = stalled_gemm(b, g, 0x3F11, false, 400, kHold);
+  print_stalls("perf_stall_result", "clean", clean);
+  print_stalls("perf_stall_result", "writes held", held);
+  b.sb.check(b.hw.write_held_cycles[1] > 0, "a write of PU 1 waited on the hold");
+  b.sb.check(held.result >= clean.result + kHold / 4, "result stalls grow by at least a quarter of the hold");
+  b.sb.check(held.weight <= clean.weight + kHold / 10, "the held writes are not counted as weight stalls");
+  for (const StallDelta& delta : {clean, held}) {
+    b.sb.check(delta.weight + delta.result <= delta.busy, "stalls within busy cycles");
+  }
 }
 
 void test_thermal_critical_idle(Bench& b) {

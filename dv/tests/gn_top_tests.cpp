@@ -1131,6 +1131,15 @@ const std::vector<TestCase>& all_tests() {
       {"thermal_resets", test_thermal_resets, 150, 60, Group::kDual},
       {"thermal_critical_mid_gemm", test_thermal_critical_mid_gemm, 150, 60, Group::kDual},
       {"thermal_critical_idle", test_thermal_critical_idle, 150, 60, Group::kDual},
+      {"thermal_critical_mid_gemm_backpressure", test_thermal_critical_mid_gemm_backpressure, 150, 60, Group::kDual,
+       Traffic::kBackpressure},
+      {"thermal_critical_during_abort", test_thermal_critical_during_abort, 150, 60, Group::kDual},
+      {"thermal_critical_engine_reset", test_thermal_critical_engine_reset, 150, 60, Group::kDual},
+      {"thermal_critical_with_slverr", test_thermal_critical_with_slverr, 150, 60, Group::kDual},
+      {"thermal_critical_at_finish", test_thermal_critical_at_finish, 150, 60, Group::kDual},
+      {"perf_stall_weight", test_perf_stall_weight, 150, 60, Group::kDual},
+      {"perf_stall_result", test_perf_stall_result, 150, 60, Group::kDual},
+      {"thermal_duty_write_timing", test_thermal_duty_write_timing, 150, 60, Group::kDual},
       {"thermal_reduce_throttled", test_thermal_reduce_throttled, 150, 60, Group::kDual},
       {"thermal_counters", test_thermal_counters, 150, 60, Group::kDual},
       {"thermal_sensor_silent", test_thermal_sensor_silent, 150, 60, Group::kDual},
@@ -1192,6 +1201,19 @@ const std::vector<TestCase>& vector_tests();
 
 #include "gn_collective_tests.h"
 #include "gn_vector_tests.h"
+#include "gn_collective_fault_tests.h"
+
+// Every test of the bench, the GEMM list first.
+const std::vector<TestCase>& every_test() {
+  static const std::vector<TestCase> tests = [] {
+    std::vector<TestCase> list = all_tests();
+    list.insert(list.end(), collective_tests().begin(), collective_tests().end());
+    list.insert(list.end(), collective_fault_tests().begin(), collective_fault_tests().end());
+    list.insert(list.end(), vector_tests().begin(), vector_tests().end());
+    return list;
+  }();
+  return tests;
+}
 
 }  // namespace
 
