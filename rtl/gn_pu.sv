@@ -72,19 +72,26 @@ module gn_pu
   logic                   seq_ready;
 
   logic                   head_coll;
+  logic                   head_vec;
   logic                   coll_ready;
   logic                   coll_busy;
+  logic                   vec_item_ready;
+  logic                   vec_item_busy;
   logic                   seq_busy;
   logic                   seq_take;
   logic                   coll_take;
+  logic                   vec_take;
 
-  // collective items go to the collective unit, one item at a time across both
+  // collective and VECTOR items have their own units, one item at a time across all three
   assign head_coll    = queue_q[head_q].opcode inside {OpReduce, OpBroadcast, OpShift};
-  assign seq_take     = count_q != '0 && !head_coll && !coll_busy;
-  assign coll_take    = count_q != '0 && head_coll && !seq_busy;
+  assign head_vec     = queue_q[head_q].opcode == OpVector;
+  assign seq_take     = count_q != '0 && !head_coll && !head_vec && !coll_busy && !vec_item_busy;
+  assign coll_take    = count_q != '0 && head_coll && !seq_busy && !vec_item_busy;
+  assign vec_take     = count_q != '0 && head_vec && !seq_busy && !coll_busy;
   assign work_ready_o = count_q != (QueueBits + 1)'(QueueDepth);
   assign push         = work_valid_i && work_ready_o;
-  assign pop          = (seq_take && seq_ready) || (coll_take && coll_ready);
+  assign pop          = (seq_take && seq_ready) || (coll_take && coll_ready)
+                        || (vec_take && vec_item_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,6 +230,7 @@ module gn_pu
   gn_dtype_e                                           vec_dtype;
   gn_ofmt_e                                            vec_ofmt;
   logic                                                vec_residual;
+  logic                                                vec_direct;
   logic         [            31:0]                     vec_xscale;
   logic         [            31:0]                     vec_oscale;
   logic                                                vec_out_valid;
@@ -244,6 +252,11 @@ module gn_pu
   logic         [ SeqAccPorts-1:0]                     seq_acc_rsp_double;
 
   logic                                                seq_evt_valid;
+  logic                                                seq_desc_valid;
+  gn_rd_desc_t                                         seq_desc;
+  logic                                                seq_ab_req_valid;
+  logic         [    BufRowBits-1:0]                   seq_ab_req_row;
+  logic         [      BufBanks-1:0]                   seq_ab_req_banks;
   evt_t                                                seq_evt;
   logic                                                seq_abort;
   logic                                                seq_dma_clear;
@@ -262,6 +275,32 @@ module gn_pu
   logic         [            31:0]                     seq_vec_xscale;
   logic         [            31:0]                     seq_vec_oscale;
   logic                                                seq_vec_out_ready;
+
+  logic                                               vec_evt_valid;
+  evt_t                                               vec_evt;
+  logic                                               vec_desc_valid;
+  gn_rd_desc_t                                        vec_desc;
+  logic                                               vec_abort;
+  logic                                               vec_dma_clear;
+  logic                                               vec_wr_valid;
+  gn_wr_piece_t                                       vec_wr_piece;
+  logic                                               vec_ab_req_valid;
+  logic         [    BufRowBits-1:0]                  vec_ab_req_row;
+  logic         [      BufBanks-1:0]                  vec_ab_req_banks;
+  logic         [               1:0]                  vec_acc_req_valid;
+  logic         [               1:0][BufRowBits-1:0]  vec_acc_req_row;
+  logic         [               1:0][  BufBanks-1:0]  vec_acc_req_banks;
+  logic                                               item_vec_valid;
+  logic         [         Lanes-1:0][LaneBits-1:0]    item_vec_acc;
+  logic         [         Lanes-1:0]                  item_vec_mask;
+  logic         [         Lanes-1:0][        31:0]    item_vec_wscale;
+  logic         [         Lanes-1:0][        31:0]    item_vec_resid;
+  logic         [              63:0]                  item_vec_tag;
+  gn_ofmt_e                                           item_vec_ofmt;
+  logic                                               item_vec_residual;
+  logic         [              31:0]                  item_vec_xscale;
+  logic         [              31:0]                  item_vec_oscale;
+  logic                                               item_vec_out_ready;
 
   gn_seq #(
       .Cfg(Cfg)
@@ -282,10 +321,10 @@ module gn_pu
       .wait_weight_o    (wait_weight),
       .thermal_i        (therm_critical_i),
       .open_i           (therm_open_i),
-      .desc_valid_o     (desc_valid),
+      .desc_valid_o     (seq_desc_valid),
       .desc_ready_i     (desc_ready),
-      .desc_o           (desc),
-      .res_done_i       (res_done),
+      .desc_o           (seq_desc),
+      .res_done_i       (res_done && !vec_item_busy),
       .wr_done_i        (wr_done),
       .err_valid_i      (err_valid),
       .err_code_i       (err_code),
@@ -306,11 +345,11 @@ module gn_pu
       .wf_release_o     (wf_release),
       .wf_release_rows_o(wf_release_rows),
       .wf_clear_o       (seq_wf_clear),
-      .abuf_req_valid_o (ab_req_valid[2]),
+      .abuf_req_valid_o (seq_ab_req_valid),
       .abuf_req_ready_i (ab_req_ready[2]),
-      .abuf_req_row_o   (ab_req_row[2]),
-      .abuf_req_banks_o (ab_req_banks[2]),
-      .abuf_rsp_valid_i (ab_rsp_valid[2]),
+      .abuf_req_row_o   (seq_ab_req_row),
+      .abuf_req_banks_o (seq_ab_req_banks),
+      .abuf_rsp_valid_i (ab_rsp_valid[2] && !vec_item_busy),
       .abuf_rsp_rdata_i (ab_rsp_rdata[2]),
       .abuf_rsp_double_i(ab_rsp_double[2]),
       .acc_req_valid_o  (seq_acc_req_valid),
@@ -348,7 +387,7 @@ module gn_pu
       .vec_residual_o   (seq_vec_residual),
       .vec_xscale_o     (seq_vec_xscale),
       .vec_oscale_o     (seq_vec_oscale),
-      .vec_out_valid_i  (vec_out_valid && !coll_busy),
+      .vec_out_valid_i  (vec_out_valid && !coll_busy && !vec_item_busy),
       .vec_out_ready_o  (seq_vec_out_ready),
       .vec_out_bytes_i  (vec_out_bytes),
       .vec_out_tag_i    (vec_out_tag)
@@ -465,15 +504,44 @@ module gn_pu
   assign acc_req_banks[BufBanks-1:0] = seq_acc_req_banks[BufBanks-1:0];
   assign acc_req_lanes[BufBanks-1:0] = seq_acc_req_lanes[BufBanks-1:0];
   assign acc_req_wdata[BufBanks-1:0] = seq_acc_req_wdata[BufBanks-1:0];
-  assign acc_req_valid[AccPorts-1-:3] = seq_acc_req_valid[SeqAccPorts-1-:3];
-  assign acc_req_write[AccPorts-1-:3] = seq_acc_req_write[SeqAccPorts-1-:3];
-  assign acc_req_row[AccPorts-1-:3] = seq_acc_req_row[SeqAccPorts-1-:3];
-  assign acc_req_banks[AccPorts-1-:3] = seq_acc_req_banks[SeqAccPorts-1-:3];
-  assign acc_req_lanes[AccPorts-1-:3] = seq_acc_req_lanes[SeqAccPorts-1-:3];
-  assign acc_req_wdata[AccPorts-1-:3] = seq_acc_req_wdata[SeqAccPorts-1-:3];
+  assign acc_req_valid[AccPorts-1] = seq_acc_req_valid[SeqAccPorts-1];
+  assign acc_req_write[AccPorts-1] = seq_acc_req_write[SeqAccPorts-1];
+  assign acc_req_row[AccPorts-1] = seq_acc_req_row[SeqAccPorts-1];
+  assign acc_req_banks[AccPorts-1] = seq_acc_req_banks[SeqAccPorts-1];
+  assign acc_req_lanes[AccPorts-1] = seq_acc_req_lanes[SeqAccPorts-1];
+  assign acc_req_wdata[AccPorts-1] = seq_acc_req_wdata[SeqAccPorts-1];
+
+  // ports 10 and 11 read the VECTOR sources while a VECTOR item runs, and the
+  // epilogue results and weight scales otherwise
+  for (genvar port = 0; port < 2; port++) begin : g_acc_read
+    localparam int unsigned AccPort = AccPorts - 3 + port;
+    localparam int unsigned SeqPort = SeqAccPorts - 3 + port;
+
+    assign acc_req_valid[AccPort] = vec_item_busy ? vec_acc_req_valid[port]
+                                    : seq_acc_req_valid[SeqPort];
+    assign acc_req_write[AccPort] = vec_item_busy ? 1'b0 : seq_acc_req_write[SeqPort];
+    assign acc_req_row[AccPort]   = vec_item_busy ? vec_acc_req_row[port] : seq_acc_req_row[SeqPort];
+    assign acc_req_banks[AccPort] = vec_item_busy ? vec_acc_req_banks[port]
+                                    : seq_acc_req_banks[SeqPort];
+    assign acc_req_lanes[AccPort] = vec_item_busy ? '1 : seq_acc_req_lanes[SeqPort];
+    assign acc_req_wdata[AccPort] = vec_item_busy ? '0 : seq_acc_req_wdata[SeqPort];
+  end
+
+  // activation buffer port 2 likewise carries the VECTOR lengths and per-channel scales
+  assign ab_req_valid[2] = vec_item_busy ? vec_ab_req_valid : seq_ab_req_valid;
+  assign ab_req_row[2]   = vec_item_busy ? vec_ab_req_row : seq_ab_req_row;
+  assign ab_req_banks[2] = vec_item_busy ? vec_ab_req_banks : seq_ab_req_banks;
+
+  assign desc_valid = vec_item_busy ? vec_desc_valid : seq_desc_valid;
+  assign desc       = vec_item_busy ? vec_desc : seq_desc;
 
   assign seq_acc_req_ready = {acc_req_ready[AccPorts-1-:3], acc_req_ready[BufBanks-1:0]};
-  assign seq_acc_rsp_valid = {acc_rsp_valid[AccPorts-1-:3], acc_rsp_valid[BufBanks-1:0]};
+  // read ports 10 and 11 answer the VECTOR unit while its item runs
+  assign seq_acc_rsp_valid = {
+    acc_rsp_valid[AccPorts-1],
+    acc_rsp_valid[AccPorts-3+:2] & {2{!vec_item_busy}},
+    acc_rsp_valid[BufBanks-1:0]
+  };
   assign seq_acc_rsp_rdata = {acc_rsp_rdata[AccPorts-1-:3], acc_rsp_rdata[BufBanks-1:0]};
   assign seq_acc_rsp_double = {acc_rsp_double[AccPorts-1-:3], acc_rsp_double[BufBanks-1:0]};
 
@@ -598,6 +666,7 @@ module gn_pu
       .cfg_dtype_i   (vec_dtype),
       .cfg_ofmt_i    (vec_ofmt),
       .cfg_residual_i(vec_residual),
+      .cfg_direct_i  (vec_direct),
       .cfg_xscale_i  (vec_xscale),
       .cfg_oscale_i  (vec_oscale),
       .out_valid_o   (vec_out_valid),
@@ -717,19 +786,88 @@ module gn_pu
   assign coll_active_o = coll_busy;
 
   // ==========================================================================
+  // VECTOR items
+  // ==========================================================================
+
+
+  gn_pu_vec #(
+      .Cfg   (Cfg),
+      .work_t(work_t),
+      .evt_t (evt_t)
+  ) u_pu_vec (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .work_valid_i     (vec_take),
+      .work_ready_o     (vec_item_ready),
+      .work_i           (queue_q[head_q]),
+      .work_cancelled_i (queue_cancelled_q[head_q]),
+      .cancel_i         (cancel_i),
+      .cancel_seq_i     (cancel_seq_i),
+      .evt_valid_o      (vec_evt_valid),
+      .evt_o            (vec_evt),
+      .busy_o           (vec_item_busy),
+      .thermal_i        (therm_critical_i),
+      .desc_valid_o     (vec_desc_valid),
+      .desc_ready_i     (desc_ready),
+      .desc_o           (vec_desc),
+      .res_done_i       (res_done),
+      .wr_done_i        (wr_done),
+      .err_valid_i      (err_valid),
+      .err_code_i       (err_code),
+      .err_addr_i       (err_addr),
+      .abort_o          (vec_abort),
+      .drained_i        (drained),
+      .dma_clear_o      (vec_dma_clear),
+      .wr_valid_o       (vec_wr_valid),
+      .wr_ready_i       (wr_ready),
+      .wr_piece_o       (vec_wr_piece),
+      .abuf_req_valid_o (vec_ab_req_valid),
+      .abuf_req_ready_i (ab_req_ready[2]),
+      .abuf_req_row_o   (vec_ab_req_row),
+      .abuf_req_banks_o (vec_ab_req_banks),
+      .abuf_rsp_valid_i (ab_rsp_valid[2] && vec_item_busy),
+      .abuf_rsp_rdata_i (ab_rsp_rdata[2]),
+      .abuf_rsp_double_i(ab_rsp_double[2]),
+      .acc_req_valid_o  (vec_acc_req_valid),
+      .acc_req_ready_i  (acc_req_ready[AccPorts-3+:2]),
+      .acc_req_row_o    (vec_acc_req_row),
+      .acc_req_banks_o  (vec_acc_req_banks),
+      .acc_rsp_valid_i  (acc_rsp_valid[AccPorts-3+:2] & {2{vec_item_busy}}),
+      .acc_rsp_rdata_i  (acc_rsp_rdata[AccPorts-3+:2]),
+      .acc_rsp_double_i (acc_rsp_double[AccPorts-3+:2]),
+      .vec_valid_o      (item_vec_valid),
+      .vec_ready_i      (vec_ready),
+      .vec_acc_o        (item_vec_acc),
+      .vec_mask_o       (item_vec_mask),
+      .vec_wscale_o     (item_vec_wscale),
+      .vec_resid_o      (item_vec_resid),
+      .vec_tag_o        (item_vec_tag),
+      .vec_ofmt_o       (item_vec_ofmt),
+      .vec_residual_o   (item_vec_residual),
+      .vec_xscale_o     (item_vec_xscale),
+      .vec_oscale_o     (item_vec_oscale),
+      .vec_out_valid_i  (vec_out_valid && vec_item_busy),
+      .vec_out_ready_o  (item_vec_out_ready),
+      .vec_out_bytes_i  (vec_out_bytes),
+      .vec_out_tag_i    (vec_out_tag)
+  );
+
+  // ==========================================================================
   // Sequencer and collective muxes
   // ==========================================================================
 
   // one item runs at a time, so each mux follows the collective unit's busy flag
-  assign evt_valid_o = seq_evt_valid || coll_evt_valid;
-  assign evt_o = coll_evt_valid ? coll_evt : seq_evt;
-  assign abort = seq_abort || coll_abort;
-  assign dma_clear = seq_dma_clear || coll_dma_clear;
+  assign evt_valid_o = seq_evt_valid || coll_evt_valid || vec_evt_valid;
+  assign evt_o = coll_evt_valid ? coll_evt : (vec_evt_valid ? vec_evt : seq_evt);
+  assign abort = seq_abort || coll_abort || vec_abort;
+  assign dma_clear = seq_dma_clear || coll_dma_clear || vec_dma_clear;
   assign wf_clear = seq_wf_clear || coll_dma_clear;
-  assign wr_valid = coll_busy ? coll_wr_valid : seq_wr_valid;
-  assign wr_piece = coll_busy ? coll_wr_piece : seq_wr_piece;
+  assign wr_valid = coll_busy ? coll_wr_valid : (vec_item_busy ? vec_wr_valid : seq_wr_valid);
+  assign wr_piece = coll_busy ? coll_wr_piece : (vec_item_busy ? vec_wr_piece : seq_wr_piece);
 
-  // the collective path converts with a unit weight scale and no residual, so y = f1
+  // The collective path converts with a unit weight scale and no residual, so
+  // y = f1. VECTOR items send FP32 values past the fixed-point converter.
   always_comb begin
     if (coll_busy) begin
       vec_valid = coll_vec_valid;
@@ -743,9 +881,24 @@ module gn_pu
       vec_dtype     = coll_vec_dtype;
       vec_ofmt      = coll_vec_ofmt;
       vec_residual  = 1'b0;
+      vec_direct    = 1'b0;
       vec_xscale    = coll_vec_scale;
       vec_oscale    = coll_vec_oscale;
       vec_out_ready = coll_vec_out_ready;
+    end else if (vec_item_busy) begin
+      vec_valid     = item_vec_valid;
+      vec_acc       = item_vec_acc;
+      vec_mask      = item_vec_mask;
+      vec_wscale    = item_vec_wscale;
+      vec_resid     = item_vec_resid;
+      vec_tag       = item_vec_tag;
+      vec_dtype     = DtInt8;
+      vec_ofmt      = item_vec_ofmt;
+      vec_residual  = item_vec_residual;
+      vec_direct    = 1'b1;
+      vec_xscale    = item_vec_xscale;
+      vec_oscale    = item_vec_oscale;
+      vec_out_ready = item_vec_out_ready;
     end else begin
       vec_valid     = seq_vec_valid;
       vec_acc       = seq_vec_acc;
@@ -756,6 +909,7 @@ module gn_pu
       vec_dtype     = seq_vec_dtype;
       vec_ofmt      = seq_vec_ofmt;
       vec_residual  = seq_vec_residual;
+      vec_direct    = 1'b0;
       vec_xscale    = seq_vec_xscale;
       vec_oscale    = seq_vec_oscale;
       vec_out_ready = seq_vec_out_ready;
@@ -766,7 +920,7 @@ module gn_pu
   // Status and counters
   // ==========================================================================
 
-  assign idle_o = count_q == '0 && !seq_busy && !coll_busy && drained;
+  assign idle_o = count_q == '0 && !seq_busy && !coll_busy && !vec_item_busy && drained;
 
   // strobed bytes of the accepted W beat, registered once
   logic [6:0] wr_bytes_q;
@@ -780,7 +934,7 @@ module gn_pu
   end
 
   assign perf_o = '{
-          busy: seq_busy || coll_busy,
+          busy: seq_busy || coll_busy || vec_item_busy,
           rd_beat: perf_rd_beat,
           wr_bytes: wr_bytes_q,
           step: perf_step,
@@ -814,6 +968,14 @@ module gn_pu
 
   a_step_in_open_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) perf_step |-> therm_open_i);
+
+  a_one_unit_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0({seq_busy, coll_busy, vec_item_busy}));
+
+  a_one_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0({seq_evt_valid, coll_evt_valid, vec_evt_valid}));
 
   a_no_ar_raised_when_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

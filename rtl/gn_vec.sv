@@ -24,6 +24,7 @@ module gn_vec
     input  gn_dtype_e                                    cfg_dtype_i,
     input  gn_ofmt_e                                     cfg_ofmt_i,
     input  logic                                         cfg_residual_i,
+    input  logic                                         cfg_direct_i,
     input  logic      [      Fp32Bits-1:0]               cfg_xscale_i,
     input  logic      [      Fp32Bits-1:0]               cfg_oscale_i,
     // results out
@@ -80,6 +81,7 @@ module gn_vec
   meta_t                               in_meta_q;
   gn_dtype_e                           in_dtype_q;
   logic                                in_residual_q;
+  logic                                in_direct_q;
   gn_fp32_t                            in_xscale_q;
   gn_fp32_t                            in_oscale_q;
 
@@ -99,6 +101,7 @@ module gn_vec
       in_meta_q     <= '{mask: in_mask_i, tag: in_tag_i, ofmt: cfg_ofmt_i};
       in_dtype_q    <= cfg_dtype_i;
       in_residual_q <= cfg_residual_i;
+      in_direct_q   <= cfg_direct_i;
       in_xscale_q   <= cfg_xscale_i;
       in_oscale_q   <= cfg_oscale_i;
     end
@@ -167,6 +170,7 @@ module gn_vec
         .wscale_i  (in_wscale_q[lane]),
         .resid_i   (in_resid_q[lane]),
         .residual_i(in_residual_q),
+        .direct_i  (in_direct_q),
         .xscale_i  (xscale_q[XscaleStage-1]),
         .oscale_i  (oscale_q[OscaleStage-1]),
         .ofmt_i    (meta_q[CvtStage-1].ofmt),

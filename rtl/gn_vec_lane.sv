@@ -17,6 +17,8 @@ module gn_vec_lane
     input  gn_fp32_t                     wscale_i,
     input  gn_fp32_t                     resid_i,
     input  logic                         residual_i,
+    // acc_i[31:0] is an FP32 value that passes the fixed-point converter
+    input  logic                         direct_i,
     // sampled XscaleStage, OscaleStage and CvtStage cycles after the lane input
     input  gn_fp32_t                     xscale_i,
     input  gn_fp32_t                     oscale_i,
@@ -69,6 +71,31 @@ module gn_vec_lane
   logic     oscaled_valid;
   gn_fp32_t oscaled_value;
 
+  // ==========================================================================
+  // FP32 bypass of the converter
+  // ==========================================================================
+
+  typedef struct packed {
+    logic     direct;
+    gn_fp32_t value;
+  } bypass_t;
+
+  bypass_t bypass_q[Fix2fStages];
+  logic    fix2f_valid;
+  gn_fp32_t fix2f_value;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      bypass_q[0] <= '{direct: direct_i, value: acc_i[Fp32Bits-1:0]};
+      for (int unsigned stage = 1; stage < Fix2fStages; stage++) begin
+        bypass_q[stage] <= bypass_q[stage-1];
+      end
+    end
+  end
+
+  assign fixed_valid = fix2f_valid;
+  assign fixed_value = bypass_q[Fix2fStages-1].direct ? bypass_q[Fix2fStages-1].value : fix2f_value;
+
   gn_vec_fix2f #(
       .LsbExpBits(LsbExpBits)
   ) u_fix2f (
@@ -78,8 +105,8 @@ module gn_vec_lane
       .valid_i  (valid_i),
       .fixed_i  (acc_i),
       .lsb_exp_i(lsb_exp_i),
-      .valid_o  (fixed_valid),
-      .value_o  (fixed_value)
+      .valid_o  (fix2f_valid),
+      .value_o  (fix2f_value)
   );
 
   gn_vec_fmul u_xscale (

@@ -46,6 +46,7 @@ module gn_pu_tb
     input  logic [ 31:0] work_coll_src_stride_i,
     input  logic [ 31:0] work_coll_dst_stride_i,
     input  logic [ 31:0] work_coll_dst_step_i,
+    input  logic [486:0] work_vec_i,
     input  logic         cancel_i,
     input  logic [ 31:0] cancel_seq_i,
     output logic         evt_valid_o,
@@ -88,6 +89,7 @@ module gn_pu_tb
     input  logic [  5:0] b_id_i,
     input  logic [  1:0] b_resp_i,
     input  logic [  7:0] acc_stall_i,
+    input  logic         therm_critical_i,
     output logic [  7:0] acc_wr_valid_o,
     output logic [ 15:0] hold_errors_o,
     output logic [  1:0] link_src_valid_o,
@@ -173,7 +175,8 @@ module gn_pu_tb
               src_stride: work_coll_src_stride_i,
               dst_stride: work_coll_dst_stride_i,
               dst_step: work_coll_dst_step_i
-          }
+          },
+          vec: work_vec_i
       };
 
 `ifdef GN_PU_TB_LAYOUT
@@ -181,6 +184,11 @@ module gn_pu_tb
 `else
   localparam gn_cfg_t Cfg = GnCfgDual;
 `endif
+
+  // the C++ side packs the VECTOR body for exactly this width
+  initial begin
+    if ($bits(gn_vec_t) != 487) $fatal(1, "gn_vec_t is %0d bits, the testbench packs 487", $bits(gn_vec_t));
+  end
 
   gn_pu #(
       .Cfg(Cfg)
@@ -205,7 +213,7 @@ module gn_pu_tb
       .therm_open_i         (1'b1),
       .therm_open_next_i    (1'b1),
       .therm_throttle_next_i(1'b0),
-      .therm_critical_i     (1'b0),
+      .therm_critical_i     (therm_critical_i),
       .therm_throttle_i     (1'b0),
 
       .link_src_valid_o  (link_src_valid_o),
@@ -351,6 +359,26 @@ module gn_pu_tb
   logic                       wf_stalled_q;
   logic     [           15:0] hold_errors_q;
 
+  // the VECTOR unit's reads: accumulator ports 10 and 11, activation port 2
+  typedef struct packed {
+    logic [7:0] row;
+    logic [7:0] banks;
+  } read_req_t;
+
+  logic      [2:0] vec_stalled_q;
+  read_req_t [2:0] vec_req;
+  read_req_t [2:0] vec_req_q;
+  logic      [2:0] vec_valid;
+  logic      [2:0] vec_ready;
+
+  assign vec_valid = {u_pu.vec_ab_req_valid, u_pu.vec_acc_req_valid};
+  assign vec_ready = {u_pu.ab_req_ready[2], u_pu.acc_req_ready[11], u_pu.acc_req_ready[10]};
+  assign vec_req   = {
+    read_req_t'({u_pu.vec_ab_req_row, u_pu.vec_ab_req_banks}),
+    read_req_t'({u_pu.vec_acc_req_row[1], u_pu.vec_acc_req_banks[1]}),
+    read_req_t'({u_pu.vec_acc_req_row[0], u_pu.vec_acc_req_banks[0]})
+  };
+
   always_comb begin
     for (int p = 0; p < SeqAccPorts; p++) begin
       acc_req[p] = '{
@@ -365,11 +393,20 @@ module gn_pu_tb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_stalled_q <= '0;
+      vec_stalled_q <= '0;
       ab_stalled_q  <= 1'b0;
       wf_stalled_q  <= 1'b0;
       hold_errors_q <= '0;
     end else begin
       acc_stalled_q <= u_pu.seq_acc_req_valid & ~u_pu.seq_acc_req_ready;
+      vec_stalled_q <= vec_valid & ~vec_ready & {3{u_pu.vec_item_busy && !u_pu.u_pu_vec.pass_stop}};
+      vec_req_q     <= vec_req;
+      for (int p = 0; p < 3; p++) begin
+        if (vec_stalled_q[p] && !u_pu.u_pu_vec.pass_stop
+            && (!vec_valid[p] || vec_req[p] != vec_req_q[p])) begin
+          hold_errors_q <= hold_errors_q + 1'b1;
+        end
+      end
       acc_req_q     <= acc_req;
       ab_stalled_q  <= u_pu.ab_req_valid[2] && !u_pu.ab_req_ready[2];
       ab_row_q      <= u_pu.ab_req_row[2];

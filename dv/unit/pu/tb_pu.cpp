@@ -21,6 +21,7 @@
 #include "Vgn_pu_tb.h"
 #include "coll_ref.h"
 #include "gemm_ref.h"
+#include "gn_vector.h"
 #include "verilated.h"
 
 using gemm_ref::Gemm;
@@ -179,6 +180,8 @@ struct Item {
   bool coll = false;
   CollSetup cs;
   Gemm g;
+  bool vec = false;
+  gn::VectorBody vb;
   uint32_t seq = 0;
   int cmd_id = 0;
   int opcode = 1;
@@ -201,6 +204,43 @@ struct Event {
   bool cancelled;
   uint32_t addr;
 };
+
+// gn_vec_t, packed from its last field up, 487 bits
+template <typename W>
+static void pack_vector(W& wide, const gn::VectorBody& b) {
+  const uint64_t fields[][2] = {
+      {b.y_stride, 32},
+      {b.x2_stride, 32},
+      {b.x_stride, 32},
+      {b.aux_addr & 0xFFFFFFFFu, 32},
+      {b.len_addr & 0xFFFFFFFFu, 32},
+      {b.b_addr & 0xFFFFFFFFu, 32},
+      {b.p_addr & 0xFFFFFFFFu, 32},
+      {b.y_addr & 0xFFFFFFFFu, 32},
+      {b.x2_addr & 0xFFFFFFFFu, 32},
+      {b.x_addr & 0xFFFFFFFFu, 32},
+      {gemm_ref::float_bits(b.out_scale), 32},
+      {gemm_ref::float_bits(b.eps), 32},
+      {gemm_ref::float_bits(b.scale), 32},
+      {b.head_dim, 16},
+      {b.cols, 16},
+      {b.rows, 16},
+      {b.topk_k, 4},
+      {b.topk_all, 1},
+      {b.chan_en, 1},
+      {b.len_en, 1},
+      {(uint64_t)b.act, 2},
+      {(uint64_t)b.out_fmt, 2},
+      {(uint64_t)b.in2_fmt, 2},
+      {(uint64_t)b.in_fmt, 2},
+      {(uint64_t)b.op, 8},
+  };
+  int bit = 0;
+  for (const auto& f : fields) {
+    set_word(wide, bit, (int)f[1], f[0]);
+    bit += (int)f[1];
+  }
+}
 
 class Harness {
  public:
@@ -253,6 +293,7 @@ class Harness {
     top->w_ready_i = 0;
     top->b_valid_i = 0;
     top->acc_stall_i = 0;
+    top->therm_critical_i = 0;
     top->coll_rd_ready_i = 0;
     top->coll_flit_valid_i = 0;
     top->link_src_ready_i = 0;
@@ -301,6 +342,8 @@ class Harness {
     top->work_coll_src_stride_i = cs.block.src_stride;
     top->work_coll_dst_stride_i = cs.dst_stride;
     top->work_coll_dst_step_i = cs.dst_step;
+    for (int w = 0; w < 16; w++) top->work_vec_i[w] = 0;
+    if (it.vec) pack_vector(top->work_vec_i, it.vb);
   }
 
   bool random_ready(int percent) {
@@ -965,10 +1008,15 @@ static void check_violations(Checker& c, Harness& h) {
   h.hold_reported = h.top->hold_errors_o;
 }
 
+static void vector_beats(const gn::VectorBody& b, std::map<uint64_t, int>& beats);
+
 static void check_fetch_once(Checker& c, Harness& h, const std::vector<Item>& items) {
   std::map<uint64_t, int> want;
-  for (const Item& it : items)
-    if (it.expect_done) expected_beats(it.g, want);
+  for (const Item& it : items) {
+    if (!it.expect_done) continue;
+    if (it.vec) vector_beats(it.vb, want);
+    else expected_beats(it.g, want);
+  }
   for (const auto& [addr, count] : h.hbm.beat_reads) {
     auto found = want.find(addr);
     int expected = found == want.end() ? 0 : found->second;
@@ -976,6 +1024,91 @@ static void check_fetch_once(Checker& c, Harness& h, const std::vector<Item>& it
   }
   for (const auto& [addr, count] : want)
     if (!h.hbm.beat_reads.count(addr)) c.fail("beat %08" PRIx64 " never read", addr);
+}
+
+// ============================================================================
+// VECTOR reference
+// ============================================================================
+
+static uint32_t vector_y_row_bytes(const gn::VectorBody& b) { return b.cols * gn::vec_out_size(b.out_fmt); }
+
+static bool vector_uses_x2(const gn::VectorBody& b) {
+  return b.op == gn::VecOp::kAdd || b.op == gn::VecOp::kMul;
+}
+
+static bool vector_uses_params(const gn::VectorBody& b) {
+  return (b.op == gn::VecOp::kDequant || b.op == gn::VecOp::kRequant) && b.chan_en;
+}
+
+// the operators that this PU runs, the others complete UNSUPPORTED
+static bool vector_runnable(const gn::VectorBody& b) {
+  return b.op == gn::VecOp::kAdd || b.op == gn::VecOp::kDequant || b.op == gn::VecOp::kRequant ||
+         (b.op == gn::VecOp::kMul && b.act == gn::VecAct::kNone);
+}
+
+// Runs the model on the bytes the body reads and returns the Y rows, which it also
+// writes into image.
+static std::vector<uint8_t> vector_reference(const gn::VectorBody& b, std::vector<uint8_t>& image) {
+  gn::SparseMemory memory;
+  auto copy = [&](uint64_t addr, uint64_t bytes) {
+    memory.write_block(addr, std::vector<uint8_t>(image.begin() + addr, image.begin() + addr + bytes));
+  };
+  const uint32_t x_row = round_up(b.cols * gn::vec_in_size(b.in_fmt), 64);
+  const uint32_t x2_row = round_up(b.cols * gn::vec_in_size(b.in2_fmt), 64);
+  const uint32_t y_row = vector_y_row_bytes(b);
+  for (uint32_t r = 0; r < b.rows; r++) {
+    copy(b.x_addr + (uint64_t)r * b.x_stride, x_row);
+    if (vector_uses_x2(b)) copy(b.x2_addr + (uint64_t)r * b.x2_stride, x2_row);
+    copy(b.y_addr + (uint64_t)r * b.y_stride, y_row);
+  }
+  if (vector_uses_params(b)) copy(b.p_addr, round_up(4 * b.cols, 64));
+  if (b.len_en) copy(b.len_addr, round_up(4 * b.rows, 64));
+  gn::vector_execute(b, memory);
+  std::vector<uint8_t> y;
+  for (uint32_t r = 0; r < b.rows; r++) {
+    std::vector<uint8_t> row = memory.read_block(b.y_addr + (uint64_t)r * b.y_stride, y_row);
+    std::memcpy(&image[b.y_addr + (uint64_t)r * b.y_stride], row.data(), y_row);
+    y.insert(y.end(), row.begin(), row.end());
+  }
+  return y;
+}
+
+static void allow_vector_y(Hbm& hbm, const gn::VectorBody& b) {
+  for (uint32_t r = 0; r < b.rows; r++)
+    for (uint32_t i = 0; i < vector_y_row_bytes(b); i++) hbm.writable[b.y_addr + (uint64_t)r * b.y_stride + i] = 1;
+}
+
+// every 64-byte beat of X, X2, P and LEN, read exactly once
+static void vector_beats(const gn::VectorBody& b, std::map<uint64_t, int>& beats) {
+  auto span = [&](uint64_t addr, uint64_t bytes) {
+    for (uint64_t a = addr; a < addr + bytes; a += 64) beats[a]++;
+  };
+  for (uint32_t r = 0; r < b.rows; r++) {
+    span(b.x_addr + (uint64_t)r * b.x_stride, round_up(b.cols * gn::vec_in_size(b.in_fmt), 64));
+    if (vector_uses_x2(b))
+      span(b.x2_addr + (uint64_t)r * b.x2_stride, round_up(b.cols * gn::vec_in_size(b.in2_fmt), 64));
+  }
+  if (vector_uses_params(b)) span(b.p_addr, round_up(4 * b.cols, 64));
+  if (b.len_en) span(b.len_addr, round_up(4 * b.rows, 64));
+}
+
+static void check_vector_data(Checker& c, Harness& h, const Item& it) {
+  const gn::VectorBody& b = it.vb;
+  const uint32_t y_row = vector_y_row_bytes(b);
+  const uint32_t osize = gn::vec_out_size(b.out_fmt);
+  int shown = 0;
+  for (uint32_t r = 0; r < b.rows; r++) {
+    for (uint32_t i = 0; i < y_row; i++) {
+      uint8_t got = h.hbm.mem[b.y_addr + (uint64_t)r * b.y_stride + i];
+      uint8_t want = it.expected[(size_t)r * y_row + i];
+      if (got != want) {
+        if (shown++ < 6)
+          c.fail("item %d Y[%u,%u] byte %u got %02x want %02x", it.cmd_id, r, i / osize, i % osize, got, want);
+        else
+          c.failures++;
+      }
+    }
+  }
 }
 
 // queue items, run them and check events, data, fetch-once and the cycle bound
@@ -986,7 +1119,11 @@ static bool run_items(Harness& h, const std::string& name, std::vector<Item>& it
   uint64_t bound = 0;
   for (Item& it : items) {
     it.input_stationary = rule_input_stationary(it.g);
-    if (it.expect_done) {
+    if (it.vec && it.expect_done) {
+      it.expected = vector_reference(it.vb, model);
+      bound += gn::vector_bound(it.vb, h.hbm.latency, kWriteLatency);
+      allow_vector_y(h.hbm, it.vb);
+    } else if (it.expect_done) {
       it.expected = gemm_ref::compute(it.g, model, it.input_stationary, kDim);
       int size = gemm_ref::out_size(it.g.ofmt);
       for (int row = 0; row < it.g.m; row++)
@@ -996,7 +1133,7 @@ static bool run_items(Harness& h, const std::string& name, std::vector<Item>& it
     } else {
       bound += 200;
     }
-    allow_y(h.hbm, it.g);
+    if (!it.vec) allow_y(h.hbm, it.g);
     h.to_send.push_back(it);
   }
   h.events.clear();
@@ -1012,8 +1149,11 @@ static bool run_items(Harness& h, const std::string& name, std::vector<Item>& it
   check_events(c, h, items);
   check_violations(c, h);
   if (finished) {
-    for (const Item& it : items)
-      if (it.expect_done && it.check_data) check_item_data(c, h, it);
+    for (const Item& it : items) {
+      if (!it.expect_done || !it.check_data) continue;
+      if (it.vec) check_vector_data(c, h, it);
+      else check_item_data(c, h, it);
+    }
     if (check_reads) check_fetch_once(c, h, items);
     uint64_t cycles = h.events.back().cycle - h.accepted.front();
     std::printf("  [%s] %" PRIu64 " cycles, bound %" PRIu64 "\n", name.c_str(), cycles, bound);
@@ -2249,6 +2389,502 @@ static std::vector<Test> layout_tests() {
 }
 
 // ============================================================================
+// VECTOR items
+// ============================================================================
+
+// element values: mostly moderate numbers, some special values and some random codes
+static uint32_t vector_fp32_value() {
+  static const uint32_t specials[] = {0x00000000u, 0x80000000u, 0x7F800000u, 0xFF800000u,
+                                      0x7FC00000u, 0xFFA00001u, 0x00000001u, 0x807FFFFFu,
+                                      0x7F7FFFFFu, 0xFF7FFFFFu, 0x3F800000u, 0x00800000u};
+  uint32_t pick = g_rng() % 100;
+  if (pick < 10) return specials[g_rng() % 12];
+  if (pick < 20) return g_rng();
+  uint32_t exponent = 110 + g_rng() % 36;
+  return (g_rng() & 0x807FFFFFu) | (exponent << 23);
+}
+
+static void fill_vector_row(Hbm& hbm, uint64_t addr, uint32_t cols, gn::VecFmt fmt) {
+  for (uint32_t i = 0; i < cols; i++) {
+    uint32_t value = vector_fp32_value();
+    switch (fmt) {
+      case gn::VecFmt::kFp32: std::memcpy(&hbm.mem[addr + 4 * i], &value, 4); break;
+      case gn::VecFmt::kBf16: {
+        uint16_t half = (uint16_t)(value >> 16);
+        std::memcpy(&hbm.mem[addr + 2 * i], &half, 2);
+        break;
+      }
+      default: hbm.mem[addr + i] = (uint8_t)g_rng(); break;
+    }
+  }
+}
+
+// Shape of a VECTOR item, -1 for a random choice
+struct VecShape {
+  int rows = -1;
+  int cols = -1;
+  int in_fmt = -1;
+  int in2_fmt = -1;
+  int out_fmt = -1;
+  int len_en = -1;
+  int chan_en = -1;
+  int act = -1;
+};
+
+// A legal VECTOR body with operands placed and filled. Its GEMM fields describe a runnable
+// GEMM whose Y is not writable, so an item taken as a GEMM shows up as traffic and violations.
+static Item vector_item(Allocator& alloc, Hbm& hbm, gn::VecOp op, int cmd_id, VecShape shape = {}) {
+  auto choose = [](int given, uint32_t range) { return given >= 0 ? (uint32_t)given : g_rng() % range; };
+  Item it;
+  it.vec = true;
+  it.opcode = 3;
+  it.cmd_id = cmd_id & 15;
+  it.seq = (uint32_t)cmd_id;
+  it.g = place(alloc, hbm, 4, 64, 64, kInt8, kOutFp32, false, false, 1);
+  gn::VectorBody& b = it.vb;
+  const bool x2 = op == gn::VecOp::kAdd || op == gn::VecOp::kMul;
+  const bool chan_op = op == gn::VecOp::kDequant || op == gn::VecOp::kRequant;
+  b.op = op;
+  b.in_fmt = (gn::VecFmt)choose(shape.in_fmt, 4);
+  b.in2_fmt = x2 ? (gn::VecFmt)choose(shape.in2_fmt, 4) : gn::VecFmt::kFp32;
+  b.out_fmt = (gn::VecFmt)choose(shape.out_fmt, 4);
+  if (op == gn::VecOp::kRequant && b.out_fmt < gn::VecFmt::kFp8)
+    b.out_fmt = (gn::VecFmt)(2 + (int)b.out_fmt);
+  if (op == gn::VecOp::kTopk) b.out_fmt = gn::VecFmt::kFp32;
+  b.rows = shape.rows >= 0 ? (uint32_t)shape.rows : 1 + g_rng() % 4;
+  b.cols = shape.cols >= 0 ? (uint32_t)shape.cols : 1 + g_rng() % 300;
+  if (op == gn::VecOp::kTopk) b.cols = std::min<uint32_t>(b.cols, 64);
+  b.len_en = op != gn::VecOp::kRotary && choose(shape.len_en, 2);
+  b.chan_en = chan_op && choose(shape.chan_en, 2);
+  b.act = op == gn::VecOp::kMul ? (gn::VecAct)choose(shape.act, 3) : gn::VecAct::kNone;
+  b.topk_k = op == gn::VecOp::kTopk ? 1 + g_rng() % std::min<uint32_t>(8, b.cols) : 0;
+  b.head_dim = op == gn::VecOp::kRotary ? 2 : 0;
+  const bool uses_scale = op == gn::VecOp::kSoftmax || op == gn::VecOp::kSoftmaxBlock ||
+                          op == gn::VecOp::kTopk || (chan_op && !b.chan_en);
+  b.scale = uses_scale ? random_scale(0.25f, 4.0f) : 0.0f;
+  b.eps = (op == gn::VecOp::kRmsNorm || op == gn::VecOp::kLayerNorm) ? 1e-5f : 0.0f;
+  const bool narrow = b.out_fmt == gn::VecFmt::kFp8 || b.out_fmt == gn::VecFmt::kInt8;
+  b.out_scale = narrow && op != gn::VecOp::kRequant && op != gn::VecOp::kTopk ? random_scale(1.0f / 64, 64.0f) : 0.0f;
+  const uint32_t x_row = b.cols * gn::vec_in_size(b.in_fmt);
+  const uint32_t x2_row = b.cols * gn::vec_in_size(b.in2_fmt);
+  const uint32_t y_row = op == gn::VecOp::kTopk ? 8 * b.topk_k : b.cols * gn::vec_out_size(b.out_fmt);
+  b.x_stride = round_up(x_row, 64) + 64 * (g_rng() % 2);
+  b.y_stride = round_up(y_row, 64) + 64 * (g_rng() % 2);
+  b.x_addr = alloc.take(b.x_stride * b.rows, 64);
+  b.y_addr = alloc.take(b.y_stride * b.rows, 64);
+  for (uint32_t r = 0; r < b.rows; r++) fill_vector_row(hbm, b.x_addr + (uint64_t)r * b.x_stride, b.cols, b.in_fmt);
+  if (x2) {
+    b.x2_stride = round_up(x2_row, 64) + 64 * (g_rng() % 2);
+    b.x2_addr = alloc.take(b.x2_stride * b.rows, 64);
+    for (uint32_t r = 0; r < b.rows; r++)
+      fill_vector_row(hbm, b.x2_addr + (uint64_t)r * b.x2_stride, b.cols, b.in2_fmt);
+  }
+  if (b.chan_en || b.eps != 0.0f || op == gn::VecOp::kRotary) {
+    b.p_addr = alloc.take(4 * b.cols, 64);
+    for (uint32_t i = 0; i < b.cols; i++) {
+      uint32_t bits = g_rng() % 16 == 0 ? vector_fp32_value() : gemm_ref::float_bits(random_scale(0.25f, 4.0f));
+      std::memcpy(&hbm.mem[b.p_addr + 4 * i], &bits, 4);
+    }
+  }
+  if (op == gn::VecOp::kLayerNorm) b.b_addr = alloc.take(4 * b.cols, 64);
+  if (b.len_en) {
+    b.len_addr = alloc.take(4 * b.rows, 64);
+    for (uint32_t r = 0; r < b.rows; r++) {
+      uint32_t pick = g_rng() % 10;
+      uint32_t length = pick == 0 ? 0 : (pick == 1 ? 0xFFFFFFFFu : g_rng() % (b.cols + 3));
+      std::memcpy(&hbm.mem[b.len_addr + 4 * r], &length, 4);
+    }
+  }
+  if (op == gn::VecOp::kSoftmaxBlock || op == gn::VecOp::kRotary) b.aux_addr = alloc.take(16 * b.rows, 64);
+  it.expect_done = vector_runnable(b);
+  it.expect_unsupported = !it.expect_done;
+  return it;
+}
+
+static const gn::VecOp kVectorOps[] = {
+    gn::VecOp::kSoftmax, gn::VecOp::kSoftmaxBlock, gn::VecOp::kRmsNorm, gn::VecOp::kLayerNorm,
+    gn::VecOp::kSilu,    gn::VecOp::kGelu,         gn::VecOp::kRotary,  gn::VecOp::kDequant,
+    gn::VecOp::kRequant, gn::VecOp::kAdd,          gn::VecOp::kMul,     gn::VecOp::kTopk};
+
+static const std::pair<gn::VecOp, const char*> kElementwise[] = {{gn::VecOp::kAdd, "add"},
+                                                                 {gn::VecOp::kMul, "mul"},
+                                                                 {gn::VecOp::kDequant, "dequant"},
+                                                                 {gn::VecOp::kRequant, "requant"}};
+
+static void add_vector_tests(std::vector<Test>& list) {
+  // every operator between GEMM items, at full rate and under backpressure
+  for (int variant = 0; variant < 2; variant++) {
+    std::string name = variant == 0 ? "vector_between_gemms" : "vector_between_gemms/backpressure";
+    list.push_back({name, [name, variant](Harness& h) {
+      Allocator alloc;
+      std::vector<Item> items;
+      int id = 200;
+      for (gn::VecOp op : kVectorOps) {
+        if (items.size() % 3 == 0)
+          items.push_back(make_item(place(alloc, h.hbm, 1 + g_rng() % kDim, 64, 40, kInt8,
+                                          (int)(g_rng() % 4), false, false, 1), id++));
+        items.push_back(vector_item(alloc, h.hbm, op, id++));
+      }
+      h.backpressure = variant == 1;
+      bool ok = run_items(h, name, items, variant == 0);
+      h.backpressure = false;
+      return ok;
+    }});
+  }
+
+  // VECTOR items only, back to back, with MUL under each activation. An unsupported item
+  // counts 200 cycles in the bound, those of the specification for an UNSUPPORTED command.
+  list.push_back({"vector_back_to_back", [](Harness& h) {
+    Allocator alloc;
+    std::vector<Item> items;
+    for (int i = 0; i < 36; i++) {
+      VecShape shape;
+      shape.act = i / 12;
+      items.push_back(vector_item(alloc, h.hbm, kVectorOps[i % 12], 300 + i, shape));
+    }
+    return run_items(h, "vector_back_to_back", items);
+  }});
+
+  // queued VECTOR items behind a running GEMM, cancelled from the first of them
+  list.push_back({"vector_cancel_queued", [](Harness& h) {
+    Allocator alloc;
+    Checker c{"vector_cancel_queued"};
+    Item running = make_item(place(alloc, h.hbm, 8, 512, 128, kInt8, kOutFp32, false, false, 1), 80);
+    Item first = vector_item(alloc, h.hbm, gn::VecOp::kAdd, 81);
+    Item gemm = make_item(place(alloc, h.hbm, 4, 64, 64, kInt8, kOutFp32, false, false, 1), 82);
+    Item second = vector_item(alloc, h.hbm, gn::VecOp::kSoftmax, 83);
+    for (Item* it : {&first, &gemm, &second}) {
+      it->expect_done = false;
+      it->expect_unsupported = false;
+      it->expect_cancelled = true;
+    }
+    std::vector<Item> items{running, first, gemm, second};
+    allow_y(h.hbm, running.g);
+    items[0].expected = gemm_ref::compute(running.g, h.hbm.mem, rule_input_stationary(running.g), kDim);
+    for (const Item& it : items) h.to_send.push_back(it);
+    h.events.clear();
+    h.hbm.violations.clear();
+    for (int i = 0; i < 600; i++) h.tick();
+    if (!h.events.empty()) c.fail("event before the cancel");
+    h.top->cancel_i = 1;
+    h.top->cancel_seq_i = 81;
+    h.tick();
+    if (!run_until_events(h, 4, kWatchdog)) c.fail("watchdog waiting for events");
+    check_events(c, h, items);
+    check_violations(c, h);
+    check_item_data(c, h, items[0]);
+    std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+    return c.failures == 0;
+  }});
+
+  // A cancel at every cycle around a VECTOR item's short life. Taken after the cancel, the
+  // item is cancelled; taken before, it may end either way, but with one event.
+  list.push_back({"vector_cancel_sweep", [](Harness& h) {
+    Checker c{"vector_cancel_sweep"};
+    for (int offset = 0; offset < 8; offset++) {
+      Allocator alloc;
+      Item v = vector_item(alloc, h.hbm, kVectorOps[offset % 7], 400 + 2 * offset);
+      Item g = make_item(place(alloc, h.hbm, 4, 64, 36, kFp8, kOutBf16, true, false, 1), 401 + 2 * offset);
+      g.expected = gemm_ref::compute(g.g, h.hbm.mem, rule_input_stationary(g.g), kDim);
+      allow_y(h.hbm, g.g);
+      h.events.clear();
+      h.accepted.clear();
+      h.hbm.violations.clear();
+      h.hbm.beat_reads.clear();
+      h.to_send.push_back(v);
+      for (int i = 0; i < offset; i++) h.tick();
+      const size_t taken_before = h.accepted.size();
+      h.top->cancel_i = 1;
+      h.top->cancel_seq_i = v.seq;
+      h.tick();
+      h.to_send.push_back(g);
+      if (!run_until_events(h, 2, kWatchdog)) c.fail("offset %d: watchdog", offset);
+      if (h.events.size() != 2) continue;
+      const Event& ev = h.events[0];
+      const Event& eg = h.events[1];
+      if (ev.cmd_id != v.cmd_id || ev.error || ev.unsupported == ev.cancelled)
+        c.fail("offset %d: VECTOR event id %d error %d unsupported %d cancelled %d", offset, ev.cmd_id,
+               ev.error, ev.unsupported, ev.cancelled);
+      if (taken_before == 0 && !ev.cancelled) c.fail("offset %d: item taken after the cancel ran", offset);
+      if (eg.cmd_id != g.cmd_id || eg.error || eg.unsupported || eg.cancelled)
+        c.fail("offset %d: GEMM after the VECTOR item not done", offset);
+      for (int i = 0; i < 50; i++) h.tick();
+      check_violations(c, h);
+      check_item_data(c, h, g);
+      std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+    }
+    return c.failures == 0;
+  }});
+
+  // a failing GEMM, then a VECTOR item and a clean GEMM
+  list.push_back({"vector_after_error", [](Harness& h) {
+    Allocator alloc;
+    Gemm bad = place(alloc, h.hbm, 8, 512, 256, kInt8, kOutFp32, false, false, 1);
+    uint64_t burst = bad.w_addr + 128 * 256;
+    h.hbm.error_bursts = {burst};
+    Item failing = make_item(bad, 11);
+    failing.expect_done = false;
+    failing.expect_error = 0x01;
+    failing.expect_err_addr = burst;
+    std::vector<Item> items{failing, vector_item(alloc, h.hbm, gn::VecOp::kRmsNorm, 12),
+                            make_item(place(alloc, h.hbm, 8, 64, 64, kInt8, kOutFp32, false, false, 1), 13)};
+    h.backpressure = true;
+    bool ok = run_items(h, "vector_after_error", items, false, false);
+    h.backpressure = false;
+    h.hbm.error_bursts.clear();
+    return ok;
+  }});
+
+  // every input and output format of each element-wise operator, with rows that end inside a
+  // group, at a group, at a unit and past it
+  for (const auto& [op, label] : kElementwise) {
+    std::string name = std::string("vector_") + label + "_formats";
+    gn::VecOp chosen = op;
+    list.push_back({name, [name, chosen](Harness& h) {
+      static const int widths[] = {1, 15, 16, 17, 33, 100, 255, 2047, 2048, 2049, 4100, 300};
+      Allocator alloc;
+      std::vector<Item> items;
+      int id = 600;
+      for (int in = 0; in < 4; in++) {
+        for (int out = 0; out < 4; out++) {
+          if (chosen == gn::VecOp::kRequant && out < 2) continue;
+          VecShape shape;
+          shape.in_fmt = in;
+          shape.out_fmt = out;
+          shape.cols = widths[(4 * in + out) % 12];
+          shape.rows = 1 + (int)(g_rng() % 3);
+          shape.act = 0;
+          items.push_back(vector_item(alloc, h.hbm, chosen, id++, shape));
+        }
+      }
+      return run_items(h, name, items);
+    }});
+  }
+
+  // ADD of 8 rows of 4,096 FP32 values, 16 units of 16 KB
+  list.push_back({"vector_add_8x4096_fp32", [](Harness& h) {
+    Allocator alloc;
+    VecShape shape;
+    shape.rows = 8;
+    shape.cols = 4096;
+    shape.in_fmt = shape.in2_fmt = shape.out_fmt = 0;
+    shape.len_en = 0;
+    std::vector<Item> items{vector_item(alloc, h.hbm, gn::VecOp::kAdd, 700, shape)};
+    return run_items(h, "vector_add_8x4096_fp32", items);
+  }});
+
+  // long INT8 rows with per-channel scales and valid lengths, many units per row
+  list.push_back({"vector_dequant_long_rows", [](Harness& h) {
+    Allocator alloc;
+    VecShape shape;
+    shape.rows = 3;
+    shape.cols = 9000;
+    shape.in_fmt = 3;
+    shape.out_fmt = 1;
+    shape.len_en = 1;
+    shape.chan_en = 1;
+    std::vector<Item> items{vector_item(alloc, h.hbm, gn::VecOp::kDequant, 710, shape)};
+    return run_items(h, "vector_dequant_long_rows", items);
+  }});
+
+  // random element-wise items and GEMMs under backpressure
+  for (int batch = 0; batch < 2; batch++) {
+    std::string name = "vector_random_backpressure_" + std::to_string(batch);
+    list.push_back({name, [name, batch](Harness& h) {
+      Allocator alloc;
+      std::vector<Item> items;
+      for (int i = 0; i < 10; i++) {
+        if (i % 4 == 3) {
+          items.push_back(make_item(place(alloc, h.hbm, 1 + g_rng() % kDim, 64, 48, kFp8, (int)(g_rng() % 4),
+                                          g_rng() % 2, false, 1), 720 + 16 * batch + i));
+          continue;
+        }
+        const auto& pick = kElementwise[g_rng() % 4];
+        VecShape shape;
+        shape.cols = 1 + (int)(g_rng() % 5000);
+        shape.act = 0;
+        items.push_back(vector_item(alloc, h.hbm, pick.first, 720 + 16 * batch + i, shape));
+      }
+      h.backpressure = true;
+      bool ok = run_items(h, name, items, false);
+      h.backpressure = false;
+      return ok;
+    }});
+  }
+
+  // SLVERR on an X2 burst of a later unit, then a clean item
+  list.push_back({"vector_read_error", [](Harness& h) {
+    Allocator alloc;
+    VecShape shape;
+    shape.rows = 4;
+    shape.cols = 3000;
+    shape.in_fmt = shape.in2_fmt = 0;
+    shape.act = 0;
+    Item bad = vector_item(alloc, h.hbm, gn::VecOp::kMul, 730, shape);
+    const uint64_t burst = bad.vb.x2_addr + 2ull * bad.vb.x2_stride + 8192;
+    h.hbm.error_bursts = {burst};
+    bad.expect_done = false;
+    bad.expect_error = 0x01;
+    bad.expect_err_addr = burst;
+    allow_vector_y(h.hbm, bad.vb);
+    std::vector<Item> items{bad};
+    h.backpressure = true;
+    bool ok = run_items(h, "vector_read_error", items, false, false);
+    h.backpressure = false;
+    h.hbm.error_bursts.clear();
+    std::vector<Item> next{vector_item(alloc, h.hbm, gn::VecOp::kAdd, 731)};
+    return run_items(h, "vector_read_error/after", next) && ok;
+  }});
+
+  // SLVERR on a Y write burst, then a clean item
+  list.push_back({"vector_write_error", [](Harness& h) {
+    Allocator alloc;
+    Checker c{"vector_write_error"};
+    VecShape shape;
+    shape.rows = 3;
+    shape.cols = 700;
+    shape.out_fmt = 0;
+    Item bad = vector_item(alloc, h.hbm, gn::VecOp::kDequant, 740, shape);
+    h.hbm.error_writes = {bad.vb.y_addr + bad.vb.y_stride + 256};
+    h.hbm.first_error_write = 0;
+    allow_vector_y(h.hbm, bad.vb);
+    h.events.clear();
+    h.hbm.violations.clear();
+    h.to_send.push_back(bad);
+    if (!run_until_events(h, 1, kWatchdog)) c.fail("watchdog waiting for the failed event");
+    for (int i = 0; i < 100; i++) h.tick();
+    bad.expect_done = false;
+    bad.expect_error = 0x03;
+    if (!h.hbm.first_error_write) c.fail("no write met the injected error");
+    bad.expect_err_addr = h.hbm.first_error_write;
+    std::vector<Item> items{bad};
+    check_events(c, h, items);
+    check_violations(c, h);
+    h.hbm.error_writes.clear();
+    std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+    std::vector<Item> next{vector_item(alloc, h.hbm, gn::VecOp::kRequant, 741)};
+    return run_items(h, "vector_write_error/after", next) && c.failures == 0;
+  }});
+
+  // ADD of 8 rows of 4,096 FP32 values at the longest read latency that tests use
+  list.push_back({"vector_add_latency_200", [](Harness& h) {
+    Allocator alloc;
+    VecShape shape;
+    shape.rows = 8;
+    shape.cols = 4096;
+    shape.in_fmt = shape.in2_fmt = shape.out_fmt = 0;
+    shape.len_en = 0;
+    std::vector<Item> items{vector_item(alloc, h.hbm, gn::VecOp::kAdd, 705, shape)};
+    const int saved = h.hbm.latency;
+    h.hbm.latency = 200;
+    bool ok = run_items(h, "vector_add_latency_200", items);
+    h.hbm.latency = saved;
+    return ok;
+  }});
+
+  // The critical flag in the middle of an item fails it with code 0x08. The flag also closes
+  // the read ports, which the testbench does not model, so only the outcome is checked.
+  list.push_back({"vector_thermal_critical", [](Harness& h) {
+    Allocator alloc;
+    Checker c{"vector_thermal_critical"};
+    VecShape shape;
+    shape.rows = 4;
+    shape.cols = 4096;
+    shape.act = 0;
+    Item hot = vector_item(alloc, h.hbm, gn::VecOp::kMul, 770, shape);
+    allow_vector_y(h.hbm, hot.vb);
+    h.events.clear();
+    h.hbm.violations.clear();
+    h.to_send.push_back(hot);
+    for (int i = 0; i < 600; i++) h.tick();
+    if (!h.events.empty()) c.fail("event before the critical flag");
+    h.top->therm_critical_i = 1;
+    for (int i = 0; i < 4; i++) h.tick();
+    h.top->therm_critical_i = 0;
+    if (!run_until_events(h, 1, kWatchdog)) c.fail("watchdog waiting for the failed event");
+    hot.expect_done = false;
+    hot.expect_error = 0x08;
+    hot.expect_err_addr = 0;
+    std::vector<Item> items{hot};
+    check_events(c, h, items);
+    for (int i = 0; i < 100; i++) h.tick();
+    check_violations(c, h);
+    std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+    std::vector<Item> next{vector_item(alloc, h.hbm, gn::VecOp::kRequant, 771)};
+    return run_items(h, "vector_thermal_critical/after", next) && c.failures == 0;
+  }});
+
+  // cancel and block reset in the middle of a long item, each followed by a clean item
+  for (int variant = 0; variant < 2; variant++) {
+    std::string name = variant == 0 ? "vector_cancel_mid_item" : "vector_reset_mid_item";
+    list.push_back({name, [name, variant](Harness& h) {
+      Allocator alloc;
+      Checker c{name};
+      VecShape shape;
+      shape.rows = 6;
+      shape.cols = 4096;
+      shape.act = 0;
+      Item big = vector_item(alloc, h.hbm, gn::VecOp::kAdd, 750 + 2 * variant, shape);
+      allow_vector_y(h.hbm, big.vb);
+      h.events.clear();
+      h.hbm.violations.clear();
+      h.backpressure = true;
+      h.to_send.push_back(big);
+      for (int i = 0; i < 1500; i++) h.tick();
+      if (!h.events.empty()) c.fail("event before the cancel or reset");
+      if (variant == 0) {
+        h.top->cancel_i = 1;
+        h.top->cancel_seq_i = big.seq;
+        h.tick();
+        if (!run_until_events(h, 1, kWatchdog)) c.fail("watchdog waiting for the cancelled event");
+        big.expect_done = false;
+        big.expect_unsupported = false;
+        big.expect_cancelled = true;
+        std::vector<Item> items{big};
+        check_events(c, h, items);
+      } else {
+        h.to_send.clear();
+        h.reset(3);
+      }
+      for (int i = 0; i < 100; i++) h.tick();
+      check_violations(c, h);
+      h.backpressure = false;
+      std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+      std::vector<Item> next{vector_item(alloc, h.hbm, gn::VecOp::kMul, 751 + 2 * variant, shape),
+                             make_item(place(alloc, h.hbm, 8, 64, 64, kInt8, kOutFp32, false, false, 1),
+                                       760 + variant)};
+      return run_items(h, name + "/after", next) && c.failures == 0;
+    }});
+  }
+
+  // engine clear and block reset between VECTOR items
+  list.push_back({"vector_clear_and_reset", [](Harness& h) {
+    Allocator alloc;
+    Checker c{"vector_clear_and_reset"};
+    std::vector<Item> first{vector_item(alloc, h.hbm, gn::VecOp::kTopk, 500),
+                            vector_item(alloc, h.hbm, gn::VecOp::kMul, 501)};
+    bool ok = run_items(h, "vector_clear_and_reset/first", first);
+    for (int i = 0; i < 10 && !h.top->idle_o; i++) h.tick();
+    if (!h.top->idle_o) c.fail("PU not idle before the clear");
+    h.top->clear_i = 1;
+    h.tick();
+    std::vector<Item> second{vector_item(alloc, h.hbm, gn::VecOp::kAdd, 502),
+                             make_item(place(alloc, h.hbm, 3, 96, 50, kFp8, kOutFp32, false, false, 1), 503)};
+    ok = run_items(h, "vector_clear_and_reset/after_clear", second) && ok;
+    for (int i = 0; i < 3; i++) h.to_send.push_back(vector_item(alloc, h.hbm, kVectorOps[i], 504 + i));
+    h.tick();
+    h.tick();
+    h.to_send.clear();
+    h.reset(3);
+    h.events.clear();
+    std::vector<Item> third{vector_item(alloc, h.hbm, gn::VecOp::kSilu, 510),
+                            make_item(place(alloc, h.hbm, 5, 64, 70, kInt8, kOutBf16, false, false, 1), 511)};
+    ok = run_items(h, "vector_clear_and_reset/after_reset", third) && ok;
+    return ok && c.failures == 0;
+  }});
+}
+
+// ============================================================================
 // Main
 // ============================================================================
 
@@ -2265,6 +2901,7 @@ int main(int argc, char** argv) {
   Harness h(context.get());
   std::vector<Test> list = kDim == 32 ? tests() : layout_tests();
   add_coll_tests(list);
+  add_vector_tests(list);
   int passed = 0, failed = 0;
   uint32_t seed = 1;
   int known_failed = 0;

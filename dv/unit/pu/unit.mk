@@ -6,6 +6,8 @@ VERILATOR ?= verilator
 
 PU_BUILD    := $(BUILD_DIR)/pu
 PU_DV       := dv/unit/pu
+PU_MODEL    := $(abspath dv/model/gn_vector.cpp dv/model/gn_fp.cpp dv/model/gn_memory.cpp)
+PU_MODEL_H  := dv/model/gn_vector.h dv/model/gn_fp.h dv/model/gn_memory.h dv/model/gn_vec_tables.h
 PU_LISTS    := $(RTL_DIR)/gn_mem.f $(RTL_DIR)/gn_array.f $(RTL_DIR)/gn_vec.f \
                $(RTL_DIR)/gn_dma.f $(RTL_DIR)/gn_pu.f
 
@@ -18,7 +20,8 @@ PU_WAIVERS   = $(wildcard $(RTL_DIR)/lint/*.vlt)
 # the collective read stand-in serves the PU until the DMA answers collective reads
 PU_VFLAGS   := --cc --exe --build --assert --x-assign unique \
                --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -CFLAGS -std=c++17 -CFLAGS -I$(abspath $(PU_DV))
+               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -CFLAGS -std=c++17 -CFLAGS -I$(abspath $(PU_DV)) \
+               -CFLAGS -I$(abspath dv/model)
 PU_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
 
 UNIT_TESTS += test-pu test-pu-layout
@@ -26,21 +29,22 @@ UNIT_TESTS += test-pu test-pu-layout
 .PHONY: test-pu test-pu-known test-pu-layout
 
 $(PU_BUILD)/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(PU_DV)/tb_pu.cpp \
-                       $(PU_DV)/gemm_ref.h $(PU_DV)/coll_ref.h
+                       $(PU_DV)/gemm_ref.h $(PU_DV)/coll_ref.h $(PU_MODEL) $(PU_MODEL_H)
 	@mkdir -p $(PU_BUILD)
 	$(VERILATOR) $(PU_VFLAGS) --Mdir $(PU_BUILD) --top-module gn_pu_tb \
-	    $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(abspath $(PU_DV)/tb_pu.cpp)
+	    $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(abspath $(PU_DV)/tb_pu.cpp) $(PU_MODEL)
 
 test-pu: $(PU_BUILD)/Vgn_pu_tb
 	$(PU_BUILD)/Vgn_pu_tb $(PU_RUN_ARGS)
 
 # the same testbench on the 8x8 layout configuration
 $(BUILD_DIR)/pu_layout/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv \
-                                  $(PU_DV)/tb_pu.cpp $(PU_DV)/gemm_ref.h $(PU_DV)/coll_ref.h
+                                  $(PU_DV)/tb_pu.cpp $(PU_DV)/gemm_ref.h $(PU_DV)/coll_ref.h \
+                                  $(PU_MODEL) $(PU_MODEL_H)
 	@mkdir -p $(BUILD_DIR)/pu_layout
 	$(VERILATOR) $(PU_VFLAGS) -DGN_PU_TB_LAYOUT -CFLAGS -DGN_PU_DIM=8 \
 	    --Mdir $(BUILD_DIR)/pu_layout --top-module gn_pu_tb \
-	    $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(abspath $(PU_DV)/tb_pu.cpp)
+	    $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(abspath $(PU_DV)/tb_pu.cpp) $(PU_MODEL)
 
 test-pu-layout: $(BUILD_DIR)/pu_layout/Vgn_pu_tb
 	$(BUILD_DIR)/pu_layout/Vgn_pu_tb $(PU_RUN_ARGS)

@@ -258,6 +258,7 @@ class Harness {
     top_->cfg_dtype_i = vector.cfg.dtype;
     top_->cfg_ofmt_i = vector.cfg.ofmt;
     top_->cfg_residual_i = vector.cfg.residual;
+    top_->cfg_direct_i = vector.cfg.direct;
     top_->cfg_xscale_i = vector.cfg.xscale;
     top_->cfg_oscale_i = vector.cfg.oscale;
   }
@@ -411,7 +412,7 @@ class Packer {
   bool same(const Config& cfg) const {
     return cfg.dtype == vector_.cfg.dtype && cfg.ofmt == vector_.cfg.ofmt &&
            cfg.residual == vector_.cfg.residual && cfg.xscale == vector_.cfg.xscale &&
-           cfg.oscale == vector_.cfg.oscale;
+           cfg.oscale == vector_.cfg.oscale && cfg.direct == vector_.cfg.direct;
   }
 
   Harness& harness_;
@@ -564,11 +565,12 @@ void random_vectors(Harness& harness, Stimulus& stim, uint64_t& tag, unsigned co
   }
 }
 
-// Sends every operand straight to the FP32 units (acc = 1, INT8), with
-// exponents drawn over the whole range.
+// Sends every operand straight to the FP32 units (acc = 1, INT8, or an FP32
+// lane input that skips the converter), with exponents drawn over the whole range.
 void random_operands(Harness& harness, Stimulus& stim, uint64_t& tag, unsigned count) {
   for (unsigned index = 0; index < count; ++index) {
     Vector vector{};
+    vector.cfg.direct = stim.chance(50);
     vector.cfg.dtype = kDtInt8;
     vector.cfg.ofmt = static_cast<Ofmt>(stim.below(4));
     vector.cfg.residual = stim.chance(75);
@@ -578,9 +580,14 @@ void random_operands(Harness& harness, Stimulus& stim, uint64_t& tag, unsigned c
     vector.tag = tag++;
     for (unsigned lane = 0; lane < kLanes; ++lane) {
       vector.acc[lane] = 1;
+      if (vector.cfg.direct) {
+        // upper bits are ignored in the direct mode
+        vector.acc[lane] = static_cast<int64_t>((static_cast<uint64_t>(stim.bits32()) << 32) |
+                                                (stim.chance(50) ? stim.bits32() : stim.fp32(0, 254)));
+      }
       vector.wscale[lane] = stim.chance(50) ? stim.bits32() : stim.fp32(0, 254);
       if (stim.chance(40)) {
-        const double product = static_cast<double>(as_float(vector.cfg.xscale)) *
+        const double product = static_cast<double>(scaled(vector.acc[lane], vector.cfg)) *
                                static_cast<double>(as_float(vector.wscale[lane]));
         vector.resid[lane] = as_bits(static_cast<float>(-product)) + stim.below(9) - 4;
       } else {

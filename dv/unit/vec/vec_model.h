@@ -103,6 +103,8 @@ struct Config {
   bool residual;
   uint32_t xscale;
   uint32_t oscale;
+  // the low 32 bits of the lane input are an FP32 value that skips the converter
+  bool direct = false;
 };
 
 inline float fixed_to_float(int64_t acc, Dtype dtype) {
@@ -111,7 +113,8 @@ inline float fixed_to_float(int64_t acc, Dtype dtype) {
 }
 
 inline float scaled(int64_t acc, const Config& cfg) {
-  return canon(fixed_to_float(acc, cfg.dtype) * as_float(cfg.xscale));
+  const float value = cfg.direct ? as_float(static_cast<uint32_t>(acc)) : fixed_to_float(acc, cfg.dtype);
+  return canon(value * as_float(cfg.xscale));
 }
 
 inline float pre_output(int64_t acc, uint32_t wscale, uint32_t resid, const Config& cfg) {

@@ -1,0 +1,553 @@
+// ============================================================================
+// gn_pu_vec.sv : VECTOR work items of one PU
+// ============================================================================
+
+module gn_pu_vec
+  import gn_pkg::*;
+  import gn_seq_pkg::*;
+#(
+    parameter gn_cfg_t Cfg     = GnCfgFull,
+    parameter type     work_t  = gn_work_t,
+    parameter type     evt_t   = gn_pu_evt_t,
+    parameter type     piece_t = gn_wr_piece_t,
+
+    localparam int unsigned Lanes = Cfg.vec_lanes
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             clear_i,
+    input  logic                                             work_valid_i,
+    output logic                                             work_ready_o,
+    input  work_t                                            work_i,
+    input  logic                                             work_cancelled_i,
+    input  logic                                             cancel_i,
+    input  logic        [                31:0]               cancel_seq_i,
+    output logic                                             evt_valid_o,
+    output evt_t                                             evt_o,
+    output logic                                             busy_o,
+    input  logic                                             thermal_i,
+    // stream DMA
+    output logic                                             desc_valid_o,
+    input  logic                                             desc_ready_i,
+    output gn_rd_desc_t                                      desc_o,
+    input  logic                                             res_done_i,
+    input  logic                                             wr_done_i,
+    input  logic                                             err_valid_i,
+    input  gn_err_e                                          err_code_i,
+    input  gn_laddr_t                                        err_addr_i,
+    output logic                                             abort_o,
+    input  logic                                             drained_i,
+    output logic                                             dma_clear_o,
+    output logic                                             wr_valid_o,
+    input  logic                                             wr_ready_i,
+    output piece_t                                           wr_piece_o,
+    // buffers
+    output logic                                             abuf_req_valid_o,
+    input  logic                                             abuf_req_ready_i,
+    output logic        [      BufRowBits-1:0]               abuf_req_row_o,
+    output logic        [        BufBanks-1:0]               abuf_req_banks_o,
+    input  logic                                             abuf_rsp_valid_i,
+    input  logic        [  BufRowDataBits-1:0]               abuf_rsp_rdata_i,
+    input  logic                                             abuf_rsp_double_i,
+    output logic        [                 1:0]               acc_req_valid_o,
+    input  logic        [                 1:0]               acc_req_ready_i,
+    output logic        [                 1:0][BufRowBits-1:0] acc_req_row_o,
+    output logic        [                 1:0][  BufBanks-1:0] acc_req_banks_o,
+    input  logic        [                 1:0]               acc_rsp_valid_i,
+    input  logic        [                 1:0][BufRowDataBits-1:0] acc_rsp_rdata_i,
+    input  logic        [                 1:0]               acc_rsp_double_i,
+    // lanes
+    output logic                                             vec_valid_o,
+    input  logic                                             vec_ready_i,
+    output logic        [           Lanes-1:0][LaneBits-1:0] vec_acc_o,
+    output logic        [           Lanes-1:0]               vec_mask_o,
+    output logic        [           Lanes-1:0][        31:0] vec_wscale_o,
+    output logic        [           Lanes-1:0][        31:0] vec_resid_o,
+    output logic        [                63:0]               vec_tag_o,
+    output gn_ofmt_e                                         vec_ofmt_o,
+    output logic                                             vec_residual_o,
+    output logic        [                31:0]               vec_xscale_o,
+    output logic        [                31:0]               vec_oscale_o,
+    input  logic                                             vec_out_valid_i,
+    output logic                                             vec_out_ready_o,
+    input  logic        [     HbmDataBits-1:0]               vec_out_bytes_i,
+    input  logic        [                63:0]               vec_out_tag_i
+);
+
+  localparam int unsigned DrainWait = 4;
+  localparam int unsigned UnitLog2 = 11;
+  localparam int unsigned CountBits = 22;
+  localparam logic [BufAddrBits-1:0] SlotBytes = BufAddrBits'(32768);
+  localparam logic [BufAddrBits-1:0] X2Base = BufAddrBits'(16384 + 128);
+  localparam logic [18:0] PreloadLimit = 19'(Cfg.abuf_bytes);
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StCheck,
+    StRun,
+    StWrite,
+    StStop,
+    StDrain,
+    StClear,
+    StEvent
+  } state_e;
+
+  typedef enum logic [2:0] {
+    LdParams,
+    LdLengths,
+    LdX,
+    LdX2,
+    LdDone
+  } load_e;
+
+  // ==========================================================================
+  // Item register and settings
+  // ==========================================================================
+
+  state_e          state_q;
+  work_t           work_q;
+  gn_vec_t         vec;
+  logic            cancelled_q;
+  logic            unsupported_q;
+  logic            failed_q;
+  gn_err_e         err_code_q;
+  gn_laddr_t       err_addr_q;
+  logic            wr_done_q;
+  logic [     2:0] drain_wait_q;
+  logic            taken_cancel;
+  logic            cancel_hit;
+
+  assign vec          = work_q.vec;
+  assign taken_cancel = cancel_i && seq_at_or_after(work_i.seq, cancel_seq_i);
+  assign cancel_hit   = cancel_i && seq_at_or_after(work_q.seq, cancel_seq_i);
+
+  logic [ 1:0] x_log2;
+  logic [ 1:0] x2_log2;
+  logic [ 1:0] y_log2;
+  logic        x2_en;
+  logic [ 5:0] chunks;
+  logic [18:0] param_bytes;
+  logic [18:0] length_bytes;
+  logic [ 1:0] descs_per_unit;
+  logic [ 1:0] preload_descs;
+  logic        runnable;
+
+  function automatic logic [1:0] size_log2(input gn_vfmt_e fmt);
+    case (fmt)
+      VfmtFp32: return 2'd2;
+      VfmtBf16: return 2'd1;
+      default:  return 2'd0;
+    endcase
+  endfunction
+
+  assign x_log2         = size_log2(vec.in_fmt);
+  assign x2_log2        = size_log2(vec.in2_fmt);
+  assign y_log2         = size_log2(vec.out_fmt);
+  assign x2_en          = vec.op inside {VopAdd, VopMul};
+  assign chunks         = 6'((17'(vec.cols) + 17'((1 << UnitLog2) - 1)) >> UnitLog2);
+  assign param_bytes    = (vec.op inside {VopDequant, VopRequant} && vec.chan_en)
+                          ? ((19'(vec.cols) << 2) + 19'd63) & ~19'd63 : '0;
+  assign length_bytes   = vec.len_en ? ((19'(vec.rows) << 2) + 19'd63) & ~19'd63 : '0;
+  assign descs_per_unit = x2_en ? 2'd2 : 2'd1;
+  assign preload_descs  = 2'(param_bytes != '0) + 2'(length_bytes != '0);
+
+  // Only the element-wise operators without a special function have a pass
+  // engine, the others complete UNSUPPORTED.
+  assign runnable = (vec.op inside {VopDequant, VopAdd}
+                     || (vec.op == VopMul && vec.act == VactNone)
+                     || (vec.op == VopRequant && vec.out_fmt inside {VfmtFp8, VfmtInt8}))
+                    && vec.rows != '0 && vec.cols != '0
+                    && param_bytes + length_bytes <= PreloadLimit;
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+
+  logic pass_busy;
+  logic pass_ecc_error;
+  logic pass_stop;
+  logic stop_request;
+  logic thermal_fail;
+  logic units_issued;
+
+  assign thermal_fail = thermal_i && !cancel_hit && state_q == StRun;
+  assign stop_request = err_valid_i || pass_ecc_error || cancel_hit || thermal_fail;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= StIdle;
+      work_q        <= '0;
+      cancelled_q   <= 1'b0;
+      unsupported_q <= 1'b0;
+      failed_q      <= 1'b0;
+      err_code_q    <= ErrNone;
+      err_addr_q    <= '0;
+      wr_done_q     <= 1'b0;
+      drain_wait_q  <= '0;
+    end else if (clear_i) begin
+      state_q   <= StIdle;
+      wr_done_q <= 1'b0;
+    end else begin
+      if (wr_done_i) begin
+        wr_done_q <= 1'b1;
+      end
+      if (state_q inside {StRun, StWrite} && stop_request) begin
+        failed_q    <= err_valid_i || pass_ecc_error || thermal_fail;
+        cancelled_q <= !(err_valid_i || pass_ecc_error || thermal_fail);
+        err_code_q  <= err_valid_i ? err_code_i : (pass_ecc_error ? ErrEccUncorr
+                       : (thermal_fail ? ErrThermalCrit : ErrNone));
+        err_addr_q  <= err_valid_i ? err_addr_i : '0;
+        state_q     <= StStop;
+      end else begin
+        case (state_q)
+          StIdle: begin
+            if (work_valid_i) begin
+              work_q        <= work_i;
+              cancelled_q   <= work_cancelled_i || taken_cancel;
+              unsupported_q <= 1'b0;
+              failed_q      <= 1'b0;
+              err_code_q    <= ErrNone;
+              err_addr_q    <= '0;
+              wr_done_q     <= 1'b0;
+              state_q       <= (work_cancelled_i || taken_cancel) ? StEvent : StCheck;
+            end
+          end
+          StCheck: begin
+            if (!runnable) begin
+              unsupported_q <= 1'b1;
+              state_q       <= StEvent;
+            end else if (cancel_hit) begin
+              cancelled_q <= 1'b1;
+              state_q     <= StEvent;
+            end else begin
+              state_q <= StRun;
+            end
+          end
+          StRun: begin
+            if (units_issued && !pass_busy) begin
+              state_q <= StWrite;
+            end
+          end
+          StWrite: begin
+            if (wr_done_q || wr_done_i) begin
+              state_q <= StEvent;
+            end
+          end
+          StStop: begin
+            drain_wait_q <= '0;
+            state_q      <= StDrain;
+          end
+          StDrain: begin
+            if (drain_wait_q != 3'(DrainWait)) begin
+              drain_wait_q <= drain_wait_q + 1'b1;
+            end else if (drained_i && !pass_busy) begin
+              state_q <= StClear;
+            end
+          end
+          StClear: begin
+            state_q <= StEvent;
+          end
+          StEvent: begin
+            state_q <= StIdle;
+          end
+          default: begin
+            state_q <= StIdle;
+          end
+        endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Source loads
+  // ==========================================================================
+
+  // Unit u lands in slot u mod 2, and it loads once unit u - 2 has left that
+  // slot. P and LEN land in the activation buffer ahead of the first unit.
+  load_e                        load_q;
+  logic       [CountBits-1:0]   loaded_q;
+  logic       [CountBits-1:0]   read_done_q;
+  logic       [         15:0]   load_row_q;
+  logic       [          5:0]   load_chunk_q;
+  gn_laddr_t                    load_x_row_q;
+  gn_laddr_t                    load_x2_row_q;
+  logic       [         11:0]   load_count;
+  logic       [         13:0]   load_x_bytes;
+  logic       [         13:0]   load_x2_bytes;
+  logic                         load_last_unit;
+  logic                         slot_free;
+  logic                         desc_fire;
+  logic                         unit_loaded;
+  logic                         pass_read_done;
+
+  assign load_count     = (load_chunk_q == chunks - 1'b1)
+                          ? 12'(17'(vec.cols) - (17'(load_chunk_q) << UnitLog2)) : 12'(1 << UnitLog2);
+  assign load_x_bytes   = ((14'(load_count) << x_log2) + 14'd63) & ~14'd63;
+  assign load_x2_bytes  = ((14'(load_count) << x2_log2) + 14'd63) & ~14'd63;
+  assign load_last_unit = load_row_q == vec.rows - 1'b1 && load_chunk_q == chunks - 1'b1;
+  assign slot_free      = (loaded_q - read_done_q) < CountBits'(2);
+  assign desc_fire      = desc_valid_o && desc_ready_i;
+  assign unit_loaded    = desc_fire && (load_q == LdX2 || (load_q == LdX && !x2_en));
+
+  always_comb begin
+    desc_o       = '0;
+    desc_o.count = {16'd1, 16'd1, 16'd1, 16'd1};
+    desc_o.cls   = RdClassReserved;
+    case (load_q)
+      LdParams: begin
+        desc_o.base           = vec.p_addr;
+        desc_o.count[0]       = param_bytes[16] ? 16'd32768 : 16'(param_bytes);
+        desc_o.count[1]       = param_bytes[16] ? 16'd2 : 16'd1;
+        desc_o.stride[1]      = 32'd32768;
+        desc_o.dest           = LandAbuf;
+        desc_o.land_stride[1] = SlotBytes;
+      end
+      LdLengths: begin
+        desc_o.base           = vec.len_addr;
+        desc_o.count[0]       = length_bytes[16] ? 16'd32768 : 16'(length_bytes);
+        desc_o.count[1]       = length_bytes[16] ? 16'd2 : 16'd1;
+        desc_o.stride[1]      = 32'd32768;
+        desc_o.dest           = LandAbuf;
+        desc_o.land_base      = BufAddrBits'(param_bytes);
+        desc_o.land_stride[1] = SlotBytes;
+      end
+      LdX2: begin
+        desc_o.base      = load_x2_row_q + (gn_laddr_t'(load_chunk_q) << (UnitLog2 + 32'(x2_log2)));
+        desc_o.count[0]  = 16'(load_x2_bytes);
+        desc_o.dest      = LandAccbuf;
+        desc_o.land_base = (loaded_q[0] ? SlotBytes : '0) + X2Base;
+        desc_o.last      = load_last_unit;
+      end
+      default: begin
+        desc_o.base      = load_x_row_q + (gn_laddr_t'(load_chunk_q) << (UnitLog2 + 32'(x_log2)));
+        desc_o.count[0]  = 16'(load_x_bytes);
+        desc_o.dest      = LandAccbuf;
+        desc_o.land_base = loaded_q[0] ? SlotBytes : '0;
+        desc_o.last      = load_last_unit && !x2_en;
+      end
+    endcase
+  end
+
+  assign desc_valid_o = state_q == StRun && (load_q inside {LdParams, LdLengths, LdX2}
+                                             || (load_q == LdX && slot_free));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q        <= LdDone;
+      loaded_q      <= '0;
+      read_done_q   <= '0;
+      load_row_q    <= '0;
+      load_chunk_q  <= '0;
+      load_x_row_q  <= '0;
+      load_x2_row_q <= '0;
+    end else if (state_q == StCheck) begin
+      load_q        <= (param_bytes != '0) ? LdParams : ((length_bytes != '0) ? LdLengths : LdX);
+      loaded_q      <= '0;
+      read_done_q   <= '0;
+      load_row_q    <= '0;
+      load_chunk_q  <= '0;
+      load_x_row_q  <= vec.x_addr;
+      load_x2_row_q <= vec.x2_addr;
+    end else begin
+      if (pass_read_done) begin
+        read_done_q <= read_done_q + 1'b1;
+      end
+      if (desc_fire) begin
+        case (load_q)
+          LdParams:  load_q <= (length_bytes != '0) ? LdLengths : LdX;
+          LdLengths: load_q <= LdX;
+          LdX:       load_q <= x2_en ? LdX2 : (load_last_unit ? LdDone : LdX);
+          LdX2:      load_q <= load_last_unit ? LdDone : LdX;
+          default:   load_q <= LdDone;
+        endcase
+      end
+      if (unit_loaded) begin
+        loaded_q <= loaded_q + 1'b1;
+        if (load_chunk_q == chunks - 1'b1) begin
+          load_chunk_q  <= '0;
+          load_row_q    <= load_row_q + 1'b1;
+          load_x_row_q  <= load_x_row_q + vec.x_stride;
+          load_x2_row_q <= load_x2_row_q + vec.x2_stride;
+        end else begin
+          load_chunk_q <= load_chunk_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Units to the pass engine
+  // ==========================================================================
+
+  logic [CountBits+1:0] landed_q;
+  logic [CountBits+1:0] needed_q;
+  logic [CountBits-1:0] passed_q;
+  logic [         15:0] pass_row_q;
+  logic [          5:0] pass_chunk_q;
+  gn_laddr_t            pass_y_row_q;
+  logic                 unit_valid;
+  logic                 unit_ready;
+  logic [         11:0] pass_count;
+
+  assign pass_count   = (pass_chunk_q == chunks - 1'b1)
+                        ? 12'(17'(vec.cols) - (17'(pass_chunk_q) << UnitLog2)) : 12'(1 << UnitLog2);
+  assign unit_valid   = state_q == StRun && !units_issued && landed_q >= needed_q;
+  assign units_issued = pass_row_q == vec.rows;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_q     <= '0;
+      needed_q     <= '0;
+      passed_q     <= '0;
+      pass_row_q   <= '0;
+      pass_chunk_q <= '0;
+      pass_y_row_q <= '0;
+    end else if (state_q == StCheck) begin
+      landed_q     <= '0;
+      needed_q     <= (CountBits + 2)'(preload_descs) + (CountBits + 2)'(descs_per_unit);
+      passed_q     <= '0;
+      pass_row_q   <= '0;
+      pass_chunk_q <= '0;
+      pass_y_row_q <= vec.y_addr;
+    end else begin
+      if (res_done_i) begin
+        landed_q <= landed_q + 1'b1;
+      end
+      if (unit_valid && unit_ready) begin
+        passed_q <= passed_q + 1'b1;
+        needed_q <= needed_q + (CountBits + 2)'(descs_per_unit);
+        if (pass_chunk_q == chunks - 1'b1) begin
+          pass_chunk_q <= '0;
+          pass_row_q   <= pass_row_q + 1'b1;
+          pass_y_row_q <= pass_y_row_q + vec.y_stride;
+        end else begin
+          pass_chunk_q <= pass_chunk_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pass engine
+  // ==========================================================================
+
+  assign pass_stop = state_q inside {StStop, StDrain, StClear};
+
+  gn_pu_vec_pass #(
+      .Cfg    (Cfg),
+      .piece_t(piece_t)
+  ) u_pass (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .stop_i           (pass_stop),
+      .op_i             (vec.op),
+      .in_fmt_i         (vec.in_fmt),
+      .in2_fmt_i        (vec.in2_fmt),
+      .out_fmt_i        (vec.out_fmt),
+      .len_en_i         (vec.len_en),
+      .chan_en_i        (vec.chan_en),
+      .cols_i           (vec.cols),
+      .scale_i          (vec.scale),
+      .out_scale_i      (vec.out_scale),
+      .len_base_i       (BufAddrBits'(param_bytes)),
+      .unit_valid_i     (unit_valid),
+      .unit_ready_o     (unit_ready),
+      .unit_slot_i      (passed_q[0]),
+      .unit_row_i       (pass_row_q),
+      .unit_first_i     (16'(pass_chunk_q) << UnitLog2),
+      .unit_count_i     (pass_count),
+      .unit_row_start_i (pass_chunk_q == '0),
+      .unit_last_i      (pass_row_q == vec.rows - 1'b1 && pass_chunk_q == chunks - 1'b1),
+      .unit_y_addr_i    (pass_y_row_q + (gn_laddr_t'(pass_chunk_q) << (UnitLog2 + 32'(y_log2)))),
+      .read_done_o      (pass_read_done),
+      .busy_o           (pass_busy),
+      .ecc_error_o      (pass_ecc_error),
+      .abuf_req_valid_o (abuf_req_valid_o),
+      .abuf_req_ready_i (abuf_req_ready_i),
+      .abuf_req_row_o   (abuf_req_row_o),
+      .abuf_req_banks_o (abuf_req_banks_o),
+      .abuf_rsp_valid_i (abuf_rsp_valid_i),
+      .abuf_rsp_rdata_i (abuf_rsp_rdata_i),
+      .abuf_rsp_double_i(abuf_rsp_double_i),
+      .acc_req_valid_o  (acc_req_valid_o),
+      .acc_req_ready_i  (acc_req_ready_i),
+      .acc_req_row_o    (acc_req_row_o),
+      .acc_req_banks_o  (acc_req_banks_o),
+      .acc_rsp_valid_i  (acc_rsp_valid_i),
+      .acc_rsp_rdata_i  (acc_rsp_rdata_i),
+      .acc_rsp_double_i (acc_rsp_double_i),
+      .vec_valid_o      (vec_valid_o),
+      .vec_ready_i      (vec_ready_i),
+      .vec_acc_o        (vec_acc_o),
+      .vec_mask_o       (vec_mask_o),
+      .vec_wscale_o     (vec_wscale_o),
+      .vec_resid_o      (vec_resid_o),
+      .vec_tag_o        (vec_tag_o),
+      .vec_ofmt_o       (vec_ofmt_o),
+      .vec_residual_o   (vec_residual_o),
+      .vec_xscale_o     (vec_xscale_o),
+      .vec_oscale_o     (vec_oscale_o),
+      .vec_out_valid_i  (vec_out_valid_i),
+      .vec_out_ready_o  (vec_out_ready_o),
+      .vec_out_bytes_i  (vec_out_bytes_i),
+      .vec_out_tag_i    (vec_out_tag_i),
+      .wr_valid_o       (wr_valid_o),
+      .wr_ready_i       (wr_ready_i),
+      .wr_piece_o       (wr_piece_o)
+  );
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign work_ready_o = state_q == StIdle;
+  assign busy_o       = state_q != StIdle;
+  assign abort_o      = state_q inside {StStop, StDrain};
+  assign dma_clear_o  = state_q == StClear;
+  assign evt_valid_o  = state_q == StEvent;
+  assign evt_o        = '{
+          cmd_id: work_q.cmd_id,
+          error: failed_q,
+          err_code: failed_q ? err_code_q : ErrNone,
+          unsupported: unsupported_q,
+          cancelled: cancelled_q && !failed_q,
+          err_addr: failed_q ? err_addr_q : '0
+      };
+
+  // only the body and the sequence number decide the outcome
+  logic unused_work;
+  assign unused_work = ^{work_q.gemm, work_q.coll, work_q.dataflow, work_q.opcode, vec.in2_fmt,
+                         vec.topk_all, vec.topk_k, vec.head_dim, vec.eps, vec.b_addr,
+                         vec.aux_addr};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_vector_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      work_valid_i && work_ready_o |-> work_i.opcode == OpVector);
+
+  a_one_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evt_valid_o |-> $onehot0({evt_o.error, evt_o.unsupported, evt_o.cancelled}));
+
+  a_event_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_valid_o |=> !evt_valid_o);
+
+  a_two_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StRun |-> loaded_q - read_done_q <= CountBits'(2));
+
+  a_pass_after_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StRun |-> passed_q <= loaded_q);
+
+  a_desc_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_valid_o && !desc_ready_i && !stop_request |=> desc_valid_o && $stable(desc_o));
+`endif
+
+endmodule

@@ -1,0 +1,563 @@
+// ============================================================================
+// gn_pu_vec_pass.sv : element-wise VECTOR pass over the lanes
+// ============================================================================
+
+module gn_pu_vec_pass
+  import gn_pkg::*;
+  import gn_seq_pkg::*;
+#(
+    parameter gn_cfg_t Cfg     = GnCfgFull,
+    parameter type     piece_t = gn_wr_piece_t,
+
+    localparam int unsigned Lanes = Cfg.vec_lanes
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           clear_i,
+    input  logic                                           stop_i,
+    // item settings, fixed while the item runs
+    input  gn_vop_e                                        op_i,
+    input  gn_vfmt_e                                       in_fmt_i,
+    input  gn_vfmt_e                                       in2_fmt_i,
+    input  gn_vfmt_e                                       out_fmt_i,
+    input  logic                                           len_en_i,
+    input  logic                                           chan_en_i,
+    input  logic        [              15:0]               cols_i,
+    input  logic        [              31:0]               scale_i,
+    input  logic        [              31:0]               out_scale_i,
+    input  logic        [   BufAddrBits-1:0]               len_base_i,
+    // units
+    input  logic                                           unit_valid_i,
+    output logic                                           unit_ready_o,
+    input  logic                                           unit_slot_i,
+    input  logic        [              15:0]               unit_row_i,
+    input  logic        [              15:0]               unit_first_i,
+    input  logic        [              11:0]               unit_count_i,
+    input  logic                                           unit_row_start_i,
+    input  logic                                           unit_last_i,
+    input  gn_laddr_t                                      unit_y_addr_i,
+    output logic                                           read_done_o,
+    output logic                                           busy_o,
+    output logic                                           ecc_error_o,
+    // activation buffer: lengths and per-channel scales
+    output logic                                           abuf_req_valid_o,
+    input  logic                                           abuf_req_ready_i,
+    output logic        [    BufRowBits-1:0]               abuf_req_row_o,
+    output logic        [      BufBanks-1:0]               abuf_req_banks_o,
+    input  logic                                           abuf_rsp_valid_i,
+    input  logic        [BufRowDataBits-1:0]               abuf_rsp_rdata_i,
+    input  logic                                           abuf_rsp_double_i,
+    // accumulator buffer: X on port 0, X2 on port 1
+    output logic        [               1:0]               acc_req_valid_o,
+    input  logic        [               1:0]               acc_req_ready_i,
+    output logic        [               1:0][BufRowBits-1:0] acc_req_row_o,
+    output logic        [               1:0][  BufBanks-1:0] acc_req_banks_o,
+    input  logic        [               1:0]               acc_rsp_valid_i,
+    input  logic        [               1:0][BufRowDataBits-1:0] acc_rsp_rdata_i,
+    input  logic        [               1:0]               acc_rsp_double_i,
+    // lanes
+    output logic                                           vec_valid_o,
+    input  logic                                           vec_ready_i,
+    output logic        [         Lanes-1:0][LaneBits-1:0] vec_acc_o,
+    output logic        [         Lanes-1:0]               vec_mask_o,
+    output logic        [         Lanes-1:0][        31:0] vec_wscale_o,
+    output logic        [         Lanes-1:0][        31:0] vec_resid_o,
+    output logic        [              63:0]               vec_tag_o,
+    output gn_ofmt_e                                       vec_ofmt_o,
+    output logic                                           vec_residual_o,
+    output logic        [              31:0]               vec_xscale_o,
+    output logic        [              31:0]               vec_oscale_o,
+    input  logic                                           vec_out_valid_i,
+    output logic                                           vec_out_ready_o,
+    input  logic        [   HbmDataBits-1:0]               vec_out_bytes_i,
+    input  logic        [              63:0]               vec_out_tag_i,
+    // write coalescer
+    output logic                                           wr_valid_o,
+    input  logic                                           wr_ready_i,
+    output piece_t                                         wr_piece_o
+);
+
+  localparam int unsigned Streams = 3;
+  localparam int unsigned StreamX = 0;
+  localparam int unsigned StreamX2 = 1;
+  localparam int unsigned StreamAb = 2;
+  localparam int unsigned RspDepth = 8;
+  localparam int unsigned RspBits = $clog2(RspDepth + 1);
+  localparam int unsigned OffsetDepth = 4;
+  localparam int unsigned OrderDepth = 8;
+  localparam int unsigned WindowBits = 512;
+  localparam int unsigned GroupBits = 7;
+  localparam logic [BufAddrBits-1:0] X2Base = BufAddrBits'(16384 + 128);
+  localparam logic [BufAddrBits-1:0] SlotBytes = BufAddrBits'(32768);
+  localparam logic [31:0] Fp32One = 32'h3F80_0000;
+
+  // ==========================================================================
+  // Element formats
+  // ==========================================================================
+
+  function automatic logic [1:0] size_log2(input gn_vfmt_e fmt);
+    case (fmt)
+      VfmtFp32: return 2'd2;
+      VfmtBf16: return 2'd1;
+      default:  return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] int8_to_fp32(input logic [7:0] code);
+    logic [7:0] magnitude;
+    logic [2:0] top;
+    logic [22:0] fraction;
+    magnitude = code[7] ? (~code + 8'd1) : code;
+    top = '0;
+    for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
+      if (magnitude[bit_index]) top = 3'(bit_index);
+    end
+    fraction = 23'({magnitude, 23'b0} >> top);
+    if (magnitude == '0) return 32'h0000_0000;
+    return {code[7], 8'(8'd127 + 8'(top)), fraction};
+  endfunction
+
+  // 0x80 decodes to -0 and both NaN codes to the canonical NaN
+  function automatic logic [31:0] fp8_to_fp32(input logic [7:0] code);
+    logic [3:0] exponent;
+    logic [2:0] mantissa;
+    logic [1:0] top;
+    logic [22:0] fraction;
+    exponent = code[6:3];
+    mantissa = code[2:0];
+    top = '0;
+    for (int unsigned bit_index = 0; bit_index < 3; bit_index++) begin
+      if (mantissa[bit_index]) top = 2'(bit_index);
+    end
+    fraction = 23'({mantissa, 23'b0} >> top);
+    if (exponent == 4'hF && mantissa == 3'h7) return 32'h7FC0_0000;
+    if (exponent != '0) return {code[7], 8'(8'd120 + 8'(exponent)), mantissa, 20'b0};
+    if (mantissa == '0) return {code[7], 31'b0};
+    return {code[7], 8'(8'd118 + 8'(top)), fraction};
+  endfunction
+
+  function automatic logic [31:0] widen(input logic [WindowBits-1:0] window, input gn_vfmt_e fmt,
+                                        input int unsigned lane);
+    case (fmt)
+      VfmtFp32: return window[32*lane+:32];
+      VfmtBf16: return {window[16*lane+:16], 16'b0};
+      VfmtFp8:  return fp8_to_fp32(window[8*lane+:8]);
+      default:  return int8_to_fp32(window[8*lane+:8]);
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Unit register and group issue
+  // ==========================================================================
+
+  typedef struct packed {
+    logic              slot;
+    logic [15:0]       row;
+    logic [15:0]       first;
+    logic [11:0]       count;
+    logic              row_start;
+    logic              last;
+    gn_laddr_t         y_addr;
+  } unit_t;
+
+  typedef struct packed {
+    logic              len;
+    logic [15:0]       index;
+    logic [4:0]        lanes;
+    gn_laddr_t         y_addr;
+    logic              unit_end;
+    logic              last;
+    logic [3:0]        len_word;
+  } order_t;
+
+  typedef struct packed {
+    logic                  double_error;
+    logic [WindowBits-1:0] window;
+  } rsp_t;
+
+  logic                       x2_en;
+  logic                       p_en;
+  logic        [         1:0] x_log2;
+  logic        [         1:0] x2_log2;
+  logic        [         1:0] y_log2;
+
+  assign x2_en   = op_i inside {VopAdd, VopMul};
+  assign p_en    = op_i inside {VopDequant, VopRequant} && chan_en_i;
+  assign x_log2  = size_log2(in_fmt_i);
+  assign x2_log2 = size_log2(in2_fmt_i);
+  assign y_log2  = size_log2(out_fmt_i);
+
+  logic                       unit_active_q;
+  unit_t                      unit_q;
+  logic                       len_pending_q;
+  logic        [GroupBits-1:0] group_q;
+  logic        [ Streams-1:0] granted_q;
+  logic        [ Streams-1:0] needed;
+  logic        [ Streams-1:0] req_valid;
+  logic        [ Streams-1:0] grant;
+  logic        [ Streams-1:0] credit_ok;
+  logic        [15:0]         group_index;
+  logic        [11:0]         group_offset;
+  logic        [11:0]         group_left;
+  logic        [ 4:0]         group_lanes;
+  logic                       group_final;
+  logic                       issue_done;
+  logic                       order_ready;
+  logic                       order_push;
+  order_t                     order_in;
+  logic        [BufAddrBits-1:0] x_addr;
+  logic        [BufAddrBits-1:0] x2_addr;
+  logic        [BufAddrBits-1:0] p_addr;
+  logic        [BufAddrBits-1:0] len_addr;
+  logic        [BufAddrBits-1:0] ab_addr;
+  logic        [BufAddrBits-1:0] slot_base;
+
+  assign group_offset = 12'(group_q) << 4;
+  assign group_index  = unit_q.first + 16'(group_offset);
+  assign group_left   = unit_q.count - group_offset;
+  assign group_lanes  = (group_left >= 12'd16) ? 5'd16 : 5'(group_left);
+  assign group_final  = group_left <= 12'd16;
+
+  assign slot_base = unit_q.slot ? SlotBytes : '0;
+  assign x_addr    = slot_base + (BufAddrBits'(group_offset) << x_log2);
+  assign x2_addr   = slot_base + X2Base + (BufAddrBits'(group_offset) << x2_log2);
+  assign p_addr    = BufAddrBits'(group_index) << 2;
+  assign len_addr  = len_base_i + (BufAddrBits'(unit_q.row) << 2);
+  assign ab_addr   = len_pending_q ? len_addr : p_addr;
+
+  always_comb begin
+    needed = '0;
+    if (len_pending_q) begin
+      needed[StreamAb] = 1'b1;
+    end else begin
+      needed[StreamX]  = 1'b1;
+      needed[StreamX2] = x2_en;
+      needed[StreamAb] = p_en;
+    end
+  end
+
+  // a request stays up and unchanged until it is granted, since credits only grow while it waits
+  assign req_valid  = (unit_active_q && !stop_i && order_ready) ? (needed & ~granted_q & credit_ok)
+                      : '0;
+  assign grant      = req_valid & {abuf_req_ready_i, acc_req_ready_i};
+  assign issue_done = unit_active_q && !stop_i && order_ready
+                      && ((needed & ~(granted_q | grant)) == '0);
+  assign order_push = issue_done;
+
+  assign acc_req_valid_o[0]    = req_valid[StreamX];
+  assign acc_req_row_o[0]      = x_addr[BufAddrBits-1-:BufRowBits];
+  assign acc_req_banks_o[0]    = bank_mask(x_addr[7:5], x_log2);
+  assign acc_req_valid_o[1]    = req_valid[StreamX2];
+  assign acc_req_row_o[1]      = x2_addr[BufAddrBits-1-:BufRowBits];
+  assign acc_req_banks_o[1]    = bank_mask(x2_addr[7:5], x2_log2);
+  assign abuf_req_valid_o      = req_valid[StreamAb];
+  assign abuf_req_row_o        = ab_addr[BufAddrBits-1-:BufRowBits];
+  assign abuf_req_banks_o      = bank_mask(ab_addr[7:5], len_pending_q ? 2'd0 : 2'd2);
+
+  // 16 elements of four bytes take two banks, narrower ones one
+  function automatic logic [BufBanks-1:0] bank_mask(input logic [2:0] bank,
+                                                    input logic [1:0] elem_log2);
+    return (elem_log2 == 2'd2) ? (BufBanks'(2'b11) << bank) : (BufBanks'(1'b1) << bank);
+  endfunction
+
+  assign order_in = '{
+          len: len_pending_q,
+          index: group_index,
+          lanes: group_lanes,
+          y_addr: unit_q.y_addr + (gn_laddr_t'(group_offset) << y_log2),
+          unit_end: !len_pending_q && group_final,
+          last: !len_pending_q && group_final && unit_q.last,
+          len_word: len_addr[5:2]
+      };
+
+  assign unit_ready_o = !unit_active_q && !stop_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_active_q <= 1'b0;
+      unit_q        <= '0;
+      len_pending_q <= 1'b0;
+      group_q       <= '0;
+      granted_q     <= '0;
+    end else if (clear_i || stop_i) begin
+      unit_active_q <= 1'b0;
+      len_pending_q <= 1'b0;
+      group_q       <= '0;
+      granted_q     <= '0;
+    end else if (unit_valid_i && unit_ready_o) begin
+      unit_active_q <= 1'b1;
+      unit_q        <= '{
+          slot: unit_slot_i,
+          row: unit_row_i,
+          first: unit_first_i,
+          count: unit_count_i,
+          row_start: unit_row_start_i,
+          last: unit_last_i,
+          y_addr: unit_y_addr_i
+      };
+      len_pending_q <= len_en_i && unit_row_start_i;
+      group_q       <= '0;
+      granted_q     <= '0;
+    end else if (issue_done) begin
+      granted_q <= '0;
+      if (len_pending_q) begin
+        len_pending_q <= 1'b0;
+      end else if (group_final) begin
+        unit_active_q <= 1'b0;
+      end else begin
+        group_q <= group_q + 1'b1;
+      end
+    end else begin
+      granted_q <= granted_q | grant;
+    end
+  end
+
+  // ==========================================================================
+  // Responses
+  // ==========================================================================
+
+  // The window starts at the 16-byte column of the request, so the elements
+  // of one group sit at the bottom. Lengths keep the low offset bits in the
+  // order entry.
+  logic [  Streams-1:0][           3:0] offset_head;
+  logic [  Streams-1:0]                 offset_ready;
+  logic [  Streams-1:0][           2:0] offset_count;
+  logic [  Streams-1:0]                 fifo_ready;
+  logic [  Streams-1:0]                 offset_valid;
+  logic [  Streams-1:0][           3:0] offset_in;
+  logic [  Streams-1:0]                 rsp_valid;
+  logic [  Streams-1:0][BufRowDataBits-1:0] rsp_rdata;
+  logic [  Streams-1:0]                 rsp_double;
+  logic [  Streams-1:0]                 fifo_push;
+  logic [  Streams-1:0]                 fifo_pop;
+  logic [  Streams-1:0]                 fifo_valid;
+  rsp_t [  Streams-1:0]                 fifo_in;
+  rsp_t [  Streams-1:0]                 fifo_out;
+  logic [  Streams-1:0][   RspBits-1:0] fifo_count;
+  logic [  Streams-1:0][           2:0] in_flight_q;
+
+  assign offset_in[StreamX]  = x_addr[7:4];
+  assign offset_in[StreamX2] = x2_addr[7:4];
+  assign offset_in[StreamAb] = {ab_addr[7:6], 2'b00};
+  assign rsp_valid  = {abuf_rsp_valid_i, acc_rsp_valid_i};
+  assign rsp_rdata  = {abuf_rsp_rdata_i, acc_rsp_rdata_i};
+  assign rsp_double = {abuf_rsp_double_i, acc_rsp_double_i};
+
+  for (genvar stream = 0; stream < Streams; stream++) begin : g_stream
+    logic [BufRowDataBits+WindowBits-1:0] padded;
+
+    gn_fifo #(
+        .T    (logic [3:0]),
+        .Depth(OffsetDepth)
+    ) u_offset (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (1'b0),
+        .in_valid_i (grant[stream]),
+        .in_ready_o (offset_ready[stream]),
+        .in_i       (offset_in[stream]),
+        .out_valid_o(offset_valid[stream]),
+        .out_ready_i(rsp_valid[stream]),
+        .out_o      (offset_head[stream]),
+        .count_o    (offset_count[stream])
+    );
+
+    assign padded = {{WindowBits{1'b0}}, rsp_rdata[stream]};
+    assign fifo_in[stream] = '{
+            double_error: rsp_double[stream],
+            window: WindowBits'(padded >> {offset_head[stream], 7'b0})
+        };
+    assign fifo_push[stream] = rsp_valid[stream] && !stop_i && !clear_i;
+
+    gn_fifo #(
+        .T    (rsp_t),
+        .Depth(RspDepth)
+    ) u_rsp (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (stop_i || clear_i),
+        .in_valid_i (fifo_push[stream]),
+        .in_ready_o (fifo_ready[stream]),
+        .in_i       (fifo_in[stream]),
+        .out_valid_o(fifo_valid[stream]),
+        .out_ready_i(fifo_pop[stream]),
+        .out_o      (fifo_out[stream]),
+        .count_o    (fifo_count[stream])
+    );
+
+    // reads in flight are never cleared, their responses are dropped during a stop
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_flight_q[stream] <= '0;
+      end else begin
+        in_flight_q[stream] <= in_flight_q[stream] + 3'(grant[stream]) - 3'(rsp_valid[stream]);
+      end
+    end
+
+    assign credit_ok[stream] = 32'(fifo_count[stream]) + 32'(in_flight_q[stream]) < RspDepth;
+  end
+
+  assign ecc_error_o = |(rsp_valid & rsp_double) && !stop_i;
+
+  // ==========================================================================
+  // Join and lane input
+  // ==========================================================================
+
+  logic              order_valid;
+  logic              order_pop;
+  order_t            order_head;
+  logic [3:0]        order_count;
+  logic [16:0]       valid_len_q;
+  logic [31:0]       len_value;
+  logic [16:0]       len_clamped;
+  logic              join_ready;
+  logic              join_fire;
+  logic [ 4:0]       valid_lanes;
+  logic [16:0]       valid_left;
+
+  gn_fifo #(
+      .T    (order_t),
+      .Depth(OrderDepth)
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (stop_i || clear_i),
+      .in_valid_i (order_push),
+      .in_ready_o (order_ready),
+      .in_i       (order_in),
+      .out_valid_o(order_valid),
+      .out_ready_i(order_pop),
+      .out_o      (order_head),
+      .count_o    (order_count)
+  );
+
+  assign len_value   = fifo_out[StreamAb].window[{order_head.len_word, 5'b0}+:32];
+  assign len_clamped = (len_value >= 32'(cols_i)) ? 17'(cols_i) : 17'(len_value);
+
+  assign join_ready = order_valid && !stop_i && (order_head.len ? fifo_valid[StreamAb]
+                      : (fifo_valid[StreamX] && (fifo_valid[StreamX2] || !x2_en)
+                         && (fifo_valid[StreamAb] || !p_en) && vec_ready_i));
+  assign join_fire  = join_ready;
+  assign order_pop  = join_fire;
+  assign fifo_pop[StreamX]  = join_fire && !order_head.len;
+  assign fifo_pop[StreamX2] = join_fire && !order_head.len && x2_en;
+  assign fifo_pop[StreamAb] = join_fire && (order_head.len || p_en);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_len_q <= '0;
+    end else if (join_fire && order_head.len) begin
+      valid_len_q <= len_clamped;
+    end
+  end
+
+  // lanes past the valid length are written as +0
+  assign valid_left  = len_en_i ? valid_len_q - 17'(order_head.index) : 17'(cols_i)
+                       - 17'(order_head.index);
+  assign valid_lanes = (len_en_i && valid_len_q <= 17'(order_head.index)) ? 5'd0
+                       : ((valid_left >= 17'(order_head.lanes)) ? order_head.lanes : 5'(valid_left));
+
+  assign vec_valid_o    = join_fire && !order_head.len;
+  assign read_done_o    = join_fire && !order_head.len && order_head.unit_end;
+  assign vec_ofmt_o     = gn_ofmt_e'(out_fmt_i);
+  assign vec_residual_o = op_i == VopAdd;
+  assign vec_xscale_o   = Fp32One;
+  assign vec_oscale_o   = (op_i == VopRequant) ? Fp32One : out_scale_i;
+  assign vec_tag_o      = {
+    13'b0,
+    order_head.last,
+    valid_lanes,
+    order_head.lanes,
+    8'(order_head.lanes) << y_log2,
+    order_head.y_addr
+  };
+
+  // ADD is fma(x, 1, x2), MUL fma(x, x2, -0) and the scaling operators fma(x, k, -0)
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      logic [31:0] x;
+      logic [31:0] x2;
+      x                  = widen(fifo_out[StreamX].window, in_fmt_i, lane);
+      x2                 = widen(fifo_out[StreamX2].window, in2_fmt_i, lane);
+      vec_acc_o[lane]    = LaneBits'(x);
+      vec_mask_o[lane]   = 5'(lane) < order_head.lanes;
+      vec_resid_o[lane]  = x2;
+      case (op_i)
+        VopAdd:  vec_wscale_o[lane] = Fp32One;
+        VopMul:  vec_wscale_o[lane] = x2;
+        default: vec_wscale_o[lane] = p_en ? fifo_out[StreamAb].window[32*lane+:32] : scale_i;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Result pieces
+  // ==========================================================================
+
+  logic [4:0]             out_valid_lanes;
+  logic [HbmDataBits-1:0] out_keep;
+  logic [5:0]             lanes_in_flight_q;
+
+  assign out_valid_lanes = vec_out_tag_i[49:45];
+
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < HbmDataBits / 8; byte_index++) begin
+      out_keep[8*byte_index+:8] = {8{(7'(byte_index) >> y_log2) < 7'(out_valid_lanes)}};
+    end
+  end
+
+  assign wr_valid_o      = vec_out_valid_i && !stop_i;
+  assign vec_out_ready_o = wr_ready_i || stop_i;
+  assign wr_piece_o      = '{
+          addr: vec_out_tag_i[31:0],
+          nbytes: vec_out_tag_i[38:32],
+          data: vec_out_bytes_i & out_keep,
+          last: vec_out_tag_i[50]
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_in_flight_q <= '0;
+    end else begin
+      lanes_in_flight_q <= lanes_in_flight_q + 6'(vec_valid_o && vec_ready_i)
+                           - 6'(vec_out_valid_i && vec_out_ready_o);
+    end
+  end
+
+  assign busy_o = unit_active_q || order_valid || (fifo_valid != '0) || (in_flight_q != '0)
+                  || (lanes_in_flight_q != '0);
+
+  logic unused_pass;
+  assign unused_pass = ^{order_count, offset_valid, offset_ready, offset_count, fifo_ready,
+                         vec_out_tag_i[63:51], vec_out_tag_i[44:39], x_addr[3:0], x2_addr[3:0],
+                         ab_addr[4:0], fifo_out[StreamX].double_error,
+                         fifo_out[StreamX2].double_error, fifo_out[StreamAb].double_error,
+                         unit_q.row_start};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rsp_valid & ~offset_valid) == '0);
+
+  a_response_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fifo_push & ~fifo_ready) == '0);
+
+  a_offset_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant & ~offset_ready) == '0);
+
+  a_lanes_ready_when_joined :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vec_valid_o |-> vec_ready_i);
+
+  a_piece_fits_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid_o |-> wr_piece_o.nbytes <= 7'(BeatBytes) && wr_piece_o.nbytes != '0);
+
+  a_no_lane_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lanes_in_flight_q != '1);
+`endif
+
+endmodule
