@@ -55,7 +55,8 @@ interface specification describes in section 9.
 Not built                                       Visible effect
 =============================================== ===================================================
 Throttle-aware placement                        Throttled PUs keep their work (section 9.3)
-Vector operators beyond the GEMM epilogue       VECTOR and ATTENTION complete UNSUPPORTED
+Row, activation, rotary and top-k operators     The PU completes those VECTOR operators
+                                                UNSUPPORTED, and ATTENTION completes UNSUPPORTED
 Input-stationary across several K tiles         IS with K > C completes UNSUPPORTED
 Chunked activation loads                        GEMMs beyond the activation buffer complete UNSUPPORTED
 Policies other than single and OS-S             IS-S, OS-ST and IS-ST complete UNSUPPORTED
@@ -484,10 +485,36 @@ in this release, and an IS work item with K above C completes UNSUPPORTED.
 The vector core in this release is the GEMM epilogue. It has 16 FP32 lanes,
 is fully pipelined with one vector per cycle, and contains the fixed-to-FP32
 converter (which takes the full 64-bit lane), an FP32 multiplier, a fused
-multiply-add and the converters to BF16, FP8 E4M3 and INT8. The softmax,
-normalization, activation, rotary, quantization and top-k operators are not
-built. The interface specification (section 9.2) defines them to the bit,
-and the rest of this section gives the structure they will be built on.
+multiply-add and the converters to BF16, FP8 E4M3 and INT8. A lane input can
+also be an FP32 value, which passes the converter through a delay of equal
+length.
+
+VECTOR work items go from the PU's queue to their own unit (``gn_pu_vec``),
+one item at a time with the sequencer and the collective unit. It runs the
+element-wise operators ADD, MUL without an activation, DEQUANT and REQUANT in
+one pass (``gn_pu_vec_pass``), with the sources of each unit of section 9.2.7
+of the interface specification landed in one of two slots while the other
+computes. Each group of 16 elements reads X through accumulator-buffer port
+10, X2 through port 11 and the per-channel scales through activation-buffer
+port 2, widens them to FP32 and sends them through the epilogue lanes as the
+operands listed below. The output converters and the write coalescer then
+take the lanes' results at up to 64 bytes per cycle.
+
+================= ====================== ===================== ==================
+Operator          Weight-scale operand   Addend                Output scale
+================= ====================== ===================== ==================
+ADD               1.0                    ``x2``                OUT_SCALE
+MUL               ``x2``                 -0                    OUT_SCALE
+DEQUANT           ``P[i]`` or SCALE      -0                    OUT_SCALE
+REQUANT           ``P[i]`` or SCALE      -0                    1.0
+================= ====================== ===================== ==================
+
+The slots are the lower and upper 128 rows of the accumulator buffer, not the
+bank halves described below, because the DMA lands the beats of a burst at
+consecutive buffer addresses. The softmax, normalization, activation, rotary
+and top-k operators are not built, and the PU completes them UNSUPPORTED. The
+interface specification (section 9.2) defines them to the bit, and the rest
+of this section gives the structure they will be built on.
 
 Each lane gains a special-function unit and eight accumulator registers, and
 the core gains a microcode ROM, a cross-lane tree and a streaming top-k

@@ -24,8 +24,10 @@ missing and what a user sees.
      - Reason and visible effect
    * - ATTENTION
      - Needs the vector operators. ATTENTION completes UNSUPPORTED.
-   * - Vector operators beyond the GEMM epilogue
-     - Built together with attention. The VECTOR body, its operators, legality and cycle bound are specified (interface specification, sections 6.5, 9.2 and 12.2) and the reference model implements them (``dv/model/gn_vector.cpp``), but no RTL exists, so VECTOR completes UNSUPPORTED.
+   * - Vector operators other than ADD, MUL, DEQUANT and REQUANT
+     - The PU runs ADD, MUL without an activation, DEQUANT and REQUANT in one element-wise pass over the lanes (``gn_pu_vec``). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, SILU, GELU, ROTARY, TOPK and MUL with ACT 1 or 2 need the special-function unit, the cross-lane tree or the streaming top-k unit, which are not built, so the PU completes them UNSUPPORTED. The command processor of this release does not yet dispatch VECTOR (interface specification, section 9), so a VECTOR command still completes UNSUPPORTED at the block's ports.
+   * - Vector slots split by bank
+     - The Microarchitecture (section 7.2) places VECTOR slot ``s`` in banks ``4s`` to ``4s + 3`` of the accumulator buffer, so that landing writes and lane reads never meet. The DMA lands each beat at consecutive buffer addresses, so a 256-byte burst spans all eight banks. The VECTOR unit therefore places slot ``s`` in rows ``128s`` to ``128s + 127``, reads X through port 10 and X2 through port 11, and a lane read can wait for a landing write in the same bank. The element-wise cases of ``make test-pu`` meet their bounds of section 12.2 with this layout.
    * - IS-S, OS-ST and IS-ST partitioning
      - The collectives they need are built, but the link transfers inside a GEMM are not specified. These policies complete UNSUPPORTED.
    * - Input-stationary across several K tiles
@@ -193,6 +195,16 @@ The checks below are missing or limited in this release.
      - The host and MSI models answer at once, and the HBM write model never takes W before its AW.
    * - The reference model reports the lowest failing PU's code and address
      - Exact only while every failing PU has the same code and address, as in the tests.
+   * - VECTOR items reach only the PU testbench
+     - The command processor does not dispatch VECTOR in this release, so the VECTOR unit of the PU runs in ``make test-pu`` only, against the reference model, and no top-level test drives it.
+   * - No uncorrectable ECC error is injected into a VECTOR item
+     - A double-bit error in a VECTOR source read fails the item with code 0x05 by the same path as a GEMM read, but the PU testbench has no way to corrupt a buffer word, so the path is not run.
+   * - The critical flag on a VECTOR item is not tested
+     - The VECTOR unit fails its running item with code 0x08 as the sequencer does, but the PU testbench ties the flag off.
+   * - VECTOR cycle bounds are checked at one read latency
+     - The element-wise VECTOR cases check the bound of section 12.2 with the HBM model at 150 cycles of read latency only, not at the other latencies up to 200 that tests may use.
+   * - The VECTOR unit is not timed
+     - ``gn_pu_vec``, ``gn_pu_vec_pass`` and the FP32 bypass of the lane's fixed-point converter have not been synthesized. The join of the pass engine widens the elements, picks the lane operands and drives the lane input in one cycle.
    * - Random shapes are capped
      - K at most 640 and Ns at most 144 (more in ``random_short_k``), to keep ``make test-top`` within minutes.
    * - Result write stalls are injected in the PU test
