@@ -236,9 +236,14 @@ module gn_pu_vec_pass
     end
   end
 
-  // a request stays up and unchanged until it is granted, since credits only grow while it waits
-  assign req_valid  = (unit_active_q && !stop_i && order_ready) ? (needed & ~granted_q & credit_ok)
-                      : '0;
+  // A request stays up and unchanged until it is granted, since credits only
+  // grow while it waits. A stop issues no new request but holds a stalled
+  // one, whose response is then dropped, because the buffer takes back no
+  // request.
+  logic [Streams-1:0] held_q;
+
+  assign req_valid  = held_q | ((unit_active_q && !stop_i && order_ready)
+                                ? (needed & ~granted_q & credit_ok) : '0);
   assign grant      = req_valid & {abuf_req_ready_i, acc_req_ready_i};
   assign issue_done = unit_active_q && !stop_i && order_ready
                       && ((needed & ~(granted_q | grant)) == '0);
@@ -274,15 +279,29 @@ module gn_pu_vec_pass
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      held_q <= '0;
+    end else if (clear_i) begin
+      held_q <= '0;
+    end else begin
+      held_q <= req_valid & ~{abuf_req_ready_i, acc_req_ready_i};
+    end
+  end
+
+  // the address of a held request stays as it is through a stop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       unit_active_q <= 1'b0;
       unit_q        <= '0;
       len_pending_q <= 1'b0;
       group_q       <= '0;
       granted_q     <= '0;
-    end else if (clear_i || stop_i) begin
+    end else if (clear_i) begin
       unit_active_q <= 1'b0;
       len_pending_q <= 1'b0;
       group_q       <= '0;
+      granted_q     <= '0;
+    end else if (stop_i) begin
+      unit_active_q <= 1'b0;
       granted_q     <= '0;
     end else if (unit_valid_i && unit_ready_o) begin
       unit_active_q <= 1'b1;
@@ -524,7 +543,7 @@ module gn_pu_vec_pass
     end
   end
 
-  assign busy_o = unit_active_q || order_valid || (fifo_valid != '0) || (in_flight_q != '0)
+  assign busy_o = unit_active_q || (held_q != '0) || order_valid || (fifo_valid != '0) || (in_flight_q != '0)
                   || (lanes_in_flight_q != '0);
 
   logic unused_pass;
