@@ -199,10 +199,10 @@ The checks below are missing or limited in this release.
      - The command processor does not dispatch VECTOR in this release, so the VECTOR unit of the PU runs in ``make test-pu`` only, against the reference model, and no top-level test drives it.
    * - No uncorrectable ECC error is injected into a VECTOR item
      - A double-bit error in a VECTOR source read fails the item with code 0x05 by the same path as a GEMM read, but the PU testbench has no way to corrupt a buffer word, so the path is not run.
-   * - The critical flag on a VECTOR item is not tested
-     - The VECTOR unit fails its running item with code 0x08 as the sequencer does, but the PU testbench ties the flag off.
-   * - VECTOR cycle bounds are checked at one read latency
-     - The element-wise VECTOR cases check the bound of section 12.2 with the HBM model at 150 cycles of read latency only, not at the other latencies up to 200 that tests may use.
+   * - The critical flag on a VECTOR item closes no read port in the PU test
+     - ``vector_thermal_critical`` checks that the flag fails a running VECTOR item with code 0x08 and that the next item runs clean. The PU testbench keeps the read ports open, so the gating of section 14.3 of the interface specification is not seen there.
+   * - VECTOR cycle bounds are checked at two read latencies
+     - The element-wise VECTOR cases check the bound of section 12.2 with the HBM model at 150 cycles of read latency, and ``vector_add_latency_200`` at 200. The other latencies up to 200 that tests may use are not run.
    * - The VECTOR unit is not timed
      - ``gn_pu_vec``, ``gn_pu_vec_pass`` and the FP32 bypass of the lane's fixed-point converter have not been synthesized. The join of the pass engine widens the elements, picks the lane operands and drives the lane input in one cycle.
    * - Random shapes are capped
