@@ -24,8 +24,10 @@ missing and what a user sees.
      - Reason and visible effect
    * - ATTENTION
      - Needs the vector operators and the attention tile schedule. The body, result, legality, ordering rules and cycle bound are specified (interface specification, sections 6.5, 7.3, 9.1 and 12.4), but no RTL exists, so ATTENTION completes UNSUPPORTED.
-   * - Vector operators beyond the GEMM epilogue
-     - Built together with attention. The VECTOR body, its operators, legality and cycle bound are specified (interface specification, sections 6.5, 9.2 and 12.2) and the reference model implements them (``dv/model/gn_vector.cpp``). The special-function units for EXP, RECIP and RSQRT are built and tested on their own (``make test-vec-sfu``), but the operators and their connection to the lanes are not, so VECTOR completes UNSUPPORTED.
+   * - Vector operators other than ADD, MUL, DEQUANT and REQUANT
+     - The PU runs ADD, MUL without an activation, DEQUANT and REQUANT in one element-wise pass over the lanes (``gn_pu_vec``). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, SILU, GELU, ROTARY, TOPK and MUL with ACT 1 or 2 need the special-function unit, the cross-lane tree or the streaming top-k unit, which are not built, so the PU completes them UNSUPPORTED. The special-function units for EXP, RECIP and RSQRT and the streaming top-k unit are built and tested at their own ports (``make test-vec-sfu``, ``make test-vec-topk``), but they are not connected to the lanes yet.
+   * - Vector slots split by bank
+     - The Microarchitecture (section 7.2) places VECTOR slot ``s`` in banks ``4s`` to ``4s + 3`` of the accumulator buffer, so that landing writes and lane reads never meet. The DMA lands each beat at consecutive buffer addresses, so a 256-byte burst spans all eight banks. The VECTOR unit therefore places slot ``s`` in rows ``128s`` to ``128s + 127``, reads X through port 10 and X2 through port 11, and a lane read can wait for a landing write in the same bank. The element-wise cases of ``make test-pu`` meet their bounds of section 12.2 with this layout.
    * - IS-S, OS-ST and IS-ST partitioning
      - Specified (interface specification, sections 8.5 and 8.10 to 8.13, bounds in section 12.5) and implemented in the reference model (``dv/model/gn_partition.cpp``), but no RTL exists, so these policies complete UNSUPPORTED. The RTL also still decodes POLICY 0 as OS-S for every PU_MASK of more than one PU, so a GEMM with POLICY 0 whose N is not a multiple of the PU count completes FAILED as illegal instead of following the selection table. ROOT (GEMM word 12) is not decoded by the RTL, which treats word 12 as reserved.
    * - Input-stationary across several K tiles
@@ -241,6 +243,16 @@ The checks below are missing or limited in this release.
      - The host and MSI models answer at once, and the HBM write model never takes W before its AW.
    * - The reference model reports the lowest failing PU's code and address
      - Exact only while every failing PU has the same code and address, as in the tests.
+   * - VECTOR items reach only the PU testbench
+     - The command processor does not dispatch VECTOR in this release, so the VECTOR unit of the PU runs in ``make test-pu`` only, against the reference model, and no top-level test drives it.
+   * - No uncorrectable ECC error is injected into a VECTOR item
+     - A double-bit error in a VECTOR source read fails the item with code 0x05 by the same path as a GEMM read, but the PU testbench has no way to corrupt a buffer word, so the path is not run.
+   * - The critical flag on a VECTOR item closes no read port in the PU test
+     - ``vector_thermal_critical`` checks that the flag fails a running VECTOR item with code 0x08 and that the next item runs clean. The PU testbench keeps the read ports open, so the gating of section 14.3 of the interface specification is not seen there.
+   * - VECTOR cycle bounds are checked at two read latencies
+     - The element-wise VECTOR cases check the bound of section 12.2 with the HBM model at 150 cycles of read latency, and ``vector_add_latency_200`` at 200. The other latencies up to 200 that tests may use are not run.
+   * - The VECTOR unit is not timed
+     - ``gn_pu_vec``, ``gn_pu_vec_pass`` and the FP32 bypass of the lane's fixed-point converter have not been synthesized. The join of the pass engine widens the elements, picks the lane operands and drives the lane input in one cycle.
    * - Random shapes are capped
      - K at most 640 and Ns at most 144 (more in ``random_short_k``), to keep ``make test-top`` within minutes.
    * - Result write stalls are injected in the PU test
