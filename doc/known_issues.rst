@@ -25,7 +25,7 @@ missing and what a user sees.
    * - ATTENTION
      - Needs the vector operators and the attention tile schedule. The body, result, legality, ordering rules and cycle bound are specified (interface specification, sections 6.5, 7.3, 9.1 and 12.4), but no RTL exists, so ATTENTION completes UNSUPPORTED.
    * - Vector operators other than ADD, MUL, DEQUANT and REQUANT
-     - The PU runs ADD, MUL without an activation, DEQUANT and REQUANT in one element-wise pass over the lanes (``gn_pu_vec``). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, SILU, GELU, ROTARY, TOPK and MUL with ACT 1 or 2 need the special-function unit, the cross-lane tree or the streaming top-k unit, which are not built, so the PU completes them UNSUPPORTED. The special-function units for EXP, RECIP and RSQRT and the streaming top-k unit are built and tested at their own ports (``make test-vec-sfu``, ``make test-vec-topk``), but they are not connected to the lanes yet.
+     - The PU runs ADD, MUL without an activation, DEQUANT and REQUANT in one element-wise pass over the lanes (``gn_pu_vec``). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, SILU, GELU, ROTARY, TOPK and MUL with ACT 1 or 2 need the special-function unit, the cross-lane tree, the scalar step or the streaming top-k unit in the pass engine, which is not built, so the PU completes them UNSUPPORTED. The special-function units for EXP, RECIP and RSQRT and the streaming top-k unit are built and tested at their own ports (``make test-vec-sfu``, ``make test-vec-topk``), but they are not connected to the lanes yet.
    * - Vector slots split by bank
      - The Microarchitecture (section 7.2) places VECTOR slot ``s`` in banks ``4s`` to ``4s + 3`` of the accumulator buffer, so that landing writes and lane reads never meet. The DMA lands each beat at consecutive buffer addresses, so a 256-byte burst spans all eight banks. The VECTOR unit therefore places slot ``s`` in rows ``128s`` to ``128s + 127``, reads X through port 10 and X2 through port 11, and a lane read can wait for a landing write in the same bank. The element-wise cases of ``make test-pu`` meet their bounds of section 12.2 with this layout.
    * - IS-S, OS-ST and IS-ST partitioning

@@ -18,8 +18,8 @@ constexpr unsigned kIrqError      = 1;
 
 constexpr uint8_t kPuNone = 0xFF;
 
-bool unsupported_opcode(uint8_t opcode, bool vector_built) {
-  return opcode == kOpAttention || opcode == kOpMoe || (opcode == kOpVector && !vector_built);
+bool unsupported_opcode(uint8_t opcode) {
+  return opcode == kOpAttention || opcode == kOpMoe;
 }
 
 }  // namespace
@@ -204,7 +204,7 @@ uint64_t Model::cycle_bound(const CmdSlot& slot) const {
     const CollectivePlan plan = plan_collective(cfg_, slot, latency);
     return plan.illegal ? kShortCommandBound : plan.terms.bound;
   }
-  if (header.opcode == kOpVector && vector_built) {
+  if (header.opcode == kOpVector && vector_runs(slot)) {
     return vector_illegal(slot) ? kShortCommandBound : vector_cycle_bound(slot);
   }
   if (header.opcode != kOpGemm) {
@@ -262,7 +262,7 @@ Outcome Model::execute(const CmdSlot& slot) {
   if (!illegal && is_collective(header.opcode)) {
     illegal = plan_collective(cfg_, slot, latency).illegal;
   }
-  if (!illegal && header.opcode == kOpVector && vector_built) {
+  if (!illegal && header.opcode == kOpVector) {
     illegal = vector_illegal(slot);
   }
   if (illegal) {
@@ -277,7 +277,8 @@ Outcome Model::execute(const CmdSlot& slot) {
   }
 
   outcome.bound = cycle_bound(slot);
-  if (unsupported_opcode(header.opcode, vector_built) || (header.opcode == kOpGemm && plan.unsupported)) {
+  if (unsupported_opcode(header.opcode) || (header.opcode == kOpGemm && plan.unsupported) ||
+      (header.opcode == kOpVector && !vector_runs(slot))) {
     record.status = kStatusUnsupported;
     retire(outcome, header);
     return outcome;

@@ -86,9 +86,12 @@ class Model {
   // bounds are those of section 12.3 at this duty. Zero is unthrottled.
   uint32_t throttle_duty = 0;
 
-  // VECTOR runs its operator when set, and completes UNSUPPORTED otherwise,
-  // as the specification has it until the vector core is built.
+  // Set by a test that expects every VECTOR operator. Otherwise only the
+  // operators that this release builds run (vector_runs), and a legal
+  // VECTOR with any other operator completes UNSUPPORTED.
   bool vector_built = false;
+
+  bool vector_runs(const CmdSlot& slot) const;
 
   // PUs whose critical flag is set while the next GEMM with an item on them
   // runs. Each entry fails one such command with code 0x08.

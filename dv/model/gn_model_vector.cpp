@@ -134,8 +134,26 @@ uint64_t Model::vector_cycle_bound(const CmdSlot& slot) const {
   return vector_bound(vector_decode(slot.words.data()), latency.read, latency.response);
 }
 
+// ADD, DEQUANT, REQUANT and MUL without an activation are built
+bool Model::vector_runs(const CmdSlot& slot) const {
+  if (vector_built) {
+    return true;
+  }
+  const VectorBody body = vector_decode(slot.words.data());
+  switch (body.op) {
+    case VecOp::kAdd:
+    case VecOp::kDequant:
+    case VecOp::kRequant:
+      return true;
+    case VecOp::kMul:
+      return body.act == VecAct::kNone;
+    default:
+      return false;
+  }
+}
+
 void Model::mark_vector_outputs(const CmdSlot& slot, bool unspecified_data) {
-  if (!vector_built || vector_illegal(slot)) {
+  if (!vector_runs(slot) || vector_illegal(slot)) {
     return;
   }
   const Header     header = decode_header(slot);

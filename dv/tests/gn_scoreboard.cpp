@@ -551,7 +551,7 @@ void Scoreboard::check_reads() {
       if (decode_header(slot).opcode == kOpVector) {
         const Header     header = decode_header(slot);
         const VectorBody body   = vector_decode(slot.words.data());
-        if (model.vector_built && ((header.pu_mask >> pu) & 1u) != 0 &&
+        if (model.vector_runs(slot) && ((header.pu_mask >> pu) & 1u) != 0 &&
             vector_legal(body, slot.words.data(), header.pu_mask, header.dataflow, header.policy, cfg.num_pu)) {
           const VectorRegions regions = vector_regions(body, model.hbm[pu]);
           allowed.insert(allowed.end(), regions.reads.begin(), regions.reads.end());

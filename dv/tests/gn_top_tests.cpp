@@ -356,9 +356,25 @@ void test_illegal_command(Bench& b) {
 void test_unsupported(Bench& b) {
   // an unsupported GEMM may read its operands before it gives up
   b.sb.irregular = true;
-  for (uint8_t opcode : {kOpAttention, kOpVector, kOpMoe}) {
+  for (uint8_t opcode : {kOpAttention, kOpMoe}) {
     b.sb.stage(plain(opcode, 0x900 + opcode, 1));
   }
+
+  // a legal VECTOR whose operator is not built
+  VectorBody soft;
+  soft.op       = VecOp::kSoftmax;
+  soft.rows     = 1;
+  soft.cols     = 16;
+  soft.scale    = 1.0f;
+  soft.x_addr   = 0x100000;
+  soft.y_addr   = 0x200000;
+  soft.x_stride = 64;
+  soft.y_stride = 64;
+  Header header;
+  header.opcode  = kOpVector;
+  header.pu_mask = 1;
+  header.tag     = 0x900 + kOpVector;
+  b.sb.stage(encode_vector(header, soft));
   GemmSpec s = spec(8, 64, 32, kInt8, kOutFp32);
   s.policy   = kPolIsS;
   b.sb.stage(b.sb.gemm(s, 0x910));
