@@ -476,7 +476,7 @@ Opcode   Name           Body
 0x00     NOP            None
 0x01     GEMM           Section 6.3
 0x02     ATTENTION      Section 9.1, completes UNSUPPORTED in this release
-0x03     VECTOR         Section 9.2, completes UNSUPPORTED in this release
+0x03     VECTOR         Section 9.2, some operators complete UNSUPPORTED in this release
 0x04     REDUCE         Section 9.3
 0x05     BROADCAST      Section 9.4
 0x06     SHIFT          Section 9.5
@@ -624,9 +624,7 @@ following holds.
   K panels then start at panel boundaries, where the column entries of
   section 9.1.7 can write them.
 
-The rules below apply to VECTOR once the vector operators are built. In this
-release its body is not checked. A VECTOR command is illegal when any of the
-following holds.
+A VECTOR command is illegal when any of the following holds.
 
 * PU_MASK is zero or names a PU at or above ``num_pu``, or DATAFLOW or
   POLICY is nonzero.
@@ -859,7 +857,7 @@ resource.
      - Read before the row's step and written after it, so consecutive steps on one PU chain their states (section 9.2.5).
    * - Y of a GEMM overlaps its own X rows
      - Allowed when the work item reads X once. Every chunk of X (section 8.9) has then landed before the first Y byte is written, so the result is as if X were read first. A chunked item with more than four output tiles reads X again for each later group of tiles after writing Y, and its whole Y block is then unspecified.
-   * - Nonzero body words of ATTENTION, VECTOR and MOE
+   * - Nonzero body words of ATTENTION and MOE
      - Not checked in this release. These commands complete UNSUPPORTED whatever their body holds.
    * - ATTENTION reads a KV entry that an earlier command on the same PU wrote, for example the K and V entries of the current decode step
      - The read returns the written entry, by the wait for B responses before a work item's reads. No barrier is needed on one PU.
@@ -1844,8 +1842,10 @@ elements and writes the results to HBM. Every PU of PU_MASK runs the whole
 command on its own memory, at the same local addresses, so software places
 the operands of each PU in that PU's pseudo-channels. The body is final, and
 sections 6.5, 7.3 and 12.2 give its legality, ordering rules and cycle bound.
-VECTOR completes UNSUPPORTED in this release, whatever its body holds, until
-the vector operators are built.
+In this release the PUs run ADD, DEQUANT, REQUANT and MUL with ACT 0. A
+legal VECTOR with any other operator, or MUL with ACT 1 or 2, is dispatched
+and completes UNSUPPORTED with error code 0 without writing HBM, and since
+it does not retire OK its SEM_SIGNAL amount is not added.
 
 9.2.1 Body
 ~~~~~~~~~~
@@ -2870,8 +2870,9 @@ bounds.
 12.2 Vector bounds
 ------------------
 
-The bound below applies to VECTOR once the vector operators are built. In
-this release it completes UNSUPPORTED within 200 cycles. For a VECTOR command
+The bound below applies to the VECTOR operators that are built (section
+9.2). A legal VECTOR whose operator is not built completes UNSUPPORTED within
+200 cycles. For a VECTOR command
 submitted to an idle block, the PU with the most work gives
 
 ``T = 64 + Lr + Tpre + Tld(0) + sum over u < U - 1 of max(Tu(u), Lr + Tld(u + 1)) + Tu(U - 1) + 16 + Lb + 64``
