@@ -676,9 +676,12 @@ void check_vector_engine() {
   soft.x2_addr       = 0;
   soft.x2_stride     = 0;
   soft.scale         = 1.0f;
-  check(model.execute(vector_slot(soft, 1)).record.status == kStatusUnsupported,
+  Model built(config_dual());
+  built.cmd_size = 16;
+  built.cpl_size = 16;
+  check(built.execute(vector_slot(soft, 1)).record.status == kStatusUnsupported,
         "SOFTMAX is unsupported until the row operators are built");
-  check(model.execute(wide).record.status == kStatusOk, "ADD runs in this release");
+  check(built.execute(wide).record.status == kStatusOk, "ADD runs in this release");
   model.vector_built = true;
   check(model.cycle_bound(wide) == 4844, "ADD of 8 rows of 4,096 FP32 values is bounded by 4,844 cycles");
   VectorBody topk = add_body(8, 64);
