@@ -19,8 +19,9 @@ command and the vector operators before their RTL, and a fifth the
 specification of the thermal governor and the extended counters. A sixth
 review covered the ATTENTION command and the KV cache entries before their
 RTL, a seventh input-stationary GEMM across K tiles and chunked activation
-loads, and an eighth the partition policies and the MOE command. Every
-finding is listed
+loads, and an eighth the partition policies and the MOE command. A ninth
+review covered the placement of the VECTOR slots in the accumulator buffer
+after its RTL was written. Every finding is listed
 below with its severity, the fix or the reason for none, and the test or run
 that covers it. Test names are those of ``make test`` (the target is given in
 parentheses). A row that says "test not yet written" has no covering test in
@@ -821,3 +822,63 @@ RTL. Known Issues lists them.
      - Low
      - Section 6.5 now makes X_STRIDE below the longest K part illegal for the partitioned policies. The Microarchitecture (section 8.10) reserves sink space when the item starts and states the stalled line. Sections 8.13 and 9.6.7 give the counter rules, and section 8.5 gives the example of the moved Y.
      - ``gn_partition_check`` legality of the stride. Counter check of a stalled member, not written
+
+10 VECTOR slot review
+=====================
+
+The VECTOR unit of the PU places its two source slots in rows 0 to 127 and
+128 to 255 of every accumulator buffer bank and reads X through port 10 and
+X2 through port 11, where the Microarchitecture (section 7.2) placed slot
+``s`` in banks ``4s`` to ``4s + 3`` and read it through port 10 only. The
+change was made in the RTL because the DMA lands each burst across all
+eight banks, and it was reviewed only afterwards, against the requirements,
+the Microarchitecture (sections 7.1, 7.2 and 7.5), the interface
+specification (sections 3.4, 9.2 and 12.2) and the RTL of the VECTOR unit and
+the buffer. The review ran no RTL. Its cycle figures come from a sketch of
+the arbiter written outside the repository, and finding 3 from the address
+arithmetic of the pass.
+
+The review found no starvation, no deadlock between the landing of one unit
+and the reads of the one before it, no dependence of the results on timing
+and no change to fetch-once. None of the findings below is fixed in this
+release, and none has a covering test. Known Issues lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Case and fault
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - ADD, FP32 in, second source and out, ROWS = 32, COLS = 2048, strides 8192, with a read latency below 64 cycles, so that the landing of unit ``u + 1`` on ports 8 and 9 overlaps the lane reads of unit ``u`` on ports 10 and 11. Both ask for all eight banks, so lane reads wait, while section 12.2 charges no wait. The sketch gives up to 199 cycles per unit against 192 charged.
+     - High
+     - Not fixed. Either slots by bank halves with a VECTOR landing map in the DMA, or a proven per-group wait in section 12.2, specified and reviewed first.
+     - The case in test-pu at latencies 0 to 100 against ``vector_bound``, not written
+   * - 2
+     - The same ADD with one corrected single-bit error in a slot row. The scrub shifts the alignment of landing and lane reads, and the sketch gives up to 71 cycles for one error against the two cycles that sections 7.2 and 12.2 allow.
+     - Medium
+     - Not fixed, as for finding 1.
+     - The case with an injected error swept over bank and unit, not written
+   * - 3
+     - ADD or MUL with sources of different widths (FP32 with BF16, FP8 or INT8). X2 lies at the slot base plus 16,512 bytes and walks the banks at another rate than X, so 32 of 128 groups (16 of 128 for BF16 with FP8 or INT8) read both sources from one bank and take two cycles.
+     - Medium
+     - Not fixed. Reading the narrower source from the bank pair opposite X, or charging the extra cycles in section 12.2.
+     - test-pu runs of mixed widths against the bound, not written
+   * - 4
+     - Section 7.2 still describes the planned slots while section 7.5 describes the built ones, the 7.2 measurement of the slot pattern comes from a test of the planned pattern, section 12.2 gives a wrong reason for its load term (each source uses both read ports by address bit 8), and section 3.4 gives no number for how long RREADY may stay low while landing writes wait.
+     - Medium
+     - Not fixed. One reviewed slot text in section 7.2, the load-term reason corrected and a number in section 3.4.
+     - ``vector_slots`` of test-mem rewritten for the built pattern, not written
+   * - 5
+     - The change reached the RTL without a review, and the known-issues row said that the operators meet their bounds, which was shown only at read latencies 150 and 200 without ECC errors.
+     - Low
+     - Known Issues now limits the claim to those latencies and lists findings 1 to 4.
+     - None
+   * - 6
+     - Both slots span all eight banks, so no bank is left for array drains if the vector core later runs beside the array (the attention step of section 7.6).
+     - Low
+     - Not fixed. Items exclude each other in this release, which an assertion in ``gn_pu`` checks. The attention step needs its own placement.
+     - None, the case does not arise in this release
