@@ -27,7 +27,7 @@ missing and what a user sees.
    * - Vector operators other than ADD, MUL, DEQUANT and REQUANT
      - The PU runs ADD, MUL without an activation, DEQUANT and REQUANT in one element-wise pass over the lanes (``gn_pu_vec``). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, SILU, GELU, ROTARY, TOPK and MUL with ACT 1 or 2 need the special-function unit, the cross-lane tree, the scalar step or the streaming top-k unit in the pass engine, which is not built, so the PU completes them UNSUPPORTED. The special-function units for EXP, RECIP and RSQRT and the streaming top-k unit are built and tested at their own ports (``make test-vec-sfu``, ``make test-vec-topk``), but they are not connected to the lanes yet.
    * - Vector slots split by bank
-     - The Microarchitecture (section 7.2) places VECTOR slot ``s`` in banks ``4s`` to ``4s + 3`` of the accumulator buffer, so that landing writes and lane reads never meet. The DMA lands each beat at consecutive buffer addresses, so a 256-byte burst spans all eight banks. The VECTOR unit therefore places slot ``s`` in rows ``128s`` to ``128s + 127``, reads X through port 10 and X2 through port 11, and a lane read can wait for a landing write in the same bank. The element-wise cases of ``make test-pu`` meet their bounds of section 12.2 with this layout at read latencies 150 and 200 without ECC errors, which is all that was run. The change was reviewed only after its RTL (design review record, section 10), and the review's findings are open: at read latencies below about 64 cycles the landing of the next unit and the lane reads compete for every bank, which section 12.2 does not charge (up to 199 cycles per unit against 192 in the review's sketch of the arbiter); one corrected ECC error can cost far more than the two cycles allowed; sources of different widths read one bank twice in a quarter of the groups; and section 7.2 of the Microarchitecture still describes the planned slots. None of these has a test.
+     - The Microarchitecture (section 7.2) places VECTOR slot ``s`` in banks ``4s`` to ``4s + 3`` of the accumulator buffer, so that landing writes and lane reads never meet. The DMA lands each beat at consecutive buffer addresses, so a 256-byte burst spans all eight banks. The VECTOR unit therefore places slot ``s`` in rows ``128s`` to ``128s + 127``, reads X through port 10 and X2 through port 11, and a lane read can wait for a landing write in the same bank. The element-wise cases of ``make test-pu`` meet their bounds of section 12.2 with this layout at read latencies 150 and 200 without ECC errors, which is all that was run. The change was reviewed only after its RTL (design review record, section 10), and the review's findings are open. At read latencies below about 64 cycles the landing of the next unit and the lane reads compete for every bank, which section 12.2 does not charge (up to 199 cycles per unit against 192 in the review's sketch of the arbiter). One corrected ECC error can cost far more than the two cycles allowed. Sources of different widths read one bank twice in a quarter of the groups, and section 7.2 of the Microarchitecture still describes the planned slots. None of these has a test.
    * - IS-S, OS-ST and IS-ST partitioning
      - Specified (interface specification, sections 8.5 and 8.10 to 8.13, bounds in section 12.5) and implemented in the reference model (``dv/model/gn_partition.cpp``), but no RTL exists, so these policies complete UNSUPPORTED. The RTL also still decodes POLICY 0 as OS-S for every PU_MASK of more than one PU, so a GEMM with POLICY 0 whose N is not a multiple of the PU count completes FAILED as illegal instead of following the selection table. ROOT (GEMM word 12) is not decoded by the RTL, which treats word 12 as reserved.
    * - Input-stationary across several K tiles
