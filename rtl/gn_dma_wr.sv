@@ -174,9 +174,14 @@ module gn_dma_wr #(
         frag_take = 1'b1;
       end
     end else if (cur_valid_q && !same) begin
-      // Two beats would leave here. The older one goes now and the fragment waits a cycle.
+      // The older beat goes now. A fragment that leaves a beat open takes its place in the
+      // same cycle, and one that would leave a second beat waits a cycle.
       emit_valid = 1'b1;
       cur_clear  = emit_ready;
+      if (!(&frag_strb) && !frag_last) begin
+        frag_take = emit_ready;
+        cur_load  = emit_ready;
+      end
     end else if ((&merged_strb) || frag_last) begin
       emit_valid = 1'b1;
       emit_addr  = frag_addr;
@@ -257,10 +262,15 @@ module gn_dma_wr #(
     open_clear = 1'b0;
 
     if (emit_valid && emit_beat && open_q && !extend) begin
+      // The open burst closes. A beat that starts a burst it does not close at once goes with
+      // it, and one that would need a second AW waits a cycle.
       aw_push    = aw_fifo_ready && len_fifo_ready;
       aw_in.beat = open_start_q;
       aw_in.len  = open_len_q;
-      open_clear = aw_push;
+      emit_ready = aw_push && !new_close && wbeat_fifo_ready;
+      wbeat_push = emit_ready;
+      open_set   = emit_ready;
+      open_clear = aw_push && !emit_ready;
     end else if (emit_valid && emit_beat) begin
       emit_ready = wbeat_fifo_ready && (!new_close || (aw_fifo_ready && len_fifo_ready))
                    && (!emit_end || done_fifo_ready);

@@ -423,6 +423,28 @@ class Bench {
     last_pieces++;
   }
 
+  // count groups of run adjacent pieces of nbytes each, the groups stride bytes apart, the
+  // last piece closing the item
+  void add_strided(uint32_t base, int nbytes, int run, uint32_t stride, int count, int item) {
+    if (static_cast<int>(item_write_bytes.size()) <= item) {
+      items = std::max(items, item + 1);
+      item_write_bytes.resize(items, 0);
+      item_read_started.resize(items, false);
+    }
+    for (int index = 0; index < count * run; index++) {
+      uint32_t addr = base + index / run * stride + index % run * nbytes;
+      Piece piece{addr, nbytes, {}, index + 1 == count * run, item};
+      for (int byte = 0; byte < nbytes; byte++) {
+        uint8_t value = static_cast<uint8_t>(rng());
+        piece.data.push_back(value);
+        ref[addr + byte] = value;
+      }
+      pieces.push_back(piece);
+      item_write_bytes[item] += nbytes;
+    }
+    last_pieces++;
+  }
+
   void add_marker(int item) {
     pieces.push_back(Piece{0, 0, {}, true, item});
     last_pieces++;
@@ -1653,6 +1675,35 @@ void test_write_throughput() {
   g_check.expect(rate >= 63.0, "write port sustains 64 B/cycle");
 }
 
+// A REDUCE ROOT hands over pieces that share no beat with their neighbours:
+// 32-byte rows at a 64-byte stride, and FP32 chunks of 128 bytes that the two
+// directions hand over out of order. Each must cost one W beat cycle.
+void test_write_sparse_pieces() {
+  struct Pattern {
+    const char* name;
+    int nbytes;
+    int run;
+    uint32_t stride;
+    int count;
+  };
+  static const Pattern patterns[] = {
+      {"32-byte pieces, 64-byte stride", 32, 1, 64, 2048},
+      {"64-byte pieces, 128-byte stride", 64, 1, 128, 2048},
+      {"two 64-byte pieces, 256-byte stride", 64, 2, 256, 1024},
+  };
+  for (const Pattern& pattern : patterns) {
+    Config cfg;
+    cfg.write_latency = 60;
+    Bench bench(g_seed++, cfg);
+    bench.add_strided(0x900000, pattern.nbytes, pattern.run, pattern.stride, pattern.count, 0);
+    bench.run_until([&] { return bench.all_done(); }, 20000, pattern.name);
+    bench.final_checks(true);
+    double rate = static_cast<double>(bench.w_beats) / (bench.last_w - bench.first_w + 1);
+    std::printf("  %s: %.3f W beats per cycle over %llu beats\n", pattern.name, rate,
+                static_cast<unsigned long long>(bench.w_beats));
+    g_check.expect(rate >= 0.98, std::string(pattern.name) + " at one W beat per cycle");
+  }
+}
 
 // ============================================================================
 // Collective block reads
@@ -2009,6 +2060,7 @@ int main(int argc, char** argv) {
       {"read_throughput_150", test_read_throughput_150},
       {"read_throughput_200", test_read_throughput_200},
       {"write_throughput", test_write_throughput},
+      {"write_sparse_pieces", test_write_sparse_pieces},
       {"short_rows", test_short_rows},
       {"coll_random", test_coll_random},
       {"coll_shapes", test_coll_shapes},
