@@ -224,6 +224,7 @@ module gn_dma_wr #(
   beat_addr_t                   open_start_q;
   logic       [BeatIdxBits-1:0] open_len_q;
   beat_addr_t                   open_next;
+  logic                         open_full;
   logic                         extend;
   beat_addr_t                   new_start;
   logic       [BeatIdxBits-1:0] new_len;
@@ -244,7 +245,9 @@ module gn_dma_wr #(
   logic                         open_clear;
 
   assign open_next = open_start_q + beat_addr_t'(open_len_q) + 1'b1;
-  assign extend = open_q && (emit_addr == open_next);
+  assign open_full = (open_len_q == BeatIdxBits'(BurstBeats - 1))
+                     || (open_start_q[BeatIdxBits-1:0] + open_len_q == '1);
+  assign extend = open_q && !open_full && (emit_addr == open_next);
   assign new_start = extend ? open_start_q : emit_addr;
   assign new_len = extend ? open_len_q + 1'b1 : '0;
   assign new_last_beat = new_start[BeatIdxBits-1:0] + new_len;
@@ -262,12 +265,13 @@ module gn_dma_wr #(
     open_clear = 1'b0;
 
     if (emit_valid && emit_beat && open_q && !extend) begin
-      // The open burst closes. A beat that starts a burst it does not close at once goes with
-      // it, and one that would need a second AW waits a cycle.
+      // The open burst closes and the beat opens the next in the same cycle, also when the beat
+      // fills that burst at once. Such a burst stays open until the next cycle's AW, because one
+      // cycle queues one AW. A final beat waits a cycle, because it closes the item.
       aw_push    = aw_fifo_ready && len_fifo_ready;
       aw_in.beat = open_start_q;
       aw_in.len  = open_len_q;
-      emit_ready = aw_push && !new_close && wbeat_fifo_ready;
+      emit_ready = aw_push && !emit_end && wbeat_fifo_ready;
       wbeat_push = emit_ready;
       open_set   = emit_ready;
       open_clear = aw_push && !emit_ready;
@@ -288,7 +292,7 @@ module gn_dma_wr #(
       aw_in.len  = open_len_q;
       done_push  = emit_ready;
       open_clear = emit_ready;
-    end else if (flush_i && open_q && !stop_i) begin
+    end else if ((flush_i || open_full) && open_q && !stop_i) begin
       aw_push    = aw_fifo_ready && len_fifo_ready;
       aw_in.beat = open_start_q;
       aw_in.len  = open_len_q;

@@ -1677,25 +1677,28 @@ void test_write_throughput() {
 
 // A REDUCE ROOT hands over pieces that share no beat with their neighbours:
 // 32-byte rows at a 64-byte stride, and FP32 chunks of 128 bytes that the two
-// directions hand over out of order. Each must cost one W beat cycle.
+// directions hand over out of order. Each must cost one W beat cycle, also a
+// beat that fills its burst at once behind a burst that it cannot extend.
 void test_write_sparse_pieces() {
   struct Pattern {
     const char* name;
+    uint32_t base;
     int nbytes;
     int run;
     uint32_t stride;
     int count;
   };
   static const Pattern patterns[] = {
-      {"32-byte pieces, 64-byte stride", 32, 1, 64, 2048},
-      {"64-byte pieces, 128-byte stride", 64, 1, 128, 2048},
-      {"two 64-byte pieces, 256-byte stride", 64, 2, 256, 1024},
+      {"32-byte pieces, 64-byte stride", 0x900000, 32, 1, 64, 2048},
+      {"64-byte pieces, 128-byte stride", 0x900000, 64, 1, 128, 2048},
+      {"64-byte pieces, 128-byte stride, odd beats", 0x900040, 64, 1, 128, 2048},
+      {"two 64-byte pieces, 256-byte stride", 0x900000, 64, 2, 256, 1024},
   };
   for (const Pattern& pattern : patterns) {
     Config cfg;
     cfg.write_latency = 60;
     Bench bench(g_seed++, cfg);
-    bench.add_strided(0x900000, pattern.nbytes, pattern.run, pattern.stride, pattern.count, 0);
+    bench.add_strided(pattern.base, pattern.nbytes, pattern.run, pattern.stride, pattern.count, 0);
     bench.run_until([&] { return bench.all_done(); }, 20000, pattern.name);
     bench.final_checks(true);
     double rate = static_cast<double>(bench.w_beats) / (bench.last_w - bench.first_w + 1);
