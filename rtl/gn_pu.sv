@@ -663,6 +663,7 @@ module gn_pu
       .work_cancelled_i  (queue_cancelled_q[head_q]),
       .cancel_i          (cancel_i),
       .cancel_seq_i      (cancel_seq_i),
+      .thermal_i         (therm_critical_i),
       .evt_valid_o       (coll_evt_valid),
       .evt_o             (coll_evt),
       .busy_o            (coll_busy),

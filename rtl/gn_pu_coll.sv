@@ -23,6 +23,7 @@ module gn_pu_coll
     input  logic                                           work_cancelled_i,
     input  logic                                           cancel_i,
     input  logic        [              31:0]               cancel_seq_i,
+    input  logic                                           thermal_i,
     output logic                                           evt_valid_o,
     output evt_t                                           evt_o,
     output logic                                           busy_o,
@@ -106,6 +107,7 @@ module gn_pu_coll
   logic      [              1:0]                    done_count_q;
   logic      [              1:0]                    src_done_q;
   logic      [              1:0]                    sink_done_q;
+  logic      [              1:0]                    handed_q;
   logic      [              1:0][LinkBlockBits-1:0] sink_blocks_q;
 
   gn_coll_t                                         coll;
@@ -427,25 +429,101 @@ module gn_pu_coll
     );
   end
 
-  // The two directions share the write engine in destination order, so that
-  // the pieces of neighbouring chunks meet as one burst. A burst that a
-  // piece cannot extend costs the write engine a cycle to close. A direction
-  // waits for the other's lower piece only while its own queue has room, so
-  // the converter lanes, which feed both, never stall on the wait.
-  logic       wr_pick;
-  logic       wr_prefer;
+  // The two directions share the write engine, which takes a piece in every
+  // cycle whether or not it extends the last burst. A piece that continues
+  // the burst of the last piece handed over goes first, so that neighbouring
+  // chunks of the two directions meet in one burst, and otherwise the lower
+  // address. No direction waits for the other, because a direction that runs
+  // ahead, for example over a shorter path to ROOT, would then hold the
+  // converter lanes that feed both. The chosen piece passes a register,
+  // because the choice follows the destination walks and would not leave the
+  // write engine half a cycle.
+  localparam int unsigned BeatBits = LocalAddrBits - $clog2(BeatBytes);
+  localparam int unsigned WindowBeats = 4;
 
-  logic [1:0] wr_waiting;
+  typedef logic [BeatBits-1:0] beat_t;
+
+  logic            wr_pick;
+  logic            wr_prefer;
+  logic            wr_fire;
+  logic            out_load;
+  logic            out_valid_q;
+  logic            out_dir_q;
+  piece_t          out_piece_q;
+  logic            last_valid_q;
+  beat_t           last_beat_q;
+  logic      [1:0] wr_waiting;
+  logic      [1:0] continues;
+  beat_t     [1:0] head_beat;
+  beat_t           last_end;
+  logic            crosses;
+
+  function automatic logic extends_burst(input beat_t beat, input beat_t last, input logic valid);
+    return valid && (beat == last || (beat == last + beat_t'(1)
+                     && last[$clog2(WindowBeats)-1:0] != '1));
+  endfunction
+
+  always_comb begin
+    for (int unsigned d = 0; d < 2; d++) begin
+      head_beat[d] = piece[d].addr[LocalAddrBits-1:$clog2(BeatBytes)];
+      continues[d] = piece_valid[d] && extends_burst(head_beat[d], last_beat_q, last_valid_q);
+    end
+  end
 
   assign wr_waiting = wr_pending & wr_active & {2{state_q == StRun}};
   assign wr_prefer = wr_waiting[1] && (!wr_waiting[0] || wr_pending_addr[1] < wr_pending_addr[0]);
-  assign wr_pick = piece_valid[wr_prefer] ? wr_prefer
-                   : (piece_valid[!wr_prefer] && !wr_in_ready[!wr_prefer]) ? !wr_prefer : wr_prefer;
-  assign wr_valid_o = piece_valid[wr_pick];
-  assign wr_piece_o = piece[wr_pick];
-  assign piece_ready[0] = wr_ready_i && !wr_pick;
-  assign piece_ready[1] = wr_ready_i && wr_pick;
 
+  always_comb begin
+    if (continues[0] || continues[1]) begin
+      wr_pick = continues[1] && (!continues[0] || wr_prefer);
+    end else if (piece_valid[0] && piece_valid[1]) begin
+      wr_pick = wr_prefer;
+    end else begin
+      wr_pick = piece_valid[1];
+    end
+  end
+
+  assign out_load = piece_valid[wr_pick] && (!out_valid_q || wr_ready_i);
+  assign piece_ready[0] = out_load && !wr_pick;
+  assign piece_ready[1] = out_load && wr_pick;
+
+  // last beat that the chosen piece writes
+  assign crosses = 7'(piece[wr_pick].addr[$clog2(BeatBytes)-1:0]) + piece[wr_pick].nbytes
+                   > 7'(BeatBytes);
+  assign last_end = head_beat[wr_pick] + beat_t'(crosses);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_beat_q  <= '0;
+      out_valid_q  <= 1'b0;
+      out_dir_q    <= 1'b0;
+    end else if (wr_clear || walk_start) begin
+      last_valid_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+    end else begin
+      if (out_load) begin
+        last_valid_q <= piece[wr_pick].nbytes != '0 && !piece[wr_pick].last;
+        last_beat_q  <= last_end;
+        out_dir_q    <= wr_pick;
+      end
+      if (out_load) begin
+        out_valid_q <= 1'b1;
+      end else if (wr_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      out_piece_q <= piece[wr_pick];
+    end
+  end
+
+  assign wr_valid_o = out_valid_q;
+  assign wr_piece_o = out_piece_q;
+  assign wr_fire = out_valid_q && wr_ready_i;
 
   // ==========================================================================
   // SHIFT slots
@@ -521,6 +599,10 @@ module gn_pu_coll
 
   logic                      cancel_hit;
   logic                      taken_cancel;
+  logic                      taken_thermal;
+  logic                      local_done;
+  logic                      exposed;
+  logic                      thermal_fail;
   logic                      stop_request;
   logic                      streams_done;
   logic [               1:0] writes_expected;
@@ -530,7 +612,17 @@ module gn_pu_coll
 
   assign cancel_hit = cancel_i && seq_at_or_after(work_q.seq, cancel_seq_i);
   assign taken_cancel = cancel_i && seq_at_or_after(work_i.seq, cancel_seq_i);
-  assign stop_request = err_valid_i || slot_ecc_error || cancel_hit;
+
+  // The critical flag fails a member item from the cycle it leaves the queue
+  // until its own flits have left and its last piece is with the write engine,
+  // but never a cancelled item, also when the cancel comes in the same cycle.
+  assign taken_thermal = thermal_i && work_valid_i && work_i.coll.member && !work_cancelled_i
+                         && !taken_cancel;
+  assign local_done = streams_done && &handed_q;
+  assign exposed = coll.member && !failed_q && !cancelled_q
+                   && (state_q inside {StStart, StRead} || (state_q == StRun && !local_done));
+  assign thermal_fail = thermal_i && exposed && !cancel_hit;
+  assign stop_request = err_valid_i || slot_ecc_error || cancel_hit || thermal_fail;
   assign streams_done = &src_done_q && &sink_done_q;
   assign writes_expected = 2'(wr_active[0]) + 2'(wr_active[1]);
   assign writes_done = done_count_q == writes_expected;
@@ -543,12 +635,14 @@ module gn_pu_coll
     if (!rst_ni) begin
       src_done_q    <= '0;
       sink_done_q   <= '0;
+      handed_q      <= '0;
       sink_blocks_q <= '0;
       done_count_q  <= '0;
       poison_seen_q <= 1'b0;
     end else if (walk_start) begin
       src_done_q    <= ~src_active;
       sink_done_q   <= ~sink_active;
+      handed_q      <= ~wr_active;
       sink_blocks_q <= '0;
       done_count_q  <= '0;
       poison_seen_q <= 1'b0;
@@ -556,6 +650,9 @@ module gn_pu_coll
       for (int unsigned s = 0; s < 2; s++) begin
         if (src_take[s] && src_walk_last[s]) begin
           src_done_q[s] <= 1'b1;
+        end
+        if (wr_fire && out_dir_q == 1'(s) && wr_piece_o.last) begin
+          handed_q[s] <= 1'b1;
         end
         if (sink_take[s] && link_sink_flit_i[s].last) begin
           sink_blocks_q[s] <= sink_blocks_q[s] + 1'b1;
@@ -584,10 +681,12 @@ module gn_pu_coll
       drain_wait_q <= '0;
     end else if (clear_i) begin
       state_q <= StIdle;
-    end else if (state_q inside {StRead, StRun} && stop_request && !failed_q && !cancelled_q) begin
-      failed_q    <= err_valid_i || slot_ecc_error;
-      cancelled_q <= !(err_valid_i || slot_ecc_error);
-      err_code_q  <= err_valid_i ? err_code_i : (slot_ecc_error ? ErrEccUncorr : ErrNone);
+    end else if ((state_q inside {StRead, StRun} || (state_q == StStart && coll.member))
+                 && stop_request && !failed_q && !cancelled_q) begin
+      failed_q    <= err_valid_i || slot_ecc_error || thermal_fail;
+      cancelled_q <= !(err_valid_i || slot_ecc_error || thermal_fail);
+      err_code_q  <= err_valid_i ? err_code_i : (slot_ecc_error ? ErrEccUncorr
+                     : (thermal_fail ? ErrThermalCrit : ErrNone));
       err_addr_q  <= err_valid_i ? err_addr_i : '0;
       state_q     <= StStop;
     end else begin
@@ -596,8 +695,8 @@ module gn_pu_coll
           if (work_valid_i) begin
             work_q      <= work_i;
             cancelled_q <= work_cancelled_i || taken_cancel;
-            failed_q    <= 1'b0;
-            err_code_q  <= ErrNone;
+            failed_q    <= taken_thermal;
+            err_code_q  <= taken_thermal ? ErrThermalCrit : ErrNone;
             err_addr_q  <= '0;
             state_q     <= StStart;
           end
@@ -605,7 +704,7 @@ module gn_pu_coll
         StStart: begin
           if (!coll.member) begin
             state_q <= StForward;
-          end else if (cancelled_q) begin
+          end else if (cancelled_q || failed_q) begin
             state_q <= StStop;
           end else begin
             state_q <= reads_needed ? StRead : StRun;
@@ -707,6 +806,26 @@ module gn_pu_coll
 
   a_vec_half_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vec_valid_o |-> vec_path);
+
+  // critical flag
+  a_thermal_fails :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+      thermal_fail && !err_valid_i && !slot_ecc_error |=>
+      failed_q && err_code_q == ErrThermalCrit && poison_mode);
+
+  a_thermal_taken_fails :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+      state_q == StIdle && taken_thermal |=> state_q == StStart && failed_q ##1 poison_mode);
+
+  a_failed_reads_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) failed_q || cancelled_q |-> !coll_rd_valid_o);
+
+  a_thermal_not_cancelled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evt_valid_o && evt_o.err_code == ErrThermalCrit |-> !cancelled_q && coll.member);
+
+  a_forward_no_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_valid_o && !coll.member |-> !evt_o.error);
 `endif
 
 endmodule

@@ -48,6 +48,7 @@ module gn_pu_tb
     input  logic [ 31:0] work_coll_dst_step_i,
     input  logic         cancel_i,
     input  logic [ 31:0] cancel_seq_i,
+    input  logic         critical_next_i,
     output logic         evt_valid_o,
     output logic [  3:0] evt_cmd_id_o,
     output logic         evt_error_o,
@@ -173,8 +174,20 @@ module gn_pu_tb
               src_stride: work_coll_src_stride_i,
               dst_stride: work_coll_dst_stride_i,
               dst_step: work_coll_dst_step_i
-          }
+          },
+          vec: '0
       };
+
+  // critical flag, registered as the governor's flag and gate are
+  logic critical_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      critical_q <= 1'b0;
+    end else begin
+      critical_q <= critical_next_i;
+    end
+  end
 
 `ifdef GN_PU_TB_LAYOUT
   localparam gn_cfg_t Cfg = GnCfgLayout;
@@ -202,10 +215,10 @@ module gn_pu_tb
       .hbm_wr_rsp_i(wr_rsp),
       .perf_o      (perf),
 
-      .therm_open_i         (1'b1),
-      .therm_open_next_i    (1'b1),
+      .therm_open_i         (!critical_q),
+      .therm_open_next_i    (!critical_next_i),
       .therm_throttle_next_i(1'b0),
-      .therm_critical_i     (1'b0),
+      .therm_critical_i     (critical_q),
       .therm_throttle_i     (1'b0),
 
       .link_src_valid_o  (link_src_valid_o),

@@ -121,6 +121,8 @@ struct Hbm {
   int writes_open = 0;
   std::mt19937 rng{1};
   std::vector<std::string> violations;
+  uint64_t ar_count = 0;
+  uint64_t aw_count = 0;
 
   Hbm() : mem(kMemBytes), writable(kMemBytes) {}
 
@@ -213,6 +215,8 @@ class Harness {
   std::vector<uint64_t> accepted;
   uint64_t steps = 0;
   bool backpressure = false;
+  // the governor's critical flag, seen by the PU from the next cycle
+  bool critical = false;
   uint64_t last_progress = 0;
   int hold_reported = 0;
   uint64_t longest_quiet = 0;
@@ -245,6 +249,7 @@ class Harness {
 
   void drive_idle() {
     top->work_valid_i = 0;
+    top->critical_next_i = critical;
     top->cancel_i = 0;
     top->clear_i = 0;
     top->ar_ready_i = 0;
@@ -382,6 +387,9 @@ class Harness {
     std::deque<LinkFlit> sink;
     size_t sunk = 0;
     uint64_t sink_start = 0;
+    // the other members' flits reach the router this many cycles after the local flits
+    uint64_t source_delay = 0;
+    uint64_t first_offer = UINT64_MAX;
     std::vector<std::string> errors;
   };
 
@@ -420,7 +428,8 @@ class Harness {
         for (int w = 0; w < 16; w++) std::memcpy(&data[w], &q.front().data[4 * w], 4);
       }
       RouterStream& r = router[s];
-      if (r.takes_source && random_ready(85)) src_ready |= 1 << s;
+      if (r.takes_source && ((top->link_src_valid_o >> s) & 1)) r.first_offer = std::min(r.first_offer, cycle);
+      if (r.takes_source && cycle >= r.first_offer + r.source_delay && random_ready(85)) src_ready |= 1 << s;
       if (!r.sink.empty() && r.sink.front().ready <= cycle && cycle >= r.sink_start &&
           random_ready(85)) {
         const LinkFlit& f = r.sink.front();
@@ -570,6 +579,7 @@ class Harness {
   }
 
   void accept_read(int p) {
+    hbm.ar_count++;
     uint64_t addr = get_word(top->ar_addr_o, 64 * p, 64);
     int id = (int)field(top->ar_id_o, 6 * p, 6);
     int len = (int)field(top->ar_len_o, 8 * p, 8);
@@ -628,6 +638,7 @@ class Harness {
   }
 
   void tick() {
+    top->critical_next_i = critical;
     drive_work();
     drive_hbm();
     drive_coll();
@@ -690,6 +701,7 @@ class Harness {
       WriteBurst wb;
       wb.addr = aw_addr;
       wb.len = aw_len;
+      hbm.aw_count++;
       hbm.aw_queue.push_back(wb);
       hbm.writes_open++;
     }
@@ -1483,6 +1495,16 @@ struct CollCase {
   int ended_step = 1;
   size_t ahead = 0;
   uint64_t reset_after = 0;
+  uint64_t source_delay[2] = {0, 0};
+  // critical flag: set this many cycles before the item is offered (-1 for never), set after
+  // critical_after cycles, set once every source flit has left or every result byte is in
+  // memory, and cleared after critical_for cycles (0 for at the end of the item)
+  int critical_lead = -1;
+  uint64_t critical_after = 0;
+  uint64_t critical_for = 0;
+  bool critical_after_sources = false;
+  bool critical_after_writes = false;
+  bool expect_no_traffic = false;
   std::vector<int64_t> others;
 };
 
@@ -1583,6 +1605,7 @@ static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocato
   for (int s = 0; s < 2; s++) {
     Harness::RouterStream& r = h.router[s];
     r.role = cs.roles[s];
+    r.source_delay = cc.source_delay[s];
     if (!member) continue;
     if (reduce) {
       // the distributor makes a direction without chunks Idle, and the test follows it
@@ -1725,6 +1748,12 @@ static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocato
   h.hbm.violations.clear();
   h.coll_active_cycles = 0;
   const int ended_start = h.ended_count;
+  if (cc.critical_lead >= 0) {
+    h.critical = true;
+    for (int i = 0; i < cc.critical_lead; i++) h.tick();
+  }
+  const uint64_t ar_before = h.hbm.ar_count, aw_before = h.hbm.aw_count;
+  uint64_t critical_set = cc.critical_lead >= 0 ? h.cycle : UINT64_MAX;
   h.to_send.push_back(it);
   if (cc.cancel_in_queue) {
     h.top->cancel_i = 1;
@@ -1739,6 +1768,18 @@ static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocato
       h.top->cancel_seq_i = (uint32_t)cc.cmd_id;
     }
     if (cc.ended_after && h.cycle == start + cc.ended_after) h.ended_count = ended_start + cc.ended_step;
+    if (critical_set == UINT64_MAX) {
+      bool sources_out = cc.critical_after_sources;
+      for (const Harness::RouterStream& r : h.router)
+        sources_out = sources_out && r.taken == r.expect.size();
+      bool written = cc.critical_after_writes && !want.empty();
+      for (auto w = want.begin(); written && w != want.end(); ++w) written = h.hbm.mem[w->first] == w->second;
+      if ((cc.critical_after && h.cycle == start + cc.critical_after) || sources_out || written) {
+        h.critical = true;
+        critical_set = h.cycle;
+      }
+    }
+    if (cc.critical_for && h.critical && h.cycle == critical_set + cc.critical_for) h.critical = false;
     // rst_ni in mid-item ends the test's part here, and the caller runs a clean item next
     if (cc.reset_after && h.cycle == start + cc.reset_after) {
       h.reset();
@@ -1757,6 +1798,12 @@ static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocato
     }
   }
   if (!finished) c.fail("watchdog: no event after %" PRIu64 " cycles", h.cycle - start);
+  if ((cc.critical_lead >= 0 || cc.critical_after || cc.critical_after_sources || cc.critical_after_writes) &&
+      critical_set == UINT64_MAX)
+    c.fail("the critical flag was never set");
+  if (cc.expect_no_traffic && (h.hbm.ar_count != ar_before || h.hbm.aw_count != aw_before))
+    c.fail("%" PRIu64 " reads and %" PRIu64 " writes issued, want none", h.hbm.ar_count - ar_before,
+           h.hbm.aw_count - aw_before);
   const uint64_t event_cycle = finished ? h.events.back().cycle : h.cycle;
   for (int i = 0; i < 200; i++) h.tick();
   if (cc.ahead && h.events.size() > cc.ahead) {
@@ -1804,7 +1851,8 @@ static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocato
   if (shown > 6) c.fail("%d wrong bytes in all", shown);
   if (finished) {
     uint64_t cycles = event_cycle - h.accepted.front();
-    uint64_t bound = coll_bound(cs, h.hbm.latency, h.hbm.b_latency);
+    uint64_t bound = coll_bound(cs, h.hbm.latency, h.hbm.b_latency) +
+                     std::max(cc.source_delay[0], cc.source_delay[1]);
     std::printf("  [%s] %" PRIu64 " cycles, bound %" PRIu64 "%s\n", name.c_str(), cycles, bound,
                 clean && cc.check_bound && !backpressure ? "" : " (not checked)");
     if (clean && cc.check_bound && !backpressure && cycles > bound)
@@ -1816,6 +1864,8 @@ static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocato
   std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
   h.hbm.error_writes.clear();
   h.backpressure = false;
+  h.critical = false;
+  h.tick();
   return c.failures == 0;
 }
 
@@ -1892,6 +1942,38 @@ static void add_coll_tests(std::vector<Test>& list) {
     cc.cs.block.src_stride = 8192;
     return run_coll(h, "reduce_root_target_block", cc, alloc);
   }, "bound: ROOT takes about 1,013 cycles against the PU's part of 834, so the sums leave ROOT below one flit per cycle per direction"});
+
+  // ROOT's part of the first REDUCE of the top-level short-row case. Every row is one chunk and
+  // one piece, rows alternate between the ports, and Tr sets the bound. With COLS 8 the
+  // pieces of neighbouring rows share no beat but extend one burst.
+  list.push_back({"reduce_root_short_rows", [](Harness& h) {
+    Allocator alloc;
+    bool ok = true;
+    for (int cols : {8, 16}) {
+      CollCase cc = reduce_case(2048, cols, kAddSink, kAddSink, kInt8, kOutFp32);
+      cc.cs.block.src_stride = 256;
+      cc.cs.dst_stride = 64;
+      cc.cmd_id = cols;
+      ok = run_coll(h, "reduce_root_short_rows/" + std::to_string(cols), cc, alloc) && ok;
+    }
+    return ok;
+  }});
+
+  // ROOT 0 of a REDUCE over PUs 0 to 3 of the 4x4 mesh gets the downstream stream over 15 hops
+  // and the upstream one over 3, so the upstream sums reach the converter lanes 48 cycles
+  // ahead. ROOT 3 gets the reverse.
+  list.push_back({"reduce_root_skewed_streams", [](Harness& h) {
+    Allocator alloc;
+    bool ok = true;
+    for (int late = 0; late < 2; late++) {
+      CollCase cc = reduce_case(8, 1024, kAddSink, kAddSink, kInt8, kOutFp32);
+      cc.cs.block.src_stride = 8192;
+      cc.source_delay[late] = 48;
+      cc.cmd_id = 3 + late;
+      ok = run_coll(h, "reduce_root_skewed_streams/" + std::to_string(late), cc, alloc) && ok;
+    }
+    return ok;
+  }});
 
   // COLS above 8,191 make a source row of more than 65,535 bytes
   list.push_back({"reduce_wide_rows", [](Harness& h) {
@@ -2043,6 +2125,128 @@ static void add_coll_tests(std::vector<Test>& list) {
       return run_coll(h, shape.name, cc, alloc, shape.backpressure);
     }});
   }
+
+  // Critical flag of a member (interface specification, section 14.4). A member fails with
+  // code 0x08 and poisons the rest of its streams. The flag never fails a cancelled item, a
+  // forward-only item or an item whose flits and pieces have all been handed on.
+  list.push_back({"coll_critical_member", [](Harness& h) {
+    Allocator alloc;
+    bool ok = true;
+    CollCase add = reduce_case(8, 256, kAdd, kSource, kInt8, kOutFp32);
+    add.cmd_id = 1;
+    add.critical_after = 200;
+    add.critical_for = 100;
+    add.expect_error = 0x08;
+    ok = run_coll(h, "coll_critical_member/add_source", add, alloc) && ok;
+
+    CollCase root = reduce_case(8, 256, kAddSink, kAddSink, kInt8, kOutBf16);
+    root.cmd_id = 2;
+    root.critical_after = 230;
+    root.expect_error = 0x08;
+    ok = run_coll(h, "coll_critical_member/root", root, alloc) && ok;
+
+    CollCase cast = bcast_case(8, 512, true, kSource, kSource);
+    cast.cmd_id = 3;
+    cast.critical_after = 190;
+    cast.critical_for = 40;
+    cast.expect_error = 0x08;
+    ok = run_coll(h, "coll_critical_member/bcast_src_pu", cast, alloc) && ok;
+
+    CollCase shift;
+    shift.cs.opcode = coll_ref::kShift;
+    shift.cs.roles[0] = kSource;
+    shift.cs.roles[1] = kSink;
+    shift.cs.blocks[0] = 4;
+    shift.cs.blocks[1] = 4;
+    shift.cs.steps = 4;
+    shift.cs.block.rows = 6;
+    shift.cs.block.width = 256;
+    shift.check_bound = false;
+    shift.cmd_id = 4;
+    shift.critical_after = 210;
+    shift.critical_for = 20;
+    shift.expect_error = 0x08;
+    ok = run_coll(h, "coll_critical_member/shift", shift, alloc) && ok;
+
+    CollCase clean = reduce_case(8, 256, kAddSink, kAddSink, kInt8, kOutFp32);
+    clean.cmd_id = 5;
+    ok = run_coll(h, "coll_critical_member/after_release", clean, alloc) && ok;
+    return ok;
+  }});
+
+  // a member item that leaves the queue under the flag fails at once and reads nothing
+  list.push_back({"coll_critical_in_queue", [](Harness& h) {
+    Allocator alloc;
+    bool ok = true;
+    for (int lead : {1, 0}) {
+      CollCase root = reduce_case(4, 64, kAddSink, kSource, kInt8, kOutFp32);
+      root.cmd_id = 6 + lead;
+      root.critical_lead = lead;
+      root.expect_error = 0x08;
+      root.expect_no_traffic = true;
+      ok = run_coll(h, "coll_critical_in_queue/reduce_lead" + std::to_string(lead), root, alloc) && ok;
+    }
+    CollCase pulse = reduce_case(4, 64, kAdd, kAddSink, kInt8, kOutFp32);
+    pulse.cmd_id = 9;
+    // The flag is in effect only in the cycle after the PU's queue takes the item, in which the
+    // collective unit takes it from the queue.
+    pulse.critical_lead = 0;
+    pulse.critical_for = 1;
+    pulse.expect_error = 0x08;
+    pulse.expect_no_traffic = true;
+    ok = run_coll(h, "coll_critical_in_queue/take_cycle_only", pulse, alloc) && ok;
+
+    CollCase cast = bcast_case(3, 200, true, kSource, kIdle);
+    cast.cmd_id = 8;
+    cast.critical_lead = 3;
+    cast.expect_error = 0x08;
+    cast.expect_no_traffic = true;
+    ok = run_coll(h, "coll_critical_in_queue/bcast_src_pu", cast, alloc) && ok;
+    return ok;
+  }});
+
+  list.push_back({"coll_critical_exempt", [](Harness& h) {
+    Allocator alloc;
+    bool ok = true;
+    // the cancel and the flag in the same cycle
+    CollCase both = reduce_case(8, 256, kAddSink, kAdd, kInt8, kOutFp32);
+    both.cmd_id = 9;
+    both.cancel_after = 200;
+    both.critical_after = 199;
+    both.expect_cancelled = true;
+    ok = run_coll(h, "coll_critical_exempt/same_cycle_cancel", both, alloc) && ok;
+
+    // a cancel before the flag still wins
+    CollCase cancelled = reduce_case(8, 256, kAdd, kSource, kInt8, kOutFp32);
+    cancelled.cmd_id = 10;
+    cancelled.cancel_after = 180;
+    cancelled.critical_after = 185;
+    cancelled.expect_cancelled = true;
+    ok = run_coll(h, "coll_critical_exempt/cancel_first", cancelled, alloc) && ok;
+
+    // forward-only item under the flag
+    CollCase forward = reduce_case(2, 64, kForward, kForward, kInt8, kOutFp32);
+    forward.cs.member = false;
+    forward.cs.root = false;
+    forward.cs.commit = (h.ended_count + 1) & 7;
+    forward.cmd_id = 11;
+    forward.ended_after = 120;
+    forward.critical_lead = 1;
+    ok = run_coll(h, "coll_critical_exempt/forward_only", forward, alloc) && ok;
+
+    // the flag after the member's last flit has left
+    CollCase sent = reduce_case(8, 256, kAdd, kSource, kInt8, kOutFp32);
+    sent.cmd_id = 12;
+    sent.critical_after_sources = true;
+    ok = run_coll(h, "coll_critical_exempt/after_last_flit", sent, alloc) && ok;
+
+    // the flag after ROOT's last result byte is in memory, with only B responses left
+    CollCase written = reduce_case(4, 100, kAddSink, kAddSink, kInt8, kOutFp32);
+    written.cmd_id = 13;
+    written.critical_after_writes = true;
+    ok = run_coll(h, "coll_critical_exempt/after_last_write", written, alloc) && ok;
+    return ok;
+  }});
 
   list.push_back({"collective_reset_mid_item", [](Harness& h) {
     Allocator alloc;
