@@ -202,7 +202,15 @@ deadlocking, the reserved reads of a work item are issued first, and weight
 bursts beyond the free FIFO space are held until all reserved reads of the
 item have landed. The write engine takes pieces of results and coalesces
 consecutive ones into 64-byte aligned beats with WSTRB and bursts of up to
-four beats that never cross 256 bytes.
+four beats that never cross 256 bytes. It takes one piece per cycle. When a
+piece starts a new beat, the beat assembled so far leaves the coalescer in
+the same cycle, and a burst that the next beat cannot extend closes in the
+cycle in which that beat opens the next burst. A burst that its first beat
+already fills (the last beat of a 256-byte range) then stays open until the
+next cycle queues its AW, because one cycle queues one AW. Pieces that share
+no beat and bursts that do not extend each other therefore still leave at
+one beat per cycle. Only the final beat of an item waits one cycle behind a
+burst that it cannot extend.
 
 The address generator hands over one burst per cycle. A reserved burst can
 bring a second burst along in the same cycle, either the rest of its row past
@@ -1019,19 +1027,26 @@ pieces of at most 64 bytes. A piece closes when it holds 64 bytes, at the end
 of a chunk or row, and at the end of a block. Its ``nbytes`` gives the write
 engine its strobes. The final piece of each writer carries ``last``, and the
 item counts the write engine's done pulses, one per active writer, so it
-ends only after the B response of every write. The write engine takes the
-two writers' pieces in destination order, so the pieces of neighbouring
-chunks, which come from different directions, extend one burst. The write
-engine spends a cycle closing a burst that the next piece cannot extend, so
-pieces taken in turn would halve its rate. A writer waits for the other's
-lower piece only while its own piece queue has room, because both directions
-leave the converter lanes in one vector. Each piece queue holds four pieces,
-and a writer accepts a flit that closes no piece even when its queue is full.
-Otherwise the waiting writer stalls the converter lanes. With two entries
-ROOT's part of the reduce target block at FP32 output took 1,130 cycles, and
-1,384 when every flit also waited for an entry, against its bound of 834
-(``make test-pu``). A piece that holds a byte of
-a poisoned flit is dropped. The final piece is then sent empty, because its
+ends only after the B response of every write. The unit hands the write
+engine one piece per cycle through a register, because the choice follows
+the destination walks and leaves too little of the cycle for the write
+engine. A piece that continues the burst of the last piece handed over, in
+the same beat or the next beat of its 256-byte range, goes first, so the
+pieces of neighbouring chunks, which come from different directions, extend
+one burst. Otherwise the lower address goes first. No writer waits for the
+other, because the write engine takes pieces that do not extend a burst at
+the same rate, and because both directions leave the converter lanes in one
+vector, so a waiting writer would hold back both. When one direction runs
+ahead of the other, as at ROOT of a member subset whose two paths differ in
+length, its pieces leave as bursts of their own. A lead of 48 cycles took
+ROOT's part of the reduce target block to 1,250 cycles against 882 while a
+writer waited for the other's lower piece and the write engine spent a cycle
+on each burst that a beat could not extend, and takes 821 cycles now
+(``reduce_root_skewed_streams``, ``make test-pu``). Each piece queue holds
+four pieces, and a writer accepts a flit that closes no piece even when its
+queue is full, so a full queue holds the converter lanes only for a flit
+that closes a piece. A piece that holds a byte of a poisoned flit is
+dropped. The final piece is then sent empty, because its
 ``last`` is still needed. At BROADCAST SRC_PU writer 0 takes its own copy from
 the flit that source 0 sends, and the DMA flit is taken only when both the
 router and the writer take it.
@@ -1050,8 +1065,9 @@ without a write. For each slot the unit keeps the index of the first
 poisoned flit it received, and every flit sent from that slot from that
 index on is poisoned.
 
-On a cancel, on an HBM or ECC error of its own, or for an item that is
-cancelled before it starts, the unit enters poison mode. It aborts and
+On a cancel, on an HBM or ECC error of its own, on the critical flag
+(section 9.2), or for an item that is cancelled before it starts, the unit
+enters poison mode. It aborts and
 drains the DMA as the sequencer does, sends every remaining flit of each
 active source with ``poison`` set and the walker's mask and ``last``, takes
 and drops every sink flit, and ends the item when the streams have ended and
@@ -1276,8 +1292,15 @@ in the same cycle. The item then stops and drains on the path that an HBM
 error uses, and an item that leaves the queue while the flag is set reports
 the error before it issues anything. An HBM or ECC error of the same cycle is
 taken first. Forward-only items of a collective never reach the sequencer,
-so a critical PU never stops a ring. The failure of a collective member is
-the collective unit's and is not built with the governor.
+so a critical PU never stops a ring.
+
+The collective unit takes the flag in the same way for a member item, from
+the cycle in which the item leaves the queue until its sources have sent
+their last flits, its sinks have taken theirs and the write engine has taken
+the last piece of every active writer. The item then fails with code 0x08 and
+address 0 and enters poison mode (section 8.6). A member item that leaves the
+queue under the flag fails in that cycle and issues no read. A forward-only
+item never takes the flag, because the router is not gated.
 
 9.3 Placement
 -------------

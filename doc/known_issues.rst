@@ -36,8 +36,6 @@ missing and what a user sees.
      - Last stage of the build order with partitioning. MOE completes UNSUPPORTED.
    * - Throttle-aware placement
      - No work of this release is placement-free (interface specification, section 14.5), so the distributor never moves work away from a throttled PU. A throttled PU runs its own items at the reduced duty, and no test can show a skip.
-   * - Critical failure of a collective member
-     - The governor fails the running GEMM item through the sequencer. The PU's collective unit does not take the critical flag, so a member whose critical flag is set keeps running its collective item instead of failing with code 0x08 and sending poisoned flits (interface specification, section 14.4). By reading of the RTL, its collective reads pass the same read-port gate, so it issues no read while critical and the collective waits on it until the flag clears or the watchdog expires. No test covers the case.
    * - Per-PU count of corrected ECC lanes
      - ECC_CORRECTED is one saturating count for the block (interface specification, section 5.2), so a PU with a weak macro cannot be located from the counters.
    * - Activations by all-gather for the projection
@@ -157,8 +155,8 @@ The checks below are missing or limited in this release.
      - The command processor marks a member as started when the PU's active signal is high while the PU's count of finished collective items is one below the item's commit number. An item that is active for a single cycle right after the previous collective item of that PU, before that item's event has passed the distributor's register, is not seen, and its member then counts as started only when its own event arrives. Found by reading, not provoked.
    * - SHIFT cycle counts are not checked
      - The stand-in router delivers the predecessor's blocks on its own schedule, so the SHIFT bound of the interface specification (section 12.1) cannot be applied at the PU.
-   * - The collective unit is not timed
-     - ``gn_pu_coll`` and its walkers, writers and slots have not been through ``make synth``. The writer's merge of a flit into its 64-byte assembly and the walker's choice of the next position are the likely long paths.
+   * - The collective unit is timed only before its write piece register
+     - A synthesis of ``gn_pu_coll`` at 2.6 ns (``make synth-coll``), made before the piece for the write engine passed a register, failed by 599 ps on the path from the item register through a destination walk and the choice between the two writers to ``wr_piece_o``. The piece now leaves a register, and synthesis was not run again. The other failing endpoints, by 2 to 152 ps, are outputs that a port drives through the unit without a register: a link sink flit to the converter lanes (``vec_acc_o``, ``vec_mask_o``, ``vec_tag_o``, ``vec_valid_o``), a DMA flit to the router (``link_src_flit_o``, ``link_src_valid_o``) and the handshakes back (``flit_ready_o``, ``link_sink_ready_o``, ``vec_out_ready_o``). The half-cycle budget on each port leaves such a path no time, so it is timed only with the units on both sides, which has not been done. The report script of the target stopped on a unit pattern that matched no cell of the hierarchical netlist, so these figures come from OpenSTA run by hand on the target's netlist with its constraints.
    * - Clean bytes next to a poisoned flit can stay unwritten
      - A write piece that holds a byte of a poisoned flit is dropped whole, so a clean flit that shares the piece is not written either. The destination of a failed collective is unspecified, so the tests accept it.
    * - REDUCE rows above 8,191 columns are tested at two sizes only
@@ -168,7 +166,13 @@ The checks below are missing or limited in this release.
    * - ``collective_short_rows`` still misses its first bound
      - Its first REDUCE (F0 = F1 = 1,024, Bp = 1,024) takes 4,376 cycles against 2,806 in ``make test-top`` (5,838 before the writer change), and its second REDUCE now meets its bound of 4,486. The remaining gap was not analysed. ``collective_ragged``, ``reduce_one_direction`` and ``collective_illegal`` fail on ``a_col_in_row`` or ``a_row_in_block`` of the write walker of an unused direction, which the writer change does not touch.
    * - ROOT's writer queues are sized by measurement
-     - Integrated with the real DMA, ROOT's part of the reduce target block took 1,384 cycles against its bound of 834 (``reduce_root_target_block``, ``make test-pu``). Both flit streams ran at one flit per cycle from the DMA, but the converter lanes were taken only two cycles in four, because the writer that waits for the other direction's lower piece filled its two-entry piece queue and then refused every flit. Taking flits that close no piece without a queue entry gave 1,130 cycles, and four entries per queue give 782. The depth of four is not derived for other output formats, strides or ROOT positions.
+     - Each writer queue holds four pieces. ROOT's part of the reduce target block takes 775 cycles against its bound of 834 (``reduce_root_target_block``), and 821 against 882 with one direction 48 cycles ahead (``reduce_root_skewed_streams``, both ``make test-pu``). The depth of four is not derived for other output formats, strides or ROOT positions.
+   * - The critical flag of a collective member is checked at the PU only
+     - ``coll_critical_member``, ``coll_critical_in_queue`` and ``coll_critical_exempt`` (``make test-pu``) check the failure, the poisoned flits and the exemptions against a stand-in router. ``thermal_critical_reduce_member`` is not yet written, so the poisoned flits at the other members, the error record and ERR_PU_MASK of such a failure are not checked at the top level.
+   * - Mutants of the collective critical flag and the write engine
+     - Rows M200 to M204 are not marked for CI. M203 and M204 (``gn_dma_wr``) were run with ``scripts/mutants.py run --ids`` and are killed by ``test-dma``. M200 to M202 (``gn_pu_coll``, ``test-pu``) were not run.
+   * - A burst that its first beat fills waits a cycle for its AW
+     - The write engine queues one AW per cycle. When a beat that fills its burst at once (the last beat of a 256-byte range) follows a burst that it cannot extend, the older burst's AW goes in that cycle and the new one's in the next, so that burst's W beats wait one cycle. ``write_sparse_pieces`` (``make test-dma``) measures one W beat per cycle for such beats, but the latency of single bursts was not measured.
    * - Verilator lints the 16-PU top hierarchically
      - A flat ``--lint-only`` of ``gn_top`` passed 11 GB after 259 s and was stopped. ``make lint`` therefore runs ``-Wall`` as a hierarchical verilation with ``gn_pu_tile`` as the block and compiles no C++ (96 s, 2.8 GB). Every module is checked, the tile once with ``GnCfgFull``.
    * - ``make elab`` reads the PU tile once per top
@@ -275,8 +279,6 @@ The failing test cases and missed targets are listed in the table.
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
    * - ``collective_short_rows`` (test-top, test-top-full)
      - The first REDUCE of the test, 2,048 rows of 64-byte partials whose bound is set by the 64 outstanding reads per port (``Tr``), takes 4,376 cycles against its bound of 2,806 on ``GnCfgDual`` and 4,432 against 2,862 on ``GnCfgFull``. The two longer cases of the test meet their bounds, and every result is exact. The cause has not been found. The collective writer's change that brought the target block within its bound moved this case from 5,838 cycles to 4,376.
-   * - ``subset_reduce_then_gemm`` (test-top-full)
-     - A REDUCE over a subset of the 16 PUs followed at once by an OS-S GEMM over every PU. The subset REDUCE takes 1,510 and 1,272 cycles against its bound of 958 in the two rounds of the test, and the GEMM behind it inherits the delay (2,440 against 2,136 and 2,038 against 1,947). The same block over all 16 PUs takes 860 cycles (``perf_reduce``), so the loss lies in a path that non-members forward. Results are exact. The cause has not been found. The test passes on ``GnCfgDual``.
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)

@@ -247,7 +247,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - ``os_int8_isolated``, ``os_fp8_isolated``, ``is_int8_isolated``, ``is_fp8_isolated``, ``quarter``, ``long_k_maximum``, ``os_backpressure``, ``drain_overlap``, ``is_resume``, ``switch_pairs``, ``random_mix``, ``random_mix_bubbles``, ``reset_mid_tile``
    * - test-dma
      - Stream DMA and read tracker
-     - ``weight_stream``, ``reserved_landing``, ``mixed_outstanding``, ``read_throughput_150``, ``read_throughput_200``, ``write_coalesce``, ``write_throughput``, ``read_after_write``, ``read_error_fifo_full``, ``reserved_decerr``, ``write_error``, ``abort_mid_traffic``, ``reset_mid_traffic``, ``short_rows`` (reserved rows of 64 to 192 bytes at 128 bytes per cycle, with the issue pacing), the tracker properties in simulation, and the collective block reads through a real weight FIFO: ``coll_random`` (40 random shapes, strides and bases in both modes, random HBM latency and AR stalls, random flit backpressure), ``coll_shapes`` (an idle stream, one-beat chunks, rows ending mid-beat, the longest rows), ``coll_rate`` (one flit per cycle per stream and the last flit within ``Lr + max(F, Tr) + 16``), ``coll_own_half`` (one stream held while the other completes), ``coll_slverr``, ``coll_decerr``, ``coll_abort``, ``coll_with_gemm`` (a GEMM item and a collective read in both orders), ``coll_ecc`` (a corrected and an uncorrectable FIFO error) and ``coll_reset``. Each checks every chunk read as one burst with ARID 0, every beat read once, and each flit's data, lane mask and ``last`` against a model of the walk
+     - ``weight_stream``, ``reserved_landing``, ``mixed_outstanding``, ``read_throughput_150``, ``read_throughput_200``, ``write_coalesce``, ``write_throughput``, ``write_sparse_pieces`` (one W beat per cycle for 32-byte pieces at a 64-byte stride, 64-byte pieces at a 128-byte stride and pairs of 64-byte pieces at a 256-byte stride), ``read_after_write``, ``read_error_fifo_full``, ``reserved_decerr``, ``write_error``, ``abort_mid_traffic``, ``reset_mid_traffic``, ``short_rows`` (reserved rows of 64 to 192 bytes at 128 bytes per cycle, with the issue pacing), the tracker properties in simulation, and the collective block reads through a real weight FIFO: ``coll_random`` (40 random shapes, strides and bases in both modes, random HBM latency and AR stalls, random flit backpressure), ``coll_shapes`` (an idle stream, one-beat chunks, rows ending mid-beat, the longest rows), ``coll_rate`` (one flit per cycle per stream and the last flit within ``Lr + max(F, Tr) + 16``), ``coll_own_half`` (one stream held while the other completes), ``coll_slverr``, ``coll_decerr``, ``coll_abort``, ``coll_with_gemm`` (a GEMM item and a collective read in both orders), ``coll_ecc`` (a corrected and an uncorrectable FIFO error) and ``coll_reset``. Each checks every chunk read as one burst with ARID 0, every beat read once, and each flit's data, lane mask and ``last`` against a model of the walk
    * - test-vec
      - GEMM epilogue
      - Random and edge-value vectors for every DTYPE and OUT_FMT against an independent model of the epilogue
@@ -478,6 +478,12 @@ bytes, and any other write is an error. The cases are listed below.
      - Loop, AddSink, Add and Source roles, every OUT_FMT, both DTYPEs, SRC_STRIDE an odd and even multiple of 256, COLS up to 32 with rows of one direction only, each at full rate against the PU's part of the bound and again under backpressure
    * - ``reduce_root_target_block``
      - ROOT's part of the reduce target's block (ROWS 8, COLS 1,024, SRC_STRIDE 8,192, FP32 output), both directions AddSink at one flit per cycle, against the PU's part of the bound
+   * - ``reduce_root_short_rows``
+     - ROOT's part of the first REDUCE of ``collective_short_rows`` (ROWS 2,048, COLS 8 and 16, SRC_STRIDE 256, DST_STRIDE 64, FP32 output), where the 64 outstanding reads per port set the bound and every piece of COLS 8 has a beat of its own, against the PU's part of the bound
+   * - ``reduce_root_skewed_streams``
+     - The reduce target's block at ROOT with one direction's flits 48 cycles behind the other's, as over the 15-hop and 3-hop paths of a REDUCE over PUs 0 to 3, against the PU's part of the bound plus the 48 cycles
+   * - ``coll_critical_member``, ``coll_critical_in_queue``, ``coll_critical_exempt``
+     - The critical flag in mid-stream at an Add and Source member, at ROOT, at a BROADCAST SRC_PU and at a SHIFT member, and on items that leave the queue under it (also with the flag in the take cycle only): code 0x08 with address 0, every flit after the stop poisoned, no read or write for an item that leaves the queue under the flag, and a clean item after the release. No failure for a cancel in the same cycle or earlier, for a forward-only item, after a member's last flit, or after ROOT's last W beat
    * - ``reduce_poisoned_partial``, ``bcast_copy_member/poisoned``, ``shift_poisoned_block``
      - A poisoned flit from the router: link poison (0x09), no byte of that flit written, SHIFT passes on the rest of the block poisoned
    * - ``reduce_write_error``, ``bcast_src_write_error``
