@@ -1941,7 +1941,7 @@ static void add_coll_tests(std::vector<Test>& list) {
     CollCase cc = reduce_case(8, 1024, kAddSink, kAddSink, kInt8, kOutFp32);
     cc.cs.block.src_stride = 8192;
     return run_coll(h, "reduce_root_target_block", cc, alloc);
-  }, "bound: ROOT takes about 1,013 cycles against the PU's part of 834, so the sums leave ROOT below one flit per cycle per direction"});
+  }});
 
   // ROOT's part of the first REDUCE of the top-level short-row case. Every row is one chunk and
   // one piece, rows alternate between the ports, and Tr sets the bound. With COLS 8 the
