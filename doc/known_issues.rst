@@ -39,7 +39,7 @@ missing and what a user sees.
    * - Per-PU count of corrected ECC lanes
      - ECC_CORRECTED is one saturating count for the block (interface specification, section 5.2), so a PU with a weak macro cannot be located from the counters.
    * - Activations by all-gather for the projection
-     - SHIFT is built, but the OS-S GEMM's use of an all-gather into the activation buffers is not specified (interface specification, section 9.5), so every PU reads its activations from its own HBM. The projection keeps a margin of 32 cycles against its 9,000-cycle limit (8,968 cycles, ``make test-top-full``) and was not measured again with an all-gather.
+     - SHIFT is built, but the OS-S GEMM's use of an all-gather into the activation buffers is not specified (interface specification, section 9.5), so every PU reads its activations from its own HBM. The projection keeps a margin of 26 cycles against its 9,000-cycle limit (8,974 cycles, ``make test-top-full``) and was not measured again with an all-gather.
    * - Weight bursts shorter than 256 bytes
      - The DMA reads weights only as full 256-byte bursts. With D < 32 (the layout configuration) a GEMM whose panel length is not a whole number of bursts completes UNSUPPORTED (interface specification, section 8.6). D = 16 is accepted by the sequencer but has not been built or run.
    * - Attention and vector accuracy targets
@@ -161,10 +161,6 @@ The checks below are missing or limited in this release.
      - A write piece that holds a byte of a poisoned flit is dropped whole, so a clean flit that shares the piece is not written either. The destination of a failed collective is unspecified, so the tests accept it.
    * - REDUCE rows above 8,191 columns are tested at two sizes only
      - ``gn_coll_rd_t.row_bytes`` now has 19 bits (8 x 65,535 bytes). ``coll_wide_rows`` (``make test-dma``) reads split rows of 8,192, 12,000 and 65,535 columns, and ``reduce_wide_rows`` (``make test-pu``) reduces two rows of 9,000 columns at ROOT. No top-level test uses COLS above 8,191, and neither test was run against the 16-bit field.
-   * - The two-PU reduce target is measured once
-     - ``perf_reduce`` on ``GnCfgDual`` (``make perf-reduce-dual``, seed 11) now completes in 1,306 cycles against the bound of 1,414, where it took 1,650 before the writer change below. The 16-PU run (``make test-top-full``) was not repeated after the change.
-   * - ``collective_short_rows`` still misses its first bound
-     - Its first REDUCE (F0 = F1 = 1,024, Bp = 1,024) takes 4,376 cycles against 2,806 in ``make test-top`` (5,838 before the writer change), and its second REDUCE now meets its bound of 4,486. The remaining gap was not analysed. ``collective_ragged``, ``reduce_one_direction`` and ``collective_illegal`` fail on ``a_col_in_row`` or ``a_row_in_block`` of the write walker of an unused direction, which the writer change does not touch.
    * - ROOT's writer queues are sized by measurement
      - Each writer queue holds four pieces. ROOT's part of the reduce target block takes 775 cycles against its bound of 834 (``reduce_root_target_block``), and 821 against 882 with one direction 48 cycles ahead (``reduce_root_skewed_streams``, both ``make test-pu``). The depth of four is not derived for other output formats, strides or ROOT positions.
    * - The critical flag of a collective member is checked at the PU only
@@ -277,8 +273,6 @@ The failing test cases and missed targets are listed in the table.
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
-   * - ``collective_short_rows`` (test-top, test-top-full)
-     - The first REDUCE of the test, 2,048 rows of 64-byte partials whose bound is set by the 64 outstanding reads per port (``Tr``), takes 4,376 cycles against its bound of 2,806 on ``GnCfgDual`` and 4,432 against 2,862 on ``GnCfgFull``. The two longer cases of the test meet their bounds, and every result is exact. The cause has not been found. The collective writer's change that brought the target block within its bound moved this case from 5,838 cycles to 4,376.
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)

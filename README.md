@@ -60,11 +60,11 @@ thermal governor that throttles the PU's issue.
   [Known Issues](doc/known_issues.rst).
 * A thermal governor in every PU tile with warn, throttle and critical levels
   and their hysteresis, issue-duty throttling of array steps and HBM reads,
-  failure of the running GEMM item at the critical level, the thermal
-  registers (THERM_WARN, THERM_THROTTLE, THERM_CRIT, THERM_DUTY, the three
-  state registers and THERM_CODE), IRQ_STATUS.THERMAL and the counters of
-  stalls, throttled and critical cycles, finished items, failed and aborted
-  records and strobed write bytes (VERSION 0x00010100).
+  failure of the running GEMM or collective member item at the critical
+  level, the thermal registers (THERM_WARN, THERM_THROTTLE, THERM_CRIT,
+  THERM_DUTY, the three state registers and THERM_CODE), IRQ_STATUS.THERMAL
+  and the counters of stalls, throttled and critical cycles, finished items,
+  failed and aborted records and strobed write bytes (VERSION 0x00010100).
 
 Attention, the vector operators, MoE, the IS-S, OS-ST and IS-ST partition
 policies, long GEMMs beyond one stationary tile or the activation buffer and
@@ -116,9 +116,9 @@ Each figure names the make target that measured it.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| 4096x4096 INT8 projection, M = 8, OS-S over 16 PUs, read latency 150 | at most 9,000 cycles | 8,968 cycles, bit-exact, within the cycle-model bound of 9,136 | `make test-top-full` (also `make perf`) |
+| 4096x4096 INT8 projection, M = 8, OS-S over 16 PUs, read latency 150 | at most 9,000 cycles | 8,974 cycles, bit-exact, within the cycle-model bound of 9,136 | `make test-top-full` (also `make perf`) |
 | 16-PU testbench build, Verilator 5.052 hierarchical | none | 280 to 343 s, 1.8 to 2.0 GB peak in one process | `make perf` |
-| Same per-PU workload split over two PUs, latency 150 | at most 9,000 cycles | 8,958 cycles, bit-exact | `make perf-dual` |
+| Same per-PU workload split over two PUs, latency 150 | at most 9,000 cycles | 8,954 cycles, bit-exact | `make perf-dual` |
 | Read port throughput at latency 150 and 200, random return order | 64 B per cycle | 63.75 to 64.00 B per cycle | `make test-dma` |
 | Reserved reads of 64 to 192-byte rows over both ports, latency 150 | 128 B per cycle (Tres) | 128.0 B per cycle | `make test-dma` |
 | Write port throughput | 64 B per cycle | 64.00 B per cycle | `make test-dma` |
@@ -138,8 +138,8 @@ Each figure names the make target that measured it.
 | Link credit model, 3 routers, bidirectional ring, credit depth 2, one queued forward-only item | no error | no error, 1,567,327 states, 8 covers, 11 of 11 model mutants caught | `make model-link` |
 | CI run, 8 cores, 8 job slots | at most 30 minutes | 2,114 s, missed (lint 169 s, elaboration 727 s and tests 1,368 s side by side, mutants 746 s) | `.ci/run` |
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built | |
-| Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 860 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
-| Same block on two PUs | none (cycle-model bound 1,414) | 1,306 cycles, bit-exact | `make test-top` (also `make perf-reduce-dual`) |
+| Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 858 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
+| Same block on two PUs | none (cycle-model bound 1,414) | 1,304 cycles, bit-exact | `make test-top` (also `make perf-reduce-dual`) |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built in RTL. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.5 ulp with BF16 output and 0.13 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value | `make test-vec-accuracy` |
 
 Where a package named in the requirements is not served, the nearest is
