@@ -166,7 +166,7 @@ The checks below are missing or limited in this release.
    * - The critical flag of a collective member is checked at the PU only
      - ``coll_critical_member``, ``coll_critical_in_queue`` and ``coll_critical_exempt`` (``make test-pu``) check the failure, the poisoned flits and the exemptions against a stand-in router. ``thermal_critical_reduce_member`` is not yet written, so the poisoned flits at the other members, the error record and ERR_PU_MASK of such a failure are not checked at the top level.
    * - Mutants of the collective critical flag and the write engine
-     - Rows M200 to M204 are not marked for CI, because each PU row rebuilds the PU testbench. They were run with ``scripts/mutants.py run --ids``. M203 and M204 (``gn_dma_wr``) are killed by ``test-dma``, M200 by ``coll_critical_member`` and M201 by the assertion ``a_thermal_taken_fails`` (both ``test-pu``). The run of M202 had not finished when this list was written, so its outcome is not known.
+     - Rows M200 to M204 are not marked for CI, because each PU row rebuilds the PU testbench. They were run with ``scripts/mutants.py run --ids``. M203 and M204 (``gn_dma_wr``) are killed by ``test-dma``, M200 by ``coll_critical_member``, M201 by the assertion ``a_thermal_taken_fails`` and M202 by ``coll_critical_exempt`` (all ``test-pu``).
    * - A burst that its first beat fills waits a cycle for its AW
      - The write engine queues one AW per cycle. When a beat that fills its burst at once (the last beat of a 256-byte range) follows a burst that it cannot extend, the older burst's AW goes in that cycle and the new one's in the next, so that burst's W beats wait one cycle. ``write_sparse_pieces`` (``make test-dma``) measures one W beat per cycle for such beats, but the latency of single bursts was not measured.
    * - Verilator lints the 16-PU top hierarchically
