@@ -38,12 +38,10 @@ missing and what a user sees.
      - Specified (interface specification, section 9.6, bound in section 12.6) and implemented in the reference model (``dv/model/gn_moe.cpp``), but no RTL exists, so MOE completes UNSUPPORTED. The RTL does not yet check the MOE body by the rules of section 6.5.
    * - Throttle-aware placement
      - No work of this release is placement-free (interface specification, section 14.5), so the distributor never moves work away from a throttled PU. A throttled PU runs its own items at the reduced duty, and no test can show a skip.
-   * - Critical failure of a collective member
-     - The governor fails the running GEMM item through the sequencer. The PU's collective unit does not take the critical flag, so a member whose critical flag is set keeps running its collective item instead of failing with code 0x08 and sending poisoned flits (interface specification, section 14.4). Its collective reads pass the same read-port gate, so it issues no read while critical and the collective waits on it until the flag clears or the watchdog expires. ``thermal_critical_reduce_member`` shows this on both configurations and is listed in section 4.
    * - Per-PU count of corrected ECC lanes
      - ECC_CORRECTED is one saturating count for the block (interface specification, section 5.2), so a PU with a weak macro cannot be located from the counters.
    * - Activations by all-gather for the projection
-     - SHIFT is built, but the OS-S GEMM's use of an all-gather into the activation buffers is not specified (interface specification, section 9.5), so every PU reads its activations from its own HBM. The projection keeps a margin of 32 cycles against its 9,000-cycle limit (8,968 cycles, ``make test-top-full``) and was not measured again with an all-gather.
+     - SHIFT is built, but the OS-S GEMM's use of an all-gather into the activation buffers is not specified (interface specification, section 9.5), so every PU reads its activations from its own HBM. The projection keeps a margin of 26 cycles against its 9,000-cycle limit (8,974 cycles, ``make test-top-full``) and was not measured again with an all-gather.
    * - Weight bursts shorter than 256 bytes
      - The DMA reads weights only as full 256-byte bursts. With D < 32 (the layout configuration) a GEMM whose panel length is not a whole number of bursts completes UNSUPPORTED (interface specification, section 8.6). D = 16 is accepted by the sequencer but has not been built or run.
    * - Attention and vector accuracy targets
@@ -207,18 +205,20 @@ The checks below are missing or limited in this release.
      - The command processor marks a member as started when the PU's active signal is high while the PU's count of finished collective items is one below the item's commit number. An item that is active for a single cycle right after the previous collective item of that PU, before that item's event has passed the distributor's register, is not seen, and its member then counts as started only when its own event arrives. Found by reading, not provoked.
    * - SHIFT cycle counts are not checked
      - The stand-in router delivers the predecessor's blocks on its own schedule, so the SHIFT bound of the interface specification (section 12.1) cannot be applied at the PU.
-   * - The collective unit fails 2.6 ns by 599 ps
-     - ``make synth-coll`` times ``gn_pu_coll`` alone, with each port given half the cycle. The walkers (+601 ps), writers (+209 ps) and slot (+869 ps) pass. The unit's own logic fails on 2,663 endpoints, and the worst path runs 43 cells from the registered work item to the write piece output ``wr_piece_o``. Timing is before placement.
+   * - The collective unit is timed only before its write piece register
+     - A synthesis of ``gn_pu_coll`` at 2.6 ns (``make synth-coll``), made before the piece for the write engine passed a register, failed by 599 ps on the path from the item register through a destination walk and the choice between the two writers to ``wr_piece_o``. The piece now leaves a register, and synthesis was not run again. The other failing endpoints, by 2 to 152 ps, are outputs that a port drives through the unit without a register: a link sink flit to the converter lanes (``vec_acc_o``, ``vec_mask_o``, ``vec_tag_o``, ``vec_valid_o``), a DMA flit to the router (``link_src_flit_o``, ``link_src_valid_o``) and the handshakes back (``flit_ready_o``, ``link_sink_ready_o``, ``vec_out_ready_o``). The half-cycle budget on each port leaves such a path no time, so it is timed only with the units on both sides, which has not been done. The report script of the target stopped on a unit pattern that matched no cell of the hierarchical netlist, so these figures come from OpenSTA run by hand on the target's netlist with its constraints.
    * - Clean bytes next to a poisoned flit can stay unwritten
      - A write piece that holds a byte of a poisoned flit is dropped whole, so a clean flit that shares the piece is not written either. The destination of a failed collective is unspecified, so the tests accept it.
    * - REDUCE rows above 8,191 columns are tested at two sizes only
      - ``gn_coll_rd_t.row_bytes`` now has 19 bits (8 x 65,535 bytes). ``coll_wide_rows`` (``make test-dma``) reads split rows of 8,192, 12,000 and 65,535 columns, and ``reduce_wide_rows`` (``make test-pu``) reduces two rows of 9,000 columns at ROOT. No top-level test uses COLS above 8,191, and neither test was run against the 16-bit field.
-   * - The two-PU reduce target is measured once
-     - ``perf_reduce`` on ``GnCfgDual`` (``make perf-reduce-dual``, seed 11) now completes in 1,306 cycles against the bound of 1,414, where it took 1,650 before the writer change below. The 16-PU run (``make test-top-full``) was not repeated after the change.
-   * - ``collective_short_rows`` still misses its first bound
-     - Its first REDUCE (F0 = F1 = 1,024, Bp = 1,024) takes 4,376 cycles against 2,806 in ``make test-top`` (5,838 before the writer change), and its second REDUCE now meets its bound of 4,486. The remaining gap was not analysed. ``collective_ragged``, ``reduce_one_direction`` and ``collective_illegal`` fail on ``a_col_in_row`` or ``a_row_in_block`` of the write walker of an unused direction, which the writer change does not touch.
    * - ROOT's writer queues are sized by measurement
-     - Integrated with the real DMA, ROOT's part of the reduce target block took 1,384 cycles against its bound of 834 (``reduce_root_target_block``, ``make test-pu``). Both flit streams ran at one flit per cycle from the DMA, but the converter lanes were taken only two cycles in four, because the writer that waits for the other direction's lower piece filled its two-entry piece queue and then refused every flit. Taking flits that close no piece without a queue entry gave 1,130 cycles, and four entries per queue give 782. The depth of four is not derived for other output formats, strides or ROOT positions.
+     - Each writer queue holds four pieces. ROOT's part of the reduce target block takes 775 cycles against its bound of 834 (``reduce_root_target_block``), and 821 against 882 with one direction 48 cycles ahead (``reduce_root_skewed_streams``, both ``make test-pu``). The depth of four is not derived for other output formats, strides or ROOT positions.
+   * - The critical flag of a collective member is checked at the PU only
+     - ``coll_critical_member``, ``coll_critical_in_queue`` and ``coll_critical_exempt`` (``make test-pu``) check the failure, the poisoned flits and the exemptions against a stand-in router. ``thermal_critical_reduce_member`` is not yet written, so the poisoned flits at the other members, the error record and ERR_PU_MASK of such a failure are not checked at the top level.
+   * - Mutants of the collective critical flag and the write engine
+     - Rows M200 to M204 are not marked for CI, because each PU row rebuilds the PU testbench. They were run with ``scripts/mutants.py run --ids``. M203 and M204 (``gn_dma_wr``) are killed by ``test-dma``, M200 by ``coll_critical_member``, M201 by the assertion ``a_thermal_taken_fails`` and M202 by ``coll_critical_exempt`` (all ``test-pu``).
+   * - A burst that its first beat fills waits a cycle for its AW
+     - The write engine queues one AW per cycle. When a beat that fills its burst at once (the last beat of a 256-byte range) follows a burst that it cannot extend, the older burst's AW goes in that cycle and the new one's in the next, so that burst's W beats wait one cycle. ``write_sparse_pieces`` (``make test-dma``) measures one W beat per cycle for such beats, but the latency of single bursts was not measured.
    * - Verilator lints the 16-PU top hierarchically
      - A flat ``--lint-only`` of ``gn_top`` passed 11 GB after 259 s and was stopped. ``make lint`` therefore runs ``-Wall`` as a hierarchical verilation with ``gn_pu_tile`` as the block and compiles no C++ (96 s, 2.8 GB). Every module is checked, the tile once with ``GnCfgFull``.
    * - ``make elab`` reads the PU tile once per top
@@ -343,10 +343,6 @@ The failing test cases and missed targets are listed in the table.
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
-   * - ``collective_short_rows`` (test-top, test-top-full)
-     - The first REDUCE of the test, 2,048 rows of 64-byte partials whose bound is set by the 64 outstanding reads per port (``Tr``), takes 4,376 cycles against its bound of 2,806 on ``GnCfgDual`` and 4,432 against 2,862 on ``GnCfgFull``. The two longer cases of the test meet their bounds, and every result is exact. The cause has not been found. The collective writer's change that brought the target block within its bound moved this case from 5,838 cycles to 4,376.
-   * - ``subset_reduce_then_gemm`` (test-top-full)
-     - A REDUCE over a subset of the 16 PUs followed at once by an OS-S GEMM over every PU. The subset REDUCE takes 1,510 and 1,272 cycles against its bound of 958 in the two rounds of the test, and the GEMM behind it inherits the delay (2,440 against 2,136 and 2,038 against 1,947). The same block over all 16 PUs takes 860 cycles (``perf_reduce``), so the loss lies in a path that non-members forward. Results are exact. The cause has not been found. The test passes on ``GnCfgDual``.
    * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_silu``, ``vector_gelu``, ``vector_rotary``, ``vector_dequant``, ``vector_requant``, ``vector_add``, ``vector_mul``, ``vector_mul_silu``, ``vector_mul_gelu``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
      - VECTOR RTL not merged. The tests expect the vector operators of the interface specification (sections 6.5, 9.2 and 12.2), but VECTOR still completes UNSUPPORTED, so its records, Y bytes and reads differ from the model and illegal bodies are not rejected. The lines in ``dv/known_failures.txt`` go when the RTL lands.
    * - ``thermal_critical_reduce_member`` (test-top, test-top-full)

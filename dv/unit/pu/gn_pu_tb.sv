@@ -49,6 +49,7 @@ module gn_pu_tb
     input  logic [486:0] work_vec_i,
     input  logic         cancel_i,
     input  logic [ 31:0] cancel_seq_i,
+    input  logic         critical_next_i,
     output logic         evt_valid_o,
     output logic [  3:0] evt_cmd_id_o,
     output logic         evt_error_o,
@@ -179,6 +180,17 @@ module gn_pu_tb
           vec: work_vec_i
       };
 
+  // critical flag, registered as the governor's flag and gate are
+  logic critical_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      critical_q <= 1'b0;
+    end else begin
+      critical_q <= critical_next_i;
+    end
+  end
+
 `ifdef GN_PU_TB_LAYOUT
   localparam gn_cfg_t Cfg = GnCfgLayout;
 `else
@@ -210,10 +222,10 @@ module gn_pu_tb
       .hbm_wr_rsp_i(wr_rsp),
       .perf_o      (perf),
 
-      .therm_open_i         (1'b1),
-      .therm_open_next_i    (1'b1),
+      .therm_open_i         (!critical_q),
+      .therm_open_next_i    (!critical_next_i),
       .therm_throttle_next_i(1'b0),
-      .therm_critical_i     (therm_critical_i),
+      .therm_critical_i     (therm_critical_i || critical_q),
       .therm_throttle_i     (1'b0),
 
       .link_src_valid_o  (link_src_valid_o),
