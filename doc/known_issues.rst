@@ -343,8 +343,8 @@ The failing test cases and missed targets are listed in the table.
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
-   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_silu``, ``vector_gelu``, ``vector_rotary``, ``vector_dequant``, ``vector_requant``, ``vector_add``, ``vector_mul``, ``vector_mul_silu``, ``vector_mul_gelu``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
-     - VECTOR RTL not merged. The tests expect the vector operators of the interface specification (sections 6.5, 9.2 and 12.2), but VECTOR still completes UNSUPPORTED, so its records, Y bytes and reads differ from the model and illegal bodies are not rejected. The lines in ``dv/known_failures.txt`` go when the RTL lands.
+   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_silu``, ``vector_gelu``, ``vector_rotary``, ``vector_mul_silu``, ``vector_mul_gelu``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
+     - The tests expect every vector operator of the interface specification (sections 6.5, 9.2 and 12.2). This release runs ADD, DEQUANT, REQUANT and MUL without an activation, and each listed test also uses another operator or MUL with an activation, which completes UNSUPPORTED (status 3), so its records, Y bytes and reads differ from the model. ``vector_add``, ``vector_mul``, ``vector_dequant`` and ``vector_requant`` pass.
    * - ``thermal_critical_reduce_member`` (test-top, test-top-full)
      - A member other than ROOT reads 590, above CRIT.SET, 400 cycles into the reduce target's block. The specification fails the member with code 0x08 and the REDUCE with it (ERR_PU_MASK of the member and ROOT), within 1,486 cycles on ``GnCfgFull`` and 2,454 on ``GnCfgDual``. The design's collective unit does not take the critical flag, so the REDUCE did not halt the block within that limit, no AR was issued by the member while critical, and once the member was cooled the REDUCE and the two commands behind it retired OK with exact sums (record CYCLES 1,883 on ``GnCfgFull`` and 2,823 on ``GnCfgDual``). No error record, ERROR or MSI followed. The collective unit's support is being built.
    * - ``thermal_critical_during_abort`` (test-top)
