@@ -1004,11 +1004,13 @@ stalled), and an uncorrectable error in a lane that an accumulation reads.
 The tests below run VECTOR commands on ``gn_top`` against the reference
 model with its vector operators turned on (``Model::vector_built``), so they
 expect the operators of section 9.2 of the interface specification, its
-legality rules of section 6.5 and its bounds of section 12.2. Until the
-VECTOR RTL is merged, VECTOR completes UNSUPPORTED, and every test of the
-table except ``reduce_converter_extremes`` fails and is listed in
-``dv/known_failures.txt``. The test ``unsupported`` still expects VECTOR to
-complete UNSUPPORTED and changes when the RTL lands.
+legality rules of section 6.5 and its bounds of section 12.2. This release
+runs ADD, DEQUANT, REQUANT and MUL without an activation, so
+``vector_add``, ``vector_mul``, ``vector_dequant``, ``vector_requant`` and
+``reduce_converter_extremes`` pass, and every other test of the table uses
+an operator that completes UNSUPPORTED, fails and is listed in
+``dv/known_failures.txt``. The test ``unsupported`` checks that a legal
+SOFTMAX completes UNSUPPORTED.
 
 Each test compares every HBM byte of every PU with the model, so a Y byte,
 a SOFTMAX_BLOCK state or a write outside them that differs fails it. It
