@@ -473,7 +473,9 @@ accumulator buffer, runs the epilogue through the vector core at 16 lanes per
 cycle and hands the output pieces to the DMA write engine.
 
 The dataflow is a property of the stored weight tensor, chosen from K and Ns
-and never from M, so one stored tensor serves every batch size. IS across
+and never from M, so one stored tensor serves every batch size. A GEMM with
+X_GATHER runs OS only, loads its own slice of X into slot 0 and feeds each
+later slice once the gather unit has written it (section 8.6). IS across
 several K tiles would accumulate partials in the accumulator buffer, which in
 the 16x64 and 32x32 shapes is faster than the buffer allows. It is not built
 in this release, and an IS work item with K above C completes UNSUPPORTED.
@@ -816,8 +818,10 @@ every router.
      - Every member: stream 0 Source through ``next`` and stream 1 Sink from ``previous``, each with STEPS blocks. Every non-member: stream 0 Forward from ``previous`` to ``next`` with STEPS blocks. DIR 1 exchanges ``next`` and ``previous``.
    * - SHIFT, TOPO 1, DIR 0
      - Column 0: Source out E, Sink in E. Columns 1 to ``mesh_width - 2``: Source out E, Sink in W, and stream 2 Forward from E to W for the wrap hop. Last column: Source out W, Sink in W. Every stream carries STEPS blocks. DIR 1 mirrors E and W and the column order. TOPO 2 is the same along columns with S, N and rows.
-   * - Link transfers inside GEMM and MOE
-     - Specified with those policies when they are built, from the same roles.
+   * - GEMM with X_GATHER
+     - The streams of a SHIFT with TOPO 0, DIR 1 and ``P - 1`` blocks over the members of PU_MASK, so each member sends through ``previous`` and receives from ``next``.
+   * - Link transfers inside MOE
+     - Specified with MoE dispatch when it is built, from the same roles.
 
 For example, a REDUCE on PUs 0 to 3 to ROOT 0 on ``GnCfgFull`` gives stream 0
 the path PU 1 (Source), 2 and 3 (Add), 7, 6, 5, 9, 10, 11, 15, 14, 13, 12, 8
@@ -979,6 +983,52 @@ the SHIFT bound covers the assembly of four flits, the write, the read and the
 output register. A block end that leaves fewer than four flits is written and
 read as one access with the unused lanes undefined, because the slots are
 private to the item.
+
+**GEMM all-gather.** A GEMM with X_GATHER (interface specification, section
+8.8) is decoded as a collective with the plan of a SHIFT (TOPO 0, DIR 1,
+``P - 1`` steps, ROWS = M, ROW_BYTES = ``Ks``) and the PU set of every PU.
+The distributor commits it like any collective. A member receives the GEMM
+item with ``coll.member`` set, ``coll.link`` holding its streams and
+``coll.src_addr`` set to ``X_ADDR + c x Ks`` for its chain rank ``c``, which
+``gn_dist_link`` returns with the roles. A non-member receives the same item
+with its opcode changed to SHIFT and ``coll.member`` clear, which the
+collective unit runs as a forward-only item.
+
+The PU hands a member's item to the sequencer and to the gather unit
+(``gn_pu_gather``) in the same cycle, and only when both are idle and the
+collective unit is idle. The gather unit drives the router's local source 0
+and sink 1 and port 3 of the activation buffer in place of the collective
+unit, through the muxes that already follow ``coll_active_o``. The slots of
+the gather are whole 256-byte words. Slot ``j`` holds slice ``(c + j) mod P``
+and starts at byte ``j x Sb`` with ``Sb = roundup(M x Ks, 256)``, and row
+``m`` of a slot starts at ``m x Ks``. The sequencer's reserved read of X
+lands the own slice in slot 0 with a landing stride of ``Ks``. Once that
+read has landed, the gather unit counts the words of slot 0 as written and
+its source sends them. The sink then writes each received slice into the
+next slot in arrival order, four flits to a word, and the source reads every
+word once it is written and sends it on. This is the slot scheme of SHIFT,
+except that slot 0 is filled by the DMA and no received slice goes to the
+write engine.
+
+The gather unit gives the sequencer's feed the count of words written. The
+feed loads chunk ``q`` of slice ``j`` from ``j x Sb + m x Ks + 64 q`` and
+issues the load only when the words written reach the end of slot ``j``,
+which is the hold rule per slice. The slot base advances by ``Sb`` at each
+slice boundary, so no multiply is needed. The weight FIFO, the DMA and the
+write engine stay with the sequencer, so the gather takes nothing from the
+weight stream. The feed, the sink and the source share the activation buffer.
+The feed takes ``M`` chunk reads per 64 steps, and the gather takes one word
+write and one word read per four flits.
+
+The item ends when the sequencer has ended its GEMM and the gather unit has
+ended its streams. The sequencer holds its event until the gather unit is
+done, and the PU sends one event. A poisoned received flit makes the gather
+unit raise an error with code 0x09 into the sequencer, which stops the GEMM
+as it would on an HBM error. A stop of the sequencer for any cause puts the
+gather unit into poison mode, in which it sends every remaining flit of its
+source poisoned, with full lane mask and ``last`` at each block end, and
+drops every flit of its sink. A cancelled item runs the gather in poison
+mode from the start and reads no HBM.
 
 **PU collective unit.** The work queue of the PU hands an item with opcode
 REDUCE, BROADCAST or SHIFT to the collective unit (``gn_pu_coll``) and every
@@ -1334,7 +1384,28 @@ release.
 The projection moves 1 MiB of weights per PU at 128 bytes per cycle, which
 takes 8,192 cycles. The read latency, the gap that the hold rule leaves while
 the weight FIFO fills, the drain, epilogue and write of the last tile, the
-write response and dispatch and retire add to that. In this release the
-activations of every PU are read from its own HBM before the weight stream
-starts, because the interconnect that would deliver them by all-gather is not
-built.
+write response and dispatch and retire add to that. With X_GATHER each PU
+reads only its own 2 KB slice of X, and the other fifteen slices arrive over
+the ring while the weights stream (section 8.6). Without it each PU reads the
+whole 32 KB of X before its weight stream passes the FIFO, which costs 256
+cycles of port time. The budget below follows the cycle model of the
+interface specification (section 12) term by term.
+
+=============================================================== ======
+Contribution                                                    Cycles
+=============================================================== ======
+Fetch, decode, commit and work-item start                       64
+Own slice, scales (``Tres``)                                    24
+Read latency of the slice and of the first weights              300
+Weight stream, 1 MiB at 128 B per cycle (``Tsteps``)            8,192
+Drain of the last tile                                          96
+Epilogue and write of the last tile (``Ttail``)                 96
+Write response                                                  60
+Completion events and record                                    64
+First gather step and its hop (``Tag``)                         36
+Total                                                           8,932
+=============================================================== ======
+
+Each gather step moves 32 flits in 32 cycles, while the array needs 256
+steps per slice, so the gather runs ahead of the array after its first step
+and adds nothing later.

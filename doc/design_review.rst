@@ -90,7 +90,7 @@ The findings of the architecture review are listed in the table.
    * - 11
      - The 16 KB weight FIFO is below the bandwidth-delay product at 150 cycles, so the hold rule leaves a gap per work item, and the projection margin is about 1 %.
      - Medium
-     - The FIFO stays at 16 KB and the write-response latency is stated in the cycle model. Delivering activations by all-gather waits for the link router.
+     - The FIFO stays at 16 KB and the write-response latency is stated in the cycle model. The OS-S GEMM gathers its activations over the ring with X_GATHER, each PU reading only its own slice and its weight stream starting with that slice (interface specification, section 8.8).
      - ``perf`` (make test-top-full and make perf) measures the projection over 16 PUs at 8,968 cycles, 32 cycles of margin while the activations are read from HBM. ``perf_dual`` (make perf-dual) measures the per-PU workload at 8,958 cycles
    * - 12
      - In attention the PV drain, the score stream and a vector pass meet on the accumulator buffer, and the vector work per block does not fit in one QK tile.
@@ -140,7 +140,7 @@ The cases of the second review are listed in the table.
    * - 3
      - An abort can leave the flits of a GEMM all-gather in a link buffer.
      - High
-     - The link router is not built. Every link transfer inside a GEMM or MOE command will count as a collective and follow the collective abort rule.
+     - Every link transfer inside a GEMM or MOE command counts as a collective and follows the collective abort rule. The GEMM all-gather is specified as one (interface specification, section 8.8).
      - make model-link covers the collective rule. Test not yet written
    * - 4
      - The reduce budget leaves out the HBM read of the partials.

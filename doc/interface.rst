@@ -490,10 +490,11 @@ Word   Bits    Field
 4      5:4     OUT_FMT (0 FP32, 1 BF16, 2 FP8 E4M3, 3 INT8)
 4      8       RESIDUAL_EN
 4      9       RESIDUAL_BF16, residual elements are BF16 (else FP32)
+4      10      X_GATHER, OS-S with X gathered over the links (section 8.8)
 4      63:32   X_SCALE, FP32
 4      3:2,    Reserved
        7:6,
-       31:10
+       31:11
 5      63:0    X_ADDR
 6      63:0    W_ADDR
 7      63:0    WS_ADDR, per-channel FP32 weight scales
@@ -538,6 +539,19 @@ sense of section 10.
 * For GEMM, DTYPE or OUT_FMT is out of range, DATAFLOW is 3 or POLICY is
   above 5.
 * For GEMM with OS-S over ``P`` PUs, N is not a multiple of ``P``.
+* For GEMM with X_GATHER set, any of the conditions below holds, with ``P``
+  the number of PUs in PU_MASK and ``Ks = K / P``:
+
+  * POLICY is not 0 or 2, or ``P`` is below 2.
+  * DATAFLOW is not 1 (OS).
+  * K is not a multiple of ``64 x P``.
+  * ``P x roundup(M x Ks, 256)`` is above 65536 bytes, the size of the
+    activation buffer.
+  * ``4 x N / P + (RESIDUAL_EN ? M x roundup((N / P) x rsize, 64) : 0)`` is
+    above 32768 bytes.
+
+  A GEMM with X_GATHER set therefore never completes UNSUPPORTED, and is
+  rejected before it is committed.
 
 A REDUCE, BROADCAST or SHIFT command is illegal when any of the following
 holds.
@@ -768,6 +782,10 @@ resource.
      - The collective runs to its last flit, the failed member's flits are poisoned, the command completes FAILED and its destination bytes are unspecified (section 9).
    * - Abort or engine reset before a collective is committed
      - The collective is dropped whole. It retires ABORTED (no record after an engine reset), and no PU reads, writes or sends anything for it.
+   * - A GEMM with X_GATHER set and any other collective, a subset REDUCE among them
+     - The GEMM is a collective, so it is committed only after the earlier collective has ended on every router, and the two run in ring order (section 8.8).
+   * - A GEMM with X_GATHER set and a GEMM without it on one PU
+     - They run in ring order on that PU, as a collective and a non-collective command do.
    * - Abort after a collective is committed, including the link transfer of a later GEMM
      - The collective runs to its last flit with the cancelled PUs' flits poisoned, and retires ABORTED. No flit of it is left on a link.
    * - Engine reset while collectives are committed
@@ -897,6 +915,8 @@ With OS-S, the i-th PU of PU_MASK in ascending index order computes columns
 local addresses in its own memory. These are the full X (replicated in every
 PU), its own shard of W laid out as a tensor of K x Ns, its Ns weight scales
 and its M x Ns residual block. It writes its M x Ns block of Y at Y_ADDR.
+With X_GATHER set, every PU holds only its own slice of X and the slices are
+gathered over the links (section 8.8).
 
 8.6 Dataflow and shape
 ----------------------
@@ -938,7 +958,76 @@ limits hold:
 
 Every weight byte of a work item, padding included, is read exactly once. So
 is every byte of the X rows, the scales and the residual rows, each rounded to
-whole 64-byte beats.
+whole 64-byte beats. With X_GATHER set, a PU reads the bytes of its own slice
+of X exactly once and no other byte of X, and every slice reaches every PU
+exactly once over the links.
+
+8.8 Activation all-gather
+-------------------------
+
+With X_GATHER set, an OS-S GEMM reads X in slices. Each member reads only its
+own slice of X from its HBM, and the other slices reach it over the links
+while its weights stream. The command is then a collective in the sense of
+section 9, and every rule given there for collectives applies to it.
+
+K is split into ``P`` slices of ``Ks = K / P`` columns, where ``P`` is the
+number of PUs in PU_MASK. The member of chain rank ``c`` (the ``c``-th member
+of PU_MASK in increasing chain position, section 9) owns slice ``c``, the
+bytes ``X[m, c x Ks + k]`` for ``m < M`` and ``k < Ks``. They lie at the
+addresses of section 8.4, ``X_ADDR + m x X_STRIDE + c x Ks + k``, in the
+member's own memory. The member reads no other byte of X. The shard of N
+that a member computes still follows the ascending PU index (section 8.5),
+so on ``GnCfgFull`` the slice and the shard of a PU can have different
+numbers.
+
+The slices move as a SHIFT of section 9.5 with TOPO 0, DIR 1 and ``STEPS =
+P - 1`` over the members of PU_MASK, with ROWS = M and ROW_BYTES = Ks. Member
+``c`` receives slice ``(c + j) mod P`` in step ``j``. The received slices are
+kept in the activation buffer and are never written to HBM.
+
+The weight shard of each member is stored in the OS layout of section 8.4
+with its K rows rotated, so that the weight stream starts with the rows that
+meet the member's own slice. Row ``i`` of every panel of member ``c`` holds
+``W[(i + c x Ks) mod K, p x D + j]``. K is a multiple of ``64 x P``, so
+``Kp = K`` and no panel has padding rows. The array takes the K steps in the
+order in which the slices arrive, and the result is the same exact sum
+(section 8.2).
+
+The array takes the first step of slice ``j`` (panel rows ``j x Ks`` to
+``(j + 1) x Ks - 1``) only once every byte of slice ``j`` is in the
+activation buffer. Slice 0, the member's own, is loaded by the reserved
+reads of the work item, and the weight stream is not held by the gather.
+Later tiles find every slice present.
+
+The collective is committed as in section 9. Every PU receives one work
+item in the same cycle, non-members a forward-only item, and the command's
+PU set is every PU. A member's work item finishes when its GEMM part has
+written its Y block with every B response and its router streams have
+ended. It sends its own slice as soon as the slice is in its activation
+buffer, and passes on every received slice flit by flit (cut-through).
+
+The errors of a member's work item (an HBM read or write error, an
+uncorrectable ECC error, a critical temperature) fail the item with their
+code as for any GEMM. A member that receives a poisoned flit of a slice
+fails its item with link poison (0x09). From the failure on, a member sends
+every flit with the poison bit set, its own slice and the slices it passes
+on, and takes the array no further. An abort or engine reset treats the
+command as a collective (section 9), so a committed gather is never
+cancelled and runs to its last flit with the flits of cancelled members
+poisoned. The command completes FAILED or ABORTED, ERR_CODE, ERR_PU_MASK,
+ERR_ADDR and the error record follow the rule of section 9, and the Y blocks
+of the command are unspecified (section 10).
+
+The projection of section 13 with X_GATHER set has the values below.
+
+=============================== ================================================
+Quantity                        Value
+=============================== ================================================
+``Ks``                          256 bytes
+Own slice read by each PU       8 rows of 256 bytes, 2 KB
+Flits per slice                 32
+Activation buffer in use        32 KB, 16 slices of 2 KB
+=============================== ================================================
 
 9 Vector, attention, MoE and collective commands
 ================================================
@@ -1003,10 +1092,11 @@ a PU that is not a member is forward-only. It finishes as soon as its router
 has ended the collective of its commit number, even when later collectives
 have been committed since. A forward-only item that waited for the router to
 be idle would deadlock a PU that reaches it only after the next collective has
-been committed with a role that needs that PU. The link transfers inside GEMM
-and MOE commands, when they are built, are collectives under the same rules. A
-collective command completes when every PU has finished its work item and
-every HBM write of the command has its B response.
+been committed with a role that needs that PU. A GEMM with X_GATHER set
+(section 8.8) is a collective under the same rules, and so will be the link
+transfers inside MOE when it is built. A collective command completes when
+every PU has finished its work item and every HBM write of the command has
+its B response.
 
 **Errors and abort.** An abort or engine reset before the commit drops the
 collective whole, and no PU reads, writes or sends anything for it. After
@@ -1640,10 +1730,9 @@ flit by flit as it arrives (cut-through), not after the whole block. From the
 first poisoned flit of a received block on, every flit of that block that the
 member passes on is poisoned. A member writes no byte of a poisoned flit. It
 keeps every block it will pass on in its activation buffer and sends it from
-there, so the blocks it receives are never read back from HBM. The OS-S GEMM
-will gather its activations with the same shift into the activation buffers
-once that is built, so that each PU reads only its own slice of X from HBM.
-The GEMM body of this release does not change.
+there, so the blocks it receives are never read back from HBM. An OS-S GEMM
+with X_GATHER set gathers its activations with the same shift into the
+activation buffers (section 8.8).
 
 9.6 MOE
 -------
@@ -1750,6 +1839,21 @@ Term        Value
             ``S = max(1, R / 16)``, ``Nt = ceil(Ns / C)`` tiles and ``Ttile = max(C x S, Tepi, Tbuf)``
 ``Ttail``   ``ceil(R x min(C, Ns) / 16) + ceil(M x roundup(min(C, Ns) x osize, 64) / 64)``
 =========== ==================================================================================================
+
+A GEMM with X_GATHER set (section 8.8) adds a gather term, and its ``Tres``
+counts only the member's own slice, ``M x Ks`` bytes in place of
+``M x roundup(K, 64)``:
+
+``T = 64 + Tres + 2 Lr + Tsteps + (2D + 32) + Ttail + Lb + 64 + Tag``
+
+``Tag = 4 Hs + 32 + (P - 1) x max(0, Sg - Ks)``, with ``Sg = max(F, 4 Hs +
+16)`` the cycles of one gather step, ``F = M x Ks / 64`` the flits of one
+slice and ``Hs`` the largest number of hops along the ring from a member to
+the next member (1 when every PU is a member). A slice of ``Ks`` columns
+keeps the array busy for ``Ks`` steps, so the gather delays the array only by
+its first step when it runs faster than the array consumes slices. For the
+projection of section 13 (``Ks`` = 256, ``F`` = 32, ``Hs`` = 1, BF16 output),
+``Tres`` is 24, ``Tag`` is 36 and the bound is 8,932 cycles.
 
 NOP, BARRIER and SEMAPHORE on an idle block are bounded by 200 cycles, and so
 is a command that completes UNSUPPORTED or FAILED as illegal. For a sequence
@@ -1915,7 +2019,7 @@ are every PU (section 9).
 Command                     Throttled bound
 =========================== ==========================================================
 GEMM                        ``Tres`` and ``Tsteps`` replaced by ``thr(Tres)`` and
-                            ``thr(Tsteps)``
+                            ``thr(Tsteps)``, ``Tag`` unchanged
 REDUCE, BROADCAST, SHIFT    ``Tstream`` replaced by ``thr(Tstream)``
 Any other command           Unchanged
 =========================== ==========================================================
@@ -1930,12 +2034,13 @@ CMD_TAIL write retires within ``max(T, c + Lr + Lb + 400)`` cycles, where
 ==========
 
 The performance target of this release is given below. It is measured by
-``make perf`` on ``GnCfgFull``.
+``make perf`` on ``GnCfgFull``, with Ns = 256 and K = 4096 on every PU and
+the activations gathered over the links (section 8.8).
 
 =============================================================================== ============
 Case                                                                            Limit
 =============================================================================== ============
-4096x4096 INT8 GEMM, M = 8, OS-S over 16 PUs (Ns = 256, K = 4096), ``Lr`` = 150  9,000 cycles
+4096x4096 INT8 GEMM, M = 8, OS-S over 16 PUs with X_GATHER, ``Lr`` = 150        9,000 cycles
 =============================================================================== ============
 
 14 Thermal governor
