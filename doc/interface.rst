@@ -975,7 +975,10 @@ number of PUs in PU_MASK. The member of chain rank ``c`` (the ``c``-th member
 of PU_MASK in increasing chain position, section 9) owns slice ``c``, the
 bytes ``X[m, c x Ks + k]`` for ``m < M`` and ``k < Ks``. They lie at the
 addresses of section 8.4, ``X_ADDR + m x X_STRIDE + c x Ks + k``, in the
-member's own memory. The member reads no other byte of X. The shard of N
+member's own memory. The member reads no other byte of X. M needs no
+alignment, because every slice row is whole 64-byte beats, and a K that is
+not a multiple of ``64 x P`` makes the command illegal (section 6.5). The
+shard of N
 that a member computes still follows the ascending PU index (section 8.5),
 so on ``GnCfgFull`` the slice and the shard of a PU can have different
 numbers.
@@ -1017,6 +1020,11 @@ cancelled and runs to its last flit with the flits of cancelled members
 poisoned. The command completes FAILED or ABORTED, ERR_CODE, ERR_PU_MASK,
 ERR_ADDR and the error record follow the rule of section 9, and the Y blocks
 of the command are unspecified (section 10).
+
+The counters of section 5.2 count a member's item as a GEMM. Its bytes read
+are those of its own slice, scales, residual and weights, and flits on the
+links are not counted. The watchdog of the command follows the collective
+rule of section 9.
 
 The projection of section 13 with X_GATHER set has the values below.
 
