@@ -95,6 +95,7 @@ CmdSlot encode_gemm(const Header& header, const GemmArgs& gemm) {
   put(slot.words[4], 4, 2, gemm.out_fmt);
   put(slot.words[4], 8, 1, gemm.residual_en);
   put(slot.words[4], 9, 1, gemm.residual_bf16);
+  put(slot.words[4], 10, 1, gemm.x_gather);
   put(slot.words[4], 32, 32, gemm.x_scale);
   slot.words[5] = gemm.x_addr;
   slot.words[6] = gemm.w_addr;
@@ -143,6 +144,7 @@ GemmArgs decode_gemm(const CmdSlot& slot) {
   gemm.out_fmt       = static_cast<uint8_t>(field(slot.words[4], 4, 2));
   gemm.residual_en   = field(slot.words[4], 8, 1) != 0;
   gemm.residual_bf16 = field(slot.words[4], 9, 1) != 0;
+  gemm.x_gather      = field(slot.words[4], 10, 1) != 0;
   gemm.x_scale       = static_cast<uint32_t>(field(slot.words[4], 32, 32));
   gemm.x_addr        = slot.words[5];
   gemm.w_addr        = slot.words[6];

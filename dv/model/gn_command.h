@@ -122,6 +122,7 @@ struct GemmArgs {
   uint32_t y_stride      = 0;
   uint32_t r_stride      = 0;
   uint32_t out_scale     = 0x3F800000u;
+  bool     x_gather      = false;
 };
 
 struct SemArgs {

@@ -61,7 +61,7 @@ void CounterExpectation::add(const Config& cfg, const CmdSlot& slot, const Outco
       exact[item.pu] = false;
       continue;
     }
-    const ReadRegions reads = gemm_reads(gemm, cfg.array_dim, item);
+    const ReadRegions reads = gemm_reads(gemm, cfg.array_dim, plan, item);
     read_bytes[item.pu] += kBeat * (beats_of(reads.reserved) + beats_of(reads.weight));
     for (const Range& range : gemm_writes(gemm, item)) {
       write_bytes[item.pu] += range.end - range.begin;

@@ -7,6 +7,7 @@
 #include <algorithm>
 #include <bitset>
 
+#include "gn_collective.h"
 #include "gn_fp.h"
 
 namespace gn {
@@ -79,7 +80,7 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
 
   // reserved body fields
   const uint64_t mode = slot.words[4];
-  if ((mode & 0xCull) != 0 || (mode & 0xC0ull) != 0 || ((mode >> 10) & 0x3FFFFFull) != 0) {
+  if ((mode & 0xCull) != 0 || (mode & 0xC0ull) != 0 || ((mode >> 11) & 0x1FFFFFull) != 0) {
     return illegal("reserved mode bits");
   }
   for (unsigned w = 12; w < 16; ++w) {
@@ -142,6 +143,34 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
   plan.rows = shape_rows(dim, gemm.m);
   plan.cols = dim * dim / plan.rows;
 
+  // activation all-gather, every limit checked before the commit
+  const uint64_t rsize = gemm.residual_bf16 ? 2 : 4;
+  if (gemm.x_gather) {
+    if (header.policy != kPolAuto && header.policy != kPolOsS) {
+      return illegal("X_GATHER needs OS-S");
+    }
+    if (pu_count < 2) {
+      return illegal("X_GATHER with one PU");
+    }
+    if (header.dataflow != kDfOs) {
+      return illegal("X_GATHER needs DATAFLOW OS");
+    }
+    if (gemm.k % (64u * pu_count) != 0) {
+      return illegal("X_GATHER K not a multiple of 64 P");
+    }
+    const uint64_t k_slice  = gemm.k / pu_count;
+    const uint64_t ns       = gemm.n / pu_count;
+    const uint64_t residual = gemm.residual_en ? uint64_t{gemm.m} * round_up(ns * rsize, 64) : 0;
+    if (pu_count * round_up(uint64_t{gemm.m} * k_slice, 256) > 65536) {
+      return illegal("X_GATHER slices exceed the activation buffer");
+    }
+    if (4 * ns + residual > 32768) {
+      return illegal("X_GATHER scales and residual exceed the accumulator buffer");
+    }
+    plan.gather  = true;
+    plan.k_slice = static_cast<uint32_t>(k_slice);
+  }
+
   if (policy == kPolIsS || policy == kPolOsSt || policy == kPolIsSt) {
     plan.unsupported = true;
     plan.reason      = "policy not built";
@@ -162,9 +191,30 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
     }
   }
 
+  // chain ranks of the members and the longest ring gap between neighbours
+  if (plan.gather) {
+    const std::vector<unsigned> chain = chain_order(cfg);
+    std::vector<unsigned>       positions;
+    for (unsigned position = 0; position < chain.size(); ++position) {
+      if ((header.pu_mask >> chain[position]) & 1u) {
+        for (WorkItem& item : plan.items) {
+          if (item.pu == chain[position]) {
+            item.rank = static_cast<unsigned>(positions.size());
+          }
+        }
+        positions.push_back(position);
+      }
+    }
+    for (size_t i = 0; i < positions.size(); ++i) {
+      const unsigned next = i + 1 < positions.size() ? positions[i + 1]
+                                                     : positions[0] + static_cast<unsigned>(chain.size());
+      plan.gather_hops = std::max(plan.gather_hops, next - positions[i]);
+    }
+    return plan;
+  }
+
   // limits of this release
   const WorkItem& first        = plan.items.front();
-  const uint64_t  rsize        = gemm.residual_bf16 ? 2 : 4;
   const uint64_t  activations  = uint64_t{gemm.m} * round_up(gemm.k, 64);
   const uint64_t  scale_bytes  = 4ull * n_shard;
   const uint64_t  residual     = gemm.residual_en ? uint64_t{gemm.m} * round_up(n_shard * rsize, 64) : 0;
@@ -192,6 +242,14 @@ uint64_t weight_offset(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_
   return (n / dim) * k_padded * dim + uint64_t{k} * dim + (n % dim);
 }
 
+uint32_t rotated_row(uint32_t k_total, uint32_t k_shift, uint32_t k) {
+  return static_cast<uint32_t>((uint64_t{k} + k_total - k_shift % k_total) % k_total);
+}
+
+uint32_t item_k_shift(const GemmPlan& plan, const WorkItem& item) {
+  return plan.gather ? item.rank * plan.k_slice : 0;
+}
+
 uint64_t weight_bytes(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_t n_total) {
   if (dataflow == kDfIs) {
     return ceil_div(k_total, dim) * round_up(n_total, 8) * dim;
@@ -200,10 +258,11 @@ uint64_t weight_bytes(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_t
 }
 
 void store_weights(SparseMemory& memory, uint64_t w_addr, unsigned dim, uint8_t dataflow, uint32_t k_total,
-                   uint32_t n_total, const std::vector<uint8_t>& w) {
+                   uint32_t n_total, const std::vector<uint8_t>& w, uint32_t k_shift) {
   for (uint32_t k = 0; k < k_total; ++k) {
+    const uint32_t row = k_shift == 0 ? k : rotated_row(k_total, k_shift, k);
     for (uint32_t n = 0; n < n_total; ++n) {
-      memory.write(w_addr + weight_offset(dim, dataflow, k_total, n_total, k, n),
+      memory.write(w_addr + weight_offset(dim, dataflow, k_total, n_total, row, n),
                    w[uint64_t{k} * n_total + n]);
     }
   }
@@ -213,12 +272,17 @@ void store_weights(SparseMemory& memory, uint64_t w_addr, unsigned dim, uint8_t 
 // Reads, writes and result
 // ============================================================================
 
-ReadRegions gemm_reads(const GemmArgs& gemm, unsigned dim, const WorkItem& item) {
+ReadRegions gemm_reads(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, const WorkItem& item) {
   ReadRegions    regions;
   const uint64_t rsize = gemm.residual_bf16 ? 2 : 4;
   for (uint32_t m = 0; m < gemm.m; ++m) {
     const uint64_t row = gemm.x_addr + uint64_t{m} * gemm.x_stride;
-    regions.reserved.push_back({row, row + round_up(gemm.k, 64)});
+    if (plan.gather) {
+      const uint64_t slice = row + uint64_t{item.rank} * plan.k_slice;
+      regions.reserved.push_back({slice, slice + plan.k_slice});
+    } else {
+      regions.reserved.push_back({row, row + round_up(gemm.k, 64)});
+    }
   }
   regions.reserved.push_back({gemm.ws_addr, gemm.ws_addr + round_up(4ull * item.n_shard, 64)});
   if (gemm.residual_en) {
@@ -243,12 +307,14 @@ std::vector<Range> gemm_writes(const GemmArgs& gemm, const WorkItem& item) {
 }
 
 int64_t gemm_accumulate(const GemmArgs& gemm, unsigned dim, const WorkItem& item, const SparseMemory& memory,
-                        uint32_t m, uint32_t n) {
+                        uint32_t m, uint32_t n, uint32_t k_shift) {
   int64_t        acc = 0;
   const uint64_t row = gemm.x_addr + uint64_t{m} * gemm.x_stride;
   for (uint32_t k = 0; k < gemm.k; ++k) {
-    const uint8_t x = memory.read(row + k);
-    const uint8_t w = memory.read(gemm.w_addr + weight_offset(dim, item.dataflow, gemm.k, item.n_shard, k, n));
+    const uint32_t stored = k_shift == 0 ? k : rotated_row(gemm.k, k_shift, k);
+    const uint8_t  x      = memory.read(row + k);
+    const uint8_t  w =
+        memory.read(gemm.w_addr + weight_offset(dim, item.dataflow, gemm.k, item.n_shard, stored, n));
     if (gemm.dtype == kInt8) {
       acc += int64_t{static_cast<int8_t>(x)} * int64_t{static_cast<int8_t>(w)};
     } else {
@@ -296,27 +362,25 @@ std::vector<uint8_t> encode_output(uint8_t out_fmt, float y, uint32_t out_scale)
   }
 }
 
-void execute_gemm(const GemmArgs& gemm, unsigned dim, const WorkItem& item, SparseMemory& memory) {
+namespace {
+
+int32_t operand_units(uint8_t dtype, uint8_t code) {
+  return dtype == kInt8 ? int32_t{static_cast<int8_t>(code)} : fp8_operand_units(code);
+}
+
+// the encoded M x Ns block of one work item from X in units of the LSB
+std::vector<uint8_t> compute_block(const GemmArgs& gemm, unsigned dim, const WorkItem& item,
+                                   const SparseMemory& memory, const std::vector<int32_t>& x, uint32_t k_shift) {
   const unsigned size = out_size(gemm.out_fmt);
   const uint32_t ns   = item.n_shard;
 
-  // operands as exact integers in units of the LSB
-  std::vector<int32_t> x(uint64_t{gemm.m} * gemm.k);
-  std::vector<int32_t> w(uint64_t{gemm.k} * ns);
-  auto units = [&](uint8_t code) {
-    return gemm.dtype == kInt8 ? int32_t{static_cast<int8_t>(code)} : fp8_operand_units(code);
-  };
-  for (uint32_t m = 0; m < gemm.m; ++m) {
-    const std::vector<uint8_t> row = memory.read_block(gemm.x_addr + uint64_t{m} * gemm.x_stride, gemm.k);
-    for (uint32_t k = 0; k < gemm.k; ++k) {
-      x[uint64_t{m} * gemm.k + k] = units(row[k]);
-    }
-  }
+  std::vector<int32_t>       w(uint64_t{gemm.k} * ns);
   const std::vector<uint8_t> stored =
       memory.read_block(gemm.w_addr, weight_bytes(dim, item.dataflow, gemm.k, ns));
   for (uint32_t k = 0; k < gemm.k; ++k) {
+    const uint32_t row = k_shift == 0 ? k : rotated_row(gemm.k, k_shift, k);
     for (uint32_t n = 0; n < ns; ++n) {
-      w[uint64_t{k} * ns + n] = units(stored[weight_offset(dim, item.dataflow, gemm.k, ns, k, n)]);
+      w[uint64_t{k} * ns + n] = operand_units(gemm.dtype, stored[weight_offset(dim, item.dataflow, gemm.k, ns, row, n)]);
     }
   }
 
@@ -337,12 +401,52 @@ void execute_gemm(const GemmArgs& gemm, unsigned dim, const WorkItem& item, Spar
       std::copy(bytes.begin(), bytes.end(), block.begin() + (uint64_t{m} * ns + n) * size);
     }
   }
+  return block;
+}
 
+void write_block(const GemmArgs& gemm, const WorkItem& item, SparseMemory& memory,
+                 const std::vector<uint8_t>& block) {
+  const uint64_t row_bytes = uint64_t{item.n_shard} * out_size(gemm.out_fmt);
   for (uint32_t m = 0; m < gemm.m; ++m) {
     const uint64_t row = gemm.y_addr + uint64_t{m} * gemm.y_stride;
-    for (uint64_t i = 0; i < uint64_t{ns} * size; ++i) {
-      memory.write(row + i, block[uint64_t{m} * ns * size + i]);
+    for (uint64_t i = 0; i < row_bytes; ++i) {
+      memory.write(row + i, block[m * row_bytes + i]);
     }
+  }
+}
+
+}  // namespace
+
+void execute_gemm(const GemmArgs& gemm, unsigned dim, const WorkItem& item, SparseMemory& memory, uint32_t k_shift) {
+  std::vector<int32_t> x(uint64_t{gemm.m} * gemm.k);
+  for (uint32_t m = 0; m < gemm.m; ++m) {
+    const std::vector<uint8_t> row = memory.read_block(gemm.x_addr + uint64_t{m} * gemm.x_stride, gemm.k);
+    for (uint32_t k = 0; k < gemm.k; ++k) {
+      x[uint64_t{m} * gemm.k + k] = operand_units(gemm.dtype, row[k]);
+    }
+  }
+  write_block(gemm, item, memory, compute_block(gemm, dim, item, memory, x, k_shift));
+}
+
+void execute_gather_gemm(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, std::vector<SparseMemory>& hbm) {
+  // slice s of X comes from the member of chain rank s
+  std::vector<int32_t> x(uint64_t{gemm.m} * gemm.k);
+  for (const WorkItem& owner : plan.items) {
+    const uint64_t first = uint64_t{owner.rank} * plan.k_slice;
+    for (uint32_t m = 0; m < gemm.m; ++m) {
+      const std::vector<uint8_t> slice =
+          hbm[owner.pu].read_block(gemm.x_addr + uint64_t{m} * gemm.x_stride + first, plan.k_slice);
+      for (uint32_t k = 0; k < plan.k_slice; ++k) {
+        x[uint64_t{m} * gemm.k + first + k] = operand_units(gemm.dtype, slice[k]);
+      }
+    }
+  }
+  std::vector<std::vector<uint8_t>> blocks;
+  for (const WorkItem& item : plan.items) {
+    blocks.push_back(compute_block(gemm, dim, item, hbm[item.pu], x, item_k_shift(plan, item)));
+  }
+  for (size_t i = 0; i < plan.items.size(); ++i) {
+    write_block(gemm, plan.items[i], hbm[plan.items[i].pu], blocks[i]);
   }
 }
 
@@ -383,7 +487,8 @@ GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPl
   const uint64_t  osize    = out_size(gemm.out_fmt);
   const uint64_t  k_padded = round_up(k, 8);
 
-  const uint64_t reserved_bytes = m * round_up(k, 64) + round_up(4 * ns, 64) +
+  const uint64_t x_bytes        = plan.gather ? m * plan.k_slice : m * round_up(k, 64);
+  const uint64_t reserved_bytes = x_bytes + round_up(4 * ns, 64) +
                                   (gemm.residual_en ? m * round_up(ns * rsize, 64) : 0);
   const uint64_t t_res = ceil_div(reserved_bytes, 128);
 
@@ -411,6 +516,16 @@ GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPl
   terms.t_res   = t_res;
   terms.t_steps = t_steps;
   terms.fixed   = 64 + 2ull * latency.read + (2ull * dim + 32) + t_tail + latency.response + 64;
+
+  // first gather step, and any step slower than the array takes a slice
+  if (plan.gather) {
+    const uint64_t hops  = plan.gather_hops;
+    const uint64_t flits = m * plan.k_slice / 64;
+    const uint64_t step  = std::max(flits, 4 * hops + 16);
+    const uint64_t lag   = step > plan.k_slice ? step - plan.k_slice : 0;
+    terms.t_ag           = 4 * hops + 32 + (plan.items.size() - 1) * lag;
+    terms.fixed += terms.t_ag;
+  }
   return terms;
 }
 

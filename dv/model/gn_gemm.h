@@ -34,11 +34,14 @@ uint8_t  resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t 
 // Placement
 // ============================================================================
 
+// With X_GATHER, rank is the chain rank of the member, which owns slice rank
+// of X and stores its weight rows rotated by rank x Ks.
 struct WorkItem {
   unsigned pu;
   unsigned shard;
   uint32_t n_shard;
   uint8_t  dataflow;
+  unsigned rank = 0;
 };
 
 struct GemmPlan {
@@ -48,6 +51,9 @@ struct GemmPlan {
   std::vector<WorkItem> items;
   unsigned              rows = 0;
   unsigned              cols = 0;
+  bool                  gather      = false;
+  uint32_t              k_slice     = 0;
+  unsigned              gather_hops = 0;
 };
 
 // Reserved fields of the body are checked here, the header by the caller.
@@ -59,11 +65,17 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot);
 
 uint64_t weight_offset(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_t n_total, uint32_t k,
                        uint32_t n);
+
+// stored OS row of logical row k when the rows are rotated by k_shift
+uint32_t rotated_row(uint32_t k_total, uint32_t k_shift, uint32_t k);
 uint64_t weight_bytes(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_t n_total);
 
 // w holds W[k, n] at k * n_total + n
 void store_weights(SparseMemory& memory, uint64_t w_addr, unsigned dim, uint8_t dataflow, uint32_t k_total,
-                   uint32_t n_total, const std::vector<uint8_t>& w);
+                   uint32_t n_total, const std::vector<uint8_t>& w, uint32_t k_shift = 0);
+
+// rows by which a work item's weight rows are rotated, 0 without X_GATHER
+uint32_t item_k_shift(const GemmPlan& plan, const WorkItem& item);
 
 // ============================================================================
 // Reads, writes and result
@@ -74,20 +86,25 @@ struct ReadRegions {
   std::vector<Range> weight;
 };
 
-ReadRegions        gemm_reads(const GemmArgs& gemm, unsigned dim, const WorkItem& item);
+ReadRegions        gemm_reads(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, const WorkItem& item);
 std::vector<Range> gemm_writes(const GemmArgs& gemm, const WorkItem& item);
 
 // exact accumulator in units of the format LSB
 int64_t gemm_accumulate(const GemmArgs& gemm, unsigned dim, const WorkItem& item, const SparseMemory& memory,
-                        uint32_t m, uint32_t n);
+                        uint32_t m, uint32_t n, uint32_t k_shift = 0);
 
 // epilogue steps 1 to 3, before the output conversion
 float gemm_epilogue(const GemmArgs& gemm, const SparseMemory& memory, uint32_t m, uint32_t n, int64_t acc);
 
 std::vector<uint8_t> encode_output(uint8_t out_fmt, float y, uint32_t out_scale);
 
-// reads every operand first, then writes the Y block of one work item
-void execute_gemm(const GemmArgs& gemm, unsigned dim, const WorkItem& item, SparseMemory& memory);
+// Reads every operand first, then writes the Y block of one work item. The
+// gather form reads each slice of X from its owner and every operand of every
+// member before it writes any Y block.
+void execute_gemm(const GemmArgs& gemm, unsigned dim, const WorkItem& item, SparseMemory& memory,
+                  uint32_t k_shift = 0);
+void execute_gather_gemm(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan,
+                         std::vector<SparseMemory>& hbm);
 
 // ============================================================================
 // Cycle bound
@@ -105,6 +122,7 @@ struct GemmBoundTerms {
   uint64_t t_res   = 0;
   uint64_t t_steps = 0;
   uint64_t fixed   = 0;
+  uint64_t t_ag    = 0;
 };
 
 GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, const Latency& latency);

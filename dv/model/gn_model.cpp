@@ -291,8 +291,9 @@ Outcome Model::execute(const CmdSlot& slot) {
     uint16_t       failing_pus = 0;
     HbmFault       first_fault;
     bool           faulted     = false;
+    std::vector<HbmFault> hit_faults;
     for (const WorkItem& item : plan.items) {
-      const ReadRegions reads = gemm_reads(gemm, cfg_.array_dim, item);
+      const ReadRegions reads = gemm_reads(gemm, cfg_.array_dim, plan, item);
       outcome.reads_per_pu[item.pu]        = reads.reserved;
       outcome.weight_reads_per_pu[item.pu] = reads.weight;
       const std::vector<Range> writes      = gemm_writes(gemm, item);
@@ -303,6 +304,7 @@ Outcome Model::execute(const CmdSlot& slot) {
                                      in_ranges(reads.weight, fault->address))
                                   : in_ranges(writes, fault->address));
         if (hit) {
+          hit_faults.push_back(*fault);
           failing_pus |= static_cast<uint16_t>(1u << item.pu);
           if (!faulted) {
             first_fault = *fault;
@@ -329,6 +331,27 @@ Outcome Model::execute(const CmdSlot& slot) {
         critical_pus.erase(hot);
       }
     }
+    // An own-slice read fails before the member sends anything, so every
+    // other member takes that slice poisoned. The code, PU and address come
+    // from the lowest PU with an error of its own, as for any collective.
+    if (faulted && plan.gather) {
+      for (const HbmFault& fault : hit_faults) {
+        if (fault.pu < first_fault.pu) {
+          first_fault = fault;
+        }
+        const bool is_read = fault.code == kErrRdSlverr || fault.code == kErrRdDecerr;
+        for (const WorkItem& item : plan.items) {
+          for (uint32_t m = 0; is_read && item.pu == fault.pu && m < gemm.m; ++m) {
+            const uint64_t slice = gemm.x_addr + uint64_t{m} * gemm.x_stride + uint64_t{item.rank} * plan.k_slice;
+            if (fault.address >= slice && fault.address < slice + plan.k_slice) {
+              for (const WorkItem& member : plan.items) {
+                failing_pus |= static_cast<uint16_t>(1u << member.pu);
+              }
+            }
+          }
+        }
+      }
+    }
     if (faulted) {
       record.status        = kStatusFailed;
       record.err_code      = first_fault.code;
@@ -343,8 +366,12 @@ Outcome Model::execute(const CmdSlot& slot) {
       return outcome;
     }
     mark_outputs(slot, false);
-    for (const WorkItem& item : plan.items) {
-      execute_gemm(gemm, cfg_.array_dim, item, hbm[item.pu]);
+    if (plan.gather) {
+      execute_gather_gemm(gemm, cfg_.array_dim, plan, hbm);
+    } else {
+      for (const WorkItem& item : plan.items) {
+        execute_gemm(gemm, cfg_.array_dim, item, hbm[item.pu]);
+      }
     }
   }
 

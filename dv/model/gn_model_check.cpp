@@ -322,6 +322,152 @@ void check_faults_on_two_pus() {
   check(model.msi_events == 0 && (model.irq_status & 2u) != 0, "ERROR raised once, masked");
 }
 
+// ============================================================================
+// Activation all-gather
+// ============================================================================
+
+void check_gather_rules() {
+  const Config full = config_full();
+  GemmArgs     args = small_args();
+  args.m            = 8;
+  args.k            = 4096;
+  args.n            = 4096;
+  args.x_stride     = 4096;
+  args.y_stride     = 512;
+  args.out_fmt      = kOutBf16;
+  args.x_gather     = true;
+  const GemmPlan plan = plan_gemm(full, gemm_slot(args, 0xFFFF, kPolOsS, kDfOs));
+  check(!plan.illegal && !plan.unsupported && plan.gather && plan.k_slice == 256, "gather projection plan");
+  check(plan.gather_hops == 1, "gather over every PU has one hop per step");
+  // chain 0 1 2 3 7 6 5 9 10 11 15 14 13 12 8 4
+  check(plan.items[4].rank == 15 && plan.items[7].rank == 4 && plan.items[12].rank == 13, "chain ranks");
+  // 64 + 24 + 300 + 8192 + 96 + (64 + 32) + 60 + 64 + (4 + 32)
+  check(gemm_cycle_bound(args, 32, plan, Latency{}) == 8932, "gather projection bound");
+  const ReadRegions reads = gemm_reads(args, 32, plan, plan.items[4]);
+  check(reads.reserved.front().begin == args.x_addr + 15 * 256 && reads.reserved.front().end == args.x_addr + 16 * 256,
+        "PU 4 reads only slice 15");
+
+  check(plan_gemm(full, gemm_slot(args, 0xFFFF, kPolOsS, kDfAuto)).illegal, "gather needs DATAFLOW OS");
+  check(plan_gemm(full, gemm_slot(args, 0x0001, kPolAuto, kDfOs)).illegal, "gather needs two PUs");
+  check(plan_gemm(full, gemm_slot(args, 0x0003, kPolSingle, kDfOs)).illegal, "gather needs OS-S");
+  check(!plan_gemm(full, gemm_slot(args, 0x0003, kPolAuto, kDfOs)).illegal, "gather with auto policy");
+  GemmArgs odd = args;
+  odd.k        = 4096 - 64;
+  check(plan_gemm(full, gemm_slot(odd, 0xFFFF, kPolOsS, kDfOs)).illegal, "gather K not a multiple of 64 P");
+  GemmArgs big = args;
+  big.m        = 32;
+  check(plan_gemm(full, gemm_slot(big, 0xFFFF, kPolOsS, kDfOs)).illegal, "gather slices beyond the buffer");
+  big.m = 16;
+  check(!plan_gemm(full, gemm_slot(big, 0xFFFF, kPolOsS, kDfOs)).illegal, "gather slices fill the buffer");
+  GemmArgs reserved = args;
+  reserved.x_gather = false;
+  CmdSlot slot      = gemm_slot(reserved, 0xFFFF, kPolOsS, kDfOs);
+  slot.words[4] |= 1ull << 11;
+  check(plan_gemm(full, slot).illegal, "mode bit 11 reserved");
+
+  // two members on the ring at positions 0 and 2, two hops one way and 14 back
+  const GemmPlan pair = plan_gemm(full, gemm_slot(args, 0x0005, kPolOsS, kDfOs));
+  check(pair.gather_hops == 14 && pair.items[0].rank == 0 && pair.items[1].rank == 1, "subset ranks and hops");
+}
+
+// The gathered result equals the plain OS-S result on X replicated in every
+// PU and unrotated weights.
+void check_gather_results() {
+  const Config full = config_full();
+  GemmArgs     args = small_args();
+  args.m            = 3;
+  args.k            = 256;
+  args.n            = 64;
+  args.x_stride     = 256;
+  args.y_stride     = 64;
+  args.out_fmt      = kOutFp32;
+  args.y_stride     = 128;
+  args.w_addr       = 0x10000;
+  args.ws_addr      = 0x20000;
+  args.y_addr       = 0x30000;
+  const uint16_t mask = 0x00F0;
+  GemmArgs       gathered = args;
+  gathered.x_gather       = true;
+  const GemmPlan plan     = plan_gemm(full, gemm_slot(gathered, mask, kPolOsS, kDfOs));
+  const GemmPlan plain    = plan_gemm(full, gemm_slot(args, mask, kPolOsS, kDfOs));
+  check(!plan.illegal && plan.items.size() == 4 && plan.k_slice == 64, "small gather plan");
+
+  std::vector<SparseMemory> ag;
+  std::vector<SparseMemory> ref;
+  for (unsigned pu = 0; pu < 16; ++pu) {
+    ag.emplace_back(pu + 1);
+    ref.emplace_back(pu + 1);
+  }
+  uint32_t lcg = 12345;
+  auto next = [&]() {
+    lcg = lcg * 1103515245u + 12345u;
+    return static_cast<uint8_t>(lcg >> 16);
+  };
+  std::vector<uint8_t> x(uint64_t{args.m} * args.k);
+  for (uint8_t& value : x) {
+    value = next();
+  }
+  for (size_t i = 0; i < plan.items.size(); ++i) {
+    const WorkItem&      item = plan.items[i];
+    std::vector<uint8_t> w(uint64_t{args.k} * item.n_shard);
+    for (uint8_t& value : w) {
+      value = next();
+    }
+    store_weights(ag[item.pu], args.w_addr, 32, kDfOs, args.k, item.n_shard, w, item_k_shift(plan, item));
+    store_weights(ref[item.pu], args.w_addr, 32, kDfOs, args.k, item.n_shard, w);
+    for (uint32_t n = 0; n < item.n_shard; ++n) {
+      ag[item.pu].write_u32(args.ws_addr + 4ull * n, float_bits(0.25f));
+      ref[item.pu].write_u32(args.ws_addr + 4ull * n, float_bits(0.25f));
+    }
+    for (uint32_t m = 0; m < args.m; ++m) {
+      for (uint32_t k = 0; k < args.k; ++k) {
+        ref[item.pu].write(args.x_addr + uint64_t{m} * args.x_stride + k, x[uint64_t{m} * args.k + k]);
+        if (k / plan.k_slice == item.rank) {
+          ag[item.pu].write(args.x_addr + uint64_t{m} * args.x_stride + k, x[uint64_t{m} * args.k + k]);
+        }
+      }
+    }
+  }
+  execute_gather_gemm(gathered, 32, plan, ag);
+  for (const WorkItem& item : plain.items) {
+    execute_gemm(args, 32, item, ref[item.pu]);
+  }
+  bool same = true;
+  for (const WorkItem& item : plan.items) {
+    for (uint32_t m = 0; m < args.m; ++m) {
+      const uint64_t row = args.y_addr + uint64_t{m} * args.y_stride;
+      same = same && ag[item.pu].read_block(row, 4ull * item.n_shard) == ref[item.pu].read_block(row, 4ull * item.n_shard);
+    }
+  }
+  check(same, "gathered result equals the replicated result");
+  // PU 5 sits at chain position 6, rank 2 of PUs 4 to 7
+  const std::vector<uint8_t> stored_row = ag[5].read_block(args.w_addr, 16);
+  const std::vector<uint8_t> plain_row  = ref[5].read_block(args.w_addr + 2 * 64 * 32, 16);
+  check(plan.items[1].rank == 2 && stored_row == plain_row, "rank 2 stores its slice rows first");
+}
+
+// An own-slice read error poisons every other member, and the record names the
+// lowest PU with an error of its own.
+void check_gather_fault() {
+  Model model(config_full());
+  model.cmd_size = 8;
+  model.cpl_size = 8;
+  GemmArgs args  = small_args();
+  args.m         = 2;
+  args.k         = 1024;
+  args.n         = 64;
+  args.x_stride  = 1024;
+  args.x_gather  = true;
+  const CmdSlot  slot = gemm_slot(args, 0xFFFF, kPolOsS, kDfOs);
+  const GemmPlan plan = plan_gemm(model.config(), slot);
+  const uint64_t own  = args.x_addr + 1024 + uint64_t{plan.items[9].rank} * 64;
+  model.faults.push_back(HbmFault{9, own, kErrRdDecerr, own});
+  const Outcome outcome = model.execute(slot);
+  check(outcome.record.status == kStatusFailed && outcome.record.err_code == kErrRdDecerr, "gather slice error fails");
+  check(outcome.record.err_pu_mask == 0xFFFF, "every member reports");
+  check(outcome.record.err_addr == own && model.err_log.front().pu == 9, "record from the failing PU");
+}
+
 }  // namespace
 
 int main() {
@@ -331,6 +477,9 @@ int main() {
   check_gemm_results();
   check_engine();
   check_faults_on_two_pus();
+  check_gather_rules();
+  check_gather_results();
+  check_gather_fault();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

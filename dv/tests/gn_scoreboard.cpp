@@ -550,7 +550,7 @@ void Scoreboard::check_reads() {
       }
       for (const WorkItem& item : plan.items) {
         if (item.pu == pu) {
-          const ReadRegions regions = gemm_reads(decode_gemm(slot), cfg.array_dim, item);
+          const ReadRegions regions = gemm_reads(decode_gemm(slot), cfg.array_dim, plan, item);
           allowed.insert(allowed.end(), regions.reserved.begin(), regions.reserved.end());
           allowed.insert(allowed.end(), regions.weight.begin(), regions.weight.end());
         }
