@@ -337,6 +337,7 @@ Buffer             Ports    Client                                           Cla
 ================== ======== ================================================ ============ =========== ==========================
 Activation         0, 1     DMA landing of read ports 0 and 1                round-robin  2           64 B per cycle each
 Activation         2        Array operand feed                               round-robin  1 to 8      256 B per cycle
+Activation         3        SHIFT and GEMM gather slots (whole words)        round-robin  2 to 8      256 B per cycle
 Accumulator        0        Array results, OS drain (whole rows)             priority     8           256 B per cycle
 Accumulator        0 to 7   Array results, IS drain, port p writes bank p    priority     1           32 B per cycle each
 Accumulator        8, 9     DMA landing of read ports 0 and 1                round-robin  2           64 B per cycle each
@@ -377,6 +378,7 @@ bounds with priority traffic. Each scrub adds at most two cycles in its bank.
 Buffer               Nrr    Case                              Bound    Longest measured wait
 ==================== ====== ================================= ======== ========================
 Activation           3      round-robin ports only            5        5 (``make test-mem``)
+Activation           4      with port 3 of the slots          7        not measured
 Accumulator          5      round-robin ports only            9        9 (``make test-mem``)
 Accumulator          5      with an OS drain of 32 rows       41       41 (``make test-mem``)
 Accumulator          5      with IS drains                    21       21 (``make test-mem``)
@@ -987,48 +989,61 @@ private to the item.
 **GEMM all-gather.** A GEMM with X_GATHER (interface specification, section
 8.8) is decoded as a collective with the plan of a SHIFT (TOPO 0, DIR 1,
 ``P - 1`` steps, ROWS = M, ROW_BYTES = ``Ks``) and the PU set of every PU.
-The distributor commits it like any collective. A member receives the GEMM
-item with ``coll.member`` set, ``coll.link`` holding its streams and
-``coll.src_addr`` set to ``X_ADDR + c x Ks`` for its chain rank ``c``, which
-``gn_dist_link`` returns with the roles. A non-member receives the same item
-with its opcode changed to SHIFT and ``coll.member`` clear, which the
+``Ks`` comes from the same shift and odd-inverse multiply that gives ``Ns``,
+and the limits that make the command UNSUPPORTED are checked in the decode
+pipeline, so such a command is never committed. The distributor commits it
+like any collective. A member receives the GEMM item with ``coll.member``
+set and ``coll.link`` holding its streams. A non-member receives the same
+item with its opcode changed to SHIFT and ``coll.member`` clear, which the
 collective unit runs as a forward-only item.
 
 The PU hands a member's item to the sequencer and to the gather unit
-(``gn_pu_gather``) in the same cycle, and only when both are idle and the
-collective unit is idle. The gather unit drives the router's local source 0
-and sink 1 and port 3 of the activation buffer in place of the collective
-unit, through the muxes that already follow ``coll_active_o``. The slots of
-the gather are whole 256-byte words. Slot ``j`` holds slice ``(c + j) mod P``
-and starts at byte ``j x Sb`` with ``Sb = roundup(M x Ks, 256)``, and row
-``m`` of a slot starts at ``m x Ks``. The sequencer's reserved read of X
-lands the own slice in slot 0 with a landing stride of ``Ks``. Once that
-read has landed, the gather unit counts the words of slot 0 as written and
-its source sends them. The sink then writes each received slice into the
-next slot in arrival order, four flits to a word, and the source reads every
-word once it is written and sends it on. This is the slot scheme of SHIFT,
-except that slot 0 is filled by the DMA and no received slice goes to the
-write engine.
+(``gn_pu_gather``) in the same cycle, when both are idle and the collective
+unit is idle. While the gather unit is busy (``gather_busy``), it drives the
+router's local source 0 and sink 1 and port 3 of the activation buffer in
+place of the collective unit. The write engine's piece port and the vector
+core stay with the sequencer, because their muxes follow the collective
+unit's own busy flag. ``coll_active_o`` is the OR of both busy flags, so a
+member of a gathering GEMM counts as having reached its item for the
+collective watchdog from the cycle it leaves the queue.
 
-The gather unit gives the sequencer's feed the count of words written. The
-feed loads chunk ``q`` of slice ``j`` from ``j x Sb + m x Ks + 64 q`` and
-issues the load only when the words written reach the end of slot ``j``,
-which is the hold rule per slice. The slot base advances by ``Sb`` at each
-slice boundary, so no multiply is needed. The weight FIFO, the DMA and the
-write engine stay with the sequencer, so the gather takes nothing from the
-weight stream. The feed, the sink and the source share the activation buffer.
-The feed takes ``M`` chunk reads per 64 steps, and the gather takes one word
-write and one word read per four flits.
+The slots of the gather are whole 256-byte words. Slot ``j`` starts at byte
+``j x Sb`` with ``Sb = roundup(M x Ks, 256)``, and row ``m`` of a slot starts
+at ``m x Ks``. The sequencer's reserved read of X lands the own slice in slot
+0 with a landing stride of ``Ks``. Once that read has landed, the gather unit
+counts the words of slot 0 as written and its source sends them. The sink
+writes each received slice into the next slot in arrival order, four flits to
+a word, and the source reads every word once it is written and sends it on.
+The DMA fills slot 0 beat by beat, so when ``M x Ks`` is not a multiple of
+256 the last word of slot 0 has banks that the item never wrote. The source
+therefore names only the banks of the flits it sends from a word (two banks
+per flit), and the buffer checks ECC and queues scrubs only in the banks a
+request names. The sink writes whole words, with undefined data in the unused
+flits of a block's last word.
 
-The item ends when the sequencer has ended its GEMM and the gather unit has
-ended its streams. The sequencer holds its event until the gather unit is
-done, and the PU sends one event. A poisoned received flit makes the gather
-unit raise an error with code 0x09 into the sequencer, which stops the GEMM
-as it would on an HBM error. A stop of the sequencer for any cause puts the
-gather unit into poison mode, in which it sends every remaining flit of its
-source poisoned, with full lane mask and ``last`` at each block end, and
-drops every flit of its sink. A cancelled item runs the gather in poison
-mode from the start and reads no HBM.
+The gather unit gives the sequencer's feed the count of words present. The
+feed loads chunk ``q`` of slot ``j`` from ``j x Sb + m x Ks + 64 q`` and
+issues the load only when the words present reach the end of slot ``j``,
+which is the hold rule per slot. The slot base advances by ``Sb`` at each
+slot boundary, so no multiply is needed. A chunk held back this way has no
+activation block in the feed's window, so the cycle counts as no stall. The
+weight FIFO, the DMA and the write engine stay with the sequencer, so the
+gather takes nothing from the weight stream.
+
+The item ends when the sequencer has ended its GEMM part and the gather unit
+has ended its streams. The sequencer holds its event until the gather unit
+is idle, and the PU sends one event, failed with the gather unit's code if
+the gather failed after the GEMM part had ended. The gather unit keeps the
+index of the first poisoned flit of each slot, as the collective unit does
+for SHIFT, and poisons every flit that it sends from that slot from that
+index on. A received poisoned flit, or an uncorrectable ECC error on a slot
+read, fails the gather with code 0x09 or 0x05 and stops the GEMM part through
+the sequencer's error input. A stop of the sequencer before its own slice
+has landed makes the gather send slot 0 poisoned without reading it and pass
+the received slices on. A cancel of the item, at the queue or later, puts the
+gather unit into poison mode, in which it sends every remaining flit
+poisoned and drops every flit of its sink. Any other stop of the sequencer
+leaves the gather running clean.
 
 **PU collective unit.** The work queue of the PU hands an item with opcode
 REDUCE, BROADCAST or SHIFT to the collective unit (``gn_pu_coll``) and every
@@ -1206,6 +1221,16 @@ counterexamples.
    reach its item. A forward-only item then finishes when its router has
    ended that item's collective. An item that waited for its router's
    present ``ended_o`` deadlocks a PU that reaches it after the next commit.
+
+The GEMM all-gather adds no message and no router rule. It uses the roles of
+the model's all-gather by shifts, and its differences are local to a member:
+the source starts only once the DMA has filled slot 0, which is a member that
+reaches its item late, and the item outlives its streams by its GEMM part,
+which is a PU that holds an item past the next commit, as the model's
+forward-only items do. A failure before slot 0 has landed poisons one block,
+and a later failure of the GEMM part changes no flit. The model was not run
+again for the gather, and it does not contain the GEMM part or the feed's
+hold rule, which wait only on local state.
 
 8.9 Router structure and checks
 -------------------------------

@@ -91,7 +91,7 @@ The findings of the architecture review are listed in the table.
      - The 16 KB weight FIFO is below the bandwidth-delay product at 150 cycles, so the hold rule leaves a gap per work item, and the projection margin is about 1 %.
      - Medium
      - The FIFO stays at 16 KB and the write-response latency is stated in the cycle model. The OS-S GEMM gathers its activations over the ring with X_GATHER, each PU reading only its own slice and its weight stream starting with that slice (interface specification, section 8.8).
-     - ``perf`` (make test-top-full and make perf) measures the projection over 16 PUs at 8,968 cycles, 32 cycles of margin while the activations are read from HBM. ``perf_dual`` (make perf-dual) measures the per-PU workload at 8,958 cycles
+     - ``perf`` (make test-top-full and make perf) measures the projection with X_GATHER (interface specification, section 13). Before the gather it measured 8,968 cycles with the activations read from HBM. ``perf_dual`` (make perf-dual) measures the per-PU workload without the gather at 8,958 cycles, and ``gather_perf_dual`` (test-top) with it
    * - 12
      - In attention the PV drain, the score stream and a vector pass meet on the accumulator buffer, and the vector work per block does not fit in one QK tile.
      - Medium
@@ -141,7 +141,7 @@ The cases of the second review are listed in the table.
      - An abort can leave the flits of a GEMM all-gather in a link buffer.
      - High
      - Every link transfer inside a GEMM or MOE command counts as a collective and follows the collective abort rule. The GEMM all-gather is specified as one (interface specification, section 8.8).
-     - make model-link covers the collective rule. Test not yet written
+     - make model-link covers the collective rule. ``gather_abort_in_flight`` and ``gather_engine_reset`` (test-top, test-top-full)
    * - 4
      - The reduce budget leaves out the HBM read of the partials.
      - Medium
@@ -503,3 +503,99 @@ is listed in Known Issues.
      - Low
      - Section 5.2 now says that ECC_CORRECTED stays one count for the block and that no per-PU count is kept. Known Issues lists it.
      - None, not built
+
+7 Activation all-gather review
+==============================
+
+The specification of the OS-S GEMM with X_GATHER was reviewed before its RTL
+by a reviewer who had no part in it. The review read the requirements, the
+architecture plan and its review, the changed text of the interface
+specification (sections 6, 7, 8, 9 and 12 to 14) and of the Microarchitecture
+(sections 2, 7 and 8 and 10), the reference model of the change and, to check
+claims about the existing design, parts of ``gn_pu``, ``gn_cmd_coll``,
+``gn_pu_coll_slot``, ``gn_bankbuf`` and ``gn_cmd_fetch``. Nothing was run, and
+every cycle figure was worked by hand from section 12.
+
+Several points held: no credit deadlock, because sinks write reserved slots
+and the own slice loads ahead of held weight bursts; queue order and commit
+numbers; cancelled members keeping their flit counts; the arithmetic of the
+slot order; the removal of every UNSUPPORTED cause for D = 32 and D = 8 by the
+K rule; the unchanged ``Tag`` under throttling; and the projection bound of
+8,932 cycles for BF16 output without a residual.
+
+The findings and their fixes are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - An OS-S GEMM writes Y, and a GEMM with X_GATHER reads it as X. Slices were numbered by chain rank at ``X_ADDR + c x Ks``, while the OS-S shards are numbered by PU index at offset 0 of Y_ADDR, so one X_ADDR cannot serve two PUs and on ``GnCfgFull`` the data sits in the wrong PU.
+     - High
+     - Slice ``i`` belongs to the ``i``-th PU in ascending index order, the owner of shard ``i``, and every member holds it at the same local address ``X_ADDR + m x X_STRIDE + k`` with X_STRIDE down to ``Ks`` (section 8.8). The slots still fill in chain order, and the weight rows follow them (finding 2).
+     - ``gather_chain`` (test-top, test-top-full), an OS-S GEMM whose Y is the X of a gathering GEMM, and the subset masks of ``gather_shapes``
+   * - 2
+     - A rotated weight tensor run without X_GATHER, or laid out with ranks taken from PU index, gives a wrong Y with status OK, and one tensor no longer serves every case.
+     - Medium
+     - The gathered OS layout stays a property of the stored tensor, as the dataflow already is, so the weight stream keeps one descriptor and the DMA is unchanged. Section 8.4 lists it as its own layout (OS-G), and section 8.8 says that it depends on PU_MASK and the chain table and that a plain OS tensor cannot be used with X_GATHER. The per-slice weight descriptors proposed instead would keep the plain layout, but the sequencer issues all its descriptors before the array starts, so a list of ``P`` descriptors per tile needs a descriptor issuer that runs alongside the array, which this change does not build.
+     - The reference model check compares the gathered result with the replicated OS-S result on the same weights laid out both ways (test-model)
+   * - 3
+     - A weight SLVERR or a critical flag of one member poisons its sends for the rest of the gather, and the poison spreads around the ring, so ERR_PU_MASK is 0xFFFF early and one PU late, which a testbench cannot predict.
+     - Medium
+     - A member poisons a flit only when its data is bad: its own slice did not land, a received flit was poisoned, a slot word had an uncorrectable error, or the item was cancelled. Any other error stops only the GEMM part. Section 8.8 gives ERR_PU_MASK for each case.
+     - ``gather_slverr_slice`` (every member reports), ``gather_weight_err`` (one PU reports, early and late) (test-top, test-top-full)
+   * - 4
+     - ``coll_active_o`` also selects the write engine's pieces and the vector core, and marks a collective member as reached for the watchdog. Raising it for the gather takes the epilogue from the sequencer, and not raising it leaves the watchdog unstarted.
+     - Medium
+     - The Microarchitecture (section 8.6) names a separate select, ``gather_busy``, for the router's local ports and port 3, while the write and vector muxes follow the collective unit's own busy flag. ``coll_active_o`` is the OR of both, so the watchdog starts.
+     - Every gathering test checks Y, which covers the epilogue path. ``gather_watchdog`` is not written
+   * - 5
+     - M = 1, K = 1024 over 16 PUs: the DMA fills slot 0 beat by beat, and the source reads whole words, so banks never written by the item raise an uncorrectable ECC error or count corrections after power-up.
+     - Medium
+     - The source names only the banks of the flits it sends, and the buffer checks ECC and queues scrubs only in named banks (Microarchitecture, section 8.6).
+     - ``gather_shapes`` with M = 1 and M = 3 from random initial buffer contents, checking ECC_CORRECTED through the scoreboard's register check (test-top, test-top-full)
+   * - 6
+     - ``Tres`` charged the own slice at 128 bytes per cycle, but with a 256-byte slice row and a stride that is a multiple of 512 every row sits on one read port.
+     - Medium
+     - ``Tres`` of a gathering GEMM is the beat count of the busier read port (section 12). The model computes it from the addresses.
+     - The model check of the projection bound, and every gathering test against that bound
+   * - 7
+     - The target row left OUT_FMT and RESIDUAL_EN open, and with an FP32 residual the bound of the same projection is above 9,000.
+     - Medium
+     - Section 13 states the whole body (INT8, BF16 output, no residual, DATAFLOW 1, the alignments and X_STRIDE 320). Section 12 gives the bounds with an FP32 residual (8,996) and with FP32 output and residual (9,028), and Known Issues lists the second as above the target.
+     - ``perf`` (make perf)
+   * - 8
+     - K = 11008 over 16, 8 or 3 PUs, or DATAFLOW 0, halts the ring as ILLEGAL, while the same body without X_GATHER runs or completes UNSUPPORTED.
+     - Medium
+     - Those bodies complete UNSUPPORTED before the commit, touching no link, and DATAFLOW 0 is accepted when ``2K >= 3 Ns``. Only POLICY and a single PU stay illegal. Uneven slices are not built.
+     - ``gather_legality`` (test-top, test-top-full) and the model check
+   * - 9
+     - Port 3 of the activation buffer now shares the buffer with the feed, but its class and wait bound were not stated.
+     - Low
+     - Section 7.2 of the Microarchitecture lists port 3 as a round-robin port and gives the bound of 7 cycles for four round-robin ports.
+     - The assertion ``a_round_robin_wait`` of ``gn_bankbuf`` in every gathering test. No ``make test-mem`` case with port 3 was written
+   * - 10
+     - While a slot is partly written, a step whose first chunk is present could count as a weight stall or as nothing.
+     - Low
+     - Section 5.2 counts the activations of a step as present only once their whole slot is.
+     - Not covered by a counter check
+   * - 11
+     - The error precedence of section 14.4 (first report wins) conflicts with section 9 (lowest PU) for a gathering GEMM.
+     - Low
+     - Section 14.4 now applies its rule to commands that are not collectives and names the gathering GEMM as a collective.
+     - Not covered, ``gather_two_critical`` is not written
+   * - 12
+     - The specification accepts X_GATHER while the RTL rejects it, VERSION does not change, and design review rows claim the fix.
+     - Low
+     - The rows of the earlier reviews name the gathering tests. VERSION is not changed, because other work on the same branch point changes it and the integrator sets it once. Known Issues says what is not built or not measured.
+     - ``registers`` (VERSION)
+   * - 13
+     - Wording: the fetch-once rule for subsets, the pass-on granularity, the timing of the rank and address, and whether the link model covers the gather.
+     - Low
+     - Section 8.7 now says that every member receives each other member's slice once. Section 8.8 gives four flits as the pass-on granularity. The decode pipeline computes ``Ks`` and the limits, and no per-PU address is needed since every slice sits at X_ADDR. The Microarchitecture (section 8.8) says why the link model covers the gather and what it leaves out.
+     - None

@@ -403,7 +403,9 @@ the issue gate (section 14.3) is open and no step is issued, the PU counts at
 most one stall.
 
 * A weight stall, when the activations of the next step are in the
-  activation buffer and its weights are not yet in the weight FIFO.
+  activation buffer and its weights are not yet in the weight FIFO. With
+  X_GATHER the activations of a step count as present only once its whole
+  slot is (section 8.8).
 * A result stall, when both operands of the next step are present and the
   step waits for room in the drain registers, the accumulator buffer or the
   epilogue.
@@ -539,19 +541,9 @@ sense of section 10.
 * For GEMM, DTYPE or OUT_FMT is out of range, DATAFLOW is 3 or POLICY is
   above 5.
 * For GEMM with OS-S over ``P`` PUs, N is not a multiple of ``P``.
-* For GEMM with X_GATHER set, any of the conditions below holds, with ``P``
-  the number of PUs in PU_MASK and ``Ks = K / P``:
-
-  * POLICY is not 0 or 2, or ``P`` is below 2.
-  * DATAFLOW is not 1 (OS).
-  * K is not a multiple of ``64 x P``.
-  * ``P x roundup(M x Ks, 256)`` is above 65536 bytes, the size of the
-    activation buffer.
-  * ``4 x N / P + (RESIDUAL_EN ? M x roundup((N / P) x rsize, 64) : 0)`` is
-    above 32768 bytes.
-
-  A GEMM with X_GATHER set therefore never completes UNSUPPORTED, and is
-  rejected before it is committed.
+* For GEMM with X_GATHER set, POLICY is not 0 or 2, or PU_MASK has fewer
+  than two PUs. The shapes that X_GATHER does not take complete UNSUPPORTED
+  (section 8.8).
 
 A REDUCE, BROADCAST or SHIFT command is illegal when any of the following
 holds.
@@ -872,20 +864,24 @@ INT8        ``q = y x OUT_SCALE`` with one rounding, then rounded to the nearest
 X and Y are row-major. ``X[m, k]`` is at ``X_ADDR + m x X_STRIDE + k`` and
 ``Y[m, n]`` is at ``Y_ADDR + m x Y_STRIDE + n x size(OUT_FMT)``. The residual
 ``r[m, n]`` is at ``R_ADDR + m x R_STRIDE + n x rsize`` with ``rsize`` 2 for
-BF16 and 4 for FP32. X_STRIDE must be at least K, Y_STRIDE at least
+BF16 and 4 for FP32. X_STRIDE must be at least K (``Ks`` with X_GATHER,
+section 8.8), Y_STRIDE at least
 ``N x size(OUT_FMT)`` and R_STRIDE at least ``N x rsize``. Only the bytes of
 ``Y[m, n]`` for ``m < M`` and ``n < N`` are written, and no other byte in HBM
 is written.
 
 W is stored in panels of D bytes width. The stored tensor is laid out for one
 dataflow, and the dataflow of the command must match it (section 8.6). The
-two layouts are given below.
+three layouts are given below. The gathered OS layout is used with X_GATHER
+only (section 8.8).
 
 ====== ====================== =================== ================================================================
 Layout Panels                 Panel size (bytes)  Byte at ``W_ADDR + panel offset + i x D + j`` holds
 ====== ====================== =================== ================================================================
 OS     ``ceil(N/D)``          ``Kp x D``          ``W[i, p x D + j]`` in panel ``p``, row ``i``
 IS     ``ceil(K/D)``          ``Np x D``          ``W[q x D + j, i]`` in panel ``q``, column ``i``
+OS-G   ``ceil(N/D)``          ``K x D``           ``W[s(c, a) x Ks + b, p x D + j]`` in panel ``p``, row ``i``, with
+                                                  ``a = i / Ks`` and ``b = i mod Ks`` (section 8.8)
 ====== ====================== =================== ================================================================
 
 ``Kp`` is K rounded up to a multiple of 8, and ``Np`` is N rounded up to a
@@ -958,9 +954,9 @@ limits hold:
 
 Every weight byte of a work item, padding included, is read exactly once. So
 is every byte of the X rows, the scales and the residual rows, each rounded to
-whole 64-byte beats. With X_GATHER set, a PU reads the bytes of its own slice
-of X exactly once and no other byte of X, and every slice reaches every PU
-exactly once over the links.
+whole 64-byte beats. With X_GATHER set, a member reads the bytes of its own
+slice of X exactly once and no other byte of X, and receives the slice of
+every other member exactly once over the links.
 
 8.8 Activation all-gather
 -------------------------
@@ -971,60 +967,92 @@ while its weights stream. The command is then a collective in the sense of
 section 9, and every rule given there for collectives applies to it.
 
 K is split into ``P`` slices of ``Ks = K / P`` columns, where ``P`` is the
-number of PUs in PU_MASK. The member of chain rank ``c`` (the ``c``-th member
-of PU_MASK in increasing chain position, section 9) owns slice ``c``, the
-bytes ``X[m, c x Ks + k]`` for ``m < M`` and ``k < Ks``. They lie at the
-addresses of section 8.4, ``X_ADDR + m x X_STRIDE + c x Ks + k``, in the
-member's own memory. The member reads no other byte of X. M needs no
-alignment, because every slice row is whole 64-byte beats, and a K that is
-not a multiple of ``64 x P`` makes the command illegal (section 6.5). The
-shard of N
-that a member computes still follows the ascending PU index (section 8.5),
-so on ``GnCfgFull`` the slice and the shard of a PU can have different
-numbers.
+number of PUs in PU_MASK. The ``i``-th PU of PU_MASK in ascending index
+order, the one that computes shard ``i`` of N (section 8.5), owns slice
+``i``, the bytes ``X[m, i x Ks + k]`` for ``m < M`` and ``k < Ks``. Every
+member holds its slice at the same local address, byte ``k`` of row ``m`` at
+``X_ADDR + m x X_STRIDE + k``, which is where an OS-S GEMM with ``Ns = Ks``
+leaves its Y block. X_STRIDE must be at least ``Ks``. A member reads no other
+byte of X.
 
 The slices move as a SHIFT of section 9.5 with TOPO 0, DIR 1 and ``STEPS =
-P - 1`` over the members of PU_MASK, with ROWS = M and ROW_BYTES = Ks. Member
-``c`` receives slice ``(c + j) mod P`` in step ``j``. The received slices are
-kept in the activation buffer and are never written to HBM.
+P - 1`` over the members of PU_MASK, with ROWS = M and ROW_BYTES = Ks. The
+member of chain rank ``c`` (the ``c``-th member in increasing chain position,
+section 9) receives in step ``j`` the slice of the member of chain rank
+``(c + j) mod P``. Its slot ``j`` (0 to ``P - 1``, slot 0 being its own
+slice) therefore holds slice ``s(c, j)``, the ascending-index number of the
+member of chain rank ``(c + j) mod P``. The received slices are kept in the
+activation buffer and are never written to HBM. A member passes each
+received slice on as it arrives, in groups of four flits (64-byte flits, one
+256-byte buffer word).
 
-The weight shard of each member is stored in the OS layout of section 8.4
-with its K rows rotated, so that the weight stream starts with the rows that
-meet the member's own slice. Row ``i`` of every panel of member ``c`` holds
-``W[(i + c x Ks) mod K, p x D + j]``. K is a multiple of ``64 x P``, so
-``Kp = K`` and no panel has padding rows. The array takes the K steps in the
-order in which the slices arrive, and the result is the same exact sum
-(section 8.2).
+The weight shard of a member is stored in the gathered OS layout of section
+8.4, in which the K rows of every panel are ordered by slot, so that the
+weight stream starts with the rows that meet the member's own slice and then
+follows the slices in arrival order. The array takes the K steps in that
+order, and the result is the same exact sum (section 8.2). The layout
+depends on PU_MASK and on the chain table of section 9, so a weight tensor
+stored for X_GATHER serves only that PU_MASK, and a tensor stored in the
+plain OS layout cannot be used with X_GATHER.
 
-The array takes the first step of slice ``j`` (panel rows ``j x Ks`` to
-``(j + 1) x Ks - 1``) only once every byte of slice ``j`` is in the
-activation buffer. Slice 0, the member's own, is loaded by the reserved
-reads of the work item, and the weight stream is not held by the gather.
-Later tiles find every slice present.
+The array takes the first step of slot ``j`` (panel rows ``j x Ks`` to
+``(j + 1) x Ks - 1``) only once every byte of slot ``j`` is in the
+activation buffer. Slot 0 is loaded by the reserved reads of the work item,
+and the weight stream is not held by the gather. Later tiles find every slot
+present.
 
 The collective is committed as in section 9. Every PU receives one work
 item in the same cycle, non-members a forward-only item, and the command's
 PU set is every PU. A member's work item finishes when its GEMM part has
-written its Y block with every B response and its router streams have
-ended. It sends its own slice as soon as the slice is in its activation
-buffer, and passes on every received slice flit by flit (cut-through).
+ended and its router streams have ended. It sends its own slice once the
+slice is in its activation buffer.
 
-The errors of a member's work item (an HBM read or write error, an
-uncorrectable ECC error, a critical temperature) fail the item with their
-code as for any GEMM. A member that receives a poisoned flit of a slice
-fails its item with link poison (0x09). From the failure on, a member sends
-every flit with the poison bit set, its own slice and the slices it passes
-on, and takes the array no further. An abort or engine reset treats the
-command as a collective (section 9), so a committed gather is never
-cancelled and runs to its last flit with the flits of cancelled members
-poisoned. The command completes FAILED or ABORTED, ERR_CODE, ERR_PU_MASK,
-ERR_ADDR and the error record follow the rule of section 9, and the Y blocks
-of the command are unspecified (section 10).
+A member poisons a flit only when its data is bad. The cases are listed
+below.
+
+* An HBM read error or an uncorrectable ECC error on the member's own slice
+  read, or any other stop of its item before that read has landed. Every
+  flit of its own slice is then sent poisoned, and the slices it receives
+  are passed on as they arrive.
+* A received slice with a poisoned flit. From that flit on, every flit of
+  that slice that the member passes on is poisoned.
+* An uncorrectable ECC error when the member reads a slot word to send it.
+  Every flit it sends from then on is poisoned.
+* A cancelled work item (abort, engine reset or watchdog, section 9). Every
+  flit it sends from then on is poisoned, and it keeps no received slice.
+
+Any other error of a member's item (an HBM error on a weight, scale or
+residual read or on a write, an ECC error in the array operands or results,
+a critical temperature) fails its GEMM part with that code as for any GEMM,
+while its gather part keeps passing slices on clean. A member that receives
+a poisoned flit fails its GEMM part with link poison (0x09) and keeps passing
+slices on.
+
+The command completes FAILED or ABORTED, and ERR_CODE, ERR_PU_MASK, ERR_ADDR
+and the error record follow the rule of section 9. A failed own-slice read
+makes every other member receive that slice poisoned, so ERR_PU_MASK then
+holds every member. After a slot ECC error it holds the failing member and
+any of the others, depending on how far the gather had come. After any other
+error it holds the PUs with errors of their own. The Y blocks of the command
+are unspecified (section 10).
+
+A GEMM with X_GATHER set completes UNSUPPORTED before it is committed, and
+touches no link and no HBM, when any of the conditions below holds. The
+shapes it leaves out run without X_GATHER.
+
+* DATAFLOW is 2, or DATAFLOW is 0 and ``2K < 3 x Ns``, so that the first rule
+  of section 8.6 does not give OS.
+* K is not a multiple of ``64 x P``.
+* ``P x roundup(M x Ks, 256)`` is above 65536 bytes, the size of the
+  activation buffer.
+* ``4 x Ns + (RESIDUAL_EN ? M x roundup(Ns x rsize, 64) : 0)`` is above
+  32768 bytes.
 
 The counters of section 5.2 count a member's item as a GEMM. Its bytes read
 are those of its own slice, scales, residual and weights, and flits on the
-links are not counted. The watchdog of the command follows the collective
-rule of section 9.
+links are not counted. A step counts as waiting for weights only while its
+slot is complete (section 5.2). The watchdog of the command follows the
+collective rule of section 9.
 
 The projection of section 13 with X_GATHER set has the values below.
 
@@ -1034,7 +1062,7 @@ Quantity                        Value
 ``Ks``                          256 bytes
 Own slice read by each PU       8 rows of 256 bytes, 2 KB
 Flits per slice                 32
-Activation buffer in use        32 KB, 16 slices of 2 KB
+Activation buffer in use        32 KB, 16 slots of 2 KB
 =============================== ================================================
 
 9 Vector, attention, MoE and collective commands
@@ -1848,11 +1876,15 @@ Term        Value
 ``Ttail``   ``ceil(R x min(C, Ns) / 16) + ceil(M x roundup(min(C, Ns) x osize, 64) / 64)``
 =========== ==================================================================================================
 
-A GEMM with X_GATHER set (section 8.8) adds a gather term, and its ``Tres``
-counts only the member's own slice, ``M x Ks`` bytes in place of
-``M x roundup(K, 64)``:
+A GEMM with X_GATHER set (section 8.8) adds a gather term, and its reserved
+reads are the member's own slice, scales and residual. They are charged on
+the busier read port, because a slice row of 256 bytes or less sits in one
+pseudo-channel:
 
 ``T = 64 + Tres + 2 Lr + Tsteps + (2D + 32) + Ttail + Lb + 64 + Tag``
+
+``Tres = max(R0, R1)``, where ``Rp`` is the number of 64-byte beats of those
+reads whose address has bit 8 equal to ``p``, on the PU with the most.
 
 ``Tag = 4 Hs + 32 + (P - 1) x max(0, Sg - Ks)``, with ``Sg = max(F, 4 Hs +
 16)`` the cycles of one gather step, ``F = M x Ks / 64`` the flits of one
@@ -1860,8 +1892,11 @@ slice and ``Hs`` the largest number of hops along the ring from a member to
 the next member (1 when every PU is a member). A slice of ``Ks`` columns
 keeps the array busy for ``Ks`` steps, so the gather delays the array only by
 its first step when it runs faster than the array consumes slices. For the
-projection of section 13 (``Ks`` = 256, ``F`` = 32, ``Hs`` = 1, BF16 output),
-``Tres`` is 24, ``Tag`` is 36 and the bound is 8,932 cycles.
+projection of section 13 (``Ks`` = 256, ``F`` = 32, ``Hs`` = 1, BF16 output,
+X_STRIDE 320), each port carries 16 beats of X and 8 of scales, so ``Tres``
+is 24, ``Tag`` is 36 and the bound is 8,932 cycles. With an FP32 residual the
+same body has a bound of 8,996, and with FP32 output and an FP32 residual
+9,028, above the target.
 
 NOP, BARRIER and SEMAPHORE on an idle block are bounded by 200 cycles, and so
 is a command that completes UNSUPPORTED or FAILED as illegal. For a sequence
@@ -2042,8 +2077,11 @@ CMD_TAIL write retires within ``max(T, c + Lr + Lb + 400)`` cycles, where
 ==========
 
 The performance target of this release is given below. It is measured by
-``make perf`` on ``GnCfgFull``, with Ns = 256 and K = 4096 on every PU and
-the activations gathered over the links (section 8.8).
+``make perf`` on ``GnCfgFull``, with the activations gathered over the links
+(section 8.8). The body is DTYPE INT8, OUT_FMT BF16, RESIDUAL_EN 0, DATAFLOW
+1 and POLICY 2 over PU_MASK 0xFFFF, so that Ns = 256, K = 4096 and Ks = 256 on
+every PU, with X_ADDR and W_ADDR aligned to 4096 bytes, WS_ADDR aligned to 256
+bytes and X_STRIDE 320.
 
 =============================================================================== ============
 Case                                                                            Limit
@@ -2216,8 +2254,9 @@ cancel and the flag arrive in the same cycle.
 The failed item drains its outstanding transactions as in section 10, and
 its command fails as in section 10 with ERR_CODE 0x08, bit ``p`` set in
 ERR_PU_MASK and ERR_ADDR 0. The error record holds code 0x08, the PU, the
-command's opcode and sequence number, and address 0. When several PUs of one
-command report errors, the code, the address and the record's PU are those
+command's opcode and sequence number, and address 0. When several PUs of a
+command that is not a collective report errors, the code, the address and
+the record's PU are those
 of the error that reaches the command processor first, with ties in one
 cycle going to the lowest PU, and ERR_PU_MASK shows every PU that reported
 one. The order of reports from different PUs is not specified, so neighbours
@@ -2226,7 +2265,9 @@ completes UNSUPPORTED (section 8.6) does so whatever the flags, because it
 issues nothing. A forward-only item of a collective never fails for
 temperature, because the router is not gated. A member item of a collective
 that leaves the queue while the flag is 1 fails at once, runs its streams in
-poison mode and finishes as every failed member does (section 9).
+poison mode and finishes as every failed member does (section 9). A GEMM
+with X_GATHER set is a collective, so its record follows section 9, and its
+member poisons only the flits that section 8.8 lists.
 
 When PU ``p`` holds no work item, entering the critical level fails no
 command and logs no record. The event is then seen only in THERM_STATE_CRIT

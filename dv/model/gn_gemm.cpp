@@ -152,20 +152,25 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
     if (pu_count < 2) {
       return illegal("X_GATHER with one PU");
     }
-    if (header.dataflow != kDfOs) {
-      return illegal("X_GATHER needs DATAFLOW OS");
+    const uint64_t ns       = gemm.n / pu_count;
+    const uint64_t k_slice  = gemm.k / pu_count;
+    const uint64_t residual = gemm.residual_en ? uint64_t{gemm.m} * round_up(ns * rsize, 64) : 0;
+    auto unsupported = [&](const char* reason) {
+      plan.unsupported = true;
+      plan.reason      = reason;
+      return plan;
+    };
+    if (header.dataflow == kDfIs || (header.dataflow == kDfAuto && 2ull * gemm.k < 3 * ns)) {
+      return unsupported("X_GATHER needs OS by the first rule");
     }
     if (gemm.k % (64u * pu_count) != 0) {
-      return illegal("X_GATHER K not a multiple of 64 P");
+      return unsupported("X_GATHER K not a multiple of 64 P");
     }
-    const uint64_t k_slice  = gemm.k / pu_count;
-    const uint64_t ns       = gemm.n / pu_count;
-    const uint64_t residual = gemm.residual_en ? uint64_t{gemm.m} * round_up(ns * rsize, 64) : 0;
     if (pu_count * round_up(uint64_t{gemm.m} * k_slice, 256) > 65536) {
-      return illegal("X_GATHER slices exceed the activation buffer");
+      return unsupported("X_GATHER slices exceed the activation buffer");
     }
     if (4 * ns + residual > 32768) {
-      return illegal("X_GATHER scales and residual exceed the accumulator buffer");
+      return unsupported("X_GATHER scales and residual exceed the accumulator buffer");
     }
     plan.gather  = true;
     plan.k_slice = static_cast<uint32_t>(k_slice);
@@ -191,18 +196,25 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
     }
   }
 
-  // chain ranks of the members and the longest ring gap between neighbours
+  // chain ranks, the slices in arrival order and the longest ring gap
   if (plan.gather) {
     const std::vector<unsigned> chain = chain_order(cfg);
     std::vector<unsigned>       positions;
+    std::vector<unsigned>       shard_by_rank;
     for (unsigned position = 0; position < chain.size(); ++position) {
       if ((header.pu_mask >> chain[position]) & 1u) {
         for (WorkItem& item : plan.items) {
           if (item.pu == chain[position]) {
             item.rank = static_cast<unsigned>(positions.size());
+            shard_by_rank.push_back(item.shard);
           }
         }
         positions.push_back(position);
+      }
+    }
+    for (WorkItem& item : plan.items) {
+      for (unsigned j = 0; j < pu_count; ++j) {
+        item.slots.push_back(shard_by_rank[(item.rank + j) % pu_count]);
       }
     }
     for (size_t i = 0; i < positions.size(); ++i) {
@@ -242,12 +254,14 @@ uint64_t weight_offset(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_
   return (n / dim) * k_padded * dim + uint64_t{k} * dim + (n % dim);
 }
 
-uint32_t rotated_row(uint32_t k_total, uint32_t k_shift, uint32_t k) {
-  return static_cast<uint32_t>((uint64_t{k} + k_total - k_shift % k_total) % k_total);
-}
-
-uint32_t item_k_shift(const GemmPlan& plan, const WorkItem& item) {
-  return plan.gather ? item.rank * plan.k_slice : 0;
+uint32_t gathered_row(const std::vector<unsigned>& slots, uint32_t k_slice, uint32_t k) {
+  const unsigned slice = k / k_slice;
+  for (unsigned j = 0; j < slots.size(); ++j) {
+    if (slots[j] == slice) {
+      return j * k_slice + k % k_slice;
+    }
+  }
+  return k;
 }
 
 uint64_t weight_bytes(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_t n_total) {
@@ -258,9 +272,10 @@ uint64_t weight_bytes(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_t
 }
 
 void store_weights(SparseMemory& memory, uint64_t w_addr, unsigned dim, uint8_t dataflow, uint32_t k_total,
-                   uint32_t n_total, const std::vector<uint8_t>& w, uint32_t k_shift) {
+                   uint32_t n_total, const std::vector<uint8_t>& w, const std::vector<unsigned>& slots,
+                   uint32_t k_slice) {
   for (uint32_t k = 0; k < k_total; ++k) {
-    const uint32_t row = k_shift == 0 ? k : rotated_row(k_total, k_shift, k);
+    const uint32_t row = slots.empty() ? k : gathered_row(slots, k_slice, k);
     for (uint32_t n = 0; n < n_total; ++n) {
       memory.write(w_addr + weight_offset(dim, dataflow, k_total, n_total, row, n),
                    w[uint64_t{k} * n_total + n]);
@@ -278,8 +293,7 @@ ReadRegions gemm_reads(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan,
   for (uint32_t m = 0; m < gemm.m; ++m) {
     const uint64_t row = gemm.x_addr + uint64_t{m} * gemm.x_stride;
     if (plan.gather) {
-      const uint64_t slice = row + uint64_t{item.rank} * plan.k_slice;
-      regions.reserved.push_back({slice, slice + plan.k_slice});
+      regions.reserved.push_back({row, row + plan.k_slice});
     } else {
       regions.reserved.push_back({row, row + round_up(gemm.k, 64)});
     }
@@ -307,14 +321,12 @@ std::vector<Range> gemm_writes(const GemmArgs& gemm, const WorkItem& item) {
 }
 
 int64_t gemm_accumulate(const GemmArgs& gemm, unsigned dim, const WorkItem& item, const SparseMemory& memory,
-                        uint32_t m, uint32_t n, uint32_t k_shift) {
+                        uint32_t m, uint32_t n) {
   int64_t        acc = 0;
   const uint64_t row = gemm.x_addr + uint64_t{m} * gemm.x_stride;
   for (uint32_t k = 0; k < gemm.k; ++k) {
-    const uint32_t stored = k_shift == 0 ? k : rotated_row(gemm.k, k_shift, k);
-    const uint8_t  x      = memory.read(row + k);
-    const uint8_t  w =
-        memory.read(gemm.w_addr + weight_offset(dim, item.dataflow, gemm.k, item.n_shard, stored, n));
+    const uint8_t x = memory.read(row + k);
+    const uint8_t w = memory.read(gemm.w_addr + weight_offset(dim, item.dataflow, gemm.k, item.n_shard, k, n));
     if (gemm.dtype == kInt8) {
       acc += int64_t{static_cast<int8_t>(x)} * int64_t{static_cast<int8_t>(w)};
     } else {
@@ -370,7 +382,8 @@ int32_t operand_units(uint8_t dtype, uint8_t code) {
 
 // the encoded M x Ns block of one work item from X in units of the LSB
 std::vector<uint8_t> compute_block(const GemmArgs& gemm, unsigned dim, const WorkItem& item,
-                                   const SparseMemory& memory, const std::vector<int32_t>& x, uint32_t k_shift) {
+                                   const SparseMemory& memory, const std::vector<int32_t>& x,
+                                   const std::vector<unsigned>& slots, uint32_t k_slice) {
   const unsigned size = out_size(gemm.out_fmt);
   const uint32_t ns   = item.n_shard;
 
@@ -378,7 +391,7 @@ std::vector<uint8_t> compute_block(const GemmArgs& gemm, unsigned dim, const Wor
   const std::vector<uint8_t> stored =
       memory.read_block(gemm.w_addr, weight_bytes(dim, item.dataflow, gemm.k, ns));
   for (uint32_t k = 0; k < gemm.k; ++k) {
-    const uint32_t row = k_shift == 0 ? k : rotated_row(gemm.k, k_shift, k);
+    const uint32_t row = slots.empty() ? k : gathered_row(slots, k_slice, k);
     for (uint32_t n = 0; n < ns; ++n) {
       w[uint64_t{k} * ns + n] = operand_units(gemm.dtype, stored[weight_offset(dim, item.dataflow, gemm.k, ns, row, n)]);
     }
@@ -417,7 +430,7 @@ void write_block(const GemmArgs& gemm, const WorkItem& item, SparseMemory& memor
 
 }  // namespace
 
-void execute_gemm(const GemmArgs& gemm, unsigned dim, const WorkItem& item, SparseMemory& memory, uint32_t k_shift) {
+void execute_gemm(const GemmArgs& gemm, unsigned dim, const WorkItem& item, SparseMemory& memory) {
   std::vector<int32_t> x(uint64_t{gemm.m} * gemm.k);
   for (uint32_t m = 0; m < gemm.m; ++m) {
     const std::vector<uint8_t> row = memory.read_block(gemm.x_addr + uint64_t{m} * gemm.x_stride, gemm.k);
@@ -425,17 +438,17 @@ void execute_gemm(const GemmArgs& gemm, unsigned dim, const WorkItem& item, Spar
       x[uint64_t{m} * gemm.k + k] = operand_units(gemm.dtype, row[k]);
     }
   }
-  write_block(gemm, item, memory, compute_block(gemm, dim, item, memory, x, k_shift));
+  write_block(gemm, item, memory, compute_block(gemm, dim, item, memory, x, {}, 0));
 }
 
 void execute_gather_gemm(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, std::vector<SparseMemory>& hbm) {
-  // slice s of X comes from the member of chain rank s
+  // slice s of X comes from the member that computes shard s, at X_ADDR
   std::vector<int32_t> x(uint64_t{gemm.m} * gemm.k);
   for (const WorkItem& owner : plan.items) {
-    const uint64_t first = uint64_t{owner.rank} * plan.k_slice;
+    const uint64_t first = uint64_t{owner.shard} * plan.k_slice;
     for (uint32_t m = 0; m < gemm.m; ++m) {
       const std::vector<uint8_t> slice =
-          hbm[owner.pu].read_block(gemm.x_addr + uint64_t{m} * gemm.x_stride + first, plan.k_slice);
+          hbm[owner.pu].read_block(gemm.x_addr + uint64_t{m} * gemm.x_stride, plan.k_slice);
       for (uint32_t k = 0; k < plan.k_slice; ++k) {
         x[uint64_t{m} * gemm.k + first + k] = operand_units(gemm.dtype, slice[k]);
       }
@@ -443,7 +456,7 @@ void execute_gather_gemm(const GemmArgs& gemm, unsigned dim, const GemmPlan& pla
   }
   std::vector<std::vector<uint8_t>> blocks;
   for (const WorkItem& item : plan.items) {
-    blocks.push_back(compute_block(gemm, dim, item, hbm[item.pu], x, item_k_shift(plan, item)));
+    blocks.push_back(compute_block(gemm, dim, item, hbm[item.pu], x, item.slots, plan.k_slice));
   }
   for (size_t i = 0; i < plan.items.size(); ++i) {
     write_block(gemm, plan.items[i], hbm[plan.items[i].pu], blocks[i]);
@@ -487,10 +500,20 @@ GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPl
   const uint64_t  osize    = out_size(gemm.out_fmt);
   const uint64_t  k_padded = round_up(k, 8);
 
-  const uint64_t x_bytes        = plan.gather ? m * plan.k_slice : m * round_up(k, 64);
-  const uint64_t reserved_bytes = x_bytes + round_up(4 * ns, 64) +
+  const uint64_t reserved_bytes = m * round_up(k, 64) + round_up(4 * ns, 64) +
                                   (gemm.residual_en ? m * round_up(ns * rsize, 64) : 0);
-  const uint64_t t_res = ceil_div(reserved_bytes, 128);
+  uint64_t       t_res          = ceil_div(reserved_bytes, 128);
+
+  // the own slice, scales and residual on the busier read port
+  if (plan.gather) {
+    uint64_t beats[2] = {0, 0};
+    for (const Range& range : gemm_reads(gemm, dim, plan, item).reserved) {
+      for (uint64_t beat = range.begin / 64 * 64; beat < range.end; beat += 64) {
+        ++beats[(beat >> 8) & 1u];
+      }
+    }
+    t_res = std::max(beats[0], beats[1]);
+  }
 
   // one tile: compute, drain, epilogue at 16 lanes and accumulator buffer traffic
   const uint64_t t_epi  = m * ceil_div(cols, 16);

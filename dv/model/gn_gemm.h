@@ -34,14 +34,15 @@ uint8_t  resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t 
 // Placement
 // ============================================================================
 
-// With X_GATHER, rank is the chain rank of the member, which owns slice rank
-// of X and stores its weight rows rotated by rank x Ks.
+// With X_GATHER, a member owns slice shard of X, and slots lists the slice
+// held by each of its slots in arrival order, its own first.
 struct WorkItem {
-  unsigned pu;
-  unsigned shard;
-  uint32_t n_shard;
-  uint8_t  dataflow;
-  unsigned rank = 0;
+  unsigned              pu;
+  unsigned              shard;
+  uint32_t              n_shard;
+  uint8_t               dataflow;
+  unsigned              rank = 0;
+  std::vector<unsigned> slots;
 };
 
 struct GemmPlan {
@@ -66,16 +67,15 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot);
 uint64_t weight_offset(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_t n_total, uint32_t k,
                        uint32_t n);
 
-// stored OS row of logical row k when the rows are rotated by k_shift
-uint32_t rotated_row(uint32_t k_total, uint32_t k_shift, uint32_t k);
+// stored row of logical row k in the gathered OS layout of a member
+uint32_t gathered_row(const std::vector<unsigned>& slots, uint32_t k_slice, uint32_t k);
 uint64_t weight_bytes(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_t n_total);
 
 // w holds W[k, n] at k * n_total + n
+// slots empty is the plain layout
 void store_weights(SparseMemory& memory, uint64_t w_addr, unsigned dim, uint8_t dataflow, uint32_t k_total,
-                   uint32_t n_total, const std::vector<uint8_t>& w, uint32_t k_shift = 0);
-
-// rows by which a work item's weight rows are rotated, 0 without X_GATHER
-uint32_t item_k_shift(const GemmPlan& plan, const WorkItem& item);
+                   uint32_t n_total, const std::vector<uint8_t>& w, const std::vector<unsigned>& slots = {},
+                   uint32_t k_slice = 0);
 
 // ============================================================================
 // Reads, writes and result
@@ -91,7 +91,7 @@ std::vector<Range> gemm_writes(const GemmArgs& gemm, const WorkItem& item);
 
 // exact accumulator in units of the format LSB
 int64_t gemm_accumulate(const GemmArgs& gemm, unsigned dim, const WorkItem& item, const SparseMemory& memory,
-                        uint32_t m, uint32_t n, uint32_t k_shift = 0);
+                        uint32_t m, uint32_t n);
 
 // epilogue steps 1 to 3, before the output conversion
 float gemm_epilogue(const GemmArgs& gemm, const SparseMemory& memory, uint32_t m, uint32_t n, int64_t acc);
@@ -101,8 +101,7 @@ std::vector<uint8_t> encode_output(uint8_t out_fmt, float y, uint32_t out_scale)
 // Reads every operand first, then writes the Y block of one work item. The
 // gather form reads each slice of X from its owner and every operand of every
 // member before it writes any Y block.
-void execute_gemm(const GemmArgs& gemm, unsigned dim, const WorkItem& item, SparseMemory& memory,
-                  uint32_t k_shift = 0);
+void execute_gemm(const GemmArgs& gemm, unsigned dim, const WorkItem& item, SparseMemory& memory);
 void execute_gather_gemm(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan,
                          std::vector<SparseMemory>& hbm);
 

@@ -342,7 +342,7 @@ Outcome Model::execute(const CmdSlot& slot) {
         const bool is_read = fault.code == kErrRdSlverr || fault.code == kErrRdDecerr;
         for (const WorkItem& item : plan.items) {
           for (uint32_t m = 0; is_read && item.pu == fault.pu && m < gemm.m; ++m) {
-            const uint64_t slice = gemm.x_addr + uint64_t{m} * gemm.x_stride + uint64_t{item.rank} * plan.k_slice;
+            const uint64_t slice = gemm.x_addr + uint64_t{m} * gemm.x_stride;
             if (fault.address >= slice && fault.address < slice + plan.k_slice) {
               for (const WorkItem& member : plan.items) {
                 failing_pus |= static_cast<uint16_t>(1u << member.pu);

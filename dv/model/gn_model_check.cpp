@@ -332,33 +332,59 @@ void check_gather_rules() {
   args.m            = 8;
   args.k            = 4096;
   args.n            = 4096;
-  args.x_stride     = 4096;
-  args.y_stride     = 512;
+  args.x_stride     = 320;
+  args.y_stride     = 576;
+  args.w_addr       = 0x100000;
+  args.ws_addr      = 0x300000;
   args.out_fmt      = kOutBf16;
   args.x_gather     = true;
+  args.x_addr       = 0x10000;
   const GemmPlan plan = plan_gemm(full, gemm_slot(args, 0xFFFF, kPolOsS, kDfOs));
   check(!plan.illegal && !plan.unsupported && plan.gather && plan.k_slice == 256, "gather projection plan");
   check(plan.gather_hops == 1, "gather over every PU has one hop per step");
   // chain 0 1 2 3 7 6 5 9 10 11 15 14 13 12 8 4
   check(plan.items[4].rank == 15 && plan.items[7].rank == 4 && plan.items[12].rank == 13, "chain ranks");
+  check(plan.items[0].slots.size() == 16 && plan.items[0].slots[0] == 0 && plan.items[0].slots[4] == 7 &&
+            plan.items[0].slots[15] == 4,
+        "PU 0 slots in chain order");
+  check(plan.items[4].slots[0] == 4 && plan.items[4].slots[1] == 0, "PU 4 receives slice 0 first");
   // 64 + 24 + 300 + 8192 + 96 + (64 + 32) + 60 + 64 + (4 + 32)
   check(gemm_cycle_bound(args, 32, plan, Latency{}) == 8932, "gather projection bound");
   const ReadRegions reads = gemm_reads(args, 32, plan, plan.items[4]);
-  check(reads.reserved.front().begin == args.x_addr + 15 * 256 && reads.reserved.front().end == args.x_addr + 16 * 256,
-        "PU 4 reads only slice 15");
+  check(reads.reserved.front().begin == args.x_addr && reads.reserved.front().end == args.x_addr + 256,
+        "every member reads its slice at X_ADDR");
+  GemmArgs one_port = args;
+  one_port.x_stride = 4096;
+  // all 32 slice beats on port 0, with 8 of the scales: 40
+  check(gemm_cycle_bound(one_port, 32, plan_gemm(full, gemm_slot(one_port, 0xFFFF, kPolOsS, kDfOs)), Latency{}) ==
+            8932 - 24 + 40,
+        "Tres on the busier port");
+  GemmArgs residual     = args;
+  residual.residual_en  = true;
+  residual.r_addr       = 0x400000;
+  residual.r_stride     = 1024;
+  check(gemm_cycle_bound(residual, 32, plan_gemm(full, gemm_slot(residual, 0xFFFF, kPolOsS, kDfOs)), Latency{}) ==
+            8996,
+        "gather projection bound with an FP32 residual");
 
-  check(plan_gemm(full, gemm_slot(args, 0xFFFF, kPolOsS, kDfAuto)).illegal, "gather needs DATAFLOW OS");
+  check(!plan_gemm(full, gemm_slot(args, 0xFFFF, kPolOsS, kDfAuto)).unsupported, "gather with DATAFLOW auto");
+  check(plan_gemm(full, gemm_slot(args, 0xFFFF, kPolOsS, kDfIs)).unsupported, "gather with DATAFLOW IS");
   check(plan_gemm(full, gemm_slot(args, 0x0001, kPolAuto, kDfOs)).illegal, "gather needs two PUs");
   check(plan_gemm(full, gemm_slot(args, 0x0003, kPolSingle, kDfOs)).illegal, "gather needs OS-S");
+  check(plan_gemm(full, gemm_slot(args, 0x0003, kPolIsS, kDfOs)).illegal, "gather with IS-S");
   check(!plan_gemm(full, gemm_slot(args, 0x0003, kPolAuto, kDfOs)).illegal, "gather with auto policy");
   GemmArgs odd = args;
   odd.k        = 4096 - 64;
-  check(plan_gemm(full, gemm_slot(odd, 0xFFFF, kPolOsS, kDfOs)).illegal, "gather K not a multiple of 64 P");
+  check(plan_gemm(full, gemm_slot(odd, 0xFFFF, kPolOsS, kDfOs)).unsupported, "gather K not a multiple of 64 P");
+  GemmArgs three = args;
+  three.k        = 4032;
+  three.n        = 96;
+  check(!plan_gemm(full, gemm_slot(three, 0x0007, kPolOsS, kDfOs)).unsupported, "gather over three PUs");
   GemmArgs big = args;
   big.m        = 32;
-  check(plan_gemm(full, gemm_slot(big, 0xFFFF, kPolOsS, kDfOs)).illegal, "gather slices beyond the buffer");
+  check(plan_gemm(full, gemm_slot(big, 0xFFFF, kPolOsS, kDfOs)).unsupported, "gather slices beyond the buffer");
   big.m = 16;
-  check(!plan_gemm(full, gemm_slot(big, 0xFFFF, kPolOsS, kDfOs)).illegal, "gather slices fill the buffer");
+  check(!plan_gemm(full, gemm_slot(big, 0xFFFF, kPolOsS, kDfOs)).unsupported, "gather slices fill the buffer");
   GemmArgs reserved = args;
   reserved.x_gather = false;
   CmdSlot slot      = gemm_slot(reserved, 0xFFFF, kPolOsS, kDfOs);
@@ -371,7 +397,7 @@ void check_gather_rules() {
 }
 
 // The gathered result equals the plain OS-S result on X replicated in every
-// PU and unrotated weights.
+// PU and the same weights in the plain layout.
 void check_gather_results() {
   const Config full = config_full();
   GemmArgs     args = small_args();
@@ -379,15 +405,15 @@ void check_gather_results() {
   args.k            = 256;
   args.n            = 64;
   args.x_stride     = 256;
-  args.y_stride     = 64;
   args.out_fmt      = kOutFp32;
   args.y_stride     = 128;
   args.w_addr       = 0x10000;
   args.ws_addr      = 0x20000;
   args.y_addr       = 0x30000;
-  const uint16_t mask = 0x00F0;
+  const uint16_t mask     = 0x00F0;
   GemmArgs       gathered = args;
   gathered.x_gather       = true;
+  gathered.x_stride       = 64;
   const GemmPlan plan     = plan_gemm(full, gemm_slot(gathered, mask, kPolOsS, kDfOs));
   const GemmPlan plain    = plan_gemm(full, gemm_slot(args, mask, kPolOsS, kDfOs));
   check(!plan.illegal && plan.items.size() == 4 && plan.k_slice == 64, "small gather plan");
@@ -413,7 +439,7 @@ void check_gather_results() {
     for (uint8_t& value : w) {
       value = next();
     }
-    store_weights(ag[item.pu], args.w_addr, 32, kDfOs, args.k, item.n_shard, w, item_k_shift(plan, item));
+    store_weights(ag[item.pu], args.w_addr, 32, kDfOs, args.k, item.n_shard, w, item.slots, plan.k_slice);
     store_weights(ref[item.pu], args.w_addr, 32, kDfOs, args.k, item.n_shard, w);
     for (uint32_t n = 0; n < item.n_shard; ++n) {
       ag[item.pu].write_u32(args.ws_addr + 4ull * n, float_bits(0.25f));
@@ -422,9 +448,10 @@ void check_gather_results() {
     for (uint32_t m = 0; m < args.m; ++m) {
       for (uint32_t k = 0; k < args.k; ++k) {
         ref[item.pu].write(args.x_addr + uint64_t{m} * args.x_stride + k, x[uint64_t{m} * args.k + k]);
-        if (k / plan.k_slice == item.rank) {
-          ag[item.pu].write(args.x_addr + uint64_t{m} * args.x_stride + k, x[uint64_t{m} * args.k + k]);
-        }
+      }
+      for (uint32_t k = 0; k < plan.k_slice; ++k) {
+        ag[item.pu].write(args.x_addr + uint64_t{m} * gathered.x_stride + k,
+                          x[uint64_t{m} * args.k + item.shard * plan.k_slice + k]);
       }
     }
   }
@@ -440,14 +467,16 @@ void check_gather_results() {
     }
   }
   check(same, "gathered result equals the replicated result");
-  // PU 5 sits at chain position 6, rank 2 of PUs 4 to 7
-  const std::vector<uint8_t> stored_row = ag[5].read_block(args.w_addr, 16);
-  const std::vector<uint8_t> plain_row  = ref[5].read_block(args.w_addr + 2 * 64 * 32, 16);
-  check(plan.items[1].rank == 2 && stored_row == plain_row, "rank 2 stores its slice rows first");
+  // PU 5 sits at chain position 6, rank 2 of PUs 4 to 7, and its slot 1 holds
+  // the slice of PU 4 (rank 3), shard 0
+  const std::vector<uint8_t> stored_row = ag[5].read_block(args.w_addr + 64 * 32, 16);
+  const std::vector<uint8_t> plain_row  = ref[5].read_block(args.w_addr, 16);
+  check(plan.items[1].rank == 2 && plan.items[1].slots[1] == 0 && stored_row == plain_row,
+        "slot 1 of PU 5 holds the rows of slice 0");
 }
 
 // An own-slice read error poisons every other member, and the record names the
-// lowest PU with an error of its own.
+// lowest PU with an error of its own. A weight error stops one member only.
 void check_gather_fault() {
   Model model(config_full());
   model.cmd_size = 8;
@@ -456,16 +485,21 @@ void check_gather_fault() {
   args.m         = 2;
   args.k         = 1024;
   args.n         = 64;
-  args.x_stride  = 1024;
+  args.x_stride  = 128;
   args.x_gather  = true;
   const CmdSlot  slot = gemm_slot(args, 0xFFFF, kPolOsS, kDfOs);
-  const GemmPlan plan = plan_gemm(model.config(), slot);
-  const uint64_t own  = args.x_addr + 1024 + uint64_t{plan.items[9].rank} * 64;
+  const uint64_t own  = args.x_addr + 128;
   model.faults.push_back(HbmFault{9, own, kErrRdDecerr, own});
   const Outcome outcome = model.execute(slot);
   check(outcome.record.status == kStatusFailed && outcome.record.err_code == kErrRdDecerr, "gather slice error fails");
   check(outcome.record.err_pu_mask == 0xFFFF, "every member reports");
   check(outcome.record.err_addr == own && model.err_log.front().pu == 9, "record from the failing PU");
+
+  model.clear_error();
+  model.faults.push_back(HbmFault{11, args.w_addr + 256, kErrRdSlverr, args.w_addr + 256});
+  const Outcome weight = model.execute(slot);
+  check(weight.record.status == kStatusFailed && weight.record.err_pu_mask == (1u << 11),
+        "a weight error fails one member only");
 }
 
 }  // namespace

@@ -1205,11 +1205,14 @@ const std::vector<TestCase>& collective_tests() {
   return tests;
 }
 
+#include "gn_gather_tests.h"
+
 // Every test of the bench, the GEMM list first.
 const std::vector<TestCase>& every_test() {
   static const std::vector<TestCase> tests = [] {
     std::vector<TestCase> list = all_tests();
     list.insert(list.end(), collective_tests().begin(), collective_tests().end());
+    list.insert(list.end(), gather_tests().begin(), gather_tests().end());
     return list;
   }();
   return tests;

@@ -326,7 +326,8 @@ CmdSlot Scoreboard::build_gemm(const GemmSpec& spec, uint64_t tag, uint64_t fixe
   args.out_fmt       = spec.out_fmt;
   args.residual_en   = spec.residual;
   args.residual_bf16 = spec.residual_bf16;
-  args.x_stride      = static_cast<uint32_t>(round_up(spec.k, 64) + 64);
+  args.x_gather      = spec.x_gather;
+  args.x_stride      = static_cast<uint32_t>(round_up(spec.x_gather ? spec.k / count : spec.k, 64) + 64);
   args.r_stride      = static_cast<uint32_t>(round_up(ns * rsize, 64) + 64);
   args.y_stride      = static_cast<uint32_t>(round_up(ns * osize, 64) + 64);
   uint64_t cursor    = fixed_base != 0 ? fixed_base : next_base;
@@ -360,7 +361,27 @@ CmdSlot Scoreboard::build_gemm(const GemmSpec& spec, uint64_t tag, uint64_t fixe
   };
   args.x_scale = float_bits(std::fabs(spec.dtype == kInt8 ? scale(-9, -7) : scale(-3, -1)));
 
-  // operands, X replicated, the rest per shard
+  // With X_GATHER each member holds only its own slice of X at X_ADDR, and its
+  // weight rows in the gathered OS layout.
+  Header header;
+  header.opcode   = kOpGemm;
+  header.pu_mask  = spec.pu_mask;
+  header.policy   = spec.policy;
+  header.dataflow = spec.dataflow;
+  header.irq      = spec.irq;
+  header.tag      = tag;
+  const GemmPlan gather_plan = plan_gemm(cfg, encode_gemm(header, args));
+  const bool     gather      = spec.x_gather && gather_plan.gather && !gather_plan.illegal;
+  auto           item_of     = [&](unsigned pu) {
+    for (const WorkItem& item : gather_plan.items) {
+      if (item.pu == pu) {
+        return item;
+      }
+    }
+    return WorkItem{};
+  };
+
+  // operands, X replicated or sliced, the rest per shard
   std::uniform_int_distribution<int> byte(0, 255);
   std::vector<uint8_t>               x(uint64_t{spec.m} * spec.k);
   for (auto& value : x) {
@@ -387,14 +408,17 @@ CmdSlot Scoreboard::build_gemm(const GemmSpec& spec, uint64_t tag, uint64_t fixe
     for (auto& value : residual) {
       value = float_bits(scale(-3, 5));
     }
+    const WorkItem member      = item_of(pu);
+    const uint64_t slice_first = gather ? uint64_t{member.shard} * gather_plan.k_slice : 0;
+    const uint64_t slice_bytes = gather ? gather_plan.k_slice : spec.k;
     for (SparseMemory* memory : targets) {
       for (uint32_t m = 0; m < spec.m; ++m) {
-        memory->write_block(args.x_addr + uint64_t{m} * args.x_stride,
-                            std::vector<uint8_t>(x.begin() + uint64_t{m} * spec.k,
-                                                 x.begin() + uint64_t{m + 1} * spec.k));
+        const auto row = x.begin() + uint64_t{m} * spec.k + slice_first;
+        memory->write_block(args.x_addr + uint64_t{m} * args.x_stride, std::vector<uint8_t>(row, row + slice_bytes));
       }
       if (shared == nullptr) {
-        store_weights(*memory, args.w_addr, dim, df, spec.k, ns, w);
+        store_weights(*memory, args.w_addr, dim, df, spec.k, ns, w, gather ? member.slots : std::vector<unsigned>{},
+                      gather_plan.k_slice);
         for (uint32_t n = 0; n < ns; ++n) {
           memory->write_u32(args.ws_addr + 4ull * n, scales[n]);
         }
@@ -442,13 +466,6 @@ CmdSlot Scoreboard::build_gemm(const GemmSpec& spec, uint64_t tag, uint64_t fixe
     args.out_scale    = float_bits(range / target);
   }
 
-  Header header;
-  header.opcode   = kOpGemm;
-  header.pu_mask  = spec.pu_mask;
-  header.policy   = spec.policy;
-  header.dataflow = spec.dataflow;
-  header.irq      = spec.irq;
-  header.tag      = tag;
   return encode_gemm(header, args);
 }
 

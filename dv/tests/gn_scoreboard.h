@@ -81,6 +81,7 @@ struct GemmSpec {
   uint8_t  policy        = kPolAuto;
   uint8_t  dataflow      = kDfAuto;
   bool     irq           = false;
+  bool     x_gather      = false;
 };
 
 // ============================================================================

@@ -1064,12 +1064,14 @@ void test_errors_two_commands_backpressure(Bench& b) {
 // Performance target
 // ============================================================================
 
+// The projection with its activations gathered over the ring (X_GATHER).
 void test_perf(Bench& b) {
-  GemmSpec s = spec(8, 4096, 4096, kInt8, kOutBf16, 0xFFFF);
+  GemmSpec s = spec(8, 4096, 4096, kInt8, kOutBf16, 0xFFFF, kDfOs);
   s.policy   = kPolOsS;
+  s.x_gather = true;
   b.single(b.sb.gemm(s, 0x1000));
   const uint64_t cycles = b.sb.measured.empty() ? 0 : b.sb.measured.back();
-  std::printf("perf: 4096x4096 INT8 M=8 OS-S 16 PUs Lr=150: %llu cycles, limit 9000, cycle-model bound %llu\n",
+  std::printf("perf: 4096x4096 INT8 M=8 OS-S with X_GATHER 16 PUs Lr=150: %llu cycles, limit 9000, cycle-model bound %llu\n",
               static_cast<unsigned long long>(cycles),
               static_cast<unsigned long long>(b.sb.outcomes.empty() ? 0 : b.sb.outcomes.back().bound));
   b.sb.check(cycles != 0 && cycles <= 9000, "projection within 9000 cycles");
