@@ -43,6 +43,8 @@ module gn_cmd_fetch
   localparam int unsigned MeshRows = Cfg.num_pu / Cfg.mesh_width;
   localparam logic [32:0] AddrLimit = 33'h1_0000_0000;
   localparam logic [36:0] ShiftBufferBytes = 37'(Cfg.abuf_bytes);
+  localparam int unsigned AbufRows = Cfg.abuf_bytes / 256;
+  localparam int unsigned AccHalf = Cfg.accbuf_bytes / 2;
 
   typedef enum logic [2:0] {
     FetchIdle,
@@ -186,10 +188,48 @@ module gn_cmd_fetch
 
   assign gemm_bad = (pu_mask == '0) || ((pu_mask & ~ValidPus) != '0) || (dims.m == '0) ||
       (32'(dims.m) > Dim) || (dims.k == '0) || (32'(dims.k) > Cfg.max_k) || (dims.n == '0) ||
-      addr_high || addr_align || (mode.dtype > DtFp8E4m3) || (mode.rsvd10 != '0) ||
+      addr_high || addr_align || (mode.dtype > DtFp8E4m3) || (mode.rsvd11 != '0) ||
       (mode.rsvd6 != '0) || (mode.rsvd2 != '0) || !body_zero_from12 ||
       (hdr.dataflow == 2'd3) || (hdr.policy > PolIsSt) ||
       (hdr.policy == PolSingle && pu_count != 5'd1);
+
+  // ==========================================================================
+  // Activation all-gather of an OS-S GEMM
+  // ==========================================================================
+
+  logic        gather;
+  logic        gather_bad;
+  logic [31:0] k_shifted_q;
+  logic [31:0] k_quotient_q;
+  logic [ 8:0] slice_words;
+  logic [13:0] slot_total;
+  logic [33:0] resid_row;
+  logic [39:0] operand_bytes;
+  logic        gather_fit_bad;
+
+  assign gather = (hdr.opcode == OpGemm) && mode.x_gather;
+
+  // illegal bodies, while the shapes the gather does not take are UNSUPPORTED
+  assign gather_bad = !(hdr.policy == PolAuto || hdr.policy == PolOsS) || (pu_count < 5'd2);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == FetchSplit) begin
+      k_shifted_q <= 32'(dims.k[15:6]) >> pu_shift;
+    end
+    if (state_q == FetchShard) begin
+      k_quotient_q <= k_shifted_q * odd_inverse(odd_q);
+    end
+  end
+
+  // P slots of roundup(M x Ks, 256) bytes, and the scales and residual of one shard
+  assign slice_words = 9'((11'(dims.m[5:0]) * 11'(k_quotient_q[7:0]) + 11'd3) >> 2);
+  assign slot_total = 14'(pu_count) * 14'(slice_words);
+  assign resid_row = ((34'(quotient_q) << (mode.residual_bf16 ? 1 : 2)) + 34'd63) & ~34'd63;
+  assign operand_bytes = (40'(quotient_q) << 2) +
+      (mode.residual_en ? 40'(dims.m[5:0]) * 40'(resid_row) : 40'd0);
+  assign gather_fit_bad = (dims.k[5:0] != '0) || (k_shifted_q << pu_shift) != 32'(dims.k[15:6]) ||
+      k_quotient_q > odd_bound(odd_q) || slot_total > 14'(AbufRows) || operand_bytes > 40'(AccHalf) ||
+      (hdr.dataflow == DfIs) || (hdr.dataflow == DfAuto && 34'(dims.k) * 34'd2 < 34'(quotient_q) * 34'd3);
 
 
   // ==========================================================================
@@ -350,7 +390,7 @@ module gn_cmd_fetch
       else plan.halves = coll_src[8] ? 2'b10 : 2'b01;
     end
     plan.topo = coll_topo;
-    plan.dir  = coll_dir;
+    plan.dir  = coll_dir || gather;
   end
 
   // ==========================================================================
@@ -381,8 +421,10 @@ module gn_cmd_fetch
         end
       end
       OpGemm: begin
-        if (gemm_bad) begin
+        if (gemm_bad || (gather && gather_bad)) begin
           kind = KindIllegal;
+        end else if (gather) begin
+          kind = KindColl;
         end else if (hdr.policy > PolOsS) begin
           kind = KindUnsupported;
         end else begin
@@ -477,7 +519,7 @@ module gn_cmd_fetch
       dec_q.signal_en          <= hdr.sem_signal_en;
       dec_q.signal_idx         <= hdr.sem_signal_idx;
       dec_q.signal_amount      <= sem.sem_signal_amount;
-      dec_q.pu_set             <= (pu_mask == '0 || is_coll) ? ValidPus : (pu_mask & ValidPus);
+      dec_q.pu_set             <= (pu_mask == '0 || is_coll || gather) ? ValidPus : (pu_mask & ValidPus);
       dec_q.sem_idx            <= sem_body.idx;
       dec_q.sem_value          <= sem_body.value;
       dec_q.dataflow           <= hdr.dataflow;
@@ -485,6 +527,7 @@ module gn_cmd_fetch
       dec_q.gemm.out_fmt       <= mode.out_fmt;
       dec_q.gemm.residual_en   <= mode.residual_en;
       dec_q.gemm.residual_bf16 <= mode.residual_bf16;
+      dec_q.gemm.gather        <= gather;
       dec_q.gemm.m             <= dims.m;
       dec_q.gemm.k             <= dims.k;
       dec_q.gemm.n             <= split_q ? quotient_q : dims.n;
@@ -510,16 +553,27 @@ module gn_cmd_fetch
         dec_q.coll.dst_stride <= coll_dst_stride;
         dec_q.coll.dst_step   <= coll_dst_step;
       end
+      // the slices move as a SHIFT of Ks-byte rows
+      if (gather) begin
+        dec_q.coll.rows     <= dims.m;
+        dec_q.coll.width    <= {k_quotient_q[9:0], 6'd0};
+        dec_q.coll.steps    <= 4'(pu_count - 5'd1);
+      end
       if (is_reduce) begin
         dec_q.coll.dtype     <= gn_dtype_e'(reduce_dtype);
         dec_q.coll.out_fmt   <= reduce_ofmt;
         dec_q.coll.scale     <= slot_q[4][31:0];
         dec_q.coll.out_scale <= slot_q[4][63:32];
       end
-      if (kind == KindColl && range_bad) begin
+      if (kind == KindColl && is_coll && range_bad) begin
         dec_q.kind <= KindIllegal;
       end
-      if (kind == KindWork && split_q && (shifted_q << pu_shift != dims.n || quotient_q > odd_bound(
+      // an illegal shard width below takes precedence over UNSUPPORTED
+      if (kind == KindColl && gather && gather_fit_bad) begin
+        dec_q.kind <= KindUnsupported;
+      end
+      if ((kind == KindWork || (kind == KindColl && gather)) && split_q && (shifted_q << pu_shift != dims.n ||
+                                                                           quotient_q > odd_bound(
               odd_q
           ))) begin
         dec_q.kind <= KindIllegal;

@@ -70,7 +70,7 @@ module gn_dist
   assign drop = held_q && cancel_i && (seq_distance >= 0);
 
   assign disp_coll = (disp_work_i.opcode == OpReduce) || (disp_work_i.opcode == OpBroadcast) ||
-      (disp_work_i.opcode == OpShift);
+      (disp_work_i.opcode == OpShift) || (disp_work_i.opcode == OpGemm && disp_work_i.gemm.gather);
 
   // A collective goes to every queue in one cycle, and only once every router
   // has ended the previous one, so a drop before it leaves nothing behind.
@@ -183,6 +183,10 @@ module gn_dist
         work_o[pu].coll.link   = link_cfg_o[pu];
         work_o[pu].coll.member = member_q[pu];
         work_o[pu].coll.root   = root_q[pu];
+      end
+      // a gathering GEMM gives every non-member a forward-only SHIFT item
+      if (coll_q && work_q.opcode == OpGemm && !member_q[pu]) begin
+        work_o[pu].opcode = OpShift;
       end
     end
   end

@@ -178,6 +178,7 @@ module gn_dist_link
       OpReduce:    stream_o = reduce;
       OpBroadcast: stream_o = bcast;
       OpShift:     stream_o = shift;
+      OpGemm:      stream_o = shift;
       default:     stream_o = {LinkStreams{Idle}};
     endcase
   end

@@ -522,7 +522,8 @@ package gn_pkg;
   // GEMM word 4
   typedef struct packed {
     logic [31:0] x_scale;
-    logic [21:0] rsvd10;
+    logic [20:0] rsvd11;
+    logic        x_gather;
     logic        residual_bf16;
     logic        residual_en;
     logic [1:0]  rsvd6;
@@ -592,6 +593,7 @@ package gn_pkg;
     gn_ofmt_e     out_fmt;
     logic         residual_en;
     logic         residual_bf16;
+    logic         gather;
     logic [15:0]  m;
     logic [15:0]  k;
     logic [31:0]  n;

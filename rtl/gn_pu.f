@@ -9,4 +9,5 @@ rtl/gn_pu_coll_walk.sv
 rtl/gn_pu_coll_wr.sv
 rtl/gn_pu_coll_slot.sv
 rtl/gn_pu_coll.sv
+rtl/gn_pu_gather.sv
 rtl/gn_pu.sv

@@ -78,9 +78,16 @@ module gn_pu
   logic                   seq_take;
   logic                   coll_take;
 
-  // collective items go to the collective unit, one item at a time across both
+  logic                   head_gather;
+  logic                   gather_busy;
+  logic                   gather_start;
+
+  // Collective items go to the collective unit, one item at a time across both. A
+  // gathering GEMM goes to the sequencer and the gather unit together.
   assign head_coll    = queue_q[head_q].opcode inside {OpReduce, OpBroadcast, OpShift};
-  assign seq_take     = count_q != '0 && !head_coll && !coll_busy;
+  assign head_gather  = queue_q[head_q].opcode == OpGemm && queue_q[head_q].gemm.gather;
+  assign seq_take     = count_q != '0 && !head_coll && !coll_busy && !gather_busy;
+  assign gather_start = seq_take && seq_ready && head_gather;
   assign coll_take    = count_q != '0 && head_coll && !seq_busy;
   assign work_ready_o = count_q != (QueueBits + 1)'(QueueDepth);
   assign push         = work_valid_i && work_ready_o;
@@ -263,6 +270,12 @@ module gn_pu
   logic         [            31:0]                     seq_vec_oscale;
   logic                                                seq_vec_out_ready;
 
+  logic                  gather_failed;
+  gn_err_e               gather_err_code;
+  logic [BufRowBits:0]   gather_words;
+  logic                  own_ready;
+  logic                  seq_ended;
+
   gn_seq #(
       .Cfg(Cfg)
   ) u_seq (
@@ -288,6 +301,12 @@ module gn_pu
       .res_done_i       (res_done),
       .wr_done_i        (wr_done),
       .err_valid_i      (err_valid),
+      .gather_err_i     (gather_failed),
+      .gather_err_code_i(gather_err_code),
+      .gather_words_i   (gather_words),
+      .gather_busy_i    (gather_busy),
+      .own_ready_o      (own_ready),
+      .ended_o          (seq_ended),
       .err_code_i       (err_code),
       .err_addr_i       (err_addr),
       .abort_o          (seq_abort),
@@ -634,6 +653,15 @@ module gn_pu
   // ==========================================================================
 
   logic                                   coll_evt_valid;
+  logic          [                   1:0] coll_src_valid;
+  gn_link_flit_t [                   1:0] coll_src_flit;
+  logic          [                   1:0] coll_sink_ready;
+  logic                                   coll_ab_valid;
+  logic                                   coll_ab_write;
+  logic          [        BufRowBits-1:0] coll_ab_row;
+  logic          [          BufBanks-1:0] coll_ab_banks;
+  logic          [          BufLanes-1:0] coll_ab_lanes;
+  logic          [    BufRowDataBits-1:0] coll_ab_wdata;
   evt_t                                   coll_evt;
   logic                                   coll_abort;
   logic                                   coll_dma_clear;
@@ -672,11 +700,11 @@ module gn_pu
       .flit_valid_i      (coll_flit_valid),
       .flit_ready_o      (coll_flit_ready),
       .flit_i            (coll_flit),
-      .link_src_valid_o  (link_src_valid_o),
+      .link_src_valid_o  (coll_src_valid),
       .link_src_ready_i  (link_src_ready_i),
-      .link_src_flit_o   (link_src_flit_o),
+      .link_src_flit_o   (coll_src_flit),
       .link_sink_valid_i (link_sink_valid_i),
-      .link_sink_ready_o (link_sink_ready_o),
+      .link_sink_ready_o (coll_sink_ready),
       .link_sink_flit_i  (link_sink_flit_i),
       .link_ended_count_i(link_ended_count_i),
       .vec_valid_o       (coll_vec_valid),
@@ -702,27 +730,116 @@ module gn_pu
       .abort_o           (coll_abort),
       .drained_i         (drained),
       .dma_clear_o       (coll_dma_clear),
-      .abuf_req_valid_o  (ab_req_valid[3]),
-      .abuf_req_ready_i  (ab_req_ready[3]),
-      .abuf_req_write_o  (ab_req_write[3]),
-      .abuf_req_row_o    (ab_req_row[3]),
-      .abuf_req_banks_o  (ab_req_banks[3]),
-      .abuf_req_lanes_o  (ab_req_lanes[3]),
-      .abuf_req_wdata_o  (ab_req_wdata[3]),
-      .abuf_rsp_valid_i  (ab_rsp_valid[3]),
+      .abuf_req_valid_o  (coll_ab_valid),
+      .abuf_req_ready_i  (ab_req_ready[3] && !gather_busy),
+      .abuf_req_write_o  (coll_ab_write),
+      .abuf_req_row_o    (coll_ab_row),
+      .abuf_req_banks_o  (coll_ab_banks),
+      .abuf_req_lanes_o  (coll_ab_lanes),
+      .abuf_req_wdata_o  (coll_ab_wdata),
+      .abuf_rsp_valid_i  (ab_rsp_valid[3] && !gather_busy),
       .abuf_rsp_rdata_i  (ab_rsp_rdata[3]),
       .abuf_rsp_double_i (ab_rsp_double[3])
   );
 
-  assign coll_active_o = coll_busy;
+  // ==========================================================================
+  // Gather unit of a gathering GEMM
+  // ==========================================================================
+
+  logic                                   gather_src_valid;
+  gn_link_flit_t                          gather_src_flit;
+  logic                                   gather_sink_ready;
+  logic                                   gather_ab_valid;
+  logic                                   gather_ab_write;
+  logic          [        BufRowBits-1:0] gather_ab_row;
+  logic          [          BufBanks-1:0] gather_ab_banks;
+  logic          [          BufLanes-1:0] gather_ab_lanes;
+  logic          [    BufRowDataBits-1:0] gather_ab_wdata;
+
+  gn_pu_gather #(
+      .Cfg(Cfg)
+  ) u_gather (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .start_i          (gather_start),
+      .start_cancelled_i(queue_cancelled_q[head_q]
+                         || (cancel_i && seq_at_or_after(queue_q[head_q].seq, cancel_seq_i))),
+      .seq_i            (queue_q[head_q].seq),
+      .rows_i           (queue_q[head_q].coll.rows),
+      .width_i          (queue_q[head_q].coll.width),
+      .steps_i          (queue_q[head_q].coll.steps),
+      .cancel_i         (cancel_i),
+      .cancel_seq_i     (cancel_seq_i),
+      .own_ready_i      (own_ready),
+      .stop_i           (seq_abort),
+      .seq_event_i      (seq_ended),
+      .evt_taken_i      (seq_evt_valid),
+      .words_o          (gather_words),
+      .failed_o         (gather_failed),
+      .err_code_o       (gather_err_code),
+      .busy_o           (gather_busy),
+      .src_valid_o      (gather_src_valid),
+      .src_ready_i      (link_src_ready_i[0]),
+      .src_flit_o       (gather_src_flit),
+      .sink_valid_i     (link_sink_valid_i[1]),
+      .sink_ready_o     (gather_sink_ready),
+      .sink_flit_i      (link_sink_flit_i[1]),
+      .req_valid_o      (gather_ab_valid),
+      .req_ready_i      (ab_req_ready[3] && gather_busy),
+      .req_write_o      (gather_ab_write),
+      .req_row_o        (gather_ab_row),
+      .req_banks_o      (gather_ab_banks),
+      .req_lanes_o      (gather_ab_lanes),
+      .req_wdata_o      (gather_ab_wdata),
+      .rsp_valid_i      (ab_rsp_valid[3] && gather_busy),
+      .rsp_rdata_i      (ab_rsp_rdata[3]),
+      .rsp_double_i     (ab_rsp_double[3])
+  );
+
+  // the router's local ports and buffer port 3 follow the gather unit's busy flag
+  always_comb begin
+    link_src_valid_o  = coll_src_valid;
+    link_src_flit_o   = coll_src_flit;
+    link_sink_ready_o = coll_sink_ready;
+    ab_req_valid[3]   = coll_ab_valid;
+    ab_req_write[3]   = coll_ab_write;
+    ab_req_row[3]     = coll_ab_row;
+    ab_req_banks[3]   = coll_ab_banks;
+    ab_req_lanes[3]   = coll_ab_lanes;
+    ab_req_wdata[3]   = coll_ab_wdata;
+    if (gather_busy) begin
+      link_src_valid_o   = {1'b0, gather_src_valid};
+      link_src_flit_o[0] = gather_src_flit;
+      link_sink_ready_o  = {gather_sink_ready, 1'b0};
+      ab_req_valid[3]    = gather_ab_valid;
+      ab_req_write[3]    = gather_ab_write;
+      ab_req_row[3]      = gather_ab_row;
+      ab_req_banks[3]    = gather_ab_banks;
+      ab_req_lanes[3]    = gather_ab_lanes;
+      ab_req_wdata[3]    = gather_ab_wdata;
+    end
+  end
+
+  assign coll_active_o = coll_busy || gather_busy;
 
   // ==========================================================================
   // Sequencer and collective muxes
   // ==========================================================================
 
-  // one item runs at a time, so each mux follows the collective unit's busy flag
+  // One item runs at a time, so each mux follows the collective unit's busy flag. A
+  // gather error that came after the GEMM part had ended still fails the item.
+  always_comb begin
+    evt_o = coll_evt_valid ? coll_evt : seq_evt;
+    if (!coll_evt_valid && gather_failed && !seq_evt.error && !seq_evt.cancelled
+        && !seq_evt.unsupported) begin
+      evt_o.error    = 1'b1;
+      evt_o.err_code = gather_err_code;
+      evt_o.err_addr = '0;
+    end
+  end
+
   assign evt_valid_o = seq_evt_valid || coll_evt_valid;
-  assign evt_o = coll_evt_valid ? coll_evt : seq_evt;
   assign abort = seq_abort || coll_abort;
   assign dma_clear = seq_dma_clear || coll_dma_clear;
   assign wf_clear = seq_wf_clear || coll_dma_clear;
@@ -766,7 +883,7 @@ module gn_pu
   // Status and counters
   // ==========================================================================
 
-  assign idle_o = count_q == '0 && !seq_busy && !coll_busy && drained;
+  assign idle_o = count_q == '0 && !seq_busy && !coll_busy && !gather_busy && drained;
 
   // strobed bytes of the accepted W beat, registered once
   logic [6:0] wr_bytes_q;

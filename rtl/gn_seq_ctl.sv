@@ -35,6 +35,11 @@ module gn_seq_ctl
     input  logic               res_done_i,
     input  logic               wr_done_i,
     input  logic               err_valid_i,
+    input  logic               link_err_i,
+    input  gn_err_e            link_err_code_i,
+    input  logic               evt_hold_i,
+    output logic               own_ready_o,
+    output logic               ended_o,
     input  logic               thermal_i,
     input  gn_err_e            err_code_i,
     input  gn_laddr_t          err_addr_i,
@@ -118,6 +123,7 @@ module gn_seq_ctl
   logic        [ 1:0] rsize_log2;
   logic        [33:0] resid_row_bytes;
   logic        [33:0] scale_bytes;
+  logic        [16:0] slot_bytes;
 
   // geometry of the queue head is registered as the item is taken
   assign taking = state_q == StIdle;
@@ -135,6 +141,7 @@ module gn_seq_ctl
   assign rsize_log2 = resid_bf16 ? 2'd1 : 2'd2;
   assign resid_row_bytes = ((34'(n_full) << rsize_log2) + 34'd63) & ~34'd63;
   assign scale_bytes = ((34'(n_full) << 2) + 34'd63) & ~34'd63;
+  assign slot_bytes = ((17'(work_q.gemm.m[5:0]) * 17'(work_q.coll.width[13:0])) + 17'd255) & ~17'd255;
 
   always_comb begin
     if (m_full <= 16'(Dim / 4)) begin
@@ -222,7 +229,7 @@ module gn_seq_ctl
   // The critical flag fails an item only up to its last result and never a
   // cancelled one, also when the cancel comes in the same cycle.
   assign thermal_fail = thermal_i && !cancel_hit && state_q inside {StDesc, StLoad, StRun};
-  assign stop_request = err_valid_i || ecc_error_i || cancel_hit || thermal_fail;
+  assign stop_request = err_valid_i || ecc_error_i || link_err_i || cancel_hit || thermal_fail;
   assign desc_fire    = desc_valid_o && desc_ready_i;
 
   always_comb begin
@@ -236,9 +243,13 @@ module gn_seq_ctl
     endcase
   end
 
-  // collective items never reach the sequencer
+  // of the collective part, a gathering GEMM uses only the slice width
   logic unused_coll;
-  assign unused_coll = ^work_q.coll;
+  assign unused_coll = ^{work_q.coll.link, work_q.coll.member, work_q.coll.root, work_q.coll.rows,
+                         work_q.coll.steps, work_q.coll.dtype, work_q.coll.out_fmt, work_q.coll.scale,
+                         work_q.coll.out_scale, work_q.coll.src_addr, work_q.coll.dst_addr,
+                         work_q.coll.src_stride, work_q.coll.dst_stride, work_q.coll.dst_step,
+                         work_q.coll.width[15:14], work_q.coll.width[5:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -267,10 +278,10 @@ module gn_seq_ctl
       end
       if (state_q inside {StDesc, StLoad, StRun, StWrite} && stop_request && !failed_q
           && !cancelled_q) begin
-        failed_q   <= err_valid_i || ecc_error_i || thermal_fail;
-        cancelled_q <= !(err_valid_i || ecc_error_i || thermal_fail);
+        failed_q   <= err_valid_i || ecc_error_i || link_err_i || thermal_fail;
+        cancelled_q <= !(err_valid_i || ecc_error_i || link_err_i || thermal_fail);
         err_code_q <= err_valid_i ? err_code_i : (ecc_error_i ? ErrEccUncorr
-                      : (thermal_fail ? ErrThermalCrit : ErrNone));
+                      : (link_err_i ? link_err_code_i : (thermal_fail ? ErrThermalCrit : ErrNone)));
         err_addr_q <= err_valid_i ? err_addr_i : '0;
         state_q    <= StStop;
       end else begin
@@ -346,7 +357,9 @@ module gn_seq_ctl
             state_q <= StEvent;
           end
           StEvent: begin
-            state_q <= StIdle;
+            if (!evt_hold_i) begin
+              state_q <= StIdle;
+            end
           end
           default: begin
             state_q <= StIdle;
@@ -383,7 +396,10 @@ module gn_seq_ctl
           blocks: SeqBlockBits'(span_pad >> BlockLog2),
           chunks: SeqChunkBits'(k_pad64 >> 6),
           stream_x: k_pad64 > 17'd128,
-          x_row_bytes: k_pad64,
+          x_row_bytes: work_q.gemm.gather ? 17'(work_q.coll.width) : k_pad64,
+          gather: work_q.gemm.gather,
+          slice_chunks: work_q.coll.width[13:6],
+          slot_bytes: slot_bytes,
           tiles: choose_is ? is_tiles : tiles,
           feed_tiles: choose_is ? 9'd1 : tiles,
           feed_last_panels:
@@ -492,7 +508,9 @@ module gn_seq_ctl
   assign wf_clear_o = state_q == StClear;
   assign busy_o = state_q != StIdle;
 
-  assign evt_valid_o = state_q == StEvent;
+  assign evt_valid_o = state_q == StEvent && !evt_hold_i;
+  assign own_ready_o = work_q.gemm.gather && state_q inside {StRun, StWrite};
+  assign ended_o = state_q == StEvent;
   assign evt_o = '{
           cmd_id: work_q.cmd_id,
           error: failed_q,

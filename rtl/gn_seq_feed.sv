@@ -18,6 +18,7 @@ module gn_seq_feed
     input  logic                                                      stop_i,
     input  gn_seq_job_t                                               job_i,
     input  logic                                                      slot_free_i,
+    input  logic         [            BufRowBits:0]                   gather_words_i,
     output logic                                                      busy_o,
     output logic                                                      wait_weight_o,
     input  logic                                                      open_i,
@@ -102,6 +103,10 @@ module gn_seq_feed
   logic                                                 load_block_q;
   logic      [ BufAddrBits-1:0]                         load_addr_q;
   logic      [ BufAddrBits-1:0]                         load_chunk_addr_q;
+  logic      [             7:0]                         load_slice_chunk_q;
+  logic      [   BufAddrBits:0]                         load_slot_end_q;
+  logic                                                 slice_present;
+  logic                                                 slice_last_chunk;
   logic                                                 load_fire;
   logic                                                 load_tag_ready;
   load_tag_t                                            load_tag_in;
@@ -112,8 +117,12 @@ module gn_seq_feed
   // A block whose last row is still in flight counts as taken. With one row per block the
   // loader would otherwise come back to the block before its data lands and overwrite it.
   // A request that stalls is held until taken, also across a stop.
+  // A gathering GEMM loads a slice only once its whole slot is in the buffer.
+  assign slice_present = !job_i.gather || {gather_words_i, 8'd0} >= load_slot_end_q;
+  assign slice_last_chunk = load_slice_chunk_q == job_i.slice_chunks - 1'b1;
   assign abuf_req_valid_o = load_held_q || (load_active_q && !block_valid_q[load_block_q]
-                            && !block_loading_q[load_block_q] && load_tag_ready && !stop_i);
+                            && !block_loading_q[load_block_q] && load_tag_ready && !stop_i
+                            && slice_present);
   assign abuf_req_row_o = load_addr_q[BufAddrBits-1-:BufRowBits];
   assign abuf_req_banks_o = 8'h03 << {load_addr_q[7:6], 1'b0};
   assign load_fire = abuf_req_valid_o && abuf_req_ready_i;
@@ -146,7 +155,11 @@ module gn_seq_feed
       end else begin
         load_row_q   <= '0;
         load_block_q <= !load_block_q;
-        if (load_chunk_q != job_i.chunks - 1'b1) begin
+        if (load_chunk_q != job_i.chunks - 1'b1 && job_i.gather && slice_last_chunk) begin
+          load_chunk_q      <= load_chunk_q + 1'b1;
+          load_chunk_addr_q <= BufAddrBits'(load_slot_end_q);
+          load_addr_q       <= BufAddrBits'(load_slot_end_q);
+        end else if (load_chunk_q != job_i.chunks - 1'b1) begin
           load_chunk_q      <= load_chunk_q + 1'b1;
           load_chunk_addr_q <= load_chunk_addr_q + BufAddrBits'(ChunkBytes);
           load_addr_q       <= load_chunk_addr_q + BufAddrBits'(ChunkBytes);
@@ -159,6 +172,23 @@ module gn_seq_feed
             load_active_q <= 1'b0;
           end
         end
+      end
+    end
+  end
+
+  // slot of the slice being loaded, from slot 0 at every tile
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_slice_chunk_q <= '0;
+      load_slot_end_q    <= '0;
+    end else if (start_i || (load_fire && load_row_q == job_i.m - 1'b1
+                             && load_chunk_q == job_i.chunks - 1'b1)) begin
+      load_slice_chunk_q <= '0;
+      load_slot_end_q    <= job_i.slot_bytes;
+    end else if (load_fire && load_row_q == job_i.m - 1'b1) begin
+      load_slice_chunk_q <= slice_last_chunk ? '0 : load_slice_chunk_q + 1'b1;
+      if (slice_last_chunk) begin
+        load_slot_end_q <= load_slot_end_q + job_i.slot_bytes;
       end
     end
   end

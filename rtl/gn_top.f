@@ -39,6 +39,7 @@ rtl/gn_pu_coll_walk.sv
 rtl/gn_pu_coll_wr.sv
 rtl/gn_pu_coll_slot.sv
 rtl/gn_pu_coll.sv
+rtl/gn_pu_gather.sv
 rtl/gn_pu.sv
 rtl/gn_link_credit.sv
 rtl/gn_link_inbuf.sv

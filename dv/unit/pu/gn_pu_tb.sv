@@ -143,6 +143,7 @@ module gn_pu_tb
               out_fmt: gn_ofmt_e'(work_out_fmt_i),
               residual_en: work_residual_en_i,
               residual_bf16: work_residual_bf16_i,
+              gather: 1'b0,
               m: work_m_i,
               k: work_k_i,
               n: work_n_i,

@@ -532,6 +532,7 @@ static void check_package_layouts(void) {
       {"out_fmt", GN_GEMM_OUT_FMT_WIDTH, GN_GEMM_OUT_FMT_SHIFT},
       {"residual_en", 1, GN_GEMM_RESIDUAL_EN_SHIFT},
       {"residual_bf16", 1, GN_GEMM_RESIDUAL_BF16_SHIFT},
+      {"x_gather", 1, GN_GEMM_X_GATHER_SHIFT},
       {"x_scale", 32, GN_GEMM_X_SCALE_SHIFT},
   };
   static const struct field sem_body[] = {
@@ -627,6 +628,8 @@ static void check_slot_image(void) {
            0x3F800000);
   check_eq("gemm mode reserved clear",
            slot.word[GN_GEMM_WORD_MODE] & GN_GEMM_MODE_RESERVED_MASK, 0);
+  check_eq("gemm x gather is bit 10 of word 4",
+           GN_GEMM_X_GATHER & ~GN_GEMM_MODE_RESERVED_MASK, 0x400);
 
   /* SEMAPHORE body */
   uint64_t body = gn_sem_body(GN_SEM_WAIT, 31u, 0xDEADBEEFu);
