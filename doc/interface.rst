@@ -1033,8 +1033,12 @@ and the error record follow the rule of section 9. A failed own-slice read
 makes every other member receive that slice poisoned, so ERR_PU_MASK then
 holds every member. After a slot ECC error it holds the failing member and
 any of the others, depending on how far the gather had come. After any other
-error it holds the PUs with errors of their own. The Y blocks of the command
-are unspecified (section 10).
+error it holds the PUs with errors of their own, except that an error which
+stops a member before its own slice has landed also poisons that slice. The
+weight bursts that fit the free weight FIFO are issued together with the
+reserved reads (section 8.6), so an error on one of them can arrive on either
+side of the landing, and ERR_PU_MASK then holds either the failing PU or
+every member. The Y blocks of the command are unspecified (section 10).
 
 A GEMM with X_GATHER set completes UNSUPPORTED before it is committed, and
 touches no link and no HBM, when any of the conditions below holds. The

@@ -644,6 +644,68 @@ The planned cases below are not written yet.
    * - ``gemm_k_split_reduce``
      - No command writes 64-bit partials (see the known issues)
 
+5.3 GEMM all-gather tests
+-------------------------
+
+The tests of the OS-S GEMM with X_GATHER (interface specification, section
+8.8) are written for any PU count and run in ``make test-top`` and ``make
+test-top-full``. The testbench stores each member's slice of X at X_ADDR
+and its weights in the gathered OS layout, both from the reference model's
+plan, and compares every HBM byte with the model. ``check_slice_reads``
+checks that a member read no beat of X outside its own slice rows. Every
+command is checked against its bound of section 12, except where the test
+injects an error or a reset or applies backpressure. The projection itself
+is ``perf`` (section 5).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 56
+
+   * - Test
+     - Build
+     - ``Lr`` / ``Lb``
+     - Case
+   * - ``gather_perf_dual``
+     - Dual
+     - 150 / 60
+     - The per-PU share of the projection on two PUs: M = 8, K = 4096, N = 512, BF16 output, within its bound, slice reads checked
+   * - ``gather_shapes``
+     - Both
+     - 150 / 60
+     - M = 1 and M = 3 (FP8) with ``Ks`` = 64, whose slot 0 ends inside a buffer word, M = 32 FP8 with FP32 output and residual, M = 17 with INT8 output over two slices per member, and on ``GnCfgFull`` the subsets {0, 2, 11} and {4, 5, 6, 7}, whose chain order differs from their index order
+   * - ``gather_chain``
+     - Both
+     - 150 / 60
+     - An OS-S GEMM with INT8 output whose Y is the X of a gathering GEMM at the same local address, over every PU and over {4, 5, 6, 7} ({0, 1} on two PUs), submitted together
+   * - ``gather_slverr_slice``
+     - Both
+     - 150 / 60
+     - Read SLVERR on row 5 of the own slice of PU 6 (PU 1), whose item waits behind a GEMM while the other members gather. FAILED with every member in ERR_PU_MASK, the gathering GEMM behind it ABORTED, one record and one MSI, then a clean gathering GEMM
+   * - ``gather_weight_err``
+     - Both
+     - 150 / 60
+     - Read SLVERR on the weight burst 32 KB into the weights of PU 5 (PU 1), issued after its slice has landed, and, in a second command, on the burst three quarters into its weights. Only that PU in ERR_PU_MASK in both, then a clean gathering GEMM
+   * - ``gather_abort_in_flight``
+     - Both
+     - 150 / 60
+     - A long GEMM on the last PU fails on a late weight burst while the gathering GEMM behind it is committed and the other members send their slices. It retires ABORTED, and the next gathering GEMM is exact
+   * - ``gather_engine_reset``
+     - Both
+     - 150 / 60
+     - Engine reset 450 cycles into a gathering GEMM with a second one queued. No records for the cancelled commands, a clean gathering GEMM in the first cycle after the reset, quiet ports and a clean REDUCE
+   * - ``gather_after_subset_reduce``
+     - Both
+     - 150 / 60
+     - REDUCE on {0, 1, 2, 3} ({1} on two PUs), a gathering GEMM over every PU and a plain OS-S GEMM, submitted together within the sum of their bounds
+   * - ``gather_backpressure``
+     - Both
+     - 150 / 60
+     - A gathering GEMM, a plain OS-S GEMM, an all-gather SHIFT and an FP8 gathering GEMM with M = 3 under HBM backpressure, then the same four at full rate within the sum of their bounds
+   * - ``gather_legality``
+     - Both
+     - 150 / 60
+     - POLICY 1 and 3 and a single PU with X_GATHER (ILLEGAL_CMD), mode bit 11 (ILLEGAL_CMD), then DATAFLOW 2, K not a multiple of ``64 P`` and slices beyond the activation buffer (UNSUPPORTED without a halt), and DATAFLOW 0, which the first rule resolves to OS
+
 5.2 Thermal and counter tests
 -----------------------------
 

@@ -389,7 +389,8 @@ module gn_pu_gather
   assign req_row_o = pick_row[RowIdBits-1:0];
   assign req_banks_o = pick_banks;
   assign req_lanes_o = '1;
-  assign req_wdata_o = write_data_q;
+  // a held read keeps its request stable while the sink assembles the next word
+  assign req_wdata_o = pick_write ? write_data_q : '0;
   assign write_grant = req_valid_o && req_ready_i && pick_write;
   assign read_grant = req_valid_o && req_ready_i && !pick_write;
 

@@ -145,14 +145,17 @@ void test_gather_chain(Bench& b) {
   }
 }
 
-// A weight read error of one member, early in the gather and late in the
-// weight stream. Only that member reports, and its slices still pass on clean.
+// A weight read error of one member, early in the gather and halfway through
+// its weight stream. Only that member reports, and its slices still pass on
+// clean. Both bursts lie beyond the first 16 KB, which is issued with the
+// slice read and could fail before the slice lands.
 void test_gather_weight_err(Bench& b) {
   b.sb.irregular       = true;
   const Config&  cfg   = b.model.config();
   const unsigned bad   = cfg.num_pu == 16 ? 5 : 1;
   unsigned       tag   = 0x4900;
-  for (const uint64_t offset : {uint64_t{0}, uint64_t{96 * 1024}}) {
+  const uint64_t weights = weight_bytes(cfg.array_dim, kDfOs, 256 * cfg.num_pu, 128);
+  for (const uint64_t offset : {uint64_t{32 * 1024}, weights * 3 / 4 / 256 * 256}) {
     const CmdSlot slot = b.sb.gemm(gather_spec(cfg, 8, 256 * cfg.num_pu, 128), tag++);
     b.sb.stage(slot, false);
     PortFault fault;
@@ -166,8 +169,10 @@ void test_gather_weight_err(Bench& b) {
       return;
     }
     b.sb.check(b.hw.faults[0].hit, "the failing weight burst was issued");
+    std::printf("gather_weight_err: burst at weight offset %llu answered SLVERR at cycle %llu\n",
+                static_cast<unsigned long long>(offset), static_cast<unsigned long long>(b.hw.faults[0].hit_cycle));
     b.model.faults.push_back(HbmFault{bad, fault.address, kErrRdSlverr, b.hw.faults[0].hit_addr});
-    check_halt_and_recover(b, offset == 0 ? 1 : 2);
+    check_halt_and_recover(b, tag - 0x4900);
   }
   b.single(b.sb.gemm(gather_spec(cfg, 8, 64 * cfg.num_pu, 64), tag));
 }

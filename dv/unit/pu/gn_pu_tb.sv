@@ -174,7 +174,8 @@ module gn_pu_tb
               src_stride: work_coll_src_stride_i,
               dst_stride: work_coll_dst_stride_i,
               dst_step: work_coll_dst_step_i
-          }
+          },
+          vec: '0
       };
 
 `ifdef GN_PU_TB_LAYOUT
