@@ -1038,7 +1038,9 @@ stops a member before its own slice has landed also poisons that slice. The
 weight bursts that fit the free weight FIFO are issued together with the
 reserved reads (section 8.6), so an error on one of them can arrive on either
 side of the landing, and ERR_PU_MASK then holds either the failing PU or
-every member. The Y blocks of the command are unspecified (section 10).
+every member. These are the first 16 KB of the weight stream, which takes
+one 256-byte burst of every panel of a tile in turn, not of the stored
+tensor. The Y blocks of the command are unspecified (section 10).
 
 A GEMM with X_GATHER set completes UNSUPPORTED before it is committed, and
 touches no link and no HBM, when any of the conditions below holds. The

@@ -40,8 +40,10 @@ missing and what a user sees.
      - The governor fails the running GEMM item through the sequencer. The PU's collective unit does not take the critical flag, so a member whose critical flag is set keeps running its collective item instead of failing with code 0x08 and sending poisoned flits (interface specification, section 14.4). By reading of the RTL, its collective reads pass the same read-port gate, so it issues no read while critical and the collective waits on it until the flag clears or the watchdog expires. No test covers the case.
    * - Per-PU count of corrected ECC lanes
      - ECC_CORRECTED is one saturating count for the block (interface specification, section 5.2), so a PU with a weak macro cannot be located from the counters.
-   * - Activations by all-gather for the projection
-     - SHIFT is built, but the OS-S GEMM's use of an all-gather into the activation buffers is not specified (interface specification, section 9.5), so every PU reads its activations from its own HBM. The projection keeps a margin of 32 cycles against its 9,000-cycle limit (8,968 cycles, ``make test-top-full``) and was not measured again with an all-gather.
+   * - Uneven all-gather slices and IS with X_GATHER
+     - X_GATHER takes only K a multiple of ``64 x P`` and the OS dataflow (interface specification, section 8.8). Other shapes, for example K = 11,008 over 16 PUs, complete UNSUPPORTED and run without X_GATHER, reading the whole of X from HBM.
+   * - Plain weight layout with X_GATHER
+     - A gathering GEMM needs its weights in the gathered OS layout, whose row order depends on PU_MASK and the chain table (interface specification, sections 8.4 and 8.8), so one stored tensor serves one PU_MASK and cannot also run without X_GATHER. Weight descriptors per slice in arrival order would keep the plain layout, but the sequencer issues all its descriptors before the array starts and the DMA queues two, so they need a descriptor issuer that runs alongside the array.
    * - Weight bursts shorter than 256 bytes
      - The DMA reads weights only as full 256-byte bursts. With D < 32 (the layout configuration) a GEMM whose panel length is not a whole number of bursts completes UNSUPPORTED (interface specification, section 8.6). D = 16 is accepted by the sequencer but has not been built or run.
    * - Attention and vector accuracy targets
@@ -99,6 +101,8 @@ not depend on them until it does.
      - The compensated sum costs 7 issue cycles per 16 elements, so LAYERNORM takes 14 issue cycles per 16 elements in all, and a row of 5,120 elements has a bound of 5,762 cycles on one PU. SOFTMAX of 8 rows of 4,096 has a bound of 11,362 cycles. Rows spread over PUs (every PU of PU_MASK runs its own rows at the same addresses) divide these times, but no measurement against a decode-step budget has been made.
    * - Attention scores and the block step
      - SOFTMAX_BLOCK reads its logits from HBM as FP32, BF16, FP8 or INT8. Attention keeps its scores as 64-bit fixed-point lanes in the accumulator buffer and takes the running maximum on them, so the ATTENTION body will need its own form of the step, built from the same EXP and reductions.
+   * - ERR_PU_MASK of a gathering GEMM after an early error
+     - A weight burst within the first 16 KB of the weight stream (64 bursts, which take every panel of a tile in turn) is issued together with the member's slice read, so its error can stop the member before or after its slice lands. ``gather_weight_err`` first placed its errors 32 KB and 48 KB into the stored tensor, which are the third and fourth bursts of the stream on ``GnCfgDual``, and saw both outcomes (ERR_PU_MASK 0x0002 and 0x0003). Before, the slice goes out poisoned and every member reports. After, only the failing PU reports. Section 8.8 allows both, the model predicts the second, and the tests place weight errors beyond the first 16 KB. The same holds for a slot ECC error, after which any of the later members can report.
    * - ERR_PU_MASK after a collective watchdog expiry
      - Section 9 cancels every unfinished item and puts its sources and sinks into poison mode, but does not say whether a PU that then takes a poisoned flit reports link poison and joins ERR_PU_MASK. ``collective_watchdog`` is not written until it does.
    * - A failed SHIFT member that passes on received blocks
@@ -149,6 +153,12 @@ The checks below are missing or limited in this release.
      - The 25 collective tests run in the 16-PU list, in five shards. In the last CI run ``make test-top-full`` took 1,363 s and ``make test-top`` 1,103 s side by side, and ``reduce_every_root`` alone takes about 420 s on 16 PUs. The tests of ``allgather_poison_mid_block``, ``collective_watchdog``, ``collective_ended_timing``, ``engine_reset_at_collective_end`` and ``allgather_full_buffers`` are not written (Test Plan, section 5.1).
    * - Collective errors are injected by address only
      - A fault hits the first burst that covers its address. The tests place it in the middle of a block, but cannot tie it to a cycle or to a member's progress through a received block.
+   * - Gathering GEMM checks not written
+     - ``gather_watchdog`` (one member's slice read held until the watchdog expires), ``gather_two_critical`` (the error precedence of section 14.4 against section 9) and a counter check of weight stalls while a slot is partly written are not written. No ``make test-mem`` case runs port 3 of the activation buffer together with the feed, so the wait bound of 7 cycles for four round-robin ports is carried only by ``a_round_robin_wait`` in the top-level runs.
+   * - The link model was not run for the gather
+     - The Microarchitecture (section 8.8) argues why the Murphi model of the link protocol covers the GEMM all-gather, but no model of the gather item (slot 0 filled by the DMA, the GEMM part that outlives the streams, the per-slot poison index) was written or run.
+   * - The gather decode is not timed
+     - ``gn_cmd_fetch`` checks the UNSUPPORTED shapes of X_GATHER in its last decode stage, which chains a 6 by 8-bit and a 5 by 9-bit product and a 6 by 34-bit product into compares. ``make synth`` was not run on it, nor on ``gn_pu_gather`` and the changed sequencer. ``gn_pu.sv`` holds about 900 lines and was not split.
    * - The four-PU control test uses a 2x2 mesh
      - The specification gives the chain of ``GnCfgFull`` and of the two-PU configurations only. The distributor builds the chain by one rule for every mesh with one row of two PUs or an even number of rows, which gives both specified chains and 0-1-3-2 on 2x2, and the four-PU build of test-ctl relies on that. An elaboration check stops any other mesh shape.
    * - The collective control logic is not timed

@@ -684,7 +684,7 @@ is ``perf`` (section 5).
    * - ``gather_weight_err``
      - Both
      - 150 / 60
-     - Read SLVERR on the weight burst 32 KB into the weights of PU 5 (PU 1), issued after its slice has landed, and, in a second command, on the burst three quarters into its weights. Only that PU in ERR_PU_MASK in both, then a clean gathering GEMM
+     - Read SLVERR on burst 80 of the weight stream of PU 5 (PU 1), issued after its slice has landed, and, in a second command, on the burst at row ``3K/4`` of its first panel. Only that PU in ERR_PU_MASK in both, then a clean gathering GEMM
    * - ``gather_abort_in_flight``
      - Both
      - 150 / 60

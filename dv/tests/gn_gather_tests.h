@@ -145,17 +145,19 @@ void test_gather_chain(Bench& b) {
   }
 }
 
-// A weight read error of one member, early in the gather and halfway through
-// its weight stream. Only that member reports, and its slices still pass on
-// clean. Both bursts lie beyond the first 16 KB, which is issued with the
+// A weight read error of one member, early in the gather and three quarters
+// into its first panel. Only that member reports, and its slices still pass on
+// clean. The stream takes one burst of every panel of a tile in turn, and both
+// bursts lie beyond its first 64 bursts (16 KB), which are issued with the
 // slice read and could fail before the slice lands.
 void test_gather_weight_err(Bench& b) {
   b.sb.irregular       = true;
   const Config&  cfg   = b.model.config();
   const unsigned bad   = cfg.num_pu == 16 ? 5 : 1;
   unsigned       tag   = 0x4900;
-  const uint64_t weights = weight_bytes(cfg.array_dim, kDfOs, 256 * cfg.num_pu, 128);
-  for (const uint64_t offset : {uint64_t{32 * 1024}, weights * 3 / 4 / 256 * 256}) {
+  const uint64_t k = 256 * cfg.num_pu;
+  // burst 80 of the stream, and the burst at row 3K/4, both in panel 0
+  for (const uint64_t offset : {uint64_t{80 / 4 * 256}, k * 3 / 4 * 32}) {
     const CmdSlot slot = b.sb.gemm(gather_spec(cfg, 8, 256 * cfg.num_pu, 128), tag++);
     b.sb.stage(slot, false);
     PortFault fault;

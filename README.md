@@ -41,7 +41,10 @@ thermal governor that throttles the PU's issue.
   tile. One stored weight layout serves every batch size. The 8x8 layout
   configuration runs GEMMs whose panels are whole 256-byte bursts.
 * Single-PU placement and OS-S partitioning over any set of PUs, simulated
-  on the full 16-PU configuration.
+  on the full 16-PU configuration. With X_GATHER an OS-S GEMM reads only each
+  PU's own slice of the activations from HBM and gathers the other slices
+  over the ring while its weights stream, with the array starting on each
+  slice as it lands.
 * Ring-ordered completion, BARRIER, SEMAPHORE, per-command semaphore wait and
   signal, error halt and abort, engine reset, error log, coalesced MSI
   interrupts and performance counters.
