@@ -119,9 +119,10 @@ Each figure names the make target that measured it.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| 4096x4096 INT8 projection, M = 8, OS-S over 16 PUs, read latency 150 | at most 9,000 cycles | 8,968 cycles, bit-exact, within the cycle-model bound of 9,136 | `make test-top-full` (also `make perf`) |
+| 4096x4096 INT8 projection, M = 8, OS-S over 16 PUs with the activations gathered over the ring (X_GATHER), read latency 150 | at most 9,000 cycles | 8,710 cycles, bit-exact, within the cycle-model bound of 8,932 | `make test-top-full` (also `make perf`) |
 | 16-PU testbench build, Verilator 5.052 hierarchical | none | 280 to 343 s, 1.8 to 2.0 GB peak in one process | `make perf` |
 | Same per-PU workload split over two PUs, latency 150 | at most 9,000 cycles | 8,958 cycles, bit-exact | `make perf-dual` |
+| The same on two PUs with X_GATHER (K = 4096 in two slices) | none (cycle-model bound 9,044) | 8,810 cycles, bit-exact | `make test-top` (test `gather_perf_dual`) |
 | Read port throughput at latency 150 and 200, random return order | 64 B per cycle | 63.75 to 64.00 B per cycle | `make test-dma` |
 | Reserved reads of 64 to 192-byte rows over both ports, latency 150 | 128 B per cycle (Tres) | 128.0 B per cycle | `make test-dma` |
 | Write port throughput | 64 B per cycle | 64.00 B per cycle | `make test-dma` |
