@@ -408,7 +408,9 @@ the issue gate (section 14.3) is open and no step is issued, the PU counts at
 most one stall.
 
 * A weight stall, when the activations of the next step are in the
-  activation buffer and its weights are not yet in the weight FIFO.
+  activation buffer and its weights are not yet in the weight FIFO. With
+  X_GATHER the activations of a step count as present only once its whole
+  slot is (section 8.14).
 * A result stall, when both operands of the next step are present and the
   step waits for room in the drain registers, the accumulator buffer or the
   epilogue.
@@ -500,10 +502,11 @@ Word   Bits    Field
 4      5:4     OUT_FMT (0 FP32, 1 BF16, 2 FP8 E4M3, 3 INT8)
 4      8       RESIDUAL_EN
 4      9       RESIDUAL_BF16, residual elements are BF16 (else FP32)
+4      10      X_GATHER, OS-S with X gathered over the links (section 8.14)
 4      63:32   X_SCALE, FP32
 4      3:2,    Reserved
        7:6,
-       31:10
+       31:11
 5      63:0    X_ADDR
 6      63:0    W_ADDR
 7      63:0    WS_ADDR, per-channel FP32 weight scales
@@ -562,6 +565,9 @@ sense of section 10.
   selection table of section 8.5 applies.
 * For GEMM with IS-S, OS-ST or IS-ST and M above 1, X_STRIDE is below the
   longest K part (section 8.10).
+* For GEMM with X_GATHER set, POLICY is not 0 or 2, or PU_MASK has fewer
+  than two PUs. The shapes that X_GATHER does not take complete UNSUPPORTED
+  (section 8.14).
 
 A REDUCE, BROADCAST or SHIFT command is illegal when any of the following
 holds.
@@ -843,6 +849,10 @@ resource.
      - The collective runs to its last flit, the failed member's flits are poisoned, the command completes FAILED and its destination bytes are unspecified (section 9).
    * - Abort or engine reset before a collective is committed
      - The collective is dropped whole. It retires ABORTED (no record after an engine reset), and no PU reads, writes or sends anything for it.
+   * - A GEMM with X_GATHER set and any other collective, a subset REDUCE among them
+     - The GEMM is a collective, so it is committed only after the earlier collective has ended on every router, and the two run in ring order (section 8.14).
+   * - A GEMM with X_GATHER set and a GEMM without it on one PU
+     - They run in ring order on that PU, as a collective and a non-collective command do.
    * - Abort after a collective is committed, including the link transfer of a later GEMM
      - The collective runs to its last flit with the cancelled PUs' flits poisoned, and retires ABORTED. No flit of it is left on a link.
    * - Engine reset while collectives are committed
@@ -968,20 +978,24 @@ INT8        ``q = y x OUT_SCALE`` with one rounding, then rounded to the nearest
 X and Y are row-major. ``X[m, k]`` is at ``X_ADDR + m x X_STRIDE + k`` and
 ``Y[m, n]`` is at ``Y_ADDR + m x Y_STRIDE + n x size(OUT_FMT)``. The residual
 ``r[m, n]`` is at ``R_ADDR + m x R_STRIDE + n x rsize`` with ``rsize`` 2 for
-BF16 and 4 for FP32. X_STRIDE must be at least K, Y_STRIDE at least
+BF16 and 4 for FP32. X_STRIDE must be at least K (``Ks`` with X_GATHER,
+section 8.14), Y_STRIDE at least
 ``N x size(OUT_FMT)`` and R_STRIDE at least ``N x rsize``. Only the bytes of
 ``Y[m, n]`` for ``m < M`` and ``n < N`` are written, and no other byte in HBM
 is written.
 
 W is stored in panels of D bytes width. The stored tensor is laid out for one
 dataflow, and the dataflow of the command must match it (section 8.6). The
-two layouts are given below.
+three layouts are given below. The gathered OS layout is used with X_GATHER
+only (section 8.14).
 
 ====== ====================== =================== ================================================================
 Layout Panels                 Panel size (bytes)  Byte at ``W_ADDR + panel offset + i x D + j`` holds
 ====== ====================== =================== ================================================================
 OS     ``ceil(N/D)``          ``Kp x D``          ``W[i, p x D + j]`` in panel ``p``, row ``i``
 IS     ``ceil(K/D)``          ``Np x D``          ``W[q x D + j, i]`` in panel ``q``, column ``i``
+OS-G   ``ceil(N/D)``          ``K x D``           ``W[s(c, a) x Ks + b, p x D + j]`` in panel ``p``, row ``i``, with
+                                                  ``a = i / Ks`` and ``b = i mod Ks`` (section 8.14)
 ====== ====================== =================== ================================================================
 
 ``Kp`` is K rounded up to a multiple of 8, and ``Np`` is N rounded up to a
@@ -1053,6 +1067,8 @@ With OS-S, the i-th PU of PU_MASK in ascending index order computes columns
 local addresses in its own memory. These are the full X (replicated in every
 PU), its own shard of W laid out as a tensor of K x Ns, its Ns weight scales
 and its M x Ns residual block. It writes its M x Ns block of Y at Y_ADDR.
+With X_GATHER set, every PU holds only its own slice of X and the slices are
+gathered over the links (section 8.14).
 
 8.6 Dataflow and shape
 ----------------------
@@ -1116,6 +1132,9 @@ exception. A chunked work item with more than four output tiles reads X once
 for every group of four output tiles (section 8.9), and every chunk once per
 group. Its weights, scales and residual are still read once, because every
 weight burst belongs to exactly one chunk, one output tile and one K tile.
+With X_GATHER set, a member reads the bytes of its own slice of X exactly
+once and no other byte of X, and receives the slice of every other member
+exactly once over the links.
 
 8.8 Input-stationary across K tiles
 -----------------------------------
@@ -1465,6 +1484,119 @@ them. Until it does, a legal GEMM whose policy is IS-S, OS-ST or IS-ST over
 two or more PUs completes UNSUPPORTED with error code 0 after its legality
 check, before it is committed.
 
+8.14 Activation all-gather
+--------------------------
+
+With X_GATHER set, an OS-S GEMM reads X in slices. Each member reads only its
+own slice of X from its HBM, and the other slices reach it over the links
+while its weights stream. The command is then a collective in the sense of
+section 9, and every rule given there for collectives applies to it.
+
+K is split into ``P`` slices of ``Ks = K / P`` columns, where ``P`` is the
+number of PUs in PU_MASK. The ``i``-th PU of PU_MASK in ascending index
+order, the one that computes shard ``i`` of N (section 8.5), owns slice
+``i``, the bytes ``X[m, i x Ks + k]`` for ``m < M`` and ``k < Ks``. Every
+member holds its slice at the same local address, byte ``k`` of row ``m`` at
+``X_ADDR + m x X_STRIDE + k``, which is where an OS-S GEMM with ``Ns = Ks``
+leaves its Y block. X_STRIDE must be at least ``Ks``. A member reads no other
+byte of X.
+
+The slices move as a SHIFT of section 9.5 with TOPO 0, DIR 1 and ``STEPS =
+P - 1`` over the members of PU_MASK, with ROWS = M and ROW_BYTES = Ks. The
+member of chain rank ``c`` (the ``c``-th member in increasing chain position,
+section 9) receives in step ``j`` the slice of the member of chain rank
+``(c + j) mod P``. Its slot ``j`` (0 to ``P - 1``, slot 0 being its own
+slice) therefore holds slice ``s(c, j)``, the ascending-index number of the
+member of chain rank ``(c + j) mod P``. The received slices are kept in the
+activation buffer and are never written to HBM. A member passes each
+received slice on as it arrives, in groups of four flits (64-byte flits, one
+256-byte buffer word).
+
+The weight shard of a member is stored in the gathered OS layout of section
+8.4, in which the K rows of every panel are ordered by slot, so that the
+weight stream starts with the rows that meet the member's own slice and then
+follows the slices in arrival order. The array takes the K steps in that
+order, and the result is the same exact sum (section 8.2). The layout
+depends on PU_MASK and on the chain table of section 9, so a weight tensor
+stored for X_GATHER serves only that PU_MASK, and a tensor stored in the
+plain OS layout cannot be used with X_GATHER.
+
+The array takes the first step of slot ``j`` (panel rows ``j x Ks`` to
+``(j + 1) x Ks - 1``) only once every byte of slot ``j`` is in the
+activation buffer. Slot 0 is loaded by the reserved reads of the work item,
+and the weight stream is not held by the gather. Later tiles find every slot
+present.
+
+The collective is committed as in section 9. Every PU receives one work
+item in the same cycle, non-members a forward-only item, and the command's
+PU set is every PU. A member's work item finishes when its GEMM part has
+ended and its router streams have ended. It sends its own slice once the
+slice is in its activation buffer.
+
+A member poisons a flit only when its data is bad. The cases are listed
+below.
+
+* An HBM read error or an uncorrectable ECC error on the member's own slice
+  read, or any other stop of its item before that read has landed. Every
+  flit of its own slice is then sent poisoned, and the slices it receives
+  are passed on as they arrive.
+* A received slice with a poisoned flit. From that flit on, every flit of
+  that slice that the member passes on is poisoned.
+* An uncorrectable ECC error when the member reads a slot word to send it.
+  Every flit it sends from then on is poisoned.
+* A cancelled work item (abort, engine reset or watchdog, section 9). Every
+  flit it sends from then on is poisoned, and it keeps no received slice.
+
+Any other error of a member's item (an HBM error on a weight, scale or
+residual read or on a write, an ECC error in the array operands or results,
+a critical temperature) fails its GEMM part with that code as for any GEMM,
+while its gather part keeps passing slices on clean. A member that receives
+a poisoned flit fails its GEMM part with link poison (0x09) and keeps passing
+slices on.
+
+The command completes FAILED or ABORTED, and ERR_CODE, ERR_PU_MASK, ERR_ADDR
+and the error record follow the rule of section 9. A failed own-slice read
+makes every other member receive that slice poisoned, so ERR_PU_MASK then
+holds every member. After a slot ECC error it holds the failing member and
+any of the others, depending on how far the gather had come. After any other
+error it holds the PUs with errors of their own, except that an error which
+stops a member before its own slice has landed also poisons that slice. The
+weight bursts that fit the free weight FIFO are issued together with the
+reserved reads (section 8.6), so an error on one of them can arrive on either
+side of the landing, and ERR_PU_MASK then holds either the failing PU or
+every member. These are the first 16 KB of the weight stream, which takes
+one 256-byte burst of every panel of a tile in turn, not of the stored
+tensor. The Y blocks of the command are unspecified (section 10).
+
+A GEMM with X_GATHER set completes UNSUPPORTED before it is committed, and
+touches no link and no HBM, when any of the conditions below holds. The
+shapes it leaves out run without X_GATHER.
+
+* DATAFLOW is 2, or DATAFLOW is 0 and ``2K < 3 x Ns``, so that the first rule
+  of section 8.6 does not give OS.
+* K is not a multiple of ``64 x P``.
+* ``P x roundup(M x Ks, 256)`` is above 65536 bytes, the size of the
+  activation buffer.
+* ``4 x Ns + (RESIDUAL_EN ? M x roundup(Ns x rsize, 64) : 0)`` is above
+  32768 bytes.
+
+The counters of section 5.2 count a member's item as a GEMM. Its bytes read
+are those of its own slice, scales, residual and weights, and flits on the
+links are not counted. A step counts as waiting for weights only while its
+slot is complete (section 5.2). The watchdog of the command follows the
+collective rule of section 9.
+
+The projection of section 13 with X_GATHER set has the values below.
+
+=============================== ================================================
+Quantity                        Value
+=============================== ================================================
+``Ks``                          256 bytes
+Own slice read by each PU       8 rows of 256 bytes, 2 KB
+Flits per slice                 32
+Activation buffer in use        32 KB, 16 slots of 2 KB
+=============================== ================================================
+
 9 Vector, attention, MoE and collective commands
 ================================================
 
@@ -1529,10 +1661,11 @@ a PU that is not a member is forward-only. It finishes as soon as its router
 has ended the collective of its commit number, even when later collectives
 have been committed since. A forward-only item that waited for the router to
 be idle would deadlock a PU that reaches it only after the next collective has
-been committed with a role that needs that PU. The link transfers inside GEMM
-and MOE commands, when they are built, are collectives under the same rules. A
-collective command completes when every PU has finished its work item and
-every HBM write of the command has its B response.
+been committed with a role that needs that PU. A GEMM with X_GATHER set
+(section 8.14) is a collective under the same rules, and so will be the link
+transfers inside MOE when it is built. A collective command completes when
+every PU has finished its work item and every HBM write of the command has
+its B response.
 
 **Errors and abort.** An abort or engine reset before the commit drops the
 collective whole, and no PU reads, writes or sends anything for it. After
@@ -2421,10 +2554,9 @@ flit by flit as it arrives (cut-through), not after the whole block. From the
 first poisoned flit of a received block on, every flit of that block that the
 member passes on is poisoned. A member writes no byte of a poisoned flit. It
 keeps every block it will pass on in its activation buffer and sends it from
-there, so the blocks it receives are never read back from HBM. The OS-S GEMM
-will gather its activations with the same shift into the activation buffers
-once that is built, so that each PU reads only its own slice of X from HBM.
-The GEMM body of this release does not change.
+there, so the blocks it receives are never read back from HBM. An OS-S GEMM
+with X_GATHER set gathers its activations with the same shift into the
+activation buffers (section 8.14).
 
 9.6 MOE
 -------
@@ -2800,6 +2932,28 @@ and the epilogue reads of lanes, scales and residual, at up to 128 bytes
 per cycle, cannot overlap it, which gives the last term. Earlier chunks are ``Kx`` steps long, at
 least 1,024, which covers their drains and their 16 bytes per element.
 
+A GEMM with X_GATHER set (section 8.14) adds a gather term, and its reserved
+reads are the member's own slice, scales and residual. They are charged on
+the busier read port, because a slice row of 256 bytes or less sits in one
+pseudo-channel:
+
+``T = 64 + Tres + 2 Lr + Tsteps + (2D + 32) + Ttail + Lb + 64 + Tag``
+
+``Tres = max(R0, R1)``, where ``Rp`` is the number of 64-byte beats of those
+reads whose address has bit 8 equal to ``p``, on the PU with the most.
+
+``Tag = 4 Hs + 32 + (P - 1) x max(0, Sg - Ks)``, with ``Sg = max(F, 4 Hs +
+16)`` the cycles of one gather step, ``F = M x Ks / 64`` the flits of one
+slice and ``Hs`` the largest number of hops along the ring from a member to
+the next member (1 when every PU is a member). A slice of ``Ks`` columns
+keeps the array busy for ``Ks`` steps, so the gather delays the array only by
+its first step when it runs faster than the array consumes slices. For the
+projection of section 13 (``Ks`` = 256, ``F`` = 32, ``Hs`` = 1, BF16 output,
+X_STRIDE 320), each port carries 16 beats of X and 8 of scales, so ``Tres``
+is 24, ``Tag`` is 36 and the bound is 8,932 cycles. With an FP32 residual the
+same body has a bound of 8,996, and with FP32 output and an FP32 residual
+9,028, above the target.
+
 NOP, BARRIER and SEMAPHORE on an idle block are bounded by 200 cycles, and so
 is a command that completes UNSUPPORTED or FAILED as illegal. For a sequence
 of commands submitted together, the bound is the sum of their bounds.
@@ -2966,7 +3120,7 @@ are every PU (section 9).
 Command                     Throttled bound
 =========================== ==========================================================
 GEMM                        ``Tres`` and ``Tsteps`` replaced by ``thr(Tres)`` and
-                            ``thr(Tsteps)``
+                            ``thr(Tsteps)``, ``Tag`` unchanged
 ATTENTION                   ``Tq`` and ``Tsteps`` replaced by ``thr(Tq)`` and
                             ``thr(Tsteps)``
 REDUCE, BROADCAST, SHIFT    ``Tstream`` replaced by ``thr(Tstream)``
@@ -3011,7 +3165,67 @@ Term        Value
 ``gap(b)``  The sum of the tile times between the QK tiles of block ``b`` for its first head group and its
             first PV tile
 ``Ttail``   ``(2D + 32) + 2 ceil(128 x HEADS / 16) + 96 + 2 x osize x HEADS``
-=========== ===========================================================================================
+=========== ==================================================================================================
+
+The array runs the tiles in the order QK(0), then QK(b) and PV(b - 1) for
+``b`` = 1 to NB - 1, then PV(NB - 1). For an MQA group each QK(b) and PV(b)
+stands for the tiles of its G groups in group order. The tiles and their
+times are given below.
+
+====== ========= ============================================== ================================================
+Group  Tile      Work                                           Time
+====== ========= ============================================== ================================================
+GQA    QK(b)     IS, 8x128 shape, Q stationary, one token       ``roundup(nb, 2)``
+                 per step
+GQA    PV(b)     OS, 8x128 shape, one token per step            ``roundup(nb, 2)``, and at least ``R + 2D + 1``
+                                                                (73) when it follows another PV tile
+MQA    QK(b)     OS, 32x32 shape, ``ceil(nb / 32)`` tiles of     ``128 x ceil(nb / 32)`` per group
+                 32 tokens and 128 steps
+MQA    PV(b)     OS, 32x32 shape, four d-slices of 32           ``4 x max(roundup(nb, 8), R + 2D + 1)`` per
+                                                                group, with ``R + 2D + 1`` = 97
+====== ========= ============================================== ================================================
+
+``Dsm`` is the time from the last step of a QK tile to the first P value of
+its block that the array can take. It covers the score pipeline out of the
+array, the running maximum, the vector-core step of section 9.1.3 and the
+write of P to the activation buffer, and it is 192 cycles for GQA and 288
+for MQA, where the scores leave the array by an OS drain. Only a block
+whose gap is shorter than ``Dsm`` waits, which happens for one-block
+contexts and for a short last block.
+
+The bound assumes that the vector core keeps pace with the array, which it
+does with a margin. A GQA block of 256 tokens needs 128 lane issue cycles for
+its P values and 64 for its combine against 512 array cycles, and an MQA
+block of one group needs 128 and 256 against 644. It also assumes that the
+scores, the PV drain and the vector passes find the accumulator buffer free
+as Microarchitecture section 7.6 arranges, and that no read finds a
+correctable error.
+
+The attention target of the requirements is the GQA group of 8 heads on one
+FP8 KV head of 4,096 tokens on one PU at ``Lr`` = 150, with Q rows at a
+stride of 128 bytes. It has NB = 16, ``Bkv`` = 1 MiB, ``Tq`` = 8 and every gap
+at least 256 cycles, so no block waits. Its budget is given below for FP32 output, the widest.
+
+================================================= =========
+Part                                              Cycles
+================================================= =========
+Fetch, decode and dispatch                        64
+Q load, ``Tq``                                    8
+Read latency and the reads kept back, ``2 Lr``    300
+K and V stream, 32 tiles of 256 steps             8,192
+Last PV drain, ``2D + 32``                        96
+Last combine and the output pass                  128
+Normalization and converter latency               96
+Output writes, 64 beats                           64
+Write response, ``Lb``                            60
+Completion record                                 64
+Total                                             9,072
+================================================= =========
+
+The total is within the target of 9,400 cycles by 328 cycles. The stream
+alone is 8,192 cycles, and every other term is paid once per command. With
+BF16 output the bound is 9,040 cycles.
+
 12.5 Partitioned GEMM bounds
 ----------------------------
 
@@ -3091,12 +3305,16 @@ replica is counted on the replica.
 ==========
 
 The performance target of this release is given below. It is measured by
-``make perf`` on ``GnCfgFull``.
+``make perf`` on ``GnCfgFull``, with the activations gathered over the links
+(section 8.14). The body is DTYPE INT8, OUT_FMT BF16, RESIDUAL_EN 0, DATAFLOW
+1 and POLICY 2 over PU_MASK 0xFFFF, so that Ns = 256, K = 4096 and Ks = 256 on
+every PU, with X_ADDR and W_ADDR aligned to 4096 bytes, WS_ADDR aligned to 256
+bytes and X_STRIDE 320.
 
 =============================================================================== ============
 Case                                                                            Limit
 =============================================================================== ============
-4096x4096 INT8 GEMM, M = 8, OS-S over 16 PUs (Ns = 256, K = 4096), ``Lr`` = 150  9,000 cycles
+4096x4096 INT8 GEMM, M = 8, OS-S over 16 PUs with X_GATHER, ``Lr`` = 150        9,000 cycles
 =============================================================================== ============
 
 The attention target of the requirements, one GQA group of 8 heads on one
@@ -3270,8 +3488,9 @@ cancel and the flag arrive in the same cycle.
 The failed item drains its outstanding transactions as in section 10, and
 its command fails as in section 10 with ERR_CODE 0x08, bit ``p`` set in
 ERR_PU_MASK and ERR_ADDR 0. The error record holds code 0x08, the PU, the
-command's opcode and sequence number, and address 0. When several PUs of one
-command report errors, the code, the address and the record's PU are those
+command's opcode and sequence number, and address 0. When several PUs of a
+command that is not a collective report errors, the code, the address and
+the record's PU are those
 of the error that reaches the command processor first, with ties in one
 cycle going to the lowest PU, and ERR_PU_MASK shows every PU that reported
 one. The order of reports from different PUs is not specified, so neighbours
@@ -3280,7 +3499,9 @@ completes UNSUPPORTED (section 8.6) does so whatever the flags, because it
 issues nothing. A forward-only item of a collective never fails for
 temperature, because the router is not gated. A member item of a collective
 that leaves the queue while the flag is 1 fails at once, runs its streams in
-poison mode and finishes as every failed member does (section 9).
+poison mode and finishes as every failed member does (section 9). A GEMM
+with X_GATHER set is a collective, so its record follows section 9, and its
+member poisons only the flits that section 8.14 lists.
 
 When PU ``p`` holds no work item, entering the critical level fails no
 command and logs no record. The event is then seen only in THERM_STATE_CRIT

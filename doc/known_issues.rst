@@ -40,8 +40,10 @@ missing and what a user sees.
      - No work of this release is placement-free (interface specification, section 14.5), so the distributor never moves work away from a throttled PU. A throttled PU runs its own items at the reduced duty, and no test can show a skip.
    * - Per-PU count of corrected ECC lanes
      - ECC_CORRECTED is one saturating count for the block (interface specification, section 5.2), so a PU with a weak macro cannot be located from the counters.
-   * - Activations by all-gather for the projection
-     - SHIFT is built, but the OS-S GEMM's use of an all-gather into the activation buffers is not specified (interface specification, section 9.5), so every PU reads its activations from its own HBM. The projection keeps a margin of 26 cycles against its 9,000-cycle limit (8,974 cycles, ``make test-top-full``) and was not measured again with an all-gather.
+   * - Uneven all-gather slices and IS with X_GATHER
+     - X_GATHER takes only K a multiple of ``64 x P`` and the OS dataflow (interface specification, section 8.14). Other shapes, for example K = 11,008 over 16 PUs, complete UNSUPPORTED and run without X_GATHER, reading the whole of X from HBM.
+   * - Plain weight layout with X_GATHER
+     - A gathering GEMM needs its weights in the gathered OS layout, whose row order depends on PU_MASK and the chain table (interface specification, sections 8.4 and 8.14), so one stored tensor serves one PU_MASK and cannot also run without X_GATHER. Weight descriptors per slice in arrival order would keep the plain layout, but the sequencer issues all its descriptors before the array starts and the DMA queues two, so they need a descriptor issuer that runs alongside the array.
    * - Weight bursts shorter than 256 bytes
      - The DMA reads weights only as full 256-byte bursts. With D < 32 (the layout configuration) a GEMM whose panel length is not a whole number of bursts completes UNSUPPORTED (interface specification, section 8.6). D = 16 is accepted by the sequencer but has not been built or run.
    * - Attention and vector accuracy targets
@@ -107,6 +109,8 @@ not depend on them until it does.
      - ``Dsm`` (192 and 288 cycles) and the 96 cycles of the attention tail (interface specification, section 12.4) are estimates made without RTL or a cycle-level model. They matter only for one-block contexts and a short last block, and for the target they leave 328 cycles of margin. The bound also charges no stall for the round-robin attention clients of the accumulator buffer. In an MQA PV slice of 97 cycles they need on average 20 KB against 24.8 KB (Microarchitecture, section 7.6), but a slice in which the next block's pass reads at full rate needs more, and the interlocks then hold the array.
    * - KV cache write of an MQA model
      - VECTOR writes an MQA K or V entry only from ROTARY or REQUANT (Y_LAYOUT, section 9.1.7). A V entry therefore needs the V projection in FP32 and a REQUANT, one more command than a GQA entry, which a GEMM writes directly.
+   * - ERR_PU_MASK of a gathering GEMM after an early error
+     - A weight burst within the first 16 KB of the weight stream (64 bursts, which take every panel of a tile in turn) is issued together with the member's slice read, so its error can stop the member before or after its slice lands. ``gather_weight_err`` first placed its errors 32 KB and 48 KB into the stored tensor, which are the third and fourth bursts of the stream on ``GnCfgDual``, and saw both outcomes (ERR_PU_MASK 0x0002 and 0x0003). Before, the slice goes out poisoned and every member reports. After, only the failing PU reports. Section 8.14 allows both, the model predicts the second, and the tests place weight errors beyond the first 16 KB. The same holds for a slot ECC error, after which any of the later members can report.
    * - ERR_PU_MASK after a collective watchdog expiry
      - Section 9 cancels every unfinished item and puts its sources and sinks into poison mode, but does not say whether a PU that then takes a poisoned flit reports link poison and joins ERR_PU_MASK. ``collective_watchdog`` therefore accepts any set of members in ERR_PU_MASK and fails a non-member in it. The design reported 0x0000 on both configurations.
    * - A failed SHIFT member that passes on received blocks
@@ -197,6 +201,12 @@ The checks below are missing or limited in this release.
      - The 32 collective tests run in the 16-PU list, in five shards. In the last CI run ``make test-top-full`` took 1,363 s and ``make test-top`` 1,103 s side by side, and ``reduce_every_root`` alone takes about 420 s on 16 PUs. The seven collective tests added last took between 100 s and 390 s each on ``GnCfgFull`` when run alone on a loaded machine (between 1,600 and 5,500 cycles, at 8 to 16 cycles per second), and were not timed inside a CI run. They add to the defect of the CI run time below.
    * - Collective errors are injected by address only
      - A fault hits the first burst that covers its address. The tests place it in the middle of a block, but cannot tie it to a cycle or to a member's progress through a received block.
+   * - Gathering GEMM checks not written
+     - ``gather_watchdog`` (one member's slice read held until the watchdog expires), ``gather_two_critical`` (the error precedence of section 14.4 against section 9) and a counter check of weight stalls while a slot is partly written are not written. No ``make test-mem`` case runs port 3 of the activation buffer together with the feed, so the wait bound of 7 cycles for four round-robin ports is carried only by ``a_round_robin_wait`` in the top-level runs.
+   * - The link model was not run for the gather
+     - The Microarchitecture (section 8.8) argues why the Murphi model of the link protocol covers the GEMM all-gather, but no model of the gather item (slot 0 filled by the DMA, the GEMM part that outlives the streams, the per-slot poison index) was written or run.
+   * - The gather decode is not timed
+     - ``gn_cmd_fetch`` checks the UNSUPPORTED shapes of X_GATHER in its last decode stage, which chains a 6 by 8-bit and a 5 by 9-bit product and a 6 by 34-bit product into compares. ``make synth`` was not run on it, nor on ``gn_pu_gather`` and the changed sequencer. ``gn_pu.sv`` holds about 900 lines and was not split.
    * - The four-PU control test uses a 2x2 mesh
      - The specification gives the chain of ``GnCfgFull`` and of the two-PU configurations only. The distributor builds the chain by one rule for every mesh with one row of two PUs or an even number of rows, which gives both specified chains and 0-1-3-2 on 2x2, and the four-PU build of test-ctl relies on that. An elaboration check stops any other mesh shape.
    * - The collective control logic is not timed
@@ -341,6 +351,10 @@ The failing test cases and missed targets are listed in the table.
      - Reason
    * - ``int8_m32_k8_many_tiles`` (test-pu-known)
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
+   * - ``gather_after_subset_reduce`` (test-top-full)
+     - A REDUCE on {0, 1, 2, 3}, a gathering GEMM over every PU and a plain OS-S GEMM, submitted together. The subset REDUCE takes 1,510 cycles against its bound of 958, as in ``subset_reduce_then_gemm``, and the gathering GEMM and the GEMM behind it inherit the delay (3,948 cycles against the chained bound of 3,686, and 4,880 against 4,864). Results are exact, and the test passes on ``GnCfgDual``.
+   * - The projection with an FP32 residual
+     - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,710 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
    * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_silu``, ``vector_gelu``, ``vector_rotary``, ``vector_mul_silu``, ``vector_mul_gelu``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)

@@ -11,4 +11,5 @@ rtl/gn_pu_coll_slot.sv
 rtl/gn_pu_coll.sv
 rtl/gn_pu_vec_pass.sv
 rtl/gn_pu_vec.sv
+rtl/gn_pu_gather.sv
 rtl/gn_pu.sv

@@ -48,6 +48,7 @@ rtl/gn_pu_coll_slot.sv
 rtl/gn_pu_coll.sv
 rtl/gn_pu_vec_pass.sv
 rtl/gn_pu_vec.sv
+rtl/gn_pu_gather.sv
 rtl/gn_pu.sv
 rtl/gn_link_credit.sv
 rtl/gn_link_inbuf.sv

@@ -51,11 +51,15 @@ uint32_t tile_groups(unsigned cols, uint32_t m, uint32_t k, uint32_t n_shard);
 // Placement
 // ============================================================================
 
+// With X_GATHER, a member owns slice shard of X, and slots lists the slice
+// held by each of its slots in arrival order, its own first.
 struct WorkItem {
-  unsigned pu;
-  unsigned shard;
-  uint32_t n_shard;
-  uint8_t  dataflow;
+  unsigned              pu;
+  unsigned              shard;
+  uint32_t              n_shard;
+  uint8_t               dataflow;
+  unsigned              rank = 0;
+  std::vector<unsigned> slots;
 };
 
 struct GemmPlan {
@@ -65,6 +69,9 @@ struct GemmPlan {
   std::vector<WorkItem> items;
   unsigned              rows = 0;
   unsigned              cols = 0;
+  bool                  gather      = false;
+  uint32_t              k_slice     = 0;
+  unsigned              gather_hops = 0;
 };
 
 // Reserved fields of the body are checked here, the header by the caller.
@@ -76,11 +83,16 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot);
 
 uint64_t weight_offset(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_t n_total, uint32_t k,
                        uint32_t n);
+
+// stored row of logical row k in the gathered OS layout of a member
+uint32_t gathered_row(const std::vector<unsigned>& slots, uint32_t k_slice, uint32_t k);
 uint64_t weight_bytes(unsigned dim, uint8_t dataflow, uint32_t k_total, uint32_t n_total);
 
 // w holds W[k, n] at k * n_total + n
+// slots empty is the plain layout
 void store_weights(SparseMemory& memory, uint64_t w_addr, unsigned dim, uint8_t dataflow, uint32_t k_total,
-                   uint32_t n_total, const std::vector<uint8_t>& w);
+                   uint32_t n_total, const std::vector<uint8_t>& w, const std::vector<unsigned>& slots = {},
+                   uint32_t k_slice = 0);
 
 // ============================================================================
 // Reads, writes and result
@@ -93,7 +105,7 @@ struct ReadRegions {
   uint32_t           x_reads = 1;
 };
 
-ReadRegions        gemm_reads(const GemmArgs& gemm, unsigned dim, const WorkItem& item);
+ReadRegions        gemm_reads(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, const WorkItem& item);
 std::vector<Range> gemm_writes(const GemmArgs& gemm, const WorkItem& item);
 
 // exact accumulator in units of the format LSB
@@ -105,8 +117,12 @@ float gemm_epilogue(const GemmArgs& gemm, const SparseMemory& memory, uint32_t m
 
 std::vector<uint8_t> encode_output(uint8_t out_fmt, float y, uint32_t out_scale);
 
-// reads every operand first, then writes the Y block of one work item
+// Reads every operand first, then writes the Y block of one work item. The
+// gather form reads each slice of X from its owner and every operand of every
+// member before it writes any Y block.
 void execute_gemm(const GemmArgs& gemm, unsigned dim, const WorkItem& item, SparseMemory& memory);
+void execute_gather_gemm(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan,
+                         std::vector<SparseMemory>& hbm);
 
 // ============================================================================
 // Cycle bound
@@ -124,6 +140,7 @@ struct GemmBoundTerms {
   uint64_t t_res   = 0;
   uint64_t t_steps = 0;
   uint64_t fixed   = 0;
+  uint64_t t_ag    = 0;
 };
 
 GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPlan& plan, const Latency& latency);
