@@ -215,8 +215,8 @@ The checks below are missing or limited in this release.
      - The command processor marks a member as started when the PU's active signal is high while the PU's count of finished collective items is one below the item's commit number. An item that is active for a single cycle right after the previous collective item of that PU, before that item's event has passed the distributor's register, is not seen, and its member then counts as started only when its own event arrives. Found by reading, not provoked.
    * - SHIFT cycle counts are not checked
      - The stand-in router delivers the predecessor's blocks on its own schedule, so the SHIFT bound of the interface specification (section 12.1) cannot be applied at the PU.
-   * - The collective unit is timed only before its write piece register
-     - A synthesis of ``gn_pu_coll`` at 2.6 ns (``make synth-coll``), made before the piece for the write engine passed a register, failed by 599 ps on the path from the item register through a destination walk and the choice between the two writers to ``wr_piece_o``. The piece now leaves a register, and synthesis was not run again. The other failing endpoints, by 2 to 152 ps, are outputs that a port drives through the unit without a register: a link sink flit to the converter lanes (``vec_acc_o``, ``vec_mask_o``, ``vec_tag_o``, ``vec_valid_o``), a DMA flit to the router (``link_src_flit_o``, ``link_src_valid_o``) and the handshakes back (``flit_ready_o``, ``link_sink_ready_o``, ``vec_out_ready_o``). The half-cycle budget on each port leaves such a path no time, so it is timed only with the units on both sides, which has not been done. The report script of the target stopped on a unit pattern that matched no cell of the hierarchical netlist, so these figures come from OpenSTA run by hand on the target's netlist with its constraints.
+   * - The collective unit fails 2.6 ns on paths through it
+     - ``make synth-coll`` times ``gn_pu_coll`` alone, with each port given half the cycle. After the write piece was registered, the walkers (+690 ps), writers (+208 ps) and slot (+846 ps) pass, and the unit fails by up to 210 ps on 2,110 endpoints. The failing paths are outputs that a port drives through the unit without a register, the worst from ``abuf_req_ready_i`` to ``link_sink_ready_o`` through 6 cells, and others from a link sink flit to the converter lanes and from a DMA flit to the router. The half-cycle budget on each port leaves such a path no time, so it can be judged only with the units on both sides, which has not been done. Timing is before placement.
    * - Clean bytes next to a poisoned flit can stay unwritten
      - A write piece that holds a byte of a poisoned flit is dropped whole, so a clean flit that shares the piece is not written either. The destination of a failed collective is unspecified, so the tests accept it.
    * - REDUCE rows above 8,191 columns are tested at two sizes only

@@ -147,7 +147,7 @@ Each figure names the make target that measured it.
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | -12,620 ps on the stationary shift enable to 1,024 PEs, -157 ps in the array logic, drain enables +1,601 ps; 2,207,350 cells | `make synth` |
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros | `make synth-top` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | -745 ps on `src_valid_i` to `src_ready_o` (combinational through the router), units +317 ps and above; 135,921 cells | `make synth-link` |
-| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | -599 ps from the work item register to the write piece output, walkers, writers and slot +209 ps and above; 93,001 cells | `make synth-coll` |
+| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | -210 ps on `abuf_req_ready_i` to `link_sink_ready_o` (combinational through the unit, 6 cells), 2,110 failing endpoints, walkers, writers and slot +208 ps and above; 95,463 cells | `make synth-coll` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
 | Full-size `gn_pu`, same conditions | no negative slack | not measured, synthesis did not finish | `make synth` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
