@@ -214,7 +214,7 @@ perf-reduce-dual: $(TOP_BUILD)/dual/tb/gn_tb
 
 # Every GnCfgFull test, the projection target among them. A shard that is
 # dealt no test fails, so the shard count must not exceed the number of tests.
-TOP_FULL_SHARDS ?= 5
+TOP_FULL_SHARDS ?= 8
 
 UNIT_TESTS += test-top-full
 
