@@ -202,6 +202,8 @@ module gn_cmd_fetch
   logic        gather_bad;
   logic [31:0] k_shifted_q;
   logic [31:0] k_quotient_q;
+  logic [31:0] quotient_q;
+  logic [ 3:0] odd_q;
   logic [ 8:0] slice_words;
   logic [13:0] slot_total;
   logic [33:0] resid_row;
@@ -419,8 +421,6 @@ module gn_cmd_fetch
 
   gn_cmd_dec_t         dec_q;
   logic         [31:0] shifted_q;
-  logic         [31:0] quotient_q;
-  logic         [ 3:0] odd_q;
   logic                split_q;
   logic                header_bad;
   gn_cmd_kind_e        kind;
