@@ -198,7 +198,7 @@ The checks below are missing or limited in this release.
    * - ROOT's FIFO headroom and outstanding writes are not observed
      - The 16-PU testbench sees only the ports of the PU tiles, so ``collective_short_rows`` and ``perf_reduce`` check the bounds but not the FIFO peak of 32 chunks or the number of writes outstanding at ROOT.
    * - The collective tests lengthen ``make test-top-full``
-     - The 32 collective tests run in the 16-PU list, in five shards. In the last CI run ``make test-top-full`` took 1,363 s and ``make test-top`` 1,103 s side by side, and ``reduce_every_root`` alone takes about 420 s on 16 PUs. The seven collective tests added last took between 100 s and 390 s each on ``GnCfgFull`` when run alone on a loaded machine (between 1,600 and 5,500 cycles, at 8 to 16 cycles per second), and were not timed inside a CI run. They add to the defect of the CI run time below.
+     - The collective tests run in the 16-PU list, now in eight shards. In the last CI run ``make test-top-full`` took 2,459 s and ``make test-top`` 2,263 s side by side, and ``reduce_every_root`` alone takes about 420 s on 16 PUs. The seven collective tests added last took between 100 s and 390 s each on ``GnCfgFull`` when run alone on a loaded machine (between 1,600 and 5,500 cycles, at 8 to 16 cycles per second), and were not timed inside a CI run. They add to the defect of the CI run time below.
    * - Collective errors are injected by address only
      - A fault hits the first burst that covers its address. The tests place it in the middle of a block, but cannot tie it to a cycle or to a member's progress through a received block.
    * - Gathering GEMM checks not written
@@ -223,8 +223,6 @@ The checks below are missing or limited in this release.
      - ``gn_coll_rd_t.row_bytes`` now has 19 bits (8 x 65,535 bytes). ``coll_wide_rows`` (``make test-dma``) reads split rows of 8,192, 12,000 and 65,535 columns, and ``reduce_wide_rows`` (``make test-pu``) reduces two rows of 9,000 columns at ROOT. No top-level test uses COLS above 8,191, and neither test was run against the 16-bit field.
    * - ROOT's writer queues are sized by measurement
      - Each writer queue holds four pieces. ROOT's part of the reduce target block takes 775 cycles against its bound of 834 (``reduce_root_target_block``), and 821 against 882 with one direction 48 cycles ahead (``reduce_root_skewed_streams``, both ``make test-pu``). The depth of four is not derived for other output formats, strides or ROOT positions.
-   * - The critical flag of a collective member is checked at the PU only
-     - ``coll_critical_member``, ``coll_critical_in_queue`` and ``coll_critical_exempt`` (``make test-pu``) check the failure, the poisoned flits and the exemptions against a stand-in router. ``thermal_critical_reduce_member`` is not yet written, so the poisoned flits at the other members, the error record and ERR_PU_MASK of such a failure are not checked at the top level.
    * - Mutants of the collective critical flag and the write engine
      - Rows M200 to M204 are not marked for CI, because each PU row rebuilds the PU testbench. They were run with ``scripts/mutants.py run --ids``. M203 and M204 (``gn_dma_wr``) are killed by ``test-dma``, M200 by ``coll_critical_member``, M201 by the assertion ``a_thermal_taken_fails`` and M202 by ``coll_critical_exempt`` (all ``test-pu``).
    * - A burst that its first beat fills waits a cycle for its AW
@@ -247,8 +245,8 @@ The checks below are missing or limited in this release.
      - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The shared control passes 2.6 ns with 96 ps to spare
      - The worst path of ``gn_ctl`` (``make synth-top``) runs from a ring memory macro output through the SECDED decoder and the corrected-lane count to the ECC counter, 46 cells deep. Any growth of the counter block or of the ring decoder can make it fail.
-   * - A CI run takes 35 minutes
-     - ``.ci/run`` took 2,114 s on an otherwise idle 8-core machine (lint 169 s, elaboration 727 s and tests 1,368 s side by side, then mutants 746 s), above the half hour that the run is allowed and far above the ten-minute aim. The 16-PU tests (``make test-top-full``, 1,363 s in five shards) set the test stage, and the 54 CI mutants, whose PU and collective rows rebuild the PU testbench, set the mutant stage. This is a defect. It is not yet fixed, and no test was dropped or shortened for it.
+   * - A CI run takes 41 minutes
+     - ``.ci/run`` took 2,459 s on an otherwise idle 8-core machine, above the half hour that the run is allowed and far above the ten-minute aim. Lint (124 s) and elaboration (754 s) run beside ``make test MUTANTS=ci``, in which the 67 CI mutants (1,031 s) now run beside the tests instead of after them. The stage is set by the top-level tests, ``make test-top-full`` (2,459 s, 49 tests in eight shards, about 10 to 30 simulated cycles per second on 16 PUs) and ``make test-top`` (2,263 s, 131 tests in four shards), which grew with the collective, gather, thermal and VECTOR tests of this release. This is a defect. It is not yet fixed, and no test was dropped or shortened for it.
    * - The backpressure mode covers the HBM ports only
      - The host and MSI models answer at once, and the HBM write model never takes W before its AW.
    * - The reference model reports the lowest failing PU's code and address
@@ -359,12 +357,12 @@ The failing test cases and missed targets are listed in the table.
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
    * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_silu``, ``vector_gelu``, ``vector_rotary``, ``vector_mul_silu``, ``vector_mul_gelu``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
      - The tests expect every vector operator of the interface specification (sections 6.5, 9.2 and 12.2). This release runs ADD, DEQUANT, REQUANT and MUL without an activation, and each listed test also uses another operator or MUL with an activation, which completes UNSUPPORTED (status 3), so its records, Y bytes and reads differ from the model. ``vector_add``, ``vector_mul``, ``vector_dequant`` and ``vector_requant`` pass.
-   * - ``thermal_critical_reduce_member`` (test-top, test-top-full)
-     - A member other than ROOT reads 590, above CRIT.SET, 400 cycles into the reduce target's block. The specification fails the member with code 0x08 and the REDUCE with it (ERR_PU_MASK of the member and ROOT), within 1,486 cycles on ``GnCfgFull`` and 2,454 on ``GnCfgDual``. The design's collective unit does not take the critical flag, so the REDUCE did not halt the block within that limit, no AR was issued by the member while critical, and once the member was cooled the REDUCE and the two commands behind it retired OK with exact sums (record CYCLES 1,883 on ``GnCfgFull`` and 2,823 on ``GnCfgDual``). No error record, ERROR or MSI followed. The collective unit's support is being built.
    * - ``thermal_critical_during_abort`` (test-top)
      - A read SLVERR on PU 0's GEMM cancels the later GEMM on PU 1, and PU 1's critical flag takes effect 233 cycles after the failing burst was issued, while the cancelled item still has reads outstanding. The specification (section 14.4) says that a cancelled item never fails for temperature, so PU 1 reports no error and the ABORTED record has ERR_PU_MASK 0. The design retires it ABORTED with code 0 and no second error record, but with ERR_PU_MASK 0x0002. A run of the same test with a cool reading in place of the critical one, made with a temporary change that was not kept, gave ERR_PU_MASK 0, so the bit comes from the flag.
    * - ``thermal_critical_with_slverr`` (test-top)
      - An OS-S GEMM on PUs 0 and 1. With PU 1's critical flag 400 cycles after the doorbell and PU 0's read SLVERR well after it, the record is FAILED with code 0x08, ERR_PU_MASK 0x0003 and address 0 as expected, but the error record names PU 0 where section 14.4 gives the PU of the first error, PU 1. The design names the lowest failing PU (see section 2). The case with the SLVERR first passes.
+   * - ``errors_two_commands_backpressure`` (test-top)
+     - The test runs ``errors_two_commands`` under the backpressure mode and then checks that the mode stalled each of AR, AW and W at least once. In the CI run after the write engine was changed to open a burst in the cycle it closes the last one, it saw 98 AR, 0 AW and 4 W stalls on ``GnCfgDual`` and failed on that coverage check alone, while the same test passes on ``GnCfgFull``. Its results and records matched the model. The cause was not analysed.
    * - Mutant M11 (make mutants-ci)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make mutants-ci)
