@@ -349,8 +349,6 @@ The failing test cases and missed targets are listed in the table.
      - Reason
    * - ``int8_m32_k8_many_tiles`` (test-pu-known)
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
-   * - ``gather_after_subset_reduce`` (test-top-full)
-     - A REDUCE on {0, 1, 2, 3}, a gathering GEMM over every PU and a plain OS-S GEMM, submitted together. The subset REDUCE takes 1,510 cycles against its bound of 958, as in ``subset_reduce_then_gemm``, and the gathering GEMM and the GEMM behind it inherit the delay (3,948 cycles against the chained bound of 3,686, and 4,880 against 4,864). Results are exact, and the test passes on ``GnCfgDual``.
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,710 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
    * - ``random_short_k`` (test-top)
