@@ -1912,4 +1912,4 @@ Total                                                           8,932
 Each gather step moves 32 flits in 32 cycles, while the array needs 256
 steps per slice, so the gather runs ahead of the array after its first step
 and adds nothing later. ``make test-top-full`` measured the projection at
-8,710 cycles.
+8,704 cycles.

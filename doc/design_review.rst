@@ -97,7 +97,7 @@ The findings of the architecture review are listed in the table.
      - The 16 KB weight FIFO is below the bandwidth-delay product at 150 cycles, so the hold rule leaves a gap per work item, and the projection margin is about 1 %.
      - Medium
      - The FIFO stays at 16 KB and the write-response latency is stated in the cycle model. The OS-S GEMM gathers its activations over the ring with X_GATHER, each PU reading only its own slice and its weight stream starting with that slice (interface specification, section 8.14).
-     - ``perf`` (make test-top-full and make perf) measures the projection with X_GATHER (interface specification, section 13) at 8,710 cycles against the bound of 8,932. Before the gather it measured 8,968 cycles with the activations read from HBM. ``perf_dual`` (make perf-dual) measures the per-PU workload without the gather at 8,958 cycles, and ``gather_perf_dual`` (test-top) with it
+     - ``perf`` (make test-top-full and make perf) measures the projection with X_GATHER (interface specification, section 13) at 8,704 cycles against the bound of 8,932. Before the gather it measured 8,968 cycles with the activations read from HBM. ``perf_dual`` (make perf-dual) measures the per-PU workload without the gather at 8,958 cycles, and ``gather_perf_dual`` (test-top) with it
    * - 12
      - In attention the PV drain, the score stream and a vector pass meet on the accumulator buffer, and the vector work per block does not fit in one QK tile.
      - Medium
@@ -948,7 +948,7 @@ The findings and their fixes are listed in the table.
      - The target row left OUT_FMT and RESIDUAL_EN open, and with an FP32 residual the bound of the same projection is above 9,000.
      - Medium
      - Section 13 states the whole body (INT8, BF16 output, no residual, DATAFLOW 1, the alignments and X_STRIDE 320). Section 12 gives the bounds with an FP32 residual (8,996) and with FP32 output and residual (9,028), and Known Issues lists the second as above the target.
-     - ``perf`` (make perf), 8,710 cycles
+     - ``perf`` (make perf), 8,704 cycles
    * - 8
      - K = 11008 over 16, 8 or 3 PUs, or DATAFLOW 0, halts the ring as ILLEGAL, while the same body without X_GATHER runs or completes UNSUPPORTED.
      - Medium

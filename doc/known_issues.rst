@@ -350,7 +350,7 @@ The failing test cases and missed targets are listed in the table.
    * - ``int8_m32_k8_many_tiles`` (test-pu-known)
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
    * - The projection with an FP32 residual
-     - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,710 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
+     - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
    * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_silu``, ``vector_gelu``, ``vector_rotary``, ``vector_mul_silu``, ``vector_mul_gelu``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)

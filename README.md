@@ -130,10 +130,10 @@ Each figure names the make target that measured it.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| 4096x4096 INT8 projection, M = 8, OS-S over 16 PUs with the activations gathered over the ring (X_GATHER), read latency 150 | at most 9,000 cycles | 8,710 cycles, bit-exact, within the cycle-model bound of 8,932 | `make test-top-full` (also `make perf`) |
+| 4096x4096 INT8 projection, M = 8, OS-S over 16 PUs with the activations gathered over the ring (X_GATHER), read latency 150 | at most 9,000 cycles | 8,704 cycles, bit-exact, within the cycle-model bound of 8,932 | `make test-top-full` (also `make perf`) |
 | 16-PU testbench build, Verilator 5.052 hierarchical | none | 280 to 343 s, 1.8 to 2.0 GB peak in one process | `make perf` |
 | Same per-PU workload split over two PUs, latency 150 | at most 9,000 cycles | 8,954 cycles, bit-exact | `make perf-dual` |
-| The same on two PUs with X_GATHER (K = 4096 in two slices) | none (cycle-model bound 9,044) | 8,810 cycles, bit-exact | `make test-top` (test `gather_perf_dual`) |
+| The same on two PUs with X_GATHER (K = 4096 in two slices) | none (cycle-model bound 9,044) | 8,804 cycles, bit-exact | `make test-top` (test `gather_perf_dual`) |
 | Read port throughput at latency 150 and 200, random return order | 64 B per cycle | 63.75 to 64.00 B per cycle | `make test-dma` |
 | Reserved reads of 64 to 192-byte rows over both ports, latency 150 | 128 B per cycle (Tres) | 128.0 B per cycle | `make test-dma` |
 | Write port throughput | 64 B per cycle | 64.00 B per cycle | `make test-dma` |
@@ -159,7 +159,7 @@ Each figure names the make target that measured it.
 | CI run, 8 cores, 8 job slots | at most 30 minutes | 2,459 s, missed (lint 124 s and elaboration 754 s beside `make test MUTANTS=ci`, in which `make test-top-full` took 2,459 s, `make test-top` 2,263 s and the 67 CI mutants 1,031 s) | `.ci/run` |
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built. The specification's cycle bound for the shape is 9,072 cycles | `make test-model` (bound only) |
 | Attention accuracy against float64 | 1 BF16 ulp on 99.9 %, 2 on all (the vector target) | not built in RTL. The specified arithmetic in the reference model: 32.0 % within 1 ulp, 45.6 % within 2, worst error 0.0074 of the range of V, because P is E4M3 (missed, see Known Issues) | `make test-py` |
-| Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 858 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
+| Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 854 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
 | Same block on two PUs | none (cycle-model bound 1,414) | 1,304 cycles, bit-exact | `make test-top` (also `make perf-reduce-dual`) |
 | VECTOR ADD of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 4,844) | 3,922 cycles, bit-exact | `make test-pu` (case `vector_add_8x4096_fp32`) |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built in RTL. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.5 ulp with BF16 output and 0.13 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value | `make test-vec-accuracy` |
