@@ -2115,59 +2115,76 @@ partial 0.
 9.2.4 Special functions
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-EXP, RECIP and RSQRT are defined by the steps below, which the special
-function unit follows exactly. The constants and the 64-entry tables (one for
-EXP, two each for RECIP and RSQRT) are FP32 values. ``rn32(v)`` is the real value ``v`` rounded to the nearest FP32
-value with ties to even, and the tables and constants are generated from this
-rule by ``scripts/gn_vec_tables.py``.
+EXP, RECIP and RSQRT are defined by the fixed-point steps below, which the
+special-function units follow exactly. Each function reduces its argument to
+a segment index ``j`` and an unsigned integer ``t`` of ``T`` bits, evaluates
+the quadratic of that segment in integer arithmetic and rounds the result
+once to 24 significant bits. The quadratic is
+
+``POLY(j, t) = C0[j] + floor(b x t / 2^T)`` with ``b = C1[j] + floor(C2[j] x t / 2^T)``,
+
+an integer that stands for the value ``POLY(j, t) x 2^-W``. ``fix(y)`` is
+``y x 2^-W`` rounded to the nearest value of 24 significant bits, with ties
+to even. ``POLY(j, t) x 2^-W`` lies from 1 to 2 for EXP and from 0.5 to 1 for
+RECIP and RSQRT, for every ``j`` and ``t``, so ``fix`` gives a normal FP32
+value. ``floor`` rounds toward minus infinity, for negative products too.
+
+The formats of the three functions are given in the table below. ``g`` is
+the function that segment ``j`` covers, as a function of the position
+``tau`` in the segment, 0 at its start and 1 at its end.
+
+========= ======== ===== ===== ==================================================================
+Function  Segments ``T`` ``W`` ``g(tau)`` of segment ``j``
+========= ======== ===== ===== ==================================================================
+EXP       128      16    29    ``2^((j + tau) / 128)``
+RECIP     128      16    29    ``1 / (1 + (j + tau) / 128)``
+RSQRT     128      17    29    ``1 / sqrt(2^p (1 + (i + tau) / 64))`` with ``p = floor(j / 64)``
+                               and ``i = j mod 64``
+========= ======== ===== ===== ==================================================================
+
+``C0[j]``, ``C1[j]`` and ``C2[j]`` are the coefficients of 1, ``tau`` and
+``tau^2`` of the quadratic that equals ``g`` at ``tau`` = 0, 1/2 and 1,
+multiplied by ``2^W`` and rounded to the nearest integer. ``C0[j]`` is
+therefore ``g(0)`` rounded, and ``C2[j]`` is never negative. The constants
+below are FP32 values except ``E_LOG2E``, an integer. ``rn32(v)`` is the real
+value ``v`` rounded to the nearest FP32 value with ties to even. The tables
+and constants are generated from these rules by ``scripts/gn_vec_tables.py``.
 
 ============= =================================================================
 Constant      Value
 ============= =================================================================
-``E_SCALE``   ``rn32(64 / ln 2)``
-``E_LN2_HI``  ``rn32(ln 2 / 64)``
-``E_LN2_LO``  ``rn32(ln 2 / 64 - E_LN2_HI)``
-``E_C3``      ``rn32(1 / 6)``
+``E_LOG2E``   ``2^31 / ln 2`` rounded to the nearest integer, 3,098,164,009
 ``G_C1``      ``rn32(2 sqrt(2 / pi))``
 ``G_C2``      ``rn32(0.044715 x 2 sqrt(2 / pi))``
-``T[j]``      ``rn32(2^(j / 64))``, ``j`` = 0 to 63
-``R0[j]``     ``rn32(1 / a)`` with ``a = 1 + j / 64``
-``R1[j]``     ``rn32(-1 / (a x b))`` with ``b = a + 1 / 64``
-``S0[j]``     ``rn32(1 / sqrt(a))`` with ``a = 1 + j / 32`` for ``j < 32`` and ``a = 2 + (j - 32) / 16`` above
-``S1[j]``     ``rn32((1 / sqrt(b) - 1 / sqrt(a)) / (b - a))`` with ``b = a + 1 / 32`` for ``j < 32``, ``a + 1 / 16`` above
 ============= =================================================================
 
 **EXP(x)**, the natural exponential:
 
 1. A NaN gives a NaN. ``x > 128`` gives +inf and ``x < -128`` gives +0.
-2. ``k = rint(x (x) E_SCALE)``, the nearest integer with ties to even, and
-   ``j = k mod 64`` (0 to 63), ``q = (k - j) / 64``.
-3. ``r = fma(-k, E_LN2_HI, x)``, then ``r = fma(-k, E_LN2_LO, r)``.
-4. ``a = fma(r, E_C3, 0.5)``, ``a = fma(a, r, 1)``, ``u = a (x) r``.
-5. The result is ``ldexp(fma(T[j], u, T[j]), q)``.
+2. ``T = floor(|x| x E_LOG2E / 2^8)``, negated when ``x`` is negative. ``T``
+   is ``x log2(e)`` in units of 2^-23, truncated toward zero.
+3. ``n = floor(T / 2^23)``, ``F = T - n x 2^23``, ``j = floor(F / 2^16)``
+   and ``t = F mod 2^16``.
+4. The result is ``ldexp(fix(POLY(j, t)), n)``.
 
 **RECIP(x)**, the reciprocal:
 
 1. A NaN gives a NaN, ±0 gives ±inf and ±inf gives ±0.
-2. ``|x| = m x 2^e`` with ``1 <= m < 2``, subnormals normalized.
-   ``j = floor(64 (m - 1))`` and ``u = m - (1 + j / 64)``, which is exact.
-3. ``y = fma(R1[j], u, R0[j])``, ``h = fma(-m, y, 1)``, ``y = fma(y, h, y)``.
-4. The result is ``ldexp(y, -e)`` with the sign of ``x``.
+2. ``|x| = m x 2^e`` with ``1 <= m < 2``, subnormals normalized, and
+   ``F = (m - 1) x 2^23``. ``j = floor(F / 2^16)`` and ``t = F mod 2^16``.
+3. The result is ``ldexp(fix(POLY(j, t)), -e)`` with the sign of ``x``.
 
 **RSQRT(x)**, the reciprocal square root:
 
 1. A NaN or a negative nonzero ``x`` gives a NaN, +0 gives +inf, -0 gives
    -inf and +inf gives +0.
-2. ``x = m x 2^(2e)`` with ``1 <= m < 4``, subnormals normalized. For
-   ``m < 2``, ``j = floor(32 (m - 1))`` and ``u = m - (1 + j / 32)``, and for
-   ``m >= 2``, ``j = 32 + floor(16 (m - 2))`` and
-   ``u = m - (2 + (j - 32) / 16)``. ``u`` is exact.
-3. ``y = fma(S1[j], u, S0[j])``, ``p = m (x) y``, ``h = fma(-p, y, 1)``,
-   ``y = fma(y (x) 0.5, h, y)``.
-4. The result is ``ldexp(y, -e)``.
+2. ``x = m x 2^(2e + p)`` with ``1 <= m < 2`` and ``p`` 0 or 1, subnormals
+   normalized, and ``F = (m - 1) x 2^23``. ``j = 64p + floor(F / 2^17)`` and
+   ``t = F mod 2^17``.
+3. The result is ``ldexp(fix(POLY(j, t)), -e)``.
 
-EXP(0), RECIP(1) and RSQRT(1) are exactly 1. The logistic function is built
-from EXP and RECIP as
+EXP(0), RECIP(1) and RSQRT(1) are exactly 1, because ``C0[0]`` is exactly
+``2^W``. The logistic function is built from EXP and RECIP as
 
 ``SIGMOID(z)``: ``e = EXP(-|z|)``, ``v = RECIP(1 (+) e)``, and the result is
 ``v`` for ``z >= 0`` (-0 included) and ``e (x) v`` otherwise.

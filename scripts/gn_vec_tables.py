@@ -61,63 +61,89 @@ def rn32(value):
     return sign | ((exponent + 127) << 23) | (steps - (1 << 23))
 
 
-def fp32_value(bits):
-    exponent = (bits >> 23) & 0xFF
-    fraction = bits & 0x7FFFFF
-    if exponent == 0:
-        value = Fraction(fraction, 1 << 149)
-    else:
-        value = Fraction((1 << 23) | fraction) * Fraction(2) ** (exponent - 150)
-    return -value if bits >> 31 else value
-
-
 # ============================================================================
 # Constants and tables
 # ============================================================================
 
+# fixed-point formats of the three functions: segments, bits of t, result
+# fraction bits W
+FORMATS = {
+    "Exp": (128, 16, 29),
+    "Recip": (128, 16, 29),
+    "Rsqrt": (128, 17, 29),
+}
+
+# ends and middle of a segment
+NODES = [D(0), D(1) / 2, D(1)]
+
+
+def exp_segment(j):
+    return lambda tau: (LN2 * (j + tau) / 128).exp()
+
+
+def recip_segment(j):
+    return lambda tau: 1 / (1 + (j + tau) / 128)
+
+
+def rsqrt_segment(j):
+    if j < 64:
+        return lambda tau: 1 / (1 + (j + tau) / 64).sqrt()
+    return lambda tau: 1 / (2 + 2 * (j - 64 + tau) / 64).sqrt()
+
+
+SEGMENTS = {"Exp": exp_segment, "Recip": recip_segment, "Rsqrt": rsqrt_segment}
+
+
+def quadratic(g):
+    """Coefficients of 1, tau and tau^2 of the quadratic through g at the nodes."""
+    t0, t1, t2 = NODES
+    g0, g1, g2 = (g(tau) for tau in NODES)
+    d1 = (g1 - g0) / (t1 - t0)
+    d2 = (g2 - g1) / (t2 - t1)
+    dd = (d2 - d1) / (t2 - t0)
+    return [g0 - d1 * t0 + dd * t0 * t1, d1 - dd * (t0 + t1), dd]
+
+
+def nearest(value):
+    return int(value.to_integral_value(rounding=decimal.ROUND_HALF_EVEN))
+
+
+def coefficients(name):
+    segments, _, frac = FORMATS[name]
+    rows = []
+    for j in range(segments):
+        rows.append([nearest(c * 2 ** frac) for c in quadratic(SEGMENTS[name](j))])
+    return rows
+
+
 def constants():
-    ln2_hi = rn32(LN2 / 64)
     gelu_c1 = 2 * (D(2) / PI).sqrt()
     return [
-        ("kExpScale", rn32(64 / LN2), "64 / ln 2"),
-        ("kExpLn2Hi", ln2_hi, "ln 2 / 64"),
-        ("kExpLn2Lo", rn32(Fraction(LN2 / 64) - fp32_value(ln2_hi)), "ln 2 / 64 - kExpLn2Hi"),
-        ("kExpC3", rn32(Fraction(1, 6)), "1 / 6"),
         ("kGeluC1", rn32(gelu_c1), "2 sqrt(2 / pi)"),
         ("kGeluC2", rn32(D("0.044715") * gelu_c1), "0.044715 x 2 sqrt(2 / pi)"),
     ]
 
 
+def integers():
+    values = [("kExpLog2e", nearest(D(2) ** 31 / LN2), "2^31 log2(e)")]
+    for name, (segments, t_bits, frac) in FORMATS.items():
+        values.append((f"k{name}TBits", t_bits, "bits of t"))
+        values.append((f"k{name}FracBits", frac, "fraction bits W of the result"))
+    return values
+
+
 def tables():
-    exp2 = [rn32(D(2) ** (D(j) / 64)) for j in range(64)]
-    recip0 = []
-    recip1 = []
-    for j in range(64):
-        start = 1 + Fraction(j, 64)
-        end = start + Fraction(1, 64)
-        recip0.append(rn32(1 / start))
-        recip1.append(rn32(-1 / (start * end)))
-    rsqrt0 = []
-    rsqrt1 = []
-    for j in range(64):
-        if j < 32:
-            start = 1 + Fraction(j, 32)
-            width = Fraction(1, 32)
-        else:
-            start = 2 + Fraction(j - 32, 16)
-            width = Fraction(1, 16)
-        end = start + width
-        inv_start = 1 / D(start.numerator / D(start.denominator)).sqrt()
-        inv_end = 1 / D(end.numerator / D(end.denominator)).sqrt()
-        rsqrt0.append(rn32(inv_start))
-        rsqrt1.append(rn32((Fraction(inv_end) - Fraction(inv_start)) / width))
-    return [
-        ("kExp2Table", exp2, "2^(j / 64)"),
-        ("kRecipBase", recip0, "1 / a, a = 1 + j / 64"),
-        ("kRecipSlope", recip1, "-1 / (a (a + 1 / 64))"),
-        ("kRsqrtBase", rsqrt0, "1 / sqrt(a), a = 1 + j / 32 below 32, 2 + (j - 32) / 16 above"),
-        ("kRsqrtSlope", rsqrt1, "chord slope of 1 / sqrt over the segment"),
-    ]
+    return [(f"k{name}Poly", coefficients(name), f"{name.upper()} c0, c1 and c2 per segment")
+            for name in FORMATS]
+
+
+def widths(rows):
+    """Bits of c0 and c2 (unsigned) and of c1 (two's complement)."""
+    c0 = max(row[0] for row in rows).bit_length()
+    c1 = max(abs(row[1]) for row in rows).bit_length() + 1
+    c2 = max(row[2] for row in rows).bit_length()
+    assert all(row[0] > 0 and row[2] >= 0 for row in rows)
+    return c0, c1, c2
 
 
 # ============================================================================
@@ -140,13 +166,16 @@ def header():
         "namespace gn::vec_tables {",
         "",
     ]
-    width = max(len(name) for name, _, _ in constants())
+    width = max(len(name) for name, _, _ in constants() + integers())
     for name, bits, rule_text in constants():
         lines.append(f"constexpr uint32_t {name:<{width}} = 0x{bits:08X}u;  // {rule_text}")
-    for name, values, rule_text in tables():
-        lines += ["", f"// {rule_text}", f"constexpr uint32_t {name}[64] = {{"]
-        for row in range(0, 64, 4):
-            words = ", ".join(f"0x{value:08X}u" for value in values[row:row + 4])
+    lines.append("")
+    for name, value, rule_text in integers():
+        lines.append(f"constexpr int64_t  {name:<{width}} = {value};  // {rule_text}")
+    for name, rows, rule_text in tables():
+        lines += ["", f"// {rule_text}", f"constexpr int64_t {name}[{len(rows)}][3] = {{"]
+        for row in range(0, len(rows), 3):
+            words = ", ".join(f"{{{c0}, {c1}, {c2}}}" for c0, c1, c2 in rows[row:row + 3])
             lines.append(f"    {words},")
         lines.append("};")
     lines += ["", "}  // namespace gn::vec_tables", ""]
@@ -177,15 +206,32 @@ def package():
     for name, bits, rule_text in constants():
         lines.append(
             f"  localparam logic [31:0] {rtl_name(name):<{width}} = 32'h{bits >> 16:04X}_{bits & 0xFFFF:04X};"
-            f"  // {rule_text.replace('kExp', 'Exp')}")
-    for name, values, rule_text in tables():
-        lines += ["", f"  // {rule_text}", f"  localparam logic [31:0] {rtl_name(name)}[64] = '{{"]
-        for row in range(0, 64, 4):
-            words = ", ".join(f"32'h{value >> 16:04X}_{value & 0xFFFF:04X}"
-                              for value in values[row:row + 4])
-            tail = "," if row + 4 < 64 else ""
-            lines.append(f"      {words}{tail}")
-        lines.append("  };")
+            f"  // {rule_text}")
+    scalars = list(integers())
+    for name, rows, _ in tables():
+        for label, bits in zip(("C0Bits", "C1Bits", "C2Bits"), widths(rows)):
+            scalars.append((rtl_name(name).replace("Poly", label), bits, None))
+    width = max(len(rtl_name(name)) for name, _, _ in scalars)
+    lines.append("")
+    for name, value, rule_text in scalars:
+        tail = f"  // {rule_text}" if rule_text else ""
+        lines.append(f"  localparam int unsigned {rtl_name(name):<{width}} = {value};{tail}")
+    for name, rows, rule_text in tables():
+        base = rtl_name(name).replace("Poly", "")
+        for column, (label, bits) in enumerate(zip(("C0", "C1", "C2"), widths(rows))):
+            kind = "logic signed" if column == 1 else "logic"
+            lines += ["", f"  // {rule_text.split(' ')[0]} {label.lower()}",
+                      f"  localparam {kind} [{base}{label}Bits-1:0] {base}{label}[{len(rows)}] = '{{"]
+            for row in range(0, len(rows), 6):
+                words = []
+                for values in rows[row:row + 6]:
+                    value = values[column]
+                    sign = "-" if value < 0 else ""
+                    kind_letter = "sd" if column == 1 else "d"
+                    words.append(f"{sign}{bits}'{kind_letter}{abs(value)}")
+                tail = "," if row + 6 < len(rows) else ""
+                lines.append("      " + ", ".join(words) + tail)
+            lines.append("  };")
     lines += ["", "endpackage", ""]
     return "\n".join(lines)
 

@@ -43,6 +43,12 @@ uint64_t div_up(uint64_t value, uint64_t step) {
   return (value + step - 1) / step;
 }
 
+// floor(value / 2^shift) for either sign
+int64_t floor_shift(int64_t value, int64_t shift) {
+  const int64_t step = int64_t{1} << shift;
+  return value >= 0 ? value / step : -((-value + step - 1) / step);
+}
+
 uint64_t field(uint64_t word, unsigned low, unsigned width) {
   return (word >> low) & ((width == 64) ? ~0ull : ((1ull << width) - 1));
 }
@@ -190,6 +196,25 @@ float dot_difference(float a, float b, float c, float d) {
 // Special functions
 // ============================================================================
 
+namespace {
+
+// T of EXP and the fraction of the others in units of 2^-23
+constexpr int64_t kFractionBits = 23;
+
+// c0 + t (c1 + t c2) in fixed point, each product floored after its shift
+int64_t sfu_poly(const int64_t (&c)[3], int64_t t, int64_t t_bits) {
+  const int64_t a = (c[2] * t) >> t_bits;
+  const int64_t b = c[1] + a;
+  return c[0] + floor_shift(b * t, t_bits);
+}
+
+// y x 2^-frac_bits rounded to 24 significant bits, y below 2^53
+float sfu_round(int64_t y, int64_t frac_bits) {
+  return static_cast<float>(std::ldexp(static_cast<double>(y), -static_cast<int>(frac_bits)));
+}
+
+}  // namespace
+
 float vec_exp(float x) {
   using namespace vec_tables;
   if (std::isnan(x)) {
@@ -201,20 +226,23 @@ float vec_exp(float x) {
   if (x < -128.0f) {
     return 0.0f;
   }
-  const float k_real = std::nearbyint(x * table_value(kExpScale));
-  const int   k      = static_cast<int>(k_real);
-  const int   j      = k & 63;
-  const int   q      = (k - j) / 64;
 
-  float r = std::fmaf(-k_real, table_value(kExpLn2Hi), x);
-  r       = std::fmaf(-k_real, table_value(kExpLn2Lo), r);
+  // T = |x| log2(e) truncated, then signed
+  const uint32_t bits  = float_bits(x);
+  const uint32_t field = (bits >> 23) & 0xFFu;
+  const uint64_t sig   = (bits & 0x7FFFFFu) | (field != 0 ? 0x800000u : 0u);
+  const uint32_t shift = 158 - std::max(field, 1u);
+  int64_t        t     = shift < 64 ? static_cast<int64_t>((sig * kExpLog2e) >> shift) : 0;
+  if ((bits >> 31) != 0) {
+    t = -t;
+  }
 
-  float a       = std::fmaf(r, table_value(kExpC3), 0.5f);
-  a             = std::fmaf(a, r, 1.0f);
-  const float u = a * r;
-
-  const float base = table_value(kExp2Table[j]);
-  return std::ldexp(std::fmaf(base, u, base), q);
+  const int64_t n        = floor_shift(t, kFractionBits);
+  const int64_t fraction = t - n * (int64_t{1} << kFractionBits);
+  const int64_t j        = fraction >> kExpTBits;
+  const int64_t u        = fraction & ((int64_t{1} << kExpTBits) - 1);
+  const float   v        = sfu_round(sfu_poly(kExpPoly[j], u, kExpTBits), kExpFracBits);
+  return std::ldexp(v, static_cast<int>(n));
 }
 
 float vec_recip(float x) {
@@ -229,15 +257,13 @@ float vec_recip(float x) {
     return std::copysign(0.0f, x);
   }
   int         binade;
-  const float m = 2.0f * std::frexp(std::fabs(x), &binade);
-  const int   e = binade - 1;
-  const int   j = static_cast<int>((m - 1.0f) * 64.0f);
-  const float u = m - (1.0f + static_cast<float>(j) / 64.0f);
-
-  float       y = std::fmaf(table_value(kRecipSlope[j]), u, table_value(kRecipBase[j]));
-  const float h = std::fmaf(-m, y, 1.0f);
-  y             = std::fmaf(y, h, y);
-  return std::copysign(std::ldexp(y, -e), x);
+  const float m        = 2.0f * std::frexp(std::fabs(x), &binade);
+  const int   e        = binade - 1;
+  const auto  fraction = static_cast<int64_t>(std::ldexp(m - 1.0f, kFractionBits));
+  const int64_t j      = fraction >> kRecipTBits;
+  const int64_t u      = fraction & ((int64_t{1} << kRecipTBits) - 1);
+  const float   v      = sfu_round(sfu_poly(kRecipPoly[j], u, kRecipTBits), kRecipFracBits);
+  return std::copysign(std::ldexp(v, -e), x);
 }
 
 float vec_rsqrt(float x) {
@@ -254,33 +280,18 @@ float vec_rsqrt(float x) {
   if (std::isinf(x)) {
     return 0.0f;
   }
-  int         binade;
-  const float mantissa = 2.0f * std::frexp(x, &binade);
-  const int   exponent = binade - 1;
-  float       m;
-  int         e;
-  if ((exponent & 1) != 0) {
-    m = 2.0f * mantissa;
-    e = (exponent - 1) / 2;
-  } else {
-    m = mantissa;
-    e = exponent / 2;
-  }
-  int   j;
-  float u;
-  if (m < 2.0f) {
-    j = static_cast<int>((m - 1.0f) * 32.0f);
-    u = m - (1.0f + static_cast<float>(j) / 32.0f);
-  } else {
-    j = 32 + static_cast<int>((m - 2.0f) * 16.0f);
-    u = m - (2.0f + static_cast<float>(j - 32) / 16.0f);
-  }
 
-  float       y = std::fmaf(table_value(kRsqrtSlope[j]), u, table_value(kRsqrtBase[j]));
-  const float p = m * y;
-  const float h = std::fmaf(-p, y, 1.0f);
-  y             = std::fmaf(y * 0.5f, h, y);
-  return std::ldexp(y, -e);
+  // x = m 2^(2e), the fraction of x and the parity of its exponent pick the segment
+  int           binade;
+  const float   mantissa = 2.0f * std::frexp(x, &binade);
+  const int     exponent = binade - 1;
+  const bool    odd      = (exponent & 1) != 0;
+  const int     e        = odd ? (exponent - 1) / 2 : exponent / 2;
+  const auto    fraction = static_cast<int64_t>(std::ldexp(mantissa - 1.0f, kFractionBits));
+  const int64_t j        = (odd ? int64_t{1} << (kFractionBits - kRsqrtTBits) : 0) + (fraction >> kRsqrtTBits);
+  const int64_t u        = fraction & ((int64_t{1} << kRsqrtTBits) - 1);
+  const float   v        = sfu_round(sfu_poly(kRsqrtPoly[j], u, kRsqrtTBits), kRsqrtFracBits);
+  return std::ldexp(v, -e);
 }
 
 float vec_sigmoid(float z) {

@@ -30,17 +30,9 @@ RANGE_ERROR = 1.0 / 15.0
 TOKEN_ERROR = 2.0 ** -18
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-_spec = importlib.util.spec_from_file_location("gn_vec_tables", ROOT / "scripts" / "gn_vec_tables.py")
-tables_module = importlib.util.module_from_spec(_spec)
-_spec.loader.exec_module(tables_module)
-
-
-def bits_to_f32(bits):
-    return np.array(bits, dtype=np.uint32).view(F32)
-
-
-CONST = {name: bits_to_f32([bits])[0] for name, bits, _ in tables_module.constants()}
-TABLE = {name: bits_to_f32(values) for name, values, _ in tables_module.tables()}
+_spec = importlib.util.spec_from_file_location("check_vec", ROOT / "dv" / "py" / "check_vec.py")
+check_vec = importlib.util.module_from_spec(_spec)
+_spec.loader.exec_module(check_vec)
 
 
 # ============================================================================
@@ -70,34 +62,9 @@ def fixed32(value, exponent):
     return (rounded * 2.0 ** exponent).astype(F32)
 
 
-def exp32(x):
-    x = np.asarray(x, dtype=F32)
-    k = np.rint(mul32(x, CONST["kExpScale"]))
-    j = np.mod(k.astype(np.int64), 64)
-    q = (k.astype(np.int64) - j) // 64
-    r = fma32(-k, CONST["kExpLn2Hi"], x)
-    r = fma32(-k, CONST["kExpLn2Lo"], r)
-    a = fma32(r, CONST["kExpC3"], F32(0.5))
-    a = fma32(a, r, F32(1.0))
-    u = mul32(a, r)
-    base = TABLE["kExp2Table"][j]
-    result = (fma32(base, u, base).astype(F64) * np.power(2.0, q.astype(F64))).astype(F32)
-    result = np.where(x > 128, F32(np.inf), result)
-    result = np.where(x < -128, F32(0.0), result)
-    return result.astype(F32)
-
-
-def recip32(x):
-    x = F32(x)
-    mantissa, binade = np.frexp(abs(x))
-    m = F32(2.0 * mantissa)
-    e = int(binade) - 1
-    j = int((m - F32(1.0)) * 64)
-    u = F32(m - F32(1.0 + j / 64.0))
-    y = fma32(TABLE["kRecipSlope"][j], u, TABLE["kRecipBase"][j])
-    h = fma32(-m, y, F32(1.0))
-    y = fma32(y, h, y)
-    return F32(np.copysign(float(y) * 2.0 ** -e, float(x)))
+# EXP and RECIP of section 9.2.4, from the vector check
+exp32 = check_vec.sfu_exp
+recip32 = check_vec.sfu_recip
 
 
 def units(codes):

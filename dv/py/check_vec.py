@@ -3,6 +3,7 @@
 # check_vec.py : float64 accuracy check of the VECTOR operators
 # ============================================================================
 
+import importlib.util
 import math
 import pathlib
 import struct
@@ -30,6 +31,87 @@ SIZE = {FP32: 4, BF16_FMT: 2, FP8_FMT: 1, INT8: 1}
 
 TARGET_ONE = 0.999
 TARGET_ALL = 2.0
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+_spec = importlib.util.spec_from_file_location("gn_vec_tables", ROOT / "scripts" / "gn_vec_tables.py")
+tables_module = importlib.util.module_from_spec(_spec)
+_spec.loader.exec_module(tables_module)
+POLY = {name: np.array(rows, dtype=np.int64) for name, rows, _ in tables_module.tables()}
+FIXED = {name: value for name, value, _ in tables_module.integers()}
+
+
+# ============================================================================
+# Special functions of section 9.2.4, bit exact
+# ============================================================================
+
+def fixed_poly(name, j, t):
+    """c0 + t (c1 + t c2) with floored shifts, in units of 2^-W."""
+    rows = POLY[f"k{name}Poly"][j]
+    t_bits = FIXED[f"k{name}TBits"]
+    inner = rows[..., 1] + np.floor_divide(rows[..., 2] * t, 2 ** t_bits)
+    return rows[..., 0] + np.floor_divide(inner * t, 2 ** t_bits)
+
+
+def fixed_to_f32(name, y):
+    """y x 2^-W to 24 significant bits, y exact in float64."""
+    return np.ldexp(y.astype(np.float64), -FIXED[f"k{name}FracBits"]).astype(np.float32)
+
+
+def scaled_once(v, n):
+    """v x 2^n rounded once to FP32, an exact float64 product first."""
+    with np.errstate(over="ignore"):
+        return np.ldexp(v.astype(np.float64), n).astype(np.float32)
+
+
+def fraction_of(m):
+    """23-bit fraction of a significand m in [0.5, 1)."""
+    return np.rint((2 * m - 1) * 2.0 ** 23).astype(np.int64)
+
+
+def sfu_exp(x):
+    x = np.asarray(x, dtype=np.float32)
+    finite = np.where(np.abs(x) <= 128, x, 0).astype(np.float64)
+    m, e = np.frexp(np.abs(finite))
+    significand = (m * 2.0 ** 24).astype(np.int64)
+    shift = 32 - e
+    total = np.right_shift(significand * FIXED["kExpLog2e"], np.minimum(shift, 62))
+    total = np.where(shift > 62, 0, total)
+    total = np.where(finite < 0, -total, total)
+    n = np.floor_divide(total, 2 ** 23)
+    rest = total - n * 2 ** 23
+    t_bits = FIXED["kExpTBits"]
+    v = fixed_to_f32("Exp", fixed_poly("Exp", rest >> t_bits, rest & (2 ** t_bits - 1)))
+    y = scaled_once(v, n)
+    y = np.where(x > 128, np.float32(np.inf), np.where(x < -128, np.float32(0), y))
+    return np.where(np.isnan(x), np.float32(np.nan), y).astype(np.float32)
+
+
+def sfu_recip(x):
+    x = np.asarray(x, dtype=np.float32)
+    finite = np.isfinite(x) & (x != 0)
+    m, e = np.frexp(np.where(finite, np.abs(x), 1).astype(np.float64))
+    f = fraction_of(m)
+    t_bits = FIXED["kRecipTBits"]
+    v = fixed_to_f32("Recip", fixed_poly("Recip", f >> t_bits, f & (2 ** t_bits - 1)))
+    y = np.copysign(scaled_once(v, 1 - e), x)
+    y = np.where(x == 0, np.copysign(np.float32(np.inf), x), y)
+    y = np.where(np.isinf(x), np.copysign(np.float32(0), x), y)
+    return np.where(np.isnan(x), np.float32(np.nan), y).astype(np.float32)
+
+
+def sfu_rsqrt(x):
+    x = np.asarray(x, dtype=np.float32)
+    finite = np.isfinite(x) & (x > 0)
+    m, e = np.frexp(np.where(finite, x, 1).astype(np.float64))
+    binade = e - 1
+    odd = np.mod(binade, 2)
+    f = fraction_of(m)
+    t_bits = FIXED["kRsqrtTBits"]
+    v = fixed_to_f32("Rsqrt", fixed_poly("Rsqrt", odd * 2 ** (23 - t_bits) + (f >> t_bits), f & (2 ** t_bits - 1)))
+    y = scaled_once(v, -np.floor_divide(binade, 2))
+    y = np.where(x == 0, np.copysign(np.float32(np.inf), x), y)
+    y = np.where(x == np.inf, np.float32(0), y)
+    return np.where(np.isnan(x) | (x < 0), np.float32(np.nan), y).astype(np.float32)
 
 
 # ============================================================================
@@ -391,6 +473,7 @@ class Figures:
         self.fp32_errors = {}
         self.failures = []
         self.exact_checks = 0
+        self.bit_exact = {}
 
     def add(self, op_name, errors, label, fp32_output):
         self.errors.setdefault(op_name, []).append(errors)
@@ -1143,8 +1226,17 @@ def check_functions(model, folder, figures):
     figures.exact(run.returncode == 0, f"function sweep exited with {run.returncode}")
     if run.returncode != 0:
         return {}
-    results = np.fromfile(output_path, dtype=np.uint32).reshape(-1, 3).view(np.float32).astype(np.float64)
+    raw = np.fromfile(output_path, dtype=np.uint32).reshape(-1, 3)
+    results = raw.view(np.float32).astype(np.float64)
     column = {"EXP": 0, "RECIP": 1, "RSQRT": 2}
+
+    # every input through all three definitions, to the bit
+    x32 = bits.view(np.float32)
+    for name, function in (("EXP", sfu_exp), ("RECIP", sfu_recip), ("RSQRT", sfu_rsqrt)):
+        wrong = np.flatnonzero(function(x32).view(np.uint32) != raw[:, column[name]])
+        figures.exact(wrong.size == 0, f"{name}: {wrong.size} of {bits.size} results differ from section 9.2.4"
+                      + (f", first at {bits[wrong[0]]:08X}" if wrong.size else ""))
+        figures.bit_exact[name] = bits.size
 
     for index, (name, value, expected) in enumerate(specials):
         got = results[index, column[name]]
@@ -1334,7 +1426,8 @@ def main(argv):
           f"(attention block window {BLOCK_WINDOW})")
     print(f"Fixed-to-FP32 converter: {converted} lane values against exact rounding")
     for name, worst in function_worst.items():
-        print(f"{name} against float64: worst {worst:.3f} FP32 ulp")
+        print(f"{name} against float64: worst {worst:.3f} FP32 ulp, "
+              f"{figures.bit_exact.get(name, 0)} inputs checked to the bit")
     print(f"LayerNorm row of 5,118 ones with a plain FP32 mean: worst {plain_mean_figure():.1f} ulp "
           "(not part of the model)")
     for message in figures.failures:
