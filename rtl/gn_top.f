@@ -22,6 +22,7 @@ rtl/gn_vec_cvt.sv
 rtl/gn_vec_fadd.sv
 rtl/gn_vec_delay.sv
 rtl/gn_vec_ldexp.sv
+rtl/gn_vec_sfu_poly.sv
 rtl/gn_vec_sfu.sv
 rtl/gn_vec_rsqrt.sv
 rtl/gn_vec_lane.sv

@@ -76,15 +76,20 @@ package gn_vec_pkg;
   } gn_sfu_op_e;
 
   localparam int unsigned FaddStages = 3;
-  localparam int unsigned ScaleStages = 3;
   localparam int unsigned LdexpStages = 1;
 
-  // subtract, scale and round, four FMAs, product, FMA, ldexp
-  localparam int unsigned SfuStages = FaddStages + ScaleStages + 4 * FmaStages + FmulStages
-      + FmaStages + LdexpStages;
+  // multiply by log2(e), shift to T, table read
+  localparam int unsigned SfuReduceStages = 3;
 
-  // decompose and look up, FMA, product, two FMAs, ldexp
-  localparam int unsigned RsqrtStages = 2 + 3 * FmaStages + FmulStages + LdexpStages;
+  // c2 t, c1 + a, b t, c0 + b t, round
+  localparam int unsigned SfuPolyStages = 5;
+
+  // decompose, table read
+  localparam int unsigned RsqrtReduceStages = 2;
+
+  // input to result, one argument per cycle
+  localparam int unsigned SfuLatency = FaddStages + SfuReduceStages + SfuPolyStages + LdexpStages;
+  localparam int unsigned RsqrtLatency = RsqrtReduceStages + SfuPolyStages + LdexpStages;
 
   // ==========================================================================
   // Field helpers
@@ -121,6 +126,16 @@ package gn_vec_pkg;
   // subnormals share the scale of exponent 1
   function automatic logic [ExpBits-1:0] fp32_exponent(input logic [ExpBits-1:0] field);
     return (field == '0) ? ExpBits'(1) : field;
+  endfunction
+
+  // result of a special-function unit: the special value, or the value with
+  // the sign of the class
+  function automatic gn_fp32_t sfu_result(input gn_fp_class_t cls,
+                                          input logic [Fp32Bits-2:0] magnitude);
+    if (cls.nan) return Fp32CanonNan;
+    if (cls.infinite) return {cls.sign, ExpAllOnes, ManBits'(0)};
+    if (cls.zero) return {cls.sign, 31'(0)};
+    return {cls.sign, magnitude};
   endfunction
 
   function automatic logic [LzcBits-1:0] lead_zeros(input logic [63:0] value);

@@ -137,12 +137,18 @@ def tables():
             for name in FORMATS]
 
 
-def widths(rows):
-    """Bits of c0 and c2 (unsigned) and of c1 (two's complement)."""
+# EXP and RECIP share the datapath of the lane unit, so their tables share
+# one set of widths
+UNITS = {"Exp": "Sfu", "Recip": "Sfu", "Rsqrt": "Rsqrt"}
+
+
+def widths(unit):
+    """Bits of c0 and c2 (unsigned) and of c1 (two's complement) of a unit."""
+    rows = [row for name in FORMATS if UNITS[name] == unit for row in coefficients(name)]
+    assert all(row[0] > 0 and row[2] >= 0 for row in rows)
     c0 = max(row[0] for row in rows).bit_length()
     c1 = max(abs(row[1]) for row in rows).bit_length() + 1
     c2 = max(row[2] for row in rows).bit_length()
-    assert all(row[0] > 0 and row[2] >= 0 for row in rows)
     return c0, c1, c2
 
 
@@ -208,20 +214,21 @@ def package():
             f"  localparam logic [31:0] {rtl_name(name):<{width}} = 32'h{bits >> 16:04X}_{bits & 0xFFFF:04X};"
             f"  // {rule_text}")
     scalars = list(integers())
-    for name, rows, _ in tables():
-        for label, bits in zip(("C0Bits", "C1Bits", "C2Bits"), widths(rows)):
-            scalars.append((rtl_name(name).replace("Poly", label), bits, None))
+    for unit in dict.fromkeys(UNITS.values()):
+        for label, bits in zip(("C0Bits", "C1Bits", "C2Bits"), widths(unit)):
+            scalars.append((unit + label, bits, None))
     width = max(len(rtl_name(name)) for name, _, _ in scalars)
     lines.append("")
     for name, value, rule_text in scalars:
         tail = f"  // {rule_text}" if rule_text else ""
-        lines.append(f"  localparam int unsigned {rtl_name(name):<{width}} = {value};{tail}")
+        lines.append(f"  localparam int unsigned {rtl_name(name):<{width}} = 32'd{value};{tail}")
     for name, rows, rule_text in tables():
         base = rtl_name(name).replace("Poly", "")
-        for column, (label, bits) in enumerate(zip(("C0", "C1", "C2"), widths(rows))):
+        unit = UNITS[base]
+        for column, (label, bits) in enumerate(zip(("C0", "C1", "C2"), widths(unit))):
             kind = "logic signed" if column == 1 else "logic"
             lines += ["", f"  // {rule_text.split(' ')[0]} {label.lower()}",
-                      f"  localparam {kind} [{base}{label}Bits-1:0] {base}{label}[{len(rows)}] = '{{"]
+                      f"  localparam {kind} [{unit}{label}Bits-1:0] {base}{label}[{len(rows)}] = '{{"]
             for row in range(0, len(rows), 6):
                 words = []
                 for values in rows[row:row + 6]:

@@ -60,8 +60,8 @@ module gn_vec_sfu_tb
       .sum_o  (add_sum_o)
   );
 
-  assign sfu_stages_o   = 8'(SfuStages);
-  assign rsqrt_stages_o = 8'(RsqrtStages);
+  assign sfu_stages_o   = 8'(SfuLatency);
+  assign rsqrt_stages_o = 8'(RsqrtLatency);
   assign add_stages_o   = 8'(FaddStages);
   assign fmul_stages_o  = 8'(FmulStages);
   assign fma_stages_o   = 8'(FmaStages);

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vgn_vec_sfu_tb.h"
+#include "gn_vec_tables.h"
 #include "gn_vector.h"
 #include "verilated.h"
 
@@ -32,6 +33,15 @@ constexpr unsigned kResetEvery   = 90000;
 // units and both special functions. Lt of the specification's cycle model
 // (section 12.2) bounds it at 128 cycles.
 constexpr unsigned kLastPassLt = 128;
+
+// latencies of the units in the Microarchitecture, section 7.5
+constexpr unsigned kSfuLatency = 12;
+constexpr unsigned kRsqrtLatency = 8;
+
+// every function has 128 table segments, and ln 2 / 128 is one EXP segment
+constexpr unsigned kSegments = 128;
+constexpr float kExpSegment = 0.005415212348124572f;
+constexpr int kExpSegmentsInRange = 23637;
 
 enum class Unit { kExp, kRecip, kRsqrt, kAdd };
 
@@ -58,6 +68,17 @@ float bits_float(uint32_t bits) {
   float value;
   std::memcpy(&value, &bits, sizeof value);
   return value;
+}
+
+// T of section 9.2.4, |x| log2(e) in units of 2^-23, for |x| up to 128
+int64_t exp_total(float x) {
+  const uint32_t bits = float_bits(x);
+  const uint32_t field = (bits >> 23) & 0xFFu;
+  const uint64_t sig = (bits & 0x7FFFFFu) | (field != 0 ? 0x800000u : 0u);
+  const uint32_t shift = 158 - std::max(field, 1u);
+  const auto magnitude =
+      shift < 64 ? static_cast<int64_t>((sig * gn::vec_tables::kExpLog2e) >> shift) : 0;
+  return (bits >> 31) != 0 ? -magnitude : magnitude;
 }
 
 // Every NaN result of the specification is 0x7FC00000
@@ -134,11 +155,9 @@ class Stimulus {
         break;
       }
       case 4: {
-        // x (x) E_SCALE close to a half integer, and j at every table index
-        const int k = static_cast<int>(below(2 * 11820)) - 11820;
-        const float near = (static_cast<float>(k) + (chance(50) ? 0.5f : 0.0f)) *
-                           0.010830424696249145f;
-        in.a = float_bits(near) + below(9) - 4;
+        // x near a segment edge, at every table index and power of two
+        const int k = static_cast<int>(below(2 * kExpSegmentsInRange)) - kExpSegmentsInRange;
+        in.a = float_bits(static_cast<float>(k) * kExpSegment) + below(9) - 4;
         in.b = chance(80) ? 0u : 0x80000000u;
         break;
       }
@@ -164,7 +183,7 @@ class Stimulus {
         break;
       case 1:
         in.a = (bits32() & 0x80000000u) | (below(256) << 23) |
-               (((below(64) << 17) + below(5) - 2) & 0x007FFFFFu);
+               (((below(kSegments) << 16) + below(5) - 2) & 0x007FFFFFu);
         break;
       case 2:
         in.a = (bits32() & 0x807FFFFFu) | ((chance(50) ? 250 + below(5) : below(4)) << 23);
@@ -188,7 +207,7 @@ class Stimulus {
         in.a = bits32();
         break;
       case 1:
-        in.a = (below(256) << 23) | (((below(32) << 18) + below(5) - 2) & 0x007FFFFFu);
+        in.a = (below(256) << 23) | (((below(kSegments / 2) << 17) + below(5) - 2) & 0x007FFFFFu);
         break;
       case 2:
         in.a = bits32() & 0x007FFFFFu;
@@ -442,8 +461,8 @@ struct Coverage {
   unsigned infinite[4] = {};
   unsigned zero[4] = {};
   unsigned nan[4] = {};
-  unsigned index[3][64] = {};
-  unsigned exp_ties = 0;
+  unsigned index[3][kSegments] = {};
+  unsigned exp_edges = 0;
 
   void count(const Input& in) {
     const unsigned u = static_cast<unsigned>(in.unit);
@@ -456,30 +475,25 @@ struct Coverage {
     const float x = in.unit == Unit::kExp ? bits_float(in.a) - bits_float(in.b) : bits_float(in.a);
     if (!std::isfinite(x) || x == 0.0f) return;
     if (in.unit == Unit::kExp) {
-      if (std::fabs(x) <= 128.0f) {
-        const int k = static_cast<int>(std::nearbyint(x * bits_float(0x42B8AA3Bu)));
-        ++index[u][k & 63];
-      }
+      if (std::fabs(x) <= 128.0f) ++index[u][(exp_total(x) >> 16) & (kSegments - 1)];
     } else if (in.unit == Unit::kRecip) {
       int binade;
       const float m = 2.0f * std::frexp(std::fabs(x), &binade);
-      ++index[u][static_cast<int>((m - 1.0f) * 64.0f)];
+      ++index[u][static_cast<int>((m - 1.0f) * kSegments)];
     } else if (x > 0.0f) {
       int binade;
-      float m = 2.0f * std::frexp(x, &binade);
-      if (((binade - 1) & 1) != 0) m *= 2.0f;
-      const int j = m < 2.0f ? static_cast<int>((m - 1.0f) * 32.0f)
-                             : 32 + static_cast<int>((m - 2.0f) * 16.0f);
-      ++index[u][j];
+      const float m = 2.0f * std::frexp(x, &binade);
+      const unsigned odd = ((binade - 1) & 1) != 0 ? kSegments / 2 : 0;
+      ++index[u][odd + static_cast<unsigned>((m - 1.0f) * (kSegments / 2))];
     }
   }
 
   // every class and index must be reached, else the test is not complete
   unsigned missing() const {
     unsigned gaps = 0;
-    std::printf("reached sfu.exp: %u arguments with x (x) E_SCALE on a rint tie\n", exp_ties);
-    if (exp_ties == 0) {
-      std::printf("FAIL: coverage.sfu.exp no rint tie\n");
+    std::printf("reached sfu.exp: %u arguments with T on a segment edge\n", exp_edges);
+    if (exp_edges == 0) {
+      std::printf("FAIL: coverage.sfu.exp no argument on a segment edge\n");
       ++gaps;
     }
     for (unsigned u = 0; u < 4; ++u) {
@@ -492,7 +506,7 @@ struct Coverage {
         std::printf("FAIL: coverage.%s a result class was never reached\n", unit_name(unit));
         ++gaps;
       }
-      for (unsigned j = 0; j < 64 && unit != Unit::kAdd; ++j) {
+      for (unsigned j = 0; j < kSegments && unit != Unit::kAdd; ++j) {
         if (index[u][j] == 0) {
           std::printf("FAIL: coverage.%s table index %u never used\n", unit_name(unit), j);
           ++gaps;
@@ -520,42 +534,41 @@ void directed(Harness& harness, Coverage& coverage) {
   }
 
   // every table segment start and its neighbours in three binades
-  for (uint32_t j = 0; j < 64; ++j) {
+  for (uint32_t j = 0; j < kSegments; ++j) {
     for (uint32_t exponent : {1u, 127u, 254u}) {
       for (int delta : {-1, 0, 1}) {
-        const uint32_t recip = (exponent << 23) + (j << 17) + delta;
+        const uint32_t recip = (exponent << 23) + (j << 16) + delta;
         inputs.push_back({Unit::kRecip, recip, 0});
         inputs.push_back({Unit::kRecip, recip | 0x80000000u, 0});
       }
     }
     for (uint32_t exponent : {1u, 2u, 126u, 127u, 253u, 254u}) {
       for (int delta : {-1, 0, 1}) {
-        inputs.push_back({Unit::kRsqrt, (exponent << 23) + ((j & 31) << 18) + delta, 0});
+        inputs.push_back({Unit::kRsqrt, (exponent << 23) + ((j % (kSegments / 2)) << 17) + delta, 0});
       }
     }
   }
 
-  // EXP at every j with k = j, at q from the subnormal range to overflow
-  for (int k = -11820; k <= 11820; k += 13) {
-    const float x = static_cast<float>(k) * 0.010830424696249145f;
+  // EXP at every j, at n from the subnormal range to overflow
+  for (int k = -kExpSegmentsInRange; k <= kExpSegmentsInRange; k += 13) {
+    const float x = static_cast<float>(k) * kExpSegment;
     inputs.push_back({Unit::kExp, float_bits(x), 0});
   }
 
-  // x (x) E_SCALE exactly halfway between two integers, where rint ties to
-  // even
-  const float scale = bits_float(0x42B8AA3Bu);
-  unsigned ties = 0;
-  for (int k = -11820; k <= 11820; k += 7) {
-    const float target = static_cast<float>(k) + 0.5f;
-    const uint32_t start = float_bits(static_cast<float>(static_cast<double>(target) / scale));
-    for (uint32_t x = start - 16; x != start + 17; ++x) {
-      if (bits_float(x) * scale == target) {
+  // the arguments nearest each segment edge, where T mod 2^16 is 0 or all
+  // ones and a wrong floor moves j
+  unsigned edges = 0;
+  for (int k = -kExpSegmentsInRange; k <= kExpSegmentsInRange; k += 7) {
+    const uint32_t start = float_bits(static_cast<float>(k) * kExpSegment);
+    for (uint32_t x = start - 4; x != start + 5; ++x) {
+      const int64_t low = exp_total(bits_float(x)) & 0xFFFF;
+      if (k != 0 && (low == 0 || low == 0xFFFF)) {
         inputs.push_back({Unit::kExp, x, 0});
-        ++ties;
+        ++edges;
       }
     }
   }
-  coverage.exp_ties = ties;
+  coverage.exp_edges = edges;
 
   for (const Input& in : inputs) {
     coverage.count(in);
@@ -676,6 +689,11 @@ bool latency_budget(const Harness& harness) {
               harness.stages(Unit::kRsqrt), harness.stages(Unit::kAdd));
   std::printf("last pass chain: SILU %u cycles, GELU %u cycles, Lt %u\n", silu, gelu, kLastPassLt);
   bool ok = true;
+  if (sfu != kSfuLatency || harness.stages(Unit::kRsqrt) != kRsqrtLatency) {
+    std::printf("FAIL: latency differs from the stated %u and %u cycles\n", kSfuLatency,
+                kRsqrtLatency);
+    ok = false;
+  }
   if (silu > kLastPassLt) {
     std::printf("FAIL: budget.silu chain of %u cycles exceeds Lt of %u\n", silu, kLastPassLt);
     ok = false;

@@ -1,0 +1,167 @@
+// ============================================================================
+// gn_vec_sfu_poly.sv : segment quadratic in fixed point
+// ============================================================================
+
+module gn_vec_sfu_poly
+  import gn_vec_pkg::*;
+#(
+    parameter int unsigned TBits    = 16,
+    parameter int unsigned C0Bits   = 30,
+    parameter int unsigned C1Bits   = 24,
+    parameter int unsigned C2Bits   = 15,
+    parameter int unsigned FracBits = 29
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     valid_i,
+    input  logic        [C0Bits-1:0] c0_i,
+    input  logic signed [C1Bits-1:0] c1_i,
+    input  logic        [C2Bits-1:0] c2_i,
+    input  logic        [ TBits-1:0] t_i,
+    output logic                     valid_o,
+    output gn_fp32_t                 value_o
+);
+
+  localparam int unsigned ABits = C2Bits;
+  localparam int unsigned BBits = ((C1Bits > ABits + 1) ? C1Bits : ABits + 1) + 1;
+  localparam int unsigned FullBits = BBits + TBits + 1;
+  localparam int unsigned StepBits = FullBits - TBits;
+  localparam int unsigned YBits = FracBits + 1;
+  localparam int unsigned DropBits = FracBits - ManBits;
+
+  // ==========================================================================
+  // Stage valids
+  // ==========================================================================
+
+  logic [SfuPolyStages-1:0] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[SfuPolyStages-2:0], valid_i};
+    end
+  end
+
+  assign valid_o = valid_q[SfuPolyStages-1];
+
+  // ==========================================================================
+  // a = floor(c2 t / 2^T)
+  // ==========================================================================
+
+  logic        [C2Bits+TBits-1:0] a_full;
+
+  logic        [       ABits-1:0] a_q;
+  logic signed [      C1Bits-1:0] a_c1_q;
+  logic        [      C0Bits-1:0] a_c0_q;
+  logic        [       TBits-1:0] a_t_q;
+
+  assign a_full = (C2Bits + TBits)'(c2_i) * (C2Bits + TBits)'(t_i);
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      a_q    <= a_full[C2Bits+TBits-1:TBits];
+      a_c1_q <= c1_i;
+      a_c0_q <= c0_i;
+      a_t_q  <= t_i;
+    end
+  end
+
+  // ==========================================================================
+  // b = c1 + a
+  // ==========================================================================
+
+  logic signed [ BBits-1:0] b_q;
+  logic        [C0Bits-1:0] b_c0_q;
+  logic        [ TBits-1:0] b_t_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      b_q    <= BBits'(a_c1_q) + BBits'($signed({1'b0, a_q}));
+      b_c0_q <= a_c0_q;
+      b_t_q  <= a_t_q;
+    end
+  end
+
+  // ==========================================================================
+  // floor(b t / 2^T), an arithmetic shift
+  // ==========================================================================
+
+  logic signed [FullBits-1:0] prod;
+
+  logic signed [StepBits-1:0] step_q;
+  logic        [  C0Bits-1:0] step_c0_q;
+
+  assign prod = FullBits'(b_q) * FullBits'($signed({1'b0, b_t_q}));
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[1]) begin
+      step_q    <= prod[FullBits-1:TBits];
+      step_c0_q <= b_c0_q;
+    end
+  end
+
+  // ==========================================================================
+  // y = c0 + step
+  // ==========================================================================
+
+  logic signed [  YBits:0] y_sum;
+
+  logic        [YBits-1:0] y_q;
+
+  assign y_sum = $signed({1'b0, step_c0_q}) + (YBits + 1)'(step_q);
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) y_q <= y_sum[YBits-1:0];
+  end
+
+  // ==========================================================================
+  // fix(y): normalize by one place and round to 24 bits
+  // ==========================================================================
+
+  // y x 2^-FracBits lies in [0.5, 2), so the leading one is bit FracBits or
+  // the one below it.
+  logic                           y_top;
+  logic     [          YBits-1:0] y_norm;
+  logic     [        SigBits-1:0] y_sig;
+  logic                           y_guard;
+  logic                           y_sticky;
+  logic                           y_round_up;
+  logic     [ExpBits+ManBits-1:0] y_packed;
+
+  gn_fp32_t                       value_q;
+
+  assign y_top = y_q[FracBits];
+  assign y_norm = y_top ? y_q : {y_q[YBits-2:0], 1'b0};
+  assign y_sig = y_norm[FracBits-:SigBits];
+  assign y_guard = y_norm[DropBits-1];
+  assign y_sticky = y_norm[DropBits-2:0] != '0;
+  assign y_round_up = y_guard && (y_sticky || y_sig[0]);
+
+  // a carry out of the fraction moves into the exponent
+  assign y_packed = {ExpBits'(ExpBias - 1) + ExpBits'(y_top), y_sig[ManBits-1:0]}
+      + (ExpBits + ManBits)'(y_round_up);
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[3]) value_q <= {1'b0, y_packed};
+  end
+
+  assign value_o = value_q;
+
+  logic unused_bits;
+  assign unused_bits = ^{a_full[TBits-1:0], prod[TBits-1:0], y_sig[SigBits-1]};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // every table keeps y within [2^(FracBits-1), 2^(FracBits+1))
+  y_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[3] |-> y_q[YBits-1-:2] != 2'b00);
+
+  sum_fits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[2] |-> !y_sum[YBits]);
+`endif
+
+endmodule
