@@ -696,7 +696,7 @@ of this section gives the structure they will be built on.
 Each lane gains a special-function unit and eight accumulator registers, and
 the core gains a microcode ROM, a cross-lane tree and a streaming top-k
 unit. The special-function unit of a lane evaluates EXP or RECIP, one
-argument per cycle in total, with its own FP32 stages and tables. No pass
+argument per cycle in total, with its own fixed-point datapath and tables. No pass
 needs more, because the densest (SILU, with EXP and RECIP in three issue
 cycles) uses two arguments in three cycles. RSQRT is needed only in the
 scalar step of the norms, so it is built once, on lane 0. This sizing is a
@@ -716,25 +716,47 @@ the cycle model.
 
 The special-function units are built as ``gn_vec_sfu`` (EXP and RECIP) and
 ``gn_vec_rsqrt`` but are not yet connected to the lanes. They follow the
-steps of the interface specification (section 9.2.4) with one FP32 unit per
-step, so every rounding happens where the definition puts it. The fused
-multiply-add and multiplier of the lane are reused. The input subtraction has
-its own three-stage adder (``gn_vec_fadd``), and ``x (x) E_SCALE`` with its
-rounding to an integer takes three stages, because a product with the
-constant needs no general normalization. A RECIP argument passes the
-EXP-only units in a side register, so both functions have one latency. The
-final ``ldexp`` (``gn_vec_ldexp``) takes one stage and rounds a subnormal result once. The tables
-are the generated constant package ``gn_vec_tab_pkg``. The latencies are
-given in the table below.
+fixed-point steps of the interface specification (section 9.2.4) exactly.
+Only the input subtraction of ``gn_vec_sfu`` is an FP32 operation, on its own
+three-stage adder (``gn_vec_fadd``), because the definitions of the operators
+round ``d_i`` before EXP. The argument is then reduced in integers. EXP
+multiplies the significand by the 32-bit constant ``E_LOG2E`` and shifts the
+product into ``T``, a signed fixed-point value with 23 fraction bits, whose
+integer part becomes the ``ldexp`` exponent and whose fraction gives the
+segment and ``t``. RECIP and RSQRT normalize a subnormal argument and take the
+segment and ``t`` from the fraction field directly. A 128-entry table per
+function, read in a stage of its own, gives the three coefficients, and
+``gn_vec_sfu_poly`` evaluates the quadratic in Horner form with two small
+multipliers (15 by 16 and 25 by 17 bits in ``gn_vec_sfu``). The sum is
+normalized by at most one place and rounded once to an FP32 significand, and
+the final ``ldexp`` (``gn_vec_ldexp``) applies the exponent in one stage and
+rounds a subnormal result once more. EXP and RECIP share the table read, the
+quadratic and the ``ldexp`` stage, so both functions have one latency. The
+tables are the generated constant package
+``gn_vec_tab_pkg``. The latencies are named in ``gn_vec_pkg`` and given in the
+table below.
 
-================ ===================== =====================================================
-Unit             Stages                Steps
-================ ===================== =====================================================
-``gn_vec_sfu``   46 (``SfuStages``)    Subtract 3, scale and round 3, four FMAs 28, product
-                                       4, FMA 7, ``ldexp`` 1
-``gn_vec_rsqrt`` 28 (``RsqrtStages``)  Decompose and look up 2, FMA 7, product 4, two FMAs
-                                       14, ``ldexp`` 1
-================ ===================== =====================================================
+================ ======================= =====================================================
+Unit             Stages                  Steps
+================ ======================= =====================================================
+``gn_vec_sfu``   12 (``SfuLatency``)     Subtract 3, product with ``E_LOG2E`` 1, shift to
+                                         ``T`` 1, table read 1, quadratic and rounding 5,
+                                         ``ldexp`` 1
+``gn_vec_rsqrt`` 8 (``RsqrtLatency``)    Decompose 1, table read 1, quadratic and rounding 5,
+                                         ``ldexp`` 1
+================ ======================= =====================================================
+
+The formats are sized to the vector accuracy target with margin. Against
+float64 the functions are within 2.1 FP32 ulp (EXP), 0.9 (RECIP) and 1.5
+(RSQRT) over the sweeps of ``make test-vec-accuracy``, and every operator
+built on them stays within 0.51 BF16 ulp in the same run. RECIP is kept close
+to a correctly rounded reciprocal because LAYERNORM corrects its mean pair
+with ``rn = RECIP(nf)`` only once, so the error of the mean grows with the
+square of the error of ``rn``. RSQRT has 64 segments per binade, because a
+LAYERNORM output near zero, where ``d_i (x) g`` cancels against ``B[i]``,
+shows the error of ``g`` many times over. With 32 segments such an output of
+the random cases reached 0.23 BF16 ulp in FP32. EXP needs less, and its error
+comes mostly from truncating ``T`` to 23 fraction bits.
 
 An operator is a fixed list of passes. A pass streams the unit in its
 accumulator buffer slot through the lanes, 16 elements per issue cycle, and

@@ -80,7 +80,7 @@ not depend on them until it does.
    * - Vector cycle bound constants
      - The issue cycles ``S`` of section 12.2 follow from the operation counts of the definitions, but the latencies ``Lg``, ``Lt`` and ``Lrow`` are estimates made without RTL or a cycle-level model. A hand count of the single-row latencies gave about 150 cycles for SOFTMAX_BLOCK against ``Lg + Lt`` = 176, so the 480-cycle attention block leaves 32 cycles of the 512-cycle window. The bound charges no wait for the lane read, which rests on the bank placement of Microarchitecture section 7.2 and on no corrected error being found. These are to be confirmed when the vector core is built.
    * - Size of the special-function unit
-     - Each lane gets one EXP or RECIP argument per cycle and RSQRT is built on lane 0 only (Microarchitecture, section 7.5). EXP alone still takes eight dependent FP32 operations, and the input stage adds a subtraction. Before placement ``gn_vec_sfu`` closes at 2.6 ns on the slow corner with 65,632 cells (``make synth-sfu``), which is 2.8 times a lane, so the 16 units add about 1.05 million cells to a PU. Placement, wires and the PU-level area budget have not been checked.
+     - Each lane gets one EXP or RECIP argument per cycle and RSQRT is built on lane 0 only (Microarchitecture, section 7.5). The functions are fixed-point segment quadratics (interface specification, section 9.2.4), and only the input subtraction of ``gn_vec_sfu`` is an FP32 adder. Before placement ``gn_vec_sfu`` closes at 2.6 ns on the slow corner with 15,559 cells (``make synth-sfu``) and ``gn_vec_rsqrt`` with 8,788 cells (``make synth-rsqrt``), so the 16 lane units and the RSQRT unit of a PU come to 257,732 cells, within the 350,000 set for them. Placement, wires and the PU-level area have not been checked, and the units are not yet instantiated in the PU.
    * - Scaled logits beyond the FP32 range
      - SOFTMAX, SOFTMAX_BLOCK and TOPK round ``x_i x SCALE`` to FP32, so a product above the FP32 range becomes infinite and the result departs from the real softmax, which still orders such logits. Such rows are outside the range of the accuracy target, and the check compares one of them, (3e38, 2e38, 0) at SCALE 2, with the (0.5, 0.5, 0) that the definition gives.
    * - Norm rows outside the FP32 range
@@ -143,8 +143,6 @@ The checks below are missing or limited in this release.
      - Reason
    * - The special-function units are tested only at their own ports
      - ``make test-vec-sfu`` checks EXP, RECIP and RSQRT against the reference model, but the units are not connected to the lanes. SIGMOID, SILU and GELU are composed in the testbench from the units' results with the lane products done on the host, not by the core, whose sequencing of these steps is not built.
-   * - The last GELU pass has a small latency margin
-     - The dependent chain of the last GELU pass through the lane units and the special-function unit (three lane operations, EXP, ``1 (+) e``, RECIP, two products and the converter) takes 124 of the 128 cycles of ``Lt`` (``make test-vec-sfu``). The read of the accumulator buffer ahead of the lane is not counted and must fit in the 4 cycles left if ``Lt`` is meant to cover it.
    * - K tiles and chunked loads have no test on the design
      - The tests and cover points CP52 to CP57 (Test Plan, section 5.4) wait for the RTL. Only ``make test-model`` checks the specified figures, on the reference model, whose hand-worked bounds come from the same reading of the formulas as the model, and whose results are compared with a sum taken in the order of the schedule.
    * - Slow IS across K tiles in the taller shapes
@@ -314,7 +312,7 @@ The checks below are missing or limited in this release.
    * - Review findings without a covering test
      - The rows marked "test not yet written" in the design review record belong to features that are not built. In the vector review, finding 8 is covered only by the synthesis of one special-function unit and the RSQRT unit before placement, not of the vector core, and the top-level parts of findings 2, 7 and 12 (the attention target, MOE with a masked expert and the HBM byte counters) wait for the ATTENTION, MOE and VECTOR RTL.
    * - Bit exactness of the vector model is not checked independently
-     - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values before encoding, and the NaN state encodings. The special-function unit RTL, written from the same definitions, agrees with the model's EXP, RECIP and RSQRT to the bit (``make test-vec-sfu``), but no second bit-exact implementation of the operators of section 9.2 exists.
+     - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values before encoding, and the NaN state encodings. EXP, RECIP and RSQRT alone are checked to the bit: the special-function unit RTL agrees with the model's functions (``make test-vec-sfu``), and the check compares the model's functions on about 660,000 inputs with its own NumPy reading of section 9.2.4 (``make test-vec-accuracy``). No second bit-exact implementation of the operators of section 9.2 exists.
    * - Vector legality is checked on a sample
      - The check offers the model 21 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
    * - Attention review tests

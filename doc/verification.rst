@@ -287,7 +287,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Random and edge-value vectors for every DTYPE and OUT_FMT against an independent model of the epilogue, with half of the operand vectors given as FP32 lane inputs that pass the fixed-point converter, as VECTOR items use them
    * - test-vec-sfu
      - Special-function units and the FP32 adder
-     - EXP, RECIP and RSQRT against the reference model's functions and the adder against host FP32 addition, bit for bit, on about 930,000 inputs: every pair of 42 special values (zeros, subnormals, the normal and infinite limits, NaNs, the EXP range limits and the edges of its subnormal and zero results), every table segment start and its neighbours in several binades, EXP arguments whose scaled value ties between two integers, and random operands over the whole range and the working ranges, with valid gaps and resets in mid-stream. Every result must arrive exactly ``SfuStages``, ``RsqrtStages`` or ``FaddStages`` cycles after its input, and nothing may come out without one. The test fails if a result class (subnormal, infinite, zero, NaN, with no subnormal class for RSQRT, which has none) or a table index is never reached, and if the dependent chain of the last GELU or SILU pass exceeds ``Lt``. SIGMOID, SILU and GELU of about 9,000 arguments are composed from the design's EXP, adder and RECIP with the lane products done by the testbench, and must match the model's compositions to the bit. The target also checks the committed table package against its generator
+     - EXP, RECIP and RSQRT against the reference model's functions and the adder against host FP32 addition, bit for bit, on about 930,000 inputs: every pair of 42 special values (zeros, subnormals, the normal and infinite limits, NaNs, the EXP range limits and the edges of its subnormal and zero results), every table segment start and its neighbours in several binades, EXP arguments whose ``T`` lies on a segment edge, and random operands over the whole range and the working ranges, with valid gaps and resets in mid-stream. Every result must arrive exactly ``SfuLatency``, ``RsqrtLatency`` or ``FaddStages`` cycles after its input, nothing may come out without one, and the two latencies must be the 12 and 8 cycles of the Microarchitecture, section 7.5. The test fails if a result class (subnormal, infinite, zero, NaN, with no subnormal class for RSQRT, which has none) or one of the 128 table segments of a function is never reached, and if the dependent chain of the last GELU or SILU pass exceeds ``Lt``. SIGMOID, SILU and GELU of about 9,000 arguments are composed from the design's EXP, adder and RECIP with the lane products done by the testbench, and must match the model's compositions to the bit. The target also checks the committed table package against its generator
    * - test-vec-topk
      - Streaming top-k unit
      - Rows of 1 to 64 experts with K from 1 to 8, valid lengths shorter than COLS (the experts past them sent masked or not sent), -inf, +inf and NaN logits, scaled logits past the FP32 range and below it, equal pairs and pairs with equal ``s`` and different ``e``, candidates in random index order in a fifth of the rows, and rows left without an end. The cases are ``back_to_back`` (each row start with its first candidate and each row end with its last, every result taken at once, which must cost no input cycle), ``random_gaps``, ``long_stalls`` (results held 97 % of the cycles), ``special_values``, ``reset_mid_row`` (a reset in mid-row in about one row of 40), ``directed`` (16 fixed rows four times), ``signed_zero`` and ``signed_zero_spec``. Each case starts from random flop contents and a reset, and drives noise on every idle input field. The K entries of every row are checked against ``vec_topk`` of the reference model (index, ``s`` and ``e``) and ``K'`` against its count of ranked experts. ``signed_zero`` checks rows that mix +0 and -0 against the model, and ``signed_zero_spec`` checks the same rows against the pair order of the interface specification (section 9.2.3) written out in the test. Every result must appear exactly two cycles after its row end, or one cycle after the previous result is taken if that is later, and the input may wait only behind a row end with two results held
@@ -323,7 +323,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - NumPy and ml-dtypes check of the model's FP8 decoding and encoding, of its GEMM results, and of its REDUCE sums and conversions, BROADCAST and SHIFT placement and collective bounds. It also runs the decoder layer of ``decoder_layer`` (section 5.5) through the model and checks every GEMM of it bit for bit against a NumPy epilogue and every VECTOR step against the float64 operator on that step's own inputs, with the accuracy target of section 9.2.8 of the interface specification (1 BF16 ulp on 99.9 % of elements, 2 on all)
    * - test-vec-accuracy
      - Reference model of the vector operators
-     - Every VECTOR operator of the model is compared with the operator computed in float64 with NumPy and ml-dtypes, on random rows from fixed seeds and the edge cases of CP41 and CP42, against the accuracy target of the interface specification (section 9.2.8) within its stated input range. FP8 and INT8 outputs are scored on the FP32 value before encoding, taken from an FP32 run of the same case (computed directly for REQUANT), and each code must equal the encoding of that value. Rows outside the range are scored against the values that section 9.2.6 gives and reported as their own line. TOPK indices, the SOFTMAX_BLOCK maximum pair and NaN state words, and the 1.0 of a single softmax element or selected expert must match exactly. Chains of SOFTMAX_BLOCK steps over rows of 300 to 4,096 logits, at magnitudes up to 10^30, are rebuilt from the written outputs and states and compared with the softmax of the row. The compute time of one attention block, SOFTMAX_BLOCK on 8 rows of 256 FP32 scores, is checked against the 512-cycle window of section 12.2. EXP, RECIP and RSQRT are swept over their ranges against float64, with the special values of section 9.2.4 checked exactly and the worst FP32 ulp printed. The fixed-to-FP32 converter is checked against exact rounding on 64-bit lane values around ±2^51 and the ends of the lane. The model's legality decision is checked on 21 illegal bodies and two legal edges, its cycle bound against a separate Python reading of section 12.2 on every legal case, and the committed special-function tables against their generator
+     - Every VECTOR operator of the model is compared with the operator computed in float64 with NumPy and ml-dtypes, on random rows from fixed seeds and the edge cases of CP41 and CP42, against the accuracy target of the interface specification (section 9.2.8) within its stated input range. FP8 and INT8 outputs are scored on the FP32 value before encoding, taken from an FP32 run of the same case (computed directly for REQUANT), and each code must equal the encoding of that value. Rows outside the range are scored against the values that section 9.2.6 gives and reported as their own line. TOPK indices, the SOFTMAX_BLOCK maximum pair and NaN state words, and the 1.0 of a single softmax element or selected expert must match exactly. Chains of SOFTMAX_BLOCK steps over rows of 300 to 4,096 logits, at magnitudes up to 10^30, are rebuilt from the written outputs and states and compared with the softmax of the row. The compute time of one attention block, SOFTMAX_BLOCK on 8 rows of 256 FP32 scores, is checked against the 512-cycle window of section 12.2. EXP, RECIP and RSQRT are swept over their ranges against float64, with the special values of section 9.2.4 checked exactly and the worst FP32 ulp printed, and every swept input of all three functions must equal, to the bit, the check's own NumPy reading of the fixed-point steps of section 9.2.4. ``POLY`` is evaluated for every segment and every ``t`` and must lie in the range that section 9.2.4 states. The fixed-to-FP32 converter is checked against exact rounding on 64-bit lane values around ±2^51 and the ends of the lane. The model's legality decision is checked on 21 illegal bodies and two legal edges, its cycle bound against a separate Python reading of section 12.2 on every legal case, and the committed special-function tables against their generator
 
 4.1 Collective control tests
 ----------------------------
@@ -1386,13 +1386,20 @@ port. M74 (any-throttled counter) and M75 (duty clamp) were killed by
 cycle as a critical flag, has no test that reaches it.
 
 Rows M300 to M313 were written by hand for the special-function units, the
-adder, the ``ldexp`` stage and the delay line, not drawn. Four of them (M300,
-M302, M307 and M312) are marked ``yes``. All fourteen were killed by
-``test-vec-sfu`` (``scripts/mutants.py run --ids M300 ... M313``). The first
-versions of M302 and M306 survived because they were equivalent to the
-design, a logical shift whose extra bits the cast to ``gn_exp_t`` drops and a
-zero flag that the infinite flag always overrides. They were replaced by the
-present rows, which were killed.
+adder, the ``ldexp`` stage and the delay line, not drawn. When the units were
+rebuilt as fixed-point datapaths, the lines of M302 to M305 and M307 went
+with the FP32 steps they named, so those rows left the table. M306, M308,
+M309 and M310 follow their lines to the new places. Rows M622 to M625 were
+written by hand for the fixed-point datapath: the tie to even of ``fix``, the
+arithmetic shift that gives the EXP exponent ``n``, the choice between the
+EXP and RECIP tables, and the scaling of ``a`` in the quadratic. Six rows
+(M300, M312 and M622 to M625) are marked ``yes``. The thirteen rows M300,
+M301, M306, M308 to M313 and M622 to M625 were all killed by
+``test-vec-sfu`` on the rebuilt units (``scripts/mutants.py run --ids``).
+Earlier versions of M302 and M306 survived because they were equivalent to
+the design, a logical shift whose extra bits the cast to ``gn_exp_t`` dropped
+and a zero flag that the infinite flag always overrides, and were replaced
+before the rebuild.
 
 Rows M600 to M621 were written by hand for the streaming top-k unit
 (``gn_vec_topk``), not drawn, and run against ``test-vec-topk`` with

@@ -134,7 +134,7 @@ module gn_vec_sfu
   end
 
   // T = floor(sig E_LOG2E / 2^(158 - k)) keeps the top TotalBits of the
-  // product, shifted by up to TotalBits places. A field below 126 leaves
+  // product, shifted by up to TotalBits places. A field below 102 leaves
   // nothing.
   always_ff @(posedge clk_i) begin
     if (sub_valid) begin

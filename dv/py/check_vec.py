@@ -63,6 +63,19 @@ def scaled_once(v, n):
         return np.ldexp(v.astype(np.float64), n).astype(np.float32)
 
 
+def poly_ranges(figures):
+    """POLY over every segment and t within the range that section 9.2.4 states."""
+    for name, low, high in (("Exp", 1.0, 2.0), ("Recip", 0.5, 1.0), ("Rsqrt", 0.5, 1.0)):
+        t = np.arange(2 ** FIXED[f"k{name}TBits"], dtype=np.int64)
+        scale = 2.0 ** -FIXED[f"k{name}FracBits"]
+        values = [fixed_poly(name, np.full(t.size, j), t) * scale for j in range(len(POLY[f"k{name}Poly"]))]
+        lowest = min(float(v.min()) for v in values)
+        highest = max(float(v.max()) for v in values)
+        inside = low <= lowest and (highest < high if name == "Exp" else highest <= high)
+        figures.exact(inside, f"{name.upper()}: POLY x 2^-W spans {lowest!r} to {highest!r}, "
+                      f"outside {low} to {high}")
+
+
 def fraction_of(m):
     """23-bit fraction of a significand m in [0.5, 1)."""
     return np.rint((2 * m - 1) * 2.0 ** 23).astype(np.int64)
@@ -1229,6 +1242,8 @@ def check_functions(model, folder, figures):
     raw = np.fromfile(output_path, dtype=np.uint32).reshape(-1, 3)
     results = raw.view(np.float32).astype(np.float64)
     column = {"EXP": 0, "RECIP": 1, "RSQRT": 2}
+
+    poly_ranges(figures)
 
     # every input through all three definitions, to the bit
     x32 = bits.view(np.float32)

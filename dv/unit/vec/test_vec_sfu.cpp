@@ -2,6 +2,7 @@
 // test_vec_sfu.cpp : special-function unit testbench
 // ============================================================================
 
+#include <algorithm>
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>

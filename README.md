@@ -142,8 +142,9 @@ Each figure names the make target that measured it.
 | Longest wait of a round-robin accumulator-buffer client | stated bound 9 cycles, 41 behind a 32-row drain | 9 and 41 cycles | `make test-mem` |
 | `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,276 ps, 2,069 cells | `make synth` |
 | `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,563 cells | `make synth` |
-| `gn_vec_sfu` (EXP and RECIP), same conditions | no negative slack | +282 ps (the `op_i` port into the input adder), +1,013 ps between registers; 65,632 cells | `make synth-sfu` |
-| `gn_vec_rsqrt`, same conditions | no negative slack | +805 ps (the `a_i` port into the decompose stage), 37,741 cells | `make synth-rsqrt` |
+| `gn_vec_sfu` (EXP and RECIP, fixed point), same conditions | no negative slack | +357 ps (the `op_i` port into the input adder); 15,559 cells | `make synth-sfu` |
+| `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +787 ps (the `a_i` port into the decompose stage); 8,788 cells | `make synth-rsqrt` |
+| Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 257,732 cells | `make synth-sfu`, `make synth-rsqrt` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | -12,620 ps on the stationary shift enable to 1,024 PEs, -157 ps in the array logic, drain enables +1,601 ps; 2,207,350 cells | `make synth` |
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros | `make synth-top` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | -745 ps on `src_valid_i` to `src_ready_o` (combinational through the router), units +317 ps and above; 135,921 cells | `make synth-link` |
@@ -162,7 +163,7 @@ Each figure names the make target that measured it.
 | Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 854 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
 | Same block on two PUs | none (cycle-model bound 1,414) | 1,304 cycles, bit-exact | `make test-top` (also `make perf-reduce-dual`) |
 | VECTOR ADD of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 4,844) | 3,922 cycles, bit-exact | `make test-pu` (case `vector_add_8x4096_fp32`) |
-| Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built in RTL. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.5 ulp with BF16 output and 0.13 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value | `make test-vec-accuracy` |
+| Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built in RTL. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.502 ulp with BF16 output and 0.132 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value. The model's EXP, RECIP and RSQRT equal a NumPy reading of their fixed-point definitions to the bit on 660,025 inputs each | `make test-vec-accuracy` |
 
 Where a package named in the requirements is not served, the nearest is
 used: none was missing.
