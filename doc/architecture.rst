@@ -725,12 +725,14 @@ product into ``T``, a signed fixed-point value with 23 fraction bits, whose
 integer part becomes the ``ldexp`` exponent and whose fraction gives the
 segment and ``t``. RECIP and RSQRT normalize a subnormal argument and take the
 segment and ``t`` from the fraction field directly. A 128-entry table per
-function, read in a stage of its own, gives the three coefficients, and
-``gn_vec_sfu_poly`` evaluates the quadratic in Horner form with two small
-multipliers (15 by 16 and 25 by 17 bits in ``gn_vec_sfu``). The sum is
-normalized by at most one place and rounded once to an FP32 significand, and
-the final ``ldexp`` (``gn_vec_ldexp``) applies the exponent in one stage and
-rounds a subnormal result once more. EXP and RECIP share the table read, the
+function, read in a stage of its own, gives the three coefficients. The rest
+is ``gn_vec_sfu_poly``, which both units instantiate. It evaluates the
+quadratic in Horner form with two small multipliers (15 by 16 and 25 by 17
+bits in ``gn_vec_sfu``), normalizes the sum by at most one place and rounds it
+once to an FP32 significand. A special result of section 9.2.4 rides beside
+the quadratic and replaces the value ahead of the final ``ldexp``
+(``gn_vec_ldexp``), which applies the exponent in one stage and rounds a
+subnormal result once more. EXP and RECIP share the table read, the
 quadratic and the ``ldexp`` stage, so both functions have one latency. The
 tables are the generated constant package
 ``gn_vec_tab_pkg``. The latencies are named in ``gn_vec_pkg`` and given in the

@@ -128,16 +128,6 @@ package gn_vec_pkg;
     return (field == '0) ? ExpBits'(1) : field;
   endfunction
 
-  // result of a special-function unit: the special value, or the value with
-  // the sign of the class
-  function automatic gn_fp32_t sfu_result(input gn_fp_class_t cls,
-                                          input logic [Fp32Bits-2:0] magnitude);
-    if (cls.nan) return Fp32CanonNan;
-    if (cls.infinite) return {cls.sign, ExpAllOnes, ManBits'(0)};
-    if (cls.zero) return {cls.sign, 31'(0)};
-    return {cls.sign, magnitude};
-  endfunction
-
   function automatic logic [LzcBits-1:0] lead_zeros(input logic [63:0] value);
     logic [LzcBits-1:0] count;
     count = LzcBits'(64);

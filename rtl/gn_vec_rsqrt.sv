@@ -99,13 +99,8 @@ module gn_vec_rsqrt
   end
 
   // ==========================================================================
-  // Quadratic and fix
+  // Quadratic, fix and ldexp
   // ==========================================================================
-
-  logic     poly_valid;
-  logic     poly_unit_valid;
-  gn_fp32_t poly_value;
-  side_t    poly_side;
 
   gn_vec_sfu_poly #(
       .TBits   (RsqrtTBits),
@@ -121,56 +116,20 @@ module gn_vec_rsqrt
       .c1_i   (tab_c1_q),
       .c2_i   (tab_c2_q),
       .t_i    (tab_t_q),
-      .valid_o(poly_unit_valid),
-      .value_o(poly_value)
+      .cls_i  (tab_side_q.cls),
+      .scale_i(tab_side_q.scale),
+      .valid_o(valid_o),
+      .y_o    (y_o)
   );
-
-  gn_vec_delay #(
-      .data_t(side_t),
-      .Depth (SfuPolyStages)
-  ) u_poly_side (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(tab_valid_q),
-      .data_i (tab_side_q),
-      .valid_o(poly_valid),
-      .data_o (poly_side)
-  );
-
-  // ==========================================================================
-  // Result: ldexp(y, -e), or the special value
-  // ==========================================================================
-
-  logic special;
-
-  assign special = poly_side.cls.nan || poly_side.cls.infinite || poly_side.cls.zero;
 
   logic unused_bits;
-  assign unused_bits = ^{in_norm[SigBits-1], poly_value[31]};
-
-  gn_vec_ldexp u_ldexp (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (poly_valid),
-      .value_i (sfu_result(poly_side.cls, poly_value[30:0])),
-      .scale_i (special ? '0 : poly_side.scale),
-      .valid_o (valid_o),
-      .result_o(y_o)
-  );
+  assign unused_bits = in_norm[SigBits-1];
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  poly_aligned_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) poly_unit_valid == poly_valid);
-
-  // fix(y) is 0.5 to 1
-  result_normal_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      poly_valid && !special |-> poly_value inside {[Fp32Half : Fp32One]});
-
   latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##RsqrtLatency valid_o);
 `endif

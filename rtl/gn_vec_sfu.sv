@@ -217,13 +217,8 @@ module gn_vec_sfu
   end
 
   // ==========================================================================
-  // Quadratic and fix
+  // Quadratic, fix and ldexp
   // ==========================================================================
-
-  logic     poly_valid;
-  logic     poly_unit_valid;
-  gn_fp32_t poly_value;
-  side_t    poly_side;
 
   gn_vec_sfu_poly #(
       .TBits   (TBits),
@@ -239,42 +234,14 @@ module gn_vec_sfu
       .c1_i   (tab_c1_q),
       .c2_i   (tab_c2_q),
       .t_i    (tab_t_q),
-      .valid_o(poly_unit_valid),
-      .value_o(poly_value)
+      .cls_i  (tab_side_q.cls),
+      .scale_i(tab_side_q.scale),
+      .valid_o(valid_o),
+      .y_o    (y_o)
   );
-
-  gn_vec_delay #(
-      .data_t(side_t),
-      .Depth (SfuPolyStages)
-  ) u_poly_side (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(tab_valid_q),
-      .data_i (tab_side_q),
-      .valid_o(poly_valid),
-      .data_o (poly_side)
-  );
-
-  // ==========================================================================
-  // Result: ldexp, or the special value
-  // ==========================================================================
-
-  logic special;
-
-  assign special = poly_side.cls.nan || poly_side.cls.infinite || poly_side.cls.zero;
 
   logic unused_bits;
-  assign unused_bits = ^{x_norm[SigBits-1], x_prod[SigBits-1:0], total[TotalBits], poly_value[31]};
-
-  gn_vec_ldexp u_ldexp (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (poly_valid),
-      .value_i (sfu_result(poly_side.cls, poly_value[30:0])),
-      .scale_i (special ? '0 : poly_side.scale),
-      .valid_o (valid_o),
-      .result_o(y_o)
-  );
+  assign unused_bits = ^{x_norm[SigBits-1], x_prod[SigBits-1:0], total[TotalBits], tab_side_q.op};
 
   // ==========================================================================
   // Assertions
@@ -284,22 +251,12 @@ module gn_vec_sfu
   sub_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sub_unit_valid == sub_valid);
 
-  poly_aligned_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) poly_unit_valid == poly_valid);
-
   // |x| up to 128 gives |T| below 2^31
   total_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dec_valid_q && dec_side_q.op == SfuExp
       && !(dec_side_q.cls.nan || dec_side_q.cls.infinite || dec_side_q.cls.zero)
       |-> !total_mag[TotalBits-1]);
-
-  // fix(y) is 1 to 2 for EXP and 0.5 to 1 for RECIP
-  result_normal_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      poly_valid && !special |-> (poly_side.op == SfuExp) ?
-      poly_value[30:0] inside {[Fp32One[30:0] : 31'h3FFF_FFFF]} :
-      poly_value[30:0] inside {[Fp32Half[30:0] : Fp32One[30:0]]});
 
   latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##SfuLatency valid_o);

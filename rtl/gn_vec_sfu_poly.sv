@@ -1,5 +1,5 @@
 // ============================================================================
-// gn_vec_sfu_poly.sv : segment quadratic in fixed point
+// gn_vec_sfu_poly.sv : segment quadratic, rounding and ldexp
 // ============================================================================
 
 module gn_vec_sfu_poly
@@ -11,15 +11,17 @@ module gn_vec_sfu_poly
     parameter int unsigned C2Bits   = 15,
     parameter int unsigned FracBits = 29
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     valid_i,
-    input  logic        [C0Bits-1:0] c0_i,
-    input  logic signed [C1Bits-1:0] c1_i,
-    input  logic        [C2Bits-1:0] c2_i,
-    input  logic        [ TBits-1:0] t_i,
-    output logic                     valid_o,
-    output gn_fp32_t                 value_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      valid_i,
+    input  logic         [C0Bits-1:0] c0_i,
+    input  logic signed  [C1Bits-1:0] c1_i,
+    input  logic         [C2Bits-1:0] c2_i,
+    input  logic         [ TBits-1:0] t_i,
+    input  gn_fp_class_t              cls_i,
+    input  gn_exp_t                   scale_i,
+    output logic                      valid_o,
+    output gn_fp32_t                  y_o
 );
 
   localparam int unsigned ABits = C2Bits;
@@ -28,6 +30,12 @@ module gn_vec_sfu_poly
   localparam int unsigned StepBits = FullBits - TBits;
   localparam int unsigned YBits = FracBits + 1;
   localparam int unsigned DropBits = FracBits - ManBits;
+
+  // cls holds the special result, if any, and scale the ldexp exponent
+  typedef struct packed {
+    gn_fp_class_t cls;
+    gn_exp_t      scale;
+  } side_t;
 
   // ==========================================================================
   // Stage valids
@@ -42,8 +50,6 @@ module gn_vec_sfu_poly
       valid_q <= {valid_q[SfuPolyStages-2:0], valid_i};
     end
   end
-
-  assign valid_o = valid_q[SfuPolyStages-1];
 
   // ==========================================================================
   // a = floor(c2 t / 2^T)
@@ -121,15 +127,15 @@ module gn_vec_sfu_poly
 
   // y x 2^-FracBits lies in [0.5, 2), so the leading one is bit FracBits or
   // the one below it.
-  logic                           y_top;
-  logic     [          YBits-1:0] y_norm;
-  logic     [        SigBits-1:0] y_sig;
-  logic                           y_guard;
-  logic                           y_sticky;
-  logic                           y_round_up;
-  logic     [ExpBits+ManBits-1:0] y_packed;
+  logic                       y_top;
+  logic [          YBits-1:0] y_norm;
+  logic [        SigBits-1:0] y_sig;
+  logic                       y_guard;
+  logic                       y_sticky;
+  logic                       y_round_up;
+  logic [ExpBits+ManBits-1:0] y_packed;
 
-  gn_fp32_t                       value_q;
+  logic [ExpBits+ManBits-1:0] value_q;
 
   assign y_top = y_q[FracBits];
   assign y_norm = y_top ? y_q : {y_q[YBits-2:0], 1'b0};
@@ -143,10 +149,53 @@ module gn_vec_sfu_poly
       + (ExpBits + ManBits)'(y_round_up);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) value_q <= {1'b0, y_packed};
+    if (valid_q[3]) value_q <= y_packed;
   end
 
-  assign value_o = value_q;
+  // ==========================================================================
+  // ldexp, or the special value
+  // ==========================================================================
+
+  logic     side_valid;
+  side_t    side;
+  logic     special;
+  gn_fp32_t result;
+
+  gn_vec_delay #(
+      .data_t(side_t),
+      .Depth (SfuPolyStages)
+  ) u_side (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_i),
+      .data_i ('{cls: cls_i, scale: scale_i}),
+      .valid_o(side_valid),
+      .data_o (side)
+  );
+
+  assign special = side.cls.nan || side.cls.infinite || side.cls.zero;
+
+  always_comb begin
+    if (side.cls.nan) begin
+      result = Fp32CanonNan;
+    end else if (side.cls.infinite) begin
+      result = {side.cls.sign, ExpAllOnes, ManBits'(0)};
+    end else if (side.cls.zero) begin
+      result = {side.cls.sign, 31'(0)};
+    end else begin
+      result = {side.cls.sign, value_q};
+    end
+  end
+
+  gn_vec_ldexp u_ldexp (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (side_valid),
+      .value_i (result),
+      .scale_i (special ? '0 : side.scale),
+      .valid_o (valid_o),
+      .result_o(y_o)
+  );
 
   logic unused_bits;
   assign unused_bits = ^{a_full[TBits-1:0], prod[TBits-1:0], y_sig[SigBits-1]};
@@ -156,6 +205,9 @@ module gn_vec_sfu_poly
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  side_aligned_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) side_valid == valid_q[SfuPolyStages-1]);
+
   // every table keeps y within [2^(FracBits-1), 2^(FracBits+1))
   y_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[3] |-> y_q[YBits-1-:2] != 2'b00);
