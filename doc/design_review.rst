@@ -365,7 +365,7 @@ being read. Every case passes on the changed model.
    * - 13
      - Once synthesized, the units of finding 8 were large. ``gn_vec_sfu``, which followed EXP and RECIP step by step with FP32 adders, multipliers and fused multiply-adds, took 65,632 cells and ``gn_vec_rsqrt`` 37,741, so the 16 lane units alone added about 1.05 million cells to a PU, half the PE array. The vector accuracy target needs far less than FP32-level special functions.
      - Medium
-     - Fixed by redefining EXP, RECIP and RSQRT as fixed-point steps (interface specification, section 9.2.4): an integer range reduction, a 128-entry coefficient table and a segment quadratic evaluated in integers, rounded once to FP32 before the final ``ldexp``. The special values and the results of section 9.2.6 are unchanged. The units were rebuilt on these steps (Microarchitecture, section 7.5) at 12 and 8 cycles of latency, and the reference model, the table generator and the NumPy checks follow the new steps. Before placement ``gn_vec_sfu`` takes 15,559 cells and ``gn_vec_rsqrt`` 8,788, 257,732 for the units of a PU against the 350,000 set for them, with no negative slack at 2.6 ns on the slow corner.
+     - Fixed by redefining EXP, RECIP and RSQRT as fixed-point steps (interface specification, section 9.2.4): an integer range reduction, a 128-entry coefficient table and a segment quadratic evaluated in integers, rounded once to FP32 before the final ``ldexp``. The special values and the results of section 9.2.6 are unchanged. The units were rebuilt on these steps (Microarchitecture, section 7.5) at 12 and 8 cycles of latency, and the reference model, the table generator and the NumPy checks follow the new steps. Before placement ``gn_vec_sfu`` takes 15,838 cells and ``gn_vec_rsqrt`` 8,841, 262,249 for the units of a PU against the 350,000 set for them, with no negative slack at 2.6 ns on the slow corner.
      - make synth-sfu and make synth-rsqrt for the size and slack. test-vec-sfu checks both units against the model to the bit. test-vec-accuracy checks the model's functions against a NumPy reading of section 9.2.4 to the bit and every operator against the accuracy target, including the compensated LAYERNORM rows and the near-cancelling ROTARY rows
 
 6 Thermal and counter review

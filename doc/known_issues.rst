@@ -80,7 +80,7 @@ not depend on them until it does.
    * - Vector cycle bound constants
      - The issue cycles ``S`` of section 12.2 follow from the operation counts of the definitions, but the latencies ``Lg``, ``Lt`` and ``Lrow`` are estimates made without RTL or a cycle-level model. A hand count of the single-row latencies gave about 150 cycles for SOFTMAX_BLOCK against ``Lg + Lt`` = 176, so the 480-cycle attention block leaves 32 cycles of the 512-cycle window. The bound charges no wait for the lane read, which rests on the bank placement of Microarchitecture section 7.2 and on no corrected error being found. These are to be confirmed when the vector core is built.
    * - Size of the special-function unit
-     - Each lane gets one EXP or RECIP argument per cycle and RSQRT is built on lane 0 only (Microarchitecture, section 7.5). The functions are fixed-point segment quadratics (interface specification, section 9.2.4), and only the input subtraction of ``gn_vec_sfu`` is an FP32 adder. Before placement ``gn_vec_sfu`` closes at 2.6 ns on the slow corner with 15,559 cells (``make synth-sfu``) and ``gn_vec_rsqrt`` with 8,788 cells (``make synth-rsqrt``), so the 16 lane units and the RSQRT unit of a PU come to 257,732 cells, within the 350,000 set for them. Placement, wires and the PU-level area have not been checked, and the units are not yet instantiated in the PU.
+     - Each lane gets one EXP or RECIP argument per cycle and RSQRT is built on lane 0 only (Microarchitecture, section 7.5). The functions are fixed-point segment quadratics (interface specification, section 9.2.4), and only the input subtraction of ``gn_vec_sfu`` is an FP32 adder. Before placement ``gn_vec_sfu`` closes at 2.6 ns on the slow corner with 15,838 cells (``make synth-sfu``) and ``gn_vec_rsqrt`` with 8,841 cells (``make synth-rsqrt``), so the 16 lane units and the RSQRT unit of a PU come to 262,249 cells, within the 350,000 set for them. Placement, wires and the PU-level area have not been checked, and the units are not yet instantiated in the PU.
    * - Scaled logits beyond the FP32 range
      - SOFTMAX, SOFTMAX_BLOCK and TOPK round ``x_i x SCALE`` to FP32, so a product above the FP32 range becomes infinite and the result departs from the real softmax, which still orders such logits. Such rows are outside the range of the accuracy target, and the check compares one of them, (3e38, 2e38, 0) at SCALE 2, with the (0.5, 0.5, 0) that the definition gives.
    * - Norm rows outside the FP32 range

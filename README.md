@@ -142,9 +142,9 @@ Each figure names the make target that measured it.
 | Longest wait of a round-robin accumulator-buffer client | stated bound 9 cycles, 41 behind a 32-row drain | 9 and 41 cycles | `make test-mem` |
 | `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,276 ps, 2,069 cells | `make synth` |
 | `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,563 cells | `make synth` |
-| `gn_vec_sfu` (EXP and RECIP, fixed point), same conditions | no negative slack | +357 ps (the `op_i` port into the input adder); 15,559 cells | `make synth-sfu` |
-| `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +787 ps (the `a_i` port into the decompose stage); 8,788 cells | `make synth-rsqrt` |
-| Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 257,732 cells | `make synth-sfu`, `make synth-rsqrt` |
+| `gn_vec_sfu` (EXP and RECIP, fixed point), same conditions | no negative slack | +362 ps (the `op_i` port into the input adder); 15,838 cells | `make synth-sfu` |
+| `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +814 ps (the `a_i` port into the decompose stage); 8,841 cells | `make synth-rsqrt` |
+| Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 262,249 cells | `make synth-sfu`, `make synth-rsqrt` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | -12,620 ps on the stationary shift enable to 1,024 PEs, -157 ps in the array logic, drain enables +1,601 ps; 2,207,350 cells | `make synth` |
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros | `make synth-top` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | -745 ps on `src_valid_i` to `src_ready_o` (combinational through the router), units +317 ps and above; 135,921 cells | `make synth-link` |
