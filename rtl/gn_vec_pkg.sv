@@ -76,15 +76,20 @@ package gn_vec_pkg;
   } gn_sfu_op_e;
 
   localparam int unsigned FaddStages = 3;
-  localparam int unsigned ScaleStages = 3;
   localparam int unsigned LdexpStages = 1;
 
-  // subtract, scale and round, four FMAs, product, FMA, ldexp
-  localparam int unsigned SfuStages = FaddStages + ScaleStages + 4 * FmaStages + FmulStages
-      + FmaStages + LdexpStages;
+  // multiply by log2(e), shift to T, table read
+  localparam int unsigned SfuReduceStages = 3;
 
-  // decompose and look up, FMA, product, two FMAs, ldexp
-  localparam int unsigned RsqrtStages = 2 + 3 * FmaStages + FmulStages + LdexpStages;
+  // c2 t, c1 + a, b t, c0 + b t, round
+  localparam int unsigned SfuPolyStages = 5;
+
+  // decompose, table read
+  localparam int unsigned RsqrtReduceStages = 2;
+
+  // input to result, one argument per cycle
+  localparam int unsigned SfuLatency = FaddStages + SfuReduceStages + SfuPolyStages + LdexpStages;
+  localparam int unsigned RsqrtLatency = RsqrtReduceStages + SfuPolyStages + LdexpStages;
 
   // ==========================================================================
   // Field helpers
