@@ -1136,6 +1136,158 @@ is ``perf`` (section 5).
      - 150 / 60
      - POLICY 1 and 3 and a single PU with X_GATHER (ILLEGAL_CMD), mode bit 11 (ILLEGAL_CMD), then DATAFLOW 2, K not a multiple of ``64 P`` and slices beyond the activation buffer (UNSUPPORTED without a halt), and DATAFLOW 0, which the first rule resolves to OS
 
+5.7 HBM timing profile 2 and host port stalls
+---------------------------------------------
+
+The HBM model of the other tests answers every read burst after a fixed
+latency (150 cycles unless the test gives another). The second timing profile
+varies the latency per burst and adds refresh, with the parameters below.
+Every AXI rule of the port models still holds. A presented beat or B is held
+until it is taken, bursts of one ID return in issue order (every weight-class
+read uses ARID 0), every burst is answered exactly once and the RREADY rule of
+the interface specification (section 3.4) is checked as in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Parameter
+     - Profile 2
+   * - Read latency
+     - Drawn per burst, uniformly from 100 to 200 cycles from the AR handshake to the first R beat, by a generator seeded from the test seed
+   * - Return order
+     - A burst whose latency has passed can overtake an older burst of another ID. A burst waits for the older bursts of its own ID
+   * - Refresh
+     - A gap of 80 cycles every 1,000 cycles on every pseudo-channel (8 % of the cycles). Channel 1 of a PU refreshes half a period after channel 0, and PU ``p`` ``p / (2 num_pu)`` of a period after PU 0. The first gap of channel 0 of PU 0 begins 250 cycles after the test body starts, so that a short test meets one
+   * - In a gap
+     - The read port of the channel holds ARREADY low and presents no new R beat. The write port of the PU holds AWREADY low while either of its channels refreshes and presents no new B for a burst on a refreshing channel. WREADY is not affected
+   * - Write response latency
+     - 60 cycles from the last W beat, plus any wait for a refresh gap
+
+The cycle bounds of section 12 of the interface specification assume a read
+latency of 150, full rate and no refresh, and the specification gives no
+bound for this profile. The profile 2 tests therefore check every result,
+record, register and read beat exactly against the reference model, as the
+tests they reuse do, but check no cycle bound. They print the cycles of every
+command beside its bound at ``Lr`` = 150, and the read rate of every PU from
+its first AR to its last R beat for the single commands below. Each test also
+checks that every drawn latency lies in the range, that a refresh gap held
+back an R beat or an AR, and that a burst overtook an older burst of another
+ID whenever at least 16 bursts were issued behind an unstarted burst of
+another ID (REDUCE and SHIFT read with one ID, so they have none).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Body
+   * - ``gemv_int8_os_profile2``, ``gemv_fp8_profile2``
+     - ``gemv_int8_os`` and ``gemv_fp8``
+   * - ``gemm_int8_formats_profile2``, ``gemm_fp8_formats_profile2``
+     - Every output and residual format of INT8 and FP8
+   * - ``dataflow_is_override_profile2``, ``dataflow_os_override_profile2``
+     - Forced IS and OS
+   * - ``os_split_two_pus_profile2``
+     - OS-S over both PUs with a residual
+   * - ``random_profile2``
+     - The constrained-random GEMMs of ``random_full_rate_a`` with short K allowed, seed 0xF66, at least 24 commands with the whole mix
+   * - ``perf_dual_profile2``
+     - The per-PU share of the projection (``perf_dual``), measured
+   * - ``gather_perf_dual_profile2``
+     - The same with X_GATHER (``gather_perf_dual``), measured, slice reads checked
+   * - ``gather_shapes_profile2``
+     - ``gather_shapes``
+   * - ``perf_reduce_profile2``
+     - The reduce target block on two PUs (``perf_reduce``), measured
+   * - ``reduce_subsets_profile2``, ``reduce_one_direction_profile2``, ``reduce_formats_profile2``
+     - REDUCE over subsets, with rows of one direction only and in every format
+   * - ``allgather_cut_through_profile2``
+     - All-gather SHIFT over the chain and the rows of the mesh
+   * - ``vector_add_profile2``
+     - VECTOR ADD of 8 rows of 4,096 FP32 values on PU 0, measured, then ``vector_add``
+   * - ``vector_mul_profile2``, ``vector_dequant_profile2``, ``vector_requant_profile2``
+     - ``vector_mul``, ``vector_dequant`` and ``vector_requant``
+
+The measured commands gave the figures below on ``GnCfgDual`` (``make
+test-top``). The rate is the bytes read by one PU over both of its ports,
+divided by the cycles from its first AR to its last R beat. Refresh leaves at
+most 92 % of the 128 bytes per cycle of two ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Command
+     - Profile 2
+     - Profile 1 (``Lr`` = 150)
+     - Bound and target at ``Lr`` = 150
+   * - ``perf_dual_profile2``, M = 8, K = 4096, N = 512, OS-S over 2 PUs
+     - 9,834 cycles, 114.0 and 113.9 B per cycle
+     - 8,954 cycles (``perf_dual``)
+     - Bound 9,136, 16-PU target 9,000
+   * - ``gather_perf_dual_profile2``, the same with X_GATHER
+     - 9,650 cycles, 113.8 and 114.5 B per cycle
+     - 8,804 cycles (``gather_perf_dual``)
+     - Bound 9,044
+   * - ``perf_reduce_profile2``, 8x1024 partials of 2 PUs, FP32
+     - 1,506 cycles, 59.3 and 58.9 B per cycle
+     - 1,304 cycles (``perf_reduce``)
+     - Bound 1,414, 16-PU target 1,200
+   * - VECTOR ADD, 8 x 4,096 FP32 on one PU
+     - 4,460 cycles, 63.4 B per cycle
+     - 3,922 cycles (``vector_add_8x4096_fp32`` of ``make test-pu``)
+     - Bound 4,844
+
+The host model and the MSI sink of the other tests answer at once. In the
+host stall mode the host spaces its own transfers and delays its ready
+signals, and the MSI sink delays its ready signals and responses, as listed
+below. Each delay is drawn uniformly per transfer from the test seed. The
+mode starts after the ring setup of the bench, so the command slots,
+completion records and MSI writes of the test body meet it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Host stall mode
+   * - Host AWVALID, each WVALID beat, ARVALID
+     - Raised 1 to 8 cycles after the transaction starts or the previous W beat is taken
+   * - Host BREADY, RREADY
+     - Low until the valid is seen, then raised 1 to 6 cycles later, on every B and R beat
+   * - MSI AWREADY, WREADY
+     - Low until the valid is seen, then raised 1 to 8 cycles later
+   * - MSI B
+     - Presented 5 to 84 cycles after the write is taken (4 cycles otherwise)
+
+The host stall tests run the ring, interrupt and error tests below under the
+mode. Each is checked against the model exactly as the test it reuses,
+cycle bounds included, because the cycle model does not depend on the host
+port. Each also checks that the mode delayed its AW, W and AR and held BREADY
+and RREADY low whenever the test made host writes and reads, and held the MSI
+AWREADY and WREADY low and delayed the B whenever it sent an MSI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Test
+     - Body
+   * - ``registers_host_stall``, ``nop_barrier_semaphore_host_stall``, ``cpl_ring_full_host_stall``
+     - Registers, NOP, BARRIER and SEMAPHORE ordering, and the full completion ring
+   * - ``illegal_command_host_stall``, ``unsupported_host_stall``, ``collective_illegal_host_stall``
+     - Illegal and unsupported commands with their error records and MSI
+   * - ``errors_two_commands_host_stall``, ``slverr_weight_fifo_full_host_stall``, ``decerr_reserved_host_stall``
+     - HBM error responses, halt, error log, MSI, clear and recovery
+   * - ``engine_reset_in_traffic_host_stall``, ``disjoint_out_of_order_host_stall``
+     - Engine reset during two GEMMs, and records in ring order
+   * - ``thermal_levels_host_stall``
+     - Thermal flags and their MSI writes (no host traffic)
+   * - ``irq_coalescing``, ``irq_coalescing_host_stall``
+     - IRQ_COAL_COUNT of 3: no COMPLETION for two records, COMPLETION and one MSI at the third, again for three records after a W1C, and at once for a command with the IRQ bit. Exact MSI counts, each taken 300 cycles after the expected MSI
+
+
 6 Formal proofs and model checking
 ==================================
 

@@ -39,6 +39,8 @@ Harness::Harness(const Config& cfg, uint64_t seed)
       dut_(new Vgn_tb_top),
       random_(seed),
       hold_random_(seed ^ 0x5EEDull),
+      profile_random_(seed ^ 0x9E3779B97F4A7C15ull),
+      host_random_(seed ^ 0x4057ull),
       apb_req_(apb_.req_width),
       apb_rsp_(apb_.rsp_width),
       host_req_(host_.req_width),
@@ -61,6 +63,7 @@ Harness::Harness(const Config& cfg, uint64_t seed)
   temp_script.resize(cfg.num_pu);
   ar_log.resize(2 * cfg.num_pu);
   r_beats.assign(cfg.num_pu, 0);
+  last_r_cycle.assign(cfg.num_pu, 0);
   strobed_bytes.assign(cfg.num_pu, 0);
   ar_hold_until.assign(2 * cfg.num_pu, 0);
   write_hold_until.assign(cfg.num_pu, 0);
@@ -147,6 +150,7 @@ void Harness::set_reset(bool asserted) {
       port.responses.clear();
       port.last_aw_pending = false;
       port.last_w_pending  = false;
+      port.b_held          = false;
     }
     msi_aw_seen_ = 0;
     msi_w_seen_  = 0;
@@ -154,6 +158,8 @@ void Harness::set_reset(bool asserted) {
     msi_b_valid_         = false;
     msi_last_aw_pending_ = false;
     msi_last_w_pending_  = false;
+    msi_aw_due_          = kNever;
+    msi_w_due_           = kNever;
     rd_rsp_.clear();
     wr_rsp_.clear();
     msi_rsp_.clear();
@@ -199,6 +205,16 @@ bool Harness::quiet_ports() const {
     }
   }
   return true;
+}
+
+bool Harness::refreshing(unsigned port, uint64_t cycle) const {
+  if (!profile.enabled || profile.refresh_period == 0 || profile.refresh_gap == 0) {
+    return false;
+  }
+  const uint64_t period = profile.refresh_period;
+  const uint64_t offset = (port % 2) * period / 2 + (port / 2) * period / (2 * cfg_.num_pu);
+  const uint64_t shift  = (profile.refresh_start + offset) % period;
+  return (cycle + period - shift) % period < profile.refresh_gap;
 }
 
 // ============================================================================
@@ -383,15 +399,19 @@ void Harness::apb_write(uint16_t address, uint32_t data, bool* slverr) {
 
 void Harness::observe_host() {
   // write address and data
-  if (host_aw_pending_ && host_rsp_.get(host_.rsp_aw_ready)) {
+  if (host_aw_pending_ && host_req_.get(host_.req_aw_valid) && host_rsp_.get(host_.rsp_aw_ready)) {
     host_aw_pending_ = false;
   }
-  if (host_w_pending_ && host_rsp_.get(host_.rsp_w_ready)) {
+  if (host_w_pending_ && host_req_.get(host_.req_w_valid) && host_rsp_.get(host_.rsp_w_ready)) {
     ++host_w_beat_;
     host_w_pending_ = host_w_beat_ < host_w_beats_;
   }
 
   // write response
+  if (host_stall.enabled && ready_due(host_b_due_, host_rsp_.get(host_.rsp_b_valid) != 0,
+                                      host_req_.get(host_.req_b_ready) != 0, host_stall.ready_delay)) {
+    ++host_stalls.b_ready_low;
+  }
   if (host_rsp_.get(host_.rsp_b_valid) && host_req_.get(host_.req_b_ready)) {
     const unsigned base = host_.rsp_b.lsb;
     if (host_b_seen_ || host_w_beats_ == 0 || host_w_beat_ < host_w_beats_) {
@@ -405,8 +425,12 @@ void Harness::observe_host() {
   }
 
   // read address and data
-  if (host_ar_pending_ && host_rsp_.get(host_.rsp_ar_ready)) {
+  if (host_ar_pending_ && host_req_.get(host_.req_ar_valid) && host_rsp_.get(host_.rsp_ar_ready)) {
     host_ar_pending_ = false;
+  }
+  if (host_stall.enabled && ready_due(host_r_due_, host_rsp_.get(host_.rsp_r_valid) != 0,
+                                      host_req_.get(host_.req_r_ready) != 0, host_stall.ready_delay)) {
+    ++host_stalls.r_ready_low;
   }
   if (host_rsp_.get(host_.rsp_r_valid) && host_req_.get(host_.req_r_ready)) {
     const unsigned base = host_.rsp_r.lsb;
@@ -441,6 +465,8 @@ uint8_t Harness::host_write(uint64_t address, const std::vector<uint8_t>& bytes,
     host_w_strb_[address - start + i] = 1;
   }
   ++host_id_;
+  host_b_due_ = kNever;
+  host_stalls.writes += host_stall.enabled ? 1 : 0;
   host_w_beats_    = beats;
   host_w_beat_     = 0;
   host_b_seen_     = false;
@@ -459,11 +485,20 @@ uint8_t Harness::host_write(uint64_t address, const std::vector<uint8_t>& bytes,
   host_req_.set(host_.ax.qos, 0, aw);
   host_req_.set(host_.req_b_ready, 1);
 
-  unsigned waited = 0;
+  // AW and every W beat wait for their own start cycle in the stall mode
+  const uint64_t aw_start  = cycle_ + host_delay();
+  uint64_t       w_start   = cycle_ + host_delay();
+  unsigned       beat_seen = 0;
+  unsigned       waited    = 0;
   while (!host_b_seen_) {
-    host_req_.set(host_.req_aw_valid, host_aw_pending_ ? 1 : 0);
-    host_req_.set(host_.req_w_valid, host_w_pending_ ? 1 : 0);
-    if (host_w_pending_) {
+    const bool aw_now = host_aw_pending_ && cycle_ >= aw_start;
+    const bool w_now  = host_w_pending_ && cycle_ >= w_start;
+    host_stalls.aw_delayed += host_aw_pending_ && !aw_now ? 1 : 0;
+    host_stalls.w_delayed += host_w_pending_ && !w_now ? 1 : 0;
+    host_req_.set(host_.req_aw_valid, aw_now ? 1 : 0);
+    host_req_.set(host_.req_w_valid, w_now ? 1 : 0);
+    host_req_.set(host_.req_b_ready, !host_stall.enabled || cycle_ >= host_b_due_ ? 1 : 0);
+    if (w_now) {
       const unsigned w    = host_.req_w.lsb;
       const uint64_t from = uint64_t{host_w_beat_} * kBeatBytes;
       host_req_.set_bytes(w + host_.w.data.lsb, kBeatBytes, &host_w_data_[from]);
@@ -473,6 +508,10 @@ uint8_t Harness::host_write(uint64_t address, const std::vector<uint8_t>& bytes,
       host_req_.set(host_.w.last, host_w_beat_ + 1 == host_w_beats_ ? 1 : 0, w);
     }
     tick();
+    if (host_w_beat_ != beat_seen) {
+      beat_seen = host_w_beat_;
+      w_start   = cycle_ + host_delay();
+    }
     if (++waited > kHostTimeout) {
       fail("host write to " + hex(address) + " got no response");
       break;
@@ -489,6 +528,8 @@ std::vector<uint8_t> Harness::host_read(uint64_t address, unsigned count, uint8_
   const uint64_t start = address & ~uint64_t{kBeatBytes - 1};
   const unsigned beats = static_cast<unsigned>((address + count - start + kBeatBytes - 1) / kBeatBytes);
   ++host_id_;
+  host_r_due_ = kNever;
+  host_stalls.reads += host_stall.enabled ? 1 : 0;
   host_r_data_.clear();
   host_r_beats_    = 0;
   host_r_expected_ = beats;
@@ -508,9 +549,13 @@ std::vector<uint8_t> Harness::host_read(uint64_t address, unsigned count, uint8_
   host_req_.set(host_.ax.qos, 0, ar);
   host_req_.set(host_.req_r_ready, 1);
 
-  unsigned waited = 0;
+  const uint64_t ar_start = cycle_ + host_delay();
+  unsigned       waited   = 0;
   while (!host_r_last_) {
-    host_req_.set(host_.req_ar_valid, host_ar_pending_ ? 1 : 0);
+    const bool ar_now = host_ar_pending_ && cycle_ >= ar_start;
+    host_stalls.ar_delayed += host_ar_pending_ && !ar_now ? 1 : 0;
+    host_req_.set(host_.req_ar_valid, ar_now ? 1 : 0);
+    host_req_.set(host_.req_r_ready, !host_stall.enabled || cycle_ >= host_r_due_ ? 1 : 0);
     tick();
     if (++waited > kHostTimeout) {
       fail("host read of " + hex(address) + " got no data");
@@ -549,6 +594,10 @@ void Harness::observe_msi() {
   }
   const bool aw_ready = msi_rsp_.get(msi_.rsp_aw_ready) != 0;
   const bool w_ready  = msi_rsp_.get(msi_.rsp_w_ready) != 0;
+  if (host_stall.enabled) {
+    host_stalls.msi_aw_stalls += ready_due(msi_aw_due_, aw_valid, aw_ready, host_stall.msi_ready_delay) ? 1 : 0;
+    host_stalls.msi_w_stalls += ready_due(msi_w_due_, w_valid, w_ready, host_stall.msi_ready_delay) ? 1 : 0;
+  }
   msi_last_aw_pending_ = aw_valid && !aw_ready;
   msi_last_w_pending_  = w_valid && !w_ready;
   msi_last_req_        = msi_req_;
@@ -576,7 +625,13 @@ void Harness::observe_msi() {
     --msi_aw_seen_;
     --msi_w_seen_;
     ++msi_count;
-    msi_b_due_.push_back(cycle_ + kMsiResponseDelay);
+    unsigned extra = 0;
+    if (host_stall.enabled && host_stall.msi_b_delay > 0) {
+      std::uniform_int_distribution<unsigned> draw(1, host_stall.msi_b_delay);
+      extra = draw(host_random_);
+      host_stalls.msi_b_delayed += extra > 0 ? 1 : 0;
+    }
+    msi_b_due_.push_back(cycle_ + kMsiResponseDelay + extra);
   }
   if (msi_b_valid_ && msi_req_.get(msi_.req_b_ready)) {
     msi_b_valid_ = false;
@@ -586,8 +641,10 @@ void Harness::observe_msi() {
 
 void Harness::advance_msi() {
   const bool quiet = reset_asserted_ || cycle_ < reset_release_ + 2;
-  msi_rsp_.set(msi_.rsp_aw_ready, quiet ? 0 : 1);
-  msi_rsp_.set(msi_.rsp_w_ready, quiet ? 0 : 1);
+  const bool aw_stall = host_stall.enabled && cycle_ < msi_aw_due_;
+  const bool w_stall  = host_stall.enabled && cycle_ < msi_w_due_;
+  msi_rsp_.set(msi_.rsp_aw_ready, quiet || aw_stall ? 0 : 1);
+  msi_rsp_.set(msi_.rsp_w_ready, quiet || w_stall ? 0 : 1);
   if (!msi_b_valid_ && !msi_b_due_.empty() && msi_b_due_.front() <= cycle_) {
     msi_b_valid_ = true;
   }
@@ -644,6 +701,26 @@ bool Harness::stall(unsigned percent) {
   return draw(random_) < percent;
 }
 
+unsigned Harness::host_delay() {
+  if (!host_stall.enabled || host_stall.valid_delay == 0) {
+    return 0;
+  }
+  std::uniform_int_distribution<unsigned> draw(1, host_stall.valid_delay);
+  return draw(host_random_);
+}
+
+// A ready that follows its valid. The first cycle in which the valid waits
+// draws the cycle at which the ready rises, and the handshake clears it.
+bool Harness::ready_due(uint64_t& due, bool valid, bool ready, unsigned limit) {
+  if (valid && ready) {
+    due = kNever;
+  } else if (valid && due == kNever) {
+    std::uniform_int_distribution<unsigned> draw(1, std::max(1u, limit));
+    due = cycle_ + draw(host_random_);
+  }
+  return valid && !ready;
+}
+
 // ============================================================================
 // HBM read ports
 // ============================================================================
@@ -681,6 +758,7 @@ void Harness::observe_read_port(unsigned index) {
 
   if (ar_valid && !ar_ready) {
     ++stalls.ar_stalls;
+    profile_counts.ar_refresh_held += refreshing(index, cycle_) ? 1 : 0;
     ar_held_cycles[index] += cycle_ < ar_hold_until[index] ? 1 : 0;
   }
 
@@ -706,12 +784,25 @@ void Harness::observe_read_port(unsigned index) {
     if (((address >> 8) & 1u) != port.channel) {
       fail(name + " on the wrong pseudo-channel");
     }
+    for (const ReadBurst& older : port.bursts) {
+      if (older.id != id && older.next_beat == 0) {
+        ++profile_counts.overtakable;
+        break;
+      }
+    }
     ReadBurst burst;
     burst.id          = id;
     burst.addr        = address;
     burst.beats       = std::min(beats, 4u);
     const bool own    = index < port_latency.size() && port_latency[index] != 0;
-    burst.ready_cycle = cycle_ + (own ? port_latency[index] : read_latency);
+    unsigned latency  = own ? port_latency[index] : read_latency;
+    if (profile.enabled) {
+      std::uniform_int_distribution<unsigned> draw(profile.latency_min, profile.latency_max);
+      latency                     = draw(profile_random_);
+      profile_counts.latency_low  = std::min(profile_counts.latency_low, latency);
+      profile_counts.latency_high = std::max(profile_counts.latency_high, latency);
+    }
+    burst.ready_cycle = cycle_ + latency;
     burst.resp        = 0;
     unsigned delay    = 0;
     inject(false, port.pu, address, burst.beats, id, port.accepted, &burst.resp, &delay);
@@ -751,7 +842,9 @@ void Harness::observe_read_port(unsigned index) {
         ++stalls.interleaved;
       }
       port.reserved_stall = 0;
+      profile_counts.out_of_order += burst.next_beat == 0 && port.active > 0 ? 1 : 0;
       ++r_beats[port.pu];
+      last_r_cycle[port.pu] = cycle_;
       ++burst.next_beat;
       port.open_burst = burst.next_beat < burst.beats;
       port.open_addr  = burst.addr;
@@ -779,7 +872,20 @@ void Harness::advance_read_port(unsigned index) {
   const unsigned rsp   = index * rd_.rsp_width;
   const bool     quiet = reset_asserted_ || cycle_ < reset_release_ + 2;
   const bool     held  = cycle_ < ar_hold_until[index];
-  rd_rsp_.set(rd_.rsp_ar_ready, quiet || held || stall(backpressure.ar_stall) ? 0 : 1, rsp);
+  const bool     gap   = refreshing(index, cycle_);
+  rd_rsp_.set(rd_.rsp_ar_ready, quiet || held || gap || stall(backpressure.ar_stall) ? 0 : 1, rsp);
+
+  // A beat already presented stays valid through a refresh gap, and no new
+  // beat starts in one.
+  if (gap && !port.r_held) {
+    const bool waiting = port.active >= 0 || std::any_of(port.bursts.begin(), port.bursts.end(),
+                                                         [&](const ReadBurst& burst) {
+                                                           return burst.ready_cycle <= cycle_;
+                                                         });
+    profile_counts.r_refresh_gaps += waiting ? 1 : 0;
+    rd_rsp_.set(rd_.rsp_r_valid, 0, rsp);
+    return;
+  }
 
   // choose the next burst, oldest first within an ID
   if (port.active < 0 && !quiet) {
@@ -876,6 +982,9 @@ void Harness::observe_write_port(unsigned pu) {
     write_held_cycles[pu] += port.hold_now ? 1 : 0;
   }
   stalls.aw_stalls += port.last_aw_pending ? 1 : 0;
+  if (port.last_aw_pending && (refreshing(2 * pu, cycle_) || refreshing(2 * pu + 1, cycle_))) {
+    ++profile_counts.aw_refresh_held;
+  }
   stalls.w_stalls += port.last_w_pending && !port.awaiting_data.empty() ? 1 : 0;
   for (unsigned offset = 0; offset < wr_.req_width; offset += 64) {
     const unsigned chunk = std::min(64u, wr_.req_width - offset);
@@ -959,6 +1068,7 @@ void Harness::observe_write_port(unsigned pu) {
       port.responses.pop_front();
     }
   }
+  port.b_held = b_valid && !b_ready;
 }
 
 void Harness::advance_write_port(unsigned pu) {
@@ -966,10 +1076,21 @@ void Harness::advance_write_port(unsigned pu) {
   const unsigned rsp   = pu * wr_.rsp_width;
   const bool     quiet = reset_asserted_ || cycle_ < reset_release_ + 2;
   const bool     held  = write_held(pu);
-  wr_rsp_.set(wr_.rsp_aw_ready, quiet || held || stall(backpressure.aw_stall) ? 0 : 1, rsp);
+
+  // The write port carries both pseudo-channels of its PU, so it takes no AW
+  // while either refreshes, and a B waits for the refresh of its own channel.
+  const bool aw_gap = refreshing(2 * pu, cycle_) || refreshing(2 * pu + 1, cycle_);
+  wr_rsp_.set(wr_.rsp_aw_ready, quiet || held || aw_gap || stall(backpressure.aw_stall) ? 0 : 1, rsp);
   const bool w_stall = held || stall(backpressure.w_stall);
   wr_rsp_.set(wr_.rsp_w_ready, (!quiet && !port.awaiting_data.empty() && !w_stall) ? 1 : 0, rsp);
-  const bool due = !quiet && !port.responses.empty() && port.responses.front().due <= cycle_;
+  bool due = !quiet && !port.responses.empty() && port.responses.front().due <= cycle_;
+  if (due && !port.b_held) {
+    const uint64_t address = port.responses.front().burst.addr;
+    if (refreshing(2 * pu + static_cast<unsigned>((address >> 8) & 1u), cycle_)) {
+      ++profile_counts.b_refresh_held;
+      due = false;
+    }
+  }
   wr_rsp_.set(wr_.rsp_b_valid, due ? 1 : 0, rsp);
   wr_rsp_.set(wr_.b.id, 0, rsp + wr_.rsp_b.lsb);
   wr_rsp_.set(wr_.b.resp, due ? port.responses.front().burst.resp : 0, rsp + wr_.rsp_b.lsb);

@@ -60,6 +60,62 @@ struct Backpressure {
   unsigned b_delay_limit = 120;
 };
 
+// Second HBM timing profile. Each read burst takes its own latency, drawn
+// uniformly from latency_min to latency_max, so bursts of different IDs
+// return out of order. Every pseudo-channel refreshes for refresh_gap cycles
+// in every refresh_period. The gap of channel 0 of PU 0 starts at
+// refresh_start, channel 1 of a PU half a period after channel 0, and PU p
+// p / (2 num_pu) of a period after PU 0. In a gap the read port of the
+// channel takes no AR and presents no new R beat, and the write port of its
+// PU takes no AW and presents no new B for a burst on that channel.
+struct HbmProfile {
+  bool     enabled        = false;
+  unsigned latency_min    = 100;
+  unsigned latency_max    = 200;
+  unsigned refresh_period = 1000;
+  unsigned refresh_gap    = 80;
+  uint64_t refresh_start  = 0;
+};
+
+struct ProfileCounts {
+  uint64_t r_refresh_gaps  = 0;
+  uint64_t ar_refresh_held = 0;
+  uint64_t aw_refresh_held = 0;
+  uint64_t b_refresh_held  = 0;
+  uint64_t out_of_order    = 0;
+  uint64_t overtakable     = 0;
+  unsigned latency_low     = ~0u;
+  unsigned latency_high    = 0;
+};
+
+// Stalls of the host model where it is the manager, and of the MSI sink, each
+// drawn uniformly per transfer. The host raises its AW, every W beat and its
+// AR 1 to valid_delay cycles after the previous step. It raises BREADY and
+// RREADY only after it has seen the valid, 1 to ready_delay cycles later, on
+// every B and R beat. The MSI sink does the same with AWREADY and WREADY (1
+// to msi_ready_delay cycles) and returns every B 5 to 4 + msi_b_delay cycles
+// after it has taken the write.
+struct HostStall {
+  bool     enabled         = false;
+  unsigned valid_delay     = 8;
+  unsigned ready_delay     = 6;
+  unsigned msi_ready_delay = 8;
+  unsigned msi_b_delay     = 80;
+};
+
+struct HostStallCounts {
+  uint64_t writes        = 0;
+  uint64_t reads         = 0;
+  uint64_t aw_delayed    = 0;
+  uint64_t w_delayed     = 0;
+  uint64_t ar_delayed    = 0;
+  uint64_t b_ready_low   = 0;
+  uint64_t r_ready_low   = 0;
+  uint64_t msi_aw_stalls = 0;
+  uint64_t msi_w_stalls  = 0;
+  uint64_t msi_b_delayed = 0;
+};
+
 // stall events seen on the ports, to show that a mode took effect
 struct StallCounts {
   uint64_t ar_stalls   = 0;
@@ -122,6 +178,7 @@ struct WritePort {
   bool                        last_aw_pending = false;
   bool                        last_w_pending  = false;
   bool                        hold_now        = false;
+  bool                        b_held          = false;
 };
 
 struct TempStep {
@@ -177,6 +234,10 @@ class Harness {
   Backpressure                              backpressure;
   StallCounts                               stalls;
   std::vector<PortFault>                    faults;
+  HbmProfile                                profile;
+  ProfileCounts                             profile_counts;
+  HostStall                                 host_stall;
+  HostStallCounts                           host_stalls;
 
   // Holds on single ports, apart from the backpressure mode: ARREADY of a
   // read port low until a cycle, and AWREADY and WREADY of a PU's write port
@@ -199,11 +260,13 @@ class Harness {
   static constexpr unsigned          kIdleTempCode = 300;
   std::vector<std::vector<TempStep>> temp_script;
 
-  // AR handshakes per read port while log_reads is set, and R beats taken
-  // and strobed bytes written per PU since construction
+  // AR handshakes per read port while log_reads is set, and R beats taken,
+  // the cycle of the last one and strobed bytes written per PU since
+  // construction
   bool                              log_reads = false;
   std::vector<std::vector<ArEvent>> ar_log;
   std::vector<uint64_t>             r_beats;
+  std::vector<uint64_t>             last_r_cycle;
   std::vector<uint64_t>             strobed_bytes;
 
   // protocol and data check failures seen so far
@@ -224,6 +287,7 @@ class Harness {
   bool     writes_open(unsigned pu) const;
   unsigned reads_outstanding(unsigned pu) const;
   bool quiet_ports() const;
+  bool refreshing(unsigned port, uint64_t cycle) const;
 
  private:
   void drive_inputs();
@@ -247,12 +311,16 @@ class Harness {
   bool inject(bool write, unsigned pu, uint64_t address, unsigned beats, uint8_t id, unsigned count,
               uint8_t* resp, unsigned* delay);
   bool stall(unsigned percent);
+  unsigned host_delay();
+  bool     ready_due(uint64_t& due, bool valid, bool ready, unsigned limit);
   bool write_held(unsigned pu);
 
   Config                      cfg_;
   std::unique_ptr<Vgn_tb_top> dut_;
   std::mt19937_64             random_;
   std::mt19937_64             hold_random_;
+  std::mt19937_64             profile_random_;
+  std::mt19937_64             host_random_;
   uint64_t                    cycle_          = 0;
   uint64_t                    watchdog_limit_ = 1000000;
   bool                        reset_asserted_ = true;
@@ -292,6 +360,8 @@ class Harness {
   uint8_t              host_r_resp_ = 0;
   bool                 host_r_last_ = false;
   uint8_t              host_id_     = 0;
+  uint64_t             host_b_due_  = ~uint64_t{0};
+  uint64_t             host_r_due_  = ~uint64_t{0};
 
   // APB state
   bool     apb_done_    = false;
@@ -306,6 +376,8 @@ class Harness {
   Bits                   msi_last_req_;
   bool                   msi_last_aw_pending_ = false;
   bool                   msi_last_w_pending_  = false;
+  uint64_t               msi_aw_due_          = ~uint64_t{0};
+  uint64_t               msi_w_due_           = ~uint64_t{0};
 };
 
 }  // namespace gn

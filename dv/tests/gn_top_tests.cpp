@@ -1221,6 +1221,7 @@ const std::vector<TestCase>& vector_tests();
 #include "gn_vector_tests.h"
 #include "gn_collective_fault_tests.h"
 #include "gn_gather_tests.h"
+#include "gn_profile_tests.h"
 
 // Every test of the bench, the GEMM list first.
 const std::vector<TestCase>& every_test() {
@@ -1230,6 +1231,7 @@ const std::vector<TestCase>& every_test() {
     list.insert(list.end(), collective_fault_tests().begin(), collective_fault_tests().end());
     list.insert(list.end(), vector_tests().begin(), vector_tests().end());
     list.insert(list.end(), gather_tests().begin(), gather_tests().end());
+    list.insert(list.end(), profile_tests().begin(), profile_tests().end());
     return list;
   }();
   return tests;

@@ -162,6 +162,10 @@ Each figure names the make target that measured it.
 | Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 854 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
 | Same block on two PUs | none (cycle-model bound 1,414) | 1,304 cycles, bit-exact | `make test-top` (also `make perf-reduce-dual`) |
 | VECTOR ADD of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 4,844) | 3,922 cycles, bit-exact | `make test-pu` (case `vector_add_8x4096_fp32`) |
+| Per-PU projection workload on two PUs under HBM timing profile 2 (read latency drawn from 100 to 200 per burst, a refresh gap of 80 cycles every 1,000 per pseudo-channel) | none under profile 2 (the targets assume latency 150, full rate and no refresh) | 9,834 cycles, bit-exact, 114 B per cycle read by each PU | `make test-top` (test `perf_dual_profile2`) |
+| The same with X_GATHER, profile 2 | none | 9,650 cycles, bit-exact, 114 B per cycle read by each PU | `make test-top` (test `gather_perf_dual_profile2`) |
+| Reduce block on two PUs, profile 2 | none | 1,506 cycles, bit-exact | `make test-top` (test `perf_reduce_profile2`) |
+| VECTOR ADD of 8 rows of 4,096 FP32 values on one PU, profile 2 | none | 4,460 cycles, bit-exact, 63.4 B per cycle read | `make test-top` (test `vector_add_profile2`) |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built in RTL. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.5 ulp with BF16 output and 0.13 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value | `make test-vec-accuracy` |
 
 Where a package named in the requirements is not served, the nearest is
