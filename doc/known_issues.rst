@@ -328,7 +328,11 @@ The checks below are missing or limited in this release.
    * - The end of a collective is estimated at the ports
      - ``engine_reset_at_collective_end`` places its resets around ROOT's last W beat of a timed clean run, which follows the last flit by a few cycles, and relies on the HBM model answering in issue order for the runs to repeat. ``collective_ended_timing`` commits each collective as the previous one ends, but the commit number and the ended counts are seen only through results and record order, so a second collective whose flits entered early without changing any result would pass.
    * - Port holds are single-port only
-     - The harness holds ARREADY of one read port until a cycle, and AWREADY and WREADY of one write port until a cycle and then on a share of the cycles. R data, B responses and the host and MSI ports are not held per port.
+     - The harness holds ARREADY of one read port until a cycle, and AWREADY and WREADY of one write port until a cycle and then on a share of the cycles. R data and B responses are not held per port. The host and MSI ports have only the stall mode of the Test Plan (section 5.7), which applies to every transfer.
+   * - HBM timing profile 2 is run on a subset
+     - The profile 2 tests (Test Plan, section 5.7) run on ``GnCfgDual`` only, never together with the backpressure mode or the host stall mode, with error responses and resets in three tests only, and the refresh gaps never hold WREADY. REDUCE and SHIFT read with one ID, so no collective read is overtaken. The specification gives no cycle bound for the profile, so its cycles and rates are reported and not checked.
+   * - The host stall mode starts after the ring setup
+     - The register writes and the 64 completion-ring writes of the bench's setup run before the mode is switched on. APB transfers, where the testbench is the manager, are never spaced or delayed. IRQ_COAL_TIMER has no test, because the reference model has no coalescing timer, and ``irq_coalescing`` checks only IRQ_COAL_COUNT and the IRQ bit.
    * - ``allgather_poison_mid_block`` sees poison only through the reports
      - The destination of a failed collective is not specified, so the test cannot check that the flits after the first poisoned one were poisoned, only which PUs reported link poison. The failing read is answered 200 cycles late so that the member has taken received flits by then, but the member's progress is not observed.
 

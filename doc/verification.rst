@@ -1168,9 +1168,10 @@ The cycle bounds of section 12 of the interface specification assume a read
 latency of 150, full rate and no refresh, and the specification gives no
 bound for this profile. The profile 2 tests therefore check every result,
 record, register and read beat exactly against the reference model, as the
-tests they reuse do, but check no cycle bound. They print the cycles of every
-command beside its bound at ``Lr`` = 150, and the read rate of every PU from
-its first AR to its last R beat for the single commands below. Each test also
+tests they reuse do, but check no cycle bound. They print the cycles of their
+commands from doorbell to record, summed, beside the sum of their bounds at
+``Lr`` = 150, and for the measured single commands below the cycles and the
+read rate of every PU from its first AR to its last R beat. Each test also
 checks that every drawn latency lies in the range, that a refresh gap held
 back an R beat or an AR, and that a burst overtook an older burst of another
 ID whenever at least 16 bursts were issued behind an unstarted burst of
@@ -1208,6 +1209,8 @@ another ID (REDUCE and SHIFT read with one ID, so they have none).
      - VECTOR ADD of 8 rows of 4,096 FP32 values on PU 0, measured, then ``vector_add``
    * - ``vector_mul_profile2``, ``vector_dequant_profile2``, ``vector_requant_profile2``
      - ``vector_mul``, ``vector_dequant`` and ``vector_requant``
+   * - ``errors_two_commands_profile2``, ``engine_reset_in_traffic_profile2``, ``rst_in_traffic_profile2``
+     - DECERR and a delayed SLVERR in two commands, an engine reset and ``rst_ni`` during two GEMMs, each with its recovery
 
 The measured commands gave the figures below on ``GnCfgDual`` (``make
 test-top``). The rate is the bytes read by one PU over both of its ports,

@@ -10,10 +10,9 @@
 // ============================================================================
 
 // The cycle bounds of the specification assume a fixed read latency of 150,
-// full rate and no refresh, so under the profile every result is checked
-// exactly and the cycles are reported beside the bound without a check.
-// The first refresh gap is placed 250 cycles into the test body, where the
-// reads of its first command run, so that a short test meets one too.
+// full rate and no refresh, so they are reported under the profile and not
+// checked. The first refresh gap is placed 250 cycles into the test body,
+// where the reads of its first command run, so that a short test meets one.
 void use_profile2(Bench& b) {
   b.hw.profile.enabled       = true;
   b.hw.profile.refresh_start = b.hw.cycle() + 250;
@@ -265,6 +264,9 @@ const std::vector<TestCase>& profile_tests() {
       profile2("vector_mul_profile2", test_vector_mul),
       profile2("vector_dequant_profile2", test_vector_dequant),
       profile2("vector_requant_profile2", test_vector_requant),
+      profile2("errors_two_commands_profile2", test_errors_two_commands),
+      profile2("engine_reset_in_traffic_profile2", test_engine_reset_in_traffic),
+      profile2("rst_in_traffic_profile2", test_rst_in_traffic),
       host_stall("registers_host_stall", test_registers),
       host_stall("nop_barrier_semaphore_host_stall", test_nop_barrier_semaphore),
       host_stall("cpl_ring_full_host_stall", test_cpl_ring_full),
