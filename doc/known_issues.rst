@@ -330,7 +330,7 @@ The checks below are missing or limited in this release.
    * - Port holds are single-port only
      - The harness holds ARREADY of one read port until a cycle, and AWREADY and WREADY of one write port until a cycle and then on a share of the cycles. R data and B responses are not held per port. The host and MSI ports have only the stall mode of the Test Plan (section 5.7), which applies to every transfer.
    * - HBM timing profile 2 is run on a subset
-     - The profile 2 tests (Test Plan, section 5.7) run on ``GnCfgDual`` only, never together with the backpressure mode or the host stall mode, with error responses and resets in three tests only, and the refresh gaps never hold WREADY. REDUCE and SHIFT read with one ID, so no collective read is overtaken. The specification gives no cycle bound for the profile, so its cycles and rates are reported and not checked.
+     - The profile 2 tests (Test Plan, section 5.7) run on ``GnCfgDual`` only, never together with the backpressure mode or the host stall mode, with error responses and resets in three tests only, and the refresh gaps never hold WREADY. The REDUCE and SHIFT tests issued no read burst behind an unstarted burst of another ID, so no collective read was overtaken. The specification gives no cycle bound for the profile, so its cycles and rates are reported and not checked.
    * - The host stall mode starts after the ring setup
      - The register writes and the 64 completion-ring writes of the bench's setup run before the mode is switched on. APB transfers, where the testbench is the manager, are never spaced or delayed. IRQ_COAL_TIMER has no test, because the reference model has no coalescing timer, and ``irq_coalescing`` checks only IRQ_COAL_COUNT and the IRQ bit.
    * - ``allgather_poison_mid_block`` sees poison only through the reports

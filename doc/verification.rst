@@ -1175,7 +1175,8 @@ read rate of every PU from its first AR to its last R beat. Each test also
 checks that every drawn latency lies in the range, that a refresh gap held
 back an R beat or an AR, and that a burst overtook an older burst of another
 ID whenever at least 16 bursts were issued behind an unstarted burst of
-another ID (REDUCE and SHIFT read with one ID, so they have none).
+another ID (the REDUCE and SHIFT tests issued none). The
+profile 2 tests and the bodies they reuse are listed below.
 
 .. list-table::
    :header-rows: 1
