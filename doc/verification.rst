@@ -1240,7 +1240,7 @@ most 92 % of the 128 bytes per cycle of two ports.
      - Bound 1,414, 16-PU target 1,200
    * - VECTOR ADD, 8 x 4,096 FP32 on one PU
      - 4,460 cycles, 63.4 B per cycle
-     - 3,922 cycles (``vector_add_8x4096_fp32`` of ``make test-pu``)
+     - 3,922 cycles for the PU's work item alone (``make test-pu``, case ``vector_add_8x4096_fp32``)
      - Bound 4,844
 
 The host model and the MSI sink of the other tests answer at once. In the
