@@ -21,8 +21,9 @@ review covered the ATTENTION command and the KV cache entries before their
 RTL, a seventh input-stationary GEMM across K tiles and chunked activation
 loads, and an eighth the partition policies and the MOE command. A ninth
 review covered the placement of the VECTOR slots in the accumulator buffer
-after its RTL was written, and a tenth the all-gather of the OS-S GEMM's
-activations. Every finding is listed
+after its RTL was written, a tenth the all-gather of the OS-S GEMM's
+activations, and an eleventh the fixed-point special functions before their
+units were rebuilt. Every finding is listed
 below with its severity, the fix or the reason for none, and the test or run
 that covers it. Test names are those of ``make test`` (the target is given in
 parentheses). A row that says "test not yet written" has no covering test in
@@ -984,3 +985,56 @@ The findings and their fixes are listed in the table.
      - Low
      - Section 8.7 now says that every member receives each other member's slice once. Section 8.8 gives four flits as the pass-on granularity. The decode pipeline computes ``Ks`` and the limits, and no per-PU address is needed since every slice sits at X_ADDR. The Microarchitecture (section 8.8) says why the link model covers the gather and what it leaves out.
      - None
+
+12 Special-function review
+==========================
+
+The fixed-point definitions of EXP, RECIP and RSQRT (interface
+specification, section 9.2.4) were reviewed by a reviewer who had no part in
+them, from the requirements and the commit that changed the specification,
+the reference model, the table generator and the NumPy check, before the
+units were rebuilt. The review checked every segment at every fraction
+against the stated ranges, recomputed the coefficient tables with exact and
+150-digit arithmetic, compared the model with its own integer reading of the
+text on all 2^32 inputs of each function, measured each function against a
+long-double reference on all 2^32 inputs, ran SIGMOID, SILU and GELU over
+752 million inputs, and synthesized the multipliers and a table read before
+placement. None of these found a fault. The worst errors are 2.06 FP32 ulp
+for EXP, 0.92 for RECIP and 1.47 for RSQRT, and the review put a unit at
+about 10,000 to 11,000 cells with one EXP per lane per cycle in six or seven
+stages. The findings are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - The commit that changed the definitions regenerated the table package without the tables of the old units, so the RTL did not build at that commit.
+     - Medium
+     - The rebuilt units landed in the same merge as the definitions, so no landed tree has the old units with the new tables.
+     - make lint and test-vec-sfu on the merged tree
+   * - 2
+     - The table of special values said that EXP results below 2^-126 are rounded once by ``ldexp``, but the definition rounds twice, by ``fix`` and then by ``ldexp``. The readings differ on 44,952 EXP and 6,027,544 RECIP inputs, for example EXP(0xC2AEAC54) gives 0x007FFEE6 by the definition and 0x007FFEE7 by one rounding, and RECIP(0x7E800563) gives 0x007FFA9E against 0x007FFA9D.
+     - Low
+     - The table of section 9.2.6 now says that EXP and RECIP results below 2^-126 are rounded twice. The three inputs of the finding are special values of the unit test.
+     - test-vec-sfu
+   * - 3
+     - ``T`` named both the bit count of the fraction in the format table and the integer of EXP's step 2.
+     - Low
+     - The bit count is now ``L``.
+     - None
+   * - 4
+     - The generated constant ``E_LOG2E`` was an unsized decimal literal above 2^31, which slang truncates with a warning.
+     - Low
+     - The generator writes it as a sized 32-bit literal.
+     - make lint
+   * - 5
+     - The Microarchitecture, the known issues, the test plan and the unit test still described the old FP32 steps, and the new tie and subnormal cases of the definition were not named as test classes.
+     - Low
+     - The texts were updated with the rebuilt units. The subnormal double roundings are special values of the unit test, and the ties of ``fix`` are reached by its random segment-edge inputs but not counted.
+     - test-vec-sfu

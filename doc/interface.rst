@@ -2117,11 +2117,11 @@ partial 0.
 
 EXP, RECIP and RSQRT are defined by the fixed-point steps below, which the
 special-function units follow exactly. Each function reduces its argument to
-a segment index ``j`` and an unsigned integer ``t`` of ``T`` bits, evaluates
+a segment index ``j`` and an unsigned integer ``t`` of ``L`` bits, evaluates
 the quadratic of that segment in integer arithmetic and rounds the result
 once to 24 significant bits. The quadratic is
 
-``POLY(j, t) = C0[j] + floor(b x t / 2^T)`` with ``b = C1[j] + floor(C2[j] x t / 2^T)``,
+``POLY(j, t) = C0[j] + floor(b x t / 2^L)`` with ``b = C1[j] + floor(C2[j] x t / 2^L)``,
 
 an integer that stands for the value ``POLY(j, t) x 2^-W``. ``fix(y)`` is
 ``y x 2^-W`` rounded to the nearest value of 24 significant bits, with ties
@@ -2134,7 +2134,7 @@ the function that segment ``j`` covers, as a function of the position
 ``tau`` in the segment, 0 at its start and 1 at its end.
 
 ========= ======== ===== ===== ==================================================================
-Function  Segments ``T`` ``W`` ``g(tau)`` of segment ``j``
+Function  Segments ``L`` ``W`` ``g(tau)`` of segment ``j``
 ========= ======== ===== ===== ==================================================================
 EXP       128      16    29    ``2^((j + tau) / 128)``
 RECIP     128      16    29    ``1 / (1 + (j + tau) / 128)``
@@ -2337,7 +2337,8 @@ Row sum of squares above the FP32 range             ``g`` = 0, so RMSNORM and LA
                                                     every finite element
 Squares below the FP32 range                        Rounded to +0 in the sum. Sixteen RMSNORM elements of 2^-76 with
                                                     EPS 2^-149 give ``x_i (x) RSQRT(EPS) (x) P[i]``
-Subnormal inputs and results                        Kept. EXP results below 2^-126 are rounded once by ``ldexp``
+Subnormal inputs and results                        Kept. EXP and RECIP results below 2^-126 are rounded twice, to 24
+                                                    significant bits by ``fix`` and then by ``ldexp``
 FP8 E4M3 input 0x7E, 0xFE                           ±448. 0x7F and 0xFF are NaN
 FP8 E4M3 output at 448, past 448, or infinite       0x7E (0xFE when negative)
 INT8 output beyond -128 or 127, or infinite         -128 or 127. NaN gives 0

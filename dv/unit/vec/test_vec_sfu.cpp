@@ -269,6 +269,8 @@ std::vector<uint32_t> special_values() {
       0x43000000u, 0xC3000000u, 0x43000001u, 0xC3000001u, 0x42FFFFFFu, 0xC2FFFFFFu,
       0x42B17217u, 0x42B17218u, 0xC2AEAC4Fu, 0xC2AEAC50u, 0xC2CFF1B4u, 0xC2CFF1B5u,
       0xC2CE8ED0u, 0x7E800000u, 0x7E7FFFFFu, 0x7F000000u, 0x00000003u, 0x3F000000u,
+      // subnormal results whose two roundings differ from one
+      0xC2AEAC54u, 0xC2AEAC5Au, 0x7E800563u,
   };
   return values;
 }
