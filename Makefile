@@ -34,6 +34,7 @@ MODEL_TARGETS  :=
 
 -include dv/unit/*/unit.mk
 -include dv/top.mk
+-include dv/cov.mk
 -include model/*/model.mk
 
 # Cases that fail against the specification's bound stay in the suite

@@ -10,6 +10,12 @@
 
 #include "Vgn_tb_top.h"
 
+#ifdef GN_TB_COVERAGE
+#include <unistd.h>
+
+#include "verilated_cov.h"
+#endif
+
 namespace gn {
 
 namespace {
@@ -97,6 +103,17 @@ Harness::Harness(const Config& cfg, uint64_t seed)
 
 Harness::~Harness() {
   dut_->final();
+
+#ifdef GN_TB_COVERAGE
+  // The coverage points hold pointers into this model, so every test writes
+  // its counts to its own file and drops the points before the model goes.
+  // The process id keeps the files of parallel shards apart.
+  static unsigned written = 0;
+  VerilatedContext* context = Verilated::threadContextp();
+  context->coveragep()->write(context->coverageFilename() + "." + std::to_string(getpid()) + "." +
+                              std::to_string(written++));
+  context->coveragep()->clear();
+#endif
 }
 
 void Harness::fail(const std::string& text) {
