@@ -48,8 +48,8 @@ missing and what a user sees.
      - The DMA reads weights only as full 256-byte bursts. With D < 32 (the layout configuration) a GEMM whose panel length is not a whole number of bursts completes UNSUPPORTED (interface specification, section 8.6). D = 16 is accepted by the sequencer but has not been built or run.
    * - Attention and vector accuracy targets
      - The features they measure are not built, so the 9,400-cycle attention target and the vector accuracy target are not measured on the design. The vector accuracy of the specified arithmetic is measured on the reference model (``make test-vec-accuracy``).
-   * - Coverage and layout targets
-     - ``make coverage`` and ``make pnr`` are not in this release.
+   * - Layout target
+     - ``make pnr`` is not in this release.
 
 2 Points not yet specified
 ==========================
@@ -293,8 +293,10 @@ The checks below are missing or limited in this release.
      - The stage register adds a cycle to the round trip (seven cycles against a depth of eight), so a receiver stage held for two cycles in a row slows a full-rate stream. test-link measured full rate only with local operands always ready.
    * - test-link passes on SHIFT poison flit by flit
      - The test's member model passes each received flit on with its own poison bit. The rule that a member poisons every later flit of a block after the first poisoned one belongs to the PU's collective unit and is not tested.
-   * - Cover point hits are not counted
-     - The coverage target is not in this release.
+   * - Most cover points are not counted
+     - ``make coverage`` counts CP09, CP25, CP43 and CP45 through cover properties, and CP06, CP07, CP11, CP17 and CP18 only in part (test plan, section 8.4). CP06, CP08, CP09, CP14, CP18, CP19 and CP21 are also confirmed by checks in their tests. CP01 to CP05, CP10, CP12, CP20, CP22, CP29 to CP34, CP36 to CP40, CP44 and CP46 are assigned to top-level tests, but nothing counts their condition. CP13, CP15, CP16, CP23, CP24 and CP26 belong to unit tests, whose benches are not built with coverage, CP27, CP28 and CP35 are measured by other targets, and CP41, CP42 and CP47 to CP57 rest on the reference model, on tests not yet written or on the failing ``vector_edge_inputs``. The host DECERR of CP25 was not hit.
+   * - Coverage figures leave part of the RTL out
+     - ``make coverage`` measures only the ``GnCfgDual`` top level. The six special-function and top-k files that ``gn_top`` does not instantiate, the package functions (which Verilator gives no points) and the code that only ``GnCfgFull`` elaborates are not measured. No unreachable ``default`` arm has been excluded, and the figures count Verilator's points, one per block of statements or arm, not source lines.
    * - Thermal tests compare cycles from two edges
      - The harness and the block count cycles from different clock edges. Exact thermal counts are compared as lengths of intervals, whose offsets cancel, and the read allowance and the critical stop are checked with a margin of four and two cycles at the ends of each interval.
    * - Busy and stall counters are checked by relations and two directed cases
@@ -367,6 +369,8 @@ The failing test cases and missed targets are listed in the table.
      - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``. The flop only lets the accumulator load during reset, and every tile's first wavefront overwrites the accumulator, so by reading the fault is invisible at the array's ports. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
    * - Mutant M52 (make mutants-ci)
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
+   * - Coverage target (make coverage)
+     - The target is 90 % of the RTL's lines and branches once every unit runs at the top level. The ``GnCfgDual`` list reached 93.8 % of line points and 93.1 % of branch points of the RTL it elaborates, but six VECTOR files are not yet instantiated at the top level and are not measured, so the target is not claimed. Below 90 % are the control unit's lines (89.4 %), the memory units (86.5 % and 87.5 %, mostly the SECDED encoder and decoder) and the array's branches (87.5 %).
    * - Stationary shift enable of the array (make synth)
      - One enable, decoded from the step controls, drives all 1,024 PEs (4.3 pF) and fails 2.6 ns by 12,620 ps before placement. A per-row enable needs a row-by-row stationary load. Not fixed after one attempt at the array's enables (the drain enables were fixed).
    * - Array step handshake (make synth)

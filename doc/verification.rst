@@ -70,16 +70,16 @@ Target            Content
 ``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, special-function units, top-k
                   unit, array, shared control, link router, collective unit and PU
 ``make mutants``  The one-line RTL mutants of section 7
+``make coverage`` Line, branch and cover-property coverage of the ``GnCfgDual`` top-level tests
+                  (section 8)
 ================= ====================================================================================
-
-A coverage target is not in this release, so the cover points of section 3
-are assigned to tests but their hits are not counted yet.
 
 3 Cover points
 ==============
 
 The cover points below come from the corner cases of the requirements and
 from the review findings. Each is assigned to the tests meant to hit it.
+Section 8.4 says which of them ``make coverage`` counts.
 
 .. list-table::
    :header-rows: 1
@@ -1439,3 +1439,252 @@ reads as zero and never writes, so the logic is unchanged. M23 replaces
 ``head_q + 1'b1`` by ``head_q + 2'b1`` in the PU work queue. The literal
 ``2'b1`` has the value 1, so the line is unchanged in function. Neither was
 checked with eqy.
+
+8 Code coverage
+===============
+
+8.1 Method
+----------
+
+``make coverage`` verilates the ``GnCfgDual`` testbench with
+``--coverage-line`` and ``--coverage-user`` into ``build/cov`` and runs the
+default test list of ``make test-top`` on it through the same shard script,
+with ``JOBS`` shards (2 by default). The model's counters live in the model,
+which every test builds anew, so the harness writes each test's counts to its
+own data file before the model is destroyed and then drops the points.
+``scripts/gn_cov_summary.py`` then checks that every
+shard printed its closing line, that there is one data file per test that
+printed a result, and that every failing test is listed in
+``dv/known_failures.txt``. It merges the files with ``verilator_coverage
+--write`` and writes an annotated copy of the sources with ``--annotate``.
+Any missing file, unparsed record, point outside ``rtl/`` without an
+exclusion, exclusion that matches no point, or shard without its closing line
+fails the target.
+
+The figures count Verilator's coverage points, not source lines. A line
+point is a block of statements, a case item or an arm of an if in its
+line-coverage form, and a branch point is each arm of an if or of a
+conditional operator. Each parameterization of a module has its own points,
+and a point of the source is counted as hit when any parameterization hit it.
+The unit test benches of ``dv/unit`` are not built with coverage, and their
+hits are not included.
+
+The target is 90 % of the RTL's lines and branches, with every exclusion
+given a reason.
+
+8.2 Exclusions
+--------------
+
+The exclusions are listed in ``dv/cov_exclude.txt`` with their reasons. The
+table gives them with the number of points each removed in the run of
+section 8.3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 12 44
+
+   * - Files
+     - Rule
+     - Points
+     - Reason
+   * - ``dv/harness/*.sv``
+     - every point
+     - 3
+     - The testbench wrapper and the cover module are not part of the design
+   * - ``rtl/*.sv``
+     - from each ```ifndef SYNTHESIS`` to its ```endif``
+     - 58
+     - Assertion and checker code, which synthesis leaves out
+   * - ``rtl/gn_top.sv``
+     - function ``mesh_neighbour``
+     - 13
+     - A constant function, evaluated at elaboration to wire the mesh and never at run time
+
+No ``default`` arm of a case statement has been excluded yet, because the
+unreachable ones have not been worked out one by one. Every missed
+``default`` arm therefore still counts against the figures.
+
+8.3 Results
+-----------
+
+One run of ``make coverage`` on commit 274b27d, on 21 December 2026, ran
+the 131 tests of the ``GnCfgDual`` list in two shards in 2,527 s. 107 passed
+and 24 failed, every failure listed in ``dv/known_failures.txt``, and each
+wrote its data file. The points that the failing tests hit are counted like
+those of the passing ones. The coverage library took 17 minutes to verilate and
+compile at two jobs on a shared host, with a peak of 2.2 GB in one process.
+The files are grouped into units by the name prefixes of
+``scripts/gn_cov_summary.py``, and the table gives the points hit per unit
+after the exclusions.
+
+========= ======================== ========================
+Unit      Line points hit          Branch points hit
+========= ======================== ========================
+array       71 of   72,  98.6 %      91 of  104,  87.5 %
+ctl        279 of  312,  89.4 %     349 of  380,  91.8 %
+dma        165 of  168,  98.2 %     202 of  206,  98.1 %
+link        71 of   73,  97.3 %      43 of   46,  93.5 %
+mem         64 of   74,  86.5 %      77 of   88,  87.5 %
+pu         367 of  390,  94.1 %     502 of  542,  92.6 %
+therm        8 of    8, 100.0 %      12 of   12, 100.0 %
+top          1 of    1, 100.0 %       2 of    2, 100.0 %
+vec         71 of   71, 100.0 %     108 of  108, 100.0 %
+Total     1097 of 1169,  93.8 %    1386 of 1488,  93.1 %
+========= ======================== ========================
+
+Counted with each parameterization of a module apart, the totals are 1,272 of
+1,359 line points (93.6 %) and 1,690 of 1,818 branch points (93.0 %). The
+summary in ``build/cov/summary.txt`` gives every file, and the annotated
+sources in ``build/cov/annotated`` mark each missed point. The files with the
+lowest figures are listed below.
+
+================================ ================== ====================
+File                             Line points        Branch points
+================================ ================== ====================
+``gn_secded_enc.sv``             3 of 9             0 of 6
+``gn_secded_dec.sv``             2 of 5             0 of 2
+``gn_cmd_vec.sv``                10 of 18           10 of 10
+``gn_cmd_fetch.sv``              48 of 66           113 of 116
+``gn_pu_coll_slot.sv``           12 of 14           9 of 22
+``gn_array_grid.sv``             7 of 7             8 of 16
+``gn_irq.sv``                    13 of 14           15 of 22
+``gn_dist_link.sv``              24 of 27           32 of 44
+================================ ================== ====================
+
+The figures cover only the RTL that the ``GnCfgDual`` build elaborates and
+that carries points. Six files of ``rtl/gn_top.f`` are not instantiated by
+``gn_top`` in this release (``gn_vec_fadd``, ``gn_vec_delay``,
+``gn_vec_ldexp``, ``gn_vec_sfu``, ``gn_vec_rsqrt`` and ``gn_vec_topk``), so
+their code is not measured at all. Verilator gives the functions of the five
+packages no points, and ``gn_abuf``, ``gn_accbuf`` and ``gn_pu_tile`` have no
+procedural code. Code that only ``GnCfgFull`` elaborates is not measured. The
+requirement asks for the figure once every unit runs at the top level, so the
+90 % target is not claimed as met.
+
+8.4 Cover points
+----------------
+
+The cover properties of ``dv/harness/gn_tb_cover.sv`` are bound into
+``gn_top`` in the coverage build only. They watch the ports of ``gn_top``
+and its PU event and thermal state signals, so no RTL file carries a cover
+property. A hit is a clock cycle in which the property held, summed over the
+ports or PUs of the property. The table gives the counts of the run of
+section 8.3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 48 12
+
+   * - Point
+     - Property
+     - Condition
+     - Hits
+   * - CP06
+     - ``c_cp06_r_held``
+     - An R beat held with RREADY low on any read port, of either class and for any cause
+     - 105,483
+   * - CP07
+     - ``c_cp07_outstanding_64``
+     - 64 bursts outstanding on one read port, the classes and return order not told apart
+     - 117,415
+   * - CP09
+     - ``c_cp09_read_decerr``
+     - A DECERR read beat taken on any port, of either class
+     - 18
+   * - CP09
+     - ``c_cp09_write_error``
+     - A write response with SLVERR or DECERR taken
+     - 1
+   * - CP11
+     - ``c_cp11_unsupported``
+     - A PU event with the UNSUPPORTED flag, the opcode and form not told apart
+     - 255
+   * - CP17
+     - ``c_cp17_cancelled``
+     - A PU event with the cancelled flag
+     - 55
+   * - CP18
+     - ``c_cp18_reset_with_reads``
+     - ``rst_ni`` falls with a read burst outstanding
+     - 4
+   * - CP25
+     - ``c_cp25_apb_pslverr``
+     - An APB access answered with PSLVERR
+     - 9
+   * - CP25
+     - ``c_cp25_host_decerr``
+     - A host read or write answered with DECERR
+     - 0
+   * - CP25
+     - ``c_cp25_host_slverr``
+     - A host read or write answered with SLVERR
+     - 2
+   * - CP43
+     - ``c_cp43_warn_set``, ``c_cp43_warn_release``
+     - The warn flag of a PU rises, falls
+     - 26, 22
+   * - CP43
+     - ``c_cp43_throttle_set``, ``c_cp43_throttle_release``
+     - The throttle flag of a PU rises, falls
+     - 23, 22
+   * - CP43
+     - ``c_cp43_critical_set``, ``c_cp43_critical_release``
+     - The critical flag of a PU rises, falls
+     - 13, 13
+   * - CP45
+     - ``c_cp45_critical_busy``
+     - The critical flag rises on a PU that is not idle
+     - 9
+   * - CP45
+     - ``c_cp45_critical_idle``
+     - The critical flag rises on an idle PU
+     - 4
+
+CP09, CP25, CP43 and CP45 are counted as the test plan states them, except
+that the reading held between RELEASE and SET of CP43 has no property.
+CP25 is reached only in part in this run, because no top-level test draws a
+host DECERR and the cases of ``test-ctl`` are not in it. CP06, CP07, CP11,
+CP17 and CP18 are counted in part, by the condition in the table.
+
+Some tests check that their own corner was reached and fail otherwise. Those
+read for such a check are listed below, and a pass of the test counts the
+point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Point
+     - Test
+     - Check
+   * - CP06
+     - ``latency_200_reorder``, ``slverr_weight_fifo_full``
+     - A weight-class R beat was held with RREADY low on PU 0 (the harness counts such beats)
+   * - CP08
+     - ``slverr_weight_fifo_full``
+     - The SLVERR hit a weight-class burst after weight beats had been held. The clean command after it is not checked as a corner
+   * - CP09
+     - ``decerr_reserved``
+     - The DECERR hit a reserved-class burst
+   * - CP14
+     - ``cpl_ring_full``
+     - CPL_FULL was raised while retirement waited with commands in flight, and every command retired after the records were read
+   * - CP18
+     - ``rst_in_traffic``
+     - The host and APB accesses in the first cycle after the reset were sampled and answered
+   * - CP19
+     - ``engine_reset_in_traffic``
+     - STATUS.ENG_RESET was seen, and the host write of a command slot right after it was accepted
+   * - CP21
+     - ``disjoint_out_of_order``
+     - PU 1's last write response came before PU 0's
+
+The other cover points of section 3 are not counted by ``make coverage``.
+CP13, CP15, CP16, CP23, CP24 and CP26 are assigned to unit tests, whose
+benches are not built with coverage. CP27 and CP35 are measured on
+``GnCfgFull``, and CP28 on the link model. CP41, CP42 and CP47 to CP57 are
+checked on the reference model or by tests not yet written, and
+``vector_edge_inputs`` is a known failure. CP01 to CP05, CP10, CP12, CP20,
+CP22, CP29 to CP34, CP36 to CP40, CP44 and CP46 are assigned to top-level
+tests in the run, but no cover property or test check counts their
+condition. Tests not named in the table above were not read for such a check.

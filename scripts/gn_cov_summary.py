@@ -241,6 +241,7 @@ def main():
     covers = collections.Counter()
     cover_points = collections.Counter()
     source_points = {}
+    module_points = collections.Counter()
     for point in read_points(merged):
         path = point["f"]
         kind = kind_of(point)
@@ -251,6 +252,9 @@ def main():
             continue
         key = (path, int(point["l"]), point.get("n", ""), kind, point.get("o", ""))
         source_points[key] = max(source_points.get(key, 0), point["count"])
+        if path.startswith("rtl/") and not excluded_by(rules, path, int(point["l"]), cache):
+            module_points[kind] += 1
+            module_points[kind + "_hit"] += point["count"] > 0
 
     per_file = collections.defaultdict(lambda: collections.Counter())
     for (path, line, _, kind, _), count in source_points.items():
@@ -287,6 +291,9 @@ def main():
                       f"{ratio(counts['branch_hit'], counts['branch'])}")
     report.append(f"{'total':<34} {ratio(total['line_hit'], total['line'])}   "
                   f"{ratio(total['branch_hit'], total['branch'])}")
+    report.append(f"{'total, parameterizations apart':<34} "
+                  f"{ratio(module_points['line_hit'], module_points['line'])}   "
+                  f"{ratio(module_points['branch_hit'], module_points['branch'])}")
     listed = [line.strip() for line in (ROOT / "rtl" / "gn_top.f").read_text().splitlines()
               if line.strip().endswith(".sv")]
     missing = [path for path in listed if path not in per_file]
