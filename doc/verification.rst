@@ -71,7 +71,7 @@ Target            Content
                   unit, array, shared control, link router, collective unit and PU
 ``make mutants``  The one-line RTL mutants of section 7
 ``make coverage`` Line, branch and cover-property coverage of the ``GnCfgDual`` top-level tests
-                  (section 8)
+                  (section 8). ``make coverage-report`` prints the summary again from the last run
 ================= ====================================================================================
 
 3 Cover points
@@ -1499,6 +1499,22 @@ section 8.3.
      - function ``mesh_neighbour``
      - 13
      - A constant function, evaluated at elaboration to wire the mesh and never at run time
+   * - ``rtl/gn_secded_enc.sv``
+     - functions ``hsiao_columns`` and ``columns_usable``
+     - 12
+     - Constant functions, evaluated at elaboration to build and test the check columns
+   * - ``rtl/gn_secded_dec.sv``
+     - function ``parity_columns``
+     - 5
+     - A constant function, evaluated at elaboration for the check columns
+   * - ``rtl/gn_cmd_fetch.sv``
+     - function ``chain_positions``
+     - 2
+     - A constant function, evaluated at elaboration for the chain table
+   * - ``rtl/gn_cmd_vec.sv``
+     - functions ``inverse_table`` and ``bound_table``
+     - 5
+     - Constant functions, evaluated at elaboration for the two tables
 
 No ``default`` arm of a case statement has been excluded yet, because the
 unreachable ones have not been worked out one by one. Every missed
@@ -1511,7 +1527,11 @@ One run of ``make coverage`` on commit 274b27d, on 21 December 2026, ran
 the 131 tests of the ``GnCfgDual`` list in two shards in 2,527 s. 107 passed
 and 24 failed, every failure listed in ``dv/known_failures.txt``, and each
 wrote its data file. The points that the failing tests hit are counted like
-those of the passing ones. The coverage library took 17 minutes to verilate and
+those of the passing ones. The figures below were printed by ``make
+coverage-report`` on the data of that run, after the constant functions of
+the SECDED encoder and decoder, ``gn_cmd_fetch`` and ``gn_cmd_vec`` had been
+added to the exclusions. Before that, the run's own summary gave 93.8 % of
+line points and 93.1 % of branch points. The coverage library took 17 minutes to verilate and
 compile at two jobs on a shared host, with a peak of 2.2 GB in one process.
 The files are grouped into units by the name prefixes of
 ``scripts/gn_cov_summary.py``, and the table gives the points hit per unit
@@ -1521,19 +1541,19 @@ after the exclusions.
 Unit      Line points hit          Branch points hit
 ========= ======================== ========================
 array       71 of   72,  98.6 %      91 of  104,  87.5 %
-ctl        279 of  312,  89.4 %     349 of  380,  91.8 %
+ctl        279 of  305,  91.5 %     349 of  380,  91.8 %
 dma        165 of  168,  98.2 %     202 of  206,  98.1 %
 link        71 of   73,  97.3 %      43 of   46,  93.5 %
-mem         64 of   74,  86.5 %      77 of   88,  87.5 %
+mem         64 of   65,  98.5 %      77 of   80,  96.2 %
 pu         367 of  390,  94.1 %     502 of  542,  92.6 %
 therm        8 of    8, 100.0 %      12 of   12, 100.0 %
 top          1 of    1, 100.0 %       2 of    2, 100.0 %
 vec         71 of   71, 100.0 %     108 of  108, 100.0 %
-Total     1097 of 1169,  93.8 %    1386 of 1488,  93.1 %
+Total     1097 of 1153,  95.1 %    1386 of 1480,  93.6 %
 ========= ======================== ========================
 
 Counted with each parameterization of a module apart, the totals are 1,272 of
-1,359 line points (93.6 %) and 1,690 of 1,818 branch points (93.0 %). The
+1,343 line points (94.7 %) and 1,690 of 1,810 branch points (93.4 %). The
 summary in ``build/cov/summary.txt`` gives every file, and the annotated
 sources in ``build/cov/annotated`` mark each missed point. The files with the
 lowest figures are listed below.
@@ -1541,14 +1561,15 @@ lowest figures are listed below.
 ================================ ================== ====================
 File                             Line points        Branch points
 ================================ ================== ====================
-``gn_secded_enc.sv``             3 of 9             0 of 6
-``gn_secded_dec.sv``             2 of 5             0 of 2
-``gn_cmd_vec.sv``                10 of 18           10 of 10
-``gn_cmd_fetch.sv``              48 of 66           113 of 116
 ``gn_pu_coll_slot.sv``           12 of 14           9 of 22
 ``gn_array_grid.sv``             7 of 7             8 of 16
 ``gn_irq.sv``                    13 of 14           15 of 22
 ``gn_dist_link.sv``              24 of 27           32 of 44
+``gn_pu_coll_walk.sv``           8 of 9             22 of 30
+``gn_cmd_fetch.sv``              48 of 64           113 of 116
+``gn_cmd_vec.sv``                10 of 13           10 of 10
+``gn_pu_vec_pass.sv``            33 of 40           38 of 42
+``gn_pu_vec.sv``                 33 of 39           61 of 68
 ================================ ================== ====================
 
 The figures cover only the RTL that the ``GnCfgDual`` build elaborates and

@@ -9,7 +9,7 @@ COV_COVER    := $(TOP_HARNESS)/gn_tb_cover.sv
 COV_VFLAGS   := $(TB_VFLAGS) --coverage-line --coverage-user --build-jobs $(JOBS)
 COV_CXXFLAGS  = $(TB_CXXFLAGS) -DGN_TB_COVERAGE
 
-.PHONY: coverage coverage-partial
+.PHONY: coverage coverage-report coverage-partial
 
 # ----------------------------------------------------------------------------
 # GnCfgDual testbench with coverage counters
@@ -46,6 +46,10 @@ coverage: $(COV_BUILD)/tb/gn_tb
 	  $(TB_RUN_ARGS) +verilator+coverage+file+$(COV_BUILD)/data/top > $(COV_BUILD)/run.log
 	@tail -n 1 $(COV_BUILD)/run.log
 	@cat $(COV_BUILD)/run_time.txt
+	$(MAKE) --no-print-directory coverage-report
+
+# The summary alone, on the data of the last run
+coverage-report:
 	$(PYTHON) scripts/gn_cov_summary.py --logs $(COV_BUILD)/logs --shards $(COV_SHARDS) \
 	  --data $(COV_BUILD)/data --exclude $(COV_EXCLUDE) --known dv/known_failures.txt --out $(COV_BUILD)
 
