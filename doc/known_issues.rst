@@ -294,7 +294,7 @@ The checks below are missing or limited in this release.
    * - test-link passes on SHIFT poison flit by flit
      - The test's member model passes each received flit on with its own poison bit. The rule that a member poisons every later flit of a block after the first poisoned one belongs to the PU's collective unit and is not tested.
    * - Most cover points are not counted
-     - ``make coverage`` counts CP09, CP25, CP43 and CP45 through cover properties, and CP06, CP07, CP11, CP17 and CP18 only in part (test plan, section 8.4). CP06, CP08, CP09, CP14, CP18, CP19 and CP21 are also confirmed by checks in their tests. CP01 to CP05, CP10, CP12, CP20, CP22, CP29 to CP34, CP36 to CP40, CP44 and CP46 are assigned to top-level tests, but nothing counts their condition. CP13, CP15, CP16, CP23, CP24 and CP26 belong to unit tests, whose benches are not built with coverage, CP27, CP28 and CP35 are measured by other targets, and CP41, CP42 and CP47 to CP57 rest on the reference model, on tests not yet written or on the failing ``vector_edge_inputs``. The host DECERR of CP25 was not hit.
+     - ``make coverage`` counts CP09, CP25, CP43 and CP45 through cover properties, and CP06, CP07, CP11, CP17 and CP18 only in part (test plan, section 8.4). Checks in their own tests confirm CP06, CP08, CP09, CP14, CP18, CP19 and CP21. CP01 to CP05, CP10, CP12, CP20, CP22, CP29 to CP34, CP36 to CP40, CP44 and CP46 are assigned to top-level tests, but nothing counts their condition. CP13, CP15, CP16, CP23, CP24 and CP26 belong to unit tests, whose benches are not built with coverage, CP27, CP28 and CP35 are measured by other targets, and CP41, CP42 and CP47 to CP57 rest on the reference model, on tests not yet written or on the failing ``vector_edge_inputs``. The host DECERR of CP25 was not hit.
    * - Coverage figures leave part of the RTL out
      - ``make coverage`` measures only the ``GnCfgDual`` top level. The six special-function and top-k files that ``gn_top`` does not instantiate, the package functions (which Verilator gives no points) and the code that only ``GnCfgFull`` elaborates are not measured. No unreachable ``default`` arm has been excluded, and the figures count Verilator's points, one per block of statements or arm, not source lines.
    * - Thermal tests compare cycles from two edges
