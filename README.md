@@ -107,6 +107,7 @@ tests. The run prints the time of each stage and the total.
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
 | `make perf-reduce` | Reduce target on `GnCfgFull` alone (`make perf-reduce-dual` runs the same block on `GnCfgDual`) | no |
 | `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the special-function units, the array, the shared control, the link router, the collective unit and the full-size PU | no |
+| `make coverage` | Line and branch coverage of the RTL and counts of the testbench's cover properties over the `GnCfgDual` top-level test list, merged with `verilator_coverage` and totalled per RTL file and unit after the exclusions of `dv/cov_exclude.txt`. `make coverage-report` prints the summary again from the last run's data | no |
 
 `.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur,
 ccache and the compilers from Debian where they are not already on `PATH`,
@@ -168,6 +169,7 @@ Each figure names the make target that measured it.
 | Reduce block on two PUs, profile 2 | none | 1,506 cycles, bit-exact | `make test-top` (test `perf_reduce_profile2`) |
 | VECTOR ADD of 8 rows of 4,096 FP32 values on one PU, profile 2 | none | 4,460 cycles, bit-exact, 63.4 B per cycle read | `make test-top` (test `vector_add_profile2`) |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built in RTL. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.502 ulp with BF16 output and 0.132 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value. The model's EXP, RECIP and RSQRT equal a NumPy reading of their fixed-point definitions to the bit on 660,025 inputs each | `make test-vec-accuracy` |
+| Line and branch coverage of the RTL, `GnCfgDual` top-level list (131 tests), after the listed exclusions | at least 90 % of lines and of branches, once every unit runs at the top level | 95.1 % of line points and 93.6 % of branch points of the elaborated RTL. Not claimed, because six VECTOR files are not yet instantiated at the top level and are not measured. 18 cover properties count nine cover points, one property (host DECERR) not hit | `make coverage` (summary reprinted by `make coverage-report`) |
 
 Where a package named in the requirements is not served, the nearest is
 used: none was missing.
