@@ -295,7 +295,7 @@ is ignored and gets no error.
 Offset          Name                Access Reset        Fields
 =============== =================== ====== ============ ===============================================================
 0x000           ID                  RO     0x474E4D50
-0x004           VERSION             RO     0x00010100
+0x004           VERSION             RO     0x00010200   [31:16] major, [15:8] minor, [7:0] zero (section 5.3)
 0x008           CONFIG              RO     by config    [7:0] num_pu, [15:8] array_dim, [23:16] vec_lanes, [31:24] mesh_width
 0x010           CTRL                RW     0            [0] ENABLE, [1] HALT, [2] ENG_RESET, [3] CLEAR_ERROR
 0x014           STATUS              RO     0x00000008   [0] BUSY, [1] ERR_HALT, [2] ENG_RESET, [3] IDLE, [15:8] in-flight count
@@ -428,6 +428,27 @@ and the cycles in which the next step waits for its activation chunk to land
 (section 8.9). Padding rows (``k >= K``) and columns (``n >= Ns``) are
 streamed but never stepped. Steps, weight stalls and result
 stalls of a PU therefore never add up to more than its busy cycles.
+
+5.3 Versions
+------------
+
+VERSION names the interface that the block implements. Every change to a
+command format, to a register or to the meaning of a counter steps the minor
+field by one, and a change that an older driver cannot ignore steps the major
+field. A driver sets only the fields that its VERSION lists, because an
+earlier block decodes any other field as reserved and fails the command as
+illegal. The versions are listed in the table.
+
+============ ==========================================================================================
+VERSION      Change from the version before
+============ ==========================================================================================
+0x00010000   First version
+0x00010100   Counter ``4 + 4p`` counts strobed bytes instead of 64 per W beat. The thermal registers
+             (0x0A0 to 0x0FC) and counters 120 and up are added
+0x00010200   GEMM word 4 bit 10 X_GATHER (section 8.14) and word 12 ROOT (section 8.11). The bodies of
+             ATTENTION (section 9.1.1), VECTOR (section 9.2.1, with Y_LAYOUT and TOPK_ALL) and MOE
+             (section 9.6.1), whose commands completed UNSUPPORTED whatever their body held before
+============ ==========================================================================================
 
 6 Command ring
 ==============

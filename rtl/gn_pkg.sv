@@ -833,7 +833,7 @@ package gn_pkg;
   localparam logic [ApbAddrBits-1:0] RegPerfBase     = 16'h0400;
 
   localparam logic [31:0] GnIdValue      = 32'h474E_4D50;
-  localparam logic [31:0] GnVersionValue = 32'h0001_0100;
+  localparam logic [31:0] GnVersionValue = 32'h0001_0200;
 
   // control register bits
   localparam int unsigned CtrlEnable     = 0;

@@ -54,7 +54,7 @@ void Scoreboard::setup(uint32_t irq_mask) {
   const Config&  cfg    = model.config();
   const uint32_t config = cfg.num_pu | (cfg.array_dim << 8) | (cfg.vec_lanes << 16) | (cfg.mesh_width << 24);
   check(hw.apb_read(kRegId) == 0x474E4D50u, "ID register");
-  check(hw.apb_read(kRegVersion) == 0x00010100u, "VERSION register");
+  check(hw.apb_read(kRegVersion) == 0x00010200u, "VERSION register");
   check(hw.apb_read(kRegConfig) == config, "CONFIG register");
   check(hw.apb_read(kRegStatus) == kStatusIdle, "STATUS after reset");
 

@@ -16,7 +16,12 @@ extern "C" {
  * ============================================================================ */
 
 #define GN_ID_VALUE               0x474E4D50u
-#define GN_VERSION_VALUE          0x00010100u
+#define GN_VERSION_VALUE          0x00010200u
+
+/* first VERSION of each interface step (interface specification, section 5.1) */
+#define GN_VERSION_FIRST          0x00010000u
+#define GN_VERSION_STROBED_BYTES  0x00010100u
+#define GN_VERSION_GATHER_LAYOUT  0x00010200u
 
 /* ============================================================================
  * Register offsets (APB byte offsets)
@@ -308,6 +313,7 @@ enum gn_sem_op {
 #define GN_GEMM_OUT_FMT_WIDTH       2u
 #define GN_GEMM_RESIDUAL_EN_SHIFT   8u
 #define GN_GEMM_RESIDUAL_BF16_SHIFT 9u
+/* X_GATHER from VERSION 0x00010200 on */
 #define GN_GEMM_X_GATHER_SHIFT      10u
 #define GN_GEMM_X_GATHER            (1ull << GN_GEMM_X_GATHER_SHIFT)
 #define GN_GEMM_X_SCALE_SHIFT       32u
@@ -318,6 +324,13 @@ enum gn_sem_op {
 #define GN_GEMM_Y_STRIDE_SHIFT      32u
 #define GN_GEMM_R_STRIDE_SHIFT      0u
 #define GN_GEMM_OUT_SCALE_SHIFT     32u
+
+/* VECTOR word 3, Y_LAYOUT from VERSION 0x00010200 on */
+#define GN_VEC_Y_LAYOUT_SHIFT       24u
+#define GN_VEC_Y_LAYOUT_WIDTH       2u
+#define GN_VEC_Y_LAYOUT_ROWS        0u
+#define GN_VEC_Y_LAYOUT_COLUMN      1u
+#define GN_VEC_Y_LAYOUT_PIECES      2u
 
 /* SEMAPHORE word 3 */
 #define GN_SEM_VALUE_SHIFT          0u

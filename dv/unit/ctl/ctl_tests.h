@@ -10,7 +10,7 @@
 
 void test_registers() {
   check.equal(tb->read_reg(kRegId), 0x474E4D50, "ID");
-  check.equal(tb->read_reg(kRegVersion), 0x00010100, "VERSION");
+  check.equal(tb->read_reg(kRegVersion), 0x00010200, "VERSION");
   check.equal(tb->read_reg(kRegConfig), (Mesh(kPus).width << 24) | 0x102000 | kPus, "CONFIG");
   check.equal(tb->read_reg(kRegStatus), 0x8, "STATUS after reset");
   check.equal(tb->read_reg(kRegCoalCount), 1, "IRQ_COAL_COUNT after reset");

@@ -67,7 +67,7 @@ thermal governor that throttles the PU's issue.
   level, the thermal registers (THERM_WARN, THERM_THROTTLE, THERM_CRIT,
   THERM_DUTY, the three state registers and THERM_CODE), IRQ_STATUS.THERMAL
   and the counters of stalls, throttled and critical cycles, finished items,
-  failed and aborted records and strobed write bytes (VERSION 0x00010100).
+  failed and aborted records and strobed write bytes.
 * The VECTOR command with the element-wise operators ADD, MUL without an
   activation, DEQUANT and REQUANT, run by every PU of its mask on its own
   memory in every input and output format the operator allows, with valid
@@ -181,7 +181,7 @@ follows, and section 5 of the interface specification gives every field.
 
 | Offsets | Registers |
 |---|---|
-| 0x000 to 0x014 | ID, VERSION (0x00010100), CONFIG, CTRL, STATUS |
+| 0x000 to 0x014 | ID, VERSION (0x00010200, versions in section 5.3 of the interface specification), CONFIG, CTRL, STATUS |
 | 0x020 to 0x03C | Command and completion ring base, size, head and tail |
 | 0x040 to 0x060 | MSI address and data, IRQ_STATUS (COMPLETION, ERROR, THERMAL, MSI_ERROR, CPL_FULL), IRQ_MASK, coalescing, WATCHDOG |
 | 0x070 to 0x090 | Error log and ECC_CORRECTED |
