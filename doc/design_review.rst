@@ -22,7 +22,9 @@ RTL, a seventh input-stationary GEMM across K tiles and chunked activation
 loads, and an eighth the partition policies and the MOE command. A ninth
 review covered the placement of the VECTOR slots in the accumulator buffer
 after its RTL was written, and a tenth the all-gather of the OS-S GEMM's
-activations. Every finding is listed
+activations. The error and retire rules of the command processor and the
+VERSION register were then reviewed against the interface specification.
+Every finding is listed
 below with its severity, the fix or the reason for none, and the test or run
 that covers it. Test names are those of ``make test`` (the target is given in
 parentheses). A row that says "test not yet written" has no covering test in
@@ -979,3 +981,60 @@ The findings and their fixes are listed in the table.
      - Low
      - Section 8.7 now says that every member receives each other member's slice once. Section 8.8 gives four flits as the pass-on granularity. The decode pipeline computes ``Ks`` and the limits, and no per-PU address is needed since every slice sits at X_ADDR. The Microarchitecture (section 8.8) says why the link model covers the gather and what it leaves out.
      - None
+
+12 Error rule and version review
+================================
+
+The error and retire rules of the command processor, the reference model and
+sections 5, 7, 10 and 14.4 of the interface specification were read
+together, and each finding below was first shown by a failing case in
+``make test-ctl`` or in the ``GnCfgDual`` top-level testbench before it was
+fixed. The failing runs were made with the RTL and model before the fix and
+the tests after it.
+
+The findings and their fixes are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - PU 0 of an OS-S GEMM fails with a read SLVERR while the HBM model holds PU 1's read ports. The watchdog stopped counting for the failed command, so PU 1's item ran its whole GEMM once the hold ended (record 9,711 cycles after the doorbell with a 5,000-cycle hold), and a hold that never ends would keep the block busy until ``rst_ni``.
+     - High
+     - The watchdog keeps counting for a failed command, and its expiry cancels the command's unfinished items through the late-failure path that collectives already used, without a second record (section 10).
+     - ``watchdog_after_error`` (test-top, test-ctl)
+   * - 2
+     - One GEMM fails on PU 1 (DECERR on its first X read) and later on PU 0 (SLVERR on a weight burst). The record took the code and address of the first report (0x02, PU 1's address) but named PU 0, and the model took all three from PU 0.
+     - Medium
+     - One rule for every command in section 10: the lowest PU with an error other than link poison, else the watchdog, else the lowest PU with link poison gives ERR_CODE, ERR_ADDR and the record's PU, whatever the order of the reports. The command processor uses the collective merge for every command, and the model takes the lowest failing PU, the critical flag included.
+     - ``error_codes_two_pus`` (test-top, test-ctl), ``thermal_critical_with_slverr`` (test-top)
+   * - 3
+     - The watchdog fails a command whose item on PU 0 hangs while PU 1's item had already failed. The record kept code 0x07 and PU 0xFF although a PU error was reported before the retire, unlike a collective, and section 10 did not say that the expiry stops the command's own items.
+     - Medium
+     - Section 10 states that the expiry cancels the command's own unfinished items and that a PU error reported before the retire gives the fields. The record of a watchdog failure waits for the items like any other.
+     - ``watchdog_own_items`` (test-ctl)
+   * - 4
+     - A read SLVERR on PU 0's GEMM aborts the later GEMM on PU 1, whose item fails for a critical flag and reports after the abort. The ABORTED record had ERR_PU_MASK 0x0002.
+     - Medium
+     - Reports that reach a cancelled command are dropped, and every ABORTED record has ERR_CODE, ERR_PU_MASK and ERR_ADDR of 0 (sections 10 and 14.4). The unit test now also compares these fields of ABORTED records, which it skipped before.
+     - ``thermal_critical_during_abort`` (test-top), ``fault_in_aborted`` (test-ctl)
+   * - 5
+     - A later command fails before an earlier one. Section 10 step 4 read as if the later command should turn ABORTED when the earlier one fails, while its error record may already be in the log.
+     - Low
+     - The status is fixed by the order in which the command processor takes the reports. The later command keeps FAILED and its own record, and the log holds the records in the order of the failures, as the design did. The model takes such a command from a list that the test fills.
+     - ``errors_later_first`` (test-top), ``earlier_fault_second`` and ``watchdog_and_fault`` (test-ctl). This rule matched the design, so these passed before as well
+   * - 6
+     - A weight SLVERR on one of the first four bursts of PU 1's weight stream in a gathering GEMM gave ERR_PU_MASK 0x0003 for the first three (the slice went out poisoned and PU 0 wrote nothing) and 0x0002 for the fourth.
+     - Medium
+     - ERR_PU_MASK of a gathering GEMM lists the members with errors of their own, and members with link poison only when no member has another error (section 8.14). The distributor reports which PUs sent link poison, and the retire stage removes them. Making the slice clean instead would need the DMA to keep landing the own slice after a weight error.
+     - ``gather_weight_err_early`` (test-top), ``gather_slverr_slice`` and ``gather_weight_err`` (test-top)
+   * - 7
+     - VERSION still read 0x00010100 although GEMM X_GATHER and ROOT and the bodies of ATTENTION, VECTOR (Y_LAYOUT) and MOE were added, so a driver could not tell whether the block accepts them.
+     - Medium
+     - Section 5.3 gives a table of versions and the rule that every command-format change steps VERSION. VERSION is 0x00010200, and ``gn_regs.h`` names each step and the Y_LAYOUT field.
+     - ``registers`` (test-ctl), every top-level test (the bench setup reads VERSION), ``test-swhdr``

@@ -733,7 +733,7 @@ Bytes      Field
 13         [2:0] STATUS (0 OK, 1 FAILED, 2 ABORTED, 3 UNSUPPORTED), [6:3] zero, [7] PHASE
 14         ERR_CODE
 15         Zero
-16 to 17   ERR_PU_MASK, PUs that reported an error
+16 to 17   ERR_PU_MASK, PUs that reported an error (section 10)
 18 to 19   Zero
 20 to 23   CYCLES from fetch to retire, saturating, informational only
 24 to 31   ERR_ADDR, local address of the failing burst whose error sets ERR_CODE, else 0
@@ -835,7 +835,9 @@ resource.
    * - Completion ring full
      - Retirement waits for CPL_HEAD to move. No record is overwritten.
    * - Error in command C
-     - Earlier commands retire normally. C retires FAILED and every later fetched command retires ABORTED (section 10).
+     - Earlier commands retire normally. C retires FAILED and every later fetched command that has not failed before C retires ABORTED (section 10).
+   * - An earlier command fails after a later one has failed
+     - Each retires FAILED with its own fields and error record, and the error log holds the records in the order of the failures (section 10).
    * - Interrupt causes rise while an MSI is outstanding
      - They are merged into one further MSI (section 11).
    * - Software write of 1 to an IRQ_STATUS bit and a hardware set of the same bit in one cycle
@@ -1575,19 +1577,21 @@ while its gather part keeps passing slices on clean. A member that receives
 a poisoned flit fails its GEMM part with link poison (0x09) and keeps passing
 slices on.
 
-The command completes FAILED or ABORTED, and ERR_CODE, ERR_PU_MASK, ERR_ADDR
-and the error record follow the rule of section 9. A failed own-slice read
-makes every other member receive that slice poisoned, so ERR_PU_MASK then
-holds every member. After a slot ECC error it holds the failing member and
-any of the others, depending on how far the gather had come. After any other
-error it holds the PUs with errors of their own, except that an error which
-stops a member before its own slice has landed also poisons that slice. The
-weight bursts that fit the free weight FIFO are issued together with the
-reserved reads (section 8.6), so an error on one of them can arrive on either
-side of the landing, and ERR_PU_MASK then holds either the failing PU or
-every member. These are the first 16 KB of the weight stream, which takes
-one 256-byte burst of every panel of a tile in turn, not of the stored
-tensor. The Y blocks of the command are unspecified (section 10).
+The command completes FAILED or ABORTED, and ERR_CODE, ERR_ADDR and the
+error record follow the rule of section 10. ERR_PU_MASK lists the members
+that reported an error other than link poison, and the members that reported
+link poison only when no member reported another error. A member whose GEMM
+part failed only on a slice that another member's error poisoned is
+therefore not listed. Whether a slice goes out poisoned can depend on timing.
+An error which stops a member before its own slice has landed poisons that
+slice, and the weight bursts that fit the free weight FIFO are issued
+together with the reserved reads (section 8.6), so an error on one of them
+can arrive on either side of the landing. These are the first 16 KB of the
+weight stream, which takes one 256-byte burst of every panel of a tile in
+turn, not of the stored tensor. After a slot ECC error the other members
+take poisoned flits depending on how far the gather had come. The rule gives
+the same ERR_PU_MASK in all these cases. The Y blocks of the command are
+unspecified (section 10).
 
 A GEMM with X_GATHER set completes UNSUPPORTED before it is committed, and
 touches no link and no HBM, when any of the conditions below holds. The
@@ -1700,30 +1704,19 @@ link poison (0x09). The command completes FAILED, or ABORTED with error code
 0 when it was cancelled, and the contents of its destination ranges are
 unspecified. No byte outside them is written.
 
-When several PUs report errors for a failed collective, ERR_CODE, the PU of
-the error record and ERR_ADDR all come from the lowest PU that reported an
-error other than link poison, or from the lowest PU that reported link
-poison when no other code was reported. ERR_ADDR is the local address of the
-first failing burst of that PU, or 0 for a code that is not an HBM error.
-ERR_PU_MASK lists every PU that reported an error. The halt and the
-cancellation of later commands (section 10) start at the first error report,
-but ERR_CODE and the record are fixed when the collective retires, after every
-PU has finished its item, and the error record is pushed to the error log
-then. A collective that retires ABORTED has ERR_CODE, ERR_PU_MASK and
-ERR_ADDR of 0 and pushes no error record, because the link poison that its
-PUs report comes from the cancellation.
+ERR_CODE, ERR_ADDR, ERR_PU_MASK and the error record follow section 10,
+whose rule ranks link poison below every other code and below the watchdog.
+The halt and the cancellation of later commands start at the first error
+report, and the record is pushed when the collective retires. A collective
+that retires ABORTED has ERR_CODE, ERR_PU_MASK and ERR_ADDR of 0 and pushes
+no error record, because the link poison that its PUs report comes from the
+cancellation.
 
 The watchdog of a collective counts from the cycle in which its last member
 reaches its work item, so time that a member spends queued behind other work,
-forward-only items included, does not count. At expiry the collective fails
-with code 0x07 as an error of PU 0xFF, so in the rule above an HBM or ECC error
-of any PU takes precedence and link poison does not. Every PU whose item has
-not finished is then cancelled and puts its local sources and sinks into
-poison mode, the streams run to their last flits, and the record is pushed
-when the collective retires. The watchdog keeps running after a PU has
-reported an error for the collective. Its expiry then cancels the unfinished
-items in the same way, sets STATUS.ERR_HALT again and aborts every later
-command, and ERR_CODE follows the rule above, but no second record is pushed.
+forward-only items included, does not count. Its expiry acts as in section
+10, and every PU whose item is cancelled also puts its local sources and
+sinks into poison mode while the streams run to their last flits.
 
 An engine reset lets every committed collective end before it resets the PUs.
 The items of committed collectives are not dropped from the queues but run as
@@ -2818,19 +2811,58 @@ counted.
 10 Errors and abort
 ===================
 
-The first error of a command marks it FAILED with the code of that error. The
-errors are an HBM read or write error response (SLVERR or DECERR), an
-uncorrectable ECC error in a PU buffer, an illegal command, the watchdog and a
-critical temperature (section 14.4).
-After the error the block does the following.
+The first error of a command marks it FAILED. The errors are an HBM read or
+write error response (SLVERR or DECERR), an uncorrectable ECC error in a PU
+buffer, an illegal command, the watchdog and a critical temperature (section
+14.4). After the error the block does the following.
 
 1. It stops fetching and sets STATUS.ERR_HALT.
 2. It cancels every later command that is already dispatched. Their PUs drop
    queued items and stop running ones at the next burst boundary.
 3. It retires earlier commands normally.
 4. It retires the failed command with its error code, and every later fetched
-   command with status ABORTED and error code 0.
+   command that has not failed itself with status ABORTED.
 5. It pushes one error record to the error log and sets IRQ_STATUS.ERROR.
+
+The other work items of the failed command are not cancelled. They run on,
+and each of them can report an error of its own. A work item reports at most
+one error, the first it meets, so ERR_PU_MASK lists every PU that reported an
+error for the command. ERR_CODE, ERR_ADDR and the PU of the error record all
+come from one report, chosen by the rule below whatever the order in which
+the reports arrive.
+
+* The lowest PU that reported an error other than link poison.
+* Else the watchdog, as an error of PU 0xFF.
+* Else the lowest PU that reported link poison (0x09).
+
+ERR_ADDR is the local address of the failing burst of that PU for an HBM
+error and 0 for any other code. The fields are fixed and the error record is
+pushed once every work item of the command has finished, and for a collective
+when it retires. The record of an illegal command names PU 0xFF. A gathering
+GEMM lists fewer PUs in ERR_PU_MASK (section 8.14).
+
+The status of a command is fixed by the order in which the command processor
+takes the reports, which can differ from the order in which the PUs met the
+errors. A cancelled command retires ABORTED with ERR_CODE, ERR_PU_MASK and
+ERR_ADDR of 0 and pushes no error record, even when one of its items reports
+an error after the cancel, for example one that it met before the cancel
+reached its PU. A command that has failed keeps FAILED, its fields and its
+record when an earlier command fails after it, so the error log holds the
+records in the order of the failures.
+
+The watchdog of a command counts the cycles from its dispatch while one of
+its work items has not finished (WATCHDOG, section 5.1, and for a collective
+section 9), and keeps counting after the command has failed. At expiry the block cancels every unfinished
+work item of the command as well as every later command. A command that had
+not failed fails with code 0x07, and by the rule above an error that one of
+its PUs reports before the retire gives the fields instead. A command that
+had failed keeps its fields, and no second record is pushed. Either way the
+expiry sets STATUS.ERR_HALT again and aborts every later fetched command,
+also when CTRL.CLEAR_ERROR has been written since. A work item stopped by the
+expiry reports no error unless it had already met one. The record follows
+once the stopped items have drained, so an item whose AR or write burst is
+never accepted keeps the command from retiring, and only ``rst_ni`` then
+recovers the block.
 
 A stopped work item drains its outstanding AXI transactions. Outstanding
 reads are accepted with RREADY high and their data discarded. Started write
@@ -2845,10 +2877,10 @@ Writing CTRL.CLEAR_ERROR leaves the halt. Fetching resumes at CMD_HEAD, and
 commands that were fetched and aborted are not fetched again.
 
 An error record holds the code, the opcode, the PU, the sequence number and
-an address. The PU is the lowest PU that reported the error, or 0xFF for an
-error that does not come from a PU. The address is the local address of the
-failing burst for HBM errors and 0 otherwise. The log holds 16 records. When
-it is full, new records are dropped and counted in ERR_OVERFLOW.
+the address of the rule above. The log holds 16 records. When it is full,
+new records are dropped and counted in ERR_OVERFLOW. A newer failure or an
+engine reset pushes a record that still waits for the items of its command
+at once, with the fields merged so far.
 
 Corrected single-bit ECC errors are counted in ECC_CORRECTED and do not fail
 a command.
@@ -3504,18 +3536,18 @@ A work item cancelled by an abort (section 10) or by an engine reset
 (section 4.3) never fails for temperature. The flag only closes its gate, the
 command retires ABORTED after an abort and has no record after an engine
 reset, and no error record is pushed for the flag. The same holds when the
-cancel and the flag arrive in the same cycle.
+cancel and the flag arrive in the same cycle. An item whose flag takes effect
+before the cancel reaches its PU fails with code 0x08. When its report
+reaches the command processor after the cancel, section 10 drops it, so the
+command still retires ABORTED with ERR_PU_MASK 0 and no record is pushed for
+the flag.
 
 The failed item drains its outstanding transactions as in section 10, and
 its command fails as in section 10 with ERR_CODE 0x08, bit ``p`` set in
 ERR_PU_MASK and ERR_ADDR 0. The error record holds code 0x08, the PU, the
 command's opcode and sequence number, and address 0. When several PUs of a
-command that is not a collective report errors, the code, the address and
-the record's PU are those
-of the error that reaches the command processor first, with ties in one
-cycle going to the lowest PU, and ERR_PU_MASK shows every PU that reported
-one. The order of reports from different PUs is not specified, so neighbours
-that heat together can leave either error in the record. A GEMM item that
+command report errors, the rule of section 10 gives the code, the address
+and the record's PU, whichever error came first. A GEMM item that
 completes UNSUPPORTED (section 8.6) does so whatever the flags, because it
 issues nothing. A forward-only item of a collective never fails for
 temperature, because the router is not gated. A member item of a collective

@@ -65,12 +65,6 @@ not depend on them until it does.
      - Reason
    * - 64-bit GEMM output for REDUCE partials
      - No command writes the exact 64-bit partials that REDUCE reads. A GEMM output format INT64 would widen the OUT_FMT field and change the epilogue, the write path and the output term of the GEMM bound, so it is left open.
-   * - ERR_CODE and ERR_ADDR of a GEMM that fails on several PUs with different codes or addresses
-     - The design takes the code and addresses from the first error in time and names the lowest failing PU in the error record, while the reference model takes all of them from the lowest failing PU. Section 14.4 of the interface specification now states the rule of the first error for every command, and ``thermal_critical_with_slverr`` fails on the record's PU (section 4). The other tests give the failing PUs one code and one address.
-   * - Items of a command that fails on the watchdog
-     - Section 10 of the interface specification cancels only later commands. The design also stops the items of a command that fails on the watchdog, because a hung item would otherwise keep it from retiring.
-   * - A later command that fails before an earlier one
-     - The design retires it FAILED with its own error record. Whether step 4 of section 10 makes it ABORTED is not specified. ``errors_two_commands`` delays the later error.
    * - Whether the half-block reduce split can deadlock
      - Not settled. The specification splits the block by pseudo-channel instead.
    * - Abort followed by an engine reset of the same committed collective
@@ -109,8 +103,6 @@ not depend on them until it does.
      - ``Dsm`` (192 and 288 cycles) and the 96 cycles of the attention tail (interface specification, section 12.4) are estimates made without RTL or a cycle-level model. They matter only for one-block contexts and a short last block, and for the target they leave 328 cycles of margin. The bound also charges no stall for the round-robin attention clients of the accumulator buffer. In an MQA PV slice of 97 cycles they need on average 20 KB against 24.8 KB (Microarchitecture, section 7.6), but a slice in which the next block's pass reads at full rate needs more, and the interlocks then hold the array.
    * - KV cache write of an MQA model
      - VECTOR writes an MQA K or V entry only from ROTARY or REQUANT (Y_LAYOUT, section 9.1.7). A V entry therefore needs the V projection in FP32 and a REQUANT, one more command than a GQA entry, which a GEMM writes directly.
-   * - ERR_PU_MASK of a gathering GEMM after an early error
-     - A weight burst within the first 16 KB of the weight stream (64 bursts, which take every panel of a tile in turn) is issued together with the member's slice read, so its error can stop the member before or after its slice lands. ``gather_weight_err`` first placed its errors 32 KB and 48 KB into the stored tensor, which are the third and fourth bursts of the stream on ``GnCfgDual``, and saw both outcomes (ERR_PU_MASK 0x0002 and 0x0003). Before, the slice goes out poisoned and every member reports. After, only the failing PU reports. Section 8.14 allows both, the model predicts the second, and the tests place weight errors beyond the first 16 KB. The same holds for a slot ECC error, after which any of the later members can report.
    * - ERR_PU_MASK after a collective watchdog expiry
      - Section 9 cancels every unfinished item and puts its sources and sinks into poison mode, but does not say whether a PU that then takes a poisoned flit reports link poison and joins ERR_PU_MASK. ``collective_watchdog`` therefore accepts any set of members in ERR_PU_MASK and fails a non-member in it. The design reported 0x0000 on both configurations.
    * - A failed SHIFT member that passes on received blocks
@@ -202,7 +194,7 @@ The checks below are missing or limited in this release.
    * - Collective errors are injected by address only
      - A fault hits the first burst that covers its address. The tests place it in the middle of a block, but cannot tie it to a cycle or to a member's progress through a received block.
    * - Gathering GEMM checks not written
-     - ``gather_watchdog`` (one member's slice read held until the watchdog expires), ``gather_two_critical`` (the error precedence of section 14.4 against section 9) and a counter check of weight stalls while a slot is partly written are not written. No ``make test-mem`` case runs port 3 of the activation buffer together with the feed, so the wait bound of 7 cycles for four round-robin ports is carried only by ``a_round_robin_wait`` in the top-level runs.
+     - ``gather_watchdog`` (one member's slice read held until the watchdog expires), ``gather_two_critical`` (two critical members, whose record follows the rule of section 10) and a counter check of weight stalls while a slot is partly written are not written. No ``make test-mem`` case runs port 3 of the activation buffer together with the feed, so the wait bound of 7 cycles for four round-robin ports is carried only by ``a_round_robin_wait`` in the top-level runs.
    * - The link model was not run for the gather
      - The Microarchitecture (section 8.8) argues why the Murphi model of the link protocol covers the GEMM all-gather, but no model of the gather item (slot 0 filled by the DMA, the GEMM part that outlives the streams, the per-slot poison index) was written or run.
    * - The gather decode is not timed
@@ -249,8 +241,6 @@ The checks below are missing or limited in this release.
      - ``.ci/run`` took 2,307 s on an otherwise idle 8-core machine, above the half hour that the run is allowed and far above the ten-minute aim. Lint (123 s) and elaboration (709 s) run beside ``make test MUTANTS=ci``, in which the 67 CI mutants (930 s) now run beside the tests instead of after them. The stage is set by the top-level tests, ``make test-top-full`` (2,307 s, 49 tests in eight shards, about 10 to 30 simulated cycles per second on 16 PUs) and ``make test-top`` (2,085 s, 131 tests in four shards), which grew with the collective, gather, thermal and VECTOR tests of this release. This is a defect. It is not yet fixed, and no test was dropped or shortened for it.
    * - The backpressure mode covers the HBM ports only
      - The host and MSI models answer at once, and the HBM write model never takes W before its AW.
-   * - The reference model reports the lowest failing PU's code and address
-     - Exact only while every failing PU has the same code and address, as in the tests.
    * - VECTOR items reach only the PU testbench
      - The command processor does not dispatch VECTOR in this release, so the VECTOR unit of the PU runs in ``make test-pu`` only, against the reference model, and no top-level test drives it.
    * - No uncorrectable ECC error is injected into a VECTOR item
@@ -269,12 +259,14 @@ The checks below are missing or limited in this release.
      - No PU test makes a stationary-load stall coincide with a stop.
    * - Descriptor, write-piece and vector-core inputs are withdrawn on a stop
      - The DMA and the vector core accept it, but it departs from the rule that a stalled request is held.
-   * - Items of a failed command are not watched
-     - After a PU error the other items of a command that is not a collective keep running, but the watchdog no longer covers them. A hang among them keeps the block busy until an engine reset.
    * - The error record waits for the failed command's items
-     - STATUS.ERR_HALT is set at the failure, and the error record and IRQ_STATUS.ERROR follow when every item of the command has reported, for a collective when it retires. A new failure after CLEAR_ERROR, or an engine reset, pushes a waiting record early with the lowest PU seen so far, or for a collective with the fields merged so far.
-   * - A watchdog expiry after a collective's first error halts the ring again
-     - The expiry cancels the collective's unfinished items through the same abort as a first failure, so it sets STATUS.ERR_HALT even when software has written CLEAR_ERROR since, and aborts the commands fetched after it, which wait behind the collective on every PU. It pushes no second record (interface specification, section 9).
+     - STATUS.ERR_HALT is set at the failure, and the error record and IRQ_STATUS.ERROR follow when every item of the command has finished, for a collective when it retires (interface specification, section 10). This holds for a watchdog failure too, so a stopped item that drains slowly delays them. A new failure after CLEAR_ERROR, or an engine reset, pushes a waiting record early with the fields merged so far, which can then differ from the completion record.
+   * - A watchdog expiry after a command's first error halts the ring again
+     - The expiry cancels the command's unfinished items through the same abort as a first failure, so it sets STATUS.ERR_HALT even when software has written CLEAR_ERROR since, and aborts the commands fetched after it (interface specification, section 10). It pushes no second record. Only the case without CLEAR_ERROR is tested (``watchdog_after_error``, test-top, and ``watchdog_after_error``, test-ctl).
+   * - A hung item whose transaction is never answered
+     - The watchdog cancels a hung item, but the item still drains, so an AR or write burst that is never accepted, or a read that is never answered, keeps its command from retiring and its PU from going idle. Neither the watchdog nor an engine reset then recovers the block, only ``rst_ni`` (interface specification, section 10). ``watchdog_after_error`` releases its held ports 3,000 cycles after the expiry.
+   * - ERR_PU_MASK of a gathering GEMM leaves out poisoned members
+     - A member whose GEMM part failed only on a slice that another member's error poisoned is not listed when some member has an error of its own (interface specification, section 8.14), so the record does not show which members computed on good data. Every Y block of a failed command is unspecified in any case. The rule is built in the command processor, and the reference model lists the PUs with errors of their own.
    * - OS drains have priority in the accumulator buffer
      - Port 0 carries the input-stationary drain, which cannot stall, and the output-stationary drain, so both have priority, although the architecture puts drains below streams that cannot stall. A round-robin client waits up to 41 cycles behind a 32-row drain.
    * - Tres assumes both pseudo-channels
@@ -320,9 +312,9 @@ The checks below are missing or limited in this release.
    * - Attention review tests
      - The rows of the attention review that name a test as not written (``attention_interlocks``, ``attention_head_groups``, ``perf_attention``, ``attention_mqa_contexts``, ``attention_throttled``, ``attention_after_kv_write``, ``attention_q_one_port``, the attention counter checks and the write engine test of KV entries) wait for the ATTENTION RTL. Finding 2 (accuracy) and finding 4 (result depends on HEADS) are not fixed and are listed above.
    * - Thermal review findings without a covering test
-     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_visibility_latency``, ``perf_interleaved_reads`` and ``thermal_allowance_exact``. ``thermal_duty_write_timing`` checks the duty write only to within a window. The cancel rule of a critical PU is exercised only with the flag taking effect some cycles after the cancel (``thermal_critical_during_abort``, ``thermal_critical_engine_reset``), not in the same cycle. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
-   * - The collective watchdog has no retire bound
-     - The specification bounds the retire of a command failed by a critical temperature (section 12.3) but gives no bound for one failed by the watchdog. ``collective_watchdog`` checks that the record does not come before the expiry and that none comes while the held member's AR waits, and otherwise only the drain budget of the test applies.
+     - The rows of the thermal and counter review that name a test as not written have none: ``thermal_visibility_latency``, ``perf_interleaved_reads`` and ``thermal_allowance_exact``. ``thermal_duty_write_timing`` checks the duty write only to within a window. The cancel rule of a critical PU is exercised with the flag taking effect some cycles after the cancel (``thermal_critical_engine_reset``) and before it (``thermal_critical_during_abort``, where PU 1 reports code 0x08 after the abort, which the ERR_PU_MASK bit seen before the command processor dropped such reports showed), not in the same cycle. Rows of the earlier reviews marked "test not yet written" belong to features that are not built.
+   * - The watchdog has no retire bound
+     - The specification bounds the retire of a command failed by a critical temperature (section 12.3) but gives no bound for one failed by the watchdog. ``collective_watchdog`` checks that the record does not come before the expiry and that none comes while the held member's AR waits, and otherwise only the drain budget of the test applies. ``watchdog_after_error`` checks that the record follows the end of its hold within ``2 Lr + 600`` cycles, a test limit and not a specified bound.
    * - Write backpressure has no bound
      - Section 12.1 assumes full-rate HBM ports. ``allgather_full_buffers`` checks exact results, that the held write port had a valid waiting and that the all-gather did not end before the hold, but no cycle count under backpressure, and whether the link buffers actually filled cannot be seen at the ports.
    * - The end of a collective is estimated at the ports
@@ -355,10 +347,6 @@ The failing test cases and missed targets are listed in the table.
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
    * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_silu``, ``vector_gelu``, ``vector_rotary``, ``vector_mul_silu``, ``vector_mul_gelu``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
      - The tests expect every vector operator of the interface specification (sections 6.5, 9.2 and 12.2). This release runs ADD, DEQUANT, REQUANT and MUL without an activation, and each listed test also uses another operator or MUL with an activation, which completes UNSUPPORTED (status 3), so its records, Y bytes and reads differ from the model. ``vector_add``, ``vector_mul``, ``vector_dequant`` and ``vector_requant`` pass.
-   * - ``thermal_critical_during_abort`` (test-top)
-     - A read SLVERR on PU 0's GEMM cancels the later GEMM on PU 1, and PU 1's critical flag takes effect 233 cycles after the failing burst was issued, while the cancelled item still has reads outstanding. The specification (section 14.4) says that a cancelled item never fails for temperature, so PU 1 reports no error and the ABORTED record has ERR_PU_MASK 0. The design retires it ABORTED with code 0 and no second error record, but with ERR_PU_MASK 0x0002. A run of the same test with a cool reading in place of the critical one, made with a temporary change that was not kept, gave ERR_PU_MASK 0, so the bit comes from the flag.
-   * - ``thermal_critical_with_slverr`` (test-top)
-     - An OS-S GEMM on PUs 0 and 1. With PU 1's critical flag 400 cycles after the doorbell and PU 0's read SLVERR well after it, the record is FAILED with code 0x08, ERR_PU_MASK 0x0003 and address 0 as expected, but the error record names PU 0 where section 14.4 gives the PU of the first error, PU 1. The design names the lowest failing PU (see section 2). The case with the SLVERR first passes.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test runs ``errors_two_commands`` under the backpressure mode and then checks that the mode stalled each of AR, AW and W at least once. In the CI run after the write engine was changed to open a burst in the cycle it closes the last one, it saw 98 AR, 0 AW and 4 W stalls on ``GnCfgDual`` and failed on that coverage check alone, while the same test passes on ``GnCfgFull``. Its results and records matched the model. The cause was not analysed.
    * - Mutant M11 (make mutants-ci)

@@ -302,7 +302,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Seven directed shapes, three random batches of twelve items (those whose panels are not whole bursts must complete UNSUPPORTED) and a cancel, both dataflows, INT8 and FP8, every output format, within the cycle bound
    * - test-ctl
      - Ring, command processor, distributor, registers, error log, interrupts
-     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``errlog_overflow``, ``watchdog``, ``engine_reset``, ``reset_midtraffic``, ``gemm_random``, and the collective and VECTOR cases below
+     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``error_codes_two_pus`` (the lowest failing PU gives the fields), ``errlog_overflow``, ``watchdog``, ``watchdog_after_error`` (a hung item of a failed command cancelled at the expiry), ``watchdog_own_items`` (the expiry cancels its own items, and a PU error reported afterwards gives the fields), ``fault_in_aborted`` (zero error fields of an ABORTED record), ``engine_reset``, ``reset_midtraffic``, ``gemm_random``, and the collective and VECTOR cases below
    * - test-link
      - Link router
      - Sixteen routers joined through repeater flops as rings of two, three and four PUs and as the 4x4 mesh with the ``GnCfgFull`` chain, configured with the roles of the Microarchitecture (section 8.4) as the test computes them. The local sources and sinks have random valid and ready gaps, and a model in the test gives the exact 64-bit lane sums with wrap, the broadcast copies, the shifted blocks (passed on cut-through by the test's member model), their order, mask, ``last``, poison and block count, ``ended_o`` and ``ended_count_o``. Cases ``idle_commits``, ``reduce_all_*``, ``reduce_subsets_*`` (a direction with no flits, one member, forwarding non-members, the two-PU shared channel), ``broadcast_*``, ``shift_chain_*`` (both directions, member subsets), ``shift_mesh_rows_columns``, ``full_rate_mesh4x4`` and ``full_rate_ring2`` (one flit per cycle at the sink and the first flit within ``4 H + 1`` cycles), ``reset_in_traffic_*``, ``engine_reset``, ``ended_count_wrap`` and ``protocol_errors`` (a flit on a port without an input stream, a flit of another epoch and a credit returned to a full counter must each fire a router assertion, under a raised error limit). Credit conservation on every joined channel runs as an assertion. Every collective has a watchdog of 200,000 cycles
@@ -519,6 +519,15 @@ test that injects an error or a reset).
    * - ``errors_two_commands``, ``errors_two_commands_backpressure``
      - 150 / 60
      - DECERR in a command on one PU and a delayed SLVERR in the next command on another PU: the first FAILED, the second and later ones ABORTED, one error record, one MSI, then a clean OS-S command over every PU
+   * - ``watchdog_after_error``
+     - 150 / 60
+     - WATCHDOG of 2,000 cycles and an OS-S GEMM on both PUs whose PU 0 gets a read SLVERR on X while both read ports of PU 1 are held for 5,000 cycles. FAILED with PU 0's code, address and ERR_PU_MASK, the NOP behind it ABORTED, one error record and one MSI, no AR raised by PU 1 after the hold, and the record within ``2 Lr + 600`` cycles of the end of the hold, then a clean GEMM
+   * - ``error_codes_two_pus``
+     - 150 / 60
+     - An OS-S GEMM on both PUs with a read DECERR on PU 1's first X read and a read SLVERR on a weight burst of PU 0 more than ``2 Lr`` later. Code 0x01, PU 0's burst address and PU 0 in the record, both PUs in ERR_PU_MASK, one error record, then a clean GEMM
+   * - ``errors_later_first``
+     - 150 / 60
+     - A long GEMM on PU 0 with a read SLVERR deep in its weight stream and a later GEMM on PU 1 with a read DECERR on its first X read. Both FAILED with their own fields, the NOP behind them ABORTED, the two error records in the order of the failures and one MSI, then a clean GEMM
 
 5.1 Collective tests
 --------------------
@@ -811,7 +820,7 @@ with the collective tests (section 5.1).
      - An engine reset cancels a GEMM on PU 1, whose critical flag takes effect while the item drains in the reset. No record, no error record, no ERROR cause and no halt, the flag kept through the reset, quiet ports, then a clean GEMM once PU 1 has cooled
    * - ``thermal_critical_with_slverr``
      - 150 / 60
-     - An OS-S GEMM on both PUs with a read SLVERR on PU 0 and a critical flag on PU 1 while the other item still runs, first with the flag 50 cycles after the SLVERR has halted the ring, then with the flag 400 cycles after the doorbell and the SLVERR on a weight burst read well after it. Both items fail, ERR_PU_MASK holds both PUs, and the code, the address and the error record's PU come from the error that came first, then recovery and a clean GEMM
+     - An OS-S GEMM on both PUs with a read SLVERR on PU 0 and a critical flag on PU 1 while the other item still runs, first with the flag 50 cycles after the SLVERR has halted the ring, then with the flag 400 cycles after the doorbell and the SLVERR on a weight burst read well after it. Both items fail, ERR_PU_MASK holds both PUs, and the code, the address and the error record's PU come from PU 0, the lowest failing PU, in both orders, then recovery and a clean GEMM
    * - ``thermal_critical_at_finish``
      - 150 / 60
      - A GEMM on PU 1 timed once with the HBM model answering in issue order, then run with PU 1's critical flag taking effect 8 cycles after the item's last W beat, while a B response is outstanding, which completes OK and exact, then with the flag 97 cycles before the item's last AR, which fails the GEMM with code 0x08 and no AR after the flag, then recovery. The cycle in which the epilogue hands over its last result is not visible, so the flag is not placed between it and the last W beat
@@ -1110,11 +1119,15 @@ is ``perf`` (section 5).
    * - ``gather_slverr_slice``
      - Both
      - 150 / 60
-     - Read SLVERR on row 5 of the own slice of PU 6 (PU 1), whose item waits behind a GEMM while the other members gather. FAILED with every member in ERR_PU_MASK, the gathering GEMM behind it ABORTED, one record and one MSI, then a clean gathering GEMM
+     - Read SLVERR on row 5 of the own slice of PU 6 (PU 1), whose item waits behind a GEMM while the other members gather. FAILED with only the failing member in ERR_PU_MASK, although the others take its slice poisoned, the gathering GEMM behind it ABORTED, one record and one MSI, then a clean gathering GEMM
    * - ``gather_weight_err``
      - Both
      - 150 / 60
      - Read SLVERR on burst 80 of the weight stream of PU 5 (PU 1), issued after its slice has landed, and, in a second command, on the burst at row ``3K/4`` of its first panel. Only that PU in ERR_PU_MASK in both, then a clean gathering GEMM
+   * - ``gather_weight_err_early``
+     - Dual
+     - 150 / 60
+     - Read SLVERR on each of the first four bursts of the weight stream of PU 1 (offsets 0, 16, 32 and 48 KB), issued with its slice read, in four gathering GEMMs. Only PU 1 in ERR_PU_MASK in every one, whether its slice went out poisoned or clean (the test prints the W bursts of PU 0), then a clean gathering GEMM
    * - ``gather_abort_in_flight``
      - Both
      - 150 / 60

@@ -190,16 +190,16 @@ module gn_cmd
 
   // A failure is first taken into its entry and aborts one cycle later, so
   // the watchdog compares and the event decode stay off the abort path.
-  // A collective that has failed on a PU report still gets its watchdog,
-  // which cancels the items that have not finished. It goes through the
-  // abort again as a late failure that pushes no second record.
+  // A command that has failed on a PU report still gets its watchdog, which
+  // cancels the items that have not finished. It goes through the abort
+  // again as a late failure that pushes no second record.
   always_comb begin
     busy_pus = '0;
     for (int entry = 0; entry < Entries; entry++) begin
       wd_expire[entry] = entries_q[entry].valid && entries_q[entry].running &&
           !entries_q[entry].wd_fired && (entries_q[entry].pending != '0) && (watchdog_i != '0) &&
           (entries_q[entry].watchdog >= watchdog_i);
-      late_detect[entry] = entries_q[entry].valid && entries_q[entry].coll &&
+      late_detect[entry] = entries_q[entry].valid &&
           (entries_q[entry].status == StatusFailed) && !entries_q[entry].fail &&
           (eng_q == EngIdle) && wd_expire[entry];
       fail_detect[entry] = entries_q[entry].valid && live_status(entries_q[entry].status) &&
@@ -406,6 +406,7 @@ module gn_cmd
           entries_q[entry].pending <= entries_q[entry].pending & ~evt_i[entry].hits &
               ~((drop_valid_i && drop_id_i == EntryBits'(entry)) ? drop_mask_i : '0);
           entries_q[entry].err_pu_mask <= entries_q[entry].err_pu_mask | evt_i[entry].errors;
+          entries_q[entry].poison_pu_mask <= entries_q[entry].poison_pu_mask | evt_i[entry].poisons;
           if (evt_i[entry].unsupported && entries_q[entry].status == StatusOk) begin
             entries_q[entry].status <= StatusUnsupported;
           end
@@ -435,10 +436,9 @@ module gn_cmd
             entries_q[entry].commit    <= commit_num_i;
           end
 
-          // The error fields of a collective come from its best report, with
-          // its rank and PU order, and are fixed only when every item is in.
-          if (entries_q[entry].coll && entries_q[entry].status != StatusAborted &&
-              merge_take[entry]) begin
+          // The error fields come from the best report, by rank and then PU,
+          // and are fixed only when every item is in.
+          if (entries_q[entry].status != StatusAborted && merge_take[entry]) begin
             entries_q[entry].err_rank <= merge_rank[entry];
             entries_q[entry].err_code <= merge_code[entry];
             entries_q[entry].err_addr <= merge_addr[entry];
@@ -451,20 +451,9 @@ module gn_cmd
           end
 
           // first failure
-          if (fail_detect[entry] && entries_q[entry].coll) begin
+          if (fail_detect[entry]) begin
             entries_q[entry].fail     <= 1'b1;
             entries_q[entry].wd_fired <= wd_expire[entry];
-          end else if (fail_detect[entry]) begin
-            entries_q[entry].fail <= 1'b1;
-            if (evt_i[entry].errors != '0) begin
-              entries_q[entry].err_code <= evt_i[entry].err_code;
-              entries_q[entry].err_addr <= evt_i[entry].err_addr;
-              entries_q[entry].fail_pu  <= evt_i[entry].err_pu;
-            end else begin
-              entries_q[entry].err_code <= ErrWatchdog;
-              entries_q[entry].err_addr <= '0;
-              entries_q[entry].fail_pu  <= PuNone;
-            end
           end
 
           // abort
@@ -501,12 +490,14 @@ module gn_cmd
             status: alloc_status,
             err_code: illegal_now ? cmd.err_code : ErrNone,
             err_pu_mask: '0,
+            poison_pu_mask: '0,
             err_addr: '0,
             fail: 1'b0,
             fail_pu: PuNone,
             cycles: 32'd0,
             watchdog: 32'd0,
             coll: cmd.kind == KindColl,
+            gather: cmd.kind == KindColl && cmd.opcode == OpGemm && cmd.gemm.gather,
             members: cmd.plan.members,
             committed: 1'b0,
             commit: '0,
@@ -536,27 +527,16 @@ module gn_cmd
   assign log_retire = retire_o && (head_id_q == log_id_q);
 
   // a watchdog expiry also cancels the items of its own command
-  assign cancel_self = (entries_q[abort_id].fail_pu == PuNone) ||
-      (entries_q[abort_id].coll && entries_q[abort_id].wd_fired);
+  assign cancel_self = entries_q[abort_id].wd_fired;
 
-  // The record of a PU error waits for every item of its command, because it
-  // names the lowest PU that failed. A newer failure or an engine reset pushes
-  // a waiting record at once, so the log keeps the order of the failures.
+  // The record waits for every item of its command, because its fields are
+  // merged from every PU's report, and for a collective until it retires. A
+  // newer failure or an engine reset pushes a waiting record at once, so the
+  // log keeps the order of the failures.
   assign log_new = (abort_now && !entries_q[abort_id].late) || illegal_now;
-  // A collective's record waits for its retire, because its fields are
-  // merged from every PU's report.
-  assign log_push  = log_wait_q && (log_new || (entries_q[log_id_q].coll ? log_retire :
-      ((entries_q[log_id_q].fail_pu == PuNone) || (entries_q[log_id_q].pending == '0))) ||
-      (eng_q != EngIdle));
-
-  always_comb begin
-    log_pu = entries_q[log_id_q].fail_pu;
-    if (entries_q[log_id_q].fail_pu != PuNone && !entries_q[log_id_q].coll) begin
-      for (int pu = MaxPu - 1; pu >= 0; pu--) begin
-        if (entries_q[log_id_q].err_pu_mask[pu]) log_pu = 8'(pu);
-      end
-    end
-  end
+  assign log_push = log_wait_q && (log_new || (entries_q[log_id_q].coll ? log_retire :
+      (entries_q[log_id_q].pending == '0)) || (eng_q != EngIdle));
+  assign log_pu = entries_q[log_id_q].fail_pu;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -585,7 +565,7 @@ module gn_cmd
 
       // A PU error leaves the other items of the failed command running, so
       // its cancel starts at the next command. The watchdog also stops the
-      // items of the command that ran out of time.
+      // items of the command that ran out of time, failed or not.
       if (abort_now) begin
         err_halt_q   <= 1'b1;
         abort_rest_q <= 1'b1;
@@ -710,6 +690,21 @@ module gn_cmd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_i |-> entries_q[commit_id_i].valid && entries_q[commit_id_i].coll &&
       !entries_q[commit_id_i].committed);
+
+  function automatic logic [7:0] lowest_pu(input logic [MaxPu-1:0] mask);
+    for (int pu = 0; pu < MaxPu; pu++) begin
+      if (mask[pu]) return 8'(pu);
+    end
+    return PuNone;
+  endfunction
+
+  // the merged record names the lowest PU with an error of its own
+  a_record_lowest_pu :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_done && head_entry.status == StatusFailed && head_entry.err_rank == RankPu |->
+      head_entry.fail_pu == lowest_pu(
+      head_entry.err_pu_mask & ~head_entry.poison_pu_mask
+  ));
 
   a_log_entry_failed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

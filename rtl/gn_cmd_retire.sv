@@ -32,17 +32,23 @@ module gn_cmd_retire
     output logic       busy_o
 );
 
-  logic              busy_q;
-  logic        [9:0] tail_q;
-  logic              phase_q;
-  gn_cpl_rec_t       record_q;
-  logic        [9:0] tail_next;
-  logic              wrap;
-  logic              full;
+  logic                    busy_q;
+  logic        [      9:0] tail_q;
+  logic                    phase_q;
+  gn_cpl_rec_t             record_q;
+  logic        [      9:0] tail_next;
+  logic                    wrap;
+  logic                    full;
+  logic        [MaxPu-1:0] own_pus;
 
   assign wrap      = (tail_q + 10'd1 == cpl_size_i);
   assign tail_next = wrap ? 10'd0 : tail_q + 10'd1;
   assign full      = (tail_next == cpl_head_i);
+
+  // A gathering GEMM lists the link poison reports only when no PU has an
+  // error of its own, because whether a slice went out poisoned depends on
+  // when the error came.
+  assign own_pus   = head_i.err_pu_mask & ~head_i.poison_pu_mask;
 
   // ==========================================================================
   // Record write
@@ -76,8 +82,11 @@ module gn_cmd_retire
       record_q.err_pu_mask <= head_i.err_pu_mask;
       record_q.cycles      <= head_i.cycles;
       record_q.err_addr    <= 64'(head_i.err_addr);
-      // the link poison of a cancelled collective is no error of its own
-      if (head_i.coll && head_i.status == StatusAborted) begin
+      if (head_i.gather && own_pus != '0) begin
+        record_q.err_pu_mask <= own_pus;
+      end
+      // reports that reach a cancelled command are dropped
+      if (head_i.status == StatusAborted) begin
         record_q.err_code    <= ErrNone;
         record_q.err_pu_mask <= '0;
         record_q.err_addr    <= '0;

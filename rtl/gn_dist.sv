@@ -225,7 +225,8 @@ module gn_dist
           if (evt_i[pu].cancelled) begin
             gather[entry].cancelled = 1'b1;
           end
-          gather[entry].errors[pu] = evt_i[pu].error;
+          gather[entry].errors[pu]  = evt_i[pu].error;
+          gather[entry].poisons[pu] = evt_i[pu].error && evt_i[pu].err_code == ErrLinkPoison;
           // the lowest PU wins, except that link poison yields to any other code
           if (evt_i[pu].error && (evt_i[pu].err_code != ErrLinkPoison ||
                                   gather[entry].err_code == ErrLinkPoison ||

@@ -219,9 +219,19 @@ void Model::retire(Outcome& outcome, const Header& header) {
     sem.at(header.sem_signal_idx) += header.sem_signal_amount;
   }
   if (outcome.error) {
-    push_error(outcome.error_record);
+    const auto halting = std::find_if(err_log.begin(), err_log.end(),
+                                      [this](const ErrRecord& entry) { return entry.seq == halt_seq_; });
+    if (early_ && halting != err_log.end() && err_log.size() < cfg_.errlog_depth) {
+      err_log.insert(halting, outcome.error_record);
+    } else {
+      push_error(outcome.error_record);
+    }
+    if (!early_) {
+      halt_seq_ = record.seq;
+    }
     raise(kIrqError);
   }
+  early_ = false;
   record.phase = phase;
   cpl_tail     = (cpl_tail + 1) % cpl_size;
   if (cpl_tail == 0) {
@@ -243,8 +253,13 @@ Outcome Model::execute(const CmdSlot& slot) {
   record.opcode = header.opcode;
   cmd_head      = (cmd_head + 1) % cmd_size;
 
-  // fetched behind a failure
-  if (err_halt) {
+  // fetched behind a failure, unless it failed first
+  const auto early = std::find(early_failures.begin(), early_failures.end(), header.tag);
+  early_           = err_halt && early != early_failures.end();
+  if (early_) {
+    early_failures.erase(early);
+  }
+  if (err_halt && !early_) {
     record.status = kStatusAborted;
     mark_outputs(slot, true);
     outcome.bound = 0;
@@ -308,12 +323,12 @@ Outcome Model::execute(const CmdSlot& slot) {
     uint16_t       failing_pus = 0;
     HbmFault       first_fault;
     bool           faulted     = false;
-    std::vector<HbmFault> hit_faults;
     for (const WorkItem& item : plan.items) {
       const ReadRegions reads = gemm_reads(gemm, cfg_.array_dim, plan, item);
       outcome.reads_per_pu[item.pu]        = reads.reserved;
       outcome.weight_reads_per_pu[item.pu] = reads.weight;
       const std::vector<Range> writes      = gemm_writes(gemm, item);
+      bool own_error = false;
       for (auto fault = faults.begin(); fault != faults.end();) {
         const bool is_read = fault->code == kErrRdSlverr || fault->code == kErrRdDecerr;
         const bool hit     = fault->pu == item.pu &&
@@ -321,56 +336,35 @@ Outcome Model::execute(const CmdSlot& slot) {
                                      in_ranges(reads.weight, fault->address))
                                   : in_ranges(writes, fault->address));
         if (hit) {
-          hit_faults.push_back(*fault);
-          failing_pus |= static_cast<uint16_t>(1u << item.pu);
-          if (!faulted) {
-            first_fault = *fault;
-            faulted     = true;
+          if (!own_error) {
+            own_error = true;
+            if (!faulted || item.pu < first_fault.pu) {
+              first_fault = *fault;
+              faulted     = true;
+            }
           }
+          failing_pus |= static_cast<uint16_t>(1u << item.pu);
           fault = faults.erase(fault);
         } else {
           ++fault;
         }
       }
-    }
-    // A critical PU fails its item unless an HBM error of that item already
-    // has. The code comes from the first error to reach the command
-    // processor, the HBM error unless the test has set critical_first.
-    for (const WorkItem& item : plan.items) {
+      // A critical PU fails its item unless an HBM error of that item already has.
       const auto hot = std::find(critical_pus.begin(), critical_pus.end(), item.pu);
-      if (hot == critical_pus.end()) {
-        continue;
-      }
-      if (((failing_pus >> item.pu) & 1u) == 0) {
-        failing_pus |= static_cast<uint16_t>(1u << item.pu);
-        if (!faulted || critical_first) {
-          first_fault = HbmFault{item.pu, 0, kErrThermal, 0};
-          faulted     = true;
-        }
-      }
-      critical_pus.erase(hot);
-    }
-    // An own-slice read fails before the member sends anything, so every
-    // other member takes that slice poisoned. The code, PU and address come
-    // from the lowest PU with an error of its own, as for any collective.
-    if (faulted && plan.gather) {
-      for (const HbmFault& fault : hit_faults) {
-        if (fault.pu < first_fault.pu) {
-          first_fault = fault;
-        }
-        const bool is_read = fault.code == kErrRdSlverr || fault.code == kErrRdDecerr;
-        for (const WorkItem& item : plan.items) {
-          for (uint32_t m = 0; is_read && item.pu == fault.pu && m < gemm.m; ++m) {
-            const uint64_t slice = gemm.x_addr + uint64_t{m} * gemm.x_stride;
-            if (fault.address >= slice && fault.address < slice + plan.k_slice) {
-              for (const WorkItem& member : plan.items) {
-                failing_pus |= static_cast<uint16_t>(1u << member.pu);
-              }
-            }
+      if (hot != critical_pus.end()) {
+        if (!own_error) {
+          failing_pus |= static_cast<uint16_t>(1u << item.pu);
+          if (!faulted || item.pu < first_fault.pu) {
+            first_fault = HbmFault{item.pu, 0, kErrThermal, 0};
+            faulted     = true;
           }
         }
+        critical_pus.erase(hot);
       }
     }
+    // The code, the address and the record's PU come from the lowest PU with
+    // an error of its own (section 10). A gathering GEMM lists only the PUs
+    // with errors of their own, not the members that took a poisoned slice.
     if (faulted) {
       record.status        = kStatusFailed;
       record.err_code      = first_fault.code;

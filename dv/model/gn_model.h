@@ -97,9 +97,10 @@ class Model {
   // runs. Each entry fails one such command with code 0x08.
   std::vector<unsigned> critical_pus;
 
-  // Set when a test makes a critical failure reach the command processor
-  // before the HBM errors of the same command, so that it gives the code.
-  bool critical_first = false;
+  // Tags of commands that fail before an earlier command does. Such a command
+  // runs although the earlier failure halts the ring, keeps its own status
+  // and record, and its error record comes before the earlier one's.
+  std::vector<uint64_t> early_failures;
 
   // Tags of collectives whose watchdog expires. Such a collective fails with
   // code 0x07 as an error of PU 0xFF unless a PU reports another error, and
@@ -149,7 +150,9 @@ class Model {
   void push_error(const ErrRecord& record);
   void retire(Outcome& outcome, const Header& header);
 
-  Config cfg_;
+  Config   cfg_;
+  bool     early_ = false;
+  uint32_t halt_seq_ = 0;
 };
 
 }  // namespace gn

@@ -643,6 +643,49 @@ void check_faults_on_two_pus() {
   check(model.msi_events == 0 && (model.irq_status & 2u) != 0, "ERROR raised once, masked");
 }
 
+// Different codes on several PUs, a critical PU among them, and a later
+// command that failed first
+void check_error_rules() {
+  Model model(config_full());
+  model.cmd_size = 8;
+  model.cpl_size = 8;
+  GemmArgs args  = small_args();
+  args.n         = 32;
+  model.faults.push_back(HbmFault{12, args.x_addr, kErrRdDecerr, args.x_addr});
+  model.faults.push_back(HbmFault{7, args.w_addr + 64, kErrRdSlverr, args.w_addr});
+  model.critical_pus.push_back(9);
+  const Outcome failed = model.execute(gemm_slot(args, 0xFFFF, kPolOsS));
+  check(failed.record.err_code == kErrRdSlverr && failed.record.err_addr == args.w_addr &&
+            failed.record.err_pu_mask == ((1u << 7) | (1u << 9) | (1u << 12)),
+        "the lowest failing PU gives the code and the address");
+  check(model.err_log.size() == 1 && model.err_log.front().pu == 7, "the record names the lowest failing PU");
+  model.critical_pus.push_back(2);
+  model.faults.push_back(HbmFault{5, args.x_addr, kErrRdDecerr, args.x_addr});
+  model.clear_error();
+  const Outcome hot = model.execute(gemm_slot(args, 0xFFFF, kPolOsS));
+  check(hot.record.err_code == kErrThermal && hot.record.err_addr == 0 && model.err_log.back().pu == 2,
+        "a critical PU below the HBM error gives the code");
+
+  model.clear_error();
+  model.err_log.clear();
+  model.faults.push_back(HbmFault{0, args.w_addr + 64, kErrRdSlverr, args.w_addr});
+  model.faults.push_back(HbmFault{1, args.x_addr, kErrRdDecerr, args.x_addr});
+  model.early_failures.push_back(0x77);
+  const Outcome earlier = model.execute(gemm_slot(args, 1u << 0));
+  CmdSlot       slot    = gemm_slot(args, 1u << 1);
+  slot.words[1]         = 0x77;
+  const Outcome later   = model.execute(slot);
+  Header        nop;
+  nop.opcode = kOpNop;
+  check(earlier.record.status == kStatusFailed && later.record.status == kStatusFailed &&
+            later.record.err_code == kErrRdDecerr,
+        "a later command that failed first keeps FAILED");
+  check(model.err_log.size() == 2 && model.err_log.front().seq == later.record.seq &&
+            model.err_log.back().seq == earlier.record.seq,
+        "the log holds the records in the order of the failures");
+  check(model.execute(encode_header(nop)).record.status == kStatusAborted, "the next command is aborted");
+}
+
 
 // ============================================================================
 // VECTOR in the engine
@@ -909,8 +952,9 @@ void check_gather_results() {
         "slot 1 of PU 5 holds the rows of slice 0");
 }
 
-// An own-slice read error poisons every other member, and the record names the
-// lowest PU with an error of its own. A weight error stops one member only.
+// An own-slice read error poisons every other member, and ERR_PU_MASK and the
+// record name only the PU with an error of its own. A weight error stops one
+// member only.
 void check_gather_fault() {
   Model model(config_full());
   model.cmd_size = 8;
@@ -926,7 +970,7 @@ void check_gather_fault() {
   model.faults.push_back(HbmFault{9, own, kErrRdDecerr, own});
   const Outcome outcome = model.execute(slot);
   check(outcome.record.status == kStatusFailed && outcome.record.err_code == kErrRdDecerr, "gather slice error fails");
-  check(outcome.record.err_pu_mask == 0xFFFF, "every member reports");
+  check(outcome.record.err_pu_mask == (1u << 9), "only the failing member is listed");
   check(outcome.record.err_addr == own && model.err_log.front().pu == 9, "record from the failing PU");
 
   model.clear_error();
@@ -946,6 +990,7 @@ int main() {
   check_long_gemm();
   check_engine();
   check_faults_on_two_pus();
+  check_error_rules();
   check_vector_engine();
   check_gather_rules();
   check_gather_results();

@@ -564,10 +564,11 @@ void test_thermal_critical_mid_gemm_backpressure(Bench& b) {
   check_stalls(b);
 }
 
-// A read SLVERR on PU 0's GEMM cancels the later GEMM on PU 1, and PU 1's
-// critical flag takes effect while that item still drains its reads. The
-// cancelled item must not fail for temperature, so one record is pushed,
-// for PU 0's error, and the GEMM on PU 1 retires ABORTED with code 0.
+// A read SLVERR on PU 0's GEMM aborts the later GEMM on PU 1, and PU 1's
+// critical flag takes effect while that item still reads, before the cancel
+// reaches it. PU 1's report of code 0x08 reaches the command processor after
+// the abort and is dropped, so one record is pushed, for PU 0's error, and
+// the GEMM on PU 1 retires ABORTED with zero error fields.
 void test_thermal_critical_during_abort(Bench& b) {
   Sensors s(b);
   b.sb.irregular = true;
@@ -661,11 +662,11 @@ void test_thermal_critical_engine_reset(Bench& b) {
 
 // An OS-S GEMM on both PUs gets a read SLVERR on PU 0 and a critical flag on
 // PU 1, while the other PU's item still runs. Only later commands are
-// cancelled, so both items fail. The error that reaches the command
-// processor first gives the code, the address and the record's PU, and
-// ERR_PU_MASK shows both PUs. With slverr_first the flag follows the halt by
-// 50 cycles, otherwise the flag comes 400 cycles after the doorbell and the
-// SLVERR on a weight burst that PU 0 reads much later.
+// cancelled, so both items fail. The lowest failing PU, PU 0, gives the code,
+// the address and the record's PU in either order, and ERR_PU_MASK shows both
+// PUs. With slverr_first the flag follows the halt by 50 cycles, otherwise
+// the flag comes 400 cycles after the doorbell and the SLVERR on a weight
+// burst that PU 0 reads much later.
 void critical_with_slverr(Bench& b, Sensors& s, bool slverr_first, uint64_t tag) {
   GemmSpec g = spec(8, 2048, 512, kInt8, kOutFp32, 3);
   g.policy   = kPolOsS;
@@ -681,7 +682,6 @@ void critical_with_slverr(Bench& b, Sensors& s, bool slverr_first, uint64_t tag)
   b.hw.faults   = {fault};
   b.sb.doorbell();
   b.model.critical_pus.push_back(1);
-  b.model.critical_first = !slverr_first;
   uint64_t hot_at = b.hw.cycle() + 400;
   if (slverr_first) {
     uint64_t waited = 0;
@@ -704,7 +704,6 @@ void critical_with_slverr(Bench& b, Sensors& s, bool slverr_first, uint64_t tag)
   b.sb.check(slverr_first || b.hw.faults[0].hit_cycle > hot_at + kThermalLatency + 100,
              "PU 0 issued the failing burst well after the flag");
   b.sb.check(ar_count(b, 1, hot_at + kThermalLatency + 2, b.hw.cycle()) == 0, "PU 1 issues no AR once critical");
-  b.model.critical_first = false;
 
   s.reading_in(1, 10, Harness::kIdleTempCode);
   b.hw.run(40);

@@ -1120,6 +1120,118 @@ void test_perf_dual(Bench& b) {
 #include "gn_thermal_tests.cpp"
 
 // ============================================================================
+// Error record rules
+// ============================================================================
+
+PortFault read_fault(unsigned pu, uint8_t resp, uint64_t address) {
+  PortFault fault;
+  fault.armed   = true;
+  fault.pu      = pu;
+  fault.resp    = resp;
+  fault.address = address;
+  return fault;
+}
+
+// an OS-S GEMM over PUs 0 and 1 long enough to outlast a read latency, and a
+// NOP behind it
+CmdSlot stage_os_pair(Bench& b, uint64_t tag) {
+  GemmSpec g = spec(8, 2048, 512, kInt8, kOutFp32, 3, kDfOs);
+  g.policy   = kPolOsS;
+  const CmdSlot slot = b.sb.gemm(g, tag);
+  b.sb.stage(slot, false);
+  b.sb.stage(plain(kOpNop, tag + 1), false);
+  return slot;
+}
+
+// An OS-S GEMM fails on PU 0 with a read SLVERR, while the HBM model holds
+// PU 1's read ports past the watchdog. The watchdog still covers the failed
+// command and cancels PU 1's item, which raises no AR once its held ARs are
+// taken. The record keeps PU 0's error and no second error record follows.
+void test_watchdog_after_error(Bench& b) {
+  constexpr uint32_t kLimit = 2000;
+  constexpr uint64_t kHold  = 5000;
+  b.sb.irregular       = true;
+  b.hw.log_reads       = true;
+  const GemmArgs args  = decode_gemm(stage_os_pair(b, 0x1500));
+  const PortFault fault = read_fault(0, 2, args.x_addr + args.x_stride);
+  b.hw.faults          = {fault};
+  b.hw.apb_write(kRegWatchdog, kLimit);
+  const uint64_t start    = b.hw.cycle();
+  const uint64_t hold_end = start + kHold;
+  b.hw.ar_hold_until[2]   = hold_end;
+  b.hw.ar_hold_until[3]   = hold_end;
+  b.sb.doorbell();
+  uint64_t waited = 0;
+  while (!b.hw.faults[0].hit && waited++ < kDrainBudget) {
+    b.hw.tick();
+  }
+  b.sb.check(b.hw.faults[0].hit && b.hw.faults[0].hit_cycle + b.hw.read_latency < start + kLimit,
+             "PU 0's failing read was answered before the watchdog expiry");
+  b.model.faults.push_back(HbmFault{0, fault.address, kErrRdSlverr, b.hw.faults[0].hit_addr});
+
+  check_halt_and_recover(b, 1);
+  b.sb.check(b.hw.ar_held_cycles[2] + b.hw.ar_held_cycles[3] > 0, "PU 1's ARs waited on the held ports");
+  b.sb.check(ar_count(b, 1, hold_end, b.hw.cycle()) == 0, "PU 1 raised no AR after the hold");
+  const uint64_t taken = b.sb.measured.empty() ? 0 : b.sb.measured.front();
+  b.sb.check(taken > kHold && taken < kHold + 2 * b.hw.read_latency + 600,
+             "the failed GEMM retired " + std::to_string(taken) + " cycles after the doorbell, hold " +
+                 std::to_string(kHold));
+  b.hw.apb_write(kRegWatchdog, 0);
+  b.single(b.sb.gemm(spec(8, 96, 96, kInt8, kOutInt8, 3), 0x1502));
+}
+
+// One OS-S GEMM fails on both PUs with different codes and addresses: PU 1
+// on its first X read with DECERR, PU 0 on a weight burst far into its
+// stream with SLVERR. PU 1 reports first, and the lowest failing PU still
+// gives the code, the address and the record's PU.
+void test_error_codes_two_pus(Bench& b) {
+  b.sb.irregular        = true;
+  const GemmArgs  args  = decode_gemm(stage_os_pair(b, 0x1510));
+  const PortFault low   = read_fault(0, 2, args.w_addr + 160 * 1024);
+  const PortFault high  = read_fault(1, 3, args.x_addr);
+  b.hw.faults           = {low, high};
+  b.sb.doorbell();
+  await_faults(b);
+  const PortFault& seen_low  = b.hw.faults[0];
+  const PortFault& seen_high = b.hw.faults[1];
+  b.sb.check(seen_low.hit && seen_high.hit, "both failing reads were issued");
+  b.sb.check(seen_high.hit_cycle + 2 * b.hw.read_latency < seen_low.hit_cycle,
+             "PU 1 failed well before PU 0's failing burst");
+  b.model.faults.push_back(HbmFault{0, low.address, kErrRdSlverr, seen_low.hit_addr});
+  b.model.faults.push_back(HbmFault{1, high.address, kErrRdDecerr, seen_high.hit_addr});
+  check_halt_and_recover(b, 1);
+  b.single(b.sb.gemm(spec(8, 96, 96, kInt8, kOutInt8, 3), 0x1512));
+}
+
+// Two GEMMs on disjoint PUs both fail, the later one first: its first X read
+// gets DECERR while the earlier GEMM's error lies far into its weight stream.
+// The later GEMM keeps FAILED with its own record, the earlier one fails with
+// its own, and the error log holds the two in the order of the failures.
+void test_errors_later_first(Bench& b) {
+  b.sb.irregular        = true;
+  const CmdSlot earlier = b.sb.gemm(spec(32, 1024, 128, kInt8, kOutFp32, 1), 0x1520);
+  const CmdSlot later   = b.sb.gemm(spec(8, 256, 64, kFp8, kOutBf16, 2), 0x1521);
+  b.sb.stage(earlier, false);
+  b.sb.stage(later, false);
+  b.sb.stage(plain(kOpNop, 0x1522), false);
+
+  const PortFault slow  = read_fault(0, 2, decode_gemm(earlier).w_addr + 96 * 1024);
+  const PortFault quick = read_fault(1, 3, decode_gemm(later).x_addr);
+  b.hw.faults           = {slow, quick};
+  b.sb.doorbell();
+  await_faults(b);
+  b.sb.check(b.hw.faults[0].hit && b.hw.faults[1].hit, "both failing reads were issued");
+  b.sb.check(b.hw.faults[1].hit_cycle + 2 * b.hw.read_latency < b.hw.faults[0].hit_cycle,
+             "the later GEMM failed well before the earlier one");
+  b.model.faults.push_back(HbmFault{0, slow.address, kErrRdSlverr, b.hw.faults[0].hit_addr});
+  b.model.faults.push_back(HbmFault{1, quick.address, kErrRdDecerr, b.hw.faults[1].hit_addr});
+  b.model.early_failures.push_back(0x1521);
+  check_halt_and_recover(b, 1);
+  b.sb.check(b.model.early_failures.empty(), "the later GEMM was retired as failing first");
+  b.single(b.sb.gemm(spec(8, 96, 96, kInt8, kOutInt8, 3), 0x1523));
+}
+
+// ============================================================================
 // Runner
 // ============================================================================
 
@@ -1209,6 +1321,9 @@ const std::vector<TestCase>& all_tests() {
       {"errors_two_commands", test_errors_two_commands, 150, 60, Group::kBoth},
       {"errors_two_commands_backpressure", test_errors_two_commands_backpressure, 150, 60, Group::kBoth,
        Traffic::kBackpressure},
+      {"watchdog_after_error", test_watchdog_after_error, 150, 60, Group::kDual},
+      {"error_codes_two_pus", test_error_codes_two_pus, 150, 60, Group::kDual},
+      {"errors_later_first", test_errors_later_first, 150, 60, Group::kDual},
       {"perf", test_perf, 150, 60, Group::kFull},
       {"perf_dual", test_perf_dual, 150, 60, Group::kDualAlone},
   };
@@ -1222,6 +1337,44 @@ const std::vector<TestCase>& vector_tests();
 #include "gn_collective_fault_tests.h"
 #include "gn_gather_tests.h"
 
+// Weight read errors of PU 1 on the first four bursts of its weight stream
+// (offsets 0, 16, 32 and 48 KB, one burst of every panel), which are issued
+// with its slice read, so that the error can come before or after the slice
+// has landed. ERR_PU_MASK lists only the failing member either way
+// (interface specification, section 8.14). The W bursts of PU 0 show how far
+// its GEMM part ran.
+void test_gather_weight_err_early(Bench& b) {
+  b.sb.irregular       = true;
+  const Config&  cfg   = b.model.config();
+  const unsigned bad   = 1;
+  unsigned       tag   = 0x4A00;
+  for (const uint64_t offset : {uint64_t{0}, uint64_t{16 * 1024}, uint64_t{32 * 1024}, uint64_t{48 * 1024}}) {
+    const CmdSlot slot = b.sb.gemm(gather_spec(cfg, 8, 256 * cfg.num_pu, 128), tag++);
+    b.sb.stage(slot, false);
+    const PortFault fault = read_fault(bad, 2, decode_gemm(slot).w_addr + offset);
+    b.hw.faults           = {fault};
+    const unsigned written = b.hw.write_bursts(0);
+    b.sb.doorbell();
+    if (!await_halt(b)) {
+      return;
+    }
+    b.sb.check(b.hw.faults[0].hit && b.hw.faults[0].hit_id == 0, "the failing weight burst was issued");
+    b.model.faults.push_back(HbmFault{bad, fault.address, kErrRdSlverr, b.hw.faults[0].hit_addr});
+    check_halt_and_recover(b, tag - 0x4A00);
+    std::printf("gather_weight_err_early: weight offset %llu answered SLVERR at cycle %llu, PU 0 wrote %u bursts\n",
+                static_cast<unsigned long long>(offset), static_cast<unsigned long long>(b.hw.faults[0].hit_cycle),
+                b.hw.write_bursts(0) - written);
+  }
+  b.single(b.sb.gemm(gather_spec(cfg, 8, 64 * cfg.num_pu, 64), tag));
+}
+
+const std::vector<TestCase>& error_rule_tests() {
+  static const std::vector<TestCase> tests = {
+      {"gather_weight_err_early", test_gather_weight_err_early, 150, 60, Group::kDual},
+  };
+  return tests;
+}
+
 // Every test of the bench, the GEMM list first.
 const std::vector<TestCase>& every_test() {
   static const std::vector<TestCase> tests = [] {
@@ -1230,6 +1383,7 @@ const std::vector<TestCase>& every_test() {
     list.insert(list.end(), collective_fault_tests().begin(), collective_fault_tests().end());
     list.insert(list.end(), vector_tests().begin(), vector_tests().end());
     list.insert(list.end(), gather_tests().begin(), gather_tests().end());
+    list.insert(list.end(), error_rule_tests().begin(), error_rule_tests().end());
     return list;
   }();
   return tests;

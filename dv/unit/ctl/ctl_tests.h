@@ -1268,6 +1268,106 @@ std::vector<std::pair<const char*, std::function<void()>>> all_tests() {
   return tests;
 }
 
+// ============================================================================
+// Error record rules
+// ============================================================================
+
+Outcome failure(uint8_t code, uint16_t mask, uint64_t addr) {
+  Outcome outcome;
+  outcome.status = kFailed;
+  outcome.err_code = code;
+  outcome.err_pu_mask = mask;
+  outcome.err_addr = addr;
+  return outcome;
+}
+
+// Runs a failing command and the one behind it, which must be aborted.
+void expect_failed_then_aborted(const std::vector<Slot>& slots, const Outcome& failed,
+                                const std::string& what) {
+  tb->submit(slots);
+  std::vector<Record> records = tb->collect(2);
+  Outcome aborted;
+  aborted.status = kAborted;
+  if (records.size() == 2) {
+    expect_record(records[0], slots[0].tag(), 0, slots[0].opcode(), failed, what);
+    expect_record(records[1], slots[1].tag(), 1, slots[1].opcode(), aborted, what + ", later command");
+  }
+}
+
+bool ended_cancelled(unsigned pu, uint32_t seq) {
+  for (const EventSeen& event : tb->events)
+    if (event.pu == pu && event.seq == seq && event.cancelled && !event.error) return true;
+  return false;
+}
+
+// PU 0 fails and PU 1 hangs on the same command. The watchdog still runs for
+// the failed command and cancels the hung item, the record keeps PU 0's
+// error, and no second error record is pushed.
+void test_watchdog_after_error() {
+  constexpr uint32_t kLimit = 500;
+  tb->setup();
+  tb->write_reg(kRegWatchdog, kLimit);
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 60;
+  tb->pu[0].faults[0] = Fault{0, kErrRdSlverr, 0x3c0};
+  tb->pu[1].hangs[0] = true;
+  expect_failed_then_aborted({make_gemm(200, 3, 8, 64, 64), make_gemm(201, 4, 8, 64, 32)},
+                             failure(kErrRdSlverr, 0x1, 0x3c0), "failed command with a hung item");
+  check.equal(tb->read_reg(kRegErrCount), 1, "one error record");
+  check.equal(tb->read_reg(kRegErrRec0), 0x000101, "record of PU 0's error");
+  check.equal(tb->read_reg(kRegErrRec2), 0x3c0, "record address");
+  uint64_t pushed_at = 0;
+  for (const Pushed& push : tb->pushed)
+    if (push.seq == 0 && push.pu == 1) pushed_at = push.cycle;
+  if (check.equal(tb->cancels.size(), 2, "cancel at the error and at the expiry")) {
+    check.equal(tb->cancels[0], 1, "error cancels the later commands");
+    check.equal(tb->cancels[1], 0, "expiry cancels the failed command's own items");
+    const uint64_t late = tb->cancel_cycles[1] - pushed_at;
+    check.expect(late + 2 >= kLimit && late <= kLimit + 8,
+                 "expiry cancel " + std::to_string(late) + " cycles after the push");
+  }
+  check.expect(ended_cancelled(1, 0), "hung item ended as a cancelled item");
+}
+
+// Two PUs of one command fail with different codes and addresses, the higher
+// PU first. The code, the address and the record come from the lowest
+// failing PU.
+void test_error_codes_two_pus() {
+  tb->setup();
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 200;
+  tb->pu[1].latency_min = tb->pu[1].latency_max = 40;
+  tb->pu[0].faults[0] = Fault{0, kErrWrDecerr, 0x7c0};
+  tb->pu[1].faults[0] = Fault{1, kErrRdSlverr, 0x1c0};
+  expect_failed_then_aborted({make_gemm(210, 3, 8, 64, 64), make_header(kNop, 211)},
+                             failure(kErrWrDecerr, 0x3, 0x7c0), "lowest failing PU");
+  uint64_t low = 0, high = 0;
+  for (const EventSeen& event : tb->events) {
+    if (event.seq == 0 && event.error && event.pu == 0) low = event.cycle;
+    if (event.seq == 0 && event.error && event.pu == 1) high = event.cycle;
+  }
+  check.expect(high != 0 && low > high, "PU 1 reported before PU 0");
+  check.equal(tb->read_reg(kRegErrCount), 1, "one error record");
+  check.equal(tb->read_reg(kRegErrRec0), 0x000104, "record code, opcode and PU 0");
+  check.equal(tb->read_reg(kRegErrRec2), 0x7c0, "record address of PU 0");
+}
+
+// The watchdog fails a command whose item on PU 0 hangs and cancels its own
+// items. PU 1's item had failed before the cancel reached it and reports
+// afterwards, so its error gives the code, the address and the record.
+void test_watchdog_own_items() {
+  tb->setup();
+  tb->write_reg(kRegWatchdog, 300);
+  tb->pu[0].hangs[0] = true;
+  tb->pu[1].latency_min = tb->pu[1].latency_max = 1000;
+  tb->pu[1].faults[0] = Fault{1, kErrRdSlverr, 0x2c0, true};
+  expect_failed_then_aborted({make_gemm(220, 3, 8, 64, 64), make_header(kNop, 221)},
+                             failure(kErrRdSlverr, 0x2, 0x2c0), "watchdog then a PU error");
+  check.expect(!tb->cancels.empty() && tb->cancels[0] == 0, "expiry cancels the command's own items");
+  check.expect(ended_cancelled(0, 0), "hung item ended as a cancelled item");
+  check.equal(tb->read_reg(kRegErrCount), 1, "one error record");
+  check.equal(tb->read_reg(kRegErrRec0), 0x010101, "record of PU 1's error");
+  check.equal(tb->read_reg(kRegErrRec2), 0x2c0, "record address");
+}
+
 std::vector<std::pair<const char*, std::function<void()>>> all_four_pu_tests() {
   return {
       {"registers", test_registers},
@@ -1303,6 +1403,9 @@ std::vector<std::pair<const char*, std::function<void()>>> all_four_pu_tests() {
       {"fault_in_aborted", test_fault_in_aborted},
       {"earlier_fault_second", test_earlier_fault_second},
       {"pu_unsupported", test_pu_unsupported},
+      {"watchdog_after_error", test_watchdog_after_error},
+      {"error_codes_two_pus", test_error_codes_two_pus},
+      {"watchdog_own_items", test_watchdog_own_items},
       {"perf", test_perf},
   };
 }

@@ -914,10 +914,8 @@ void expect_record(const Record& record, uint64_t tag, uint32_t seq, uint8_t opc
   check.equal(record.opcode, opcode, what + " opcode");
   check.equal(record.status, outcome.status, what + " status");
   check.equal(record.err_code, outcome.err_code, what + " error code");
-  if (outcome.status != kAborted) {
-    check.equal(record.err_pu_mask, outcome.err_pu_mask, what + " error PU mask");
-    check.equal(record.err_addr, outcome.err_addr, what + " error address");
-  }
+  check.equal(record.err_pu_mask, outcome.err_pu_mask, what + " error PU mask");
+  check.equal(record.err_addr, outcome.err_addr, what + " error address");
 }
 
 std::string name_of(const char* prefix, unsigned index) {

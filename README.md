@@ -47,7 +47,9 @@ thermal governor that throttles the PU's issue.
   slice as it lands.
 * Ring-ordered completion, BARRIER, SEMAPHORE, per-command semaphore wait and
   signal, error halt and abort, engine reset, error log, coalesced MSI
-  interrupts and performance counters.
+  interrupts and performance counters. The watchdog also covers the items
+  of a command that has already failed, and the error fields of a command
+  come from its lowest failing PU.
 * SECDED on every operand buffer and on ring memory, with every corrected
   64-bit lane counted and corrected words written back in the banked buffers.
 * REDUCE, BROADCAST and SHIFT (with the all-gather as a SHIFT of n - 1
