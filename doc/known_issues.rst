@@ -236,7 +236,7 @@ The checks below are missing or limited in this release.
    * - Timing is before placement
      - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The shared control passes 2.6 ns with 96 ps to spare
-     - The worst path of ``gn_ctl`` (``make synth-top``) runs from a ring memory macro output through the SECDED decoder and the corrected-lane count to the ECC counter, 46 cells deep. Any growth of the counter block or of the ring decoder can make it fail.
+     - The worst path of ``gn_ctl`` (``make synth-top``) runs from a ring memory macro output through the SECDED decoder and the corrected-lane count to the ECC counter, 46 cells deep. Any growth of the counter block or of the ring decoder can make it fail. ``make synth-top`` was not run again after the error merge was applied to every command and the poison mask and the gathering filter were added to the in-flight table and the retire stage, so the figure is that of the design before.
    * - A CI run takes 39 minutes
      - ``.ci/run`` took 2,307 s on an otherwise idle 8-core machine, above the half hour that the run is allowed and far above the ten-minute aim. Lint (123 s) and elaboration (709 s) run beside ``make test MUTANTS=ci``, in which the 67 CI mutants (930 s) now run beside the tests instead of after them. The stage is set by the top-level tests, ``make test-top-full`` (2,307 s, 49 tests in eight shards, about 10 to 30 simulated cycles per second on 16 PUs) and ``make test-top`` (2,085 s, 131 tests in four shards), which grew with the collective, gather, thermal and VECTOR tests of this release. This is a defect. It is not yet fixed, and no test was dropped or shortened for it.
    * - The backpressure mode covers the HBM ports only

@@ -1173,6 +1173,8 @@ void test_watchdog_after_error(Bench& b) {
   b.sb.check(b.hw.ar_held_cycles[2] + b.hw.ar_held_cycles[3] > 0, "PU 1's ARs waited on the held ports");
   b.sb.check(ar_count(b, 1, hold_end, b.hw.cycle()) == 0, "PU 1 raised no AR after the hold");
   const uint64_t taken = b.sb.measured.empty() ? 0 : b.sb.measured.front();
+  std::printf("watchdog_after_error: record %llu cycles after the doorbell, hold %llu, WATCHDOG %u\n",
+              static_cast<unsigned long long>(taken), static_cast<unsigned long long>(kHold), kLimit);
   b.sb.check(taken > kHold && taken < kHold + 2 * b.hw.read_latency + 600,
              "the failed GEMM retired " + std::to_string(taken) + " cycles after the doorbell, hold " +
                  std::to_string(kHold));
