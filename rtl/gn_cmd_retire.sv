@@ -117,6 +117,7 @@ module gn_cmd_retire
     head_i.fail,
     head_i.fail_pu,
     head_i.watchdog,
+    head_i.coll,
     head_i.members,
     head_i.committed,
     head_i.commit,
