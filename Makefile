@@ -39,8 +39,8 @@ MODEL_TARGETS  :=
 # Cases that fail against the specification's bound stay in the suite
 UNIT_TESTS += test-pu-known
 
-.PHONY: all lint lint-verilator lint-slang test elab model formal mutants \
-        mutants-ci mutants-run synth clean $(UNIT_TESTS)
+.PHONY: all lint lint-verilator lint-slang test regress regress-tests elab model formal \
+        mutants mutants-ci mutants-run synth clean $(UNIT_TESTS) $(REGRESS_TESTS)
 
 all: lint test elab
 
@@ -125,6 +125,20 @@ TEST_MUTANTS  = $(if $(filter ci,$(MUTANTS)),mutants-run@$(subst $(space),+,$(MU
 test:
 	+@$(PYTHON) scripts/run_tests.py $(TEST_ORDER) $(TEST_MUTANTS)
 
+# make test runs the CI set. make regress runs with SUITE=regress, which adds
+# the cases of dv/tests/regress_only.txt, the regress-only unit runs and
+# targets of REGRESS_TESTS, and every mutant row, to lint and elaboration.
+SUITE ?= ci
+export SUITE
+
+REGRESS_TESTS += perf-dual
+
+regress: lint elab regress-tests
+
+regress-tests:
+	+@SUITE=regress $(PYTHON) scripts/run_tests.py $(TEST_ORDER) $(REGRESS_TESTS) \
+	  mutants-run@$(subst $(space),+,$(MUTANT_AFTER))
+
 # ----------------------------------------------------------------------------
 # Elaboration checks
 # ----------------------------------------------------------------------------
@@ -139,7 +153,7 @@ elab-%:
 	@echo "yosys elab: $* clean"
 
 # ----------------------------------------------------------------------------
-# Protocol models, proofs and mutants (mutants-ci runs in CI)
+# Protocol models, proofs and mutants (mutants-ci runs in CI, all in regress)
 # ----------------------------------------------------------------------------
 
 model: $(MODEL_TARGETS)
@@ -153,7 +167,7 @@ mutants-ci:
 	+@$(PYTHON) scripts/run_tests.py mutants-run
 
 mutants-run:
-	+@$(PYTHON) scripts/mutants.py run --ci
+	+@$(PYTHON) scripts/mutants.py run $(if $(filter regress,$(SUITE)),--all,--ci)
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing (outside CI)

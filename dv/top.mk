@@ -203,7 +203,7 @@ $(TOP_BUILD)/%/tb/gn_tb: $(TOP_BUILD)/%/libVgn_tb_top.a $(TB_SRCS) $(TB_HDRS)
 	  $(TOP_BUILD)/$*/libverilated.a -pthread -latomic
 
 test-top: $(TOP_BUILD)/dual/tb/gn_tb
-	bash $(TOP_TESTS)/gn_run_shards.sh $(TOP_BUILD)/dual/tb/gn_tb $(TOP_SHARDS) $(TOP_BUILD)/dual/logs \
+	bash $(TOP_TESTS)/gn_run_shards.sh --queue test-top $(TOP_BUILD)/dual/tb/gn_tb $(TOP_SHARDS) $(TOP_BUILD)/dual/logs \
 	  $(TB_RUN_ARGS)
 
 perf-dual: $(TOP_BUILD)/dual/tb/gn_tb
@@ -212,15 +212,16 @@ perf-dual: $(TOP_BUILD)/dual/tb/gn_tb
 perf-reduce-dual: $(TOP_BUILD)/dual/tb/gn_tb
 	$(TOP_BUILD)/dual/tb/gn_tb $(TB_RUN_ARGS) --test perf_reduce
 
-# Every GnCfgFull test, the projection target among them. A shard that is
-# dealt no test fails, so the shard count must not exceed the number of tests.
+# The GnCfgFull tests, the projection and reduce targets among them. Under
+# make test the cases of dv/tests/regress_only.txt are left out.
 TOP_FULL_SHARDS ?= 8
 
 UNIT_TESTS += test-top-full
 
 .PHONY: test-top-full
 test-top-full: $(TOP_BUILD)/full/tb/gn_tb
-	bash $(TOP_TESTS)/gn_run_shards.sh $(TOP_BUILD)/full/tb/gn_tb $(TOP_FULL_SHARDS) $(TOP_BUILD)/full/logs \
+	bash $(TOP_TESTS)/gn_run_shards.sh --queue test-top-full $(TOP_BUILD)/full/tb/gn_tb $(TOP_FULL_SHARDS) \
+	  $(TOP_BUILD)/full/logs \
 	  $(TB_RUN_ARGS)
 
 perf: $(TOP_BUILD)/full/tb/gn_tb

@@ -1,40 +1,170 @@
 #!/usr/bin/env bash
 # ============================================================================
-# gn_run_shards.sh : run the gn_top test list in parallel shards
+# gn_run_shards.sh : run a testbench's test list in parallel shards
 # ============================================================================
-# usage: gn_run_shards.sh <testbench> <shards> <log directory> [run arguments]
+# usage: gn_run_shards.sh [--queue <target>] <testbench> <shards> <log directory> [run arguments]
+#
+# Without --queue each shard runs the testbench once with --shard i/n. With
+# --queue the testbench names its list (--list), every test runs in its own
+# process (--test), and the shards take tests from one queue, longest first by
+# the CPU seconds of the last run. Unless SUITE is regress, the cases that
+# dv/tests/regress_only.txt lists for the target are left out.
 
 set -u
 
+target=
+if [[ ${1:-} == --queue ]]; then
+  target=$2
+  shift 2
+fi
 bench=$1
 shards=$2
 logs=$3
 shift 3
 
+summary_re='^[0-9]+ passed, [0-9]+ failed$'
+regress_list="$(cd "$(dirname "$0")" && pwd)/regress_only.txt"
+
 mkdir -p "$logs"
+rm -f "$logs"/shard_*.log
 declare -a pids
 
-# launch
-# Each shard's lines are passed on as they come, so that a caller that
-# watches for the first FAIL line (the mutant runner) sees it at once. The
-# summary lines are kept to the shard logs and added up below.
-for ((shard = 0; shard < shards; shard++)); do
-  (
-    set -o pipefail
-    "$bench" "$@" --shard "$shard/$shards" 2>&1 | tee "$logs/shard_$shard.log" |
-      sed -u -E '/^[0-9]+ passed, [0-9]+ failed$/d'
-  ) &
-  pids[shard]=$!
-done
+# ----------------------------------------------------------------------------
+# Test queue
+# ----------------------------------------------------------------------------
 
-# collect
+if [[ -n $target ]]; then
+  if ! listing=$("$bench" "$@" --list) || [[ -z $listing ]]; then
+    echo "FAIL list ($bench gave no test list)"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  mapfile -t listed <<< "$listing"
+
+  # regress-only cases of this target
+  if [[ ! -f $regress_list ]]; then
+    echo "FAIL regress_only ($regress_list missing)"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  declare -A held=()
+  bad=0
+  while read -r line_target line_case extra; do
+    [[ -z $line_target ]] && continue
+    if [[ -z $line_case || -n $extra ]]; then
+      echo "FAIL regress_only (line '$line_target $line_case $extra' is not 'target case')"
+      bad=1
+    elif [[ $line_target == "$target" ]]; then
+      held[$line_case]=1
+    fi
+  done < <(sed 's/#.*//' "$regress_list")
+  for name in "${!held[@]}"; do
+    if ! grep -qx -- "$name" <<< "$listing"; then
+      echo "FAIL regress_only ($target has no test $name)"
+      bad=1
+    fi
+  done
+  if ((bad)); then
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+
+  # Tests without a time from the last run go first, in table order, then
+  # the rest longest first.
+  mkdir -p "$logs/tests"
+  declare -a order=()
+  timed=""
+  for name in "${listed[@]}"; do
+    if [[ ${SUITE:-ci} != regress && -n ${held[$name]:-} ]]; then
+      continue
+    fi
+    seconds=$(awk 'NF == 2 { print $1 + $2 }' "$logs/tests/$name.cpu" 2>/dev/null)
+    if [[ -z $seconds ]]; then
+      order+=("$name")
+    else
+      timed+="$seconds $name"$'\n'
+    fi
+  done
+  while read -r _ name; do
+    [[ -n $name ]] && order+=("$name")
+  done < <(sort -rn <<< "$timed")
+  echo "${#order[@]} tests of ${#listed[@]} listed (suite ${SUITE:-ci}, ${#held[@]} regress-only)"
+
+  echo 0 > "$logs/queue.next"
+  take() {
+    flock "$logs/queue.lock" sh -c 'n=$(cat "$1"); echo $((n + 1)) > "$1"; echo "$n"' take "$logs/queue.next"
+  }
+
+  # CPU seconds of each test, kept for the order of the next run
+  timer=()
+  if [[ -x /usr/bin/time ]]; then
+    timer=(/usr/bin/time -f '%U %S' -o)
+  fi
+
+  run_queue() {
+    local log=$1 passed=0 failed=0 index name status summary test_passed test_failed
+    shift
+    : > "$log"
+    while index=$(take) && ((index < ${#order[@]})); do
+      name=${order[index]}
+      rm -f "$logs/tests/$name.cpu"
+      ${timer[@]+"${timer[@]}" "$logs/tests/$name.cpu"} "$bench" "$@" --test "$name" 2>&1 |
+        tee "$logs/tests/$name.log" | sed -u -E "/$summary_re/d"
+      status=${PIPESTATUS[0]}
+      cat "$logs/tests/$name.log" >> "$log"
+      summary=$(grep -E "$summary_re" "$logs/tests/$name.log" | tail -n 1)
+      if [[ -z $summary ]]; then
+        echo "FAIL $name (exit status $status, no summary line)" | tee -a "$log"
+        failed=$((failed + 1))
+        continue
+      fi
+      read -r test_passed _ test_failed _ <<< "$summary"
+      passed=$((passed + test_passed))
+      failed=$((failed + test_failed))
+      if ((status != 0 && test_failed == 0)); then
+        echo "FAIL $name (exit status $status with no failed test)" | tee -a "$log"
+        failed=$((failed + 1))
+      fi
+    done
+    echo "$passed passed, $failed failed" >> "$log"
+  }
+
+  shards=$((shards < ${#order[@]} ? shards : ${#order[@]}))
+  if ((shards == 0)); then
+    echo "FAIL list (no test left to run)"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  for ((shard = 0; shard < shards; shard++)); do
+    run_queue "$logs/shard_$shard.log" "$@" &
+    pids[shard]=$!
+  done
+else
+
+  # Each shard's lines are passed on as they come, so that a caller that
+  # watches for the first FAIL line (the mutant runner) sees it at once. The
+  # summary lines are kept to the shard logs and added up below.
+  for ((shard = 0; shard < shards; shard++)); do
+    (
+      set -o pipefail
+      "$bench" "$@" --shard "$shard/$shards" 2>&1 | tee "$logs/shard_$shard.log" |
+        sed -u -E "/$summary_re/d"
+    ) &
+    pids[shard]=$!
+  done
+fi
+
+# ----------------------------------------------------------------------------
+# Totals
+# ----------------------------------------------------------------------------
+
 passed=0
 failed=0
 for ((shard = 0; shard < shards; shard++)); do
   wait "${pids[shard]}"
   status=$?
   log="$logs/shard_$shard.log"
-  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
+  summary=$(grep -E "$summary_re" "$log" | tail -n 1)
 
   # A shard that dies or exits without its summary line counts as a failure.
   if [[ -z $summary ]]; then
@@ -51,5 +181,10 @@ for ((shard = 0; shard < shards; shard++)); do
   fi
 done
 
+if [[ -n $target ]]; then
+  cpu=$(for name in "${order[@]}"; do cat "$logs/tests/$name.cpu" 2>/dev/null; done |
+        awk 'NF == 2 { sum += $1 + $2; n++ } END { printf "%.0f s in %d tests", sum, n }')
+  echo "cpu: $cpu"
+fi
 echo "$passed passed, $failed failed"
 ((failed == 0 && passed > 0))

@@ -1242,6 +1242,7 @@ int main(int argc, char** argv) {
   std::vector<std::string> selected;
   uint64_t                 seed        = 1;
   bool                     verbose     = false;
+  bool                     list        = false;
   unsigned                 shard       = 0;
   unsigned                 shard_count = 1;
   for (int i = 1; i < argc; ++i) {
@@ -1249,6 +1250,8 @@ int main(int argc, char** argv) {
       selected.push_back(argv[++i]);
     } else if (std::strcmp(argv[i], "--verbose") == 0) {
       verbose = true;
+    } else if (std::strcmp(argv[i], "--list") == 0) {
+      list = true;
     } else if (std::strcmp(argv[i], "--seed") == 0 && i + 1 < argc) {
       seed = std::stoull(argv[++i]);
     } else if (std::strcmp(argv[i], "--shard") == 0 && i + 1 < argc) {
@@ -1266,6 +1269,16 @@ int main(int argc, char** argv) {
 #else
   const Group build = Group::kDual;
 #endif
+
+  // names of the default list of this build, for the shard runner
+  if (list) {
+    for (const TestCase& test : every_test()) {
+      if (test.group == build || test.group == Group::kBoth) {
+        std::printf("%s\n", test.name);
+      }
+    }
+    return 0;
+  }
 
   unsigned passed = 0;
   unsigned failed = 0;

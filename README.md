@@ -88,19 +88,29 @@ bounds, and implemented in the reference model. The full list is in
 ## 2 Build and test
 
 The targets are run from the repository root. `make test` is the test
-command. CI runs `bash .ci/run`, which calls `make lint`, `make elab` and
-`make test MUTANTS=ci`. The setting adds the CI mutants of
+command and runs the CI set. CI runs `bash .ci/run`, which calls `make lint`,
+`make elab` and `make test MUTANTS=ci`. The setting adds the CI mutants of
 `make mutants-ci` to the job pool of `make test`, started once the unit
 tests whose objects they reuse have finished, so they run beside the
 `gn_top` tests. Lint and elaboration need no simulator build, so they run beside the
-tests. The run prints the time of each stage and the total.
+tests. The run prints the wall and CPU seconds of each stage, and at the end
+the user plus system CPU seconds of the whole run, which must stay within
+150 CPU-minutes beside the 30-minute limit on 8 cores.
+
+`make regress` runs everything: lint, elaboration, every unit test, both
+`gn_top` test lists whole (the cases of `dv/tests/regress_only.txt` among
+them), `make perf-dual` and every mutant row. It fails on any failure not
+listed in `dv/known_failures.txt`, like `make test`, and is run in every
+session that changes RTL. The test plan (section 2) gives the two sets and
+records each regression run.
 
 | Target | Content | In CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` on the 16-PU `gn_top` (hierarchical, with `gn_pu_tile` as the block) and the layout top; slang on both | yes |
-| `make test` | Unit tests, reference model and NumPy checks, top-level tests on `GnCfgDual` and on the 16-PU `GnCfgFull`, the projection target among them | yes |
+| `make test` | Unit tests, reference model and NumPy checks, the `GnCfgDual` top-level tests less the cases of `dv/tests/regress_only.txt`, and the projection and reduce targets on the 16-PU `GnCfgFull` | yes |
 | `make elab` | Yosys on the 16-PU `gn_top` with the PU tile elaborated once, and on the layout top: no latch, loop, undriven or multiply driven net | yes |
 | `make mutants-ci` | The one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` marked for CI (in CI through `make test MUTANTS=ci`) | yes |
+| `make regress` | Lint, elaboration, every unit test, every top-level test on both configurations, `make perf-dual` and every mutant row | no |
 | `make model` | Murphi models of the command ring protocol and the link credit protocol (rumur) | no |
 | `make formal` | SymbiYosys proofs of the DMA read tracker and of link credit conservation (the latter also in `make test`) | no |
 | `make perf` | Projection target on `GnCfgFull` alone | no |
@@ -160,7 +170,7 @@ Each figure names the make target that measured it.
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built. The specification's cycle bound for the shape is 9,072 cycles | `make test-model` (bound only) |
 | Attention accuracy against float64 | 1 BF16 ulp on 99.9 %, 2 on all (the vector target) | not built in RTL. The specified arithmetic in the reference model: 32.0 % within 1 ulp, 45.6 % within 2, worst error 0.0074 of the range of V, because P is E4M3 (missed, see Known Issues) | `make test-py` |
 | Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 854 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
-| Same block on two PUs | none (cycle-model bound 1,414) | 1,304 cycles, bit-exact | `make test-top` (also `make perf-reduce-dual`) |
+| Same block on two PUs | none (cycle-model bound 1,414) | 1,304 cycles, bit-exact | `make perf-reduce-dual` (also `make regress`) |
 | VECTOR ADD of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 4,844) | 3,922 cycles, bit-exact | `make test-pu` (case `vector_add_8x4096_fp32`) |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built in RTL. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.5 ulp with BF16 output and 0.13 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value | `make test-vec-accuracy` |
 
