@@ -41,8 +41,8 @@ Target               Content
 ``make lint``        Verilator ``-Wall`` on the 16-PU ``gn_top`` (a hierarchical verilation with
                      ``gn_pu_tile`` as the block, no C++ compiled) and on the layout top, and slang on
                      both shipped tops, every waiver with a reason
-``make test``        Every unit test and the top-level tests on ``GnCfgDual`` and ``GnCfgFull``,
-                     totalled from their closing lines, with the failing cases of
+``make test``        Every unit test and the CI set of the top-level tests (section 2.1), totalled
+                     from their closing lines, with the failing cases of
                      ``dv/known_failures.txt`` reported as known failures
 ``make elab``        Yosys reads the 16-PU ``gn_top`` with the PU tile elaborated once and the layout
                      top whole, and reports no latch, combinational loop, undriven or multiply driven
@@ -64,6 +64,8 @@ Target            Content
                   ``-O2 -mcx16``
 ``make formal``   SymbiYosys proofs (``make formal-dma``, ``make formal-link``, which also runs in
                   ``make test``)
+``make regress``  Lint, elaboration, every unit test, every top-level test on both configurations,
+                  ``make perf-dual`` and every mutant row (section 2.1)
 ``make perf``     The projection target on ``GnCfgFull`` alone (it also runs in ``make test``).
                   ``make perf-reduce`` runs the reduce target in the same way, and
                   ``make perf-reduce-dual`` the same block on ``GnCfgDual``
@@ -74,6 +76,114 @@ Target            Content
 
 A coverage target is not in this release, so the cover points of section 3
 are assigned to tests but their hits are not counted yet.
+
+2.1 CI and regression sets
+--------------------------
+
+A CI run must finish within 30 minutes on 8 cores and within 150 CPU-minutes
+(9,000 CPU seconds, user plus system time of every process of the run), so
+that it also ends within the two-hour limit of CI on a 2-core machine.
+``make test`` therefore runs the CI set, and ``make regress`` runs every test.
+``make regress`` is run in every session that changes RTL and is recorded in
+section 2.2. It fails on any failure not listed in ``dv/known_failures.txt``,
+as ``make test`` does.
+
+The top-level cases that run in ``make regress`` only are listed in
+``dv/tests/regress_only.txt``, one ``target case`` line each, in the format of
+``dv/known_failures.txt``. The shard runner (``dv/tests/gn_run_shards.sh``)
+takes the test list from the testbench (``--list``), leaves out the listed
+cases unless ``SUITE=regress`` is set, which ``make regress`` does, and runs
+each remaining test in a process of its own from one queue. A line that names
+no test of its target fails the target. A new test is in CI until a line moves
+it. The queue starts the tests that have no time from an earlier run first, in
+table order, then the others by their CPU seconds of that run, longest first.
+Each test keeps its log and CPU seconds under ``build/top/*/logs/tests``, and
+the target prints the CPU seconds of its tests.
+
+The table below gives the set that runs each group of tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Tests
+     - ``make test`` (CI)
+     - ``make regress``
+   * - Unit tests, reference model and NumPy checks (section 4)
+     - Every case
+     - Every case
+   * - ``gn_top`` tests on ``GnCfgDual`` only (``make test-top``)
+     - Every case but the five of the next table
+     - Every case
+   * - ``gn_top`` tests written for any PU count (49 tests)
+     - On ``GnCfgDual``, except ``perf_reduce``, which runs on ``GnCfgFull``
+     - On both configurations
+   * - ``perf`` (``GnCfgFull`` only)
+     - Yes
+     - Yes
+   * - ``perf_dual`` (``make perf-dual``)
+     - No
+     - Yes
+   * - Mutant rows marked ``yes`` (section 7)
+     - Yes
+     - Yes
+   * - Mutant rows marked ``no``
+     - No
+     - Yes
+   * - ``make lint`` and ``make elab``
+     - Yes
+     - Yes
+
+The ``GnCfgDual`` cases below run in ``make regress`` only. Each is a second
+seed or a further backpressure variant of a feature whose CI test is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Case
+     - Reason
+     - Runs in CI instead
+   * - ``random_full_rate_b``
+     - Second seed of the random GEMMs (at ``Lr`` = 200)
+     - ``random_full_rate_a``
+   * - ``random_backpressure_b``
+     - Second seed of the random GEMMs under backpressure
+     - ``random_backpressure_a``
+   * - ``read_after_write_backpressure``
+     - Second backpressure variant of the GEMM data path
+     - ``random_backpressure_a``
+   * - ``decerr_reserved_backpressure``
+     - Second backpressure variant of the error recovery
+     - ``slverr_weight_fifo_full_backpressure``
+   * - ``thermal_critical_mid_gemm_backpressure``
+     - Second backpressure variant of the thermal governor
+     - ``thermal_throttle_backpressure``
+   * - ``perf_reduce``
+     - Second configuration
+     - ``perf_reduce`` on ``GnCfgFull``
+
+Every other test written for any PU count runs on ``GnCfgFull`` in ``make
+regress`` only, because a 16-PU cycle costs about seven times the CPU time of
+a two-PU cycle. The cases that only 16 PUs reach (routes over the 4x4 mesh,
+subsets whose chain order differs from their index order, errors on PUs 3
+and 12) are therefore checked in CI only as far as ``perf`` and
+``perf_reduce`` reach them, and otherwise by ``make regress``.
+
+CI_BUDGET_TABLE
+
+2.2 Regression runs
+-------------------
+
+Every ``make regress`` run of a session that changes RTL is recorded below
+with its commit, its date and the closing counts of the test runner (passed,
+failed, known failures) and of the mutants (killed of all rows).
+
+=========== ========== ======== ======== ======= ===============
+Commit      Date       Passed   Failed   Known   Mutants killed
+=========== ========== ======== ======== ======= ===============
+(none yet)
+=========== ========== ======== ======== ======= ===============
 
 3 Cover points
 ==============
@@ -424,7 +534,8 @@ assumes full rate, and a backpressure test checks instead that every kind of
 stall was applied. The tests ``os_s_all_pus``, ``single_pu_mask``,
 ``slverr_two_pus_one_command``, ``slverr_two_pus_staggered``,
 ``errors_two_commands`` and ``errors_two_commands_backpressure`` are written
-for any PU count and run in both builds. Every GEMM result is compared bit for bit, and every command
+for any PU count and run in both builds under ``make regress``, and on
+``GnCfgDual`` in CI (section 2.1). Every GEMM result is compared bit for bit, and every command
 is checked against its cycle bound unless the test marks it as irregular (a
 test that injects an error or a reset).
 
@@ -525,7 +636,8 @@ test that injects an error or a reset).
 
 The collective tests are written for any PU count and run in ``make
 test-top`` on ``GnCfgDual`` and in ``make test-top-full`` on ``GnCfgFull``,
-except ``reduce_two_pu_interleave``, which needs the two-PU ring. The tests
+except ``reduce_two_pu_interleave``, which needs the two-PU ring. CI runs
+them on ``GnCfgDual`` and ``perf_reduce`` on ``GnCfgFull`` (section 2.1). The tests
 that still miss a cycle bound are listed in ``dv/known_failures.txt``. Each
 test compares every byte of HBM on every PU with the reference model, so a
 write outside a destination row, a write by a non-member or a wrong guard
@@ -1079,7 +1191,7 @@ review is reached only through REDUCE.
 
 The tests of the OS-S GEMM with X_GATHER (interface specification, section
 8.14) are written for any PU count and run in ``make test-top`` and ``make
-test-top-full``. The testbench stores each member's slice of X at X_ADDR
+test-top-full``, in CI on ``GnCfgDual`` only (section 2.1). The testbench stores each member's slice of X at X_ADDR
 and its weights in the gathered OS layout, both from the reference model's
 plan, and compares every HBM byte with the model. ``check_slice_reads``
 checks that a member read no beat of X outside its own slice rows. Every
