@@ -40,7 +40,7 @@ MODEL_TARGETS  :=
 UNIT_TESTS += test-pu-known
 
 .PHONY: all lint lint-verilator lint-slang test regress regress-tests elab model formal \
-        mutants mutants-ci mutants-run synth clean $(UNIT_TESTS) $(REGRESS_TESTS)
+        mutants mutants-ci mutants-run synth clean $(UNIT_TESTS)
 
 all: lint test elab
 
@@ -125,19 +125,20 @@ TEST_MUTANTS  = $(if $(filter ci,$(MUTANTS)),mutants-run@$(subst $(space),+,$(MU
 test:
 	+@$(PYTHON) scripts/run_tests.py $(TEST_ORDER) $(TEST_MUTANTS)
 
-# make test runs the CI set. make regress runs with SUITE=regress, which adds
-# the cases of dv/tests/regress_only.txt, the regress-only unit runs and
-# targets of REGRESS_TESTS, and every mutant row, to lint and elaboration.
+# make test runs the CI set. make regress adds lint, elaboration, the cases
+# of dv/tests/regress_only.txt (SUITE=regress), the targets of REGRESS_TESTS
+# and every mutant row.
 SUITE ?= ci
 export SUITE
 
-REGRESS_TESTS += perf-dual
+# perf-dual reuses the GnCfgDual build of test-top, so it waits for it
+REGRESS_TESTS += perf-dual@test-top
 
 regress: lint elab regress-tests
 
 regress-tests:
-	+@SUITE=regress $(PYTHON) scripts/run_tests.py $(TEST_ORDER) $(REGRESS_TESTS) \
-	  mutants-run@$(subst $(space),+,$(MUTANT_AFTER))
+	+@SUITE=regress $(PYTHON) scripts/run_tests.py $(TEST_ORDER) \
+	  mutants-run@$(subst $(space),+,$(MUTANT_AFTER)) $(REGRESS_TESTS)
 
 # ----------------------------------------------------------------------------
 # Elaboration checks

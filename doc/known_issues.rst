@@ -197,8 +197,8 @@ The checks below are missing or limited in this release.
      - Section 12.1 of the interface specification says that the DMA issues at most one burst per cycle over both ports. With ``split`` the two walkers issue one burst per port per cycle. More issue can only shorten a read, so the bound is unaffected, but the text needs a change.
    * - ROOT's FIFO headroom and outstanding writes are not observed
      - The 16-PU testbench sees only the ports of the PU tiles, so ``collective_short_rows`` and ``perf_reduce`` check the bounds but not the FIFO peak of 32 chunks or the number of writes outstanding at ROOT.
-   * - The collective tests lengthen ``make test-top-full``
-     - The collective tests run in the 16-PU list, now in eight shards. In the last CI run ``make test-top-full`` took 2,307 s and ``make test-top`` 2,085 s side by side, and ``reduce_every_root`` alone takes about 420 s on 16 PUs. The seven collective tests added last took between 100 s and 390 s each on ``GnCfgFull`` when run alone on a loaded machine (between 1,600 and 5,500 cycles, at 8 to 16 cycles per second), and were not timed inside a CI run. They add to the defect of the CI run time below.
+   * - The 16-PU collective and gather tests run in ``make regress`` only
+     - CI runs the tests written for any PU count on ``GnCfgDual`` and only ``perf`` and ``perf_reduce`` on ``GnCfgFull`` (test plan, section 2.1), because a 16-PU cycle costs about eight times the CPU time of a two-PU cycle (``os_s_all_pus``, 1,578 cycles in both builds). Routes over the 4x4 mesh, subsets whose chain order differs from their index order and errors on PUs 3 and 12 are therefore checked only by ``make regress`` beyond what the two targets reach. ``reduce_every_root`` alone took about 420 s on 16 PUs in an earlier CI run.
    * - Collective errors are injected by address only
      - A fault hits the first burst that covers its address. The tests place it in the middle of a block, but cannot tie it to a cycle or to a member's progress through a received block.
    * - Gathering GEMM checks not written
@@ -245,8 +245,8 @@ The checks below are missing or limited in this release.
      - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The shared control passes 2.6 ns with 96 ps to spare
      - The worst path of ``gn_ctl`` (``make synth-top``) runs from a ring memory macro output through the SECDED decoder and the corrected-lane count to the ECC counter, 46 cells deep. Any growth of the counter block or of the ring decoder can make it fail.
-   * - A CI run takes 39 minutes
-     - ``.ci/run`` took 2,307 s on an otherwise idle 8-core machine, above the half hour that the run is allowed and far above the ten-minute aim. Lint (123 s) and elaboration (709 s) run beside ``make test MUTANTS=ci``, in which the 67 CI mutants (930 s) now run beside the tests instead of after them. The stage is set by the top-level tests, ``make test-top-full`` (2,307 s, 49 tests in eight shards, about 10 to 30 simulated cycles per second on 16 PUs) and ``make test-top`` (2,085 s, 131 tests in four shards), which grew with the collective, gather, thermal and VECTOR tests of this release. This is a defect. It is not yet fixed, and no test was dropped or shortened for it.
+   * - The CI run time after the split is estimated, not measured
+     - ``.ci/run`` took 2,307 s on an 8-core machine with every test in ``make test``, above the 30 minutes allowed. ``make test`` now runs the CI set of the test plan (section 2.1), and the rest runs in ``make regress``. Added up from CPU times measured part by part on a shared machine (test plan, section 2.1), the run comes to about CI_CPU CPU seconds of the 9,000 allowed, or about CI_WALL8 s on 8 cores and CI_WALL2 s on 2 cores. No whole CI run has been timed since the split, so this stays open until one has. No test was dropped or shortened for it.
    * - The backpressure mode covers the HBM ports only
      - The host and MSI models answer at once, and the HBM write model never takes W before its AW.
    * - The reference model reports the lowest failing PU's code and address
