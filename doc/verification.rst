@@ -65,7 +65,7 @@ Target            Content
 ``make formal``   SymbiYosys proofs (``make formal-dma``, ``make formal-link``, which also runs in
                   ``make test``)
 ``make regress``  Lint, elaboration, every unit test, every top-level test on both configurations,
-                  ``make perf-dual`` and every mutant row (section 2.1)
+                  ``make test-pu-layout``, ``make perf-dual`` and every mutant row (section 2.1)
 ``make perf``     The projection target on ``GnCfgFull`` alone (it also runs in ``make test``).
                   ``make perf-reduce`` runs the reduce target in the same way, and
                   ``make perf-reduce-dual`` the same block on ``GnCfgDual``
@@ -110,8 +110,11 @@ The table below gives the set that runs each group of tests.
      - ``make test`` (CI)
      - ``make regress``
    * - Unit tests, reference model and NumPy checks (section 4)
-     - Every case
-     - Every case
+     - Every target but ``test-pu-layout``
+     - Every target
+   * - ``test-pu-layout`` (the PU testbench at D = 8, the second configuration of ``test-pu``)
+     - No
+     - Yes
    * - ``gn_top`` tests on ``GnCfgDual`` only (``make test-top``)
      - Every case but the five of the next table
      - Every case
@@ -170,7 +173,20 @@ subsets whose chain order differs from their index order, errors on PUs 3
 and 12) are therefore checked in CI only as far as ``perf`` and
 ``perf_reduce`` reach them, and otherwise by ``make regress``.
 
-CI_BUDGET_TABLE
+The CI set was sized from the CPU seconds below (user plus system time).
+Each part was measured alone on a shared machine under a load of about 25,
+with no ccache installed, so the figures are high rather than low. The
+16-PU test figure is estimated from the cycle counts of the two targets at
+about 30 ms of CPU time per 16-PU cycle (``os_s_all_pus``, 1,578 cycles, and
+``slverr_two_pus_one_command``, 3,926 cycles, in ``make test-top-full``).
+The mutant figure is estimated from one row per kind of testbench. A whole
+CI run of this split has not been timed yet.
+
+==================================================== ========== ================================
+Part of the CI run                                   CPU s      Measured by
+==================================================== ========== ================================
+BUDGET_ROWS
+==================================================== ========== ================================
 
 2.2 Regression runs
 -------------------

@@ -24,7 +24,10 @@ PU_VFLAGS   := --cc --exe --build --assert --x-assign unique \
                -CFLAGS -I$(abspath dv/model)
 PU_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
 
-UNIT_TESTS += test-pu test-pu-layout
+# The layout configuration is the second configuration of the same bench,
+# so it runs in make regress only
+UNIT_TESTS    += test-pu
+REGRESS_TESTS += test-pu-layout
 
 .PHONY: test-pu test-pu-known test-pu-layout
 

@@ -99,7 +99,8 @@ the user plus system CPU seconds of the whole run, which must stay within
 
 `make regress` runs everything: lint, elaboration, every unit test, both
 `gn_top` test lists whole (the cases of `dv/tests/regress_only.txt` among
-them), `make perf-dual` and every mutant row. It fails on any failure not
+them), the PU test at the layout size (`make test-pu-layout`),
+`make perf-dual` and every mutant row. It fails on any failure not
 listed in `dv/known_failures.txt`, like `make test`, and is run in every
 session that changes RTL. The test plan (section 2) gives the two sets and
 records each regression run.
@@ -107,10 +108,10 @@ records each regression run.
 | Target | Content | In CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` on the 16-PU `gn_top` (hierarchical, with `gn_pu_tile` as the block) and the layout top; slang on both | yes |
-| `make test` | Unit tests, reference model and NumPy checks, the `GnCfgDual` top-level tests less the cases of `dv/tests/regress_only.txt`, and the projection and reduce targets on the 16-PU `GnCfgFull` | yes |
+| `make test` | Unit tests but `test-pu-layout`, reference model and NumPy checks, the `GnCfgDual` top-level tests less the cases of `dv/tests/regress_only.txt`, and the projection and reduce targets on the 16-PU `GnCfgFull` | yes |
 | `make elab` | Yosys on the 16-PU `gn_top` with the PU tile elaborated once, and on the layout top: no latch, loop, undriven or multiply driven net | yes |
 | `make mutants-ci` | The one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` marked for CI (in CI through `make test MUTANTS=ci`) | yes |
-| `make regress` | Lint, elaboration, every unit test, every top-level test on both configurations, `make perf-dual` and every mutant row | no |
+| `make regress` | Lint, elaboration, every unit test with `test-pu-layout`, every top-level test on both configurations, `make perf-dual` and every mutant row | no |
 | `make model` | Murphi models of the command ring protocol and the link credit protocol (rumur) | no |
 | `make formal` | SymbiYosys proofs of the DMA read tracker and of link credit conservation (the latter also in `make test`) | no |
 | `make perf` | Projection target on `GnCfgFull` alone | no |
