@@ -167,26 +167,57 @@ seed or a further backpressure variant of a feature whose CI test is named.
      - ``perf_reduce`` on ``GnCfgFull``
 
 Every other test written for any PU count runs on ``GnCfgFull`` in ``make
-regress`` only, because a 16-PU cycle costs about seven times the CPU time of
-a two-PU cycle. The cases that only 16 PUs reach (routes over the 4x4 mesh,
+regress`` only, because a 16-PU cycle costs about eight times the CPU time
+of a two-PU cycle (``os_s_all_pus`` takes 1,578 cycles in both builds). The cases that only 16 PUs reach (routes over the 4x4 mesh,
 subsets whose chain order differs from their index order, errors on PUs 3
 and 12) are therefore checked in CI only as far as ``perf`` and
 ``perf_reduce`` reach them, and otherwise by ``make regress``.
 
 The CI set was sized from the CPU seconds below (user plus system time).
 Each part was measured alone on a shared machine under a load of about 25,
-with no ccache installed, so the figures are high rather than low. The
-16-PU test figure is estimated from the cycle counts of the two targets at
-about 30 ms of CPU time per 16-PU cycle (``os_s_all_pus``, 1,578 cycles, and
-``slverr_two_pus_one_command``, 3,926 cycles, in ``make test-top-full``).
-The mutant figure is estimated from one row per kind of testbench. A whole
-CI run of this split has not been timed yet.
+without ccache, which that machine lacks and ``.ci/run`` installs. The
+16-PU test figure is estimated from the 9,874 cycles of the two targets at
+about 30 ms per 16-PU cycle, the rate of ``os_s_all_pus`` and
+``slverr_two_pus_one_command`` in ``make test-top-full``. The mutant figure
+is estimated from two rows. M05 (``test-pu``) took 493 s without ccache, of
+which 117 s were verilation, and its fault changed 3 of the 57 generated C++
+files (6 % of their size), so with ccache a PU row is put at 160 s. M02
+(``test-ctl``) took 77 s. With 10 PU rows, 17 control rows at 50 s and 40
+rows of small testbenches at 40 s, the 67 CI rows come to about 4,000 s. A
+whole CI run of this split has not been timed yet.
 
-==================================================== ========== ================================
-Part of the CI run                                   CPU s      Measured by
-==================================================== ========== ================================
-BUDGET_ROWS
-==================================================== ========== ================================
+==================================================== ============ ========================================
+Part of the CI run                                   CPU s        Measured by
+==================================================== ============ ========================================
+``make lint``                                        274          ``make lint``
+``make elab``, ``gn_top``                            532          ``make elab-gn_top``
+``make elab``, ``gn_top_layout``                     181          ``make elab-gn_top_layout``
+``GnCfgDual`` testbench build                        980          ``make build/top/dual/tb/gn_tb``
+``GnCfgDual`` CI tests (125)                         1,781        ``make test-top`` (its CPU line)
+``GnCfgFull`` testbench build                        576          ``make test-top-full`` (``build_usage.txt``)
+``perf`` and ``perf_reduce`` on ``GnCfgFull``        about 300    estimate, 9,874 cycles
+``test-pu`` (build and run)                          871          ``make test-pu``
+``test-array`` (build and run)                       340          ``make test-array``
+``test-ctl`` (build and run)                         235          ``make test-ctl``
+``test-link`` (build and run)                        220          ``make test-link``
+``test-py`` (build and run)                          130          ``make test-py``
+``test-model`` (build and run)                       119          ``make test-model``
+``test-vec-sfu`` (build and run)                     66           ``make test-vec-sfu``
+``test-dma`` (build and run)                         143          ``make test-dma``
+``test-vec-topk`` (build and run)                    36           ``make test-vec-topk``
+``test-vec`` (build and run)                         112          ``make test-vec``
+``test-mem`` (build and run)                         285          ``make test-mem``
+``formal-link`` (build and run)                      6            ``make formal-link``
+``test-vec-accuracy`` (build and run)                23           ``make test-vec-accuracy``
+``test-therm`` (build and run)                       22           ``make test-therm``
+``test-pu-known`` (run)                              3            ``make test-pu-known``
+``test-swhdr`` (build and run)                       1            ``make test-swhdr``
+CI mutants (67 rows)                                 about 4,000  estimate, see above
+Sum                                                  about 11,200 about 187 CPU-minutes
+==================================================== ============ ========================================
+
+The sum is above the budget of 9,000 CPU seconds, and the Known Issues list
+this as an open defect with the next savings.
 
 2.2 Regression runs
 -------------------

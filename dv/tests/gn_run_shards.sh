@@ -3,12 +3,6 @@
 # gn_run_shards.sh : run a testbench's test list in parallel shards
 # ============================================================================
 # usage: gn_run_shards.sh [--queue <target>] <testbench> <shards> <log directory> [run arguments]
-#
-# Without --queue each shard runs the testbench once with --shard i/n. With
-# --queue the testbench names its list (--list), every test runs in its own
-# process (--test), and the shards take tests from one queue, longest first by
-# the CPU seconds of the last run. Unless SUITE is regress, the cases that
-# dv/tests/regress_only.txt lists for the target are left out.
 
 set -u
 
@@ -33,6 +27,9 @@ declare -a pids
 # Test queue
 # ----------------------------------------------------------------------------
 
+# With --queue every test runs in its own process (--test) and the shards
+# take tests from one queue. Unless SUITE is regress, the cases that
+# regress_only.txt lists for the target are left out.
 if [[ -n $target ]]; then
   if ! listing=$("$bench" "$@" --list) || [[ -z $listing ]]; then
     echo "FAIL list ($bench gave no test list)"
@@ -141,6 +138,7 @@ if [[ -n $target ]]; then
   done
 else
 
+  # Without --queue each shard runs the testbench once with --shard i/n.
   # Each shard's lines are passed on as they come, so that a caller that
   # watches for the first FAIL line (the mutant runner) sees it at once. The
   # summary lines are kept to the shard logs and added up below.
