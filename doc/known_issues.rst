@@ -246,7 +246,7 @@ The checks below are missing or limited in this release.
    * - The shared control passes 2.6 ns with 96 ps to spare
      - The worst path of ``gn_ctl`` (``make synth-top``) runs from a ring memory macro output through the SECDED decoder and the corrected-lane count to the ECC counter, 46 cells deep. Any growth of the counter block or of the ring decoder can make it fail.
    * - The CI run is estimated to exceed its CPU budget
-     - ``.ci/run`` took 2,307 s on an 8-core machine with every test in ``make test``, above the 30 minutes allowed. ``make test`` now runs the CI set of the test plan (section 2.1), and the rest runs in ``make regress``. Added up from CPU times measured part by part on a shared machine (test plan, section 2.1), the run comes to about 11,200 CPU seconds, above the 9,000 allowed, and to about 1,600 s on 8 cores and 6,000 s on 2 cores, close to the 30-minute limit and within the two hours. The figures were taken under a load of about 25 and without ccache, and no whole CI run has been timed since the split. The largest parts are the CI mutants (the ten PU rows each verilate the PU again), the ``GnCfgDual`` tests and build and ``test-pu``. Verilating the ``GnCfgDual`` testbench hierarchically, as ``GnCfgFull`` is, and compiling the reference model once for the model checks instead of once per program are the next savings, and neither has been tried. No test was dropped or shortened for this.
+     - ``.ci/run`` took 2,307 s on an 8-core machine with every test in ``make test``, above the 30 minutes allowed. ``make test`` now runs the CI set of the test plan (section 2.1), and the rest runs in ``make regress``. Added up from CPU times measured part by part on a shared machine (test plan, section 2.1), the run comes to about 11,200 CPU seconds (about 10,200 on an idle machine), above the 9,000 allowed, and to about 1,600 s on 8 cores and 6,000 s on 2 cores, close to the 30-minute limit and within the two hours. The figures were taken under a load of about 25 and without ccache, and no whole CI run has been timed since the split. The largest parts are the CI mutants (the ten PU rows each verilate the PU again), the ``GnCfgDual`` tests and build and ``test-pu``. Verilating the ``GnCfgDual`` testbench hierarchically, as ``GnCfgFull`` is, and compiling the reference model once for the model checks instead of once per program are the next savings, and neither has been tried. No test was dropped or shortened for this.
    * - The backpressure mode covers the HBM ports only
      - The host and MSI models answer at once, and the HBM write model never takes W before its AW.
    * - The reference model reports the lowest failing PU's code and address

@@ -216,8 +216,11 @@ CI mutants (67 rows)                                 about 4,000  estimate, see 
 Sum                                                  about 11,200 about 187 CPU-minutes
 ==================================================== ============ ========================================
 
-The sum is above the budget of 9,000 CPU seconds, and the Known Issues list
-this as an open defect with the next savings.
+Two of the tests, run again at a load of about 4, took 9 % less CPU time
+(``gemm_int8_formats`` and ``thermal_levels``), so the sum on an idle
+machine is put at about 10,200 CPU seconds. Either way it is above the budget
+of 9,000 CPU seconds, and the Known Issues list this as an open defect with
+the next savings.
 
 2.2 Regression runs
 -------------------
