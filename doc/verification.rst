@@ -1580,8 +1580,9 @@ dispatch in the control block (``gn_cmd_vec``, ``gn_cmd_fetch`` and
 depends on. Each was run with ``scripts/mutants.py run --ids`` and killed
 by ``test-ctl``. M500 (a length field), M502 (the HEAD_DIM multiple), M509
 (the illegal kind) and M510 (the decoded body) run in CI. The others are
-marked ``no`` and run in ``make mutants`` only, because every control row
-rebuilds three testbenches and the CI run is already over its time. Rows M14, M44,
+marked ``no`` and run in ``make mutants`` and ``make regress`` only, because
+every control row rebuilds the four-PU testbench (and a survivor the other
+two) and the CI run is over its CPU budget. Rows M14, M44,
 M48, M50, M51 and M512, whose lines moved, were run again at their new lines
 and killed.
 
