@@ -40,8 +40,8 @@ MODEL_TARGETS  :=
 # Cases that fail against the specification's bound stay in the suite
 UNIT_TESTS += test-pu-known
 
-.PHONY: all lint lint-verilator lint-slang test elab model formal mutants \
-        mutants-ci mutants-run synth clean $(UNIT_TESTS)
+.PHONY: all lint lint-verilator lint-slang test regress regress-tests elab model formal \
+        mutants mutants-ci mutants-run synth clean $(UNIT_TESTS)
 
 all: lint test elab
 
@@ -126,6 +126,21 @@ TEST_MUTANTS  = $(if $(filter ci,$(MUTANTS)),mutants-run@$(subst $(space),+,$(MU
 test:
 	+@$(PYTHON) scripts/run_tests.py $(TEST_ORDER) $(TEST_MUTANTS)
 
+# make test runs the CI set. make regress adds lint, elaboration, the cases
+# of dv/tests/regress_only.txt (SUITE=regress), the targets of REGRESS_TESTS
+# and every mutant row.
+SUITE ?= ci
+export SUITE
+
+# perf-dual reuses the GnCfgDual build of test-top, so it waits for it
+REGRESS_TESTS += perf-dual@test-top
+
+regress: lint elab regress-tests
+
+regress-tests:
+	+@SUITE=regress $(PYTHON) scripts/run_tests.py $(TEST_ORDER) \
+	  mutants-run@$(subst $(space),+,$(MUTANT_AFTER)) $(REGRESS_TESTS)
+
 # ----------------------------------------------------------------------------
 # Elaboration checks
 # ----------------------------------------------------------------------------
@@ -140,7 +155,7 @@ elab-%:
 	@echo "yosys elab: $* clean"
 
 # ----------------------------------------------------------------------------
-# Protocol models, proofs and mutants (mutants-ci runs in CI)
+# Protocol models, proofs and mutants (mutants-ci runs in CI, all in regress)
 # ----------------------------------------------------------------------------
 
 model: $(MODEL_TARGETS)
@@ -154,7 +169,7 @@ mutants-ci:
 	+@$(PYTHON) scripts/run_tests.py mutants-run
 
 mutants-run:
-	+@$(PYTHON) scripts/mutants.py run --ci
+	+@$(PYTHON) scripts/mutants.py run $(if $(filter regress,$(SUITE)),--all,--ci)
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing (outside CI)

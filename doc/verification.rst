@@ -41,8 +41,8 @@ Target               Content
 ``make lint``        Verilator ``-Wall`` on the 16-PU ``gn_top`` (a hierarchical verilation with
                      ``gn_pu_tile`` as the block, no C++ compiled) and on the layout top, and slang on
                      both shipped tops, every waiver with a reason
-``make test``        Every unit test and the top-level tests on ``GnCfgDual`` and ``GnCfgFull``,
-                     totalled from their closing lines, with the failing cases of
+``make test``        Every unit test and the CI set of the top-level tests (section 2.1), totalled
+                     from their closing lines, with the failing cases of
                      ``dv/known_failures.txt`` reported as known failures
 ``make elab``        Yosys reads the 16-PU ``gn_top`` with the PU tile elaborated once and the layout
                      top whole, and reports no latch, combinational loop, undriven or multiply driven
@@ -64,6 +64,8 @@ Target            Content
                   ``-O2 -mcx16``
 ``make formal``   SymbiYosys proofs (``make formal-dma``, ``make formal-link``, which also runs in
                   ``make test``)
+``make regress``  Lint, elaboration, every unit test, every top-level test on both configurations,
+                  ``make test-pu-layout``, ``make perf-dual`` and every mutant row (section 2.1)
 ``make perf``     The projection target on ``GnCfgFull`` alone (it also runs in ``make test``).
                   ``make perf-reduce`` runs the reduce target in the same way, and
                   ``make perf-reduce-dual`` the same block on ``GnCfgDual``
@@ -73,6 +75,164 @@ Target            Content
 ``make coverage`` Line, branch and cover-property coverage of the ``GnCfgDual`` top-level tests
                   (section 8). ``make coverage-report`` prints the summary again from the last run
 ================= ====================================================================================
+
+2.1 CI and regression sets
+--------------------------
+
+A CI run must finish within 30 minutes on 8 cores and within 150 CPU-minutes
+(9,000 CPU seconds, user plus system time of every process of the run), so
+that it also ends within the two-hour limit of CI on a 2-core machine.
+``make test`` therefore runs the CI set, and ``make regress`` runs every test.
+``make regress`` is run in every session that changes RTL and is recorded in
+section 2.2. It fails on any failure not listed in ``dv/known_failures.txt``,
+as ``make test`` does.
+
+The top-level cases that run in ``make regress`` only are listed in
+``dv/tests/regress_only.txt``, one ``target case`` line each, in the format of
+``dv/known_failures.txt``. The shard runner (``dv/tests/gn_run_shards.sh``)
+takes the test list from the testbench (``--list``), leaves out the listed
+cases unless ``SUITE=regress`` is set, which ``make regress`` does, and runs
+each remaining test in a process of its own from one queue. A line that names
+no test of its target fails the target. A new test is in CI until a line moves
+it. The queue starts the tests that have no time from an earlier run first, in
+table order, then the others by their CPU seconds of that run, longest first.
+Each test keeps its log and CPU seconds under ``build/top/*/logs/tests``, and
+the target prints the CPU seconds of its tests.
+
+The table below gives the set that runs each group of tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Tests
+     - ``make test`` (CI)
+     - ``make regress``
+   * - Unit tests, reference model and NumPy checks (section 4)
+     - Every target but ``test-pu-layout``
+     - Every target
+   * - ``test-pu-layout`` (the PU testbench at D = 8, the second configuration of ``test-pu``)
+     - No
+     - Yes
+   * - ``gn_top`` tests on ``GnCfgDual`` only (``make test-top``)
+     - Every case but the five of the next table
+     - Every case
+   * - ``gn_top`` tests written for any PU count (49 tests)
+     - On ``GnCfgDual``, except ``perf_reduce``, which runs on ``GnCfgFull``
+     - On both configurations
+   * - ``perf`` (``GnCfgFull`` only)
+     - Yes
+     - Yes
+   * - ``perf_dual`` (``make perf-dual``)
+     - No
+     - Yes
+   * - Mutant rows marked ``yes`` (section 7)
+     - Yes
+     - Yes
+   * - Mutant rows marked ``no``
+     - No
+     - Yes
+   * - ``make lint`` and ``make elab``
+     - Yes
+     - Yes
+
+The ``GnCfgDual`` cases below run in ``make regress`` only. Each is a second
+seed or a further backpressure variant of a feature whose CI test is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Case
+     - Reason
+     - Runs in CI instead
+   * - ``random_full_rate_b``
+     - Second seed of the random GEMMs (at ``Lr`` = 200)
+     - ``random_full_rate_a``
+   * - ``random_backpressure_b``
+     - Second seed of the random GEMMs under backpressure
+     - ``random_backpressure_a``
+   * - ``read_after_write_backpressure``
+     - Second backpressure variant of the GEMM data path
+     - ``random_backpressure_a``
+   * - ``decerr_reserved_backpressure``
+     - Second backpressure variant of the error recovery
+     - ``slverr_weight_fifo_full_backpressure``
+   * - ``thermal_critical_mid_gemm_backpressure``
+     - Second backpressure variant of the thermal governor
+     - ``thermal_throttle_backpressure``
+   * - ``perf_reduce``
+     - Second configuration
+     - ``perf_reduce`` on ``GnCfgFull``
+
+Every other test written for any PU count runs on ``GnCfgFull`` in ``make
+regress`` only, because a 16-PU cycle costs about eight times the CPU time
+of a two-PU cycle (``os_s_all_pus`` takes 1,578 cycles in both builds). The cases that only 16 PUs reach (routes over the 4x4 mesh,
+subsets whose chain order differs from their index order, errors on PUs 3
+and 12) are therefore checked in CI only as far as ``perf`` and
+``perf_reduce`` reach them, and otherwise by ``make regress``.
+
+The CI set was sized from the CPU seconds below (user plus system time).
+Each part was measured alone on a shared machine under a load of about 25,
+without ccache, which that machine lacks and ``.ci/run`` installs. The
+16-PU test figure is estimated from the 9,874 cycles of the two targets at
+about 30 ms per 16-PU cycle, the rate of ``os_s_all_pus`` and
+``slverr_two_pus_one_command`` in ``make test-top-full``. The mutant figure
+is estimated from two rows. M05 (``test-pu``) took 493 s without ccache, of
+which 117 s were verilation, and its fault changed 3 of the 57 generated C++
+files (6 % of their size), so with ccache a PU row is put at 160 s. M02
+(``test-ctl``) took 77 s. With 10 PU rows, 17 control rows at 50 s and 40
+rows of small testbenches at 40 s, the 67 CI rows come to about 4,000 s. A
+whole CI run of this split has not been timed yet.
+
+==================================================== ============ ========================================
+Part of the CI run                                   CPU s        Measured by
+==================================================== ============ ========================================
+``make lint``                                        274          ``make lint``
+``make elab``, ``gn_top``                            532          ``make elab-gn_top``
+``make elab``, ``gn_top_layout``                     181          ``make elab-gn_top_layout``
+``GnCfgDual`` testbench build                        980          ``make build/top/dual/tb/gn_tb``
+``GnCfgDual`` CI tests (125)                         1,781        ``make test-top`` (its CPU line)
+``GnCfgFull`` testbench build                        576          ``make test-top-full`` (``build_usage.txt``)
+``perf`` and ``perf_reduce`` on ``GnCfgFull``        about 300    estimate, 9,874 cycles
+``test-pu`` (build and run)                          871          ``make test-pu``
+``test-array`` (build and run)                       340          ``make test-array``
+``test-ctl`` (build and run)                         235          ``make test-ctl``
+``test-link`` (build and run)                        220          ``make test-link``
+``test-py`` (build and run)                          130          ``make test-py``
+``test-model`` (build and run)                       119          ``make test-model``
+``test-vec-sfu`` (build and run)                     66           ``make test-vec-sfu``
+``test-dma`` (build and run)                         143          ``make test-dma``
+``test-vec-topk`` (build and run)                    36           ``make test-vec-topk``
+``test-vec`` (build and run)                         112          ``make test-vec``
+``test-mem`` (build and run)                         285          ``make test-mem``
+``formal-link`` (build and run)                      6            ``make formal-link``
+``test-vec-accuracy`` (build and run)                23           ``make test-vec-accuracy``
+``test-therm`` (build and run)                       22           ``make test-therm``
+``test-pu-known`` (run)                              3            ``make test-pu-known``
+``test-swhdr`` (build and run)                       1            ``make test-swhdr``
+CI mutants (67 rows)                                 about 4,000  estimate, see above
+Sum                                                  about 11,200 about 187 CPU-minutes
+==================================================== ============ ========================================
+
+Two of the tests, run again at a load of about 4, took 9 % less CPU time
+(``gemm_int8_formats`` and ``thermal_levels``), so the sum on an idle
+machine is put at about 10,200 CPU seconds. Either way it is above the budget
+of 9,000 CPU seconds, and the Known Issues list this as an open defect with
+the next savings.
+
+2.2 Regression runs
+-------------------
+
+Every ``make regress`` run of a session that changes RTL is recorded below
+with its commit, its date and the closing counts of the test runner (passed,
+failed, known failures) and of the mutants (killed of all rows).
+
+=========== ========== ======== ======== ======= ===============
+Commit      Date       Passed   Failed   Known   Mutants killed
+=========== ========== ======== ======== ======= ===============
+(none yet)
+=========== ========== ======== ======== ======= ===============
 
 3 Cover points
 ==============
@@ -424,7 +584,8 @@ assumes full rate, and a backpressure test checks instead that every kind of
 stall was applied. The tests ``os_s_all_pus``, ``single_pu_mask``,
 ``slverr_two_pus_one_command``, ``slverr_two_pus_staggered``,
 ``errors_two_commands`` and ``errors_two_commands_backpressure`` are written
-for any PU count and run in both builds. Every GEMM result is compared bit for bit, and every command
+for any PU count and run in both builds under ``make regress``, and on
+``GnCfgDual`` in CI (section 2.1). Every GEMM result is compared bit for bit, and every command
 is checked against its cycle bound unless the test marks it as irregular (a
 test that injects an error or a reset).
 
@@ -534,7 +695,8 @@ test that injects an error or a reset).
 
 The collective tests are written for any PU count and run in ``make
 test-top`` on ``GnCfgDual`` and in ``make test-top-full`` on ``GnCfgFull``,
-except ``reduce_two_pu_interleave``, which needs the two-PU ring. The tests
+except ``reduce_two_pu_interleave``, which needs the two-PU ring. CI runs
+them on ``GnCfgDual`` and ``perf_reduce`` on ``GnCfgFull`` (section 2.1). The tests
 that still miss a cycle bound are listed in ``dv/known_failures.txt``. Each
 test compares every byte of HBM on every PU with the reference model, so a
 write outside a destination row, a write by a non-member or a wrong guard
@@ -1088,7 +1250,7 @@ review is reached only through REDUCE.
 
 The tests of the OS-S GEMM with X_GATHER (interface specification, section
 8.14) are written for any PU count and run in ``make test-top`` and ``make
-test-top-full``. The testbench stores each member's slice of X at X_ADDR
+test-top-full``, in CI on ``GnCfgDual`` only (section 2.1). The testbench stores each member's slice of X at X_ADDR
 and its weights in the gathered OS layout, both from the reference model's
 plan, and compares every HBM byte with the model. ``check_slice_reads``
 checks that a member read no beat of X outside its own slice rows. Every
@@ -1594,8 +1756,9 @@ dispatch in the control block (``gn_cmd_vec``, ``gn_cmd_fetch`` and
 depends on. Each was run with ``scripts/mutants.py run --ids`` and killed
 by ``test-ctl``. M500 (a length field), M502 (the HEAD_DIM multiple), M509
 (the illegal kind) and M510 (the decoded body) run in CI. The others are
-marked ``no`` and run in ``make mutants`` only, because every control row
-rebuilds three testbenches and the CI run is already over its time. Rows M14, M44,
+marked ``no`` and run in ``make mutants`` and ``make regress`` only, because
+every control row rebuilds the four-PU testbench (and a survivor the other
+two) and the CI run is over its CPU budget. Rows M14, M44,
 M48, M50, M51 and M512, whose lines moved, were run again at their new lines
 and killed.
 

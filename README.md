@@ -90,19 +90,30 @@ bounds, and implemented in the reference model. The full list is in
 ## 2 Build and test
 
 The targets are run from the repository root. `make test` is the test
-command. CI runs `bash .ci/run`, which calls `make lint`, `make elab` and
-`make test MUTANTS=ci`. The setting adds the CI mutants of
+command and runs the CI set. CI runs `bash .ci/run`, which calls `make lint`,
+`make elab` and `make test MUTANTS=ci`. The setting adds the CI mutants of
 `make mutants-ci` to the job pool of `make test`, started once the unit
 tests whose objects they reuse have finished, so they run beside the
 `gn_top` tests. Lint and elaboration need no simulator build, so they run beside the
-tests. The run prints the time of each stage and the total.
+tests. The run prints the wall and CPU seconds of each stage, and at the end
+the user plus system CPU seconds of the whole run, which must stay within
+150 CPU-minutes beside the 30-minute limit on 8 cores.
+
+`make regress` runs everything: lint, elaboration, every unit test, both
+`gn_top` test lists whole (the cases of `dv/tests/regress_only.txt` among
+them), the PU test at the layout size (`make test-pu-layout`),
+`make perf-dual` and every mutant row. It fails on any failure not
+listed in `dv/known_failures.txt`, like `make test`, and is run in every
+session that changes RTL. The test plan (section 2) gives the two sets and
+records each regression run.
 
 | Target | Content | In CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` on the 16-PU `gn_top` (hierarchical, with `gn_pu_tile` as the block) and the layout top; slang on both | yes |
-| `make test` | Unit tests, reference model and NumPy checks, top-level tests on `GnCfgDual` and on the 16-PU `GnCfgFull`, the projection target among them | yes |
+| `make test` | Unit tests but `test-pu-layout`, reference model and NumPy checks, the `GnCfgDual` top-level tests less the cases of `dv/tests/regress_only.txt`, and the projection and reduce targets on the 16-PU `GnCfgFull` | yes |
 | `make elab` | Yosys on the 16-PU `gn_top` with the PU tile elaborated once, and on the layout top: no latch, loop, undriven or multiply driven net | yes |
 | `make mutants-ci` | The one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` marked for CI (in CI through `make test MUTANTS=ci`) | yes |
+| `make regress` | Lint, elaboration, every unit test with `test-pu-layout`, every top-level test on both configurations, `make perf-dual` and every mutant row | no |
 | `make model` | Murphi models of the command ring protocol and the link credit protocol (rumur) | no |
 | `make formal` | SymbiYosys proofs of the DMA read tracker and of link credit conservation (the latter also in `make test`) | no |
 | `make perf` | Projection target on `GnCfgFull` alone | no |
@@ -160,11 +171,12 @@ Each figure names the make target that measured it.
 | Link rate in steady state | one flit per cycle per hop | 96 flits in 96 cycles over 15 hops | `make test-link` |
 | Command ring protocol model, 3 PUs, 3 commands, 2 semaphores | no error | no error, 944,763 states | `make model-ring` |
 | Link credit model, 3 routers, bidirectional ring, credit depth 2, one queued forward-only item | no error | no error, 1,567,327 states, 8 covers, 11 of 11 model mutants caught | `make model-link` |
-| CI run, 8 cores, 8 job slots | at most 30 minutes | 2,307 s, missed (lint 123 s and elaboration 709 s beside `make test MUTANTS=ci`, in which `make test-top-full` took 2,307 s, `make test-top` 2,085 s and the 67 CI mutants 930 s) | `.ci/run` |
+| CI run, 8 cores, 8 job slots | at most 30 minutes | 2,307 s, missed, before the tests were split into `make test` and `make regress` (lint 123 s and elaboration 709 s beside `make test MUTANTS=ci`, in which `make test-top-full` took 2,307 s, `make test-top` 2,085 s and the 67 CI mutants 930 s). Not timed since the split | `.ci/run` |
+| CI run, CPU time (user plus system) | at most 150 CPU-minutes | not timed whole since the split. The parts, measured one by one under load (test plan, section 2.1), add up to about 11,200 CPU seconds, above the budget (see Known Issues) | parts as listed in the test plan |
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built. The specification's cycle bound for the shape is 9,072 cycles | `make test-model` (bound only) |
 | Attention accuracy against float64 | 1 BF16 ulp on 99.9 %, 2 on all (the vector target) | not built in RTL. The specified arithmetic in the reference model: 32.0 % within 1 ulp, 45.6 % within 2, worst error 0.0074 of the range of V, because P is E4M3 (missed, see Known Issues) | `make test-py` |
 | Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 854 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
-| Same block on two PUs | none (cycle-model bound 1,414) | 1,304 cycles, bit-exact | `make test-top` (also `make perf-reduce-dual`) |
+| Same block on two PUs | none (cycle-model bound 1,414) | 1,304 cycles, bit-exact | `make perf-reduce-dual` (also `make regress`) |
 | VECTOR ADD of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 4,844) | 3,922 cycles, bit-exact | `make test-pu` (case `vector_add_8x4096_fp32`) |
 | Per-PU projection workload on two PUs under HBM timing profile 2 (read latency drawn from 100 to 200 per burst, a refresh gap of 80 cycles every 1,000 per pseudo-channel) | none under profile 2 (the targets assume latency 150, full rate and no refresh) | 9,834 cycles, bit-exact, 114 B per cycle read by each PU | `make test-top` (test `perf_dual_profile2`) |
 | The same with X_GATHER, profile 2 | none | 9,650 cycles, bit-exact, 114 B per cycle read by each PU | `make test-top` (test `gather_perf_dual_profile2`) |
