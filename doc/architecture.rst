@@ -504,8 +504,10 @@ time, and the array applies the skew and deskew itself.
 
 In output-stationary (OS) mode each group accumulates its own 32 output
 columns, weights flow down and activations flow right. After the last step of
-a tile each PE moves its sum into a drain register, and the drain registers
-shift out while the next tile computes. In input-stationary (IS) mode each PE
+a tile each PE moves its sum into a capture register. Once the previous tile
+has left the drain registers, every capture register moves into its drain
+register in one cycle, and the drain registers shift out while the next tile
+computes. In input-stationary (IS) mode each PE
 holds one activation loaded through a shadow register, partial sums flow
 right, and a combiner adds the group outputs into one result per step.
 
@@ -515,8 +517,21 @@ tile never enters a PE before the previous tile's wavefront has passed it.
 When the group height shrinks, the array holds its step input until the old
 wavefront has passed every PE that the new one would reach, which costs up to
 24 cycles. A change of dataflow alone needs no hold, because each PE keeps
-its order. Each PE holds one drain, so an OS tile that follows another OS tile
-of R rows runs without a stall only when it has at least R + 2D + 1 steps.
+its order. Each PE holds one capture and one drain, so an OS tile that
+follows another OS tile of R rows runs without a stall when it has at least
+R + D steps and the previous drain has left. The move into the drain
+registers adds one cycle to the latency of a tile's last row.
+
+The step and stationary handshakes leave the array from flops. A step that
+the spacing rules hold waits in a one-entry skid, and the step port reopens
+once the skid has emptied. The port follows the thermal gate, which the
+array registers from the next-cycle gate (``open_next_o``), so no step is
+accepted in a closed cycle. A step held in the skid enters the grid when the
+spacing allows it, also in a closed cycle, so a critical gate that stays
+closed never leaves a step behind. The stationary shift enable and the load
+and drain enables are registered once per grid row, so a stationary load
+lands one cycle after it is accepted, which the 2D-cycle spacing between a
+swap and the next load already covers.
 
 7.4 Sequencer
 -------------
@@ -1794,17 +1809,18 @@ A 4-bit window phase counts cycles in every ``gn_thermal``. The tiles leave
 reset in the same cycle today, so their phases agree, but nothing relies on
 it, and a reset stage per tile may be added. The gate is computed one cycle
 ahead, from the next phase, the next flags and the staged duty, and
-registered, so the array sees it as a flop output (``open_o``). The read
-ports take the unregistered next-cycle gate (``open_next_o``), because an AR
+registered (``open_o``). The array and the read ports take the unregistered
+next-cycle gate (``open_next_o``). The array registers it again beside its
+own step handshake, and the read ports need it because an AR
 decided in cycle ``x`` raises ARVALID in ``x + 1``, which is the cycle to
 which the gate and the allowance apply.
 
 9.2 Gating
 ----------
 
-The PU adds ``open_o`` to both sides of the step handshake between the
-sequencer and the array, so a step is never issued in a closed cycle and the
-step that was due waits with its operands in place. Each DMA read port keeps
+The sequencer sees ``open_o`` and the array its own registered copy of the
+same gate on the step handshake, so a step is never issued in a closed cycle
+and the step that was due waits with its operands in place. Each DMA read port keeps
 a 3-bit allowance next to its pacing count. The register holds the allowance
 of the next cycle, because that is the cycle in which an AR popped now is
 first presented. It is set to 4 after a cycle with the throttle flag at 0 and

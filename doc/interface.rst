@@ -2873,7 +2873,11 @@ A tile is the C output columns that the array computes at once. While one
 tile computes, the results of the previous tile move into the accumulator
 buffer (an OS tile drains D rows) and its epilogue runs on the 16 vector
 lanes. A tile therefore takes the longest of its compute, its drain, its
-epilogue and its accumulator buffer traffic at 256 bytes per cycle. That
+epilogue and its accumulator buffer traffic at 256 bytes per cycle. An OS
+tile also takes at least ``R + D`` cycles, because the array can accept the
+last step of a tile only once the previous tile's results have left the
+capture registers, which the last PE fills ``R + D`` cycles after that tile's
+last step. That
 traffic is the results written and read back by the epilogue (16 bytes per
 element), the C weight scales and the residual. The drain and epilogue of the
 last tile are the ``(2D + 32)`` and ``Ttail`` terms.
@@ -2891,7 +2895,7 @@ Term        Value
 ``Tepi``    ``M x ceil(C / 16)``, the epilogue cycles of one tile
 ``Tsteps``  OS: ``max(Kp + (Nt - 1) x Ttile, ceil(Pn x Kp x D / 128))`` with ``G = C / D`` panels per tile,
             ``Pn = ceil(Ns / D)`` panels, ``Nt = ceil(Pn / G)`` tiles and
-            ``Ttile = max(Kp, D, Tepi, Tbuf)``
+            ``Ttile = max(Kp, R + D, Tepi, Tbuf)``
 ``Tsteps``  IS: ``(Nt - 1) x Ttile + (Np - (Nt - 1) x C) x S`` with ``Np = roundup(Ns, 8)``,
             ``S = max(1, R / 16)``, ``Nt = ceil(Ns / C)`` tiles and ``Ttile = max(C x S, Tepi, Tbuf)``
 ``Ttail``   ``ceil(R x min(C, Ns) / 16) + ceil(M x roundup(min(C, Ns) x osize, 64) / 64)``

@@ -14,7 +14,7 @@ module gn_array
     // steps
     input  logic                                   step_valid_i,
     output logic                                   step_ready_o,
-    input  logic                                   open_i,
+    input  logic                                   open_next_i,
     input  step_ctl_t                              step_ctl_i,
     input  logic      [     4*Cfg.array_dim*8-1:0] w_i,
     input  logic      [       Cfg.array_dim*8-1:0] a_i,
@@ -51,11 +51,54 @@ module gn_array
   typedef logic signed [AccBits-1:0] acc_t;
   typedef logic [Dim-1:0][LaneBits-1:0] lanes_t;
 
-  logic step_fire;
-  logic stat_fire;
+  typedef logic [MaxGroups*Dim-1:0][ByteBits-1:0] weights_t;
+  typedef logic [Dim-1:0][ByteBits-1:0] bytes_t;
 
-  assign step_fire = step_valid_i && step_ready_o;
-  assign stat_fire = stat_valid_i && stat_ready_o;
+  // ==========================================================================
+  // Step skid
+  // ==========================================================================
+
+  // The handshake outputs come from flops. A step that the spacing rules hold
+  // waits in the skid, and the port opens again once the skid has emptied.
+  logic      open_q;
+  logic      skid_valid_q;
+  step_ctl_t skid_ctl_q;
+  weights_t  skid_w_q;
+  bytes_t    skid_a_q;
+  logic      in_fire;
+  logic      head_valid;
+  step_ctl_t head_ctl;
+  weights_t  head_w;
+  bytes_t    head_a;
+  logic      step_fire;
+  logic      stat_fire;
+
+  assign in_fire      = step_valid_i && step_ready_o;
+  assign head_valid   = skid_valid_q || in_fire;
+  assign head_ctl     = skid_valid_q ? skid_ctl_q : step_ctl_i;
+  assign head_w       = skid_valid_q ? skid_w_q : w_i;
+  assign head_a       = skid_valid_q ? skid_a_q : a_i;
+  assign step_ready_o = open_q && !skid_valid_q;
+  assign stat_fire    = stat_valid_i && stat_ready_o;
+
+  // open_q repeats the thermal gate of this cycle from its registered input
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q       <= 1'b1;
+      skid_valid_q <= 1'b0;
+    end else begin
+      open_q       <= open_next_i;
+      skid_valid_q <= head_valid && !step_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_fire) begin
+      skid_ctl_q <= step_ctl_i;
+      skid_w_q   <= w_i;
+      skid_a_q   <= a_i;
+    end
+  end
 
   // ==========================================================================
   // Spacing counters
@@ -79,9 +122,9 @@ module gn_array
       gap_swap_q <= gap_t'(PipeClear);
       gap_step_q <= gap_t'(PipeClear);
     end else begin
-      gap_full_q <= gap_next(step_fire && step_ctl_i.shape == ShapeFull, gap_full_q);
-      gap_half_q <= gap_next(step_fire && step_ctl_i.shape == ShapeHalf, gap_half_q);
-      gap_swap_q <= gap_next(step_fire && step_ctl_i.is_mode && step_ctl_i.first, gap_swap_q);
+      gap_full_q <= gap_next(step_fire && head_ctl.shape == ShapeFull, gap_full_q);
+      gap_half_q <= gap_next(step_fire && head_ctl.shape == ShapeHalf, gap_half_q);
+      gap_swap_q <= gap_next(step_fire && head_ctl.is_mode && head_ctl.first, gap_swap_q);
       gap_step_q <= gap_next(step_fire, gap_step_q);
     end
   end
@@ -91,32 +134,59 @@ module gn_array
   // ==========================================================================
 
   typedef enum logic [1:0] {
+    CapEmpty,
+    CapWait,
+    CapFull
+  } cap_state_e;
+
+  typedef enum logic [1:0] {
     DrainIdle,
-    DrainWait,
+    DrainLoad,
     DrainShift
   } drain_state_e;
 
+  cap_state_e   cap_state_q;
   drain_state_e drain_state_q;
-  logic shrink_ok;
-  logic capture_ok;
+  logic         load_next;
+  logic         shrink_ok;
+  logic         capture_ok;
+  logic         swap_ok;
+  logic         swap_held;
 
   // A shorter group enters at an inner row that a taller wavefront may not
   // have reached yet. Hold the step until that wavefront has gone past.
   always_comb begin
     shrink_ok = 1'b1;
-    if (step_ctl_i.shape == ShapeHalf) shrink_ok = gap_full_q > gap_t'(Half);
-    if (step_ctl_i.shape == ShapeQuarter)
+    if (head_ctl.shape == ShapeHalf) shrink_ok = gap_full_q > gap_t'(Half);
+    if (head_ctl.shape == ShapeQuarter)
       shrink_ok = gap_full_q > gap_t'(3 * Quarter) && gap_half_q > gap_t'(Quarter);
   end
 
-  // The PEs hold one drain, so a capture waits until the last one has left.
-  assign capture_ok = step_ctl_i.is_mode || !step_ctl_i.last || drain_state_q == DrainIdle;
-  // closed cycles of the thermal gate take no step
-  assign step_ready_o = shrink_ok && capture_ok && open_i;
+  // A capture fills the capture registers from row 0 two cycles after accept,
+  // so it may start in the cycle that empties them into the drain registers.
+  assign capture_ok = head_ctl.is_mode || !head_ctl.last || cap_state_q == CapEmpty || load_next;
 
-  // Hold loads while a swap is reading the shadow registers.
-  assign stat_ready_o = gap_swap_q >= gap_t'(SwapClear) &&
-      !(step_valid_i && step_ctl_i.is_mode && step_ctl_i.first);
+  // A load accepted with a swap goes first, because its shift lands a cycle
+  // later and the swap reads the shadow registers from the next cycle.
+  assign swap_ok = !(head_ctl.is_mode && head_ctl.first) || !stat_fire;
+  assign step_fire = head_valid && shrink_ok && capture_ok && swap_ok;
+
+  // Hold loads while a swap is waiting or reading the shadow registers.
+  assign swap_held = skid_valid_q && skid_ctl_q.is_mode && skid_ctl_q.first;
+  assign stat_ready_o = gap_swap_q >= gap_t'(SwapClear) && !swap_held;
+
+  // ==========================================================================
+  // Stationary rows
+  // ==========================================================================
+
+  // The shift enable is registered once per grid row with the load enables
+  // below, so a load lands a cycle after accept.
+  logic   [Dim-1:0] stat_shift_q;
+  bytes_t           stat_row_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stat_fire) stat_row_q <= stat_i;
+  end
 
   // ==========================================================================
   // Skew, grid and combiner
@@ -130,6 +200,7 @@ module gn_array
   acc_t      [          Dim-1:0]               drain_row;
   acc_t      [          Dim-1:0]               is_sum;
   logic      [          Dim-1:0]               drain_shift;
+  logic      [          Dim-1:0]               drain_load;
 
   gn_array_skew #(
       .Cfg       (Cfg),
@@ -139,9 +210,9 @@ module gn_array
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .step_i      (step_fire),
-      .step_ctl_i  (step_ctl_i),
-      .w_i         (w_i),
-      .a_i         (a_i),
+      .step_ctl_i  (head_ctl),
+      .w_i         (head_w),
+      .a_i         (head_a),
       .line_valid_o(line_valid),
       .line_ctl_o  (line_ctl),
       .w_o         (w_skew),
@@ -159,9 +230,10 @@ module gn_array
       .line_ctl_i   (line_ctl),
       .w_i          (w_skew),
       .a_i          (a_skew),
-      .stat_shift_i (stat_fire),
-      .stat_i       (stat_i),
+      .stat_shift_i (stat_shift_q),
+      .stat_i       (stat_row_q),
       .drain_shift_i(drain_shift),
+      .drain_load_i (drain_load),
       .row_acc_o    (row_acc),
       .drain_o      (drain_row)
   );
@@ -183,52 +255,97 @@ module gn_array
   // OS drain
   // ==========================================================================
 
-  gap_t                    drain_wait_q;
+  gap_t                    cap_wait_q;
+  gn_shape_e               cap_shape_q;
+  logic      [TagBits-1:0] cap_tag_q;
   logic      [RowBits-1:0] drain_row_q;
   gn_shape_e               drain_shape_q;
   logic      [TagBits-1:0] drain_tag_q;
   logic                    beat_q;
   logic      [    Dim-1:0] row_shift_q;
+  logic      [    Dim-1:0] row_load_q;
   logic                    os_capture;
+  logic                    cap_ready;
+  logic                    drain_free;
   logic                    is_arrive;
 
-  assign os_capture  = step_fire && !step_ctl_i.is_mode && step_ctl_i.last;
-  assign is_arrive   = line_valid[ResultTap] && line_ctl[ResultTap].is_mode;
+  assign os_capture = step_fire && !head_ctl.is_mode && head_ctl.last;
+  assign is_arrive = line_valid[ResultTap] && line_ctl[ResultTap].is_mode;
   assign drain_shift = row_shift_q;
+  assign drain_load = row_load_q;
 
-  // The last PE captures Rows + Dim cycles after accept.
+  // The last PE captures Rows + Dim cycles after accept. The capture registers
+  // then move into the drain registers once the last beat of the previous
+  // tile has left them, and the beats follow a cycle later.
+  assign cap_ready = cap_state_q == CapFull || (cap_state_q == CapWait && cap_wait_q == gap_t'(1));
+  assign drain_free = drain_state_q == DrainIdle ||
+      (drain_state_q == DrainShift && beat_q && drain_row_q == '0);
+  assign load_next = cap_ready && drain_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_state_q <= CapEmpty;
+      cap_wait_q  <= '0;
+      cap_shape_q <= ShapeFull;
+      cap_tag_q   <= '0;
+    end else begin
+      if (os_capture) begin
+        cap_state_q <= CapWait;
+        cap_wait_q  <= gap_t'(shape_rows(Dim, head_ctl.shape) + Dim);
+        cap_shape_q <= head_ctl.shape;
+        cap_tag_q   <= head_ctl.tag;
+      end else if (load_next) begin
+        cap_state_q <= CapEmpty;
+      end else if (cap_state_q == CapWait) begin
+        cap_wait_q <= cap_wait_q - gap_t'(1);
+        if (cap_wait_q == gap_t'(1)) cap_state_q <= CapFull;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_state_q <= DrainIdle;
-      drain_wait_q  <= '0;
       drain_row_q   <= '0;
       drain_shape_q <= ShapeFull;
       drain_tag_q   <= '0;
     end else begin
+      if (load_next) begin
+        drain_shape_q <= cap_shape_q;
+        drain_tag_q   <= cap_tag_q;
+      end
       case (drain_state_q)
         DrainIdle: begin
-          if (os_capture) begin
-            drain_state_q <= DrainWait;
-            drain_wait_q  <= gap_t'(shape_rows(Dim, step_ctl_i.shape) + Dim);
-            drain_shape_q <= step_ctl_i.shape;
-            drain_tag_q   <= step_ctl_i.tag;
-          end
+          if (load_next) drain_state_q <= DrainLoad;
         end
-        DrainWait: begin
-          drain_wait_q <= drain_wait_q - gap_t'(1);
-          if (drain_wait_q == gap_t'(1)) begin
-            drain_state_q <= DrainShift;
-            drain_row_q   <= RowBits'(Dim - 1);
-          end
+        DrainLoad: begin
+          drain_state_q <= DrainShift;
+          drain_row_q   <= RowBits'(Dim - 1);
         end
         DrainShift: begin
           if (beat_q) begin
             drain_row_q <= drain_row_q - 1'b1;
-            if (drain_row_q == '0) drain_state_q <= DrainIdle;
+            if (drain_row_q == '0) drain_state_q <= load_next ? DrainLoad : DrainIdle;
           end
         end
         default: drain_state_q <= DrainIdle;
       endcase
+    end
+  end
+
+  // Each whole-grid enable has one registered copy per grid row. The copies
+  // are kept apart in synthesis, because merged ones would drive all 1,024 PEs
+  // from one flop again.
+  for (genvar row = 0; row < Dim; row++) begin : gen_row_enable
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stat_shift_q[row] <= 1'b0;
+        row_load_q[row]   <= 1'b0;
+      end else begin
+        stat_shift_q[row] <= stat_fire;
+        row_load_q[row]   <= load_next;
+      end
     end
   end
 
@@ -251,9 +368,9 @@ module gn_array
   assign count_next = count + 2'(push) - 2'(pop);
 
   always_comb begin
-    shift_next = (drain_state_q == DrainWait && drain_wait_q == gap_t'(1)) ||
+    shift_next = drain_state_q == DrainLoad ||
         (drain_state_q == DrainShift && !(beat_q && drain_row_q == '0));
-    if (drain_state_q == DrainWait) row_next = RowBits'(Dim - 1);
+    if (drain_state_q == DrainLoad) row_next = RowBits'(Dim - 1);
     else if (beat_q) row_next = drain_row_q - 1'b1;
     else row_next = drain_row_q;
 
@@ -380,8 +497,8 @@ module gn_array
   end
 
   assign res_o = res_q;
-  assign idle_o = gap_step_q == gap_t'(PipeClear) && drain_state_q == DrainIdle &&
-      !res_valid_o && !spare_valid_q;
+  assign idle_o = gap_step_q == gap_t'(PipeClear) && !skid_valid_q && cap_state_q == CapEmpty &&
+      drain_state_q == DrainIdle && !res_valid_o && !spare_valid_q;
 
   // ==========================================================================
   // Assertions
@@ -396,7 +513,7 @@ module gn_array
   // verilog_format: off
   // step handshake, which a stop may end in a cycle closed by the thermal gate
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_valid_i && !step_ready_o |=> step_valid_i || !$past(open_i));
+      step_valid_i && !step_ready_o |=> step_valid_i || !$past(open_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step_valid_i && !step_ready_o ##1 step_valid_i |-> $stable(step_ctl_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -422,7 +539,8 @@ module gn_array
   // drain order
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_q |-> drain_state_q == DrainShift);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      os_capture |-> drain_state_q == DrainIdle);
+      os_capture |-> cap_state_q == CapEmpty || load_next);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_next |-> !beat_next);
 `endif
 
 endmodule

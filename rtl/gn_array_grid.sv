@@ -19,10 +19,11 @@ module gn_array_grid
     input  logic        [MaxGroups*Cfg.array_dim-1:0][ByteBits-1:0] w_i,
     input  logic        [          Cfg.array_dim-1:0][ByteBits-1:0] a_i,
     // stationary load
-    input  logic                                                    stat_shift_i,
+    input  logic        [          Cfg.array_dim-1:0]               stat_shift_i,
     input  logic        [          Cfg.array_dim-1:0][ByteBits-1:0] stat_i,
     // edges
     input  logic        [          Cfg.array_dim-1:0]               drain_shift_i,
+    input  logic        [          Cfg.array_dim-1:0]               drain_load_i,
     output logic signed [          Cfg.array_dim-1:0][ AccBits-1:0] row_acc_o,
     output logic signed [          Cfg.array_dim-1:0][ AccBits-1:0] drain_o
 );
@@ -173,10 +174,11 @@ module gn_array_grid
           .act_o         (act_out[row][col]),
           .psum_i        (psum),
           .acc_o         (acc_out[row][col]),
-          .stat_shift_i  (stat_shift_i),
+          .stat_shift_i  (stat_shift_i[row]),
           .stat_i        (stat),
           .stat_o        (stat_out[row][col]),
           .drain_shift_i (drain_shift_i[row]),
+          .drain_load_i  (drain_load_i[row]),
           .drain_i       (drain),
           .drain_o       (drain_out[row][col])
       );

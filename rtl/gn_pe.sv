@@ -34,8 +34,9 @@ module gn_pe
     input  logic                       stat_shift_i,
     input  logic        [ByteBits-1:0] stat_i,
     output logic        [ByteBits-1:0] stat_o,
-    // drain chain
+    // capture and drain chain
     input  logic                       drain_shift_i,
+    input  logic                       drain_load_i,
     input  logic signed [ AccBits-1:0] drain_i,
     output logic signed [ AccBits-1:0] drain_o
 );
@@ -134,7 +135,9 @@ module gn_pe
   // ==========================================================================
 
   acc_t acc_q;
+  acc_t cap_q;
   acc_t drain_q;
+  logic capture;
   acc_t addend;
   acc_t acc_base;
   acc_t acc_next;
@@ -151,8 +154,15 @@ module gn_pe
     if (mul_valid_q) acc_q <= acc_next;
   end
 
+  // capture register, moved into the drain chain once the previous tile has left it
+  assign capture = mul_valid_q && !mul_is_mode_q && mul_last_q;
+
   always_ff @(posedge clk_i) begin
-    if (mul_valid_q && !mul_is_mode_q && mul_last_q) drain_q <= acc_next;
+    if (capture) cap_q <= acc_next;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (drain_load_i) drain_q <= cap_q;
     else if (drain_shift_i) drain_q <= drain_i;
   end
 
@@ -204,9 +214,19 @@ module gn_pe
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // capture and drain shift never meet in one PE
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(mul_valid_q && !mul_is_mode_q && mul_last_q && drain_shift_i));
+  // Every OS tile captures into every PE, so a load never moves a value left
+  // from an earlier tile.
+  logic cap_fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cap_fresh_q <= 1'b0;
+    else if (capture) cap_fresh_q <= 1'b1;
+    else if (drain_load_i) cap_fresh_q <= 1'b0;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_load_i |-> cap_fresh_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(drain_load_i && drain_shift_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(drain_load_i && capture));
 
   // the shadow chain is still while a swap reads it
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -655,7 +655,7 @@ module gn_pu
       .rst_ni      (rst_ni),
       .step_valid_i(step_valid),
       .step_ready_o(step_ready),
-      .open_i      (therm_open_i),
+      .open_next_i (therm_open_next_i),
       .step_ctl_i  (step_ctl),
       .w_i         (step_w),
       .a_i         (step_a),

@@ -591,7 +591,7 @@ GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPl
     const uint64_t group  = cols / dim;
     const uint64_t panels = ceil_div(ns, dim);
     const uint64_t tiles  = ceil_div(panels, group);
-    const uint64_t t_tile = std::max({k_padded, uint64_t{dim}, t_epi, t_buf});
+    const uint64_t t_tile = std::max({k_padded, rows + dim, t_epi, t_buf});
     t_steps = std::max(k_padded + (tiles - 1) * t_tile, ceil_div(panels * k_padded * dim, 128));
   } else {
     const uint64_t step   = std::max<uint64_t>(1, rows / 16);

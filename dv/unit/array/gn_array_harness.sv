@@ -12,6 +12,7 @@ module gn_array_harness
     // steps
     input  logic               step_valid_i,
     output logic               step_ready_o,
+    output logic               step_take_o,
     input  logic [        1:0] step_shape_i,
     input  logic               step_is_mode_i,
     input  logic               step_fp8_i,
@@ -48,6 +49,9 @@ module gn_array_harness
   assign step_ctl.last    = step_last_i;
   assign step_ctl.tag     = step_tag_i;
 
+  // a step leaves the array's skid, which the spacing checks time from
+  assign step_take_o      = u_array.step_fire;
+
   assign res_is_mode_o    = res_ctl.is_mode;
   assign res_row_o        = res_ctl.row;
   assign res_col_base_o   = res_ctl.col_base;
@@ -60,7 +64,7 @@ module gn_array_harness
       .rst_ni      (rst_ni),
       .step_valid_i(step_valid_i),
       .step_ready_o(step_ready_o),
-      .open_i      (1'b1),
+      .open_next_i (1'b1),
       .step_ctl_i  (step_ctl),
       .w_i         (w_i),
       .a_i         (a_i),

@@ -349,10 +349,9 @@ class Bench {
     step_fired_ = top_->step_valid_i && top_->step_ready_o;
     // a load and a first IS step never fire together, so the order is free
     if (load_fired_) model_.load(loads_[next_load_]);
-    if (step_fired_) {
-      model_.step(steps_[next_step_], cycle_);
-      step_cycle_.push_back(cycle_);
-    }
+    if (step_fired_) model_.step(steps_[next_step_], cycle_);
+    // the spacing checks time a step from the cycle it leaves the skid
+    if (top_->step_take_o) step_cycle_.push_back(cycle_);
     if (top_->res_valid_o && top_->res_ready_i) check_result();
   }
 
@@ -516,8 +515,8 @@ static void is_tile(Bench& bench, int shape, bool fp8, int n, Values values, boo
 static constexpr int kShapes[] = {kShapeQuarter, kShapeHalf, kShapeFull};
 static const char* const kShapeNames[] = {"quarter", "half", "full"};
 
-// OS latency: last beat of a tile K + Rows + 2 Dim cycles after its first step.
-static uint64_t os_cycles(int shape, int k) { return k + rows_of(shape) + 2 * kDim; }
+// OS latency: last beat of a tile K + Rows + 2 Dim + 1 cycles after its first step.
+static uint64_t os_cycles(int shape, int k) { return k + rows_of(shape) + 2 * kDim + 1; }
 
 // IS latency: each result 2 Dim + 4 cycles after its step.
 static uint64_t is_cycles() { return 2 * kDim + 4; }
@@ -665,6 +664,45 @@ static bool drain_overlap(Bench& bench) {
   return bench.errors() == 0;
 }
 
+// OS tiles of R + D steps run back to back. Shorter tiles keep their last
+// steps R + D cycles apart, and short tiles of mixed shapes stay exact under
+// result backpressure.
+static bool short_k_overlap(Bench& bench) {
+  for (int shape : kShapes) {
+    const int period = rows_of(shape) + kDim;
+    bench.reset(3);
+    for (int tile = 0; tile < 4; tile++) os_tile(bench, shape, tile & 1, period, Values::Random);
+    if (!bench.run(20000)) return false;
+    const uint64_t start = bench.step_cycle_.front();
+    for (std::size_t i = 1; i < bench.step_cycle_.size(); i++) {
+      if (bench.step_cycle_[i] != start + i) bench.fail("step stalled in a tile of R + D steps");
+    }
+    const uint64_t last = bench.os_last_beat_.rbegin()->second;
+    if (last - start != os_cycles(shape, 4 * period))
+      bench.fail(std::string("four tiles in ") + kShapeNames[shape] + " took " + std::to_string(last - start) +
+                 " expected " + std::to_string(os_cycles(shape, 4 * period)));
+
+    const int steps = 8;
+    bench.reset(3);
+    for (int tile = 0; tile < 6; tile++) os_tile(bench, shape, false, steps, Values::Random);
+    if (!bench.run(20000)) return false;
+    for (int tile = 1; tile < 6; tile++) {
+      const uint64_t gap = bench.step_cycle_[tile * steps + steps - 1] - bench.step_cycle_[tile * steps - 1];
+      if (gap != static_cast<uint64_t>(period))
+        bench.fail(std::string("last steps of ") + kShapeNames[shape] + " tiles " + std::to_string(gap) +
+                   " cycles apart, expected " + std::to_string(period));
+    }
+  }
+
+  bench.reset(3);
+  auto& rng = bench.rng();
+  for (int tile = 0; tile < 24; tile++) {
+    os_tile(bench, kShapes[rng() % 3], rng() % 2, 1 + static_cast<int>(rng() % 12), Values::Random);
+  }
+  auto policy = [&rng]() { return std::uniform_int_distribution<int>(0, 99)(rng) < 40; };
+  return bench.run(200000, policy) && bench.errors() == 0;
+}
+
 // IS tile, OS tile, then the IS tile resumed without a new swap.
 static bool is_resume(Bench& bench) {
   for (int shape : kShapes) {
@@ -731,6 +769,7 @@ int main(int argc, char** argv) {
       {"random_mix", 20, [](Bench& b) { return random_mix(b, 60, false); }},
       {"random_mix_bubbles", 21, [](Bench& b) { return random_mix(b, 60, true); }},
       {"reset_mid_tile", 22, reset_mid_tile},
+      {"short_k_overlap", 23, short_k_overlap},
   };
 
   for (const auto& test : cases) {

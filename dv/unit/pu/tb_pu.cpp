@@ -820,7 +820,7 @@ static uint64_t cycle_bound(const Gemm& g, int read_latency) {
   uint64_t tsteps;
   if (!rule_input_stationary(g)) {
     uint64_t p = (g.n + kDim - 1) / kDim, tiles = (p + groups - 1) / groups;
-    ttile = std::max({ttile, kp, (uint64_t)kDim});
+    ttile = std::max({ttile, kp, r + kDim});
     tsteps = std::max(kp + (tiles - 1) * ttile, (p * kp * kDim + 127) / 128);
   } else {
     uint64_t s = std::max<uint64_t>(1, r / 16), tiles = (g.n + c - 1) / c;
@@ -1285,6 +1285,34 @@ static std::vector<Test> tests() {
       items.push_back(it);
     }
     return run_items(h, "random_items", items);
+  }});
+
+  // every GEMM alone against its own bound, short K drawn as often as long K
+  list.push_back({"random_gemm_bounds", [](Harness& h) {
+    std::mt19937 rng(20261);
+    Allocator alloc;
+    bool ok = true;
+    for (int i = 0; i < 24; i++) {
+      Gemm draw;
+      do {
+        draw.m = 1 + (int)(rng() % kDim);
+        draw.k = (rng() % 2) ? 1 + (int)(rng() % 24) : 1 + (int)(rng() % 700);
+        draw.n = 1 + (int)(rng() % 400);
+        draw.dtype = (int)(rng() % 2);
+        draw.ofmt = (int)(rng() % 4);
+        draw.residual = rng() % 2;
+        draw.residual_bf16 = rng() % 2;
+        draw.dataflow = (int)(rng() % 3);
+      } while (!supported(draw));
+      Gemm g = place(alloc, h.hbm, draw.m, draw.k, draw.n, draw.dtype, draw.ofmt, draw.residual,
+                     draw.residual_bf16, draw.dataflow);
+      std::vector<Item> items{make_item(g, 200 + i)};
+      char name[96];
+      std::snprintf(name, sizeof name, "random_gemm_bounds/m%d_k%d_n%d_%s_df%d", g.m, g.k, g.n,
+                    g.dtype == kFp8 ? "fp8" : "int8", g.dataflow);
+      ok = run_items(h, name, items) && ok;
+    }
+    return ok;
   }});
 
   list.push_back({"cancel_queued_only", [](Harness& h) {
