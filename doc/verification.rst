@@ -278,7 +278,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Encoder and decoder, flop FIFO, weight FIFO, activation buffer with three clients and accumulator buffer with thirteen (eight of them priority ports), each against its own model with ECC injection, with corrected-lane counts, scrubbing of corrected words and the longest arbitration wait against its stated bound. The accumulator buffer also runs 512 lane reads of one vector slot's four banks on port 10 beside whole-word landing writes of the other slot on ports 8 and 9, which must finish in 512 cycles with no wait
    * - test-array
      - Systolic array at D = 32 and D = 8
-     - ``os_int8_isolated``, ``os_fp8_isolated``, ``is_int8_isolated``, ``is_fp8_isolated``, ``quarter``, ``long_k_maximum``, ``os_backpressure``, ``drain_overlap``, ``is_resume``, ``switch_pairs``, ``random_mix``, ``random_mix_bubbles``, ``reset_mid_tile``
+     - ``os_int8_isolated``, ``os_fp8_isolated``, ``is_int8_isolated``, ``is_fp8_isolated``, ``quarter``, ``long_k_maximum``, ``os_backpressure``, ``drain_overlap``, ``is_resume``, ``switch_pairs``, ``random_mix``, ``random_mix_bubbles``, ``reset_mid_tile``, ``short_k_overlap`` (OS tiles of ``R + D`` steps back to back, tiles of 8 steps whose last steps must be exactly ``R + D`` cycles apart, and 24 short tiles of mixed shapes under result backpressure)
    * - test-dma
      - Stream DMA and read tracker
      - ``weight_stream``, ``reserved_landing``, ``mixed_outstanding``, ``read_throughput_150``, ``read_throughput_200``, ``write_coalesce``, ``write_throughput``, ``write_sparse_pieces`` (one W beat per cycle for 32-byte pieces at a 64-byte stride, 64-byte pieces at a 128-byte stride and pairs of 64-byte pieces at a 256-byte stride), ``read_after_write``, ``read_error_fifo_full``, ``reserved_decerr``, ``write_error``, ``abort_mid_traffic``, ``reset_mid_traffic``, ``short_rows`` (reserved rows of 64 to 192 bytes at 128 bytes per cycle, with the issue pacing), the tracker properties in simulation, and the collective block reads through a real weight FIFO: ``coll_random`` (40 random shapes, strides and bases in both modes, random HBM latency and AR stalls, random flit backpressure), ``coll_shapes`` (an idle stream, one-beat chunks, rows ending mid-beat, the longest rows), ``coll_rate`` (one flit per cycle per stream and the last flit within ``Lr + max(F, Tr) + 16``), ``coll_own_half`` (one stream held while the other completes), ``coll_slverr``, ``coll_decerr``, ``coll_abort``, ``coll_with_gemm`` (a GEMM item and a collective read in both orders), ``coll_ecc`` (a corrected and an uncorrectable FIFO error) and ``coll_reset``. Each checks every chunk read as one burst with ARID 0, every beat read once, and each flit's data, lane mask and ``last`` against a model of the walk
@@ -293,7 +293,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Rows of 1 to 64 experts with K from 1 to 8, valid lengths shorter than COLS (the experts past them sent masked or not sent), -inf, +inf and NaN logits, scaled logits past the FP32 range and below it, equal pairs and pairs with equal ``s`` and different ``e``, candidates in random index order in a fifth of the rows, and rows left without an end. The cases are ``back_to_back`` (each row start with its first candidate and each row end with its last, every result taken at once, which must cost no input cycle), ``random_gaps``, ``long_stalls`` (results held 97 % of the cycles), ``special_values``, ``reset_mid_row`` (a reset in mid-row in about one row of 40), ``directed`` (16 fixed rows four times), ``signed_zero`` and ``signed_zero_spec``. Each case starts from random flop contents and a reset, and drives noise on every idle input field. The K entries of every row are checked against ``vec_topk`` of the reference model (index, ``s`` and ``e``) and ``K'`` against its count of ranked experts. ``signed_zero`` checks rows that mix +0 and -0 against the model, and ``signed_zero_spec`` checks the same rows against the pair order of the interface specification (section 9.2.3) written out in the test. Every result must appear exactly two cycles after its row end, or one cycle after the previous result is taken if that is later, and the input may wait only behind a row end with two results held
    * - test-pu
      - PU with sequencer, DMA, buffers, array and epilogue
-     - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_unsupported``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), the collective items of section 5.1 at the PU's ports, and the VECTOR items below. Every case has a progress watchdog of 3,888 cycles without a handshake
+     - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_unsupported``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), ``random_gemm_bounds`` (24 GEMMs of random M, K, N, DTYPE, OUT_FMT, residual and DATAFLOW from a fixed seed, half of them with K of at most 24, each run alone and checked against its own cycle bound), the collective items of section 5.1 at the PU's ports, and the VECTOR items below. Every case has a progress watchdog of 3,888 cycles without a handshake
    * - test-pu (VECTOR)
      - PU with the VECTOR unit, DMA, buffers and lanes
      - Each VECTOR item is checked byte for byte against ``vector_execute`` of the reference model, its reads against the beats of section 9.2.7 of the interface specification (each read once) and its cycle count against ``vector_bound``. ``vector_add_formats``, ``vector_mul_formats``, ``vector_dequant_formats`` and ``vector_requant_formats`` run every input and output format (a random second input format) on rows of 1 to 4,100 elements with random valid lengths and per-channel scales. ``vector_add_8x4096_fp32`` (16 units), ``vector_add_latency_200`` (the same at 200 cycles of read latency), ``vector_dequant_long_rows`` (rows of 9,000 INT8 elements), ``vector_random_backpressure_0`` and ``_1`` (element-wise items and GEMMs under HBM backpressure), ``vector_read_error`` (SLVERR on an X2 burst of a later unit), ``vector_write_error``, ``vector_thermal_critical`` (the critical flag in mid-item fails it with code 0x08), ``vector_cancel_mid_item`` and ``vector_reset_mid_item`` (each followed by clean items). The operators that the PU does not run must complete UNSUPPORTED without a read or a write: ``vector_between_gemms`` and its backpressure copy (every operator between GEMM items whose data are checked), ``vector_back_to_back`` (36 items, MUL under each activation), ``vector_cancel_queued``, ``vector_cancel_sweep``, ``vector_after_error`` and ``vector_clear_and_reset``. The GEMM fields of every VECTOR item describe a GEMM with no writable Y, so an item run as a GEMM shows up as reads and violations

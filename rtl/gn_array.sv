@@ -163,7 +163,8 @@ module gn_array
   end
 
   // A capture fills the capture registers from row 0 two cycles after accept,
-  // so it may start in the cycle that empties them into the drain registers.
+  // so it may start in the cycle that chooses their move into the drain
+  // registers.
   assign capture_ok = head_ctl.is_mode || !head_ctl.last || cap_state_q == CapEmpty || load_next;
 
   // A load accepted with a swap goes first, because its shift lands a cycle
@@ -274,10 +275,10 @@ module gn_array
   assign drain_shift = row_shift_q;
   assign drain_load = row_load_q;
 
-  // The last PE captures Rows + Dim cycles after accept. The capture registers
-  // then move into the drain registers once the last beat of the previous
-  // tile has left them, and the beats follow a cycle later.
-  assign cap_ready = cap_state_q == CapFull || (cap_state_q == CapWait && cap_wait_q == gap_t'(1));
+  // The last PE captures Rows + Dim cycles after accept, in the cycle of the
+  // earliest load. The capture registers move into the drain registers once
+  // the last beat of the previous tile has left them, and the beats follow.
+  assign cap_ready = cap_state_q == CapFull || (cap_state_q == CapWait && cap_wait_q <= gap_t'(2));
   assign drain_free = drain_state_q == DrainIdle ||
       (drain_state_q == DrainShift && beat_q && drain_row_q == '0);
   assign load_next = cap_ready && drain_free;

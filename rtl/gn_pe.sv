@@ -161,8 +161,10 @@ module gn_pe
     if (capture) cap_q <= acc_next;
   end
 
+  // The load may meet the capture of the grid's last PE, which then goes
+  // straight into the drain register.
   always_ff @(posedge clk_i) begin
-    if (drain_load_i) drain_q <= cap_q;
+    if (drain_load_i) drain_q <= capture ? acc_next : cap_q;
     else if (drain_shift_i) drain_q <= drain_i;
   end
 
@@ -224,9 +226,8 @@ module gn_pe
     else if (drain_load_i) cap_fresh_q <= 1'b0;
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_load_i |-> cap_fresh_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_load_i |-> cap_fresh_q || capture);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(drain_load_i && drain_shift_i));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(drain_load_i && capture));
 
   // the shadow chain is still while a swap reads it
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -515,8 +515,8 @@ static void is_tile(Bench& bench, int shape, bool fp8, int n, Values values, boo
 static constexpr int kShapes[] = {kShapeQuarter, kShapeHalf, kShapeFull};
 static const char* const kShapeNames[] = {"quarter", "half", "full"};
 
-// OS latency: last beat of a tile K + Rows + 2 Dim + 1 cycles after its first step.
-static uint64_t os_cycles(int shape, int k) { return k + rows_of(shape) + 2 * kDim + 1; }
+// OS latency: last beat of a tile K + Rows + 2 Dim cycles after its first step.
+static uint64_t os_cycles(int shape, int k) { return k + rows_of(shape) + 2 * kDim; }
 
 // IS latency: each result 2 Dim + 4 cycles after its step.
 static uint64_t is_cycles() { return 2 * kDim + 4; }
@@ -664,18 +664,18 @@ static bool drain_overlap(Bench& bench) {
   return bench.errors() == 0;
 }
 
-// OS tiles of R + D steps run back to back. Shorter tiles keep their last
-// steps R + D cycles apart, and short tiles of mixed shapes stay exact under
-// result backpressure.
+// OS tiles of R + D - 1 steps run back to back. Shorter tiles keep their
+// last steps R + D - 1 cycles apart, and short tiles of mixed shapes stay
+// exact under result backpressure.
 static bool short_k_overlap(Bench& bench) {
   for (int shape : kShapes) {
-    const int period = rows_of(shape) + kDim;
+    const int period = rows_of(shape) + kDim - 1;
     bench.reset(3);
     for (int tile = 0; tile < 4; tile++) os_tile(bench, shape, tile & 1, period, Values::Random);
     if (!bench.run(20000)) return false;
     const uint64_t start = bench.step_cycle_.front();
     for (std::size_t i = 1; i < bench.step_cycle_.size(); i++) {
-      if (bench.step_cycle_[i] != start + i) bench.fail("step stalled in a tile of R + D steps");
+      if (bench.step_cycle_[i] != start + i) bench.fail("step stalled in a tile of R + D - 1 steps");
     }
     const uint64_t last = bench.os_last_beat_.rbegin()->second;
     if (last - start != os_cycles(shape, 4 * period))
