@@ -517,10 +517,12 @@ tile never enters a PE before the previous tile's wavefront has passed it.
 When the group height shrinks, the array holds its step input until the old
 wavefront has passed every PE that the new one would reach, which costs up to
 24 cycles. A change of dataflow alone needs no hold, because each PE keeps
-its order. Each PE holds one capture and one drain, so an OS tile that
-follows another OS tile of R rows runs without a stall when it has at least
-R + D steps and the previous drain has left. The move into the drain
-registers adds one cycle to the latency of a tile's last row.
+its order. Each PE holds one capture and one drain. The capture registers
+move into the drain registers in the cycle in which the last PE captures, R +
+D cycles after the tile's last step, or later if the previous drain has not
+left, and a PE that captures in that cycle writes its drain register
+directly. An OS tile that follows another OS tile of R rows therefore runs
+without a stall when it has at least R + D - 1 steps.
 
 The step and stationary handshakes leave the array from flops. A step that
 the spacing rules hold waits in a one-entry skid, and the step port reopens

@@ -979,3 +979,35 @@ The findings and their fixes are listed in the table.
      - Low
      - Section 8.7 now says that every member receives each other member's slice once. Section 8.8 gives four flits as the pass-on granularity. The decode pipeline computes ``Ks`` and the limits, and no per-PU address is needed since every slice sits at X_ADDR. The Microarchitecture (section 8.8) says why the link model covers the gather and what it leaves out.
      - None
+
+12 Array timing and tile overlap
+================================
+
+The findings on the array's timing before placement and on OS tiles with few
+steps are listed in the table. They were found after the array's RTL was
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - The stationary shift enable of ``gn_array`` drives all 1,024 PEs from one flop and fails 2.6 ns by 12,620 ps before placement, and ``step_ctl_i`` reaches ``step_ready_o`` through four cells (-157 ps), a path from an input port to an output port.
+     - High
+     - The shift enable, the stationary row and the new load enable are registered once per grid row. The step port takes a one-entry skid, so ``step_ready_o`` and ``stat_ready_o`` come from flops, and the array registers the next-cycle thermal gate itself. A stationary load lands a cycle after accept, inside the 2D cycles that a swap already keeps from the next load, so the sequencer and the cycle model need no change.
+     - ``make synth-array``: +927 ps worst in the array logic, +1,117 ps at the PE pins and no failing endpoint. OpenSTA on the same netlist finds no path from an input port to an output port. ``switch_pairs``, ``is_resume`` and ``random_mix`` (test-array) time every step from the skid
+   * - 2
+     - M = 32, K = 8 over ten 32x32 tiles (``int8_m32_k8_many_tiles``, test-pu) takes 1,486 cycles against a bound of 1,331, and ``random_short_k`` (test-top) 1,368 against 1,308, because the array held a tile's last step until the previous drain had finished (about 108 cycles a tile).
+     - High
+     - Each PE has a capture register beside its drain register. The capture registers move into the drain registers in the cycle in which the last PE captures, once the previous drain has left, and the array takes the next tile's last step one cycle before that move, so OS tiles can follow each other every ``R + D - 1`` cycles. The cycle model of the interface specification (section 12) charges an OS tile at least ``R + D`` cycles. The drain still holds every accumulator bank for D cycles per tile.
+     - ``short_k_overlap`` (test-array) and ``random_gemm_bounds`` (test-pu-known). Not fixed in full: ``int8_m32_k8_many_tiles`` takes 1,341 cycles against 1,331 and ``random_short_k`` 1,364 against 1,308, both listed in the known issues
+   * - 3
+     - The drain fix left stale values in the upper drain rows and relied, unchecked, on every OS tile capturing into every PE, so a PE left out of a capture would drain an earlier tile's sum.
+     - Medium
+     - Every drain register is loaded from its capture register before a drain, so no stale value is drained. The assumption that every PE has captured since the last load is a concurrent assertion in ``gn_pe``.
+     - The assertion in every test that runs the array, among them ``random_gemm_bounds`` (test-pu) with M below the shape's rows and a short last N tile (for example M = 28, N = 389 and M = 13, N = 375) and ``fp8_m5_stream_x_fp8_out_resid`` (test-pu)

@@ -2874,10 +2874,10 @@ tile computes, the results of the previous tile move into the accumulator
 buffer (an OS tile drains D rows) and its epilogue runs on the 16 vector
 lanes. A tile therefore takes the longest of its compute, its drain, its
 epilogue and its accumulator buffer traffic at 256 bytes per cycle. An OS
-tile also takes at least ``R + D`` cycles, because the array can accept the
-last step of a tile only once the previous tile's results have left the
-capture registers, which the last PE fills ``R + D`` cycles after that tile's
-last step. That
+tile is also charged at least ``R + D`` cycles, the time from its last step
+until its last PE has captured the results, because the array takes the
+next tile's last step only once those results can leave the capture
+registers. That
 traffic is the results written and read back by the epilogue (16 bytes per
 element), the C weight scales and the residual. The drain and epilogue of the
 last tile are the ``(2D + 32)`` and ``Ttail`` terms.

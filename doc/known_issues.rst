@@ -104,7 +104,7 @@ not depend on them until it does.
    * - Attention cycles from 8 to 9 heads
      - A GQA command of 8 heads at 32,768 tokens takes about 65,536 array cycles, and an MQA command of 9 heads about 329,728, as many as 32 heads, because every MQA block of 64 tokens and one head group takes 644 cycles in the 32x32 shape. The bound gives both.
    * - MQA PV tiles and the drain rule
-     - An MQA PV tile has 64 steps, but an OS tile after an OS tile needs 97 steps for the drain, so an MQA block of one head group takes 644 array cycles where its steps are 512. Longer blocks would not fit the score buffers.
+     - An MQA PV tile has 64 steps, but the attention bounds (interface specification, section 12.4) charge 97 steps for an OS tile after an OS tile, the drain rule of the array before it had capture registers, so an MQA block of one head group takes 644 array cycles where its steps are 512. The array now takes an OS tile every R + D - 1 cycles (63 in the 32x32 shape), but the attention bounds and schedule were not revised, because ATTENTION is not built. Longer blocks would not fit the score buffers.
    * - Attention latency constants and buffer rates
      - ``Dsm`` (192 and 288 cycles) and the 96 cycles of the attention tail (interface specification, section 12.4) are estimates made without RTL or a cycle-level model. They matter only for one-block contexts and a short last block, and for the target they leave 328 cycles of margin. The bound also charges no stall for the round-robin attention clients of the accumulator buffer. In an MQA PV slice of 97 cycles they need on average 20 KB against 24.8 KB (Microarchitecture, section 7.6), but a slice in which the next block's pass reads at full rate needs more, and the interlocks then hold the array.
    * - KV cache write of an MQA model
@@ -285,8 +285,8 @@ The checks below are missing or limited in this release.
      - Each word is read once per fill, so a stored error is counted once. A replay of the FIFO (MQA groups beyond 32 heads, not built) would count it once per pass.
    * - The buffer scrub queue can overflow if a priority port reads
      - Four entries per bank suffice while the priority ports only write, as now. A dropped scrub leaves its error to be counted again, and the assertion ``a_scrub_room`` flags it.
-   * - The array's drain fix leaves stale values in the upper drain rows
-     - Each grid row now shifts only during the beats that reach it. This relies on every OS tile capturing into every PE, which holds for every shape of this release.
+   * - The capture registers rely on every OS tile capturing into every PE
+     - Each drain starts from the capture registers, so no value of an earlier drain can leave the array. A PE left out of a capture would still drain an earlier tile's sum. Every shape of this release captures into every PE, and an assertion in ``gn_pe`` (a load only after a capture) checks it in every test that runs the array.
    * - The router's local ready fails 2.6 ns by 745 ps
      - ``make synth-link`` times ``gn_link`` alone, with each port given half the cycle. The input buffers (+317 ps), credit counters (+597 ps) and stages (+436 ps) pass. ``src_ready_o`` is combinational from ``src_valid_i`` through 22 cells, and this path through the router fails by 745 ps on two endpoints, because an input-to-output path has no share of the cycle under the even split. Timing is before placement.
    * - The router's credit round trip leaves one spare buffer entry
@@ -348,11 +348,13 @@ The failing test cases and missed targets are listed in the table.
    * - Test or target
      - Reason
    * - ``int8_m32_k8_many_tiles`` (test-pu-known)
-     - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
+     - M = 32 and K = 8 over ten 32x32 tiles takes 1,341 cycles against the bound of 1,331 (1,486 before the array had capture registers). The cycle model charges every tile the longest of its compute, ``R + D``, its drain, its epilogue and its accumulator buffer traffic (65 cycles for this tile). The array now takes a tile every ``R + D - 1`` cycles (``short_k_overlap``, test-array), so the remaining cycle or so per tile lies outside the array. The likely cause is the accumulator buffer, where the OS drain still takes every bank for 32 cycles per tile at priority and the epilogue's reads wait, but this was not measured.
+   * - ``random_gemm_bounds`` (test-pu-known)
+     - One of the 24 GEMMs, M = 28, K = 14, N = 389, FP8 with the dataflow chosen by rule (OS), takes 1,520 cycles against its bound of 1,515, the same excess of about one cycle per short OS tile. The other 23 meet their bounds.
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
    * - ``random_short_k`` (test-top)
-     - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
+     - OS GEMMs of several tiles with short K still exceed the cycle bound, for example 1,364 cycles against 1,308 (1,368 before the array had capture registers, ``GnCfgDual``, seed 11). The array's drain rule was only a small part of this excess, and the rest was not analysed. The accumulator buffer, where the OS drain takes every bank for 32 cycles per tile at priority and the epilogue's reads wait, is the likely limit.
    * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_silu``, ``vector_gelu``, ``vector_rotary``, ``vector_mul_silu``, ``vector_mul_gelu``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
      - The tests expect every vector operator of the interface specification (sections 6.5, 9.2 and 12.2). This release runs ADD, DEQUANT, REQUANT and MUL without an activation, and each listed test also uses another operator or MUL with an activation, which completes UNSUPPORTED (status 3), so its records, Y bytes and reads differ from the model. ``vector_add``, ``vector_mul``, ``vector_dequant`` and ``vector_requant`` pass.
    * - ``thermal_critical_during_abort`` (test-top)
@@ -367,9 +369,5 @@ The failing test cases and missed targets are listed in the table.
      - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``. The flop only lets the accumulator load during reset, and every tile's first wavefront overwrites the accumulator, so by reading the fault is invisible at the array's ports. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
    * - Mutant M52 (make mutants-ci)
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
-   * - Stationary shift enable of the array (make synth)
-     - One enable, decoded from the step controls, drives all 1,024 PEs (4.3 pF) and fails 2.6 ns by 12,620 ps before placement. A per-row enable needs a row-by-row stationary load. Not fixed after one attempt at the array's enables (the drain enables were fixed).
-   * - Array step handshake (make synth)
-     - ``step_ctl_i`` to ``step_ready_o`` is combinational through four cells and fails the half-cycle port budget by 157 ps.
    * - Full-size PU timing (make synth)
      - Not measured. Two runs did not finish, the first stopped on a flop FIFO of 6,144 bits in the epilogue above the flow's memory limit, the second was still in Yosys optimization after the PE and lane had been replaced by timing models.

@@ -278,7 +278,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Encoder and decoder, flop FIFO, weight FIFO, activation buffer with three clients and accumulator buffer with thirteen (eight of them priority ports), each against its own model with ECC injection, with corrected-lane counts, scrubbing of corrected words and the longest arbitration wait against its stated bound. The accumulator buffer also runs 512 lane reads of one vector slot's four banks on port 10 beside whole-word landing writes of the other slot on ports 8 and 9, which must finish in 512 cycles with no wait
    * - test-array
      - Systolic array at D = 32 and D = 8
-     - ``os_int8_isolated``, ``os_fp8_isolated``, ``is_int8_isolated``, ``is_fp8_isolated``, ``quarter``, ``long_k_maximum``, ``os_backpressure``, ``drain_overlap``, ``is_resume``, ``switch_pairs``, ``random_mix``, ``random_mix_bubbles``, ``reset_mid_tile``, ``short_k_overlap`` (OS tiles of ``R + D`` steps back to back, tiles of 8 steps whose last steps must be exactly ``R + D`` cycles apart, and 24 short tiles of mixed shapes under result backpressure)
+     - ``os_int8_isolated``, ``os_fp8_isolated``, ``is_int8_isolated``, ``is_fp8_isolated``, ``quarter``, ``long_k_maximum``, ``os_backpressure``, ``drain_overlap``, ``is_resume``, ``switch_pairs``, ``random_mix``, ``random_mix_bubbles``, ``reset_mid_tile``, ``short_k_overlap`` (OS tiles of ``R + D - 1`` steps back to back, tiles of 8 steps whose last steps must be exactly ``R + D - 1`` cycles apart, and 24 short tiles of mixed shapes under result backpressure)
    * - test-dma
      - Stream DMA and read tracker
      - ``weight_stream``, ``reserved_landing``, ``mixed_outstanding``, ``read_throughput_150``, ``read_throughput_200``, ``write_coalesce``, ``write_throughput``, ``write_sparse_pieces`` (one W beat per cycle for 32-byte pieces at a 64-byte stride, 64-byte pieces at a 128-byte stride and pairs of 64-byte pieces at a 256-byte stride), ``read_after_write``, ``read_error_fifo_full``, ``reserved_decerr``, ``write_error``, ``abort_mid_traffic``, ``reset_mid_traffic``, ``short_rows`` (reserved rows of 64 to 192 bytes at 128 bytes per cycle, with the issue pacing), the tracker properties in simulation, and the collective block reads through a real weight FIFO: ``coll_random`` (40 random shapes, strides and bases in both modes, random HBM latency and AR stalls, random flit backpressure), ``coll_shapes`` (an idle stream, one-beat chunks, rows ending mid-beat, the longest rows), ``coll_rate`` (one flit per cycle per stream and the last flit within ``Lr + max(F, Tr) + 16``), ``coll_own_half`` (one stream held while the other completes), ``coll_slverr``, ``coll_decerr``, ``coll_abort``, ``coll_with_gemm`` (a GEMM item and a collective read in both orders), ``coll_ecc`` (a corrected and an uncorrectable FIFO error) and ``coll_reset``. Each checks every chunk read as one burst with ARID 0, every beat read once, and each flit's data, lane mask and ``last`` against a model of the walk
@@ -1411,6 +1411,19 @@ both queue entries are held, so the refill of the second entry on its line
 could never happen. That line was then written as the constant it is, and
 the row left the table. Every remaining row, M600 to M603, M606 to M610,
 M614, M615, M617 and M619 to M621, was killed.
+
+Rows M710 to M713 were written by hand for the array's capture registers and
+per-row enables, not drawn, and are marked ``no``. They take the capture
+before its load (M710), load the drain registers on the wrong cycle (M711),
+capture the sum without its last product (M712) and shift the shadow
+registers on a refused load (M713). When the capture registers were added,
+the lines of M25 and M72 were rewritten, and both rows moved to the lines
+that now hold the same terms (the capture condition and the step port's
+ready). ``scripts/mutants.py run --ids`` killed M13, M19, M25 and M710 to
+M713 with ``test-array`` at D = 8, and M33 survived as before. M72 needs
+``test-top`` and was not run again. The first version of M712 did not build
+under ``-Wall`` (it left the capture register unread), so it was replaced by
+the present row.
 
 Rows M500 to M512 were written by hand for the VECTOR decode, legality and
 dispatch in the control block (``gn_cmd_vec``, ``gn_cmd_fetch`` and

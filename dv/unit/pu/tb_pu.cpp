@@ -1220,7 +1220,7 @@ static std::vector<Test> tests() {
   list.push_back({"os_override_n_heavy", [](Harness& h) { return single(h, "os_override_n_heavy", 3, 40, 300, kInt8, kOutFp32, false, false, 1); }});
 
   list.push_back({"int8_m32_k8_many_tiles", [](Harness& h) { return single(h, "int8_m32_k8_many_tiles", 32, 8, 320, kInt8, kOutFp32, false, false, 1); },
-                  "bound: a full 32x32 tile takes 108 cycles against 65 in the cycle model, set by the array drain rule and by drains that block epilogue reads"});
+                  "bound: 1,341 cycles against 1,331, about one cycle a tile above the cycle model once the array overlaps its drains"});
   list.push_back({"shard_m8_k4096_n256", [](Harness& h) { return single(h, "shard_m8_k4096_n256", 8, 4096, 256, kInt8, kOutFp32); }});
   list.push_back({"is_override_m8", [](Harness& h) { return single(h, "is_override_m8", 8, 100, 64, kInt8, kOutFp32, false, false, 2); }});
   list.push_back({"is_rule_m16_fp8", [](Harness& h) { return single(h, "is_rule_m16_fp8", 16, 48, 256, kFp8, kOutBf16); }});
@@ -1313,7 +1313,7 @@ static std::vector<Test> tests() {
       ok = run_items(h, name, items) && ok;
     }
     return ok;
-  }});
+  }, "bound: M = 28, K = 14, N = 389 FP8 takes 1,520 cycles against 1,515, short OS tiles about one cycle a tile above the cycle model"});
 
   list.push_back({"cancel_queued_only", [](Harness& h) {
     Allocator alloc;

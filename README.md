@@ -140,11 +140,11 @@ Each figure names the make target that measured it.
 | Collective block reads, split and whole, latency 150 | one flit per cycle per stream, last flit within Lr + max(F, Tr) | 1.00 flit per cycle where Tr does not limit, last flit at most 16 cycles after Lr + max(F, Tr) | `make test-dma` |
 | Weight FIFO rate in and out | 128 B per cycle | 128 B per cycle each way | `make test-mem` |
 | Longest wait of a round-robin accumulator-buffer client | stated bound 9 cycles, 41 behind a 32-row drain | 9 and 41 cycles | `make test-mem` |
-| `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,276 ps, 2,069 cells | `make synth` |
+| `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,309 ps, 2,221 cells | `make synth` |
 | `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,563 cells | `make synth` |
 | `gn_vec_sfu` (EXP and RECIP), same conditions | no negative slack | +282 ps (the `op_i` port into the input adder), +1,013 ps between registers; 65,632 cells | `make synth-sfu` |
 | `gn_vec_rsqrt`, same conditions | no negative slack | +805 ps (the `a_i` port into the decompose stage), 37,741 cells | `make synth-rsqrt` |
-| `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | -12,620 ps on the stationary shift enable to 1,024 PEs, -157 ps in the array logic, drain enables +1,601 ps; 2,207,350 cells | `make synth` |
+| `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | +927 ps worst (`res_ready_i` into the result queue), +1,117 ps at the PE pins, no path from an input port to an output port; 97,052 cells and 1,024 PE models | `make synth` |
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros | `make synth-top` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | -745 ps on `src_valid_i` to `src_ready_o` (combinational through the router), units +317 ps and above; 135,921 cells | `make synth-link` |
 | `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | -210 ps on `abuf_req_ready_i` to `link_sink_ready_o` (combinational through the unit, 6 cells), 2,110 failing endpoints, walkers, writers and slot +208 ps and above; 95,463 cells | `make synth-coll` |
