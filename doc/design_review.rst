@@ -23,9 +23,10 @@ loads, and an eighth the partition policies and the MOE command. A ninth
 review covered the placement of the VECTOR slots in the accumulator buffer
 after its RTL was written, a tenth the all-gather of the OS-S GEMM's
 activations, and an eleventh the fixed-point special functions before their
-units were rebuilt. The error and retire rules of the command processor and
-the VERSION register were then checked against the interface specification
-after a code review of the RTL. Every finding is listed
+units were rebuilt. After a code review of the RTL, the error and retire
+rules of the command processor and the VERSION register were checked against
+the interface specification, and the array's timing and short OS tiles
+against the synthesis reports and the cycle model. Every finding is listed
 below with its severity, the fix or the reason for none, and the test or run
 that covers it. Test names are those of ``make test`` (the target is given in
 parentheses). A row that says "test not yet written" has no covering test in
@@ -989,6 +990,22 @@ The findings and their fixes are listed in the table.
      - None
 
 12 Special-function review
+==========================
+
+The fixed-point definitions of EXP, RECIP and RSQRT (interface
+specification, section 9.2.4) were reviewed by a reviewer who had no part in
+them, from the requirements and the commit that changed the specification,
+the reference model, the table generator and the NumPy check, before the
+units were rebuilt. The review checked every segment at every fraction
+against the stated ranges, recomputed the coefficient tables with exact and
+150-digit arithmetic, compared the model with its own integer reading of the
+text on all 2^32 inputs of each function, measured each function against a
+long-double reference on all 2^32 inputs, ran SIGMOID, SILU and GELU over
+752 million inputs, and synthesized the multipliers and a table read before
+placement. None of these found a fault. The worst errors are 2.06 FP32 ulp
+for EXP, 0.92 for RECIP and 1.47 for RSQRT, and the review put a unit at
+about 10,000 to 11,000 cells with one EXP per lane per cycle in six or seven
+stages. The findings are listed in the table.
 
 .. list-table::
    :header-rows: 1
@@ -1025,22 +1042,6 @@ The findings and their fixes are listed in the table.
      - The texts were updated with the rebuilt units. The subnormal double roundings are special values of the unit test, and the ties of ``fix`` are reached by its random segment-edge inputs but not counted.
      - test-vec-sfu
 
-
-The fixed-point definitions of EXP, RECIP and RSQRT (interface
-specification, section 9.2.4) were reviewed by a reviewer who had no part in
-them, from the requirements and the commit that changed the specification,
-the reference model, the table generator and the NumPy check, before the
-units were rebuilt. The review checked every segment at every fraction
-against the stated ranges, recomputed the coefficient tables with exact and
-150-digit arithmetic, compared the model with its own integer reading of the
-text on all 2^32 inputs of each function, measured each function against a
-long-double reference on all 2^32 inputs, ran SIGMOID, SILU and GELU over
-752 million inputs, and synthesized the multipliers and a table read before
-placement. None of these found a fault. The worst errors are 2.06 FP32 ulp
-for EXP, 0.92 for RECIP and 1.47 for RSQRT, and the review put a unit at
-about 10,000 to 11,000 cells with one EXP per lane per cycle in six or seven
-stages. The findings are listed in the table.
-=======
 13 Error rule and version review
 ================================
 
@@ -1097,3 +1098,35 @@ The findings and their fixes are listed in the table.
      - Medium
      - Section 5.3 gives a table of versions and the rule that every command-format change steps VERSION. VERSION is 0x00010200, and ``gn_regs.h`` names each step and the Y_LAYOUT field.
      - ``registers`` (test-ctl), every top-level test (the bench setup reads VERSION), ``test-swhdr``
+
+14 Array timing and tile overlap
+================================
+
+The findings on the array's timing before placement and on OS tiles with few
+steps are listed in the table. They were found after the array's RTL was
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - The stationary shift enable of ``gn_array`` drives all 1,024 PEs from one flop and fails 2.6 ns by 12,620 ps before placement, and ``step_ctl_i`` reaches ``step_ready_o`` through four cells (-157 ps), a path from an input port to an output port.
+     - High
+     - The shift enable, the stationary row and the new load enable are registered once per grid row. The step port takes a one-entry skid, so ``step_ready_o`` and ``stat_ready_o`` come from flops, and the array registers the next-cycle thermal gate itself. A stationary load lands a cycle after accept, inside the 2D cycles that a swap already keeps from the next load, so the sequencer and the cycle model need no change.
+     - ``make synth-array``: +927 ps worst in the array logic, +1,117 ps at the PE pins and no failing endpoint. OpenSTA on the same netlist finds no path from an input port to an output port. ``switch_pairs``, ``is_resume`` and ``random_mix`` (test-array) time every step from the skid
+   * - 2
+     - M = 32, K = 8 over ten 32x32 tiles (``int8_m32_k8_many_tiles``, test-pu) takes 1,486 cycles against a bound of 1,331, and ``random_short_k`` (test-top) 1,368 against 1,308, because the array held a tile's last step until the previous drain had finished (about 108 cycles a tile).
+     - High
+     - Each PE has a capture register beside its drain register. The capture registers move into the drain registers in the cycle in which the last PE captures, once the previous drain has left, and the array takes the next tile's last step one cycle before that move, so OS tiles can follow each other every ``R + D - 1`` cycles. The cycle model of the interface specification (section 12) charges an OS tile at least ``R + D`` cycles. The drain still holds every accumulator bank for D cycles per tile.
+     - ``short_k_overlap`` (test-array) and ``random_gemm_bounds`` (test-pu-known). Not fixed in full: ``int8_m32_k8_many_tiles`` takes 1,341 cycles against 1,331 and ``random_short_k`` 1,364 against 1,308, both listed in the known issues
+   * - 3
+     - The drain fix left stale values in the upper drain rows and relied, unchecked, on every OS tile capturing into every PE, so a PE left out of a capture would drain an earlier tile's sum.
+     - Medium
+     - Every drain register is loaded from its capture register before a drain, so no stale value is drained. The assumption that every PE has captured since the last load is a concurrent assertion in ``gn_pe``.
+     - The assertion in every test that runs the array, among them ``random_gemm_bounds`` (test-pu) with M below the shape's rows and a short last N tile (for example M = 28, N = 389 and M = 13, N = 375) and ``fp8_m5_stream_x_fp8_out_resid`` (test-pu)
