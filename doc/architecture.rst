@@ -55,7 +55,7 @@ interface specification describes in section 9.
 Not built                                       Visible effect
 =============================================== ===================================================
 Throttle-aware placement                        Throttled PUs keep their work (section 9.3)
-Row, activation, rotary and top-k operators     The PU completes those VECTOR operators
+Row, rotary and top-k operators                 The PU completes those VECTOR operators
                                                 UNSUPPORTED, and ATTENTION completes UNSUPPORTED
 Input-stationary across several K tiles         IS with K > C completes UNSUPPORTED (specified, section 7.4.1)
 Chunked activation loads                        GEMMs beyond the activation buffer complete UNSUPPORTED
@@ -668,8 +668,8 @@ length.
 
 VECTOR work items go from the PU's queue to their own unit (``gn_pu_vec``),
 one item at a time with the sequencer and the collective unit. It runs the
-element-wise operators ADD, MUL without an activation, DEQUANT and REQUANT in
-one pass (``gn_pu_vec_pass``), with the sources of each unit of section 9.2.7
+element-wise operators ADD, MUL, DEQUANT, REQUANT, SILU and GELU in one pass
+(``gn_pu_vec_pass``), with the sources of each unit of section 9.2.7
 of the interface specification landed in one of two slots while the other
 computes. Each group of 16 elements reads X through accumulator-buffer port
 10, X2 through port 11 and the per-channel scales through activation-buffer
@@ -684,14 +684,45 @@ ADD               1.0                    ``x2``                OUT_SCALE
 MUL               ``x2``                 -0                    OUT_SCALE
 DEQUANT           ``P[i]`` or SCALE      -0                    OUT_SCALE
 REQUANT           ``P[i]`` or SCALE      -0                    1.0
+SILU, GELU        1.0                    -0                    OUT_SCALE
 ================= ====================== ===================== ==================
 
 The slots are the lower and upper 128 rows of the accumulator buffer, not the
 bank halves described below, because the DMA lands the beats of a burst at
-consecutive buffer addresses. The softmax, normalization, activation, rotary
-and top-k operators are not built, and the PU completes them UNSUPPORTED. The
-interface specification (section 9.2) defines them to the bit, and the rest
-of this section gives the structure they will be built on.
+consecutive buffer addresses.
+
+SILU, GELU and MUL with ACT 1 or 2 first pass each group through the
+activation unit (``gn_pu_vec_act``), which hands the lanes ``f(x)`` in place
+of ``x``. Per lane it holds a special-function unit, the two multipliers and
+the fused multiply-add of the GELU argument, the ``1 (+) e`` adder and the
+two products of SIGMOID and ``x (x) SIGMOID(z)``. These FP32 units sit beside
+the epilogue lanes instead of sharing their fused multiply-add, and the unit
+takes a group in every second cycle for every activation, faster than the
+issue cycles of section 12.2 of the interface specification assume. The
+special-function unit takes the EXP of a group and, ``SfuLatency +
+FaddStages`` cycles later, its RECIP. A group is therefore taken only when
+its EXP will not meet a RECIP, and never in two cycles in a row. The
+special-function unit cannot stall, so a group is taken only when its
+context entry has room, and its SIGMOID waits in a result FIFO of the same
+depth until the lanes take it. The stores are listed in the table below, and
+their depths follow ``SfuLatency`` of ``gn_vec_pkg``.
+
+================= ============ ===============================================
+Store             Entries      Contents
+================= ============ ===============================================
+Context           37           ``x``, ``x2``, lane mask and tag of a group
+Exponentials      26           ``e`` and the sign of ``z`` until the RECIP ends
+Results           37           SIGMOID of a group until the lanes take it
+================= ============ ===============================================
+
+A stop or an engine reset empties the three stores and drops every group
+that leaves the special-function chain until the chain is empty, and no new
+group is taken meanwhile.
+
+The softmax, normalization, rotary and top-k operators are not built, and
+the PU completes them UNSUPPORTED. The interface specification (section 9.2)
+defines them to the bit, and the rest of this section gives the structure
+they will be built on.
 
 Each lane gains a special-function unit and eight accumulator registers, and
 the core gains a microcode ROM, a cross-lane tree and a streaming top-k
@@ -715,7 +746,8 @@ units, so no wider adder is needed, and the extra issue cycles are charged in
 the cycle model.
 
 The special-function units are built as ``gn_vec_sfu`` (EXP and RECIP) and
-``gn_vec_rsqrt`` but are not yet connected to the lanes. They follow the
+``gn_vec_rsqrt``. ``gn_vec_sfu`` serves the activation unit, and
+``gn_vec_rsqrt`` is not yet connected. They follow the
 steps of the interface specification (section 9.2.4) with one FP32 unit per
 step, so every rounding happens where the definition puts it. The fused
 multiply-add and multiplier of the lane are reused. The input subtraction has

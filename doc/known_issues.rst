@@ -24,8 +24,8 @@ missing and what a user sees.
      - Reason and visible effect
    * - ATTENTION
      - Needs the vector operators and the attention tile schedule. The body, result, legality, ordering rules and cycle bound are specified (interface specification, sections 6.5, 7.3, 9.1 and 12.4), but no RTL exists, so ATTENTION completes UNSUPPORTED.
-   * - Vector operators other than ADD, MUL, DEQUANT and REQUANT
-     - The PU runs ADD, MUL without an activation, DEQUANT and REQUANT in one element-wise pass over the lanes (``gn_pu_vec``). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, SILU, GELU, ROTARY, TOPK and MUL with ACT 1 or 2 need the special-function unit, the cross-lane tree, the scalar step or the streaming top-k unit in the pass engine, which is not built, so the PU completes them UNSUPPORTED. The special-function units for EXP, RECIP and RSQRT and the streaming top-k unit are built and tested at their own ports (``make test-vec-sfu``, ``make test-vec-topk``), but they are not connected to the lanes yet.
+   * - Row, rotary and top-k vector operators
+     - The PU runs the element-wise operators ADD, MUL with every ACT, DEQUANT, REQUANT, SILU and GELU in one pass over the lanes (``gn_pu_vec``). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, ROTARY and TOPK need the cross-lane tree, the scalar step, RSQRT or the streaming top-k unit in the pass engine, which are not built, so the PU completes them UNSUPPORTED. RSQRT and the streaming top-k unit are built and tested at their own ports (``make test-vec-sfu``, ``make test-vec-topk``), but they are not connected yet.
    * - Vector slots split by bank
      - The Microarchitecture (section 7.2) places VECTOR slot ``s`` in banks ``4s`` to ``4s + 3`` of the accumulator buffer, so that landing writes and lane reads never meet. The DMA lands each beat at consecutive buffer addresses, so a 256-byte burst spans all eight banks. The VECTOR unit therefore places slot ``s`` in rows ``128s`` to ``128s + 127``, reads X through port 10 and X2 through port 11, and a lane read can wait for a landing write in the same bank. The element-wise cases of ``make test-pu`` meet their bounds of section 12.2 with this layout at read latencies 150 and 200 without ECC errors, which is all that was run. The change was reviewed only after its RTL (design review record, section 10), and the review's findings are open. At read latencies below about 64 cycles the landing of the next unit and the lane reads compete for every bank, which section 12.2 does not charge (up to 199 cycles per unit against 192 in the review's sketch of the arbiter). One corrected ECC error can cost far more than the two cycles allowed. Sources of different widths read one bank twice in a quarter of the groups, and section 7.2 of the Microarchitecture still describes the planned slots. None of these has a test.
    * - IS-S, OS-ST and IS-ST partitioning
@@ -141,8 +141,10 @@ The checks below are missing or limited in this release.
 
    * - Gap
      - Reason
-   * - The special-function units are tested only at their own ports
-     - ``make test-vec-sfu`` checks EXP, RECIP and RSQRT against the reference model, but the units are not connected to the lanes. SIGMOID, SILU and GELU are composed in the testbench from the units' results with the lane products done on the host, not by the core, whose sequencing of these steps is not built.
+   * - RSQRT is tested only at its own ports
+     - ``make test-vec-sfu`` checks RSQRT against the reference model, but no operator that uses it is built. EXP and RECIP run in the activation unit, whose SILU, GELU and gated products are checked byte for byte against the reference model by ``make test-pu``.
+   * - The activation unit works beside the lanes, not through them
+     - ``gn_pu_vec_act`` gives every lane its own two multipliers, fused multiply-add, adder and special-function unit for the activations, instead of running the intermediate steps through the epilogue lane's fused multiply-add as the issue cycles of section 12.2 of the interface specification assume. Because that unit cannot stall, it keeps the ``x``, ``x2`` and SIGMOID of up to 37 groups and the ``e`` of 26 in flops (about 80,000 flops for 16 lanes), which a scheme that re-reads X from its slot would not need. ``make synth`` was not run on the changed PU, so neither the area nor the timing of the unit is measured.
    * - The last GELU pass has a small latency margin
      - The dependent chain of the last GELU pass through the lane units and the special-function unit (three lane operations, EXP, ``1 (+) e``, RECIP, two products and the converter) takes 124 of the 128 cycles of ``Lt`` (``make test-vec-sfu``). The read of the accumulator buffer ahead of the lane is not counted and must fit in the 4 cycles left if ``Lt`` is meant to cover it.
    * - K tiles and chunked loads have no test on the design
@@ -353,8 +355,8 @@ The failing test cases and missed targets are listed in the table.
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
-   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_silu``, ``vector_gelu``, ``vector_rotary``, ``vector_mul_silu``, ``vector_mul_gelu``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
-     - The tests expect every vector operator of the interface specification (sections 6.5, 9.2 and 12.2). This release runs ADD, DEQUANT, REQUANT and MUL without an activation, and each listed test also uses another operator or MUL with an activation, which completes UNSUPPORTED (status 3), so its records, Y bytes and reads differ from the model. ``vector_add``, ``vector_mul``, ``vector_dequant`` and ``vector_requant`` pass.
+   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_rotary``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
+     - The tests expect every vector operator of the interface specification (sections 6.5, 9.2 and 12.2). This release runs the element-wise operators, and each listed test also uses a row, rotary or top-k operator, which completes UNSUPPORTED (status 3), so its records, Y bytes and reads differ from the model. ``vector_add``, ``vector_mul``, ``vector_dequant``, ``vector_requant``, ``vector_silu``, ``vector_gelu``, ``vector_mul_silu`` and ``vector_mul_gelu`` pass.
    * - ``thermal_critical_during_abort`` (test-top)
      - A read SLVERR on PU 0's GEMM cancels the later GEMM on PU 1, and PU 1's critical flag takes effect 233 cycles after the failing burst was issued, while the cancelled item still has reads outstanding. The specification (section 14.4) says that a cancelled item never fails for temperature, so PU 1 reports no error and the ABORTED record has ERR_PU_MASK 0. The design retires it ABORTED with code 0 and no second error record, but with ERR_PU_MASK 0x0002. A run of the same test with a cool reading in place of the critical one, made with a temporary change that was not kept, gave ERR_PU_MASK 0, so the bit comes from the flag.
    * - ``thermal_critical_with_slverr`` (test-top)

@@ -151,10 +151,9 @@ module gn_pu_vec
   assign descs_per_unit = x2_en ? 2'd2 : 2'd1;
   assign preload_descs  = 2'(param_bytes != '0) + 2'(length_bytes != '0);
 
-  // Only the element-wise operators without a special function have a pass
-  // engine, the others complete UNSUPPORTED.
-  assign runnable = (vec.op inside {VopDequant, VopAdd}
-                     || (vec.op == VopMul && vec.act == VactNone)
+  // Only the element-wise operators have a pass engine, the others complete
+  // UNSUPPORTED.
+  assign runnable = (vec.op inside {VopDequant, VopAdd, VopMul, VopSilu, VopGelu}
                      || (vec.op == VopRequant && vec.out_fmt inside {VfmtFp8, VfmtInt8}))
                     && vec.rows != '0 && vec.cols != '0
                     && param_bytes + length_bytes <= PreloadLimit;
@@ -442,6 +441,7 @@ module gn_pu_vec
       .clear_i          (clear_i),
       .stop_i           (pass_stop),
       .op_i             (vec.op),
+      .act_i            (vec.act),
       .in_fmt_i         (vec.in_fmt),
       .in2_fmt_i        (vec.in2_fmt),
       .out_fmt_i        (vec.out_fmt),

@@ -17,6 +17,7 @@ module gn_pu_vec_pass
     input  logic                                           stop_i,
     // item settings, fixed while the item runs
     input  gn_vop_e                                        op_i,
+    input  gn_vact_e                                       act_i,
     input  gn_vfmt_e                                       in_fmt_i,
     input  gn_vfmt_e                                       in2_fmt_i,
     input  gn_vfmt_e                                       out_fmt_i,
@@ -177,12 +178,14 @@ module gn_pu_vec_pass
 
   logic                       x2_en;
   logic                       p_en;
+  logic                       act_en;
   logic        [         1:0] x_log2;
   logic        [         1:0] x2_log2;
   logic        [         1:0] y_log2;
 
   assign x2_en   = op_i inside {VopAdd, VopMul};
   assign p_en    = op_i inside {VopDequant, VopRequant} && chan_en_i;
+  assign act_en  = op_i inside {VopSilu, VopGelu} || (op_i == VopMul && act_i != VactNone);
   assign x_log2  = size_log2(in_fmt_i);
   assign x2_log2 = size_log2(in2_fmt_i);
   assign y_log2  = size_log2(out_fmt_i);
@@ -433,6 +436,18 @@ module gn_pu_vec_pass
   logic              join_fire;
   logic [ 4:0]       valid_lanes;
   logic [16:0]       valid_left;
+  logic [63:0]       join_tag;
+  logic [Lanes-1:0][31:0] join_x;
+  logic [Lanes-1:0][31:0] join_x2;
+  logic [Lanes-1:0][31:0] join_wscale;
+  logic [Lanes-1:0]       join_mask;
+  logic                   act_ready;
+  logic                   act_valid;
+  logic                   act_busy;
+  logic [Lanes-1:0][31:0] act_acc;
+  logic [Lanes-1:0][31:0] act_wscale;
+  logic [Lanes-1:0]       act_mask;
+  logic [63:0]            act_tag;
 
   gn_fifo #(
       .T    (order_t),
@@ -455,7 +470,7 @@ module gn_pu_vec_pass
 
   assign join_ready = order_valid && !stop_i && (order_head.len ? fifo_valid[StreamAb]
                       : (fifo_valid[StreamX] && (fifo_valid[StreamX2] || !x2_en)
-                         && (fifo_valid[StreamAb] || !p_en) && vec_ready_i));
+                         && (fifo_valid[StreamAb] || !p_en) && (act_en ? act_ready : vec_ready_i)));
   assign join_fire  = join_ready;
   assign order_pop  = join_fire;
   assign fifo_pop[StreamX]  = join_fire && !order_head.len;
@@ -476,13 +491,12 @@ module gn_pu_vec_pass
   assign valid_lanes = (len_en_i && valid_len_q <= 17'(order_head.index)) ? 5'd0
                        : ((valid_left >= 17'(order_head.lanes)) ? order_head.lanes : 5'(valid_left));
 
-  assign vec_valid_o    = join_fire && !order_head.len;
   assign read_done_o    = join_fire && !order_head.len && order_head.unit_end;
   assign vec_ofmt_o     = gn_ofmt_e'(out_fmt_i);
   assign vec_residual_o = op_i == VopAdd;
   assign vec_xscale_o   = Fp32One;
   assign vec_oscale_o   = (op_i == VopRequant) ? Fp32One : out_scale_i;
-  assign vec_tag_o      = {
+  assign join_tag       = {
     13'b0,
     order_head.last,
     valid_lanes,
@@ -494,18 +508,54 @@ module gn_pu_vec_pass
   // ADD is fma(x, 1, x2), MUL fma(x, x2, -0) and the scaling operators fma(x, k, -0)
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      logic [31:0] x;
-      logic [31:0] x2;
-      x                  = widen(fifo_out[StreamX].window, in_fmt_i, lane);
-      x2                 = widen(fifo_out[StreamX2].window, in2_fmt_i, lane);
-      vec_acc_o[lane]    = LaneBits'(x);
-      vec_mask_o[lane]   = 5'(lane) < order_head.lanes;
-      vec_resid_o[lane]  = x2;
+      join_x[lane]    = widen(fifo_out[StreamX].window, in_fmt_i, lane);
+      join_x2[lane]   = widen(fifo_out[StreamX2].window, in2_fmt_i, lane);
+      join_mask[lane] = 5'(lane) < order_head.lanes;
       case (op_i)
-        VopAdd:  vec_wscale_o[lane] = Fp32One;
-        VopMul:  vec_wscale_o[lane] = x2;
-        default: vec_wscale_o[lane] = p_en ? fifo_out[StreamAb].window[32*lane+:32] : scale_i;
+        VopAdd:  join_wscale[lane] = Fp32One;
+        VopMul:  join_wscale[lane] = join_x2[lane];
+        default: join_wscale[lane] = p_en ? fifo_out[StreamAb].window[32*lane+:32] : scale_i;
       endcase
+    end
+  end
+
+  // ==========================================================================
+  // Activations
+  // ==========================================================================
+
+  gn_pu_vec_act #(
+      .Lanes(Lanes)
+  ) u_act (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (stop_i || clear_i),
+      .gelu_i      (op_i == VopGelu || (op_i == VopMul && act_i == VactGelu)),
+      .mul_i       (op_i == VopMul),
+      .in_valid_i  (join_fire && !order_head.len && act_en),
+      .in_ready_o  (act_ready),
+      .in_x_i      (join_x),
+      .in_x2_i     (join_x2),
+      .in_mask_i   (join_mask),
+      .in_tag_i    (join_tag),
+      .out_valid_o (act_valid),
+      .out_ready_i (vec_ready_i),
+      .out_acc_o   (act_acc),
+      .out_wscale_o(act_wscale),
+      .out_mask_o  (act_mask),
+      .out_tag_o   (act_tag),
+      .busy_o      (act_busy)
+  );
+
+  assign vec_valid_o = act_en ? act_valid && vec_ready_i && !stop_i && !clear_i
+                       : join_fire && !order_head.len;
+  assign vec_mask_o  = act_en ? act_mask : join_mask;
+  assign vec_tag_o   = act_en ? act_tag : join_tag;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      vec_acc_o[lane]    = LaneBits'(act_en ? act_acc[lane] : join_x[lane]);
+      vec_wscale_o[lane] = act_en ? act_wscale[lane] : join_wscale[lane];
+      vec_resid_o[lane]  = join_x2[lane];
     end
   end
 
@@ -544,7 +594,7 @@ module gn_pu_vec_pass
   end
 
   assign busy_o = unit_active_q || (held_q != '0) || order_valid || (fifo_valid != '0) || (in_flight_q != '0)
-                  || (lanes_in_flight_q != '0);
+                  || (lanes_in_flight_q != '0) || act_busy;
 
   logic unused_pass;
   assign unused_pass = ^{order_count, offset_valid, offset_ready, offset_count, fifo_ready,

@@ -86,6 +86,10 @@ package gn_vec_pkg;
   // decompose and look up, FMA, product, two FMAs, ldexp
   localparam int unsigned RsqrtStages = 2 + 3 * FmaStages + FmulStages + LdexpStages;
 
+  // argument to result, the only figures that schedulers may use
+  localparam int unsigned SfuLatency = SfuStages;
+  localparam int unsigned RsqrtLatency = RsqrtStages;
+
   // ==========================================================================
   // Field helpers
   // ==========================================================================

@@ -134,7 +134,7 @@ uint64_t Model::vector_cycle_bound(const CmdSlot& slot) const {
   return vector_bound(vector_decode(slot.words.data()), latency.read, latency.response);
 }
 
-// ADD, DEQUANT, REQUANT and MUL without an activation are built
+// the element-wise operators are built
 bool Model::vector_runs(const CmdSlot& slot) const {
   if (vector_built) {
     return true;
@@ -144,9 +144,10 @@ bool Model::vector_runs(const CmdSlot& slot) const {
     case VecOp::kAdd:
     case VecOp::kDequant:
     case VecOp::kRequant:
-      return true;
     case VecOp::kMul:
-      return body.act == VecAct::kNone;
+    case VecOp::kSilu:
+    case VecOp::kGelu:
+      return true;
     default:
       return false;
   }

@@ -1055,7 +1055,7 @@ static bool vector_uses_params(const gn::VectorBody& b) {
 // the operators that this PU runs, the others complete UNSUPPORTED
 static bool vector_runnable(const gn::VectorBody& b) {
   return b.op == gn::VecOp::kAdd || b.op == gn::VecOp::kDequant || b.op == gn::VecOp::kRequant ||
-         (b.op == gn::VecOp::kMul && b.act == gn::VecAct::kNone);
+         b.op == gn::VecOp::kMul || b.op == gn::VecOp::kSilu || b.op == gn::VecOp::kGelu;
 }
 
 // Runs the model on the bytes the body reads and returns the Y rows, which it also
@@ -2715,6 +2715,30 @@ static const std::pair<gn::VecOp, const char*> kElementwise[] = {{gn::VecOp::kAd
                                                                  {gn::VecOp::kDequant, "dequant"},
                                                                  {gn::VecOp::kRequant, "requant"}};
 
+// Cancels a running VECTOR item, or resets the block under it, after the given
+// cycles and checks the outcome and the traffic. Backpressure ends with it.
+static void cut_vector_item(Harness& h, Checker& c, Item& big, int cycles, bool cancel) {
+  for (int i = 0; i < cycles; i++) h.tick();
+  if (!h.events.empty()) c.fail("event before the cancel or reset");
+  if (cancel) {
+    h.top->cancel_i = 1;
+    h.top->cancel_seq_i = big.seq;
+    h.tick();
+    if (!run_until_events(h, 1, kWatchdog)) c.fail("watchdog waiting for the cancelled event");
+    big.expect_done = false;
+    big.expect_unsupported = false;
+    big.expect_cancelled = true;
+    std::vector<Item> items{big};
+    check_events(c, h, items);
+  } else {
+    h.to_send.clear();
+    h.reset(3);
+  }
+  for (int i = 0; i < 100; i++) h.tick();
+  check_violations(c, h);
+  h.backpressure = false;
+}
+
 static void add_vector_tests(std::vector<Test>& list) {
   // every operator between GEMM items, at full rate and under backpressure
   for (int variant = 0; variant < 2; variant++) {
@@ -3034,25 +3058,7 @@ static void add_vector_tests(std::vector<Test>& list) {
       h.hbm.violations.clear();
       h.backpressure = true;
       h.to_send.push_back(big);
-      for (int i = 0; i < 1500; i++) h.tick();
-      if (!h.events.empty()) c.fail("event before the cancel or reset");
-      if (variant == 0) {
-        h.top->cancel_i = 1;
-        h.top->cancel_seq_i = big.seq;
-        h.tick();
-        if (!run_until_events(h, 1, kWatchdog)) c.fail("watchdog waiting for the cancelled event");
-        big.expect_done = false;
-        big.expect_unsupported = false;
-        big.expect_cancelled = true;
-        std::vector<Item> items{big};
-        check_events(c, h, items);
-      } else {
-        h.to_send.clear();
-        h.reset(3);
-      }
-      for (int i = 0; i < 100; i++) h.tick();
-      check_violations(c, h);
-      h.backpressure = false;
+      cut_vector_item(h, c, big, 1500, variant == 0);
       std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
       std::vector<Item> next{vector_item(alloc, h.hbm, gn::VecOp::kMul, 751 + 2 * variant, shape),
                              make_item(place(alloc, h.hbm, 8, 64, 64, kInt8, kOutFp32, false, false, 1),
@@ -3092,6 +3098,8 @@ static void add_vector_tests(std::vector<Test>& list) {
 // Main
 // ============================================================================
 
+#include "vec_cases.h"
+
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
@@ -3116,6 +3124,7 @@ int main(int argc, char** argv) {
   std::vector<Test> list = kDim == 32 ? tests() : layout_tests();
   add_coll_tests(list);
   add_vector_tests(list);
+  add_vector_row_tests(list);
   int passed = 0, failed = 0;
   int known_failed = 0;
   for (size_t index = 0; index < list.size(); index++) {

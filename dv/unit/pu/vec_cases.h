@@ -1,0 +1,177 @@
+// ============================================================================
+// vec_cases.h : VECTOR activation cases of the PU testbench
+// ============================================================================
+
+// Included by tb_pu.cpp after the VECTOR helpers, so it uses them as they are.
+
+static const std::pair<gn::VecOp, int> kActivations[] = {
+    {gn::VecOp::kSilu, 0}, {gn::VecOp::kGelu, 0}, {gn::VecOp::kMul, 1}, {gn::VecOp::kMul, 2}};
+
+static std::string activation_label(gn::VecOp op, int act) {
+  if (op == gn::VecOp::kSilu) return "silu";
+  if (op == gn::VecOp::kGelu) return "gelu";
+  return act == 1 ? "mul_silu" : "mul_gelu";
+}
+
+// x values that reach every branch of SIGMOID and the -inf rule
+static void fill_activation_edges(Hbm& hbm, const gn::VectorBody& b) {
+  if (b.in_fmt != gn::VecFmt::kFp32) return;
+  static const uint32_t edges[] = {0xFF800000u, 0x7F800000u, 0x7FC00000u, 0x80000000u, 0x00000000u,
+                                   0xC2FE0000u, 0x42FE0000u, 0xC3000001u, 0x43000001u, 0x00000001u,
+                                   0x80000001u, 0x7F7FFFFFu, 0xFF7FFFFFu, 0xC1200000u, 0x41200000u,
+                                   0xBF800000u, 0x3F800000u, 0xC0A00000u, 0x40A00000u, 0xFFC00001u};
+  const uint32_t count = std::min<uint32_t>(b.cols, sizeof(edges) / 4);
+  for (uint32_t r = 0; r < b.rows; r++)
+    std::memcpy(&hbm.mem[b.x_addr + (uint64_t)r * b.x_stride], edges, 4 * count);
+}
+
+static Item activation_item(Allocator& alloc, Hbm& hbm, gn::VecOp op, int act, int cmd_id, VecShape shape) {
+  shape.act = act;
+  Item it = vector_item(alloc, hbm, op, cmd_id, shape);
+  fill_activation_edges(hbm, it.vb);
+  return it;
+}
+
+static void add_vector_row_tests(std::vector<Test>& list) {
+  // every input and output format, rows ending inside a group, at a unit and past it
+  for (const auto& [op, act] : kActivations) {
+    const std::string name = "vector_" + activation_label(op, act) + "_formats";
+    const gn::VecOp chosen = op;
+    const int chosen_act = act;
+    list.push_back({name, [name, chosen, chosen_act](Harness& h) {
+      static const int widths[] = {1, 15, 16, 17, 33, 100, 255, 2047, 2048, 2049, 4100, 300};
+      Allocator alloc;
+      std::vector<Item> items;
+      int id = 800;
+      for (int in = 0; in < 4; in++) {
+        for (int out = 0; out < 4; out++) {
+          VecShape shape;
+          shape.in_fmt = in;
+          shape.out_fmt = out;
+          shape.cols = widths[(4 * in + out + 5) % 12];
+          shape.rows = 1 + (int)(g_rng() % 3);
+          items.push_back(activation_item(alloc, h.hbm, chosen, chosen_act, id++, shape));
+        }
+      }
+      return run_items(h, name, items);
+    }});
+  }
+
+  // 8 rows of 4,096 FP32 values at full rate, each against its own bound
+  for (const auto& [op, act] : kActivations) {
+    const std::string name = "vector_" + activation_label(op, act) + "_8x4096_fp32";
+    const gn::VecOp chosen = op;
+    const int chosen_act = act;
+    list.push_back({name, [name, chosen, chosen_act](Harness& h) {
+      Allocator alloc;
+      VecShape shape;
+      shape.rows = 8;
+      shape.cols = 4096;
+      shape.in_fmt = shape.in2_fmt = shape.out_fmt = 0;
+      shape.len_en = 0;
+      std::vector<Item> items{activation_item(alloc, h.hbm, chosen, chosen_act, 820, shape)};
+      return run_items(h, name, items);
+    }});
+  }
+
+  // one group alone, where the latency of the chain is not hidden behind the issue cycles
+  for (const auto& [op, act] : kActivations) {
+    const std::string name = "vector_" + activation_label(op, act) + "_one_group";
+    const gn::VecOp chosen = op;
+    const int chosen_act = act;
+    list.push_back({name, [name, chosen, chosen_act](Harness& h) {
+      bool ok = true;
+      for (int cols : {1, 16}) {
+        Allocator alloc;
+        VecShape shape;
+        shape.rows = 1;
+        shape.cols = cols;
+        shape.in_fmt = shape.in2_fmt = shape.out_fmt = 0;
+        shape.len_en = 0;
+        std::vector<Item> items{activation_item(alloc, h.hbm, chosen, chosen_act, 830 + cols, shape)};
+        ok = run_items(h, name + "/" + std::to_string(cols), items) && ok;
+      }
+      return ok;
+    }});
+  }
+
+  // activations mixed with GEMMs and element-wise items under backpressure
+  list.push_back({"vector_activation_backpressure", [](Harness& h) {
+    Allocator alloc;
+    std::vector<Item> items;
+    for (int i = 0; i < 12; i++) {
+      const int id = 840 + i;
+      if (i % 5 == 4) {
+        items.push_back(make_item(place(alloc, h.hbm, 1 + g_rng() % kDim, 64, 48, kFp8, (int)(g_rng() % 4),
+                                        g_rng() % 2, false, 1), id));
+        continue;
+      }
+      VecShape shape;
+      shape.cols = 1 + (int)(g_rng() % 5000);
+      if (i % 5 == 3) {
+        shape.act = 0;
+        items.push_back(vector_item(alloc, h.hbm, kElementwise[g_rng() % 4].first, id, shape));
+        continue;
+      }
+      const auto& pick = kActivations[g_rng() % 4];
+      items.push_back(activation_item(alloc, h.hbm, pick.first, pick.second, id, shape));
+    }
+    h.backpressure = true;
+    bool ok = run_items(h, "vector_activation_backpressure", items, false);
+    h.backpressure = false;
+    return ok;
+  }});
+
+  // SLVERR on an X2 burst of a later unit of a gated product, then a clean activation
+  list.push_back({"vector_activation_read_error", [](Harness& h) {
+    Allocator alloc;
+    VecShape shape;
+    shape.rows = 4;
+    shape.cols = 3000;
+    shape.in_fmt = shape.in2_fmt = 0;
+    Item bad = activation_item(alloc, h.hbm, gn::VecOp::kMul, 2, 860, shape);
+    const uint64_t burst = bad.vb.x2_addr + 2ull * bad.vb.x2_stride + 8192;
+    h.hbm.error_bursts = {burst};
+    bad.expect_done = false;
+    bad.expect_error = 0x01;
+    bad.expect_err_addr = burst;
+    allow_vector_y(h.hbm, bad.vb);
+    std::vector<Item> items{bad};
+    h.backpressure = true;
+    bool ok = run_items(h, "vector_activation_read_error", items, false, false);
+    h.backpressure = false;
+    h.hbm.error_bursts.clear();
+    std::vector<Item> next{activation_item(alloc, h.hbm, gn::VecOp::kSilu, 0, 861, VecShape{})};
+    return run_items(h, "vector_activation_read_error/after", next) && ok;
+  }});
+
+  // cancel and block reset while an activation item has groups in its chain
+  for (int variant = 0; variant < 2; variant++) {
+    const std::string name = variant == 0 ? "vector_activation_cancel" : "vector_activation_reset";
+    list.push_back({name, [name, variant](Harness& h) {
+      bool ok = true;
+      for (int point = 0; point < 3; point++) {
+        Allocator alloc;
+        Checker c{name};
+        VecShape shape;
+        shape.rows = 6;
+        shape.cols = 4096;
+        Item big = activation_item(alloc, h.hbm, point == 1 ? gn::VecOp::kGelu : gn::VecOp::kMul, 1 + point % 2,
+                                   870 + 4 * point + variant, shape);
+        allow_vector_y(h.hbm, big.vb);
+        h.events.clear();
+        h.hbm.violations.clear();
+        h.backpressure = point == 2;
+        h.to_send.push_back(big);
+        cut_vector_item(h, c, big, 400 + 700 * point, variant == 0);
+        std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+        VecShape small;
+        small.cols = 700;
+        std::vector<Item> next{activation_item(alloc, h.hbm, gn::VecOp::kSilu, 0, 882 + point, small),
+                               activation_item(alloc, h.hbm, gn::VecOp::kMul, 1, 885 + point, small)};
+        ok = run_items(h, name + "/after" + std::to_string(point), next) && c.failures == 0 && ok;
+      }
+      return ok;
+    }});
+  }
+}

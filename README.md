@@ -68,15 +68,16 @@ thermal governor that throttles the PU's issue.
   THERM_DUTY, the three state registers and THERM_CODE), IRQ_STATUS.THERMAL
   and the counters of stalls, throttled and critical cycles, finished items,
   failed and aborted records and strobed write bytes (VERSION 0x00010100).
-* The VECTOR command with the element-wise operators ADD, MUL without an
-  activation, DEQUANT and REQUANT, run by every PU of its mask on its own
-  memory in every input and output format the operator allows, with valid
-  lengths, its legality rules and its cycle bound. The other operators are
-  dispatched and complete UNSUPPORTED. The special-function units (EXP,
-  RECIP, RSQRT) and the streaming top-k unit are built and tested at their
-  own ports, but the pass engine does not use them yet.
+* The VECTOR command with the element-wise operators ADD, MUL with every
+  activation (none, SiLU, GELU), DEQUANT, REQUANT, SILU and GELU, run by
+  every PU of its mask on its own memory in every input and output format
+  the operator allows, with valid lengths, its legality rules and its cycle
+  bound. The other operators are dispatched and complete UNSUPPORTED. The
+  EXP and RECIP unit serves the activations. RSQRT and the streaming top-k
+  unit are built and tested at their own ports, but the pass engine does
+  not use them yet.
 
-Attention, the row, activation, rotary and top-k VECTOR operators, MoE, the
+Attention, the row, rotary and top-k VECTOR operators, MoE, the
 IS-S, OS-ST and IS-ST partition policies, long GEMMs beyond one stationary
 tile or the activation buffer and throttle-aware placement are not built in
 this release, and those commands complete UNSUPPORTED. The ATTENTION, VECTOR
