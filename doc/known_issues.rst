@@ -145,8 +145,8 @@ The checks below are missing or limited in this release.
      - ``make test-vec-sfu`` checks RSQRT against the reference model, but no operator that uses it is built. EXP and RECIP run in the activation unit, whose SILU, GELU and gated products are checked byte for byte against the reference model by ``make test-pu``.
    * - The activation unit works beside the lanes, not through them
      - ``gn_pu_vec_act`` gives every lane its own two multipliers, fused multiply-add, adder and special-function unit for the activations, instead of running the intermediate steps through the epilogue lane's fused multiply-add as the issue cycles of section 12.2 of the interface specification assume. Because that unit cannot stall, it keeps the ``x``, ``x2`` and SIGMOID of up to 37 groups and the ``e`` of 26 in flops (about 80,000 flops for 16 lanes), which a scheme that re-reads X from its slot would not need. ``make synth`` was not run on the changed PU, so neither the area nor the timing of the unit is measured.
-   * - The last GELU pass has a small latency margin
-     - The dependent chain of the last GELU pass through the lane units and the special-function unit (three lane operations, EXP, ``1 (+) e``, RECIP, two products and the converter) takes 124 of the 128 cycles of ``Lt`` (``make test-vec-sfu``). The read of the accumulator buffer ahead of the lane is not counted and must fit in the 4 cycles left if ``Lt`` is meant to cover it.
+   * - The GELU chain is longer than ``Lt``
+     - The dependent chain of the last GELU pass through the lane units and the special-function unit (three lane operations, EXP, ``1 (+) e``, RECIP, two products and the converter) takes 124 of the 128 cycles of ``Lt`` (``make test-vec-sfu``). The activation unit as built adds an input register, the result FIFO and the epilogue lane's own multiply and fused multiply-add, so a group takes about 142 cycles from the join of its sources to the output buffer of the lanes with GELU and 127 with SiLU, counted from the stage depths and not measured. Items of many groups meet their bound because a group is taken every second cycle against ``S`` = 6 or 7, and the items of ``make test-pu`` and ``make test-top`` meet theirs, but an item of one GELU group depends on the slack of the fixed terms of section 12.2 of the interface specification.
    * - K tiles and chunked loads have no test on the design
      - The tests and cover points CP52 to CP57 (Test Plan, section 5.4) wait for the RTL. Only ``make test-model`` checks the specified figures, on the reference model, whose hand-worked bounds come from the same reading of the formulas as the model, and whose results are compared with a sum taken in the order of the schedule.
    * - Slow IS across K tiles in the taller shapes
@@ -353,6 +353,8 @@ The failing test cases and missed targets are listed in the table.
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,486 cycles against the corrected bound of 1,331. The cycle model now charges every tile the longest of its compute, drain, epilogue and accumulator buffer traffic (65 cycles for this tile), but the design spends about 108 cycles per tile, because the array holds a tile's last step until the previous drain has finished, and the result drain takes every accumulator bank for 32 cycles and so delays the epilogue's reads.
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
+   * - ``vector_cancel_sweep`` (test-pu-known)
+     - The case cancels a VECTOR item 0 to 7 cycles after it is queued and then runs a GEMM. Before SILU and GELU were built, every operator at those offsets completed UNSUPPORTED, so no running VECTOR item was ever cancelled this early. SILU at offset 4 first showed that a VECTOR stop cleared the DMA, whose weight sequence restarts at zero, but not the weight FIFO, so the next GEMM's weights never left the DMA. The weight FIFO is now cleared with it, and offset 4 passes. At offset 5 the DMA takes the GELU item's LEN descriptor in the cycle of the cancel. The item retires cancelled, the DMA reports drained and no read is outstanding, but the following GEMM makes no handshake for 3,888 cycles. The cause was not found.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
    * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_rotary``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)

@@ -2842,7 +2842,7 @@ static void add_vector_tests(std::vector<Test>& list) {
       std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
     }
     return c.failures == 0;
-  }});
+  }, "a GEMM after a VECTOR item cancelled in the cycle its first descriptor is taken never starts"});
 
   // a failing GEMM, then a VECTOR item and a clean GEMM
   list.push_back({"vector_after_error", [](Harness& h) {

@@ -163,6 +163,8 @@ Each figure names the make target that measured it.
 | Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 854 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
 | Same block on two PUs | none (cycle-model bound 1,414) | 1,304 cycles, bit-exact | `make test-top` (also `make perf-reduce-dual`) |
 | VECTOR ADD of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 4,844) | 3,922 cycles, bit-exact | `make test-pu` (case `vector_add_8x4096_fp32`) |
+| VECTOR SILU of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 8,610) | 6,111 cycles, bit-exact | `make test-pu` (case `vector_silu_8x4096_fp32`) |
+| VECTOR GELU of the same rows | none (cycle-model bound 14,754) | 7,017 cycles, bit-exact | `make test-pu` (case `vector_gelu_8x4096_fp32`) |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built in RTL. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.5 ulp with BF16 output and 0.13 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value | `make test-vec-accuracy` |
 
 Where a package named in the requirements is not served, the nearest is
