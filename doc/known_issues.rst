@@ -146,7 +146,7 @@ The checks below are missing or limited in this release.
    * - The activation unit works beside the lanes, not through them
      - ``gn_pu_vec_act`` gives every lane its own two multipliers, fused multiply-add, adder and special-function unit for the activations, instead of running the intermediate steps through the epilogue lane's fused multiply-add as the issue cycles of section 12.2 of the interface specification assume. Because that unit cannot stall, it keeps the ``x``, ``x2`` and SIGMOID of up to 37 groups and the ``e`` of 26 in flops (about 80,000 flops for 16 lanes), which a scheme that re-reads X from its slot would not need. ``make synth`` was not run on the changed PU, so neither the area nor the timing of the unit is measured.
    * - The GELU chain is longer than ``Lt``
-     - The dependent chain of the last GELU pass through the lane units and the special-function unit (three lane operations, EXP, ``1 (+) e``, RECIP, two products and the converter) takes 124 of the 128 cycles of ``Lt`` (``make test-vec-sfu``). The activation unit as built adds an input register, the result FIFO and the epilogue lane's own multiply and fused multiply-add, so a group takes about 142 cycles from the join of its sources to the output buffer of the lanes with GELU and 127 with SiLU, counted from the stage depths and not measured. Items of many groups meet their bound because a group is taken every second cycle against ``S`` = 6 or 7, and the items of ``make test-pu`` and ``make test-top`` meet theirs, but an item of one GELU group depends on the slack of the fixed terms of section 12.2 of the interface specification.
+     - The dependent chain of the last GELU pass through the lane units and the special-function unit (three lane operations, EXP, ``1 (+) e``, RECIP, two products and the converter) takes 124 of the 128 cycles of ``Lt`` (``make test-vec-sfu``). The activation unit as built adds an input register, the result FIFO and the epilogue lane's own multiply and fused multiply-add, so a group takes about 142 cycles from the join of its sources to the output buffer of the lanes with GELU and 127 with SiLU, counted from the stage depths and not measured. Items of many groups meet their bound because a group is taken every second cycle against ``S`` = 6 or 7. An item of one GELU group meets its bound only on the slack of the fixed terms of section 12.2 of the interface specification, 373 cycles against 489 at the PU's ports (``make test-pu``, case ``vector_gelu_one_group``), where fetch and completion take no time.
    * - K tiles and chunked loads have no test on the design
      - The tests and cover points CP52 to CP57 (Test Plan, section 5.4) wait for the RTL. Only ``make test-model`` checks the specified figures, on the reference model, whose hand-worked bounds come from the same reading of the formulas as the model, and whose results are compared with a sum taken in the order of the schedule.
    * - Slow IS across K tiles in the taller shapes
