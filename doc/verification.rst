@@ -1419,8 +1419,12 @@ Rows M622 to M629 were written by hand for the activation unit
 without its SIGMOID, the drop of the chain after a flush, the weight-FIFO
 clear (control), and the -0 of ``x = -inf``, the argument ``-|z|`` of EXP,
 the unit weight scale of SILU and GELU and the ``1`` of ``1 (+) e`` (data).
-They were not run, because each run rebuilds the PU testbench, and none is
-marked for CI.
+M623 and M626 were run with ``scripts/mutants.py run --ids`` and killed by
+``test-pu``, M623 by the assertion ``a_sig_behind_context`` and M626 by
+``vector_between_gemms``, and both are marked for CI. The other six were not
+run, because each run rebuilds the PU testbench. M625 is caught only by
+``vector_cancel_sweep``, which is listed as failing, so it is expected to
+survive ``test-pu``.
 
 Rows M500 to M512 were written by hand for the VECTOR decode, legality and
 dispatch in the control block (``gn_cmd_vec``, ``gn_cmd_fetch`` and
