@@ -159,43 +159,66 @@ mutants-run:
 # Synthesis and timing (outside CI)
 # ----------------------------------------------------------------------------
 
-# One flow run at a time. Slang keeps one module per instance, so the PE and
-# the vector lane are built once and timed in their parents through models,
-# and a build comes after the builds whose models it reads.
-SYN_BUILDS := pe lane sfu rsqrt array top link coll topk pu
-SYN_DIR     = $(CURDIR)/$(BUILD_DIR)/syn/$*
-SYN_FLOW    = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-                DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk WORK_HOME=$(SYN_DIR) \
-                NUM_CORES=$(JOBS)
-SYN_TIME    = /usr/bin/time -v -o
+# One flow run at a time. Slang keeps one module per instance, so the PE, the
+# array and the vector lane are built once and timed in their parents through
+# models, and a build comes after the builds whose models it reads. Each flow
+# step is stopped after SYN_TIMEOUT seconds, and a stopped step fails.
+SYN_BUILDS  := pe lane sfu rsqrt array top link coll topk bankbuf tile
+SYN_DIR      = $(CURDIR)/$(BUILD_DIR)/syn/$*
+SYN_FLOW     = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+                 DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk WORK_HOME=$(SYN_DIR) \
+                 NUM_CORES=$(JOBS)
+SYN_TIMEOUT ?= 3600
+SYN_TIME     = /usr/bin/time -v -o $(SYN_DIR)/$(1).time timeout --kill-after=60 $(SYN_TIMEOUT)
 
 synth:
-	@for build in $(SYN_BUILDS); do \
-	  $(MAKE) --no-print-directory synth-$$build || exit 1; \
-	done
+	@failed=""; \
+	for build in $(SYN_BUILDS); do \
+	  $(MAKE) --no-print-directory synth-$$build || failed="$$failed $$build"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
 
 synth-%:
 	@mkdir -p $(SYN_DIR)
 	@echo "synth: $* (logs in $(SYN_DIR))"
-	@$(SYN_TIME) $(SYN_DIR)/synth.time $(SYN_FLOW) do-yosys-canonicalize do-yosys \
-	  > $(SYN_DIR)/synth.log 2>&1
-	@rm -f $(SYN_DIR)/reports/asap7/*/base/gn_sta.txt
-	@$(SYN_TIME) $(SYN_DIR)/sta.time $(SYN_FLOW) run OPENROAD_EXE=$(STA) \
-	  RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=gn_sta > $(SYN_DIR)/sta.log 2>&1
-	@report=$$(ls $(SYN_DIR)/reports/asap7/*/base/gn_sta.txt) && \
+	@rm -f $(SYN_DIR)/synth.time
+	@$(call SYN_TIME,synth) $(SYN_FLOW) do-yosys-canonicalize do-yosys \
+	  > $(SYN_DIR)/synth.log 2>&1 || { $(MAKE) --no-print-directory syn-usage-$*; exit 1; }
+	@$(MAKE) --no-print-directory sta-$*
+
+# Timing only, on the netlist of the last synth-% run
+sta-%:
+	@rm -f $(SYN_DIR)/sta.time $(SYN_DIR)/reports/asap7/*/base/gn_sta.txt
+	@$(call SYN_TIME,sta) $(SYN_FLOW) run OPENROAD_EXE=$(STA) \
+	  RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=gn_sta > $(SYN_DIR)/sta.log 2>&1 || \
+	  { tail -5 $(SYN_DIR)/sta.log; $(MAKE) --no-print-directory syn-usage-$*; exit 1; }
+	@report=$$(ls $(SYN_DIR)/reports/asap7/*/base/gn_sta.txt) && cat $$report && \
 	  units=$$(grep -c '=' <(tr ' ' '\n' <<< "$$($(SYN_FLOW) -s print-GN_STA_UNITS)")) && \
 	  awk -v units=$$units ' \
 	    NR == 1 { next } \
-	    $$0 !~ /^[a-z_]+ +-?[0-9]+\.[0-9] +[0-9]+ +[0-9]+ +[0-9]+ +[0-9]+ +[0-9]+  .+ -> .+, [0-9]+$$/ { \
-	      print "unparsed: " $$0; exit 1 } \
-	    { rows++ } \
-	    END { if (rows != units + 1) { print "expected " units + 1 " rows"; exit 1 } }' \
-	    $$report && cat $$report
+	    !section && /^port_paths +[0-9]+$$/ { section = 1; expected = $$2; next } \
+	    !section && /^[a-z_]+ +-?[0-9]+\.[0-9] +[0-9]+ +[0-9]+ +[0-9]+ +[0-9]+ +[0-9]+  .+ -> .+, [0-9]+$$/ { \
+	      rows++; next } \
+	    section && /^port_path +[^ ]+  .+ -> .+, [0-9]+$$/ { paths++; next } \
+	    { print "unparsed: " $$0; bad = 1; exit } \
+	    END { if (bad) exit 1; \
+	          if (rows != units + 1) { print "expected " units + 1 " unit rows"; exit 1 } \
+	          if (!section) { print "no port path section"; exit 1 } \
+	          if (paths != expected) { print "expected " expected " port paths"; exit 1 } \
+	          if (expected > 0) { print "FAIL: " expected " paths from an input to an output"; exit 1 } }' \
+	    $$report || { $(MAKE) --no-print-directory syn-usage-$*; exit 1; }
+	@$(MAKE) --no-print-directory syn-usage-$*
+
+# Wall clock and peak resident memory of the largest process of each step
+syn-usage-%:
 	@for step in synth sta; do \
+	  [ -f $(SYN_DIR)/$$step.time ] || continue; \
 	  awk -v step=$$step -F': ' \
 	    '/Elapsed \(wall clock\)/ { time = $$2 } /Maximum resident set size/ { mem = $$2 } \
+	     /Command exited with non-zero status/ { status = $$0 } \
 	     END { if (time == "" || mem == "") exit 1; \
-	           printf "%s: %s elapsed, %.1f GB peak\n", step, time, mem / 1048576 }' \
+	           printf "%s: %s elapsed, %.1f GB peak%s\n", step, time, mem / 1048576, \
+	             status == "" ? "" : ", " status }' \
 	    $(SYN_DIR)/$$step.time || exit 1; \
 	done
 

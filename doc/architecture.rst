@@ -113,6 +113,18 @@ Link router            ``gn_link``, ``gn_link_*``                   PU       Cre
 Thermal governor       ``gn_thermal``                               PU       Thresholds, hysteresis, issue-duty throttle
 ====================== ============================================ ======== =====================================================
 
+No unit of a PU tile or of the shared control has a combinational path from
+an input port to an output port. Every output of a unit is driven by its
+registers, or by logic whose inputs are its registers, so a path between two
+units starts at a register of one and ends at a register of the other, and
+each side keeps its half of the cycle. A handshake whose ready must follow
+the valid of the same cycle is cut with a skid buffer or a two-entry queue on
+the receiving side. ``make synth`` searches every build for a path from an
+input port to an output port, and in the PU tile and the shared control also
+through the ports of each unit, with the paths that the constraints leave
+untimed included. A path that it finds fails the build. The paths found in
+this release are listed among the failures of the known issues.
+
 5 Commands and ordering
 =======================
 
@@ -459,10 +471,14 @@ back, because the feeder reads each word of a row once before it releases
 the row, and the next burst into the row replaces every lane.
 
 The activation and accumulator buffers count each stored single-bit error
-once, and write it back corrected.
+once and write it back corrected, except for reads of priority ports, which
+are described in the first rule below.
 
-* A client read counts the corrected lanes of the banks it reads and queues a
-  scrub of that row in each such bank.
+* A client read counts the corrected lanes of the banks it reads. A read of a
+  round-robin port also queues a scrub of that row in each such bank. A read
+  of a priority port queues none, because a priority port reads only to
+  accumulate and its write replaces every lane of the word, and it counts
+  the corrected lanes again at each read until that write.
 * A scrub is a read-modify-write that replaces no lane. It re-reads the word,
   so a write that came after the queuing read is never undone, and writes it
   back with every single-bit error corrected. It counts nothing.
@@ -476,11 +492,14 @@ once, and write it back corrected.
 
 Each bank queues up to four scrubs, oldest first. A queued scrub takes its
 bank at the first cycle that no priority port holds or claims, and round-robin
-reads of the bank wait behind it. The priority ports of the client lists above
-only write or, for the accumulation of section 7.4.1, read without queuing a
-scrub, so at most three reads of one bank are in flight when a scrub is
-queued and the queue cannot overflow. The assertion ``a_scrub_room`` checks
-this.
+ports wait behind it. Only round-robin reads queue scrubs, and one is queued
+two cycles after its read is granted, so when the first scrub of an empty
+queue is queued at most two more round-robin reads of the bank are in
+flight, and no round-robin read is granted until the queue is empty again. A
+bank therefore never holds more than three queued scrubs, whatever the
+priority ports do. The assertion ``a_scrub_bound`` checks the bound of three
+and ``a_scrub_room`` that no scrub is lost, and ``make test-mem`` fills a
+queue to three behind a priority port.
 
 The count reaches the PU through the ``ecc_corrected_o`` output of
 ``gn_abuf`` and ``gn_accbuf`` and the ``rdata_single_o`` output of
@@ -1063,7 +1082,7 @@ Port                             Dir   Type                      Function
 ``ended_count_o``                out   ``logic [2:0]``           Collectives ended on this router, modulo 8
 ``src_valid_i[2]``               in    ``logic``                 Local source flit offered
 ``src_flit_i[2]``                in    ``gn_link_flit_t``        Local source flit
-``src_ready_o[2]``               out   ``logic``                 Local source taken
+``src_ready_o[2]``               out   ``logic``                 Local source can take a flit
 ``sink_valid_o[2]``              out   ``logic``                 Local sink flit offered
 ``sink_flit_o[2]``               out   ``gn_link_flit_t``        Local sink flit
 ``sink_ready_i[2]``              in    ``logic``                 Local sink taken
@@ -1096,12 +1115,17 @@ produced by the PU's local sources and sinks.
 
 The PU takes the router's local ports under the names ``link_src_*`` and
 ``link_sink_*``, and ``link_ended_count_i`` for its forward-only items. A
-local sink is driven from a register. ``src_ready_o`` is combinational from
-``src_valid_i``, ``sink_ready_i``, the input buffer heads and the credit
-counters, so the PU must not make ``src_valid_i`` depend on ``src_ready_o``. The
-tile ``gn_pu_tile`` holds the PU and its router, so the top level connects
-only the links, the configuration and ``ended_o``. The link repeater flops of
-section 8.3 sit in ``gn_top`` between the tiles.
+local sink is driven from a register. Each local source enters through a
+two-flit skid buffer, and ``src_ready_o`` is high while the buffer has room
+and the configuration reads that source, so it depends on no input of the
+same cycle. A flit that arrives at an empty skid buffer reaches its streams
+in the same cycle and is kept only when they do not take it, so the first
+flit of a stream loses no cycle. A flit taken into the buffer stays there
+until its streams take it, also across a commit, and only ``clear_i`` or
+``rst_ni`` empties the buffer. The tile ``gn_pu_tile`` holds the PU and its
+router, so the top level connects only the links, the configuration and
+``ended_o``. The link repeater flops of section 8.3 sit in ``gn_top`` between
+the tiles.
 
 A flit is 527 bits. The fields of ``gn_link_flit_t`` are listed below.
 
@@ -1526,6 +1550,15 @@ dropped. The final piece is then sent empty, because its
 ``last`` is still needed. At BROADCAST SRC_PU writer 0 takes its own copy from
 the flit that source 0 sends, and the DMA flit is taken only when both the
 router and the writer take it.
+
+The DMA flits and the router's sink flits enter the unit through two-entry
+queues (``gn_fifo``), whose ready outputs follow their counts and the item
+state only. A queue takes flits while the item runs with that source or sink
+active, and in poison mode, when it is emptied at one flit per cycle. Each
+queue adds one cycle between the DMA and the router and between the router
+and the converter lanes or writers, and keeps one flit per cycle. The DMA
+queues are emptied by the DMA clear of a failed item, the sink queues only by
+the engine reset.
 
 For SHIFT, sink 1 writes received block ``k`` through writer 1 at DST_ADDR
 plus ``(k - 1) x DST_STEP`` and, for ``k`` below STEPS, into the slots

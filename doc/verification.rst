@@ -68,7 +68,8 @@ Target            Content
                   ``make perf-reduce`` runs the reduce target in the same way, and
                   ``make perf-reduce-dual`` the same block on ``GnCfgDual``
 ``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, special-function units, top-k
-                  unit, array, shared control, link router, collective unit and PU
+                  unit, array, shared control, link router, collective unit, accumulator buffer
+                  and PU tile, with a search for paths from an input port to an output port
 ``make mutants``  The one-line RTL mutants of section 7
 ================= ====================================================================================
 
@@ -275,7 +276,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Cases
    * - test-mem
      - SECDED, FIFO, weight FIFO, banked buffers
-     - Encoder and decoder, flop FIFO, weight FIFO, activation buffer with three clients and accumulator buffer with thirteen (eight of them priority ports), each against its own model with ECC injection, with corrected-lane counts, scrubbing of corrected words and the longest arbitration wait against its stated bound. The accumulator buffer also runs 512 lane reads of one vector slot's four banks on port 10 beside whole-word landing writes of the other slot on ports 8 and 9, which must finish in 512 cycles with no wait
+     - Encoder and decoder, flop FIFO, weight FIFO, activation buffer with three clients and accumulator buffer with thirteen (eight of them priority ports), each against its own model with ECC injection, with corrected-lane counts, scrubbing of corrected words and the longest arbitration wait against its stated bound. The accumulator buffer also runs 512 lane reads of one vector slot's four banks on port 10 beside whole-word landing writes of the other slot on ports 8 and 9, which must finish in 512 cycles with no wait, and ``scrub_queue_limit``, in which three round-robin reads of corrected rows queue three scrubs in bank 0 while a priority port holds the bank (the queue state is read through VPI and must reach exactly three, the bound of ``a_scrub_bound``), and a priority read counts a corrected lane at each read and queues no scrub
    * - test-array
      - Systolic array at D = 32 and D = 8
      - ``os_int8_isolated``, ``os_fp8_isolated``, ``is_int8_isolated``, ``is_fp8_isolated``, ``quarter``, ``long_k_maximum``, ``os_backpressure``, ``drain_overlap``, ``is_resume``, ``switch_pairs``, ``random_mix``, ``random_mix_bubbles``, ``reset_mid_tile``
@@ -305,7 +306,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``errlog_overflow``, ``watchdog``, ``engine_reset``, ``reset_midtraffic``, ``gemm_random``, and the collective and VECTOR cases below
    * - test-link
      - Link router
-     - Sixteen routers joined through repeater flops as rings of two, three and four PUs and as the 4x4 mesh with the ``GnCfgFull`` chain, configured with the roles of the Microarchitecture (section 8.4) as the test computes them. The local sources and sinks have random valid and ready gaps, and a model in the test gives the exact 64-bit lane sums with wrap, the broadcast copies, the shifted blocks (passed on cut-through by the test's member model), their order, mask, ``last``, poison and block count, ``ended_o`` and ``ended_count_o``. Cases ``idle_commits``, ``reduce_all_*``, ``reduce_subsets_*`` (a direction with no flits, one member, forwarding non-members, the two-PU shared channel), ``broadcast_*``, ``shift_chain_*`` (both directions, member subsets), ``shift_mesh_rows_columns``, ``full_rate_mesh4x4`` and ``full_rate_ring2`` (one flit per cycle at the sink and the first flit within ``4 H + 1`` cycles), ``reset_in_traffic_*``, ``engine_reset``, ``ended_count_wrap`` and ``protocol_errors`` (a flit on a port without an input stream, a flit of another epoch and a credit returned to a full counter must each fire a router assertion, under a raised error limit). Credit conservation on every joined channel runs as an assertion. Every collective has a watchdog of 200,000 cycles
+     - Sixteen routers joined through repeater flops as rings of two, three and four PUs and as the 4x4 mesh with the ``GnCfgFull`` chain, configured with the roles of the Microarchitecture (section 8.4) as the test computes them. The local sources and sinks have random valid and ready gaps, and a model in the test gives the exact 64-bit lane sums with wrap, the broadcast copies, the shifted blocks (passed on cut-through by the test's member model), their order, mask, ``last``, poison and block count, ``ended_o`` and ``ended_count_o``. Cases ``idle_commits``, ``reduce_all_*``, ``reduce_subsets_*`` (a direction with no flits, one member, forwarding non-members, the two-PU shared channel), ``broadcast_*``, ``shift_chain_*`` (both directions, member subsets), ``shift_mesh_rows_columns``, ``full_rate_mesh4x4`` and ``full_rate_ring2`` (one flit per cycle at the sink and the first flit within ``4 H + 1`` cycles), ``reset_in_traffic_*``, ``engine_reset``, ``ended_count_wrap`` and ``protocol_errors`` (a flit on a port without an input stream, a flit of another epoch and a credit returned to a full counter must each fire a router assertion, under a raised error limit). Credit conservation on every joined channel runs as an assertion. In every cycle the test also sets the local valid and ready inputs to zero before it drives them, and ``src_ready_o`` must not change between the two, because the router has no path from an input to an output. Every collective has a watchdog of 200,000 cycles
    * - formal-link
      - Link credits
      - The proof of section 6.3, with its closing line

@@ -46,6 +46,7 @@ module gn_bankbuf
   localparam int unsigned RoundRobin = NumPorts - PriorityPorts;
   localparam int unsigned HeadBits = (RoundRobin > 1) ? $clog2(RoundRobin) : 1;
   localparam int unsigned ScrubSlots = 4;
+  localparam int unsigned ScrubBound = 3;
   localparam int unsigned ScrubPtrBits = $clog2(ScrubSlots);
   localparam logic [LanesPerBank-1:0] WholeWord = '1;
 
@@ -129,6 +130,7 @@ module gn_bankbuf
   logic [Banks-1:0]                   bank_take;
   logic [Banks-1:0]                   bank_write;
   logic [Banks-1:0]                   bank_rmw;
+  logic [Banks-1:0]                   bank_round_robin;
   logic [Banks-1:0][   RowIdBits-1:0] bank_row;
   logic [Banks-1:0][LanesPerBank-1:0] bank_lanes;
   logic [Banks-1:0][    WordBits-1:0] bank_wdata;
@@ -138,14 +140,16 @@ module gn_bankbuf
   // scrubs never share a bank, so the selection is one-hot.
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
-      bank_take[bank]  = scrub_grant[bank];
+      bank_take[bank] = scrub_grant[bank];
       bank_write[bank] = scrub_grant[bank];
-      bank_row[bank]   = scrub_grant[bank] ? scrub_row[bank] : '0;
+      bank_row[bank] = scrub_grant[bank] ? scrub_row[bank] : '0;
       bank_lanes[bank] = '0;
       bank_wdata[bank] = '0;
+      bank_round_robin[bank] = 1'b0;
       for (int port = 0; port < NumPorts; port++) begin
         if (grant[port] && req_banks_i[port][bank]) begin
           bank_take[bank] = 1'b1;
+          bank_round_robin[bank] = port >= int'(PriorityPorts);
           bank_write[bank] |= req_write_i[port];
           bank_row[bank] |= req_row_i[port];
           bank_lanes[bank] |= req_lanes_i[port][bank*LanesPerBank+:LanesPerBank];
@@ -158,6 +162,7 @@ module gn_bankbuf
 
   logic [Banks-1:0]                   s1_write_q;
   logic [Banks-1:0]                   s1_scrub_q;
+  logic [Banks-1:0]                   s1_round_robin_q;
   logic [Banks-1:0][   RowIdBits-1:0] s1_row_q;
   logic [Banks-1:0][LanesPerBank-1:0] s1_lanes_q;
   logic [Banks-1:0][    WordBits-1:0] s1_wdata_q;
@@ -166,13 +171,15 @@ module gn_bankbuf
     if (!rst_ni) begin
       s1_valid_q <= '0;
       s1_write_q <= '0;
-      s1_rmw_q   <= '0;
-      s1_scrub_q <= '0;
+      s1_rmw_q    <= '0;
+      s1_scrub_q  <= '0;
+      s1_round_robin_q <= '0;
     end else begin
-      s1_valid_q <= bank_take;
-      s1_write_q <= bank_write;
-      s1_rmw_q   <= bank_rmw;
-      s1_scrub_q <= scrub_grant;
+      s1_valid_q  <= bank_take;
+      s1_write_q  <= bank_write;
+      s1_rmw_q    <= bank_rmw;
+      s1_scrub_q  <= scrub_grant;
+      s1_round_robin_q <= bank_round_robin;
     end
   end
 
@@ -193,6 +200,7 @@ module gn_bankbuf
   logic [Banks-1:0]                    s2_read_q;
   logic [Banks-1:0]                    s2_rmw_q;
   logic [Banks-1:0]                    s2_scrub_q;
+  logic [Banks-1:0]                    s2_round_robin_q;
   logic [Banks-1:0][    RowIdBits-1:0] s2_row_q;
   logic [Banks-1:0][ LanesPerBank-1:0] s2_lanes_q;
   logic [Banks-1:0][     WordBits-1:0] s2_wdata_q;
@@ -303,13 +311,15 @@ module gn_bankbuf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_read_q  <= '0;
-      s2_rmw_q   <= '0;
-      s2_scrub_q <= '0;
+      s2_read_q   <= '0;
+      s2_rmw_q    <= '0;
+      s2_scrub_q  <= '0;
+      s2_round_robin_q <= '0;
     end else begin
-      s2_read_q  <= s1_valid_q & ~s1_write_q;
-      s2_rmw_q   <= s1_valid_q & s1_rmw_q;
-      s2_scrub_q <= s1_valid_q & s1_scrub_q;
+      s2_read_q   <= s1_valid_q & ~s1_write_q;
+      s2_rmw_q    <= s1_valid_q & s1_rmw_q;
+      s2_scrub_q  <= s1_valid_q & s1_scrub_q;
+      s2_round_robin_q <= s1_valid_q & s1_round_robin_q;
     end
   end
 
@@ -319,8 +329,11 @@ module gn_bankbuf
 
   // A client read or read-modify-write counts every lane it finds corrected,
   // unless a scrub of the same row is queued or in its read cycle, because
-  // the read that queued the scrub has counted those lanes. A read that counts
-  // a lane queues a scrub of its row. A scrub counts nothing.
+  // the read that queued the scrub has counted those lanes. A round-robin read
+  // that counts a lane queues a scrub of its row. A priority read queues none,
+  // because a priority port reads only to accumulate and its write replaces
+  // the word. Round-robin ports wait behind a queued scrub, so at most three
+  // reads of a bank can queue one while it waits. A scrub counts nothing.
   logic [    Banks-1:0][LanesPerBank-1:0]                lane_counted;
   logic [    Banks-1:0]                                  row_pending;
   logic [    Banks-1:0]                                  scrub_push;
@@ -346,7 +359,7 @@ module gn_bankbuf
       end else if (s2_rmw_q[bank] && !s2_scrub_q[bank] && !row_pending[bank]) begin
         lane_counted[bank] = lane_single[bank] & ~s2_lanes_q[bank];
       end
-      scrub_push[bank]    = s2_read_q[bank] && (lane_counted[bank] != '0);
+      scrub_push[bank]    = s2_read_q[bank] && s2_round_robin_q[bank] && (lane_counted[bank] != '0);
 
       scrub_waiting[bank] = slot_valid_q[bank][slot_head_q[bank]];
       scrub_row[bank]     = slot_row_q[bank][slot_head_q[bank]];
@@ -609,6 +622,11 @@ module gn_bankbuf
     a_scrub_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         scrub_push[bank] |-> !slot_valid_q[bank][slot_tail_q[bank]]);
+
+    a_scrub_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+        slot_valid_q[bank]
+    ) <= ScrubBound);
   end
 `endif
 

@@ -33,6 +33,7 @@ module gn_link
 );
 
   localparam int unsigned Streams = LinkStreams;
+  localparam int unsigned SkidDepth = 2;
   localparam int unsigned PortBits = $clog2(Ports);
   localparam int unsigned LocalBits = $clog2(Locals);
 
@@ -136,6 +137,61 @@ module gn_link
   end
 
   // ==========================================================================
+  // Local source skid buffers
+  // ==========================================================================
+
+  // src_ready_o comes from the skid count alone, so the router has no path
+  // from a local input to it. A flit that arrives at an empty skid goes on to
+  // its streams in the same cycle and is kept only if they do not take it, so
+  // the first flit of a stream loses no cycle.
+  logic  [Locals-1:0] source_valid;
+  flit_t [Locals-1:0] source_flit;
+  logic  [Locals-1:0] source_used;
+  logic  [Locals-1:0] source_release;
+  logic  [Locals-1:0] skid_valid;
+  logic  [Locals-1:0] skid_ready;
+  logic  [Locals-1:0] skid_push;
+  flit_t [Locals-1:0] skid_flit;
+
+  // sources that the configuration reads
+  always_comb begin
+    source_used = '0;
+    for (int s = 0; s < Locals; s++) begin
+      if (cfg_q.stream[s].role inside {LinkRoleSource, LinkRoleAdd, LinkRoleAddSink,
+                                       LinkRoleLoop}) begin
+        source_used[(cfg_q.op==LinkOpBcast)?0 : s] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar source = 0; source < Locals; source++) begin : gen_skid
+    logic [1:0] unused_count;
+
+    assign skid_push[source] = src_valid_i[source] && src_ready_o[source] &&
+        (skid_valid[source] || !source_release[source]);
+
+    gn_fifo #(
+        .T    (flit_t),
+        .Depth(SkidDepth)
+    ) u_skid (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (clear_i),
+        .in_valid_i (skid_push[source]),
+        .in_ready_o (skid_ready[source]),
+        .in_i       (src_flit_i[source]),
+        .out_valid_o(skid_valid[source]),
+        .out_ready_i(source_release[source]),
+        .out_o      (skid_flit[source]),
+        .count_o    (unused_count)
+    );
+
+    assign src_ready_o[source] = source_used[source] && skid_ready[source];
+    assign source_valid[source] = skid_valid[source] || (src_valid_i[source] && src_ready_o[source]);
+    assign source_flit[source] = skid_valid[source] ? skid_flit[source] : src_flit_i[source];
+  end
+
+  // ==========================================================================
   // Streams
   // ==========================================================================
 
@@ -179,7 +235,7 @@ module gn_link
       local_index[s] = (cfg_q.op == LinkOpBcast) ? '0 : LocalBits'(s);
       local_user[s]  = s < Locals && cfg_q.stream[s].role inside {LinkRoleSource, LinkRoleAdd,
           LinkRoleAddSink, LinkRoleLoop};
-      local_valid[s] = local_user[s] && src_valid_i[local_index[s]] && !taken_q[s];
+      local_valid[s] = local_user[s] && source_valid[local_index[s]] && !taken_q[s];
     end
   end
 
@@ -194,17 +250,14 @@ module gn_link
   // has taken the flit.
   always_comb begin
     for (int source = 0; source < Locals; source++) begin
-      logic any_user;
       logic all_taken;
-      any_user  = 1'b0;
       all_taken = 1'b1;
       for (int s = 0; s < Streams; s++) begin
         if (local_user[s] && local_index[s] == LocalBits'(source)) begin
-          any_user  = 1'b1;
           all_taken = all_taken && (taken_q[s] || local_take[s]);
         end
       end
-      src_ready_o[source] = any_user && all_taken;
+      source_release[source] = source_valid[source] && source_used[source] && all_taken;
     end
   end
 
@@ -215,7 +268,7 @@ module gn_link
       taken_q <= '0;
     end else begin
       for (int s = 0; s < Streams; s++) begin
-        if (src_ready_o[local_index[s]] && src_valid_i[local_index[s]]) begin
+        if (source_release[local_index[s]]) begin
           taken_q[s] <= 1'b0;
         end else if (local_take[s]) begin
           taken_q[s] <= 1'b1;
@@ -241,7 +294,7 @@ module gn_link
         .in_flit_i    (in_flit[s]),
         .in_take_o    (in_take[s]),
         .local_valid_i(local_valid[s]),
-        .local_flit_i (src_flit_i[local_index[s]]),
+        .local_flit_i (source_flit[local_index[s]]),
         .local_take_o (local_take[s]),
         .out_request_o(out_request[s]),
         .out_grant_i  (out_grant[s]),

@@ -12,4 +12,5 @@ rtl/gn_pu_coll.sv
 rtl/gn_pu_vec_pass.sv
 rtl/gn_pu_vec.sv
 rtl/gn_pu_gather.sv
+rtl/gn_pu_array.sv
 rtl/gn_pu.sv

@@ -648,7 +648,7 @@ module gn_pu
   // Array and vector core
   // ==========================================================================
 
-  gn_array #(
+  gn_pu_array #(
       .Cfg(Cfg)
   ) u_array (
       .clk_i       (clk_i),

@@ -79,6 +79,7 @@ module gn_pu_coll
   localparam int unsigned DrainWait = 4;
   localparam int unsigned OfmtInt64 = 4;
   localparam int unsigned SlotCount = 14;
+  localparam int unsigned QueueDepth = 2;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -241,6 +242,44 @@ module gn_pu_coll
     );
   end
 
+  // The DMA flits and the router's sink flits pass two-entry queues, whose
+  // ready outputs depend on their counts and the item state alone, so no
+  // input of the unit reaches an output in the same cycle.
+  logic  [1:0] dma_accept;
+  logic  [1:0] dma_room;
+  logic  [1:0] dma_valid;
+  logic  [1:0] dma_pop;
+  flit_t [1:0] dma_flit;
+
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      dma_accept[s] = state_q inside {StRead, StRun} && (src_active[s] || (s == 0 && own_copy));
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : gen_dma_queue
+    logic [1:0] unused_count;
+
+    gn_fifo #(
+        .T    (flit_t),
+        .Depth(QueueDepth)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (clear_i || poison_mode),
+        .in_valid_i (flit_valid_i[s] && dma_accept[s]),
+        .in_ready_o (dma_room[s]),
+        .in_i       (flit_i[s]),
+        .out_valid_o(dma_valid[s]),
+        .out_ready_i(dma_pop[s]),
+        .out_o      (dma_flit[s]),
+        .count_o    (unused_count)
+    );
+
+    // poison mode drops the DMA flits as they come
+    assign flit_ready_o[s] = poison_mode || (dma_room[s] && dma_accept[s]);
+  end
+
   // SRC_PU's own copy of a BROADCAST leaves with the flit that goes to the router
   assign copy_ok = !own_copy || wr_in_ready[0];
 
@@ -248,13 +287,12 @@ module gn_pu_coll
     for (int unsigned s = 0; s < 2; s++) begin
       link_src_flit_o[s] = '0;
       link_src_valid_o[s] = 1'b0;
-      flit_ready_o[s] = 1'b0;
+      dma_pop[s] = 1'b0;
       if (poison_mode) begin
         link_src_valid_o[s]          = src_active[s] && src_walk_valid[s] && !src_done_q[s];
         link_src_flit_o[s].lane_mask = src_walk_mask[s];
         link_src_flit_o[s].last      = src_walk_block_last[s];
         link_src_flit_o[s].poison    = 1'b1;
-        flit_ready_o[s]              = 1'b1;
       end else if (state_q == StRun && s == 0 && from_slot) begin
         link_src_flit_o[s].lane_mask = src_walk_mask[s];
         link_src_flit_o[s].last      = src_walk_block_last[s];
@@ -262,14 +300,14 @@ module gn_pu_coll
         link_src_flit_o[s].poison    = slot_poison;
         link_src_valid_o[s]          = src_active[s] && slot_out_valid;
       end else if (state_q == StRun) begin
-        link_src_flit_o[s].lane_mask = flit_i[s].lane_mask;
-        link_src_flit_o[s].last      = flit_i[s].last;
-        link_src_flit_o[s].data      = flit_i[s].data;
-        link_src_valid_o[s]          = src_active[s] && flit_valid_i[s] && (s != 0 || copy_ok);
+        link_src_flit_o[s].lane_mask = dma_flit[s].lane_mask;
+        link_src_flit_o[s].last      = dma_flit[s].last;
+        link_src_flit_o[s].data      = dma_flit[s].data;
+        link_src_valid_o[s]          = src_active[s] && dma_valid[s] && (s != 0 || copy_ok);
         if (src_active[s]) begin
-          flit_ready_o[s] = link_src_ready_i[s] && (s != 0 || copy_ok);
+          dma_pop[s] = link_src_ready_i[s] && (s != 0 || copy_ok);
         end else if (s == 0 && own_copy) begin
-          flit_ready_o[s] = wr_in_ready[0];
+          dma_pop[s] = wr_in_ready[0];
         end
       end
     end
@@ -281,45 +319,74 @@ module gn_pu_coll
   // Sinks and the converter lanes
   // ==========================================================================
 
-  logic [1:0] sink_take;
-  logic       vec_path;
-  logic [1:0] vec_half_valid;
-  logic [1:0] vec_half_poison;
-  logic       vec_fire;
+  logic  [1:0] sink_take;
+  logic        vec_path;
+  logic  [1:0] vec_half_valid;
+  logic  [1:0] vec_half_poison;
+  logic        vec_fire;
+  logic  [1:0] sink_accept;
+  logic  [1:0] sink_room;
+  logic  [1:0] sink_valid;
+  logic  [1:0] sink_pop;
+  flit_t [1:0] sink_flit;
 
   assign vec_path = reduce && !int64;
 
+  for (genvar s = 0; s < 2; s++) begin : gen_sink_queue
+    logic [1:0] unused_count;
+
+    assign sink_accept[s] = poison_mode || (state_q == StRun && sink_active[s]);
+
+    gn_fifo #(
+        .T    (flit_t),
+        .Depth(QueueDepth)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (clear_i),
+        .in_valid_i (link_sink_valid_i[s] && sink_accept[s]),
+        .in_ready_o (sink_room[s]),
+        .in_i       (link_sink_flit_i[s]),
+        .out_valid_o(sink_valid[s]),
+        .out_ready_i(sink_pop[s]),
+        .out_o      (sink_flit[s]),
+        .count_o    (unused_count)
+    );
+
+    assign link_sink_ready_o[s] = sink_room[s] && sink_accept[s];
+  end
+
   always_comb begin
-    link_sink_ready_o = '0;
+    sink_pop = '0;
     vec_valid_o = 1'b0;
     for (int unsigned s = 0; s < 2; s++) begin
       if (poison_mode) begin
-        link_sink_ready_o[s] = 1'b1;
+        sink_pop[s] = 1'b1;
       end else if (state_q == StRun && sink_active[s]) begin
-        link_sink_ready_o[s] = vec_path ? vec_ready_i : wr_in_ready[s] && (!keep_needed || s != 1 || keep_ready);
-        vec_valid_o = vec_valid_o || (vec_path && link_sink_valid_i[s]);
+        sink_pop[s] = vec_path ? vec_ready_i : wr_in_ready[s] && (!keep_needed || s != 1 || keep_ready);
+        vec_valid_o = vec_valid_o || (vec_path && sink_valid[s]);
       end
     end
   end
 
-  assign sink_take = link_sink_valid_i & link_sink_ready_o;
+  assign sink_take = sink_valid & sink_pop;
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      vec_acc_o[lane] = link_sink_flit_i[lane/HalfLanes].data[64*(lane%HalfLanes)+:64];
-      vec_mask_o[lane] = link_sink_valid_i[lane/HalfLanes] && sink_active[lane/HalfLanes]
-                         && link_sink_flit_i[lane/HalfLanes].lane_mask[lane%HalfLanes];
+      vec_acc_o[lane] = sink_flit[lane/HalfLanes].data[64*(lane%HalfLanes)+:64];
+      vec_mask_o[lane] = sink_valid[lane/HalfLanes] && sink_active[lane/HalfLanes]
+                         && sink_flit[lane/HalfLanes].lane_mask[lane%HalfLanes];
     end
   end
 
   // tag: half valid, half poison, then each half's lane mask
   assign vec_tag_o = {
     44'd0,
-    link_sink_flit_i[1].lane_mask,
-    link_sink_flit_i[0].lane_mask,
-    link_sink_flit_i[1].poison,
-    link_sink_flit_i[0].poison,
-    link_sink_valid_i & sink_active
+    sink_flit[1].lane_mask,
+    sink_flit[0].lane_mask,
+    sink_flit[1].poison,
+    sink_flit[0].poison,
+    sink_valid & sink_active
   };
   assign vec_dtype_o = coll.dtype;
   assign vec_ofmt_o = gn_ofmt_e'(coll.out_fmt[1:0]);
@@ -353,9 +420,9 @@ module gn_pu_coll
   always_comb begin
     for (int unsigned d = 0; d < 2; d++) begin
       wr_in_valid[d]  = 1'b0;
-      wr_in_mask[d]   = link_sink_flit_i[d].lane_mask;
-      wr_in_bytes[d]  = link_sink_flit_i[d].data;
-      wr_in_poison[d] = link_sink_flit_i[d].poison;
+      wr_in_mask[d]   = sink_flit[d].lane_mask;
+      wr_in_bytes[d]  = sink_flit[d].data;
+      wr_in_poison[d] = sink_flit[d].poison;
       if (poison_mode) begin
         wr_in_valid[d] = 1'b0;
       end else if (vec_path) begin
@@ -364,25 +431,25 @@ module gn_pu_coll
         wr_in_bytes[d]  = vec_half_bytes[d];
         wr_in_poison[d] = vec_half_poison[d];
       end else if (d == 0 && own_copy) begin
-        wr_in_valid[d]  = state_q == StRun && flit_valid_i[0]
+        wr_in_valid[d]  = state_q == StRun && dma_valid[0]
                           && (!src_active[0] || link_src_ready_i[0]);
-        wr_in_mask[d] = flit_i[0].lane_mask;
-        wr_in_bytes[d] = flit_i[0].data;
+        wr_in_mask[d] = dma_flit[0].lane_mask;
+        wr_in_bytes[d] = dma_flit[0].data;
         wr_in_poison[d] = 1'b0;
       end else begin
-        wr_in_valid[d] = state_q == StRun && sink_active[d] && link_sink_valid_i[d]
+        wr_in_valid[d] = state_q == StRun && sink_active[d] && sink_valid[d]
                          && (!keep_needed || d != 1 || keep_ready);
       end
     end
   end
 
-  logic      [1:0] piece_valid;
-  logic      [1:0] piece_ready;
-  piece_t    [1:0] piece;
-  logic      [1:0] wr_last;
-  logic      [1:0] wr_pending;
-  gn_laddr_t [1:0] wr_pending_addr;
-  logic            wr_clear;
+  logic      [1:0]                    piece_valid;
+  logic      [1:0]                    piece_ready;
+  piece_t    [1:0]                    piece;
+  logic      [1:0]                    wr_last;
+  logic      [1:0]                    wr_pending;
+  gn_laddr_t [1:0]                    wr_pending_addr;
+  logic                               wr_clear;
 
   logic      [1:0][LinkBlockBits-1:0] wr_blocks;
 
@@ -443,24 +510,24 @@ module gn_pu_coll
 
   typedef logic [BeatBits-1:0] beat_t;
 
-  logic            wr_pick;
-  logic            wr_prefer;
-  logic            wr_fire;
-  logic            out_load;
-  logic            out_valid_q;
-  logic            out_dir_q;
-  piece_t          out_piece_q;
-  logic            last_valid_q;
-  beat_t           last_beat_q;
-  logic      [1:0] wr_waiting;
-  logic      [1:0] continues;
-  beat_t     [1:0] head_beat;
-  beat_t           last_end;
-  logic            crosses;
+  logic         wr_pick;
+  logic         wr_prefer;
+  logic         wr_fire;
+  logic         out_load;
+  logic         out_valid_q;
+  logic         out_dir_q;
+  piece_t       out_piece_q;
+  logic         last_valid_q;
+  beat_t        last_beat_q;
+  logic   [1:0] wr_waiting;
+  logic   [1:0] continues;
+  beat_t  [1:0] head_beat;
+  beat_t        last_end;
+  logic         crosses;
 
   function automatic logic extends_burst(input beat_t beat, input beat_t last, input logic valid);
-    return valid && (beat == last || (beat == last + beat_t'(1)
-                     && last[$clog2(WindowBeats)-1:0] != '1));
+    return valid &&
+        (beat == last || (beat == last + beat_t'(1) && last[$clog2(WindowBeats)-1:0] != '1));
   endfunction
 
   always_comb begin
@@ -471,7 +538,7 @@ module gn_pu_coll
   end
 
   assign wr_waiting = wr_pending & wr_active & {2{state_q == StRun}};
-  assign wr_prefer = wr_waiting[1] && (!wr_waiting[0] || wr_pending_addr[1] < wr_pending_addr[0]);
+  assign wr_prefer  = wr_waiting[1] && (!wr_waiting[0] || wr_pending_addr[1] < wr_pending_addr[0]);
 
   always_comb begin
     if (continues[0] || continues[1]) begin
@@ -488,8 +555,9 @@ module gn_pu_coll
   assign piece_ready[1] = out_load && wr_pick;
 
   // last beat that the chosen piece writes
-  assign crosses = 7'(piece[wr_pick].addr[$clog2(BeatBytes)-1:0]) + piece[wr_pick].nbytes
-                   > 7'(BeatBytes);
+  assign crosses = 7'(piece[wr_pick].addr[$clog2(
+      BeatBytes
+  )-1:0]) + piece[wr_pick].nbytes > 7'(BeatBytes);
   assign last_end = head_beat[wr_pick] + beat_t'(crosses);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -536,7 +604,7 @@ module gn_pu_coll
   assign slot_read = src_walk_block[0] - 1'b1;
   assign slot_write = sink_blocks_q[1];
   assign keep_needed = shift && 5'(sink_blocks_q[1]) + 5'd1 < 5'(coll.steps);
-  assign keep_valid = state_q == StRun && sink_active[1] && keep_needed && link_sink_valid_i[1]
+  assign keep_valid = state_q == StRun && sink_active[1] && keep_needed && sink_valid[1]
                       && wr_in_ready[1];
   assign slot_poison = poison_from_valid_q[slot_read] && src_index_q >= poison_from_q[slot_read];
 
@@ -555,9 +623,8 @@ module gn_pu_coll
         src_index_q <= src_walk_block_last[0] ? '0 : src_index_q + 1'b1;
       end
       if (sink_take[1]) begin
-        sink_index_q <= link_sink_flit_i[1].last ? '0 : sink_index_q + 1'b1;
-        if (shift && link_sink_flit_i[1].poison && keep_needed
-            && !poison_from_valid_q[slot_write]) begin
+        sink_index_q <= sink_flit[1].last ? '0 : sink_index_q + 1'b1;
+        if (shift && sink_flit[1].poison && keep_needed && !poison_from_valid_q[slot_write]) begin
           poison_from_valid_q[slot_write] <= 1'b1;
           poison_from_q[slot_write]       <= sink_index_q;
         end
@@ -573,8 +640,8 @@ module gn_pu_coll
       .clear_i     (wr_clear || walk_start),
       .keep_valid_i(keep_valid),
       .keep_ready_o(keep_ready),
-      .keep_data_i (link_sink_flit_i[1].data),
-      .keep_end_i  (link_sink_flit_i[1].last),
+      .keep_data_i (sink_flit[1].data),
+      .keep_end_i  (sink_flit[1].last),
       .out_valid_o (slot_out_valid),
       .out_data_o  (slot_out_data),
       .out_take_i  (src_take[0] && from_slot && !poison_mode),
@@ -627,8 +694,7 @@ module gn_pu_coll
   assign writes_expected = 2'(wr_active[0]) + 2'(wr_active[1]);
   assign writes_done = done_count_q == writes_expected;
   assign ended_since = link_ended_count_i - coll.link.commit;
-  assign poison_in = |(sink_take & {link_sink_flit_i[1].poison, link_sink_flit_i[0].poison})
-                     && state_q == StRun;
+  assign poison_in = |(sink_take &{sink_flit[1].poison, sink_flit[0].poison}) && state_q == StRun;
   assign work_ready_o = state_q == StIdle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -654,7 +720,7 @@ module gn_pu_coll
         if (wr_fire && out_dir_q == 1'(s) && wr_piece_o.last) begin
           handed_q[s] <= 1'b1;
         end
-        if (sink_take[s] && link_sink_flit_i[s].last) begin
+        if (sink_take[s] && sink_flit[s].last) begin
           sink_blocks_q[s] <= sink_blocks_q[s] + 1'b1;
           if (sink_blocks_q[s] + 1'b1 == coll.link.stream[s].blocks) begin
             sink_done_q[s] <= 1'b1;
@@ -683,12 +749,12 @@ module gn_pu_coll
       state_q <= StIdle;
     end else if ((state_q inside {StRead, StRun} || (state_q == StStart && coll.member))
                  && stop_request && !failed_q && !cancelled_q) begin
-      failed_q    <= err_valid_i || slot_ecc_error || thermal_fail;
+      failed_q <= err_valid_i || slot_ecc_error || thermal_fail;
       cancelled_q <= !(err_valid_i || slot_ecc_error || thermal_fail);
       err_code_q  <= err_valid_i ? err_code_i : (slot_ecc_error ? ErrEccUncorr
                      : (thermal_fail ? ErrThermalCrit : ErrNone));
-      err_addr_q  <= err_valid_i ? err_addr_i : '0;
-      state_q     <= StStop;
+      err_addr_q <= err_valid_i ? err_addr_i : '0;
+      state_q <= StStop;
     end else begin
       case (state_q)
         StIdle: begin

@@ -13,6 +13,7 @@ rtl/gn_array_skew.sv
 rtl/gn_array_grid.sv
 rtl/gn_array_combiner.sv
 rtl/gn_array.sv
+rtl/gn_pu_array.sv
 rtl/gn_vec_pkg.sv
 rtl/gn_vec_tab_pkg.sv
 rtl/gn_vec_fix2f.sv

@@ -1,5 +1,5 @@
 # ============================================================================
-# sta.tcl : worst setup slack and cell counts per unit
+# sta.tcl : worst slack, cell counts and port paths per unit
 # ============================================================================
 
 # OpenSTA on the Yosys netlist at the slow corner. A unit left as a black box
@@ -35,7 +35,11 @@ foreach model [env_list GN_STA_MODELS] {
   lappend model_cells [file rootname [file tail $model]]
 }
 
+# The report is written under a temporary name and renamed last, so a run
+# that stops early leaves no report.
 set report_file $::env(REPORTS_DIR)/gn_sta.txt
+set report_part $::env(REPORTS_DIR)/gn_sta.part
+file delete -force $report_file $report_part
 
 # GN_STA_UNITS holds label=regex pairs, matched in order against instance
 # paths. Port endpoints and top-level cells fall into the last label.
@@ -128,7 +132,7 @@ proc path_summary { pin } {
 }
 
 set row_format "%-10s %12.1f %10d %10d %8d %7d %7d  %s"
-set out [open $report_file w]
+set out [open $report_part w]
 puts $out [format "%-10s %12s %10s %10s %8s %7s %7s  %s" unit slack_ps endpoints failing cells macros \
   blocks \
   "worst path (start -> end, logic depth)"]
@@ -160,6 +164,109 @@ foreach {label pattern} $units {
 lassign [path_summary $worst_all_pin] slack text
 puts $out [format $row_format all $slack $total_ends $total_failing $total_cells $total_macros \
   $total_blocks $text]
+
+# ----------------------------------------------------------------------------
+# Paths from an input port to an output port
+# ----------------------------------------------------------------------------
+
+# No unit may pass an input to an output without a register. The build's own
+# ports are checked, and with GN_STA_PORT_UNITS also the ports of the listed
+# instances. Every path found is listed and fails the build, also one that
+# the constraints leave untimed. Clock and reset pins are left out, because
+# the clear arcs of the flops would join every reset to every output.
+proc data_pins { pins } {
+  set kept {}
+  foreach pin $pins {
+    set name [get_full_name $pin]
+    if { ![regexp {(^|/)(clk_i|rst_ni)$} $name] } {
+      lappend kept $pin
+    }
+  }
+  return $kept
+}
+
+proc unit_of_inst { inst } {
+  foreach candidate [env_list GN_STA_PORT_UNITS] {
+    if { $inst == $candidate || [string first "$candidate/" $inst] == 0 } {
+      return $candidate
+    }
+  }
+  return ""
+}
+
+# Unit, ends and logic depth of a path. The unit is the first listed instance
+# on the path that holds neither its startpoint nor its endpoint, because the
+# path has entered and left it, and the build's ports when there is none.
+proc port_path_row { path } {
+  set depth 0
+  set last_inst ""
+  set touched {}
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    if { [$pin is_top_level_port] } {
+      continue
+    }
+    set inst [get_full_name [$pin instance]]
+    if { $inst == $last_inst } {
+      continue
+    }
+    incr depth
+    set last_inst $inst
+    lappend touched [unit_of_inst $inst]
+  }
+  set start [get_property $path startpoint]
+  set end [get_property $path endpoint]
+  set ends {}
+  if { [llength $touched] > 0 && ![$start is_top_level_port] } {
+    lappend ends [lindex $touched 0]
+  }
+  if { [llength $touched] > 0 && ![$end is_top_level_port] } {
+    lappend ends [lindex $touched end]
+  }
+  set unit ports
+  foreach candidate $touched {
+    if { $candidate != "" && [lsearch -exact $ends $candidate] < 0 } {
+      set unit $candidate
+      break
+    }
+  }
+  return "[format "%-10s %s" port_path $unit]  [get_full_name $start] -> [get_full_name $end],\
+ $depth"
+}
+
+# A search frees the paths of the one before, so each is written out first.
+set port_rows {}
+set port_ins [data_pins [all_inputs -no_clocks]]
+foreach path [find_timing_paths -from $port_ins -to [all_outputs] -unconstrained \
+  -path_delay max -group_path_count 100000 -endpoint_path_count 1] {
+  lappend port_rows [port_path_row $path]
+}
+
+# One search covers every listed instance. A path that enters one instance
+# and leaves another has passed an output of the first without a register,
+# so the search finds a path exactly when some instance has one.
+set unit_ins {}
+set unit_outs {}
+foreach inst [env_list GN_STA_PORT_UNITS] {
+  set ins [data_pins [get_pins -filter "direction == input" $inst/*]]
+  set outs [get_pins -filter "direction == output" $inst/*]
+  if { [llength $ins] == 0 || [llength $outs] == 0 } {
+    error "port check: instance $inst has no pins"
+  }
+  set unit_ins [concat $unit_ins $ins]
+  set unit_outs [concat $unit_outs $outs]
+}
+if { [llength $unit_ins] > 0 } {
+  foreach path [find_timing_paths -through $unit_ins -through $unit_outs -unconstrained \
+    -path_delay max -group_path_count 100000 -endpoint_path_count 1] {
+    lappend port_rows [port_path_row $path]
+  }
+}
+
+puts $out [format "%-10s %d" port_paths [llength $port_rows]]
+foreach row $port_rows {
+  puts $out $row
+}
 close $out
 
 foreach {label pattern} $units {
@@ -173,4 +280,5 @@ foreach {label pattern} $units {
 write_timing_model -library_name $::env(DESIGN_NAME) -cell_name $::env(DESIGN_NAME) \
   $::env(RESULTS_DIR)/$::env(DESIGN_NAME).lib
 
+file rename -force $report_part $report_file
 puts [exec cat $report_file]

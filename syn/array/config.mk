@@ -1,11 +1,11 @@
 # ============================================================================
-# config.mk : full-size gn_array on ASAP7
+# config.mk : full-size array on ASAP7
 # ============================================================================
 
 include $(abspath $(dir $(DESIGN_CONFIG))/../common.mk)
 
-export DESIGN_NAME          = gn_array
-export DESIGN_NICKNAME      = gn_array
+export DESIGN_NAME          = gn_pu_array
+export DESIGN_NICKNAME      = gn_pu_array
 
 # the 1,024 PEs are one timing model from syn/pe
 export SYNTH_BLACKBOXES     = gn_pe

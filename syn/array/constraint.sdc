@@ -2,7 +2,7 @@
 # constraint.sdc : gn_array clock and port budget
 # ============================================================================
 
-current_design gn_array
+current_design gn_pu_array
 
 set clk_name     core_clock
 set clk_port     clk_i

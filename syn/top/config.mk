@@ -17,3 +17,6 @@ export GN_STA_UNITS         = cmd=^u_cmd[./] \
                               irq=^u_irq[./] \
                               perf=^u_perf[./] \
                               ctl=.
+
+# units checked by syn/sta.tcl for paths from an input to an output
+export GN_STA_PORT_UNITS    = u_cmd u_dist u_ring u_regs u_errlog u_irq u_perf

@@ -616,25 +616,29 @@ struct Bench {
             sink_ready |= 1u << (2 * r + l);
         }
       }
+      // src_ready_o is a function of the router's state alone
+      dut->src_valid_i = 0;
+      dut->sink_ready_i = 0;
+      dut->eval();
+      uint32_t ready_before = dut->src_ready_o;
       dut->src_valid_i = src_valid;
       dut->sink_ready_i = sink_ready;
       dut->eval();
 
       uint32_t src_ready = dut->src_ready_o;
+      if (src_ready != ready_before)
+        error("src_ready_o %08x follows the local inputs in the same cycle (%08x without them)",
+              src_ready, ready_before);
       uint32_t sink_valid = dut->sink_valid_o;
       for (int r = 0; r < kRouters; r++) {
         for (int l = 0; l < kLocals; l++) {
           int bit = 2 * r + l;
-          if ((src_ready >> bit) & 1) {
-            if (!((src_valid >> bit) & 1)) {
-              error("router %d source %d: ready without valid taken", r, l);
-            } else {
-              if (first_take < 0 && r == plan.probe_source_pu && l == plan.probe_source)
-                first_take = (int64_t)cycle;
-              plan.source[l][r].pop_front();
-              valid_held[r][l] = false;
-              shown[r][l] = false;
-            }
+          if (((src_ready & src_valid) >> bit) & 1) {
+            if (first_take < 0 && r == plan.probe_source_pu && l == plan.probe_source)
+              first_take = (int64_t)cycle;
+            plan.source[l][r].pop_front();
+            valid_held[r][l] = false;
+            shown[r][l] = false;
           }
           if (((sink_valid & sink_ready) >> bit) & 1) {
             Flit flit = take_flit(dut->sink_flit_o, bit * kFlitBits);

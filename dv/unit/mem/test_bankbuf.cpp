@@ -19,10 +19,12 @@
 #include "Vgn_accbuf.h"
 using Top = Vgn_accbuf;
 static const char* const kBankPath = "TOP.gn_accbuf.u_bankbuf.gen_bank[";
+static const char* const kSlotPath = "TOP.gn_accbuf.u_bankbuf.slot_valid_q";
 #else
 #include "Vgn_abuf.h"
 using Top = Vgn_abuf;
 static const char* const kBankPath = "TOP.gn_abuf.u_bankbuf.gen_bank[";
+static const char* const kSlotPath = "TOP.gn_abuf.u_bankbuf.slot_valid_q";
 #endif
 
 #ifndef NUM_PORTS
@@ -206,7 +208,7 @@ class Bench {
         held |= apply_write(request);
       } else {
         read_grants++;
-        expected_[port].push_back(expect_read(request));
+        expected_[port].push_back(expect_read(request, port >= kPriority));
       }
       for (unsigned bank = 0; bank < kBanks; bank++) {
         if ((request.banks >> bank) & 1) {
@@ -309,6 +311,18 @@ class Bench {
     return lanes;
   }
 
+  // scrubs queued in one bank of the design, read through VPI
+  unsigned scrub_occupancy(unsigned bank) {
+    vpiHandle handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(kSlotPath), nullptr);
+    checker.expect(handle != nullptr, "scrub queue state resolves");
+    if (handle == nullptr) return 0;
+    s_vpi_value value;
+    value.format = vpiVectorVal;
+    vpi_get_value(handle, &value);
+    const uint32_t slots = (value.value.vector[0].aval >> (bank * kScrubSlots)) & 0xfu;
+    return static_cast<unsigned>(__builtin_popcount(slots));
+  }
+
   bool watchdog_expired() const { return watchdog_.expired(); }
   uint64_t now() const { return cycle_; }
   void final() { top_->final(); }
@@ -402,9 +416,9 @@ class Bench {
     scrubs_done++;
   }
 
-  // A read counts its corrected lanes and queues a scrub of the row, unless a
-  // scrub of the row is already queued.
-  Response expect_read(const Request& request) {
+  // A read counts its corrected lanes, unless a scrub of the row is already
+  // queued. A round-robin read that counts a lane queues a scrub of the row.
+  Response expect_read(const Request& request, bool queues_scrub) {
     Response response;
     response.due = cycle_ + kLatency;
     response.banks = request.banks;
@@ -423,6 +437,7 @@ class Bench {
       }
       if (singles == 0 || scrub_queued(bank, request.row)) continue;
       counted += singles;
+      if (!queues_scrub) continue;
       if (scrub_[bank].size() < kScrubSlots) {
         scrub_[bank].push_back(Scrub{request.row, cycle_ + kScrubDelay});
       } else {
@@ -707,6 +722,54 @@ static void corrected_counts(Bench& bench) {
                        "a partial write scrubs the lanes it keeps");
 }
 
+// The scrub queue of one bank at its limit. Three round-robin reads of rows with a corrected lane
+// are granted back to back, and a priority port then holds the bank, so the three scrubs wait
+// together. A priority read counts a corrected lane each time and queues no scrub.
+static void scrub_queue_limit(Bench& bench) {
+  if (kPriority == 0) return;
+  const unsigned reader = kPorts - 1;
+  const unsigned rows[3] = {40, 41, 42};
+  settle(bench);
+  for (unsigned row : rows) bench.queue(0, bench.whole_write(row, 0xff));
+  settle(bench);
+  for (unsigned row : rows) bench.inject_bits(row, 1, {7});
+  const long before = bench.counted();
+  for (unsigned row : rows) bench.queue(reader, bench.read(row, 0x01));
+  unsigned peak = 0;
+  const Traffic idle;
+  for (unsigned cycle = 0; cycle < 16; cycle++) {
+    if (cycle == 3) {
+      for (unsigned step = 0; step < 8; step++) bench.queue(0, bench.whole_write(100 + step, 0x01));
+    }
+    bench.cycle(idle);
+    peak = std::max(peak, bench.scrub_occupancy(0));
+  }
+  settle(bench);
+  std::printf("scrub queue of bank 0 behind a priority port: %u of %u slots\n", peak, kScrubSlots);
+  bench.checker.expect(peak == 3, "three round-robin reads fill the scrub queue to its bound of three");
+  bench.checker.expect(bench.counted() - before == 3, "each of the three reads counts its lane");
+  bench.checker.expect(bench.scrub_occupancy(0) == 0, "the queued scrubs drain once the bank is free");
+
+  const unsigned row = 50;
+  bench.queue(0, bench.whole_write(row, 0xff));
+  settle(bench);
+  bench.inject_bits(row, 1 * 4 + 2, {30});
+  long mark = bench.counted();
+  bench.queue(1, bench.read(row, 0x02));
+  settle(bench);
+  bench.queue(1, bench.read(row, 0x02));
+  settle(bench);
+  bench.checker.expect(bench.counted() - mark == 2, "a priority read counts the lane each time");
+  bench.checker.expect(bench.last_single(1), "a priority read leaves the lane unscrubbed");
+  mark = bench.counted();
+  bench.queue(reader, bench.read(row, 0x02));
+  settle(bench);
+  bench.queue(reader, bench.read(row, 0x02));
+  settle(bench);
+  bench.checker.expect(bench.counted() - mark == 1, "a round-robin read counts the lane and scrubs it");
+  bench.checker.expect(!bench.last_single(reader), "the round-robin read's scrub corrects the word");
+}
+
 #ifdef BANKBUF_ACC
 // Vector slots: the lane read of port 10 takes one slot's four banks every cycle while landing
 // ports 8 and 9 write two banks each of the other slot, and no port may wait.
@@ -764,6 +827,7 @@ int main(int argc, char** argv) {
 
   arbitration(bench);
   corrected_counts(bench);
+  scrub_queue_limit(bench);
 #ifdef BANKBUF_ACC
   vector_slots(bench);
 #endif

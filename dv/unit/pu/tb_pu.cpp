@@ -438,6 +438,8 @@ class Harness {
 
   RouterStream router[2];
   std::deque<LinkFlit> dma_flits[2];
+  bool dma_offered[2] = {false, false};
+  bool sink_offered[2] = {false, false};
   int coll_reads = 0;
   uint32_t coll_rd_fields[5] = {0, 0, 0, 0, 0};
   bool abort_seen = false;
@@ -447,6 +449,8 @@ class Harness {
   void reset_coll() {
     for (auto& r : router) r = RouterStream{};
     for (auto& q : dma_flits) q.clear();
+    dma_offered[0] = dma_offered[1] = false;
+    sink_offered[0] = sink_offered[1] = false;
     coll_reads = 0;
     abort_seen = false;
   }
@@ -463,7 +467,9 @@ class Harness {
     uint8_t flit_last = 0;
     for (int s = 0; s < 2; s++) {
       auto& q = dma_flits[s];
-      if (!q.empty() && q.front().ready <= cycle && random_ready(85)) {
+      // an offered flit stays offered until taken, as the DMA and the router hold it
+      if (!q.empty() && q.front().ready <= cycle && (dma_offered[s] || random_ready(85))) {
+        dma_offered[s] = true;
         flit_valid |= 1 << s;
         flit_mask |= (uint16_t)(q.front().mask << (8 * s));
         flit_last |= (uint8_t)(q.front().last << s);
@@ -474,8 +480,9 @@ class Harness {
       if (r.takes_source && ((top->link_src_valid_o >> s) & 1)) r.first_offer = std::min(r.first_offer, cycle);
       if (r.takes_source && cycle >= r.first_offer + r.source_delay && random_ready(85)) src_ready |= 1 << s;
       if (!r.sink.empty() && r.sink.front().ready <= cycle && cycle >= r.sink_start &&
-          random_ready(85)) {
+          (sink_offered[s] || random_ready(85))) {
         const LinkFlit& f = r.sink.front();
+        sink_offered[s] = true;
         sink_valid |= 1 << s;
         sink_mask |= (uint16_t)(f.mask << (8 * s));
         sink_last |= (uint8_t)(f.last << s);
@@ -713,9 +720,13 @@ class Harness {
     if (cs.rd && top->coll_standin_o) start_coll_read();
     abort_seen = abort_seen || cs.abort;
     for (int p = 0; p < 2; p++) {
-      if (cs.flit[p]) dma_flits[p].pop_front();
+      if (cs.flit[p]) {
+        dma_flits[p].pop_front();
+        dma_offered[p] = false;
+      }
       if (cs.src[p]) take_source(p, cs.src_flit[p]);
       if (cs.sink[p]) {
+        sink_offered[p] = false;
         router[p].sink.pop_front();
         router[p].sunk++;
       }
@@ -723,6 +734,7 @@ class Harness {
     // an abort ends the stand-in's collective reads, as the DMA's drain does
     if (cs.abort) {
       for (auto& q : dma_flits) q.clear();
+      dma_offered[0] = dma_offered[1] = false;
       abort_seen = true;
     }
     if (top->coll_active_o) coll_active_cycles++;

@@ -1,8 +1,8 @@
 # ============================================================================
-# constraint.sdc : gn_pu clock and port budget
+# constraint.sdc : gn_pu_tile clock and port budget
 # ============================================================================
 
-current_design gn_pu
+current_design gn_pu_tile
 
 set clk_name     core_clock
 set clk_port     clk_i
