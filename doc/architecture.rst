@@ -1700,8 +1700,9 @@ The router is split into the modules below, one per file.
 ======================= ===========================================================
 Module                  Content
 ======================= ===========================================================
-``gn_link``             Configuration register, operand selection, output arbitration,
-                        output registers and the end of a collective
+``gn_link``             Configuration register, local source skid buffers (``gn_fifo``,
+                        two flits), operand selection, output arbitration, output
+                        registers and the end of a collective
 ``gn_link_inbuf``       Input buffer of one port (``gn_fifo``, eight flits) and its
                         credit register
 ``gn_link_credit``      Credit counter of one output channel
@@ -1725,6 +1726,7 @@ Rule                                                                  Module
 Credit counter never above the depth, never spent at zero             ``gn_link_credit``
 No credit returned to a full counter                                  ``gn_link_credit``
 No flit into a full input buffer                                      ``gn_link_inbuf``
+No flit into a full skid buffer                                       ``gn_fifo``
 No flit on a port that no stream takes input from                     ``gn_link``
 No flit with another epoch or operation than the configuration        ``gn_link``
 Commit and engine reset only while ``ended_o`` is high, and the       ``gn_link``

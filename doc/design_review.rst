@@ -22,7 +22,9 @@ RTL, a seventh input-stationary GEMM across K tiles and chunked activation
 loads, and an eighth the partition policies and the MOE command. A ninth
 review covered the placement of the VECTOR slots in the accumulator buffer
 after its RTL was written, and a tenth the all-gather of the OS-S GEMM's
-activations. Every finding is listed
+activations. Section 12 records what the synthesis runs and a reading of the
+buffer, router and collective unit found about paths between ports and the
+scrub queue, without a separate reviewer. Every finding is listed
 below with its severity, the fix or the reason for none, and the test or run
 that covers it. Test names are those of ``make test`` (the target is given in
 parentheses). A row that says "test not yet written" has no covering test in
@@ -979,3 +981,39 @@ The findings and their fixes are listed in the table.
      - Low
      - Section 8.7 now says that every member receives each other member's slice once. Section 8.8 gives four flits as the pass-on granularity. The decode pipeline computes ``Ks`` and the limits, and no per-PU address is needed since every slice sits at X_ADDR. The Microarchitecture (section 8.8) says why the link model covers the gather and what it leaves out.
      - None
+
+12 Port paths and scrub queue
+=============================
+
+The paths below were found by ``make synth`` and the scrub queue case by
+reading ``gn_bankbuf``. The findings are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - A priority port that reads rows of one bank with corrected lanes queues a scrub per read, and no queued scrub takes the bank while the priority port holds it, so the fifth read drops its scrub and ``a_scrub_room`` fails. The release's priority ports only write, but the accumulation reads of the Microarchitecture (section 7.4.1) would reach the case.
+     - Medium
+     - A priority read counts its corrected lanes and queues no scrub. Only round-robin reads queue scrubs, and they wait behind a queued scrub, so a bank holds at most three (Microarchitecture, section 7.2), which the assertion ``a_scrub_bound`` checks.
+     - ``scrub_queue_limit`` (test-mem) fills the queue of bank 0 to three behind a priority port and checks that priority reads queue none. ``a_scrub_bound`` and ``a_scrub_room`` run in every buffer test
+   * - 2
+     - ``src_ready_o`` of the router was combinational from ``src_valid_i`` and ``sink_ready_i`` through 22 cells and failed the half-cycle port budget by 745 ps.
+     - Medium
+     - Each local source enters through a two-flit skid buffer, and ``src_ready_o`` follows its count and the configuration (Microarchitecture, section 8.2). A flit that finds the buffer empty reaches its streams in the same cycle, so the hop bound keeps its margin.
+     - ``make synth-link``, and every case of test-link, which checks in each cycle that ``src_ready_o`` does not follow the local inputs
+   * - 3
+     - The collective unit passed the router's sink flits to the converter lanes, the DMA flits to the router and the buffer's ready to ``link_sink_ready_o`` without a register, and failed by 210 ps on 2,110 endpoints.
+     - Medium
+     - Two-entry queues on the DMA flits and the sink flits, whose ready outputs follow their counts and the item state (Microarchitecture, section 8.6).
+     - ``make synth-coll`` and the collective cases of test-pu
+   * - 4
+     - No rule forbade a path from an input port to an output port of a unit, so such paths were found only when a unit was timed alone.
+     - Low
+     - Microarchitecture section 4 states the rule, and ``make synth`` fails a build in which it finds such a path, at the build's ports or at the ports of a unit of the PU tile or the shared control.
+     - ``make synth``. The paths it still finds are listed in Known Issues

@@ -283,8 +283,8 @@ The checks below are missing or limited in this release.
      - The DMA issues at most two beats of data per cycle on each port, a value measured with the testbench model only.
    * - The weight FIFO does not write back corrected words
      - Each word is read once per fill, so a stored error is counted once. A replay of the FIFO (MQA groups beyond 32 heads, not built) would count it once per pass.
-   * - The buffer scrub queue can overflow if a priority port reads
-     - Four entries per bank suffice while the priority ports only write, as now. A dropped scrub leaves its error to be counted again, and the assertion ``a_scrub_room`` flags it.
+   * - A priority read counts a stored error at every read
+     - A read of a priority port counts the corrected lanes it finds and queues no scrub, which bounds the scrub queue at three entries per bank (Microarchitecture, section 7.2). The stored error stays until the accumulation writes the word back, and a second priority read of the word before that write counts it again. The priority ports of this release only write, so ECC_CORRECTED is not affected yet.
    * - The array's drain fix leaves stale values in the upper drain rows
      - Each grid row now shifts only during the beats that reach it. This relies on every OS tile capturing into every PE, which holds for every shape of this release.
    * - The router's local ready fails 2.6 ns by 745 ps

@@ -106,7 +106,7 @@ tests. The run prints the time of each stage and the total.
 | `make perf` | Projection target on `GnCfgFull` alone | no |
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
 | `make perf-reduce` | Reduce target on `GnCfgFull` alone (`make perf-reduce-dual` runs the same block on `GnCfgDual`) | no |
-| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the special-function units, the array, the shared control, the link router, the collective unit and the full-size PU | no |
+| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the special-function units, the top-k unit, the array, the shared control, the link router, the collective unit, the accumulator buffer and the full-size PU tile, each failing on a path from an input port to an output port | no |
 
 `.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur,
 ccache and the compilers from Debian where they are not already on `PATH`,
@@ -159,8 +159,8 @@ Each figure names the make target that measured it.
 | CI run, 8 cores, 8 job slots | at most 30 minutes | 2,307 s, missed (lint 123 s and elaboration 709 s beside `make test MUTANTS=ci`, in which `make test-top-full` took 2,307 s, `make test-top` 2,085 s and the 67 CI mutants 930 s) | `.ci/run` |
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built. The specification's cycle bound for the shape is 9,072 cycles | `make test-model` (bound only) |
 | Attention accuracy against float64 | 1 BF16 ulp on 99.9 %, 2 on all (the vector target) | not built in RTL. The specified arithmetic in the reference model: 32.0 % within 1 ulp, 45.6 % within 2, worst error 0.0074 of the range of V, because P is E4M3 (missed, see Known Issues) | `make test-py` |
-| Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 854 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
-| Same block on two PUs | none (cycle-model bound 1,414) | 1,304 cycles, bit-exact | `make test-top` (also `make perf-reduce-dual`) |
+| Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 856 cycles, bit-exact, within the cycle-model bound of 958 | `make perf-reduce` (also in `make test-top-full`) |
+| Same block on two PUs | none (cycle-model bound 1,414) | 1,306 cycles, bit-exact | `make perf-reduce-dual` (also in `make test-top`) |
 | VECTOR ADD of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 4,844) | 3,922 cycles, bit-exact | `make test-pu` (case `vector_add_8x4096_fp32`) |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not built in RTL. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.5 ulp with BF16 output and 0.13 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value | `make test-vec-accuracy` |
 
