@@ -215,8 +215,8 @@ The checks below are missing or limited in this release.
      - The command processor marks a member as started when the PU's active signal is high while the PU's count of finished collective items is one below the item's commit number. An item that is active for a single cycle right after the previous collective item of that PU, before that item's event has passed the distributor's register, is not seen, and its member then counts as started only when its own event arrives. Found by reading, not provoked.
    * - SHIFT cycle counts are not checked
      - The stand-in router delivers the predecessor's blocks on its own schedule, so the SHIFT bound of the interface specification (section 12.1) cannot be applied at the PU.
-   * - The collective unit fails 2.6 ns on paths through it
-     - ``make synth-coll`` times ``gn_pu_coll`` alone, with each port given half the cycle. After the write piece was registered, the walkers (+690 ps), writers (+208 ps) and slot (+846 ps) pass, and the unit fails by up to 210 ps on 2,110 endpoints. The failing paths are outputs that a port drives through the unit without a register, the worst from ``abuf_req_ready_i`` to ``link_sink_ready_o`` through 6 cells, and others from a link sink flit to the converter lanes and from a DMA flit to the router. The half-cycle budget on each port leaves such a path no time, so it can be judged only with the units on both sides, which has not been done. Timing is before placement.
+   * - The collective unit's queues are not timed alone
+     - The DMA flits and the router's sink flits now pass two-entry queues, which remove the paths through the unit that failed ``make synth-coll`` by up to 210 ps on 2,110 endpoints (the worst from ``abuf_req_ready_i`` to ``link_sink_ready_o``). ``make synth-coll`` was not run again after the change. The queues add one cycle each way, and the ROOT part of the reduce target block now takes 777 cycles against its bound of 834 (``make test-pu``).
    * - Clean bytes next to a poisoned flit can stay unwritten
      - A write piece that holds a byte of a poisoned flit is dropped whole, so a clean flit that shares the piece is not written either. The destination of a failed collective is unspecified, so the tests accept it.
    * - REDUCE rows above 8,191 columns are tested at two sizes only
@@ -239,8 +239,8 @@ The checks below are missing or limited in this release.
      - The tile is a hierarchical block, so the testbench sees only its ports.
    * - slang warnings do not fail lint
      - About 120 warnings per top are printed and not waived one by one.
-   * - Only parts of the design are timed
-     - ``make synth`` times the PE, the vector lane, the array (with the PE as a timing model) and the shared control. The full-size PU did not finish synthesis (slang keeps one module per instance, and Yosys spends about eight minutes per ``check`` pass on ``gn_pu``), so the sequencer, DMA and buffers are untimed. The collective read path adds four row buffers of 2,048 bits, a 512-bit four-to-one beat select and a row address select in front of the weight FIFO macros, all untimed. The buffers' new read-modify-write and scrub path, the round-robin grant chain and the weight FIFO's corrected-lane count, which is combinational from the macro output to the performance outputs, are among the untimed paths.
+   * - The PU tile is timed only as a whole
+     - ``make synth-tile`` synthesizes ``gn_pu_tile`` with the array (``gn_pu_array``, with its PEs) and the vector lanes as timing models of their own builds, and ``make synth-bankbuf`` times the accumulator buffer alone. The sequencer, DMA, weight FIFO, activation buffer, gather unit and VECTOR unit have no build of their own and are timed only inside the tile. The special-function units and the top-k unit are not instantiated by the PU of this release, so they are timed alone (``make synth-sfu``, ``make synth-rsqrt``, ``make synth-topk``), and these three builds were not run again with the port-path check.
    * - Timing is before placement
      - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The shared control passes 2.6 ns with 96 ps to spare
@@ -287,8 +287,8 @@ The checks below are missing or limited in this release.
      - A read of a priority port counts the corrected lanes it finds and queues no scrub, which bounds the scrub queue at three entries per bank (Microarchitecture, section 7.2). The stored error stays until the accumulation writes the word back, and a second priority read of the word before that write counts it again. The priority ports of this release only write, so ECC_CORRECTED is not affected yet.
    * - The array's drain fix leaves stale values in the upper drain rows
      - Each grid row now shifts only during the beats that reach it. This relies on every OS tile capturing into every PE, which holds for every shape of this release.
-   * - The router's local ready fails 2.6 ns by 745 ps
-     - ``make synth-link`` times ``gn_link`` alone, with each port given half the cycle. The input buffers (+317 ps), credit counters (+597 ps) and stages (+436 ps) pass. ``src_ready_o`` is combinational from ``src_valid_i`` through 22 cells, and this path through the router fails by 745 ps on two endpoints, because an input-to-output path has no share of the cycle under the even split. Timing is before placement.
+   * - The router's local source skid buffers are not timed alone
+     - ``src_ready_o`` now follows the skid buffers' counts and the configuration, so the path from ``src_valid_i`` through 22 cells that failed ``make synth-link`` by 745 ps is gone. ``make synth-link`` was not run again after the change, so the router has no stand-alone figure. The local flit still passes a select in front of the lane adders, and ``src_valid_i`` still reaches the input buffer pops, the credit counters and the skid buffers in the same cycle.
    * - The router's credit round trip leaves one spare buffer entry
      - The stage register adds a cycle to the round trip (seven cycles against a depth of eight), so a receiver stage held for two cycles in a row slows a full-rate stream. test-link measured full rate only with local operands always ready.
    * - test-link passes on SHIFT poison flit by flit
@@ -368,8 +368,10 @@ The failing test cases and missed targets are listed in the table.
    * - Mutant M52 (make mutants-ci)
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
    * - Stationary shift enable of the array (make synth)
-     - One enable, decoded from the step controls, drives all 1,024 PEs (4.3 pF) and fails 2.6 ns by 12,620 ps before placement. A per-row enable needs a row-by-row stationary load. Not fixed after one attempt at the array's enables (the drain enables were fixed).
+     - One enable, decoded from the step controls, drives all 1,024 PEs (4.3 pF) and fails 2.6 ns by 12,625 ps before placement (``make synth-array``). A per-row enable needs a row-by-row stationary load. Not fixed after one attempt at the array's enables (the drain enables were fixed).
    * - Array step handshake (make synth)
-     - ``step_ctl_i`` to ``step_ready_o`` is combinational through four cells and fails the half-cycle port budget by 157 ps.
-   * - Full-size PU timing (make synth)
-     - Not measured. Two runs did not finish, the first stopped on a flop FIFO of 6,144 bits in the epilogue above the flow's memory limit, the second was still in Yosys optimization after the PE and lane had been replaced by timing models.
+     - ``step_ctl_i`` to ``step_ready_o`` is combinational through four cells and fails the half-cycle port budget by 146 ps (``make synth-array``), and it is a path from an input port to an output port.
+   * - Full-size PU tile timing (make synth-tile)
+     - Not measured. With the array and the lanes as models, Yosys was still mapping the sequencer with ABC after the target's limit of one hour (``SYN_TIMEOUT``), which stops the run. For this measurement the limit was lifted by hand after 57 minutes and the run went on. Before mapping, Yosys spent about seven minutes on the first ``check`` pass, and ABC spent about eight minutes on the accumulator buffer's ``gn_bankbuf`` and several minutes each on ``gn_seq_collect``, ``gn_seq_feed`` and ``gn_seq_epi``.
+   * - Paths from an input port to an output port (make synth)
+     - ``make synth`` fails a build on such a path (Microarchitecture, section 4). ``make synth-array`` finds two, ``step_ctl_i`` to ``step_ready_o`` (4 cells, -146 ps) and ``step_ctl_i`` to ``stat_ready_o`` (2 cells, -46 ps), in ``gn_array``. By reading, the banked buffers grant in the cycle of the request, so ``req_valid_i`` reaches ``req_ready_o`` through the arbiter in ``gn_abuf`` and ``gn_accbuf``. A ready that does not follow the request of its own cycle needs a change of the buffer protocol and of every client, which was not attempted. Other units were not searched to the end, because the tile run did not finish.

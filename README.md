@@ -140,16 +140,16 @@ Each figure names the make target that measured it.
 | Collective block reads, split and whole, latency 150 | one flit per cycle per stream, last flit within Lr + max(F, Tr) | 1.00 flit per cycle where Tr does not limit, last flit at most 16 cycles after Lr + max(F, Tr) | `make test-dma` |
 | Weight FIFO rate in and out | 128 B per cycle | 128 B per cycle each way | `make test-mem` |
 | Longest wait of a round-robin accumulator-buffer client | stated bound 9 cycles, 41 behind a 32-row drain | 9 and 41 cycles | `make test-mem` |
-| `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,276 ps, 2,069 cells | `make synth` |
-| `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,563 cells | `make synth` |
+| `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,276 ps, 2,069 cells | `make synth-pe` |
+| `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,954 cells | `make synth-lane` |
 | `gn_vec_sfu` (EXP and RECIP), same conditions | no negative slack | +282 ps (the `op_i` port into the input adder), +1,013 ps between registers; 65,632 cells | `make synth-sfu` |
 | `gn_vec_rsqrt`, same conditions | no negative slack | +805 ps (the `a_i` port into the decompose stage), 37,741 cells | `make synth-rsqrt` |
-| `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | -12,620 ps on the stationary shift enable to 1,024 PEs, -157 ps in the array logic, drain enables +1,601 ps; 2,207,350 cells | `make synth` |
+| `gn_array` 32x32 in its wrapper `gn_pu_array`, with the PE as a timing model, same conditions | no negative slack | -12,625 ps on the stationary shift enable to 1,024 PEs, -146 ps in the array logic; 88,702 cells and 1,024 PE models; two paths from `step_ctl_i` to `step_ready_o` and `stat_ready_o` | `make synth-array` |
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros | `make synth-top` |
-| `gn_link`, the router of one PU, same conditions | no negative slack | -745 ps on `src_valid_i` to `src_ready_o` (combinational through the router), units +317 ps and above; 135,921 cells | `make synth-link` |
-| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | -210 ps on `abuf_req_ready_i` to `link_sink_ready_o` (combinational through the unit, 6 cells), 2,110 failing endpoints, walkers, writers and slot +208 ps and above; 95,463 cells | `make synth-coll` |
+| `gn_link`, the router of one PU, same conditions | no negative slack | not measured since the local skid buffers were added (before them -745 ps on `src_valid_i` to `src_ready_o`) | `make synth-link` |
+| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | not measured since the stream queues were added (before them -210 ps on `abuf_req_ready_i` to `link_sink_ready_o`, 2,110 failing endpoints) | `make synth-coll` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
-| Full-size `gn_pu`, same conditions | no negative slack | not measured, synthesis did not finish | `make synth` |
+| Full-size PU tile `gn_pu_tile` with the array and lanes as models, same conditions | no negative slack | not measured, Yosys had not finished after the one-hour limit | `make synth-tile` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
 | Link credits, two routers, one channel each way | proof | proved (smtbmc k-induction, depth 12, 8 to 15 s) | `make formal-link` |
 | Link hop, 15 hops of the 16-PU chain | at most 4 cycles per hop | first flit at the sink after 61 cycles (4 per hop plus the sink register) | `make test-link` |
