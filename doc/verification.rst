@@ -1384,12 +1384,13 @@ queues and the buffer its round-robin scrub rule, the rows on moved lines
 kept their text with new line numbers. M31, M32, M34, M52 and M55 to M57 were
 run again with ``scripts/mutants.py run --ids``. M31, M32 and M34 were killed
 by ``test-mem`` and M55 to M57 by ``test-link``, and M52 survives as before.
-The collective unit rows M58, M61 to M63 and M200 to M202 were moved but not
-run again. Rows M700 to M702 were written by hand for the new lines, not
+Of the collective unit rows on moved lines, M63 was run again and killed by
+``bcast_src_pu`` (``test-pu``). M58, M61, M62 and M200 to M202 were moved but
+not run again. Rows M700 to M702 were written by hand for the new lines, not
 drawn. M700 gives the router's local ready without the skid buffer's room and
 was killed by ``test-link`` through the skid buffer's hold assertion. M701
-gives the collective unit's sink ready without its queue's room and is marked
-``no``. It was not run. M702 lets priority reads queue scrubs and was killed
+gives the collective unit's sink ready without its queue's room, is marked
+``no`` and was killed by ``test-pu`` through the queue's hold assertion. M702 lets priority reads queue scrubs and was killed
 by ``scrub_queue_limit`` (``test-mem``).
 
 The thermal rows were run one by one with ``scripts/mutants.py run --ids``.
