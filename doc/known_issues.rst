@@ -371,7 +371,7 @@ The failing test cases and missed targets are listed in the table.
      - One enable, decoded from the step controls, drives all 1,024 PEs (4.3 pF) and fails 2.6 ns by 12,625 ps before placement (``make synth-array``). A per-row enable needs a row-by-row stationary load. Not fixed after one attempt at the array's enables (the drain enables were fixed).
    * - Array step handshake (make synth)
      - ``step_ctl_i`` to ``step_ready_o`` is combinational through four cells and fails the half-cycle port budget by 146 ps (``make synth-array``), and it is a path from an input port to an output port.
-   * - Full-size PU tile timing (make synth-tile)
-     - Not measured. With the array and the lanes as models, Yosys was still mapping the sequencer with ABC after the target's limit of one hour (``SYN_TIMEOUT``), which stops the run. For this measurement the limit was lifted by hand after 57 minutes and the run went on. Before mapping, Yosys spent about seven minutes on the first ``check`` pass, and ABC spent about eight minutes on the accumulator buffer's ``gn_bankbuf`` and several minutes each on ``gn_seq_collect``, ``gn_seq_feed`` and ``gn_seq_epi``.
+   * - Full-size PU tile synthesis takes over two hours (make synth-tile)
+     - With the array and the lanes as models, ``make synth-tile`` stops at its limit of one hour (``SYN_TIMEOUT``). For one measurement the limit was lifted by hand after 57 minutes, and Yosys ended after 2 h 11 min in all (2 h 9 min of synthesis after 1.5 min of reading), with a peak of 4.1 GB. ABC took 4,245 s of it (61 %), the longest single modules being the accumulator buffer's ``gn_bankbuf`` (about eight minutes) and ``gn_seq_collect``, ``gn_seq_feed`` and ``gn_seq_epi`` (several minutes each), and the six ``check`` passes took 932 s. Faster mapping of those modules, for example with more of them built once and used as models, was not tried.
    * - Paths from an input port to an output port (make synth)
      - ``make synth`` fails a build on such a path (Microarchitecture, section 4). ``make synth-array`` finds two, ``step_ctl_i`` to ``step_ready_o`` (4 cells, -146 ps) and ``step_ctl_i`` to ``stat_ready_o`` (2 cells, -46 ps), in ``gn_array``. By reading, the banked buffers grant in the cycle of the request, so ``req_valid_i`` reaches ``req_ready_o`` through the arbiter in ``gn_abuf`` and ``gn_accbuf``. A ready that does not follow the request of its own cycle needs a change of the buffer protocol and of every client, which was not attempted. Other units were not searched to the end, because the tile run did not finish.
