@@ -17,7 +17,8 @@ export GN_STA_MODELS        = $(SYN_BUILD_DIR)/array/results/asap7/gn_pu_array/b
 # The epilogue keeps a 6,144-bit accumulator data FIFO in flops.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
-# units reported by syn/sta.tcl, first match wins
+# units reported by syn/sta.tcl, first match wins; the PU's own glue and the
+# tile ports fall into the last
 export GN_STA_UNITS         = array=^u_pu[./]u_array \
                               vec_lane=^u_pu[./]u_vec[./].*u_lane \
                               vec=^u_pu[./]u_vec[./] \
@@ -29,10 +30,9 @@ export GN_STA_UNITS         = array=^u_pu[./]u_array \
                               seq=^u_pu[./]u_seq[./] \
                               coll=^u_pu[./]u_coll[./] \
                               gather=^u_pu[./]u_gather[./] \
-                              pu=^u_pu[./] \
                               link=^u_link[./] \
                               thermal=^u_thermal[./] \
-                              tile=.
+                              pu=.
 
 # units checked by syn/sta.tcl for paths from an input to an output
 export GN_STA_PORT_UNITS    = u_pu/u_seq u_pu/u_dma u_pu/u_wfifo u_pu/u_abuf u_pu/u_accbuf \
