@@ -70,7 +70,8 @@ Target            Content
                   ``make perf-reduce`` runs the reduce target in the same way, and
                   ``make perf-reduce-dual`` the same block on ``GnCfgDual``
 ``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, special-function units, top-k
-                  unit, array, shared control, link router, collective unit and PU
+                  unit, array, shared control, link router, collective unit, accumulator buffer
+                  and PU tile, with a search for paths from an input port to an output port
 ``make mutants``  The one-line RTL mutants of section 7
 ``make coverage`` Line, branch and cover-property coverage of the ``GnCfgDual`` top-level tests
                   (section 8). ``make coverage-report`` prints the summary again from the last run
@@ -435,7 +436,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Cases
    * - test-mem
      - SECDED, FIFO, weight FIFO, banked buffers
-     - Encoder and decoder, flop FIFO, weight FIFO, activation buffer with three clients and accumulator buffer with thirteen (eight of them priority ports), each against its own model with ECC injection, with corrected-lane counts, scrubbing of corrected words and the longest arbitration wait against its stated bound. The accumulator buffer also runs 512 lane reads of one vector slot's four banks on port 10 beside whole-word landing writes of the other slot on ports 8 and 9, which must finish in 512 cycles with no wait
+     - Encoder and decoder, flop FIFO, weight FIFO, activation buffer with three clients and accumulator buffer with thirteen (eight of them priority ports), each against its own model with ECC injection, with corrected-lane counts, scrubbing of corrected words and the longest arbitration wait against its stated bound. The accumulator buffer also runs 512 lane reads of one vector slot's four banks on port 10 beside whole-word landing writes of the other slot on ports 8 and 9, which must finish in 512 cycles with no wait, and ``scrub_queue_limit``, in which three round-robin reads of corrected rows queue three scrubs in bank 0 while a priority port holds the bank (the queue state is read through VPI and must reach exactly three, the bound of ``a_scrub_bound``), and a priority read counts a corrected lane at each read and queues no scrub
    * - test-array
      - Systolic array at D = 32 and D = 8
      - ``os_int8_isolated``, ``os_fp8_isolated``, ``is_int8_isolated``, ``is_fp8_isolated``, ``quarter``, ``long_k_maximum``, ``os_backpressure``, ``drain_overlap``, ``is_resume``, ``switch_pairs``, ``random_mix``, ``random_mix_bubbles``, ``reset_mid_tile``, ``short_k_overlap`` (OS tiles of ``R + D - 1`` steps back to back, tiles of 8 steps whose last steps must be exactly ``R + D - 1`` cycles apart, and 24 short tiles of mixed shapes under result backpressure)
@@ -465,7 +466,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``error_codes_two_pus`` (the lowest failing PU gives the fields), ``errlog_overflow``, ``watchdog``, ``watchdog_after_error`` (a hung item of a failed command cancelled at the expiry), ``watchdog_own_items`` (the expiry cancels its own items, and a PU error reported afterwards gives the fields), ``fault_in_aborted`` (zero error fields of an ABORTED record), ``engine_reset``, ``reset_midtraffic``, ``gemm_random``, and the collective and VECTOR cases below
    * - test-link
      - Link router
-     - Sixteen routers joined through repeater flops as rings of two, three and four PUs and as the 4x4 mesh with the ``GnCfgFull`` chain, configured with the roles of the Microarchitecture (section 8.4) as the test computes them. The local sources and sinks have random valid and ready gaps, and a model in the test gives the exact 64-bit lane sums with wrap, the broadcast copies, the shifted blocks (passed on cut-through by the test's member model), their order, mask, ``last``, poison and block count, ``ended_o`` and ``ended_count_o``. Cases ``idle_commits``, ``reduce_all_*``, ``reduce_subsets_*`` (a direction with no flits, one member, forwarding non-members, the two-PU shared channel), ``broadcast_*``, ``shift_chain_*`` (both directions, member subsets), ``shift_mesh_rows_columns``, ``full_rate_mesh4x4`` and ``full_rate_ring2`` (one flit per cycle at the sink and the first flit within ``4 H + 1`` cycles), ``reset_in_traffic_*``, ``engine_reset``, ``ended_count_wrap`` and ``protocol_errors`` (a flit on a port without an input stream, a flit of another epoch and a credit returned to a full counter must each fire a router assertion, under a raised error limit). Credit conservation on every joined channel runs as an assertion. Every collective has a watchdog of 200,000 cycles
+     - Sixteen routers joined through repeater flops as rings of two, three and four PUs and as the 4x4 mesh with the ``GnCfgFull`` chain, configured with the roles of the Microarchitecture (section 8.4) as the test computes them. The local sources and sinks have random valid and ready gaps, and a model in the test gives the exact 64-bit lane sums with wrap, the broadcast copies, the shifted blocks (passed on cut-through by the test's member model), their order, mask, ``last``, poison and block count, ``ended_o`` and ``ended_count_o``. Cases ``idle_commits``, ``reduce_all_*``, ``reduce_subsets_*`` (a direction with no flits, one member, forwarding non-members, the two-PU shared channel), ``broadcast_*``, ``shift_chain_*`` (both directions, member subsets), ``shift_mesh_rows_columns``, ``full_rate_mesh4x4`` and ``full_rate_ring2`` (one flit per cycle at the sink and the first flit within ``4 H + 1`` cycles), ``reset_in_traffic_*``, ``engine_reset``, ``ended_count_wrap`` and ``protocol_errors`` (a flit on a port without an input stream, a flit of another epoch and a credit returned to a full counter must each fire a router assertion, under a raised error limit). Credit conservation on every joined channel runs as an assertion. In every cycle the test also sets the local valid and ready inputs to zero before it drives them, and ``src_ready_o`` must not change between the two, because the router has no path from an input to an output. Every collective has a watchdog of 200,000 cycles
    * - formal-link
      - Link credits
      - The proof of section 6.3, with its closing line
@@ -1709,6 +1710,20 @@ sink ready of stream 2, which has no local sink, to 1. Stream 2 never takes a
 sink role in a legal configuration (the assertion
 ``a_forward_only_stream_two``), so by reading the fault changes nothing, but
 no eqy proof was run and the table already holds its two waivers.
+
+When the router got its local skid buffers, the collective unit its stream
+queues and the buffer its round-robin scrub rule, the rows on moved lines
+kept their text with new line numbers. M31, M32, M34, M52 and M55 to M57 were
+run again with ``scripts/mutants.py run --ids``. M31, M32 and M34 were killed
+by ``test-mem`` and M55 to M57 by ``test-link``, and M52 survives as before.
+Of the collective unit rows on moved lines, M63 was run again and killed by
+``bcast_src_pu`` (``test-pu``). M58, M61, M62 and M200 to M202 were moved but
+not run again. Rows M700 to M702 were written by hand for the new lines, not
+drawn. M700 gives the router's local ready without the skid buffer's room and
+was killed by ``test-link`` through the skid buffer's hold assertion. M701
+gives the collective unit's sink ready without its queue's room, is marked
+``no`` and was killed by ``test-pu`` through the queue's hold assertion. M702 lets priority reads queue scrubs and was killed
+by ``scrub_queue_limit`` (``test-mem``).
 
 The thermal rows were run one by one with ``scripts/mutants.py run --ids``.
 M64 to M69 were killed by ``test-therm``, and M70 (read allowance) and M72

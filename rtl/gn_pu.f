@@ -13,4 +13,5 @@ rtl/gn_pu_vec_act.sv
 rtl/gn_pu_vec_pass.sv
 rtl/gn_pu_vec.sv
 rtl/gn_pu_gather.sv
+rtl/gn_pu_array.sv
 rtl/gn_pu.sv

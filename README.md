@@ -120,7 +120,7 @@ records each regression run.
 | `make perf` | Projection target on `GnCfgFull` alone | no |
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
 | `make perf-reduce` | Reduce target on `GnCfgFull` alone (`make perf-reduce-dual` runs the same block on `GnCfgDual`) | no |
-| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the special-function units, the array, the shared control, the link router, the collective unit and the full-size PU | no |
+| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the special-function units, the top-k unit, the array, the shared control, the link router, the collective unit, the accumulator buffer and the full-size PU tile, each failing on a path from an input port to an output port | no |
 | `make coverage` | Line and branch coverage of the RTL and counts of the testbench's cover properties over the `GnCfgDual` top-level test list, merged with `verilator_coverage` and totalled per RTL file and unit after the exclusions of `dv/cov_exclude.txt`. `make coverage-report` prints the summary again from the last run's data | no |
 
 `.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur,
@@ -155,17 +155,17 @@ Each figure names the make target that measured it.
 | Collective block reads, split and whole, latency 150 | one flit per cycle per stream, last flit within Lr + max(F, Tr) | 1.00 flit per cycle where Tr does not limit, last flit at most 16 cycles after Lr + max(F, Tr) | `make test-dma` |
 | Weight FIFO rate in and out | 128 B per cycle | 128 B per cycle each way | `make test-mem` |
 | Longest wait of a round-robin accumulator-buffer client | stated bound 9 cycles, 41 behind a 32-row drain | 9 and 41 cycles | `make test-mem` |
-| `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,309 ps, 2,221 cells | `make synth` |
-| `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,563 cells | `make synth` |
+| `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,309 ps, 2,221 cells | `make synth-pe` |
+| `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,954 cells | `make synth-lane` |
 | `gn_vec_sfu` (EXP and RECIP, fixed point), same conditions | no negative slack | +362 ps (the `op_i` port into the input adder); 15,838 cells | `make synth-sfu` |
 | `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +814 ps (the `a_i` port into the decompose stage); 8,841 cells | `make synth-rsqrt` |
 | Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 262,249 cells | `make synth-sfu`, `make synth-rsqrt` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | +927 ps worst (`res_ready_i` into the result queue), +1,117 ps at the PE pins, no path from an input port to an output port; 97,052 cells and 1,024 PE models | `make synth` |
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros | `make synth-top` |
-| `gn_link`, the router of one PU, same conditions | no negative slack | -745 ps on `src_valid_i` to `src_ready_o` (combinational through the router), units +317 ps and above; 135,921 cells | `make synth-link` |
-| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | -210 ps on `abuf_req_ready_i` to `link_sink_ready_o` (combinational through the unit, 6 cells), 2,110 failing endpoints, walkers, writers and slot +208 ps and above; 95,463 cells | `make synth-coll` |
+| `gn_link`, the router of one PU, same conditions | no negative slack | not measured since the local skid buffers were added (before them -745 ps on `src_valid_i` to `src_ready_o`) | `make synth-link` |
+| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | not measured since the stream queues were added (before them -210 ps on `abuf_req_ready_i` to `link_sink_ready_o`, 2,110 failing endpoints) | `make synth-coll` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
-| Full-size `gn_pu`, same conditions | no negative slack | not measured, synthesis did not finish | `make synth` |
+| Full-size PU tile `gn_pu_tile` with the array and lanes as models, same conditions | no negative slack | timing not yet reported; synthesis took 2 h 11 min and 4.1 GB, above the target's own limit of one hour | `make synth-tile` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
 | Link credits, two routers, one channel each way | proof | proved (smtbmc k-induction, depth 12, 8 to 15 s) | `make formal-link` |
 | Link hop, 15 hops of the 16-PU chain | at most 4 cycles per hop | first flit at the sink after 61 cycles (4 per hop plus the sink register) | `make test-link` |
@@ -176,8 +176,8 @@ Each figure names the make target that measured it.
 | CI run, CPU time (user plus system) | at most 150 CPU-minutes | not timed whole since the split. The parts, measured one by one under load (test plan, section 2.1), add up to about 11,200 CPU seconds, above the budget (see Known Issues) | parts as listed in the test plan |
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built. The specification's cycle bound for the shape is 9,072 cycles | `make test-model` (bound only) |
 | Attention accuracy against float64 | 1 BF16 ulp on 99.9 %, 2 on all (the vector target) | not built in RTL. The specified arithmetic in the reference model: 32.0 % within 1 ulp, 45.6 % within 2, worst error 0.0074 of the range of V, because P is E4M3 (missed, see Known Issues) | `make test-py` |
-| Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 854 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
-| Same block on two PUs | none (cycle-model bound 1,414) | 1,304 cycles, bit-exact | `make perf-reduce-dual` (also `make regress`) |
+| Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 856 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
+| Same block on two PUs | none (cycle-model bound 1,414) | 1,306 cycles, bit-exact | `make perf-reduce-dual` (also `make regress`) |
 | VECTOR ADD of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 4,844) | 3,922 cycles, bit-exact | `make test-pu` (case `vector_add_8x4096_fp32`) |
 | Per-PU projection workload on two PUs under HBM timing profile 2 (read latency drawn from 100 to 200 per burst, a refresh gap of 80 cycles every 1,000 per pseudo-channel) | none under profile 2 (the targets assume latency 150, full rate and no refresh) | 9,834 cycles, bit-exact, 114 B per cycle read by each PU | `make test-top` (test `perf_dual_profile2`) |
 | The same with X_GATHER, profile 2 | none | 9,650 cycles, bit-exact, 114 B per cycle read by each PU | `make test-top` (test `gather_perf_dual_profile2`) |
