@@ -1810,8 +1810,10 @@ column the one ``test-pu`` case (``PU_RUN_ARGS=+test=``) that must kill it,
 or ``test-vec`` for the bypass, and they are marked ``no``. They were run with
 ``scripts/mutants.py run --ids M400 ... M410`` on the first commit of the
 unit, and every one was killed by its named case, M410 through the
-sequencer's assertion ``a_res_done_expected``. M402 and M403 have since moved
-with their text to lines 482 and 524 and were not run again there.
+sequencer's assertion ``a_res_done_expected``. M402 to M408 have since moved
+with their text to new lines and were not run again there. M401 left the
+table, because its line (MUL runnable only without an activation) is gone
+now that MUL runs with every activation.
 
 Two rows are waived as equivalent. M21 raises a loop bound in the DMA write
 engine from ``lane < HbmStrbBits`` to ``lane <= HbmStrbBits``. The extra
