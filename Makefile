@@ -74,15 +74,20 @@ vlint-%:
 	  $(wildcard $(RTL_DIR)/lint/*.vlt) --top-module $* --Mdir $(BUILD_DIR)/lint/$*
 	@echo "verilator -Wall: $* clean"
 
-# slang fails on errors and prints its warnings. Two groups are turned off:
-# unused names, because the packages declare constants for every unit and
-# signals left unread on purpose are named unused_*, and sign conversion,
-# because int loop counters are compared with int unsigned bounds below 2^31.
+# slang runs with -Weverything, and every warning must match a line of the
+# waiver list, each with its reason (scripts/lint_slang.py). Two groups are
+# turned off: unused names, because the packages declare constants for every
+# unit and signals left unread on purpose are named unused_*, and sign
+# conversion, because int loop counters are compared with int unsigned bounds
+# below 2^31. The second run reads the synthesis view with the RAM macros.
+SLANG_WAIVERS := $(RTL_DIR)/lint/slang_waivers.tsv
+
 lint-slang:
+	@$(PYTHON) scripts/lint_slang.py $(SLANG_WAIVERS) $(BUILD_DIR)/lint $(LINT_TOPS) -- \
+	  $(SLANG) -f $(TOP_LIST) $(LAYOUT_WRAP) -Weverything -Wno-unused -Wno-sign-conversion \
+	  --error-limit 50
 	@for top in $(LINT_TOPS); do \
-	  echo "slang: $$top"; \
-	  $(SLANG) -f $(TOP_LIST) $(LAYOUT_WRAP) --top $$top -Weverything \
-	    -Wno-unused -Wno-sign-conversion --error-limit 50 -q || exit 1; \
+	  echo "slang: $$top, synthesis view"; \
 	  $(SLANG) -f $(TOP_LIST) $(LAYOUT_WRAP) --top $$top -DSYNTHESIS \
 	    $(RAM_BB) -q || exit 1; \
 	done
