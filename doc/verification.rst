@@ -183,8 +183,11 @@ is estimated from two rows. M05 (``test-pu``) took 493 s without ccache, of
 which 117 s were verilation, and its fault changed 3 of the 57 generated C++
 files (6 % of their size), so with ccache a PU row is put at 160 s. M02
 (``test-ctl``) took 77 s. With 10 PU rows, 17 control rows at 50 s and 40
-rows of small testbenches at 40 s, the 67 CI rows come to about 4,000 s. A
-whole CI run of this split has not been timed yet.
+rows of small testbenches at 40 s, the 67 CI rows came to about 4,000 s.
+The CI rows were then cut to the 30 of section 7, which the same rates put at
+about 1,600 s, and the survivors M11, M33 and M52, each of which runs its
+whole test, moved to ``make regress``. The table gives the estimate made
+before that cut.
 
 ==================================================== ============ ========================================
 Part of the CI run                                   CPU s        Measured by
@@ -1667,18 +1670,25 @@ with the new line number. Rows M44 to M51 were drawn with ``shuf`` from the
 lines that the collective control side added to the control block. One drawn
 row left the table because its line was rewritten before any run, and M51 was
 drawn in its place. M46 moved with its line into ``gn_cmd_coll``, where its
-signals were renamed. ``make mutants-ci``
+signals were renamed.
 
+CI runs 30 rows, marked ``yes``, as the requirements give the mutant set. They
+are the rows of the first draw that the unit tests kill (M02 to M34, without
+the waived M21 and M23 and the open M11 and M33), with M53 and M55 of the link
+router and M64 and M65 of the thermal governor, units that the first draw did
+not reach. The set has 15 control and 15 data rows. Every other row that is
+not waived, the open M11, M33 and M52 among them, is marked ``no`` and runs in
+``make regress`` (``make mutants``). Rows marked ``yes`` before this split are
+named as such in the records below.
 
 Rows M64 to M75 were written by hand for the thermal governor and its gate
-terms, not drawn. M64 to M69 change ``gn_thermal`` and run in CI against
-``test-therm``. M70 to M75 change the read allowance, the step gate, the
+terms, not drawn. M64 to M69 change ``gn_thermal`` and run against ``test-therm``. M70 to M75 change the read allowance, the step gate, the
 cancel rule of the critical failure, the any-throttled counter and the duty
 clamp, which only the top-level tests reach, so they are marked ``no`` and
 run in ``make mutants`` only. ``make mutants-ci``
 runs every row marked ``yes`` in CI through the test runner, so a listed
-survivor is reported as a known failure. The outcome of the last CI run
-(``make mutants-ci`` in ``.ci/run``) is given below.
+survivor is reported as a known failure. The outcome of the last run of each
+row, in CI before the rows were split or in a run of its own, is given below.
 
 =========== ========================================================================
 Outcome     Rows

@@ -206,7 +206,7 @@ module gn_dist_link
   end
 
   initial begin
-    assert (Rows == 1 && Width == 2 || Rows % 2 == 0 && Width >= 2)
+    assert ((Rows == 1 && Width == 2) || (Rows % 2 == 0 && Width >= 2))
     else $error("the chain needs one row of two PUs or an even number of rows");
     assert (Next != LinkPortNone && Prev != LinkPortNone)
     else $error("chain neighbours of PU %0d are not mesh neighbours", Pu);

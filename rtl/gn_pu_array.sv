@@ -15,7 +15,7 @@ module gn_pu_array
     // steps
     input  logic                                      step_valid_i,
     output logic                                      step_ready_o,
-    input  logic                                      open_i,
+    input  logic                                      open_next_i,
     input  gn_step_ctl_t                              step_ctl_i,
     input  logic         [     4*Cfg.array_dim*8-1:0] w_i,
     input  logic         [       Cfg.array_dim*8-1:0] a_i,
@@ -41,7 +41,7 @@ module gn_pu_array
       .rst_ni      (rst_ni),
       .step_valid_i(step_valid_i),
       .step_ready_o(step_ready_o),
-      .open_i      (open_i),
+      .open_next_i (open_next_i),
       .step_ctl_i  (step_ctl_i),
       .w_i         (w_i),
       .a_i         (a_i),

@@ -625,13 +625,13 @@ module gn_seq_feed
 
   a_step_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_valid_o && !step_ready_i |=> step_drop || step_valid_o && $stable(
+      step_valid_o && !step_ready_i |=> step_drop || (step_valid_o && $stable(
       step_ctl_o
   ) && $stable(
       step_w_o
   ) && $stable(
       step_a_o
-  ));
+  )));
 
   a_stat_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
