@@ -229,8 +229,6 @@ The checks below are missing or limited in this release.
      - ``gn_pu_tile`` has no type parameters, because Verilator 5.052 stops with an internal error on a block that has one. ``gn_top`` keeps its type parameters and stops elaboration if they differ from the package structs.
    * - Signals inside the PUs are not visible in the 16-PU testbench
      - The tile is a hierarchical block, so the testbench sees only its ports.
-   * - slang warnings do not fail lint
-     - About 120 warnings per top are printed and not waived one by one.
    * - The PU tile is timed only as a whole
      - ``make synth-tile`` synthesizes ``gn_pu_tile`` with the array (``gn_pu_array``, with its PEs) and the vector lanes as timing models of their own builds, and ``make synth-bankbuf`` times the accumulator buffer alone. The sequencer, DMA, weight FIFO, activation buffer, gather unit and VECTOR unit have no build of their own and are timed only inside the tile. The special-function units and the top-k unit are not instantiated by the PU of this release, so they are timed alone (``make synth-sfu``, ``make synth-rsqrt``, ``make synth-topk``), and these three builds were not run again with the port-path check.
    * - Timing is before placement
@@ -240,9 +238,9 @@ The checks below are missing or limited in this release.
    * - The CI run is estimated to exceed its CPU budget
      - ``.ci/run`` took 2,307 s on an 8-core machine with every test in ``make test``, above the 30 minutes allowed. ``make test`` now runs the CI set of the test plan (section 2.1), and the rest runs in ``make regress``. Added up from CPU times measured part by part on a shared machine (test plan, section 2.1), the run comes to about 11,200 CPU seconds (about 10,200 on an idle machine), above the 9,000 allowed, and to about 1,600 s on 8 cores and 6,000 s on 2 cores, close to the 30-minute limit and within the two hours. The figures were taken under a load of about 25 and without ccache, and no whole CI run has been timed since the split. The largest parts are the CI mutants (the ten PU rows each verilate the PU again), the ``GnCfgDual`` tests and build and ``test-pu``. Verilating the ``GnCfgDual`` testbench hierarchically, as ``GnCfgFull`` is, and compiling the reference model once for the model checks instead of once per program are the next savings, and neither has been tried. No test was dropped or shortened for this.
    * - The backpressure mode covers the HBM ports only
-     - The host and MSI models answer at once, and the HBM write model never takes W before its AW.
-   * - VECTOR items reach only the PU testbench
-     - The command processor does not dispatch VECTOR in this release, so the VECTOR unit of the PU runs in ``make test-pu`` only, against the reference model, and no top-level test drives it.
+     - Host and MSI stalls are a mode of their own (test plan, section 5.7), never combined with the HBM backpressure mode, and the HBM write model never takes W before its AW.
+   * - Units past the split size
+     - ``gn_pu.sv`` (about 1,100 lines), ``gn_pu_coll.sv`` (897) and ``gn_pu_vec_pass.sv`` (632) are past the split size of about 600 lines of logic. Moving the work queue and item dispatch out of ``gn_pu`` was not done.
    * - No uncorrectable ECC error is injected into a VECTOR item
      - A double-bit error in a VECTOR source read fails the item with code 0x05 by the same path as a GEMM read, but the PU testbench has no way to corrupt a buffer word, so the path is not run.
    * - The critical flag on a VECTOR item closes no read port in the PU test

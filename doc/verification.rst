@@ -39,8 +39,10 @@ CI runs the targets below on every change, in this order.
 Target               Content
 ==================== =================================================================================
 ``make lint``        Verilator ``-Wall`` on the 16-PU ``gn_top`` (a hierarchical verilation with
-                     ``gn_pu_tile`` as the block, no C++ compiled) and on the layout top, and slang on
-                     both shipped tops, every waiver with a reason
+                     ``gn_pu_tile`` as the block, no C++ compiled) and on the layout top, and slang
+                     ``-Weverything`` on both shipped tops. Every slang warning must match a line of
+                     ``rtl/lint/slang_waivers.tsv`` (reason, option, file, source text), and a new
+                     warning, a waiver that matches nothing or an undefined reason fails the target
 ``make test``        Every unit test and the CI set of the top-level tests (section 2.1), totalled
                      from their closing lines, with the failing cases of
                      ``dv/known_failures.txt`` reported as known failures
