@@ -235,8 +235,8 @@ The checks below are missing or limited in this release.
      - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The shared control passes 2.6 ns with 96 ps to spare
      - The worst path of ``gn_ctl`` (``make synth-top``) runs from a ring memory macro output through the SECDED decoder and the corrected-lane count to the ECC counter, 46 cells deep. Any growth of the counter block or of the ring decoder can make it fail. ``make synth-top`` was not run again after the error merge was applied to every command and the poison mask and the gathering filter were added to the in-flight table and the retire stage, so the figure is that of the design before.
-   * - The CI run is estimated to exceed its CPU budget
-     - ``.ci/run`` took 2,307 s on an 8-core machine with every test in ``make test``, above the 30 minutes allowed. ``make test`` now runs the CI set of the test plan (section 2.1), and the rest runs in ``make regress``. Added up from CPU times measured part by part on a shared machine (test plan, section 2.1), the run comes to about 11,200 CPU seconds (about 10,200 on an idle machine), above the 9,000 allowed, and to about 1,600 s on 8 cores and 6,000 s on 2 cores, close to the 30-minute limit and within the two hours. The figures were taken under a load of about 25 and without ccache, and no whole CI run has been timed since the split. The largest parts are the CI mutants (the ten PU rows each verilate the PU again), the ``GnCfgDual`` tests and build and ``test-pu``. Verilating the ``GnCfgDual`` testbench hierarchically, as ``GnCfgFull`` is, and compiling the reference model once for the model checks instead of once per program are the next savings, and neither has been tried. No test was dropped or shortened for this.
+   * - The CI run exceeds its CPU budget
+     - ``.ci/run`` on an otherwise idle 8-core machine took 1,407 s, within the 30 minutes, and 10,133 CPU seconds (user plus system), above the 9,000 allowed: lint 280, elaboration 750 and ``make test MUTANTS=ci`` 9,102, of which the ``GnCfgDual`` tests took 1,973 in 137 tests. On a 2-core machine the same work would take about an hour and a half, within the two hours of CI. This is the second attempt at the budget (the test split and the cut of the CI mutants to the 30 rows of the requirements). Verilating the ``GnCfgDual`` testbench hierarchically, as ``GnCfgFull`` is, and compiling the reference model once for the model checks instead of once per program are the next savings, and neither has been tried. No test was dropped or shortened for this.
    * - The backpressure mode covers the HBM ports only
      - Host and MSI stalls are a mode of their own (test plan, section 5.7), never combined with the HBM backpressure mode, and the HBM write model never takes W before its AW.
    * - Units past the split size

@@ -227,6 +227,14 @@ machine is put at about 10,200 CPU seconds. Either way it is above the budget
 of 9,000 CPU seconds, and the Known Issues list this as an open defect with
 the next savings.
 
+The first whole run of ``.ci/run`` after the split, with the 30 CI mutants,
+took 1,407 s on an otherwise idle 8-core machine in 8 job slots and 10,133
+CPU seconds (lint 280, elaboration 750, ``make test MUTANTS=ci`` 9,102). The
+``GnCfgDual`` tests took 1,973 CPU seconds in 137 tests, the two
+``GnCfgFull`` targets 387 s of run time after a 576 s build, and all 30 CI
+mutants were killed. The run meets the 30 minutes and misses the CPU budget,
+which the Known Issues list.
+
 2.2 Regression runs
 -------------------
 
