@@ -277,8 +277,6 @@ The checks below are missing or limited in this release.
      - A read of a priority port counts the corrected lanes it finds and queues no scrub, which bounds the scrub queue at three entries per bank (Microarchitecture, section 7.2). The stored error stays until the accumulation writes the word back, and a second priority read of the word before that write counts it again. The priority ports of this release only write, so ECC_CORRECTED is not affected yet.
    * - The capture registers rely on every OS tile capturing into every PE
      - Each drain starts from the capture registers, so no value of an earlier drain can leave the array. A PE left out of a capture would still drain an earlier tile's sum. Every shape of this release captures into every PE, and an assertion in ``gn_pe`` (a load only after a capture) checks it in every test that runs the array.
-   * - The router's local source skid buffers are not timed alone
-     - ``src_ready_o`` now follows the skid buffers' counts and the configuration, so the path from ``src_valid_i`` through 22 cells that failed ``make synth-link`` by 745 ps is gone. ``make synth-link`` was not run again after the change, so the router has no stand-alone figure. The local flit still passes a select in front of the lane adders, and ``src_valid_i`` still reaches the input buffer pops, the credit counters and the skid buffers in the same cycle.
    * - The router's credit round trip leaves one spare buffer entry
      - The stage register adds a cycle to the round trip (seven cycles against a depth of eight), so a receiver stage held for two cycles in a row slows a full-rate stream. test-link measured full rate only with local operands always ready.
    * - test-link passes on SHIFT poison flit by flit
