@@ -235,6 +235,8 @@ The checks below are missing or limited in this release.
      - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The shared control passes 2.6 ns with 96 ps to spare
      - The worst path of ``gn_ctl`` (``make synth-top``) runs from a ring memory macro output through the SECDED decoder and the corrected-lane count to the ECC counter, 46 cells deep. Any growth of the counter block or of the ring decoder can make it fail. ``make synth-top`` was not run again after the error merge was applied to every command and the poison mask and the gathering filter were added to the in-flight table and the retire stage, so the figure is that of the design before.
+   * - The collective unit's source valid misses 2.6 ns by 148 ps
+     - ``make synth-coll`` after the stream queues were added finds no path from an input port to an output port, but ten endpoints fail by up to 148 ps, from the item register through 31 levels of the stream plan to ``link_src_valid_o``, which has half the cycle as its output budget. Registering the source valid of each stream, or decoding the plan one cycle earlier, was not tried.
    * - The CI run exceeds its CPU budget
      - ``.ci/run`` on an otherwise idle 8-core machine took 1,407 s, within the 30 minutes, and 10,133 CPU seconds (user plus system), above the 9,000 allowed: lint 280, elaboration 750 and ``make test MUTANTS=ci`` 9,102, of which the ``GnCfgDual`` tests took 1,973 in 137 tests. On a 2-core machine the same work would take about an hour and a half, within the two hours of CI. This is the second attempt at the budget (the test split and the cut of the CI mutants to the 30 rows of the requirements). Verilating the ``GnCfgDual`` testbench hierarchically, as ``GnCfgFull`` is, and compiling the reference model once for the model checks instead of once per program are the next savings, and neither has been tried. No test was dropped or shortened for this.
    * - The backpressure mode covers the HBM ports only

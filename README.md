@@ -163,7 +163,7 @@ Each figure names the make target that measured it.
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | +927 ps worst (`res_ready_i` into the result queue), +1,117 ps at the PE pins, no path from an input port to an output port; 97,052 cells and 1,024 PE models | `make synth` |
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros, measured before the error-rule change of the command processor and not run since | `make synth-top` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | +291 ps worst (`src_valid_i` into a local skid buffer), no path from an input port to an output port; 148,265 cells | `make synth-link` |
-| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | not measured since the stream queues were added (before them -210 ps on `abuf_req_ready_i` to `link_sink_ready_o`, 2,110 failing endpoints) | `make synth-coll` |
+| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | -148 ps on 10 endpoints (the item register to `link_src_valid_o`, 31 levels, under the half-cycle output budget), no path from an input port to an output port (2,110 failing endpoints before the stream queues); walkers +652 ps, writers +87 ps, slot +766 ps; 112,131 cells | `make synth-coll` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
 | Full-size PU tile `gn_pu_tile` with the array and lanes as models, same conditions | no negative slack | timing not yet reported; synthesis took 2 h 11 min and 4.1 GB, above the target's own limit of one hour | `make synth-tile` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
