@@ -167,6 +167,9 @@ seed or a further backpressure variant of a feature whose CI test is named.
    * - ``perf_reduce``
      - Second configuration
      - ``perf_reduce`` on ``GnCfgFull``
+   * - The 29 ``*_profile2`` and ``*_host_stall`` cases listed in ``dv/tests/regress_only.txt``
+     - Further GEMM, REDUCE, VECTOR, ring and error tests under HBM timing profile 2 or the host and MSI stalls (section 5.7)
+     - ``gemv_int8_os_profile2``, ``perf_reduce_profile2``, ``vector_requant_profile2``, ``engine_reset_in_traffic_profile2``, ``registers_host_stall``, ``errors_two_commands_host_stall``, ``irq_coalescing_host_stall``
 
 Every other test written for any PU count runs on ``GnCfgFull`` in ``make
 regress`` only, because a 16-PU cycle costs about eight times the CPU time
