@@ -118,7 +118,7 @@ The table below gives the set that runs each group of tests.
      - No
      - Yes
    * - ``gn_top`` tests on ``GnCfgDual`` only (``make test-top``)
-     - Every case but the five of the next table
+     - Every case but those of the next table
      - Every case
    * - ``gn_top`` tests written for any PU count (49 tests)
      - On ``GnCfgDual``, except ``perf_reduce``, which runs on ``GnCfgFull``
