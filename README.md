@@ -149,7 +149,7 @@ Each figure names the make target that measured it.
 | `gn_link`, the router of one PU, same conditions | no negative slack | not measured since the local skid buffers were added (before them -745 ps on `src_valid_i` to `src_ready_o`) | `make synth-link` |
 | `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | not measured since the stream queues were added (before them -210 ps on `abuf_req_ready_i` to `link_sink_ready_o`, 2,110 failing endpoints) | `make synth-coll` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
-| Full-size PU tile `gn_pu_tile` with the array and lanes as models, same conditions | no negative slack | 1,639,534 cells and 48 macros (Yosys statistics, with one array model and 16 lane models); synthesis took 2 h 11 min and 4.1 GB, above the target's own limit of one hour; setup slack and port paths not reported, the timing run did not finish | `make synth-tile` |
+| Full-size PU tile `gn_pu_tile` with the array and lanes as models, same conditions | no negative slack | 1,639,534 cells and 48 macros (Yosys statistics, with one array model and 16 lane models); synthesis took 2 h 11 min and 4.1 GB, above the target's own limit of one hour; setup slack and port paths not reported, the timing run was killed at 6.5 GB | `make synth-tile` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
 | Link credits, two routers, one channel each way | proof | proved (smtbmc k-induction, depth 12, 8 to 15 s) | `make formal-link` |
 | Link hop, 15 hops of the 16-PU chain | at most 4 cycles per hop | first flit at the sink after 61 cycles (4 per hop plus the sink register) | `make test-link` |
