@@ -248,8 +248,20 @@ failed, known failures) and of the mutants (killed of all rows).
 =========== ========== ======== ======== ======= ===============
 Commit      Date       Passed   Failed   Known   Mutants killed
 =========== ========== ======== ======== ======= ===============
-(none yet)
+6e7f35b     2026-12-21 see below 1       18      49 of 51 run
 =========== ========== ======== ======== ======= ===============
+
+The run on 6e7f35b did not finish within its session, so its runner printed
+no closing count, and the figures above were read from the logs of the
+targets and of each mutant copy. Every unit test of the CI set passed as in
+the CI run of the same commit. ``test-pu-layout`` passed 80 cases and failed
+``vector_add_formats``, which was not listed and is now a known failure. The
+``GnCfgDual`` list ran all 172 cases (the CI set and the regress-only cases),
+of which 155 passed and 17 failed, all listed, and the ``GnCfgFull`` list ran
+50 cases, of which 49 passed and ``vector_pu_masks`` failed as listed.
+``perf_dual`` was not reached. Of the 134 mutant rows, 51 had finished when
+the figures were taken: 49 killed, M11 survived (open, listed) and M23
+survived (waived). The other 83 rows were not run to the end.
 
 3 Cover points
 ==============
