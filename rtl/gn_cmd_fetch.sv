@@ -128,11 +128,10 @@ module gn_cmd_fetch
   logic                      body_zero_from4;
   logic                      body_zero_from7;
   logic                      body_zero_from8;
-  logic                      body_zero_from12;
+  logic                      body_zero_from13;
   logic                      addr_high;
   logic                      addr_align;
   logic                      gemm_bad;
-  logic                      os_split;
 
   assign hdr      = gn_cmd_hdr_t'(slot_q[SlotWordHdr]);
   assign sem      = gn_cmd_sem_t'(slot_q[SlotWordSem]);
@@ -160,14 +159,14 @@ module gn_cmd_fetch
     body_zero_from4  = 1'b1;
     body_zero_from7  = 1'b1;
     body_zero_from8  = 1'b1;
-    body_zero_from12 = 1'b1;
+    body_zero_from13 = 1'b1;
     for (int word = 3; word < SlotWords; word++) begin
       if (slot_q[word] != '0) begin
         body_zero_from3 = 1'b0;
         if (word >= 4) body_zero_from4 = 1'b0;
         if (word >= 7) body_zero_from7 = 1'b0;
         if (word >= 8) body_zero_from8 = 1'b0;
-        if (word >= 12) body_zero_from12 = 1'b0;
+        if (word >= 13) body_zero_from13 = 1'b0;
       end
     end
   end
@@ -183,16 +182,45 @@ module gn_cmd_fetch
         (slot_q[GemmWordStrides][37:32] != '0) || (slot_q[GemmWordRStride][5:0] != '0);
   end
 
-  // OS-S applies by default whenever the mask holds more than one PU
-  assign os_split = (hdr.opcode == OpGemm) &&
-      ((hdr.policy == PolOsS) || (hdr.policy == PolAuto && pu_count > 5'd1));
-
   assign gemm_bad = (pu_mask == '0) || ((pu_mask & ~ValidPus) != '0) || (dims.m == '0) ||
       (32'(dims.m) > Dim) || (dims.k == '0) || (32'(dims.k) > Cfg.max_k) || (dims.n == '0) ||
       addr_high || addr_align || (mode.dtype > DtFp8E4m3) || (mode.rsvd11 != '0) ||
-      (mode.rsvd6 != '0) || (mode.rsvd2 != '0) || !body_zero_from12 ||
-      (hdr.dataflow == 2'd3) || (hdr.policy > PolIsSt) ||
-      (hdr.policy == PolSingle && pu_count != 5'd1);
+      (mode.rsvd6 != '0) || (mode.rsvd2 != '0) || !body_zero_from13 ||
+      (slot_q[GemmWordRoot][63:8] != '0) || (hdr.dataflow == 2'd3) || (hdr.policy > PolIsSt);
+
+  // ==========================================================================
+  // Placement policy
+  // ==========================================================================
+
+  gn_policy_e gemm_policy;
+  logic       policy_bad;
+  logic       n_multiple;
+  logic       partitioned;
+  logic       gemm_split;
+
+  gn_cmd_policy #(
+      .Cfg(Cfg)
+  ) u_policy (
+      .clk_i       (clk_i),
+      .pu_mask_i   (pu_mask),
+      .pu_count_i  (pu_count),
+      .policy_i    (hdr.policy),
+      .m_i         (dims.m),
+      .k_i         (dims.k),
+      .n_i         (dims.n),
+      .x_stride_i  (slot_q[GemmWordStrides][31:0]),
+      .root_i      (slot_q[GemmWordRoot][7:0]),
+      .products_i  (state_q == FetchSplit),
+      .compares_i  (state_q == FetchShard),
+      .gather_i    (mode.x_gather),
+      .n_multiple_i(n_multiple),
+      .policy_o    (gemm_policy),
+      .bad_o       (policy_bad)
+  );
+
+  assign partitioned = (gemm_policy == PolIsS) || (gemm_policy == PolOsSt) ||
+      (gemm_policy == PolIsSt);
+  assign gemm_split = (hdr.opcode == OpGemm) && (gemm_policy == PolOsS);
 
   // ==========================================================================
   // Activation all-gather of an OS-S GEMM
@@ -231,8 +259,10 @@ module gn_cmd_fetch
   assign operand_bytes = (40'(quotient_q) << 2) +
       (mode.residual_en ? 40'(dims.m[5:0]) * 40'(resid_row) : 40'd0);
   assign gather_fit_bad = (dims.k[5:0] != '0) || (k_shifted_q << pu_shift) != 32'(dims.k[15:6]) ||
-      k_quotient_q > odd_bound(odd_q) || slot_total > 14'(AbufRows) || operand_bytes > 40'(AccHalf) ||
-      (hdr.dataflow == DfIs) || (hdr.dataflow == DfAuto && 34'(dims.k) * 34'd2 < 34'(quotient_q) * 34'd3);
+      k_quotient_q > odd_bound(
+      odd_q
+  ) || slot_total > 14'(AbufRows) || operand_bytes > 40'(AccHalf) || (hdr.dataflow == DfIs) ||
+      (hdr.dataflow == DfAuto && 34'(dims.k) * 34'd2 < 34'(quotient_q) * 34'd3);
 
 
   // ==========================================================================
@@ -416,6 +446,23 @@ module gn_cmd_fetch
   );
 
   // ==========================================================================
+  // MOE body
+  // ==========================================================================
+
+  logic moe_bad;
+
+  gn_cmd_moe #(
+      .Cfg(Cfg)
+  ) u_moe (
+      .clk_i     (clk_i),
+      .slot_i    (slot_q),
+      .pu_count_i(pu_count),
+      .products_i(state_q == FetchSplit),
+      .sums_i    (state_q == FetchShard),
+      .bad_o     (moe_bad)
+  );
+
+  // ==========================================================================
   // Decode pipeline
   // ==========================================================================
 
@@ -441,11 +488,11 @@ module gn_cmd_fetch
         end
       end
       OpGemm: begin
-        if (gemm_bad || (gather && gather_bad)) begin
+        if (gemm_bad || policy_bad || (gather && gather_bad)) begin
           kind = KindIllegal;
         end else if (gather) begin
           kind = KindColl;
-        end else if (hdr.policy > PolOsS) begin
+        end else if (partitioned) begin
           kind = KindUnsupported;
         end else begin
           kind = KindWork;
@@ -453,7 +500,8 @@ module gn_cmd_fetch
       end
       OpReduce, OpBroadcast, OpShift: kind = coll_bad ? KindIllegal : KindColl;
       OpVector: kind = KindWork;
-      OpAttention, OpMoe: kind = KindUnsupported;
+      OpMoe: kind = moe_bad ? KindIllegal : KindUnsupported;
+      OpAttention: kind = KindUnsupported;
       default: kind = KindIllegal;
     endcase
     if (header_bad) kind = KindIllegal;
@@ -520,51 +568,55 @@ module gn_cmd_fetch
     if (state_q == FetchSplit) begin
       shifted_q <= dims.n >> pu_shift;
       odd_q     <= pu_odd;
-      split_q   <= os_split;
     end
     if (state_q == FetchShard) begin
       quotient_q <= shifted_q * odd_inverse(odd_q);
     end
+    if (state_q == FetchCheck) begin
+      split_q <= gemm_split;
+    end
   end
+
+  assign n_multiple = (shifted_q << pu_shift == dims.n) && (quotient_q <= odd_bound(odd_q));
 
   always_ff @(posedge clk_i) begin
     if (state_q == FetchCheck) begin
-      dec_q.kind               <= kind;
-      dec_q.err_code           <= double_q ? ErrEccUncorr : ErrIllegalCmd;
-      dec_q.opcode             <= hdr.opcode;
-      dec_q.irq                <= hdr.irq;
-      dec_q.tag                <= slot_q[SlotWordTag];
-      dec_q.wait_en            <= hdr.sem_wait_en;
-      dec_q.wait_idx           <= hdr.sem_wait_idx;
-      dec_q.wait_value         <= sem.sem_wait_value;
-      dec_q.signal_en          <= hdr.sem_signal_en;
-      dec_q.signal_idx         <= hdr.sem_signal_idx;
-      dec_q.signal_amount      <= sem.sem_signal_amount;
-      dec_q.pu_set             <= (pu_mask == '0 || is_coll || gather) ? ValidPus : (pu_mask & ValidPus);
-      dec_q.sem_idx            <= sem_body.idx;
-      dec_q.sem_value          <= sem_body.value;
-      dec_q.dataflow           <= hdr.dataflow;
-      dec_q.gemm.dtype         <= mode.dtype;
-      dec_q.gemm.out_fmt       <= mode.out_fmt;
-      dec_q.gemm.residual_en   <= mode.residual_en;
+      dec_q.kind <= kind;
+      dec_q.err_code <= double_q ? ErrEccUncorr : ErrIllegalCmd;
+      dec_q.opcode <= hdr.opcode;
+      dec_q.irq <= hdr.irq;
+      dec_q.tag <= slot_q[SlotWordTag];
+      dec_q.wait_en <= hdr.sem_wait_en;
+      dec_q.wait_idx <= hdr.sem_wait_idx;
+      dec_q.wait_value <= sem.sem_wait_value;
+      dec_q.signal_en <= hdr.sem_signal_en;
+      dec_q.signal_idx <= hdr.sem_signal_idx;
+      dec_q.signal_amount <= sem.sem_signal_amount;
+      dec_q.pu_set <= (pu_mask == '0 || is_coll || gather) ? ValidPus : (pu_mask & ValidPus);
+      dec_q.sem_idx <= sem_body.idx;
+      dec_q.sem_value <= sem_body.value;
+      dec_q.dataflow <= hdr.dataflow;
+      dec_q.gemm.dtype <= mode.dtype;
+      dec_q.gemm.out_fmt <= mode.out_fmt;
+      dec_q.gemm.residual_en <= mode.residual_en;
       dec_q.gemm.residual_bf16 <= mode.residual_bf16;
-      dec_q.gemm.gather        <= gather;
-      dec_q.gemm.m             <= dims.m;
-      dec_q.gemm.k             <= dims.k;
-      dec_q.gemm.n             <= split_q ? quotient_q : dims.n;
-      dec_q.gemm.x_scale       <= mode.x_scale;
-      dec_q.gemm.out_scale     <= slot_q[GemmWordRStride][63:32];
-      dec_q.gemm.x_addr        <= slot_q[GemmWordXAddr][31:0];
-      dec_q.gemm.w_addr        <= slot_q[GemmWordWAddr][31:0];
-      dec_q.gemm.ws_addr       <= slot_q[GemmWordWsAddr][31:0];
-      dec_q.gemm.r_addr        <= slot_q[GemmWordRAddr][31:0];
-      dec_q.gemm.y_addr        <= slot_q[GemmWordYAddr][31:0];
-      dec_q.gemm.x_stride      <= slot_q[GemmWordStrides][31:0];
-      dec_q.gemm.y_stride      <= slot_q[GemmWordStrides][63:32];
-      dec_q.gemm.r_stride      <= slot_q[GemmWordRStride][31:0];
-      dec_q.coll               <= '0;
-      dec_q.plan               <= plan;
-      dec_q.vec                <= (hdr.opcode == OpVector) ? vec : '0;
+      dec_q.gemm.gather <= gather;
+      dec_q.gemm.m <= dims.m;
+      dec_q.gemm.k <= dims.k;
+      dec_q.gemm.n <= gemm_split ? quotient_q : dims.n;
+      dec_q.gemm.x_scale <= mode.x_scale;
+      dec_q.gemm.out_scale <= slot_q[GemmWordRStride][63:32];
+      dec_q.gemm.x_addr <= slot_q[GemmWordXAddr][31:0];
+      dec_q.gemm.w_addr <= slot_q[GemmWordWAddr][31:0];
+      dec_q.gemm.ws_addr <= slot_q[GemmWordWsAddr][31:0];
+      dec_q.gemm.r_addr <= slot_q[GemmWordRAddr][31:0];
+      dec_q.gemm.y_addr <= slot_q[GemmWordYAddr][31:0];
+      dec_q.gemm.x_stride <= slot_q[GemmWordStrides][31:0];
+      dec_q.gemm.y_stride <= slot_q[GemmWordStrides][63:32];
+      dec_q.gemm.r_stride <= slot_q[GemmWordRStride][31:0];
+      dec_q.coll <= '0;
+      dec_q.plan <= plan;
+      dec_q.vec <= (hdr.opcode == OpVector) ? vec : '0;
       if (is_coll) begin
         dec_q.coll.rows       <= coll_rows;
         dec_q.coll.width      <= coll_width;
@@ -577,9 +629,9 @@ module gn_cmd_fetch
       end
       // the slices move as a SHIFT of Ks-byte rows
       if (gather) begin
-        dec_q.coll.rows     <= dims.m;
-        dec_q.coll.width    <= {k_quotient_q[9:0], 6'd0};
-        dec_q.coll.steps    <= 4'(pu_count - 5'd1);
+        dec_q.coll.rows  <= dims.m;
+        dec_q.coll.width <= {k_quotient_q[9:0], 6'd0};
+        dec_q.coll.steps <= 4'(pu_count - 5'd1);
       end
       if (is_reduce) begin
         dec_q.coll.dtype     <= gn_dtype_e'(reduce_dtype);
@@ -593,15 +645,8 @@ module gn_cmd_fetch
       if (kind == KindWork && hdr.opcode == OpVector && vec_bad) begin
         dec_q.kind <= KindIllegal;
       end
-      // an illegal shard width below takes precedence over UNSUPPORTED
       if (kind == KindColl && gather && gather_fit_bad) begin
         dec_q.kind <= KindUnsupported;
-      end
-      if ((kind == KindWork || (kind == KindColl && gather)) && split_q && (shifted_q << pu_shift != dims.n ||
-                                                                           quotient_q > odd_bound(
-              odd_q
-          ))) begin
-        dec_q.kind <= KindIllegal;
       end
     end
   end

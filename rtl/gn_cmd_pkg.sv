@@ -9,6 +9,7 @@ package gn_cmd_pkg;
   localparam int unsigned EntryBits = InflightBits;
   localparam int unsigned Entries = 1 << EntryBits;
   localparam logic [7:0] PuNone = 8'hFF;
+  localparam int unsigned GemmWordRoot = 12;
 
   // ==========================================================================
   // Decoded command

@@ -9,6 +9,9 @@
 #include <map>
 #include <vector>
 
+#include "gn_gemm.h"
+#include "gn_moe.h"
+#include "gn_partition.h"
 #include "gn_vector.h"
 
 namespace ctl {
@@ -449,7 +452,76 @@ struct Decoded {
   bool     work = false;
   unsigned pu_set = 0;
   uint32_t shard_n = 0;
+  unsigned policy = 0;
 };
+
+// Reference model configuration of the control testbench
+inline gn::Config model_config(unsigned num_pu) {
+  gn::Config cfg = gn::config_full();
+  cfg.num_pu = num_pu;
+  cfg.mesh_width = Mesh(num_pu).width;
+  cfg.array_dim = kDim;
+  cfg.max_k = kMaxK;
+  return cfg;
+}
+
+inline gn::CmdSlot model_slot(const Slot& slot) {
+  gn::CmdSlot out;
+  for (int word = 0; word < 16; ++word) out.words[word] = slot.word[word];
+  return out;
+}
+
+// ============================================================================
+// GEMM placement policy (interface specification, sections 6.5 and 8.5)
+// ============================================================================
+
+enum Policy : unsigned { kAuto = 0, kSingle, kOsS, kIsS, kOsSt, kIsSt };
+
+struct MaskGrid {
+  bool grid = false;
+  unsigned rows = 0, cols = 0;
+};
+
+inline MaskGrid mask_grid(unsigned mask, unsigned num_pu) {
+  const Mesh mesh(num_pu);
+  unsigned row_bits = 0, col_bits = 0;
+  for (unsigned pu = 0; pu < num_pu; ++pu) {
+    if ((mask >> pu) & 1) {
+      row_bits |= 1u << (pu / mesh.width);
+      col_bits |= 1u << (pu % mesh.width);
+    }
+  }
+  MaskGrid grid;
+  grid.rows = popcount(row_bits);
+  grid.cols = popcount(col_bits);
+  grid.grid = mask != 0 && popcount(mask) == grid.rows * grid.cols;
+  return grid;
+}
+
+inline unsigned gemm_root(const Slot& slot) { return slot.word[12] & 0xff; }
+
+// policy of the selection table, kAuto when no row applies
+inline unsigned table_policy(const Slot& slot, unsigned num_pu) {
+  const unsigned mask = slot.pu_mask();
+  const uint64_t p = popcount(mask);
+  const uint64_t m = slot.word[3] & 0xffff;
+  const uint64_t k = (slot.word[3] >> 16) & 0xffff;
+  const uint64_t n = slot.word[3] >> 32;
+  const unsigned root = gemm_root(slot);
+  const bool root_in = root < num_pu && ((mask >> root) & 1);
+  const MaskGrid g = mask_grid(mask, num_pu);
+  const bool gather = (slot.word[4] >> 10) & 1;
+  if (p == 0) return kAuto;
+  if (p == 1) return kSingle;
+  if (gather) return kOsS;
+  if (n % p == 0 && m * ((k + 63) / 64 * 64) <= 65536) return kOsS;
+  if (root_in && k >= p * std::max<uint64_t>(kDim, 8 * m)) return kIsS;
+  if (g.grid && n >= g.cols && k >= g.rows && ((n >= k) == (g.cols >= g.rows))) return kOsSt;
+  if (g.grid && k >= g.cols && n >= g.rows) return kIsSt;
+  if (g.grid && n >= g.cols && k >= g.rows) return kOsSt;
+  if (root_in && k >= p) return kIsS;
+  return kAuto;
+}
 
 
 inline Decoded decode(const Slot& slot, unsigned num_pu) {
@@ -489,19 +561,54 @@ inline Decoded decode(const Slot& slot, unsigned num_pu) {
             (slot.word[8] % 64) || (slot.word[9] % 64);
       bad = bad || ((slot.word[10] & 0xffffffff) % 64) || ((slot.word[10] >> 32) % 64) ||
             ((slot.word[11] & 0xffffffff) % 64);
-      bad = bad || (mode & 3) > 1 || ((mode >> 10) & 0x3fffff) != 0 || ((mode >> 6) & 3) != 0 ||
+      bad = bad || (mode & 3) > 1 || ((mode >> 11) & 0x1fffff) != 0 || ((mode >> 6) & 3) != 0 ||
             ((mode >> 2) & 3) != 0;
-      for (int word = 12; word < 16; ++word) bad = bad || slot.word[word] != 0;
+      bad = bad || (slot.word[12] >> 8) != 0;
+      for (int word = 13; word < 16; ++word) bad = bad || slot.word[word] != 0;
       bad = bad || slot.dataflow() == 3 || slot.policy() > 5;
+
+      // ROOT and the given policy
       const unsigned parts = popcount(mask);
-      if (slot.policy() == 1 && parts != 1) bad = true;
-      const bool split = slot.policy() == 2 || (slot.policy() == 0 && parts > 1);
-      if (!bad && split && (n % parts) != 0) bad = true;
+      const unsigned root = gemm_root(slot);
+      const bool root_in = root < num_pu && ((mask >> root) & 1);
+      const MaskGrid g = mask_grid(mask, num_pu);
+      const unsigned given = slot.policy();
+      bad = bad || root >= num_pu;
+      bad = bad || (root != 0 && (given == kSingle || given == kOsS || given == kOsSt ||
+                                  given == kIsSt));
+      if (given == kSingle) bad = bad || parts != 1;
+      if (given == kIsS) bad = bad || parts < 2 || !root_in || k < parts;
+      if (given == kOsSt) bad = bad || parts < 2 || !g.grid || n < g.cols || k < g.rows;
+      if (given == kIsSt) bad = bad || parts < 2 || !g.grid || k < g.cols || n < g.rows;
+      const unsigned policy = given != kAuto ? given : table_policy(slot, num_pu);
+      bad = bad || policy == kAuto;
+      if (policy == kOsS) bad = bad || parts == 0 || (n % parts) != 0;
+
+      // X_STRIDE against the longest K part of a partitioned policy
+      const uint64_t x_stride = slot.word[10] & 0xffffffff;
+      const unsigned k_parts = policy == kIsS ? parts : policy == kOsSt ? g.rows : g.cols;
+      const bool partitioned = policy == kIsS || policy == kOsSt || policy == kIsSt;
+      if (partitioned && m > 1 && k_parts) bad = bad || x_stride < (k + k_parts - 1) / k_parts;
+
+      // X_GATHER, whose shapes the reference model decides
+      const bool gather = (mode >> 10) & 1;
+      bool gather_unsupported = false;
+      if (gather) {
+        bad = bad || !(given == kAuto || given == kOsS) || parts < 2;
+        if (!bad) {
+          Slot plain = slot;
+          plain.word[12] = 0;
+          const gn::GemmPlan plan = gn::plan_gemm(model_config(num_pu), model_slot(plain));
+          bad = plan.illegal;
+          gather_unsupported = plan.unsupported && plan.reason.rfind("X_GATHER", 0) == 0;
+        }
+      }
       result.illegal = bad;
-      result.unsupported = !bad && slot.policy() > 2;
+      result.unsupported = !bad && (partitioned || gather_unsupported);
       result.work = !bad && !result.unsupported;
-      result.pu_set = mask;
-      result.shard_n = split && parts ? n / parts : n;
+      result.pu_set = gather ? all : mask;
+      result.policy = policy;
+      result.shard_n = policy == kOsS && parts ? n / parts : n;
       break;
     }
     case kReduce:
@@ -520,8 +627,11 @@ inline Decoded decode(const Slot& slot, unsigned num_pu) {
       break;
     }
     case kAttention:
-    case kMoe:
       result.unsupported = true;
+      break;
+    case kMoe:
+      result.illegal = gn::moe_check(model_config(num_pu), model_slot(slot)).illegal;
+      result.unsupported = !result.illegal;
       break;
     default:
       result.illegal = true;

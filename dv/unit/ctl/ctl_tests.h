@@ -152,8 +152,10 @@ void test_gemm_random() {
       const unsigned mask = 1 + tb->rng() % kAllPus;
       const unsigned parts = popcount(mask);
       const uint32_t n = parts * (1 + tb->rng() % 200);
-      slots.push_back(make_gemm(0x1000 + all.size(), mask, 1 + tb->rng() % 32,
-                                1 + tb->rng() % 4096, n));
+      // X of one PU, so POLICY 0 takes OS-S by row 3 of the selection table
+      const unsigned m = 1 + tb->rng() % 32;
+      const unsigned k = 1 + tb->rng() % std::min(4096u, 65536 / m / 64 * 64);
+      slots.push_back(make_gemm(0x1000 + all.size(), mask, m, k, n));
       all.push_back(slots.back());
     }
     tb->submit(slots);
@@ -245,7 +247,8 @@ void test_illegal_forms() {
   cases.push_back({"DATAFLOW 3", slot});
   cases.push_back({"POLICY 6", make_gemm(7, 1, 8, 64, 32, 6)});
   cases.push_back({"single with two PUs", make_gemm(7, 3, 8, 64, 32, 1)});
-  cases.push_back({"OS-S N not a multiple", make_gemm(7, 7, 8, 64, 100)});
+  cases.push_back({"OS-S N not a multiple", make_gemm(7, 7, 8, 64, 100, 2)});
+  cases.push_back({"POLICY 0 N not a multiple", make_gemm(7, 7, 8, 64, 100)});
   cases.push_back({"OS-S N multiple of 3", make_gemm(7, 7, 8, 64, 99)});
   cases.push_back({"IS-S unsupported", make_gemm(7, 3, 8, 64, 32, 3)});
   cases.push_back({"ATTENTION unsupported", make_header(kAttention, 7)});
@@ -988,7 +991,7 @@ void test_os_split() {
           pus |= 1u << tb->pushed[i].pu;
           check.equal(tb->pushed[i].n, decoded.shard_n, what + " shard N");
         }
-        check.equal(pus, decoded.illegal ? 0 : mask, what + " PUs pushed");
+        check.equal(pus, decoded.work ? mask : 0, what + " PUs pushed");
         if (decoded.illegal) tb->write_reg(kRegCtrl, kCtrlEnable | kCtrlClearError);
         seq++;
       }
@@ -1265,6 +1268,7 @@ std::vector<std::pair<const char*, std::function<void()>>> all_tests() {
   }
   for (const auto& test : coll_tests()) tests.push_back(test);
   for (const auto& test : vec_tests()) tests.push_back(test);
+  for (const auto& test : policy_tests()) tests.push_back(test);
   return tests;
 }
 

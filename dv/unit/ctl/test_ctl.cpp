@@ -930,6 +930,7 @@ std::string name_of(const char* prefix, unsigned index) {
 
 #include "ctl_coll_tests.h"
 #include "ctl_vec_tests.h"
+#include "ctl_policy_tests.h"
 #include "ctl_tests.h"
 
 int main(int argc, char** argv) {

@@ -9,10 +9,12 @@ CTL_DV      := dv/unit/ctl
 CTL_SOURCES := $(RTL_DIR)/gn_pkg.sv $(RTL_DIR)/gn_sram_1rw.sv $(RTL_DIR)/gn_secded_enc.sv \
                $(RTL_DIR)/gn_secded_dec.sv $(RTL_DIR)/gn_fifo.sv $(RTL_DIR)/gn_rst_sync.sv \
                $(shell sed 's|^rtl/|$(RTL_DIR)/|' $(RTL_DIR)/gn_ctl.f)
-# VECTOR legality comes from the reference model
-CTL_MODEL   := dv/model/gn_vector.cpp dv/model/gn_fp.cpp dv/model/gn_memory.cpp
+# VECTOR and MOE legality and the shapes of X_GATHER come from the reference model
+CTL_MODEL   := dv/model/gn_vector.cpp dv/model/gn_fp.cpp dv/model/gn_memory.cpp \
+               dv/model/gn_moe.cpp dv/model/gn_partition.cpp dv/model/gn_gemm.cpp \
+               dv/model/gn_command.cpp dv/model/gn_collective.cpp
 CTL_TB      := $(CTL_DV)/gn_ctl_tb.sv $(CTL_DV)/test_ctl.cpp $(CTL_DV)/ctl_tests.h \
-               $(CTL_DV)/ctl_coll_tests.h $(CTL_DV)/ctl_vec_tests.h \
+               $(CTL_DV)/ctl_coll_tests.h $(CTL_DV)/ctl_vec_tests.h $(CTL_DV)/ctl_policy_tests.h \
                $(CTL_DV)/ctl_model.h $(CTL_DV)/ctl_public.vlt $(CTL_MODEL)
 # The models are small and the run is short, so they are compiled without
 # optimization to keep the two builds quick.
