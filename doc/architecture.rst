@@ -190,6 +190,15 @@ accumulator buffer instead of the weight FIFO. The roles of OS-ST and IS-ST
 are one broadcast line per head and one reduce line per root, set up on the
 row and column ports of the mesh, which never collide (section 8.10).
 
+In this release the command processor evaluates the table in its three
+decode stages (``gn_cmd_policy``). The first registers the grid test, the
+row and column counts and the products ``P x max(D, 8M)``, ``M x ceil(K /
+64)`` and X_STRIDE times ``P``, ``nr`` and ``nc``. The second registers the
+compares of rows 4 to 8 and the rules of a given policy and of ROOT. The
+third adds rows 1 to 3, whose divisibility test is the one of the OS-S shard
+width. IS-S, OS-ST and IS-ST are not built, so a GEMM that gets one of them
+over two or more PUs completes UNSUPPORTED before dispatch.
+
 5.6 MoE dispatch
 ----------------
 
@@ -211,6 +220,11 @@ of the PU, one entry per queue slot, which the PU's sequencer reads at the
 start of the item. After the last item it commits the combine collective
 with a schedule for every router, built from the table in token and rank
 order (section 8.10).
+
+In this release only the body check is built (``gn_cmd_moe``). It uses the
+same three decode stages: the stride products, the expert block sizes and
+``ceil(E / P)`` from a constant table of reciprocals, then the range sums,
+then the range of the expert blocks. A legal MOE completes UNSUPPORTED.
 
 6 Errors, abort and drain
 =========================

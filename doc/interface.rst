@@ -890,8 +890,8 @@ resource.
      - Read before the row's step and written after it, so consecutive steps on one PU chain their states (section 9.2.5).
    * - Y of a GEMM overlaps its own X rows
      - Allowed when the work item reads X once. Every chunk of X (section 8.9) has then landed before the first Y byte is written, so the result is as if X were read first. A chunked item with more than four output tiles reads X again for each later group of tiles after writing Y, and its whole Y block is then unspecified.
-   * - Nonzero body words of ATTENTION and MOE
-     - Not checked in this release. These commands complete UNSUPPORTED whatever their body holds.
+   * - Nonzero body words of ATTENTION
+     - Not checked in this release. The command completes UNSUPPORTED whatever its body holds.
    * - ATTENTION reads a KV entry that an earlier command on the same PU wrote, for example the K and V entries of the current decode step
      - The read returns the written entry, by the wait for B responses before a work item's reads. No barrier is needed on one PU.
    * - ATTENTION on several PUs of PU_MASK
@@ -1084,6 +1084,10 @@ of shape can move the command between rows. For example N of 4096 on 16 PUs
 takes OS-S, with Y spread over the 16 PUs, and N of 4100 takes IS-S, with the
 whole Y on ROOT. Software therefore evaluates the table for each command
 before it lays out the operands.
+
+In this release a command with POLICY 0 takes the policy of the table, and
+one that gets IS-S, OS-ST or IS-ST completes UNSUPPORTED as section 8.13
+describes.
 
 With OS-S, the i-th PU of PU_MASK in ascending index order computes columns
 ``i x Ns`` to ``(i+1) x Ns - 1``. Every PU finds its own operands at the same
@@ -1631,11 +1635,12 @@ their legality rules, ordering rules and cycle bounds. A collective is
 checked by the rules of section 6.5 and committed to every PU as described
 below.
 
-ATTENTION and MOE are decoded, and a command with one of them and a legal
-header completes with status UNSUPPORTED and error code 0 without touching
-HBM or a link. Its header fields (semaphores, IRQ, TAG) act as for any other
-command, and since it does not retire OK its SEM_SIGNAL amount is not added.
-Their body words are not checked in this release. The ATTENTION body
+ATTENTION and MOE are decoded, and a command with one of them that is legal
+completes with status UNSUPPORTED and error code 0 without touching HBM or a
+link. Its header fields (semaphores, IRQ, TAG) act as for any other command,
+and since it does not retire OK its SEM_SIGNAL amount is not added. In this
+release the ATTENTION body words are not checked, and the MOE body is
+checked by the rules of section 6.5. The ATTENTION body
 (section 9.1) and the MOE body (section 9.6) are final, and the reference
 model follows them, but both commands complete UNSUPPORTED until the
 attention sequencing and MoE dispatch are built. VECTOR is checked and
@@ -2605,6 +2610,8 @@ their gate weights. In the combine phase the scaled outputs travel to DST_PU,
 which adds them per token in FP32 in ascending rank order and writes Y. The
 order of that sum is fixed, so Y does not depend on which PU runs an expert.
 Sections 6.5, 7.3 and 12.6 give the legality, ordering rules and cycle bound.
+In this release a MOE command is checked by the rules of section 6.5, and a
+legal one completes UNSUPPORTED before its gating phase.
 
 9.6.1 Body
 ~~~~~~~~~~

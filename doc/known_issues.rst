@@ -29,13 +29,13 @@ missing and what a user sees.
    * - Vector slots split by bank
      - The Microarchitecture (section 7.2) places VECTOR slot ``s`` in banks ``4s`` to ``4s + 3`` of the accumulator buffer, so that landing writes and lane reads never meet. The DMA lands each beat at consecutive buffer addresses, so a 256-byte burst spans all eight banks. The VECTOR unit therefore places slot ``s`` in rows ``128s`` to ``128s + 127``, reads X through port 10 and X2 through port 11, and a lane read can wait for a landing write in the same bank. The element-wise cases of ``make test-pu`` meet their bounds of section 12.2 with this layout at read latencies 150 and 200 without ECC errors, which is all that was run. The change was reviewed only after its RTL (design review record, section 10), and the review's findings are open. At read latencies below about 64 cycles the landing of the next unit and the lane reads compete for every bank, which section 12.2 does not charge (up to 199 cycles per unit against 192 in the review's sketch of the arbiter). One corrected ECC error can cost far more than the two cycles allowed. Sources of different widths read one bank twice in a quarter of the groups, and section 7.2 of the Microarchitecture still describes the planned slots. None of these has a test.
    * - IS-S, OS-ST and IS-ST partitioning
-     - Specified (interface specification, sections 8.5 and 8.10 to 8.13, bounds in section 12.5) and implemented in the reference model (``dv/model/gn_partition.cpp``), but no RTL exists, so these policies complete UNSUPPORTED. The RTL also still decodes POLICY 0 as OS-S for every PU_MASK of more than one PU, so a GEMM with POLICY 0 whose N is not a multiple of the PU count completes FAILED as illegal instead of following the selection table. ROOT (GEMM word 12) is not decoded by the RTL, which treats word 12 as reserved.
+     - Specified (interface specification, sections 8.5 and 8.10 to 8.13, bounds in section 12.5) and implemented in the reference model (``dv/model/gn_partition.cpp``), but no RTL exists. The command processor decodes ROOT, applies the legality rules of section 6.5 and evaluates the selection table for POLICY 0 (``gn_cmd_policy``), so a GEMM that is given or selected IS-S, OS-ST or IS-ST over two or more PUs completes UNSUPPORTED, and one that gets single or OS-S runs. Row 7 of the table can never apply, because a command that meets its condition and fails row 5 always meets row 6, so no test reaches it.
    * - Input-stationary across several K tiles
      - Specified (interface specification, sections 8.6, 8.8 and 12) and followed by the reference model when its build flag is set, but the sequencer, collector and accumulator-buffer changes and the first row of the dataflow rule are not built. IS with K > C completes UNSUPPORTED.
    * - Chunked activation loads
      - Specified (interface specification, sections 8.9 and 12) and followed by the reference model when its build flag is set, but the per-chunk hold rule and the second descriptor slot of the DMA and the group and chunk loops of the sequencer are not built. GEMMs beyond the activation buffer limit complete UNSUPPORTED.
    * - MoE gating and expert dispatch
-     - Specified (interface specification, section 9.6, bound in section 12.6) and implemented in the reference model (``dv/model/gn_moe.cpp``), but no RTL exists, so MOE completes UNSUPPORTED. The RTL does not yet check the MOE body by the rules of section 6.5.
+     - Specified (interface specification, section 9.6, bound in section 12.6) and implemented in the reference model (``dv/model/gn_moe.cpp``), but no RTL exists. The command processor checks the MOE body by the rules of section 6.5 (``gn_cmd_moe``), so an illegal MOE completes FAILED with ILLEGAL_CMD and a legal one UNSUPPORTED.
    * - Throttle-aware placement
      - No work of this release is placement-free (interface specification, section 14.5), so the distributor never moves work away from a throttled PU. A throttled PU runs its own items at the reduced duty, and no test can show a skip.
    * - Per-PU count of corrected ECC lanes
@@ -199,6 +199,8 @@ The checks below are missing or limited in this release.
      - The Microarchitecture (section 8.8) argues why the Murphi model of the link protocol covers the GEMM all-gather, but no model of the gather item (slot 0 filled by the DMA, the GEMM part that outlives the streams, the per-slot poison index) was written or run.
    * - The gather decode is not timed
      - ``gn_cmd_fetch`` checks the UNSUPPORTED shapes of X_GATHER in its last decode stage, which chains a 6 by 8-bit and a 5 by 9-bit product and a 6 by 34-bit product into compares. ``make synth`` was not run on it, nor on ``gn_pu_gather`` and the changed sequencer. ``gn_pu.sv`` holds about 900 lines and was not split.
+   * - The policy and MOE decode is not timed
+     - ``gn_cmd_policy`` and ``gn_cmd_moe`` spread their products, sums and compares over the three decode stages, but ``make synth`` was not run on them. The longest stage of ``gn_cmd_moe`` multiplies a 7-bit slot count by the 32-bit E_STRIDE, and the last stage adds two 40-bit terms and compares them ahead of the kind of the command. The policy and MOE rules are checked by ``test-ctl`` only, and no top-level test of this branch runs them.
    * - The four-PU control test uses a 2x2 mesh
      - The specification gives the chain of ``GnCfgFull`` and of the two-PU configurations only. The distributor builds the chain by one rule for every mesh with one row of two PUs or an even number of rows, which gives both specified chains and 0-1-3-2 on 2x2, and the four-PU build of test-ctl relies on that. An elaboration check stops any other mesh shape.
    * - The collective control logic is not timed

@@ -88,6 +88,8 @@ std::vector<PolicyCase> policy_cases() {
   add("IS-S X_STRIDE short", with_x_stride(policy_gemm(0, 0x3, 2, 1000, 64, 3), 448),
       kExpectIllegal);
   add("IS-S X_STRIDE long enough", with_x_stride(policy_gemm(0, 0x3, 2, 1000, 64, 3), 512), is_s);
+  add("IS-S X_STRIDE at the longest part",
+      with_x_stride(policy_gemm(0, 0x3, 2, 1024, 64, 3), 512), is_s);
   add("IS-S X_STRIDE short at M = 1", with_x_stride(policy_gemm(0, 0x3, 1, 1000, 64, 3), 64),
       is_s);
   add("row 4 X_STRIDE short", with_x_stride(policy_gemm(0, 0x3, 2, 1000, 33), 448),
