@@ -356,9 +356,15 @@ void test_illegal_command(Bench& b) {
 void test_unsupported(Bench& b) {
   // an unsupported GEMM may read its operands before it gives up
   b.sb.irregular = true;
-  for (uint8_t opcode : {kOpAttention, kOpMoe}) {
-    b.sb.stage(plain(opcode, 0x900 + opcode, 1));
-  }
+  b.sb.stage(plain(kOpAttention, 0x900 + kOpAttention, 1));
+
+  // a legal MOE body of one token and one expert, scales of 1.0
+  CmdSlot moe  = plain(kOpMoe, 0x900 + kOpMoe, 1);
+  moe.words[3] = 1 | (1ull << 16) | (1ull << 24);
+  moe.words[4] = 1 | (1ull << 16) | (uint64_t{0x3F800000} << 32);
+  moe.words[5] = 0x3F800000 | (uint64_t{0x3F800000} << 32);
+  moe.words[6] = 0x3F800000;
+  b.sb.stage(moe);
 
   // a legal VECTOR whose operator is not built
   VectorBody soft;
@@ -375,7 +381,7 @@ void test_unsupported(Bench& b) {
   header.pu_mask = 1;
   header.tag     = 0x900 + kOpVector;
   b.sb.stage(encode_vector(header, soft));
-  GemmSpec s = spec(8, 64, 32, kInt8, kOutFp32);
+  GemmSpec s = spec(8, 64, 32, kInt8, kOutFp32, 0x3);
   s.policy   = kPolIsS;
   b.sb.stage(b.sb.gemm(s, 0x910));
   s          = spec(8, 200, 64, kInt8, kOutFp32);
