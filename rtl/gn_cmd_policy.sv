@@ -131,7 +131,8 @@ module gn_cmd_policy
   assign os_st_fit = grid_q && n_ge_cols && k_ge_rows;
   assign is_st_fit = grid_q && k_ge_cols && n_ge_rows;
 
-  // rows 4 to 8 of the selection table, rows 1 to 3 follow in the last stage
+  // Rows 4 to 8 of the selection table, rows 1 to 3 follow in the last stage.
+  // Row 7 can never apply after rows 5 and 6, and is kept as the table gives it.
   always_comb begin
     if (root_in_q && 32'(k_i) >= 32'(long_product_q)) auto_policy = PolIsS;
     else if (os_st_fit && wide) auto_policy = PolOsSt;

@@ -100,6 +100,11 @@ std::vector<PolicyCase> policy_cases() {
   add("OS-ST X_STRIDE short", with_x_stride(policy_gemm(0, 0x3, 2, 1000, 64, 4), 960),
       kExpectIllegal);
 
+  // The partitioned policies all complete UNSUPPORTED, so the X_STRIDE rule is
+  // what tells them apart at the ports. Here row 6 splits K in two and row 5
+  // would not.
+  add("row 6 X_STRIDE of half of K", with_x_stride(policy_gemm(0, 0x3, 32, 500, 499), 256), is_st);
+
   // X_GATHER takes row 2, and its shapes are checked as before
   add("X_GATHER one PU", with_gather(policy_gemm(0, 0x1, 8, 128, 64)), kExpectIllegal);
   add("X_GATHER with IS-S", with_gather(policy_gemm(0, 0x3, 8, 128, 64, 3)), kExpectIllegal);
@@ -145,6 +150,9 @@ std::vector<PolicyCase> policy_cases() {
     add("1x3 OS-ST N at nc", policy_gemm(0, 0x0007, 8, 1, 3, 4), os_st);
     add("1x3 IS-ST K below nc", policy_gemm(0, 0x0007, 8, 2, 64, 5), kExpectIllegal);
     add("1x3 IS-ST K at nc", policy_gemm(0, 0x0007, 8, 3, 1, 5), is_st);
+    add("1x3 row 5 X_STRIDE short of K", with_x_stride(policy_gemm(0, 0x0007, 8, 190, 200), 128),
+        kExpectIllegal);
+    add("1x3 row 5 X_STRIDE of K", with_x_stride(policy_gemm(0, 0x0007, 8, 190, 200), 192), os_st);
     add("1x3 IS-ST X_STRIDE short", with_x_stride(policy_gemm(0, 0x0007, 2, 1000, 64, 5), 320),
         kExpectIllegal);
     add("1x3 IS-ST X_STRIDE long enough",
