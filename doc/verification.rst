@@ -1839,6 +1839,21 @@ two) and the CI run is over its CPU budget. Rows M14, M44,
 M48, M50, M51 and M512, whose lines moved, were run again at their new lines
 and killed.
 
+Rows M850 to M869 were written by hand for the POLICY 0 selection table,
+ROOT and the MOE body check (``gn_cmd_policy``, ``gn_cmd_moe`` and
+``gn_cmd_fetch``), ten on control lines (a row condition, a rule of a given
+policy, the kind of the command) and ten on data lines (a product, a shift, a
+bound). Each was run with ``scripts/mutants.py run --ids`` and killed by
+``test-ctl``. M852 (row 5 without its length compare) and M860 (``8M`` taken
+as ``4M`` in row 4) survived the first run, because IS-S, OS-ST and IS-ST all
+complete UNSUPPORTED and only the X_STRIDE rule tells them apart at the
+ports. Three ``policy_table`` cases whose X_STRIDE covers the longest K part
+of one policy and not of the other were added, and both rows were then
+killed. The rows are marked ``no``. Rows M26 and M511, whose lines were
+rewritten, now name the reserved-word bound and the OS-S split of the new
+decode. They and rows M14, M48, M50, M51, M509 and M510, whose lines moved,
+were run again at their new lines and killed.
+
 Rows M400 to M410 were written by hand for the VECTOR unit of the PU, its
 routing and the FP32 bypass of the lane, not drawn. Each names in its test
 column the one ``test-pu`` case (``PU_RUN_ARGS=+test=``) that must kill it,
