@@ -151,6 +151,7 @@ module gn_cmd_policy
       PolIsS:    rule_bad |= (pu_count_i < 5'd2) || !root_in_q || (k_i < 16'(pu_count_i));
       PolOsSt:   rule_bad |= (pu_count_i < 5'd2) || !os_st_fit || (root_i != '0);
       PolIsSt:   rule_bad |= (pu_count_i < 5'd2) || !is_st_fit || (root_i != '0);
+      PolAuto:   ;
       default:   ;
     endcase
   end

@@ -41,7 +41,8 @@ thermal governor that throttles the PU's issue.
   tile. One stored weight layout serves every batch size. The 8x8 layout
   configuration runs GEMMs whose panels are whole 256-byte bursts.
 * Single-PU placement and OS-S partitioning over any set of PUs, simulated
-  on the full 16-PU configuration. With X_GATHER an OS-S GEMM reads only each
+  on the full 16-PU configuration. POLICY 0 takes the policy of the
+  selection table, and ROOT is decoded with its legality rules. With X_GATHER an OS-S GEMM reads only each
   PU's own slice of the activations from HBM and gathers the other slices
   over the ring while its weights stream, with the array starting on each
   slice as it lands.
@@ -82,7 +83,8 @@ thermal governor that throttles the PU's issue.
 Attention, the row, rotary and top-k VECTOR operators, MoE, the
 IS-S, OS-ST and IS-ST partition policies, long GEMMs beyond one stationary
 tile or the activation buffer and throttle-aware placement are not built in
-this release, and those commands complete UNSUPPORTED. The ATTENTION, VECTOR
+this release, and those commands complete UNSUPPORTED. A MOE body is
+checked by its legality rules first. The ATTENTION, VECTOR
 and MOE bodies, the partition policies and long GEMMs over several K tiles
 and in activation chunks are specified, with their results and cycle
 bounds, and implemented in the reference model. The full list is in
