@@ -199,8 +199,8 @@ The checks below are missing or limited in this release.
      - The Microarchitecture (section 8.8) argues why the Murphi model of the link protocol covers the GEMM all-gather, but no model of the gather item (slot 0 filled by the DMA, the GEMM part that outlives the streams, the per-slot poison index) was written or run.
    * - The gather decode is not timed
      - ``gn_cmd_fetch`` checks the UNSUPPORTED shapes of X_GATHER in its last decode stage, which chains a 6 by 8-bit and a 5 by 9-bit product and a 6 by 34-bit product into compares. ``make synth`` was not run on it, nor on ``gn_pu_gather`` and the changed sequencer. ``gn_pu.sv`` holds about 900 lines and was not split.
-   * - The policy and MOE decode is not timed
-     - ``gn_cmd_policy`` and ``gn_cmd_moe`` spread their products, sums and compares over the three decode stages, but ``make synth`` was not run on them. The longest stage of ``gn_cmd_moe`` multiplies a 7-bit slot count by the 32-bit E_STRIDE, and the last stage adds two 40-bit terms and compares them ahead of the kind of the command. The policy and MOE rules are checked by ``test-ctl`` only, and no top-level test of this branch runs them.
+   * - The command decode has a path from an input to an output
+     - ``make synth-cmd`` synthesizes ``gn_cmd_fetch`` alone and fails. Its only failing endpoints are seven paths from ``cmd_base_i`` to ``fetch_row_o`` (the slot address of a fetch, -331 ps against the split port budget), which the unit had before the policy and MOE checks were added. Every register endpoint meets 2.6 ns at the slow corner, ``gn_cmd_policy`` with 981 ps of slack and ``gn_cmd_moe`` with 161 ps, whose worst path is the product of the expert slot count and E_STRIDE in the second decode stage. The synthesis is not part of ``make synth``, and nothing was placed. The policy and MOE rules are checked by ``test-ctl``, and no top-level test of this branch runs them.
    * - The four-PU control test uses a 2x2 mesh
      - The specification gives the chain of ``GnCfgFull`` and of the two-PU configurations only. The distributor builds the chain by one rule for every mesh with one row of two PUs or an even number of rows, which gives both specified chains and 0-1-3-2 on 2x2, and the four-PU build of test-ctl relies on that. An elaboration check stops any other mesh shape.
    * - The collective control logic is not timed
