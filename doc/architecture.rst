@@ -175,7 +175,7 @@ The distributor resolves the policy of a GEMM at decode from the selection
 table of the interface specification (section 8.5). The table needs only
 compares and the grid test, which is a compare of PU_MASK with the product of
 its row and column occupancy (two 4-bit ORs and a 16-bit compare), so it
-fits in the decode cycle. The uneven split needs ``floor(L / n)`` and ``L mod
+fits in the decode stages. The uneven split needs ``floor(L / n)`` and ``L mod
 n`` for ``n`` up to 16. No divider is built: a constant table of reciprocals
 for ``n`` = 1 to 16 gives the quotient by one multiply and a one-step
 correction in a pipelined stage, and the remainder follows from it. Each
