@@ -23,6 +23,20 @@ MODEL_HDRS := $(wildcard $(TOP_MODEL)/*.h)
 # fast-math and no contraction of multiply and add.
 MODEL_CXXFLAGS := -O2 -std=c++17 -Wall -Wextra -ffp-contract=off -fno-fast-math
 
+# Every model program links the same objects, each compiled once
+MODEL_OBJ  := $(TOP_BUILD)/model/obj
+model_objs  = $(patsubst %.cpp,$(MODEL_OBJ)/%.o,$(notdir $(1)))
+
+# Shared objects are compiled by separate makes at once (test-model beside
+# test-py, test-top beside test-top-full), so each is compiled under a lock.
+# A make that waited skips the compile when the object has meanwhile become
+# newer than every prerequisite.
+define locked_compile
+@mkdir -p $(dir $@)
+@flock $@.lock sh -c 'for p in $^; do [ $@ -nt $$p ] || \
+  { echo "$(CXX) $(1) -c -o $@ $<"; exec $(OBJCACHE) $(CXX) $(1) -c -o $@ $<; }; done'
+endef
+
 TB_SRCS := $(MODEL_SRCS) $(TOP_HARNESS)/gn_harness.cpp $(TOP_TESTS)/gn_scoreboard.cpp \
            $(TOP_TESTS)/gn_top_tests.cpp
 TB_HDRS := $(MODEL_HDRS) $(wildcard $(TOP_HARNESS)/*.h) $(wildcard $(TOP_TESTS)/*.h) \
@@ -54,38 +68,34 @@ UNIT_TESTS += test-model test-py test-vec-accuracy test-top
 # Reference model
 # ----------------------------------------------------------------------------
 
-$(TOP_BUILD)/model/gn_model_check: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_model_check.cpp
-	@mkdir -p $(dir $@)
-	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_model_check.cpp
+$(MODEL_OBJ)/%.o: $(TOP_MODEL)/%.cpp $(MODEL_HDRS)
+	$(call locked_compile,$(MODEL_CXXFLAGS))
 
-$(TOP_BUILD)/model/gn_model_dump: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_model_dump.cpp
-	@mkdir -p $(dir $@)
-	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_model_dump.cpp
+$(TOP_BUILD)/model/gn_model_check: $(call model_objs,$(MODEL_SRCS) $(TOP_MODEL)/gn_model_check.cpp)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $^
 
-$(TOP_BUILD)/model/gn_collective_check: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_collective_check.cpp
-	@mkdir -p $(dir $@)
-	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_collective_check.cpp
+$(TOP_BUILD)/model/gn_model_dump: $(call model_objs,$(MODEL_SRCS) $(TOP_MODEL)/gn_model_dump.cpp)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $^
 
-$(TOP_BUILD)/model/gn_thermal_check: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_thermal_check.cpp
-	@mkdir -p $(dir $@)
-	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_thermal_check.cpp
+$(TOP_BUILD)/model/gn_collective_check: $(call model_objs,$(MODEL_SRCS) $(TOP_MODEL)/gn_collective_check.cpp)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $^
+
+$(TOP_BUILD)/model/gn_thermal_check: $(call model_objs,$(MODEL_SRCS) $(TOP_MODEL)/gn_thermal_check.cpp)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $^
 
 ATTN_MODEL_SRCS := $(TOP_MODEL)/gn_fp.cpp $(TOP_MODEL)/gn_memory.cpp $(TOP_MODEL)/gn_vector.cpp \
                    $(TOP_MODEL)/gn_attention.cpp
 
-$(TOP_BUILD)/model/gn_attn_check: $(ATTN_MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_attn_check.cpp
-	@mkdir -p $(dir $@)
-	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(ATTN_MODEL_SRCS) $(TOP_MODEL)/gn_attn_check.cpp
+$(TOP_BUILD)/model/gn_attn_check: $(call model_objs,$(ATTN_MODEL_SRCS) $(TOP_MODEL)/gn_attn_check.cpp)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $^
 
-$(TOP_BUILD)/model/gn_attn_run: $(ATTN_MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_attn_run.cpp
-	@mkdir -p $(dir $@)
-	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(ATTN_MODEL_SRCS) $(TOP_MODEL)/gn_attn_run.cpp
+$(TOP_BUILD)/model/gn_attn_run: $(call model_objs,$(ATTN_MODEL_SRCS) $(TOP_MODEL)/gn_attn_run.cpp)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $^
 
 PART_MODEL_SRCS := $(MODEL_SRCS) $(TOP_MODEL)/gn_partition.cpp $(TOP_MODEL)/gn_moe.cpp
 
-$(TOP_BUILD)/model/gn_partition_check: $(PART_MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_partition_check.cpp
-	@mkdir -p $(dir $@)
-	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(PART_MODEL_SRCS) $(TOP_MODEL)/gn_partition_check.cpp
+$(TOP_BUILD)/model/gn_partition_check: $(call model_objs,$(PART_MODEL_SRCS) $(TOP_MODEL)/gn_partition_check.cpp)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $^
 
 test-model: $(TOP_BUILD)/model/gn_model_check $(TOP_BUILD)/model/gn_collective_check \
             $(TOP_BUILD)/model/gn_thermal_check $(TOP_BUILD)/model/gn_attn_check \
@@ -106,13 +116,11 @@ $(PY_BUILD)/venv/.installed: dv/py/requirements.txt
 	$(PY_BUILD)/venv/bin/pip install --quiet --disable-pip-version-check -r dv/py/requirements.txt
 	@touch $@
 
-$(TOP_BUILD)/model/gn_collective_dump: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_collective_dump.cpp
-	@mkdir -p $(dir $@)
-	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_collective_dump.cpp
+$(TOP_BUILD)/model/gn_collective_dump: $(call model_objs,$(MODEL_SRCS) $(TOP_MODEL)/gn_collective_dump.cpp)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $^
 
-$(TOP_BUILD)/model/gn_layer_dump: $(MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_layer_dump.cpp
-	@mkdir -p $(dir $@)
-	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(TOP_MODEL)/gn_layer_dump.cpp
+$(TOP_BUILD)/model/gn_layer_dump: $(call model_objs,$(MODEL_SRCS) $(TOP_MODEL)/gn_layer_dump.cpp)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $^
 
 test-py: $(TOP_BUILD)/model/gn_model_dump $(TOP_BUILD)/model/gn_collective_dump \
          $(TOP_BUILD)/model/gn_attn_run $(TOP_BUILD)/model/gn_layer_dump $(PY_BUILD)/venv/.installed
@@ -131,9 +139,8 @@ test-py: $(TOP_BUILD)/model/gn_model_dump $(TOP_BUILD)/model/gn_collective_dump 
 VEC_MODEL_SRCS := $(TOP_MODEL)/gn_fp.cpp $(TOP_MODEL)/gn_memory.cpp $(TOP_MODEL)/gn_vector.cpp \
                   $(TOP_MODEL)/gn_vec_run.cpp
 
-$(TOP_BUILD)/model/gn_vec_run: $(VEC_MODEL_SRCS) $(MODEL_HDRS)
-	@mkdir -p $(dir $@)
-	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(VEC_MODEL_SRCS)
+$(TOP_BUILD)/model/gn_vec_run: $(call model_objs,$(VEC_MODEL_SRCS))
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $^
 
 test-vec-accuracy: $(TOP_BUILD)/model/gn_vec_run $(PY_BUILD)/venv/.installed
 	$(PY_BUILD)/venv/bin/python scripts/gn_vec_tables.py --check $(TOP_MODEL)/gn_vec_tables.h \
@@ -144,31 +151,12 @@ test-vec-accuracy: $(TOP_BUILD)/model/gn_vec_run $(PY_BUILD)/venv/.installed
 # gn_top tests, GnCfgDual and GnCfgFull
 # ----------------------------------------------------------------------------
 
-$(TOP_BUILD)/dual/libVgn_tb_top.a: $(TB_RTL)
-	@mkdir -p $(TOP_BUILD)/dual
-	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TOP_BUILD)/dual \
-	  $(wildcard $(RTL_DIR)/lint/*.vlt) $(TOP_HARNESS)/gn_tb.vlt -f $(RTL_DIR)/gn_top.f $(TOP_HARNESS)/gn_tb_top.sv
-
-# The GnCfgDual testbench is compiled one object per source, so that the
-# objects build in parallel and through ccache.
-TB_DUAL_OBJS := $(patsubst %.cpp,$(TOP_BUILD)/dual/tb/%.o,$(notdir $(TB_SRCS)))
-
-vpath %.cpp $(TOP_MODEL) $(TOP_HARNESS) $(TOP_TESTS)
-
-$(TOP_BUILD)/dual/tb/%.o: %.cpp $(TB_HDRS) $(TOP_BUILD)/dual/libVgn_tb_top.a
-	@mkdir -p $(dir $@)
-	$(OBJCACHE) $(CXX) $(TB_CXXFLAGS) -I$(TOP_BUILD)/dual -c -o $@ $<
-
-$(TOP_BUILD)/dual/tb/gn_tb: $(TB_DUAL_OBJS) $(TOP_BUILD)/dual/libVgn_tb_top.a
-	$(CXX) -o $@ $(TB_DUAL_OBJS) $(TOP_BUILD)/dual/libVgn_tb_top.a $(TOP_BUILD)/dual/libverilated.a \
-	  -pthread -latomic
-
-# GnCfgFull is verilated hierarchically with gn_pu_tile as the block (see
-# rtl/gn_top.vlt), so the PU is verilated and compiled once for all sixteen. The build
-# records its peak resident memory and wall time, and a wall-clock limit makes
-# a stuck build fail instead of running on.
-TOP_FULL_SECONDS ?= 3600
-
+# Both configurations are verilated hierarchically with gn_pu_tile as the
+# block (see rtl/gn_top.vlt), so the tile is verilated and compiled once for
+# all its instances. A flat build keeps one class for gn_pu and gn_pe but
+# still writes the evaluation code of every instance, so a flat GnCfgDual
+# compiles each PU twice.
+#
 # Verilation and compilation run as two steps. Verilator's generated make file
 # names the block's two outputs as separate targets of one rule, so a single
 # parallel --build verilates the same block twice at once.
@@ -176,8 +164,50 @@ TOP_FULL_SECONDS ?= 3600
 # Verilator 5.052 skips the library of a parameterized block in the final run
 # and verilates the block into the top again, unless a hierarchical parameter
 # file is given. An empty one turns the lookup back on.
+TOP_HIER_VFLAGS := $(filter-out --build,$(TB_VFLAGS)) --hierarchical
+TOP_HIER_INPUTS := $(wildcard $(RTL_DIR)/lint/*.vlt) $(TOP_HARNESS)/gn_tb.vlt $(RTL_DIR)/gn_top.vlt \
+                   -f $(RTL_DIR)/gn_top.f $(TOP_HARNESS)/gn_tb_top.sv
+TOP_DUAL_PARAMS := $(TOP_BUILD)/dual/gn_hier_params.v
+
+$(TOP_BUILD)/dual/libVgn_tb_top.a: $(TB_RTL) $(RTL_DIR)/gn_top.vlt
+	@mkdir -p $(TOP_BUILD)/dual
+	@echo "// no parameter declarations" > $(TOP_DUAL_PARAMS)
+	$(VERILATOR) $(TOP_HIER_VFLAGS) --Mdir $(TOP_BUILD)/dual --hierarchical-params-file $(TOP_DUAL_PARAMS) \
+	  $(TOP_HIER_INPUTS)
+	$(MAKE) -C $(TOP_BUILD)/dual -f Vgn_tb_top_hier.mk hier_build OPT_FAST=-O1 OPT_SLOW=-O0
+
+# Both testbenches are compiled one object per source, so that the objects
+# build in parallel and through ccache. The model and the scoreboard do not
+# see the verilated design, so one set of their objects serves both builds
+# and compiles while Verilator runs.
+TB_SHARED_SRCS := $(MODEL_SRCS) $(TOP_TESTS)/gn_scoreboard.cpp
+TB_SHARED_OBJS := $(patsubst %.cpp,$(TOP_BUILD)/tb/%.o,$(notdir $(TB_SHARED_SRCS)))
+TB_CONFIG_SRCS := $(filter-out $(TB_SHARED_SRCS),$(TB_SRCS))
+tb_objs         = $(TB_SHARED_OBJS) $(patsubst %.cpp,$(TOP_BUILD)/$(1)/tb/%.o,$(notdir $(TB_CONFIG_SRCS)))
+
+vpath %.cpp $(TOP_MODEL) $(TOP_HARNESS) $(TOP_TESTS)
+
+$(TOP_BUILD)/tb/%.o: %.cpp $(TB_HDRS)
+	$(call locked_compile,$(TB_CXXFLAGS))
+
+$(TOP_BUILD)/dual/tb/%.o: %.cpp $(TB_HDRS) $(TOP_BUILD)/dual/libVgn_tb_top.a
+	@mkdir -p $(dir $@)
+	$(OBJCACHE) $(CXX) $(TB_CXXFLAGS) -I$(TOP_BUILD)/dual -c -o $@ $<
+
+# A hierarchical build leaves one library per block in its own folder.
+tb_block_libs = $$(find $(TOP_BUILD)/$(1) -mindepth 2 -maxdepth 2 -name 'lib*.a' ! -path '*/tb/*')
+
+$(TOP_BUILD)/dual/tb/gn_tb: $(call tb_objs,dual) $(TOP_BUILD)/dual/libVgn_tb_top.a
+	$(CXX) -o $@ $(call tb_objs,dual) $(TOP_BUILD)/dual/libVgn_tb_top.a $(call tb_block_libs,dual) \
+	  $(TOP_BUILD)/dual/libverilated.a -pthread -latomic
+
+# GnCfgFull is verilated hierarchically like GnCfgDual. The build
+# records its peak resident memory and wall time, and a wall-clock limit makes
+# a stuck build fail instead of running on.
+TOP_FULL_SECONDS ?= 3600
+
 TOP_FULL_PARAMS := $(TOP_BUILD)/full/gn_hier_params.v
-TOP_FULL_VFLAGS := $(filter-out --build,$(TB_VFLAGS)) --hierarchical --Mdir $(TOP_BUILD)/full +define+GN_TB_FULL \
+TOP_FULL_VFLAGS := $(TOP_HIER_VFLAGS) --Mdir $(TOP_BUILD)/full +define+GN_TB_FULL \
                    --hierarchical-params-file $(TOP_FULL_PARAMS)
 TOP_FULL_MAKE   := $(MAKE) -C $(TOP_BUILD)/full -f Vgn_tb_top_hier.mk -j 2 hier_build OPT_FAST=-O1 OPT_SLOW=-O0
 
@@ -186,8 +216,7 @@ $(TOP_BUILD)/full/libVgn_tb_top.a: $(TB_RTL) $(RTL_DIR)/gn_top.vlt
 	@echo "// no parameter declarations" > $(TOP_FULL_PARAMS)
 	@start=$$(date +%s); \
 	/usr/bin/time -v -o $(TOP_BUILD)/full/build_usage.txt timeout $(TOP_FULL_SECONDS) sh -c '\
-	  $(VERILATOR) $(TOP_FULL_VFLAGS) $(wildcard $(RTL_DIR)/lint/*.vlt) $(TOP_HARNESS)/gn_tb.vlt \
-	    $(RTL_DIR)/gn_top.vlt -f $(RTL_DIR)/gn_top.f $(TOP_HARNESS)/gn_tb_top.sv && \
+	  $(VERILATOR) $(TOP_FULL_VFLAGS) $(TOP_HIER_INPUTS) && \
 	  $(TOP_FULL_MAKE)'; status=$$?; \
 	peak=$$(sed -n 's/.*Maximum resident set size (kbytes): //p' $(TOP_BUILD)/full/build_usage.txt); \
 	echo "perf: GnCfgFull hierarchical build exit $$status after $$(( $$(date +%s) - start )) s," \
@@ -195,12 +224,13 @@ $(TOP_BUILD)/full/libVgn_tb_top.a: $(TB_RTL) $(RTL_DIR)/gn_top.vlt
 	  | tee $(TOP_BUILD)/full/build_time.txt; \
 	exit $$status
 
-# A hierarchical build leaves one library per block in its own folder.
-$(TOP_BUILD)/%/tb/gn_tb: $(TOP_BUILD)/%/libVgn_tb_top.a $(TB_SRCS) $(TB_HDRS)
+$(TOP_BUILD)/full/tb/%.o: %.cpp $(TB_HDRS) $(TOP_BUILD)/full/libVgn_tb_top.a
 	@mkdir -p $(dir $@)
-	$(CXX) $(TB_CXXFLAGS) -I$(TOP_BUILD)/$* $(if $(filter full,$*),-DGN_TB_FULL) -o $@ $(TB_SRCS) \
-	  $(TOP_BUILD)/$*/libVgn_tb_top.a $$(find $(TOP_BUILD)/$* -mindepth 2 -maxdepth 2 -name 'lib*.a' ! -path '*/tb/*') \
-	  $(TOP_BUILD)/$*/libverilated.a -pthread -latomic
+	$(OBJCACHE) $(CXX) $(TB_CXXFLAGS) -I$(TOP_BUILD)/full -DGN_TB_FULL -c -o $@ $<
+
+$(TOP_BUILD)/full/tb/gn_tb: $(call tb_objs,full) $(TOP_BUILD)/full/libVgn_tb_top.a
+	$(CXX) -o $@ $(call tb_objs,full) $(TOP_BUILD)/full/libVgn_tb_top.a $(call tb_block_libs,full) \
+	  $(TOP_BUILD)/full/libverilated.a -pthread -latomic
 
 test-top: $(TOP_BUILD)/dual/tb/gn_tb
 	bash $(TOP_TESTS)/gn_run_shards.sh --queue test-top $(TOP_BUILD)/dual/tb/gn_tb $(TOP_SHARDS) $(TOP_BUILD)/dual/logs \
