@@ -223,12 +223,12 @@ The checks below are missing or limited in this release.
      - A flat ``--lint-only`` of ``gn_top`` passed 11 GB after 259 s and was stopped. ``make lint`` therefore runs ``-Wall`` as a hierarchical verilation with ``gn_pu_tile`` as the block and compiles no C++ (96 s, 2.8 GB). Every module is checked, the tile once with ``GnCfgFull``.
    * - ``make elab`` reads the PU tile once per top
      - The elaboration script reads each top with ``gn_pu_tile`` as a black box, then elaborates the tile once with the parameters that all its instances share. ``elab-gn_top`` takes about 456 s and 3.6 GB, most of it in the ``check`` pass.
-   * - The 16-PU build relies on two Verilator 5.052 workarounds
-     - The final run ignores a parameterized block's library unless a hierarchical parameter file is given, so the build passes an empty one. Verilation and compilation run as two steps, because a parallel ``--build`` verilates the block twice at once.
+   * - The hierarchical testbench builds rely on two Verilator 5.052 workarounds
+     - Both ``gn_top`` testbenches are verilated with ``gn_pu_tile`` as a hierarchical block. The final run ignores a parameterized block's library unless a hierarchical parameter file is given, so the build passes an empty one. Verilation and compilation run as two steps, because a parallel ``--build`` verilates the block twice at once.
    * - The HBM port types of ``gn_top`` are fixed to the package structs
      - ``gn_pu_tile`` has no type parameters, because Verilator 5.052 stops with an internal error on a block that has one. ``gn_top`` keeps its type parameters and stops elaboration if they differ from the package structs.
-   * - Signals inside the PUs are not visible in the 16-PU testbench
-     - The tile is a hierarchical block, so the testbench sees only its ports.
+   * - Signals inside the PUs are not visible in the ``gn_top`` testbenches
+     - The tile is a hierarchical block in both configurations, so the testbench sees only its ports. The coverage build of ``GnCfgDual`` (``make coverage``) is still flat.
    * - The PU tile is timed only as a whole
      - ``make synth-tile`` synthesizes ``gn_pu_tile`` with the array (``gn_pu_array``, with its PEs) and the vector lanes as timing models of their own builds, and ``make synth-bankbuf`` times the accumulator buffer alone. The sequencer, DMA, weight FIFO, activation buffer, gather unit and VECTOR unit have no build of their own and are timed only inside the tile. The special-function units and the top-k unit are not instantiated by the PU of this release, so they are timed alone (``make synth-sfu``, ``make synth-rsqrt``, ``make synth-topk``), and these three builds were not run again with the port-path check.
    * - Timing is before placement
@@ -238,7 +238,7 @@ The checks below are missing or limited in this release.
    * - The collective unit's source valid misses 2.6 ns by 148 ps
      - ``make synth-coll`` after the stream queues were added finds no path from an input port to an output port, but ten endpoints fail by up to 148 ps, from the item register through 31 levels of the stream plan to ``link_src_valid_o``, which has half the cycle as its output budget. Registering the source valid of each stream, or decoding the plan one cycle earlier, was not tried.
    * - The CI run exceeds its CPU budget
-     - ``.ci/run`` on an otherwise idle 8-core machine took 1,407 s, within the 30 minutes, and 10,133 CPU seconds (user plus system), above the 9,000 allowed: lint 280, elaboration 750 and ``make test MUTANTS=ci`` 9,102, of which the ``GnCfgDual`` tests took 1,973 in 137 tests. On a 2-core machine the same work would take about an hour and a half, within the two hours of CI. This is the second attempt at the budget (the test split and the cut of the CI mutants to the 30 rows of the requirements). Verilating the ``GnCfgDual`` testbench hierarchically, as ``GnCfgFull`` is, and compiling the reference model once for the model checks instead of once per program are the next savings, and neither has been tried. No test was dropped or shortened for this.
+     - ``.ci/run`` on an otherwise idle 8-core machine took 1,407 s, within the 30 minutes, and 10,133 CPU seconds (user plus system), above the 9,000 allowed: lint 280, elaboration 750 and ``make test MUTANTS=ci`` 9,102, of which the ``GnCfgDual`` tests took 1,973 in 137 tests. On a 2-core machine the same work would take about an hour and a half, within the two hours of CI. The ``GnCfgDual`` testbench is now verilated hierarchically and the reference model is compiled once for all its programs and for both testbenches. Measured target by target (test plan, section 2.1), these save about 1,040 CPU seconds, which puts that run at about 9,100, still above the budget, before the tests added since. ``.ci/run`` has not been run after the change, so the budget is not claimed. The elaboration is 53 % the ``check`` pass, 23 % ``read_slang`` and 12 % the constant folding inside ``proc`` (``elab-gn_top_layout`` under ``yosys -d``), and no change to these passes was tried, because each is part of what the target checks. The CI mutants were not measured row by row. The stage less its other parts in the test plan's table leaves about 2,600 CPU seconds for them, which makes them the largest part left. No test was dropped or shortened for this.
    * - The backpressure mode covers the HBM ports only
      - Host and MSI stalls are a mode of their own (test plan, section 5.7), never combined with the HBM backpressure mode, and the HBM write model never takes W before its AW.
    * - Units past the split size

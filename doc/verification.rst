@@ -54,8 +54,10 @@ Target               Content
 
 Verilator cannot flatten the 16-PU top within the memory of the build
 machine, so it verilates the 16-PU top hierarchically with ``gn_pu_tile`` as
-the block, once for lint and once for the ``GnCfgFull`` testbench. Yosys
-reads each top with the tile as a black box and elaborates the tile once.
+the block, once for lint and once for the ``GnCfgFull`` testbench. The
+``GnCfgDual`` testbench is verilated in the same way, because a flat build
+writes the evaluation code of each tile instance separately. Yosys reads each
+top with the tile as a black box and elaborates the tile once.
 
 The targets below run outside CI because of their run time or their tools.
 
@@ -237,6 +239,50 @@ CPU seconds (lint 280, elaboration 750, ``make test MUTANTS=ci`` 9,102). The
 ``GnCfgFull`` targets 387 s of run time after a 576 s build, and all 30 CI
 mutants were killed. The run meets the 30 minutes and misses the CPU budget,
 which the Known Issues list.
+
+The build was then changed in three ways that leave every program and every
+test result as it was. Both ``gn_top`` testbenches are verilated
+hierarchically with ``gn_pu_tile`` as the block. A flat build keeps one class
+for ``gn_pu`` and for ``gn_pe``, but Verilator still writes the evaluation
+functions of each instance (about 16,000 ``gn_pe`` functions for the 2,048 PEs
+of ``GnCfgDual``), so the flat ``GnCfgDual`` build compiled the tile twice.
+The reference model is compiled to objects once and linked into the ten model
+programs of ``test-model``, ``test-py`` and ``test-vec-accuracy``, and the
+model and scoreboard objects of the testbench serve both configurations.
+Separate makes that need the same object (``test-model`` beside ``test-py``,
+``test-top`` beside ``test-top-full``) compile it under a lock, so it is
+compiled once.
+
+The table below compares each part before and after, measured one target at
+a time from a clean build folder with an empty ccache. The machine was shared
+with other builds, and the load average is given because CPU seconds grow with
+it. The hierarchical build was measured at the higher load, so its saving is
+if anything understated.
+
+=================================================== ========= ========= ============ ==============================================
+Part                                                CPU s     CPU s     Load         Measured by
+                                                    before    after     average
+=================================================== ========= ========= ============ ==============================================
+``GnCfgDual`` testbench build                       1,062     662       4 to 15,     ``make -j2 build/top/dual/tb/gn_tb``
+                                                                        15 to 22
+Nine ``GnCfgDual`` tests, each binary in turn       158.8     118.6     16 to 20     ``gn_tb --test`` under ``/usr/bin/time``
+The ten model programs                              179       58        8 to 15      ``make -j1`` of the ten programs
+Model and scoreboard objects in the                 30        0         12 to 14     ``make -j1`` of the 13 shared objects
+``GnCfgFull`` build
+=================================================== ========= ========= ============ ==============================================
+
+The nine tests (``registers``, ``thermal_levels``, ``gemm_int8_formats``,
+``os_s_all_pus``, ``reduce_formats``, ``vector_softmax``,
+``collective_backpressure``, ``random_full_rate_a``, ``gather_shapes``) printed
+the same log on both binaries apart from their run times, with the same checks
+and cycle counts, and the hierarchical binary ran them in 25 % less CPU time.
+The ten model programs are identical, byte for byte, to those of the former
+rules, and so are the shared testbench objects to the objects of the flat
+build. Applied to the last CI run, the four rows save about 1,040 CPU seconds
+(400 in the build, about 490 in the ``GnCfgDual`` tests, 121 and 30 in the
+model builds), which puts that run at about 9,100 CPU seconds. This is an
+estimate, because ``.ci/run`` was not run after the change, and the tests
+added since that run are not in it.
 
 2.2 Regression runs
 -------------------
