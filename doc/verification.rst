@@ -276,9 +276,12 @@ The nine tests (``registers``, ``thermal_levels``, ``gemm_int8_formats``,
 ``collective_backpressure``, ``random_full_rate_a``, ``gather_shapes``) printed
 the same log on both binaries apart from their run times, with the same checks
 and cycle counts, and the hierarchical binary ran them in 25 % less CPU time.
-The ten model programs are identical, byte for byte, to those of the former
-rules, and so are the shared testbench objects to the objects of the flat
-build. Applied to the last CI run, the four rows save about 1,040 CPU seconds
+``make test-top`` then ran the 137 tests of the CI set on the hierarchical
+binary in 1,701 CPU seconds at a load of 14 to 21 in two shards (1,973 in the
+last CI run on an idle machine), and its 17 failures are all listed in
+``dv/known_failures.txt``. The ten model programs are identical, byte for
+byte, to those of the former rules, and so are the shared testbench objects to
+the objects of the flat build. Applied to the last CI run, the four rows save about 1,040 CPU seconds
 (400 in the build, about 490 in the ``GnCfgDual`` tests, 121 and 30 in the
 model builds), which puts that run at about 9,100 CPU seconds. This is an
 estimate, because ``.ci/run`` was not run after the change, and the tests
