@@ -220,7 +220,7 @@ The checks below are missing or limited in this release.
    * - A burst that its first beat fills waits a cycle for its AW
      - The write engine queues one AW per cycle. When a beat that fills its burst at once (the last beat of a 256-byte range) follows a burst that it cannot extend, the older burst's AW goes in that cycle and the new one's in the next, so that burst's W beats wait one cycle. ``write_sparse_pieces`` (``make test-dma``) measures one W beat per cycle for such beats, but the latency of single bursts was not measured.
    * - Verilator lints the 16-PU top hierarchically
-     - A flat ``--lint-only`` of ``gn_top`` passed 11 GB after 259 s and was stopped. ``make lint`` therefore runs ``-Wall`` as a hierarchical verilation with ``gn_pu_tile`` as the block and compiles no C++ (96 s, 2.8 GB). Every module is checked, the tile once with ``GnCfgFull``.
+     - A flat ``--lint-only`` of ``gn_top`` passed 11 GB after 259 s and was stopped. ``make lint`` therefore runs ``-Wall`` as a hierarchical verilation with ``gn_pu_tile`` as the block and compiles no C++ (96 s, 2.8 GB). Every module is checked, the tile once with ``GnCfgFull``. ``--lint-only`` together with ``--hierarchical`` does not help, because Verilator 5.052 then reads the top flat. Such a run reached 11.3 GB and was ended by signal 9 after 1,090 s.
    * - ``make elab`` reads the PU tile once per top
      - The elaboration script reads each top with ``gn_pu_tile`` as a black box, then elaborates the tile once with the parameters that all its instances share. ``elab-gn_top`` takes about 456 s and 3.6 GB, most of it in the ``check`` pass.
    * - The hierarchical testbench builds rely on two Verilator 5.052 workarounds
