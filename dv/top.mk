@@ -16,7 +16,8 @@ MODEL_SRCS := $(TOP_MODEL)/gn_fp.cpp $(TOP_MODEL)/gn_memory.cpp $(TOP_MODEL)/gn_
               $(TOP_MODEL)/gn_gemm.cpp $(TOP_MODEL)/gn_model.cpp \
               $(TOP_MODEL)/gn_collective.cpp $(TOP_MODEL)/gn_model_collective.cpp \
               $(TOP_MODEL)/gn_thermal.cpp $(TOP_MODEL)/gn_counters.cpp \
-              $(TOP_MODEL)/gn_vector.cpp $(TOP_MODEL)/gn_model_vector.cpp $(TOP_MODEL)/gn_layer.cpp
+              $(TOP_MODEL)/gn_vector.cpp $(TOP_MODEL)/gn_model_vector.cpp $(TOP_MODEL)/gn_layer.cpp \
+              $(TOP_MODEL)/gn_partition.cpp $(TOP_MODEL)/gn_moe.cpp
 MODEL_HDRS := $(wildcard $(TOP_MODEL)/*.h)
 
 # The model relies on IEEE round-to-nearest-even with subnormals, so no
@@ -43,7 +44,12 @@ TB_CXXFLAGS = -O1 -std=c++17 -ffp-contract=off -fno-fast-math \
               -I$(TOP_MODEL) -I$(TOP_HARNESS) -I$(TOP_TESTS) \
               -isystem $(VERILATOR_ROOT_DIR)/include -isystem $(VERILATOR_ROOT_DIR)/include/vltstd
 
-TB_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
+# Model features that the testbench turns on for every test, as a comma list
+# of k_tiles, chunked_loads, policy_table and moe_legality. The default is
+# the set that the RTL builds. A test of an unbuilt feature turns its own on.
+TB_FEATURES ?=
+
+TB_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11 $(if $(TB_FEATURES),--features $(TB_FEATURES))
 TOP_SHARDS  ?= 4
 
 UNIT_TESTS += test-model test-py test-vec-accuracy test-top
@@ -81,7 +87,7 @@ $(TOP_BUILD)/model/gn_attn_run: $(ATTN_MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn
 	@mkdir -p $(dir $@)
 	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(ATTN_MODEL_SRCS) $(TOP_MODEL)/gn_attn_run.cpp
 
-PART_MODEL_SRCS := $(MODEL_SRCS) $(TOP_MODEL)/gn_partition.cpp $(TOP_MODEL)/gn_moe.cpp
+PART_MODEL_SRCS := $(MODEL_SRCS)
 
 $(TOP_BUILD)/model/gn_partition_check: $(PART_MODEL_SRCS) $(MODEL_HDRS) $(TOP_MODEL)/gn_partition_check.cpp
 	@mkdir -p $(dir $@)

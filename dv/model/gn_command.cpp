@@ -4,6 +4,7 @@
 
 #include "gn_command.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace gn {
@@ -46,6 +47,28 @@ Config config_full() {
 
 Config config_dual() {
   return Config{2, 32, 16, 2, 16384, 32, 16, 16, 16384};
+}
+
+bool set_features(Config& cfg, const std::string& list, std::string* unknown) {
+  size_t start = 0;
+  while (start <= list.size()) {
+    const size_t      end  = std::min(list.find(',', start), list.size());
+    const std::string name = list.substr(start, end - start);
+    if (name == "k_tiles") {
+      cfg.k_tiles = true;
+    } else if (name == "chunked_loads") {
+      cfg.chunked_loads = true;
+    } else if (name == "policy_table") {
+      cfg.policy_table = true;
+    } else if (name == "moe_legality") {
+      cfg.moe_legality = true;
+    } else if (!name.empty()) {
+      *unknown = name;
+      return false;
+    }
+    start = end + 1;
+  }
+  return true;
 }
 
 unsigned out_size(uint8_t out_fmt) {

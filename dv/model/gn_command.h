@@ -25,12 +25,21 @@ struct Config {
   unsigned max_inflight;
   unsigned errlog_depth;
   unsigned ring_bytes;
-  // IS across K tiles and chunked activation loads, specified but not built
-  bool     long_gemm = false;
+
+  // Features that are specified and modelled but not built in this release.
+  // Each stays off until its RTL is merged, so the model matches the block.
+  bool k_tiles       = false;  // IS across K tiles, and OS for K above 4D in the dataflow rule
+  bool chunked_loads = false;  // activations loaded in chunks
+  bool policy_table  = false;  // POLICY 0 selection table, ROOT and the partitioned-policy rules
+  bool moe_legality  = false;  // MOE body checked before it completes UNSUPPORTED
 };
 
 Config config_full();
 Config config_dual();
+
+// Sets the feature flags named in a comma-separated list (k_tiles,
+// chunked_loads, policy_table, moe_legality). Returns false on an unknown name.
+bool set_features(Config& cfg, const std::string& list, std::string* unknown);
 
 enum Opcode : uint8_t {
   kOpNop       = 0x00,

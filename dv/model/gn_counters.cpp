@@ -63,6 +63,10 @@ void CounterExpectation::add(const Config& cfg, const CmdSlot& slot, const Outco
     }
     const ReadRegions reads = gemm_reads(gemm, cfg.array_dim, plan, item);
     read_bytes[item.pu] += kBeat * (beats_of(reads.reserved) + beats_of(reads.weight));
+    if (reads.x_reads > 1) {
+      const std::vector<Range> rows(reads.reserved.begin(), reads.reserved.begin() + gemm.m);
+      read_bytes[item.pu] += kBeat * (reads.x_reads - 1) * beats_of(rows);
+    }
     for (const Range& range : gemm_writes(gemm, item)) {
       write_bytes[item.pu] += range.end - range.begin;
     }

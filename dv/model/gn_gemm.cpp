@@ -9,6 +9,7 @@
 
 #include "gn_collective.h"
 #include "gn_fp.h"
+#include "gn_partition.h"
 
 namespace gn {
 
@@ -43,11 +44,11 @@ unsigned shape_rows(unsigned dim, unsigned m) {
   return dim;
 }
 
-uint8_t resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n_shard, bool long_gemm) {
+uint8_t resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n_shard, bool k_tiles) {
   if (requested == kDfOs || requested == kDfIs) {
     return requested;
   }
-  if (long_gemm && k > 4 * dim) {
+  if (k_tiles && k > 4 * dim) {
     return kDfOs;
   }
   const uint64_t k64 = k;
@@ -117,8 +118,10 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
   if ((mode & 0xCull) != 0 || (mode & 0xC0ull) != 0 || ((mode >> 11) & 0x1FFFFFull) != 0) {
     return illegal("reserved mode bits");
   }
+  // Word 12 holds ROOT in bits 7:0 once the selection table is built.
+  const uint64_t root_field = cfg.policy_table ? 0xFFull : 0;
   for (unsigned w = 12; w < 16; ++w) {
-    if (slot.words[w] != 0) {
+    if ((slot.words[w] & ~(w == 12 ? root_field : 0)) != 0) {
       return illegal("reserved word");
     }
   }
@@ -164,6 +167,21 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
   // policy
   const unsigned pu_count = static_cast<unsigned>(std::bitset<16>(header.pu_mask).count());
   uint8_t        policy   = header.policy;
+  if (cfg.policy_table) {
+    const unsigned root = gemm_root(slot);
+    if (root >= cfg.num_pu) {
+      return illegal("ROOT");
+    }
+    if (root != 0 && policy != kPolAuto && policy != kPolIsS) {
+      return illegal("ROOT with a policy other than IS-S");
+    }
+    if (policy == kPolAuto && pu_count > 1) {
+      policy = select_policy(cfg, header, gemm, root, gemm.x_gather);
+      if (policy == kPolAuto) {
+        return illegal("no row of the selection table");
+      }
+    }
+  }
   if (policy == kPolAuto) {
     policy = pu_count == 1 ? kPolSingle : kPolOsS;
   }
@@ -211,6 +229,16 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
   }
 
   if (policy == kPolIsS || policy == kPolOsSt || policy == kPolIsSt) {
+    // The partition model decides legality. It checks the operands through a
+    // one-PU GEMM without ROOT, so this does not recurse.
+    if (cfg.policy_table) {
+      const PartitionPlan partition = plan_partition(cfg, slot);
+      if (partition.illegal) {
+        plan.illegal = true;
+        plan.reason  = partition.reason;
+        return plan;
+      }
+    }
     plan.unsupported = true;
     plan.reason      = "policy not built";
     return plan;
@@ -225,7 +253,7 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
       item.pu       = pu;
       item.shard    = shard++;
       item.n_shard  = n_shard;
-      item.dataflow = resolve_dataflow(dim, header.dataflow, gemm.k, n_shard, cfg.long_gemm);
+      item.dataflow = resolve_dataflow(dim, header.dataflow, gemm.k, n_shard, cfg.k_tiles);
       plan.items.push_back(item);
     }
   }
@@ -268,10 +296,10 @@ GemmPlan plan_gemm(const Config& cfg, const CmdSlot& slot) {
   if (scale_bytes + residual > 32768) {
     plan.unsupported = true;
     plan.reason      = "operands do not fit";
-  } else if (!cfg.long_gemm && long_is) {
+  } else if (!cfg.k_tiles && long_is) {
     plan.unsupported = true;
     plan.reason      = "IS with K above one tile";
-  } else if (!cfg.long_gemm && chunks) {
+  } else if (!cfg.chunked_loads && chunks) {
     plan.unsupported = true;
     plan.reason      = "operands do not fit";
   }

@@ -28,8 +28,8 @@ uint64_t ceil_div(uint64_t value, uint64_t step);
 // ============================================================================
 
 unsigned shape_rows(unsigned dim, unsigned m);
-// long_gemm applies the first row of the rule, OS for K above 4D
-uint8_t  resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n_shard, bool long_gemm = false);
+// k_tiles applies the first row of the rule, OS for K above 4D
+uint8_t  resolve_dataflow(unsigned dim, uint8_t requested, uint32_t k, uint32_t n_shard, bool k_tiles = false);
 
 // ============================================================================
 // K tiles and activation chunks

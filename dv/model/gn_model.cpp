@@ -7,6 +7,7 @@
 #include <algorithm>
 
 #include "gn_collective.h"
+#include "gn_moe.h"
 #include "gn_thermal.h"
 
 namespace gn {
@@ -52,6 +53,13 @@ void Model::power_on_reset() {
   irq_mask     = 0;
   coal_count   = 1;
   uncounted    = 0;
+}
+
+void Model::set_features(const Config& flags) {
+  cfg_.k_tiles       = flags.k_tiles;
+  cfg_.chunked_loads = flags.chunked_loads;
+  cfg_.policy_table  = flags.policy_table;
+  cfg_.moe_legality  = flags.moe_legality;
 }
 
 void Model::engine_reset(uint32_t cmd_tail) {
@@ -280,6 +288,9 @@ Outcome Model::execute(const CmdSlot& slot) {
   if (!illegal && header.opcode == kOpVector) {
     illegal = vector_illegal(slot);
   }
+  if (!illegal && header.opcode == kOpMoe && cfg_.moe_legality) {
+    illegal = moe_check(cfg_, slot).illegal;
+  }
   if (illegal) {
     record.status        = kStatusFailed;
     record.err_code      = kErrIllegalCmd;
@@ -326,6 +337,11 @@ Outcome Model::execute(const CmdSlot& slot) {
     for (const WorkItem& item : plan.items) {
       const ReadRegions reads = gemm_reads(gemm, cfg_.array_dim, plan, item);
       outcome.reads_per_pu[item.pu]        = reads.reserved;
+      // a chunked item reads X once per group of output tiles
+      for (uint32_t group = 1; group < reads.x_reads; ++group) {
+        outcome.reads_per_pu[item.pu].insert(outcome.reads_per_pu[item.pu].end(), reads.reserved.begin(),
+                                             reads.reserved.begin() + gemm.m);
+      }
       outcome.weight_reads_per_pu[item.pu] = reads.weight;
       const std::vector<Range> writes      = gemm_writes(gemm, item);
       bool own_error = false;

@@ -54,6 +54,9 @@ class Model {
 
   const Config& config() const { return cfg_; }
 
+  // Copies the feature flags of flags, for a test of an unbuilt feature.
+  void set_features(const Config& flags);
+
   // ==========================================================================
   // Host-visible state
   // ==========================================================================

@@ -11,6 +11,8 @@
 #include "gn_fp.h"
 #include "gn_gemm.h"
 #include "gn_model.h"
+#include "gn_moe.h"
+#include "gn_partition.h"
 
 using namespace gn;
 
@@ -252,14 +254,16 @@ void check_gemm_results() {
 // ============================================================================
 
 Config long_config() {
-  Config cfg    = config_dual();
-  cfg.long_gemm = true;
+  Config cfg        = config_dual();
+  cfg.k_tiles       = true;
+  cfg.chunked_loads = true;
   return cfg;
 }
 
 Config config_full_long() {
-  Config cfg    = config_full();
-  cfg.long_gemm = true;
+  Config cfg        = config_full();
+  cfg.k_tiles       = true;
+  cfg.chunked_loads = true;
   return cfg;
 }
 
@@ -980,6 +984,139 @@ void check_gather_fault() {
         "a weight error fails one member only");
 }
 
+// ============================================================================
+// Feature flags
+// ============================================================================
+
+CmdSlot rooted_slot(const GemmArgs& args, uint16_t mask, unsigned root, uint8_t policy = kPolAuto) {
+  CmdSlot slot = gemm_slot(args, mask, policy);
+  set_gemm_root(slot, root);
+  return slot;
+}
+
+void check_feature_flags() {
+  Config tiles_only         = config_dual();
+  tiles_only.k_tiles        = true;
+  Config chunks_only        = config_dual();
+  chunks_only.chunked_loads = true;
+
+  // each long-GEMM feature alone
+  GemmArgs args = long_args(8, 200, 64);
+  check(!plan_gemm(tiles_only, gemm_slot(args, 1, kPolAuto, kDfIs)).unsupported, "K tiles alone run IS with K > C");
+  check(plan_gemm(chunks_only, gemm_slot(args, 1, kPolAuto, kDfIs)).unsupported,
+        "chunked loads alone leave IS with K > C unsupported");
+  args = long_args(8, 16384, 64);
+  check(plan_gemm(tiles_only, gemm_slot(args, 1)).unsupported, "K tiles alone leave chunked GEMMs unsupported");
+  check(!plan_gemm(chunks_only, gemm_slot(args, 1, kPolAuto, kDfOs)).unsupported, "chunked loads alone run OS");
+  check(plan_gemm(chunks_only, gemm_slot(args, 1, kPolAuto, kDfIs)).unsupported,
+        "chunked IS needs K tiles as well");
+  args = long_args(32, 256, 4096);
+  check(plan_gemm(tiles_only, gemm_slot(args, 1)).items[0].dataflow == kDfOs, "the first rule row follows K tiles");
+  check(plan_gemm(chunks_only, gemm_slot(args, 1)).items[0].dataflow == kDfIs,
+        "without K tiles the rule keeps IS for K = 256");
+
+  // X read once per tile group in the reads of the model
+  Model model(long_config());
+  model.cmd_size        = 4;
+  model.cpl_size        = 4;
+  args                  = long_args(8, 8448, 520);
+  const Outcome run     = model.execute(gemm_slot(args, 1, kPolAuto, kDfOs));
+  uint64_t      x_beats = 0;
+  for (const Range& range : run.reads_per_pu[0]) {
+    if (range.begin >= args.x_addr && range.begin < args.x_addr + 8ull * args.x_stride) {
+      x_beats += (range.end - range.begin) / 64;
+    }
+  }
+  check(run.record.status == kStatusOk && x_beats == 2 * 8 * (8448 / 64), "two tile groups read X twice");
+
+  // POLICY 0 table on two PUs, where every mask is a grid of 1 x 2
+  Config table       = config_dual();
+  table.policy_table = true;
+  const GemmPlan os_s = plan_gemm(table, gemm_slot(long_args(8, 256, 64), 3));
+  check(!os_s.illegal && !os_s.unsupported && os_s.items.size() == 2, "row 3 gives OS-S");
+  check(!plan_gemm(table, gemm_slot(long_args(8, 256, 64), 2)).unsupported, "row 1 gives single");
+  check(plan_gemm(table, gemm_slot(long_args(8, 512, 65), 3)).unsupported, "row 4 gives IS-S");
+  check(select_policy(table, decode_header(gemm_slot(long_args(8, 512, 65), 3)), long_args(8, 512, 65), 0, false) ==
+            kPolIsS,
+        "row 4 selects IS-S");
+  check(select_policy(table, decode_header(gemm_slot(long_args(8, 100, 65), 3)), long_args(8, 100, 65), 0, false) ==
+            kPolIsSt,
+        "row 6 selects IS-ST");
+  check(select_policy(table, decode_header(gemm_slot(long_args(8, 100, 131), 3)), long_args(8, 100, 131), 1,
+                      false) == kPolOsSt,
+        "row 5 selects OS-ST");
+  const GemmPlan no_row = plan_gemm(table, gemm_slot(long_args(4, 1, 1), 3));
+  check(no_row.illegal, "N = 1 and K = 1 on two PUs meet no row");
+  check(plan_gemm(config_dual(), gemm_slot(long_args(4, 1, 1), 3)).illegal, "the release rejects it as OS-S");
+  check(!plan_gemm(table, rooted_slot(long_args(8, 64, 32), 1, 1)).illegal, "ROOT outside a one-PU mask runs single");
+  check(plan_gemm(config_dual(), rooted_slot(long_args(8, 64, 32), 1, 1)).illegal, "the release treats ROOT as reserved");
+  check(plan_gemm(table, rooted_slot(long_args(8, 64, 32), 1, 2)).illegal, "ROOT at num_pu");
+  check(plan_gemm(table, rooted_slot(long_args(8, 64, 32), 1, 1, kPolSingle)).illegal, "ROOT with POLICY 1");
+  check(plan_gemm(table, rooted_slot(long_args(8, 64, 32), 3, 1, kPolIsS)).unsupported, "POLICY 3 with ROOT 1");
+  check(plan_gemm(table, rooted_slot(long_args(8, 64, 32), 1, 0, kPolIsS)).illegal, "POLICY 3 on one PU");
+
+  // GnCfgFull masks
+  Config full_table       = config_full();
+  full_table.policy_table = true;
+  struct Case {
+    uint16_t    mask;
+    uint32_t    k;
+    uint32_t    n;
+    unsigned    root;
+    uint8_t     policy;
+    const char* name;
+  };
+  const Case cases[] = {
+      {0x0007, 256, 96, 0, kPolOsS, "1x3 grid, row 3"},
+      {0x0007, 4096, 100, 0, kPolIsS, "1x3 grid, row 4"},
+      {0x0007, 64, 100, 5, kPolOsSt, "1x3 grid, ROOT outside, row 5"},
+      {0x0033, 64, 30, 5, kPolIsSt, "2x2 grid, row 6"},
+      {0xFFFF, 100, 4100, 0, kPolOsSt, "4x4 grid, row 5"},
+      {0x0421, 64, 100, 0, kPolIsS, "not a grid, row 8"},
+      {0x0421, 64, 100, 1, kPolAuto, "not a grid, ROOT outside, no row"},
+      {0x001F, 100, 101, 4, kPolIsS, "5 PUs, row 8"},
+      {0x007F, 7000, 100, 6, kPolIsS, "7 PUs, row 4"},
+      {0x1FFF, 208, 13, 0, kPolOsS, "13 PUs, row 3"},
+  };
+  for (const Case& entry : cases) {
+    const GemmArgs sized = long_args(1, entry.k, entry.n);
+    const CmdSlot  slot  = rooted_slot(sized, entry.mask, entry.root);
+    check(select_policy(full_table, decode_header(slot), sized, entry.root, false) == entry.policy,
+          std::string("selection: ") + entry.name);
+    const GemmPlan plan = plan_gemm(full_table, slot);
+    if (entry.policy == kPolAuto) {
+      check(plan.illegal, std::string("illegal: ") + entry.name);
+    } else if (entry.policy == kPolOsS) {
+      check(!plan.illegal && !plan.unsupported, std::string("runs: ") + entry.name);
+    } else {
+      check(!plan.illegal && plan.unsupported, std::string("unsupported: ") + entry.name);
+    }
+  }
+
+  // MOE legality
+  Config moe_cfg       = config_dual();
+  moe_cfg.moe_legality = true;
+  Header header;
+  header.opcode  = kOpMoe;
+  header.pu_mask = 1;
+  MoeArgs body;
+  body.hidden = 64;
+  body.ffn    = 64;
+  Model checked(moe_cfg);
+  checked.cmd_size = 8;
+  checked.cpl_size = 8;
+  check(checked.execute(encode_moe(header, body)).record.status == kStatusUnsupported, "legal MOE is UNSUPPORTED");
+  body.tokens           = 0;
+  const Outcome refused = checked.execute(encode_moe(header, body));
+  check(refused.record.status == kStatusFailed && refused.record.err_code == kErrIllegalCmd,
+        "MOE with no tokens is illegal");
+  Model release(config_dual());
+  release.cmd_size = 8;
+  release.cpl_size = 8;
+  check(release.execute(encode_moe(header, body)).record.status == kStatusUnsupported,
+        "the release leaves the MOE body unchecked");
+}
+
 }  // namespace
 
 int main() {
@@ -988,6 +1125,7 @@ int main() {
   check_layout_and_rules();
   check_gemm_results();
   check_long_gemm();
+  check_feature_flags();
   check_engine();
   check_faults_on_two_pus();
   check_error_rules();
