@@ -29,13 +29,13 @@ missing and what a user sees.
    * - Vector slots split by bank
      - The Microarchitecture (section 7.2) places VECTOR slot ``s`` in banks ``4s`` to ``4s + 3`` of the accumulator buffer, so that landing writes and lane reads never meet. The DMA lands each beat at consecutive buffer addresses, so a 256-byte burst spans all eight banks. The VECTOR unit therefore places slot ``s`` in rows ``128s`` to ``128s + 127``, reads X through port 10 and X2 through port 11, and a lane read can wait for a landing write in the same bank. The element-wise cases of ``make test-pu`` meet their bounds of section 12.2 with this layout at read latencies 150 and 200 without ECC errors, which is all that was run. The change was reviewed only after its RTL (design review record, section 10), and the review's findings are open. At read latencies below about 64 cycles the landing of the next unit and the lane reads compete for every bank, which section 12.2 does not charge (up to 199 cycles per unit against 192 in the review's sketch of the arbiter). One corrected ECC error can cost far more than the two cycles allowed. Sources of different widths read one bank twice in a quarter of the groups, and section 7.2 of the Microarchitecture still describes the planned slots. None of these has a test.
    * - IS-S, OS-ST and IS-ST partitioning
-     - Specified (interface specification, sections 8.5 and 8.10 to 8.13, bounds in section 12.5) and implemented in the reference model (``dv/model/gn_partition.cpp``), but no RTL exists, so these policies complete UNSUPPORTED. The RTL also still decodes POLICY 0 as OS-S for every PU_MASK of more than one PU, so a GEMM with POLICY 0 whose N is not a multiple of the PU count completes FAILED as illegal instead of following the selection table. ROOT (GEMM word 12) is not decoded by the RTL, which treats word 12 as reserved.
+     - Specified (interface specification, sections 8.5 and 8.10 to 8.13, bounds in section 12.5) and implemented in the reference model (``dv/model/gn_partition.cpp``), but no RTL exists, so these policies complete UNSUPPORTED. The model applies the selection table and ROOT to the top-level tests only with its ``policy_table`` flag. The RTL also still decodes POLICY 0 as OS-S for every PU_MASK of more than one PU, so a GEMM with POLICY 0 whose N is not a multiple of the PU count completes FAILED as illegal instead of following the selection table. ROOT (GEMM word 12) is not decoded by the RTL, which treats word 12 as reserved.
    * - Input-stationary across several K tiles
-     - Specified (interface specification, sections 8.6, 8.8 and 12) and followed by the reference model when its build flag is set, but the sequencer, collector and accumulator-buffer changes and the first row of the dataflow rule are not built. IS with K > C completes UNSUPPORTED.
+     - Specified (interface specification, sections 8.6, 8.8 and 12) and followed by the reference model when its ``k_tiles`` flag is set, but the sequencer, collector and accumulator-buffer changes and the first row of the dataflow rule are not built. IS with K > C completes UNSUPPORTED.
    * - Chunked activation loads
-     - Specified (interface specification, sections 8.9 and 12) and followed by the reference model when its build flag is set, but the per-chunk hold rule and the second descriptor slot of the DMA and the group and chunk loops of the sequencer are not built. GEMMs beyond the activation buffer limit complete UNSUPPORTED.
+     - Specified (interface specification, sections 8.9 and 12) and followed by the reference model when its ``chunked_loads`` flag is set, but the per-chunk hold rule and the second descriptor slot of the DMA and the group and chunk loops of the sequencer are not built. GEMMs beyond the activation buffer limit complete UNSUPPORTED.
    * - MoE gating and expert dispatch
-     - Specified (interface specification, section 9.6, bound in section 12.6) and implemented in the reference model (``dv/model/gn_moe.cpp``), but no RTL exists, so MOE completes UNSUPPORTED. The RTL does not yet check the MOE body by the rules of section 6.5.
+     - Specified (interface specification, section 9.6, bound in section 12.6) and implemented in the reference model (``dv/model/gn_moe.cpp``), but no RTL exists, so MOE completes UNSUPPORTED. The RTL does not yet check the MOE body by the rules of section 6.5, and the model checks it only with its ``moe_legality`` flag.
    * - Throttle-aware placement
      - No work of this release is placement-free (interface specification, section 14.5), so the distributor never moves work away from a throttled PU. A throttled PU runs its own items at the reduced duty, and no test can show a skip.
    * - Per-PU count of corrected ECC lanes

@@ -167,6 +167,15 @@ seed or a further backpressure variant of a feature whose CI test is named.
    * - ``perf_reduce``
      - Second configuration
      - ``perf_reduce`` on ``GnCfgFull``
+   * - ``chunked_os_m8_k16384``, ``chunked_os_m32_k4096``, ``chunked_os_m5``, ``chunked_groups``, ``is_long_k``, ``exactness_limit``
+     - K tiles and chunked loads at K up to 16,384, 18,000 to 325,000 cycles per case by their bounds (section 5.4)
+     - ``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``is_k_tiles_k4096``, ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``
+   * - ``chunked_latency_200``
+     - Second latency variant of the chunked loads
+     - ``long_gemm_backpressure``
+   * - ``policy_table_full`` (``GnCfgFull``)
+     - The 16-PU build
+     - ``policy_table_dual``
    * - The 29 ``*_profile2`` and ``*_host_stall`` cases listed in ``dv/tests/regress_only.txt``
      - Further GEMM, REDUCE, VECTOR, ring and error tests under HBM timing profile 2 or the host and MSI stalls (section 5.7)
      - ``gemv_int8_os_profile2``, ``perf_reduce_profile2``, ``vector_requant_profile2``, ``engine_reset_in_traffic_profile2``, ``registers_host_stall``, ``errors_two_commands_host_stall``, ``irq_coalescing_host_stall``
@@ -432,22 +441,22 @@ Section 8.4 says which of them ``make coverage`` counts.
      - Placement and strobes on the reference model in test-model. ``attention_after_kv_write`` (section 5.3) is not yet written
    * - CP52
      - IS with K > C in each shape, with a narrow last output tile and a last K tile of fewer panels
-     - test-model on the reference model. The tests of section 5.4 are not yet written
+     - test-model on the reference model, ``is_k_tiles_m8``, ``is_k_tiles_shapes`` and ``is_k_tiles_k4096`` (section 5.4, failing until the RTL builds K tiles)
    * - CP53
      - Chunked activations in OS and IS, with M of 5, 8, 16 and 32 and a last chunk of one column
-     - test-model on the reference model. The tests of section 5.4 are not yet written
+     - test-model on the reference model, ``chunked_os_short``, ``chunked_is_short`` and ``chunked_os_m5`` (section 5.4, failing until the RTL builds chunked loads)
    * - CP54
      - A chunk load held for its half while the weight FIFO is full, and weight bursts held by the per-chunk hold rule
-     - Tests of section 5.4, not yet written
+     - ``chunked_latency_200`` (section 5.4) sees RREADY held on weight beats but not the hold itself, which only the planned unit case ``chunk_hold_rule`` can observe
    * - CP55
      - Every product at the largest magnitude and one sign at K = 16384, OS and IS, M = 8 and 32
-     - test-model on the reference model. ``exactness_limit`` of section 5.4 is not yet written
+     - test-model on the reference model, ``exactness_limit`` (section 5.4, ``make regress``)
    * - CP56
      - Error, abort and engine reset in each chunk and during an accumulating drain
-     - Tests of section 5.4, not yet written
+     - ``long_gemm_errors`` (section 5.4) places errors in a later K tile, on a chunk read of X and in a weight segment of chunk 1, and an engine reset in a chunked item. No case targets an accumulating drain
    * - CP57
      - A chunked GEMM with more than four output tiles, run in groups that read X once each
-     - test-model on the reference model. ``chunked_groups`` and ``chunked_os_s_m32`` of section 5.4 are not yet written
+     - test-model on the reference model, ``chunked_groups_short`` and ``chunked_groups`` (section 5.4). ``chunked_os_s_m32`` is not written
 
 4 Unit tests
 ============
@@ -1118,75 +1127,137 @@ float64 softmax of the same operands. The worst error is 0.0074 of the range
 of V against the limit of section 9.1.3, and 32.0 % of the elements are
 within 1 BF16 ulp, which misses the vector accuracy target (Known Issues).
 
-5.4 K tiles and chunked loads
------------------------------
+5.4 K tiles, chunked loads and the POLICY 0 table
+-------------------------------------------------
 
-The tests below are planned for IS across K tiles and chunked activation
-loads (interface specification, sections 8.8, 8.9 and 12). None is written,
-because the RTL is not built and such a GEMM completes UNSUPPORTED. Each
-compares every result with the reference model run with the feature on, and
-checks the bound at full rate.
+The tests below run IS across K tiles and chunked activation loads
+(interface specification, sections 8.8, 8.9 and 12), the POLICY 0 selection
+table with ROOT (sections 6.5 and 8.5) and the MOE body rules of section 6.5.
+The RTL of this release builds none of these, so they fail on it and are
+listed in Known Issues, section 4.
+
+The reference model follows each of these features behind a flag of its
+configuration: ``k_tiles`` (IS with K > C, and the first row of the dataflow
+rule of section 8.6), ``chunked_loads``, ``policy_table`` (the selection
+table, ROOT in word 12 and the legality of the partitioned policies) and
+``moe_legality``. Every flag is off by default, which is the behaviour of
+the release. Each test below turns on the flags of the feature it runs,
+whatever the build has. The testbench option ``--features`` turns flags on
+for every test, and ``make test-top`` passes ``TB_FEATURES`` to it, so that
+once a feature is merged the older tests (``unsupported`` among them) expect
+its behaviour.
+
+Every GEMM is compared bit for bit with the model, every X, scale, residual
+and weight beat is checked to be read as section 8.7 requires (X once per
+tile group), and every command is checked against its bound at full rate.
+Each long command prints its measured cycles and its bound. The table lists
+the tests, all on ``GnCfgDual`` except ``policy_table_full``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 12 60
+   :widths: 26 10 8 56
 
    * - Test
      - Lr / Lb
+     - Set
      - Checks
    * - ``is_k_tiles_m8``
      - 150 / 60
-     - IS, M = 8, K = 256, Ns = 512: bit-exact, the bound of 1,768 cycles, ``Kt x Ns`` steps in the MAC counter
-   * - ``is_k_tiles_spaced``
+     - CI
+     - DATAFLOW 2, M = 8: K = 129 (C + 1, a last K tile of one column in one panel), N = 100, and K = 256, N = 512 with the bound of 1,768 cycles. MACs of ``Kt x Ns`` steps
+   * - ``is_k_tiles_shapes``
      - 150 / 60
-     - IS with M = 16 and 32, K = 100, N = 203, and K = 200, N = 200, with weight beats delayed: bit-exact, within the bound, no two steps closer than ``S_K`` cycles, steps, MACs and both stall counters against the model
-   * - ``is_swap_cost``
-     - 200 / 60
-     - DATAFLOW 2, M = 4, K = 16384, N = 512 (512 passes in 8x128, no chunks): bit-exact and within the bound
+     - CI
+     - 16x64 with K = 80 (a last K tile of one panel) and N = 203 (a last output tile of 16 columns), FP8 with a BF16 residual; 32x32 with K = 33 and with K = 200, N = 200; the automatic rule giving IS at M = 32, K = 100, N = 203. MACs of both PUs
+   * - ``is_k_tiles_k4096``
+     - 150 / 60
+     - CI
+     - DATAFLOW 2 at K = 4,096, M = 8, N = 128, and K = 4,000, M = 5, N = 150, the longest K without chunks at these M. MACs
    * - ``dataflow_rule_k_over_4d``
      - 150 / 60
-     - DATAFLOW 0 with M = 32, K = 256, N = 4096 and with M = 8, K = 136, N = 4096 picks OS: bit-exact, the first within 33,672 cycles
+     - CI
+     - DATAFLOW 0 giving OS for M = 32, K = 256, N = 4096 (bound 33,672) and for M = 8, K = 136, N = 4096
+   * - ``chunked_os_short``
+     - 150 / 60
+     - CI
+     - OS with a last chunk of one column at M = 8 (K = 8,193) and M = 32 (K = 2,049, FP32 residual), and a chunked OS-S GEMM over both PUs
+   * - ``chunked_groups_short``
+     - 150 / 60
+     - CI
+     - OS, M = 32, K = 2,112, N = 160: five output tiles in two groups, X read twice and every other beat once
+   * - ``chunked_is_short``
+     - 150 / 60
+     - CI
+     - IS, M = 16, K = 4,097, N = 64: three chunks and 65 K tiles. MACs
    * - ``chunked_os_m8_k16384``
      - 150 / 60
-     - OS, M = 8, K = 16384, Ns = 256 on one PU, INT8 and FP8: bit-exact, the bound of 35,090 cycles, every X and weight beat read once
+     - regress
+     - OS, M = 8, K = 16,384, Ns = 256, INT8 and FP8, the first with the bound of 35,090
    * - ``chunked_os_m32_k4096``
      - 150 / 60
-     - OS, M = 32, K = 4096, Ns = 128 on one PU (the failing case of row 7 of the architecture review): bit-exact, the bound of 18,702 cycles
-   * - ``chunked_is_m32_k16384``
+     - regress
+     - OS, M = 32, K = 4,096, Ns = 128, the bound of 18,702
+   * - ``chunked_os_m5``
      - 150 / 60
-     - IS, M = 32, K = 16384, Ns = 128, FP8: bit-exact, the bound of 269,686 cycles
-   * - ``chunk_last_one_column``
-     - 150 / 60
-     - OS, M = 8, K = 8193, Ns = 128 and 512: a last chunk of one column, bit-exact, within the bound, ``Pn x Kp x D / 64`` weight beats
-   * - ``exactness_limit``
-     - 150 / 60
-     - Every FP8 product at ``448 x 448`` of one sign and the INT8 extremes at K = 16384, M = 8 and 32, OS and IS: Y of exactly ±3,288,334,336, 268,435,456 and -266,338,304
+     - regress
+     - OS, M = 5, K = 13,057 (chunks of 6,528, 6,528 and 1), FP8 output with a residual
    * - ``chunked_groups``
      - 150 / 60
-     - OS, M = 8, K = 16384, Ns = 520 on one PU (two tile groups): bit-exact, the bound of 86,003 cycles, every X beat read twice and every weight beat once
-   * - ``chunked_latency_200_reorder``
+     - regress
+     - OS, M = 8, K = 16,384, Ns = 520: two groups, the bound of 86,003, X read twice
+   * - ``is_long_k``
+     - 150 / 60
+     - regress
+     - DATAFLOW 2 with chunks: M = 8, K = 16,384, N = 128; M = 32, K = 4,096, N = 64; M = 32, K = 16,384, N = 128 in FP8 with the bound of 269,686
+   * - ``exactness_limit``
+     - 150 / 60
+     - regress
+     - K = 16,384 with every FP8 product at 448 x 448 and the INT8 products -128 x -128 and -128 x 127, OS and IS, M = 8 and 32, FP32 output with unit scales. Besides the model, every output is compared with the exact sums 3,288,334,336, -3,288,334,336, 268,435,456 and -266,338,304
+   * - ``long_gemm_errors``
+     - 150 / 60
+     - CI
+     - SLVERR on a weight burst of the second K tile of an IS item, DECERR on the chunk 2 read of X, SLVERR on a weight burst in the segment of chunk 1, each with a NOP behind it that retires ABORTED, and an engine reset after 6,000 R beats of a chunked item. Each is followed by a GEMM that must pass
+   * - ``long_gemm_backpressure``
+     - 150 / 60
+     - CI
+     - IS with K tiles, chunked OS, two tile groups and chunked IS under backpressure, every stall kind applied
+   * - ``chunked_latency_200``
      - 200 / 60
-     - Chunked OS and IS with the weight FIFO full while a chunk waits for its half, reordering on: bit-exact, within the bound
-   * - ``chunked_backpressure``
+     - regress
+     - Chunked OS with RREADY held on weight beats, and chunked IS, at a read latency of 200 with reordering
+   * - ``policy_table_dual``
      - 150 / 60
-     - Chunked OS and IS under HBM backpressure: bit-exact, every stall kind applied
-   * - ``chunked_errors``
+     - CI
+     - Rows 1, 3, 4, 5 and 6 with ROOT 0 and 1 (row 1 with ROOT outside PU_MASK), the mask that meets no row (N = 1, K = 1), ROOT at ``num_pu``, ROOT with POLICY 2, POLICY 3 with ROOT 1 and on one PU, then a clean OS-S GEMM. Single and OS-S run bit-exact, IS-S, OS-ST and IS-ST complete UNSUPPORTED, the rest FAILED illegal
+   * - ``policy_table_full``
      - 150 / 60
-     - SLVERR on a reserved burst of chunk 1 with the weight FIFO full, SLVERR on the first burst of chunk 2 with chunk 3 in flight, DECERR on a weight burst of the last chunk, and an engine reset in chunk 2, each followed by a clean command, with the read-byte counter against the model
-   * - ``chunked_y_over_x``
+     - regress
+     - (``GnCfgFull``) masks of 3, 5, 7, 13 and 16 PUs, the grids 1x3, 2x2 and 4x4 and the mask 0x0421, through rows 3 to 6 and 8, and two masks that meet no row
+   * - ``moe_legality``
      - 150 / 60
-     - Y_ADDR equal to X_ADDR in a chunked GEMM: the result of section 7.3
-   * - ``chunked_os_s_all_pus``
-     - 150 / 60
-     - (test-top-full) M = 8, K = 16384, N = 4096 as OS-S over 16 PUs: bit-exact, within the bound
-   * - ``chunked_os_s_m32``
-     - 150 / 60
-     - (test-top-full) M = 32, K = 4096, N = 4096 as OS-S over 16 PUs, INT8 and FP8: bit-exact, the bound of 36,842 cycles, X read twice and weights once on every PU
-   * - ``chunked_throttled``
-     - 150 / 60
-     - Throttle at duty 8 entered during a chunked GEMM: bit-exact, the throttled bound of section 12.3
+     - CI
+     - A legal MOE on two PUs and on one completes UNSUPPORTED. MOE with no tokens, DST_PU outside PU_MASK, OUT_SCALE with FP32 output, TOPK_K above 8, E_STRIDE below an expert block or a nonzero POLICY completes FAILED illegal
 
-The unit cases planned with them are ``is_k_tiles``, ``is_k_tiles_spaced``,
+Row 8 of the selection table cannot be reached on two PUs, because every
+mask of ``GnCfgDual`` is a grid of 1 x 2 and rows 5 to 7 take every shape
+with N or K of 2 or more. It is run only by ``policy_table_full``.
+
+The CI set keeps at least one short case of each feature: the three
+``is_k_tiles`` cases, ``chunked_os_short``, ``chunked_groups_short``,
+``chunked_is_short``, ``long_gemm_errors``, ``long_gemm_backpressure``,
+``policy_table_dual`` and ``moe_legality``. The cases at K = 16,384, which
+take 35,000 to 325,000 cycles each by their bounds, the second latency
+variant and the 16-PU case run in ``make regress`` only.
+
+The following checks of the earlier plan are not made. The spacing of IS
+steps (no two steps closer than ``S_K`` cycles), the weight-stall and
+result-stall counters and the hold of a chunk load for its half are not
+visible at the ports of ``gn_top`` and are left to the planned unit cases.
+``is_swap_cost``, ``chunked_y_over_x``, ``chunked_os_s_all_pus``,
+``chunked_os_s_m32`` and ``chunked_throttled`` are not written. No error is
+placed during an accumulating drain.
+
+The unit cases planned for the same features are ``is_k_tiles``, ``is_k_tiles_spaced``,
 ``chunked_os``, ``chunked_is``, ``chunk_cancel_sweep`` and
 ``stop_while_half_held`` in test-pu, ``chunk_hold_rule`` (reserved bursts
 ahead of weight bursts, the weight limit of a segment whose chunk is out,
@@ -1197,6 +1268,7 @@ in each shape and an accumulating OS drain, with the round-robin wait against
 against the model, ``a_scrub_room`` holding), a scrub queued in every bank at
 every block boundary of an 8x128 IS accumulation (no partial lost or
 stalled), and an uncorrectable error in a lane that an accumulation reads.
+None of them is written.
 
 5.5 VECTOR and decoder-layer tests
 ----------------------------------
@@ -2122,7 +2194,8 @@ The other cover points of section 3 are not counted by ``make coverage``.
 CP13, CP15, CP16, CP23, CP24 and CP26 are assigned to unit tests, whose
 benches are not built with coverage. CP27 and CP35 are measured on
 ``GnCfgFull``, and CP28 on the link model. CP41, CP42 and CP47 to CP57 are
-checked on the reference model or by tests not yet written, and
+checked on the reference model, by tests not yet written or by tests that
+fail on this release (section 5.4), and
 ``vector_edge_inputs`` is a known failure. CP01 to CP05, CP10, CP12, CP20,
 CP22, CP29 to CP34, CP36 to CP40, CP44 and CP46 are assigned to top-level
 tests in the run, but no cover property or test check counts their

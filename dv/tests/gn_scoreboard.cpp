@@ -319,7 +319,7 @@ CmdSlot Scoreboard::build_gemm(const GemmSpec& spec, uint64_t tag, uint64_t fixe
   const unsigned dim   = cfg.array_dim;
   const unsigned count = std::max<unsigned>(1, static_cast<unsigned>(std::bitset<16>(spec.pu_mask).count()));
   const uint32_t ns    = spec.n / count;
-  const uint8_t  df    = resolve_dataflow(dim, spec.dataflow, spec.k, ns);
+  const uint8_t  df    = resolve_dataflow(dim, spec.dataflow, spec.k, ns, cfg.k_tiles);
   const uint64_t osize = out_size(spec.out_fmt);
   const uint64_t rsize = spec.residual_bf16 ? 2 : 4;
 

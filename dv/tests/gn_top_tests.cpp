@@ -21,6 +21,8 @@
 #include "gn_harness.h"
 #include "gn_layer.h"
 #include "gn_model.h"
+#include "gn_moe.h"
+#include "gn_partition.h"
 #include "gn_scoreboard.h"
 #include "gn_thermal.h"
 #include "verilated.h"
@@ -32,11 +34,23 @@ namespace {
 constexpr uint64_t kTestWatchdog = 150000;
 constexpr uint64_t kDrainBudget  = 40000;
 
+// model features turned on for every test by --features
+Config feature_flags;
+
 #ifdef GN_TB_FULL
-Config bench_config() { return config_full(); }
+Config bench_base() { return config_full(); }
 #else
-Config bench_config() { return config_dual(); }
+Config bench_base() { return config_dual(); }
 #endif
+
+Config bench_config() {
+  Config cfg = bench_base();
+  cfg.k_tiles       = feature_flags.k_tiles;
+  cfg.chunked_loads = feature_flags.chunked_loads;
+  cfg.policy_table  = feature_flags.policy_table;
+  cfg.moe_legality  = feature_flags.moe_legality;
+  return cfg;
+}
 
 // ============================================================================
 // Bench
@@ -1339,6 +1353,7 @@ const std::vector<TestCase>& vector_tests();
 #include "gn_collective_fault_tests.h"
 #include "gn_gather_tests.h"
 #include "gn_profile_tests.h"
+#include "gn_gemm_long_tests.h"
 
 // Weight read errors of PU 1 on the first four bursts of its weight stream
 // (offsets 0, 16, 32 and 48 KB, one burst of every panel), which are issued
@@ -1388,6 +1403,7 @@ const std::vector<TestCase>& every_test() {
     list.insert(list.end(), gather_tests().begin(), gather_tests().end());
     list.insert(list.end(), profile_tests().begin(), profile_tests().end());
     list.insert(list.end(), error_rule_tests().begin(), error_rule_tests().end());
+    list.insert(list.end(), long_gemm_tests().begin(), long_gemm_tests().end());
     return list;
   }();
   return tests;
@@ -1410,6 +1426,12 @@ int main(int argc, char** argv) {
       verbose = true;
     } else if (std::strcmp(argv[i], "--list") == 0) {
       list = true;
+    } else if (std::strcmp(argv[i], "--features") == 0 && i + 1 < argc) {
+      std::string unknown;
+      if (!set_features(feature_flags, argv[++i], &unknown)) {
+        std::printf("FAIL arguments (unknown feature %s)\n0 passed, 1 failed\n", unknown.c_str());
+        return 1;
+      }
     } else if (std::strcmp(argv[i], "--seed") == 0 && i + 1 < argc) {
       seed = std::stoull(argv[++i]);
     } else if (std::strcmp(argv[i], "--shard") == 0 && i + 1 < argc) {
