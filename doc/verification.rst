@@ -167,9 +167,9 @@ seed or a further backpressure variant of a feature whose CI test is named.
    * - ``perf_reduce``
      - Second configuration
      - ``perf_reduce`` on ``GnCfgFull``
-   * - ``chunked_os_m8_k16384``, ``chunked_os_m32_k4096``, ``chunked_os_m5``, ``chunked_groups``, ``is_long_k``, ``exactness_limit``
-     - K tiles and chunked loads at K up to 16,384, 18,000 to 325,000 cycles per case by their bounds (section 5.4)
-     - ``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``is_k_tiles_k4096``, ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``
+   * - ``is_k_tiles_k4096``, ``dataflow_rule_example``, ``chunked_os_s_dual``, ``chunked_os_m8_k16384``, ``chunked_os_m32_k4096``, ``chunked_os_m5``, ``chunked_groups``, ``is_long_k``, ``exactness_limit``
+     - K tiles and chunked loads with long K, 14,000 to 325,000 cycles per case by their bounds (section 5.4)
+     - ``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``dataflow_rule_k_over_4d``, ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``
    * - ``chunked_latency_200``
      - Second latency variant of the chunked loads
      - ``long_gemm_backpressure``
@@ -1171,16 +1171,24 @@ the tests, all on ``GnCfgDual`` except ``policy_table_full``.
      - 16x64 with K = 80 (a last K tile of one panel) and N = 203 (a last output tile of 16 columns), FP8 with a BF16 residual; 32x32 with K = 33 and with K = 200, N = 200; the automatic rule giving IS at M = 32, K = 100, N = 203. MACs of both PUs
    * - ``is_k_tiles_k4096``
      - 150 / 60
-     - CI
+     - regress
      - DATAFLOW 2 at K = 4,096, M = 8, N = 128, and K = 4,000, M = 5, N = 150, the longest K without chunks at these M. MACs
    * - ``dataflow_rule_k_over_4d``
      - 150 / 60
      - CI
-     - DATAFLOW 0 giving OS for M = 32, K = 256, N = 4096 (bound 33,672) and for M = 8, K = 136, N = 4096
+     - DATAFLOW 0 giving OS by the first row of the rule for M = 8, K = 136, N = 4096, which the other rows give IS, and for M = 32, K = 160, N = 256
+   * - ``dataflow_rule_example``
+     - 150 / 60
+     - regress
+     - DATAFLOW 0 giving OS for M = 32, K = 256, N = 4096, the bound of 33,672
    * - ``chunked_os_short``
      - 150 / 60
      - CI
-     - OS with a last chunk of one column at M = 8 (K = 8,193) and M = 32 (K = 2,049, FP32 residual), and a chunked OS-S GEMM over both PUs
+     - OS with a last chunk of one column at M = 8 (K = 8,193) and M = 32 (K = 2,049, FP32 residual)
+   * - ``chunked_os_s_dual``
+     - 150 / 60
+     - regress
+     - A chunked OS-S GEMM over both PUs, M = 8, K = 8,256, N = 256
    * - ``chunked_groups_short``
      - 150 / 60
      - CI
@@ -1216,11 +1224,11 @@ the tests, all on ``GnCfgDual`` except ``policy_table_full``.
    * - ``long_gemm_errors``
      - 150 / 60
      - CI
-     - SLVERR on a weight burst of the second K tile of an IS item, DECERR on the chunk 2 read of X, SLVERR on a weight burst in the segment of chunk 1, each with a NOP behind it that retires ABORTED, and an engine reset after 6,000 R beats of a chunked item. Each is followed by a GEMM that must pass
+     - SLVERR on a weight burst of the second K tile of an IS item (M = 8, K = 256), DECERR on the chunk 2 read of X and SLVERR on a weight burst in the segment of chunk 1 (M = 32, K = 2,049), each with a NOP behind it that retires ABORTED, and an engine reset after 1,000 R beats of a chunked item. Each is followed by a GEMM that must pass, a K-tiled and a chunked one after the reset
    * - ``long_gemm_backpressure``
      - 150 / 60
      - CI
-     - IS with K tiles, chunked OS, two tile groups and chunked IS under backpressure, every stall kind applied
+     - IS with K tiles (M = 8, K = 129), chunked OS (M = 32, K = 2,049) and chunked IS (M = 32, K = 2,049) under backpressure, every stall kind applied
    * - ``chunked_latency_200``
      - 200 / 60
      - regress
@@ -1242,12 +1250,15 @@ Row 8 of the selection table cannot be reached on two PUs, because every
 mask of ``GnCfgDual`` is a grid of 1 x 2 and rows 5 to 7 take every shape
 with N or K of 2 or more. It is run only by ``policy_table_full``.
 
-The CI set keeps at least one short case of each feature: the three
-``is_k_tiles`` cases, ``chunked_os_short``, ``chunked_groups_short``,
-``chunked_is_short``, ``long_gemm_errors``, ``long_gemm_backpressure``,
-``policy_table_dual`` and ``moe_legality``. The cases at K = 16,384, which
-take 35,000 to 325,000 cycles each by their bounds, the second latency
-variant and the 16-PU case run in ``make regress`` only.
+The CI set keeps at least one short case of each feature:
+``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``dataflow_rule_k_over_4d``,
+``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``,
+``long_gemm_errors``, ``long_gemm_backpressure``, ``policy_table_dual`` and
+``moe_legality``. By their bounds these take about 110,000 cycles together.
+The cases of 14,000 to 325,000 cycles, the chunked OS-S case, the second
+latency variant and the 16-PU case run in ``make regress`` only. A
+``GnCfgDual`` cycle costs a few milliseconds of CPU time, so the CI cases
+add several hundred CPU seconds to ``make test`` once the features pass.
 
 The following checks of the earlier plan are not made. The spacing of IS
 steps (no two steps closer than ``S_K`` cycles), the weight-stall and

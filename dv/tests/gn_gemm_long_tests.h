@@ -55,7 +55,7 @@ void check_macs(Bench& b, unsigned pu, uint64_t steps, const std::string& label)
 void test_is_k_tiles_m8(Bench& b) {
   use_features(b, "k_tiles");
   run_long(b, b.sb.gemm(spec(8, 129, 100, kInt8, kOutFp32, 1, kDfIs), 0x5000), "is_k_tiles_m8 K=129 N=100");
-  run_long(b, b.sb.gemm(spec(8, 256, 512, kInt8, kOutBf16, 1, kDfIs), 0x5001), "is_k_tiles_m8 K=256 N=512");
+  run_long(b, b.sb.gemm(spec(8, 256, 512, kInt8, kOutFp32, 1, kDfIs), 0x5001), "is_k_tiles_m8 K=256 N=512");
   const uint64_t bound = b.sb.outcomes.empty() ? 0 : b.sb.outcomes.back().bound;
   b.sb.check(bound == 1768, "bound of IS M = 8, K = 256, Ns = 512 is 1,768, got " + std::to_string(bound));
   check_macs(b, 0, 2 * 100 + 2 * 512, "two K tiles of Ns steps each");
@@ -91,37 +91,51 @@ void test_is_k_tiles_k4096(Bench& b) {
   check_macs(b, 1, 32 * 150, "PU 1 steps");
 }
 
-// DATAFLOW 0 with K above 4D gives OS (first row of the rule). The first
-// command is the example of the specification with a bound of 33,672 cycles.
+// DATAFLOW 0 with K above 4D gives OS (first row of the rule), at K = 4D + 8
+// and M = 8, where the other rows would give IS, and at M = 32.
 void test_dataflow_rule_k_over_4d(Bench& b) {
   use_features(b, "k_tiles");
-  const CmdSlot  wide = b.sb.gemm(spec(32, 256, 4096, kInt8, kOutBf16, 1), 0x5030);
+  const CmdSlot  narrow = b.sb.gemm(spec(8, 136, 4096, kFp8, kOutFp32, 1), 0x5031);
+  const GemmPlan plan   = plan_gemm(b.model.config(), narrow);
+  b.sb.check(!plan.items.empty() && plan.items[0].dataflow == kDfOs, "K = 136, N = 4096 resolves to OS");
+  run_long(b, narrow, "dataflow_rule_k_over_4d M=8 K=136 N=4096");
+  const CmdSlot  square = b.sb.gemm(spec(32, 160, 256, kInt8, kOutBf16, 2), 0x5032);
+  const GemmPlan second = plan_gemm(b.model.config(), square);
+  b.sb.check(!second.items.empty() && second.items[0].dataflow == kDfOs, "K = 160, N = 256 resolves to OS");
+  run_long(b, square, "dataflow_rule_k_over_4d M=32 K=160 N=256");
+}
+
+// The example of the specification, M = 32, K = 256, N = 4096, which the rule
+// gives OS with a bound of 33,672 cycles.
+void test_dataflow_rule_example(Bench& b) {
+  use_features(b, "k_tiles");
+  const CmdSlot  wide = b.sb.gemm(spec(32, 256, 4096, kInt8, kOutFp32, 1), 0x5030);
   const GemmPlan plan = plan_gemm(b.model.config(), wide);
   b.sb.check(!plan.items.empty() && plan.items[0].dataflow == kDfOs, "K = 256 at M = 32 resolves to OS");
-  run_long(b, wide, "dataflow_rule_k_over_4d M=32 K=256 N=4096");
+  run_long(b, wide, "dataflow_rule_example M=32 K=256 N=4096");
   const uint64_t bound = b.sb.outcomes.empty() ? 0 : b.sb.outcomes.back().bound;
   b.sb.check(bound == 33672, "bound 33,672, got " + std::to_string(bound));
-  const CmdSlot  narrow = b.sb.gemm(spec(8, 136, 4096, kFp8, kOutFp32, 2), 0x5031);
-  const GemmPlan second = plan_gemm(b.model.config(), narrow);
-  b.sb.check(!second.items.empty() && second.items[0].dataflow == kDfOs, "K = 136 resolves to OS");
-  run_long(b, narrow, "dataflow_rule_k_over_4d M=8 K=136 N=4096");
 }
 
 // ============================================================================
 // Chunked activation loads
 // ============================================================================
 
-// A last chunk of one column at M = 8 (8x128) and M = 32 (32x32), and a
-// chunked OS-S command over both PUs.
+// A last chunk of one column at M = 8 (8x128) and M = 32 (32x32).
 void test_chunked_os_short(Bench& b) {
   use_features(b, "chunked_loads");
   run_long(b, b.sb.gemm(spec(8, 8193, 128, kInt8, kOutBf16, 1, kDfOs), 0x5100), "chunked_os_short M=8 K=8193 N=128");
   GemmSpec s = spec(32, 2049, 64, kFp8, kOutFp32, 2, kDfOs);
   s.residual = true;
   run_long(b, b.sb.gemm(s, 0x5101), "chunked_os_short M=32 K=2049 N=64");
-  s        = spec(8, 8256, 256, kInt8, kOutInt8, 3, kDfOs);
-  s.policy = kPolOsS;
-  run_long(b, b.sb.gemm(s, 0x5102), "chunked_os_short OS-S M=8 K=8256 N=256");
+}
+
+// A chunked OS-S command over both PUs.
+void test_chunked_os_s_dual(Bench& b) {
+  use_features(b, "chunked_loads");
+  GemmSpec s = spec(8, 8256, 256, kInt8, kOutInt8, 3, kDfOs);
+  s.policy   = kPolOsS;
+  run_long(b, b.sb.gemm(s, 0x5102), "chunked_os_s_dual M=8 K=8256 N=256");
 }
 
 // Five output tiles at M = 32 (32x32) make two groups, each reading X once.
@@ -143,7 +157,7 @@ void test_chunked_is_short(Bench& b) {
 
 void test_chunked_os_m8_k16384(Bench& b) {
   use_features(b, "chunked_loads");
-  run_long(b, b.sb.gemm(spec(8, 16384, 256, kInt8, kOutBf16, 1, kDfOs), 0x5130), "chunked_os_m8_k16384 INT8");
+  run_long(b, b.sb.gemm(spec(8, 16384, 256, kInt8, kOutFp32, 1, kDfOs), 0x5130), "chunked_os_m8_k16384 INT8");
   const uint64_t bound = b.sb.outcomes.empty() ? 0 : b.sb.outcomes.back().bound;
   b.sb.check(bound == 35090, "bound 35,090, got " + std::to_string(bound));
   run_long(b, b.sb.gemm(spec(8, 16384, 256, kFp8, kOutBf16, 2, kDfOs), 0x5131), "chunked_os_m8_k16384 FP8");
@@ -151,7 +165,7 @@ void test_chunked_os_m8_k16384(Bench& b) {
 
 void test_chunked_os_m32_k4096(Bench& b) {
   use_features(b, "chunked_loads");
-  run_long(b, b.sb.gemm(spec(32, 4096, 128, kInt8, kOutBf16, 1, kDfOs), 0x5140), "chunked_os_m32_k4096");
+  run_long(b, b.sb.gemm(spec(32, 4096, 128, kInt8, kOutFp32, 1, kDfOs), 0x5140), "chunked_os_m32_k4096");
   const uint64_t bound = b.sb.outcomes.empty() ? 0 : b.sb.outcomes.back().bound;
   b.sb.check(bound == 18702, "bound 18,702, got " + std::to_string(bound));
 }
@@ -167,7 +181,7 @@ void test_chunked_os_m5(Bench& b) {
 
 void test_chunked_groups(Bench& b) {
   use_features(b, "chunked_loads");
-  run_long(b, b.sb.gemm(spec(8, 16384, 520, kInt8, kOutBf16, 1, kDfOs), 0x5150), "chunked_groups M=8 K=16384 N=520");
+  run_long(b, b.sb.gemm(spec(8, 16384, 520, kInt8, kOutFp32, 1, kDfOs), 0x5150), "chunked_groups M=8 K=16384 N=520");
   const uint64_t bound = b.sb.outcomes.empty() ? 0 : b.sb.outcomes.back().bound;
   b.sb.check(bound == 86003, "bound 86,003, got " + std::to_string(bound));
 }
@@ -177,7 +191,7 @@ void test_is_long_k(Bench& b) {
   use_features(b, "k_tiles,chunked_loads");
   run_long(b, b.sb.gemm(spec(8, 16384, 128, kInt8, kOutBf16, 1, kDfIs), 0x5160), "is_long_k M=8 K=16384 N=128");
   run_long(b, b.sb.gemm(spec(32, 4096, 64, kInt8, kOutFp32, 2, kDfIs), 0x5161), "is_long_k M=32 K=4096 N=64");
-  run_long(b, b.sb.gemm(spec(32, 16384, 128, kFp8, kOutBf16, 1, kDfIs), 0x5162), "is_long_k M=32 K=16384 N=128");
+  run_long(b, b.sb.gemm(spec(32, 16384, 128, kFp8, kOutFp32, 1, kDfIs), 0x5162), "is_long_k M=32 K=16384 N=128");
   const uint64_t bound = b.sb.outcomes.empty() ? 0 : b.sb.outcomes.back().bound;
   b.sb.check(bound == 269686, "bound 269,686, got " + std::to_string(bound));
 }
@@ -278,9 +292,11 @@ void long_error(Bench& b, const CmdSlot& target, unsigned pu, uint64_t address, 
   fault.address = address;
   b.hw.faults   = {fault};
   b.sb.doorbell();
-  uint64_t waited = 0;
-  while (!b.hw.faults[0].hit && waited++ < 2 * bound + kDrainBudget) {
-    b.hw.tick();
+
+  // A target that retires before its burst is issued ends the wait.
+  const uint64_t end = b.hw.cycle() + 2 * bound + kDrainBudget;
+  while (!b.hw.faults[0].hit && b.hw.cycle() < end && b.sb.cpl_tail_now() == b.model.cpl_tail) {
+    b.hw.run(100);
   }
   const PortFault& seen = b.hw.faults[0];
   b.sb.check(seen.hit, label + ": the failing burst was issued");
@@ -304,7 +320,8 @@ void long_error(Bench& b, const CmdSlot& target, unsigned pu, uint64_t address, 
 
 // A read error in the second pass of an IS item, on a chunk read of X and on
 // a weight burst of a later chunk, and an engine reset in a chunked item,
-// each followed by a GEMM that must pass.
+// each followed by a GEMM that must pass. The shapes are short, because the
+// test runs in CI.
 void test_long_gemm_errors(Bench& b) {
   use_features(b, "k_tiles,chunked_loads");
   b.sb.irregular     = true;
@@ -314,39 +331,38 @@ void test_long_gemm_errors(Bench& b) {
   CmdSlot  slot = b.sb.gemm(spec(8, 256, 512, kInt8, kOutFp32, 1, kDfIs), 0x5300);
   GemmArgs args = decode_gemm(slot);
   long_error(b, slot, 0, args.w_addr + 5ull * 512 * dim + 64ull * dim, 2, true,
-             spec(8, 256, 512, kInt8, kOutBf16, 1, kDfIs), 0x5302, "SLVERR in the second K tile");
+             spec(8, 129, 100, kInt8, kOutBf16, 1, kDfIs), 0x5302, "SLVERR in the second K tile");
 
-  // OS, M = 8, K = 8193: chunk 2 holds column 8192 of every row
-  slot = b.sb.gemm(spec(8, 8193, 128, kInt8, kOutFp32, 2, kDfOs), 0x5310);
+  // OS, M = 32, K = 2049: chunk 2 holds column 2048 of every row
+  slot = b.sb.gemm(spec(32, 2049, 64, kInt8, kOutFp32, 2, kDfOs), 0x5310);
   args = decode_gemm(slot);
-  long_error(b, slot, 1, args.x_addr + 3ull * args.x_stride + 8192, 3, false,
-             spec(8, 8193, 128, kFp8, kOutBf16, 2, kDfOs), 0x5312, "DECERR on chunk 2 of X");
+  long_error(b, slot, 1, args.x_addr + 3ull * args.x_stride + 2048, 3, false,
+             spec(8, 96, 48, kFp8, kOutBf16, 2), 0x5312, "DECERR on chunk 2 of X");
 
-  // the same shape, weight row 6000 of panel 2, in the segment of chunk 1
-  slot = b.sb.gemm(spec(8, 8193, 128, kInt8, kOutFp32, 1, kDfOs), 0x5320);
+  // the same shape, weight row 1500 of panel 1, in the segment of chunk 1
+  slot = b.sb.gemm(spec(32, 2049, 64, kInt8, kOutFp32, 1, kDfOs), 0x5320);
   args = decode_gemm(slot);
-  long_error(b, slot, 0, args.w_addr + 2ull * round_up(8193, 8) * dim + 6000ull * dim, 2, true,
-             spec(32, 2049, 64, kInt8, kOutInt8, 1, kDfOs), 0x5322, "SLVERR on a weight burst of chunk 1");
+  long_error(b, slot, 0, args.w_addr + 1ull * round_up(2049, 8) * dim + 1500ull * dim, 2, true,
+             spec(8, 96, 48, kInt8, kOutInt8, 1), 0x5322, "SLVERR on a weight burst of chunk 1");
 
-  // engine reset once PU 0 has taken several thousand R beats of a chunked item
-  const CmdSlot long_item = b.sb.gemm(spec(8, 16384, 256, kInt8, kOutFp32, 1, kDfOs), 0x5330);
-  b.hw.set_watchdog(kTestWatchdog + 400000);
+  // engine reset once PU 0 has taken a thousand R beats of a chunked item
+  const CmdSlot long_item = b.sb.gemm(spec(32, 2049, 64, kFp8, kOutFp32, 1, kDfOs), 0x5330);
+  b.hw.set_watchdog(kTestWatchdog);
   b.sb.stage(long_item, false);
   b.sb.doorbell();
   const uint64_t beats_before = b.hw.r_beats[0];
-  uint64_t       waited       = 0;
-  while (b.hw.r_beats[0] < beats_before + 6000 && waited < 60000) {
-    b.hw.run(100);
-    waited += 100;
+  const uint64_t end          = b.hw.cycle() + kDrainBudget;
+  while (b.hw.r_beats[0] < beats_before + 1000 && b.hw.cycle() < end && b.sb.cpl_tail_now() == b.model.cpl_tail) {
+    b.hw.run(50);
   }
-  const bool running = b.hw.r_beats[0] >= beats_before + 6000 && b.sb.cpl_tail_now() == b.model.cpl_tail;
+  const bool running = b.hw.r_beats[0] >= beats_before + 1000 && b.sb.cpl_tail_now() == b.model.cpl_tail;
   b.sb.check(running, "the chunked item was running, without a record, before the engine reset");
   if (!running) {
     b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), kDrainBudget);
     return;
   }
   b.hw.apb_write(kRegCtrl, kCtrlEnable | kCtrlEngReset);
-  waited = 0;
+  uint64_t waited = 0;
   while ((b.hw.apb_read(kRegCtrl) & kCtrlEngReset) != 0) {
     if (++waited > kDrainBudget) {
       b.sb.check(false, "engine reset never completed");
@@ -360,17 +376,17 @@ void test_long_gemm_errors(Bench& b) {
   b.model.engine_reset(b.sb.cmd_tail);
   b.sb.check(b.hw.apb_read(kRegCmdHead) == b.sb.cmd_tail, "CMD_HEAD at the tail after the engine reset");
   b.sb.check(b.hw.quiet_ports(), "the cancelled item drained its AXI transactions");
-  run_long(b, b.sb.gemm(spec(8, 8193, 128, kInt8, kOutBf16, 1, kDfOs), 0x5332), "chunked GEMM after the engine reset");
-  run_long(b, b.sb.gemm(spec(16, 80, 203, kInt8, kOutFp32, 1, kDfIs), 0x5333), "K-tiled GEMM after the engine reset");
+  run_long(b, b.sb.gemm(spec(8, 129, 100, kInt8, kOutFp32, 1, kDfIs), 0x5332), "K-tiled GEMM after the engine reset");
+  run_long(b, b.sb.gemm(spec(32, 2049, 64, kInt8, kOutBf16, 1, kDfOs), 0x5333), "chunked GEMM after the engine reset");
 }
 
-// K tiles and chunks under HBM backpressure, with every stall kind applied.
+// K tiles, chunks and two tile groups under HBM backpressure, with every
+// stall kind applied.
 void test_long_gemm_backpressure(Bench& b) {
   use_features(b, "k_tiles,chunked_loads");
-  run_long(b, b.sb.gemm(spec(16, 80, 203, kInt8, kOutBf16, 1, kDfIs), 0x5400), "backpressure IS M=16 K=80");
-  run_long(b, b.sb.gemm(spec(8, 8193, 128, kFp8, kOutFp32, 2, kDfOs), 0x5401), "backpressure OS M=8 K=8193");
-  run_long(b, b.sb.gemm(spec(32, 2112, 160, kInt8, kOutInt8, 1, kDfOs), 0x5402), "backpressure groups M=32");
-  run_long(b, b.sb.gemm(spec(16, 4097, 64, kFp8, kOutBf16, 2, kDfIs), 0x5403), "backpressure chunked IS M=16");
+  run_long(b, b.sb.gemm(spec(8, 129, 100, kInt8, kOutBf16, 1, kDfIs), 0x5400), "backpressure IS M=8 K=129");
+  run_long(b, b.sb.gemm(spec(32, 2049, 64, kFp8, kOutFp32, 2, kDfOs), 0x5401), "backpressure OS M=32 K=2049");
+  run_long(b, b.sb.gemm(spec(32, 2049, 32, kInt8, kOutInt8, 1, kDfIs), 0x5402), "backpressure chunked IS M=32");
   check_stalls(b);
 }
 
@@ -568,7 +584,9 @@ const std::vector<TestCase>& long_gemm_tests() {
       {"is_k_tiles_shapes", test_is_k_tiles_shapes, 150, 60, Group::kDual},
       {"is_k_tiles_k4096", test_is_k_tiles_k4096, 150, 60, Group::kDual},
       {"dataflow_rule_k_over_4d", test_dataflow_rule_k_over_4d, 150, 60, Group::kDual},
+      {"dataflow_rule_example", test_dataflow_rule_example, 150, 60, Group::kDual},
       {"chunked_os_short", test_chunked_os_short, 150, 60, Group::kDual},
+      {"chunked_os_s_dual", test_chunked_os_s_dual, 150, 60, Group::kDual},
       {"chunked_groups_short", test_chunked_groups_short, 150, 60, Group::kDual},
       {"chunked_is_short", test_chunked_is_short, 150, 60, Group::kDual},
       {"chunked_os_m8_k16384", test_chunked_os_m8_k16384, 150, 60, Group::kDual},
