@@ -357,7 +357,7 @@ The failing test cases and missed targets are listed in the table.
      - OS GEMMs of several tiles with short K still exceed the cycle bound, for example 1,364 cycles against 1,308 (1,368 before the array had capture registers, ``GnCfgDual``, seed 11). The array's drain rule was only a small part of this excess, and the rest was not analysed. The accumulator buffer, where the OS drain takes every bank for 32 cycles per tile at priority and the epilogue's reads wait, is the likely limit.
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
    * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_rotary``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
-   * - ``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``dataflow_rule_k_over_4d``, ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``, ``long_gemm_errors``, ``long_gemm_backpressure``, ``policy_table_dual``, ``moe_legality`` (test-top), and in ``make regress`` ``is_k_tiles_k4096``, ``dataflow_rule_example``, ``chunked_os_s_dual``, ``chunked_os_m8_k16384``, ``chunked_os_m32_k4096``, ``chunked_os_m5``, ``chunked_groups``, ``is_long_k``, ``exactness_limit``, ``chunked_latency_200`` (test-top) and ``policy_table_full`` (test-top-full)
+   * - ``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``dataflow_rule_k_over_4d``, ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``, ``is_k_tiles_errors``, ``is_k_tiles_backpressure``, ``chunked_errors``, ``chunked_backpressure``, ``policy_table_dual``, ``moe_legality`` (test-top), and in ``make regress`` ``is_k_tiles_k4096``, ``dataflow_rule_example``, ``chunked_os_s_dual``, ``chunked_os_m8_k16384``, ``chunked_os_m32_k4096``, ``chunked_os_m5``, ``chunked_groups``, ``is_long_k``, ``exactness_limit``, ``chunked_latency_200`` (test-top) and ``policy_table_full`` (test-top-full)
      - Each case runs a feature of section 1 that this release does not build, with the feature's flag on in the model (test plan, section 5.4). Every GEMM with K tiles or chunks completes UNSUPPORTED where the model expects its result. ``policy_table_dual`` fails because the RTL treats ROOT as a reserved field and decodes POLICY 0 as OS-S, so single-PU commands with ROOT fail as illegal and the IS-S, OS-ST and IS-ST rows fail as illegal instead of completing UNSUPPORTED, and POLICY 3 on one PU completes UNSUPPORTED instead of failing. ``moe_legality`` fails because every illegal MOE body completes UNSUPPORTED. The cases stay listed until their features are merged and pass.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test runs ``errors_two_commands`` under the backpressure mode and then checks that the mode stalled each of AR, AW and W at least once. In the CI run after the write engine was changed to open a burst in the cycle it closes the last one, it saw 98 AR, 0 AW and 4 W stalls on ``GnCfgDual`` and failed on that coverage check alone, while the same test passes on ``GnCfgFull``. Its results and records matched the model. The cause was not analysed.

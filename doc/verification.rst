@@ -172,7 +172,7 @@ seed or a further backpressure variant of a feature whose CI test is named.
      - ``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``dataflow_rule_k_over_4d``, ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``
    * - ``chunked_latency_200``
      - Second latency variant of the chunked loads
-     - ``long_gemm_backpressure``
+     - ``chunked_backpressure``
    * - ``policy_table_full`` (``GnCfgFull``)
      - The 16-PU build
      - ``policy_table_dual``
@@ -453,7 +453,7 @@ Section 8.4 says which of them ``make coverage`` counts.
      - test-model on the reference model, ``exactness_limit`` (section 5.4, ``make regress``)
    * - CP56
      - Error, abort and engine reset in each chunk and during an accumulating drain
-     - ``long_gemm_errors`` (section 5.4) places errors in a later K tile, on a chunk read of X and in a weight segment of chunk 1, and an engine reset in a chunked item. No case targets an accumulating drain
+     - ``is_k_tiles_errors`` and ``chunked_errors`` (section 5.4) place errors in a later K tile, on a chunk read of X and in a weight segment of chunk 1, and an engine reset in a K-tiled and in a chunked item. No case targets an accumulating drain
    * - CP57
      - A chunked GEMM with more than four output tiles, run in groups that read X once each
      - test-model on the reference model, ``chunked_groups_short`` and ``chunked_groups`` (section 5.4). ``chunked_os_s_m32`` is not written
@@ -1221,14 +1221,22 @@ the tests, all on ``GnCfgDual`` except ``policy_table_full``.
      - 150 / 60
      - regress
      - K = 16,384 with every FP8 product at 448 x 448 and the INT8 products -128 x -128 and -128 x 127, OS and IS, M = 8 and 32, FP32 output with unit scales. Besides the model, every output is compared with the exact sums 3,288,334,336, -3,288,334,336, 268,435,456 and -266,338,304
-   * - ``long_gemm_errors``
+   * - ``is_k_tiles_errors``
      - 150 / 60
      - CI
-     - SLVERR on a weight burst of the second K tile of an IS item (M = 8, K = 256), DECERR on the chunk 2 read of X and SLVERR on a weight burst in the segment of chunk 1 (M = 32, K = 2,049), each with a NOP behind it that retires ABORTED, and an engine reset after 1,000 R beats of a chunked item. Each is followed by a GEMM that must pass, a K-tiled and a chunked one after the reset
-   * - ``long_gemm_backpressure``
+     - SLVERR on a weight burst of the second K tile of an IS item (M = 8, K = 256) with a NOP behind it that retires ABORTED, and an engine reset after 2,000 R beats of an IS item with 32 K tiles, each followed by GEMMs that must pass
+   * - ``is_k_tiles_backpressure``
      - 150 / 60
      - CI
-     - IS with K tiles (M = 8, K = 129), chunked OS (M = 32, K = 2,049) and chunked IS (M = 32, K = 2,049) under backpressure, every stall kind applied
+     - IS with K tiles at M = 8 (K = 129) and M = 16 (K = 80) under backpressure, every stall kind applied
+   * - ``chunked_errors``
+     - 150 / 60
+     - CI
+     - DECERR on the chunk 2 read of X and SLVERR on a weight burst in the segment of chunk 1 (M = 32, K = 2,049), each with a NOP behind it that retires ABORTED, and an engine reset after 1,000 R beats of a chunked item, each followed by GEMMs that must pass
+   * - ``chunked_backpressure``
+     - 150 / 60
+     - CI
+     - Chunked OS and chunked IS at M = 32, K = 2,049 under backpressure, every stall kind applied
    * - ``chunked_latency_200``
      - 200 / 60
      - regress
@@ -1247,14 +1255,17 @@ the tests, all on ``GnCfgDual`` except ``policy_table_full``.
      - A legal MOE on two PUs and on one completes UNSUPPORTED. MOE with no tokens, DST_PU outside PU_MASK, OUT_SCALE with FP32 output, TOPK_K above 8, E_STRIDE below an expert block or a nonzero POLICY completes FAILED illegal
 
 Row 8 of the selection table cannot be reached on two PUs, because every
-mask of ``GnCfgDual`` is a grid of 1 x 2 and rows 5 to 7 take every shape
-with N or K of 2 or more. It is run only by ``policy_table_full``.
+mask of ``GnCfgDual`` is a grid of 1 x 2 and rows 5 and 6 take every shape
+with N or K of 2 or more. It is run only by ``policy_table_full``. Row 7
+cannot be reached at all, because a grid command that meets its condition
+and not that of row 5 meets the condition of row 6, so no test runs it.
 
 The CI set keeps at least one short case of each feature:
 ``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``dataflow_rule_k_over_4d``,
 ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``,
-``long_gemm_errors``, ``long_gemm_backpressure``, ``policy_table_dual`` and
-``moe_legality``. By their bounds these take about 110,000 cycles together.
+``is_k_tiles_errors``, ``is_k_tiles_backpressure``, ``chunked_errors``,
+``chunked_backpressure``, ``policy_table_dual`` and ``moe_legality``. By
+their bounds these take about 115,000 cycles together.
 The cases of 14,000 to 325,000 cycles, the chunked OS-S case, the second
 latency variant and the 16-PU case run in ``make regress`` only. A
 ``GnCfgDual`` cycle costs a few milliseconds of CPU time, so the CI cases

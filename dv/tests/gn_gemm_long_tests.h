@@ -318,24 +318,72 @@ void long_error(Bench& b, const CmdSlot& target, unsigned pu, uint64_t address, 
   run_long(b, b.sb.gemm(clean, clean_tag), (label + ", clean GEMM after it").c_str());
 }
 
-// A read error in the second pass of an IS item, on a chunk read of X and on
-// a weight burst of a later chunk, and an engine reset in a chunked item,
-// each followed by a GEMM that must pass. The shapes are short, because the
-// test runs in CI.
-void test_long_gemm_errors(Bench& b) {
+// An engine reset once PU 0 has taken the given number of R beats of the
+// item, then the reset checks. Returns false when the item was not running.
+bool engine_reset_mid_item(Bench& b, const CmdSlot& slot, uint64_t beats, const std::string& label) {
+  b.hw.set_watchdog(kTestWatchdog);
+  b.sb.stage(slot, false);
+  b.sb.doorbell();
+  const uint64_t beats_before = b.hw.r_beats[0];
+  const uint64_t end          = b.hw.cycle() + kDrainBudget;
+  while (b.hw.r_beats[0] < beats_before + beats && b.hw.cycle() < end && b.sb.cpl_tail_now() == b.model.cpl_tail) {
+    b.hw.run(50);
+  }
+  const bool running = b.hw.r_beats[0] >= beats_before + beats && b.sb.cpl_tail_now() == b.model.cpl_tail;
+  b.sb.check(running, label + ": the item was running, without a record, before the engine reset");
+  if (!running) {
+    b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), kDrainBudget);
+    return false;
+  }
+  b.hw.apb_write(kRegCtrl, kCtrlEnable | kCtrlEngReset);
+  uint64_t waited = 0;
+  while ((b.hw.apb_read(kRegCtrl) & kCtrlEngReset) != 0) {
+    if (++waited > kDrainBudget) {
+      b.sb.check(false, label + ": engine reset never completed");
+      return false;
+    }
+  }
+  for (const Submitted& entry : b.sb.queue) {
+    b.model.cancel(entry.slot);
+  }
+  b.sb.queue.clear();
+  b.model.engine_reset(b.sb.cmd_tail);
+  b.sb.check(b.hw.apb_read(kRegCmdHead) == b.sb.cmd_tail, label + ": CMD_HEAD at the tail after the engine reset");
+  b.sb.check(b.hw.quiet_ports(), label + ": the cancelled item drained its AXI transactions");
+  return true;
+}
+
+// A read error in the second pass of an IS item and an engine reset in a
+// K-tiled item, each followed by GEMMs that must pass.
+void test_is_k_tiles_errors(Bench& b) {
+  use_features(b, "k_tiles");
+  b.sb.irregular     = true;
+  const unsigned dim = b.model.config().array_dim;
+
+  // K tile 1 of output tile 0: panel 5 of 8, column 64
+  const CmdSlot  slot = b.sb.gemm(spec(8, 256, 512, kInt8, kOutFp32, 1, kDfIs), 0x5300);
+  const GemmArgs args = decode_gemm(slot);
+  long_error(b, slot, 0, args.w_addr + 5ull * 512 * dim + 64ull * dim, 2, true,
+             spec(8, 129, 100, kInt8, kOutBf16, 1, kDfIs), 0x5302, "SLVERR in the second K tile");
+
+  if (engine_reset_mid_item(b, b.sb.gemm(spec(8, 4096, 128, kInt8, kOutFp32, 1, kDfIs), 0x5304), 2000,
+                            "K-tiled item")) {
+    run_long(b, b.sb.gemm(spec(16, 80, 203, kInt8, kOutFp32, 1, kDfIs), 0x5306), "K-tiled GEMM after the engine reset");
+    run_long(b, b.sb.gemm(spec(8, 96, 48, kInt8, kOutInt8, 1), 0x5307), "GEMM after the engine reset");
+  }
+}
+
+// A read error on the chunk 2 read of X and on a weight burst of the segment
+// of chunk 1, and an engine reset in a chunked item, each followed by GEMMs
+// that must pass. The shapes are short, because the test runs in CI.
+void test_chunked_errors(Bench& b) {
   use_features(b, "k_tiles,chunked_loads");
   b.sb.irregular     = true;
   const unsigned dim = b.model.config().array_dim;
 
-  // IS, K tile 1 of output tile 0: panel 5 of 8, column 64
-  CmdSlot  slot = b.sb.gemm(spec(8, 256, 512, kInt8, kOutFp32, 1, kDfIs), 0x5300);
-  GemmArgs args = decode_gemm(slot);
-  long_error(b, slot, 0, args.w_addr + 5ull * 512 * dim + 64ull * dim, 2, true,
-             spec(8, 129, 100, kInt8, kOutBf16, 1, kDfIs), 0x5302, "SLVERR in the second K tile");
-
   // OS, M = 32, K = 2049: chunk 2 holds column 2048 of every row
-  slot = b.sb.gemm(spec(32, 2049, 64, kInt8, kOutFp32, 2, kDfOs), 0x5310);
-  args = decode_gemm(slot);
+  CmdSlot  slot = b.sb.gemm(spec(32, 2049, 64, kInt8, kOutFp32, 2, kDfOs), 0x5310);
+  GemmArgs args = decode_gemm(slot);
   long_error(b, slot, 1, args.x_addr + 3ull * args.x_stride + 2048, 3, false,
              spec(8, 96, 48, kFp8, kOutBf16, 2), 0x5312, "DECERR on chunk 2 of X");
 
@@ -345,48 +393,26 @@ void test_long_gemm_errors(Bench& b) {
   long_error(b, slot, 0, args.w_addr + 1ull * round_up(2049, 8) * dim + 1500ull * dim, 2, true,
              spec(8, 96, 48, kInt8, kOutInt8, 1), 0x5322, "SLVERR on a weight burst of chunk 1");
 
-  // engine reset once PU 0 has taken a thousand R beats of a chunked item
-  const CmdSlot long_item = b.sb.gemm(spec(32, 2049, 64, kFp8, kOutFp32, 1, kDfOs), 0x5330);
-  b.hw.set_watchdog(kTestWatchdog);
-  b.sb.stage(long_item, false);
-  b.sb.doorbell();
-  const uint64_t beats_before = b.hw.r_beats[0];
-  const uint64_t end          = b.hw.cycle() + kDrainBudget;
-  while (b.hw.r_beats[0] < beats_before + 1000 && b.hw.cycle() < end && b.sb.cpl_tail_now() == b.model.cpl_tail) {
-    b.hw.run(50);
+  if (engine_reset_mid_item(b, b.sb.gemm(spec(32, 2049, 64, kFp8, kOutFp32, 1, kDfOs), 0x5330), 1000,
+                            "chunked item")) {
+    run_long(b, b.sb.gemm(spec(32, 2049, 64, kInt8, kOutBf16, 1, kDfOs), 0x5333), "chunked GEMM after the engine reset");
+    run_long(b, b.sb.gemm(spec(8, 96, 48, kInt8, kOutInt8, 1), 0x5334), "GEMM after the engine reset");
   }
-  const bool running = b.hw.r_beats[0] >= beats_before + 1000 && b.sb.cpl_tail_now() == b.model.cpl_tail;
-  b.sb.check(running, "the chunked item was running, without a record, before the engine reset");
-  if (!running) {
-    b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), kDrainBudget);
-    return;
-  }
-  b.hw.apb_write(kRegCtrl, kCtrlEnable | kCtrlEngReset);
-  uint64_t waited = 0;
-  while ((b.hw.apb_read(kRegCtrl) & kCtrlEngReset) != 0) {
-    if (++waited > kDrainBudget) {
-      b.sb.check(false, "engine reset never completed");
-      return;
-    }
-  }
-  for (const Submitted& entry : b.sb.queue) {
-    b.model.cancel(entry.slot);
-  }
-  b.sb.queue.clear();
-  b.model.engine_reset(b.sb.cmd_tail);
-  b.sb.check(b.hw.apb_read(kRegCmdHead) == b.sb.cmd_tail, "CMD_HEAD at the tail after the engine reset");
-  b.sb.check(b.hw.quiet_ports(), "the cancelled item drained its AXI transactions");
-  run_long(b, b.sb.gemm(spec(8, 129, 100, kInt8, kOutFp32, 1, kDfIs), 0x5332), "K-tiled GEMM after the engine reset");
-  run_long(b, b.sb.gemm(spec(32, 2049, 64, kInt8, kOutBf16, 1, kDfOs), 0x5333), "chunked GEMM after the engine reset");
 }
 
-// K tiles, chunks and two tile groups under HBM backpressure, with every
-// stall kind applied.
-void test_long_gemm_backpressure(Bench& b) {
-  use_features(b, "k_tiles,chunked_loads");
+// K tiles under HBM backpressure, with every stall kind applied.
+void test_is_k_tiles_backpressure(Bench& b) {
+  use_features(b, "k_tiles");
   run_long(b, b.sb.gemm(spec(8, 129, 100, kInt8, kOutBf16, 1, kDfIs), 0x5400), "backpressure IS M=8 K=129");
-  run_long(b, b.sb.gemm(spec(32, 2049, 64, kFp8, kOutFp32, 2, kDfOs), 0x5401), "backpressure OS M=32 K=2049");
-  run_long(b, b.sb.gemm(spec(32, 2049, 32, kInt8, kOutInt8, 1, kDfIs), 0x5402), "backpressure chunked IS M=32");
+  run_long(b, b.sb.gemm(spec(16, 80, 203, kFp8, kOutFp32, 2, kDfIs), 0x5401), "backpressure IS M=16 K=80");
+  check_stalls(b);
+}
+
+// Chunked OS and IS under HBM backpressure, with every stall kind applied.
+void test_chunked_backpressure(Bench& b) {
+  use_features(b, "k_tiles,chunked_loads");
+  run_long(b, b.sb.gemm(spec(32, 2049, 64, kFp8, kOutFp32, 2, kDfOs), 0x5402), "backpressure OS M=32 K=2049");
+  run_long(b, b.sb.gemm(spec(32, 2049, 32, kInt8, kOutInt8, 1, kDfIs), 0x5403), "backpressure chunked IS M=32");
   check_stalls(b);
 }
 
@@ -595,8 +621,10 @@ const std::vector<TestCase>& long_gemm_tests() {
       {"chunked_groups", test_chunked_groups, 150, 60, Group::kDual},
       {"is_long_k", test_is_long_k, 150, 60, Group::kDual},
       {"exactness_limit", test_exactness_limit, 150, 60, Group::kDual},
-      {"long_gemm_errors", test_long_gemm_errors, 150, 60, Group::kDual},
-      {"long_gemm_backpressure", test_long_gemm_backpressure, 150, 60, Group::kDual, Traffic::kBackpressure},
+      {"is_k_tiles_errors", test_is_k_tiles_errors, 150, 60, Group::kDual},
+      {"is_k_tiles_backpressure", test_is_k_tiles_backpressure, 150, 60, Group::kDual, Traffic::kBackpressure},
+      {"chunked_errors", test_chunked_errors, 150, 60, Group::kDual},
+      {"chunked_backpressure", test_chunked_backpressure, 150, 60, Group::kDual, Traffic::kBackpressure},
       {"chunked_latency_200", test_chunked_latency_200, 200, 60, Group::kDual},
       {"policy_table_dual", test_policy_table_dual, 150, 60, Group::kDual},
       {"policy_table_full", test_policy_table_full, 150, 60, Group::kFull},
