@@ -137,8 +137,10 @@ The checks below are missing or limited in this release.
      - ``make test-vec-sfu`` checks RSQRT against the reference model, but no operator that uses it is built. EXP and RECIP run in the activation unit, whose SILU, GELU and gated products are checked byte for byte against the reference model by ``make test-pu``.
    * - The activation unit works beside the lanes, not through them
      - ``gn_pu_vec_act`` gives every lane its own two multipliers, fused multiply-add, adder and special-function unit for the activations, instead of running the intermediate steps through the epilogue lane's fused multiply-add as the issue cycles of section 12.2 of the interface specification assume. Because that unit cannot stall, it keeps the ``x``, ``x2`` and SIGMOID of up to 37 groups and the ``e`` of 26 in flops (about 80,000 flops for 16 lanes), which a scheme that re-reads X from its slot would not need. ``make synth`` was not run on the changed PU, so neither the area nor the timing of the unit is measured.
-   * - K tiles and chunked loads have no test on the design
-     - The tests and cover points CP52 to CP57 (Test Plan, section 5.4) wait for the RTL. Only ``make test-model`` checks the specified figures, on the reference model, whose hand-worked bounds come from the same reading of the formulas as the model, and whose results are compared with a sum taken in the order of the schedule.
+   * - K tiles and chunked loads have no passing test on the design
+     - The top-level tests of section 5.4 of the Test Plan (cover points CP52 to CP57) are written and fail on this release, where both features complete UNSUPPORTED. That shows that their checks can fail, but not that every expectation is right. In particular the error cases place their faults by the layouts of sections 8.4 and 8.9 and expect the failing burst in a given K tile, chunk or weight segment, which no design has confirmed for chunks. ``make test-model`` checks the specified figures on the reference model, whose hand-worked bounds come from the same reading of the formulas as the model, and whose results are compared with a sum taken in the order of the schedule.
+   * - The random GEMMs draw no long GEMM
+     - ``random_full_rate_a`` and the other constrained-random tests draw only shapes that this release runs, so IS with K > C, chunked activations and POLICY 0 over rows 4 to 8 are reached only by the directed cases of section 5.4 of the Test Plan. The spacing of IS steps, the weight-stall and result-stall counters of K-tiled and chunked items and the hold of a chunk load for its half are not observed at the top level.
    * - Slow IS across K tiles in the taller shapes
      - IS with K > C runs its steps at one half (16x64) or one quarter (32x32) of the 8x128 rate, so the accumulator buffer keeps half its rate for the epilogue. The dataflow rule does not depend on M, so automatic IS with K from C + 1 to 4D at M above D/4 pays that cost. It is stated, not removed (interface specification, section 8.8).
    * - X read more than once in wide chunked items

@@ -1172,11 +1172,11 @@ the tests, all on ``GnCfgDual`` except ``policy_table_full``.
    * - ``is_k_tiles_k4096``
      - 150 / 60
      - regress
-     - DATAFLOW 2 at K = 4,096, M = 8, N = 128, and K = 4,000, M = 5, N = 150, the longest K without chunks at these M. MACs
+     - DATAFLOW 2 without chunks at K = 4,096, M = 8, N = 128 (32 K tiles), and K = 4,000, M = 5, N = 150. MACs
    * - ``dataflow_rule_k_over_4d``
      - 150 / 60
      - CI
-     - DATAFLOW 0 giving OS by the first row of the rule for M = 8, K = 136, N = 4096, which the other rows give IS, and for M = 32, K = 160, N = 256
+     - DATAFLOW 0 giving OS by the first row of the rule for M = 8, K = 136, N = 4096 and for M = 32, K = 160, N = 256, both of which the other rows give IS
    * - ``dataflow_rule_example``
      - 150 / 60
      - regress
