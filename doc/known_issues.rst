@@ -31,9 +31,9 @@ missing and what a user sees.
    * - IS-S, OS-ST and IS-ST partitioning
      - Specified (interface specification, sections 8.5 and 8.10 to 8.13, bounds in section 12.5) and implemented in the reference model (``dv/model/gn_partition.cpp``), but no RTL exists. The command processor decodes ROOT, applies the legality rules of section 6.5 and evaluates the selection table for POLICY 0 (``gn_cmd_policy``), so a GEMM that is given or selected IS-S, OS-ST or IS-ST over two or more PUs completes UNSUPPORTED, and one that gets single or OS-S runs. Row 7 of the table can never apply, because a command that meets its condition and fails row 5 always meets row 6, so no test reaches it.
    * - Input-stationary across several K tiles
-     - Specified (interface specification, sections 8.6, 8.8 and 12) and followed by the reference model when its build flag is set, but the sequencer, collector and accumulator-buffer changes and the first row of the dataflow rule are not built. IS with K > C completes UNSUPPORTED.
+     - Specified (interface specification, sections 8.6, 8.8 and 12) and followed by the reference model when its ``k_tiles`` flag is set, but the sequencer, collector and accumulator-buffer changes and the first row of the dataflow rule are not built. IS with K > C completes UNSUPPORTED.
    * - Chunked activation loads
-     - Specified (interface specification, sections 8.9 and 12) and followed by the reference model when its build flag is set, but the per-chunk hold rule and the second descriptor slot of the DMA and the group and chunk loops of the sequencer are not built. GEMMs beyond the activation buffer limit complete UNSUPPORTED.
+     - Specified (interface specification, sections 8.9 and 12) and followed by the reference model when its ``chunked_loads`` flag is set, but the per-chunk hold rule and the second descriptor slot of the DMA and the group and chunk loops of the sequencer are not built. GEMMs beyond the activation buffer limit complete UNSUPPORTED.
    * - MoE gating and expert dispatch
      - Specified (interface specification, section 9.6, bound in section 12.6) and implemented in the reference model (``dv/model/gn_moe.cpp``), but no RTL exists. The command processor checks the MOE body by the rules of section 6.5 (``gn_cmd_moe``), so an illegal MOE completes FAILED with ILLEGAL_CMD and a legal one UNSUPPORTED.
    * - Throttle-aware placement
@@ -137,8 +137,10 @@ The checks below are missing or limited in this release.
      - ``make test-vec-sfu`` checks RSQRT against the reference model, but no operator that uses it is built. EXP and RECIP run in the activation unit, whose SILU, GELU and gated products are checked byte for byte against the reference model by ``make test-pu``.
    * - The activation unit works beside the lanes, not through them
      - ``gn_pu_vec_act`` gives every lane its own two multipliers, fused multiply-add, adder and special-function unit for the activations, instead of running the intermediate steps through the epilogue lane's fused multiply-add as the issue cycles of section 12.2 of the interface specification assume. Because that unit cannot stall, it keeps the ``x``, ``x2`` and SIGMOID of up to 37 groups and the ``e`` of 26 in flops (about 80,000 flops for 16 lanes), which a scheme that re-reads X from its slot would not need. ``make synth`` was not run on the changed PU, so neither the area nor the timing of the unit is measured.
-   * - K tiles and chunked loads have no test on the design
-     - The tests and cover points CP52 to CP57 (Test Plan, section 5.4) wait for the RTL. Only ``make test-model`` checks the specified figures, on the reference model, whose hand-worked bounds come from the same reading of the formulas as the model, and whose results are compared with a sum taken in the order of the schedule.
+   * - K tiles and chunked loads have no passing test on the design
+     - The top-level tests of section 5.4 of the Test Plan (cover points CP52 to CP57) are written and fail on this release, where both features complete UNSUPPORTED. That shows that their checks can fail, but not that every expectation is right. In particular the error cases place their faults by the layouts of sections 8.4 and 8.9 and expect the failing burst in a given K tile, chunk or weight segment, which no design has confirmed for chunks. ``make test-model`` checks the specified figures on the reference model, whose hand-worked bounds come from the same reading of the formulas as the model, and whose results are compared with a sum taken in the order of the schedule.
+   * - The random GEMMs draw no long GEMM
+     - ``random_full_rate_a`` and the other constrained-random tests draw only shapes that this release runs, so IS with K > C, chunked activations and POLICY 0 over rows 4 to 8 are reached only by the directed cases of section 5.4 of the Test Plan. The spacing of IS steps, the weight-stall and result-stall counters of K-tiled and chunked items and the hold of a chunk load for its half are not observed at the top level.
    * - Slow IS across K tiles in the taller shapes
      - IS with K > C runs its steps at one half (16x64) or one quarter (32x32) of the 8x128 rate, so the accumulator buffer keeps half its rate for the epilogue. The dataflow rule does not depend on M, so automatic IS with K from C + 1 to 4D at M above D/4 pays that cost. It is stated, not removed (interface specification, section 8.8).
    * - X read more than once in wide chunked items
@@ -359,6 +361,8 @@ The failing test cases and missed targets are listed in the table.
      - OS GEMMs of several tiles with short K still exceed the cycle bound, for example 1,364 cycles against 1,308 (1,368 before the array had capture registers, ``GnCfgDual``, seed 11). The array's drain rule was only a small part of this excess, and the rest was not analysed. The accumulator buffer, where the OS drain takes every bank for 32 cycles per tile at priority and the epilogue's reads wait, is the likely limit.
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
    * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_rotary``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
+   * - ``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``dataflow_rule_k_over_4d``, ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``, ``is_k_tiles_errors``, ``is_k_tiles_backpressure``, ``chunked_errors``, ``chunked_backpressure``, ``policy_table_dual``, ``moe_legality`` (test-top), and in ``make regress`` ``is_k_tiles_k4096``, ``dataflow_rule_example``, ``chunked_os_s_dual``, ``chunked_os_m8_k16384``, ``chunked_os_m32_k4096``, ``chunked_os_m5``, ``chunked_groups``, ``is_long_k``, ``exactness_limit``, ``chunked_latency_200`` (test-top) and ``policy_table_full`` (test-top-full)
+     - Each case runs a feature of section 1 that this release does not build, with the feature's flag on in the model (test plan, section 5.4). Every GEMM with K tiles or chunks completes UNSUPPORTED where the model expects its result. ``policy_table_dual`` fails because the RTL treats ROOT as a reserved field and decodes POLICY 0 as OS-S, so single-PU commands with ROOT fail as illegal and the IS-S, OS-ST and IS-ST rows fail as illegal instead of completing UNSUPPORTED, and POLICY 3 on one PU completes UNSUPPORTED instead of failing. ``moe_legality`` fails because every illegal MOE body completes UNSUPPORTED. The cases stay listed until their features are merged and pass.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test runs ``errors_two_commands`` under the backpressure mode and then checks that the mode stalled each of AR, AW and W at least once. In the CI run after the write engine was changed to open a burst in the cycle it closes the last one, it saw 98 AR, 0 AW and 4 W stalls on ``GnCfgDual`` and failed on that coverage check alone, while the same test passes on ``GnCfgFull``. Its results and records matched the model. The cause lies in the test. On ``GnCfgDual`` its only HBM writes are the one-beat Y rows of the last GEMM (M = 3 on two PUs, so six bursts), because the two failing GEMMs stop on their X reads and the GEMM behind them is aborted, and a stall drawn in 30% of cycles can miss all six. With the harness seeds 1 to 8 (``--seed``) of ``build/top/dual/tb/gn_tb``, seed 1 gives 98, 0 and 4 stalls and seed 7 gives 99, 6 and 0, both failing on this check alone, and the other six seeds pass. The design is not at fault. The test needs more write bursts on ``GnCfgDual``, for example a larger last GEMM.
    * - Mutant M11 (make regress)
