@@ -61,7 +61,7 @@ TB_CXXFLAGS = -O1 -std=c++17 -ffp-contract=off -fno-fast-math \
 # Model features that the testbench turns on for every test, as a comma list
 # of k_tiles, chunked_loads, policy_table and moe_legality. The default is
 # the set that the RTL builds. A test of an unbuilt feature turns its own on.
-TB_FEATURES ?=
+TB_FEATURES ?= policy_table,moe_legality
 
 TB_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11 $(if $(TB_FEATURES),--features $(TB_FEATURES))
 TOP_SHARDS  ?= 4
