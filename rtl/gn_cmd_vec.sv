@@ -28,6 +28,7 @@ module gn_cmd_vec
   localparam logic [15:0] MaxExperts = 16'd64;
   localparam logic [3:0] MaxTopk = 4'd8;
   localparam logic [15:0] MaxHeadDim = 16'd512;
+  localparam logic [15:0] EntryCols = 16'd128;
 
   // ==========================================================================
   // Divisibility tables
@@ -85,6 +86,7 @@ module gn_cmd_vec
     vec_o.chan_en   = word3[17];
     vec_o.topk_all  = word3[18];
     vec_o.topk_k    = word3[23:20];
+    vec_o.y_layout  = gn_ylayout_e'(word3[25:24]);
     vec_o.rows      = word3[47:32];
     vec_o.cols      = word4[15:0];
     vec_o.head_dim  = word4[31:16];
@@ -123,6 +125,7 @@ module gn_cmd_vec
   logic       uses_lengths;
   logic       uses_act;
   logic       uses_out_scale;
+  logic       entry;
 
   assign op = word3[7:0];
   assign op_known = (op >= VopSoftmax) && (op <= VopTopk);
@@ -141,6 +144,7 @@ module gn_cmd_vec
   assign uses_lengths = !is_rotary && vec_o.len_en;
   assign uses_act = (op == VopMul);
   assign uses_out_scale = !is_requant && !is_topk && vec_o.out_fmt inside {VfmtFp8, VfmtInt8};
+  assign entry = vec_o.y_layout != YLayoutRows;
 
   // ==========================================================================
   // Rules on single fields
@@ -170,6 +174,7 @@ module gn_cmd_vec
   logic        eps_ok;
   logic        value_bad;
   logic        shape_bad;
+  logic        layout_bad;
   logic        field_bad;
 
   assign x_row = 18'(vec_o.cols) << size_shift(vec_o.in_fmt);
@@ -181,7 +186,7 @@ module gn_cmd_vec
   assign header_bad = (header[47:32] == '0) || ((header[47:32] & ~ValidPus) != '0) ||
       (header[52:48] != '0);
 
-  assign reserved_bad = word3[19] || (word3[31:24] != '0) || (word3[63:48] != '0) ||
+  assign reserved_bad = word3[19] || (word3[31:26] != '0) || (word3[63:48] != '0) ||
       (slot_i[14][63:32] != '0) || (slot_i[15] != '0);
 
   assign unused_bad = (!uses_x2 && (word3[11:10] != '0 || slot_i[7] != '0 ||
@@ -194,10 +199,14 @@ module gn_cmd_vec
       (!uses_params && !is_rotary && slot_i[9] != '0) || (!uses_bias && slot_i[10] != '0) ||
       (!is_state && !is_rotary && slot_i[12] != '0);
 
+  // Y_ADDR and Y_STRIDE of a cache entry have their own alignment rules
   always_comb begin
-    address_bad = (slot_i[13][5:0] != '0) || (slot_i[13][37:32] != '0) || (slot_i[14][5:0] != '0);
+    address_bad = (slot_i[13][5:0] != '0) || (slot_i[13][37:32] != '0) ||
+        (!entry && slot_i[14][5:0] != '0);
     for (int word = 6; word <= 12; word++) begin
-      if (slot_i[word][63:32] != '0 || slot_i[word][5:0] != '0) address_bad = 1'b1;
+      if (slot_i[word][63:32] != '0 || (slot_i[word][5:0] != '0 && !(entry && word == 8))) begin
+        address_bad = 1'b1;
+      end
     end
   end
 
@@ -219,8 +228,17 @@ module gn_cmd_vec
                               vec_o.y_stride < 32'(y_row))) ||
       (row_op && x_row > (is_state ? SlotStateBytes : SlotBytes));
 
+  // KV cache entries
+  assign layout_bad = (vec_o.y_layout == YLayoutReserved) ||
+      (entry && (!(is_rotary || is_requant) || vec_o.rows != 16'd1 ||
+                 vec_o.cols != EntryCols || vec_o.out_fmt != VfmtFp8)) ||
+      (vec_o.y_layout == YLayoutColumn && (vec_o.y_addr[11:0] >= 12'd32 ||
+                                           vec_o.y_stride != '0)) ||
+      (vec_o.y_layout == YLayoutPieces && (vec_o.y_addr[4:0] != '0 || vec_o.y_stride == '0 ||
+                                           vec_o.y_stride[7:0] != '0));
+
   assign field_bad = !op_known || header_bad || reserved_bad || unused_bad || address_bad ||
-      value_bad || shape_bad;
+      value_bad || shape_bad || layout_bad;
 
   // ==========================================================================
   // Rules on sums and products, in three steps
@@ -285,12 +303,19 @@ module gn_cmd_vec
   logic [49:0] aux_end_q;
   logic [15:0] cols_product_q;
 
+  // a column entry ends 32 x 127 + 1 bytes and a pieces entry three strides and 32 bytes above Y_ADDR
+  logic [49:0] entry_span;
+
+  assign entry_span = (vec_o.y_layout == YLayoutColumn) ? 50'd4065
+                      : 50'({vec_o.y_stride, 1'b0}) + 50'(vec_o.y_stride) + 50'd32;
+
   // the rows product counts ROWS strides, the last row starts one stride lower
   always_ff @(posedge clk_i) begin
     if (sums_i) begin
       x_end_q <= 50'(vec_o.x_addr) + 50'(x_product_q) - 50'(vec_o.x_stride) + 50'(x_row_q);
       x2_end_q <= 50'(vec_o.x2_addr) + 50'(x2_product_q) - 50'(vec_o.x2_stride) + 50'(x2_row_q);
-      y_end_q <= 50'(vec_o.y_addr) + 50'(y_product_q) - 50'(vec_o.y_stride) + 50'(y_row_q);
+      y_end_q <= 50'(vec_o.y_addr) + (entry ? entry_span : 50'(y_product_q) - 50'(vec_o.y_stride) +
+          50'(y_row_q));
       p_end_q <= 50'(vec_o.p_addr) + 50'({vec_o.cols, 2'd0});
       b_end_q <= 50'(vec_o.b_addr) + 50'({vec_o.cols, 2'd0});
       len_end_q <= 50'(vec_o.len_addr) + 50'({vec_o.rows, 2'd0});
@@ -327,8 +352,13 @@ module gn_cmd_vec
 
   a_legal_aligned :
   assert property (@(posedge clk_i)
-      check_i && !bad_o |-> vec_o.x_addr[5:0] == '0 && vec_o.y_addr[5:0] == '0 &&
-      vec_o.x_stride[5:0] == '0 && vec_o.y_stride[5:0] == '0);
+      check_i && !bad_o |-> vec_o.x_addr[5:0] == '0 && vec_o.x_stride[5:0] == '0 &&
+      (entry || (vec_o.y_addr[5:0] == '0 && vec_o.y_stride[5:0] == '0)));
+
+  a_legal_entry :
+  assert property (@(posedge clk_i)
+      check_i && !bad_o && entry |-> vec_o.rows == 16'd1 && vec_o.cols == EntryCols &&
+      vec_o.out_fmt == VfmtFp8 && vec_o.y_layout != YLayoutReserved);
 
   a_legal_x_range :
   assert property (@(posedge clk_i)

@@ -657,6 +657,14 @@ package gn_pkg;
     VactGelu = 2'd2
   } gn_vact_e;
 
+  // Y_LAYOUT, the placement of a KV cache entry
+  typedef enum logic [1:0] {
+    YLayoutRows     = 2'd0,
+    YLayoutColumn   = 2'd1,
+    YLayoutPieces   = 2'd2,
+    YLayoutReserved = 2'd3
+  } gn_ylayout_e;
+
   // VECTOR part of a work item, the decoded body, zero for other commands
   typedef struct packed {
     gn_vop_e      op;
@@ -668,6 +676,7 @@ package gn_pkg;
     logic         chan_en;
     logic         topk_all;
     logic [3:0]   topk_k;
+    gn_ylayout_e  y_layout;
     logic [15:0]  rows;
     logic [15:0]  cols;
     logic [15:0]  head_dim;

@@ -11,7 +11,7 @@
 struct VecCmd {
   unsigned op = 0x05, in_fmt = 0, in2_fmt = 0, out_fmt = 0, act = 0;
   bool len_en = false, chan_en = false, topk_all = false;
-  unsigned topk_k = 0, rows = 1, cols = 16, head_dim = 0;
+  unsigned topk_k = 0, y_layout = 0, rows = 1, cols = 16, head_dim = 0;
   uint32_t scale = 0, eps = 0, out_scale = 0;
   uint64_t x = 0x10000, x2 = 0, y = 0x20000, p = 0, b = 0, len = 0, aux = 0;
   uint32_t x_stride = 0, x2_stride = 0, y_stride = 0;
@@ -27,7 +27,7 @@ Slot make_vector(uint64_t tag, unsigned pu_mask, const VecCmd& v) {
                  (uint64_t(v.out_fmt) << 12) | (uint64_t(v.act) << 14) |
                  (uint64_t(v.len_en) << 16) | (uint64_t(v.chan_en) << 17) |
                  (uint64_t(v.topk_all) << 18) | (uint64_t(v.topk_k) << 20) |
-                 (uint64_t(v.rows) << 32);
+                 (uint64_t(v.y_layout) << 24) | (uint64_t(v.rows) << 32);
   slot.word[4] = v.cols | (uint64_t(v.head_dim) << 16) | (uint64_t(v.scale) << 32);
   slot.word[5] = v.eps | (uint64_t(v.out_scale) << 32);
   slot.word[6] = v.x;
@@ -119,15 +119,15 @@ uint32_t float_word(float value) {
 // the model's decode of the slot, as the work port must carry it
 std::vector<uint64_t> vec_expected(const Slot& slot) {
   const gn::VectorBody b = gn::vector_decode(slot.word);
-  return {uint64_t(b.op),       uint64_t(b.in_fmt),      uint64_t(b.in2_fmt),
-          uint64_t(b.out_fmt),  uint64_t(b.act),         b.len_en,
-          b.chan_en,            b.topk_all,              b.topk_k,
-          b.rows,               b.cols,                  b.head_dim,
-          float_word(b.scale),  float_word(b.eps),       float_word(b.out_scale),
-          b.x_addr & 0xffffffff, b.x2_addr & 0xffffffff, b.y_addr & 0xffffffff,
-          b.p_addr & 0xffffffff, b.b_addr & 0xffffffff,  b.len_addr & 0xffffffff,
-          b.aux_addr & 0xffffffff, b.x_stride,           b.x2_stride,
-          b.y_stride};
+  return {uint64_t(b.op),        uint64_t(b.in_fmt),      uint64_t(b.in2_fmt),
+          uint64_t(b.out_fmt),   uint64_t(b.act),         b.len_en,
+          b.chan_en,             b.topk_all,              b.topk_k,
+          b.y_layout,            b.rows,                  b.cols,
+          b.head_dim,            float_word(b.scale),     float_word(b.eps),
+          float_word(b.out_scale), b.x_addr & 0xffffffff, b.x2_addr & 0xffffffff,
+          b.y_addr & 0xffffffff, b.p_addr & 0xffffffff,   b.b_addr & 0xffffffff,
+          b.len_addr & 0xffffffff, b.aux_addr & 0xffffffff, b.x_stride,
+          b.x2_stride,           b.y_stride};
 }
 
 // Every PU of the mask got exactly one item carrying the whole body, and no
@@ -252,7 +252,7 @@ std::vector<Rule> vector_rules() {
     v.op = op;
     add(name_of("OP", op), v, true);
   }
-  for (unsigned bit : {19u, 24u, 31u, 48u, 63u}) {
+  for (unsigned bit : {19u, 26u, 31u, 48u, 63u}) {
     slot = make_vector(0, mask, base_of(0x05));
     slot.word[3] |= 1ull << bit;
     add_slot(name_of("reserved word 3 bit", bit), slot, true);
@@ -390,6 +390,38 @@ std::vector<Rule> vector_rules() {
   v.rows = 16385, add("positions past 65536 bytes", v, true);
   v = wide_row(0x03, 16384, 3), add("RMSNORM P of 65536 bytes", v, false);
   v.len_en = true, v.len = 0x70000, add("RMSNORM P and LEN past 65536 bytes", v, true);
+
+  // KV cache entries
+  auto entry_of = [&](unsigned op, unsigned layout) {
+    VecCmd e = base_of(op);
+    e.rows = 1, e.cols = 128, e.out_fmt = 2, e.y_layout = layout, e.x_stride = e.y_stride = 0;
+    if (op == 0x07) e.out_scale = kOne;
+    if (layout == 1) e.y = 0x2100f;
+    if (layout == 2) e.y = 0x20fe0, e.y_stride = 17 * 256;
+    return e;
+  };
+  for (unsigned op : {0x07u, 0x09u}) {
+    const std::string label = op == 0x07 ? "ROTARY" : "REQUANT";
+    add(label + " column entry", entry_of(op, 1), false);
+    add(label + " pieces entry", entry_of(op, 2), false);
+    v = entry_of(op, 1), v.y = 0x21000, add(label + " column entry at a panel", v, false);
+    v = entry_of(op, 1), v.y = 0x21020, add(label + " column entry in row 1", v, true);
+    v = entry_of(op, 1), v.y_stride = 64, add(label + " column entry with Y_STRIDE", v, true);
+    v = entry_of(op, 2), v.y += 16, add(label + " pieces entry at 16 bytes", v, true);
+    v = entry_of(op, 2), v.y_stride = 0, add(label + " pieces entry with Y_STRIDE 0", v, true);
+    v = entry_of(op, 2), v.y_stride = 17 * 256 + 64, add(label + " pieces entry Y_STRIDE 64", v, true);
+    v = entry_of(op, 3), add(label + " Y_LAYOUT 3", v, true);
+    v = entry_of(op, 1), v.rows = 2, add(label + " column entry of two rows", v, true);
+    v = entry_of(op, 2), v.cols = 64, add(label + " pieces entry of 64 columns", v, true);
+    v = entry_of(op, 1), v.out_fmt = 3, add(label + " INT8 column entry", v, true);
+    v = entry_of(op, 1), v.y = top - 4096 + 31, add(label + " column entry ends at 2^32", v, false);
+    v = entry_of(op, 2), v.y = top - 3 * v.y_stride - 32, add(label + " pieces entry ends at 2^32", v, false);
+    v.y += 32, add(label + " pieces entry past 2^32", v, true);
+  }
+  v = entry_of(0x07, 1), v.out_fmt = 0, v.out_scale = 0, add("FP32 column entry", v, true);
+  v = entry_of(0x05, 1), v.out_scale = kOne, add("SILU column entry", v, true);
+  v = entry_of(0x08, 2), v.out_scale = kOne, add("DEQUANT pieces entry", v, true);
+  v = base_of(0x05), v.y_layout = 3, add("Y_LAYOUT 3 of SILU", v, true);
 
   // scalar values
   for (uint32_t value : {0u, 0x80000000u, kPosInf, 0xff800000u, kQuietNan, 0x7f800001u}) {

@@ -200,12 +200,12 @@ WorkColl work_coll_at(const Wide& wide, unsigned pu) {
 }
 
 // gn_vec_t fields in declaration order, the first at the most significant end
-constexpr unsigned kVecWidths[] = {8,  2,  2,  2,  2,  1,  1,  1,  4,  16, 16, 16, 32,
-                                   32, 32, 32, 32, 32, 32, 32, 32, 32, 32, 32, 32};
+constexpr unsigned kVecWidths[] = {8,  2,  2,  2,  2,  1,  1,  1,  4,  2,  16, 16, 16,
+                                   32, 32, 32, 32, 32, 32, 32, 32, 32, 32, 32, 32, 32};
 constexpr unsigned kVecFieldCount = sizeof(kVecWidths) / sizeof(kVecWidths[0]);
 constexpr const char* kVecNames[] = {
     "op",        "in_fmt",   "in2_fmt",  "out_fmt", "act",      "len_en",   "chan_en",
-    "topk_all",  "topk_k",   "rows",     "cols",    "head_dim", "scale",    "eps",
+    "topk_all",  "topk_k",   "y_layout", "rows",    "cols",     "head_dim", "scale",    "eps",
     "out_scale", "x_addr",   "x2_addr",  "y_addr",  "p_addr",   "b_addr",   "len_addr",
     "aux_addr",  "x_stride", "x2_stride", "y_stride"};
 
