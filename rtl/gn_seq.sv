@@ -63,6 +63,8 @@ module gn_seq
     output logic                                                  wf_release_o,
     output logic         [               3:0]                     wf_release_rows_o,
     output logic                                                  wf_clear_o,
+    // the weight FIFO was cleared by the stop of a collective or VECTOR item
+    input  logic                                                  wf_restart_i,
     output logic                                                  abuf_req_valid_o,
     input  logic                                                  abuf_req_ready_i,
     output logic         [    BufRowBits-1:0]                     abuf_req_row_o,
@@ -204,7 +206,7 @@ module gn_seq
       .wf_rdata_double_i(wf_rdata_double_i),
       .wf_release_o     (wf_release_o),
       .wf_release_rows_o(wf_release_rows_o),
-      .wf_clear_i       (wf_clear_o),
+      .wf_clear_i       (wf_clear_o || wf_restart_i),
       .abuf_req_valid_o (abuf_req_valid_o),
       .abuf_req_ready_i (abuf_req_ready_i),
       .abuf_req_row_o   (abuf_req_row_o),
