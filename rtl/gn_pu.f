@@ -9,7 +9,11 @@ rtl/gn_pu_coll_walk.sv
 rtl/gn_pu_coll_wr.sv
 rtl/gn_pu_coll_slot.sv
 rtl/gn_pu_coll.sv
+rtl/gn_pu_vec_pkg.sv
 rtl/gn_pu_vec_act.sv
+rtl/gn_pu_vec_rsp.sv
+rtl/gn_pu_vec_out.sv
+rtl/gn_pu_vec_rot.sv
 rtl/gn_pu_vec_pass.sv
 rtl/gn_pu_vec.sv
 rtl/gn_pu_gather.sv

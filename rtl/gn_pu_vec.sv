@@ -5,6 +5,7 @@
 module gn_pu_vec
   import gn_pkg::*;
   import gn_seq_pkg::*;
+  import gn_pu_vec_pkg::*;
 #(
     parameter gn_cfg_t Cfg     = GnCfgFull,
     parameter type     work_t  = gn_work_t,
@@ -92,13 +93,32 @@ module gn_pu_vec
     StEvent
   } state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     LdParams,
     LdLengths,
     LdX,
     LdX2,
-    LdDone
+    LdDone,
+    LdPosition,
+    LdPositionWait,
+    LdProduct,
+    LdBase,
+    LdTable
   } load_e;
+
+  // Rotary units, floor(2048 / HEAD_DIM) whole heads for each half head
+  localparam logic [BufAddrBits-1:0] TableBase = BufAddrBits'(16384);
+
+  function automatic logic [256:0][11:0] rotary_units();
+    logic [256:0][11:0] elements;
+    elements[0] = '0;
+    for (int half = 1; half <= 256; half++) begin
+      elements[half] = 12'((1024 / half) * 2 * half);
+    end
+    return elements;
+  endfunction
+
+  localparam logic [256:0][11:0] RotaryUnit = rotary_units();
 
   // ==========================================================================
   // Item register and settings
@@ -125,35 +145,29 @@ module gn_pu_vec
   logic [ 1:0] x2_log2;
   logic [ 1:0] y_log2;
   logic        x2_en;
-  logic [ 5:0] chunks;
+  logic        rotary;
+  logic [11:0] unit_elements;
   logic [18:0] param_bytes;
   logic [18:0] length_bytes;
   logic [ 1:0] descs_per_unit;
   logic [ 1:0] preload_descs;
   logic        runnable;
 
-  function automatic logic [1:0] size_log2(input gn_vfmt_e fmt);
-    case (fmt)
-      VfmtFp32: return 2'd2;
-      VfmtBf16: return 2'd1;
-      default:  return 2'd0;
-    endcase
-  endfunction
-
   assign x_log2         = size_log2(vec.in_fmt);
   assign x2_log2        = size_log2(vec.in2_fmt);
   assign y_log2         = size_log2(vec.out_fmt);
   assign x2_en          = vec.op inside {VopAdd, VopMul};
-  assign chunks         = 6'((17'(vec.cols) + 17'((1 << UnitLog2) - 1)) >> UnitLog2);
+  assign rotary         = vec.op == VopRotary;
+  assign unit_elements  = rotary ? RotaryUnit[vec.head_dim[9:1]] : 12'(1 << UnitLog2);
   assign param_bytes    = (vec.op inside {VopDequant, VopRequant} && vec.chan_en)
                           ? ((19'(vec.cols) << 2) + 19'd63) & ~19'd63 : '0;
-  assign length_bytes   = vec.len_en ? ((19'(vec.rows) << 2) + 19'd63) & ~19'd63 : '0;
-  assign descs_per_unit = x2_en ? 2'd2 : 2'd1;
+  assign length_bytes   = (vec.len_en || rotary) ? ((19'(vec.rows) << 2) + 19'd63) & ~19'd63 : '0;
+  assign descs_per_unit = (x2_en || rotary) ? 2'd2 : 2'd1;
   assign preload_descs  = 2'(param_bytes != '0) + 2'(length_bytes != '0);
 
-  // Only the element-wise operators have a pass engine, the others complete
-  // UNSUPPORTED.
-  assign runnable = (vec.op inside {VopDequant, VopAdd, VopMul, VopSilu, VopGelu}
+  // Only the element-wise operators and ROTARY have a pass engine, the others
+  // complete UNSUPPORTED.
+  assign runnable = (vec.op inside {VopDequant, VopAdd, VopMul, VopSilu, VopGelu, VopRotary}
                      || (vec.op == VopRequant && vec.out_fmt inside {VfmtFp8, VfmtInt8}))
                     && vec.rows != '0 && vec.cols != '0
                     && param_bytes + length_bytes <= PreloadLimit;
@@ -164,13 +178,15 @@ module gn_pu_vec
 
   logic pass_busy;
   logic pass_ecc_error;
+  logic position_ecc_error;
   logic pass_stop;
   logic stop_request;
   logic thermal_fail;
   logic units_issued;
 
   assign thermal_fail = thermal_i && !cancel_hit && state_q == StRun;
-  assign stop_request = err_valid_i || pass_ecc_error || cancel_hit || thermal_fail;
+  assign stop_request = err_valid_i || pass_ecc_error || position_ecc_error || cancel_hit
+                        || thermal_fail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,10 +207,10 @@ module gn_pu_vec
         wr_done_q <= 1'b1;
       end
       if (state_q inside {StRun, StWrite} && stop_request) begin
-        failed_q    <= err_valid_i || pass_ecc_error || thermal_fail;
-        cancelled_q <= !(err_valid_i || pass_ecc_error || thermal_fail);
-        err_code_q  <= err_valid_i ? err_code_i : (pass_ecc_error ? ErrEccUncorr
-                       : (thermal_fail ? ErrThermalCrit : ErrNone));
+        failed_q    <= err_valid_i || pass_ecc_error || position_ecc_error || thermal_fail;
+        cancelled_q <= !(err_valid_i || pass_ecc_error || position_ecc_error || thermal_fail);
+        err_code_q  <= err_valid_i ? err_code_i : ((pass_ecc_error || position_ecc_error)
+                       ? ErrEccUncorr : (thermal_fail ? ErrThermalCrit : ErrNone));
         err_addr_q  <= err_valid_i ? err_addr_i : '0;
         state_q     <= StStop;
       end else begin
@@ -239,7 +255,7 @@ module gn_pu_vec
           StDrain: begin
             if (drain_wait_q != 3'(DrainWait)) begin
               drain_wait_q <= drain_wait_q + 1'b1;
-            end else if (drained_i && !pass_busy) begin
+            end else if (drained_i && !pass_busy && !position_busy) begin
               state_q <= StClear;
             end
           end
@@ -267,10 +283,13 @@ module gn_pu_vec
   logic       [CountBits-1:0]   loaded_q;
   logic       [CountBits-1:0]   read_done_q;
   logic       [         15:0]   load_row_q;
-  logic       [          5:0]   load_chunk_q;
+  logic       [         15:0]   load_first_q;
+  logic       [         16:0]   load_left;
+  logic                         load_row_end;
   gn_laddr_t                    load_x_row_q;
   gn_laddr_t                    load_x2_row_q;
   logic       [         11:0]   load_count;
+  logic       [          5:0]   load_skew;
   logic       [         13:0]   load_x_bytes;
   logic       [         13:0]   load_x2_bytes;
   logic                         load_last_unit;
@@ -279,14 +298,17 @@ module gn_pu_vec
   logic                         unit_loaded;
   logic                         pass_read_done;
 
-  assign load_count     = (load_chunk_q == chunks - 1'b1)
-                          ? 12'(17'(vec.cols) - (17'(load_chunk_q) << UnitLog2)) : 12'(1 << UnitLog2);
-  assign load_x_bytes   = ((14'(load_count) << x_log2) + 14'd63) & ~14'd63;
+  assign load_left      = 17'(vec.cols) - 17'(load_first_q);
+  assign load_row_end   = load_left <= 17'(unit_elements);
+  assign load_count     = load_row_end ? 12'(load_left) : unit_elements;
+  assign load_skew      = 6'(load_first_q << x_log2);
+  assign load_x_bytes   = ((14'(load_skew) + (14'(load_count) << x_log2)) + 14'd63) & ~14'd63;
   assign load_x2_bytes  = ((14'(load_count) << x2_log2) + 14'd63) & ~14'd63;
-  assign load_last_unit = load_row_q == vec.rows - 1'b1 && load_chunk_q == chunks - 1'b1;
+  assign load_last_unit = load_row_q == vec.rows - 1'b1 && load_row_end;
   assign slot_free      = (loaded_q - read_done_q) < CountBits'(2);
   assign desc_fire      = desc_valid_o && desc_ready_i;
-  assign unit_loaded    = desc_fire && (load_q == LdX2 || (load_q == LdX && !x2_en));
+  assign unit_loaded    = desc_fire && (load_q inside {LdX2, LdTable} || (load_q == LdX && !x2_en
+                                                                             && !rotary));
 
   always_comb begin
     desc_o       = '0;
@@ -302,7 +324,7 @@ module gn_pu_vec
         desc_o.land_stride[1] = SlotBytes;
       end
       LdLengths: begin
-        desc_o.base           = vec.len_addr;
+        desc_o.base           = rotary ? vec.aux_addr : vec.len_addr;
         desc_o.count[0]       = length_bytes[16] ? 16'd32768 : 16'(length_bytes);
         desc_o.count[1]       = length_bytes[16] ? 16'd2 : 16'd1;
         desc_o.stride[1]      = 32'd32768;
@@ -310,24 +332,31 @@ module gn_pu_vec
         desc_o.land_base      = BufAddrBits'(param_bytes);
         desc_o.land_stride[1] = SlotBytes;
       end
+      LdTable: begin
+        desc_o.base      = {table_addr_q[31:6], 6'd0};
+        desc_o.count[0]  = table_bytes;
+        desc_o.dest      = LandAccbuf;
+        desc_o.land_base = (loaded_q[0] ? SlotBytes : '0) + TableBase;
+        desc_o.last      = load_last_unit;
+      end
       LdX2: begin
-        desc_o.base      = load_x2_row_q + (gn_laddr_t'(load_chunk_q) << (UnitLog2 + 32'(x2_log2)));
+        desc_o.base      = load_x2_row_q + (gn_laddr_t'(load_first_q) << x2_log2);
         desc_o.count[0]  = 16'(load_x2_bytes);
         desc_o.dest      = LandAccbuf;
         desc_o.land_base = (loaded_q[0] ? SlotBytes : '0) + X2Base;
         desc_o.last      = load_last_unit;
       end
       default: begin
-        desc_o.base      = load_x_row_q + (gn_laddr_t'(load_chunk_q) << (UnitLog2 + 32'(x_log2)));
+        desc_o.base      = load_x_row_q + ((gn_laddr_t'(load_first_q) << x_log2) & ~gn_laddr_t'(63));
         desc_o.count[0]  = 16'(load_x_bytes);
         desc_o.dest      = LandAccbuf;
         desc_o.land_base = loaded_q[0] ? SlotBytes : '0;
-        desc_o.last      = load_last_unit && !x2_en;
+        desc_o.last      = load_last_unit && !x2_en && !rotary;
       end
     endcase
   end
 
-  assign desc_valid_o = state_q == StRun && (load_q inside {LdParams, LdLengths, LdX2}
+  assign desc_valid_o = state_q == StRun && (load_q inside {LdParams, LdLengths, LdX2, LdTable}
                                              || (load_q == LdX && slot_free));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -336,7 +365,7 @@ module gn_pu_vec
       loaded_q      <= '0;
       read_done_q   <= '0;
       load_row_q    <= '0;
-      load_chunk_q  <= '0;
+      load_first_q  <= '0;
       load_x_row_q  <= '0;
       load_x2_row_q <= '0;
     end else if (state_q == StCheck) begin
@@ -344,7 +373,7 @@ module gn_pu_vec
       loaded_q      <= '0;
       read_done_q   <= '0;
       load_row_q    <= '0;
-      load_chunk_q  <= '0;
+      load_first_q  <= '0;
       load_x_row_q  <= vec.x_addr;
       load_x2_row_q <= vec.x2_addr;
     end else begin
@@ -355,20 +384,30 @@ module gn_pu_vec
         case (load_q)
           LdParams:  load_q <= (length_bytes != '0) ? LdLengths : LdX;
           LdLengths: load_q <= LdX;
-          LdX:       load_q <= x2_en ? LdX2 : (load_last_unit ? LdDone : LdX);
-          LdX2:      load_q <= load_last_unit ? LdDone : LdX;
-          default:   load_q <= LdDone;
+          LdX: begin
+            if (rotary) load_q <= (load_first_q == '0) ? LdPosition : LdTable;
+            else load_q <= x2_en ? LdX2 : (load_last_unit ? LdDone : LdX);
+          end
+          LdX2, LdTable: load_q <= load_last_unit ? LdDone : LdX;
+          default: load_q <= LdDone;
         endcase
       end
+      case (load_q)
+        LdPosition:     if (position_fire) load_q <= LdPositionWait;
+        LdPositionWait: if (abuf_rsp_valid_i) load_q <= LdProduct;
+        LdProduct:      load_q <= LdBase;
+        LdBase:         load_q <= LdTable;
+        default:        ;
+      endcase
       if (unit_loaded) begin
         loaded_q <= loaded_q + 1'b1;
-        if (load_chunk_q == chunks - 1'b1) begin
-          load_chunk_q  <= '0;
+        if (load_row_end) begin
+          load_first_q  <= '0;
           load_row_q    <= load_row_q + 1'b1;
           load_x_row_q  <= load_x_row_q + vec.x_stride;
           load_x2_row_q <= load_x2_row_q + vec.x2_stride;
         end else begin
-          load_chunk_q <= load_chunk_q + 1'b1;
+          load_first_q <= load_first_q + 16'(unit_elements);
         end
       end
     end
@@ -382,14 +421,17 @@ module gn_pu_vec
   logic [CountBits+1:0] needed_q;
   logic [CountBits-1:0] passed_q;
   logic [         15:0] pass_row_q;
-  logic [          5:0] pass_chunk_q;
+  logic [         15:0] pass_first_q;
+  logic [         16:0] pass_left;
+  logic                 pass_row_end;
   gn_laddr_t            pass_y_row_q;
   logic                 unit_valid;
   logic                 unit_ready;
   logic [         11:0] pass_count;
 
-  assign pass_count   = (pass_chunk_q == chunks - 1'b1)
-                        ? 12'(17'(vec.cols) - (17'(pass_chunk_q) << UnitLog2)) : 12'(1 << UnitLog2);
+  assign pass_left    = 17'(vec.cols) - 17'(pass_first_q);
+  assign pass_row_end = pass_left <= 17'(unit_elements);
+  assign pass_count   = pass_row_end ? 12'(pass_left) : unit_elements;
   assign unit_valid   = state_q == StRun && !units_issued && landed_q >= needed_q;
   assign units_issued = pass_row_q == vec.rows;
 
@@ -399,14 +441,14 @@ module gn_pu_vec
       needed_q     <= '0;
       passed_q     <= '0;
       pass_row_q   <= '0;
-      pass_chunk_q <= '0;
+      pass_first_q <= '0;
       pass_y_row_q <= '0;
     end else if (state_q == StCheck) begin
       landed_q     <= '0;
       needed_q     <= (CountBits + 2)'(preload_descs) + (CountBits + 2)'(descs_per_unit);
       passed_q     <= '0;
       pass_row_q   <= '0;
-      pass_chunk_q <= '0;
+      pass_first_q <= '0;
       pass_y_row_q <= vec.y_addr;
     end else begin
       if (res_done_i) begin
@@ -415,13 +457,84 @@ module gn_pu_vec
       if (unit_valid && unit_ready) begin
         passed_q <= passed_q + 1'b1;
         needed_q <= needed_q + (CountBits + 2)'(descs_per_unit);
-        if (pass_chunk_q == chunks - 1'b1) begin
-          pass_chunk_q <= '0;
+        if (pass_row_end) begin
+          pass_first_q <= '0;
           pass_row_q   <= pass_row_q + 1'b1;
           pass_y_row_q <= pass_y_row_q + vec.y_stride;
         end else begin
-          pass_chunk_q <= pass_chunk_q + 1'b1;
+          pass_first_q <= pass_first_q + 16'(unit_elements);
         end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Rotary table rows
+  // ==========================================================================
+
+  // The first unit of a row reads its position from the activation buffer,
+  // where the positions were preloaded, and then the table row of that
+  // position. The pass engine leaves the activation buffer port to this read
+  // during a ROTARY item, because ROTARY has no P or LEN.
+  logic [BufAddrBits-1:0] position_addr;
+  logic                   position_fire;
+  logic [           31:0] position_q;
+  logic [           31:0] product_q;
+  gn_laddr_t              table_addr_q;
+  logic [           15:0] table_bytes;
+  logic [1:0][       3:0] table_offset_q;
+  logic                   pass_abuf_valid;
+  logic [ BufRowBits-1:0] pass_abuf_row;
+  logic [   BufBanks-1:0] pass_abuf_banks;
+
+  logic                   position_request;
+  logic                   position_held_q;
+  logic                   position_busy;
+  logic [CountBits+1:0]   needed_preload;
+
+  assign needed_preload   = (CountBits + 2)'(preload_descs);
+  assign position_addr    = BufAddrBits'(load_row_q) << 2;
+  assign position_request = position_held_q || (state_q == StRun && load_q == LdPosition
+                                                && landed_q >= needed_preload);
+  assign position_fire    = position_request && abuf_req_ready_i;
+  assign position_busy    = position_held_q || load_q == LdPositionWait;
+  assign table_bytes   = ((16'(table_addr_q[5:0]) + {vec.head_dim[13:0], 2'b00} + 16'd63) >> 6) << 6;
+  assign position_ecc_error = state_q == StRun && load_q == LdPositionWait && abuf_rsp_valid_i
+                              && abuf_rsp_double_i;
+
+  assign abuf_req_valid_o = rotary ? position_request : pass_abuf_valid;
+  assign abuf_req_row_o   = rotary ? position_addr[BufAddrBits-1-:BufRowBits] : pass_abuf_row;
+  assign abuf_req_banks_o = rotary ? BufBanks'(1'b1) << position_addr[7:5] : pass_abuf_banks;
+
+  // a stalled position read stays up through a stop until it is taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      position_held_q <= 1'b0;
+    end else if (clear_i) begin
+      position_held_q <= 1'b0;
+    end else begin
+      position_held_q <= position_request && !abuf_req_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      position_q     <= '0;
+      product_q      <= '0;
+      table_addr_q   <= '0;
+      table_offset_q <= '0;
+    end else begin
+      if (load_q == LdPositionWait && abuf_rsp_valid_i) begin
+        position_q <= abuf_rsp_rdata_i[{position_addr[7:2], 5'd0}+:32];
+      end
+      if (load_q == LdProduct) begin
+        product_q <= position_q * {vec.head_dim[13:0], 2'b00};
+      end
+      if (load_q == LdBase) begin
+        table_addr_q <= vec.p_addr + product_q;
+      end
+      if (desc_fire && load_q == LdTable) begin
+        table_offset_q[loaded_q[0]] <= table_addr_q[5:2];
       end
     end
   end
@@ -451,23 +564,28 @@ module gn_pu_vec
       .scale_i          (vec.scale),
       .out_scale_i      (vec.out_scale),
       .len_base_i       (BufAddrBits'(param_bytes)),
+      .y_layout_i       (vec.y_layout),
+      .y_stride_i       (vec.y_stride),
+      .head_dim_i       (vec.head_dim),
       .unit_valid_i     (unit_valid),
       .unit_ready_o     (unit_ready),
       .unit_slot_i      (passed_q[0]),
       .unit_row_i       (pass_row_q),
-      .unit_first_i     (16'(pass_chunk_q) << UnitLog2),
+      .unit_first_i     (pass_first_q),
       .unit_count_i     (pass_count),
-      .unit_row_start_i (pass_chunk_q == '0),
-      .unit_last_i      (pass_row_q == vec.rows - 1'b1 && pass_chunk_q == chunks - 1'b1),
-      .unit_y_addr_i    (pass_y_row_q + (gn_laddr_t'(pass_chunk_q) << (UnitLog2 + 32'(y_log2)))),
+      .unit_table_i     (table_offset_q[passed_q[0]]),
+      .unit_skew_i      (6'(pass_first_q << x_log2) >> x_log2),
+      .unit_row_start_i (pass_first_q == '0),
+      .unit_last_i      (pass_row_q == vec.rows - 1'b1 && pass_row_end),
+      .unit_y_addr_i    (pass_y_row_q + (gn_laddr_t'(pass_first_q) << y_log2)),
       .read_done_o      (pass_read_done),
       .busy_o           (pass_busy),
       .ecc_error_o      (pass_ecc_error),
-      .abuf_req_valid_o (abuf_req_valid_o),
+      .abuf_req_valid_o (pass_abuf_valid),
       .abuf_req_ready_i (abuf_req_ready_i),
-      .abuf_req_row_o   (abuf_req_row_o),
-      .abuf_req_banks_o (abuf_req_banks_o),
-      .abuf_rsp_valid_i (abuf_rsp_valid_i),
+      .abuf_req_row_o   (pass_abuf_row),
+      .abuf_req_banks_o (pass_abuf_banks),
+      .abuf_rsp_valid_i (abuf_rsp_valid_i && !rotary),
       .abuf_rsp_rdata_i (abuf_rsp_rdata_i),
       .abuf_rsp_double_i(abuf_rsp_double_i),
       .acc_req_valid_o  (acc_req_valid_o),
@@ -518,8 +636,7 @@ module gn_pu_vec
   // only the body and the sequence number decide the outcome
   logic unused_work;
   assign unused_work = ^{work_q.gemm, work_q.coll, work_q.dataflow, work_q.opcode, vec.in2_fmt,
-                         vec.topk_all, vec.topk_k, vec.head_dim, vec.eps, vec.b_addr,
-                         vec.aux_addr};
+                         vec.topk_all, vec.topk_k, vec.eps, vec.b_addr, position_addr[1:0]};
 
   // ==========================================================================
   // Assertions

@@ -5,6 +5,7 @@
 module gn_pu_vec_pass
   import gn_pkg::*;
   import gn_seq_pkg::*;
+  import gn_pu_vec_pkg::*;
 #(
     parameter gn_cfg_t Cfg     = GnCfgFull,
     parameter type     piece_t = gn_wr_piece_t,
@@ -27,6 +28,9 @@ module gn_pu_vec_pass
     input  logic        [              31:0]               scale_i,
     input  logic        [              31:0]               out_scale_i,
     input  logic        [   BufAddrBits-1:0]               len_base_i,
+    input  gn_ylayout_e                                    y_layout_i,
+    input  logic        [              31:0]               y_stride_i,
+    input  logic        [              15:0]               head_dim_i,
     // units
     input  logic                                           unit_valid_i,
     output logic                                           unit_ready_o,
@@ -34,6 +38,8 @@ module gn_pu_vec_pass
     input  logic        [              15:0]               unit_row_i,
     input  logic        [              15:0]               unit_first_i,
     input  logic        [              11:0]               unit_count_i,
+    input  logic        [               3:0]               unit_table_i,
+    input  logic        [               5:0]               unit_skew_i,
     input  logic                                           unit_row_start_i,
     input  logic                                           unit_last_i,
     input  gn_laddr_t                                      unit_y_addr_i,
@@ -83,69 +89,11 @@ module gn_pu_vec_pass
   localparam int unsigned StreamX2 = 1;
   localparam int unsigned StreamAb = 2;
   localparam int unsigned RspDepth = 8;
-  localparam int unsigned RspBits = $clog2(RspDepth + 1);
-  localparam int unsigned OffsetDepth = 4;
   localparam int unsigned OrderDepth = 8;
-  localparam int unsigned WindowBits = 512;
   localparam int unsigned GroupBits = 7;
   localparam logic [BufAddrBits-1:0] X2Base = BufAddrBits'(16384 + 128);
   localparam logic [BufAddrBits-1:0] SlotBytes = BufAddrBits'(32768);
   localparam logic [31:0] Fp32One = 32'h3F80_0000;
-
-  // ==========================================================================
-  // Element formats
-  // ==========================================================================
-
-  function automatic logic [1:0] size_log2(input gn_vfmt_e fmt);
-    case (fmt)
-      VfmtFp32: return 2'd2;
-      VfmtBf16: return 2'd1;
-      default:  return 2'd0;
-    endcase
-  endfunction
-
-  function automatic logic [31:0] int8_to_fp32(input logic [7:0] code);
-    logic [7:0] magnitude;
-    logic [2:0] top;
-    logic [22:0] fraction;
-    magnitude = code[7] ? (~code + 8'd1) : code;
-    top = '0;
-    for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
-      if (magnitude[bit_index]) top = 3'(bit_index);
-    end
-    fraction = 23'({magnitude, 23'b0} >> top);
-    if (magnitude == '0) return 32'h0000_0000;
-    return {code[7], 8'(8'd127 + 8'(top)), fraction};
-  endfunction
-
-  // 0x80 decodes to -0 and both NaN codes to the canonical NaN
-  function automatic logic [31:0] fp8_to_fp32(input logic [7:0] code);
-    logic [3:0] exponent;
-    logic [2:0] mantissa;
-    logic [1:0] top;
-    logic [22:0] fraction;
-    exponent = code[6:3];
-    mantissa = code[2:0];
-    top = '0;
-    for (int unsigned bit_index = 0; bit_index < 3; bit_index++) begin
-      if (mantissa[bit_index]) top = 2'(bit_index);
-    end
-    fraction = 23'({mantissa, 23'b0} >> top);
-    if (exponent == 4'hF && mantissa == 3'h7) return 32'h7FC0_0000;
-    if (exponent != '0) return {code[7], 8'(8'd120 + 8'(exponent)), mantissa, 20'b0};
-    if (mantissa == '0) return {code[7], 31'b0};
-    return {code[7], 8'(8'd118 + 8'(top)), fraction};
-  endfunction
-
-  function automatic logic [31:0] widen(input logic [WindowBits-1:0] window, input gn_vfmt_e fmt,
-                                        input int unsigned lane);
-    case (fmt)
-      VfmtFp32: return window[32*lane+:32];
-      VfmtBf16: return {window[16*lane+:16], 16'b0};
-      VfmtFp8:  return fp8_to_fp32(window[8*lane+:8]);
-      default:  return int8_to_fp32(window[8*lane+:8]);
-    endcase
-  endfunction
 
   // ==========================================================================
   // Unit register and group issue
@@ -171,11 +119,13 @@ module gn_pu_vec_pass
     logic [3:0]        len_word;
   } order_t;
 
-  typedef struct packed {
-    logic                  double_error;
-    logic [WindowBits-1:0] window;
-  } rsp_t;
-
+  logic                       rotary;
+  logic                       ew_unit_ready;
+  logic                       ew_unit_take;
+  logic                       ew_vec_valid;
+  logic [1:0]                 ew_acc_valid;
+  logic [1:0][BufRowBits-1:0] ew_acc_row;
+  logic [1:0][  BufBanks-1:0] ew_acc_banks;
   logic                       x2_en;
   logic                       p_en;
   logic                       act_en;
@@ -183,6 +133,7 @@ module gn_pu_vec_pass
   logic        [         1:0] x2_log2;
   logic        [         1:0] y_log2;
 
+  assign rotary  = op_i == VopRotary;
   assign x2_en   = op_i inside {VopAdd, VopMul};
   assign p_en    = op_i inside {VopDequant, VopRequant} && chan_en_i;
   assign act_en  = op_i inside {VopSilu, VopGelu} || (op_i == VopMul && act_i != VactNone);
@@ -214,6 +165,9 @@ module gn_pu_vec_pass
   logic        [BufAddrBits-1:0] len_addr;
   logic        [BufAddrBits-1:0] ab_addr;
   logic        [BufAddrBits-1:0] slot_base;
+  gn_laddr_t                     group_y_q;
+  gn_laddr_t                     group_y_step;
+  gn_laddr_t                     piece_step_q;
 
   assign group_offset = 12'(group_q) << 4;
   assign group_index  = unit_q.first + 16'(group_offset);
@@ -252,33 +206,49 @@ module gn_pu_vec_pass
                       && ((needed & ~(granted_q | grant)) == '0);
   assign order_push = issue_done;
 
-  assign acc_req_valid_o[0]    = req_valid[StreamX];
-  assign acc_req_row_o[0]      = x_addr[BufAddrBits-1-:BufRowBits];
-  assign acc_req_banks_o[0]    = bank_mask(x_addr[7:5], x_log2);
-  assign acc_req_valid_o[1]    = req_valid[StreamX2];
-  assign acc_req_row_o[1]      = x2_addr[BufAddrBits-1-:BufRowBits];
-  assign acc_req_banks_o[1]    = bank_mask(x2_addr[7:5], x2_log2);
+  assign ew_acc_valid[0]       = req_valid[StreamX];
+  assign ew_acc_row[0]         = x_addr[BufAddrBits-1-:BufRowBits];
+  assign ew_acc_banks[0]       = bank_mask(x_addr[7:5], x_log2);
+  assign ew_acc_valid[1]       = req_valid[StreamX2];
+  assign ew_acc_row[1]         = x2_addr[BufAddrBits-1-:BufRowBits];
+  assign ew_acc_banks[1]       = bank_mask(x2_addr[7:5], x2_log2);
   assign abuf_req_valid_o      = req_valid[StreamAb];
   assign abuf_req_row_o        = ab_addr[BufAddrBits-1-:BufRowBits];
   assign abuf_req_banks_o      = bank_mask(ab_addr[7:5], len_pending_q ? 2'd0 : 2'd2);
-
-  // 16 elements of four bytes take two banks, narrower ones one
-  function automatic logic [BufBanks-1:0] bank_mask(input logic [2:0] bank,
-                                                    input logic [1:0] elem_log2);
-    return (elem_log2 == 2'd2) ? (BufBanks'(2'b11) << bank) : (BufBanks'(1'b1) << bank);
-  endfunction
 
   assign order_in = '{
           len: len_pending_q,
           index: group_index,
           lanes: group_lanes,
-          y_addr: unit_q.y_addr + (gn_laddr_t'(group_offset) << y_log2),
+          y_addr: group_y_q,
           unit_end: !len_pending_q && group_final,
           last: !len_pending_q && group_final && unit_q.last,
           len_word: len_addr[5:2]
       };
 
-  assign unit_ready_o = !unit_active_q && !stop_i;
+  assign ew_unit_ready = !unit_active_q && !stop_i;
+  assign ew_unit_take  = unit_valid_i && ew_unit_ready && !rotary;
+
+  // Y address of each group, a row, a column entry or a pieces entry
+  always_comb begin
+    case (y_layout_i)
+      YLayoutColumn: group_y_step = gn_laddr_t'(512);
+      YLayoutPieces: group_y_step = group_q[0] ? piece_step_q : gn_laddr_t'(16);
+      default:       group_y_step = gn_laddr_t'(16) << y_log2;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_y_q    <= '0;
+      piece_step_q <= '0;
+    end else if (ew_unit_take && !clear_i) begin
+      group_y_q    <= unit_y_addr_i;
+      piece_step_q <= y_stride_i - 32'd16;
+    end else if (issue_done && !len_pending_q && !clear_i && !stop_i) begin
+      group_y_q <= group_y_q + group_y_step;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -306,7 +276,7 @@ module gn_pu_vec_pass
     end else if (stop_i) begin
       unit_active_q <= 1'b0;
       granted_q     <= '0;
-    end else if (unit_valid_i && unit_ready_o) begin
+    end else if (ew_unit_take) begin
       unit_active_q <= 1'b1;
       unit_q        <= '{
           slot: unit_slot_i,
@@ -338,88 +308,46 @@ module gn_pu_vec_pass
   // Responses
   // ==========================================================================
 
-  // The window starts at the 16-byte column of the request, so the elements
-  // of one group sit at the bottom. Lengths keep the low offset bits in the
-  // order entry.
-  logic [  Streams-1:0][           3:0] offset_head;
-  logic [  Streams-1:0]                 offset_ready;
-  logic [  Streams-1:0][           2:0] offset_count;
-  logic [  Streams-1:0]                 fifo_ready;
-  logic [  Streams-1:0]                 offset_valid;
-  logic [  Streams-1:0][           3:0] offset_in;
-  logic [  Streams-1:0]                 rsp_valid;
-  logic [  Streams-1:0][BufRowDataBits-1:0] rsp_rdata;
-  logic [  Streams-1:0]                 rsp_double;
-  logic [  Streams-1:0]                 fifo_push;
-  logic [  Streams-1:0]                 fifo_pop;
-  logic [  Streams-1:0]                 fifo_valid;
-  rsp_t [  Streams-1:0]                 fifo_in;
-  rsp_t [  Streams-1:0]                 fifo_out;
-  logic [  Streams-1:0][   RspBits-1:0] fifo_count;
-  logic [  Streams-1:0][           2:0] in_flight_q;
+  // Lengths keep the low offset bits in the order entry
+  logic [Streams-1:0][           3:0] column_in;
+  logic [Streams-1:0]                 rsp_valid;
+  logic [Streams-1:0][BufRowDataBits-1:0] rsp_rdata;
+  logic [Streams-1:0]                 rsp_double;
+  logic [Streams-1:0]                 fifo_pop;
+  logic [Streams-1:0]                 fifo_valid;
+  logic [Streams-1:0][WindowBits-1:0] fifo_window;
+  logic [Streams-1:0]                 stream_busy;
 
-  assign offset_in[StreamX]  = x_addr[7:4];
-  assign offset_in[StreamX2] = x2_addr[7:4];
-  assign offset_in[StreamAb] = {ab_addr[7:6], 2'b00};
-  assign rsp_valid  = {abuf_rsp_valid_i, acc_rsp_valid_i};
+  assign column_in[StreamX]  = x_addr[7:4];
+  assign column_in[StreamX2] = x2_addr[7:4];
+  assign column_in[StreamAb] = {ab_addr[7:6], 2'b00};
+  assign rsp_valid  = {abuf_rsp_valid_i, acc_rsp_valid_i & {2{!rotary}}};
   assign rsp_rdata  = {abuf_rsp_rdata_i, acc_rsp_rdata_i};
   assign rsp_double = {abuf_rsp_double_i, acc_rsp_double_i};
 
   for (genvar stream = 0; stream < Streams; stream++) begin : g_stream
-    logic [BufRowDataBits+WindowBits-1:0] padded;
-
-    gn_fifo #(
-        .T    (logic [3:0]),
-        .Depth(OffsetDepth)
-    ) u_offset (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (1'b0),
-        .in_valid_i (grant[stream]),
-        .in_ready_o (offset_ready[stream]),
-        .in_i       (offset_in[stream]),
-        .out_valid_o(offset_valid[stream]),
-        .out_ready_i(rsp_valid[stream]),
-        .out_o      (offset_head[stream]),
-        .count_o    (offset_count[stream])
+    gn_pu_vec_rsp #(
+        .Depth     (RspDepth),
+        .WindowBits(WindowBits)
+    ) u_stream (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (clear_i),
+        .stop_i      (stop_i),
+        .grant_i     (grant[stream]),
+        .column_i    (column_in[stream]),
+        .credit_ok_o (credit_ok[stream]),
+        .rsp_valid_i (rsp_valid[stream]),
+        .rsp_rdata_i (rsp_rdata[stream]),
+        .rsp_double_i(rsp_double[stream]),
+        .out_valid_o (fifo_valid[stream]),
+        .out_ready_i (fifo_pop[stream]),
+        .out_window_o(fifo_window[stream]),
+        .busy_o      (stream_busy[stream])
     );
-
-    assign padded = {{WindowBits{1'b0}}, rsp_rdata[stream]};
-    assign fifo_in[stream] = '{
-            double_error: rsp_double[stream],
-            window: WindowBits'(padded >> {offset_head[stream], 7'b0})
-        };
-    assign fifo_push[stream] = rsp_valid[stream] && !stop_i && !clear_i;
-
-    gn_fifo #(
-        .T    (rsp_t),
-        .Depth(RspDepth)
-    ) u_rsp (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (stop_i || clear_i),
-        .in_valid_i (fifo_push[stream]),
-        .in_ready_o (fifo_ready[stream]),
-        .in_i       (fifo_in[stream]),
-        .out_valid_o(fifo_valid[stream]),
-        .out_ready_i(fifo_pop[stream]),
-        .out_o      (fifo_out[stream]),
-        .count_o    (fifo_count[stream])
-    );
-
-    // reads in flight are never cleared, their responses are dropped during a stop
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        in_flight_q[stream] <= '0;
-      end else begin
-        in_flight_q[stream] <= in_flight_q[stream] + 3'(grant[stream]) - 3'(rsp_valid[stream]);
-      end
-    end
-
-    assign credit_ok[stream] = 32'(fifo_count[stream]) + 32'(in_flight_q[stream]) < RspDepth;
   end
 
-  assign ecc_error_o = |(rsp_valid & rsp_double) && !stop_i;
+  assign ecc_error_o = (|(rsp_valid & rsp_double) && !stop_i) || rot_ecc_error;
 
   // ==========================================================================
   // Join and lane input
@@ -465,7 +393,7 @@ module gn_pu_vec_pass
       .count_o    (order_count)
   );
 
-  assign len_value   = fifo_out[StreamAb].window[{order_head.len_word, 5'b0}+:32];
+  assign len_value   = fifo_window[StreamAb][{order_head.len_word, 5'b0}+:32];
   assign len_clamped = (len_value >= 32'(cols_i)) ? 17'(cols_i) : 17'(len_value);
 
   assign join_ready = order_valid && !stop_i && (order_head.len ? fifo_valid[StreamAb]
@@ -491,9 +419,9 @@ module gn_pu_vec_pass
   assign valid_lanes = (len_en_i && valid_len_q <= 17'(order_head.index)) ? 5'd0
                        : ((valid_left >= 17'(order_head.lanes)) ? order_head.lanes : 5'(valid_left));
 
-  assign read_done_o    = join_fire && !order_head.len && order_head.unit_end;
+  assign read_done_o    = (join_fire && !order_head.len && order_head.unit_end) || rot_read_done;
   assign vec_ofmt_o     = gn_ofmt_e'(out_fmt_i);
-  assign vec_residual_o = op_i == VopAdd;
+  assign vec_residual_o = op_i inside {VopAdd, VopRotary};
   assign vec_xscale_o   = Fp32One;
   assign vec_oscale_o   = (op_i == VopRequant) ? Fp32One : out_scale_i;
   assign join_tag       = {
@@ -508,16 +436,76 @@ module gn_pu_vec_pass
   // ADD is fma(x, 1, x2), MUL fma(x, x2, -0) and the scaling operators fma(x, k, -0)
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      join_x[lane]    = widen(fifo_out[StreamX].window, in_fmt_i, lane);
-      join_x2[lane]   = widen(fifo_out[StreamX2].window, in2_fmt_i, lane);
+      join_x[lane]    = widen(fifo_window[StreamX], in_fmt_i, lane);
+      join_x2[lane]   = widen(fifo_window[StreamX2], in2_fmt_i, lane);
       join_mask[lane] = 5'(lane) < order_head.lanes;
       case (op_i)
         VopAdd:  join_wscale[lane] = Fp32One;
         VopMul:  join_wscale[lane] = join_x2[lane];
-        default: join_wscale[lane] = p_en ? fifo_out[StreamAb].window[32*lane+:32] : scale_i;
+        default: join_wscale[lane] = p_en ? fifo_window[StreamAb][32*lane+:32] : scale_i;
       endcase
     end
   end
+
+  // ==========================================================================
+  // Rotary pass
+  // ==========================================================================
+
+  logic                   rot_unit_ready;
+  logic                   rot_read_done;
+  logic                   rot_busy;
+  logic                   rot_ecc_error;
+  logic [            1:0] rot_acc_valid;
+  logic [1:0][BufRowBits-1:0] rot_acc_row;
+  logic [1:0][  BufBanks-1:0] rot_acc_banks;
+  logic                   rot_valid;
+  logic [Lanes-1:0][31:0] rot_value;
+  logic [Lanes-1:0][31:0] rot_residual;
+  logic [Lanes-1:0]       rot_mask;
+  logic [           63:0] rot_tag;
+
+  gn_pu_vec_rot #(
+      .Lanes(Lanes)
+  ) u_rot (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .stop_i          (stop_i),
+      .in_fmt_i        (in_fmt_i),
+      .out_fmt_i       (out_fmt_i),
+      .head_dim_i      (head_dim_i),
+      .y_layout_i      (y_layout_i),
+      .y_stride_i      (y_stride_i),
+      .unit_valid_i    (unit_valid_i && rotary),
+      .unit_ready_o    (rot_unit_ready),
+      .unit_slot_i     (unit_slot_i),
+      .unit_table_i    (unit_table_i),
+      .unit_skew_i     (unit_skew_i),
+      .unit_count_i    (unit_count_i),
+      .unit_last_i     (unit_last_i),
+      .unit_y_addr_i   (unit_y_addr_i),
+      .read_done_o     (rot_read_done),
+      .busy_o          (rot_busy),
+      .ecc_error_o     (rot_ecc_error),
+      .acc_req_valid_o (rot_acc_valid),
+      .acc_req_ready_i (acc_req_ready_i),
+      .acc_req_row_o   (rot_acc_row),
+      .acc_req_banks_o (rot_acc_banks),
+      .acc_rsp_valid_i (acc_rsp_valid_i & {2{rotary}}),
+      .acc_rsp_rdata_i (acc_rsp_rdata_i),
+      .acc_rsp_double_i(acc_rsp_double_i),
+      .out_valid_o     (rot_valid),
+      .out_ready_i     (vec_ready_i),
+      .out_value_o     (rot_value),
+      .out_residual_o  (rot_residual),
+      .out_mask_o      (rot_mask),
+      .out_tag_o       (rot_tag)
+  );
+
+  assign unit_ready_o    = rotary ? rot_unit_ready : ew_unit_ready;
+  assign acc_req_valid_o = ew_acc_valid | rot_acc_valid;
+  assign acc_req_row_o   = rotary ? rot_acc_row : ew_acc_row;
+  assign acc_req_banks_o = rotary ? rot_acc_banks : ew_acc_banks;
 
   // ==========================================================================
   // Activations
@@ -546,16 +534,18 @@ module gn_pu_vec_pass
       .busy_o      (act_busy)
   );
 
-  assign vec_valid_o = act_en ? act_valid && vec_ready_i && !stop_i && !clear_i
-                       : join_fire && !order_head.len;
-  assign vec_mask_o  = act_en ? act_mask : join_mask;
-  assign vec_tag_o   = act_en ? act_tag : join_tag;
+  assign ew_vec_valid = act_en ? act_valid && vec_ready_i && !stop_i && !clear_i
+                        : join_fire && !order_head.len;
+  assign vec_valid_o  = rotary ? rot_valid && vec_ready_i : ew_vec_valid;
+  assign vec_mask_o   = rotary ? rot_mask : (act_en ? act_mask : join_mask);
+  assign vec_tag_o    = rotary ? rot_tag : (act_en ? act_tag : join_tag);
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      vec_acc_o[lane]    = LaneBits'(act_en ? act_acc[lane] : join_x[lane]);
-      vec_wscale_o[lane] = act_en ? act_wscale[lane] : join_wscale[lane];
-      vec_resid_o[lane]  = join_x2[lane];
+      vec_acc_o[lane]    = {32'd0, rotary ? rot_value[lane]
+                                      : (act_en ? act_acc[lane] : join_x[lane])};
+      vec_wscale_o[lane] = rotary ? Fp32One : (act_en ? act_wscale[lane] : join_wscale[lane]);
+      vec_resid_o[lane]  = rotary ? rot_residual[lane] : join_x2[lane];
     end
   end
 
@@ -563,26 +553,25 @@ module gn_pu_vec_pass
   // Result pieces
   // ==========================================================================
 
-  logic [4:0]             out_valid_lanes;
-  logic [HbmDataBits-1:0] out_keep;
-  logic [5:0]             lanes_in_flight_q;
+  logic [5:0] lanes_in_flight_q;
 
-  assign out_valid_lanes = vec_out_tag_i[49:45];
-
-  always_comb begin
-    for (int unsigned byte_index = 0; byte_index < HbmDataBits / 8; byte_index++) begin
-      out_keep[8*byte_index+:8] = {8{(7'(byte_index) >> y_log2) < 7'(out_valid_lanes)}};
-    end
-  end
-
-  assign wr_valid_o      = vec_out_valid_i && !stop_i;
-  assign vec_out_ready_o = wr_ready_i || stop_i;
-  assign wr_piece_o      = '{
-          addr: vec_out_tag_i[31:0],
-          nbytes: vec_out_tag_i[38:32],
-          data: vec_out_bytes_i & out_keep,
-          last: vec_out_tag_i[50]
-      };
+  gn_pu_vec_out #(
+      .piece_t(piece_t)
+  ) u_out (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .stop_i         (stop_i),
+      .y_layout_i     (y_layout_i),
+      .y_log2_i       (y_log2),
+      .vec_out_valid_i(vec_out_valid_i),
+      .vec_out_ready_o(vec_out_ready_o),
+      .vec_out_bytes_i(vec_out_bytes_i),
+      .vec_out_tag_i  (vec_out_tag_i),
+      .wr_valid_o     (wr_valid_o),
+      .wr_ready_i     (wr_ready_i),
+      .wr_piece_o     (wr_piece_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -593,37 +582,24 @@ module gn_pu_vec_pass
     end
   end
 
-  assign busy_o = unit_active_q || (held_q != '0) || order_valid || (fifo_valid != '0) || (in_flight_q != '0)
-                  || (lanes_in_flight_q != '0) || act_busy;
+  assign busy_o = unit_active_q || (held_q != '0) || order_valid || (stream_busy != '0)
+                  || (lanes_in_flight_q != '0) || act_busy || rot_busy;
 
   logic unused_pass;
-  assign unused_pass = ^{order_count, offset_valid, offset_ready, offset_count, fifo_ready,
-                         vec_out_tag_i[63:51], vec_out_tag_i[44:39], x_addr[3:0], x2_addr[3:0],
-                         ab_addr[4:0], fifo_out[StreamX].double_error,
-                         fifo_out[StreamX2].double_error, fifo_out[StreamAb].double_error,
-                         unit_q.row_start};
+  assign unused_pass = ^{order_count, x_addr[3:0], x2_addr[3:0], ab_addr[4:0], unit_q.row_start,
+                         unit_q.y_addr};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (rsp_valid & ~offset_valid) == '0);
-
-  a_response_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (fifo_push & ~fifo_ready) == '0);
-
-  a_offset_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant & ~offset_ready) == '0);
-
   a_lanes_ready_when_joined :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vec_valid_o |-> vec_ready_i);
 
-  a_piece_fits_beat :
+  a_entry_fp8 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_valid_o |-> wr_piece_o.nbytes <= 7'(BeatBytes) && wr_piece_o.nbytes != '0);
+      wr_valid_o && y_layout_i != YLayoutRows |-> out_fmt_i == VfmtFp8);
 
   a_no_lane_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lanes_in_flight_q != '1);

@@ -46,7 +46,7 @@ module gn_pu_tb
     input  logic [ 31:0] work_coll_src_stride_i,
     input  logic [ 31:0] work_coll_dst_stride_i,
     input  logic [ 31:0] work_coll_dst_step_i,
-    input  logic [486:0] work_vec_i,
+    input  logic [488:0] work_vec_i,
     input  logic         cancel_i,
     input  logic [ 31:0] cancel_seq_i,
     input  logic         critical_next_i,
@@ -200,7 +200,7 @@ module gn_pu_tb
 
   // the C++ side packs the VECTOR body for exactly this width
   initial begin
-    if ($bits(gn_vec_t) != 487) $fatal(1, "gn_vec_t is %0d bits, the testbench packs 487", $bits(gn_vec_t));
+    if ($bits(gn_vec_t) != 489) $fatal(1, "gn_vec_t is %0d bits, the testbench packs 489", $bits(gn_vec_t));
   end
 
   gn_pu #(

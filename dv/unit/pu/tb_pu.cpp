@@ -207,7 +207,7 @@ struct Event {
   uint32_t addr;
 };
 
-// gn_vec_t, packed from its last field up, 487 bits
+// gn_vec_t, packed from its last field up, 489 bits
 template <typename W>
 static void pack_vector(W& wide, const gn::VectorBody& b) {
   const uint64_t fields[][2] = {
@@ -227,6 +227,7 @@ static void pack_vector(W& wide, const gn::VectorBody& b) {
       {b.head_dim, 16},
       {b.cols, 16},
       {b.rows, 16},
+      {b.y_layout, 2},
       {b.topk_k, 4},
       {b.topk_all, 1},
       {b.chan_en, 1},
@@ -1032,13 +1033,14 @@ static void check_violations(Checker& c, Harness& h) {
   h.hold_reported = h.top->hold_errors_o;
 }
 
-static void vector_beats(const gn::VectorBody& b, std::map<uint64_t, int>& beats);
+static void vector_beats(const gn::VectorBody& b, const std::vector<uint8_t>& image,
+                         std::map<uint64_t, int>& beats);
 
 static void check_fetch_once(Checker& c, Harness& h, const std::vector<Item>& items) {
   std::map<uint64_t, int> want;
   for (const Item& it : items) {
     if (!it.expect_done) continue;
-    if (it.vec) vector_beats(it.vb, want);
+    if (it.vec) vector_beats(it.vb, h.hbm.mem, want);
     else expected_beats(it.g, want);
   }
   for (const auto& [addr, count] : h.hbm.beat_reads) {
@@ -1056,6 +1058,12 @@ static void check_fetch_once(Checker& c, Harness& h, const std::vector<Item>& it
 
 static uint32_t vector_y_row_bytes(const gn::VectorBody& b) { return b.cols * gn::vec_out_size(b.out_fmt); }
 
+// address of byte i of Y row r, a KV cache entry byte with a nonzero Y_LAYOUT
+static uint64_t vector_y_byte(const gn::VectorBody& b, uint32_t r, uint32_t i) {
+  if (b.y_layout != gn::kVecLayoutRows) return gn::vector_entry_address(b, i);
+  return b.y_addr + (uint64_t)r * b.y_stride + i;
+}
+
 static bool vector_uses_x2(const gn::VectorBody& b) {
   return b.op == gn::VecOp::kAdd || b.op == gn::VecOp::kMul;
 }
@@ -1067,7 +1075,18 @@ static bool vector_uses_params(const gn::VectorBody& b) {
 // the operators that this PU runs, the others complete UNSUPPORTED
 static bool vector_runnable(const gn::VectorBody& b) {
   return b.op == gn::VecOp::kAdd || b.op == gn::VecOp::kDequant || b.op == gn::VecOp::kRequant ||
-         b.op == gn::VecOp::kMul || b.op == gn::VecOp::kSilu || b.op == gn::VecOp::kGelu;
+         b.op == gn::VecOp::kMul || b.op == gn::VecOp::kSilu || b.op == gn::VecOp::kGelu ||
+         b.op == gn::VecOp::kRotary;
+}
+
+// elements of a ROTARY unit, the whole heads that fit in 2,048
+static uint32_t rotary_unit(const gn::VectorBody& b) { return 2048 / b.head_dim * b.head_dim; }
+
+// the table row of row r, bits above 31 dropped
+static uint64_t rotary_table(const gn::VectorBody& b, const std::vector<uint8_t>& image, uint32_t r) {
+  uint32_t position;
+  std::memcpy(&position, &image[b.aux_addr + 4ull * r], 4);
+  return (b.p_addr + (uint64_t)position * 4 * b.head_dim) & 0xFFFFFFFFull;
 }
 
 // Runs the model on the bytes the body reads and returns the Y rows, which it also
@@ -1083,37 +1102,63 @@ static std::vector<uint8_t> vector_reference(const gn::VectorBody& b, std::vecto
   for (uint32_t r = 0; r < b.rows; r++) {
     copy(b.x_addr + (uint64_t)r * b.x_stride, x_row);
     if (vector_uses_x2(b)) copy(b.x2_addr + (uint64_t)r * b.x2_stride, x2_row);
-    copy(b.y_addr + (uint64_t)r * b.y_stride, y_row);
+    for (uint32_t i = 0; i < y_row; i++) copy(vector_y_byte(b, r, i), 1);
   }
   if (vector_uses_params(b)) copy(b.p_addr, round_up(4 * b.cols, 64));
   if (b.len_en) copy(b.len_addr, round_up(4 * b.rows, 64));
+  if (b.op == gn::VecOp::kRotary) {
+    copy(b.aux_addr, round_up(4 * b.rows, 64));
+    for (uint32_t r = 0; r < b.rows; r++) copy(rotary_table(b, image, r), 4 * b.head_dim);
+  }
   gn::vector_execute(b, memory);
   std::vector<uint8_t> y;
   for (uint32_t r = 0; r < b.rows; r++) {
-    std::vector<uint8_t> row = memory.read_block(b.y_addr + (uint64_t)r * b.y_stride, y_row);
-    std::memcpy(&image[b.y_addr + (uint64_t)r * b.y_stride], row.data(), y_row);
-    y.insert(y.end(), row.begin(), row.end());
+    for (uint32_t i = 0; i < y_row; i++) {
+      const uint64_t addr = vector_y_byte(b, r, i);
+      image[addr] = memory.read(addr);
+      y.push_back(image[addr]);
+    }
   }
   return y;
 }
 
 static void allow_vector_y(Hbm& hbm, const gn::VectorBody& b) {
   for (uint32_t r = 0; r < b.rows; r++)
-    for (uint32_t i = 0; i < vector_y_row_bytes(b); i++) hbm.writable[b.y_addr + (uint64_t)r * b.y_stride + i] = 1;
+    for (uint32_t i = 0; i < vector_y_row_bytes(b); i++) hbm.writable[vector_y_byte(b, r, i)] = 1;
 }
 
 // every 64-byte beat of X, X2, P and LEN, read exactly once
-static void vector_beats(const gn::VectorBody& b, std::map<uint64_t, int>& beats) {
+static void vector_beats(const gn::VectorBody& b, const std::vector<uint8_t>& image,
+                         std::map<uint64_t, int>& beats) {
   auto span = [&](uint64_t addr, uint64_t bytes) {
     for (uint64_t a = addr; a < addr + bytes; a += 64) beats[a]++;
   };
   for (uint32_t r = 0; r < b.rows; r++) {
-    span(b.x_addr + (uint64_t)r * b.x_stride, round_up(b.cols * gn::vec_in_size(b.in_fmt), 64));
+    const uint64_t row = b.x_addr + (uint64_t)r * b.x_stride;
+    const uint32_t size = gn::vec_in_size(b.in_fmt);
+    // a ROTARY unit of whole heads may start inside a beat, which both units then read
+    if (b.op == gn::VecOp::kRotary) {
+      for (uint32_t first = 0; first < b.cols; first += rotary_unit(b)) {
+        const uint32_t last = std::min(b.cols, first + rotary_unit(b));
+        span(row + first * size / 64 * 64, round_up(last * size, 64) - first * size / 64 * 64);
+      }
+    } else {
+      span(row, round_up(b.cols * size, 64));
+    }
     if (vector_uses_x2(b))
       span(b.x2_addr + (uint64_t)r * b.x2_stride, round_up(b.cols * gn::vec_in_size(b.in2_fmt), 64));
   }
   if (vector_uses_params(b)) span(b.p_addr, round_up(4 * b.cols, 64));
   if (b.len_en) span(b.len_addr, round_up(4 * b.rows, 64));
+  // the positions once, and the table row once for every unit of its row
+  if (b.op == gn::VecOp::kRotary) {
+    span(b.aux_addr, round_up(4 * b.rows, 64));
+    const uint32_t units = (b.cols + rotary_unit(b) - 1) / rotary_unit(b);
+    for (uint32_t r = 0; r < b.rows; r++) {
+      const uint64_t table = rotary_table(b, image, r);
+      for (uint32_t u = 0; u < units; u++) span(table & ~63ull, round_up(table % 64 + 4 * b.head_dim, 64));
+    }
+  }
 }
 
 static void check_vector_data(Checker& c, Harness& h, const Item& it) {
@@ -1123,7 +1168,7 @@ static void check_vector_data(Checker& c, Harness& h, const Item& it) {
   int shown = 0;
   for (uint32_t r = 0; r < b.rows; r++) {
     for (uint32_t i = 0; i < y_row; i++) {
-      uint8_t got = h.hbm.mem[b.y_addr + (uint64_t)r * b.y_stride + i];
+      uint8_t got = h.hbm.mem[vector_y_byte(b, r, i)];
       uint8_t want = it.expected[(size_t)r * y_row + i];
       if (got != want) {
         if (shown++ < 6)
@@ -2663,6 +2708,22 @@ static void fill_vector_row(Hbm& hbm, uint64_t addr, uint32_t cols, gn::VecFmt f
   }
 }
 
+// Positions below max_positions and their table rows, mostly moderate values with some
+// special ones
+static void fill_rotary(Allocator& alloc, Hbm& hbm, gn::VectorBody& b, uint32_t max_positions) {
+  b.p_addr = alloc.take(4 * b.head_dim * max_positions, 64);
+  for (uint32_t i = 0; i < b.head_dim * max_positions; i++) {
+    uint32_t bits = g_rng() % 16 == 0 ? vector_fp32_value()
+                                      : gemm_ref::float_bits(random_scale(0.0f, 1.0f) * (g_rng() % 2 ? 1 : -1));
+    std::memcpy(&hbm.mem[b.p_addr + 4ull * i], &bits, 4);
+  }
+  b.aux_addr = alloc.take(4 * b.rows, 64);
+  for (uint32_t r = 0; r < b.rows; r++) {
+    uint32_t position = g_rng() % max_positions;
+    std::memcpy(&hbm.mem[b.aux_addr + 4ull * r], &position, 4);
+  }
+}
+
 // Shape of a VECTOR item, -1 for a random choice
 struct VecShape {
   int rows = -1;
@@ -2702,7 +2763,12 @@ static Item vector_item(Allocator& alloc, Hbm& hbm, gn::VecOp op, int cmd_id, Ve
   b.chan_en = chan_op && choose(shape.chan_en, 2);
   b.act = op == gn::VecOp::kMul ? (gn::VecAct)choose(shape.act, 3) : gn::VecAct::kNone;
   b.topk_k = op == gn::VecOp::kTopk ? 1 + g_rng() % std::min<uint32_t>(8, b.cols) : 0;
-  b.head_dim = op == gn::VecOp::kRotary ? 2 : 0;
+  b.head_dim = 0;
+  if (op == gn::VecOp::kRotary) {
+    static const uint32_t dims[] = {2, 6, 16, 24, 48, 64, 96, 128};
+    b.head_dim = dims[g_rng() % 8];
+    b.cols = b.head_dim * (1 + (b.cols - 1) / b.head_dim);
+  }
   const bool uses_scale = op == gn::VecOp::kSoftmax || op == gn::VecOp::kSoftmaxBlock ||
                           op == gn::VecOp::kTopk || (chan_op && !b.chan_en);
   b.scale = uses_scale ? random_scale(0.25f, 4.0f) : 0.0f;
@@ -2723,7 +2789,7 @@ static Item vector_item(Allocator& alloc, Hbm& hbm, gn::VecOp op, int cmd_id, Ve
     for (uint32_t r = 0; r < b.rows; r++)
       fill_vector_row(hbm, b.x2_addr + (uint64_t)r * b.x2_stride, b.cols, b.in2_fmt);
   }
-  if (b.chan_en || b.eps != 0.0f || op == gn::VecOp::kRotary) {
+  if (b.chan_en || b.eps != 0.0f) {
     b.p_addr = alloc.take(4 * b.cols, 64);
     for (uint32_t i = 0; i < b.cols; i++) {
       uint32_t bits = g_rng() % 16 == 0 ? vector_fp32_value() : gemm_ref::float_bits(random_scale(0.25f, 4.0f));
@@ -2739,7 +2805,8 @@ static Item vector_item(Allocator& alloc, Hbm& hbm, gn::VecOp op, int cmd_id, Ve
       std::memcpy(&hbm.mem[b.len_addr + 4 * r], &length, 4);
     }
   }
-  if (op == gn::VecOp::kSoftmaxBlock || op == gn::VecOp::kRotary) b.aux_addr = alloc.take(16 * b.rows, 64);
+  if (op == gn::VecOp::kSoftmaxBlock) b.aux_addr = alloc.take(16 * b.rows, 64);
+  if (op == gn::VecOp::kRotary) fill_rotary(alloc, hbm, b, 8);
   it.expect_done = vector_runnable(b);
   it.expect_unsupported = !it.expect_done;
   return it;
@@ -2882,7 +2949,7 @@ static void add_vector_tests(std::vector<Test>& list) {
       std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
     }
     return c.failures == 0;
-  }, "a GEMM after a VECTOR item cancelled in the cycle its first descriptor is taken never starts"});
+  }});
 
   // a failing GEMM, then a VECTOR item and a clean GEMM
   list.push_back({"vector_after_error", [](Harness& h) {
@@ -3139,6 +3206,7 @@ static void add_vector_tests(std::vector<Test>& list) {
 // ============================================================================
 
 #include "vec_cases.h"
+#include "vec_head_cases.h"
 
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
@@ -3165,6 +3233,7 @@ int main(int argc, char** argv) {
   add_coll_tests(list);
   add_vector_tests(list);
   add_vector_row_tests(list);
+  add_vector_head_tests(list);
   int passed = 0, failed = 0;
   int known_failed = 0;
   for (size_t index = 0; index < list.size(); index++) {
@@ -3177,6 +3246,10 @@ int main(int argc, char** argv) {
     const uint32_t seed = static_cast<uint32_t>(index) + 1;
     g_rng.seed(seed);
     h.hbm.rng.seed(seed + 1000);
+    // items that a failed case left unsent must not reach the next case
+    h.to_send.clear();
+    h.events.clear();
+    h.accepted.clear();
     h.renew();
     h.reset();
     for (size_t i = 0; i < kMemBytes; i += 4) {
