@@ -705,12 +705,16 @@ length.
 VECTOR work items go from the PU's queue to their own unit (``gn_pu_vec``),
 one item at a time with the sequencer and the collective unit. It runs the
 element-wise operators ADD, MUL, DEQUANT, REQUANT, SILU and GELU in one pass
-(``gn_pu_vec_pass``), with the sources of each unit of section 9.2.7
-of the interface specification landed in one of two slots while the other
-computes. Each group of 16 elements reads X through accumulator-buffer port
-10, X2 through port 11 and the per-channel scales through activation-buffer
-port 2, widens them to FP32 and sends them through the epilogue lanes as the
-operands listed below. The output converters and the write coalescer then
+(``gn_pu_vec_pass``) and ROTARY in a pass of its own (``gn_pu_vec_rot``),
+with the sources of each unit of section 9.2.7 of the interface
+specification landed in one of two slots while the other computes. Both
+passes read the slot through the same response streams (``gn_pu_vec_rsp``)
+and hand their results to the same output stage (``gn_pu_vec_out``).
+Each element-wise group of 16 elements reads X through accumulator-buffer
+port 10, X2 through port 11 and the per-channel scales through
+activation-buffer port 2, widens them to FP32 and sends them through the
+epilogue lanes as the operands listed below. ROTARY sends ``f`` of section
+7.5.1 in place of ``x``. The output converters and the write coalescer then
 take the lanes' results at up to 64 bytes per cycle.
 
 ================= ====================== ===================== ==================
@@ -721,11 +725,73 @@ MUL               ``x2``                 -0                    OUT_SCALE
 DEQUANT           ``P[i]`` or SCALE      -0                    OUT_SCALE
 REQUANT           ``P[i]`` or SCALE      -0                    1.0
 SILU, GELU        1.0                    -0                    OUT_SCALE
+ROTARY            1.0                    ``e``                 OUT_SCALE
 ================= ====================== ===================== ==================
 
 The slots are the lower and upper 128 rows of the accumulator buffer, not the
 bank halves described below, because the DMA lands the beats of a burst at
 consecutive buffer addresses.
+
+7.5.1 Rotary pass
+~~~~~~~~~~~~~~~~~
+
+A ROTARY unit holds the whole heads that fit in 2,048 elements. Its size
+comes from a constant table indexed by ``HEAD_DIM / 2``, so no divider is
+needed, and a unit that does not start on a 64-byte beat lands from the beat
+that holds its first element, with the element offset passed to the pass.
+The positions are preloaded like LEN. The first unit of each row reads the
+row's position from the activation buffer through the port that the
+element-wise pass uses for P and LEN, which ROTARY does not use, forms the
+table row address in two cycles (product, then sum) and loads the table row
+after the unit's X, at byte 16,384 of the slot. Its table element offset
+(bits 5:2 of the address) is kept per slot for the pass.
+
+The pass walks each head in blocks of up to 16 pairs, ``j`` to ``j + 15``
+of the lower half. Each of the four operands of a block (the lower and upper
+X elements, the cosines and the sines) starts at an arbitrary element, so it
+is read as one or two aligned 16-element words and shifted into the lanes.
+The reads are issued in up to four steps, given in the table below. A second
+word is read only when the operand spills into it, because no data were
+landed past the unit.
+
+====== ================================ ================================
+Step   Port 10                          Port 11
+====== ================================ ================================
+0      First word of ``x[h0 + j]``      First word of ``x[h0 + j + D/2]``
+1      Second word, if needed           Second word, if needed
+2      First word of ``c_j``            First word of ``s_j``
+3      Second word, if needed           Second word, if needed
+====== ================================ ================================
+
+A complete block goes to the rotary datapath twice, as its lower group
+``dp(a, c, b, s)`` and its upper group ``dp(b, c, -a, s)``. Per lane the
+datapath holds one multiplier and two fused multiply-adds, which form
+``w = r (x) t``, ``e = fma(-r, t, w)`` and ``f = fma(p, q, -w)`` for
+``dp(p, q, r, t)``. The lanes take ``f`` as an FP32 input with a weight
+scale of 1.0 and ``e`` as the addend, so they round ``f (+) e`` once and
+convert it with OUT_SCALE. The datapath stalls as a whole when the lanes do
+not take its last stage. It delays the four operand vectors by the four
+multiplier stages, about 8 Kbit of flops per PU.
+
+A block of ``n`` pairs takes two to four read cycles and two lane cycles for
+``2n`` results, so heads of 16 elements and more issue within the four
+cycles per 16 elements of the cycle model. Smaller heads do not, because
+every block reads at least one word per operand.
+
+7.5.2 KV cache entries
+~~~~~~~~~~~~~~~~~~~~~~
+
+The pass addresses each group's results by Y_LAYOUT. A row group is one
+piece at its offset in the row. A pieces entry group is one piece of 16
+bytes, and two of them fill 32 strobed bytes of one beat. The output stage
+splits a column entry group into 16 pieces of one byte, 32 bytes apart, and
+the write coalescer merges each two into one beat of two strobed bytes, so
+the 128 pieces become 64 beats. The pieces leave at one per cycle, so a
+column entry takes 128 cycles at the output stage where the cycle model
+allows 80.
+
+7.5.3 Activation unit
+~~~~~~~~~~~~~~~~~~~~~
 
 SILU, GELU and MUL with ACT 1 or 2 first pass each group through the
 activation unit (``gn_pu_vec_act``), which hands the lanes ``f(x)`` in place
@@ -755,8 +821,11 @@ A stop or an engine reset empties the three stores and drops every group
 that leaves the special-function chain until the chain is empty, and no new
 group is taken meanwhile.
 
-The softmax, normalization, rotary and top-k operators are not built, and
-the PU completes them UNSUPPORTED. The interface specification (section 9.2)
+7.5.4 Row operators
+~~~~~~~~~~~~~~~~~~~
+
+The softmax, normalization and top-k operators are not built, and the PU
+completes them UNSUPPORTED. The interface specification (section 9.2)
 defines them to the bit, and the rest of this section gives the structure
 they will be built on.
 
@@ -776,10 +845,10 @@ the residual ``r`` of the softmax maximum off ``fma(x_i, SCALE, -m)``
 without an issue cycle of the lane. The tables and constants are generated
 by ``scripts/gn_vec_tables.py``. The lane's multiplier and
 fused multiply-add carry every other operation. A step that needs a value and
-its rounding error (the compensated sums of LayerNorm and the rotary
-products) is a short sequence of ordinary rounded operations on the same
-units, so no wider adder is needed, and the extra issue cycles are charged in
-the cycle model.
+its rounding error (the compensated sums of LayerNorm) is a short sequence
+of ordinary rounded operations on the same units, so no wider adder is
+needed, and the extra issue cycles are charged in the cycle model. The
+rotary products use their own units, described below.
 
 The special-function units are built as ``gn_vec_sfu`` (EXP and RECIP) and
 ``gn_vec_rsqrt``. ``gn_vec_sfu`` serves the activation unit, and

@@ -485,7 +485,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_unsupported``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), ``random_gemm_bounds`` (24 GEMMs of random M, K, N, DTYPE, OUT_FMT, residual and DATAFLOW from a fixed seed, half of them with K of at most 24, each run alone and checked against its own cycle bound), the collective items of section 5.1 at the PU's ports, and the VECTOR items below. Every case has a progress watchdog of 3,888 cycles without a handshake
    * - test-pu (VECTOR)
      - PU with the VECTOR unit, DMA, buffers and lanes
-     - Each VECTOR item is checked byte for byte against ``vector_execute`` of the reference model, its reads against the beats of section 9.2.7 of the interface specification (each read once) and its cycle count against ``vector_bound``. ``vector_add_formats``, ``vector_mul_formats``, ``vector_dequant_formats`` and ``vector_requant_formats`` run every input and output format (a random second input format) on rows of 1 to 4,100 elements with random valid lengths and per-channel scales. ``vector_add_8x4096_fp32`` (16 units), ``vector_add_latency_200`` (the same at 200 cycles of read latency), ``vector_dequant_long_rows`` (rows of 9,000 INT8 elements), ``vector_random_backpressure_0`` and ``_1`` (element-wise items and GEMMs under HBM backpressure), ``vector_read_error`` (SLVERR on an X2 burst of a later unit), ``vector_write_error``, ``vector_thermal_critical`` (the critical flag in mid-item fails it with code 0x08), ``vector_cancel_mid_item`` and ``vector_reset_mid_item`` (each followed by clean items). ``vector_silu_formats``, ``vector_gelu_formats``, ``vector_mul_silu_formats`` and ``vector_mul_gelu_formats`` do the same for the activations, with the first 20 elements of every FP32 row set to the edges of SIGMOID (±0, ±inf, NaNs, ±127 and just past ±128, subnormals, the FP32 limits), and ``vector_silu_8x4096_fp32`` and its GELU and gated copies check the bound of a long item, ``vector_silu_one_group`` and its copies that of one element and of one group, where the latency of the chain is not hidden. ``vector_activation_backpressure`` mixes activations, element-wise items and GEMMs under HBM backpressure, ``vector_activation_read_error`` puts an SLVERR on an X2 burst of a gated GELU product, and ``vector_activation_cancel`` and ``vector_activation_reset`` cut MUL with SiLU, GELU and MUL with GELU (the last under backpressure) at three points while groups are in the activation chain, each followed by clean activations. The operators that the PU does not run must complete UNSUPPORTED without a read or a write: ``vector_between_gemms`` and its backpressure copy (every operator between GEMM items whose data are checked), ``vector_back_to_back`` (36 items, MUL under each activation), ``vector_cancel_queued``, ``vector_cancel_sweep`` (a cancel 0 to 7 cycles after the item is queued, which now also cancels a running SILU and GELU, listed as failing), ``vector_after_error`` and ``vector_clear_and_reset``. The GEMM fields of every VECTOR item describe a GEMM with no writable Y, so an item run as a GEMM shows up as reads and violations
+     - Each VECTOR item is checked byte for byte against ``vector_execute`` of the reference model, its reads against the beats of section 9.2.7 of the interface specification (each read once) and its cycle count against ``vector_bound``. ``vector_add_formats``, ``vector_mul_formats``, ``vector_dequant_formats`` and ``vector_requant_formats`` run every input and output format (a random second input format) on rows of 1 to 4,100 elements with random valid lengths and per-channel scales. ``vector_add_8x4096_fp32`` (16 units), ``vector_add_latency_200`` (the same at 200 cycles of read latency), ``vector_dequant_long_rows`` (rows of 9,000 INT8 elements), ``vector_random_backpressure_0`` and ``_1`` (element-wise items and GEMMs under HBM backpressure), ``vector_read_error`` (SLVERR on an X2 burst of a later unit), ``vector_write_error``, ``vector_thermal_critical`` (the critical flag in mid-item fails it with code 0x08), ``vector_cancel_mid_item`` and ``vector_reset_mid_item`` (each followed by clean items). ``vector_silu_formats``, ``vector_gelu_formats``, ``vector_mul_silu_formats`` and ``vector_mul_gelu_formats`` do the same for the activations, with the first 20 elements of every FP32 row set to the edges of SIGMOID (±0, ±inf, NaNs, ±127 and just past ±128, subnormals, the FP32 limits), and ``vector_silu_8x4096_fp32`` and its GELU and gated copies check the bound of a long item, ``vector_silu_one_group`` and its copies that of one element and of one group, where the latency of the chain is not hidden. ``vector_activation_backpressure`` mixes activations, element-wise items and GEMMs under HBM backpressure, ``vector_activation_read_error`` puts an SLVERR on an X2 burst of a gated GELU product, and ``vector_activation_cancel`` and ``vector_activation_reset`` cut MUL with SiLU, GELU and MUL with GELU (the last under backpressure) at three points while groups are in the activation chain, each followed by clean activations. The operators that the PU does not run must complete UNSUPPORTED without a read or a write: ``vector_between_gemms`` and its backpressure copy (every operator between GEMM items whose data are checked), ``vector_back_to_back`` (36 items, MUL under each activation), ``vector_cancel_queued``, ``vector_cancel_sweep`` (a cancel 0 to 7 cycles after the item is queued, which also cancels a running SILU, GELU and ROTARY), ``vector_after_error`` and ``vector_clear_and_reset``. ROTARY is checked by ``vector_rotary_d128_0`` to ``vector_rotary_d510_11``, twelve items of HEAD_DIM 2 to 512 (128 among them, and 96, 48, 24 and 6, which are not multiples of 32) in every input and output format, of one unit and of several, with units that start inside a beat and table rows at any offset, and by ``vector_rotary_backpressure`` (rotary, ADD and GEMM items under HBM backpressure), ``vector_rotary_read_error`` (SLVERR on the X burst of a later unit, and on a table row), ``vector_rotary_cancel`` and ``vector_rotary_reset`` (three points each, then clean items) and ``vector_rotary_entries``. Random ROTARY items with HEAD_DIM from 2 to 128 also run in the mixed cases above. The KV cache entries of Y_LAYOUT 1 and 2 are checked by ``vector_column_entry``, ``vector_pieces_entry``, ``vector_entry_writes`` and its backpressure copy (REQUANT entries of eight tokens into one K and one V cache), ``vector_rotary_entries`` (ROTARY entries) and ``vector_entry_cancel``. These cases also compare every byte of the cache regions with the model, so a write to a neighbouring token is found even where the write check of the testbench allows it. The table row of a ROTARY unit is expected to be read once for every unit, and a beat that two units of whole heads share is expected to be read by both. The GEMM fields of every VECTOR item describe a GEMM with no writable Y, so an item run as a GEMM shows up as reads and violations
    * - test-pu-layout
      - PU at D = 8
      - Seven directed shapes, three random batches of twelve items (those whose panels are not whole bursts must complete UNSUPPORTED) and a cancel, both dataflows, INT8 and FP8, every output format, within the cycle bound
@@ -580,7 +580,7 @@ three builds, the other cases in the four-PU build.
    * - ``vec_decode``
      - Four legal bodies of every operator with random fields and PU masks. Every field of the work item on every PU of the mask, one item per PU and none elsewhere
    * - ``vec_legality``
-     - Every VECTOR rule of section 6.5 alone on a legal body of its operator, with the legal forms at each limit: the header fields, unknown operators, the reserved bits, every unused field, ROWS, COLS and ACT, the address bits above 31, every alignment, the last byte of X, X2, Y, P, B, LEN, the states and the positions at and past 2^32 (the rotary table excepted), the strides against one row, the unit slot and the state slot, the 65,536 bytes of preloaded parameters, the scalar values (zeros, infinities, NaN, subnormals, negative EPS), the REQUANT and TOPK formats, COLS and TOPK_K of TOPK, and HEAD_DIM and its multiples. The record of an illegal body is FAILED with code 0x06 and an error record of PU 0xFF
+     - Every VECTOR rule of section 6.5 alone on a legal body of its operator, with the legal forms at each limit: the header fields, unknown operators, the reserved bits, every unused field, ROWS, COLS and ACT, the address bits above 31, every alignment, the last byte of X, X2, Y, P, B, LEN, the states and the positions at and past 2^32 (the rotary table excepted), the strides against one row, the unit slot and the state slot, the 65,536 bytes of preloaded parameters, the scalar values (zeros, infinities, NaN, subnormals, negative EPS), the REQUANT and TOPK formats, COLS and TOPK_K of TOPK, HEAD_DIM and its multiples, and the KV cache entries of ROTARY and REQUANT (Y_LAYOUT 1 and 2 at and past each rule, Y_LAYOUT 3, the operators, shapes and formats that may not take an entry, and the last entry byte at and past 2^32). The record of an illegal body is FAILED with code 0x06 and an error record of PU 0xFF
    * - ``vec_legality_random``
      - 240 random bodies of every operator, with single flipped bits, strides, widths and addresses near their limits and random scalar words, about half of them illegal
    * - ``vec_dispatch``
@@ -1824,8 +1824,18 @@ M761 and M764 were run with ``scripts/mutants.py run --ids`` and killed by
 ``test-pu``, M761 by the assertion ``a_sig_behind_context`` and M764 by
 ``vector_between_gemms``, and both are marked for CI. The other six were not
 run, because each run rebuilds the PU testbench. M763 is caught only by
-``vector_cancel_sweep``, which is listed as failing, so it is expected to
-survive ``test-pu``.
+``vector_cancel_sweep``, which passes since the sequencer's weight feed
+restarts with the weight FIFO after a VECTOR or collective stop, but M763
+was not run again.
+
+Rows M830 to M849 were written by hand for ROTARY and the KV cache entries.
+M830 to M839 fault the Y_LAYOUT rules of ``gn_cmd_vec`` and run
+``test-ctl``. M840 to M849 fault the block walk, the block register, the
+stall and the residual products of ``gn_pu_vec_rot``, the column pieces of
+``gn_pu_vec_out`` and the position and table row address of ``gn_pu_vec``,
+and each runs the ``test-pu`` case that reaches it. Half of each group are
+control faults and half data faults. Their outcomes are given in the table
+below.
 
 Rows M500 to M512 were written by hand for the VECTOR decode, legality and
 dispatch in the control block (``gn_cmd_vec``, ``gn_cmd_fetch`` and

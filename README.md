@@ -71,15 +71,17 @@ thermal governor that throttles the PU's issue.
   and the counters of stalls, throttled and critical cycles, finished items,
   failed and aborted records and strobed write bytes.
 * The VECTOR command with the element-wise operators ADD, MUL with every
-  activation (none, SiLU, GELU), DEQUANT, REQUANT, SILU and GELU, run by
-  every PU of its mask on its own memory in every input and output format
-  the operator allows, with valid lengths, its legality rules and its cycle
-  bound. The other operators are dispatched and complete UNSUPPORTED. The
+  activation (none, SiLU, GELU), DEQUANT, REQUANT, SILU and GELU, and
+  ROTARY, run by every PU of its mask on its own memory in every input and
+  output format the operator allows, with valid lengths, the KV cache entry
+  layouts of Y_LAYOUT, its legality rules and its cycle bound. ROTARY with
+  short items or heads below 32 elements exceeds the bound (see Known
+  Issues). The other operators are dispatched and complete UNSUPPORTED. The
   EXP and RECIP unit serves the activations. RSQRT and the streaming top-k
   unit are built and tested at their own ports, but the pass engine does
   not use them yet.
 
-Attention, the row, rotary and top-k VECTOR operators, MoE, the
+Attention, the row and top-k VECTOR operators, MoE, the
 IS-S, OS-ST and IS-ST partition policies, long GEMMs beyond one stationary
 tile or the activation buffer and throttle-aware placement are not built in
 this release, and those commands complete UNSUPPORTED. The ATTENTION, VECTOR
