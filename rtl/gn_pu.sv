@@ -364,7 +364,7 @@ module gn_pu
       .wf_release_o     (wf_release),
       .wf_release_rows_o(wf_release_rows),
       .wf_clear_o       (seq_wf_clear),
-      .wf_restart_i     (coll_dma_clear || vec_dma_clear),
+      .wf_restart_i     (wf_clear),
       .abuf_req_valid_o (seq_ab_req_valid),
       .abuf_req_ready_i (ab_req_ready[2]),
       .abuf_req_row_o   (seq_ab_req_row),

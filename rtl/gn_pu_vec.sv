@@ -178,6 +178,22 @@ module gn_pu_vec
 
   logic pass_busy;
   logic pass_ecc_error;
+
+  // rotary table rows
+  logic [BufAddrBits-1:0] position_addr;
+  logic                   position_fire;
+  logic [           31:0] position_q;
+  logic [           31:0] product_q;
+  gn_laddr_t              table_addr_q;
+  logic [           15:0] table_bytes;
+  logic [1:0][       3:0] table_offset_q;
+  logic                   pass_abuf_valid;
+  logic [ BufRowBits-1:0] pass_abuf_row;
+  logic [   BufBanks-1:0] pass_abuf_banks;
+  logic                   position_request;
+  logic                   position_held_q;
+  logic                   position_busy;
+  logic [CountBits+1:0]   needed_preload;
   logic position_ecc_error;
   logic pass_stop;
   logic stop_request;
@@ -476,29 +492,13 @@ module gn_pu_vec
   // where the positions were preloaded, and then the table row of that
   // position. The pass engine leaves the activation buffer port to this read
   // during a ROTARY item, because ROTARY has no P or LEN.
-  logic [BufAddrBits-1:0] position_addr;
-  logic                   position_fire;
-  logic [           31:0] position_q;
-  logic [           31:0] product_q;
-  gn_laddr_t              table_addr_q;
-  logic [           15:0] table_bytes;
-  logic [1:0][       3:0] table_offset_q;
-  logic                   pass_abuf_valid;
-  logic [ BufRowBits-1:0] pass_abuf_row;
-  logic [   BufBanks-1:0] pass_abuf_banks;
-
-  logic                   position_request;
-  logic                   position_held_q;
-  logic                   position_busy;
-  logic [CountBits+1:0]   needed_preload;
-
   assign needed_preload   = (CountBits + 2)'(preload_descs);
-  assign position_addr    = BufAddrBits'(load_row_q) << 2;
+  assign position_addr    = load_row_q << 2;
   assign position_request = position_held_q || (state_q == StRun && load_q == LdPosition
                                                 && landed_q >= needed_preload);
   assign position_fire    = position_request && abuf_req_ready_i;
   assign position_busy    = position_held_q || load_q == LdPositionWait;
-  assign table_bytes   = ((16'(table_addr_q[5:0]) + {vec.head_dim[13:0], 2'b00} + 16'd63) >> 6) << 6;
+  assign table_bytes      = ((16'(table_addr_q[5:0]) + {vec.head_dim[13:0], 2'b00} + 16'd63) >> 6) << 6;
   assign position_ecc_error = state_q == StRun && load_q == LdPositionWait && abuf_rsp_valid_i
                               && abuf_rsp_double_i;
 
@@ -528,7 +528,7 @@ module gn_pu_vec
         position_q <= abuf_rsp_rdata_i[{position_addr[7:2], 5'd0}+:32];
       end
       if (load_q == LdProduct) begin
-        product_q <= position_q * {vec.head_dim[13:0], 2'b00};
+        product_q <= position_q * 32'({vec.head_dim[13:0], 2'b00});
       end
       if (load_q == LdBase) begin
         table_addr_q <= vec.p_addr + product_q;

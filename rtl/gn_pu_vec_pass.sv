@@ -120,6 +120,18 @@ module gn_pu_vec_pass
   } order_t;
 
   logic                       rotary;
+  logic                       rot_unit_ready;
+  logic                       rot_read_done;
+  logic                       rot_busy;
+  logic                       rot_ecc_error;
+  logic [1:0]                 rot_acc_valid;
+  logic [1:0][BufRowBits-1:0] rot_acc_row;
+  logic [1:0][  BufBanks-1:0] rot_acc_banks;
+  logic                       rot_valid;
+  logic [Lanes-1:0][31:0]     rot_value;
+  logic [Lanes-1:0][31:0]     rot_residual;
+  logic [Lanes-1:0]           rot_mask;
+  logic [63:0]                rot_tag;
   logic                       ew_unit_ready;
   logic                       ew_unit_take;
   logic                       ew_vec_valid;
@@ -450,19 +462,6 @@ module gn_pu_vec_pass
   // ==========================================================================
   // Rotary pass
   // ==========================================================================
-
-  logic                   rot_unit_ready;
-  logic                   rot_read_done;
-  logic                   rot_busy;
-  logic                   rot_ecc_error;
-  logic [            1:0] rot_acc_valid;
-  logic [1:0][BufRowBits-1:0] rot_acc_row;
-  logic [1:0][  BufBanks-1:0] rot_acc_banks;
-  logic                   rot_valid;
-  logic [Lanes-1:0][31:0] rot_value;
-  logic [Lanes-1:0][31:0] rot_residual;
-  logic [Lanes-1:0]       rot_mask;
-  logic [           63:0] rot_tag;
 
   gn_pu_vec_rot #(
       .Lanes(Lanes)

@@ -404,7 +404,10 @@ module gn_pu_vec_rot
                                     input logic [3:0] shift);
     logic [2*Lanes-1:0][31:0] both;
     vector_t                  result;
-    both = {second, first};
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      both[lane]       = first[lane];
+      both[lane+Lanes] = second[lane];
+    end
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       result[lane] = both[5'(lane)+5'(shift)];
     end

@@ -63,7 +63,7 @@ module gn_seq
     output logic                                                  wf_release_o,
     output logic         [               3:0]                     wf_release_rows_o,
     output logic                                                  wf_clear_o,
-    // the weight FIFO was cleared by the stop of a collective or VECTOR item
+    // the weight FIFO was cleared, also by the stop of a collective or VECTOR item
     input  logic                                                  wf_restart_i,
     output logic                                                  abuf_req_valid_o,
     input  logic                                                  abuf_req_ready_i,
