@@ -187,6 +187,7 @@ Each figure names the make target that measured it.
 | VECTOR ADD of 8 rows of 4,096 FP32 values on one PU, profile 2 | none | 4,460 cycles, bit-exact, 63.4 B per cycle read | `make test-top` (test `vector_add_profile2`) |
 | VECTOR SILU of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 8,610) | 6,111 cycles, bit-exact | `make test-pu` (case `vector_silu_8x4096_fp32`) |
 | VECTOR GELU of the same rows | none (cycle-model bound 14,754) | 7,017 cycles, bit-exact | `make test-pu` (case `vector_gelu_8x4096_fp32`) |
+| VECTOR ROTARY of one row of 32 heads of 128 BF16 values to FP8 on one PU, read latency 150 | none (cycle-model bound 1,543) | 855 cycles, bit-exact | `make test-pu` (case `vector_rotary_d128_1`) |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not measured on the RTL, whose built operators (the element-wise ones, SILU and GELU) match the model to the bit on their test cases. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.502 ulp with BF16 output and 0.132 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value. The model's EXP, RECIP and RSQRT equal a NumPy reading of their fixed-point definitions to the bit on 660,025 inputs each | `make test-vec-accuracy` |
 | Line and branch coverage of the RTL, `GnCfgDual` top-level list (131 tests), after the listed exclusions | at least 90 % of lines and of branches, once every unit runs at the top level | 95.1 % of line points and 93.6 % of branch points of the elaborated RTL. Not claimed, because six VECTOR files are not yet instantiated at the top level and are not measured. 18 cover properties count nine cover points, one property (host DECERR) not hit | `make coverage` (summary reprinted by `make coverage-report`) |
 
