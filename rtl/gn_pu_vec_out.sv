@@ -7,32 +7,32 @@ module gn_pu_vec_out
 #(
     parameter type piece_t = gn_wr_piece_t
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   clear_i,
-    input  logic                   stop_i,
-    input  gn_ylayout_e            y_layout_i,
-    input  logic       [      1:0] y_log2_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          clear_i,
+    input  logic                          stop_i,
+    input  gn_ylayout_e                   y_layout_i,
+    input  logic        [            1:0] y_log2_i,
     // converted lanes
-    input  logic                   vec_out_valid_i,
-    output logic                   vec_out_ready_o,
-    input  logic [HbmDataBits-1:0] vec_out_bytes_i,
-    input  logic [           63:0] vec_out_tag_i,
+    input  logic                          vec_out_valid_i,
+    output logic                          vec_out_ready_o,
+    input  logic        [HbmDataBits-1:0] vec_out_bytes_i,
+    input  logic        [           63:0] vec_out_tag_i,
     // write coalescer
-    output logic                   wr_valid_o,
-    input  logic                   wr_ready_i,
-    output piece_t                 wr_piece_o
+    output logic                          wr_valid_o,
+    input  logic                          wr_ready_i,
+    output piece_t                        wr_piece_o
 );
 
   // ==========================================================================
   // Tag fields
   // ==========================================================================
 
-  gn_laddr_t tag_addr;
-  logic [6:0] tag_bytes;
-  logic [4:0] tag_lanes;
-  logic [4:0] tag_valid_lanes;
-  logic       tag_last;
+  gn_laddr_t       tag_addr;
+  logic      [6:0] tag_bytes;
+  logic      [4:0] tag_lanes;
+  logic      [4:0] tag_valid_lanes;
+  logic            tag_last;
 
   assign tag_addr        = vec_out_tag_i[31:0];
   assign tag_bytes       = vec_out_tag_i[38:32];
@@ -109,7 +109,9 @@ module gn_pu_vec_out
 
   a_piece_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_valid_o && !wr_ready_i && !stop_i && !clear_i |=> wr_valid_o && $stable(wr_piece_o));
+      wr_valid_o && !wr_ready_i && !stop_i && !clear_i |=> wr_valid_o && $stable(
+      wr_piece_o
+  ));
 `endif
 
 endmodule

@@ -22,8 +22,8 @@ package gn_pu_vec_pkg;
   endfunction
 
   function automatic logic [31:0] int8_to_fp32(input logic [7:0] code);
-    logic [7:0] magnitude;
-    logic [2:0] top;
+    logic [ 7:0] magnitude;
+    logic [ 2:0] top;
     logic [22:0] fraction;
     magnitude = code[7] ? (~code + 8'd1) : code;
     top = '0;
@@ -37,9 +37,9 @@ package gn_pu_vec_pkg;
 
   // 0x80 decodes to -0 and both NaN codes to the canonical NaN
   function automatic logic [31:0] fp8_to_fp32(input logic [7:0] code);
-    logic [3:0] exponent;
-    logic [2:0] mantissa;
-    logic [1:0] top;
+    logic [ 3:0] exponent;
+    logic [ 2:0] mantissa;
+    logic [ 1:0] top;
     logic [22:0] fraction;
     exponent = code[6:3];
     mantissa = code[2:0];

@@ -10,43 +10,43 @@ module gn_pu_vec_rot
 #(
     parameter int unsigned Lanes = 16
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           clear_i,
-    input  logic                                           stop_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        clear_i,
+    input  logic                                        stop_i,
     // item settings, fixed while the item runs
-    input  gn_vfmt_e                                       in_fmt_i,
-    input  gn_vfmt_e                                       out_fmt_i,
-    input  logic        [              15:0]               head_dim_i,
-    input  gn_ylayout_e                                    y_layout_i,
-    input  logic        [              31:0]               y_stride_i,
+    input  gn_vfmt_e                                    in_fmt_i,
+    input  gn_vfmt_e                                    out_fmt_i,
+    input  logic        [     15:0]                     head_dim_i,
+    input  gn_ylayout_e                                 y_layout_i,
+    input  logic        [     31:0]                     y_stride_i,
     // units
-    input  logic                                           unit_valid_i,
-    output logic                                           unit_ready_o,
-    input  logic                                           unit_slot_i,
-    input  logic        [               3:0]               unit_table_i,
-    input  logic        [               5:0]               unit_skew_i,
-    input  logic        [              11:0]               unit_count_i,
-    input  logic                                           unit_last_i,
-    input  gn_laddr_t                                      unit_y_addr_i,
-    output logic                                           read_done_o,
-    output logic                                           busy_o,
-    output logic                                           ecc_error_o,
+    input  logic                                        unit_valid_i,
+    output logic                                        unit_ready_o,
+    input  logic                                        unit_slot_i,
+    input  logic        [      3:0]                     unit_table_i,
+    input  logic        [      5:0]                     unit_skew_i,
+    input  logic        [     11:0]                     unit_count_i,
+    input  logic                                        unit_last_i,
+    input  gn_laddr_t                                   unit_y_addr_i,
+    output logic                                        read_done_o,
+    output logic                                        busy_o,
+    output logic                                        ecc_error_o,
     // accumulator buffer: X and the cosines on port 0, the partner half and the sines on port 1
-    output logic        [               1:0]               acc_req_valid_o,
-    input  logic        [               1:0]               acc_req_ready_i,
-    output logic        [               1:0][BufRowBits-1:0] acc_req_row_o,
-    output logic        [               1:0][  BufBanks-1:0] acc_req_banks_o,
-    input  logic        [               1:0]               acc_rsp_valid_i,
-    input  logic        [               1:0][BufRowDataBits-1:0] acc_rsp_rdata_i,
-    input  logic        [               1:0]               acc_rsp_double_i,
+    output logic        [      1:0]                     acc_req_valid_o,
+    input  logic        [      1:0]                     acc_req_ready_i,
+    output logic        [      1:0][    BufRowBits-1:0] acc_req_row_o,
+    output logic        [      1:0][      BufBanks-1:0] acc_req_banks_o,
+    input  logic        [      1:0]                     acc_rsp_valid_i,
+    input  logic        [      1:0][BufRowDataBits-1:0] acc_rsp_rdata_i,
+    input  logic        [      1:0]                     acc_rsp_double_i,
     // value and residual of each output element, rounded by the lanes
-    output logic                                           out_valid_o,
-    input  logic                                           out_ready_i,
-    output logic        [         Lanes-1:0][        31:0] out_value_o,
-    output logic        [         Lanes-1:0][        31:0] out_residual_o,
-    output logic        [         Lanes-1:0]               out_mask_o,
-    output logic        [              63:0]               out_tag_o
+    output logic                                        out_valid_o,
+    input  logic                                        out_ready_i,
+    output logic        [Lanes-1:0][              31:0] out_value_o,
+    output logic        [Lanes-1:0][              31:0] out_residual_o,
+    output logic        [Lanes-1:0]                     out_mask_o,
+    output logic        [     63:0]                     out_tag_o
 );
 
   localparam int unsigned Ports = 2;
@@ -81,42 +81,42 @@ module gn_pu_vec_rot
     logic       unit_end;
   } order_t;
 
-  logic        [          1:0] x_log2;
-  logic        [          1:0] y_log2;
-  logic        [          8:0] half;
+  logic [1:0] x_log2;
+  logic [1:0] y_log2;
+  logic [8:0] half;
 
   assign x_log2 = size_log2(in_fmt_i);
   assign y_log2 = size_log2(out_fmt_i);
   assign half   = head_dim_i[9:1];
 
-  logic                        active_q;
-  logic                        slot_q;
-  logic        [          3:0] table_q;
-  logic        [          5:0] skew_q;
-  logic        [         11:0] count_q;
-  logic                        last_q;
-  gn_laddr_t                   y_base_q;
-  gn_laddr_t                   three_strides_q;
-  logic        [         11:0] head_q;
-  logic        [          8:0] pair_q;
-  logic        [          1:0] step_q;
+  logic                  active_q;
+  logic                  slot_q;
+  logic      [      3:0] table_q;
+  logic      [      5:0] skew_q;
+  logic      [     11:0] count_q;
+  logic                  last_q;
+  gn_laddr_t             y_base_q;
+  gn_laddr_t             three_strides_q;
+  logic      [     11:0] head_q;
+  logic      [      8:0] pair_q;
+  logic      [      1:0] step_q;
 
-  logic        [          8:0] pairs_left;
-  logic        [          4:0] lanes;
-  logic        [         11:0] out_a;
-  logic        [         11:0] elem_a;
-  logic        [         11:0] elem_b;
-  logic        [          9:0] elem_c;
-  logic        [          9:0] elem_s;
-  logic                        spill_a;
-  logic                        spill_b;
-  logic                        spill_c;
-  logic                        spill_s;
-  logic                        head_end;
-  logic                        block_end;
-  logic                        unit_end;
-  logic        [          1:0] step_next;
-  logic        [    Ports-1:0] needed;
+  logic      [      8:0] pairs_left;
+  logic      [      4:0] lanes;
+  logic      [     11:0] out_a;
+  logic      [     11:0] elem_a;
+  logic      [     11:0] elem_b;
+  logic      [      9:0] elem_c;
+  logic      [      9:0] elem_s;
+  logic                  spill_a;
+  logic                  spill_b;
+  logic                  spill_c;
+  logic                  spill_s;
+  logic                  head_end;
+  logic                  block_end;
+  logic                  unit_end;
+  logic      [      1:0] step_next;
+  logic      [Ports-1:0] needed;
 
   assign pairs_left = half - pair_q;
   assign lanes      = (pairs_left >= 9'd16) ? 5'd16 : 5'(pairs_left);
@@ -162,10 +162,10 @@ module gn_pu_vec_rot
   logic [BufAddrBits-1:0] addr_high;
 
   assign slot_base = slot_q ? SlotBytes : '0;
-  assign block_a   = 8'(elem_a[11:4]) + 8'(step_q[0]);
-  assign block_b   = 8'(elem_b[11:4]) + 8'(step_q[0]);
-  assign block_c   = 6'(elem_c[9:4]) + 6'(step_q[0]);
-  assign block_s   = 6'(elem_s[9:4]) + 6'(step_q[0]);
+  assign block_a = 8'(elem_a[11:4]) + 8'(step_q[0]);
+  assign block_b = 8'(elem_b[11:4]) + 8'(step_q[0]);
+  assign block_c = 6'(elem_c[9:4]) + 6'(step_q[0]);
+  assign block_s = 6'(elem_s[9:4]) + 6'(step_q[0]);
   assign addr_low  = slot_base + (step_q[1] ? TableBase + BufAddrBits'({block_c, 6'd0})
                                             : (BufAddrBits'({block_a, 4'd0}) << x_log2));
   assign addr_high = slot_base + (step_q[1] ? TableBase + BufAddrBits'({block_s, 6'd0})
@@ -199,23 +199,23 @@ module gn_pu_vec_rot
   logic               order_ready;
   logic               order_push;
   order_t             order_in;
-  logic [  Ports-1:0] held_q;
-  logic [  Ports-1:0] granted_q;
-  logic [  Ports-1:0] req_valid;
-  logic [  Ports-1:0] grant;
-  logic [  Ports-1:0] credit_ok;
+  logic   [Ports-1:0] held_q;
+  logic   [Ports-1:0] granted_q;
+  logic   [Ports-1:0] req_valid;
+  logic   [Ports-1:0] grant;
+  logic   [Ports-1:0] credit_ok;
   logic               issue_done;
 
   // a stalled request stays up and unchanged, also through a stop
   assign req_valid  = held_q | ((active_q && !stop_i && order_ready)
                                 ? (needed & ~granted_q & credit_ok) : '0);
-  assign grant      = req_valid & acc_req_ready_i;
+  assign grant = req_valid & acc_req_ready_i;
   assign issue_done = active_q && !stop_i && order_ready && ((needed & ~(granted_q | grant)) == '0);
   assign order_push = issue_done;
 
-  assign acc_req_valid_o    = req_valid;
-  assign acc_req_row_o[0]   = addr_low[BufAddrBits-1-:BufRowBits];
-  assign acc_req_row_o[1]   = addr_high[BufAddrBits-1-:BufRowBits];
+  assign acc_req_valid_o = req_valid;
+  assign acc_req_row_o[0] = addr_low[BufAddrBits-1-:BufRowBits];
+  assign acc_req_row_o[1] = addr_high[BufAddrBits-1-:BufRowBits];
   assign acc_req_banks_o[0] = bank_mask(addr_low[7:5], step_q[1] ? 2'd2 : x_log2);
   assign acc_req_banks_o[1] = bank_mask(addr_high[7:5], step_q[1] ? 2'd2 : x_log2);
 
@@ -308,7 +308,7 @@ module gn_pu_vec_rot
   logic [Ports-1:0][WindowBits-1:0] fifo_window;
   logic [Ports-1:0]                 stream_busy;
 
-  logic [Ports-1:0][3:0] column;
+  logic [Ports-1:0][           3:0] column;
 
   assign column = {addr_high[7:4], addr_low[7:4]};
 
@@ -340,18 +340,18 @@ module gn_pu_vec_rot
   // Join of the steps of a block
   // ==========================================================================
 
-  logic                   order_valid;
-  logic                   order_pop;
-  order_t                 order_head;
-  logic [            3:0] order_count;
-  logic                   join_fire;
-  logic                   emit_free;
-  vector_t                widened_low;
-  vector_t                widened_high;
-  vector_t [         3:0] low_q;
-  vector_t [         3:0] high_q;
-  vector_t [         3:0] low_now;
-  vector_t [         3:0] high_now;
+  logic          order_valid;
+  logic          order_pop;
+  order_t        order_head;
+  logic    [3:0] order_count;
+  logic          join_fire;
+  logic          emit_free;
+  vector_t       widened_low;
+  vector_t       widened_high;
+  vector_t [3:0] low_q;
+  vector_t [3:0] high_q;
+  vector_t [3:0] low_now;
+  vector_t [3:0] high_now;
 
   gn_fifo #(
       .T    (order_t),
@@ -373,7 +373,7 @@ module gn_pu_vec_rot
                      && (!order_head.ports[1] || fifo_valid[1])
                      && (!order_head.block_end || emit_free);
   assign order_pop = join_fire;
-  assign fifo_pop  = {2{join_fire}} & order_head.ports;
+  assign fifo_pop = {2{join_fire}} & order_head.ports;
 
   // X in IN_FMT, the table in FP32
   always_comb begin
@@ -402,8 +402,8 @@ module gn_pu_vec_rot
   // element lane + shift of the two blocks read for one operand
   function automatic vector_t align(input vector_t first, input vector_t second,
                                     input logic [3:0] shift);
-    logic [2*Lanes-1:0][31:0] both;
-    vector_t                  result;
+    logic    [2*Lanes-1:0][31:0] both;
+    vector_t                     result;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       both[lane]       = first[lane];
       both[lane+Lanes] = second[lane];
@@ -418,21 +418,21 @@ module gn_pu_vec_rot
   // Block register, one lower and one upper group
   // ==========================================================================
 
-  logic              emit_valid_q;
-  logic              emit_upper_q;
-  vector_t           a_q;
-  vector_t           b_q;
-  vector_t           c_q;
-  vector_t           s_q;
-  logic       [ 4:0] emit_lanes_q;
-  gn_laddr_t         y_low_q;
-  gn_laddr_t         y_high_q;
-  logic              emit_last_q;
-  logic              core_ready;
-  logic              emit_take;
+  logic            emit_valid_q;
+  logic            emit_upper_q;
+  vector_t         a_q;
+  vector_t         b_q;
+  vector_t         c_q;
+  vector_t         s_q;
+  logic      [4:0] emit_lanes_q;
+  gn_laddr_t       y_low_q;
+  gn_laddr_t       y_high_q;
+  logic            emit_last_q;
+  logic            core_ready;
+  logic            emit_take;
 
-  assign emit_take = emit_valid_q && core_ready;
-  assign emit_free = !emit_valid_q || (emit_upper_q && core_ready);
+  assign emit_take   = emit_valid_q && core_ready;
+  assign emit_free   = !emit_valid_q || (emit_upper_q && core_ready);
   assign read_done_o = join_fire && order_head.unit_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -484,16 +484,16 @@ module gn_pu_vec_rot
     logic [63:0]      tag;
   } back_t;
 
-  front_t                  front_in;
-  front_t                  front_q    [FmulStages];
-  back_t                   back_q     [FmaStages];
-  logic   [FmulStages-1:0] front_valid_q;
-  logic   [ FmaStages-1:0] back_valid_q;
-  logic                    advance;
-  vector_t                 product;
-  vector_t                 residual;
-  vector_t                 value;
-  gn_laddr_t               emit_y;
+  front_t                     front_in;
+  front_t                     front_q       [FmulStages];
+  back_t                      back_q        [ FmaStages];
+  logic      [FmulStages-1:0] front_valid_q;
+  logic      [ FmaStages-1:0] back_valid_q;
+  logic                       advance;
+  vector_t                    product;
+  vector_t                    residual;
+  vector_t                    value;
+  gn_laddr_t                  emit_y;
 
   assign advance    = !back_valid_q[FmaStages-1] || out_ready_i;
   assign core_ready = advance && !stop_i && !clear_i;
@@ -595,11 +595,11 @@ module gn_pu_vec_rot
     assign unused_valid = ^{head.mask, head.tag, product_valid, residual_valid, value_valid};
   end
 
-  assign out_valid_o    = back_valid_q[FmaStages-1] && !stop_i && !clear_i;
-  assign out_value_o    = value;
+  assign out_valid_o = back_valid_q[FmaStages-1] && !stop_i && !clear_i;
+  assign out_value_o = value;
   assign out_residual_o = residual;
-  assign out_mask_o     = back_q[FmaStages-1].mask;
-  assign out_tag_o      = back_q[FmaStages-1].tag;
+  assign out_mask_o = back_q[FmaStages-1].mask;
+  assign out_tag_o = back_q[FmaStages-1].tag;
 
   assign busy_o = active_q || (held_q != '0) || order_valid || (stream_busy != '0) || emit_valid_q
                   || (front_valid_q != '0) || (back_valid_q != '0);
@@ -614,7 +614,9 @@ module gn_pu_vec_rot
 `ifndef SYNTHESIS
   a_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      held_q[0] |-> acc_req_valid_o[0] && $stable(acc_req_row_o[0]));
+      held_q[0] |-> acc_req_valid_o[0] && $stable(
+      acc_req_row_o[0]
+  ));
 
   a_output_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -72,11 +72,14 @@ module gn_pu_vec_rsp
   rsp_t                                 fifo_out;
   logic                                 fifo_push;
   logic                                 fifo_ready;
-  logic [             CountBits-1:0]    fifo_count;
-  logic [                       2:0]    in_flight_q;
+  logic [                CountBits-1:0] fifo_count;
+  logic [                          2:0] in_flight_q;
 
-  assign padded    = {{WindowBits{1'b0}}, rsp_rdata_i};
-  assign fifo_in   = '{double_error: rsp_double_i, window: WindowBits'(padded >> {column_head, 7'b0})};
+  assign padded = {{WindowBits{1'b0}}, rsp_rdata_i};
+  assign fifo_in = '{
+          double_error: rsp_double_i,
+          window: WindowBits'(padded >> {column_head, 7'b0})
+      };
   assign fifo_push = rsp_valid_i && !stop_i && !clear_i;
 
   gn_fifo #(
