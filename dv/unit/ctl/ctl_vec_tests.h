@@ -412,6 +412,8 @@ std::vector<Rule> vector_rules() {
     v = entry_of(op, 2), v.y_stride = 17 * 256 + 64, add(label + " pieces entry Y_STRIDE 64", v, true);
     v = entry_of(op, 3), add(label + " Y_LAYOUT 3", v, true);
     v = entry_of(op, 1), v.rows = 2, add(label + " column entry of two rows", v, true);
+    v = entry_of(op, 2), v.rows = 2, v.x_stride = 512;
+    add(label + " pieces entry of two rows with strides", v, true);
     v = entry_of(op, 2), v.cols = 64, add(label + " pieces entry of 64 columns", v, true);
     v = entry_of(op, 1), v.out_fmt = 3, add(label + " INT8 column entry", v, true);
     v = entry_of(op, 1), v.y = top - 4096 + 31, add(label + " column entry ends at 2^32", v, false);
