@@ -755,8 +755,67 @@ A stop or an engine reset empties the three stores and drops every group
 that leaves the special-function chain until the chain is empty, and no new
 group is taken meanwhile.
 
-The softmax, normalization, rotary and top-k operators are not built, and
-the PU completes them UNSUPPORTED. The interface specification (section 9.2)
+RMSNORM runs on the row engine (``gn_pu_vec_row``), which takes the units of
+whole rows of section 9.2.7 of the interface specification from the same two
+slots. A unit of ``R`` rows lands by one descriptor of ``R`` rows, each
+rounded up to 64 bytes and packed at that size in the slot, and P lands in
+the activation buffer ahead of the first unit, followed by LEN. The engine
+runs two passes over the rows of a unit, both through accumulator-buffer
+port 10 and activation-buffer port 2.
+
+* Pass 0 reads the valid length of each row, sends RECIP of its FP32 count
+  to the special-function unit of lane 0 and streams the row into 16 fused
+  multiply-adds (``gn_pu_vec_row_acc``), one per lane, each with eight
+  accumulators. Group ``g`` of a row goes to accumulator ``g mod 8`` and
+  starts from +0 in the first eight groups, and elements past the valid
+  length enter as +0. The last result of every accumulator lands in a
+  staging file of the 128 partials.
+* The sum tree (``gn_pu_vec_row_tree``) combines the staging file in the
+  seven levels of section 9.2.3 of the interface specification. Each level
+  (``gn_pu_vec_row_level``) has its own adders (16, 8, 4, 2, 1, 1 and 1) and
+  result registers and reads the level above in place, so a row is taken in
+  four cycles and a new row can enter each level every eight cycles.
+* The scalar step forms ``v = fma(Q, RECIP(nf), EPS)`` on its own fused
+  multiply-add and ``g = RSQRT(v)`` on ``gn_vec_rsqrt``, and stores ``g`` for
+  the row.
+* Pass 1 issues a row once its ``g`` is stored and sends each group through
+  the epilogue lanes with ``x`` as the FP32 input, ``g`` as the X scale,
+  ``P[i]`` as the weight scale and no residual, so the lanes form ``(x (x) g)
+  (x) P[i]`` and convert it with OUT_SCALE. Elements past the valid length
+  are written as +0.
+
+The stores of the row engine are listed in the table below.
+
+================= ============ ===============================================
+Store             Entries      Contents
+================= ============ ===============================================
+Accumulators      8 per lane   Running sum of squares of a row
+Staging           128          Partials of the row that the tree reads
+Tree levels       127          Sums of each level of one row
+Lengths           16           Valid length of each row of the unit
+Reciprocals       16           ``RECIP(nf)`` of each row
+Gains             16           ``RSQRT(v)`` of each row and its ready flag
+================= ============ ===============================================
+
+A row enters the accumulators only after the tree has started the row
+before it, because the staging file holds one row. Pass 0 therefore starts
+a row only after the last group of the previous row has passed the buffer
+read, the accumulators and the staging file, by reading about 13 cycles, and
+the tree takes one row in eight cycles. For short rows both are above the
+``S x G`` cycles per row of section 12.2 of the interface specification.
+The units of ``make test-pu`` still meet their bounds, because the bound
+charges ``Lg`` and ``Lt`` once per unit and the engine's own latency is
+shorter. The engine borrows the
+special-function units of the activation unit through a second port of
+``gn_pu_vec_act``, which is possible because VECTOR items run one at a time,
+so no activation group is in the chain while a row operator runs. A stop
+empties the order and response queues, the staging file, the tree levels and
+the stored gains, and the engine ignores every RSQRT that leaves the scalar
+step until 75 cycles after the stop began, the longest path through the
+step, before it takes a new unit.
+
+SOFTMAX, SOFTMAX_BLOCK, LAYERNORM, ROTARY and TOPK are not built, and the PU
+completes them UNSUPPORTED. The interface specification (section 9.2)
 defines them to the bit, and the rest of this section gives the structure
 they will be built on.
 
@@ -782,8 +841,9 @@ units, so no wider adder is needed, and the extra issue cycles are charged in
 the cycle model.
 
 The special-function units are built as ``gn_vec_sfu`` (EXP and RECIP) and
-``gn_vec_rsqrt``. ``gn_vec_sfu`` serves the activation unit, and
-``gn_vec_rsqrt`` is not yet connected. They follow the
+``gn_vec_rsqrt``. ``gn_vec_sfu`` serves the activation unit and RECIP of
+the row length of RMSNORM, and ``gn_vec_rsqrt`` the scalar step of
+RMSNORM. They follow the
 fixed-point steps of the interface specification (section 9.2.4) exactly.
 Only the input subtraction of ``gn_vec_sfu`` is an FP32 operation, on its own
 three-stage adder (``gn_vec_fadd``), because the definitions of the operators

@@ -131,6 +131,13 @@ module gn_pu_vec
   logic [ 1:0] descs_per_unit;
   logic [ 1:0] preload_descs;
   logic        runnable;
+  logic        row_op;
+  logic [18:0] row_bytes;
+  logic [ 2:0] unit_rows_log2;
+  logic [15:0] load_rows;
+  logic [15:0] pass_rows;
+  logic [15:0] load_rows_left;
+  logic [15:0] pass_rows_left;
 
   function automatic logic [1:0] size_log2(input gn_vfmt_e fmt);
     case (fmt)
@@ -145,18 +152,30 @@ module gn_pu_vec
   assign y_log2         = size_log2(vec.out_fmt);
   assign x2_en          = vec.op inside {VopAdd, VopMul};
   assign chunks         = 6'((17'(vec.cols) + 17'((1 << UnitLog2) - 1)) >> UnitLog2);
-  assign param_bytes    = (vec.op inside {VopDequant, VopRequant} && vec.chan_en)
+  assign param_bytes    = ((vec.op inside {VopDequant, VopRequant} && vec.chan_en) || row_op)
                           ? ((19'(vec.cols) << 2) + 19'd63) & ~19'd63 : '0;
   assign length_bytes   = vec.len_en ? ((19'(vec.rows) << 2) + 19'd63) & ~19'd63 : '0;
   assign descs_per_unit = x2_en ? 2'd2 : 2'd1;
   assign preload_descs  = 2'(param_bytes != '0) + 2'(length_bytes != '0);
 
-  // Only the element-wise operators have a pass engine, the others complete
-  // UNSUPPORTED.
+  // The element-wise operators and RMSNORM have pass engines, the others
+  // complete UNSUPPORTED.
   assign runnable = (vec.op inside {VopDequant, VopAdd, VopMul, VopSilu, VopGelu}
-                     || (vec.op == VopRequant && vec.out_fmt inside {VfmtFp8, VfmtInt8}))
+                     || (vec.op == VopRequant && vec.out_fmt inside {VfmtFp8, VfmtInt8})
+                     || (row_op && row_bytes <= 19'(SlotBytes)))
                     && vec.rows != '0 && vec.cols != '0
                     && param_bytes + length_bytes <= PreloadLimit;
+
+  // ==========================================================================
+  // Row units
+  // ==========================================================================
+
+  // A row operator unit is R whole rows, the largest of 16, 8, 4, 2 and 1
+  // rows of 64-byte multiples that fits one slot.
+  assign row_op         = vec.op == VopRmsnorm;
+  assign row_bytes      = ((19'(vec.cols) << x_log2) + 19'd63) & ~19'd63;
+  assign unit_rows_log2 = (row_bytes <= 19'd2048) ? 3'd4 : (row_bytes <= 19'd4096) ? 3'd3
+                          : (row_bytes <= 19'd8192) ? 3'd2 : (row_bytes <= 19'd16384) ? 3'd1 : 3'd0;
 
   // ==========================================================================
   // Control
@@ -283,7 +302,8 @@ module gn_pu_vec
                           ? 12'(17'(vec.cols) - (17'(load_chunk_q) << UnitLog2)) : 12'(1 << UnitLog2);
   assign load_x_bytes   = ((14'(load_count) << x_log2) + 14'd63) & ~14'd63;
   assign load_x2_bytes  = ((14'(load_count) << x2_log2) + 14'd63) & ~14'd63;
-  assign load_last_unit = load_row_q == vec.rows - 1'b1 && load_chunk_q == chunks - 1'b1;
+  assign load_last_unit = row_op ? load_rows == load_rows_left
+                          : load_row_q == vec.rows - 1'b1 && load_chunk_q == chunks - 1'b1;
   assign slot_free      = (loaded_q - read_done_q) < CountBits'(2);
   assign desc_fire      = desc_valid_o && desc_ready_i;
   assign unit_loaded    = desc_fire && (load_q == LdX2 || (load_q == LdX && !x2_en));
@@ -325,6 +345,15 @@ module gn_pu_vec
         desc_o.last      = load_last_unit && !x2_en;
       end
     endcase
+
+    // whole rows of a row operator unit, packed at their rounded size
+    if (row_op && load_q == LdX) begin
+      desc_o.base           = load_x_row_q;
+      desc_o.count[0]       = 16'(row_bytes);
+      desc_o.count[1]       = load_rows;
+      desc_o.stride[1]      = vec.x_stride;
+      desc_o.land_stride[1] = BufAddrBits'(row_bytes);
+    end
   end
 
   assign desc_valid_o = state_q == StRun && (load_q inside {LdParams, LdLengths, LdX2}
@@ -360,7 +389,11 @@ module gn_pu_vec
           default:   load_q <= LdDone;
         endcase
       end
-      if (unit_loaded) begin
+      if (unit_loaded && row_op) begin
+        loaded_q     <= loaded_q + 1'b1;
+        load_row_q   <= load_row_q + load_rows;
+        load_x_row_q <= load_x_row_q + (vec.x_stride << unit_rows_log2);
+      end else if (unit_loaded) begin
         loaded_q <= loaded_q + 1'b1;
         if (load_chunk_q == chunks - 1'b1) begin
           load_chunk_q  <= '0;
@@ -412,7 +445,12 @@ module gn_pu_vec
       if (res_done_i) begin
         landed_q <= landed_q + 1'b1;
       end
-      if (unit_valid && unit_ready) begin
+      if (unit_valid && unit_ready && row_op) begin
+        passed_q     <= passed_q + 1'b1;
+        needed_q     <= needed_q + (CountBits + 2)'(descs_per_unit);
+        pass_row_q   <= pass_row_q + pass_rows;
+        pass_y_row_q <= pass_y_row_q + (vec.y_stride << unit_rows_log2);
+      end else if (unit_valid && unit_ready) begin
         passed_q <= passed_q + 1'b1;
         needed_q <= needed_q + (CountBits + 2)'(descs_per_unit);
         if (pass_chunk_q == chunks - 1'b1) begin
@@ -427,10 +465,49 @@ module gn_pu_vec
   end
 
   // ==========================================================================
+  // Row units to the row engine
+  // ==========================================================================
+
+  assign load_rows_left = vec.rows - load_row_q;
+  assign pass_rows_left = vec.rows - pass_row_q;
+  assign load_rows      = (load_rows_left >> unit_rows_log2) != '0 ? 16'd1 << unit_rows_log2
+                          : load_rows_left;
+  assign pass_rows      = (pass_rows_left >> unit_rows_log2) != '0 ? 16'd1 << unit_rows_log2
+                          : pass_rows_left;
+
+  // ==========================================================================
   // Pass engine
   // ==========================================================================
 
   assign pass_stop = state_q inside {StStop, StDrain, StClear};
+
+  logic                                   element_unit_ready;
+  logic                                   element_read_done;
+  logic                                   element_busy;
+  logic                                   element_ecc_error;
+  logic                                   element_abuf_req_valid;
+  logic [      BufRowBits-1:0]            element_abuf_req_row;
+  logic [        BufBanks-1:0]            element_abuf_req_banks;
+  logic [                 1:0]            element_acc_req_valid;
+  logic [                 1:0][BufRowBits-1:0] element_acc_req_row;
+  logic [                 1:0][  BufBanks-1:0] element_acc_req_banks;
+  logic                                   element_vec_valid;
+  logic [           Lanes-1:0][LaneBits-1:0] element_vec_acc;
+  logic [           Lanes-1:0]            element_vec_mask;
+  logic [           Lanes-1:0][      31:0] element_vec_wscale;
+  logic [           Lanes-1:0][      31:0] element_vec_resid;
+  logic [                63:0]            element_vec_tag;
+  gn_ofmt_e                               element_vec_ofmt;
+  logic                                   element_vec_residual;
+  logic [                31:0]            element_vec_xscale;
+  logic [                31:0]            element_vec_oscale;
+  logic                                   element_vec_out_ready;
+  logic                                   element_wr_valid;
+  piece_t                                 element_wr_piece;
+  logic                                   share_valid;
+  logic [                31:0]            share_a;
+  logic                                   share_done;
+  logic [                31:0]            share_y;
 
   gn_pu_vec_pass #(
       .Cfg    (Cfg),
@@ -451,8 +528,8 @@ module gn_pu_vec
       .scale_i          (vec.scale),
       .out_scale_i      (vec.out_scale),
       .len_base_i       (BufAddrBits'(param_bytes)),
-      .unit_valid_i     (unit_valid),
-      .unit_ready_o     (unit_ready),
+      .unit_valid_i     (unit_valid && !row_op),
+      .unit_ready_o     (element_unit_ready),
       .unit_slot_i      (passed_q[0]),
       .unit_row_i       (pass_row_q),
       .unit_first_i     (16'(pass_chunk_q) << UnitLog2),
@@ -460,42 +537,164 @@ module gn_pu_vec
       .unit_row_start_i (pass_chunk_q == '0),
       .unit_last_i      (pass_row_q == vec.rows - 1'b1 && pass_chunk_q == chunks - 1'b1),
       .unit_y_addr_i    (pass_y_row_q + (gn_laddr_t'(pass_chunk_q) << (UnitLog2 + 32'(y_log2)))),
-      .read_done_o      (pass_read_done),
-      .busy_o           (pass_busy),
-      .ecc_error_o      (pass_ecc_error),
-      .abuf_req_valid_o (abuf_req_valid_o),
+      .read_done_o      (element_read_done),
+      .busy_o           (element_busy),
+      .ecc_error_o      (element_ecc_error),
+      .abuf_req_valid_o (element_abuf_req_valid),
       .abuf_req_ready_i (abuf_req_ready_i),
-      .abuf_req_row_o   (abuf_req_row_o),
-      .abuf_req_banks_o (abuf_req_banks_o),
-      .abuf_rsp_valid_i (abuf_rsp_valid_i),
+      .abuf_req_row_o   (element_abuf_req_row),
+      .abuf_req_banks_o (element_abuf_req_banks),
+      .abuf_rsp_valid_i (abuf_rsp_valid_i && !row_op),
       .abuf_rsp_rdata_i (abuf_rsp_rdata_i),
       .abuf_rsp_double_i(abuf_rsp_double_i),
-      .acc_req_valid_o  (acc_req_valid_o),
+      .acc_req_valid_o  (element_acc_req_valid),
       .acc_req_ready_i  (acc_req_ready_i),
-      .acc_req_row_o    (acc_req_row_o),
-      .acc_req_banks_o  (acc_req_banks_o),
-      .acc_rsp_valid_i  (acc_rsp_valid_i),
+      .acc_req_row_o    (element_acc_req_row),
+      .acc_req_banks_o  (element_acc_req_banks),
+      .acc_rsp_valid_i  (acc_rsp_valid_i & {2{!row_op}}),
       .acc_rsp_rdata_i  (acc_rsp_rdata_i),
       .acc_rsp_double_i (acc_rsp_double_i),
-      .vec_valid_o      (vec_valid_o),
+      .vec_valid_o      (element_vec_valid),
       .vec_ready_i      (vec_ready_i),
-      .vec_acc_o        (vec_acc_o),
-      .vec_mask_o       (vec_mask_o),
-      .vec_wscale_o     (vec_wscale_o),
-      .vec_resid_o      (vec_resid_o),
-      .vec_tag_o        (vec_tag_o),
-      .vec_ofmt_o       (vec_ofmt_o),
-      .vec_residual_o   (vec_residual_o),
-      .vec_xscale_o     (vec_xscale_o),
-      .vec_oscale_o     (vec_oscale_o),
-      .vec_out_valid_i  (vec_out_valid_i),
-      .vec_out_ready_o  (vec_out_ready_o),
+      .vec_acc_o        (element_vec_acc),
+      .vec_mask_o       (element_vec_mask),
+      .vec_wscale_o     (element_vec_wscale),
+      .vec_resid_o      (element_vec_resid),
+      .vec_tag_o        (element_vec_tag),
+      .vec_ofmt_o       (element_vec_ofmt),
+      .vec_residual_o   (element_vec_residual),
+      .vec_xscale_o     (element_vec_xscale),
+      .vec_oscale_o     (element_vec_oscale),
+      .vec_out_valid_i  (vec_out_valid_i && !row_op),
+      .vec_out_ready_o  (element_vec_out_ready),
       .vec_out_bytes_i  (vec_out_bytes_i),
       .vec_out_tag_i    (vec_out_tag_i),
-      .wr_valid_o       (wr_valid_o),
+      .wr_valid_o       (element_wr_valid),
       .wr_ready_i       (wr_ready_i),
-      .wr_piece_o       (wr_piece_o)
+      .wr_piece_o       (element_wr_piece),
+      .share_valid_i    (share_valid),
+      .share_a_i        (share_a),
+      .share_valid_o    (share_done),
+      .share_y_o        (share_y)
   );
+
+  // ==========================================================================
+  // Row engine
+  // ==========================================================================
+
+  logic                                   row_unit_ready;
+  logic                                   row_read_done;
+  logic                                   row_busy;
+  logic                                   row_ecc_error;
+  logic                                   row_abuf_req_valid;
+  logic [      BufRowBits-1:0]            row_abuf_req_row;
+  logic [        BufBanks-1:0]            row_abuf_req_banks;
+  logic                                   row_acc_req_valid;
+  logic [      BufRowBits-1:0]            row_acc_req_row;
+  logic [        BufBanks-1:0]            row_acc_req_banks;
+  logic                                   row_vec_valid;
+  logic [           Lanes-1:0][LaneBits-1:0] row_vec_acc;
+  logic [           Lanes-1:0]            row_vec_mask;
+  logic [           Lanes-1:0][      31:0] row_vec_wscale;
+  logic [           Lanes-1:0][      31:0] row_vec_resid;
+  logic [                63:0]            row_vec_tag;
+  gn_ofmt_e                               row_vec_ofmt;
+  logic                                   row_vec_residual;
+  logic [                31:0]            row_vec_xscale;
+  logic [                31:0]            row_vec_oscale;
+  logic                                   row_vec_out_ready;
+  logic                                   row_wr_valid;
+  piece_t                                 row_wr_piece;
+
+  gn_pu_vec_row #(
+      .Cfg    (Cfg),
+      .piece_t(piece_t)
+  ) u_row (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .stop_i           (pass_stop),
+      .in_fmt_i         (vec.in_fmt),
+      .out_fmt_i        (vec.out_fmt),
+      .len_en_i         (vec.len_en),
+      .cols_i           (vec.cols),
+      .eps_i            (vec.eps),
+      .out_scale_i      (vec.out_scale),
+      .len_base_i       (BufAddrBits'(param_bytes)),
+      .row_bytes_i      (16'(row_bytes)),
+      .y_stride_i       (vec.y_stride),
+      .unit_valid_i     (unit_valid && row_op),
+      .unit_ready_o     (row_unit_ready),
+      .unit_slot_i      (passed_q[0]),
+      .unit_row_i       (pass_row_q),
+      .unit_rows_i      (5'(pass_rows)),
+      .unit_last_i      (pass_rows == pass_rows_left),
+      .unit_y_addr_i    (pass_y_row_q),
+      .read_done_o      (row_read_done),
+      .busy_o           (row_busy),
+      .ecc_error_o      (row_ecc_error),
+      .abuf_req_valid_o (row_abuf_req_valid),
+      .abuf_req_ready_i (abuf_req_ready_i),
+      .abuf_req_row_o   (row_abuf_req_row),
+      .abuf_req_banks_o (row_abuf_req_banks),
+      .abuf_rsp_valid_i (abuf_rsp_valid_i && row_op),
+      .abuf_rsp_rdata_i (abuf_rsp_rdata_i),
+      .abuf_rsp_double_i(abuf_rsp_double_i),
+      .acc_req_valid_o  (row_acc_req_valid),
+      .acc_req_ready_i  (acc_req_ready_i[0]),
+      .acc_req_row_o    (row_acc_req_row),
+      .acc_req_banks_o  (row_acc_req_banks),
+      .acc_rsp_valid_i  (acc_rsp_valid_i[0] && row_op),
+      .acc_rsp_rdata_i  (acc_rsp_rdata_i[0]),
+      .acc_rsp_double_i (acc_rsp_double_i[0]),
+      .sfu_valid_o      (share_valid),
+      .sfu_a_o          (share_a),
+      .sfu_valid_i      (share_done),
+      .sfu_y_i          (share_y),
+      .vec_valid_o      (row_vec_valid),
+      .vec_ready_i      (vec_ready_i),
+      .vec_acc_o        (row_vec_acc),
+      .vec_mask_o       (row_vec_mask),
+      .vec_wscale_o     (row_vec_wscale),
+      .vec_resid_o      (row_vec_resid),
+      .vec_tag_o        (row_vec_tag),
+      .vec_ofmt_o       (row_vec_ofmt),
+      .vec_residual_o   (row_vec_residual),
+      .vec_xscale_o     (row_vec_xscale),
+      .vec_oscale_o     (row_vec_oscale),
+      .vec_out_valid_i  (vec_out_valid_i && row_op),
+      .vec_out_ready_o  (row_vec_out_ready),
+      .vec_out_bytes_i  (vec_out_bytes_i),
+      .vec_out_tag_i    (vec_out_tag_i),
+      .wr_valid_o       (row_wr_valid),
+      .wr_ready_i       (wr_ready_i),
+      .wr_piece_o       (row_wr_piece)
+  );
+
+  // the operator of the item picks the engine
+  assign unit_ready         = row_op ? row_unit_ready : element_unit_ready;
+  assign pass_read_done     = row_op ? row_read_done : element_read_done;
+  assign pass_busy          = element_busy || row_busy;
+  assign pass_ecc_error     = element_ecc_error || row_ecc_error;
+  assign abuf_req_valid_o   = row_op ? row_abuf_req_valid : element_abuf_req_valid;
+  assign abuf_req_row_o     = row_op ? row_abuf_req_row : element_abuf_req_row;
+  assign abuf_req_banks_o   = row_op ? row_abuf_req_banks : element_abuf_req_banks;
+  assign acc_req_valid_o    = row_op ? {1'b0, row_acc_req_valid} : element_acc_req_valid;
+  assign acc_req_row_o      = row_op ? {BufRowBits'(0), row_acc_req_row} : element_acc_req_row;
+  assign acc_req_banks_o    = row_op ? {BufBanks'(0), row_acc_req_banks} : element_acc_req_banks;
+  assign vec_valid_o        = row_op ? row_vec_valid : element_vec_valid;
+  assign vec_acc_o          = row_op ? row_vec_acc : element_vec_acc;
+  assign vec_mask_o         = row_op ? row_vec_mask : element_vec_mask;
+  assign vec_wscale_o       = row_op ? row_vec_wscale : element_vec_wscale;
+  assign vec_resid_o        = row_op ? row_vec_resid : element_vec_resid;
+  assign vec_tag_o          = row_op ? row_vec_tag : element_vec_tag;
+  assign vec_ofmt_o         = row_op ? row_vec_ofmt : element_vec_ofmt;
+  assign vec_residual_o     = row_op ? row_vec_residual : element_vec_residual;
+  assign vec_xscale_o       = row_op ? row_vec_xscale : element_vec_xscale;
+  assign vec_oscale_o       = row_op ? row_vec_oscale : element_vec_oscale;
+  assign vec_out_ready_o    = row_op ? row_vec_out_ready : element_vec_out_ready;
+  assign wr_valid_o         = row_op ? row_wr_valid : element_wr_valid;
+  assign wr_piece_o         = row_op ? row_wr_piece : element_wr_piece;
 
   // ==========================================================================
   // Outputs
@@ -518,8 +717,7 @@ module gn_pu_vec
   // only the body and the sequence number decide the outcome
   logic unused_work;
   assign unused_work = ^{work_q.gemm, work_q.coll, work_q.dataflow, work_q.opcode, vec.in2_fmt,
-                         vec.topk_all, vec.topk_k, vec.head_dim, vec.eps, vec.b_addr,
-                         vec.aux_addr};
+                         vec.topk_all, vec.topk_k, vec.head_dim, vec.b_addr, vec.aux_addr};
 
   // ==========================================================================
   // Assertions

@@ -29,7 +29,14 @@ module gn_pu_vec_act
     output logic [  Lanes-1:0][Fp32Bits-1:0] out_wscale_o,
     output logic [  Lanes-1:0]               out_mask_o,
     output logic [TagBits-1:0]               out_tag_o,
-    output logic                             busy_o
+    output logic                             busy_o,
+    // special-function units lent to the row operators while no group runs
+    input  logic                             share_valid_i,
+    input  gn_sfu_op_e                       share_op_i,
+    input  logic [  Lanes-1:0][Fp32Bits-1:0] share_a_i,
+    input  logic [  Lanes-1:0][Fp32Bits-1:0] share_b_i,
+    output logic                             share_valid_o,
+    output logic [  Lanes-1:0][Fp32Bits-1:0] share_y_o
 );
 
   // The special-function unit takes one argument per cycle and cannot stall.
@@ -237,10 +244,11 @@ module gn_pu_vec_act
     gn_vec_sfu u_sfu (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(exp_in || recip_in),
-        .op_i   (recip_in ? SfuRecip : SfuExp),
-        .a_i    (recip_in ? one_plus[lane] : {1'b1, z[lane][30:0]}),
-        .b_i    ('0),
+        .valid_i(exp_in || recip_in || share_valid_i),
+        .op_i   (share_valid_i ? share_op_i : (recip_in ? SfuRecip : SfuExp)),
+        .a_i    (share_valid_i ? share_a_i[lane]
+                 : (recip_in ? one_plus[lane] : {1'b1, z[lane][30:0]})),
+        .b_i    (share_valid_i ? share_b_i[lane] : '0),
         .valid_o(sfu_valid[lane]),
         .y_o    (sfu_y[lane])
     );
@@ -285,6 +293,26 @@ module gn_pu_vec_act
   );
 
   assign chain_done = sig_unit_valid[0];
+
+  // ==========================================================================
+  // Shared special-function port
+  // ==========================================================================
+
+  logic share_tag;
+
+  gn_vec_delay #(
+      .data_t(logic),
+      .Depth (SfuLatency)
+  ) u_share (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(share_valid_i),
+      .data_i (1'b0),
+      .valid_o(share_valid_o),
+      .data_o (share_tag)
+  );
+
+  assign share_y_o = sfu_y;
 
   // ==========================================================================
   // Results and the final product
@@ -369,7 +397,7 @@ module gn_pu_vec_act
   assign busy_o = chain_count_q != '0 || ctx_valid || sig_valid || in_valid_q || out_valid_q != '0;
 
   logic unused_act;
-  assign unused_act = ^{arg_valid[Lanes-1:1], sfu_valid, one_valid[Lanes-1:1],
+  assign unused_act = ^{share_tag, arg_valid[Lanes-1:1], sfu_valid, one_valid[Lanes-1:1],
                         sig_unit_valid[Lanes-1:1], poly_valid[Lanes-1:1], product_valid, exp_ready,
                         exp_valid, exp_count};
 
@@ -382,7 +410,12 @@ module gn_pu_vec_act
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(exp_in && recip_in));
 
   a_sfu_in_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sfu_valid == {Lanes{kind_valid}});
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sfu_valid == {Lanes{kind_valid || share_valid_o}});
+
+  a_share_while_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      share_valid_i |-> !(exp_in || recip_in) && !busy_o);
 
   a_front_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) front_valid == poly_valid[0]);

@@ -75,7 +75,12 @@ module gn_pu_vec_pass
     // write coalescer
     output logic                                           wr_valid_o,
     input  logic                                           wr_ready_i,
-    output piece_t                                         wr_piece_o
+    output piece_t                                         wr_piece_o,
+    // special-function units lent to the row engine
+    input  logic                                           share_valid_i,
+    input  logic        [              31:0]               share_a_i,
+    output logic                                           share_valid_o,
+    output logic        [              31:0]               share_y_o
 );
 
   localparam int unsigned Streams = 3;
@@ -523,6 +528,12 @@ module gn_pu_vec_pass
   // Activations
   // ==========================================================================
 
+  logic [Lanes-1:0][31:0] share_a;
+  logic [Lanes-1:0][31:0] share_y;
+
+  assign share_a   = {Lanes{share_a_i}};
+  assign share_y_o = share_y[0];
+
   gn_pu_vec_act #(
       .Lanes(Lanes)
   ) u_act (
@@ -543,8 +554,15 @@ module gn_pu_vec_pass
       .out_wscale_o(act_wscale),
       .out_mask_o  (act_mask),
       .out_tag_o   (act_tag),
-      .busy_o      (act_busy)
+      .busy_o      (act_busy),
+      .share_valid_i(share_valid_i),
+      .share_op_i   (gn_vec_pkg::SfuRecip),
+      .share_a_i    (share_a),
+      .share_b_i    ('0),
+      .share_valid_o(share_valid_o),
+      .share_y_o    (share_y)
   );
+
 
   assign vec_valid_o = act_en ? act_valid && vec_ready_i && !stop_i && !clear_i
                        : join_fire && !order_head.len;
@@ -601,7 +619,7 @@ module gn_pu_vec_pass
                          vec_out_tag_i[63:51], vec_out_tag_i[44:39], x_addr[3:0], x2_addr[3:0],
                          ab_addr[4:0], fifo_out[StreamX].double_error,
                          fifo_out[StreamX2].double_error, fifo_out[StreamAb].double_error,
-                         unit_q.row_start};
+                         unit_q.row_start, share_y[Lanes-1:1]};
 
   // ==========================================================================
   // Assertions

@@ -50,6 +50,11 @@ rtl/gn_pu_coll_slot.sv
 rtl/gn_pu_coll.sv
 rtl/gn_pu_vec_act.sv
 rtl/gn_pu_vec_pass.sv
+rtl/gn_pu_vec_row_pkg.sv
+rtl/gn_pu_vec_row_acc.sv
+rtl/gn_pu_vec_row_level.sv
+rtl/gn_pu_vec_row_tree.sv
+rtl/gn_pu_vec_row.sv
 rtl/gn_pu_vec.sv
 rtl/gn_pu_gather.sv
 rtl/gn_pu.sv

@@ -134,7 +134,7 @@ uint64_t Model::vector_cycle_bound(const CmdSlot& slot) const {
   return vector_bound(vector_decode(slot.words.data()), latency.read, latency.response);
 }
 
-// the element-wise operators are built
+// the element-wise operators and RMSNORM are built
 bool Model::vector_runs(const CmdSlot& slot) const {
   if (vector_built) {
     return true;
@@ -147,6 +147,7 @@ bool Model::vector_runs(const CmdSlot& slot) const {
     case VecOp::kMul:
     case VecOp::kSilu:
     case VecOp::kGelu:
+    case VecOp::kRmsNorm:
       return true;
     default:
       return false;

@@ -1061,13 +1061,15 @@ static bool vector_uses_x2(const gn::VectorBody& b) {
 }
 
 static bool vector_uses_params(const gn::VectorBody& b) {
-  return (b.op == gn::VecOp::kDequant || b.op == gn::VecOp::kRequant) && b.chan_en;
+  return ((b.op == gn::VecOp::kDequant || b.op == gn::VecOp::kRequant) && b.chan_en) ||
+         b.op == gn::VecOp::kRmsNorm || b.op == gn::VecOp::kLayerNorm;
 }
 
 // the operators that this PU runs, the others complete UNSUPPORTED
 static bool vector_runnable(const gn::VectorBody& b) {
   return b.op == gn::VecOp::kAdd || b.op == gn::VecOp::kDequant || b.op == gn::VecOp::kRequant ||
-         b.op == gn::VecOp::kMul || b.op == gn::VecOp::kSilu || b.op == gn::VecOp::kGelu;
+         b.op == gn::VecOp::kMul || b.op == gn::VecOp::kSilu || b.op == gn::VecOp::kGelu ||
+         b.op == gn::VecOp::kRmsNorm;
 }
 
 // Runs the model on the bytes the body reads and returns the Y rows, which it also
@@ -3139,6 +3141,7 @@ static void add_vector_tests(std::vector<Test>& list) {
 // ============================================================================
 
 #include "vec_cases.h"
+#include "vec_row_cases.h"
 
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
@@ -3165,6 +3168,7 @@ int main(int argc, char** argv) {
   add_coll_tests(list);
   add_vector_tests(list);
   add_vector_row_tests(list);
+  add_vector_norm_tests(list);
   int passed = 0, failed = 0;
   int known_failed = 0;
   for (size_t index = 0; index < list.size(); index++) {

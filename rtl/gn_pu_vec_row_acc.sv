@@ -1,0 +1,179 @@
+// ============================================================================
+// gn_pu_vec_row_acc.sv : per-lane row accumulators
+// ============================================================================
+
+module gn_pu_vec_row_acc
+  import gn_vec_pkg::*;
+#(
+    parameter int unsigned Lanes   = 16,
+    parameter int unsigned Accs    = 8,
+    parameter int unsigned RowBits = 4,
+
+    localparam int unsigned AccBits = $clog2(Accs)
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 flush_i,
+    // groups in, lanes past the valid length already +0
+    input  logic                                 in_valid_i,
+    input  logic [      Lanes-1:0][Fp32Bits-1:0] in_x_i,
+    input  logic [    AccBits-1:0]               in_acc_i,
+    input  logic                                 in_first_i,
+    input  logic                                 in_final_i,
+    input  logic                                 in_row_end_i,
+    input  logic [       Accs-1:0]               in_unused_i,
+    input  logic [    RowBits-1:0]               in_row_i,
+    // partials of one row, held until released
+    output logic                                 row_valid_o,
+    input  logic                                 row_ready_i,
+    output logic [Accs*Lanes-1:0][Fp32Bits-1:0] row_partial_o,
+    output logic [    RowBits-1:0]               row_o,
+    output logic                                 busy_o
+);
+
+  typedef struct packed {
+    logic [AccBits-1:0] acc;
+    logic               final_op;
+    logic               row_end;
+    logic [Accs-1:0]    unused;
+    logic [RowBits-1:0] row;
+  } tag_t;
+
+  // ==========================================================================
+  // Sum of squares per accumulator
+  // ==========================================================================
+
+  // A group reuses its accumulator eight groups later, after the FMA result
+  // is back, so the accumulators never wait on their own result.
+  logic                                done_valid;
+  tag_t                                done_tag;
+  logic [Lanes-1:0]                    fma_valid;
+  logic [Lanes-1:0][Fp32Bits-1:0]      fma_result;
+  logic [Accs-1:0][Lanes-1:0][Fp32Bits-1:0] acc_q;
+  logic [Accs-1:0][Lanes-1:0][Fp32Bits-1:0] stage_q;
+  logic                                stage_full_q;
+  logic [RowBits-1:0]                  stage_row_q;
+  logic                                dropping;
+
+  gn_vec_delay #(
+      .data_t(tag_t),
+      .Depth (FmaStages)
+  ) u_tag (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(in_valid_i),
+      .data_i ('{
+          acc: in_acc_i,
+          final_op: in_final_i,
+          row_end: in_row_end_i,
+          unused: in_unused_i,
+          row: in_row_i
+      }),
+      .valid_o(done_valid),
+      .data_o (done_tag)
+  );
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    gn_vec_fma u_square (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .en_i    (1'b1),
+        .valid_i (in_valid_i),
+        .a_i     (in_x_i[lane]),
+        .b_i     (in_x_i[lane]),
+        .c_i     (in_first_i ? '0 : acc_q[in_acc_i][lane]),
+        .valid_o (fma_valid[lane]),
+        .result_o(fma_result[lane])
+    );
+  end
+
+  // ==========================================================================
+  // Row staging
+  // ==========================================================================
+
+  // Results of a flushed row are still in the FMAs, so they are dropped until
+  // the pipeline is empty.
+  logic [FmaStages-1:0] flushed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flushed_q <= '0;
+    end else begin
+      flushed_q <= {flushed_q[FmaStages-2:0], flush_i};
+    end
+  end
+
+  assign dropping = flush_i || flushed_q != '0;
+
+  always_ff @(posedge clk_i) begin
+    if (done_valid) begin
+      acc_q[done_tag.acc] <= fma_result;
+    end
+    if (done_valid && done_tag.final_op) begin
+      stage_q[done_tag.acc] <= fma_result;
+    end
+    if (done_valid && done_tag.row_end) begin
+      for (int unsigned acc = 0; acc < Accs; acc++) begin
+        if (done_tag.unused[acc]) stage_q[acc] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_full_q <= 1'b0;
+      stage_row_q  <= '0;
+    end else if (dropping) begin
+      stage_full_q <= 1'b0;
+    end else if (done_valid && done_tag.row_end) begin
+      stage_full_q <= 1'b1;
+      stage_row_q  <= done_tag.row;
+    end else if (row_ready_i) begin
+      stage_full_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned acc = 0; acc < Accs; acc++) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        row_partial_o[acc*Lanes+lane] = stage_q[acc][lane];
+      end
+    end
+  end
+
+  assign row_valid_o = stage_full_q && !dropping;
+  assign row_o       = stage_row_q;
+
+  logic [3:0] in_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + 4'(in_valid_i) - 4'(done_valid);
+    end
+  end
+
+  assign busy_o = in_flight_q != '0 || stage_full_q;
+
+  logic unused_acc;
+  assign unused_acc = ^{fma_valid};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    if (FmaStages >= Accs) $error("an accumulator would be read before its result is back");
+  end
+
+  a_lanes_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fma_valid == {Lanes{done_valid}});
+
+  a_stage_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_valid && done_tag.final_op && !dropping |-> !stage_full_q || row_ready_i);
+`endif
+
+endmodule
