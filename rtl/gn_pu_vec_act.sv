@@ -9,34 +9,34 @@ module gn_pu_vec_act
     parameter int unsigned Lanes   = 16,
     parameter int unsigned TagBits = 64
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             flush_i,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   flush_i,
     // item settings, fixed while the item runs
-    input  logic                             gelu_i,
-    input  logic                             mul_i,
+    input  logic                                   gelu_i,
+    input  logic                                   mul_i,
     // groups in
-    input  logic                             in_valid_i,
-    output logic                             in_ready_o,
-    input  logic [  Lanes-1:0][Fp32Bits-1:0] in_x_i,
-    input  logic [  Lanes-1:0][Fp32Bits-1:0] in_x2_i,
-    input  logic [  Lanes-1:0]               in_mask_i,
-    input  logic [TagBits-1:0]               in_tag_i,
+    input  logic                                   in_valid_i,
+    output logic                                   in_ready_o,
+    input  logic       [  Lanes-1:0][Fp32Bits-1:0] in_x_i,
+    input  logic       [  Lanes-1:0][Fp32Bits-1:0] in_x2_i,
+    input  logic       [  Lanes-1:0]               in_mask_i,
+    input  logic       [TagBits-1:0]               in_tag_i,
     // lane operands out
-    output logic                             out_valid_o,
-    input  logic                             out_ready_i,
-    output logic [  Lanes-1:0][Fp32Bits-1:0] out_acc_o,
-    output logic [  Lanes-1:0][Fp32Bits-1:0] out_wscale_o,
-    output logic [  Lanes-1:0]               out_mask_o,
-    output logic [TagBits-1:0]               out_tag_o,
-    output logic                             busy_o,
+    output logic                                   out_valid_o,
+    input  logic                                   out_ready_i,
+    output logic       [  Lanes-1:0][Fp32Bits-1:0] out_acc_o,
+    output logic       [  Lanes-1:0][Fp32Bits-1:0] out_wscale_o,
+    output logic       [  Lanes-1:0]               out_mask_o,
+    output logic       [TagBits-1:0]               out_tag_o,
+    output logic                                   busy_o,
     // special-function units lent to the row operators while no group runs
-    input  logic                             share_valid_i,
-    input  gn_sfu_op_e                       share_op_i,
-    input  logic [  Lanes-1:0][Fp32Bits-1:0] share_a_i,
-    input  logic [  Lanes-1:0][Fp32Bits-1:0] share_b_i,
-    output logic                             share_valid_o,
-    output logic [  Lanes-1:0][Fp32Bits-1:0] share_y_o
+    input  logic                                   share_valid_i,
+    input  gn_sfu_op_e                             share_op_i,
+    input  logic       [  Lanes-1:0][Fp32Bits-1:0] share_a_i,
+    input  logic       [  Lanes-1:0][Fp32Bits-1:0] share_b_i,
+    output logic                                   share_valid_o,
+    output logic       [  Lanes-1:0][Fp32Bits-1:0] share_y_o
 );
 
   // The special-function unit takes one argument per cycle and cannot stall.
@@ -177,6 +177,8 @@ module gn_pu_vec_act
   kind_t               kind;
   logic    [Lanes-1:0] sfu_valid;
   vector_t             sfu_y;
+  vector_t             sfu_a;
+  vector_t             sfu_own;
   logic    [Lanes-1:0] one_valid;
   vector_t             one_plus;
   logic                exp_ready;
@@ -241,13 +243,16 @@ module gn_pu_vec_act
     assign z[lane]        = gelu_i ? arg[lane] : in_x_q[lane];
     assign negative[lane] = z[lane][31] && z[lane][30:0] != '0;
 
+    // a shared argument takes the place of the activation's
+    assign sfu_a[lane]    = share_valid_i ? share_a_i[lane] : sfu_own[lane];
+    assign sfu_own[lane]  = recip_in ? one_plus[lane] : {1'b1, z[lane][30:0]};
+
     gn_vec_sfu u_sfu (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i(exp_in || recip_in || share_valid_i),
         .op_i   (share_valid_i ? share_op_i : (recip_in ? SfuRecip : SfuExp)),
-        .a_i    (share_valid_i ? share_a_i[lane]
-                 : (recip_in ? one_plus[lane] : {1'b1, z[lane][30:0]})),
+        .a_i    (sfu_a[lane]),
         .b_i    (share_valid_i ? share_b_i[lane] : '0),
         .valid_o(sfu_valid[lane]),
         .y_o    (sfu_y[lane])

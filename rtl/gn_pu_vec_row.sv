@@ -16,72 +16,72 @@ module gn_pu_vec_row
 
     localparam int unsigned Lanes = Cfg.vec_lanes
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           clear_i,
-    input  logic                                           stop_i,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         clear_i,
+    input  logic                                         stop_i,
     // item settings, fixed while the item runs
-    input  gn_vfmt_e                                       in_fmt_i,
-    input  gn_vfmt_e                                       out_fmt_i,
-    input  logic                                           len_en_i,
-    input  logic        [              15:0]               cols_i,
-    input  logic        [              31:0]               eps_i,
-    input  logic        [              31:0]               out_scale_i,
-    input  logic        [   BufAddrBits-1:0]               len_base_i,
-    input  logic        [              15:0]               row_bytes_i,
-    input  logic        [              31:0]               y_stride_i,
+    input  gn_vfmt_e                                     in_fmt_i,
+    input  gn_vfmt_e                                     out_fmt_i,
+    input  logic                                         len_en_i,
+    input  logic      [              15:0]               cols_i,
+    input  logic      [              31:0]               eps_i,
+    input  logic      [              31:0]               out_scale_i,
+    input  logic      [   BufAddrBits-1:0]               len_base_i,
+    input  logic      [              15:0]               row_bytes_i,
+    input  logic      [              31:0]               y_stride_i,
     // units of whole rows
-    input  logic                                           unit_valid_i,
-    output logic                                           unit_ready_o,
-    input  logic                                           unit_slot_i,
-    input  logic        [              15:0]               unit_row_i,
-    input  logic        [               4:0]               unit_rows_i,
-    input  logic                                           unit_last_i,
-    input  gn_laddr_t                                      unit_y_addr_i,
-    output logic                                           read_done_o,
-    output logic                                           busy_o,
-    output logic                                           ecc_error_o,
+    input  logic                                         unit_valid_i,
+    output logic                                         unit_ready_o,
+    input  logic                                         unit_slot_i,
+    input  logic      [              15:0]               unit_row_i,
+    input  logic      [               4:0]               unit_rows_i,
+    input  logic                                         unit_last_i,
+    input  gn_laddr_t                                    unit_y_addr_i,
+    output logic                                         read_done_o,
+    output logic                                         busy_o,
+    output logic                                         ecc_error_o,
     // activation buffer: lengths and P
-    output logic                                           abuf_req_valid_o,
-    input  logic                                           abuf_req_ready_i,
-    output logic        [    BufRowBits-1:0]               abuf_req_row_o,
-    output logic        [      BufBanks-1:0]               abuf_req_banks_o,
-    input  logic                                           abuf_rsp_valid_i,
-    input  logic        [BufRowDataBits-1:0]               abuf_rsp_rdata_i,
-    input  logic                                           abuf_rsp_double_i,
+    output logic                                         abuf_req_valid_o,
+    input  logic                                         abuf_req_ready_i,
+    output logic      [    BufRowBits-1:0]               abuf_req_row_o,
+    output logic      [      BufBanks-1:0]               abuf_req_banks_o,
+    input  logic                                         abuf_rsp_valid_i,
+    input  logic      [BufRowDataBits-1:0]               abuf_rsp_rdata_i,
+    input  logic                                         abuf_rsp_double_i,
     // accumulator buffer port 0: X
-    output logic                                           acc_req_valid_o,
-    input  logic                                           acc_req_ready_i,
-    output logic        [    BufRowBits-1:0]               acc_req_row_o,
-    output logic        [      BufBanks-1:0]               acc_req_banks_o,
-    input  logic                                           acc_rsp_valid_i,
-    input  logic        [BufRowDataBits-1:0]               acc_rsp_rdata_i,
-    input  logic                                           acc_rsp_double_i,
+    output logic                                         acc_req_valid_o,
+    input  logic                                         acc_req_ready_i,
+    output logic      [    BufRowBits-1:0]               acc_req_row_o,
+    output logic      [      BufBanks-1:0]               acc_req_banks_o,
+    input  logic                                         acc_rsp_valid_i,
+    input  logic      [BufRowDataBits-1:0]               acc_rsp_rdata_i,
+    input  logic                                         acc_rsp_double_i,
     // shared special-function unit of lane 0
-    output logic                                           sfu_valid_o,
-    output logic        [      Fp32Bits-1:0]               sfu_a_o,
-    input  logic                                           sfu_valid_i,
-    input  logic        [      Fp32Bits-1:0]               sfu_y_i,
+    output logic                                         sfu_valid_o,
+    output logic      [      Fp32Bits-1:0]               sfu_a_o,
+    input  logic                                         sfu_valid_i,
+    input  logic      [      Fp32Bits-1:0]               sfu_y_i,
     // lanes
-    output logic                                           vec_valid_o,
-    input  logic                                           vec_ready_i,
-    output logic        [         Lanes-1:0][LaneBits-1:0] vec_acc_o,
-    output logic        [         Lanes-1:0]               vec_mask_o,
-    output logic        [         Lanes-1:0][        31:0] vec_wscale_o,
-    output logic        [         Lanes-1:0][        31:0] vec_resid_o,
-    output logic        [              63:0]               vec_tag_o,
-    output gn_ofmt_e                                       vec_ofmt_o,
-    output logic                                           vec_residual_o,
-    output logic        [              31:0]               vec_xscale_o,
-    output logic        [              31:0]               vec_oscale_o,
-    input  logic                                           vec_out_valid_i,
-    output logic                                           vec_out_ready_o,
-    input  logic        [   HbmDataBits-1:0]               vec_out_bytes_i,
-    input  logic        [              63:0]               vec_out_tag_i,
+    output logic                                         vec_valid_o,
+    input  logic                                         vec_ready_i,
+    output logic      [         Lanes-1:0][LaneBits-1:0] vec_acc_o,
+    output logic      [         Lanes-1:0]               vec_mask_o,
+    output logic      [         Lanes-1:0][        31:0] vec_wscale_o,
+    output logic      [         Lanes-1:0][        31:0] vec_resid_o,
+    output logic      [              63:0]               vec_tag_o,
+    output gn_ofmt_e                                     vec_ofmt_o,
+    output logic                                         vec_residual_o,
+    output logic      [              31:0]               vec_xscale_o,
+    output logic      [              31:0]               vec_oscale_o,
+    input  logic                                         vec_out_valid_i,
+    output logic                                         vec_out_ready_o,
+    input  logic      [   HbmDataBits-1:0]               vec_out_bytes_i,
+    input  logic      [              63:0]               vec_out_tag_i,
     // write coalescer
-    output logic                                           wr_valid_o,
-    input  logic                                           wr_ready_i,
-    output piece_t                                         wr_piece_o
+    output logic                                         wr_valid_o,
+    input  logic                                         wr_ready_i,
+    output piece_t                                       wr_piece_o
 );
 
   localparam int unsigned Streams = 2;
@@ -123,8 +123,8 @@ module gn_pu_vec_row
     logic [WindowBits-1:0] window;
   } rsp_t;
 
-  logic [ 1:0] x_log2;
-  logic [ 1:0] y_log2;
+  logic [1:0] x_log2;
+  logic [1:0] y_log2;
   logic [GroupBits-1:0] groups;
 
   assign x_log2 = size_log2(in_fmt_i);
@@ -137,58 +137,58 @@ module gn_pu_vec_row
 
   // Pass 0 reads each row's length and sums its squares, pass 1 streams the
   // row through the lanes with RSQRT of the row as the X scale.
-  logic                       unit_active_q;
-  logic                       slot_q;
-  logic [15:0]                first_row_q;
-  logic [RowBits-1:0]         last_row_q;
-  logic                       unit_last_q;
-  logic                       pass_q;
-  logic                       head_q;
-  logic [RowBits-1:0]         row_q;
-  logic [GroupBits-1:0]       group_q;
-  logic [BufAddrBits-1:0]     x_row_q;
-  gn_laddr_t                  y_row_q;
-  gn_laddr_t                  y_first_q;
-  logic                       acc_row_busy_q;
-  logic [MaxRows-1:0]         gain_ready_q;
-  logic [MaxRows-1:0][31:0]   gain_q;
-  logic [MaxRows-1:0][16:0]   count_q;
-  logic [MaxRows-1:0][31:0]   recip_q;
-  logic [$clog2(DropCycles+1)-1:0] drop_q;
+  logic                                       unit_active_q;
+  logic                                       slot_q;
+  logic      [                    15:0]       first_row_q;
+  logic      [             RowBits-1:0]       last_row_q;
+  logic                                       unit_last_q;
+  logic                                       pass_q;
+  logic                                       head_q;
+  logic      [             RowBits-1:0]       row_q;
+  logic      [           GroupBits-1:0]       group_q;
+  logic      [         BufAddrBits-1:0]       x_row_q;
+  gn_laddr_t                                  y_row_q;
+  gn_laddr_t                                  y_first_q;
+  logic                                       acc_row_busy_q;
+  logic      [             MaxRows-1:0]       gain_ready_q;
+  logic      [             MaxRows-1:0][31:0] gain_q;
+  logic      [             MaxRows-1:0][16:0] count_q;
+  logic      [             MaxRows-1:0][31:0] recip_q;
+  logic      [$clog2(DropCycles+1)-1:0]       drop_q;
 
-  logic [Streams-1:0] needed;
-  logic [Streams-1:0] granted_q;
-  logic [Streams-1:0] held_q;
-  logic [Streams-1:0] req_valid;
-  logic [Streams-1:0] grant;
-  logic [Streams-1:0] credit_ok;
-  logic               gate;
-  logic               order_ready;
-  logic               issue_done;
-  logic               row_done;
-  logic [15:0]        group_index;
-  logic [GroupBits-1:0] group_left;
-  logic [4:0]         group_lanes;
-  logic               group_final;
-  logic [BufAddrBits-1:0] x_addr;
-  logic [BufAddrBits-1:0] ab_addr;
-  logic [BufAddrBits-1:0] len_addr;
-  logic               acc_take;
-  logic               gain_set;
-  logic [RowBits-1:0] gain_row;
-  logic [31:0]        gain_value;
-  order_t             order_in;
+  logic      [             Streams-1:0]       needed;
+  logic      [             Streams-1:0]       granted_q;
+  logic      [             Streams-1:0]       held_q;
+  logic      [             Streams-1:0]       req_valid;
+  logic      [             Streams-1:0]       grant;
+  logic      [             Streams-1:0]       credit_ok;
+  logic                                       gate;
+  logic                                       order_ready;
+  logic                                       issue_done;
+  logic                                       row_done;
+  logic      [                    15:0]       group_index;
+  logic      [           GroupBits-1:0]       group_left;
+  logic      [                     4:0]       group_lanes;
+  logic                                       group_final;
+  logic      [         BufAddrBits-1:0]       x_addr;
+  logic      [         BufAddrBits-1:0]       ab_addr;
+  logic      [         BufAddrBits-1:0]       len_addr;
+  logic                                       acc_take;
+  logic                                       gain_set;
+  logic      [             RowBits-1:0]       gain_row;
+  logic      [                    31:0]       gain_value;
+  order_t                                     order_in;
 
   assign group_index = 16'(group_q) << 4;
-  assign group_left  = GroupBits'((17'(cols_i) - 17'(group_index) + 17'd15) >> 4);
+  assign group_left = GroupBits'((17'(cols_i) - 17'(group_index) + 17'd15) >> 4);
   assign group_lanes = (17'(cols_i) - 17'(group_index) >= 17'd16) ? 5'd16
                        : 5'(17'(cols_i) - 17'(group_index));
   assign group_final = group_q == groups - 1'b1;
-  assign row_done    = !head_q && group_final;
+  assign row_done = !head_q && group_final;
 
-  assign x_addr   = (slot_q ? SlotBytes : '0) + x_row_q + (BufAddrBits'(group_index) << x_log2);
+  assign x_addr = (slot_q ? SlotBytes : '0) + x_row_q + (BufAddrBits'(group_index) << x_log2);
   assign len_addr = len_base_i + (BufAddrBits'(first_row_q + 16'(row_q)) << 2);
-  assign ab_addr  = head_q ? len_addr : BufAddrBits'(group_index) << 2;
+  assign ab_addr = head_q ? len_addr : BufAddrBits'(group_index) << 2;
 
   always_comb begin
     needed = '0;
@@ -210,7 +210,7 @@ module gn_pu_vec_row
 
   assign req_valid  = held_q | ((unit_active_q && !stop_i && order_ready && gate)
                                 ? (needed & ~granted_q & credit_ok) : '0);
-  assign grant      = req_valid & {abuf_req_ready_i, acc_req_ready_i};
+  assign grant = req_valid & {abuf_req_ready_i, acc_req_ready_i};
   assign issue_done = unit_active_q && !stop_i && order_ready && gate
                       && ((needed & ~(granted_q | grant)) == '0);
 
@@ -220,11 +220,11 @@ module gn_pu_vec_row
     return (elem_log2 == 2'd2) ? (BufBanks'(2'b11) << bank) : (BufBanks'(1'b1) << bank);
   endfunction
 
-  assign acc_req_valid_o  = req_valid[StreamX];
-  assign acc_req_row_o    = x_addr[BufAddrBits-1-:BufRowBits];
-  assign acc_req_banks_o  = bank_mask(x_addr[7:5], x_log2);
+  assign acc_req_valid_o = req_valid[StreamX];
+  assign acc_req_row_o = x_addr[BufAddrBits-1-:BufRowBits];
+  assign acc_req_banks_o = bank_mask(x_addr[7:5], x_log2);
   assign abuf_req_valid_o = req_valid[StreamAb];
-  assign abuf_req_row_o   = ab_addr[BufAddrBits-1-:BufRowBits];
+  assign abuf_req_row_o = ab_addr[BufAddrBits-1-:BufRowBits];
   assign abuf_req_banks_o = bank_mask(ab_addr[7:5], head_q ? 2'd0 : 2'd2);
 
   assign order_in = '{
@@ -315,11 +315,11 @@ module gn_pu_vec_row
   // Responses
   // ==========================================================================
 
-  logic [Streams-1:0][3:0]                offset_head;
+  logic [Streams-1:0][               3:0] offset_head;
   logic [Streams-1:0]                     offset_ready;
   logic [Streams-1:0]                     offset_valid;
-  logic [Streams-1:0][3:0]                offset_in;
-  logic [Streams-1:0][2:0]                offset_count;
+  logic [Streams-1:0][               3:0] offset_in;
+  logic [Streams-1:0][               2:0] offset_count;
   logic [Streams-1:0]                     rsp_valid;
   logic [Streams-1:0][BufRowDataBits-1:0] rsp_rdata;
   logic [Streams-1:0]                     rsp_double;
@@ -329,13 +329,13 @@ module gn_pu_vec_row
   logic [Streams-1:0]                     fifo_valid;
   rsp_t [Streams-1:0]                     fifo_in;
   rsp_t [Streams-1:0]                     fifo_out;
-  logic [Streams-1:0][RspBits-1:0]        fifo_count;
-  logic [Streams-1:0][2:0]                in_flight_q;
+  logic [Streams-1:0][       RspBits-1:0] fifo_count;
+  logic [Streams-1:0][               2:0] in_flight_q;
 
-  assign offset_in[StreamX]  = x_addr[7:4];
+  assign offset_in[StreamX] = x_addr[7:4];
   assign offset_in[StreamAb] = {ab_addr[7:6], 2'b00};
-  assign rsp_valid  = {abuf_rsp_valid_i, acc_rsp_valid_i};
-  assign rsp_rdata  = {abuf_rsp_rdata_i, acc_rsp_rdata_i};
+  assign rsp_valid = {abuf_rsp_valid_i, acc_rsp_valid_i};
+  assign rsp_rdata = {abuf_rsp_rdata_i, acc_rsp_rdata_i};
   assign rsp_double = {abuf_rsp_double_i, acc_rsp_double_i};
 
   for (genvar stream = 0; stream < Streams; stream++) begin : g_stream
@@ -397,19 +397,19 @@ module gn_pu_vec_row
   // Join
   // ==========================================================================
 
-  logic                   order_valid;
-  logic                   order_pop;
-  order_t                 order_head;
-  logic [3:0]             order_count;
-  logic                   join_fire;
-  logic [31:0]            len_value;
-  logic [16:0]            head_count;
-  logic [16:0]            row_count;
-  logic [16:0]            valid_left;
-  logic [4:0]             valid_lanes;
-  logic [Lanes-1:0][31:0] join_x;
-  logic [Lanes-1:0][31:0] reduce_x;
-  logic [GroupBits-1:0]   join_group;
+  logic                         order_valid;
+  logic                         order_pop;
+  order_t                       order_head;
+  logic   [          3:0]       order_count;
+  logic                         join_fire;
+  logic   [         31:0]       len_value;
+  logic   [         16:0]       head_count;
+  logic   [         16:0]       row_count;
+  logic   [         16:0]       valid_left;
+  logic   [          4:0]       valid_lanes;
+  logic   [    Lanes-1:0][31:0] join_x;
+  logic   [    Lanes-1:0][31:0] reduce_x;
+  logic   [GroupBits-1:0]       join_group;
 
   gn_fifo #(
       .T    (order_t),
@@ -438,21 +438,21 @@ module gn_pu_vec_row
     end
   end
 
-  assign order_pop          = join_fire;
-  assign fifo_pop[StreamX]  = join_fire && order_head.kind != KindHead;
+  assign order_pop = join_fire;
+  assign fifo_pop[StreamX] = join_fire && order_head.kind != KindHead;
   assign fifo_pop[StreamAb] = join_fire && (order_head.kind == KindOutput
                                             || (order_head.kind == KindHead && len_en_i));
 
-  assign len_value  = fifo_out[StreamAb].window[{order_head.len_word, 5'b0}+:32];
+  assign len_value = fifo_out[StreamAb].window[{order_head.len_word, 5'b0}+:32];
   assign head_count = !len_en_i ? 17'(cols_i)
                       : ((len_value >= 32'(cols_i)) ? 17'(cols_i) : 17'(len_value));
-  assign row_count  = order_head.kind == KindOutput ? order_head.count : count_q[order_head.row];
+  assign row_count = order_head.kind == KindOutput ? order_head.count : count_q[order_head.row];
 
   // lanes past the valid length enter as +0 and are written as +0
-  assign valid_left  = row_count - 17'(order_head.index);
+  assign valid_left = row_count - 17'(order_head.index);
   assign valid_lanes = (row_count <= 17'(order_head.index)) ? 5'd0
                        : ((valid_left >= 17'(order_head.lanes)) ? order_head.lanes : 5'(valid_left));
-  assign join_group  = GroupBits'(order_head.index >> 4);
+  assign join_group = GroupBits'(order_head.index >> 4);
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
@@ -496,17 +496,17 @@ module gn_pu_vec_row
   // Sum of squares, tree and scalar step
   // ==========================================================================
 
-  logic                               acc_valid;
+  logic                                acc_valid;
   logic [Accs*Lanes-1:0][Fp32Bits-1:0] acc_partial;
-  logic [RowBits-1:0]                 acc_row;
-  logic                               acc_busy;
-  logic                               tree_release;
-  logic                               tree_valid;
-  logic [Fp32Bits-1:0]                tree_sum;
-  logic [RowBits-1:0]                 tree_row;
-  logic                               tree_busy;
-  logic [Accs-1:0]                    unused_accs;
-  logic                               flush;
+  logic [   RowBits-1:0]               acc_row;
+  logic                                acc_busy;
+  logic                                tree_release;
+  logic                                tree_valid;
+  logic [  Fp32Bits-1:0]               tree_sum;
+  logic [   RowBits-1:0]               tree_row;
+  logic                                tree_busy;
+  logic [      Accs-1:0]               unused_accs;
+  logic                                flush;
 
   assign flush = stop_i || clear_i;
 
@@ -561,7 +561,7 @@ module gn_pu_vec_row
 
   // v = fma(Q, RECIP(nf), EPS), then g = RSQRT(v) on lane 0
   logic               var_valid;
-  logic [31:0]        var_value;
+  logic [       31:0] var_value;
   logic [RowBits-1:0] var_row;
   logic               rsqrt_valid;
   logic [RowBits-1:0] rsqrt_row;
@@ -682,13 +682,13 @@ module gn_pu_vec_row
     order_head.y_addr
   };
 
-  assign vec_valid_o    = join_fire && order_head.kind == KindOutput;
-  assign vec_tag_o      = join_tag;
-  assign vec_ofmt_o     = gn_ofmt_e'(out_fmt_i);
+  assign vec_valid_o = join_fire && order_head.kind == KindOutput;
+  assign vec_tag_o = join_tag;
+  assign vec_ofmt_o = gn_ofmt_e'(out_fmt_i);
   assign vec_residual_o = 1'b0;
-  assign vec_xscale_o   = order_head.gain;
-  assign vec_oscale_o   = out_scale_i;
-  assign read_done_o    = join_fire && order_head.unit_end;
+  assign vec_xscale_o = order_head.gain;
+  assign vec_oscale_o = out_scale_i;
+  assign read_done_o = join_fire && order_head.unit_end;
 
   // y = (x (x) g) (x) P[i], the X-scale product and then the weight scale
   always_comb begin
@@ -700,9 +700,9 @@ module gn_pu_vec_row
     end
   end
 
-  logic [4:0]             out_valid_lanes;
+  logic [            4:0] out_valid_lanes;
   logic [HbmDataBits-1:0] out_keep;
-  logic [5:0]             lanes_in_flight_q;
+  logic [            5:0] lanes_in_flight_q;
 
   assign out_valid_lanes = vec_out_tag_i[49:45];
 
@@ -712,9 +712,9 @@ module gn_pu_vec_row
     end
   end
 
-  assign wr_valid_o      = vec_out_valid_i && !stop_i;
+  assign wr_valid_o = vec_out_valid_i && !stop_i;
   assign vec_out_ready_o = wr_ready_i || stop_i;
-  assign wr_piece_o      = '{
+  assign wr_piece_o = '{
           addr: vec_out_tag_i[31:0],
           nbytes: vec_out_tag_i[38:32],
           data: vec_out_bytes_i & out_keep,
@@ -746,8 +746,7 @@ module gn_pu_vec_row
 
 `ifndef SYNTHESIS
   a_response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (rsp_valid & ~offset_valid) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rsp_valid & ~offset_valid) == '0);
 
   a_response_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (fifo_push & ~fifo_ready) == '0);

@@ -11,24 +11,24 @@ module gn_pu_vec_row_acc
 
     localparam int unsigned AccBits = $clog2(Accs)
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 flush_i,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                flush_i,
     // groups in, lanes past the valid length already +0
-    input  logic                                 in_valid_i,
-    input  logic [      Lanes-1:0][Fp32Bits-1:0] in_x_i,
-    input  logic [    AccBits-1:0]               in_acc_i,
-    input  logic                                 in_first_i,
-    input  logic                                 in_final_i,
-    input  logic                                 in_row_end_i,
-    input  logic [       Accs-1:0]               in_unused_i,
-    input  logic [    RowBits-1:0]               in_row_i,
+    input  logic                                in_valid_i,
+    input  logic [     Lanes-1:0][Fp32Bits-1:0] in_x_i,
+    input  logic [   AccBits-1:0]               in_acc_i,
+    input  logic                                in_first_i,
+    input  logic                                in_final_i,
+    input  logic                                in_row_end_i,
+    input  logic [      Accs-1:0]               in_unused_i,
+    input  logic [   RowBits-1:0]               in_row_i,
     // partials of one row, held until released
-    output logic                                 row_valid_o,
-    input  logic                                 row_ready_i,
+    output logic                                row_valid_o,
+    input  logic                                row_ready_i,
     output logic [Accs*Lanes-1:0][Fp32Bits-1:0] row_partial_o,
-    output logic [    RowBits-1:0]               row_o,
-    output logic                                 busy_o
+    output logic [   RowBits-1:0]               row_o,
+    output logic                                busy_o
 );
 
   typedef struct packed {
@@ -45,32 +45,34 @@ module gn_pu_vec_row_acc
 
   // A group reuses its accumulator eight groups later, after the FMA result
   // is back, so the accumulators never wait on their own result.
-  logic                                done_valid;
-  tag_t                                done_tag;
-  logic [Lanes-1:0]                    fma_valid;
-  logic [Lanes-1:0][Fp32Bits-1:0]      fma_result;
-  logic [Accs-1:0][Lanes-1:0][Fp32Bits-1:0] acc_q;
-  logic [Accs-1:0][Lanes-1:0][Fp32Bits-1:0] stage_q;
-  logic                                stage_full_q;
-  logic [RowBits-1:0]                  stage_row_q;
-  logic                                dropping;
+  logic                                           done_valid;
+  tag_t                                           done_tag;
+  logic [  Lanes-1:0]                             fma_valid;
+  logic [  Lanes-1:0][Fp32Bits-1:0]               fma_result;
+  logic [   Accs-1:0][   Lanes-1:0][Fp32Bits-1:0] acc_q;
+  logic [   Accs-1:0][   Lanes-1:0][Fp32Bits-1:0] stage_q;
+  logic                                           stage_full_q;
+  logic [RowBits-1:0]                             stage_row_q;
+  logic                                           dropping;
 
   gn_vec_delay #(
       .data_t(tag_t),
       .Depth (FmaStages)
   ) u_tag (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .valid_i(in_valid_i),
-      .data_i ('{
+      .data_i(
+      '{
           acc: in_acc_i,
           final_op: in_final_i,
           row_end: in_row_end_i,
           unused: in_unused_i,
           row: in_row_i
-      }),
+      }
+      ),
       .valid_o(done_valid),
-      .data_o (done_tag)
+      .data_o(done_tag)
   );
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane

@@ -11,20 +11,20 @@ module gn_pu_vec_row_level
 
     localparam int unsigned Steps = Width / Adders
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                flush_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             flush_i,
     // partials p and p + Width of the row above
-    input  logic                                in_full_i,
-    input  logic [2*Width-1:0][Fp32Bits-1:0]    in_value_i,
-    input  logic [  RowBits-1:0]                in_row_i,
-    output logic                                in_release_o,
+    input  logic                             in_full_i,
+    input  logic [2*Width-1:0][Fp32Bits-1:0] in_value_i,
+    input  logic [RowBits-1:0]               in_row_i,
+    output logic                             in_release_o,
     // partial p (first operand) combined with p + Width
-    output logic                                out_full_o,
-    output logic [  Width-1:0][Fp32Bits-1:0]    out_value_o,
-    output logic [  RowBits-1:0]                out_row_o,
-    input  logic                                out_release_i,
-    output logic                                busy_o
+    output logic                             out_full_o,
+    output logic [  Width-1:0][Fp32Bits-1:0] out_value_o,
+    output logic [RowBits-1:0]               out_row_o,
+    input  logic                             out_release_i,
+    output logic                             busy_o
 );
 
   localparam int unsigned StepBits = (Steps > 1) ? $clog2(Steps) : 1;
@@ -44,15 +44,15 @@ module gn_pu_vec_row_level
   // ==========================================================================
 
   logic                  issuing_q;
-  logic [StepBits-1:0]   step_q;
-  logic [StepBits-1:0]   step;
+  logic [  StepBits-1:0] step_q;
+  logic [  StepBits-1:0] step;
   logic                  start;
   logic                  active;
   logic                  last_step;
   logic [FaddStages-1:0] pending_q;
   logic [FaddStages-1:0] flushed_q;
   logic                  out_full_q;
-  logic [RowBits-1:0]    row_q;
+  logic [   RowBits-1:0] row_q;
 
   assign start        = !issuing_q && in_full_i && !out_full_q && pending_q == '0 && !flush_i;
   assign active       = (issuing_q && !flush_i) || start;
@@ -80,11 +80,11 @@ module gn_pu_vec_row_level
   // Adders and result writes
   // ==========================================================================
 
-  logic [Adders-1:0]                sum_valid;
-  logic [Adders-1:0][Fp32Bits-1:0]  sum;
-  logic                             done_valid;
-  tag_t                             done_tag;
-  logic [ Width-1:0][Fp32Bits-1:0]  out_q;
+  logic [Adders-1:0]               sum_valid;
+  logic [Adders-1:0][Fp32Bits-1:0] sum;
+  logic                            done_valid;
+  tag_t                            done_tag;
+  logic [ Width-1:0][Fp32Bits-1:0] out_q;
 
   for (genvar adder = 0; adder < Adders; adder++) begin : g_adder
     gn_vec_fadd u_add (
@@ -155,8 +155,7 @@ module gn_pu_vec_row_level
   assert property (@(posedge clk_i) disable iff (!rst_ni) sum_valid == {Adders{done_valid}});
 
   a_release_once_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_release_i |-> out_full_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_release_i |-> out_full_q);
 
   a_no_write_while_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

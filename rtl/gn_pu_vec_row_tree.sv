@@ -9,19 +9,19 @@ module gn_pu_vec_row_tree
     parameter int unsigned Partials = 128,
     parameter int unsigned RowBits  = 4
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                flush_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              flush_i,
     // partials of one row, read in place
-    input  logic                                in_full_i,
-    input  logic [Partials-1:0][Fp32Bits-1:0]   in_partial_i,
-    input  logic [ RowBits-1:0]                 in_row_i,
-    output logic                                in_release_o,
+    input  logic                              in_full_i,
+    input  logic [Partials-1:0][Fp32Bits-1:0] in_partial_i,
+    input  logic [ RowBits-1:0]               in_row_i,
+    output logic                              in_release_o,
     // one cycle per row, taken as it comes
-    output logic                                out_valid_o,
-    output logic [Fp32Bits-1:0]                 out_sum_o,
-    output logic [ RowBits-1:0]                 out_row_o,
-    output logic                                busy_o
+    output logic                              out_valid_o,
+    output logic [Fp32Bits-1:0]               out_sum_o,
+    output logic [ RowBits-1:0]               out_row_o,
+    output logic                              busy_o
 );
 
   localparam int unsigned Levels = $clog2(Partials);
@@ -33,16 +33,16 @@ module gn_pu_vec_row_tree
   // Level l combines partial p with p + w for w = 64 >> l, each level with
   // enough adders to take a row in four cycles, so rows follow each other
   // through the levels.
-  logic [Levels:0]                             full;
-  logic [Levels:0]                             release_row;
-  logic [Levels:0][Partials-1:0][Fp32Bits-1:0] value;
-  logic [Levels:0][ RowBits-1:0]               row;
-  logic [Levels-1:0]                           level_busy;
+  logic [  Levels:0]                             full;
+  logic [  Levels:0]                             release_row;
+  logic [  Levels:0][Partials-1:0][Fp32Bits-1:0] value;
+  logic [  Levels:0][ RowBits-1:0]               row;
+  logic [Levels-1:0]                             level_busy;
 
-  assign full[0]         = in_full_i;
-  assign value[0]        = in_partial_i;
-  assign row[0]          = in_row_i;
-  assign in_release_o    = release_row[0];
+  assign full[0]             = in_full_i;
+  assign value[0]            = in_partial_i;
+  assign row[0]              = in_row_i;
+  assign in_release_o        = release_row[0];
   assign release_row[Levels] = full[Levels];
 
   for (genvar level = 0; level < Levels; level++) begin : g_level

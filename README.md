@@ -71,15 +71,16 @@ thermal governor that throttles the PU's issue.
   and the counters of stalls, throttled and critical cycles, finished items,
   failed and aborted records and strobed write bytes.
 * The VECTOR command with the element-wise operators ADD, MUL with every
-  activation (none, SiLU, GELU), DEQUANT, REQUANT, SILU and GELU, run by
-  every PU of its mask on its own memory in every input and output format
-  the operator allows, with valid lengths, its legality rules and its cycle
-  bound. The other operators are dispatched and complete UNSUPPORTED. The
-  EXP and RECIP unit serves the activations. RSQRT and the streaming top-k
-  unit are built and tested at their own ports, but the pass engine does
-  not use them yet.
+  activation (none, SiLU, GELU), DEQUANT, REQUANT, SILU and GELU and the
+  row operator RMSNORM, run by every PU of its mask on its own memory in
+  every input and output format the operator allows, with valid lengths,
+  its legality rules and its cycle bound. The other operators are
+  dispatched and complete UNSUPPORTED. The EXP and RECIP unit serves the
+  activations and the row lengths of RMSNORM, and RSQRT its scalar step.
+  The streaming top-k unit is built and tested at its own ports, but the
+  PU does not use it yet.
 
-Attention, the row, rotary and top-k VECTOR operators, MoE, the
+Attention, the softmax, LayerNorm, rotary and top-k VECTOR operators, MoE, the
 IS-S, OS-ST and IS-ST partition policies, long GEMMs beyond one stationary
 tile or the activation buffer and throttle-aware placement are not built in
 this release, and those commands complete UNSUPPORTED. The ATTENTION, VECTOR
@@ -185,6 +186,8 @@ Each figure names the make target that measured it.
 | VECTOR ADD of 8 rows of 4,096 FP32 values on one PU, profile 2 | none | 4,460 cycles, bit-exact, 63.4 B per cycle read | `make test-top` (test `vector_add_profile2`) |
 | VECTOR SILU of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 8,610) | 6,111 cycles, bit-exact | `make test-pu` (case `vector_silu_8x4096_fp32`) |
 | VECTOR GELU of the same rows | none (cycle-model bound 14,754) | 7,017 cycles, bit-exact | `make test-pu` (case `vector_gelu_8x4096_fp32`) |
+| VECTOR RMSNORM of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 7,266) | 5,004 cycles, bit-exact | `make test-pu` (case `vector_rmsnorm_bound_8x4096_in0`) |
+| VECTOR RMSNORM of 16 rows of 16 FP32 values, one unit of short rows | none (cycle-model bound 588) | 529 cycles, bit-exact | `make test-pu` (case `vector_rmsnorm_bound_16x16_in0`) |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not measured on the RTL, whose built operators (the element-wise ones, SILU and GELU) match the model to the bit on their test cases. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.502 ulp with BF16 output and 0.132 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value. The model's EXP, RECIP and RSQRT equal a NumPy reading of their fixed-point definitions to the bit on 660,025 inputs each | `make test-vec-accuracy` |
 | Line and branch coverage of the RTL, `GnCfgDual` top-level list (131 tests), after the listed exclusions | at least 90 % of lines and of branches, once every unit runs at the top level | 95.1 % of line points and 93.6 % of branch points of the elaborated RTL. Not claimed, because six VECTOR files are not yet instantiated at the top level and are not measured. 18 cover properties count nine cover points, one property (host DECERR) not hit | `make coverage` (summary reprinted by `make coverage-report`) |
 
