@@ -350,7 +350,7 @@ The failing test cases and missed targets are listed in the table.
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
    * - ``vector_cancel_sweep`` (test-pu-known)
-     - The case cancels a VECTOR item 0 to 7 cycles after it is queued and then runs a GEMM. Before SILU and GELU were built, every operator at those offsets completed UNSUPPORTED, so no running VECTOR item was ever cancelled this early. SILU at offset 4 first showed that a VECTOR stop cleared the DMA, whose weight sequence restarts at zero, but not the weight FIFO, so the next GEMM's weights never left the DMA. The weight FIFO is now cleared with it, and offset 4 passes. At offset 5 the DMA takes the GELU item's LEN descriptor in the cycle of the cancel. The item retires cancelled, the DMA reports drained and no read is outstanding, but the following GEMM makes no handshake for 3,888 cycles. The cause was not found.
+     - The case cancels a VECTOR item 0 to 7 cycles after it is queued and then runs a GEMM. Before SILU and GELU were built, every operator at those offsets completed UNSUPPORTED, so no running VECTOR item was ever cancelled this early. SILU at offset 4 first showed that a VECTOR stop cleared the DMA, whose weight sequence restarts at zero, but not the weight FIFO, so the next GEMM's weights never left the DMA. The weight FIFO is now cleared with it, and offset 4 passes. At offset 5 the DMA takes the GELU item's LEN descriptor in the cycle of the cancel. The item retires cancelled, the DMA reports drained and no read is outstanding, but the following GEMM makes no handshake for 3,888 cycles. The cause was not found. In the ``make test-pu`` run after RMSNORM was built, offsets 5, 6 and 7 hit the watchdog and offset 2, now a running RMSNORM item, passed. Whether offsets 6 and 7 only follow from the stuck GEMM of offset 5 was not analysed.
    * - ``vector_add_formats`` (test-pu-layout, ``make regress``)
      - At D = 8 the PU completes one of the batch's items (item 8) UNSUPPORTED where the testbench expects it to run, so the completion order of the batch differs. The case passes at D = 32 in ``make test-pu``. It was found by the ``make regress`` run of this release, after the VECTOR activation and special-function changes, and the cause was not analysed.
    * - ``random_short_k`` (test-top)

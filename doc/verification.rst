@@ -1208,12 +1208,13 @@ The tests below run VECTOR commands on ``gn_top`` against the reference
 model with its vector operators turned on (``Model::vector_built``), so they
 expect the operators of section 9.2 of the interface specification, its
 legality rules of section 6.5 and its bounds of section 12.2. This release
-runs ADD, DEQUANT, REQUANT, MUL with every activation, SILU and GELU, so
-``vector_add``, ``vector_mul``, ``vector_dequant``, ``vector_requant``,
-``vector_silu``, ``vector_gelu``, ``vector_mul_silu``, ``vector_mul_gelu``
-and ``reduce_converter_extremes`` pass, and every other test of the table
-uses an operator that completes UNSUPPORTED, fails and is listed in
-``dv/known_failures.txt``. The test ``unsupported`` checks that a legal
+runs ADD, DEQUANT, REQUANT, MUL with every activation, SILU, GELU and
+RMSNORM, so ``vector_add``, ``vector_mul``, ``vector_dequant``,
+``vector_requant``, ``vector_silu``, ``vector_gelu``, ``vector_mul_silu``,
+``vector_mul_gelu``, ``vector_rmsnorm``, ``vector_pu_masks``,
+``vector_abort`` and ``reduce_converter_extremes`` pass on ``GnCfgDual``, and
+every other test of the table uses an operator that completes UNSUPPORTED,
+fails and is listed in ``dv/known_failures.txt``. The test ``unsupported`` checks that a legal
 SOFTMAX completes UNSUPPORTED.
 
 Each test compares every HBM byte of every PU with the model, so a Y byte,

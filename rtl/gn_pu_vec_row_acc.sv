@@ -115,8 +115,8 @@ module gn_pu_vec_row_acc
       stage_q[done_tag.acc] <= fma_result;
     end
     if (done_valid && done_tag.row_end) begin
-      for (int unsigned acc = 0; acc < Accs; acc++) begin
-        if (done_tag.unused[acc]) stage_q[acc] <= '0;
+      for (int unsigned index = 0; index < Accs; index++) begin
+        if (done_tag.unused[index]) stage_q[index] <= '0;
       end
     end
   end
@@ -136,9 +136,9 @@ module gn_pu_vec_row_acc
   end
 
   always_comb begin
-    for (int unsigned acc = 0; acc < Accs; acc++) begin
+    for (int unsigned index = 0; index < Accs; index++) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        row_partial_o[acc*Lanes+lane] = stage_q[acc][lane];
+        row_partial_o[index*Lanes+lane] = stage_q[index][lane];
       end
     end
   end
