@@ -773,8 +773,9 @@ port 10 and activation-buffer port 2.
 * The sum tree (``gn_pu_vec_row_tree``) combines the staging file in the
   seven levels of section 9.2.3 of the interface specification. Each level
   (``gn_pu_vec_row_level``) has its own adders (16, 8, 4, 2, 1, 1 and 1) and
-  result registers and reads the level above in place, so a row is taken in
-  four cycles and a new row can enter each level every eight cycles.
+  result registers and reads the level above in place. A level reads a row
+  in four cycles and, by its schedule, can start a new row every eight
+  cycles.
 * The scalar step forms ``v = fma(Q, RECIP(nf), EPS)`` on its own fused
   multiply-add and ``g = RSQRT(v)`` on ``gn_vec_rsqrt``, and stores ``g`` for
   the row.

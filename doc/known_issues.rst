@@ -133,6 +133,8 @@ The checks below are missing or limited in this release.
 
    * - Gap
      - Reason
+   * - Row engine timing and throughput
+     - The row engine (``gn_pu_vec_row`` and its accumulators, tree levels and scalar step) was not synthesized, so its paths at 2.6 ns are not known. By reading, the longest is the length of a row taken from the activation-buffer word, clamped, converted to FP32 and sent into the input stage of the shared special-function unit in one cycle. The accumulators hold one row in their staging file and the tree takes a row every eight cycles, so a unit of many short rows is slower than ``S x G`` cycles per row. The bound cases of ``make test-pu`` (16 rows of 1 and of 16 elements among them) still meet the bound of section 12.2, because ``Lg`` and ``Lt`` are charged once per unit, but shapes between the tested ones were not swept.
    * - RSQRT is tested only at its own ports
      - ``make test-vec-sfu`` checks RSQRT against the reference model, but no operator that uses it is built. EXP and RECIP run in the activation unit, whose SILU, GELU and gated products are checked byte for byte against the reference model by ``make test-pu``.
    * - The activation unit works beside the lanes, not through them
@@ -364,6 +366,10 @@ The failing test cases and missed targets are listed in the table.
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make regress)
      - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``. The flop only lets the accumulator load during reset, and every tile's first wavefront overwrites the accumulator, so by reading the fault is invisible at the array's ports. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
+   * - Mutant M802 (test-pu)
+     - Letting the row engine take a unit inside the drop window of a stop survives ``vector_rmsnorm_cancel``. By reading the term is redundant, because the VECTOR unit leaves its drain state only when the row engine is idle, and the engine reports busy for the whole window, so no unit can arrive in it. No proof was run, so the row stays open.
+   * - Mutant M811 (test-pu)
+     - Sizing the units of rows of 2,049 to 4,096 bytes as 16 rows, twice a slot, survives ``vector_rmsnorm_formats``, because that case draws at most three rows for rows of more than 2,048 elements and no other RMSNORM case has more than eight rows of that size. A case with at least nine such rows is missing.
    * - Mutant M52 (make regress)
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
    * - Coverage target (make coverage)

@@ -1862,6 +1862,23 @@ reads as zero and never writes, so the logic is unchanged. M23 replaces
 ``2'b1`` has the value 1, so the line is unchanged in function. Neither was
 checked with eqy.
 
+Rows M800 to M829 were written by hand for the row engine of RMSNORM, not
+drawn. The 15 control rows remove the staging and gain gates of the issue,
+the drop window of a stop, the row heads of pass 0 and the clearing of a
+used gain, release a slot at a row end, join a row head without its length,
+start a tree level over a full result, stop a level after one step, move the
+last group of an accumulator, size the units of 4,096-byte rows as 16 rows,
+step the loads by one row, end the loads after a unit of one row and take
+the shared special-function unit off the row engine. The 15 data rows
+change the FP32 row count, the length clamp, the lane mask of the sums, the
+weight, X and output scales, EPS, the reciprocal of the row, the start of an
+accumulator, the unused accumulators, the second operand and the result
+place of a tree adder, the BF16 widening, the RECIP argument and the landing
+stride. Each names one ``test-pu`` case and is marked ``no``. They were run
+one at a time with ``scripts/mutants.py run --ids``. Killed: M800, M801, M803, M804, M805, M807, M809, M813, M815.
+M802 and M811 survived and are open (Known Issues).
+Not run for lack of time: M806, M808, M810, M812, M814, M816, M817, M818, M819, M820, M821, M822, M823, M824, M825, M826, M827, M828, M829.
+
 8 Code coverage
 ===============
 
