@@ -24,8 +24,8 @@ missing and what a user sees.
      - Reason and visible effect
    * - ATTENTION
      - Needs the vector operators and the attention tile schedule. The body, result, legality, ordering rules and cycle bound are specified (interface specification, sections 6.5, 7.3, 9.1 and 12.4), but no RTL exists, so ATTENTION completes UNSUPPORTED.
-   * - Row, rotary and top-k vector operators
-     - The PU runs the element-wise operators ADD, MUL with every ACT, DEQUANT, REQUANT, SILU and GELU in one pass over the lanes (``gn_pu_vec``). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, ROTARY and TOPK need the cross-lane tree, the scalar step, RSQRT or the streaming top-k unit in the pass engine, which are not built, so the PU completes them UNSUPPORTED. RSQRT and the streaming top-k unit are built and tested at their own ports (``make test-vec-sfu``, ``make test-vec-topk``), but they are not connected yet.
+   * - Softmax, LayerNorm, rotary and top-k vector operators
+     - The PU runs the element-wise operators ADD, MUL with every ACT, DEQUANT, REQUANT, SILU and GELU in one pass over the lanes and RMSNORM on the row engine (``gn_pu_vec_row``). SOFTMAX and SOFTMAX_BLOCK need the pair maximum of the scaled logits in the accumulators and its tree, EXP on all 16 shared special-function units and a third pass, LAYERNORM the compensated sum and the mean pair, ROTARY its table loads, and TOPK the streaming top-k unit behind the lanes. None of these is built, so the PU completes them UNSUPPORTED. The streaming top-k unit is built and tested at its own ports (``make test-vec-topk``), but it is not connected yet.
    * - Vector slots split by bank
      - The Microarchitecture (section 7.2) places VECTOR slot ``s`` in banks ``4s`` to ``4s + 3`` of the accumulator buffer, so that landing writes and lane reads never meet. The DMA lands each beat at consecutive buffer addresses, so a 256-byte burst spans all eight banks. The VECTOR unit therefore places slot ``s`` in rows ``128s`` to ``128s + 127``, reads X through port 10 and X2 through port 11, and a lane read can wait for a landing write in the same bank. The element-wise cases of ``make test-pu`` meet their bounds of section 12.2 with this layout at read latencies 150 and 200 without ECC errors, which is all that was run. The change was reviewed only after its RTL (design review record, section 10), and the review's findings are open. At read latencies below about 64 cycles the landing of the next unit and the lane reads compete for every bank, which section 12.2 does not charge (up to 199 cycles per unit against 192 in the review's sketch of the arbiter). One corrected ECC error can cost far more than the two cycles allowed. Sources of different widths read one bank twice in a quarter of the groups, and section 7.2 of the Microarchitecture still describes the planned slots. None of these has a test.
    * - IS-S, OS-ST and IS-ST partitioning
@@ -133,6 +133,8 @@ The checks below are missing or limited in this release.
 
    * - Gap
      - Reason
+   * - Row engine timing and throughput
+     - The row engine (``gn_pu_vec_row`` and its accumulators, tree levels and scalar step) was not synthesized, so its paths at 2.6 ns are not known. By reading, the longest is the length of a row taken from the activation-buffer word, clamped, converted to FP32 and sent into the input stage of the shared special-function unit in one cycle. The accumulators hold one row in their staging file and the tree takes a row every eight cycles, so a unit of many short rows is slower than ``S x G`` cycles per row. The bound cases of ``make test-pu`` (16 rows of 1 and of 16 elements among them) still meet the bound of section 12.2, because ``Lg`` and ``Lt`` are charged once per unit, but shapes between the tested ones were not swept.
    * - RSQRT is tested only at its own ports
      - ``make test-vec-sfu`` checks RSQRT against the reference model, but no operator that uses it is built. EXP and RECIP run in the activation unit, whose SILU, GELU and gated products are checked byte for byte against the reference model by ``make test-pu``.
    * - The activation unit works beside the lanes, not through them
@@ -356,13 +358,18 @@ The failing test cases and missed targets are listed in the table.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K still exceed the cycle bound, for example 1,364 cycles against 1,308 (1,368 before the array had capture registers, ``GnCfgDual``, seed 11). The array's drain rule was only a small part of this excess, and the rest was not analysed. The accumulator buffer, where the OS drain takes every bank for 32 cycles per tile at priority and the epilogue's reads wait, is the likely limit.
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
-   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_rotary``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
+   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_layernorm``, ``vector_rotary``, ``vector_topk``, ``vector_edge_inputs``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
+     - Each of these runs a VECTOR operator that is not built (section 1), which completes UNSUPPORTED where the test expects its results. In the ``GnCfgDual`` run at seed 11 after RMSNORM was built, every record that differed from the model was the UNSUPPORTED record of such an operator, and ``vector_rmsnorm``, ``vector_pu_masks`` and ``vector_abort`` passed. The testbench prints only the first five differing HBM bytes, so the RMSNORM results inside the failing tests are not shown to match. ``vector_pu_masks`` on ``GnCfgFull`` was not run after RMSNORM was built.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test runs ``errors_two_commands`` under the backpressure mode and then checks that the mode stalled each of AR, AW and W at least once. In the CI run after the write engine was changed to open a burst in the cycle it closes the last one, it saw 98 AR, 0 AW and 4 W stalls on ``GnCfgDual`` and failed on that coverage check alone, while the same test passes on ``GnCfgFull``. Its results and records matched the model. The cause was not analysed.
    * - Mutant M11 (make regress)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make regress)
      - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``. The flop only lets the accumulator load during reset, and every tile's first wavefront overwrites the accumulator, so by reading the fault is invisible at the array's ports. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
+   * - Mutant M802 (test-pu)
+     - Letting the row engine take a unit inside the drop window of a stop survives ``vector_rmsnorm_cancel``. By reading the term is redundant, because the VECTOR unit leaves its drain state only when the row engine is idle, and the engine reports busy for the whole window, so no unit can arrive in it. No proof was run, so the row stays open.
+   * - Mutant M811 (test-pu)
+     - Sizing the units of rows of 2,049 to 4,096 bytes as 16 rows, twice a slot, survives ``vector_rmsnorm_formats``, because that case draws at most three rows for rows of more than 2,048 elements and no other RMSNORM case has more than eight rows of that size. A case with at least nine such rows is missing.
    * - Mutant M52 (make regress)
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
    * - Coverage target (make coverage)

@@ -486,6 +486,9 @@ Each unit test lives in its own folder and builds into its own folder under
    * - test-pu (VECTOR)
      - PU with the VECTOR unit, DMA, buffers and lanes
      - Each VECTOR item is checked byte for byte against ``vector_execute`` of the reference model, its reads against the beats of section 9.2.7 of the interface specification (each read once) and its cycle count against ``vector_bound``. ``vector_add_formats``, ``vector_mul_formats``, ``vector_dequant_formats`` and ``vector_requant_formats`` run every input and output format (a random second input format) on rows of 1 to 4,100 elements with random valid lengths and per-channel scales. ``vector_add_8x4096_fp32`` (16 units), ``vector_add_latency_200`` (the same at 200 cycles of read latency), ``vector_dequant_long_rows`` (rows of 9,000 INT8 elements), ``vector_random_backpressure_0`` and ``_1`` (element-wise items and GEMMs under HBM backpressure), ``vector_read_error`` (SLVERR on an X2 burst of a later unit), ``vector_write_error``, ``vector_thermal_critical`` (the critical flag in mid-item fails it with code 0x08), ``vector_cancel_mid_item`` and ``vector_reset_mid_item`` (each followed by clean items). ``vector_silu_formats``, ``vector_gelu_formats``, ``vector_mul_silu_formats`` and ``vector_mul_gelu_formats`` do the same for the activations, with the first 20 elements of every FP32 row set to the edges of SIGMOID (±0, ±inf, NaNs, ±127 and just past ±128, subnormals, the FP32 limits), and ``vector_silu_8x4096_fp32`` and its GELU and gated copies check the bound of a long item, ``vector_silu_one_group`` and its copies that of one element and of one group, where the latency of the chain is not hidden. ``vector_activation_backpressure`` mixes activations, element-wise items and GEMMs under HBM backpressure, ``vector_activation_read_error`` puts an SLVERR on an X2 burst of a gated GELU product, and ``vector_activation_cancel`` and ``vector_activation_reset`` cut MUL with SiLU, GELU and MUL with GELU (the last under backpressure) at three points while groups are in the activation chain, each followed by clean activations. The operators that the PU does not run must complete UNSUPPORTED without a read or a write: ``vector_between_gemms`` and its backpressure copy (every operator between GEMM items whose data are checked), ``vector_back_to_back`` (36 items, MUL under each activation), ``vector_cancel_queued``, ``vector_cancel_sweep`` (a cancel 0 to 7 cycles after the item is queued, which also cancels a running SILU, GELU and ROTARY), ``vector_after_error`` and ``vector_clear_and_reset``. ROTARY is checked by ``vector_rotary_d128_0`` to ``vector_rotary_d510_11``, twelve items of HEAD_DIM 2 to 512 (128 among them, and 96, 48, 24 and 6, which are not multiples of 32) in every input and output format, of one unit and of several, with units that start inside a beat and table rows at any offset, and by ``vector_rotary_backpressure`` (rotary, ADD and GEMM items under HBM backpressure), ``vector_rotary_read_error`` (SLVERR on the X burst of a later unit, and on a table row), ``vector_rotary_cancel`` and ``vector_rotary_reset`` (three points each, then clean items) and ``vector_rotary_entries``. Random ROTARY items with HEAD_DIM from 2 to 128 also run in the mixed cases above. The KV cache entries of Y_LAYOUT 1 and 2 are checked by ``vector_column_entry``, ``vector_pieces_entry``, ``vector_entry_writes`` and its backpressure copy (REQUANT entries of eight tokens into one K and one V cache), ``vector_rotary_entries`` (ROTARY entries) and ``vector_entry_cancel``. These cases also compare every byte of the cache regions with the model, so a write to a neighbouring token is found even where the write check of the testbench allows it. The table row of a ROTARY unit is expected to be read once for every unit, and a beat that two units of whole heads share is expected to be read by both. The GEMM fields of every VECTOR item describe a GEMM with no writable Y, so an item run as a GEMM shows up as reads and violations
+   * - test-pu (RMSNORM)
+     - PU with the row engine, the shared special-function unit, RSQRT, DMA, buffers and lanes
+     - The same checks as for the other VECTOR items (bytes against ``vector_execute``, reads once, cycles against ``vector_bound``). ``vector_rmsnorm_formats`` runs every input and output format on rows of 1 to 16,000 elements, among them rows of exactly 32 KB, so that units of 16, 8, 4, 2 and 1 rows and a last unit with fewer rows occur, with random valid lengths (0 and 0xFFFFFFFF among them) and P holding special values. ``vector_rmsnorm_edges`` sets rows with an infinity, a NaN, elements near the FP32 limit (row sum of squares beyond the range), sixteen squares below the range and signed zeros, and one row of sixteen 2^-76 with EPS 2^-149. Eight ``vector_rmsnorm_bound_*`` cases check the bound alone on 16 rows of 1 and 16 elements, 8 rows of 256 and 4,096, 32 rows of 128 BF16, 3 rows of 8,192, 4 rows of 2,048 INT8 and 17 rows of 100 FP8. ``vector_rmsnorm_backpressure`` mixes RMSNORM with GEMMs and gated products under HBM backpressure, ``vector_rmsnorm_read_error`` puts an SLVERR on the first X burst of the second unit, and ``vector_rmsnorm_cancel`` and ``vector_rmsnorm_reset`` cut an item at four points (the last under backpressure) while rows are in the accumulators, the tree and the scalar step, each followed by a clean RMSNORM and SILU. ``vector_between_gemms``, ``vector_back_to_back``, ``vector_after_error`` and ``vector_cancel_sweep`` now run their RMSNORM items instead of expecting UNSUPPORTED
    * - test-pu-layout
      - PU at D = 8
      - Seven directed shapes, three random batches of twelve items (those whose panels are not whole bursts must complete UNSUPPORTED) and a cancel, both dataflows, INT8 and FP8, every output format, within the cycle bound
@@ -1205,12 +1208,13 @@ The tests below run VECTOR commands on ``gn_top`` against the reference
 model with its vector operators turned on (``Model::vector_built``), so they
 expect the operators of section 9.2 of the interface specification, its
 legality rules of section 6.5 and its bounds of section 12.2. This release
-runs ADD, DEQUANT, REQUANT, MUL with every activation, SILU and GELU, so
-``vector_add``, ``vector_mul``, ``vector_dequant``, ``vector_requant``,
-``vector_silu``, ``vector_gelu``, ``vector_mul_silu``, ``vector_mul_gelu``
-and ``reduce_converter_extremes`` pass, and every other test of the table
-uses an operator that completes UNSUPPORTED, fails and is listed in
-``dv/known_failures.txt``. The test ``unsupported`` checks that a legal
+runs ADD, DEQUANT, REQUANT, MUL with every activation, SILU, GELU and
+RMSNORM, so ``vector_add``, ``vector_mul``, ``vector_dequant``,
+``vector_requant``, ``vector_silu``, ``vector_gelu``, ``vector_mul_silu``,
+``vector_mul_gelu``, ``vector_rmsnorm``, ``vector_pu_masks``,
+``vector_abort`` and ``reduce_converter_extremes`` pass on ``GnCfgDual``, and
+every other test of the table uses an operator that completes UNSUPPORTED,
+fails and is listed in ``dv/known_failures.txt``. The test ``unsupported`` checks that a legal
 SOFTMAX completes UNSUPPORTED.
 
 Each test compares every HBM byte of every PU with the model, so a Y byte,
@@ -1867,6 +1871,23 @@ reads as zero and never writes, so the logic is unchanged. M23 replaces
 ``head_q + 1'b1`` by ``head_q + 2'b1`` in the PU work queue. The literal
 ``2'b1`` has the value 1, so the line is unchanged in function. Neither was
 checked with eqy.
+
+Rows M800 to M829 were written by hand for the row engine of RMSNORM, not
+drawn. The 15 control rows remove the staging and gain gates of the issue,
+the drop window of a stop, the row heads of pass 0 and the clearing of a
+used gain, release a slot at a row end, join a row head without its length,
+start a tree level over a full result, stop a level after one step, move the
+last group of an accumulator, size the units of 4,096-byte rows as 16 rows,
+step the loads by one row, end the loads after a unit of one row and take
+the shared special-function unit off the row engine. The 15 data rows
+change the FP32 row count, the length clamp, the lane mask of the sums, the
+weight, X and output scales, EPS, the reciprocal of the row, the start of an
+accumulator, the unused accumulators, the second operand and the result
+place of a tree adder, the BF16 widening, the RECIP argument and the landing
+stride. Each names one ``test-pu`` case and is marked ``no``. They were run
+one at a time with ``scripts/mutants.py run --ids``. Killed: M800, M801, M803, M804, M805, M807, M809, M813, M815.
+M802 and M811 survived and are open (Known Issues).
+Not run for lack of time: M806, M808, M810, M812, M814, M816, M817, M818, M819, M820, M821, M822, M823, M824, M825, M826, M827, M828, M829.
 
 8 Code coverage
 ===============
