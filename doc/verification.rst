@@ -1834,8 +1834,27 @@ M830 to M839 fault the Y_LAYOUT rules of ``gn_cmd_vec`` and run
 stall and the residual products of ``gn_pu_vec_rot``, the column pieces of
 ``gn_pu_vec_out`` and the position and table row address of ``gn_pu_vec``,
 and each runs the ``test-pu`` case that reaches it. Half of each group are
-control faults and half data faults. Their outcomes are given in the table
-below.
+control faults and half data faults. Their outcomes with ``scripts/mutants.py
+run --ids`` are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rows
+     - Outcome
+   * - M830 to M838
+     - Killed by ``test-ctl``
+   * - M839
+     - Survived its first run, because the only two-row entry case also broke the stride rule. The case ``pieces entry of two rows with strides`` was added, and the row was then killed
+   * - M841, M844
+     - Killed by their ``test-pu`` cases
+   * - M840
+     - Survived ``vector_rotary_d96_3``, whose table rows start on a beat and whose sine offset is a multiple of 16, so no table word spills. The row now names ``vector_rotary_d48_4``, whose sines spill, and was not run again
+   * - M842
+     - Survived ``vector_rotary_d128_1``. At full rate a block's join completes in the cycle of the upper group, never in that of the lower one, so the early reload is not reached. It was not run with ``vector_rotary_backpressure``, where buffered reads can complete a block earlier
+   * - M843, M845 to M849
+     - Not finished when the figures were taken, because each run builds the PU testbench again
 
 Rows M500 to M512 were written by hand for the VECTOR decode, legality and
 dispatch in the control block (``gn_cmd_vec``, ``gn_cmd_fetch`` and
