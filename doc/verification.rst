@@ -1266,6 +1266,63 @@ range with some saturation. With LEN_EN, the valid lengths are drawn from 0,
      - 150 / 60
      - REDUCE over every PU whose column sums lie on each side of the FP32 rounding boundaries at 2^50, 2^51, 2^52 and 2^62 (ties to even and to odd, one above a tie), at 2^24, at -2^63, -2^63 + 1 and 2^63 - 1, and their negatives, each sum split into random 64-bit parts. FP32 output at SCALE 1 for INT8 and FP8 partials, compared with the model and with exact rounding computed by integer arithmetic in the test (test-top and test-top-full)
 
+The tests in the table below add the unit shapes, chains, rankings, KV
+entries and edge cases of sections 9.1.7 and 9.2.5 to 9.2.7 of the interface
+specification, one test per row of its edge-case table. Each command runs
+alone on an idle block and is checked against its own bound, except in the
+chain, the backpressure test and the error and reset tests. Where the
+specification states a result outright (a probability of exactly 1 or 0.5,
+a state word, a TOPK index, an FP8 or INT8 code), the test also checks the
+model's result against that value. Where it states an accuracy, the test
+checks the model against float64 computed in the test, so a model that
+drifts from the definitions fails there too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Test
+     - Lr / Lb
+     - Checks
+   * - ``vector_units_softmax``, ``vector_units_rmsnorm``, ``vector_units_layernorm``, ``vector_units_softmax_block``, ``vector_units_topk``
+     - 150 / 60
+     - Row widths that give units of 16, 8, 4, 2 and 1 rows and the widths on either side of each limit, each with a partial last unit, LEN_EN on, every command against its bound. SOFTMAX_BLOCK stops at units of 4 rows, because smaller units share state beats (Known Issues, section 3)
+   * - ``vector_units_elementwise``, ``vector_units_rotary``
+     - 150 / 60
+     - Rows of 4,129 elements over three element-wise units with valid lengths inside the second unit, and ROTARY with head dimensions 24, 250, 6 and 512 over two or three units of whole heads
+   * - ``vector_softmax_block_chain``
+     - 150 / 60
+     - Five SOFTMAX_BLOCK steps over 8 rows of 256 scores under one doorbell, each reading the state the previous step wrote, with a maximum that grows on three steps, one that does not and a fully masked block. The model's chain, rescaled by its alphas and divided by the final ``l``, is held to 2^-12 of a float64 softmax of the whole row
+   * - ``vector_topk_ranks``
+     - 150 / 60
+     - 64 experts with ties, +0 and -0, equal product words told apart by their residual and placed against index order, masked experts, fewer ranked experts than TOPK_K, LEN below the ranked count and above COLS, +inf experts and a NaN, for TOPK_K 8, 3 and 1, with and without TOPK_ALL. Indices against a ranking of the exact products made in the test, weights against float64 to 2^-14
+   * - ``vector_layernorm_mean``
+     - 150 / 60
+     - The row of section 9.2.5 (5,118 ones, one ``1 + 2^-7``, one ``1 - 2^-8``) to FP32 and BF16. The ones' outputs of the model within 1 BF16 ulp of float64, after the test has shown that a plain FP32 mean misses by more than 8
+   * - ``vector_rotary_cancel``
+     - 150 / 60
+     - Head dimensions 6, 24, 40 and 250 with products that cancel exactly, nearly and not at all. The model within two FP32 ulp of float64
+   * - ``vector_kv_entry_column``, ``vector_kv_entry_pieces``
+     - 150 / 60
+     - ROTARY and REQUANT into MQA panels filled with random bytes, Y_LAYOUT 1 and 2, tokens 0, 5, 31, 33 and 63. Only the entry's bytes change and at most 128 bytes are strobed, the entry equals the plain row of the same command, and the column entry's bound is 64 cycles above the plain row's
+   * - ``vector_edge_masked_row``, ``vector_edge_masked_elementwise``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_nan_elementwise``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_edge_squares_below``, ``vector_edge_subnormal``, ``vector_edge_fp8_input``, ``vector_edge_fp8_output``, ``vector_edge_int8_output``, ``vector_edge_bf16_overflow``
+     - 150 / 60
+     - One row of the edge-case table each, the masked row and the NaN row split into row and element-wise operators, with the stated results checked on the model
+   * - ``vector_rows_backpressure``
+     - 150 / 60
+     - Multi-unit SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, TOPK and ROTARY under one doorbell on masks of one and both PUs, under backpressure, with every stall kind seen
+   * - ``vector_row_slverr_read``, ``vector_state_slverr_write``
+     - 150 / 60
+     - SLVERR on an X read of the third unit of an RMSNORM, or on a state write of the second unit of a SOFTMAX_BLOCK, on the last PU: FAILED with the code and burst address, the next VECTOR ABORTED, one record and one MSI, then a clean SOFTMAX
+   * - ``vector_row_engine_reset``
+     - 150 / 60
+     - Engine reset while both PUs run a LAYERNORM of three units with write bursts open, then a clean SOFTMAX_BLOCK and TOPK on each PU
+
+``decoder_layer`` holds its interleaved steps only to the sum of their
+bounds, so it then runs a third layer on PU 0 one step per doorbell, each
+step against its own bound. Attention is not built, and the layer uses the
+rotated queries requantized to FP8 in its place.
+
 The existing ``reduce_exact_extremes`` converts the sums of eight fixed
 partial patterns (``2^51 - 1`` and ``-2^51`` on every member, the two
 alternating, ``2^59 - 1``, ``-2^59``, ``2^59``, and ``2^63 - 1`` or ``-2^63``

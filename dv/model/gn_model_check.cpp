@@ -787,6 +787,32 @@ void check_vector_engine() {
             table.reads[3].begin == table.reads[2].begin,
         "ROTARY of two units reads its table row twice");
 
+  // KV cache entries keep Y_LAYOUT in the slot and write only the entry
+  VectorBody entry = add_body(1, 128);
+  entry.op         = VecOp::kRequant;
+  entry.x2_addr    = 0;
+  entry.x2_stride  = 0;
+  entry.scale      = 1.0f;
+  entry.out_fmt    = VecFmt::kFp8;
+  entry.y_addr     = 0x700000 + 7;
+  entry.y_stride   = 0;
+  entry.y_layout   = kVecLayoutColumn;
+  const CmdSlot column = vector_slot(entry, 1);
+  check(vector_decode(column.words.data()).y_layout == kVecLayoutColumn, "Y_LAYOUT 1 survives encoding");
+  const VectorRegions column_writes = vector_regions(entry, model.hbm[0]);
+  check(column_writes.writes.size() == 128 && column_writes.writes[1].begin == entry.y_addr + 32 &&
+            column_writes.writes[1].end == entry.y_addr + 33,
+        "a column entry writes one byte every 32");
+  entry.y_layout = kVecLayoutPieces;
+  entry.y_addr   = 0x700000 + 96;
+  entry.y_stride = 2048;
+  check(vector_decode(vector_slot(entry, 1).words.data()).y_layout == kVecLayoutPieces,
+        "Y_LAYOUT 2 survives encoding");
+  const VectorRegions piece_writes = vector_regions(entry, model.hbm[0]);
+  check(piece_writes.writes.size() == 4 && piece_writes.writes[3].begin == entry.y_addr + 3 * 2048 &&
+            piece_writes.writes[3].end == entry.y_addr + 3 * 2048 + 32,
+        "a pieces entry writes four pieces of 32 bytes");
+
   // an illegal body and a read error
   VectorBody empty = add_body(0, 2);
   const Outcome illegal = model.execute(vector_slot(empty, 1));

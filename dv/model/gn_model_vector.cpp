@@ -92,9 +92,21 @@ VectorRegions vector_regions(const VectorBody& body, const SparseMemory& memory)
 
   // Y rows and states, exactly
   const uint64_t y_bytes = body.op == VecOp::kTopk ? 8ull * body.topk_k : cols * vec_out_size(body.out_fmt);
-  for (uint64_t row = 0; row < rows; ++row) {
-    const uint64_t y = body.y_addr + row * body.y_stride;
-    regions.writes.push_back(Range{y, y + y_bytes});
+  if (body.y_layout != kVecLayoutRows) {
+    // a KV cache entry, one byte per element
+    for (uint32_t i = 0; i < body.cols; ++i) {
+      const uint64_t address = vector_entry_address(body, i);
+      if (!regions.writes.empty() && regions.writes.back().end == address) {
+        ++regions.writes.back().end;
+      } else {
+        regions.writes.push_back(Range{address, address + 1});
+      }
+    }
+  } else {
+    for (uint64_t row = 0; row < rows; ++row) {
+      const uint64_t y = body.y_addr + row * body.y_stride;
+      regions.writes.push_back(Range{y, y + y_bytes});
+    }
   }
   if (body.op == VecOp::kSoftmaxBlock) {
     regions.writes.push_back(Range{body.aux_addr, body.aux_addr + 16 * rows});
@@ -109,7 +121,7 @@ CmdSlot encode_vector(const Header& header, const VectorBody& body) {
                   uint64_t{static_cast<uint8_t>(body.out_fmt)} << 12 |
                   uint64_t{static_cast<uint8_t>(body.act)} << 14 | uint64_t{body.len_en} << 16 |
                   uint64_t{body.chan_en} << 17 | uint64_t{body.topk_all} << 18 | uint64_t{body.topk_k} << 20 |
-                  uint64_t{body.rows} << 32;
+                  uint64_t{body.y_layout & 3u} << 24 | uint64_t{body.rows} << 32;
   slot.words[4]  = uint64_t{body.cols} | uint64_t{body.head_dim} << 16 | uint64_t{float_bits(body.scale)} << 32;
   slot.words[5]  = uint64_t{float_bits(body.eps)} | uint64_t{float_bits(body.out_scale)} << 32;
   slot.words[6]  = body.x_addr;

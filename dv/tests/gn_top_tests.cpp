@@ -3,6 +3,7 @@
 // ============================================================================
 
 #include <algorithm>
+#include <array>
 #include <bitset>
 #include <chrono>
 #include <cmath>
@@ -10,6 +11,7 @@
 #include <cstring>
 #include <functional>
 #include <limits>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -1336,6 +1338,7 @@ const std::vector<TestCase>& vector_tests();
 
 #include "gn_collective_tests.h"
 #include "gn_vector_tests.h"
+#include "gn_vector_edge_tests.h"
 #include "gn_collective_fault_tests.h"
 #include "gn_gather_tests.h"
 #include "gn_profile_tests.h"
@@ -1385,6 +1388,7 @@ const std::vector<TestCase>& every_test() {
     list.insert(list.end(), collective_tests().begin(), collective_tests().end());
     list.insert(list.end(), collective_fault_tests().begin(), collective_fault_tests().end());
     list.insert(list.end(), vector_tests().begin(), vector_tests().end());
+    list.insert(list.end(), vector_edge_tests().begin(), vector_edge_tests().end());
     list.insert(list.end(), gather_tests().begin(), gather_tests().end());
     list.insert(list.end(), profile_tests().begin(), profile_tests().end());
     list.insert(list.end(), error_rule_tests().begin(), error_rule_tests().end());

@@ -166,6 +166,7 @@ float spread_scale(const VectorBody& body, const Placed& first) {
   VectorBody plain   = body;
   plain.out_fmt      = VecFmt::kFp32;
   plain.out_scale    = 0.0f;
+  plain.y_layout     = kVecLayoutRows;
   plain.y_stride     = static_cast<uint32_t>(round_up(4ull * body.cols, 64));
   plain.y_addr       = 0x7F000000ull;
   vector_execute(plain, scratch);
@@ -275,8 +276,14 @@ CmdSlot vector_command(Bench& b, VectorBody body, uint16_t mask, uint64_t tag, c
   // output
   const uint64_t y_row = body.op == VecOp::kTopk ? 8ull * body.topk_k
                                                  : uint64_t{body.cols} * vec_out_size(body.out_fmt);
-  body.y_stride        = data.y_stride != 0 ? data.y_stride : static_cast<uint32_t>(round_up(y_row, 64) + 64 * gap);
-  body.y_addr          = data.y_addr != 0 ? data.y_addr : b.sb.allocate(uint64_t{body.rows} * body.y_stride);
+  if (body.y_layout != kVecLayoutRows) {
+    // a KV cache entry goes where the test placed it, Y_STRIDE zero included
+    body.y_stride = data.y_stride;
+    body.y_addr   = data.y_addr;
+  } else {
+    body.y_stride = data.y_stride != 0 ? data.y_stride : static_cast<uint32_t>(round_up(y_row, 64) + 64 * gap);
+    body.y_addr   = data.y_addr != 0 ? data.y_addr : b.sb.allocate(uint64_t{body.rows} * body.y_stride);
+  }
   const bool scaled    = body.op != VecOp::kRequant && body.op != VecOp::kTopk &&
                       (body.out_fmt == VecFmt::kFp8 || body.out_fmt == VecFmt::kInt8);
   if (scaled && !data.keep_scale) {
@@ -1201,7 +1208,9 @@ void test_vector_illegal(Bench& b) {
 // ring, each step reading what the step before it wrote on the same PU
 // (section 7.3). The first layer's last step signals a semaphore when it
 // retires, which a SEMAPHORE WAIT after the layers takes before a closing
-// BARRIER.
+// BARRIER. The interleaved steps are held only to the sum of their bounds,
+// so a third layer then runs one step per doorbell. Attention is not built,
+// and the rotated queries requantized to FP8 stand in for its output.
 void test_decoder_layer(Bench& b) {
   b.model.vector_built = true;
   const Config&    cfg  = b.model.config();
@@ -1237,6 +1246,18 @@ void test_decoder_layer(Bench& b) {
   b.sb.doorbell();
   b.sb.drain(2, kDrainBudget);
   b.sb.check(b.model.sem[11] == 1, "the first layer signalled its semaphore");
+
+  // a third layer one step at a time, each step against its own bound
+  const Layer third = build_layer(cfg.array_dim, 0, 0x3C90, b.sb.allocate(1 << 21), shape);
+  for (const auto& block : third.blocks) {
+    preload(b, third.pu, block.first, block.second);
+  }
+  for (const LayerStep& step : third.steps) {
+    b.single(step.slot);
+    if (b.sb.hung) {
+      return;
+    }
+  }
 }
 
 // ============================================================================
