@@ -145,10 +145,12 @@ The checks below are missing or limited in this release.
      - A chunked item with more than four output tiles reads X once per group of four tiles (interface specification, section 8.7). Weights stay fetch-once.
    * - Chunk-boundary and pass allowances are argued, not measured
      - ``Twait`` and the 4D minimum of a pass rest on timing arguments (interface specification, sections 8.8, 8.9 and 12), and the round-robin wait of 9 + 2D cycles next to an accumulating drain is derived. None can be measured before the RTL exists.
-   * - The VECTOR tests have not passed on a design
-     - They were built and run against the design of this release, where VECTOR completes UNSUPPORTED, and every one of them failed on its record, its Y bytes or its reads (Test Plan, section 5.5). That shows that their checks can fail, but not that every expectation is right, and an error in a test can still show when the vector core lands.
+   * - The row, rotary and KV entry tests have not passed on a design
+     - The VECTOR tests of row operators, ROTARY and Y_LAYOUT were run against the design of this release, where those operators complete UNSUPPORTED and a KV entry completes FAILED as illegal, and every one of them failed on its record, its Y bytes or its reads (Test Plan, section 5.5). That shows that their checks can fail, but not that every expectation is right, and an error in a test can still show when the vector core lands. The element-wise tests pass.
+   * - Edge values that the definitions and the edge-case table give differently
+     - The edge-case table of section 9.2.6 of the interface specification gives ``B[0]`` for LAYERNORM with one valid element and ``l_prev`` in the state of a fully masked SOFTMAX_BLOCK row. The definitions give ``fma(+0, P[0], B[0])`` and ``fma(l_prev, 1, +0)``, which are +0 where ``B[0]`` or ``l_prev`` is -0. The model follows the definitions. The tests use no -0 there, so they do not depend on the difference.
    * - SOFTMAX_BLOCK state reads of units of fewer than four rows
-     - Section 9.2.7 of the interface specification reads every state byte once per PU and also reads the states of a unit's rows in the beats they touch. For units of one or two rows (rows of more than 8,176 bytes, 2,044 FP32 elements) a state beat holds the states of several units and is read once per unit. The model (``vector_regions``) and ``vector_bound`` follow the per-unit rule, so a design that reads such a beat once fails the fetch-once check. The random tests do not reach such rows, so the point is open.
+     - Section 9.2.7 of the interface specification reads every state byte once per PU and also reads the states of a unit's rows in the beats they touch. For units of one or two rows (rows of more than 8,176 bytes, 2,044 FP32 elements) a state beat holds the states of several units and is read once per unit. The model (``vector_regions``) and ``vector_bound`` follow the per-unit rule, so a design that reads such a beat once fails the fetch-once check. The random tests do not reach such rows, and ``vector_units_softmax_block`` stops at units of four rows for this reason, so the point is open.
    * - The decoder layer has no attention
      - ``decoder_layer`` and its NumPy check requantize the rotated queries to FP8 in place of the attention output, and the K, V and rotated K tensors are written but not read. The per-step accuracy is within the target (worst 0.50 BF16 ulp, ``make test-py``). The layer output against a float64 layer without FP8 activations differs by 7.6 % relative RMS, which the FP8 quantization of the four GEMM inputs explains and which is reported, not checked.
    * - VECTOR tests on ``GnCfgFull``
@@ -356,7 +358,10 @@ The failing test cases and missed targets are listed in the table.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K still exceed the cycle bound, for example 1,364 cycles against 1,308 (1,368 before the array had capture registers, ``GnCfgDual``, seed 11). The array's drain rule was only a small part of this excess, and the rest was not analysed. The accumulator buffer, where the OS drain takes every bank for 32 cycles per tile at priority and the epilogue's reads wait, is the likely limit.
      - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
-   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_rotary``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
+   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_rotary``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer``, ``vector_units_softmax``, ``vector_units_rmsnorm``, ``vector_units_layernorm``, ``vector_units_softmax_block``, ``vector_units_topk``, ``vector_units_rotary``, ``vector_softmax_block_chain``, ``vector_topk_ranks``, ``vector_layernorm_mean``, ``vector_rotary_cancel``, ``vector_edge_masked_row``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_edge_squares_below``, ``vector_rows_backpressure``, ``vector_row_slverr_read``, ``vector_state_slverr_write``, ``vector_row_engine_reset`` (test-top), ``vector_pu_masks`` (test-top-full)
+     - Each test runs at least one operator that is not built (SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, ROTARY or TOPK, section 1), which completes UNSUPPORTED where the model expects OK, so the record, the Y bytes and the reads differ. The checks of the model's results against the stated values of the interface specification and against float64, which these tests also make, pass (``GnCfgDual``, seed 11).
+   * - ``vector_kv_entry_column``, ``vector_kv_entry_pieces`` (test-top)
+     - The design decodes Y_LAYOUT (VECTOR word 3, bits 25:24) as a reserved field, so the first ROTARY with a column or pieces entry retires FAILED with ILLEGAL_CMD where the interface specification (sections 6.5 and 9.1.7) makes it legal, and the ring halts. The model's entry bytes match the plain row of the same command.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test runs ``errors_two_commands`` under the backpressure mode and then checks that the mode stalled each of AR, AW and W at least once. In the CI run after the write engine was changed to open a burst in the cycle it closes the last one, it saw 98 AR, 0 AW and 4 W stalls on ``GnCfgDual`` and failed on that coverage check alone, while the same test passes on ``GnCfgFull``. Its results and records matched the model. The cause was not analysed.
    * - Mutant M11 (make regress)
