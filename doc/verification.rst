@@ -167,6 +167,12 @@ seed or a further backpressure variant of a feature whose CI test is named.
    * - ``perf_reduce``
      - Second configuration
      - ``perf_reduce`` on ``GnCfgFull``
+   * - ``vector_units_softmax``, ``vector_units_rmsnorm``, ``vector_units_layernorm``
+     - Unit shapes of the longer row operators, with bounds of 33,858, 32,172 and 60,349 cycles in all
+     - ``vector_units_softmax_block``, ``vector_units_topk``
+   * - ``vector_rows_backpressure``
+     - Second backpressure variant of the row operators
+     - ``vector_backpressure``
    * - The 29 ``*_profile2`` and ``*_host_stall`` cases listed in ``dv/tests/regress_only.txt``
      - Further GEMM, REDUCE, VECTOR, ring and error tests under HBM timing profile 2 or the host and MSI stalls (section 5.7)
      - ``gemv_int8_os_profile2``, ``perf_reduce_profile2``, ``vector_requant_profile2``, ``engine_reset_in_traffic_profile2``, ``registers_host_stall``, ``errors_two_commands_host_stall``, ``irq_coalescing_host_stall``
