@@ -1264,7 +1264,7 @@ range with some saturation. With LEN_EN, the valid lengths are drawn from 0,
      - A GEMM on PU 0 fails on a delayed SLVERR while a later 16-unit ADD on the last PU is writing: the ADD is cancelled and retires ABORTED, then a clean VECTOR on that PU
    * - ``vector_illegal``
      - 150 / 60
-     - 74 bodies, each a legal command with one rule of section 6.5 broken (PU_MASK, DATAFLOW and POLICY, unknown OP, every reserved field, every field that the operator does not use, ROWS, COLS and ACT 3, addresses above bit 31 and ranges past 2^32, every address and stride alignment, strides below a row, the slot limits of row operators and SOFTMAX_BLOCK, the 64 KB parameter limit, SCALE, OUT_SCALE and EPS values, OUT_FMT of REQUANT and TOPK, TOPK limits and HEAD_DIM rules), each checked illegal by ``vector_legal`` and expected to retire FAILED with ILLEGAL_CMD, log its record and halt the ring, after the twelve legal bases have run
+     - 82 bodies, each a legal command with one rule of section 6.5 broken (PU_MASK, DATAFLOW and POLICY, unknown OP, every reserved field, every field that the operator does not use, ROWS, COLS and ACT 3, addresses above bit 31 and ranges past 2^32, every address and stride alignment, strides below a row, the slot limits of row operators and SOFTMAX_BLOCK, the 64 KB parameter limit, SCALE, OUT_SCALE and EPS values, OUT_FMT of REQUANT and TOPK, TOPK limits, HEAD_DIM rules and the Y_LAYOUT rules), each checked illegal by ``vector_legal`` and expected to retire FAILED with ILLEGAL_CMD, log its record and halt the ring, after the thirteen legal bases, one of them a column entry, have run
    * - ``decoder_layer``
      - 150 / 60
      - Two small decoder layers, on PU 0 and on the last PU, their commands interleaved in one ring: RMSNORM to FP8, Q, K and V projections (FP8 GEMMs, K = 128, to FP32 and BF16), ROTARY of Q and K (head dimension 32), the rotated Q requantized to FP8 in place of attention, output projection, residual ADD, RMSNORM, gate and up projections (N = 256), MUL with SiLU to FP8, down projection (K = 256) and residual ADD, for four tokens at width 128. Each step reads what the step before it wrote on its PU. The first layer's last step signals a semaphore that a SEMAPHORE WAIT then takes, before a BARRIER. The same layer is checked against NumPy in test-py

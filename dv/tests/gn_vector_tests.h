@@ -1028,6 +1028,10 @@ void test_vector_illegal(Bench& b) {
   VectorBody fp8_out = edge_body(VecOp::kSilu, 2, 40, VecFmt::kFp8);
   VectorBody lengths = edge_body(VecOp::kSilu, 2, 40);
   lengths.len_en     = true;
+  VectorBody entry   = edge_body(VecOp::kRequant, 1, 128, VecFmt::kFp8);
+  entry.y_layout     = kVecLayoutColumn;
+  VecData column;
+  column.y_addr = b.sb.allocate(8192) + 4096 + 7;
 
   const CmdSlot s_softmax = base(softmax, 0x5900);
   const CmdSlot s_silu    = base(silu, 0x5901);
@@ -1041,6 +1045,7 @@ void test_vector_illegal(Bench& b) {
   const CmdSlot s_topk    = base(topk, 0x5909);
   const CmdSlot s_fp8     = base(fp8_out, 0x590A);
   const CmdSlot s_lengths = base(lengths, 0x590B);
+  const CmdSlot s_entry   = vector_command(b, entry, 1, 0x590C, column);
 
   auto w = [](unsigned word, unsigned low, unsigned width, uint64_t value) {
     return [=](CmdSlot& slot) { slot.words[word] = with_field(slot.words[word], low, width, value); };
@@ -1154,11 +1159,29 @@ void test_vector_illegal(Bench& b) {
          slot.words[14] = 4096;
        }},
       {"COLS not a multiple of HEAD_DIM", s_rotary, w(4, 0, 16, 36)},
+      {"Y_LAYOUT 3", s_entry, w(3, 24, 2, 3)},
+      {"Y_LAYOUT on DEQUANT", s_entry, [](CmdSlot& slot) {
+         slot.words[3] = with_field(slot.words[3], 0, 8, 0x08);
+         slot.words[5] = with_field(slot.words[5], 32, 32, 0x3F800000);
+       }},
+      {"Y_LAYOUT with BF16 output", s_entry, w(3, 12, 2, 1)},
+      {"Y_LAYOUT with COLS 127", s_entry, w(4, 0, 16, 127)},
+      {"column entry at Y_ADDR mod 4096 of 32", s_entry, add_to(8, 25)},
+      {"column entry with Y_STRIDE", s_entry, w(14, 0, 32, 256)},
+      {"pieces entry off a 32-byte boundary", s_entry, [](CmdSlot& slot) {
+         slot.words[3]  = with_field(slot.words[3], 24, 2, 2);
+         slot.words[14] = 2048;
+       }},
+      {"pieces entry with Y_STRIDE 128", s_entry, [](CmdSlot& slot) {
+         slot.words[3]  = with_field(slot.words[3], 24, 2, 2);
+         slot.words[8]  = slot.words[8] - 7;
+         slot.words[14] = 128;
+       }},
   };
 
   // the bases are legal and run
   for (const CmdSlot& slot : {s_softmax, s_silu, s_add, s_mul, s_norm, s_layer, s_block, s_rotary, s_requant, s_topk,
-                              s_fp8, s_lengths}) {
+                              s_fp8, s_lengths, s_entry}) {
     b.single(slot);
   }
 
