@@ -357,7 +357,7 @@ The failing test cases and missed targets are listed in the table.
      - At D = 8 the PU completes one of the batch's items (item 8) UNSUPPORTED where the testbench expects it to run, so the completion order of the batch differs. The case passes at D = 32 in ``make test-pu``. It was found by the ``make regress`` run of this release, after the VECTOR activation and special-function changes, and the cause was not analysed.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K still exceed the cycle bound, for example 1,364 cycles against 1,308 (1,368 before the array had capture registers, ``GnCfgDual``, seed 11). The array's drain rule was only a small part of this excess, and the rest was not analysed. The accumulator buffer, where the OS drain takes every bank for 32 cycles per tile at priority and the epilogue's reads wait, is the likely limit.
-   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_rotary``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer``, ``vector_units_softmax``, ``vector_units_rmsnorm``, ``vector_units_layernorm``, ``vector_units_softmax_block``, ``vector_units_topk``, ``vector_units_rotary``, ``vector_softmax_block_chain``, ``vector_topk_ranks``, ``vector_layernorm_mean``, ``vector_rotary_cancel``, ``vector_edge_masked_row``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_edge_squares_below``, ``vector_rows_backpressure``, ``vector_row_slverr_read``, ``vector_state_slverr_write``, ``vector_row_engine_reset`` (test-top), ``vector_pu_masks`` (test-top-full)
+   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_rotary``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer``, ``vector_units_softmax``, ``vector_units_rmsnorm``, ``vector_units_layernorm``, ``vector_units_softmax_block``, ``vector_units_topk``, ``vector_units_rotary``, ``vector_softmax_block_chain``, ``vector_topk_ranks``, ``vector_layernorm_mean``, ``vector_rotary_cancel``, ``vector_reduction_order``, ``vector_edge_masked_row``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_edge_squares_below``, ``vector_rows_backpressure``, ``vector_row_slverr_read``, ``vector_state_slverr_write``, ``vector_row_engine_reset`` (test-top), ``vector_pu_masks`` (test-top-full)
      - Each test runs at least one operator that is not built (SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, ROTARY or TOPK, section 1), which completes UNSUPPORTED where the model expects OK, so the record, the Y bytes and the reads differ. The checks of the model's results against the stated values of the interface specification and against float64, which these tests also make, pass (``GnCfgDual``, seed 11).
    * - ``vector_kv_entry_column``, ``vector_kv_entry_pieces`` (test-top)
      - The design decodes Y_LAYOUT (VECTOR word 3, bits 25:24) as a reserved field, so the first ROTARY with a column or pieces entry retires FAILED with ILLEGAL_CMD where the interface specification (sections 6.5 and 9.1.7) makes it legal, and the ring halts. The model's entry bytes match the plain row of the same command.

@@ -1308,6 +1308,9 @@ drifts from the definitions fails there too.
    * - ``vector_rotary_cancel``
      - 150 / 60
      - Head dimensions 6, 24, 40 and 250 with products that cancel exactly, nearly and not at all. The model within two FP32 ulp of float64
+   * - ``vector_reduction_order``
+     - 150 / 60
+     - RMSNORM and SOFTMAX rows of 1,000 elements whose sums depend on the order, one large element among many small ones. The model against the order of section 9.2.3 as written in the test, with the model's EXP, RECIP and RSQRT, bit for bit
    * - ``vector_kv_entry_column``, ``vector_kv_entry_pieces``
      - 150 / 60
      - ROTARY and REQUANT into MQA panels filled with random bytes, Y_LAYOUT 1 and 2, tokens 0, 5, 31, 33 and 63. Only the entry's bytes change and at most 128 bytes are strobed, the entry equals the plain row of the same command, and the column entry's bound is 64 cycles above the plain row's

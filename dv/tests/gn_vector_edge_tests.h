@@ -625,6 +625,94 @@ void test_vector_rotary_cancel(Bench& b) {
 }
 
 // ============================================================================
+// Reduction order
+// ============================================================================
+
+// The fixed order of section 9.2.3, written here from its text: element i to
+// partial i mod 128 in increasing i, then seven levels that combine partial
+// p with partial p + w.
+float spec_tree(const std::vector<float>& values, bool squares) {
+  std::vector<float> part(128, 0.0f);
+  for (size_t i = 0; i < values.size(); ++i) {
+    part[i % 128] = squares ? std::fmaf(values[i], values[i], part[i % 128]) : part[i % 128] + values[i];
+  }
+  for (unsigned width = 64; width >= 1; width /= 2) {
+    for (unsigned p = 0; p < width; ++p) {
+      part[p] = part[p] + part[p + width];
+    }
+  }
+  return part[0];
+}
+
+// Rows whose sums depend on the order: one large element among many small
+// ones, so that a sum in any other order rounds differently. RMSNORM and
+// SOFTMAX results of the model against the order above, with EXP, RECIP and
+// RSQRT of the model, which are checked bit for bit on their own.
+void test_vector_reduction_order(Bench& b) {
+  b.model.vector_built = true;
+  std::mt19937_64                       random(0x6A80);
+  std::uniform_real_distribution<float> small(0.75f, 1.25f);
+  constexpr uint32_t                    kCols = 1000;
+  std::vector<std::vector<float>>       rows(3, std::vector<float>(kCols));
+  for (uint32_t r = 0; r < 3; ++r) {
+    for (float& value : rows[r]) {
+      value = small(random);
+    }
+    rows[r][r * 37]      = 4096.0f + static_cast<float>(r);
+    rows[r][kCols - 1 - r] = 3000.0f;
+  }
+  float sequential = 0.0f;
+  for (float value : rows[0]) {
+    sequential = std::fmaf(value, value, sequential);
+  }
+  b.sb.check(sequential != spec_tree(rows[0], true), "the RMSNORM rows are sensitive to the order");
+
+  VecData data;
+  for (const auto& row : rows) {
+    data.x.push_back(fp32_row(row));
+  }
+  data.gain.assign(kCols, 1.0f);
+  VectorBody norm = edge_body(VecOp::kRmsNorm, 3, kCols);
+  norm.eps        = 1e-6f;
+  const VectorBody normed = run_one(b, norm, data, 0x6A80);
+  unsigned         wrong  = 0;
+  for (uint32_t r = 0; r < 3; ++r) {
+    const float v = std::fmaf(spec_tree(rows[r], true), vec_recip(static_cast<float>(kCols)), 1e-6f);
+    const float g = vec_rsqrt(v);
+    for (uint32_t i = 0; i < kCols; ++i) {
+      wrong += model_word(b, normed, r, i) != float_bits((rows[r][i] * g) * 1.0f) ? 1 : 0;
+    }
+  }
+  model_check(b, wrong == 0, "model RMSNORM: " + std::to_string(wrong) + " outputs differ from the specified order");
+
+  // SOFTMAX at SCALE 1, where d_i = x_i - m exactly, with e_i near 1 and
+  // near 2^-24
+  VecData soft;
+  std::vector<std::vector<float>> logits(2, std::vector<float>(kCols));
+  for (uint32_t r = 0; r < 2; ++r) {
+    for (uint32_t i = 0; i < kCols; ++i) {
+      logits[r][i] = (i % 7 == 0) ? -small(random) * 0.01f : -16.0f - small(random);
+    }
+    soft.x.push_back(fp32_row(logits[r]));
+  }
+  VectorBody body = edge_body(VecOp::kSoftmax, 2, kCols);
+  const VectorBody placed = run_one(b, body, soft, 0x6A81);
+  wrong = 0;
+  for (uint32_t r = 0; r < 2; ++r) {
+    const float        top = *std::max_element(logits[r].begin(), logits[r].end());
+    std::vector<float> e(kCols);
+    for (uint32_t i = 0; i < kCols; ++i) {
+      e[i] = vec_exp(logits[r][i] - top);
+    }
+    const float inverse = vec_recip(spec_tree(e, false));
+    for (uint32_t i = 0; i < kCols; ++i) {
+      wrong += model_word(b, placed, r, i) != float_bits(e[i] * inverse) ? 1 : 0;
+    }
+  }
+  model_check(b, wrong == 0, "model SOFTMAX: " + std::to_string(wrong) + " outputs differ from the specified order");
+}
+
+// ============================================================================
 // KV cache entries
 // ============================================================================
 
@@ -1349,6 +1437,7 @@ const std::vector<TestCase>& vector_edge_tests() {
       {"vector_topk_ranks", test_vector_topk_ranks, 150, 60, Group::kDual},
       {"vector_layernorm_mean", test_vector_layernorm_mean, 150, 60, Group::kDual},
       {"vector_rotary_cancel", test_vector_rotary_cancel, 150, 60, Group::kDual},
+      {"vector_reduction_order", test_vector_reduction_order, 150, 60, Group::kDual},
       {"vector_kv_entry_column", test_vector_kv_entry_column, 150, 60, Group::kDual},
       {"vector_kv_entry_pieces", test_vector_kv_entry_pieces, 150, 60, Group::kDual},
       {"vector_edge_masked_row", test_vector_edge_masked_row, 150, 60, Group::kDual},
