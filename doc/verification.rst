@@ -173,6 +173,9 @@ seed or a further backpressure variant of a feature whose CI test is named.
    * - ``vector_rows_backpressure``
      - Second backpressure variant of the row operators
      - ``vector_backpressure``
+   * - ``vector_reset_offsets``
+     - Engine reset at 41 points of a GELU's start, 45,944 cycles and 182 CPU seconds on this release
+     - ``vector_engine_reset``, ``vector_row_engine_reset``
    * - The 29 ``*_profile2`` and ``*_host_stall`` cases listed in ``dv/tests/regress_only.txt``
      - Further GEMM, REDUCE, VECTOR, ring and error tests under HBM timing profile 2 or the host and MSI stalls (section 5.7)
      - ``gemv_int8_os_profile2``, ``perf_reduce_profile2``, ``vector_requant_profile2``, ``engine_reset_in_traffic_profile2``, ``registers_host_stall``, ``errors_two_commands_host_stall``, ``irq_coalescing_host_stall``
@@ -1326,6 +1329,9 @@ drifts from the definitions fails there too.
    * - ``vector_row_engine_reset``
      - 150 / 60
      - Engine reset while both PUs run a LAYERNORM of three units with write bursts open, then a clean SOFTMAX_BLOCK and TOPK on each PU
+   * - ``vector_reset_offsets``
+     - 150 / 60
+     - Engine reset at every second cycle from 50 to 130 after the doorbell of a GELU with LEN_EN on PU 0, across its fetch, dispatch, LEN load and first unit, each followed by a GEMM and a GELU on the same PU. Which of these points meets the LEN descriptor in the DMA was not observed
 
 ``decoder_layer`` holds its interleaved steps only to the sum of their
 bounds, so it then runs a third layer on PU 0 one step per doorbell, each

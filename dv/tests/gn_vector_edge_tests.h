@@ -1420,6 +1420,44 @@ void test_vector_row_engine_reset(Bench& b) {
   }
 }
 
+// Engine reset at every second cycle from 50 to 130 after the doorbell of a
+// GELU with LEN_EN on PU 0, which covers its fetch, dispatch, LEN load and
+// first unit, each reset followed by a GEMM and a GELU on the same PU. A
+// cancel that leaves the DMA or the weight path stuck shows as a hang.
+void test_vector_reset_offsets(Bench& b) {
+  b.model.vector_built = true;
+  b.sb.irregular       = true;
+  VectorBody gelu      = edge_body(VecOp::kGelu, 2, 300);
+  gelu.len_en          = true;
+  uint64_t tag         = 0x7400;
+  for (unsigned offset = 50; offset <= 130 && !b.sb.hung; offset += 2) {
+    b.sb.stage(vector_command(b, gelu, 1, tag++), false);
+    b.sb.doorbell();
+    b.hw.run(offset);
+    b.hw.apb_write(kRegCtrl, kCtrlEnable | kCtrlEngReset);
+    uint64_t waited = 0;
+    while ((b.hw.apb_read(kRegCtrl) & kCtrlEngReset) != 0) {
+      if (++waited > kDrainBudget) {
+        b.sb.check(false, "engine reset at offset " + std::to_string(offset) + " never completed");
+        return;
+      }
+    }
+    b.sb.check(b.hw.quiet_ports(), "ports quiet after the reset at offset " + std::to_string(offset));
+    const uint32_t tail     = b.sb.cmd_tail;
+    const uint32_t retired  = (b.sb.cpl_tail_now() + b.sb.cpl_size - b.sb.cpl_head) % b.sb.cpl_size;
+    if (retired > 0) {
+      b.sb.drain(retired, kDrainBudget);
+    }
+    for (const Submitted& entry : b.sb.queue) {
+      b.model.cancel(entry.slot);
+    }
+    b.sb.queue.clear();
+    b.model.engine_reset(tail);
+    b.single(b.sb.gemm(spec(4, 64, 32, kInt8, kOutFp32, 1), tag++));
+    b.single(vector_command(b, gelu, 1, tag++));
+  }
+}
+
 // ============================================================================
 // List
 // ============================================================================
@@ -1462,6 +1500,7 @@ const std::vector<TestCase>& vector_edge_tests() {
       {"vector_row_slverr_read", test_vector_row_slverr_read, 150, 60, Group::kDual},
       {"vector_state_slverr_write", test_vector_state_slverr_write, 150, 60, Group::kDual},
       {"vector_row_engine_reset", test_vector_row_engine_reset, 150, 60, Group::kDual},
+      {"vector_reset_offsets", test_vector_reset_offsets, 150, 60, Group::kDual},
   };
   return tests;
 }
