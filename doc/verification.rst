@@ -1325,10 +1325,10 @@ drifts from the definitions fails there too.
      - Multi-unit SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, TOPK and ROTARY under one doorbell on masks of one and both PUs, under backpressure, with every stall kind seen
    * - ``vector_row_slverr_read``, ``vector_state_slverr_write``
      - 150 / 60
-     - SLVERR on an X read of the third unit of an RMSNORM, or on a state write of the second unit of a SOFTMAX_BLOCK, on the last PU: FAILED with the code and burst address, the next VECTOR ABORTED, one record and one MSI, then a clean SOFTMAX
+     - SLVERR on an X read of the third unit of an RMSNORM, or on a state write of the second unit of a SOFTMAX_BLOCK, on the last PU: FAILED with the code and burst address, the next VECTOR ABORTED, one record and one MSI, then a clean command of the same operator
    * - ``vector_row_engine_reset``
      - 150 / 60
-     - Engine reset while both PUs run a LAYERNORM of three units with write bursts open, then a clean SOFTMAX_BLOCK and TOPK on each PU
+     - Engine reset while both PUs run an RMSNORM of three units with write bursts open, then a clean RMSNORM on each PU
    * - ``vector_reset_offsets``
      - 150 / 60
      - Engine reset at every second cycle from 50 to 130 after the doorbell of a GELU with LEN_EN on PU 0, across its fetch, dispatch, LEN load and first unit, each followed by a GEMM and a GELU on the same PU. Which of these points meets the LEN descriptor in the DMA was not observed

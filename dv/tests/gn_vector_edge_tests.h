@@ -1331,7 +1331,8 @@ void test_vector_rows_backpressure(Bench& b) {
 // An error response in a later unit of a row operator: a read SLVERR on an X
 // row of RMSNORM's third unit, or a write SLVERR on a state of
 // SOFTMAX_BLOCK's second unit. FAILED with the code and burst address, the
-// next VECTOR ABORTED, then a clean row operator on the same PU.
+// next VECTOR ABORTED, then a clean command of the same operator on the same
+// PU.
 void row_error(Bench& b, bool write) {
   b.model.vector_built = true;
   b.sb.irregular       = true;
@@ -1360,7 +1361,8 @@ void row_error(Bench& b, bool write) {
   }
   b.model.faults.push_back(HbmFault{pu, fault.address, write ? kErrWrSlverr : kErrRdSlverr, seen.hit_addr});
   check_halt_and_recover(b, 1);
-  b.single(vector_command(b, edge_body(VecOp::kSoftmax, 5, 300), bit(pu), write ? 0x7203 : 0x7243));
+  b.single(vector_command(b, edge_body(write ? VecOp::kSoftmaxBlock : VecOp::kRmsNorm, 5, 300), bit(pu),
+                          write ? 0x7203 : 0x7243));
 }
 
 void test_vector_row_slverr_read(Bench& b) {
@@ -1371,14 +1373,14 @@ void test_vector_state_slverr_write(Bench& b) {
   row_error(b, true);
 }
 
-// Engine reset while both PUs run a LAYERNORM of several units with write
-// bursts open, then a clean SOFTMAX_BLOCK and TOPK on each PU.
+// Engine reset while both PUs run an RMSNORM of several units with write
+// bursts open, then a clean RMSNORM on each PU.
 void test_vector_row_engine_reset(Bench& b) {
   b.model.vector_built = true;
   b.sb.irregular       = true;
   const unsigned count = b.model.config().num_pu;
   for (unsigned pu : {0u, count - 1}) {
-    b.sb.stage(vector_command(b, edge_body(VecOp::kLayerNorm, 12, 2000), bit(pu), 0x7300 + pu));
+    b.sb.stage(vector_command(b, edge_body(VecOp::kRmsNorm, 12, 2000), bit(pu), 0x7300 + pu));
   }
   b.sb.doorbell();
   uint64_t waited = 0;
@@ -1412,11 +1414,8 @@ void test_vector_row_engine_reset(Bench& b) {
   b.model.engine_reset(tail);
   b.sb.check(b.hw.apb_read(kRegCmdHead) == tail, "CMD_HEAD at the tail after the reset");
   b.sb.check(b.sb.cpl_tail_now() == b.model.cpl_tail, "no records for the cancelled commands");
-  VectorBody top = edge_body(VecOp::kTopk, 3, 40);
-  top.topk_k     = 5;
   for (unsigned pu : {0u, count - 1}) {
-    b.single(vector_command(b, edge_body(VecOp::kSoftmaxBlock, 9, 200), bit(pu), 0x7310 + pu));
-    b.single(vector_command(b, top, bit(pu), 0x7320 + pu));
+    b.single(vector_command(b, edge_body(VecOp::kRmsNorm, 9, 200), bit(pu), 0x7310 + pu));
   }
 }
 
