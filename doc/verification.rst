@@ -1217,8 +1217,13 @@ legality rules of section 6.5 and its bounds of section 12.2. This release
 runs ADD, DEQUANT, REQUANT, MUL with every activation, SILU and GELU, so
 ``vector_add``, ``vector_mul``, ``vector_dequant``, ``vector_requant``,
 ``vector_silu``, ``vector_gelu``, ``vector_mul_silu``, ``vector_mul_gelu``
-and ``reduce_converter_extremes`` pass, and every other test of the table
-uses an operator that completes UNSUPPORTED, fails and is listed in
+and ``reduce_converter_extremes`` pass, and so do ``vector_units_elementwise``,
+``vector_edge_masked_elementwise``, ``vector_edge_nan_elementwise``,
+``vector_edge_subnormal``, ``vector_edge_fp8_input``,
+``vector_edge_fp8_output``, ``vector_edge_int8_output``,
+``vector_edge_bf16_overflow`` and ``vector_reset_offsets`` of the second
+table. Every other test uses an operator that completes UNSUPPORTED or, for
+the KV entries, a Y_LAYOUT that the design rejects, fails and is listed in
 ``dv/known_failures.txt``. The test ``unsupported`` checks that a legal
 SOFTMAX completes UNSUPPORTED.
 
