@@ -1321,7 +1321,7 @@ drifts from the definitions fails there too.
      - RMSNORM and SOFTMAX rows of 1,000 elements whose sums depend on the order, one large element among many small ones. The model against the order of section 9.2.3 as written in the test, with the model's EXP, RECIP and RSQRT, bit for bit
    * - ``vector_kv_entry_column``, ``vector_kv_entry_pieces``
      - 150 / 60
-     - ROTARY and REQUANT into MQA panels filled with random bytes, Y_LAYOUT 1 and 2, tokens 0, 5, 31, 33 and 63. Only the entry's bytes change and at most 128 bytes are strobed, the entry equals the plain row of the same command, and the column entry's bound is 64 cycles above the plain row's
+     - ROTARY on PU 0 and REQUANT on every PU (LEN 90 on odd tokens) into MQA panels filled with random bytes, Y_LAYOUT 1 and 2, tokens 0, 5, 31, 33 and 63. Only the entry's bytes change and at most 128 bytes are strobed, the entry equals the plain row of the same command, and the column entry's bound is 64 cycles above the plain row's
    * - ``vector_edge_masked_row``, ``vector_edge_masked_elementwise``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_nan_elementwise``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_edge_squares_below``, ``vector_edge_subnormal``, ``vector_edge_fp8_input``, ``vector_edge_fp8_output``, ``vector_edge_int8_output``, ``vector_edge_bf16_overflow``
      - 150 / 60
      - One row of the edge-case table each, the masked row and the NaN row split into row and element-wise operators, with the stated results checked on the model

@@ -716,10 +716,11 @@ void test_vector_reduction_order(Bench& b) {
 // KV cache entries
 // ============================================================================
 
-// ROTARY or REQUANT of one K or V row into an MQA panel whose every byte holds
-// a random value first. Only the entry's bytes may change, which the byte
-// comparison and the stray-write check see, and the entry must hold what the
-// same command writes as a plain row. The column entry adds 64 cycles to the
+// ROTARY on PU 0, or REQUANT on every PU with a valid length of 90 on odd
+// tokens, of one K or V row into an MQA panel whose every byte holds a random
+// value first. Only the entry's bytes may change, which the byte comparison
+// and the stray-write check see, and the entry must hold what the same
+// command writes as a plain row. The column entry adds 64 cycles to the
 // bound.
 void kv_entry(Bench& b, uint32_t layout, uint64_t tag) {
   b.model.vector_built = true;
@@ -730,7 +731,10 @@ void kv_entry(Bench& b, uint32_t layout, uint64_t tag) {
   for (uint8_t& byte : noise) {
     byte = static_cast<uint8_t>(random());
   }
-  preload(b, 0, cache, noise);
+  const uint16_t every = all_pus(b.model.config());
+  for (unsigned pu = 0; pu < b.model.config().num_pu; ++pu) {
+    preload(b, pu, cache, noise);
+  }
 
   const uint32_t tokens[] = {0, 5, 31, 33, 63};
   for (VecOp op : {VecOp::kRotary, VecOp::kRequant}) {
@@ -741,9 +745,11 @@ void kv_entry(Bench& b, uint32_t layout, uint64_t tag) {
         body.head_dim  = t % 2 == 0 ? 128 : 64;
         body.out_scale = 16.0f;
       } else {
-        body.scale = 24.0f;
+        body.scale  = 24.0f;
+        body.len_en = t % 2 == 1;
       }
       VecData data;
+      data.lengths    = {90};
       data.keep_scale = true;
       data.table_rows = 4;
       data.positions  = {t % 4};
@@ -757,14 +763,15 @@ void kv_entry(Bench& b, uint32_t layout, uint64_t tag) {
         return;
       }
       const uint64_t before = b.hw.strobed_bytes[0];
-      const CmdSlot  slot   = vector_command(b, body, 1, tag++, data);
+      const uint16_t mask   = op == VecOp::kRequant ? every : 1;
+      const CmdSlot  slot   = vector_command(b, body, mask, tag++, data);
       const VectorBody placed = vector_decode(slot.words.data());
       b.sb.check(placed.y_layout == layout, "Y_LAYOUT encoded in the slot");
       b.single(slot);
 
       // the same command as a plain row, on a copy of the model's memory
       SparseMemory scratch(5);
-      for (uint64_t address : {placed.x_addr, placed.p_addr, placed.aux_addr}) {
+      for (uint64_t address : {placed.x_addr, placed.p_addr, placed.aux_addr, placed.len_addr}) {
         if (address != 0) {
           scratch.write_block(address, b.model.hbm[0].read_block(address, 4 * 4 * 128));
         }
