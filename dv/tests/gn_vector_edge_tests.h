@@ -521,11 +521,11 @@ void test_vector_layernorm_mean(Bench& b) {
              "a plain FP32 mean is more than 8 BF16 ulp off for the ones");
 
   VecData data;
-  data.x = {fp32_row(row), fp32_row(row)};
+  data.x = {fp32_row(row)};
   data.gain.assign(5120, 1.0f);
   data.bias.assign(5120, 0.0f);
   for (VecFmt out : {VecFmt::kFp32, VecFmt::kBf16}) {
-    VectorBody body = edge_body(VecOp::kLayerNorm, 2, 5120, out);
+    VectorBody body = edge_body(VecOp::kLayerNorm, 1, 5120, out);
     body.eps        = eps;
     const VectorBody placed = run_one(b, body, data, out == VecFmt::kFp32 ? 0x6900 : 0x6901);
     unsigned         wrong  = 0;
@@ -533,8 +533,8 @@ void test_vector_layernorm_mean(Bench& b) {
       if (i == 1000 || i == 4000) {
         continue;
       }
-      const float got = out == VecFmt::kFp32 ? model_value(b, placed, 1, i)
-                                             : bits_float(static_cast<uint32_t>(model_half(b, placed, 1, i)) << 16);
+      const float got = out == VecFmt::kFp32 ? model_value(b, placed, 0, i)
+                                             : bits_float(static_cast<uint32_t>(model_half(b, placed, 0, i)) << 16);
       wrong += std::fabs(got - want) > std::ldexp(std::fabs(want), -8) ? 1 : 0;
     }
     model_check(b, wrong == 0, "model LAYERNORM: " + std::to_string(wrong) + " outputs of the ones beyond 1 BF16 ulp of " +
