@@ -93,8 +93,8 @@ std::vector<uint32_t> repeat_row(float value, uint32_t count) {
 // ============================================================================
 
 // Row widths that give R = 16, 8, 4, 2 and 1 and their neighbours across
-// each limit, each with R + R / 2 + 1 rows so that the last unit is partial.
-// Every command runs alone and is timed against its own bound.
+// each limit, mostly with a partial last unit, and the output formats in
+// turn. Every command runs alone and is timed against its own bound.
 struct UnitShape {
   uint32_t cols;
   VecFmt   in;
@@ -104,8 +104,10 @@ struct UnitShape {
 void unit_rows(Bench& b, VecOp op, const std::vector<UnitShape>& shapes, uint64_t tag) {
   b.model.vector_built = true;
   std::mt19937_64 random(tag);
+  unsigned index = 0;
   for (const UnitShape& shape : shapes) {
-    VectorBody body = random_body(random, op, shape.in, VecFmt::kBf16, VecFmt::kFp32, VecAct::kNone);
+    const VecFmt out  = kEveryFormat[(index++ + 1) % 4];
+    VectorBody   body = random_body(random, op, shape.in, out, VecFmt::kFp32, VecAct::kNone);
     body.rows       = shape.rows;
     body.cols       = shape.cols;
     body.len_en     = true;
