@@ -168,13 +168,13 @@ seed or a further backpressure variant of a feature whose CI test is named.
      - Second configuration
      - ``perf_reduce`` on ``GnCfgFull``
    * - ``vector_units_softmax``, ``vector_units_rmsnorm``, ``vector_units_layernorm``
-     - Unit shapes of the longer row operators, with bounds of 33,858, 32,172 and 60,349 cycles in all
+     - Unit shapes of the longer row operators, whose bounds (``vector_bound`` of the model) add up to 33,858, 32,172 and 60,349 cycles
      - ``vector_units_softmax_block``, ``vector_units_topk``
    * - ``vector_rows_backpressure``
      - Second backpressure variant of the row operators
      - ``vector_backpressure``
    * - ``vector_reset_offsets``
-     - Engine reset at 41 points of a GELU's start, 45,944 cycles and 182 CPU seconds on this release
+     - Engine reset at 41 points of a GELU's start, each followed by a GEMM and a GELU
      - ``vector_engine_reset``, ``vector_row_engine_reset``
    * - The 29 ``*_profile2`` and ``*_host_stall`` cases listed in ``dv/tests/regress_only.txt``
      - Further GEMM, REDUCE, VECTOR, ring and error tests under HBM timing profile 2 or the host and MSI stalls (section 5.7)
