@@ -167,6 +167,15 @@ seed or a further backpressure variant of a feature whose CI test is named.
    * - ``perf_reduce``
      - Second configuration
      - ``perf_reduce`` on ``GnCfgFull``
+   * - ``vector_units_softmax``, ``vector_units_rmsnorm``, ``vector_units_layernorm``
+     - Unit shapes of the longer row operators, whose bounds (``vector_bound`` of the model) add up to 33,858, 32,172 and 60,349 cycles
+     - ``vector_units_softmax_block``, ``vector_units_topk``
+   * - ``vector_rows_backpressure``
+     - Second backpressure variant of the row operators
+     - ``vector_backpressure``
+   * - ``vector_reset_offsets``
+     - Engine reset at 41 points of a GELU's start, each followed by a GEMM and a GELU
+     - ``vector_engine_reset``, ``vector_row_engine_reset``
    * - The 29 ``*_profile2`` and ``*_host_stall`` cases listed in ``dv/tests/regress_only.txt``
      - Further GEMM, REDUCE, VECTOR, ring and error tests under HBM timing profile 2 or the host and MSI stalls (section 5.7)
      - ``gemv_int8_os_profile2``, ``perf_reduce_profile2``, ``vector_requant_profile2``, ``engine_reset_in_traffic_profile2``, ``registers_host_stall``, ``errors_two_commands_host_stall``, ``irq_coalescing_host_stall``
@@ -1208,13 +1217,17 @@ The tests below run VECTOR commands on ``gn_top`` against the reference
 model with its vector operators turned on (``Model::vector_built``), so they
 expect the operators of section 9.2 of the interface specification, its
 legality rules of section 6.5 and its bounds of section 12.2. This release
-runs ADD, DEQUANT, REQUANT, MUL with every activation, SILU, GELU and
-RMSNORM, so ``vector_add``, ``vector_mul``, ``vector_dequant``,
-``vector_requant``, ``vector_silu``, ``vector_gelu``, ``vector_mul_silu``,
-``vector_mul_gelu``, ``vector_rmsnorm``, ``vector_pu_masks``,
-``vector_abort`` and ``reduce_converter_extremes`` pass on ``GnCfgDual``, and
-every other test of the table uses an operator that completes UNSUPPORTED,
-fails and is listed in ``dv/known_failures.txt``. The test ``unsupported`` checks that a legal
+runs ADD, DEQUANT, REQUANT, MUL with every activation, SILU and GELU, so
+``vector_add``, ``vector_mul``, ``vector_dequant``, ``vector_requant``,
+``vector_silu``, ``vector_gelu``, ``vector_mul_silu``, ``vector_mul_gelu``
+and ``reduce_converter_extremes`` pass, and so do ``vector_units_elementwise``,
+``vector_edge_masked_elementwise``, ``vector_edge_nan_elementwise``,
+``vector_edge_subnormal``, ``vector_edge_fp8_input``,
+``vector_edge_fp8_output``, ``vector_edge_int8_output``,
+``vector_edge_bf16_overflow`` and ``vector_reset_offsets`` of the second
+table. Every other test uses an operator that completes UNSUPPORTED or, for
+the KV entries, a Y_LAYOUT that the design rejects, fails and is listed in
+``dv/known_failures.txt``. The test ``unsupported`` checks that a legal
 SOFTMAX completes UNSUPPORTED.
 
 Each test compares every HBM byte of every PU with the model, so a Y byte,
@@ -1262,13 +1275,76 @@ range with some saturation. With LEN_EN, the valid lengths are drawn from 0,
      - A GEMM on PU 0 fails on a delayed SLVERR while a later 16-unit ADD on the last PU is writing: the ADD is cancelled and retires ABORTED, then a clean VECTOR on that PU
    * - ``vector_illegal``
      - 150 / 60
-     - 74 bodies, each a legal command with one rule of section 6.5 broken (PU_MASK, DATAFLOW and POLICY, unknown OP, every reserved field, every field that the operator does not use, ROWS, COLS and ACT 3, addresses above bit 31 and ranges past 2^32, every address and stride alignment, strides below a row, the slot limits of row operators and SOFTMAX_BLOCK, the 64 KB parameter limit, SCALE, OUT_SCALE and EPS values, OUT_FMT of REQUANT and TOPK, TOPK limits and HEAD_DIM rules), each checked illegal by ``vector_legal`` and expected to retire FAILED with ILLEGAL_CMD, log its record and halt the ring, after the twelve legal bases have run
+     - 82 bodies, each a legal command with one rule of section 6.5 broken (PU_MASK, DATAFLOW and POLICY, unknown OP, every reserved field, every field that the operator does not use, ROWS, COLS and ACT 3, addresses above bit 31 and ranges past 2^32, every address and stride alignment, strides below a row, the slot limits of row operators and SOFTMAX_BLOCK, the 64 KB parameter limit, SCALE, OUT_SCALE and EPS values, OUT_FMT of REQUANT and TOPK, TOPK limits, HEAD_DIM rules and the Y_LAYOUT rules), each checked illegal by ``vector_legal`` and expected to retire FAILED with ILLEGAL_CMD, log its record and halt the ring, after the thirteen legal bases, one of them a column entry, have run
    * - ``decoder_layer``
      - 150 / 60
      - Two small decoder layers, on PU 0 and on the last PU, their commands interleaved in one ring: RMSNORM to FP8, Q, K and V projections (FP8 GEMMs, K = 128, to FP32 and BF16), ROTARY of Q and K (head dimension 32), the rotated Q requantized to FP8 in place of attention, output projection, residual ADD, RMSNORM, gate and up projections (N = 256), MUL with SiLU to FP8, down projection (K = 256) and residual ADD, for four tokens at width 128. Each step reads what the step before it wrote on its PU. The first layer's last step signals a semaphore that a SEMAPHORE WAIT then takes, before a BARRIER. The same layer is checked against NumPy in test-py
    * - ``reduce_converter_extremes``
      - 150 / 60
      - REDUCE over every PU whose column sums lie on each side of the FP32 rounding boundaries at 2^50, 2^51, 2^52 and 2^62 (ties to even and to odd, one above a tie), at 2^24, at -2^63, -2^63 + 1 and 2^63 - 1, and their negatives, each sum split into random 64-bit parts. FP32 output at SCALE 1 for INT8 and FP8 partials, compared with the model and with exact rounding computed by integer arithmetic in the test (test-top and test-top-full)
+
+The tests in the table below add the unit shapes, chains, rankings, KV
+entries and edge cases of sections 9.1.7 and 9.2.5 to 9.2.7 of the interface
+specification, one test per row of its edge-case table. Each command runs
+alone on an idle block and is checked against its own bound, except in the
+chain, the backpressure test and the error and reset tests. Where the
+specification states a result outright (a probability of exactly 1 or 0.5,
+a state word, a TOPK index, an FP8 or INT8 code), the test also checks the
+model's result against that value. Where it states an accuracy, the test
+checks the model against float64 computed in the test, so a model that
+drifts from the definitions fails there too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Test
+     - Lr / Lb
+     - Checks
+   * - ``vector_units_softmax``, ``vector_units_rmsnorm``, ``vector_units_layernorm``, ``vector_units_softmax_block``, ``vector_units_topk``
+     - 150 / 60
+     - Row widths that give units of 16, 8, 4, 2 and 1 rows and the widths on either side of each limit, each with a partial last unit, LEN_EN on, every command against its bound. SOFTMAX_BLOCK stops at units of 4 rows, because smaller units share state beats (Known Issues, section 3)
+   * - ``vector_units_elementwise``, ``vector_units_rotary``
+     - 150 / 60
+     - Rows of 4,129 elements over three element-wise units with valid lengths inside the second unit, and ROTARY with head dimensions 24, 250, 6 and 512 over two or three units of whole heads
+   * - ``vector_softmax_block_chain``
+     - 150 / 60
+     - Five SOFTMAX_BLOCK steps over 8 rows of 256 scores under one doorbell, each reading the state the previous step wrote, with a maximum that grows on three steps, one that does not and a fully masked block. The model's chain, rescaled by its alphas and divided by the final ``l``, is held to 2^-12 of a float64 softmax of the whole row
+   * - ``vector_topk_ranks``
+     - 150 / 60
+     - 64 experts with ties, +0 and -0, equal product words told apart by their residual and placed against index order, masked experts, fewer ranked experts than TOPK_K, LEN below the ranked count and above COLS, +inf experts and a NaN, for TOPK_K 8, 3 and 1, with and without TOPK_ALL. Indices against a ranking of the exact products made in the test, weights against float64 to 2^-14
+   * - ``vector_layernorm_mean``
+     - 150 / 60
+     - The row of section 9.2.5 (5,118 ones, one ``1 + 2^-7``, one ``1 - 2^-8``) to FP32 and BF16. The ones' outputs of the model within 1 BF16 ulp of float64, after the test has shown that a plain FP32 mean misses by more than 8
+   * - ``vector_rotary_cancel``
+     - 150 / 60
+     - Head dimensions 6, 24, 40 and 250 with products that cancel exactly, nearly and not at all. The model within two FP32 ulp of float64
+   * - ``vector_reduction_order``
+     - 150 / 60
+     - RMSNORM and SOFTMAX rows of 1,000 elements whose sums depend on the order, one large element among many small ones. The model against the order of section 9.2.3 as written in the test, with the model's EXP, RECIP and RSQRT, bit for bit
+   * - ``vector_kv_entry_column``, ``vector_kv_entry_pieces``
+     - 150 / 60
+     - ROTARY on PU 0 and REQUANT on every PU (LEN 90 on odd tokens) into MQA panels filled with random bytes, Y_LAYOUT 1 and 2, tokens 0, 5, 31, 33 and 63. Only the entry's bytes change and at most 128 bytes are strobed, the entry equals the plain row of the same command, and the column entry's bound is 64 cycles above the plain row's
+   * - ``vector_edge_masked_row``, ``vector_edge_masked_elementwise``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_nan_elementwise``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_edge_squares_below``, ``vector_edge_subnormal``, ``vector_edge_fp8_input``, ``vector_edge_fp8_output``, ``vector_edge_int8_output``, ``vector_edge_bf16_overflow``
+     - 150 / 60
+     - One row of the edge-case table each, the masked row and the NaN row split into row and element-wise operators, with the stated results checked on the model
+   * - ``vector_rows_backpressure``
+     - 150 / 60
+     - Multi-unit SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, TOPK and ROTARY under one doorbell on masks of one and both PUs, under backpressure, with every stall kind seen
+   * - ``vector_row_slverr_read``, ``vector_state_slverr_write``
+     - 150 / 60
+     - SLVERR on an X read of the third unit of an RMSNORM, or on a state write of the second unit of a SOFTMAX_BLOCK, on the last PU: FAILED with the code and burst address, the next VECTOR ABORTED, one record and one MSI, then a clean command of the same operator
+   * - ``vector_row_engine_reset``
+     - 150 / 60
+     - Engine reset while both PUs run an RMSNORM of three units with write bursts open, then a clean RMSNORM on each PU
+   * - ``vector_reset_offsets``
+     - 150 / 60
+     - Engine reset at every second cycle from 50 to 130 after the doorbell of a GELU with LEN_EN on PU 0, across its fetch, dispatch, LEN load and first unit, each followed by a GEMM and a GELU on the same PU. Which of these points meets the LEN descriptor in the DMA was not observed
+
+``decoder_layer`` holds its interleaved steps only to the sum of their
+bounds, so it then runs a third layer on PU 0 one step per doorbell, each
+step against its own bound. Attention is not built, and the layer uses the
+rotated queries requantized to FP8 in its place.
 
 The existing ``reduce_exact_extremes`` converts the sums of eight fixed
 partial patterns (``2^51 - 1`` and ``-2^51`` on every member, the two
