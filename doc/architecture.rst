@@ -719,12 +719,16 @@ length.
 VECTOR work items go from the PU's queue to their own unit (``gn_pu_vec``),
 one item at a time with the sequencer and the collective unit. It runs the
 element-wise operators ADD, MUL, DEQUANT, REQUANT, SILU and GELU in one pass
-(``gn_pu_vec_pass``), with the sources of each unit of section 9.2.7
-of the interface specification landed in one of two slots while the other
-computes. Each group of 16 elements reads X through accumulator-buffer port
-10, X2 through port 11 and the per-channel scales through activation-buffer
-port 2, widens them to FP32 and sends them through the epilogue lanes as the
-operands listed below. The output converters and the write coalescer then
+(``gn_pu_vec_pass``) and ROTARY in a pass of its own (``gn_pu_vec_rot``),
+with the sources of each unit of section 9.2.7 of the interface
+specification landed in one of two slots while the other computes. Both
+passes read the slot through the same response streams (``gn_pu_vec_rsp``)
+and hand their results to the same output stage (``gn_pu_vec_out``).
+Each element-wise group of 16 elements reads X through accumulator-buffer
+port 10, X2 through port 11 and the per-channel scales through
+activation-buffer port 2, widens them to FP32 and sends them through the
+epilogue lanes as the operands listed below. ROTARY sends ``f`` of section
+7.5.1 in place of ``x``. The output converters and the write coalescer then
 take the lanes' results at up to 64 bytes per cycle.
 
 ================= ====================== ===================== ==================
@@ -735,11 +739,73 @@ MUL               ``x2``                 -0                    OUT_SCALE
 DEQUANT           ``P[i]`` or SCALE      -0                    OUT_SCALE
 REQUANT           ``P[i]`` or SCALE      -0                    1.0
 SILU, GELU        1.0                    -0                    OUT_SCALE
+ROTARY            1.0                    ``e``                 OUT_SCALE
 ================= ====================== ===================== ==================
 
 The slots are the lower and upper 128 rows of the accumulator buffer, not the
 bank halves described below, because the DMA lands the beats of a burst at
 consecutive buffer addresses.
+
+7.5.1 Rotary pass
+~~~~~~~~~~~~~~~~~
+
+A ROTARY unit holds the whole heads that fit in 2,048 elements. Its size
+comes from a constant table indexed by ``HEAD_DIM / 2``, so no divider is
+needed, and a unit that does not start on a 64-byte beat lands from the beat
+that holds its first element, with the element offset passed to the pass.
+The positions are preloaded like LEN. The first unit of each row reads the
+row's position from the activation buffer through the port that the
+element-wise pass uses for P and LEN, which ROTARY does not use, forms the
+table row address in two cycles (product, then sum) and loads the table row
+after the unit's X, at byte 16,384 of the slot. Its table element offset
+(bits 5:2 of the address) is kept per slot for the pass.
+
+The pass walks each head in blocks of up to 16 pairs, ``j`` to ``j + 15``
+of the lower half. Each of the four operands of a block (the lower and upper
+X elements, the cosines and the sines) starts at an arbitrary element, so it
+is read as one or two aligned 16-element words and shifted into the lanes.
+The reads are issued in up to four steps, given in the table below. A second
+word is read only when the operand spills into it, because no data were
+landed past the unit.
+
+====== ================================ ================================
+Step   Port 10                          Port 11
+====== ================================ ================================
+0      First word of ``x[h0 + j]``      First word of ``x[h0 + j + D/2]``
+1      Second word, if needed           Second word, if needed
+2      First word of ``c_j``            First word of ``s_j``
+3      Second word, if needed           Second word, if needed
+====== ================================ ================================
+
+A complete block goes to the rotary datapath twice, as its lower group
+``dp(a, c, b, s)`` and its upper group ``dp(b, c, -a, s)``. Per lane the
+datapath holds one multiplier and two fused multiply-adds, which form
+``w = r (x) t``, ``e = fma(-r, t, w)`` and ``f = fma(p, q, -w)`` for
+``dp(p, q, r, t)``. The lanes take ``f`` as an FP32 input with a weight
+scale of 1.0 and ``e`` as the addend, so they round ``f (+) e`` once and
+convert it with OUT_SCALE. The datapath stalls as a whole when the lanes do
+not take its last stage. It delays the four operand vectors by the four
+multiplier stages, about 8 Kbit of flops per PU.
+
+A block of ``n`` pairs takes two to four read cycles and two lane cycles for
+``2n`` results, so heads of 16 elements and more issue within the four
+cycles per 16 elements of the cycle model. Smaller heads do not, because
+every block reads at least one word per operand.
+
+7.5.2 KV cache entries
+~~~~~~~~~~~~~~~~~~~~~~
+
+The pass addresses each group's results by Y_LAYOUT. A row group is one
+piece at its offset in the row. A pieces entry group is one piece of 16
+bytes, and two of them fill 32 strobed bytes of one beat. The output stage
+splits a column entry group into 16 pieces of one byte, 32 bytes apart, and
+the write coalescer merges each two into one beat of two strobed bytes, so
+the 128 pieces become 64 beats. The pieces leave at one per cycle, so a
+column entry takes 128 cycles at the output stage where the cycle model
+allows 80.
+
+7.5.3 Activation unit
+~~~~~~~~~~~~~~~~~~~~~
 
 SILU, GELU and MUL with ACT 1 or 2 first pass each group through the
 activation unit (``gn_pu_vec_act``), which hands the lanes ``f(x)`` in place
@@ -769,8 +835,71 @@ A stop or an engine reset empties the three stores and drops every group
 that leaves the special-function chain until the chain is empty, and no new
 group is taken meanwhile.
 
-The softmax, normalization, rotary and top-k operators are not built, and
-the PU completes them UNSUPPORTED. The interface specification (section 9.2)
+7.5.4 Row operators
+~~~~~~~~~~~~~~~~~~~
+
+RMSNORM runs on the row engine (``gn_pu_vec_row``), which takes the units of
+whole rows of section 9.2.7 of the interface specification from the same two
+slots. A unit of ``R`` rows lands by one descriptor of ``R`` rows, each
+rounded up to 64 bytes and packed at that size in the slot, and P lands in
+the activation buffer ahead of the first unit, followed by LEN. The engine
+runs two passes over the rows of a unit, both through accumulator-buffer
+port 10 and activation-buffer port 2.
+
+* Pass 0 reads the valid length of each row, sends RECIP of its FP32 count
+  to the special-function unit of lane 0 and streams the row into 16 fused
+  multiply-adds (``gn_pu_vec_row_acc``), one per lane, each with eight
+  accumulators. Group ``g`` of a row goes to accumulator ``g mod 8`` and
+  starts from +0 in the first eight groups, and elements past the valid
+  length enter as +0. The last result of every accumulator lands in a
+  staging file of the 128 partials.
+* The sum tree (``gn_pu_vec_row_tree``) combines the staging file in the
+  seven levels of section 9.2.3 of the interface specification. Each level
+  (``gn_pu_vec_row_level``) has its own adders (16, 8, 4, 2, 1, 1 and 1) and
+  result registers and reads the level above in place. A level reads a row
+  in four cycles and, by its schedule, can start a new row every eight
+  cycles.
+* The scalar step forms ``v = fma(Q, RECIP(nf), EPS)`` on its own fused
+  multiply-add and ``g = RSQRT(v)`` on ``gn_vec_rsqrt``, and stores ``g`` for
+  the row.
+* Pass 1 issues a row once its ``g`` is stored and sends each group through
+  the epilogue lanes with ``x`` as the FP32 input, ``g`` as the X scale,
+  ``P[i]`` as the weight scale and no residual, so the lanes form ``(x (x) g)
+  (x) P[i]`` and convert it with OUT_SCALE. Elements past the valid length
+  are written as +0.
+
+The stores of the row engine are listed in the table below.
+
+================= ============ ===============================================
+Store             Entries      Contents
+================= ============ ===============================================
+Accumulators      8 per lane   Running sum of squares of a row
+Staging           128          Partials of the row that the tree reads
+Tree levels       127          Sums of each level of one row
+Lengths           16           Valid length of each row of the unit
+Reciprocals       16           ``RECIP(nf)`` of each row
+Gains             16           ``RSQRT(v)`` of each row and its ready flag
+================= ============ ===============================================
+
+A row enters the accumulators only after the tree has started the row
+before it, because the staging file holds one row. Pass 0 therefore starts
+a row only after the last group of the previous row has passed the buffer
+read, the accumulators and the staging file, by reading about 13 cycles, and
+the tree takes one row in eight cycles. For short rows both are above the
+``S x G`` cycles per row of section 12.2 of the interface specification.
+The units of ``make test-pu`` still meet their bounds, because the bound
+charges ``Lg`` and ``Lt`` once per unit and the engine's own latency is
+shorter. The engine borrows the
+special-function units of the activation unit through a second port of
+``gn_pu_vec_act``, which is possible because VECTOR items run one at a time,
+so no activation group is in the chain while a row operator runs. A stop
+empties the order and response queues, the staging file, the tree levels and
+the stored gains, and the engine ignores every RSQRT that leaves the scalar
+step until 75 cycles after the stop began, the longest path through the
+step, before it takes a new unit.
+
+SOFTMAX, SOFTMAX_BLOCK, LAYERNORM and TOPK are not built, and the PU
+completes them UNSUPPORTED. The interface specification (section 9.2)
 defines them to the bit, and the rest of this section gives the structure
 they will be built on.
 
@@ -790,14 +919,15 @@ the residual ``r`` of the softmax maximum off ``fma(x_i, SCALE, -m)``
 without an issue cycle of the lane. The tables and constants are generated
 by ``scripts/gn_vec_tables.py``. The lane's multiplier and
 fused multiply-add carry every other operation. A step that needs a value and
-its rounding error (the compensated sums of LayerNorm and the rotary
-products) is a short sequence of ordinary rounded operations on the same
-units, so no wider adder is needed, and the extra issue cycles are charged in
-the cycle model.
+its rounding error (the compensated sums of LayerNorm) is a short sequence
+of ordinary rounded operations on the same units, so no wider adder is
+needed, and the extra issue cycles are charged in the cycle model. The
+rotary products use their own units, described below.
 
 The special-function units are built as ``gn_vec_sfu`` (EXP and RECIP) and
-``gn_vec_rsqrt``. ``gn_vec_sfu`` serves the activation unit, and
-``gn_vec_rsqrt`` is not yet connected. They follow the
+``gn_vec_rsqrt``. ``gn_vec_sfu`` serves the activation unit and RECIP of
+the row length of RMSNORM, and ``gn_vec_rsqrt`` the scalar step of
+RMSNORM. They follow the
 fixed-point steps of the interface specification (section 9.2.4) exactly.
 Only the input subtraction of ``gn_vec_sfu`` is an FP32 operation, on its own
 three-stage adder (``gn_vec_fadd``), because the definitions of the operators

@@ -24,8 +24,8 @@ missing and what a user sees.
      - Reason and visible effect
    * - ATTENTION
      - Needs the vector operators and the attention tile schedule. The body, result, legality, ordering rules and cycle bound are specified (interface specification, sections 6.5, 7.3, 9.1 and 12.4), but no RTL exists, so ATTENTION completes UNSUPPORTED.
-   * - Row, rotary and top-k vector operators
-     - The PU runs the element-wise operators ADD, MUL with every ACT, DEQUANT, REQUANT, SILU and GELU in one pass over the lanes (``gn_pu_vec``). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, ROTARY and TOPK need the cross-lane tree, the scalar step, RSQRT or the streaming top-k unit in the pass engine, which are not built, so the PU completes them UNSUPPORTED. RSQRT and the streaming top-k unit are built and tested at their own ports (``make test-vec-sfu``, ``make test-vec-topk``), but they are not connected yet.
+   * - Softmax, LayerNorm, rotary and top-k vector operators
+     - The PU runs the element-wise operators ADD, MUL with every ACT, DEQUANT, REQUANT, SILU and GELU in one pass over the lanes and RMSNORM on the row engine (``gn_pu_vec_row``). SOFTMAX and SOFTMAX_BLOCK need the pair maximum of the scaled logits in the accumulators and its tree, EXP on all 16 shared special-function units and a third pass, LAYERNORM the compensated sum and the mean pair, ROTARY its table loads, and TOPK the streaming top-k unit behind the lanes. None of these is built, so the PU completes them UNSUPPORTED. The streaming top-k unit is built and tested at its own ports (``make test-vec-topk``), but it is not connected yet.
    * - Vector slots split by bank
      - The Microarchitecture (section 7.2) places VECTOR slot ``s`` in banks ``4s`` to ``4s + 3`` of the accumulator buffer, so that landing writes and lane reads never meet. The DMA lands each beat at consecutive buffer addresses, so a 256-byte burst spans all eight banks. The VECTOR unit therefore places slot ``s`` in rows ``128s`` to ``128s + 127``, reads X through port 10 and X2 through port 11, and a lane read can wait for a landing write in the same bank. The element-wise cases of ``make test-pu`` meet their bounds of section 12.2 with this layout at read latencies 150 and 200 without ECC errors, which is all that was run. The change was reviewed only after its RTL (design review record, section 10), and the review's findings are open. At read latencies below about 64 cycles the landing of the next unit and the lane reads compete for every bank, which section 12.2 does not charge (up to 199 cycles per unit against 192 in the review's sketch of the arbiter). One corrected ECC error can cost far more than the two cycles allowed. Sources of different widths read one bank twice in a quarter of the groups, and section 7.2 of the Microarchitecture still describes the planned slots. None of these has a test.
    * - IS-S, OS-ST and IS-ST partitioning
@@ -133,6 +133,8 @@ The checks below are missing or limited in this release.
 
    * - Gap
      - Reason
+   * - Row engine timing and throughput
+     - The row engine (``gn_pu_vec_row`` and its accumulators, tree levels and scalar step) was not synthesized, so its paths at 2.6 ns are not known. By reading, the longest is the length of a row taken from the activation-buffer word, clamped, converted to FP32 and sent into the input stage of the shared special-function unit in one cycle. The accumulators hold one row in their staging file and the tree takes a row every eight cycles, so a unit of many short rows is slower than ``S x G`` cycles per row. The bound cases of ``make test-pu`` (16 rows of 1 and of 16 elements among them) still meet the bound of section 12.2, because ``Lg`` and ``Lt`` are charged once per unit, but shapes between the tested ones were not swept.
    * - RSQRT is tested only at its own ports
      - ``make test-vec-sfu`` checks RSQRT against the reference model, but no operator that uses it is built. EXP and RECIP run in the activation unit, whose SILU, GELU and gated products are checked byte for byte against the reference model by ``make test-pu``.
    * - The activation unit works beside the lanes, not through them
@@ -147,10 +149,12 @@ The checks below are missing or limited in this release.
      - A chunked item with more than four output tiles reads X once per group of four tiles (interface specification, section 8.7). Weights stay fetch-once.
    * - Chunk-boundary and pass allowances are argued, not measured
      - ``Twait`` and the 4D minimum of a pass rest on timing arguments (interface specification, sections 8.8, 8.9 and 12), and the round-robin wait of 9 + 2D cycles next to an accumulating drain is derived. None can be measured before the RTL exists.
-   * - The VECTOR tests have not passed on a design
-     - They were built and run against the design of this release, where VECTOR completes UNSUPPORTED, and every one of them failed on its record, its Y bytes or its reads (Test Plan, section 5.5). That shows that their checks can fail, but not that every expectation is right, and an error in a test can still show when the vector core lands.
+   * - The row, rotary and KV entry tests have not passed on a design
+     - The VECTOR tests of row operators, ROTARY and Y_LAYOUT were run against the design of this release, where those operators complete UNSUPPORTED and a KV entry completes FAILED as illegal, and every one of them failed on its record, its Y bytes or its reads (Test Plan, section 5.5). That shows that their checks can fail, but not that every expectation is right, and an error in a test can still show when the vector core lands. The element-wise tests pass.
+   * - Edge values that the definitions and the edge-case table give differently
+     - The edge-case table of section 9.2.6 of the interface specification gives ``B[0]`` for LAYERNORM with one valid element and ``l_prev`` in the state of a fully masked SOFTMAX_BLOCK row. The definitions give ``fma(+0, P[0], B[0])`` and ``fma(l_prev, 1, +0)``, which are +0 where ``B[0]`` or ``l_prev`` is -0. The model follows the definitions. The tests use no -0 there, so they do not depend on the difference.
    * - SOFTMAX_BLOCK state reads of units of fewer than four rows
-     - Section 9.2.7 of the interface specification reads every state byte once per PU and also reads the states of a unit's rows in the beats they touch. For units of one or two rows (rows of more than 8,176 bytes, 2,044 FP32 elements) a state beat holds the states of several units and is read once per unit. The model (``vector_regions``) and ``vector_bound`` follow the per-unit rule, so a design that reads such a beat once fails the fetch-once check. The random tests do not reach such rows, so the point is open.
+     - Section 9.2.7 of the interface specification reads every state byte once per PU and also reads the states of a unit's rows in the beats they touch. For units of one or two rows (rows of more than 8,176 bytes, 2,044 FP32 elements) a state beat holds the states of several units and is read once per unit. The model (``vector_regions``) and ``vector_bound`` follow the per-unit rule, so a design that reads such a beat once fails the fetch-once check. The random tests do not reach such rows, and ``vector_units_softmax_block`` stops at units of four rows for this reason, so the point is open.
    * - The decoder layer has no attention
      - ``decoder_layer`` and its NumPy check requantize the rotated queries to FP8 in place of the attention output, and the K, V and rotated K tensors are written but not read. The per-step accuracy is within the target (worst 0.50 BF16 ulp, ``make test-py``). The layer output against a float64 layer without FP8 activations differs by 7.6 % relative RMS, which the FP8 quantization of the four GEMM inputs explains and which is reported, not checked.
    * - VECTOR tests on ``GnCfgFull``
@@ -353,15 +357,16 @@ The failing test cases and missed targets are listed in the table.
      - One of the 24 GEMMs, M = 28, K = 14, N = 389, FP8 with the dataflow chosen by rule (OS), takes 1,520 cycles against its bound of 1,515, the same excess of about one cycle per short OS tile. The other 23 meet their bounds.
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
-   * - ``vector_cancel_sweep`` (test-pu-known)
-     - The case cancels a VECTOR item 0 to 7 cycles after it is queued and then runs a GEMM. Before SILU and GELU were built, every operator at those offsets completed UNSUPPORTED, so no running VECTOR item was ever cancelled this early. SILU at offset 4 first showed that a VECTOR stop cleared the DMA, whose weight sequence restarts at zero, but not the weight FIFO, so the next GEMM's weights never left the DMA. The weight FIFO is now cleared with it, and offset 4 passes. At offset 5 the DMA takes the GELU item's LEN descriptor in the cycle of the cancel. The item retires cancelled, the DMA reports drained and no read is outstanding, but the following GEMM makes no handshake for 3,888 cycles. The cause was not found.
-   * - ``vector_add_formats`` (test-pu-layout, ``make regress``)
-     - At D = 8 the PU completes one of the batch's items (item 8) UNSUPPORTED where the testbench expects it to run, so the completion order of the batch differs. The case passes at D = 32 in ``make test-pu``. It was found by the ``make regress`` run of this release, after the VECTOR activation and special-function changes, and the cause was not analysed.
+   * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)
+     - A short ROTARY item takes longer than its bound, 449 cycles against 442 for three heads of 24 elements, 461 against 453 for eight heads of 16, and 3,027 against 2,926 for six one-row K and V cache entries. The table row address depends on the row's position, which is read from HBM with the other preloads, so the first unit waits for two read latencies, while the bound of the interface specification (section 12.2) charges one (``Lr + Tpre + Tld(0)``). At the testbench's read latency of 150 cycles, the 64 cycles of fetch and the 64 of completion that the PU testbench does not spend hide most of the second one, and longer items meet their bounds (855 cycles against 1,543 for 32 heads of 128). A column entry also takes 128 cycles at the output stage, one piece per byte, where the bound allows 80 (Microarchitecture, section 7.5.2). The bound was not changed. It would need a second ``Lr`` for ROTARY, or the positions would have to reach the PU with the command.
+   * - ``vector_rotary_d6_7``, ``vector_rotary_d2_9`` (test-pu-known, test-pu-layout)
+     - Heads below 32 elements issue slower than the four cycles per 16 elements of the cycle model, 3,759 cycles against 1,943 for two rows of 400 heads of 6 and 590 against 443 for 40 heads of 2. A block holds the pairs of one head only, and each block takes at least two read cycles and two lane cycles (Microarchitecture, section 7.5.1). Blocks that hold several small heads were not built.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K still exceed the cycle bound, for example 1,364 cycles against 1,308 (1,368 before the array had capture registers, ``GnCfgDual``, seed 11). The array's drain rule was only a small part of this excess, and the rest was not analysed. The accumulator buffer, where the OS drain takes every bank for 32 cycles per tile at priority and the epilogue's reads wait, is the likely limit.
-     - OS GEMMs of several tiles with short K exceed the cycle bound for the same reason, for example 1,368 cycles against 1,308.
-   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_rotary``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
-   * - ``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``dataflow_rule_k_over_4d``, ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``, ``is_k_tiles_errors``, ``is_k_tiles_backpressure``, ``chunked_errors``, ``chunked_backpressure``, ``policy_table_dual``, ``moe_legality`` (test-top), and in ``make regress`` ``is_k_tiles_k4096``, ``dataflow_rule_example``, ``chunked_os_s_dual``, ``chunked_os_m8_k16384``, ``chunked_os_m32_k4096``, ``chunked_os_m5``, ``chunked_groups``, ``is_long_k``, ``exactness_limit``, ``chunked_latency_200`` (test-top) and ``policy_table_full`` (test-top-full)
+   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_rotary``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer``, ``vector_units_softmax``, ``vector_units_rmsnorm``, ``vector_units_layernorm``, ``vector_units_softmax_block``, ``vector_units_topk``, ``vector_units_rotary``, ``vector_softmax_block_chain``, ``vector_topk_ranks``, ``vector_layernorm_mean``, ``vector_rotary_cancel``, ``vector_reduction_order``, ``vector_edge_masked_row``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_edge_squares_below``, ``vector_rows_backpressure``, ``vector_row_slverr_read``, ``vector_state_slverr_write``, ``vector_row_engine_reset`` (test-top), ``vector_pu_masks`` (test-top-full)
+     - Each test runs at least one operator that is not built (SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, ROTARY or TOPK, section 1), which completes UNSUPPORTED where the model expects OK, so the record, the Y bytes and the reads differ. The checks of the model's results against the stated values of the interface specification and against float64, which these tests also make, pass (``GnCfgDual``, seed 11).
+   * - ``vector_kv_entry_column``, ``vector_kv_entry_pieces`` (test-top)
+     - The design decodes Y_LAYOUT (VECTOR word 3, bits 25:24) as a reserved field, so the first ROTARY with a column or pieces entry retires FAILED with ILLEGAL_CMD where the interface specification (sections 6.5 and 9.1.7) makes it legal, and the ring halts. The model's entry bytes match the plain row of the same command.
      - Each case runs a feature of section 1 that this release does not build, with the feature's flag on in the model (test plan, section 5.4). Every GEMM with K tiles or chunks completes UNSUPPORTED where the model expects its result. ``policy_table_dual`` fails because the RTL treats ROOT as a reserved field and decodes POLICY 0 as OS-S, so single-PU commands with ROOT fail as illegal and the IS-S, OS-ST and IS-ST rows fail as illegal instead of completing UNSUPPORTED, and POLICY 3 on one PU completes UNSUPPORTED instead of failing. ``moe_legality`` fails because every illegal MOE body completes UNSUPPORTED. The cases stay listed until their features are merged and pass.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test runs ``errors_two_commands`` under the backpressure mode and then checks that the mode stalled each of AR, AW and W at least once. In the CI run after the write engine was changed to open a burst in the cycle it closes the last one, it saw 98 AR, 0 AW and 4 W stalls on ``GnCfgDual`` and failed on that coverage check alone, while the same test passes on ``GnCfgFull``. Its results and records matched the model. The cause lies in the test. On ``GnCfgDual`` its only HBM writes are the one-beat Y rows of the last GEMM (M = 3 on two PUs, so six bursts), because the two failing GEMMs stop on their X reads and the GEMM behind them is aborted, and a stall drawn in 30% of cycles can miss all six. With the harness seeds 1 to 8 (``--seed``) of ``build/top/dual/tb/gn_tb``, seed 1 gives 98, 0 and 4 stalls and seed 7 gives 99, 6 and 0, both failing on this check alone, and the other six seeds pass. The design is not at fault. The test needs more write bursts on ``GnCfgDual``, for example a larger last GEMM.
@@ -369,6 +374,10 @@ The failing test cases and missed targets are listed in the table.
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make regress)
      - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``. The flop only lets the accumulator load during reset, and every tile's first wavefront overwrites the accumulator, so by reading the fault is invisible at the array's ports. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
+   * - Mutant M802 (test-pu)
+     - Letting the row engine take a unit inside the drop window of a stop survives ``vector_rmsnorm_cancel``. By reading the term is redundant, because the VECTOR unit leaves its drain state only when the row engine is idle, and the engine reports busy for the whole window, so no unit can arrive in it. No proof was run, so the row stays open.
+   * - Mutant M811 (test-pu)
+     - Sizing the units of rows of 2,049 to 4,096 bytes as 16 rows, twice a slot, survives ``vector_rmsnorm_formats``, because that case draws at most three rows for rows of more than 2,048 elements and no other RMSNORM case has more than eight rows of that size. A case with at least nine such rows is missing.
    * - Mutant M52 (make regress)
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
    * - Coverage target (make coverage)

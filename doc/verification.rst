@@ -178,6 +178,15 @@ seed or a further backpressure variant of a feature whose CI test is named.
    * - ``policy_table_full`` (``GnCfgFull``)
      - The 16-PU build
      - ``policy_table_dual``
+   * - ``vector_units_softmax``, ``vector_units_rmsnorm``, ``vector_units_layernorm``
+     - Unit shapes of the longer row operators, whose bounds (``vector_bound`` of the model) add up to 33,858, 32,172 and 60,349 cycles
+     - ``vector_units_softmax_block``, ``vector_units_topk``
+   * - ``vector_rows_backpressure``
+     - Second backpressure variant of the row operators
+     - ``vector_backpressure``
+   * - ``vector_reset_offsets``
+     - Engine reset at 41 points of a GELU's start, each followed by a GEMM and a GELU
+     - ``vector_engine_reset``, ``vector_row_engine_reset``
    * - The 29 ``*_profile2`` and ``*_host_stall`` cases listed in ``dv/tests/regress_only.txt``
      - Further GEMM, REDUCE, VECTOR, ring and error tests under HBM timing profile 2 or the host and MSI stalls (section 5.7)
      - ``gemv_int8_os_profile2``, ``perf_reduce_profile2``, ``vector_requant_profile2``, ``engine_reset_in_traffic_profile2``, ``registers_host_stall``, ``errors_two_commands_host_stall``, ``irq_coalescing_host_stall``
@@ -543,7 +552,10 @@ Each unit test lives in its own folder and builds into its own folder under
      - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_unsupported``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), ``random_gemm_bounds`` (24 GEMMs of random M, K, N, DTYPE, OUT_FMT, residual and DATAFLOW from a fixed seed, half of them with K of at most 24, each run alone and checked against its own cycle bound), the collective items of section 5.1 at the PU's ports, and the VECTOR items below. Every case has a progress watchdog of 3,888 cycles without a handshake
    * - test-pu (VECTOR)
      - PU with the VECTOR unit, DMA, buffers and lanes
-     - Each VECTOR item is checked byte for byte against ``vector_execute`` of the reference model, its reads against the beats of section 9.2.7 of the interface specification (each read once) and its cycle count against ``vector_bound``. ``vector_add_formats``, ``vector_mul_formats``, ``vector_dequant_formats`` and ``vector_requant_formats`` run every input and output format (a random second input format) on rows of 1 to 4,100 elements with random valid lengths and per-channel scales. ``vector_add_8x4096_fp32`` (16 units), ``vector_add_latency_200`` (the same at 200 cycles of read latency), ``vector_dequant_long_rows`` (rows of 9,000 INT8 elements), ``vector_random_backpressure_0`` and ``_1`` (element-wise items and GEMMs under HBM backpressure), ``vector_read_error`` (SLVERR on an X2 burst of a later unit), ``vector_write_error``, ``vector_thermal_critical`` (the critical flag in mid-item fails it with code 0x08), ``vector_cancel_mid_item`` and ``vector_reset_mid_item`` (each followed by clean items). ``vector_silu_formats``, ``vector_gelu_formats``, ``vector_mul_silu_formats`` and ``vector_mul_gelu_formats`` do the same for the activations, with the first 20 elements of every FP32 row set to the edges of SIGMOID (±0, ±inf, NaNs, ±127 and just past ±128, subnormals, the FP32 limits), and ``vector_silu_8x4096_fp32`` and its GELU and gated copies check the bound of a long item, ``vector_silu_one_group`` and its copies that of one element and of one group, where the latency of the chain is not hidden. ``vector_activation_backpressure`` mixes activations, element-wise items and GEMMs under HBM backpressure, ``vector_activation_read_error`` puts an SLVERR on an X2 burst of a gated GELU product, and ``vector_activation_cancel`` and ``vector_activation_reset`` cut MUL with SiLU, GELU and MUL with GELU (the last under backpressure) at three points while groups are in the activation chain, each followed by clean activations. The operators that the PU does not run must complete UNSUPPORTED without a read or a write: ``vector_between_gemms`` and its backpressure copy (every operator between GEMM items whose data are checked), ``vector_back_to_back`` (36 items, MUL under each activation), ``vector_cancel_queued``, ``vector_cancel_sweep`` (a cancel 0 to 7 cycles after the item is queued, which now also cancels a running SILU and GELU, listed as failing), ``vector_after_error`` and ``vector_clear_and_reset``. The GEMM fields of every VECTOR item describe a GEMM with no writable Y, so an item run as a GEMM shows up as reads and violations
+     - Each VECTOR item is checked byte for byte against ``vector_execute`` of the reference model, its reads against the beats of section 9.2.7 of the interface specification (each read once) and its cycle count against ``vector_bound``. ``vector_add_formats``, ``vector_mul_formats``, ``vector_dequant_formats`` and ``vector_requant_formats`` run every input and output format (a random second input format) on rows of 1 to 4,100 elements with random valid lengths and per-channel scales. ``vector_add_8x4096_fp32`` (16 units), ``vector_add_latency_200`` (the same at 200 cycles of read latency), ``vector_dequant_long_rows`` (rows of 9,000 INT8 elements), ``vector_random_backpressure_0`` and ``_1`` (element-wise items and GEMMs under HBM backpressure), ``vector_read_error`` (SLVERR on an X2 burst of a later unit), ``vector_write_error``, ``vector_thermal_critical`` (the critical flag in mid-item fails it with code 0x08), ``vector_cancel_mid_item`` and ``vector_reset_mid_item`` (each followed by clean items). ``vector_silu_formats``, ``vector_gelu_formats``, ``vector_mul_silu_formats`` and ``vector_mul_gelu_formats`` do the same for the activations, with the first 20 elements of every FP32 row set to the edges of SIGMOID (±0, ±inf, NaNs, ±127 and just past ±128, subnormals, the FP32 limits), and ``vector_silu_8x4096_fp32`` and its GELU and gated copies check the bound of a long item, ``vector_silu_one_group`` and its copies that of one element and of one group, where the latency of the chain is not hidden. ``vector_activation_backpressure`` mixes activations, element-wise items and GEMMs under HBM backpressure, ``vector_activation_read_error`` puts an SLVERR on an X2 burst of a gated GELU product, and ``vector_activation_cancel`` and ``vector_activation_reset`` cut MUL with SiLU, GELU and MUL with GELU (the last under backpressure) at three points while groups are in the activation chain, each followed by clean activations. The operators that the PU does not run must complete UNSUPPORTED without a read or a write: ``vector_between_gemms`` and its backpressure copy (every operator between GEMM items whose data are checked), ``vector_back_to_back`` (36 items, MUL under each activation), ``vector_cancel_queued``, ``vector_cancel_sweep`` (a cancel 0 to 7 cycles after the item is queued, which also cancels a running SILU, GELU and ROTARY), ``vector_after_error`` and ``vector_clear_and_reset``. ROTARY is checked by ``vector_rotary_d128_0`` to ``vector_rotary_d510_11``, twelve items of HEAD_DIM 2 to 512 (128 among them, and 96, 48, 24 and 6, which are not multiples of 32) in every input and output format, of one unit and of several, with units that start inside a beat and table rows at any offset, and by ``vector_rotary_backpressure`` (rotary, ADD and GEMM items under HBM backpressure), ``vector_rotary_read_error`` (SLVERR on the X burst of a later unit, and on a table row), ``vector_rotary_cancel`` and ``vector_rotary_reset`` (three points each, then clean items) and ``vector_rotary_entries``. Random ROTARY items with HEAD_DIM from 2 to 128 also run in the mixed cases above. The KV cache entries of Y_LAYOUT 1 and 2 are checked by ``vector_column_entry``, ``vector_pieces_entry``, ``vector_entry_writes`` and its backpressure copy (REQUANT entries of eight tokens into one K and one V cache), ``vector_rotary_entries`` (ROTARY entries) and ``vector_entry_cancel``. These cases also compare every byte of the cache regions with the model, so a write to a neighbouring token is found even where the write check of the testbench allows it. The table row of a ROTARY unit is expected to be read once for every unit, and a beat that two units of whole heads share is expected to be read by both. The GEMM fields of every VECTOR item describe a GEMM with no writable Y, so an item run as a GEMM shows up as reads and violations
+   * - test-pu (RMSNORM)
+     - PU with the row engine, the shared special-function unit, RSQRT, DMA, buffers and lanes
+     - The same checks as for the other VECTOR items (bytes against ``vector_execute``, reads once, cycles against ``vector_bound``). ``vector_rmsnorm_formats`` runs every input and output format on rows of 1 to 16,000 elements, among them rows of exactly 32 KB, so that units of 16, 8, 4, 2 and 1 rows and a last unit with fewer rows occur, with random valid lengths (0 and 0xFFFFFFFF among them) and P holding special values. ``vector_rmsnorm_edges`` sets rows with an infinity, a NaN, elements near the FP32 limit (row sum of squares beyond the range), sixteen squares below the range and signed zeros, and one row of sixteen 2^-76 with EPS 2^-149. Eight ``vector_rmsnorm_bound_*`` cases check the bound alone on 16 rows of 1 and 16 elements, 8 rows of 256 and 4,096, 32 rows of 128 BF16, 3 rows of 8,192, 4 rows of 2,048 INT8 and 17 rows of 100 FP8. ``vector_rmsnorm_backpressure`` mixes RMSNORM with GEMMs and gated products under HBM backpressure, ``vector_rmsnorm_read_error`` puts an SLVERR on the first X burst of the second unit, and ``vector_rmsnorm_cancel`` and ``vector_rmsnorm_reset`` cut an item at four points (the last under backpressure) while rows are in the accumulators, the tree and the scalar step, each followed by a clean RMSNORM and SILU. ``vector_between_gemms``, ``vector_back_to_back``, ``vector_after_error`` and ``vector_cancel_sweep`` now run their RMSNORM items instead of expecting UNSUPPORTED
    * - test-pu-layout
      - PU at D = 8
      - Seven directed shapes, three random batches of twelve items (those whose panels are not whole bursts must complete UNSUPPORTED) and a cancel, both dataflows, INT8 and FP8, every output format, within the cycle bound
@@ -638,7 +650,7 @@ three builds, the other cases in the four-PU build.
    * - ``vec_decode``
      - Four legal bodies of every operator with random fields and PU masks. Every field of the work item on every PU of the mask, one item per PU and none elsewhere
    * - ``vec_legality``
-     - Every VECTOR rule of section 6.5 alone on a legal body of its operator, with the legal forms at each limit: the header fields, unknown operators, the reserved bits, every unused field, ROWS, COLS and ACT, the address bits above 31, every alignment, the last byte of X, X2, Y, P, B, LEN, the states and the positions at and past 2^32 (the rotary table excepted), the strides against one row, the unit slot and the state slot, the 65,536 bytes of preloaded parameters, the scalar values (zeros, infinities, NaN, subnormals, negative EPS), the REQUANT and TOPK formats, COLS and TOPK_K of TOPK, and HEAD_DIM and its multiples. The record of an illegal body is FAILED with code 0x06 and an error record of PU 0xFF
+     - Every VECTOR rule of section 6.5 alone on a legal body of its operator, with the legal forms at each limit: the header fields, unknown operators, the reserved bits, every unused field, ROWS, COLS and ACT, the address bits above 31, every alignment, the last byte of X, X2, Y, P, B, LEN, the states and the positions at and past 2^32 (the rotary table excepted), the strides against one row, the unit slot and the state slot, the 65,536 bytes of preloaded parameters, the scalar values (zeros, infinities, NaN, subnormals, negative EPS), the REQUANT and TOPK formats, COLS and TOPK_K of TOPK, HEAD_DIM and its multiples, and the KV cache entries of ROTARY and REQUANT (Y_LAYOUT 1 and 2 at and past each rule, Y_LAYOUT 3, the operators, shapes and formats that may not take an entry, and the last entry byte at and past 2^32). The record of an illegal body is FAILED with code 0x06 and an error record of PU 0xFF
    * - ``vec_legality_random``
      - 240 random bodies of every operator, with single flipped bits, strides, widths and addresses near their limits and random scalar words, about half of them illegal
    * - ``vec_dispatch``
@@ -1351,8 +1363,13 @@ legality rules of section 6.5 and its bounds of section 12.2. This release
 runs ADD, DEQUANT, REQUANT, MUL with every activation, SILU and GELU, so
 ``vector_add``, ``vector_mul``, ``vector_dequant``, ``vector_requant``,
 ``vector_silu``, ``vector_gelu``, ``vector_mul_silu``, ``vector_mul_gelu``
-and ``reduce_converter_extremes`` pass, and every other test of the table
-uses an operator that completes UNSUPPORTED, fails and is listed in
+and ``reduce_converter_extremes`` pass, and so do ``vector_units_elementwise``,
+``vector_edge_masked_elementwise``, ``vector_edge_nan_elementwise``,
+``vector_edge_subnormal``, ``vector_edge_fp8_input``,
+``vector_edge_fp8_output``, ``vector_edge_int8_output``,
+``vector_edge_bf16_overflow`` and ``vector_reset_offsets`` of the second
+table. Every other test uses an operator that completes UNSUPPORTED or, for
+the KV entries, a Y_LAYOUT that the design rejects, fails and is listed in
 ``dv/known_failures.txt``. The test ``unsupported`` checks that a legal
 SOFTMAX completes UNSUPPORTED.
 
@@ -1401,13 +1418,76 @@ range with some saturation. With LEN_EN, the valid lengths are drawn from 0,
      - A GEMM on PU 0 fails on a delayed SLVERR while a later 16-unit ADD on the last PU is writing: the ADD is cancelled and retires ABORTED, then a clean VECTOR on that PU
    * - ``vector_illegal``
      - 150 / 60
-     - 74 bodies, each a legal command with one rule of section 6.5 broken (PU_MASK, DATAFLOW and POLICY, unknown OP, every reserved field, every field that the operator does not use, ROWS, COLS and ACT 3, addresses above bit 31 and ranges past 2^32, every address and stride alignment, strides below a row, the slot limits of row operators and SOFTMAX_BLOCK, the 64 KB parameter limit, SCALE, OUT_SCALE and EPS values, OUT_FMT of REQUANT and TOPK, TOPK limits and HEAD_DIM rules), each checked illegal by ``vector_legal`` and expected to retire FAILED with ILLEGAL_CMD, log its record and halt the ring, after the twelve legal bases have run
+     - 82 bodies, each a legal command with one rule of section 6.5 broken (PU_MASK, DATAFLOW and POLICY, unknown OP, every reserved field, every field that the operator does not use, ROWS, COLS and ACT 3, addresses above bit 31 and ranges past 2^32, every address and stride alignment, strides below a row, the slot limits of row operators and SOFTMAX_BLOCK, the 64 KB parameter limit, SCALE, OUT_SCALE and EPS values, OUT_FMT of REQUANT and TOPK, TOPK limits, HEAD_DIM rules and the Y_LAYOUT rules), each checked illegal by ``vector_legal`` and expected to retire FAILED with ILLEGAL_CMD, log its record and halt the ring, after the thirteen legal bases, one of them a column entry, have run
    * - ``decoder_layer``
      - 150 / 60
      - Two small decoder layers, on PU 0 and on the last PU, their commands interleaved in one ring: RMSNORM to FP8, Q, K and V projections (FP8 GEMMs, K = 128, to FP32 and BF16), ROTARY of Q and K (head dimension 32), the rotated Q requantized to FP8 in place of attention, output projection, residual ADD, RMSNORM, gate and up projections (N = 256), MUL with SiLU to FP8, down projection (K = 256) and residual ADD, for four tokens at width 128. Each step reads what the step before it wrote on its PU. The first layer's last step signals a semaphore that a SEMAPHORE WAIT then takes, before a BARRIER. The same layer is checked against NumPy in test-py
    * - ``reduce_converter_extremes``
      - 150 / 60
      - REDUCE over every PU whose column sums lie on each side of the FP32 rounding boundaries at 2^50, 2^51, 2^52 and 2^62 (ties to even and to odd, one above a tie), at 2^24, at -2^63, -2^63 + 1 and 2^63 - 1, and their negatives, each sum split into random 64-bit parts. FP32 output at SCALE 1 for INT8 and FP8 partials, compared with the model and with exact rounding computed by integer arithmetic in the test (test-top and test-top-full)
+
+The tests in the table below add the unit shapes, chains, rankings, KV
+entries and edge cases of sections 9.1.7 and 9.2.5 to 9.2.7 of the interface
+specification, one test per row of its edge-case table. Each command runs
+alone on an idle block and is checked against its own bound, except in the
+chain, the backpressure test and the error and reset tests. Where the
+specification states a result outright (a probability of exactly 1 or 0.5,
+a state word, a TOPK index, an FP8 or INT8 code), the test also checks the
+model's result against that value. Where it states an accuracy, the test
+checks the model against float64 computed in the test, so a model that
+drifts from the definitions fails there too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Test
+     - Lr / Lb
+     - Checks
+   * - ``vector_units_softmax``, ``vector_units_rmsnorm``, ``vector_units_layernorm``, ``vector_units_softmax_block``, ``vector_units_topk``
+     - 150 / 60
+     - Row widths that give units of 16, 8, 4, 2 and 1 rows and the widths on either side of each limit, each with a partial last unit, LEN_EN on, every command against its bound. SOFTMAX_BLOCK stops at units of 4 rows, because smaller units share state beats (Known Issues, section 3)
+   * - ``vector_units_elementwise``, ``vector_units_rotary``
+     - 150 / 60
+     - Rows of 4,129 elements over three element-wise units with valid lengths inside the second unit, and ROTARY with head dimensions 24, 250, 6 and 512 over two or three units of whole heads
+   * - ``vector_softmax_block_chain``
+     - 150 / 60
+     - Five SOFTMAX_BLOCK steps over 8 rows of 256 scores under one doorbell, each reading the state the previous step wrote, with a maximum that grows on three steps, one that does not and a fully masked block. The model's chain, rescaled by its alphas and divided by the final ``l``, is held to 2^-12 of a float64 softmax of the whole row
+   * - ``vector_topk_ranks``
+     - 150 / 60
+     - 64 experts with ties, +0 and -0, equal product words told apart by their residual and placed against index order, masked experts, fewer ranked experts than TOPK_K, LEN below the ranked count and above COLS, +inf experts and a NaN, for TOPK_K 8, 3 and 1, with and without TOPK_ALL. Indices against a ranking of the exact products made in the test, weights against float64 to 2^-14
+   * - ``vector_layernorm_mean``
+     - 150 / 60
+     - The row of section 9.2.5 (5,118 ones, one ``1 + 2^-7``, one ``1 - 2^-8``) to FP32 and BF16. The ones' outputs of the model within 1 BF16 ulp of float64, after the test has shown that a plain FP32 mean misses by more than 8
+   * - ``vector_rotary_cancel``
+     - 150 / 60
+     - Head dimensions 6, 24, 40 and 250 with products that cancel exactly, nearly and not at all. The model within two FP32 ulp of float64
+   * - ``vector_reduction_order``
+     - 150 / 60
+     - RMSNORM and SOFTMAX rows of 1,000 elements whose sums depend on the order, one large element among many small ones. The model against the order of section 9.2.3 as written in the test, with the model's EXP, RECIP and RSQRT, bit for bit
+   * - ``vector_kv_entry_column``, ``vector_kv_entry_pieces``
+     - 150 / 60
+     - ROTARY on PU 0 and REQUANT on every PU (LEN 90 on odd tokens) into MQA panels filled with random bytes, Y_LAYOUT 1 and 2, tokens 0, 5, 31, 33 and 63. Only the entry's bytes change and at most 128 bytes are strobed, the entry equals the plain row of the same command, and the column entry's bound is 64 cycles above the plain row's
+   * - ``vector_edge_masked_row``, ``vector_edge_masked_elementwise``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_nan_elementwise``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_edge_squares_below``, ``vector_edge_subnormal``, ``vector_edge_fp8_input``, ``vector_edge_fp8_output``, ``vector_edge_int8_output``, ``vector_edge_bf16_overflow``
+     - 150 / 60
+     - One row of the edge-case table each, the masked row and the NaN row split into row and element-wise operators, with the stated results checked on the model
+   * - ``vector_rows_backpressure``
+     - 150 / 60
+     - Multi-unit SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, TOPK and ROTARY under one doorbell on masks of one and both PUs, under backpressure, with every stall kind seen
+   * - ``vector_row_slverr_read``, ``vector_state_slverr_write``
+     - 150 / 60
+     - SLVERR on an X read of the third unit of an RMSNORM, or on a state write of the second unit of a SOFTMAX_BLOCK, on the last PU: FAILED with the code and burst address, the next VECTOR ABORTED, one record and one MSI, then a clean command of the same operator
+   * - ``vector_row_engine_reset``
+     - 150 / 60
+     - Engine reset while both PUs run an RMSNORM of three units with write bursts open, then a clean RMSNORM on each PU
+   * - ``vector_reset_offsets``
+     - 150 / 60
+     - Engine reset at every second cycle from 50 to 130 after the doorbell of a GELU with LEN_EN on PU 0, across its fetch, dispatch, LEN load and first unit, each followed by a GEMM and a GELU on the same PU. Which of these points meets the LEN descriptor in the DMA was not observed
+
+``decoder_layer`` holds its interleaved steps only to the sum of their
+bounds, so it then runs a third layer on PU 0 one step per doorbell, each
+step against its own bound. Attention is not built, and the layer uses the
+rotated queries requantized to FP8 in its place.
 
 The existing ``reduce_exact_extremes`` converts the sums of eight fixed
 partial patterns (``2^51 - 1`` and ``-2^51`` on every member, the two
@@ -1967,8 +2047,37 @@ M761 and M764 were run with ``scripts/mutants.py run --ids`` and killed by
 ``test-pu``, M761 by the assertion ``a_sig_behind_context`` and M764 by
 ``vector_between_gemms``, and both are marked for CI. The other six were not
 run, because each run rebuilds the PU testbench. M763 is caught only by
-``vector_cancel_sweep``, which is listed as failing, so it is expected to
-survive ``test-pu``.
+``vector_cancel_sweep``, which passes since the sequencer's weight feed
+restarts with the weight FIFO after a VECTOR or collective stop, but M763
+was not run again.
+
+Rows M830 to M849 were written by hand for ROTARY and the KV cache entries.
+M830 to M839 fault the Y_LAYOUT rules of ``gn_cmd_vec`` and run
+``test-ctl``. M840 to M849 fault the block walk, the block register, the
+stall and the residual products of ``gn_pu_vec_rot``, the column pieces of
+``gn_pu_vec_out`` and the position and table row address of ``gn_pu_vec``,
+and each runs the ``test-pu`` case that reaches it. Half of each group are
+control faults and half data faults. Their outcomes with ``scripts/mutants.py
+run --ids`` are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rows
+     - Outcome
+   * - M830 to M838
+     - Killed by ``test-ctl``
+   * - M839
+     - Survived its first run, because the only two-row entry case also broke the stride rule. The case ``pieces entry of two rows with strides`` was added, and the row was then killed
+   * - M841, M844
+     - Killed by their ``test-pu`` cases
+   * - M840
+     - Survived ``vector_rotary_d96_3``, whose table rows start on a beat and whose sine offset is a multiple of 16, so no table word spills. The row now names ``vector_rotary_d48_4``, whose sines spill, and was not run again
+   * - M842
+     - Survived ``vector_rotary_d128_1``. At full rate a block's join completes in the cycle of the upper group, never in that of the lower one, so the early reload is not reached. It was not run with ``vector_rotary_backpressure``, where buffered reads can complete a block earlier
+   * - M843, M845 to M849
+     - Not finished when the figures were taken, because each run builds the PU testbench again
 
 Rows M500 to M512 were written by hand for the VECTOR decode, legality and
 dispatch in the control block (``gn_cmd_vec``, ``gn_cmd_fetch`` and
@@ -2015,6 +2124,23 @@ reads as zero and never writes, so the logic is unchanged. M23 replaces
 ``head_q + 1'b1`` by ``head_q + 2'b1`` in the PU work queue. The literal
 ``2'b1`` has the value 1, so the line is unchanged in function. Neither was
 checked with eqy.
+
+Rows M800 to M829 were written by hand for the row engine of RMSNORM, not
+drawn. The 15 control rows remove the staging and gain gates of the issue,
+the drop window of a stop, the row heads of pass 0 and the clearing of a
+used gain, release a slot at a row end, join a row head without its length,
+start a tree level over a full result, stop a level after one step, move the
+last group of an accumulator, size the units of 4,096-byte rows as 16 rows,
+step the loads by one row, end the loads after a unit of one row and take
+the shared special-function unit off the row engine. The 15 data rows
+change the FP32 row count, the length clamp, the lane mask of the sums, the
+weight, X and output scales, EPS, the reciprocal of the row, the start of an
+accumulator, the unused accumulators, the second operand and the result
+place of a tree adder, the BF16 widening, the RECIP argument and the landing
+stride. Each names one ``test-pu`` case and is marked ``no``. They were run
+one at a time with ``scripts/mutants.py run --ids``. Killed: M800, M801, M803, M804, M805, M807, M809, M813, M815.
+M802 and M811 survived and are open (Known Issues).
+Not run for lack of time: M806, M808, M810, M812, M814, M816, M817, M818, M819, M820, M821, M822, M823, M824, M825, M826, M827, M828, M829.
 
 8 Code coverage
 ===============

@@ -166,6 +166,7 @@ float spread_scale(const VectorBody& body, const Placed& first) {
   VectorBody plain   = body;
   plain.out_fmt      = VecFmt::kFp32;
   plain.out_scale    = 0.0f;
+  plain.y_layout     = kVecLayoutRows;
   plain.y_stride     = static_cast<uint32_t>(round_up(4ull * body.cols, 64));
   plain.y_addr       = 0x7F000000ull;
   vector_execute(plain, scratch);
@@ -275,8 +276,14 @@ CmdSlot vector_command(Bench& b, VectorBody body, uint16_t mask, uint64_t tag, c
   // output
   const uint64_t y_row = body.op == VecOp::kTopk ? 8ull * body.topk_k
                                                  : uint64_t{body.cols} * vec_out_size(body.out_fmt);
-  body.y_stride        = data.y_stride != 0 ? data.y_stride : static_cast<uint32_t>(round_up(y_row, 64) + 64 * gap);
-  body.y_addr          = data.y_addr != 0 ? data.y_addr : b.sb.allocate(uint64_t{body.rows} * body.y_stride);
+  if (body.y_layout != kVecLayoutRows) {
+    // a KV cache entry goes where the test placed it, Y_STRIDE zero included
+    body.y_stride = data.y_stride;
+    body.y_addr   = data.y_addr;
+  } else {
+    body.y_stride = data.y_stride != 0 ? data.y_stride : static_cast<uint32_t>(round_up(y_row, 64) + 64 * gap);
+    body.y_addr   = data.y_addr != 0 ? data.y_addr : b.sb.allocate(uint64_t{body.rows} * body.y_stride);
+  }
   const bool scaled    = body.op != VecOp::kRequant && body.op != VecOp::kTopk &&
                       (body.out_fmt == VecFmt::kFp8 || body.out_fmt == VecFmt::kInt8);
   if (scaled && !data.keep_scale) {
@@ -1021,6 +1028,10 @@ void test_vector_illegal(Bench& b) {
   VectorBody fp8_out = edge_body(VecOp::kSilu, 2, 40, VecFmt::kFp8);
   VectorBody lengths = edge_body(VecOp::kSilu, 2, 40);
   lengths.len_en     = true;
+  VectorBody entry   = edge_body(VecOp::kRequant, 1, 128, VecFmt::kFp8);
+  entry.y_layout     = kVecLayoutColumn;
+  VecData column;
+  column.y_addr = b.sb.allocate(8192) + 4096 + 7;
 
   const CmdSlot s_softmax = base(softmax, 0x5900);
   const CmdSlot s_silu    = base(silu, 0x5901);
@@ -1034,6 +1045,7 @@ void test_vector_illegal(Bench& b) {
   const CmdSlot s_topk    = base(topk, 0x5909);
   const CmdSlot s_fp8     = base(fp8_out, 0x590A);
   const CmdSlot s_lengths = base(lengths, 0x590B);
+  const CmdSlot s_entry   = vector_command(b, entry, 1, 0x590C, column);
 
   auto w = [](unsigned word, unsigned low, unsigned width, uint64_t value) {
     return [=](CmdSlot& slot) { slot.words[word] = with_field(slot.words[word], low, width, value); };
@@ -1147,11 +1159,29 @@ void test_vector_illegal(Bench& b) {
          slot.words[14] = 4096;
        }},
       {"COLS not a multiple of HEAD_DIM", s_rotary, w(4, 0, 16, 36)},
+      {"Y_LAYOUT 3", s_entry, w(3, 24, 2, 3)},
+      {"Y_LAYOUT on DEQUANT", s_entry, [](CmdSlot& slot) {
+         slot.words[3] = with_field(slot.words[3], 0, 8, 0x08);
+         slot.words[5] = with_field(slot.words[5], 32, 32, 0x3F800000);
+       }},
+      {"Y_LAYOUT with BF16 output", s_entry, w(3, 12, 2, 1)},
+      {"Y_LAYOUT with COLS 127", s_entry, w(4, 0, 16, 127)},
+      {"column entry at Y_ADDR mod 4096 of 32", s_entry, add_to(8, 25)},
+      {"column entry with Y_STRIDE", s_entry, w(14, 0, 32, 256)},
+      {"pieces entry off a 32-byte boundary", s_entry, [](CmdSlot& slot) {
+         slot.words[3]  = with_field(slot.words[3], 24, 2, 2);
+         slot.words[14] = 2048;
+       }},
+      {"pieces entry with Y_STRIDE 128", s_entry, [](CmdSlot& slot) {
+         slot.words[3]  = with_field(slot.words[3], 24, 2, 2);
+         slot.words[8]  = slot.words[8] - 7;
+         slot.words[14] = 128;
+       }},
   };
 
   // the bases are legal and run
   for (const CmdSlot& slot : {s_softmax, s_silu, s_add, s_mul, s_norm, s_layer, s_block, s_rotary, s_requant, s_topk,
-                              s_fp8, s_lengths}) {
+                              s_fp8, s_lengths, s_entry}) {
     b.single(slot);
   }
 
@@ -1201,7 +1231,9 @@ void test_vector_illegal(Bench& b) {
 // ring, each step reading what the step before it wrote on the same PU
 // (section 7.3). The first layer's last step signals a semaphore when it
 // retires, which a SEMAPHORE WAIT after the layers takes before a closing
-// BARRIER.
+// BARRIER. The interleaved steps are held only to the sum of their bounds,
+// so a third layer then runs one step per doorbell. Attention is not built,
+// and the rotated queries requantized to FP8 stand in for its output.
 void test_decoder_layer(Bench& b) {
   b.model.vector_built = true;
   const Config&    cfg  = b.model.config();
@@ -1237,6 +1269,18 @@ void test_decoder_layer(Bench& b) {
   b.sb.doorbell();
   b.sb.drain(2, kDrainBudget);
   b.sb.check(b.model.sem[11] == 1, "the first layer signalled its semaphore");
+
+  // a third layer one step at a time, each step against its own bound
+  const Layer third = build_layer(cfg.array_dim, 0, 0x3C90, b.sb.allocate(1 << 21), shape);
+  for (const auto& block : third.blocks) {
+    preload(b, third.pu, block.first, block.second);
+  }
+  for (const LayerStep& step : third.steps) {
+    b.single(step.slot);
+    if (b.sb.hung) {
+      return;
+    }
+  }
 }
 
 // ============================================================================
