@@ -573,11 +573,11 @@ later slice once the gather unit has written it (section 8.6).
 7.4.1 K tiles and activation chunks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-IS across several K tiles and chunked activation loads are specified in the
-interface specification (sections 8.8, 8.9 and 12) and are not built in this
-release. The sequencer, the collector, the DMA and the accumulator buffer
-will change as described here, and until they do such a GEMM completes
-UNSUPPORTED.
+IS across several K tiles is built as described here. Chunked activation
+loads are specified in the interface specification (sections 8.9 and 12) but
+are not built in this release, so a GEMM with ``M x roundup(K, 64)`` above
+64 KB completes UNSUPPORTED. The group and chunk loops below and the DMA
+changes at the end of this section are the plan for them.
 
 The sequencer runs a work item as up to four nested loops. The outer loop
 takes the groups of at most four output tiles, the next the activation
@@ -599,26 +599,51 @@ State               Meaning                                               Range
 ``last_pass``       The epilogue follows the pass or the drain            last chunk and last K tile
 =================== ===================================================== ==============================
 
-The first step of an IS pass carries the swap, which moves the shadow
-registers into the stationary registers without a cycle of its own. The feed
+The control unit programs the weights of a K-tiled item tile by tile while
+the array runs. Each output tile takes one descriptor for its whole K tiles
+(``G`` panels, the tile's bursts of each panel, ``floor(Kp / G)`` K tiles)
+and one more for a last K tile of fewer panels. The DMA queues two
+descriptors, so the control unit stays at most two tiles ahead of the
+address generator.
+
+The activation window of the feed holds the X columns of one K tile, one
+64-byte chunk per row, or two at C = 128. Once the stationary load of a pass
+has taken the window, the window is released and the loader fetches the K
+tile of the next pass. The first step of an IS pass carries the swap, which
+moves the shadow registers into the stationary registers without a cycle of
+its own, and it waits until the shadow registers hold its K tile. The feed
 then loads the next K tile into the shadow registers as soon as the array
 allows a load, 2D cycles after the swap. The load takes D cycles, so the
 next swap waits only when a pass is shorter than 3D cycles. With K > C the
 feed issues a step at most every ``S_K = max(1, R / 8)`` cycles, which
 extends the gap that the 32x32 shape already keeps between IS steps.
+Padding columns are read from the weight FIFO but never stepped. The step
+tag carries the column and two flags, one for a pass that adds to its lanes
+(K tile 1 and later) and one for the last K tile, whose blocks end the tile.
 
 The collector adds partial sums on their way into the accumulator buffer.
-For an IS result it reads the old words of a four-column block two blocks
-ahead, through the same bank ports that write them, into a buffer of two
-words per port, and adds four 64-bit lanes per word as the block is written.
-At ``S_K = 1`` a block lasts four cycles, and a read returns three cycles
-after its grant, which may slip by one cycle behind a scrub or another
-client's read-modify-write. Reading only one block ahead would therefore
-leave no margin before the results, which cannot stall. For an OS drain with
-accumulation the collector reads each slot row through port 0 and writes the
-sum one cycle later, so the drain takes 2D cycles instead of D. The 32 adders
-of 64 bits serve both cases, because one item never drains in both
-dataflows. The buffer use per step and shape is given in the table.
+When the first column of a four-column block of an adding pass arrives, it
+reads the old words of that block, ``ceil(M / 8)`` reads on each of the bank
+ports 0 to 7, into a buffer of old lanes that holds two blocks (``2 x D``
+words of 256 bits). The lane reads take the ports ahead of the block writes,
+and a block is written once it is full and its old lanes are back, as the
+sum of four 64-bit lanes per word. At ``S_K = 1`` a block lasts four
+cycles. The read is granted one cycle after the block's first column and
+returns three cycles later, and the block is written about six cycles after
+its first column, two cycles before the block buffer takes the block after
+next. A read and a write that each slip by one cycle behind another client's
+read-modify-write therefore still fit, and the assertion
+``a_is_block_free`` of ``gn_seq_collect`` checks that no result overwrites a
+block that has not been written. A pass reads the lanes that the previous
+pass of the same tile wrote, at least 3D cycles earlier, so those writes have
+always landed. The 32 adders sit on the path from the block and old-lane
+registers to the write data, which has not been through synthesis.
+
+For an OS drain with accumulation (chunked loads, not built) the collector
+will read each slot row through port 0 and write the sum one cycle later, so
+the drain takes 2D cycles instead of D. The same 32 adders will serve both
+cases, because one item never drains in both dataflows. The buffer use per
+step and shape is given in the table.
 
 ======= ======= ================================ ===================================
 Shape   ``S_K`` IS bank accesses per port        OS accumulating drain
@@ -631,7 +656,13 @@ Shape   ``S_K`` IS bank accesses per port        OS accumulating drain
 IS accumulation leaves at least half of every bank to the round-robin ports
 over each window of ``4 S_K`` cycles. Next to an accumulating OS drain the
 wait bound of the round-robin ports becomes 9 + 2D cycles (73 at D = 32).
-Neither figure is measured, because no RTL exists yet.
+Neither figure is measured. No test-mem case runs IS accumulation, and the
+OS drain with accumulation is not built.
+
+K tiles need every tile of the IS layout to be whole 256-byte bursts, that
+is ``C x D >= 256``. This holds in every shape at D = 32. In the 8x8 layout
+configuration (D = 8) the shapes with C of 8 and 16 fail it, so an IS GEMM
+with K > C in those shapes still completes UNSUPPORTED there.
 
 An accumulation read counts the corrected lanes of the word it reads and
 queues no scrub, because the sum it writes back replaces every lane of that
@@ -639,7 +670,7 @@ word. A double-bit error in the word fails the item as any uncorrectable
 buffer error does. The priority ports therefore still queue no scrub, and the
 bound on the scrub queue of section 7.2 holds.
 
-The DMA changes in three points.
+For chunked loads the DMA will change in three points.
 
 1. The address generator gets a second descriptor slot, for reserved reads,
    and issues its bursts ahead of those of the weight slot. The sequencer

@@ -1139,11 +1139,13 @@ Activations with ``M x roundup(K, 64) <= 65536`` bytes are loaded whole at
 the start of the work item. Larger activations are loaded in chunks (section
 8.9), which has a limit of its own.
 
-Sections 8.8 and 8.9 are final, and the reference model follows them, but the
-RTL of this release builds neither. Until it does, the first row of the rule
-above is not applied, and an IS GEMM with K > C and a GEMM with
-``M x roundup(K, 64) > 65536`` complete UNSUPPORTED with error code 0 after
-their legality check.
+Sections 8.8 and 8.9 are final, and the reference model follows them. The
+RTL of this release builds section 8.8 and applies the first row of the rule
+above. It does not build section 8.9, so a GEMM with
+``M x roundup(K, 64) > 65536`` completes UNSUPPORTED with error code 0 after
+its legality check. So does an IS GEMM with K > C in a shape whose output
+tile is not a whole number of weight bursts (``C x D < 256``), which occurs
+only for D below 32.
 
 8.7 Fetch once
 --------------

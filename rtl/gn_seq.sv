@@ -121,6 +121,7 @@ module gn_seq
   logic        epi_done;
   logic        feed_ecc;
   logic        epi_ecc;
+  logic        collect_ecc;
   logic        tile_done;
   logic        slot_free;
   logic        item_clear;
@@ -150,7 +151,7 @@ module gn_seq
       .epi_busy_i      (epi_busy),
       .epi_done_i      (epi_done),
       .array_idle_i    (array_idle_i),
-      .ecc_error_i     (feed_ecc || epi_ecc),
+      .ecc_error_i     (feed_ecc || epi_ecc || collect_ecc),
       .desc_valid_o    (desc_valid_o),
       .desc_ready_i    (desc_ready_i),
       .desc_o          (desc_o),
@@ -246,12 +247,17 @@ module gn_seq
       .acc_req_banks_o(acc_req_banks_o[BufBanks-1:0]),
       .acc_req_lanes_o(acc_req_lanes_o[BufBanks-1:0]),
       .acc_req_wdata_o(acc_req_wdata_o[BufBanks-1:0]),
+      .acc_req_write_o(acc_req_write_o[BufBanks-1:0]),
+      .acc_rsp_valid_i(acc_rsp_valid_i[BufBanks-1:0]),
+      .acc_rsp_rdata_i(acc_rsp_rdata_i[BufBanks-1:0]),
+      .acc_rsp_double_i(acc_rsp_double_i[BufBanks-1:0]),
+      .ecc_error_o    (collect_ecc),
       .tile_done_o    (tile_done),
       .slot_free_i    (slot_free),
       .busy_o         (collect_busy)
   );
 
-  assign acc_req_write_o = AccPorts'({BufBanks{1'b1}});
+  assign acc_req_write_o[AccPorts-1:BufBanks] = '0;
 
   // ==========================================================================
   // Epilogue

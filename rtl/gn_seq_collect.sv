@@ -26,6 +26,11 @@ module gn_seq_collect
     output logic        [       Ports-1:0][      BufBanks-1:0] acc_req_banks_o,
     output logic        [       Ports-1:0][      BufLanes-1:0] acc_req_lanes_o,
     output logic        [       Ports-1:0][BufRowDataBits-1:0] acc_req_wdata_o,
+    output logic        [       Ports-1:0]                     acc_req_write_o,
+    input  logic        [       Ports-1:0]                     acc_rsp_valid_i,
+    input  logic        [       Ports-1:0][BufRowDataBits-1:0] acc_rsp_rdata_i,
+    input  logic        [       Ports-1:0]                     acc_rsp_double_i,
+    output logic                                               ecc_error_o,
     output logic                                               tile_done_o,
     input  logic                                               slot_free_i,
     output logic                                               busy_o
@@ -120,6 +125,8 @@ module gn_seq_collect
     logic [1:0]             group;
     logic [2:0]             word;
     logic                   tile_end;
+    logic                   acc;
+    logic                   fin;
   } block_t;
 
   logic   [          1:0][Dim-1:0][WordBits-1:0] block_q;
@@ -138,7 +145,7 @@ module gn_seq_collect
   block_t                                        drain_info;
 
   assign is_result      = res_valid_i && res_ctl_i.is_mode && !stop_i;
-  assign column         = SeqNBits'(res_ctl_i.tag);
+  assign column         = SeqNBits'(res_ctl_i.tag[TagAccBit-1:0]);
   assign column_in_tile = 8'(column) & (job_i.tile_cols - 1'b1);
   assign block_end      = column[1:0] == 2'd3 || column == job_i.ns - 1'b1;
 
@@ -153,13 +160,16 @@ module gn_seq_collect
           tile: SeqTileBits'(column >> (DimLog2 + 32'(job_i.groups_log2))),
           group: column_in_tile[6:5],
           word: column_in_tile[4:2],
-          tile_end: column_in_tile == job_i.tile_cols - 1'b1 || column == job_i.ns - 1'b1
+          tile_end: column_in_tile == job_i.tile_cols - 1'b1 || column == job_i.ns - 1'b1,
+          acc: res_ctl_i.tag[TagAccBit],
+          fin: res_ctl_i.tag[TagFinBit]
       };
     end
   end
 
   assign drain_info  = block_info_q[drain_q];
-  assign drain_valid = block_full_q[drain_q] && !stop_i;
+  assign drain_valid = block_full_q[drain_q] && (!drain_info.acc || old_ready_q[drain_q])
+                       && !stop_i && !read_turn;
   assign drain_last  = 8'({drain_group_q, 3'b111}) >= 8'(job_i.m - 1'b1);
 
   // port p writes bank p, which holds the word of row m with (word + m) mod 8 = p
@@ -187,10 +197,6 @@ module gn_seq_collect
       drain_q       <= 1'b0;
       drain_group_q <= '0;
     end else begin
-      if (is_result && block_end) begin
-        block_full_q[fill_q] <= 1'b1;
-        fill_q               <= !fill_q;
-      end
       if (drain_step) begin
         if (drain_last) begin
           block_full_q[drain_q] <= 1'b0;
@@ -200,20 +206,179 @@ module gn_seq_collect
           drain_group_q <= drain_group_q + 1'b1;
         end
       end
+      if (is_result && block_end) begin
+        block_full_q[fill_q] <= 1'b1;
+        fill_q               <= !fill_q;
+      end
     end
   end
 
-  assign is_tile_done = drain_step && drain_last && drain_info.tile_end;
+  assign is_tile_done = drain_step && drain_last && drain_info.tile_end && drain_info.fin;
+
+  // ==========================================================================
+  // Lane reads of accumulating passes
+  // ==========================================================================
+
+  localparam int unsigned ReadDelay = 3;
+
+  typedef struct packed {
+    logic                 block;
+    logic [GroupBits-1:0] group;
+    logic [2:0]           word;
+    logic                 last;
+  } lane_read_t;
+
+  logic       [        1:0][Dim-1:0][WordBits-1:0] old_q;
+  logic       [        1:0]                        old_ready_q;
+  logic                                            read_active_q;
+  logic                                            read_block_q;
+  logic       [GroupBits-1:0]                      read_group_q;
+  logic       [ SlotBits-1:0]                      read_slot_q;
+  logic       [        1:0]                        read_part_q;
+  logic       [        2:0]                        read_word_q;
+  logic       [    Ports-1:0]                      write_held_q;
+  logic       [    Ports-1:0][  SeqRowBits-1:0]    read_row;
+  logic       [    Ports-1:0][  SeqRowBits-1:0]    back_row;
+  logic       [ReadDelay-1:0]                      back_valid_q;
+  lane_read_t [ReadDelay-1:0]                      back_q;
+  lane_read_t                                      back;
+  logic                                            read_arm;
+  logic                                            read_turn;
+  logic                                            read_step;
+  logic                                            read_last;
+  logic                                            back_valid;
+
+  // The old lanes of a block are read from its first column on, so they are back before
+  // the block is full. Reads go ahead of the drain, which has two blocks of slack.
+  assign read_arm  = is_result && res_ctl_i.tag[TagAccBit] && column[1:0] == 2'd0;
+  assign read_turn = read_active_q && !(|write_held_q);
+  assign read_last = 8'({read_group_q, 3'b111}) >= 8'(job_i.m - 1'b1);
+
+  always_comb begin
+    read_step = read_turn && !stop_i;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      read_row[p] = SeqRowBits'({read_group_q, 3'(p) - read_word_q});
+      if (read_row[p] < job_i.m && !acc_req_ready_i[p]) begin
+        read_step = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_active_q <= 1'b0;
+      read_block_q  <= 1'b0;
+      read_group_q  <= '0;
+      read_slot_q   <= '0;
+      read_part_q   <= '0;
+      read_word_q   <= '0;
+    end else if (clear) begin
+      read_active_q <= 1'b0;
+      read_group_q  <= '0;
+    end else if (read_arm) begin
+      read_active_q <= 1'b1;
+      read_block_q  <= fill_q;
+      read_group_q  <= '0;
+      read_slot_q   <= SlotBits'(column >> (DimLog2 + 32'(job_i.groups_log2)));
+      read_part_q   <= column_in_tile[6:5];
+      read_word_q   <= column_in_tile[4:2];
+    end else if (read_step) begin
+      read_group_q <= read_group_q + 1'b1;
+      if (read_last) begin
+        read_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // read data returns a fixed three cycles after the grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_valid_q <= '0;
+    end else if (clear) begin
+      back_valid_q <= '0;
+    end else begin
+      back_valid_q <= {back_valid_q[ReadDelay-2:0], read_step};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    back_q <= {
+      back_q[ReadDelay-2:0],
+      lane_read_t'{block: read_block_q, group: read_group_q, word: read_word_q, last: read_last}
+    };
+  end
+
+  assign back       = back_q[ReadDelay-1];
+  assign back_valid = back_valid_q[ReadDelay-1];
+
+  always_comb begin
+    for (int unsigned p = 0; p < Ports; p++) begin
+      back_row[p] = SeqRowBits'({back.group, 3'(p) - back.word});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (back_valid) begin
+      for (int unsigned p = 0; p < Ports; p++) begin
+        if (back_row[p] < job_i.m) begin
+          old_q[back.block][back_row[p][$clog2(Dim)-1:0]] <=
+              acc_rsp_rdata_i[p][p*WordBits+:WordBits];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_ready_q <= '0;
+    end else if (clear) begin
+      old_ready_q <= '0;
+    end else begin
+      if (drain_step && drain_last && drain_info.acc) begin
+        old_ready_q[drain_q] <= 1'b0;
+      end
+      if (read_arm) begin
+        old_ready_q[fill_q] <= 1'b0;
+      end
+      if (back_valid && back.last) begin
+        old_ready_q[back.block] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    ecc_error_o = 1'b0;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      if (back_valid && back_row[p] < job_i.m && acc_rsp_double_i[p]) begin
+        ecc_error_o = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Buffer ports
   // ==========================================================================
+
+  logic [Ports-1:0][WordBits-1:0] drain_word;
+
+  // 64-bit lane sums of a later pass
+  always_comb begin
+    for (int unsigned p = 0; p < Ports; p++) begin
+      for (int unsigned l = 0; l < WordLanes; l++) begin
+        drain_word[p][l*LaneBits+:LaneBits] =
+            block_q[drain_q][drain_row[p][$clog2(Dim)-1:0]][l*LaneBits+:LaneBits]
+            + (drain_info.acc ? old_q[drain_q][drain_row[p][$clog2(Dim)-1:0]][l*LaneBits+:LaneBits]
+                              : LaneBits'(0));
+      end
+    end
+  end
 
   always_comb begin
     acc_req_valid_o = '0;
     acc_req_row_o   = '0;
     acc_req_banks_o = '0;
     acc_req_lanes_o = '1;
+    acc_req_write_o = '1;
     for (int unsigned p = 0; p < Ports; p++) begin
       acc_req_wdata_o[p] = '0;
     end
@@ -223,13 +388,20 @@ module gn_seq_collect
           slot_row(slot_q, res_ctl_i.row, 2'(res_ctl_i.col_base >> 5), job_i.acc_rows_log2);
       acc_req_banks_o[0] = beat_banks;
       acc_req_wdata_o[0] = rotated;
+    end else if (read_turn) begin
+      for (int unsigned p = 0; p < Ports; p++) begin
+        acc_req_valid_o[p] = held_q[p] || (!stop_i && read_row[p] < job_i.m);
+        acc_req_write_o[p] = 1'b0;
+        acc_req_row_o[p]   = slot_row(read_slot_q, read_row[p], read_part_q, job_i.acc_rows_log2);
+        acc_req_banks_o[p] = BufBanks'(1) << p;
+      end
     end else begin
       for (int unsigned p = 0; p < Ports; p++) begin
         acc_req_valid_o[p] = held_q[p] || (drain_valid && drain_row[p] < job_i.m);
         acc_req_row_o[p] = slot_row(SlotBits'(drain_info.tile), drain_row[p], drain_info.group,
                                     job_i.acc_rows_log2);
         acc_req_banks_o[p] = BufBanks'(1) << p;
-        acc_req_wdata_o[p][p*WordBits+:WordBits] = block_q[drain_q][drain_row[p][$clog2(Dim)-1:0]];
+        acc_req_wdata_o[p][p*WordBits+:WordBits] = drain_word[p];
       end
     end
   end
@@ -241,10 +413,12 @@ module gn_seq_collect
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q    <= '0;
-      os_held_q <= 1'b0;
+      held_q       <= '0;
+      write_held_q <= '0;
+      os_held_q    <= 1'b0;
     end else begin
-      held_q    <= acc_req_valid_o & ~acc_req_ready_i;
+      held_q       <= acc_req_valid_o & ~acc_req_ready_i;
+      write_held_q <= acc_req_valid_o & ~acc_req_ready_i & acc_req_write_o;
       os_held_q <= os_path && acc_req_valid_o[0] && !acc_req_ready_i[0];
     end
   end
@@ -271,7 +445,7 @@ module gn_seq_collect
     end
   end
 
-  assign busy_o = beat_q != '0 || (|block_full_q) || holding;
+  assign busy_o = beat_q != '0 || (|block_full_q) || holding || read_active_q || (|back_valid_q);
 
   // ==========================================================================
   // Assertions
@@ -294,7 +468,19 @@ module gn_seq_collect
   assert property (@(posedge clk_i) disable iff (!rst_ni) os_beat |-> res_ctl_i.tag == tile_q);
 
   a_is_block_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) is_result |-> !block_full_q[fill_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      is_result |-> !block_full_q[fill_q] || (drain_step && drain_last && drain_q == fill_q));
+
+  a_lane_read_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_arm |-> !read_active_q);
+
+  a_lane_read_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) back_valid |-> acc_rsp_valid_i[back.word]
+                   || back_row[back.word] >= job_i.m);
+
+  a_old_lanes_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_arm |-> !old_ready_q[fill_q]
+                   || (drain_step && drain_last && drain_q == fill_q));
 
   a_is_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) is_result |-> slot_ok);

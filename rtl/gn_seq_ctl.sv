@@ -77,7 +77,9 @@ module gn_seq_ctl
     DescScale,
     DescResid,
     DescWeight,
-    DescWeightLast
+    DescWeightLast,
+    DescPass,
+    DescPassLast
   } desc_e;
 
   state_e             state_q;
@@ -96,6 +98,9 @@ module gn_seq_ctl
   logic        [31:0] panel_stride;
   logic        [31:0] tile_stride;
   logic        [15:0] full_tile_count;
+  logic               pass_desc_q;
+  logic        [ 8:0] desc_tile_q;
+  gn_laddr_t          desc_tile_base_q;
 
   // ==========================================================================
   // Item geometry
@@ -120,6 +125,10 @@ module gn_seq_ctl
   logic        [ 8:0] full_tiles;
   logic        [ 8:0] is_tiles;
   logic        [ 2:0] partial_panels;
+  logic        [ 9:0] ktiles;
+  logic        [ 9:0] full_ktiles;
+  logic        [ 2:0] last_ktile_panels;
+  logic               ktile_whole;
   logic        [ 1:0] rsize_log2;
   logic        [33:0] resid_row_bytes;
   logic        [33:0] scale_bytes;
@@ -166,6 +175,12 @@ module gn_seq_ctl
       Dim
   )) + 3'(groups_log2)));
 
+  // K tiles of an IS item, G panels each and the rest in the last
+  assign full_ktiles = 10'(k_panels >> groups_log2);
+  assign last_ktile_panels = 3'(k_panels) & (groups - 1'b1);
+  assign ktiles = full_ktiles + 10'(last_ktile_panels != '0);
+  assign ktile_whole = (16'(tile_cols) << DimLog2) >= 16'(BlockBytes);
+
   // ==========================================================================
   // Dataflow choice and limits
   // ==========================================================================
@@ -178,6 +193,7 @@ module gn_seq_ctl
   logic [39:0] resid_bytes_q;
   logic        auto_os_q;
   logic        auto_is_q;
+  logic        auto_long_q;
   logic        choose_is;
   logic        limits_ok;
   logic        shape_ok;
@@ -190,6 +206,7 @@ module gn_seq_ctl
       resid_bytes_q <= work_i.gemm.residual_en ? 40'(m_full) * 40'(resid_row_bytes) : '0;
       auto_os_q     <= 34'(k_full) * 34'd2 >= 34'(n_full) * 34'd3;
       auto_is_q     <= 34'(n_full) * 34'd2 >= 34'(k_full) * 34'd3;
+      auto_long_q   <= k_full > 16'(4 * Dim);
     end
   end
 
@@ -197,7 +214,7 @@ module gn_seq_ctl
     case (work_q.dataflow)
       DfOs:    choose_is = 1'b0;
       DfIs:    choose_is = 1'b1;
-      DfAuto:  choose_is = !auto_os_q && (auto_is_q || cost_os_q > cost_is_q);
+      DfAuto:  choose_is = !auto_long_q && !auto_os_q && (auto_is_q || cost_os_q > cost_is_q);
       default: choose_is = 1'b0;
     endcase
   end
@@ -210,6 +227,23 @@ module gn_seq_ctl
                      && work_q.opcode == OpGemm;
   assign limits_ok = x_bytes_q <= 34'(AbufBytes)
                      && 40'(scale_bytes) + resid_bytes_q <= 40'(AccLimit);
+
+  // IS with K > C runs every output tile as one pass per K tile
+  logic                    is_long;
+  logic [             2:0] long_last_panels;
+  logic [SeqBlockBits-1:0] blocks;
+
+  assign is_long = choose_is && k_full > 16'(tile_cols);
+  assign blocks = SeqBlockBits'(span_pad >> BlockLog2);
+  always_comb begin
+    if (is_long) begin
+      long_last_panels = (last_ktile_panels != '0) ? last_ktile_panels : groups;
+    end else if (choose_is) begin
+      long_last_panels = 3'(k_panels);
+    end else begin
+      long_last_panels = (partial_panels != '0) ? partial_panels : groups;
+    end
+  end
 
   // ==========================================================================
   // Control
@@ -239,6 +273,9 @@ module gn_seq_ctl
       DescResid:      last_desc = 1'b0;
       DescWeight:     last_desc = job_q.feed_last_panels == job_q.groups;
       DescWeightLast: last_desc = 1'b1;
+      DescPass:
+      last_desc = desc_tile_q == job_q.tiles - 1'b1 && job_q.feed_last_panels == job_q.groups;
+      DescPassLast:   last_desc = desc_tile_q == job_q.tiles - 1'b1;
       default:        last_desc = 1'b1;
     endcase
   end
@@ -276,6 +313,10 @@ module gn_seq_ctl
       if (wr_done_i) begin
         wr_done_q <= 1'b1;
       end
+      if (pass_desc_q && desc_fire) begin
+        desc_q <= (desc_q == DescPass && job_q.feed_last_panels != job_q.groups) ? DescPassLast
+                  : DescPass;
+      end
       if (state_q inside {StDesc, StLoad, StRun, StWrite} && stop_request && !failed_q
           && !cancelled_q) begin
         failed_q   <= err_valid_i || ecc_error_i || link_err_i || thermal_fail;
@@ -301,7 +342,7 @@ module gn_seq_ctl
           end
           StCost: begin
             if (!shape_ok || !limits_ok || n_full > AccLimit / 4
-                || (choose_is && k_full > 16'(tile_cols)) || !span_whole) begin
+                || (choose_is && k_full > 16'(tile_cols) && !ktile_whole) || !span_whole) begin
               unsupported_q <= 1'b1;
               state_q       <= StEvent;
             end else if (cancel_hit) begin
@@ -317,10 +358,14 @@ module gn_seq_ctl
             if (desc_fire) begin
               if (last_desc) begin
                 state_q <= StLoad;
-              end else if (desc_q == DescScale && !work_q.gemm.residual_en) begin
-                desc_q <= (full_tile_count == '0) ? DescWeightLast : DescWeight;
-              end else if (desc_q == DescResid) begin
-                desc_q <= (full_tile_count == '0) ? DescWeightLast : DescWeight;
+              end else if ((desc_q == DescScale && !work_q.gemm.residual_en)
+                           || desc_q == DescResid) begin
+                if (job_q.ktiled) begin
+                  desc_q  <= DescPass;
+                  state_q <= StLoad;
+                end else begin
+                  desc_q <= (full_tile_count == '0) ? DescWeightLast : DescWeight;
+                end
               end else begin
                 desc_q <= desc_e'(3'(desc_q) + 3'd1);
               end
@@ -393,7 +438,7 @@ module gn_seq_ctl
           ns: SeqNBits'(n_full),
           span: choose_is ? SeqKBits'(n_pad8) : SeqKBits'(k_pad8),
           span_valid: choose_is ? SeqKBits'(n_full) : k_full,
-          blocks: SeqBlockBits'(span_pad >> BlockLog2),
+          blocks: blocks,
           chunks: SeqChunkBits'(k_pad64 >> 6),
           stream_x: k_pad64 > 17'd128,
           x_row_bytes: work_q.gemm.gather ? 17'(work_q.coll.width) : k_pad64,
@@ -401,14 +446,15 @@ module gn_seq_ctl
           slice_chunks: work_q.coll.width[13:6],
           slot_bytes: slot_bytes,
           tiles: choose_is ? is_tiles : tiles,
-          feed_tiles: choose_is ? 9'd1 : tiles,
-          feed_last_panels:
-          choose_is
-          ?
-          3'(k_panels)
-          : (
-          (partial_panels != '0) ? partial_panels : groups
-          ),
+          feed_tiles: is_long ? is_tiles : (choose_is ? 9'd1 : tiles),
+          feed_last_panels: long_last_panels,
+          ktiled: is_long,
+          ktiles: is_long ? ktiles : 10'd1,
+          tile_blocks: is_long ? SeqBlockBits'((16'(tile_cols) << DimLog2) >> 8) : blocks,
+          last_blocks: is_long ? blocks - SeqBlockBits'(((16'(is_tiles) - 16'd1) << cols_log2) >>
+                                                         BlockLog2) : blocks,
+          step_gap: (is_long && rows_log2 > 3'd3) ? 2'((4'd1 << (rows_log2 - 3'd3)) - 4'd1)
+                                                  : 2'(!is_long && rows_log2 > 3'd4),
           tile_cols: tile_cols,
           x_scale: work_q.gemm.x_scale,
           out_scale: work_q.gemm.out_scale,
@@ -429,6 +475,48 @@ module gn_seq_ctl
   end
 
   assign job_o           = job_q;
+
+  // ==========================================================================
+  // Pass descriptors
+  // ==========================================================================
+
+  // A K-tiled item programs its weights tile by tile while the array runs, one descriptor
+  // for the whole K tiles of a tile and one for its last partial K tile.
+  logic [31:0] pass_last_offset_q;
+  logic [31:0] tile_panel_bytes;
+
+  assign tile_panel_bytes = 32'(job_q.tile_cols) * PanelBytes;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StDesc) begin
+      pass_last_offset_q <= 32'(job_q.ktiles - 10'(job_q.feed_last_panels != job_q.groups))
+                            * tile_stride;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_desc_q      <= 1'b0;
+      desc_tile_q      <= '0;
+      desc_tile_base_q <= '0;
+    end else if (clear_i || state_q == StIdle) begin
+      pass_desc_q <= 1'b0;
+    end else if (state_q == StCost) begin
+      desc_tile_q      <= '0;
+      desc_tile_base_q <= work_q.gemm.w_addr;
+    end else if (state_q == StDesc && desc_fire && job_q.ktiled
+                 && ((desc_q == DescScale && !work_q.gemm.residual_en) || desc_q == DescResid)) begin
+      pass_desc_q <= 1'b1;
+    end else if (pass_desc_q && desc_fire) begin
+      if (!(desc_q == DescPass && job_q.feed_last_panels != job_q.groups)) begin
+        desc_tile_q      <= desc_tile_q + 1'b1;
+        desc_tile_base_q <= desc_tile_base_q + gn_laddr_t'(tile_panel_bytes);
+        if (last_desc) begin
+          pass_desc_q <= 1'b0;
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Descriptors
@@ -488,12 +576,30 @@ module gn_seq_ctl
         desc_o.cls       = RdClassWeight;
         desc_o.rot_step  = 3'(4'd8 >> job_q.groups_log2);
       end
+      DescPass, DescPassLast: begin
+        desc_o.base      = desc_tile_base_q;
+        desc_o.count[0]  = 16'(BurstBeats * BeatBytes);
+        desc_o.count[1]  = 16'(job_q.groups);
+        desc_o.stride[1] = panel_stride;
+        desc_o.count[2]  = 16'((desc_tile_q == job_q.tiles - 1'b1) ? job_q.last_blocks
+                                                                   : job_q.tile_blocks);
+        desc_o.stride[2] = BurstBeats * BeatBytes;
+        desc_o.count[3]  = 16'(job_q.ktiles) - 16'(job_q.feed_last_panels != job_q.groups);
+        desc_o.stride[3] = tile_stride;
+        desc_o.cls       = RdClassWeight;
+        desc_o.rot_step  = 3'(4'd8 >> job_q.groups_log2);
+        if (desc_q == DescPassLast) begin
+          desc_o.base     = desc_tile_base_q + gn_laddr_t'(pass_last_offset_q);
+          desc_o.count[1] = 16'(job_q.feed_last_panels);
+          desc_o.count[3] = 16'd1;
+        end
+      end
       default: begin
       end
     endcase
   end
 
-  assign desc_valid_o = state_q == StDesc;
+  assign desc_valid_o = state_q == StDesc || (pass_desc_q && state_q inside {StLoad, StRun});
 
   // ==========================================================================
   // Outputs

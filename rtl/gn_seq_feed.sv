@@ -72,6 +72,8 @@ module gn_seq_feed
     logic [1:0]              index;
     logic [2:0]              panels;
     logic                    last_of_block;
+    logic                    acc;
+    logic                    fin;
   } read_meta_t;
 
   typedef struct packed {
@@ -104,6 +106,9 @@ module gn_seq_feed
   logic      [ BufAddrBits-1:0]                         load_addr_q;
   logic      [ BufAddrBits-1:0]                         load_chunk_addr_q;
   logic      [             7:0]                         load_slice_chunk_q;
+  logic      [SeqKtileBits-1:0]                         load_ktile_q;
+  logic      [    SeqKBits-1:0]                         load_kpos_q;
+  logic                                                 load_pass_end;
   logic      [   BufAddrBits:0]                         load_slot_end_q;
   logic                                                 slice_present;
   logic                                                 slice_last_chunk;
@@ -152,6 +157,28 @@ module gn_seq_feed
       if (load_row_q != job_i.m - 1'b1) begin
         load_row_q  <= load_row_q + 1'b1;
         load_addr_q <= load_addr_q + BufAddrBits'(job_i.x_row_bytes);
+      end else if (job_i.ktiled) begin
+        load_row_q <= '0;
+        if (!load_pass_end) begin
+          load_block_q      <= 1'b1;
+          load_chunk_addr_q <= load_chunk_addr_q + BufAddrBits'(ChunkBytes);
+          load_addr_q       <= load_chunk_addr_q + BufAddrBits'(ChunkBytes);
+        end else begin
+          load_block_q <= 1'b0;
+          if (load_ktile_q != job_i.ktiles - 1'b1) begin
+            load_chunk_addr_q <= BufAddrBits'(load_kpos_q + SeqKBits'(job_i.tile_cols))
+                                 & ~BufAddrBits'(ChunkBytes - 1);
+            load_addr_q       <= BufAddrBits'(load_kpos_q + SeqKBits'(job_i.tile_cols))
+                                 & ~BufAddrBits'(ChunkBytes - 1);
+          end else begin
+            load_chunk_addr_q <= '0;
+            load_addr_q       <= '0;
+            load_tile_q       <= load_tile_q + 1'b1;
+            if (load_tile_q == job_i.feed_tiles - 1'b1) begin
+              load_active_q <= 1'b0;
+            end
+          end
+        end
       end else begin
         load_row_q   <= '0;
         load_block_q <= !load_block_q;
@@ -172,6 +199,28 @@ module gn_seq_feed
             load_active_q <= 1'b0;
           end
         end
+      end
+    end
+  end
+
+  // K tile of the pass being loaded, whose window takes two chunks only at C = 128
+  assign load_pass_end = load_block_q || job_i.tile_cols != 8'(2 * ChunkBytes)
+                         || load_kpos_q + SeqKBits'(ChunkBytes) >= job_i.k;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_ktile_q <= '0;
+      load_kpos_q  <= '0;
+    end else if (start_i) begin
+      load_ktile_q <= '0;
+      load_kpos_q  <= '0;
+    end else if (load_fire && load_row_q == job_i.m - 1'b1 && job_i.ktiled && load_pass_end) begin
+      if (load_ktile_q != job_i.ktiles - 1'b1) begin
+        load_ktile_q <= load_ktile_q + 1'b1;
+        load_kpos_q  <= load_kpos_q + SeqKBits'(job_i.tile_cols);
+      end else begin
+        load_ktile_q <= '0;
+        load_kpos_q  <= '0;
       end
     end
   end
@@ -260,6 +309,10 @@ module gn_seq_feed
   logic       [             1:0] read_index_q;
   logic       [WfifoRowBits-1:0] read_row_q;
   logic       [             2:0] read_panels;
+  logic       [SeqKtileBits-1:0] read_ktile_q;
+  logic       [SeqBlockBits-1:0] read_base_q;
+  logic       [SeqBlockBits-1:0] read_blocks;
+  logic                          read_last_ktile;
   logic                          rows_ready;
   logic                          read_fire;
   logic                          read_held_q;
@@ -277,8 +330,11 @@ module gn_seq_feed
   // (w + g*8/G) mod 8. A read takes 8/G words of every panel, and a word holds WordSteps steps.
   assign rot_log2 = 2'(3'd3 - {1'b0, job_i.groups_log2});
   assign steps_log2 = 3'(rot_log2) + 3'(WordStepsLog2);
-  assign read_panels = (read_tile_q == job_i.feed_tiles - 1'b1) ? job_i.feed_last_panels
-                       : job_i.groups;
+  assign read_last_ktile = read_ktile_q == job_i.ktiles - 1'b1;
+  assign read_panels = (job_i.is_mode ? read_last_ktile : read_tile_q == job_i.feed_tiles - 1'b1)
+                       ? job_i.feed_last_panels : job_i.groups;
+  assign read_blocks = (read_tile_q == job_i.feed_tiles - 1'b1) ? job_i.last_blocks
+                       : job_i.tile_blocks;
 
   always_comb begin
     rows_ready = 1'b1;
@@ -312,6 +368,8 @@ module gn_seq_feed
       read_block_q  <= '0;
       read_index_q  <= '0;
       read_row_q    <= '0;
+      read_ktile_q  <= '0;
+      read_base_q   <= '0;
     end else if (wf_clear_i) begin
       read_active_q <= 1'b0;
       read_row_q    <= '0;
@@ -320,6 +378,8 @@ module gn_seq_feed
       read_tile_q   <= '0;
       read_block_q  <= '0;
       read_index_q  <= '0;
+      read_ktile_q  <= '0;
+      read_base_q   <= '0;
     end else if (stop_i) begin
       read_active_q <= 1'b0;
     end else if (read_fire) begin
@@ -328,11 +388,18 @@ module gn_seq_feed
       end else begin
         read_index_q <= '0;
         read_row_q   <= read_row_q + WfifoRowBits'(read_panels);
-        if (read_block_q != job_i.blocks - 1'b1) begin
+        if (read_block_q != read_blocks - 1'b1) begin
           read_block_q <= read_block_q + 1'b1;
+        end else if (!read_last_ktile) begin
+          read_block_q <= '0;
+          read_ktile_q <= read_ktile_q + 1'b1;
         end else begin
           read_block_q <= '0;
+          read_ktile_q <= '0;
           read_tile_q  <= read_tile_q + 1'b1;
+          if (job_i.ktiled) begin
+            read_base_q <= read_base_q + job_i.tile_blocks;
+          end
           if (read_tile_q == job_i.feed_tiles - 1'b1) begin
             read_active_q <= 1'b0;
           end
@@ -365,10 +432,12 @@ module gn_seq_feed
     if (read_fire) begin
       pending_meta_q <= '{
           tile: read_tile_q,
-          block: read_block_q,
+          block: read_base_q + read_block_q,
           index: read_index_q,
           panels: read_panels,
-          last_of_block: read_index_q == 2'(job_i.groups - 1'b1)
+          last_of_block: read_index_q == 2'(job_i.groups - 1'b1),
+          acc: read_ktile_q != '0,
+          fin: read_last_ktile
       };
     end
   end
@@ -401,14 +470,29 @@ module gn_seq_feed
   // Stationary load
   // ==========================================================================
 
-  logic                stat_active_q;
-  logic                stat_done_q;
-  logic [StatBits-1:0] stat_count_q;
-  logic                stat_blocks_ready;
-  logic                stat_held_q;
+  logic                    stat_active_q;
+  logic                    stat_done_q;
+  logic [    StatBits-1:0] stat_count_q;
+  logic                    stat_blocks_ready;
+  logic                    stat_held_q;
+  logic                    stat_fire;
+  logic                    stat_pass_end;
+  logic                    shadow_full_q;
+  logic [SeqKtileBits-1:0] stat_ktile_q;
+  logic [ SeqTileBits-1:0] stat_tile_q;
+  logic [    SeqKBits-1:0] stat_kpos_q;
+  logic                    stat_two_chunks;
+  logic                    swap_fire;
 
-  assign stat_blocks_ready = block_valid_q[0] && (job_i.chunks < 2 || block_valid_q[1]);
-  assign stat_valid_o      = stat_held_q || (stat_active_q && stat_blocks_ready && !stop_i);
+  // the shadow registers take the next K tile once the previous swap has emptied them
+  assign stat_two_chunks = job_i.ktiled ? job_i.tile_cols == 8'(2 * ChunkBytes)
+                                          && stat_kpos_q + SeqKBits'(ChunkBytes) < job_i.k
+                                        : job_i.chunks >= 2;
+  assign stat_blocks_ready = block_valid_q[0] && (!stat_two_chunks || block_valid_q[1]);
+  assign stat_valid_o = stat_held_q || (stat_active_q && !shadow_full_q && stat_blocks_ready
+                                        && !stop_i);
+  assign stat_fire = stat_valid_o && stat_ready_i;
+  assign stat_pass_end = stat_fire && stat_count_q == StatBits'(Dim - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -429,23 +513,56 @@ module gn_seq_feed
       stat_count_q  <= '0;
     end else if (stop_i && !stat_held_q) begin
       stat_active_q <= 1'b0;
-    end else if (stat_valid_o && stat_ready_i) begin
+    end else if (stat_fire) begin
       stat_count_q <= stat_count_q + 1'b1;
-      if (stat_count_q == StatBits'(Dim - 1)) begin
-        stat_active_q <= 1'b0;
+      if (stat_pass_end) begin
+        stat_active_q <= job_i.ktiled && !(stat_ktile_q == job_i.ktiles - 1'b1
+                                           && stat_tile_q == job_i.feed_tiles - 1'b1);
         stat_done_q   <= 1'b1;
       end
     end
   end
 
-  // physical row r = g*R + m takes X[m, g*Dim + Dim-1-count]
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_full_q <= 1'b0;
+      stat_ktile_q  <= '0;
+      stat_tile_q   <= '0;
+      stat_kpos_q   <= '0;
+    end else if (start_i || step_stop) begin
+      shadow_full_q <= 1'b0;
+      stat_ktile_q  <= '0;
+      stat_tile_q   <= '0;
+      stat_kpos_q   <= '0;
+    end else begin
+      if (stat_pass_end) begin
+        shadow_full_q <= 1'b1;
+      end else if (swap_fire) begin
+        shadow_full_q <= 1'b0;
+      end
+      if (stat_pass_end && job_i.ktiled) begin
+        if (stat_ktile_q != job_i.ktiles - 1'b1) begin
+          stat_ktile_q <= stat_ktile_q + 1'b1;
+          stat_kpos_q  <= stat_kpos_q + SeqKBits'(job_i.tile_cols);
+        end else begin
+          stat_ktile_q <= '0;
+          stat_kpos_q  <= '0;
+          stat_tile_q  <= stat_tile_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // physical row r = g*R + m takes X[m, kpos + g*Dim + Dim-1-count]
   always_comb begin
     for (int unsigned r = 0; r < Dim; r++) begin
       logic [SeqRowBits-1:0] row;
       logic [           7:0] col;
       row = SeqRowBits'(r) & ((SeqRowBits'(1) << job_i.rows_log2) - 1'b1);
-      col = 8'((r >> job_i.rows_log2) * Dim) + 8'(Dim - 1) - 8'(stat_count_q);
-      if (row < job_i.m && {8'b0, col} < job_i.k) begin
+      col = 8'((r >> job_i.rows_log2) * Dim) + 8'(Dim - 1) - 8'(stat_count_q)
+            + 8'(stat_kpos_q[5:0]);
+      if (row < job_i.m && stat_kpos_q + SeqKBits'(col) - SeqKBits'(stat_kpos_q[5:0]) < job_i.k)
+      begin
         stat_o[r*8+:8] = window_q[col[6]][row[$clog2(Dim)-1:0]][col[5:0]*8+:8];
       end else begin
         stat_o[r*8+:8] = '0;
@@ -460,7 +577,8 @@ module gn_seq_feed
   logic [SubstepBits-1:0] substep_q;
   logic [  SeqTileBits:0] slots_freed_q;
   logic                   is_slot_ok;
-  logic                   is_gap_q;
+  logic [            1:0] is_gap_q;
+  logic                   pass_first;
   logic [   SeqKBits-1:0] step_k;
   logic                   step_real;
   logic                   step_block;
@@ -474,8 +592,12 @@ module gn_seq_feed
                   + (SeqKBits'(entry.meta.index) << steps_log2) + SeqKBits'(substep_q);
   assign step_real = step_k < job_i.span_valid;
   assign step_block = job_i.stream_x ? consume_block_q : step_k[6];
-  assign operands_ready = job_i.is_mode ? stat_done_q && is_slot_ok && !is_gap_q
+  assign pass_first = job_i.ktiled ? (step_k & SeqKBits'(job_i.tile_cols - 1'b1)) == '0
+                                    : step_k == '0;
+  assign operands_ready = job_i.is_mode ? (pass_first ? shadow_full_q : stat_done_q) && is_slot_ok
+                                          && is_gap_q == '0
                           : block_valid_q[step_block];
+  assign swap_fire = step_fire && job_i.is_mode && pass_first;
   // A step that stalls stays offered until taken, also across a stop, so its entry,
   // position and activation block are kept until then.
   // A held step is dropped by a stop in a closed cycle, because a critical
@@ -493,6 +615,9 @@ module gn_seq_feed
     block_clear = '0;
     if (step_fire && !job_i.is_mode && job_i.stream_x && chunk_end) begin
       block_clear[consume_block_q] = 1'b1;
+    end
+    if (stat_pass_end && job_i.ktiled) begin
+      block_clear = 2'b11;
     end
   end
 
@@ -523,23 +648,27 @@ module gn_seq_feed
     end
   end
 
-  // input-stationary results cannot stall, so a step waits for its result slot and
-  // the full shape issues every other cycle to stay within the buffer write rate
+  // Input-stationary results cannot stall, so a step waits for its result slot and keeps
+  // the spacing that holds the results within the buffer rate.
   assign is_slot_ok = (SeqTileBits + 1)'(step_k >> (DimLog2 + 32'(job_i.groups_log2)))
                       < slots_freed_q + (SeqTileBits + 1)'(AccSlots);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slots_freed_q <= '0;
-      is_gap_q      <= 1'b0;
+      is_gap_q      <= '0;
     end else if (start_i || step_stop) begin
       slots_freed_q <= '0;
-      is_gap_q      <= 1'b0;
+      is_gap_q      <= '0;
     end else begin
       if (slot_free_i) begin
         slots_freed_q <= slots_freed_q + 1'b1;
       end
-      is_gap_q <= step_fire && job_i.is_mode && job_i.rows_log2 > 3'd4;
+      if (step_fire && job_i.is_mode) begin
+        is_gap_q <= job_i.step_gap;
+      end else if (is_gap_q != '0) begin
+        is_gap_q <= is_gap_q - 1'b1;
+      end
     end
   end
 
@@ -572,9 +701,10 @@ module gn_seq_feed
           shape: job_i.shape,
           is_mode: job_i.is_mode,
           fp8: job_i.fp8,
-          first: step_k == '0,
+          first: pass_first,
           last: step_k == job_i.span_valid - 1'b1,
-          tag: job_i.is_mode ? step_k : 16'(entry.meta.tile)
+          tag: job_i.is_mode ? {entry.meta.fin, entry.meta.acc, step_k[TagAccBit-1:0]}
+                             : 16'(entry.meta.tile)
       };
 
   // ==========================================================================

@@ -10,6 +10,7 @@ package gn_seq_pkg;
   localparam int unsigned SeqKBits = 16;
   localparam int unsigned SeqNBits = 14;
   localparam int unsigned SeqTileBits = 9;
+  localparam int unsigned SeqKtileBits = 10;
   localparam int unsigned SeqChunkBits = 9;
   localparam int unsigned SeqOctetBits = 13;
   localparam int unsigned SeqBlockBits = 13;
@@ -28,6 +29,10 @@ package gn_seq_pkg;
   localparam int unsigned AccSlots = 4;
   localparam int unsigned AccSlotRows = 32;
   localparam int unsigned AccResultRow = 128;
+
+  // IS step tag above the column: the pass adds to its lanes, the pass is the tile's last
+  localparam int unsigned TagAccBit = 14;
+  localparam int unsigned TagFinBit = 15;
 
   // Sequence numbers wrap at 2^32, so order is taken from the signed difference. A cancel
   // reaches items at most 2^31 - 1 numbers after its own.
@@ -62,6 +67,11 @@ package gn_seq_pkg;
     logic [SeqTileBits-1:0]  tiles;
     logic [SeqTileBits-1:0]  feed_tiles;
     logic [2:0]              feed_last_panels;
+    logic                    ktiled;
+    logic [SeqKtileBits-1:0] ktiles;
+    logic [SeqBlockBits-1:0] tile_blocks;
+    logic [SeqBlockBits-1:0] last_blocks;
+    logic [1:0]              step_gap;
     logic [7:0]              tile_cols;
     logic [31:0]             x_scale;
     logic [31:0]             out_scale;

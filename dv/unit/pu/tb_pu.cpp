@@ -797,6 +797,7 @@ static bool rule_input_stationary(const Gemm& g) {
   if (g.dataflow == 1) return false;
   if (g.dataflow == 2) return true;
   uint64_t k = g.k, n = g.n;
+  if (k > 4 * (uint64_t)kDim) return false;
   if (2 * k >= 3 * n) return false;
   if (2 * n >= 3 * k) return true;
   uint64_t kp = round_up(g.k, 8), np = round_up(g.n, 8);
@@ -812,7 +813,9 @@ static bool supported(const Gemm& g) {
   const uint32_t c = kDim * kDim / shape_rows(g.m);
   const uint32_t span = is ? round_up(g.n, 8) : round_up(g.k, 8);
   const uint32_t rsize = g.residual_bf16 ? 2 : 4;
-  if (g.m < 1 || g.m > kDim || (is && (uint32_t)g.k > c) || span % kBlockSteps) return false;
+  const bool k_tiles_whole = c * kDim >= 256;
+  if (g.m < 1 || g.m > kDim || (is && (uint32_t)g.k > c && !k_tiles_whole) || span % kBlockSteps)
+    return false;
   if ((uint64_t)g.m * round_up(g.k, 64) > 65536) return false;
   return round_up(4 * g.n, 64) + (g.residual ? g.m * round_up(g.n * rsize, 64) : 0) <= 32768;
 }
@@ -834,6 +837,12 @@ static uint64_t cycle_bound(const Gemm& g, int read_latency) {
     uint64_t p = (g.n + kDim - 1) / kDim, tiles = (p + groups - 1) / groups;
     ttile = std::max({ttile, kp, r + kDim});
     tsteps = std::max(kp + (tiles - 1) * ttile, (p * kp * kDim + 127) / 128);
+  } else if ((uint64_t)g.k > c) {
+    // K tiles: every pass charged at least 4D, its epilogue traffic inside the pass
+    uint64_t s = std::max<uint64_t>(1, r / 8), tiles = (g.n + c - 1) / c;
+    uint64_t ktiles = (g.k + c - 1) / c;
+    auto tpass = [&](uint64_t width) { return std::max<uint64_t>(width * s, 4 * kDim); };
+    tsteps = ktiles * ((tiles - 1) * tpass(c) + tpass(np - (tiles - 1) * c));
   } else {
     uint64_t s = std::max<uint64_t>(1, r / 16), tiles = (g.n + c - 1) / c;
     ttile = std::max(ttile, c * s);
@@ -1238,13 +1247,10 @@ static std::vector<Test> tests() {
   list.push_back({"is_rule_m16_fp8", [](Harness& h) { return single(h, "is_rule_m16_fp8", 16, 48, 256, kFp8, kOutBf16); }});
   list.push_back({"is_override_m32_resid", [](Harness& h) { return single(h, "is_override_m32_resid", 32, 30, 77, kInt8, kOutFp8, true, false, 2); }});
   list.push_back({"is_rule_m3_int8_out", [](Harness& h) { return single(h, "is_rule_m3_int8_out", 3, 128, 600, kInt8, kOutInt8, true, true); }});
-  list.push_back({"is_k_over_c_unsupported", [](Harness& h) {
+  list.push_back({"is_k_over_c_two_k_tiles", [](Harness& h) {
     Allocator alloc;
-    Item it = make_item(place(alloc, h.hbm, 32, 64, 128, kInt8, kOutFp32, false, false, 2), 2);
-    it.expect_done = false;
-    it.expect_unsupported = true;
-    std::vector<Item> items{it};
-    return run_items(h, "is_k_over_c_unsupported", items);
+    std::vector<Item> items{make_item(place(alloc, h.hbm, 32, 64, 128, kInt8, kOutFp32, false, false, 2), 2)};
+    return run_items(h, "is_k_over_c_two_k_tiles", items);
   }});
   list.push_back({"abuf_limit_unsupported", [](Harness& h) {
     Allocator alloc;
@@ -3139,6 +3145,7 @@ static void add_vector_tests(std::vector<Test>& list) {
 // ============================================================================
 
 #include "vec_cases.h"
+#include "gemm_long_cases.h"
 
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
@@ -3165,6 +3172,7 @@ int main(int argc, char** argv) {
   add_coll_tests(list);
   add_vector_tests(list);
   add_vector_row_tests(list);
+  if (kDim == 32) add_long_gemm_tests(list);
   int passed = 0, failed = 0;
   int known_failed = 0;
   for (size_t index = 0; index < list.size(); index++) {
