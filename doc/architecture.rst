@@ -57,7 +57,8 @@ Not built                                       Visible effect
 Throttle-aware placement                        Throttled PUs keep their work (section 9.3)
 Row, rotary and top-k operators                 The PU completes those VECTOR operators
                                                 UNSUPPORTED, and ATTENTION completes UNSUPPORTED
-Input-stationary across several K tiles         IS with K > C completes UNSUPPORTED (specified, section 7.4.1)
+IS across K tiles at D = 8 with C of 8 or 16    IS with K > C completes UNSUPPORTED in those shapes
+                                                (section 7.4.1)
 Chunked activation loads                        GEMMs beyond the activation buffer complete UNSUPPORTED
                                                 (specified, section 7.4.1)
 Policies other than single and OS-S             IS-S, OS-ST and IS-ST complete UNSUPPORTED

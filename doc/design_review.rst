@@ -98,7 +98,7 @@ The findings of the architecture review are listed in the table.
      - IS with K over several tiles accumulates partials faster than the accumulator buffer allows in the 16x64 and 32x32 shapes, so M = 32, K = 256, N = 4096 takes twice the OS time.
      - High
      - The dataflow belongs to the stored weight tensor (second review, case 1), so an IS tensor is never switched to OS. IS across several K tiles is not built in this release, and an IS GEMM with K > C completes UNSUPPORTED. When it is built, its accumulator-buffer rate in the 16x64 and 32x32 shapes will be charged by the cycle model.
-     - ``is_k_over_c_unsupported`` (test-pu). The M = 32, K = 256, N = 4096 case waits for IS across K tiles
+     - ``is_k_over_c_two_k_tiles`` and the ``ktile_`` cases (test-pu). The M = 32, K = 256, N = 4096 case is not run
    * - 11
      - The 16 KB weight FIFO is below the bandwidth-delay product at 150 cycles, so the hold rule leaves a gap per work item, and the projection margin is about 1 %.
      - Medium

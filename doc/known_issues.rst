@@ -30,10 +30,10 @@ missing and what a user sees.
      - The Microarchitecture (section 7.2) places VECTOR slot ``s`` in banks ``4s`` to ``4s + 3`` of the accumulator buffer, so that landing writes and lane reads never meet. The DMA lands each beat at consecutive buffer addresses, so a 256-byte burst spans all eight banks. The VECTOR unit therefore places slot ``s`` in rows ``128s`` to ``128s + 127``, reads X through port 10 and X2 through port 11, and a lane read can wait for a landing write in the same bank. The element-wise cases of ``make test-pu`` meet their bounds of section 12.2 with this layout at read latencies 150 and 200 without ECC errors, which is all that was run. The change was reviewed only after its RTL (design review record, section 10), and the review's findings are open. At read latencies below about 64 cycles the landing of the next unit and the lane reads compete for every bank, which section 12.2 does not charge (up to 199 cycles per unit against 192 in the review's sketch of the arbiter). One corrected ECC error can cost far more than the two cycles allowed. Sources of different widths read one bank twice in a quarter of the groups, and section 7.2 of the Microarchitecture still describes the planned slots. None of these has a test.
    * - IS-S, OS-ST and IS-ST partitioning
      - Specified (interface specification, sections 8.5 and 8.10 to 8.13, bounds in section 12.5) and implemented in the reference model (``dv/model/gn_partition.cpp``), but no RTL exists, so these policies complete UNSUPPORTED. The RTL also still decodes POLICY 0 as OS-S for every PU_MASK of more than one PU, so a GEMM with POLICY 0 whose N is not a multiple of the PU count completes FAILED as illegal instead of following the selection table. ROOT (GEMM word 12) is not decoded by the RTL, which treats word 12 as reserved.
-   * - Input-stationary across several K tiles
-     - Specified (interface specification, sections 8.6, 8.8 and 12) and followed by the reference model when its build flag is set, but the sequencer, collector and accumulator-buffer changes and the first row of the dataflow rule are not built. IS with K > C completes UNSUPPORTED.
+   * - Input-stationary across several K tiles in the 8x8 layout configuration
+     - IS with K > C is built for every shape at D = 32, with the first row of the dataflow rule (interface specification, sections 8.6 and 8.8). At D = 8 the shapes with C of 8 and 16 have output tiles shorter than one weight burst in the IS layout, so an IS GEMM with K > C in those shapes still completes UNSUPPORTED there.
    * - Chunked activation loads
-     - Specified (interface specification, sections 8.9 and 12) and followed by the reference model when its build flag is set, but the per-chunk hold rule and the second descriptor slot of the DMA and the group and chunk loops of the sequencer are not built. GEMMs beyond the activation buffer limit complete UNSUPPORTED.
+     - Specified (interface specification, sections 8.9 and 12) and followed by the reference model when its build flag is set, but the per-chunk hold rule and the second descriptor slot of the DMA, the group and chunk loops of the sequencer and the accumulating OS drain are not built. GEMMs beyond the activation buffer limit complete UNSUPPORTED, and so does a chunked IS GEMM.
    * - MoE gating and expert dispatch
      - Specified (interface specification, section 9.6, bound in section 12.6) and implemented in the reference model (``dv/model/gn_moe.cpp``), but no RTL exists, so MOE completes UNSUPPORTED. The RTL does not yet check the MOE body by the rules of section 6.5.
    * - Throttle-aware placement
@@ -137,14 +137,16 @@ The checks below are missing or limited in this release.
      - ``make test-vec-sfu`` checks RSQRT against the reference model, but no operator that uses it is built. EXP and RECIP run in the activation unit, whose SILU, GELU and gated products are checked byte for byte against the reference model by ``make test-pu``.
    * - The activation unit works beside the lanes, not through them
      - ``gn_pu_vec_act`` gives every lane its own two multipliers, fused multiply-add, adder and special-function unit for the activations, instead of running the intermediate steps through the epilogue lane's fused multiply-add as the issue cycles of section 12.2 of the interface specification assume. Because that unit cannot stall, it keeps the ``x``, ``x2`` and SIGMOID of up to 37 groups and the ``e`` of 26 in flops (about 80,000 flops for 16 lanes), which a scheme that re-reads X from its slot would not need. ``make synth`` was not run on the changed PU, so neither the area nor the timing of the unit is measured.
-   * - K tiles and chunked loads have no test on the design
-     - The tests and cover points CP52 to CP57 (Test Plan, section 5.4) wait for the RTL. Only ``make test-model`` checks the specified figures, on the reference model, whose hand-worked bounds come from the same reading of the formulas as the model, and whose results are compared with a sum taken in the order of the schedule.
+   * - Chunked loads have no test on the design, K tiles only unit tests
+     - The ``ktile_`` cases of ``make test-pu`` run IS across K tiles on the PU against the testbench's own GEMM reference and the bound of section 12 (Test Plan, section 5.4). No top-level test of section 5.4 has run on this RTL, no test-mem case runs IS accumulation in the accumulator buffer, and no case injects an uncorrectable error into a lane that an accumulation reads, so the failure code of that case is unchecked. The chunked tests and cover points CP53, CP54, CP56 and CP57 wait for the RTL, and for them only ``make test-model`` checks the specified figures on the reference model.
+   * - Accumulating IS drain not synthesized
+     - The collector adds the old lanes in 32 adders of 64 bits on the path from its block and old-lane registers to the accumulator buffer's write data, and keeps two blocks of old lanes (16 Kbit of flops at D = 32). ``make synth`` was not run on the changed PU, so neither the timing of that path nor the area is measured.
    * - Slow IS across K tiles in the taller shapes
      - IS with K > C runs its steps at one half (16x64) or one quarter (32x32) of the 8x128 rate, so the accumulator buffer keeps half its rate for the epilogue. The dataflow rule does not depend on M, so automatic IS with K from C + 1 to 4D at M above D/4 pays that cost. It is stated, not removed (interface specification, section 8.8).
    * - X read more than once in wide chunked items
      - A chunked item with more than four output tiles reads X once per group of four tiles (interface specification, section 8.7). Weights stay fetch-once.
-   * - Chunk-boundary and pass allowances are argued, not measured
-     - ``Twait`` and the 4D minimum of a pass rest on timing arguments (interface specification, sections 8.8, 8.9 and 12), and the round-robin wait of 9 + 2D cycles next to an accumulating drain is derived. None can be measured before the RTL exists.
+   * - Chunk-boundary allowances are argued, not measured
+     - ``Twait`` rests on a timing argument (interface specification, sections 8.9 and 12), and the round-robin wait of 9 + 2D cycles next to an accumulating OS drain is derived. Neither can be measured before the chunked RTL exists. The 4D minimum of a pass is met by every ``ktile_`` case of ``make test-pu``, which is all that measures it.
    * - The VECTOR tests have not passed on a design
      - They were built and run against the design of this release, where VECTOR completes UNSUPPORTED, and every one of them failed on its record, its Y bytes or its reads (Test Plan, section 5.5). That shows that their checks can fail, but not that every expectation is right, and an error in a test can still show when the vector core lands.
    * - SOFTMAX_BLOCK state reads of units of fewer than four rows

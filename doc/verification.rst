@@ -309,7 +309,7 @@ Section 8.4 says which of them ``make coverage`` counts.
      - ``illegal_command`` and ``collective_illegal`` (test-top), ``illegal_forms``, ``unknown opcode`` and ``reserved header bit`` (test-ctl)
    * - CP11
      - Every opcode and GEMM form that completes UNSUPPORTED
-     - ``unsupported`` (test-top), ``abuf_limit_unsupported`` and ``is_k_over_c_unsupported`` (test-pu)
+     - ``unsupported`` (test-top), ``abuf_limit_unsupported`` (test-pu)
    * - CP12
      - BARRIER, SEMAPHORE ADD and WAIT, header wait and signal fields
      - ``nop_barrier_semaphore`` (test-top), ``barrier`` and ``semaphores`` (test-ctl)
@@ -432,7 +432,7 @@ Section 8.4 says which of them ``make coverage`` counts.
      - Placement and strobes on the reference model in test-model. ``attention_after_kv_write`` (section 5.3) is not yet written
    * - CP52
      - IS with K > C in each shape, with a narrow last output tile and a last K tile of fewer panels
-     - test-model on the reference model. The tests of section 5.4 are not yet written
+     - The ``ktile_`` cases of test-pu (section 5.4), and test-model on the reference model. The top-level tests of section 5.4 are not run on this RTL
    * - CP53
      - Chunked activations in OS and IS, with M of 5, 8, 16 and 32 and a last chunk of one column
      - test-model on the reference model. The tests of section 5.4 are not yet written
@@ -441,7 +441,7 @@ Section 8.4 says which of them ``make coverage`` counts.
      - Tests of section 5.4, not yet written
    * - CP55
      - Every product at the largest magnitude and one sign at K = 16384, OS and IS, M = 8 and 32
-     - test-model on the reference model. ``exactness_limit`` of section 5.4 is not yet written
+     - test-model on the reference model. ``ktile_k16384_fp8_max`` and ``ktile_k16384_int8`` (test-pu) take IS at M = 4, the largest M whose X fits without chunks. ``exactness_limit`` of section 5.4 is not run on this RTL
    * - CP56
      - Error, abort and engine reset in each chunk and during an accumulating drain
      - Tests of section 5.4, not yet written
@@ -482,7 +482,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Rows of 1 to 64 experts with K from 1 to 8, valid lengths shorter than COLS (the experts past them sent masked or not sent), -inf, +inf and NaN logits, scaled logits past the FP32 range and below it, equal pairs and pairs with equal ``s`` and different ``e``, candidates in random index order in a fifth of the rows, and rows left without an end. The cases are ``back_to_back`` (each row start with its first candidate and each row end with its last, every result taken at once, which must cost no input cycle), ``random_gaps``, ``long_stalls`` (results held 97 % of the cycles), ``special_values``, ``reset_mid_row`` (a reset in mid-row in about one row of 40), ``directed`` (16 fixed rows four times), ``signed_zero`` and ``signed_zero_spec``. Each case starts from random flop contents and a reset, and drives noise on every idle input field. The K entries of every row are checked against ``vec_topk`` of the reference model (index, ``s`` and ``e``) and ``K'`` against its count of ranked experts. ``signed_zero`` checks rows that mix +0 and -0 against the model, and ``signed_zero_spec`` checks the same rows against the pair order of the interface specification (section 9.2.3) written out in the test. Every result must appear exactly two cycles after its row end, or one cycle after the previous result is taken if that is later, and the input may wait only behind a row end with two results held
    * - test-pu
      - PU with sequencer, DMA, buffers, array and epilogue
-     - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_unsupported``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), ``random_gemm_bounds`` (24 GEMMs of random M, K, N, DTYPE, OUT_FMT, residual and DATAFLOW from a fixed seed, half of them with K of at most 24, each run alone and checked against its own cycle bound), the collective items of section 5.1 at the PU's ports, and the VECTOR items below. Every case has a progress watchdog of 3,888 cycles without a handshake
+     - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_two_k_tiles``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), ``random_gemm_bounds`` (24 GEMMs of random M, K, N, DTYPE, OUT_FMT, residual and DATAFLOW from a fixed seed, half of them with K of at most 24, each run alone and checked against its own cycle bound), the ``ktile_`` cases of section 5.4, the collective items of section 5.1 at the PU's ports, and the VECTOR items below. Every case has a progress watchdog of 3,888 cycles without a handshake
    * - test-pu (VECTOR)
      - PU with the VECTOR unit, DMA, buffers and lanes
      - Each VECTOR item is checked byte for byte against ``vector_execute`` of the reference model, its reads against the beats of section 9.2.7 of the interface specification (each read once) and its cycle count against ``vector_bound``. ``vector_add_formats``, ``vector_mul_formats``, ``vector_dequant_formats`` and ``vector_requant_formats`` run every input and output format (a random second input format) on rows of 1 to 4,100 elements with random valid lengths and per-channel scales. ``vector_add_8x4096_fp32`` (16 units), ``vector_add_latency_200`` (the same at 200 cycles of read latency), ``vector_dequant_long_rows`` (rows of 9,000 INT8 elements), ``vector_random_backpressure_0`` and ``_1`` (element-wise items and GEMMs under HBM backpressure), ``vector_read_error`` (SLVERR on an X2 burst of a later unit), ``vector_write_error``, ``vector_thermal_critical`` (the critical flag in mid-item fails it with code 0x08), ``vector_cancel_mid_item`` and ``vector_reset_mid_item`` (each followed by clean items). ``vector_silu_formats``, ``vector_gelu_formats``, ``vector_mul_silu_formats`` and ``vector_mul_gelu_formats`` do the same for the activations, with the first 20 elements of every FP32 row set to the edges of SIGMOID (±0, ±inf, NaNs, ±127 and just past ±128, subnormals, the FP32 limits), and ``vector_silu_8x4096_fp32`` and its GELU and gated copies check the bound of a long item, ``vector_silu_one_group`` and its copies that of one element and of one group, where the latency of the chain is not hidden. ``vector_activation_backpressure`` mixes activations, element-wise items and GEMMs under HBM backpressure, ``vector_activation_read_error`` puts an SLVERR on an X2 burst of a gated GELU product, and ``vector_activation_cancel`` and ``vector_activation_reset`` cut MUL with SiLU, GELU and MUL with GELU (the last under backpressure) at three points while groups are in the activation chain, each followed by clean activations. The operators that the PU does not run must complete UNSUPPORTED without a read or a write: ``vector_between_gemms`` and its backpressure copy (every operator between GEMM items whose data are checked), ``vector_back_to_back`` (36 items, MUL under each activation), ``vector_cancel_queued``, ``vector_cancel_sweep`` (a cancel 0 to 7 cycles after the item is queued, which now also cancels a running SILU and GELU, listed as failing), ``vector_after_error`` and ``vector_clear_and_reset``. The GEMM fields of every VECTOR item describe a GEMM with no writable Y, so an item run as a GEMM shows up as reads and violations
@@ -1121,11 +1121,46 @@ within 1 BF16 ulp, which misses the vector accuracy target (Known Issues).
 5.4 K tiles and chunked loads
 -----------------------------
 
-The tests below are planned for IS across K tiles and chunked activation
-loads (interface specification, sections 8.8, 8.9 and 12). None is written,
-because the RTL is not built and such a GEMM completes UNSUPPORTED. Each
-compares every result with the reference model run with the feature on, and
-checks the bound at full rate.
+IS across K tiles is built and chunked activation loads are not. The PU
+cases below run IS across K tiles in ``make test-pu``. Each compares every
+output byte with the testbench's own GEMM reference, which sums the exact
+products in column order, checks that every weight, X, scale and residual
+beat is read exactly once, and checks the cycle count against the bound of
+section 12 with its K-tile terms (read latency 150, write latency 60). Cases
+named ``single`` run once at full rate and once more under HBM backpressure,
+where the bound is not checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Checks
+   * - ``ktile_m4_c_plus_1``, ``ktile_m12_c_plus_1``, ``ktile_m32_c_plus_1``
+     - K = C + 1 in 8x128, 16x64 and 32x32, a last K tile of one column
+   * - ``ktile_m8_two_c``, ``ktile_m16_two_c``, ``ktile_m32_two_c_fp8_out``, ``is_k_over_c_two_k_tiles``
+     - K = 2C in each shape, with residual, FP8 input and every output format between them
+   * - ``ktile_m32_ragged_k_and_n``, ``ktile_m16_ragged_fp8_resid``, ``ktile_m3_ragged_int8_out``
+     - Several K tiles with a last K tile of fewer panels and a narrow last output tile (M = 32, K = 100, N = 203 among them)
+   * - ``ktile_m8_many_tiles``, ``ktile_m1_gemv``
+     - Five output tiles of five K tiles each, and a GEMV of eight K tiles
+   * - ``ktile_rule_auto_is``, ``ktile_rule_k_over_4d_os``
+     - DATAFLOW 0 giving IS at M = 32, K = 100, N = 400 and OS by the first row of the rule at M = 8, K = 200, N = 600
+   * - ``ktile_k16384_fp8_max``, ``ktile_k16384_int8``
+     - K = 16384 at M = 4 with every FP8 product at ``448 x 448`` of one sign, then of the other sign with a residual, random INT8 and every INT8 product at ``-128 x -128``
+   * - ``ktile_random_bounds``
+     - Twelve IS GEMMs with K > C of random M, K up to 700, N up to 300, DTYPE, OUT_FMT and residual from a fixed seed, each alone against its bound
+   * - ``ktile_slverr_later_pass``
+     - SLVERR on a weight burst of K tile 2, under backpressure, with a queued item behind it and a clean item after it
+   * - ``ktile_cancel_later_pass``
+     - A cancel during the fourth pass of M = 32, K = 256, N = 256 with a queued item, both reported cancelled, then a clean K-tiled item within its bound
+   * - ``ktile_between_items``
+     - K-tiled items between short IS and OS items and shape changes, under backpressure
+
+The top-level tests below are planned for IS across K tiles and chunked
+activation loads (interface specification, sections 8.8, 8.9 and 12). None
+has run on this RTL. Each compares every result with the reference model run
+with the feature on, and checks the bound at full rate.
 
 .. list-table::
    :header-rows: 1
@@ -1186,8 +1221,8 @@ checks the bound at full rate.
      - 150 / 60
      - Throttle at duty 8 entered during a chunked GEMM: bit-exact, the throttled bound of section 12.3
 
-The unit cases planned with them are ``is_k_tiles``, ``is_k_tiles_spaced``,
-``chunked_os``, ``chunked_is``, ``chunk_cancel_sweep`` and
+The unit cases planned with them are ``is_k_tiles_spaced`` (steps no closer
+than ``S_K`` cycles, which no PU case checks), ``chunked_os``, ``chunked_is``, ``chunk_cancel_sweep`` and
 ``stop_while_half_held`` in test-pu, ``chunk_hold_rule`` (reserved bursts
 ahead of weight bursts, the weight limit of a segment whose chunk is out,
 with the FIFO full), ``chunk_landing_halves`` and ``chunk_abort_held`` in

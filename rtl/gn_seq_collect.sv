@@ -167,10 +167,10 @@ module gn_seq_collect
     end
   end
 
-  assign drain_info  = block_info_q[drain_q];
+  assign drain_info = block_info_q[drain_q];
   assign drain_valid = block_full_q[drain_q] && (!drain_info.acc || old_ready_q[drain_q])
                        && !stop_i && !read_turn;
-  assign drain_last  = 8'({drain_group_q, 3'b111}) >= 8'(job_i.m - 1'b1);
+  assign drain_last = 8'({drain_group_q, 3'b111}) >= 8'(job_i.m - 1'b1);
 
   // port p writes bank p, which holds the word of row m with (word + m) mod 8 = p
   logic [Ports-1:0][SeqRowBits-1:0] drain_row;
@@ -228,25 +228,25 @@ module gn_seq_collect
     logic                 last;
   } lane_read_t;
 
-  logic       [        1:0][Dim-1:0][WordBits-1:0] old_q;
-  logic       [        1:0]                        old_ready_q;
-  logic                                            read_active_q;
-  logic                                            read_block_q;
-  logic       [GroupBits-1:0]                      read_group_q;
-  logic       [ SlotBits-1:0]                      read_slot_q;
-  logic       [        1:0]                        read_part_q;
-  logic       [        2:0]                        read_word_q;
-  logic       [    Ports-1:0]                      write_held_q;
-  logic       [    Ports-1:0][  SeqRowBits-1:0]    read_row;
-  logic       [    Ports-1:0][  SeqRowBits-1:0]    back_row;
-  logic       [ReadDelay-1:0]                      back_valid_q;
-  lane_read_t [ReadDelay-1:0]                      back_q;
-  lane_read_t                                      back;
-  logic                                            read_arm;
-  logic                                            read_turn;
-  logic                                            read_step;
-  logic                                            read_last;
-  logic                                            back_valid;
+  logic       [          1:0][       Dim-1:0][WordBits-1:0] old_q;
+  logic       [          1:0]                               old_ready_q;
+  logic                                                     read_active_q;
+  logic                                                     read_block_q;
+  logic       [GroupBits-1:0]                               read_group_q;
+  logic       [ SlotBits-1:0]                               read_slot_q;
+  logic       [          1:0]                               read_part_q;
+  logic       [          2:0]                               read_word_q;
+  logic       [    Ports-1:0]                               write_held_q;
+  logic       [    Ports-1:0][SeqRowBits-1:0]               read_row;
+  logic       [    Ports-1:0][SeqRowBits-1:0]               back_row;
+  logic       [ReadDelay-1:0]                               back_valid_q;
+  lane_read_t [ReadDelay-1:0]                               back_q;
+  lane_read_t                                               back;
+  logic                                                     read_arm;
+  logic                                                     read_turn;
+  logic                                                     read_step;
+  logic                                                     read_last;
+  logic                                                     back_valid;
 
   // The old lanes of a block are read from its first column on, so they are back before
   // the block is full. Reads go ahead of the drain, which has two blocks of slack.
@@ -304,7 +304,8 @@ module gn_seq_collect
   always_ff @(posedge clk_i) begin
     back_q <= {
       back_q[ReadDelay-2:0],
-      lane_read_t'{block: read_block_q, group: read_group_q, word: read_word_q, last: read_last}
+      lane_read_t
+'{block: read_block_q, group: read_group_q, word: read_word_q, last: read_last}
     };
   end
 
@@ -359,16 +360,17 @@ module gn_seq_collect
   // Buffer ports
   // ==========================================================================
 
-  logic [Ports-1:0][WordBits-1:0] drain_word;
+  logic [Ports-1:0][WordLanes-1:0][LaneBits-1:0] drain_partial;
+  logic [Ports-1:0][WordLanes-1:0][LaneBits-1:0] drain_old;
+  logic [Ports-1:0][ WordBits-1:0]               drain_word;
 
   // 64-bit lane sums of a later pass
   always_comb begin
     for (int unsigned p = 0; p < Ports; p++) begin
+      drain_partial[p] = block_q[drain_q][drain_row[p][$clog2(Dim)-1:0]];
+      drain_old[p]     = drain_info.acc ? old_q[drain_q][drain_row[p][$clog2(Dim)-1:0]] : '0;
       for (int unsigned l = 0; l < WordLanes; l++) begin
-        drain_word[p][l*LaneBits+:LaneBits] =
-            block_q[drain_q][drain_row[p][$clog2(Dim)-1:0]][l*LaneBits+:LaneBits]
-            + (drain_info.acc ? old_q[drain_q][drain_row[p][$clog2(Dim)-1:0]][l*LaneBits+:LaneBits]
-                              : LaneBits'(0));
+        drain_word[p][l*LaneBits+:LaneBits] = drain_partial[p][l] + drain_old[p][l];
       end
     end
   end
@@ -419,7 +421,7 @@ module gn_seq_collect
     end else begin
       held_q       <= acc_req_valid_o & ~acc_req_ready_i;
       write_held_q <= acc_req_valid_o & ~acc_req_ready_i & acc_req_write_o;
-      os_held_q <= os_path && acc_req_valid_o[0] && !acc_req_ready_i[0];
+      os_held_q    <= os_path && acc_req_valid_o[0] && !acc_req_ready_i[0];
     end
   end
 

@@ -234,7 +234,7 @@ module gn_seq_ctl
   logic [SeqBlockBits-1:0] blocks;
 
   assign is_long = choose_is && k_full > 16'(tile_cols);
-  assign blocks = SeqBlockBits'(span_pad >> BlockLog2);
+  assign blocks  = SeqBlockBits'(span_pad >> BlockLog2);
   always_comb begin
     if (is_long) begin
       long_last_panels = (last_ktile_panels != '0) ? last_ktile_panels : groups;
@@ -268,15 +268,15 @@ module gn_seq_ctl
 
   always_comb begin
     case (desc_q)
-      DescX:          last_desc = 1'b0;
-      DescScale:      last_desc = 1'b0;
-      DescResid:      last_desc = 1'b0;
-      DescWeight:     last_desc = job_q.feed_last_panels == job_q.groups;
+      DescX: last_desc = 1'b0;
+      DescScale: last_desc = 1'b0;
+      DescResid: last_desc = 1'b0;
+      DescWeight: last_desc = job_q.feed_last_panels == job_q.groups;
       DescWeightLast: last_desc = 1'b1;
       DescPass:
       last_desc = desc_tile_q == job_q.tiles - 1'b1 && job_q.feed_last_panels == job_q.groups;
-      DescPassLast:   last_desc = desc_tile_q == job_q.tiles - 1'b1;
-      default:        last_desc = 1'b1;
+      DescPassLast: last_desc = desc_tile_q == job_q.tiles - 1'b1;
+      default: last_desc = 1'b1;
     endcase
   end
 
@@ -319,12 +319,12 @@ module gn_seq_ctl
       end
       if (state_q inside {StDesc, StLoad, StRun, StWrite} && stop_request && !failed_q
           && !cancelled_q) begin
-        failed_q   <= err_valid_i || ecc_error_i || link_err_i || thermal_fail;
+        failed_q <= err_valid_i || ecc_error_i || link_err_i || thermal_fail;
         cancelled_q <= !(err_valid_i || ecc_error_i || link_err_i || thermal_fail);
         err_code_q <= err_valid_i ? err_code_i : (ecc_error_i ? ErrEccUncorr
                       : (link_err_i ? link_err_code_i : (thermal_fail ? ErrThermalCrit : ErrNone)));
         err_addr_q <= err_valid_i ? err_addr_i : '0;
-        state_q    <= StStop;
+        state_q <= StStop;
       end else begin
         case (state_q)
           StIdle: begin
@@ -451,10 +451,20 @@ module gn_seq_ctl
           ktiled: is_long,
           ktiles: is_long ? ktiles : 10'd1,
           tile_blocks: is_long ? SeqBlockBits'((16'(tile_cols) << DimLog2) >> 8) : blocks,
-          last_blocks: is_long ? blocks - SeqBlockBits'(((16'(is_tiles) - 16'd1) << cols_log2) >>
-                                                         BlockLog2) : blocks,
-          step_gap: (is_long && rows_log2 > 3'd3) ? 2'((4'd1 << (rows_log2 - 3'd3)) - 4'd1)
-                                                  : 2'(!is_long && rows_log2 > 3'd4),
+          last_blocks:
+          is_long
+          ?
+          blocks - SeqBlockBits'(((16'(is_tiles) - 16'd1) << cols_log2) >> BlockLog2)
+          :
+          blocks,
+          step_gap:
+          (
+          is_long && rows_log2 > 3'd3
+          ) ?
+          2'((4'd1 << (rows_log2 - 3'd3)) - 4'd1)
+          : 2'(
+          !is_long && rows_log2 > 3'd4
+          ),
           tile_cols: tile_cols,
           x_scale: work_q.gemm.x_scale,
           out_scale: work_q.gemm.out_scale,
@@ -474,7 +484,7 @@ module gn_seq_ctl
     end
   end
 
-  assign job_o           = job_q;
+  assign job_o = job_q;
 
   // ==========================================================================
   // Pass descriptors
@@ -577,17 +587,17 @@ module gn_seq_ctl
         desc_o.rot_step  = 3'(4'd8 >> job_q.groups_log2);
       end
       DescPass, DescPassLast: begin
-        desc_o.base      = desc_tile_base_q;
-        desc_o.count[0]  = 16'(BurstBeats * BeatBytes);
-        desc_o.count[1]  = 16'(job_q.groups);
+        desc_o.base = desc_tile_base_q;
+        desc_o.count[0] = 16'(BurstBeats * BeatBytes);
+        desc_o.count[1] = 16'(job_q.groups);
         desc_o.stride[1] = panel_stride;
         desc_o.count[2]  = 16'((desc_tile_q == job_q.tiles - 1'b1) ? job_q.last_blocks
                                                                    : job_q.tile_blocks);
         desc_o.stride[2] = BurstBeats * BeatBytes;
-        desc_o.count[3]  = 16'(job_q.ktiles) - 16'(job_q.feed_last_panels != job_q.groups);
+        desc_o.count[3] = 16'(job_q.ktiles) - 16'(job_q.feed_last_panels != job_q.groups);
         desc_o.stride[3] = tile_stride;
-        desc_o.cls       = RdClassWeight;
-        desc_o.rot_step  = 3'(4'd8 >> job_q.groups_log2);
+        desc_o.cls = RdClassWeight;
+        desc_o.rot_step = 3'(4'd8 >> job_q.groups_log2);
         if (desc_q == DescPassLast) begin
           desc_o.base     = desc_tile_base_q + gn_laddr_t'(pass_last_offset_q);
           desc_o.count[1] = 16'(job_q.feed_last_panels);

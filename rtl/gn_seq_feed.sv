@@ -518,7 +518,7 @@ module gn_seq_feed
       if (stat_pass_end) begin
         stat_active_q <= job_i.ktiled && !(stat_ktile_q == job_i.ktiles - 1'b1
                                            && stat_tile_q == job_i.feed_tiles - 1'b1);
-        stat_done_q   <= 1'b1;
+        stat_done_q <= 1'b1;
       end
     end
   end
@@ -703,8 +703,13 @@ module gn_seq_feed
           fp8: job_i.fp8,
           first: pass_first,
           last: step_k == job_i.span_valid - 1'b1,
-          tag: job_i.is_mode ? {entry.meta.fin, entry.meta.acc, step_k[TagAccBit-1:0]}
-                             : 16'(entry.meta.tile)
+          tag:
+          job_i.is_mode
+          ?
+          {entry.meta.fin, entry.meta.acc, step_k[TagAccBit-1:0]}
+          : 16'(
+          entry.meta.tile
+          )
       };
 
   // ==========================================================================

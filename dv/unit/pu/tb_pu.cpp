@@ -3175,7 +3175,14 @@ int main(int argc, char** argv) {
   if (kDim == 32) add_long_gemm_tests(list);
   int passed = 0, failed = 0;
   int known_failed = 0;
-  for (size_t index = 0; index < list.size(); index++) {
+  // K-tile cases run first, so that a run that stops at its first failure reaches them early.
+  // Seeds still follow the position in the list.
+  std::vector<size_t> order;
+  for (size_t index = 0; index < list.size(); index++)
+    if (list[index].name.rfind("ktile_", 0) == 0) order.push_back(index);
+  for (size_t index = 0; index < list.size(); index++)
+    if (list[index].name.rfind("ktile_", 0) != 0) order.push_back(index);
+  for (size_t index : order) {
     const Test& t = list[index];
     if (index % shards != shard) continue;
     if (!only.empty() && t.name != only) continue;

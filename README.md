@@ -79,13 +79,15 @@ thermal governor that throttles the PU's issue.
   unit are built and tested at their own ports, but the pass engine does
   not use them yet.
 
+An IS GEMM with K above the C columns of one stationary tile runs as one
+pass per K tile and adds the partial sums in the accumulator buffer.
 Attention, the row, rotary and top-k VECTOR operators, MoE, the
-IS-S, OS-ST and IS-ST partition policies, long GEMMs beyond one stationary
-tile or the activation buffer and throttle-aware placement are not built in
-this release, and those commands complete UNSUPPORTED. The ATTENTION, VECTOR
-and MOE bodies, the partition policies and long GEMMs over several K tiles
-and in activation chunks are specified, with their results and cycle
-bounds, and implemented in the reference model. The full list is in
+IS-S, OS-ST and IS-ST partition policies, GEMMs whose activations exceed the
+activation buffer and throttle-aware placement are not built in this
+release, and those commands complete UNSUPPORTED. The ATTENTION, VECTOR and
+MOE bodies, the partition policies and long GEMMs in activation chunks are
+specified, with their results and cycle bounds, and implemented in the
+reference model. The full list is in
 [Known Issues](doc/known_issues.rst).
 
 ## 2 Build and test
