@@ -604,8 +604,8 @@ The control unit programs the weights of a K-tiled item tile by tile while
 the array runs. Each output tile takes one descriptor for its whole K tiles
 (``G`` panels, the tile's bursts of each panel, ``floor(Kp / G)`` K tiles)
 and one more for a last K tile of fewer panels. The DMA queues two
-descriptors, so the control unit stays at most two tiles ahead of the
-address generator.
+descriptors behind the one it runs, so the descriptors of a tile are handed
+over while the tiles before it stream.
 
 The activation window of the feed holds the X columns of one K tile, one
 64-byte chunk per row, or two at C = 128. Once the stationary load of a pass
