@@ -1862,6 +1862,24 @@ run, because each run rebuilds the PU testbench. M763 is caught only by
 ``vector_cancel_sweep``, which is listed as failing, so it is expected to
 survive ``test-pu``.
 
+Rows M870 to M883 were written by hand for IS across K tiles. The control
+rows break the pass start of a step (M870), the release of the shadow
+registers at a swap (M871), the stationary load of every pass after the
+first (M872), the last-pass flag of a finished tile (M873), the wait for
+the old lanes (M874), the lane read at a block's first column (M875) and the
+first row of the dataflow rule (M876). The data rows break the K-tile offset
+of the stationary load (M877), the add flag of the second K tile (M878), the
+64-bit lane sum (M879), the bank word of a lane read (M880), the panel count
+of a last K tile (M881), the weight address of the next output tile (M882)
+and the block number of a later tile (M883). All fourteen were run with
+``scripts/mutants.py run --ids`` (``PU_SHARDS=1``) and killed by
+``test-pu``. M874 was killed by the assertion ``a_old_lanes_free``, M875 by
+``a_is_block_free``, M870 and M872 by the cycle watchdog of
+``ktile_m4_c_plus_1``, M876 by ``ktile_rule_k_over_4d_os``, M877 by
+``ktile_m12_c_plus_1`` and the others by wrong Y bytes or a watchdog in
+``ktile_m4_c_plus_1``. They are marked ``no`` for CI, because each rebuilds
+the PU testbench.
+
 Rows M500 to M512 were written by hand for the VECTOR decode, legality and
 dispatch in the control block (``gn_cmd_vec``, ``gn_cmd_fetch`` and
 ``gn_cmd``), each on a line that one rule or one field of the work item
