@@ -145,7 +145,7 @@ module gn_seq_collect
   block_t                                        drain_info;
 
   assign is_result      = res_valid_i && res_ctl_i.is_mode && !stop_i;
-  assign column         = SeqNBits'(res_ctl_i.tag[TagAccBit-1:0]);
+  assign column         = res_ctl_i.tag[TagAccBit-1:0];
   assign column_in_tile = 8'(column) & (job_i.tile_cols - 1'b1);
   assign block_end      = column[1:0] == 2'd3 || column == job_i.ns - 1'b1;
 
@@ -302,11 +302,15 @@ module gn_seq_collect
   end
 
   always_ff @(posedge clk_i) begin
-    back_q <= {
-      back_q[ReadDelay-2:0],
-      lane_read_t
-'{block: read_block_q, group: read_group_q, word: read_word_q, last: read_last}
+    back_q[0] <= '{
+        block: read_block_q,
+        group: read_group_q,
+        word: read_word_q,
+        last: read_last
     };
+    for (int unsigned stage = 1; stage < ReadDelay; stage++) begin
+      back_q[stage] <= back_q[stage-1];
+    end
   end
 
   assign back       = back_q[ReadDelay-1];
@@ -360,15 +364,18 @@ module gn_seq_collect
   // Buffer ports
   // ==========================================================================
 
-  logic [Ports-1:0][WordLanes-1:0][LaneBits-1:0] drain_partial;
-  logic [Ports-1:0][WordLanes-1:0][LaneBits-1:0] drain_old;
-  logic [Ports-1:0][ WordBits-1:0]               drain_word;
+  typedef logic [WordLanes-1:0][LaneBits-1:0] word_lanes_t;
+
+  word_lanes_t [Ports-1:0]               drain_partial;
+  word_lanes_t [Ports-1:0]               drain_old;
+  logic        [Ports-1:0][WordBits-1:0] drain_word;
 
   // 64-bit lane sums of a later pass
   always_comb begin
     for (int unsigned p = 0; p < Ports; p++) begin
-      drain_partial[p] = block_q[drain_q][drain_row[p][$clog2(Dim)-1:0]];
-      drain_old[p]     = drain_info.acc ? old_q[drain_q][drain_row[p][$clog2(Dim)-1:0]] : '0;
+      drain_partial[p] = word_lanes_t'(block_q[drain_q][drain_row[p][$clog2(Dim)-1:0]]);
+      drain_old[p] = drain_info.acc ? word_lanes_t'(old_q[drain_q][drain_row[p][$clog2(Dim)-1:0]]) :
+          '0;
       for (int unsigned l = 0; l < WordLanes; l++) begin
         drain_word[p][l*LaneBits+:LaneBits] = drain_partial[p][l] + drain_old[p][l];
       end

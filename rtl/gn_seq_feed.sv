@@ -166,9 +166,9 @@ module gn_seq_feed
         end else begin
           load_block_q <= 1'b0;
           if (load_ktile_q != job_i.ktiles - 1'b1) begin
-            load_chunk_addr_q <= BufAddrBits'(load_kpos_q + SeqKBits'(job_i.tile_cols))
+            load_chunk_addr_q <= (load_kpos_q + SeqKBits'(job_i.tile_cols))
                                  & ~BufAddrBits'(ChunkBytes - 1);
-            load_addr_q       <= BufAddrBits'(load_kpos_q + SeqKBits'(job_i.tile_cols))
+            load_addr_q       <= (load_kpos_q + SeqKBits'(job_i.tile_cols))
                                  & ~BufAddrBits'(ChunkBytes - 1);
           end else begin
             load_chunk_addr_q <= '0;
