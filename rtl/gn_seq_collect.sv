@@ -143,6 +143,8 @@ module gn_seq_collect
   logic                                          drain_last;
   logic   [          7:0]                        column_in_tile;
   block_t                                        drain_info;
+  logic   [          1:0]                        old_ready_q;
+  logic                                          read_turn;
 
   assign is_result      = res_valid_i && res_ctl_i.is_mode && !stop_i;
   assign column         = res_ctl_i.tag[TagAccBit-1:0];
@@ -229,7 +231,6 @@ module gn_seq_collect
   } lane_read_t;
 
   logic       [          1:0][       Dim-1:0][WordBits-1:0] old_q;
-  logic       [          1:0]                               old_ready_q;
   logic                                                     read_active_q;
   logic                                                     read_block_q;
   logic       [GroupBits-1:0]                               read_group_q;
@@ -243,7 +244,6 @@ module gn_seq_collect
   lane_read_t [ReadDelay-1:0]                               back_q;
   lane_read_t                                               back;
   logic                                                     read_arm;
-  logic                                                     read_turn;
   logic                                                     read_step;
   logic                                                     read_last;
   logic                                                     back_valid;
@@ -374,8 +374,10 @@ module gn_seq_collect
   always_comb begin
     for (int unsigned p = 0; p < Ports; p++) begin
       drain_partial[p] = word_lanes_t'(block_q[drain_q][drain_row[p][$clog2(Dim)-1:0]]);
-      drain_old[p] = drain_info.acc ? word_lanes_t'(old_q[drain_q][drain_row[p][$clog2(Dim)-1:0]]) :
-          '0;
+      drain_old[p] = '0;
+      if (drain_info.acc) begin
+        drain_old[p] = word_lanes_t'(old_q[drain_q][drain_row[p][$clog2(Dim)-1:0]]);
+      end
       for (int unsigned l = 0; l < WordLanes; l++) begin
         drain_word[p][l*LaneBits+:LaneBits] = drain_partial[p][l] + drain_old[p][l];
       end
