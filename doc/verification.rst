@@ -1878,7 +1878,7 @@ and the block number of a later tile (M883). All fourteen were run with
 ``ktile_m4_c_plus_1``, M876 by ``ktile_rule_k_over_4d_os``, M877 by
 ``ktile_m12_c_plus_1`` and the others by wrong Y bytes or a watchdog in
 ``ktile_m4_c_plus_1``. They are marked ``no`` for CI, because each rebuilds
-the PU testbench. The lines of M879 and M880 moved by a few lines after the
+the PU testbench. The lines of M873, M874, M879 and M880 moved by a few lines after the
 run, with their text unchanged, and were not run again.
 
 Rows M500 to M512 were written by hand for the VECTOR decode, legality and
