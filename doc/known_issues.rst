@@ -361,8 +361,8 @@ The failing test cases and missed targets are listed in the table.
    * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_rotary``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer`` (test-top), ``vector_pu_masks`` (test-top-full)
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test runs ``errors_two_commands`` under the backpressure mode and then checks that the mode stalled each of AR, AW and W at least once. In the CI run after the write engine was changed to open a burst in the cycle it closes the last one, it saw 98 AR, 0 AW and 4 W stalls on ``GnCfgDual`` and failed on that coverage check alone, while the same test passes on ``GnCfgFull``. Its results and records matched the model. The cause was not analysed.
-   * - ``unsupported`` and GEMMs with DATAFLOW 0 and K above 4D (test-top, expected, not run)
-     - The case stages an IS GEMM with M = 8, K = 200 and N = 64, which the RTL now runs across two K tiles, and the reference model of this release expects it to complete UNSUPPORTED. A top-level GEMM with DATAFLOW 0 and K above 128 that the rule without its first row gives IS now runs OS on the RTL. The model follows the RTL only with its K-tile flag set for the top-level tests. Neither test-top nor test-top-full was run on this change.
+   * - ``unsupported`` (test-top), and GEMMs with DATAFLOW 0 and K above 4D
+     - The case stages an IS GEMM with M = 8, K = 200 and N = 64 (tag 0x911), which the RTL now runs across two K tiles, and the reference model of this release expects it to complete UNSUPPORTED. On ``GnCfgDual`` at seed 11 its record came back with status 0 instead of 3 and its Y bytes were written. A top-level GEMM with DATAFLOW 0 and K above 128 that the rule without its first row gives IS now runs OS on the RTL. The model follows the RTL only with its K-tile flag set for the top-level tests. Only ``unsupported`` of test-top was run on this change.
    * - Mutant M11 (make regress)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
    * - Mutant M33 (make regress)
