@@ -41,7 +41,7 @@ module gn_seq
     input  logic                                                  err_valid_i,
     input  logic                                                  gather_err_i,
     input  gn_err_e                                               gather_err_code_i,
-    input  logic         [        BufRowBits:0]                     gather_words_i,
+    input  logic         [      BufRowBits:0]                     gather_words_i,
     input  logic                                                  gather_busy_i,
     output logic                                                  own_ready_o,
     output logic                                                  ended_o,
@@ -123,6 +123,7 @@ module gn_seq
   logic        epi_done;
   logic        feed_ecc;
   logic        epi_ecc;
+  logic        collect_ecc;
   logic        tile_done;
   logic        slot_free;
   logic        item_clear;
@@ -152,7 +153,7 @@ module gn_seq
       .epi_busy_i      (epi_busy),
       .epi_done_i      (epi_done),
       .array_idle_i    (array_idle_i),
-      .ecc_error_i     (feed_ecc || epi_ecc),
+      .ecc_error_i     (feed_ecc || epi_ecc || collect_ecc),
       .desc_valid_o    (desc_valid_o),
       .desc_ready_i    (desc_ready_i),
       .desc_o          (desc_o),
@@ -233,27 +234,32 @@ module gn_seq
   gn_seq_collect #(
       .Cfg(Cfg)
   ) u_collect (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (start),
-      .stop_i         (stop || clear_i),
-      .job_i          (job),
-      .res_valid_i    (res_valid_i),
-      .res_ready_o    (res_ready_o),
-      .res_ctl_i      (res_ctl_i),
-      .res_i          (res_i),
-      .acc_req_valid_o(acc_req_valid_o[BufBanks-1:0]),
-      .acc_req_ready_i(acc_req_ready_i[BufBanks-1:0]),
-      .acc_req_row_o  (acc_req_row_o[BufBanks-1:0]),
-      .acc_req_banks_o(acc_req_banks_o[BufBanks-1:0]),
-      .acc_req_lanes_o(acc_req_lanes_o[BufBanks-1:0]),
-      .acc_req_wdata_o(acc_req_wdata_o[BufBanks-1:0]),
-      .tile_done_o    (tile_done),
-      .slot_free_i    (slot_free),
-      .busy_o         (collect_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start),
+      .stop_i          (stop || clear_i),
+      .job_i           (job),
+      .res_valid_i     (res_valid_i),
+      .res_ready_o     (res_ready_o),
+      .res_ctl_i       (res_ctl_i),
+      .res_i           (res_i),
+      .acc_req_valid_o (acc_req_valid_o[BufBanks-1:0]),
+      .acc_req_ready_i (acc_req_ready_i[BufBanks-1:0]),
+      .acc_req_row_o   (acc_req_row_o[BufBanks-1:0]),
+      .acc_req_banks_o (acc_req_banks_o[BufBanks-1:0]),
+      .acc_req_lanes_o (acc_req_lanes_o[BufBanks-1:0]),
+      .acc_req_wdata_o (acc_req_wdata_o[BufBanks-1:0]),
+      .acc_req_write_o (acc_req_write_o[BufBanks-1:0]),
+      .acc_rsp_valid_i (acc_rsp_valid_i[BufBanks-1:0]),
+      .acc_rsp_rdata_i (acc_rsp_rdata_i[BufBanks-1:0]),
+      .acc_rsp_double_i(acc_rsp_double_i[BufBanks-1:0]),
+      .ecc_error_o     (collect_ecc),
+      .tile_done_o     (tile_done),
+      .slot_free_i     (slot_free),
+      .busy_o          (collect_busy)
   );
 
-  assign acc_req_write_o = AccPorts'({BufBanks{1'b1}});
+  assign acc_req_write_o[AccPorts-1:BufBanks] = '0;
 
   // ==========================================================================
   // Epilogue
