@@ -365,11 +365,16 @@ The failing test cases and missed targets are listed in the table.
      - Heads below 32 elements issue slower than the four cycles per 16 elements of the cycle model, 3,759 cycles against 1,943 for two rows of 400 heads of 6 and 590 against 443 for 40 heads of 2. A block holds the pairs of one head only, and each block takes at least two read cycles and two lane cycles (Microarchitecture, section 7.5.1). Blocks that hold several small heads were not built.
    * - ``random_short_k`` (test-top)
      - OS GEMMs of several tiles with short K still exceed the cycle bound, for example 1,364 cycles against 1,308 (1,368 before the array had capture registers, ``GnCfgDual``, seed 11). The array's drain rule was only a small part of this excess, and the rest was not analysed. The accumulator buffer, where the OS drain takes every bank for 32 cycles per tile at priority and the epilogue's reads wait, is the likely limit.
-   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_rmsnorm``, ``vector_layernorm``, ``vector_rotary``, ``vector_topk``, ``vector_edge_inputs``, ``vector_pu_masks``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_abort``, ``vector_illegal``, ``decoder_layer``, ``vector_units_softmax``, ``vector_units_rmsnorm``, ``vector_units_layernorm``, ``vector_units_softmax_block``, ``vector_units_topk``, ``vector_units_rotary``, ``vector_softmax_block_chain``, ``vector_topk_ranks``, ``vector_layernorm_mean``, ``vector_rotary_cancel``, ``vector_reduction_order``, ``vector_edge_masked_row``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_edge_squares_below``, ``vector_rows_backpressure``, ``vector_row_slverr_read``, ``vector_state_slverr_write``, ``vector_row_engine_reset`` (test-top), ``vector_pu_masks`` (test-top-full)
-     - Each test runs at least one operator that is not built (SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, ROTARY or TOPK, section 1), which completes UNSUPPORTED where the model expects OK, so the record, the Y bytes and the reads differ. The checks of the model's results against the stated values of the interface specification and against float64, which these tests also make, pass (``GnCfgDual``, seed 11).
-   * - ``vector_kv_entry_column``, ``vector_kv_entry_pieces`` (test-top)
-     - The design decodes Y_LAYOUT (VECTOR word 3, bits 25:24) as a reserved field, so the first ROTARY with a column or pieces entry retires FAILED with ILLEGAL_CMD where the interface specification (sections 6.5 and 9.1.7) makes it legal, and the ring halts. The model's entry bytes match the plain row of the same command.
-     - Each case runs a feature of section 1 that this release does not build, with the feature's flag on in the model (test plan, section 5.4). Every GEMM with K tiles or chunks completes UNSUPPORTED where the model expects its result. ``policy_table_dual`` fails because the RTL treats ROOT as a reserved field and decodes POLICY 0 as OS-S, so single-PU commands with ROOT fail as illegal and the IS-S, OS-ST and IS-ST rows fail as illegal instead of completing UNSUPPORTED, and POLICY 3 on one PU completes UNSUPPORTED instead of failing. ``moe_legality`` fails because every illegal MOE body completes UNSUPPORTED. The cases stay listed until their features are merged and pass.
+   * - ``vector_softmax``, ``vector_softmax_block``, ``vector_layernorm``, ``vector_topk``, ``vector_edge_inputs``, ``vector_ordering``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_engine_reset``, ``vector_illegal``, ``vector_units_softmax``, ``vector_units_layernorm``, ``vector_units_softmax_block``, ``vector_units_topk``, ``vector_softmax_block_chain``, ``vector_topk_ranks``, ``vector_layernorm_mean``, ``vector_reduction_order``, ``vector_edge_masked_row``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_rows_backpressure``, ``vector_state_slverr_write`` (test-top)
+     - Each test runs at least one operator that is not built (SOFTMAX, SOFTMAX_BLOCK, LAYERNORM or TOPK, section 1), which completes UNSUPPORTED where the model expects OK, so the record, the Y bytes and the reads differ. In the ``GnCfgDual`` run at seed 11 on this release (``make test-top``), every record that differed from the model was the UNSUPPORTED record of such an operator. The RMSNORM, ROTARY and element-wise commands inside these tests cannot be checked apart from them, because the testbench prints only the first differing bytes. The checks of the model's results against the stated values of the interface specification and against float64, which these tests also make, pass.
+   * - ``vector_rotary``, ``vector_units_rotary``, ``vector_rotary_cancel``, ``vector_kv_entry_column``, ``vector_kv_entry_pieces`` (test-top)
+     - Every record and every Y byte matches the model, but the commands miss their bounds of section 12.2 and ROTARY reads some X beats twice. On ``GnCfgDual`` at seed 11 ``vector_rotary`` took 462 cycles against 429, a column entry 580 against 521, a pieces entry 468 against 459 and ROTARY with HEAD_DIM 6 1,804 against 1,023 (7,758 against 3,007 over three units). The causes are those of ``vector_rotary_d24_6`` and ``vector_rotary_d6_7`` above: the table row waits for a second read latency after the position, heads below 32 elements issue one head per block, and a column entry leaves the output stage one byte per piece. A unit of whole heads that starts inside a 64-byte beat loads that beat again, so a beat shared by two units is read twice, where section 9.2.7 reads every X byte once but the ``Tld`` term of section 12.2 charges each unit its own beats. The specification does not settle which of the two rules holds, and the design follows the second.
+   * - ``dataflow_rule_example`` (test-top, ``make regress``)
+     - Runs IS across K tiles, which this release builds. It was not run on this release's design, because it takes 33,672 cycles by its bound, and it stays listed until a regression run passes it.
+   * - ``chunked_os_s_dual``, ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``, ``chunked_errors``, ``chunked_backpressure`` (test-top), and in ``make regress`` ``chunked_os_m8_k16384``, ``chunked_os_m32_k4096``, ``chunked_os_m5``, ``chunked_groups``, ``is_long_k``, ``exactness_limit``, ``chunked_latency_200`` (test-top)
+     - Each case runs a GEMM whose activations exceed the 64 KB activation buffer (``M x roundup(K, 64) > 65536``), with the model's ``chunked_loads`` flag on (test plan, section 5.4). Chunked activation loads are not built, so every such GEMM completes UNSUPPORTED where the model expects its result. ``is_long_k`` and ``exactness_limit`` also hold IS GEMMs across K tiles, which pass in ``is_k_tiles_k4096``, but their cases at K = 16,384 with M of 8 and more need chunks. The cases stay listed until chunked loads are built.
+   * - ``vector_pu_masks`` (test-top-full)
+     - The case runs RMSNORM with the element-wise operators on several PU masks. It passes on ``GnCfgDual`` since RMSNORM was built, but the 16-PU build of this release has not run it outside CI, so it stays listed until a run shows it passing.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test runs ``errors_two_commands`` under the backpressure mode and then checks that the mode stalled each of AR, AW and W at least once. In the CI run after the write engine was changed to open a burst in the cycle it closes the last one, it saw 98 AR, 0 AW and 4 W stalls on ``GnCfgDual`` and failed on that coverage check alone, while the same test passes on ``GnCfgFull``. Its results and records matched the model. The cause lies in the test. On ``GnCfgDual`` its only HBM writes are the one-beat Y rows of the last GEMM (M = 3 on two PUs, so six bursts), because the two failing GEMMs stop on their X reads and the GEMM behind them is aborted, and a stall drawn in 30% of cycles can miss all six. With the harness seeds 1 to 8 (``--seed``) of ``build/top/dual/tb/gn_tb``, seed 1 gives 98, 0 and 4 stalls and seed 7 gives 99, 6 and 0, both failing on this check alone, and the other six seeds pass. The design is not at fault. The test needs more write bursts on ``GnCfgDual``, for example a larger last GEMM.
    * - Mutant M11 (make regress)

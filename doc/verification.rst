@@ -312,11 +312,11 @@ Every ``make regress`` run of a session that changes RTL is recorded below
 with its commit, its date and the closing counts of the test runner (passed,
 failed, known failures) and of the mutants (killed of all rows).
 
-=========== ========== ======== ======== ======= ===============
-Commit      Date       Passed   Failed   Known   Mutants killed
-=========== ========== ======== ======== ======= ===============
-6e7f35b     2026-12-21 see below 1       18      49 of 51 run
-=========== ========== ======== ======== ======= ===============
+=========== ========== ========= ======== ======= ===============
+Commit      Date       Passed    Failed   Known   Mutants killed
+=========== ========== ========= ======== ======= ===============
+6e7f35b     2026-12-21 see below 1        18      49 of 51 run
+=========== ========== ========= ======== ======= ===============
 
 The run on 6e7f35b did not finish within its session, so its runner printed
 no closing count, and the figures above were read from the logs of the

@@ -37,8 +37,9 @@ thermal governor that throttles the PU's issue.
   are listed in [Known Issues](doc/known_issues.rst).
 * Logical array shapes 8x128, 16x64 and 32x32 chosen from M, and the
   output-stationary and input-stationary dataflows chosen from K and N or
-  forced by the command. Input-stationary runs when K fits one stationary
-  tile. One stored weight layout serves every batch size. The 8x8 layout
+  forced by the command. An input-stationary GEMM whose K exceeds the C
+  columns of one stationary tile runs one pass per K tile and adds the
+  partial sums in the accumulator buffer. One stored weight layout serves every batch size. The 8x8 layout
   configuration runs GEMMs whose panels are whole 256-byte bursts.
 * Single-PU placement and OS-S partitioning over any set of PUs, simulated
   on the full 16-PU configuration. POLICY 0 takes the policy of the
@@ -82,8 +83,6 @@ thermal governor that throttles the PU's issue.
   lengths of RMSNORM, and RSQRT its scalar step. The streaming top-k unit is
   built and tested at its own ports, but the PU does not use it yet.
 
-An IS GEMM with K above the C columns of one stationary tile runs as one
-pass per K tile and adds the partial sums in the accumulator buffer.
 Attention, the softmax, LayerNorm and top-k VECTOR operators, MoE, the
 IS-S, OS-ST and IS-ST partition policies, GEMMs whose activations exceed the
 activation buffer and throttle-aware placement are not built in this
