@@ -24,8 +24,8 @@ missing and what a user sees.
      - Reason and visible effect
    * - ATTENTION
      - Needs the vector operators and the attention tile schedule. The body, result, legality, ordering rules and cycle bound are specified (interface specification, sections 6.5, 7.3, 9.1 and 12.4), but no RTL exists, so ATTENTION completes UNSUPPORTED.
-   * - Softmax, LayerNorm, rotary and top-k vector operators
-     - The PU runs the element-wise operators ADD, MUL with every ACT, DEQUANT, REQUANT, SILU and GELU in one pass over the lanes and RMSNORM on the row engine (``gn_pu_vec_row``). SOFTMAX and SOFTMAX_BLOCK need the pair maximum of the scaled logits in the accumulators and its tree, EXP on all 16 shared special-function units and a third pass, LAYERNORM the compensated sum and the mean pair, ROTARY its table loads, and TOPK the streaming top-k unit behind the lanes. None of these is built, so the PU completes them UNSUPPORTED. The streaming top-k unit is built and tested at its own ports (``make test-vec-topk``), but it is not connected yet.
+   * - Softmax, LayerNorm and top-k vector operators
+     - The PU runs the element-wise operators ADD, MUL with every ACT, DEQUANT, REQUANT, SILU and GELU in one pass over the lanes, ROTARY on the rotary datapath beside them (``gn_pu_vec_rot``) and RMSNORM on the row engine (``gn_pu_vec_row``). SOFTMAX and SOFTMAX_BLOCK need the pair maximum of the scaled logits in the accumulators and its tree, EXP on all 16 shared special-function units and a third pass, LAYERNORM the compensated sum and the mean pair, and TOPK the streaming top-k unit behind the lanes. None of these is built, so the PU completes them UNSUPPORTED. The streaming top-k unit is built and tested at its own ports (``make test-vec-topk``), but it is not connected yet.
    * - Vector slots split by bank
      - The Microarchitecture (section 7.2) places VECTOR slot ``s`` in banks ``4s`` to ``4s + 3`` of the accumulator buffer, so that landing writes and lane reads never meet. The DMA lands each beat at consecutive buffer addresses, so a 256-byte burst spans all eight banks. The VECTOR unit therefore places slot ``s`` in rows ``128s`` to ``128s + 127``, reads X through port 10 and X2 through port 11, and a lane read can wait for a landing write in the same bank. The element-wise cases of ``make test-pu`` meet their bounds of section 12.2 with this layout at read latencies 150 and 200 without ECC errors, which is all that was run. The change was reviewed only after its RTL (design review record, section 10), and the review's findings are open. At read latencies below about 64 cycles the landing of the next unit and the lane reads compete for every bank, which section 12.2 does not charge (up to 199 cycles per unit against 192 in the review's sketch of the arbiter). One corrected ECC error can cost far more than the two cycles allowed. Sources of different widths read one bank twice in a quarter of the groups, and section 7.2 of the Microarchitecture still describes the planned slots. None of these has a test.
    * - IS-S, OS-ST and IS-ST partitioning
@@ -135,14 +135,16 @@ The checks below are missing or limited in this release.
      - Reason
    * - Row engine timing and throughput
      - The row engine (``gn_pu_vec_row`` and its accumulators, tree levels and scalar step) was not synthesized, so its paths at 2.6 ns are not known. By reading, the longest is the length of a row taken from the activation-buffer word, clamped, converted to FP32 and sent into the input stage of the shared special-function unit in one cycle. The accumulators hold one row in their staging file and the tree takes a row every eight cycles, so a unit of many short rows is slower than ``S x G`` cycles per row. The bound cases of ``make test-pu`` (16 rows of 1 and of 16 elements among them) still meet the bound of section 12.2, because ``Lg`` and ``Lt`` are charged once per unit, but shapes between the tested ones were not swept.
-   * - RSQRT is tested only at its own ports
-     - ``make test-vec-sfu`` checks RSQRT against the reference model, but no operator that uses it is built. EXP and RECIP run in the activation unit, whose SILU, GELU and gated products are checked byte for byte against the reference model by ``make test-pu``.
+   * - RSQRT is reached by one operator
+     - ``make test-vec-sfu`` checks RSQRT against the reference model at its own ports, and RMSNORM uses it in its scalar step (``make test-pu`` and ``make test-top``). LAYERNORM, its other user, is not built.
    * - The activation unit works beside the lanes, not through them
      - ``gn_pu_vec_act`` gives every lane its own two multipliers, fused multiply-add, adder and special-function unit for the activations, instead of running the intermediate steps through the epilogue lane's fused multiply-add as the issue cycles of section 12.2 of the interface specification assume. Because that unit cannot stall, it keeps the ``x``, ``x2`` and SIGMOID of up to 37 groups and the ``e`` of 26 in flops (about 80,000 flops for 16 lanes), which a scheme that re-reads X from its slot would not need. ``make synth`` was not run on the changed PU, so neither the area nor the timing of the unit is measured.
-   * - K tiles and chunked loads have no passing test on the design
-     - The top-level tests of section 5.4 of the Test Plan (cover points CP52 to CP57) are written and fail on this release, where both features complete UNSUPPORTED. That shows that their checks can fail, but not that every expectation is right. In particular the error cases place their faults by the layouts of sections 8.4 and 8.9 and expect the failing burst in a given K tile, chunk or weight segment, which no design has confirmed for chunks. ``make test-model`` checks the specified figures on the reference model, whose hand-worked bounds come from the same reading of the formulas as the model, and whose results are compared with a sum taken in the order of the schedule.
+   * - Chunked loads have no passing test on the design
+     - The top-level tests of section 5.4 of the Test Plan for chunked loads (cover points CP53, CP54 and CP57) are written and fail on this release, where chunked GEMMs complete UNSUPPORTED. That shows that their checks can fail, but not that every expectation is right. In particular the chunked error cases place their faults by the layouts of sections 8.4 and 8.9 and expect the failing burst in a given chunk or weight segment, which no design has confirmed. The K-tile cases pass on this release (``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``is_k_tiles_errors``, ``is_k_tiles_backpressure``, ``dataflow_rule_k_over_4d`` in ``make test-top``, and ``is_k_tiles_k4096`` and ``dataflow_rule_example`` of ``make regress``, run alone on ``GnCfgDual``).
    * - The random GEMMs draw no long GEMM
      - ``random_full_rate_a`` and the other constrained-random tests draw only shapes that this release runs, so IS with K > C, chunked activations and POLICY 0 over rows 4 to 8 are reached only by the directed cases of section 5.4 of the Test Plan. The spacing of IS steps, the weight-stall and result-stall counters of K-tiled and chunked items and the hold of a chunk load for its half are not observed at the top level.
+   * - ROTARY and the KV entry writes not synthesized
+     - ``make synth`` was not run on ``gn_pu_vec_rot``, ``gn_pu_vec_out`` or the changed ``gn_pu_vec``. The table row address takes the product of the position and ``4 x HEAD_DIM`` (32 by 12 bits) in one stage, and the rotary datapath delays its four operand vectors through the multiplier stages (about 8 Kbit of flops per PU), so neither the timing nor the area is known.
    * - Accumulating IS drain not synthesized
      - The collector adds the old lanes in 32 adders of 64 bits on the path from its block and old-lane registers to the accumulator buffer's write data, and keeps two blocks of old lanes (16 Kbit of flops at D = 32). ``make synth`` was not run on the changed PU, so neither the timing of that path nor the area is measured.
    * - Slow IS across K tiles in the taller shapes
@@ -252,7 +254,7 @@ The checks below are missing or limited in this release.
    * - The backpressure mode covers the HBM ports only
      - Host and MSI stalls are a mode of their own (test plan, section 5.7), never combined with the HBM backpressure mode, and the HBM write model never takes W before its AW.
    * - Units past the split size
-     - ``gn_pu.sv`` (about 1,100 lines), ``gn_pu_coll.sv`` (897) and ``gn_pu_vec_pass.sv`` (632) are past the split size of about 600 lines of logic. Moving the work queue and item dispatch out of ``gn_pu`` was not done.
+     - ``gn_pu.sv`` (1,107 lines), ``gn_pu_coll.sv`` (897), ``gn_pu_vec.sv`` (869), ``gn_seq_feed.sv`` (782), ``gn_pu_vec_row.sv`` (779), ``gn_cmd_fetch.sv`` (689) and ``gn_pu_vec_rot.sv`` (637) are past the split size of about 600 lines of logic, counted with comments and blank lines. Moving the work queue and item dispatch out of ``gn_pu`` was not done. ``gn_pu_vec_row`` repeats about 80 lines of the pass engine's read-response and join logic and its widening functions, and ``gn_pu_vec_rot`` about 14 lines of the pass engine's request logic (``duplicates``). A read-stream module shared by the three engines would remove them.
    * - No uncorrectable ECC error is injected into a VECTOR item
      - A double-bit error in a VECTOR source read fails the item with code 0x05 by the same path as a GEMM read, but the PU testbench has no way to corrupt a buffer word, so the path is not run.
    * - The critical flag on a VECTOR item closes no read port in the PU test
@@ -369,8 +371,6 @@ The failing test cases and missed targets are listed in the table.
      - Each test runs at least one operator that is not built (SOFTMAX, SOFTMAX_BLOCK, LAYERNORM or TOPK, section 1), which completes UNSUPPORTED where the model expects OK, so the record, the Y bytes and the reads differ. In the ``GnCfgDual`` run at seed 11 on this release (``make test-top``), every record that differed from the model was the UNSUPPORTED record of such an operator. The RMSNORM, ROTARY and element-wise commands inside these tests cannot be checked apart from them, because the testbench prints only the first differing bytes. The checks of the model's results against the stated values of the interface specification and against float64, which these tests also make, pass.
    * - ``vector_rotary``, ``vector_units_rotary``, ``vector_rotary_cancel``, ``vector_kv_entry_column``, ``vector_kv_entry_pieces`` (test-top)
      - Every record and every Y byte matches the model, but the commands miss their bounds of section 12.2 and ROTARY reads some X beats twice. On ``GnCfgDual`` at seed 11 ``vector_rotary`` took 462 cycles against 429, a column entry 580 against 521, a pieces entry 468 against 459 and ROTARY with HEAD_DIM 6 1,804 against 1,023 (7,758 against 3,007 over three units). The causes are those of ``vector_rotary_d24_6`` and ``vector_rotary_d6_7`` above: the table row waits for a second read latency after the position, heads below 32 elements issue one head per block, and a column entry leaves the output stage one byte per piece. A unit of whole heads that starts inside a 64-byte beat loads that beat again, so a beat shared by two units is read twice, where section 9.2.7 reads every X byte once but the ``Tld`` term of section 12.2 charges each unit its own beats. The specification does not settle which of the two rules holds, and the design follows the second.
-   * - ``dataflow_rule_example`` (test-top, ``make regress``)
-     - Runs IS across K tiles, which this release builds. It was not run on this release's design, because it takes 33,672 cycles by its bound, and it stays listed until a regression run passes it.
    * - ``chunked_os_s_dual``, ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``, ``chunked_errors``, ``chunked_backpressure`` (test-top), and in ``make regress`` ``chunked_os_m8_k16384``, ``chunked_os_m32_k4096``, ``chunked_os_m5``, ``chunked_groups``, ``is_long_k``, ``exactness_limit``, ``chunked_latency_200`` (test-top)
      - Each case runs a GEMM whose activations exceed the 64 KB activation buffer (``M x roundup(K, 64) > 65536``), with the model's ``chunked_loads`` flag on (test plan, section 5.4). Chunked activation loads are not built, so every such GEMM completes UNSUPPORTED where the model expects its result. ``is_long_k`` and ``exactness_limit`` also hold IS GEMMs across K tiles, which pass in ``is_k_tiles_k4096``, but their cases at K = 16,384 with M of 8 and more need chunks. The cases stay listed until chunked loads are built.
    * - ``vector_pu_masks`` (test-top-full)
