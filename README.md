@@ -191,6 +191,8 @@ Each figure names the make target that measured it.
 | VECTOR SILU of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 8,610) | 6,111 cycles, bit-exact | `make test-pu` (case `vector_silu_8x4096_fp32`) |
 | VECTOR GELU of the same rows | none (cycle-model bound 14,754) | 7,017 cycles, bit-exact | `make test-pu` (case `vector_gelu_8x4096_fp32`) |
 | VECTOR ROTARY of one row of 32 heads of 128 BF16 values to FP8 on one PU, read latency 150 | none (cycle-model bound 1,543) | 855 cycles, bit-exact | `make test-pu` (case `vector_rotary_d128_1`) |
+| IS GEMM across 128 K tiles, M = 4, K = 16,384, N = 32, random INT8, on one PU, read latency 150 | none (cycle-model bound 17,510) | 13,160 cycles, bit-exact | `make test-pu` (case `ktile_k16384_int8`) |
+| IS GEMM across K tiles, M = 8, K = 4,096, on one PU of `GnCfgDual` | none (cycle-model bound 5,036) | 4,846 cycles, bit-exact | `make test-top` (test `is_k_tiles_k4096`, regress list) |
 | VECTOR RMSNORM of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 7,266) | 5,004 cycles, bit-exact | `make test-pu` (case `vector_rmsnorm_bound_8x4096_in0`) |
 | VECTOR RMSNORM of 16 rows of 16 FP32 values, one unit of short rows | none (cycle-model bound 588) | 529 cycles, bit-exact | `make test-pu` (case `vector_rmsnorm_bound_16x16_in0`) |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not measured on the RTL, whose built operators (the element-wise ones, SILU and GELU) match the model to the bit on their test cases. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.502 ulp with BF16 output and 0.132 ulp with FP32 output, over 2,038,843 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value. The model's EXP, RECIP and RSQRT equal a NumPy reading of their fixed-point definitions to the bit on 660,025 inputs each | `make test-vec-accuracy` |
