@@ -254,7 +254,7 @@ The checks below are missing or limited in this release.
    * - The collective unit's source valid misses 2.6 ns by 148 ps
      - ``make synth-coll`` after the stream queues were added finds no path from an input port to an output port, but ten endpoints fail by up to 148 ps, from the item register through 31 levels of the stream plan to ``link_src_valid_o``, which has half the cycle as its output budget. Registering the source valid of each stream, or decoding the plan one cycle earlier, was not tried.
    * - The CI run exceeds its CPU budget
-     - ``.ci/run`` on an otherwise idle 8-core machine took 1,407 s, within the 30 minutes, and 10,133 CPU seconds (user plus system), above the 9,000 allowed: lint 280, elaboration 750 and ``make test MUTANTS=ci`` 9,102, of which the ``GnCfgDual`` tests took 1,973 in 137 tests. On a 2-core machine the same work would take about an hour and a half, within the two hours of CI. The ``GnCfgDual`` testbench is now verilated hierarchically and the reference model is compiled once for all its programs and for both testbenches. Measured target by target (test plan, section 2.1), these save about 1,040 CPU seconds, which puts that run at about 9,100, still above the budget, before the tests added since. ``.ci/run`` has not been run after the change, so the budget is not claimed. The elaboration is 53 % the ``check`` pass, 23 % ``read_slang`` and 12 % the constant folding inside ``proc`` (``elab-gn_top_layout`` under ``yosys -d``), and no change to these passes was tried, because each is part of what the target checks. The CI mutants were not measured row by row. The stage less its other parts in the test plan's table leaves about 2,600 CPU seconds for them, which makes them the largest part left. The fault of M05 changes 3 of the 67 C++ files that Verilator writes for the PU testbench (4.2 of 82.5 MB), so ccache compiles little else, and each PU row costs at least its verilation of about 105 CPU seconds. Building the ``test-mem`` benches without optimization was tried and not kept. It cut their build from 264 to 217 CPU seconds, but their runs grew from 5.5 to 61, with the same output. No test was dropped or shortened for this.
+     - The CI run of this release (``.ci/run`` on a fresh clone, an otherwise idle 8-core machine, 8 job slots) took 1,714 s, within the 30 minutes by 86 s, and 12,385 CPU seconds (user plus system), 38 % above the 9,000 allowed: lint 373, elaboration 1,050 and ``make test MUTANTS=ci`` 10,962. This is the third attempt at the budget. The run before the last build change took 10,133 CPU seconds. The ``GnCfgDual`` testbench is now verilated hierarchically and the reference model is compiled once, which saved about 1,040 CPU seconds measured target by target (test plan, section 2.1), but the tests of the row engine, ROTARY, the KV entries, IS across K tiles and the POLICY 0 table, and the operators that now run instead of completing UNSUPPORTED, added more. No test was dropped. On a 2-core machine the same work is estimated at about 105 minutes, within the two hours of CI but without much room. The remaining large items are the 30 CI mutants (each PU row verilates the PU testbench again, about 105 CPU seconds before compilation), the elaboration (53 % the ``check`` pass) and the 16-PU build. Reusing the unchanged objects of the PU testbench in the mutant copies was not tried.
    * - The backpressure mode covers the HBM ports only
      - Host and MSI stalls are a mode of their own (test plan, section 5.7), never combined with the HBM backpressure mode, and the HBM write model never takes W before its AW.
    * - Units past the split size

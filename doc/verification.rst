@@ -305,6 +305,19 @@ model builds), which puts that run at about 9,100 CPU seconds. This is an
 estimate, because ``.ci/run`` was not run after the change, and the tests
 added since that run are not in it.
 
+The run of ``.ci/run`` on the release with the row engine, ROTARY, the KV
+entry layouts, IS across K tiles and the POLICY 0 table, on a fresh clone
+with an empty home directory and an otherwise idle 8-core machine in 8 job
+slots, took 1,714 s and 12,385 CPU seconds: lint 189 s and 373 CPU seconds,
+elaboration 862 s and 1,050 CPU seconds, ``make test MUTANTS=ci`` 1,714 s
+and 10,962 CPU seconds. The ``GnCfgDual`` list grew to 181 cases (141
+passed, 40 known failures) and ``make test-pu`` to 154 cases, and RMSNORM,
+ROTARY and the K-tiled GEMMs now run where they completed UNSUPPORTED
+before, so the savings above were more than used up. All 30 CI mutants were
+killed. The run meets the 30 minutes with 86 s to spare and misses the CPU
+budget by 38 %, which the Known Issues list. On a 2-core machine the same
+work is estimated at about 105 minutes, within the two hours of CI.
+
 2.2 Regression runs
 -------------------
 
