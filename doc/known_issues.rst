@@ -389,6 +389,10 @@ The failing test cases and missed targets are listed in the table.
      - Letting the row engine take a unit inside the drop window of a stop survives ``vector_rmsnorm_cancel``. By reading the term is redundant, because the VECTOR unit leaves its drain state only when the row engine is idle, and the engine reports busy for the whole window, so no unit can arrive in it. No proof was run, so the row stays open.
    * - Mutant M811 (test-pu)
      - Sizing the units of rows of 2,049 to 4,096 bytes as 16 rows, twice a slot, survives ``vector_rmsnorm_formats``, because that case draws at most three rows for rows of more than 2,048 elements and no other RMSNORM case has more than eight rows of that size. A case with at least nine such rows is missing.
+   * - Mutant M806 (test-pu)
+     - Letting a RSQRT result set a row's gain during the drop window of a stop survives ``vector_rmsnorm_cancel``. Like M802 the term guards a window in which no unit can arrive by reading, but no proof was run and no case cancels an RMSNORM while its scalar step is busy, so the row stays open.
+   * - Mutant M808 (test-pu)
+     - Letting a level of the row engine's sum tree start a row while the level below still holds the previous one survives ``vector_rmsnorm_bound_16x16_in0``. That case never fills two levels at once, so a case of many short rows arriving faster than the tree takes them is missing.
    * - Mutant M52 (make regress)
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
    * - Coverage target (make coverage)

@@ -325,11 +325,12 @@ Every ``make regress`` run of a session that changes RTL is recorded below
 with its commit, its date and the closing counts of the test runner (passed,
 failed, known failures) and of the mutants (killed of all rows).
 
-=========== ========== ========= ======== ======= ===============
-Commit      Date       Passed    Failed   Known   Mutants killed
-=========== ========== ========= ======== ======= ===============
-6e7f35b     2026-12-21 see below 1        18      49 of 51 run
-=========== ========== ========= ======== ======= ===============
+=========== ========== ========= ======== ========= ===============
+Commit      Date       Passed    Failed   Known     Mutants killed
+=========== ========== ========= ======== ========= ===============
+6e7f35b     2026-12-21 see below 1        18        49 of 51 run
+46f68bb     2026-12-21 see below 0        see below 20 of 24 run
+=========== ========== ========= ======== ========= ===============
 
 The run on 6e7f35b did not finish within its session, so its runner printed
 no closing count, and the figures above were read from the logs of the
@@ -342,6 +343,24 @@ of which 155 passed and 17 failed, all listed, and the ``GnCfgFull`` list ran
 ``perf_dual`` was not reached. Of the 134 mutant rows, 51 had finished when
 the figures were taken: 49 killed, M11 survived (open, listed) and M23
 survived (waived). The other 83 rows were not run to the end.
+
+``make regress`` was not run whole on 46f68bb, the release with the row
+engine, ROTARY, the KV entry layouts, IS across K tiles and the POLICY 0
+table, because it takes more than an hour on 8 cores and the session
+ended first. Its parts that the CI run of the same RTL does not cover were
+run in order of risk, and only these are recorded. ``make test-pu-layout``
+passed 113 cases with 5 listed failures (the ROTARY bound cases) and no
+other failure. The regress-only top-level cases ``is_k_tiles_k4096``,
+``dataflow_rule_example`` and ``vector_units_rmsnorm`` passed, and
+``is_long_k``, ``exactness_limit``, ``chunked_os_m5``,
+``vector_units_layernorm`` and ``vector_rows_backpressure`` failed as
+listed, each run alone on the ``GnCfgDual`` testbench. Of the new mutant
+rows that the unit owners had not finished, 24 were started: M810, M812,
+M814, M816 to M824, M827, M843 and M845 to M849 were killed, M806 and
+M808 survived (Known Issues, section 4), and M825, M826, M828, M829, M873
+and M874 were stopped before they ended. M879 and M880 were not started.
+The ``GnCfgFull`` list, ``perf_dual``, the other regress-only cases and
+the other mutant rows were not run on this release.
 
 3 Cover points
 ==============
