@@ -329,7 +329,7 @@ failed, known failures) and of the mutants (killed of all rows).
 Commit      Date       Passed    Failed   Known     Mutants killed
 =========== ========== ========= ======== ========= ===============
 6e7f35b     2026-12-21 see below 1        18        49 of 51 run
-46f68bb     2026-12-21 see below 0        see below 20 of 24 run
+46f68bb     2026-12-21 see below 0        see below 19 of 21 run
 =========== ========== ========= ======== ========= ===============
 
 The run on 6e7f35b did not finish within its session, so its runner printed
@@ -355,7 +355,7 @@ other failure. The regress-only top-level cases ``is_k_tiles_k4096``,
 ``is_long_k``, ``exactness_limit``, ``chunked_os_m5``,
 ``vector_units_layernorm`` and ``vector_rows_backpressure`` failed as
 listed, each run alone on the ``GnCfgDual`` testbench. Of the new mutant
-rows that the unit owners had not finished, 24 were started: M810, M812,
+rows that had not been run to the end, 27 were started: M810, M812,
 M814, M816 to M824, M827, M843 and M845 to M849 were killed, M806 and
 M808 survived (Known Issues, section 4), and M825, M826, M828, M829, M873
 and M874 were stopped before they ended. M879 and M880 were not started.
