@@ -346,8 +346,8 @@ survived (waived). The other 83 rows were not run to the end.
 
 ``make regress`` was not run whole on 46f68bb, the release with the row
 engine, ROTARY, the KV entry layouts, IS across K tiles and the POLICY 0
-table, because it takes more than an hour on 8 cores and the session
-ended first. Its parts that the CI run of the same RTL does not cover were
+table, because it takes more than an hour on 8 cores, longer than the
+time left before the release. Its parts that the CI run of the same RTL does not cover were
 run in order of risk, and only these are recorded. ``make test-pu-layout``
 passed 113 cases with 5 listed failures (the ROTARY bound cases) and no
 other failure. The regress-only top-level cases ``is_k_tiles_k4096``,
