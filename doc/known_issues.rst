@@ -395,6 +395,8 @@ The failing test cases and missed targets are listed in the table.
      - Letting a level of the row engine's sum tree start a row while the level below still holds the previous one survives ``vector_rmsnorm_bound_16x16_in0``. That case never fills two levels at once, so a case of many short rows arriving faster than the tree takes them is missing.
    * - Mutant M52 (make regress)
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
+   * - Mutant M885 (make regress)
+     - Setting the EXP zero flag of ``gn_vec_sfu`` for every argument above 128 in magnitude, without its sign term, survives ``test-vec-sfu`` (931,447 checks). For a positive argument the infinite flag is set as well, and the special result takes infinity ahead of zero, so by reading the unit returns +inf either way and the fault is invisible at its ports. Only a tool proof can settle the row, none was run with this record, and the table already holds its two waivers, so the row stays open.
    * - Coverage target (make coverage)
      - The target is 90 % of the RTL's lines and branches once every unit runs at the top level. The ``GnCfgDual`` list reached 95.1 % of line points and 93.6 % of branch points of the RTL it elaborates (test plan, section 8.3), but six VECTOR files are not yet instantiated at the top level and are not measured, so the target is not claimed. The array's branches are below 90 % (87.5 %), and so are single files, the lowest being the branches of ``gn_pu_coll_slot`` (9 of 22) and ``gn_array_grid`` (8 of 16) and the lines of ``gn_cmd_fetch`` (75.0 %).
    * - Full-size PU tile synthesis takes over two hours (make synth-tile)

@@ -2067,7 +2067,8 @@ M309 and M310 follow their lines to the new places. Rows M622 to M625 were
 written by hand for the fixed-point datapath: the tie to even of ``fix``, the
 arithmetic shift that gives the EXP exponent ``n``, the choice between the
 EXP and RECIP tables, and the scaling of ``a`` in the quadratic. Six rows
-(M300, M312 and M622 to M625) are marked ``yes``. The thirteen rows M300,
+(M300, M312 and M622 to M625) were marked ``yes`` until CI was cut to the 30
+rows above, and are now marked ``no``. The thirteen rows M300,
 M301, M306, M308 to M313 and M622 to M625 were all killed by
 ``test-vec-sfu`` on the rebuilt units (``scripts/mutants.py run --ids``).
 Earlier versions of M302 and M306 survived because they were equivalent to
@@ -2081,7 +2082,8 @@ Rows M600 to M621 were written by hand for the streaming top-k unit
 word, the place of a NaN ``s``, the order of the two words, the tie to the
 lower index, the drop of masked and -inf candidates, the input hold, the
 row start, the shift of the file, the count ``K'``, and the take, hold and
-refill of the result queue. M600, M603, M608, M614 and M620 run in CI.
+refill of the result queue. M600, M603, M608, M614 and M620 ran in CI until
+it was cut to the 30 rows above, and every top-k row is now marked ``no``.
 M605 and M616 were dropped because they do not build under ``-Wall`` (an
 input bit and a signal left unread), and M614 and M620 were placed in their
 stead. M604 and M611 to M613 were killed on an earlier version with one
@@ -2172,8 +2174,9 @@ dispatch in the control block (``gn_cmd_vec``, ``gn_cmd_fetch`` and
 ``gn_cmd``), each on a line that one rule or one field of the work item
 depends on. Each was run with ``scripts/mutants.py run --ids`` and killed
 by ``test-ctl``. M500 (a length field), M502 (the HEAD_DIM multiple), M509
-(the illegal kind) and M510 (the decoded body) run in CI. The others are
-marked ``no`` and run in ``make mutants`` and ``make regress`` only, because
+(the illegal kind) and M510 (the decoded body) ran in CI until it was cut to
+the 30 rows above. All are now marked ``no`` and run in ``make mutants`` and
+``make regress`` only, because
 every control row rebuilds the four-PU testbench (and a survivor the other
 two) and the CI run is over its CPU budget. Rows M14, M44,
 M48, M50, M51 and M512, whose lines moved, were run again at their new lines
@@ -2229,6 +2232,118 @@ stride. Each names one ``test-pu`` case and is marked ``no``. They were run
 one at a time with ``scripts/mutants.py run --ids``. Killed: M800, M801, M803, M804, M805, M807, M809, M813, M815.
 M802 and M811 survived and are open (Known Issues).
 Not run for lack of time: M806, M808, M810, M812, M814, M816, M817, M818, M819, M820, M821, M822, M823, M824, M825, M826, M827, M828, M829.
+
+Rows M884 and M885 bring back two faults of the special-function unit that
+were once dropped as equivalent. M884 repeats the fault of M623, a logical
+shift in place of the arithmetic one that gives the EXP exponent ``n``, and
+M885 sets the EXP zero flag without its sign term. ``gn_exp_t`` holds 11
+bits and the shift keeps 10, so under M884 a negative ``n`` turns into a
+large positive one, and ``test-vec-sfu`` killed
+it at its first EXP case (EXP(-1) gave 0). M885 survived all 931,447 checks
+of ``test-vec-sfu``. Of the arguments above 128 in magnitude, a positive one
+also sets the infinite flag, which the special result takes ahead of zero, so
+by reading the fault is invisible at the unit's ports. No proof was run with
+this record, and the row is open (Known Issues, section 4).
+
+The rows of the control, DMA, buffer, link, thermal and vector units were
+then run on the present RTL with ``scripts/mutants.py run --ids``, two at a
+time. Every row of ``test-vec``, ``test-vec-sfu``, ``test-vec-topk``,
+``test-therm``, ``test-link``, ``test-mem`` and ``test-dma`` was run, except
+the waived M21, the open M52 and M409, which belongs to the rows of the
+PU's VECTOR unit. Of the control rows, those whose lines moved
+after their last recorded run (M500 to M503, M505 to M508, M850, M854, M855
+and M862) and the three that had never been run (M740 to M742) were run. The
+control rows marked ``yes`` were killed in the CI run of the same RTL, and
+the other control rows keep the outcomes recorded above. The runner stops a
+test at its first failing case, and that case is given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Rows
+     - Test
+     - Outcome
+   * - M884, M623, M624, M625
+     - ``test-vec-sfu``
+     - Killed, EXP(-1) wrong
+   * - M300, M301, M306, M308 to M313, M622
+     - ``test-vec-sfu``
+     - Killed, by a wrong adder, EXP or RSQRT result (M313 by the assertion
+       ``sub_aligned_a``)
+   * - M885
+     - ``test-vec-sfu``
+     - Survived, open
+   * - M06, M12, M18, M24, M30
+     - ``test-vec``
+     - Killed, wrong lane results
+   * - M600 to M603, M606, M614
+     - ``test-vec-topk``
+     - Killed in ``back_to_back``
+   * - M607, M617
+     - ``test-vec-topk``
+     - Killed in ``long_stalls`` (M607) and ``random_gaps`` (M617)
+   * - M608 to M610, M615, M619
+     - ``test-vec-topk``
+     - Killed by the assertions ``live_sorted_a`` (M608 to M610),
+       ``ready_held_a`` (M615) and ``ranked_in_k_a`` (M619)
+   * - M620, M621
+     - ``test-vec-topk``
+     - Killed by the cycle watchdog of ``back_to_back`` (M620) and
+       ``random_gaps`` (M621)
+   * - M64 to M69
+     - ``test-therm``
+     - Killed, wrong flags, change bit or gate
+   * - M53, M54, M57
+     - ``test-link``
+     - Killed by the assertions ``a_no_load_while_busy`` (M53) and
+       ``a_credits_conserved`` (M54, M57)
+   * - M55, M56
+     - ``test-link``
+     - Killed by the cycle watchdog of ``reduce_all_ring3`` (M55) and in
+       ``reduce_all_ring2`` (M56)
+   * - M700
+     - ``test-link``
+     - Killed by the skid buffer's assertion ``a_in_payload_stable``
+   * - M16, M22, M31, M32, M34
+     - ``test-mem``
+     - Killed by the SECDED, FIFO and buffer checks against their models
+   * - M702
+     - ``test-mem``
+     - Killed by the buffer check of corrected lanes
+   * - M03, M09, M15
+     - ``test-dma``
+     - Killed by the cycle watchdog of ``reserved_landing``
+   * - M36, M37, M42
+     - ``test-dma``
+     - Killed in ``reserved_landing``, M36 and M37 by an RTL assertion
+   * - M35, M38 to M41, M43
+     - ``test-dma``
+     - Killed in ``coll_random``, M35 and M41 by an RTL assertion and M43 by
+       the cycle watchdog
+   * - M203, M204
+     - ``test-dma``
+     - Killed by the cycle watchdog of ``reset_mid_traffic`` (M203) and
+       ``write_sparse_pieces`` (M204)
+   * - M27
+     - ``test-dma``
+     - Killed in ``write_coalesce`` by an RTL assertion
+   * - M500 to M503, M505 to M508
+     - ``test-ctl``
+     - Killed in ``vec_legality``
+   * - M740, M741, M742
+     - ``test-ctl``
+     - Killed in ``fault_in_aborted`` (M740), by the cycle watchdog of
+       ``watchdog_after_error`` (M741) and in ``abort_inflight`` (M742)
+   * - M850, M862
+     - ``test-ctl``
+     - Killed in ``policy_table``
+   * - M854, M855
+     - ``test-ctl``
+     - Killed in ``gemm_random``, M854 by its cycle watchdog
+
+No test case was added, because no row of these units survived apart from
+M885, which no test at the unit's ports can reach.
 
 8 Code coverage
 ===============
