@@ -2252,9 +2252,12 @@ time. Every row of ``test-vec``, ``test-vec-sfu``, ``test-vec-topk``,
 the waived M21, the open M52 and M409, which belongs to the rows of the
 PU's VECTOR unit. Of the control rows, those whose lines moved
 after their last recorded run (M500 to M503, M505 to M508, M850, M854, M855
-and M862) and the three that had never been run (M740 to M742) were run. The
-control rows marked ``yes`` were killed in the CI run of the same RTL, and
-the other control rows keep the outcomes recorded above. The runner stops a
+and M862), the three that had never been run (M740 to M742) and those whose
+files changed around them after their last recorded run (M44, M45, M47, M49,
+M504, M512, M851 to M853, M860, M861 and M863) were run. The control rows
+marked ``yes`` were not run again, because the CI run of the same RTL
+(section 2.1) records them killed, and the other control rows keep the
+outcomes recorded above. The runner stops a
 test at its first failing case, and that case is given in the table below.
 
 .. list-table::
@@ -2328,14 +2331,23 @@ test at its first failing case, and that case is given in the table below.
    * - M27
      - ``test-dma``
      - Killed in ``write_coalesce`` by an RTL assertion
-   * - M500 to M503, M505 to M508
+   * - M500 to M508, M512
      - ``test-ctl``
      - Killed in ``vec_legality``
+   * - M44
+     - ``test-ctl``
+     - Killed in ``ring_ecc`` by RTL assertions
+   * - M45, M49
+     - ``test-ctl``
+     - Killed in ``coll_config``
+   * - M47
+     - ``test-ctl``
+     - Killed in ``gemm_random``
    * - M740, M741, M742
      - ``test-ctl``
      - Killed in ``fault_in_aborted`` (M740), by the cycle watchdog of
        ``watchdog_after_error`` (M741) and in ``abort_inflight`` (M742)
-   * - M850, M862
+   * - M850 to M853, M860 to M863
      - ``test-ctl``
      - Killed in ``policy_table``
    * - M854, M855
