@@ -65,6 +65,7 @@ TB_FEATURES ?= k_tiles,policy_table,moe_legality
 
 TB_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11 $(if $(TB_FEATURES),--features $(TB_FEATURES))
 TOP_SHARDS  ?= 4
+TOP_LOGS    ?= $(TOP_BUILD)/dual/logs
 
 UNIT_TESTS += test-model test-py test-vec-accuracy test-top
 
@@ -239,7 +240,7 @@ $(TOP_BUILD)/full/tb/gn_tb: $(call tb_objs,full) $(TOP_BUILD)/full/libVgn_tb_top
 	  $(TOP_BUILD)/full/libverilated.a -pthread -latomic
 
 test-top: $(TOP_BUILD)/dual/tb/gn_tb
-	bash $(TOP_TESTS)/gn_run_shards.sh --queue test-top $(TOP_BUILD)/dual/tb/gn_tb $(TOP_SHARDS) $(TOP_BUILD)/dual/logs \
+	bash $(TOP_TESTS)/gn_run_shards.sh --queue test-top $(TOP_BUILD)/dual/tb/gn_tb $(TOP_SHARDS) $(TOP_LOGS) \
 	  $(TB_RUN_ARGS)
 
 perf-dual: $(TOP_BUILD)/dual/tb/gn_tb
@@ -251,13 +252,14 @@ perf-reduce-dual: $(TOP_BUILD)/dual/tb/gn_tb
 # The GnCfgFull tests, the projection and reduce targets among them. Under
 # make test the cases of dv/tests/regress_only.txt are left out.
 TOP_FULL_SHARDS ?= 8
+TOP_FULL_LOGS   ?= $(TOP_BUILD)/full/logs
 
 UNIT_TESTS += test-top-full
 
 .PHONY: test-top-full
 test-top-full: $(TOP_BUILD)/full/tb/gn_tb
 	bash $(TOP_TESTS)/gn_run_shards.sh --queue test-top-full $(TOP_BUILD)/full/tb/gn_tb $(TOP_FULL_SHARDS) \
-	  $(TOP_BUILD)/full/logs \
+	  $(TOP_FULL_LOGS) \
 	  $(TB_RUN_ARGS)
 
 perf: $(TOP_BUILD)/full/tb/gn_tb

@@ -18,7 +18,6 @@ one is enough for a kill, and a survivor runs every case. Rows start longest tes
 once a job slot of the shared jobserver is free."""
 
 import argparse
-import concurrent.futures
 import os
 import pathlib
 import re
@@ -39,6 +38,25 @@ FAILED_RE = re.compile(r"^\d+ passed, [1-9]\d* failed")
 # Expiry messages of the testbenches' cycle watchdogs, printed as they fire
 WATCHDOG_RE = re.compile(r"^\[[\w./-]+\] watchdog\b|cycle watchdog expired")
 HEADER = ["id", "unit", "class", "file", "line", "old", "new", "test", "ci"]
+SCHEMA = WORK / "schema"
+SELECT_ENV = "GN_MUTANT"
+
+# ci values of rows that are not run here: waived, and proved equivalent
+# by a tool (their proof target runs them)
+SKIPPED = ("waived", "proved")
+
+# Targets whose cases run one at a time: the make variable of the run
+# arguments and the argument that picks one case
+CASE_TARGETS = {
+    "test-pu": ("PU_RUN_ARGS", "+test={}"),
+    "test-top": ("TB_RUN_ARGS", "--test {}"),
+    "test-top-full": ("TB_RUN_ARGS", "--test {}"),
+}
+
+# Run folders of the unit tests, each given per row, so that rows of one
+# target run side by side in the schema copy
+LOG_VARIABLES = ["ARRAY_LOGS", "DMA_LOGS", "MEM_LOGS", "PU_LOGS", "THERM_LOGS", "TOP_LOGS",
+                 "TOP_FULL_LOGS"]
 
 # Unit of each RTL file, by module name prefix, and its own test
 UNITS = [
@@ -200,15 +218,6 @@ def seed_file(seed):
     return path
 
 
-def test_command(row):
-    """make with the row's target, line-buffered so that a failing case is
-    seen as it is printed."""
-    command = ["make", "--no-print-directory"] + row["test"].split()
-    if shutil.which("stdbuf"):
-        command = ["stdbuf", "-oL", "-eL"] + command
-    return command
-
-
 def stop(proc, sig):
     try:
         os.killpg(proc.pid, sig)
@@ -227,15 +236,30 @@ def reports_failure(line, known_cases):
     return FAILED_RE.match(line) is not None or WATCHDOG_RE.search(line) is not None
 
 
-def run_test(row, copy):
-    known_cases = load_known().get(row["test"].split()[0], set())
-    env = dict(os.environ)
-    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
-    env.setdefault("CCACHE_BASEDIR", str(ROOT))
+# ----------------------------------------------------------------------------
+# One test run
+# ----------------------------------------------------------------------------
+
+def test_command(row, logs=None):
+    """make with the row's target, line-buffered so that a failing case is
+    seen as it is printed. logs gives the run folders of its own."""
+    command = ["make", "--no-print-directory"] + row["test"].split()
+    if logs:
+        command += [f"{name}={logs}/{name.lower()}" for name in LOG_VARIABLES]
+    if shutil.which("stdbuf"):
+        command = ["stdbuf", "-oL", "-eL"] + command
+    return command
+
+
+def watch(command, cwd, env, known_cases, stop_at_failure=True, wait_for_case=False):
+    """Run command, stop at the first failure it reports. Returns a dict
+    with the output, exit status, whether it was stopped, whether the wall
+    clock ran out and the failing case's name if one was printed."""
     output = []
-    failed = False
+    failure = None
+    case = None
     timed_out = threading.Event()
-    proc = subprocess.Popen(test_command(row), cwd=copy, env=env, text=True,
+    proc = subprocess.Popen(command, cwd=cwd, env=env, text=True,
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             start_new_session=True)
 
@@ -247,15 +271,65 @@ def run_test(row, copy):
     timer.start()
     for line in proc.stdout:
         output.append(line)
-        if reports_failure(line.strip(), known_cases):
-            failed = True
+        text = line.strip()
+        if not reports_failure(text, known_cases):
+            continue
+        failure = failure or text
+        match = FAIL_RE.match(text)
+        if match:
+            case = match.group(1)
+        # a watchdog line names no case, so a case target runs on to the
+        # FAIL line that follows it
+        if stop_at_failure and (case or not wait_for_case):
             stop(proc, signal.SIGTERM)
             break
     proc.stdout.close()
     proc.wait()
     timer.cancel()
-    return "".join(output), proc.returncode, failed, timed_out.is_set() and not failed
+    return {"output": "".join(output), "status": proc.returncode,
+            "stopped": failure is not None and stop_at_failure,
+            "failure": failure, "case": case,
+            "timed_out": timed_out.is_set() and failure is None}
 
+
+def verdict(result):
+    """Outcome of a row's run, by the rules of the per-row copy."""
+    if result["timed_out"]:
+        return "survived (time-out)"
+    if result["failure"] is not None:
+        return "killed"
+    if result["status"] < 0:
+        return f"not run to the end (signal {-result['status']})"
+    # make names the target whose recipe failed: a file under build/ is the
+    # simulator build, anything else is a test run that reported a failure
+    output = result["output"]
+    failed_targets = re.findall(r"\*\*\* \[[^\]]*?: ([^\]\s]+)\] Error", output)
+    if any(target.startswith("build/") for target in failed_targets):
+        return "build error"
+    totals = re.findall(r"(\d+) passed, (\d+) failed", output)
+    if result["status"] != 0 or any(int(failed) for _, failed in totals):
+        return "killed"
+    return "survived"
+
+
+def passes(result, known_cases):
+    """A run with no failure beyond the known cases and a closing line."""
+    if result["timed_out"] or result["status"] is None or result["status"] < 0:
+        return False
+    lines = result["output"].splitlines()
+    fails = [match.group(1) for match in map(FAIL_RE.match, (line.strip() for line in lines)) if match]
+    totals = [(int(a), int(b)) for a, b in re.findall(r"^(\d+) passed, (\d+) failed$",
+                                                      result["output"], re.M)]
+    if not totals or any(case not in known_cases for case in fails):
+        return False
+    if result["status"] != 0 and not fails:
+        return False
+    return sum(passed for passed, _ in totals) > 0 or bool(fails)
+
+
+# ----------------------------------------------------------------------------
+# Per-row copy
+# ----------------------------------------------------------------------------
 
 def run_one(row):
     copy = WORK / row["id"]
@@ -271,70 +345,335 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+        return "line gone", None
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    output, status, stopped, timed_out = run_test(row, copy)
-    (copy / "mutant.log").write_text(output)
-    if timed_out:
-        return "survived (time-out)"
-    if status < 0 and not stopped:
-        return f"not run to the end (signal {-status})"
-    if stopped:
+    known_cases = load_known().get(row["test"].split()[0], set())
+    result = watch(test_command(row), copy, test_env(), known_cases)
+    (copy / "mutant.log").write_text(result["output"])
+    outcome = verdict(result)
+    if outcome == "killed":
         shutil.rmtree(copy / "build", ignore_errors=True)
-        return "killed"
-    # make names the target whose recipe failed: a file under build/ is the
-    # simulator build, anything else is a test run that reported a failure
-    failed_targets = re.findall(r"\*\*\* \[[^\]]*?: ([^\]\s]+)\] Error", output)
-    if any(target.startswith("build/") for target in failed_targets):
-        return "build error"
-    totals = re.findall(r"(\d+) passed, (\d+) failed", output)
-    if status != 0 or any(int(failed) for _, failed in totals):
-        shutil.rmtree(copy / "build", ignore_errors=True)
-        return "killed"
-    return "survived"
+    return outcome, result["case"] or result["failure"]
 
 
-def run_in_slot(slots, token, row):
+def test_env(selection=None):
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    env.setdefault("CCACHE_BASEDIR", str(ROOT))
+    env.pop(SELECT_ENV, None)
+    if selection is not None:
+        env[SELECT_ENV] = str(selection)
+    return env
+
+
+# ----------------------------------------------------------------------------
+# Schema copy
+# ----------------------------------------------------------------------------
+
+def make_schema(rows):
+    """One copy of the committed tree with every row that can be wrapped.
+    Returns the ids placed and a reason for each row left to a copy."""
+    if SCHEMA.exists():
+        shutil.rmtree(SCHEMA)
+    SCHEMA.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT,
+                             capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(SCHEMA)], input=archive, check=True)
+    (SCHEMA / "build").mkdir(exist_ok=True)
     try:
-        start = time.time()
-        return run_one(row), time.time() - start
-    finally:
-        slots.release(token)
+        import mutant_schema
+    except ImportError as error:
+        raise SystemExit(f"mutants: the schema copy needs pyslang ({error})")
+    placed, left, errors = mutant_schema.place(SCHEMA, rows)
+    if errors:
+        # the checker could not read the RTL, so no placement is trusted
+        for error in errors:
+            print(f"mutants: schema check error {error}")
+        raise SystemExit("mutants: the schema check did not parse the RTL")
+    return placed, left
 
 
-def run(ci_only, ids=None):
+def make_database(target):
+    """Prerequisites of target and the variables of the make files, read
+    from make's own database in the schema copy."""
+    output = subprocess.run(["make", "-pq", "--no-print-directory", target], cwd=SCHEMA,
+                            capture_output=True, text=True).stdout
+    prerequisites = []
+    variables = {}
+    for line in output.splitlines():
+        if line.startswith(target + ":") and not prerequisites:
+            prerequisites = [word for word in line.split(":", 1)[1].split() if "/" in word]
+        match = re.match(r"^([A-Z_]+) :?= (.*)$", line)
+        if match:
+            variables[match.group(1)] = match.group(2)
+    return prerequisites, variables
+
+
+class Schema:
+    """Builds, baselines and case checks of the schema copy, each done once."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.builds = {}
+        self.baselines = {}
+        self.cases = {}
+        self.case_locks = {}
+
+    def prime(self, target, command_row):
+        """Build the target's testbench. A target that runs whole gets one
+        run without a selection, which must pass."""
+        known_cases = load_known().get(target, set())
+        logs = f"build/mutants/logs/prime-{target}"
+        if target in CASE_TARGETS:
+            prerequisites, variables = make_database(target)
+            if not prerequisites:
+                self.builds[target] = ("failed", "no prerequisite in make's database")
+                return
+            result = watch(["make", "--no-print-directory"] + prerequisites, SCHEMA,
+                           test_env(), set(), stop_at_failure=False)
+            (SCHEMA / f"build/mutants/prime-{target}.log").parent.mkdir(parents=True, exist_ok=True)
+            (SCHEMA / f"build/mutants/prime-{target}.log").write_text(result["output"])
+            ok = result["status"] == 0
+            self.builds[target] = ("ok" if ok else "failed",
+                                   (prerequisites[0], variables) if ok else "schema build failed")
+            return
+        result = watch(test_command(command_row, logs), SCHEMA, test_env(), known_cases,
+                       stop_at_failure=False)
+        (SCHEMA / f"build/mutants/prime-{target}.log").parent.mkdir(parents=True, exist_ok=True)
+        (SCHEMA / f"build/mutants/prime-{target}.log").write_text(result["output"])
+        if verdict(result) == "build error":
+            self.builds[target] = ("failed", "schema build failed")
+        else:
+            self.builds[target] = ("ok", None)
+        self.baselines[command_row["test"]] = passes(result, known_cases)
+
+    def baseline(self, row):
+        """The row's own command without a selection, for a command that
+        differs from the one its target was primed with."""
+        key = row["test"]
+        with self.lock:
+            lock = self.case_locks.setdefault(("baseline", key), threading.Lock())
+        with lock:
+            if key not in self.baselines:
+                target = key.split()[0]
+                known_cases = load_known().get(target, set())
+                logs = f"build/mutants/logs/baseline-{len(self.baselines)}"
+                result = watch(test_command(row, logs), SCHEMA, test_env(), known_cases,
+                               stop_at_failure=False)
+                self.baselines[key] = passes(result, known_cases)
+            return self.baselines[key]
+
+    def case_passes(self, row, case):
+        """The case that killed the row, run alone without a selection."""
+        target = row["test"].split()[0]
+        binary, variables = self.builds[target][1]
+        variable, form = CASE_TARGETS[target]
+        arguments = variables.get(variable, "").split()
+        for word in row["test"].split()[1:]:
+            name, _, value = word.partition("=")
+            if name == variable:
+                arguments = value.split()
+        arguments += form.format(case).split()
+        key = (binary, tuple(arguments))
+        with self.lock:
+            lock = self.case_locks.setdefault(key, threading.Lock())
+        with lock:
+            if key not in self.cases:
+                known_cases = load_known().get(target, set())
+                result = watch([str(SCHEMA / binary)] + arguments, SCHEMA, test_env(),
+                               known_cases, stop_at_failure=False)
+                self.cases[key] = passes(result, known_cases) and result["status"] == 0
+            return self.cases[key]
+
+
+def run_schema_row(schema, row):
+    """The row's test in the schema copy with its selection, then the check
+    that its killing case passes there without one."""
+    target = row["test"].split()[0]
+    state, detail = schema.builds.get(target, ("failed", "not primed"))
+    if state != "ok":
+        return f"not run ({detail})", None
+    known_cases = load_known().get(target, set())
+    logs = f"build/mutants/logs/{row['id']}"
+    result = watch(test_command(row, logs), SCHEMA, test_env(int(row["id"][1:])), known_cases,
+                   wait_for_case=target in CASE_TARGETS)
+    log = SCHEMA / logs / "mutant.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    log.write_text(result["output"])
+    outcome = verdict(result)
+    if outcome != "killed":
+        return outcome, None
+    evidence = result["case"] or result["failure"] or "exit status"
+    if target in CASE_TARGETS:
+        if not result["case"]:
+            return "killed, not confirmed (no case named)", evidence
+        if not schema.case_passes(row, result["case"]):
+            return "killed, not confirmed (the case fails without the selection)", evidence
+        return "killed", evidence
+    if not schema.baseline(row):
+        return "killed, not confirmed (the test fails without the selection)", evidence
+    return "killed", evidence
+
+
+# ----------------------------------------------------------------------------
+# Whole table
+# ----------------------------------------------------------------------------
+
+class Scheduler:
+    """Tasks started in order once their dependencies are done, each in a
+    slot of the shared jobserver."""
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.done = set()
+        self.condition = threading.Condition()
+        self.threads = []
+
+    def run(self, tasks):
+        pending = list(tasks)
+        while pending:
+            with self.condition:
+                while not any(task[1] <= self.done for task in pending):
+                    self.condition.wait()
+            token = self.slots.acquire()
+            # the best task that is ready once the slot is held
+            with self.condition:
+                task = next(task for task in pending if task[1] <= self.done)
+            pending.remove(task)
+            thread = threading.Thread(target=self._run, args=(task, token))
+            thread.start()
+            self.threads.append(thread)
+        for thread in self.threads:
+            thread.join()
+
+    def _run(self, task, token):
+        name, _, work = task
+        try:
+            work()
+        finally:
+            self.slots.release(token)
+            with self.condition:
+                self.done.add(name)
+                self.condition.notify_all()
+
+
+def write_status(path, rows, outcomes, started):
+    lines = ["# Mutant outcomes", "",
+             f"Run of scripts/mutants.py started {started} UTC, last written "
+             f"{time.strftime('%H:%M:%S', time.gmtime())} UTC.", "",
+             "| Row | Unit | Test | Outcome | Evidence | Mode | Seconds |",
+             "|-----|------|------|---------|----------|------|---------|"]
+    for row in rows:
+        outcome = outcomes.get(row["id"])
+        if outcome is None:
+            lines.append(f"| {row['id']} | {row['unit']} | {row['test']} | not finished | | | |")
+            continue
+        result, evidence, mode, seconds = outcome
+        lines.append(f"| {row['id']} | {row['unit']} | {row['test']} | {result} | "
+                     f"{evidence or ''} | {mode} | {seconds:.0f} |")
+    pathlib.Path(path).write_text("\n".join(lines) + "\n")
+
+
+def run(ids=None, copy_only=False, status_path=None):
     rows = read_table()
     if not rows:
         print("no mutant table")
         print("0 passed, 1 failed")
         return 1
-    selected = [row for row in rows if row["ci"] == "yes" or not ci_only]
     if ids:
-        selected = [row for row in selected if row["id"] in ids]
+        rows = [row for row in rows if row["id"] in ids]
+    skipped = {row["id"]: row["ci"] for row in rows if row["ci"] in SKIPPED}
+    active = [row for row in rows if row["id"] not in skipped]
+    started = time.strftime("%Y-%m-%d %H:%M:%S", time.gmtime())
+
+    if copy_only:
+        placed, left = [], {row["id"]: "--copy" for row in active}
+    else:
+        placed, left = make_schema(active)
+        reasons = {}
+        for reason in left.values():
+            reasons[reason] = reasons.get(reason, 0) + 1
+        print(f"mutants: {len(placed)} rows in the schema copy, {len(left)} in copies of their own"
+              + "".join(f", {count} {reason}" for reason, count in sorted(reasons.items())))
+        for row_id, reason in sorted(left.items()):
+            print(f"mutants: {row_id} in a copy of its own ({reason})")
+
     seconds = recorded_seconds()
-    order = sorted(selected, key=lambda row: -seconds.get(row["test"].split()[0], 0))
+    estimate = lambda row: seconds.get(row["test"].split()[0], 0)
+    outcomes = {}
+    lock = threading.Lock()
+    schema = Schema()
+
+    def finish(row, result, evidence, mode, start):
+        with lock:
+            outcomes[row["id"]] = (result, evidence, mode, time.time() - start)
+            if status_path:
+                write_status(status_path, rows, outcomes, started)
+
+    def schema_task(row):
+        def work():
+            start = time.time()
+            result, evidence = run_schema_row(schema, row)
+            finish(row, result, evidence, "schema", start)
+        return work
+
+    def copy_task(row):
+        def work():
+            start = time.time()
+            result, evidence = run_one(row)
+            finish(row, result, evidence, "copy", start)
+        return work
+
+    def prime_task(target, row):
+        return lambda: schema.prime(target, row)
+
+    tasks = []
+    in_schema = [row for row in active if row["id"] in placed]
+    targets = {}
+    for row in in_schema:
+        targets.setdefault(row["test"].split()[0], row)
+    for target, row in sorted(targets.items(), key=lambda item: -estimate(item[1])):
+        tasks.append((f"prime {target}", set(), prime_task(target, row)))
+    rows_first = sorted(active, key=lambda row: -estimate(row))
+    for row in rows_first:
+        if row["id"] in placed:
+            tasks.append((row["id"], {f"prime {row['test'].split()[0]}"}, schema_task(row)))
+        else:
+            tasks.append((row["id"], set(), copy_task(row)))
+
     slots = JobSlots()
     try:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=len(order) or 1) as pool:
-            futures = {}
-            for row in order:
-                token = slots.acquire()
-                futures[row["id"]] = pool.submit(run_in_slot, slots, token, row)
-            results = [futures[row["id"]].result() for row in selected]
+        Scheduler(slots).run(tasks)
     finally:
         slots.close()
-    killed = 0
-    for row, (result, elapsed) in zip(selected, results):
-        print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} "
-              f"{result} ({elapsed:.0f} s)")
+
+    killed = failed = listed = survived = 0
+    known = load_known().get("mutants-run", set())
+    for row in rows:
+        if row["id"] in skipped:
+            print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} {skipped[row['id']]}")
+            continue
+        result, evidence, mode, elapsed = outcomes.get(row["id"], ("not run", None, "-", 0))
+        print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} {result}"
+              f"{' by ' + evidence if evidence and result == 'killed' else ''} ({mode}, {elapsed:.0f} s)")
         if result == "killed":
             killed += 1
-        else:
-            print(f"FAIL {row['id']}: {result}")
-    print(f"{killed} passed, {len(selected) - killed} failed")
-    return 0 if killed == len(selected) else 1
+            continue
+        failed += 1
+        if result.startswith("survived"):
+            survived += 1
+            listed += row["id"] in known
+        print(f"FAIL {row['id']}: {result}")
+    proved = sum(1 for state in skipped.values() if state == "proved")
+    waived = sum(1 for state in skipped.values() if state == "waived")
+    other = failed - survived
+    print(f"mutants: {len(rows)} rows, {killed} killed, {proved} proved, {waived} waived, "
+          f"{survived} survived ({listed} listed)"
+          + (f", {other} not decided" if other else ""))
+    print(f"{killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 def main():
@@ -345,14 +684,18 @@ def main():
     draw_cmd.add_argument("--seed", type=int, default=1)
     draw_cmd.add_argument("--units", nargs="*", default=[])
     run_cmd = sub.add_parser("run")
+    # every row runs in CI and in make regress, so --ci and --all are alike
     run_cmd.add_argument("--ci", action="store_true")
     run_cmd.add_argument("--all", action="store_true")
     run_cmd.add_argument("--ids", nargs="*", default=[])
+    run_cmd.add_argument("--copy", action="store_true",
+                         help="apply each row to a copy of its own, as before the schema copy")
+    run_cmd.add_argument("--status", help="markdown file rewritten as each row ends")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.units, args.seed)
         return 0
-    return run(args.ci, args.ids)
+    return run(args.ids, args.copy, args.status)
 
 
 if __name__ == "__main__":

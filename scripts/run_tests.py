@@ -20,6 +20,7 @@ import concurrent.futures
 import os
 import pathlib
 import re
+import select
 import subprocess
 import sys
 import threading
@@ -56,15 +57,22 @@ class JobSlots:
                 words[0] = "-" + words[0]
             os.environ["MAKEFLAGS"] = " ".join(
                 [f"-j{jobs}", f"--jobserver-auth=fifo:{self.own}"] + words)
+        os.set_blocking(self.fd, False)
         self.lock = threading.Lock()
         self.free = True
 
     def acquire(self):
-        with self.lock:
-            if self.free:
-                self.free = False
-                return None
-        return os.read(self.fd, 1)
+        # The own slot can come free while a token is awaited, so the pool
+        # is polled instead of read with a blocking call
+        while True:
+            with self.lock:
+                if self.free:
+                    self.free = False
+                    return None
+            try:
+                return os.read(self.fd, 1)
+            except BlockingIOError:
+                select.select([self.fd], [], [], 0.5)
 
     def release(self, token):
         if token is None:

@@ -6,6 +6,7 @@ VERILATOR ?= verilator
 
 ARRAY_TB_DIR := dv/unit/array
 ARRAY_DIMS   := 32 8
+ARRAY_LOGS   ?= $(BUILD_DIR)/array
 ARRAY_DEPS   := $(RTL_DIR)/gn_array.f $(RTL_DIR)/lint/array.vlt \
                 $(shell sed -n 's|^rtl/|$(RTL_DIR)/|p' $(RTL_DIR)/gn_array.f) \
                 $(RTL_DIR)/gn_pkg.sv \
@@ -23,12 +24,13 @@ UNIT_TESTS += test-array
 test-array: $(foreach dim,$(ARRAY_DIMS),$(BUILD_DIR)/array/d$(dim)/Vgn_array_harness)
 	@status=0; pids=""; \
 	for dim in $(ARRAY_DIMS); do \
+	  mkdir -p $(ARRAY_LOGS)/d$$dim; \
 	  $(BUILD_DIR)/array/d$$dim/Vgn_array_harness +verilator+rand+reset+2 +verilator+seed+7 \
-	    > $(BUILD_DIR)/array/d$$dim/run.log 2>&1 & pids="$$pids $$!"; \
+	    > $(ARRAY_LOGS)/d$$dim/run.log 2>&1 & pids="$$pids $$!"; \
 	done; \
 	for pid in $$pids; do wait $$pid || status=1; done; \
-	cat $(foreach dim,$(ARRAY_DIMS),$(BUILD_DIR)/array/d$(dim)/run.log); \
-	cat $(foreach dim,$(ARRAY_DIMS),$(BUILD_DIR)/array/d$(dim)/run.log) | \
+	cat $(foreach dim,$(ARRAY_DIMS),$(ARRAY_LOGS)/d$(dim)/run.log); \
+	cat $(foreach dim,$(ARRAY_DIMS),$(ARRAY_LOGS)/d$(dim)/run.log) | \
 	  awk -v status=$$status -v runs=$(words $(ARRAY_DIMS)) \
 	    '/^[0-9]+ passed, [0-9]+ failed$$/ { passed += $$1; failed += $$3; seen++ } \
 	     END { if (seen != runs) failed += runs - seen; \

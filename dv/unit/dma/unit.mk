@@ -16,6 +16,7 @@ DMA_TB_FLAGS := --vpi -CFLAGS -I$(CURDIR)/dv/unit/mem
 DMA_WFIFO    := $(RTL_DIR)/gn_sram_1rw.sv $(RTL_DIR)/gn_secded_enc.sv $(RTL_DIR)/gn_secded_dec.sv \
                 $(RTL_DIR)/gn_wfifo.sv
 DMA_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
+DMA_LOGS     ?= $(DMA_BUILD)
 
 .PHONY: test-dma formal-dma
 
@@ -34,12 +35,12 @@ $(DMA_BUILD)/track/Vgn_dma_track_fv: $(DMA_PKG) $(RTL_DIR)/gn_dma_pkg.sv $(RTL_D
 	    $(DMA_DV)/test_track.cpp
 
 test-dma: $(DMA_BUILD)/Vgn_dma_tb $(DMA_BUILD)/track/Vgn_dma_track_fv
-	@status=0; passed=0; failed=0; \
+	@status=0; passed=0; failed=0; mkdir -p $(DMA_LOGS); \
 	for run in track/Vgn_dma_track_fv Vgn_dma_tb; do \
-	  $(DMA_BUILD)/$$run $(DMA_RUN_ARGS) > $(DMA_BUILD)/$$(basename $$run).log 2>&1 || status=1; \
-	  grep -v "Assertion failed\|passed, [0-9]* failed$$" $(DMA_BUILD)/$$(basename $$run).log; \
-	  grep "^checks:" $(DMA_BUILD)/$$(basename $$run).log; \
-	  total=$$(grep -E "^[0-9]+ passed, [0-9]+ failed$$" $(DMA_BUILD)/$$(basename $$run).log | tail -1); \
+	  $(DMA_BUILD)/$$run $(DMA_RUN_ARGS) > $(DMA_LOGS)/$$(basename $$run).log 2>&1 || status=1; \
+	  grep -v "Assertion failed\|passed, [0-9]* failed$$" $(DMA_LOGS)/$$(basename $$run).log; \
+	  grep "^checks:" $(DMA_LOGS)/$$(basename $$run).log; \
+	  total=$$(grep -E "^[0-9]+ passed, [0-9]+ failed$$" $(DMA_LOGS)/$$(basename $$run).log | tail -1); \
 	  [ -n "$$total" ] || { echo "FAIL: $$run gave no closing line"; status=1; failed=$$((failed + 1)); continue; }; \
 	  passed=$$((passed + $$(echo $$total | cut -d' ' -f1))); \
 	  failed=$$((failed + $$(echo $$total | cut -d' ' -f3))); \

@@ -13,6 +13,7 @@ MEM_SOURCES  := $(patsubst rtl/%,$(RTL_DIR)/%,$(MEM_LIST))
 MEM_BINARIES := secded/Vgn_mem_secded_tb fifo/Vgn_mem_fifo_tb wfifo/Vgn_wfifo abuf/Vgn_abuf \
                 accbuf/Vgn_accbuf
 MEM_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7
+MEM_LOGS     ?= $(MEM_BUILD)
 
 .PHONY: test-mem
 
@@ -55,7 +56,7 @@ test-mem: $(addprefix $(MEM_BUILD)/,$(MEM_BINARIES))
 	  $(MEM_BUILD)/$$binary $(MEM_RUN_ARGS) || status=1; \
 	done; \
 	echo "== mem badsize"; \
-	VERILATOR=$(VERILATOR) $(MEM_DV)/check_badsize.sh $(MEM_BUILD)/badsize || status=1; \
+	VERILATOR=$(VERILATOR) $(MEM_DV)/check_badsize.sh $(MEM_LOGS)/badsize || status=1; \
 	exit $$status
 
 UNIT_TESTS += test-mem

@@ -23,6 +23,7 @@ PU_VFLAGS   := --cc --exe --build --assert --x-assign unique \
                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -CFLAGS -std=c++17 -CFLAGS -I$(abspath $(PU_DV)) \
                -CFLAGS -I$(abspath dv/model)
 PU_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
+PU_LOGS     ?= $(PU_BUILD)/logs
 
 # The layout configuration is the second configuration of the same bench,
 # so it runs in make regress only
@@ -43,7 +44,7 @@ PU_SHARDS        ?= 3
 PU_LAYOUT_SHARDS ?= 2
 
 test-pu: $(PU_BUILD)/Vgn_pu_tb
-	bash dv/tests/gn_run_shards.sh $(PU_BUILD)/Vgn_pu_tb $(PU_SHARDS) $(PU_BUILD)/logs $(PU_RUN_ARGS)
+	bash dv/tests/gn_run_shards.sh $(PU_BUILD)/Vgn_pu_tb $(PU_SHARDS) $(PU_LOGS) $(PU_RUN_ARGS)
 
 # the same testbench on the 8x8 layout configuration
 $(BUILD_DIR)/pu_layout/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv \
