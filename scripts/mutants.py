@@ -53,6 +53,10 @@ CASE_TARGETS = {
     "test-top-full": ("TB_RUN_ARGS", "--test {}"),
 }
 
+# Order of the targets when no earlier run has timed them, longest first
+TARGET_ORDER = ["test-top-full", "test-top", "test-pu", "test-ctl", "test-dma", "test-array",
+                "test-mem", "test-vec-sfu", "test-vec-topk", "test-vec", "test-link", "test-therm"]
+
 # Run folders of the unit tests, each given per row, so that rows of one
 # target run side by side in the schema copy
 LOG_VARIABLES = ["ARRAY_LOGS", "DMA_LOGS", "MEM_LOGS", "PU_LOGS", "THERM_LOGS", "TOP_LOGS",
@@ -505,7 +509,10 @@ def run_schema_row(schema, row):
     outcome = verdict(result)
     if outcome != "killed":
         return outcome, None
-    evidence = result["case"] or result["failure"] or "exit status"
+    if target in CASE_TARGETS:
+        evidence = result["case"] or result["failure"] or "exit status"
+    else:
+        evidence = (result["failure"] or f"exit status {result['status']}")[:100]
     if target in CASE_TARGETS:
         if not result["case"]:
             return "killed, not confirmed (no case named)", evidence
@@ -601,7 +608,13 @@ def run(ids=None, copy_only=False, status_path=None):
             print(f"mutants: {row_id} in a copy of its own ({reason})")
 
     seconds = recorded_seconds()
-    estimate = lambda row: seconds.get(row["test"].split()[0], 0)
+
+    def estimate(row):
+        target = row["test"].split()[0]
+        if target in seconds:
+            return seconds[target]
+        rank = TARGET_ORDER.index(target) if target in TARGET_ORDER else len(TARGET_ORDER)
+        return -rank
     outcomes = {}
     lock = threading.Lock()
     schema = Schema()
