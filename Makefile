@@ -119,9 +119,10 @@ TEST_FIRST := test-top-full test-top test-pu test-array test-mem test-vec
 
 TEST_ORDER = $(filter $(UNIT_TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(UNIT_TESTS))
 
-# With MUTANTS=ci (as CI calls it) the CI mutants of make mutants-ci join the
-# same job pool. They start once the unit tests whose objects they reuse
-# through ccache have finished, and run beside the gn_top tests.
+# With MUTANTS=ci (as CI calls it) every mutant row that is neither waived
+# nor proved joins the same job pool. The rows start once the unit tests
+# whose objects they reuse through ccache have finished, and run beside the
+# gn_top tests.
 MUTANTS      ?=
 MUTANT_AFTER := test-pu test-array test-mem test-vec test-ctl test-dma test-link test-therm
 empty :=
@@ -160,21 +161,31 @@ elab-%:
 	@echo "yosys elab: $* clean"
 
 # ----------------------------------------------------------------------------
-# Protocol models, proofs and mutants (mutants-ci runs in CI, all in regress)
+# Protocol models, proofs and mutants (every mutant row in CI and in regress)
 # ----------------------------------------------------------------------------
 
 model: $(MODEL_TARGETS)
 
 formal: $(FORMAL_TARGETS)
 
-mutants:
-	+@$(PYTHON) scripts/mutants.py run --all
+# The mutant runner reads the RTL with pyslang to place the faults, so it
+# runs in a venv of its own under the build folder
+MUTANT_VENV := $(BUILD_DIR)/mutants/venv
+
+$(MUTANT_VENV)/.installed: dv/mutants/requirements.txt
+	@mkdir -p $(dir $@)
+	$(PYTHON) -m venv $(MUTANT_VENV)
+	$(MUTANT_VENV)/bin/pip install --quiet --disable-pip-version-check -r dv/mutants/requirements.txt
+	@touch $@
+
+mutants: $(MUTANT_VENV)/.installed
+	+@$(MUTANT_VENV)/bin/python scripts/mutants.py run --all
 
 mutants-ci:
 	+@$(PYTHON) scripts/run_tests.py mutants-run
 
-mutants-run:
-	+@$(PYTHON) scripts/mutants.py run $(if $(filter regress,$(SUITE)),--all,--ci)
+mutants-run: $(MUTANT_VENV)/.installed
+	+@$(MUTANT_VENV)/bin/python scripts/mutants.py run $(if $(filter regress,$(SUITE)),--all,--ci)
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing (outside CI)

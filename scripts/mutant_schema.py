@@ -228,7 +228,8 @@ def check_design(sources, texts, where, tops):
     """Elaborate each module that holds a row as a top with its default
     parameters, its own body only. Returns per row id 'ok', 'width' (the
     faulty and original operands differ in size or sign), 'error' (the
-    conditional does not elaborate) or 'unseen', and the parse errors."""
+    conditional does not elaborate), 'constant' (read where a constant is
+    needed) or 'unseen', and the errors outside every conditional."""
     manager = pyslang.SourceManager()
     options = ast.CompilationOptions()
     options.topModules = set(tops)
@@ -246,8 +247,24 @@ def check_design(sources, texts, where, tops):
             starts[(os.path.abspath(path), offset + 1)] = row_id
             starts[(os.path.abspath(path), offset + 2)] = row_id
     status = {row_id: "unseen" for rows in where.values() for row_id in rows}
-    errors = [f"{manager.getFileName(diag.location)}:{manager.getLineNumber(diag.location)}: "
-              f"{diag.code}" for diag in compilation.getParseDiagnostics() if diag.isError()]
+    ends = {}
+    for path, rows in where.items():
+        text = texts[path]
+        for row_id, (start, end) in rows.items():
+            ends[row_id] = (os.path.abspath(path), len(text[:start].encode()),
+                            len(text[:end].encode()))
+    errors = []
+    constant = set()
+    for diag in compilation.getAllDiagnostics():
+        if not diag.isError():
+            continue
+        name = os.path.abspath(manager.getFileName(diag.location))
+        offset = diag.location.offset
+        hit = [row_id for row_id, (path, start, end) in ends.items()
+               if path == name and start <= offset < end]
+        constant.update(hit)
+        if not hit:
+            errors.append((name, manager.getLineNumber(diag.location), str(diag.code)))
 
     def visit(node):
         if isinstance(node, ast.Symbol) and node.kind == ast.SymbolKind.Instance:
@@ -272,6 +289,10 @@ def check_design(sources, texts, where, tops):
         return ast.VisitAction.Advance
 
     compilation.getRoot().visit(visit)
+    # A selection read where a constant is needed (a parameter, or a
+    # function that one calls) cannot be moved outward
+    for row_id in constant:
+        status[row_id] = "constant"
     return status, errors
 
 
@@ -361,6 +382,7 @@ def place(root, rows):
         if state != "ok":
             left[row_id] = {"width": "faulty and original widths differ",
                             "error": "conditional does not elaborate",
+                            "constant": "in a constant expression",
                             "unseen": "not elaborated by the width check"}[state]
             del chosen[row_id]
 
@@ -370,6 +392,10 @@ def place(root, rows):
         drop_overlaps()
         status, errors = check(list(chosen))
         failed = [row_id for row_id, state in status.items() if state != "ok"]
+        # an error outside every conditional puts its file's rows in copies
+        bad_files = {name for name, _, _ in errors}
+        failed += [row_id for row_id, (row, path, _, _) in chosen.items()
+                   if os.path.abspath(path) in bad_files and row_id not in failed]
         for row_id in failed:
             left[row_id] = "fails the joint check"
             del chosen[row_id]
