@@ -145,8 +145,6 @@ The checks below are missing or limited in this release.
      - ``random_full_rate_a`` and the other constrained-random tests draw only shapes that this release runs, so IS with K > C, chunked activations and POLICY 0 over rows 4 to 8 are reached only by the directed cases of section 5.4 of the Test Plan. The spacing of IS steps, the weight-stall and result-stall counters of K-tiled and chunked items and the hold of a chunk load for its half are not observed at the top level.
    * - Weight stalls counted during K-tile step spacing
      - By reading, the PU's count of cycles stalled on weights (interface specification, section 5.2) also counts the cycles in which an IS item with K > C waits out its step spacing of ``S_K`` cycles while the weight FIFO is empty, which section 5.2 does not count as a weight stall. No test reads the counter during a K-tiled item, so no test fails on it.
-   * - The mutant runner stops with one job slot
-     - With ``JOBS=1`` and more than one row, ``scripts/mutants.py`` waits for ever after the first row, because the runner's own slot is freed while its main thread is blocked reading the jobserver for the next. ``.ci/run`` gives at least two slots on any machine with 4 GB or more, so CI is not affected, and single rows run as ``--ids`` one at a time.
    * - ROTARY and the KV entry writes not synthesized
      - ``make synth`` was not run on ``gn_pu_vec_rot``, ``gn_pu_vec_out`` or the changed ``gn_pu_vec``. The table row address takes the product of the position and ``4 x HEAD_DIM`` (32 by 12 bits) in one stage, and the rotary datapath delays its four operand vectors through the multiplier stages (about 8 Kbit of flops per PU), so neither the timing nor the area is known.
    * - Accumulating IS drain not synthesized

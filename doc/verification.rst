@@ -49,7 +49,8 @@ Target               Content
 ``make elab``        Yosys reads the 16-PU ``gn_top`` with the PU tile elaborated once and the layout
                      top whole, and reports no latch, combinational loop, undriven or multiply driven
                      net
-``make mutants-ci``  The RTL mutants of section 7 whose units pass their own tests
+``make mutants-ci``  Every row of the RTL mutant table (section 7) that is not waived or proved,
+                     each against its own test in one schema copy
 ==================== =================================================================================
 
 Verilator cannot flatten the 16-PU top within the memory of the build
@@ -131,12 +132,12 @@ The table below gives the set that runs each group of tests.
    * - ``perf_dual`` (``make perf-dual``)
      - No
      - Yes
-   * - Mutant rows marked ``yes`` (section 7)
+   * - Mutant rows not marked ``waived`` or ``proved`` (section 7)
      - Yes
      - Yes
-   * - Mutant rows marked ``no``
+   * - Mutant rows marked ``waived`` or ``proved``
      - No
-     - Yes
+     - No
    * - ``make lint`` and ``make elab``
      - Yes
      - Yes
@@ -1970,10 +1971,78 @@ spent one failed the base case at step 9.
 The RTL mutants are deliberate test bugs. ``scripts/mutants.py`` draws lines
 with ``shuf`` from a fixed seed, gives each the first fault from a fixed list
 of operators that applies, and adds a row to the table in ``dv/mutants``. The
-table is committed before any run, and later draws only add rows. ``make
-mutants`` applies each row to a copy of the repository and runs the unit test
-named in its row. A mutant is killed when that test reports a failure or its
-cycle watchdog fires. A build error or a wall-clock time-out is not a kill.
+table is committed before any run, and later draws only add rows. A mutant is
+killed when the test named in its row reports a failing case that is not a
+known failure, or its cycle watchdog fires. A build error or a wall-clock
+time-out is not a kill.
+
+7.1 Schema copy
+---------------
+
+CI (``make test MUTANTS=ci``) and ``make mutants`` run every row of the table
+that is not marked ``waived`` or ``proved``. Rows marked ``proved`` are left to
+their equivalence proof. The runner extracts the committed tree once into
+``build/mutants/schema`` and writes every row into that copy at once, each
+behind a selection made at run time, so each unit testbench is built once for
+all of its rows.
+
+A fault replaces the smallest expression that holds the changed text in the
+original line and in the faulty line. The span starts at that expression and
+grows outward until both parses agree on its start and its end. It is
+replaced by ``((gn_mutant_sel == 32'dN) ? (faulty) : (original))``, where N
+is the row number. Each module that holds a fault declares ``gn_mutant_sel``
+after its port list and sets it at time 0 from the environment variable
+``GN_MUTANT`` through Verilator's ``$c32``, so a hierarchical block such as
+``gn_pu_tile`` reads it as well. Without the variable the selection is 0 and
+no row is chosen. The text is kept on its line, so every line number of the
+file stays as it was. Two rows on the same expression (M623 and M884) nest in
+one conditional.
+
+The placement is checked with pyslang, which the make targets install into
+``build/mutants/venv`` from ``dv/mutants/requirements.txt``. Each module that
+holds a fault is elaborated as a top with its default parameters. The faulty
+and the original operand of every conditional must have the same width and
+signedness (an unsized fill literal such as ``'0`` matches any width), so the
+conditional gives the original value when no row is chosen and the faulty
+line's value when its row is. A conditional of another width, one that does
+not elaborate and one read where a constant is needed is moved to the
+enclosing expression and checked again. The rows below are run as before, in
+a copy of their own under ``build/mutants/<id>``, and the runner prints their
+number and reason.
+
+==================================== ==============================================
+Reason                               Rows
+==================================== ==============================================
+Fault in a package function          M48, M404, M405, M815, M827
+Fault in a constant expression       M16 (a parameter's function), M504 (a
+                                     parameter), M710 (a name declared further
+                                     down, which slang refuses)
+Expression overlaps another row's    M614, M835, M836, M839
+==================================== ==============================================
+
+Every kill is confirmed in the same build without a selection. A target that
+runs whole (every row target but ``test-pu`` and ``test-top``) is first run
+once without a selection. That run builds the testbench and must pass, and a
+kill of the target counts only if it did. For ``test-pu`` and ``test-top`` the
+testbench is built first, and the case that killed a row is run alone without
+a selection (``+test=NAME`` and ``--test NAME``). The kill counts only if that
+case passes. A kill that cannot be confirmed, a row that could not run and a
+survivor each fail the target, and a survivor listed in
+``dv/known_failures.txt`` (``mutants-run`` and the row) is reported as a
+known failure.
+
+The rows take the slots of the shared jobserver, the targets with the longest
+recorded time first, and each row keeps its run folders apart (the ``*_LOGS``
+variables of the unit make files), so rows of one target run side by side. A
+row stops at its first kill. The runner prints one line per row, a count line
+such as ``mutants: 232 rows, 226 killed, 2 proved, 2 waived, 2 survived (2
+listed)`` and the ``N passed, N failed`` line that the test runner totals.
+``scripts/mutants.py run --ids`` runs the named rows in a schema copy of their
+own, ``--copy`` applies each to a copy of the repository as before, and
+``--status FILE`` rewrites a table of the outcomes as each row ends.
+
+7.2 Rows and outcomes
+---------------------
 
 The first draw holds 30 rows, five for each unit: ``gn_pe`` and the array, the
 buffers and common library, the DMA, the vector epilogue, the sequencer and

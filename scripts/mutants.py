@@ -5,19 +5,21 @@
 """The mutants are deliberate test bugs. Each row of dv/mutants/mutants.tsv
 names one line of one RTL file, the text it holds, the faulty text that
 replaces it and the unit test that must catch it. 'draw' picks new lines with
-shuf from a fixed seed and adds rows; it never changes existing rows. 'run'
-applies each row to a copy of the repository under build/mutants and runs
-its test there. A mutant is killed when the test reports a failing case or
-its cycle watchdog fires; a build error or a wall-clock time-out is not a
-kill.
+shuf from a fixed seed and adds rows; it never changes existing rows.
 
-A copy builds into its own build folder through the ccache of the main
-build, so only the C++ files that the mutated line changes are compiled
-again. The test stops at its first failing case or watchdog expiry, since
-one is enough for a kill, and a survivor runs every case. Rows start longest test first, each
-once a job slot of the shared jobserver is free."""
+'run' places every row in one copy of the committed tree (mutant_schema.py),
+each behind a selection read from GN_MUTANT, builds each testbench there once
+and runs each row's test with its selection. A row that cannot be placed is
+applied to a copy of its own, as --copy does for every row. A mutant is killed
+when its test reports a failing case that is not a known failure or its cycle
+watchdog fires; a build error or a wall-clock time-out is not a kill. A kill
+in the schema copy counts once the same build passes without a selection.
+Rows start longest target first, each once a job slot of the shared
+jobserver is free, and stop at their first kill."""
 
 import argparse
+import hashlib
+import json
 import os
 import pathlib
 import re
@@ -52,6 +54,10 @@ CASE_TARGETS = {
     "test-top": ("TB_RUN_ARGS", "--test {}"),
     "test-top-full": ("TB_RUN_ARGS", "--test {}"),
 }
+
+# Targets whose whole run without a selection costs more than confirming
+# each kill by its case, so a kill without a named case stays unconfirmed
+NO_BASELINE = ("test-top", "test-top-full")
 
 # Order of the targets when no earlier run has timed them, longest first
 TARGET_ORDER = ["test-top-full", "test-top", "test-pu", "test-ctl", "test-dma", "test-array",
@@ -376,9 +382,28 @@ def test_env(selection=None):
 # Schema copy
 # ----------------------------------------------------------------------------
 
-def make_schema(rows):
+def schema_stamp(rows):
+    """What the schema copy is made from: the committed RTL, tests and make
+    files, the placement script and the rows."""
+    trees = subprocess.run(["git", "rev-parse", "HEAD:rtl", "HEAD:dv", "HEAD:Makefile"],
+                           cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
+    script = (ROOT / "scripts" / "mutant_schema.py").read_bytes()
+    text = json.dumps([trees, hashlib.sha256(script).hexdigest(),
+                       [[row[key] for key in HEADER] for row in rows]])
+    return hashlib.sha256(text.encode()).hexdigest()
+
+
+def make_schema(rows, reuse=False):
     """One copy of the committed tree with every row that can be wrapped.
-    Returns the ids placed and a reason for each row left to a copy."""
+    Returns the ids placed and a reason for each row left to a copy. With
+    reuse, a copy made from the same stamp keeps its builds."""
+    stamp = schema_stamp(rows)
+    record = SCHEMA / "build" / "mutants" / "schema.json"
+    if reuse and record.exists():
+        saved = json.loads(record.read_text())
+        if saved["stamp"] == stamp:
+            print("mutants: the schema copy is reused")
+            return saved["placed"], saved["left"]
     if SCHEMA.exists():
         shutil.rmtree(SCHEMA)
     SCHEMA.mkdir(parents=True)
@@ -396,6 +421,8 @@ def make_schema(rows):
         for error in errors:
             print(f"mutants: schema check error {error}")
         raise SystemExit("mutants: the schema check did not parse the RTL")
+    record.parent.mkdir(parents=True, exist_ok=True)
+    record.write_text(json.dumps({"stamp": stamp, "placed": placed, "left": left}))
     return placed, left
 
 
@@ -426,48 +453,44 @@ class Schema:
         self.case_locks = {}
 
     def prime(self, target, command_row):
-        """Build the target's testbench. A target that runs whole gets one
-        run without a selection, which must pass."""
-        known_cases = load_known().get(target, set())
-        logs = f"build/mutants/logs/prime-{target}"
-        if target in CASE_TARGETS:
-            prerequisites, variables = make_database(target)
-            if not prerequisites:
-                self.builds[target] = ("failed", "no prerequisite in make's database")
-                return
+        """Build the target's testbench from the prerequisites in make's
+        database. A target that builds inside its recipe (test-ctl) is run
+        whole instead, which also gives its baseline."""
+        log = SCHEMA / f"build/mutants/prime-{target}.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
+        prerequisites, variables = make_database(target)
+        if prerequisites:
             result = watch(["make", "--no-print-directory"] + prerequisites, SCHEMA,
                            test_env(), set(), stop_at_failure=False)
-            (SCHEMA / f"build/mutants/prime-{target}.log").parent.mkdir(parents=True, exist_ok=True)
-            (SCHEMA / f"build/mutants/prime-{target}.log").write_text(result["output"])
+            log.write_text(result["output"])
             ok = result["status"] == 0
-            self.builds[target] = ("ok" if ok else "failed",
-                                   (prerequisites[0], variables) if ok else "schema build failed")
+            self.builds[target] = ("ok", (prerequisites[0], variables)) if ok else \
+                ("failed", "schema build failed")
             return
-        result = watch(test_command(command_row, logs), SCHEMA, test_env(), known_cases,
-                       stop_at_failure=False)
-        (SCHEMA / f"build/mutants/prime-{target}.log").parent.mkdir(parents=True, exist_ok=True)
-        (SCHEMA / f"build/mutants/prime-{target}.log").write_text(result["output"])
-        if verdict(result) == "build error":
-            self.builds[target] = ("failed", "schema build failed")
-        else:
-            self.builds[target] = ("ok", None)
-        self.baselines[command_row["test"]] = passes(result, known_cases)
+        self.baseline(command_row, log)
+        failed = self.baselines[command_row["test"]] == "build error"
+        self.builds[target] = ("failed", "schema build failed") if failed else ("ok", None)
 
-    def baseline(self, row):
-        """The row's own command without a selection, for a command that
-        differs from the one its target was primed with."""
+    def baseline(self, row, log=None):
+        """The row's own command run whole without a selection. It must pass
+        for a kill of that command to count."""
         key = row["test"]
         with self.lock:
-            lock = self.case_locks.setdefault(("baseline", key), threading.Lock())
-        with lock:
-            if key not in self.baselines:
-                target = key.split()[0]
-                known_cases = load_known().get(target, set())
-                logs = f"build/mutants/logs/baseline-{len(self.baselines)}"
-                result = watch(test_command(row, logs), SCHEMA, test_env(), known_cases,
-                               stop_at_failure=False)
-                self.baselines[key] = passes(result, known_cases)
-            return self.baselines[key]
+            if key in self.baselines:
+                return
+            self.baselines[key] = None
+            number = len(self.baselines)
+        target = key.split()[0]
+        known_cases = load_known().get(target, set())
+        logs = f"build/mutants/logs/baseline-{number}"
+        result = watch(test_command(row, logs), SCHEMA, test_env(), known_cases,
+                       stop_at_failure=False)
+        log = log or SCHEMA / logs / "baseline.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
+        log.write_text(f"{key}\n" + result["output"])
+        state = verdict(result)
+        self.baselines[key] = ("build error" if state == "build error"
+                               else "passed" if passes(result, known_cases) else "failed")
 
     def case_passes(self, row, case):
         """The case that killed the row, run alone without a selection."""
@@ -492,9 +515,17 @@ class Schema:
             return self.cases[key]
 
 
+# Outcome of a kill until the baseline of its command has run
+WAITING = "killed, waiting for the baseline"
+
+# FAIL lines of the shard runner that name no case
+NOT_A_CASE = re.compile(r"^(shard_\d+|list|regress_only|arguments)$")
+
+
 def run_schema_row(schema, row):
-    """The row's test in the schema copy with its selection, then the check
-    that its killing case passes there without one."""
+    """The row's test in the schema copy with its selection. A kill of a
+    case target is confirmed here by its case alone without a selection;
+    any other kill waits for the baseline of its command ('baseline')."""
     target = row["test"].split()[0]
     state, detail = schema.builds.get(target, ("failed", "not primed"))
     if state != "ok":
@@ -509,19 +540,15 @@ def run_schema_row(schema, row):
     outcome = verdict(result)
     if outcome != "killed":
         return outcome, None
-    if target in CASE_TARGETS:
-        evidence = result["case"] or result["failure"] or "exit status"
-    else:
-        evidence = (result["failure"] or f"exit status {result['status']}")[:100]
-    if target in CASE_TARGETS:
-        if not result["case"]:
-            return "killed, not confirmed (no case named)", evidence
-        if not schema.case_passes(row, result["case"]):
-            return "killed, not confirmed (the case fails without the selection)", evidence
-        return "killed", evidence
-    if not schema.baseline(row):
-        return "killed, not confirmed (the test fails without the selection)", evidence
-    return "killed", evidence
+    case = result["case"]
+    if target in CASE_TARGETS and case and not NOT_A_CASE.match(case):
+        if not schema.case_passes(row, case):
+            return "killed, not confirmed (the case fails without the selection)", case
+        return "killed", case
+    evidence = (result["failure"] or f"exit status {result['status']}")[:100]
+    if target in NO_BASELINE:
+        return "killed, not confirmed (no case named)", evidence
+    return WAITING, evidence
 
 
 # ----------------------------------------------------------------------------
@@ -583,7 +610,7 @@ def write_status(path, rows, outcomes, started):
     pathlib.Path(path).write_text("\n".join(lines) + "\n")
 
 
-def run(ids=None, copy_only=False, status_path=None):
+def run(ids=None, copy_only=False, status_path=None, reuse=False):
     rows = read_table()
     if not rows:
         print("no mutant table")
@@ -598,7 +625,7 @@ def run(ids=None, copy_only=False, status_path=None):
     if copy_only:
         placed, left = [], {row["id"]: "--copy" for row in active}
     else:
-        placed, left = make_schema(active)
+        placed, left = make_schema(active, reuse)
         reasons = {}
         for reason in left.values():
             reasons[reason] = reasons.get(reason, 0) + 1
@@ -642,15 +669,25 @@ def run(ids=None, copy_only=False, status_path=None):
     def prime_task(target, row):
         return lambda: schema.prime(target, row)
 
+    def baseline_task(row):
+        return lambda: schema.baseline(row)
+
     tasks = []
     in_schema = [row for row in active if row["id"] in placed]
     targets = {}
+    commands = {}
     for row in in_schema:
         targets.setdefault(row["test"].split()[0], row)
+        commands.setdefault(row["test"], row)
     for target, row in sorted(targets.items(), key=lambda item: -estimate(item[1])):
         tasks.append((f"prime {target}", set(), prime_task(target, row)))
-    rows_first = sorted(active, key=lambda row: -estimate(row))
-    for row in rows_first:
+    # The baseline of every command that may need one runs beside the rows.
+    # The gn_top targets confirm each kill by its case, so theirs is not run.
+    for command, row in sorted(commands.items(), key=lambda item: -estimate(item[1])):
+        if row["test"].split()[0] not in NO_BASELINE:
+            tasks.append((f"baseline {command}", {f"prime {row['test'].split()[0]}"},
+                          baseline_task(row)))
+    for row in sorted(active, key=lambda row: -estimate(row)):
         if row["id"] in placed:
             tasks.append((row["id"], {f"prime {row['test'].split()[0]}"}, schema_task(row)))
         else:
@@ -661,6 +698,20 @@ def run(ids=None, copy_only=False, status_path=None):
         Scheduler(slots).run(tasks)
     finally:
         slots.close()
+
+    # Kills that wait for the baseline of their command
+    for row_id, (result, evidence, mode, elapsed) in list(outcomes.items()):
+        if result != WAITING:
+            continue
+        row = next(row for row in rows if row["id"] == row_id)
+        state = schema.baselines.get(row["test"])
+        if state == "passed":
+            result = "killed"
+        else:
+            result = f"killed, not confirmed (the test without a selection: {state or 'not run'})"
+        outcomes[row_id] = (result, evidence, mode, elapsed)
+    if status_path:
+        write_status(status_path, rows, outcomes, started)
 
     killed = failed = listed = survived = 0
     known = load_known().get("mutants-run", set())
@@ -704,11 +755,13 @@ def main():
     run_cmd.add_argument("--copy", action="store_true",
                          help="apply each row to a copy of its own, as before the schema copy")
     run_cmd.add_argument("--status", help="markdown file rewritten as each row ends")
+    run_cmd.add_argument("--reuse", action="store_true",
+                         help="keep a schema copy made from the same tree and rows")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.units, args.seed)
         return 0
-    return run(args.ids, args.copy, args.status)
+    return run(args.ids, args.copy, args.status, args.reuse)
 
 
 if __name__ == "__main__":
