@@ -426,10 +426,12 @@ def make_schema(rows, reuse=False):
     return placed, left
 
 
-def make_database(target):
-    """Prerequisites of target and the variables of the make files, read
-    from make's own database in the schema copy."""
-    output = subprocess.run(["make", "-pq", "--no-print-directory", target], cwd=SCHEMA,
+def make_database(command):
+    """Prerequisites of the command's target and the variables of the make
+    files, with the command's own settings, from make's database in the
+    schema copy."""
+    target = command[0]
+    output = subprocess.run(["make", "-pq", "--no-print-directory"] + command, cwd=SCHEMA,
                             capture_output=True, text=True).stdout
     prerequisites = []
     variables = {}
@@ -458,7 +460,9 @@ class Schema:
         whole instead, which also gives its baseline."""
         log = SCHEMA / f"build/mutants/prime-{target}.log"
         log.parent.mkdir(parents=True, exist_ok=True)
-        prerequisites, variables = make_database(target)
+        prerequisites, _ = make_database(command_row["test"].split())
+        # run arguments as the make files set them, before a row's own
+        _, variables = make_database([target])
         if prerequisites:
             result = watch(["make", "--no-print-directory"] + prerequisites, SCHEMA,
                            test_env(), set(), stop_at_failure=False)
