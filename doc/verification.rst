@@ -215,6 +215,18 @@ about 1,600 s, and the survivors M11, M33 and M52, each of which runs its
 whole test, moved to ``make regress``. The table gives the estimate made
 before that cut.
 
+Since the schema copy of section 7.1, CI runs every row that is not waived or
+proved, and no row rebuilds its testbench. The mutants now cost one build of
+each row target's testbench in the copy (the unit testbenches and the
+``GnCfgDual`` testbench again, beside the builds of the product), one run of
+each whole-run target without a selection, and each row's test up to its
+first kill, or the whole test for a survivor. The first partial run of section 7.1 took 2,814 CPU seconds for the
+builds, the runs without a selection and nine rows, and a survivor of
+``test-pu`` runs the whole PU test, which took more than 1,014 CPU seconds
+for M11 in one shard. The whole table therefore adds several thousand CPU
+seconds to a CI run that is already above its budget, and the figure for
+the whole table in CI is not measured.
+
 ==================================================== ============ ========================================
 Part of the CI run                                   CPU s        Measured by
 ==================================================== ============ ========================================
@@ -2039,7 +2051,39 @@ such as ``mutants: 232 rows, 226 killed, 2 proved, 2 waived, 2 survived (2
 listed)`` and the ``N passed, N failed`` line that the test runner totals.
 ``scripts/mutants.py run --ids`` runs the named rows in a schema copy of their
 own, ``--copy`` applies each to a copy of the repository as before, and
-``--status FILE`` rewrites a table of the outcomes as each row ends.
+``--status FILE`` rewrites a table of the outcomes as each row ends, and
+``--reuse`` keeps a schema copy that was made from the same committed RTL,
+test files, make file, placement script and rows, with its builds.
+
+The whole table has not yet been run to the end with the schema copy. The
+runs below used the command of ``make mutants`` (``scripts/mutants.py run
+--all``) with ``JOBS=2``, ``PU_SHARDS=1`` and ``TOP_SHARDS=1`` on a machine
+shared with other builds at a load average of about 20, and were stopped at
+the end of the session. CPU seconds are the user plus system time of the
+runner and of every process it had waited for.
+
+The table below gives the two runs.
+
+=========== ========== =========== ====================================================
+Run         Wall       CPU s       Content
+=========== ========== =========== ====================================================
+First       40 min     2,814       Placement, the builds of every row target's
+                                   testbench in a new copy, the whole runs of the
+                                   unit targets without a selection, and 9 rows
+Second      39 min     2,028 and   The same copy (``--reuse``), the 23 runs without a
+                       1,374 in    selection and 9 rows, with M11 and M58 still
+                       two rows    running when it was stopped
+=========== ========== =========== ====================================================
+
+Every run without a selection passed, among them ``test-pu`` whole (154
+passed, 0 failed, 7 known issues), so the schema build gave the product's
+results on every test it ran. M70 to M75 were killed by ``test-top`` and each
+killing case passed alone without a selection, M70 to M73 on lines of the PU
+tile, which the hierarchical build verilates as its own block. M05, M17 and
+M29 were killed by assertions of ``test-pu`` (``a_slot_free_expected``,
+``a_read_stable`` and ``a_desc_stable``) in their first cycles. The CPU
+seconds of the first run do not include the processes that were still
+running when it was stopped, and no figure for the whole table exists yet.
 
 7.2 Rows and outcomes
 ---------------------
