@@ -5,20 +5,21 @@
 """The mutants are deliberate test bugs. Each row of dv/mutants/mutants.tsv
 names one line of one RTL file, the text it holds, the faulty text that
 replaces it and the unit test that must catch it. 'draw' picks new lines with
-shuf from a fixed seed and adds rows; it never changes existing rows. 'run'
-applies each row to a copy of the repository under build/mutants and runs
-its test there. A mutant is killed when the test reports a failing case or
-its cycle watchdog fires; a build error or a wall-clock time-out is not a
-kill.
+shuf from a fixed seed and adds rows; it never changes existing rows.
 
-A copy builds into its own build folder through the ccache of the main
-build, so only the C++ files that the mutated line changes are compiled
-again. The test stops at its first failing case or watchdog expiry, since
-one is enough for a kill, and a survivor runs every case. Rows start longest test first, each
-once a job slot of the shared jobserver is free."""
+'run' places every row in one copy of the committed tree (mutant_schema.py),
+each behind a selection read from GN_MUTANT, builds each testbench there once
+and runs each row's test with its selection. A row that cannot be placed is
+applied to a copy of its own, as --copy does for every row. A mutant is killed
+when its test reports a failing case that is not a known failure or its cycle
+watchdog fires; a build error or a wall-clock time-out is not a kill. A kill
+in the schema copy counts once the same build passes without a selection.
+Rows start longest target first, each once a job slot of the shared
+jobserver is free, and stop at their first kill."""
 
 import argparse
-import concurrent.futures
+import hashlib
+import json
 import os
 import pathlib
 import re
@@ -39,6 +40,33 @@ FAILED_RE = re.compile(r"^\d+ passed, [1-9]\d* failed")
 # Expiry messages of the testbenches' cycle watchdogs, printed as they fire
 WATCHDOG_RE = re.compile(r"^\[[\w./-]+\] watchdog\b|cycle watchdog expired")
 HEADER = ["id", "unit", "class", "file", "line", "old", "new", "test", "ci"]
+SCHEMA = WORK / "schema"
+SELECT_ENV = "GN_MUTANT"
+
+# ci values of rows that are not run here: waived, and proved equivalent
+# by a tool (their proof target runs them)
+SKIPPED = ("waived", "proved")
+
+# Targets whose cases run one at a time: the make variable of the run
+# arguments and the argument that picks one case
+CASE_TARGETS = {
+    "test-pu": ("PU_RUN_ARGS", "+test={}"),
+    "test-top": ("TB_RUN_ARGS", "--test {}"),
+    "test-top-full": ("TB_RUN_ARGS", "--test {}"),
+}
+
+# Targets whose whole run without a selection costs more than confirming
+# each kill by its case, so a kill without a named case stays unconfirmed
+NO_BASELINE = ("test-top", "test-top-full")
+
+# Order of the targets when no earlier run has timed them, longest first
+TARGET_ORDER = ["test-top-full", "test-top", "test-pu", "test-ctl", "test-dma", "test-array",
+                "test-mem", "test-vec-sfu", "test-vec-topk", "test-vec", "test-link", "test-therm"]
+
+# Run folders of the unit tests, each given per row, so that rows of one
+# target run side by side in the schema copy
+LOG_VARIABLES = ["ARRAY_LOGS", "DMA_LOGS", "MEM_LOGS", "PU_LOGS", "THERM_LOGS", "TOP_LOGS",
+                 "TOP_FULL_LOGS"]
 
 # Unit of each RTL file, by module name prefix, and its own test
 UNITS = [
@@ -200,15 +228,6 @@ def seed_file(seed):
     return path
 
 
-def test_command(row):
-    """make with the row's target, line-buffered so that a failing case is
-    seen as it is printed."""
-    command = ["make", "--no-print-directory"] + row["test"].split()
-    if shutil.which("stdbuf"):
-        command = ["stdbuf", "-oL", "-eL"] + command
-    return command
-
-
 def stop(proc, sig):
     try:
         os.killpg(proc.pid, sig)
@@ -227,15 +246,30 @@ def reports_failure(line, known_cases):
     return FAILED_RE.match(line) is not None or WATCHDOG_RE.search(line) is not None
 
 
-def run_test(row, copy):
-    known_cases = load_known().get(row["test"].split()[0], set())
-    env = dict(os.environ)
-    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
-    env.setdefault("CCACHE_BASEDIR", str(ROOT))
+# ----------------------------------------------------------------------------
+# One test run
+# ----------------------------------------------------------------------------
+
+def test_command(row, logs=None):
+    """make with the row's target, line-buffered so that a failing case is
+    seen as it is printed. logs gives the run folders of its own."""
+    command = ["make", "--no-print-directory"] + row["test"].split()
+    if logs:
+        command += [f"{name}={logs}/{name.lower()}" for name in LOG_VARIABLES]
+    if shutil.which("stdbuf"):
+        command = ["stdbuf", "-oL", "-eL"] + command
+    return command
+
+
+def watch(command, cwd, env, known_cases, stop_at_failure=True, wait_for_case=False):
+    """Run command, stop at the first failure it reports. Returns a dict
+    with the output, exit status, whether it was stopped, whether the wall
+    clock ran out and the failing case's name if one was printed."""
     output = []
-    failed = False
+    failure = None
+    case = None
     timed_out = threading.Event()
-    proc = subprocess.Popen(test_command(row), cwd=copy, env=env, text=True,
+    proc = subprocess.Popen(command, cwd=cwd, env=env, text=True,
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             start_new_session=True)
 
@@ -247,15 +281,65 @@ def run_test(row, copy):
     timer.start()
     for line in proc.stdout:
         output.append(line)
-        if reports_failure(line.strip(), known_cases):
-            failed = True
+        text = line.strip()
+        if not reports_failure(text, known_cases):
+            continue
+        failure = failure or text
+        match = FAIL_RE.match(text)
+        if match:
+            case = match.group(1)
+        # a watchdog line names no case, so a case target runs on to the
+        # FAIL line that follows it
+        if stop_at_failure and (case or not wait_for_case):
             stop(proc, signal.SIGTERM)
             break
     proc.stdout.close()
     proc.wait()
     timer.cancel()
-    return "".join(output), proc.returncode, failed, timed_out.is_set() and not failed
+    return {"output": "".join(output), "status": proc.returncode,
+            "stopped": failure is not None and stop_at_failure,
+            "failure": failure, "case": case,
+            "timed_out": timed_out.is_set() and failure is None}
 
+
+def verdict(result):
+    """Outcome of a row's run, by the rules of the per-row copy."""
+    if result["timed_out"]:
+        return "survived (time-out)"
+    if result["failure"] is not None:
+        return "killed"
+    if result["status"] < 0:
+        return f"not run to the end (signal {-result['status']})"
+    # make names the target whose recipe failed: a file under build/ is the
+    # simulator build, anything else is a test run that reported a failure
+    output = result["output"]
+    failed_targets = re.findall(r"\*\*\* \[[^\]]*?: ([^\]\s]+)\] Error", output)
+    if any(target.startswith("build/") for target in failed_targets):
+        return "build error"
+    totals = re.findall(r"(\d+) passed, (\d+) failed", output)
+    if result["status"] != 0 or any(int(failed) for _, failed in totals):
+        return "killed"
+    return "survived"
+
+
+def passes(result, known_cases):
+    """A run with no failure beyond the known cases and a closing line."""
+    if result["timed_out"] or result["status"] is None or result["status"] < 0:
+        return False
+    lines = result["output"].splitlines()
+    fails = [match.group(1) for match in map(FAIL_RE.match, (line.strip() for line in lines)) if match]
+    totals = [(int(a), int(b)) for a, b in re.findall(r"^(\d+) passed, (\d+) failed$",
+                                                      result["output"], re.M)]
+    if not totals or any(case not in known_cases for case in fails):
+        return False
+    if result["status"] != 0 and not fails:
+        return False
+    return sum(passed for passed, _ in totals) > 0 or bool(fails)
+
+
+# ----------------------------------------------------------------------------
+# Per-row copy
+# ----------------------------------------------------------------------------
 
 def run_one(row):
     copy = WORK / row["id"]
@@ -271,70 +355,393 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+        return "line gone", None
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    output, status, stopped, timed_out = run_test(row, copy)
-    (copy / "mutant.log").write_text(output)
-    if timed_out:
-        return "survived (time-out)"
-    if status < 0 and not stopped:
-        return f"not run to the end (signal {-status})"
-    if stopped:
+    known_cases = load_known().get(row["test"].split()[0], set())
+    result = watch(test_command(row), copy, test_env(), known_cases)
+    (copy / "mutant.log").write_text(result["output"])
+    outcome = verdict(result)
+    if outcome == "killed":
         shutil.rmtree(copy / "build", ignore_errors=True)
-        return "killed"
-    # make names the target whose recipe failed: a file under build/ is the
-    # simulator build, anything else is a test run that reported a failure
-    failed_targets = re.findall(r"\*\*\* \[[^\]]*?: ([^\]\s]+)\] Error", output)
-    if any(target.startswith("build/") for target in failed_targets):
-        return "build error"
-    totals = re.findall(r"(\d+) passed, (\d+) failed", output)
-    if status != 0 or any(int(failed) for _, failed in totals):
-        shutil.rmtree(copy / "build", ignore_errors=True)
-        return "killed"
-    return "survived"
+    return outcome, result["case"] or result["failure"]
 
 
-def run_in_slot(slots, token, row):
+def test_env(selection=None):
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    env.setdefault("CCACHE_BASEDIR", str(ROOT))
+    env.pop(SELECT_ENV, None)
+    if selection is not None:
+        env[SELECT_ENV] = str(selection)
+    return env
+
+
+# ----------------------------------------------------------------------------
+# Schema copy
+# ----------------------------------------------------------------------------
+
+def schema_stamp(rows):
+    """What the schema copy is made from: the committed RTL, tests and make
+    files, the placement script and the rows."""
+    trees = subprocess.run(["git", "rev-parse", "HEAD:rtl", "HEAD:dv", "HEAD:Makefile"],
+                           cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
+    script = (ROOT / "scripts" / "mutant_schema.py").read_bytes()
+    text = json.dumps([trees, hashlib.sha256(script).hexdigest(),
+                       [[row[key] for key in HEADER] for row in rows]])
+    return hashlib.sha256(text.encode()).hexdigest()
+
+
+def make_schema(rows, reuse=False):
+    """One copy of the committed tree with every row that can be wrapped.
+    Returns the ids placed and a reason for each row left to a copy. With
+    reuse, a copy made from the same stamp keeps its builds."""
+    stamp = schema_stamp(rows)
+    record = SCHEMA / "build" / "mutants" / "schema.json"
+    if reuse and record.exists():
+        saved = json.loads(record.read_text())
+        if saved["stamp"] == stamp:
+            print("mutants: the schema copy is reused")
+            return saved["placed"], saved["left"]
+    if SCHEMA.exists():
+        shutil.rmtree(SCHEMA)
+    SCHEMA.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT,
+                             capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(SCHEMA)], input=archive, check=True)
+    (SCHEMA / "build").mkdir(exist_ok=True)
     try:
-        start = time.time()
-        return run_one(row), time.time() - start
-    finally:
-        slots.release(token)
+        import mutant_schema
+    except ImportError as error:
+        raise SystemExit(f"mutants: the schema copy needs pyslang ({error})")
+    placed, left, errors = mutant_schema.place(SCHEMA, rows)
+    if errors:
+        # the checker could not read the RTL, so no placement is trusted
+        for error in errors:
+            print(f"mutants: schema check error {error}")
+        raise SystemExit("mutants: the schema check did not parse the RTL")
+    record.parent.mkdir(parents=True, exist_ok=True)
+    record.write_text(json.dumps({"stamp": stamp, "placed": placed, "left": left}))
+    return placed, left
 
 
-def run(ci_only, ids=None):
+def make_database(command):
+    """Prerequisites of the command's target and the variables of the make
+    files, with the command's own settings, from make's database in the
+    schema copy."""
+    target = command[0]
+    output = subprocess.run(["make", "-pq", "--no-print-directory"] + command, cwd=SCHEMA,
+                            capture_output=True, text=True).stdout
+    prerequisites = []
+    variables = {}
+    for line in output.splitlines():
+        if line.startswith(target + ":") and not prerequisites:
+            prerequisites = [word for word in line.split(":", 1)[1].split() if "/" in word]
+        match = re.match(r"^([A-Z_]+) :?= (.*)$", line)
+        if match:
+            variables[match.group(1)] = match.group(2)
+    return prerequisites, variables
+
+
+class Schema:
+    """Builds, baselines and case checks of the schema copy, each done once."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.builds = {}
+        self.baselines = {}
+        self.cases = {}
+        self.case_locks = {}
+
+    def prime(self, target, command_row):
+        """Build the target's testbench from the prerequisites in make's
+        database. A target that builds inside its recipe (test-ctl) is run
+        whole instead, which also gives its baseline."""
+        log = SCHEMA / f"build/mutants/prime-{target}.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
+        prerequisites, _ = make_database(command_row["test"].split())
+        # run arguments as the make files set them, before a row's own
+        _, variables = make_database([target])
+        if prerequisites:
+            result = watch(["make", "--no-print-directory"] + prerequisites, SCHEMA,
+                           test_env(), set(), stop_at_failure=False)
+            log.write_text(result["output"])
+            ok = result["status"] == 0
+            self.builds[target] = ("ok", (prerequisites[0], variables)) if ok else \
+                ("failed", "schema build failed")
+            return
+        self.baseline(command_row, log)
+        failed = self.baselines[command_row["test"]] == "build error"
+        self.builds[target] = ("failed", "schema build failed") if failed else ("ok", None)
+
+    def baseline(self, row, log=None):
+        """The row's own command run whole without a selection. It must pass
+        for a kill of that command to count."""
+        key = row["test"]
+        with self.lock:
+            if key in self.baselines:
+                return
+            self.baselines[key] = None
+            number = len(self.baselines)
+        target = key.split()[0]
+        known_cases = load_known().get(target, set())
+        logs = f"build/mutants/logs/baseline-{number}"
+        result = watch(test_command(row, logs), SCHEMA, test_env(), known_cases,
+                       stop_at_failure=False)
+        log = log or SCHEMA / logs / "baseline.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
+        log.write_text(f"{key}\n" + result["output"])
+        state = verdict(result)
+        self.baselines[key] = ("build error" if state == "build error"
+                               else "passed" if passes(result, known_cases) else "failed")
+
+    def case_passes(self, row, case):
+        """The case that killed the row, run alone without a selection."""
+        target = row["test"].split()[0]
+        binary, variables = self.builds[target][1]
+        variable, form = CASE_TARGETS[target]
+        arguments = variables.get(variable, "").split()
+        for word in row["test"].split()[1:]:
+            name, _, value = word.partition("=")
+            if name == variable:
+                arguments = value.split()
+        arguments += form.format(case).split()
+        key = (binary, tuple(arguments))
+        with self.lock:
+            lock = self.case_locks.setdefault(key, threading.Lock())
+        with lock:
+            if key not in self.cases:
+                known_cases = load_known().get(target, set())
+                result = watch([str(SCHEMA / binary)] + arguments, SCHEMA, test_env(),
+                               known_cases, stop_at_failure=False)
+                self.cases[key] = passes(result, known_cases) and result["status"] == 0
+            return self.cases[key]
+
+
+# Outcome of a kill until the baseline of its command has run
+WAITING = "killed, waiting for the baseline"
+
+# FAIL lines of the shard runner that name no case
+NOT_A_CASE = re.compile(r"^(shard_\d+|list|regress_only|arguments)$")
+
+
+def run_schema_row(schema, row):
+    """The row's test in the schema copy with its selection. A kill of a
+    case target is confirmed here by its case alone without a selection;
+    any other kill waits for the baseline of its command ('baseline')."""
+    target = row["test"].split()[0]
+    state, detail = schema.builds.get(target, ("failed", "not primed"))
+    if state != "ok":
+        return f"not run ({detail})", None
+    known_cases = load_known().get(target, set())
+    logs = f"build/mutants/logs/{row['id']}"
+    result = watch(test_command(row, logs), SCHEMA, test_env(int(row["id"][1:])), known_cases,
+                   wait_for_case=target in CASE_TARGETS)
+    log = SCHEMA / logs / "mutant.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    log.write_text(result["output"])
+    outcome = verdict(result)
+    if outcome != "killed":
+        return outcome, None
+    case = result["case"]
+    if target in CASE_TARGETS and case and not NOT_A_CASE.match(case):
+        if not schema.case_passes(row, case):
+            return "killed, not confirmed (the case fails without the selection)", case
+        return "killed", case
+    evidence = (result["failure"] or f"exit status {result['status']}")[:100]
+    if target in NO_BASELINE:
+        return "killed, not confirmed (no case named)", evidence
+    return WAITING, evidence
+
+
+# ----------------------------------------------------------------------------
+# Whole table
+# ----------------------------------------------------------------------------
+
+class Scheduler:
+    """Tasks started in order once their dependencies are done, each in a
+    slot of the shared jobserver."""
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.done = set()
+        self.condition = threading.Condition()
+        self.threads = []
+
+    def run(self, tasks):
+        pending = list(tasks)
+        while pending:
+            with self.condition:
+                while not any(task[1] <= self.done for task in pending):
+                    self.condition.wait()
+            token = self.slots.acquire()
+            # the best task that is ready once the slot is held
+            with self.condition:
+                task = next(task for task in pending if task[1] <= self.done)
+            pending.remove(task)
+            thread = threading.Thread(target=self._run, args=(task, token))
+            thread.start()
+            self.threads.append(thread)
+        for thread in self.threads:
+            thread.join()
+
+    def _run(self, task, token):
+        name, _, work = task
+        try:
+            work()
+        finally:
+            self.slots.release(token)
+            with self.condition:
+                self.done.add(name)
+                self.condition.notify_all()
+
+
+def write_status(path, rows, outcomes, started):
+    lines = ["# Mutant outcomes", "",
+             f"Run of scripts/mutants.py started {started} UTC, last written "
+             f"{time.strftime('%H:%M:%S', time.gmtime())} UTC.", "",
+             "| Row | Unit | Test | Outcome | Evidence | Mode | Seconds |",
+             "|-----|------|------|---------|----------|------|---------|"]
+    for row in rows:
+        outcome = outcomes.get(row["id"])
+        if outcome is None:
+            lines.append(f"| {row['id']} | {row['unit']} | {row['test']} | not finished | | | |")
+            continue
+        result, evidence, mode, seconds = outcome
+        lines.append(f"| {row['id']} | {row['unit']} | {row['test']} | {result} | "
+                     f"{evidence or ''} | {mode} | {seconds:.0f} |")
+    pathlib.Path(path).write_text("\n".join(lines) + "\n")
+
+
+def run(ids=None, copy_only=False, status_path=None, reuse=False):
     rows = read_table()
     if not rows:
         print("no mutant table")
         print("0 passed, 1 failed")
         return 1
-    selected = [row for row in rows if row["ci"] == "yes" or not ci_only]
     if ids:
-        selected = [row for row in selected if row["id"] in ids]
+        rows = [row for row in rows if row["id"] in ids]
+    skipped = {row["id"]: row["ci"] for row in rows if row["ci"] in SKIPPED}
+    active = [row for row in rows if row["id"] not in skipped]
+    started = time.strftime("%Y-%m-%d %H:%M:%S", time.gmtime())
+
+    if copy_only:
+        placed, left = [], {row["id"]: "--copy" for row in active}
+    else:
+        placed, left = make_schema(active, reuse)
+        reasons = {}
+        for reason in left.values():
+            reasons[reason] = reasons.get(reason, 0) + 1
+        print(f"mutants: {len(placed)} rows in the schema copy, {len(left)} in copies of their own"
+              + "".join(f", {count} {reason}" for reason, count in sorted(reasons.items())))
+        for row_id, reason in sorted(left.items()):
+            print(f"mutants: {row_id} in a copy of its own ({reason})")
+
     seconds = recorded_seconds()
-    order = sorted(selected, key=lambda row: -seconds.get(row["test"].split()[0], 0))
+
+    def estimate(row):
+        target = row["test"].split()[0]
+        if target in seconds:
+            return seconds[target]
+        rank = TARGET_ORDER.index(target) if target in TARGET_ORDER else len(TARGET_ORDER)
+        return -rank
+    outcomes = {}
+    lock = threading.Lock()
+    schema = Schema()
+
+    def finish(row, result, evidence, mode, start):
+        with lock:
+            outcomes[row["id"]] = (result, evidence, mode, time.time() - start)
+            if status_path:
+                write_status(status_path, rows, outcomes, started)
+
+    def schema_task(row):
+        def work():
+            start = time.time()
+            result, evidence = run_schema_row(schema, row)
+            finish(row, result, evidence, "schema", start)
+        return work
+
+    def copy_task(row):
+        def work():
+            start = time.time()
+            result, evidence = run_one(row)
+            finish(row, result, evidence, "copy", start)
+        return work
+
+    def prime_task(target, row):
+        return lambda: schema.prime(target, row)
+
+    def baseline_task(row):
+        return lambda: schema.baseline(row)
+
+    tasks = []
+    in_schema = [row for row in active if row["id"] in placed]
+    targets = {}
+    commands = {}
+    for row in in_schema:
+        targets.setdefault(row["test"].split()[0], row)
+        commands.setdefault(row["test"], row)
+    for target, row in sorted(targets.items(), key=lambda item: -estimate(item[1])):
+        tasks.append((f"prime {target}", set(), prime_task(target, row)))
+    # The baseline of every command that may need one runs beside the rows.
+    # The gn_top targets confirm each kill by its case, so theirs is not run.
+    for command, row in sorted(commands.items(), key=lambda item: -estimate(item[1])):
+        if row["test"].split()[0] not in NO_BASELINE:
+            tasks.append((f"baseline {command}", {f"prime {row['test'].split()[0]}"},
+                          baseline_task(row)))
+    for row in sorted(active, key=lambda row: -estimate(row)):
+        if row["id"] in placed:
+            tasks.append((row["id"], {f"prime {row['test'].split()[0]}"}, schema_task(row)))
+        else:
+            tasks.append((row["id"], set(), copy_task(row)))
+
     slots = JobSlots()
     try:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=len(order) or 1) as pool:
-            futures = {}
-            for row in order:
-                token = slots.acquire()
-                futures[row["id"]] = pool.submit(run_in_slot, slots, token, row)
-            results = [futures[row["id"]].result() for row in selected]
+        Scheduler(slots).run(tasks)
     finally:
         slots.close()
-    killed = 0
-    for row, (result, elapsed) in zip(selected, results):
-        print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} "
-              f"{result} ({elapsed:.0f} s)")
+
+    # Kills that wait for the baseline of their command
+    for row_id, (result, evidence, mode, elapsed) in list(outcomes.items()):
+        if result != WAITING:
+            continue
+        row = next(row for row in rows if row["id"] == row_id)
+        state = schema.baselines.get(row["test"])
+        if state == "passed":
+            result = "killed"
+        else:
+            result = f"killed, not confirmed (the test without a selection: {state or 'not run'})"
+        outcomes[row_id] = (result, evidence, mode, elapsed)
+    if status_path:
+        write_status(status_path, rows, outcomes, started)
+
+    killed = failed = listed = survived = 0
+    known = load_known().get("mutants-run", set())
+    for row in rows:
+        if row["id"] in skipped:
+            print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} {skipped[row['id']]}")
+            continue
+        result, evidence, mode, elapsed = outcomes.get(row["id"], ("not run", None, "-", 0))
+        print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} {result}"
+              f"{' by ' + evidence if evidence and result == 'killed' else ''} ({mode}, {elapsed:.0f} s)")
         if result == "killed":
             killed += 1
-        else:
-            print(f"FAIL {row['id']}: {result}")
-    print(f"{killed} passed, {len(selected) - killed} failed")
-    return 0 if killed == len(selected) else 1
+            continue
+        failed += 1
+        if result.startswith("survived"):
+            survived += 1
+            listed += row["id"] in known
+        print(f"FAIL {row['id']}: {result}")
+    proved = sum(1 for state in skipped.values() if state == "proved")
+    waived = sum(1 for state in skipped.values() if state == "waived")
+    other = failed - survived
+    print(f"mutants: {len(rows)} rows, {killed} killed, {proved} proved, {waived} waived, "
+          f"{survived} survived ({listed} listed)"
+          + (f", {other} not decided" if other else ""))
+    print(f"{killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 def main():
@@ -345,14 +752,20 @@ def main():
     draw_cmd.add_argument("--seed", type=int, default=1)
     draw_cmd.add_argument("--units", nargs="*", default=[])
     run_cmd = sub.add_parser("run")
+    # every row runs in CI and in make regress, so --ci and --all are alike
     run_cmd.add_argument("--ci", action="store_true")
     run_cmd.add_argument("--all", action="store_true")
     run_cmd.add_argument("--ids", nargs="*", default=[])
+    run_cmd.add_argument("--copy", action="store_true",
+                         help="apply each row to a copy of its own, as before the schema copy")
+    run_cmd.add_argument("--status", help="markdown file rewritten as each row ends")
+    run_cmd.add_argument("--reuse", action="store_true",
+                         help="keep a schema copy made from the same tree and rows")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.units, args.seed)
         return 0
-    return run(args.ci, args.ids)
+    return run(args.ids, args.copy, args.status, args.reuse)
 
 
 if __name__ == "__main__":
