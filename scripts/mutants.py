@@ -614,12 +614,17 @@ def write_status(path, rows, outcomes, started):
     pathlib.Path(path).write_text("\n".join(lines) + "\n")
 
 
-def run(ids=None, copy_only=False, status_path=None, reuse=False):
+def run(ids=None, copy_only=False, status_path=None, reuse=False, ci_only=False):
     rows = read_table()
     if not rows:
         print("no mutant table")
         print("0 passed, 1 failed")
         return 1
+    # The CI set is small, so its rows run in copies of their own: a schema
+    # copy would build and run every target without a selection first
+    if ci_only:
+        rows = [row for row in rows if row["ci"] == "yes"]
+        copy_only = True
     if ids:
         rows = [row for row in rows if row["id"] in ids]
     skipped = {row["id"]: row["ci"] for row in rows if row["ci"] in SKIPPED}
@@ -752,8 +757,8 @@ def main():
     draw_cmd.add_argument("--seed", type=int, default=1)
     draw_cmd.add_argument("--units", nargs="*", default=[])
     run_cmd = sub.add_parser("run")
-    # every row runs in CI and in make regress, so --ci and --all are alike
-    run_cmd.add_argument("--ci", action="store_true")
+    run_cmd.add_argument("--ci", action="store_true",
+                         help="only the rows marked yes, each in a copy of its own")
     run_cmd.add_argument("--all", action="store_true")
     run_cmd.add_argument("--ids", nargs="*", default=[])
     run_cmd.add_argument("--copy", action="store_true",
@@ -765,7 +770,7 @@ def main():
     if args.command == "draw":
         draw(args.count, args.units, args.seed)
         return 0
-    return run(args.ids, args.copy, args.status, args.reuse)
+    return run(args.ids, args.copy, args.status, args.reuse, args.ci)
 
 
 if __name__ == "__main__":
