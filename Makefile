@@ -40,8 +40,11 @@ MODEL_TARGETS  :=
 # Cases that fail against the specification's bound stay in the suite
 UNIT_TESTS += test-pu-known
 
+# Mutant rows marked proved are checked equivalent to the design
+UNIT_TESTS += mutants-prove
+
 .PHONY: all lint lint-verilator lint-slang test regress regress-tests elab model formal \
-        mutants mutants-ci mutants-run synth clean $(UNIT_TESTS)
+        mutants mutants-ci mutants-run mutants-prove synth clean $(UNIT_TESTS)
 
 all: lint test elab
 
@@ -175,6 +178,13 @@ mutants-ci:
 
 mutants-run:
 	+@$(PYTHON) scripts/mutants.py run $(if $(filter regress,$(SUITE)),--all,--ci)
+
+# Equivalence proofs of the rows marked proved (test plan, section 7.1).
+# MUTPROVE_IDS checks other rows, whatever their ci column.
+MUTPROVE_IDS ?=
+
+mutants-prove:
+	@$(PYTHON) scripts/mutprove.py $(if $(MUTPROVE_IDS),--ids $(MUTPROVE_IDS))
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing (outside CI)

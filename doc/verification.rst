@@ -137,6 +137,9 @@ The table below gives the set that runs each group of tests.
    * - Mutant rows marked ``no``
      - No
      - Yes
+   * - Equivalence proofs of the mutant rows marked ``proved`` (section 7.1)
+     - Yes
+     - Yes
    * - ``make lint`` and ``make elab``
      - Yes
      - Yes
@@ -2205,13 +2208,14 @@ with their text to new lines and were not run again there. M401 left the
 table, because its line (MUL runnable only without an activation) is gone
 now that MUL runs with every activation.
 
-Two rows are waived as equivalent. M21 raises a loop bound in the DMA write
-engine from ``lane < HbmStrbBits`` to ``lane <= HbmStrbBits``. The extra
-iteration addresses strobe bit 64 of a 64-bit vector, which SystemVerilog
-reads as zero and never writes, so the logic is unchanged. M23 replaces
-``head_q + 1'b1`` by ``head_q + 2'b1`` in the PU work queue. The literal
-``2'b1`` has the value 1, so the line is unchanged in function. Neither was
-checked with eqy.
+M21 raises a loop bound in the DMA write engine from ``lane < HbmStrbBits``
+to ``lane <= HbmStrbBits``, so the extra iteration addresses strobe bit 64 of
+a 64-bit vector. It is no longer waived. It is marked ``proved`` and is
+checked by the equivalence proof of section 7.1 in every ``make test``. M23
+replaces ``head_q + 1'b1`` by ``head_q + 2'b1`` in the PU work queue. The
+literal ``2'b1`` has the value 1, but its proof of section 7.1 did not finish
+within its time limit, so M23 stays waived on that reading and is not yet
+proved.
 
 Rows M800 to M829 were written by hand for the row engine of RMSNORM, not
 drawn. The 15 control rows remove the staging and gain gates of the issue,
@@ -2229,6 +2233,80 @@ stride. Each names one ``test-pu`` case and is marked ``no``. They were run
 one at a time with ``scripts/mutants.py run --ids``. Killed: M800, M801, M803, M804, M805, M807, M809, M813, M815.
 M802 and M811 survived and are open (Known Issues).
 Not run for lack of time: M806, M808, M810, M812, M814, M816, M817, M818, M819, M820, M821, M822, M823, M824, M825, M826, M827, M828, M829.
+
+7.1 Equivalence proofs
+----------------------
+
+A row can be marked ``proved`` in the ci column instead of being killed by a
+test. ``make mutants-prove`` runs ``scripts/mutprove.py``, which proves every
+such row equivalent to the design with Yosys and SymbiYosys. It is part of
+``make test``. ``MUTPROVE_IDS`` names other rows to check, whatever their ci
+column, which is how the rows below that are not marked were tried.
+
+For each row the RTL as checked out and a copy with the row's fault are read by
+``read_slang`` into two netlists of the module named in
+``formal/mutants/proofs.tsv``. Every submodule is flattened into it except
+the boxes listed there. A box is removed from both sides. Its outputs become
+inputs that both sides share, and its inputs are compared like outputs, so a
+box must not hold the faulty line and its own logic is not checked. The
+steps named for the row are tried in the order below until one decides. An
+undecided step, a time-out or a build error fails the row.
+
+1. ``induct``: ``equiv_make``, ``equiv_struct``, ``equiv_simple`` and
+   ``equiv_induct`` match every net that both sides name, registers among
+   them, and ``equiv_status -assert`` passes only when all of them are
+   proved equal. This step proves equivalence for any equal starting state,
+   without reset.
+2. ``state``: a miter is built in which both sides share every input.
+   ``rst_ni`` is assumed low in the first cycle, and every register is
+   assumed equal to its namesake on the other side there, which matters for
+   the registers without reset. The outputs and every pair of registers are
+   asserted equal in every cycle, and ``abc pdr`` proves the miter.
+3. ``pdr``: the same miter with the outputs alone asserted equal. A bounded
+   check with ``smtbmc`` runs first for 30 cycles and prints the first
+   differing output with the inputs of each cycle. If it passes, ``abc pdr``
+   proves the miter for all cycles.
+
+Undefined values are set to 0 on both sides (``setundef -zero
+-undriven``), so a difference that only an X would show is not seen. A row
+with a module of input assumptions proves equivalence only for the inputs
+that the module allows.
+
+The table below gives the rows tried and their results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 25 36 30
+
+   * - Row
+     - Module and boxes
+     - Result
+     - Make target, CPU time
+   * - M21
+     - ``gn_dma_wr``, the ``gn_fifo`` queues boxed
+     - Proved in step 1. Marked ``proved``
+     - ``make mutants-prove``, RESULT_M21
+   * - M23
+     - ``gn_pu`` at ``GnCfgLayout`` (queue depth 4 in every configuration), simulation view, every submodule boxed
+     - Undecided. Step 1 did not finish within RESULT_M23
+     - ``make mutants-prove MUTPROVE_IDS=M23``
+   * - M884
+     - ``gn_vec_sfu``, the subtractor ``gn_vec_fadd`` boxed
+     - Differs. After reset an EXP with ``a - b`` = 0xC2B0D243 (-88.41) issued in cycle 1 gives ``y_o`` = 0x002BB976 in cycle 13, and +inf with the fault
+     - ``make mutants-prove MUTPROVE_IDS=M884``, 19 s
+   * - M885
+     - ``gn_vec_sfu``, the subtractor boxed
+     - Undecided. The bounded check did not finish cycle 13, the first in which ``y_o`` can differ, within 900 s
+     - ``make mutants-prove MUTPROVE_IDS=M885``
+   * - M52
+     - ``gn_link``, the input buffers, credit counters and skid FIFOs boxed, with ``formal/mutants/gn_link_legal.sv``
+     - RESULT_M52
+     - ``make mutants-prove MUTPROVE_IDS=M52``
+
+The assumption of M52 is that no configuration loaded with ``cfg_valid_i``
+gives stream 2 a sink role (Copy, Sink, AddSink or Loop), the condition of
+the assertion ``a_forward_only_stream_two``. Stream 2 only forwards in every
+legal configuration (Microarchitecture, section 8.2).
 
 8 Code coverage
 ===============
