@@ -2017,7 +2017,8 @@ Killed      M03, M05 to M09, M12 to M16, M18 to M20, M22, M24, M25, M27, M29 to 
 Killed      M02 and M26, after the control test gained the exact coalescing-timer
 after new   check (``irq_timer``) and the reserved GEMM words 12 to 15 in
 tests       ``illegal_forms``
-Waived      M21 and M23, see below
+Waived      M23, see below
+Proved      M21, equivalent to the design (section 7.1)
 Killed      M17, by the PU test's progress watchdog
 Open        M11, M33 and M52, listed in the known issues
 Killed      M44 to M51 (M46 after ``coll_watchdog`` ran its hanging collective
@@ -2284,29 +2285,37 @@ The table below gives the rows tried and their results.
      - Make target, CPU time
    * - M21
      - ``gn_dma_wr``, the ``gn_fifo`` queues boxed
-     - Proved in step 1. Marked ``proved``
-     - ``make mutants-prove``, RESULT_M21
+     - Proved in step ``induct``. Marked ``proved``
+     - ``make mutants-prove``, 172 s (373 s wall on a shared machine)
    * - M23
      - ``gn_pu`` at ``GnCfgLayout`` (queue depth 4 in every configuration), simulation view, every submodule boxed
-     - Undecided. Step 1 did not finish within RESULT_M23
-     - ``make mutants-prove MUTPROVE_IDS=M23``
+     - Undecided. Each side takes about five minutes to read. Step ``induct`` did not finish within 300 s, and in a second run with a limit of 2,400 s ``equiv_simple`` had settled 24,799 of the 44,458 matched nets after 20 minutes (2,776 of them left to ``equiv_induct``). Still waived
+     - ``make mutants-prove MUTPROVE_IDS=M23``, over 1,000 s
    * - M884
      - ``gn_vec_sfu``, the subtractor ``gn_vec_fadd`` boxed
-     - Differs. After reset an EXP with ``a - b`` = 0xC2B0D243 (-88.41) issued in cycle 1 gives ``y_o`` = 0x002BB976 in cycle 13, and +inf with the fault
+     - Differs (bounded check of step ``pdr``). After reset an EXP with ``a - b`` = 0xC2B0D243 (-88.41) issued in cycle 1 gives ``y_o`` = 0x002BB976 in cycle 13, and +inf with the fault. Still open, for a test to kill
      - ``make mutants-prove MUTPROVE_IDS=M884``, 19 s
    * - M885
      - ``gn_vec_sfu``, the subtractor boxed
-     - Undecided. The bounded check did not finish cycle 13, the first in which ``y_o`` can differ, within 900 s
+     - Undecided. The bounded check of step ``pdr`` did not finish cycle 13, the first in which ``y_o`` can differ, within 900 s. Still open
      - ``make mutants-prove MUTPROVE_IDS=M885``
    * - M52
      - ``gn_link``, the input buffers, credit counters and skid FIFOs boxed, with ``formal/mutants/gn_link_legal.sv``
-     - RESULT_M52
-     - ``make mutants-prove MUTPROVE_IDS=M52``
+     - Undecided. Step ``state`` did not finish within 600 s (``abc pdr`` had proved 17 of the 51 asserted outputs and box inputs), and the bounded check of step ``pdr`` had 30 s left and did not finish. Still open
+     - ``make mutants-prove MUTPROVE_IDS=M52``, 229 s
 
 The assumption of M52 is that no configuration loaded with ``cfg_valid_i``
 gives stream 2 a sink role (Copy, Sink, AddSink or Loop), the condition of
 the assertion ``a_forward_only_stream_two``. Stream 2 only forwards in every
 legal configuration (Microarchitecture, section 8.2).
+
+In ``make test`` the target checks M21 alone, which took 172 CPU seconds.
+Every proof covers its module at the parameters of its settings, which are
+the defaults (``GnCfgFull``) unless the table names others, and treats all
+registers as clocked by ``clk_i``. The proof of M21 does not check the five
+``gn_fifo`` queues, which the fault does not reach. ``make mutants`` and
+``make regress`` still run the rows marked ``proved`` against their tests,
+where they survive.
 
 8 Code coverage
 ===============
