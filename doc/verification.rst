@@ -2293,12 +2293,16 @@ The table below gives the rows tried and their results.
      - ``make mutants-prove MUTPROVE_IDS=M23``, over 1,000 s
    * - M884
      - ``gn_vec_sfu``, the subtractor ``gn_vec_fadd`` boxed
-     - Differs (bounded check of step ``pdr``). After reset an EXP with ``a - b`` = 0xC2B0D243 (-88.41) issued in cycle 1 gives ``y_o`` = 0x002BB976 in cycle 13, and +inf with the fault. Still open, for a test to kill
-     - ``make mutants-prove MUTPROVE_IDS=M884``, 19 s
+     - Differs (bounded check of step ``pdr``). After reset an EXP with ``a - b`` = 0xC00CCDFD (-2.2) issued in cycle 1 gives ``y_o`` = 0x3DE2E88E (0.1108) in cycle 13, and +0 with the fault. Still open, for a test to kill
+     - ``make mutants-prove MUTPROVE_IDS=M884``, 13 s
    * - M885
      - ``gn_vec_sfu``, the subtractor boxed
      - Undecided. The bounded check of step ``pdr`` did not finish cycle 13, the first in which ``y_o`` can differ, within 900 s. Still open
      - ``make mutants-prove MUTPROVE_IDS=M885``
+   * - M33
+     - ``gn_pe``, nothing boxed
+     - Differs at the PE's ports. With ``rst_ni`` low in cycles 0 and 1, ``acc_o`` differs in cycle 1, because the faulty PE loads its accumulator from the unreset product during reset. Whether the array's ports can show this was not checked. Still open
+     - ``make mutants-prove MUTPROVE_IDS=M33``, 1 s
    * - M52
      - ``gn_link``, the input buffers, credit counters and skid FIFOs boxed, with ``formal/mutants/gn_link_legal.sv``
      - Undecided. Step ``state`` did not finish within 600 s (``abc pdr`` had proved 17 of the 51 asserted outputs and box inputs), and the bounded check of step ``pdr`` had 30 s left and did not finish. Still open

@@ -18,8 +18,8 @@ decides:
           then proved with abc pdr
 
 A miter shares every input between the two sides. It assumes rst_ni low in
-the first cycle and every register equal to its namesake there, which
-matters for the registers without reset. A row passes only on a proof; a
+the first cycle and every register without reset equal to its namesake
+there. A row passes only on a proof; a
 difference, an undecided or timed-out step, a build error or a row whose
 line is gone fails it.
 
@@ -53,11 +53,10 @@ YOSYS = os.environ.get("YOSYS", "yosys")
 SBY = os.environ.get("SBY", "sby")
 DEFAULT_SECONDS = 600
 
-# Cells that hold state, each with its output on Q
-FLOP_TYPES = {
-    "$dff", "$dffe", "$adff", "$adffe", "$sdff", "$sdffe", "$sdffce",
-    "$dffsr", "$dffsre", "$aldff", "$aldffe", "$ff",
-}
+# Flops without an asynchronous reset, each with its output on Q. Only these
+# are paired in the first cycle, because the reset of that cycle sets the
+# others, and a fault may change their reset value.
+FLOP_TYPES = {"$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$ff"}
 
 
 # ============================================================================
@@ -550,8 +549,12 @@ def run_row(row, setting):
         miter, paired, unpaired = join(gold, gate, gold_modules, gate_modules, reset,
                                        assumption, strict=True)
         (work / "miter.json").write_text(json.dumps(miter.json()))
+        # the first cycle alone, so that assumptions that cannot hold fail
+        # here instead of letting abc pdr pass
+        status = prove(work, "start", "smtbmc yices", 1, seconds, mode="bmc")
         left = max(30, seconds - int(time.time() - start))
-        status = prove(work, "state", "abc pdr", 20, left)
+        if status == "PASS":
+            status = prove(work, "state", "abc pdr", 20, left)
         method = "abc pdr on the outputs and registers"
     if status != "PASS" and "pdr" in steps:
         miter, paired, unpaired = join(gold, gate, gold_modules, gate_modules, reset,
