@@ -2286,11 +2286,11 @@ The table below gives the rows tried and their results.
    * - M21
      - ``gn_dma_wr``, the ``gn_fifo`` queues boxed
      - Proved in step ``induct``. Marked ``proved``
-     - ``make mutants-prove``, 172 s (373 s wall on a shared machine)
+     - ``make mutants-prove``, 142 s (359 s wall on a shared machine)
    * - M23
      - ``gn_pu`` at ``GnCfgLayout`` (queue depth 4 in every configuration), simulation view, every submodule boxed
-     - Undecided. Each side takes about five minutes to read. Step ``induct`` did not finish within 300 s, and in a second run with a limit of 2,400 s ``equiv_simple`` had settled 24,799 of the 44,458 matched nets after 20 minutes (2,776 of them left to ``equiv_induct``). Still waived
-     - ``make mutants-prove MUTPROVE_IDS=M23``, over 1,000 s
+     - Undecided. Each side takes about five minutes to read. Step ``induct`` did not finish within 300 s, and in a second run with a limit of 2,400 s ``equiv_simple`` had tried 24,799 of the 44,458 matched nets after 20 minutes and left 2,776 of them to ``equiv_induct``. Still waived
+     - ``make mutants-prove MUTPROVE_IDS=M23``
    * - M884
      - ``gn_vec_sfu``, the subtractor ``gn_vec_fadd`` boxed
      - Differs (bounded check of step ``pdr``). After reset an EXP with ``a - b`` = 0xC00CCDFD (-2.2) issued in cycle 1 gives ``y_o`` = 0x3DE2E88E (0.1108) in cycle 13, and +0 with the fault. Still open, for a test to kill
@@ -2305,7 +2305,7 @@ The table below gives the rows tried and their results.
      - ``make mutants-prove MUTPROVE_IDS=M33``, 1 s
    * - M52
      - ``gn_link``, the input buffers, credit counters and skid FIFOs boxed, with ``formal/mutants/gn_link_legal.sv``
-     - Undecided. Step ``state`` did not finish within 600 s (``abc pdr`` had proved 17 of the 51 asserted outputs and box inputs), and the bounded check of step ``pdr`` had 30 s left and did not finish. Still open
+     - Undecided. Step ``state`` did not finish within 600 s (``abc pdr`` had proved 17 of its 52 properties), and the bounded check of step ``pdr`` had 30 s left and did not finish. Still open
      - ``make mutants-prove MUTPROVE_IDS=M52``, 229 s
 
 The assumption of M52 is that no configuration loaded with ``cfg_valid_i``
@@ -2313,13 +2313,16 @@ gives stream 2 a sink role (Copy, Sink, AddSink or Loop), the condition of
 the assertion ``a_forward_only_stream_two``. Stream 2 only forwards in every
 legal configuration (Microarchitecture, section 8.2).
 
-In ``make test`` the target checks M21 alone, which took 172 CPU seconds.
+In ``make test`` the target checks M21 alone, which took 142 CPU seconds
+in its last run and 172 in the run before.
 Every proof covers its module at the parameters of its settings, which are
 the defaults (``GnCfgFull``) unless the table names others, and treats all
 registers as clocked by ``clk_i``. The proof of M21 does not check the five
 ``gn_fifo`` queues, which the fault does not reach. ``make mutants`` and
 ``make regress`` still run the rows marked ``proved`` against their tests,
-where they survive.
+where they survive. M52 and M885 were run with an earlier version of the
+script that also paired the registers with reset in the first cycle, which
+their faults leave unchanged.
 
 8 Code coverage
 ===============

@@ -119,6 +119,7 @@ records each regression run.
 | `make test` | Unit tests but `test-pu-layout`, reference model and NumPy checks, the `GnCfgDual` top-level tests less the cases of `dv/tests/regress_only.txt`, and the projection and reduce targets on the 16-PU `GnCfgFull` | yes |
 | `make elab` | Yosys on the 16-PU `gn_top` with the PU tile elaborated once, and on the layout top: no latch, loop, undriven or multiply driven net | yes |
 | `make mutants-ci` | The one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` marked for CI (in CI through `make test MUTANTS=ci`) | yes |
+| `make mutants-prove` | Equivalence proofs (Yosys and SymbiYosys) of the mutant rows marked `proved`, at present M21 alone (also in `make test`) | yes |
 | `make regress` | Lint, elaboration, every unit test with `test-pu-layout`, every top-level test on both configurations, `make perf-dual` and every mutant row | no |
 | `make model` | Murphi models of the command ring protocol and the link credit protocol (rumur) | no |
 | `make formal` | SymbiYosys proofs of the DMA read tracker and of link credit conservation (the latter also in `make test`) | no |
