@@ -2289,8 +2289,8 @@ The table below gives the rows tried and their results.
      - ``make mutants-prove``, 142 s (359 s wall on a shared machine)
    * - M23
      - ``gn_pu`` at ``GnCfgLayout`` (queue depth 4 in every configuration), simulation view, every submodule boxed
-     - Undecided. Each side takes about five minutes to read. Step ``induct`` did not finish within 300 s, and in a second run with a limit of 2,400 s ``equiv_simple`` had tried 24,799 of the 44,458 matched nets after 20 minutes and left 2,776 of them to ``equiv_induct``. Still waived
-     - ``make mutants-prove MUTPROVE_IDS=M23``
+     - Undecided. Each side takes about five minutes to read. Step ``induct`` did not finish within 300 s. In a second run with a limit of 2,400 s, ``equiv_simple`` proved 39,495 of the 44,458 matched nets, and ``equiv_induct`` did not finish on the other 4,963 within the limit. Still waived
+     - ``make mutants-prove MUTPROVE_IDS=M23``, 1,587 s for the second run (2,803 s wall)
    * - M884
      - ``gn_vec_sfu``, the subtractor ``gn_vec_fadd`` boxed
      - Differs (bounded check of step ``pdr``). After reset an EXP with ``a - b`` = 0xC00CCDFD (-2.2) issued in cycle 1 gives ``y_o`` = 0x3DE2E88E (0.1108) in cycle 13, and +0 with the fault. Still open, for a test to kill
