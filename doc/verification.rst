@@ -132,12 +132,18 @@ The table below gives the set that runs each group of tests.
    * - ``perf_dual`` (``make perf-dual``)
      - No
      - Yes
-   * - Mutant rows not marked ``waived`` or ``proved`` (section 7)
+   * - Mutant rows marked ``yes`` (section 7)
+     - Yes, each in a copy of its own
      - Yes
-     - Yes
+   * - Mutant rows marked ``no``
+     - No
+     - Yes, in the schema copy
    * - Mutant rows marked ``waived`` or ``proved``
      - No
      - No
+   * - Equivalence proofs of the mutant rows marked ``proved`` (section 7.1)
+     - Yes
+     - Yes
    * - ``make lint`` and ``make elab``
      - Yes
      - Yes
@@ -2127,7 +2133,8 @@ Killed      M03, M05 to M09, M12 to M16, M18 to M20, M22, M24, M25, M27, M29 to 
 Killed      M02 and M26, after the control test gained the exact coalescing-timer
 after new   check (``irq_timer``) and the reserved GEMM words 12 to 15 in
 tests       ``illegal_forms``
-Waived      M21 and M23, see below
+Waived      M23, see below
+Proved      M21, equivalent to the design (section 7.1)
 Killed      M17, by the PU test's progress watchdog
 Open        M11, M33 and M52, listed in the known issues
 Killed      M44 to M51 (M46 after ``coll_watchdog`` ran its hanging collective
@@ -2321,13 +2328,14 @@ with their text to new lines and were not run again there. M401 left the
 table, because its line (MUL runnable only without an activation) is gone
 now that MUL runs with every activation.
 
-Two rows are waived as equivalent. M21 raises a loop bound in the DMA write
-engine from ``lane < HbmStrbBits`` to ``lane <= HbmStrbBits``. The extra
-iteration addresses strobe bit 64 of a 64-bit vector, which SystemVerilog
-reads as zero and never writes, so the logic is unchanged. M23 replaces
-``head_q + 1'b1`` by ``head_q + 2'b1`` in the PU work queue. The literal
-``2'b1`` has the value 1, so the line is unchanged in function. Neither was
-checked with eqy.
+M21 raises a loop bound in the DMA write engine from ``lane < HbmStrbBits``
+to ``lane <= HbmStrbBits``, so the extra iteration addresses strobe bit 64 of
+a 64-bit vector. It is no longer waived. It is marked ``proved`` and is
+checked by the equivalence proof of section 7.1 in every ``make test``. M23
+replaces ``head_q + 1'b1`` by ``head_q + 2'b1`` in the PU work queue. The
+literal ``2'b1`` has the value 1, but its proof of section 7.1 did not finish
+within its time limit, so M23 stays waived on that reading and is not yet
+proved.
 
 Rows M800 to M829 were written by hand for the row engine of RMSNORM, not
 drawn. The 15 control rows remove the staging and gain gates of the issue,
@@ -2469,6 +2477,95 @@ test at its first failing case, and that case is given in the table below.
 
 No test case was added, because no row of these units survived apart from
 M885, which no test at the unit's ports can reach.
+
+7.1 Equivalence proofs
+----------------------
+
+A row can be marked ``proved`` in the ci column instead of being killed by a
+test. ``make mutants-prove`` runs ``scripts/mutprove.py``, which proves every
+such row equivalent to the design with Yosys and SymbiYosys. It is part of
+``make test``. ``MUTPROVE_IDS`` names other rows to check, whatever their ci
+column, which is how the rows below that are not marked were tried.
+
+For each row the RTL as checked out and a copy with the row's fault are read by
+``read_slang`` into two netlists of the module named in
+``formal/mutants/proofs.tsv``. Every submodule is flattened into it except
+the boxes listed there. A box is removed from both sides. Its outputs become
+inputs that both sides share, and its inputs are compared like outputs, so a
+box must not hold the faulty line and its own logic is not checked. The
+steps named for the row are tried in the order below until one decides. An
+undecided step, a time-out or a build error fails the row.
+
+1. ``induct``: ``equiv_make``, ``equiv_struct``, ``equiv_simple`` and
+   ``equiv_induct`` match every net that both sides name, registers among
+   them, and ``equiv_status -assert`` passes only when all of them are
+   proved equal. This step proves equivalence for any equal starting state,
+   without reset.
+2. ``state``: a miter is built in which both sides share every input.
+   ``rst_ni`` is assumed low in the first cycle, and every register is
+   assumed equal to its namesake on the other side there, which matters for
+   the registers without reset. The outputs and every pair of registers are
+   asserted equal in every cycle, and ``abc pdr`` proves the miter.
+3. ``pdr``: the same miter with the outputs alone asserted equal. A bounded
+   check with ``smtbmc`` runs first for 30 cycles and prints the first
+   differing output with the inputs of each cycle. If it passes, ``abc pdr``
+   proves the miter for all cycles.
+
+Undefined values are set to 0 on both sides (``setundef -zero
+-undriven``), so a difference that only an X would show is not seen. A row
+with a module of input assumptions proves equivalence only for the inputs
+that the module allows.
+
+The table below gives the rows tried and their results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 25 36 30
+
+   * - Row
+     - Module and boxes
+     - Result
+     - Make target, CPU time
+   * - M21
+     - ``gn_dma_wr``, the ``gn_fifo`` queues boxed
+     - Proved in step ``induct``. Marked ``proved``
+     - ``make mutants-prove``, 142 s (359 s wall on a shared machine)
+   * - M23
+     - ``gn_pu`` at ``GnCfgLayout`` (queue depth 4 in every configuration), simulation view, every submodule boxed
+     - Undecided. Each side takes about five minutes to read. Step ``induct`` did not finish within 300 s. In a second run with a limit of 2,400 s, ``equiv_simple`` proved 39,495 of the 44,458 matched nets, and ``equiv_induct`` did not finish on the other 4,963 within the limit. Still waived
+     - ``make mutants-prove MUTPROVE_IDS=M23``, 1,587 s for the second run (2,803 s wall)
+   * - M884
+     - ``gn_vec_sfu``, the subtractor ``gn_vec_fadd`` boxed
+     - Differs (bounded check of step ``pdr``). After reset an EXP with ``a - b`` = 0xC00CCDFD (-2.2) issued in cycle 1 gives ``y_o`` = 0x3DE2E88E (0.1108) in cycle 13, and +0 with the fault. Still open, for a test to kill
+     - ``make mutants-prove MUTPROVE_IDS=M884``, 13 s
+   * - M885
+     - ``gn_vec_sfu``, the subtractor boxed
+     - Undecided. The bounded check of step ``pdr`` did not finish cycle 13, the first in which ``y_o`` can differ, within 900 s. Still open
+     - ``make mutants-prove MUTPROVE_IDS=M885``
+   * - M33
+     - ``gn_pe``, nothing boxed
+     - Differs at the PE's ports. With ``rst_ni`` low in cycles 0 and 1, ``acc_o`` differs in cycle 1, because the faulty PE loads its accumulator from the unreset product during reset. Whether the array's ports can show this was not checked. Still open
+     - ``make mutants-prove MUTPROVE_IDS=M33``, 1 s
+   * - M52
+     - ``gn_link``, the input buffers, credit counters and skid FIFOs boxed, with ``formal/mutants/gn_link_legal.sv``
+     - Undecided. Step ``state`` did not finish within 600 s (``abc pdr`` had proved 17 of its 52 properties), and the bounded check of step ``pdr`` had 30 s left and did not finish. Still open
+     - ``make mutants-prove MUTPROVE_IDS=M52``, 229 s
+
+The assumption of M52 is that no configuration loaded with ``cfg_valid_i``
+gives stream 2 a sink role (Copy, Sink, AddSink or Loop), the condition of
+the assertion ``a_forward_only_stream_two``. Stream 2 only forwards in every
+legal configuration (Microarchitecture, section 8.2).
+
+In ``make test`` the target checks M21 alone, which took 142 CPU seconds
+in its last run and 172 in the run before.
+Every proof covers its module at the parameters of its settings, which are
+the defaults (``GnCfgFull``) unless the table names others, and treats all
+registers as clocked by ``clk_i``. The proof of M21 does not check the five
+``gn_fifo`` queues, which the fault does not reach. ``make mutants`` and
+``make regress`` still run the rows marked ``proved`` against their tests,
+where they survive. M52 and M885 were run with an earlier version of the
+script that also paired the registers with reset in the first cycle, which
+their faults leave unchanged.
 
 8 Code coverage
 ===============
