@@ -122,8 +122,8 @@ TEST_FIRST := test-top-full test-top test-pu test-array test-mem test-vec
 
 TEST_ORDER = $(filter $(UNIT_TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(UNIT_TESTS))
 
-# With MUTANTS=ci (as CI calls it) every mutant row that is neither waived
-# nor proved joins the same job pool. The rows start once the unit tests
+# With MUTANTS=ci (as CI calls it) the mutant rows marked yes join the same
+# job pool, each in a copy of its own. The rows start once the unit tests
 # whose objects they reuse through ccache have finished, and run beside the
 # gn_top tests.
 MUTANTS      ?=
@@ -164,7 +164,7 @@ elab-%:
 	@echo "yosys elab: $* clean"
 
 # ----------------------------------------------------------------------------
-# Protocol models, proofs and mutants (every mutant row in CI and in regress)
+# Protocol models, proofs and mutants (mutants-ci runs in CI, all in regress)
 # ----------------------------------------------------------------------------
 
 model: $(MODEL_TARGETS)

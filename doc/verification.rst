@@ -49,8 +49,8 @@ Target               Content
 ``make elab``        Yosys reads the 16-PU ``gn_top`` with the PU tile elaborated once and the layout
                      top whole, and reports no latch, combinational loop, undriven or multiply driven
                      net
-``make mutants-ci``  Every row of the RTL mutant table (section 7) that is not waived or proved,
-                     each against its own test in one schema copy
+``make mutants-ci``  The rows of the RTL mutant table (section 7) marked ``yes``, each against its
+                     own test in a copy of its own
 ==================== =================================================================================
 
 Verilator cannot flatten the 16-PU top within the memory of the build
@@ -141,7 +141,7 @@ The table below gives the set that runs each group of tests.
    * - Mutant rows marked ``waived`` or ``proved``
      - No
      - No
-   * - Equivalence proofs of the mutant rows marked ``proved`` (section 7.1)
+   * - Equivalence proofs of the mutant rows marked ``proved`` (section 7.3)
      - Yes
      - Yes
    * - ``make lint`` and ``make elab``
@@ -221,8 +221,9 @@ about 1,600 s, and the survivors M11, M33 and M52, each of which runs its
 whole test, moved to ``make regress``. The table gives the estimate made
 before that cut.
 
-Since the schema copy of section 7.1, CI runs every row that is not waived or
-proved, and no row rebuilds its testbench. The mutants now cost one build of
+CI still runs the 30 rows marked ``yes``, each in a copy of its own, because
+the whole table has not yet been run to the end in the schema copy of
+section 7.1. Run there, the table would cost one build of
 each row target's testbench in the copy (the unit testbenches and the
 ``GnCfgDual`` testbench again, beside the builds of the product), one run of
 each whole-run target without a selection, and each row's test up to its
@@ -231,7 +232,7 @@ builds, the runs without a selection and nine rows, and a survivor of
 ``test-pu`` runs the whole PU test, which took more than 1,014 CPU seconds
 for M11 in one shard. The whole table therefore adds several thousand CPU
 seconds to a CI run that is already above its budget, and the figure for
-the whole table in CI is not measured.
+the whole table is not measured.
 
 ==================================================== ============ ========================================
 Part of the CI run                                   CPU s        Measured by
@@ -2134,7 +2135,7 @@ Killed      M02 and M26, after the control test gained the exact coalescing-time
 after new   check (``irq_timer``) and the reserved GEMM words 12 to 15 in
 tests       ``illegal_forms``
 Waived      M23, see below
-Proved      M21, equivalent to the design (section 7.1)
+Proved      M21, equivalent to the design (section 7.3)
 Killed      M17, by the PU test's progress watchdog
 Open        M11, M33 and M52, listed in the known issues
 Killed      M44 to M51 (M46 after ``coll_watchdog`` ran its hanging collective
@@ -2331,9 +2332,9 @@ now that MUL runs with every activation.
 M21 raises a loop bound in the DMA write engine from ``lane < HbmStrbBits``
 to ``lane <= HbmStrbBits``, so the extra iteration addresses strobe bit 64 of
 a 64-bit vector. It is no longer waived. It is marked ``proved`` and is
-checked by the equivalence proof of section 7.1 in every ``make test``. M23
+checked by the equivalence proof of section 7.3 in every ``make test``. M23
 replaces ``head_q + 1'b1`` by ``head_q + 2'b1`` in the PU work queue. The
-literal ``2'b1`` has the value 1, but its proof of section 7.1 did not finish
+literal ``2'b1`` has the value 1, but its proof of section 7.3 did not finish
 within its time limit, so M23 stays waived on that reading and is not yet
 proved.
 
@@ -2478,7 +2479,7 @@ test at its first failing case, and that case is given in the table below.
 No test case was added, because no row of these units survived apart from
 M885, which no test at the unit's ports can reach.
 
-7.1 Equivalence proofs
+7.3 Equivalence proofs
 ----------------------
 
 A row can be marked ``proved`` in the ci column instead of being killed by a

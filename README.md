@@ -97,8 +97,8 @@ The full list is in
 
 The targets are run from the repository root. `make test` is the test
 command and runs the CI set. CI runs `bash .ci/run`, which calls `make lint`,
-`make elab` and `make test MUTANTS=ci`. The setting adds every mutant row
-that is not waived or proved (`make mutants-ci`) to the job pool of
+`make elab` and `make test MUTANTS=ci`. The setting adds the mutant rows
+marked `yes` (`make mutants-ci`) to the job pool of
 `make test`, started once the unit tests whose objects they reuse have
 finished, so they run beside the `gn_top` tests. Lint and elaboration need no simulator build, so they run beside the
 tests. The run prints the wall and CPU seconds of each stage, and at the end
