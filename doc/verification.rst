@@ -1998,9 +1998,11 @@ time-out is not a kill.
 7.1 Schema copy
 ---------------
 
-CI (``make test MUTANTS=ci``) and ``make mutants`` run every row of the table
-that is not marked ``waived`` or ``proved``. Rows marked ``proved`` are left to
-their equivalence proof. The runner extracts the committed tree once into
+``make mutants`` and ``make regress`` run every row of the table that is not
+marked ``waived`` or ``proved``. Rows marked ``proved`` are left to their
+equivalence proof. CI (``make test MUTANTS=ci``) runs the rows marked ``yes``,
+each applied to a copy of its own as before (``--ci``), until the whole table
+has been run to the end here. The runner extracts the committed tree once into
 ``build/mutants/schema`` and writes every row into that copy at once, each
 behind a selection made at run time, so each unit testbench is built once for
 all of its rows.
