@@ -386,13 +386,11 @@ The failing test cases and missed targets are listed in the table.
    * - Mutant M33 (make regress)
      - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``. The flop only lets the accumulator load during reset, and every tile's first wavefront overwrites the accumulator, so by reading the fault is invisible at the array's ports. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
    * - Mutant M802 (test-pu)
-     - Letting the row engine take a unit inside the drop window of a stop survives ``vector_rmsnorm_cancel``. By reading the term is redundant, because the VECTOR unit leaves its drain state only when the row engine is idle, and the engine reports busy for the whole window, so no unit can arrive in it. No proof was run, so the row stays open.
-   * - Mutant M811 (test-pu)
-     - Sizing the units of rows of 2,049 to 4,096 bytes as 16 rows, twice a slot, survives ``vector_rmsnorm_formats``, because that case draws at most three rows for rows of more than 2,048 elements and no other RMSNORM case has more than eight rows of that size. A case with at least nine such rows is missing.
+     - Letting the row engine take a unit inside the drop window of a stop survives ``vector_rmsnorm_cancel`` and ``vector_rmsnorm_after_clear``. After a stop the window has already ended when the VECTOR unit leaves its drain state, so only an engine clear, which loads the window while the PU is idle, can open it to a new unit. ``vector_rmsnorm_after_clear`` sends RMSNORM right after a clear at read latencies of 1, 8 and 20 cycles. With the fault the items finish about 60 cycles sooner (555 against 616 cycles at a latency of 1), because the first unit is taken inside the window, but every Y byte matches the model, because the unit's first RSQRT result comes back after the window has ended. The fault therefore changes only timing, which the specification bounds from above. No tool proof was run, so the row stays open.
    * - Mutant M806 (test-pu)
-     - Letting a RSQRT result set a row's gain during the drop window of a stop survives ``vector_rmsnorm_cancel``. Like M802 the term guards a window in which no unit can arrive by reading, but no proof was run and no case cancels an RMSNORM while its scalar step is busy, so the row stays open.
+     - Letting a RSQRT result set a row's gain inside the drop window survives ``vector_rmsnorm_cancel``. By reading the fault is invisible at the ports of the PU. During a stop the flush clears every gain-ready flag, the stop lasts until the window has ended, which is longer than the tree, FMA and RSQRT path, and a clear is taken only when the PU is idle, with the scalar step empty. A check of the row engine alone, with a stop of one cycle, would show a difference that the PU never produces. No tool proof was run, so the row stays open.
    * - Mutant M808 (test-pu)
-     - Letting a level of the row engine's sum tree start a row while the level below still holds the previous one survives ``vector_rmsnorm_bound_16x16_in0``. That case never fills two levels at once, so a case of many short rows arriving faster than the tree takes them is missing.
+     - Letting a level of the row engine's sum tree start a row while its previous result is still held survives ``vector_rmsnorm_bound_16x16_in0``. The fault makes the tree faster, not wrong. Every level of one to four steps is then ready again one cycle sooner, so back-to-back rows leave the tree every 7 cycles instead of every 8, and the next level always starts in the cycle that the held result is complete, so it is never overwritten before it is read. The specification bounds RMSNORM from above, so no test checked against the model and the bound can fail the row. No tool proof was run, so the row stays open.
    * - Mutant M52 (make regress)
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
    * - Coverage target (make coverage)
