@@ -2114,11 +2114,17 @@ clear (control), and the -0 of ``x = -inf``, the argument ``-|z|`` of EXP,
 the unit weight scale of SILU and GELU and the ``1`` of ``1 (+) e`` (data).
 M761 and M764 were run with ``scripts/mutants.py run --ids`` and killed by
 ``test-pu``, M761 by the assertion ``a_sig_behind_context`` and M764 by
-``vector_between_gemms``, and both are marked for CI. The other six were not
-run, because each run rebuilds the PU testbench. M763 is caught only by
-``vector_cancel_sweep``, which passes since the sequencer's weight feed
-restarts with the weight FIFO after a VECTOR or collective stop, but M763
-was not run again.
+``vector_between_gemms``, and both are marked for CI. The other six rows
+named the whole of ``test-pu`` and now name one case each, the case that
+reaches the fault: ``vector_activation_backpressure`` (M760),
+``vector_activation_cancel`` (M762), ``vector_cancel_sweep`` (M763) and
+``vector_silu_formats`` (M765 to M767). M760 first survived
+``vector_silu_8x4096_fp32``, in which no two groups are taken exactly 15
+cycles apart, the delay of a RECIP behind the EXP of its group, so an EXP
+never meets a RECIP in the special-function unit. Under backpressure the gaps
+between groups vary, and M760 was killed by the assertion
+``a_sfu_one_argument``. M762 survived and is open (Known Issues).
+Killed: M763 by the testbench watchdog in ``vector_cancel_sweep`` (cancels 4 to 6 cycles after the item is queued) and M765, M766 and M767 by ``vector_silu_formats`` (wrong Y bytes).
 
 Rows M830 to M849 were written by hand for ROTARY and the KV cache entries.
 M830 to M839 fault the Y_LAYOUT rules of ``gn_cmd_vec`` and run
@@ -2142,11 +2148,11 @@ run --ids`` are given in the table below.
    * - M841, M844
      - Killed by their ``test-pu`` cases
    * - M840
-     - Survived ``vector_rotary_d96_3``, whose table rows start on a beat and whose sine offset is a multiple of 16, so no table word spills. The row now names ``vector_rotary_d48_4``, whose sines spill, and was not run again
+     - Survived ``vector_rotary_d96_3``, whose table rows start on a beat and whose sine offset is a multiple of 16, so no table word spills. The row names ``vector_rotary_d48_4``, whose sines spill, and was killed there
    * - M842
-     - Survived ``vector_rotary_d128_1``. At full rate a block's join completes in the cycle of the upper group, never in that of the lower one, so the early reload is not reached. It was not run with ``vector_rotary_backpressure``, where buffered reads can complete a block earlier
+     - Survived ``vector_rotary_d128_1``. At full rate a block's join completes in the cycle of the upper group, never in that of the lower one, so the early reload is not reached. The row now names ``vector_rotary_backpressure``, where buffered reads complete a block while its register still holds the lower group of the last one, and was killed there
    * - M843, M845 to M849
-     - Not finished when the figures were taken, because each run builds the PU testbench again
+     - Killed in the partial regression of 46f68bb (section 2.2). M843 was run again on the same lines and killed by the assertion ``a_output_held`` in ``vector_rotary_backpressure``
 
 Rows M870 to M883 were written by hand for IS across K tiles. The control
 rows break the pass start of a step (M870), the release of the shadow
@@ -2201,7 +2207,7 @@ or ``test-vec`` for the bypass, and they are marked ``no``. They were run with
 ``scripts/mutants.py run --ids M400 ... M410`` on the first commit of the
 unit, and every one was killed by its named case, M410 through the
 sequencer's assertion ``a_res_done_expected``. M402 to M408 have since moved
-with their text to new lines and were not run again there. M401 left the
+with their text to new lines. Run again there and killed: M403 by ``vector_add_formats`` (wrong Y bytes), M406 by ``vector_add_8x4096_fp32`` (wrong Y bytes), M407 by ``vector_read_error`` (wrong error address in the record) and M408 by ``vector_dequant_long_rows`` (wrong Y bytes). Not run again for lack of time: M402, M404 and M405. M409 keeps its line, which has not changed since the run. M401 left the
 table, because its line (MUL runnable only without an activation) is gone
 now that MUL runs with every activation.
 
@@ -2226,9 +2232,23 @@ weight, X and output scales, EPS, the reciprocal of the row, the start of an
 accumulator, the unused accumulators, the second operand and the result
 place of a tree adder, the BF16 widening, the RECIP argument and the landing
 stride. Each names one ``test-pu`` case and is marked ``no``. They were run
-one at a time with ``scripts/mutants.py run --ids``. Killed: M800, M801, M803, M804, M805, M807, M809, M813, M815.
-M802 and M811 survived and are open (Known Issues).
-Not run for lack of time: M806, M808, M810, M812, M814, M816, M817, M818, M819, M820, M821, M822, M823, M824, M825, M826, M827, M828, M829.
+one at a time with ``scripts/mutants.py run --ids``, and M800, M801, M803,
+M804, M805, M807, M809, M813 and M815 were killed. In the partial regression
+of 46f68bb (section 2.2), on the lines they hold today, M810, M812, M814, M816
+to M824 and M827 were killed, M806 and M808 survived, and M825, M826, M828
+and M829 were stopped before they ended. M810 and M823 were run again and
+killed by ``vector_rmsnorm_formats``. M811 survived
+``vector_rmsnorm_formats``, which never has more than eight rows of 2,049 to
+4,096 bytes. It now names ``vector_rmsnorm_units_of_eight``, where every item
+has three units of eight such rows, and was killed there by wrong Y bytes.
+M802 now names ``vector_rmsnorm_after_clear``, the only case in which a unit
+can arrive inside the drop window (right after an engine clear), and survived
+it. With the fault the items after the clear finish about 60 cycles sooner
+but with the same bytes, because the first RSQRT result of the unit comes
+back after the window. M806 and M808 were not run again. M806 is invisible at
+the ports of the PU by reading, and M808 only lets row sums leave the tree
+one cycle per row sooner. M802, M806 and M808 are open (Known Issues).
+Run again and killed: M825, M826, M828 and M829 by ``vector_rmsnorm_formats``.
 
 8 Code coverage
 ===============
