@@ -607,7 +607,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Each VECTOR item is checked byte for byte against ``vector_execute`` of the reference model, its reads against the beats of section 9.2.7 of the interface specification (each read once) and its cycle count against ``vector_bound``. ``vector_add_formats``, ``vector_mul_formats``, ``vector_dequant_formats`` and ``vector_requant_formats`` run every input and output format (a random second input format) on rows of 1 to 4,100 elements with random valid lengths and per-channel scales. ``vector_add_8x4096_fp32`` (16 units), ``vector_add_latency_200`` (the same at 200 cycles of read latency), ``vector_dequant_long_rows`` (rows of 9,000 INT8 elements), ``vector_random_backpressure_0`` and ``_1`` (element-wise items and GEMMs under HBM backpressure), ``vector_read_error`` (SLVERR on an X2 burst of a later unit), ``vector_write_error``, ``vector_thermal_critical`` (the critical flag in mid-item fails it with code 0x08), ``vector_cancel_mid_item`` and ``vector_reset_mid_item`` (each followed by clean items). ``vector_silu_formats``, ``vector_gelu_formats``, ``vector_mul_silu_formats`` and ``vector_mul_gelu_formats`` do the same for the activations, with the first 20 elements of every FP32 row set to the edges of SIGMOID (±0, ±inf, NaNs, ±127 and just past ±128, subnormals, the FP32 limits), and ``vector_silu_8x4096_fp32`` and its GELU and gated copies check the bound of a long item, ``vector_silu_one_group`` and its copies that of one element and of one group, where the latency of the chain is not hidden. ``vector_activation_backpressure`` mixes activations, element-wise items and GEMMs under HBM backpressure, ``vector_activation_read_error`` puts an SLVERR on an X2 burst of a gated GELU product, and ``vector_activation_cancel`` and ``vector_activation_reset`` cut MUL with SiLU, GELU and MUL with GELU (the last under backpressure) at three points while groups are in the activation chain, each followed by clean activations. The operators that the PU does not run must complete UNSUPPORTED without a read or a write: ``vector_between_gemms`` and its backpressure copy (every operator between GEMM items whose data are checked), ``vector_back_to_back`` (36 items, MUL under each activation), ``vector_cancel_queued``, ``vector_cancel_sweep`` (a cancel 0 to 7 cycles after the item is queued, which also cancels a running SILU, GELU and ROTARY), ``vector_after_error`` and ``vector_clear_and_reset``. ROTARY is checked by ``vector_rotary_d128_0`` to ``vector_rotary_d510_11``, twelve items of HEAD_DIM 2 to 512 (128 among them, and 96, 48, 24 and 6, which are not multiples of 32) in every input and output format, of one unit and of several, with units that start inside a beat and table rows at any offset, and by ``vector_rotary_backpressure`` (rotary, ADD and GEMM items under HBM backpressure), ``vector_rotary_read_error`` (SLVERR on the X burst of a later unit, and on a table row), ``vector_rotary_cancel`` and ``vector_rotary_reset`` (three points each, then clean items) and ``vector_rotary_entries``. Random ROTARY items with HEAD_DIM from 2 to 128 also run in the mixed cases above. The KV cache entries of Y_LAYOUT 1 and 2 are checked by ``vector_column_entry``, ``vector_pieces_entry``, ``vector_entry_writes`` and its backpressure copy (REQUANT entries of eight tokens into one K and one V cache), ``vector_rotary_entries`` (ROTARY entries) and ``vector_entry_cancel``. These cases also compare every byte of the cache regions with the model, so a write to a neighbouring token is found even where the write check of the testbench allows it. The table row of a ROTARY unit is expected to be read once for every unit, and a beat that two units of whole heads share is expected to be read by both. The GEMM fields of every VECTOR item describe a GEMM with no writable Y, so an item run as a GEMM shows up as reads and violations
    * - test-pu (RMSNORM)
      - PU with the row engine, the shared special-function unit, RSQRT, DMA, buffers and lanes
-     - The same checks as for the other VECTOR items (bytes against ``vector_execute``, reads once, cycles against ``vector_bound``). ``vector_rmsnorm_formats`` runs every input and output format on rows of 1 to 16,000 elements, among them rows of exactly 32 KB, so that units of 16, 8, 4, 2 and 1 rows and a last unit with fewer rows occur, with random valid lengths (0 and 0xFFFFFFFF among them) and P holding special values. ``vector_rmsnorm_edges`` sets rows with an infinity, a NaN, elements near the FP32 limit (row sum of squares beyond the range), sixteen squares below the range and signed zeros, and one row of sixteen 2^-76 with EPS 2^-149. Eight ``vector_rmsnorm_bound_*`` cases check the bound alone on 16 rows of 1 and 16 elements, 8 rows of 256 and 4,096, 32 rows of 128 BF16, 3 rows of 8,192, 4 rows of 2,048 INT8 and 17 rows of 100 FP8. ``vector_rmsnorm_backpressure`` mixes RMSNORM with GEMMs and gated products under HBM backpressure, ``vector_rmsnorm_read_error`` puts an SLVERR on the first X burst of the second unit, and ``vector_rmsnorm_cancel`` and ``vector_rmsnorm_reset`` cut an item at four points (the last under backpressure) while rows are in the accumulators, the tree and the scalar step, each followed by a clean RMSNORM and SILU. ``vector_between_gemms``, ``vector_back_to_back``, ``vector_after_error`` and ``vector_cancel_sweep`` now run their RMSNORM items instead of expecting UNSUPPORTED
+     - The same checks as for the other VECTOR items (bytes against ``vector_execute``, reads once, cycles against ``vector_bound``). ``vector_rmsnorm_formats`` runs every input and output format on rows of 1 to 16,000 elements, among them rows of exactly 32 KB, so that units of 16, 8, 4, 2 and 1 rows and a last unit with fewer rows occur, with random valid lengths (0 and 0xFFFFFFFF among them) and P holding special values. ``vector_rmsnorm_edges`` sets rows with an infinity, a NaN, elements near the FP32 limit (row sum of squares beyond the range), sixteen squares below the range and signed zeros, and one row of sixteen 2^-76 with EPS 2^-149. Eight ``vector_rmsnorm_bound_*`` cases check the bound alone on 16 rows of 1 and 16 elements, 8 rows of 256 and 4,096, 32 rows of 128 BF16, 3 rows of 8,192, 4 rows of 2,048 INT8 and 17 rows of 100 FP8. ``vector_rmsnorm_backpressure`` mixes RMSNORM with GEMMs and gated products under HBM backpressure, ``vector_rmsnorm_read_error`` puts an SLVERR on the first X burst of the second unit, and ``vector_rmsnorm_cancel`` and ``vector_rmsnorm_reset`` cut an item at four points (the last under backpressure) while rows are in the accumulators, the tree and the scalar step, each followed by a clean RMSNORM and SILU. ``vector_rmsnorm_units_of_eight`` runs four items of 17 to 24 rows of 2,049 to 4,096 bytes (FP32, BF16 and INT8 input), so that each item has three units of eight rows, and ``vector_rmsnorm_after_clear`` runs RMSNORM of one row and of 16 rows, of 1 and of 16 elements each, right after an engine clear, at read latencies of 1, 8 and 20 cycles. ``vector_between_gemms``, ``vector_back_to_back``, ``vector_after_error`` and ``vector_cancel_sweep`` now run their RMSNORM items instead of expecting UNSUPPORTED
    * - test-pu-layout
      - PU at D = 8
      - Seven directed shapes, three random batches of twelve items (those whose panels are not whole bursts must complete UNSUPPORTED) and a cancel, both dataflows, INT8 and FP8, every output format, within the cycle bound
@@ -2239,11 +2239,17 @@ clear (control), and the -0 of ``x = -inf``, the argument ``-|z|`` of EXP,
 the unit weight scale of SILU and GELU and the ``1`` of ``1 (+) e`` (data).
 M761 and M764 were run with ``scripts/mutants.py run --ids`` and killed by
 ``test-pu``, M761 by the assertion ``a_sig_behind_context`` and M764 by
-``vector_between_gemms``, and both are marked for CI. The other six were not
-run, because each run rebuilds the PU testbench. M763 is caught only by
-``vector_cancel_sweep``, which passes since the sequencer's weight feed
-restarts with the weight FIFO after a VECTOR or collective stop, but M763
-was not run again.
+``vector_between_gemms``, and both are marked for CI. The other six rows
+named the whole of ``test-pu`` and now name one case each, the case that
+reaches the fault: ``vector_activation_backpressure`` (M760),
+``vector_activation_cancel`` (M762), ``vector_cancel_sweep`` (M763) and
+``vector_silu_formats`` (M765 to M767). M760 first survived
+``vector_silu_8x4096_fp32``, in which no two groups are taken exactly 15
+cycles apart, the delay of a RECIP behind the EXP of its group, so an EXP
+never meets a RECIP in the special-function unit. Under backpressure the gaps
+between groups vary, and M760 was killed by the assertion
+``a_sfu_one_argument``. M762 survived and is open (Known Issues).
+Killed: M763 by the testbench watchdog in ``vector_cancel_sweep`` (cancels 4 to 6 cycles after the item is queued) and M765, M766 and M767 by ``vector_silu_formats`` (wrong Y bytes).
 
 Rows M830 to M849 were written by hand for ROTARY and the KV cache entries.
 M830 to M839 fault the Y_LAYOUT rules of ``gn_cmd_vec`` and run
@@ -2267,11 +2273,11 @@ run --ids`` are given in the table below.
    * - M841, M844
      - Killed by their ``test-pu`` cases
    * - M840
-     - Survived ``vector_rotary_d96_3``, whose table rows start on a beat and whose sine offset is a multiple of 16, so no table word spills. The row now names ``vector_rotary_d48_4``, whose sines spill, and was not run again
+     - Survived ``vector_rotary_d96_3``, whose table rows start on a beat and whose sine offset is a multiple of 16, so no table word spills. The row names ``vector_rotary_d48_4``, whose sines spill, and was killed there
    * - M842
-     - Survived ``vector_rotary_d128_1``. At full rate a block's join completes in the cycle of the upper group, never in that of the lower one, so the early reload is not reached. It was not run with ``vector_rotary_backpressure``, where buffered reads can complete a block earlier
+     - Survived ``vector_rotary_d128_1``. At full rate a block's join completes in the cycle of the upper group, never in that of the lower one, so the early reload is not reached. The row now names ``vector_rotary_backpressure``, where buffered reads complete a block while its register still holds the lower group of the last one, and was killed there
    * - M843, M845 to M849
-     - Not finished when the figures were taken, because each run builds the PU testbench again
+     - Killed in the partial regression of 46f68bb (section 2.2). M843 was run again on the same lines and killed by the assertion ``a_output_held`` in ``vector_rotary_backpressure``
 
 Rows M870 to M883 were written by hand for IS across K tiles. The control
 rows break the pass start of a step (M870), the release of the shadow
@@ -2327,7 +2333,7 @@ or ``test-vec`` for the bypass, and they are marked ``no``. They were run with
 ``scripts/mutants.py run --ids M400 ... M410`` on the first commit of the
 unit, and every one was killed by its named case, M410 through the
 sequencer's assertion ``a_res_done_expected``. M402 to M408 have since moved
-with their text to new lines and were not run again there. M401 left the
+with their text to new lines. Run again there and killed: M403 by ``vector_add_formats`` (wrong Y bytes), M406 by ``vector_add_8x4096_fp32`` (wrong Y bytes), M407 by ``vector_read_error`` (wrong error address in the record) and M408 by ``vector_dequant_long_rows`` (wrong Y bytes). Not run again for lack of time: M402, M404 and M405. M409 keeps its line, which has not changed since the run. M401 left the
 table, because its line (MUL runnable only without an activation) is gone
 now that MUL runs with every activation.
 
@@ -2353,9 +2359,23 @@ weight, X and output scales, EPS, the reciprocal of the row, the start of an
 accumulator, the unused accumulators, the second operand and the result
 place of a tree adder, the BF16 widening, the RECIP argument and the landing
 stride. Each names one ``test-pu`` case and is marked ``no``. They were run
-one at a time with ``scripts/mutants.py run --ids``. Killed: M800, M801, M803, M804, M805, M807, M809, M813, M815.
-M802 and M811 survived and are open (Known Issues).
-Not run for lack of time: M806, M808, M810, M812, M814, M816, M817, M818, M819, M820, M821, M822, M823, M824, M825, M826, M827, M828, M829.
+one at a time with ``scripts/mutants.py run --ids``, and M800, M801, M803,
+M804, M805, M807, M809, M813 and M815 were killed. In the partial regression
+of 46f68bb (section 2.2), on the lines they hold today, M810, M812, M814, M816
+to M824 and M827 were killed, M806 and M808 survived, and M825, M826, M828
+and M829 were stopped before they ended. M810 and M823 were run again and
+killed by ``vector_rmsnorm_formats``. M811 survived
+``vector_rmsnorm_formats``, which never has more than eight rows of 2,049 to
+4,096 bytes. It now names ``vector_rmsnorm_units_of_eight``, where every item
+has three units of eight such rows, and was killed there by wrong Y bytes.
+M802 now names ``vector_rmsnorm_after_clear``, the only case in which a unit
+can arrive inside the drop window (right after an engine clear), and survived
+it. With the fault the items after the clear finish about 60 cycles sooner
+but with the same bytes, because the first RSQRT result of the unit comes
+back after the window. M806 and M808 were not run again. M806 is invisible at
+the ports of the PU by reading, and M808 only lets row sums leave the tree
+one cycle per row sooner. M802, M806 and M808 are open (Known Issues).
+Run again and killed: M825, M826, M828 and M829 by ``vector_rmsnorm_formats``.
 
 Rows M884 and M885 bring back two faults of the special-function unit that
 were once dropped as equivalent. M884 repeats the fault of M623, a logical
