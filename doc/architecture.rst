@@ -870,7 +870,7 @@ group is taken meanwhile.
 7.5.4 Row operators
 ~~~~~~~~~~~~~~~~~~~
 
-RMSNORM runs on the row engine (``gn_pu_vec_row``), which takes the units of
+RMSNORM and SOFTMAX run on the row engine (``gn_pu_vec_row``), which takes the units of
 whole rows of section 9.2.7 of the interface specification from the same two
 slots. A unit of ``R`` rows lands by one descriptor of ``R`` rows, each
 rounded up to 64 bytes and packed at that size in the slot, and P lands in
@@ -900,6 +900,41 @@ port 10 and activation-buffer port 2.
   (x) P[i]`` and convert it with OUT_SCALE. Elements past the valid length
   are written as +0.
 
+SOFTMAX runs three passes over the rows of a unit, all through port 10 only,
+on the softmax datapath of the engine (``gn_pu_vec_row_soft``). Each of its
+16 lanes holds a multiplier and a fused multiply-add, which form ``s = x (x)
+SCALE`` and then ``fma(x, SCALE, c)``.
+
+* Pass 0 reads the valid length of each row and forms the pair ``(s, e)`` of
+  every element with ``c = -s``. Each lane keeps a running pair maximum of
+  its elements of the row, and elements past the valid length enter as
+  (-inf, +0). The pair order of section 9.2.3 of the interface specification
+  is a total order on the bit patterns, and a NaN ``s`` gives the NaN pair in
+  any order, so the maximum does not depend on the order in which the
+  elements are taken and equals that of the fixed order. At the end of the
+  row the 16 lane maxima are combined in four registered levels and stored
+  as ``(m, r)`` of the row.
+* Pass 1 issues a row once its maximum is stored. It forms ``fma(x, SCALE,
+  -m)`` and sends it with ``r`` to the 16 special-function units of the
+  activation unit, whose input subtraction gives ``d``, so the units return
+  ``EXP(d)``. With ``m`` infinite the argument is +0 where ``s = m`` and -inf
+  elsewhere. The exponentials enter the accumulators of pass 0 of RMSNORM
+  with a multiplier of 1.0, because ``fma(e, 1.0, q)`` is ``q (+) e``, and the
+  sum tree forms ``l``.
+* The sum of a row returns to the datapath as a RECIP argument for lane 0 in
+  a cycle in which no EXP enters, and ``RECIP(l)`` is stored as the gain of
+  the row. While a RECIP waits, no EXP group is issued, so it enters within
+  the depth of the datapath.
+* Pass 2 issues a row once its gain is stored, forms ``EXP(d)`` again and
+  sends it through the epilogue lanes with ``RECIP(l)`` as the X scale and
+  1.0 as the weight scale, so the lanes form ``e (x) RECIP(l)`` and convert it
+  with OUT_SCALE. A row whose maximum is -inf is written as +0.
+
+The special-function units cannot stall, so an output group is issued only
+when the result FIFO (``SfuLatency + FmulStages + FmaStages + 5`` entries,
+28) has an entry for it. Each pass issues one group per cycle, 3 issue cycles
+per 16 elements where the cycle model charges 5.
+
 The stores of the row engine are listed in the table below.
 
 ================= ============ ===============================================
@@ -910,7 +945,10 @@ Staging           128          Partials of the row that the tree reads
 Tree levels       127          Sums of each level of one row
 Lengths           16           Valid length of each row of the unit
 Reciprocals       16           ``RECIP(nf)`` of each row
-Gains             16           ``RSQRT(v)`` of each row and its ready flag
+Gains             16           ``RSQRT(v)`` or ``RECIP(l)`` of each row and its ready flag
+Row maxima        16           ``(m, r)`` of each row and its ready flag
+Lane maxima       16           Running pair maximum of one row in each lane
+Softmax results   28           EXP of an output group until the lanes take it
 ================= ============ ===============================================
 
 A row enters the accumulators only after the tree has started the row
@@ -928,10 +966,13 @@ so no activation group is in the chain while a row operator runs. A stop
 empties the order and response queues, the staging file, the tree levels and
 the stored gains, and the engine ignores every RSQRT that leaves the scalar
 step until 75 cycles after the stop began, the longest path through the
-step, before it takes a new unit.
+step, before it takes a new unit. The softmax datapath empties its result
+FIFO, its waiting RECIP arguments and its row maxima in the same way, and
+drops every result that leaves its FP32 units or the special-function units
+until 30 cycles after the stop began.
 
-SOFTMAX, SOFTMAX_BLOCK, LAYERNORM and TOPK are not built, and the PU
-completes them UNSUPPORTED. The interface specification (section 9.2)
+SOFTMAX_BLOCK, LAYERNORM and TOPK are not built, and the PU completes them
+UNSUPPORTED. The interface specification (section 9.2)
 defines them to the bit, and the rest of this section gives the structure
 they will be built on.
 

@@ -1996,7 +1996,7 @@ elements and writes the results to HBM. Every PU of PU_MASK runs the whole
 command on its own memory, at the same local addresses, so software places
 the operands of each PU in that PU's pseudo-channels. The body is final, and
 sections 6.5, 7.3 and 12.2 give its legality, ordering rules and cycle bound.
-In this release the PUs run RMSNORM, ROTARY and the element-wise operators
+In this release the PUs run SOFTMAX, RMSNORM, ROTARY and the element-wise operators
 SILU, GELU, DEQUANT, REQUANT, ADD and MUL with every ACT, ROTARY and REQUANT
 with every Y_LAYOUT that section 6.5 allows. A legal VECTOR with any other operator is dispatched and completes UNSUPPORTED with error code 0 without
 writing HBM, and since it does not retire OK its SEM_SIGNAL amount is not

@@ -24,8 +24,8 @@ missing and what a user sees.
      - Reason and visible effect
    * - ATTENTION
      - Needs the vector operators and the attention tile schedule. The body, result, legality, ordering rules and cycle bound are specified (interface specification, sections 6.5, 7.3, 9.1 and 12.4), but no RTL exists, so ATTENTION completes UNSUPPORTED.
-   * - Softmax, LayerNorm and top-k vector operators
-     - The PU runs the element-wise operators ADD, MUL with every ACT, DEQUANT, REQUANT, SILU and GELU in one pass over the lanes, ROTARY on the rotary datapath beside them (``gn_pu_vec_rot``) and RMSNORM on the row engine (``gn_pu_vec_row``). SOFTMAX and SOFTMAX_BLOCK need the pair maximum of the scaled logits in the accumulators and its tree, EXP on all 16 shared special-function units and a third pass, LAYERNORM the compensated sum and the mean pair, and TOPK the streaming top-k unit behind the lanes. None of these is built, so the PU completes them UNSUPPORTED. The streaming top-k unit is built and tested at its own ports (``make test-vec-topk``), but it is not connected yet.
+   * - SOFTMAX_BLOCK, LayerNorm and top-k vector operators
+     - The PU runs the element-wise operators ADD, MUL with every ACT, DEQUANT, REQUANT, SILU and GELU in one pass over the lanes, ROTARY on the rotary datapath beside them (``gn_pu_vec_rot``), and RMSNORM and SOFTMAX on the row engine (``gn_pu_vec_row``). SOFTMAX_BLOCK still needs the state reads and writes and the rescale, LAYERNORM the compensated sum and the mean pair, and TOPK the streaming top-k unit behind the lanes. None of these is built, so the PU completes them UNSUPPORTED. The streaming top-k unit is built and tested at its own ports (``make test-vec-topk``), but it is not connected yet.
    * - Vector slots split by bank
      - The Microarchitecture (section 7.2) places VECTOR slot ``s`` in banks ``4s`` to ``4s + 3`` of the accumulator buffer, so that landing writes and lane reads never meet. The DMA lands each beat at consecutive buffer addresses, so a 256-byte burst spans all eight banks. The VECTOR unit therefore places slot ``s`` in rows ``128s`` to ``128s + 127``, reads X through port 10 and X2 through port 11, and a lane read can wait for a landing write in the same bank. The element-wise cases of ``make test-pu`` meet their bounds of section 12.2 with this layout at read latencies 150 and 200 without ECC errors, which is all that was run. The change was reviewed only after its RTL (design review record, section 10), and the review's findings are open. At read latencies below about 64 cycles the landing of the next unit and the lane reads compete for every bank, which section 12.2 does not charge (up to 199 cycles per unit against 192 in the review's sketch of the arbiter). One corrected ECC error can cost far more than the two cycles allowed. Sources of different widths read one bank twice in a quarter of the groups, and section 7.2 of the Microarchitecture still describes the planned slots. None of these has a test.
    * - IS-S, OS-ST and IS-ST partitioning

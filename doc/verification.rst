@@ -547,6 +547,9 @@ Section 8.4 says which of them ``make coverage`` counts.
    * - CP57
      - A chunked GEMM with more than four output tiles, run in groups that read X once each
      - test-model on the reference model, ``chunked_groups_short`` and ``chunked_groups`` (section 5.4). ``chunked_os_s_m32`` is not written
+   * - CP58
+     - SOFTMAX on the row engine: a row maximum decided by the residual of two equal products, an infinite maximum with one and two elements equal to it, a row of -inf logits, a NaN logit, a valid length of 0 and past COLS, units of 16 to 1 rows, output groups held by the lanes, and a stop while rows are in the maximum, sum and output passes
+     - ``vector_softmax_formats``, ``vector_softmax_edges``, ``vector_softmax_pairs``, the eight ``vector_softmax_bound_*`` cases, ``vector_softmax_backpressure``, ``vector_softmax_read_error``, ``vector_softmax_cancel`` and ``vector_softmax_reset`` (test-pu)
 
 4 Unit tests
 ============
@@ -588,6 +591,9 @@ Each unit test lives in its own folder and builds into its own folder under
    * - test-pu (RMSNORM)
      - PU with the row engine, the shared special-function unit, RSQRT, DMA, buffers and lanes
      - The same checks as for the other VECTOR items (bytes against ``vector_execute``, reads once, cycles against ``vector_bound``). ``vector_rmsnorm_formats`` runs every input and output format on rows of 1 to 16,000 elements, among them rows of exactly 32 KB, so that units of 16, 8, 4, 2 and 1 rows and a last unit with fewer rows occur, with random valid lengths (0 and 0xFFFFFFFF among them) and P holding special values. ``vector_rmsnorm_edges`` sets rows with an infinity, a NaN, elements near the FP32 limit (row sum of squares beyond the range), sixteen squares below the range and signed zeros, and one row of sixteen 2^-76 with EPS 2^-149. Eight ``vector_rmsnorm_bound_*`` cases check the bound alone on 16 rows of 1 and 16 elements, 8 rows of 256 and 4,096, 32 rows of 128 BF16, 3 rows of 8,192, 4 rows of 2,048 INT8 and 17 rows of 100 FP8. ``vector_rmsnorm_backpressure`` mixes RMSNORM with GEMMs and gated products under HBM backpressure, ``vector_rmsnorm_read_error`` puts an SLVERR on the first X burst of the second unit, and ``vector_rmsnorm_cancel`` and ``vector_rmsnorm_reset`` cut an item at four points (the last under backpressure) while rows are in the accumulators, the tree and the scalar step, each followed by a clean RMSNORM and SILU. ``vector_between_gemms``, ``vector_back_to_back``, ``vector_after_error`` and ``vector_cancel_sweep`` now run their RMSNORM items instead of expecting UNSUPPORTED
+   * - test-pu (SOFTMAX)
+     - PU with the row engine, its softmax datapath, the 16 shared special-function units, DMA, buffers and lanes
+     - The same checks as for the other VECTOR items. ``vector_softmax_formats`` runs every input and output format on rows of 1 to 16,000 elements with random valid lengths and SCALE. ``vector_softmax_edges`` sets rows with two +inf logits, a NaN, logits near the FP32 limit, tied and tiny values, a row of -inf and a row with -inf elements, in every output format, and (3e38, 2e38, 0) at SCALE 2. ``vector_softmax_pairs`` places two logits whose products at SCALE 1.6 round to the same ``s`` with different ``e`` in one group, in two groups of one lane and in two lanes, in both orders. Eight ``vector_softmax_bound_*`` cases check the bound on the shapes of the RMSNORM bound cases. ``vector_softmax_backpressure`` mixes SOFTMAX with RMSNORM, SILU and GEMMs under HBM backpressure, ``vector_softmax_read_error`` puts an SLVERR on the first X burst of the second unit, and ``vector_softmax_cancel`` and ``vector_softmax_reset`` cut an item at four points, each followed by a clean SOFTMAX and SILU
    * - test-pu-layout
      - PU at D = 8
      - Seven directed shapes, three random batches of twelve items (those whose panels are not whole bursts must complete UNSUPPORTED) and a cancel, both dataflows, INT8 and FP8, every output format, within the cycle bound

@@ -153,6 +153,8 @@ module gn_pu_vec
   logic [ 1:0] preload_descs;
   logic        runnable;
   logic        row_op;
+  logic        rmsnorm;
+  logic        softmax;
   logic [18:0] row_bytes;
   logic [ 2:0] unit_rows_log2;
   logic [15:0] load_rows;
@@ -166,14 +168,14 @@ module gn_pu_vec
   assign x2_en          = vec.op inside {VopAdd, VopMul};
   assign rotary         = vec.op == VopRotary;
   assign unit_elements  = rotary ? RotaryUnit[vec.head_dim[9:1]] : 12'(1 << UnitLog2);
-  assign param_bytes    = ((vec.op inside {VopDequant, VopRequant} && vec.chan_en) || row_op)
+  assign param_bytes    = ((vec.op inside {VopDequant, VopRequant} && vec.chan_en) || rmsnorm)
                           ? ((19'(vec.cols) << 2) + 19'd63) & ~19'd63 : '0;
   assign length_bytes   = (vec.len_en || rotary) ? ((19'(vec.rows) << 2) + 19'd63) & ~19'd63 : '0;
   assign descs_per_unit = (x2_en || rotary) ? 2'd2 : 2'd1;
   assign preload_descs  = 2'(param_bytes != '0) + 2'(length_bytes != '0);
 
-  // The element-wise operators, ROTARY and RMSNORM have engines, the others
-  // complete UNSUPPORTED.
+  // The element-wise operators, ROTARY, RMSNORM and SOFTMAX have engines, the
+  // others complete UNSUPPORTED.
   assign runnable = (vec.op inside {VopDequant, VopAdd, VopMul, VopSilu, VopGelu, VopRotary}
                      || (vec.op == VopRequant && vec.out_fmt inside {VfmtFp8, VfmtInt8})
                      || (row_op && row_bytes <= 19'(SlotBytes)))
@@ -186,7 +188,9 @@ module gn_pu_vec
 
   // A row operator unit is R whole rows, the largest of 16, 8, 4, 2 and 1
   // rows of 64-byte multiples that fits one slot.
-  assign row_op         = vec.op == VopRmsnorm;
+  assign rmsnorm        = vec.op == VopRmsnorm;
+  assign softmax        = vec.op == VopSoftmax;
+  assign row_op         = rmsnorm || softmax;
   assign row_bytes      = ((19'(vec.cols) << x_log2) + 19'd63) & ~19'd63;
   assign unit_rows_log2 = (row_bytes <= 19'd2048) ? 3'd4 : (row_bytes <= 19'd4096) ? 3'd3
                           : (row_bytes <= 19'd8192) ? 3'd2 : (row_bytes <= 19'd16384) ? 3'd1 : 3'd0;
@@ -618,9 +622,11 @@ module gn_pu_vec
   logic                                   element_wr_valid;
   piece_t                                 element_wr_piece;
   logic                                   share_valid;
-  logic [                31:0]            share_a;
+  gn_vec_pkg::gn_sfu_op_e                 share_op;
+  logic [           Lanes-1:0][      31:0] share_a;
+  logic [           Lanes-1:0][      31:0] share_b;
   logic                                   share_done;
-  logic [                31:0]            share_y;
+  logic [           Lanes-1:0][      31:0] share_y;
 
   gn_pu_vec_pass #(
       .Cfg    (Cfg),
@@ -691,7 +697,9 @@ module gn_pu_vec
       .wr_ready_i       (wr_ready_i),
       .wr_piece_o       (element_wr_piece),
       .share_valid_i    (share_valid),
+      .share_op_i       (share_op),
       .share_a_i        (share_a),
+      .share_b_i        (share_b),
       .share_valid_o    (share_done),
       .share_y_o        (share_y)
   );
@@ -721,6 +729,17 @@ module gn_pu_vec
   logic [                31:0]            row_vec_xscale;
   logic [                31:0]            row_vec_oscale;
   logic                                   row_vec_out_ready;
+  logic                                   row_share_valid;
+  logic [                31:0]            row_share_a;
+  logic                                   soft_share_valid;
+  gn_vec_pkg::gn_sfu_op_e                 soft_share_op;
+  logic [           Lanes-1:0][      31:0] soft_share_a;
+  logic [           Lanes-1:0][      31:0] soft_share_b;
+  logic                                   soft_vec_valid;
+  logic [           Lanes-1:0][LaneBits-1:0] soft_vec_acc;
+  logic [           Lanes-1:0]            soft_vec_mask;
+  logic [                63:0]            soft_vec_tag;
+  logic [                31:0]            soft_vec_xscale;
   logic                                   row_wr_valid;
   piece_t                                 row_wr_piece;
 
@@ -732,6 +751,8 @@ module gn_pu_vec
       .rst_ni           (rst_ni),
       .clear_i          (clear_i),
       .stop_i           (pass_stop),
+      .softmax_i        (softmax),
+      .scale_i          (vec.scale),
       .in_fmt_i         (vec.in_fmt),
       .out_fmt_i        (vec.out_fmt),
       .len_en_i         (vec.len_en),
@@ -765,10 +786,16 @@ module gn_pu_vec
       .acc_rsp_valid_i  (acc_rsp_valid_i[0] && row_op),
       .acc_rsp_rdata_i  (acc_rsp_rdata_i[0]),
       .acc_rsp_double_i (acc_rsp_double_i[0]),
-      .sfu_valid_o      (share_valid),
-      .sfu_a_o          (share_a),
-      .sfu_valid_i      (share_done),
-      .sfu_y_i          (share_y),
+      .sfu_valid_o      (row_share_valid),
+      .sfu_a_o          (row_share_a),
+      .sfu_valid_i      (share_done && !softmax),
+      .sfu_y_i          (share_y[0]),
+      .soft_sfu_valid_o (soft_share_valid),
+      .soft_sfu_op_o    (soft_share_op),
+      .soft_sfu_a_o     (soft_share_a),
+      .soft_sfu_b_o     (soft_share_b),
+      .soft_sfu_valid_i (share_done && softmax),
+      .soft_sfu_y_i     (share_y),
       .vec_valid_o      (row_vec_valid),
       .vec_ready_i      (vec_ready_i),
       .vec_acc_o        (row_vec_acc),
@@ -780,6 +807,11 @@ module gn_pu_vec
       .vec_residual_o   (row_vec_residual),
       .vec_xscale_o     (row_vec_xscale),
       .vec_oscale_o     (row_vec_oscale),
+      .soft_vec_valid_o (soft_vec_valid),
+      .soft_vec_acc_o   (soft_vec_acc),
+      .soft_vec_mask_o  (soft_vec_mask),
+      .soft_vec_tag_o   (soft_vec_tag),
+      .soft_vec_xscale_o(soft_vec_xscale),
       .vec_out_valid_i  (vec_out_valid_i && row_op),
       .vec_out_ready_o  (row_vec_out_ready),
       .vec_out_bytes_i  (vec_out_bytes_i),
@@ -789,7 +821,14 @@ module gn_pu_vec
       .wr_piece_o       (row_wr_piece)
   );
 
-  // the operator of the item picks the engine
+  // the row engine's RECIP of the length goes to lane 0, softmax uses all lanes
+  assign share_valid = softmax ? soft_share_valid : row_share_valid;
+  assign share_op    = softmax ? soft_share_op : gn_vec_pkg::SfuRecip;
+  assign share_a     = softmax ? soft_share_a : {Lanes{row_share_a}};
+  assign share_b     = softmax ? soft_share_b : '0;
+
+  // the operator of the item picks the engine, softmax groups leave the row
+  // engine through their own lane port
   assign unit_ready         = row_op ? row_unit_ready : element_unit_ready;
   assign pass_read_done     = row_op ? row_read_done : element_read_done;
   assign pass_busy          = element_busy || row_busy;
@@ -800,15 +839,16 @@ module gn_pu_vec
   assign acc_req_valid_o    = row_op ? {1'b0, row_acc_req_valid} : element_acc_req_valid;
   assign acc_req_row_o      = row_op ? {BufRowBits'(0), row_acc_req_row} : element_acc_req_row;
   assign acc_req_banks_o    = row_op ? {BufBanks'(0), row_acc_req_banks} : element_acc_req_banks;
-  assign vec_valid_o        = row_op ? row_vec_valid : element_vec_valid;
-  assign vec_acc_o          = row_op ? row_vec_acc : element_vec_acc;
-  assign vec_mask_o         = row_op ? row_vec_mask : element_vec_mask;
-  assign vec_wscale_o       = row_op ? row_vec_wscale : element_vec_wscale;
+  assign vec_valid_o        = softmax ? soft_vec_valid : row_op ? row_vec_valid : element_vec_valid;
+  assign vec_acc_o          = softmax ? soft_vec_acc : row_op ? row_vec_acc : element_vec_acc;
+  assign vec_mask_o         = softmax ? soft_vec_mask : row_op ? row_vec_mask : element_vec_mask;
+  assign vec_wscale_o       = softmax ? {Lanes{gn_vec_pkg::Fp32One}}
+                              : row_op ? row_vec_wscale : element_vec_wscale;
   assign vec_resid_o        = row_op ? row_vec_resid : element_vec_resid;
-  assign vec_tag_o          = row_op ? row_vec_tag : element_vec_tag;
+  assign vec_tag_o          = softmax ? soft_vec_tag : row_op ? row_vec_tag : element_vec_tag;
   assign vec_ofmt_o         = row_op ? row_vec_ofmt : element_vec_ofmt;
   assign vec_residual_o     = row_op ? row_vec_residual : element_vec_residual;
-  assign vec_xscale_o       = row_op ? row_vec_xscale : element_vec_xscale;
+  assign vec_xscale_o       = softmax ? soft_vec_xscale : row_op ? row_vec_xscale : element_vec_xscale;
   assign vec_oscale_o       = row_op ? row_vec_oscale : element_vec_oscale;
   assign vec_out_ready_o    = row_op ? row_vec_out_ready : element_vec_out_ready;
   assign wr_valid_o         = row_op ? row_wr_valid : element_wr_valid;

@@ -84,9 +84,11 @@ module gn_pu_vec_pass
     output piece_t                                         wr_piece_o,
     // special-function units lent to the row engine
     input  logic                                           share_valid_i,
-    input  logic        [              31:0]               share_a_i,
+    input  gn_vec_pkg::gn_sfu_op_e                         share_op_i,
+    input  logic        [           Lanes-1:0][      31:0] share_a_i,
+    input  logic        [           Lanes-1:0][      31:0] share_b_i,
     output logic                                           share_valid_o,
-    output logic        [              31:0]               share_y_o
+    output logic        [           Lanes-1:0][      31:0] share_y_o
 );
 
   localparam int unsigned Streams = 3;
@@ -515,12 +517,6 @@ module gn_pu_vec_pass
   // Activations
   // ==========================================================================
 
-  logic [Lanes-1:0][31:0] share_a;
-  logic [Lanes-1:0][31:0] share_y;
-
-  assign share_a   = {Lanes{share_a_i}};
-  assign share_y_o = share_y[0];
-
   gn_pu_vec_act #(
       .Lanes(Lanes)
   ) u_act (
@@ -543,11 +539,11 @@ module gn_pu_vec_pass
       .out_tag_o   (act_tag),
       .busy_o      (act_busy),
       .share_valid_i(share_valid_i),
-      .share_op_i   (gn_vec_pkg::SfuRecip),
-      .share_a_i    (share_a),
-      .share_b_i    ('0),
+      .share_op_i   (share_op_i),
+      .share_a_i    (share_a_i),
+      .share_b_i    (share_b_i),
       .share_valid_o(share_valid_o),
-      .share_y_o    (share_y)
+      .share_y_o    (share_y_o)
   );
 
   assign ew_vec_valid = act_en ? act_valid && vec_ready_i && !stop_i && !clear_i
@@ -603,7 +599,7 @@ module gn_pu_vec_pass
 
   logic unused_pass;
   assign unused_pass = ^{order_count, x_addr[3:0], x2_addr[3:0], ab_addr[4:0], unit_q.row_start,
-                         unit_q.y_addr, share_y[Lanes-1:1]};
+                         unit_q.y_addr};
 
   // ==========================================================================
   // Assertions

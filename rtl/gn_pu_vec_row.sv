@@ -9,6 +9,7 @@ module gn_pu_vec_row
   import gn_vec_pkg::FmaStages;
   import gn_vec_pkg::RsqrtLatency;
   import gn_vec_pkg::SfuLatency;
+  import gn_vec_pkg::gn_sfu_op_e;
   import gn_pu_vec_row_pkg::*;
 #(
     parameter gn_cfg_t Cfg     = GnCfgFull,
@@ -16,80 +17,92 @@ module gn_pu_vec_row
 
     localparam int unsigned Lanes = Cfg.vec_lanes
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         clear_i,
-    input  logic                                         stop_i,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          clear_i,
+    input  logic                                          stop_i,
     // item settings, fixed while the item runs
-    input  gn_vfmt_e                                     in_fmt_i,
-    input  gn_vfmt_e                                     out_fmt_i,
-    input  logic                                         len_en_i,
-    input  logic      [              15:0]               cols_i,
-    input  logic      [              31:0]               eps_i,
-    input  logic      [              31:0]               out_scale_i,
-    input  logic      [   BufAddrBits-1:0]               len_base_i,
-    input  logic      [              15:0]               row_bytes_i,
-    input  logic      [              31:0]               y_stride_i,
+    input  logic                                          softmax_i,
+    input  logic       [              31:0]               scale_i,
+    input  gn_vfmt_e                                      in_fmt_i,
+    input  gn_vfmt_e                                      out_fmt_i,
+    input  logic                                          len_en_i,
+    input  logic       [              15:0]               cols_i,
+    input  logic       [              31:0]               eps_i,
+    input  logic       [              31:0]               out_scale_i,
+    input  logic       [   BufAddrBits-1:0]               len_base_i,
+    input  logic       [              15:0]               row_bytes_i,
+    input  logic       [              31:0]               y_stride_i,
     // units of whole rows
-    input  logic                                         unit_valid_i,
-    output logic                                         unit_ready_o,
-    input  logic                                         unit_slot_i,
-    input  logic      [              15:0]               unit_row_i,
-    input  logic      [               4:0]               unit_rows_i,
-    input  logic                                         unit_last_i,
-    input  gn_laddr_t                                    unit_y_addr_i,
-    output logic                                         read_done_o,
-    output logic                                         busy_o,
-    output logic                                         ecc_error_o,
+    input  logic                                          unit_valid_i,
+    output logic                                          unit_ready_o,
+    input  logic                                          unit_slot_i,
+    input  logic       [              15:0]               unit_row_i,
+    input  logic       [               4:0]               unit_rows_i,
+    input  logic                                          unit_last_i,
+    input  gn_laddr_t                                     unit_y_addr_i,
+    output logic                                          read_done_o,
+    output logic                                          busy_o,
+    output logic                                          ecc_error_o,
     // activation buffer: lengths and P
-    output logic                                         abuf_req_valid_o,
-    input  logic                                         abuf_req_ready_i,
-    output logic      [    BufRowBits-1:0]               abuf_req_row_o,
-    output logic      [      BufBanks-1:0]               abuf_req_banks_o,
-    input  logic                                         abuf_rsp_valid_i,
-    input  logic      [BufRowDataBits-1:0]               abuf_rsp_rdata_i,
-    input  logic                                         abuf_rsp_double_i,
+    output logic                                          abuf_req_valid_o,
+    input  logic                                          abuf_req_ready_i,
+    output logic       [    BufRowBits-1:0]               abuf_req_row_o,
+    output logic       [      BufBanks-1:0]               abuf_req_banks_o,
+    input  logic                                          abuf_rsp_valid_i,
+    input  logic       [BufRowDataBits-1:0]               abuf_rsp_rdata_i,
+    input  logic                                          abuf_rsp_double_i,
     // accumulator buffer port 0: X
-    output logic                                         acc_req_valid_o,
-    input  logic                                         acc_req_ready_i,
-    output logic      [    BufRowBits-1:0]               acc_req_row_o,
-    output logic      [      BufBanks-1:0]               acc_req_banks_o,
-    input  logic                                         acc_rsp_valid_i,
-    input  logic      [BufRowDataBits-1:0]               acc_rsp_rdata_i,
-    input  logic                                         acc_rsp_double_i,
+    output logic                                          acc_req_valid_o,
+    input  logic                                          acc_req_ready_i,
+    output logic       [    BufRowBits-1:0]               acc_req_row_o,
+    output logic       [      BufBanks-1:0]               acc_req_banks_o,
+    input  logic                                          acc_rsp_valid_i,
+    input  logic       [BufRowDataBits-1:0]               acc_rsp_rdata_i,
+    input  logic                                          acc_rsp_double_i,
     // shared special-function unit of lane 0
-    output logic                                         sfu_valid_o,
-    output logic      [      Fp32Bits-1:0]               sfu_a_o,
-    input  logic                                         sfu_valid_i,
-    input  logic      [      Fp32Bits-1:0]               sfu_y_i,
+    output logic                                          sfu_valid_o,
+    output logic       [      Fp32Bits-1:0]               sfu_a_o,
+    input  logic                                          sfu_valid_i,
+    input  logic       [      Fp32Bits-1:0]               sfu_y_i,
+    // all sixteen special-function units for softmax
+    output logic                                          soft_sfu_valid_o,
+    output gn_sfu_op_e                                    soft_sfu_op_o,
+    output logic       [         Lanes-1:0][        31:0] soft_sfu_a_o,
+    output logic       [         Lanes-1:0][        31:0] soft_sfu_b_o,
+    input  logic                                          soft_sfu_valid_i,
+    input  logic       [         Lanes-1:0][        31:0] soft_sfu_y_i,
     // lanes
-    output logic                                         vec_valid_o,
-    input  logic                                         vec_ready_i,
-    output logic      [         Lanes-1:0][LaneBits-1:0] vec_acc_o,
-    output logic      [         Lanes-1:0]               vec_mask_o,
-    output logic      [         Lanes-1:0][        31:0] vec_wscale_o,
-    output logic      [         Lanes-1:0][        31:0] vec_resid_o,
-    output logic      [              63:0]               vec_tag_o,
-    output gn_ofmt_e                                     vec_ofmt_o,
-    output logic                                         vec_residual_o,
-    output logic      [              31:0]               vec_xscale_o,
-    output logic      [              31:0]               vec_oscale_o,
-    input  logic                                         vec_out_valid_i,
-    output logic                                         vec_out_ready_o,
-    input  logic      [   HbmDataBits-1:0]               vec_out_bytes_i,
-    input  logic      [              63:0]               vec_out_tag_i,
+    output logic                                          vec_valid_o,
+    input  logic                                          vec_ready_i,
+    output logic       [         Lanes-1:0][LaneBits-1:0] vec_acc_o,
+    output logic       [         Lanes-1:0]               vec_mask_o,
+    output logic       [         Lanes-1:0][        31:0] vec_wscale_o,
+    output logic       [         Lanes-1:0][        31:0] vec_resid_o,
+    output logic       [              63:0]               vec_tag_o,
+    output gn_ofmt_e                                      vec_ofmt_o,
+    output logic                                          vec_residual_o,
+    output logic       [              31:0]               vec_xscale_o,
+    output logic       [              31:0]               vec_oscale_o,
+    output logic                                          soft_vec_valid_o,
+    output logic       [         Lanes-1:0][LaneBits-1:0] soft_vec_acc_o,
+    output logic       [         Lanes-1:0]               soft_vec_mask_o,
+    output logic       [              63:0]               soft_vec_tag_o,
+    output logic       [              31:0]               soft_vec_xscale_o,
+    input  logic                                          vec_out_valid_i,
+    output logic                                          vec_out_ready_o,
+    input  logic       [   HbmDataBits-1:0]               vec_out_bytes_i,
+    input  logic       [              63:0]               vec_out_tag_i,
     // write coalescer
-    output logic                                         wr_valid_o,
-    input  logic                                         wr_ready_i,
-    output piece_t                                       wr_piece_o
+    output logic                                          wr_valid_o,
+    input  logic                                          wr_ready_i,
+    output piece_t                                        wr_piece_o
 );
 
   localparam int unsigned Streams = 2;
   localparam int unsigned StreamX = 0;
   localparam int unsigned StreamAb = 1;
   localparam int unsigned RspDepth = 8;
-  localparam int unsigned RspBits = $clog2(RspDepth + 1);
-  localparam int unsigned OffsetDepth = 4;
   localparam int unsigned OrderDepth = 8;
   localparam int unsigned MaxRows = 16;
   localparam int unsigned RowBits = $clog2(MaxRows);
@@ -101,11 +114,13 @@ module gn_pu_vec_row
   typedef enum logic [1:0] {
     KindHead,
     KindReduce,
-    KindOutput
+    KindOutput,
+    KindSoft
   } kind_e;
 
   typedef struct packed {
     kind_e              kind;
+    soft_step_e         step;
     logic [RowBits-1:0] row;
     logic [15:0]        index;
     logic [4:0]         lanes;
@@ -118,10 +133,7 @@ module gn_pu_vec_row
     logic [31:0]        gain;
   } order_t;
 
-  typedef struct packed {
-    logic                  double_error;
-    logic [WindowBits-1:0] window;
-  } rsp_t;
+  typedef struct packed {logic [WindowBits-1:0] window;} window_t;
 
   logic [1:0] x_log2;
   logic [1:0] y_log2;
@@ -136,13 +148,15 @@ module gn_pu_vec_row
   // ==========================================================================
 
   // Pass 0 reads each row's length and sums its squares, pass 1 streams the
-  // row through the lanes with RSQRT of the row as the X scale.
+  // row through the lanes with RSQRT of the row as the X scale. SOFTMAX finds
+  // the row maxima in pass 0 and runs its sum pass ahead of pass 1.
   logic                                       unit_active_q;
   logic                                       slot_q;
   logic      [                    15:0]       first_row_q;
   logic      [             RowBits-1:0]       last_row_q;
   logic                                       unit_last_q;
   logic                                       pass_q;
+  logic                                       sum_pass_q;
   logic                                       head_q;
   logic      [             RowBits-1:0]       row_q;
   logic      [           GroupBits-1:0]       group_q;
@@ -153,7 +167,6 @@ module gn_pu_vec_row
   logic      [             MaxRows-1:0]       gain_ready_q;
   logic      [             MaxRows-1:0][31:0] gain_q;
   logic      [             MaxRows-1:0][16:0] count_q;
-  logic      [             MaxRows-1:0][31:0] recip_q;
   logic      [$clog2(DropCycles+1)-1:0]       drop_q;
 
   logic      [             Streams-1:0]       needed;
@@ -174,6 +187,19 @@ module gn_pu_vec_row
   logic      [         BufAddrBits-1:0]       ab_addr;
   logic      [         BufAddrBits-1:0]       len_addr;
   logic                                       acc_take;
+  logic                                       acc_row_start;
+  logic      [                     1:0]       acc_rows_q;
+  logic      [                     1:0]       acc_rows_next;
+  logic      [             MaxRows-1:0]       max_ready;
+  logic                                       soft_room;
+  logic                                       soft_hold;
+  logic                                       soft_acc_valid;
+  logic      [               Lanes-1:0][31:0] soft_acc_x;
+  soft_tag_t                                  soft_acc_tag;
+  logic                                       soft_gain_set;
+  logic      [             RowBits-1:0]       soft_gain_row;
+  logic      [                    31:0]       soft_gain;
+  logic                                       soft_busy;
   logic                                       gain_set;
   logic      [             RowBits-1:0]       gain_row;
   logic      [                    31:0]       gain_value;
@@ -196,16 +222,18 @@ module gn_pu_vec_row
       needed[StreamAb] = len_en_i;
     end else begin
       needed[StreamX]  = 1'b1;
-      needed[StreamAb] = pass_q;
+      needed[StreamAb] = pass_q && !softmax_i;
     end
   end
 
-  // A row's sums start only once the previous row has left the accumulator
-  // staging, and its output pass only once its RSQRT is back.
+  // A row's sums start only while fewer than two rows are between issue and
+  // the tree, the staging and held files of the accumulators, and its output
+  // pass only once its gain is back.
   always_comb begin
     gate = 1'b1;
     if (!pass_q && !head_q && group_q == '0) gate = !acc_row_busy_q;
     if (pass_q && group_q == '0) gate = gain_ready_q[row_q];
+    if (sum_pass_q && group_q == '0) gate = max_ready[row_q] && !acc_row_busy_q;
   end
 
   assign req_valid  = held_q | ((unit_active_q && !stop_i && order_ready && gate)
@@ -228,13 +256,14 @@ module gn_pu_vec_row
   assign abuf_req_banks_o = bank_mask(ab_addr[7:5], head_q ? 2'd0 : 2'd2);
 
   assign order_in = '{
-          kind: head_q ? KindHead : (pass_q ? KindOutput : KindReduce),
+          kind: head_q ? KindHead : (softmax_i ? KindSoft : (pass_q ? KindOutput : KindReduce)),
+          step: !pass_q ? StepMax : (sum_pass_q ? StepSum : StepOut),
           row: row_q,
           index: group_index,
           lanes: group_lanes,
           row_end: group_final,
-          unit_end: pass_q && group_final && row_q == last_row_q,
-          last: pass_q && group_final && row_q == last_row_q && unit_last_q,
+          unit_end: pass_q && !sum_pass_q && group_final && row_q == last_row_q,
+          last: pass_q && !sum_pass_q && group_final && row_q == last_row_q && unit_last_q,
           len_word: len_addr[5:2],
           y_addr: y_row_q + (gn_laddr_t'(group_index) << y_log2),
           count: count_q[row_q],
@@ -261,6 +290,7 @@ module gn_pu_vec_row
       last_row_q    <= '0;
       unit_last_q   <= 1'b0;
       pass_q        <= 1'b0;
+      sum_pass_q    <= 1'b0;
       head_q        <= 1'b0;
       row_q         <= '0;
       group_q       <= '0;
@@ -278,6 +308,7 @@ module gn_pu_vec_row
       last_row_q    <= RowBits'(unit_rows_i - 1'b1);
       unit_last_q   <= unit_last_i;
       pass_q        <= 1'b0;
+      sum_pass_q    <= 1'b0;
       head_q        <= 1'b1;
       row_q         <= '0;
       group_q       <= '0;
@@ -298,10 +329,16 @@ module gn_pu_vec_row
           y_row_q <= y_row_q + y_stride_i;
           head_q  <= !pass_q;
         end else if (!pass_q) begin
-          pass_q  <= 1'b1;
-          row_q   <= '0;
-          x_row_q <= '0;
-          y_row_q <= y_first_q;
+          pass_q     <= 1'b1;
+          sum_pass_q <= softmax_i;
+          row_q      <= '0;
+          x_row_q    <= '0;
+          y_row_q    <= y_first_q;
+        end else if (sum_pass_q) begin
+          sum_pass_q <= 1'b0;
+          row_q      <= '0;
+          x_row_q    <= '0;
+          y_row_q    <= y_first_q;
         end else begin
           unit_active_q <= 1'b0;
         end
@@ -315,80 +352,41 @@ module gn_pu_vec_row
   // Responses
   // ==========================================================================
 
-  logic [Streams-1:0][               3:0] offset_head;
-  logic [Streams-1:0]                     offset_ready;
-  logic [Streams-1:0]                     offset_valid;
-  logic [Streams-1:0][               3:0] offset_in;
-  logic [Streams-1:0][               2:0] offset_count;
-  logic [Streams-1:0]                     rsp_valid;
-  logic [Streams-1:0][BufRowDataBits-1:0] rsp_rdata;
-  logic [Streams-1:0]                     rsp_double;
-  logic [Streams-1:0]                     fifo_ready;
-  logic [Streams-1:0]                     fifo_push;
-  logic [Streams-1:0]                     fifo_pop;
-  logic [Streams-1:0]                     fifo_valid;
-  rsp_t [Streams-1:0]                     fifo_in;
-  rsp_t [Streams-1:0]                     fifo_out;
-  logic [Streams-1:0][       RspBits-1:0] fifo_count;
-  logic [Streams-1:0][               2:0] in_flight_q;
+  logic    [Streams-1:0][               3:0] column_in;
+  logic    [Streams-1:0]                     rsp_valid;
+  logic    [Streams-1:0][BufRowDataBits-1:0] rsp_rdata;
+  logic    [Streams-1:0]                     rsp_double;
+  logic    [Streams-1:0]                     fifo_pop;
+  logic    [Streams-1:0]                     fifo_valid;
+  window_t [Streams-1:0]                     fifo_out;
+  logic    [Streams-1:0]                     stream_busy;
 
-  assign offset_in[StreamX] = x_addr[7:4];
-  assign offset_in[StreamAb] = {ab_addr[7:6], 2'b00};
+  assign column_in[StreamX] = x_addr[7:4];
+  assign column_in[StreamAb] = {ab_addr[7:6], 2'b00};
   assign rsp_valid = {abuf_rsp_valid_i, acc_rsp_valid_i};
   assign rsp_rdata = {abuf_rsp_rdata_i, acc_rsp_rdata_i};
   assign rsp_double = {abuf_rsp_double_i, acc_rsp_double_i};
 
   for (genvar stream = 0; stream < Streams; stream++) begin : g_stream
-    logic [BufRowDataBits+WindowBits-1:0] padded;
-
-    gn_fifo #(
-        .T    (logic [3:0]),
-        .Depth(OffsetDepth)
-    ) u_offset (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (1'b0),
-        .in_valid_i (grant[stream]),
-        .in_ready_o (offset_ready[stream]),
-        .in_i       (offset_in[stream]),
-        .out_valid_o(offset_valid[stream]),
-        .out_ready_i(rsp_valid[stream]),
-        .out_o      (offset_head[stream]),
-        .count_o    (offset_count[stream])
+    gn_pu_vec_rsp #(
+        .Depth     (RspDepth),
+        .WindowBits(WindowBits)
+    ) u_stream (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (clear_i),
+        .stop_i      (stop_i),
+        .grant_i     (grant[stream]),
+        .column_i    (column_in[stream]),
+        .credit_ok_o (credit_ok[stream]),
+        .rsp_valid_i (rsp_valid[stream]),
+        .rsp_rdata_i (rsp_rdata[stream]),
+        .rsp_double_i(rsp_double[stream]),
+        .out_valid_o (fifo_valid[stream]),
+        .out_ready_i (fifo_pop[stream]),
+        .out_window_o(fifo_out[stream].window),
+        .busy_o      (stream_busy[stream])
     );
-
-    assign padded = {{WindowBits{1'b0}}, rsp_rdata[stream]};
-    assign fifo_in[stream] = '{
-            double_error: rsp_double[stream],
-            window: WindowBits'(padded >> {offset_head[stream], 7'b0})
-        };
-    assign fifo_push[stream] = rsp_valid[stream] && !stop_i && !clear_i;
-
-    gn_fifo #(
-        .T    (rsp_t),
-        .Depth(RspDepth)
-    ) u_rsp (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (stop_i || clear_i),
-        .in_valid_i (fifo_push[stream]),
-        .in_ready_o (fifo_ready[stream]),
-        .in_i       (fifo_in[stream]),
-        .out_valid_o(fifo_valid[stream]),
-        .out_ready_i(fifo_pop[stream]),
-        .out_o      (fifo_out[stream]),
-        .count_o    (fifo_count[stream])
-    );
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        in_flight_q[stream] <= '0;
-      end else begin
-        in_flight_q[stream] <= in_flight_q[stream] + 3'(grant[stream]) - 3'(rsp_valid[stream]);
-      end
-    end
-
-    assign credit_ok[stream] = 32'(fifo_count[stream]) + 32'(in_flight_q[stream]) < RspDepth;
   end
 
   assign ecc_error_o = |(rsp_valid & rsp_double) && !stop_i;
@@ -402,6 +400,7 @@ module gn_pu_vec_row
   order_t                       order_head;
   logic   [          3:0]       order_count;
   logic                         join_fire;
+  logic                         soft_join;
   logic   [         31:0]       len_value;
   logic   [         16:0]       head_count;
   logic   [         16:0]       row_count;
@@ -410,6 +409,7 @@ module gn_pu_vec_row
   logic   [    Lanes-1:0][31:0] join_x;
   logic   [    Lanes-1:0][31:0] reduce_x;
   logic   [GroupBits-1:0]       join_group;
+  logic   [GroupBits-1:0]       join_group_index;
 
   gn_fifo #(
       .T    (order_t),
@@ -427,12 +427,18 @@ module gn_pu_vec_row
       .count_o    (order_count)
   );
 
+  // a softmax EXP group waits while a RECIP takes its place, and an output
+  // group until the result FIFO has its entry
+  assign soft_join = fifo_valid[StreamX] && (order_head.step == StepMax
+                     || (!soft_hold && (order_head.step == StepSum || soft_room)));
+
   always_comb begin
     join_fire = 1'b0;
     if (order_valid && !stop_i) begin
       case (order_head.kind)
         KindHead:   join_fire = fifo_valid[StreamAb] || !len_en_i;
         KindReduce: join_fire = fifo_valid[StreamX];
+        KindSoft:   join_fire = soft_join;
         default:    join_fire = fifo_valid[StreamX] && fifo_valid[StreamAb] && vec_ready_i;
       endcase
     end
@@ -452,7 +458,8 @@ module gn_pu_vec_row
   assign valid_left = row_count - 17'(order_head.index);
   assign valid_lanes = (row_count <= 17'(order_head.index)) ? 5'd0
                        : ((valid_left >= 17'(order_head.lanes)) ? order_head.lanes : 5'(valid_left));
-  assign join_group = GroupBits'(order_head.index >> 4);
+  assign join_group_index = GroupBits'(order_head.index >> 4);
+  assign join_group = soft_acc_valid ? soft_acc_tag.group : join_group_index;
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
@@ -465,30 +472,12 @@ module gn_pu_vec_row
   // Row lengths and RECIP of the length
   // ==========================================================================
 
-  logic               recip_valid;
-  logic [RowBits-1:0] recip_row;
-
-  assign sfu_valid_o = join_fire && order_head.kind == KindHead;
+  assign sfu_valid_o = join_fire && order_head.kind == KindHead && !softmax_i;
   assign sfu_a_o     = count_to_fp32(head_count);
 
-  gn_vec_delay #(
-      .data_t(logic [RowBits-1:0]),
-      .Depth (SfuLatency)
-  ) u_recip_row (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(sfu_valid_o),
-      .data_i (order_head.row),
-      .valid_o(recip_valid),
-      .data_o (recip_row)
-  );
-
   always_ff @(posedge clk_i) begin
-    if (sfu_valid_o) begin
+    if (join_fire && order_head.kind == KindHead) begin
       count_q[order_head.row] <= head_count;
-    end
-    if (sfu_valid_i) begin
-      recip_q[recip_row] <= sfu_y_i;
     end
   end
 
@@ -524,14 +513,15 @@ module gn_pu_vec_row
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush),
-      .in_valid_i   (join_fire && order_head.kind == KindReduce),
-      .in_x_i       (reduce_x),
+      .in_valid_i   ((join_fire && order_head.kind == KindReduce) || soft_acc_valid),
+      .in_square_i  (!softmax_i),
+      .in_x_i       (soft_acc_valid ? soft_acc_x : reduce_x),
       .in_acc_i     (join_group[2:0]),
       .in_first_i   (join_group < GroupBits'(Accs)),
       .in_final_i   (join_group + GroupBits'(Accs) >= groups),
-      .in_row_end_i (order_head.row_end),
+      .in_row_end_i (soft_acc_valid ? soft_acc_tag.row_end : order_head.row_end),
       .in_unused_i  (unused_accs),
-      .in_row_i     (order_head.row),
+      .in_row_i     (soft_acc_valid ? soft_acc_tag.row : order_head.row),
       .row_valid_o  (acc_valid),
       .row_ready_i  (tree_release),
       .row_partial_o(acc_partial),
@@ -540,6 +530,8 @@ module gn_pu_vec_row
   );
 
   assign acc_take = tree_release;
+  assign acc_row_start = !head_q && group_q == '0 && (softmax_i ? sum_pass_q : !pass_q);
+  assign acc_rows_next = acc_rows_q + 2'(issue_done && acc_row_start) - 2'(acc_take);
 
   gn_pu_vec_row_tree #(
       .Lanes   (Lanes),
@@ -559,58 +551,23 @@ module gn_pu_vec_row
       .busy_o      (tree_busy)
   );
 
-  // v = fma(Q, RECIP(nf), EPS), then g = RSQRT(v) on lane 0
-  logic               var_valid;
-  logic [       31:0] var_value;
-  logic [RowBits-1:0] var_row;
   logic               rsqrt_valid;
   logic [RowBits-1:0] rsqrt_row;
-  logic               var_row_valid;
-  logic               rsqrt_row_valid;
 
-  gn_vec_fma u_var (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .en_i    (1'b1),
-      .valid_i (tree_valid),
-      .a_i     (tree_sum),
-      .b_i     (recip_q[tree_row]),
-      .c_i     (eps_i),
-      .valid_o (var_valid),
-      .result_o(var_value)
-  );
-
-  gn_vec_delay #(
-      .data_t(logic [RowBits-1:0]),
-      .Depth (FmaStages)
-  ) u_var_row (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(tree_valid),
-      .data_i (tree_row),
-      .valid_o(var_row_valid),
-      .data_o (var_row)
-  );
-
-  gn_vec_rsqrt u_rsqrt (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(var_valid),
-      .a_i    (var_value),
-      .valid_o(rsqrt_valid),
-      .y_o    (gain_value)
-  );
-
-  gn_vec_delay #(
-      .data_t(logic [RowBits-1:0]),
-      .Depth (RsqrtLatency)
-  ) u_rsqrt_row (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(var_valid),
-      .data_i (var_row),
-      .valid_o(rsqrt_row_valid),
-      .data_o (rsqrt_row)
+  gn_pu_vec_row_norm u_norm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .eps_i       (eps_i),
+      .len_valid_i (sfu_valid_o),
+      .len_row_i   (order_head.row),
+      .sfu_valid_i (sfu_valid_i),
+      .sfu_y_i     (sfu_y_i),
+      .tree_valid_i(tree_valid && !softmax_i),
+      .tree_sum_i  (tree_sum),
+      .tree_row_i  (tree_row),
+      .gain_valid_o(rsqrt_valid),
+      .gain_row_o  (rsqrt_row),
+      .gain_o      (gain_value)
   );
 
   assign gain_set = rsqrt_valid && drop_q == '0 && !flush;
@@ -631,10 +588,12 @@ module gn_pu_vec_row
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      acc_rows_q     <= '0;
       acc_row_busy_q <= 1'b0;
       gain_ready_q   <= '0;
       drop_q         <= '0;
     end else if (flush) begin
+      acc_rows_q     <= '0;
       acc_row_busy_q <= 1'b0;
       gain_ready_q   <= '0;
       if (!flush_q) begin
@@ -646,13 +605,12 @@ module gn_pu_vec_row
       if (drop_q != '0) begin
         drop_q <= drop_q - 1'b1;
       end
-      if (issue_done && !pass_q && !head_q && group_q == '0) begin
-        acc_row_busy_q <= 1'b1;
-      end else if (acc_take) begin
-        acc_row_busy_q <= 1'b0;
-      end
+      acc_rows_q     <= acc_rows_next;
+      acc_row_busy_q <= acc_rows_next == 2'd2;
       for (int unsigned row = 0; row < MaxRows; row++) begin
         if (gain_set && gain_row == RowBits'(row)) begin
+          gain_ready_q[row] <= 1'b1;
+        end else if (soft_gain_set && soft_gain_row == RowBits'(row)) begin
           gain_ready_q[row] <= 1'b1;
         end else if (issue_done && pass_q && group_q == '0 && row_q == RowBits'(row)) begin
           gain_ready_q[row] <= 1'b0;
@@ -664,6 +622,9 @@ module gn_pu_vec_row
   always_ff @(posedge clk_i) begin
     if (gain_set) begin
       gain_q[gain_row] <= gain_value;
+    end
+    if (soft_gain_set) begin
+      gain_q[soft_gain_row] <= soft_gain;
     end
   end
 
@@ -700,69 +661,124 @@ module gn_pu_vec_row
     end
   end
 
-  logic [            4:0] out_valid_lanes;
-  logic [HbmDataBits-1:0] out_keep;
-  logic [            5:0] lanes_in_flight_q;
+  // ==========================================================================
+  // Softmax
+  // ==========================================================================
 
-  assign out_valid_lanes = vec_out_tag_i[49:45];
+  logic                        soft_gain_valid;
+  logic                        soft_vec_valid;
+  logic      [Lanes-1:0][31:0] soft_vec_x;
+  soft_tag_t                   soft_vec_tag;
+  soft_tag_t                   soft_in_tag;
+
+  assign soft_in_tag = '{
+          step: order_head.step,
+          row: order_head.row,
+          row_start: order_head.index == '0,
+          group: join_group_index,
+          row_end: order_head.row_end,
+          valid_lanes: valid_lanes,
+          mask: vec_mask_o,
+          lane_tag: join_tag,
+          gain: order_head.gain
+      };
+
+  gn_pu_vec_row_soft #(
+      .Lanes(Lanes),
+      .tag_t(soft_tag_t)
+  ) u_soft (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .scale_i     (scale_i),
+      .in_valid_i  (join_fire && order_head.kind == KindSoft),
+      .in_x_i      (join_x),
+      .in_tag_i    (soft_in_tag),
+      .out_room_o  (soft_room),
+      .hold_o      (soft_hold),
+      .max_ready_o (max_ready),
+      .sum_valid_i (tree_valid && softmax_i),
+      .sum_i       (tree_sum),
+      .sum_row_i   (tree_row),
+      .gain_valid_o(soft_gain_valid),
+      .gain_o      (soft_gain),
+      .gain_row_o  (soft_gain_row),
+      .sfu_valid_o (soft_sfu_valid_o),
+      .sfu_op_o    (soft_sfu_op_o),
+      .sfu_a_o     (soft_sfu_a_o),
+      .sfu_b_o     (soft_sfu_b_o),
+      .sfu_valid_i (soft_sfu_valid_i),
+      .sfu_y_i     (soft_sfu_y_i),
+      .acc_valid_o (soft_acc_valid),
+      .acc_x_o     (soft_acc_x),
+      .acc_tag_o   (soft_acc_tag),
+      .vec_valid_o (soft_vec_valid),
+      .vec_ready_i (vec_ready_i),
+      .vec_x_o     (soft_vec_x),
+      .vec_tag_o   (soft_vec_tag),
+      .busy_o      (soft_busy)
+  );
+
+  assign soft_gain_set     = soft_gain_valid && drop_q == '0 && !flush;
+  assign soft_vec_valid_o  = soft_vec_valid;
+  assign soft_vec_mask_o   = soft_vec_tag.mask;
+  assign soft_vec_tag_o    = soft_vec_tag.lane_tag;
+  assign soft_vec_xscale_o = soft_vec_tag.gain;
 
   always_comb begin
-    for (int unsigned byte_index = 0; byte_index < HbmDataBits / 8; byte_index++) begin
-      out_keep[8*byte_index+:8] = {8{(7'(byte_index) >> y_log2) < 7'(out_valid_lanes)}};
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      soft_vec_acc_o[lane] = LaneBits'(soft_vec_x[lane]);
     end
   end
 
-  assign wr_valid_o = vec_out_valid_i && !stop_i;
-  assign vec_out_ready_o = wr_ready_i || stop_i;
-  assign wr_piece_o = '{
-          addr: vec_out_tag_i[31:0],
-          nbytes: vec_out_tag_i[38:32],
-          data: vec_out_bytes_i & out_keep,
-          last: vec_out_tag_i[50]
-      };
+  // ==========================================================================
+  // Write pieces
+  // ==========================================================================
+
+  logic [5:0] lanes_in_flight_q;
+
+  gn_pu_vec_out #(
+      .piece_t(piece_t)
+  ) u_out (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .stop_i         (stop_i),
+      .y_layout_i     (YLayoutRows),
+      .y_log2_i       (y_log2),
+      .vec_out_valid_i(vec_out_valid_i),
+      .vec_out_ready_o(vec_out_ready_o),
+      .vec_out_bytes_i(vec_out_bytes_i),
+      .vec_out_tag_i  (vec_out_tag_i),
+      .wr_valid_o     (wr_valid_o),
+      .wr_ready_i     (wr_ready_i),
+      .wr_piece_o     (wr_piece_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lanes_in_flight_q <= '0;
     end else begin
-      lanes_in_flight_q <= lanes_in_flight_q + 6'(vec_valid_o && vec_ready_i)
+      lanes_in_flight_q <= lanes_in_flight_q + 6'((vec_valid_o || soft_vec_valid_o) && vec_ready_i)
                            - 6'(vec_out_valid_i && vec_out_ready_o);
     end
   end
 
-  assign busy_o = unit_active_q || held_q != '0 || order_valid || fifo_valid != '0
-                  || in_flight_q != '0 || lanes_in_flight_q != '0 || acc_busy || tree_busy
-                  || drop_q != '0 || acc_row_busy_q || gain_ready_q != '0;
+  assign busy_o = unit_active_q || held_q != '0 || order_valid || stream_busy != '0
+                  || lanes_in_flight_q != '0 || acc_busy || tree_busy
+                  || drop_q != '0 || acc_rows_q != '0 || gain_ready_q != '0 || soft_busy;
 
   logic unused_row;
-  assign unused_row = ^{order_count, offset_valid, offset_ready, offset_count, fifo_ready,
-                        vec_out_tag_i[63:51], vec_out_tag_i[44:39], x_addr[3:0], ab_addr[4:0],
-                        fifo_out[StreamX].double_error, fifo_out[StreamAb].double_error,
-                        group_left, row_done, recip_valid};
+  assign unused_row = ^{order_count, x_addr[3:0], ab_addr[4:0], group_left, row_done, soft_acc_tag,
+                        soft_vec_tag};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (rsp_valid & ~offset_valid) == '0);
-
-  a_response_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (fifo_push & ~fifo_ready) == '0);
-
-  a_offset_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant & ~offset_ready) == '0);
-
   a_lanes_ready_when_joined :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vec_valid_o |-> vec_ready_i);
-
-  a_sfu_result_tagged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sfu_valid_i == recip_valid);
-
-  a_recip_before_tree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tree_valid |-> !(recip_valid && recip_row == tree_row));
 
   a_piece_fits_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -770,10 +786,6 @@ module gn_pu_vec_row
 
   a_no_lane_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lanes_in_flight_q != '1);
-
-  a_scalar_rows_in_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      var_row_valid == var_valid && rsqrt_row_valid == rsqrt_valid);
 `endif
 
 endmodule

@@ -8,6 +8,7 @@ module gn_pu_vec_row_acc
     parameter int unsigned Lanes   = 16,
     parameter int unsigned Accs    = 8,
     parameter int unsigned RowBits = 4,
+    parameter int unsigned ReadCycles = 4,
 
     localparam int unsigned AccBits = $clog2(Accs)
 ) (
@@ -16,6 +17,7 @@ module gn_pu_vec_row_acc
     input  logic                                flush_i,
     // groups in, lanes past the valid length already +0
     input  logic                                in_valid_i,
+    input  logic                                in_square_i,
     input  logic [     Lanes-1:0][Fp32Bits-1:0] in_x_i,
     input  logic [   AccBits-1:0]               in_acc_i,
     input  logic                                in_first_i,
@@ -23,7 +25,7 @@ module gn_pu_vec_row_acc
     input  logic                                in_row_end_i,
     input  logic [      Accs-1:0]               in_unused_i,
     input  logic [   RowBits-1:0]               in_row_i,
-    // partials of one row, held until released
+    // partials of one row, held until released and read
     output logic                                row_valid_o,
     input  logic                                row_ready_i,
     output logic [Accs*Lanes-1:0][Fp32Bits-1:0] row_partial_o,
@@ -40,7 +42,7 @@ module gn_pu_vec_row_acc
   } tag_t;
 
   // ==========================================================================
-  // Sum of squares per accumulator
+  // Sum of squares or plain sum per accumulator
   // ==========================================================================
 
   // A group reuses its accumulator eight groups later, after the FMA result
@@ -82,7 +84,7 @@ module gn_pu_vec_row_acc
         .en_i    (1'b1),
         .valid_i (in_valid_i),
         .a_i     (in_x_i[lane]),
-        .b_i     (in_x_i[lane]),
+        .b_i     (in_square_i ? in_x_i[lane] : Fp32One),
         .c_i     (in_first_i ? '0 : acc_q[in_acc_i][lane]),
         .valid_o (fma_valid[lane]),
         .result_o(fma_result[lane])
@@ -121,30 +123,59 @@ module gn_pu_vec_row_acc
     end
   end
 
+  // A finished row moves to the held file, which the tree reads, so the
+  // staging file takes the next row while the tree works on this one. The
+  // tree releases a row before its last read, so the held file is rewritten
+  // only ReadCycles after the release.
+  logic                                held_full_q;
+  logic [   RowBits-1:0]               held_row_q;
+  logic [Accs*Lanes-1:0][Fp32Bits-1:0] held_q;
+  logic [ReadCycles-1:0]               reading_q;
+  logic                                copy;
+
+  assign copy = stage_full_q && !held_full_q && reading_q == '0 && !dropping;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_full_q <= 1'b0;
       stage_row_q  <= '0;
+      held_full_q  <= 1'b0;
+      held_row_q   <= '0;
+      reading_q    <= '0;
     end else if (dropping) begin
       stage_full_q <= 1'b0;
-    end else if (done_valid && done_tag.row_end) begin
-      stage_full_q <= 1'b1;
-      stage_row_q  <= done_tag.row;
-    end else if (row_ready_i) begin
-      stage_full_q <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned index = 0; index < Accs; index++) begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        row_partial_o[index*Lanes+lane] = stage_q[index][lane];
+      held_full_q  <= 1'b0;
+      reading_q    <= '0;
+    end else begin
+      reading_q <= {reading_q[ReadCycles-2:0], row_ready_i};
+      if (done_valid && done_tag.row_end) begin
+        stage_full_q <= 1'b1;
+        stage_row_q  <= done_tag.row;
+      end else if (copy) begin
+        stage_full_q <= 1'b0;
+      end
+      if (copy) begin
+        held_full_q <= 1'b1;
+        held_row_q  <= stage_row_q;
+      end else if (row_ready_i) begin
+        held_full_q <= 1'b0;
       end
     end
   end
 
-  assign row_valid_o = stage_full_q && !dropping;
-  assign row_o       = stage_row_q;
+  always_ff @(posedge clk_i) begin
+    if (copy) begin
+      for (int unsigned index = 0; index < Accs; index++) begin
+        for (int unsigned lane = 0; lane < Lanes; lane++) begin
+          held_q[index*Lanes+lane] <= stage_q[index][lane];
+        end
+      end
+    end
+  end
+
+  assign row_partial_o = held_q;
+  assign row_valid_o   = held_full_q && !dropping;
+  assign row_o         = held_row_q;
 
   logic [3:0] in_flight_q;
 
@@ -156,7 +187,7 @@ module gn_pu_vec_row_acc
     end
   end
 
-  assign busy_o = in_flight_q != '0 || stage_full_q;
+  assign busy_o = in_flight_q != '0 || stage_full_q || held_full_q || reading_q != '0;
 
   logic unused_acc;
   assign unused_acc = ^{fma_valid};
@@ -175,7 +206,10 @@ module gn_pu_vec_row_acc
 
   a_stage_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done_valid && done_tag.final_op && !dropping |-> !stage_full_q || row_ready_i);
+      done_valid && done_tag.final_op && !dropping |-> !stage_full_q || copy);
+
+  a_release_once_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_ready_i |-> held_full_q);
 `endif
 
 endmodule

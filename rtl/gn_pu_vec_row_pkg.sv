@@ -6,6 +6,64 @@ package gn_pu_vec_row_pkg;
   import gn_pkg::*;
 
   localparam int unsigned WindowBits = 512;
+  localparam int unsigned RowLanes = 16;
+  localparam int unsigned RowMax = 16;
+  localparam int unsigned RowIndexBits = $clog2(RowMax);
+  localparam int unsigned RowGroupBits = 12;
+
+  // valid lanes field of the lane tag
+  localparam int unsigned TagValidLsb = 45;
+  localparam int unsigned TagValidBits = 5;
+
+  // ==========================================================================
+  // Softmax groups
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    StepMax,
+    StepSum,
+    StepOut,
+    StepRecip
+  } soft_step_e;
+
+  typedef struct packed {
+    soft_step_e              step;
+    logic [RowIndexBits-1:0] row;
+    logic                    row_start;
+    logic [RowGroupBits-1:0] group;
+    logic                    row_end;
+    logic [TagValidBits-1:0] valid_lanes;
+    logic [RowLanes-1:0]     mask;
+    logic [63:0]             lane_tag;
+    logic [31:0]             gain;
+  } soft_tag_t;
+
+  typedef struct packed {
+    logic [31:0] value;
+    logic [31:0] residual;
+  } pair_t;
+
+  localparam pair_t PairIdentity = '{value: 32'hFF80_0000, residual: 32'h0000_0000};
+  localparam pair_t PairNan = '{value: 32'h7FC0_0000, residual: 32'h7FC0_0000};
+
+  // FP32 bits as an unsigned key, -0 below +0
+  function automatic logic [31:0] order_key(input logic [31:0] value);
+    return value ^ {1'b1, {31{value[31]}}};
+  endfunction
+
+  function automatic logic is_nan(input logic [30:0] magnitude);
+    return magnitude[30:23] == 8'hFF && magnitude[22:0] != '0;
+  endfunction
+
+  // pairs compare as the products they stand for, a NaN value wins
+  function automatic pair_t pair_max(input pair_t a, input pair_t b);
+    logic [63:0] key_a;
+    logic [63:0] key_b;
+    key_a = {order_key(a.value), order_key(a.residual)};
+    key_b = {order_key(b.value), order_key(b.residual)};
+    if (is_nan(a.value[30:0]) || is_nan(b.value[30:0])) return PairNan;
+    return (key_b > key_a) ? b : a;
+  endfunction
 
   function automatic logic [1:0] size_log2(input gn_vfmt_e fmt);
     case (fmt)

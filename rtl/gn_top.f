@@ -58,6 +58,8 @@ rtl/gn_pu_vec_row_pkg.sv
 rtl/gn_pu_vec_row_acc.sv
 rtl/gn_pu_vec_row_level.sv
 rtl/gn_pu_vec_row_tree.sv
+rtl/gn_pu_vec_row_soft.sv
+rtl/gn_pu_vec_row_norm.sv
 rtl/gn_pu_vec_row.sv
 rtl/gn_pu_vec.sv
 rtl/gn_pu_gather.sv

@@ -1086,7 +1086,7 @@ static bool vector_uses_params(const gn::VectorBody& b) {
 static bool vector_runnable(const gn::VectorBody& b) {
   return b.op == gn::VecOp::kAdd || b.op == gn::VecOp::kDequant || b.op == gn::VecOp::kRequant ||
          b.op == gn::VecOp::kMul || b.op == gn::VecOp::kSilu || b.op == gn::VecOp::kGelu ||
-         b.op == gn::VecOp::kRotary || b.op == gn::VecOp::kRmsNorm;
+         b.op == gn::VecOp::kRotary || b.op == gn::VecOp::kRmsNorm || b.op == gn::VecOp::kSoftmax;
 }
 
 // elements of a ROTARY unit, the whole heads that fit in 2,048
@@ -3215,6 +3215,7 @@ static void add_vector_tests(std::vector<Test>& list) {
 #include "vec_cases.h"
 #include "vec_head_cases.h"
 #include "vec_row_cases.h"
+#include "vec_norm_cases.h"
 #include "gemm_long_cases.h"
 
 int main(int argc, char** argv) {
@@ -3245,6 +3246,7 @@ int main(int argc, char** argv) {
   add_vector_head_tests(list);
   add_vector_norm_tests(list);
   if (kDim == 32) add_long_gemm_tests(list);
+  add_vector_softmax_tests(list);
   int passed = 0, failed = 0;
   int known_failed = 0;
   // K-tile cases run first, so that a run that stops at its first failure reaches them early.

@@ -74,16 +74,17 @@ thermal governor that throttles the PU's issue.
   failed and aborted records and strobed write bytes.
 * The VECTOR command with the element-wise operators ADD, MUL with every
   activation (none, SiLU, GELU), DEQUANT, REQUANT, SILU and GELU, the row
-  operator RMSNORM and ROTARY, run by every PU of its mask on its own memory
+  operators RMSNORM and SOFTMAX, and ROTARY, run by every PU of its mask on its own memory
   in every input and output format the operator allows, with valid lengths,
   the KV cache entry layouts of Y_LAYOUT, its legality rules and its cycle
   bound. ROTARY with short items or heads below 32 elements exceeds the
   bound (see Known Issues). The other operators are dispatched and complete
-  UNSUPPORTED. The EXP and RECIP unit serves the activations and the row
-  lengths of RMSNORM, and RSQRT its scalar step. The streaming top-k unit is
+  UNSUPPORTED. The EXP and RECIP unit serves the activations, the row
+  lengths of RMSNORM and the exponentials and sums of SOFTMAX, and RSQRT the
+  scalar step of RMSNORM. The streaming top-k unit is
   built and tested at its own ports, but the PU does not use it yet.
 
-Attention, the softmax, LayerNorm and top-k VECTOR operators, MoE, the
+Attention, the SOFTMAX_BLOCK, LayerNorm and top-k VECTOR operators, MoE, the
 IS-S, OS-ST and IS-ST partition policies, GEMMs whose activations exceed the
 activation buffer and throttle-aware placement are not built in this
 release, and those commands complete UNSUPPORTED. A MOE body is checked by
