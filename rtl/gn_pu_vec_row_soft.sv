@@ -452,7 +452,7 @@ module gn_pu_vec_row_soft
   assign vec_x_o = out_head.x;
   assign vec_tag_o = out_head.tag;
 
-  assign busy_o = in_flight_q != '0 || dropping || snap_valid_q || level_valid != '0 || out_valid
+  assign busy_o = in_flight_q != '0 || drop_q != '0 || snap_valid_q || level_valid != '0 || out_valid
                   || recip_valid || max_ready_q != '0;
 
   logic unused_soft;
