@@ -940,8 +940,9 @@ The stores of the row engine are listed in the table below.
 ================= ============ ===============================================
 Store             Entries      Contents
 ================= ============ ===============================================
-Accumulators      8 per lane   Running sum of squares of a row
-Staging           128          Partials of the row that the tree reads
+Accumulators      8 per lane   Running sum of squares, or sum, of a row
+Staging           128          Partials of the row that the accumulators finish
+Held              128          Partials of the row that the tree reads
 Tree levels       127          Sums of each level of one row
 Lengths           16           Valid length of each row of the unit
 Reciprocals       16           ``RECIP(nf)`` of each row
@@ -951,15 +952,16 @@ Lane maxima       16           Running pair maximum of one row in each lane
 Softmax results   28           EXP of an output group until the lanes take it
 ================= ============ ===============================================
 
-A row enters the accumulators only after the tree has started the row
-before it, because the staging file holds one row. Pass 0 therefore starts
-a row only after the last group of the previous row has passed the buffer
-read, the accumulators and the staging file, by reading about 13 cycles, and
-the tree takes one row in eight cycles. For short rows both are above the
-``S x G`` cycles per row of section 12.2 of the interface specification.
-The units of ``make test-pu`` still meet their bounds, because the bound
-charges ``Lg`` and ``Lt`` once per unit and the engine's own latency is
-shorter. The engine borrows the
+A finished row moves from the staging file to the held file, which the
+tree reads, so the accumulators can finish the next row while the tree
+works. The tree releases the held file before its last read, so the copy
+waits four cycles after the release. A summing pass therefore starts a row
+only while fewer than two rows are between its issue and the tree, and the
+tree takes one row in eight cycles. For short rows this is above the ``S x
+G`` cycles per row of section 12.2 of the interface specification, and for
+SOFTMAX a row spends about 33 cycles between issue and the staging file. The
+units of ``make test-pu`` still meet their bounds, because the bound charges
+``Lg`` and ``Lt`` once per unit and the engine's own latency is shorter. The engine borrows the
 special-function units of the activation unit through a second port of
 ``gn_pu_vec_act``, which is possible because VECTOR items run one at a time,
 so no activation group is in the chain while a row operator runs. A stop

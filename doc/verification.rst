@@ -1445,8 +1445,10 @@ and ``reduce_converter_extremes`` pass, and so do ``vector_units_elementwise``,
 ``vector_edge_bf16_overflow`` and ``vector_reset_offsets`` of the second
 table. Every other test uses an operator that completes UNSUPPORTED or, for
 the KV entries, a Y_LAYOUT that the design rejects, fails and is listed in
-``dv/known_failures.txt``. The test ``unsupported`` checks that a legal
-SOFTMAX completes UNSUPPORTED.
+``dv/known_failures.txt``. The test ``unsupported`` stages a legal SOFTMAX
+as its unbuilt VECTOR operator. SOFTMAX now runs, and the model expects it
+to, so the case no longer checks the UNSUPPORTED record of VECTOR. It has
+not been run on this design.
 
 Each test compares every HBM byte of every PU with the model, so a Y byte,
 a SOFTMAX_BLOCK state or a write outside them that differs fails it. It
@@ -2235,6 +2237,30 @@ stride. Each names one ``test-pu`` case and is marked ``no``. They were run
 one at a time with ``scripts/mutants.py run --ids``. Killed: M800, M801, M803, M804, M805, M807, M809, M813, M815.
 M802 and M811 survived and are open (Known Issues).
 Not run for lack of time: M806, M808, M810, M812, M814, M816, M817, M818, M819, M820, M821, M822, M823, M824, M825, M826, M827, M828, M829.
+
+Rows M800 to M829 name their lines by text. M821 and M822 moved with the
+variance step of RMSNORM to ``gn_pu_vec_row_norm.sv``, and the other rows
+of these files moved with their text to new lines.
+
+Rows M900 to M929 were written by hand for SOFTMAX on the row engine, not
+drawn. The 15 control rows drop the maximum gate or the accumulator gate of
+the sum pass, skip the sum pass, ignore the room of the result FIFO, take a
+RECIP in a cycle of an EXP, store the maximum after every group, keep the
+ready flag of a used maximum, carry the lane maxima across rows, push the
+sums into the result FIFO, release a slot after the sum pass, read P in
+softmax passes, send softmax groups the RMSNORM way, give SOFTMAX to the
+element-wise engine, leave the Y row after the sum pass and copy the
+staging file while the tree still reads the held file. The 15 data rows
+change the sign of ``-s`` and ``-m``, take ``s`` in place of ``m``, the
+argument for an infinite maximum, the residual of the maximum, the lane mask
+of the sums, the RECIP of the sum, the order key of negative values, the
+residual word of the pair order, the lanes of a masked row, the weight
+scale, the multiplier of the sums, the EXP argument, the pair value, the
+softmax arguments of the shared units and SCALE of the residual. Each names
+one ``test-pu`` case and is marked ``no``.
+None of them has been run (Known Issues, section 3), because each run
+rebuilds the PU testbench, which took about 19 minutes on the shared
+machine of this release.
 
 8 Code coverage
 ===============

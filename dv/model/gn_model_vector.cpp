@@ -146,7 +146,7 @@ uint64_t Model::vector_cycle_bound(const CmdSlot& slot) const {
   return vector_bound(vector_decode(slot.words.data()), latency.read, latency.response);
 }
 
-// the element-wise operators and RMSNORM are built
+// the element-wise operators, RMSNORM and SOFTMAX are built
 bool Model::vector_runs(const CmdSlot& slot) const {
   if (vector_built) {
     return true;
@@ -160,6 +160,7 @@ bool Model::vector_runs(const CmdSlot& slot) const {
     case VecOp::kSilu:
     case VecOp::kGelu:
     case VecOp::kRmsNorm:
+    case VecOp::kSoftmax:
       return true;
     default:
       return false;
