@@ -162,7 +162,7 @@ The checks below are missing or limited in this release.
    * - Edge values that the definitions and the edge-case table give differently
      - The edge-case table of section 9.2.6 of the interface specification gives ``B[0]`` for LAYERNORM with one valid element and ``l_prev`` in the state of a fully masked SOFTMAX_BLOCK row. The definitions give ``fma(+0, P[0], B[0])`` and ``fma(l_prev, 1, +0)``, which are +0 where ``B[0]`` or ``l_prev`` is -0. The model follows the definitions. The tests use no -0 there, so they do not depend on the difference.
    * - SOFTMAX mutant rows not run
-     - Rows M900 to M929 of the mutant table target SOFTMAX on the row engine. Each run rebuilds the PU testbench, which took about 19 minutes on the shared machine of this release, so none of them has been run with ``scripts/mutants.py run --ids`` and none is known to be killed.
+     - Rows M900 to M929 of the mutant table target SOFTMAX on the row engine. Each run rebuilds the PU testbench, which took about 19 minutes on the shared machine of this release (``make build/pu/Vgn_pu_tb``), so none of them has been run with ``scripts/mutants.py run --ids`` and none is known to be killed.
    * - Size of the row engine's file
      - ``gn_pu_vec_row.sv`` holds 791 lines, about 660 of them logic, above the 600 lines of the coding rules. The response streams now use ``gn_pu_vec_rsp``, the write pieces ``gn_pu_vec_out`` and the variance step its own module, but the issue counters, the join and the softmax instance still share one file.
    * - SOFTMAX_BLOCK state reads of units of fewer than four rows

@@ -2260,7 +2260,7 @@ softmax arguments of the shared units and SCALE of the residual. Each names
 one ``test-pu`` case and is marked ``no``.
 None of them has been run (Known Issues, section 3), because each run
 rebuilds the PU testbench, which took about 19 minutes on the shared
-machine of this release.
+machine of this release (``make build/pu/Vgn_pu_tb``).
 
 8 Code coverage
 ===============
