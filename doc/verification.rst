@@ -567,6 +567,9 @@ Section 8.4 says which of them ``make coverage`` counts.
    * - CP57
      - A chunked GEMM with more than four output tiles, run in groups that read X once each
      - test-model on the reference model, ``chunked_groups_short`` and ``chunked_groups`` (section 5.4). ``chunked_os_s_m32`` is not written
+   * - CP58
+     - SOFTMAX on the row engine: a row maximum decided by the residual of two equal products, an infinite maximum with one and two elements equal to it, a row of -inf logits, a NaN logit, a valid length of 0 and past COLS, units of 16 to 1 rows, output groups held by the lanes, and a stop while rows are in the maximum, sum and output passes
+     - ``vector_softmax_formats``, ``vector_softmax_edges``, ``vector_softmax_pairs``, the eight ``vector_softmax_bound_*`` cases, ``vector_softmax_backpressure``, ``vector_softmax_read_error``, ``vector_softmax_cancel`` and ``vector_softmax_reset`` (test-pu)
 
 4 Unit tests
 ============
@@ -608,6 +611,9 @@ Each unit test lives in its own folder and builds into its own folder under
    * - test-pu (RMSNORM)
      - PU with the row engine, the shared special-function unit, RSQRT, DMA, buffers and lanes
      - The same checks as for the other VECTOR items (bytes against ``vector_execute``, reads once, cycles against ``vector_bound``). ``vector_rmsnorm_formats`` runs every input and output format on rows of 1 to 16,000 elements, among them rows of exactly 32 KB, so that units of 16, 8, 4, 2 and 1 rows and a last unit with fewer rows occur, with random valid lengths (0 and 0xFFFFFFFF among them) and P holding special values. ``vector_rmsnorm_edges`` sets rows with an infinity, a NaN, elements near the FP32 limit (row sum of squares beyond the range), sixteen squares below the range and signed zeros, and one row of sixteen 2^-76 with EPS 2^-149. Eight ``vector_rmsnorm_bound_*`` cases check the bound alone on 16 rows of 1 and 16 elements, 8 rows of 256 and 4,096, 32 rows of 128 BF16, 3 rows of 8,192, 4 rows of 2,048 INT8 and 17 rows of 100 FP8. ``vector_rmsnorm_backpressure`` mixes RMSNORM with GEMMs and gated products under HBM backpressure, ``vector_rmsnorm_read_error`` puts an SLVERR on the first X burst of the second unit, and ``vector_rmsnorm_cancel`` and ``vector_rmsnorm_reset`` cut an item at four points (the last under backpressure) while rows are in the accumulators, the tree and the scalar step, each followed by a clean RMSNORM and SILU. ``vector_rmsnorm_units_of_eight`` runs four items of 17 to 24 rows of 2,049 to 4,096 bytes (FP32, BF16 and INT8 input), so that each item has three units of eight rows, and ``vector_rmsnorm_after_clear`` runs RMSNORM of one row and of 16 rows, of 1 and of 16 elements each, right after an engine clear, at read latencies of 1, 8 and 20 cycles. ``vector_between_gemms``, ``vector_back_to_back``, ``vector_after_error`` and ``vector_cancel_sweep`` now run their RMSNORM items instead of expecting UNSUPPORTED
+   * - test-pu (SOFTMAX)
+     - PU with the row engine, its softmax datapath, the 16 shared special-function units, DMA, buffers and lanes
+     - The same checks as for the other VECTOR items. ``vector_softmax_formats`` runs every input and output format on rows of 1 to 16,000 elements with random valid lengths and SCALE. ``vector_softmax_edges`` sets rows with two +inf logits, a NaN, logits near the FP32 limit, tied and tiny values, a row of -inf and a row with -inf elements, in every output format, and (3e38, 2e38, 0) at SCALE 2. ``vector_softmax_pairs`` places two logits whose products at SCALE 1.6 round to the same ``s`` with different ``e`` in one group, in two groups of one lane and in two lanes, in both orders. Eight ``vector_softmax_bound_*`` cases check the bound on the shapes of the RMSNORM bound cases. ``vector_softmax_backpressure`` mixes SOFTMAX with RMSNORM, SILU and GEMMs under HBM backpressure, ``vector_softmax_read_error`` puts an SLVERR on the first X burst of the second unit, and ``vector_softmax_cancel`` and ``vector_softmax_reset`` cut an item at four points, each followed by a clean SOFTMAX and SILU
    * - test-pu-layout
      - PU at D = 8
      - Seven directed shapes, three random batches of twelve items (those whose panels are not whole bursts must complete UNSUPPORTED) and a cancel, both dataflows, INT8 and FP8, every output format, within the cycle bound
@@ -1459,8 +1465,10 @@ and ``reduce_converter_extremes`` pass, and so do ``vector_units_elementwise``,
 ``vector_edge_bf16_overflow`` and ``vector_reset_offsets`` of the second
 table. Every other test uses an operator that completes UNSUPPORTED or, for
 the KV entries, a Y_LAYOUT that the design rejects, fails and is listed in
-``dv/known_failures.txt``. The test ``unsupported`` checks that a legal
-SOFTMAX completes UNSUPPORTED.
+``dv/known_failures.txt``. The test ``unsupported`` stages a legal SOFTMAX
+as its unbuilt VECTOR operator. SOFTMAX now runs, and the model expects it
+to, so the case no longer checks the UNSUPPORTED record of VECTOR. It has
+not been run on this design.
 
 Each test compares every HBM byte of every PU with the model, so a Y byte,
 a SOFTMAX_BLOCK state or a write outside them that differs fails it. It
@@ -2589,6 +2597,30 @@ registers as clocked by ``clk_i``. The proof of M21 does not check the five
 where they survive. M52 and M885 were run with an earlier version of the
 script that also paired the registers with reset in the first cycle, which
 their faults leave unchanged.
+
+Rows M800 to M829 name their lines by text. M821 and M822 moved with the
+variance step of RMSNORM to ``gn_pu_vec_row_norm.sv``, and the other rows
+of these files moved with their text to new lines.
+
+Rows M900 to M929 were written by hand for SOFTMAX on the row engine, not
+drawn. The 15 control rows drop the maximum gate or the accumulator gate of
+the sum pass, skip the sum pass, ignore the room of the result FIFO, take a
+RECIP in a cycle of an EXP, store the maximum after every group, keep the
+ready flag of a used maximum, carry the lane maxima across rows, push the
+sums into the result FIFO, release a slot after the sum pass, read P in
+softmax passes, send softmax groups the RMSNORM way, give SOFTMAX to the
+element-wise engine, leave the Y row after the sum pass and copy the
+staging file while the tree still reads the held file. The 15 data rows
+change the sign of ``-s`` and ``-m``, take ``s`` in place of ``m``, the
+argument for an infinite maximum, the residual of the maximum, the lane mask
+of the sums, the RECIP of the sum, the order key of negative values, the
+residual word of the pair order, the lanes of a masked row, the weight
+scale, the multiplier of the sums, the EXP argument, the pair value, the
+softmax arguments of the shared units and SCALE of the residual. Each names
+one ``test-pu`` case and is marked ``no``.
+None of them has been run (Known Issues, section 3), because each run
+rebuilds the PU testbench, which took about 19 minutes on the shared
+machine of this release (``make build/pu/Vgn_pu_tb``).
 
 8 Code coverage
 ===============
