@@ -3216,6 +3216,7 @@ static void add_vector_tests(std::vector<Test>& list) {
 #include "vec_head_cases.h"
 #include "vec_row_cases.h"
 #include "gemm_long_cases.h"
+#include "mut_seq_cases.h"
 
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
@@ -3245,6 +3246,7 @@ int main(int argc, char** argv) {
   add_vector_head_tests(list);
   add_vector_norm_tests(list);
   if (kDim == 32) add_long_gemm_tests(list);
+  if (kDim == 32) add_mut_seq_tests(list);
   int passed = 0, failed = 0;
   int known_failed = 0;
   // K-tile cases run first, so that a run that stops at its first failure reaches them early.

@@ -1,0 +1,111 @@
+// ============================================================================
+// mut_seq_cases.h : critical flag against a cancel in the PU
+// ============================================================================
+
+#pragma once
+
+// Included by tb_pu.cpp after the GEMM helpers, so it uses them as they are.
+
+// order of the critical flag and the cancel of a running item
+enum class FlagOrder { SameCycle, FlagFirst, CancelFirst };
+
+static const char* flag_order_label(FlagOrder order) {
+  if (order == FlagOrder::SameCycle) return "same cycle";
+  if (order == FlagOrder::FlagFirst) return "flag first";
+  return "cancel first";
+}
+
+// The governor's flag takes effect in the PU one cycle after critical_next_i, so the flag
+// is raised one tick ahead of the cycle in which it must meet the cancel.
+static void flag_and_cancel(Harness& h, FlagOrder order, uint32_t seq) {
+  auto cancel = [&h, seq]() {
+    h.top->cancel_i = 1;
+    h.top->cancel_seq_i = seq;
+  };
+
+  if (order == FlagOrder::CancelFirst) {
+    cancel();
+    h.tick();
+    h.critical = true;
+    h.tick();
+    h.tick();
+    return;
+  }
+
+  h.critical = true;
+  h.tick();
+  if (order == FlagOrder::FlagFirst) h.tick();
+  cancel();
+  h.tick();
+}
+
+static void add_mut_seq_tests(std::vector<Test>& list) {
+  // A running item meets the critical flag and a cancel in one cycle, or one cycle apart in
+  // either order, once while its operands load and once while the array runs. Only a flag
+  // that takes effect before the cancel fails it (code 0x08). A clean item follows each group.
+  list.push_back({"thermal_cancel_order", [](Harness& h) {
+    Checker c{"thermal_cancel_order"};
+    Allocator alloc;
+    bool ok = true;
+    const FlagOrder orders[] = {FlagOrder::SameCycle, FlagOrder::FlagFirst, FlagOrder::CancelFirst};
+    uint32_t seq = 600;
+
+    for (int dataflow = 1; dataflow <= 2; dataflow++) {
+      const char* flow = dataflow == 1 ? "OS" : "IS";
+      for (int running = 0; running < 2; running++) {
+        const char* phase = running ? "array running" : "loading";
+        for (FlagOrder order : orders) {
+          Gemm g = dataflow == 1 ? place(alloc, h.hbm, 8, 1024, 256, kInt8, kOutFp32, false, false, 1)
+                                 : place(alloc, h.hbm, 16, 64, 512, kFp8, kOutBf16, false, false, 2);
+          Item it = make_item(g, (int)seq);
+          it.expect_done = false;
+          if (order == FlagOrder::FlagFirst) {
+            it.expect_error = 0x08;
+          } else {
+            it.expect_cancelled = true;
+          }
+
+          allow_y(h.hbm, g);
+          h.events.clear();
+          h.accepted.clear();
+          h.hbm.violations.clear();
+          h.to_send.push_back(it);
+
+          // loading: 40 cycles after the PU took the item; running: after its 64th step
+          const uint64_t limit = h.cycle + kWatchdog;
+          const uint64_t steps_before = h.steps;
+          while (h.accepted.empty() && h.cycle < limit) h.tick();
+          if (running) {
+            while (h.steps < steps_before + 64 && h.events.empty() && h.cycle < limit) h.tick();
+          } else {
+            for (int i = 0; i < 40; i++) h.tick();
+            if (h.steps != steps_before) c.fail("%s, %s: steps before the flag", flow, phase);
+          }
+          if (!h.events.empty() || h.cycle >= limit)
+            c.fail("%s, %s, %s: item ended before the flag", flow, phase, flag_order_label(order));
+          flag_and_cancel(h, order, it.seq);
+          for (int i = 0; i < 6; i++) h.tick();
+          h.critical = false;
+
+          if (!run_until_events(h, 1, kWatchdog))
+            c.fail("%s, %s, %s: watchdog waiting for the event", flow, phase, flag_order_label(order));
+          std::vector<Item> items{it};
+          const int before = c.failures;
+          check_events(c, h, items);
+          if (c.failures != before)
+            std::printf("  [thermal_cancel_order] above: %s, %s, %s\n", flow, phase, flag_order_label(order));
+          for (int i = 0; i < 100; i++) h.tick();
+          check_violations(c, h);
+          std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+          seq++;
+        }
+
+        Gemm after = place(alloc, h.hbm, 5, 96, 72, kFp8, kOutFp32, true, false, dataflow);
+        std::vector<Item> next{make_item(after, (int)seq)};
+        seq++;
+        ok = run_items(h, "thermal_cancel_order/after", next) && ok;
+      }
+    }
+    return ok && c.failures == 0;
+  }});
+}
