@@ -318,7 +318,7 @@ The checks below are missing or limited in this release.
    * - The throttled REDUCE test needs the collectives
      - ``thermal_reduce_throttled`` checks its sums and bound itself, but the end-of-test memory and read checks of the scoreboard rely on the model's REDUCE, which belongs to the collective work.
    * - Thermal mutants outside CI
-     - Rows M70 to M75 need ``test-top`` and are not run in CI. M71 (allowance held at 4 only while throttled) and M73 (a same-cycle cancel fails for temperature) were not run, and no test reaches the case of M73.
+     - Rows M70 to M75 need ``test-top`` and are not run in CI, because each rebuilds the ``GnCfgDual`` testbench. Every one of them was killed in a run of its own (test plan, section 7), the last two being M71 (allowance held at 4 only while throttled) in ``thermal_throttle_mid_gemm`` and M73 (the same-cycle rule of a cancel and the critical flag turned around) in ``thermal_critical_idle``. ``thermal_cancel_order`` of ``test-pu`` checks the same-cycle rule itself at the PU's ports, and no top-level test places a cancel in the cycle of the flag.
    * - Review findings without a covering test
      - The rows marked "test not yet written" in the design review record belong to features that are not built. In the vector review, finding 8 is covered only by the synthesis of one special-function unit and the RSQRT unit before placement, not of the vector core, and the top-level parts of findings 2, 7 and 12 (the attention target, MOE with a masked expert and the HBM byte counters) wait for the ATTENTION, MOE and VECTOR RTL.
    * - Bit exactness of the vector model is not checked independently
@@ -382,9 +382,9 @@ The failing test cases and missed targets are listed in the table.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test runs ``errors_two_commands`` under the backpressure mode and then checks that the mode stalled each of AR, AW and W at least once. In the CI run after the write engine was changed to open a burst in the cycle it closes the last one, it saw 98 AR, 0 AW and 4 W stalls on ``GnCfgDual`` and failed on that coverage check alone, while the same test passes on ``GnCfgFull``. Its results and records matched the model. The cause lies in the test. On ``GnCfgDual`` its only HBM writes are the one-beat Y rows of the last GEMM (M = 3 on two PUs, so six bursts), because the two failing GEMMs stop on their X reads and the GEMM behind them is aborted, and a stall drawn in 30% of cycles can miss all six. With the harness seeds 1 to 8 (``--seed``) of ``build/top/dual/tb/gn_tb``, seed 1 gives 98, 0 and 4 stalls and seed 7 gives 99, 6 and 0, both failing on this check alone, and the other six seeds pass. The design is not at fault. The test needs more write bursts on ``GnCfgDual``, for example a larger last GEMM.
    * - Mutant M11 (make regress)
-     - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. This is not proved by eqy, and the table already holds its two waivers, so the row stays open.
+     - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. The epilogue's queue of read offsets and the feed's load tags are never cleared, so both stay busy until every buffer read of the stopped item has returned, and the weight FIFO data and the collector's lane reads that arrive after the stop are dropped. The fault is therefore not equivalent (the event and the next item come up to four cycles earlier), and an equivalence proof would fail on that cycle. A test could kill it only by checking the design's own event cycle instead of a bound of the specification, no proof was run, and the table already holds its two waivers, so the row stays open. It was not run again on this release, because a surviving row runs every case of ``test-pu`` one after the other.
    * - Mutant M33 (make regress)
-     - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``. The flop only lets the accumulator load during reset, and every tile's first wavefront overwrites the accumulator, so by reading the fault is invisible at the array's ports. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
+     - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``, including ``reset_mid_tile``, which resets the array at random points of IS and OS tiles and checks the tiles that follow against the tile model. The flop only lets the accumulator load during reset and in the first cycle after it, while ``mul_last_q`` is still 0, so nothing is captured. An OS tile's first step starts from zero, and an IS step reads its left neighbour's accumulator only after that neighbour's own stage of the same step has written it, so by reading the fault is invisible at the array's ports. A proof needs the array, not the PE, as its top, because the PE's ``acc_o`` does differ. No eqy proof was run, and the table already holds its two waivers, so the row stays open.
    * - Mutant M802 (test-pu)
      - Letting the row engine take a unit inside the drop window of a stop survives ``vector_rmsnorm_cancel``. By reading the term is redundant, because the VECTOR unit leaves its drain state only when the row engine is idle, and the engine reports busy for the whole window, so no unit can arrive in it. No proof was run, so the row stays open.
    * - Mutant M811 (test-pu)
