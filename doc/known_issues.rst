@@ -363,6 +363,8 @@ The failing test cases and missed targets are listed in the table.
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,341 cycles against the bound of 1,331 (1,486 before the array had capture registers). The cycle model charges every tile the longest of its compute, ``R + D``, its drain, its epilogue and its accumulator buffer traffic (65 cycles for this tile). The array now takes a tile every ``R + D - 1`` cycles (``short_k_overlap``, test-array), so the remaining cycle or so per tile lies outside the array. The likely cause is the accumulator buffer, where the OS drain still takes every bank for 32 cycles per tile at priority and the epilogue's reads wait, but this was not measured.
    * - ``random_gemm_bounds`` (test-pu-known)
      - One of the 24 GEMMs, M = 28, K = 14, N = 389, FP8 with the dataflow chosen by rule (OS), takes 1,520 cycles against its bound of 1,515, the same excess of about one cycle per short OS tile. The other 23 meet their bounds.
+   * - ``thermal_flag_at_take`` (test-pu-known)
+     - A GEMM that leaves the PU's queue while the critical flag is in effect must fail at once with code 0x08 and issue no read and no write (interface specification, section 14.4). With the flag in effect only in the cycle in which the sequencer takes the item, or in that cycle and the next, the item runs to its end with OK, 60 reads and 18 write bursts, in both dataflows. A flag that starts a cycle before the work handshake and lasts four cycles fails the item as specified. ``gn_seq_ctl`` fails an item for the flag only in its descriptor, load and run states, so the take cycle and the cost cycle after it are not covered, while the collective unit fails such an item (``coll_critical_in_queue``). The design is not changed here.
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)

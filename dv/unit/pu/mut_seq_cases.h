@@ -108,4 +108,72 @@ static void add_mut_seq_tests(std::vector<Test>& list) {
     }
     return ok && c.failures == 0;
   }});
+
+  // A GEMM that leaves the queue while the flag is in effect fails at once (code 0x08) and
+  // issues no read and no write, also when the flag lasts only for the cycle in which the
+  // sequencer takes the item (the cycle after the work handshake) or that cycle and the next.
+  list.push_back({"thermal_flag_at_take", [](Harness& h) {
+    Checker c{"thermal_flag_at_take"};
+    Allocator alloc;
+    bool ok = true;
+    struct Pulse {
+      const char* name;
+      int lead;
+      int cycles;
+    };
+    const Pulse pulses[] = {{"take cycle only", 0, 1}, {"take cycle and the next", 0, 2},
+                            {"from before the handshake", 1, 4}};
+    uint32_t seq = 640;
+
+    for (int dataflow = 1; dataflow <= 2; dataflow++) {
+      const char* flow = dataflow == 1 ? "OS" : "IS";
+      for (const Pulse& pulse : pulses) {
+        Gemm g = place(alloc, h.hbm, 8, 128, 96, kInt8, kOutFp32, false, false, dataflow);
+        Item it = make_item(g, (int)seq);
+        it.expect_done = false;
+        it.expect_error = 0x08;
+        seq++;
+
+        allow_y(h.hbm, g);
+        h.events.clear();
+        h.accepted.clear();
+        h.hbm.violations.clear();
+        for (int i = 0; i < 10 && !h.top->idle_o; i++) h.tick();
+        if (!h.top->idle_o) c.fail("%s, %s: PU not idle before the item", flow, pulse.name);
+        const uint64_t reads = h.hbm.ar_count;
+        const uint64_t writes = h.hbm.aw_count;
+
+        // the flag is in effect from the cycle after critical_next_i is set
+        h.critical = true;
+        for (int i = 0; i < pulse.lead; i++) h.tick();
+        h.to_send.push_back(it);
+        h.tick();
+        if (h.accepted.size() != 1) c.fail("%s, %s: item not accepted at once", flow, pulse.name);
+        for (int i = 1; i < pulse.cycles - pulse.lead; i++) h.tick();
+        h.critical = false;
+
+        if (!run_until_events(h, 1, kWatchdog))
+          c.fail("%s, %s: watchdog waiting for the event", flow, pulse.name);
+        std::vector<Item> items{it};
+        const int before = c.failures;
+        check_events(c, h, items);
+        if (h.hbm.ar_count != reads || h.hbm.aw_count != writes)
+          c.fail("%s, %s: %" PRIu64 " reads and %" PRIu64 " writes issued, want none", flow, pulse.name,
+                 h.hbm.ar_count - reads, h.hbm.aw_count - writes);
+        if (c.failures != before)
+          std::printf("  [thermal_flag_at_take] above: %s, %s\n", flow, pulse.name);
+        for (int i = 0; i < 50; i++) h.tick();
+        check_violations(c, h);
+        std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+      }
+
+      Gemm after = place(alloc, h.hbm, 6, 64, 40, kInt8, kOutBf16, false, false, dataflow);
+      std::vector<Item> next{make_item(after, (int)seq)};
+      seq++;
+      ok = run_items(h, "thermal_flag_at_take/after", next) && ok;
+    }
+    return ok && c.failures == 0;
+  },
+                  "the sequencer counts the flag only from its descriptor state, so a flag that ends "
+                  "within two cycles of the take lets the item run"});
 }
