@@ -1,5 +1,5 @@
 // ============================================================================
-// mut_seq_cases.h : critical flag against a cancel in the PU
+// mut_seq_cases.h : critical flag timing cases of the PU sequencer
 // ============================================================================
 
 #pragma once
@@ -24,9 +24,8 @@ static void flag_and_cancel(Harness& h, FlagOrder order, uint32_t seq) {
   };
 
   if (order == FlagOrder::CancelFirst) {
-    cancel();
-    h.tick();
     h.critical = true;
+    cancel();
     h.tick();
     h.tick();
     return;
