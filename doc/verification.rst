@@ -2045,14 +2045,14 @@ run again with ``scripts/mutants.py run --ids``. M31, M32 and M34 were killed
 by ``test-mem`` and M55 to M57 by ``test-link``, and M52 survives as before.
 Of the collective unit rows on moved lines, M63 was run again and killed by
 ``bcast_src_pu`` (``test-pu``). M58, M61, M62 and M200 to M202 were moved
-as well. M58, M61, M62, M200 and M201 were later run again at their new
-lines, one row at a time, and killed by ``test-pu``, M58 through the
-assertion ``a_src_matches_walk`` in ``reduce_loop_fp32``, M61 by the
-progress watchdog of ``ktile_m4_c_plus_1``, M62 by the watchdog of
+as well. All six were later run again at their new lines, one row at a
+time, and killed by ``test-pu``, M58 through the assertion
+``a_src_matches_walk`` in ``reduce_loop_fp32``, M61 by the progress
+watchdog of ``ktile_m4_c_plus_1``, M62 by the watchdog of
 ``shift_slots_refilled``, M200 by a wrong record and HBM traffic after the
-flag in ``coll_critical_member`` and M201 through ``a_thermal_taken_fails``
-in ``coll_critical_in_queue``. M202 was started again but had not finished
-when these figures were taken. Rows M700 to M702 were written by hand for the new lines, not
+flag in ``coll_critical_member``, M201 through ``a_thermal_taken_fails`` in
+``coll_critical_in_queue`` and M202 by a failure for temperature after the
+last write in ``coll_critical_exempt``. Rows M700 to M702 were written by hand for the new lines, not
 drawn. M700 gives the router's local ready without the skid buffer's room and
 was killed by ``test-link`` through the skid buffer's hold assertion. M701
 gives the collective unit's sink ready without its queue's room, is marked
