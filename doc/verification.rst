@@ -2216,10 +2216,13 @@ EXP and RECIP tables, and the scaling of ``a`` in the quadratic. Six rows
 rows above, and are now marked ``no``. The thirteen rows M300,
 M301, M306, M308 to M313 and M622 to M625 were all killed by
 ``test-vec-sfu`` on the rebuilt units (``scripts/mutants.py run --ids``).
-Earlier versions of M302 and M306 survived because they were equivalent to
-the design, a logical shift whose extra bits the cast to ``gn_exp_t`` dropped
-and a zero flag that the infinite flag always overrides, and were replaced
-before the rebuild.
+The first faults of M302 and M306 survived, a logical shift whose extra bits
+the cast to ``gn_exp_t`` dropped and a zero flag that the infinite flag
+overrides. Before the rebuild both rows were rewritten with other faults on
+neighbouring lines (the EXP table index and the infinite flag), on the
+argument that the first faults were equivalent, which no tool had checked.
+That rewrite dropped two survivors from the table. The first faults are back
+as M884 and M885 (below), and the rewritten M306 keeps its row.
 
 Rows M600 to M621 were written by hand for the streaming top-k unit
 (``gn_vec_topk``), not drawn, and run against ``test-vec-topk`` with
