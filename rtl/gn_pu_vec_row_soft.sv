@@ -262,12 +262,12 @@ module gn_pu_vec_row_soft
     end else if (flush_i) begin
       max_ready_q <= '0;
     end else begin
-      for (int unsigned row = 0; row < RowMax; row++) begin
-        if (level_valid[Levels] && !dropping && level_row[Levels] == RowBits'(row)) begin
-          max_ready_q[row] <= 1'b1;
+      for (int unsigned slot = 0; slot < RowMax; slot++) begin
+        if (level_valid[Levels] && !dropping && level_row[Levels] == RowBits'(slot)) begin
+          max_ready_q[slot] <= 1'b1;
         end else if (in_valid_i && in_tag_i.step == StepOut && in_tag_i.row_start
-                     && in_tag_i.row == RowBits'(row)) begin
-          max_ready_q[row] <= 1'b0;
+                     && in_tag_i.row == RowBits'(slot)) begin
+          max_ready_q[slot] <= 1'b0;
         end
       end
     end
