@@ -253,6 +253,7 @@ module gn_seq_ctl
   logic thermal_fail;
   logic cancel_hit;
   logic taken_cancel;
+  logic taken_thermal;
   logic last_desc;
   logic desc_fire;
 
@@ -260,6 +261,7 @@ module gn_seq_ctl
 
   // a cancel in the cycle the queue head is taken applies to that item
   assign taken_cancel = cancel_i && seq_at_or_after(work_i.seq, cancel_seq_i);
+  assign taken_thermal = thermal_i && !work_cancelled_i && !taken_cancel;
   // The critical flag fails an item only up to its last result and never a
   // cancelled one, also when the cancel comes in the same cycle.
   assign thermal_fail = thermal_i && !cancel_hit && state_q inside {StDesc, StLoad, StRun};
@@ -332,12 +334,13 @@ module gn_seq_ctl
               work_q        <= work_i;
               unsupported_q <= 1'b0;
               cancelled_q   <= work_cancelled_i || taken_cancel;
-              failed_q      <= 1'b0;
-              err_code_q    <= ErrNone;
+              failed_q      <= taken_thermal;
+              err_code_q    <= taken_thermal ? ErrThermalCrit : ErrNone;
               err_addr_q    <= '0;
               res_seen_q    <= '0;
               wr_done_q     <= 1'b0;
-              state_q       <= (work_cancelled_i || taken_cancel) ? StEvent : StCost;
+              state_q       <= (work_cancelled_i || taken_cancel || taken_thermal) ? StEvent
+                               : StCost;
             end
           end
           StCost: begin
@@ -348,6 +351,10 @@ module gn_seq_ctl
             end else if (cancel_hit) begin
               cancelled_q <= 1'b1;
               state_q     <= StEvent;
+            end else if (thermal_i) begin
+              failed_q   <= 1'b1;
+              err_code_q <= ErrThermalCrit;
+              state_q    <= StEvent;
             end else begin
               desc_q         <= DescX;
               res_expected_q <= work_q.gemm.residual_en ? 2'd3 : 2'd2;
@@ -655,6 +662,10 @@ module gn_seq_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni) evt_valid_o |-> $onehot0(
       {evt_o.error, evt_o.unsupported, evt_o.cancelled}
   ));
+
+  a_thermal_taken_fails :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+      state_q == StIdle && work_valid_i && taken_thermal |=> state_q == StEvent && failed_q);
 
   a_res_done_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -172,7 +172,5 @@ static void add_mut_seq_tests(std::vector<Test>& list) {
       ok = run_items(h, "thermal_flag_at_take/after", next) && ok;
     }
     return ok && c.failures == 0;
-  },
-                  "the sequencer counts the flag only from its descriptor state, so a flag that ends "
-                  "within two cycles of the take lets the item run"});
+  }});
 }
