@@ -365,8 +365,6 @@ The failing test cases and missed targets are listed in the table.
      - M = 32 and K = 8 over ten 32x32 tiles takes 1,341 cycles against the bound of 1,331 (1,486 before the array had capture registers). The cycle model charges every tile the longest of its compute, ``R + D``, its drain, its epilogue and its accumulator buffer traffic (65 cycles for this tile). The array now takes a tile every ``R + D - 1`` cycles (``short_k_overlap``, test-array), so the remaining cycle or so per tile lies outside the array. The likely cause is the accumulator buffer, where the OS drain still takes every bank for 32 cycles per tile at priority and the epilogue's reads wait, but this was not measured.
    * - ``random_gemm_bounds`` (test-pu-known)
      - One of the 24 GEMMs, M = 28, K = 14, N = 389, FP8 with the dataflow chosen by rule (OS), takes 1,520 cycles against its bound of 1,515, the same excess of about one cycle per short OS tile. The other 23 meet their bounds.
-   * - ``thermal_flag_at_take`` (test-pu-known)
-     - A GEMM that leaves the PU's queue while the critical flag is in effect must fail at once with code 0x08 and issue no read and no write (interface specification, section 14.4). With the flag in effect only in the cycle in which the sequencer takes the item, or in that cycle and the next, the item runs to its end with OK, 60 reads and 18 write bursts, in both dataflows. A flag that starts a cycle before the work handshake and lasts four cycles fails the item as specified. ``gn_seq_ctl`` fails an item for the flag only in its descriptor, load and run states, so the take cycle and the cost cycle after it are not covered, while the collective unit fails such an item (``coll_critical_in_queue``). The design is not changed here.
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)
@@ -381,8 +379,6 @@ The failing test cases and missed targets are listed in the table.
      - Every record and every Y byte matches the model, but the commands miss their bounds of section 12.2 and ROTARY reads some X beats twice. On ``GnCfgDual`` at seed 11 ``vector_rotary`` took 462 cycles against 429, a column entry 580 against 521, a pieces entry 468 against 459 and ROTARY with HEAD_DIM 6 1,804 against 1,023 (7,758 against 3,007 over three units). The causes are those of ``vector_rotary_d24_6`` and ``vector_rotary_d6_7`` above: the table row waits for a second read latency after the position, heads below 32 elements issue one head per block, and a column entry leaves the output stage one byte per piece. A unit of whole heads that starts inside a 64-byte beat loads that beat again, so a beat shared by two units is read twice, where section 9.2.7 reads every X byte once but the ``Tld`` term of section 12.2 charges each unit its own beats. The specification does not settle which of the two rules holds, and the design follows the second.
    * - ``chunked_os_s_dual``, ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``, ``chunked_errors``, ``chunked_backpressure`` (test-top), and in ``make regress`` ``chunked_os_m8_k16384``, ``chunked_os_m32_k4096``, ``chunked_os_m5``, ``chunked_groups``, ``is_long_k``, ``exactness_limit``, ``chunked_latency_200`` (test-top)
      - Each case runs a GEMM whose activations exceed the 64 KB activation buffer (``M x roundup(K, 64) > 65536``), with the model's ``chunked_loads`` flag on (test plan, section 5.4). Chunked activation loads are not built, so every such GEMM completes UNSUPPORTED where the model expects its result. ``is_long_k`` and ``exactness_limit`` also hold IS GEMMs across K tiles, which pass in ``is_k_tiles_k4096``, but their cases at K = 16,384 with M of 8 and more need chunks. The cases stay listed until chunked loads are built.
-   * - ``vector_pu_masks`` (test-top-full)
-     - The case runs RMSNORM with the element-wise operators on several PU masks. It passes on ``GnCfgDual`` since RMSNORM was built, but the 16-PU build of this release has not run it outside CI, so it stays listed until a run shows it passing.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test runs ``errors_two_commands`` under the backpressure mode and then checks that the mode stalled each of AR, AW and W at least once. In the CI run after the write engine was changed to open a burst in the cycle it closes the last one, it saw 98 AR, 0 AW and 4 W stalls on ``GnCfgDual`` and failed on that coverage check alone, while the same test passes on ``GnCfgFull``. Its results and records matched the model. The cause lies in the test. On ``GnCfgDual`` its only HBM writes are the one-beat Y rows of the last GEMM (M = 3 on two PUs, so six bursts), because the two failing GEMMs stop on their X reads and the GEMM behind them is aborted, and a stall drawn in 30% of cycles can miss all six. With the harness seeds 1 to 8 (``--seed``) of ``build/top/dual/tb/gn_tb``, seed 1 gives 98, 0 and 4 stalls and seed 7 gives 99, 6 and 0, both failing on this check alone, and the other six seeds pass. The design is not at fault. The test needs more write bursts on ``GnCfgDual``, for example a larger last GEMM.
    * - Mutant M11 (make regress)
