@@ -142,10 +142,11 @@ link credit proof in `make test` needs. Builds never use `-march=native`.
 All makes of a CI run take their jobs from one GNU make jobserver of `JOBS`
 slots, one per core but at most one per 2 GB of available memory. `make test`
 alone uses the caller's `make -jN`, or else `JOBS` slots (2 by default).
-Verilator's C++ is compiled through ccache in `build/ccache`. The mutant
-rows share one copy of the tree, in which each unit testbench is built once
-and each row is chosen at run time through `GN_MUTANT` (test plan, section
-7.1), and a row's test stops at its first failing case or cycle watchdog
+Verilator's C++ is compiled through ccache in `build/ccache`. In
+`make mutants` the rows share one copy of the tree, in which each unit
+testbench is built once and each row is chosen at run time through
+`GN_MUTANT` (test plan, section 7.1). The CI rows are each applied to a copy
+of their own. A row's test stops at its first failing case or cycle watchdog
 expiry.
 
 ## 3 Results
