@@ -110,7 +110,8 @@ static void add_mut_seq_tests(std::vector<Test>& list) {
 
   // A GEMM that leaves the queue while the flag is in effect fails at once (code 0x08) and
   // issues no read and no write, also when the flag lasts only for the cycle in which the
-  // sequencer takes the item (the cycle after the work handshake) or that cycle and the next.
+  // sequencer takes the item (the cycle after the work handshake), that cycle and the next,
+  // or the next alone.
   list.push_back({"thermal_flag_at_take", [](Harness& h) {
     Checker c{"thermal_flag_at_take"};
     Allocator alloc;
@@ -118,10 +119,13 @@ static void add_mut_seq_tests(std::vector<Test>& list) {
     struct Pulse {
       const char* name;
       int lead;
+      int delay;
       int cycles;
     };
-    const Pulse pulses[] = {{"take cycle only", 0, 1}, {"take cycle and the next", 0, 2},
-                            {"from before the handshake", 1, 4}};
+    const Pulse pulses[] = {{"take cycle only", 0, 0, 1},
+                            {"take cycle and the next", 0, 0, 2},
+                            {"from before the handshake", 1, 0, 4},
+                            {"cycle after the take only", 0, 1, 1}};
     uint32_t seq = 640;
 
     for (int dataflow = 1; dataflow <= 2; dataflow++) {
@@ -143,12 +147,14 @@ static void add_mut_seq_tests(std::vector<Test>& list) {
         const uint64_t writes = h.hbm.aw_count;
 
         // the flag is in effect from the cycle after critical_next_i is set
-        h.critical = true;
+        h.critical = pulse.delay == 0;
         for (int i = 0; i < pulse.lead; i++) h.tick();
         h.to_send.push_back(it);
         h.tick();
         if (h.accepted.size() != 1) c.fail("%s, %s: item not accepted at once", flow, pulse.name);
-        for (int i = 1; i < pulse.cycles - pulse.lead; i++) h.tick();
+        for (int i = 1; i < pulse.delay; i++) h.tick();
+        h.critical = true;
+        for (int i = 1; i < pulse.cycles - pulse.lead + (pulse.delay != 0 ? 1 : 0); i++) h.tick();
         h.critical = false;
 
         if (!run_until_events(h, 1, kWatchdog))
