@@ -2540,7 +2540,10 @@ M885, which no test at the unit's ports can reach.
 
 Rows M886 and M887 were written by hand for the rule that fails a GEMM
 taken while the critical flag is in effect: the flag at the take (M886) and
-in the cost cycle (M887). Both name ``thermal_flag_at_take``.
+in the cost cycle (M887). Both name ``thermal_flag_at_take`` and were killed
+by it (``scripts/mutants.py run --copy --ids``). M887 survived the first
+version of the case, whose flag always covered the take cycle, and was
+killed once the case also put the flag in the cycle after the take alone.
 
 7.3 Equivalence proofs
 ----------------------
