@@ -732,11 +732,6 @@ void check_vector_engine() {
   Model built(config_dual());
   built.cmd_size = 16;
   built.cpl_size = 16;
-  check(built.execute(vector_slot(soft, 1)).record.status == kStatusUnsupported,
-        "SOFTMAX is unsupported until the row operators are built");
-  check(built.execute(wide).record.status == kStatusOk, "ADD runs in this release");
-  model.vector_built = true;
-  check(model.cycle_bound(wide) == 4844, "ADD of 8 rows of 4,096 FP32 values is bounded by 4,844 cycles");
   VectorBody topk = add_body(8, 64);
   topk.op         = VecOp::kTopk;
   topk.x2_addr    = 0;
@@ -744,6 +739,12 @@ void check_vector_engine() {
   topk.topk_k     = 2;
   topk.scale      = 1.0f;
   topk.y_stride   = 64;
+  check(built.execute(vector_slot(soft, 1)).record.status == kStatusOk, "SOFTMAX runs in this release");
+  check(built.execute(vector_slot(topk, 1)).record.status == kStatusUnsupported,
+        "TOPK is unsupported until the top-k unit is connected");
+  check(built.execute(wide).record.status == kStatusOk, "ADD runs in this release");
+  model.vector_built = true;
+  check(model.cycle_bound(wide) == 4844, "ADD of 8 rows of 4,096 FP32 values is bounded by 4,844 cycles");
   check(model.cycle_bound(vector_slot(topk, 1)) == 1074, "TOPK of 8 rows of 64 experts is bounded by 1,074 cycles");
 
   // a small ADD on both PUs, its reads and writes
