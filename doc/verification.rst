@@ -383,23 +383,22 @@ and M874 were stopped before they ended. M879 and M880 were not started.
 The ``GnCfgFull`` list, ``perf_dual``, the other regress-only cases and
 the other mutant rows were not run on this release.
 
-``make regress`` was not run whole on the release that added SOFTMAX (the
-last row of the table), the
-mutant proofs and the fix of the critical flag at the take either. Its parts
-were run as follows. ``make test-top-full SUITE=regress`` ran on the RTL of
-the previous release (commit 53071e7, which changed only the mutant table)
-and passed all 51 cases, ``vector_pu_masks`` among them, which then left the
-known failures (8,962 CPU seconds, 2 h 15 min at low priority on a shared
-machine). On the RTL of this release, the ``GnCfgDual`` CI list and
-``make test-pu`` ran in CI (section 2.1). Mutant rows were run one at a time
-with ``scripts/mutants.py run --ids``: 88 rows of the control, DMA, buffer,
-link, thermal and vector units (all killed but M885, now waived), 18 rows of
-the sequencer, the collective unit, the K tiles and the top level (all
-killed), 21 vector rows of the PU (all killed but M762 and M802) and the new
-M886 and M887 (killed). The new SOFTMAX rows M900 to M929, rows M402, M404
-and M405, ``test-pu-layout``, ``perf_dual`` and the regress-only
-``GnCfgDual`` cases were not run on this release. The first partial runs of
-the schema copy are described in section 7.1.
+``make regress`` was not run whole on the release that added SOFTMAX (the last
+row of the table), the mutant proofs and the fix of the critical flag at the
+take either. Its parts were run as follows. ``make test-top-full
+SUITE=regress`` ran on the RTL of the previous release (commit 53071e7, which
+changed only the mutant table) and passed all 51 cases, ``vector_pu_masks``
+among them, which then left the known failures (8,962 CPU seconds, 2 h 15 min
+at low priority on a shared machine). On the RTL of this release, the
+``GnCfgDual`` CI list and ``make test-pu`` ran in CI (section 2.1). Mutant
+rows were run one at a time with ``scripts/mutants.py run --ids``: 88 rows of
+the control, DMA, buffer, link, thermal and vector units (all killed but M885,
+now waived), 18 rows of the sequencer, the collective unit, the K tiles and
+the top level (all killed), 21 vector rows of the PU (all killed but M762 and
+M802) and the new M886 and M887 (killed). The new SOFTMAX rows M900 to M929,
+rows M402, M404 and M405, ``test-pu-layout``, ``perf_dual`` and the regress-
+only ``GnCfgDual`` cases were not run on this release. The first partial runs
+of the schema copy are described in section 7.1.
 
 3 Cover points
 ==============
