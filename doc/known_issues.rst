@@ -159,6 +159,8 @@ The checks below are missing or limited in this release.
      - The VECTOR tests of row operators, ROTARY and Y_LAYOUT were run against the design of this release, where those operators complete UNSUPPORTED and a KV entry completes FAILED as illegal, and every one of them failed on its record, its Y bytes or its reads (Test Plan, section 5.5). That shows that their checks can fail, but not that every expectation is right, and an error in a test can still show when the vector core lands. The element-wise tests pass.
    * - Edge values that the definitions and the edge-case table give differently
      - The edge-case table of section 9.2.6 of the interface specification gives ``B[0]`` for LAYERNORM with one valid element and ``l_prev`` in the state of a fully masked SOFTMAX_BLOCK row. The definitions give ``fma(+0, P[0], B[0])`` and ``fma(l_prev, 1, +0)``, which are +0 where ``B[0]`` or ``l_prev`` is -0. The model follows the definitions. The tests use no -0 there, so they do not depend on the difference.
+   * - The whole mutant table is not run in CI
+     - CI runs the 30 rows marked ``yes`` and ``make mutants-prove``, and ``make mutants`` runs every other row. The schema copy of the test plan (section 7.1) builds each testbench once for all rows, but it has not been run to the end over the whole table: two partial runs on a machine loaded to about 20 finished 9 rows, all killed. Until a whole run shows its time and its outcome for every row, the rows marked ``no`` stay out of CI, and the CI run does not print the counts of the whole table. Seven rows survive their tests and are listed one by one below (M11, M33, M52, M762, M802, M806, M808), and two are waived (M23, whose proof did not finish, and M885, whose bounded check did not reach the cycle in which it could differ).
    * - SOFTMAX mutant rows not run
      - Rows M900 to M929 of the mutant table target SOFTMAX on the row engine. Each run rebuilds the PU testbench, which took about 19 minutes on the shared machine of this release (``make build/pu/Vgn_pu_tb``), so none of them has been run with ``scripts/mutants.py run --ids`` and none is known to be killed.
    * - Size of the row engine's file
@@ -256,7 +258,7 @@ The checks below are missing or limited in this release.
    * - The collective unit's source valid misses 2.6 ns by 148 ps
      - ``make synth-coll`` after the stream queues were added finds no path from an input port to an output port, but ten endpoints fail by up to 148 ps, from the item register through 31 levels of the stream plan to ``link_src_valid_o``, which has half the cycle as its output budget. Registering the source valid of each stream, or decoding the plan one cycle earlier, was not tried.
    * - The CI run exceeds its CPU budget
-     - The CI run of this release (``.ci/run`` on a fresh clone, an otherwise idle 8-core machine, 8 job slots) took 1,714 s, within the 30 minutes by 86 s, and 12,385 CPU seconds (user plus system), 38 % above the 9,000 allowed: lint 373, elaboration 1,050 and ``make test MUTANTS=ci`` 10,962. This is the third attempt at the budget. The run before the last build change took 10,133 CPU seconds. The ``GnCfgDual`` testbench is now verilated hierarchically and the reference model is compiled once, which saved about 1,040 CPU seconds measured target by target (test plan, section 2.1), but the tests of the row engine, ROTARY, the KV entries, IS across K tiles and the POLICY 0 table, and the operators that now run instead of completing UNSUPPORTED, added more. No test was dropped. On a 2-core machine the same work is estimated at about 105 minutes, within the two hours of CI but without much room. CI now runs every mutant row that is not waived or proved from one schema copy (test plan, section 7.1), so no row rebuilds its testbench, but the copy builds every row target's testbench again and a survivor runs its whole test. Two partial runs of the whole table took 2,814 and 3,402 CPU seconds without reaching its end, so the whole table in CI is expected to push the run well past the budget and has not been measured. The other large items are the elaboration (53 % the ``check`` pass) and the 16-PU build.
+     - The CI run of this release (``.ci/run`` on a fresh clone, an otherwise idle 8-core machine, 8 job slots) took 1,714 s, within the 30 minutes by 86 s, and 12,385 CPU seconds (user plus system), 38 % above the 9,000 allowed: lint 373, elaboration 1,050 and ``make test MUTANTS=ci`` 10,962. This is the third attempt at the budget. The run before the last build change took 10,133 CPU seconds. The ``GnCfgDual`` testbench is now verilated hierarchically and the reference model is compiled once, which saved about 1,040 CPU seconds measured target by target (test plan, section 2.1), but the tests of the row engine, ROTARY, the KV entries, IS across K tiles and the POLICY 0 table, and the operators that now run instead of completing UNSUPPORTED, added more. No test was dropped. On a 2-core machine the same work is estimated at about 105 minutes, within the two hours of CI but without much room. CI runs the 30 mutant rows marked ``yes``, each in a copy of its own. The whole table in the schema copy (test plan, section 7.1) builds every row target's testbench again and runs each survivor's whole test. Two partial runs of it took 2,814 and 3,402 CPU seconds without reaching its end, so the whole table in CI is expected to push the run well past the budget and has not been measured. The other large items are the elaboration (53 % the ``check`` pass) and the 16-PU build.
    * - The backpressure mode covers the HBM ports only
      - Host and MSI stalls are a mode of their own (test plan, section 5.7), never combined with the HBM backpressure mode, and the HBM write model never takes W before its AW.
    * - Units past the split size
