@@ -383,20 +383,21 @@ void test_unsupported(Bench& b) {
   b.sb.stage(moe);
 
   // a legal VECTOR whose operator is not built
-  VectorBody soft;
-  soft.op       = VecOp::kSoftmax;
-  soft.rows     = 1;
-  soft.cols     = 16;
-  soft.scale    = 1.0f;
-  soft.x_addr   = 0x100000;
-  soft.y_addr   = 0x200000;
-  soft.x_stride = 64;
-  soft.y_stride = 64;
+  VectorBody topk;
+  topk.op       = VecOp::kTopk;
+  topk.rows     = 1;
+  topk.cols     = 16;
+  topk.topk_k   = 2;
+  topk.scale    = 1.0f;
+  topk.x_addr   = 0x100000;
+  topk.y_addr   = 0x200000;
+  topk.x_stride = 64;
+  topk.y_stride = 64;
   Header header;
   header.opcode  = kOpVector;
   header.pu_mask = 1;
   header.tag     = 0x900 + kOpVector;
-  b.sb.stage(encode_vector(header, soft));
+  b.sb.stage(encode_vector(header, topk));
   GemmSpec s = spec(8, 64, 32, kInt8, kOutFp32, 0x3);
   s.policy   = kPolIsS;
   b.sb.stage(b.sb.gemm(s, 0x910));
