@@ -258,7 +258,7 @@ The checks below are missing or limited in this release.
    * - The collective unit's source valid misses 2.6 ns by 148 ps
      - ``make synth-coll`` after the stream queues were added finds no path from an input port to an output port, but ten endpoints fail by up to 148 ps, from the item register through 31 levels of the stream plan to ``link_src_valid_o``, which has half the cycle as its output budget. Registering the source valid of each stream, or decoding the plan one cycle earlier, was not tried.
    * - The CI run exceeds its CPU budget
-     - The CI run of this release (``.ci/run`` on a fresh clone, an otherwise idle 8-core machine, 8 job slots) took 1,714 s, within the 30 minutes by 86 s, and 12,385 CPU seconds (user plus system), 38 % above the 9,000 allowed: lint 373, elaboration 1,050 and ``make test MUTANTS=ci`` 10,962. This is the third attempt at the budget. The run before the last build change took 10,133 CPU seconds. The ``GnCfgDual`` testbench is now verilated hierarchically and the reference model is compiled once, which saved about 1,040 CPU seconds measured target by target (test plan, section 2.1), but the tests of the row engine, ROTARY, the KV entries, IS across K tiles and the POLICY 0 table, and the operators that now run instead of completing UNSUPPORTED, added more. No test was dropped. On a 2-core machine the same work is estimated at about 105 minutes, within the two hours of CI but without much room. CI runs the 30 mutant rows marked ``yes``, each in a copy of its own. The whole table in the schema copy (test plan, section 7.1) builds every row target's testbench again and runs each survivor's whole test. Two partial runs of it took 2,814 and 3,402 CPU seconds without reaching its end, so the whole table in CI is expected to push the run well past the budget and has not been measured. The other large items are the elaboration (53 % the ``check`` pass) and the 16-PU build.
+     - The last CI run of this release (``.ci/run`` on a fresh clone, 8 cores, 8 job slots) passed in 1,927 s, 127 s over the 30 minutes, and 13,146 CPU seconds (user plus system), 46 % above the 9,000 allowed: lint 380, elaboration 1,118 and ``make test MUTANTS=ci`` 11,648. A ``GnCfgDual`` testbench build ran beside it for about 25 minutes. The run before it, on the same tree less the fix of a model check and two test changes, took 1,661 s and 11,120 CPU seconds with a mutant copy running beside it, and failed only that model check. The attempts at the budget before this release took 12,385 and 10,133 CPU seconds. SOFTMAX, its 16 PU cases, the new PU cases written against surviving mutants and the equivalence proof of M21 (about 170 CPU seconds) were added this release. The run before the last build change took 10,133 CPU seconds. The ``GnCfgDual`` testbench is now verilated hierarchically and the reference model is compiled once, which saved about 1,040 CPU seconds measured target by target (test plan, section 2.1), but the tests of the row engine, ROTARY, the KV entries, IS across K tiles and the POLICY 0 table, and the operators that now run instead of completing UNSUPPORTED, added more. No test was dropped. On a 2-core machine the same work is estimated at about 105 minutes, within the two hours of CI but without much room. CI runs the 30 mutant rows marked ``yes``, each in a copy of its own. The whole table in the schema copy (test plan, section 7.1) builds every row target's testbench again and runs each survivor's whole test. Two partial runs of it took 2,814 and 3,402 CPU seconds without reaching its end, so the whole table in CI is expected to push the run well past the budget and has not been measured. The other large items are the elaboration (53 % the ``check`` pass) and the 16-PU build.
    * - The backpressure mode covers the HBM ports only
      - Host and MSI stalls are a mode of their own (test plan, section 5.7), never combined with the HBM backpressure mode, and the HBM write model never takes W before its AW.
    * - Units past the split size

@@ -182,8 +182,8 @@ Each figure names the make target that measured it.
 | Link rate in steady state | one flit per cycle per hop | 96 flits in 96 cycles over 15 hops | `make test-link` |
 | Command ring protocol model, 3 PUs, 3 commands, 2 semaphores | no error | no error, 944,763 states | `make model-ring` |
 | Link credit model, 3 routers, bidirectional ring, credit depth 2, one queued forward-only item | no error | no error, 1,567,327 states, 8 covers, 11 of 11 model mutants caught | `make model-link` |
-| CI run, 8 cores, 8 job slots | at most 30 minutes | 1,714 s (lint 189 s and elaboration 862 s beside `make test MUTANTS=ci`, which took 1,714 s with its 30 CI mutants), on an otherwise idle machine | `.ci/run` |
-| CI run, CPU time (user plus system) | at most 150 CPU-minutes (9,000 s) | 12,385 s, missed (lint 373 s, elaboration 1,050 s, `make test MUTANTS=ci` 10,962 s) | `.ci/run` |
+| CI run, 8 cores, 8 job slots | at most 30 minutes | 1,927 s, missed (lint 207 s and elaboration 1,097 s beside `make test MUTANTS=ci`, which took 1,927 s with its 30 CI mutants), with a `GnCfgDual` testbench build of about 25 minutes beside it; the run before it, on the same tree less two test fixes, took 1,661 s | `.ci/run` |
+| CI run, CPU time (user plus system) | at most 150 CPU-minutes (9,000 s) | 13,146 s, missed (lint 380 s, elaboration 1,118 s, `make test MUTANTS=ci` 11,648 s); 11,120 s in the run before it | `.ci/run` |
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built. The specification's cycle bound for the shape is 9,072 cycles | `make test-model` (bound only) |
 | Attention accuracy against float64 | 1 BF16 ulp on 99.9 %, 2 on all (the vector target) | not built in RTL. The specified arithmetic in the reference model: 32.0 % within 1 ulp, 45.6 % within 2, worst error 0.0074 of the range of V, because P is E4M3 (missed, see Known Issues) | `make test-py` |
 | Reduce of 16 partial 8x1024 blocks to one PU, FP32 output, read latency 150, doorbell to completion record | at most 1,200 cycles | 856 cycles, bit-exact, within the cycle-model bound of 958 | `make test-top-full` (also `make perf-reduce`) |
