@@ -338,6 +338,22 @@ killed. The run meets the 30 minutes with 86 s to spare and misses the CPU
 budget by 38 %, which the Known Issues list. On a 2-core machine the same
 work is estimated at about 105 minutes, within the two hours of CI.
 
+The last run of ``.ci/run`` on the release that added SOFTMAX, the mutant
+proofs and the PU cases written against surviving mutants, on a fresh clone
+with an empty home directory in 8 job slots, passed in 1,927 s and 13,146 CPU
+seconds: lint 207 s and 380 CPU seconds, elaboration 1,097 s and 1,118 CPU
+seconds, ``make test MUTANTS=ci`` 1,927 s and 11,648 CPU seconds. A
+``GnCfgDual`` testbench build ran beside it for about 25 minutes, so the
+figures are high. The run before it, on the same tree less the fix of one
+model check and two test changes, took 1,661 s and 11,120 CPU seconds with a
+mutant copy beside it, and failed only that check. The ``GnCfgDual`` list
+passed 145 cases with 36 known failures, ``make test-pu`` passed 173 cases
+with 7 known failures, ``make mutants-prove`` proved M21 in 196 s, and all 30
+CI mutants were killed. The run misses the 30 minutes by 127 s and the CPU
+budget by 46 %, which the Known Issues list. On a 2-core machine the same work
+is estimated at about 110 minutes, within the two hours of CI but with little
+room.
+
 2.2 Regression runs
 -------------------
 
