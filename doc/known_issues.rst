@@ -160,9 +160,9 @@ The checks below are missing or limited in this release.
    * - Edge values that the definitions and the edge-case table give differently
      - The edge-case table of section 9.2.6 of the interface specification gives ``B[0]`` for LAYERNORM with one valid element and ``l_prev`` in the state of a fully masked SOFTMAX_BLOCK row. The definitions give ``fma(+0, P[0], B[0])`` and ``fma(l_prev, 1, +0)``, which are +0 where ``B[0]`` or ``l_prev`` is -0. The model follows the definitions. The tests use no -0 there, so they do not depend on the difference.
    * - The whole mutant table is not run in CI
-     - CI runs the 30 rows marked ``yes`` and ``make mutants-prove``, and ``make mutants`` runs every other row. The schema copy of the test plan (section 7.1) builds each testbench once for all rows, but it has not been run to the end over the whole table: two partial runs on a machine loaded to about 20 finished 9 rows, all killed. Until a whole run shows its time and its outcome for every row, the rows marked ``no`` stay out of CI, and the CI run does not print the counts of the whole table. Seven rows survive their tests and are listed one by one below (M11, M33, M52, M762, M802, M806, M808), and two are waived (M23, whose proof did not finish, and M885, whose bounded check did not reach the cycle in which it could differ).
-   * - SOFTMAX mutant rows not run
-     - Rows M900 to M929 of the mutant table target SOFTMAX on the row engine. Each run rebuilds the PU testbench, which took about 19 minutes on the shared machine of this release (``make build/pu/Vgn_pu_tb``), so none of them has been run with ``scripts/mutants.py run --ids`` and none is known to be killed.
+     - CI runs the 30 rows marked ``yes`` and ``make mutants-prove``, and ``make mutants`` runs every other row. The schema copy of the test plan (section 7.1) builds each testbench once for all rows, but it has not been run to the end over the whole table: two partial runs on a machine loaded to about 20 finished 9 rows, all killed. Until a whole run shows its time and its outcome for every row, the rows marked ``no`` stay out of CI, and the CI run does not print the counts of the whole table. Twelve rows survive their tests and are listed below (M11, M33, M52, M762, M802, M806, M808, and the SOFTMAX rows M900, M903, M905, M914, M918), and two are waived (M23, whose proof did not finish, and M885, whose bounded check did not reach the cycle in which it could differ).
+   * - SOFTMAX mutant survivors M900, M903, M905, M914, M918 (make regress)
+     - Of the 30 rows written for SOFTMAX on the row engine, each naming one ``test-pu`` case, 25 are killed. M900 (the sum pass without the maximum gate), M903 (the result FIFO's room ignored), M905 (the lane maxima carried across rows), M914 (the staging file copied while the tree still reads the held file) and M918 (the residual of the maximum dropped) survive their named cases (``scripts/mutants.py run --copy --ids``). By reading, M918 needs logits whose maximum has a nonzero residual and M905 rows whose maximum lies in an earlier row's lanes, which the cases may not hold. No case was written for them and no proof was run.
    * - Size of the row engine's file
      - ``gn_pu_vec_row.sv`` holds 791 lines, about 660 of them logic, above the 600 lines of the coding rules. The response streams now use ``gn_pu_vec_rsp``, the write pieces ``gn_pu_vec_out`` and the variance step its own module, but the issue counters, the join and the softmax instance still share one file.
    * - SOFTMAX_BLOCK state reads of units of fewer than four rows

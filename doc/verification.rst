@@ -411,10 +411,12 @@ rows were run one at a time with ``scripts/mutants.py run --ids``: 88 rows of
 the control, DMA, buffer, link, thermal and vector units (all killed but M885,
 now waived), 18 rows of the sequencer, the collective unit, the K tiles and
 the top level (all killed), 21 vector rows of the PU (all killed but M762 and
-M802) and the new M886 and M887 (killed). The new SOFTMAX rows M900 to M929,
-rows M402, M404 and M405, ``test-pu-layout``, ``perf_dual`` and the regress-
-only ``GnCfgDual`` cases were not run on this release. The first partial runs
-of the schema copy are described in section 7.1.
+M802) and the new M886 and M887 (killed). After the CI run, the new SOFTMAX
+rows M900 to M929 and rows M402, M404 and M405 were run in copies of their own
+(28 of 33 killed, M900, M903, M905, M914 and M918 survived, section 7).
+``test-pu-layout``, ``perf_dual`` and the regress-only ``GnCfgDual`` cases
+were not run on this release. The first partial runs of the schema copy are
+described in section 7.1.
 
 3 Cover points
 ==============
@@ -2402,7 +2404,7 @@ or ``test-vec`` for the bypass, and they are marked ``no``. They were run with
 ``scripts/mutants.py run --ids M400 ... M410`` on the first commit of the
 unit, and every one was killed by its named case, M410 through the
 sequencer's assertion ``a_res_done_expected``. M402 to M408 have since moved
-with their text to new lines. Run again there and killed: M403 by ``vector_add_formats`` (wrong Y bytes), M406 by ``vector_add_8x4096_fp32`` (wrong Y bytes), M407 by ``vector_read_error`` (wrong error address in the record) and M408 by ``vector_dequant_long_rows`` (wrong Y bytes). Not run again for lack of time: M402, M404 and M405. M409 keeps its line, which has not changed since the run. M401 left the
+with their text to new lines. Run again there and killed: M403 by ``vector_add_formats`` (wrong Y bytes), M406 by ``vector_add_8x4096_fp32`` (wrong Y bytes), M407 by ``vector_read_error`` (wrong error address in the record) and M408 by ``vector_dequant_long_rows`` (wrong Y bytes). M402, M404 and M405 were run later with ``scripts/mutants.py run --copy --ids`` and killed by ``vector_add_formats``, ``vector_mul_formats`` and ``vector_dequant_formats``. M409 keeps its line, which has not changed since the run. M401 left the
 table, because its line (MUL runnable only without an activation) is gone
 now that MUL runs with every activation.
 
@@ -2688,9 +2690,15 @@ residual word of the pair order, the lanes of a masked row, the weight
 scale, the multiplier of the sums, the EXP argument, the pair value, the
 softmax arguments of the shared units and SCALE of the residual. Each names
 one ``test-pu`` case and is marked ``no``.
-None of them has been run (Known Issues, section 3), because each run
-rebuilds the PU testbench, which took about 19 minutes on the shared
-machine of this release (``make build/pu/Vgn_pu_tb``).
+All 30 were run with ``scripts/mutants.py run --copy --ids`` after the
+release's CI run, eight job slots on an otherwise idle machine. 25 were killed
+by their named cases (``vector_softmax_pairs``, ``vector_softmax_formats``,
+``vector_softmax_edges`` and the ``vector_softmax_bound_`` cases), by wrong
+bytes, an assertion or the case's watchdog. M900 (the sum pass without the
+maximum gate), M903 (the result FIFO's room ignored), M905 (the lane maxima
+carried across rows), M914 (the staging file copied while the tree still reads the held file) and M918 (the residual of the maximum dropped)
+survived. They are listed in the Known Issues and in
+``dv/known_failures.txt``, and no case was written for them at this release.
 
 8 Code coverage
 ===============
