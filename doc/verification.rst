@@ -1210,10 +1210,31 @@ with the collective tests (section 5.1).
 5.3 Attention tests
 -------------------
 
-ATTENTION is not built in this release, so the top-level tests below are
-planned and not yet written. Each is to compare every Y byte with the
-reference model, and every command that the test does not mark as irregular
-with its bound of section 12.4 of the interface specification.
+The ATTENTION tests live in ``dv/tests/gn_attention_tests.h`` and run on
+``GnCfgDual``. The command engine of the reference model completes ATTENTION
+UNSUPPORTED, as the release does, so each test sets the scoreboard's
+``attention_built`` flag. The scoreboard then takes every legal ATTENTION
+through the model's attention reference (``attention_execute``,
+``attention_legal`` and ``attention_bound``), with the HBM faults and
+critical PUs of the test applied as for a GEMM (sections 9.1.6 and 10 of the
+interface specification). Every Y byte of every PU is compared with the
+model, every other HBM byte must keep its value, the reads must cover the Q
+rows, the valid lengths and the K and V bursts of section 9.1.5 exactly once,
+and every record and error record must match. A command that the test does
+not mark as irregular must retire within its bound of section 12.4, or of
+section 12.3 while a PU is throttled. Each test fails while ATTENTION
+completes UNSUPPORTED, because it holds at least one ATTENTION that must
+retire OK, and the testbench names every UNSUPPORTED record of such a command.
+
+The operands are FP8 codes with exponents from -3 to 2 unless a test gives
+them, drawn separately for every PU of the mask, with the bytes of the tokens
+from CTX to the end of the last burst drawn as well. Q rows lie at a stride of
+192 bytes and Y rows at one spare beat apart, so a read or write of a gap
+shows. FP8 and INT8 outputs get an OUT_SCALE that spreads the model's results
+over the format.
+
+The tests are listed in the table. The two long variants run in ``make
+regress`` only (section 2.1), and the others run in CI.
 
 .. list-table::
    :header-rows: 1
@@ -1224,49 +1245,65 @@ with its bound of section 12.4 of the interface specification.
      - Checks
    * - ``attention_gqa_contexts``
      - 150 / 60
-     - GQA groups of 8 heads at contexts 1, 255, 256, 257 and 4,096, one command each, and 32,768 on ``GnCfgFull``
+     - GQA groups of 8 heads at contexts 1, 255, 256, 257 and 4,096 (one command each, every output format, PU 0, PU 1 and both PUs), and groups of 1 and 5 heads
+   * - ``attention_gqa_context_max``
+     - 150 / 60
+     - A GQA group of 8 heads at 32,768 tokens on both PUs (``make regress``)
    * - ``attention_mqa_contexts``
      - 150 / 60
-     - MQA groups of 9, 32, 33 and 64 heads at context 1 and at 32,768, with the K and V panels replayed for the second head group
+     - MQA groups of 9, 32, 33, 64 and 80 heads at context 1, 33 heads at 130 tokens on both PUs and 80 heads at 71 tokens with FP8 output, so that the panels of a block are replayed for the second and third head groups
+   * - ``attention_mqa_context_max``
+     - 150 / 60
+     - MQA groups of 9, 32, 33, 64 and 80 heads at 32,768 tokens (``make regress``)
    * - ``attention_masked_rows``
      - 150 / 60
-     - Valid lengths 0, 1, 255, 256, 257, CTX and above CTX in one GQA command and one MQA command
+     - Valid lengths 0, 1, 255, 256, 257, CTX, CTX + 1 and 2^32 - 1 in a GQA command on both PUs, 0, 1, 63, 64, 65, 255, 256, 257, CTX, CTX + 1 and 2^32 - 1 in an MQA command, a command whose every row is masked and LEN_EN with every length at CTX
    * - ``attention_extremes``
      - 150 / 60
-     - SCALE 3e38 with tied maxima, FP8 Q, K and V of 0x7E, 0xFE, 0x7F, 0xFF and 0x80, V_SCALE that overflows FP32, and FP8 and INT8 outputs that saturate
+     - SCALE 3e38 with every K row one of three, so the maximum is tied within and across blocks (GQA and MQA), Q, K and V codes 0x7E, 0xFE, 0x7F, 0xFF and 0x80 (GQA and MQA), V_SCALE 3e38 with V of ±448 to FP32 and BF16, FP8 and INT8 outputs at an OUT_SCALE of 1e6, and one valid token with V_SCALE 2^-118
    * - ``attention_slverr_mid``
      - 150 / 60
-     - SLVERR on a V burst of block 7 of 16 with the weight FIFO full, and in a second command on a K burst. Each command fails with the burst's address, the later commands retire ABORTED, no byte outside Y is written, and a clean ATTENTION follows
+     - The target shape with SLVERR on the V burst of token 1,892 (block 7 of 16), which must be a weight-class burst while the weight FIFO is full, then a second command with SLVERR on a K burst. Each fails with the burst's address and one error record, the NOP and the GEMM on PU 1 behind it retire ABORTED, one MSI each, no byte outside Y is written, and a clean ATTENTION follows
    * - ``attention_abort_replay``
      - 150 / 60
-     - An MQA command of 64 heads is aborted by an error of an earlier command on another PU while its bursts wait at RREADY low during the replay of a block. The drain completes and a clean ATTENTION follows
+     - An MQA command of 64 heads and 1,024 tokens on PU 0 is aborted by a weight-burst SLVERR of an earlier GEMM on PU 1 while it streams (it must have taken some but not all of its beats, and some of its bursts must have waited at RREADY low). It retires ABORTED, its reads drain, and a clean MQA command follows
    * - ``attention_interlocks``
      - 150 / 60
-     - The target shape and MQA groups of 32 and 64 heads with the round-robin grants of both buffers withheld at random from the testbench and single-bit errors in score rows, bit-exact, with assertions that no P word is read and no slot is written before it is released
+     - The target shape, then MQA groups of 32 heads on PU 0 and 64 heads on PU 1 at 512 tokens, with read latencies of 150, 40, 200 and 90 cycles on the four read ports and an AR hold of 10 to 300 cycles on a random port every 400 cycles. Bit-exact, the bound not checked
    * - ``attention_head_groups``
      - 150 / 60
-     - The same head data as a command of 8 heads and of 9 heads, and 16 heads as one command and as two of 8, each bit-exact against the model of its own command
+     - The same 700 tokens and Q rows as a GQA command of 8 heads, an MQA command of 9 and one of 16, and two GQA commands of 8, each against the model of its own command. The model must give the 8-head and 9-head commands different bits for some element
    * - ``attention_q_one_port``
      - 150 / 60
-     - 64 heads with Q rows at a stride of 512 bytes, so that they load through one port, at context 1 within its bound
+     - 64 heads with Q rows at a stride of 512 bytes, so that every Q beat uses one port (``Tq`` = 128), at context 1 within the bound, then at a stride of 320 bytes
    * - ``attention_throttled``
      - 150 / 60
-     - The target shape with the throttle set before and in the middle of the command, within the throttled bound, and the critical flag in the middle of a QK tile, a PV tile and the output pass
+     - The target shape with PU 0 throttled before the command and in the middle of it (cycles 3,000 to 6,000), within the throttled bound, then the critical flag in QK(0) and in PV(0) by the cycle model's schedule, and at the first Y write burst, each failing with code 0x08 within ``max(T, c + Lr + Lb + 400)``, with recovery and a clean command
    * - ``attention_engine_reset_mid``
      - 150 / 60
-     - Engine reset in the tenth block of a GQA command on PU 0 with an MQA command queued behind it, and in a second run during the output writes, each then a NOP and a clean ATTENTION within its bound
+     - Engine reset in the tenth block of the target shape on PU 0 with an MQA command queued behind it, and in a second run at its first Y write burst. No record for either, CMD_HEAD at the tail, quiet ports, then a NOP and a clean ATTENTION within their bounds
    * - ``attention_then_gemm``
      - 150 / 60
-     - ATTENTION (8x128 IS and OS tiles) followed at once by a 32x32 OS GEMM and a 16x64 IS GEMM on the same PU, each bit-exact and within its bound
+     - Under one doorbell on PU 0: ATTENTION of 8 heads, a 32-row FP8 OS GEMM, a 16-row INT8 IS GEMM, ATTENTION of 12 heads with FP8 output and an INT8 GEMM, each bit-exact and within the sum of the bounds
    * - ``attention_after_kv_write``
-     - 150 / 60
-     - The decode step of one GQA and one MQA layer: ROTARY and REQUANT write the new K and V entries (rows, Y_LAYOUT 1 and 2), then ATTENTION reads them at CTX = position + 1, with the write response slower than the read. A second run gives the column entry SLVERR on its tenth beat and an engine reset during the pieces entry, and checks that every other byte of the panels is unchanged
+     - 100 / 250
+     - The decode step of a GQA layer (REQUANT writes the K row of token 300 and a GEMM with FP8 output its V row, then ATTENTION at CTX = 301) and of an MQA layer (REQUANT with Y_LAYOUT 1 and 2 writes the entries of token 70, then ATTENTION at CTX = 71), with the write response slower than the read. Then a write SLVERR on the tenth beat of the next column entry, which aborts the ATTENTION behind it, and an engine reset at the first write burst of the next pieces entry. Every other byte of the panels must keep its value, and the entries are written again for a clean ATTENTION
    * - ``attention_backpressure``
      - 200 / 60
-     - The GQA target shape with the HBM backpressure mode and reordering on, bit-exact. The bound is not checked
+     - The target shape and 33 heads at 300 tokens on both PUs with FP8 output, under the HBM backpressure mode, bit-exact, with every kind of stall applied. The bound is not checked
    * - ``perf_attention``
      - 150 / 60
-     - The target of section 13, one GQA group of 8 heads and 4,096 tokens on one PU, within 9,400 cycles
+     - The target of section 13, one GQA group of 8 heads and 4,096 tokens on one PU with FP32 output, within its bound (the model's 9,072 cycles, checked against section 12.4) and within 9,400 cycles
+
+The planned checks that need internal signals cannot be made from the ports
+of ``gn_top`` and are not part of ``attention_interlocks``. They are the
+round-robin grants of the activation and accumulator buffers withheld at
+random, single-bit ECC errors in score rows, and the assertions that no P
+word is read and no slot is written before it is released. They belong to a
+PU-level test once the attention sequencing exists. The points at which
+``attention_throttled`` places the critical flag in a QK and a PV tile come
+from the cycle model, not from the design, so the test cannot show that the
+flag met the tile it names.
 
 The reference model of ATTENTION is checked now. ``make test-model`` runs
 hand-worked cases (the target bound of 9,072 cycles, the waits of short

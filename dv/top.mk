@@ -38,7 +38,7 @@ define locked_compile
   { echo "$(CXX) $(1) -c -o $@ $<"; exec $(OBJCACHE) $(CXX) $(1) -c -o $@ $<; }; done'
 endef
 
-TB_SRCS := $(MODEL_SRCS) $(TOP_HARNESS)/gn_harness.cpp $(TOP_TESTS)/gn_scoreboard.cpp \
+TB_SRCS := $(MODEL_SRCS) $(TOP_MODEL)/gn_attention.cpp $(TOP_HARNESS)/gn_harness.cpp $(TOP_TESTS)/gn_scoreboard.cpp \
            $(TOP_TESTS)/gn_top_tests.cpp
 TB_HDRS := $(MODEL_HDRS) $(wildcard $(TOP_HARNESS)/*.h) $(wildcard $(TOP_TESTS)/*.h) \
            $(TOP_TESTS)/gn_thermal_tests.cpp
@@ -187,7 +187,7 @@ $(TOP_BUILD)/dual/libVgn_tb_top.a: $(TB_RTL) $(RTL_DIR)/gn_top.vlt
 # build in parallel and through ccache. The model and the scoreboard do not
 # see the verilated design, so one set of their objects serves both builds
 # and compiles while Verilator runs.
-TB_SHARED_SRCS := $(MODEL_SRCS) $(TOP_TESTS)/gn_scoreboard.cpp
+TB_SHARED_SRCS := $(MODEL_SRCS) $(TOP_MODEL)/gn_attention.cpp $(TOP_TESTS)/gn_scoreboard.cpp
 TB_SHARED_OBJS := $(patsubst %.cpp,$(TOP_BUILD)/tb/%.o,$(notdir $(TB_SHARED_SRCS)))
 TB_CONFIG_SRCS := $(filter-out $(TB_SHARED_SRCS),$(TB_SRCS))
 tb_objs         = $(TB_SHARED_OBJS) $(patsubst %.cpp,$(TOP_BUILD)/$(1)/tb/%.o,$(notdir $(TB_CONFIG_SRCS)))

@@ -134,7 +134,7 @@ bool Scoreboard::wait_visible(unsigned count, uint64_t budget) {
   bool     unbounded = false;
   for (unsigned i = 0; i < count && i < queue.size(); ++i) {
     unbounded = unbounded || !queue[i].bounded;
-    bounds += model.cycle_bound(queue[i].slot);
+    bounds += bound_of(queue[i].slot);
   }
   if (!unbounded) {
     budget = std::min<uint64_t>(budget, 3 * bounds + 3000);
@@ -171,7 +171,7 @@ void Scoreboard::read_records(unsigned count) {
     CplRecord observed = CplRecord::unpack(bytes.data());
 
     check(!model.blocked(entry.slot), "record for a command the model still holds back: " + observed.describe());
-    const Outcome outcome = model.execute(entry.slot);
+    const Outcome outcome = run_model(entry.slot);
     const uint16_t open_bits = outcome.err_pu_mask_free;
     records.push_back(observed);
     observed.err_pu_mask = static_cast<uint16_t>((observed.err_pu_mask & ~open_bits) |
@@ -225,7 +225,7 @@ unsigned Scoreboard::drain_halted(uint64_t budget) {
   }
   uint64_t bounds = 0;
   for (const Submitted& entry : queue) {
-    bounds += model.cycle_bound(entry.slot);
+    bounds += bound_of(entry.slot);
   }
   const uint64_t end = hw.cycle() + std::min<uint64_t>(budget, 3 * bounds + 5000);
   uint32_t       status;
@@ -256,7 +256,7 @@ void Scoreboard::clear_error() {
 uint64_t Scoreboard::pending_bounds(unsigned count) const {
   uint64_t total = 0;
   for (unsigned i = 0; i < count && i < queue.size(); ++i) {
-    total += model.cycle_bound(queue[i].slot);
+    total += bound_of(queue[i].slot);
   }
   return total;
 }
@@ -284,6 +284,191 @@ void Scoreboard::check_error_log() {
     model.pop_error();
   }
   check(hw.apb_read(kRegErrCount) == 0, "ERR_COUNT after popping every record");
+}
+
+// ============================================================================
+// ATTENTION reference
+// ============================================================================
+
+AttentionRegions attention_regions(const AttentionBody& body) {
+  AttentionRegions regions;
+  const uint64_t   osize = vec_out_size(body.out_fmt);
+  for (uint64_t h = 0; h < body.heads; ++h) {
+    const uint64_t row = body.q_addr + h * body.q_stride;
+    regions.reserved.push_back(Range{row, row + 128});
+    const uint64_t out = body.y_addr + h * body.y_stride;
+    regions.writes.push_back(Range{out, out + 128 * osize});
+  }
+  if (body.len_en) {
+    regions.reserved.push_back(Range{body.len_addr, body.len_addr + round_up(4ull * body.heads, 64)});
+  }
+
+  // K and V in whole bursts, tokens from CTX to the end of the last one included
+  if (attention_is_mqa(body)) {
+    regions.stream.push_back(Range{body.k_addr, body.k_addr + 4096 * ((body.ctx + 31) / 32)});
+    for (uint64_t panel = 0; panel < 4; ++panel) {
+      const uint64_t first = body.v_addr + panel * body.v_panel;
+      regions.stream.push_back(Range{first, first + 32 * round_up(body.ctx, 8)});
+    }
+  } else {
+    regions.stream.push_back(Range{body.k_addr, body.k_addr + 128 * round_up(body.ctx, 2)});
+    regions.stream.push_back(Range{body.v_addr, body.v_addr + 128 * round_up(body.ctx, 2)});
+  }
+  return regions;
+}
+
+uint64_t attention_cycle_bound(const AttentionBody& body, unsigned dim, const Latency& latency, uint32_t duty) {
+  const AttentionBound bound = attention_bound(body, dim, latency.read, latency.response);
+  if (duty == 0) {
+    return bound.total;
+  }
+  auto           thr   = [duty](uint64_t cycles) { return (16 * cycles + duty - 1) / duty + 16; };
+  const uint64_t steps = std::max(bound.array, bound.stream);
+  return bound.total - bound.load - steps + thr(bound.load) + thr(steps);
+}
+
+bool Scoreboard::attention_runs(const CmdSlot& slot) const {
+  const Header header = decode_header(slot);
+  if (!attention_built || header.opcode != kOpAttention) {
+    return false;
+  }
+  const AttentionBody body = attention_decode(slot.words.data());
+  return attention_legal(body, slot.words.data(), header.pu_mask, header.dataflow, header.policy,
+                         model.config().num_pu);
+}
+
+uint64_t Scoreboard::bound_of(const CmdSlot& slot) const {
+  if (!attention_runs(slot)) {
+    return model.cycle_bound(slot);
+  }
+  return attention_cycle_bound(attention_decode(slot.words.data()), model.config().array_dim, model.latency,
+                               model.throttle_duty);
+}
+
+void Scoreboard::mark_attention(const CmdSlot& slot, bool unspecified_data) {
+  if (!attention_runs(slot)) {
+    return;
+  }
+  const Header           header  = decode_header(slot);
+  const AttentionRegions regions = attention_regions(attention_decode(slot.words.data()));
+  for (unsigned pu = 0; pu < model.config().num_pu; ++pu) {
+    if (((header.pu_mask >> pu) & 1u) == 0) {
+      continue;
+    }
+    for (const Range& range : regions.writes) {
+      model.writable[pu].push_back(range);
+      if (unspecified_data) {
+        model.unspecified[pu].push_back(range);
+      }
+    }
+  }
+}
+
+void Scoreboard::cancel(const CmdSlot& slot) {
+  model.cancel(slot);
+  mark_attention(slot, true);
+}
+
+// The engine of the model retires the command as UNSUPPORTED, and the result
+// is then replaced by the one of sections 9.1 and 10.
+Outcome Scoreboard::run_model(const CmdSlot& slot) {
+  const Header header = decode_header(slot);
+  if (!attention_built || header.opcode != kOpAttention) {
+    return model.execute(slot);
+  }
+  Outcome    outcome = model.execute(slot);
+  CplRecord& record  = outcome.record;
+  if (record.status == kStatusAborted) {
+    mark_attention(slot, true);
+    return outcome;
+  }
+  if (record.status != kStatusUnsupported) {
+    return outcome;
+  }
+
+  auto fail = [&](uint8_t code, uint8_t pu, uint16_t pus, uint64_t address) {
+    record.status        = kStatusFailed;
+    record.err_code      = code;
+    record.err_pu_mask   = pus;
+    record.err_addr      = address;
+    outcome.error        = true;
+    outcome.error_record = ErrRecord{code, header.opcode, pu, record.seq, address};
+    model.err_halt       = true;
+    if (model.err_log.size() < model.config().errlog_depth) {
+      model.err_log.push_back(outcome.error_record);
+    } else if (model.err_overflow != 0xFFFFFFFFu) {
+      ++model.err_overflow;
+    }
+    model.raise(1);
+  };
+  if (!attention_runs(slot)) {
+    fail(kErrIllegalCmd, 0xFF, 0, 0);
+    outcome.bound = kShortCommandBound;
+    return outcome;
+  }
+
+  const AttentionBody    body    = attention_decode(slot.words.data());
+  const AttentionRegions regions = attention_regions(body);
+  outcome.bound                  = bound_of(slot);
+
+  // HBM faults and critical PUs, lowest PU first (section 10)
+  uint16_t failing = 0;
+  HbmFault first;
+  bool     faulted = false;
+  for (unsigned pu = 0; pu < model.config().num_pu; ++pu) {
+    if (((header.pu_mask >> pu) & 1u) == 0) {
+      continue;
+    }
+    outcome.reads_per_pu[pu]        = regions.reserved;
+    outcome.weight_reads_per_pu[pu] = regions.stream;
+    bool own = false;
+    for (auto fault = model.faults.begin(); fault != model.faults.end();) {
+      const bool is_read = fault->code == kErrRdSlverr || fault->code == kErrRdDecerr;
+      const bool hit =
+          fault->pu == pu && (is_read ? in_ranges(regions.reserved, fault->address) ||
+                                            in_ranges(regions.stream, fault->address)
+                                      : in_ranges(regions.writes, fault->address));
+      if (!hit) {
+        ++fault;
+        continue;
+      }
+      if (!own && !faulted) {
+        first   = *fault;
+        faulted = true;
+      }
+      own = true;
+      failing |= static_cast<uint16_t>(1u << pu);
+      fault = model.faults.erase(fault);
+    }
+    const auto hot = std::find(model.critical_pus.begin(), model.critical_pus.end(), pu);
+    if (hot != model.critical_pus.end()) {
+      if (!own) {
+        failing |= static_cast<uint16_t>(1u << pu);
+        if (!faulted) {
+          first   = HbmFault{pu, 0, kErrThermal, 0};
+          faulted = true;
+        }
+      }
+      model.critical_pus.erase(hot);
+    }
+  }
+  if (faulted) {
+    fail(first.code, static_cast<uint8_t>(first.pu), failing, first.burst_addr);
+    mark_attention(slot, true);
+    return outcome;
+  }
+
+  mark_attention(slot, false);
+  for (unsigned pu = 0; pu < model.config().num_pu; ++pu) {
+    if (((header.pu_mask >> pu) & 1u) != 0) {
+      attention_execute(body, model.hbm[pu]);
+    }
+  }
+  record.status = kStatusOk;
+  if (header.sem_signal_en) {
+    model.sem.at(header.sem_signal_idx) += header.sem_signal_amount;
+  }
+  return outcome;
 }
 
 // ============================================================================
@@ -542,7 +727,7 @@ void Scoreboard::check_reads() {
     std::map<uint64_t, unsigned> expected;
     for (const Outcome& outcome : outcomes) {
       const bool reads = outcome.record.opcode == kOpGemm || outcome.record.opcode == kOpVector ||
-                         is_collective(outcome.record.opcode);
+                         outcome.record.opcode == kOpAttention || is_collective(outcome.record.opcode);
       if (!reads || outcome.record.status != kStatusOk) {
         continue;
       }
@@ -572,6 +757,14 @@ void Scoreboard::check_reads() {
             vector_legal(body, slot.words.data(), header.pu_mask, header.dataflow, header.policy, cfg.num_pu)) {
           const VectorRegions regions = vector_regions(body, model.hbm[pu]);
           allowed.insert(allowed.end(), regions.reads.begin(), regions.reads.end());
+        }
+        continue;
+      }
+      if (attention_runs(slot)) {
+        if (((decode_header(slot).pu_mask >> pu) & 1u) != 0) {
+          const AttentionRegions regions = attention_regions(attention_decode(slot.words.data()));
+          allowed.insert(allowed.end(), regions.reserved.begin(), regions.reserved.end());
+          allowed.insert(allowed.end(), regions.stream.begin(), regions.stream.end());
         }
         continue;
       }
@@ -616,6 +809,7 @@ void Scoreboard::finish() {
   check(queue.empty(), std::to_string(queue.size()) + " submitted commands never retired");
   for (const Submitted& entry : queue) {
     model.leave_pending(entry.slot);
+    mark_attention(entry.slot, true);
     irregular = true;
   }
   check_registers();

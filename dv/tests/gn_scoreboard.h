@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "gn_attention.h"
 #include "gn_harness.h"
 #include "gn_model.h"
 
@@ -85,6 +86,23 @@ struct GemmSpec {
 };
 
 // ============================================================================
+// ATTENTION reference
+// ============================================================================
+
+// Beats that an ATTENTION work item reads (section 9.1.5) and the bytes it
+// writes, the same on every PU of its mask
+struct AttentionRegions {
+  std::vector<Range> reserved;
+  std::vector<Range> stream;
+  std::vector<Range> writes;
+};
+
+AttentionRegions attention_regions(const AttentionBody& body);
+
+// bound of section 12.4, throttled by section 12.3 when duty is nonzero
+uint64_t attention_cycle_bound(const AttentionBody& body, unsigned dim, const Latency& latency, uint32_t duty);
+
+// ============================================================================
 // Scoreboard
 // ============================================================================
 
@@ -116,6 +134,12 @@ class Scoreboard {
   bool     verbose   = false;
   bool     hung      = false;
 
+  // The command engine of the model completes ATTENTION UNSUPPORTED, as the
+  // release does. A test of the unbuilt command sets this flag, and the
+  // scoreboard then runs every legal ATTENTION through the attention
+  // reference of the model instead.
+  bool attention_built = false;
+
   std::deque<Submitted> queue;
   std::vector<Outcome>  outcomes;
   std::vector<CplRecord> records;
@@ -142,6 +166,12 @@ class Scoreboard {
   uint64_t pending_bounds(unsigned count) const;
   void     check_error_log();
 
+  // the model's outcome of the next command, with ATTENTION when it is built
+  Outcome  run_model(const CmdSlot& slot);
+  uint64_t bound_of(const CmdSlot& slot) const;
+  bool     attention_runs(const CmdSlot& slot) const;
+  void     cancel(const CmdSlot& slot);
+
   // stimulus
   CmdSlot gemm(const GemmSpec& spec, uint64_t tag);
   CmdSlot gemm_at(const GemmSpec& spec, uint64_t tag, uint64_t base);
@@ -156,6 +186,7 @@ class Scoreboard {
   void check_registers();
 
  private:
+  void    mark_attention(const CmdSlot& slot, bool unspecified_data);
   CmdSlot build_gemm(const GemmSpec& spec, uint64_t tag, uint64_t fixed_base, const GemmArgs* shared);
 };
 
