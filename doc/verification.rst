@@ -1233,8 +1233,11 @@ from CTX to the end of the last burst drawn as well. Q rows lie at a stride of
 shows. FP8 and INT8 outputs get an OUT_SCALE that spreads the model's results
 over the format.
 
-The tests are listed in the table. The two long variants run in ``make
-regress`` only (section 2.1), and the others run in CI.
+The tests are listed in the table. The three cases at the maximum context
+run in ``make regress`` only (section 2.1), because their bounds add up to
+66,384 cycles for GQA and 2.98 million for the five MQA groups, and the
+others run in CI. On this release every case fails within 12 s on
+``GnCfgDual`` (seed 11), because each ATTENTION completes UNSUPPORTED.
 
 .. list-table::
    :header-rows: 1
@@ -1252,9 +1255,9 @@ regress`` only (section 2.1), and the others run in CI.
    * - ``attention_mqa_contexts``
      - 150 / 60
      - MQA groups of 9, 32, 33, 64 and 80 heads at context 1, 33 heads at 130 tokens on both PUs and 80 heads at 71 tokens with FP8 output, so that the panels of a block are replayed for the second and third head groups
-   * - ``attention_mqa_context_max``
+   * - ``attention_mqa_context_max``, ``attention_mqa_context_max_wide``
      - 150 / 60
-     - MQA groups of 9, 32, 33, 64 and 80 heads at 32,768 tokens (``make regress``)
+     - MQA groups of 9 and 32 heads, and of 33, 64 and 80 heads, at 32,768 tokens (``make regress``)
    * - ``attention_masked_rows``
      - 150 / 60
      - Valid lengths 0, 1, 255, 256, 257, CTX, CTX + 1 and 2^32 - 1 in a GQA command on both PUs, 0, 1, 63, 64, 65, 255, 256, 257, CTX, CTX + 1 and 2^32 - 1 in an MQA command, a command whose every row is masked and LEN_EN with every length at CTX

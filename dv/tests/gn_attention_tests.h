@@ -295,11 +295,20 @@ void test_attention_mqa_contexts(Bench& b) {
   attention_single(b, attn_case(80, 71, VecFmt::kFp8), tag++);
 }
 
+// one head group, then two and three, the longest commands of the suite
 void test_attention_mqa_context_max(Bench& b) {
   attention_bench(b);
   uint64_t tag = 0x7030;
-  for (uint32_t heads : {9u, 32u, 33u, 64u, 80u}) {
+  for (uint32_t heads : {9u, 32u}) {
     attention_single(b, attn_case(heads, kAttnMaxCtx, VecFmt::kBf16), tag++);
+  }
+}
+
+void test_attention_mqa_context_max_wide(Bench& b) {
+  attention_bench(b);
+  uint64_t tag = 0x7038;
+  for (uint32_t heads : {33u, 64u, 80u}) {
+    attention_single(b, attn_case(heads, kAttnMaxCtx, heads == 80 ? VecFmt::kFp32 : VecFmt::kBf16), tag++);
   }
 }
 
@@ -465,18 +474,55 @@ uint64_t measured_of(Bench& b, uint64_t tag) {
   return 0;
 }
 
-// Waits until the faulty burst of the armed fault has been answered.
-bool await_fault(Bench& b, uint64_t budget) {
-  uint64_t waited = 0;
-  while (!b.hw.faults[0].hit && waited++ < budget) {
+// A few times the bounds of the commands still queued, so that a wait for a
+// burst or a stream position that never comes ends soon.
+uint64_t queue_budget(Bench& b) {
+  return 3 * b.sb.pending_bounds(static_cast<unsigned>(b.sb.queue.size())) + 3000;
+}
+
+// Waits for a condition on the ports. The wait ends early once the block
+// has been idle for a while, because nothing can then happen.
+bool await(Bench& b, const std::function<bool()>& reached, uint64_t budget, const std::string& what) {
+  const uint64_t start = b.hw.cycle();
+  for (uint64_t waited = 0; waited < budget; ++waited) {
+    if (reached()) {
+      return true;
+    }
+    if (waited % 64 == 63 && b.hw.cycle() > start + 400 && (b.hw.apb_read(kRegStatus) & kStatusIdle) != 0 &&
+        !reached()) {
+      break;
+    }
     b.hw.tick();
   }
-  b.sb.check(b.hw.faults[0].hit, "the faulty burst was issued");
-  return b.hw.faults[0].hit;
+  b.sb.check(false, what + " never happened");
+  return false;
+}
+
+bool await_fault(Bench& b, uint64_t budget) {
+  return await(b, [&] { return b.hw.faults[0].hit; }, budget, "the faulty burst");
+}
+
+// Drains the records of a failure, or fails at once when the block went
+// idle without the error halt.
+void halted_drain(Bench& b) {
+  const uint64_t end = b.hw.cycle() + queue_budget(b);
+  while (b.hw.cycle() < end) {
+    const uint32_t status = b.hw.apb_read(kRegStatus);
+    if ((status & kStatusErrHalt) != 0) {
+      b.sb.drain_halted(kAttnBudget);
+      return;
+    }
+    if ((status & kStatusIdle) != 0) {
+      break;
+    }
+    b.hw.run(32);
+  }
+  b.sb.check(false, "the ring did not halt on the error");
+  b.sb.drain(static_cast<unsigned>(b.sb.queue.size()), kAttnBudget);
 }
 
 void recover_from_error(Bench& b) {
-  b.sb.drain_halted(kAttnBudget);
+  halted_drain(b);
   b.hw.run(50);
   b.sb.check_error_log();
   b.sb.check(b.hw.quiet_ports(), "the stopped work item drained its AXI transactions");
@@ -502,7 +548,7 @@ void slverr_in_stream(Bench& b, bool v_burst, uint64_t tag) {
   b.hw.faults   = {fault};
   const unsigned msi_before = b.hw.msi_count;
   b.sb.doorbell();
-  if (!await_fault(b, kAttnBudget)) {
+  if (!await_fault(b, queue_budget(b))) {
     return;
   }
   b.sb.check(b.hw.faults[0].hit_id == 0, "the fault hit a weight-class burst");
@@ -543,7 +589,7 @@ void test_attention_abort_replay(Bench& b) {
   const uint64_t beats_before  = b.hw.r_beats[0];
   const unsigned stalls_before = b.hw.weight_stalls(0);
   b.sb.doorbell();
-  if (!await_fault(b, kAttnBudget)) {
+  if (!await_fault(b, queue_budget(b))) {
     return;
   }
   const AttentionBody body  = attention_decode(mqa.words.data());
@@ -554,7 +600,7 @@ void test_attention_abort_replay(Bench& b) {
                  std::to_string(total) + " beats");
   b.sb.check(b.hw.weight_stalls(0) > stalls_before, "ATTENTION bursts waited at RREADY low");
   b.model.faults.push_back(HbmFault{1, fault.address, kErrRdSlverr, b.hw.faults[0].hit_addr});
-  b.sb.drain_halted(kAttnBudget);
+  halted_drain(b);
   const Outcome* aborted = outcome_of(b, 0x7201);
   b.sb.check(aborted != nullptr && aborted->record.status == kStatusAborted, "the ATTENTION retired ABORTED");
   b.hw.run(50);
@@ -564,18 +610,6 @@ void test_attention_abort_replay(Bench& b) {
   b.hw.apb_write(kRegIrqStatus, kIrqErrorBit);
   b.model.write_irq_status(kIrqErrorBit);
   attention_single(b, attn_case(64, 100, VecFmt::kBf16), 0x7203);
-}
-
-// Waits for a condition on the ports, a cycle at a time.
-bool await(Bench& b, const std::function<bool()>& reached, uint64_t budget, const std::string& what) {
-  for (uint64_t waited = 0; waited < budget; ++waited) {
-    if (reached()) {
-      return true;
-    }
-    b.hw.tick();
-  }
-  b.sb.check(false, what + " never happened");
-  return false;
 }
 
 void engine_reset_now(Bench& b) {
@@ -610,9 +644,9 @@ void test_attention_engine_reset_mid(Bench& b) {
     b.sb.doorbell();
     if (run == 0) {
       // 8 Q beats and nine blocks of 1,024 K and V beats, then half the tenth
-      await(b, [&] { return b.hw.r_beats[0] - beats >= 8 + 9 * 1024 + 512; }, kAttnBudget, "the tenth block");
+      await(b, [&] { return b.hw.r_beats[0] - beats >= 8 + 9 * 1024 + 512; }, queue_budget(b), "the tenth block");
     } else {
-      await(b, [&] { return b.hw.write_bursts(0) > writes; }, kAttnBudget, "the output writes");
+      await(b, [&] { return b.hw.write_bursts(0) > writes; }, queue_budget(b), "the output writes");
     }
     engine_reset_now(b);
     if (b.sb.hung) {
@@ -676,7 +710,7 @@ void test_attention_throttled(Bench& b) {
     } else {
       // The item is exposed until its last result reaches the write port, and
       // the first of its 64 FP32 output beats is written well before that.
-      if (!await(b, [&] { return b.hw.write_bursts(0) > writes; }, kAttnBudget, "the output pass")) {
+      if (!await(b, [&] { return b.hw.write_bursts(0) > writes; }, queue_budget(b), "the output pass")) {
         return;
       }
       s.reading_in(0, 1, 590);
@@ -684,7 +718,7 @@ void test_attention_throttled(Bench& b) {
     b.model.critical_pus.push_back(0);
     b.model.throttle_duty = s.model.regs_at(begin).duty;
     const uint64_t bound  = b.sb.bound_of(hot);
-    b.sb.drain_halted(kAttnBudget);
+    halted_drain(b);
     b.model.throttle_duty = 0;
 
     const uint64_t critical = s.model.first_with(0, kFlagCritical, begin);
@@ -780,7 +814,7 @@ void test_attention_after_kv_write(Bench& b) {
   fault.address = next + 32 * 18;
   b.hw.faults   = {fault};
   b.sb.doorbell();
-  if (!await_fault(b, kAttnBudget)) {
+  if (!await_fault(b, queue_budget(b))) {
     return;
   }
   b.model.faults.push_back(HbmFault{0, fault.address, kErrWrSlverr, b.hw.faults[0].hit_addr});
@@ -791,7 +825,7 @@ void test_attention_after_kv_write(Bench& b) {
   b.sb.stage(kv_entry_command(b, pieces + 32, kVecLayoutPieces, cache.v_panel, 0x7630), false);
   b.sb.stage(attention_command(b, again, 0x7631), false);
   b.sb.doorbell();
-  if (!await(b, [&] { return b.hw.write_bursts(0) > writes; }, kAttnBudget, "the pieces entry write")) {
+  if (!await(b, [&] { return b.hw.write_bursts(0) > writes; }, queue_budget(b), "the pieces entry write")) {
     return;
   }
   engine_reset_now(b);
@@ -866,6 +900,7 @@ const std::vector<TestCase>& attention_tests() {
       {"attention_gqa_context_max", test_attention_gqa_context_max, 150, 60, Group::kDual},
       {"attention_mqa_contexts", test_attention_mqa_contexts, 150, 60, Group::kDual},
       {"attention_mqa_context_max", test_attention_mqa_context_max, 150, 60, Group::kDual},
+      {"attention_mqa_context_max_wide", test_attention_mqa_context_max_wide, 150, 60, Group::kDual},
       {"attention_masked_rows", test_attention_masked_rows, 150, 60, Group::kDual},
       {"attention_extremes", test_attention_extremes, 150, 60, Group::kDual},
       {"attention_slverr_mid", test_attention_slverr_mid, 150, 60, Group::kDual},
