@@ -380,7 +380,16 @@ void test_attention_masked_rows(Bench& b) {
   attention_bench(b);
   AttnCase gqa = attn_case(8, 600, VecFmt::kFp8, 3);
   gqa.lengths  = {0, 1, 255, 256, 257, 600, 601, kNoLength};
-  attention_single(b, gqa, 0x7060);
+  const CmdSlot       masked = attention_command(b, gqa, 0x7060);
+  const AttentionBody body   = attention_decode(masked.words.data());
+  attention_run(b, {masked});
+
+  // the model's masked row is +0 in every element, on both PUs
+  for (unsigned pu = 0; pu < 2; ++pu) {
+    const std::vector<uint8_t> row = b.model.hbm[pu].read_block(body.y_addr, 128);
+    model_check(b, std::all_of(row.begin(), row.end(), [](uint8_t byte) { return byte == 0; }),
+                "model: the masked row of PU " + std::to_string(pu) + " is +0");
+  }
 
   AttnCase mqa = attn_case(12, 300, VecFmt::kInt8);
   mqa.lengths  = {0, 1, 63, 64, 65, 255, 256, 257, 300, 301, kNoLength, 0};
@@ -445,10 +454,23 @@ void test_attention_extremes(Bench& b) {
     attention_single(b, sat, tag++);
   }
 
-  // one valid token with V_SCALE near the bottom of the normal range
+  // One valid token with V_SCALE near the bottom of the normal range. The
+  // model's rows must be V x V_SCALE rounded once (section 9.1.4).
   AttnCase one = attn_case(8, 1, VecFmt::kFp32);
   one.v_scale  = std::ldexp(1.0f, -118);
-  attention_single(b, one, tag++);
+  const CmdSlot       single = attention_command(b, one, tag++);
+  const AttentionBody body   = attention_decode(single.words.data());
+  attention_run(b, {single});
+  unsigned wrong = 0;
+  for (uint32_t h = 0; h < body.heads; ++h) {
+    for (uint32_t j = 0; j < 128; ++j) {
+      const double value = std::ldexp(static_cast<double>(fp8_operand_units(b.model.hbm[0].read(body.v_addr + j))), -9);
+      const float  want  = static_cast<float>(value * static_cast<double>(body.v_scale));
+      const float  got   = bits_float(b.model.hbm[0].read_u32(body.y_addr + uint64_t{h} * body.y_stride + 4ull * j));
+      wrong += float_bits(got) != float_bits(want) ? 1 : 0;
+    }
+  }
+  model_check(b, wrong == 0, "model: one valid token gives V x V_SCALE, " + std::to_string(wrong) + " elements differ");
 }
 
 // ============================================================================
@@ -643,8 +665,8 @@ void test_attention_engine_reset_mid(Bench& b) {
     const unsigned writes = b.hw.write_bursts(0);
     b.sb.doorbell();
     if (run == 0) {
-      // 8 Q beats and nine blocks of 1,024 K and V beats, then half the tenth
-      await(b, [&] { return b.hw.r_beats[0] - beats >= 8 + 9 * 1024 + 512; }, queue_budget(b), "the tenth block");
+      // 16 Q beats and nine blocks of 1,024 K and V beats, then half the tenth
+      await(b, [&] { return b.hw.r_beats[0] - beats >= 16 + 9 * 1024 + 512; }, queue_budget(b), "the tenth block");
     } else {
       await(b, [&] { return b.hw.write_bursts(0) > writes; }, queue_budget(b), "the output writes");
     }
