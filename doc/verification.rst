@@ -1275,7 +1275,7 @@ others run in CI. On this release every case fails within 12 s on
      - The target shape, then MQA groups of 32 heads on PU 0 and 64 heads on PU 1 at 512 tokens, with read latencies of 150, 40, 200 and 90 cycles on the four read ports and an AR hold of 10 to 300 cycles on a random port every 400 cycles. Bit-exact, the bound not checked
    * - ``attention_head_groups``
      - 150 / 60
-     - The same 700 tokens and Q rows as a GQA command of 8 heads, an MQA command of 9 and one of 16, and two GQA commands of 8, each against the model of its own command. The model must give the 8-head and 9-head commands different bits for some element
+     - The same 300 tokens and Q rows as a GQA command of 8 heads, an MQA command of 9 and one of 16, and two GQA commands of 8, each against the model of its own command. The model must give the 8-head and 9-head commands different bits for some element
    * - ``attention_q_one_port``
      - 150 / 60
      - 64 heads with Q rows at a stride of 512 bytes, so that every Q beat uses one port (``Tq`` = 128), at context 1 within the bound, then at a stride of 320 bytes

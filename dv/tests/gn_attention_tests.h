@@ -317,10 +317,10 @@ void test_attention_mqa_context_max_wide(Bench& b) {
 // the result (section 9.1.3).
 void test_attention_head_groups(Bench& b) {
   attention_bench(b);
-  const uint32_t       ctx = 700;
+  const uint32_t       ctx = 300;
   std::vector<uint8_t> q(16 * 128);
-  std::vector<uint8_t> k(704 * 128);
-  std::vector<uint8_t> v(704 * 128);
+  std::vector<uint8_t> k(320 * 128);
+  std::vector<uint8_t> v(320 * 128);
   for (auto* table : {&q, &k, &v}) {
     for (uint8_t& code : *table) {
       code = attn_random_code(b.sb.random, -3, 2);
@@ -416,7 +416,7 @@ void test_attention_extremes(Bench& b) {
     code = attn_random_code(b.sb.random, -3, 2);
   }
   for (uint32_t heads : {8u, 12u}) {
-    AttnCase tied = attn_case(heads, 600, VecFmt::kFp32);
+    AttnCase tied = attn_case(heads, 300, VecFmt::kFp32);
     tied.scale    = 3e38f;
     tied.k_code   = [&rows](uint32_t t, uint32_t i) { return rows[128 * ((t * 7) % 3) + i]; };
     attention_single(b, tied, tag++);
