@@ -1236,8 +1236,9 @@ over the format.
 The tests are listed in the table. The three cases at the maximum context
 run in ``make regress`` only (section 2.1), because their bounds add up to
 66,384 cycles for GQA and 2.98 million for the five MQA groups, and the
-others run in CI. On this release every case fails within 12 s on
-``GnCfgDual`` (seed 11), because each ATTENTION completes UNSUPPORTED.
+others run in CI. On this release every case fails within 12 s when the
+``GnCfgDual`` testbench of ``make test-top`` runs it alone with that target's
+arguments, because each ATTENTION completes UNSUPPORTED.
 
 .. list-table::
    :header-rows: 1
