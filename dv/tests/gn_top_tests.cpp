@@ -1095,8 +1095,13 @@ void test_errors_two_commands(Bench& b) {
   b.single(b.sb.gemm(clean, 0x1405));
 }
 
+// The failing commands stop on their X reads, so on two PUs the base test
+// writes only six one-beat bursts. A GEMM with longer Y rows follows, so that
+// the backpressure mode meets enough AW and W traffic to stall both.
 void test_errors_two_commands_backpressure(Bench& b) {
   test_errors_two_commands(b);
+  const Config& cfg = b.model.config();
+  b.single(b.sb.gemm(spec(8, 128, 256 * cfg.num_pu, kInt8, kOutFp32, all_pus(cfg)), 0x1406));
   check_stalls(b);
 }
 
