@@ -16,15 +16,21 @@ JOBS       ?= 2
 export TMPDIR ?= /tmp
 
 # Shipped builds: the product top and the two-PU 8x8 layout wrapper, each
-# linted and elaborated whole. Verilator and Yosys read the PU tile of a top
-# once for all its instances, because a flat read of the 16-PU top does not
-# fit in the memory of a shared host.
+# linted and elaborated whole. Verilator reads the PU tile of a top once for
+# all its instances, because a flat read of the 16-PU top does not fit in the
+# memory of a shared host. Yosys elaborates each block of a top once for all
+# its instances. The PE and the vector lane have no path from an input to an
+# output without a flop, so no loop can pass through them. The layout top
+# keeps its tiles in the top module, so that a loop through a tile boundary
+# is seen there.
 TOP_LIST    := $(RTL_DIR)/gn_top.f
 TOP_HIER    := $(RTL_DIR)/gn_top.vlt
 LINT_TOPS   := gn_top gn_top_layout
 VLINT_TOPS  := gn_top gn_top_layout
 ELAB_TOPS   := gn_top gn_top_layout
-ELAB_BLOCKS := gn_pu_tile
+ELAB_LEAVES := gn_pe gn_vec_lane
+ELAB_BLOCKS_gn_top        := gn_pu_tile $(ELAB_LEAVES)
+ELAB_BLOCKS_gn_top_layout := $(ELAB_LEAVES)
 LAYOUT_WRAP := syn/gn_top_layout.sv
 RAM_BB      := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_*.sv)
 
@@ -159,7 +165,7 @@ elab: $(addprefix elab-,$(ELAB_TOPS))
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "yosys elab: $*"
-	@ELAB_TOP=$* ELAB_BLOCKS="$(ELAB_BLOCKS)" ELAB_FILES="-f $(TOP_LIST) $(LAYOUT_WRAP) $(RAM_BB)" \
+	@ELAB_TOP=$* ELAB_BLOCKS="$(ELAB_BLOCKS_$*)" ELAB_LEAVES="$(ELAB_LEAVES)" ELAB_FILES="-f $(TOP_LIST) $(LAYOUT_WRAP) $(RAM_BB)" \
 	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c scripts/elab.tcl
 	@echo "yosys elab: $* clean"
 

@@ -46,9 +46,10 @@ Target               Content
 ``make test``        Every unit test and the CI set of the top-level tests (section 2.1), totalled
                      from their closing lines, with the failing cases of
                      ``dv/known_failures.txt`` reported as known failures
-``make elab``        Yosys reads the 16-PU ``gn_top`` with the PU tile elaborated once and the layout
-                     top whole, and reports no latch, combinational loop, undriven or multiply driven
-                     net
+``make elab``        Yosys on the 16-PU ``gn_top`` and on the layout top, each block elaborated once
+                     for all its instances: no unbound instance, latch, combinational loop, undriven
+                     or multiply driven net, and no path through the PE or the vector lane from an
+                     input to an output without a flop
 ``make mutants-ci``  The rows of the RTL mutant table (section 7) marked ``yes``, each against its
                      own test in a copy of its own
 ==================== =================================================================================
@@ -57,8 +58,34 @@ Verilator cannot flatten the 16-PU top within the memory of the build
 machine, so it verilates the 16-PU top hierarchically with ``gn_pu_tile`` as
 the block, once for lint and once for the ``GnCfgFull`` testbench. The
 ``GnCfgDual`` testbench is verilated in the same way, because a flat build
-writes the evaluation code of each tile instance separately. Yosys reads each
-top with the tile as a black box and elaborates the tile once.
+writes the evaluation code of each tile instance separately.
+
+``make elab`` reads each shipped top with ``read_slang`` and the RAM macro
+view. The blocks of a top are read as black boxes first and then elaborated
+once each, with the parameters that all their instances carry (instances that
+differ fail the run). On ``gn_top`` the blocks are the PU tile at
+``GnCfgFull``, the PE and the vector lane. On the layout top they are the PE
+and the vector lane, so its two tiles at ``GnCfgLayout`` are part of the top
+module. The rest of each top, the shared control ``gn_ctl`` among it, is
+elaborated into the top module, where the blocks are instances and wires.
+Every module is then checked as follows.
+
+* Every instance binds to a module and to ports that it has (``hierarchy -check``).
+* No latch is left after ``proc``.
+* No combinational loop, no used net without a driver and no net with two
+  drivers (``check -assert``).
+* No input port of the PE or of the vector lane reaches an output port
+  without passing a flop.
+
+``check`` sees a loop only inside one module, and the last check rules out a
+loop through a PE or a lane. A loop through the boundary of a tile is seen in
+the layout top, whose tiles are part of the top module, and not in
+``gn_top``. A loop that only the ``GnCfgFull`` parameters would form at a tile
+boundary is therefore not found by ``make elab``. The path check is not
+applied to the tile, because its reset input reaches its ready outputs on
+purpose (the ports are quiet in reset), and the search, which follows whole
+nets, also reports paths from ``clear_i`` to ``perf_o`` that were not
+resolved bit by bit.
 
 The targets below run outside CI because of their run time or their tools.
 
@@ -121,10 +148,10 @@ The table below gives the set that runs each group of tests.
      - No
      - Yes
    * - ``gn_top`` tests on ``GnCfgDual`` only (``make test-top``)
-     - Every case but those of the next table
+     - One case per feature and configuration, every case but those of the next table
      - Every case
    * - ``gn_top`` tests written for any PU count (49 tests)
-     - On ``GnCfgDual``, except ``perf_reduce``, which runs on ``GnCfgFull``
+     - On ``GnCfgDual`` unless the next table moves them, except ``perf_reduce``, which runs on ``GnCfgFull``
      - On both configurations
    * - ``perf`` (``GnCfgFull`` only)
      - Yes
@@ -148,8 +175,12 @@ The table below gives the set that runs each group of tests.
      - Yes
      - Yes
 
-The ``GnCfgDual`` cases below run in ``make regress`` only. Each is a second
-seed or a further backpressure variant of a feature whose CI test is named.
+The ``GnCfgDual`` cases below run in ``make regress`` only. CI keeps one
+case per feature and configuration, with its error, backpressure and reset
+cases, and every test starts from a random initial state
+(``+verilator+rand+reset+2``). The cases moved are further seeds, shapes,
+corner cases and variants of a feature whose CI case is named, and known
+failures that run to their end.
 
 .. list-table::
    :header-rows: 1
@@ -158,27 +189,39 @@ seed or a further backpressure variant of a feature whose CI test is named.
    * - Case
      - Reason
      - Runs in CI instead
-   * - ``random_full_rate_b``
-     - Second seed of the random GEMMs (at ``Lr`` = 200)
-     - ``random_full_rate_a``
-   * - ``random_backpressure_b``
-     - Second seed of the random GEMMs under backpressure
-     - ``random_backpressure_a``
-   * - ``read_after_write_backpressure``
-     - Second backpressure variant of the GEMM data path
-     - ``random_backpressure_a``
-   * - ``decerr_reserved_backpressure``
-     - Second backpressure variant of the error recovery
-     - ``slverr_weight_fifo_full_backpressure``
-   * - ``thermal_critical_mid_gemm_backpressure``
-     - Second backpressure variant of the thermal governor
-     - ``thermal_throttle_backpressure``
+   * - ``random_full_rate_a``, ``random_full_rate_b``, ``random_backpressure_b``
+     - Further seeds of the random GEMMs (20,512 cycles for ``random_full_rate_a``)
+     - ``random_backpressure_a``, and the cycle bound at full rate in every GEMM test
+   * - ``gemv_int8_small``, ``gemv_fp8``, ``dataflow_os_rule``, ``dataflow_is_override``
+     - Further shapes, formats and dataflow choices of the GEMM
+     - ``gemv_int8_os``, ``gemv_int8_is``, ``gemm_fp8_formats``, ``dataflow_is_rule``, ``dataflow_os_override``
+   * - ``read_after_write_backpressure``, ``decerr_reserved_backpressure``, ``rst_in_traffic_backpressure``, ``engine_reset_mid_write_backpressure``, ``thermal_critical_mid_gemm_backpressure``
+     - Backpressure variants beyond one per feature
+     - ``random_backpressure_a``, ``slverr_weight_fifo_full_backpressure``, ``thermal_throttle_backpressure``, ``collective_backpressure``, ``gather_backpressure``, ``is_k_tiles_backpressure``
+   * - ``slverr_two_pus_staggered``, ``errors_later_first``, ``gather_weight_err_early``
+     - Further error orders
+     - ``slverr_two_pus_one_command``, ``error_codes_two_pus``, ``watchdog_after_error``, ``gather_weight_err``
+   * - ``perf_stall_result``
+     - Second stall counter
+     - ``perf_stall_weight``
+   * - ``thermal_throttle_duty4``, ``thermal_throttle_m32``, ``thermal_duty_write_timing``, ``thermal_disable_while_set``, ``thermal_critical_idle``, ``thermal_critical_at_finish``, ``thermal_critical_during_abort``, ``thermal_critical_engine_reset``, ``thermal_critical_with_slverr``, ``thermal_critical_reduce_member``, ``thermal_counters_collective``
+     - Thermal corner cases (section 5.2)
+     - ``thermal_registers``, ``thermal_levels``, ``thermal_throttle_mid_gemm``, ``thermal_resets``, ``thermal_critical_mid_gemm``, ``thermal_counters``, ``thermal_sensor_silent``, ``thermal_reduce_throttled``
+   * - ``collective_ragged``, ``reduce_exact_extremes``, ``reduce_converter_extremes``, ``reduce_one_direction``, ``reduce_two_pu_interleave``, ``subset_reduce_then_gemm``, ``collective_short_rows``, ``reduce_skewed_start``, ``collective_behind_forward_item``, ``back_to_back_collectives``
+     - Further shapes, values and orders of the collectives
+     - ``reduce_every_root``, ``reduce_subsets``, ``reduce_formats``, ``broadcast_placement``, ``allgather_cut_through``, ``shift_forms``, ``collectives_with_gemms``
+   * - ``allgather_slverr_mid``, ``abort_before_commit``, ``collective_two_errors``, ``collective_ended_timing``, ``engine_reset_at_collective_end``, ``allgather_full_buffers``
+     - Further error, abort and reset points of the collectives
+     - ``reduce_slverr_mid``, ``abort_after_commit``, ``engine_reset_mid_collective``, ``rst_in_collective``, ``collective_illegal``, ``collective_watchdog``, ``allgather_poison_mid_block``
+   * - ``gather_abort_in_flight``, ``gather_after_subset_reduce``, ``gather_chain``, ``gather_perf_dual``
+     - Further X_GATHER cases, and the two-PU share of the projection, whose target is checked by ``perf``
+     - ``gather_shapes``, ``gather_slverr_slice``, ``gather_engine_reset``, ``gather_backpressure``, ``gather_legality``, ``gather_weight_err``, ``perf`` on ``GnCfgFull``
    * - ``perf_reduce``
      - Second configuration
      - ``perf_reduce`` on ``GnCfgFull``
-   * - ``is_k_tiles_k4096``, ``dataflow_rule_example``, ``chunked_os_s_dual``, ``chunked_os_m8_k16384``, ``chunked_os_m32_k4096``, ``chunked_os_m5``, ``chunked_groups``, ``is_long_k``, ``exactness_limit``
-     - K tiles and chunked loads with long K, 14,000 to 325,000 cycles per case by their bounds (section 5.4)
-     - ``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``dataflow_rule_k_over_4d``, ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``
+   * - ``is_k_tiles_k4096``, ``is_k_tiles_shapes``, ``dataflow_rule_example``, ``chunked_os_s_dual``, ``chunked_os_m8_k16384``, ``chunked_os_m32_k4096``, ``chunked_os_m5``, ``chunked_groups``, ``chunked_groups_short``, ``chunked_is_short``, ``is_long_k``, ``exactness_limit``
+     - K tiles and chunked loads with long K or further shapes, up to 325,000 cycles per case by their bounds (section 5.4)
+     - ``is_k_tiles_m8``, ``dataflow_rule_k_over_4d``, ``is_k_tiles_errors``, ``is_k_tiles_backpressure``, ``chunked_os_short``, ``chunked_errors``, ``chunked_backpressure``
    * - ``chunked_latency_200``
      - Second latency variant of the chunked loads
      - ``chunked_backpressure``
@@ -187,16 +230,19 @@ seed or a further backpressure variant of a feature whose CI test is named.
      - ``policy_table_dual``
    * - ``vector_units_softmax``, ``vector_units_rmsnorm``, ``vector_units_layernorm``
      - Unit shapes of the longer row operators, whose bounds (``vector_bound`` of the model) add up to 33,858, 32,172 and 60,349 cycles
-     - ``vector_units_softmax_block``, ``vector_units_topk``
-   * - ``vector_rows_backpressure``
-     - Second backpressure variant of the row operators
-     - ``vector_backpressure``
+     - ``vector_units_softmax_block``, ``vector_units_topk``, ``vector_units_elementwise``
+   * - ``vector_mul_gelu``, ``vector_edge_masked_elementwise``, ``vector_edge_squares_below``, ``vector_edge_fp8_input``, ``vector_edge_fp8_output``, ``vector_edge_int8_output``, ``vector_edge_bf16_overflow``
+     - Further operators and edge values of the element-wise VECTOR forms
+     - ``vector_mul_silu``, ``vector_edge_nan_elementwise``, ``vector_edge_subnormal``, ``vector_dequant``, ``vector_requant``
    * - ``vector_reset_offsets``
      - Engine reset at 41 points of a GELU's start, each followed by a GEMM and a GELU
      - ``vector_engine_reset``, ``vector_row_engine_reset``
-   * - The 29 ``*_profile2`` and ``*_host_stall`` cases listed in ``dv/tests/regress_only.txt``
+   * - ``random_short_k``, ``errors_two_commands_backpressure``, ``vector_edge_inputs``, ``vector_units_rotary``, ``vector_rotary``, ``vector_rotary_cancel``, ``vector_illegal``, ``vector_backpressure``, ``vector_rows_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_kv_entry_column``, ``vector_kv_entry_pieces``
+     - Known failures (``dv/known_failures.txt``) that run to their end, 3 to 20 CPU seconds each. The known failures that end at once stay in CI
+     - ``vector_row_slverr_read`` for a VECTOR read error, and ``make test-pu``, which runs VECTOR items under backpressure
+   * - The 29 ``*_profile2`` and ``*_host_stall`` cases listed in ``dv/tests/regress_only.txt``, ``perf_reduce_profile2``, ``vector_requant_profile2``, ``engine_reset_in_traffic_profile2``, ``errors_two_commands_host_stall`` and ``irq_coalescing``
      - Further GEMM, REDUCE, VECTOR, ring and error tests under HBM timing profile 2 or the host and MSI stalls (section 5.7)
-     - ``gemv_int8_os_profile2``, ``perf_reduce_profile2``, ``vector_requant_profile2``, ``engine_reset_in_traffic_profile2``, ``registers_host_stall``, ``errors_two_commands_host_stall``, ``irq_coalescing_host_stall``
+     - ``gemv_int8_os_profile2``, ``registers_host_stall``, ``irq_coalescing_host_stall``
 
 Every other test written for any PU count runs on ``GnCfgFull`` in ``make
 regress`` only, because a 16-PU cycle costs about eight times the CPU time
@@ -205,154 +251,74 @@ subsets whose chain order differs from their index order, errors on PUs 3
 and 12) are therefore checked in CI only as far as ``perf`` and
 ``perf_reduce`` reach them, and otherwise by ``make regress``.
 
-The CI set was sized from the CPU seconds below (user plus system time).
-Each part was measured alone on a shared machine under a load of about 25,
-without ccache, which that machine lacks and ``.ci/run`` installs. The
-16-PU test figure is estimated from the 9,874 cycles of the two targets at
-about 30 ms per 16-PU cycle, the rate of ``os_s_all_pus`` and
-``slverr_two_pus_one_command`` in ``make test-top-full``. The mutant figure
-is estimated from two rows. M05 (``test-pu``) took 493 s without ccache, of
-which 117 s were verilation, and its fault changed 3 of the 57 generated C++
-files (6 % of their size), so with ccache a PU row is put at 160 s. M02
-(``test-ctl``) took 77 s. With 10 PU rows, 17 control rows at 50 s and 40
-rows of small testbenches at 40 s, the 67 CI rows came to about 4,000 s.
-The CI rows were then cut to the 30 of section 7, which the same rates put at
-about 1,600 s, and the survivors M11, M33 and M52, each of which runs its
-whole test, moved to ``make regress``. The table gives the estimate made
-before that cut.
+The two last runs of ``.ci/run`` before this split, each on a fresh clone in
+8 job slots with the 30 mutant rows then marked ``yes``, took 1,714 s and
+12,385 CPU seconds, and 1,927 s and 13,146 CPU seconds (user plus system
+time): lint 373 and 380, elaboration 1,050 and 1,118, and ``make test
+MUTANTS=ci`` 10,962 and 11,648. CI now runs every row of the mutant table
+(section 7), so elaboration and the ``GnCfgDual`` list were cut.
 
-CI still runs the 30 rows marked ``yes``, each in a copy of its own, because
-the whole table has not yet been run to the end in the schema copy of
-section 7.1. Run there, the table would cost one build of
-each row target's testbench in the copy (the unit testbenches and the
-``GnCfgDual`` testbench again, beside the builds of the product), one run of
-each whole-run target without a selection, and each row's test up to its
-first kill, or the whole test for a survivor. The first partial run of section 7.1 took 2,814 CPU seconds for the
-builds, the runs without a selection and nine rows, and a survivor of
-``test-pu`` runs the whole PU test, which took more than 1,014 CPU seconds
-for M11 in one shard. The whole table therefore adds several thousand CPU
-seconds to a CI run that is already above its budget, and the figure for
-the whole table is not measured.
+The table below gives each part that changed, measured one target at a
+time from a clean build folder with an empty ccache of its own
+(``CCACHE_DIR`` under the build folder). The machine was shared with other
+builds and a regression, so the load average is given, and CPU seconds grow
+with it.
 
-==================================================== ============ ========================================
-Part of the CI run                                   CPU s        Measured by
-==================================================== ============ ========================================
-``make lint``                                        274          ``make lint``
-``make elab``, ``gn_top``                            532          ``make elab-gn_top``
-``make elab``, ``gn_top_layout``                     181          ``make elab-gn_top_layout``
-``GnCfgDual`` testbench build                        980          ``make build/top/dual/tb/gn_tb``
-``GnCfgDual`` CI tests (125)                         1,781        ``make test-top`` (its CPU line)
-``GnCfgFull`` testbench build                        576          ``make test-top-full`` (``build_usage.txt``)
-``perf`` and ``perf_reduce`` on ``GnCfgFull``        about 300    estimate, 9,874 cycles
-``test-pu`` (build and run)                          871          ``make test-pu``
-``test-array`` (build and run)                       340          ``make test-array``
-``test-ctl`` (build and run)                         235          ``make test-ctl``
-``test-link`` (build and run)                        220          ``make test-link``
-``test-py`` (build and run)                          130          ``make test-py``
-``test-model`` (build and run)                       119          ``make test-model``
-``test-vec-sfu`` (build and run)                     66           ``make test-vec-sfu``
-``test-dma`` (build and run)                         143          ``make test-dma``
-``test-vec-topk`` (build and run)                    36           ``make test-vec-topk``
-``test-vec`` (build and run)                         112          ``make test-vec``
-``test-mem`` (build and run)                         285          ``make test-mem``
-``formal-link`` (build and run)                      6            ``make formal-link``
-``test-vec-accuracy`` (build and run)                23           ``make test-vec-accuracy``
-``test-therm`` (build and run)                       22           ``make test-therm``
-``test-pu-known`` (run)                              3            ``make test-pu-known``
-``test-swhdr`` (build and run)                       1            ``make test-swhdr``
-CI mutants (67 rows)                                 about 4,000  estimate, see above
-Sum                                                  about 11,200 about 187 CPU-minutes
-==================================================== ============ ========================================
+================================= ========== ========== ========== ===============================================
+Part                              CPU s      CPU s      Load       Measured by
+                                  before     after      average
+================================= ========== ========== ========== ===============================================
+``make elab``                     1,050 and  481        26 to 29   ``.ci/run`` (before), ``make elab-gn_top`` and
+                                  1,118                            ``make elab-gn_top_layout`` (after)
+``make elab-gn_top``              not taken  266        26 to 29   ``make elab-gn_top``
+``make elab-gn_top_layout``       not taken  215        26 to 29   ``make elab-gn_top_layout``
+``GnCfgDual`` CI tests            1,089      545        20 to 29   ``make test-top TOP_SHARDS=2`` (its CPU line),
+                                  (181)      (112)                 the moved cases by ``gn_tb --test`` one by one
+``GnCfgDual`` testbench build     707        unchanged  21 to 41   ``make -j2 build/top/dual/tb/gn_tb``
+================================= ========== ========== ========== ===============================================
 
-Two of the tests, run again at a load of about 4, took 9 % less CPU time
-(``gemm_int8_formats`` and ``thermal_levels``), so the sum on an idle
-machine is put at about 10,200 CPU seconds. Either way it is above the budget
-of 9,000 CPU seconds, and the Known Issues list this as an open defect with
-the next savings.
+The PE and the vector lane are now elaborated once per top instead of once
+per instance (1,024 PEs and 16 lanes in the tile of ``gn_top``, 128 PEs and
+32 lanes in the layout top). The ``GnCfgDual`` cases
+moved to ``make regress`` are the 69 of the table above, of which the known
+failures that run to their end and ``random_full_rate_a`` carried 164 CPU
+seconds. The testbench builds were checked for a second build of the same
+design and for optimization spent on code that runs once. The model and
+scoreboard objects are shared, the constructor and settle code of the large
+builds is compiled with ``-O0``, and the two ``gn_top`` builds differ in the
+parameters of their tile, so no build was removed. ``make lint`` was not
+changed.
 
-The first whole run of ``.ci/run`` after the split, with the 30 CI mutants,
-took 1,407 s on an otherwise idle 8-core machine in 8 job slots and 10,133
-CPU seconds (lint 280, elaboration 750, ``make test MUTANTS=ci`` 9,102). The
-``GnCfgDual`` tests took 1,973 CPU seconds in 137 tests, the two
-``GnCfgFull`` targets 387 s of run time after a 576 s build, and all 30 CI
-mutants were killed. The run meets the 30 minutes and misses the CPU budget,
-which the Known Issues list.
+The unchanged parts were last measured one target at a time at a load of
+about 25 without ccache (``make test-pu`` 871, ``make test-array`` 340,
+``make test-mem`` 285, ``make test-ctl`` 235, ``make test-link`` 220, ``make
+test-dma`` 143, ``make test-py`` 130, ``make test-vec`` 112, the model
+programs 58, ``make test-vec-sfu`` 66, ``make test-vec-topk`` 36, the other
+unit targets 55, the ``GnCfgFull`` build 576, and ``perf`` with
+``perf_reduce`` 387 in the first CI run), and ``make mutants-prove`` took 196 s
+in the last CI run. On these figures, lint, elaboration and ``make test``
+without the mutants add up to about 5,800 CPU seconds (5,600 without ``make
+mutants-prove``). In the last two CI runs the tests without the mutants took
+about 9,000 CPU seconds, more than the same parts measured one at a time,
+because eight jobs share the memory bandwidth and the caches. Applying the
+savings of the table to the last run instead (1,181 CPU seconds) puts this
+part of a CI run at about 9,300 CPU seconds, above its share of 5,500, before
+the mutant rows, for which section 7 aims at about 2,500. The run is not yet
+within its budget of 9,000 CPU seconds, which the Known Issues list. The
+largest parts left are ``make test-pu`` (its testbench cannot yet list its
+cases, so its CI set cannot be named), the two ``gn_top`` testbench builds and
+the unit testbench builds.
 
-The build was then changed in three ways that leave every program and every
-test result as it was. Both ``gn_top`` testbenches are verilated
-hierarchically with ``gn_pu_tile`` as the block. A flat build keeps one class
-for ``gn_pu`` and for ``gn_pe``, but Verilator still writes the evaluation
-functions of each instance (about 16,000 ``gn_pe`` functions for the 2,048 PEs
-of ``GnCfgDual``), so the flat ``GnCfgDual`` build compiled the tile twice.
-The reference model is compiled to objects once and linked into the ten model
-programs of ``test-model``, ``test-py`` and ``test-vec-accuracy``, and the
-model and scoreboard objects of the testbench serve both configurations.
-Separate makes that need the same object (``test-model`` beside ``test-py``,
-``test-top`` beside ``test-top-full``) compile it under a lock, so it is
-compiled once.
-
-The table below compares each part before and after, measured one target at
-a time from a clean build folder with an empty ccache. The machine was shared
-with other builds, and the load average is given because CPU seconds grow with
-it. The hierarchical build was measured at the higher load, so its saving is
-if anything understated.
-
-=================================================== ========= ========= ============ ==============================================
-Part                                                CPU s     CPU s     Load         Measured by
-                                                    before    after     average
-=================================================== ========= ========= ============ ==============================================
-``GnCfgDual`` testbench build                       1,062     662       4 to 15,     ``make -j2 build/top/dual/tb/gn_tb``
-                                                                        15 to 22
-Nine ``GnCfgDual`` tests, each binary in turn       158.8     118.6     16 to 20     ``gn_tb --test`` under ``/usr/bin/time``
-The ten model programs                              179       58        8 to 15      ``make -j1`` of the ten programs
-Model and scoreboard objects in the                 30        0         12 to 14     ``make -j1`` of the 13 shared objects
-``GnCfgFull`` build
-=================================================== ========= ========= ============ ==============================================
-
-The nine tests (``registers``, ``thermal_levels``, ``gemm_int8_formats``,
-``os_s_all_pus``, ``reduce_formats``, ``vector_softmax``,
-``collective_backpressure``, ``random_full_rate_a``, ``gather_shapes``) printed
-the same log on both binaries apart from their run times, with the same checks
-and cycle counts, and the hierarchical binary ran them in 25 % less CPU time.
-``make test-top`` then ran the 137 tests of the CI set on the hierarchical
-binary in 1,701 CPU seconds at a load of 14 to 21 in two shards (1,973 in the
-last CI run on an idle machine), and its 17 failures are all listed in
-``dv/known_failures.txt``. The ten model programs are identical, byte for
-byte, to those of the former rules, and so are the shared testbench objects to
-the objects of the flat build. Applied to the last CI run, the four rows save about 1,040 CPU seconds
-(400 in the build, about 490 in the ``GnCfgDual`` tests, 121 and 30 in the
-model builds), which puts that run at about 9,100 CPU seconds. This is an
-estimate, because ``.ci/run`` was not run after the change, and the tests
-added since that run are not in it.
-
-The run of ``.ci/run`` on the release with the row engine, ROTARY, the KV
-entry layouts, IS across K tiles and the POLICY 0 table, on a fresh clone
-with an empty home directory and an otherwise idle 8-core machine in 8 job
-slots, took 1,714 s and 12,385 CPU seconds: lint 189 s and 373 CPU seconds,
-elaboration 862 s and 1,050 CPU seconds, ``make test MUTANTS=ci`` 1,714 s
-and 10,962 CPU seconds. The ``GnCfgDual`` list grew to 181 cases (141
-passed, 40 known failures) and ``make test-pu`` to 154 cases, and RMSNORM,
-ROTARY and the K-tiled GEMMs now run where they completed UNSUPPORTED
-before, so the savings above were more than used up. All 30 CI mutants were
-killed. The run meets the 30 minutes with 86 s to spare and misses the CPU
-budget by 38 %, which the Known Issues list. On a 2-core machine the same
-work is estimated at about 105 minutes, within the two hours of CI.
-
-The last run of ``.ci/run`` on the release that added SOFTMAX, the mutant
-proofs and the PU cases written against surviving mutants, on a fresh clone
-with an empty home directory in 8 job slots, passed in 1,927 s and 13,146 CPU
-seconds: lint 207 s and 380 CPU seconds, elaboration 1,097 s and 1,118 CPU
-seconds, ``make test MUTANTS=ci`` 1,927 s and 11,648 CPU seconds. A
-``GnCfgDual`` testbench build ran beside it for about 25 minutes, so the
-figures are high. The run before it, on the same tree less the fix of one
-model check and two test changes, took 1,661 s and 11,120 CPU seconds with a
-mutant copy beside it, and failed only that check. The ``GnCfgDual`` list
-passed 145 cases with 36 known failures, ``make test-pu`` passed 173 cases
-with 7 known failures, ``make mutants-prove`` proved M21 in 196 s, and all 30
-CI mutants were killed. The run misses the 30 minutes by 127 s and the CPU
-budget by 46 %, which the Known Issues list. On a 2-core machine the same work
-is estimated at about 110 minutes, within the two hours of CI but with little
-room.
+On 2 cores the run is bound by its total CPU time rather than by one chain of
+jobs. The longest chain is the ``GnCfgFull`` build (576 CPU seconds,
+compiled with two jobs of its own) followed by ``perf`` and ``perf_reduce``
+(387), about 16 minutes, which ends long before the other work. At about
+9,300 plus 2,500 CPU seconds the run needs about 98 minutes on 2 cores,
+assuming the CPU seconds of the 8-core run. That meets the 100 minutes with
+almost no room, and only if the mutant rows stay near 2,500. On 8 cores the
+last run took 1,927 s with 1,181 CPU seconds more of this part and 30 mutant
+rows, so the 30 minutes depend on the wall time that the whole mutant table
+adds.
 
 2.2 Regression runs
 -------------------

@@ -84,3 +84,19 @@ yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 
 # Loops, undriven nets and conflicting drivers are errors
 yosys check -assert
+
+# check sees a loop only inside one module. A loop through an instance of a
+# block of ELAB_LEAVES is ruled out by showing that no input of the block
+# reaches an output without passing a flop.
+set leaves {}
+if {[info exists ::env(ELAB_LEAVES)]} {
+  set leaves $::env(ELAB_LEAVES)
+}
+set flops {$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$sdffce,$dffsr,$dffsre}
+foreach leaf $leaves {
+  if {[lsearch -exact $blocks $leaf] < 0} {
+    error "elab: $leaf is not a block of $top"
+  }
+  yosys select -assert-none $leaf/i:* %co*:-$flops $leaf/o:* %i
+  yosys log "elab: no combinational path from an input to an output of $leaf"
+}

@@ -117,8 +117,8 @@ records each regression run.
 | Target | Content | In CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` on the 16-PU `gn_top` (hierarchical, with `gn_pu_tile` as the block) and the layout top; slang `-Weverything` on both, every warning matched by a line of `rtl/lint/slang_waivers.tsv` with its reason | yes |
-| `make test` | Unit tests but `test-pu-layout`, reference model and NumPy checks, the `GnCfgDual` top-level tests less the cases of `dv/tests/regress_only.txt`, and the projection and reduce targets on the 16-PU `GnCfgFull` | yes |
-| `make elab` | Yosys on the 16-PU `gn_top` with the PU tile elaborated once, and on the layout top: no latch, loop, undriven or multiply driven net | yes |
+| `make test` | Unit tests but `test-pu-layout`, reference model and NumPy checks, the `GnCfgDual` top-level tests less the cases of `dv/tests/regress_only.txt` (one case per feature and configuration), and the projection and reduce targets on the 16-PU `GnCfgFull` | yes |
+| `make elab` | Yosys on the 16-PU `gn_top` and on the layout top, with the PU tile (on `gn_top`), the PE and the vector lane each elaborated once for all their instances: no unbound instance, latch, loop, undriven or multiply driven net, and no path through a PE or a lane from an input to an output without a flop | yes |
 | `make mutants-ci` | The one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` marked `yes`, each applied to a copy of its own (in CI through `make test MUTANTS=ci`) | yes |
 | `make mutants-prove` | Equivalence proofs (Yosys and SymbiYosys) of the mutant rows marked `proved`, at present M21 alone (also in `make test`) | yes |
 | `make regress` | Lint, elaboration, every unit test with `test-pu-layout`, every top-level test on both configurations, `make perf-dual` and every mutant row | no |
