@@ -416,6 +416,9 @@ def add_assumption(miter, module, gold):
 # Proof and counterexample
 # ============================================================================
 
+# Both sides are split into single-bit cells and every cell that both hold
+# with the same inputs is merged, flops among them, so only the logic that
+# the fault reaches stays doubled in the miter.
 SBY_TEXT = """[options]
 mode {mode}
 depth {depth}
@@ -427,6 +430,9 @@ timeout {seconds}
 [script]
 read_json miter.json
 prep -top mutprove_miter
+simplemap
+opt_merge
+opt_clean
 
 [files]
 miter.json
