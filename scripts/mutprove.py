@@ -9,10 +9,14 @@ read by Yosys (read_slang), each into a netlist of its own. The steps named
 for the row in formal/mutants/proofs.tsv are tried in order until one
 decides:
 
+  same    the two netlists, every module with its cells, nets and ports,
+          are identical apart from the source file named in their
+          attributes, so the fault elaborates to the design itself
   induct  equiv_make and equiv_induct over every net that both sides name,
           which proves equivalence for any equal starting state
   state   a miter from reset whose registers are asserted equal to their
           namesakes as well as its outputs, proved with abc pdr
+  kind    the same miter proved by k-induction with smtbmc
   pdr     a miter from reset whose outputs alone are asserted equal, first
           checked for 30 cycles with smtbmc, which prints a difference, and
           then proved with abc pdr
@@ -57,6 +61,7 @@ DEFAULT_SECONDS = 600
 # are paired in the first cycle, because the reset of that cycle sets the
 # others, and a fault may change their reset value.
 FLOP_TYPES = {"$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$ff"}
+RESET_FLOP_TYPES = {"$adff", "$adffe", "$aldff", "$aldffe", "$dffsr", "$dffsre"}
 
 
 # ============================================================================
@@ -281,12 +286,17 @@ def join(gold, gate, gold_modules, gate_modules, reset, assumption, strict):
                {"A": "input", "Y": "output"})
     miter.check("assume", "reset_first", released, init)
 
-    gold_pairs, gate_pairs, unpaired = pair_registers(gold, gate)
+    gold_pairs, gate_pairs, unpaired = pair_registers(gold, gate, FLOP_TYPES)
     if gold_pairs:
         equal = miter.compare("state", gold_pairs, [gate_bit(bit) for bit in gate_pairs])
         miter.check("assume", "state_first", equal, init)
         if strict:
             miter.check("assert", "state", equal, ["1"])
+    # the registers with reset are asserted equal as well, though not assumed
+    reset_gold, reset_gate, _ = pair_registers(gold, gate, RESET_FLOP_TYPES)
+    if strict and reset_gold:
+        equal = miter.compare("reset_state", reset_gold, [gate_bit(bit) for bit in reset_gate])
+        miter.check("assert", "reset_state", equal, ["1"])
 
     if assumption is not None:
         add_assumption(miter, assumption, gold)
@@ -341,6 +351,15 @@ def prove_any_state(work, gold, gate, gold_modules, gate_modules, seconds):
     return "PASS" if proc.returncode == 0 else "FAIL"
 
 
+def without_sources(value):
+    """A netlist without its src attributes, which name the faulty copy."""
+    if isinstance(value, dict):
+        return {key: without_sources(item) for key, item in value.items() if key != "src"}
+    if isinstance(value, list):
+        return [without_sources(item) for item in value]
+    return value
+
+
 def max_bit(module):
     bits = [1]
     for net in module["netnames"].values():
@@ -351,12 +370,13 @@ def max_bit(module):
     return max(bits)
 
 
-def pair_registers(gold, gate):
-    """Flop output bits of the two sides that a common net name joins."""
+def pair_registers(gold, gate, types):
+    """Flop output bits of the given types on the two sides that a common
+    net name joins."""
     def flop_bits(module):
         bits = set()
         for cell in module["cells"].values():
-            if cell["type"] in FLOP_TYPES:
+            if cell["type"] in types:
                 bits.update(bit for bit in cell["connections"]["Q"] if isinstance(bit, int))
         return bits
 
@@ -546,9 +566,12 @@ def run_row(row, setting):
     start = time.time()
     steps = (setting.get("steps") or "induct,pdr").split(",")
     status = "SKIPPED"
-    if "induct" in steps:
+    method = "identical netlists"
+    if "same" in steps:
+        status = "PASS" if without_sources(gold_modules) == without_sources(gate_modules) else "UNKNOWN"
+    if status != "PASS" and "induct" in steps:
         status = prove_any_state(work, gold, gate, gold_modules, gate_modules, seconds)
-    method = "equiv_induct, any equal state"
+        method = "equiv_induct, any equal state"
     if status != "PASS" and "state" in steps:
         # every paired register asserted equal too, which leaves abc pdr
         # little to find beyond what the assumptions keep from the state
@@ -562,6 +585,18 @@ def run_row(row, setting):
         if status == "PASS":
             status = prove(work, "state", "abc pdr", 20, left)
         method = "abc pdr on the outputs and registers"
+    if status != "PASS" and "kind" in steps:
+        # the same miter by k-induction, which settles a fault that leaves
+        # every register equal without the clause search of abc pdr
+        miter, paired, unpaired = join(gold, gate, gold_modules, gate_modules, reset,
+                                       assumption, strict=True)
+        (work / "miter.json").write_text(json.dumps(miter.json()))
+        status = prove(work, "start", "smtbmc yices", 1, seconds, mode="bmc")
+        left = max(30, seconds - int(time.time() - start))
+        depth = int(setting.get("depth") or 2)
+        if status == "PASS":
+            status = prove(work, "kind", "smtbmc yices", depth, left)
+        method = f"k-induction of depth {depth} on the outputs and registers"
     if status != "PASS" and "pdr" in steps:
         miter, paired, unpaired = join(gold, gate, gold_modules, gate_modules, reset,
                                        assumption, strict=False)
