@@ -160,7 +160,7 @@ The checks below are missing or limited in this release.
    * - Edge values that the definitions and the edge-case table give differently
      - The edge-case table of section 9.2.6 of the interface specification gives ``B[0]`` for LAYERNORM with one valid element and ``l_prev`` in the state of a fully masked SOFTMAX_BLOCK row. The definitions give ``fma(+0, P[0], B[0])`` and ``fma(l_prev, 1, +0)``, which are +0 where ``B[0]`` or ``l_prev`` is -0. The model follows the definitions. The tests use no -0 there, so they do not depend on the difference.
    * - The whole mutant table is not run in CI
-     - CI runs the 30 rows marked ``yes`` and ``make mutants-prove``, and ``make mutants`` runs every other row. The schema copy of the test plan (section 7.1) builds each testbench once for all rows, but it has not been run to the end over the whole table: two partial runs on a machine loaded to about 20 finished 9 rows, all killed. Until a whole run shows its time and its outcome for every row, the rows marked ``no`` stay out of CI, and the CI run does not print the counts of the whole table. Twelve rows survive their tests and are listed below (M11, M33, M52, M762, M802, M806, M808, and the SOFTMAX rows M900, M903, M905, M914, M918), and two are waived (M23, whose proof did not finish, and M885, whose bounded check did not reach the cycle in which it could differ).
+     - CI runs the 30 rows marked ``yes`` and ``make mutants-prove``, and ``make mutants`` runs every other row. The schema copy of the test plan (section 7.1) builds each testbench once for all rows, but it has not been run to the end over the whole table: two partial runs on a machine loaded to about 20 finished 9 rows, all killed. Until a whole run shows its time and its outcome for every row, the rows marked ``no`` stay out of CI, and the CI run does not print the counts of the whole table. Twelve rows survive their tests and are listed below (M11, M33, M52, M762, M802, M806, M808, and the SOFTMAX rows M900, M903, M905, M914, M918). No row is waived. M23 and M885, which were, are now proved equivalent by ``make mutants-prove``.
    * - SOFTMAX mutant survivors M900, M903, M905, M914, M918 (make regress)
      - Of the 30 rows written for SOFTMAX on the row engine, each naming one ``test-pu`` case, 25 are killed. M900 (the sum pass without the maximum gate), M903 (the result FIFO's room ignored), M905 (the lane maxima carried across rows), M914 (the staging file copied while the tree still reads the held file) and M918 (the residual of the maximum dropped) survive their named cases (``scripts/mutants.py run --copy --ids``). By reading, M918 needs logits whose maximum has a nonzero residual and M905 rows whose maximum lies in an earlier row's lanes, which the cases may not hold. No case was written for them and no proof was run.
    * - Size of the row engine's file
@@ -386,7 +386,7 @@ The failing test cases and missed targets are listed in the table.
    * - Mutant M11 (make regress)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. The epilogue's queue of read offsets and the feed's load tags are never cleared, so both stay busy until every buffer read of the stopped item has returned, and the weight FIFO data and the collector's lane reads that arrive after the stop are dropped. The fault is therefore not equivalent (the event and the next item come up to four cycles earlier), and an equivalence proof would fail on that cycle. A test could kill it only by checking the design's own event cycle instead of a bound of the specification, no proof was run, so the row stays open. It was not run again on this release, because a surviving row runs every case of ``test-pu`` one after the other.
    * - Mutant M33 (make regress)
-     - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``, including ``reset_mid_tile``, which resets the array at random points of IS and OS tiles and checks the tiles that follow against the tile model. The flop only lets the accumulator load during reset and in the first cycle after it, while ``mul_last_q`` is still 0, so nothing is captured. An OS tile's first step starts from zero, and an IS step reads its left neighbour's accumulator only after that neighbour's own stage of the same step has written it, so by reading the fault is invisible at the array's ports. A proof needs the array, not the PE, as its top, because the PE's ``acc_o`` does differ. ``scripts/mutprove.py`` found the PE's ``acc_o`` different in the cycle after a two-cycle reset, as expected, and no proof with the array as its top was run, so the row stays open.
+     - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``, including ``reset_mid_tile``, which resets the array at random points of IS and OS tiles and checks the tiles that follow against the tile model. The flop only lets the accumulator load during reset and in the first cycle after it, while ``mul_last_q`` is still 0, so nothing is captured. An OS tile's first step starts from zero, and an IS step reads its left neighbour's accumulator only after that neighbour's own stage of the same step has written it, so by reading the fault is invisible at the array's ports. A proof needs the array, not the PE, as its top, because the PE's ``acc_o`` does differ. ``scripts/mutprove.py`` found the PE's ``acc_o`` different in the cycle after a two-cycle reset, as expected, and no proof with the array as its top was run, so the row stays open. Every ``test-array`` case already starts from random register contents (``--x-initial unique`` with ``+verilator+rand+reset+2``) and offers its first step in the first cycle after each reset, so the faulty accumulator is there, but no legal step reads it: only an OS step without its first flag as the first step after a reset would, and neither the sequencer nor the array's step protocol produces one. A proof at the array's ports would need an input assumption on that protocol and an invariant per PE that ties the differing accumulator to the waves still in flight, which was judged too large to finish within minutes and was not tried.
    * - Mutant M802 (test-pu)
      - Letting the row engine take a unit inside the drop window of a stop survives ``vector_rmsnorm_cancel`` and ``vector_rmsnorm_after_clear``. After a stop the window has already ended when the VECTOR unit leaves its drain state, so only an engine clear, which loads the window while the PU is idle, can open it to a new unit. ``vector_rmsnorm_after_clear`` sends RMSNORM right after a clear at read latencies of 1, 8 and 20 cycles. With the fault the items finish about 60 cycles sooner (555 against 616 cycles at a latency of 1), because the first unit is taken inside the window, but every Y byte matches the model, because the unit's first RSQRT result comes back after the window has ended. The fault therefore changes only timing, which the specification bounds from above. No tool proof was run, so the row stays open.
    * - Mutant M806 (test-pu)

@@ -2180,8 +2180,8 @@ Killed      M03, M05 to M09, M12 to M16, M18 to M20, M22, M24, M25, M27, M29 to 
 Killed      M02 and M26, after the control test gained the exact coalescing-timer
 after new   check (``irq_timer``) and the reserved GEMM words 12 to 15 in
 tests       ``illegal_forms``
-Waived      M23, see below, and M885 (later rows)
-Proved      M21, equivalent to the design (section 7.3)
+Proved      M21 and M23, and M885 of the later rows, equivalent to the
+            design (section 7.3)
 Killed      M17, by the PU test's progress watchdog
 Open        M11, M33 and M52, listed in the known issues
 Killed      M44 to M51 (M46 after ``coll_watchdog`` ran its hanging collective
@@ -2203,8 +2203,7 @@ full CI run. M53 to M57 were killed. M52 survives and is open. It sets the
 sink ready of stream 2, which has no local sink, to 1. Stream 2 never takes a
 sink role in a legal configuration (the assertion
 ``a_forward_only_stream_two``), so by reading the fault changes nothing, but
-its tool check of section 7.3 is undecided and the table holds its two
-waivers.
+its tool check of section 7.3 is undecided, so it stays open.
 
 When the router got its local skid buffers, the collective unit its stream
 queues and the buffer its round-robin scrub rule, the rows on moved lines
@@ -2413,9 +2412,8 @@ to ``lane <= HbmStrbBits``, so the extra iteration addresses strobe bit 64 of
 a 64-bit vector. It is no longer waived. It is marked ``proved`` and is
 checked by the equivalence proof of section 7.3 in every ``make test``. M23
 replaces ``head_q + 1'b1`` by ``head_q + 2'b1`` in the PU work queue. The
-literal ``2'b1`` has the value 1, but its proof of section 7.3 did not finish
-within its time limit, so M23 stays waived on that reading and is not yet
-proved.
+literal ``2'b1`` has the value 1, and both sides elaborate to the same
+netlist (section 7.3), so M23 is no longer waived and is marked ``proved``.
 
 Rows M800 to M829 were written by hand for the row engine of RMSNORM, not
 drawn. The 15 control rows remove the staging and gain gates of the issue,
@@ -2457,10 +2455,9 @@ large positive one, and ``test-vec-sfu`` killed
 it at its first EXP case (EXP(-1) gave 0). M885 survived all 931,447 checks
 of ``test-vec-sfu``. Of the arguments above 128 in magnitude, a positive one
 also sets the infinite flag, which the special result takes ahead of zero, so
-by reading the fault is invisible at the unit's ports. Its tool check of
-section 7.3 found no difference up to cycle 12 and did not finish cycle 13,
-the first in which the output can differ, so M885 is waived on that reading.
-With M23 it holds the two waivers of the table.
+by reading the fault is invisible at the unit's ports. Its proof of section
+7.3 shows that the ``ldexp`` stage receives the same value, scale and valid
+in every cycle, so M885 is marked ``proved``. No row of the table is waived.
 
 The rows of the control, DMA, buffer, link, thermal and vector units were
 then run on the present RTL with ``scripts/mutants.py run --ids``, two at a
@@ -2493,7 +2490,7 @@ test at its first failing case, and that case is given in the table below.
        ``sub_aligned_a``)
    * - M885
      - ``test-vec-sfu``
-     - Survived, waived (see above)
+     - Survived, proved equivalent (section 7.3)
    * - M06, M12, M18, M24, M30
      - ``test-vec``
      - Killed, wrong lane results
@@ -2599,20 +2596,30 @@ box must not hold the faulty line and its own logic is not checked. The
 steps named for the row are tried in the order below until one decides. An
 undecided step, a time-out or a build error fails the row.
 
-1. ``induct``: ``equiv_make``, ``equiv_struct``, ``equiv_simple`` and
+1. ``same``: the two netlists, every module with its cells, nets and
+   ports, are compared. If they are identical apart from the ``src``
+   attributes, which name the faulty copy, the fault elaborates to the
+   design itself and the row is proved.
+2. ``induct``: ``equiv_make``, ``equiv_struct``, ``equiv_simple`` and
    ``equiv_induct`` match every net that both sides name, registers among
    them, and ``equiv_status -assert`` passes only when all of them are
    proved equal. This step proves equivalence for any equal starting state,
    without reset.
-2. ``state``: a miter is built in which both sides share every input.
-   ``rst_ni`` is assumed low in the first cycle, and every register is
-   assumed equal to its namesake on the other side there, which matters for
-   the registers without reset. The outputs and every pair of registers are
-   asserted equal in every cycle, and ``abc pdr`` proves the miter.
-3. ``pdr``: the same miter with the outputs alone asserted equal. A bounded
-   check with ``smtbmc`` runs first for 30 cycles and prints the first
-   differing output with the inputs of each cycle. If it passes, ``abc pdr``
-   proves the miter for all cycles.
+3. ``state``: a miter is built in which both sides share every input.
+   ``rst_ni`` is assumed low in the first cycle, and every register without
+   reset is assumed equal to its namesake on the other side there. The
+   outputs and every pair of registers, with or without reset, are asserted
+   equal in every cycle, and ``abc pdr`` proves the miter.
+4. ``kind``: the miter of step ``state``, proved by k-induction with
+   ``smtbmc`` to the depth of the settings (2 if none is given).
+5. ``pdr``: the same miter with the outputs alone asserted equal. A bounded
+   check with ``smtbmc`` runs first, for the depth of the settings or 30
+   cycles, and prints the first differing output with the inputs of each
+   cycle. If it passes, ``abc pdr`` proves the miter for all cycles.
+
+Before ``abc pdr`` or ``smtbmc`` runs, the miter is split into single-bit
+cells and every cell that both sides hold with the same inputs is merged,
+flops among them, so only the logic that the fault reaches stays doubled.
 
 Undefined values are set to 0 on both sides (``setundef -zero
 -undriven``), so a difference that only an X would show is not seen. A row
@@ -2635,16 +2642,16 @@ The table below gives the rows tried and their results.
      - ``make mutants-prove``, 142 s (359 s wall on a shared machine)
    * - M23
      - ``gn_pu`` at ``GnCfgLayout`` (queue depth 4 in every configuration), simulation view, every submodule boxed
-     - Undecided. Each side takes about five minutes to read. Step ``induct`` did not finish within 300 s. In a second run with a limit of 2,400 s, ``equiv_simple`` proved 39,495 of the 44,458 matched nets, and ``equiv_induct`` did not finish on the other 4,963 within the limit. Still waived
-     - ``make mutants-prove MUTPROVE_IDS=M23``, 1,587 s for the second run (2,803 s wall)
+     - Proved in step ``same``: both sides give the same netlist, because the literal is extended to the 2-bit width of the sum in either form. Marked ``proved``. Before that, step ``induct`` did not finish within 2,400 s (4,963 of 44,458 matched nets open), and the k-induction of step ``kind`` had passed its base case and not finished its induction step when it was stopped after about nine minutes
+     - ``make mutants-prove MUTPROVE_IDS=M23``, 59 s (106 s wall)
    * - M884
      - ``gn_vec_sfu``, the subtractor ``gn_vec_fadd`` boxed
      - Differs (bounded check of step ``pdr``). After reset an EXP with ``a - b`` = 0xC00CCDFD (-2.2) issued in cycle 1 gives ``y_o`` = 0x3DE2E88E (0.1108) in cycle 13, and +0 with the fault. Still open, for a test to kill
      - ``make mutants-prove MUTPROVE_IDS=M884``, 13 s
    * - M885
      - ``gn_vec_sfu``, the subtractor boxed
-     - Undecided. The bounded check of step ``pdr`` did not finish cycle 13, the first in which ``y_o`` can differ, within 900 s. Still open
-     - ``make mutants-prove MUTPROVE_IDS=M885``
+     - Proved in step ``pdr`` with the ``ldexp`` stage ``gn_vec_ldexp`` boxed as well, so its value, scale and valid inputs are compared: the bounded check of 16 cycles passes and ``abc pdr`` proves the miter. Marked ``proved``. Without the merged miter, the bounded check did not finish cycle 13, the first in which the stage's inputs can differ, within 900 s
+     - ``make mutants-prove MUTPROVE_IDS=M885``, 11 s (27 s wall)
    * - M33
      - ``gn_pe``, nothing boxed
      - Differs at the PE's ports. With ``rst_ni`` low in cycles 0 and 1, ``acc_o`` differs in cycle 1, because the faulty PE loads its accumulator from the unreset product during reset. Whether the array's ports can show this was not checked. Still open
@@ -2659,16 +2666,15 @@ gives stream 2 a sink role (Copy, Sink, AddSink or Loop), the condition of
 the assertion ``a_forward_only_stream_two``. Stream 2 only forwards in every
 legal configuration (Microarchitecture, section 8.2).
 
-In ``make test`` the target checks M21 alone, which took 142 CPU seconds
-in its last run and 172 in the run before.
+In ``make test`` the target checks M21, M23 and M885.
 Every proof covers its module at the parameters of its settings, which are
 the defaults (``GnCfgFull``) unless the table names others, and treats all
 registers as clocked by ``clk_i``. The proof of M21 does not check the five
-``gn_fifo`` queues, which the fault does not reach. ``make mutants`` and
+``gn_fifo`` queues, which the fault does not reach. The proof of M885 does not
+check the subtractor or the ``ldexp`` stage, which the fault does not
+reach either. ``make mutants`` and
 ``make regress`` still run the rows marked ``proved`` against their tests,
-where they survive. M52 and M885 were run with an earlier version of the
-script that also paired the registers with reset in the first cycle, which
-their faults leave unchanged.
+where they survive.
 
 Rows M800 to M829 name their lines by text. M821 and M822 moved with the
 variance step of RMSNORM to ``gn_pu_vec_row_norm.sv``, and the other rows
