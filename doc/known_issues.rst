@@ -396,7 +396,7 @@ The failing test cases and missed targets are listed in the table.
    * - Mutant M762 (test-pu)
      - Dropping the activation chain's flush state from its drop condition survives ``vector_activation_cancel``. The fault acts only in cycles after the flush has ended while the chain has not yet emptied. By reading there are none in the PU, because a stop lasts until the activation unit reports idle, with its chain empty, and a clear is taken only when the PU is idle, when every queue of the chain is empty and no group can be taken. No tool proof was run, so the row stays open.
    * - Mutant M52 (make regress)
-     - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. A tool check with that rule as an assumption on the loaded configurations (``scripts/mutprove.py``, ``abc pdr`` on a miter from reset) proved 17 of its 52 properties before its 600 s limit, so it is undecided and the row stays open.
+     - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. A tool check with that rule as an assumption on the loaded configurations (``scripts/mutprove.py``, ``abc pdr`` on a miter from reset) proved 17 of its 52 properties before its 600 s limit. A later run on the merged miter, with every register asserted equal and a limit of 900 s, proved 17 of its 20 outputs and timed out on the rest, so the check is undecided and the row stays open. No test can kill the row, because a test that gives stream 2 a sink role fails the assertion on the design itself. A proof needs the invariant that stream 2's sink register stays empty, which ``abc pdr`` did not find among the router's doubled registers within the limit.
    * - Coverage target (make coverage)
      - The target is 90 % of the RTL's lines and branches once every unit runs at the top level. The ``GnCfgDual`` list reached 95.1 % of line points and 93.6 % of branch points of the RTL it elaborates (test plan, section 8.3), but six VECTOR files are not yet instantiated at the top level and are not measured, so the target is not claimed. The array's branches are below 90 % (87.5 %), and so are single files, the lowest being the branches of ``gn_pu_coll_slot`` (9 of 22) and ``gn_array_grid`` (8 of 16) and the lines of ``gn_cmd_fetch`` (75.0 %).
    * - Full-size PU tile synthesis takes over two hours (make synth-tile)

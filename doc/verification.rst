@@ -2658,15 +2658,17 @@ The table below gives the rows tried and their results.
      - ``make mutants-prove MUTPROVE_IDS=M33``, 1 s
    * - M52
      - ``gn_link``, the input buffers, credit counters and skid FIFOs boxed, with ``formal/mutants/gn_link_legal.sv``
-     - Undecided. Step ``state`` did not finish within 600 s (``abc pdr`` had proved 17 of its 52 properties), and the bounded check of step ``pdr`` had 30 s left and did not finish. Still open
-     - ``make mutants-prove MUTPROVE_IDS=M52``, 229 s
+     - Undecided. Step ``state`` did not finish within 600 s (``abc pdr`` had proved 17 of its 52 properties), and the bounded check of step ``pdr`` had 30 s left and did not finish. With the merged miter, step ``state`` did not finish within 600 s again, and with a limit of 900 s and the registers with reset also asserted equal, ``abc pdr`` proved 17 of its 20 outputs and timed out on the other 3. The merge joins none of the 3,689 register bits without reset, because their enables come from counters and flags that sit in feedback loops, which a merge of cells with the same inputs cannot join. Still open
+     - ``make mutants-prove MUTPROVE_IDS=M52``, 229 s for the first run, 187 s (638 s wall) for the second, and 353 s (903 s wall) for the run with a limit of 900 s
 
 The assumption of M52 is that no configuration loaded with ``cfg_valid_i``
 gives stream 2 a sink role (Copy, Sink, AddSink or Loop), the condition of
 the assertion ``a_forward_only_stream_two``. Stream 2 only forwards in every
 legal configuration (Microarchitecture, section 8.2).
 
-In ``make test`` the target checks M21, M23 and M885.
+In ``make test`` the target checks M21, M23 and M885, which took 182 CPU
+seconds (321 s wall, ``make mutants-prove``): 105 s for M21, 65 s for M23,
+most of it to read ``gn_pu``, and 11 s for M885.
 Every proof covers its module at the parameters of its settings, which are
 the defaults (``GnCfgFull``) unless the table names others, and treats all
 registers as clocked by ``clk_i``. The proof of M21 does not check the five
