@@ -1,5 +1,5 @@
 // ============================================================================
-// mut_seq_cases.h : critical flag timing cases of the PU sequencer
+// mut_seq_cases.h : stop timing cases of the PU sequencer
 // ============================================================================
 
 #pragma once
@@ -178,5 +178,100 @@ static void add_mut_seq_tests(std::vector<Test>& list) {
       ok = run_items(h, "thermal_flag_at_take/after", next) && ok;
     }
     return ok && c.failures == 0;
+  }});
+
+  // A cancel at every cycle of an item's start and end and every third cycle between, at read
+  // and write latencies of one to four cycles, with a second item queued behind it that the
+  // cancel spares. At these latencies the last reads and write responses of the stopped item
+  // return inside the first cycles of the stop sequence.
+  list.push_back({"cancel_sweep_short_latency", [](Harness& h) {
+    Checker c{"cancel_sweep_short_latency"};
+    Allocator alloc;
+    const int saved_latency = h.hbm.latency;
+    const int saved_b_latency = h.hbm.b_latency;
+    Gemm first = place(alloc, h.hbm, 8, 64, 64, kInt8, kOutFp32, false, false, 1);
+    Gemm second = place(alloc, h.hbm, 4, 40, 36, kFp8, kOutBf16, true, false, 2);
+    std::vector<uint8_t> model = h.hbm.mem;
+    std::vector<uint8_t> first_y = gemm_ref::compute(first, model, false, kDim);
+    std::vector<uint8_t> second_y = gemm_ref::compute(second, model, true, kDim);
+    const int latencies[][2] = {{1, 1}, {2, 4}, {4, 2}};
+    uint32_t seq = 1000;
+    std::size_t runs = 0;
+
+    for (const auto& latency : latencies) {
+      h.hbm.latency = latency[0];
+      h.hbm.b_latency = latency[1];
+
+      // length of the item alone at this latency
+      int length = 0;
+      {
+        Item alone = make_item(first, (int)seq++);
+        h.events.clear();
+        allow_y(h.hbm, first);
+        h.to_send.push_back(alone);
+        const uint64_t start = h.cycle;
+        if (!run_until_events(h, 1, kWatchdog)) c.fail("latency %d: watchdog on the uncancelled run", latency[0]);
+        length = (int)(h.cycle - start);
+      }
+
+      std::vector<int> offsets;
+      for (int o = 0; o < 32; o++) offsets.push_back(o);
+      for (int o = 32; o < length - 16; o += 3) offsets.push_back(o);
+      for (int o = std::max(32, length - 16); o < length + 4; o++) offsets.push_back(o);
+
+      for (int offset : offsets) {
+        seq += 2;
+        Item a = make_item(first, (int)seq);
+        Item b = make_item(second, (int)seq - 1);
+        a.expected = first_y;
+        b.expected = second_y;
+        b.input_stationary = true;
+        for (const Item* it : {&a, &b}) {
+          const int size = gemm_ref::out_size(it->g.ofmt);
+          for (int row = 0; row < it->g.m; row++)
+            for (int col = 0; col < it->g.n * size; col++)
+              h.hbm.mem[it->g.y_addr + row * it->g.y_stride + col] =
+                  (uint8_t)~it->expected[(size_t)row * it->g.n * size + col];
+        }
+        allow_y(h.hbm, first);
+        allow_y(h.hbm, second);
+        h.events.clear();
+        h.hbm.violations.clear();
+        h.to_send.push_back(a);
+        h.to_send.push_back(b);
+        while (!h.to_send.empty() && h.to_send.size() == 2) h.tick();
+        for (int i = 0; i < offset; i++) h.tick();
+        const uint64_t cancel_cycle = h.cycle;
+        h.top->cancel_i = 1;
+        h.top->cancel_seq_i = a.seq;
+        h.tick();
+        runs++;
+        if (!run_until_events(h, 2, kWatchdog)) {
+          c.fail("latency %d, offset %d: watchdog", latency[0], offset);
+          break;
+        }
+        const Event& ea = h.events[0];
+        const Event& eb = h.events[1];
+        if (ea.cmd_id != a.cmd_id || eb.cmd_id != b.cmd_id)
+          c.fail("latency %d, offset %d: event order", latency[0], offset);
+        if (ea.error || ea.unsupported) c.fail("latency %d, offset %d: first item error or unsupported", latency[0], offset);
+        if (!ea.cancelled) {
+          if (ea.cycle > cancel_cycle) c.fail("latency %d, offset %d: first item done after its cancel", latency[0], offset);
+          check_item_data(c, h, a);
+        }
+        if (eb.cancelled || eb.error || eb.unsupported)
+          c.fail("latency %d, offset %d: second item not done", latency[0], offset);
+        check_item_data(c, h, b);
+        check_violations(c, h);
+        std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+        if (c.failures) break;
+      }
+      if (c.failures) break;
+    }
+
+    h.hbm.latency = saved_latency;
+    h.hbm.b_latency = saved_b_latency;
+    std::printf("  [cancel_sweep_short_latency] %zu cancels at read latencies of 1, 2 and 4 cycles\n", runs);
+    return c.failures == 0;
   }});
 }
