@@ -384,9 +384,9 @@ The failing test cases and missed targets are listed in the table.
    * - ``errors_two_commands_backpressure`` (test-top)
      - The test runs ``errors_two_commands`` under the backpressure mode and then checks that the mode stalled each of AR, AW and W at least once. In the CI run after the write engine was changed to open a burst in the cycle it closes the last one, it saw 98 AR, 0 AW and 4 W stalls on ``GnCfgDual`` and failed on that coverage check alone, while the same test passes on ``GnCfgFull``. Its results and records matched the model. The cause lies in the test. On ``GnCfgDual`` its only HBM writes are the one-beat Y rows of the last GEMM (M = 3 on two PUs, so six bursts), because the two failing GEMMs stop on their X reads and the GEMM behind them is aborted, and a stall drawn in 30% of cycles can miss all six. With the harness seeds 1 to 8 (``--seed``) of ``build/top/dual/tb/gn_tb``, seed 1 gives 98, 0 and 4 stalls and seed 7 gives 99, 6 and 0, both failing on this check alone, and the other six seeds pass. The design is not at fault. The test needs more write bursts on ``GnCfgDual``, for example a larger last GEMM.
    * - Mutant M11 (make regress)
-     - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. The epilogue's queue of read offsets and the feed's load tags are never cleared, so both stay busy until every buffer read of the stopped item has returned, and the weight FIFO data and the collector's lane reads that arrive after the stop are dropped. The fault is therefore not equivalent (the event and the next item come up to four cycles earlier), and an equivalence proof would fail on that cycle. A test could kill it only by checking the design's own event cycle instead of a bound of the specification, no proof was run, so the row stays open. It was not run again on this release, because a surviving row runs every case of ``test-pu`` one after the other.
+     - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. The epilogue's queue of read offsets and the feed's load tags are never cleared, so both stay busy until every buffer read of the stopped item has returned, and the weight FIFO data and the collector's lane reads that arrive after the stop are dropped. The fault is therefore not equivalent (the event and the next item come up to four cycles earlier), and an equivalence proof would fail on that cycle. A test could kill it only by checking the design's own event cycle instead of a bound of the specification, no proof was run, so the row stays open. On this release the PU testbench was built once with the fault in a copy of the repository, and ``cancel_sweep``, ``cancel_sweep_short_latency`` (348 cancels at read latencies of 1, 2 and 4 cycles, where the stopped item's last reads and write responses return inside the first cycles of the stop), ``cancel_mid_operator``, ``slverr_mid_operator``, ``stop_during_stalled_result_write_os`` and ``_is`` and ``thermal_cancel_order`` all passed on it. The whole of ``test-pu`` was not run with the fault.
    * - Mutant M33 (make regress)
-     - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``, including ``reset_mid_tile``, which resets the array at random points of IS and OS tiles and checks the tiles that follow against the tile model. The flop only lets the accumulator load during reset and in the first cycle after it, while ``mul_last_q`` is still 0, so nothing is captured. An OS tile's first step starts from zero, and an IS step reads its left neighbour's accumulator only after that neighbour's own stage of the same step has written it, so by reading the fault is invisible at the array's ports. A proof needs the array, not the PE, as its top, because the PE's ``acc_o`` does differ. ``scripts/mutprove.py`` found the PE's ``acc_o`` different in the cycle after a two-cycle reset, as expected, and no proof with the array as its top was run, so the row stays open. Every ``test-array`` case already starts from random register contents (``--x-initial unique`` with ``+verilator+rand+reset+2``) and offers its first step in the first cycle after each reset, so the faulty accumulator is there, but no legal step reads it: only an OS step without its first flag as the first step after a reset would, and neither the sequencer nor the array's step protocol produces one. A proof at the array's ports would need an input assumption on that protocol and an invariant per PE that ties the differing accumulator to the waves still in flight, which was judged too large to finish within minutes and was not tried.
+     - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``, including ``reset_mid_tile``, which resets the array at random points of IS and OS tiles and checks the tiles that follow against the tile model. The flop only lets the accumulator load during reset and in the first cycle after it, while ``mul_last_q`` is still 0, so nothing is captured. An OS tile's first step starts from zero, and an IS step reads its left neighbour's accumulator only after that neighbour's own stage of the same step has written it, so by reading the fault is invisible at the array's ports. A proof needs the array, not the PE, as its top, because the PE's ``acc_o`` does differ. ``scripts/mutprove.py`` found the PE's ``acc_o`` different in the cycle after a two-cycle reset, as expected. Every ``test-array`` case already starts from random register contents (``--x-initial unique`` with ``+verilator+rand+reset+2``) and offers its first step in the first cycle after each reset, so the faulty accumulator is there, but no legal step reads it: only an OS step without its first flag as the first step after a reset would, and neither the sequencer nor the array's step protocol produces one. A check with the array at D = 8 as its top and that protocol as its input assumption (test plan, section 7.3) reached cycle 5 of its bounded check in 600 s without a difference and is undecided. A proof would also need an invariant per PE that ties the differing accumulator to the waves still in flight. The row stays open.
    * - Mutant M802 (test-pu)
      - Letting the row engine take a unit inside the drop window of a stop survives ``vector_rmsnorm_cancel`` and ``vector_rmsnorm_after_clear``. After a stop the window has already ended when the VECTOR unit leaves its drain state, so only an engine clear, which loads the window while the PU is idle, can open it to a new unit. ``vector_rmsnorm_after_clear`` sends RMSNORM right after a clear at read latencies of 1, 8 and 20 cycles. With the fault the items finish about 60 cycles sooner (555 against 616 cycles at a latency of 1), because the first unit is taken inside the window, but every Y byte matches the model, because the unit's first RSQRT result comes back after the window has ended. The fault therefore changes only timing, which the specification bounds from above. No tool proof was run, so the row stays open.
    * - Mutant M806 (test-pu)
