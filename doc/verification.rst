@@ -409,7 +409,7 @@ at low priority on a shared machine). On the RTL of this release, the
 ``GnCfgDual`` CI list and ``make test-pu`` ran in CI (section 2.1). Mutant
 rows were run one at a time with ``scripts/mutants.py run --ids``: 88 rows of
 the control, DMA, buffer, link, thermal and vector units (all killed but M885,
-now waived), 18 rows of the sequencer, the collective unit, the K tiles and
+since proved equivalent), 18 rows of the sequencer, the collective unit, the K tiles and
 the top level (all killed), 21 vector rows of the PU (all killed but M762 and
 M802) and the new M886 and M887 (killed). After the CI run, the new SOFTMAX
 rows M900 to M929 and rows M402, M404 and M405 were run in copies of their own
@@ -2157,7 +2157,7 @@ signals were renamed.
 
 CI runs 30 rows, marked ``yes``, as the requirements give the mutant set. They
 are the rows of the first draw that the unit tests kill (M02 to M34, without
-the waived M21 and M23 and the open M11 and M33), with M53 and M55 of the link
+M21 and M23, now proved, and the open M11 and M33), with M53 and M55 of the link
 router and M64 and M65 of the thermal governor, units that the first draw did
 not reach. The set has 15 control and 15 data rows. Every other row that is
 not waived, the open M11, M33 and M52 among them, is marked ``no`` and runs in
