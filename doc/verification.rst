@@ -2641,7 +2641,7 @@ The table below gives the rows tried and their results.
    * - M21
      - ``gn_dma_wr``, the ``gn_fifo`` queues boxed
      - Proved in step ``induct``. Marked ``proved``
-     - ``make mutants-prove``, 142 s (359 s wall on a shared machine)
+     - ``make mutants-prove``, 105 s (218 s wall) in the last run, 142 s before
    * - M23
      - ``gn_pu`` at ``GnCfgLayout`` (queue depth 4 in every configuration), simulation view, every submodule boxed
      - Proved in step ``same``: both sides give the same netlist, because the literal is extended to the 2-bit width of the sum in either form. Marked ``proved``. Before that, step ``induct`` did not finish within 2,400 s (4,963 of 44,458 matched nets open), and the k-induction of step ``kind`` had passed its base case and not finished its induction step when it was stopped after about nine minutes
@@ -2661,7 +2661,7 @@ The table below gives the rows tried and their results.
    * - M52
      - ``gn_link``, the input buffers, credit counters and skid FIFOs boxed, with ``formal/mutants/gn_link_legal.sv``
      - Undecided. Step ``state`` did not finish within 600 s (``abc pdr`` had proved 17 of its 52 properties), and the bounded check of step ``pdr`` had 30 s left and did not finish. With the merged miter, step ``state`` did not finish within 600 s again, and with a limit of 900 s and the registers with reset also asserted equal, ``abc pdr`` proved 17 of its 20 outputs and timed out on the other 3. The merge joins none of the 3,689 register bits without reset, because their enables come from counters and flags that sit in feedback loops, which a merge of cells with the same inputs cannot join. Still open
-     - ``make mutants-prove MUTPROVE_IDS=M52``, 229 s for the first run, 187 s (638 s wall) for the second, and 353 s (903 s wall) for the run with a limit of 900 s
+     - ``make mutants-prove MUTPROVE_IDS=M52``, 229 s for the first run, 187 s (638 s wall) for the second, and 353 s (903 s wall) for the same step with a limit of 900 s, run through the script's functions on the netlists of the second run
 
 The assumption of M33 holds for every step that the sequencer issues, because
 an OS tile starts with its first step and ends with its last. The assumption of M52 is that no configuration loaded with ``cfg_valid_i``
