@@ -160,7 +160,7 @@ The checks below are missing or limited in this release.
    * - Edge values that the definitions and the edge-case table give differently
      - The edge-case table of section 9.2.6 of the interface specification gives ``B[0]`` for LAYERNORM with one valid element and ``l_prev`` in the state of a fully masked SOFTMAX_BLOCK row. The definitions give ``fma(+0, P[0], B[0])`` and ``fma(l_prev, 1, +0)``, which are +0 where ``B[0]`` or ``l_prev`` is -0. The model follows the definitions. The tests use no -0 there, so they do not depend on the difference.
    * - The whole mutant table is not run in CI
-     - CI runs the 30 rows marked ``yes`` and ``make mutants-prove``, and ``make mutants`` runs every other row. The schema copy of the test plan (section 7.1) builds each testbench once for all rows, but it has not been run to the end over the whole table: two partial runs on a machine loaded to about 20 finished 9 rows, all killed. Until a whole run shows its time and its outcome for every row, the rows marked ``no`` stay out of CI, and the CI run does not print the counts of the whole table. Twelve rows survive their tests and are listed below (M11, M33, M52, M762, M802, M806, M808, and the SOFTMAX rows M900, M903, M905, M914, M918), and two are waived (M23, whose proof did not finish, and M885, whose bounded check did not reach the cycle in which it could differ).
+     - CI runs the 30 rows marked ``yes`` and ``make mutants-prove``, and ``make mutants`` runs every other row. The schema copy of the test plan (section 7.1) builds each testbench once for all rows, but it has not been run to the end over the whole table: two partial runs on a machine loaded to about 20 finished 9 rows, all killed. Until a whole run shows its time and its outcome for every row, the rows marked ``no`` stay out of CI, and the CI run does not print the counts of the whole table. Twelve rows survive their tests and are listed below (M11, M33, M52, M762, M802, M806, M808, and the SOFTMAX rows M900, M903, M905, M914, M918). No row is waived. M23 and M885, which were, are now proved equivalent by ``make mutants-prove``.
    * - SOFTMAX mutant survivors M900, M903, M905, M914, M918 (make regress)
      - Of the 30 rows written for SOFTMAX on the row engine, each naming one ``test-pu`` case, 25 are killed. M900 (the sum pass without the maximum gate), M903 (the result FIFO's room ignored), M905 (the lane maxima carried across rows), M914 (the staging file copied while the tree still reads the held file) and M918 (the residual of the maximum dropped) survive their named cases (``scripts/mutants.py run --copy --ids``). By reading, M918 needs logits whose maximum has a nonzero residual and M905 rows whose maximum lies in an earlier row's lanes, which the cases may not hold. No case was written for them and no proof was run.
    * - Size of the row engine's file
@@ -388,9 +388,9 @@ The failing test cases and missed targets are listed in the table.
    * - ``attention_gqa_contexts``, ``attention_mqa_contexts``, ``attention_masked_rows``, ``attention_extremes``, ``attention_slverr_mid``, ``attention_abort_replay``, ``attention_interlocks``, ``attention_head_groups``, ``attention_q_one_port``, ``attention_throttled``, ``attention_engine_reset_mid``, ``attention_then_gemm``, ``attention_after_kv_write``, ``attention_backpressure``, ``perf_attention`` (test-top), and in ``make regress`` ``attention_gqa_context_max``, ``attention_mqa_context_max``, ``attention_mqa_context_max_wide`` (test-top)
      - ATTENTION is not built (section 1), so every ATTENTION completes UNSUPPORTED where the model expects its result, and each test fails on that record, its Y bytes and its reads. The error, abort and reset cases also wait for a faulty burst or a stream position that never comes. ``attention_after_kv_write`` also writes MQA cache entries with Y_LAYOUT 1 and 2, which miss their bounds on this release (``vector_kv_entry_column`` below). The 9,400-cycle target (``perf_attention``) is not measured.
    * - Mutant M11 (make regress)
-     - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. The epilogue's queue of read offsets and the feed's load tags are never cleared, so both stay busy until every buffer read of the stopped item has returned, and the weight FIFO data and the collector's lane reads that arrive after the stop are dropped. The fault is therefore not equivalent (the event and the next item come up to four cycles earlier), and an equivalence proof would fail on that cycle. A test could kill it only by checking the design's own event cycle instead of a bound of the specification, no proof was run, so the row stays open. It was not run again on this release, because a surviving row runs every case of ``test-pu`` one after the other.
+     - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. The epilogue's queue of read offsets and the feed's load tags are never cleared, so both stay busy until every buffer read of the stopped item has returned, and the weight FIFO data and the collector's lane reads that arrive after the stop are dropped. The fault is therefore not equivalent (the event and the next item come up to four cycles earlier), and an equivalence proof would fail on that cycle. A test could kill it only by checking the design's own event cycle instead of a bound of the specification, no proof was run, so the row stays open. On this release the PU testbench was built once with the fault in a copy of the repository, and ``cancel_sweep``, ``cancel_sweep_short_latency`` (348 cancels at read latencies of 1, 2 and 4 cycles, where the stopped item's last reads and write responses return inside the first cycles of the stop), ``cancel_mid_operator``, ``slverr_mid_operator``, ``stop_during_stalled_result_write_os`` and ``_is`` and ``thermal_cancel_order`` all passed on it. The whole of ``test-pu`` was not run with the fault.
    * - Mutant M33 (make regress)
-     - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``, including ``reset_mid_tile``, which resets the array at random points of IS and OS tiles and checks the tiles that follow against the tile model. The flop only lets the accumulator load during reset and in the first cycle after it, while ``mul_last_q`` is still 0, so nothing is captured. An OS tile's first step starts from zero, and an IS step reads its left neighbour's accumulator only after that neighbour's own stage of the same step has written it, so by reading the fault is invisible at the array's ports. A proof needs the array, not the PE, as its top, because the PE's ``acc_o`` does differ. ``scripts/mutprove.py`` found the PE's ``acc_o`` different in the cycle after a two-cycle reset, as expected, and no proof with the array as its top was run, so the row stays open.
+     - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``, including ``reset_mid_tile``, which resets the array at random points of IS and OS tiles and checks the tiles that follow against the tile model. The flop only lets the accumulator load during reset and in the first cycle after it, while ``mul_last_q`` is still 0, so nothing is captured. An OS tile's first step starts from zero, and an IS step reads its left neighbour's accumulator only after that neighbour's own stage of the same step has written it, so by reading the fault is invisible at the array's ports. A proof needs the array, not the PE, as its top, because the PE's ``acc_o`` does differ. ``scripts/mutprove.py`` found the PE's ``acc_o`` different in the cycle after a two-cycle reset, as expected. Every ``test-array`` case already starts from random register contents (``--x-initial unique`` with ``+verilator+rand+reset+2``) and offers its first step in the first cycle after each reset, so the faulty accumulator is there, but no legal step reads it: only an OS step without its first flag as the first step after a reset would, and neither the sequencer nor the array's step protocol produces one. A check with the array at D = 8 as its top and that protocol as its input assumption (test plan, section 7.3) reached cycle 5 of its bounded check in 600 s without a difference and is undecided. A proof would also need an invariant per PE that ties the differing accumulator to the waves still in flight. The row stays open.
    * - Mutant M802 (test-pu)
      - Letting the row engine take a unit inside the drop window of a stop survives ``vector_rmsnorm_cancel`` and ``vector_rmsnorm_after_clear``. After a stop the window has already ended when the VECTOR unit leaves its drain state, so only an engine clear, which loads the window while the PU is idle, can open it to a new unit. ``vector_rmsnorm_after_clear`` sends RMSNORM right after a clear at read latencies of 1, 8 and 20 cycles. With the fault the items finish about 60 cycles sooner (555 against 616 cycles at a latency of 1), because the first unit is taken inside the window, but every Y byte matches the model, because the unit's first RSQRT result comes back after the window has ended. The fault therefore changes only timing, which the specification bounds from above. No tool proof was run, so the row stays open.
    * - Mutant M806 (test-pu)
@@ -400,7 +400,7 @@ The failing test cases and missed targets are listed in the table.
    * - Mutant M762 (test-pu)
      - Dropping the activation chain's flush state from its drop condition survives ``vector_activation_cancel``. The fault acts only in cycles after the flush has ended while the chain has not yet emptied. By reading there are none in the PU, because a stop lasts until the activation unit reports idle, with its chain empty, and a clear is taken only when the PU is idle, when every queue of the chain is empty and no group can be taken. No tool proof was run, so the row stays open.
    * - Mutant M52 (make regress)
-     - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. A tool check with that rule as an assumption on the loaded configurations (``scripts/mutprove.py``, ``abc pdr`` on a miter from reset) proved 17 of its 52 properties before its 600 s limit, so it is undecided and the row stays open.
+     - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. A tool check with that rule as an assumption on the loaded configurations (``scripts/mutprove.py``, ``abc pdr`` on a miter from reset) proved 17 of its 52 properties before its 600 s limit. A later run on the merged miter, with every register asserted equal and a limit of 900 s, proved 17 of its 20 outputs and timed out on the rest, so the check is undecided and the row stays open. No test can kill the row, because a test that gives stream 2 a sink role fails the assertion on the design itself. A proof needs the invariant that stream 2's sink register stays empty, which ``abc pdr`` did not find among the router's doubled registers within the limit.
    * - Coverage target (make coverage)
      - The target is 90 % of the RTL's lines and branches once every unit runs at the top level. The ``GnCfgDual`` list reached 95.1 % of line points and 93.6 % of branch points of the RTL it elaborates (test plan, section 8.3), but six VECTOR files are not yet instantiated at the top level and are not measured, so the target is not claimed. The array's branches are below 90 % (87.5 %), and so are single files, the lowest being the branches of ``gn_pu_coll_slot`` (9 of 22) and ``gn_array_grid`` (8 of 16) and the lines of ``gn_cmd_fetch`` (75.0 %).
    * - Full-size PU tile synthesis takes over two hours (make synth-tile)

@@ -375,7 +375,7 @@ at low priority on a shared machine). On the RTL of this release, the
 ``GnCfgDual`` CI list and ``make test-pu`` ran in CI (section 2.1). Mutant
 rows were run one at a time with ``scripts/mutants.py run --ids``: 88 rows of
 the control, DMA, buffer, link, thermal and vector units (all killed but M885,
-now waived), 18 rows of the sequencer, the collective unit, the K tiles and
+since proved equivalent), 18 rows of the sequencer, the collective unit, the K tiles and
 the top level (all killed), 21 vector rows of the PU (all killed but M762 and
 M802) and the new M886 and M887 (killed). After the CI run, the new SOFTMAX
 rows M900 to M929 and rows M402, M404 and M405 were run in copies of their own
@@ -606,7 +606,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Rows of 1 to 64 experts with K from 1 to 8, valid lengths shorter than COLS (the experts past them sent masked or not sent), -inf, +inf and NaN logits, scaled logits past the FP32 range and below it, equal pairs and pairs with equal ``s`` and different ``e``, candidates in random index order in a fifth of the rows, and rows left without an end. The cases are ``back_to_back`` (each row start with its first candidate and each row end with its last, every result taken at once, which must cost no input cycle), ``random_gaps``, ``long_stalls`` (results held 97 % of the cycles), ``special_values``, ``reset_mid_row`` (a reset in mid-row in about one row of 40), ``directed`` (16 fixed rows four times), ``signed_zero`` and ``signed_zero_spec``. Each case starts from random flop contents and a reset, and drives noise on every idle input field. The K entries of every row are checked against ``vec_topk`` of the reference model (index, ``s`` and ``e``) and ``K'`` against its count of ranked experts. ``signed_zero`` checks rows that mix +0 and -0 against the model, and ``signed_zero_spec`` checks the same rows against the pair order of the interface specification (section 9.2.3) written out in the test. Every result must appear exactly two cycles after its row end, or one cycle after the previous result is taken if that is later, and the input may wait only behind a row end with two results held
    * - test-pu
      - PU with sequencer, DMA, buffers, array and epilogue
-     - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_two_k_tiles``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), ``thermal_cancel_order`` (the critical flag and a cancel of a running OS and IS item in one cycle and one cycle apart in either order, while the operands load and while the array runs, each group followed by a clean item, where only a flag that takes effect before the cancel may fail the item, with code 0x08, as section 14.4 of the interface specification states), ``thermal_flag_at_take`` (a GEMM that leaves the queue under a critical flag of one, two or four cycles must fail with code 0x08 and issue no read and no write), ``random_gemm_bounds`` (24 GEMMs of random M, K, N, DTYPE, OUT_FMT, residual and DATAFLOW from a fixed seed, half of them with K of at most 24, each run alone and checked against its own cycle bound), the ``ktile_`` cases of section 5.4, the collective items of section 5.1 at the PU's ports, and the VECTOR items below. Every case has a progress watchdog of 3,888 cycles without a handshake
+     - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_two_k_tiles``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), ``cancel_sweep_short_latency`` (the same at read latencies of 1, 2 and 4 cycles and write response latencies of 1 to 4, with a cancel in every cycle of the item's first 32 and last 20 cycles and in every third cycle between, 349 cancels), ``thermal_cancel_order`` (the critical flag and a cancel of a running OS and IS item in one cycle and one cycle apart in either order, while the operands load and while the array runs, each group followed by a clean item, where only a flag that takes effect before the cancel may fail the item, with code 0x08, as section 14.4 of the interface specification states), ``thermal_flag_at_take`` (a GEMM that leaves the queue under a critical flag of one, two or four cycles must fail with code 0x08 and issue no read and no write), ``random_gemm_bounds`` (24 GEMMs of random M, K, N, DTYPE, OUT_FMT, residual and DATAFLOW from a fixed seed, half of them with K of at most 24, each run alone and checked against its own cycle bound), the ``ktile_`` cases of section 5.4, the collective items of section 5.1 at the PU's ports, and the VECTOR items below. Every case has a progress watchdog of 3,888 cycles without a handshake
    * - test-pu (VECTOR)
      - PU with the VECTOR unit, DMA, buffers and lanes
      - Each VECTOR item is checked byte for byte against ``vector_execute`` of the reference model, its reads against the beats of section 9.2.7 of the interface specification (each read once) and its cycle count against ``vector_bound``. ``vector_add_formats``, ``vector_mul_formats``, ``vector_dequant_formats`` and ``vector_requant_formats`` run every input and output format (a random second input format) on rows of 1 to 4,100 elements with random valid lengths and per-channel scales. ``vector_add_8x4096_fp32`` (16 units), ``vector_add_latency_200`` (the same at 200 cycles of read latency), ``vector_dequant_long_rows`` (rows of 9,000 INT8 elements), ``vector_random_backpressure_0`` and ``_1`` (element-wise items and GEMMs under HBM backpressure), ``vector_read_error`` (SLVERR on an X2 burst of a later unit), ``vector_write_error``, ``vector_thermal_critical`` (the critical flag in mid-item fails it with code 0x08), ``vector_cancel_mid_item`` and ``vector_reset_mid_item`` (each followed by clean items). ``vector_silu_formats``, ``vector_gelu_formats``, ``vector_mul_silu_formats`` and ``vector_mul_gelu_formats`` do the same for the activations, with the first 20 elements of every FP32 row set to the edges of SIGMOID (±0, ±inf, NaNs, ±127 and just past ±128, subnormals, the FP32 limits), and ``vector_silu_8x4096_fp32`` and its GELU and gated copies check the bound of a long item, ``vector_silu_one_group`` and its copies that of one element and of one group, where the latency of the chain is not hidden. ``vector_activation_backpressure`` mixes activations, element-wise items and GEMMs under HBM backpressure, ``vector_activation_read_error`` puts an SLVERR on an X2 burst of a gated GELU product, and ``vector_activation_cancel`` and ``vector_activation_reset`` cut MUL with SiLU, GELU and MUL with GELU (the last under backpressure) at three points while groups are in the activation chain, each followed by clean activations. The operators that the PU does not run must complete UNSUPPORTED without a read or a write: ``vector_between_gemms`` and its backpressure copy (every operator between GEMM items whose data are checked), ``vector_back_to_back`` (36 items, MUL under each activation), ``vector_cancel_queued``, ``vector_cancel_sweep`` (a cancel 0 to 7 cycles after the item is queued, which also cancels a running SILU, GELU and ROTARY), ``vector_after_error`` and ``vector_clear_and_reset``. ROTARY is checked by ``vector_rotary_d128_0`` to ``vector_rotary_d510_11``, twelve items of HEAD_DIM 2 to 512 (128 among them, and 96, 48, 24 and 6, which are not multiples of 32) in every input and output format, of one unit and of several, with units that start inside a beat and table rows at any offset, and by ``vector_rotary_backpressure`` (rotary, ADD and GEMM items under HBM backpressure), ``vector_rotary_read_error`` (SLVERR on the X burst of a later unit, and on a table row), ``vector_rotary_cancel`` and ``vector_rotary_reset`` (three points each, then clean items) and ``vector_rotary_entries``. Random ROTARY items with HEAD_DIM from 2 to 128 also run in the mixed cases above. The KV cache entries of Y_LAYOUT 1 and 2 are checked by ``vector_column_entry``, ``vector_pieces_entry``, ``vector_entry_writes`` and its backpressure copy (REQUANT entries of eight tokens into one K and one V cache), ``vector_rotary_entries`` (ROTARY entries) and ``vector_entry_cancel``. These cases also compare every byte of the cache regions with the model, so a write to a neighbouring token is found even where the write check of the testbench allows it. The table row of a ROTARY unit is expected to be read once for every unit, and a beat that two units of whole heads share is expected to be read by both. The GEMM fields of every VECTOR item describe a GEMM with no writable Y, so an item run as a GEMM shows up as reads and violations
@@ -2164,7 +2164,7 @@ signals were renamed.
 
 CI runs 30 rows, marked ``yes``, as the requirements give the mutant set. They
 are the rows of the first draw that the unit tests kill (M02 to M34, without
-the waived M21 and M23 and the open M11 and M33), with M53 and M55 of the link
+M21 and M23, now proved, and the open M11 and M33), with M53 and M55 of the link
 router and M64 and M65 of the thermal governor, units that the first draw did
 not reach. The set has 15 control and 15 data rows. Every other row that is
 not waived, the open M11, M33 and M52 among them, is marked ``no`` and runs in
@@ -2187,8 +2187,8 @@ Killed      M03, M05 to M09, M12 to M16, M18 to M20, M22, M24, M25, M27, M29 to 
 Killed      M02 and M26, after the control test gained the exact coalescing-timer
 after new   check (``irq_timer``) and the reserved GEMM words 12 to 15 in
 tests       ``illegal_forms``
-Waived      M23, see below, and M885 (later rows)
-Proved      M21, equivalent to the design (section 7.3)
+Proved      M21 and M23, and M885 of the later rows, equivalent to the
+            design (section 7.3)
 Killed      M17, by the PU test's progress watchdog
 Open        M11, M33 and M52, listed in the known issues
 Killed      M44 to M51 (M46 after ``coll_watchdog`` ran its hanging collective
@@ -2210,8 +2210,7 @@ full CI run. M53 to M57 were killed. M52 survives and is open. It sets the
 sink ready of stream 2, which has no local sink, to 1. Stream 2 never takes a
 sink role in a legal configuration (the assertion
 ``a_forward_only_stream_two``), so by reading the fault changes nothing, but
-its tool check of section 7.3 is undecided and the table holds its two
-waivers.
+its tool check of section 7.3 is undecided, so it stays open.
 
 When the router got its local skid buffers, the collective unit its stream
 queues and the buffer its round-robin scrub rule, the rows on moved lines
@@ -2371,10 +2370,12 @@ one row at a time, and killed, M873, M879 and M880 by wrong Y bytes in
 ``ktile_m4_c_plus_1`` and M874 by the assertion ``a_old_lanes_free``.
 
 The open rows M11 and M33 were read again, and the reasons why no test kills
-them are given in the known issues. M33 was not run again, because neither
-the array RTL nor its testbench has changed since the run of M710 to M713
-above. M11 was not run on this release, because a surviving row runs every
-case of ``test-pu`` in one process.
+them are given in the known issues. M33 was run again with
+``scripts/mutants.py run --copy --ids M33`` and survived ``test-array`` at
+D = 8. For M11 the PU testbench was built once with the fault in a copy of
+the repository, and seven stop cases passed on it, among them the new
+``cancel_sweep_short_latency``. The whole of ``test-pu`` was not run with the
+fault.
 
 Rows M500 to M512 were written by hand for the VECTOR decode, legality and
 dispatch in the control block (``gn_cmd_vec``, ``gn_cmd_fetch`` and
@@ -2420,9 +2421,8 @@ to ``lane <= HbmStrbBits``, so the extra iteration addresses strobe bit 64 of
 a 64-bit vector. It is no longer waived. It is marked ``proved`` and is
 checked by the equivalence proof of section 7.3 in every ``make test``. M23
 replaces ``head_q + 1'b1`` by ``head_q + 2'b1`` in the PU work queue. The
-literal ``2'b1`` has the value 1, but its proof of section 7.3 did not finish
-within its time limit, so M23 stays waived on that reading and is not yet
-proved.
+literal ``2'b1`` has the value 1, and both sides elaborate to the same
+netlist (section 7.3), so M23 is no longer waived and is marked ``proved``.
 
 Rows M800 to M829 were written by hand for the row engine of RMSNORM, not
 drawn. The 15 control rows remove the staging and gain gates of the issue,
@@ -2464,10 +2464,9 @@ large positive one, and ``test-vec-sfu`` killed
 it at its first EXP case (EXP(-1) gave 0). M885 survived all 931,447 checks
 of ``test-vec-sfu``. Of the arguments above 128 in magnitude, a positive one
 also sets the infinite flag, which the special result takes ahead of zero, so
-by reading the fault is invisible at the unit's ports. Its tool check of
-section 7.3 found no difference up to cycle 12 and did not finish cycle 13,
-the first in which the output can differ, so M885 is waived on that reading.
-With M23 it holds the two waivers of the table.
+by reading the fault is invisible at the unit's ports. Its proof of section
+7.3 shows that the ``ldexp`` stage receives the same value, scale and valid
+in every cycle, so M885 is marked ``proved``. No row of the table is waived.
 
 The rows of the control, DMA, buffer, link, thermal and vector units were
 then run on the present RTL with ``scripts/mutants.py run --ids``, two at a
@@ -2500,7 +2499,7 @@ test at its first failing case, and that case is given in the table below.
        ``sub_aligned_a``)
    * - M885
      - ``test-vec-sfu``
-     - Survived, waived (see above)
+     - Survived, proved equivalent (section 7.3)
    * - M06, M12, M18, M24, M30
      - ``test-vec``
      - Killed, wrong lane results
@@ -2606,20 +2605,30 @@ box must not hold the faulty line and its own logic is not checked. The
 steps named for the row are tried in the order below until one decides. An
 undecided step, a time-out or a build error fails the row.
 
-1. ``induct``: ``equiv_make``, ``equiv_struct``, ``equiv_simple`` and
+1. ``same``: the two netlists, every module with its cells, nets and
+   ports, are compared. If they are identical apart from the ``src``
+   attributes, which name the faulty copy, the fault elaborates to the
+   design itself and the row is proved.
+2. ``induct``: ``equiv_make``, ``equiv_struct``, ``equiv_simple`` and
    ``equiv_induct`` match every net that both sides name, registers among
    them, and ``equiv_status -assert`` passes only when all of them are
    proved equal. This step proves equivalence for any equal starting state,
    without reset.
-2. ``state``: a miter is built in which both sides share every input.
-   ``rst_ni`` is assumed low in the first cycle, and every register is
-   assumed equal to its namesake on the other side there, which matters for
-   the registers without reset. The outputs and every pair of registers are
-   asserted equal in every cycle, and ``abc pdr`` proves the miter.
-3. ``pdr``: the same miter with the outputs alone asserted equal. A bounded
-   check with ``smtbmc`` runs first for 30 cycles and prints the first
-   differing output with the inputs of each cycle. If it passes, ``abc pdr``
-   proves the miter for all cycles.
+3. ``state``: a miter is built in which both sides share every input.
+   ``rst_ni`` is assumed low in the first cycle, and every register without
+   reset is assumed equal to its namesake on the other side there. The
+   outputs and every pair of registers, with or without reset, are asserted
+   equal in every cycle, and ``abc pdr`` proves the miter.
+4. ``kind``: the miter of step ``state``, proved by k-induction with
+   ``smtbmc`` to the depth of the settings (2 if none is given).
+5. ``pdr``: the same miter with the outputs alone asserted equal. A bounded
+   check with ``smtbmc`` runs first, for the depth of the settings or 30
+   cycles, and prints the first differing output with the inputs of each
+   cycle. If it passes, ``abc pdr`` proves the miter for all cycles.
+
+Before ``abc pdr`` or ``smtbmc`` runs, the miter is split into single-bit
+cells and every cell that both sides hold with the same inputs is merged,
+flops among them, so only the logic that the fault reaches stays doubled.
 
 Undefined values are set to 0 on both sides (``setundef -zero
 -undriven``), so a difference that only an X would show is not seen. A row
@@ -2639,43 +2648,45 @@ The table below gives the rows tried and their results.
    * - M21
      - ``gn_dma_wr``, the ``gn_fifo`` queues boxed
      - Proved in step ``induct``. Marked ``proved``
-     - ``make mutants-prove``, 142 s (359 s wall on a shared machine)
+     - ``make mutants-prove``, 105 s (218 s wall) in the last run, 142 s before
    * - M23
      - ``gn_pu`` at ``GnCfgLayout`` (queue depth 4 in every configuration), simulation view, every submodule boxed
-     - Undecided. Each side takes about five minutes to read. Step ``induct`` did not finish within 300 s. In a second run with a limit of 2,400 s, ``equiv_simple`` proved 39,495 of the 44,458 matched nets, and ``equiv_induct`` did not finish on the other 4,963 within the limit. Still waived
-     - ``make mutants-prove MUTPROVE_IDS=M23``, 1,587 s for the second run (2,803 s wall)
+     - Proved in step ``same``: both sides give the same netlist, because the literal is extended to the 2-bit width of the sum in either form. Marked ``proved``. Before that, step ``induct`` did not finish within 2,400 s (4,963 of 44,458 matched nets open), and the k-induction of step ``kind`` had passed its base case and not finished its induction step when it was stopped after about nine minutes
+     - ``make mutants-prove MUTPROVE_IDS=M23``, 59 s (106 s wall)
    * - M884
      - ``gn_vec_sfu``, the subtractor ``gn_vec_fadd`` boxed
      - Differs (bounded check of step ``pdr``). After reset an EXP with ``a - b`` = 0xC00CCDFD (-2.2) issued in cycle 1 gives ``y_o`` = 0x3DE2E88E (0.1108) in cycle 13, and +0 with the fault. Still open, for a test to kill
      - ``make mutants-prove MUTPROVE_IDS=M884``, 13 s
    * - M885
      - ``gn_vec_sfu``, the subtractor boxed
-     - Undecided. The bounded check of step ``pdr`` did not finish cycle 13, the first in which ``y_o`` can differ, within 900 s. Still open
-     - ``make mutants-prove MUTPROVE_IDS=M885``
+     - Proved in step ``pdr`` with the ``ldexp`` stage ``gn_vec_ldexp`` boxed as well, so its value, scale and valid inputs are compared: the bounded check of 16 cycles passes and ``abc pdr`` proves the miter. Marked ``proved``. Without the merged miter, the bounded check did not finish cycle 13, the first in which the stage's inputs can differ, within 900 s
+     - ``make mutants-prove MUTPROVE_IDS=M885``, 11 s (27 s wall)
    * - M33
      - ``gn_pe``, nothing boxed
-     - Differs at the PE's ports. With ``rst_ni`` low in cycles 0 and 1, ``acc_o`` differs in cycle 1, because the faulty PE loads its accumulator from the unreset product during reset. Whether the array's ports can show this was not checked. Still open
-     - ``make mutants-prove MUTPROVE_IDS=M33``, 1 s
+     - Differs at the PE's ports. With ``rst_ni`` low in cycles 0 and 1, ``acc_o`` differs in cycle 1, because the faulty PE loads its accumulator from the unreset product during reset. The row was then checked with ``gn_array`` at ``GnCfgLayout`` (D = 8) as its top, nothing boxed, and ``formal/mutants/gn_array_legal.sv``, which admits an OS step without its first flag only while an OS tile is open. Its bounded check of step ``pdr`` reached cycle 5 within 600 s without a difference, so it is undecided. Still open
+     - ``make mutants-prove MUTPROVE_IDS=M33``, 1 s for the PE, 616 s wall for the array
    * - M52
      - ``gn_link``, the input buffers, credit counters and skid FIFOs boxed, with ``formal/mutants/gn_link_legal.sv``
-     - Undecided. Step ``state`` did not finish within 600 s (``abc pdr`` had proved 17 of its 52 properties), and the bounded check of step ``pdr`` had 30 s left and did not finish. Still open
-     - ``make mutants-prove MUTPROVE_IDS=M52``, 229 s
+     - Undecided. Step ``state`` did not finish within 600 s (``abc pdr`` had proved 17 of its 52 properties), and the bounded check of step ``pdr`` had 30 s left and did not finish. With the merged miter, step ``state`` did not finish within 600 s again, and with a limit of 900 s and the registers with reset also asserted equal, ``abc pdr`` proved 17 of its 20 outputs and timed out on the other 3. The merge joins none of the 3,689 register bits without reset, because their enables come from counters and flags that sit in feedback loops, which a merge of cells with the same inputs cannot join. Still open
+     - ``make mutants-prove MUTPROVE_IDS=M52``, 229 s for the first run, 187 s (638 s wall) for the second, and 353 s (903 s wall) for the same step with a limit of 900 s, run through the script's functions on the netlists of the second run
 
-The assumption of M52 is that no configuration loaded with ``cfg_valid_i``
+The assumption of M33 holds for every step that the sequencer issues, because
+an OS tile starts with its first step and ends with its last. The assumption of M52 is that no configuration loaded with ``cfg_valid_i``
 gives stream 2 a sink role (Copy, Sink, AddSink or Loop), the condition of
 the assertion ``a_forward_only_stream_two``. Stream 2 only forwards in every
 legal configuration (Microarchitecture, section 8.2).
 
-In ``make test`` the target checks M21 alone, which took 142 CPU seconds
-in its last run and 172 in the run before.
+In ``make test`` the target checks M21, M23 and M885, which took 182 CPU
+seconds (321 s wall, ``make mutants-prove``): 105 s for M21, 65 s for M23,
+most of it to read ``gn_pu``, and 11 s for M885.
 Every proof covers its module at the parameters of its settings, which are
 the defaults (``GnCfgFull``) unless the table names others, and treats all
 registers as clocked by ``clk_i``. The proof of M21 does not check the five
-``gn_fifo`` queues, which the fault does not reach. ``make mutants`` and
+``gn_fifo`` queues, which the fault does not reach. The proof of M885 does not
+check the subtractor or the ``ldexp`` stage, which the fault does not
+reach either. ``make mutants`` and
 ``make regress`` still run the rows marked ``proved`` against their tests,
-where they survive. M52 and M885 were run with an earlier version of the
-script that also paired the registers with reset in the first cycle, which
-their faults leave unchanged.
+where they survive.
 
 Rows M800 to M829 name their lines by text. M821 and M822 moved with the
 variance step of RMSNORM to ``gn_pu_vec_row_norm.sv``, and the other rows
