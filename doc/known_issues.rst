@@ -160,9 +160,7 @@ The checks below are missing or limited in this release.
    * - Edge values that the definitions and the edge-case table give differently
      - The edge-case table of section 9.2.6 of the interface specification gives ``B[0]`` for LAYERNORM with one valid element and ``l_prev`` in the state of a fully masked SOFTMAX_BLOCK row. The definitions give ``fma(+0, P[0], B[0])`` and ``fma(l_prev, 1, +0)``, which are +0 where ``B[0]`` or ``l_prev`` is -0. The model follows the definitions. The tests use no -0 there, so they do not depend on the difference.
    * - The whole mutant table is not run in CI
-     - CI runs the 30 rows marked ``yes`` and ``make mutants-prove``, and ``make mutants`` runs every other row. The schema copy of the test plan (section 7.1) builds each testbench once for all rows, but it has not been run to the end over the whole table: two partial runs on a machine loaded to about 20 finished 9 rows, all killed. Until a whole run shows its time and its outcome for every row, the rows marked ``no`` stay out of CI, and the CI run does not print the counts of the whole table. Twelve rows survive their tests and are listed below (M11, M33, M52, M762, M802, M806, M808, and the SOFTMAX rows M900, M903, M905, M914, M918), and two are waived (M23, whose proof did not finish, and M885, whose bounded check did not reach the cycle in which it could differ).
-   * - SOFTMAX mutant survivors M900, M903, M905, M914, M918 (make regress)
-     - Of the 30 rows written for SOFTMAX on the row engine, each naming one ``test-pu`` case, 25 are killed. M900 (the sum pass without the maximum gate), M903 (the result FIFO's room ignored), M905 (the lane maxima carried across rows), M914 (the staging file copied while the tree still reads the held file) and M918 (the residual of the maximum dropped) survive their named cases (``scripts/mutants.py run --copy --ids``). By reading, M918 needs logits whose maximum has a nonzero residual and M905 rows whose maximum lies in an earlier row's lanes, which the cases may not hold. No case was written for them and no proof was run.
+     - CI runs the 30 rows marked ``yes`` and ``make mutants-prove``, and ``make mutants`` runs every other row. The schema copy of the test plan (section 7.1) builds each testbench once for all rows, but it has not been run to the end over the whole table: two partial runs on a machine loaded to about 20 finished 9 rows, all killed. Until a whole run shows its time and its outcome for every row, the rows marked ``no`` stay out of CI, and the CI run does not print the counts of the whole table. Six rows survive their tests and are listed below (M11, M33, M52, M762, M806, M808), and two are waived (M23, whose proof did not finish, and M885, whose bounded check did not reach the cycle in which it could differ).
    * - Size of the row engine's file
      - ``gn_pu_vec_row.sv`` holds 791 lines, about 660 of them logic, above the 600 lines of the coding rules. The response streams now use ``gn_pu_vec_rsp``, the write pieces ``gn_pu_vec_out`` and the variance step its own module, but the issue counters, the join and the softmax instance still share one file.
    * - SOFTMAX_BLOCK state reads of units of fewer than four rows
@@ -387,14 +385,12 @@ The failing test cases and missed targets are listed in the table.
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. The epilogue's queue of read offsets and the feed's load tags are never cleared, so both stay busy until every buffer read of the stopped item has returned, and the weight FIFO data and the collector's lane reads that arrive after the stop are dropped. The fault is therefore not equivalent (the event and the next item come up to four cycles earlier), and an equivalence proof would fail on that cycle. A test could kill it only by checking the design's own event cycle instead of a bound of the specification, no proof was run, so the row stays open. It was not run again on this release, because a surviving row runs every case of ``test-pu`` one after the other.
    * - Mutant M33 (make regress)
      - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``, including ``reset_mid_tile``, which resets the array at random points of IS and OS tiles and checks the tiles that follow against the tile model. The flop only lets the accumulator load during reset and in the first cycle after it, while ``mul_last_q`` is still 0, so nothing is captured. An OS tile's first step starts from zero, and an IS step reads its left neighbour's accumulator only after that neighbour's own stage of the same step has written it, so by reading the fault is invisible at the array's ports. A proof needs the array, not the PE, as its top, because the PE's ``acc_o`` does differ. ``scripts/mutprove.py`` found the PE's ``acc_o`` different in the cycle after a two-cycle reset, as expected, and no proof with the array as its top was run, so the row stays open.
-   * - Mutant M802 (test-pu)
-     - Letting the row engine take a unit inside the drop window of a stop survives ``vector_rmsnorm_cancel`` and ``vector_rmsnorm_after_clear``. After a stop the window has already ended when the VECTOR unit leaves its drain state, so only an engine clear, which loads the window while the PU is idle, can open it to a new unit. ``vector_rmsnorm_after_clear`` sends RMSNORM right after a clear at read latencies of 1, 8 and 20 cycles. With the fault the items finish about 60 cycles sooner (555 against 616 cycles at a latency of 1), because the first unit is taken inside the window, but every Y byte matches the model, because the unit's first RSQRT result comes back after the window has ended. The fault therefore changes only timing, which the specification bounds from above. No tool proof was run, so the row stays open.
    * - Mutant M806 (test-pu)
-     - Letting a RSQRT result set a row's gain inside the drop window survives ``vector_rmsnorm_cancel``. By reading the fault is invisible at the ports of the PU. During a stop the flush clears every gain-ready flag, the stop lasts until the window has ended, which is longer than the tree, FMA and RSQRT path, and a clear is taken only when the PU is idle, with the scalar step empty. A check of the row engine alone, with a stop of one cycle, would show a difference that the PU never produces. No tool proof was run, so the row stays open.
+     - Letting a RSQRT result set a row's gain inside the drop window survives ``vector_rmsnorm_cancel``. By reading the fault is invisible at the ports of the PU. During a stop the flush clears every gain-ready flag, the stop lasts until the window has ended, which is longer than the tree, FMA and RSQRT path, and a clear is taken only when the PU is idle, with the scalar step empty. A check of the row engine alone, with a stop of one cycle, would show a difference that the PU never produces. A monitor of the faulty line saw no difference in the SOFTMAX cases written for the other row-engine survivors, ``vector_softmax_after_clear`` among them. A proof would need the PU's stop sequence around the row engine, whose datapath is far larger than the proofs that finish in minutes, so no tool proof was run and the row stays open.
    * - Mutant M808 (test-pu)
-     - Letting a level of the row engine's sum tree start a row while its previous result is still held survives ``vector_rmsnorm_bound_16x16_in0``. The fault makes the tree faster, not wrong. Every level of one to four steps is then ready again one cycle sooner, so back-to-back rows leave the tree every 7 cycles instead of every 8, and the next level always starts in the cycle that the held result is complete, so it is never overwritten before it is read. The specification bounds RMSNORM from above, so no test checked against the model and the bound can fail the row. No tool proof was run, so the row stays open.
+     - Letting a level of the row engine's sum tree start a row while its previous result is still held survives ``vector_rmsnorm_bound_16x16_in0``. The fault makes the tree faster, not wrong. Every level of one to four steps is then ready again one cycle sooner, so back-to-back rows leave the tree every 7 cycles instead of every 8, and the next level always starts in the cycle that the held result is complete, so it is never overwritten before it is read. The specification bounds RMSNORM from above, so no test checked against the model and the bound can fail the row. ``vector_rows_behind_the_tree`` and the other new SOFTMAX cases start a level early in many cycles, with every Y byte as the model gives it, and the new assertion ``a_input_held_while_read``, which requires every level's input to stay unchanged while the level reads it, holds under the fault. The fault is not equivalent cycle by cycle, so no tool proof can pass, and the row stays open.
    * - Mutant M762 (test-pu)
-     - Dropping the activation chain's flush state from its drop condition survives ``vector_activation_cancel``. The fault acts only in cycles after the flush has ended while the chain has not yet emptied. By reading there are none in the PU, because a stop lasts until the activation unit reports idle, with its chain empty, and a clear is taken only when the PU is idle, when every queue of the chain is empty and no group can be taken. No tool proof was run, so the row stays open.
+     - Dropping the activation chain's flush state from its drop condition survives ``vector_activation_cancel``. The fault acts only in cycles after the flush has ended while the chain has not yet emptied. By reading there are none in the PU, because a stop lasts until the activation unit reports idle, with its chain empty, and a clear is taken only when the PU is idle, when every queue of the chain is empty and no group can be taken. A monitor of the faulty line in the new SOFTMAX cases saw a difference only in the cycle after an engine clear, with the chain empty. A proof of the activation unit with two lanes, its special-function units as boxes and the stop rule as an assumption on its busy output (``scripts/mutprove.py``, steps ``state`` and ``pdr``, 300 s) did not decide: ``abc pdr`` on the registers and outputs and the 30-cycle bounded check both timed out after 354 s wall and 111 s CPU. The row stays open.
    * - Mutant M52 (make regress)
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. A tool check with that rule as an assumption on the loaded configurations (``scripts/mutprove.py``, ``abc pdr`` on a miter from reset) proved 17 of its 52 properties before its 600 s limit, so it is undecided and the row stays open.
    * - Coverage target (make coverage)

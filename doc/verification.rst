@@ -2445,7 +2445,8 @@ it. With the fault the items after the clear finish about 60 cycles sooner
 but with the same bytes, because the first RSQRT result of the unit comes
 back after the window. M806 and M808 were not run again. M806 is invisible at
 the ports of the PU by reading, and M808 only lets row sums leave the tree
-one cycle per row sooner. M802, M806 and M808 are open (Known Issues).
+one cycle per row sooner. M806 and M808 are open (Known Issues). M802 was
+killed later by a SOFTMAX case, as described at the end of this section.
 Run again and killed: M825, M826, M828 and M829 by ``vector_rmsnorm_formats``.
 
 Rows M884 and M885 bring back two faults of the special-function unit that
@@ -2698,7 +2699,64 @@ bytes, an assertion or the case's watchdog. M900 (the sum pass without the
 maximum gate), M903 (the result FIFO's room ignored), M905 (the lane maxima
 carried across rows), M914 (the staging file copied while the tree still reads the held file) and M918 (the residual of the maximum dropped)
 survived. They are listed in the Known Issues and in
-``dv/known_failures.txt``, and no case was written for them at this release.
+``dv/known_failures.txt`` until the cases below were written.
+
+Six ``test-pu`` cases were then written for the rows of the row engine that
+survived, M762, M802, M806, M808, M900, M903, M905, M914 and M918. Each
+checks every Y byte against the model. The rows were run on a copy that held
+the nine faults behind a selection, as the schema copy of section 7.1 does,
+and every killing case also passed without a selection. The outcomes are
+given in the table below.
+
+====== =================================== ===================================================
+Row    Case                                Outcome
+====== =================================== ===================================================
+M918   ``vector_softmax_large_residuals``  Killed by wrong Y bytes. Logits scale to 890 to
+                                           900, where the residual of the row maximum moves
+                                           the EXP argument by many of its units.
+M900   ``vector_softmax_one_row_units``    Killed by the assertion ``a_maximum_before_exp``.
+                                           The sum pass of a unit of one short row comes
+                                           right behind its maximum pass.
+M905   ``vector_softmax_shrinking_units``  Killed by the case's watchdog. Units of 8, 8 and 4
+                                           rows of 63 groups, then one row, so a maximum
+                                           carried from an earlier unit keeps a ready flag
+                                           that no later row clears.
+M903   ``vector_softmax_write_stall``      Killed by the assertion ``a_out_credit``. SOFTMAX
+                                           under backpressure with write responses 84 to 107
+                                           cycles late, so the result FIFO of the softmax
+                                           unit fills.
+M802   ``vector_softmax_after_clear``      Killed by the case's watchdog. SOFTMAX right after
+                                           an engine clear at read latencies of 1, 4 and 12
+                                           cycles, so a result of the new unit falls inside
+                                           the drop window and is lost.
+M914   ``vector_rows_behind_the_tree``     Killed by the assertion ``a_input_held_while_read``
+                                           alone. Rows of three and four groups wait for the
+                                           sum tree, and the staging file is copied into the
+                                           held file while the first tree level still reads
+                                           it.
+M762   none                                Survives (Known Issues).
+M806   none                                Survives (Known Issues).
+M808   none                                Survives (Known Issues).
+====== =================================== ===================================================
+
+``a_input_held_while_read`` was added to ``gn_pu_vec_row_level``. It requires
+the input of every tree level, the held file for the first level and the
+results of the level above for the others, to stay unchanged while the level
+is still reading it. Under M914 the Y bytes matched the model in every case
+tried, including a sweep of RMSNORM and SOFTMAX rows of 16 to 176 columns in
+three input formats, with and without LEN and backpressure. By reading, the
+limit of two rows between issue and the tree lets the next row reach the
+staging file inside the four read cycles only when the rows are short, and
+the partials that the remaining steps read are then +0 in both rows. The kill
+therefore rests on the assertion.
+
+The nine faults were also run with a temporary monitor in that copy, which
+printed every cycle in which a faulty line differs from its original. In the
+new cases M806 never differed. M762 differed only in the cycle after an engine
+clear, with the activation chain empty. M808 differed in every case with rows
+that wait for the tree, and every Y byte still matched the model. A proof of
+M762 on the activation unit with two lanes and the stop rule as an
+assumption did not decide within its 300 s (Known Issues).
 
 8 Code coverage
 ===============

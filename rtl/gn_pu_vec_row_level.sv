@@ -160,6 +160,11 @@ module gn_pu_vec_row_level
   a_no_write_while_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_valid && flushed_q == '0 && !flush_i |-> !out_full_q);
+
+  // the partials above must hold until the last step has read them
+  a_input_held_while_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issuing_q && !flush_i |-> $stable(in_value_i));
 `endif
 
 endmodule
