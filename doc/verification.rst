@@ -2705,8 +2705,10 @@ Six ``test-pu`` cases were then written for the rows of the row engine that
 survived, M762, M802, M806, M808, M900, M903, M905, M914 and M918. Each
 checks every Y byte against the model. The rows were run on a copy that held
 the nine faults behind a selection, as the schema copy of section 7.1 does,
-and every killing case also passed without a selection. The outcomes are
-given in the table below.
+and every killing case also passed without a selection. They were then run
+again with ``scripts/mutants.py run --ids`` in the schema copy with two job
+slots, which gave the same outcomes (six killed, three survived). The
+outcomes are given in the table below.
 
 ====== =================================== ===================================================
 Row    Case                                Outcome
