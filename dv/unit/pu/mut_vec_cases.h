@@ -153,8 +153,8 @@ static void add_vector_unit_tests(std::vector<Test>& list) {
     return run_items(h, "vector_softmax_one_row_units", items);
   }});
 
-  // SOFTMAX output groups under backpressure with every write response at the longest latency,
-  // so the lanes stall and the result FIFO of the softmax unit fills
+  // SOFTMAX output groups under backpressure with write responses 84 to 107 cycles late, so
+  // the lanes stall and the result FIFO of the softmax unit fills
   list.push_back({"vector_softmax_write_stall", [](Harness& h) {
     Allocator alloc;
     std::vector<Item> items;
