@@ -386,11 +386,11 @@ The failing test cases and missed targets are listed in the table.
    * - Mutant M33 (make regress)
      - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``, including ``reset_mid_tile``, which resets the array at random points of IS and OS tiles and checks the tiles that follow against the tile model. The flop only lets the accumulator load during reset and in the first cycle after it, while ``mul_last_q`` is still 0, so nothing is captured. An OS tile's first step starts from zero, and an IS step reads its left neighbour's accumulator only after that neighbour's own stage of the same step has written it, so by reading the fault is invisible at the array's ports. A proof needs the array, not the PE, as its top, because the PE's ``acc_o`` does differ. ``scripts/mutprove.py`` found the PE's ``acc_o`` different in the cycle after a two-cycle reset, as expected, and no proof with the array as its top was run, so the row stays open.
    * - Mutant M806 (test-pu)
-     - Letting a RSQRT result set a row's gain inside the drop window survives ``vector_rmsnorm_cancel``. By reading the fault is invisible at the ports of the PU. During a stop the flush clears every gain-ready flag, the stop lasts until the window has ended, which is longer than the tree, FMA and RSQRT path, and a clear is taken only when the PU is idle, with the scalar step empty. A check of the row engine alone, with a stop of one cycle, would show a difference that the PU never produces. A monitor of the faulty line saw no difference in the SOFTMAX cases written for the other row-engine survivors, ``vector_softmax_after_clear`` among them. A proof would need the PU's stop sequence around the row engine, whose datapath is far larger than the proofs that finish in minutes, so no tool proof was run and the row stays open.
+     - Letting a RSQRT result set a row's gain inside the drop window survives ``vector_rmsnorm_cancel``. By reading the fault is invisible at the ports of the PU. During a stop the flush clears every gain-ready flag, the stop lasts until the window has ended, which is longer than the tree, FMA and RSQRT path, and a clear is taken only when the PU is idle, with the scalar step empty. A check of the row engine alone, with a stop of one cycle, would show a difference that the PU never produces. A temporary monitor of the faulty line saw no difference in the SOFTMAX cases written for the other row-engine survivors, ``vector_softmax_after_clear`` among them. In ``vector_rmsnorm_cancel`` it saw one, a RSQRT result during a stop, which under the fault only writes a gain value that the next unit rewrites before it marks the gain ready. A proof would need the PU's stop sequence around the row engine, whose datapath is far larger than the proofs that finish in minutes, so no tool proof was run and the row stays open.
    * - Mutant M808 (test-pu)
      - Letting a level of the row engine's sum tree start a row while its previous result is still held survives ``vector_rmsnorm_bound_16x16_in0``. The fault makes the tree faster, not wrong. Every level of one to four steps is then ready again one cycle sooner, so back-to-back rows leave the tree every 7 cycles instead of every 8, and the next level always starts in the cycle that the held result is complete, so it is never overwritten before it is read. The specification bounds RMSNORM from above, so no test checked against the model and the bound can fail the row. ``vector_rows_behind_the_tree`` and the other new SOFTMAX cases start a level early in many cycles, with every Y byte as the model gives it, and the new assertion ``a_input_held_while_read``, which requires every level's input to stay unchanged while the level reads it, holds under the fault. The fault is not equivalent cycle by cycle, so no tool proof can pass, and the row stays open.
    * - Mutant M762 (test-pu)
-     - Dropping the activation chain's flush state from its drop condition survives ``vector_activation_cancel``. The fault acts only in cycles after the flush has ended while the chain has not yet emptied. By reading there are none in the PU, because a stop lasts until the activation unit reports idle, with its chain empty, and a clear is taken only when the PU is idle, when every queue of the chain is empty and no group can be taken. A monitor of the faulty line in the new SOFTMAX cases saw a difference only in the cycle after an engine clear, with the chain empty. A proof of the activation unit with two lanes, its special-function units as boxes and the stop rule as an assumption on its busy output (``scripts/mutprove.py``, steps ``state`` and ``pdr``, 300 s) did not decide: ``abc pdr`` on the registers and outputs and the 30-cycle bounded check both timed out after 354 s wall and 111 s CPU. The row stays open.
+     - Dropping the activation chain's flush state from its drop condition survives ``vector_activation_cancel``. The fault acts only in cycles after the flush has ended while the chain has not yet emptied. By reading there are none in the PU, because a stop lasts until the activation unit reports idle, with its chain empty, and a clear is taken only when the PU is idle, when every queue of the chain is empty and no group can be taken. A temporary monitor of the faulty line, in the new SOFTMAX cases, ``vector_activation_cancel`` and ``vector_rmsnorm_cancel``, saw a difference only in the cycle after a stop or a clear, each time with the chain and its queues empty. A proof of the activation unit with two lanes, its special-function units as boxes and the stop rule as an assumption on its busy output (``scripts/mutprove.py``, steps ``state`` and ``pdr``, 300 s) did not decide: ``abc pdr`` on the registers and outputs and the 30-cycle bounded check both timed out after 354 s wall and 111 s CPU. The row stays open.
    * - Mutant M52 (make regress)
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. A tool check with that rule as an assumption on the loaded configurations (``scripts/mutprove.py``, ``abc pdr`` on a miter from reset) proved 17 of its 52 properties before its 600 s limit, so it is undecided and the row stays open.
    * - Coverage target (make coverage)

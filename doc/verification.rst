@@ -2754,8 +2754,9 @@ therefore rests on the assertion.
 
 The nine faults were also run with a temporary monitor in that copy, which
 printed every cycle in which a faulty line differs from its original. In the
-new cases M806 never differed. M762 differed only in the cycle after an engine
-clear, with the activation chain empty. M808 differed in every case with rows
+new cases M806 never differed, and in ``vector_rmsnorm_cancel`` it differed
+once, during a stop. M762 differed only in the cycle after a stop or an
+engine clear, with the activation chain empty. M808 differed in every case with rows
 that wait for the tree, and every Y byte still matched the model. A proof of
 M762 on the activation unit with two lanes and the stop rule as an
 assumption did not decide within its 300 s (Known Issues).
