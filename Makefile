@@ -44,7 +44,7 @@ UNIT_TESTS += test-pu-known
 UNIT_TESTS += mutants-prove
 
 .PHONY: all lint lint-verilator lint-slang test regress regress-tests elab model formal \
-        mutants mutants-ci mutants-run mutants-prove synth clean $(UNIT_TESTS)
+        mutants mutants-run mutants-prove synth clean $(UNIT_TESTS)
 
 all: lint test elab
 
@@ -122,10 +122,9 @@ TEST_FIRST := test-top-full test-top test-pu test-array test-mem test-vec
 
 TEST_ORDER = $(filter $(UNIT_TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(UNIT_TESTS))
 
-# With MUTANTS=ci (as CI calls it) the mutant rows marked yes join the same
-# job pool, each in a copy of its own. The rows start once the unit tests
-# whose objects they reuse through ccache have finished, and run beside the
-# gn_top tests.
+# With MUTANTS=ci (as CI calls it) every row of the mutant table joins the
+# same job pool (mutants-run). The rows start once the unit tests have
+# finished, and run beside the gn_top tests.
 MUTANTS      ?=
 MUTANT_AFTER := test-pu test-array test-mem test-vec test-ctl test-dma test-link test-therm
 empty :=
@@ -164,7 +163,7 @@ elab-%:
 	@echo "yosys elab: $* clean"
 
 # ----------------------------------------------------------------------------
-# Protocol models, proofs and mutants (mutants-ci runs in CI, all in regress)
+# Protocol models, proofs and mutants
 # ----------------------------------------------------------------------------
 
 model: $(MODEL_TARGETS)
@@ -184,11 +183,8 @@ $(MUTANT_VENV)/.installed: dv/mutants/requirements.txt
 mutants: $(MUTANT_VENV)/.installed
 	+@$(MUTANT_VENV)/bin/python scripts/mutants.py run --all
 
-mutants-ci:
-	+@$(PYTHON) scripts/run_tests.py mutants-run
-
 mutants-run: $(MUTANT_VENV)/.installed
-	+@$(MUTANT_VENV)/bin/python scripts/mutants.py run $(if $(filter regress,$(SUITE)),--all,--ci)
+	+@$(MUTANT_VENV)/bin/python scripts/mutants.py run --all
 
 # Equivalence proofs of the rows marked proved (test plan, section 7.1).
 # MUTPROVE_IDS checks other rows, whatever their ci column.

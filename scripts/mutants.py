@@ -30,11 +30,11 @@ import sys
 import threading
 import time
 
-from run_tests import FAIL_RE, JobSlots, load_known, recorded_seconds
+from run_tests import FAIL_RE, JobSlots, load_known
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-WORK = ROOT / "build" / "mutants"
+WORK = pathlib.Path(os.environ.get("MUTANT_WORK", ROOT / "build" / "mutants"))
 WALL_SECONDS = int(os.environ.get("MUTANT_SECONDS", "2400"))
 FAILED_RE = re.compile(r"^\d+ passed, [1-9]\d* failed")
 # Expiry messages of the testbenches' cycle watchdogs, printed as they fire
@@ -53,6 +53,30 @@ CASE_TARGETS = {
     "test-pu": ("PU_RUN_ARGS", "+test={}"),
     "test-top": ("TB_RUN_ARGS", "--test {}"),
     "test-top-full": ("TB_RUN_ARGS", "--test {}"),
+}
+
+# Testbench binaries of each target, by the part name that a row's case
+# gives ('test-ctl pu4:irq_timer'): the binary, the make variable of its run
+# arguments (or the arguments) and the argument that picks one case. A part
+# without one runs whole.
+MEM_PARTS = {"secded": "Vgn_mem_secded_tb", "fifo": "Vgn_mem_fifo_tb", "wfifo": "Vgn_wfifo",
+             "abuf": "Vgn_abuf", "accbuf": "Vgn_accbuf"}
+PARTS = {
+    "test-ctl": {f"pu{pus}": (f"build/ctl/pu{pus}/Vgn_ctl_tb", "CTL_RUN", "+test={}")
+                 for pus in (4, 2, 16)},
+    "test-dma": {"tb": ("build/dma/Vgn_dma_tb", "DMA_RUN_ARGS", "{}"),
+                 "track": ("build/dma/track/Vgn_dma_track_fv", "DMA_RUN_ARGS", None)},
+    "test-mem": {part: (f"build/mem/{part}/{binary}", "MEM_RUN_ARGS", None)
+                 for part, binary in MEM_PARTS.items()},
+    "test-vec": {"vec": ("build/vec/Vgn_vec", "VEC_RUN_ARGS", None)},
+    "test-vec-sfu": {"sfu": ("build/vec_sfu/Vgn_vec_sfu_tb", "SFU_RUN_ARGS", None)},
+    "test-vec-topk": {"topk": ("build/vec_topk/Vgn_vec_topk", "TOPK_RUN_ARGS", "+test={}")},
+    "test-link": {"link": ("build/link/Vgn_link_tb", "LINK_RUN_ARGS", None)},
+    "test-therm": {"therm": ("build/therm/Vgn_thermal_tb", "THERM_RUN_ARGS", None)},
+    "test-array": {"d8": ("build/array/d8/Vgn_array_harness",
+                          "+verilator+rand+reset+2 +verilator+seed+7", "+test={}")},
+    "test-pu": {"pu": ("build/pu/Vgn_pu_tb", "PU_RUN_ARGS", "+test={}")},
+    "test-top": {"dual": ("build/top/dual/tb/gn_tb", "TB_RUN_ARGS", "--test {}")},
 }
 
 # Targets whose whole run without a selection costs more than confirming
@@ -338,10 +362,53 @@ def passes(result, known_cases):
 
 
 # ----------------------------------------------------------------------------
+# Named cases
+# ----------------------------------------------------------------------------
+
+def row_case(row):
+    """The row's target, the make words of its whole run and its case as
+    (part, name), name None for a part that runs whole, or None."""
+    words = row["test"].split()
+    target, make_words, case = words[0], [], None
+    for word in words[1:]:
+        if word.startswith("PU_RUN_ARGS=+test="):
+            case = ("pu", word.split("=", 2)[2])
+        elif "=" in word:
+            make_words.append(word)
+        else:
+            part, _, name = word.partition(":")
+            case = (part, name or None)
+    return target, make_words, case
+
+
+def whole_row(row):
+    """The row with its case dropped, so that its test is the whole target."""
+    target, make_words, _ = row_case(row)
+    return dict(row, test=" ".join([target] + make_words))
+
+
+def case_label(case):
+    return case[0] + (f":{case[1]}" if case[1] else "")
+
+
+def line_buffered(command):
+    return (["stdbuf", "-oL", "-eL"] if shutil.which("stdbuf") else []) + command
+
+
+def make_binaries(target, cwd):
+    """Build the target's testbench binaries under cwd in one make."""
+    binaries = [binary for binary, _, _ in PARTS[target].values()]
+    return watch(["make", "--no-print-directory"] + binaries, cwd, test_env(), set(),
+                 stop_at_failure=False)
+
+
+# ----------------------------------------------------------------------------
 # Per-row copy
 # ----------------------------------------------------------------------------
 
-def run_one(row):
+def run_one(row, schema=None):
+    """The row applied to a copy of its own. With a schema copy its case
+    runs first, confirmed there without a selection, then its whole target."""
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -355,17 +422,34 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone", None
+        return "line gone", None, ""
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    known_cases = load_known().get(row["test"].split()[0], set())
-    result = watch(test_command(row), copy, test_env(), known_cases)
+    name, _, case = row_case(row)
+    known_cases = load_known().get(name, set())
+    note = ""
+    if schema is not None and case and name in PARTS and case[0] in PARTS[name]:
+        built = make_binaries(name, copy)
+        (copy / "build.log").write_text(built["output"])
+        if built["status"] != 0:
+            return "build error", None, ""
+        command = schema.case_command(name, case, root=copy)
+        result = watch(command, copy, test_env(), known_cases, wait_for_case=bool(case[1]))
+        (copy / "case.log").write_text(result["output"])
+        if verdict(result) == "killed":
+            if schema.reference(name, case):
+                shutil.rmtree(copy / "build", ignore_errors=True)
+                return "killed", case_label(case), ""
+            note = "the case fails without a selection"
+        else:
+            note = f"the case did not kill ({verdict(result)})"
+    result = watch(test_command(whole_row(row)), copy, test_env(), known_cases)
     (copy / "mutant.log").write_text(result["output"])
     outcome = verdict(result)
     if outcome == "killed":
         shutil.rmtree(copy / "build", ignore_errors=True)
-    return outcome, result["case"] or result["failure"]
+    return outcome, result["case"] or result["failure"], note
 
 
 def test_env(selection=None):
@@ -450,90 +534,104 @@ class Schema:
     def __init__(self):
         self.lock = threading.Lock()
         self.builds = {}
+        self.variables = {}
         self.baselines = {}
         self.cases = {}
         self.case_locks = {}
+        self.seconds = {}
 
-    def prime(self, target, command_row):
-        """Build the target's testbench from the prerequisites in make's
-        database. A target that builds inside its recipe (test-ctl) is run
-        whole instead, which also gives its baseline."""
+    def _key_lock(self, key):
+        with self.lock:
+            return self.case_locks.setdefault(key, threading.Lock())
+
+    def prime(self, target):
+        """Build every testbench binary of the target once."""
+        start = time.time()
         log = SCHEMA / f"build/mutants/prime-{target}.log"
         log.parent.mkdir(parents=True, exist_ok=True)
-        prerequisites, _ = make_database(command_row["test"].split())
-        # run arguments as the make files set them, before a row's own
         _, variables = make_database([target])
-        if prerequisites:
-            result = watch(["make", "--no-print-directory"] + prerequisites, SCHEMA,
-                           test_env(), set(), stop_at_failure=False)
-            log.write_text(result["output"])
-            ok = result["status"] == 0
-            self.builds[target] = ("ok", (prerequisites[0], variables)) if ok else \
-                ("failed", "schema build failed")
-            return
-        self.baseline(command_row, log)
-        failed = self.baselines[command_row["test"]] == "build error"
-        self.builds[target] = ("failed", "schema build failed") if failed else ("ok", None)
+        self.variables[target] = variables
+        result = make_binaries(target, SCHEMA)
+        log.write_text(result["output"])
+        binary = next(iter(PARTS[target].values()))[0]
+        self.builds[target] = ("ok", (binary, variables)) if result["status"] == 0 else \
+            ("failed", "schema build failed")
+        self.seconds[f"build {target}"] = time.time() - start
 
-    def baseline(self, row, log=None):
-        """The row's own command run whole without a selection. It must pass
-        for a kill of that command to count."""
-        key = row["test"]
-        with self.lock:
-            if key in self.baselines:
-                return
-            self.baselines[key] = None
-            number = len(self.baselines)
-        target = key.split()[0]
-        known_cases = load_known().get(target, set())
-        logs = f"build/mutants/logs/baseline-{number}"
-        result = watch(test_command(row, logs), SCHEMA, test_env(), known_cases,
-                       stop_at_failure=False)
-        log = log or SCHEMA / logs / "baseline.log"
-        log.parent.mkdir(parents=True, exist_ok=True)
-        log.write_text(f"{key}\n" + result["output"])
-        state = verdict(result)
-        self.baselines[key] = ("build error" if state == "build error"
-                               else "passed" if passes(result, known_cases) else "failed")
+    def case_command(self, target, case, root=SCHEMA):
+        """The binary of the case's part with its run arguments and the
+        argument that picks the case."""
+        binary, arguments, form = PARTS[target][case[0]]
+        variables = self.variables.get(target, {})
+        words = (variables.get(arguments, "") if arguments in variables else
+                 "" if arguments.isupper() else arguments).split()
+        if case[1]:
+            words += form.format(case[1]).split()
+        return line_buffered([str(root / binary)] + words)
 
-    def case_passes(self, row, case):
-        """The case that killed the row, run alone without a selection."""
-        target = row["test"].split()[0]
-        binary, variables = self.builds[target][1]
-        variable, form = CASE_TARGETS[target]
-        arguments = variables.get(variable, "").split()
-        for word in row["test"].split()[1:]:
-            name, _, value = word.partition("=")
-            if name == variable:
-                arguments = value.split()
-        arguments += form.format(case).split()
-        key = (binary, tuple(arguments))
-        with self.lock:
-            lock = self.case_locks.setdefault(key, threading.Lock())
-        with lock:
+    def reference(self, target, case):
+        """The case run without a selection, once. A kill by the case counts
+        only if this passed."""
+        key = (target, case)
+        with self._key_lock(key):
             if key not in self.cases:
+                start = time.time()
                 known_cases = load_known().get(target, set())
-                result = watch([str(SCHEMA / binary)] + arguments, SCHEMA, test_env(),
-                               known_cases, stop_at_failure=False)
-                self.cases[key] = passes(result, known_cases) and result["status"] == 0
+                name = re.sub(r"[^\w.-]", "_", case_label(case))
+                log = SCHEMA / f"build/mutants/logs/reference/{target}-{name}.log"
+                log.parent.mkdir(parents=True, exist_ok=True)
+                if self.builds.get(target, ("failed",))[0] != "ok":
+                    self.cases[key] = False
+                    log.write_text("not built\n")
+                else:
+                    result = watch(self.case_command(target, case), SCHEMA, test_env(),
+                                   known_cases, stop_at_failure=False)
+                    log.write_text(result["output"])
+                    self.cases[key] = passes(result, known_cases) and result["status"] == 0
+                self.seconds[f"reference {target} {case_label(case)}"] = time.time() - start
             return self.cases[key]
 
+    def baseline(self, row, log=None):
+        """The row's own command run whole without a selection, once. It
+        must pass for a kill of that command to count."""
+        key = row["test"]
+        with self._key_lock(("baseline", key)):
+            if key in self.baselines:
+                return self.baselines[key]
+            start = time.time()
+            number = len(self.baselines) + 1
+            target = key.split()[0]
+            known_cases = load_known().get(target, set())
+            logs = f"build/mutants/logs/baseline-{number}"
+            result = watch(test_command(row, logs), SCHEMA, test_env(), known_cases,
+                           stop_at_failure=False)
+            log = log or SCHEMA / logs / "baseline.log"
+            log.parent.mkdir(parents=True, exist_ok=True)
+            log.write_text(f"{key}\n" + result["output"])
+            state = verdict(result)
+            self.baselines[key] = ("build error" if state == "build error"
+                                   else "passed" if passes(result, known_cases) else "failed")
+            self.seconds[f"baseline {key}"] = time.time() - start
+            return self.baselines[key]
 
-# Outcome of a kill until the baseline of its command has run
-WAITING = "killed, waiting for the baseline"
+    def case_passes(self, row, case):
+        """The case that killed the row's whole run of test-pu or test-top,
+        run alone without a selection."""
+        target = row["test"].split()[0]
+        part = next(iter(PARTS[target]))
+        return self.reference(target, (part, case))
+
 
 # FAIL lines of the shard runner that name no case
 NOT_A_CASE = re.compile(r"^(shard_\d+|list|regress_only|arguments)$")
 
 
-def run_schema_row(schema, row):
-    """The row's test in the schema copy with its selection. A kill of a
-    case target is confirmed here by its case alone without a selection;
-    any other kill waits for the baseline of its command ('baseline')."""
+def run_whole(schema, row):
+    """The row's whole target in the schema copy with its selection. A kill
+    of test-pu or test-top is confirmed by its case alone without a
+    selection, any other kill by the whole target without one."""
+    row = whole_row(row)
     target = row["test"].split()[0]
-    state, detail = schema.builds.get(target, ("failed", "not primed"))
-    if state != "ok":
-        return f"not run ({detail})", None
     known_cases = load_known().get(target, set())
     logs = f"build/mutants/logs/{row['id']}"
     result = watch(test_command(row, logs), SCHEMA, test_env(int(row["id"][1:])), known_cases,
@@ -552,7 +650,38 @@ def run_schema_row(schema, row):
     evidence = (result["failure"] or f"exit status {result['status']}")[:100]
     if target in NO_BASELINE:
         return "killed, not confirmed (no case named)", evidence
-    return WAITING, evidence
+    state = schema.baseline(row)
+    if state != "passed":
+        return f"killed, not confirmed (the test without a selection: {state})", evidence
+    return "killed", evidence
+
+
+def run_schema_row(schema, row):
+    """The row's case in the schema copy with its selection, then, unless
+    that gave a confirmed kill, its whole target. Returns the outcome, its
+    evidence and why the whole target ran."""
+    target, _, case = row_case(row)
+    state, detail = schema.builds.get(target, ("failed", "not primed"))
+    if state != "ok":
+        return f"not run ({detail})", None, ""
+    if not case or target not in PARTS or case[0] not in PARTS[target]:
+        note = "no case named"
+    else:
+        known_cases = load_known().get(target, set())
+        result = watch(schema.case_command(target, case), SCHEMA, test_env(int(row["id"][1:])),
+                       known_cases, wait_for_case=bool(case[1]))
+        log = SCHEMA / f"build/mutants/logs/{row['id']}/case.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
+        log.write_text(" ".join(schema.case_command(target, case)) + "\n" + result["output"])
+        outcome = verdict(result)
+        if outcome == "killed":
+            if schema.reference(target, case):
+                return "killed", case_label(case), ""
+            note = "the case fails without a selection"
+        else:
+            note = f"the case did not kill ({outcome})"
+    result, evidence = run_whole(schema, row)
+    return result, evidence, note
 
 
 # ----------------------------------------------------------------------------
@@ -608,23 +737,22 @@ def write_status(path, rows, outcomes, started):
         if outcome is None:
             lines.append(f"| {row['id']} | {row['unit']} | {row['test']} | not finished | | | |")
             continue
-        result, evidence, mode, seconds = outcome
+        result, evidence, note, mode, seconds = outcome
         lines.append(f"| {row['id']} | {row['unit']} | {row['test']} | {result} | "
-                     f"{evidence or ''} | {mode} | {seconds:.0f} |")
+                     f"{evidence or ''}{' (whole target: ' + note + ')' if note else ''} | "
+                     f"{mode} | {seconds:.0f} |")
     pathlib.Path(path).write_text("\n".join(lines) + "\n")
 
 
-def run(ids=None, copy_only=False, status_path=None, reuse=False, ci_only=False):
+ROW_SECONDS = WORK / "seconds.json"
+
+
+def run(ids=None, copy_only=False, status_path=None, reuse=False):
     rows = read_table()
     if not rows:
         print("no mutant table")
         print("0 passed, 1 failed")
         return 1
-    # The CI set is small, so its rows run in copies of their own: a schema
-    # copy would build and run every target without a selection first
-    if ci_only:
-        rows = [row for row in rows if row["ci"] == "yes"]
-        copy_only = True
     if ids:
         rows = [row for row in rows if row["id"] in ids]
     skipped = {row["id"]: row["ci"] for row in rows if row["ci"] in SKIPPED}
@@ -643,94 +771,96 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False, ci_only=False)
         for row_id, reason in sorted(left.items()):
             print(f"mutants: {row_id} in a copy of its own ({reason})")
 
-    seconds = recorded_seconds()
+    # Seconds of each row in the last run, else the order of its target
+    seconds = json.loads(ROW_SECONDS.read_text()) if ROW_SECONDS.exists() else {}
 
     def estimate(row):
+        if row["id"] in seconds:
+            return seconds[row["id"]]
         target = row["test"].split()[0]
-        if target in seconds:
-            return seconds[target]
         rank = TARGET_ORDER.index(target) if target in TARGET_ORDER else len(TARGET_ORDER)
         return -rank
     outcomes = {}
     lock = threading.Lock()
     schema = Schema()
 
-    def finish(row, result, evidence, mode, start):
+    def finish(row, result, evidence, note, mode, start):
         with lock:
-            outcomes[row["id"]] = (result, evidence, mode, time.time() - start)
+            outcomes[row["id"]] = (result, evidence, note, mode, time.time() - start)
             if status_path:
                 write_status(status_path, rows, outcomes, started)
 
     def schema_task(row):
         def work():
             start = time.time()
-            result, evidence = run_schema_row(schema, row)
-            finish(row, result, evidence, "schema", start)
+            result, evidence, note = run_schema_row(schema, row)
+            finish(row, result, evidence, note, "schema", start)
         return work
 
     def copy_task(row):
         def work():
             start = time.time()
-            result, evidence = run_one(row)
-            finish(row, result, evidence, "copy", start)
+            result, evidence, note = run_one(row, None if copy_only else schema)
+            finish(row, result, evidence, note, "copy", start)
         return work
 
-    def prime_task(target, row):
-        return lambda: schema.prime(target, row)
+    def prime_task(target):
+        return lambda: schema.prime(target)
 
-    def baseline_task(row):
-        return lambda: schema.baseline(row)
+    def reference_task(target, case):
+        return lambda: schema.reference(target, case)
 
+    # Builds first, then the cases without a selection, then the rows,
+    # longest first. Rows in copies of their own confirm their case in the
+    # schema copy, so they wait for its build too.
     tasks = []
-    in_schema = [row for row in active if row["id"] in placed]
-    targets = {}
-    commands = {}
-    for row in in_schema:
-        targets.setdefault(row["test"].split()[0], row)
-        commands.setdefault(row["test"], row)
-    for target, row in sorted(targets.items(), key=lambda item: -estimate(item[1])):
-        tasks.append((f"prime {target}", set(), prime_task(target, row)))
-    # The baseline of every command that may need one runs beside the rows.
-    # The gn_top targets confirm each kill by its case, so theirs is not run.
-    for command, row in sorted(commands.items(), key=lambda item: -estimate(item[1])):
-        if row["test"].split()[0] not in NO_BASELINE:
-            tasks.append((f"baseline {command}", {f"prime {row['test'].split()[0]}"},
-                          baseline_task(row)))
+    targets = [] if copy_only else sorted({row["test"].split()[0] for row in active
+                                           if row["test"].split()[0] in PARTS},
+                                          key=lambda target: TARGET_ORDER.index(target)
+                                          if target in TARGET_ORDER else len(TARGET_ORDER))
+    for target in targets:
+        tasks.append((f"prime {target}", set(), prime_task(target)))
+    cases = {}
+    for row in active:
+        target, _, case = row_case(row)
+        if target in targets and case and case[0] in PARTS[target]:
+            cases.setdefault((target, case), row)
+    for (target, case), row in sorted(cases.items(), key=lambda item: -estimate(item[1])):
+        tasks.append((f"reference {target} {case_label(case)}", {f"prime {target}"},
+                      reference_task(target, case)))
     for row in sorted(active, key=lambda row: -estimate(row)):
+        target = row["test"].split()[0]
+        needs = {f"prime {target}"} if target in targets else set()
         if row["id"] in placed:
-            tasks.append((row["id"], {f"prime {row['test'].split()[0]}"}, schema_task(row)))
+            tasks.append((row["id"], needs, schema_task(row)))
         else:
-            tasks.append((row["id"], set(), copy_task(row)))
+            tasks.append((row["id"], needs, copy_task(row)))
 
     slots = JobSlots()
     try:
         Scheduler(slots).run(tasks)
     finally:
         slots.close()
-
-    # Kills that wait for the baseline of their command
-    for row_id, (result, evidence, mode, elapsed) in list(outcomes.items()):
-        if result != WAITING:
-            continue
-        row = next(row for row in rows if row["id"] == row_id)
-        state = schema.baselines.get(row["test"])
-        if state == "passed":
-            result = "killed"
-        else:
-            result = f"killed, not confirmed (the test without a selection: {state or 'not run'})"
-        outcomes[row_id] = (result, evidence, mode, elapsed)
     if status_path:
         write_status(status_path, rows, outcomes, started)
+    WORK.mkdir(parents=True, exist_ok=True)
+    seconds.update({row_id: outcome[4] for row_id, outcome in outcomes.items()})
+    ROW_SECONDS.write_text(json.dumps(seconds, indent=0, sort_keys=True))
 
-    killed = failed = listed = survived = 0
+    for name, value in sorted(schema.seconds.items()):
+        print(f"mutants: {name} took {value:.0f} s")
+    killed = failed = listed = survived = whole = 0
     known = load_known().get("mutants-run", set())
     for row in rows:
         if row["id"] in skipped:
             print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} {skipped[row['id']]}")
             continue
-        result, evidence, mode, elapsed = outcomes.get(row["id"], ("not run", None, "-", 0))
+        result, evidence, note, mode, elapsed = outcomes.get(row["id"], ("not run", None, "", "-", 0))
         print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} {result}"
               f"{' by ' + evidence if evidence and result == 'killed' else ''} ({mode}, {elapsed:.0f} s)")
+        if note:
+            whole += 1
+            print(f"{row['id']} ran its whole target: {note}")
         if result == "killed":
             killed += 1
             continue
@@ -744,7 +874,8 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False, ci_only=False)
     other = failed - survived
     print(f"mutants: {len(rows)} rows, {killed} killed, {proved} proved, {waived} waived, "
           f"{survived} survived ({listed} listed)"
-          + (f", {other} not decided" if other else ""))
+          + (f", {other} not decided" if other else "")
+          + f", {whole} ran their whole target")
     print(f"{killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
@@ -757,12 +888,10 @@ def main():
     draw_cmd.add_argument("--seed", type=int, default=1)
     draw_cmd.add_argument("--units", nargs="*", default=[])
     run_cmd = sub.add_parser("run")
-    run_cmd.add_argument("--ci", action="store_true",
-                         help="only the rows marked yes, each in a copy of its own")
     run_cmd.add_argument("--all", action="store_true")
     run_cmd.add_argument("--ids", nargs="*", default=[])
     run_cmd.add_argument("--copy", action="store_true",
-                         help="apply each row to a copy of its own, as before the schema copy")
+                         help="apply each row to a copy of its own and run its whole target")
     run_cmd.add_argument("--status", help="markdown file rewritten as each row ends")
     run_cmd.add_argument("--reuse", action="store_true",
                          help="keep a schema copy made from the same tree and rows")
@@ -770,7 +899,7 @@ def main():
     if args.command == "draw":
         draw(args.count, args.units, args.seed)
         return 0
-    return run(args.ids, args.copy, args.status, args.reuse, args.ci)
+    return run(args.ids, args.copy, args.status, args.reuse)
 
 
 if __name__ == "__main__":

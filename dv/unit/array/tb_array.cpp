@@ -772,7 +772,19 @@ int main(int argc, char** argv) {
       {"short_k_overlap", 23, short_k_overlap},
   };
 
+  // +list prints the case names, +test=NAME runs that case alone
+  const bool list = Verilated::commandArgsPlusMatch("list")[0] != '\0';
+  const char* only_arg = Verilated::commandArgsPlusMatch("test=");
+  const std::string only = only_arg[0] ? only_arg + 6 : "";
+  bool found = only.empty();
   for (const auto& test : cases) {
+    if (list) {
+      std::printf("%s\n", test.name);
+      continue;
+    }
+    if (!only.empty() && only != test.name && only != std::string(test.name) + "_d" + std::to_string(kDim))
+      continue;
+    found = true;
     Bench bench(test.seed + 1000 * seed_offset);
     bool ok = test.body(bench) && bench.errors() == 0;
     if (bench.checked() == 0) {
@@ -785,6 +797,12 @@ int main(int argc, char** argv) {
       total.passed++;
     else
       total.failed++;
+  }
+
+  if (list) return 0;
+  if (!found) {
+    std::printf("FAIL %s (no such case)\n", only.c_str());
+    total.failed++;
   }
 
   std::printf("%d passed, %d failed\n", total.passed, total.failed);

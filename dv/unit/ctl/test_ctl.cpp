@@ -947,7 +947,18 @@ int main(int argc, char** argv) {
   // its own test and a test can expect a deliberate one.
   bench.context->errorLimit(1 << 30);
 
+  // +list prints the case names, +test=NAME runs that case alone
+  const bool list = bench.context->commandArgsPlusMatch("list")[0] != '\0';
+  const char* only_arg = bench.context->commandArgsPlusMatch("test=");
+  const std::string only = (only_arg && *only_arg) ? only_arg + 6 : "";
+  bool found = only.empty();
   for (const auto& test : all_tests()) {
+    if (list) {
+      std::printf("%s\n", test.first);
+      continue;
+    }
+    if (!only.empty() && only != test.first) continue;
+    found = true;
     check.test = test.first;
     const long failed_before = check.failed;
     const int errors_before = bench.context->errorCount();
@@ -958,6 +969,12 @@ int main(int argc, char** argv) {
     check.equal(bench.context->errorCount() - errors_before, bench.assertions_expected,
                 "failed RTL assertions");
     std::printf("%-28s %s\n", test.first, check.failed == failed_before ? "ok" : "FAILED");
+  }
+
+  if (list) return 0;
+  if (!found) {
+    check.test = only;
+    check.expect(false, "no such case in this build");
   }
 
   bench.top->final();

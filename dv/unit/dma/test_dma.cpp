@@ -2078,6 +2078,10 @@ int main(int argc, char** argv) {
       {"coll_reset", test_coll_reset},
   };
   std::string only = (argc > 1 && argv[argc - 1][0] != '+') ? argv[argc - 1] : "";
+  if (only == "list") {
+    for (auto& test : tests) std::printf("%s\n", test.first.c_str());
+    return 0;
+  }
   int cases_passed = 0;
   int cases_failed = 0;
   for (auto& [name, fn] : tests) {
@@ -2093,6 +2097,10 @@ int main(int argc, char** argv) {
       std::printf("FAIL: %s\n", name.c_str());
       cases_failed++;
     }
+  }
+  if (!only.empty() && cases_passed + cases_failed == 0) {
+    std::printf("FAIL: %s (no such case)\n", only.c_str());
+    cases_failed++;
   }
   std::printf("checks: %ld passed, %ld failed\n", g_check.passed, g_check.failed);
   std::printf("%d passed, %d failed\n", cases_passed, cases_failed);

@@ -553,8 +553,20 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
   const bool known = context->commandArgsPlusMatch("known")[0] != '\0';
+
+  // +list prints the case names, +test=NAME runs that case alone
+  const bool list = context->commandArgsPlusMatch("list")[0] != '\0';
+  const char* only_arg = context->commandArgsPlusMatch("test=");
+  const std::string only = only_arg[0] ? only_arg + 6 : "";
+  bool found = only.empty();
   for (const Profile& profile : kProfiles) {
+    if (list) {
+      if (profile.known == known) std::printf("%s\n", profile.name);
+      continue;
+    }
+    if (!only.empty() && only != profile.name) continue;
     if (profile.known != known) continue;
+    found = true;
     bool ok;
     {
       Bench bench(context.get(), profile);
@@ -567,6 +579,11 @@ int main(int argc, char** argv) {
       failed++;
       std::printf("FAIL %s\n", profile.name);
     }
+  }
+  if (list) return 0;
+  if (!found) {
+    std::printf("FAIL %s (no such case)\n", only.c_str());
+    failed++;
   }
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? EXIT_SUCCESS : EXIT_FAILURE;
