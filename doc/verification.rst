@@ -49,8 +49,9 @@ Target               Content
 ``make elab``        Yosys reads the 16-PU ``gn_top`` with the PU tile elaborated once and the layout
                      top whole, and reports no latch, combinational loop, undriven or multiply driven
                      net
-``make mutants-ci``  The rows of the RTL mutant table (section 7) marked ``yes``, each against its
-                     own test in a copy of its own
+``make mutants-run`` Every row of the RTL mutant table (section 7) but those marked ``waived`` or
+                     ``proved``, each against its named case and, where that does not kill it, its
+                     whole test (run by ``make test MUTANTS=ci``)
 ==================== =================================================================================
 
 Verilator cannot flatten the 16-PU top within the memory of the build
@@ -132,12 +133,9 @@ The table below gives the set that runs each group of tests.
    * - ``perf_dual`` (``make perf-dual``)
      - No
      - Yes
-   * - Mutant rows marked ``yes`` (section 7)
-     - Yes, each in a copy of its own
+   * - Mutant rows not marked ``waived`` or ``proved`` (section 7)
      - Yes
-   * - Mutant rows marked ``no``
-     - No
-     - Yes, in the schema copy
+     - Yes
    * - Mutant rows marked ``waived`` or ``proved``
      - No
      - No

@@ -41,6 +41,11 @@ FAILED_RE = re.compile(r"^\d+ passed, [1-9]\d* failed")
 WATCHDOG_RE = re.compile(r"^\[[\w./-]+\] watchdog\b|cycle watchdog expired")
 HEADER = ["id", "unit", "class", "file", "line", "old", "new", "test", "ci"]
 SCHEMA = WORK / "schema"
+# The gn_top rows get a schema copy of their own with only their faults,
+# so that its build reuses the objects of the product's build through
+# ccache for every unchanged block
+TOP_SCHEMA = WORK / "schema-top"
+TOP_TARGETS = ("test-top",)
 SELECT_ENV = "GN_MUTANT"
 
 # ci values of rows that are not run here: waived, and proved equivalent
@@ -477,29 +482,29 @@ def schema_stamp(rows):
     return hashlib.sha256(text.encode()).hexdigest()
 
 
-def make_schema(rows, reuse=False):
+def make_schema(rows, reuse=False, folder=SCHEMA):
     """One copy of the committed tree with every row that can be wrapped.
     Returns the ids placed and a reason for each row left to a copy. With
     reuse, a copy made from the same stamp keeps its builds."""
     stamp = schema_stamp(rows)
-    record = SCHEMA / "build" / "mutants" / "schema.json"
+    record = folder / "build" / "mutants" / "schema.json"
     if reuse and record.exists():
         saved = json.loads(record.read_text())
         if saved["stamp"] == stamp:
             print("mutants: the schema copy is reused")
             return saved["placed"], saved["left"]
-    if SCHEMA.exists():
-        shutil.rmtree(SCHEMA)
-    SCHEMA.mkdir(parents=True)
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
     archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT,
                              capture_output=True, check=True).stdout
-    subprocess.run(["tar", "-x", "-C", str(SCHEMA)], input=archive, check=True)
-    (SCHEMA / "build").mkdir(exist_ok=True)
+    subprocess.run(["tar", "-x", "-C", str(folder)], input=archive, check=True)
+    (folder / "build").mkdir(exist_ok=True)
     try:
         import mutant_schema
     except ImportError as error:
         raise SystemExit(f"mutants: the schema copy needs pyslang ({error})")
-    placed, left, errors = mutant_schema.place(SCHEMA, rows)
+    placed, left, errors = mutant_schema.place(folder, rows)
     if errors:
         # the checker could not read the RTL, so no placement is trusted
         for error in errors:
@@ -510,12 +515,12 @@ def make_schema(rows, reuse=False):
     return placed, left
 
 
-def make_database(command):
+def make_database(command, folder=SCHEMA):
     """Prerequisites of the command's target and the variables of the make
     files, with the command's own settings, from make's database in the
     schema copy."""
     target = command[0]
-    output = subprocess.run(["make", "-pq", "--no-print-directory"] + command, cwd=SCHEMA,
+    output = subprocess.run(["make", "-pq", "--no-print-directory"] + command, cwd=folder,
                             capture_output=True, text=True).stdout
     prerequisites = []
     variables = {}
@@ -531,7 +536,8 @@ def make_database(command):
 class Schema:
     """Builds, baselines and case checks of the schema copy, each done once."""
 
-    def __init__(self):
+    def __init__(self, root=SCHEMA):
+        self.root = root
         self.lock = threading.Lock()
         self.builds = {}
         self.variables = {}
@@ -547,20 +553,21 @@ class Schema:
     def prime(self, target):
         """Build every testbench binary of the target once."""
         start = time.time()
-        log = SCHEMA / f"build/mutants/prime-{target}.log"
+        log = self.root / f"build/mutants/prime-{target}.log"
         log.parent.mkdir(parents=True, exist_ok=True)
-        _, variables = make_database([target])
+        _, variables = make_database([target], self.root)
         self.variables[target] = variables
-        result = make_binaries(target, SCHEMA)
+        result = make_binaries(target, self.root)
         log.write_text(result["output"])
         binary = next(iter(PARTS[target].values()))[0]
         self.builds[target] = ("ok", (binary, variables)) if result["status"] == 0 else \
             ("failed", "schema build failed")
         self.seconds[f"build {target}"] = time.time() - start
 
-    def case_command(self, target, case, root=SCHEMA):
+    def case_command(self, target, case, root=None):
         """The binary of the case's part with its run arguments and the
         argument that picks the case."""
+        root = root or self.root
         binary, arguments, form = PARTS[target][case[0]]
         variables = self.variables.get(target, {})
         words = (variables.get(arguments, "") if arguments in variables else
@@ -578,13 +585,13 @@ class Schema:
                 start = time.time()
                 known_cases = load_known().get(target, set())
                 name = re.sub(r"[^\w.-]", "_", case_label(case))
-                log = SCHEMA / f"build/mutants/logs/reference/{target}-{name}.log"
+                log = self.root / f"build/mutants/logs/reference/{target}-{name}.log"
                 log.parent.mkdir(parents=True, exist_ok=True)
                 if self.builds.get(target, ("failed",))[0] != "ok":
                     self.cases[key] = False
                     log.write_text("not built\n")
                 else:
-                    result = watch(self.case_command(target, case), SCHEMA, test_env(),
+                    result = watch(self.case_command(target, case), self.root, test_env(),
                                    known_cases, stop_at_failure=False)
                     log.write_text(result["output"])
                     self.cases[key] = passes(result, known_cases) and result["status"] == 0
@@ -603,9 +610,9 @@ class Schema:
             target = key.split()[0]
             known_cases = load_known().get(target, set())
             logs = f"build/mutants/logs/baseline-{number}"
-            result = watch(test_command(row, logs), SCHEMA, test_env(), known_cases,
+            result = watch(test_command(row, logs), self.root, test_env(), known_cases,
                            stop_at_failure=False)
-            log = log or SCHEMA / logs / "baseline.log"
+            log = log or self.root / logs / "baseline.log"
             log.parent.mkdir(parents=True, exist_ok=True)
             log.write_text(f"{key}\n" + result["output"])
             state = verdict(result)
@@ -634,9 +641,9 @@ def run_whole(schema, row):
     target = row["test"].split()[0]
     known_cases = load_known().get(target, set())
     logs = f"build/mutants/logs/{row['id']}"
-    result = watch(test_command(row, logs), SCHEMA, test_env(int(row["id"][1:])), known_cases,
+    result = watch(test_command(row, logs), schema.root, test_env(int(row["id"][1:])), known_cases,
                    wait_for_case=target in CASE_TARGETS)
-    log = SCHEMA / logs / "mutant.log"
+    log = schema.root / logs / "mutant.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     log.write_text(result["output"])
     outcome = verdict(result)
@@ -668,9 +675,9 @@ def run_schema_row(schema, row):
         note = "no case named"
     else:
         known_cases = load_known().get(target, set())
-        result = watch(schema.case_command(target, case), SCHEMA, test_env(int(row["id"][1:])),
+        result = watch(schema.case_command(target, case), schema.root, test_env(int(row["id"][1:])),
                        known_cases, wait_for_case=bool(case[1]))
-        log = SCHEMA / f"build/mutants/logs/{row['id']}/case.log"
+        log = schema.root / f"build/mutants/logs/{row['id']}/case.log"
         log.parent.mkdir(parents=True, exist_ok=True)
         log.write_text(" ".join(schema.case_command(target, case)) + "\n" + result["output"])
         outcome = verdict(result)
@@ -759,14 +766,19 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False):
     active = [row for row in rows if row["id"] not in skipped]
     started = time.strftime("%Y-%m-%d %H:%M:%S", time.gmtime())
 
+    top_rows = [row for row in active if row["test"].split()[0] in TOP_TARGETS]
     if copy_only:
         placed, left = [], {row["id"]: "--copy" for row in active}
     else:
-        placed, left = make_schema(active, reuse)
+        placed, left = make_schema([row for row in active if row not in top_rows], reuse)
+        if top_rows:
+            placed_top, left_top = make_schema(top_rows, reuse, TOP_SCHEMA)
+            placed += placed_top
+            left.update(left_top)
         reasons = {}
         for reason in left.values():
             reasons[reason] = reasons.get(reason, 0) + 1
-        print(f"mutants: {len(placed)} rows in the schema copy, {len(left)} in copies of their own"
+        print(f"mutants: {len(placed)} rows in the schema copies, {len(left)} in copies of their own"
               + "".join(f", {count} {reason}" for reason, count in sorted(reasons.items())))
         for row_id, reason in sorted(left.items()):
             print(f"mutants: {row_id} in a copy of its own ({reason})")
@@ -782,7 +794,10 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False):
         return -rank
     outcomes = {}
     lock = threading.Lock()
-    schema = Schema()
+    schemas = {"": Schema(SCHEMA), "top": Schema(TOP_SCHEMA)}
+
+    def schema_of(target):
+        return schemas["top" if target in TOP_TARGETS else ""]
 
     def finish(row, result, evidence, note, mode, start):
         with lock:
@@ -793,26 +808,28 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False):
     def schema_task(row):
         def work():
             start = time.time()
-            result, evidence, note = run_schema_row(schema, row)
+            result, evidence, note = run_schema_row(schema_of(row["test"].split()[0]), row)
             finish(row, result, evidence, note, "schema", start)
         return work
 
     def copy_task(row):
         def work():
             start = time.time()
-            result, evidence, note = run_one(row, None if copy_only else schema)
+            result, evidence, note = run_one(row, None if copy_only else
+                                             schema_of(row["test"].split()[0]))
             finish(row, result, evidence, note, "copy", start)
         return work
 
     def prime_task(target):
-        return lambda: schema.prime(target)
+        return lambda: schema_of(target).prime(target)
 
     def reference_task(target, case):
-        return lambda: schema.reference(target, case)
+        return lambda: schema_of(target).reference(target, case)
 
     # Builds first, then the cases without a selection, then the rows,
     # longest first. Rows in copies of their own confirm their case in the
-    # schema copy, so they wait for its build too.
+    # schema copy, so they wait for its build too. The gn_top build and its
+    # rows come last, so that the product's build has filled the ccache.
     tasks = []
     targets = [] if copy_only else sorted({row["test"].split()[0] for row in active
                                            if row["test"].split()[0] in PARTS},
@@ -836,6 +853,8 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False):
         else:
             tasks.append((row["id"], needs, copy_task(row)))
 
+    tasks.sort(key=lambda task: any(target in task[0] or f"prime {target}" in task[1]
+                                    for target in TOP_TARGETS))
     slots = JobSlots()
     try:
         Scheduler(slots).run(tasks)
@@ -847,8 +866,9 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False):
     seconds.update({row_id: outcome[4] for row_id, outcome in outcomes.items()})
     ROW_SECONDS.write_text(json.dumps(seconds, indent=0, sort_keys=True))
 
-    for name, value in sorted(schema.seconds.items()):
-        print(f"mutants: {name} took {value:.0f} s")
+    for schema in schemas.values():
+        for name, value in sorted(schema.seconds.items()):
+            print(f"mutants: {name} took {value:.0f} s")
     killed = failed = listed = survived = whole = 0
     known = load_known().get("mutants-run", set())
     for row in rows:

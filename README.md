@@ -98,10 +98,9 @@ The full list is in
 
 The targets are run from the repository root. `make test` is the test
 command and runs the CI set. CI runs `bash .ci/run`, which calls `make lint`,
-`make elab` and `make test MUTANTS=ci`. The setting adds the mutant rows
-marked `yes` (`make mutants-ci`) to the job pool of
-`make test`, started once the unit tests whose objects they reuse have
-finished, so they run beside the `gn_top` tests. Lint and elaboration need no simulator build, so they run beside the
+`make elab` and `make test MUTANTS=ci`. The setting adds every row of the
+mutant table (`make mutants-run`) to the job pool of `make test`, started
+once the unit tests have finished, so they run beside the `gn_top` tests. Lint and elaboration need no simulator build, so they run beside the
 tests. The run prints the wall and CPU seconds of each stage, and at the end
 the user plus system CPU seconds of the whole run, which must stay within
 150 CPU-minutes beside the 30-minute limit on 8 cores.
@@ -119,7 +118,7 @@ records each regression run.
 | `make lint` | Verilator `-Wall` on the 16-PU `gn_top` (hierarchical, with `gn_pu_tile` as the block) and the layout top; slang `-Weverything` on both, every warning matched by a line of `rtl/lint/slang_waivers.tsv` with its reason | yes |
 | `make test` | Unit tests but `test-pu-layout`, reference model and NumPy checks, the `GnCfgDual` top-level tests less the cases of `dv/tests/regress_only.txt`, and the projection and reduce targets on the 16-PU `GnCfgFull` | yes |
 | `make elab` | Yosys on the 16-PU `gn_top` with the PU tile elaborated once, and on the layout top: no latch, loop, undriven or multiply driven net | yes |
-| `make mutants-ci` | The one-line RTL mutants (deliberate test bugs) of `dv/mutants/mutants.tsv` marked `yes`, each applied to a copy of its own (in CI through `make test MUTANTS=ci`) | yes |
+| `make mutants-run` | Every one-line RTL mutant (deliberate test bug) of `dv/mutants/mutants.tsv` but those marked `waived` or `proved`, each row's named case first and its whole test where that case does not kill it (in CI through `make test MUTANTS=ci`) | yes |
 | `make mutants-prove` | Equivalence proofs (Yosys and SymbiYosys) of the mutant rows marked `proved`, at present M21 alone (also in `make test`) | yes |
 | `make regress` | Lint, elaboration, every unit test with `test-pu-layout`, every top-level test on both configurations, `make perf-dual` and every mutant row | no |
 | `make model` | Murphi models of the command ring protocol and the link credit protocol (rumur) | no |
@@ -142,12 +141,10 @@ link credit proof in `make test` needs. Builds never use `-march=native`.
 All makes of a CI run take their jobs from one GNU make jobserver of `JOBS`
 slots, one per core but at most one per 2 GB of available memory. `make test`
 alone uses the caller's `make -jN`, or else `JOBS` slots (2 by default).
-Verilator's C++ is compiled through ccache in `build/ccache`. In
-`make mutants` the rows share one copy of the tree, in which each unit
-testbench is built once and each row is chosen at run time through
-`GN_MUTANT` (test plan, section 7.1). The CI rows are each applied to a copy
-of their own. A row's test stops at its first failing case or cycle watchdog
-expiry.
+Verilator's C++ is compiled through ccache in `build/ccache`. The mutant
+rows share one copy of the tree, in which each unit testbench is built once
+and each row is chosen at run time through `GN_MUTANT` (test plan, section
+7.1). A row's test stops at its first failing case or cycle watchdog expiry.
 
 ## 3 Results
 
