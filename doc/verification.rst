@@ -2153,23 +2153,21 @@ row left the table because its line was rewritten before any run, and M51 was
 drawn in its place. M46 moved with its line into ``gn_cmd_coll``, where its
 signals were renamed.
 
-CI runs 30 rows, marked ``yes``, as the requirements give the mutant set. They
-are the rows of the first draw that the unit tests kill (M02 to M34, without
-the waived M21 and M23 and the open M11 and M33), with M53 and M55 of the link
-router and M64 and M65 of the thermal governor, units that the first draw did
-not reach. The set has 15 control and 15 data rows. Every other row that is
-not waived, the open M11, M33 and M52 among them, is marked ``no`` and runs in
-``make regress`` (``make mutants``). Rows marked ``yes`` before this split are
-named as such in the records below.
+CI first ran 30 rows, marked ``yes``: the rows of the first draw that the
+unit tests kill (M02 to M34, without the waived M21 and M23 and the open M11
+and M33), with M53 and M55 of the link router and M64 and M65 of the thermal
+governor. Every other row ran in ``make regress`` only and was marked ``no``.
+CI now runs every row that is not marked ``waived`` or ``proved`` (section
+7.1), and each such row is marked ``yes``. The records below give the column
+as it stood when each group of rows was added.
 
 Rows M64 to M75 were written by hand for the thermal governor and its gate
 terms, not drawn. M64 to M69 change ``gn_thermal`` and run against ``test-therm``. M70 to M75 change the read allowance, the step gate, the
 cancel rule of the critical failure, the any-throttled counter and the duty
-clamp, which only the top-level tests reach, so they are marked ``no`` and
-run in ``make mutants`` only. ``make mutants-ci``
-runs every row marked ``yes`` in CI through the test runner, so a listed
-survivor is reported as a known failure. The outcome of the last run of each
-row, in CI before the rows were split or in a run of its own, is given below.
+clamp, which only the top-level tests reach. The test runner reports a
+survivor listed in ``dv/known_failures.txt`` as a known failure. The outcome
+of the last run of each row, in CI before the rows were split or in a run of
+its own, is given below.
 
 =========== ========================================================================
 Outcome     Rows
@@ -2191,9 +2189,8 @@ Rows M35 to M43 were placed by hand on lines of the collective block reads
 (``gn_dma_coll``, ``gn_dma_coll_walk``, the packing of ``gn_dma_rd_port``, the
 weight FIFO stage of ``gn_dma`` and the row check of ``gn_wfifo``), each with
 the first operator of the fixed list that applies. They were not drawn with
-``shuf``, so they are marked ``no`` and stay out of the CI rows of
-``make mutants-ci``. ``make mutants`` runs them with the others, and every
-one was killed by ``test-dma`` (``scripts/mutants.py run --ids M35 ... M43``).
+``shuf``. Every one was killed by ``test-dma`` (``scripts/mutants.py run
+--ids M35 ... M43``).
 
 Rows M52 to M57 were drawn later for the link router (``--units link``, seed
 1) and run against test-link with ``scripts/mutants.py run --ids``, outside a

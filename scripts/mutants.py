@@ -39,6 +39,10 @@ WALL_SECONDS = int(os.environ.get("MUTANT_SECONDS", "2400"))
 FAILED_RE = re.compile(r"^\d+ passed, [1-9]\d* failed")
 # Expiry messages of the testbenches' cycle watchdogs, printed as they fire
 WATCHDOG_RE = re.compile(r"^\[[\w./-]+\] watchdog\b|cycle watchdog expired")
+# A concurrent assertion that fails, and the stop it causes
+ASSERTION_RE = re.compile(r"Assertion failed in ([\w.$]+)")
+FAIL_LINE_RE = re.compile(r"^FAIL\b", re.M)
+STOPPED_RE = re.compile(r"^%Error: .*Verilog \$(stop|fatal)", re.M)
 HEADER = ["id", "unit", "class", "file", "line", "old", "new", "test", "ci"]
 SCHEMA = WORK / "schema"
 # The gn_top rows get a schema copy of their own with only their faults,
@@ -337,7 +341,8 @@ def verdict(result):
         return "survived (time-out)"
     if result["failure"] is not None:
         return "killed"
-    if result["status"] < 0:
+    # an assertion that stops the simulator aborts the testbench
+    if result["status"] < 0 and not STOPPED_RE.search(result["output"]):
         return f"not run to the end (signal {-result['status']})"
     # make names the target whose recipe failed: a file under build/ is the
     # simulator build, anything else is a test run that reported a failure
@@ -396,13 +401,24 @@ def case_label(case):
     return case[0] + (f":{case[1]}" if case[1] else "")
 
 
+def evidence_of(case, result):
+    """The case, and the assertion when one failed before any failing case
+    was printed."""
+    output = result["output"]
+    failure = FAIL_LINE_RE.search(output)
+    assertion = ASSERTION_RE.search(output[:failure.start()] if failure else output)
+    return case_label(case) + (f", assertion {assertion.group(1)}" if assertion else "")
+
+
 def line_buffered(command):
     return (["stdbuf", "-oL", "-eL"] if shutil.which("stdbuf") else []) + command
 
 
-def make_binaries(target, cwd):
-    """Build the target's testbench binaries under cwd in one make."""
-    binaries = [binary for binary, _, _ in PARTS[target].values()]
+def make_binaries(target, cwd, part=None):
+    """Build the target's testbench binaries, or one part's, under cwd in
+    one make."""
+    binaries = [binary for name, (binary, _, _) in PARTS[target].items()
+                if part in (None, name)]
     return watch(["make", "--no-print-directory"] + binaries, cwd, test_env(), set(),
                  stop_at_failure=False)
 
@@ -435,7 +451,7 @@ def run_one(row, schema=None):
     known_cases = load_known().get(name, set())
     note = ""
     if schema is not None and case and name in PARTS and case[0] in PARTS[name]:
-        built = make_binaries(name, copy)
+        built = make_binaries(name, copy, case[0])
         (copy / "build.log").write_text(built["output"])
         if built["status"] != 0:
             return "build error", None, ""
@@ -445,7 +461,7 @@ def run_one(row, schema=None):
         if verdict(result) == "killed":
             if schema.reference(name, case):
                 shutil.rmtree(copy / "build", ignore_errors=True)
-                return "killed", case_label(case), ""
+                return "killed", evidence_of(case, result), ""
             note = "the case fails without a selection"
         else:
             note = f"the case did not kill ({verdict(result)})"
@@ -683,7 +699,7 @@ def run_schema_row(schema, row):
         outcome = verdict(result)
         if outcome == "killed":
             if schema.reference(target, case):
-                return "killed", case_label(case), ""
+                return "killed", evidence_of(case, result), ""
             note = "the case fails without a selection"
         else:
             note = f"the case did not kill ({outcome})"

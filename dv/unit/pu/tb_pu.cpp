@@ -3226,9 +3226,11 @@ int main(int argc, char** argv) {
   context->randReset(2);
   std::string only;
   bool known = false;
+  bool list_only = false;
   unsigned shard = 0, shards = 1;
   for (int i = 1; i < argc; i++) {
     if (std::string(argv[i]) == "+known") known = true;
+    if (std::string(argv[i]) == "+list") list_only = true;
     if (std::string(argv[i]).rfind("+test=", 0) == 0) only = std::string(argv[i]).substr(6);
     if (std::string(argv[i]) == "--shard" && i + 1 < argc &&
         std::sscanf(argv[i + 1], "%u/%u", &shard, &shards) != 2) {
@@ -3262,6 +3264,10 @@ int main(int argc, char** argv) {
     if (list[index].name.rfind("ktile_", 0) != 0) order.push_back(index);
   for (size_t index : order) {
     const Test& t = list[index];
+    if (list_only) {
+      std::printf("%s\n", t.name.c_str());
+      continue;
+    }
     if (index % shards != shard) continue;
     if (!only.empty() && t.name != only) continue;
     if (known && t.known_issue.empty()) continue;
@@ -3290,6 +3296,7 @@ int main(int argc, char** argv) {
     std::printf("%s %s\n", ok ? "PASS" : "FAIL", t.name.c_str());
     ok ? passed++ : failed++;
   }
+  if (list_only) return 0;
   if (known_failed) std::printf("%d known issues, not counted\n", known_failed);
   std::printf("longest stretch without a handshake %" PRIu64 " cycles, limit %" PRIu64 "\n",
               h.longest_quiet, kQuietLimit);
