@@ -2040,14 +2040,16 @@ time-out is not a kill.
 7.1 Schema copy
 ---------------
 
-``make mutants`` and ``make regress`` run every row of the table that is not
-marked ``waived`` or ``proved``. Rows marked ``proved`` are left to their
-equivalence proof. CI (``make test MUTANTS=ci``) runs the rows marked ``yes``,
-each applied to a copy of its own as before (``--ci``), until the whole table
-has been run to the end here. The runner extracts the committed tree once into
+CI (``make test MUTANTS=ci``), ``make mutants`` and ``make regress`` run every
+row of the table that is not marked ``waived`` or ``proved``. Rows marked
+``proved`` are left to their equivalence proof (section 7.3), which ``make
+test`` runs. The runner extracts the committed tree once into
 ``build/mutants/schema`` and writes every row into that copy at once, each
 behind a selection made at run time, so each unit testbench is built once for
-all of its rows.
+all of its rows. The ``test-top`` rows are written into a second copy,
+``build/mutants/schema-top``, that holds their faults only, so that its
+``GnCfgDual`` build takes the objects of every unchanged block from the
+product's build through ccache.
 
 A fault replaces the smallest expression that holds the changed text in the
 original line and in the faulty line. The span starts at that expression and
@@ -2083,58 +2085,73 @@ Fault in a constant expression       M16 (a parameter's function), M504 (a
 Expression overlaps another row's    M614, M835, M836, M839
 ==================================== ==============================================
 
-Every kill is confirmed in the same build without a selection. A target that
-runs whole (every row target but ``test-pu`` and ``test-top``) is first run
-once without a selection. That run builds the testbench and must pass, and a
-kill of the target counts only if it did. For ``test-pu`` and ``test-top`` the
-testbench is built first, and the case that killed a row is run alone without
-a selection (``+test=NAME`` and ``--test NAME``). The kill counts only if that
-case passes. A kill that cannot be confirmed, a row that could not run and a
-survivor each fail the target, and a survivor listed in
-``dv/known_failures.txt`` (``mutants-run`` and the row) is reported as a
-known failure.
+The ``test`` column of a row gives its make target, any make settings of the
+target and the case that kills the row. That case is the first failing case
+of a whole run of the target with the row selected. It is written
+``part:name``, where the part is one testbench binary of the target, and a
+part that has no cases is given alone and runs whole. ``test-pu`` cases keep
+the form ``PU_RUN_ARGS=+test=NAME``. The table below gives the parts and the
+argument that runs one case. ``+list`` (``list`` for ``test-dma``,
+``--list`` for ``test-top``) prints the cases of a binary.
 
-The rows take the slots of the shared jobserver, the targets with the longest
-recorded time first, and each row keeps its run folders apart (the ``*_LOGS``
-variables of the unit make files), so rows of one target run side by side. A
-row stops at its first kill. The runner prints one line per row, a count line
-such as ``mutants: 232 rows, 226 killed, 2 proved, 2 waived, 2 survived (2
-listed)`` and the ``N passed, N failed`` line that the test runner totals.
-``scripts/mutants.py run --ids`` runs the named rows in a schema copy of their
-own, ``--copy`` applies each to a copy of the repository as before, and
-``--status FILE`` rewrites a table of the outcomes as each row ends, and
-``--reuse`` keeps a schema copy that was made from the same committed RTL,
-test files, make file, placement script and rows, with its builds.
+==================== ================================== ====================
+Target               Parts                              Case argument
+==================== ================================== ====================
+``test-ctl``         ``pu4``, ``pu2``, ``pu16``         ``+test=NAME``
+``test-dma``         ``tb``, ``track`` (no cases)       ``NAME``, last
+``test-array``       ``d8``                             ``+test=NAME``
+``test-vec-topk``    ``topk``                           ``+test=NAME``
+``test-pu``          ``pu``                             ``+test=NAME``
+``test-top``         ``dual``                           ``--test NAME``
+``test-mem``         ``secded``, ``fifo``, ``wfifo``,   none
+                     ``abuf``, ``accbuf``
+``test-vec``,        ``vec``, ``sfu``, ``link``,        none
+``test-vec-sfu``,    ``therm``
+``test-link``,
+``test-therm``
+==================== ================================== ====================
 
-The whole table has not yet been run to the end with the schema copy. The
-runs below used the command of ``make mutants`` (``scripts/mutants.py run
---all``) with ``JOBS=2``, ``PU_SHARDS=1`` and ``TOP_SHARDS=1`` on a machine
-shared with other builds at a load average of about 20, and were stopped at
-the end of the session. CPU seconds are the user plus system time of the
-runner and of every process it had waited for.
+Each row is run as follows.
 
-The table below gives the two runs.
+1. The binaries of every target are built once, and every case that a row
+   names is run once without a selection. A case that fails there confirms
+   no kill.
+2. The row's case runs with its selection. A failing case that is not a
+   known failure, the cycle watchdog or a concurrent assertion that stops
+   the simulation kills the row, and the kill counts if the same case passed
+   without a selection. A build error or a wall-clock time-out is not a
+   kill.
+3. Where the case does not give a kill that counts, the row runs its whole
+   target with its selection, and the runner prints that it did and why. A
+   kill of the whole target counts once the whole target passes without a
+   selection (for ``test-pu`` and ``test-top``, once the killing case passes
+   alone). A stale case name therefore cannot hide a survivor.
+4. A survivor, a kill that cannot be confirmed and a row that could not run
+   each fail the target. A survivor listed in ``dv/known_failures.txt``
+   (``mutants-run`` and the row) is reported as a known failure.
 
-=========== ========== =========== ====================================================
-Run         Wall       CPU s       Content
-=========== ========== =========== ====================================================
-First       40 min     2,814       Placement, the builds of every row target's
-                                   testbench in a new copy, the whole runs of the
-                                   unit targets without a selection, and 9 rows
-Second      39 min     2,028 and   The same copy (``--reuse``), the 23 runs without a
-                       1,374 in    selection and 9 rows, with M11 and M58 still
-                       two rows    running when it was stopped
-=========== ========== =========== ====================================================
+A row in a copy of its own builds the part of its case in that copy, and its
+kill counts if the same case passes in the schema copy without a selection.
+Otherwise it runs its whole target in the copy.
 
-Every run without a selection passed, among them ``test-pu`` whole (154
-passed, 0 failed, 7 known issues), so the schema build gave the product's
-results on every test it ran. M70 to M75 were killed by ``test-top`` and each
-killing case passed alone without a selection, M70 to M73 on lines of the PU
-tile, which the hierarchical build verilates as its own block. M05, M17 and
-M29 were killed by assertions of ``test-pu`` (``a_slot_free_expected``,
-``a_read_stable`` and ``a_desc_stable``) in their first cycles. The CPU
-seconds of the first run do not include the processes that were still
-running when it was stopped, and no figure for the whole table exists yet.
+The builds start first, then the cases without a selection, then the rows,
+the longest of the last run first (``build/mutants/seconds.json``), each in a
+slot of the shared jobserver. The ``test-top`` build and rows come last, so
+that the product's ``GnCfgDual`` build has filled the ccache. Each row keeps
+its run folders apart (the ``*_LOGS`` variables of the unit make files), so
+rows of one target run side by side. A row stops at its first kill. The
+runner prints one line per row, a line for each row that ran its whole
+target, the seconds of each build and case without a selection, a count line
+such as ``mutants: 263 rows, 245 killed, 2 proved, 2 waived, 14 survived (14
+listed), 20 ran their whole target`` and the ``N passed, N failed`` line that
+the test runner totals. ``scripts/mutants.py run --ids`` runs the named rows
+in a schema copy of their own, ``--copy`` applies each to a copy of the
+repository and runs its whole target, ``--status FILE`` rewrites a table of
+the outcomes as each row ends, and ``--reuse`` keeps a schema copy that was
+made from the same committed RTL, test files, make file, placement script and
+rows, with its builds.
+
+FIGURES
 
 7.2 Rows and outcomes
 ---------------------

@@ -294,7 +294,24 @@ def test_command(row, logs=None):
     return command
 
 
-def watch(command, cwd, env, known_cases, stop_at_failure=True, wait_for_case=False):
+# CPU seconds of the commands run, by the account of the thread that ran them
+CPU = {}
+ACCOUNT = threading.local()
+CPU_LOCK = threading.Lock()
+
+
+def charge(seconds, account=None):
+    with CPU_LOCK:
+        name = account or getattr(ACCOUNT, "name", "other")
+        CPU[name] = CPU.get(name, 0.0) + seconds
+
+
+def account(name):
+    ACCOUNT.name = name
+
+
+def watch(command, cwd, env, known_cases, stop_at_failure=True, wait_for_case=False,
+          charge_to=None):
     """Run command, stop at the first failure it reports. Returns a dict
     with the output, exit status, whether it was stopped, whether the wall
     clock ran out and the failing case's name if one was printed."""
@@ -327,8 +344,11 @@ def watch(command, cwd, env, known_cases, stop_at_failure=True, wait_for_case=Fa
             stop(proc, signal.SIGTERM)
             break
     proc.stdout.close()
-    proc.wait()
+    # the user and system time of the command and of every process it waited for
+    _, status, usage = os.wait4(proc.pid, 0)
+    proc.returncode = os.waitstatus_to_exitcode(status)
     timer.cancel()
+    charge(usage.ru_utime + usage.ru_stime, charge_to)
     return {"output": "".join(output), "status": proc.returncode,
             "stopped": failure is not None and stop_at_failure,
             "failure": failure, "case": case,
@@ -489,12 +509,18 @@ def test_env(selection=None):
 
 def schema_stamp(rows):
     """What the schema copy is made from: the committed RTL, tests and make
-    files, the placement script and the rows."""
-    trees = subprocess.run(["git", "rev-parse", "HEAD:rtl", "HEAD:dv", "HEAD:Makefile"],
+    files, the placement script and the faults of the rows."""
+    trees = subprocess.run(["git", "rev-parse", "HEAD:rtl", "HEAD:Makefile"],
                            cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
+    # every test folder but the table, whose case columns do not move a fault
+    trees += [line for line in subprocess.run(["git", "ls-tree", "HEAD", "dv/"], cwd=ROOT,
+                                              capture_output=True, text=True,
+                                              check=True).stdout.splitlines()
+              if not line.endswith("\tdv/mutants")]
     script = (ROOT / "scripts" / "mutant_schema.py").read_bytes()
     text = json.dumps([trees, hashlib.sha256(script).hexdigest(),
-                       [[row[key] for key in HEADER] for row in rows]])
+                       [[row[key] for key in ("id", "file", "line", "old", "new")]
+                        for row in rows]])
     return hashlib.sha256(text.encode()).hexdigest()
 
 
@@ -608,7 +634,8 @@ class Schema:
                     log.write_text("not built\n")
                 else:
                     result = watch(self.case_command(target, case), self.root, test_env(),
-                                   known_cases, stop_at_failure=False)
+                                   known_cases, stop_at_failure=False,
+                                   charge_to=f"references {target}")
                     log.write_text(result["output"])
                     self.cases[key] = passes(result, known_cases) and result["status"] == 0
                 self.seconds[f"reference {target} {case_label(case)}"] = time.time() - start
@@ -627,7 +654,7 @@ class Schema:
             known_cases = load_known().get(target, set())
             logs = f"build/mutants/logs/baseline-{number}"
             result = watch(test_command(row, logs), self.root, test_env(), known_cases,
-                           stop_at_failure=False)
+                           stop_at_failure=False, charge_to=f"baselines {target}")
             log = log or self.root / logs / "baseline.log"
             log.parent.mkdir(parents=True, exist_ok=True)
             log.write_text(f"{key}\n" + result["output"])
@@ -703,6 +730,7 @@ def run_schema_row(schema, row):
             note = "the case fails without a selection"
         else:
             note = f"the case did not kill ({outcome})"
+    account(f"whole runs {target}")
     result, evidence = run_whole(schema, row)
     return result, evidence, note
 
@@ -823,6 +851,7 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False):
 
     def schema_task(row):
         def work():
+            account(f"rows {row['test'].split()[0]}")
             start = time.time()
             result, evidence, note = run_schema_row(schema_of(row["test"].split()[0]), row)
             finish(row, result, evidence, note, "schema", start)
@@ -830,6 +859,7 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False):
 
     def copy_task(row):
         def work():
+            account(f"copies {row['test'].split()[0]}")
             start = time.time()
             result, evidence, note = run_one(row, None if copy_only else
                                              schema_of(row["test"].split()[0]))
@@ -837,10 +867,16 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False):
         return work
 
     def prime_task(target):
-        return lambda: schema_of(target).prime(target)
+        def work():
+            account(f"build {target}")
+            schema_of(target).prime(target)
+        return work
 
     def reference_task(target, case):
-        return lambda: schema_of(target).reference(target, case)
+        def work():
+            account(f"references {target}")
+            schema_of(target).reference(target, case)
+        return work
 
     # Builds first, then the cases without a selection, then the rows,
     # longest first. Rows in copies of their own confirm their case in the
@@ -885,6 +921,9 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False):
     for schema in schemas.values():
         for name, value in sorted(schema.seconds.items()):
             print(f"mutants: {name} took {value:.0f} s")
+    for name, value in sorted(CPU.items()):
+        print(f"mutants: CPU seconds of {name}: {value:.0f}")
+    print(f"mutants: CPU seconds of every command run: {sum(CPU.values()):.0f}")
     killed = failed = listed = survived = whole = 0
     known = load_known().get("mutants-run", set())
     for row in rows:
