@@ -304,10 +304,12 @@ def charge(seconds, account=None):
     with CPU_LOCK:
         name = account or getattr(ACCOUNT, "name", "other")
         CPU[name] = CPU.get(name, 0.0) + seconds
+    ACCOUNT.spent = getattr(ACCOUNT, "spent", 0.0) + seconds
 
 
 def account(name):
     ACCOUNT.name = name
+    ACCOUNT.spent = 0.0
 
 
 def watch(command, cwd, env, known_cases, stop_at_failure=True, wait_for_case=False,
@@ -781,17 +783,20 @@ def write_status(path, rows, outcomes, started):
     lines = ["# Mutant outcomes", "",
              f"Run of scripts/mutants.py started {started} UTC, last written "
              f"{time.strftime('%H:%M:%S', time.gmtime())} UTC.", "",
-             "| Row | Unit | Test | Outcome | Evidence | Mode | Seconds |",
-             "|-----|------|------|---------|----------|------|---------|"]
+             "| Row | Unit | Test | Outcome | Evidence | Mode | Seconds | CPU s |",
+             "|-----|------|------|---------|----------|------|---------|-------|"]
     for row in rows:
         outcome = outcomes.get(row["id"])
         if outcome is None:
             lines.append(f"| {row['id']} | {row['unit']} | {row['test']} | not finished | | | |")
             continue
-        result, evidence, note, mode, seconds = outcome
+        result, evidence, note, mode, seconds, cpu = outcome
         lines.append(f"| {row['id']} | {row['unit']} | {row['test']} | {result} | "
                      f"{evidence or ''}{' (whole target: ' + note + ')' if note else ''} | "
-                     f"{mode} | {seconds:.0f} |")
+                     f"{mode} | {seconds:.0f} | {cpu:.0f} |")
+    with CPU_LOCK:
+        lines += ["", "| CPU account | CPU s |", "|-------------|-------|"]
+        lines += [f"| {name} | {value:.0f} |" for name, value in sorted(CPU.items())]
     pathlib.Path(path).write_text("\n".join(lines) + "\n")
 
 
@@ -845,7 +850,8 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False):
 
     def finish(row, result, evidence, note, mode, start):
         with lock:
-            outcomes[row["id"]] = (result, evidence, note, mode, time.time() - start)
+            outcomes[row["id"]] = (result, evidence, note, mode, time.time() - start,
+                                   ACCOUNT.spent)
             if status_path:
                 write_status(status_path, rows, outcomes, started)
 
@@ -915,7 +921,7 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False):
     if status_path:
         write_status(status_path, rows, outcomes, started)
     WORK.mkdir(parents=True, exist_ok=True)
-    seconds.update({row_id: outcome[4] for row_id, outcome in outcomes.items()})
+    seconds.update({row_id: outcome[5] for row_id, outcome in outcomes.items()})
     ROW_SECONDS.write_text(json.dumps(seconds, indent=0, sort_keys=True))
 
     for schema in schemas.values():
@@ -930,7 +936,8 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False):
         if row["id"] in skipped:
             print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} {skipped[row['id']]}")
             continue
-        result, evidence, note, mode, elapsed = outcomes.get(row["id"], ("not run", None, "", "-", 0))
+        result, evidence, note, mode, elapsed, _ = outcomes.get(row["id"],
+                                                             ("not run", None, "", "-", 0, 0))
         print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} {result}"
               f"{' by ' + evidence if evidence and result == 'killed' else ''} ({mode}, {elapsed:.0f} s)")
         if note:
