@@ -2151,7 +2151,51 @@ the outcomes as each row ends, and ``--reuse`` keeps a schema copy that was
 made from the same committed RTL, test files, make file, placement script and
 rows, with its builds.
 
-FIGURES
+The C++ of the schema builds keeps the optimization level of each unit make
+file. On ``test-dma`` the build at its own level (``-O1``) took 82 CPU seconds
+and the whole run 4.2. At ``-O0`` the build took 64 seconds of user time and
+the run 17.9 CPU seconds, so a lower level saves about a tenth of a build and
+costs four times the run, and it does not lower the total.
+
+The figures below were measured on a machine shared with other builds at a
+load average of 15 to 30, with ``JOBS=3``, ``PU_SHARDS=1`` and
+``TOP_SHARDS=1``. CPU seconds are the user plus system time of every command
+the runner waited for, which it prints per part and writes into the
+``--status`` file. The unit testbench builds were measured apart with ``make
+-j1`` in a copy of the schema tree without ccache, as a new CI machine meets
+them, and the ``GnCfgDual`` build of ``build/mutants/schema-top`` with ``make
+-j2`` and a ccache that held the product's objects.
+
+The table below gives the parts.
+
+===================================================== ========== ==========================
+Part                                                  CPU s      Wall
+===================================================== ========== ==========================
+Unit testbench builds (``test-ctl`` 125, ``test-dma``      877   not measured together
+63, ``test-mem`` 151, ``test-vec`` 53, ``test-vec-sfu``
+14, ``test-vec-topk`` 15, ``test-link`` 95,
+``test-therm`` 10, ``test-array`` 24, ``test-pu`` 327)
+``GnCfgDual`` build of the ``test-top`` rows                 323   284 s at ``-j2``
+Cases without a selection (41 cases)                         178   part of the run below
+221 rows by their named case, in the schema copy             740   about 11 min for all
+(``test-pu`` 493, ``test-dma`` 150, ``test-ctl`` 67)                  rows with ``JOBS=3``
+14 rows in copies of their own, each building the            593
+part of its case (``test-pu`` 522 for six rows)
+Whole runs of three rows and a baseline                        7
+===================================================== ========== ==========================
+
+The whole table has not yet been run to the end in this flow. Of the 260
+rows that run, 221 had finished when the run above was stopped: 219 were
+killed and M33 and M52 survived, as listed. M203 ran its whole target,
+because its case does not fail when run alone, and was killed there. The
+rows still open were the six ``test-top`` rows, the 23 ``test-pu`` rows that
+name no case yet (M60, M62, M63, M200 to M202, M701, M761, M764 and M870 to
+M883) and the ten ``test-pu`` survivors (M11 and the nine listed VECTOR
+rows). Each of these runs the whole of ``test-pu`` until its first failure,
+and a surviving row runs all of it, which had taken 640 CPU seconds for M762
+when an earlier run was stopped before its end. The ten survivors alone
+therefore take more than 6,400 CPU seconds, so the mutant rows do not fit
+the 9,000 CPU seconds of a CI run while they survive.
 
 7.2 Rows and outcomes
 ---------------------
