@@ -2168,21 +2168,22 @@ them, and the ``GnCfgDual`` build of ``build/mutants/schema-top`` with ``make
 
 The table below gives the parts.
 
-===================================================== ========== ==========================
-Part                                                  CPU s      Wall
-===================================================== ========== ==========================
-Unit testbench builds (``test-ctl`` 125, ``test-dma``      877   not measured together
-63, ``test-mem`` 151, ``test-vec`` 53, ``test-vec-sfu``
-14, ``test-vec-topk`` 15, ``test-link`` 95,
-``test-therm`` 10, ``test-array`` 24, ``test-pu`` 327)
-``GnCfgDual`` build of the ``test-top`` rows                 323   284 s at ``-j2``
-Cases without a selection (41 cases)                         178   part of the run below
-221 rows by their named case, in the schema copy             740   about 11 min for all
-(``test-pu`` 493, ``test-dma`` 150, ``test-ctl`` 67)                  rows with ``JOBS=3``
-14 rows in copies of their own, each building the            593
+==================================================== ====== ====================
+Part                                                  CPU s Wall
+==================================================== ====== ====================
+Unit testbench builds: ``test-ctl`` 125,                877 measured apart
+``test-dma`` 63, ``test-mem`` 151, ``test-vec`` 53,
+``test-vec-sfu`` 14, ``test-vec-topk`` 15,
+``test-link`` 95, ``test-therm`` 10, ``test-array``
+24, ``test-pu`` 327
+``GnCfgDual`` build of the ``test-top`` rows            323 284 s at ``-j2``
+Cases without a selection                               178 11 min together
+221 rows by their named case in the schema copy         740
+(``test-pu`` 493, ``test-dma`` 150, ``test-ctl`` 67)
+14 rows in copies of their own, each building the       593
 part of its case (``test-pu`` 522 for six rows)
-Whole runs of three rows and a baseline                        7
-===================================================== ========== ==========================
+Whole runs of three rows and one baseline                 7
+==================================================== ====== ====================
 
 The whole table has not yet been run to the end in this flow. Of the 260
 rows that run, 221 had finished when the run above was stopped: 219 were
