@@ -8,14 +8,16 @@ replaces it and the unit test that must catch it. 'draw' picks new lines with
 shuf from a fixed seed and adds rows; it never changes existing rows.
 
 'run' places every row in one copy of the committed tree (mutant_schema.py),
-each behind a selection read from GN_MUTANT, builds each testbench there once
-and runs each row's test with its selection. A row that cannot be placed is
-applied to a copy of its own, as --copy does for every row. A mutant is killed
-when its test reports a failing case that is not a known failure or its cycle
-watchdog fires; a build error or a wall-clock time-out is not a kill. A kill
-in the schema copy counts once the same build passes without a selection.
-Rows start longest target first, each once a job slot of the shared
-jobserver is free, and stop at their first kill."""
+each behind a selection read from GN_MUTANT (the test-top rows in a second
+copy of their own), builds each testbench there once and runs each case
+that a row names once without a selection. Each row then runs its case with
+its selection, and a kill counts when the same case passed without one.
+Otherwise the row runs its whole target, and that is printed. A row that
+cannot be placed is applied to a copy of its own, as --copy does for every
+row. A kill is a failing case that is not a known failure, the cycle
+watchdog or an assertion that stops the simulation; a build error or a
+wall-clock time-out is not a kill. Rows start longest first, each once a job
+slot of the shared jobserver is free, and stop at their first kill."""
 
 import argparse
 import hashlib
