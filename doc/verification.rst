@@ -2161,7 +2161,9 @@ The figures below were measured on a machine shared with other builds at a
 load average of 15 to 30, with ``JOBS=3``, ``PU_SHARDS=1`` and
 ``TOP_SHARDS=1``. CPU seconds are the user plus system time of every command
 the runner waited for, which it prints per part and writes into the
-``--status`` file. The unit testbench builds were measured apart with ``make
+``--status`` file. A whole target stopped at its first failure is stopped
+with the processes make started, whose time is then not counted, so the
+figures of stopped whole runs are low. The unit testbench builds were measured apart with ``make
 -j1`` in a copy of the schema tree without ccache, as a new CI machine meets
 them, and the ``GnCfgDual`` build of ``build/mutants/schema-top`` with ``make
 -j2`` and a ccache that held the product's objects.
