@@ -2192,8 +2192,8 @@ rows that run, 221 had finished when the run above was stopped: 219 were
 killed and M33 and M52 survived, as listed. M203 ran its whole target,
 because its case does not fail when run alone, and was killed there. The
 rows still open were the six ``test-top`` rows, the 23 ``test-pu`` rows that
-name no case yet (M60, M62, M63, M200 to M202, M701, M761, M764 and M870 to
-M883) and the ten ``test-pu`` survivors (M11 and the nine listed VECTOR
+named no case when it started (M60, M62, M63, M200 to M202, M701, M761,
+M764 and M870 to M883, of which M60 and M62 now name theirs) and the ten ``test-pu`` survivors (M11 and the nine listed VECTOR
 rows). Each of these runs the whole of ``test-pu`` until its first failure,
 and a surviving row runs all of it, which had taken 640 CPU seconds for M762
 when an earlier run was stopped before its end. The ten survivors alone
