@@ -50,8 +50,9 @@ Target               Content
                      for all its instances: no unbound instance, latch, combinational loop, undriven
                      or multiply driven net, and no path through the PE or the vector lane from an
                      input to an output without a flop
-``make mutants-ci``  The rows of the RTL mutant table (section 7) marked ``yes``, each against its
-                     own test in a copy of its own
+``make mutants-run`` Every row of the RTL mutant table (section 7) but those marked ``waived`` or
+                     ``proved``, each against its named case and, where that does not kill it, its
+                     whole test (run by ``make test MUTANTS=ci``)
 ==================== =================================================================================
 
 Verilator cannot flatten the 16-PU top within the memory of the build
@@ -159,12 +160,9 @@ The table below gives the set that runs each group of tests.
    * - ``perf_dual`` (``make perf-dual``)
      - No
      - Yes
-   * - Mutant rows marked ``yes`` (section 7)
-     - Yes, each in a copy of its own
+   * - Mutant rows not marked ``waived`` or ``proved`` (section 7)
      - Yes
-   * - Mutant rows marked ``no``
-     - No
-     - Yes, in the schema copy
+     - Yes
    * - Mutant rows marked ``waived`` or ``proved``
      - No
      - No
@@ -2049,14 +2047,16 @@ time-out is not a kill.
 7.1 Schema copy
 ---------------
 
-``make mutants`` and ``make regress`` run every row of the table that is not
-marked ``waived`` or ``proved``. Rows marked ``proved`` are left to their
-equivalence proof. CI (``make test MUTANTS=ci``) runs the rows marked ``yes``,
-each applied to a copy of its own as before (``--ci``), until the whole table
-has been run to the end here. The runner extracts the committed tree once into
+CI (``make test MUTANTS=ci``), ``make mutants`` and ``make regress`` run every
+row of the table that is not marked ``waived`` or ``proved``. Rows marked
+``proved`` are left to their equivalence proof (section 7.3), which ``make
+test`` runs. The runner extracts the committed tree once into
 ``build/mutants/schema`` and writes every row into that copy at once, each
 behind a selection made at run time, so each unit testbench is built once for
-all of its rows.
+all of its rows. The ``test-top`` rows are written into a second copy,
+``build/mutants/schema-top``, that holds their faults only, so that its
+``GnCfgDual`` build takes the objects of every unchanged block from the
+product's build through ccache.
 
 A fault replaces the smallest expression that holds the changed text in the
 original line and in the faulty line. The span starts at that expression and
@@ -2092,58 +2092,120 @@ Fault in a constant expression       M16 (a parameter's function), M504 (a
 Expression overlaps another row's    M614, M835, M836, M839
 ==================================== ==============================================
 
-Every kill is confirmed in the same build without a selection. A target that
-runs whole (every row target but ``test-pu`` and ``test-top``) is first run
-once without a selection. That run builds the testbench and must pass, and a
-kill of the target counts only if it did. For ``test-pu`` and ``test-top`` the
-testbench is built first, and the case that killed a row is run alone without
-a selection (``+test=NAME`` and ``--test NAME``). The kill counts only if that
-case passes. A kill that cannot be confirmed, a row that could not run and a
-survivor each fail the target, and a survivor listed in
-``dv/known_failures.txt`` (``mutants-run`` and the row) is reported as a
-known failure.
+The ``test`` column of a row gives its make target, any make settings of the
+target and the case that kills the row. That case is the first failing case
+of a whole run of the target with the row selected. It is written
+``part:name``, where the part is one testbench binary of the target, and a
+part that has no cases is given alone and runs whole. ``test-pu`` cases keep
+the form ``PU_RUN_ARGS=+test=NAME``. The table below gives the parts and the
+argument that runs one case. ``+list`` (``list`` for ``test-dma``,
+``--list`` for ``test-top``) prints the cases of a binary.
 
-The rows take the slots of the shared jobserver, the targets with the longest
-recorded time first, and each row keeps its run folders apart (the ``*_LOGS``
-variables of the unit make files), so rows of one target run side by side. A
-row stops at its first kill. The runner prints one line per row, a count line
-such as ``mutants: 232 rows, 226 killed, 2 proved, 2 waived, 2 survived (2
-listed)`` and the ``N passed, N failed`` line that the test runner totals.
-``scripts/mutants.py run --ids`` runs the named rows in a schema copy of their
-own, ``--copy`` applies each to a copy of the repository as before, and
-``--status FILE`` rewrites a table of the outcomes as each row ends, and
-``--reuse`` keeps a schema copy that was made from the same committed RTL,
-test files, make file, placement script and rows, with its builds.
+==================== ================================== ====================
+Target               Parts                              Case argument
+==================== ================================== ====================
+``test-ctl``         ``pu4``, ``pu2``, ``pu16``         ``+test=NAME``
+``test-dma``         ``tb``, ``track`` (no cases)       ``NAME``, last
+``test-array``       ``d8``                             ``+test=NAME``
+``test-vec-topk``    ``topk``                           ``+test=NAME``
+``test-pu``          ``pu``                             ``+test=NAME``
+``test-top``         ``dual``                           ``--test NAME``
+``test-mem``         ``secded``, ``fifo``, ``wfifo``,   none
+                     ``abuf``, ``accbuf``
+``test-vec``,        ``vec``, ``sfu``, ``link``,        none
+``test-vec-sfu``,    ``therm``
+``test-link``,
+``test-therm``
+==================== ================================== ====================
 
-The whole table has not yet been run to the end with the schema copy. The
-runs below used the command of ``make mutants`` (``scripts/mutants.py run
---all``) with ``JOBS=2``, ``PU_SHARDS=1`` and ``TOP_SHARDS=1`` on a machine
-shared with other builds at a load average of about 20, and were stopped at
-the end of the session. CPU seconds are the user plus system time of the
-runner and of every process it had waited for.
+Each row is run as follows.
 
-The table below gives the two runs.
+1. The binaries of every target are built once, and every case that a row
+   names is run once without a selection. A case that fails there confirms
+   no kill.
+2. The row's case runs with its selection. A failing case that is not a
+   known failure, the cycle watchdog or a concurrent assertion that stops
+   the simulation kills the row, and the kill counts if the same case passed
+   without a selection. A build error or a wall-clock time-out is not a
+   kill.
+3. Where the case does not give a kill that counts, the row runs its whole
+   target with its selection, and the runner prints that it did and why. A
+   kill of the whole target counts once the whole target passes without a
+   selection (for ``test-pu`` and ``test-top``, once the killing case passes
+   alone). A stale case name therefore cannot hide a survivor.
+4. A survivor, a kill that cannot be confirmed and a row that could not run
+   each fail the target. A survivor listed in ``dv/known_failures.txt``
+   (``mutants-run`` and the row) is reported as a known failure.
 
-=========== ========== =========== ====================================================
-Run         Wall       CPU s       Content
-=========== ========== =========== ====================================================
-First       40 min     2,814       Placement, the builds of every row target's
-                                   testbench in a new copy, the whole runs of the
-                                   unit targets without a selection, and 9 rows
-Second      39 min     2,028 and   The same copy (``--reuse``), the 23 runs without a
-                       1,374 in    selection and 9 rows, with M11 and M58 still
-                       two rows    running when it was stopped
-=========== ========== =========== ====================================================
+A row in a copy of its own builds the part of its case in that copy, and its
+kill counts if the same case passes in the schema copy without a selection.
+Otherwise it runs its whole target in the copy.
 
-Every run without a selection passed, among them ``test-pu`` whole (154
-passed, 0 failed, 7 known issues), so the schema build gave the product's
-results on every test it ran. M70 to M75 were killed by ``test-top`` and each
-killing case passed alone without a selection, M70 to M73 on lines of the PU
-tile, which the hierarchical build verilates as its own block. M05, M17 and
-M29 were killed by assertions of ``test-pu`` (``a_slot_free_expected``,
-``a_read_stable`` and ``a_desc_stable``) in their first cycles. The CPU
-seconds of the first run do not include the processes that were still
-running when it was stopped, and no figure for the whole table exists yet.
+The builds start first, then the cases without a selection, then the rows,
+the longest of the last run first (``build/mutants/seconds.json``), each in a
+slot of the shared jobserver. The ``test-top`` build and rows come last, so
+that the product's ``GnCfgDual`` build has filled the ccache. Each row keeps
+its run folders apart (the ``*_LOGS`` variables of the unit make files), so
+rows of one target run side by side. A row stops at its first kill. The
+runner prints one line per row, a line for each row that ran its whole
+target, the seconds of each build and case without a selection, a count line
+such as ``mutants: 263 rows, 245 killed, 2 proved, 2 waived, 14 survived (14
+listed), 20 ran their whole target`` and the ``N passed, N failed`` line that
+the test runner totals. ``scripts/mutants.py run --ids`` runs the named rows
+in a schema copy of their own, ``--copy`` applies each to a copy of the
+repository and runs its whole target, ``--status FILE`` rewrites a table of
+the outcomes as each row ends, and ``--reuse`` keeps a schema copy that was
+made from the same committed RTL, test files, make file, placement script and
+rows, with its builds.
+
+The C++ of the schema builds keeps the optimization level of each unit make
+file. On ``test-dma`` the build at its own level (``-O1``) took 82 CPU seconds
+and the whole run 4.2. At ``-O0`` the build took 64 seconds of user time and
+the run 17.9 CPU seconds, so a lower level saves about a tenth of a build and
+costs four times the run, and it does not lower the total.
+
+The figures below were measured on a machine shared with other builds at a
+load average of 15 to 30, with ``JOBS=3``, ``PU_SHARDS=1`` and
+``TOP_SHARDS=1``. CPU seconds are the user plus system time of every command
+the runner waited for, which it prints per part and writes into the
+``--status`` file. A whole target stopped at its first failure is stopped
+with the processes make started, whose time is then not counted, so the
+figures of stopped whole runs are low. The unit testbench builds were measured apart with ``make
+-j1`` in a copy of the schema tree without ccache, as a new CI machine meets
+them, and the ``GnCfgDual`` build of ``build/mutants/schema-top`` with ``make
+-j2`` and a ccache that held the product's objects.
+
+The table below gives the parts.
+
+==================================================== ====== ====================
+Part                                                  CPU s Wall
+==================================================== ====== ====================
+Unit testbench builds: ``test-ctl`` 125,                877 measured apart
+``test-dma`` 63, ``test-mem`` 151, ``test-vec`` 53,
+``test-vec-sfu`` 14, ``test-vec-topk`` 15,
+``test-link`` 95, ``test-therm`` 10, ``test-array``
+24, ``test-pu`` 327
+``GnCfgDual`` build of the ``test-top`` rows            323 284 s at ``-j2``
+Cases without a selection                               178 11 min together
+221 rows by their named case in the schema copy         740
+(``test-pu`` 493, ``test-dma`` 150, ``test-ctl`` 67)
+14 rows in copies of their own, each building the       593
+part of its case (``test-pu`` 522 for six rows)
+Whole runs of three rows and one baseline                 7
+==================================================== ====== ====================
+
+The whole table has not yet been run to the end in this flow. Of the 260
+rows that run, 221 had finished when the run above was stopped: 219 were
+killed and M33 and M52 survived, as listed. M203 ran its whole target,
+because its case does not fail when run alone, and was killed there. The
+rows still open were the six ``test-top`` rows, the 23 ``test-pu`` rows that
+named no case when it started (M60, M62, M63, M200 to M202, M701, M761,
+M764 and M870 to M883, of which M60 and M62 now name theirs) and the ten ``test-pu`` survivors (M11 and the nine listed VECTOR
+rows). Each of these runs the whole of ``test-pu`` until its first failure,
+and a surviving row runs all of it, which had taken 640 CPU seconds for M762
+when an earlier run was stopped before its end. The ten survivors alone
+therefore take more than 6,400 CPU seconds, so the mutant rows do not fit
+the 9,000 CPU seconds of a CI run while they survive.
 
 7.2 Rows and outcomes
 ---------------------
@@ -2162,23 +2224,21 @@ row left the table because its line was rewritten before any run, and M51 was
 drawn in its place. M46 moved with its line into ``gn_cmd_coll``, where its
 signals were renamed.
 
-CI runs 30 rows, marked ``yes``, as the requirements give the mutant set. They
-are the rows of the first draw that the unit tests kill (M02 to M34, without
-M21 and M23, now proved, and the open M11 and M33), with M53 and M55 of the link
-router and M64 and M65 of the thermal governor, units that the first draw did
-not reach. The set has 15 control and 15 data rows. Every other row that is
-not waived, the open M11, M33 and M52 among them, is marked ``no`` and runs in
-``make regress`` (``make mutants``). Rows marked ``yes`` before this split are
-named as such in the records below.
+CI first ran 30 rows, marked ``yes``: the rows of the first draw that the
+unit tests kill (M02 to M34, without M21 and M23, waived then and proved since, and the open M11
+and M33), with M53 and M55 of the link router and M64 and M65 of the thermal
+governor. Every other row ran in ``make regress`` only and was marked ``no``.
+CI now runs every row that is not marked ``waived`` or ``proved`` (section
+7.1), and each such row is marked ``yes``. The records below give the column
+as it stood when each group of rows was added.
 
 Rows M64 to M75 were written by hand for the thermal governor and its gate
 terms, not drawn. M64 to M69 change ``gn_thermal`` and run against ``test-therm``. M70 to M75 change the read allowance, the step gate, the
 cancel rule of the critical failure, the any-throttled counter and the duty
-clamp, which only the top-level tests reach, so they are marked ``no`` and
-run in ``make mutants`` only. ``make mutants-ci``
-runs every row marked ``yes`` in CI through the test runner, so a listed
-survivor is reported as a known failure. The outcome of the last run of each
-row, in CI before the rows were split or in a run of its own, is given below.
+clamp, which only the top-level tests reach. The test runner reports a
+survivor listed in ``dv/known_failures.txt`` as a known failure. The outcome
+of the last run of each row, in CI before the rows were split or in a run of
+its own, is given below.
 
 =========== ========================================================================
 Outcome     Rows
@@ -2200,9 +2260,8 @@ Rows M35 to M43 were placed by hand on lines of the collective block reads
 (``gn_dma_coll``, ``gn_dma_coll_walk``, the packing of ``gn_dma_rd_port``, the
 weight FIFO stage of ``gn_dma`` and the row check of ``gn_wfifo``), each with
 the first operator of the fixed list that applies. They were not drawn with
-``shuf``, so they are marked ``no`` and stay out of the CI rows of
-``make mutants-ci``. ``make mutants`` runs them with the others, and every
-one was killed by ``test-dma`` (``scripts/mutants.py run --ids M35 ... M43``).
+``shuf``. Every one was killed by ``test-dma`` (``scripts/mutants.py run
+--ids M35 ... M43``).
 
 Rows M52 to M57 were drawn later for the link router (``--units link``, seed
 1) and run against test-link with ``scripts/mutants.py run --ids``, outside a

@@ -8,14 +8,16 @@ replaces it and the unit test that must catch it. 'draw' picks new lines with
 shuf from a fixed seed and adds rows; it never changes existing rows.
 
 'run' places every row in one copy of the committed tree (mutant_schema.py),
-each behind a selection read from GN_MUTANT, builds each testbench there once
-and runs each row's test with its selection. A row that cannot be placed is
-applied to a copy of its own, as --copy does for every row. A mutant is killed
-when its test reports a failing case that is not a known failure or its cycle
-watchdog fires; a build error or a wall-clock time-out is not a kill. A kill
-in the schema copy counts once the same build passes without a selection.
-Rows start longest target first, each once a job slot of the shared
-jobserver is free, and stop at their first kill."""
+each behind a selection read from GN_MUTANT (the test-top rows in a second
+copy of their own), builds each testbench there once and runs each case
+that a row names once without a selection. Each row then runs its case with
+its selection, and a kill counts when the same case passed without one.
+Otherwise the row runs its whole target, and that is printed. A row that
+cannot be placed is applied to a copy of its own, as --copy does for every
+row. A kill is a failing case that is not a known failure, the cycle
+watchdog or an assertion that stops the simulation; a build error or a
+wall-clock time-out is not a kill. Rows start longest first, each once a job
+slot of the shared jobserver is free, and stop at their first kill."""
 
 import argparse
 import hashlib
@@ -30,17 +32,26 @@ import sys
 import threading
 import time
 
-from run_tests import FAIL_RE, JobSlots, load_known, recorded_seconds
+from run_tests import FAIL_RE, JobSlots, load_known
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-WORK = ROOT / "build" / "mutants"
+WORK = pathlib.Path(os.environ.get("MUTANT_WORK", ROOT / "build" / "mutants"))
 WALL_SECONDS = int(os.environ.get("MUTANT_SECONDS", "2400"))
 FAILED_RE = re.compile(r"^\d+ passed, [1-9]\d* failed")
 # Expiry messages of the testbenches' cycle watchdogs, printed as they fire
 WATCHDOG_RE = re.compile(r"^\[[\w./-]+\] watchdog\b|cycle watchdog expired")
+# A concurrent assertion that fails, and the stop it causes
+ASSERTION_RE = re.compile(r"Assertion failed in ([\w.$]+)")
+FAIL_LINE_RE = re.compile(r"^FAIL\b", re.M)
+STOPPED_RE = re.compile(r"^%Error: .*Verilog \$(stop|fatal)", re.M)
 HEADER = ["id", "unit", "class", "file", "line", "old", "new", "test", "ci"]
 SCHEMA = WORK / "schema"
+# The gn_top rows get a schema copy of their own with only their faults,
+# so that its build reuses the objects of the product's build through
+# ccache for every unchanged block
+TOP_SCHEMA = WORK / "schema-top"
+TOP_TARGETS = ("test-top",)
 SELECT_ENV = "GN_MUTANT"
 
 # ci values of rows that are not run here: waived, and proved equivalent
@@ -53,6 +64,30 @@ CASE_TARGETS = {
     "test-pu": ("PU_RUN_ARGS", "+test={}"),
     "test-top": ("TB_RUN_ARGS", "--test {}"),
     "test-top-full": ("TB_RUN_ARGS", "--test {}"),
+}
+
+# Testbench binaries of each target, by the part name that a row's case
+# gives ('test-ctl pu4:irq_timer'): the binary, the make variable of its run
+# arguments (or the arguments) and the argument that picks one case. A part
+# without one runs whole.
+MEM_PARTS = {"secded": "Vgn_mem_secded_tb", "fifo": "Vgn_mem_fifo_tb", "wfifo": "Vgn_wfifo",
+             "abuf": "Vgn_abuf", "accbuf": "Vgn_accbuf"}
+PARTS = {
+    "test-ctl": {f"pu{pus}": (f"build/ctl/pu{pus}/Vgn_ctl_tb", "CTL_RUN", "+test={}")
+                 for pus in (4, 2, 16)},
+    "test-dma": {"tb": ("build/dma/Vgn_dma_tb", "DMA_RUN_ARGS", "{}"),
+                 "track": ("build/dma/track/Vgn_dma_track_fv", "DMA_RUN_ARGS", None)},
+    "test-mem": {part: (f"build/mem/{part}/{binary}", "MEM_RUN_ARGS", None)
+                 for part, binary in MEM_PARTS.items()},
+    "test-vec": {"vec": ("build/vec/Vgn_vec", "VEC_RUN_ARGS", None)},
+    "test-vec-sfu": {"sfu": ("build/vec_sfu/Vgn_vec_sfu_tb", "SFU_RUN_ARGS", None)},
+    "test-vec-topk": {"topk": ("build/vec_topk/Vgn_vec_topk", "TOPK_RUN_ARGS", "+test={}")},
+    "test-link": {"link": ("build/link/Vgn_link_tb", "LINK_RUN_ARGS", None)},
+    "test-therm": {"therm": ("build/therm/Vgn_thermal_tb", "THERM_RUN_ARGS", None)},
+    "test-array": {"d8": ("build/array/d8/Vgn_array_harness",
+                          "+verilator+rand+reset+2 +verilator+seed+7", "+test={}")},
+    "test-pu": {"pu": ("build/pu/Vgn_pu_tb", "PU_RUN_ARGS", "+test={}")},
+    "test-top": {"dual": ("build/top/dual/tb/gn_tb", "TB_RUN_ARGS", "--test {}")},
 }
 
 # Targets whose whole run without a selection costs more than confirming
@@ -261,7 +296,26 @@ def test_command(row, logs=None):
     return command
 
 
-def watch(command, cwd, env, known_cases, stop_at_failure=True, wait_for_case=False):
+# CPU seconds of the commands run, by the account of the thread that ran them
+CPU = {}
+ACCOUNT = threading.local()
+CPU_LOCK = threading.Lock()
+
+
+def charge(seconds, account=None):
+    with CPU_LOCK:
+        name = account or getattr(ACCOUNT, "name", "other")
+        CPU[name] = CPU.get(name, 0.0) + seconds
+    ACCOUNT.spent = getattr(ACCOUNT, "spent", 0.0) + seconds
+
+
+def account(name):
+    ACCOUNT.name = name
+    ACCOUNT.spent = 0.0
+
+
+def watch(command, cwd, env, known_cases, stop_at_failure=True, wait_for_case=False,
+          charge_to=None):
     """Run command, stop at the first failure it reports. Returns a dict
     with the output, exit status, whether it was stopped, whether the wall
     clock ran out and the failing case's name if one was printed."""
@@ -294,8 +348,11 @@ def watch(command, cwd, env, known_cases, stop_at_failure=True, wait_for_case=Fa
             stop(proc, signal.SIGTERM)
             break
     proc.stdout.close()
-    proc.wait()
+    # the user and system time of the command and of every process it waited for
+    _, status, usage = os.wait4(proc.pid, 0)
+    proc.returncode = os.waitstatus_to_exitcode(status)
     timer.cancel()
+    charge(usage.ru_utime + usage.ru_stime, charge_to)
     return {"output": "".join(output), "status": proc.returncode,
             "stopped": failure is not None and stop_at_failure,
             "failure": failure, "case": case,
@@ -308,7 +365,8 @@ def verdict(result):
         return "survived (time-out)"
     if result["failure"] is not None:
         return "killed"
-    if result["status"] < 0:
+    # an assertion that stops the simulator aborts the testbench
+    if result["status"] < 0 and not STOPPED_RE.search(result["output"]):
         return f"not run to the end (signal {-result['status']})"
     # make names the target whose recipe failed: a file under build/ is the
     # simulator build, anything else is a test run that reported a failure
@@ -338,10 +396,64 @@ def passes(result, known_cases):
 
 
 # ----------------------------------------------------------------------------
+# Named cases
+# ----------------------------------------------------------------------------
+
+def row_case(row):
+    """The row's target, the make words of its whole run and its case as
+    (part, name), name None for a part that runs whole, or None."""
+    words = row["test"].split()
+    target, make_words, case = words[0], [], None
+    for word in words[1:]:
+        if word.startswith("PU_RUN_ARGS=+test="):
+            case = ("pu", word.split("=", 2)[2])
+        elif "=" in word:
+            make_words.append(word)
+        else:
+            part, _, name = word.partition(":")
+            case = (part, name or None)
+    return target, make_words, case
+
+
+def whole_row(row):
+    """The row with its case dropped, so that its test is the whole target."""
+    target, make_words, _ = row_case(row)
+    return dict(row, test=" ".join([target] + make_words))
+
+
+def case_label(case):
+    return case[0] + (f":{case[1]}" if case[1] else "")
+
+
+def evidence_of(case, result):
+    """The case, and the assertion when one failed before any failing case
+    was printed."""
+    output = result["output"]
+    failure = FAIL_LINE_RE.search(output)
+    assertion = ASSERTION_RE.search(output[:failure.start()] if failure else output)
+    return case_label(case) + (f", assertion {assertion.group(1)}" if assertion else "")
+
+
+def line_buffered(command):
+    return (["stdbuf", "-oL", "-eL"] if shutil.which("stdbuf") else []) + command
+
+
+def make_binaries(target, cwd, part=None):
+    """Build the target's testbench binaries, or one part's, under cwd in
+    one make."""
+    binaries = [binary for name, (binary, _, _) in PARTS[target].items()
+                if part in (None, name)]
+    return watch(["make", "--no-print-directory"] + binaries, cwd, test_env(), set(),
+                 stop_at_failure=False)
+
+
+# ----------------------------------------------------------------------------
 # Per-row copy
 # ----------------------------------------------------------------------------
 
-def run_one(row):
+def run_one(row, schema=None):
+    """The row applied to a copy of its own. With a schema copy its case
+    runs first, confirmed there without a selection, then its whole target."""
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -355,17 +467,34 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone", None
+        return "line gone", None, ""
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    known_cases = load_known().get(row["test"].split()[0], set())
-    result = watch(test_command(row), copy, test_env(), known_cases)
+    name, _, case = row_case(row)
+    known_cases = load_known().get(name, set())
+    note = ""
+    if schema is not None and case and name in PARTS and case[0] in PARTS[name]:
+        built = make_binaries(name, copy, case[0])
+        (copy / "build.log").write_text(built["output"])
+        if built["status"] != 0:
+            return "build error", None, ""
+        command = schema.case_command(name, case, root=copy)
+        result = watch(command, copy, test_env(), known_cases, wait_for_case=bool(case[1]))
+        (copy / "case.log").write_text(result["output"])
+        if verdict(result) == "killed":
+            if schema.reference(name, case):
+                shutil.rmtree(copy / "build", ignore_errors=True)
+                return "killed", evidence_of(case, result), ""
+            note = "the case fails without a selection"
+        else:
+            note = f"the case did not kill ({verdict(result)})"
+    result = watch(test_command(whole_row(row)), copy, test_env(), known_cases)
     (copy / "mutant.log").write_text(result["output"])
     outcome = verdict(result)
     if outcome == "killed":
         shutil.rmtree(copy / "build", ignore_errors=True)
-    return outcome, result["case"] or result["failure"]
+    return outcome, result["case"] or result["failure"], note
 
 
 def test_env(selection=None):
@@ -384,38 +513,44 @@ def test_env(selection=None):
 
 def schema_stamp(rows):
     """What the schema copy is made from: the committed RTL, tests and make
-    files, the placement script and the rows."""
-    trees = subprocess.run(["git", "rev-parse", "HEAD:rtl", "HEAD:dv", "HEAD:Makefile"],
+    files, the placement script and the faults of the rows."""
+    trees = subprocess.run(["git", "rev-parse", "HEAD:rtl", "HEAD:Makefile"],
                            cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
+    # every test folder but the table, whose case columns do not move a fault
+    trees += [line for line in subprocess.run(["git", "ls-tree", "HEAD", "dv/"], cwd=ROOT,
+                                              capture_output=True, text=True,
+                                              check=True).stdout.splitlines()
+              if not line.endswith("\tdv/mutants")]
     script = (ROOT / "scripts" / "mutant_schema.py").read_bytes()
     text = json.dumps([trees, hashlib.sha256(script).hexdigest(),
-                       [[row[key] for key in HEADER] for row in rows]])
+                       [[row[key] for key in ("id", "file", "line", "old", "new")]
+                        for row in rows]])
     return hashlib.sha256(text.encode()).hexdigest()
 
 
-def make_schema(rows, reuse=False):
+def make_schema(rows, reuse=False, folder=SCHEMA):
     """One copy of the committed tree with every row that can be wrapped.
     Returns the ids placed and a reason for each row left to a copy. With
     reuse, a copy made from the same stamp keeps its builds."""
     stamp = schema_stamp(rows)
-    record = SCHEMA / "build" / "mutants" / "schema.json"
+    record = folder / "build" / "mutants" / "schema.json"
     if reuse and record.exists():
         saved = json.loads(record.read_text())
         if saved["stamp"] == stamp:
             print("mutants: the schema copy is reused")
             return saved["placed"], saved["left"]
-    if SCHEMA.exists():
-        shutil.rmtree(SCHEMA)
-    SCHEMA.mkdir(parents=True)
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
     archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT,
                              capture_output=True, check=True).stdout
-    subprocess.run(["tar", "-x", "-C", str(SCHEMA)], input=archive, check=True)
-    (SCHEMA / "build").mkdir(exist_ok=True)
+    subprocess.run(["tar", "-x", "-C", str(folder)], input=archive, check=True)
+    (folder / "build").mkdir(exist_ok=True)
     try:
         import mutant_schema
     except ImportError as error:
         raise SystemExit(f"mutants: the schema copy needs pyslang ({error})")
-    placed, left, errors = mutant_schema.place(SCHEMA, rows)
+    placed, left, errors = mutant_schema.place(folder, rows)
     if errors:
         # the checker could not read the RTL, so no placement is trusted
         for error in errors:
@@ -426,12 +561,12 @@ def make_schema(rows, reuse=False):
     return placed, left
 
 
-def make_database(command):
+def make_database(command, folder=SCHEMA):
     """Prerequisites of the command's target and the variables of the make
     files, with the command's own settings, from make's database in the
     schema copy."""
     target = command[0]
-    output = subprocess.run(["make", "-pq", "--no-print-directory"] + command, cwd=SCHEMA,
+    output = subprocess.run(["make", "-pq", "--no-print-directory"] + command, cwd=folder,
                             capture_output=True, text=True).stdout
     prerequisites = []
     variables = {}
@@ -447,98 +582,115 @@ def make_database(command):
 class Schema:
     """Builds, baselines and case checks of the schema copy, each done once."""
 
-    def __init__(self):
+    def __init__(self, root=SCHEMA):
+        self.root = root
         self.lock = threading.Lock()
         self.builds = {}
+        self.variables = {}
         self.baselines = {}
         self.cases = {}
         self.case_locks = {}
+        self.seconds = {}
 
-    def prime(self, target, command_row):
-        """Build the target's testbench from the prerequisites in make's
-        database. A target that builds inside its recipe (test-ctl) is run
-        whole instead, which also gives its baseline."""
-        log = SCHEMA / f"build/mutants/prime-{target}.log"
-        log.parent.mkdir(parents=True, exist_ok=True)
-        prerequisites, _ = make_database(command_row["test"].split())
-        # run arguments as the make files set them, before a row's own
-        _, variables = make_database([target])
-        if prerequisites:
-            result = watch(["make", "--no-print-directory"] + prerequisites, SCHEMA,
-                           test_env(), set(), stop_at_failure=False)
-            log.write_text(result["output"])
-            ok = result["status"] == 0
-            self.builds[target] = ("ok", (prerequisites[0], variables)) if ok else \
-                ("failed", "schema build failed")
-            return
-        self.baseline(command_row, log)
-        failed = self.baselines[command_row["test"]] == "build error"
-        self.builds[target] = ("failed", "schema build failed") if failed else ("ok", None)
-
-    def baseline(self, row, log=None):
-        """The row's own command run whole without a selection. It must pass
-        for a kill of that command to count."""
-        key = row["test"]
+    def _key_lock(self, key):
         with self.lock:
-            if key in self.baselines:
-                return
-            self.baselines[key] = None
-            number = len(self.baselines)
-        target = key.split()[0]
-        known_cases = load_known().get(target, set())
-        logs = f"build/mutants/logs/baseline-{number}"
-        result = watch(test_command(row, logs), SCHEMA, test_env(), known_cases,
-                       stop_at_failure=False)
-        log = log or SCHEMA / logs / "baseline.log"
-        log.parent.mkdir(parents=True, exist_ok=True)
-        log.write_text(f"{key}\n" + result["output"])
-        state = verdict(result)
-        self.baselines[key] = ("build error" if state == "build error"
-                               else "passed" if passes(result, known_cases) else "failed")
+            return self.case_locks.setdefault(key, threading.Lock())
 
-    def case_passes(self, row, case):
-        """The case that killed the row, run alone without a selection."""
-        target = row["test"].split()[0]
-        binary, variables = self.builds[target][1]
-        variable, form = CASE_TARGETS[target]
-        arguments = variables.get(variable, "").split()
-        for word in row["test"].split()[1:]:
-            name, _, value = word.partition("=")
-            if name == variable:
-                arguments = value.split()
-        arguments += form.format(case).split()
-        key = (binary, tuple(arguments))
-        with self.lock:
-            lock = self.case_locks.setdefault(key, threading.Lock())
-        with lock:
+    def prime(self, target):
+        """Build every testbench binary of the target once."""
+        start = time.time()
+        log = self.root / f"build/mutants/prime-{target}.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
+        _, variables = make_database([target], self.root)
+        self.variables[target] = variables
+        result = make_binaries(target, self.root)
+        log.write_text(result["output"])
+        binary = next(iter(PARTS[target].values()))[0]
+        self.builds[target] = ("ok", (binary, variables)) if result["status"] == 0 else \
+            ("failed", "schema build failed")
+        self.seconds[f"build {target}"] = time.time() - start
+
+    def case_command(self, target, case, root=None):
+        """The binary of the case's part with its run arguments and the
+        argument that picks the case."""
+        root = root or self.root
+        binary, arguments, form = PARTS[target][case[0]]
+        variables = self.variables.get(target, {})
+        words = (variables.get(arguments, "") if arguments in variables else
+                 "" if arguments.isupper() else arguments).split()
+        if case[1]:
+            words += form.format(case[1]).split()
+        return line_buffered([str(root / binary)] + words)
+
+    def reference(self, target, case):
+        """The case run without a selection, once. A kill by the case counts
+        only if this passed."""
+        key = (target, case)
+        with self._key_lock(key):
             if key not in self.cases:
+                start = time.time()
                 known_cases = load_known().get(target, set())
-                result = watch([str(SCHEMA / binary)] + arguments, SCHEMA, test_env(),
-                               known_cases, stop_at_failure=False)
-                self.cases[key] = passes(result, known_cases) and result["status"] == 0
+                name = re.sub(r"[^\w.-]", "_", case_label(case))
+                log = self.root / f"build/mutants/logs/reference/{target}-{name}.log"
+                log.parent.mkdir(parents=True, exist_ok=True)
+                if self.builds.get(target, ("failed",))[0] != "ok":
+                    self.cases[key] = False
+                    log.write_text("not built\n")
+                else:
+                    result = watch(self.case_command(target, case), self.root, test_env(),
+                                   known_cases, stop_at_failure=False,
+                                   charge_to=f"references {target}")
+                    log.write_text(result["output"])
+                    self.cases[key] = passes(result, known_cases) and result["status"] == 0
+                self.seconds[f"reference {target} {case_label(case)}"] = time.time() - start
             return self.cases[key]
 
+    def baseline(self, row, log=None):
+        """The row's own command run whole without a selection, once. It
+        must pass for a kill of that command to count."""
+        key = row["test"]
+        with self._key_lock(("baseline", key)):
+            if key in self.baselines:
+                return self.baselines[key]
+            start = time.time()
+            number = len(self.baselines) + 1
+            target = key.split()[0]
+            known_cases = load_known().get(target, set())
+            logs = f"build/mutants/logs/baseline-{number}"
+            result = watch(test_command(row, logs), self.root, test_env(), known_cases,
+                           stop_at_failure=False, charge_to=f"baselines {target}")
+            log = log or self.root / logs / "baseline.log"
+            log.parent.mkdir(parents=True, exist_ok=True)
+            log.write_text(f"{key}\n" + result["output"])
+            state = verdict(result)
+            self.baselines[key] = ("build error" if state == "build error"
+                                   else "passed" if passes(result, known_cases) else "failed")
+            self.seconds[f"baseline {key}"] = time.time() - start
+            return self.baselines[key]
 
-# Outcome of a kill until the baseline of its command has run
-WAITING = "killed, waiting for the baseline"
+    def case_passes(self, row, case):
+        """The case that killed the row's whole run of test-pu or test-top,
+        run alone without a selection."""
+        target = row["test"].split()[0]
+        part = next(iter(PARTS[target]))
+        return self.reference(target, (part, case))
+
 
 # FAIL lines of the shard runner that name no case
 NOT_A_CASE = re.compile(r"^(shard_\d+|list|regress_only|arguments)$")
 
 
-def run_schema_row(schema, row):
-    """The row's test in the schema copy with its selection. A kill of a
-    case target is confirmed here by its case alone without a selection;
-    any other kill waits for the baseline of its command ('baseline')."""
+def run_whole(schema, row):
+    """The row's whole target in the schema copy with its selection. A kill
+    of test-pu or test-top is confirmed by its case alone without a
+    selection, any other kill by the whole target without one."""
+    row = whole_row(row)
     target = row["test"].split()[0]
-    state, detail = schema.builds.get(target, ("failed", "not primed"))
-    if state != "ok":
-        return f"not run ({detail})", None
     known_cases = load_known().get(target, set())
     logs = f"build/mutants/logs/{row['id']}"
-    result = watch(test_command(row, logs), SCHEMA, test_env(int(row["id"][1:])), known_cases,
+    result = watch(test_command(row, logs), schema.root, test_env(int(row["id"][1:])), known_cases,
                    wait_for_case=target in CASE_TARGETS)
-    log = SCHEMA / logs / "mutant.log"
+    log = schema.root / logs / "mutant.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     log.write_text(result["output"])
     outcome = verdict(result)
@@ -552,7 +704,39 @@ def run_schema_row(schema, row):
     evidence = (result["failure"] or f"exit status {result['status']}")[:100]
     if target in NO_BASELINE:
         return "killed, not confirmed (no case named)", evidence
-    return WAITING, evidence
+    state = schema.baseline(row)
+    if state != "passed":
+        return f"killed, not confirmed (the test without a selection: {state})", evidence
+    return "killed", evidence
+
+
+def run_schema_row(schema, row):
+    """The row's case in the schema copy with its selection, then, unless
+    that gave a confirmed kill, its whole target. Returns the outcome, its
+    evidence and why the whole target ran."""
+    target, _, case = row_case(row)
+    state, detail = schema.builds.get(target, ("failed", "not primed"))
+    if state != "ok":
+        return f"not run ({detail})", None, ""
+    if not case or target not in PARTS or case[0] not in PARTS[target]:
+        note = "no case named"
+    else:
+        known_cases = load_known().get(target, set())
+        result = watch(schema.case_command(target, case), schema.root, test_env(int(row["id"][1:])),
+                       known_cases, wait_for_case=bool(case[1]))
+        log = schema.root / f"build/mutants/logs/{row['id']}/case.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
+        log.write_text(" ".join(schema.case_command(target, case)) + "\n" + result["output"])
+        outcome = verdict(result)
+        if outcome == "killed":
+            if schema.reference(target, case):
+                return "killed", evidence_of(case, result), ""
+            note = "the case fails without a selection"
+        else:
+            note = f"the case did not kill ({outcome})"
+    account(f"whole runs {target}")
+    result, evidence = run_whole(schema, row)
+    return result, evidence, note
 
 
 # ----------------------------------------------------------------------------
@@ -601,136 +785,166 @@ def write_status(path, rows, outcomes, started):
     lines = ["# Mutant outcomes", "",
              f"Run of scripts/mutants.py started {started} UTC, last written "
              f"{time.strftime('%H:%M:%S', time.gmtime())} UTC.", "",
-             "| Row | Unit | Test | Outcome | Evidence | Mode | Seconds |",
-             "|-----|------|------|---------|----------|------|---------|"]
+             "| Row | Unit | Test | Outcome | Evidence | Mode | Seconds | CPU s |",
+             "|-----|------|------|---------|----------|------|---------|-------|"]
     for row in rows:
         outcome = outcomes.get(row["id"])
         if outcome is None:
             lines.append(f"| {row['id']} | {row['unit']} | {row['test']} | not finished | | | |")
             continue
-        result, evidence, mode, seconds = outcome
+        result, evidence, note, mode, seconds, cpu = outcome
         lines.append(f"| {row['id']} | {row['unit']} | {row['test']} | {result} | "
-                     f"{evidence or ''} | {mode} | {seconds:.0f} |")
+                     f"{evidence or ''}{' (whole target: ' + note + ')' if note else ''} | "
+                     f"{mode} | {seconds:.0f} | {cpu:.0f} |")
+    with CPU_LOCK:
+        lines += ["", "| CPU account | CPU s |", "|-------------|-------|"]
+        lines += [f"| {name} | {value:.0f} |" for name, value in sorted(CPU.items())]
     pathlib.Path(path).write_text("\n".join(lines) + "\n")
 
 
-def run(ids=None, copy_only=False, status_path=None, reuse=False, ci_only=False):
+ROW_SECONDS = WORK / "seconds.json"
+
+
+def run(ids=None, copy_only=False, status_path=None, reuse=False):
     rows = read_table()
     if not rows:
         print("no mutant table")
         print("0 passed, 1 failed")
         return 1
-    # The CI set is small, so its rows run in copies of their own: a schema
-    # copy would build and run every target without a selection first
-    if ci_only:
-        rows = [row for row in rows if row["ci"] == "yes"]
-        copy_only = True
     if ids:
         rows = [row for row in rows if row["id"] in ids]
     skipped = {row["id"]: row["ci"] for row in rows if row["ci"] in SKIPPED}
     active = [row for row in rows if row["id"] not in skipped]
     started = time.strftime("%Y-%m-%d %H:%M:%S", time.gmtime())
 
+    top_rows = [row for row in active if row["test"].split()[0] in TOP_TARGETS]
     if copy_only:
         placed, left = [], {row["id"]: "--copy" for row in active}
     else:
-        placed, left = make_schema(active, reuse)
+        placed, left = make_schema([row for row in active if row not in top_rows], reuse)
+        if top_rows:
+            placed_top, left_top = make_schema(top_rows, reuse, TOP_SCHEMA)
+            placed += placed_top
+            left.update(left_top)
         reasons = {}
         for reason in left.values():
             reasons[reason] = reasons.get(reason, 0) + 1
-        print(f"mutants: {len(placed)} rows in the schema copy, {len(left)} in copies of their own"
+        print(f"mutants: {len(placed)} rows in the schema copies, {len(left)} in copies of their own"
               + "".join(f", {count} {reason}" for reason, count in sorted(reasons.items())))
         for row_id, reason in sorted(left.items()):
             print(f"mutants: {row_id} in a copy of its own ({reason})")
 
-    seconds = recorded_seconds()
+    # Seconds of each row in the last run, else the order of its target
+    seconds = json.loads(ROW_SECONDS.read_text()) if ROW_SECONDS.exists() else {}
 
     def estimate(row):
+        if row["id"] in seconds:
+            return seconds[row["id"]]
         target = row["test"].split()[0]
-        if target in seconds:
-            return seconds[target]
         rank = TARGET_ORDER.index(target) if target in TARGET_ORDER else len(TARGET_ORDER)
         return -rank
     outcomes = {}
     lock = threading.Lock()
-    schema = Schema()
+    schemas = {"": Schema(SCHEMA), "top": Schema(TOP_SCHEMA)}
 
-    def finish(row, result, evidence, mode, start):
+    def schema_of(target):
+        return schemas["top" if target in TOP_TARGETS else ""]
+
+    def finish(row, result, evidence, note, mode, start):
         with lock:
-            outcomes[row["id"]] = (result, evidence, mode, time.time() - start)
+            outcomes[row["id"]] = (result, evidence, note, mode, time.time() - start,
+                                   ACCOUNT.spent)
             if status_path:
                 write_status(status_path, rows, outcomes, started)
 
     def schema_task(row):
         def work():
+            account(f"rows {row['test'].split()[0]}")
             start = time.time()
-            result, evidence = run_schema_row(schema, row)
-            finish(row, result, evidence, "schema", start)
+            result, evidence, note = run_schema_row(schema_of(row["test"].split()[0]), row)
+            finish(row, result, evidence, note, "schema", start)
         return work
 
     def copy_task(row):
         def work():
+            account(f"copies {row['test'].split()[0]}")
             start = time.time()
-            result, evidence = run_one(row)
-            finish(row, result, evidence, "copy", start)
+            result, evidence, note = run_one(row, None if copy_only else
+                                             schema_of(row["test"].split()[0]))
+            finish(row, result, evidence, note, "copy", start)
         return work
 
-    def prime_task(target, row):
-        return lambda: schema.prime(target, row)
+    def prime_task(target):
+        def work():
+            account(f"build {target}")
+            schema_of(target).prime(target)
+        return work
 
-    def baseline_task(row):
-        return lambda: schema.baseline(row)
+    def reference_task(target, case):
+        def work():
+            account(f"references {target}")
+            schema_of(target).reference(target, case)
+        return work
 
+    # Builds first, then the cases without a selection, then the rows,
+    # longest first. Rows in copies of their own confirm their case in the
+    # schema copy, so they wait for its build too. The gn_top build and its
+    # rows come last, so that the product's build has filled the ccache.
     tasks = []
-    in_schema = [row for row in active if row["id"] in placed]
-    targets = {}
-    commands = {}
-    for row in in_schema:
-        targets.setdefault(row["test"].split()[0], row)
-        commands.setdefault(row["test"], row)
-    for target, row in sorted(targets.items(), key=lambda item: -estimate(item[1])):
-        tasks.append((f"prime {target}", set(), prime_task(target, row)))
-    # The baseline of every command that may need one runs beside the rows.
-    # The gn_top targets confirm each kill by its case, so theirs is not run.
-    for command, row in sorted(commands.items(), key=lambda item: -estimate(item[1])):
-        if row["test"].split()[0] not in NO_BASELINE:
-            tasks.append((f"baseline {command}", {f"prime {row['test'].split()[0]}"},
-                          baseline_task(row)))
+    targets = [] if copy_only else sorted({row["test"].split()[0] for row in active
+                                           if row["test"].split()[0] in PARTS},
+                                          key=lambda target: TARGET_ORDER.index(target)
+                                          if target in TARGET_ORDER else len(TARGET_ORDER))
+    for target in targets:
+        tasks.append((f"prime {target}", set(), prime_task(target)))
+    cases = {}
+    for row in active:
+        target, _, case = row_case(row)
+        if target in targets and case and case[0] in PARTS[target]:
+            cases.setdefault((target, case), row)
+    for (target, case), row in sorted(cases.items(), key=lambda item: -estimate(item[1])):
+        tasks.append((f"reference {target} {case_label(case)}", {f"prime {target}"},
+                      reference_task(target, case)))
     for row in sorted(active, key=lambda row: -estimate(row)):
+        target = row["test"].split()[0]
+        needs = {f"prime {target}"} if target in targets else set()
         if row["id"] in placed:
-            tasks.append((row["id"], {f"prime {row['test'].split()[0]}"}, schema_task(row)))
+            tasks.append((row["id"], needs, schema_task(row)))
         else:
-            tasks.append((row["id"], set(), copy_task(row)))
+            tasks.append((row["id"], needs, copy_task(row)))
 
+    tasks.sort(key=lambda task: any(target in task[0] or f"prime {target}" in task[1]
+                                    for target in TOP_TARGETS))
     slots = JobSlots()
     try:
         Scheduler(slots).run(tasks)
     finally:
         slots.close()
-
-    # Kills that wait for the baseline of their command
-    for row_id, (result, evidence, mode, elapsed) in list(outcomes.items()):
-        if result != WAITING:
-            continue
-        row = next(row for row in rows if row["id"] == row_id)
-        state = schema.baselines.get(row["test"])
-        if state == "passed":
-            result = "killed"
-        else:
-            result = f"killed, not confirmed (the test without a selection: {state or 'not run'})"
-        outcomes[row_id] = (result, evidence, mode, elapsed)
     if status_path:
         write_status(status_path, rows, outcomes, started)
+    WORK.mkdir(parents=True, exist_ok=True)
+    seconds.update({row_id: outcome[5] for row_id, outcome in outcomes.items()})
+    ROW_SECONDS.write_text(json.dumps(seconds, indent=0, sort_keys=True))
 
-    killed = failed = listed = survived = 0
+    for schema in schemas.values():
+        for name, value in sorted(schema.seconds.items()):
+            print(f"mutants: {name} took {value:.0f} s")
+    for name, value in sorted(CPU.items()):
+        print(f"mutants: CPU seconds of {name}: {value:.0f}")
+    print(f"mutants: CPU seconds of every command run: {sum(CPU.values()):.0f}")
+    killed = failed = listed = survived = whole = 0
     known = load_known().get("mutants-run", set())
     for row in rows:
         if row["id"] in skipped:
             print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} {skipped[row['id']]}")
             continue
-        result, evidence, mode, elapsed = outcomes.get(row["id"], ("not run", None, "-", 0))
+        result, evidence, note, mode, elapsed, _ = outcomes.get(row["id"],
+                                                             ("not run", None, "", "-", 0, 0))
         print(f"{row['id']} {row['unit']:<6} {row['file']}:{row['line']} {result}"
               f"{' by ' + evidence if evidence and result == 'killed' else ''} ({mode}, {elapsed:.0f} s)")
+        if note:
+            whole += 1
+            print(f"{row['id']} ran its whole target: {note}")
         if result == "killed":
             killed += 1
             continue
@@ -744,7 +958,8 @@ def run(ids=None, copy_only=False, status_path=None, reuse=False, ci_only=False)
     other = failed - survived
     print(f"mutants: {len(rows)} rows, {killed} killed, {proved} proved, {waived} waived, "
           f"{survived} survived ({listed} listed)"
-          + (f", {other} not decided" if other else ""))
+          + (f", {other} not decided" if other else "")
+          + f", {whole} ran their whole target")
     print(f"{killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
@@ -757,12 +972,10 @@ def main():
     draw_cmd.add_argument("--seed", type=int, default=1)
     draw_cmd.add_argument("--units", nargs="*", default=[])
     run_cmd = sub.add_parser("run")
-    run_cmd.add_argument("--ci", action="store_true",
-                         help="only the rows marked yes, each in a copy of its own")
     run_cmd.add_argument("--all", action="store_true")
     run_cmd.add_argument("--ids", nargs="*", default=[])
     run_cmd.add_argument("--copy", action="store_true",
-                         help="apply each row to a copy of its own, as before the schema copy")
+                         help="apply each row to a copy of its own and run its whole target")
     run_cmd.add_argument("--status", help="markdown file rewritten as each row ends")
     run_cmd.add_argument("--reuse", action="store_true",
                          help="keep a schema copy made from the same tree and rows")
@@ -770,7 +983,7 @@ def main():
     if args.command == "draw":
         draw(args.count, args.units, args.seed)
         return 0
-    return run(args.ids, args.copy, args.status, args.reuse, args.ci)
+    return run(args.ids, args.copy, args.status, args.reuse)
 
 
 if __name__ == "__main__":
