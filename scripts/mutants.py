@@ -12,7 +12,9 @@ each behind a selection read from GN_MUTANT (the test-top rows in a second
 copy of their own), builds each testbench there once and runs each case
 that a row names once without a selection. Each row then runs its case with
 its selection, and a kill counts when the same case passed without one.
-Otherwise the row runs its whole target, and that is printed. A row that
+Otherwise the row runs its whole target, and that is printed, except for a
+survivor listed in dv/known_failures.txt, which runs its whole target only in
+make regress (SUITE=regress). A row that
 cannot be placed is applied to a copy of its own, as --copy does for every
 row. A kill is a failing case that is not a known failure, the cycle
 watchdog or an assertion that stops the simulation; a build error or a
@@ -734,6 +736,10 @@ def run_schema_row(schema, row):
             note = "the case fails without a selection"
         else:
             note = f"the case did not kill ({outcome})"
+    # A listed survivor has run its whole target in make regress, so CI
+    # stops at its case and reports it as the known survivor it is.
+    if os.environ.get("SUITE") != "regress" and row["id"] in load_known().get("mutants-run", set()):
+        return "survived its case (listed, whole target in make regress)", None, ""
     account(f"whole runs {target}")
     result, evidence = run_whole(schema, row)
     return result, evidence, note
