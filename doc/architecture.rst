@@ -195,7 +195,7 @@ In this release the command processor evaluates the table in its three
 decode stages (``gn_cmd_policy``). The first registers the grid test, the
 row and column counts and the products ``P x max(D, 8M)``, ``M x ceil(K /
 64)`` and X_STRIDE times ``P``, ``nr`` and ``nc``. The second registers the
-compares of rows 4 to 8 and the rules of a given policy and of ROOT. The
+compares of rows 4 to 7 and the rules of a given policy and of ROOT. The
 third adds rows 1 to 3, whose divisibility test is the one of the OS-S shard
 width. IS-S, OS-ST and IS-ST are not built, so a GEMM that gets one of them
 over two or more PUs completes UNSUPPORTED before dispatch.

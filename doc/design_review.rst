@@ -1168,3 +1168,25 @@ reading ``gn_bankbuf``. The findings are listed in the table.
      - Low
      - Microarchitecture section 4 states the rule, and ``make synth`` fails a build in which it finds such a path, at the build's ports or at the ports of a unit of the PU tile or the shared control.
      - ``make synth``. The paths it still finds are listed in Known Issues
+
+16 Selection table, watchdog and GEMM bounds
+============================================
+
+A code review of the command processor, the cycle model and their tests
+found the cases below. Each was worked through the specification and then
+run on the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - Row 7 of the POLICY 0 selection table (OS-ST for a grid with ``N >= nc`` and ``K >= nr``) could never apply. A grid command that meets it and fails row 5 has ``(N >= K) != (nc >= nr)``, and then ``K >= nc`` and ``N >= nr`` hold as well, so row 6 always took it.
+     - Low
+     - IS-ST keeps the shapes of the old row 7, which puts the longer of N and K over the longer side of the grid, as for every other grid shape. The bound of section 12.5 is lower for IS-ST on most of them. Row 6 now states the opposite orientation of row 5, and the old row 7 is removed, so the table has seven rows and the old row 8 is row 7. The selected policy of every command is unchanged.
+     - ``policy_table`` (test-ctl) reaches every row and tells OS-ST from IS-ST by X_STRIDE on grids of 1x2, 2x1 and 4x1, ``policy_table_dual`` (test-top) does the same for rows 5 and 6. ``gn_partition_check`` (test-model) checks on all 209 grids that a shape which fits either mesh policy fits the one that rows 5 and 6 give

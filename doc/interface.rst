@@ -1064,9 +1064,8 @@ Row   Condition                                                                 
 3     N is a multiple of ``P`` and ``M x roundup(K, 64) <= 65536``                OS-S
 4     ROOT is a PU of PU_MASK and ``K >= P x max(D, 8M)``                         IS-S
 5     PU_MASK is a grid, ``N >= nc``, ``K >= nr`` and ``(N >= K) = (nc >= nr)``   OS-ST
-6     PU_MASK is a grid, ``K >= nc`` and ``N >= nr``                              IS-ST
-7     PU_MASK is a grid, ``N >= nc`` and ``K >= nr``                              OS-ST
-8     ROOT is a PU of PU_MASK and ``K >= P``                                      IS-S
+6     PU_MASK is a grid, ``K >= nc``, ``N >= nr`` and ``(N >= K) != (nc >= nr)``  IS-ST
+7     ROOT is a PU of PU_MASK and ``K >= P``                                      IS-S
 ===== =========================================================================== ===========
 
 A command with POLICY 0 and more than one PU that meets no row is illegal
@@ -1076,11 +1075,20 @@ every PU. Row 4 takes
 IS-S where each PU holds at least D rows of W and at least ``8M``, so that
 its partials (8 bytes per row of X and column of W, sent at 128 bytes per
 cycle) take no longer than its weights (``Ki`` bytes per column, streamed at
-128 bytes per cycle). Rows 5 to
-7 split the longer of N and K over the longer side of the grid. The policies
-give the same Y values for every PU_MASK (section 8.10), but the policy
-decides where the operands must lie and which PUs write Y, and a small change
-of shape can move the command between rows. For example N of 4096 on 16 PUs
+128 bytes per cycle).
+
+Rows 5 and 6 split the longer of N and K over the longer side of the grid,
+N over the mesh columns with OS-ST and over the mesh rows with IS-ST, so
+only this orientation decides between them. A shape that fits the other
+policy also fits the policy of the orientation, because the longer of N and
+K then meets the longer side. The table therefore needs no row that falls
+back from one to the other. For most shapes that fit both, the orientation
+also gives the lower bound of section 12.5, and the other policy is faster
+only on some shapes through the rounding of the shards to whole tiles.
+
+The policies give the same Y values for every PU_MASK (section 8.10), but
+the policy decides where the operands must lie and which PUs write Y, and a
+small change of shape can move the command between rows. For example N of 4096 on 16 PUs
 takes OS-S, with Y spread over the 16 PUs, and N of 4100 takes IS-S, with the
 whole Y on ROOT. Software therefore evaluates the table for each command
 before it lays out the operands.

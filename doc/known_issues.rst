@@ -29,7 +29,7 @@ missing and what a user sees.
    * - Vector slots split by bank
      - The Microarchitecture (section 7.2) places VECTOR slot ``s`` in banks ``4s`` to ``4s + 3`` of the accumulator buffer, so that landing writes and lane reads never meet. The DMA lands each beat at consecutive buffer addresses, so a 256-byte burst spans all eight banks. The VECTOR unit therefore places slot ``s`` in rows ``128s`` to ``128s + 127``, reads X through port 10 and X2 through port 11, and a lane read can wait for a landing write in the same bank. The element-wise cases of ``make test-pu`` meet their bounds of section 12.2 with this layout at read latencies 150 and 200 without ECC errors, which is all that was run. The change was reviewed only after its RTL (design review record, section 10), and the review's findings are open. At read latencies below about 64 cycles the landing of the next unit and the lane reads compete for every bank, which section 12.2 does not charge (up to 199 cycles per unit against 192 in the review's sketch of the arbiter). One corrected ECC error can cost far more than the two cycles allowed. Sources of different widths read one bank twice in a quarter of the groups, and section 7.2 of the Microarchitecture still describes the planned slots. None of these has a test.
    * - IS-S, OS-ST and IS-ST partitioning
-     - Specified (interface specification, sections 8.5 and 8.10 to 8.13, bounds in section 12.5) and implemented in the reference model (``dv/model/gn_partition.cpp``), but no RTL exists. The command processor decodes ROOT, applies the legality rules of section 6.5 and evaluates the selection table for POLICY 0 (``gn_cmd_policy``), so a GEMM that is given or selected IS-S, OS-ST or IS-ST over two or more PUs completes UNSUPPORTED, and one that gets single or OS-S runs. Row 7 of the table can never apply, because a command that meets its condition and fails row 5 always meets row 6, so no test reaches it.
+     - Specified (interface specification, sections 8.5 and 8.10 to 8.13, bounds in section 12.5) and implemented in the reference model (``dv/model/gn_partition.cpp``), but no RTL exists. The command processor decodes ROOT, applies the legality rules of section 6.5 and evaluates the selection table for POLICY 0 (``gn_cmd_policy``), so a GEMM that is given or selected IS-S, OS-ST or IS-ST over two or more PUs completes UNSUPPORTED, and one that gets single or OS-S runs.
    * - Input-stationary across several K tiles in the 8x8 layout configuration
      - IS with K > C is built for every shape at D = 32, with the first row of the dataflow rule (interface specification, sections 8.6 and 8.8). At D = 8 the shapes with C of 8 and 16 have output tiles shorter than one weight burst in the IS layout, so an IS GEMM with K > C in those shapes still completes UNSUPPORTED there.
    * - Chunked activation loads
@@ -142,7 +142,7 @@ The checks below are missing or limited in this release.
    * - Chunked loads have no passing test on the design
      - The top-level tests of section 5.4 of the Test Plan for chunked loads (cover points CP53, CP54 and CP57) are written and fail on this release, where chunked GEMMs complete UNSUPPORTED. That shows that their checks can fail, but not that every expectation is right. In particular the chunked error cases place their faults by the layouts of sections 8.4 and 8.9 and expect the failing burst in a given chunk or weight segment, which no design has confirmed. The K-tile cases pass on this release (``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``is_k_tiles_errors``, ``is_k_tiles_backpressure``, ``dataflow_rule_k_over_4d`` in ``make test-top``, and ``is_k_tiles_k4096`` and ``dataflow_rule_example`` of ``make regress``, run alone on ``GnCfgDual``).
    * - The random GEMMs draw no long GEMM
-     - ``random_full_rate_a`` and the other constrained-random tests draw only shapes that this release runs, so IS with K > C, chunked activations and POLICY 0 over rows 4 to 8 are reached only by the directed cases of section 5.4 of the Test Plan. The spacing of IS steps, the weight-stall and result-stall counters of K-tiled and chunked items and the hold of a chunk load for its half are not observed at the top level.
+     - ``random_full_rate_a`` and the other constrained-random tests draw only shapes that this release runs, so IS with K > C, chunked activations and POLICY 0 over rows 4 to 7 are reached only by the directed cases of section 5.4 of the Test Plan. The spacing of IS steps, the weight-stall and result-stall counters of K-tiled and chunked items and the hold of a chunk load for its half are not observed at the top level.
    * - Weight stalls counted during K-tile step spacing
      - By reading, the PU's count of cycles stalled on weights (interface specification, section 5.2) also counts the cycles in which an IS item with K > C waits out its step spacing of ``S_K`` cycles while the weight FIFO is empty, which section 5.2 does not count as a weight stall. No test reads the counter during a K-tiled item, so no test fails on it.
    * - ROTARY and the KV entry writes not synthesized

@@ -1436,21 +1436,20 @@ the tests, all on ``GnCfgDual`` except ``policy_table_full``.
    * - ``policy_table_dual``
      - 150 / 60
      - CI
-     - Rows 1, 3, 4, 5 and 6 with ROOT 0 and 1 (row 1 with ROOT outside PU_MASK), the mask that meets no row (N = 1, K = 1), ROOT at ``num_pu``, ROOT with POLICY 2, POLICY 3 with ROOT 1 and on one PU, then a clean OS-S GEMM. Single and OS-S run bit-exact, IS-S, OS-ST and IS-ST complete UNSUPPORTED, the rest FAILED illegal
+     - Rows 1, 3, 4, 5 and 6 with ROOT 0 and 1 (row 1 with ROOT outside PU_MASK), rows 5 and 6 with an X_STRIDE of half of K, which only IS-ST accepts, the mask that meets no row (N = 1, K = 1), ROOT at ``num_pu``, ROOT with POLICY 2, POLICY 3 with ROOT 1 and on one PU, then a clean OS-S GEMM. Single and OS-S run bit-exact, IS-S, OS-ST and IS-ST complete UNSUPPORTED, the rest FAILED illegal
    * - ``policy_table_full``
      - 150 / 60
      - regress
-     - (``GnCfgFull``) masks of 3, 5, 7, 13 and 16 PUs, the grids 1x3, 2x2 and 4x4 and the mask 0x0421, through rows 3 to 6 and 8, and two masks that meet no row
+     - (``GnCfgFull``) masks of 3, 5, 7, 13 and 16 PUs, the grids 1x3, 2x2 and 4x4 and the mask 0x0421, through rows 3 to 7, and two masks that meet no row
    * - ``moe_legality``
      - 150 / 60
      - CI
      - A legal MOE on two PUs and on one completes UNSUPPORTED. MOE with no tokens, DST_PU outside PU_MASK, OUT_SCALE with FP32 output, TOPK_K above 8, E_STRIDE below an expert block or a nonzero POLICY completes FAILED illegal
 
-Row 8 of the selection table cannot be reached on two PUs, because every
+Row 7 of the selection table cannot be reached on two PUs, because every
 mask of ``GnCfgDual`` is a grid of 1 x 2 and rows 5 and 6 take every shape
-with N or K of 2 or more. It is run only by ``policy_table_full``. Row 7
-cannot be reached at all, because a grid command that meets its condition
-and not that of row 5 meets the condition of row 6, so no test runs it.
+with N or K of 2 or more. It is run only by ``policy_table_full`` and by the
+four-PU and sixteen-PU runs of ``policy_table`` (test-ctl).
 
 The CI set keeps at least one short case of each feature:
 ``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``dataflow_rule_k_over_4d``,

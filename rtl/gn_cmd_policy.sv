@@ -131,13 +131,11 @@ module gn_cmd_policy
   assign os_st_fit = grid_q && n_ge_cols && k_ge_rows;
   assign is_st_fit = grid_q && k_ge_cols && n_ge_rows;
 
-  // Rows 4 to 8 of the selection table, rows 1 to 3 follow in the last stage.
-  // Row 7 can never apply after rows 5 and 6, and is kept as the table gives it.
+  // Rows 4 to 7 of the selection table, rows 1 to 3 follow in the last stage
   always_comb begin
     if (root_in_q && 32'(k_i) >= 32'(long_product_q)) auto_policy = PolIsS;
     else if (os_st_fit && wide) auto_policy = PolOsSt;
-    else if (is_st_fit) auto_policy = PolIsSt;
-    else if (os_st_fit) auto_policy = PolOsSt;
+    else if (is_st_fit && !wide) auto_policy = PolIsSt;
     else if (root_in_q && k_i >= 16'(pu_count_i)) auto_policy = PolIsS;
     else auto_policy = PolAuto;
   end
@@ -200,6 +198,11 @@ module gn_cmd_policy
   assert property (@(posedge clk_i)
       products_i && grid && (pu_mask_i & ~ValidPus) == '0 |->
       5'(rows_used) * 5'(cols_used) == pu_count_i);
+
+  // the orientation of rows 5 and 6 fits whenever either mesh policy fits
+  a_orientation_fits :
+  assert property (@(posedge clk_i)
+      compares_i && (os_st_fit || is_st_fit) |-> (wide ? os_st_fit : is_st_fit));
 
   a_auto_partitioned :
   assert property (@(posedge clk_i) compares_i |=> auto_q != PolSingle && auto_q != PolOsS);

@@ -1099,9 +1099,9 @@ void check_feature_flags() {
       {0x0007, 64, 100, 5, kPolOsSt, "1x3 grid, ROOT outside, row 5"},
       {0x0033, 64, 30, 5, kPolIsSt, "2x2 grid, row 6"},
       {0xFFFF, 100, 4100, 0, kPolOsSt, "4x4 grid, row 5"},
-      {0x0421, 64, 100, 0, kPolIsS, "not a grid, row 8"},
+      {0x0421, 64, 100, 0, kPolIsS, "not a grid, row 7"},
       {0x0421, 64, 100, 1, kPolAuto, "not a grid, ROOT outside, no row"},
-      {0x001F, 100, 101, 4, kPolIsS, "5 PUs, row 8"},
+      {0x001F, 100, 101, 4, kPolIsS, "5 PUs, row 7"},
       {0x007F, 7000, 100, 6, kPolIsS, "7 PUs, row 4"},
       {0x1FFF, 208, 13, 0, kPolOsS, "13 PUs, row 3"},
   };

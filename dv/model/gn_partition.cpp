@@ -110,11 +110,8 @@ uint8_t select_policy(const Config& cfg, const Header& header, const GemmArgs& g
   if (grid.is_grid && n >= nc && k >= nr && ((n >= k) == (nc >= nr))) {
     return kPolOsSt;
   }
-  if (grid.is_grid && k >= nc && n >= nr) {
+  if (grid.is_grid && k >= nc && n >= nr && ((n >= k) != (nc >= nr))) {
     return kPolIsSt;
-  }
-  if (grid.is_grid && n >= nc && k >= nr) {
-    return kPolOsSt;
   }
   if (root_in && k >= pu_count) {
     return kPolIsS;

@@ -2,6 +2,7 @@
 // gn_partition_check.cpp : policies, placement, MOE and bounds of the model
 // ============================================================================
 
+#include <bitset>
 #include <cmath>
 #include <cstdio>
 #include <random>
@@ -113,9 +114,11 @@ void check_selection() {
       {0x0033, 8, 100, 202, 0, kPolOsSt, "2x2 grid, N above K"},
       {0x0033, 8, 202, 101, 0, kPolIsSt, "2x2 grid, K above N"},
       {0x3333, 8, 300, 101, 0, kPolOsSt, "4x2 grid, K above N on the long side"},
-      {0x0421, 8, 50, 100, 5, kPolIsS, "three PUs off the grid, row 8"},
+      {0x0421, 8, 50, 100, 5, kPolIsS, "three PUs off the grid, row 7"},
       {0x0421, 8, 50, 100, 1, kPolAuto, "three PUs off the grid, ROOT outside"},
       {0x0007, 8, 40, 100, 9, kPolOsSt, "1x3 grid without ROOT"},
+      {0x1111, 2, 100, 101, 1, kPolIsSt, "4x1 grid, N above K, both mesh policies fit"},
+      {0x0003, 2, 100, 99, 9, kPolIsSt, "1x2 grid, K above N, both mesh policies fit"},
   };
   for (const Case& c : cases) {
     Header header;
@@ -127,6 +130,45 @@ void check_selection() {
     gemm.n = c.n;
     check(select_policy(cfg, header, gemm, c.root, false) == c.policy, std::string("selection ") + c.name);
   }
+
+  // On every grid, a shape that fits either mesh policy fits the one that
+  // rows 5 and 6 give, so the table needs no fallback between them.
+  unsigned grids = 0;
+  for (unsigned mask = 1; mask < 0x10000; ++mask) {
+    const Grid grid = mesh_grid(cfg, static_cast<uint16_t>(mask));
+    if (!grid.is_grid || std::bitset<16>(mask).count() < 2) {
+      continue;
+    }
+    ++grids;
+    const uint64_t nr = grid.rows.size();
+    const uint64_t nc = grid.cols.size();
+    for (uint32_t k = 1; k <= 9; ++k) {
+      for (uint32_t n = 1; n <= 9; ++n) {
+        const bool os_fits = n >= nc && k >= nr;
+        const bool is_fits = k >= nc && n >= nr;
+        const bool os_side = (n >= k) == (nc >= nr);
+        if ((os_fits || is_fits) && !(os_side ? os_fits : is_fits)) {
+          check(false, "orientation fits whenever a mesh policy fits, mask " + std::to_string(mask));
+        }
+        if (n % std::bitset<16>(mask).count() == 0) {
+          continue;
+        }
+        Header grid_header;
+        grid_header.opcode  = kOpGemm;
+        grid_header.pu_mask = static_cast<uint16_t>(mask);
+        GemmArgs shape;
+        shape.m                = 1;
+        shape.k                = k;
+        shape.n                = n;
+        const uint8_t expected = !(os_fits || is_fits) ? kPolAuto : os_side ? kPolOsSt : kPolIsSt;
+        if (select_policy(cfg, grid_header, shape, 255, false) != expected) {
+          check(false, "rows 5 and 6 by orientation, mask " + std::to_string(mask) + " K " + std::to_string(k) +
+                           " N " + std::to_string(n));
+        }
+      }
+    }
+  }
+  check(grids == 209, "209 grids of two or more PUs on the 4x4 mesh");
 
   // a command that meets no row is illegal
   Header header;
@@ -143,7 +185,7 @@ void check_selection() {
   set_gemm_root(slot, 1);
   check(plan_partition(cfg, slot).illegal, "no row is illegal");
   set_gemm_root(slot, 5);
-  check(!plan_partition(cfg, slot).illegal && plan_partition(cfg, slot).policy == kPolIsS, "row 8 is legal");
+  check(!plan_partition(cfg, slot).illegal && plan_partition(cfg, slot).policy == kPolIsS, "row 7 is legal");
 
   // explicit policies
   header.policy = kPolOsSt;

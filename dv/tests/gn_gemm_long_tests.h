@@ -466,8 +466,16 @@ void expect_run(Bench& b, const CmdSlot& slot, uint8_t status, const std::string
   clear_unexpected_halt(b);
 }
 
+CmdSlot with_x_stride(const CmdSlot& slot, uint32_t stride) {
+  CmdSlot copy  = slot;
+  copy.words[10] = (copy.words[10] & ~0xFFFFFFFFull) | stride;
+  return copy;
+}
+
 // Two PUs form a grid of 1 x 2, so rows 5 and 6 take every shape that rows 3
-// and 4 leave, and row 8 cannot be reached.
+// and 4 leave, and row 7 cannot be reached. OS-ST and IS-ST both complete
+// UNSUPPORTED, so an X_STRIDE of half of K tells them apart: it is too short
+// for OS-ST, which keeps K whole on a single mesh row.
 void test_policy_table_dual(Bench& b) {
   use_features(b, "policy_table");
   expect_run(b, rooted(b.sb.gemm(spec(8, 64, 40, kInt8, kOutFp32, 2), 0x5600), 1), kStatusOk, "row 1 on PU 1, ROOT 1");
@@ -479,6 +487,10 @@ void test_policy_table_dual(Bench& b) {
   expect_run(b, rooted(b.sb.gemm(spec(8, 100, 131, kInt8, kOutFp32, 3), 0x5605), 1), kStatusUnsupported,
              "row 5, OS-ST");
   expect_run(b, b.sb.gemm(spec(8, 100, 65, kInt8, kOutFp32, 3), 0x5606), kStatusUnsupported, "row 6, IS-ST");
+  expect_run(b, with_x_stride(b.sb.gemm(spec(8, 100, 65, kInt8, kOutFp32, 3), 0x560E), 64), kStatusUnsupported,
+             "row 6 with X_STRIDE of half of K");
+  expect_illegal(b, with_x_stride(rooted(b.sb.gemm(spec(8, 100, 131, kInt8, kOutFp32, 3), 0x560F), 1), 64),
+                 "row 5 with X_STRIDE of half of K");
   GemmSpec big = spec(32, 4096, 64, kInt8, kOutFp32, 3);
   expect_run(b, b.sb.gemm(big, 0x5607), kStatusUnsupported, "row 4 for X above one PU, N even");
   expect_illegal(b, b.sb.gemm(spec(4, 1, 1, kInt8, kOutFp32, 3), 0x5608), "N = 1 and K = 1 meet no row");
@@ -515,9 +527,9 @@ void test_policy_table_full(Bench& b) {
       {0x0033, 4, 128, 64, 0, kStatusOk, "2x2 grid, row 3"},
       {0xFFFF, 1, 100, 4100, 0, kStatusUnsupported, "4x4 grid, row 5"},
       {0xFFFF, 2, 64, 512, 3, kStatusOk, "4x4 grid, row 3"},
-      {0x0421, 1, 64, 100, 0, kStatusUnsupported, "0x0421, row 8"},
+      {0x0421, 1, 64, 100, 0, kStatusUnsupported, "0x0421, row 7"},
       {0x0421, 8, 64, 96, 10, kStatusOk, "0x0421, row 3"},
-      {0x001F, 1, 100, 101, 4, kStatusUnsupported, "5 PUs, row 8"},
+      {0x001F, 1, 100, 101, 4, kStatusUnsupported, "5 PUs, row 7"},
       {0x001F, 3, 100, 160, 0, kStatusOk, "5 PUs, row 3"},
       {0x007F, 1, 7000, 100, 6, kStatusUnsupported, "7 PUs, row 4"},
       {0x1FFF, 1, 208, 104, 0, kStatusOk, "13 PUs, row 3"},

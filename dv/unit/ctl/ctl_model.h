@@ -517,8 +517,7 @@ inline unsigned table_policy(const Slot& slot, unsigned num_pu) {
   if (n % p == 0 && m * ((k + 63) / 64 * 64) <= 65536) return kOsS;
   if (root_in && k >= p * std::max<uint64_t>(kDim, 8 * m)) return kIsS;
   if (g.grid && n >= g.cols && k >= g.rows && ((n >= k) == (g.cols >= g.rows))) return kOsSt;
-  if (g.grid && k >= g.cols && n >= g.rows) return kIsSt;
-  if (g.grid && n >= g.cols && k >= g.rows) return kOsSt;
+  if (g.grid && k >= g.cols && n >= g.rows && ((n >= k) != (g.cols >= g.rows))) return kIsSt;
   if (root_in && k >= p) return kIsS;
   return kAuto;
 }

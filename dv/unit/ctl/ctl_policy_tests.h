@@ -104,6 +104,9 @@ std::vector<PolicyCase> policy_cases() {
   // what tells them apart at the ports. Here row 6 splits K in two and row 5
   // would not.
   add("row 6 X_STRIDE of half of K", with_x_stride(policy_gemm(0, 0x3, 32, 500, 499), 256), is_st);
+  add("row 5 X_STRIDE of half of K", with_x_stride(policy_gemm(0, 0x3, 32, 500, 501), 256),
+      kExpectIllegal);
+  add("row 5 X_STRIDE of K", with_x_stride(policy_gemm(0, 0x3, 32, 500, 501), 512), os_st);
 
   // X_GATHER takes row 2, and its shapes are checked as before
   add("X_GATHER one PU", with_gather(policy_gemm(0, 0x1, 8, 128, 64)), kExpectIllegal);
@@ -125,13 +128,20 @@ std::vector<PolicyCase> policy_cases() {
     add("2x1 row 5", policy_gemm(0, 0x5, 8, 100, 33), os_st);
     add("2x1 row 6", policy_gemm(0, 0x5, 8, 10, 33), is_st);
     add("2x1 row 6 ROOT outside", policy_gemm(0, 0x5, 8, 10, 33, 0, 1), is_st);
-    add("not grid row 8", policy_gemm(0, 0x9, 8, 100, 33), is_s);
-    add("not grid row 8 ROOT 3", policy_gemm(0, 0x9, 8, 100, 33, 0, 3), is_s);
+
+    // N above K on a grid taller than wide takes IS-ST, which keeps K whole
+    // in every member, although OS-ST fits as well
+    add("2x1 row 6 X_STRIDE of half of K",
+        with_x_stride(policy_gemm(0, 0x5, 2, 100, 101, 0, 1), 64), kExpectIllegal);
+    add("2x1 row 6 X_STRIDE of K", with_x_stride(policy_gemm(0, 0x5, 2, 100, 101, 0, 1), 128),
+        is_st);
+    add("not grid row 7", policy_gemm(0, 0x9, 8, 100, 33), is_s);
+    add("not grid row 7 ROOT 3", policy_gemm(0, 0x9, 8, 100, 33, 0, 3), is_s);
     add("not grid ROOT outside", policy_gemm(0, 0x9, 8, 100, 33, 0, 1), kExpectIllegal);
     add("not grid K below P", policy_gemm(0, 0x9, 8, 1, 33), kExpectIllegal);
     add("three PUs row 3", policy_gemm(0, 0x7, 8, 64, 99), os_s);
     add("three PUs row 4", policy_gemm(0, 0x7, 8, 192, 100), is_s);
-    add("three PUs row 8", policy_gemm(0, 0x7, 8, 191, 100), is_s);
+    add("three PUs row 7", policy_gemm(0, 0x7, 8, 191, 100), is_s);
     add("three PUs OS-ST", policy_gemm(0, 0x7, 8, 64, 99, 4), kExpectIllegal);
     add("three PUs IS-ST", policy_gemm(0, 0x7, 8, 64, 99, 5), kExpectIllegal);
     add("2x2 row 3", policy_gemm(0, 0xF, 8, 64, 4096), os_s);
@@ -160,8 +170,8 @@ std::vector<PolicyCase> policy_cases() {
 
     // PUs 0, 5 and 10, not a grid
     add("0x0421 row 3", policy_gemm(0, 0x0421, 8, 100, 99), os_s);
-    add("0x0421 row 8", policy_gemm(0, 0x0421, 8, 100, 100), is_s);
-    add("0x0421 row 8 ROOT 5", policy_gemm(0, 0x0421, 8, 100, 100, 0, 5), is_s);
+    add("0x0421 row 7", policy_gemm(0, 0x0421, 8, 100, 100), is_s);
+    add("0x0421 row 7 ROOT 5", policy_gemm(0, 0x0421, 8, 100, 100, 0, 5), is_s);
     add("0x0421 ROOT outside", policy_gemm(0, 0x0421, 8, 100, 100, 0, 1), kExpectIllegal);
     add("0x0421 K below P", policy_gemm(0, 0x0421, 8, 2, 100), kExpectIllegal);
     add("0x0421 IS-S K at P", policy_gemm(0, 0x0421, 8, 3, 100, 3, 10), is_s);
@@ -176,12 +186,12 @@ std::vector<PolicyCase> policy_cases() {
     // five, seven and thirteen PUs, none a grid
     add("5 PUs row 3", policy_gemm(0, 0x001F, 8, 64, 4100), os_s);
     add("5 PUs row 4", policy_gemm(0, 0x001F, 8, 4096, 4096), is_s);
-    add("5 PUs row 8", policy_gemm(0, 0x001F, 8, 319, 4096), is_s);
+    add("5 PUs row 7", policy_gemm(0, 0x001F, 8, 319, 4096), is_s);
     add("7 PUs row 3", policy_gemm(0, 0x007F, 1, 4096, 4095), os_s);
     add("7 PUs row 4", policy_gemm(0, 0x007F, 1, 4096, 4096), is_s);
     add("7 PUs no row", policy_gemm(0, 0x007F, 1, 4096, 4096, 0, 7), kExpectIllegal);
     add("13 PUs row 4", policy_gemm(0, 0x1FFF, 8, 4096, 4096), is_s);
-    add("13 PUs row 8", policy_gemm(0, 0x1FFF, 8, 831, 4096), is_s);
+    add("13 PUs row 7", policy_gemm(0, 0x1FFF, 8, 831, 4096), is_s);
     add("13 PUs ROOT outside", policy_gemm(0, 0x1FFF, 8, 4096, 4096, 0, 13), kExpectIllegal);
 
     // 2x2, 4x1 and 4x4 grids
@@ -189,6 +199,12 @@ std::vector<PolicyCase> policy_cases() {
     add("2x2 row 6", policy_gemm(0, 0x0033, 8, 100, 66), is_st);
     add("4x1 row 6", policy_gemm(0, 0x1111, 8, 64, 66), is_st);
     add("4x1 row 5", policy_gemm(0, 0x1111, 8, 100, 66), os_st);
+    add("4x1 row 6 X_STRIDE of a quarter of K",
+        with_x_stride(policy_gemm(0, 0x1111, 2, 100, 101, 0, 1), 64), kExpectIllegal);
+    add("4x1 row 6 X_STRIDE of K", with_x_stride(policy_gemm(0, 0x1111, 2, 100, 101, 0, 1), 128),
+        is_st);
+    add("4x1 row 5 X_STRIDE of a quarter of K",
+        with_x_stride(policy_gemm(0, 0x1111, 2, 100, 66, 0, 1), 64), os_st);
     add("4x1 IS-ST N below nr", policy_gemm(0, 0x1111, 8, 64, 3, 5), kExpectIllegal);
     add("4x1 OS-ST K below nr", policy_gemm(0, 0x1111, 8, 3, 64, 4), kExpectIllegal);
     add("4x4 N 4096", policy_gemm(0, 0xFFFF, 8, 4096, 4096), os_s);
