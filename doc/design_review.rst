@@ -1190,3 +1190,13 @@ run on the RTL.
      - Low
      - IS-ST keeps the shapes of the old row 7, which puts the longer of N and K over the longer side of the grid, as for every other grid shape. The bound of section 12.5 is lower for IS-ST on most of them. Row 6 now states the opposite orientation of row 5, and the old row 7 is removed, so the table has seven rows and the old row 8 is row 7. The selected policy of every command is unchanged.
      - ``policy_table`` (test-ctl) reaches every row and tells OS-ST from IS-ST by X_STRIDE on grids of 1x2, 2x1 and 4x1, ``policy_table_dual`` (test-top) does the same for rows 5 and 6. ``gn_partition_check`` (test-model) checks on all 209 grids that a shape which fits either mesh policy fits the one that rows 5 and 6 give
+   * - 2
+     - PU 0 fails a GEMM on PUs 0 and 1 while PU 1 hangs, and the host writes CTRL.CLEAR_ERROR before the watchdog expires. The commands fetched after the clear were dispatched, and the late expiry set STATUS.ERR_HALT again and aborted them, although their failed predecessor had already been reported and cleared.
+     - Medium
+     - A command fetched after the clear is not dispatched while a failed command still has an unfinished work item (interface specification, section 10). A late expiry then cancels only the items of the failed command, pushes no record and neither halts nor aborts. Completion records are not delayed, because commands retire in order.
+     - ``watchdog_after_clear`` (test-ctl), which failed with the three later commands ABORTED and the halt set again before the fix
+   * - 3
+     - A REDUCE over every PU whose member has its AR held fails by the watchdog. The specification left ERR_PU_MASK open on the members, so the test accepted any of them.
+     - Low
+     - The expiry cancels every member in one cycle and a cancelled member reports no link poison, so ERR_PU_MASK holds only the PUs whose items met an error before the cancel, and 0 for an expiry alone (section 9). The hung member is not named. The model now gives the mask exactly.
+     - ``collective_watchdog`` (test-top, test-top-full) checks ERR_PU_MASK 0, ``coll_watchdog`` (test-ctl) a mask of the PU that met link poison before the expiry

@@ -340,6 +340,10 @@ CTRL.ENABLE allows fetching. CTRL.HALT stops fetching while in-flight
 commands finish. Writing 1 to CTRL.ENG_RESET starts an engine reset (section
 4.3), and the bit reads 1 until the reset is done. Writing 1 to
 CTRL.CLEAR_ERROR leaves the error halt (section 10), and the bit reads 0.
+A command fetched after it is not dispatched before every work item of the
+failed command has finished or been stopped by the watchdog (section 10).
+The watchdog of a command that had already failed, whose expiry comes after
+the write, cancels only that command's items and does not halt again.
 STATUS.BUSY is 1 while a command is in flight. STATUS.IDLE is 1 when nothing
 is fetched, in flight or pending.
 
@@ -928,6 +932,8 @@ resource.
      - The HBM or ECC error sets the code (section 14.4).
    * - CTRL.CLEAR_ERROR while a critical flag is set
      - The halt is left. A work item that reaches the critical PU fails with code 0x08 and halts the ring again.
+   * - CTRL.CLEAR_ERROR while a failed command has an unfinished work item, and its watchdog expiry after the write
+     - Commands fetched after the write wait at dispatch until the item has finished or been stopped. The expiry cancels only the items of the failed command, pushes no second record and does not halt (section 10).
    * - Dispatch to a throttled or critical PU
      - Dispatch is never held. The item runs at the PU's duty, or fails at its start on a critical PU.
 
@@ -1731,7 +1737,14 @@ The watchdog of a collective counts from the cycle in which its last member
 reaches its work item, so time that a member spends queued behind other work,
 forward-only items included, does not count. Its expiry acts as in section
 10, and every PU whose item is cancelled also puts its local sources and
-sinks into poison mode while the streams run to their last flits.
+sinks into poison mode while the streams run to their last flits. The expiry
+cancels the items of every PU at once, and a cancelled item reports no link
+poison, so the poisoned flits sent after the expiry put no PU in ERR_PU_MASK.
+ERR_PU_MASK names the PUs that reported an error of their own, or link
+poison received before the cancel reached them, and a collective that fails
+by its watchdog alone retires with ERR_PU_MASK 0, ERR_CODE 0x07 and the
+record of PU 0xFF. A member that holds the command up, for example on an AR
+that is never accepted, is therefore not named.
 
 An engine reset lets every committed collective end before it resets the PUs.
 The items of committed collectives are not dropped from the queues but run as
@@ -2888,17 +2901,20 @@ records in the order of the failures.
 
 The watchdog of a command counts the cycles from its dispatch while one of
 its work items has not finished (WATCHDOG, section 5.1, and for a collective
-section 9), and keeps counting after the command has failed. At expiry the block cancels every unfinished
-work item of the command as well as every later command. A command that had
-not failed fails with code 0x07, and by the rule above an error that one of
-its PUs reports before the retire gives the fields instead. A command that
-had failed keeps its fields, and no second record is pushed. Either way the
-expiry sets STATUS.ERR_HALT again and aborts every later fetched command,
-also when CTRL.CLEAR_ERROR has been written since. A work item stopped by the
-expiry reports no error unless it had already met one. The record follows
-once the stopped items have drained, so an item whose AR or write burst is
-never accepted keeps the command from retiring, and only ``rst_ni`` then
-recovers the block.
+section 9), and keeps counting after the command has failed. At expiry the
+block cancels every unfinished work item of the command. A command that had
+not failed fails with code 0x07, sets STATUS.ERR_HALT and aborts every later
+command as any error does, and by the rule above an error that one of its
+PUs reports before the retire gives the fields instead. A command that had
+failed keeps its fields and its error record, and its expiry cancels only
+its own items. It neither sets STATUS.ERR_HALT again nor aborts any command,
+because the later commands fetched before CTRL.CLEAR_ERROR were aborted at
+its failure and those fetched after it have not started (see below). A work
+item stopped by the expiry reports no error unless it had already met one,
+so ERR_PU_MASK names exactly the PUs whose items met an error before the
+cancel reached them. The record follows once the stopped items have drained,
+so an item whose AR or write burst is never accepted keeps the command from
+retiring, and only ``rst_ni`` then recovers the block.
 
 A stopped work item drains its outstanding AXI transactions. Outstanding
 reads are accepted with RREADY high and their data discarded. Started write
@@ -2910,7 +2926,12 @@ Y_LAYOUT is the 128 bytes of its KV entry, so the other tokens of a panel
 keep their values.
 
 Writing CTRL.CLEAR_ERROR leaves the halt. Fetching resumes at CMD_HEAD, and
-commands that were fetched and aborted are not fetched again.
+commands that were fetched and aborted are not fetched again. While a
+command that has failed still has an unfinished work item, the next fetched
+command waits and is not dispatched, so that a later expiry of the failed
+command can cancel none of its items. It is dispatched once every item of
+the failed command has finished or been stopped by its watchdog. Because
+commands retire in order, this delays no completion record.
 
 An error record holds the code, the opcode, the PU, the sequence number and
 the address of the rule above. The log holds 16 records. When it is full,

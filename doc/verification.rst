@@ -655,7 +655,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Seven directed shapes, three random batches of twelve items (those whose panels are not whole bursts must complete UNSUPPORTED) and a cancel, both dataflows, INT8 and FP8, every output format, within the cycle bound
    * - test-ctl
      - Ring, command processor, distributor, registers, error log, interrupts
-     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``error_codes_two_pus`` (the lowest failing PU gives the fields), ``errlog_overflow``, ``watchdog``, ``watchdog_after_error`` (a hung item of a failed command cancelled at the expiry), ``watchdog_own_items`` (the expiry cancels its own items, and a PU error reported afterwards gives the fields), ``fault_in_aborted`` (zero error fields of an ABORTED record), ``engine_reset``, ``reset_midtraffic``, ``gemm_random``, ``policy_table`` (each row of the POLICY 0 selection table on both sides of its conditions, ROOT and the rules of a given policy, X_STRIDE against the longest K part and X_GATHER, on masks of 1 to 16 PUs with grids of 1x2, 2x1, 1x3, 2x2, 4x1 and 4x4 and the not-grids 0x9, 0x7, 0x0421, 0x001F, 0x007F and 0x1FFF, each case checked against an outcome worked out by hand, the control model and the partition planner of the reference model, then against the record and the work items), ``policy_batch`` (the cases that are not illegal back to back under PU backpressure), ``moe_legality`` (every MOE rule of section 6.5 on both sides, ranges at 2^32 - 1 and one unit beyond, against the hand outcome and ``moe_check`` of the reference model), and the collective and VECTOR cases below
+     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``error_codes_two_pus`` (the lowest failing PU gives the fields), ``errlog_overflow``, ``watchdog``, ``watchdog_after_error`` (a hung item of a failed command cancelled at the expiry), ``watchdog_own_items`` (the expiry cancels its own items, and a PU error reported afterwards gives the fields), ``watchdog_after_clear`` (CTRL.CLEAR_ERROR before the expiry of a failed command with a hung item: the commands fetched after the clear wait for the expiry, then complete OK, and the expiry neither halts again nor pushes a record), ``fault_in_aborted`` (zero error fields of an ABORTED record), ``engine_reset``, ``reset_midtraffic``, ``gemm_random``, ``policy_table`` (each row of the POLICY 0 selection table on both sides of its conditions, ROOT and the rules of a given policy, X_STRIDE against the longest K part and X_GATHER, on masks of 1 to 16 PUs with grids of 1x2, 2x1, 1x3, 2x2, 4x1 and 4x4 and the not-grids 0x9, 0x7, 0x0421, 0x001F, 0x007F and 0x1FFF, each case checked against an outcome worked out by hand, the control model and the partition planner of the reference model, then against the record and the work items), ``policy_batch`` (the cases that are not illegal back to back under PU backpressure), ``moe_legality`` (every MOE rule of section 6.5 on both sides, ranges at 2^32 - 1 and one unit beyond, against the hand outcome and ``moe_check`` of the reference model), and the collective and VECTOR cases below
    * - test-link
      - Link router
      - Sixteen routers joined through repeater flops as rings of two, three and four PUs and as the 4x4 mesh with the ``GnCfgFull`` chain, configured with the roles of the Microarchitecture (section 8.4) as the test computes them. The local sources and sinks have random valid and ready gaps, and a model in the test gives the exact 64-bit lane sums with wrap, the broadcast copies, the shifted blocks (passed on cut-through by the test's member model), their order, mask, ``last``, poison and block count, ``ended_o`` and ``ended_count_o``. Cases ``idle_commits``, ``reduce_all_*``, ``reduce_subsets_*`` (a direction with no flits, one member, forwarding non-members, the two-PU shared channel), ``broadcast_*``, ``shift_chain_*`` (both directions, member subsets), ``shift_mesh_rows_columns``, ``full_rate_mesh4x4`` and ``full_rate_ring2`` (one flit per cycle at the sink and the first flit within ``4 H + 1`` cycles), ``reset_in_traffic_*``, ``engine_reset``, ``ended_count_wrap`` and ``protocol_errors`` (a flit on a port without an input stream, a flit of another epoch and a credit returned to a full counter must each fire a router assertion, under a raised error limit). Credit conservation on every joined channel runs as an assertion. In every cycle the test also sets the local valid and ready inputs to zero before it drives them, and ``src_ready_o`` must not change between the two, because the router has no path from an input to an output. Every collective has a watchdog of 200,000 cycles
@@ -714,7 +714,7 @@ examples of that table are typed in role by role.
    * - ``coll_error_merge``
      - HBM errors and link poison on several PUs in different orders: ERR_CODE, ERR_ADDR and the record PU by the merge rule, every reporting PU in ERR_PU_MASK, the cancel at the first report and the record at the retire
    * - ``coll_watchdog``
-     - No expiry for time queued behind a GEMM, expiry counted from the last member's start with its own items cancelled, a queued non-member that does not delay the start, and an expiry after an HBM error that keeps the HBM code
+     - No expiry for time queued behind a GEMM, expiry counted from the last member's start with its own items cancelled and only the PU that met link poison before the cancel in ERR_PU_MASK, a queued non-member that does not delay the start, and an expiry after an HBM error that keeps the HBM code
    * - ``coll_eng_reset``
      - The engine reset waits for a router that has not ended, drops a collective held before its commit, and restarts the commit count
    * - ``coll_rst``
@@ -1069,7 +1069,7 @@ schedule.
    * - ``collective_watchdog``
      - Both
      - 150 / 60
-     - WATCHDOG of 1,500 cycles and a REDUCE of 2 rows of 300 columns over every PU, whose member PU 6 (PU 1) has ARREADY held low on both read ports for 2,600 cycles. No halt before the expiry, STATUS.ERR_HALT after it with no record while the held AR waits, then FAILED with code 0x07, error record PU 0xFF and address 0, ERR_PU_MASK within the members (the rest is not specified), the NOP and REDUCE behind it ABORTED, one MSI, no new AR from the cancelled member, and a clean REDUCE with the watchdog still armed. The record must not come before the expiry, and no upper bound is checked, because the specification gives none for a command failed by the watchdog
+     - WATCHDOG of 1,500 cycles and a REDUCE of 2 rows of 300 columns over every PU, whose member PU 6 (PU 1) has ARREADY held low on both read ports for 2,600 cycles. No halt before the expiry, STATUS.ERR_HALT after it with no record while the held AR waits, then FAILED with code 0x07, error record PU 0xFF, address 0 and ERR_PU_MASK 0, because the expiry cancels every member at once and a cancelled member reports no link poison, the NOP and REDUCE behind it ABORTED, one MSI, no new AR from the cancelled member, and a clean REDUCE with the watchdog still armed. The record must not come before the expiry, and no upper bound is checked, because the specification gives none for a command failed by the watchdog
    * - ``allgather_poison_mid_block``
      - Both
      - 150 / 60

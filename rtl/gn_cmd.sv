@@ -183,6 +183,7 @@ module gn_cmd
   logic [EntryBits-1:0] abort_id;
   logic [  Entries-1:0] younger;
   logic [    MaxPu-1:0] busy_pus;
+  logic                 failed_open;
 
   function automatic logic live_status(input gn_status_e status);
     return status == StatusOk || status == StatusUnsupported;
@@ -195,6 +196,7 @@ module gn_cmd
   // again as a late failure that pushes no second record.
   always_comb begin
     busy_pus = '0;
+    failed_open = 1'b0;
     for (int entry = 0; entry < Entries; entry++) begin
       wd_expire[entry] = entries_q[entry].valid && entries_q[entry].running &&
           !entries_q[entry].wd_fired && (entries_q[entry].pending != '0) && (watchdog_i != '0) &&
@@ -211,6 +213,11 @@ module gn_cmd
       // a barrier waits for whole commands, not only their items on its PUs
       if (entries_q[entry].valid && entries_q[entry].pending != '0) begin
         busy_pus |= entries_q[entry].pus;
+      end
+      // a failed command whose items still run can expire later
+      if (entries_q[entry].valid && entries_q[entry].status == StatusFailed &&
+          entries_q[entry].pending != '0) begin
+        failed_open = 1'b1;
       end
     end
   end
@@ -257,6 +264,10 @@ module gn_cmd
       if (abort_rest_q) begin
         allocate = 1'b1;
         alloc_status = StatusAborted;
+      end else if (failed_open) begin
+        // Commands fetched after CLEAR_ERROR wait until the failed command
+        // has no item left, so that its watchdog cannot cancel them.
+        allocate = 1'b0;
       end else if (cmd.kind == KindIllegal) begin
         allocate = 1'b1;
         illegal_now = 1'b1;
@@ -567,8 +578,10 @@ module gn_cmd
       // its cancel starts at the next command. The watchdog also stops the
       // items of the command that ran out of time, failed or not.
       if (abort_now) begin
-        err_halt_q   <= 1'b1;
-        abort_rest_q <= 1'b1;
+        if (!entries_q[abort_id].late) begin
+          err_halt_q   <= 1'b1;
+          abort_rest_q <= 1'b1;
+        end
         cancel_q     <= 1'b1;
         cancel_seq_q <= entries_q[abort_id].seq + 32'(!cancel_self);
       end else if (illegal_now) begin

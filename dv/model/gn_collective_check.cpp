@@ -427,9 +427,9 @@ void check_reduce_values() {
   timed.tag      = 0x77;
   const Outcome late = model.execute(encode_reduce(timed, wrap));
   check(late.record.status == kStatusFailed && late.record.err_code == kErrWatchdog &&
-            late.error_record.pu == 0xFF && late.record.err_addr == 0 && late.err_pu_mask_free == 0xFFFF &&
+            late.error_record.pu == 0xFF && late.record.err_addr == 0 && late.record.err_pu_mask == 0 &&
             model.watchdog_tags.empty(),
-        "watchdog expiry: FAILED with 0x07 of PU 0xFF, ERR_PU_MASK left open on the members");
+        "watchdog expiry: FAILED with 0x07 of PU 0xFF and ERR_PU_MASK 0");
 }
 
 void check_placement() {

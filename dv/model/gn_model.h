@@ -42,8 +42,6 @@ struct Outcome {
   uint64_t           bound = kShortCommandBound;
   bool               error = false;
   ErrRecord          error_record;
-  // ERR_PU_MASK bits that the specification leaves open for this record
-  uint16_t           err_pu_mask_free = 0;
   std::vector<Range> reads_per_pu[16];
   std::vector<Range> weight_reads_per_pu[16];
 };

@@ -99,7 +99,6 @@ void Model::run_collective(const CmdSlot& slot, Outcome& outcome) {
     record.err_code          = kErrWatchdog;
     record.err_pu_mask       = 0;
     record.err_addr          = 0;
-    outcome.err_pu_mask_free = plan.members;
     outcome.error            = true;
     outcome.error_record     = ErrRecord{kErrWatchdog, header.opcode, 0xFF, record.seq, 0};
     err_halt                 = true;

@@ -117,6 +117,7 @@ void test_collective_watchdog(Bench& b) {
                 static_cast<unsigned long long>(b.sb.measured.front()), limit,
                 static_cast<unsigned long long>(release), record.err_pu_mask);
     b.sb.check(b.sb.measured.front() >= limit, "the record follows the expiry");
+    b.sb.check(record.err_pu_mask == 0, "a watchdog expiry alone names no PU in ERR_PU_MASK");
   }
   b.sb.check(ar_count(b, held, released + 1, b.hw.cycle()) == 0, "the cancelled member issues no new AR after the hold");
 

@@ -172,10 +172,7 @@ void Scoreboard::read_records(unsigned count) {
 
     check(!model.blocked(entry.slot), "record for a command the model still holds back: " + observed.describe());
     const Outcome outcome = model.execute(entry.slot);
-    const uint16_t open_bits = outcome.err_pu_mask_free;
     records.push_back(observed);
-    observed.err_pu_mask = static_cast<uint16_t>((observed.err_pu_mask & ~open_bits) |
-                                                 (outcome.record.err_pu_mask & open_bits));
     // The comparison runs first, because the order in which call arguments
     // are evaluated is unspecified and the text needs its result.
     std::string   why;

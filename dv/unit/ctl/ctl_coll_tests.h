@@ -762,6 +762,8 @@ void test_coll_watchdog() {
     expect_record(records[0], 0x72, 2, kGemm, Outcome{}, "GEMM before the hang");
     check.equal(records[1].status, kFailed, "hung collective fails");
     check.equal(records[1].err_code, kErrWatchdog, "watchdog code wins over link poison");
+    check.equal(records[1].err_pu_mask, kPus > 2 ? 0x2 : 0,
+                "ERR_PU_MASK names only the PU whose item met link poison before the cancel");
     check.equal(records[1].err_addr, 0, "watchdog address");
     check.equal(records[2].status, kAborted, "later command aborted");
   }

@@ -1372,6 +1372,51 @@ void test_watchdog_own_items() {
   check.equal(tb->read_reg(kRegErrRec2), 0x2c0, "record address");
 }
 
+// PU 0 fails and PU 1 hangs on one command, and the host writes CLEAR_ERROR
+// before the watchdog expires. The commands fetched after the clear wait for
+// the expiry to stop the hung item, then run and complete OK. The expiry
+// neither halts the ring again nor aborts them.
+void test_watchdog_after_clear() {
+  constexpr uint32_t kLimit = 600;
+  tb->setup();
+  tb->write_reg(kRegWatchdog, kLimit);
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 60;
+  tb->pu[0].faults[0] = Fault{0, kErrRdSlverr, 0x3c0};
+  tb->pu[1].hangs[0] = true;
+  const Slot failing = make_gemm(230, 3, 8, 64, 64);
+  tb->submit({failing});
+  tb->wait_status(0x2, 0x2);
+  const uint64_t cleared = tb->cycle;
+  tb->write_reg(kRegCtrl, kCtrlEnable | kCtrlClearError);
+  check.equal(tb->read_reg(kRegStatus) & 0x2, 0, "halt left before the expiry");
+
+  // one on a free PU, one behind the hung item and a NOP
+  const std::vector<Slot> later = {make_gemm(231, 4, 8, 64, 32), make_gemm(232, 2, 8, 64, 32),
+                                   make_header(kNop, 233)};
+  tb->submit(later);
+  std::vector<Record> records = tb->collect(1 + unsigned(later.size()));
+  if (records.size() == 1 + later.size()) {
+    expect_record(records[0], failing.tag(), 0, kGemm, failure(kErrRdSlverr, 0x1, 0x3c0),
+                  "failed command cleared before its expiry");
+    for (unsigned i = 0; i < later.size(); ++i)
+      expect_record(records[i + 1], later[i].tag(), i + 1, later[i].opcode(), Outcome{},
+                    name_of("fetched after the clear", i));
+  }
+  check.equal(tb->read_reg(kRegStatus) & 0x2, 0, "the expiry does not halt again");
+  check.equal(tb->read_reg(kRegErrCount), 1, "one error record");
+  check.equal(tb->read_reg(kRegErrRec0), 0x000101, "record of PU 0's error");
+  check.expect(ended_cancelled(1, 0), "hung item ended as a cancelled item");
+  if (check.equal(tb->cancels.size(), 2, "cancel at the error and at the expiry")) {
+    check.equal(tb->cancels[1], 0, "expiry cancels the failed command's own items");
+    const uint64_t expiry = tb->cancel_cycles[1];
+    check.expect(expiry > cleared + 200, "expiry well after the clear");
+    for (const Pushed& push : tb->pushed)
+      if (push.seq >= 1)
+        check.expect(push.cycle > expiry, "item of seq " + std::to_string(push.seq) +
+                                              " dispatched after the expiry");
+  }
+}
+
 std::vector<std::pair<const char*, std::function<void()>>> all_four_pu_tests() {
   return {
       {"registers", test_registers},
@@ -1410,6 +1455,7 @@ std::vector<std::pair<const char*, std::function<void()>>> all_four_pu_tests() {
       {"watchdog_after_error", test_watchdog_after_error},
       {"error_codes_two_pus", test_error_codes_two_pus},
       {"watchdog_own_items", test_watchdog_own_items},
+      {"watchdog_after_clear", test_watchdog_after_clear},
       {"perf", test_perf},
   };
 }
