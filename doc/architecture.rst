@@ -238,6 +238,13 @@ the failed command with its code and the later ones as aborted, logs one
 record and raises the error interrupt. The ring stays halted until software
 clears the error.
 
+The watchdog still runs for a failed command whose items have not all
+finished, and its expiry cancels from that command's own sequence number. A
+cancel names a sequence number and covers every later one, so the dispatch
+stage allocates no command while a failed command still has an unfinished
+item. The late expiry then finds only the failed command and commands that
+were already aborted, and it neither halts nor aborts again.
+
 A PU drops cancelled items from its queue and stops a running item at the
 next burst boundary. The running item still owns its outstanding AXI
 transactions, and its DMA drains them. Reads switch to discard mode, in which
