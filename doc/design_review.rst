@@ -1126,7 +1126,7 @@ written.
      - M = 32, K = 8 over ten 32x32 tiles (``int8_m32_k8_many_tiles``, test-pu) takes 1,486 cycles against a bound of 1,331, and ``random_short_k`` (test-top) 1,368 against 1,308, because the array held a tile's last step until the previous drain had finished (about 108 cycles a tile).
      - High
      - Each PE has a capture register beside its drain register. The capture registers move into the drain registers in the cycle in which the last PE captures, once the previous drain has left, and the array takes the next tile's last step one cycle before that move, so OS tiles can follow each other every ``R + D - 1`` cycles. The cycle model of the interface specification (section 12) charges an OS tile at least ``R + D`` cycles. The drain still holds every accumulator bank for D cycles per tile.
-     - ``short_k_overlap`` (test-array) and ``random_gemm_bounds`` (test-pu-known). Not fixed in full: ``int8_m32_k8_many_tiles`` takes 1,341 cycles against 1,331 and ``random_short_k`` 1,364 against 1,308, both listed in the known issues
+     - ``short_k_overlap`` (test-array) and ``random_gemm_bounds`` (test-pu). The rest of the excess is the accumulator buffer, which section 16 (row 4) charges in the cycle model
    * - 3
      - The drain fix left stale values in the upper drain rows and relied, unchecked, on every OS tile capturing into every PE, so a PE left out of a capture would drain an earlier tile's sum.
      - Medium
@@ -1200,3 +1200,8 @@ run on the RTL.
      - Low
      - The expiry cancels every member in one cycle and a cancelled member reports no link poison, so ERR_PU_MASK holds only the PUs whose items met an error before the cancel, and 0 for an expiry alone (section 9). The hung member is not named. The model now gives the mask exactly.
      - ``collective_watchdog`` (test-top, test-top-full) checks ERR_PU_MASK 0, ``coll_watchdog`` (test-ctl) a mask of the PU that met link poison before the expiry
+   * - 4
+     - Short-K GEMMs of many tiles missed their bounds: ``random_short_k`` (test-top) 1,364 cycles against 1,308, ``int8_m32_k8_many_tiles`` (test-pu) 1,341 against 1,331 and M = 28, K = 14, N = 389 FP8 in ``random_gemm_bounds`` (test-pu) 1,520 against 1,515. Cycle traces of the sequencer, from a build of the PU testbench with a bound-in monitor that is not kept, showed that the first four tiles run at ``R + D - 1`` cycles while the result slots fill, and every later tile takes the result writes of the next tile plus the epilogue reads of its own, 96 to 99 cycles at M = 32, 16 and 8 with K = 8 in OS, 97 in IS at K = 14 and up to 130 with an FP32 residual, against a charge of 65. A drain beat holds every bank at priority, so the 16-lane epilogue cannot read while it lasts. M = 32, K = 8, N = 2048 in OS (``os_short_k_steady_32x32``, test-pu) took 6,533 cycles against the bound of 4,895 that the model then gave. The last case runs IS by the dataflow rule, not OS.
+     - Medium
+     - Structural, so charged in the cycle model: the specification (section 12), the reference model and the PU testbench's own bound charge a tile ``Twr + Tlane``, the result writes and then the lane, scale and residual reads. Bounds only grow, and only where K is short. The projection target (8,932 cycles) and the reduce target (958 and 1,414) keep their bounds, which ``make test-model`` checks. The chunked OS terms, which the RTL does not build, were not revised.
+     - ``os_short_k_steady_32x32``, ``os_short_k_steady_8x128``, ``os_short_k_steady_resid``, ``is_short_k_steady_32x32``, ``is_short_k_steady_16x64``, ``int8_m32_k8_many_tiles``, ``random_gemm_bounds`` and, in make regress, ``random_gemm_bounds_500`` (test-pu), ``random_short_k`` (test-top)

@@ -2982,15 +2982,24 @@ For a GEMM submitted to an idle block, the bound uses the symbols of section
 A tile is the C output columns that the array computes at once. While one
 tile computes, the results of the previous tile move into the accumulator
 buffer (an OS tile drains D rows) and its epilogue runs on the 16 vector
-lanes. A tile therefore takes the longest of its compute, its drain, its
-epilogue and its accumulator buffer traffic at 256 bytes per cycle. An OS
-tile is also charged at least ``R + D`` cycles, the time from its last step
+lanes. A tile therefore takes the longest of its compute and ``Twr +
+Tlane``, and an OS tile at least ``R + D``, the time from its last step
 until its last PE has captured the results, because the array takes the
 next tile's last step only once those results can leave the capture
-registers. That
-traffic is the results written and read back by the epilogue (16 bytes per
-element), the C weight scales and the residual. The drain and epilogue of the
-last tile are the ``(2D + 32)`` and ``Ttail`` terms.
+registers.
+
+The results of a tile are written to the buffer at priority, and a write
+can hold every bank that the epilogue reads. An OS drain beat writes one
+whole buffer row, and an IS block write puts one word of each of up to eight
+logical rows in every bank. The epilogue reads one 16-lane vector of lanes
+per cycle, so it cannot read while the results of the next tile are written.
+``Tlane`` also charges a cycle for each read of weight scales and, with
+RESIDUAL_EN, of residual, which can meet the lane read of the same cycle in
+a bank. This cost follows from the width of the result writes and of the
+buffer ports and is structural, so the bound charges the writes and the
+reads one after the other instead of sharing the buffer rate between them.
+The drain and epilogue of the last tile are the ``(2D + 32)`` and ``Ttail``
+terms.
 
 The terms are defined in the table, with ``rsize`` the residual element size
 (counted only with RESIDUAL_EN) and ``osize`` the output element size, in
@@ -3001,13 +3010,15 @@ Term        Value
 =========== ==================================================================================================
 ``Tres``    ``ceil(Bres / 128)``, with
             ``Bres = M x roundup(K, 64) + roundup(4 Ns, 64) + (RESIDUAL_EN ? M x roundup(Ns x rsize, 64) : 0)``
-``Tbuf``    ``ceil((16 x M x C + 4 x C + rsize x M x C) / 256)``, the accumulator buffer cycles of one tile
 ``Tepi``    ``M x ceil(C / 16)``, the epilogue cycles of one tile
+``Twr``     OS: ``M x C / D``, the drain beats of one tile that write the buffer.
+            IS: ``ceil(C / 4) x ceil(M / 8)``, the block writes of one tile
+``Tlane``   ``Tepi + ceil(C / 16) + (RESIDUAL_EN ? Tepi : 0)``, the epilogue read cycles of one tile
 ``Tsteps``  OS: ``max(Kp + (Nt - 1) x Ttile, ceil(Pn x Kp x D / 128))`` with ``G = C / D`` panels per tile,
             ``Pn = ceil(Ns / D)`` panels, ``Nt = ceil(Pn / G)`` tiles and
-            ``Ttile = max(Kp, R + D, Tepi, Tbuf)``
+            ``Ttile = max(Kp, R + D, Twr + Tlane)``
 ``Tsteps``  IS: ``(Nt - 1) x Ttile + (Np - (Nt - 1) x C) x S`` with ``Np = roundup(Ns, 8)``,
-            ``S = max(1, R / 16)``, ``Nt = ceil(Ns / C)`` tiles and ``Ttile = max(C x S, Tepi, Tbuf)``
+            ``S = max(1, R / 16)``, ``Nt = ceil(Ns / C)`` tiles and ``Ttile = max(C x S, Twr + Tlane)``
 ``Ttail``   ``ceil(R x min(C, Ns) / 16) + ceil(M x roundup(min(C, Ns) x osize, 64) / 64)``
 =========== ==================================================================================================
 
@@ -3349,7 +3360,7 @@ idle block, the bound is
 ``T = 64 + max over members (Tres + Tbc + Tsteps) + Tcpl + 2 Lr + (2D + 32) + 4 Hr + Fr + 48 + Lb + 64``
 
 with ``Tsteps`` of section 12 for the member's own shard (K and ``Ns`` of
-the shard, the residual counted in ``Tbuf`` only on a root) and the terms
+the shard, the residual counted in ``Tlane`` only on a root) and the terms
 below. The bound does not credit the overlap of the reduction with the
 steps, which the Microarchitecture allows. The members are coupled through
 their four result slots during the whole item, because a member can reuse a

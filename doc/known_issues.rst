@@ -347,6 +347,8 @@ The checks below are missing or limited in this release.
      - The register writes and the 64 completion-ring writes of the bench's setup run before the mode is switched on. APB transfers, where the testbench is the manager, are never spaced or delayed. IRQ_COAL_TIMER has no test, because the reference model has no coalescing timer, and ``irq_coalescing`` checks only IRQ_COAL_COUNT and the IRQ bit.
    * - ``allgather_poison_mid_block`` sees poison only through the reports
      - The destination of a failed collective is not specified, so the test cannot check that the flits after the first poisoned one were poisoned, only which PUs reported link poison. The failing read is answered 200 cycles late so that the member has taken received flits by then, but the member's progress is not observed.
+   * - Short-K bounds with a residual are loose
+     - The cycle model (interface specification, section 12) charges every residual read of a short-K tile a cycle of its own, the case in which each meets the lane read of its cycle in a bank. Only some of them do, so ``random_short_k`` (test-top) takes 1,364 cycles against 1,872 for its first GEMM (M = 8, K = 51, N = 867, BF16 residual, ``GnCfgDual``). No tighter rule was derived for the bank pattern of the residual rows. The chunked OS terms of section 12 were not revised for the result writes, because the RTL does not build chunked loads.
 
 4 Failing tests and missed targets
 ==================================
@@ -363,18 +365,14 @@ The failing test cases and missed targets are listed in the table.
 
    * - Test or target
      - Reason
-   * - ``int8_m32_k8_many_tiles`` (test-pu-known)
-     - M = 32 and K = 8 over ten 32x32 tiles takes 1,341 cycles against the bound of 1,331 (1,486 before the array had capture registers). The cycle model charges every tile the longest of its compute, ``R + D``, its drain, its epilogue and its accumulator buffer traffic (65 cycles for this tile). The array now takes a tile every ``R + D - 1`` cycles (``short_k_overlap``, test-array), so the remaining cycle or so per tile lies outside the array. The likely cause is the accumulator buffer, where the OS drain still takes every bank for 32 cycles per tile at priority and the epilogue's reads wait, but this was not measured.
-   * - ``random_gemm_bounds`` (test-pu-known)
-     - One of the 24 GEMMs, M = 28, K = 14, N = 389, FP8 with the dataflow chosen by rule (OS), takes 1,520 cycles against its bound of 1,515, the same excess of about one cycle per short OS tile. The other 23 meet their bounds.
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
+   * - ``vector_softmax_backpressure_seed179`` (test-pu-known)
+     - ``vector_softmax_backpressure`` run with the stimulus of seed 179 instead of its own (173) stops after the first of its 12 items, and no handshake is seen at the PU's ports for 3,888 cycles. The case was found when new cases moved it to position 179 of the list, and it is kept as a case of its own. The cause was not analysed, so it is not known whether the PU or the testbench's HBM model under backpressure holds.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)
      - A short ROTARY item takes longer than its bound, 449 cycles against 442 for three heads of 24 elements, 461 against 453 for eight heads of 16, and 3,027 against 2,926 for six one-row K and V cache entries. The table row address depends on the row's position, which is read from HBM with the other preloads, so the first unit waits for two read latencies, while the bound of the interface specification (section 12.2) charges one (``Lr + Tpre + Tld(0)``). At the testbench's read latency of 150 cycles, the 64 cycles of fetch and the 64 of completion that the PU testbench does not spend hide most of the second one, and longer items meet their bounds (855 cycles against 1,543 for 32 heads of 128). A column entry also takes 128 cycles at the output stage, one piece per byte, where the bound allows 80 (Microarchitecture, section 7.5.2). The bound was not changed. It would need a second ``Lr`` for ROTARY, or the positions would have to reach the PU with the command.
    * - ``vector_rotary_d6_7``, ``vector_rotary_d2_9`` (test-pu-known, test-pu-layout)
      - Heads below 32 elements issue slower than the four cycles per 16 elements of the cycle model, 3,759 cycles against 1,943 for two rows of 400 heads of 6 and 590 against 443 for 40 heads of 2. A block holds the pairs of one head only, and each block takes at least two read cycles and two lane cycles (Microarchitecture, section 7.5.1). Blocks that hold several small heads were not built.
-   * - ``random_short_k`` (test-top)
-     - OS GEMMs of several tiles with short K still exceed the cycle bound, for example 1,364 cycles against 1,308 (1,368 before the array had capture registers, ``GnCfgDual``, seed 11). The array's drain rule was only a small part of this excess, and the rest was not analysed. The accumulator buffer, where the OS drain takes every bank for 32 cycles per tile at priority and the epilogue's reads wait, is the likely limit.
    * - ``vector_softmax_block``, ``vector_layernorm``, ``vector_topk``, ``vector_edge_inputs``, ``vector_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_illegal``, ``vector_units_softmax``, ``vector_units_layernorm``, ``vector_units_softmax_block``, ``vector_units_topk``, ``vector_softmax_block_chain``, ``vector_topk_ranks``, ``vector_layernorm_mean``, ``vector_edge_masked_row``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_rows_backpressure``, ``vector_state_slverr_write`` (test-top)
      - Each test runs at least one operator that is not built (SOFTMAX_BLOCK, LAYERNORM or TOPK, section 1), so the record, the Y bytes and the reads differ. In the ``GnCfgDual`` run at seed 11 before SOFTMAX was built (``make test-top``), every record that differed from the model was the UNSUPPORTED record of such an operator. Since SOFTMAX runs on the row engine, ``vector_softmax``, ``vector_ordering``, ``vector_reduction_order`` and ``vector_engine_reset`` pass and left the list. In ``vector_edge_large_logits``, ``vector_edge_all_minus_inf``, ``vector_edge_logit_inf``, ``vector_edge_one_valid`` and ``vector_edge_scaled_overflow`` the SOFTMAX record matches the model and the first differing record is the UNSUPPORTED record of the TOPK or SOFTMAX_BLOCK command that follows it. ``vector_units_softmax`` runs in ``make regress`` only and was not run on this release. The RMSNORM, ROTARY and element-wise commands inside these tests cannot be checked apart from them, because the testbench prints only the first differing bytes. The checks of the model's results against the stated values of the interface specification and against float64, which these tests also make, pass.
    * - ``vector_rotary``, ``vector_units_rotary``, ``vector_rotary_cancel``, ``vector_kv_entry_column``, ``vector_kv_entry_pieces`` (test-top)

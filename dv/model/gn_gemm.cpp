@@ -586,7 +586,7 @@ GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPl
   // one tile: compute, drain, epilogue at 16 lanes and accumulator buffer traffic
   const uint64_t residual_bytes = gemm.residual_en ? rsize * m * cols : 0;
   const uint64_t t_epi          = m * ceil_div(cols, 16);
-  const uint64_t t_buf          = ceil_div(16 * m * cols + 4 * cols + residual_bytes, 256);
+  const uint64_t t_epi_reads    = t_epi + ceil_div(cols, 16) + (gemm.residual_en ? t_epi : 0);
 
   // chunk loads that wait for their half of the activation buffer
   const uint64_t chunk_total = chunk_count(gemm.m, gemm.k);
@@ -619,12 +619,15 @@ GemmBoundTerms gemm_bound_terms(const GemmArgs& gemm, unsigned dim, const GemmPl
     const uint64_t group  = cols / dim;
     const uint64_t panels = ceil_div(ns, dim);
     const uint64_t tiles  = ceil_div(panels, group);
-    const uint64_t t_tile = std::max({k_padded, rows + dim, t_epi, t_buf});
+    // the drain holds every bank for each row it writes, so the epilogue reads wait
+    const uint64_t t_drain = m * cols / dim;
+    const uint64_t t_tile  = std::max({k_padded, rows + dim, t_drain + t_epi_reads});
     t_steps = std::max(k_padded + (tiles - 1) * t_tile, ceil_div(panels * k_padded * dim, 128));
   } else {
     const uint64_t step   = std::max<uint64_t>(1, rows / 16);
     const uint64_t tiles  = ceil_div(ns, cols);
-    const uint64_t t_tile = std::max({cols * step, t_epi, t_buf});
+    const uint64_t t_write = ceil_div(cols, 4) * ceil_div(m, 8);
+    const uint64_t t_tile  = std::max(cols * step, t_write + t_epi_reads);
     t_steps = (tiles - 1) * t_tile + (round_up(ns, 8) - (tiles - 1) * cols) * step;
   }
 

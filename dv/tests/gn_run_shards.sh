@@ -75,7 +75,7 @@ if [[ -n $target ]]; then
     if [[ ${SUITE:-ci} != regress && -n ${held[$name]:-} ]]; then
       continue
     fi
-    seconds=$(awk 'NF == 2 { print $1 + $2 }' "$logs/tests/$name.cpu" 2>/dev/null)
+    seconds=$(awk 'NF == 2 { print $1 + $2 }' "$logs/tests/${name//\//_}.cpu" 2>/dev/null)
     if [[ -z $seconds ]]; then
       order+=("$name")
     else
@@ -98,18 +98,20 @@ if [[ -n $target ]]; then
     timer=(/usr/bin/time -f '%U %S' -o)
   fi
 
+  # a case name may hold a slash, which its file names replace
   run_queue() {
-    local log=$1 passed=0 failed=0 index name status summary test_passed test_failed
+    local log=$1 passed=0 failed=0 index name file status summary test_passed test_failed
     shift
     : > "$log"
     while index=$(take) && ((index < ${#order[@]})); do
       name=${order[index]}
-      rm -f "$logs/tests/$name.cpu"
-      ${timer[@]+"${timer[@]}" "$logs/tests/$name.cpu"} "$bench" "$@" --test "$name" 2>&1 |
-        tee "$logs/tests/$name.log" | sed -u -E "/$summary_re/d"
+      file=$logs/tests/${name//\//_}
+      rm -f "$file.cpu"
+      ${timer[@]+"${timer[@]}" "$file.cpu"} "$bench" "$@" --test "$name" 2>&1 |
+        tee "$file.log" | sed -u -E "/$summary_re/d"
       status=${PIPESTATUS[0]}
-      cat "$logs/tests/$name.log" >> "$log"
-      summary=$(grep -E "$summary_re" "$logs/tests/$name.log" | tail -n 1)
+      cat "$file.log" >> "$log"
+      summary=$(grep -E "$summary_re" "$file.log" | tail -n 1)
       if [[ -z $summary ]]; then
         echo "FAIL $name (exit status $status, no summary line)" | tee -a "$log"
         failed=$((failed + 1))
@@ -180,7 +182,7 @@ for ((shard = 0; shard < shards; shard++)); do
 done
 
 if [[ -n $target ]]; then
-  cpu=$(for name in "${order[@]}"; do cat "$logs/tests/$name.cpu" 2>/dev/null; done |
+  cpu=$(for name in "${order[@]}"; do cat "$logs/tests/${name//\//_}.cpu" 2>/dev/null; done |
         awk 'NF == 2 { sum += $1 + $2; n++ } END { printf "%.0f s in %d tests", sum, n }')
   echo "cpu: $cpu"
 fi

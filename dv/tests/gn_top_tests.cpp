@@ -626,9 +626,10 @@ uint64_t os_tiles(unsigned dim, uint32_t m, uint32_t n_shard) {
 }
 
 // An OS work item of several tiles with fewer steps per tile than the 16-lane
-// epilogue takes (R x C / 16 cycles) is timed by a cycle model that charges
-// the epilogue once. Such shapes run bit-exact in every random test, but
-// their bound is checked only in random_short_k.
+// epilogue takes (R x C / 16 cycles) is set by the result writes and the
+// epilogue reads of the accumulator buffer. Such shapes run bit-exact in every
+// random test, and random_short_k checks their bound. The full-rate tests
+// still leave them out, so that their draws stay as they were.
 bool short_k_tiles(unsigned dim, const GemmSpec& s) {
   const uint32_t ns = s.n / popcount(s.pu_mask);
   const uint8_t  df = resolve_dataflow(dim, s.dataflow, s.k, ns);

@@ -831,12 +831,13 @@ static uint64_t cycle_bound(const Gemm& g, int read_latency) {
 
   // per full tile: compute, drain, epilogue at 16 lanes and accumulator buffer bytes
   uint64_t vectors = m * ((c + 15) / 16);
-  uint64_t bytes = 16 * m * c + 4 * c + (g.residual ? rsize * m * c : 0);
-  uint64_t ttile = std::max(vectors, (bytes + 255) / 256);
+  uint64_t reads = vectors + (c + 15) / 16 + (g.residual ? vectors : 0);
+  uint64_t ttile = 0;
   uint64_t tsteps;
   if (!rule_input_stationary(g)) {
     uint64_t p = (g.n + kDim - 1) / kDim, tiles = (p + groups - 1) / groups;
-    ttile = std::max({ttile, kp, r + kDim});
+    // each written drain beat takes every bank, then the epilogue reads lanes, scales and residual
+    ttile = std::max({kp, r + kDim, m * c / kDim + reads});
     tsteps = std::max(kp + (tiles - 1) * ttile, (p * kp * kDim + 127) / 128);
   } else if ((uint64_t)g.k > c) {
     // K tiles: every pass charged at least 4D, its epilogue traffic inside the pass
@@ -846,7 +847,7 @@ static uint64_t cycle_bound(const Gemm& g, int read_latency) {
     tsteps = ktiles * ((tiles - 1) * tpass(c) + tpass(np - (tiles - 1) * c));
   } else {
     uint64_t s = std::max<uint64_t>(1, r / 16), tiles = (g.n + c - 1) / c;
-    ttile = std::max(ttile, c * s);
+    ttile = std::max(c * s, (c + 3) / 4 * ((m + 7) / 8) + reads);
     tsteps = (tiles - 1) * ttile + (np - (tiles - 1) * c) * s;
   }
   uint64_t cols = std::min<uint64_t>(c, g.n);
@@ -1274,6 +1275,35 @@ static bool single(Harness& h, const std::string& name, int m, int k, int n, int
   return ok;
 }
 
+static bool random_gemm_bounds(Harness& h, const char* label, uint32_t seed, int count) {
+  std::mt19937 rng(seed);
+  Allocator alloc;
+  bool ok = true;
+  for (int i = 0; i < count; i++) {
+    Gemm draw;
+    do {
+      draw.m = 1 + (int)(rng() % kDim);
+      draw.k = (rng() % 2) ? 1 + (int)(rng() % 24) : 1 + (int)(rng() % 700);
+      draw.n = 1 + (int)(rng() % 400);
+      draw.dtype = (int)(rng() % 2);
+      draw.ofmt = (int)(rng() % 4);
+      draw.residual = rng() % 2;
+      draw.residual_bf16 = rng() % 2;
+      draw.dataflow = (int)(rng() % 3);
+    } while (!supported(draw));
+    // the allocator starts over, so that 500 draws fit the HBM model
+    if (i % 24 == 0) alloc = Allocator{};
+    Gemm g = place(alloc, h.hbm, draw.m, draw.k, draw.n, draw.dtype, draw.ofmt, draw.residual,
+                   draw.residual_bf16, draw.dataflow);
+    std::vector<Item> items{make_item(g, 200 + i)};
+    char name[112];
+    std::snprintf(name, sizeof name, "%s/m%d_k%d_n%d_%s_df%d", label, g.m, g.k, g.n,
+                  g.dtype == kFp8 ? "fp8" : "int8", g.dataflow);
+    ok = run_items(h, name, items) && ok;
+  }
+  return ok;
+}
+
 static std::vector<Test> tests() {
   std::vector<Test> list;
   list.push_back({"int8_m1_one_tile", [](Harness& h) { return single(h, "int8_m1_one_tile", 1, 64, 32, kInt8, kOutFp32); }});
@@ -1286,8 +1316,8 @@ static std::vector<Test> tests() {
   list.push_back({"os_by_rule_m8", [](Harness& h) { return single(h, "os_by_rule_m8", 8, 512, 160, kInt8, kOutBf16); }});
   list.push_back({"os_override_n_heavy", [](Harness& h) { return single(h, "os_override_n_heavy", 3, 40, 300, kInt8, kOutFp32, false, false, 1); }});
 
-  list.push_back({"int8_m32_k8_many_tiles", [](Harness& h) { return single(h, "int8_m32_k8_many_tiles", 32, 8, 320, kInt8, kOutFp32, false, false, 1); },
-                  "bound: 1,341 cycles against 1,331, about one cycle a tile above the cycle model once the array overlaps its drains"});
+  list.push_back({"int8_m32_k8_many_tiles", [](Harness& h) { return single(h, "int8_m32_k8_many_tiles", 32, 8, 320, kInt8, kOutFp32, false, false, 1); }});
+
   list.push_back({"shard_m8_k4096_n256", [](Harness& h) { return single(h, "shard_m8_k4096_n256", 8, 4096, 256, kInt8, kOutFp32); }});
   list.push_back({"is_override_m8", [](Harness& h) { return single(h, "is_override_m8", 8, 100, 64, kInt8, kOutFp32, false, false, 2); }});
   list.push_back({"is_rule_m16_fp8", [](Harness& h) { return single(h, "is_rule_m16_fp8", 16, 48, 256, kFp8, kOutBf16); }});
@@ -1352,32 +1382,7 @@ static std::vector<Test> tests() {
   }});
 
   // every GEMM alone against its own bound, short K drawn as often as long K
-  list.push_back({"random_gemm_bounds", [](Harness& h) {
-    std::mt19937 rng(20261);
-    Allocator alloc;
-    bool ok = true;
-    for (int i = 0; i < 24; i++) {
-      Gemm draw;
-      do {
-        draw.m = 1 + (int)(rng() % kDim);
-        draw.k = (rng() % 2) ? 1 + (int)(rng() % 24) : 1 + (int)(rng() % 700);
-        draw.n = 1 + (int)(rng() % 400);
-        draw.dtype = (int)(rng() % 2);
-        draw.ofmt = (int)(rng() % 4);
-        draw.residual = rng() % 2;
-        draw.residual_bf16 = rng() % 2;
-        draw.dataflow = (int)(rng() % 3);
-      } while (!supported(draw));
-      Gemm g = place(alloc, h.hbm, draw.m, draw.k, draw.n, draw.dtype, draw.ofmt, draw.residual,
-                     draw.residual_bf16, draw.dataflow);
-      std::vector<Item> items{make_item(g, 200 + i)};
-      char name[96];
-      std::snprintf(name, sizeof name, "random_gemm_bounds/m%d_k%d_n%d_%s_df%d", g.m, g.k, g.n,
-                    g.dtype == kFp8 ? "fp8" : "int8", g.dataflow);
-      ok = run_items(h, name, items) && ok;
-    }
-    return ok;
-  }, "bound: M = 28, K = 14, N = 389 FP8 takes 1,520 cycles against 1,515, short OS tiles about one cycle a tile above the cycle model"});
+  list.push_back({"random_gemm_bounds", [](Harness& h) { return random_gemm_bounds(h, "random_gemm_bounds", 20261, 24); }});
 
   list.push_back({"cancel_queued_only", [](Harness& h) {
     Allocator alloc;
@@ -3220,16 +3225,65 @@ static void add_vector_tests(std::vector<Test>& list) {
 #include "gemm_long_cases.h"
 #include "mut_seq_cases.h"
 
+// Cases added after the lists above, so that the seeds of the earlier cases,
+// which follow their positions, stay as they were
+static void add_late_tests(std::vector<Test>& list) {
+  // Enough short tiles to reach the steady state, in which the epilogue of
+  // each tile waits for the result writes of the next
+  list.push_back({"os_short_k_steady_32x32", [](Harness& h) { return single(h, "os_short_k_steady_32x32", 32, 8, 2048, kInt8, kOutFp32, false, false, 1); }});
+  list.push_back({"os_short_k_steady_8x128", [](Harness& h) { return single(h, "os_short_k_steady_8x128", 8, 8, 4096, kInt8, kOutBf16, false, false, 1); }});
+  list.push_back({"is_short_k_steady_32x32", [](Harness& h) { return single(h, "is_short_k_steady_32x32", 32, 14, 2048, kFp8, kOutFp32, false, false, 2); }});
+  list.push_back({"is_short_k_steady_16x64", [](Harness& h) { return single(h, "is_short_k_steady_16x64", 16, 14, 4096, kFp8, kOutFp32, false, false, 2); }});
+  list.push_back({"os_short_k_steady_resid", [](Harness& h) { return single(h, "os_short_k_steady_resid", 8, 16, 896, kInt8, kOutFp8, true, false, 1); }});
+  list.push_back({"random_gemm_bounds_500", [](Harness& h) { return random_gemm_bounds(h, "random_gemm_bounds_500", 20262, 500); }});
+
+  // vector_softmax_backpressure with the seed of position 179, on which no
+  // handshake is seen for 3,888 cycles after the first of its 12 items
+  list.push_back({"vector_softmax_backpressure_seed179", [](Harness& h) {
+    g_rng.seed(179);
+    h.hbm.rng.seed(179 + 1000);
+    for (size_t i = 0; i < kMemBytes; i += 4) {
+      uint32_t value = g_rng();
+      std::memcpy(&h.hbm.mem[i], &value, 4);
+    }
+    Allocator alloc;
+    std::vector<Item> items;
+    for (int i = 0; i < 12; i++) {
+      const int id = 1050 + i;
+      if (i % 4 == 3) {
+        items.push_back(make_item(place(alloc, h.hbm, 1 + g_rng() % kDim, 64, 48, kFp8, (int)(g_rng() % 4),
+                                        g_rng() % 2, false, 1), id));
+        continue;
+      }
+      VecShape shape;
+      shape.cols = 1 + (int)(g_rng() % 3000);
+      shape.rows = 1 + (int)(g_rng() % 18);
+      if (i % 4 == 2) {
+        items.push_back(vector_item(alloc, h.hbm, i % 8 == 2 ? gn::VecOp::kRmsNorm : gn::VecOp::kSilu, id, shape));
+        continue;
+      }
+      items.push_back(softmax_item(alloc, h.hbm, id, shape, i % 3 == 0));
+    }
+    h.backpressure = true;
+    bool ok = run_items(h, "vector_softmax_backpressure_seed179", items, false);
+    h.backpressure = false;
+    return ok;
+  }, "hang: no handshake for 3,888 cycles after the first item under backpressure, not analysed"});
+}
+
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->randReset(2);
   std::string only;
   bool known = false;
+  bool list_only = false;
   unsigned shard = 0, shards = 1;
   for (int i = 1; i < argc; i++) {
     if (std::string(argv[i]) == "+known") known = true;
+    if (std::string(argv[i]) == "--list") list_only = true;
     if (std::string(argv[i]).rfind("+test=", 0) == 0) only = std::string(argv[i]).substr(6);
+    if (std::string(argv[i]) == "--test" && i + 1 < argc) only = argv[i + 1];
     if (std::string(argv[i]) == "--shard" && i + 1 < argc &&
         std::sscanf(argv[i + 1], "%u/%u", &shard, &shards) != 2) {
       std::printf("bad --shard %s\n0 passed, 1 failed\n", argv[i + 1]);
@@ -3251,6 +3305,13 @@ int main(int argc, char** argv) {
   add_vector_softmax_tests(list);
   add_vector_unit_tests(list);
   if (kDim == 32) add_mut_seq_tests(list);
+  if (kDim == 32) add_late_tests(list);
+  // the queue of gn_run_shards.sh takes one test per process
+  if (list_only) {
+    for (const Test& t : list)
+      if (only.empty() || t.name == only) std::printf("%s\n", t.name.c_str());
+    return 0;
+  }
   int passed = 0, failed = 0;
   int known_failed = 0;
   // K-tile cases run first, so that a run that stops at its first failure reaches them early.

@@ -43,8 +43,10 @@ $(PU_BUILD)/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(PU_DV)/t
 PU_SHARDS        ?= 3
 PU_LAYOUT_SHARDS ?= 2
 
+# Each case runs in a process of its own, so that the cases of
+# dv/tests/regress_only.txt can be left out of make test
 test-pu: $(PU_BUILD)/Vgn_pu_tb
-	bash dv/tests/gn_run_shards.sh $(PU_BUILD)/Vgn_pu_tb $(PU_SHARDS) $(PU_LOGS) $(PU_RUN_ARGS)
+	bash dv/tests/gn_run_shards.sh --queue test-pu $(PU_BUILD)/Vgn_pu_tb $(PU_SHARDS) $(PU_LOGS) $(PU_RUN_ARGS)
 
 # the same testbench on the 8x8 layout configuration
 $(BUILD_DIR)/pu_layout/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv \
