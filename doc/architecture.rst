@@ -195,7 +195,7 @@ In this release the command processor evaluates the table in its three
 decode stages (``gn_cmd_policy``). The first registers the grid test, the
 row and column counts and the products ``P x max(D, 8M)``, ``M x ceil(K /
 64)`` and X_STRIDE times ``P``, ``nr`` and ``nc``. The second registers the
-compares of rows 4 to 8 and the rules of a given policy and of ROOT. The
+compares of rows 4 to 7 and the rules of a given policy and of ROOT. The
 third adds rows 1 to 3, whose divisibility test is the one of the OS-S shard
 width. IS-S, OS-ST and IS-ST are not built, so a GEMM that gets one of them
 over two or more PUs completes UNSUPPORTED before dispatch.
@@ -237,6 +237,13 @@ first later command to every PU, retires earlier commands normally, retires
 the failed command with its code and the later ones as aborted, logs one
 record and raises the error interrupt. The ring stays halted until software
 clears the error.
+
+The watchdog still runs for a failed command whose items have not all
+finished, and its expiry cancels from that command's own sequence number. A
+cancel names a sequence number and covers every later one, so the dispatch
+stage allocates no command while a failed command still has an unfinished
+item. The late expiry then finds only the failed command and commands that
+were already aborted, and it neither halts nor aborts again.
 
 A PU drops cancelled items from its queue and stops a running item at the
 next burst boundary. The running item still owns its outstanding AXI

@@ -1126,7 +1126,7 @@ written.
      - M = 32, K = 8 over ten 32x32 tiles (``int8_m32_k8_many_tiles``, test-pu) takes 1,486 cycles against a bound of 1,331, and ``random_short_k`` (test-top) 1,368 against 1,308, because the array held a tile's last step until the previous drain had finished (about 108 cycles a tile).
      - High
      - Each PE has a capture register beside its drain register. The capture registers move into the drain registers in the cycle in which the last PE captures, once the previous drain has left, and the array takes the next tile's last step one cycle before that move, so OS tiles can follow each other every ``R + D - 1`` cycles. The cycle model of the interface specification (section 12) charges an OS tile at least ``R + D`` cycles. The drain still holds every accumulator bank for D cycles per tile.
-     - ``short_k_overlap`` (test-array) and ``random_gemm_bounds`` (test-pu-known). Not fixed in full: ``int8_m32_k8_many_tiles`` takes 1,341 cycles against 1,331 and ``random_short_k`` 1,364 against 1,308, both listed in the known issues
+     - ``short_k_overlap`` (test-array) and ``random_gemm_bounds`` (test-pu). The rest of the excess is the accumulator buffer, which section 16 (row 4) charges in the cycle model
    * - 3
      - The drain fix left stale values in the upper drain rows and relied, unchecked, on every OS tile capturing into every PE, so a PE left out of a capture would drain an earlier tile's sum.
      - Medium
@@ -1168,3 +1168,40 @@ reading ``gn_bankbuf``. The findings are listed in the table.
      - Low
      - Microarchitecture section 4 states the rule, and ``make synth`` fails a build in which it finds such a path, at the build's ports or at the ports of a unit of the PU tile or the shared control.
      - ``make synth``. The paths it still finds are listed in Known Issues
+
+16 Selection table, watchdog and GEMM bounds
+============================================
+
+A code review of the command processor, the cycle model and their tests
+found the cases below. Each was worked through the specification and then
+run on the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - Row 7 of the POLICY 0 selection table (OS-ST for a grid with ``N >= nc`` and ``K >= nr``) could never apply. A grid command that meets it and fails row 5 has ``(N >= K) != (nc >= nr)``, and then ``K >= nc`` and ``N >= nr`` hold as well, so row 6 always took it.
+     - Low
+     - IS-ST keeps the shapes of the old row 7, which puts the longer of N and K over the longer side of the grid, as for every other grid shape. The bound of section 12.5 is lower for IS-ST on most of them. Row 6 now states the opposite orientation of row 5, and the old row 7 is removed, so the table has seven rows and the old row 8 is row 7. The selected policy of every command is unchanged.
+     - ``policy_table`` (test-ctl) reaches every row and tells OS-ST from IS-ST by X_STRIDE on grids of 1x2, 2x1 and 4x1, ``policy_table_dual`` (test-top) does the same for rows 5 and 6. ``gn_partition_check`` (test-model) checks on all 209 grids that a shape which fits either mesh policy fits the one that rows 5 and 6 give
+   * - 2
+     - PU 0 fails a GEMM on PUs 0 and 1 while PU 1 hangs, and the host writes CTRL.CLEAR_ERROR before the watchdog expires. The commands fetched after the clear were dispatched, and the late expiry set STATUS.ERR_HALT again and aborted them, although their failed predecessor had already been reported and cleared.
+     - Medium
+     - A command fetched after the clear is not dispatched while a failed command still has an unfinished work item (interface specification, section 10). A late expiry then cancels only the items of the failed command, pushes no record and neither halts nor aborts. Completion records are not delayed, because commands retire in order.
+     - ``watchdog_after_clear`` (test-ctl), which failed with the three later commands ABORTED and the halt set again before the fix
+   * - 3
+     - A REDUCE over every PU whose member has its AR held fails by the watchdog. The specification left ERR_PU_MASK open on the members, so the test accepted any of them.
+     - Low
+     - The expiry cancels every member in one cycle and a cancelled member reports no link poison, so ERR_PU_MASK holds only the PUs whose items met an error before the cancel, and 0 for an expiry alone (section 9). The hung member is not named. The model now gives the mask exactly.
+     - ``collective_watchdog`` (test-top, test-top-full) checks ERR_PU_MASK 0, ``coll_watchdog`` (test-ctl) a mask of the PU that met link poison before the expiry
+   * - 4
+     - Short-K GEMMs of many tiles missed their bounds: ``random_short_k`` (test-top) 1,364 cycles against 1,308, ``int8_m32_k8_many_tiles`` (test-pu) 1,341 against 1,331 and M = 28, K = 14, N = 389 FP8 in ``random_gemm_bounds`` (test-pu) 1,520 against 1,515. Cycle traces of the sequencer, from a build of the PU testbench with a bound-in monitor that is not kept, showed that the first four tiles run at ``R + D - 1`` cycles while the result slots fill, and every later tile takes the result writes of the next tile plus the epilogue reads of its own, 96 to 99 cycles at M = 32, 16 and 8 with K = 8 in OS, 97 in IS at K = 14 and up to 130 with an FP32 residual, against a charge of 65. A drain beat holds every bank at priority, so the 16-lane epilogue cannot read while it lasts. M = 32, K = 8, N = 2048 in OS (``os_short_k_steady_32x32``, test-pu) took 6,533 cycles against the bound of 4,895 that the model then gave. The last case runs IS by the dataflow rule, not OS.
+     - Medium
+     - Structural, so charged in the cycle model: the specification (section 12), the reference model and the PU testbench's own bound charge a tile ``Twr + Tlane``, the result writes and then the lane, scale and residual reads. Bounds only grow, and only where K is short. The projection target (8,932 cycles) and the reduce target (958 and 1,414) keep their bounds, which ``make test-model`` checks. The chunked OS terms, which the RTL does not build, were not revised.
+     - ``os_short_k_steady_32x32``, ``os_short_k_steady_8x128``, ``os_short_k_steady_resid``, ``is_short_k_steady_32x32``, ``is_short_k_steady_16x64``, ``int8_m32_k8_many_tiles``, ``random_gemm_bounds`` and, in make regress, ``random_gemm_bounds_500`` (test-pu), ``random_short_k`` (test-top)

@@ -340,6 +340,10 @@ CTRL.ENABLE allows fetching. CTRL.HALT stops fetching while in-flight
 commands finish. Writing 1 to CTRL.ENG_RESET starts an engine reset (section
 4.3), and the bit reads 1 until the reset is done. Writing 1 to
 CTRL.CLEAR_ERROR leaves the error halt (section 10), and the bit reads 0.
+A command fetched after it is not dispatched before every work item of the
+failed command has finished or been stopped by the watchdog (section 10).
+The watchdog of a command that had already failed, whose expiry comes after
+the write, cancels only that command's items and does not halt again.
 STATUS.BUSY is 1 while a command is in flight. STATUS.IDLE is 1 when nothing
 is fetched, in flight or pending.
 
@@ -928,6 +932,8 @@ resource.
      - The HBM or ECC error sets the code (section 14.4).
    * - CTRL.CLEAR_ERROR while a critical flag is set
      - The halt is left. A work item that reaches the critical PU fails with code 0x08 and halts the ring again.
+   * - CTRL.CLEAR_ERROR while a failed command has an unfinished work item, and its watchdog expiry after the write
+     - Commands fetched after the write wait at dispatch until the item has finished or been stopped. The expiry cancels only the items of the failed command, pushes no second record and does not halt (section 10).
    * - Dispatch to a throttled or critical PU
      - Dispatch is never held. The item runs at the PU's duty, or fails at its start on a critical PU.
 
@@ -1064,9 +1070,8 @@ Row   Condition                                                                 
 3     N is a multiple of ``P`` and ``M x roundup(K, 64) <= 65536``                OS-S
 4     ROOT is a PU of PU_MASK and ``K >= P x max(D, 8M)``                         IS-S
 5     PU_MASK is a grid, ``N >= nc``, ``K >= nr`` and ``(N >= K) = (nc >= nr)``   OS-ST
-6     PU_MASK is a grid, ``K >= nc`` and ``N >= nr``                              IS-ST
-7     PU_MASK is a grid, ``N >= nc`` and ``K >= nr``                              OS-ST
-8     ROOT is a PU of PU_MASK and ``K >= P``                                      IS-S
+6     PU_MASK is a grid, ``K >= nc``, ``N >= nr`` and ``(N >= K) != (nc >= nr)``  IS-ST
+7     ROOT is a PU of PU_MASK and ``K >= P``                                      IS-S
 ===== =========================================================================== ===========
 
 A command with POLICY 0 and more than one PU that meets no row is illegal
@@ -1076,11 +1081,20 @@ every PU. Row 4 takes
 IS-S where each PU holds at least D rows of W and at least ``8M``, so that
 its partials (8 bytes per row of X and column of W, sent at 128 bytes per
 cycle) take no longer than its weights (``Ki`` bytes per column, streamed at
-128 bytes per cycle). Rows 5 to
-7 split the longer of N and K over the longer side of the grid. The policies
-give the same Y values for every PU_MASK (section 8.10), but the policy
-decides where the operands must lie and which PUs write Y, and a small change
-of shape can move the command between rows. For example N of 4096 on 16 PUs
+128 bytes per cycle).
+
+Rows 5 and 6 split the longer of N and K over the longer side of the grid,
+N over the mesh columns with OS-ST and over the mesh rows with IS-ST, so
+only this orientation decides between them. A shape that fits the other
+policy also fits the policy of the orientation, because the longer of N and
+K then meets the longer side. The table therefore needs no row that falls
+back from one to the other. For most shapes that fit both, the orientation
+also gives the lower bound of section 12.5, and the other policy is faster
+only on some shapes through the rounding of the shards to whole tiles.
+
+The policies give the same Y values for every PU_MASK (section 8.10), but
+the policy decides where the operands must lie and which PUs write Y, and a
+small change of shape can move the command between rows. For example N of 4096 on 16 PUs
 takes OS-S, with Y spread over the 16 PUs, and N of 4100 takes IS-S, with the
 whole Y on ROOT. Software therefore evaluates the table for each command
 before it lays out the operands.
@@ -1723,7 +1737,14 @@ The watchdog of a collective counts from the cycle in which its last member
 reaches its work item, so time that a member spends queued behind other work,
 forward-only items included, does not count. Its expiry acts as in section
 10, and every PU whose item is cancelled also puts its local sources and
-sinks into poison mode while the streams run to their last flits.
+sinks into poison mode while the streams run to their last flits. The expiry
+cancels the items of every PU at once, and a cancelled item reports no link
+poison, so the poisoned flits sent after the expiry put no PU in ERR_PU_MASK.
+ERR_PU_MASK names the PUs that reported an error of their own, or link
+poison received before the cancel reached them, and a collective that fails
+by its watchdog alone retires with ERR_PU_MASK 0, ERR_CODE 0x07 and the
+record of PU 0xFF. A member that holds the command up, for example on an AR
+that is never accepted, is therefore not named.
 
 An engine reset lets every committed collective end before it resets the PUs.
 The items of committed collectives are not dropped from the queues but run as
@@ -2880,17 +2901,20 @@ records in the order of the failures.
 
 The watchdog of a command counts the cycles from its dispatch while one of
 its work items has not finished (WATCHDOG, section 5.1, and for a collective
-section 9), and keeps counting after the command has failed. At expiry the block cancels every unfinished
-work item of the command as well as every later command. A command that had
-not failed fails with code 0x07, and by the rule above an error that one of
-its PUs reports before the retire gives the fields instead. A command that
-had failed keeps its fields, and no second record is pushed. Either way the
-expiry sets STATUS.ERR_HALT again and aborts every later fetched command,
-also when CTRL.CLEAR_ERROR has been written since. A work item stopped by the
-expiry reports no error unless it had already met one. The record follows
-once the stopped items have drained, so an item whose AR or write burst is
-never accepted keeps the command from retiring, and only ``rst_ni`` then
-recovers the block.
+section 9), and keeps counting after the command has failed. At expiry the
+block cancels every unfinished work item of the command. A command that had
+not failed fails with code 0x07, sets STATUS.ERR_HALT and aborts every later
+command as any error does, and by the rule above an error that one of its
+PUs reports before the retire gives the fields instead. A command that had
+failed keeps its fields and its error record, and its expiry cancels only
+its own items. It neither sets STATUS.ERR_HALT again nor aborts any command,
+because the later commands fetched before CTRL.CLEAR_ERROR were aborted at
+its failure and those fetched after it have not started (see below). A work
+item stopped by the expiry reports no error unless it had already met one,
+so ERR_PU_MASK names exactly the PUs whose items met an error before the
+cancel reached them. The record follows once the stopped items have drained,
+so an item whose AR or write burst is never accepted keeps the command from
+retiring, and only ``rst_ni`` then recovers the block.
 
 A stopped work item drains its outstanding AXI transactions. Outstanding
 reads are accepted with RREADY high and their data discarded. Started write
@@ -2902,7 +2926,12 @@ Y_LAYOUT is the 128 bytes of its KV entry, so the other tokens of a panel
 keep their values.
 
 Writing CTRL.CLEAR_ERROR leaves the halt. Fetching resumes at CMD_HEAD, and
-commands that were fetched and aborted are not fetched again.
+commands that were fetched and aborted are not fetched again. While a
+command that has failed still has an unfinished work item, the next fetched
+command waits and is not dispatched, so that a later expiry of the failed
+command can cancel none of its items. It is dispatched once every item of
+the failed command has finished or been stopped by its watchdog. Because
+commands retire in order, this delays no completion record.
 
 An error record holds the code, the opcode, the PU, the sequence number and
 the address of the rule above. The log holds 16 records. When it is full,
@@ -2953,15 +2982,24 @@ For a GEMM submitted to an idle block, the bound uses the symbols of section
 A tile is the C output columns that the array computes at once. While one
 tile computes, the results of the previous tile move into the accumulator
 buffer (an OS tile drains D rows) and its epilogue runs on the 16 vector
-lanes. A tile therefore takes the longest of its compute, its drain, its
-epilogue and its accumulator buffer traffic at 256 bytes per cycle. An OS
-tile is also charged at least ``R + D`` cycles, the time from its last step
+lanes. A tile therefore takes the longest of its compute and ``Twr +
+Tlane``, and an OS tile at least ``R + D``, the time from its last step
 until its last PE has captured the results, because the array takes the
 next tile's last step only once those results can leave the capture
-registers. That
-traffic is the results written and read back by the epilogue (16 bytes per
-element), the C weight scales and the residual. The drain and epilogue of the
-last tile are the ``(2D + 32)`` and ``Ttail`` terms.
+registers.
+
+The results of a tile are written to the buffer at priority, and a write
+can hold every bank that the epilogue reads. An OS drain beat writes one
+whole buffer row, and an IS block write puts one word of each of up to eight
+logical rows in every bank. The epilogue reads one 16-lane vector of lanes
+per cycle, so it cannot read while the results of the next tile are written.
+``Tlane`` also charges a cycle for each read of weight scales and, with
+RESIDUAL_EN, of residual, which can meet the lane read of the same cycle in
+a bank. This cost follows from the width of the result writes and of the
+buffer ports and is structural, so the bound charges the writes and the
+reads one after the other instead of sharing the buffer rate between them.
+The drain and epilogue of the last tile are the ``(2D + 32)`` and ``Ttail``
+terms.
 
 The terms are defined in the table, with ``rsize`` the residual element size
 (counted only with RESIDUAL_EN) and ``osize`` the output element size, in
@@ -2972,13 +3010,15 @@ Term        Value
 =========== ==================================================================================================
 ``Tres``    ``ceil(Bres / 128)``, with
             ``Bres = M x roundup(K, 64) + roundup(4 Ns, 64) + (RESIDUAL_EN ? M x roundup(Ns x rsize, 64) : 0)``
-``Tbuf``    ``ceil((16 x M x C + 4 x C + rsize x M x C) / 256)``, the accumulator buffer cycles of one tile
 ``Tepi``    ``M x ceil(C / 16)``, the epilogue cycles of one tile
+``Twr``     OS: ``M x C / D``, the drain beats of one tile that write the buffer.
+            IS: ``ceil(C / 4) x ceil(M / 8)``, the block writes of one tile
+``Tlane``   ``Tepi + ceil(C / 16) + (RESIDUAL_EN ? Tepi : 0)``, the epilogue read cycles of one tile
 ``Tsteps``  OS: ``max(Kp + (Nt - 1) x Ttile, ceil(Pn x Kp x D / 128))`` with ``G = C / D`` panels per tile,
             ``Pn = ceil(Ns / D)`` panels, ``Nt = ceil(Pn / G)`` tiles and
-            ``Ttile = max(Kp, R + D, Tepi, Tbuf)``
+            ``Ttile = max(Kp, R + D, Twr + Tlane)``
 ``Tsteps``  IS: ``(Nt - 1) x Ttile + (Np - (Nt - 1) x C) x S`` with ``Np = roundup(Ns, 8)``,
-            ``S = max(1, R / 16)``, ``Nt = ceil(Ns / C)`` tiles and ``Ttile = max(C x S, Tepi, Tbuf)``
+            ``S = max(1, R / 16)``, ``Nt = ceil(Ns / C)`` tiles and ``Ttile = max(C x S, Twr + Tlane)``
 ``Ttail``   ``ceil(R x min(C, Ns) / 16) + ceil(M x roundup(min(C, Ns) x osize, 64) / 64)``
 =========== ==================================================================================================
 
@@ -3320,7 +3360,7 @@ idle block, the bound is
 ``T = 64 + max over members (Tres + Tbc + Tsteps) + Tcpl + 2 Lr + (2D + 32) + 4 Hr + Fr + 48 + Lb + 64``
 
 with ``Tsteps`` of section 12 for the member's own shard (K and ``Ns`` of
-the shard, the residual counted in ``Tbuf`` only on a root) and the terms
+the shard, the residual counted in ``Tlane`` only on a root) and the terms
 below. The bound does not credit the overlap of the reduction with the
 steps, which the Microarchitecture allows. The members are coupled through
 their four result slots during the whole item, because a member can reuse a
