@@ -75,3 +75,31 @@ test-vec-topk: $(TOPK_BUILD)/Vgn_vec_topk
 	$(TOPK_BUILD)/Vgn_vec_topk $(TOPK_RUN_ARGS)
 
 UNIT_TESTS += test-vec-topk
+
+# ----------------------------------------------------------------------------
+# Attention block step against the reference model
+# ----------------------------------------------------------------------------
+
+ATTN_BUILD    := $(BUILD_DIR)/vec_attn
+ATTN_RTL      := $(addprefix $(RTL_DIR)/,gn_pu_vec_attn_pkg.sv gn_pu_vec_attn_max.sv gn_pu_vec_attn_p.sv \
+                 gn_pu_vec_attn_state.sv gn_pu_vec_attn_comb.sv gn_pu_vec_attn_out.sv gn_pu_vec_attn.sv)
+ATTN_MODEL    := dv/model/gn_attention.cpp dv/model/gn_vector.cpp dv/model/gn_fp.cpp dv/model/gn_memory.cpp
+ATTN_VFLAGS   := --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM \
+                 --x-assign unique --x-initial unique \
+                 -O3 -CFLAGS -O1 -CFLAGS -std=c++17 -CFLAGS -ffp-contract=off \
+                 -CFLAGS -fno-fast-math -CFLAGS -I$(CURDIR)/dv/model --build-jobs 2 --output-split 20000
+ATTN_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+31
+
+.PHONY: test-vec-attn
+
+$(ATTN_BUILD)/Vgn_pu_vec_attn: $(VEC_SOURCES) $(ATTN_RTL) $(RTL_DIR)/lint/vec.vlt $(VEC_DV)/test_vec_attn.cpp \
+    $(ATTN_MODEL) $(wildcard dv/model/*.h)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(ATTN_VFLAGS) --Mdir $(ATTN_BUILD) --top-module gn_pu_vec_attn \
+	    $(RTL_DIR)/lint/vec.vlt -f $(RTL_DIR)/gn_vec.f $(ATTN_RTL) \
+	    $(abspath $(VEC_DV)/test_vec_attn.cpp) $(addprefix $(CURDIR)/,$(ATTN_MODEL))
+
+test-vec-attn: $(ATTN_BUILD)/Vgn_pu_vec_attn
+	$(ATTN_BUILD)/Vgn_pu_vec_attn $(ATTN_RUN_ARGS)
+
+UNIT_TESTS += test-vec-attn
