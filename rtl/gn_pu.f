@@ -25,6 +25,7 @@ rtl/gn_pu_vec_row.sv
 rtl/gn_pu_vec_attn_pkg.sv
 rtl/gn_pu_vec_attn_max.sv
 rtl/gn_pu_vec_attn_p.sv
+rtl/gn_pu_vec_attn_pword.sv
 rtl/gn_pu_vec_attn_state.sv
 rtl/gn_pu_vec_attn_comb.sv
 rtl/gn_pu_vec_attn_out.sv

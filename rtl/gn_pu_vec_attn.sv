@@ -31,6 +31,7 @@ module gn_pu_vec_attn
 
     // P pass
     output logic                              pass_ready_o,
+    output logic                              pass_space_o,
     input  logic                              pass_valid_i,
     input  logic                              pass_first_i,
     input  logic                              pass_last_i,
@@ -40,6 +41,21 @@ module gn_pu_vec_attn
     output logic                              p_valid_o,
     output logic                              p_last_o,
     output gn_attn_p_t     [   AttnLanes-1:0] p_o,
+
+    // P words in the activation buffer
+    input  gn_attn_row_t                                    p_base_row_i,
+    output logic                                            p_req_valid_o,
+    input  logic                                            p_req_ready_i,
+    output gn_attn_row_t                                    p_req_row_o,
+    output logic           [              AttnBufBanks-1:0] p_req_banks_o,
+    output logic           [AttnBufBanks*AttnBankLanes-1:0] p_req_lanes_o,
+    output logic           [ AttnBufBanks*AttnBankBits-1:0] p_req_wdata_o,
+    output logic           [                 AttnSlots-1:0] p_free_o,
+    output gn_attn_count_t [                 AttnSlots-1:0] p_words_o,
+    input  logic           [                 AttnSlots-1:0] p_release_i,
+    input  logic                                            p_read_i,
+    input  logic           [              AttnSlotBits-1:0] p_read_slot_i,
+    input  gn_attn_word_t                                   p_read_word_i,
 
     // combine
     output logic           [   AttnSlots-1:0] update_valid_o,
@@ -143,7 +159,34 @@ module gn_pu_vec_attn
   );
 
   assign p_valid_o = p_valid && p_gen == gen_q;
-  assign sum_live  = sum_valid && sum_gen == gen_q;
+
+  gn_pu_vec_attn_pword u_pword (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .base_row_i   (p_base_row_i),
+      .issue_i      (pass_valid_i),
+      .issue_first_i(pass_first_i),
+      .issue_last_i (pass_last_i),
+      .issue_slot_i (pass_slot_i),
+      .space_o      (pass_space_o),
+      .p_valid_i    (p_valid_o),
+      .p_last_i     (p_last_o),
+      .p_i          (p_o),
+      .req_valid_o  (p_req_valid_o),
+      .req_ready_i  (p_req_ready_i),
+      .req_row_o    (p_req_row_o),
+      .req_banks_o  (p_req_banks_o),
+      .req_lanes_o  (p_req_lanes_o),
+      .req_wdata_o  (p_req_wdata_o),
+      .free_o       (p_free_o),
+      .words_o      (p_words_o),
+      .release_i    (p_release_i),
+      .read_i       (p_read_i),
+      .read_slot_i  (p_read_slot_i),
+      .read_word_i  (p_read_word_i)
+  );
+  assign sum_live = sum_valid && sum_gen == gen_q;
 
   // ==========================================================================
   // Step request of the passed block
@@ -161,6 +204,11 @@ module gn_pu_vec_attn
   gn_attn_psum_t  [   AttnHeads-1:0] step_sum_q;
 
   assign pass_ready_o = !open_q;
+  logic step_busy;
+
+  assign state_idle_o = !step_busy;
+
+  assign step_ready   = !step_busy && !update_valid_o[step_slot_q];
   assign step_accept  = step_q && step_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -209,8 +257,8 @@ module gn_pu_vec_attn
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
       .scale_i       (scale_i),
-      .step_valid_i  (step_q),
-      .step_ready_o  (step_ready),
+      .step_valid_i  (step_accept),
+      .busy_o        (step_busy),
       .step_slot_i   (step_slot_q),
       .max_i         (pass_max_q),
       .any_i         (pass_any_q),
@@ -218,7 +266,6 @@ module gn_pu_vec_attn
       .release_i     (update_release_i),
       .update_valid_o(update_valid_o),
       .update_o      (update),
-      .idle_o        (state_idle_o),
       .empty_o       (empty),
       .l_o           (head_sum)
   );

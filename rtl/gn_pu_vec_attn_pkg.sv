@@ -21,6 +21,17 @@ package gn_pu_vec_attn_pkg;
   localparam int unsigned AttnSlots = 2;
   localparam int unsigned AttnSlotBits = 1;
 
+  // P words of 32 tokens, one activation buffer bank each
+  localparam int unsigned AttnBufBanks = 8;
+  localparam int unsigned AttnBufRowBits = 8;
+  localparam int unsigned AttnBankBits = 256;
+  localparam int unsigned AttnBankLanes = 4;
+  localparam int unsigned AttnWordTokens = AttnBankBits / 8;
+  localparam int unsigned AttnWords = AttnBlock / AttnWordTokens;
+  localparam int unsigned AttnWordBits = $clog2(AttnWords);
+  localparam int unsigned AttnWordCountBits = AttnWordBits + 1;
+  localparam int unsigned AttnWordIssues = AttnWordTokens / AttnTokensPerIssue;
+
   // token indices and valid lengths, CTX up to 32768
   localparam int unsigned AttnTokenBits = 16;
 
@@ -52,6 +63,9 @@ package gn_pu_vec_attn_pkg;
   typedef logic [AttnPSumBits-1:0] gn_attn_psum_t;
   typedef logic [AttnHeadBits-1:0] gn_attn_head_t;
   typedef logic [AttnTokenBits-1:0] gn_attn_token_t;
+  typedef logic [AttnBufRowBits-1:0] gn_attn_row_t;
+  typedef logic [AttnWordBits-1:0] gn_attn_word_t;
+  typedef logic [AttnWordCountBits-1:0] gn_attn_count_t;
 
   // ==========================================================================
   // State update of one head in one block

@@ -12,7 +12,7 @@ module gn_pu_vec_attn_state
     input  logic                               clear_i,
     input  gn_fp32_t                           scale_i,
     input  logic                               step_valid_i,
-    output logic                               step_ready_o,
+    output logic                               busy_o,
     input  logic            [AttnSlotBits-1:0] step_slot_i,
     input  gn_attn_score_t  [   AttnHeads-1:0] max_i,
     input  logic            [   AttnHeads-1:0] any_i,
@@ -20,7 +20,6 @@ module gn_pu_vec_attn_state
     input  logic            [   AttnSlots-1:0] release_i,
     output logic            [   AttnSlots-1:0] update_valid_o,
     output gn_attn_update_t [   AttnHeads-1:0] update_o      [AttnSlots],
-    output logic                               idle_o,
     output logic            [   AttnHeads-1:0] empty_o,
     output gn_fp32_t        [   AttnHeads-1:0] l_o
 );
@@ -53,8 +52,7 @@ module gn_pu_vec_attn_state
   logic                              step_accept;
   logic                              done;
 
-  assign step_ready_o = !busy_q && !full_q[step_slot_i];
-  assign step_accept  = step_valid_i && step_ready_o;
+  assign step_accept = step_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -377,7 +375,7 @@ module gn_pu_vec_attn_state
 
   assign update_valid_o = full_q;
   assign update_o       = update_q;
-  assign idle_o         = !busy_q;
+  assign busy_o         = busy_q;
   assign empty_o        = empty_q;
   assign l_o            = l_q;
 
@@ -386,9 +384,9 @@ module gn_pu_vec_attn_state
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  step_held_a :
+  step_when_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-      step_valid_i && !step_ready_o |=> step_valid_i);
+      step_valid_i |-> !busy_q && !full_q[step_slot_i]);
 
   release_only_full_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) (release_i & ~full_q) == '0);

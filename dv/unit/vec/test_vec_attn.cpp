@@ -36,6 +36,12 @@ constexpr unsigned kTokenBits   = 16;
 constexpr unsigned kResetCycles = 4;
 constexpr uint64_t kWaitLimit   = 20000;
 constexpr unsigned kMaxReports  = 10;
+constexpr unsigned kBufRows     = 256;
+constexpr unsigned kBufBanks    = 8;
+constexpr unsigned kWordBytes   = 32;
+constexpr unsigned kWordTokens  = 32;
+constexpr unsigned kSlotRows    = 8;
+constexpr unsigned kCountBits   = 4;
 
 using Wide512  = VlWide<16>;
 using Wide1024 = VlWide<32>;
@@ -251,6 +257,11 @@ class Bench {
   void tick() {
     dut_->clk_i = 0;
     dut_->eval();
+    if (dut_->rst_ni) {
+      buffer_port();
+      array_reads();
+      dut_->eval();
+    }
     dut_->clk_i = 1;
     dut_->eval();
     cycle_++;
@@ -283,7 +294,64 @@ class Bench {
     }
   }
 
+  // ==========================================================================
+  // Activation buffer and array reads of P
+  // ==========================================================================
+
+  bool coin(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(bench_rng_) < p; }
+
+  void buffer_port() {
+    const bool ready      = !coin(busy_);
+    dut_->p_req_ready_i   = ready;
+    if (!(ready && dut_->p_req_valid_o)) return;
+    const unsigned row   = dut_->p_req_row_o;
+    const unsigned banks = dut_->p_req_banks_o;
+    unsigned       bank  = 0;
+    while (bank < kBufBanks && !((banks >> bank) & 1u)) bank++;
+    if (bank == kBufBanks || banks != (1u << bank) || dut_->p_req_lanes_o != (0xFu << (4 * bank)) ||
+        row < base_row_ || row >= base_row_ + 2 * kSlotRows) {
+      report("P write", 0, row, banks, 0xFu << (4 * bank), dut_->p_req_lanes_o);
+      return;
+    }
+    for (unsigned i = 0; i < kWordBytes; i++) {
+      buffer_[(row * kBufBanks + bank) * kWordBytes + i] =
+          static_cast<uint8_t>(get_bits(dut_->p_req_wdata_o, 256 * bank + 8 * i, 8));
+    }
+    writes_++;
+  }
+
+  // PV steps take two tokens of every head once their word is written
+  void array_reads() {
+    dut_->p_read_i    = 0;
+    dut_->p_release_i = 0;
+    if (!pv_active_) return;
+    if (pv_pair_ == pv_pairs_) {
+      if (coin(0.5)) return;
+      dut_->p_release_i = 1u << pv_slot_;
+      pv_active_        = false;
+      return;
+    }
+    const unsigned word  = 2 * pv_pair_ / kWordTokens;
+    const unsigned words = (dut_->p_words_o >> (kCountBits * pv_slot_)) & 0xFu;
+    if (words <= word || coin(read_gap_)) return;
+    dut_->p_read_i      = 1;
+    dut_->p_read_slot_i = pv_slot_;
+    dut_->p_read_word_i = word;
+    for (unsigned h = 0; h < kHeads; h++) {
+      const unsigned row = base_row_ + pv_slot_ * kSlotRows + h;
+      for (unsigned k = 0; k < 2; k++) {
+        const unsigned t = 2 * pv_pair_ + k;
+        pv_codes_[pv_block_][h * kBlock + t] =
+            buffer_[(row * kBufBanks + t / kWordTokens) * kWordBytes + t % kWordTokens];
+      }
+    }
+    pv_pair_++;
+  }
+
   void idle_inputs() {
+    dut_->p_req_ready_i    = 0;
+    dut_->p_read_i         = 0;
+    dut_->p_release_i      = 0;
     dut_->clear_i          = 0;
     dut_->score_valid_i    = 0;
     dut_->pass_valid_i     = 0;
@@ -315,6 +383,8 @@ class Bench {
 
   void execute(const Case& c, const Operands& ops, std::mt19937_64& rng, int abort_block) {
     const unsigned blocks = (c.ctx + kBlock - 1) / kBlock;
+    pv_active_            = false;
+    bench_rng_.seed(rng());
     configure(c, ops);
     dut_->clear_i = 1;
     tick();
@@ -323,6 +393,9 @@ class Bench {
     for (auto& word : running_) word = static_cast<uint32_t>(rng()) | 0x7F800000u;
     codes_.assign(kHeads * kDim, 0xDEADBEEFu);
     p_codes_.assign(blocks, {});
+    pv_codes_.assign(blocks, std::vector<uint8_t>(kHeads * kBlock, 0xEE));
+    buffer_.assign(kBufRows * kBufBanks * kWordBytes, 0xEE);
+
     steps_ = Steps{};
     head_empty_.assign(kHeads, true);
     head_max_.assign(kHeads, 0);
@@ -341,6 +414,10 @@ class Bench {
   }
 
   void configure(const Case& c, const Operands& ops) {
+    base_row_          = static_cast<unsigned>(bench_rng_() % (kBufRows - 2 * kSlotRows + 1));
+    busy_              = 3 * c.gap;
+    read_gap_          = c.gap;
+    dut_->p_base_row_i = base_row_;
     dut_->scale_i     = gn::float_bits(c.scale);
     dut_->v_scale_i   = gn::float_bits(c.v_scale);
     dut_->out_scale_i = gn::float_bits(c.out_scale);
@@ -375,10 +452,17 @@ class Bench {
     const unsigned first = b * kBlock;
     const unsigned end   = std::min(first + kBlock, c.ctx);
     const unsigned pairs = (end - first + 1) / 2;
-    wait_for([&] { return dut_->pass_ready_o != 0; }, "pass ready");
+    wait_for([&] { return dut_->pass_ready_o && ((dut_->p_free_o >> (b % 2)) & 1u) && !pv_active_; },
+             "pass ready");
     p_out_.clear();
+    pv_active_ = true;
+    pv_block_  = b;
+    pv_slot_   = b % 2;
+    pv_pair_   = 0;
+    pv_pairs_  = pairs;
     for (unsigned pair = 0; pair < pairs; pair++) {
       gaps(rng, c.gap);
+      wait_for([&] { return dut_->pass_space_o != 0; }, "P word space");
       if (abort && pair == pairs / 2) {
         if (c.abort == Abort::kReset) {
           idle_inputs();
@@ -479,6 +563,14 @@ class Bench {
   void combine(const Case& c, const Operands& ops, unsigned b, std::mt19937_64& rng) {
     const unsigned first = b * kBlock;
     const unsigned end   = std::min(first + kBlock, c.ctx);
+    wait_for([&] { return !pv_active_ || pv_block_ != b; }, "PV reads");
+    for (unsigned h = 0; h < kHeads; h++) {
+      for (unsigned t = 0; t < end - first; t++) {
+        if (pv_codes_[b][h * kBlock + t] != p_codes_[b][h * kBlock + t]) {
+          report("P word", b, h, first + t, p_codes_[b][h * kBlock + t], pv_codes_[b][h * kBlock + t]);
+        }
+      }
+    }
     wait_for([&] { return ((dut_->update_valid_o >> (b % 2)) & 1u) != 0; }, "block step");
     comb_count_ = 0;
     for (unsigned h = 0; h < kHeads; h++) {
@@ -492,7 +584,7 @@ class Bench {
           const unsigned j  = chunk * kLanes + l;
           int64_t        pv = 0;
           for (unsigned t = first; t < end; t++) {
-            pv += static_cast<int64_t>(gn::fp8_operand_units(p_codes_[b][h * kBlock + (t - first)])) *
+            pv += static_cast<int64_t>(gn::fp8_operand_units(pv_codes_[b][h * kBlock + (t - first)])) *
                   gn::fp8_operand_units(ops.v[static_cast<size_t>(t) * kDim + j]);
           }
           put_bits(dut_->comb_pv_i, kScoreBits * l, kScoreBits, static_cast<uint64_t>(pv));
@@ -574,6 +666,18 @@ class Bench {
   Steps                             steps_;
   std::vector<bool>                 head_empty_;
   std::vector<int64_t>              head_max_;
+  std::mt19937_64                   bench_rng_;
+  double                            busy_     = 0.0;
+  double                            read_gap_ = 0.0;
+  unsigned                          base_row_ = 0;
+  unsigned                          writes_   = 0;
+  std::vector<uint8_t>              buffer_;
+  std::vector<std::vector<uint8_t>> pv_codes_;
+  bool                              pv_active_ = false;
+  unsigned                          pv_block_  = 0;
+  unsigned                          pv_slot_   = 0;
+  unsigned                          pv_pair_   = 0;
+  unsigned                          pv_pairs_  = 0;
 };
 
 }  // namespace

@@ -81,7 +81,7 @@ UNIT_TESTS += test-vec-topk
 # ----------------------------------------------------------------------------
 
 ATTN_BUILD    := $(BUILD_DIR)/vec_attn
-ATTN_RTL      := $(addprefix $(RTL_DIR)/,gn_pu_vec_attn_pkg.sv gn_pu_vec_attn_max.sv gn_pu_vec_attn_p.sv \
+ATTN_RTL      := $(addprefix $(RTL_DIR)/,gn_pu_vec_attn_pkg.sv gn_pu_vec_attn_max.sv gn_pu_vec_attn_p.sv gn_pu_vec_attn_pword.sv \
                  gn_pu_vec_attn_state.sv gn_pu_vec_attn_comb.sv gn_pu_vec_attn_out.sv gn_pu_vec_attn.sv)
 ATTN_MODEL    := dv/model/gn_attention.cpp dv/model/gn_vector.cpp dv/model/gn_fp.cpp dv/model/gn_memory.cpp
 ATTN_VFLAGS   := --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM \
