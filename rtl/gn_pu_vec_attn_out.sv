@@ -32,6 +32,9 @@ module gn_pu_vec_attn_out
   // ==========================================================================
 
   logic                          issue_q;
+  gn_fp32_t                      v_scale_q;
+  gn_fp32_t                      oscale_q;
+  gn_ofmt_e                      ofmt_q;
   gn_attn_head_t                 issue_head_q;
   logic          [AttnHeads-1:0] empty_q;
   gn_fp32_t      [AttnHeads-1:0] l_q;
@@ -50,7 +53,13 @@ module gn_pu_vec_attn_out
       issue_head_q <= '0;
       empty_q      <= '0;
       l_q          <= '0;
+      v_scale_q    <= '0;
+      oscale_q     <= '0;
+      ofmt_q       <= OfmtFp32;
     end else if (start_i) begin
+      v_scale_q    <= v_scale_i;
+      oscale_q     <= (ofmt_i == OfmtFp8 || ofmt_i == OfmtInt8) ? out_scale_i : Fp32One;
+      ofmt_q       <= ofmt_i;
       issue_q      <= 1'b1;
       issue_head_q <= '0;
       empty_q      <= empty_i;
@@ -80,7 +89,7 @@ module gn_pu_vec_attn_out
       .en_i     (1'b1),
       .valid_i  (recip_valid),
       .a_i      (recip),
-      .b_i      (v_scale_i),
+      .b_i      (v_scale_q),
       .valid_o  (w_valid),
       .product_o(w)
   );
@@ -124,11 +133,9 @@ module gn_pu_vec_attn_out
 
   logic          xscale_valid;
   gn_attn_head_t xscale_head;
-  gn_fp32_t      oscale;
   logic          side_valid;
   side_t         side;
 
-  assign oscale = (ofmt_i == OfmtFp8 || ofmt_i == OfmtInt8) ? out_scale_i : Fp32One;
 
   gn_vec_delay #(
       .data_t(gn_attn_head_t),
@@ -172,8 +179,8 @@ module gn_pu_vec_attn_out
         .residual_i(1'b0),
         .direct_i  (1'b1),
         .xscale_i  (w_q[xscale_head]),
-        .oscale_i  (oscale),
-        .ofmt_i    (ofmt_i),
+        .oscale_i  (oscale_q),
+        .ofmt_i    (ofmt_q),
         .valid_o   (lane_valid[l]),
         .code_o    (lane_code[l])
     );

@@ -43,18 +43,21 @@ module gn_pu_vec_attn_p
   side_t                          in_side_q;
   gn_attn_score_t [AttnLanes-1:0] in_score_q;
   gn_attn_score_t [AttnHeads-1:0] max_q;
+  gn_fp32_t                       scale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
       in_side_q  <= '0;
       max_q      <= '0;
+      scale_q    <= '0;
     end else begin
       in_valid_q <= valid_i;
       if (valid_i) begin
         in_side_q <= '{gen: gen_i, first: first_i, last: last_i, keep: keep_i};
         if (first_i) begin
-          max_q <= max_i;
+          max_q   <= max_i;
+          scale_q <= scale_i;
         end
       end
     end
@@ -134,7 +137,7 @@ module gn_pu_vec_attn_p
         .en_i     (1'b1),
         .valid_i  (fixed_valid),
         .a_i      (fixed),
-        .b_i      (scale_i),
+        .b_i      (scale_q),
         .valid_o  (scaled_valid),
         .product_o(scaled)
     );

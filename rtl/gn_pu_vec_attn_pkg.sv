@@ -21,12 +21,16 @@ package gn_pu_vec_attn_pkg;
   localparam int unsigned AttnSlots = 2;
   localparam int unsigned AttnSlotBits = 1;
 
+  localparam int unsigned Fp8Bits = 8;
+  localparam int unsigned Fp8ManBits = 3;
+  localparam int unsigned Fp8ExpBits = 4;
+
   // P words of 32 tokens, one activation buffer bank each
   localparam int unsigned AttnBufBanks = 8;
   localparam int unsigned AttnBufRowBits = 8;
   localparam int unsigned AttnBankBits = 256;
   localparam int unsigned AttnBankLanes = 4;
-  localparam int unsigned AttnWordTokens = AttnBankBits / 8;
+  localparam int unsigned AttnWordTokens = AttnBankBits / Fp8Bits;
   localparam int unsigned AttnWords = AttnBlock / AttnWordTokens;
   localparam int unsigned AttnWordBits = $clog2(AttnWords);
   localparam int unsigned AttnWordCountBits = AttnWordBits + 1;
@@ -47,12 +51,8 @@ package gn_pu_vec_attn_pkg;
   localparam int unsigned AttnPUnitBits = 18;
   localparam int unsigned AttnPSumBits = AttnPUnitBits + AttnBlockBits;
 
-  localparam int unsigned Fp8Bits = 8;
-  localparam int unsigned Fp8ManBits = 3;
-  localparam int unsigned Fp8ExpBits = 4;
-
   // the token of the block maximum gets 256
-  localparam logic [7:0] AttnPMax = 8'h78;
+  localparam logic [Fp8Bits-1:0] AttnPMax = 8'h78;
 
   // e x 256 moves the binary exponent up by eight
   localparam logic [ExpBits-1:0] AttnPExpShift = 8'd8;

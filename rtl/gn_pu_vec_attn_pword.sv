@@ -136,10 +136,10 @@ module gn_pu_vec_attn_pword
         for (int unsigned t = 0; t < AttnWordIssues; t++) begin
           if (IssueBits'(t) == fill_q) begin
             for (int unsigned k = 0; k < AttnTokensPerIssue; k++) begin
-              fill_data_q[h][(t*AttnTokensPerIssue+k)*8+:8] <= p_i[k*AttnHeads+h];
+              fill_data_q[h][(t*AttnTokensPerIssue+k)*Fp8Bits+:Fp8Bits] <= p_i[k*AttnHeads+h];
             end
           end else if (IssueBits'(t) > fill_q && fill_done) begin
-            fill_data_q[h][t*AttnTokensPerIssue*8+:AttnTokensPerIssue*8] <= '0;
+            fill_data_q[h][t*AttnTokensPerIssue*Fp8Bits+:AttnTokensPerIssue*Fp8Bits] <= '0;
           end
         end
       end
@@ -162,7 +162,7 @@ module gn_pu_vec_attn_pword
   // Group queue and writes, one head per grant
   // ==========================================================================
 
-  group_t                           group_q       [GroupCredits];
+  group_t        [GroupCredits-1:0] group_q;
   logic          [GroupCredits-1:0] group_valid_q;
   logic                             head_q;
   logic                             tail_q;

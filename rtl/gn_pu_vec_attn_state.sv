@@ -93,6 +93,20 @@ module gn_pu_vec_attn_state
   end
 
   // ==========================================================================
+  // Command scale, taken at the clear
+  // ==========================================================================
+
+  gn_fp32_t scale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_q <= '0;
+    end else if (clear_i) begin
+      scale_q <= scale_i;
+    end
+  end
+
+  // ==========================================================================
   // Head state
   // ==========================================================================
 
@@ -219,7 +233,7 @@ module gn_pu_vec_attn_state
       .en_i     (1'b1),
       .valid_i  (diff_valid),
       .a_i      (diff_value),
-      .b_i      (scale_i),
+      .b_i      (scale_q),
       .valid_o  (scaled_valid),
       .product_o(scaled)
   );

@@ -61,6 +61,14 @@ rtl/gn_pu_vec_row_tree.sv
 rtl/gn_pu_vec_row_soft.sv
 rtl/gn_pu_vec_row_norm.sv
 rtl/gn_pu_vec_row.sv
+rtl/gn_pu_vec_attn_pkg.sv
+rtl/gn_pu_vec_attn_max.sv
+rtl/gn_pu_vec_attn_p.sv
+rtl/gn_pu_vec_attn_pword.sv
+rtl/gn_pu_vec_attn_state.sv
+rtl/gn_pu_vec_attn_comb.sv
+rtl/gn_pu_vec_attn_out.sv
+rtl/gn_pu_vec_attn.sv
 rtl/gn_pu_vec.sv
 rtl/gn_pu_gather.sv
 rtl/gn_pu.sv
