@@ -269,6 +269,14 @@ class Bench {
     for (unsigned s = 0; s < 2; s++) {
       if ((dut_->score_done_o >> s) & 1u) score_done_[s] = true;
     }
+    if (pv_active_ && !first_word_seen_ && ((dut_->p_words_o >> (kCountBits * pv_slot_)) & 0xFu) != 0) {
+      first_word_seen_ = true;
+      lat_.first_word  = std::max(lat_.first_word, cycle_ - pass_start_);
+    }
+    if (!step_seen_ && ((dut_->update_valid_o >> pv_slot_) & 1u)) {
+      step_seen_ = true;
+      lat_.step  = std::max(lat_.step, cycle_ - pass_end_);
+    }
     if (dut_->p_valid_o) {
       std::vector<uint8_t> codes(kLanes);
       for (unsigned l = 0; l < kLanes; l++) codes[l] = static_cast<uint8_t>(get_bits(dut_->p_o, 8 * l, 8));
@@ -397,6 +405,8 @@ class Bench {
     buffer_.assign(kBufRows * kBufBanks * kWordBytes, 0xEE);
 
     steps_ = Steps{};
+    lat_   = Latency{};
+    step_seen_ = first_word_seen_ = true;
     head_empty_.assign(kHeads, true);
     head_max_.assign(kHeads, 0);
     score_done_[0] = score_done_[1] = false;
@@ -475,6 +485,12 @@ class Bench {
         return false;
       }
       const unsigned token = first + 2 * pair;
+      if (pair == 0) {
+        pass_start_      = cycle_;
+        first_word_seen_ = false;
+        step_seen_       = false;
+      }
+      if (pair == pairs - 1) pass_end_ = cycle_;
       dut_->pass_valid_i   = 1;
       dut_->pass_first_i   = pair == 0;
       dut_->pass_last_i    = pair == pairs - 1;
@@ -559,6 +575,16 @@ class Bench {
 
   const Steps& steps() const { return steps_; }
 
+  // cycles, the largest over the blocks of a case
+  struct Latency {
+    uint64_t first_word = 0;  // pass start to the first P word of every head
+    uint64_t step       = 0;  // last pass issue to the block step
+    uint64_t weights    = 0;  // final start to the output weights
+    uint64_t output     = 0;  // last output issue to its codes
+  };
+
+  const Latency& latency() const { return lat_; }
+
  private:
   void combine(const Case& c, const Operands& ops, unsigned b, std::mt19937_64& rng) {
     const unsigned first = b * kBlock;
@@ -606,7 +632,9 @@ class Bench {
     dut_->final_start_i = 1;
     tick();
     dut_->final_start_i = 0;
+    const uint64_t start = cycle_;
     wait_for([&] { return dut_->final_ready_o != 0; }, "output weights");
+    lat_.weights = cycle_ - start;
     final_count_ = 0;
     for (unsigned h = 0; h < c.heads; h++) {
       for (unsigned chunk = 0; chunk < kChunks; chunk++) {
@@ -621,7 +649,9 @@ class Bench {
         dut_->final_valid_i = 0;
       }
     }
+    const uint64_t last = cycle_;
     wait_for([&] { return final_count_ == c.heads * kChunks; }, "output codes");
+    lat_.output = cycle_ - last;
   }
 
   // ==========================================================================
@@ -667,6 +697,11 @@ class Bench {
   std::vector<bool>                 head_empty_;
   std::vector<int64_t>              head_max_;
   std::mt19937_64                   bench_rng_;
+  Latency                           lat_;
+  uint64_t                          pass_start_      = 0;
+  uint64_t                          pass_end_        = 0;
+  bool                              first_word_seen_ = true;
+  bool                              step_seen_       = true;
   double                            busy_     = 0.0;
   double                            read_gap_ = 0.0;
   unsigned                          base_row_ = 0;
@@ -701,6 +736,10 @@ int main(int argc, char** argv) {
                 "beta %u (zero %u) keep %u\n",
                 c.name, errors ? "FAIL" : "pass", bench.cycles() - start, errors, steps.first, steps.alpha,
                 steps.alpha_zero, steps.alpha_one, steps.beta, steps.beta_zero, steps.keep);
+    const Bench::Latency& lat = bench.latency();
+    std::printf("%-22s latency: first P word %" PRIu64 ", step %" PRIu64 ", weights %" PRIu64 ", output %" PRIu64
+                "\n",
+                "", lat.first_word, lat.step, lat.weights, lat.output);
     if (errors) failed++;
   }
   if (ran == 0) {
