@@ -216,6 +216,7 @@ module gn_pu_vec_attn
       open_q      <= 1'b0;
       step_q      <= 1'b0;
       step_slot_q <= '0;
+      pass_any_q  <= '0;
     end else if (clear_i) begin
       open_q <= 1'b0;
       step_q <= 1'b0;
@@ -223,6 +224,7 @@ module gn_pu_vec_attn
       if (pass_valid_i && pass_first_i) begin
         open_q      <= 1'b1;
         step_slot_q <= pass_slot_i;
+        pass_any_q  <= block_any[pass_slot_i];
       end else if (step_accept) begin
         open_q <= 1'b0;
       end
@@ -237,7 +239,6 @@ module gn_pu_vec_attn
   always_ff @(posedge clk_i) begin
     if (pass_valid_i && pass_first_i) begin
       pass_max_q <= block_max[pass_slot_i];
-      pass_any_q <= block_any[pass_slot_i];
     end
     if (sum_live) begin
       step_sum_q <= sum;
