@@ -3,6 +3,7 @@ rtl/gn_ring.sv
 rtl/gn_cmd_vec.sv
 rtl/gn_cmd_policy.sv
 rtl/gn_cmd_moe.sv
+rtl/gn_cmd_attn.sv
 rtl/gn_cmd_fetch.sv
 rtl/gn_cmd_sem.sv
 rtl/gn_cmd_retire.sv

@@ -57,3 +57,26 @@ test-ctl:
 	exit $$status
 
 UNIT_TESTS += test-ctl
+
+# ----------------------------------------------------------------------------
+# ATTENTION body legality against the reference model
+# ----------------------------------------------------------------------------
+
+CMD_ATTN_BUILD  := $(BUILD_DIR)/cmd_attn
+CMD_ATTN_MODEL  := dv/model/gn_attention.cpp dv/model/gn_vector.cpp dv/model/gn_fp.cpp dv/model/gn_memory.cpp
+CMD_ATTN_VFLAGS := --cc --exe --build --assert -Wall --x-assign unique --x-initial unique \
+                   -CFLAGS -std=c++17 -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -ffp-contract=off
+
+.PHONY: test-cmd-attn
+
+$(CMD_ATTN_BUILD)/Vgn_cmd_attn: $(RTL_DIR)/gn_pkg.sv $(RTL_DIR)/gn_cmd_attn.sv $(CTL_DV)/test_cmd_attn.cpp \
+    $(CMD_ATTN_MODEL) $(wildcard dv/model/*.h)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(CMD_ATTN_VFLAGS) --Mdir $(CMD_ATTN_BUILD) --top-module gn_cmd_attn \
+	    $(RTL_DIR)/lint/common.vlt $(RTL_DIR)/gn_pkg.sv $(RTL_DIR)/gn_cmd_attn.sv \
+	    $(abspath $(CTL_DV)/test_cmd_attn.cpp) $(addprefix $(CURDIR)/,$(CMD_ATTN_MODEL))
+
+test-cmd-attn: $(CMD_ATTN_BUILD)/Vgn_cmd_attn
+	$(CMD_ATTN_BUILD)/Vgn_cmd_attn +verilator+rand+reset+2 +verilator+seed+13
+
+UNIT_TESTS += test-cmd-attn
