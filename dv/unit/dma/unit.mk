@@ -57,3 +57,27 @@ formal-dma:
 
 UNIT_TESTS     += test-dma
 FORMAL_TARGETS += formal-dma
+
+# ----------------------------------------------------------------------------
+# Attention descriptors through the address generator, against section 9.1.5
+# ----------------------------------------------------------------------------
+
+ATTN_DESC_BUILD := $(BUILD_DIR)/attn_desc
+ATTN_DESC_MODEL := dv/model/gn_attention.cpp dv/model/gn_vector.cpp dv/model/gn_fp.cpp dv/model/gn_memory.cpp
+ATTN_DESC_RTL   := $(DMA_PKG) $(RTL_DIR)/gn_dma_pkg.sv $(RTL_DIR)/gn_dma_agen.sv $(RTL_DIR)/gn_seq_attn_desc.sv
+
+.PHONY: test-attn-desc
+
+$(ATTN_DESC_BUILD)/Vgn_attn_desc_tb: $(ATTN_DESC_RTL) $(DMA_DV)/gn_attn_desc_tb.sv $(DMA_DV)/test_attn_desc.cpp \
+    $(ATTN_DESC_MODEL) $(wildcard dv/model/*.h)
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
+	    --x-assign unique --x-initial unique -CFLAGS -O1 -CFLAGS -std=c++17 -CFLAGS -I$(CURDIR)/dv/model --Mdir $(ATTN_DESC_BUILD) \
+	    --top-module gn_attn_desc_tb $(RTL_DIR)/lint/common.vlt $(RTL_DIR)/lint/dma.vlt $(ATTN_DESC_RTL) \
+	    $(DMA_DV)/gn_attn_desc_tb.sv $(abspath $(DMA_DV)/test_attn_desc.cpp) \
+	    $(addprefix $(CURDIR)/,$(ATTN_DESC_MODEL))
+
+test-attn-desc: $(ATTN_DESC_BUILD)/Vgn_attn_desc_tb
+	$(ATTN_DESC_BUILD)/Vgn_attn_desc_tb +verilator+rand+reset+2 +verilator+seed+17
+
+UNIT_TESTS += test-attn-desc
