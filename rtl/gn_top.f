@@ -44,6 +44,7 @@ rtl/gn_seq_collect.sv
 rtl/gn_seq_epi.sv
 rtl/gn_seq_ctl.sv
 rtl/gn_seq_attn_desc.sv
+rtl/gn_seq_attn_tile.sv
 rtl/gn_seq.sv
 rtl/gn_pu_coll_walk.sv
 rtl/gn_pu_coll_wr.sv
