@@ -36,6 +36,7 @@ constexpr unsigned kTokenBits   = 16;
 constexpr unsigned kResetCycles = 4;
 constexpr uint64_t kWaitLimit   = 20000;
 constexpr unsigned kMaxReports  = 10;
+constexpr unsigned kRandomCases = 40;
 constexpr unsigned kBufRows     = 256;
 constexpr unsigned kBufBanks    = 8;
 constexpr unsigned kWordBytes   = 32;
@@ -135,6 +136,41 @@ const std::vector<Case> kCases = {
     {"alpha_one", 0xA118, 8, 1100, Data::kRepeat, kScale, 1.0f, gn::VecFmt::kFp32, 0.0f, {}, 0.1, -1},
     {"ctx_4096_heads_8", 0xA116, 8, 4096, Data::kRandom, kScale, 1.0f, gn::VecFmt::kFp32, 0.0f, {}, 0.0, -1},
 };
+
+// random shapes, lengths, scales and formats on a fixed seed
+std::vector<Case> random_cases(unsigned count) {
+  static std::vector<std::string> names;
+  std::mt19937_64                 rng(0xA1F0);
+  auto below = [&](unsigned n) { return static_cast<unsigned>(rng() % n); };
+  auto unit  = [&]() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); };
+  std::vector<Case> cases;
+  names.reserve(count);
+  for (unsigned index = 0; index < count; index++) {
+    names.push_back("random_" + std::to_string(index));
+    Case c{};
+    c.name    = names.back().c_str();
+    c.seed    = rng();
+    c.heads   = 1 + below(8);
+    c.ctx     = 1 + below(2000);
+    c.data    = static_cast<Data>(below(7));
+    c.scale   = below(10) == 0 ? 3.0e38f : static_cast<float>(std::exp(unit() * 14.0 - 7.0));
+    c.v_scale = static_cast<float>((below(2) ? -1.0 : 1.0) * std::exp(unit() * 20.0 - 10.0));
+    c.fmt     = static_cast<gn::VecFmt>(below(4));
+    c.out_scale =
+        (c.fmt == gn::VecFmt::kFp8 || c.fmt == gn::VecFmt::kInt8) ? static_cast<float>(std::exp(unit() * 10.0 - 5.0))
+                                                                    : 0.0f;
+    if (below(2)) {
+      for (unsigned h = 0; h < c.heads; h++) {
+        const unsigned pick = below(5);
+        c.lengths.push_back(pick == 0 ? 0 : (pick == 1 ? 0xFFFFFFFFu : below(c.ctx + 1)));
+      }
+    }
+    c.gap         = unit() * 0.3;
+    c.abort_block = -1;
+    cases.push_back(c);
+  }
+  return cases;
+}
 
 // ============================================================================
 // Operands
@@ -726,7 +762,9 @@ int main(int argc, char** argv) {
   bench.reset();
   unsigned failed = 0;
   unsigned ran    = 0;
-  for (const Case& c : kCases) {
+  std::vector<Case> cases = kCases;
+  for (const Case& c : random_cases(kRandomCases)) cases.push_back(c);
+  for (const Case& c : cases) {
     if (!selected.empty() && selected != c.name) continue;
     const uint64_t start  = bench.cycles();
     const unsigned errors = bench.run(c);
