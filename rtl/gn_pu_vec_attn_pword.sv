@@ -80,8 +80,6 @@ module gn_pu_vec_attn_pword
     end
   end
 
-  // Two groups never end in consecutive issues, so the registered count is
-  // current for every issue that ends one.
   assign space_o = groups_q < CreditBits'(GroupCredits);
 
   // ==========================================================================
@@ -219,6 +217,7 @@ module gn_pu_vec_attn_pword
   assign req_valid_o = group_valid_q[head_q];
   assign req_row_o   = base_row_q + gn_attn_row_t'({out_group.slot, write_head_q});
   assign req_banks_o = AttnBufBanks'(1) << out_group.word;
+
   always_comb begin
     req_lanes_o = '0;
     req_wdata_o = '0;
