@@ -5,17 +5,21 @@
 module gn_seq_attn_desc
   import gn_pkg::*;
 #(
-    parameter type desc_t = gn_rd_desc_t
+    parameter type desc_t = gn_rd_desc_t,
+
+    localparam int unsigned HeadsBits  = 8,
+    localparam int unsigned CtxBits    = 16,
+    localparam int unsigned StrideBits = 32
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        clear_i,
     input  logic                        start_i,
-    input  logic      [            7:0] heads_i,
+    input  logic      [  HeadsBits-1:0] heads_i,
     input  logic                        len_en_i,
-    input  logic      [           15:0] ctx_i,
+    input  logic      [    CtxBits-1:0] ctx_i,
     input  gn_laddr_t                   q_addr_i,
-    input  logic      [           31:0] q_stride_i,
+    input  logic      [ StrideBits-1:0] q_stride_i,
     input  gn_laddr_t                   k_addr_i,
     input  gn_laddr_t                   v_addr_i,
     input  gn_laddr_t                   len_addr_i,
@@ -52,10 +56,10 @@ module gn_seq_attn_desc
   // ==========================================================================
 
   state_e                      state_q;
-  logic      [            7:0] heads_q;
+  logic      [  HeadsBits-1:0] heads_q;
   logic                        len_en_q;
   gn_laddr_t                   q_addr_q;
-  logic      [           31:0] q_stride_q;
+  logic      [ StrideBits-1:0] q_stride_q;
   gn_laddr_t                   k_addr_q;
   gn_laddr_t                   v_addr_q;
   gn_laddr_t                   len_addr_q;

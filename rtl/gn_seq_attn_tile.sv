@@ -2,31 +2,33 @@
 // gn_seq_attn_tile.sv : attention tile order and slot holds
 // ============================================================================
 
-module gn_seq_attn_tile (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        clear_i,
-    input logic        start_i,
-    input logic [15:0] ctx_i,
+module gn_seq_attn_tile #(
+    localparam int unsigned CtxBits   = 16,
+    localparam int unsigned Slots     = 2,
+    localparam int unsigned BlockBits = 7,
+    localparam int unsigned StepBits  = 9
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               clear_i,
+    input logic               start_i,
+    input logic [CtxBits-1:0] ctx_i,
 
     // tile to the feed
-    output logic       tile_valid_o,
-    input  logic       tile_ready_i,
-    output logic       tile_pv_o,
-    output logic [6:0] tile_block_o,
-    output logic       tile_slot_o,
-    output logic [8:0] tile_steps_o,
-    output logic       tile_last_o,
+    output logic                 tile_valid_o,
+    input  logic                 tile_ready_i,
+    output logic                 tile_pv_o,
+    output logic [BlockBits-1:0] tile_block_o,
+    output logic                 tile_slot_o,
+    output logic [ StepBits-1:0] tile_steps_o,
+    output logic                 tile_last_o,
 
     // a score slot is free once the pass has read it, a PV slot once the combine has
-    input  logic [1:0] score_release_i,
-    input  logic [1:0] pv_release_i,
-    output logic       busy_o
+    input  logic [Slots-1:0] score_release_i,
+    input  logic [Slots-1:0] pv_release_i,
+    output logic             busy_o
 );
 
-  localparam int unsigned Slots = 2;
-  localparam int unsigned BlockBits = 7;
-  localparam int unsigned StepBits = 9;
   localparam int unsigned BlockShift = 8;
   localparam logic [StepBits-1:0] FullSteps = 9'd256;
 
