@@ -43,6 +43,8 @@ rtl/gn_seq_feed.sv
 rtl/gn_seq_collect.sv
 rtl/gn_seq_epi.sv
 rtl/gn_seq_ctl.sv
+rtl/gn_seq_attn_desc.sv
+rtl/gn_seq_attn_tile.sv
 rtl/gn_seq.sv
 rtl/gn_pu_coll_walk.sv
 rtl/gn_pu_coll_wr.sv
@@ -61,6 +63,14 @@ rtl/gn_pu_vec_row_tree.sv
 rtl/gn_pu_vec_row_soft.sv
 rtl/gn_pu_vec_row_norm.sv
 rtl/gn_pu_vec_row.sv
+rtl/gn_pu_vec_attn_pkg.sv
+rtl/gn_pu_vec_attn_max.sv
+rtl/gn_pu_vec_attn_p.sv
+rtl/gn_pu_vec_attn_pword.sv
+rtl/gn_pu_vec_attn_state.sv
+rtl/gn_pu_vec_attn_comb.sv
+rtl/gn_pu_vec_attn_out.sv
+rtl/gn_pu_vec_attn.sv
 rtl/gn_pu_vec.sv
 rtl/gn_pu_gather.sv
 rtl/gn_pu.sv
@@ -76,6 +86,7 @@ rtl/gn_ring.sv
 rtl/gn_cmd_vec.sv
 rtl/gn_cmd_policy.sv
 rtl/gn_cmd_moe.sv
+rtl/gn_cmd_attn.sv
 rtl/gn_cmd_fetch.sv
 rtl/gn_cmd_sem.sv
 rtl/gn_cmd_retire.sv
