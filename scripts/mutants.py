@@ -738,7 +738,8 @@ def run_schema_row(schema, row):
             note = f"the case did not kill ({outcome})"
     # A listed survivor has run its whole target in make regress, so CI
     # stops at its case and reports it as the known survivor it is.
-    if os.environ.get("SUITE") != "regress" and row["id"] in load_known().get("mutants-run", set()):
+    if (note != "no case named" and os.environ.get("SUITE") != "regress"
+            and row["id"] in load_known().get("mutants-run", set())):
         return "survived its case (listed, whole target in make regress)", None, ""
     account(f"whole runs {target}")
     result, evidence = run_whole(schema, row)
