@@ -2413,10 +2413,15 @@ of whole heads that fits in 2,048 elements, and the last unit of a row holds
 the rest.
 
 Every byte of X, X2, P, B, LEN, the positions and the states that the
-command uses is read exactly once per PU, rounded to whole 64-byte beats.
+command uses is read exactly once per PU, rounded to whole 64-byte beats,
+except the shared X beats of ROTARY below.
 The X and X2 bytes of all COLS elements of a row are read whatever its valid
 length. The states of a unit's rows are read in the beats that they touch. A
-rotary table row is read once for every unit that uses it. The command writes the COLS elements of each Y row (the
+rotary table row is read once for every unit that uses it. ROTARY reads each
+unit's X in the beats that the unit touches, so a 64-byte beat that holds the
+end of one unit and the start of the next is read by both, as the ``Tld``
+term of section 12.2 charges. X is an activation, so this does not touch the
+rule that every weight and KV byte is fetched once. The command writes the COLS elements of each Y row (the
 TOPK entries for TOPK) and, for SOFTMAX_BLOCK, the 16 state bytes of each
 row, and no other byte. With a nonzero Y_LAYOUT the COLS elements are placed as in
 section 9.1.7.
