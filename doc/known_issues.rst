@@ -23,7 +23,7 @@ missing and what a user sees.
    * - Feature
      - Reason and visible effect
    * - ATTENTION
-     - Needs the vector operators and the attention tile schedule. The body, result, legality, ordering rules and cycle bound are specified (interface specification, sections 6.5, 7.3, 9.1 and 12.4), but no RTL exists, so ATTENTION completes UNSUPPORTED.
+     - The body, result, legality, ordering rules and cycle bound are specified (interface specification, sections 6.5, 7.3, 9.1 and 12.4). The vector-core block step of a GQA group (``gn_pu_vec_attn`` and its units), the stream descriptors (``gn_seq_attn_desc``), the tile order with its slot holds (``gn_seq_attn_tile``) and the body check (``gn_cmd_attn``) are built and tested at their own ports, but the feed and collect modes of the sequencer for the QK and PV tiles, the buffer slots, the wiring in the PU and the decode and dispatch are not, so ATTENTION completes UNSUPPORTED. MQA groups are not built in any unit. The block step units carry 16 lanes of their own (about one million cells before placement, ``make synth-attn_p``, ``synth-attn_comb`` and ``synth-attn_out``), which are to be shared with the vector core's lanes when the units are connected.
    * - SOFTMAX_BLOCK, LayerNorm and top-k vector operators
      - The PU runs the element-wise operators ADD, MUL with every ACT, DEQUANT, REQUANT, SILU and GELU in one pass over the lanes, ROTARY on the rotary datapath beside them (``gn_pu_vec_rot``), and RMSNORM and SOFTMAX on the row engine (``gn_pu_vec_row``). SOFTMAX_BLOCK still needs the state reads and writes and the rescale, LAYERNORM the compensated sum and the mean pair, and TOPK the streaming top-k unit behind the lanes. None of these is built, so the PU completes them UNSUPPORTED. The streaming top-k unit is built and tested at its own ports (``make test-vec-topk``), but it is not connected yet.
    * - Vector slots split by bank

@@ -83,6 +83,14 @@ thermal governor that throttles the PU's issue.
   lengths of RMSNORM and the exponentials and sums of SOFTMAX, and RSQRT the
   scalar step of RMSNORM. The streaming top-k unit is
   built and tested at its own ports, but the PU does not use it yet.
+* For ATTENTION, the vector-core block step of a GQA group (block maximum,
+  P lanes with their exact sums, the running state with its alpha and beta
+  step, the combine and the output pass, and the P word assembler with its
+  slot flags), the Q and K/V stream descriptors, the tile order with its
+  slot holds and the body legality check are built and tested at their own
+  ports (`make test-vec-attn`, `make test-attn-desc`, `make test-attn-tile`,
+  `make test-cmd-attn`). They are not connected to the PU or the command
+  processor yet.
 
 Attention, the SOFTMAX_BLOCK, LayerNorm and top-k VECTOR operators, MoE, the
 IS-S, OS-ST and IS-ST partition policies, GEMMs whose activations exceed the
