@@ -1225,7 +1225,7 @@ Buffer               Slots                                  GQA          MQA, H 
 Accumulator          Scores, two slots of one block         32,768       32,768
                      and head group
 Accumulator          PV results, two slots of one tile      16,384       16,384
-Activation           Q rows and valid lengths               1,056        10,560
+Activation           Q rows and valid lengths               1,088        10,560
 Activation           P, two slots for every head group      4,096        12,288
 Activation           Running output ``O``, FP32             4,096        40,960
 ==================== ====================================== ============ ============
