@@ -603,6 +603,18 @@ Each unit test lives in its own folder and builds into its own folder under
    * - test-vec-topk
      - Streaming top-k unit
      - Rows of 1 to 64 experts with K from 1 to 8, valid lengths shorter than COLS (the experts past them sent masked or not sent), -inf, +inf and NaN logits, scaled logits past the FP32 range and below it, equal pairs and pairs with equal ``s`` and different ``e``, candidates in random index order in a fifth of the rows, and rows left without an end. The cases are ``back_to_back`` (each row start with its first candidate and each row end with its last, every result taken at once, which must cost no input cycle), ``random_gaps``, ``long_stalls`` (results held 97 % of the cycles), ``special_values``, ``reset_mid_row`` (a reset in mid-row in about one row of 40), ``directed`` (16 fixed rows four times), ``signed_zero`` and ``signed_zero_spec``. Each case starts from random flop contents and a reset, and drives noise on every idle input field. The K entries of every row are checked against ``vec_topk`` of the reference model (index, ``s`` and ``e``) and ``K'`` against its count of ranked experts. ``signed_zero`` checks rows that mix +0 and -0 against the model, and ``signed_zero_spec`` checks the same rows against the pair order of the interface specification (section 9.2.3) written out in the test. Every result must appear exactly two cycles after its row end, or one cycle after the previous result is taken if that is later, and the input may wait only behind a row end with two results held
+   * - test-vec-attn
+     - Attention block step of the vector core (``gn_pu_vec_attn``)
+     - 24 directed and 40 random GQA blocks from a fixed seed against the reference model's attention functions, every P code and every Y code: contexts 1, 255, 256, 257, 1,000 and 4,096, 1, 3 and 8 heads, valid lengths of 0, 1 and above CTX, tied maxima, SCALE of 3.0e38 and 3.4e38, alpha and beta of zero and alpha of exactly 1, FP8 saturation codes, every OUT_FMT with clipping, a clear and a reset in mid-pass followed by a rerun, and buffer backpressure
+   * - test-attn-desc
+     - Attention stream descriptors (``gn_seq_attn_desc``) through ``gn_dma_agen``
+     - 400 random GQA and MQA commands, 194 of them with V below K, whose Q, length and K/V bursts are checked against section 9.1.5 of the interface specification and the model's ``attention_kv_bytes``
+   * - test-attn-tile
+     - Attention tile order (``gn_seq_attn_tile``)
+     - 300 random commands: the order QK(0), QK(1), PV(0) and so on, the steps of each tile and the score and PV slot holds
+   * - test-cmd-attn
+     - ATTENTION body check (``gn_cmd_attn``)
+     - 200,000 random bodies against the model's ``attention_legal``, 92,034 of them legal
    * - test-pu
      - PU with sequencer, DMA, buffers, array and epilogue
      - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_two_k_tiles``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), ``cancel_sweep_short_latency`` (the same at read latencies of 1, 2 and 4 cycles and write response latencies of 1 to 4, with a cancel in every cycle of the item's first 32 and last 20 cycles and in every third cycle between, 349 cancels), ``thermal_cancel_order`` (the critical flag and a cancel of a running OS and IS item in one cycle and one cycle apart in either order, while the operands load and while the array runs, each group followed by a clean item, where only a flag that takes effect before the cancel may fail the item, with code 0x08, as section 14.4 of the interface specification states), ``thermal_flag_at_take`` (a GEMM that leaves the queue under a critical flag of one, two or four cycles must fail with code 0x08 and issue no read and no write), ``random_gemm_bounds`` (24 GEMMs of random M, K, N, DTYPE, OUT_FMT, residual and DATAFLOW from a fixed seed, half of them with K of at most 24, each run alone and checked against its own cycle bound, and ``random_gemm_bounds_500``, 500 such GEMMs from another seed, in make regress only), ``os_short_k_steady_32x32``, ``os_short_k_steady_8x128``, ``os_short_k_steady_resid``, ``is_short_k_steady_32x32`` and ``is_short_k_steady_16x64`` (7 to 64 tiles of K 8 to 16, long enough that every tile waits for the result writes of the next, section 12 of the interface specification), ``vector_softmax_backpressure_seed179`` (``vector_softmax_backpressure`` on another seed, a known failure), the ``ktile_`` cases of section 5.4, the collective items of section 5.1 at the PU's ports, and the VECTOR items below. Every case has a progress watchdog of 3,888 cycles without a handshake
