@@ -369,8 +369,6 @@ The failing test cases and missed targets are listed in the table.
      - Reason
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
-   * - ``vector_softmax_backpressure_seed179`` (test-pu-known)
-     - ``vector_softmax_backpressure`` run with the stimulus of seed 179 instead of its own (173) stops after the first of its 12 items, and no handshake is seen at the PU's ports for 3,888 cycles. The case was found when new cases moved it to position 179 of the list, and it is kept as a case of its own. The cause was not analysed, so it is not known whether the PU or the testbench's HBM model under backpressure holds.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)
      - A short ROTARY item takes longer than its bound, 449 cycles against 442 for three heads of 24 elements, 461 against 453 for eight heads of 16, and 3,027 against 2,926 for six one-row K and V cache entries. The table row address depends on the row's position, which is read from HBM with the other preloads, so the first unit waits for two read latencies, while the bound of the interface specification (section 12.2) charges one (``Lr + Tpre + Tld(0)``). At the testbench's read latency of 150 cycles, the 64 cycles of fetch and the 64 of completion that the PU testbench does not spend hide most of the second one, and longer items meet their bounds (855 cycles against 1,543 for 32 heads of 128). A column entry also takes 128 cycles at the output stage, one piece per byte, where the bound allows 80 (Microarchitecture, section 7.5.2). The bound was not changed. It would need a second ``Lr`` for ROTARY, or the positions would have to reach the PU with the command.
    * - ``vector_rotary_d6_7``, ``vector_rotary_d2_9`` (test-pu-known, test-pu-layout)

@@ -259,6 +259,8 @@ class Harness {
   // the governor's critical flag, seen by the PU from the next cycle
   bool critical = false;
   uint64_t last_progress = 0;
+  // raised by run_items for the units of row operators
+  uint64_t quiet_limit = kQuietLimit;
   int hold_reported = 0;
   uint64_t longest_quiet = 0;
 
@@ -782,7 +784,7 @@ class Harness {
     cycle++;
   }
 
-  bool stalled() const { return cycle - last_progress > kQuietLimit; }
+  bool stalled() const { return cycle - last_progress > quiet_limit; }
 };
 
 // ============================================================================
@@ -975,7 +977,7 @@ static bool run_until_events(Harness& h, size_t count, uint64_t limit) {
     h.tick();
     h.longest_quiet = std::max(h.longest_quiet, h.cycle - h.last_progress);
     if (h.stalled()) {
-      std::printf("  no handshake for %" PRIu64 " cycles at cycle %" PRIu64 "\n", kQuietLimit,
+      std::printf("  no handshake for %" PRIu64 " cycles at cycle %" PRIu64 "\n", h.quiet_limit,
                   h.cycle);
       return false;
     }
@@ -1192,9 +1194,29 @@ static void check_vector_data(Checker& c, Harness& h, const Item& it) {
 }
 
 // queue items, run them and check events, data, fetch-once and the cycle bound
+// The sources of a row operator's unit land before it computes for up to Tu cycles (interface
+// specification, section 12.2), and only its last pass writes, so the ports can be quiet for
+// most of Tu. The bound of the largest unit run alone covers Tu.
+static uint64_t row_unit_quiet(const gn::VectorBody& b) {
+  using gn::VecOp;
+  if (b.op != VecOp::kSoftmax && b.op != VecOp::kSoftmaxBlock && b.op != VecOp::kRmsNorm &&
+      b.op != VecOp::kLayerNorm && b.op != VecOp::kTopk)
+    return 0;
+  const uint32_t row_bytes = round_up(b.cols * gn::vec_in_size(b.in_fmt), 64);
+  uint32_t rows = 16;
+  while (rows > 1 && rows * row_bytes > 32768) rows /= 2;
+  gn::VectorBody unit = b;
+  unit.rows = std::min(rows, b.rows);
+  return gn::vector_bound(unit, 0, 0);
+}
+
 static bool run_items(Harness& h, const std::string& name, std::vector<Item>& items,
                       bool check_bound = true, bool check_reads = true) {
   Checker c{name};
+  uint64_t unit_quiet = 0;
+  for (const Item& it : items)
+    if (it.vec) unit_quiet = std::max(unit_quiet, row_unit_quiet(it.vb));
+  h.quiet_limit = kQuietLimit + unit_quiet;
   std::vector<uint8_t> model = h.hbm.mem;
   uint64_t bound = 0;
   for (Item& it : items) {
@@ -1240,6 +1262,7 @@ static bool run_items(Harness& h, const std::string& name, std::vector<Item>& it
     if (check_bound && cycles > bound) c.fail("%" PRIu64 " cycles exceed the bound %" PRIu64, cycles, bound);
   }
   std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+  h.quiet_limit = kQuietLimit;
   return c.failures == 0;
 }
 
@@ -3237,8 +3260,8 @@ static void add_late_tests(std::vector<Test>& list) {
   list.push_back({"os_short_k_steady_resid", [](Harness& h) { return single(h, "os_short_k_steady_resid", 8, 16, 896, kInt8, kOutFp8, true, false, 1); }});
   list.push_back({"random_gemm_bounds_500", [](Harness& h) { return random_gemm_bounds(h, "random_gemm_bounds_500", 20262, 500); }});
 
-  // vector_softmax_backpressure with the seed of position 179, on which no
-  // handshake is seen for 3,888 cycles after the first of its 12 items
+  // vector_softmax_backpressure with the seed of position 179, whose second item
+  // computes a unit of 16 SOFTMAX rows for longer than the quiet limit of a GEMM
   list.push_back({"vector_softmax_backpressure_seed179", [](Harness& h) {
     g_rng.seed(179);
     h.hbm.rng.seed(179 + 1000);
@@ -3268,7 +3291,7 @@ static void add_late_tests(std::vector<Test>& list) {
     bool ok = run_items(h, "vector_softmax_backpressure_seed179", items, false);
     h.backpressure = false;
     return ok;
-  }, "hang: no handshake for 3,888 cycles after the first item under backpressure, not analysed"});
+  }});
 }
 
 int main(int argc, char** argv) {
@@ -3346,6 +3369,7 @@ int main(int argc, char** argv) {
       std::memcpy(&h.hbm.mem[i], &value, 4);
     }
     h.steps = 0;
+    h.quiet_limit = kQuietLimit;
     bool ok = t.body(h);
     if (!ok && !t.known_issue.empty() && !known) {
       std::printf("KNOWN %s (%s)\n", t.name.c_str(), t.known_issue.c_str());
@@ -3357,7 +3381,8 @@ int main(int argc, char** argv) {
   }
   if (list_only) return 0;
   if (known_failed) std::printf("%d known issues, not counted\n", known_failed);
-  std::printf("longest stretch without a handshake %" PRIu64 " cycles, limit %" PRIu64 "\n",
+  std::printf("longest stretch without a handshake %" PRIu64 " cycles, limit %" PRIu64
+              " and one row operator unit\n",
               h.longest_quiet, kQuietLimit);
 
   h.top->final();
