@@ -1206,7 +1206,7 @@ run on the RTL.
      - Structural, so charged in the cycle model: the specification (section 12), the reference model and the PU testbench's own bound charge a tile ``Twr + Tlane``, the result writes and then the lane, scale and residual reads. Bounds only grow, and only where K is short. The projection target (8,932 cycles) and the reduce target (958 and 1,414) keep their bounds, which ``make test-model`` checks. The chunked OS terms, which the RTL does not build, were not revised.
      - ``os_short_k_steady_32x32``, ``os_short_k_steady_8x128``, ``os_short_k_steady_resid``, ``is_short_k_steady_32x32``, ``is_short_k_steady_16x64``, ``int8_m32_k8_many_tiles``, ``random_gemm_bounds`` and, in make regress, ``random_gemm_bounds_500`` (test-pu), ``random_short_k`` (test-top)
    * - 5
-     - ``vector_softmax_backpressure_seed179`` (test-pu) stopped after its first item, with no handshake at the PU's ports for 3,888 cycles. The second item is SOFTMAX on 17 rows of 2,005 INT8 logits, whose first unit holds 16 rows of 126 groups. Both units had landed by cycle 3,783, and the row engine then ran the maximum pass at 127 cycles per row and the sum pass at about 138, so its first write came 4,289 cycles later. The PU met the specification. The testbench's quiet limit covered the latencies and the array of a GEMM only, while section 12.2 allows a row operator's unit ``Tu`` cycles of compute (10,208 for this unit), in which only the last pass writes.
+     - ``vector_softmax_backpressure_seed179`` (test-pu) stopped after its first item, with no handshake at the PU's ports for 3,888 cycles. The second item is SOFTMAX on 17 rows of 2,005 INT8 logits, whose first unit holds 16 rows of 126 groups. Both units had landed by cycle 3,783, and the row engine then ran the maximum pass at 127 cycles per row and the sum pass at 126 to 138, so the ports saw no handshake for 4,289 cycles until its first write. The PU met the specification. The testbench's quiet limit covered the latencies and the array of a GEMM only, while section 12.2 allows a row operator's unit ``Tu`` cycles of compute (10,208 for this unit), in which only the last pass writes.
      - Low
      - Testbench only. A case with a row operator adds the bound of its largest unit run alone to the quiet limit. The RTL is unchanged.
      - ``vector_softmax_backpressure_seed179`` (test-pu) passes with all 12 items in 33,976 cycles against a bound of 49,777, and is no longer a known failure

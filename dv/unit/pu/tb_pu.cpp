@@ -1202,6 +1202,7 @@ static uint64_t row_unit_quiet(const gn::VectorBody& b) {
   if (b.op != VecOp::kSoftmax && b.op != VecOp::kSoftmaxBlock && b.op != VecOp::kRmsNorm &&
       b.op != VecOp::kLayerNorm && b.op != VecOp::kTopk)
     return 0;
+  if (b.rows == 0 || b.cols == 0) return 0;
   const uint32_t row_bytes = round_up(b.cols * gn::vec_in_size(b.in_fmt), 64);
   uint32_t rows = 16;
   while (rows > 1 && rows * row_bytes > 32768) rows /= 2;
