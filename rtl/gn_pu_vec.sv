@@ -206,7 +206,8 @@ module gn_pu_vec
   logic [BufAddrBits-1:0] position_addr;
   logic                   position_fire;
   logic [           31:0] position_q;
-  logic [           31:0] product_q;
+  logic [           31:0] product_low_q;
+  logic [           15:0] product_high_q;
   gn_laddr_t              table_addr_q;
   logic [           15:0] table_bytes;
   logic [1:0][       3:0] table_offset_q;
@@ -562,18 +563,23 @@ module gn_pu_vec
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       position_q     <= '0;
-      product_q      <= '0;
+      product_low_q  <= '0;
+      product_high_q <= '0;
       table_addr_q   <= '0;
       table_offset_q <= '0;
     end else begin
       if (load_q == LdPositionWait && abuf_rsp_valid_i) begin
         position_q <= abuf_rsp_rdata_i[{position_addr[7:2], 5'd0}+:32];
       end
+      // The 32 by 16 bit product takes two 16 by 16 bit halves, which
+      // LdBase adds with the table base, because one multiplier of the full
+      // width does not fit one cycle.
       if (load_q == LdProduct) begin
-        product_q <= position_q * 32'({vec.head_dim[13:0], 2'b00});
+        product_low_q  <= position_q[15:0] * {vec.head_dim[13:0], 2'b00};
+        product_high_q <= 16'(position_q[31:16] * {vec.head_dim[13:0], 2'b00});
       end
       if (load_q == LdBase) begin
-        table_addr_q <= vec.p_addr + product_q;
+        table_addr_q <= vec.p_addr + product_low_q + {product_high_q, 16'd0};
       end
       if (desc_fire && load_q == LdTable) begin
         table_offset_q[loaded_q[0]] <= table_addr_q[5:2];

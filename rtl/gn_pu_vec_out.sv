@@ -21,8 +21,47 @@ module gn_pu_vec_out
     // write coalescer
     output logic                          wr_valid_o,
     input  logic                          wr_ready_i,
-    output piece_t                        wr_piece_o
+    output piece_t                        wr_piece_o,
+    output logic                          busy_o
 );
+
+  // ==========================================================================
+  // Input queue
+  // ==========================================================================
+
+  // The lanes' results enter a two-entry queue and the pieces leave from a
+  // register, so neither handshake nor the item settings reach an output in
+  // the same cycle.
+  typedef struct packed {
+    logic [HbmDataBits-1:0] bytes;
+    logic [63:0]            tag;
+  } result_t;
+
+  result_t    in_result;
+  result_t    result;
+  logic       result_valid;
+  logic       result_pop;
+  logic [1:0] unused_count;
+  logic       flush;
+
+  assign flush     = stop_i || clear_i;
+  assign in_result = '{bytes: vec_out_bytes_i, tag: vec_out_tag_i};
+
+  gn_fifo #(
+      .T    (result_t),
+      .Depth(2)
+  ) u_result (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush),
+      .in_valid_i (vec_out_valid_i),
+      .in_ready_o (vec_out_ready_o),
+      .in_i       (in_result),
+      .out_valid_o(result_valid),
+      .out_ready_i(result_pop),
+      .out_o      (result),
+      .count_o    (unused_count)
+  );
 
   // ==========================================================================
   // Tag fields
@@ -34,11 +73,11 @@ module gn_pu_vec_out
   logic      [4:0] tag_valid_lanes;
   logic            tag_last;
 
-  assign tag_addr        = vec_out_tag_i[31:0];
-  assign tag_bytes       = vec_out_tag_i[38:32];
-  assign tag_lanes       = vec_out_tag_i[44:40];
-  assign tag_valid_lanes = vec_out_tag_i[49:45];
-  assign tag_last        = vec_out_tag_i[50];
+  assign tag_addr        = result.tag[31:0];
+  assign tag_bytes       = result.tag[38:32];
+  assign tag_lanes       = result.tag[44:40];
+  assign tag_valid_lanes = result.tag[49:45];
+  assign tag_last        = result.tag[50];
 
   // ==========================================================================
   // Lanes past the valid length
@@ -53,7 +92,7 @@ module gn_pu_vec_out
     end
   end
 
-  assign data = vec_out_bytes_i & keep;
+  assign data = result.bytes & keep;
 
   // ==========================================================================
   // Pieces
@@ -64,35 +103,62 @@ module gn_pu_vec_out
   logic       column;
   logic [3:0] column_byte_q;
   logic       column_end;
+  logic       piece_valid_q;
+  logic       piece_load;
+  piece_t     piece;
 
   assign column     = y_layout_i == YLayoutColumn;
   assign column_end = column_byte_q == 4'(tag_lanes - 5'd1);
+  assign piece_load = result_valid && (!piece_valid_q || wr_ready_i);
+  assign result_pop = piece_load && (!column || column_end);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       column_byte_q <= '0;
-    end else if (stop_i || clear_i) begin
+    end else if (flush) begin
       column_byte_q <= '0;
-    end else if (column && wr_valid_o && wr_ready_i) begin
+    end else if (column && piece_load) begin
       column_byte_q <= column_end ? '0 : column_byte_q + 1'b1;
     end
   end
 
-  assign wr_valid_o      = vec_out_valid_i && !stop_i;
-  assign vec_out_ready_o = (wr_ready_i && (!column || column_end)) || stop_i;
-
   always_comb begin
-    wr_piece_o = '{addr: tag_addr, nbytes: tag_bytes, data: data, last: tag_last};
+    piece = '{addr: tag_addr, nbytes: tag_bytes, data: data, last: tag_last};
     if (column) begin
-      wr_piece_o.addr   = tag_addr + {23'd0, column_byte_q, 5'd0};
-      wr_piece_o.nbytes = 7'd1;
-      wr_piece_o.data   = HbmDataBits'(data[{2'd0, column_byte_q, 3'd0}+:8]);
-      wr_piece_o.last   = tag_last && column_end;
+      piece.addr   = tag_addr + {23'd0, column_byte_q, 5'd0};
+      piece.nbytes = 7'd1;
+      piece.data   = HbmDataBits'(data[{2'd0, column_byte_q, 3'd0}+:8]);
+      piece.last   = tag_last && column_end;
     end
   end
 
+  // ==========================================================================
+  // Piece register
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      piece_valid_q <= 1'b0;
+    end else if (flush) begin
+      piece_valid_q <= 1'b0;
+    end else if (piece_load) begin
+      piece_valid_q <= 1'b1;
+    end else if (wr_ready_i) begin
+      piece_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (piece_load) begin
+      wr_piece_o <= piece;
+    end
+  end
+
+  assign wr_valid_o = piece_valid_q;
+  assign busy_o     = result_valid || piece_valid_q;
+
   logic unused_tag;
-  assign unused_tag = ^{vec_out_tag_i[63:51], vec_out_tag_i[39]};
+  assign unused_tag = ^{result.tag[63:51], result.tag[39], unused_count};
 
   // ==========================================================================
   // Assertions
@@ -105,7 +171,7 @@ module gn_pu_vec_out
 
   a_column_sixteen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_valid_o && column |-> tag_lanes == 5'd16);
+      result_valid && column |-> tag_lanes == 5'd16);
 
   a_piece_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -566,6 +566,7 @@ module gn_pu_vec_pass
   // ==========================================================================
 
   logic [5:0] lanes_in_flight_q;
+  logic       out_busy;
 
   gn_pu_vec_out #(
       .piece_t(piece_t)
@@ -582,7 +583,8 @@ module gn_pu_vec_pass
       .vec_out_tag_i  (vec_out_tag_i),
       .wr_valid_o     (wr_valid_o),
       .wr_ready_i     (wr_ready_i),
-      .wr_piece_o     (wr_piece_o)
+      .wr_piece_o     (wr_piece_o),
+      .busy_o         (out_busy)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -595,7 +597,7 @@ module gn_pu_vec_pass
   end
 
   assign busy_o = unit_active_q || (held_q != '0) || order_valid || (stream_busy != '0)
-                  || (lanes_in_flight_q != '0) || act_busy || rot_busy;
+                  || (lanes_in_flight_q != '0) || act_busy || rot_busy || out_busy;
 
   logic unused_pass;
   assign unused_pass = ^{order_count, x_addr[3:0], x2_addr[3:0], ab_addr[4:0], unit_q.row_start,

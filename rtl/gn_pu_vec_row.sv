@@ -472,8 +472,31 @@ module gn_pu_vec_row
   // Row lengths and RECIP of the length
   // ==========================================================================
 
-  assign sfu_valid_o = join_fire && order_head.kind == KindHead && !softmax_i;
-  assign sfu_a_o     = count_to_fp32(head_count);
+  // The length goes to the special-function unit from a register, because
+  // the word select, the clamp and the conversion fill the cycle.
+  logic                len_valid_q;
+  logic [ RowBits-1:0] len_row_q;
+  logic [Fp32Bits-1:0] len_fp32_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      len_valid_q <= 1'b0;
+    end else if (stop_i || clear_i) begin
+      len_valid_q <= 1'b0;
+    end else begin
+      len_valid_q <= join_fire && order_head.kind == KindHead && !softmax_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (join_fire && order_head.kind == KindHead) begin
+      len_row_q  <= order_head.row;
+      len_fp32_q <= count_to_fp32(head_count);
+    end
+  end
+
+  assign sfu_valid_o = len_valid_q;
+  assign sfu_a_o     = len_fp32_q;
 
   always_ff @(posedge clk_i) begin
     if (join_fire && order_head.kind == KindHead) begin
@@ -558,8 +581,8 @@ module gn_pu_vec_row
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .eps_i       (eps_i),
-      .len_valid_i (sfu_valid_o),
-      .len_row_i   (order_head.row),
+      .len_valid_i (len_valid_q),
+      .len_row_i   (len_row_q),
       .sfu_valid_i (sfu_valid_i),
       .sfu_y_i     (sfu_y_i),
       .tree_valid_i(tree_valid && !softmax_i),
@@ -736,6 +759,7 @@ module gn_pu_vec_row
   // ==========================================================================
 
   logic [5:0] lanes_in_flight_q;
+  logic       out_busy;
 
   gn_pu_vec_out #(
       .piece_t(piece_t)
@@ -752,7 +776,8 @@ module gn_pu_vec_row
       .vec_out_tag_i  (vec_out_tag_i),
       .wr_valid_o     (wr_valid_o),
       .wr_ready_i     (wr_ready_i),
-      .wr_piece_o     (wr_piece_o)
+      .wr_piece_o     (wr_piece_o),
+      .busy_o         (out_busy)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -765,7 +790,7 @@ module gn_pu_vec_row
   end
 
   assign busy_o = unit_active_q || held_q != '0 || order_valid || stream_busy != '0
-                  || lanes_in_flight_q != '0 || acc_busy || tree_busy
+                  || lanes_in_flight_q != '0 || out_busy || acc_busy || tree_busy
                   || drop_q != '0 || acc_rows_q != '0 || gain_ready_q != '0 || soft_busy;
 
   logic unused_row;

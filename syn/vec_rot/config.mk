@@ -1,0 +1,19 @@
+# ============================================================================
+# config.mk : ROTARY datapath of one PU on ASAP7
+# ============================================================================
+
+include $(abspath $(dir $(DESIGN_CONFIG))/../common.mk)
+
+export DESIGN_NAME          = gn_pu_vec_rot
+export DESIGN_NICKNAME      = gn_pu_vec_rot
+
+# The response FIFOs of 8 windows stay in flops.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+# units reported by syn/sta.tcl, first match wins
+export GN_STA_UNITS         = rsp=^g_port \
+                              lane=^g_lane \
+                              rot=.
+
+# units checked by syn/sta.tcl for paths from an input to an output
+export GN_STA_PORT_UNITS    = g_port[0].u_stream g_port[1].u_stream
