@@ -202,10 +202,12 @@ mutants-prove:
 # ----------------------------------------------------------------------------
 
 # One flow run at a time. Slang keeps one module per instance, so the PE, the
-# array and the vector lane are built once and timed in their parents through
-# models, and a build comes after the builds whose models it reads. Each flow
-# step is stopped after SYN_TIMEOUT seconds, and a stopped step fails.
-SYN_BUILDS  := pe lane sfu rsqrt array top link coll topk bankbuf tile
+# array, the vector lane, the special-function units and the large VECTOR
+# units are built once and timed in their parents through models, and a build
+# comes after the builds whose models it reads. Each flow step is stopped
+# after SYN_TIMEOUT seconds, and a stopped step fails.
+SYN_BUILDS  := pe lane sfu rsqrt array top link coll topk bankbuf \
+               vec_rsp vec_out vec_rot vec_act vec_row pu_vec tile
 SYN_DIR      = $(CURDIR)/$(BUILD_DIR)/syn/$*
 SYN_FLOW     = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                  DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk WORK_HOME=$(SYN_DIR) \

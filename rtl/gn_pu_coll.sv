@@ -280,8 +280,39 @@ module gn_pu_coll
     assign flit_ready_o[s] = poison_mode || (dma_room[s] && dma_accept[s]);
   end
 
-  // SRC_PU's own copy of a BROADCAST leaves with the flit that goes to the router
-  assign copy_ok = !own_copy || wr_in_ready[0];
+  // SRC_PU's own copy of a BROADCAST leaves with the flit that goes to the
+  // router and waits for the writer in a queue of its own. The writer's ready
+  // depends on its walk, so the router's valid takes the queue's room instead.
+  typedef struct packed {
+    logic [LinkLanes-1:0]    lane_mask;
+    logic [LinkDataBits-1:0] data;
+  } copy_t;
+
+  logic       copy_push;
+  logic       copy_pop;
+  logic       copy_room;
+  logic       copy_valid;
+  copy_t      copy_flit;
+  logic [1:0] unused_copy_count;
+
+  assign copy_ok   = !own_copy || copy_room;
+  assign copy_push = own_copy && dma_valid[0] && dma_pop[0];
+
+  gn_fifo #(
+      .T    (copy_t),
+      .Depth(QueueDepth)
+  ) u_copy (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i || poison_mode),
+      .in_valid_i (copy_push),
+      .in_ready_o (copy_room),
+      .in_i       ('{lane_mask: dma_flit[0].lane_mask, data: dma_flit[0].data}),
+      .out_valid_o(copy_valid),
+      .out_ready_i(copy_pop),
+      .out_o      (copy_flit),
+      .count_o    (unused_copy_count)
+  );
 
   always_comb begin
     for (int unsigned s = 0; s < 2; s++) begin
@@ -307,7 +338,7 @@ module gn_pu_coll
         if (src_active[s]) begin
           dma_pop[s] = link_src_ready_i[s] && (s != 0 || copy_ok);
         end else if (s == 0 && own_copy) begin
-          dma_pop[s] = wr_in_ready[0];
+          dma_pop[s] = copy_room;
         end
       end
     end
@@ -431,10 +462,9 @@ module gn_pu_coll
         wr_in_bytes[d]  = vec_half_bytes[d];
         wr_in_poison[d] = vec_half_poison[d];
       end else if (d == 0 && own_copy) begin
-        wr_in_valid[d]  = state_q == StRun && dma_valid[0]
-                          && (!src_active[0] || link_src_ready_i[0]);
-        wr_in_mask[d] = dma_flit[0].lane_mask;
-        wr_in_bytes[d] = dma_flit[0].data;
+        wr_in_valid[d]  = state_q == StRun && copy_valid;
+        wr_in_mask[d] = copy_flit.lane_mask;
+        wr_in_bytes[d] = copy_flit.data;
         wr_in_poison[d] = 1'b0;
       end else begin
         wr_in_valid[d] = state_q == StRun && sink_active[d] && sink_valid[d]
@@ -442,6 +472,8 @@ module gn_pu_coll
       end
     end
   end
+
+  assign copy_pop = own_copy && wr_in_valid[0] && wr_in_ready[0];
 
   logic      [1:0]                    piece_valid;
   logic      [1:0]                    piece_ready;

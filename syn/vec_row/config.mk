@@ -7,22 +7,28 @@ include $(abspath $(dir $(DESIGN_CONFIG))/../common.mk)
 export DESIGN_NAME          = gn_pu_vec_row
 export DESIGN_NICKNAME      = gn_pu_vec_row
 
-# RSQRT of the scalar step is the timing model from syn/rsqrt.
-export SYNTH_BLACKBOXES     = gn_vec_rsqrt
-export GN_STA_MODELS        = $(abspath $(WORK_HOME)/../rsqrt)/results/asap7/gn_vec_rsqrt/base/gn_vec_rsqrt.lib
+# A flat build of the row engine did not finish within the step limit, so the
+# accumulators, the tree, the softmax step and RSQRT are timing models from
+# their own builds.
+SYN_BUILD_DIR              := $(abspath $(WORK_HOME)/..)
+export SYNTH_BLACKBOXES     = gn_pu_vec_row_acc gn_pu_vec_row_tree gn_pu_vec_row_soft gn_vec_rsqrt
+export GN_STA_MODELS        = \
+  $(SYN_BUILD_DIR)/vec_row_acc/results/asap7/gn_pu_vec_row_acc/base/gn_pu_vec_row_acc.lib \
+  $(SYN_BUILD_DIR)/vec_row_tree/results/asap7/gn_pu_vec_row_tree/base/gn_pu_vec_row_tree.lib \
+  $(SYN_BUILD_DIR)/vec_row_soft/results/asap7/gn_pu_vec_row_soft/base/gn_pu_vec_row_soft.lib \
+  $(SYN_BUILD_DIR)/rsqrt/results/asap7/gn_vec_rsqrt/base/gn_vec_rsqrt.lib
 
-# The staging files and FIFOs stay in flops.
-export SYNTH_MEMORY_MAX_BITS = 131072
+# The response FIFOs stay in flops.
+export SYNTH_MEMORY_MAX_BITS = 8192
 
 # units reported by syn/sta.tcl, first match wins
-export GN_STA_UNITS         = acc=^u_acc[./] \
-                              level=^u_tree[./]g_level \
-                              tree=^u_tree[./] \
+export GN_STA_UNITS         = acc=^u_acc \
+                              tree=^u_tree \
+                              soft=^u_soft \
                               norm=^u_norm[./] \
-                              soft=^u_soft[./] \
                               rsp=^g_stream \
                               out=^u_out[./] \
                               row=.
 
 # units checked by syn/sta.tcl for paths from an input to an output
-export GN_STA_PORT_UNITS    = u_acc u_tree u_norm u_soft u_out
+export GN_STA_PORT_UNITS    = u_acc u_tree u_soft u_norm u_out
