@@ -227,8 +227,8 @@ The checks below are missing or limited in this release.
      - The command processor marks a member as started when the PU's active signal is high while the PU's count of finished collective items is one below the item's commit number. An item that is active for a single cycle right after the previous collective item of that PU, before that item's event has passed the distributor's register, is not seen, and its member then counts as started only when its own event arrives. Found by reading, not provoked.
    * - SHIFT cycle counts are not checked
      - The stand-in router delivers the predecessor's blocks on its own schedule, so the SHIFT bound of the interface specification (section 12.1) cannot be applied at the PU.
-   * - The collective unit's queues are not timed alone
-     - The DMA flits and the router's sink flits now pass two-entry queues, which remove the paths through the unit that failed ``make synth-coll`` by up to 210 ps on 2,110 endpoints (the worst from ``abuf_req_ready_i`` to ``link_sink_ready_o``). ``make synth-coll`` was not run again after the change. The queues add one cycle each way, and the ROOT part of the reduce target block now takes 777 cycles against its bound of 834 (``make test-pu``).
+   * - The collective unit's queues add a cycle each way
+     - The DMA flits and the router's sink flits pass two-entry queues, which removed the paths through the unit that failed ``make synth-coll`` by up to 210 ps on 2,110 endpoints (the worst from ``abuf_req_ready_i`` to ``link_sink_ready_o``). The queues add one cycle each way, and the ROOT part of the reduce target block now takes 777 cycles against its bound of 834 (``make test-pu``).
    * - Clean bytes next to a poisoned flit can stay unwritten
      - A write piece that holds a byte of a poisoned flit is dropped whole, so a clean flit that shares the piece is not written either. The destination of a failed collective is unspecified, so the tests accept it.
    * - REDUCE rows above 8,191 columns are tested at two sizes only
@@ -255,8 +255,8 @@ The checks below are missing or limited in this release.
      - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The shared control passes 2.6 ns with 96 ps to spare
      - The worst path of ``gn_ctl`` (``make synth-top``) runs from a ring memory macro output through the SECDED decoder and the corrected-lane count to the ECC counter, 46 cells deep. Any growth of the counter block or of the ring decoder can make it fail. ``make synth-top`` was not run again after the error merge was applied to every command and the poison mask and the gathering filter were added to the in-flight table and the retire stage, so the figure is that of the design before.
-   * - The collective unit's source valid misses 2.6 ns by 148 ps
-     - ``make synth-coll`` after the stream queues were added finds no path from an input port to an output port, but ten endpoints fail by up to 148 ps, from the item register through 31 levels of the stream plan to ``link_src_valid_o``, which has half the cycle as its output budget. Registering the source valid of each stream, or decoding the plan one cycle earlier, was not tried.
+   * - The collective unit meets 2.6 ns with 1 ps to spare
+     - ``make synth-coll`` found ten endpoints failing by up to 148 ps, from the item register through the writer's walk and its ready to ``link_src_valid_o``, because SRC_PU's own copy of a BROADCAST left only when the writer took it in the same cycle. The copy now waits for the writer in a two-entry queue, whose room gates the source valid, and the build passes with +0.9 ps. Its worst path runs from the item register through the source walk's block end to the last flag of ``link_src_flit_o`` (25 levels under the half-cycle output budget), so a change of the walk can make it fail. The timed netlist was taken before the queue's push was gated with the DMA queue's valid, a change of one gate on a path to a register.
    * - The CI run exceeds its CPU budget
      - The last CI run of this release (``.ci/run`` on a fresh clone, 8 cores, 8 job slots) passed in 1,927 s, 127 s over the 30 minutes, and 13,146 CPU seconds (user plus system), 46 % above the 9,000 allowed: lint 380, elaboration 1,118 and ``make test MUTANTS=ci`` 11,648. A ``GnCfgDual`` testbench build ran beside it for about 25 minutes. The run before it, on the same tree less the fix of a model check and two test changes, took 1,661 s and 11,120 CPU seconds with a mutant copy running beside it, and failed only that model check. The attempts at the budget before this release took 12,385 and 10,133 CPU seconds. SOFTMAX, its 16 PU cases, the new PU cases written against surviving mutants and the equivalence proof of M21 (about 170 CPU seconds) were added this release. The run before the last build change took 10,133 CPU seconds. The ``GnCfgDual`` testbench is now verilated hierarchically and the reference model is compiled once, which saved about 1,040 CPU seconds measured target by target (test plan, section 2.1), but the tests of the row engine, ROTARY, the KV entries, IS across K tiles and the POLICY 0 table, and the operators that now run instead of completing UNSUPPORTED, added more. No test was dropped. On a 2-core machine the same work is estimated at about 105 minutes, within the two hours of CI but without much room. CI runs the 30 mutant rows marked ``yes``, each in a copy of its own. The whole table in the schema copy (test plan, section 7.1) builds every row target's testbench again and runs each survivor's whole test. Two partial runs of it took 2,814 and 3,402 CPU seconds without reaching its end, so the whole table in CI is expected to push the run well past the budget and has not been measured. The other large items are the elaboration (53 % the ``check`` pass) and the 16-PU build.
    * - The backpressure mode covers the HBM ports only

@@ -48,7 +48,7 @@ module gn_pu_vec_act
   localparam int unsigned ChainStages = 1 + 2 * SfuLatency + FaddStages + FmulStages;
   localparam int unsigned SiluIssue = 3;
   localparam int unsigned CtxDepth = ChainStages / SiluIssue + 4;
-  localparam int unsigned ExpDepth = RecipDelay / 2 + 2;
+  localparam int unsigned ExpDepth = (RecipDelay + 1) / 2;
   localparam int unsigned CountBits = $clog2(ChainStages + FrontStages + 2);
 
   typedef logic [Lanes-1:0][Fp32Bits-1:0] vector_t;

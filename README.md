@@ -173,7 +173,9 @@ Each figure names the make target that measured it.
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | +927 ps worst (`res_ready_i` into the result queue), +1,117 ps at the PE pins, no path from an input port to an output port; 97,052 cells and 1,024 PE models | `make synth` |
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros, measured before the error-rule change of the command processor and not run since | `make synth-top` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | +291 ps worst (`src_valid_i` into a local skid buffer), no path from an input port to an output port; 148,265 cells | `make synth-link` |
-| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | -148 ps on 10 endpoints (the item register to `link_src_valid_o`, 31 levels, under the half-cycle output budget), no path from an input port to an output port (2,110 failing endpoints before the stream queues); walkers +652 ps, writers +87 ps, slot +766 ps; 112,131 cells | `make synth-coll` |
+| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | +0.9 ps worst (the item register to `link_src_flit_o`, 25 levels), no path from an input port to an output port; walkers +653 ps, writers +194 ps, slot +816 ps; 115,569 cells (-148 ps on 10 endpoints before the own BROADCAST copy got its queue) | `make synth-coll` |
+| `gn_pu_vec_rsp`, one VECTOR read stream, same conditions | no negative slack | +872 ps worst (`stop_i` into the response FIFO), no path from an input port to an output port; 34,476 cells | `make synth-vec_rsp` |
+| `gn_pu_vec_out`, the VECTOR write pieces, same conditions | no negative slack | +917 ps worst (`y_log2_i` into the piece register), no path from an input port to an output port; 7,149 cells (-419 ps and 554 port paths before the input queue and piece register) | `make synth-vec_out` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
 | Full-size PU tile `gn_pu_tile` with the array and lanes as models, same conditions | no negative slack | 1,639,534 cells and 48 macros (Yosys statistics, with one array model and 16 lane models); synthesis took 2 h 11 min and 4.1 GB, above the target's own limit of one hour; setup slack and port paths not reported, the timing run was killed at 6.5 GB | `make synth-tile` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
