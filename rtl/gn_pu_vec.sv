@@ -576,7 +576,7 @@ module gn_pu_vec
       // width does not fit one cycle.
       if (load_q == LdProduct) begin
         product_low_q  <= position_q[15:0] * {vec.head_dim[13:0], 2'b00};
-        product_high_q <= 16'(position_q[31:16] * {vec.head_dim[13:0], 2'b00});
+        product_high_q <= position_q[31:16] * {vec.head_dim[13:0], 2'b00};
       end
       if (load_q == LdBase) begin
         table_addr_q <= vec.p_addr + product_low_q + {product_high_q, 16'd0};
