@@ -402,4 +402,4 @@ The failing test cases and missed targets are listed in the table.
    * - Full-size PU tile synthesis takes over two hours (make synth-tile)
      - With the array and the lanes as models, ``make synth-tile`` stops at its limit of one hour (``SYN_TIMEOUT``). For one measurement the limit was lifted by hand after 57 minutes, and Yosys ended after 2 h 11 min in all (2 h 9 min of synthesis after 1.5 min of reading), with a peak of 4.1 GB. ABC took 4,245 s of it (61 %), the longest single modules being the accumulator buffer's ``gn_bankbuf`` (about eight minutes) and ``gn_seq_collect``, ``gn_seq_feed`` and ``gn_seq_epi`` (several minutes each), and the six ``check`` passes took 932 s. The netlist holds 1,639,534 cells and 48 macros besides the array and lane models. Its first timing run stopped after 5 minutes at 6.5 GB on a unit label without cells, which was then corrected, and the second was killed by signal 9 after 8 minutes 54 seconds at 6.5 GB, during the port-path search, on a shared machine, so the tile has no slack figures and no port-path result. Faster mapping of those modules, for example with more of them built once and used as models, was not tried.
    * - Paths from an input port to an output port (make synth)
-     - ``make synth`` fails a build on such a path (Microarchitecture, section 4). The array's two such paths (``step_ctl_i`` to ``step_ready_o`` and to ``stat_ready_o``) were removed by its step skid, and ``make synth-array`` found none afterwards. By reading, the banked buffers grant in the cycle of the request, so ``req_valid_i`` reaches ``req_ready_o`` through the arbiter in ``gn_abuf`` and ``gn_accbuf``. A ready that does not follow the request of its own cycle needs a change of the buffer protocol and of every client, which was not attempted. Other units were not searched to the end, because the tile run did not finish.
+     - ``make synth`` fails a build on such a path (Microarchitecture, section 4). The array's two such paths (``step_ctl_i`` to ``step_ready_o`` and to ``stat_ready_o``) were removed by its step skid, and ``make synth-array`` found none afterwards. The banked buffers grant in the cycle of the request, so ``req_valid_i`` reaches ``req_ready_o`` through the arbiter in ``gn_abuf`` and ``gn_accbuf``. ``make synth-bankbuf`` finds 13 such paths in ``gn_accbuf``, which fail by up to 1,006 ps under the half-cycle port budgets and are its only failing endpoints. A ready that does not follow the request of its own cycle needs a change of the buffer protocol and of every client, which was not attempted. Other units were not searched to the end, because the tile run did not finish.

@@ -1,0 +1,22 @@
+# ============================================================================
+# constraint.sdc : gn_pu_vec_row clock and port budget
+# ============================================================================
+
+current_design gn_pu_vec_row
+
+set clk_name     core_clock
+set clk_port     clk_i
+set clk_period   2600
+set port_delay   1300
+
+create_clock -name $clk_name -period $clk_period [get_ports $clk_port]
+
+# A path across a block boundary is split evenly, half of the cycle on each
+# side. Wires are not modelled before placement, so each half includes its
+# share of the top-level route.
+set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
+set_input_delay  $port_delay -clock $clk_name $data_inputs
+set_output_delay $port_delay -clock $clk_name [all_outputs]
+
+# The reset is not buffered before placement, so only data pins are timed.
+set_false_path -from [get_ports rst_ni]

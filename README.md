@@ -127,7 +127,7 @@ records each regression run.
 | `make perf` | Projection target on `GnCfgFull` alone | no |
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
 | `make perf-reduce` | Reduce target on `GnCfgFull` alone (`make perf-reduce-dual` runs the same block on `GnCfgDual`) | no |
-| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the special-function units, the top-k unit, the array, the shared control, the link router, the collective unit, the accumulator buffer and the full-size PU tile, each failing on a path from an input port to an output port | no |
+| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the special-function units, the top-k unit, the array, the shared control, the link router, the collective unit, the accumulator buffer, the VECTOR units (read stream, write pieces, rotary datapath, activation unit, row engine and its parts, `gn_pu_vec`) and the full-size PU tile, each failing on a path from an input port to an output port | no |
 | `make coverage` | Line and branch coverage of the RTL and counts of the testbench's cover properties over the `GnCfgDual` top-level test list, merged with `verilator_coverage` and totalled per RTL file and unit after the exclusions of `dv/cov_exclude.txt`. `make coverage-report` prints the summary again from the last run's data | no |
 
 `.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur,
@@ -177,6 +177,7 @@ Each figure names the make target that measured it.
 | `gn_pu_vec_rsp`, one VECTOR read stream, same conditions | no negative slack | +872 ps worst (`stop_i` into the response FIFO), no path from an input port to an output port; 34,476 cells | `make synth-vec_rsp` |
 | `gn_pu_vec_out`, the VECTOR write pieces, same conditions | no negative slack | +917 ps worst (`y_log2_i` into the piece register), no path from an input port to an output port; 7,149 cells (-419 ps and 554 port paths before the input queue and piece register) | `make synth-vec_out` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
+| `gn_accbuf`, the accumulator buffer of one PU (`gn_bankbuf` with 13 ports, 8 of them priority ports), same conditions | no negative slack | -1,006 ps on 13 endpoints, each a path from `req_valid_i` through the arbiter to `req_ready_o` (13 paths from an input port to an output port); banks +1,363 ps; 115,413 cells and 16 macros | `make synth-bankbuf` |
 | Full-size PU tile `gn_pu_tile` with the array and lanes as models, same conditions | no negative slack | 1,639,534 cells and 48 macros (Yosys statistics, with one array model and 16 lane models); synthesis took 2 h 11 min and 4.1 GB, above the target's own limit of one hour; setup slack and port paths not reported, the timing run was killed at 6.5 GB | `make synth-tile` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
 | Link credits, two routers, one channel each way | proof | proved (smtbmc k-induction, depth 12, 8 to 15 s) | `make formal-link` |
