@@ -7,20 +7,26 @@ include $(abspath $(dir $(DESIGN_CONFIG))/../common.mk)
 export DESIGN_NAME          = gn_pu_vec
 export DESIGN_NICKNAME      = gn_pu_vec
 
-# The row engine, the rotary datapath and the activation unit are timing
-# models from their own builds.
+# The rotary datapath, the activation unit and the row engine's accumulators,
+# tree and RSQRT are timing models from their own builds. The row engine
+# itself has a type parameter, which a black box cannot take.
 SYN_BUILD_DIR              := $(abspath $(WORK_HOME)/..)
-export SYNTH_BLACKBOXES     = gn_pu_vec_row gn_pu_vec_rot gn_pu_vec_act
-export GN_STA_MODELS        = $(SYN_BUILD_DIR)/vec_row/results/asap7/gn_pu_vec_row/base/gn_pu_vec_row.lib \
-                              $(SYN_BUILD_DIR)/vec_rot/results/asap7/gn_pu_vec_rot/base/gn_pu_vec_rot.lib \
-                              $(SYN_BUILD_DIR)/vec_act/results/asap7/gn_pu_vec_act/base/gn_pu_vec_act.lib
+export SYNTH_BLACKBOXES     = gn_pu_vec_rot gn_pu_vec_act gn_pu_vec_row_acc gn_pu_vec_row_tree \
+                              gn_vec_rsqrt
+export GN_STA_MODELS        = \
+  $(SYN_BUILD_DIR)/vec_rot/results/asap7/gn_pu_vec_rot/base/gn_pu_vec_rot.lib \
+  $(SYN_BUILD_DIR)/vec_act/results/asap7/gn_pu_vec_act/base/gn_pu_vec_act.lib \
+  $(SYN_BUILD_DIR)/vec_row_acc/results/asap7/gn_pu_vec_row_acc/base/gn_pu_vec_row_acc.lib \
+  $(SYN_BUILD_DIR)/vec_row_tree/results/asap7/gn_pu_vec_row_tree/base/gn_pu_vec_row_tree.lib \
+  $(SYN_BUILD_DIR)/rsqrt/results/asap7/gn_vec_rsqrt/base/gn_vec_rsqrt.lib
 
-export SYNTH_MEMORY_MAX_BITS = 131072
+# The read streams and the softmax group FIFO stay in flops.
+export SYNTH_MEMORY_MAX_BITS = 32768
 
 # units reported by syn/sta.tcl, first match wins
 export GN_STA_UNITS         = row=^u_row[./] \
-                              rot=^u_pass[./]u_rot[./] \
-                              act=^u_pass[./]u_act[./] \
+                              rot=^u_pass[./]u_rot \
+                              act=^u_pass[./]u_act \
                               out=^u_pass[./]u_out[./] \
                               rsp=^u_pass[./]g_stream \
                               pass=^u_pass[./] \
