@@ -221,8 +221,8 @@ The checks below are missing or limited in this release.
      - ``make synth-cmd`` synthesizes ``gn_cmd_fetch`` alone and fails. Its only failing endpoints are seven paths from ``cmd_base_i`` to ``fetch_row_o`` (the slot address of a fetch, -331 ps against the split port budget), which the unit had before the policy and MOE checks were added. Every register endpoint meets 2.6 ns at the slow corner, ``gn_cmd_policy`` with 981 ps of slack and ``gn_cmd_moe`` with 161 ps, whose worst path is the product of the expert slot count and E_STRIDE in the second decode stage. The synthesis is not part of ``make synth``, and nothing was placed. The policy and MOE rules are checked by ``test-ctl``, and no top-level test of this branch runs them.
    * - The four-PU control test uses a 2x2 mesh
      - The specification gives the chain of ``GnCfgFull`` and of the two-PU configurations only. The distributor builds the chain by one rule for every mesh with one row of two PUs or an even number of rows, which gives both specified chains and 0-1-3-2 on 2x2, and the four-PU build of test-ctl relies on that. An elaboration check stops any other mesh shape.
-   * - The collective control logic is not timed
-     - ``make synth`` has not been run on ``gn_ctl`` since the collectives were added. The range check of a collective multiplies ROWS by a 32-bit stride in one decode stage, the stream planner is a cycle of logic from the decoded plan to a register per PU, and the event gathering now ranks link poison below other codes in its PU chain.
+   * - The collective control logic misses its timing
+     - ``make synth-top`` fails on the shared control (section 4, "The shared control fails 2.6 ns"), the distributor's event gathering by up to 347 ps. By reading, the range check of a collective multiplies ROWS by a 32-bit stride in one decode stage, the stream planner is a cycle of logic from the decoded plan to a register per PU, and the event gathering now ranks link poison below other codes in its PU chain.
    * - The start of a collective's watchdog depends on the PU active signal
      - The command processor marks a member as started when the PU's active signal is high while the PU's count of finished collective items is one below the item's commit number. An item that is active for a single cycle right after the previous collective item of that PU, before that item's event has passed the distributor's register, is not seen, and its member then counts as started only when its own event arrives. Found by reading, not provoked.
    * - SHIFT cycle counts are not checked
@@ -253,8 +253,8 @@ The checks below are missing or limited in this release.
      - ``make synth-tile`` synthesizes ``gn_pu_tile`` with the array (``gn_pu_array``, with its PEs) and the vector lanes as timing models of their own builds, and ``make synth-bankbuf`` times the accumulator buffer alone. The sequencer, DMA, weight FIFO, activation buffer, gather unit and VECTOR unit have no build of their own and are timed only inside the tile. The special-function units and the top-k unit are not instantiated by the PU of this release, so they are timed alone (``make synth-sfu``, ``make synth-rsqrt``, ``make synth-topk``), and these three builds were not run again with the port-path check.
    * - Timing is before placement
      - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
-   * - The shared control passes 2.6 ns with 96 ps to spare
-     - The worst path of ``gn_ctl`` (``make synth-top``) runs from a ring memory macro output through the SECDED decoder and the corrected-lane count to the ECC counter, 46 cells deep. Any growth of the counter block or of the ring decoder can make it fail. ``make synth-top`` was not run again after the error merge was applied to every command and the poison mask and the gathering filter were added to the in-flight table and the retire stage, so the figure is that of the design before.
+   * - The shared control fails 2.6 ns
+     - ``make synth-top``, run after the error merge of every command, the poison mask and the gathering filter were added, fails with 739 endpoints below zero. The distributor misses by up to 347 ps on 715 endpoints, from ``evt_i`` to its event register, and the command processor by 67 ps on seven, from the fetched header through the MOE decode to its span register (57 levels). The worst path, -396 ps, runs from ``work_ready_i`` through the distributor to ``work_valid_o``. The search through the ports of the units lists 6,023 paths from an input to an output, which pass through the register block (from ``apb_req_i`` to the error log, semaphores, counters and interrupts), the command processor (from the distributor's hold register to its work register, from the ring base registers to the ring), the distributor (``work_ready_i`` to ``work_valid_o``, the cancel outputs), the counters and the ring. None of them was fixed. The timing run was stopped after its report was written and before the timing model, so ``make synth-top`` ends in an error either way. The netlist holds 265,762 cells and 4 macros.
    * - The collective unit meets 2.6 ns with 1 ps to spare
      - ``make synth-coll`` found ten endpoints failing by up to 148 ps, from the item register through the writer's walk and its ready to ``link_src_valid_o``, because SRC_PU's own copy of a BROADCAST left only when the writer took it in the same cycle. The copy now waits for the writer in a two-entry queue, whose room gates the source valid, and the build passes with +0.9 ps. Its worst path runs from the item register through the source walk's block end to the last flag of ``link_src_flit_o`` (25 levels under the half-cycle output budget), so a change of the walk can make it fail. The timed netlist was taken before the queue's push was gated with the DMA queue's valid, a change of one gate on a path to a register.
    * - The CI run exceeds its CPU budget

@@ -171,7 +171,7 @@ Each figure names the make target that measured it.
 | `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +814 ps (the `a_i` port into the decompose stage); 8,841 cells | `make synth-rsqrt` |
 | Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 262,249 cells | `make synth-sfu`, `make synth-rsqrt` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | +927 ps worst (`res_ready_i` into the result queue), +1,117 ps at the PE pins, no path from an input port to an output port; 97,052 cells and 1,024 PE models | `make synth` |
-| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros, measured before the error-rule change of the command processor and not run since | `make synth-top` |
+| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | fails: -396 ps worst (`work_ready_i` through the distributor to `work_valid_o`) and 739 failing endpoints, the distributor -347 ps on 715 (`evt_i` to its event register) and the command processor -67 ps on 7 (the fetched header to the MOE span register, 57 levels); ring +625 ps, registers +312 ps, error log +650 ps, interrupts +731 ps, counters +126 ps; 6,023 paths from an input to an output through the ports of the units (registers 3,162, command processor 1,928, distributor 882, counters 32, ring 19); 265,762 cells, 4 macros | `make synth-top` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | +291 ps worst (`src_valid_i` into a local skid buffer), no path from an input port to an output port; 148,265 cells | `make synth-link` |
 | `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | +0.9 ps worst (the item register to `link_src_flit_o`, 25 levels), no path from an input port to an output port; walkers +653 ps, writers +194 ps, slot +816 ps; 115,569 cells (-148 ps on 10 endpoints before the own BROADCAST copy got its queue) | `make synth-coll` |
 | `gn_pu_vec_rsp`, one VECTOR read stream, same conditions | no negative slack | +872 ps worst (`stop_i` into the response FIFO), no path from an input port to an output port; 34,476 cells | `make synth-vec_rsp` |
