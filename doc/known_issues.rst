@@ -134,19 +134,19 @@ The checks below are missing or limited in this release.
    * - Gap
      - Reason
    * - Row engine timing and throughput
-     - The row engine (``gn_pu_vec_row`` and its accumulators, tree levels and scalar step) was not synthesized, so its paths at 2.6 ns are not known. By reading, the longest is the length of a row taken from the activation-buffer word, clamped, converted to FP32 and sent into the input stage of the shared special-function unit in one cycle. The accumulators hold one row in their staging file and the tree takes a row every eight cycles, so a unit of many short rows is slower than ``S x G`` cycles per row. The bound cases of ``make test-pu`` (16 rows of 1 and of 16 elements among them) still meet the bound of section 12.2, because ``Lg`` and ``Lt`` are charged once per unit, but shapes between the tested ones were not swept.
+     - The length of a row, taken from the activation-buffer word, clamped and converted to FP32, now reaches the shared special-function unit from a register, one cycle later than before. A flat synthesis of the row engine did not finish within the one-hour step limit on a shared host, so ``make synth-vec_row`` takes the accumulators, the tree and RSQRT as models of their own builds. Of these only the tree was run (``make synth-vec_row_tree``), and it fails on paths from an input port to an output port: each tree level releases the level before in the cycle in which it starts on a full row, so ``in_full_i`` and ``flush_i`` reach ``in_release_o``. Releasing one cycle later removes the paths but slows the tree and was not tried. ``make synth-vec_row_acc``, ``make synth-vec_row_soft`` and ``make synth-vec_row`` were not run. By reading, the row engine also passes ``vec_ready_i`` to ``vec_valid_o`` (the output join fires only while the lanes are ready) and ``stop_i`` and the read responses to several outputs. The accumulators hold one row in their staging file and the tree takes a row every eight cycles, so a unit of many short rows is slower than ``S x G`` cycles per row. The bound cases of ``make test-pu`` (16 rows of 1 and of 16 elements among them) still meet the bound of section 12.2, because ``Lg`` and ``Lt`` are charged once per unit, but shapes between the tested ones were not swept.
    * - RSQRT is reached by one operator
      - ``make test-vec-sfu`` checks RSQRT against the reference model at its own ports, and RMSNORM uses it in its scalar step (``make test-pu`` and ``make test-top``). LAYERNORM, its other user, is not built.
    * - The activation unit works beside the lanes, not through them
-     - ``gn_pu_vec_act`` gives every lane its own two multipliers, fused multiply-add, adder and special-function unit for the activations, instead of running the intermediate steps through the epilogue lane's fused multiply-add as the issue cycles of section 12.2 of the interface specification assume. Because that unit cannot stall, it keeps the ``x``, ``x2`` and SIGMOID of up to 37 groups and the ``e`` of 26 in flops (about 80,000 flops for 16 lanes), which a scheme that re-reads X from its slot would not need. ``make synth`` was not run on the changed PU, so neither the area nor the timing of the unit is measured.
+     - ``gn_pu_vec_act`` gives every lane its own two multipliers, fused multiply-add, adder and special-function unit for the activations, instead of running the intermediate steps through the epilogue lane's fused multiply-add as the issue cycles of section 12.2 of the interface specification assume. Because that unit cannot stall, it keeps the ``x``, ``x2``, mask and tag of up to 14 groups, their SIGMOID and the ``e`` of up to 8 in flops, with the GELU delay of ``x`` and the input and output stages 35,360 bits for 16 lanes by count of the RTL (besides the pipeline registers of the arithmetic units), which a scheme that re-reads X from its slot would not need. The ``e`` queue holds exactly the exponentials that wait for their RECIP, because a group enters at most every second cycle and its RECIP follows 15 cycles later. The group depth of 14 sets the issue rate and was left as it is. ``make synth-vec_act`` was written but not run in this release, so neither the area nor the timing of the unit is measured.
    * - Chunked loads have no passing test on the design
      - The top-level tests of section 5.4 of the Test Plan for chunked loads (cover points CP53, CP54 and CP57) are written and fail on this release, where chunked GEMMs complete UNSUPPORTED. That shows that their checks can fail, but not that every expectation is right. In particular the chunked error cases place their faults by the layouts of sections 8.4 and 8.9 and expect the failing burst in a given chunk or weight segment, which no design has confirmed. The K-tile cases pass on this release (``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``is_k_tiles_errors``, ``is_k_tiles_backpressure``, ``dataflow_rule_k_over_4d`` in ``make test-top``, and ``is_k_tiles_k4096`` and ``dataflow_rule_example`` of ``make regress``, run alone on ``GnCfgDual``).
    * - The random GEMMs draw no long GEMM
      - ``random_full_rate_a`` and the other constrained-random tests draw only shapes that this release runs, so IS with K > C, chunked activations and POLICY 0 over rows 4 to 8 are reached only by the directed cases of section 5.4 of the Test Plan. The spacing of IS steps, the weight-stall and result-stall counters of K-tiled and chunked items and the hold of a chunk load for its half are not observed at the top level.
    * - Weight stalls counted during K-tile step spacing
      - By reading, the PU's count of cycles stalled on weights (interface specification, section 5.2) also counts the cycles in which an IS item with K > C waits out its step spacing of ``S_K`` cycles while the weight FIFO is empty, which section 5.2 does not count as a weight stall. No test reads the counter during a K-tiled item, so no test fails on it.
-   * - ROTARY and the KV entry writes not synthesized
-     - ``make synth`` was not run on ``gn_pu_vec_rot``, ``gn_pu_vec_out`` or the changed ``gn_pu_vec``. The table row address takes the product of the position and ``4 x HEAD_DIM`` (32 by 12 bits) in one stage, and the rotary datapath delays its four operand vectors through the multiplier stages (about 8 Kbit of flops per PU), so neither the timing nor the area is known.
+   * - ROTARY not synthesized
+     - The write pieces of the VECTOR items (``gn_pu_vec_out``) meet 2.6 ns with no path from an input port to an output port (``make synth-vec_out``). The table row address of ROTARY now takes the product of the position and ``4 x HEAD_DIM`` as two 16 by 16-bit halves, which the next load step adds with the table base, so the load takes as many cycles as before. ``make synth-vec_rot`` and ``make synth-pu_vec`` were written but not run in this release, so the timing of the product, of the rotary datapath and of its operand delays (about 8 Kbit of flops per PU) is not measured.
    * - Accumulating IS drain not synthesized
      - The collector adds the old lanes in 32 adders of 64 bits on the path from its block and old-lane registers to the accumulator buffer's write data, and keeps two blocks of old lanes (16 Kbit of flops at D = 32). ``make synth`` was not run on the changed PU, so neither the timing of that path nor the area is measured.
    * - Slow IS across K tiles in the taller shapes
@@ -164,7 +164,7 @@ The checks below are missing or limited in this release.
    * - SOFTMAX mutant survivors M900, M903, M905, M914, M918 (make regress)
      - Of the 30 rows written for SOFTMAX on the row engine, each naming one ``test-pu`` case, 25 are killed. M900 (the sum pass without the maximum gate), M903 (the result FIFO's room ignored), M905 (the lane maxima carried across rows), M914 (the staging file copied while the tree still reads the held file) and M918 (the residual of the maximum dropped) survive their named cases (``scripts/mutants.py run --copy --ids``). By reading, M918 needs logits whose maximum has a nonzero residual and M905 rows whose maximum lies in an earlier row's lanes, which the cases may not hold. No case was written for them and no proof was run.
    * - Size of the row engine's file
-     - ``gn_pu_vec_row.sv`` holds 791 lines, about 660 of them logic, above the 600 lines of the coding rules. The response streams now use ``gn_pu_vec_rsp``, the write pieces ``gn_pu_vec_out`` and the variance step its own module, but the issue counters, the join and the softmax instance still share one file.
+     - ``gn_pu_vec_row.sv`` holds 816 lines, about 680 of them logic, above the 600 lines of the coding rules. The response streams now use ``gn_pu_vec_rsp``, the write pieces ``gn_pu_vec_out`` and the variance step its own module, but the issue counters, the join and the softmax instance still share one file.
    * - SOFTMAX_BLOCK state reads of units of fewer than four rows
      - Section 9.2.7 of the interface specification reads every state byte once per PU and also reads the states of a unit's rows in the beats they touch. For units of one or two rows (rows of more than 8,176 bytes, 2,044 FP32 elements) a state beat holds the states of several units and is read once per unit. The model (``vector_regions``) and ``vector_bound`` follow the per-unit rule, so a design that reads such a beat once fails the fetch-once check. The random tests do not reach such rows, and ``vector_units_softmax_block`` stops at units of four rows for this reason, so the point is open.
    * - The decoder layer has no attention
