@@ -134,7 +134,7 @@ The checks below are missing or limited in this release.
    * - Gap
      - Reason
    * - Row engine timing and throughput
-     - The length of a row, taken from the activation-buffer word, clamped and converted to FP32, now reaches the shared special-function unit from a register, one cycle later than before. A flat synthesis of the row engine did not finish within the one-hour step limit on a shared host, so ``make synth-vec_row`` takes the accumulators, the tree and RSQRT as models of their own builds. Of these only the tree was run (``make synth-vec_row_tree``), and it fails on paths from an input port to an output port: each tree level releases the level before in the cycle in which it starts on a full row, so ``in_full_i`` and ``flush_i`` reach ``in_release_o``. Releasing one cycle later removes the paths but slows the tree and was not tried. ``make synth-vec_row_acc``, ``make synth-vec_row_soft`` and ``make synth-vec_row`` were not run. By reading, the row engine also passes ``vec_ready_i`` to ``vec_valid_o`` (the output join fires only while the lanes are ready) and ``stop_i`` and the read responses to several outputs. The accumulators hold one row in their staging file and the tree takes a row every eight cycles, so a unit of many short rows is slower than ``S x G`` cycles per row. The bound cases of ``make test-pu`` (16 rows of 1 and of 16 elements among them) still meet the bound of section 12.2, because ``Lg`` and ``Lt`` are charged once per unit, but shapes between the tested ones were not swept.
+     - The length of a row, taken from the activation-buffer word, clamped and converted to FP32, now reaches the shared special-function unit from a register, one cycle later than before. A flat synthesis of the row engine did not finish within the one-hour step limit on a shared host, so ``make synth-vec_row`` takes the accumulators, the tree and RSQRT as models of their own builds. Of these only the tree was run (``make synth-vec_row_tree``), and it fails on paths from an input port to an output port: each tree level releases the level before in the cycle in which it starts on a full row, so ``in_full_i`` and ``flush_i`` reach ``in_release_o``. Releasing one cycle later removes the paths but slows the tree and was not tried. ``make synth-vec_row_acc``, ``make synth-vec_row_soft`` and ``make synth-vec_row`` were not run. ``make synth-vec_row_top`` times the row engine with the softmax step in place and the accumulators and the tree as black boxes whose pins are not timed, and fails with 1,169 endpoints below zero. The softmax step misses by up to 541 ps on 577 endpoints, from the format setting through the widening of the X window into its scale multipliers (40 levels), and the row engine's own logic by up to 739 ps, all of it on paths from an input port to an output port. It lists 1,127 such paths: the widened X window to ``vec_acc_o`` (and so ``in_fmt_i`` to it), the address adders from ``len_base_i`` and ``in_fmt_i`` to the request rows, ``vec_ready_i`` to ``vec_valid_o`` and ``read_done_o`` (the output join fires only while the lanes are ready), ``stop_i`` to ``unit_ready_o`` and ``acc_req_valid_o``, a response's double error to ``ecc_error_o``, and ``clear_i`` through the softmax step to the gains. None of them was fixed. The slack of the length register that replaced the old path to the special-function unit was not reported on its own. The accumulators hold one row in their staging file and the tree takes a row every eight cycles, so a unit of many short rows is slower than ``S x G`` cycles per row. The bound cases of ``make test-pu`` (16 rows of 1 and of 16 elements among them) still meet the bound of section 12.2, because ``Lg`` and ``Lt`` are charged once per unit, but shapes between the tested ones were not swept.
    * - RSQRT is reached by one operator
      - ``make test-vec-sfu`` checks RSQRT against the reference model at its own ports, and RMSNORM uses it in its scalar step (``make test-pu`` and ``make test-top``). LAYERNORM, its other user, is not built.
    * - The activation unit works beside the lanes, not through them
