@@ -134,19 +134,19 @@ The checks below are missing or limited in this release.
    * - Gap
      - Reason
    * - Row engine timing and throughput
-     - The row engine (``gn_pu_vec_row`` and its accumulators, tree levels and scalar step) was not synthesized, so its paths at 2.6 ns are not known. By reading, the longest is the length of a row taken from the activation-buffer word, clamped, converted to FP32 and sent into the input stage of the shared special-function unit in one cycle. The accumulators hold one row in their staging file and the tree takes a row every eight cycles, so a unit of many short rows is slower than ``S x G`` cycles per row. The bound cases of ``make test-pu`` (16 rows of 1 and of 16 elements among them) still meet the bound of section 12.2, because ``Lg`` and ``Lt`` are charged once per unit, but shapes between the tested ones were not swept.
+     - The length of a row, taken from the activation-buffer word, clamped and converted to FP32, now reaches the shared special-function unit from a register, one cycle later than before. A flat synthesis of the row engine did not finish within the one-hour step limit on a shared host, so ``make synth-vec_row`` takes the accumulators, the tree and RSQRT as models of their own builds. Of these only the tree was run (``make synth-vec_row_tree``), and it fails on paths from an input port to an output port: each tree level releases the level before in the cycle in which it starts on a full row, so ``in_full_i`` and ``flush_i`` reach ``in_release_o``. Releasing one cycle later removes the paths but slows the tree and was not tried. ``make synth-vec_row_acc``, ``make synth-vec_row_soft`` and ``make synth-vec_row`` were not run. ``make synth-vec_row_top`` times the row engine with the softmax step in place and the accumulators and the tree as black boxes whose pins are not timed, and fails with 1,169 endpoints below zero. The softmax step misses by up to 541 ps on 577 endpoints, from the format setting through the widening of the X window into its scale multipliers (40 levels), and the row engine's own logic by up to 739 ps, all of it on paths from an input port to an output port. It lists 1,127 such paths: the widened X window to ``vec_acc_o`` (and so ``in_fmt_i`` to it), the address adders from ``len_base_i`` and ``in_fmt_i`` to the request rows, ``vec_ready_i`` to ``vec_valid_o`` and ``read_done_o`` (the output join fires only while the lanes are ready), ``stop_i`` to ``unit_ready_o`` and ``acc_req_valid_o``, a response's double error to ``ecc_error_o``, and ``clear_i`` through the softmax step to the gains. None of them was fixed. The slack of the length register that replaced the old path to the special-function unit was not reported on its own. The accumulators hold one row in their staging file and the tree takes a row every eight cycles, so a unit of many short rows is slower than ``S x G`` cycles per row. The bound cases of ``make test-pu`` (16 rows of 1 and of 16 elements among them) still meet the bound of section 12.2, because ``Lg`` and ``Lt`` are charged once per unit, but shapes between the tested ones were not swept.
    * - RSQRT is reached by one operator
      - ``make test-vec-sfu`` checks RSQRT against the reference model at its own ports, and RMSNORM uses it in its scalar step (``make test-pu`` and ``make test-top``). LAYERNORM, its other user, is not built.
    * - The activation unit works beside the lanes, not through them
-     - ``gn_pu_vec_act`` gives every lane its own two multipliers, fused multiply-add, adder and special-function unit for the activations, instead of running the intermediate steps through the epilogue lane's fused multiply-add as the issue cycles of section 12.2 of the interface specification assume. Because that unit cannot stall, it keeps the ``x``, ``x2`` and SIGMOID of up to 37 groups and the ``e`` of 26 in flops (about 80,000 flops for 16 lanes), which a scheme that re-reads X from its slot would not need. ``make synth`` was not run on the changed PU, so neither the area nor the timing of the unit is measured.
+     - ``gn_pu_vec_act`` gives every lane its own two multipliers, fused multiply-add, adder and special-function unit for the activations, instead of running the intermediate steps through the epilogue lane's fused multiply-add as the issue cycles of section 12.2 of the interface specification assume. Because that unit cannot stall, it keeps the ``x``, ``x2``, mask and tag of up to 14 groups, their SIGMOID and the ``e`` of up to 8 in flops, with the GELU delay of ``x`` and the input and output stages 35,360 bits for 16 lanes by count of the RTL (besides the pipeline registers of the arithmetic units), which a scheme that re-reads X from its slot would not need. The ``e`` queue holds exactly the exponentials that wait for their RECIP, because a group enters at most every second cycle and its RECIP follows 15 cycles later. The group depth of 14 sets the issue rate and was left as it is. ``make synth-vec_act`` was written but not run in this release, so neither the area nor the timing of the unit is measured.
    * - Chunked loads have no passing test on the design
      - The top-level tests of section 5.4 of the Test Plan for chunked loads (cover points CP53, CP54 and CP57) are written and fail on this release, where chunked GEMMs complete UNSUPPORTED. That shows that their checks can fail, but not that every expectation is right. In particular the chunked error cases place their faults by the layouts of sections 8.4 and 8.9 and expect the failing burst in a given chunk or weight segment, which no design has confirmed. The K-tile cases pass on this release (``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``is_k_tiles_errors``, ``is_k_tiles_backpressure``, ``dataflow_rule_k_over_4d`` in ``make test-top``, and ``is_k_tiles_k4096`` and ``dataflow_rule_example`` of ``make regress``, run alone on ``GnCfgDual``).
    * - The random GEMMs draw no long GEMM
      - ``random_full_rate_a`` and the other constrained-random tests draw only shapes that this release runs, so IS with K > C, chunked activations and POLICY 0 over rows 4 to 7 are reached only by the directed cases of section 5.4 of the Test Plan. The spacing of IS steps, the weight-stall and result-stall counters of K-tiled and chunked items and the hold of a chunk load for its half are not observed at the top level.
    * - Weight stalls counted during K-tile step spacing
      - By reading, the PU's count of cycles stalled on weights (interface specification, section 5.2) also counts the cycles in which an IS item with K > C waits out its step spacing of ``S_K`` cycles while the weight FIFO is empty, which section 5.2 does not count as a weight stall. No test reads the counter during a K-tiled item, so no test fails on it.
-   * - ROTARY and the KV entry writes not synthesized
-     - ``make synth`` was not run on ``gn_pu_vec_rot``, ``gn_pu_vec_out`` or the changed ``gn_pu_vec``. The table row address takes the product of the position and ``4 x HEAD_DIM`` (32 by 12 bits) in one stage, and the rotary datapath delays its four operand vectors through the multiplier stages (about 8 Kbit of flops per PU), so neither the timing nor the area is known.
+   * - ROTARY not synthesized
+     - The write pieces of the VECTOR items (``gn_pu_vec_out``) meet 2.6 ns with no path from an input port to an output port (``make synth-vec_out``). The table row address of ROTARY now takes the product of the position and ``4 x HEAD_DIM`` as two 16 by 16-bit halves, which the next load step adds with the table base, so the load takes as many cycles as before. ``make synth-vec_rot`` and ``make synth-pu_vec`` were written but not run in this release, so the timing of the product, of the rotary datapath and of its operand delays (about 8 Kbit of flops per PU) is not measured.
    * - Accumulating IS drain not synthesized
      - The collector adds the old lanes in 32 adders of 64 bits on the path from its block and old-lane registers to the accumulator buffer's write data, and keeps two blocks of old lanes (16 Kbit of flops at D = 32). ``make synth`` was not run on the changed PU, so neither the timing of that path nor the area is measured.
    * - Slow IS across K tiles in the taller shapes
@@ -162,7 +162,7 @@ The checks below are missing or limited in this release.
    * - The whole mutant table is not run in CI
      - CI runs the 30 rows marked ``yes`` and ``make mutants-prove``, and ``make mutants`` runs every other row. The schema copy of the test plan (section 7.1) builds each testbench once for all rows, but it has not been run to the end over the whole table: two partial runs on a machine loaded to about 20 finished 9 rows, all killed. Until a whole run shows its time and its outcome for every row, the rows marked ``no`` stay out of CI, and the CI run does not print the counts of the whole table. Six rows survive their tests and are listed below (M11, M33, M52, M762, M806, M808). No row is waived. M23 and M885, which were, are now proved equivalent by ``make mutants-prove``.
    * - Size of the row engine's file
-     - ``gn_pu_vec_row.sv`` holds 791 lines, about 660 of them logic, above the 600 lines of the coding rules. The response streams now use ``gn_pu_vec_rsp``, the write pieces ``gn_pu_vec_out`` and the variance step its own module, but the issue counters, the join and the softmax instance still share one file.
+     - ``gn_pu_vec_row.sv`` holds 816 lines, about 680 of them logic, above the 600 lines of the coding rules. The response streams now use ``gn_pu_vec_rsp``, the write pieces ``gn_pu_vec_out`` and the variance step its own module, but the issue counters, the join and the softmax instance still share one file.
    * - SOFTMAX_BLOCK state reads of units of fewer than four rows
      - Section 9.2.7 of the interface specification reads every state byte once per PU and also reads the states of a unit's rows in the beats they touch. For units of one or two rows (rows of more than 8,176 bytes, 2,044 FP32 elements) a state beat holds the states of several units and is read once per unit. The model (``vector_regions``) and ``vector_bound`` follow the per-unit rule, so a design that reads such a beat once fails the fetch-once check. The random tests do not reach such rows, and ``vector_units_softmax_block`` stops at units of four rows for this reason, so the point is open.
    * - The decoder layer has no attention
@@ -219,14 +219,14 @@ The checks below are missing or limited in this release.
      - ``make synth-cmd`` synthesizes ``gn_cmd_fetch`` alone and fails. Its only failing endpoints are seven paths from ``cmd_base_i`` to ``fetch_row_o`` (the slot address of a fetch, -331 ps against the split port budget), which the unit had before the policy and MOE checks were added. Every register endpoint meets 2.6 ns at the slow corner, ``gn_cmd_policy`` with 981 ps of slack and ``gn_cmd_moe`` with 161 ps, whose worst path is the product of the expert slot count and E_STRIDE in the second decode stage. The synthesis is not part of ``make synth``, and nothing was placed. The policy and MOE rules are checked by ``test-ctl``, and no top-level test of this branch runs them.
    * - The four-PU control test uses a 2x2 mesh
      - The specification gives the chain of ``GnCfgFull`` and of the two-PU configurations only. The distributor builds the chain by one rule for every mesh with one row of two PUs or an even number of rows, which gives both specified chains and 0-1-3-2 on 2x2, and the four-PU build of test-ctl relies on that. An elaboration check stops any other mesh shape.
-   * - The collective control logic is not timed
-     - ``make synth`` has not been run on ``gn_ctl`` since the collectives were added. The range check of a collective multiplies ROWS by a 32-bit stride in one decode stage, the stream planner is a cycle of logic from the decoded plan to a register per PU, and the event gathering now ranks link poison below other codes in its PU chain.
+   * - The collective control logic misses its timing
+     - ``make synth-top`` fails on the shared control (section 4, "The shared control fails 2.6 ns"), the distributor's event gathering by up to 347 ps. By reading, the range check of a collective multiplies ROWS by a 32-bit stride in one decode stage, the stream planner is a cycle of logic from the decoded plan to a register per PU, and the event gathering now ranks link poison below other codes in its PU chain.
    * - The start of a collective's watchdog depends on the PU active signal
      - The command processor marks a member as started when the PU's active signal is high while the PU's count of finished collective items is one below the item's commit number. An item that is active for a single cycle right after the previous collective item of that PU, before that item's event has passed the distributor's register, is not seen, and its member then counts as started only when its own event arrives. Found by reading, not provoked.
    * - SHIFT cycle counts are not checked
      - The stand-in router delivers the predecessor's blocks on its own schedule, so the SHIFT bound of the interface specification (section 12.1) cannot be applied at the PU.
-   * - The collective unit's queues are not timed alone
-     - The DMA flits and the router's sink flits now pass two-entry queues, which remove the paths through the unit that failed ``make synth-coll`` by up to 210 ps on 2,110 endpoints (the worst from ``abuf_req_ready_i`` to ``link_sink_ready_o``). ``make synth-coll`` was not run again after the change. The queues add one cycle each way, and the ROOT part of the reduce target block now takes 777 cycles against its bound of 834 (``make test-pu``).
+   * - The collective unit's queues add a cycle each way
+     - The DMA flits and the router's sink flits pass two-entry queues, which removed the paths through the unit that failed ``make synth-coll`` by up to 210 ps on 2,110 endpoints (the worst from ``abuf_req_ready_i`` to ``link_sink_ready_o``). The queues add one cycle each way, and the ROOT part of the reduce target block now takes 777 cycles against its bound of 834 (``make test-pu``).
    * - Clean bytes next to a poisoned flit can stay unwritten
      - A write piece that holds a byte of a poisoned flit is dropped whole, so a clean flit that shares the piece is not written either. The destination of a failed collective is unspecified, so the tests accept it.
    * - REDUCE rows above 8,191 columns are tested at two sizes only
@@ -251,10 +251,10 @@ The checks below are missing or limited in this release.
      - ``make synth-tile`` synthesizes ``gn_pu_tile`` with the array (``gn_pu_array``, with its PEs) and the vector lanes as timing models of their own builds, and ``make synth-bankbuf`` times the accumulator buffer alone. The sequencer, DMA, weight FIFO, activation buffer, gather unit and VECTOR unit have no build of their own and are timed only inside the tile. The special-function units and the top-k unit are not instantiated by the PU of this release, so they are timed alone (``make synth-sfu``, ``make synth-rsqrt``, ``make synth-topk``), and these three builds were not run again with the port-path check.
    * - Timing is before placement
      - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
-   * - The shared control passes 2.6 ns with 96 ps to spare
-     - The worst path of ``gn_ctl`` (``make synth-top``) runs from a ring memory macro output through the SECDED decoder and the corrected-lane count to the ECC counter, 46 cells deep. Any growth of the counter block or of the ring decoder can make it fail. ``make synth-top`` was not run again after the error merge was applied to every command and the poison mask and the gathering filter were added to the in-flight table and the retire stage, so the figure is that of the design before.
-   * - The collective unit's source valid misses 2.6 ns by 148 ps
-     - ``make synth-coll`` after the stream queues were added finds no path from an input port to an output port, but ten endpoints fail by up to 148 ps, from the item register through 31 levels of the stream plan to ``link_src_valid_o``, which has half the cycle as its output budget. Registering the source valid of each stream, or decoding the plan one cycle earlier, was not tried.
+   * - The shared control fails 2.6 ns
+     - ``make synth-top``, run after the error merge of every command, the poison mask and the gathering filter were added, fails with 739 endpoints below zero. The distributor misses by up to 347 ps on 715 endpoints, from ``evt_i`` to its event register, and the command processor by 67 ps on seven, from the fetched header through the MOE decode to its span register (57 levels). The worst path, -396 ps, runs from ``work_ready_i`` through the distributor to ``work_valid_o``. The search through the ports of the units lists 6,023 paths from an input to an output, which pass through the register block (from ``apb_req_i`` to the error log, semaphores, counters and interrupts), the command processor (from the distributor's hold register to its work register, from the ring base registers to the ring), the distributor (``work_ready_i`` to ``work_valid_o``, the cancel outputs), the counters and the ring. None of them was fixed. The timing run was stopped after its report was written and before the timing model, so ``make synth-top`` ends in an error either way. The netlist holds 265,762 cells and 4 macros.
+   * - The collective unit meets 2.6 ns with 1 ps to spare
+     - ``make synth-coll`` found ten endpoints failing by up to 148 ps, from the item register through the writer's walk and its ready to ``link_src_valid_o``, because SRC_PU's own copy of a BROADCAST left only when the writer took it in the same cycle. The copy now waits for the writer in a two-entry queue, whose room gates the source valid, and the build passes with +0.9 ps. Its worst path runs from the item register through the source walk's block end to the last flag of ``link_src_flit_o`` (25 levels under the half-cycle output budget), so a change of the walk can make it fail. The timed netlist was taken before the queue's push was gated with the DMA queue's valid, a change of one gate on a path to a register.
    * - The CI run exceeds its CPU budget
      - The last CI run of this release (``.ci/run`` on a fresh clone, 8 cores, 8 job slots) passed in 1,927 s, 127 s over the 30 minutes, and 13,146 CPU seconds (user plus system), 46 % above the 9,000 allowed: lint 380, elaboration 1,118 and ``make test MUTANTS=ci`` 11,648. A ``GnCfgDual`` testbench build ran beside it for about 25 minutes. The run before it, on the same tree less the fix of a model check and two test changes, took 1,661 s and 11,120 CPU seconds with a mutant copy running beside it, and failed only that model check. The attempts at the budget before this release took 12,385 and 10,133 CPU seconds. SOFTMAX, its 16 PU cases, the new PU cases written against surviving mutants and the equivalence proof of M21 (about 170 CPU seconds) were added this release. The run before the last build change took 10,133 CPU seconds. The ``GnCfgDual`` testbench is now verilated hierarchically and the reference model is compiled once, which saved about 1,040 CPU seconds measured target by target (test plan, section 2.1), but the tests of the row engine, ROTARY, the KV entries, IS across K tiles and the POLICY 0 table, and the operators that now run instead of completing UNSUPPORTED, added more. No test was dropped. On a 2-core machine the same work is estimated at about 105 minutes, within the two hours of CI but without much room. CI runs the 30 mutant rows marked ``yes``, each in a copy of its own. The whole table in the schema copy (test plan, section 7.1) builds every row target's testbench again and runs each survivor's whole test. Two partial runs of it took 2,814 and 3,402 CPU seconds without reaching its end, so the whole table in CI is expected to push the run well past the budget and has not been measured. The other large items are the elaboration (53 % the ``check`` pass) and the 16-PU build.
    * - The backpressure mode covers the HBM ports only
@@ -398,4 +398,4 @@ The failing test cases and missed targets are listed in the table.
    * - Full-size PU tile synthesis takes over two hours (make synth-tile)
      - With the array and the lanes as models, ``make synth-tile`` stops at its limit of one hour (``SYN_TIMEOUT``). For one measurement the limit was lifted by hand after 57 minutes, and Yosys ended after 2 h 11 min in all (2 h 9 min of synthesis after 1.5 min of reading), with a peak of 4.1 GB. ABC took 4,245 s of it (61 %), the longest single modules being the accumulator buffer's ``gn_bankbuf`` (about eight minutes) and ``gn_seq_collect``, ``gn_seq_feed`` and ``gn_seq_epi`` (several minutes each), and the six ``check`` passes took 932 s. The netlist holds 1,639,534 cells and 48 macros besides the array and lane models. Its first timing run stopped after 5 minutes at 6.5 GB on a unit label without cells, which was then corrected, and the second was killed by signal 9 after 8 minutes 54 seconds at 6.5 GB, during the port-path search, on a shared machine, so the tile has no slack figures and no port-path result. Faster mapping of those modules, for example with more of them built once and used as models, was not tried.
    * - Paths from an input port to an output port (make synth)
-     - ``make synth`` fails a build on such a path (Microarchitecture, section 4). The array's two such paths (``step_ctl_i`` to ``step_ready_o`` and to ``stat_ready_o``) were removed by its step skid, and ``make synth-array`` found none afterwards. By reading, the banked buffers grant in the cycle of the request, so ``req_valid_i`` reaches ``req_ready_o`` through the arbiter in ``gn_abuf`` and ``gn_accbuf``. A ready that does not follow the request of its own cycle needs a change of the buffer protocol and of every client, which was not attempted. Other units were not searched to the end, because the tile run did not finish.
+     - ``make synth`` fails a build on such a path (Microarchitecture, section 4). The array's two such paths (``step_ctl_i`` to ``step_ready_o`` and to ``stat_ready_o``) were removed by its step skid, and ``make synth-array`` found none afterwards. The banked buffers grant in the cycle of the request, so ``req_valid_i`` reaches ``req_ready_o`` through the arbiter in ``gn_abuf`` and ``gn_accbuf``. ``make synth-bankbuf`` finds 13 such paths in ``gn_accbuf``, which fail by up to 1,006 ps under the half-cycle port budgets and are its only failing endpoints. A ready that does not follow the request of its own cycle needs a change of the buffer protocol and of every client, which was not attempted. Other units were not searched to the end, because the tile run did not finish.

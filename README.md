@@ -134,7 +134,7 @@ records each regression run.
 | `make perf` | Projection target on `GnCfgFull` alone | no |
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
 | `make perf-reduce` | Reduce target on `GnCfgFull` alone (`make perf-reduce-dual` runs the same block on `GnCfgDual`) | no |
-| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the special-function units, the top-k unit, the array, the shared control, the link router, the collective unit, the accumulator buffer and the full-size PU tile, each failing on a path from an input port to an output port | no |
+| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the special-function units, the top-k unit, the array, the shared control, the link router, the collective unit, the accumulator buffer, the VECTOR units (read stream, write pieces, rotary datapath, activation unit, row engine and its parts, `gn_pu_vec`) and the full-size PU tile, each failing on a path from an input port to an output port | no |
 | `make coverage` | Line and branch coverage of the RTL and counts of the testbench's cover properties over the `GnCfgDual` top-level test list, merged with `verilator_coverage` and totalled per RTL file and unit after the exclusions of `dv/cov_exclude.txt`. `make coverage-report` prints the summary again from the last run's data | no |
 
 `.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur,
@@ -176,10 +176,16 @@ Each figure names the make target that measured it.
 | `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +814 ps (the `a_i` port into the decompose stage); 8,841 cells | `make synth-rsqrt` |
 | Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 262,249 cells | `make synth-sfu`, `make synth-rsqrt` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | +927 ps worst (`res_ready_i` into the result queue), +1,117 ps at the PE pins, no path from an input port to an output port; 97,052 cells and 1,024 PE models | `make synth` |
-| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | worst +96 ps (ring ECC to the corrected-lane counter), every unit positive; 156,163 cells, 4 macros, measured before the error-rule change of the command processor and not run since | `make synth-top` |
+| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | fails: -396 ps worst (`work_ready_i` through the distributor to `work_valid_o`) and 739 failing endpoints, the distributor -347 ps on 715 (`evt_i` to its event register) and the command processor -67 ps on 7 (the fetched header to the MOE span register, 57 levels); ring +625 ps, registers +312 ps, error log +650 ps, interrupts +731 ps, counters +126 ps; 6,023 paths from an input to an output through the ports of the units (registers 3,162, command processor 1,928, distributor 882, counters 32, ring 19); 265,762 cells, 4 macros | `make synth-top` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | +291 ps worst (`src_valid_i` into a local skid buffer), no path from an input port to an output port; 148,265 cells | `make synth-link` |
-| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | -148 ps on 10 endpoints (the item register to `link_src_valid_o`, 31 levels, under the half-cycle output budget), no path from an input port to an output port (2,110 failing endpoints before the stream queues); walkers +652 ps, writers +87 ps, slot +766 ps; 112,131 cells | `make synth-coll` |
+| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | +0.9 ps worst (the item register to `link_src_flit_o`, 25 levels), no path from an input port to an output port; walkers +653 ps, writers +194 ps, slot +816 ps; 115,569 cells (-148 ps on 10 endpoints before the own BROADCAST copy got its queue) | `make synth-coll` |
+| `gn_pu_vec_rsp`, one VECTOR read stream, same conditions | no negative slack | +872 ps worst (`stop_i` into the response FIFO), no path from an input port to an output port; 34,476 cells | `make synth-vec_rsp` |
+| `gn_pu_vec_out`, the VECTOR write pieces, same conditions | no negative slack | +917 ps worst (`y_log2_i` into the piece register), no path from an input port to an output port; 7,149 cells (-419 ps and 554 port paths before the input queue and piece register) | `make synth-vec_out` |
+| `gn_pu_vec_row_tree`, the sum tree of the row engine, same conditions | no negative slack | fails: -138 ps on `in_full_i` to `in_release_o`, a path from an input port to an output port, and 8 such paths in all (the other seven from `flush_i` through the release of one level into the level before); levels +308 ps; 142,676 cells | `make synth-vec_row_tree` |
+| `gn_pu_vec_row`, the row engine with its softmax step, the accumulators and the tree left untimed as black boxes, RSQRT as a model, same conditions | no negative slack | fails: -739 ps worst (`len_base_i` to `abuf_req_row_o`, a path from an input port to an output port) and 1,169 failing endpoints; softmax step -541 ps on 577 (`in_fmt_i` through the widening of X into its scale multipliers, 40 levels), scalar step +940 ps, read streams +734 ps, write pieces +657 ps; 1,127 paths from an input to an output; 499,456 cells without the accumulators and the tree | `make synth-vec_row_top` |
+| `gn_pu_vec_row_acc`, `gn_pu_vec_row_soft` alone, the whole row engine, `gn_pu_vec_rot`, `gn_pu_vec_act` and `gn_pu_vec`, same conditions | no negative slack | not run (builds written, not run on the shared host in the time available) | `make synth-vec_row_acc`, `make synth-vec_row_soft`, `make synth-vec_row`, `make synth-vec_rot`, `make synth-vec_act`, `make synth-pu_vec` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
+| `gn_accbuf`, the accumulator buffer of one PU (`gn_bankbuf` with 13 ports, 8 of them priority ports), same conditions | no negative slack | -1,006 ps on 13 endpoints, each a path from `req_valid_i` through the arbiter to `req_ready_o` (13 paths from an input port to an output port); banks +1,363 ps; 115,413 cells and 16 macros | `make synth-bankbuf` |
 | Full-size PU tile `gn_pu_tile` with the array and lanes as models, same conditions | no negative slack | 1,639,534 cells and 48 macros (Yosys statistics, with one array model and 16 lane models); synthesis took 2 h 11 min and 4.1 GB, above the target's own limit of one hour; setup slack and port paths not reported, the timing run was killed at 6.5 GB | `make synth-tile` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
 | Link credits, two routers, one channel each way | proof | proved (smtbmc k-induction, depth 12, 8 to 15 s) | `make formal-link` |
