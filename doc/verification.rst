@@ -2145,7 +2145,12 @@ Each row is run as follows.
    target with its selection, and the runner prints that it did and why. A
    kill of the whole target counts once the whole target passes without a
    selection (for ``test-pu`` and ``test-top``, once the killing case passes
-   alone). A stale case name therefore cannot hide a survivor.
+   alone). A stale case name therefore cannot hide a survivor. A survivor
+   listed in ``dv/known_failures.txt`` that names a case runs its whole
+   target only in ``make regress`` (``SUITE=regress``), because its whole
+   run is known to survive and costs up to 640 CPU seconds in ``test-pu``.
+   In CI it runs its case alone and is reported as the listed survivor it
+   is.
 4. A survivor, a kill that cannot be confirmed and a row that could not run
    each fail the target. A survivor listed in ``dv/known_failures.txt``
    (``mutants-run`` and the row) is reported as a known failure.
@@ -2162,8 +2167,8 @@ its run folders apart (the ``*_LOGS`` variables of the unit make files), so
 rows of one target run side by side. A row stops at its first kill. The
 runner prints one line per row, a line for each row that ran its whole
 target, the seconds of each build and case without a selection, a count line
-such as ``mutants: 263 rows, 245 killed, 2 proved, 2 waived, 14 survived (14
-listed), 20 ran their whole target`` and the ``N passed, N failed`` line that
+such as ``mutants: 263 rows, 254 killed, 3 proved, 2 waived, 4 survived (4
+listed), 0 ran their whole target`` and the ``N passed, N failed`` line that
 the test runner totals. ``scripts/mutants.py run --ids`` runs the named rows
 in a schema copy of their own, ``--copy`` applies each to a copy of the
 repository and runs its whole target, ``--status FILE`` rewrites a table of
