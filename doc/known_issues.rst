@@ -159,8 +159,8 @@ The checks below are missing or limited in this release.
      - The VECTOR tests of row operators, ROTARY and Y_LAYOUT were run against the design of this release, where those operators complete UNSUPPORTED and a KV entry completes FAILED as illegal, and every one of them failed on its record, its Y bytes or its reads (Test Plan, section 5.5). That shows that their checks can fail, but not that every expectation is right, and an error in a test can still show when the vector core lands. The element-wise tests pass.
    * - Edge values that the definitions and the edge-case table give differently
      - The edge-case table of section 9.2.6 of the interface specification gives ``B[0]`` for LAYERNORM with one valid element and ``l_prev`` in the state of a fully masked SOFTMAX_BLOCK row. The definitions give ``fma(+0, P[0], B[0])`` and ``fma(l_prev, 1, +0)``, which are +0 where ``B[0]`` or ``l_prev`` is -0. The model follows the definitions. The tests use no -0 there, so they do not depend on the difference.
-   * - The whole mutant table is not run in CI
-     - CI runs the 30 rows marked ``yes`` and ``make mutants-prove``, and ``make mutants`` runs every other row. The schema copy of the test plan (section 7.1) builds each testbench once for all rows, but it has not been run to the end over the whole table: two partial runs on a machine loaded to about 20 finished 9 rows, all killed. Until a whole run shows its time and its outcome for every row, the rows marked ``no`` stay out of CI, and the CI run does not print the counts of the whole table. Six rows survive their tests and are listed below (M11, M33, M52, M762, M806, M808). No row is waived. M23 and M885, which were, are now proved equivalent by ``make mutants-prove``.
+   * - Four surviving mutants and two waived ones
+     - CI runs every row of the mutant table but the waived and proved ones, each by its named case in the schema copy (test plan, section 7.1), and prints the counts of the whole table. Four rows survive their tests after a real effort and are listed below (M33, M52, M762, M806). In CI each of them runs its named case only, and its whole target runs in ``make regress``. M11 and M808 are waived, because each fault only makes an event earlier (the stop event by up to four cycles, a row of the sum tree by one cycle), which the specification bounds from above only, so no test against the specification can fail them and no equivalence proof can pass. M21, M23 and M885 are proved equivalent by ``make mutants-prove``. Many kills rest on a concurrent assertion alone, not on an output check, for example those of M05, M17, M29, M70, M72, M201, M701, M875 and M914.
    * - Size of the row engine's file
      - ``gn_pu_vec_row.sv`` holds 816 lines, about 680 of them logic, above the 600 lines of the coding rules. The response streams now use ``gn_pu_vec_rsp``, the write pieces ``gn_pu_vec_out`` and the variance step its own module, but the issue counters, the join and the softmax instance still share one file.
    * - SOFTMAX_BLOCK state reads of units of fewer than four rows
@@ -381,17 +381,17 @@ The failing test cases and missed targets are listed in the table.
      - Each case runs a GEMM whose activations exceed the 64 KB activation buffer (``M x roundup(K, 64) > 65536``), with the model's ``chunked_loads`` flag on (test plan, section 5.4). Chunked activation loads are not built, so every such GEMM completes UNSUPPORTED where the model expects its result. ``is_long_k`` and ``exactness_limit`` also hold IS GEMMs across K tiles, which pass in ``is_k_tiles_k4096``, but their cases at K = 16,384 with M of 8 and more need chunks. The cases stay listed until chunked loads are built.
    * - ``attention_gqa_contexts``, ``attention_mqa_contexts``, ``attention_masked_rows``, ``attention_extremes``, ``attention_slverr_mid``, ``attention_abort_replay``, ``attention_interlocks``, ``attention_head_groups``, ``attention_q_one_port``, ``attention_throttled``, ``attention_engine_reset_mid``, ``attention_then_gemm``, ``attention_after_kv_write``, ``attention_backpressure``, ``perf_attention`` (test-top), and in ``make regress`` ``attention_gqa_context_max``, ``attention_mqa_context_max``, ``attention_mqa_context_max_wide`` (test-top)
      - ATTENTION is not built (section 1), so every ATTENTION completes UNSUPPORTED where the model expects its result, and each test fails on that record, its Y bytes and its reads. The error, abort and reset cases also wait for a faulty burst or a stream position that never comes. ``attention_after_kv_write`` also writes MQA cache entries with Y_LAYOUT 1 and 2, which miss their bounds on this release (``vector_kv_entry_column`` below). The 9,400-cycle target (``perf_attention``) is not measured.
-   * - Mutant M11 (make regress)
-     - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. The epilogue's queue of read offsets and the feed's load tags are never cleared, so both stay busy until every buffer read of the stopped item has returned, and the weight FIFO data and the collector's lane reads that arrive after the stop are dropped. The fault is therefore not equivalent (the event and the next item come up to four cycles earlier), and an equivalence proof would fail on that cycle. A test could kill it only by checking the design's own event cycle instead of a bound of the specification, no proof was run, so the row stays open. On this release the PU testbench was built once with the fault in a copy of the repository, and ``cancel_sweep``, ``cancel_sweep_short_latency`` (348 cancels at read latencies of 1, 2 and 4 cycles, where the stopped item's last reads and write responses return inside the first cycles of the stop), ``cancel_mid_operator``, ``slverr_mid_operator``, ``stop_during_stalled_result_write_os`` and ``_is`` and ``thermal_cancel_order`` all passed on it. The whole of ``test-pu`` was not run with the fault.
-   * - Mutant M33 (make regress)
+   * - Mutant M11 (waived)
+     - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. The epilogue's queue of read offsets and the feed's load tags are never cleared, so both stay busy until every buffer read of the stopped item has returned, and the weight FIFO data and the collector's lane reads that arrive after the stop are dropped. The fault is therefore not equivalent (the event and the next item come up to four cycles earlier), and an equivalence proof would fail on that cycle. A test could kill it only by checking the design's own event cycle instead of a bound of the specification, no proof was run, so the row is waived, one of the two waivers that the table allows. On this release the PU testbench was built once with the fault in a copy of the repository, and ``cancel_sweep``, ``cancel_sweep_short_latency`` (348 cancels at read latencies of 1, 2 and 4 cycles, where the stopped item's last reads and write responses return inside the first cycles of the stop), ``cancel_mid_operator``, ``slverr_mid_operator``, ``stop_during_stalled_result_write_os`` and ``_is`` and ``thermal_cancel_order`` all passed on it. The whole of ``test-pu`` was not run with the fault.
+   * - Mutant M33 (test-array, whole target in make regress)
      - Setting the reset value of ``mul_valid_q`` in ``gn_pe`` to 1 survives ``test-array``, including ``reset_mid_tile``, which resets the array at random points of IS and OS tiles and checks the tiles that follow against the tile model. The flop only lets the accumulator load during reset and in the first cycle after it, while ``mul_last_q`` is still 0, so nothing is captured. An OS tile's first step starts from zero, and an IS step reads its left neighbour's accumulator only after that neighbour's own stage of the same step has written it, so by reading the fault is invisible at the array's ports. A proof needs the array, not the PE, as its top, because the PE's ``acc_o`` does differ. ``scripts/mutprove.py`` found the PE's ``acc_o`` different in the cycle after a two-cycle reset, as expected. Every ``test-array`` case already starts from random register contents (``--x-initial unique`` with ``+verilator+rand+reset+2``) and offers its first step in the first cycle after each reset, so the faulty accumulator is there, but no legal step reads it: only an OS step without its first flag as the first step after a reset would, and neither the sequencer nor the array's step protocol produces one. A check with the array at D = 8 as its top and that protocol as its input assumption (test plan, section 7.3) reached cycle 5 of its bounded check in 600 s without a difference and is undecided. A proof would also need an invariant per PE that ties the differing accumulator to the waves still in flight. The row stays open.
-   * - Mutant M806 (test-pu)
+   * - Mutant M806 (test-pu, whole target in make regress)
      - Letting a RSQRT result set a row's gain inside the drop window survives ``vector_rmsnorm_cancel``. By reading the fault is invisible at the ports of the PU. During a stop the flush clears every gain-ready flag, the stop lasts until the window has ended, which is longer than the tree, FMA and RSQRT path, and a clear is taken only when the PU is idle, with the scalar step empty. A check of the row engine alone, with a stop of one cycle, would show a difference that the PU never produces. A temporary monitor of the faulty line saw no difference in the SOFTMAX cases written for the other row-engine survivors, ``vector_softmax_after_clear`` among them. In ``vector_rmsnorm_cancel`` it saw one, a RSQRT result during a stop, which under the fault only writes a gain value that the next unit rewrites before it marks the gain ready. A proof would need the PU's stop sequence around the row engine, whose datapath is far larger than the proofs that finish in minutes, so no tool proof was run and the row stays open.
-   * - Mutant M808 (test-pu)
-     - Letting a level of the row engine's sum tree start a row while its previous result is still held survives ``vector_rmsnorm_bound_16x16_in0``. The fault makes the tree faster, not wrong. Every level of one to four steps is then ready again one cycle sooner, so back-to-back rows leave the tree every 7 cycles instead of every 8, and the next level always starts in the cycle that the held result is complete, so it is never overwritten before it is read. The specification bounds RMSNORM from above, so no test checked against the model and the bound can fail the row. ``vector_rows_behind_the_tree`` and the other new SOFTMAX cases start a level early in many cycles, with every Y byte as the model gives it, and the new assertion ``a_input_held_while_read``, which requires every level's input to stay unchanged while the level reads it, holds under the fault. The fault is not equivalent cycle by cycle, so no tool proof can pass, and the row stays open.
-   * - Mutant M762 (test-pu)
+   * - Mutant M808 (waived)
+     - Letting a level of the row engine's sum tree start a row while its previous result is still held survives ``vector_rmsnorm_bound_16x16_in0``. The fault makes the tree faster, not wrong. Every level of one to four steps is then ready again one cycle sooner, so back-to-back rows leave the tree every 7 cycles instead of every 8, and the next level always starts in the cycle that the held result is complete, so it is never overwritten before it is read. The specification bounds RMSNORM from above, so no test checked against the model and the bound can fail the row. ``vector_rows_behind_the_tree`` and the other new SOFTMAX cases start a level early in many cycles, with every Y byte as the model gives it, and the new assertion ``a_input_held_while_read``, which requires every level's input to stay unchanged while the level reads it, holds under the fault. The fault is not equivalent cycle by cycle, so no tool proof can pass, and the row is waived, one of the two waivers that the table allows.
+   * - Mutant M762 (test-pu, whole target in make regress)
      - Dropping the activation chain's flush state from its drop condition survives ``vector_activation_cancel``. The fault acts only in cycles after the flush has ended while the chain has not yet emptied. By reading there are none in the PU, because a stop lasts until the activation unit reports idle, with its chain empty, and a clear is taken only when the PU is idle, when every queue of the chain is empty and no group can be taken. A temporary monitor of the faulty line, in the new SOFTMAX cases, ``vector_activation_cancel`` and ``vector_rmsnorm_cancel``, saw a difference only in the cycle after a stop or a clear, each time with the chain and its queues empty. A proof of the activation unit with two lanes, its special-function units as boxes and the stop rule as an assumption on its busy output (``scripts/mutprove.py``, steps ``state`` and ``pdr``, 300 s) did not decide: ``abc pdr`` on the registers and outputs and the 30-cycle bounded check both timed out after 354 s wall and 111 s CPU. The row stays open.
-   * - Mutant M52 (make regress)
+   * - Mutant M52 (test-link)
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. A tool check with that rule as an assumption on the loaded configurations (``scripts/mutprove.py``, ``abc pdr`` on a miter from reset) proved 17 of its 52 properties before its 600 s limit. A later run on the merged miter, with every register asserted equal and a limit of 900 s, proved 17 of its 20 outputs and timed out on the rest, so the check is undecided and the row stays open. No test can kill the row, because a test that gives stream 2 a sink role fails the assertion on the design itself. A proof needs the invariant that stream 2's sink register stays empty, which ``abc pdr`` did not find among the router's doubled registers within the limit.
    * - Coverage target (make coverage)
      - The target is 90 % of the RTL's lines and branches once every unit runs at the top level. The ``GnCfgDual`` list reached 95.1 % of line points and 93.6 % of branch points of the RTL it elaborates (test plan, section 8.3), but six VECTOR files are not yet instantiated at the top level and are not measured, so the target is not claimed. The array's branches are below 90 % (87.5 %), and so are single files, the lowest being the branches of ``gn_pu_coll_slot`` (9 of 22) and ``gn_array_grid`` (8 of 16) and the lines of ``gn_cmd_fetch`` (75.0 %).
