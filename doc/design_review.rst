@@ -1210,3 +1210,28 @@ run on the RTL.
      - Low
      - Testbench only. A case with a row operator adds the bound of its largest unit run alone to the quiet limit. The RTL is unchanged.
      - ``vector_softmax_backpressure_seed179`` (test-pu) passes with all 12 items in 33,976 cycles against a bound of 49,777, and is no longer a known failure
+   * - 6
+     - CI ran 30 of the 263 mutant rows, each in a copy of its own at about 150 CPU seconds per PU row, and the CI run took 13,146 CPU seconds against 9,000, so the whole table could not join it. A survivor ran its whole target, up to 640 CPU seconds of ``test-pu``.
+     - High
+     - Every row names the case that kills it, and CI runs every row that is not waived or proved in one schema copy by that case, confirmed by the same case without a selection, with the whole target as the fallback. A listed survivor runs its whole target in ``make regress`` only. The top-level CI list keeps one case per feature and configuration, and the elaboration reads the PU tile, the PE and the vector lane once each.
+     - ``.ci/run`` on a fresh clone, measured on two cores and on six (test plan, section 2.1)
+   * - 7
+     - Section 9.2.7 of the interface specification read every X byte once, while the ``Tld`` term of section 12.2 charged a beat shared by two ROTARY units to both, and the design read it twice.
+     - Low
+     - Section 9.2.7 now states that such a beat is read by each unit, because X is an activation and the fetch-once rule binds weight and KV bytes.
+     - ``vector_rotary_d48_4`` and the other ROTARY cases of test-pu, which expect the shared beat twice
+   * - 8
+     - ROTARY and KV cache entries miss their bounds: the table row waits for a second read latency after the position, heads below 32 elements issue one head per block, and a column entry leaves the output stage one byte per piece (``vector_rotary_d24_6``, ``_d6_7``, ``_d16_8``, ``_d2_9`` and ``vector_rotary_entries``, test-pu).
+     - Medium
+     - Not fixed in this release. The cases stay in the suite as known failures with their figures.
+     - ``make test-pu-known``
+   * - 9
+     - The row engine, the rotary datapath, the output stage, the response unit and the activation unit were never synthesized, and ``gn_pu_coll`` missed 2.6 ns by 148 ps.
+     - Medium
+     - The output stage takes a two-entry input queue and a piece register, the row length reaches the special-function unit from a register, the position product is split into two 16-bit halves, the activation unit's exponential queue is sized to its wait, and the collective unit queues its own BROADCAST copy. The row engine's own logic, its tree, the rotary datapath, the activation unit and ``gn_pu_vec`` still fail timing or were not run, and the banked buffers keep their path from ``req_valid_i`` to ``req_ready_o``.
+     - ``make synth-vec_out`` (+917 ps), ``make synth-vec_rsp`` (+872 ps), ``make synth-coll`` (+0.9 ps), ``make synth-vec_row_top`` (-739 ps) and ``make synth-bankbuf`` (-1,006 ps). The rest is listed in Known Issues
+   * - 10
+     - ``dv/known_failures.txt`` said that Y_LAYOUT 1 and 2, the POLICY 0 table and the MOE legality rules were not built, after they were.
+     - Low
+     - The comments of the list name the present reasons, and ``errors_two_commands_backpressure``, whose failure lay in the test, runs a GEMM with longer rows after its base sequence.
+     - ``errors_two_commands_backpressure`` (test-top, harness seeds 1, 7 and 11)
