@@ -256,6 +256,8 @@ class Harness {
   std::vector<uint64_t> accepted;
   uint64_t steps = 0;
   bool backpressure = false;
+  // share of cycles with the write address and data ready under backpressure
+  int write_percent = 80;
   // the governor's critical flag, seen by the PU from the next cycle
   bool critical = false;
   uint64_t last_progress = 0;
@@ -399,8 +401,8 @@ class Harness {
     top->r_resp_i = r_resp;
     top->r_last_i = r_last;
 
-    top->aw_ready_i = random_ready(80);
-    top->w_ready_i = !hbm.aw_queue.empty() && random_ready(80);
+    top->aw_ready_i = random_ready(write_percent);
+    top->w_ready_i = !hbm.aw_queue.empty() && random_ready(write_percent);
     top->b_valid_i = !hbm.b_queue.empty() && hbm.b_queue.front().first <= cycle;
     top->b_id_i = 0;
     top->b_resp_i = hbm.b_queue.empty() ? 0 : hbm.b_queue.front().second;
