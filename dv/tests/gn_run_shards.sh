@@ -55,8 +55,14 @@ if [[ -n $target ]]; then
       held[$line_case]=1
     fi
   done < <(sed 's/#.*//' "$regress_list")
+  # against the whole list, because a +test or --test argument narrows the listing
+  if ! whole=$("$bench" --list) || [[ -z $whole ]]; then
+    echo "FAIL list ($bench gave no test list)"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
   for name in "${!held[@]}"; do
-    if ! grep -qx -- "$name" <<< "$listing"; then
+    if ! grep -qx -- "$name" <<< "$whole"; then
       echo "FAIL regress_only ($target has no test $name)"
       bad=1
     fi
