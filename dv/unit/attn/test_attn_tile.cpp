@@ -174,5 +174,6 @@ int main(int argc, char** argv) {
     }
   }
   std::printf("test-attn-tile: %u commands, %u failed\n", kCommands, failed);
+  std::printf("%u passed, %u failed\n", kCommands - failed, failed);
   return failed ? 1 : 0;
 }

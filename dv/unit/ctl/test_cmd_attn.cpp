@@ -222,5 +222,6 @@ int main(int argc, char** argv) {
   }
   std::printf("test-cmd-attn: %u bodies, %u legal (%u MQA, %u with Q ending at 2^32), %u mismatches\n", kBodies,
               legal, mqa_legal, at_limit, errors);
+  std::printf("%u passed, %u failed\n", kBodies - errors, errors);
   return errors ? 1 : 0;
 }

@@ -250,5 +250,6 @@ int main(int argc, char** argv) {
     }
   }
   std::printf("test-attn-desc: %u commands (%u with V below K), %u failed\n", kCommands, backwards, failed);
+  std::printf("%u passed, %u failed\n", kCommands - failed, failed);
   return failed ? 1 : 0;
 }

@@ -785,5 +785,6 @@ int main(int argc, char** argv) {
     return 1;
   }
   std::printf("test-vec-attn: %u of %u cases failed\n", failed, ran);
+  std::printf("%u passed, %u failed\n", ran - failed, failed);
   return failed ? 1 : 0;
 }
