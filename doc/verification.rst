@@ -333,6 +333,7 @@ Commit      Date       Passed    Failed   Known     Mutants killed
 6e7f35b     2026-12-21 see below 1        18        49 of 51 run
 46f68bb     2026-12-21 see below 0        see below 19 of 21 run
 SOFTMAX     2026-12-21 see below 0        see below see below
+ded628f     2026-12-21 none      see below none      none
 =========== ========== ========= ======== ========= ===============
 
 The run on 6e7f35b did not finish within its session, so its runner printed
@@ -383,6 +384,17 @@ rows M900 to M929 and rows M402, M404 and M405 were run in copies of their own
 ``test-pu-layout``, ``perf_dual`` and the regress-only ``GnCfgDual`` cases
 were not run on this release. The first partial runs of the schema copy are
 described in section 7.1.
+
+``make regress`` was started on ded628f, the head at the start of the
+session that built the whole-table mutant flow, the attention units, the
+selection table and the retimed vector units. Its elaboration of ``gn_top``
+was ended by the kernel's out-of-memory killer while other builds shared the
+machine, and the run was stopped before its tests ran, so it has no counts.
+No whole ``make regress`` ran on the RTL of that release. Its CI set ran
+three times on fresh clones (section 2.1), and every mutant row ran there by
+its case. The regress-only cases, ``test-pu-layout``, ``perf_dual``, the
+``GnCfgFull`` list and the whole targets of the four listed mutant survivors
+were not run on it.
 
 3 Cover points
 ==============
