@@ -333,7 +333,7 @@ Commit      Date       Passed    Failed   Known     Mutants killed
 6e7f35b     2026-12-21 see below 1        18        49 of 51 run
 46f68bb     2026-12-21 see below 0        see below 19 of 21 run
 SOFTMAX     2026-12-21 see below 0        see below see below
-ded628f     2026-12-21 none      see below none      none
+ded628f     2026-12-21 stopped   none     none      none
 =========== ========== ========= ======== ========= ===============
 
 The run on 6e7f35b did not finish within its session, so its runner printed
