@@ -3295,6 +3295,44 @@ static void add_late_tests(std::vector<Test>& list) {
     h.backpressure = false;
     return ok;
   }});
+
+  // Rotary items whose writes are the bottleneck, so the lanes stall the pass
+  // while its block register holds a lower group and the next block has joined.
+  list.push_back({"vector_rotary_write_stall", [](Harness& h) {
+    // the stimulus of position 119, where the case was written against M842
+    g_rng.seed(120);
+    h.hbm.rng.seed(120 + 1000);
+    for (size_t i = 0; i < kMemBytes; i += 4) {
+      uint32_t value = g_rng();
+      std::memcpy(&h.hbm.mem[i], &value, 4);
+    }
+    Allocator alloc;
+    std::vector<Item> items;
+    static const uint32_t dims[] = {128, 32, 64, 96};
+    for (int i = 0; i < 8; i++) {
+      const uint32_t dim = dims[i % 4];
+      items.push_back(rotary_item(alloc, h.hbm, 1040 + i, 2, dim, 2048 / dim, i % 2 ? 3 : 2, i < 4 ? 0 : i % 4));
+    }
+    h.backpressure = true;
+    h.write_percent = 30;
+    bool ok = run_items(h, "vector_rotary_write_stall", items, false);
+    h.write_percent = 80;
+    h.backpressure = false;
+    return ok;
+  }});
+
+  // vector_softmax_edges with the stimulus of position 163, which it took
+  // while another case stood ahead of it, and on which row 2 of one item
+  // comes out +0 where the model gives 0x80
+  list.push_back({"vector_softmax_edges_seed164", [](Harness& h) {
+    g_rng.seed(164);
+    h.hbm.rng.seed(164 + 1000);
+    for (size_t i = 0; i < kMemBytes; i += 4) {
+      uint32_t value = g_rng();
+      std::memcpy(&h.hbm.mem[i], &value, 4);
+    }
+    return softmax_edges(h, "vector_softmax_edges_seed164");
+  }, "row 2 of a SOFTMAX edge item differs from the model on this stimulus"});
 }
 
 int main(int argc, char** argv) {

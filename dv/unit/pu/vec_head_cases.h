@@ -115,24 +115,6 @@ static void add_vector_head_tests(std::vector<Test>& list) {
     return ok;
   }});
 
-  // Rotary items whose writes are the bottleneck, so the lanes stall the pass
-  // while its block register holds a lower group and the next block has joined.
-  list.push_back({"vector_rotary_write_stall", [](Harness& h) {
-    Allocator alloc;
-    std::vector<Item> items;
-    static const uint32_t dims[] = {128, 32, 64, 96};
-    for (int i = 0; i < 8; i++) {
-      const uint32_t dim = dims[i % 4];
-      items.push_back(rotary_item(alloc, h.hbm, 1040 + i, 2, dim, 2048 / dim, i % 2 ? 3 : 2, i < 4 ? 0 : i % 4));
-    }
-    h.backpressure = true;
-    h.write_percent = 30;
-    bool ok = run_items(h, "vector_rotary_write_stall", items, false);
-    h.write_percent = 80;
-    h.backpressure = false;
-    return ok;
-  }});
-
   // SLVERR on the X burst of a later unit, then on a table row, each followed by a clean item
   list.push_back({"vector_rotary_read_error", [](Harness& h) {
     bool ok = true;

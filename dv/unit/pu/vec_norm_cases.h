@@ -44,6 +44,42 @@ static Item softmax_item(Allocator& alloc, Hbm& hbm, int cmd_id, VecShape shape,
   return it;
 }
 
+// infinite, NaN, large, tied and tiny logits, masked rows, and valid lengths of 0 and past COLS
+static bool softmax_edges(Harness& h, const std::string& name) {
+  Allocator alloc;
+  std::vector<Item> items;
+  for (int i = 0; i < 4; i++) {
+    VecShape shape;
+    shape.in_fmt = 0;
+    shape.out_fmt = i;
+    shape.rows = 16;
+    shape.cols = i == 0 ? 5 : 40 + 37 * i;
+    items.push_back(softmax_item(alloc, h.hbm, 1020 + i, shape, true));
+  }
+  // (3e38, 2e38, 0) at SCALE 2 gives (0.5, 0.5, 0)
+  VecShape three;
+  three.in_fmt = 0;
+  three.out_fmt = 0;
+  three.rows = 1;
+  three.cols = 3;
+  three.len_en = 0;
+  Item it = softmax_item(alloc, h.hbm, 1025, three, false);
+  it.vb.scale = 2.0f;
+  static const uint32_t logits[] = {0x7F61B1E6u, 0x7F167699u, 0x00000000u};
+  std::memcpy(&h.hbm.mem[it.vb.x_addr], logits, sizeof(logits));
+  items.push_back(it);
+  // one SCALE that splits equal products by their residuals
+  VecShape split;
+  split.in_fmt = 0;
+  split.out_fmt = 0;
+  split.rows = 8;
+  split.cols = 40;
+  Item residual = softmax_item(alloc, h.hbm, 1026, split, true);
+  residual.vb.scale = 0.3f;
+  items.push_back(residual);
+  return run_items(h, name, items);
+}
+
 static void add_vector_softmax_tests(std::vector<Test>& list) {
   // every input and output format, rows that end inside a group, at 16 and 128
   // elements and at a 32 KB slot, and units of 16, 8, 4, 2 and 1 rows
@@ -65,41 +101,7 @@ static void add_vector_softmax_tests(std::vector<Test>& list) {
     return run_items(h, "vector_softmax_formats", items);
   }});
 
-  // infinite, NaN, large, tied and tiny logits, masked rows, and valid lengths of 0 and past COLS
-  list.push_back({"vector_softmax_edges", [](Harness& h) {
-    Allocator alloc;
-    std::vector<Item> items;
-    for (int i = 0; i < 4; i++) {
-      VecShape shape;
-      shape.in_fmt = 0;
-      shape.out_fmt = i;
-      shape.rows = 16;
-      shape.cols = i == 0 ? 5 : 40 + 37 * i;
-      items.push_back(softmax_item(alloc, h.hbm, 1020 + i, shape, true));
-    }
-    // (3e38, 2e38, 0) at SCALE 2 gives (0.5, 0.5, 0)
-    VecShape three;
-    three.in_fmt = 0;
-    three.out_fmt = 0;
-    three.rows = 1;
-    three.cols = 3;
-    three.len_en = 0;
-    Item it = softmax_item(alloc, h.hbm, 1025, three, false);
-    it.vb.scale = 2.0f;
-    static const uint32_t logits[] = {0x7F61B1E6u, 0x7F167699u, 0x00000000u};
-    std::memcpy(&h.hbm.mem[it.vb.x_addr], logits, sizeof(logits));
-    items.push_back(it);
-    // one SCALE that splits equal products by their residuals
-    VecShape split;
-    split.in_fmt = 0;
-    split.out_fmt = 0;
-    split.rows = 8;
-    split.cols = 40;
-    Item residual = softmax_item(alloc, h.hbm, 1026, split, true);
-    residual.vb.scale = 0.3f;
-    items.push_back(residual);
-    return run_items(h, "vector_softmax_edges", items);
-  }});
+  list.push_back({"vector_softmax_edges", [](Harness& h) { return softmax_edges(h, "vector_softmax_edges"); }});
 
   // products that round to one s and differ in e, in one group, across groups of a lane and
   // across lanes, each in both orders, so the larger residual must win the maximum
