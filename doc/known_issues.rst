@@ -255,8 +255,8 @@ The checks below are missing or limited in this release.
      - ``make synth-top``, run after the error merge of every command, the poison mask and the gathering filter were added, fails with 739 endpoints below zero. The distributor misses by up to 347 ps on 715 endpoints, from ``evt_i`` to its event register, and the command processor by 67 ps on seven, from the fetched header through the MOE decode to its span register (57 levels). The worst path, -396 ps, runs from ``work_ready_i`` through the distributor to ``work_valid_o``. The search through the ports of the units lists 6,023 paths from an input to an output, which pass through the register block (from ``apb_req_i`` to the error log, semaphores, counters and interrupts), the command processor (from the distributor's hold register to its work register, from the ring base registers to the ring), the distributor (``work_ready_i`` to ``work_valid_o``, the cancel outputs), the counters and the ring. None of them was fixed. The timing run was stopped after its report was written and before the timing model, so ``make synth-top`` ends in an error either way. The netlist holds 265,762 cells and 4 macros.
    * - The collective unit meets 2.6 ns with 1 ps to spare
      - ``make synth-coll`` found ten endpoints failing by up to 148 ps, from the item register through the writer's walk and its ready to ``link_src_valid_o``, because SRC_PU's own copy of a BROADCAST left only when the writer took it in the same cycle. The copy now waits for the writer in a two-entry queue, whose room gates the source valid, and the build passes with +0.9 ps. Its worst path runs from the item register through the source walk's block end to the last flag of ``link_src_flit_o`` (25 levels under the half-cycle output budget), so a change of the walk can make it fail. The timed netlist was taken before the queue's push was gated with the DMA queue's valid, a change of one gate on a path to a register.
-   * - The CI run exceeds its CPU budget
-     - The last CI run of this release (``.ci/run`` on a fresh clone, 8 cores, 8 job slots) passed in 1,927 s, 127 s over the 30 minutes, and 13,146 CPU seconds (user plus system), 46 % above the 9,000 allowed: lint 380, elaboration 1,118 and ``make test MUTANTS=ci`` 11,648. A ``GnCfgDual`` testbench build ran beside it for about 25 minutes. The run before it, on the same tree less the fix of a model check and two test changes, took 1,661 s and 11,120 CPU seconds with a mutant copy running beside it, and failed only that model check. The attempts at the budget before this release took 12,385 and 10,133 CPU seconds. SOFTMAX, its 16 PU cases, the new PU cases written against surviving mutants and the equivalence proof of M21 (about 170 CPU seconds) were added this release. The run before the last build change took 10,133 CPU seconds. The ``GnCfgDual`` testbench is now verilated hierarchically and the reference model is compiled once, which saved about 1,040 CPU seconds measured target by target (test plan, section 2.1), but the tests of the row engine, ROTARY, the KV entries, IS across K tiles and the POLICY 0 table, and the operators that now run instead of completing UNSUPPORTED, added more. No test was dropped. On a 2-core machine the same work is estimated at about 105 minutes, within the two hours of CI but without much room. CI runs the 30 mutant rows marked ``yes``, each in a copy of its own. The whole table in the schema copy (test plan, section 7.1) builds every row target's testbench again and runs each survivor's whole test. Two partial runs of it took 2,814 and 3,402 CPU seconds without reaching its end, so the whole table in CI is expected to push the run well past the budget and has not been measured. The other large items are the elaboration (53 % the ``check`` pass) and the 16-PU build.
+   * - The CI run on two cores has no margin
+     - CI now runs every row of the mutant table. On 8 cores ``.ci/run`` took 1,259 s and 8,025 CPU seconds (commit e3673c3), within the 30 minutes and the 9,000 CPU seconds. On two cores (``taskset -c 0,1``, commit a27e1dc) it took 5,832 s, 97.2 minutes, and 7,579 CPU seconds, but its ``GnCfgFull`` build was stopped by the out-of-memory killer while a second measurement ran beside it, so the two targets measured on ``GnCfgFull`` did not run. With them the run is put at about 101 minutes, just above the 100 minutes aimed at and within the two hours of CI. About a third of the two-core time is not CPU time of the run, because the mutant runner's builds and rows wait on one another while a core is free. The six rows in package functions each rebuild the PU testbench in a copy of their own (about 1,250 CPU seconds together), which a selection read from a package variable would avoid.
    * - The backpressure mode covers the HBM ports only
      - Host and MSI stalls are a mode of their own (test plan, section 5.7), never combined with the HBM backpressure mode, and the HBM write model never takes W before its AW.
    * - Units past the split size
