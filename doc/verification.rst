@@ -320,6 +320,34 @@ last run took 1,927 s with 1,181 CPU seconds more of this part and 30 mutant
 rows, so the 30 minutes depend on the wall time that the whole mutant table
 adds.
 
+The release that put every mutant row into CI was measured three times with
+``.ci/run`` on fresh clones with an empty home directory. The table gives the
+runs. Only the last one ran on the whole machine alone.
+
+============ ========== ============ ========= ====================================================
+Commit       Cores      Wall         CPU s     Note
+============ ========== ============ ========= ====================================================
+a27e1dc      2          5,832 s      7,579     ``taskset -c 0,1``. The ``GnCfgFull`` build was
+                                               stopped by the out-of-memory killer while the next
+                                               run shared the machine, so ``perf`` and
+                                               ``perf_reduce`` did not run, and the four attention
+                                               unit tests printed no closing line
+b1815d1      6          1,805 s      8,354     ``taskset -c 2-7``, beside the run above. Four
+                                               mutant rows whose cases no longer killed after the
+                                               vector units were retimed ran their whole target
+                                               (about 1,000 CPU s), and M842 survived
+e3673c3      8          1,259 s      8,025     Lint 200, elaboration 424, ``make test
+                                               MUTANTS=ci`` 7,401 CPU s, of which the mutant table
+                                               3,906. A new PU case had shifted the seeds of the
+                                               cases behind it, so ``vector_softmax_edges`` failed
+                                               and three rows ran their whole target
+============ ========== ============ ========= ====================================================
+
+The faults found by these runs were fixed in the commits after them: cases
+named for the rows that had run whole, the closing lines of the attention
+tests, M842 killed by ``vector_rotary_write_stall``, and the new case moved
+to the end of the PU list with the stimulus it was written on.
+
 2.2 Regression runs
 -------------------
 
