@@ -397,6 +397,8 @@ The failing test cases and missed targets are listed in the table.
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. A tool check with that rule as an assumption on the loaded configurations (``scripts/mutprove.py``, ``abc pdr`` on a miter from reset) proved 17 of its 52 properties before its 600 s limit. A later run on the merged miter, with every register asserted equal and a limit of 900 s, proved 17 of its 20 outputs and timed out on the rest, so the check is undecided and the row stays open. No test can kill the row, because a test that gives stream 2 a sink role fails the assertion on the design itself. A proof needs the invariant that stream 2's sink register stays empty, which ``abc pdr`` did not find among the router's doubled registers within the limit.
    * - Coverage target (make coverage)
      - The target is 90 % of the RTL's lines and branches once every unit runs at the top level. The ``GnCfgDual`` list reached 95.1 % of line points and 93.6 % of branch points of the RTL it elaborates (test plan, section 8.3), but six VECTOR files are not yet instantiated at the top level and are not measured, so the target is not claimed. The array's branches are below 90 % (87.5 %), and so are single files, the lowest being the branches of ``gn_pu_coll_slot`` (9 of 22) and ``gn_array_grid`` (8 of 16) and the lines of ``gn_cmd_fetch`` (75.0 %).
+   * - The per-unit timing of the PU is not complete
+     - Timing of record is per unit, with the half-cycle port budgets and no path from an input port to an output port, which composes only if every module is timed itself or holds only instances and wires. ``gn_pu`` holds a work queue and the muxes in front of the buffers, the DMA and the write coalescer, and it is neither timed alone nor moved into timed units. The row engine's own logic (``make synth-vec_row_top``, -739 ps and paths from input to output ports), its sum tree (-138 ps on ``in_full_i`` to ``in_release_o``), the banked buffers (``make synth-bankbuf``, -1,006 ps on ``req_valid_i`` to ``req_ready_o``) and the shared control (``make synth-top``, -396 ps through the distributor) fail, and the rotary datapath, the activation unit and ``gn_pu_vec`` have synthesis builds that were not run.
    * - Full-size PU tile synthesis takes over two hours (make synth-tile)
      - With the array and the lanes as models, ``make synth-tile`` stops at its limit of one hour (``SYN_TIMEOUT``). For one measurement the limit was lifted by hand after 57 minutes, and Yosys ended after 2 h 11 min in all (2 h 9 min of synthesis after 1.5 min of reading), with a peak of 4.1 GB. ABC took 4,245 s of it (61 %), the longest single modules being the accumulator buffer's ``gn_bankbuf`` (about eight minutes) and ``gn_seq_collect``, ``gn_seq_feed`` and ``gn_seq_epi`` (several minutes each), and the six ``check`` passes took 932 s. The netlist holds 1,639,534 cells and 48 macros besides the array and lane models. Its first timing run stopped after 5 minutes at 6.5 GB on a unit label without cells, which was then corrected, and the second was killed by signal 9 after 8 minutes 54 seconds at 6.5 GB, during the port-path search, on a shared machine, so the tile has no slack figures and no port-path result. Faster mapping of those modules, for example with more of them built once and used as models, was not tried.
    * - Paths from an input port to an output port (make synth)
