@@ -320,9 +320,9 @@ last run took 1,927 s with 1,181 CPU seconds more of this part and 30 mutant
 rows, so the 30 minutes depend on the wall time that the whole mutant table
 adds.
 
-The release that put every mutant row into CI was measured three times with
+The release that put every mutant row into CI was measured four times with
 ``.ci/run`` on fresh clones with an empty home directory. The table gives the
-runs. Only the last one ran on the whole machine alone.
+runs. Only the last two ran on the whole machine alone.
 
 ============ ========== ============ ========= ====================================================
 Commit       Cores      Wall         CPU s     Note
@@ -341,6 +341,10 @@ e3673c3      8          1,259 s      8,025     Lint 200, elaboration 424, ``make
                                                3,906. A new PU case had shifted the seeds of the
                                                cases behind it, so ``vector_softmax_edges`` failed
                                                and three rows ran their whole target
+9ac73ea      8          1,251 s      8,695     Passed. Lint 222, elaboration 474, ``make test
+                                               MUTANTS=ci`` 7,998 CPU s, of which the mutant table
+                                               3,939: 263 rows, 254 killed, 3 proved, 2 waived,
+                                               4 survived (4 listed)
 ============ ========== ============ ========= ====================================================
 
 The faults found by these runs were fixed in the commits after them: cases

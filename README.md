@@ -193,8 +193,8 @@ Each figure names the make target that measured it.
 | Link rate in steady state | one flit per cycle per hop | 96 flits in 96 cycles over 15 hops | `make test-link` |
 | Command ring protocol model, 3 PUs, 3 commands, 2 semaphores | no error | no error, 944,763 states | `make model-ring` |
 | Link credit model, 3 routers, bidirectional ring, credit depth 2, one queued forward-only item | no error | no error, 1,567,327 states, 8 covers, 11 of 11 model mutants caught | `make model-link` |
-| CI run, 8 cores, 8 job slots, every row of the mutant table | at most 30 minutes | 1,259 s on commit e3673c3 (lint 102 s and elaboration 251 s beside `make test MUTANTS=ci`, 1,259 s). That run failed one PU case on a stimulus that a new case had displaced, which also sent three mutant rows to their whole target; both were fixed in the next commit | `.ci/run` |
-| CI run, CPU time (user plus system) | at most 150 CPU-minutes (9,000 s) | 8,025 s in the same run (lint 200 s, elaboration 424 s, `make test MUTANTS=ci` 7,401 s, of which the mutant table 3,906 s) | `.ci/run` |
+| CI run, 8 cores, 8 job slots, every row of the mutant table | at most 30 minutes | 1,251 s on commit 9ac73ea, passed (lint 114 s and elaboration 291 s beside `make test MUTANTS=ci`, 1,251 s); mutants: 263 rows, 254 killed, 3 proved, 2 waived, 4 survived (4 listed) | `.ci/run` |
+| CI run, CPU time (user plus system) | at most 150 CPU-minutes (9,000 s) | 8,695 s in the same run (lint 222 s, elaboration 474 s, `make test MUTANTS=ci` 7,998 s, of which the mutant table 3,939 s); 8,025 s in the run before it on e3673c3 | `.ci/run` |
 | CI run on 2 cores (`taskset -c 0,1`), every row of the mutant table | at most 100 minutes (two-hour CI limit) | 5,832 s (97.2 minutes) and 7,579 CPU s on commit a27e1dc. The kernel's out-of-memory killer stopped the `GnCfgFull` testbench build while a second measurement ran beside it, so `perf` and `perf_reduce` (about 400 CPU s, some 4 minutes on two cores) did not run. With them the run is put at about 101 minutes | `.ci/run` |
 | Attention for one GQA group on one PU | at most 9,400 cycles | not built. The specification's cycle bound for the shape is 9,072 cycles | `make test-model` (bound only) |
 | Attention accuracy against float64 | 1 BF16 ulp on 99.9 %, 2 on all (the vector target) | not built in RTL. The specified arithmetic in the reference model: 32.0 % within 1 ulp, 45.6 % within 2, worst error 0.0074 of the range of V, because P is E4M3 (missed, see Known Issues) | `make test-py` |
