@@ -344,8 +344,9 @@ A command fetched after it is not dispatched before every work item of the
 failed command has finished or been stopped by the watchdog (section 10).
 The watchdog of a command that had already failed, whose expiry comes after
 the write, cancels only that command's items and does not halt again.
-STATUS.BUSY is 1 while a command is in flight. STATUS.IDLE is 1 when nothing
-is fetched, in flight or pending.
+STATUS.BUSY is 1 while a command is in flight. STATUS.IDLE is 1 when no
+command is being fetched or in flight, CMD_HEAD equals CMD_TAIL and no
+engine reset is running.
 
 The thermal registers are described in section 14. In them, bits outside the
 listed fields read zero and ignore writes. THERM_CODE[p], the bits of the
@@ -640,8 +641,8 @@ following holds.
   OUT_FMT is above 3.
 * SCALE is not a positive finite value, or V_SCALE is zero, infinite or a
   NaN.
-* OUT_SCALE is nonzero with FP32 or BF16 output, or zero, infinite or a NaN
-  with FP8 or INT8 output.
+* OUT_SCALE has any bit set (-0 included) with FP32 or BF16 output, or is
+  zero, infinite or a NaN with FP8 or INT8 output.
 * LEN_EN is 0 and LEN_ADDR is nonzero.
 * An address has a nonzero bit above bit 31, or a byte that the command
   reads (section 9.1.5) or writes lies at or above 2^32.
@@ -707,8 +708,8 @@ UNSUPPORTED.
   HIDDEN or Y_STRIDE below ``HIDDEN x osize``.
 * With ``S`` above 1, E_STRIDE is below ``Se``.
 * GATE_SCALE, X_SCALE, H_SCALE or D_SCALE is zero, infinite or a NaN, or
-  OUT_SCALE is zero, infinite or a NaN with FP8 or INT8 output, or nonzero
-  with FP32 or BF16 output.
+  OUT_SCALE is zero, infinite or a NaN with FP8 or INT8 output, or has any
+  bit set (-0 included) with FP32 or BF16 output.
 
 6.6 Completion ring
 -------------------
@@ -1617,8 +1618,7 @@ A GEMM with X_GATHER set completes UNSUPPORTED before it is committed, and
 touches no link and no HBM, when any of the conditions below holds. The
 shapes it leaves out run without X_GATHER.
 
-* DATAFLOW is 2, or DATAFLOW is 0 and ``2K < 3 x Ns``, so that the first rule
-  of section 8.6 does not give OS.
+* DATAFLOW is 2, or DATAFLOW is 0 and ``2K < 3 x Ns``, whatever K.
 * K is not a multiple of ``64 x P``.
 * ``P x roundup(M x Ks, 256)`` is above 65536 bytes, the size of the
   activation buffer.
@@ -1808,7 +1808,7 @@ code and negative zero count as zero. Row ``h`` of Q holds the 128 values
 Y_STRIDE + j x osize``, with ``osize`` 4, 2, 1 and 1 bytes for OUT_FMT 0 to 3.
 SCALE normally holds the product of the Q and K scales and ``1/sqrt(128)``,
 and V_SCALE the scale of V. With LEN_EN clear, LEN_ADDR must be zero, and
-with FP32 or BF16 output, OUT_SCALE must be zero.
+with FP32 or BF16 output, OUT_SCALE must have no bit set (-0 is illegal).
 
 9.1.2 KV cache layouts
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2105,8 +2105,9 @@ element ``i >= n`` is written as the encoding of +0 in OUT_FMT (all bits
 zero). Except where section 9.2.5 says otherwise, the result ``y`` of an
 element is converted to OUT_FMT by step 4 of the GEMM epilogue (section 8.3),
 with OUT_SCALE for FP8 E4M3 and INT8. OUT_SCALE is used only for those two
-formats and must be zero with FP32 and BF16 output. REQUANT takes no
-OUT_SCALE, so its OUT_SCALE must be zero.
+formats and must have no bit set with FP32 and BF16 output, so -0 is
+illegal there. REQUANT takes no OUT_SCALE, so its OUT_SCALE must have no bit
+set.
 
 9.2.3 Number handling
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2560,7 +2561,8 @@ b`` in its own memory. SRC_PU writes its own copy too, unless DST_ADDR equals
 SRC_ADDR and DST_STRIDE equals SRC_STRIDE, in which case it writes nothing.
 Non-members read and write nothing.
 
-SRC_PU reads each beat of its rows once, as weight-class reads. The block
+SRC_PU reads each beat of its rows once, as weight-class reads, unless it
+is the only member and writes nothing, when it reads nothing. The block
 travels along the open chain from SRC_PU towards both chain ends at once, and
 every member on the way keeps a copy as the flits pass. A row of ROW_BYTES
 that is not a multiple of 64 ends in a partial flit, whose lane mask names

@@ -279,8 +279,6 @@ The checks below are missing or limited in this release.
      - The DMA and the vector core accept it, but it departs from the rule that a stalled request is held.
    * - The error record waits for the failed command's items
      - STATUS.ERR_HALT is set at the failure, and the error record and IRQ_STATUS.ERROR follow when every item of the command has finished, for a collective when it retires (interface specification, section 10). This holds for a watchdog failure too, so a stopped item that drains slowly delays them. A new failure after CLEAR_ERROR, or an engine reset, pushes a waiting record early with the fields merged so far, which can then differ from the completion record.
-   * - A watchdog expiry after a command's first error halts the ring again
-     - The expiry cancels the command's unfinished items through the same abort as a first failure, so it sets STATUS.ERR_HALT even when software has written CLEAR_ERROR since, and aborts the commands fetched after it (interface specification, section 10). It pushes no second record. Only the case without CLEAR_ERROR is tested (``watchdog_after_error``, test-top, and ``watchdog_after_error``, test-ctl).
    * - A hung item whose transaction is never answered
      - The watchdog cancels a hung item, but the item still drains, so an AR or write burst that is never accepted, or a read that is never answered, keeps its command from retiring and its PU from going idle. Neither the watchdog nor an engine reset then recovers the block, only ``rst_ni`` (interface specification, section 10). ``watchdog_after_error`` releases its held ports 3,000 cycles after the expiry.
    * - ERR_PU_MASK of a gathering GEMM leaves out poisoned members
