@@ -237,9 +237,9 @@ failures that run to their end.
    * - ``vector_reset_offsets``
      - Engine reset at 41 points of a GELU's start, each followed by a GEMM and a GELU
      - ``vector_engine_reset``, ``vector_row_engine_reset``
-   * - ``random_short_k``, ``errors_two_commands_backpressure``, ``vector_edge_inputs``, ``vector_units_rotary``, ``vector_rotary``, ``vector_rotary_cancel``, ``vector_illegal``, ``vector_backpressure``, ``vector_rows_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_kv_entry_column``, ``vector_kv_entry_pieces``
+   * - ``random_short_k``, ``errors_two_commands_backpressure``, ``vector_edge_inputs``, ``vector_units_rotary``, ``vector_rotary``, ``vector_rotary_cancel``, ``vector_illegal``, ``vector_rows_backpressure``, ``vector_slverr_read_layernorm``, ``vector_slverr_write_layernorm``, ``vector_kv_entry_column``, ``vector_kv_entry_pieces``
      - Known failures (``dv/known_failures.txt``) that run to their end, 3 to 20 CPU seconds each. The known failures that end at once stay in CI
-     - ``vector_row_slverr_read`` for a VECTOR read error, and ``make test-pu``, which runs VECTOR items under backpressure
+     - ``vector_slverr_read``, ``vector_slverr_write`` and ``vector_row_slverr_read`` for VECTOR errors, ``vector_backpressure`` and ``make test-pu`` for VECTOR items under backpressure
    * - The 29 ``*_profile2`` and ``*_host_stall`` cases listed in ``dv/tests/regress_only.txt``, ``perf_reduce_profile2``, ``vector_requant_profile2``, ``engine_reset_in_traffic_profile2``, ``errors_two_commands_host_stall`` and ``irq_coalescing``
      - Further GEMM, REDUCE, VECTOR, ring and error tests under HBM timing profile 2 or the host and MSI stalls (section 5.7)
      - ``gemv_int8_os_profile2``, ``registers_host_stall``, ``irq_coalescing_host_stall``
@@ -1561,7 +1561,9 @@ and ``reduce_converter_extremes`` pass, and so do ``vector_units_elementwise``,
 ``vector_edge_subnormal``, ``vector_edge_fp8_input``,
 ``vector_edge_fp8_output``, ``vector_edge_int8_output``,
 ``vector_edge_bf16_overflow`` and ``vector_reset_offsets`` of the second
-table. Every other test uses an operator that completes UNSUPPORTED or, for
+table. ``vector_backpressure``, ``vector_slverr_read`` and
+``vector_slverr_write`` run the built operators and pass, and their cases
+with LAYERNORM, TOPK and SOFTMAX_BLOCK are listed. Every other test uses an operator that completes UNSUPPORTED or, for
 the KV entries, a Y_LAYOUT that the design rejects, fails and is listed in
 ``dv/known_failures.txt``. The test ``unsupported`` stages a legal SOFTMAX
 as its unbuilt VECTOR operator. SOFTMAX now runs, and the model expects it
@@ -1572,7 +1574,7 @@ Each test compares every HBM byte of every PU with the model, so a Y byte,
 a SOFTMAX_BLOCK state or a write outside them that differs fails it. It
 compares every completion record, checks every read beat against the beats
 of section 9.2.7 (each X, X2, P, B, LEN, position and state beat once per
-PU, a rotary table row once per unit) and checks every command from its
+PU, a rotary table row once per unit and a ROTARY X beat once per unit that touches it) and checks every command from its
 CMD_TAIL write to its record against ``vector_bound``, except where the
 test injects an error or a reset or runs under backpressure. Operands are
 drawn separately for every PU of the mask from fixed seeds. FP8 and INT8
@@ -1599,12 +1601,15 @@ range with some saturation. With LEN_EN, the valid lengths are drawn from 0,
    * - ``vector_ordering``
      - 100 / 250
      - Section 7.3 with write responses slower than reads: GEMM output as the X of RMSNORM and its FP8 output as the X of the next GEMM on one PU, an in-place GELU (Y over X) after a SiLU that read the same X and before a DEQUANT that reads the result, two commands writing one Y, a VECTOR output carried by BROADCAST to the last PU and read there by SOFTMAX, REDUCE sums read by SiLU on ROOT before a GEMM, and a VECTOR on one PU released by the semaphore signal of a VECTOR on the other, closed by a BARRIER
-   * - ``vector_backpressure``
+   * - ``vector_backpressure``, ``vector_backpressure_layernorm_topk_block``
      - 150 / 60
-     - Three rounds of eight operators and a GEMM under one doorbell on masks of one and both PUs, under backpressure, with every stall kind seen
+     - Three rounds of eight operators on masks of one and both PUs, under backpressure, with every stall kind seen. Both cases draw every command of a round. The first stages SOFTMAX, ROTARY, ADD, MUL and REQUANT with a GEMM behind them under one doorbell, and the second LAYERNORM, TOPK and SOFTMAX_BLOCK
    * - ``vector_slverr_read``, ``vector_slverr_write``
      - 150 / 60
-     - SLVERR on an X2 read burst, or on a Y write burst, in the middle of a 16-unit ADD on the last PU: FAILED with code 0x01 or 0x03 and the burst address, the next VECTOR ABORTED, one error record, one MSI, ports drained, no fetch while halted, then a clean LAYERNORM and GEMM on the same PU
+     - SLVERR on an X2 read burst, or on a Y write burst, in the middle of a 16-unit ADD on the last PU: FAILED with code 0x01 or 0x03 and the burst address, the next VECTOR (SILU) ABORTED, one error record, one MSI, ports drained, no fetch while halted, then a clean GEMM on the same PU
+   * - ``vector_slverr_read_layernorm``, ``vector_slverr_write_layernorm``
+     - 150 / 60
+     - The same error and recovery, then a clean LAYERNORM and GEMM on the same PU
    * - ``vector_engine_reset``
      - 150 / 60
      - Engine reset while both PUs run a 16-unit ADD with write bursts open: every open burst completes before the reset ends, CMD_HEAD at the tail, no records, then a clean VECTOR on each PU

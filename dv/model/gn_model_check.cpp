@@ -788,9 +788,15 @@ void check_vector_engine() {
   rotary.aux_addr   = 0x600000;
   model.hbm[0].write_u32(rotary.aux_addr, 3);
   const VectorRegions table = vector_regions(rotary, model.hbm[0]);
-  check(table.reads.size() == 4 && table.reads[2].begin == 0x500000 + 3 * 384 &&
-            table.reads[3].begin == table.reads[2].begin,
+  check(table.reads.size() == 5 && table.reads[3].begin == 0x500000 + 3 * 384 &&
+            table.reads[4].begin == table.reads[3].begin,
         "ROTARY of two units reads its table row twice");
+  check(table.reads[1].end == rotary.x_addr + 4 * 2016 && table.reads[2].begin == table.reads[1].end,
+        "FP32 units of 21 heads of 96 meet on a beat boundary");
+  rotary.in_fmt              = VecFmt::kFp8;
+  const VectorRegions shared = vector_regions(rotary, model.hbm[0]);
+  check(shared.reads[1].end == rotary.x_addr + 2048 && shared.reads[2].begin == rotary.x_addr + 1984,
+        "FP8 units of 21 heads of 96 both read the beat that holds element 2016");
 
   // KV cache entries keep Y_LAYOUT in the slot and write only the entry
   VectorBody entry = add_body(1, 128);

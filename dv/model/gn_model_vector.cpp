@@ -57,11 +57,18 @@ VectorRegions vector_regions(const VectorBody& body, const SparseMemory& memory)
     regions.reads.push_back(beats_of(body.aux_addr, body.aux_addr + 4 * rows));
   }
 
-  // sources of every row, whatever its valid length
-  const bool second = body.op == VecOp::kAdd || body.op == VecOp::kMul;
+  // Sources of every row, whatever its valid length. ROTARY reads X per unit
+  // of whole heads, so a beat that two units share is read twice.
+  const bool     second = body.op == VecOp::kAdd || body.op == VecOp::kMul;
+  const uint64_t isize  = vec_in_size(body.in_fmt);
+  const uint64_t span   = body.op == VecOp::kRotary && body.head_dim != 0
+                              ? kUnitElems / body.head_dim * body.head_dim
+                              : cols;
   for (uint64_t row = 0; row < rows; ++row) {
     const uint64_t x = body.x_addr + row * body.x_stride;
-    regions.reads.push_back(beats_of(x, x + cols * vec_in_size(body.in_fmt)));
+    for (uint64_t first = 0; first < cols; first += span) {
+      regions.reads.push_back(beats_of(x + first * isize, x + std::min(cols, first + span) * isize));
+    }
     if (second) {
       const uint64_t x2 = body.x2_addr + row * body.x2_stride;
       regions.reads.push_back(beats_of(x2, x2 + cols * vec_in_size(body.in2_fmt)));

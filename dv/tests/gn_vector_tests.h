@@ -829,25 +829,49 @@ void test_vector_ordering(Bench& b) {
 // Backpressure, errors and resets
 // ============================================================================
 
-void test_vector_backpressure(Bench& b) {
+bool unbuilt_operator(VecOp op) {
+  return op == VecOp::kLayerNorm || op == VecOp::kTopk || op == VecOp::kSoftmaxBlock;
+}
+
+// Three rounds of eight operators on masks of one and both PUs under one
+// doorbell each. Every body is drawn in both cases, so each command keeps its
+// shape, formats, mask and tag, and a case stages either the operators that
+// the PU runs, with a GEMM behind them, or the others.
+void vector_backpressure(Bench& b, bool built) {
   b.model.vector_built = true;
   std::mt19937_64 random(0x5500);
   uint64_t        tag = 0x5500;
   const VecOp     ops[] = {VecOp::kSoftmax, VecOp::kLayerNorm, VecOp::kRotary, VecOp::kAdd, VecOp::kMul,
                            VecOp::kRequant, VecOp::kTopk, VecOp::kSoftmaxBlock};
   for (unsigned round = 0; round < 3 && !b.sb.hung; ++round) {
+    unsigned staged = 0;
     for (VecOp op : ops) {
       const VecFmt in  = kEveryFormat[(round + tag) % 4];
       const VecFmt out = out_formats(op)[(round + tag) % out_formats(op).size()];
       VectorBody   body = random_body(random, op, in, out, kEveryFormat[round], VecAct::kGelu);
-      b.sb.stage(vector_command(b, body, static_cast<uint16_t>(1u + tag % all_pus(b.model.config())), tag));
+      if (unbuilt_operator(op) != built) {
+        b.sb.stage(vector_command(b, body, static_cast<uint16_t>(1u + tag % all_pus(b.model.config())), tag));
+        ++staged;
+      }
       ++tag;
     }
-    b.sb.stage(b.sb.gemm(spec(8, 96, 48, kInt8, kOutBf16, 1), tag++));
+    if (built) {
+      b.sb.stage(b.sb.gemm(spec(8, 96, 48, kInt8, kOutBf16, 1), tag));
+      ++staged;
+    }
+    ++tag;
     b.sb.doorbell();
-    b.sb.drain(9, 4 * kDrainBudget);
+    b.sb.drain(staged, 4 * kDrainBudget);
   }
   check_stalls(b);
+}
+
+void test_vector_backpressure(Bench& b) {
+  vector_backpressure(b, true);
+}
+
+void test_vector_backpressure_layernorm_topk_block(Bench& b) {
+  vector_backpressure(b, false);
 }
 
 // Runs until every armed fault has been hit, or the block has nothing left
@@ -874,8 +898,9 @@ CmdSlot long_vector(Bench& b, unsigned pu, uint64_t tag) {
 
 // An error response on a read or on a write in the middle of the operator.
 // The command fails with the specified code and address, later commands are
-// aborted, and the PU runs a clean VECTOR and GEMM afterwards.
-void vector_error(Bench& b, bool write) {
+// aborted, and the PU runs a clean GEMM afterwards, after a clean LAYERNORM
+// when asked.
+void vector_error(Bench& b, bool write, bool layernorm) {
   b.model.vector_built = true;
   b.sb.irregular       = true;
   const unsigned pu    = b.model.config().num_pu - 1;
@@ -904,16 +929,26 @@ void vector_error(Bench& b, bool write) {
   b.model.faults.push_back(HbmFault{pu, fault.address, write ? kErrWrSlverr : kErrRdSlverr, seen.hit_addr});
   check_halt_and_recover(b, 1);
 
-  b.single(vector_command(b, edge_body(VecOp::kLayerNorm, 3, 300), bit(pu), 0x5603));
+  if (layernorm) {
+    b.single(vector_command(b, edge_body(VecOp::kLayerNorm, 3, 300), bit(pu), 0x5603));
+  }
   b.single(b.sb.gemm(spec(8, 64, 32, kInt8, kOutFp32, bit(pu)), 0x5604));
 }
 
 void test_vector_slverr_read(Bench& b) {
-  vector_error(b, false);
+  vector_error(b, false, false);
 }
 
 void test_vector_slverr_write(Bench& b) {
-  vector_error(b, true);
+  vector_error(b, true, false);
+}
+
+void test_vector_slverr_read_layernorm(Bench& b) {
+  vector_error(b, false, true);
+}
+
+void test_vector_slverr_write_layernorm(Bench& b) {
+  vector_error(b, true, true);
 }
 
 // Engine reset while both PUs are in the middle of a VECTOR with write
@@ -1410,8 +1445,12 @@ const std::vector<TestCase>& vector_tests() {
       {"vector_pu_masks", test_vector_pu_masks, 150, 60, Group::kBoth},
       {"vector_ordering", test_vector_ordering, 100, 250, Group::kDual},
       {"vector_backpressure", test_vector_backpressure, 150, 60, Group::kDual, Traffic::kBackpressure},
+      {"vector_backpressure_layernorm_topk_block", test_vector_backpressure_layernorm_topk_block, 150, 60,
+       Group::kDual, Traffic::kBackpressure},
       {"vector_slverr_read", test_vector_slverr_read, 150, 60, Group::kDual},
       {"vector_slverr_write", test_vector_slverr_write, 150, 60, Group::kDual},
+      {"vector_slverr_read_layernorm", test_vector_slverr_read_layernorm, 150, 60, Group::kDual},
+      {"vector_slverr_write_layernorm", test_vector_slverr_write_layernorm, 150, 60, Group::kDual},
       {"vector_engine_reset", test_vector_engine_reset, 150, 60, Group::kDual},
       {"vector_abort", test_vector_abort, 150, 60, Group::kDual},
       {"vector_illegal", test_vector_illegal, 150, 60, Group::kDual},
