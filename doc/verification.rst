@@ -240,6 +240,9 @@ failures that run to their end.
    * - ``random_short_k``, ``errors_two_commands_backpressure``, ``vector_edge_inputs``, ``vector_units_rotary``, ``vector_rotary``, ``vector_rotary_cancel``, ``vector_illegal``, ``vector_rows_backpressure``, ``vector_slverr_read_layernorm``, ``vector_slverr_write_layernorm``, ``vector_kv_entry_column``, ``vector_kv_entry_pieces``
      - Known failures (``dv/known_failures.txt``) that run to their end, 3 to 20 CPU seconds each. The known failures that end at once stay in CI
      - ``vector_slverr_read``, ``vector_slverr_write`` and ``vector_row_slverr_read`` for VECTOR errors, ``vector_backpressure`` and ``make test-pu`` for VECTOR items under backpressure
+   * - ``watchdog_item_start_sweep``, ``is_k_tiles_cancel_sweep``, ``thermal_is_k_tiles_sweep``
+     - Further stop points and K lengths, 32 shapes, 23 points and five K lengths
+     - ``watchdog_item_start``, ``is_k_tiles_cancel``, ``thermal_is_k_tiles``
    * - The 29 ``*_profile2`` and ``*_host_stall`` cases listed in ``dv/tests/regress_only.txt``, ``perf_reduce_profile2``, ``vector_requant_profile2``, ``engine_reset_in_traffic_profile2``, ``errors_two_commands_host_stall`` and ``irq_coalescing``
      - Further GEMM, REDUCE, VECTOR, ring and error tests under HBM timing profile 2 or the host and MSI stalls (section 5.7)
      - ``gemv_int8_os_profile2``, ``registers_host_stall``, ``irq_coalescing_host_stall``
@@ -904,6 +907,9 @@ test that injects an error or a reset).
    * - ``errors_later_first``
      - 150 / 60
      - A long GEMM on PU 0 with a read SLVERR deep in its weight stream and a later GEMM on PU 1 with a read DECERR on its first X read. Both FAILED with their own fields, the NOP behind them ABORTED, the two error records in the order of the failures and one MSI, then a clean GEMM
+   * - ``watchdog_item_start``, ``watchdog_item_start_sweep``
+     - 20 / 60
+     - WATCHDOG 4 and one OS GEMM (DATAFLOW 1, N = 32) with an FP32 or BF16 residual on PU 0 or PU 1, so the expiry falls as the item starts. FAILED with code 0x07, ERR_PU_MASK 0 and ERR_ADDR 0, the NOP behind it ABORTED, one error record of PU 0xFF and one MSI, ports drained, no fetch while halted, then the same GEMM with the watchdog off, bit-exact and within its bound. M = 1, K = 32 and M = 8, K = 128 in CI, every M from 1 to 8 with K of 32, 64, 96 and 128 in the sweep
 
 5.1 Collective tests
 --------------------
@@ -1228,6 +1234,9 @@ with the collective tests (section 5.1).
    * - ``thermal_throttle_m32``
      - 150 / 60
      - A GEMM with M = 32 in the 32x32 shape on PU 1 at duty 4: bit-exact, MACs, at least 16 / 4 cycles per step, the read allowance
+   * - ``thermal_is_k_tiles``, ``thermal_is_k_tiles_sweep``
+     - 150 / 60
+     - PU 1 reads 560 (throttle flag set, critical not) while IS GEMMs across K tiles run on it (M = 2 in the 8x128 shape, N = 64, DATAFLOW 2) at THERM_DUTY 8 and then 1. Each is bit-exact, within the throttled bound of section 12.3, no faster than ``16 / N`` cycles per step less one window, and within the read allowance. K = 2C in CI, K of 2C to 6C in steps of C in the sweep
 
 5.3 Attention tests
 -------------------
@@ -1480,6 +1489,10 @@ the tests, all on ``GnCfgDual`` except ``policy_table_full``.
      - 150 / 60
      - CI
      - SLVERR on a weight burst of the second K tile of an IS item (M = 8, K = 256) with a NOP behind it that retires ABORTED, and an engine reset after 2,000 R beats of an IS item with 32 K tiles, each followed by GEMMs that must pass
+   * - ``is_k_tiles_cancel``, ``is_k_tiles_cancel_sweep``
+     - 20 / 60
+     - CI, regress (sweep)
+     - An IS GEMM over two K tiles (M = 2, K = 152, N = 64, FP8, DATAFLOW 2), run clean once (422 cycles), then stopped by a WATCHDOG of ``p`` cycles and by CTRL.ENG_RESET written ``p`` cycles after the doorbell. The expiry gives the watchdog record of ``watchdog_item_start`` and the reset leaves no record, CMD_HEAD at the tail and quiet ports, and each stop is followed by the same GEMM, bit-exact and within its bound. ``p`` is 92 and 114 in CI and every second cycle from 70 to 114 in the sweep
    * - ``is_k_tiles_backpressure``
      - 150 / 60
      - CI
@@ -1668,6 +1681,9 @@ drifts from the definitions fails there too.
    * - ``vector_kv_entry_column``, ``vector_kv_entry_pieces``
      - 150 / 60
      - ROTARY on PU 0 and REQUANT on every PU (LEN 90 on odd tokens) into MQA panels filled with random bytes, Y_LAYOUT 1 and 2, tokens 0, 5, 31, 33 and 63. Only the entry's bytes change and at most 128 bytes are strobed, the entry equals the plain row of the same command, and the column entry's bound is 64 cycles above the plain row's
+   * - ``vector_kv_column_short_heads``
+     - 150 / 60
+     - ROTARY column entries (Y_LAYOUT 1, FP8, OUT_SCALE 4.0) with HEAD_DIM 16, 8, 4 and 2 on PU 0 and PU 1, tokens 0, 7, 33 and 62 of panels filled with random bytes. Every entry byte of the design against the plain row of the same command on the model, exactly 128 bytes strobed, every other byte of the panels against the fill, and each command within its bound, 64 cycles above the plain row's
    * - ``vector_edge_masked_row``, ``vector_edge_masked_elementwise``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_nan_elementwise``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_edge_squares_below``, ``vector_edge_subnormal``, ``vector_edge_fp8_input``, ``vector_edge_fp8_output``, ``vector_edge_int8_output``, ``vector_edge_bf16_overflow``
      - 150 / 60
      - One row of the edge-case table each, the masked row and the NaN row split into row and element-wise operators, with the stated results checked on the model

@@ -381,6 +381,21 @@ Outcome Model::execute(const CmdSlot& slot) {
     // The code, the address and the record's PU come from the lowest PU with
     // an error of its own (section 10). A gathering GEMM lists only the PUs
     // with errors of their own, not the members that took a poisoned slice.
+    // A watchdog expiry gives the fields only when no PU met an error first.
+    const auto expired = std::find(watchdog_tags.begin(), watchdog_tags.end(), header.tag);
+    if (expired != watchdog_tags.end()) {
+      watchdog_tags.erase(expired);
+      if (!faulted) {
+        record.status        = kStatusFailed;
+        record.err_code      = kErrWatchdog;
+        outcome.error        = true;
+        outcome.error_record = ErrRecord{kErrWatchdog, header.opcode, kPuNone, record.seq, 0};
+        err_halt             = true;
+        mark_outputs(slot, true);
+        retire(outcome, header);
+        return outcome;
+      }
+    }
     if (faulted) {
       record.status        = kStatusFailed;
       record.err_code      = first_fault.code;

@@ -103,9 +103,10 @@ class Model {
   // and record, and its error record comes before the earlier one's.
   std::vector<uint64_t> early_failures;
 
-  // Tags of collectives whose watchdog expires. Such a collective fails with
-  // code 0x07 as an error of PU 0xFF unless a PU reports another error, and
-  // ERR_PU_MASK is left open on its members (Known Issues, section 2).
+  // Tags of collectives and GEMMs whose watchdog expires. Such a command
+  // fails with code 0x07 as an error of PU 0xFF unless a PU reports another
+  // error. A GEMM then has ERR_PU_MASK 0, and a collective leaves it open on
+  // its members (Known Issues, section 2).
   std::vector<uint64_t> watchdog_tags;
 
   // ==========================================================================

@@ -688,6 +688,24 @@ void check_error_rules() {
             model.err_log.back().seq == earlier.record.seq,
         "the log holds the records in the order of the failures");
   check(model.execute(encode_header(nop)).record.status == kStatusAborted, "the next command is aborted");
+
+  // watchdog expiry of a GEMM, alone and behind a PU error
+  model.clear_error();
+  model.err_log.clear();
+  slot.words[1] = 0x78;
+  model.watchdog_tags.push_back(0x78);
+  const Outcome expired = model.execute(slot);
+  check(expired.record.status == kStatusFailed && expired.record.err_code == kErrWatchdog &&
+            expired.record.err_pu_mask == 0 && expired.record.err_addr == 0 && model.err_log.size() == 1 &&
+            model.err_log.back().pu == 0xFF && model.watchdog_tags.empty(),
+        "a GEMM watchdog expiry fails with 0x07 of PU 0xFF and ERR_PU_MASK 0");
+  model.clear_error();
+  model.watchdog_tags.push_back(0x78);
+  model.faults.push_back(HbmFault{1, args.x_addr, kErrRdDecerr, args.x_addr});
+  const Outcome reported = model.execute(slot);
+  check(reported.record.err_code == kErrRdDecerr && reported.record.err_pu_mask == 2 &&
+            model.watchdog_tags.empty(),
+        "a PU error before the expiry gives the fields");
 }
 
 
