@@ -237,9 +237,12 @@ failures that run to their end.
    * - ``vector_reset_offsets``
      - Engine reset at 41 points of a GELU's start, each followed by a GEMM and a GELU
      - ``vector_engine_reset``, ``vector_row_engine_reset``
-   * - ``random_short_k``, ``errors_two_commands_backpressure``, ``vector_edge_inputs``, ``vector_units_rotary``, ``vector_rotary``, ``vector_rotary_cancel``, ``vector_illegal``, ``vector_backpressure``, ``vector_rows_backpressure``, ``vector_slverr_read``, ``vector_slverr_write``, ``vector_kv_entry_column``, ``vector_kv_entry_pieces``
+   * - ``random_short_k``, ``errors_two_commands_backpressure``, ``vector_edge_inputs``, ``vector_units_rotary``, ``vector_rotary``, ``vector_rotary_cancel``, ``vector_illegal``, ``vector_rows_backpressure``, ``vector_slverr_read_layernorm``, ``vector_slverr_write_layernorm``, ``vector_kv_entry_column``, ``vector_kv_entry_pieces``
      - Known failures (``dv/known_failures.txt``) that run to their end, 3 to 20 CPU seconds each. The known failures that end at once stay in CI
-     - ``vector_row_slverr_read`` for a VECTOR read error, and ``make test-pu``, which runs VECTOR items under backpressure
+     - ``vector_slverr_read``, ``vector_slverr_write`` and ``vector_row_slverr_read`` for VECTOR errors, ``vector_backpressure`` and ``make test-pu`` for VECTOR items under backpressure
+   * - ``watchdog_item_start_sweep``, ``is_k_tiles_cancel_sweep``, ``thermal_is_k_tiles_sweep``
+     - Further stop points and K lengths, 32 shapes, 23 points and five K lengths
+     - ``watchdog_item_start``, ``is_k_tiles_cancel``, ``thermal_is_k_tiles``
    * - The 29 ``*_profile2`` and ``*_host_stall`` cases listed in ``dv/tests/regress_only.txt``, ``perf_reduce_profile2``, ``vector_requant_profile2``, ``engine_reset_in_traffic_profile2``, ``errors_two_commands_host_stall`` and ``irq_coalescing``
      - Further GEMM, REDUCE, VECTOR, ring and error tests under HBM timing profile 2 or the host and MSI stalls (section 5.7)
      - ``gemv_int8_os_profile2``, ``registers_host_stall``, ``irq_coalescing_host_stall``
@@ -904,6 +907,9 @@ test that injects an error or a reset).
    * - ``errors_later_first``
      - 150 / 60
      - A long GEMM on PU 0 with a read SLVERR deep in its weight stream and a later GEMM on PU 1 with a read DECERR on its first X read. Both FAILED with their own fields, the NOP behind them ABORTED, the two error records in the order of the failures and one MSI, then a clean GEMM
+   * - ``watchdog_item_start``, ``watchdog_item_start_sweep``
+     - 20 / 60
+     - WATCHDOG 4 and one OS GEMM (DATAFLOW 1, N = 32) with an FP32 or BF16 residual on PU 0 or PU 1, so the expiry falls as the item starts. FAILED with code 0x07, ERR_PU_MASK 0 and ERR_ADDR 0, the NOP behind it ABORTED, one error record of PU 0xFF and one MSI, ports drained, no fetch while halted, then the same GEMM with the watchdog off, bit-exact and within its bound. M = 1, K = 32 and M = 8, K = 128 in CI, every M from 1 to 8 with K of 32, 64, 96 and 128 in the sweep
 
 5.1 Collective tests
 --------------------
@@ -1228,6 +1234,9 @@ with the collective tests (section 5.1).
    * - ``thermal_throttle_m32``
      - 150 / 60
      - A GEMM with M = 32 in the 32x32 shape on PU 1 at duty 4: bit-exact, MACs, at least 16 / 4 cycles per step, the read allowance
+   * - ``thermal_is_k_tiles``, ``thermal_is_k_tiles_sweep``
+     - 150 / 60
+     - PU 1 reads 560 (throttle flag set, critical not) while IS GEMMs across K tiles run on it (M = 2 in the 8x128 shape, N = 64, DATAFLOW 2) at THERM_DUTY 8 and then 1. Each is bit-exact, within the throttled bound of section 12.3, no faster than ``16 / N`` cycles per step less one window, and within the read allowance. K = 2C in CI, K of 2C to 6C in steps of C in the sweep
 
 5.3 Attention tests
 -------------------
@@ -1480,6 +1489,10 @@ the tests, all on ``GnCfgDual`` except ``policy_table_full``.
      - 150 / 60
      - CI
      - SLVERR on a weight burst of the second K tile of an IS item (M = 8, K = 256) with a NOP behind it that retires ABORTED, and an engine reset after 2,000 R beats of an IS item with 32 K tiles, each followed by GEMMs that must pass
+   * - ``is_k_tiles_cancel``, ``is_k_tiles_cancel_sweep``
+     - 20 / 60
+     - CI, regress (sweep)
+     - An IS GEMM over two K tiles (M = 2, K = 152, N = 64, FP8, DATAFLOW 2), run clean once (422 cycles), then stopped by a WATCHDOG of ``p`` cycles and by CTRL.ENG_RESET written ``p`` cycles after the doorbell. The expiry gives the watchdog record of ``watchdog_item_start`` and the reset leaves no record, CMD_HEAD at the tail and quiet ports, and each stop is followed by the same GEMM, bit-exact and within its bound. ``p`` is 92 and 114 in CI and every second cycle from 70 to 114 in the sweep
    * - ``is_k_tiles_backpressure``
      - 150 / 60
      - CI
@@ -1561,7 +1574,9 @@ and ``reduce_converter_extremes`` pass, and so do ``vector_units_elementwise``,
 ``vector_edge_subnormal``, ``vector_edge_fp8_input``,
 ``vector_edge_fp8_output``, ``vector_edge_int8_output``,
 ``vector_edge_bf16_overflow`` and ``vector_reset_offsets`` of the second
-table. Every other test uses an operator that completes UNSUPPORTED or, for
+table. ``vector_backpressure``, ``vector_slverr_read`` and
+``vector_slverr_write`` run the built operators and pass, and their cases
+with LAYERNORM, TOPK and SOFTMAX_BLOCK are listed. Every other test uses an operator that completes UNSUPPORTED or, for
 the KV entries, a Y_LAYOUT that the design rejects, fails and is listed in
 ``dv/known_failures.txt``. The test ``unsupported`` stages a legal SOFTMAX
 as its unbuilt VECTOR operator. SOFTMAX now runs, and the model expects it
@@ -1572,7 +1587,7 @@ Each test compares every HBM byte of every PU with the model, so a Y byte,
 a SOFTMAX_BLOCK state or a write outside them that differs fails it. It
 compares every completion record, checks every read beat against the beats
 of section 9.2.7 (each X, X2, P, B, LEN, position and state beat once per
-PU, a rotary table row once per unit) and checks every command from its
+PU, a rotary table row once per unit and a ROTARY X beat once per unit that touches it) and checks every command from its
 CMD_TAIL write to its record against ``vector_bound``, except where the
 test injects an error or a reset or runs under backpressure. Operands are
 drawn separately for every PU of the mask from fixed seeds. FP8 and INT8
@@ -1599,12 +1614,15 @@ range with some saturation. With LEN_EN, the valid lengths are drawn from 0,
    * - ``vector_ordering``
      - 100 / 250
      - Section 7.3 with write responses slower than reads: GEMM output as the X of RMSNORM and its FP8 output as the X of the next GEMM on one PU, an in-place GELU (Y over X) after a SiLU that read the same X and before a DEQUANT that reads the result, two commands writing one Y, a VECTOR output carried by BROADCAST to the last PU and read there by SOFTMAX, REDUCE sums read by SiLU on ROOT before a GEMM, and a VECTOR on one PU released by the semaphore signal of a VECTOR on the other, closed by a BARRIER
-   * - ``vector_backpressure``
+   * - ``vector_backpressure``, ``vector_backpressure_layernorm_topk_block``
      - 150 / 60
-     - Three rounds of eight operators and a GEMM under one doorbell on masks of one and both PUs, under backpressure, with every stall kind seen
+     - Three rounds of eight operators on masks of one and both PUs, under backpressure, with every stall kind seen. Both cases draw every command of a round. The first stages SOFTMAX, ROTARY, ADD, MUL and REQUANT with a GEMM behind them under one doorbell, and the second LAYERNORM, TOPK and SOFTMAX_BLOCK
    * - ``vector_slverr_read``, ``vector_slverr_write``
      - 150 / 60
-     - SLVERR on an X2 read burst, or on a Y write burst, in the middle of a 16-unit ADD on the last PU: FAILED with code 0x01 or 0x03 and the burst address, the next VECTOR ABORTED, one error record, one MSI, ports drained, no fetch while halted, then a clean LAYERNORM and GEMM on the same PU
+     - SLVERR on an X2 read burst, or on a Y write burst, in the middle of a 16-unit ADD on the last PU: FAILED with code 0x01 or 0x03 and the burst address, the next VECTOR (SILU) ABORTED, one error record, one MSI, ports drained, no fetch while halted, then a clean GEMM on the same PU
+   * - ``vector_slverr_read_layernorm``, ``vector_slverr_write_layernorm``
+     - 150 / 60
+     - The same error and recovery, then a clean LAYERNORM and GEMM on the same PU
    * - ``vector_engine_reset``
      - 150 / 60
      - Engine reset while both PUs run a 16-unit ADD with write bursts open: every open burst completes before the reset ends, CMD_HEAD at the tail, no records, then a clean VECTOR on each PU
@@ -1663,6 +1681,9 @@ drifts from the definitions fails there too.
    * - ``vector_kv_entry_column``, ``vector_kv_entry_pieces``
      - 150 / 60
      - ROTARY on PU 0 and REQUANT on every PU (LEN 90 on odd tokens) into MQA panels filled with random bytes, Y_LAYOUT 1 and 2, tokens 0, 5, 31, 33 and 63. Only the entry's bytes change and at most 128 bytes are strobed, the entry equals the plain row of the same command, and the column entry's bound is 64 cycles above the plain row's
+   * - ``vector_kv_column_short_heads``
+     - 150 / 60
+     - ROTARY column entries (Y_LAYOUT 1, FP8, OUT_SCALE 4.0) with HEAD_DIM 16, 8, 4 and 2 on PU 0 and PU 1, tokens 0, 7, 33 and 62 of panels filled with random bytes. Every entry byte of the design against the plain row of the same command on the model, exactly 128 bytes strobed, every other byte of the panels against the fill, and each command within its bound, 64 cycles above the plain row's
    * - ``vector_edge_masked_row``, ``vector_edge_masked_elementwise``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_nan_elementwise``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_edge_squares_below``, ``vector_edge_subnormal``, ``vector_edge_fp8_input``, ``vector_edge_fp8_output``, ``vector_edge_int8_output``, ``vector_edge_bf16_overflow``
      - 150 / 60
      - One row of the edge-case table each, the masked row and the NaN row split into row and element-wise operators, with the stated results checked on the model

@@ -688,6 +688,24 @@ void check_error_rules() {
             model.err_log.back().seq == earlier.record.seq,
         "the log holds the records in the order of the failures");
   check(model.execute(encode_header(nop)).record.status == kStatusAborted, "the next command is aborted");
+
+  // watchdog expiry of a GEMM, alone and behind a PU error
+  model.clear_error();
+  model.err_log.clear();
+  slot.words[1] = 0x78;
+  model.watchdog_tags.push_back(0x78);
+  const Outcome expired = model.execute(slot);
+  check(expired.record.status == kStatusFailed && expired.record.err_code == kErrWatchdog &&
+            expired.record.err_pu_mask == 0 && expired.record.err_addr == 0 && model.err_log.size() == 1 &&
+            model.err_log.back().pu == 0xFF && model.watchdog_tags.empty(),
+        "a GEMM watchdog expiry fails with 0x07 of PU 0xFF and ERR_PU_MASK 0");
+  model.clear_error();
+  model.watchdog_tags.push_back(0x78);
+  model.faults.push_back(HbmFault{1, args.x_addr, kErrRdDecerr, args.x_addr});
+  const Outcome reported = model.execute(slot);
+  check(reported.record.err_code == kErrRdDecerr && reported.record.err_pu_mask == 2 &&
+            model.watchdog_tags.empty(),
+        "a PU error before the expiry gives the fields");
 }
 
 
@@ -788,9 +806,15 @@ void check_vector_engine() {
   rotary.aux_addr   = 0x600000;
   model.hbm[0].write_u32(rotary.aux_addr, 3);
   const VectorRegions table = vector_regions(rotary, model.hbm[0]);
-  check(table.reads.size() == 4 && table.reads[2].begin == 0x500000 + 3 * 384 &&
-            table.reads[3].begin == table.reads[2].begin,
+  check(table.reads.size() == 5 && table.reads[3].begin == 0x500000 + 3 * 384 &&
+            table.reads[4].begin == table.reads[3].begin,
         "ROTARY of two units reads its table row twice");
+  check(table.reads[1].end == rotary.x_addr + 4 * 2016 && table.reads[2].begin == table.reads[1].end,
+        "FP32 units of 21 heads of 96 meet on a beat boundary");
+  rotary.in_fmt              = VecFmt::kFp8;
+  const VectorRegions shared = vector_regions(rotary, model.hbm[0]);
+  check(shared.reads[1].end == rotary.x_addr + 2048 && shared.reads[2].begin == rotary.x_addr + 1984,
+        "FP8 units of 21 heads of 96 both read the beat that holds element 2016");
 
   // KV cache entries keep Y_LAYOUT in the slot and write only the entry
   VectorBody entry = add_body(1, 128);
