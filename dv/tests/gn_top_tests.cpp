@@ -1371,6 +1371,7 @@ const std::vector<TestCase>& vector_tests();
 #include "gn_profile_tests.h"
 #include "gn_gemm_long_tests.h"
 #include "gn_attention_tests.h"
+#include "gn_collective_order_tests.h"
 
 // Weight read errors of PU 1 on the first four bursts of its weight stream
 // (offsets 0, 16, 32 and 48 KB, one burst of every panel), which are issued
@@ -1423,6 +1424,7 @@ const std::vector<TestCase>& every_test() {
     list.insert(list.end(), error_rule_tests().begin(), error_rule_tests().end());
     list.insert(list.end(), long_gemm_tests().begin(), long_gemm_tests().end());
     list.insert(list.end(), attention_tests().begin(), attention_tests().end());
+    list.insert(list.end(), collective_order_tests().begin(), collective_order_tests().end());
     return list;
   }();
   return tests;
