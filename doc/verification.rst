@@ -153,7 +153,7 @@ The table below gives the set that runs each group of tests.
    * - ``gn_top`` tests on ``GnCfgDual`` only (``make test-top``)
      - One case per feature and configuration, every case but those of the next table
      - Every case
-   * - ``gn_top`` tests written for any PU count (49 tests)
+   * - ``gn_top`` tests written for any PU count (54 tests)
      - On ``GnCfgDual`` unless the next table moves them, except ``perf_reduce``, which runs on ``GnCfgFull``
      - On both configurations
    * - ``perf`` (``GnCfgFull`` only)
@@ -228,6 +228,9 @@ failures that run to their end.
    * - ``policy_table_full`` (``GnCfgFull``)
      - The 16-PU build
      - ``policy_table_dual``
+   * - ``reduce_sparse_then_reduce``, ``reduce_sparse_then_broadcast``, ``reduce_sparse_then_allgather`` (``GnCfgFull``)
+     - The 16-PU build, with a REDUCE over every PU but PU 0 ahead of a collective over every PU
+     - None
    * - ``vector_units_softmax``, ``vector_units_rmsnorm``, ``vector_units_layernorm``
      - Unit shapes of the longer row operators, whose bounds (``vector_bound`` of the model) add up to 33,858, 32,172 and 60,349 cycles
      - ``vector_units_softmax_block``, ``vector_units_topk``, ``vector_units_elementwise``
@@ -910,8 +913,10 @@ test that injects an error or a reset).
 
 The collective tests are written for any PU count and run in ``make
 test-top`` on ``GnCfgDual`` and in ``make test-top-full`` on ``GnCfgFull``,
-except ``reduce_two_pu_interleave``, which needs the two-PU ring. CI runs
-them on ``GnCfgDual`` and ``perf_reduce`` on ``GnCfgFull`` (section 2.1). The tests
+except ``reduce_two_pu_interleave`` and the three ``reduce_root_*`` cases,
+which run on ``GnCfgDual`` only, and the three ``reduce_sparse_*`` cases,
+which run on ``GnCfgFull`` only. CI runs them on ``GnCfgDual`` and
+``perf_reduce`` on ``GnCfgFull`` (section 2.1). The tests
 that still miss a cycle bound are listed in ``dv/known_failures.txt``. Each
 test compares every byte of HBM on every PU with the reference model, so a
 write outside a destination row, a write by a non-member or a wrong guard
@@ -1116,6 +1121,46 @@ schedule.
      - Both
      - 150 / 60
      - The reduce target's block to ROOT 3 (ROOT 0), with member PU 9 (PU 1) reading 590 from 400 cycles after the doorbell. FAILED with code 0x08, ERR_PU_MASK of PU 9 and ROOT, address 0, the error record of PU 9, the NOP and GEMM behind it ABORTED, the ring halted within the retire limit of section 12.3, no AR from the member once critical, THERMAL raised, then recovery by cooling, popping the log and CLEAR_ERROR, and a clean REDUCE within its bound
+   * - ``reduce_then_broadcast_at_root``
+     - Both
+     - 24 / 60
+     - A REDUCE of 1 row of 96 columns over every PU to the last PU (SCALE 1, FP32, SRC_STRIDE 768, DST_STRIDE 448, a 4 KB aligned SRC_ADDR) and a BROADCAST from PU 0 of 2 rows of 1,008 bytes (both strides 1,088), made visible by one CMD_TAIL write with no BARRIER between them. The BROADCAST is committed while ROOT still converts its sums, and ROOT must take its flits into its own BROADCAST item. Both records, every byte and every read, within the sum of the bounds
+   * - ``reduce_then_allgather_at_root``
+     - Both
+     - 24 / 60
+     - The same REDUCE followed by a chain all-gather over every PU of the same block shape
+   * - ``reduce_then_gathered_gemm``
+     - Both
+     - 24 / 60
+     - The same REDUCE followed by an OS-S GEMM with X_GATHER over every PU (M 8, K ``128 P``, 64 columns per PU), whose members take their slices from the links. Both records, Y bytes, reads, the own-slice reads and the sum of the bounds
+   * - ``collective_write_error_then_next``
+     - Both
+     - 24 / 8
+     - The REDUCE and BROADCAST pair with SLVERR on ROOT's first output burst, answered 4, 16, 28 and 40 cycles late in four rounds, so that ROOT's item stops and drains while the BROADCAST reaches it. The REDUCE FAILED with code 0x03 and the burst address, the BROADCAST ABORTED, the error halt within the sum of the bounds plus 1,000 cycles, recovery, and a clean BROADCAST after each round and a clean REDUCE at the end
+   * - ``collective_reset_then_next``
+     - Both
+     - 24 / 60
+     - The same pair with CTRL.ENG_RESET written 60, 75, 90 and 120 cycles after the doorbell. The reset ends within 2,000 cycles, records written before it match the model, no record for the cancelled commands, quiet ports, then a clean BROADCAST and REDUCE after each reset
+   * - ``reduce_root_stop_then_gemm``
+     - Dual
+     - 150 / 60
+     - A REDUCE on PU 0 alone (ROOT 0, 1 row of 93 columns, FP32, SCALE 1, SRC_ADDR at 256 modulo 512, SRC_STRIDE 1,024) with read port 0 of PU 0 at 31 cycles and port 1 at 20, and SLVERR on the one burst of port 0. FAILED with code 0x01, recovery, then an OS GEMM on PU 0 (M 4, K 256, N 64, INT8, FP32) with SLVERR on its first weight burst, which must halt the ring FAILED with code 0x01 within the bound of the same GEMM run clean, and then the clean GEMM, bit-exact within its bound
+   * - ``reduce_root_stop_three_rows``
+     - Dual
+     - 150 / 60
+     - The same with 3 rows and SLVERR on the port-0 burst of row 0, at port-0 latencies of 35 and 47 cycles
+   * - ``reduce_root_reset_then_clean``
+     - Dual
+     - 150 / 60
+     - A REDUCE of 2 rows of 57 columns to ROOT 0 (SRC_ADDR and port latencies as above) with CTRL.ENG_RESET written 71 cycles after the doorbell on PU 0 alone and 74 cycles after it on PUs 0 and 1. The reset ends, then a clean GEMM on PU 0 and a clean REDUCE of the same shape, each within its bound
+   * - ``reduce_sparse_then_reduce``
+     - Full
+     - 20 / 60
+     - A REDUCE of 1 row of 63 columns over PU_MASK 0xFFFE to ROOT 15, then a REDUCE of 1 row of 32 columns over every PU to ROOT 0 at a 4 KB aligned SRC_ADDR, whose upstream direction holds no chunk. Each exact and within its bound
+   * - ``reduce_sparse_then_broadcast``, ``reduce_sparse_then_allgather``
+     - Full
+     - 20 / 60
+     - The same first REDUCE, then a BROADCAST from PU 0 or a chain all-gather over every PU of 1 row of 256 bytes at a 4 KB aligned SRC_ADDR, so that no source reads pseudo-channel 1
 
 The model's results are checked independently by ``make test-py``: the
 REDUCE sums modulo 2^64 and their conversion to every OUT_FMT from partials

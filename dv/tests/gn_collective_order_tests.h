@@ -290,10 +290,16 @@ void sparse_reduce_then(Bench& b, const CmdSlot& second) {
   first.rows       = 1;
   first.cols       = 63;
   b.single(reduce_command(b, first, decode_header(second).tag - 1));
-  b.single(second);
+  b.sb.stage(second);
+  b.sb.doorbell();
+  std::printf("reduce_sparse: doorbell of the second command at cycle %llu\n",
+              static_cast<unsigned long long>(b.hw.cycle()));
+  b.sb.drain(1, kDrainBudget);
 }
 
-// SRC_ADDR is 4 KB aligned, a multiple of 512 as the case needs.
+// The second command reads one row of 256 bytes from a 4 KB aligned source,
+// so no source reads pseudo-channel 1 and every second source walk holds no
+// block.
 void test_reduce_sparse_then_reduce(Bench& b) {
   ReduceSpec every = target_block(0xFFFF, 0);
   every.rows       = 1;
@@ -301,12 +307,21 @@ void test_reduce_sparse_then_reduce(Bench& b) {
   sparse_reduce_then(b, reduce_command(b, every, 0x5201));
 }
 
+MoveSpec one_channel_row() {
+  MoveSpec row;
+  row.mask      = 0xFFFF;
+  row.src_pu    = 0;
+  row.rows      = 1;
+  row.row_bytes = 256;
+  return row;
+}
+
 void test_reduce_sparse_then_broadcast(Bench& b) {
-  sparse_reduce_then(b, broadcast_command(b, short_broadcast(b.model.config()), 0x5211));
+  sparse_reduce_then(b, broadcast_command(b, one_channel_row(), 0x5211));
 }
 
 void test_reduce_sparse_then_allgather(Bench& b) {
-  MoveSpec gather = short_broadcast(b.model.config());
+  MoveSpec gather = one_channel_row();
   gather.steps    = 15;
   sparse_reduce_then(b, shift_command(b, gather, 0x5221));
 }
