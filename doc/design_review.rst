@@ -1235,3 +1235,41 @@ run on the RTL.
      - Low
      - The comments of the list name the present reasons, and ``errors_two_commands_backpressure``, whose failure lay in the test, runs a GEMM with longer rows after its base sequence.
      - ``errors_two_commands_backpressure`` (test-top, harness seeds 1, 7 and 11)
+
+17 Wide activation review
+=========================
+
+The activations of SILU, GELU and MUL were redefined in a wide form
+(interface specification, sections 9.2.4 and 9.2.5), because MUL with ACT 1
+or 2 lost a product with a large X2 whenever the activation fell below the
+FP32 range. The changed text was given, with the requirements, to a reviewer
+who had no part in it. The reviewer worked the cases below in exact rational
+arithmetic with the project's own tables, and found the exponent range, the
+clamp of EXPW at -256, the special cases, the ``1 (+) e`` step and the
+unchanged issue cycles sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - MUL with ACT 1, ``x = -100``, ``x2 = 2^-11``, INT8 output, OUT_SCALE 2^127. ``y`` rounds to -2^-149, so the scored value ``y (x) OUT_SCALE`` is -2.384e-7 against -3.0905e-7, 37.9 BF16 ulp. ACT 0 and DEQUANT take the same path (51 ulp at ``x = 2^-75``, ``x2 = 1.4 x 2^-74``). The fault is older than the change.
+     - Medium
+     - Not fixed. The target is not rewritten, and the miss is listed in Known Issues as a missed requirement for these inputs.
+     - None. The figures come from the review's exact arithmetic
+   * - 2
+     - SILU at ``x`` = 0xC2CA469B. The wide product rounds ``x x SIGMOIDW(x)`` = -860.50001 x 2^-149 to the tie -860.5 x 2^-149, and FP32 then gives -860 x 2^-149 where one rounding gives -861 x 2^-149. The edge-case table said that the activations round into the subnormal range once.
+     - Low
+     - The edge-case row now states the two roundings with this example. The definition itself was already exact.
+     - ``make test-py`` checks the model's SILU to the bit against an independent reading of the definitions
+   * - 3
+     - The float64 reference of GELU in the tanh form cancels for negative ``x``, giving -0 at ``x = -13``, so a reference computed literally would score the defect case as correct.
+     - Low
+     - Section 9.2.8 names the logistic form ``x sigma(t)`` with ``sigma(t) = exp(t) / (1 + exp(t))`` for negative ``t``.
+     - ``make test-vec-accuracy``
+

@@ -367,6 +367,8 @@ The failing test cases and missed targets are listed in the table.
      - Reason
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
+   * - Vector accuracy of FP8 and INT8 outputs scaled up from the FP32 subnormal range
+     - Missed requirement for these inputs. Section 9.2.8 of the interface specification scores an FP8 or INT8 element on ``y (x) OUT_SCALE``, and ``y`` is rounded to FP32 first, subnormals kept. When ``y`` lies in the FP32 subnormal range and OUT_SCALE is large, that rounding is magnified by OUT_SCALE. MUL with ACT 1, ``x = -100``, ``x2 = 2^-11``, INT8 output and OUT_SCALE 2^127 gives ``y = -2^-149`` and a scored value of -2.384e-7 against -3.0905e-7, 37.9 BF16 ulp (48.6 with ``x2 = 1.25 x 2^-11``). MUL with ACT 0 (``x = 2^-75``, ``x2 = 1.4 x 2^-74``) gives 51 ulp, and DEQUANT takes the same path. The figures were worked in exact arithmetic in the design review (design review record, section 17), not measured by a make target, and no test draws such inputs. One rounding of the product with OUT_SCALE included would meet the target and was not adopted in this release.
    * - ``vector_softmax_edges_seed164`` (test-pu-known)
      - ``vector_softmax_edges`` run with the stimulus of position 163 of the PU case list instead of its own (162), which it took while a new case stood ahead of it. Row 2 of one item comes out as +0 (0x00) in every element where the model gives 0x80. The cause was not analysed, so it is not known whether the row engine, the output conversion or the testbench's edge-value fill is at fault. The case is kept as a case of its own, and ``vector_softmax_edges`` keeps its own stimulus and passes.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)
