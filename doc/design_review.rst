@@ -1266,7 +1266,7 @@ unchanged issue cycles sound.
      - SILU at ``x`` = 0xC2CA469B. The wide product rounds ``x x SIGMOIDW(x)`` = -860.50001 x 2^-149 to the tie -860.5 x 2^-149, and FP32 then gives -860 x 2^-149 where one rounding gives -861 x 2^-149. The edge-case table said that the activations round into the subnormal range once.
      - Low
      - The edge-case row now states the two roundings with this example. The definition itself was already exact.
-     - ``make test-py`` checks the model's SILU to the bit against an independent reading of the definitions
+     - ``make test-vec-accuracy`` checks the model's SILU, GELU and MUL to the bit against an independent reading of the definitions, the stated value at 0xC2CA469B among them
    * - 3
      - The float64 reference of GELU in the tanh form cancels for negative ``x``, giving -0 at ``x = -13``, so a reference computed literally would score the defect case as correct.
      - Low
