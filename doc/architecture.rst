@@ -253,6 +253,13 @@ FIFO, and tracker entries are freed on their last beats. Started write bursts
 get all their W beats and their B responses are awaited. The engine reset
 uses the same drain before it clears the PUs.
 
+A request of the sequencer's feed or collector, or a VECTOR write piece, that
+waits when its item stops is held unchanged until its receiver takes it, and
+the drain waits for it. A descriptor that waits for room in the DMA queue is
+withdrawn in the first cycle of the abort, in which the DMA empties the queue.
+A step that waits in a cycle closed by the thermal gate is dropped by the
+stop, because a critical gate would never open for it.
+
 Corrected single-bit ECC errors are counted and do not fail a command.
 
 7 Processing unit
@@ -631,17 +638,20 @@ over while the tiles before it stream.
 The activation window of the feed holds the X columns of one K tile, one
 64-byte chunk per row, or two at C = 128. Once the stationary load of a pass
 has taken the window, the window is released and the loader fetches the K
-tile of the next pass. The first step of an IS pass carries the swap, which
-moves the shadow registers into the stationary registers without a cycle of
-its own, and it waits until the shadow registers hold its K tile. The feed
-then loads the next K tile into the shadow registers as soon as the array
-allows a load, 2D cycles after the swap. The load takes D cycles, so the
-next swap waits only when a pass is shorter than 3D cycles. With K > C the
-feed issues a step at most every ``S_K = max(1, R / 8)`` cycles, which
-extends the gap that the 32x32 shape already keeps between IS steps.
-Padding columns are read from the weight FIFO but never stepped. The step
-tag carries the column and two flags, one for a pass that adds to its lanes
-(K tile 1 and later) and one for the last K tile, whose blocks end the tile.
+tile of the next pass. An IS step carries zeros in place of activations,
+because its PEs take them from the stationary registers, so the refill of the
+window cannot change a step that waits for a closed gate. The first step of
+an IS pass carries the swap, which moves the shadow registers into the
+stationary registers without a cycle of its own, and it waits until the
+shadow registers hold its K tile. The feed then loads the next K tile into
+the shadow registers as soon as the array allows a load, 2D cycles after the
+swap. The load takes D cycles, so the next swap waits only when a pass is
+shorter than 3D cycles. With K > C the feed issues a step at most every
+``S_K = max(1, R / 8)`` cycles, which extends the gap that the 32x32 shape
+already keeps between IS steps. Padding columns are read from the weight FIFO
+but never stepped. The step tag carries the column and two flags, one for a
+pass that adds to its lanes (K tile 1 and later) and one for the last K tile,
+whose blocks end the tile.
 
 The collector adds partial sums on their way into the accumulator buffer.
 When the first column of a four-column block of an adding pass arrives, it
@@ -834,14 +844,15 @@ every block reads at least one word per operand.
 7.5.2 KV cache entries
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The pass addresses each group's results by Y_LAYOUT. A row group is one
-piece at its offset in the row. A pieces entry group is one piece of 16
-bytes, and two of them fill 32 strobed bytes of one beat. The output stage
-splits a column entry group into 16 pieces of one byte, 32 bytes apart, and
-the write coalescer merges each two into one beat of two strobed bytes, so
-the 128 pieces become 64 beats. The pieces leave at one per cycle, so a
-column entry takes 128 cycles at the output stage where the cycle model
-allows 80.
+The pass addresses each group's results by Y_LAYOUT. A row group is one piece
+at its offset in the row. A pieces entry group is one piece of 16 bytes, and
+two of them fill 32 strobed bytes of one beat. The output stage splits a
+column entry group into one piece of one byte per lane, 32 bytes apart. A
+group has 16 lanes, or fewer in a ROTARY entry with heads shorter than 32
+elements. The write coalescer merges each two pieces into one beat of two
+strobed bytes, so the 128 pieces become 64 beats. The pieces leave at one per
+cycle, so a column entry takes 128 cycles at the output stage where the cycle
+model allows 80.
 
 7.5.3 Activation unit
 ~~~~~~~~~~~~~~~~~~~~~

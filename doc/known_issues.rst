@@ -273,10 +273,8 @@ The checks below are missing or limited in this release.
      - K at most 640 and Ns at most 144 (more in ``random_short_k``), to keep ``make test-top`` within minutes.
    * - Result write stalls are injected in the PU test
      - Arbitration never stalls the result collector today, so ``gn_pu_tb.sv`` hides the buffer's grant to provoke a stop during a stalled write.
-   * - The stationary-load hold across a stop is not provoked
-     - No PU test makes a stationary-load stall coincide with a stop.
-   * - Descriptor, write-piece and vector-core inputs are withdrawn on a stop
-     - The DMA and the vector core accept it, but it departs from the rule that a stalled request is held.
+   * - Epilogue write pieces and vector-core inputs are withdrawn on a stop
+     - When its item stops, the GEMM epilogue withdraws a write piece that waits, and the epilogue and the VECTOR passes withdraw a vector-core input that waits. The write engine and the vector core register nothing from a request they have not taken, so they accept it, but it departs from the rule that a stalled request is held.
    * - The error record waits for the failed command's items
      - STATUS.ERR_HALT is set at the failure, and the error record and IRQ_STATUS.ERROR follow when every item of the command has finished, for a collective when it retires (interface specification, section 10). This holds for a watchdog failure too, so a stopped item that drains slowly delays them. A new failure after CLEAR_ERROR, or an engine reset, pushes a waiting record early with the fields merged so far, which can then differ from the completion record.
    * - A watchdog expiry after a command's first error halts the ring again

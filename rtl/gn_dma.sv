@@ -116,7 +116,7 @@ module gn_dma #(
   ) u_desc_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (clear_i || stop_q),
+      .clear_i    (clear_i || stop_q || abort_i),
       .in_valid_i (desc_valid_i && !stop_q && !coll_active),
       .in_ready_o (desc_queue_ready),
       .in_i       (desc_i),
@@ -126,9 +126,10 @@ module gn_dma #(
       .count_o    ()
   );
 
-  // Descriptors that arrive after a stop are taken and dropped. A collective
-  // read owns the ports and the weight FIFO until its last flit, so
-  // descriptors wait for it.
+  // The queue empties in the cycle of the abort, in which a stopping item
+  // withdraws the descriptor that waits for room. Descriptors that arrive
+  // after a stop are taken and dropped. A collective read owns the ports and
+  // the weight FIFO until its last flit, so descriptors wait for it.
   assign desc_ready_o = stop_q || (desc_queue_ready && !coll_active);
 
   // ==========================================================================
@@ -496,6 +497,17 @@ module gn_dma #(
 
   a_wf_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wf_stall |=> wf_wr_valid_o);
+
+  // a waiting descriptor is withdrawn only with the abort or clear that empties the queue
+  a_desc_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_valid_i && !desc_ready_o && !clear_i |=> desc_valid_i || abort_i || clear_i);
+
+  a_desc_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_valid_i && !desc_ready_o && !clear_i ##1 desc_valid_i |-> $stable(
+      desc_i
+  ));
 
   a_wf_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wf_stall |=> $stable(wf_q));

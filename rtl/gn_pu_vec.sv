@@ -907,9 +907,12 @@ module gn_pu_vec
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StRun |-> passed_q <= loaded_q);
 
+  // a waiting descriptor is withdrawn only with the abort, which empties the DMA queue
   a_desc_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      desc_valid_o && !desc_ready_i && !stop_request |=> desc_valid_o && $stable(desc_o));
+      desc_valid_o && !desc_ready_i |=> abort_o || (desc_valid_o && $stable(
+      desc_o
+  )));
 `endif
 
 endmodule

@@ -109,7 +109,7 @@ module gn_pu_vec_out
 
   assign column     = y_layout_i == YLayoutColumn;
   assign column_end = column_byte_q == 4'(tag_lanes - 5'd1);
-  assign piece_load = result_valid && (!piece_valid_q || wr_ready_i);
+  assign piece_load = result_valid && !flush && (!piece_valid_q || wr_ready_i);
   assign result_pop = piece_load && (!column || column_end);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -136,10 +136,12 @@ module gn_pu_vec_out
   // Piece register
   // ==========================================================================
 
+  // A piece is held across a stop until the write engine takes it, which a
+  // stopped engine does at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       piece_valid_q <= 1'b0;
-    end else if (flush) begin
+    end else if (clear_i) begin
       piece_valid_q <= 1'b0;
     end else if (piece_load) begin
       piece_valid_q <= 1'b1;
@@ -169,13 +171,14 @@ module gn_pu_vec_out
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_valid_o |-> wr_piece_o.nbytes <= 7'(BeatBytes) && wr_piece_o.nbytes != '0);
 
-  a_column_sixteen :
+  // heads shorter than 32 elements give column groups of fewer lanes
+  a_column_lanes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_valid && column |-> tag_lanes == 5'd16);
+      result_valid && column |-> tag_lanes inside {[5'd1 : 5'd16]});
 
   a_piece_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_valid_o && !wr_ready_i && !stop_i && !clear_i |=> wr_valid_o && $stable(
+      wr_valid_o && !wr_ready_i && !clear_i |=> wr_valid_o && $stable(
       wr_piece_o
   ));
 `endif

@@ -648,13 +648,14 @@ module gn_seq_ctl
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // a waiting descriptor is withdrawn only with the abort, which empties the DMA queue
   a_desc_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      desc_valid_o && !desc_ready_i |=> desc_valid_o || stop_o);
+      desc_valid_o && !desc_ready_i |=> desc_valid_o || abort_o);
 
   a_desc_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      desc_valid_o && !desc_ready_i && !stop_request |=> $stable(
+      desc_valid_o && !desc_ready_i ##1 desc_valid_o |-> $stable(
       desc_o
   ));
 

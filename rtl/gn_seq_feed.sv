@@ -482,6 +482,7 @@ module gn_seq_feed
   logic [ SeqTileBits-1:0] stat_tile_q;
   logic [    SeqKBits-1:0] stat_kpos_q;
   logic                    stat_two_chunks;
+  logic                    stat_stop;
   logic                    swap_fire;
 
   // the shadow registers take the next K tile once the previous swap has emptied them
@@ -493,6 +494,9 @@ module gn_seq_feed
                                         && !stop_i);
   assign stat_fire = stat_valid_o && stat_ready_i;
   assign stat_pass_end = stat_fire && stat_count_q == StatBits'(Dim - 1);
+
+  // a stop clears the stationary state only once no load is held, because stat_o follows it
+  assign stat_stop = stop_i && !stat_held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,7 +515,7 @@ module gn_seq_feed
       stat_active_q <= job_i.is_mode;
       stat_done_q   <= 1'b0;
       stat_count_q  <= '0;
-    end else if (stop_i && !stat_held_q) begin
+    end else if (stat_stop) begin
       stat_active_q <= 1'b0;
     end else if (stat_fire) begin
       stat_count_q <= stat_count_q + 1'b1;
@@ -529,7 +533,7 @@ module gn_seq_feed
       stat_ktile_q  <= '0;
       stat_tile_q   <= '0;
       stat_kpos_q   <= '0;
-    end else if (start_i || step_stop) begin
+    end else if (start_i || stat_stop) begin
       shadow_full_q <= 1'b0;
       stat_ktile_q  <= '0;
       stat_tile_q   <= '0;
@@ -687,9 +691,11 @@ module gn_seq_feed
     end
   end
 
+  // IS steps take their activations from the stationary registers, so their input is
+  // held at zero. The window is refilled for the next K tile while a step can still wait.
   always_comb begin
     for (int unsigned m = 0; m < Dim; m++) begin
-      if (SeqRowBits'(m) < job_i.m) begin
+      if (!job_i.is_mode && SeqRowBits'(m) < job_i.m) begin
         step_a_o[m*8+:8] = window_q[step_block][m][step_k[5:0]*8+:8];
       end else begin
         step_a_o[m*8+:8] = '0;

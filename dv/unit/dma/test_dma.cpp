@@ -2038,6 +2038,34 @@ void test_coll_ecc() {
     clean_coll(bench, "clean collective after ECC error");
   }
 }
+
+// A descriptor that waits for room in the queue is withdrawn in the cycle of the abort, as
+// a stopping item withdraws it. The queue must empty in that cycle and take no part of it.
+void test_abort_withdraws_descriptor() {
+  Config cfg;
+  cfg.latency = 20;
+  cfg.jitter = 0;
+  for (int wait = 0; wait < 6; wait++) {
+    Bench bench(g_seed++, cfg);
+    bench.add_desc(reserved(0x400000, 1024, 4, 1024, kAbuf, 0x0000, 0));
+    bench.add_desc(reserved(0x410000, 512, 2, 512, kAbuf, 0x1000, 0));
+    bench.add_desc(reserved(0x420000, 256, 1, 256, kAbuf, 0x2000, 0));
+    bench.add_desc(weights(0x500000, 2, 8, 1, 0, true));
+    int stalled = 0;
+    const std::string what = "descriptor withdrawn after " + std::to_string(wait) + " waiting cycles";
+    if (!bench.run_until([&] { return bench.top->desc_valid_i && !bench.desc_fired && stalled++ >= wait; },
+                         400, what + ": a descriptor waits"))
+      continue;
+    bench.next_desc = bench.descs.size();
+    bench.abort();
+    g_check.expect(!bench.top->desc_valid_i, what + ": withdrawn with the abort");
+    bench.run_until([&] { return static_cast<bool>(bench.top->drained_o); }, 4000, what + ": drain");
+    g_check.expect(bench.err_seen == 0, what + ": no error");
+    bench.clear_engine();
+    bench.ref = bench.mem;
+    clean_item(bench, what + ": clean item after");
+  }
+}
 }  // namespace
 
 // ============================================================================
@@ -2076,6 +2104,7 @@ int main(int argc, char** argv) {
       {"coll_with_gemm", test_coll_with_gemm},
       {"coll_ecc", test_coll_ecc},
       {"coll_reset", test_coll_reset},
+      {"abort_withdraws_descriptor", test_abort_withdraws_descriptor},
   };
   std::string only = (argc > 1 && argv[argc - 1][0] != '+') ? argv[argc - 1] : "";
   if (only == "list") {

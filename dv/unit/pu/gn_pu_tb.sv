@@ -50,6 +50,8 @@ module gn_pu_tb
     input  logic         cancel_i,
     input  logic [ 31:0] cancel_seq_i,
     input  logic         critical_next_i,
+    input  logic         throttle_next_i,
+    input  logic         closed_next_i,
     output logic         evt_valid_o,
     output logic [  3:0] evt_cmd_id_o,
     output logic         evt_error_o,
@@ -123,7 +125,9 @@ module gn_pu_tb
     input  logic [511:0] coll_flit1_data_i,
     input  logic [ 15:0] coll_flit_mask_i,
     input  logic [  1:0] coll_flit_last_i,
-    output logic         dma_abort_o
+    output logic         dma_abort_o,
+    output logic         desc_stall_o,
+    output logic         stat_stall_o
 );
 
   gn_work_t             work;
@@ -181,14 +185,20 @@ module gn_pu_tb
           vec: work_vec_i
       };
 
-  // critical flag, registered as the governor's flag and gate are
+  // thermal flags and duty gate, registered as the governor's flags and gate are
   logic critical_q;
+  logic throttle_q;
+  logic closed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       critical_q <= 1'b0;
+      throttle_q <= 1'b0;
+      closed_q   <= 1'b0;
     end else begin
       critical_q <= critical_next_i;
+      throttle_q <= throttle_next_i;
+      closed_q   <= closed_next_i;
     end
   end
 
@@ -223,11 +233,11 @@ module gn_pu_tb
       .hbm_wr_rsp_i(wr_rsp),
       .perf_o      (perf),
 
-      .therm_open_i         (!critical_q),
-      .therm_open_next_i    (!critical_next_i),
-      .therm_throttle_next_i(1'b0),
+      .therm_open_i         (!critical_q && !closed_q),
+      .therm_open_next_i    (!critical_next_i && !closed_next_i),
+      .therm_throttle_next_i(throttle_next_i),
       .therm_critical_i     (therm_critical_i || critical_q),
-      .therm_throttle_i     (1'b0),
+      .therm_throttle_i     (throttle_q),
 
       .link_src_valid_o  (link_src_valid_o),
       .link_src_ready_i  (link_src_ready_i),
@@ -272,6 +282,10 @@ module gn_pu_tb
   assign coll_rd_split_o     = u_pu.coll_rd.split;
   assign coll_flit_ready_o   = u_pu.coll_flit_ready;
   assign dma_abort_o         = u_pu.abort;
+
+  // requests that wait, for cases that stop an item while one is held
+  assign desc_stall_o = u_pu.desc_valid && !u_pu.desc_ready;
+  assign stat_stall_o = u_pu.stat_valid && !u_pu.stat_ready;
 
   // Until the DMA serves collective reads, the C++ stand-in answers them
   // through these forces from the testbench's HBM image.

@@ -260,6 +260,8 @@ class Harness {
   int write_percent = 80;
   // the governor's critical flag, seen by the PU from the next cycle
   bool critical = false;
+  // THERM_DUTY of a throttled PU, or -1 while the throttle flag is 0
+  int duty = -1;
   uint64_t last_progress = 0;
   // raised by run_items for the units of row operators
   uint64_t quiet_limit = kQuietLimit;
@@ -294,7 +296,7 @@ class Harness {
 
   void drive_idle() {
     top->work_valid_i = 0;
-    top->critical_next_i = critical;
+    drive_gate();
     top->cancel_i = 0;
     top->clear_i = 0;
     top->ar_ready_i = 0;
@@ -692,8 +694,15 @@ class Harness {
     }
   }
 
-  void tick() {
+  // the window phase is the cycle count modulo 16, and the next cycle is open below the duty
+  void drive_gate() {
     top->critical_next_i = critical;
+    top->throttle_next_i = duty >= 0;
+    top->closed_next_i = duty >= 0 && (int)((cycle + 1) % 16) >= duty;
+  }
+
+  void tick() {
+    drive_gate();
     drive_work();
     drive_hbm();
     drive_coll();
@@ -3250,6 +3259,7 @@ static void add_vector_tests(std::vector<Test>& list) {
 #include "mut_vec_cases.h"
 #include "gemm_long_cases.h"
 #include "mut_seq_cases.h"
+#include "hold_cases.h"
 
 // Cases added after the lists above, so that the seeds of the earlier cases,
 // which follow their positions, stay as they were
@@ -3370,6 +3380,7 @@ int main(int argc, char** argv) {
   add_vector_unit_tests(list);
   if (kDim == 32) add_mut_seq_tests(list);
   if (kDim == 32) add_late_tests(list);
+  if (kDim == 32) add_hold_tests(list);
   // the queue of gn_run_shards.sh takes one test per process
   if (list_only) {
     for (const Test& t : list)
