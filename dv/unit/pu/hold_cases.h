@@ -5,9 +5,11 @@
 // Included by tb_pu.cpp after the other case files, so it uses their helpers.
 
 // One item cancelled once wait() returns true, with a spared item queued behind it, whose
-// data is checked. The cancelled item may also finish first, and then its data is checked.
+// data is checked. Unless the wait must come first, the cancelled item may also finish
+// before the cancel, and then its data is checked.
 static void cancel_when(Harness& h, Checker& c, const std::string& what, const Gemm& first,
-                        const Gemm& second, uint32_t seq, const std::function<bool(uint64_t)>& wait) {
+                        const Gemm& second, uint32_t seq, const std::function<bool(uint64_t)>& wait,
+                        bool wait_first) {
   std::vector<uint8_t> model = h.hbm.mem;
   Item a = make_item(first, seq);
   Item b = make_item(second, seq - 1);
@@ -31,7 +33,7 @@ static void cancel_when(Harness& h, Checker& c, const std::string& what, const G
   while (h.to_send.size() == 2) h.tick();
   const uint64_t taken = h.cycle;
   while (!wait(h.cycle - taken) && h.events.empty() && h.cycle - taken < kWatchdog) h.tick();
-  if (!h.events.empty()) c.fail("%s: item ended before the cancel", what.c_str());
+  if (wait_first && !h.events.empty()) c.fail("%s: item ended before the cancel", what.c_str());
   const uint64_t cancel_cycle = h.cycle;
   h.top->cancel_i = 1;
   h.top->cancel_seq_i = a.seq;
@@ -88,7 +90,7 @@ static bool cancel_descriptor_case(Harness& h, const std::string& name, bool swe
                     point);
       auto wait = sweep ? std::function<bool(uint64_t)>([point](uint64_t since) { return (int)since >= point; })
                         : at_stall(h, false, point);
-      cancel_when(h, c, what, first, second, seq, wait);
+      cancel_when(h, c, what, first, second, seq, wait, !sweep);
       seq += 2;
       cancels++;
     }
@@ -120,7 +122,8 @@ static bool cancel_stationary_case(Harness& h, const std::string& name, bool swe
     if (c.failures) break;
     auto wait = sweep ? std::function<bool(uint64_t)>([point](uint64_t since) { return (int)since >= point; })
                       : at_stall(h, true, point);
-    cancel_when(h, c, (sweep ? "offset " : "stall ") + std::to_string(point), first, second, seq, wait);
+    cancel_when(h, c, (sweep ? "offset " : "stall ") + std::to_string(point), first, second, seq, wait,
+                !sweep);
     seq += 2;
   }
   std::printf("  [%s] %zu cancels\n", name.c_str(), points.size());
