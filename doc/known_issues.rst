@@ -377,8 +377,8 @@ The failing test cases and missed targets are listed in the table.
      - Each test runs at least one operator that is not built (SOFTMAX_BLOCK, LAYERNORM or TOPK, section 1), so the record, the Y bytes and the reads differ. In the ``GnCfgDual`` run at seed 11 before SOFTMAX was built (``make test-top``), every record that differed from the model was the UNSUPPORTED record of such an operator. Since SOFTMAX runs on the row engine, ``vector_softmax``, ``vector_ordering``, ``vector_reduction_order`` and ``vector_engine_reset`` pass and left the list. In ``vector_edge_large_logits``, ``vector_edge_all_minus_inf``, ``vector_edge_logit_inf``, ``vector_edge_one_valid`` and ``vector_edge_scaled_overflow`` the SOFTMAX record matches the model and the first differing record is the UNSUPPORTED record of the TOPK or SOFTMAX_BLOCK command that follows it. ``vector_units_softmax`` runs in ``make regress`` only and was not run on this release. The RMSNORM, ROTARY and element-wise commands inside these tests cannot be checked apart from them, because the testbench prints only the first differing bytes. The checks of the model's results against the stated values of the interface specification and against float64, which these tests also make, pass.
    * - ``vector_rotary``, ``vector_units_rotary``, ``vector_rotary_cancel``, ``vector_kv_entry_column``, ``vector_kv_entry_pieces`` (test-top)
      - Every record, every Y byte and every read beat matches the model, but the commands miss their bounds of section 12.2. On ``GnCfgDual`` at seed 11 ``vector_rotary`` took 462 cycles against 429, a column entry 580 against 521, a pieces entry 468 against 459 and ROTARY with HEAD_DIM 6 1,804 against 1,023 (7,758 against 3,007 over three units). The causes are those of ``vector_rotary_d24_6`` and ``vector_rotary_d6_7`` above: the table row waits for a second read latency after the position, heads below 32 elements issue one head per block, and a column entry leaves the output stage one byte per piece.
-   * - ``watchdog_item_start``, ``is_k_tiles_cancel``, ``thermal_is_k_tiles``, ``vector_kv_column_short_heads`` (test-top), and in ``make regress`` ``watchdog_item_start_sweep``, ``is_k_tiles_cancel_sweep``, ``thermal_is_k_tiles_sweep`` (test-top)
-     - An assertion of the design fires on legal input, and the harness counts every firing as a failure. In the ``GnCfgDual`` runs at seed 11 every other check of the three stop and throttle cases passed, the records, the error log, the drain, the recovery, the bytes of every clean GEMM and the throttled bounds among them. ``a_in_valid_held`` of the DMA descriptor queue (``gn_fifo``) fires in each of the 32 shapes of ``watchdog_item_start_sweep``. ``a_stat_held`` (``gn_seq_feed``) and the assertion at line 524 of ``gn_array.sv`` fire when the K-tiled IS item is stopped by a WATCHDOG of 76 to 114 cycles or by an engine reset 84 to 114 cycles after the doorbell, and not at 70. ``a_step_held`` (``gn_seq_feed``) and the same array assertion fire in throttled passes at THERM_DUTY 8 and 1. In ``vector_kv_column_short_heads`` ``a_column_sixteen`` (``gn_pu_vec_out``) fires on the results of every entry, while every entry byte and every other panel byte is right. Each entry also misses its bound, 580 cycles against 520 for HEAD_DIM 16, 8 and 4 and 706 against 520 for HEAD_DIM 2, for the causes of ``vector_kv_entry_column`` and ``vector_rotary_d2_9`` above, so the case stays listed once the assertion is mended.
+   * - ``vector_kv_column_short_heads`` (test-top)
+     - Every record, every entry byte and every other panel byte matches the model, but each entry misses its bound of section 12.2. On ``GnCfgDual`` at seed 11 an entry took 580 cycles against 520 for HEAD_DIM 16, 8 and 4 and 706 against 520 for HEAD_DIM 2, for the causes of ``vector_kv_entry_column`` and ``vector_rotary_d2_9`` above.
    * - ``chunked_os_s_dual``, ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``, ``chunked_errors``, ``chunked_backpressure`` (test-top), and in ``make regress`` ``chunked_os_m8_k16384``, ``chunked_os_m32_k4096``, ``chunked_os_m5``, ``chunked_groups``, ``is_long_k``, ``exactness_limit``, ``chunked_latency_200`` (test-top)
      - Each case runs a GEMM whose activations exceed the 64 KB activation buffer (``M x roundup(K, 64) > 65536``), with the model's ``chunked_loads`` flag on (test plan, section 5.4). Chunked activation loads are not built, so every such GEMM completes UNSUPPORTED where the model expects its result. ``is_long_k`` and ``exactness_limit`` also hold IS GEMMs across K tiles, which pass in ``is_k_tiles_k4096``, but their cases at K = 16,384 with M of 8 and more need chunks. The cases stay listed until chunked loads are built.
    * - ``attention_gqa_contexts``, ``attention_mqa_contexts``, ``attention_masked_rows``, ``attention_extremes``, ``attention_slverr_mid``, ``attention_abort_replay``, ``attention_interlocks``, ``attention_head_groups``, ``attention_q_one_port``, ``attention_throttled``, ``attention_engine_reset_mid``, ``attention_then_gemm``, ``attention_after_kv_write``, ``attention_backpressure``, ``perf_attention`` (test-top), and in ``make regress`` ``attention_gqa_context_max``, ``attention_mqa_context_max``, ``attention_mqa_context_max_wide`` (test-top)
