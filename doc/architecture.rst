@@ -1784,7 +1784,8 @@ the sequencer's error input. A stop of the sequencer before its own slice
 has landed makes the gather send slot 0 poisoned without reading it and pass
 the received slices on. A cancel of the item, at the queue or later, puts the
 gather unit into poison mode, in which it sends every remaining flit
-poisoned and drops every flit of its sink. Any other stop of the sequencer
+poisoned and drops the remaining flits of its sink. In both modes the sink
+takes no flit beyond the last block of its stream. Any other stop of the sequencer
 leaves the gather running clean.
 
 **PU collective unit.** The work queue of the PU hands an item with opcode
@@ -1792,7 +1793,11 @@ REDUCE, BROADCAST or SHIFT to the collective unit (``gn_pu_coll``) and every
 other item to the sequencer. Only one of the two holds an item at a time, so
 events leave in queue order, and the unit shares the DMA's abort and clear,
 the write engine's piece port and the vector core with the sequencer through
-muxes that follow its busy flag (``coll_active_o``). The unit uses the
+muxes that follow its busy flag (``coll_active_o``). A result leaves the
+vector core to the unit that holds it when the result comes out, so each unit
+that drives the core (the epilogue, the pass and row engines of the VECTOR
+item unit and the collective unit) counts the vectors inside it and stays busy
+until the count is zero, after a normal end as well as after a stop. The unit uses the
 streams of ``coll.link`` as listed below, where ``s`` is 0 or 1.
 
 ================================= ==================================================================
@@ -1817,7 +1822,10 @@ SHIFT, the block number. For REDUCE it visits only the chunks of its
 direction, stepping over the other direction's chunk at each 256-byte
 boundary and over a row that holds no chunk of its direction (possible only
 for COLS up to 32, with SRC_STRIDE an odd multiple of 256). Every next
-position is found in one cycle. The walker gives the lane mask and ``last``
+position is found in one cycle. A source walker whose stream has no local
+source (a Forward or Idle stream, stream 1 at a BROADCAST SRC_PU and both
+streams of a forward-only item) starts with no blocks and stays idle, because
+a walker left valid would be checked against the next item's shape. The walker gives the lane mask and ``last``
 of every flit, which poison mode needs, and the destination address of every
 flit.
 
@@ -1852,12 +1860,18 @@ router and the writer take it.
 
 The DMA flits and the router's sink flits enter the unit through two-entry
 queues (``gn_fifo``), whose ready outputs follow their counts and the item
-state only. A queue takes flits while the item runs with that source or sink
-active, and in poison mode, when it is emptied at one flit per cycle. Each
-queue adds one cycle between the DMA and the router and between the router
-and the converter lanes or writers, and keeps one flit per cycle. The DMA
-queues are emptied by the DMA clear of a failed item, the sink queues only by
-the engine reset.
+state only. A DMA queue takes flits while the item runs with that source
+active, and in poison mode it is emptied at one flit per cycle. A sink queue
+takes flits while the item runs or is in poison mode with that sink active,
+until the last flit of every block of its stream has entered. The count of
+those last flits starts at zero with each item and is compared with the
+block count of the stream. The limit is needed because a router passes the
+next collective's flits to its sink as soon as it has ended the current one,
+which at REDUCE ROOT is before the item has converted and written its sums,
+and those flits belong to the next item. Each queue adds one cycle between
+the DMA and the router and between the router and the converter lanes or
+writers, and keeps one flit per cycle. The DMA queues are emptied by the DMA
+clear of a failed item, the sink queues only by the engine reset.
 
 For SHIFT, sink 1 writes received block ``k`` through writer 1 at DST_ADDR
 plus ``(k - 1) x DST_STEP`` and, for ``k`` below STEPS, into the slots
@@ -1878,8 +1892,9 @@ On a cancel, on an HBM or ECC error of its own, on the critical flag
 enters poison mode. It aborts and
 drains the DMA as the sequencer does, sends every remaining flit of each
 active source with ``poison`` set and the walker's mask and ``last``, takes
-and drops every sink flit, and ends the item when the streams have ended and
-the DMA has drained. An item that is cancelled before it starts issues no
+and drops the remaining flits of each active sink, and ends the item when the
+streams have ended, the DMA has drained and every sum that the item put into
+the converter lanes has come out. An item that is cancelled before it starts issues no
 read. A member that sinks a poisoned flit without an error of its own
 reports link poison (0x09) and keeps running.
 

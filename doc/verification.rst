@@ -967,6 +967,12 @@ bytes, and any other write is an error. The cases are listed below.
      - ``rst_ni`` at three points of a REDUCE and during a SHIFT, each followed at once by a clean item, and SHIFT and REDUCE items of different shapes one after the other
    * - ``gemm_reduce_gemm_order``
      - A REDUCE queued between two GEMMs: events in queue order and every result exact
+   * - ``coll_next_flits_held``
+     - The next collective's flits follow the last sum of ROOT, the last flit of a BROADCAST Copy and a SHIFT Sink at once, also behind a REDUCE cancelled at three points and a BROADCAST cancelled once, at a read latency of 24: each item takes exactly its own blocks, leaves the rest at the router and retires with its own result
+   * - ``reduce_root_stop_then_gemm``
+     - A REDUCE ROOT alone with SLVERR on its one port-0 burst, at port latencies of 31 and 20, 35 and 20, 47 and 20 and 24 and 24, then a GEMM with SLVERR on its first weight burst and a clean GEMM: codes 0x01, 0x01 and OK, every result exact
+   * - ``reduce_forward_stream_then_narrow``
+     - A forward-only REDUCE of COLS 63, then a REDUCE of COLS 32, a BROADCAST SRC_PU with both streams Source and a REDUCE of COLS 20: no walker is left valid into the next item
 
 The PU's part of the bound is the bound of the interface specification
 (section 12.1) without the first 64 cycles and with ``H`` of 0, measured from

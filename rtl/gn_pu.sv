@@ -1102,6 +1102,33 @@ module gn_pu
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (hbm_rd_req_o[0].ar_valid && !$past(hbm_rd_req_o[0].ar_valid && !hbm_rd_rsp_i[0].ar_ready))
       |-> therm_open_i);
+
+  // The vector lanes change hands only when they are empty, because a result
+  // goes to the unit that owns the lanes when it comes out.
+  logic [1:0] lanes_owner;
+  logic [1:0] lanes_owner_q;
+  logic [6:0] lanes_flight_q;
+
+  assign lanes_owner = coll_busy ? 2'd2 : (vec_item_busy ? 2'd1 : 2'd0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_owner_q  <= '0;
+      lanes_flight_q <= '0;
+    end else begin
+      lanes_owner_q  <= lanes_owner;
+      lanes_flight_q <= lanes_flight_q + 7'(vec_valid && vec_ready)
+                        - 7'(vec_out_valid && vec_out_ready);
+    end
+  end
+
+  a_lanes_handed_over_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lanes_owner != lanes_owner_q |-> lanes_flight_q == '0);
+
+  a_lanes_result_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      vec_out_valid |-> lanes_flight_q != '0);
 `endif
 
 endmodule

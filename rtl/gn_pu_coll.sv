@@ -80,6 +80,9 @@ module gn_pu_coll
   localparam int unsigned OfmtInt64 = 4;
   localparam int unsigned SlotCount = 14;
   localparam int unsigned QueueDepth = 2;
+  localparam int unsigned FlightBits = 6;
+
+  typedef logic [FlightBits-1:0] flight_t;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -202,6 +205,7 @@ module gn_pu_coll
   logic [1:0][LinkBlockBits-1:0] src_walk_block;
   logic [1:0]                    src_take;
   logic                          walk_start;
+  logic [1:0][LinkBlockBits-1:0] src_blocks;
   logic [1:0]                    wr_in_valid;
   logic [1:0]                    wr_in_ready;
   logic [1:0][    LinkLanes-1:0] wr_in_mask;
@@ -210,6 +214,14 @@ module gn_pu_coll
   logic                          copy_ok;
 
   assign walk_start = state_q == StStart;
+
+  // A stream without a local source starts its walk idle. A walk left valid
+  // would otherwise hold its last position into the next item's shape.
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      src_blocks[s] = !src_active[s] ? '0 : (bcast ? LinkBlockBits'(1) : coll.link.stream[s].blocks);
+    end
+  end
 
   for (genvar s = 0; s < 2; s++) begin : gen_src
     logic      unused_chunk;
@@ -223,7 +235,7 @@ module gn_pu_coll
         .step_i      (src_take[s]),
         .rows_i      (coll.rows),
         .lanes_i     (lanes),
-        .blocks_i    (bcast ? LinkBlockBits'(1) : coll.link.stream[s].blocks),
+        .blocks_i    (src_blocks[s]),
         .split_i     (reduce),
         .dir_i       (1'(s)),
         .row_par_i   (coll.src_addr[8]),
@@ -288,12 +300,12 @@ module gn_pu_coll
     logic [LinkDataBits-1:0] data;
   } copy_t;
 
-  logic       copy_push;
-  logic       copy_pop;
-  logic       copy_room;
-  logic       copy_valid;
-  copy_t      copy_flit;
-  logic [1:0] unused_copy_count;
+  logic        copy_push;
+  logic        copy_pop;
+  logic        copy_room;
+  logic        copy_valid;
+  copy_t       copy_flit;
+  logic  [1:0] unused_copy_count;
 
   assign copy_ok   = !own_copy || copy_room;
   assign copy_push = own_copy && dma_valid[0] && dma_pop[0];
@@ -350,23 +362,53 @@ module gn_pu_coll
   // Sinks and the converter lanes
   // ==========================================================================
 
-  logic  [1:0] sink_take;
-  logic        vec_path;
-  logic  [1:0] vec_half_valid;
-  logic  [1:0] vec_half_poison;
-  logic        vec_fire;
-  logic  [1:0] sink_accept;
-  logic  [1:0] sink_room;
-  logic  [1:0] sink_valid;
-  logic  [1:0] sink_pop;
-  flit_t [1:0] sink_flit;
+  logic    [1:0]                    sink_take;
+  logic                             vec_path;
+  logic    [1:0]                    vec_half_valid;
+  logic    [1:0]                    vec_half_poison;
+  logic                             vec_fire;
+  flight_t                          lanes_flight_q;
+  logic                             lanes_idle;
+  logic    [1:0]                    sink_accept;
+  logic    [1:0]                    sink_room;
+  logic    [1:0]                    sink_valid;
+  logic    [1:0]                    sink_pop;
+  flit_t   [1:0]                    sink_flit;
+  logic    [1:0]                    sink_open;
+  logic    [1:0]                    sink_in_last;
+  logic    [1:0][LinkBlockBits-1:0] sink_in_blocks_q;
 
   assign vec_path = reduce && !int64;
 
+  // Each sink takes the last flits of its own stream's blocks and no more.
+  // The router passes the next collective's flits on as soon as this one has
+  // ended there, which can be while this item still converts and writes, and
+  // those flits belong to the next item. The count is kept at the queue
+  // input, so the run and the poison states stop at the same place.
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      sink_open[s]    = sink_active[s] && sink_in_blocks_q[s] != coll.link.stream[s].blocks;
+      sink_accept[s]  = sink_open[s] && (poison_mode || state_q == StRun);
+      sink_in_last[s] = link_sink_valid_i[s] && link_sink_ready_o[s] && link_sink_flit_i[s].last;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sink_in_blocks_q <= '0;
+    end else if (clear_i || walk_start) begin
+      sink_in_blocks_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        if (sink_in_last[s]) begin
+          sink_in_blocks_q[s] <= sink_in_blocks_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar s = 0; s < 2; s++) begin : gen_sink_queue
     logic [1:0] unused_count;
-
-    assign sink_accept[s] = poison_mode || (state_q == StRun && sink_active[s]);
 
     gn_fifo #(
         .T    (flit_t),
@@ -424,6 +466,18 @@ module gn_pu_coll
   assign vec_scale_o = coll.scale;
   assign vec_oscale_o = coll.out_scale;
 
+  // conversions in the shared lanes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_flight_q <= '0;
+    end else begin
+      lanes_flight_q <= lanes_flight_q + FlightBits'(vec_valid_o && vec_ready_i)
+                        - FlightBits'(vec_out_valid_i && vec_out_ready_o);
+    end
+  end
+
+  assign lanes_idle = lanes_flight_q == '0;
+
   assign vec_half_valid = vec_out_tag_i[1:0];
   assign vec_half_poison = vec_out_tag_i[3:2];
   assign vec_fire = vec_out_valid_i && &wr_in_ready;
@@ -463,8 +517,8 @@ module gn_pu_coll
         wr_in_poison[d] = vec_half_poison[d];
       end else if (d == 0 && own_copy) begin
         wr_in_valid[d]  = state_q == StRun && copy_valid;
-        wr_in_mask[d] = copy_flit.lane_mask;
-        wr_in_bytes[d] = copy_flit.data;
+        wr_in_mask[d]   = copy_flit.lane_mask;
+        wr_in_bytes[d]  = copy_flit.data;
         wr_in_poison[d] = 1'b0;
       end else begin
         wr_in_valid[d] = state_q == StRun && sink_active[d] && sink_valid[d]
@@ -819,7 +873,7 @@ module gn_pu_coll
           end
         end
         StRun: begin
-          if (streams_done && writes_done) begin
+          if (streams_done && writes_done && lanes_idle) begin
             state_q <= StEvent;
           end
         end
@@ -830,7 +884,7 @@ module gn_pu_coll
         StDrain: begin
           if (drain_wait_q != 3'(DrainWait)) begin
             drain_wait_q <= drain_wait_q + 1'b1;
-          end else if (drained_i && streams_done && !slot_busy) begin
+          end else if (drained_i && streams_done && !slot_busy && lanes_idle) begin
             state_q <= StClear;
           end
         end
@@ -924,6 +978,27 @@ module gn_pu_coll
 
   a_forward_no_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni) evt_valid_o && !coll.member |-> !evt_o.error);
+
+  // sink bounds, lanes and walks at the item end
+  a_sink_within_blocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (link_sink_valid_i & link_sink_ready_o & ~sink_open) == '0);
+
+  a_sink_idle_between_items :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_o |-> link_sink_ready_o == '0);
+
+  a_lanes_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      busy_o && vec_out_valid_i && vec_out_ready_o && !(vec_valid_o && vec_ready_i) |-> !lanes_idle);
+
+  a_lanes_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lanes_flight_q != '1);
+
+  a_lanes_empty_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_o |-> lanes_idle);
+
+  a_walks_ended :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_valid_o |-> src_walk_valid == '0);
 `endif
 
 endmodule

@@ -454,6 +454,12 @@ module gn_pu_gather
 
   a_steps_fit_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_q |-> 32'(steps_q) < Slots);
+
+  a_sink_within_blocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sink_take |-> sink_blocks_q < steps_q);
+
+  a_sink_idle_between_items :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_o |-> !sink_ready_o);
 `endif
 
 endmodule

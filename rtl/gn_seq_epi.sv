@@ -440,6 +440,9 @@ module gn_seq_epi
   a_no_flight_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_fire && !join_fire |-> in_flight_q != '0);
+
+  a_done_lanes_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> in_flight_q == '0);
 `endif
 
 endmodule

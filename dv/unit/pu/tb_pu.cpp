@@ -118,6 +118,8 @@ struct Hbm {
   std::deque<WriteBurst> aw_queue;
   std::deque<std::pair<uint64_t, int>> b_queue;
   int latency = 150;
+  // a port's own read latency in place of latency, when not negative
+  int port_latency[2] = {-1, -1};
   int b_latency = 60;
   int writes_open = 0;
   std::mt19937 rng{1};
@@ -433,6 +435,8 @@ class Harness {
     size_t poisoned = 0;
     size_t first_poison = SIZE_MAX;
     std::deque<LinkFlit> sink;
+    // flits of the next collective, which the router delivers right after this stream's own
+    std::vector<LinkFlit> next;
     size_t sunk = 0;
     uint64_t sink_start = 0;
     // the other members' flits reach the router this many cycles after the local flits
@@ -611,6 +615,12 @@ class Harness {
       }
       out.ready = cycle + 2;
       r.sink.push_back(out);
+      if (r.taken + 1 == r.expect.size()) {
+        for (LinkFlit f : r.next) {
+          f.ready = cycle + 3;
+          r.sink.push_back(f);
+        }
+      }
     }
     r.taken++;
   }
@@ -658,7 +668,7 @@ class Harness {
     b.id = id;
     b.addr = addr;
     b.len = len;
-    b.ready = cycle + hbm.latency;
+    b.ready = cycle + (hbm.port_latency[p] >= 0 ? hbm.port_latency[p] : hbm.latency);
     b.error = std::find(hbm.error_bursts.begin(), hbm.error_bursts.end(), addr) !=
               hbm.error_bursts.end();
     b.data.assign(hbm.mem.begin() + addr, hbm.mem.begin() + addr + 64 * (len + 1));
@@ -1769,6 +1779,8 @@ struct CollCase {
   bool critical_after_writes = false;
   bool expect_no_traffic = false;
   std::vector<int64_t> others;
+  // flits of the next collective behind each sink stream's own, which the item must leave
+  int next_flits[2] = {0, 0};
 };
 
 static int64_t random_partial() {
@@ -1930,6 +1942,22 @@ static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocato
         }
         r.sink_start = h.cycle + 20;
       }
+    }
+  }
+
+  // The next collective's flits follow at once, in blocks of four with last on the fourth.
+  for (int s = 0; s < 2; s++) {
+    Harness::RouterStream& r = h.router[s];
+    for (int i = 0; i < cc.next_flits[s]; i++) {
+      Harness::LinkFlit f;
+      for (uint8_t& byte : f.data) byte = (uint8_t)g_rng();
+      f.mask = 0xFF;
+      f.last = i % 4 == 3 || i + 1 == cc.next_flits[s];
+      r.next.push_back(f);
+    }
+    if (!r.next.empty() && !(r.role == coll_ref::kAddSink || r.role == coll_ref::kLoop)) {
+      if (r.sink.empty()) c.fail("test setup: stream %d has no sink flits to follow", s);
+      for (Harness::LinkFlit f : r.next) r.sink.push_back(f);
     }
   }
 
@@ -2098,7 +2126,9 @@ static bool run_coll(Harness& h, const std::string& name, CollCase& cc, Allocato
     for (const Harness::LinkFlit& f : r.expect) forwarded += f.poison;
     if (!poison_expected && r.poisoned != forwarded)
       c.fail("source %d sent %zu poisoned flits, want %zu", s, r.poisoned, forwarded);
-    if (!r.sink.empty()) c.fail("sink %d left %zu flits untaken", s, r.sink.size());
+    if (r.sink.size() != (size_t)cc.next_flits[s])
+      c.fail("sink %d left %zu flits untaken, want the %d of the next collective", s, r.sink.size(),
+             cc.next_flits[s]);
   }
   if (!member && h.coll_reads) c.fail("non-member read its block");
   if (cc.cancel_in_queue && h.coll_reads) c.fail("an item cancelled before it ran read its block");
@@ -3333,6 +3363,136 @@ static void add_late_tests(std::vector<Test>& list) {
     }
     return softmax_edges(h, "vector_softmax_edges_seed164");
   }, "row 2 of a SOFTMAX edge item differs from the model on this stimulus"});
+
+  // The router delivers the next collective's flits to a sink stream as soon as this one has
+  // ended there, while ROOT still converts and writes its sums. Each item takes exactly the
+  // blocks of its own streams, also while it drains after a cancel.
+  list.push_back({"coll_next_flits_held", [](Harness& h) {
+    using namespace coll_ref;
+    Allocator alloc;
+    bool ok = true;
+    int saved = h.hbm.latency;
+    h.hbm.latency = 24;
+    const int shapes[2][2] = {{1, 96}, {3, 200}};
+    for (int i = 0; i < 2; i++) {
+      CollCase root = reduce_case(shapes[i][0], shapes[i][1], kAddSink, kAddSink, kInt8, kOutFp32);
+      root.cmd_id = 1 + i;
+      root.next_flits[0] = 8;
+      root.next_flits[1] = 6;
+      root.check_bound = false;
+      ok = run_coll(h, "coll_next_flits_held/reduce" + std::to_string(i), root, alloc) && ok;
+    }
+    CollCase loop = reduce_case(2, 70, kLoop, kLoop, kInt8, kOutBf16);
+    loop.cmd_id = 3;
+    loop.next_flits[1] = 4;
+    loop.check_bound = false;
+    ok = run_coll(h, "coll_next_flits_held/loop", loop, alloc) && ok;
+    CollCase copy = bcast_case(2, 1008, false, kCopy, kIdle);
+    copy.cmd_id = 4;
+    copy.next_flits[0] = 5;
+    copy.check_bound = false;
+    ok = run_coll(h, "coll_next_flits_held/bcast", copy, alloc) && ok;
+    CollCase shift;
+    shift.cs.opcode = kShift;
+    shift.cs.roles[0] = kSource;
+    shift.cs.roles[1] = kSink;
+    shift.cs.blocks[0] = 2;
+    shift.cs.blocks[1] = 2;
+    shift.cs.steps = 2;
+    shift.cs.block.rows = 2;
+    shift.cs.block.width = 192;
+    shift.cmd_id = 5;
+    shift.next_flits[1] = 7;
+    shift.check_bound = false;
+    ok = run_coll(h, "coll_next_flits_held/shift", shift, alloc) && ok;
+    const uint64_t offsets[] = {20, 45, 90};
+    for (int i = 0; i < 3; i++) {
+      CollCase cut = reduce_case(3, 200, kAddSink, kAddSink, kInt8, kOutFp32);
+      cut.cmd_id = 6 + i;
+      cut.cancel_after = offsets[i];
+      cut.expect_cancelled = true;
+      cut.next_flits[0] = 4;
+      cut.next_flits[1] = 4;
+      ok = run_coll(h, "coll_next_flits_held/cancel" + std::to_string(offsets[i]), cut, alloc) && ok;
+    }
+    CollCase cut_copy = bcast_case(4, 256, false, kIdle, kSink);
+    cut_copy.cmd_id = 9;
+    cut_copy.cancel_after = 30;
+    cut_copy.expect_cancelled = true;
+    cut_copy.next_flits[1] = 4;
+    ok = run_coll(h, "coll_next_flits_held/cancel_bcast", cut_copy, alloc) && ok;
+    CollCase after = reduce_case(2, 100, kAddSink, kAddSink, kInt8, kOutBf16);
+    after.cmd_id = 10;
+    ok = run_coll(h, "coll_next_flits_held/after", after, alloc) && ok;
+    h.hbm.latency = saved;
+    return ok;
+  }});
+
+  // A REDUCE ROOT alone that meets a read error in mid-stream has sums in the converter lanes.
+  // They must come out to the collective unit before it ends, so a GEMM that fails next and
+  // one that runs clean after it both retire.
+  list.push_back({"reduce_root_stop_then_gemm", [](Harness& h) {
+    using namespace coll_ref;
+    Allocator alloc;
+    bool ok = true;
+    int saved = h.hbm.latency;
+    h.hbm.latency = 20;
+    const int variants[4][3] = {{1, 31, 20}, {3, 35, 20}, {3, 47, 20}, {2, 24, 24}};
+    for (int i = 0; i < 4; i++) {
+      const int rows = variants[i][0];
+      h.hbm.port_latency[0] = variants[i][1];
+      h.hbm.port_latency[1] = variants[i][2];
+      CollCase cc = reduce_case(rows, 93, kLoop, kLoop, kInt8, kOutFp32);
+      cc.cmd_id = 1 + 3 * i;
+      cc.cs.block.src_stride = 1024;
+      cc.cs.block.src_addr = alloc.take(1024 * rows, 512) + 256;
+      // the one burst of port 0, chunk 1 of row 0
+      const uint64_t burst = cc.cs.block.src_addr + 256;
+      h.hbm.error_bursts = {burst};
+      cc.expect_error = 0x01;
+      cc.expect_err_addr = burst;
+      cc.check_bound = false;
+      std::string name = "reduce_root_stop_then_gemm/" + std::to_string(i);
+      ok = run_coll(h, name, cc, alloc) && ok;
+      h.hbm.port_latency[0] = h.hbm.port_latency[1] = -1;
+      Gemm bad = place(alloc, h.hbm, 4, 256, 64, kInt8, kOutFp32, false, false, 1);
+      h.hbm.error_bursts = {bad.w_addr};
+      Item failing = make_item(bad, 2 + 3 * i);
+      failing.expect_done = false;
+      failing.expect_error = 0x01;
+      failing.expect_err_addr = bad.w_addr;
+      std::vector<Item> items{failing, make_item(place(alloc, h.hbm, 4, 64, 64, kInt8, kOutFp32, false, false, 1),
+                                                 3 + 3 * i)};
+      ok = run_items(h, name + "/gemms", items, false, false) && ok;
+      h.hbm.error_bursts.clear();
+    }
+    h.hbm.latency = saved;
+    return ok;
+  }});
+
+  // A forward-only item never steps the walks of its streams, which must not hold column 32
+  // of its upstream direction into the narrow REDUCE after it
+  list.push_back({"reduce_forward_stream_then_narrow", [](Harness& h) {
+    using namespace coll_ref;
+    Allocator alloc;
+    CollCase forward = reduce_case(1, 63, kForward, kForward, kInt8, kOutFp32);
+    forward.cs.member = false;
+    forward.cs.root = false;
+    forward.cs.commit = (h.ended_count + 1) & 7;
+    forward.cmd_id = 1;
+    forward.ended_after = 60;
+    bool ok = run_coll(h, "reduce_forward_stream_then_narrow/forward", forward, alloc);
+    CollCase narrow = reduce_case(1, 32, kAddSink, kIdle, kInt8, kOutFp32);
+    narrow.cmd_id = 2;
+    ok = run_coll(h, "reduce_forward_stream_then_narrow/narrow", narrow, alloc) && ok;
+    CollCase copy = bcast_case(2, 128, true, kSource, kSource);
+    copy.cmd_id = 3;
+    ok = run_coll(h, "reduce_forward_stream_then_narrow/bcast", copy, alloc) && ok;
+    CollCase after = reduce_case(1, 20, kAddSink, kIdle, kInt8, kOutFp32);
+    after.cmd_id = 4;
+    ok = run_coll(h, "reduce_forward_stream_then_narrow/after_bcast", after, alloc) && ok;
+    return ok;
+  }});
 }
 
 int main(int argc, char** argv) {
