@@ -383,12 +383,6 @@ The failing test cases and missed targets are listed in the table.
      - Each case runs a GEMM whose activations exceed the 64 KB activation buffer (``M x roundup(K, 64) > 65536``), with the model's ``chunked_loads`` flag on (test plan, section 5.4). Chunked activation loads are not built, so every such GEMM completes UNSUPPORTED where the model expects its result. ``is_long_k`` and ``exactness_limit`` also hold IS GEMMs across K tiles, which pass in ``is_k_tiles_k4096``, but their cases at K = 16,384 with M of 8 and more need chunks. The cases stay listed until chunked loads are built.
    * - ``attention_gqa_contexts``, ``attention_mqa_contexts``, ``attention_masked_rows``, ``attention_extremes``, ``attention_slverr_mid``, ``attention_abort_replay``, ``attention_interlocks``, ``attention_head_groups``, ``attention_q_one_port``, ``attention_throttled``, ``attention_engine_reset_mid``, ``attention_then_gemm``, ``attention_after_kv_write``, ``attention_backpressure``, ``perf_attention`` (test-top), and in ``make regress`` ``attention_gqa_context_max``, ``attention_mqa_context_max``, ``attention_mqa_context_max_wide`` (test-top)
      - ATTENTION is not built (section 1), so every ATTENTION completes UNSUPPORTED where the model expects its result, and each test fails on that record, its Y bytes and its reads. The error, abort and reset cases also wait for a faulty burst or a stream position that never comes. ``attention_after_kv_write`` also writes MQA cache entries with Y_LAYOUT 1 and 2, which miss their bounds on this release (``vector_kv_entry_column`` below). The 9,400-cycle target (``perf_attention``) is not measured.
-   * - ``reduce_then_broadcast_at_root``, ``reduce_then_allgather_at_root``, ``reduce_then_gathered_gemm``, ``collective_write_error_then_next``, ``collective_reset_then_next`` (test-top, and except ``collective_write_error_then_next`` test-top-full in ``make regress``)
-     - A collective committed right behind a REDUCE reaches ROOT while ROOT's REDUCE item still converts its sums, or has been stopped and drains, and that item takes or drops the flits of the next collective. The interface specification (sections 7.1 and 9) requires ROOT's item of the next collective to take them after its REDUCE item has finished. On ``GnCfgDual`` at seed 11 ``a_flit_expected`` of ``gn_pu_coll_wr`` fires at ROOT about 145 cycles after the doorbell, and the second command never retires (STATUS 0x101, CMD_HEAD 2, CPL_TAIL 1). With the SLVERR of ROOT's first output burst 40 cycles late the same assertion and ``a_no_flight_underflow`` of ``gn_seq_epi`` fire, and an engine reset 90 cycles after the doorbell never ends (STATUS 0x205). On ``GnCfgFull`` the first three cases hang the same way at ROOT 15, and ``collective_reset_then_next`` trips ``a_no_flight_underflow`` at ROOT 15 after the reset written 120 cycles after the doorbell. ``collective_write_error_then_next`` passes on ``GnCfgFull``, so it is listed for ``test-top`` only.
-   * - ``reduce_root_stop_three_rows``, ``reduce_root_reset_then_clean`` (test-top)
-     - A REDUCE ROOT on PU 0 stopped in mid-stream by a read error or an engine reset leaves work in the epilogue. On ``GnCfgDual`` at seed 11, with 3 rows and read port 0 at 47 cycles, ``a_flit_expected`` and ``a_no_flight_underflow`` fire 84 cycles after the doorbell, and the GEMM whose first weight burst then fails on PU 0 never retires (STATUS 0x101). An engine reset 71 cycles after the doorbell of the 2-row REDUCE on PU 0 alone trips ``a_no_flight_underflow`` about 13 cycles after the write, and ``a_clear_when_idle`` of ``gn_ctl`` and ``gn_pu`` and ``a_clear_drained`` of ``gn_dma`` one cycle later. ``a_no_flight_underflow`` fires again in the clean commands after each of the two resets, while every record and byte matches the model. The 1-row case of the same stop at a port-0 latency of 31 cycles, ``reduce_root_stop_then_gemm``, and the 3-row case at 35 cycles pass on ``GnCfgDual``, so they do not show the fault on this configuration.
-   * - ``reduce_sparse_then_reduce``, ``reduce_sparse_then_broadcast``, ``reduce_sparse_then_allgather`` (test-top-full, ``make regress``)
-     - After a REDUCE over PU_MASK 0xFFFE to ROOT 15, a collective over every PU that reads one row on pseudo-channel 0 only starts the second source walk of PU 0 with no block. ``a_col_in_row`` of ``gn_pu_coll_walk`` (source walker 1 of PU 0) fires 13 cycles after the second doorbell at seed 11 in all three cases. Section 9.3 of the interface specification leaves a direction without chunks Idle. Every record and byte matches the model. Only PU 0 fails in the testbench, which starts from random register contents, and PU 0 is the one PU whose walker the first REDUCE leaves unused.
    * - Mutant M11 (waived)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. The epilogue's queue of read offsets and the feed's load tags are never cleared, so both stay busy until every buffer read of the stopped item has returned, and the weight FIFO data and the collector's lane reads that arrive after the stop are dropped. The fault is therefore not equivalent (the event and the next item come up to four cycles earlier), and an equivalence proof would fail on that cycle. A test could kill it only by checking the design's own event cycle instead of a bound of the specification, no proof was run, so the row is waived, one of the two waivers that the table allows. On this release the PU testbench was built once with the fault in a copy of the repository, and ``cancel_sweep``, ``cancel_sweep_short_latency`` (348 cancels at read latencies of 1, 2 and 4 cycles, where the stopped item's last reads and write responses return inside the first cycles of the stop), ``cancel_mid_operator``, ``slverr_mid_operator``, ``stop_during_stalled_result_write_os`` and ``_is`` and ``thermal_cancel_order`` all passed on it. The whole of ``test-pu`` was not run with the fault.
    * - Mutant M33 (test-array, whole target in make regress)
