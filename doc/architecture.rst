@@ -1861,9 +1861,10 @@ router and the writer take it.
 The DMA flits and the router's sink flits enter the unit through two-entry
 queues (``gn_fifo``), whose ready outputs follow their counts and the item
 state only. A DMA queue takes flits while the item runs with that source
-active, and in poison mode it is emptied at one flit per cycle. A sink queue
-takes flits while the item runs or is in poison mode with that sink active,
-until the last flit of every block of its stream has entered. The count of
+active, and in poison mode the DMA flits are dropped as they come. The sink
+queue of an active sink takes flits while the item runs and in poison mode,
+when it is emptied at one flit per cycle, until the last flit of every block
+of its stream has entered. The count of
 those last flits starts at zero with each item and is compared with the
 block count of the stream. The limit is needed because a router passes the
 next collective's flits to its sink as soon as it has ended the current one,
