@@ -253,8 +253,6 @@ The checks below are missing or limited in this release.
      - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The shared control fails 2.6 ns
      - ``make synth-top``, run after the error merge of every command, the poison mask and the gathering filter were added, fails with 739 endpoints below zero. The distributor misses by up to 347 ps on 715 endpoints, from ``evt_i`` to its event register, and the command processor by 67 ps on seven, from the fetched header through the MOE decode to its span register (57 levels). The worst path, -396 ps, runs from ``work_ready_i`` through the distributor to ``work_valid_o``. The search through the ports of the units lists 6,023 paths from an input to an output, which pass through the register block (from ``apb_req_i`` to the error log, semaphores, counters and interrupts), the command processor (from the distributor's hold register to its work register, from the ring base registers to the ring), the distributor (``work_ready_i`` to ``work_valid_o``, the cancel outputs), the counters and the ring. None of them was fixed. The timing run was stopped after its report was written and before the timing model, so ``make synth-top`` ends in an error either way. The netlist holds 265,762 cells and 4 macros.
-   * - The collective unit meets 2.6 ns with 1 ps to spare
-     - ``make synth-coll`` found ten endpoints failing by up to 148 ps, from the item register through the writer's walk and its ready to ``link_src_valid_o``, because SRC_PU's own copy of a BROADCAST left only when the writer took it in the same cycle. The copy now waits for the writer in a two-entry queue, whose room gates the source valid, and the build passes with +0.9 ps. Its worst path runs from the item register through the source walk's block end to the last flag of ``link_src_flit_o`` (25 levels under the half-cycle output budget), so a change of the walk can make it fail. The timed netlist was taken before the queue's push was gated with the DMA queue's valid, a change of one gate on a path to a register.
    * - The CI run has little margin
      - CI now runs every row of the mutant table. On 8 cores ``.ci/run`` passed in 1,251 s and 8,695 CPU seconds on commit 9ac73ea (8,025 on e3673c3), within the 30 minutes and, by 3 %, within the 9,000 CPU seconds. On two cores (``taskset -c 0,1``, commit a27e1dc) it took 5,832 s, 97.2 minutes, and 7,579 CPU seconds, but its ``GnCfgFull`` build was stopped by the out-of-memory killer while a second measurement ran beside it, so the two targets measured on ``GnCfgFull`` did not run. With them the run is put at about 101 minutes, just above the 100 minutes aimed at and within the two hours of CI. About a third of the two-core time is not CPU time of the run, because the mutant runner's builds and rows wait on one another while a core is free. The six rows in package functions each rebuild the PU testbench in a copy of their own (about 1,250 CPU seconds together), which a selection read from a package variable would avoid.
    * - The backpressure mode covers the HBM ports only

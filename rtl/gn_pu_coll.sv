@@ -126,6 +126,7 @@ module gn_pu_coll
   logic                                             reads_needed;
   logic      [              1:0]                    osize_log2;
   logic      [             15:0]                    lanes;
+  logic      [             15:0]                    lanes_q;
   logic                                             poison_mode;
 
   // SHIFT slots
@@ -178,8 +179,18 @@ module gn_pu_coll
 
   // a lone SRC_PU that broadcasts in place has nothing to move, so it reads nothing
   assign reads_needed = reduce ? |src_active : (bcast ? src_active[0] || own_copy : src_active[0]);
-  assign lanes = reduce ? coll.width : 16'(coll.width[15:3]);
+  assign lanes = lanes_q;
   assign poison_mode = state_q inside {StStop, StDrain, StClear};
+
+  // The walks take the row length from a register of its own, because the
+  // lane mask that they give reaches the source outputs in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_q <= '0;
+    end else if (!clear_i && state_q == StIdle && work_valid_i) begin
+      lanes_q <= work_i.opcode == OpReduce ? work_i.coll.width : 16'(work_i.coll.width[15:3]);
+    end
+  end
 
   always_comb begin
     if (!reduce) begin
@@ -996,6 +1007,10 @@ module gn_pu_coll
 
   a_lanes_empty_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_o |-> lanes_idle);
+
+  a_lanes_follow_item :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      busy_o |-> lanes_q == (reduce ? coll.width : 16'(coll.width[15:3])));
 
   a_walks_ended :
   assert property (@(posedge clk_i) disable iff (!rst_ni) evt_valid_o |-> src_walk_valid == '0);
