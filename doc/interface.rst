@@ -196,9 +196,11 @@ its rising edge.
 4.2 Block reset
 ---------------
 
-``rst_ni`` is asserted asynchronously and its deassertion is synchronized
-inside the block by a two-flop synchronizer. It resets every control
-flip-flop, so the state after it is as listed below.
+``rst_ni`` is asserted asynchronously. Its deassertion is synchronized
+inside the block by a two-flop synchronizer and then passes one register
+stage at the entry of the control and of every PU, so all of them leave reset
+in the same cycle. It resets every control flip-flop, so the state after it
+is as listed below.
 
 ======================================= ==========================================================
 State                                   After ``rst_ni``
@@ -213,9 +215,9 @@ Interrupt status and pending MSI        Cleared
 Ring memory contents                    Not reset (unknown after power-up)
 ======================================= ==========================================================
 
-While ``rst_ni`` is low, and for the two synchronizer cycles after it rises,
-every ready and valid output of every port is low. In the first cycle after
-that, every port accepts a transfer. A host or APB transaction that was in
+While ``rst_ni`` is low, and for the three cycles after it rises (two in the
+synchronizer, one in the entry stage), every ready and valid output of every
+port is low. In the first cycle after that, every port accepts a transfer. A host or APB transaction that was in
 progress when ``rst_ni`` fell is lost and gets no response. HBM and MSI
 transactions that were outstanding are abandoned, and a response that arrives
 for one of them afterwards is not expected by the block, so the testbench
@@ -3495,7 +3497,7 @@ Counters 122, 123 and ``130 + 4p``             Counter reads with setup phase ``
 ============================================== =====================================
 
 Readings are taken during an engine reset, and ``temp_i`` is ignored while
-``rst_ni`` is low and in the two synchronizer cycles after it.
+``rst_ni`` is low and in the three cycles after it rises (section 4.2).
 
 14.2 Levels and hysteresis
 --------------------------

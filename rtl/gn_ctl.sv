@@ -57,6 +57,18 @@ module gn_ctl
   localparam int unsigned RingLaneBits = $clog2(HostDataBits / 64 + 1);
 
   // ==========================================================================
+  // Reset stage
+  // ==========================================================================
+
+  logic rst_n;
+
+  gn_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
 
@@ -105,8 +117,8 @@ module gn_ctl
   logic                                thermal_change;
 
   // The tile outputs cross the die, so they are registered on arrival.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       therm_state_q <= '0;
     end else begin
       therm_state_q <= therm_state_i;
@@ -126,7 +138,7 @@ module gn_ctl
       .rsp_t(apb_rsp_t)
   ) u_regs (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .apb_req_i       (apb_req_i),
       .apb_rsp_o       (apb_rsp),
       .enable_o        (enable),
@@ -195,7 +207,7 @@ module gn_ctl
       .rsp_t(host_rsp_t)
   ) u_ring (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_n),
       .host_req_i        (host_req_i),
       .host_rsp_o        (host_rsp),
       .fetch_valid_i     (fetch_valid),
@@ -243,7 +255,7 @@ module gn_ctl
       .work_t(work_t)
   ) u_cmd (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_n),
       .enable_i          (enable),
       .halt_i            (halt),
       .eng_reset_i       (eng_reset),
@@ -315,7 +327,7 @@ module gn_ctl
       .evt_t (evt_t)
   ) u_dist (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .disp_valid_i    (disp_valid),
       .disp_ready_o    (disp_ready),
       .disp_work_i     (disp_work),
@@ -356,7 +368,7 @@ module gn_ctl
       .rec_t(gn_err_rec_t)
   ) u_errlog (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_n),
       .push_i    (error),
       .rec_i     (error_rec),
       .pop_i     (err_pop),
@@ -372,7 +384,7 @@ module gn_ctl
       .rsp_t(msi_rsp_t)
   ) u_irq (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .completion_i    (retire),
       .completion_irq_i(retire_irq),
       .error_i         (error),
@@ -396,7 +408,7 @@ module gn_ctl
       .perf_t(perf_t)
   ) u_perf (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .retire_i        (retire),
       .retire_status_i (retire_status),
       .busy_i          (busy),
@@ -418,16 +430,16 @@ module gn_ctl
   // ==========================================================================
 
   // Ready outputs are decoded from state that sits at its idle value during
-  // reset, so they are gated with the reset itself.
+  // reset, so they are gated with the staged reset.
   always_comb begin
     apb_rsp_o = apb_rsp;
-    apb_rsp_o.pready = apb_rsp.pready && rst_ni;
+    apb_rsp_o.pready = apb_rsp.pready && rst_n;
     host_rsp_o = host_rsp;
-    host_rsp_o.aw_ready = host_rsp.aw_ready && rst_ni;
-    host_rsp_o.w_ready = host_rsp.w_ready && rst_ni;
-    host_rsp_o.ar_ready = host_rsp.ar_ready && rst_ni;
+    host_rsp_o.aw_ready = host_rsp.aw_ready && rst_n;
+    host_rsp_o.w_ready = host_rsp.w_ready && rst_n;
+    host_rsp_o.ar_ready = host_rsp.ar_ready && rst_n;
     msi_req_o = msi_req;
-    msi_req_o.b_ready = msi_req.b_ready && rst_ni;
+    msi_req_o.b_ready = msi_req.b_ready && rst_n;
   end
 
   // ==========================================================================
@@ -437,18 +449,18 @@ module gn_ctl
 `ifndef SYNTHESIS
   logic [NumPu-1:0] stalled_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) stalled_q <= '0;
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) stalled_q <= '0;
     else stalled_q <= work_valid_o & ~work_ready_i;
   end
 
   // a held push is withdrawn only by a cancel that drops its command
   a_work_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       stalled_q != '0 |-> cancel_o[0] || (work_valid_o & stalled_q) == stalled_q);
 
   a_clear_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_o != '0 |-> &idle_i);
+  assert property (@(posedge clk_i) disable iff (!rst_n) clear_o != '0 |-> &idle_i);
 `endif
 
 endmodule

@@ -41,6 +41,18 @@ module gn_pu_tile
 );
 
   // ==========================================================================
+  // Reset stage
+  // ==========================================================================
+
+  logic rst_n;
+
+  gn_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // ==========================================================================
   // Processing unit
   // ==========================================================================
 
@@ -67,7 +79,7 @@ module gn_pu_tile
       .wr_rsp_t(gn_hbm_wr_rsp_t)
   ) u_pu (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .work_valid_i(work_valid_i),
       .work_ready_o(work_ready_o),
@@ -109,7 +121,7 @@ module gn_pu_tile
       .flit_t(gn_link_flit_t)
   ) u_link (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .clear_i      (clear_i),
       .link_req_i   (link_req_i),
       .link_rsp_o   (link_rsp_o),
@@ -131,10 +143,10 @@ module gn_pu_tile
   // Thermal sensor
   // ==========================================================================
 
-  // reset by rst_ni only, a temperature outlives an engine reset
+  // reset by rst_n only, a temperature outlives an engine reset
   gn_thermal u_thermal (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .temp_i         (temp_i),
       .cfg_i          (therm_cfg_i),
       .state_o        (therm_state_o),
@@ -152,14 +164,14 @@ module gn_pu_tile
   // The flops start from any value until the first clock edge in reset, so
   // the check begins one cycle into reset.
   a_hbm_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !hbm_rd_req_o[0].ar_valid &&
+  assert property (@(posedge clk_i) !rst_n ##1 !rst_n |-> !hbm_rd_req_o[0].ar_valid &&
       !hbm_rd_req_o[1].ar_valid && !hbm_wr_req_o.aw_valid && !hbm_wr_req_o.w_valid);
 
   a_evt_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !evt_valid_o);
+  assert property (@(posedge clk_i) !rst_n ##1 !rst_n |-> !evt_valid_o);
 
   a_link_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !link_req_o[0].valid &&
+  assert property (@(posedge clk_i) !rst_n ##1 !rst_n |-> !link_req_o[0].valid &&
       !link_req_o[1].valid && !link_req_o[2].valid && !link_req_o[3].valid &&
       !link_rsp_o[0].credit && !link_rsp_o[1].credit && !link_rsp_o[2].credit &&
       !link_rsp_o[3].credit);

@@ -53,6 +53,9 @@ module gn_top
     endcase
   endfunction
 
+  // The control and every tile register rst_n once at their entry, so all of
+  // them leave reset in the same cycle. The repeaters take rst_n itself and
+  // leave reset one cycle earlier, while the tiles still hold their links quiet.
   logic rst_n;
 
   gn_rst_sync u_rst_sync (

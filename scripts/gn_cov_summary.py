@@ -19,7 +19,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 
 # Unit of each RTL file, by name prefix, first match wins
 UNITS = [
-    ("gn_top", "top"), ("gn_rst_sync", "top"), ("gn_pkg", "pkg"),
+    ("gn_top", "top"), ("gn_rst", "top"), ("gn_pkg", "pkg"),
     ("gn_sram", "mem"), ("gn_secded", "mem"), ("gn_fifo", "mem"), ("gn_wfifo", "mem"),
     ("gn_bankbuf", "mem"), ("gn_abuf", "mem"), ("gn_accbuf", "mem"),
     ("gn_pe", "array"), ("gn_array", "array"),

@@ -110,7 +110,7 @@ UNITS = [
     ("gn_perf", "ctl"), ("gn_pe", "array"), ("gn_array", "array"),
     ("gn_sram", "mem"), ("gn_secded", "mem"), ("gn_fifo", "mem"),
     ("gn_wfifo", "mem"), ("gn_bankbuf", "mem"), ("gn_abuf", "mem"),
-    ("gn_accbuf", "mem"), ("gn_rst_sync", "mem"),
+    ("gn_accbuf", "mem"), ("gn_rst", "mem"),
     ("gn_dma", "dma"), ("gn_vec", "vec"), ("gn_seq", "pu"), ("gn_pu", "pu"),
     ("gn_ring", "ctl"), ("gn_cmd", "ctl"), ("gn_dist", "ctl"),
     ("gn_regs", "ctl"), ("gn_errlog", "ctl"), ("gn_irq", "ctl"),

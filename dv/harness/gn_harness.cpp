@@ -102,6 +102,13 @@ Harness::Harness(const Config& cfg, uint64_t seed)
   dut_->rst_ni = 0;
   dut_->eval();
   reset_asserted_ = true;
+
+  // Verilator clears a flop on the falling edge of its reset only. A reset
+  // stage whose input starts low from the random power-up state never sees
+  // that edge and keeps its random value until the first clock edge, which
+  // the hardware's level-sensitive clear would not. Assertions are off for
+  // that one edge.
+  Verilated::threadContextp()->assertOn(false);
 }
 
 Harness::~Harness() {
@@ -134,6 +141,9 @@ void Harness::tick() {
   dut_->clk_i = 1;
   dut_->eval();
   ++cycle_;
+  if (cycle_ == 1) {
+    Verilated::threadContextp()->assertOn(true);
+  }
   advance();
   const int assertion_count = Verilated::threadContextp()->errorCount();
   if (assertion_count != assert_errors_) {
@@ -191,7 +201,7 @@ void Harness::power_on_reset() {
   set_reset(true);
   run(8);
   set_reset(false);
-  run(2);
+  run(kResetCycles);
 }
 
 void Harness::mark_first_reads() {
@@ -260,14 +270,14 @@ void Harness::observe() {
   // Before the first clock edge the random initial state may hold internal
   // reset nets at 0, so they never see a falling edge. The reset check starts
   // once one edge has passed with rst_ni low.
-  const bool quiet = reset_asserted_ || cycle_ < reset_release_ + 2;
+  const bool quiet = reset_asserted_ || cycle_ < reset_release_ + kResetCycles;
   if (quiet) {
     if (cycle_ > 0) {
       check_reset_quiet();
     }
     return;
   }
-  if (cycle_ == reset_release_ + 2) {
+  if (cycle_ == reset_release_ + kResetCycles) {
     record_first_ready();
   }
   observe_apb();
@@ -350,7 +360,16 @@ void Harness::observe_apb() {
   }
 }
 
+// A transfer starts no earlier than the first cycle in which the ports
+// accept (interface specification, section 4.2).
+void Harness::apb_wait_release() {
+  while (!reset_asserted_ && cycle_ < reset_release_ + kResetCycles) {
+    tick();
+  }
+}
+
 uint32_t Harness::apb_read(uint16_t address, bool* slverr) {
+  apb_wait_release();
   apb_req_.set(apb_.paddr, address);
   apb_req_.set(apb_.pwrite, 0);
   apb_req_.set(apb_.pwdata, 0);
@@ -381,6 +400,7 @@ uint32_t Harness::apb_read(uint16_t address, bool* slverr) {
 }
 
 void Harness::apb_write(uint16_t address, uint32_t data, bool* slverr) {
+  apb_wait_release();
   apb_req_.set(apb_.paddr, address);
   apb_req_.set(apb_.pwrite, 1);
   apb_req_.set(apb_.pwdata, data);
@@ -657,7 +677,7 @@ void Harness::observe_msi() {
 }
 
 void Harness::advance_msi() {
-  const bool quiet = reset_asserted_ || cycle_ < reset_release_ + 2;
+  const bool quiet = reset_asserted_ || cycle_ < reset_release_ + kResetCycles;
   const bool aw_stall = host_stall.enabled && cycle_ < msi_aw_due_;
   const bool w_stall  = host_stall.enabled && cycle_ < msi_w_due_;
   msi_rsp_.set(msi_.rsp_aw_ready, quiet || aw_stall ? 0 : 1);
@@ -887,7 +907,7 @@ void Harness::observe_read_port(unsigned index) {
 void Harness::advance_read_port(unsigned index) {
   ReadPort&      port  = read_ports_[index];
   const unsigned rsp   = index * rd_.rsp_width;
-  const bool     quiet = reset_asserted_ || cycle_ < reset_release_ + 2;
+  const bool     quiet = reset_asserted_ || cycle_ < reset_release_ + kResetCycles;
   const bool     held  = cycle_ < ar_hold_until[index];
   const bool     gap   = refreshing(index, cycle_);
   rd_rsp_.set(rd_.rsp_ar_ready, quiet || held || gap || stall(backpressure.ar_stall) ? 0 : 1, rsp);
@@ -1091,7 +1111,7 @@ void Harness::observe_write_port(unsigned pu) {
 void Harness::advance_write_port(unsigned pu) {
   WritePort&     port  = write_ports_[pu];
   const unsigned rsp   = pu * wr_.rsp_width;
-  const bool     quiet = reset_asserted_ || cycle_ < reset_release_ + 2;
+  const bool     quiet = reset_asserted_ || cycle_ < reset_release_ + kResetCycles;
   const bool     held  = write_held(pu);
 
   // The write port carries both pseudo-channels of its PU, so it takes no AW

@@ -205,6 +205,9 @@ class Harness {
   uint64_t      cycle() const { return cycle_; }
   uint64_t      reset_release() const { return reset_release_; }
 
+  // cycles from the rise of rst_ni to the first cycle in which the ports accept
+  static constexpr unsigned kResetCycles = 3;
+
   // clock, reset and budget
   void tick();
   void run(uint64_t cycles);
@@ -277,7 +280,7 @@ class Harness {
   std::vector<std::string> reset_errors;
   void                     fail(const std::string& text);
 
-  // ready outputs found low in the first cycle after the reset synchronizer
+  // ready outputs found low in the first cycle after the reset release
   std::vector<std::string> first_cycle_low;
   bool                     first_cycle_checked = false;
 
@@ -301,6 +304,7 @@ class Harness {
   void observe_read_port(unsigned port);
   void observe_write_port(unsigned pu);
   void check_reset_quiet();
+  void apb_wait_release();
   void record_first_ready();
 
   void advance_read_port(unsigned port);

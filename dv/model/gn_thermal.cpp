@@ -13,8 +13,9 @@ namespace {
 
 constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
 
-// the block leaves reset two synchronizer cycles after rst_ni rises
-constexpr unsigned kSyncCycles = 2;
+// the tiles leave reset three cycles after rst_ni rises, after the
+// synchronizer and the reset stage of each tile
+constexpr unsigned kSyncCycles = 3;
 
 }  // namespace
 

@@ -757,7 +757,7 @@ void test_reset_midtraffic() {
   do tb->tick(); while (!tb->seen_w_ready && !tb->timed_out);
   tb->reset(3);
   check.expect(!tb->top->b_valid_o && !tb->top->r_valid_o, "no response left after reset");
-  // first cycle after the synchronizer: APB and host accesses
+  // first cycle after the reset release: APB and host accesses
   check.equal(tb->read_reg(kRegCmdTail), 0, "CMD_TAIL reset");
   check.equal(tb->read_reg(kRegStatus), 0x8, "STATUS reset");
   std::vector<uint8_t> fresh(64, 0x3C);

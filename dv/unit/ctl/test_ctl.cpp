@@ -30,6 +30,9 @@ namespace {
 constexpr unsigned kPus = CTL_PUS;
 constexpr uint32_t kAllPus = (1u << kPus) - 1;
 
+// cycles from the rise of rst_ni to the first cycle in which the ports accept
+constexpr unsigned kResetCycles = 3;
+
 // ============================================================================
 // Register offsets
 // ============================================================================
@@ -655,15 +658,19 @@ struct Tb {
     reset_models();
     for (unsigned i = 0; i < cycles; ++i) tick();
     top->rst_ni = 1;
-    // two synchronizer cycles with every ready low
-    for (unsigned i = 0; i < 2; ++i) {
+    // synchronizer and reset stage cycles with every ready low
+    for (unsigned i = 0; i < kResetCycles; ++i) {
       drive_models();
       top->clk_i = 0;
       top->eval();
       check.expect(!top->aw_ready_o && !top->ar_ready_o && !top->w_ready_o && !top->pready_o,
-                   "ready outputs low during the reset synchronizer");
+                   "ready outputs low during the reset release");
       tick();
     }
+    drive_models();
+    top->clk_i = 0;
+    top->eval();
+    check.expect(top->aw_ready_o && top->ar_ready_o, "host port ready in the first cycle after reset");
   }
 
   // --------------------------------------------------------------------------

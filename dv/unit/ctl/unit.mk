@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 CTL_BUILD   := $(BUILD_DIR)/ctl
 CTL_DV      := dv/unit/ctl
 CTL_SOURCES := $(RTL_DIR)/gn_pkg.sv $(RTL_DIR)/gn_sram_1rw.sv $(RTL_DIR)/gn_secded_enc.sv \
-               $(RTL_DIR)/gn_secded_dec.sv $(RTL_DIR)/gn_fifo.sv $(RTL_DIR)/gn_rst_sync.sv \
+               $(RTL_DIR)/gn_secded_dec.sv $(RTL_DIR)/gn_fifo.sv $(RTL_DIR)/gn_rst_sync.sv $(RTL_DIR)/gn_rst_stage.sv \
                $(shell sed 's|^rtl/|$(RTL_DIR)/|' $(RTL_DIR)/gn_ctl.f)
 # VECTOR and MOE legality and the shapes of X_GATHER come from the reference model
 CTL_MODEL   := dv/model/gn_vector.cpp dv/model/gn_fp.cpp dv/model/gn_memory.cpp \
