@@ -208,7 +208,7 @@ mutants-prove:
 # units are built once and timed in their parents through models, and a build
 # comes after the builds whose models it reads. Each flow step is stopped
 # after SYN_TIMEOUT seconds, and a stopped step fails.
-SYN_BUILDS  := pe lane sfu rsqrt array top link coll topk bankbuf \
+SYN_BUILDS  := pe lane sfu rsqrt array top top_reset link coll topk bankbuf \
                vec_rsp vec_out vec_rot vec_act vec_row_acc vec_row_tree vec_row_soft vec_row \
                pu_vec tile
 SYN_DIR      = $(CURDIR)/$(BUILD_DIR)/syn/$*
@@ -233,7 +233,9 @@ synth-%:
 	  > $(SYN_DIR)/synth.log 2>&1 || { $(MAKE) --no-print-directory syn-usage-$*; exit 1; }
 	@$(MAKE) --no-print-directory sta-$*
 
-# Timing only, on the netlist of the last synth-% run
+# Timing only, on the netlist of the last synth-% run. A build fails on a
+# path from an input port to an output port, on a failed reset check, and on
+# a report without its port path or reset sections.
 sta-%:
 	@rm -f $(SYN_DIR)/sta.time $(SYN_DIR)/reports/asap7/*/base/gn_sta.txt
 	@$(call SYN_TIME,sta) $(SYN_FLOW) run OPENROAD_EXE=$(STA) \
@@ -246,13 +248,24 @@ sta-%:
 	    !section && /^port_paths +[0-9]+$$/ { section = 1; expected = $$2; next } \
 	    !section && /^[a-z_]+ +-?[0-9]+\.[0-9] +[0-9]+ +[0-9]+ +[0-9]+ +[0-9]+ +[0-9]+  .+ -> .+, [0-9]+$$/ { \
 	      rows++; next } \
-	    section && /^port_path +[^ ]+  .+ -> .+, [0-9]+$$/ { paths++; next } \
+	    section == 1 && /^port_path +[^ ]+  .+ -> .+, [0-9]+$$/ { paths++; next } \
+	    section == 1 && /^reset_checks +[0-9]+$$/ { section = 2; resets = $$2; next } \
+	    section == 2 && /^reset_check +[a-z]+ +(-?[0-9]+\.[0-9]|-) +[0-9]+ +[0-9]+  .+$$/ { \
+	      kinds[$$2]++; reset_rows++; \
+	      if ($$2 ~ /^(recovery|removal)$$/ && $$4 == 0) { print "no " $$2 " check"; reset_bad = 1 } \
+	      if ($$5 > 0) { print "FAIL: reset " $$2 " on " $$5 " of " $$4 " endpoints"; reset_bad = 1 } \
+	      next } \
 	    { print "unparsed: " $$0; bad = 1; exit } \
 	    END { if (bad) exit 1; \
 	          if (rows != units + 1) { print "expected " units + 1 " unit rows"; exit 1 } \
 	          if (!section) { print "no port path section"; exit 1 } \
 	          if (paths != expected) { print "expected " expected " port paths"; exit 1 } \
-	          if (expected > 0) { print "FAIL: " expected " paths from an input to an output"; exit 1 } }' \
+	          if (section < 2) { print "no reset check section"; exit 1 } \
+	          split("recovery removal gated untimed entry", names, " "); \
+	          for (i = 1; i <= 5; i++) if (kinds[names[i]] != 1) { print "expected one reset " names[i] " row"; exit 1 } \
+	          if (reset_rows != resets || resets != 5) { print "expected 5 reset rows"; exit 1 } \
+	          if (expected > 0) { print "FAIL: " expected " paths from an input to an output" } \
+	          if (expected > 0 || reset_bad) exit 1 }' \
 	    $$report || { $(MAKE) --no-print-directory syn-usage-$*; exit 1; }
 	@$(MAKE) --no-print-directory syn-usage-$*
 

@@ -73,11 +73,35 @@ when it is built.
 ================================
 
 There is one clock, with a target period of 2.6 ns, and one active-low
-asynchronous reset. Its deassertion is synchronized by ``gn_rst_sync``, and
-every control flop is reset, so nothing depends on initial values. The
-engine reset is a register bit. It drains the PUs and then clears the command
-processor, the distributor and the PUs while the registers, ring memory and
-host port stay alive.
+asynchronous reset. Its deassertion is synchronized by ``gn_rst_sync`` in
+``gn_top``, which drives the reset stage (``gn_rst_stage``) at the entry of
+``gn_ctl`` and of every ``gn_pu_tile``. The flop of that stage is the only
+reset inside its block, so the control and all the tiles leave reset in the
+same cycle, three cycles after ``rst_ni`` rises. The link repeaters between
+the tiles take the synchronizer output and leave reset one cycle earlier,
+while the tiles still hold their links quiet. Every control flop is reset, so
+nothing depends on initial values. Ready outputs that are decoded from idle
+state are gated with the staged reset, so each gate is a path from the stage
+flop to an output port. The engine reset is a register bit. It drains the PUs
+and then clears the command processor, the distributor and the PUs while the
+registers, ring memory and host port stay alive.
+
+The reset is timed as data. Every synthesis build gives ``rst_ni`` the input
+budget of any other port, so the recovery and removal checks of every
+asynchronous clear and the paths from the stage flop through the ready gates
+to the ports are timed. Before placement the stage drives every clear of its
+block on one unbuffered net, so for that net alone the constraints replace
+the computed delay and slew by the budget of a tree of BUFx4 with a fanout of
+8 at the slow corner (``syn/reset_tree.tcl``). ``make synth-top_reset`` times
+``gn_top`` with the tiles as black boxes. It covers the synchronizer, its
+paths to the stage of the control and to the repeaters, and the control with
+its host ports, but not the paths into the tiles or from the ports of the
+control that face them. The tiles' side of the reset is timed only in
+``make synth-tile``, against the tile's input budget. Every timing report
+holds a reset section (recovery, removal, gated ready paths, untimed clears
+and the loads of ``rst_ni``). A missing section, a negative slack in it, an
+untimed clear that is not tied, or a load of ``rst_ni`` outside the entry
+stage of a block fails the build.
 
 Every module takes the configuration struct ``gn_cfg_t`` from ``gn_pkg`` as
 a parameter. ``GnCfgFull`` has 16 PUs of 32x32, ``GnCfgDual`` has two PUs of
@@ -121,9 +145,11 @@ units starts at a register of one and ends at a register of the other, and
 each side keeps its half of the cycle. A handshake whose ready must follow
 the valid of the same cycle is cut with a skid buffer or a two-entry queue on
 the receiving side. ``make synth`` searches every build for a path from an
-input port to an output port, and in the PU tile and the shared control also
-through the ports of each unit, with the paths that the constraints leave
-untimed included. A path that it finds fails the build. The paths found in
+input port to an output port, ``rst_ni`` included, and in the PU tile and the
+shared control also through the ports of each unit, with the paths that the
+constraints leave untimed included. The ``rst_ni`` pins of the units are left
+out of that search, because they carry the staged reset of their block, a
+flop output whose paths are timed whole in the block's build. A path that it finds fails the build. The paths found in
 this release are listed among the failures of the known issues.
 
 5 Commands and ordering
@@ -1927,8 +1953,8 @@ credit and no flit of the old collective can reach the next one. The router
 takes the engine reset on ``clear_i``, which clears its configuration, its
 block counts and ``ended_count_o`` but leaves the buffers and counters alone. ``rst_ni``
 resets every router in the same cycle, empties the buffers and fills the
-counters. The routers take the block's synchronized reset, so every router
-leaves reset in the same cycle. The valid bit and the credit bit of every
+counters. Every router takes the staged reset of its tile, and every tile
+leaves reset in the same cycle, so every router does too. The valid bit and the credit bit of every
 link repeater flop are reset by ``rst_ni`` and their data bits are not, so a
 flit or credit in flight on a repeater flop is lost with everything else. No
 router port accepts a flit while the router is in reset.
@@ -2125,8 +2151,8 @@ and THERM_CODE show a reading one cycle after the PU acts on it and
 IRQ_STATUS.THERMAL one cycle after that.
 
 A 4-bit window phase counts cycles in every ``gn_thermal``. The tiles leave
-reset in the same cycle today, so their phases agree, but nothing relies on
-it, and a reset stage per tile may be added. The gate is computed one cycle
+reset in the same cycle (section 3), so their phases agree, but nothing
+relies on it. The gate is computed one cycle
 ahead, from the next phase, the next flags and the staged duty, and
 registered (``open_o``). The array and the read ports take the unregistered
 next-cycle gate (``open_next_o``). The array registers it again beside its

@@ -220,7 +220,7 @@ The checks below are missing or limited in this release.
    * - The four-PU control test uses a 2x2 mesh
      - The specification gives the chain of ``GnCfgFull`` and of the two-PU configurations only. The distributor builds the chain by one rule for every mesh with one row of two PUs or an even number of rows, which gives both specified chains and 0-1-3-2 on 2x2, and the four-PU build of test-ctl relies on that. An elaboration check stops any other mesh shape.
    * - The collective control logic misses its timing
-     - ``make synth-top`` fails on the shared control (section 4, "The shared control fails 2.6 ns"), the distributor's event gathering by up to 347 ps. By reading, the range check of a collective multiplies ROWS by a 32-bit stride in one decode stage, the stream planner is a cycle of logic from the decoded plan to a register per PU, and the event gathering now ranks link poison below other codes in its PU chain.
+     - ``make synth-top`` fails on the shared control (section 4, "The shared control fails 2.6 ns"), the distributor's event gathering by up to 239 ps. By reading, the range check of a collective multiplies ROWS by a 32-bit stride in one decode stage, the stream planner is a cycle of logic from the decoded plan to a register per PU, and the event gathering now ranks link poison below other codes in its PU chain.
    * - The start of a collective's watchdog depends on the PU active signal
      - The command processor marks a member as started when the PU's active signal is high while the PU's count of finished collective items is one below the item's commit number. An item that is active for a single cycle right after the previous collective item of that PU, before that item's event has passed the distributor's register, is not seen, and its member then counts as started only when its own event arrives. Found by reading, not provoked.
    * - SHIFT cycle counts are not checked
@@ -250,9 +250,11 @@ The checks below are missing or limited in this release.
    * - The PU tile is timed only as a whole
      - ``make synth-tile`` synthesizes ``gn_pu_tile`` with the array (``gn_pu_array``, with its PEs) and the vector lanes as timing models of their own builds, and ``make synth-bankbuf`` times the accumulator buffer alone. The sequencer, DMA, weight FIFO, activation buffer, gather unit and VECTOR unit have no build of their own and are timed only inside the tile. The special-function units and the top-k unit are not instantiated by the PU of this release, so they are timed alone (``make synth-sfu``, ``make synth-rsqrt``, ``make synth-topk``), and these three builds were not run again with the port-path check.
    * - Timing is before placement
-     - No wire load and no buffering. Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
+     - No wire load and no buffering, except that the reset net of the synchronizer and of each block's reset stage is replaced by the budget of a buffer tree without wires (Microarchitecture, section 3). Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
+   * - The reset of the PU tiles is not timed
+     - ``make synth-tile`` was not run with the reset stage, so the tile's reset tree budget (five levels, chosen without a count of the tile's clears), the recovery and removal of the tile's clears and the paths from the stage through the DMA's reset gates (RREADY of both read ports and BREADY) to the tile's ports have no slack figures. ``make synth-top_reset`` keeps the tiles as black boxes, so the paths from the synchronizer to the stages of the tiles are not timed either, and only the tile's input budget of half the cycle stands for them. The reset gates of the DMA are paths from the unit's ``rst_ni`` to its outputs, which the search through the ports of the units leaves out, because that pin carries the tile's staged reset.
    * - The shared control fails 2.6 ns
-     - ``make synth-top``, run after the error merge of every command, the poison mask and the gathering filter were added, fails with 739 endpoints below zero. The distributor misses by up to 347 ps on 715 endpoints, from ``evt_i`` to its event register, and the command processor by 67 ps on seven, from the fetched header through the MOE decode to its span register (57 levels). The worst path, -396 ps, runs from ``work_ready_i`` through the distributor to ``work_valid_o``. The search through the ports of the units lists 6,023 paths from an input to an output, which pass through the register block (from ``apb_req_i`` to the error log, semaphores, counters and interrupts), the command processor (from the distributor's hold register to its work register, from the ring base registers to the ring), the distributor (``work_ready_i`` to ``work_valid_o``, the cancel outputs), the counters and the ring. None of them was fixed. The timing run was stopped after its report was written and before the timing model, so ``make synth-top`` ends in an error either way. The netlist holds 265,762 cells and 4 macros.
+     - ``make synth-top`` fails with 729 endpoints below zero. The distributor misses by up to 239 ps on 712 endpoints, from ``evt_i`` to its event register, and the worst path, -469 ps, runs from ``work_ready_i`` through the distributor to ``work_valid_o`` (17 endpoints). The command processor meets 2.6 ns with 140 ps to spare. The search through the ports of the units lists 6,056 paths from an input to an output, which pass through the register block (from ``apb_req_i`` to the error log, semaphores, counters and interrupts), the command processor (from the distributor's hold register to its work register, from the ring base registers to the ring), the distributor (``work_ready_i`` to ``work_valid_o``, the cancel outputs), the counters and the ring. None of them was fixed. The reset checks of the same run pass. The netlist holds 268,169 cells and 4 macros.
    * - The collective unit meets 2.6 ns with 1 ps to spare
      - ``make synth-coll`` found ten endpoints failing by up to 148 ps, from the item register through the writer's walk and its ready to ``link_src_valid_o``, because SRC_PU's own copy of a BROADCAST left only when the writer took it in the same cycle. The copy now waits for the writer in a two-entry queue, whose room gates the source valid, and the build passes with +0.9 ps. Its worst path runs from the item register through the source walk's block end to the last flag of ``link_src_flit_o`` (25 levels under the half-cycle output budget), so a change of the walk can make it fail. The timed netlist was taken before the queue's push was gated with the DMA queue's valid, a change of one gate on a path to a register.
    * - The CI run has little margin
@@ -398,7 +400,7 @@ The failing test cases and missed targets are listed in the table.
    * - Coverage target (make coverage)
      - The target is 90 % of the RTL's lines and branches once every unit runs at the top level. The ``GnCfgDual`` list reached 95.1 % of line points and 93.6 % of branch points of the RTL it elaborates (test plan, section 8.3), but six VECTOR files are not yet instantiated at the top level and are not measured, so the target is not claimed. The array's branches are below 90 % (87.5 %), and so are single files, the lowest being the branches of ``gn_pu_coll_slot`` (9 of 22) and ``gn_array_grid`` (8 of 16) and the lines of ``gn_cmd_fetch`` (75.0 %).
    * - The per-unit timing of the PU is not complete
-     - Timing of record is per unit, with the half-cycle port budgets and no path from an input port to an output port, which composes only if every module is timed itself or holds only instances and wires. ``gn_pu`` holds a work queue and the muxes in front of the buffers, the DMA and the write coalescer, and it is neither timed alone nor moved into timed units. The row engine's own logic (``make synth-vec_row_top``, -739 ps and paths from input to output ports), its sum tree (-138 ps on ``in_full_i`` to ``in_release_o``), the banked buffers (``make synth-bankbuf``, -1,006 ps on ``req_valid_i`` to ``req_ready_o``) and the shared control (``make synth-top``, -396 ps through the distributor) fail, and the rotary datapath, the activation unit and ``gn_pu_vec`` have synthesis builds that were not run.
+     - Timing of record is per unit, with the half-cycle port budgets and no path from an input port to an output port, which composes only if every module is timed itself or holds only instances and wires. ``gn_pu`` holds a work queue and the muxes in front of the buffers, the DMA and the write coalescer, and it is neither timed alone nor moved into timed units. The row engine's own logic (``make synth-vec_row_top``, -739 ps and paths from input to output ports), its sum tree (-138 ps on ``in_full_i`` to ``in_release_o``), the banked buffers (``make synth-bankbuf``, -1,006 ps on ``req_valid_i`` to ``req_ready_o``) and the shared control (``make synth-top``, -469 ps through the distributor) fail, and the rotary datapath, the activation unit and ``gn_pu_vec`` have synthesis builds that were not run.
    * - Full-size PU tile synthesis takes over two hours (make synth-tile)
      - With the array and the lanes as models, ``make synth-tile`` stops at its limit of one hour (``SYN_TIMEOUT``). For one measurement the limit was lifted by hand after 57 minutes, and Yosys ended after 2 h 11 min in all (2 h 9 min of synthesis after 1.5 min of reading), with a peak of 4.1 GB. ABC took 4,245 s of it (61 %), the longest single modules being the accumulator buffer's ``gn_bankbuf`` (about eight minutes) and ``gn_seq_collect``, ``gn_seq_feed`` and ``gn_seq_epi`` (several minutes each), and the six ``check`` passes took 932 s. The netlist holds 1,639,534 cells and 48 macros besides the array and lane models. Its first timing run stopped after 5 minutes at 6.5 GB on a unit label without cells, which was then corrected, and the second was killed by signal 9 after 8 minutes 54 seconds at 6.5 GB, during the port-path search, on a shared machine, so the tile has no slack figures and no port-path result. Faster mapping of those modules, for example with more of them built once and used as models, was not tried.
    * - Paths from an input port to an output port (make synth)

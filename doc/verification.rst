@@ -103,9 +103,10 @@ Target            Content
                   ``make perf-reduce`` runs the reduce target in the same way, and
                   ``make perf-reduce-dual`` the same block on ``GnCfgDual``
 ``make synth``    ORFS synthesis and OpenSTA of the PE, vector lane, special-function units, top-k
-                  unit, array, shared control, link router, collective unit, accumulator buffer,
-                  VECTOR units and PU tile, with a search for paths from an input port to an
-                  output port
+                  unit, array, shared control, reset tree of ``gn_top``, link router, collective
+                  unit, accumulator buffer, VECTOR units and PU tile, with a search for paths
+                  from an input port to an output port and the reset checks (recovery, removal
+                  and the reset-gated ready paths)
 ``make mutants``  The one-line RTL mutants of section 7
 ``make coverage`` Line, branch and cover-property coverage of the ``GnCfgDual`` top-level tests
                   (section 8). ``make coverage-report`` prints the summary again from the last run

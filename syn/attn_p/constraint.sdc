@@ -13,10 +13,7 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port]
 
 # A path across a block boundary is split evenly, half of the cycle on each
 # side. Wires are not modelled before placement, so each half includes its
-# share of the top-level route.
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
-set_input_delay  $port_delay -clock $clk_name $data_inputs
+# share of the top-level route. rst_ni comes from the reset stage of the
+# block and takes the same budget.
+set_input_delay  $port_delay -clock $clk_name [all_inputs -no_clocks]
 set_output_delay $port_delay -clock $clk_name [all_outputs]
-
-# The reset is not buffered before placement, so only data pins are timed.
-set_false_path -from [get_ports rst_ni]

@@ -38,3 +38,8 @@ export GN_STA_UNITS         = array=^u_pu[./]u_array \
 export GN_STA_PORT_UNITS    = u_pu/u_seq u_pu/u_dma u_pu/u_wfifo u_pu/u_abuf u_pu/u_accbuf \
                               u_pu/u_array u_pu/u_vec u_pu/u_pu_vec u_pu/u_coll u_pu/u_gather \
                               u_link u_thermal
+
+# reset checks of syn/sta.tcl: rst_ni reaches only the reset stage, whose
+# flop drives the reset of every unit and of the ready gates
+export GN_STA_RESET_ENTRY   = u_rst_stage
+export GN_STA_RESET_STAGES  = u_rst_stage

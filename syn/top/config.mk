@@ -20,3 +20,8 @@ export GN_STA_UNITS         = cmd=^u_cmd[./] \
 
 # units checked by syn/sta.tcl for paths from an input to an output
 export GN_STA_PORT_UNITS    = u_cmd u_dist u_ring u_regs u_errlog u_irq u_perf
+
+# reset checks of syn/sta.tcl: rst_ni reaches only the reset stage, whose
+# flop drives the reset of every unit and of the ready gates
+export GN_STA_RESET_ENTRY   = u_rst_stage
+export GN_STA_RESET_STAGES  = u_rst_stage

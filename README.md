@@ -134,7 +134,7 @@ records each regression run.
 | `make perf` | Projection target on `GnCfgFull` alone | no |
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
 | `make perf-reduce` | Reduce target on `GnCfgFull` alone (`make perf-reduce-dual` runs the same block on `GnCfgDual`) | no |
-| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the special-function units, the top-k unit, the array, the shared control, the link router, the collective unit, the accumulator buffer, the VECTOR units (read stream, write pieces, rotary datapath, activation unit, row engine and its parts, `gn_pu_vec`) and the full-size PU tile, each failing on a path from an input port to an output port | no |
+| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the special-function units, the top-k unit, the array, the shared control, the reset tree of `gn_top`, the link router, the collective unit, the accumulator buffer, the VECTOR units (read stream, write pieces, rotary datapath, activation unit, row engine and its parts, `gn_pu_vec`) and the full-size PU tile, each failing on a path from an input port to an output port or on a failed reset check (recovery, removal, reset-gated ready paths, untimed clears, loads of `rst_ni`) | no |
 | `make coverage` | Line and branch coverage of the RTL and counts of the testbench's cover properties over the `GnCfgDual` top-level test list, merged with `verilator_coverage` and totalled per RTL file and unit after the exclusions of `dv/cov_exclude.txt`. `make coverage-report` prints the summary again from the last run's data | no |
 
 `.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur,
@@ -176,7 +176,8 @@ Each figure names the make target that measured it.
 | `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +814 ps (the `a_i` port into the decompose stage); 8,841 cells | `make synth-rsqrt` |
 | Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 262,249 cells | `make synth-sfu`, `make synth-rsqrt` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | +927 ps worst (`res_ready_i` into the result queue), +1,117 ps at the PE pins, no path from an input port to an output port; 97,052 cells and 1,024 PE models | `make synth` |
-| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | fails: -396 ps worst (`work_ready_i` through the distributor to `work_valid_o`) and 739 failing endpoints, the distributor -347 ps on 715 (`evt_i` to its event register) and the command processor -67 ps on 7 (the fetched header to the MOE span register, 57 levels); ring +625 ps, registers +312 ps, error log +650 ps, interrupts +731 ps, counters +126 ps; 6,023 paths from an input to an output through the ports of the units (registers 3,162, command processor 1,928, distributor 882, counters 32, ring 19); 265,762 cells, 4 macros | `make synth-top` |
+| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | fails: -469 ps worst (`work_ready_i` through the distributor to `work_valid_o`, 17 endpoints) and 729 failing endpoints, the distributor -239 ps on 712 (`evt_i` to its event register); command processor +140 ps, ring +601 ps, registers +312 ps, error log +650 ps, interrupts +731 ps, counters +105 ps; 6,056 paths from an input to an output through the ports of the units (registers 3,162, command processor 1,960, distributor 882, counters 32, ring 20); reset checks met: recovery +1,316 ps on 18,524 clears, removal +282 ps, the 5 reset-gated ready outputs +947 ps, with the reset net budgeted as a four-level buffer tree; 268,169 cells, 4 macros | `make synth-top` |
+| `gn_top` reset tree, with `gn_ctl` whole and the tiles as black boxes, same conditions | no negative slack | +105 ps worst (the ring macro into the ECC counter of `gn_ctl`), no path from an input port to an output port; reset checks met: recovery +2,285 ps worst on 18,620 clears (the mesh repeaters +2,401 ps), removal +181 ps (the synchronizer into a repeater), the 5 reset-gated ready outputs of the control +947 ps; the paths into the tiles and from the tile-facing ports of the control are not timed; 293,775 cells, 4 macros | `make synth-top_reset` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | +291 ps worst (`src_valid_i` into a local skid buffer), no path from an input port to an output port; 148,265 cells | `make synth-link` |
 | `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | +0.9 ps worst (the item register to `link_src_flit_o`, 25 levels), no path from an input port to an output port; walkers +653 ps, writers +194 ps, slot +816 ps; 115,569 cells (-148 ps on 10 endpoints before the own BROADCAST copy got its queue) | `make synth-coll` |
 | `gn_pu_vec_rsp`, one VECTOR read stream, same conditions | no negative slack | +872 ps worst (`stop_i` into the response FIFO), no path from an input port to an output port; 34,476 cells | `make synth-vec_rsp` |
