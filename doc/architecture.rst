@@ -850,7 +850,7 @@ SILU, GELU and MUL with ACT 1 or 2 first pass each group through the
 activation unit (``gn_pu_vec_act``), which hands the lanes ``f(x)`` in place
 of ``x``. Per lane it holds a special-function unit, the two multipliers and
 the fused multiply-add of the GELU argument, the ``1 (+) e`` adder and the
-two products of SIGMOID and ``x (x) SIGMOID(z)``. These FP32 units sit beside
+two products of SIGMOIDW and ``x (x)w SIGMOIDW(z)``. These units sit beside
 the epilogue lanes instead of sharing their fused multiply-add, and the unit
 takes a group in every second cycle for every activation, faster than the
 issue cycles of section 12.2 of the interface specification assume. The
@@ -858,7 +858,7 @@ special-function unit takes the EXP of a group and, ``SfuLatency +
 FaddStages`` cycles later, its RECIP. A group is therefore taken only when
 its EXP will not meet a RECIP, and never in two cycles in a row. The
 special-function unit cannot stall, so a group is taken only when its
-context entry has room, and its SIGMOID waits in a result FIFO of the same
+context entry has room, and its SIGMOIDW waits in a result FIFO of the same
 depth until the lanes take it. The stores are listed in the table below, and
 their depths follow ``SfuLatency`` of ``gn_vec_pkg``.
 
@@ -866,9 +866,33 @@ their depths follow ``SfuLatency`` of ``gn_vec_pkg``.
 Store             Entries      Contents
 ================= ============ ===============================================
 Context           37           ``x``, ``x2``, lane mask and tag of a group
-Exponentials      26           ``e`` and the sign of ``z`` until the RECIP ends
-Results           37           SIGMOID of a group until the lanes take it
+Exponentials      26           Wide ``e`` and the sign of ``z`` until the
+                               RECIP ends
+Results           37           Wide SIGMOIDW of a group until the lanes take
+                               it
 ================= ============ ===============================================
+
+The exponential, the logistic function and ``f(x)`` are carried in the wide
+form of the interface specification (section 9.2.4). A wide value is held as
+a sign, a signed 10-bit exponent, 23 fraction bits and the zero, infinity and
+NaN flags, and it is never subnormal. The special-function unit returns EXPW
+in this form. The ``1 (+) e`` adder takes ``e`` as an FP32 value, or +0 when
+``e`` is below 2^-126, which gives the same sum. The SIGMOIDW product and
+``x (x)w SIGMOIDW(z)`` use a multiplier with a 10-bit exponent that rounds to
+24 significant bits and never denormalizes.
+
+The final product ``f(x) (x) x2`` stays on the FP32 multiplier of the lane,
+with ``x2`` = 1 for SILU and GELU, and it must see the exact product of the
+wide ``f(x)`` and ``x2``. The unit therefore hands the lanes ``f(x)`` with its
+exponent raised to -126 when it is lower, and ``x2`` with its exponent
+lowered by the same amount, which leaves the product unchanged. When ``x2``
+is subnormal or its lowered exponent would fall below -126, the product is
+below 2^-250 and ``x2`` is replaced by the smallest normal value of its sign,
+which rounds to the same signed zero. An ``f(x)`` that is ±0 only because
+EXPW reached its clamp, while ``x`` is finite and nonzero, is handed as the
+smallest normal value of its sign with the same replacement of a finite
+``x2``, so an infinite ``x2`` gives the infinity of section 9.2.5 of the
+interface specification. This rescale takes one stage ahead of the lanes.
 
 A stop or an engine reset empties the three stores and drops every group
 that leaves the special-function chain until the chain is empty, and no new
@@ -1017,8 +1041,12 @@ round ``d_i`` before EXP. The argument is then reduced in integers. EXP
 multiplies the significand by the 32-bit constant ``E_LOG2E`` and shifts the
 product into ``T``, a signed fixed-point value with 23 fraction bits, whose
 integer part becomes the ``ldexp`` exponent and whose fraction gives the
-segment and ``t``. RECIP and RSQRT normalize a subnormal argument and take the
-segment and ``t`` from the fraction field directly. A 128-entry table per
+segment and ``t``. For the activation unit EXP runs as EXPW, a third
+operation of the unit. Its lower clamp is -256, so ``T`` uses all 32
+magnitude bits of the shifted product, and the ``ldexp`` stage passes ``n``
+on beside the rounded significand instead of applying it. The row operators
+keep EXP with its FP32 result. RECIP and RSQRT normalize a subnormal argument
+and take the segment and ``t`` from the fraction field directly. A 128-entry table per
 function, read in a stage of its own, gives the three coefficients. The rest
 is ``gn_vec_sfu_poly``, which both units instantiate. It evaluates the
 quadratic in Horner form with two small multipliers (15 by 16 and 25 by 17

@@ -2227,10 +2227,48 @@ Constant      Value
 3. The result is ``ldexp(fix(POLY(j, t)), -e)``.
 
 EXP(0), RECIP(1) and RSQRT(1) are exactly 1, because ``C0[0]`` is exactly
-``2^W``. The logistic function is built from EXP and RECIP as
+``2^W``.
 
-``SIGMOID(z)``: ``e = EXP(-|z|)``, ``v = RECIP(1 (+) e)``, and the result is
-``v`` for ``z >= 0`` (-0 included) and ``e (x) v`` otherwise.
+The activations of SILU, GELU and MUL carry the exponential, the logistic
+function and their own result in a wide form, so that an activation below
+the FP32 range keeps its precision until the final product. A wide value is
+±0, ±inf, a NaN or a number of 24 significant bits whose exponent is not
+bounded below. ``a (x)w b`` is the exact product ``a x b`` rounded to 24
+significant bits with ties to even. It never underflows and is never rounded
+to a subnormal grid. A wide value enters ``(+)``, ``(x)`` and a rounding to
+another format with its exact value. Every nonzero finite wide value that
+SIGMOIDW, ``fS`` and ``fG`` below form lies from 2^-371 to the FP32 maximum
+in magnitude, so none overflows and a signed 10-bit exponent holds each one.
+
+**EXPW(x)**, the exponential in the wide form, follows the steps of EXP with
+two changes:
+
+1. A NaN gives a NaN, ``x > 128`` gives +inf and ``x <= -256`` gives +0.
+2. The result of step 4 is ``fix(POLY(j, t)) x 2^n`` exactly, with no
+   ``ldexp`` rounding.
+
+``T`` of step 2 stays below 2^32 in magnitude and ``n`` is at least -370.
+EXPW(x) equals EXP(x) wherever EXP(x) is at least 2^-126. An activation
+whose EXPW is clamped is below 2^-360, so its product with the FP32 maximum
+is below 2^-230. A product of 2^-134 or more with an FP32 ``x2`` needs EXPW
+arguments down to about -187 for SiLU and about -185 for GELU.
+
+The logistic function is built from EXPW and RECIP as
+
+``SIGMOIDW(z)``: ``e = EXPW(-|z|)``, ``v = RECIP(1 (+) e)``, and the result
+is ``v`` for ``z >= 0`` (-0 included) and ``e (x)w v`` otherwise.
+``1 (+) e`` is the exact sum rounded to FP32, which is 1 for every ``e``
+below 2^-24, and ``v`` is an ordinary FP32 value from 0.5 to 1.
+
+The activations in the wide form are
+
+* ``fS(x) = x (x)w SIGMOIDW(x)``, the SiLU,
+* ``fG(x) = x (x)w SIGMOIDW(z)``, the GELU, with ``z`` formed in FP32 as in
+  section 9.2.5,
+
+and both are -0 for ``x = -inf``. Either one is ±0 only for ``x`` = ±0,
+``x = -inf`` or an EXPW that reached its lower clamp, and its sign is that of
+``x``.
 
 9.2.5 Operator definitions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2290,13 +2328,14 @@ of 5,120 elements holding 5,118 ones, one ``1 + 2^-7`` and one ``1 - 2^-8``
 has its mean rounded by about 0.4 FP32 ulp, which is 6 % of every
 ``x_i - mean`` of the ones and more than 8 BF16 ulp in their outputs.
 
-**SILU.** ``y = x (x) SIGMOID(x)``, and ``y = -0`` for ``x = -inf``.
+**SILU.** ``y`` is ``fS(x)`` (section 9.2.4) rounded once to FP32, to
+nearest with ties to even and subnormal results kept.
 
 **GELU** is the tanh form, ``0.5 x (1 + tanh(sqrt(2 / pi) (x + 0.044715
 x^3)))``, which equals ``x`` times the logistic function of
 ``2 sqrt(2 / pi) (x + 0.044715 x^3)``. With ``w = x (x) x``,
-``a = fma(G_C2, w, G_C1)`` and ``z = x (x) a``, ``y = x (x) SIGMOID(z)``, and
-``y = -0`` for ``x = -inf``.
+``a = fma(G_C2, w, G_C1)`` and ``z = x (x) a``, all in FP32, ``y`` is
+``fG(x)`` rounded once to FP32 as for SILU.
 
 **ROTARY** rotates each head of ``D = HEAD_DIM`` elements in the
 half-split convention. ``POS[r]`` is the unsigned 32-bit position at
@@ -2323,8 +2362,13 @@ gives 0x7E or 0xFE, and a NaN gives 0x7F or, for INT8, 0.
 
 **ADD.** ``y_i = x_i (+) x2_i``, the residual add.
 
-**MUL.** ``y_i = f(x_i) (x) x2_i``, where ``f`` is the identity, SILU or GELU
-by ACT, for the gated feed-forward product.
+**MUL.** ``y_i = f(x_i) (x) x2_i``, where ``f`` is the identity, ``fS`` or
+``fG`` by ACT, for the gated feed-forward product. With ACT 1 or 2 the wide
+value ``f(x_i)`` times ``x2_i`` is rounded once to FP32, so the product is the
+only step that rounds into the subnormal range. With ACT 1 or 2, an infinite
+``x2_i`` and a finite nonzero ``x_i`` give an infinity with the sign of
+``x_i`` times that of ``x2_i``, also where ``f(x_i)`` is ±0 after the clamp
+of EXPW, because the activation of such an ``x_i`` is never zero.
 
 **TOPK** selects the ``K = TOPK_K`` largest of the ``n`` expert logits of a
 row (``COLS`` at most 64) and their renormalized softmax weights. An expert
@@ -2381,7 +2425,16 @@ Row sum of squares above the FP32 range             ``g`` = 0, so RMSNORM and LA
 Squares below the FP32 range                        Rounded to +0 in the sum. Sixteen RMSNORM elements of 2^-76 with
                                                     EPS 2^-149 give ``x_i (x) RSQRT(EPS) (x) P[i]``
 Subnormal inputs and results                        Kept. EXP and RECIP results below 2^-126 are rounded twice, to 24
-                                                    significant bits by ``fix`` and then by ``ldexp``
+                                                    significant bits by ``fix`` and then by ``ldexp``. The wide form of
+                                                    the activations is not, and SILU, GELU and MUL round into the
+                                                    subnormal range once, at the result
+Activation below the FP32 range (MUL, ACT 1 or 2)   ``f(x)`` keeps 24 significant bits, so the product with a large
+                                                    ``x2`` is as accurate as for a normal ``f(x)``. With ``x2`` =
+                                                    0x7F7FFFFF, SiLU at ``x = -131.75`` gives about -2.712e-17 and
+                                                    GELU at ``x = -13`` about -3.577e-38
+Infinite ``x2`` in MUL with ACT 1 or 2              ±inf for every finite nonzero ``x``, with the sign of ``x`` times
+                                                    that of ``x2``. A NaN for ``x`` = ±0 or -inf, and ``x = +inf``
+                                                    gives an infinity with the sign of ``x2``
 FP8 E4M3 input 0x7E, 0xFE                           ±448. 0x7F and 0xFF are NaN
 FP8 E4M3 output at 448, past 448, or infinite       0x7E (0xFE when negative)
 INT8 output beyond -128 or 127, or infinite         -128 or 127. NaN gives 0
@@ -2444,6 +2497,12 @@ float64 result times OUT_SCALE. Its code must be the encoding of that FP32
 value by step 4 of section 8.3. The encoding is not scored, because one
 rounding to 3 or 4 significant bits can move a value that lies within a
 fraction of an FP32 ulp of a tie by a whole code.
+
+For MUL with ACT 1 or 2 the float64 reference of a finite ``x2`` is the
+activation times ``x2``, which float64 holds without loss for every result
+that is scored. With an infinite ``x2`` the reference of a finite nonzero
+``x`` is the infinity of the real product, also where the float64 activation
+underflows to 0 (SiLU below about -745, GELU below about -22).
 
 For SOFTMAX_BLOCK the float64 reference takes as its maximum the largest of
 ``m_prev + r_prev`` and the exact products ``x_i x SCALE``, because the
