@@ -2425,9 +2425,12 @@ Row sum of squares above the FP32 range             ``g`` = 0, so RMSNORM and LA
 Squares below the FP32 range                        Rounded to +0 in the sum. Sixteen RMSNORM elements of 2^-76 with
                                                     EPS 2^-149 give ``x_i (x) RSQRT(EPS) (x) P[i]``
 Subnormal inputs and results                        Kept. EXP and RECIP results below 2^-126 are rounded twice, to 24
-                                                    significant bits by ``fix`` and then by ``ldexp``. The wide form of
-                                                    the activations is not, and SILU, GELU and MUL round into the
-                                                    subnormal range once, at the result
+                                                    significant bits by ``fix`` and then by ``ldexp``. A wide
+                                                    activation is rounded to 24 significant bits and reaches the
+                                                    subnormal grid only at the result, so a subnormal SILU or GELU
+                                                    result is rounded twice (SILU at ``x`` = 0xC2CA469B gives
+                                                    -860 x 2^-149, where one rounding of the real product gives
+                                                    -861 x 2^-149)
 Activation below the FP32 range (MUL, ACT 1 or 2)   ``f(x)`` keeps 24 significant bits, so the product with a large
                                                     ``x2`` is as accurate as for a normal ``f(x)``. With ``x2`` =
                                                     0x7F7FFFFF, SiLU at ``x = -131.75`` gives about -2.712e-17 and
@@ -2498,9 +2501,14 @@ value by step 4 of section 8.3. The encoding is not scored, because one
 rounding to 3 or 4 significant bits can move a value that lies within a
 fraction of an FP32 ulp of a tie by a whole code.
 
-For MUL with ACT 1 or 2 the float64 reference of a finite ``x2`` is the
-activation times ``x2``, which float64 holds without loss for every result
-that is scored. With an infinite ``x2`` the reference of a finite nonzero
+The float64 reference of SILU, GELU and MUL with ACT 1 or 2 forms the
+activation as ``x x sigma(t)``, with ``t = x`` for SiLU and ``t = 2 sqrt(2 /
+pi) (x + 0.044715 x^3)`` for GELU, ``sigma(t) = 1 / (1 + exp(-t))`` for
+``t >= 0`` and ``sigma(t) = exp(t) / (1 + exp(t))`` otherwise. The form
+``0.5 x (1 + tanh(...))`` is not used, because its sum cancels for negative
+``x``. For MUL with ACT 1 or 2 the float64 reference of a finite ``x2`` is
+that activation times ``x2``, which float64 holds without loss for every
+result that is scored. With an infinite ``x2`` the reference of a finite nonzero
 ``x`` is the infinity of the real product, also where the float64 activation
 underflows to 0 (SiLU below about -745, GELU below about -22).
 
