@@ -873,13 +873,19 @@ Results           37           Wide SIGMOIDW of a group until the lanes take
 ================= ============ ===============================================
 
 The exponential, the logistic function and ``f(x)`` are carried in the wide
-form of the interface specification (section 9.2.4). A wide value is held as
-a sign, a signed 10-bit exponent, 23 fraction bits and the zero, infinity and
-NaN flags, and it is never subnormal. The special-function unit returns EXPW
-in this form. The ``1 (+) e`` adder takes ``e`` as an FP32 value, or +0 when
-``e`` is below 2^-126, which gives the same sum. The SIGMOIDW product and
-``x (x)w SIGMOIDW(z)`` use a multiplier with a 10-bit exponent that rounds to
-24 significant bits and never denormalizes.
+form of the interface specification (section 9.2.4). A wide value
+(``gn_wide_t`` of ``gn_vec_pkg``) is held as a sign, a signed 10-bit unbiased
+exponent, 23 fraction bits and the zero, infinity and NaN flags, and it is
+never subnormal. The sum of two exponents is formed in the 11-bit
+``gn_exp_t`` and stored in 10 bits, and an assertion checks that every finite
+result fits. The special-function unit returns EXPW in this form beside its
+FP32 result. The ``1 (+) e`` adder takes the FP32 result, which is EXPW
+passed through ``ldexp`` and therefore subnormal or +0 below 2^-126. Every
+such ``e`` gives the sum 1, as the exact value would. The SIGMOIDW product
+and ``x (x)w SIGMOIDW(z)`` use ``gn_vec_wmul``, a four-stage multiplier of an
+FP32 operand and a wide operand that normalizes a subnormal FP32 operand,
+rounds to 24 significant bits and never denormalizes. The exponentials and
+the results are stored in the wide form, 37 bits per lane.
 
 The final product ``f(x) (x) x2`` stays on the FP32 multiplier of the lane,
 with ``x2`` = 1 for SILU and GELU, and it must see the exact product of the
@@ -892,7 +898,9 @@ which rounds to the same signed zero. An ``f(x)`` that is ±0 only because
 EXPW reached its clamp, while ``x`` is finite and nonzero, is handed as the
 smallest normal value of its sign with the same replacement of a finite
 ``x2``, so an infinite ``x2`` gives the infinity of section 9.2.5 of the
-interface specification. This rescale takes one stage ahead of the lanes.
+interface specification. This rescale takes one stage ahead of the lanes,
+so the activation unit hands a group to the lanes five cycles after it pops
+the context and result stores.
 
 A stop or an engine reset empties the three stores and drops every group
 that leaves the special-function chain until the chain is empty, and no new
@@ -1043,9 +1051,12 @@ product into ``T``, a signed fixed-point value with 23 fraction bits, whose
 integer part becomes the ``ldexp`` exponent and whose fraction gives the
 segment and ``t``. For the activation unit EXP runs as EXPW, a third
 operation of the unit. Its lower clamp is -256, so ``T`` uses all 32
-magnitude bits of the shifted product, and the ``ldexp`` stage passes ``n``
-on beside the rounded significand instead of applying it. The row operators
-keep EXP with its FP32 result. RECIP and RSQRT normalize a subnormal argument
+magnitude bits of the shifted product. From the decompose stage on EXPW
+runs as EXP, and the ``ldexp`` stage of ``gn_vec_sfu_poly`` adds ``n`` to
+the exponent of the rounded significand into a second, wide output
+register in the same cycle as it applies ``ldexp`` to the FP32 result. The
+row operators keep EXP with its FP32 result, and ``gn_vec_rsqrt`` and the
+attention units leave the wide output unread. RECIP and RSQRT normalize a subnormal argument
 and take the segment and ``t`` from the fraction field directly. A 128-entry table per
 function, read in a stage of its own, gives the three coefficients. The rest
 is ``gn_vec_sfu_poly``, which both units instantiate. It evaluates the

@@ -45,13 +45,14 @@ module gn_pu_vec_act
   // a row, which also bounds the exponentials waiting for their reciprocal.
   localparam int unsigned FrontStages = 2 * FmulStages + FmaStages;
   localparam int unsigned RecipDelay = SfuLatency + FaddStages;
-  localparam int unsigned ChainStages = 1 + 2 * SfuLatency + FaddStages + FmulStages;
+  localparam int unsigned ChainStages = 1 + 2 * SfuLatency + FaddStages + WmulStages;
   localparam int unsigned SiluIssue = 3;
   localparam int unsigned CtxDepth = ChainStages / SiluIssue + 4;
   localparam int unsigned ExpDepth = (RecipDelay + 1) / 2;
   localparam int unsigned CountBits = $clog2(ChainStages + FrontStages + 2);
 
   typedef logic [Lanes-1:0][Fp32Bits-1:0] vector_t;
+  typedef gn_wide_t [Lanes-1:0] wide_vector_t;
 
   typedef struct packed {
     vector_t            x;
@@ -62,7 +63,7 @@ module gn_pu_vec_act
 
   typedef struct packed {
     logic [Lanes-1:0] negative;
-    vector_t          value;
+    wide_vector_t     value;
   } exp_t;
 
   typedef struct packed {
@@ -72,6 +73,7 @@ module gn_pu_vec_act
 
   typedef struct packed {
     vector_t            x2;
+    logic [Lanes-1:0]   x_zero;
     logic [Lanes-1:0]   mask;
     logic [TagBits-1:0] tag;
   } side_t;
@@ -171,23 +173,24 @@ module gn_pu_vec_act
   // Sigmoid chain
   // ==========================================================================
 
-  logic                exp_in;
-  logic                recip_in;
-  logic                kind_valid;
-  kind_t               kind;
-  logic    [Lanes-1:0] sfu_valid;
-  vector_t             sfu_y;
-  vector_t             sfu_a;
-  vector_t             sfu_own;
-  logic    [Lanes-1:0] one_valid;
-  vector_t             one_plus;
-  logic                exp_ready;
-  logic                exp_valid;
-  exp_t                exp_head;
-  logic    [Lanes-1:0] sig_unit_valid;
-  vector_t             sig;
-  logic    [Lanes-1:0] negative;
-  vector_t             z;
+  logic                     exp_in;
+  logic                     recip_in;
+  logic                     kind_valid;
+  kind_t                    kind;
+  logic         [Lanes-1:0] sfu_valid;
+  vector_t                  sfu_y;
+  wide_vector_t             sfu_wide;
+  vector_t                  sfu_a;
+  vector_t                  sfu_own;
+  logic         [Lanes-1:0] one_valid;
+  vector_t                  one_plus;
+  logic                     exp_ready;
+  logic                     exp_valid;
+  exp_t                     exp_head;
+  logic         [Lanes-1:0] sig_unit_valid;
+  wide_vector_t             sig;
+  logic         [Lanes-1:0] negative;
+  vector_t                  z;
 
   assign exp_in   = gelu_i ? arg_valid[0] : (in_valid_q && !gelu_i);
   assign recip_in = one_valid[0];
@@ -251,12 +254,15 @@ module gn_pu_vec_act
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i(exp_in || recip_in || share_valid_i),
-        .op_i   (share_valid_i ? share_op_i : (recip_in ? SfuRecip : SfuExp)),
+        .op_i   (share_valid_i ? share_op_i : (recip_in ? SfuRecip : SfuExpw)),
         .a_i    (sfu_a[lane]),
         .b_i    (share_valid_i ? share_b_i[lane] : '0),
         .valid_o(sfu_valid[lane]),
-        .y_o    (sfu_y[lane])
+        .y_o    (sfu_y[lane]),
+        .wide_o (sfu_wide[lane])
     );
+
+    // EXPW below 2^-126 reaches the adder through ldexp, which still gives 1
 
     gn_vec_fadd u_one (
         .clk_i  (clk_i),
@@ -268,13 +274,13 @@ module gn_pu_vec_act
         .sum_o  (one_plus[lane])
     );
 
-    gn_vec_fmul u_sig (
+    gn_vec_wmul u_sig (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .en_i     (1'b1),
         .valid_i  (kind_valid && kind.recip),
         .a_i      (sfu_y[lane]),
-        .b_i      (exp_head.negative[lane] ? exp_head.value[lane] : Fp32One),
+        .b_i      (exp_head.negative[lane] ? exp_head.value[lane] : WideOne),
         .valid_o  (sig_unit_valid[lane]),
         .product_o(sig[lane])
     );
@@ -290,7 +296,7 @@ module gn_pu_vec_act
       .clear_i    (dropping),
       .in_valid_i (kind_valid && !kind.recip && !dropping),
       .in_ready_o (exp_ready),
-      .in_i       ('{negative: kind.negative, value: sfu_y}),
+      .in_i       ('{negative: kind.negative, value: sfu_wide}),
       .out_valid_o(exp_valid),
       .out_ready_i(kind_valid && kind.recip && !dropping),
       .out_o      (exp_head),
@@ -320,21 +326,23 @@ module gn_pu_vec_act
   assign share_y_o = sfu_y;
 
   // ==========================================================================
-  // Results and the final product
+  // Results and the wide activation
   // ==========================================================================
 
-  localparam int unsigned OutStages = FmulStages;
+  localparam int unsigned OutStages = WmulStages + 1;
 
-  vector_t                 sig_head;
-  logic                    advance;
-  logic    [OutStages-1:0] out_valid_q;
-  side_t                   side_q        [OutStages];
-  logic    [    Lanes-1:0] product_valid;
-  vector_t                 product;
-  vector_t                 x_eff;
+  wide_vector_t                 sig_head;
+  logic                         advance;
+  logic         [OutStages-1:0] out_valid_q;
+  side_t                        side_q        [WmulStages];
+  logic         [    Lanes-1:0] product_valid;
+  wide_vector_t                 product;
+  vector_t                      x_eff;
+  vector_t                      x2_eff;
+  logic         [    Lanes-1:0] x_zero;
 
   gn_fifo #(
-      .T    (vector_t),
+      .T    (wide_vector_t),
       .Depth(CtxDepth)
   ) u_sig (
       .clk_i      (clk_i),
@@ -350,7 +358,7 @@ module gn_pu_vec_act
   );
 
   // The lanes take a group only when they are ready, and a flush empties the
-  // final product stages without handing anything on.
+  // output stages without handing anything on.
   assign advance = out_ready_i || flushing_q;
   assign out_pop = advance && ctx_valid && sig_valid && !dropping;
 
@@ -359,6 +367,11 @@ module gn_pu_vec_act
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       x_eff[lane] = (ctx_head.x[lane] == Fp32NegInf) ? Fp32NegZero : ctx_head.x[lane];
     end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_x2
+    assign x2_eff[lane] = mul_i ? ctx_head.x2[lane] : Fp32One;
+    assign x_zero[lane] = x_eff[lane][30:0] == '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -373,15 +386,41 @@ module gn_pu_vec_act
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      side_q[0] <= '{x2: ctx_head.x2, mask: ctx_head.mask, tag: ctx_head.tag};
-      for (int unsigned stage = 1; stage < OutStages; stage++) begin
+      side_q[0] <= '{x2: x2_eff, x_zero: x_zero, mask: ctx_head.mask, tag: ctx_head.tag};
+      for (int unsigned stage = 1; stage < WmulStages; stage++) begin
         side_q[stage] <= side_q[stage-1];
       end
     end
   end
 
+  // ==========================================================================
+  // Rescale for the lane product
+  // ==========================================================================
+
+  // The lane rounds f (x) x2 once. An f below 2^-126 is raised to exponent
+  // -126 and x2 lowered by as much. Where x2 cannot be lowered, or f is 0
+  // only through the EXPW clamp, both operands become the smallest normal
+  // value, whose product rounds to the same signed zero and keeps an
+  // infinite x2 infinite.
+  side_t   side_last;
+  vector_t acc_q;
+  vector_t wscale_q;
+  side_t   out_side_q;
+
+  assign side_last = side_q[WmulStages-1];
+
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_out
-    gn_vec_fmul u_product (
+    gn_wide_t    f;
+    gn_fp32_t    x2;
+    gn_fp_kind_t x2_kind;
+    logic        clamp;
+    logic        low;
+    gn_exp_t     lowered;
+    logic        x2_floor;
+    gn_fp32_t    acc;
+    gn_fp32_t    wscale;
+
+    gn_vec_wmul u_product (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .en_i     (advance),
@@ -392,19 +431,78 @@ module gn_pu_vec_act
         .product_o(product[lane])
     );
 
-    assign out_acc_o[lane]    = product[lane];
-    assign out_wscale_o[lane] = mul_i ? side_q[OutStages-1].x2[lane] : Fp32One;
+    assign f = product[lane];
+    assign x2 = side_last.x2[lane];
+    assign x2_kind = fp32_kind(x2[30:0]);
+    assign clamp = f.cls.zero && !side_last.x_zero[lane];
+    assign low      = !(f.cls.nan || f.cls.infinite || f.cls.zero)
+        && f.exponent < gn_wide_exp_t'(Fp32ExpMin);
+    assign lowered = gn_exp_t'(x2[30:23]) + gn_exp_t'(f.exponent) - gn_exp_t'(Fp32ExpMin);
+    assign x2_floor = clamp || (low && (x2[30:23] == '0 || lowered < gn_exp_t'(1)));
+
+    always_comb begin
+      if (f.cls.nan) begin
+        acc = Fp32CanonNan;
+      end else if (f.cls.infinite) begin
+        acc = {f.cls.sign, ExpAllOnes, ManBits'(0)};
+      end else if (clamp) begin
+        acc = {f.cls.sign, ExpBits'(1), ManBits'(0)};
+      end else if (f.cls.zero) begin
+        acc = {f.cls.sign, 31'(0)};
+      end else if (low) begin
+        acc = {f.cls.sign, ExpBits'(1), f.fraction};
+      end else begin
+        acc = {f.cls.sign, ExpBits'(gn_exp_t'(f.exponent) + gn_exp_t'(ExpBias)), f.fraction};
+      end
+    end
+
+    always_comb begin
+      wscale = x2;
+      if (!(x2_kind.nan || x2_kind.infinite || x2_kind.zero)) begin
+        if (x2_floor) begin
+          wscale = {x2[31], ExpBits'(1), ManBits'(0)};
+        end else if (low) begin
+          wscale = {x2[31], lowered[ExpBits-1:0], x2[ManBits-1:0]};
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (advance) begin
+        acc_q[lane]    <= acc;
+        wscale_q[lane] <= wscale;
+      end
+    end
+
+`ifndef SYNTHESIS
+    // the rescale never changes the exact product
+    a_lowered_normal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_valid_q[WmulStages-1] && low && !x2_floor && !x2_kind.infinite |->
+        lowered >= gn_exp_t'(1) && lowered < gn_exp_t'(ExpAllOnes));
+
+    // the lanes never see a subnormal f
+    a_acc_normal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_valid_q[OutStages-1] |-> acc_q[lane][30:23] != '0 || acc_q[lane][22:0] == '0);
+`endif
   end
 
+  always_ff @(posedge clk_i) begin
+    if (advance) out_side_q <= side_last;
+  end
+
+  assign out_acc_o = acc_q;
+  assign out_wscale_o = wscale_q;
   assign out_valid_o = out_valid_q[OutStages-1] && !flushing_q;
-  assign out_mask_o = side_q[OutStages-1].mask;
-  assign out_tag_o = side_q[OutStages-1].tag;
+  assign out_mask_o = out_side_q.mask;
+  assign out_tag_o = out_side_q.tag;
   assign busy_o = chain_count_q != '0 || ctx_valid || sig_valid || in_valid_q || out_valid_q != '0;
 
   logic unused_act;
   assign unused_act = ^{share_tag, arg_valid[Lanes-1:1], sfu_valid, one_valid[Lanes-1:1],
                         sig_unit_valid[Lanes-1:1], poly_valid[Lanes-1:1], product_valid, exp_ready,
-                        exp_valid, exp_count};
+                        exp_valid, exp_count, out_side_q.x2, out_side_q.x_zero};
 
   // ==========================================================================
   // Assertions
@@ -444,7 +542,7 @@ module gn_pu_vec_act
 
   a_product_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_q[OutStages-1] |-> product_valid[0]);
+      out_valid_q[WmulStages-1] |-> product_valid[0]);
 `endif
 
 endmodule

@@ -72,6 +72,8 @@ module gn_pu_vec_attn_out
     end
   end
 
+  gn_wide_t unused_wide;
+
   gn_vec_sfu u_recip (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -80,7 +82,8 @@ module gn_pu_vec_attn_out
       .a_i    (l_q[issue_head_q]),
       .b_i    ('0),
       .valid_o(recip_valid),
-      .y_o    (recip)
+      .y_o    (recip),
+      .wide_o (unused_wide)
   );
 
   gn_vec_fmul u_v_scale (

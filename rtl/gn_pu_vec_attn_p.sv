@@ -142,6 +142,8 @@ module gn_pu_vec_attn_p
         .product_o(scaled)
     );
 
+    gn_wide_t unused_wide;
+
     gn_vec_sfu u_exp (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -150,7 +152,8 @@ module gn_pu_vec_attn_p
         .a_i    (scaled),
         .b_i    ('0),
         .valid_o(exp_valid),
-        .y_o    (exp_value)
+        .y_o    (exp_value),
+        .wide_o (unused_wide)
     );
 
     // e x 256, exact for a normal e. A subnormal e rounds to P = 0 anyway.

@@ -238,6 +238,8 @@ module gn_pu_vec_attn_state
       .product_o(scaled)
   );
 
+  gn_wide_t unused_wide;
+
   gn_vec_sfu u_exp (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -246,7 +248,8 @@ module gn_pu_vec_attn_state
       .a_i    (scaled),
       .b_i    ('0),
       .valid_o(factor_valid),
-      .y_o    (factor)
+      .y_o    (factor),
+      .wide_o (unused_wide)
   );
 
   // ==========================================================================

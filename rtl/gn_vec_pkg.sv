@@ -42,6 +42,29 @@ package gn_vec_pkg;
   } gn_fp_kind_t;
 
   // ==========================================================================
+  // Wide form of the activations
+  // ==========================================================================
+
+  // A wide value keeps 24 significant bits and an unbiased exponent that is
+  // never denormalized. The stored exponent is 10 bits, and sums of two
+  // exponents are formed in gn_exp_t before they are stored.
+  localparam int unsigned WideExpBits = 10;
+  localparam int unsigned WmulStages = 4;
+  localparam int signed WideExpMin = -(2 ** (WideExpBits - 1));
+  localparam int signed WideExpMax = 2 ** (WideExpBits - 1) - 1;
+  localparam int signed Fp32ExpMin = 1 - int'(ExpBias);
+
+  typedef logic signed [WideExpBits-1:0] gn_wide_exp_t;
+
+  typedef struct packed {
+    gn_fp_class_t       cls;
+    gn_wide_exp_t       exponent;
+    logic [ManBits-1:0] fraction;
+  } gn_wide_t;
+
+  localparam gn_wide_t WideOne = '{cls: '0, exponent: '0, fraction: '0};
+
+  // ==========================================================================
   // Output codes
   // ==========================================================================
 
@@ -70,9 +93,11 @@ package gn_vec_pkg;
   // Special-function units
   // ==========================================================================
 
-  typedef enum logic {
+  // EXPW is EXP with the lower clamp at -256 and no ldexp rounding
+  typedef enum logic [1:0] {
     SfuExp,
-    SfuRecip
+    SfuRecip,
+    SfuExpw
   } gn_sfu_op_e;
 
   localparam int unsigned FaddStages = 3;

@@ -102,6 +102,8 @@ module gn_vec_rsqrt
   // Quadratic, fix and ldexp
   // ==========================================================================
 
+  gn_wide_t unused_wide;
+
   gn_vec_sfu_poly #(
       .TBits   (RsqrtTBits),
       .C0Bits  (RsqrtC0Bits),
@@ -119,7 +121,8 @@ module gn_vec_rsqrt
       .cls_i  (tab_side_q.cls),
       .scale_i(tab_side_q.scale),
       .valid_o(valid_o),
-      .y_o    (y_o)
+      .y_o    (y_o),
+      .wide_o (unused_wide)
   );
 
   logic unused_bits;

@@ -1,5 +1,5 @@
 // ============================================================================
-// gn_vec_sfu.sv : lane special-function unit, EXP and RECIP
+// gn_vec_sfu.sv : lane special-function unit, EXP, EXPW and RECIP
 // ============================================================================
 
 module gn_vec_sfu
@@ -13,7 +13,8 @@ module gn_vec_sfu
     input  gn_fp32_t   a_i,
     input  gn_fp32_t   b_i,
     output logic       valid_o,
-    output gn_fp32_t   y_o
+    output gn_fp32_t   y_o,
+    output gn_wide_t   wide_o
 );
 
   localparam int unsigned FracBits = 23;
@@ -27,8 +28,9 @@ module gn_vec_sfu
   // shift of the product that gives T with 23 fraction bits, less SigBits
   localparam int unsigned ShiftBase = 158 - SigBits;
 
-  // |x| above 128
+  // |x| above 128, and |x| of 256 or more for the lower clamp of EXPW
   localparam logic [Fp32Bits-2:0] ExpLimit = 31'h4300_0000;
+  localparam logic [Fp32Bits-2:0] ExpwLimit = 31'h437F_FFFF;
 
   if (ExpFracBits != RecipFracBits || ExpTBits != RecipTBits) begin : g_format_check
     $error("EXP and RECIP share one fixed-point format");
@@ -38,9 +40,11 @@ module gn_vec_sfu
   // Side band
   // ==========================================================================
 
-  // cls holds the special result, if any, and scale the ldexp exponent
+  // cls holds the special result, if any, and scale the ldexp exponent.
+  // EXPW runs as EXP from the decompose stage on.
   typedef struct packed {
     gn_sfu_op_e   op;
+    logic         wide;
     gn_fp_class_t cls;
     gn_exp_t      scale;
   } side_t;
@@ -60,7 +64,7 @@ module gn_vec_sfu
       .rst_ni (rst_ni),
       .valid_i(valid_i),
       .a_i    (a_i),
-      .b_i    ((op_i == SfuExp) ? {~b_i[31], b_i[30:0]} : Fp32NegZero),
+      .b_i    ((op_i != SfuRecip) ? {~b_i[31], b_i[30:0]} : Fp32NegZero),
       .valid_o(sub_unit_valid),
       .sum_o  (sub_result)
   );
@@ -99,7 +103,7 @@ module gn_vec_sfu
   logic        [ FracBits-1:0] dec_frac_q;
 
   assign x_kind = fp32_kind(sub_result[30:0]);
-  assign x_beyond = sub_result[30:0] > ExpLimit;
+  assign x_beyond = sub_result[30:0] > ((sub_op == SfuExpw && sub_result[31]) ? ExpwLimit : ExpLimit);
   assign x_sig = fp32_significand(sub_result[30:0]);
   assign x_field = fp32_exponent(sub_result[30:23]);
   assign x_prod = MulBits'(x_sig) * MulBits'(ExpLog2e);
@@ -111,8 +115,9 @@ module gn_vec_sfu
 
   always_comb begin
     classify = '0;
-    classify.op = sub_op;
-    if (sub_op == SfuExp) begin
+    classify.op = (sub_op == SfuRecip) ? SfuRecip : SfuExp;
+    classify.wide = sub_op == SfuExpw;
+    if (sub_op != SfuRecip) begin
       classify.cls.nan = x_kind.nan;
       classify.cls.infinite = !x_kind.nan && x_beyond && !sub_result[31];
       classify.cls.zero = !x_kind.nan && x_beyond && sub_result[31];
@@ -237,11 +242,14 @@ module gn_vec_sfu
       .cls_i  (tab_side_q.cls),
       .scale_i(tab_side_q.scale),
       .valid_o(valid_o),
-      .y_o    (y_o)
+      .y_o    (y_o),
+      .wide_o (wide_o)
   );
 
   logic unused_bits;
-  assign unused_bits = ^{x_norm[SigBits-1], x_prod[SigBits-1:0], total[TotalBits], tab_side_q.op};
+  assign unused_bits = ^{
+    x_norm[SigBits-1], x_prod[SigBits-1:0], total[TotalBits], tab_side_q.op, tab_side_q.wide
+  };
 
   // ==========================================================================
   // Assertions
@@ -251,12 +259,22 @@ module gn_vec_sfu
   sub_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sub_unit_valid == sub_valid);
 
-  // |x| up to 128 gives |T| below 2^31
+  // |x| up to 128 gives |T| below 2^31, and EXPW uses all 32 bits
   total_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dec_valid_q && dec_side_q.op == SfuExp
+      dec_valid_q && dec_side_q.op == SfuExp && !dec_side_q.wide
       && !(dec_side_q.cls.nan || dec_side_q.cls.infinite || dec_side_q.cls.zero)
       |-> !total_mag[TotalBits-1]);
+
+  // EXPW above its clamp has n of -370 or more
+  expw_scale_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      red_valid_q && red_side_q.wide && !(red_side_q.cls.nan || red_side_q.cls.zero)
+      |-> red_side_q.scale >= gn_exp_t'(-370));
+
+  op_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i |-> op_i inside {SfuExp, SfuRecip, SfuExpw});
 
   latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##SfuLatency valid_o);

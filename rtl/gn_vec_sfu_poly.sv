@@ -21,7 +21,8 @@ module gn_vec_sfu_poly
     input  gn_fp_class_t              cls_i,
     input  gn_exp_t                   scale_i,
     output logic                      valid_o,
-    output gn_fp32_t                  y_o
+    output gn_fp32_t                  y_o,
+    output gn_wide_t                  wide_o
 );
 
   localparam int unsigned ABits = C2Bits;
@@ -197,6 +198,25 @@ module gn_vec_sfu_poly
       .result_o(y_o)
   );
 
+  // ==========================================================================
+  // Wide result: the scale joins the exponent instead of ldexp
+  // ==========================================================================
+
+  gn_exp_t  wide_exp;
+  gn_wide_t wide_q;
+
+  assign wide_exp = gn_exp_t'(value_q[ExpBits+ManBits-1:ManBits]) - gn_exp_t'(ExpBias) + side.scale;
+
+  always_ff @(posedge clk_i) begin
+    if (side_valid) begin
+      wide_q.cls      <= side.cls;
+      wide_q.exponent <= special ? '0 : gn_wide_exp_t'(wide_exp);
+      wide_q.fraction <= special ? '0 : value_q[ManBits-1:0];
+    end
+  end
+
+  assign wide_o = wide_q;
+
   logic unused_bits;
   assign unused_bits = ^{a_full[TBits-1:0], prod[TBits-1:0], y_sig[SigBits-1]};
 
@@ -214,6 +234,10 @@ module gn_vec_sfu_poly
 
   sum_fits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[2] |-> !y_sum[YBits]);
+
+  wide_exp_fits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      side_valid && !special |-> wide_exp >= gn_exp_t'(WideExpMin) && wide_exp <= gn_exp_t'(WideExpMax));
 `endif
 
 endmodule

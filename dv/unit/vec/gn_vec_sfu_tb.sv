@@ -38,7 +38,8 @@ module gn_vec_sfu_tb
       .a_i    (sfu_a_i),
       .b_i    (sfu_b_i),
       .valid_o(sfu_valid_o),
-      .y_o    (sfu_y_o)
+      .y_o    (sfu_y_o),
+      .wide_o ()
   );
 
   gn_vec_rsqrt u_rsqrt (
