@@ -213,19 +213,9 @@ float sfu_round(int64_t y, int64_t frac_bits) {
   return static_cast<float>(std::ldexp(static_cast<double>(y), -static_cast<int>(frac_bits)));
 }
 
-}  // namespace
-
-float vec_exp(float x) {
+// fix(POLY) of EXP and the exponent n of step 4
+float exp_parts(float x, int64_t& n) {
   using namespace vec_tables;
-  if (std::isnan(x)) {
-    return kNan;
-  }
-  if (x > 128.0f) {
-    return kInf;
-  }
-  if (x < -128.0f) {
-    return 0.0f;
-  }
 
   // T = |x| log2(e) truncated, then signed
   const uint32_t bits  = float_bits(x);
@@ -237,11 +227,45 @@ float vec_exp(float x) {
     t = -t;
   }
 
-  const int64_t n        = floor_shift(t, kFractionBits);
+  n                      = floor_shift(t, kFractionBits);
   const int64_t fraction = t - n * (int64_t{1} << kFractionBits);
   const int64_t j        = fraction >> kExpTBits;
   const int64_t u        = fraction & ((int64_t{1} << kExpTBits) - 1);
-  const float   v        = sfu_round(sfu_poly(kExpPoly[j], u, kExpTBits), kExpFracBits);
+  return sfu_round(sfu_poly(kExpPoly[j], u, kExpTBits), kExpFracBits);
+}
+
+// exact value to 24 significant bits, ties to even, with no lower exponent
+// bound and no subnormal grid
+double round_wide(double value) {
+  if (value == 0.0 || !std::isfinite(value)) {
+    return value;
+  }
+  int           exponent;
+  const double  fraction = std::frexp(std::fabs(value), &exponent);
+  const int64_t whole    = static_cast<int64_t>(std::ldexp(fraction, 53));
+  const int64_t half     = int64_t{1} << 28;
+  const int64_t rest     = whole & (2 * half - 1);
+  int64_t       kept     = whole >> 29;
+  if (rest > half || (rest == half && (kept & 1) != 0)) {
+    kept++;
+  }
+  return std::copysign(std::ldexp(static_cast<double>(kept), exponent - 24), value);
+}
+
+}  // namespace
+
+float vec_exp(float x) {
+  if (std::isnan(x)) {
+    return kNan;
+  }
+  if (x > 128.0f) {
+    return kInf;
+  }
+  if (x < -128.0f) {
+    return 0.0f;
+  }
+  int64_t     n;
+  const float v = exp_parts(x, n);
   return std::ldexp(v, static_cast<int>(n));
 }
 
@@ -294,28 +318,78 @@ float vec_rsqrt(float x) {
   return std::ldexp(v, -e);
 }
 
-float vec_sigmoid(float z) {
-  const float e = vec_exp(-std::fabs(z));
-  const float v = vec_recip(1.0f + e);
-  return z >= 0.0f ? v : e * v;
-}
+// ============================================================================
+// Wide activations
+// ============================================================================
 
-float vec_silu(float x) {
-  if (x == -kInf) {
-    return -0.0f;
+// Wide values are doubles of 24 significant bits. Every product below is of
+// two such values, so it is exact in a double before round_wide.
+double vec_exp_wide(float x) {
+  if (std::isnan(x)) {
+    return std::numeric_limits<double>::quiet_NaN();
   }
-  return x * vec_sigmoid(x);
+  if (x > 128.0f) {
+    return std::numeric_limits<double>::infinity();
+  }
+  if (x <= -256.0f) {
+    return 0.0;
+  }
+  int64_t     n;
+  const float v = exp_parts(x, n);
+  return std::ldexp(static_cast<double>(v), static_cast<int>(n));
 }
 
-float vec_gelu(float x) {
+double vec_sigmoid_wide(float z) {
+  const double e = vec_exp_wide(-std::fabs(z));
+
+  // 1 + e is exact in a double for every e from 2^-24, and rounds to 1 below
+  const float sum = e < 0x1p-24 ? 1.0f : static_cast<float>(1.0 + e);
+  const float v   = vec_recip(sum);
+  return z >= 0.0f ? static_cast<double>(v) : round_wide(e * v);
+}
+
+double vec_silu_wide(float x) {
+  if (x == -kInf) {
+    return -0.0;
+  }
+  return round_wide(x * vec_sigmoid_wide(x));
+}
+
+double vec_gelu_wide(float x) {
   using namespace vec_tables;
   if (x == -kInf) {
-    return -0.0f;
+    return -0.0;
   }
   const float w = x * x;
   const float a = std::fmaf(table_value(kGeluC2), w, table_value(kGeluC1));
   const float z = x * a;
-  return x * vec_sigmoid(z);
+  return round_wide(x * vec_sigmoid_wide(z));
+}
+
+float vec_sigmoid(float z) {
+  return static_cast<float>(vec_sigmoid_wide(z));
+}
+
+float vec_silu(float x) {
+  return static_cast<float>(vec_silu_wide(x));
+}
+
+float vec_gelu(float x) {
+  return static_cast<float>(vec_gelu_wide(x));
+}
+
+float vec_mul_act(float x, float x2, VecAct act) {
+  if (act == VecAct::kNone) {
+    return x * x2;
+  }
+
+  // The clamp of EXPW can leave the activation of a finite nonzero x at zero,
+  // but its real value is never zero, so an infinite X2 gives an infinity.
+  if (std::isinf(x2) && std::isfinite(x) && x != 0.0f) {
+    return std::signbit(x) != std::signbit(x2) ? -kInf : kInf;
+  }
+  const double f = act == VecAct::kSilu ? vec_silu_wide(x) : vec_gelu_wide(x);
+  return static_cast<float>(f * x2);
 }
 
 // ============================================================================
@@ -965,16 +1039,7 @@ void vector_execute(const VectorBody& body, SparseMemory& memory) {
             case VecOp::kDequant:
             case VecOp::kRequant: y[i] = x[i] * (body.chan_en ? gain[i] : body.scale); break;
             case VecOp::kAdd: y[i] = x[i] + x2[i]; break;
-            default: {
-              float activated = x[i];
-              if (body.act == VecAct::kSilu) {
-                activated = vec_silu(x[i]);
-              } else if (body.act == VecAct::kGelu) {
-                activated = vec_gelu(x[i]);
-              }
-              y[i] = activated * x2[i];
-              break;
-            }
+            default: y[i] = vec_mul_act(x[i], x2[i], body.act); break;
           }
         }
         break;

@@ -88,9 +88,20 @@ uint64_t vector_bound(const VectorBody& body, uint32_t read_latency, uint32_t wr
 float vec_exp(float x);
 float vec_recip(float x);
 float vec_rsqrt(float x);
+
+// EXPW, SIGMOIDW, fS and fG, exact in a double
+double vec_exp_wide(float x);
+double vec_sigmoid_wide(float z);
+double vec_silu_wide(float x);
+double vec_gelu_wide(float x);
+
+// SIGMOIDW, SILU and GELU rounded once to FP32
 float vec_sigmoid(float z);
 float vec_silu(float x);
 float vec_gelu(float x);
+
+// MUL of one element, f(x) (x) x2 with f chosen by ACT
+float vec_mul_act(float x, float x2, VecAct act);
 
 // ============================================================================
 // Row operators on widened FP32 values, n valid of cols
