@@ -38,6 +38,7 @@ tables_module = importlib.util.module_from_spec(_spec)
 _spec.loader.exec_module(tables_module)
 POLY = {name: np.array(rows, dtype=np.int64) for name, rows, _ in tables_module.tables()}
 FIXED = {name: value for name, value, _ in tables_module.integers()}
+CONSTANT = {name: np.array([bits], dtype=np.uint32).view(np.float32)[0] for name, bits, _ in tables_module.constants()}
 
 
 # ============================================================================
@@ -81,9 +82,10 @@ def fraction_of(m):
     return np.rint((2 * m - 1) * 2.0 ** 23).astype(np.int64)
 
 
-def sfu_exp(x):
+def exp_parts(x):
+    """fix(POLY) and n of EXP steps 2 to 4 for |x| below 256, others as 0."""
     x = np.asarray(x, dtype=np.float32)
-    finite = np.where(np.abs(x) <= 128, x, 0).astype(np.float64)
+    finite = np.where(np.abs(x) < 256, x, 0).astype(np.float64)
     m, e = np.frexp(np.abs(finite))
     significand = (m * 2.0 ** 24).astype(np.int64)
     shift = 32 - e
@@ -93,7 +95,12 @@ def sfu_exp(x):
     n = np.floor_divide(total, 2 ** 23)
     rest = total - n * 2 ** 23
     t_bits = FIXED["kExpTBits"]
-    v = fixed_to_f32("Exp", fixed_poly("Exp", rest >> t_bits, rest & (2 ** t_bits - 1)))
+    return fixed_to_f32("Exp", fixed_poly("Exp", rest >> t_bits, rest & (2 ** t_bits - 1))), n
+
+
+def sfu_exp(x):
+    x = np.asarray(x, dtype=np.float32)
+    v, n = exp_parts(x)
     y = scaled_once(v, n)
     y = np.where(x > 128, np.float32(np.inf), np.where(x < -128, np.float32(0), y))
     return np.where(np.isnan(x), np.float32(np.nan), y).astype(np.float32)
@@ -125,6 +132,95 @@ def sfu_rsqrt(x):
     y = np.where(x == 0, np.copysign(np.float32(np.inf), x), y)
     y = np.where(x == np.inf, np.float32(0), y)
     return np.where(np.isnan(x) | (x < 0), np.float32(np.nan), y).astype(np.float32)
+
+
+# ============================================================================
+# Wide activations of section 9.2.4, bit exact
+# ============================================================================
+
+# A wide value is held as a float64, which is exact for 24 significant bits
+# down to 2^-371, and a product of two wide or FP32 values is exact in it.
+
+def round_wide(value):
+    """Exact float64 values to 24 significant bits, ties to even. Each value is
+    scaled into the normal FP32 range by a power of two, so the FP32 rounding
+    there is the rounding of its significand and no subnormal grid applies."""
+    value = np.asarray(value, dtype=np.float64)
+    finite = np.isfinite(value) & (value != 0)
+    _, e = np.frexp(np.where(finite, value, 1.0))
+    rounded = np.ldexp(np.ldexp(np.where(finite, value, 1.0), -e).astype(np.float32).astype(np.float64), e)
+    return np.where(finite, rounded, value)
+
+
+def two_sum(a, b):
+    with np.errstate(invalid="ignore", over="ignore"):
+        s = a + b
+        b_virtual = s - a
+        error = (a - (s - b_virtual)) + (b - b_virtual)
+    return s, np.where(np.isfinite(s), error, 0.0)
+
+
+def fp32_of_pair(high, low):
+    """FP32 of the exact value high + low, |low| at most half an ulp of high,
+    rounded once. Only a high on an FP32 tie can round the wrong way, and it
+    is moved one float64 step toward low first."""
+    with np.errstate(over="ignore", invalid="ignore"):
+        nearest = high.astype(np.float32)
+        other = np.nextafter(nearest, np.where(high > nearest, np.inf, -np.inf).astype(np.float32))
+        tie = (high != nearest) & (2 * high == nearest.astype(np.float64) + other.astype(np.float64))
+        moved = np.nextafter(high, np.where(low > 0, np.inf, -np.inf))
+        return np.where(tie & (low != 0), moved, high).astype(np.float32)
+
+
+def fma32(a, b, c):
+    """fma(a, b, c) of FP32 operands, the product exact in float64."""
+    with np.errstate(over="ignore", invalid="ignore"):
+        product = np.asarray(a, dtype=np.float64) * np.asarray(b, dtype=np.float64)
+    return fp32_of_pair(*two_sum(product, np.asarray(c, dtype=np.float64)))
+
+
+def exp_wide(x):
+    x = np.asarray(x, dtype=np.float32)
+    v, n = exp_parts(x)
+    y = np.ldexp(v.astype(np.float64), n)
+    y = np.where(x > 128, np.inf, np.where(x <= -256, 0.0, y))
+    return np.where(np.isnan(x), np.nan, y)
+
+
+def sigmoid_wide(z):
+    z = np.asarray(z, dtype=np.float32)
+    e = exp_wide(-np.abs(z))
+    v = sfu_recip(fp32_of_pair(*two_sum(np.ones(e.shape), e))).astype(np.float64)
+    with np.errstate(invalid="ignore"):
+        return np.where(z >= 0, v, round_wide(e * v))
+
+
+def activation_wide(x, act):
+    """fS (act 1) or fG (act 2) of FP32 inputs."""
+    x = np.asarray(x, dtype=np.float32)
+    z = x
+    if act == 2:
+        with np.errstate(over="ignore", invalid="ignore"):
+            a = fma32(CONSTANT["kGeluC2"], x * x, CONSTANT["kGeluC1"])
+            z = (x * a).astype(np.float32)
+    with np.errstate(invalid="ignore"):
+        f = round_wide(x.astype(np.float64) * sigmoid_wide(z))
+    return np.where(x == -np.inf, -0.0, f)
+
+
+def element_result(name, act, x, x2=None):
+    """FP32 result y of SILU, GELU or MUL by section 9.2.5."""
+    x = np.asarray(x, dtype=np.float32)
+    with np.errstate(over="ignore", invalid="ignore"):
+        if name in ("SILU", "GELU"):
+            return activation_wide(x, 1 if name == "SILU" else 2).astype(np.float32)
+        x2 = np.asarray(x2, dtype=np.float32)
+        if act == 0:
+            return x * x2
+        y = (activation_wide(x, act) * x2.astype(np.float64)).astype(np.float32)
+    infinite = np.isinf(x2) & np.isfinite(x) & (x != 0)
+    signed = np.where(np.signbit(x) != np.signbit(x2), -np.inf, np.inf).astype(np.float32)
+    return np.where(infinite, signed, y)
 
 
 # ============================================================================
@@ -245,11 +341,23 @@ def silu64(x):
 
 
 def gelu64(x):
-    # 0.5 (1 + tanh(u)) equals the logistic function of 2u
     with np.errstate(over="ignore", invalid="ignore"):
-        u = math.sqrt(2.0 / math.pi) * (x + 0.044715 * x ** 3)
-        y = x * expit(2.0 * u)
+        t = 2 * math.sqrt(2.0 / math.pi) * (x + 0.044715 * x ** 3)
+        y = x * expit(t)
     return np.where(x == -np.inf, 0.0, y)
+
+
+def mul64(x, x2, act):
+    """The activation times x2. An infinite x2 and a finite nonzero x give
+    the infinity of the real product, where the float64 activation may have
+    underflowed to 0."""
+    activated = {0: x, 1: silu64(x), 2: gelu64(x)}[act]
+    with np.errstate(invalid="ignore"):
+        y = activated * x2
+    if act == 0:
+        return y
+    infinite = np.isinf(x2) & np.isfinite(x) & (x != 0)
+    return np.where(infinite, np.where(np.signbit(x) != np.signbit(x2), -np.inf, np.inf), y)
 
 
 def softmax64(s):
@@ -475,9 +583,7 @@ def reference_row(case, row, x, n):
     if name == "ADD":
         with np.errstate(invalid="ignore"):
             return valid + x2
-    activated = {0: valid, 1: silu64(valid), 2: gelu64(valid)}[f["act"]]
-    with np.errstate(invalid="ignore"):
-        return activated * x2
+    return mul64(valid, x2, f["act"])
 
 
 class Figures:
@@ -523,6 +629,44 @@ def fp32_values(case, x, row, twin):
     return decode(codes, FP32)
 
 
+def check_element_row(case, row, x, n, codes, value, figures, label):
+    """SILU, GELU and MUL against this check's own reading of sections 9.2.4
+    and 9.2.5, to the bit. FP8 and INT8 outputs are checked on the FP32 run
+    of the same case."""
+    name = OPS[case.op]
+    f = case.fields
+    x2 = decode(case.data["x2_codes"][row], f["in2_fmt"])[:n] if name == "MUL" else None
+    want = element_result(name, f.get("act", 0), x[:n], x2)
+    fmt = f["out_fmt"]
+    if fmt == FP32:
+        want_codes = np.where(np.isnan(want), 0x7FC00000, want.view(np.uint32)).astype(np.uint64)
+        wrong = np.flatnonzero(codes[:n] != want_codes)
+    elif fmt == BF16_FMT:
+        with np.errstate(over="ignore"):
+            half = want.astype(BF16).view(np.uint16)
+        want_codes = np.where(np.isnan(want), 0x7FC0, half).astype(np.uint64)
+        wrong = np.flatnonzero(codes[:n] != want_codes)
+    elif value is None:
+        figures.exact(False, f"{label}: no FP32 run to check to the bit")
+        return
+    else:
+        got = np.asarray(value[:n], dtype=np.float64)
+        expected = want.astype(np.float64)
+        same = (got == expected) & (np.signbit(got) == np.signbit(expected))
+        wrong = np.flatnonzero(~(same | (np.isnan(got) & np.isnan(expected))))
+        want_codes = expected
+        codes = got
+    key = name if name != "MUL" else f"MUL ACT {f.get('act', 0)}"
+    figures.bit_exact[key] = figures.bit_exact.get(key, 0) + n
+    first = ""
+    if wrong.size:
+        i = int(wrong[0])
+        first = (f", first x = {float(x[i])!r}" + (f", x2 = {float(x2[i])!r}" if x2 is not None else "")
+                 + (f": model {int(codes[i]):#x}, expected {int(want_codes[i]):#x}" if fmt in (FP32, BF16_FMT)
+                    else f": model {codes[i]!r}, expected {want_codes[i]!r}"))
+    figures.exact(wrong.size == 0, f"{label}: {wrong.size} of {n} results differ from section 9.2.5{first}")
+
+
 def check_case(case, legal, bound, ranges, figures, twin=None):
     name = OPS.get(case.op, f"OP {case.op:#x}")
     if not case.expect_legal:
@@ -558,6 +702,12 @@ def check_case(case, legal, bound, ranges, figures, twin=None):
         if name == "SOFTMAX" and n == 1 and np.isfinite(x[0]) and case.fields["out_fmt"] == FP32:
             figures.exact(decode(codes[:1], FP32)[0] == 1.0, f"{label}: one valid element gives "
                           f"{decode(codes[:1], FP32)[0]!r}, not exactly 1")
+        if name in ("SILU", "GELU", "MUL"):
+            check_element_row(case, row, x, n, codes, value, figures, label)
+        for stated_row, index, code in case.data.get("stated", []):
+            if stated_row == row:
+                figures.exact(int(codes[index]) == code, f"{label}: element {index} is {int(codes[index]):#010x}, "
+                              f"section 9.2.6 gives {code:#010x}")
         reference = case.outside(row, x, n) if case.outside else reference_row(case, row, x, n)
         errors.append(compare_row(case, codes, reference, n, value, figures, label))
     bucket = "outside the range" if case.outside else name
@@ -902,7 +1052,7 @@ def edge_cases():
                            out_fmt=FP8_FMT, out_scale=1.0))
     cases.append(make_case("ADD", "INT8 output", representable(rng.standard_normal((1, 300)) * 100, FP32),
                            x2_values=rng.standard_normal((1, 300)) * 60, out_fmt=INT8, out_scale=0.5))
-    cases += large_logit_cases() + encoding_cases() + masked_expert_cases() + range_end_cases()
+    cases += large_logit_cases() + encoding_cases() + masked_expert_cases() + range_end_cases() + activation_cases()
     return cases
 
 
@@ -992,6 +1142,95 @@ def range_end_cases():
     return cases
 
 
+def activation_pairs(rng, act):
+    """X and X2 of MUL with ACT 1 or 2, in rows of the groups below."""
+    silu = act == 1
+    groups = []
+
+    # the pairs of the edge-case table
+    groups.append((np.array([-131.75 if silu else -13.0]), np.array([FLT_MAX])))
+
+    # activations below the FP32 range, subnormal or with no FP32 value, times large X2
+    low, high = (-104.0, -87.0) if silu else (-10.8, -9.9)
+    x = rng.uniform(low, high, 400)
+    groups.append((x, np.ldexp(rng.uniform(1, 2, 400), rng.integers(40, 127, 400))))
+    low, high = (-190.0, -104.0) if silu else (-13.5, -10.8)
+    x = rng.uniform(low, high, 400)
+    groups.append((x, np.ldexp(rng.uniform(1, 2, 400), rng.integers(100, 128, 400))))
+
+    # products in the FP32 subnormal range
+    x = np.concatenate([rng.uniform(-60 if silu else -9, -1, 200), rng.uniform(-1, 1, 100), rng.uniform(1, 50, 100)])
+    x = representable(x, FP32)
+    activation = silu64(x) if silu else gelu64(x)
+    x2 = np.ldexp(rng.uniform(1, 2, x.size), rng.integers(-150, -126, x.size)) / np.abs(activation)
+    groups.append((x, representable(x2 * rng.choice([-1, 1], x.size), FP32)))
+
+    # the old clamp of EXP at -128 and the EXPW clamp at -256, x and z alike
+    old_clamp = np.linspace(-129, -127, 200) if silu else np.linspace(-11.7, -11.4, 200)
+    new_clamp = np.linspace(-257, -255, 200) if silu else np.linspace(-14.9, -14.7, 200)
+    for x in (old_clamp, new_clamp):
+        x = representable(x, FP32)
+        groups.append((x, np.where(rng.random(x.size) < 0.5, FLT_MAX, 2.0 ** 100)))
+    exact = np.array([-256.0, np.nextafter(np.float32(-256), np.float32(0)), np.nextafter(np.float32(-256),
+                      np.float32(-300)), -128.0, np.nextafter(np.float32(-128), np.float32(0))])
+    groups.append((exact, np.full(exact.size, FLT_MAX)))
+
+    # results near the FP32 maximum
+    x = np.ldexp(rng.uniform(1, 2, 100), rng.integers(0, 64, 100))
+    activation = silu64(representable(x, FP32)) if silu else gelu64(representable(x, FP32))
+    x2 = representable(rng.uniform(0.5, 0.99, 100) * FLT_MAX / activation, FP32)
+    groups.append((x, x2))
+
+    # infinite X2, with activations that reach the EXPW clamp or underflow in float64
+    x = np.array([-1000.0, -300.0, -256.0, -131.75, -13.0, -1.0, -1e-45, 1e-45, 1.0, 100.0, 1e30, 0.0, -0.0,
+                  np.inf, -np.inf, np.nan, -FLT_MAX, FLT_MAX])
+    groups.append((np.tile(x, 2), np.repeat([np.inf, -np.inf], x.size)))
+
+    x = np.concatenate([group[0] for group in groups])
+    x2 = np.concatenate([group[1] for group in groups])
+    return representable(x, FP32), representable(x2, FP32)
+
+
+def activation_cases():
+    """SILU, GELU and MUL with ACT 1 and 2 where the activation lies below the
+    FP32 range, at the clamps of EXP and EXPW and with large or infinite X2."""
+    cases = []
+    rng = np.random.default_rng(1317)
+    for act, name in ((1, "SILU"), (2, "GELU")):
+        x, x2 = activation_pairs(rng, act)
+        # SiLU and GELU of the FP32 maximum lie beyond the BF16 range
+        alone = x[~(np.abs(silu64(x) if act == 1 else gelu64(x)) > 2.0 ** 127)]
+        for out in (FP32, BF16_FMT):
+            label = f"activations below the FP32 range, {'FP32' if out == FP32 else 'BF16'} output"
+            cases.append(make_case("MUL", f"ACT {act}, {label}", x, x2_values=x2, act=act, out_fmt=out))
+            cases.append(make_case(name, label, alone, out_fmt=out))
+
+    # a subnormal result rounded twice, once by the wide product and once to FP32
+    case = make_case("SILU", "subnormal result rounded twice", np.array([0xC2CA469B], dtype=np.uint32)
+                     .view(np.float32).astype(np.float64))
+    case.data["stated"] = [(0, 0, 0x8000035C)]
+    cases.append(case)
+    return cases
+
+
+def overflow_cases():
+    """MUL products beyond the FP32 range, outside the range of the accuracy
+    target, scored against the infinity that the definitions give."""
+    cases = []
+    rng = np.random.default_rng(1318)
+    x = representable(np.concatenate([rng.uniform(2, 50, 50), np.ldexp(rng.uniform(1, 2, 50), rng.integers(20, 100, 50))]),
+                      FP32)
+    x2 = representable(np.concatenate([np.full(50, FLT_MAX), np.ldexp(rng.uniform(1, 2, 50), 127 - 19)]) *
+                       rng.choice([-1, 1], 100), FP32)
+    for act in (1, 2):
+        for out in (FP32, BF16_FMT):
+            case = make_case("MUL", f"ACT {act}, products beyond the FP32 range", x, x2_values=x2, act=act,
+                             out_fmt=out)
+            case.outside = lambda row, x, n, act=act: np.sign(mul64(x[:n], x2[:n], act)) * np.inf
+            cases.append(case)
+    return cases
+
+
 def range_cases():
     """Rows outside the range of the accuracy target, scored against the
     values that the definitions give there."""
@@ -1008,7 +1247,7 @@ def range_cases():
                      scale=2.0)
     case.outside = lambda row, x, n: np.array([0.5, 0.5, 0.0])
     cases.append(case)
-    return cases
+    return cases + overflow_cases()
 
 
 def check_block_window(figures):
@@ -1443,6 +1682,8 @@ def main(argv):
     for name, worst in function_worst.items():
         print(f"{name} against float64: worst {worst:.3f} FP32 ulp, "
               f"{figures.bit_exact.get(name, 0)} inputs checked to the bit")
+    for name in ("SILU", "GELU", "MUL ACT 0", "MUL ACT 1", "MUL ACT 2"):
+        print(f"{name}: {figures.bit_exact.get(name, 0)} results checked to the bit against sections 9.2.4 and 9.2.5")
     print(f"LayerNorm row of 5,118 ones with a plain FP32 mean: worst {plain_mean_figure():.1f} ulp "
           "(not part of the model)")
     for message in figures.failures:
