@@ -644,7 +644,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Random and edge-value vectors for every DTYPE and OUT_FMT against an independent model of the epilogue, with half of the operand vectors given as FP32 lane inputs that pass the fixed-point converter, as VECTOR items use them
    * - test-vec-sfu
      - Special-function units and the FP32 adder
-     - EXP, RECIP and RSQRT against the reference model's functions and the adder against host FP32 addition, bit for bit, on about 930,000 inputs: every pair of 42 special values (zeros, subnormals, the normal and infinite limits, NaNs, the EXP range limits and the edges of its subnormal and zero results), every table segment start and its neighbours in several binades, EXP arguments whose ``T`` lies on a segment edge, and random operands over the whole range and the working ranges, with valid gaps and resets in mid-stream. Every result must arrive exactly ``SfuLatency``, ``RsqrtLatency`` or ``FaddStages`` cycles after its input, nothing may come out without one, and the two latencies must be the 12 and 8 cycles of the Microarchitecture, section 7.5. The test fails if a result class (subnormal, infinite, zero, NaN, with no subnormal class for RSQRT, which has none) or one of the 128 table segments of a function is never reached, and if the dependent chain of the last GELU or SILU pass exceeds ``Lt``. SIGMOID, SILU and GELU of about 9,000 arguments are composed from the design's EXP, adder and RECIP with the lane products done by the testbench, and must match the model's compositions to the bit. The target also checks the committed table package against its generator
+     - EXP, RECIP and RSQRT against the reference model's functions and the adder against host FP32 addition, bit for bit, on about 930,000 inputs: every pair of 42 special values (zeros, subnormals, the normal and infinite limits, NaNs, the EXP range limits and the edges of its subnormal and zero results), every table segment start and its neighbours in several binades, EXP arguments whose ``T`` lies on a segment edge, and random operands over the whole range and the working ranges, with valid gaps and resets in mid-stream. Every result must arrive exactly ``SfuLatency``, ``RsqrtLatency`` or ``FaddStages`` cycles after its input, nothing may come out without one, and the two latencies must be the 12 and 8 cycles of the Microarchitecture, section 7.5. The test fails if a result class (subnormal, infinite, zero, NaN, with no subnormal class for RSQRT, which has none) or one of the 128 table segments of a function is never reached, and if the dependent chain of the last GELU or SILU pass exceeds ``Lt``. EXPW is checked on the unit's wide output against the model on about 40,000 arguments down to -260, and the test fails unless results below 2^-126 and the lower clamp are both reached. SIGMOIDW, SILU and GELU of about 9,000 arguments are composed from the design's EXPW, adder and RECIP with the wide products and the final rounding done by the testbench, and must match the model's compositions to the bit. The target also checks the committed table package against its generator
    * - test-vec-topk
      - Streaming top-k unit
      - Rows of 1 to 64 experts with K from 1 to 8, valid lengths shorter than COLS (the experts past them sent masked or not sent), -inf, +inf and NaN logits, scaled logits past the FP32 range and below it, equal pairs and pairs with equal ``s`` and different ``e``, candidates in random index order in a fifth of the rows, and rows left without an end. The cases are ``back_to_back`` (each row start with its first candidate and each row end with its last, every result taken at once, which must cost no input cycle), ``random_gaps``, ``long_stalls`` (results held 97 % of the cycles), ``special_values``, ``reset_mid_row`` (a reset in mid-row in about one row of 40), ``directed`` (16 fixed rows four times), ``signed_zero`` and ``signed_zero_spec``. Each case starts from random flop contents and a reset, and drives noise on every idle input field. The K entries of every row are checked against ``vec_topk`` of the reference model (index, ``s`` and ``e``) and ``K'`` against its count of ranked experts. ``signed_zero`` checks rows that mix +0 and -0 against the model, and ``signed_zero_spec`` checks the same rows against the pair order of the interface specification (section 9.2.3) written out in the test. Every result must appear exactly two cycles after its row end, or one cycle after the previous result is taken if that is later, and the input may wait only behind a row end with two results held

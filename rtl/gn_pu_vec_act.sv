@@ -473,19 +473,6 @@ module gn_pu_vec_act
         wscale_q[lane] <= wscale;
       end
     end
-
-`ifndef SYNTHESIS
-    // the rescale never changes the exact product
-    a_lowered_normal :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        out_valid_q[WmulStages-1] && low && !x2_floor && !x2_kind.infinite |->
-        lowered >= gn_exp_t'(1) && lowered < gn_exp_t'(ExpAllOnes));
-
-    // the lanes never see a subnormal f
-    a_acc_normal :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        out_valid_q[OutStages-1] |-> acc_q[lane][30:23] != '0 || acc_q[lane][22:0] == '0);
-`endif
   end
 
   always_ff @(posedge clk_i) begin
@@ -543,6 +530,20 @@ module gn_pu_vec_act
   a_product_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_q[WmulStages-1] |-> product_valid[0]);
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_check
+    // the rescale never changes the exact product
+    a_lowered_normal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_valid_q[WmulStages-1] && g_out[lane].low && !g_out[lane].x2_floor
+        && !g_out[lane].x2_kind.infinite && !g_out[lane].x2_kind.nan |->
+        g_out[lane].lowered >= gn_exp_t'(1) && g_out[lane].lowered < gn_exp_t'(ExpAllOnes));
+
+    // the lanes never see a subnormal f
+    a_acc_normal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_valid_q[OutStages-1] |-> acc_q[lane][30:23] != '0 || acc_q[lane][22:0] == '0);
+  end
 `endif
 
 endmodule

@@ -8,11 +8,12 @@ module gn_vec_sfu_tb
     input  logic           clk_i,
     input  logic           rst_ni,
     input  logic           sfu_valid_i,
-    input  logic           sfu_op_i,
+    input  logic     [1:0] sfu_op_i,
     input  gn_fp32_t       sfu_a_i,
     input  gn_fp32_t       sfu_b_i,
     output logic           sfu_valid_o,
     output gn_fp32_t       sfu_y_o,
+    output gn_wide_t       sfu_wide_o,
     input  logic           rsqrt_valid_i,
     input  gn_fp32_t       rsqrt_a_i,
     output logic           rsqrt_valid_o,
@@ -39,7 +40,7 @@ module gn_vec_sfu_tb
       .b_i    (sfu_b_i),
       .valid_o(sfu_valid_o),
       .y_o    (sfu_y_o),
-      .wide_o ()
+      .wide_o (sfu_wide_o)
   );
 
   gn_vec_rsqrt u_rsqrt (

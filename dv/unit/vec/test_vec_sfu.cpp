@@ -44,7 +44,8 @@ constexpr unsigned kSegments = 128;
 constexpr float kExpSegment = 0.005415212348124572f;
 constexpr int kExpSegmentsInRange = 23637;
 
-enum class Unit { kExp, kRecip, kRsqrt, kAdd };
+// EXPW is checked on the wide output only and stays out of the coverage counts
+enum class Unit { kExp, kRecip, kRsqrt, kAdd, kExpw };
 
 const char* unit_name(Unit unit) {
   switch (unit) {
@@ -54,6 +55,8 @@ const char* unit_name(Unit unit) {
       return "sfu.recip";
     case Unit::kRsqrt:
       return "rsqrt";
+    case Unit::kExpw:
+      return "sfu.expw";
     default:
       return "fadd";
   }
@@ -81,6 +84,35 @@ int64_t exp_total(float x) {
       shift < 64 ? static_cast<int64_t>((sig * gn::vec_tables::kExpLog2e) >> shift) : 0;
   return (bits >> 31) != 0 ? -magnitude : magnitude;
 }
+
+// gn_wide_t: sign, NaN, infinity and zero flags, a signed 10-bit exponent and
+// 23 fraction bits
+double wide_value(uint64_t wide) {
+  const bool sign = (wide >> 36) & 1u;
+  if ((wide >> 35) & 1u) return NAN;
+  if ((wide >> 34) & 1u) return sign ? -INFINITY : INFINITY;
+  if ((wide >> 33) & 1u) return sign ? -0.0 : 0.0;
+  int exponent = static_cast<int>((wide >> 23) & 0x3FFu);
+  if (exponent >= 512) exponent -= 1024;
+  const double magnitude = std::ldexp(static_cast<double>((wide & 0x7FFFFFu) | 0x800000u),
+                                      exponent - 23);
+  return sign ? -magnitude : magnitude;
+}
+
+bool same_double(double a, double b) {
+  if (std::isnan(a) || std::isnan(b)) return std::isnan(a) && std::isnan(b);
+  return a == b && std::signbit(a) == std::signbit(b);
+}
+
+// a x b rounded to 24 significant bits, ties to even, never denormalized
+double round_wide(double value) {
+  if (value == 0.0 || !std::isfinite(value)) return value;
+  int exponent = 0;
+  const double fraction = std::frexp(value, &exponent);
+  return std::ldexp(std::nearbyint(std::ldexp(fraction, 24)), exponent - 24);
+}
+
+uint32_t canonical(float value) { return std::isnan(value) ? 0x7FC00000u : float_bits(value); }
 
 // Every NaN result of the specification is 0x7FC00000
 uint32_t expected(Unit unit, uint32_t a, uint32_t b) {
@@ -328,7 +360,10 @@ class Harness {
   // operands with its valid low.
   void step(const Input* sfu, const Input* rsqrt, const Input* add = nullptr) {
     top_->sfu_valid_i = sfu != nullptr;
-    top_->sfu_op_i = sfu != nullptr ? sfu->unit == Unit::kRecip : rng_() & 1;
+    top_->sfu_op_i = sfu == nullptr                 ? rng_() & 1
+                     : sfu->unit == Unit::kRecip ? 1
+                     : sfu->unit == Unit::kExpw  ? 2
+                                                 : 0;
     top_->sfu_a_i = sfu != nullptr ? sfu->a : static_cast<uint32_t>(rng_());
     top_->sfu_b_i = sfu != nullptr ? sfu->b : static_cast<uint32_t>(rng_());
     top_->rsqrt_valid_i = rsqrt != nullptr;
@@ -382,6 +417,7 @@ class Harness {
     Port& port = inputs.empty() || inputs[0].unit != Unit::kAdd ? sfu_ : add_;
     port.capture = true;
     port.captured.clear();
+    wide_.clear();
     for (const Input& in : inputs) {
       if (in.unit == Unit::kAdd) {
         step(nullptr, nullptr, &in);
@@ -394,6 +430,9 @@ class Harness {
     return port.captured;
   }
 
+  // wide outputs of the last SFU batch, in order
+  const std::vector<uint64_t>& wide() const { return wide_; }
+
  private:
   void tick() {
     top_->clk_i = 1;
@@ -404,7 +443,8 @@ class Harness {
 
   void issue(Port& port, const Input* in) {
     if (in == nullptr) return;
-    port.queue.push_back({*in, expected(in->unit, in->a, in->b), cycle_ + port.stages});
+    const uint32_t want = in->unit == Unit::kExpw ? 0 : expected(in->unit, in->a, in->b);
+    port.queue.push_back({*in, want, cycle_ + port.stages});
   }
 
   void check(Port& port, bool valid, uint32_t y) {
@@ -422,8 +462,21 @@ class Harness {
     const Pending head = port.queue.front();
     port.queue.pop_front();
     if (port.capture) port.captured.push_back(y);
+    if (port.capture && &port == &sfu_) wide_.push_back(top_->sfu_wide_o);
     if (head.due != cycle_) {
       fail(unit_name(head.input.unit), head.input.a, head.input.b, "result at the wrong cycle");
+      return;
+    }
+    if (head.input.unit == Unit::kExpw) {
+      const double got = wide_value(top_->sfu_wide_o);
+      const double want = gn::vec_exp_wide(bits_float(head.input.a) - bits_float(head.input.b));
+      if (!same_double(got, want)) {
+        char text[96];
+        std::snprintf(text, sizeof text, "got %.17g, expected %.17g", got, want);
+        fail(unit_name(head.input.unit), head.input.a, head.input.b, text);
+        return;
+      }
+      ++passed_;
       return;
     }
     if (y != head.want) {
@@ -448,6 +501,7 @@ class Harness {
   Port sfu_{"sfu"};
   Port rsqrt_{"rsqrt"};
   Port add_{"fadd"};
+  std::vector<uint64_t> wide_;
   unsigned passed_ = 0;
   unsigned failed_ = 0;
   uint64_t cycle_ = 0;
@@ -621,9 +675,43 @@ void random_phase(Harness& harness, Stimulus& stim, Coverage& coverage, unsigned
   harness.drain();
 }
 
-// SIGMOID, SILU and GELU composed as the core will compose them: EXP, the
-// adder and RECIP from the design, the lane products on the host. Each result
-// must match the model's composition to the bit.
+// EXPW on its wide output against the model: the special values, both clamp
+// edges and arguments down to -260, where EXP would be 0 or subnormal. The
+// range below 2^-126 and the lower clamp must both be reached.
+unsigned expw_range(Harness& harness, Stimulus& stim) {
+  std::vector<Input> inputs;
+  for (uint32_t bits : special_values()) inputs.push_back({Unit::kExpw, bits, 0});
+  for (uint32_t bits : {0xC3800000u, 0xC37FFFFFu, 0xC3800001u, 0xC3000000u, 0xC3000001u,
+                        0xC2FFFFFFu, 0x43000000u, 0x43000001u, 0xC2AEAC50u}) {
+    inputs.push_back({Unit::kExpw, bits, 0});
+  }
+  for (unsigned index = 0; index < 20000; ++index) {
+    inputs.push_back({Unit::kExpw, float_bits(stim.uniform(-260.0f, 130.0f)), 0});
+    inputs.push_back({Unit::kExpw, float_bits(stim.uniform(-130.0f, 0.0f)),
+                      float_bits(stim.uniform(-130.0f, 130.0f))});
+  }
+  const unsigned failed_before = harness.failed();
+  harness.batch(inputs);
+  unsigned below = 0;
+  unsigned clamped = 0;
+  for (uint64_t wide : harness.wide()) {
+    const double value = wide_value(wide);
+    if (value == 0.0) ++clamped;
+    if (value > 0.0 && value < std::ldexp(1.0, -126)) ++below;
+  }
+  std::printf("expw: %zu arguments, %u below 2^-126, %u at the lower clamp, %u mismatches\n",
+              inputs.size(), below, clamped, harness.failed() - failed_before);
+  if (below == 0 || clamped == 0 || harness.wide().size() != inputs.size()) {
+    std::printf("FAIL: expw range not reached or results lost\n");
+    return 1;
+  }
+  return 0;
+}
+
+// SIGMOIDW, SILU and GELU composed as the core will compose them: EXPW with
+// its FP32 and wide outputs, the adder and RECIP from the design, the wide
+// products and the final rounding on the host. Each result must match the
+// model's composition to the bit.
 unsigned compositions(Harness& harness, Stimulus& stim) {
   std::vector<float> x;
   for (uint32_t bits : special_values()) x.push_back(bits_float(bits));
@@ -640,22 +728,23 @@ unsigned compositions(Harness& harness, Stimulus& stim) {
   for (float value : x) z.push_back(value * std::fmaf(c2, value * value, c1));
 
   std::vector<Input> exp_in;
-  for (float value : z) exp_in.push_back({Unit::kExp, float_bits(-std::fabs(value)), 0});
+  for (float value : z) exp_in.push_back({Unit::kExpw, float_bits(-std::fabs(value)), 0});
   const std::vector<uint32_t> e = harness.batch(exp_in);
+  const std::vector<uint64_t> e_wide = harness.wide();
   std::vector<Input> add_in;
   for (uint32_t bits : e) add_in.push_back({Unit::kAdd, 0x3F800000u, bits});
   const std::vector<uint32_t> sum = harness.batch(add_in);
   std::vector<Input> recip_in;
   for (uint32_t bits : sum) recip_in.push_back({Unit::kRecip, bits, 0});
   const std::vector<uint32_t> v = harness.batch(recip_in);
-  if (v.size() != z.size()) {
+  if (v.size() != z.size() || e_wide.size() != z.size()) {
     std::printf("FAIL: compose lost results, %zu of %zu\n", v.size(), z.size());
     return 1;
   }
 
   unsigned failures = 0;
   auto compare = [&](const char* name, float value, float got, float want) {
-    if (float_bits(got) == float_bits(want)) return;
+    if (canonical(got) == canonical(want)) return;
     if (++failures <= kMaxReports) {
       std::printf("FAIL: compose.%s x=%08" PRIX32 ": got %08" PRIX32 ", model %08" PRIX32 "\n",
                   name, float_bits(value), float_bits(got), float_bits(want));
@@ -664,15 +753,19 @@ unsigned compositions(Harness& harness, Stimulus& stim) {
   const size_t n = x.size();
   for (size_t i = 0; i < n; ++i) {
     const auto sigmoid = [&](size_t k) {
-      const float ek = bits_float(e[k]);
-      const float vk = bits_float(v[k]);
-      return z[k] >= 0.0f ? vk : ek * vk;
+      const double vk = bits_float(v[k]);
+      return z[k] >= 0.0f ? vk : round_wide(wide_value(e_wide[k]) * vk);
     };
-    compare("sigmoid", x[i], sigmoid(i), gn::vec_sigmoid(x[i]));
-    const float silu = x[i] == -INFINITY ? -0.0f : x[i] * sigmoid(i);
-    compare("silu", x[i], silu, gn::vec_silu(x[i]));
-    const float gelu = x[i] == -INFINITY ? -0.0f : x[i] * sigmoid(n + i);
-    compare("gelu", x[i], gelu, gn::vec_gelu(x[i]));
+    const auto activation = [&](size_t k) {
+      return x[i] == -INFINITY ? -0.0 : round_wide(x[i] * sigmoid(k));
+    };
+    if (!same_double(sigmoid(i), gn::vec_sigmoid_wide(x[i])) && ++failures <= kMaxReports) {
+      std::printf("FAIL: compose.sigmoidw x=%08" PRIX32 ": got %.17g, model %.17g\n",
+                  float_bits(x[i]), sigmoid(i), gn::vec_sigmoid_wide(x[i]));
+    }
+    compare("sigmoid", x[i], static_cast<float>(sigmoid(i)), gn::vec_sigmoid(x[i]));
+    compare("silu", x[i], static_cast<float>(activation(i)), gn::vec_silu(x[i]));
+    compare("gelu", x[i], static_cast<float>(activation(n + i)), gn::vec_gelu(x[i]));
   }
   std::printf("compositions: %zu arguments each for SIGMOID, SILU and GELU, %u mismatches\n", n,
               failures);
@@ -741,6 +834,7 @@ int main(int argc, char** argv) {
     harness.reset(1);
     random_phase(harness, stim, coverage, 200, 100, 100, false);
 
+    failed += expw_range(harness, stim);
     failed += compositions(harness, stim);
 
     std::printf("%" PRIu64 " cycles, %zu inputs dropped by resets\n", harness.cycles(),
