@@ -887,9 +887,9 @@ FP32 operand and a wide operand that normalizes a subnormal FP32 operand,
 rounds to 24 significant bits and never denormalizes. The exponentials and
 the results are stored in the wide form, 37 bits per lane.
 
-The final product ``f(x) (x) x2`` stays on the FP32 multiplier of the lane,
-with ``x2`` = 1 for SILU and GELU, and it must see the exact product of the
-wide ``f(x)`` and ``x2``. The unit therefore hands the lanes ``f(x)`` with its
+The final product ``f(x) (x) x2`` stays in the lane, whose fused
+multiply-add with the addend -0 rounds it once, with ``x2`` = 1 for SILU and
+GELU, and it must see the exact product of the wide ``f(x)`` and ``x2``. The unit therefore hands the lanes ``f(x)`` with its
 exponent raised to -126 when it is lower, and ``x2`` with its exponent
 lowered by the same amount, which leaves the product unchanged. When ``x2``
 is subnormal or its lowered exponent would fall below -126, the product is

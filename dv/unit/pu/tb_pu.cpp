@@ -3370,6 +3370,7 @@ int main(int argc, char** argv) {
   add_vector_unit_tests(list);
   if (kDim == 32) add_mut_seq_tests(list);
   if (kDim == 32) add_late_tests(list);
+  add_vector_act_edge_tests(list);
   // the queue of gn_run_shards.sh takes one test per process
   if (list_only) {
     for (const Test& t : list)

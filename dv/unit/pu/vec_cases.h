@@ -175,3 +175,40 @@ static void add_vector_row_tests(std::vector<Test>& list) {
     }});
   }
 }
+
+// Activations below the FP32 range, at the EXPW clamp and beside it, each
+// times large, tiny, zero, infinite and NaN X2, and plain SILU and GELU of the
+// same x. Added last, so the stimulus of every other case keeps its position.
+static void add_vector_act_edge_tests(std::vector<Test>& list) {
+  list.push_back({"vector_activation_x2_edges", [](Harness& h) {
+    static const uint32_t xs[] = {0xC303C000u, 0xC1500000u, 0xC2CA469Bu, 0xC3960000u, 0xC37FFFFFu,
+                                  0xC3800000u, 0xC33A0000u, 0xC2B40000u, 0xC2FE0000u, 0xC1A00000u,
+                                  0xC1B00000u, 0x80000001u, 0x00000001u, 0xFF800000u, 0x7F800000u,
+                                  0x80000000u, 0x3F800000u, 0xFF7FFFFFu, 0x7FC00000u};
+    static const uint32_t x2s[] = {0x7F7FFFFFu, 0xFF7FFFFFu, 0x7F800000u, 0xFF800000u,
+                                   0x00000001u, 0x80800000u, 0x3F800000u, 0x7E000000u,
+                                   0x00000000u, 0x7FC00000u, 0x5F000000u, 0x0A000000u};
+    constexpr uint32_t kXs = sizeof(xs) / 4;
+    constexpr uint32_t kX2s = sizeof(x2s) / 4;
+    Allocator alloc;
+    std::vector<Item> items;
+    int id = 880;
+    for (const auto& [op, act] : kActivations) {
+      VecShape shape;
+      shape.rows = 1;
+      shape.cols = kXs * kX2s;
+      shape.in_fmt = shape.in2_fmt = shape.out_fmt = 0;
+      shape.len_en = 0;
+      Item it = activation_item(alloc, h.hbm, op, act, id++, shape);
+      for (uint32_t i = 0; i < kXs; i++) {
+        for (uint32_t j = 0; j < kX2s; j++) {
+          const uint64_t offset = 4ull * (i * kX2s + j);
+          std::memcpy(&h.hbm.mem[it.vb.x_addr + offset], &xs[i], 4);
+          if (op == gn::VecOp::kMul) std::memcpy(&h.hbm.mem[it.vb.x2_addr + offset], &x2s[j], 4);
+        }
+      }
+      items.push_back(it);
+    }
+    return run_items(h, "vector_activation_x2_edges", items);
+  }});
+}

@@ -172,9 +172,9 @@ Each figure names the make target that measured it.
 | Longest wait of a round-robin accumulator-buffer client | stated bound 9 cycles, 41 behind a 32-row drain | 9 and 41 cycles | `make test-mem` |
 | `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,309 ps, 2,221 cells | `make synth-pe` |
 | `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,954 cells | `make synth-lane` |
-| `gn_vec_sfu` (EXP and RECIP, fixed point), same conditions | no negative slack | +362 ps (the `op_i` port into the input adder); 15,838 cells | `make synth-sfu` |
-| `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +814 ps (the `a_i` port into the decompose stage); 8,841 cells | `make synth-rsqrt` |
-| Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 262,249 cells | `make synth-sfu`, `make synth-rsqrt` |
+| `gn_vec_sfu` (EXP, EXPW and RECIP, fixed point), same conditions | no negative slack | +336 ps (the `op_i` port into the input adder); 16,084 cells | `make synth-sfu` |
+| `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +814 ps (the `a_i` port into the decompose stage); 8,853 cells | `make synth-rsqrt` |
+| Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 266,197 cells | `make synth-sfu`, `make synth-rsqrt` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | +927 ps worst (`res_ready_i` into the result queue), +1,117 ps at the PE pins, no path from an input port to an output port; 97,052 cells and 1,024 PE models | `make synth` |
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | fails: -396 ps worst (`work_ready_i` through the distributor to `work_valid_o`) and 739 failing endpoints, the distributor -347 ps on 715 (`evt_i` to its event register) and the command processor -67 ps on 7 (the fetched header to the MOE span register, 57 levels); ring +625 ps, registers +312 ps, error log +650 ps, interrupts +731 ps, counters +126 ps; 6,023 paths from an input to an output through the ports of the units (registers 3,162, command processor 1,928, distributor 882, counters 32, ring 19); 265,762 cells, 4 macros | `make synth-top` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | +291 ps worst (`src_valid_i` into a local skid buffer), no path from an input port to an output port; 148,265 cells | `make synth-link` |
