@@ -865,10 +865,10 @@ their depths follow ``SfuLatency`` of ``gn_vec_pkg``.
 ================= ============ ===============================================
 Store             Entries      Contents
 ================= ============ ===============================================
-Context           37           ``x``, ``x2``, lane mask and tag of a group
-Exponentials      26           Wide ``e`` and the sign of ``z`` until the
+Context           14           ``x``, ``x2``, lane mask and tag of a group
+Exponentials      8            Wide ``e`` and the sign of ``z`` until the
                                RECIP ends
-Results           37           Wide SIGMOIDW of a group until the lanes take
+Results           14           Wide SIGMOIDW of a group until the lanes take
                                it
 ================= ============ ===============================================
 
