@@ -411,7 +411,7 @@ module gn_pu_vec_act
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_out
     gn_wide_t    f;
-    gn_fp32_t    x2;
+    gn_fp32_t    x2_value;
     gn_fp_kind_t x2_kind;
     logic        clamp;
     logic        low;
@@ -432,13 +432,13 @@ module gn_pu_vec_act
     );
 
     assign f = product[lane];
-    assign x2 = side_last.x2[lane];
-    assign x2_kind = fp32_kind(x2[30:0]);
+    assign x2_value = side_last.x2[lane];
+    assign x2_kind = fp32_kind(x2_value[30:0]);
     assign clamp = f.cls.zero && !side_last.x_zero[lane];
     assign low      = !(f.cls.nan || f.cls.infinite || f.cls.zero)
         && f.exponent < gn_wide_exp_t'(Fp32ExpMin);
-    assign lowered = gn_exp_t'(x2[30:23]) + gn_exp_t'(f.exponent) - gn_exp_t'(Fp32ExpMin);
-    assign x2_floor = clamp || (low && (x2[30:23] == '0 || lowered < gn_exp_t'(1)));
+    assign lowered = gn_exp_t'(x2_value[30:23]) + gn_exp_t'(f.exponent) - gn_exp_t'(Fp32ExpMin);
+    assign x2_floor = clamp || (low && (x2_value[30:23] == '0 || lowered < gn_exp_t'(1)));
 
     always_comb begin
       if (f.cls.nan) begin
@@ -457,12 +457,12 @@ module gn_pu_vec_act
     end
 
     always_comb begin
-      wscale = x2;
+      wscale = x2_value;
       if (!(x2_kind.nan || x2_kind.infinite || x2_kind.zero)) begin
         if (x2_floor) begin
-          wscale = {x2[31], ExpBits'(1), ManBits'(0)};
+          wscale = {x2_value[31], ExpBits'(1), ManBits'(0)};
         end else if (low) begin
-          wscale = {x2[31], lowered[ExpBits-1:0], x2[ManBits-1:0]};
+          wscale = {x2_value[31], lowered[ExpBits-1:0], x2_value[ManBits-1:0]};
         end
       end
     end
