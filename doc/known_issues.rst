@@ -369,6 +369,8 @@ The failing test cases and missed targets are listed in the table.
      - Reason
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
+   * - ``vector_mul_act_underflow``, ``vector_edge_subnormal``, ``vector_silu``, ``vector_gelu``, ``vector_mul_silu``, ``vector_mul_gelu``, ``vector_ordering`` (test-top), ``vector_reset_offsets`` (test-top, make regress), ``vector_silu_formats``, ``vector_gelu_formats``, ``vector_mul_silu_formats``, ``vector_mul_gelu_formats``, ``vector_mul_silu_one_group``, ``vector_mul_gelu_one_group``, ``vector_silu_8x4096_fp32``, ``vector_gelu_8x4096_fp32``, ``vector_mul_silu_8x4096_fp32``, ``vector_mul_gelu_8x4096_fp32``, ``vector_activation_backpressure``, ``vector_activation_cancel``, ``vector_activation_reset``, ``vector_back_to_back``, ``vector_softmax_cancel``, ``vector_rmsnorm_cancel`` (test-pu), and the compositions of ``make test-vec-sfu``
+     - SILU, GELU and MUL with ACT 1 or 2 carry EXPW, SIGMOIDW and the activation in the wide form of section 9.2.4 of the interface specification and round once at the result, and the reference model follows that. The RTL still rounds EXP and the activation to FP32 before the product and gives +0 for EXP below -128, so its results differ from the model wherever ``EXP(-|z|)`` falls below 2^-126 or a subnormal result is rounded. In ``vector_mul_act_underflow`` (``GnCfgDual``, seed 11) 93 Y bytes differ, the first being MUL with ACT 1 of ``x = -131.75`` and X2 = 0x7F7FFFFF, -0 where the model gives 0xA3FA23A5 (-2.712e-17). ``vector_edge_subnormal`` differs in SILU of 0xC2CA469B (0x8000038E against 0x8000035C) and of -100, and the other cases in single elements of their random rows. Records and bounds match. Every model result of these tests passes its checks against the stated values and float64. ``test-vec-sfu`` composes SIGMOID, SILU and GELU on the host from the FP32 EXP and RECIP of the units as the previous definition did, and 287 of its compositions differ from the model, which is more than the FAIL lines that it prints, so the target cannot be listed by case and fails. The PU cases were run at seed 5 on ``test-pu``. The same cases of ``test-pu-layout`` and ``vector_softmax_backpressure_seed179`` were not run. The lines go when the RTL of the wide activations passes.
    * - ``vector_softmax_edges_seed164`` (test-pu-known)
      - ``vector_softmax_edges`` run with the stimulus of position 163 of the PU case list instead of its own (162), which it took while a new case stood ahead of it. Row 2 of one item comes out as +0 (0x00) in every element where the model gives 0x80. The cause was not analysed, so it is not known whether the row engine, the output conversion or the testbench's edge-value fill is at fault. The case is kept as a case of its own, and ``vector_softmax_edges`` keeps its own stimulus and passes.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)

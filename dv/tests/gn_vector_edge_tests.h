@@ -1191,12 +1191,13 @@ void test_vector_edge_squares_below(Bench& b) {
   }
 }
 
-// Subnormal inputs and results are kept, EXP and RECIP results below 2^-126
-// are rounded twice.
+// Subnormal inputs and results are kept. EXP results below 2^-126 are
+// rounded twice, and so is a subnormal SILU result, by the wide product and
+// then to FP32.
 void test_vector_edge_subnormal(Bench& b) {
   b.model.vector_built = true;
   VecData data;
-  data.x  = {fp32_row({bits_float(1), bits_float(0x007FFFFFu), bits_float(0x80000001u), -90.0f, -100.0f,
+  data.x  = {fp32_row({bits_float(1), bits_float(0x007FFFFFu), bits_float(0x80000001u), bits_float(0xC2CA469Bu), -100.0f,
                        -std::ldexp(1.0f, -120), 3.0f, -0.0f})};
   data.x2 = {fp32_row({bits_float(1), bits_float(0x00000003u), std::ldexp(1.0f, -20), 0.5f, -std::ldexp(1.0f, -126),
                        std::ldexp(1.0f, -10), std::ldexp(1.0f, -140), 1.0f})};
@@ -1210,9 +1211,9 @@ void test_vector_edge_subnormal(Bench& b) {
       expect_word(b, model_word(b, placed, 0, 1), 0x00800002u, "subnormal sum into the normal range");
     }
     if (op == VecOp::kSilu) {
-      const float e = vec_exp(-90.0f);
-      b.sb.check(e != 0.0f && e < std::ldexp(1.0f, -126), "EXP(-90) is subnormal");
-      expect_word(b, model_word(b, placed, 0, 3), float_bits(-90.0f * (e * vec_recip(1.0f + e))), "SiLU(-90)");
+      const float e = vec_exp(bits_float(0xC2CA469Bu));
+      b.sb.check(e != 0.0f && e < std::ldexp(1.0f, -126), "EXP of 0xC2CA469B is subnormal");
+      expect_word(b, model_word(b, placed, 0, 3), 0x8000035Cu, "SILU of 0xC2CA469B");
     }
   }
 }
@@ -1301,6 +1302,164 @@ void test_vector_edge_bf16_overflow(Bench& b) {
   VectorBody gated = edge_body(VecOp::kMul, 1, 6, VecFmt::kBf16);
   gated.act        = VecAct::kSilu;
   run_one(b, gated, data, 0x7041);
+}
+
+// ============================================================================
+// Activations below the FP32 range
+// ============================================================================
+
+// x sigma(t) in float64, the logistic form of the accuracy reference
+double activation_reference(double x, VecAct act) {
+  if (x == -std::numeric_limits<double>::infinity()) {
+    return -0.0;
+  }
+  const double t     = act == VecAct::kGelu ? 2.0 * std::sqrt(2.0 / 3.14159265358979323846) * (x + 0.044715 * x * x * x)
+                                            : x;
+  const double sigma = t >= 0.0 ? 1.0 / (1.0 + std::exp(-t)) : std::exp(t) / (1.0 + std::exp(t));
+  return x * sigma;
+}
+
+// An infinite X2 with a finite nonzero x gives the infinity of the real
+// product, and a product past the overflow threshold of the output rounds to
+// infinity.
+double product_reference(double x, double x2, double activation, VecFmt out) {
+  const double inf = std::numeric_limits<double>::infinity();
+  if (std::isinf(x2) && std::isfinite(x) && x != 0.0) {
+    return std::signbit(x) != std::signbit(x2) ? -inf : inf;
+  }
+  const double product   = activation * x2;
+  const double threshold = std::ldexp(1.0, 128) - std::ldexp(1.0, out == VecFmt::kFp32 ? 103 : 119);
+  return std::fabs(product) >= threshold ? std::copysign(inf, product) : product;
+}
+
+// 1 BF16 ulp at the float64 result, 2^-133 below the smallest normal value
+double bf16_ulp_at(double value) {
+  const double magnitude = std::fabs(value);
+  if (magnitude < std::ldexp(1.0, -126)) {
+    return std::ldexp(1.0, -133);
+  }
+  return std::ldexp(1.0, std::ilogb(magnitude) - 7);
+}
+
+bool within_two_ulp(double got, double want) {
+  if (std::isnan(want)) {
+    return std::isnan(got);
+  }
+  if (std::isinf(want)) {
+    return got == want;
+  }
+  return std::isfinite(got) && std::fabs(got - want) <= 2.0 * bf16_ulp_at(want);
+}
+
+// MUL with ACT 1 and 2 and plain SILU and GELU on activations that are
+// subnormal or below the FP32 range, at the clamps of EXP and EXPW, times
+// large, tiny and infinite X2. The model's result must lie within 2 BF16 ulp
+// of the float64 reference and the design must match the model byte for byte.
+void test_vector_mul_act_underflow(Bench& b) {
+  b.model.vector_built = true;
+  const float top  = bits_float(0x7F7FFFFFu);
+  const float huge = kInfinity;
+  struct Pair {
+    float x;
+    float x2;
+  };
+  const Pair pairs[] = {
+      // pairs of the edge-case table
+      {-131.75f, top},
+      {-13.0f, top},
+      // a subnormal SILU rounded twice, -860 x 2^-149
+      {bits_float(0xC2CA469Bu), std::ldexp(1.0f, 100)},
+
+      // SiLU activations subnormal or below the FP32 range, the old clamp at -128, EXPW near -256
+      {-90.0f, std::ldexp(1.0f, 90)},
+      {-95.5f, 3e30f},
+      {-100.0f, std::ldexp(1.0f, 120)},
+      {-110.0f, 1e38f},
+      {-127.5f, top},
+      {-128.25f, top},
+      {-150.0f, top},
+      {-187.0f, top},
+      {-200.0f, 3e38f},
+      {-255.5f, top},
+      {-256.0f, top},
+
+      // GELU arguments z from about -84 to below -256
+      {-9.0f, 1e30f},
+      {-10.5f, std::ldexp(1.0f, 80)},
+      {-11.5f, std::ldexp(1.0f, 110)},
+      {-12.25f, top},
+      {-14.8f, top},
+
+      // products in the FP32 subnormal range
+      {-2.0f, std::ldexp(1.0f, -140)},
+      {0.75f, std::ldexp(1.0f, -147)},
+      {-30.0f, std::ldexp(1.0f, -100)},
+
+      // infinite X2, overflow and a result near the FP32 maximum
+      {-1000.0f, huge},
+      {-300.0f, -huge},
+      {-131.75f, huge},
+      {bits_float(1), huge},
+      {0.0f, huge},
+      {-kInfinity, huge},
+      {kInfinity, -huge},
+      {50.0f, top},
+      {std::ldexp(1.0f, 64), std::ldexp(1.5f, 63)},
+      {kNotANumber, 1.0f},
+  };
+  const uint32_t     cols = sizeof(pairs) / sizeof(pairs[0]);
+  std::vector<float> x;
+  std::vector<float> x2;
+  for (const Pair& pair : pairs) {
+    x.push_back(pair.x);
+    x2.push_back(pair.x2);
+  }
+  VecData data;
+  data.x  = {fp32_row(x)};
+  data.x2 = {fp32_row(x2)};
+
+  struct Run {
+    VecOp  op;
+    VecAct act;
+  };
+  const Run runs[] = {{VecOp::kMul, VecAct::kSilu}, {VecOp::kMul, VecAct::kGelu}, {VecOp::kSilu, VecAct::kNone},
+                      {VecOp::kGelu, VecAct::kNone}};
+  uint64_t tag = 0x7080;
+  for (const Run& run : runs) {
+    for (VecFmt out : {VecFmt::kFp32, VecFmt::kBf16}) {
+      VectorBody body = edge_body(run.op, 1, cols, out);
+      body.act        = run.act;
+      const VectorBody placed = run_one(b, body, data, tag++);
+      if (b.sb.hung) {
+        return;
+      }
+
+      const bool   mul  = run.op == VecOp::kMul;
+      const VecAct kind = mul ? run.act : (run.op == VecOp::kSilu ? VecAct::kSilu : VecAct::kGelu);
+      const std::string name = std::string(mul ? "MUL ACT " : "") +
+                               (kind == VecAct::kSilu ? (mul ? "1" : "SILU") : (mul ? "2" : "GELU")) +
+                               (out == VecFmt::kFp32 ? " FP32" : " BF16");
+      for (uint32_t i = 0; i < cols; ++i) {
+        const double activation = activation_reference(x[i], kind);
+        double       want       = mul ? product_reference(x[i], x2[i], activation, out) : activation;
+        if (!mul && std::fabs(want) >= std::ldexp(1.0, 128) - std::ldexp(1.0, out == VecFmt::kFp32 ? 103 : 119)) {
+          want = std::copysign(std::numeric_limits<double>::infinity(), want);
+        }
+        const uint32_t code = out == VecFmt::kFp32 ? model_word(b, placed, 0, i) : model_half(b, placed, 0, i);
+        const double   got  = out == VecFmt::kFp32 ? bits_float(code) : bf16_decode(static_cast<uint16_t>(code));
+        const bool     nan  = std::isnan(want);
+        const bool     ok   = within_two_ulp(got, want) &&
+                        (!nan || code == (out == VecFmt::kFp32 ? kFp32CanonicalNan : 0x7FC0u));
+        char text[160];
+        std::snprintf(text, sizeof(text), "%s of x = %a, x2 = %a is %a (%s), float64 gives %a", name.c_str(), x[i],
+                      x2[i], got, hex_text(code).c_str(), want);
+        model_check(b, ok, "accuracy: " + std::string(text));
+      }
+      if (run.op == VecOp::kSilu && out == VecFmt::kFp32) {
+        expect_word(b, model_word(b, placed, 0, 2), 0x8000035Cu, "SILU of 0xC2CA469B");
+      }
+    }
+  }
 }
 
 // ============================================================================
@@ -1504,6 +1663,7 @@ const std::vector<TestCase>& vector_edge_tests() {
       {"vector_edge_fp8_output", test_vector_edge_fp8_output, 150, 60, Group::kDual},
       {"vector_edge_int8_output", test_vector_edge_int8_output, 150, 60, Group::kDual},
       {"vector_edge_bf16_overflow", test_vector_edge_bf16_overflow, 150, 60, Group::kDual},
+      {"vector_mul_act_underflow", test_vector_mul_act_underflow, 150, 60, Group::kDual},
       {"vector_rows_backpressure", test_vector_rows_backpressure, 150, 60, Group::kDual, Traffic::kBackpressure},
       {"vector_row_slverr_read", test_vector_row_slverr_read, 150, 60, Group::kDual},
       {"vector_state_slverr_write", test_vector_state_slverr_write, 150, 60, Group::kDual},
