@@ -183,7 +183,8 @@ Each figure names the make target that measured it.
 | `gn_pu_vec_out`, the VECTOR write pieces, same conditions | no negative slack | +917 ps worst (`y_log2_i` into the piece register), no path from an input port to an output port; 7,149 cells (-419 ps and 554 port paths before the input queue and piece register) | `make synth-vec_out` |
 | `gn_pu_vec_row_tree`, the sum tree of the row engine, same conditions | no negative slack | fails: -138 ps on `in_full_i` to `in_release_o`, a path from an input port to an output port, and 8 such paths in all (the other seven from `flush_i` through the release of one level into the level before); levels +308 ps; 142,676 cells | `make synth-vec_row_tree` |
 | `gn_pu_vec_row`, the row engine with its softmax step, the accumulators and the tree left untimed as black boxes, RSQRT as a model, same conditions | no negative slack | fails: -739 ps worst (`len_base_i` to `abuf_req_row_o`, a path from an input port to an output port) and 1,169 failing endpoints; softmax step -541 ps on 577 (`in_fmt_i` through the widening of X into its scale multipliers, 40 levels), scalar step +940 ps, read streams +734 ps, write pieces +657 ps; 1,127 paths from an input to an output; 499,456 cells without the accumulators and the tree | `make synth-vec_row_top` |
-| `gn_pu_vec_row_acc`, `gn_pu_vec_row_soft` alone, the whole row engine, `gn_pu_vec_rot`, `gn_pu_vec_act` and `gn_pu_vec`, same conditions | no negative slack | not run (builds written, not run on the shared host in the time available) | `make synth-vec_row_acc`, `make synth-vec_row_soft`, `make synth-vec_row`, `make synth-vec_rot`, `make synth-vec_act`, `make synth-pu_vec` |
+| `gn_pu_vec_act` with the 16 `gn_vec_sfu` as timing models, same conditions | no negative slack | +50 ps (the `share_valid_i` port into the `op_i` pins of the special-function units), no path from an input port to an output port; 702,819 cells and 16 models | `make synth-vec_act` |
+| `gn_pu_vec_row_acc`, `gn_pu_vec_row_soft` alone, the whole row engine, `gn_pu_vec_rot` and `gn_pu_vec`, same conditions | no negative slack | not run (builds written, not run on the shared host in the time available) | `make synth-vec_row_acc`, `make synth-vec_row_soft`, `make synth-vec_row`, `make synth-vec_rot`, `make synth-pu_vec` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
 | `gn_accbuf`, the accumulator buffer of one PU (`gn_bankbuf` with 13 ports, 8 of them priority ports), same conditions | no negative slack | -1,006 ps on 13 endpoints, each a path from `req_valid_i` through the arbiter to `req_ready_o` (13 paths from an input port to an output port); banks +1,363 ps; 115,413 cells and 16 macros | `make synth-bankbuf` |
 | Full-size PU tile `gn_pu_tile` with the array and lanes as models, same conditions | no negative slack | 1,639,534 cells and 48 macros (Yosys statistics, with one array model and 16 lane models); synthesis took 2 h 11 min and 4.1 GB, above the target's own limit of one hour; setup slack and port paths not reported, the timing run was killed at 6.5 GB | `make synth-tile` |
