@@ -74,7 +74,7 @@ not depend on them until it does.
    * - Vector cycle bound constants
      - The issue cycles ``S`` of section 12.2 follow from the operation counts of the definitions, but the latencies ``Lg``, ``Lt`` and ``Lrow`` are estimates made without RTL or a cycle-level model. A hand count of the single-row latencies gave about 150 cycles for SOFTMAX_BLOCK against ``Lg + Lt`` = 176, so the 480-cycle attention block leaves 32 cycles of the 512-cycle window. The bound charges no wait for the lane read, which rests on the bank placement of Microarchitecture section 7.2 and on no corrected error being found. These are to be confirmed when the vector core is built.
    * - Size of the special-function unit
-     - Each lane gets one EXP or RECIP argument per cycle and RSQRT is built on lane 0 only (Microarchitecture, section 7.5). The functions are fixed-point segment quadratics (interface specification, section 9.2.4), and only the input subtraction of ``gn_vec_sfu`` is an FP32 adder. Before placement ``gn_vec_sfu`` closes at 2.6 ns on the slow corner with 15,838 cells (``make synth-sfu``) and ``gn_vec_rsqrt`` with 8,841 cells (``make synth-rsqrt``), so the 16 lane units and the RSQRT unit of a PU come to 262,249 cells, within the 350,000 set for them. Placement, wires and the PU-level area have not been checked, and the units are not yet instantiated in the PU.
+     - Each lane gets one EXP or RECIP argument per cycle and RSQRT is built on lane 0 only (Microarchitecture, section 7.5). The functions are fixed-point segment quadratics (interface specification, section 9.2.4), and only the input subtraction of ``gn_vec_sfu`` is an FP32 adder. Before placement ``gn_vec_sfu`` closes at 2.6 ns on the slow corner with 16,084 cells (``make synth-sfu``) and ``gn_vec_rsqrt`` with 8,853 cells (``make synth-rsqrt``), so the 16 lane units and the RSQRT unit of a PU come to 266,197 cells, within the 350,000 set for them. Placement, wires and the PU-level area have not been checked, and the units are not yet instantiated in the PU.
    * - Scaled logits beyond the FP32 range
      - SOFTMAX, SOFTMAX_BLOCK and TOPK round ``x_i x SCALE`` to FP32, so a product above the FP32 range becomes infinite and the result departs from the real softmax, which still orders such logits. Such rows are outside the range of the accuracy target, and the check compares one of them, (3e38, 2e38, 0) at SCALE 2, with the (0.5, 0.5, 0) that the definition gives.
    * - Norm rows outside the FP32 range
@@ -138,7 +138,7 @@ The checks below are missing or limited in this release.
    * - RSQRT is reached by one operator
      - ``make test-vec-sfu`` checks RSQRT against the reference model at its own ports, and RMSNORM uses it in its scalar step (``make test-pu`` and ``make test-top``). LAYERNORM, its other user, is not built.
    * - The activation unit works beside the lanes, not through them
-     - ``gn_pu_vec_act`` gives every lane its own two multipliers, fused multiply-add, adder and special-function unit for the activations, instead of running the intermediate steps through the epilogue lane's fused multiply-add as the issue cycles of section 12.2 of the interface specification assume. Because that unit cannot stall, it keeps the ``x``, ``x2``, mask and tag of up to 14 groups, their SIGMOID and the ``e`` of up to 8 in flops, with the GELU delay of ``x`` and the input and output stages 35,360 bits for 16 lanes by count of the RTL (besides the pipeline registers of the arithmetic units), which a scheme that re-reads X from its slot would not need. The ``e`` queue holds exactly the exponentials that wait for their RECIP, because a group enters at most every second cycle and its RECIP follows 15 cycles later. The group depth of 14 sets the issue rate and was left as it is. ``make synth-vec_act`` was written but not run in this release, so neither the area nor the timing of the unit is measured.
+     - ``gn_pu_vec_act`` gives every lane its own two multipliers, fused multiply-add, adder and special-function unit for the activations, instead of running the intermediate steps through the epilogue lane's fused multiply-add as the issue cycles of section 12.2 of the interface specification assume. Because that unit cannot stall, it keeps the ``x``, ``x2``, mask and tag of up to 14 groups, their SIGMOIDW and the wide ``e`` of up to 8 in flops, with the GELU delay of ``x`` and the input and output stages about 37,100 bits for 16 lanes by count of the RTL (besides the pipeline registers of the arithmetic units), which a scheme that re-reads X from its slot would not need. The ``e`` queue holds exactly the exponentials that wait for their RECIP, because a group enters at most every second cycle and its RECIP follows 15 cycles later. The group depth of 14 sets the issue rate and was left as it is. ``make synth-vec_act`` times the unit with its 16 special-function units as models at +50 ps with 702,819 cells before placement.
    * - Chunked loads have no passing test on the design
      - The top-level tests of section 5.4 of the Test Plan for chunked loads (cover points CP53, CP54 and CP57) are written and fail on this release, where chunked GEMMs complete UNSUPPORTED. That shows that their checks can fail, but not that every expectation is right. In particular the chunked error cases place their faults by the layouts of sections 8.4 and 8.9 and expect the failing burst in a given chunk or weight segment, which no design has confirmed. The K-tile cases pass on this release (``is_k_tiles_m8``, ``is_k_tiles_shapes``, ``is_k_tiles_errors``, ``is_k_tiles_backpressure``, ``dataflow_rule_k_over_4d`` in ``make test-top``, and ``is_k_tiles_k4096`` and ``dataflow_rule_example`` of ``make regress``, run alone on ``GnCfgDual``).
    * - The random GEMMs draw no long GEMM
