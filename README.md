@@ -179,7 +179,7 @@ Each figure names the make target that measured it.
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | fails: -469 ps worst (`work_ready_i` through the distributor to `work_valid_o`, 17 endpoints) and 729 failing endpoints, the distributor -239 ps on 712 (`evt_i` to its event register); command processor +140 ps, ring +601 ps, registers +312 ps, error log +650 ps, interrupts +731 ps, counters +105 ps; 6,056 paths from an input to an output through the ports of the units (registers 3,162, command processor 1,960, distributor 882, counters 32, ring 20); reset checks met: recovery +1,316 ps on 18,524 clears, removal +282 ps, the 5 reset-gated ready outputs +947 ps, with the reset net budgeted as a four-level buffer tree; 268,169 cells, 4 macros | `make synth-top` |
 | `gn_top` reset tree, with `gn_ctl` whole and the tiles as black boxes, same conditions | no negative slack | +105 ps worst (the ring macro into the ECC counter of `gn_ctl`), no path from an input port to an output port; reset checks met: recovery +2,285 ps worst on 18,620 clears (the mesh repeaters +2,401 ps), removal +181 ps (the synchronizer into a repeater), the 5 reset-gated ready outputs of the control +947 ps; the paths into the tiles and from the tile-facing ports of the control are not timed; 293,775 cells, 4 macros | `make synth-top_reset` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | +291 ps worst (`src_valid_i` into a local skid buffer), no path from an input port to an output port; 148,265 cells | `make synth-link` |
-| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | fails: -24.7 ps worst on 7 endpoints (the item register to `link_src_flit_o`, 28 levels), no path from an input port to an output port; walkers +670 ps, writers +199 ps, slot +849 ps; reset checks met (recovery +1,316 ps and removal +1,272 ps on 1,244 clears); 115,967 cells | `make synth-coll` |
+| `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | +205 ps worst (`vec_out_tag_i` into a writer's piece store, 24 levels), no path from an input port to an output port; walkers +719 ps, writers +205 ps, slot +817 ps, own logic +215 ps (the lane count to `link_src_flit_o`); reset checks met (recovery +1,316 ps and removal +1,272 ps on 1,274 clears); 117,872 cells (-24.7 ps on 7 endpoints before the walks' row length was taken from a register) | `make synth-coll` |
 | `gn_pu_vec_rsp`, one VECTOR read stream, same conditions | no negative slack | +872 ps worst (`stop_i` into the response FIFO), no path from an input port to an output port; 34,476 cells | `make synth-vec_rsp` |
 | `gn_pu_vec_out`, the VECTOR write pieces, same conditions | no negative slack | +917 ps worst (`y_log2_i` into the piece register), no path from an input port to an output port; 7,149 cells (-419 ps and 554 port paths before the input queue and piece register) | `make synth-vec_out` |
 | `gn_pu_vec_row_tree`, the sum tree of the row engine, same conditions | no negative slack | fails: -138 ps on `in_full_i` to `in_release_o`, a path from an input port to an output port, and 8 such paths in all (the other seven from `flush_i` through the release of one level into the level before); levels +308 ps; 142,676 cells | `make synth-vec_row_tree` |
