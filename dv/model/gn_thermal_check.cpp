@@ -173,8 +173,8 @@ void check_timeline() {
   ThermalModel model(2, 300);
   model.power_on_reset(100);
 
-  check(model.flags_at(0, 50) == 0 && model.code_register(0, 104) == 0, "nothing before the first reading");
-  check(model.code_register(0, 105) == (300u | kThermCodeSeen), "idle reading in effect three cycles in");
+  check(model.flags_at(0, 50) == 0 && model.code_register(0, 105) == 0, "nothing before the first reading");
+  check(model.code_register(0, 106) == (300u | kThermCodeSeen), "idle reading in effect three cycles in");
 
   model.drive(0, 1000, true, 545);
   model.drive(0, 1500, true, 530);
@@ -254,8 +254,8 @@ void check_timeline() {
   ThermalModel early(1, 300);
   early.drive(0, 10, true, 600);
   early.power_on_reset(50);
-  check(early.flags_at(0, 54) == 0 && early.flags_at(0, 55) != 0, "readings count from the end of the reset");
-  check(early.phase(52) == 0 && early.phase(69) == 1, "window phase from the end of the reset");
+  check(early.flags_at(0, 55) == 0 && early.flags_at(0, 56) != 0, "readings count from the end of the reset");
+  check(early.phase(53) == 0 && early.phase(70) == 1, "window phase from the end of the reset");
 }
 
 // ============================================================================
