@@ -160,7 +160,7 @@ The checks below are missing or limited in this release.
    * - Edge values that the definitions and the edge-case table give differently
      - The edge-case table of section 9.2.6 of the interface specification gives ``B[0]`` for LAYERNORM with one valid element and ``l_prev`` in the state of a fully masked SOFTMAX_BLOCK row. The definitions give ``fma(+0, P[0], B[0])`` and ``fma(l_prev, 1, +0)``, which are +0 where ``B[0]`` or ``l_prev`` is -0. The model follows the definitions. The tests use no -0 there, so they do not depend on the difference.
    * - Four surviving mutants and two waived ones
-     - CI runs every row of the mutant table but the waived and proved ones, each by its named case in the schema copy (test plan, section 7.1), and prints the counts of the whole table. Four rows survive their tests after a real effort and are listed below (M33, M52, M762, M806). In CI each of them runs its named case only, and its whole target runs in ``make regress``. M11 and M808 are waived, because each fault only makes an event earlier (the stop event by up to four cycles, a row of the sum tree by one cycle), which the specification bounds from above only, so no test against the specification can fail them and no equivalence proof can pass. M21, M23 and M885 are proved equivalent by ``make mutants-prove``. Many kills rest on a concurrent assertion alone, not on an output check, for example those of M05, M17, M29, M70, M72, M201, M701, M875 and M914.
+     - CI runs every row of the mutant table but the waived and proved ones, each by its named case in the schema copy (test plan, section 7.1), and prints the counts of the whole table. Four rows survive their tests after a real effort and are listed below (M33, M52, M762, M806). In CI each of them runs its named case only, and its whole target runs in ``make regress``. M11 and M808 are waived, because each fault only makes an event earlier (the stop event by up to four cycles, a row of the sum tree by one cycle), which the specification bounds from above only, so no test against the specification can fail them and no equivalence proof can pass. M21 and M23 are proved equivalent by ``make mutants-prove``, and M885, whose proof found a difference on the wide EXP output, is killed by ``test-vec-sfu``. Many kills rest on a concurrent assertion alone, not on an output check, for example those of M05, M17, M29, M70, M72, M201, M701, M875 and M914.
    * - Size of the row engine's file
      - ``gn_pu_vec_row.sv`` holds 816 lines, about 680 of them logic, above the 600 lines of the coding rules. The response streams now use ``gn_pu_vec_rsp``, the write pieces ``gn_pu_vec_out`` and the variance step its own module, but the issue counters, the join and the softmax instance still share one file.
    * - SOFTMAX_BLOCK state reads of units of fewer than four rows

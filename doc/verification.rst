@@ -2390,8 +2390,7 @@ Killed      M03, M05 to M09, M12 to M16, M18 to M20, M22, M24, M25, M27, M29 to 
 Killed      M02 and M26, after the control test gained the exact coalescing-timer
 after new   check (``irq_timer``) and the reserved GEMM words 12 to 15 in
 tests       ``illegal_forms``
-Proved      M21 and M23, and M885 of the later rows, equivalent to the
-            design (section 7.3)
+Proved      M21 and M23 equivalent to the design (section 7.3)
 Killed      M17, by the PU test's progress watchdog
 Open        M11, M33 and M52, listed in the known issues
 Killed      M44 to M51 (M46 after ``coll_watchdog`` ran its hanging collective
@@ -2669,7 +2668,12 @@ of ``test-vec-sfu``. Of the arguments above 128 in magnitude, a positive one
 also sets the infinite flag, which the special result takes ahead of zero, so
 by reading the fault is invisible at the unit's ports. Its proof of section
 7.3 shows that the ``ldexp`` stage receives the same value, scale and valid
-in every cycle, so M885 is marked ``proved``. No row of the table is waived.
+in every cycle, so M885 was marked ``proved``. The wide EXP output that the
+activations of section 9.2.4 of the interface specification added carries
+the class flags themselves, and there the fault sets the zero flag beside
+the infinite one for an argument above 128. The proof then found the
+difference, and ``test-vec-sfu`` now checks that the flags of every wide
+result are exclusive, which kills M885 at its first EXPW argument above 128.
 
 The rows of the control, DMA, buffer, link, thermal and vector units were
 then run on the present RTL with ``scripts/mutants.py run --ids``, two at a
@@ -2702,7 +2706,7 @@ test at its first failing case, and that case is given in the table below.
        ``sub_aligned_a``)
    * - M885
      - ``test-vec-sfu``
-     - Survived, proved equivalent (section 7.3)
+     - Killed by the exclusive class flags of the wide EXP output, after its proof found the difference (section 7.3)
    * - M06, M12, M18, M24, M30
      - ``test-vec``
      - Killed, wrong lane results
@@ -2781,7 +2785,7 @@ test at its first failing case, and that case is given in the table below.
      - Killed in ``gemm_random``, M854 by its cycle watchdog
 
 No test case was added, because no row of these units survived apart from
-M885, which no test at the unit's ports can reach.
+M885, which was then proved equivalent (it is now killed, see above).
 
 Rows M886 and M887 were written by hand for the rule that fails a GEMM
 taken while the critical flag is in effect: the flag at the take (M886) and
@@ -2862,7 +2866,7 @@ The table below gives the rows tried and their results.
      - ``make mutants-prove MUTPROVE_IDS=M884``, 13 s
    * - M885
      - ``gn_vec_sfu``, the subtractor boxed
-     - Proved in step ``pdr`` with the ``ldexp`` stage ``gn_vec_ldexp`` boxed as well, so its value, scale and valid inputs are compared: the bounded check of 16 cycles passes and ``abc pdr`` proves the miter. Marked ``proved``. Without the merged miter, the bounded check did not finish cycle 13, the first in which the stage's inputs can differ, within 900 s
+     - Proved before the wide EXP output existed. On the present RTL the bounded check finds a difference on ``wide_o`` after an EXPW of +inf, so the row is no longer marked ``proved`` and runs by its case in ``test-vec-sfu``
      - ``make mutants-prove MUTPROVE_IDS=M885``, 11 s (27 s wall)
    * - M33
      - ``gn_pe``, nothing boxed
@@ -2879,15 +2883,13 @@ gives stream 2 a sink role (Copy, Sink, AddSink or Loop), the condition of
 the assertion ``a_forward_only_stream_two``. Stream 2 only forwards in every
 legal configuration (Microarchitecture, section 8.2).
 
-In ``make test`` the target checks M21, M23 and M885, which took 182 CPU
-seconds (321 s wall, ``make mutants-prove``): 105 s for M21, 65 s for M23,
-most of it to read ``gn_pu``, and 11 s for M885.
+In ``make test`` the target checks M21 and M23, which took 105 and 65 CPU
+seconds in the last measured run (``make mutants-prove``), most of it to
+read ``gn_pu``.
 Every proof covers its module at the parameters of its settings, which are
 the defaults (``GnCfgFull``) unless the table names others, and treats all
 registers as clocked by ``clk_i``. The proof of M21 does not check the five
-``gn_fifo`` queues, which the fault does not reach. The proof of M885 does not
-check the subtractor or the ``ldexp`` stage, which the fault does not
-reach either. ``make mutants`` and
+``gn_fifo`` queues, which the fault does not reach. ``make mutants`` and
 ``make regress`` still run the rows marked ``proved`` against their tests,
 where they survive.
 

@@ -468,6 +468,12 @@ class Harness {
       return;
     }
     if (head.input.unit == Unit::kExpw) {
+      // the NaN, infinity and zero flags of a wide value are exclusive
+      const unsigned flags = static_cast<unsigned>((top_->sfu_wide_o >> 33) & 0x7u);
+      if ((flags & (flags - 1u)) != 0) {
+        fail(unit_name(head.input.unit), head.input.a, head.input.b, "more than one class flag");
+        return;
+      }
       const double got = wide_value(top_->sfu_wide_o);
       const double want = gn::vec_exp_wide(bits_float(head.input.a) - bits_float(head.input.b));
       if (!same_double(got, want)) {

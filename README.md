@@ -127,7 +127,7 @@ records each regression run.
 | `make test` | Unit tests but `test-pu-layout`, reference model and NumPy checks, the `GnCfgDual` top-level tests less the cases of `dv/tests/regress_only.txt` (one case per feature and configuration), and the projection and reduce targets on the 16-PU `GnCfgFull` | yes |
 | `make elab` | Yosys on the 16-PU `gn_top` and on the layout top, with the PU tile (on `gn_top`), the PE and the vector lane each elaborated once for all their instances: no unbound instance, latch, loop, undriven or multiply driven net, and no path through a PE or a lane from an input to an output without a flop | yes |
 | `make mutants-run` | Every one-line RTL mutant (deliberate test bug) of `dv/mutants/mutants.tsv` but those marked `waived` or `proved`, each row's named case first and its whole test where that case does not kill it (in CI through `make test MUTANTS=ci`) | yes |
-| `make mutants-prove` | Equivalence proofs (Yosys and SymbiYosys) of the mutant rows marked `proved`, at present M21, M23 and M885 (also in `make test`) | yes |
+| `make mutants-prove` | Equivalence proofs (Yosys and SymbiYosys) of the mutant rows marked `proved`, at present M21 and M23 (also in `make test`) | yes |
 | `make regress` | Lint, elaboration, every unit test with `test-pu-layout`, every top-level test on both configurations, `make perf-dual` and every mutant row | no |
 | `make model` | Murphi models of the command ring protocol and the link credit protocol (rumur) | no |
 | `make formal` | SymbiYosys proofs of the DMA read tracker and of link credit conservation (the latter also in `make test`) | no |
