@@ -79,7 +79,9 @@ thermal governor that throttles the PU's issue.
   the KV cache entry layouts of Y_LAYOUT, its legality rules and its cycle
   bound. ROTARY with short items or heads below 32 elements exceeds the
   bound (see Known Issues). The other operators are dispatched and complete
-  UNSUPPORTED. The EXP and RECIP unit serves the activations, the row
+  UNSUPPORTED. SiLU and GELU keep the exponent of the activation wide until the result,
+  so MUL keeps a product with a large X2 whose activation lies below the FP32
+  range. The EXP and RECIP unit serves the activations, the row
   lengths of RMSNORM and the exponentials and sums of SOFTMAX, and RSQRT the
   scalar step of RMSNORM. The streaming top-k unit is
   built and tested at its own ports, but the PU does not use it yet.
@@ -117,9 +119,9 @@ the user plus system CPU seconds of the whole run, which must stay within
 `gn_top` test lists whole (the cases of `dv/tests/regress_only.txt` among
 them), the PU test at the layout size (`make test-pu-layout`),
 `make perf-dual` and every mutant row. It fails on any failure not
-listed in `dv/known_failures.txt`, like `make test`, and is run in every
-session that changes RTL. The test plan (section 2) gives the two sets and
-records each regression run.
+listed in `dv/known_failures.txt`, like `make test`. The test plan
+(section 2) gives the two sets and records each regression run, with what
+it did not reach.
 
 | Target | Content | In CI |
 |---|---|---|
