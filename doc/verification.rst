@@ -369,7 +369,7 @@ failed, known failures) and of the mutants (killed of all rows).
 =========== ========== ========= ======== ========= ===============
 Commit      Date       Passed    Failed   Known     Mutants killed
 =========== ========== ========= ======== ========= ===============
-f7f8a3f     2026-12-23 see below 2        70        MUTANTS_ROW
+f7f8a3f     2026-12-23 see below 2        70        not reached
 c7e87a6     2026-12-23 see below 0        69        stopped
 6e7f35b     2026-12-21 see below 1        18        49 of 51 run
 46f68bb     2026-12-21 see below 0        see below 19 of 21 run
@@ -389,7 +389,12 @@ listed failure, ``test-pu-known`` failed its 6 listed cases, the
 against its bound of 9,136. ``make mutants-prove`` failed M885, whose
 proof found a difference on the wide EXP output that the same release added.
 The row was changed to run by its case, and a new check of ``test-vec-sfu``
-kills it (section 7). MUTANTS_TEXT
+kills it (section 7). The run was stopped in its mutant rows, with 14
+rows started and none finished, because the kernel's out-of-memory killer
+had stopped the elaboration of the CI run beside it. So the whole targets of
+the listed mutant survivors, the waived rows and every row's fallback were
+not run on this release by ``make regress``. The CI runs of the release run
+every row that is not waived by its named case (section 2.1).
 
 The run on c7e87a6, the head at the start of the same session, was stopped
 in its mutant rows to free the machine for the run above. Before that every
