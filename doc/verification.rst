@@ -394,7 +394,7 @@ rows started and none finished, because the kernel's out-of-memory killer
 had stopped the elaboration of the CI run beside it. So the whole targets of
 the listed mutant survivors, the waived rows and every row's fallback were
 not run on this release by ``make regress``. The CI runs of the release run
-every row that is not waived by its named case (section 2.1).
+every row that is not waived or proved by its named case (section 2.1).
 
 The run on c7e87a6, the head at the start of the same session, was stopped
 in its mutant rows to free the machine for the run above. Before that every
