@@ -352,6 +352,13 @@ e3673c3      8          1,259 s      8,025     Lint 200, elaboration 424, ``make
                                                MUTANTS=ci`` 7,998 CPU s, of which the mutant table
                                                3,939: 263 rows, 254 killed, 3 proved, 2 waived,
                                                4 survived (4 listed)
+0db396c      8          1,781 s      8,306     Beside ``make regress`` on the same machine.
+                                               Lint and ``make test MUTANTS=ci`` passed (7,804
+                                               CPU s, of which the mutant table 3,794: 263 rows,
+                                               255 killed, 2 proved, 2 waived, 4 survived, all
+                                               listed). The out-of-memory killer ended the
+                                               elaboration of ``gn_top``, so the run failed;
+                                               ``make elab`` alone on the same commit passed
 ============ ========== ============ ========= ====================================================
 
 The faults found by these runs were fixed in the commits after them: cases
