@@ -806,16 +806,40 @@ epilogue lanes as the operands listed below. ROTARY sends ``f`` of section
 7.5.1 in place of ``x``. The output converters and the write coalescer then
 take the lanes' results at up to 64 bytes per cycle.
 
-================= ====================== ===================== ==================
-Operator          Weight-scale operand   Addend                Output scale
-================= ====================== ===================== ==================
-ADD               1.0                    ``x2``                OUT_SCALE
-MUL               ``x2``                 -0                    OUT_SCALE
-DEQUANT           ``P[i]`` or SCALE      -0                    OUT_SCALE
-REQUANT           ``P[i]`` or SCALE      -0                    1.0
-SILU, GELU        1.0                    -0                    OUT_SCALE
-ROTARY            1.0                    ``e``                 OUT_SCALE
-================= ====================== ===================== ==================
+================= ====================== ===================== ================== ============
+Operator          Weight-scale operand   Addend                Output scale       Wide result
+================= ====================== ===================== ================== ============
+ADD               1.0                    ``x2``                OUT_SCALE          no
+MUL               ``x2``                 -0                    OUT_SCALE          yes
+DEQUANT           ``P[i]`` or SCALE      -0                    OUT_SCALE          yes
+REQUANT           ``P[i]`` or SCALE      -0                    1.0                no
+SILU, GELU        1.0                    -0                    OUT_SCALE          yes
+ROTARY            1.0                    ``e``                 OUT_SCALE          no
+================= ====================== ===================== ================== ============
+
+The output scale is OUT_SCALE for FP8 E4M3 and INT8 output and 1.0
+otherwise.
+
+The lanes form the wide results of section 9.2.2 of the interface
+specification with their FP32 units. For such an operator the pass hands
+each lane its input and its weight scale with their exponents moved to zero,
+so that both significands lie from 1 to 2, and a signed 10-bit exponent
+offset (``gn_vec_dexp_t`` of ``gn_vec_pkg``), the sum of the two moved
+exponents. The X scale (``g`` of RMSNORM, ``RECIP(l)`` of SOFTMAX and 1.0
+otherwise) lies from 2^-64 to 2^75, so the X-scale product and the fused
+multiply-add, whose addend is -0, stay in the normal range and round to 24
+significant bits exactly as the wide products do. The output-scale
+multiplier adds the offset to the exponent of its product before its one
+rounding, so it rounds ``y_w x OUT_SCALE``, or ``y_w``, once to FP32 with
+subnormal results kept. A subnormal FP32 input is normalized by a
+leading-zero count and shift, in one stage ahead of the lanes
+(``gn_vec_norm``). Zeros, infinities and NaN are handed unchanged while a
+finite partner is still moved, so that no finite product underflows to zero
+beside an infinity. An offset beyond the 10-bit range is saturated, which
+changes no result, because the product is then below 2^-290 or above 2^290
+for every X scale and OUT_SCALE. The GEMM epilogue, ADD, REQUANT, ROTARY and
+the collective conversions hand the offset 0 and unmoved operands, so they
+keep the roundings of section 8.3.
 
 The slots are the lower and upper 128 rows of the accumulator buffer, not the
 bank halves described below, because the DMA lands the beats of a burst at
@@ -924,20 +948,15 @@ FP32 operand and a wide operand that normalizes a subnormal FP32 operand,
 rounds to 24 significant bits and never denormalizes. The exponentials and
 the results are stored in the wide form, 37 bits per lane.
 
-The final product ``f(x) (x) x2`` stays in the lane, whose fused
-multiply-add with the addend -0 rounds it once, with ``x2`` = 1 for SILU and
-GELU, and it must see the exact product of the wide ``f(x)`` and ``x2``. The unit therefore hands the lanes ``f(x)`` with its
-exponent raised to -126 when it is lower, and ``x2`` with its exponent
-lowered by the same amount, which leaves the product unchanged. When ``x2``
-is subnormal or its lowered exponent would fall below -126, the product is
-below 2^-250 and ``x2`` is replaced by the smallest normal value of its sign,
-which rounds to the same signed zero. An ``f(x)`` that is ±0 only because
-EXPW reached its clamp, while ``x`` is finite and nonzero, is handed as the
-smallest normal value of its sign with the same replacement of a finite
-``x2``, so an infinite ``x2`` gives the infinity of section 9.2.5 of the
-interface specification. This rescale takes one stage ahead of the lanes,
-so the activation unit hands a group to the lanes five cycles after it pops
-the context and result stores.
+The final product ``f(x) (x)w x2`` is a wide result of the lanes (section
+7.5), with ``x2`` = 1.0 for SILU and GELU. The unit hands the lanes ``f(x)``
+and ``x2`` with their exponents moved to zero and the exponent offset. An
+``f(x)`` that is ±0 only because EXPW reached its clamp, while ``x`` is
+finite and nonzero, is handed as 1.0 of its sign with the offset -512, so an
+infinite ``x2`` gives the infinity of section 9.2.5 of the interface
+specification and a finite one the signed zero. This step takes one stage
+ahead of the lanes, so the activation unit hands a group to the lanes five
+cycles after it pops the context and result stores.
 
 A stop or an engine reset empties the three stores and drops every group
 that leaves the special-function chain until the chain is empty, and no new
@@ -971,10 +990,11 @@ port 10 and activation-buffer port 2.
   multiply-add and ``g = RSQRT(v)`` on ``gn_vec_rsqrt``, and stores ``g`` for
   the row.
 * Pass 1 issues a row once its ``g`` is stored and sends each group through
-  the epilogue lanes with ``x`` as the FP32 input, ``g`` as the X scale,
-  ``P[i]`` as the weight scale and no residual, so the lanes form ``(x (x) g)
-  (x) P[i]`` and convert it with OUT_SCALE. Elements past the valid length
-  are written as +0.
+  the epilogue lanes with ``x`` as the input, ``g`` as the X scale,
+  ``P[i]`` as the weight scale and no residual, ``x`` and ``P[i]`` moved as
+  for every wide result (section 7.5), so the lanes form ``(x (x)w g) (x)w
+  P[i]`` and round it once with the output scale. Elements past the valid
+  length are written as +0.
 
 SOFTMAX runs three passes over the rows of a unit, all through port 10 only,
 on the softmax datapath of the engine (``gn_pu_vec_row_soft``). Each of its
@@ -1001,10 +1021,12 @@ SCALE`` and then ``fma(x, SCALE, c)``.
   a cycle in which no EXP enters, and ``RECIP(l)`` is stored as the gain of
   the row. While a RECIP waits, no EXP group is issued, so it enters within
   the depth of the datapath.
-* Pass 2 issues a row once its gain is stored, forms ``EXP(d)`` again and
-  sends it through the epilogue lanes with ``RECIP(l)`` as the X scale and
-  1.0 as the weight scale, so the lanes form ``e (x) RECIP(l)`` and convert it
-  with OUT_SCALE. A row whose maximum is -inf is written as +0.
+* Pass 2 issues a row once its gain is stored, forms ``EXPW(d)`` on the
+  same special-function units and sends its wide result, moved as in section
+  7.5, through the epilogue lanes with ``RECIP(l)`` as the X scale and 1.0
+  as the weight scale, so the lanes form ``EXPW(d) (x)w RECIP(l)`` and round
+  it once with the output scale. A row whose maximum is -inf is written as
+  +0 in OUT_FMT (all bits zero).
 
 The special-function units cannot stall, so an output group is issued only
 when the result FIFO (``SfuLatency + FmulStages + FmaStages + 5`` entries,
@@ -1091,9 +1113,10 @@ operation of the unit. Its lower clamp is -256, so ``T`` uses all 32
 magnitude bits of the shifted product. From the decompose stage on EXPW
 runs as EXP, and the ``ldexp`` stage of ``gn_vec_sfu_poly`` adds ``n`` to
 the exponent of the rounded significand into a second, wide output
-register in the same cycle as it applies ``ldexp`` to the FP32 result. The
-row operators keep EXP with its FP32 result, and ``gn_vec_rsqrt`` and the
-attention units leave the wide output unread. RECIP and RSQRT normalize a subnormal argument
+register in the same cycle as it applies ``ldexp`` to the FP32 result.
+Passes 0 and 1 of SOFTMAX keep EXP with its FP32 result, pass 2 takes EXPW
+with its wide result through the second port of the activation unit, and
+``gn_vec_rsqrt`` and the attention units leave the wide output unread. RECIP and RSQRT normalize a subnormal argument
 and take the segment and ``t`` from the fraction field directly. A 128-entry table per
 function, read in a stage of its own, gives the three coefficients. The rest
 is ``gn_vec_sfu_poly``, which both units instantiate. It evaluates the

@@ -2104,10 +2104,26 @@ The valid length of row ``r`` is ``n = min(LEN[r], COLS)`` with LEN_EN and
 ``n = COLS`` without it. Only elements ``i < n`` take part in the operator.
 Every operator except TOPK writes all COLS elements of every Y row, and an
 element ``i >= n`` is written as the encoding of +0 in OUT_FMT (all bits
-zero). Except where section 9.2.5 says otherwise, the result ``y`` of an
-element is converted to OUT_FMT by step 4 of the GEMM epilogue (section 8.3),
-with OUT_SCALE for FP8 E4M3 and INT8. OUT_SCALE is used only for those two
-formats and must have no bit set with FP32 and BF16 output, so -0 is
+zero). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, SILU, GELU, DEQUANT and
+MUL form the result of an element as a wide value ``y_w`` (section 9.2.4),
+which is rounded only at the output, as the table below gives. ADD and
+ROTARY form an FP32 result ``y``, which is converted by step 4 of the GEMM
+epilogue (section 8.3) with OUT_SCALE for FP8 E4M3 and INT8, and section
+9.2.5 gives the encodings of REQUANT and TOPK.
+
+=========== ==========================================================================================
+OUT_FMT     Output of a wide result ``y_w``
+=========== ==========================================================================================
+FP32        ``y = y_w`` rounded to FP32 with ties to even, subnormal results kept
+BF16        That FP32 value ``y`` rounded to BF16 as in section 8.3
+FP8 E4M3    ``q``, the exact product ``y_w x OUT_SCALE`` rounded once to FP32 with ties to even and
+            subnormal results kept, then encoded by the rounding and saturation of step 4 of
+            section 8.3
+INT8        ``q`` as for FP8 E4M3, then encoded by the rounding and saturation of step 4
+=========== ==========================================================================================
+
+For ADD and ROTARY ``q`` is ``y (x) OUT_SCALE``, as step 4 forms it. OUT_SCALE
+is used only for the formats FP8 E4M3 and INT8 and must have no bit set with FP32 and BF16 output, so -0 is
 illegal there. REQUANT takes no OUT_SCALE, so its OUT_SCALE must have no bit
 set.
 
@@ -2232,16 +2248,20 @@ Constant      Value
 EXP(0), RECIP(1) and RSQRT(1) are exactly 1, because ``C0[0]`` is exactly
 ``2^W``.
 
-The activations of SILU, GELU and MUL carry the exponential, the logistic
-function and their own result in a wide form, so that an activation below
-the FP32 range keeps its precision until the final product. A wide value is
-±0, ±inf, a NaN or a number of 24 significant bits whose exponent is not
-bounded below. ``a (x)w b`` is the exact product ``a x b`` rounded to 24
-significant bits with ties to even. It never underflows and is never rounded
-to a subnormal grid. A wide value enters ``(+)``, ``(x)`` and a rounding to
-another format with its exact value. Every nonzero finite wide value that
-SIGMOIDW, ``fS`` and ``fG`` below form lies from 2^-371 to the FP32 maximum
-in magnitude, so none overflows and a signed 10-bit exponent holds each one.
+The vector operators carry the exponential and the logistic function of the
+activations, and the results named in section 9.2.2, in a wide form, so that
+a value below the FP32 range keeps its precision until it is scaled and
+rounded at the output. A wide value is ±0, ±inf, a NaN or a number of 24
+significant bits whose exponent is not bounded. ``a (x)w b`` is the exact
+product ``a x b`` of two FP32 or wide operands rounded to 24 significant bits
+with ties to even, and it follows IEEE 754 for zeros, infinities and NaN. It
+never underflows or overflows and is never rounded to a subnormal grid. A
+wide value enters ``(+)``, ``(x)`` and a rounding to another format with its
+exact value. Every nonzero finite wide value that SIGMOIDW, ``fS`` and ``fG``
+below form lies from 2^-371 to the FP32 maximum in magnitude, so a signed
+10-bit exponent holds each one. A result ``y_w`` can lie beyond the FP32
+range in either direction, and its rounding at the output then gives the
+signed zero, subnormal, or infinity that the exact value gives.
 
 **EXPW(x)**, the exponential in the wide form, follows the steps of EXP with
 two changes:
@@ -2284,11 +2304,12 @@ Each definition below is for one row with valid length ``n``, input elements
 9.2.3). For each valid element, ``d_i = fma(x_i, SCALE, -m) (-) r``, except
 that when ``m`` is infinite ``d_i`` is 0 for ``s_i = m`` and -inf otherwise.
 ``e_i = EXP(d_i)``, ``l`` is the plain sum of the ``e_i``, and
-``y_i = e_i (x) RECIP(l)``. The largest element gets ``d = 0`` however large
-``m`` is, because its ``fma(x_i, SCALE, -m)`` equals ``r``, and every other
-``d_i`` is its distance to that element rounded once. A row with ``n = 0`` or
-``m = -inf`` is fully masked and every ``y_i`` is +0. A row with ``m`` NaN
-gives a NaN at every valid element. With one valid element, or when
+``y_w = EXPW(d_i) (x)w RECIP(l)``. The largest element gets ``d = 0`` however
+large ``m`` is, because its ``fma(x_i, SCALE, -m)`` equals ``r``, and every
+other ``d_i`` is its distance to that element rounded once. A row with
+``n = 0`` or ``m = -inf`` is fully masked, and every element of its Y row is
+written as +0 in OUT_FMT (all bits zero), whatever OUT_SCALE. A row with
+``m`` NaN gives a NaN at every valid element. With one valid element, or when
 ``m = +inf`` and one element equals it, that element gives exactly 1.
 
 **SOFTMAX_BLOCK** is one step of an online softmax over a row that arrives in
@@ -2303,20 +2324,23 @@ the scaled logits as for SOFTMAX, and computes
   maximum of the block,
 * ``alpha = EXP(t)`` with ``t = ((m_prev (-) m_new) (+) r_prev) (-) r_new``,
   or ``t = 0`` when the two pairs are equal (infinities included),
-* ``y_i = e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX against
-  ``(m_new, r_new)``,
+* ``e_i = EXP(d_i)`` with ``d_i`` as for SOFTMAX against ``(m_new, r_new)``,
+  and ``y_w = EXPW(d_i)``,
 * ``l_new = fma(l_prev, alpha, L)`` with ``L`` the plain sum of the ``e_i``.
 
-It writes ``y_i`` to Y (not normalized) and the state ``(m_new, l_new,
+It writes ``y_w`` to Y (not normalized) and the state ``(m_new, l_new,
 alpha, r_new)``. A reader rescales its running output by ``alpha`` and
 divides by the final ``l``. When ``m_new`` is -inf (nothing valid so far),
-every ``y_i`` is +0 and the state written is ``(-inf, l_prev, 1, +0)``. When
+every element of the Y row is written as +0 in OUT_FMT and the state written
+is ``(-inf, l_prev, 1, +0)``. When
 ``m_new`` is a NaN, every valid ``y_i`` and all four state words are
 0x7FC00000.
 
 **RMSNORM.** ``Q`` is the sum of squares of the ``x_i``,
 ``v = fma(Q, RECIP(nf), EPS)``, ``g = RSQRT(v)`` and
-``y_i = (x_i (x) g) (x) P[i]``.
+``y_w = (x_i (x)w g) (x)w P[i]``. The product ``x_i (x)w g`` keeps 24
+significant bits below the FP32 range, so a large ``P[i]`` does not magnify
+a rounding to the subnormal grid.
 
 **LAYERNORM.** ``(S_hi, S_lo)`` is the compensated sum of the ``x_i``, and
 the mean is carried as the pair
@@ -2325,20 +2349,20 @@ the mean is carried as the pair
 * ``t = fma(-m_hi, nf, S_hi)`` and ``m_lo = (t (+) S_lo) (x) rn``.
 
 Then ``d_i = (x_i (-) m_hi) (-) m_lo``, ``Q`` is the sum of squares of the
-``d_i``, ``v = fma(Q, rn, EPS)``, ``g = RSQRT(v)`` and
-``y_i = fma(d_i (x) g, P[i], B[i])``. A plain FP32 mean is not enough. A row
+``d_i``, ``v = fma(Q, rn, EPS)``, ``g = RSQRT(v)`` and ``y_w`` is the exact
+value ``(d_i (x)w g) x P[i] + B[i]`` rounded once to 24 significant bits,
+with the signed zero of ``fma`` when it is zero. A plain FP32 mean is not enough. A row
 of 5,120 elements holding 5,118 ones, one ``1 + 2^-7`` and one ``1 - 2^-8``
 has its mean rounded by about 0.4 FP32 ulp, which is 6 % of every
 ``x_i - mean`` of the ones and more than 8 BF16 ulp in their outputs.
 
-**SILU.** ``y`` is ``fS(x)`` (section 9.2.4) rounded once to FP32, to
-nearest with ties to even and subnormal results kept.
+**SILU.** ``y_w = fS(x)`` (section 9.2.4).
 
 **GELU** is the tanh form, ``0.5 x (1 + tanh(sqrt(2 / pi) (x + 0.044715
 x^3)))``, which equals ``x`` times the logistic function of
 ``2 sqrt(2 / pi) (x + 0.044715 x^3)``. With ``w = x (x) x``,
-``a = fma(G_C2, w, G_C1)`` and ``z = x (x) a``, all in FP32, ``y`` is
-``fG(x)`` rounded once to FP32 as for SILU.
+``a = fma(G_C2, w, G_C1)`` and ``z = x (x) a``, all in FP32,
+``y_w = fG(x)``.
 
 **ROTARY** rotates each head of ``D = HEAD_DIM`` elements in the
 half-split convention. ``POS[r]`` is the unsigned 32-bit position at
@@ -2356,19 +2380,17 @@ exact residual: ``w = c (x) d``, ``e = fma(-c, d, w)``, ``f = fma(a, b, -w)``
 and the result is ``f (+) e``. Its error stays within two FP32 ulp of the
 result even when the two products nearly cancel.
 
-**DEQUANT.** ``y_i = x_i (x) k_i`` with ``k_i = P[i]`` with CHAN_EN and
-``k_i = SCALE`` without it. **REQUANT** computes the same ``y_i`` and encodes
-it as FP8 E4M3 or INT8 by the rounding and saturation of step 4 of section
+**DEQUANT.** ``y_w = x_i (x)w k_i`` with ``k_i = P[i]`` with CHAN_EN and
+``k_i = SCALE`` without it. **REQUANT** computes the FP32 product
+``y_i = x_i (x) k_i`` and encodes it as FP8 E4M3 or INT8 by the rounding and saturation of step 4 of section
 8.3, without the OUT_SCALE product, so ``k_i`` is the quantization
 multiplier. A ``y_i`` at or above 448 in magnitude, infinities included,
 gives 0x7E or 0xFE, and a NaN gives 0x7F or, for INT8, 0.
 
 **ADD.** ``y_i = x_i (+) x2_i``, the residual add.
 
-**MUL.** ``y_i = f(x_i) (x) x2_i``, where ``f`` is the identity, ``fS`` or
-``fG`` by ACT, for the gated feed-forward product. With ACT 1 or 2 the wide
-value ``f(x_i)`` times ``x2_i`` is rounded once to FP32, so the product is the
-only step that rounds into the subnormal range. With ACT 1 or 2, an infinite
+**MUL.** ``y_w = f(x_i) (x)w x2_i``, where ``f`` is the identity, ``fS`` or
+``fG`` by ACT, for the gated feed-forward product. With ACT 1 or 2, an infinite
 ``x2_i`` and a finite nonzero ``x_i`` give an infinity with the sign of
 ``x_i`` times that of ``x2_i``, also where ``f(x_i)`` is ±0 after the clamp
 of EXPW, because the activation of such an ``x_i`` is never zero.
@@ -2411,7 +2433,7 @@ Fully masked row (``n = 0``)                        Every Y element +0 in OUT_FM
 Logits all -inf (SOFTMAX, TOPK)                     As a fully masked row
 Masked expert (TOPK, ``s_i = -inf``)                No rank. The ranks past the last ranked expert hold 0xFFFFFFFF
 One valid element                                   SOFTMAX 1.0, TOPK weight 1.0 at rank 0, LAYERNORM ``B[0]``,
-                                                    RMSNORM ``(x (x) RSQRT((x (x) x) (+) EPS)) (x) P[0]``
+                                                    RMSNORM ``(x (x)w RSQRT((x (x) x) (+) EPS)) (x)w P[0]``
 Large logits (``|s_i|`` from 2^32 to 3.4e38)        ``d_i`` taken against the pair ``(m, r)``, so the largest element
                                                     gets ``d = 0`` and the result is as for small logits. A
                                                     difference that overflows gives ``d_i = -inf`` and ``e_i = 0``
@@ -2426,14 +2448,18 @@ Infinite element in RMSNORM or LAYERNORM            LAYERNORM gives NaN in the w
 Row sum of squares above the FP32 range             ``g`` = 0, so RMSNORM and LAYERNORM give ±0 (or ``B[i]``) at
                                                     every finite element
 Squares below the FP32 range                        Rounded to +0 in the sum. Sixteen RMSNORM elements of 2^-76 with
-                                                    EPS 2^-149 give ``x_i (x) RSQRT(EPS) (x) P[i]``
+                                                    EPS 2^-149 give ``(x_i (x)w RSQRT(EPS)) (x)w P[i]``
 Subnormal inputs and results                        Kept. EXP and RECIP results below 2^-126 are rounded twice, to 24
-                                                    significant bits by ``fix`` and then by ``ldexp``. A wide
-                                                    activation is rounded to 24 significant bits and reaches the
-                                                    subnormal grid only at the result, so a subnormal SILU or GELU
-                                                    result is rounded twice (SILU at ``x`` = 0xC2CA469B gives
-                                                    -860 x 2^-149, where one rounding of the real product gives
-                                                    -861 x 2^-149)
+                                                    significant bits by ``fix`` and then by ``ldexp``. A wide result
+                                                    is rounded to 24 significant bits and reaches the subnormal grid
+                                                    only at the output, so a subnormal FP32 output of it is rounded
+                                                    twice (SILU at ``x`` = 0xC2CA469B gives -860 x 2^-149, where one
+                                                    rounding of the real product gives -861 x 2^-149)
+Wide result below the FP32 range                    Keeps 24 significant bits until the output. RMSNORM of
+                                                    ``x_0 = 1.5`` and ``x_i = i x 2^-149`` (``i`` = 1 to 15) with
+                                                    ``P[0] = 1``, ``P[i] = 2^127`` and EPS 2^-20 gives element 1 as
+                                                    ``g x 2^-22`` rounded, about 6.358e-7. FP8 E4M3 and INT8 outputs
+                                                    scale ``y_w`` by OUT_SCALE before the one rounding to FP32
 Activation below the FP32 range (MUL, ACT 1 or 2)   ``f(x)`` keeps 24 significant bits, so the product with a large
                                                     ``x2`` is as accurate as for a normal ``f(x)``. With ``x2`` =
                                                     0x7F7FFFFF, SiLU at ``x = -131.75`` gives about -2.712e-17 and
@@ -2497,8 +2523,8 @@ below the smallest normal BF16 value, and an FP32 output counts its distance
 to the float64 result in that unit. A NaN or an infinity must be matched
 exactly.
 
-An FP8 E4M3 or INT8 element is scored on the FP32 value that its definition
-encodes, ``y (x) OUT_SCALE`` (``y_i`` itself for REQUANT), against the
+An FP8 E4M3 or INT8 element is scored on the FP32 value ``q`` that its
+definition encodes (section 9.2.2, ``y_i`` itself for REQUANT), against the
 float64 result times OUT_SCALE. Its code must be the encoding of that FP32
 value by step 4 of section 8.3. The encoding is not scored, because one
 rounding to 3 or 4 significant bits can move a value that lies within a
@@ -2829,10 +2855,10 @@ of its tokens, with rank ``r(i)`` and gate weight ``w(i)``. The item computes
 1. ``g[i, n]``, steps 1 to 3 of section 8.3 without a residual for the GEMM
    of the gathered rows ``X[t(i)]`` with ``Wg``, with X_SCALE and ``WSg``,
 2. ``u[i, n]`` in the same way with ``Wu`` and ``WSu``,
-3. ``a[i, n] = SILU(g[i, n]) (x) u[i, n]``, the MUL of section 9.2.5 with
-   ACT 1,
-4. ``h[i, n]``, the encoding of ``a[i, n]`` in DTYPE by step 4 of section 8.3
-   with OUT_SCALE = H_SCALE,
+3. ``a[i, n] = fS(g[i, n]) (x)w u[i, n]``, the wide result of the MUL of
+   section 9.2.5 with ACT 1,
+4. ``h[i, n]``, the encoding of the wide ``a[i, n]`` in DTYPE by the output
+   conversion of section 9.2.2 with OUT_SCALE = H_SCALE,
 5. ``o[i, j]``, steps 1 to 3 of section 8.3 for the GEMM of ``h`` with
    ``Wd``, with X_SCALE = D_SCALE and ``WSd``, and
 6. ``p[i, j] = o[i, j] (x) w(i)``,
