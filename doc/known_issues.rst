@@ -370,7 +370,7 @@ The failing test cases and missed targets are listed in the table.
    * - Vector accuracy of FP8 and INT8 outputs scaled up from the FP32 subnormal range
      - Missed requirement for these inputs. Section 9.2.8 of the interface specification scores an FP8 or INT8 element on ``y (x) OUT_SCALE``, and ``y`` is rounded to FP32 first, subnormals kept. When ``y`` lies in the FP32 subnormal range and OUT_SCALE is large, that rounding is magnified by OUT_SCALE. MUL with ACT 1, ``x = -100``, ``x2 = 2^-11``, INT8 output and OUT_SCALE 2^127 gives ``y = -2^-149`` and a scored value of -2.384e-7 against -3.0905e-7, 37.9 BF16 ulp (48.6 with ``x2 = 1.25 x 2^-11``). MUL with ACT 0 (``x = 2^-75``, ``x2 = 1.4 x 2^-74``) gives 51 ulp, and DEQUANT takes the same path. The figures were worked in exact arithmetic in the design review (design review record, section 17), not measured by a make target, and no test draws such inputs. One rounding of the product with OUT_SCALE included would meet the target and was not adopted in this release.
    * - ``vector_softmax_edges_seed164`` (test-pu-known), ``vector_softmax_reset`` (test-pu-layout)
-     - ``vector_softmax_edges`` run with the stimulus of position 163 of the PU case list instead of its own (162), which it took while a new case stood ahead of it. Row 2 of one item comes out as +0 (0x00) in every element where the model gives 0x80. The cause was not analysed, so it is not known whether the row engine, the output conversion or the testbench's edge-value fill is at fault. The case is kept as a case of its own, and ``vector_softmax_edges`` keeps its own stimulus and passes. The regression run of this release found the same fault in ``vector_softmax_reset`` on the 8x8 layout configuration of the PU testbench, where its item 5 gives +0 in row 2 of the ``after3`` variant where the model gives 0x80, on the RTL before this release's changes (test plan, section 2.2). It passes at D = 32.
+     - ``vector_softmax_edges`` run with the stimulus of position 163 of the PU case list instead of its own (162), which it took while a new case stood ahead of it. Row 2 of the edge fill has every logit -inf, so it is fully masked, and the item has FP8 E4M3 output with a negative OUT_SCALE. The design writes 0x00 in every element of that row, as section 9.2.5 of the interface specification defines a fully masked row (+0 in OUT_FMT whatever OUT_SCALE). The reference model multiplies the +0 by OUT_SCALE and gives -0, code 0x80, so the model is at fault. The case is kept as a case of its own, and ``vector_softmax_edges`` keeps its own stimulus and passes. The regression run of this release found the same fault in ``vector_softmax_reset`` on the 8x8 layout configuration of the PU testbench, where its item 5 gives +0 in row 2 of the ``after3`` variant where the model gives 0x80, on the RTL before this release's changes (test plan, section 2.2). It passes at D = 32.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)
      - A short ROTARY item takes longer than its bound, 449 cycles against 442 for three heads of 24 elements, 461 against 453 for eight heads of 16, and 3,027 against 2,926 for six one-row K and V cache entries. The table row address depends on the row's position, which is read from HBM with the other preloads, so the first unit waits for two read latencies, while the bound of the interface specification (section 12.2) charges one (``Lr + Tpre + Tld(0)``). At the testbench's read latency of 150 cycles, the 64 cycles of fetch and the 64 of completion that the PU testbench does not spend hide most of the second one, and longer items meet their bounds (855 cycles against 1,543 for 32 heads of 128). A column entry also takes 128 cycles at the output stage, one piece per byte, where the bound allows 80 (Microarchitecture, section 7.5.2). The bound was not changed. It would need a second ``Lr`` for ROTARY, or the positions would have to reach the PU with the command.
    * - ``vector_rotary_d6_7``, ``vector_rotary_d2_9`` (test-pu-known, test-pu-layout)
