@@ -833,7 +833,7 @@ multiplier adds the offset to the exponent of its product before its one
 rounding, so it rounds ``y_w x OUT_SCALE``, or ``y_w``, once to FP32 with
 subnormal results kept. A subnormal FP32 input is normalized by a
 leading-zero count and shift, in one stage ahead of the lanes
-(``gn_vec_norm``). Zeros, infinities and NaN are handed unchanged while a
+(``fp32_to_wide`` of ``gn_vec_pkg``). Zeros, infinities and NaN are handed unchanged while a
 finite partner is still moved, so that no finite product underflows to zero
 beside an infinity. An offset beyond the 10-bit range is saturated, which
 changes no result, because the product is then below 2^-290 or above 2^290

@@ -64,6 +64,13 @@ package gn_vec_pkg;
 
   localparam gn_wide_t WideOne = '{cls: '0, exponent: '0, fraction: '0};
 
+  // Exponent offset of a wide result, added by the output-scale multiplier
+  localparam int unsigned DexpBits = 10;
+  localparam int signed DexpMin = -(2 ** (DexpBits - 1));
+  localparam int signed DexpMax = 2 ** (DexpBits - 1) - 1;
+
+  typedef logic signed [DexpBits-1:0] gn_vec_dexp_t;
+
   // ==========================================================================
   // Output codes
   // ==========================================================================
@@ -160,6 +167,49 @@ package gn_vec_pkg;
       if (value[i]) count = LzcBits'(63 - i);
     end
     return count;
+  endfunction
+
+  // FP32 value in the wide form, a subnormal normalized
+  function automatic gn_wide_t fp32_to_wide(input gn_fp32_t value);
+    gn_wide_t                  result;
+    gn_fp_kind_t               kind;
+    logic        [LzcBits-1:0] shift;
+    logic        [SigBits-1:0] significand;
+    kind = fp32_kind(value[30:0]);
+    significand = fp32_significand(value[30:0]);
+    shift = lead_zeros({significand, {(64 - SigBits) {1'b1}}});
+    significand = significand << shift;
+    result.cls = '{
+        sign: value[31] && !kind.nan,
+        nan: kind.nan,
+        infinite : kind.infinite,
+        zero: kind.zero
+    };
+    result.exponent = gn_wide_exp_t
+        '(gn_exp_t'(fp32_exponent(value[30:23])) - gn_exp_t'(ExpBias) - gn_exp_t'(shift));
+    result.fraction = significand[ManBits-1:0];
+    if (kind.nan || kind.infinite || kind.zero) begin
+      result.exponent = '0;
+      result.fraction = '0;
+    end
+    return result;
+  endfunction
+
+  // significand of a finite nonzero wide value at exponent 0, or its special
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic gn_fp32_t wide_moved(input gn_wide_t value);
+    if (value.cls.nan) return Fp32CanonNan;
+    if (value.cls.infinite) return {value.cls.sign, ExpAllOnes, ManBits'(0)};
+    if (value.cls.zero) return {value.cls.sign, 31'(0)};
+    return {value.cls.sign, ExpBits'(ExpBias), value.fraction};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // exponent offset of a finite nonzero wide value, saturated
+  function automatic gn_vec_dexp_t dexp_saturate(input logic signed [ExpCalcBits:0] offset);
+    if (offset < (ExpCalcBits + 1)'(DexpMin)) return gn_vec_dexp_t'(DexpMin);
+    if (offset > (ExpCalcBits + 1)'(DexpMax)) return gn_vec_dexp_t'(DexpMax);
+    return gn_vec_dexp_t'(offset);
   endfunction
 
   // ==========================================================================
