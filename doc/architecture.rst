@@ -809,7 +809,7 @@ take the lanes' results at up to 64 bytes per cycle.
 ================= ====================== ===================== ================== ============
 Operator          Weight-scale operand   Addend                Output scale       Wide result
 ================= ====================== ===================== ================== ============
-ADD               1.0                    ``x2``                OUT_SCALE          no
+ADD               1.0                    ``x2``                OUT_SCALE          yes
 MUL               ``x2``                 -0                    OUT_SCALE          yes
 DEQUANT           ``P[i]`` or SCALE      -0                    OUT_SCALE          yes
 REQUANT           ``P[i]`` or SCALE      -0                    1.0                no
@@ -825,21 +825,28 @@ specification with their FP32 units. For such an operator the pass hands
 each lane its input and its weight scale with their exponents moved to zero,
 so that both significands lie from 1 to 2, and a signed 10-bit exponent
 offset (``gn_vec_dexp_t`` of ``gn_vec_pkg``), the sum of the two moved
-exponents. The X scale (``g`` of RMSNORM, ``RECIP(l)`` of SOFTMAX and 1.0
-otherwise) lies from 2^-64 to 2^75, so the X-scale product and the fused
-multiply-add, whose addend is -0, stay in the normal range and round to 24
-significant bits exactly as the wide products do. The output-scale
+exponents. A finite nonzero X scale (``g`` of RMSNORM, ``RECIP(l)`` of
+SOFTMAX and 1.0 otherwise) lies from 2^-64 to 2^75, so the X-scale product
+and the fused multiply-add, whose addend is -0, stay in the normal range and
+round to 24 significant bits exactly as the wide products do. ADD moves both
+of its terms by the larger of their exponents and hands that exponent as the
+offset, so the sum of the fused multiply-add is its exact sum rounded to 24
+significant bits. A term whose moved exponent falls below -126 is handed as
+a zero of its sign, because the other term then lies from 1 to 2 and the
+rounded sum does not change. The output-scale
 multiplier adds the offset to the exponent of its product before its one
 rounding, so it rounds ``y_w x OUT_SCALE``, or ``y_w``, once to FP32 with
 subnormal results kept. A subnormal FP32 input is normalized by a
 leading-zero count and shift, in one stage ahead of the lanes
 (``fp32_to_wide`` of ``gn_vec_pkg``). Zeros, infinities and NaN are handed unchanged while a
 finite partner is still moved, so that no finite product underflows to zero
-beside an infinity. An offset beyond the 10-bit range is saturated, which
-changes no result, because the product is then below 2^-290 or above 2^290
-for every X scale and OUT_SCALE. The GEMM epilogue, ADD, REQUANT, ROTARY and
+beside an infinity. An offset below -512 is saturated, which changes no
+result, because the product is then below 2^-290 for every X scale and
+OUT_SCALE, and no offset exceeds 254. The GEMM epilogue, REQUANT, ROTARY and
 the collective conversions hand the offset 0 and unmoved operands, so they
-keep the roundings of section 8.3.
+keep the roundings of section 8.3. LAYERNORM, when it is built, needs a
+fused multiply-add that takes its addend ``B[i]`` with an exponent of its
+own, because ``B[i]`` times a power of two is not an FP32 value in general.
 
 The slots are the lower and upper 128 rows of the accumulator buffer, not the
 bank halves described below, because the DMA lands the beats of a burst at
@@ -1109,7 +1116,7 @@ multiplies the significand by the 32-bit constant ``E_LOG2E`` and shifts the
 product into ``T``, a signed fixed-point value with 23 fraction bits, whose
 integer part becomes the ``ldexp`` exponent and whose fraction gives the
 segment and ``t``. For the activation unit EXP runs as EXPW, a third
-operation of the unit. Its lower clamp is -256, so ``T`` uses all 32
+operation of the unit. Its lower clamp is -288, so ``T`` uses all 32
 magnitude bits of the shifted product. From the decompose stage on EXPW
 runs as EXP, and the ``ldexp`` stage of ``gn_vec_sfu_poly`` adds ``n`` to
 the exponent of the rounded significand into a second, wide output
@@ -1148,7 +1155,7 @@ built on them stays within 0.51 BF16 ulp in the same run. RECIP is kept close
 to a correctly rounded reciprocal because LAYERNORM corrects its mean pair
 with ``rn = RECIP(nf)`` only once, so the error of the mean grows with the
 square of the error of ``rn``. RSQRT has 64 segments per binade, because a
-LAYERNORM output near zero, where ``d_i (x) g`` cancels against ``B[i]``,
+LAYERNORM output near zero, where ``d_i (x)w g`` cancels against ``B[i]``,
 shows the error of ``g`` many times over. With 32 segments such an output of
 the random cases reached 0.23 BF16 ulp in FP32. EXP needs less, and its error
 comes mostly from truncating ``T`` to 23 fraction bits.
@@ -1169,8 +1176,9 @@ each operator are listed below, with the lane operations per element.
 Operator          Passes                                                       Issue cycles per 16 elements
 ================= ============================================================ =========================================
 SOFTMAX           1: ``s`` and ``e``, pair maximum. 2: ``d``, EXP, sum.        1 + 2 + 2
-                  3: ``d``, EXP, ``e (x) RECIP(l)``, output
-SOFTMAX_BLOCK     1: ``s`` and ``e``, pair maximum. 2: ``d``, EXP, sum, output 1 + 2
+                  3: ``d``, EXPW, ``EXPW (x)w RECIP(l)``, output
+SOFTMAX_BLOCK     1: ``s`` and ``e``, pair maximum. 2: ``d``, EXP and EXPW,    1 + 2
+                  sum, output
 RMSNORM           1: sum of squares. 2: two products, output                   1 + 2
 LAYERNORM         1: compensated sum (``two_sum`` and the residual add).       7 + 3 + 4
                   2: ``d``, sum of squares. 3: ``d``, product, FMA, output

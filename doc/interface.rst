@@ -2104,10 +2104,10 @@ The valid length of row ``r`` is ``n = min(LEN[r], COLS)`` with LEN_EN and
 ``n = COLS`` without it. Only elements ``i < n`` take part in the operator.
 Every operator except TOPK writes all COLS elements of every Y row, and an
 element ``i >= n`` is written as the encoding of +0 in OUT_FMT (all bits
-zero). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, SILU, GELU, DEQUANT and
-MUL form the result of an element as a wide value ``y_w`` (section 9.2.4),
-which is rounded only at the output, as the table below gives. ADD and
-ROTARY form an FP32 result ``y``, which is converted by step 4 of the GEMM
+zero). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, SILU, GELU, DEQUANT, ADD
+and MUL form the result of an element as a wide value ``y_w`` (section
+9.2.4), which is rounded only at the output, as the table below gives.
+ROTARY forms an FP32 result ``y``, which is converted by step 4 of the GEMM
 epilogue (section 8.3) with OUT_SCALE for FP8 E4M3 and INT8, and section
 9.2.5 gives the encodings of REQUANT and TOPK.
 
@@ -2117,12 +2117,12 @@ OUT_FMT     Output of a wide result ``y_w``
 FP32        ``y = y_w`` rounded to FP32 with ties to even, subnormal results kept
 BF16        That FP32 value ``y`` rounded to BF16 as in section 8.3
 FP8 E4M3    ``q``, the exact product ``y_w x OUT_SCALE`` rounded once to FP32 with ties to even and
-            subnormal results kept, then encoded by the rounding and saturation of step 4 of
-            section 8.3
+            subnormal results kept, with zeros, infinities and NaN as in IEEE 754, then encoded by
+            the rounding and saturation of step 4 of section 8.3
 INT8        ``q`` as for FP8 E4M3, then encoded by the rounding and saturation of step 4
 =========== ==========================================================================================
 
-For ADD and ROTARY ``q`` is ``y (x) OUT_SCALE``, as step 4 forms it. OUT_SCALE
+For ROTARY ``q`` is ``y (x) OUT_SCALE``, as step 4 forms it. OUT_SCALE
 is used only for the formats FP8 E4M3 and INT8 and must have no bit set with FP32 and BF16 output, so -0 is
 illegal there. REQUANT takes no OUT_SCALE, so its OUT_SCALE must have no bit
 set.
@@ -2139,8 +2139,8 @@ even, subnormal inputs and results are kept, and every NaN result is
 the rounded product, sum and difference, ``fma(a, b, c)`` is ``a x b + c``
 rounded once, and ``ldexp(v, k)`` is ``v x 2^k`` rounded once, which is exact
 unless the result is subnormal or overflows. Infinities and NaN follow IEEE
-754 through each step, except in the cases that sections 9.2.4 and 9.2.5
-list.
+754 through each step, except in the cases that sections 9.2.2, 9.2.4 and
+9.2.5 list.
 
 ``max(a, b)`` is 0x7FC00000 when either operand is a NaN, and otherwise the
 larger operand, with +0 taken as larger than -0.
@@ -2258,7 +2258,7 @@ with ties to even, and it follows IEEE 754 for zeros, infinities and NaN. It
 never underflows or overflows and is never rounded to a subnormal grid. A
 wide value enters ``(+)``, ``(x)`` and a rounding to another format with its
 exact value. Every nonzero finite wide value that SIGMOIDW, ``fS`` and ``fG``
-below form lies from 2^-371 to the FP32 maximum in magnitude, so a signed
+below form lies from 2^-417 to the FP32 maximum in magnitude, so a signed
 10-bit exponent holds each one. A result ``y_w`` can lie beyond the FP32
 range in either direction, and its rounding at the output then gives the
 signed zero, subnormal, or infinity that the exact value gives.
@@ -2266,15 +2266,16 @@ signed zero, subnormal, or infinity that the exact value gives.
 **EXPW(x)**, the exponential in the wide form, follows the steps of EXP with
 two changes:
 
-1. A NaN gives a NaN, ``x > 128`` gives +inf and ``x <= -256`` gives +0.
+1. A NaN gives a NaN, ``x > 128`` gives +inf and ``x <= -288`` gives +0.
 2. The result of step 4 is ``fix(POLY(j, t)) x 2^n`` exactly, with no
    ``ldexp`` rounding.
 
-``T`` of step 2 stays below 2^32 in magnitude and ``n`` is at least -370.
+``T`` of step 2 stays below 2^32 in magnitude and ``n`` is at least -416.
 EXPW(x) equals EXP(x) wherever EXP(x) is at least 2^-126. An activation
-whose EXPW is clamped is below 2^-360, so its product with the FP32 maximum
-is below 2^-230. A product of 2^-134 or more with an FP32 ``x2`` needs EXPW
-arguments down to about -187 for SiLU and about -185 for GELU.
+whose EXPW is clamped is below 2^-406, so even with ``x2`` and OUT_SCALE
+both at the FP32 maximum its scaled product is below 2^-150. A scaled
+product of 2^-134 or more needs EXPW arguments down to about -275 for SiLU
+and about -272 for GELU.
 
 The logistic function is built from EXPW and RECIP as
 
@@ -2333,7 +2334,7 @@ alpha, r_new)``. A reader rescales its running output by ``alpha`` and
 divides by the final ``l``. When ``m_new`` is -inf (nothing valid so far),
 every element of the Y row is written as +0 in OUT_FMT and the state written
 is ``(-inf, l_prev, 1, +0)``. When
-``m_new`` is a NaN, every valid ``y_i`` and all four state words are
+``m_new`` is a NaN, every valid ``y_w`` is a NaN and all four state words are
 0x7FC00000.
 
 **RMSNORM.** ``Q`` is the sum of squares of the ``x_i``,
@@ -2387,7 +2388,10 @@ result even when the two products nearly cancel.
 multiplier. A ``y_i`` at or above 448 in magnitude, infinities included,
 gives 0x7E or 0xFE, and a NaN gives 0x7F or, for INT8, 0.
 
-**ADD.** ``y_i = x_i (+) x2_i``, the residual add.
+**ADD.** ``y_w`` is the exact sum ``x_i + x2_i`` rounded once to 24
+significant bits, the residual add, with the signed zero of ``(+)`` when it is
+zero. An FP32 sum that would overflow is kept, so a small OUT_SCALE brings it
+back into range.
 
 **MUL.** ``y_w = f(x_i) (x)w x2_i``, where ``f`` is the identity, ``fS`` or
 ``fG`` by ACT, for the gated feed-forward product. With ACT 1 or 2, an infinite
@@ -2432,8 +2436,10 @@ Fully masked row (``n = 0``)                        Every Y element +0 in OUT_FM
                                                     -inf. TOPK writes index 0xFFFFFFFF and weight +0 at every rank
 Logits all -inf (SOFTMAX, TOPK)                     As a fully masked row
 Masked expert (TOPK, ``s_i = -inf``)                No rank. The ranks past the last ranked expert hold 0xFFFFFFFF
-One valid element                                   SOFTMAX 1.0, TOPK weight 1.0 at rank 0, LAYERNORM ``B[0]``,
-                                                    RMSNORM ``(x (x)w RSQRT((x (x) x) (+) EPS)) (x)w P[0]``
+One valid element                                   SOFTMAX 1.0, TOPK weight 1.0 at rank 0, LAYERNORM ``+0 x P[0] +
+                                                    B[0]`` (``B[0]``, but +0 for ``B[0]`` = -0 with a nonnegative
+                                                    ``P[0]``, and NaN for an infinite ``P[0]``), RMSNORM
+                                                    ``(x (x)w RSQRT((x (x) x) (+) EPS)) (x)w P[0]``
 Large logits (``|s_i|`` from 2^32 to 3.4e38)        ``d_i`` taken against the pair ``(m, r)``, so the largest element
                                                     gets ``d = 0`` and the result is as for small logits. A
                                                     difference that overflows gives ``d_i = -inf`` and ``e_i = 0``
@@ -2446,7 +2452,7 @@ NaN in a valid element                              SOFTMAX, SOFTMAX_BLOCK, norm
 Infinite element in RMSNORM or LAYERNORM            LAYERNORM gives NaN in the whole row. RMSNORM gives NaN at the
                                                     infinite element and ±0 at the finite ones (``g`` = 0)
 Row sum of squares above the FP32 range             ``g`` = 0, so RMSNORM and LAYERNORM give ±0 (or ``B[i]``) at
-                                                    every finite element
+                                                    every finite element, and NaN where ``P[i]`` is infinite
 Squares below the FP32 range                        Rounded to +0 in the sum. Sixteen RMSNORM elements of 2^-76 with
                                                     EPS 2^-149 give ``(x_i (x)w RSQRT(EPS)) (x)w P[i]``
 Subnormal inputs and results                        Kept. EXP and RECIP results below 2^-126 are rounded twice, to 24

@@ -84,7 +84,7 @@ not depend on them until it does.
    * - Masked experts in MOE
      - TOPK writes index 0xFFFFFFFF for a rank without an expert, and MOE dispatches nothing for it (interface specification, section 9.6.2). The reference model follows the rule, and no RTL test can run it until MOE is built.
    * - LayerNorm outputs that nearly cancel against the bias
-     - ``fma(d_i (x) g, P[i], B[i])`` rounds the product ``d_i x g`` first, so an output smaller than about 2^-16 of ``d_i x g x P[i]`` can miss the 2-ulp bound. No random case came within 1 ulp of it (worst 0.13 ulp with FP32 output).
+     - ``y_w`` rounds the product ``d_i x g`` to 24 significant bits first (interface specification, section 9.2.5), so an output smaller than about 2^-16 of ``d_i x g x P[i]`` can miss the 2-ulp bound. No random case came within 1 ulp of it (worst 0.13 ulp with FP32 output).
    * - Short element-wise rows are bound by the read latency
      - An element-wise unit never spans two rows, so each short row pays about ``Lr``. SILU on 64 rows of 16 elements has a bound of 9,999 cycles at ``Lr`` = 150, against 706 for the same 1,024 elements in one row. Row operators put up to 16 short rows in one unit and do not have this cost.
    * - LayerNorm and softmax throughput
@@ -367,8 +367,8 @@ The failing test cases and missed targets are listed in the table.
      - Reason
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
-   * - Vector accuracy of FP8 and INT8 outputs scaled up from the FP32 subnormal range
-     - Missed requirement for these inputs. Section 9.2.8 of the interface specification scores an FP8 or INT8 element on ``y (x) OUT_SCALE``, and ``y`` is rounded to FP32 first, subnormals kept. When ``y`` lies in the FP32 subnormal range and OUT_SCALE is large, that rounding is magnified by OUT_SCALE. MUL with ACT 1, ``x = -100``, ``x2 = 2^-11``, INT8 output and OUT_SCALE 2^127 gives ``y = -2^-149`` and a scored value of -2.384e-7 against -3.0905e-7, 37.9 BF16 ulp (48.6 with ``x2 = 1.25 x 2^-11``). MUL with ACT 0 (``x = 2^-75``, ``x2 = 1.4 x 2^-74``) gives 51 ulp, and DEQUANT takes the same path. The figures were worked in exact arithmetic in the design review (design review record, section 17), not measured by a make target, and no test draws such inputs. One rounding of the product with OUT_SCALE included would meet the target and was not adopted in this release.
+   * - Vector accuracy of ROTARY with FP8 and INT8 outputs far from the FP32 range
+     - Missed requirement for these inputs. ROTARY keeps the FP32 products of ``dp`` (interface specification, section 9.2.5) and scales its FP32 result by OUT_SCALE, so a product in the FP32 subnormal range is rounded to the grid of 2^-149 before a large OUT_SCALE magnifies it, and a result that overflows FP32 stays infinite under a small one. ``a`` = 0x00000001, ``c_j`` = 0x3EFF0000 and ``b`` = +0 with OUT_SCALE 0x7F7FFFFF give +0 against 2.375e-7 (255 BF16 ulp), ``a = 3 x 2^-149`` with ``c_j`` = 0x3F3504F3 and OUT_SCALE 2^120 gives 7.8 ulp, and ``a = b`` = 0x7F61B1E6 with ``c_j = s_j`` = 0x3F3504F3 gives +inf where OUT_SCALE 0.5 brings the upper output back to 2.12e38. FP32 and BF16 outputs meet the target. The figures were worked in exact arithmetic in the design review (design review record, section 18) and are not measured by a make target. A wide form of ``dp`` was not built in this release.
    * - ``vector_softmax_edges_seed164`` (test-pu-known), ``vector_softmax_reset`` (test-pu-layout)
      - ``vector_softmax_edges`` run with the stimulus of position 163 of the PU case list instead of its own (162), which it took while a new case stood ahead of it. Row 2 of the edge fill has every logit -inf, so it is fully masked, and the item has FP8 E4M3 output with a negative OUT_SCALE. The design writes 0x00 in every element of that row, as section 9.2.5 of the interface specification defines a fully masked row (+0 in OUT_FMT whatever OUT_SCALE). The reference model multiplies the +0 by OUT_SCALE and gives -0, code 0x80, so the model is at fault. The case is kept as a case of its own, and ``vector_softmax_edges`` keeps its own stimulus and passes. The regression run of this release found the same fault in ``vector_softmax_reset`` on the 8x8 layout configuration of the PU testbench, where its item 5 gives +0 in row 2 of the ``after3`` variant where the model gives 0x80, on the RTL before this release's changes (test plan, section 2.2). It passes at D = 32.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)
