@@ -233,6 +233,7 @@ module gn_pu
   logic         [       Lanes-1:0][      LaneBits-1:0] vec_acc;
   logic         [       Lanes-1:0]                     vec_mask;
   logic         [       Lanes-1:0][              31:0] vec_wscale;
+  gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]                vec_dexp;
   logic         [       Lanes-1:0][              31:0] vec_resid;
   logic         [            63:0]                     vec_tag;
   gn_dtype_e                                           vec_dtype;
@@ -302,6 +303,7 @@ module gn_pu
   logic         [         Lanes-1:0][LaneBits-1:0]    item_vec_acc;
   logic         [         Lanes-1:0]                  item_vec_mask;
   logic         [         Lanes-1:0][        31:0]    item_vec_wscale;
+  gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]               item_vec_dexp;
   logic         [         Lanes-1:0][        31:0]    item_vec_resid;
   logic         [              63:0]                  item_vec_tag;
   gn_ofmt_e                                           item_vec_ofmt;
@@ -681,6 +683,7 @@ module gn_pu
       .in_acc_i      (vec_acc),
       .in_mask_i     (vec_mask),
       .in_wscale_i   (vec_wscale),
+      .in_dexp_i     (vec_dexp),
       .in_resid_i    (vec_resid),
       .in_tag_i      (vec_tag),
       .cfg_dtype_i   (vec_dtype),
@@ -956,6 +959,7 @@ module gn_pu
       .vec_residual_o   (item_vec_residual),
       .vec_xscale_o     (item_vec_xscale),
       .vec_oscale_o     (item_vec_oscale),
+      .vec_dexp_o       (item_vec_dexp),
       .vec_out_valid_i  (vec_out_valid && vec_item_busy),
       .vec_out_ready_o  (item_vec_out_ready),
       .vec_out_bytes_i  (vec_out_bytes),
@@ -997,6 +1001,7 @@ module gn_pu
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         vec_wscale[lane] = 32'h3F80_0000;
       end
+      vec_dexp      = '0;
       vec_resid     = '0;
       vec_tag       = coll_vec_tag;
       vec_dtype     = coll_vec_dtype;
@@ -1011,6 +1016,7 @@ module gn_pu
       vec_acc       = item_vec_acc;
       vec_mask      = item_vec_mask;
       vec_wscale    = item_vec_wscale;
+      vec_dexp      = item_vec_dexp;
       vec_resid     = item_vec_resid;
       vec_tag       = item_vec_tag;
       vec_dtype     = DtInt8;
@@ -1025,6 +1031,7 @@ module gn_pu
       vec_acc       = seq_vec_acc;
       vec_mask      = seq_vec_mask;
       vec_wscale    = seq_vec_wscale;
+      vec_dexp      = '0;
       vec_resid     = seq_vec_resid;
       vec_tag       = seq_vec_tag;
       vec_dtype     = seq_vec_dtype;

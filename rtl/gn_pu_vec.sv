@@ -69,6 +69,7 @@ module gn_pu_vec
     output logic                                             vec_residual_o,
     output logic        [                31:0]               vec_xscale_o,
     output logic        [                31:0]               vec_oscale_o,
+    output gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]             vec_dexp_o,
     input  logic                                             vec_out_valid_i,
     output logic                                             vec_out_ready_o,
     input  logic        [     HbmDataBits-1:0]               vec_out_bytes_i,
@@ -624,6 +625,7 @@ module gn_pu_vec
   logic                                   element_vec_residual;
   logic [                31:0]            element_vec_xscale;
   logic [                31:0]            element_vec_oscale;
+  gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]   element_vec_dexp;
   logic                                   element_vec_out_ready;
   logic                                   element_wr_valid;
   piece_t                                 element_wr_piece;
@@ -633,6 +635,7 @@ module gn_pu_vec
   logic [           Lanes-1:0][      31:0] share_b;
   logic                                   share_done;
   logic [           Lanes-1:0][      31:0] share_y;
+  gn_vec_pkg::gn_wide_t [Lanes-1:0]       share_wide;
 
   gn_pu_vec_pass #(
       .Cfg    (Cfg),
@@ -695,6 +698,7 @@ module gn_pu_vec
       .vec_residual_o   (element_vec_residual),
       .vec_xscale_o     (element_vec_xscale),
       .vec_oscale_o     (element_vec_oscale),
+      .vec_dexp_o       (element_vec_dexp),
       .vec_out_valid_i  (vec_out_valid_i && !row_op),
       .vec_out_ready_o  (element_vec_out_ready),
       .vec_out_bytes_i  (vec_out_bytes_i),
@@ -706,6 +710,7 @@ module gn_pu_vec
       .share_op_i       (share_op),
       .share_a_i        (share_a),
       .share_b_i        (share_b),
+      .share_wide_o     (share_wide),
       .share_valid_o    (share_done),
       .share_y_o        (share_y)
   );
@@ -734,6 +739,7 @@ module gn_pu_vec
   logic                                   row_vec_residual;
   logic [                31:0]            row_vec_xscale;
   logic [                31:0]            row_vec_oscale;
+  gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]   row_vec_dexp;
   logic                                   row_vec_out_ready;
   logic                                   row_share_valid;
   logic [                31:0]            row_share_a;
@@ -746,6 +752,7 @@ module gn_pu_vec
   logic [           Lanes-1:0]            soft_vec_mask;
   logic [                63:0]            soft_vec_tag;
   logic [                31:0]            soft_vec_xscale;
+  gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]   soft_vec_dexp;
   logic                                   row_wr_valid;
   piece_t                                 row_wr_piece;
 
@@ -802,6 +809,7 @@ module gn_pu_vec
       .soft_sfu_b_o     (soft_share_b),
       .soft_sfu_valid_i (share_done && softmax),
       .soft_sfu_y_i     (share_y),
+      .soft_sfu_wide_i  (share_wide),
       .vec_valid_o      (row_vec_valid),
       .vec_ready_i      (vec_ready_i),
       .vec_acc_o        (row_vec_acc),
@@ -813,11 +821,13 @@ module gn_pu_vec
       .vec_residual_o   (row_vec_residual),
       .vec_xscale_o     (row_vec_xscale),
       .vec_oscale_o     (row_vec_oscale),
+      .vec_dexp_o       (row_vec_dexp),
       .soft_vec_valid_o (soft_vec_valid),
       .soft_vec_acc_o   (soft_vec_acc),
       .soft_vec_mask_o  (soft_vec_mask),
       .soft_vec_tag_o   (soft_vec_tag),
       .soft_vec_xscale_o(soft_vec_xscale),
+      .soft_vec_dexp_o  (soft_vec_dexp),
       .vec_out_valid_i  (vec_out_valid_i && row_op),
       .vec_out_ready_o  (row_vec_out_ready),
       .vec_out_bytes_i  (vec_out_bytes_i),
@@ -856,6 +866,7 @@ module gn_pu_vec
   assign vec_residual_o     = row_op ? row_vec_residual : element_vec_residual;
   assign vec_xscale_o       = softmax ? soft_vec_xscale : row_op ? row_vec_xscale : element_vec_xscale;
   assign vec_oscale_o       = row_op ? row_vec_oscale : element_vec_oscale;
+  assign vec_dexp_o         = softmax ? soft_vec_dexp : row_op ? row_vec_dexp : element_vec_dexp;
   assign vec_out_ready_o    = row_op ? row_vec_out_ready : element_vec_out_ready;
   assign wr_valid_o         = row_op ? row_wr_valid : element_wr_valid;
   assign wr_piece_o         = row_op ? row_wr_piece : element_wr_piece;

@@ -209,14 +209,15 @@ module gn_pu_vec_act
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     gn_vec_fmul u_square (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .en_i     (1'b1),
-        .valid_i  (in_valid_q && gelu_i),
-        .a_i      (in_x_q[lane]),
-        .b_i      (in_x_q[lane]),
-        .valid_o  (square_valid[lane]),
-        .product_o(square[lane])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .en_i        (1'b1),
+        .valid_i     (in_valid_q && gelu_i),
+        .a_i         (in_x_q[lane]),
+        .b_i         (in_x_q[lane]),
+        .exp_offset_i('0),
+        .valid_o     (square_valid[lane]),
+        .product_o   (square[lane])
     );
 
     gn_vec_fma u_poly (
@@ -232,14 +233,15 @@ module gn_pu_vec_act
     );
 
     gn_vec_fmul u_arg (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .en_i     (1'b1),
-        .valid_i  (front_valid),
-        .a_i      (front_x[lane]),
-        .b_i      (poly[lane]),
-        .valid_o  (arg_valid[lane]),
-        .product_o(arg[lane])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .en_i        (1'b1),
+        .valid_i     (front_valid),
+        .a_i         (front_x[lane]),
+        .b_i         (poly[lane]),
+        .exp_offset_i('0),
+        .valid_o     (arg_valid[lane]),
+        .product_o   (arg[lane])
     );
 
     // SIGMOID takes v itself for z >= 0, -0 included

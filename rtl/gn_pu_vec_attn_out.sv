@@ -87,14 +87,15 @@ module gn_pu_vec_attn_out
   );
 
   gn_vec_fmul u_v_scale (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .en_i     (1'b1),
-      .valid_i  (recip_valid),
-      .a_i      (recip),
-      .b_i      (v_scale_q),
-      .valid_o  (w_valid),
-      .product_o(w)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .en_i        (1'b1),
+      .valid_i     (recip_valid),
+      .a_i         (recip),
+      .b_i         (v_scale_q),
+      .exp_offset_i('0),
+      .valid_o     (w_valid),
+      .product_o   (w)
   );
 
   gn_vec_delay #(
@@ -184,6 +185,7 @@ module gn_pu_vec_attn_out
         .xscale_i  (w_q[xscale_head]),
         .oscale_i  (oscale_q),
         .ofmt_i    (ofmt_q),
+        .dexp_i    ('0),
         .valid_o   (lane_valid[l]),
         .code_o    (lane_code[l])
     );

@@ -132,14 +132,15 @@ module gn_pu_vec_attn_p
     );
 
     gn_vec_fmul u_scale (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .en_i     (1'b1),
-        .valid_i  (fixed_valid),
-        .a_i      (fixed),
-        .b_i      (scale_q),
-        .valid_o  (scaled_valid),
-        .product_o(scaled)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .en_i        (1'b1),
+        .valid_i     (fixed_valid),
+        .a_i         (fixed),
+        .b_i         (scale_q),
+        .exp_offset_i('0),
+        .valid_o     (scaled_valid),
+        .product_o   (scaled)
     );
 
     gn_wide_t unused_wide;

@@ -74,6 +74,7 @@ module gn_pu_vec_pass
     output logic                                           vec_residual_o,
     output logic        [              31:0]               vec_xscale_o,
     output logic        [              31:0]               vec_oscale_o,
+    output gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]           vec_dexp_o,
     input  logic                                           vec_out_valid_i,
     output logic                                           vec_out_ready_o,
     input  logic        [   HbmDataBits-1:0]               vec_out_bytes_i,
@@ -87,6 +88,7 @@ module gn_pu_vec_pass
     input  gn_vec_pkg::gn_sfu_op_e                         share_op_i,
     input  logic        [           Lanes-1:0][      31:0] share_a_i,
     input  logic        [           Lanes-1:0][      31:0] share_b_i,
+    output gn_vec_pkg::gn_wide_t [Lanes-1:0]               share_wide_o,
     output logic                                           share_valid_o,
     output logic        [           Lanes-1:0][      31:0] share_y_o
 );
@@ -443,6 +445,8 @@ module gn_pu_vec_pass
   assign vec_residual_o = op_i inside {VopAdd, VopRotary};
   assign vec_xscale_o   = Fp32One;
   assign vec_oscale_o   = (op_i == VopRequant) ? Fp32One : out_scale_i;
+  assign vec_dexp_o     = '0;
+  assign share_wide_o   = '0;
   assign join_tag       = {
     13'b0,
     order_head.last,

@@ -557,14 +557,15 @@ module gn_pu_vec_rot
     assign negated_w = {~product[lane][31], product[lane][30:0]};
 
     gn_vec_fmul u_product (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .en_i     (advance),
-        .valid_i  (emit_take),
-        .a_i      (front_in.r[lane]),
-        .b_i      (front_in.t[lane]),
-        .valid_o  (product_valid),
-        .product_o(product[lane])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .en_i        (advance),
+        .valid_i     (emit_take),
+        .a_i         (front_in.r[lane]),
+        .b_i         (front_in.t[lane]),
+        .exp_offset_i('0),
+        .valid_o     (product_valid),
+        .product_o   (product[lane])
     );
 
     gn_vec_fma u_residual (

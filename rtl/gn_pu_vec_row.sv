@@ -72,6 +72,7 @@ module gn_pu_vec_row
     output logic       [         Lanes-1:0][        31:0] soft_sfu_b_o,
     input  logic                                          soft_sfu_valid_i,
     input  logic       [         Lanes-1:0][        31:0] soft_sfu_y_i,
+    input  gn_vec_pkg::gn_wide_t [Lanes-1:0]              soft_sfu_wide_i,
     // lanes
     output logic                                          vec_valid_o,
     input  logic                                          vec_ready_i,
@@ -84,11 +85,13 @@ module gn_pu_vec_row
     output logic                                          vec_residual_o,
     output logic       [              31:0]               vec_xscale_o,
     output logic       [              31:0]               vec_oscale_o,
+    output gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]          vec_dexp_o,
     output logic                                          soft_vec_valid_o,
     output logic       [         Lanes-1:0][LaneBits-1:0] soft_vec_acc_o,
     output logic       [         Lanes-1:0]               soft_vec_mask_o,
     output logic       [              63:0]               soft_vec_tag_o,
     output logic       [              31:0]               soft_vec_xscale_o,
+    output gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]          soft_vec_dexp_o,
     input  logic                                          vec_out_valid_i,
     output logic                                          vec_out_ready_o,
     input  logic       [   HbmDataBits-1:0]               vec_out_bytes_i,
@@ -672,6 +675,7 @@ module gn_pu_vec_row
   assign vec_residual_o = 1'b0;
   assign vec_xscale_o = order_head.gain;
   assign vec_oscale_o = out_scale_i;
+  assign vec_dexp_o = '0;
   assign read_done_o = join_fire && order_head.unit_end;
 
   // y = (x (x) g) (x) P[i], the X-scale product and then the weight scale
@@ -747,6 +751,7 @@ module gn_pu_vec_row
   assign soft_vec_mask_o   = soft_vec_tag.mask;
   assign soft_vec_tag_o    = soft_vec_tag.lane_tag;
   assign soft_vec_xscale_o = soft_vec_tag.gain;
+  assign soft_vec_dexp_o   = '0;
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
@@ -795,7 +800,7 @@ module gn_pu_vec_row
 
   logic unused_row;
   assign unused_row = ^{order_count, x_addr[3:0], ab_addr[4:0], group_left, row_done, soft_acc_tag,
-                        soft_vec_tag};
+                        soft_vec_tag, soft_sfu_wide_i};
 
   // ==========================================================================
   // Assertions

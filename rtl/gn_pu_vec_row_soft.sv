@@ -136,14 +136,15 @@ module gn_pu_vec_row_soft
     logic [31:0] offset;
 
     gn_vec_fmul u_scale (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .en_i     (1'b1),
-        .valid_i  (in_valid_i),
-        .a_i      (in_x_i[lane]),
-        .b_i      (scale_i),
-        .valid_o  (product_valid[lane]),
-        .product_o(product[lane])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .en_i        (1'b1),
+        .valid_i     (in_valid_i),
+        .a_i         (in_x_i[lane]),
+        .b_i         (scale_i),
+        .exp_offset_i('0),
+        .valid_o     (product_valid[lane]),
+        .product_o   (product[lane])
     );
 
     assign offset = (mul_side.tag.step == StepMax) ? product[lane] : mul_max;

@@ -10,30 +10,31 @@ module gn_vec
     localparam int unsigned Lanes = Cfg.vec_lanes,
     localparam int unsigned TagBits = 64
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
     // vectors in
-    input  logic                                         in_valid_i,
-    output logic                                         in_ready_o,
-    input  logic      [         Lanes-1:0][LaneBits-1:0] in_acc_i,
-    input  logic      [         Lanes-1:0]               in_mask_i,
-    input  logic      [         Lanes-1:0][Fp32Bits-1:0] in_wscale_i,
-    input  logic      [         Lanes-1:0][Fp32Bits-1:0] in_resid_i,
-    input  logic      [       TagBits-1:0]               in_tag_i,
+    input  logic                                            in_valid_i,
+    output logic                                            in_ready_o,
+    input  logic         [         Lanes-1:0][LaneBits-1:0] in_acc_i,
+    input  logic         [         Lanes-1:0]               in_mask_i,
+    input  logic         [         Lanes-1:0][Fp32Bits-1:0] in_wscale_i,
+    input  logic         [         Lanes-1:0][Fp32Bits-1:0] in_resid_i,
+    input  gn_vec_dexp_t [         Lanes-1:0]               in_dexp_i,
+    input  logic         [       TagBits-1:0]               in_tag_i,
     // work item configuration
-    input  gn_dtype_e                                    cfg_dtype_i,
-    input  gn_ofmt_e                                     cfg_ofmt_i,
-    input  logic                                         cfg_residual_i,
-    input  logic                                         cfg_direct_i,
-    input  logic      [      Fp32Bits-1:0]               cfg_xscale_i,
-    input  logic      [      Fp32Bits-1:0]               cfg_oscale_i,
+    input  gn_dtype_e                                       cfg_dtype_i,
+    input  gn_ofmt_e                                        cfg_ofmt_i,
+    input  logic                                            cfg_residual_i,
+    input  logic                                            cfg_direct_i,
+    input  logic         [      Fp32Bits-1:0]               cfg_xscale_i,
+    input  logic         [      Fp32Bits-1:0]               cfg_oscale_i,
     // results out
-    output logic                                         out_valid_o,
-    input  logic                                         out_ready_i,
-    output logic      [         Lanes-1:0][Fp32Bits-1:0] out_data_o,
-    output logic      [Lanes*Fp32Bits-1:0]               out_bytes_o,
-    output logic      [         Lanes-1:0]               out_mask_o,
-    output logic      [       TagBits-1:0]               out_tag_o
+    output logic                                            out_valid_o,
+    input  logic                                            out_ready_i,
+    output logic         [         Lanes-1:0][Fp32Bits-1:0] out_data_o,
+    output logic         [Lanes*Fp32Bits-1:0]               out_bytes_o,
+    output logic         [         Lanes-1:0]               out_mask_o,
+    output logic         [       TagBits-1:0]               out_tag_o
 );
 
   localparam int unsigned LsbExpBits = 8;
@@ -74,16 +75,17 @@ module gn_vec
     gn_ofmt_e           ofmt;
   } meta_t;
 
-  logic                                in_valid_q;
-  logic      [Lanes-1:0][LaneBits-1:0] in_acc_q;
-  logic      [Lanes-1:0][Fp32Bits-1:0] in_wscale_q;
-  logic      [Lanes-1:0][Fp32Bits-1:0] in_resid_q;
-  meta_t                               in_meta_q;
-  gn_dtype_e                           in_dtype_q;
-  logic                                in_residual_q;
-  logic                                in_direct_q;
-  gn_fp32_t                            in_xscale_q;
-  gn_fp32_t                            in_oscale_q;
+  logic                                   in_valid_q;
+  logic         [Lanes-1:0][LaneBits-1:0] in_acc_q;
+  logic         [Lanes-1:0][Fp32Bits-1:0] in_wscale_q;
+  logic         [Lanes-1:0][Fp32Bits-1:0] in_resid_q;
+  gn_vec_dexp_t [Lanes-1:0]               in_dexp_q;
+  meta_t                                  in_meta_q;
+  gn_dtype_e                              in_dtype_q;
+  logic                                   in_residual_q;
+  logic                                   in_direct_q;
+  gn_fp32_t                               in_xscale_q;
+  gn_fp32_t                               in_oscale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,6 +100,7 @@ module gn_vec
       in_acc_q      <= in_acc_i;
       in_wscale_q   <= in_wscale_i;
       in_resid_q    <= in_resid_i;
+      in_dexp_q     <= in_dexp_i;
       in_meta_q     <= '{mask: in_mask_i, tag: in_tag_i, ofmt: cfg_ofmt_i};
       in_dtype_q    <= cfg_dtype_i;
       in_residual_q <= cfg_residual_i;
@@ -174,6 +177,7 @@ module gn_vec
         .xscale_i  (xscale_q[XscaleStage-1]),
         .oscale_i  (oscale_q[OscaleStage-1]),
         .ofmt_i    (meta_q[CvtStage-1].ofmt),
+        .dexp_i    (in_dexp_q[lane]),
         .valid_o   (lane_valid[lane]),
         .code_o    (lane_code[lane])
     );

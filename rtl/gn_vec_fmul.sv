@@ -5,14 +5,15 @@
 module gn_vec_fmul
   import gn_vec_pkg::*;
 (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  logic     en_i,
-    input  logic     valid_i,
-    input  gn_fp32_t a_i,
-    input  gn_fp32_t b_i,
-    output logic     valid_o,
-    output gn_fp32_t product_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         en_i,
+    input  logic         valid_i,
+    input  gn_fp32_t     a_i,
+    input  gn_fp32_t     b_i,
+    input  gn_vec_dexp_t exp_offset_i,
+    output logic         valid_o,
+    output gn_fp32_t     product_o
 );
 
   localparam int unsigned ShiftBits = 2 * ProdBits;
@@ -62,12 +63,12 @@ module gn_vec_fmul
   assign in_class.infinite = a_kind.infinite || b_kind.infinite;
   assign in_class.zero = a_kind.zero || b_kind.zero;
 
-  // mul_exp_q is the biased exponent of product bit 47
+  // mul_exp_q is the biased exponent of product bit 47, offset included
   always_ff @(posedge clk_i) begin
     if (en_i && valid_i) begin
       mul_class_q <= in_class;
       mul_prod_q  <= a_sig * b_sig;
-      mul_exp_q   <= a_exp + b_exp - gn_exp_t'(ExpBias - 1);
+      mul_exp_q   <= a_exp + b_exp + gn_exp_t'(exp_offset_i) - gn_exp_t'(ExpBias - 1);
     end
   end
 
@@ -110,10 +111,12 @@ module gn_vec_fmul
   assign tiny_shift = (tiny_shift_full > gn_exp_t'(ProdBits)) ? 6'(ProdBits) : 6'(tiny_shift_full);
   assign tiny_wide = {norm_prod_q, {ProdBits{1'b0}}} >> tiny_shift;
 
+  // A zero with a large offset has a large exponent too, so only a nonzero
+  // product overflows.
   always_ff @(posedge clk_i) begin
     if (en_i && valid_q[1]) begin
       den_class_q    <= norm_class_q;
-      den_overflow_q <= norm_exp_q >= gn_exp_t'(ExpAllOnes);
+      den_overflow_q <= norm_exp_q >= gn_exp_t'(ExpAllOnes) && !norm_class_q.zero;
       if (tiny) begin
         den_prod_q <= {
           tiny_wide[ShiftBits-1-:ProdBits-1], tiny_wide[ProdBits] || tiny_wide[ProdBits-1:0] != '0
@@ -169,6 +172,15 @@ module gn_vec_fmul
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o && fp32_is_nan(
       product_o[30:0]
   ) |-> product_o == Fp32CanonNan);
+
+  // exponent range of stages 1 and 2 with the offset
+  localparam int ExpSumMax = 2 * (int'(ExpAllOnes) - 1) - (int'(ExpBias) - 1) + DexpMax;
+  localparam int ExpSumMin = 2 - (int'(ExpBias) - 1) + DexpMin - int'(ProdBits);
+  localparam int ExpCalcMax = 2 ** (ExpCalcBits - 1) - 1;
+
+  if (ExpSumMax > ExpCalcMax || ExpSumMin < -ExpCalcMax - 1) begin : gen_exp_range_check
+    $error("gn_exp_t cannot hold the product exponent with its offset");
+  end
 `endif
 
 endmodule

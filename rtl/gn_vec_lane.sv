@@ -8,23 +8,25 @@ module gn_vec_lane
 #(
     parameter int unsigned LsbExpBits = 8
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         en_i,
-    input  logic                         valid_i,
-    input  logic signed [  LaneBits-1:0] acc_i,
-    input  logic signed [LsbExpBits-1:0] lsb_exp_i,
-    input  gn_fp32_t                     wscale_i,
-    input  gn_fp32_t                     resid_i,
-    input  logic                         residual_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          en_i,
+    input  logic                          valid_i,
+    input  logic signed  [  LaneBits-1:0] acc_i,
+    input  logic signed  [LsbExpBits-1:0] lsb_exp_i,
+    input  gn_fp32_t                      wscale_i,
+    input  gn_fp32_t                      resid_i,
+    input  logic                          residual_i,
     // acc_i[31:0] is an FP32 value that passes the fixed-point converter
-    input  logic                         direct_i,
+    input  logic                          direct_i,
     // sampled XscaleStage, OscaleStage and CvtStage cycles after the lane input
-    input  gn_fp32_t                     xscale_i,
-    input  gn_fp32_t                     oscale_i,
-    input  gn_ofmt_e                     ofmt_i,
-    output logic                         valid_o,
-    output gn_fp32_t                     code_o
+    input  gn_fp32_t                      xscale_i,
+    input  gn_fp32_t                      oscale_i,
+    input  gn_ofmt_e                      ofmt_i,
+    // added to the output-scale product exponent, sampled with the lane input
+    input  gn_vec_dexp_t                  dexp_i,
+    output logic                          valid_o,
+    output gn_fp32_t                      code_o
 );
 
   // ==========================================================================
@@ -54,6 +56,21 @@ module gn_vec_lane
       side_q[0] <= '{wscale: wscale_i, addend: residual_i ? resid_i : Fp32NegZero};
       for (int unsigned stage = 1; stage < FmaStage; stage++) begin
         side_q[stage] <= side_q[stage-1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Exponent offset delay
+  // ==========================================================================
+
+  gn_vec_dexp_t dexp_q[OscaleStage];
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      dexp_q[0] <= dexp_i;
+      for (int unsigned stage = 1; stage < OscaleStage; stage++) begin
+        dexp_q[stage] <= dexp_q[stage-1];
       end
     end
   end
@@ -110,14 +127,15 @@ module gn_vec_lane
   );
 
   gn_vec_fmul u_xscale (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .en_i     (en_i),
-      .valid_i  (fixed_valid),
-      .a_i      (fixed_value),
-      .b_i      (xscale_i),
-      .valid_o  (xscaled_valid),
-      .product_o(xscaled_value)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .en_i        (en_i),
+      .valid_i     (fixed_valid),
+      .a_i         (fixed_value),
+      .b_i         (xscale_i),
+      .exp_offset_i('0),
+      .valid_o     (xscaled_valid),
+      .product_o   (xscaled_value)
   );
 
   gn_vec_fma u_fma (
@@ -133,14 +151,15 @@ module gn_vec_lane
   );
 
   gn_vec_fmul u_oscale (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .en_i     (en_i),
-      .valid_i  (fma_valid),
-      .a_i      (fma_value),
-      .b_i      (oscale_i),
-      .valid_o  (oscaled_valid),
-      .product_o(oscaled_value)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .en_i        (en_i),
+      .valid_i     (fma_valid),
+      .a_i         (fma_value),
+      .b_i         (oscale_i),
+      .exp_offset_i(dexp_q[OscaleStage-1]),
+      .valid_o     (oscaled_valid),
+      .product_o   (oscaled_value)
   );
 
   gn_vec_cvt u_cvt (

@@ -31,11 +31,15 @@ constexpr unsigned kStallLimit     = 256;
 constexpr unsigned kMaxReports     = 20;
 constexpr unsigned kResetCycles    = 3;
 constexpr uint32_t kOne            = 0x3F800000u;
+constexpr unsigned kDexpBits       = 10;
+constexpr int kDexpMin             = -512;
+constexpr int kDexpMax             = 511;
 
 struct Vector {
   int64_t acc[kLanes];
   uint32_t wscale[kLanes];
   uint32_t resid[kLanes];
+  int dexp[kLanes];
   uint16_t mask;
   uint64_t tag;
   Config cfg;
@@ -50,9 +54,17 @@ struct Stats {
   unsigned cancelled = 0;
   unsigned saturated = 0;
   unsigned narrow_tie = 0;
+  // results of a nonzero exponent offset
+  unsigned offset_subnormal = 0;
+  unsigned offset_overflow = 0;
+  unsigned offset_underflow = 0;
+  unsigned offset_narrow = 0;
+  unsigned offset_special = 0;
+  unsigned offset_double_round = 0;
 
-  void count(int64_t acc, uint32_t wscale, uint32_t resid, const Config& cfg) {
+  void count(int64_t acc, uint32_t wscale, uint32_t resid, const Config& cfg, int dexp) {
     const float y = pre_output(acc, wscale, resid, cfg);
+    if (dexp != 0) count_offset(y, cfg, dexp);
     if (std::fpclassify(y) == FP_SUBNORMAL) ++subnormal;
     if (y == 0.0f) ++zero;
     if (std::isinf(y)) ++infinite;
@@ -76,10 +88,37 @@ struct Stats {
     }
   }
 
+  // Two roundings, of the scaled product and then of its power of two,
+  // would differ from the one rounding in the counted double-round cases.
+  void count_offset(float y, const Config& cfg, int dexp) {
+    const float scale = output_scale(cfg);
+    const float q = offset_product(y, scale, dexp);
+    const bool finite = std::isfinite(y) && std::isfinite(scale);
+    if (std::fpclassify(q) == FP_SUBNORMAL) ++offset_subnormal;
+    if (finite && std::isinf(q)) ++offset_overflow;
+    if (finite && y != 0.0f && scale != 0.0f && q == 0.0f) ++offset_underflow;
+    if ((cfg.ofmt == kOfmtFp8 || cfg.ofmt == kOfmtInt8) && std::isnormal(q) &&
+        std::fabs(q) < 448.0f) {
+      ++offset_narrow;
+    }
+    if (!finite || y == 0.0f || scale == 0.0f) ++offset_special;
+    const float twice = canon(static_cast<float>(std::ldexp(static_cast<double>(y * scale), dexp)));
+    if (as_bits(twice) != as_bits(q)) ++offset_double_round;
+  }
+
   void print() const {
     std::printf("reached: %u subnormal, %u zero, %u infinite, %u NaN, %u cancelled, "
                 "%u saturated, %u narrow ties\n",
                 subnormal, zero, infinite, nan, cancelled, saturated, narrow_tie);
+    std::printf("offset reached: %u subnormal, %u overflow, %u underflow, %u narrow, "
+                "%u special, %u double-round\n",
+                offset_subnormal, offset_overflow, offset_underflow, offset_narrow,
+                offset_special, offset_double_round);
+  }
+
+  bool offset_covered() const {
+    return offset_subnormal != 0 && offset_overflow != 0 && offset_underflow != 0 &&
+           offset_narrow != 0 && offset_special != 0 && offset_double_round != 0;
   }
 };
 
@@ -120,6 +159,13 @@ class Stimulus {
       case 6:  return fp32(215, 254);
       default: return fp32(110, 140);
     }
+  }
+
+  // none, the whole range, or near the FP32 range limits, by the vector's mode
+  int offset(unsigned mode) {
+    if (mode < 4) return 0;
+    if (mode < 7) return kDexpMin + static_cast<int>(below(kDexpMax - kDexpMin + 1));
+    return static_cast<int>(below(321)) - 160;
   }
 
   int64_t acc(Dtype dtype) {
@@ -201,9 +247,9 @@ class Harness {
         entry.in = current_;
         for (unsigned lane = 0; lane < kLanes; ++lane) {
           entry.code[lane] = epilogue(current_.acc[lane], current_.wscale[lane],
-                                      current_.resid[lane], current_.cfg);
+                                      current_.resid[lane], current_.cfg, current_.dexp[lane]);
           stats_.count(current_.acc[lane], current_.wscale[lane], current_.resid[lane],
-                       current_.cfg);
+                       current_.cfg, current_.dexp[lane]);
         }
         entry.accepted_cycle = cycle_;
         entry.timed = timed;
@@ -246,12 +292,20 @@ class Harness {
   void present(const Vector& vector) {
     current_ = vector;
     presenting_ = true;
+    for (unsigned word = 0; word < (kLanes * kDexpBits + 31) / 32; ++word) {
+      top_->in_dexp_i[word] = 0;
+    }
     for (unsigned lane = 0; lane < kLanes; ++lane) {
       const uint64_t acc = static_cast<uint64_t>(vector.acc[lane]);
       top_->in_acc_i[2 * lane] = static_cast<uint32_t>(acc);
       top_->in_acc_i[2 * lane + 1] = static_cast<uint32_t>(acc >> 32);
       top_->in_wscale_i[lane] = vector.wscale[lane];
       top_->in_resid_i[lane] = vector.resid[lane];
+      const uint32_t dexp = static_cast<uint32_t>(vector.dexp[lane]) & ((1u << kDexpBits) - 1);
+      for (unsigned bit = 0; bit < kDexpBits; ++bit) {
+        const unsigned index = lane * kDexpBits + bit;
+        top_->in_dexp_i[index / 32] |= ((dexp >> bit) & 1u) << (index % 32);
+      }
     }
     top_->in_mask_i = vector.mask;
     top_->in_tag_i = vector.tag;
@@ -319,13 +373,14 @@ class Harness {
       const uint32_t got = top_->out_data_o[lane];
       if (got != want.code[lane]) {
         ok = false;
-        char text[200];
+        char text[220];
         std::snprintf(text, sizeof text,
                       " lane%u[acc=%016" PRIx64 " ws=%08x r=%08x xs=%08x os=%08x dt=%u of=%u res=%u"
-                      " got=%08x want=%08x]",
+                      " dexp=%d got=%08x want=%08x]",
                       lane, static_cast<uint64_t>(want.in.acc[lane]), want.in.wscale[lane],
                       want.in.resid[lane], want.in.cfg.xscale, want.in.cfg.oscale,
-                      want.in.cfg.dtype, ofmt, want.in.cfg.residual, got, want.code[lane]);
+                      want.in.cfg.dtype, ofmt, want.in.cfg.residual, want.in.dexp[lane], got,
+                      want.code[lane]);
         detail += text;
       }
       for (unsigned byte = 0; byte < size; ++byte) {
@@ -383,12 +438,13 @@ class Packer {
  public:
   Packer(Harness& harness, uint64_t& tag) : harness_(harness), tag_(tag) {}
 
-  void add(const Config& cfg, int64_t acc, uint32_t wscale, uint32_t resid) {
+  void add(const Config& cfg, int64_t acc, uint32_t wscale, uint32_t resid, int dexp = 0) {
     if (count_ != 0 && !same(cfg)) flush();
     vector_.cfg = cfg;
     vector_.acc[count_] = acc;
     vector_.wscale[count_] = wscale;
     vector_.resid[count_] = resid;
+    vector_.dexp[count_] = dexp;
     if (++count_ == kLanes) flush();
   }
 
@@ -398,6 +454,7 @@ class Packer {
       vector_.acc[lane] = 0;
       vector_.wscale[lane] = kOne;
       vector_.resid[lane] = 0;
+      vector_.dexp[lane] = 0;
     }
     vector_.mask = static_cast<uint16_t>((1u << count_) - 1);
     vector_.tag = tag_++;
@@ -510,6 +567,39 @@ unsigned directed(Harness& harness, uint64_t& tag) {
     }
   }
 
+  // exponent offsets on moved significands and on every special value
+  std::vector<uint32_t> moved = {0x3F800000u, 0x3F800001u, 0x3FC00000u, 0x3FFFFFFFu, 0x3FAAAAABu,
+                                 0xBF800001u, 0xBFC00000u, 0x3FA00000u, 0x3F900000u};
+  moved.insert(moved.end(), specials.begin(), specials.end());
+  const std::vector<int> offsets = {kDexpMin, kDexpMin + 1, -300, -277, -250, -150, -149, -148,
+                                    -140, -127, -126, -125, -24, -7, -1, 1, 3, 7, 126, 127,
+                                    128, 300, kDexpMax - 1, kDexpMax};
+  const std::vector<uint32_t> narrow_scales = {kOne, 0x3FAAAAABu, 0x3FFFFFFFu, 0x00000001u,
+                                               0x7F7FFFFFu, 0x7F000000u, 0x00000000u, 0x80000000u,
+                                               0x7F800000u, 0xFF800000u, 0x7FC00000u, 0x5F800000u,
+                                               0x1F800000u};
+  for (Ofmt ofmt : {kOfmtFp32, kOfmtBf16, kOfmtFp8, kOfmtInt8}) {
+    const bool narrow = ofmt == kOfmtFp8 || ofmt == kOfmtInt8;
+    for (uint32_t oscale : narrow ? narrow_scales : std::vector<uint32_t>{kOne}) {
+      for (uint32_t value : moved) {
+        for (int dexp : offsets) {
+          packer.add(Config{kDtInt8, ofmt, false, value, oscale}, 1, kOne, 0, dexp);
+        }
+      }
+    }
+  }
+
+  // every code and rounding tie of the narrow formats reached through the offset
+  for (Ofmt ofmt : {kOfmtFp8, kOfmtInt8}) {
+    for (uint32_t oscale : {kOne, 0x3FAAAAABu, 0xBFC00000u}) {
+      for (uint32_t value : moved) {
+        for (int dexp = -20; dexp <= 10; ++dexp) {
+          packer.add(Config{kDtInt8, ofmt, false, value, oscale}, 1, kOne, 0, dexp);
+        }
+      }
+    }
+  }
+
   packer.flush();
   return packer.vectors();
 }
@@ -538,7 +628,9 @@ void random_vectors(Harness& harness, Stimulus& stim, uint64_t& tag, unsigned co
     vector.cfg = cfg;
     vector.mask = static_cast<uint16_t>(stim.bits32());
     vector.tag = tag++;
+    const bool offset = stim.chance(15);
     for (unsigned lane = 0; lane < kLanes; ++lane) {
+      vector.dexp[lane] = offset ? static_cast<int>(stim.below(81)) - 40 : 0;
       vector.acc[lane] = stim.acc(cfg.dtype);
       vector.wscale[lane] = stim.chance(85) ? stim.fp32(100, 135) : stim.scale();
       switch (stim.below(6)) {
@@ -578,7 +670,9 @@ void random_operands(Harness& harness, Stimulus& stim, uint64_t& tag, unsigned c
     vector.cfg.oscale = stim.chance(50) ? stim.scale() : stim.fp32(60, 190);
     vector.mask = static_cast<uint16_t>(stim.bits32());
     vector.tag = tag++;
+    const unsigned offset = stim.below(10);
     for (unsigned lane = 0; lane < kLanes; ++lane) {
+      vector.dexp[lane] = stim.offset(offset);
       vector.acc[lane] = 1;
       if (vector.cfg.direct) {
         // upper bits are ignored in the direct mode
@@ -647,6 +741,10 @@ int main(int argc, char** argv) {
     std::printf("reset dropped %zu vectors in flight\n", harness.lost_in_reset());
     passed = harness.passed();
     failed = harness.failed();
+    if (!harness.stats().offset_covered()) {
+      std::printf("FAIL: an offset result class was never reached\n");
+      ++failed;
+    }
   }
   if (context->gotError()) {
     std::printf("FAIL: an assertion fired\n");

@@ -123,13 +123,26 @@ inline float pre_output(int64_t acc, uint32_t wscale, uint32_t resid, const Conf
   return canon(f1 * as_float(wscale));
 }
 
-inline uint32_t epilogue(int64_t acc, uint32_t wscale, uint32_t resid, const Config& cfg) {
-  const float y = pre_output(acc, wscale, resid, cfg);
+inline float output_scale(const Config& cfg) {
+  return (cfg.ofmt == kOfmtFp8 || cfg.ofmt == kOfmtInt8) ? as_float(cfg.oscale) : 1.0f;
+}
+
+// The product of two floats is exact in double, and so is the power of two,
+// because every result lies from 2^-810 to 2^767. The conversion to float is
+// then the one rounding, subnormal results and overflow included.
+inline float offset_product(float y, float scale, int dexp) {
+  const double product = static_cast<double>(y) * static_cast<double>(scale);
+  return canon(static_cast<float>(std::ldexp(product, dexp)));
+}
+
+inline uint32_t epilogue(int64_t acc, uint32_t wscale, uint32_t resid, const Config& cfg,
+                         int dexp = 0) {
+  const float q = offset_product(pre_output(acc, wscale, resid, cfg), output_scale(cfg), dexp);
   switch (cfg.ofmt) {
-    case kOfmtFp32: return as_bits(y);
-    case kOfmtBf16: return to_bf16(y);
-    case kOfmtFp8:  return to_e4m3(canon(y * as_float(cfg.oscale)));
-    default:        return to_int8(canon(y * as_float(cfg.oscale)));
+    case kOfmtFp32: return as_bits(q);
+    case kOfmtBf16: return to_bf16(q);
+    case kOfmtFp8:  return to_e4m3(q);
+    default:        return to_int8(q);
   }
 }
 
