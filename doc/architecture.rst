@@ -1109,11 +1109,13 @@ multiplies the significand by the 32-bit constant ``E_LOG2E`` and shifts the
 product into ``T``, a signed fixed-point value with 23 fraction bits, whose
 integer part becomes the ``ldexp`` exponent and whose fraction gives the
 segment and ``t``. For the activation unit EXP runs as EXPW, a third
-operation of the unit. Its lower clamp is -256, so ``T`` uses all 32
-magnitude bits of the shifted product. From the decompose stage on EXPW
-runs as EXP, and the ``ldexp`` stage of ``gn_vec_sfu_poly`` adds ``n`` to
-the exponent of the rounded significand into a second, wide output
-register in the same cycle as it applies ``ldexp`` to the FP32 result.
+operation of the unit. Its lower clamp is -288, so ``T`` uses all 32
+magnitude bits. The decompose stage keeps the top 33 bits of the product,
+because an argument from -288 to -256 takes them unshifted. From the
+decompose stage on EXPW runs as EXP, and the ``ldexp`` stage of
+``gn_vec_sfu_poly`` adds ``n`` to the exponent of the rounded significand
+into a second, wide output register in the same cycle as it applies
+``ldexp`` to the FP32 result.
 Passes 0 and 1 of SOFTMAX keep EXP with its FP32 result, pass 2 takes EXPW
 with its wide result through the second port of the activation unit, and
 ``gn_vec_rsqrt`` and the attention units leave the wide output unread. RECIP and RSQRT normalize a subnormal argument

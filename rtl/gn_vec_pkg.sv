@@ -100,7 +100,7 @@ package gn_vec_pkg;
   // Special-function units
   // ==========================================================================
 
-  // EXPW is EXP with the lower clamp at -256 and no ldexp rounding
+  // EXPW is EXP with the lower clamp at -288 and no ldexp rounding
   typedef enum logic [1:0] {
     SfuExp,
     SfuRecip,

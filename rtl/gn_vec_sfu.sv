@@ -23,14 +23,15 @@ module gn_vec_sfu
   localparam int unsigned Log2eBits = 32;
   localparam int unsigned MulBits = SigBits + Log2eBits;
   localparam int unsigned TotalBits = MulBits - SigBits;
+  localparam int unsigned KeptBits = TotalBits + 1;
   localparam int unsigned ShiftBits = 6;
 
-  // shift of the product that gives T with 23 fraction bits, less SigBits
-  localparam int unsigned ShiftBase = 158 - SigBits;
+  // shift of the kept product bits that gives T with 23 fraction bits
+  localparam int unsigned ShiftBase = 158 - (MulBits - KeptBits);
 
-  // |x| above 128, and |x| of 256 or more for the lower clamp of EXPW
+  // |x| above 128, and |x| of 288 or more for the lower clamp of EXPW
   localparam logic [Fp32Bits-2:0] ExpLimit = 31'h4300_0000;
-  localparam logic [Fp32Bits-2:0] ExpwLimit = 31'h437F_FFFF;
+  localparam logic [Fp32Bits-2:0] ExpwLimit = 31'h438F_FFFF;
 
   if (ExpFracBits != RecipFracBits || ExpTBits != RecipTBits) begin : g_format_check
     $error("EXP and RECIP share one fixed-point format");
@@ -98,7 +99,7 @@ module gn_vec_sfu
   logic                        dec_valid_q;
   side_t                       dec_side_q;
   logic                        dec_sign_q;
-  logic        [TotalBits-1:0] dec_prod_q;
+  logic        [ KeptBits-1:0] dec_prod_q;
   logic        [ShiftBits-1:0] dec_shift_q;
   logic        [ FracBits-1:0] dec_frac_q;
 
@@ -138,15 +139,15 @@ module gn_vec_sfu
     end
   end
 
-  // T = floor(sig E_LOG2E / 2^(158 - k)) keeps the top TotalBits of the
-  // product, shifted by up to TotalBits places. A field below 102 leaves
-  // nothing.
+  // T = floor(sig E_LOG2E / 2^(158 - k)) keeps the top KeptBits of the
+  // product, shifted by up to KeptBits places. EXPW from -288 to -256 has
+  // the field 135 and no shift. A field below 102 leaves nothing.
   always_ff @(posedge clk_i) begin
     if (sub_valid) begin
       dec_side_q <= classify;
       dec_sign_q <= sub_result[31];
-      dec_prod_q <= x_prod[MulBits-1-:TotalBits];
-      dec_shift_q <= (x_field < ExpBits'(ShiftBase - TotalBits)) ? ShiftBits'(TotalBits) :
+      dec_prod_q <= x_prod[MulBits-1-:KeptBits];
+      dec_shift_q <= (x_field < ExpBits'(ShiftBase - KeptBits)) ? ShiftBits'(KeptBits) :
           ShiftBits'(ExpBits'(ShiftBase) - x_field);
       dec_frac_q <= x_norm[FracBits-1:0];
     end
@@ -156,6 +157,7 @@ module gn_vec_sfu
   // Reduce: T, then n, j and t
   // ==========================================================================
 
+  logic        [ KeptBits-1:0] total_shifted;
   logic        [TotalBits-1:0] total_mag;
   logic signed [  TotalBits:0] total;
   logic        [ FracBits-1:0] fraction;
@@ -165,7 +167,8 @@ module gn_vec_sfu
   logic        [IndexBits-1:0] red_index_q;
   logic        [    TBits-1:0] red_t_q;
 
-  assign total_mag = dec_prod_q >> dec_shift_q;
+  assign total_shifted = dec_prod_q >> dec_shift_q;
+  assign total_mag = total_shifted[TotalBits-1:0];
   assign total = dec_sign_q ? -$signed({1'b0, total_mag}) : $signed({1'b0, total_mag});
   assign fraction = (dec_side_q.op == SfuExp) ? total[FracBits-1:0] : dec_frac_q;
 
@@ -248,7 +251,12 @@ module gn_vec_sfu
 
   logic unused_bits;
   assign unused_bits = ^{
-    x_norm[SigBits-1], x_prod[SigBits-1:0], total[TotalBits], tab_side_q.op, tab_side_q.wide
+    x_norm[SigBits-1],
+    x_prod[MulBits-KeptBits-1:0],
+    total_shifted[TotalBits],
+    total[TotalBits],
+    tab_side_q.op,
+    tab_side_q.wide
   };
 
   // ==========================================================================
@@ -266,11 +274,18 @@ module gn_vec_sfu
       && !(dec_side_q.cls.nan || dec_side_q.cls.infinite || dec_side_q.cls.zero)
       |-> !total_mag[TotalBits-1]);
 
-  // EXPW above its clamp has n of -370 or more
+  // |x| below 288 gives |T| below 2^32
+  total_fits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_valid_q && dec_side_q.op == SfuExp
+      && !(dec_side_q.cls.nan || dec_side_q.cls.infinite || dec_side_q.cls.zero)
+      |-> !total_shifted[TotalBits]);
+
+  // EXPW above its clamp has n of -416 or more
   expw_scale_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       red_valid_q && red_side_q.wide && !(red_side_q.cls.nan || red_side_q.cls.zero)
-      |-> red_side_q.scale >= gn_exp_t'(-370));
+      |-> red_side_q.scale >= gn_exp_t'(-416));
 
   op_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -331,7 +331,7 @@ double vec_exp_wide(float x) {
   if (x > 128.0f) {
     return std::numeric_limits<double>::infinity();
   }
-  if (x <= -256.0f) {
+  if (x <= -288.0f) {
     return 0.0;
   }
   int64_t     n;

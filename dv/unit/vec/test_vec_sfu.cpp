@@ -682,32 +682,37 @@ void random_phase(Harness& harness, Stimulus& stim, Coverage& coverage, unsigned
 }
 
 // EXPW on its wide output against the model: the special values, both clamp
-// edges and arguments down to -260, where EXP would be 0 or subnormal. The
-// range below 2^-126 and the lower clamp must both be reached.
+// edges and arguments down to -300, where EXP would be 0 or subnormal. The
+// range below 2^-126, the results below 2^-370 that only arguments under -256
+// give and the lower clamp must all be reached.
 unsigned expw_range(Harness& harness, Stimulus& stim) {
   std::vector<Input> inputs;
   for (uint32_t bits : special_values()) inputs.push_back({Unit::kExpw, bits, 0});
-  for (uint32_t bits : {0xC3800000u, 0xC37FFFFFu, 0xC3800001u, 0xC3000000u, 0xC3000001u,
-                        0xC2FFFFFFu, 0x43000000u, 0x43000001u, 0xC2AEAC50u}) {
+  for (uint32_t bits : {0xC3900000u, 0xC38FFFFFu, 0xC3900001u, 0xC3800000u, 0xC37FFFFFu,
+                        0xC3800001u, 0xC3000000u, 0xC3000001u, 0xC2FFFFFFu, 0x43000000u,
+                        0x43000001u, 0xC2AEAC50u}) {
     inputs.push_back({Unit::kExpw, bits, 0});
   }
   for (unsigned index = 0; index < 20000; ++index) {
-    inputs.push_back({Unit::kExpw, float_bits(stim.uniform(-260.0f, 130.0f)), 0});
+    inputs.push_back({Unit::kExpw, float_bits(stim.uniform(-300.0f, 130.0f)), 0});
     inputs.push_back({Unit::kExpw, float_bits(stim.uniform(-130.0f, 0.0f)),
                       float_bits(stim.uniform(-130.0f, 130.0f))});
   }
   const unsigned failed_before = harness.failed();
   harness.batch(inputs);
   unsigned below = 0;
+  unsigned beyond = 0;
   unsigned clamped = 0;
   for (uint64_t wide : harness.wide()) {
     const double value = wide_value(wide);
     if (value == 0.0) ++clamped;
     if (value > 0.0 && value < std::ldexp(1.0, -126)) ++below;
+    if (value > 0.0 && value < std::ldexp(1.0, -370)) ++beyond;
   }
-  std::printf("expw: %zu arguments, %u below 2^-126, %u at the lower clamp, %u mismatches\n",
-              inputs.size(), below, clamped, harness.failed() - failed_before);
-  if (below == 0 || clamped == 0 || harness.wide().size() != inputs.size()) {
+  std::printf("expw: %zu arguments, %u below 2^-126, %u below 2^-370, %u at the lower clamp, "
+              "%u mismatches\n",
+              inputs.size(), below, beyond, clamped, harness.failed() - failed_before);
+  if (below == 0 || beyond == 0 || clamped == 0 || harness.wide().size() != inputs.size()) {
     std::printf("FAIL: expw range not reached or results lost\n");
     return 1;
   }
