@@ -45,7 +45,7 @@ void print_tensor(const SparseMemory& memory, const LayerTensor& tensor, unsigne
 
 // Runs the layer of the top-level test on the model and prints every
 // command, every tensor and, for each VECTOR with FP8 output, the FP32
-// results before encoding.
+// values that its codes encode.
 int main() {
   const Config cfg = config_dual();
   Model        model(cfg);
@@ -79,7 +79,7 @@ int main() {
     print_tensor(memory, tensor, cfg.array_dim, tensor.name);
   }
 
-  // FP32 twins of the FP8 outputs, written far from the layer
+  // FP32 values of the FP8 outputs, written far from the layer
   uint64_t twin = kTwinBase;
   for (const LayerStep& step : layer.steps) {
     if (decode_header(step.slot).opcode != kOpVector) {
@@ -89,11 +89,9 @@ int main() {
     if (body.out_fmt != VecFmt::kFp8 || body.op == VecOp::kRequant) {
       continue;
     }
-    body.out_fmt   = VecFmt::kFp32;
-    body.out_scale = 0.0f;
-    body.y_addr    = twin;
-    body.y_stride  = static_cast<uint32_t>(round_up(4ull * body.cols, 64));
-    vector_execute(body, memory);
+    body.y_addr   = twin;
+    body.y_stride = static_cast<uint32_t>(round_up(4ull * body.cols, 64));
+    vector_execute(body, memory, true);
     LayerTensor tensor{step.name + "_fp32", twin, body.rows, body.cols, body.y_stride, 0};
     print_tensor(memory, tensor, cfg.array_dim, tensor.name);
     twin += round_up(uint64_t{body.rows} * body.y_stride, 4096);

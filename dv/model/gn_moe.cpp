@@ -351,7 +351,7 @@ void moe_execute(const Config& cfg, const CmdSlot& slot, const std::vector<bool>
   // expert items
   const ExpertLayout layout   = expert_layout(dim, args.hidden, args.ffn);
   const uint64_t     slot_row = round_up(4ull * args.hidden, 64);
-  const uint8_t      hidden_fmt = args.dtype == kInt8 ? kOutInt8 : kOutFp8;
+  const VecFmt       hidden_fmt = args.dtype == kInt8 ? VecFmt::kInt8 : VecFmt::kFp8;
   for (const ExpertItem& item : plan.items) {
     SparseMemory&  memory = memories[item.pu];
     const uint64_t base   = expert_base(args, plan, item.expert, item.on_replica);
@@ -368,8 +368,8 @@ void moe_execute(const Config& cfg, const CmdSlot& slot, const std::vector<bool>
     std::vector<std::vector<uint8_t>> hidden(rows.size(), std::vector<uint8_t>(args.ffn));
     for (size_t i = 0; i < rows.size(); ++i) {
       for (uint32_t n = 0; n < args.ffn; ++n) {
-        const float a = vec_mul_act(g[i * args.ffn + n], u[i * args.ffn + n], VecAct::kSilu);
-        hidden[i][n]  = encode_output(hidden_fmt, a, args.h_scale)[0];
+        const double a = vec_mul_element(g[i * args.ffn + n], u[i * args.ffn + n], VecAct::kSilu);
+        hidden[i][n]   = static_cast<uint8_t>(vec_encode_wide(a, hidden_fmt, bits_float(args.h_scale)));
       }
     }
     const std::vector<float> o = project(args, dim, memory, base + layout.wd, base + layout.wsd,

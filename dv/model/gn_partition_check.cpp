@@ -758,7 +758,9 @@ std::vector<uint8_t> reference_moe(const MoeWorld& world) {
                                  bits_float(w.gate_scale[n]));
         const float u =
             fp32_mul(fp32_mul(fp32_from_fixed(up, lsb), bits_float(a.x_scale)), bits_float(w.up_scale[n]));
-        h[n] = encode_output(a.dtype == kInt8 ? kOutInt8 : kOutFp8, vec_mul_act(g, u, VecAct::kSilu), a.h_scale)[0];
+        h[n] = static_cast<uint8_t>(vec_encode_wide(vec_mul_element(g, u, VecAct::kSilu),
+                                                    a.dtype == kInt8 ? VecFmt::kInt8 : VecFmt::kFp8,
+                                                    bits_float(a.h_scale)));
       }
       for (uint32_t j = 0; j < a.hidden; ++j) {
         int64_t acc = 0;

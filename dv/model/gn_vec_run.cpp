@@ -77,7 +77,8 @@ int run_fixed(const char* input_path, const char* output_path) {
 
 // Each case is 16 command words, the memory blocks to load and the ranges to
 // read back. The output per case is the legality, the cycle bound and the
-// bytes of every range after the command.
+// bytes of every range after the command. With --values an FP8 or INT8 Y
+// holds the FP32 value of each code instead, four bytes per element.
 int main(int argc, char** argv) {
   if (argc == 4 && std::string(argv[1]) == "--functions") {
     return run_functions(argv[2], argv[3]);
@@ -85,12 +86,13 @@ int main(int argc, char** argv) {
   if (argc == 4 && std::string(argv[1]) == "--fixed") {
     return run_fixed(argv[2], argv[3]);
   }
-  if (argc != 3) {
-    std::cerr << "usage: gn_vec_run cases.bin results.bin | --functions|--fixed inputs.bin outputs.bin\n";
+  const bool values = argc == 4 && std::string(argv[1]) == "--values";
+  if (argc != 3 && !values) {
+    std::cerr << "usage: gn_vec_run [--values] cases.bin results.bin | --functions|--fixed inputs.bin outputs.bin\n";
     return 2;
   }
-  std::ifstream in(argv[1], std::ios::binary);
-  std::ofstream out(argv[2], std::ios::binary);
+  std::ifstream in(argv[argc - 2], std::ios::binary);
+  std::ofstream out(argv[argc - 1], std::ios::binary);
   uint32_t      cases = 0;
   if (!in || !out || !read_value(in, cases)) {
     std::cerr << "gn_vec_run: cannot open the case or result file\n";
@@ -133,7 +135,7 @@ int main(int argc, char** argv) {
     const uint32_t legal = gn::vector_legal(body, words.data(), mask, flow, policy, kNumPu) ? 1 : 0;
     uint64_t       bound = 0;
     if (legal != 0) {
-      gn::vector_execute(body, memory);
+      gn::vector_execute(body, memory, values);
       bound = gn::vector_bound(body, kReadLatency, kWriteLatency);
     }
     write_value(out, legal);

@@ -234,9 +234,10 @@ float exp_parts(float x, int64_t& n) {
   return sfu_round(sfu_poly(kExpPoly[j], u, kExpTBits), kExpFracBits);
 }
 
-// exact value to 24 significant bits, ties to even, with no lower exponent
-// bound and no subnormal grid
-double round_wide(double value) {
+// The exact value + residual to 24 significant bits, ties to even, with no
+// exponent bound and no subnormal grid. The residual is at most half a double
+// ulp of value, so it decides only a value that lies on a tie.
+double round_wide(double value, double residual = 0.0) {
   if (value == 0.0 || !std::isfinite(value)) {
     return value;
   }
@@ -246,10 +247,25 @@ double round_wide(double value) {
   const int64_t half     = int64_t{1} << 28;
   const int64_t rest     = whole & (2 * half - 1);
   int64_t       kept     = whole >> 29;
-  if (rest > half || (rest == half && (kept & 1) != 0)) {
+  const bool    above    = residual != 0.0 && std::signbit(residual) == std::signbit(value);
+  const bool    tie_up   = residual == 0.0 ? (kept & 1) != 0 : above;
+  if (rest > half || (rest == half && tie_up)) {
     kept++;
   }
   return std::copysign(std::ldexp(static_cast<double>(kept), exponent - 24), value);
+}
+
+// exact a x b + c to 24 significant bits, a and b of 24 significant bits, so
+// that the product is exact in a double and two_sum gives the exact sum
+double fma_wide(double a, double b, double c) {
+  const double product = a * b;
+  const double sum     = product + c;
+  if (sum == 0.0 || !std::isfinite(sum)) {
+    return sum;
+  }
+  const double c_virtual = sum - product;
+  const double residual  = (product - (sum - c_virtual)) + (c - c_virtual);
+  return round_wide(sum, residual);
 }
 
 }  // namespace
@@ -324,6 +340,10 @@ float vec_rsqrt(float x) {
 
 // Wide values are doubles of 24 significant bits. Every product below is of
 // two such values, so it is exact in a double before round_wide.
+double vec_mul_wide(double a, double b) {
+  return round_wide(a * b);
+}
+
 double vec_exp_wide(float x) {
   if (std::isnan(x)) {
     return std::numeric_limits<double>::quiet_NaN();
@@ -378,9 +398,9 @@ float vec_gelu(float x) {
   return static_cast<float>(vec_gelu_wide(x));
 }
 
-float vec_mul_act(float x, float x2, VecAct act) {
+double vec_mul_element(float x, float x2, VecAct act) {
   if (act == VecAct::kNone) {
-    return x * x2;
+    return vec_mul_wide(x, x2);
   }
 
   // The clamp of EXPW can leave the activation of a finite nonzero x at zero,
@@ -389,15 +409,15 @@ float vec_mul_act(float x, float x2, VecAct act) {
     return std::signbit(x) != std::signbit(x2) ? -kInf : kInf;
   }
   const double f = act == VecAct::kSilu ? vec_silu_wide(x) : vec_gelu_wide(x);
-  return static_cast<float>(f * x2);
+  return vec_mul_wide(f, x2);
 }
 
 // ============================================================================
 // Row operators
 // ============================================================================
 
-void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, float* y) {
-  std::fill(y, y + cols, 0.0f);
+void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, double* y) {
+  std::fill(y, y + cols, 0.0);
   if (n == 0) {
     return;
   }
@@ -411,19 +431,22 @@ void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, float* 
     return;
   }
 
+  // l sums the FP32 exponentials, and each result takes the wide one
+  std::vector<float> d(n);
   std::vector<float> e(n);
   for (uint32_t i = 0; i < n; i++) {
-    e[i] = vec_exp(shifted(x[i], scale, s[i], m));
+    d[i] = shifted(x[i], scale, s[i], m);
+    e[i] = vec_exp(d[i]);
   }
   const float r = vec_recip(tree_sum(e, n));
   for (uint32_t i = 0; i < n; i++) {
-    y[i] = e[i] * r;
+    y[i] = vec_mul_wide(vec_exp_wide(d[i]), r);
   }
 }
 
 void vec_softmax_block(const float* x, uint32_t n, uint32_t cols, float scale, SoftmaxState& state,
-                       float* y) {
-  std::fill(y, y + cols, 0.0f);
+                       double* y) {
+  std::fill(y, y + cols, 0.0);
   const std::vector<Logit> s      = logits_of(x, n, scale);
   const Logit              m_prev = {state.m, state.r};
   const Logit              m_new  = logit_max(m_prev, tree_logit_max(s, n));
@@ -442,15 +465,16 @@ void vec_softmax_block(const float* x, uint32_t n, uint32_t cols, float scale, S
   const float alpha = vec_exp(t);
   std::vector<float> e(n);
   for (uint32_t i = 0; i < n; i++) {
-    e[i] = vec_exp(shifted(x[i], scale, s[i], m_new));
-    y[i] = e[i];
+    const float d = shifted(x[i], scale, s[i], m_new);
+    e[i]          = vec_exp(d);
+    y[i]          = vec_exp_wide(d);
   }
   const float sum = tree_sum(e, n);
   state           = {m_new.value, std::fmaf(state.l, alpha, sum), alpha, m_new.residual};
 }
 
-void vec_rmsnorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain, float* y) {
-  std::fill(y, y + cols, 0.0f);
+void vec_rmsnorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain, double* y) {
+  std::fill(y, y + cols, 0.0);
   if (n == 0) {
     return;
   }
@@ -459,13 +483,13 @@ void vec_rmsnorm(const float* x, uint32_t n, uint32_t cols, float eps, const flo
   const float              v       = std::fmaf(squares, vec_recip(static_cast<float>(n)), eps);
   const float              g       = vec_rsqrt(v);
   for (uint32_t i = 0; i < n; i++) {
-    y[i] = (x[i] * g) * gain[i];
+    y[i] = vec_mul_wide(vec_mul_wide(x[i], g), gain[i]);
   }
 }
 
 void vec_layernorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain,
-                   const float* bias, float* y) {
-  std::fill(y, y + cols, 0.0f);
+                   const float* bias, double* y) {
+  std::fill(y, y + cols, 0.0);
   if (n == 0) {
     return;
   }
@@ -483,7 +507,7 @@ void vec_layernorm(const float* x, uint32_t n, uint32_t cols, float eps, const f
   const float v = std::fmaf(tree_sum_squares(d, n), rn, eps);
   const float g = vec_rsqrt(v);
   for (uint32_t i = 0; i < n; i++) {
-    y[i] = std::fmaf(d[i] * g, gain[i], bias[i]);
+    y[i] = fma_wide(vec_mul_wide(d[i], g), gain[i], bias[i]);
   }
 }
 
@@ -593,6 +617,24 @@ uint32_t vec_encode(float y, VecFmt fmt, float out_scale) {
     case VecFmt::kFp32: return float_bits(canonical(y));
     case VecFmt::kBf16: return bf16_encode(y);
     default: return vec_encode_direct(fp32_mul(y, out_scale), fmt);
+  }
+}
+
+float vec_output_value(double y, VecFmt fmt, float out_scale) {
+  // y and OUT_SCALE hold 24 significant bits each, so their product is exact
+  // in a double and the conversion rounds it once
+  if (fmt == VecFmt::kFp8 || fmt == VecFmt::kInt8) {
+    return canonical(static_cast<float>(y * static_cast<double>(out_scale)));
+  }
+  return canonical(static_cast<float>(y));
+}
+
+uint32_t vec_encode_wide(double y, VecFmt fmt, float out_scale) {
+  const float value = vec_output_value(y, fmt, out_scale);
+  switch (fmt) {
+    case VecFmt::kFp32: return float_bits(value);
+    case VecFmt::kBf16: return bf16_encode(value);
+    default: return vec_encode_direct(value, fmt);
   }
 }
 
@@ -971,22 +1013,23 @@ void write_code(SparseMemory& memory, uint64_t address, uint32_t code, uint32_t 
 
 }  // namespace
 
-void vector_execute(const VectorBody& body, SparseMemory& memory) {
+void vector_execute(const VectorBody& body, SparseMemory& memory, bool values) {
   const Uses         uses  = uses_of(body);
   const uint32_t     cols  = body.cols;
   std::vector<float> gain  = uses.params ? read_values(memory, body.p_addr, cols, VecFmt::kFp32)
                                          : std::vector<float>();
   std::vector<float> bias  = uses.bias ? read_values(memory, body.b_addr, cols, VecFmt::kFp32)
                                        : std::vector<float>();
-  const uint32_t     osize = vec_out_size(body.out_fmt);
+  const bool         narrow = body.out_fmt == VecFmt::kFp8 || body.out_fmt == VecFmt::kInt8;
+  const uint32_t     osize  = values && narrow ? 4 : vec_out_size(body.out_fmt);
 
   for (uint32_t row = 0; row < body.rows; row++) {
     const std::vector<float> x =
         read_values(memory, body.x_addr + static_cast<uint64_t>(row) * body.x_stride, cols, body.in_fmt);
     const uint32_t n =
         uses.lengths ? std::min(memory.read_u32(body.len_addr + 4ull * row), cols) : cols;
-    const uint64_t     y_row = body.y_addr + static_cast<uint64_t>(row) * body.y_stride;
-    std::vector<float> y(cols, 0.0f);
+    const uint64_t      y_row = body.y_addr + static_cast<uint64_t>(row) * body.y_stride;
+    std::vector<double> y(cols, 0.0);
 
     switch (body.op) {
       case VecOp::kSoftmax: vec_softmax(x.data(), n, cols, body.scale, y.data()); break;
@@ -1009,11 +1052,13 @@ void vector_execute(const VectorBody& body, SparseMemory& memory) {
         const uint32_t position = memory.read_u32(body.aux_addr + 4ull * row);
         const uint64_t table = (body.p_addr + static_cast<uint64_t>(position) * 4 * body.head_dim) %
                                kAddressSpan;
-        std::vector<float> values(body.head_dim);
+        std::vector<float> entries(body.head_dim);
         for (uint32_t i = 0; i < body.head_dim; i++) {
-          values[i] = bits_float(memory.read_u32((table + 4ull * i) % kAddressSpan));
+          entries[i] = bits_float(memory.read_u32((table + 4ull * i) % kAddressSpan));
         }
-        vec_rotary(x.data(), cols, body.head_dim, values.data(), y.data());
+        std::vector<float> rotated(cols);
+        vec_rotary(x.data(), cols, body.head_dim, entries.data(), rotated.data());
+        std::copy(rotated.begin(), rotated.end(), y.begin());
         break;
       }
       case VecOp::kTopk: {
@@ -1033,30 +1078,39 @@ void vector_execute(const VectorBody& body, SparseMemory& memory) {
                            body.in2_fmt);
         }
         for (uint32_t i = 0; i < n; i++) {
+          const float k = body.chan_en ? gain[i] : body.scale;
           switch (body.op) {
-            case VecOp::kSilu: y[i] = vec_silu(x[i]); break;
-            case VecOp::kGelu: y[i] = vec_gelu(x[i]); break;
-            case VecOp::kDequant:
-            case VecOp::kRequant: y[i] = x[i] * (body.chan_en ? gain[i] : body.scale); break;
+            case VecOp::kSilu: y[i] = vec_silu_wide(x[i]); break;
+            case VecOp::kGelu: y[i] = vec_gelu_wide(x[i]); break;
+            case VecOp::kDequant: y[i] = vec_mul_wide(x[i], k); break;
+            case VecOp::kRequant: y[i] = fp32_mul(x[i], k); break;
             case VecOp::kAdd: y[i] = x[i] + x2[i]; break;
-            default: y[i] = vec_mul_act(x[i], x2[i], body.act); break;
+            default: y[i] = vec_mul_element(x[i], x2[i], body.act); break;
           }
         }
         break;
       }
     }
 
+    // ADD, ROTARY and REQUANT hold FP32 results, which the wide conversion
+    // rounds as step 4 of the GEMM epilogue does
     for (uint32_t i = 0; i < cols; i++) {
-      uint32_t code;
-      if (i >= n && body.op != VecOp::kRotary) {
+      const bool requant = body.op == VecOp::kRequant;
+      const bool masked  = i >= n && body.op != VecOp::kRotary;
+      uint32_t   code;
+      if (masked) {
         code = 0;
-      } else if (body.op == VecOp::kRequant) {
-        code = vec_encode_direct(y[i], body.out_fmt);
+      } else if (values && narrow) {
+        code = float_bits(requant ? canonical(static_cast<float>(y[i]))
+                                  : vec_output_value(y[i], body.out_fmt, body.out_scale));
+      } else if (requant) {
+        code = vec_encode_direct(static_cast<float>(y[i]), body.out_fmt);
       } else {
-        code = vec_encode(y[i], body.out_fmt, body.out_scale);
+        code = vec_encode_wide(y[i], body.out_fmt, body.out_scale);
       }
-      const uint64_t address = body.y_layout == kVecLayoutRows ? y_row + static_cast<uint64_t>(i) * osize
-                                                               : vector_entry_address(body, i);
+      const uint64_t address = body.y_layout == kVecLayoutRows || values
+                                   ? y_row + static_cast<uint64_t>(i) * osize
+                                   : vector_entry_address(body, i);
       write_code(memory, address, code, osize);
     }
   }

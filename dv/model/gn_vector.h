@@ -89,7 +89,12 @@ float vec_exp(float x);
 float vec_recip(float x);
 float vec_rsqrt(float x);
 
-// EXPW, SIGMOIDW, fS and fG, exact in a double
+// Wide values are doubles of 24 significant bits with no exponent bound
+
+// a (x)w b, the exact product rounded to 24 significant bits
+double vec_mul_wide(double a, double b);
+
+// EXPW, SIGMOIDW, fS and fG
 double vec_exp_wide(float x);
 double vec_sigmoid_wide(float z);
 double vec_silu_wide(float x);
@@ -100,11 +105,11 @@ float vec_sigmoid(float z);
 float vec_silu(float x);
 float vec_gelu(float x);
 
-// MUL of one element, f(x) (x) x2 with f chosen by ACT
-float vec_mul_act(float x, float x2, VecAct act);
+// MUL of one element, f(x) (x)w x2 with f chosen by ACT
+double vec_mul_element(float x, float x2, VecAct act);
 
 // ============================================================================
-// Row operators on widened FP32 values, n valid of cols
+// Row operators on widened FP32 values, n valid of cols, wide results
 // ============================================================================
 
 struct SoftmaxState {
@@ -114,12 +119,12 @@ struct SoftmaxState {
   float r     = 0.0f;
 };
 
-void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, float* y);
+void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, double* y);
 void vec_softmax_block(const float* x, uint32_t n, uint32_t cols, float scale, SoftmaxState& state,
-                       float* y);
-void vec_rmsnorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain, float* y);
+                       double* y);
+void vec_rmsnorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain, double* y);
 void vec_layernorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain,
-                   const float* bias, float* y);
+                   const float* bias, double* y);
 
 // cosines then sines of one position, head_dim values
 void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* table, float* y);
@@ -140,6 +145,11 @@ float    vec_widen(uint32_t code, VecFmt fmt);
 // step 4 of the GEMM epilogue
 uint32_t vec_encode(float y, VecFmt fmt, float out_scale);
 
+// Output of a wide result: y for FP32 and BF16, and for FP8 and INT8 the
+// value q that the code encodes, y x OUT_SCALE rounded once to FP32
+float    vec_output_value(double y, VecFmt fmt, float out_scale);
+uint32_t vec_encode_wide(double y, VecFmt fmt, float out_scale);
+
 // REQUANT rounding and saturation without the OUT_SCALE product
 uint32_t vec_encode_direct(float y, VecFmt fmt);
 
@@ -147,6 +157,8 @@ uint32_t vec_encode_direct(float y, VecFmt fmt);
 // Whole command on the memory of one PU
 // ============================================================================
 
-void vector_execute(const VectorBody& body, SparseMemory& memory);
+// With values set, every FP8 or INT8 element is written as the FP32 value
+// that its code encodes, four bytes per element, for the accuracy checks.
+void vector_execute(const VectorBody& body, SparseMemory& memory, bool values = false);
 
 }  // namespace gn

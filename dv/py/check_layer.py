@@ -120,14 +120,14 @@ class Scores:
         self.rows.append((name, errors))
 
 
-def score_encoded(scores, name, codes, fp32_value, reference, scale):
-    """FP8 output scored on y x OUT_SCALE in FP32, whose encoding must be the
-    written code (section 9.2.8)."""
-    product = (np.asarray(fp32_value, dtype=np.float32) * np.float32(scale)).astype(np.float64)
-    expected = fp8_from_real(product)
+def score_encoded(scores, name, codes, value, reference, scale):
+    """FP8 output scored on the FP32 value q that the model encodes, whose
+    encoding must be the written code (section 9.2.8)."""
+    q = np.asarray(value, dtype=np.float64)
+    expected = fp8_from_real(q)
     wrong = int(np.count_nonzero(expected != codes))
     scores.exact(wrong == 0, f"{name}: {wrong} FP8 codes differ from the encoding of the FP32 value")
-    scores.add(name, ulp_error(product, reference * scale))
+    scores.add(name, ulp_error(q, reference * scale))
 
 
 def check_vectors(steps, tensors, scores):

@@ -135,11 +135,12 @@ def sfu_rsqrt(x):
 
 
 # ============================================================================
-# Wide activations of section 9.2.4, bit exact
+# Wide values of sections 9.2.2 and 9.2.4, bit exact
 # ============================================================================
 
-# A wide value is held as a float64, which is exact for 24 significant bits
-# down to 2^-371, and a product of two wide or FP32 values is exact in it.
+# A wide value is held as a float64, which keeps 24 significant bits at every
+# exponent that the operators reach (down to about 2^-670 with OUT_SCALE), and
+# a product of two wide or FP32 values is exact in it.
 
 def round_wide(value):
     """Exact float64 values to 24 significant bits, ties to even. Each value is
@@ -208,19 +209,32 @@ def activation_wide(x, act):
     return np.where(x == -np.inf, -0.0, f)
 
 
-def element_result(name, act, x, x2=None):
-    """FP32 result y of SILU, GELU or MUL by section 9.2.5."""
+def element_wide(name, act, x, x2=None, k=None):
+    """Wide result y_w of SILU, GELU, DEQUANT (k the scales) or MUL by
+    section 9.2.5."""
     x = np.asarray(x, dtype=np.float32)
     with np.errstate(over="ignore", invalid="ignore"):
         if name in ("SILU", "GELU"):
-            return activation_wide(x, 1 if name == "SILU" else 2).astype(np.float32)
+            return activation_wide(x, 1 if name == "SILU" else 2)
+        if name == "DEQUANT":
+            return round_wide(x.astype(np.float64) * np.asarray(k, dtype=np.float32).astype(np.float64))
         x2 = np.asarray(x2, dtype=np.float32)
         if act == 0:
-            return x * x2
-        y = (activation_wide(x, act) * x2.astype(np.float64)).astype(np.float32)
+            return round_wide(x.astype(np.float64) * x2.astype(np.float64))
+        y = round_wide(activation_wide(x, act) * x2.astype(np.float64))
     infinite = np.isinf(x2) & np.isfinite(x) & (x != 0)
-    signed = np.where(np.signbit(x) != np.signbit(x2), -np.inf, np.inf).astype(np.float32)
+    signed = np.where(np.signbit(x) != np.signbit(x2), -np.inf, np.inf)
     return np.where(infinite, signed, y)
+
+
+def output_value(wide, fmt, out_scale=None):
+    """FP32 value of a wide result at the output (section 9.2.2): y_w rounded
+    once, or for FP8 and INT8 the exact y_w x OUT_SCALE rounded once."""
+    wide = np.asarray(wide, dtype=np.float64)
+    with np.errstate(over="ignore", invalid="ignore"):
+        if fmt in (FP8_FMT, INT8):
+            wide = wide * np.float64(np.float32(out_scale))
+        return wide.astype(np.float32)
 
 
 # ============================================================================
@@ -530,8 +544,8 @@ def output_values(case, codes):
 
 def compare_row(case, row_codes, reference, n, fp32_value=None, figures=None, label=""):
     """Errors of one Y row, masked elements required to be zero codes. An FP8
-    or INT8 element is scored on its FP32 value before encoding, which must
-    encode to the written code."""
+    or INT8 element is scored on the FP32 value q that its code encodes, which
+    must encode to the written code."""
     fmt = case.fields["out_fmt"]
     cols = case.cols
     errors = np.zeros(cols)
@@ -541,13 +555,13 @@ def compare_row(case, row_codes, reference, n, fp32_value=None, figures=None, la
     else:
         direct = OPS[case.op] == "REQUANT"
         out_scale = 1.0 if direct else np.float64(np.float32(case.fields["out_scale"]))
+        q = np.asarray(fp32_value[:n], dtype=np.float64)
         with np.errstate(invalid="ignore", over="ignore"):
-            product = (np.asarray(fp32_value[:n], dtype=np.float32) * np.float32(out_scale)).astype(np.float64)
             scaled_reference = reference[:n] * out_scale
-        expected = fp8_from_real(product) if fmt == FP8_FMT else int8_from_real(product)
+        expected = fp8_from_real(q) if fmt == FP8_FMT else int8_from_real(q)
         wrong = int(np.count_nonzero(row_codes[:n] != expected))
-        figures.exact(wrong == 0, f"{label}: {wrong} codes differ from the encoding of y x OUT_SCALE")
-        errors[:n] = ulp_error(product, scaled_reference)
+        figures.exact(wrong == 0, f"{label}: {wrong} codes differ from the encoding of q")
+        errors[:n] = ulp_error(q, scaled_reference)
     errors[n:] = np.where(row_codes[n:] == 0, 0.0, np.inf)
     return errors
 
@@ -615,8 +629,8 @@ def row_codes(y_bytes, row, stride, cols, size):
 
 
 def fp32_values(case, x, row, twin):
-    """FP32 results before encoding: the product itself for REQUANT, the
-    FP32 run of the same case otherwise."""
+    """FP32 values q of FP8 and INT8 codes: the product itself for REQUANT,
+    otherwise the run of the same case in which the model writes q."""
     if OPS[case.op] == "REQUANT":
         k = case.data["chan"] if "chan" in case.data else np.full(case.cols, case.fields["scale"])
         with np.errstate(invalid="ignore", over="ignore"):
@@ -630,14 +644,17 @@ def fp32_values(case, x, row, twin):
 
 
 def check_element_row(case, row, x, n, codes, value, figures, label):
-    """SILU, GELU and MUL against this check's own reading of sections 9.2.4
-    and 9.2.5, to the bit. FP8 and INT8 outputs are checked on the FP32 run
-    of the same case."""
+    """SILU, GELU, DEQUANT and MUL against this check's own reading of
+    sections 9.2.2, 9.2.4 and 9.2.5, to the bit. FP8 and INT8 outputs are
+    checked on the values q that the model writes for the same case."""
     name = OPS[case.op]
     f = case.fields
     x2 = decode(case.data["x2_codes"][row], f["in2_fmt"])[:n] if name == "MUL" else None
-    want = element_result(name, f.get("act", 0), x[:n], x2)
+    k = None
+    if name == "DEQUANT":
+        k = case.data["chan"][:n] if "chan" in case.data else np.full(n, f["scale"])
     fmt = f["out_fmt"]
+    want = output_value(element_wide(name, f.get("act", 0), x[:n], x2, k), fmt, f.get("out_scale"))
     if fmt == FP32:
         want_codes = np.where(np.isnan(want), 0x7FC00000, want.view(np.uint32)).astype(np.uint64)
         wrong = np.flatnonzero(codes[:n] != want_codes)
@@ -647,7 +664,7 @@ def check_element_row(case, row, x, n, codes, value, figures, label):
         want_codes = np.where(np.isnan(want), 0x7FC0, half).astype(np.uint64)
         wrong = np.flatnonzero(codes[:n] != want_codes)
     elif value is None:
-        figures.exact(False, f"{label}: no FP32 run to check to the bit")
+        figures.exact(False, f"{label}: no run of the values q to check to the bit")
         return
     else:
         got = np.asarray(value[:n], dtype=np.float64)
@@ -664,7 +681,7 @@ def check_element_row(case, row, x, n, codes, value, figures, label):
         first = (f", first x = {float(x[i])!r}" + (f", x2 = {float(x2[i])!r}" if x2 is not None else "")
                  + (f": model {int(codes[i]):#x}, expected {int(want_codes[i]):#x}" if fmt in (FP32, BF16_FMT)
                     else f": model {codes[i]!r}, expected {want_codes[i]!r}"))
-    figures.exact(wrong.size == 0, f"{label}: {wrong.size} of {n} results differ from section 9.2.5{first}")
+    figures.exact(wrong.size == 0, f"{label}: {wrong.size} of {n} results differ from sections 9.2.2 and 9.2.5{first}")
 
 
 def check_case(case, legal, bound, ranges, figures, twin=None):
@@ -702,7 +719,7 @@ def check_case(case, legal, bound, ranges, figures, twin=None):
         if name == "SOFTMAX" and n == 1 and np.isfinite(x[0]) and case.fields["out_fmt"] == FP32:
             figures.exact(decode(codes[:1], FP32)[0] == 1.0, f"{label}: one valid element gives "
                           f"{decode(codes[:1], FP32)[0]!r}, not exactly 1")
-        if name in ("SILU", "GELU", "MUL"):
+        if name in ("SILU", "GELU", "MUL", "DEQUANT"):
             check_element_row(case, row, x, n, codes, value, figures, label)
         for stated_row, index, code in case.data.get("stated", []):
             if stated_row == row:
@@ -1570,14 +1587,23 @@ def check_fixed(model, folder, figures):
     return len(pairs)
 
 
-def run_cases(model, folder, cases, name):
+def run_cases(model, folder, cases, name, values=False):
     case_path = pathlib.Path(folder) / f"{name}.bin"
     result_path = pathlib.Path(folder) / f"{name}_out.bin"
     write_cases(case_path, cases)
-    run = subprocess.run([str(model), str(case_path), str(result_path)])
+    run = subprocess.run([str(model)] + (["--values"] if values else []) + [str(case_path), str(result_path)])
     if run.returncode != 0:
         return None
     return read_results(result_path, cases)
+
+
+def value_case(case):
+    """The case with its Y laid out for four bytes per element, for the run in
+    which the model writes the FP32 value q of every FP8 or INT8 code."""
+    twin = make_case(**dict(case.arguments, out_fmt=FP32, out_scale=None))
+    twin.fields["out_fmt"] = case.fields["out_fmt"]
+    twin.fields["out_scale"] = case.fields["out_scale"]
+    return twin
 
 
 def check_chain(model, folder, figures):
@@ -1629,21 +1655,15 @@ def main(argv):
     twins = {}
     for index, case in enumerate(cases):
         if case.expect_legal and OPS[case.op] not in ("REQUANT", "TOPK") and case.fields["out_fmt"] in (FP8_FMT, INT8):
-            arguments = dict(case.arguments, out_fmt=FP32, out_scale=None)
-            twins[index] = make_case(**arguments)
-    twin_list = list(twins.values())
-    cases_run = cases + twin_list
+            twins[index] = value_case(case)
     with tempfile.TemporaryDirectory() as folder:
-        case_path = pathlib.Path(folder) / "cases.bin"
-        result_path = pathlib.Path(folder) / "results.bin"
-        write_cases(case_path, cases_run)
-        run = subprocess.run([str(model), str(case_path), str(result_path)])
-        if run.returncode != 0:
-            print(f"FAIL model run exited with {run.returncode}")
+        results = run_cases(model, folder, cases, "cases")
+        values = run_cases(model, folder, list(twins.values()), "values", values=True)
+        if results is None or values is None:
+            print("FAIL model run exited with an error")
             print("0 passed, 1 failed")
             return 1
-        results = read_results(result_path, cases_run)
-        twin_results = dict(zip(twins, results[len(cases):]))
+        twin_results = dict(zip(twins, values))
         figures = Figures()
         function_worst = check_functions(model, folder, figures)
         converted = check_fixed(model, folder, figures)
@@ -1682,8 +1702,9 @@ def main(argv):
     for name, worst in function_worst.items():
         print(f"{name} against float64: worst {worst:.3f} FP32 ulp, "
               f"{figures.bit_exact.get(name, 0)} inputs checked to the bit")
-    for name in ("SILU", "GELU", "MUL ACT 0", "MUL ACT 1", "MUL ACT 2"):
-        print(f"{name}: {figures.bit_exact.get(name, 0)} results checked to the bit against sections 9.2.4 and 9.2.5")
+    for name in ("SILU", "GELU", "DEQUANT", "MUL ACT 0", "MUL ACT 1", "MUL ACT 2"):
+        print(f"{name}: {figures.bit_exact.get(name, 0)} results checked to the bit against sections 9.2.2, "
+              "9.2.4 and 9.2.5")
     print(f"LayerNorm row of 5,118 ones with a plain FP32 mean: worst {plain_mean_figure():.1f} ulp "
           "(not part of the model)")
     for message in figures.failures:
