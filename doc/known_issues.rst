@@ -367,8 +367,8 @@ The failing test cases and missed targets are listed in the table.
      - Reason
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
-   * - Vector accuracy of FP8 and INT8 outputs scaled up from the FP32 subnormal range
-     - Missed requirement for these inputs. Section 9.2.8 of the interface specification scores an FP8 or INT8 element on ``y (x) OUT_SCALE``, and ``y`` is rounded to FP32 first, subnormals kept. When ``y`` lies in the FP32 subnormal range and OUT_SCALE is large, that rounding is magnified by OUT_SCALE. MUL with ACT 1, ``x = -100``, ``x2 = 2^-11``, INT8 output and OUT_SCALE 2^127 gives ``y = -2^-149`` and a scored value of -2.384e-7 against -3.0905e-7, 37.9 BF16 ulp (48.6 with ``x2 = 1.25 x 2^-11``). MUL with ACT 0 (``x = 2^-75``, ``x2 = 1.4 x 2^-74``) gives 51 ulp, and DEQUANT takes the same path. The figures were worked in exact arithmetic in the design review (design review record, section 17), not measured by a make target, and no test draws such inputs. One rounding of the product with OUT_SCALE included would meet the target and was not adopted in this release.
+   * - Vector accuracy of ROTARY with FP8 and INT8 output scaled up from the FP32 subnormal range
+     - Missed requirement for these inputs. ROTARY forms an FP32 result ``y`` from FP32 products, and its FP8 or INT8 element is scored on ``q = y (x) OUT_SCALE`` (interface specification, sections 9.2.2 and 9.2.8). When ``y`` lies in the FP32 subnormal range and OUT_SCALE is large, the rounding of ``y`` to the subnormal grid is magnified by OUT_SCALE. On the reference model, rows of 256 elements with ``|x_i|`` from 2^-149 to 2^-127, HEAD_DIM 64, a table of cosines and sines and OUT_SCALE from 2^100 to 2^127 gave 91.26 % of 8,192 scored values within 1 BF16 ulp and a worst of 168.7 ulp. The figure comes from a computation run outside the make targets with the cases of ``make test-vec-accuracy``, and the inputs are not drawn by that target, which they would fail. The operators with a wide result (section 9.2.2) round once with OUT_SCALE and meet the target on such inputs (``make test-vec-accuracy``). ADD is exact in the subnormal range and is not affected.
    * - ``vector_softmax_edges_seed164`` (test-pu-known), ``vector_softmax_reset`` (test-pu-layout)
      - ``vector_softmax_edges`` run with the stimulus of position 163 of the PU case list instead of its own (162), which it took while a new case stood ahead of it. Row 2 of the edge fill has every logit -inf, so it is fully masked, and the item has FP8 E4M3 output with a negative OUT_SCALE. The design writes 0x00 in every element of that row, as section 9.2.5 of the interface specification defines a fully masked row (+0 in OUT_FMT whatever OUT_SCALE). The reference model multiplies the +0 by OUT_SCALE and gives -0, code 0x80, so the model is at fault. The case is kept as a case of its own, and ``vector_softmax_edges`` keeps its own stimulus and passes. The regression run of this release found the same fault in ``vector_softmax_reset`` on the 8x8 layout configuration of the PU testbench, where its item 5 gives +0 in row 2 of the ``after3`` variant where the model gives 0x80, on the RTL before this release's changes (test plan, section 2.2). It passes at D = 32.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)

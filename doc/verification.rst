@@ -606,8 +606,8 @@ Section 8.4 says which of them ``make coverage`` counts.
      - Poison from the middle of a passed-on block, and ``ended_o`` timing at the commit
      - ``allgather_poison_mid_block``, ``collective_ended_timing`` (test-top, test-top-full). Both see the case only through results, records and link-poison reports
    * - CP41
-     - Vector rows fully masked and with one valid element, logits near the FP32 limit and infinite, large logits whose FP32 step exceeds the EXP range (single logits, pairs and rows from 2^20 to 2^120 at SCALE 0.1, 1/sqrt(128) and 0.7), masked TOPK experts, NaN softmax states of two encodings, subnormal inputs and exponentials, FP8 E4M3 at and past 448, INT8 saturation, FP8 and INT8 outputs on a rounding tie after the FP32 product, norm rows at the ends of the range of the accuracy target, and rows outside it. Activations of SILU, GELU and MUL with ACT 1 and 2 that are subnormal or below the FP32 range, at the clamps of EXP and EXPW, times large, tiny and infinite X2
-     - test-vec-accuracy on the reference model, the masked TOPK experts also at the top-k unit (test-vec-topk), ``vector_edge_inputs`` (test-top, listed as failing until the VECTOR RTL is merged) and ``vector_mul_act_underflow`` (test-top, listed as failing until the RTL of the wide activations is merged)
+     - Vector rows fully masked and with one valid element, logits near the FP32 limit and infinite, large logits whose FP32 step exceeds the EXP range (single logits, pairs and rows from 2^20 to 2^120 at SCALE 0.1, 1/sqrt(128) and 0.7), masked TOPK experts, NaN softmax states of two encodings, subnormal inputs and exponentials, FP8 E4M3 at and past 448, INT8 saturation, FP8 and INT8 outputs on a rounding tie after the FP32 product, norm rows at the ends of the range of the accuracy target, and rows outside it. Activations of SILU, GELU and MUL with ACT 1 and 2 that are subnormal or below the FP32 range, at the clamps of EXP and EXPW, times large, tiny and infinite X2. Wide results below the FP32 range: RMSNORM products ``x_i (x)w g`` in the subnormal range times ``P[i]`` up to 2^127, and FP8 and INT8 outputs at OUT_SCALE from 2^100 to 2^127 of results in the FP32 subnormal range
+     - test-vec-accuracy on the reference model, the masked TOPK experts also at the top-k unit (test-vec-topk), ``vector_edge_inputs`` (test-top, listed as failing until the VECTOR RTL is merged) and ``vector_mul_act_underflow`` (test-top)
    * - CP42
      - The LayerNorm row of 5,118 ones, one ``1 + 2^-7`` and one ``1 - 2^-8``, and rotary products that nearly or exactly cancel
      - test-vec-accuracy on the reference model, ``vector_edge_inputs`` (test-top, listed as failing until the VECTOR RTL is merged)
@@ -741,7 +741,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - NumPy and ml-dtypes check of the model's FP8 decoding and encoding, of its GEMM results, and of its REDUCE sums and conversions, BROADCAST and SHIFT placement and collective bounds. It also runs the decoder layer of ``decoder_layer`` (section 5.5) through the model and checks every GEMM of it bit for bit against a NumPy epilogue and every VECTOR step against the float64 operator on that step's own inputs, with the accuracy target of section 9.2.8 of the interface specification (1 BF16 ulp on 99.9 % of elements, 2 on all)
    * - test-vec-accuracy
      - Reference model of the vector operators
-     - Every VECTOR operator of the model is compared with the operator computed in float64 with NumPy and ml-dtypes, on random rows from fixed seeds and the edge cases of CP41 and CP42, against the accuracy target of the interface specification (section 9.2.8) within its stated input range. FP8 and INT8 outputs are scored on the FP32 value ``q`` that each code encodes (section 9.2.2), taken from a second run of the same case in which the model writes ``q`` in place of the code (``gn_vec_run --values``) and computed directly for REQUANT, and each code must equal the encoding of that value. Rows outside the range are scored against the values that section 9.2.6 gives and reported as their own line. TOPK indices, the SOFTMAX_BLOCK maximum pair and NaN state words, and the 1.0 of a single softmax element or selected expert must match exactly. Chains of SOFTMAX_BLOCK steps over rows of 300 to 4,096 logits, at magnitudes up to 10^30, are rebuilt from the written outputs and states and compared with the softmax of the row. The compute time of one attention block, SOFTMAX_BLOCK on 8 rows of 256 FP32 scores, is checked against the 512-cycle window of section 12.2. EXP, RECIP and RSQRT are swept over their ranges against float64, with the special values of section 9.2.4 checked exactly and the worst FP32 ulp printed, and every swept input of all three functions must equal, to the bit, the check's own NumPy reading of the fixed-point steps of section 9.2.4. Every element of the SILU, GELU, DEQUANT and MUL cases must equal, to the bit, the check's own reading of EXPW, SIGMOIDW, the wide activations, the wide product and its one rounding at the output (sections 9.2.2, 9.2.4 and 9.2.5), on the values ``q`` for FP8 and INT8 outputs. Their float64 reference is the logistic form ``x sigma(t)`` of section 9.2.8, with the infinity of the real product for an infinite X2. MUL with ACT 1 and 2, SILU and GELU are drawn where the activation is subnormal or below the FP32 range times X2 up to the FP32 maximum (among them the pairs x = -131.75 and -13 with X2 = 0x7F7FFFFF), where the product is subnormal, at arguments near -128 and -256, near the FP32 maximum and with infinite X2, to FP32 and BF16. Products beyond the FP32 range are scored outside the range against infinity, and SILU at 0xC2CA469B must give -860 x 2^-149. ``POLY`` is evaluated for every segment and every ``t`` and must lie in the range that section 9.2.4 states. The fixed-to-FP32 converter is checked against exact rounding on 64-bit lane values around ±2^51 and the ends of the lane. The model's legality decision is checked on 21 illegal bodies and two legal edges, its cycle bound against a separate Python reading of section 12.2 on every legal case, and the committed special-function tables against their generator
+     - Every VECTOR operator of the model is compared with the operator computed in float64 with NumPy and ml-dtypes, on random rows from fixed seeds and the edge cases of CP41 and CP42, against the accuracy target of the interface specification (section 9.2.8) within its stated input range. FP8 and INT8 outputs are scored on the FP32 value ``q`` that each code encodes (section 9.2.2), taken from a second run of the same case in which the model writes ``q`` in place of the code (``gn_vec_run --values``) and computed directly for REQUANT, and each code must equal the encoding of that value. Rows outside the range are scored against the values that section 9.2.6 gives and reported as their own line. TOPK indices, the SOFTMAX_BLOCK maximum pair and NaN state words, and the 1.0 of a single softmax element or selected expert must match exactly. Chains of SOFTMAX_BLOCK steps over rows of 300 to 4,096 logits, at magnitudes up to 10^30, are rebuilt from the written outputs and states and compared with the softmax of the row. The compute time of one attention block, SOFTMAX_BLOCK on 8 rows of 256 FP32 scores, is checked against the 512-cycle window of section 12.2. EXP, RECIP and RSQRT are swept over their ranges against float64, with the special values of section 9.2.4 checked exactly and the worst FP32 ulp printed, and every swept input of all three functions must equal, to the bit, the check's own NumPy reading of the fixed-point steps of section 9.2.4. Every element of the SILU, GELU, DEQUANT and MUL cases must equal, to the bit, the check's own reading of EXPW, SIGMOIDW, the wide activations, the wide product and its one rounding at the output (sections 9.2.2, 9.2.4 and 9.2.5), on the values ``q`` for FP8 and INT8 outputs. Their float64 reference is the logistic form ``x sigma(t)`` of section 9.2.8, with the infinity of the real product for an infinite X2. MUL with ACT 1 and 2, SILU and GELU are drawn where the activation is subnormal or below the FP32 range times X2 up to the FP32 maximum (among them the pairs x = -131.75 and -13 with X2 = 0x7F7FFFFF), where the product is subnormal, at arguments near -128 and -256, near the FP32 maximum and with infinite X2, to FP32 and BF16. Products beyond the FP32 range are scored outside the range against infinity, and SILU at 0xC2CA469B must give -860 x 2^-149. RMSNORM is drawn on the row of section 9.2.6 with ``x_i = i x 2^-149`` and ``P[i] = 2^127``, whose every FP32 output must equal the check's own reading of the two wide products, and on rows of 63 subnormal ``x_i`` (half of them with at most 12 significant bits) after one normal ``x_0`` that sets ``g``, with ``P[i]`` from 2^100 to 2^127, to FP32 and BF16. RMSNORM, MUL with every ACT, DEQUANT with and without CHAN_EN, SILU, GELU and SOFTMAX are drawn with FP8 and INT8 output at OUT_SCALE from 2^100 to 1.75 x 2^127 where the result lies in the FP32 subnormal range or below it. ``POLY`` is evaluated for every segment and every ``t`` and must lie in the range that section 9.2.4 states. The fixed-to-FP32 converter is checked against exact rounding on 64-bit lane values around ±2^51 and the ends of the lane. The model's legality decision is checked on 21 illegal bodies and two legal edges, its cycle bound against a separate Python reading of section 12.2 on every legal case, and the committed special-function tables against their generator
 
 4.1 Collective control tests
 ----------------------------

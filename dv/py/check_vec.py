@@ -1070,6 +1070,7 @@ def edge_cases():
     cases.append(make_case("ADD", "INT8 output", representable(rng.standard_normal((1, 300)) * 100, FP32),
                            x2_values=rng.standard_normal((1, 300)) * 60, out_fmt=INT8, out_scale=0.5))
     cases += large_logit_cases() + encoding_cases() + masked_expert_cases() + range_end_cases() + activation_cases()
+    cases += wide_result_cases()
     return cases
 
 
@@ -1227,6 +1228,84 @@ def activation_cases():
                      .view(np.float32).astype(np.float64))
     case.data["stated"] = [(0, 0, 0x8000035C)]
     cases.append(case)
+    return cases
+
+
+def log_uniform(rng, low, high, count):
+    """FP32 values 2^u with u uniform from low to high, of random sign."""
+    return representable(np.exp2(rng.uniform(low, high, count)) * rng.choice([-1, 1], count), FP32)
+
+
+def wide_result_cases():
+    """Results whose products lie below the FP32 range: the RMSNORM row of the
+    edge-case table, subnormal products x_i (x)w g with few significant bits
+    times large P[i], and FP8 and INT8 outputs at OUT_SCALE from 2^100 to
+    2^127 of results in the FP32 subnormal range."""
+    cases = []
+    rng = np.random.default_rng(2149)
+
+    # the row of section 9.2.6, every element stated from the check's own RSQRT
+    x = np.array([1.5] + [i * 2.0 ** -149 for i in range(1, 16)])
+    gain = np.array([1.0] + [2.0 ** 127] * 15)
+    eps = np.float32(2.0 ** -20)
+    g = sfu_rsqrt(fma32(np.float32(2.25), sfu_recip(np.float32(16)), eps))
+    y = output_value(round_wide(round_wide(x * np.float64(g)) * gain), FP32)
+    for out, name in ((FP32, "FP32"), (BF16_FMT, "BF16")):
+        case = make_case("RMSNORM", f"products below the FP32 range, {name} output", x, out_fmt=out, eps=eps,
+                         gain=gain)
+        if out == FP32:
+            case.data["stated"] = [(0, i, f32_bits(y[i])) for i in range(16)]
+        cases.append(case)
+
+    # Rows of 63 subnormal x after one normal x_0 that sets g, with P[i] from
+    # 2^100 to 2^127. Half the x are multiples of 2^-149 up to 2^12 x 2^-149.
+    rows = 6
+    few = rng.integers(1, 2 ** 12, (rows, 63)) * 2.0 ** -149 * rng.choice([-1, 1], (rows, 63))
+    full = log_uniform(rng, -149, -127, rows * 63).reshape(rows, 63)
+    tiny = np.where(rng.random((rows, 63)) < 0.5, few, full)
+    first = np.array([[0.75], [3.0], [20.0], [0.05], [-1.5], [200.0]])
+    x = representable(np.concatenate([first, tiny], axis=1), FP32)
+    gain = np.concatenate([[1.0], rng.uniform(1, 1.99, 63) * np.exp2(rng.integers(100, 128, 63))])
+    gain = representable(gain * np.concatenate([[1], rng.choice([-1, 1], 63)]), FP32)
+    for eps, text in ((2.0 ** -20, "2^-20"), (1e-5, "1e-5"), (0.37, "0.37")):
+        for out, name in ((FP32, "FP32"), (BF16_FMT, "BF16")):
+            cases.append(make_case("RMSNORM", f"subnormal products, large P, EPS {text}, {name} output", x,
+                                   out_fmt=out, eps=eps, gain=gain))
+
+    # FP8 and INT8 outputs of results in the FP32 subnormal range
+    scales = [2.0 ** 100, 2.0 ** 113, 1.5 * 2.0 ** 120, 2.0 ** 127, 1.75 * 2.0 ** 127]
+    count = 256
+    inputs = {}
+    # P[0] takes the normal x_0 that sets g below the FP32 range as well
+    x = representable(np.concatenate([[1.0], log_uniform(rng, -149, -130, count - 1)]), FP32)
+    gain = np.concatenate([[2.0 ** -135], rng.uniform(0.25, 2, count - 1) * rng.choice([-1, 1], count - 1)])
+    inputs[("RMSNORM", "")] = dict(x_values=x, eps=1e-5, gain=representable(gain, FP32))
+    # products aimed off the subnormal grid, which an FP32 target would lie on
+    x = log_uniform(rng, -80, -60, count)
+    target = np.exp2(rng.uniform(-150, -126, count))
+    inputs[("MUL", "ACT 0, ")] = dict(x_values=x, x2_values=representable(target / np.abs(x), FP32), act=0)
+    for act, low in ((1, -60), (2, -9)):
+        x = representable(np.concatenate([rng.uniform(low, -1, count // 2), rng.uniform(-1, 1, count // 4),
+                                          rng.uniform(1, 50, count // 4)]), FP32)
+        activation = silu64(x) if act == 1 else gelu64(x)
+        target = np.exp2(rng.uniform(-150, -126, count)) * rng.choice([-1, 1], count)
+        x2 = representable(target / np.abs(activation), FP32)
+        inputs[("MUL", f"ACT {act}, ")] = dict(x_values=x, x2_values=x2, act=act)
+    x = log_uniform(rng, -70, -60, count)
+    inputs[("DEQUANT", "")] = dict(x_values=x, scale=float(np.float32(1.37 * 2.0 ** -72)))
+    inputs[("DEQUANT", "CHAN_EN, ")] = dict(x_values=x, chan=log_uniform(rng, -82, -68, count))
+    inputs[("SILU", "")] = dict(x_values=representable(rng.uniform(-110, -96, count), FP32))
+    inputs[("GELU", "")] = dict(x_values=representable(rng.uniform(-10.9, -9.9, count), FP32))
+    logits = np.concatenate([[0.0, -0.5, -1.25], rng.uniform(-103, -87, count - 3)])
+    inputs[("SOFTMAX", "")] = dict(x_values=representable(logits, FP32), scale=1.0)
+    inputs[("SOFTMAX", "SCALE 0.5, ")] = dict(x_values=representable(2 * logits, FP32), scale=0.5)
+    index = 0
+    for (op, label), arguments in inputs.items():
+        for out, name in ((FP8_FMT, "FP8"), (INT8, "INT8")):
+            scale = scales[index % len(scales)]
+            index += 1
+            cases.append(make_case(op, f"{label}results in the FP32 subnormal range, {name} output at "
+                                   f"OUT_SCALE {scale:.4g}", out_fmt=out, out_scale=scale, **arguments))
     return cases
 
 
