@@ -351,7 +351,7 @@ double vec_exp_wide(float x) {
   if (x > 128.0f) {
     return std::numeric_limits<double>::infinity();
   }
-  if (x <= -256.0f) {
+  if (x <= -288.0f) {
     return 0.0;
   }
   int64_t     n;
@@ -1084,7 +1084,7 @@ void vector_execute(const VectorBody& body, SparseMemory& memory, bool values) {
             case VecOp::kGelu: y[i] = vec_gelu_wide(x[i]); break;
             case VecOp::kDequant: y[i] = vec_mul_wide(x[i], k); break;
             case VecOp::kRequant: y[i] = fp32_mul(x[i], k); break;
-            case VecOp::kAdd: y[i] = x[i] + x2[i]; break;
+            case VecOp::kAdd: y[i] = fma_wide(x[i], 1.0, x2[i]); break;
             default: y[i] = vec_mul_element(x[i], x2[i], body.act); break;
           }
         }
@@ -1092,7 +1092,7 @@ void vector_execute(const VectorBody& body, SparseMemory& memory, bool values) {
       }
     }
 
-    // ADD, ROTARY and REQUANT hold FP32 results, which the wide conversion
+    // ROTARY and REQUANT hold FP32 results, which the wide conversion
     // rounds as step 4 of the GEMM epilogue does
     for (uint32_t i = 0; i < cols; i++) {
       const bool requant = body.op == VecOp::kRequant;

@@ -83,9 +83,9 @@ def fraction_of(m):
 
 
 def exp_parts(x):
-    """fix(POLY) and n of EXP steps 2 to 4 for |x| below 256, others as 0."""
+    """fix(POLY) and n of EXP steps 2 to 4 for |x| below 512, others as 0."""
     x = np.asarray(x, dtype=np.float32)
-    finite = np.where(np.abs(x) < 256, x, 0).astype(np.float64)
+    finite = np.where(np.abs(x) < 512, x, 0).astype(np.float64)
     m, e = np.frexp(np.abs(finite))
     significand = (m * 2.0 ** 24).astype(np.int64)
     shift = 32 - e
@@ -184,7 +184,7 @@ def exp_wide(x):
     x = np.asarray(x, dtype=np.float32)
     v, n = exp_parts(x)
     y = np.ldexp(v.astype(np.float64), n)
-    y = np.where(x > 128, np.inf, np.where(x <= -256, 0.0, y))
+    y = np.where(x > 128, np.inf, np.where(x <= -288, 0.0, y))
     return np.where(np.isnan(x), np.nan, y)
 
 
@@ -209,11 +209,24 @@ def activation_wide(x, act):
     return np.where(x == -np.inf, -0.0, f)
 
 
+def sum_wide(a, b):
+    """Exact a + b of FP32 values to 24 significant bits. The float64 sum and
+    its residual are scaled to the FP32 range, where the rounding of the pair
+    is that of fp32_of_pair."""
+    high, low = two_sum(np.asarray(a, dtype=np.float64), np.asarray(b, dtype=np.float64))
+    finite = np.isfinite(high) & (high != 0)
+    _, e = np.frexp(np.where(finite, high, 1.0))
+    rounded = fp32_of_pair(np.ldexp(np.where(finite, high, 1.0), -e), np.ldexp(np.where(finite, low, 0.0), -e))
+    return np.where(finite, np.ldexp(rounded.astype(np.float64), e), high)
+
+
 def element_wide(name, act, x, x2=None, k=None):
-    """Wide result y_w of SILU, GELU, DEQUANT (k the scales) or MUL by
+    """Wide result y_w of SILU, GELU, DEQUANT (k the scales), ADD or MUL by
     section 9.2.5."""
     x = np.asarray(x, dtype=np.float32)
     with np.errstate(over="ignore", invalid="ignore"):
+        if name == "ADD":
+            return sum_wide(x, np.asarray(x2, dtype=np.float32))
         if name in ("SILU", "GELU"):
             return activation_wide(x, 1 if name == "SILU" else 2)
         if name == "DEQUANT":
@@ -644,12 +657,12 @@ def fp32_values(case, x, row, twin):
 
 
 def check_element_row(case, row, x, n, codes, value, figures, label):
-    """SILU, GELU, DEQUANT and MUL against this check's own reading of
+    """SILU, GELU, DEQUANT, ADD and MUL against this check's own reading of
     sections 9.2.2, 9.2.4 and 9.2.5, to the bit. FP8 and INT8 outputs are
     checked on the values q that the model writes for the same case."""
     name = OPS[case.op]
     f = case.fields
-    x2 = decode(case.data["x2_codes"][row], f["in2_fmt"])[:n] if name == "MUL" else None
+    x2 = decode(case.data["x2_codes"][row], f["in2_fmt"])[:n] if name in ("ADD", "MUL") else None
     k = None
     if name == "DEQUANT":
         k = case.data["chan"][:n] if "chan" in case.data else np.full(n, f["scale"])
@@ -719,7 +732,7 @@ def check_case(case, legal, bound, ranges, figures, twin=None):
         if name == "SOFTMAX" and n == 1 and np.isfinite(x[0]) and case.fields["out_fmt"] == FP32:
             figures.exact(decode(codes[:1], FP32)[0] == 1.0, f"{label}: one valid element gives "
                           f"{decode(codes[:1], FP32)[0]!r}, not exactly 1")
-        if name in ("SILU", "GELU", "MUL", "DEQUANT"):
+        if name in ("SILU", "GELU", "ADD", "MUL", "DEQUANT"):
             check_element_row(case, row, x, n, codes, value, figures, label)
         for stated_row, index, code in case.data.get("stated", []):
             if stated_row == row:
@@ -1069,6 +1082,15 @@ def edge_cases():
                            out_fmt=FP8_FMT, out_scale=1.0))
     cases.append(make_case("ADD", "INT8 output", representable(rng.standard_normal((1, 300)) * 100, FP32),
                            x2_values=rng.standard_normal((1, 300)) * 60, out_fmt=INT8, out_scale=0.5))
+
+    # sums beyond the FP32 range that a small OUT_SCALE brings back
+    big = representable(np.ldexp(rng.uniform(1, 2, (1, 200)), rng.integers(126, 128, (1, 200))), FP32)
+    big[0, :4] = [FLT_MAX, FLT_MAX, -FLT_MAX, 2.0 ** 127]
+    partner = representable(big * rng.uniform(0.5, 1, big.shape), FP32)
+    partner[0, :4] = [FLT_MAX, 2.0 ** 104, -FLT_MAX, 2.0 ** 127]
+    for fmt, out_scale in ((FP8_FMT, 2.0 ** -121), (INT8, 2.0 ** -122), (FP8_FMT, 0.5)):
+        cases.append(make_case("ADD", f"sums beyond the FP32 range, OUT_SCALE {out_scale!r}", big, x2_values=partner,
+                               out_fmt=fmt, out_scale=out_scale))
     cases += large_logit_cases() + encoding_cases() + masked_expert_cases() + range_end_cases() + activation_cases()
     cases += wide_result_cases()
     return cases
@@ -1781,9 +1803,10 @@ def main(argv):
     for name, worst in function_worst.items():
         print(f"{name} against float64: worst {worst:.3f} FP32 ulp, "
               f"{figures.bit_exact.get(name, 0)} inputs checked to the bit")
-    for name in ("SILU", "GELU", "DEQUANT", "MUL ACT 0", "MUL ACT 1", "MUL ACT 2"):
+    for name in ("SILU", "GELU", "DEQUANT", "ADD", "MUL ACT 0", "MUL ACT 1", "MUL ACT 2"):
         print(f"{name}: {figures.bit_exact.get(name, 0)} results checked to the bit against sections 9.2.2, "
               "9.2.4 and 9.2.5")
+        figures.exact(figures.bit_exact.get(name, 0) > 0, f"{name}: no result was checked to the bit")
     print(f"LayerNorm row of 5,118 ones with a plain FP32 mean: worst {plain_mean_figure():.1f} ulp "
           "(not part of the model)")
     for message in figures.failures:
