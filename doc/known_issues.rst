@@ -322,7 +322,7 @@ The checks below are missing or limited in this release.
    * - Review findings without a covering test
      - The rows marked "test not yet written" in the design review record belong to features that are not built. In the vector review, finding 8 is covered only by the synthesis of one special-function unit and the RSQRT unit before placement, not of the vector core, and the top-level parts of findings 2, 7 and 12 (the attention target, MOE with a masked expert and the HBM byte counters) wait for the ATTENTION, MOE and VECTOR RTL.
    * - Bit exactness of the vector model is checked independently only in part
-     - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values before encoding, and the NaN state encodings. The check's own NumPy reading of sections 9.2.4 and 9.2.5 is compared with the model to the bit for EXP, RECIP and RSQRT on about 660,000 inputs each, and for SILU, GELU and MUL with every ACT on every element of their cases (``make test-vec-accuracy``). The special-function unit RTL agrees with the model's EXP, RECIP and RSQRT (``make test-vec-sfu``). No second bit-exact implementation of the row operators, ROTARY, DEQUANT, REQUANT and ADD exists.
+     - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values ``q`` that the model encodes, and the NaN state encodings. The check's own NumPy reading of sections 9.2.2, 9.2.4 and 9.2.5 is compared with the model to the bit for EXP, RECIP and RSQRT on about 660,000 inputs each, and for SILU, GELU, DEQUANT and MUL with every ACT on every element of their cases (``make test-vec-accuracy``). The special-function unit RTL agrees with the model's EXP, RECIP and RSQRT (``make test-vec-sfu``). No second bit-exact implementation of the row operators, ROTARY, REQUANT and ADD exists, so the wide results of SOFTMAX, SOFTMAX_BLOCK, RMSNORM and LAYERNORM are checked against float64 only.
    * - Vector legality is checked on a sample
      - The check offers the model 21 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
    * - Attention review tests
@@ -368,7 +368,7 @@ The failing test cases and missed targets are listed in the table.
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
    * - Vector accuracy of ROTARY with FP8 and INT8 outputs far from the FP32 range
-     - Missed requirement for these inputs. ROTARY keeps the FP32 products of ``dp`` (interface specification, section 9.2.5) and scales its FP32 result by OUT_SCALE, so a product in the FP32 subnormal range is rounded to the grid of 2^-149 before a large OUT_SCALE magnifies it, and a result that overflows FP32 stays infinite under a small one. ``a`` = 0x00000001, ``c_j`` = 0x3EFF0000 and ``b`` = +0 with OUT_SCALE 0x7F7FFFFF give +0 against 2.375e-7 (255 BF16 ulp), ``a = 3 x 2^-149`` with ``c_j`` = 0x3F3504F3 and OUT_SCALE 2^120 gives 7.8 ulp, and ``a = b`` = 0x7F61B1E6 with ``c_j = s_j`` = 0x3F3504F3 gives +inf where OUT_SCALE 0.5 brings the upper output back to 2.12e38. FP32 and BF16 outputs meet the target. The figures were worked in exact arithmetic in the design review (design review record, section 18) and are not measured by a make target. A wide form of ``dp`` was not built in this release.
+     - Missed requirement for these inputs. ROTARY keeps the FP32 products of ``dp`` (interface specification, section 9.2.5) and scales its FP32 result by OUT_SCALE, so a product in the FP32 subnormal range is rounded to the grid of 2^-149 before a large OUT_SCALE magnifies it, and a result that overflows FP32 stays infinite under a small one. ``a`` = 0x00000001, ``c_j`` = 0x3EFF0000 and ``b`` = +0 with OUT_SCALE 0x7F7FFFFF give +0 against 2.375e-7 (255 BF16 ulp), ``a = 3 x 2^-149`` with ``c_j`` = 0x3F3504F3 and OUT_SCALE 2^120 gives 7.8 ulp, and ``a = b`` = 0x7F61B1E6 with ``c_j = s_j`` = 0x3F3504F3 gives +inf where OUT_SCALE 0.5 brings the upper output back to 2.12e38. FP32 and BF16 outputs meet the target. These three figures were worked in exact arithmetic in the design review (design review record, section 18). On the reference model, rows of 256 elements with ``|x_i|`` from 2^-149 to 2^-127, HEAD_DIM 64, a table of cosines and sines and OUT_SCALE from 2^100 to 2^127 gave 91.26 % of 8,192 scored values within 1 BF16 ulp and a worst of 168.7 ulp, from a computation run outside the make targets with the cases of ``make test-vec-accuracy``. ``make test-vec-accuracy`` does not draw these inputs, which it would fail. A wide form of ``dp`` was not built in this release.
    * - ``vector_softmax_edges_seed164`` (test-pu-known), ``vector_softmax_reset`` (test-pu-layout)
      - ``vector_softmax_edges`` run with the stimulus of position 163 of the PU case list instead of its own (162), which it took while a new case stood ahead of it. Row 2 of the edge fill has every logit -inf, so it is fully masked, and the item has FP8 E4M3 output with a negative OUT_SCALE. The design writes 0x00 in every element of that row, as section 9.2.5 of the interface specification defines a fully masked row (+0 in OUT_FMT whatever OUT_SCALE). The reference model multiplies the +0 by OUT_SCALE and gives -0, code 0x80, so the model is at fault. The case is kept as a case of its own, and ``vector_softmax_edges`` keeps its own stimulus and passes. The regression run of this release found the same fault in ``vector_softmax_reset`` on the 8x8 layout configuration of the PU testbench, where its item 5 gives +0 in row 2 of the ``after3`` variant where the model gives 0x80, on the RTL before this release's changes (test plan, section 2.2). It passes at D = 32.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)

@@ -83,9 +83,9 @@ def fraction_of(m):
 
 
 def exp_parts(x):
-    """fix(POLY) and n of EXP steps 2 to 4 for |x| below 256, others as 0."""
+    """fix(POLY) and n of EXP steps 2 to 4 for |x| below 512, others as 0."""
     x = np.asarray(x, dtype=np.float32)
-    finite = np.where(np.abs(x) < 256, x, 0).astype(np.float64)
+    finite = np.where(np.abs(x) < 512, x, 0).astype(np.float64)
     m, e = np.frexp(np.abs(finite))
     significand = (m * 2.0 ** 24).astype(np.int64)
     shift = 32 - e
@@ -135,11 +135,12 @@ def sfu_rsqrt(x):
 
 
 # ============================================================================
-# Wide activations of section 9.2.4, bit exact
+# Wide values of sections 9.2.2 and 9.2.4, bit exact
 # ============================================================================
 
-# A wide value is held as a float64, which is exact for 24 significant bits
-# down to 2^-371, and a product of two wide or FP32 values is exact in it.
+# A wide value is held as a float64, which keeps 24 significant bits at every
+# exponent that the operators reach (down to about 2^-670 with OUT_SCALE), and
+# a product of two wide or FP32 values is exact in it.
 
 def round_wide(value):
     """Exact float64 values to 24 significant bits, ties to even. Each value is
@@ -183,7 +184,7 @@ def exp_wide(x):
     x = np.asarray(x, dtype=np.float32)
     v, n = exp_parts(x)
     y = np.ldexp(v.astype(np.float64), n)
-    y = np.where(x > 128, np.inf, np.where(x <= -256, 0.0, y))
+    y = np.where(x > 128, np.inf, np.where(x <= -288, 0.0, y))
     return np.where(np.isnan(x), np.nan, y)
 
 
@@ -208,19 +209,45 @@ def activation_wide(x, act):
     return np.where(x == -np.inf, -0.0, f)
 
 
-def element_result(name, act, x, x2=None):
-    """FP32 result y of SILU, GELU or MUL by section 9.2.5."""
+def sum_wide(a, b):
+    """Exact a + b of FP32 values to 24 significant bits. The float64 sum and
+    its residual are scaled to the FP32 range, where the rounding of the pair
+    is that of fp32_of_pair."""
+    high, low = two_sum(np.asarray(a, dtype=np.float64), np.asarray(b, dtype=np.float64))
+    finite = np.isfinite(high) & (high != 0)
+    _, e = np.frexp(np.where(finite, high, 1.0))
+    rounded = fp32_of_pair(np.ldexp(np.where(finite, high, 1.0), -e), np.ldexp(np.where(finite, low, 0.0), -e))
+    return np.where(finite, np.ldexp(rounded.astype(np.float64), e), high)
+
+
+def element_wide(name, act, x, x2=None, k=None):
+    """Wide result y_w of SILU, GELU, DEQUANT (k the scales), ADD or MUL by
+    section 9.2.5."""
     x = np.asarray(x, dtype=np.float32)
     with np.errstate(over="ignore", invalid="ignore"):
+        if name == "ADD":
+            return sum_wide(x, np.asarray(x2, dtype=np.float32))
         if name in ("SILU", "GELU"):
-            return activation_wide(x, 1 if name == "SILU" else 2).astype(np.float32)
+            return activation_wide(x, 1 if name == "SILU" else 2)
+        if name == "DEQUANT":
+            return round_wide(x.astype(np.float64) * np.asarray(k, dtype=np.float32).astype(np.float64))
         x2 = np.asarray(x2, dtype=np.float32)
         if act == 0:
-            return x * x2
-        y = (activation_wide(x, act) * x2.astype(np.float64)).astype(np.float32)
+            return round_wide(x.astype(np.float64) * x2.astype(np.float64))
+        y = round_wide(activation_wide(x, act) * x2.astype(np.float64))
     infinite = np.isinf(x2) & np.isfinite(x) & (x != 0)
-    signed = np.where(np.signbit(x) != np.signbit(x2), -np.inf, np.inf).astype(np.float32)
+    signed = np.where(np.signbit(x) != np.signbit(x2), -np.inf, np.inf)
     return np.where(infinite, signed, y)
+
+
+def output_value(wide, fmt, out_scale=None):
+    """FP32 value of a wide result at the output (section 9.2.2): y_w rounded
+    once, or for FP8 and INT8 the exact y_w x OUT_SCALE rounded once."""
+    wide = np.asarray(wide, dtype=np.float64)
+    with np.errstate(over="ignore", invalid="ignore"):
+        if fmt in (FP8_FMT, INT8):
+            wide = wide * np.float64(np.float32(out_scale))
+        return wide.astype(np.float32)
 
 
 # ============================================================================
@@ -530,8 +557,8 @@ def output_values(case, codes):
 
 def compare_row(case, row_codes, reference, n, fp32_value=None, figures=None, label=""):
     """Errors of one Y row, masked elements required to be zero codes. An FP8
-    or INT8 element is scored on its FP32 value before encoding, which must
-    encode to the written code."""
+    or INT8 element is scored on the FP32 value q that its code encodes, which
+    must encode to the written code."""
     fmt = case.fields["out_fmt"]
     cols = case.cols
     errors = np.zeros(cols)
@@ -541,13 +568,13 @@ def compare_row(case, row_codes, reference, n, fp32_value=None, figures=None, la
     else:
         direct = OPS[case.op] == "REQUANT"
         out_scale = 1.0 if direct else np.float64(np.float32(case.fields["out_scale"]))
+        q = np.asarray(fp32_value[:n], dtype=np.float64)
         with np.errstate(invalid="ignore", over="ignore"):
-            product = (np.asarray(fp32_value[:n], dtype=np.float32) * np.float32(out_scale)).astype(np.float64)
             scaled_reference = reference[:n] * out_scale
-        expected = fp8_from_real(product) if fmt == FP8_FMT else int8_from_real(product)
+        expected = fp8_from_real(q) if fmt == FP8_FMT else int8_from_real(q)
         wrong = int(np.count_nonzero(row_codes[:n] != expected))
-        figures.exact(wrong == 0, f"{label}: {wrong} codes differ from the encoding of y x OUT_SCALE")
-        errors[:n] = ulp_error(product, scaled_reference)
+        figures.exact(wrong == 0, f"{label}: {wrong} codes differ from the encoding of q")
+        errors[:n] = ulp_error(q, scaled_reference)
     errors[n:] = np.where(row_codes[n:] == 0, 0.0, np.inf)
     return errors
 
@@ -615,8 +642,8 @@ def row_codes(y_bytes, row, stride, cols, size):
 
 
 def fp32_values(case, x, row, twin):
-    """FP32 results before encoding: the product itself for REQUANT, the
-    FP32 run of the same case otherwise."""
+    """FP32 values q of FP8 and INT8 codes: the product itself for REQUANT,
+    otherwise the run of the same case in which the model writes q."""
     if OPS[case.op] == "REQUANT":
         k = case.data["chan"] if "chan" in case.data else np.full(case.cols, case.fields["scale"])
         with np.errstate(invalid="ignore", over="ignore"):
@@ -630,14 +657,17 @@ def fp32_values(case, x, row, twin):
 
 
 def check_element_row(case, row, x, n, codes, value, figures, label):
-    """SILU, GELU and MUL against this check's own reading of sections 9.2.4
-    and 9.2.5, to the bit. FP8 and INT8 outputs are checked on the FP32 run
-    of the same case."""
+    """SILU, GELU, DEQUANT, ADD and MUL against this check's own reading of
+    sections 9.2.2, 9.2.4 and 9.2.5, to the bit. FP8 and INT8 outputs are
+    checked on the values q that the model writes for the same case."""
     name = OPS[case.op]
     f = case.fields
-    x2 = decode(case.data["x2_codes"][row], f["in2_fmt"])[:n] if name == "MUL" else None
-    want = element_result(name, f.get("act", 0), x[:n], x2)
+    x2 = decode(case.data["x2_codes"][row], f["in2_fmt"])[:n] if name in ("ADD", "MUL") else None
+    k = None
+    if name == "DEQUANT":
+        k = case.data["chan"][:n] if "chan" in case.data else np.full(n, f["scale"])
     fmt = f["out_fmt"]
+    want = output_value(element_wide(name, f.get("act", 0), x[:n], x2, k), fmt, f.get("out_scale"))
     if fmt == FP32:
         want_codes = np.where(np.isnan(want), 0x7FC00000, want.view(np.uint32)).astype(np.uint64)
         wrong = np.flatnonzero(codes[:n] != want_codes)
@@ -647,7 +677,7 @@ def check_element_row(case, row, x, n, codes, value, figures, label):
         want_codes = np.where(np.isnan(want), 0x7FC0, half).astype(np.uint64)
         wrong = np.flatnonzero(codes[:n] != want_codes)
     elif value is None:
-        figures.exact(False, f"{label}: no FP32 run to check to the bit")
+        figures.exact(False, f"{label}: no run of the values q to check to the bit")
         return
     else:
         got = np.asarray(value[:n], dtype=np.float64)
@@ -664,7 +694,7 @@ def check_element_row(case, row, x, n, codes, value, figures, label):
         first = (f", first x = {float(x[i])!r}" + (f", x2 = {float(x2[i])!r}" if x2 is not None else "")
                  + (f": model {int(codes[i]):#x}, expected {int(want_codes[i]):#x}" if fmt in (FP32, BF16_FMT)
                     else f": model {codes[i]!r}, expected {want_codes[i]!r}"))
-    figures.exact(wrong.size == 0, f"{label}: {wrong.size} of {n} results differ from section 9.2.5{first}")
+    figures.exact(wrong.size == 0, f"{label}: {wrong.size} of {n} results differ from sections 9.2.2 and 9.2.5{first}")
 
 
 def check_case(case, legal, bound, ranges, figures, twin=None):
@@ -702,7 +732,7 @@ def check_case(case, legal, bound, ranges, figures, twin=None):
         if name == "SOFTMAX" and n == 1 and np.isfinite(x[0]) and case.fields["out_fmt"] == FP32:
             figures.exact(decode(codes[:1], FP32)[0] == 1.0, f"{label}: one valid element gives "
                           f"{decode(codes[:1], FP32)[0]!r}, not exactly 1")
-        if name in ("SILU", "GELU", "MUL"):
+        if name in ("SILU", "GELU", "ADD", "MUL", "DEQUANT"):
             check_element_row(case, row, x, n, codes, value, figures, label)
         for stated_row, index, code in case.data.get("stated", []):
             if stated_row == row:
@@ -1052,7 +1082,17 @@ def edge_cases():
                            out_fmt=FP8_FMT, out_scale=1.0))
     cases.append(make_case("ADD", "INT8 output", representable(rng.standard_normal((1, 300)) * 100, FP32),
                            x2_values=rng.standard_normal((1, 300)) * 60, out_fmt=INT8, out_scale=0.5))
+
+    # sums beyond the FP32 range that a small OUT_SCALE brings back
+    big = representable(np.ldexp(rng.uniform(1, 2, (1, 200)), rng.integers(126, 128, (1, 200))), FP32)
+    big[0, :4] = [FLT_MAX, FLT_MAX, -FLT_MAX, 2.0 ** 127]
+    partner = representable(big * rng.uniform(0.5, 1, big.shape), FP32)
+    partner[0, :4] = [FLT_MAX, 2.0 ** 104, -FLT_MAX, 2.0 ** 127]
+    for fmt, out_scale in ((FP8_FMT, 2.0 ** -121), (INT8, 2.0 ** -122), (FP8_FMT, 0.5)):
+        cases.append(make_case("ADD", f"sums beyond the FP32 range, OUT_SCALE {out_scale!r}", big, x2_values=partner,
+                               out_fmt=fmt, out_scale=out_scale))
     cases += large_logit_cases() + encoding_cases() + masked_expert_cases() + range_end_cases() + activation_cases()
+    cases += wide_result_cases()
     return cases
 
 
@@ -1210,6 +1250,84 @@ def activation_cases():
                      .view(np.float32).astype(np.float64))
     case.data["stated"] = [(0, 0, 0x8000035C)]
     cases.append(case)
+    return cases
+
+
+def log_uniform(rng, low, high, count):
+    """FP32 values 2^u with u uniform from low to high, of random sign."""
+    return representable(np.exp2(rng.uniform(low, high, count)) * rng.choice([-1, 1], count), FP32)
+
+
+def wide_result_cases():
+    """Results whose products lie below the FP32 range: the RMSNORM row of the
+    edge-case table, subnormal products x_i (x)w g with few significant bits
+    times large P[i], and FP8 and INT8 outputs at OUT_SCALE from 2^100 to
+    2^127 of results in the FP32 subnormal range."""
+    cases = []
+    rng = np.random.default_rng(2149)
+
+    # the row of section 9.2.6, every element stated from the check's own RSQRT
+    x = np.array([1.5] + [i * 2.0 ** -149 for i in range(1, 16)])
+    gain = np.array([1.0] + [2.0 ** 127] * 15)
+    eps = np.float32(2.0 ** -20)
+    g = sfu_rsqrt(fma32(np.float32(2.25), sfu_recip(np.float32(16)), eps))
+    y = output_value(round_wide(round_wide(x * np.float64(g)) * gain), FP32)
+    for out, name in ((FP32, "FP32"), (BF16_FMT, "BF16")):
+        case = make_case("RMSNORM", f"products below the FP32 range, {name} output", x, out_fmt=out, eps=eps,
+                         gain=gain)
+        if out == FP32:
+            case.data["stated"] = [(0, i, f32_bits(y[i])) for i in range(16)]
+        cases.append(case)
+
+    # Rows of 63 subnormal x after one normal x_0 that sets g, with P[i] from
+    # 2^100 to 2^127. Half the x are multiples of 2^-149 up to 2^12 x 2^-149.
+    rows = 6
+    few = rng.integers(1, 2 ** 12, (rows, 63)) * 2.0 ** -149 * rng.choice([-1, 1], (rows, 63))
+    full = log_uniform(rng, -149, -127, rows * 63).reshape(rows, 63)
+    tiny = np.where(rng.random((rows, 63)) < 0.5, few, full)
+    first = np.array([[0.75], [3.0], [20.0], [0.05], [-1.5], [200.0]])
+    x = representable(np.concatenate([first, tiny], axis=1), FP32)
+    gain = np.concatenate([[1.0], rng.uniform(1, 1.99, 63) * np.exp2(rng.integers(100, 128, 63))])
+    gain = representable(gain * np.concatenate([[1], rng.choice([-1, 1], 63)]), FP32)
+    for eps, text in ((2.0 ** -20, "2^-20"), (1e-5, "1e-5"), (0.37, "0.37")):
+        for out, name in ((FP32, "FP32"), (BF16_FMT, "BF16")):
+            cases.append(make_case("RMSNORM", f"subnormal products, large P, EPS {text}, {name} output", x,
+                                   out_fmt=out, eps=eps, gain=gain))
+
+    # FP8 and INT8 outputs of results in the FP32 subnormal range
+    scales = [2.0 ** 100, 2.0 ** 113, 1.5 * 2.0 ** 120, 2.0 ** 127, 1.75 * 2.0 ** 127]
+    count = 256
+    inputs = {}
+    # P[0] takes the normal x_0 that sets g below the FP32 range as well
+    x = representable(np.concatenate([[1.0], log_uniform(rng, -149, -130, count - 1)]), FP32)
+    gain = np.concatenate([[2.0 ** -135], rng.uniform(0.25, 2, count - 1) * rng.choice([-1, 1], count - 1)])
+    inputs[("RMSNORM", "")] = dict(x_values=x, eps=1e-5, gain=representable(gain, FP32))
+    # products aimed off the subnormal grid, which an FP32 target would lie on
+    x = log_uniform(rng, -80, -60, count)
+    target = np.exp2(rng.uniform(-150, -126, count))
+    inputs[("MUL", "ACT 0, ")] = dict(x_values=x, x2_values=representable(target / np.abs(x), FP32), act=0)
+    for act, low in ((1, -60), (2, -9)):
+        x = representable(np.concatenate([rng.uniform(low, -1, count // 2), rng.uniform(-1, 1, count // 4),
+                                          rng.uniform(1, 50, count // 4)]), FP32)
+        activation = silu64(x) if act == 1 else gelu64(x)
+        target = np.exp2(rng.uniform(-150, -126, count)) * rng.choice([-1, 1], count)
+        x2 = representable(target / np.abs(activation), FP32)
+        inputs[("MUL", f"ACT {act}, ")] = dict(x_values=x, x2_values=x2, act=act)
+    x = log_uniform(rng, -70, -60, count)
+    inputs[("DEQUANT", "")] = dict(x_values=x, scale=float(np.float32(1.37 * 2.0 ** -72)))
+    inputs[("DEQUANT", "CHAN_EN, ")] = dict(x_values=x, chan=log_uniform(rng, -82, -68, count))
+    inputs[("SILU", "")] = dict(x_values=representable(rng.uniform(-110, -96, count), FP32))
+    inputs[("GELU", "")] = dict(x_values=representable(rng.uniform(-10.9, -9.9, count), FP32))
+    logits = np.concatenate([[0.0, -0.5, -1.25], rng.uniform(-103, -87, count - 3)])
+    inputs[("SOFTMAX", "")] = dict(x_values=representable(logits, FP32), scale=1.0)
+    inputs[("SOFTMAX", "SCALE 0.5, ")] = dict(x_values=representable(2 * logits, FP32), scale=0.5)
+    index = 0
+    for (op, label), arguments in inputs.items():
+        for out, name in ((FP8_FMT, "FP8"), (INT8, "INT8")):
+            scale = scales[index % len(scales)]
+            index += 1
+            cases.append(make_case(op, f"{label}results in the FP32 subnormal range, {name} output at "
+                                   f"OUT_SCALE {scale:.4g}", out_fmt=out, out_scale=scale, **arguments))
     return cases
 
 
@@ -1570,14 +1688,23 @@ def check_fixed(model, folder, figures):
     return len(pairs)
 
 
-def run_cases(model, folder, cases, name):
+def run_cases(model, folder, cases, name, values=False):
     case_path = pathlib.Path(folder) / f"{name}.bin"
     result_path = pathlib.Path(folder) / f"{name}_out.bin"
     write_cases(case_path, cases)
-    run = subprocess.run([str(model), str(case_path), str(result_path)])
+    run = subprocess.run([str(model)] + (["--values"] if values else []) + [str(case_path), str(result_path)])
     if run.returncode != 0:
         return None
     return read_results(result_path, cases)
+
+
+def value_case(case):
+    """The case with its Y laid out for four bytes per element, for the run in
+    which the model writes the FP32 value q of every FP8 or INT8 code."""
+    twin = make_case(**dict(case.arguments, out_fmt=FP32, out_scale=None))
+    twin.fields["out_fmt"] = case.fields["out_fmt"]
+    twin.fields["out_scale"] = case.fields["out_scale"]
+    return twin
 
 
 def check_chain(model, folder, figures):
@@ -1629,21 +1756,15 @@ def main(argv):
     twins = {}
     for index, case in enumerate(cases):
         if case.expect_legal and OPS[case.op] not in ("REQUANT", "TOPK") and case.fields["out_fmt"] in (FP8_FMT, INT8):
-            arguments = dict(case.arguments, out_fmt=FP32, out_scale=None)
-            twins[index] = make_case(**arguments)
-    twin_list = list(twins.values())
-    cases_run = cases + twin_list
+            twins[index] = value_case(case)
     with tempfile.TemporaryDirectory() as folder:
-        case_path = pathlib.Path(folder) / "cases.bin"
-        result_path = pathlib.Path(folder) / "results.bin"
-        write_cases(case_path, cases_run)
-        run = subprocess.run([str(model), str(case_path), str(result_path)])
-        if run.returncode != 0:
-            print(f"FAIL model run exited with {run.returncode}")
+        results = run_cases(model, folder, cases, "cases")
+        values = run_cases(model, folder, list(twins.values()), "values", values=True)
+        if results is None or values is None:
+            print("FAIL model run exited with an error")
             print("0 passed, 1 failed")
             return 1
-        results = read_results(result_path, cases_run)
-        twin_results = dict(zip(twins, results[len(cases):]))
+        twin_results = dict(zip(twins, values))
         figures = Figures()
         function_worst = check_functions(model, folder, figures)
         converted = check_fixed(model, folder, figures)
@@ -1682,8 +1803,10 @@ def main(argv):
     for name, worst in function_worst.items():
         print(f"{name} against float64: worst {worst:.3f} FP32 ulp, "
               f"{figures.bit_exact.get(name, 0)} inputs checked to the bit")
-    for name in ("SILU", "GELU", "MUL ACT 0", "MUL ACT 1", "MUL ACT 2"):
-        print(f"{name}: {figures.bit_exact.get(name, 0)} results checked to the bit against sections 9.2.4 and 9.2.5")
+    for name in ("SILU", "GELU", "DEQUANT", "ADD", "MUL ACT 0", "MUL ACT 1", "MUL ACT 2"):
+        print(f"{name}: {figures.bit_exact.get(name, 0)} results checked to the bit against sections 9.2.2, "
+              "9.2.4 and 9.2.5")
+        figures.exact(figures.bit_exact.get(name, 0) > 0, f"{name}: no result was checked to the bit")
     print(f"LayerNorm row of 5,118 ones with a plain FP32 mean: worst {plain_mean_figure():.1f} ulp "
           "(not part of the model)")
     for message in figures.failures:
