@@ -1205,7 +1205,7 @@ def activation_pairs(rng, act):
     x2 = np.ldexp(rng.uniform(1, 2, x.size), rng.integers(-150, -126, x.size)) / np.abs(activation)
     groups.append((x, representable(x2 * rng.choice([-1, 1], x.size), FP32)))
 
-    # the old clamp of EXP at -128 and the EXPW clamp at -256, x and z alike
+    # the clamp of EXP at -128 and the former clamp of EXPW at -256, x and z alike
     old_clamp = np.linspace(-129, -127, 200) if silu else np.linspace(-11.7, -11.4, 200)
     new_clamp = np.linspace(-257, -255, 200) if silu else np.linspace(-14.9, -14.7, 200)
     for x in (old_clamp, new_clamp):
@@ -1244,6 +1244,17 @@ def activation_cases():
             label = f"activations below the FP32 range, {'FP32' if out == FP32 else 'BF16'} output"
             cases.append(make_case("MUL", f"ACT {act}, {label}", x, x2_values=x2, act=act, out_fmt=out))
             cases.append(make_case(name, label, alone, out_fmt=out))
+
+    # activations between the former EXPW clamp at -256 and the clamp at -288,
+    # scored through the FP32 maximum of X2 and OUT_SCALE
+    for act, span in ((1, (-290.0, -254.0)), (2, (-15.6, -14.7))):
+        x = representable(np.concatenate([np.linspace(*span, 400), [-256.5, -288.0, -287.9]]), FP32)
+        if act == 2:
+            x = representable(np.concatenate([np.linspace(*span, 400), [-14.85, -15.0]]), FP32)
+        for out, label in ((FP8_FMT, "FP8"), (INT8, "INT8")):
+            cases.append(make_case("MUL", f"ACT {act}, activations near the EXPW clamp, {label} output at the "
+                                   "FP32 maximum of OUT_SCALE", x, x2_values=np.full(x.size, FLT_MAX), act=act,
+                                   out_fmt=out, out_scale=FLT_MAX))
 
     # a subnormal result rounded twice, once by the wide product and once to FP32
     case = make_case("SILU", "subnormal result rounded twice", np.array([0xC2CA469B], dtype=np.uint32)
