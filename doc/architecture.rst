@@ -164,8 +164,11 @@ and in ring order, and so does dispatch. Up to 16 commands are in flight
 between dispatch and retire, each in one entry of an in-flight table indexed
 by a 4-bit command identifier. The distributor splits a GEMM over the PUs of
 its PU mask and pushes one work item per PU into that PU's four-deep work
-queue. A PU runs its queue in order, so commands on disjoint PU sets run
-concurrently and commands that share a PU are ordered on it.
+queue. A work item that waits for room in a full queue is held until the PU
+takes it, except that it is withdrawn in the cycle in which a cancel that
+covers its sequence number is presented on the same port (section 6), so the
+PU never queues it. A PU runs its queue in order, so commands on disjoint PU
+sets run concurrently and commands that share a PU are ordered on it.
 
 5.2 Completion and retire
 -------------------------

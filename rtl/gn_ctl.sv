@@ -447,17 +447,28 @@ module gn_ctl
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [NumPu-1:0] stalled_q;
+  logic [NumPu-1:0]       stalled_q;
+  logic [NumPu-1:0][31:0] stalled_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) stalled_q <= '0;
-    else stalled_q <= work_valid_o & ~work_ready_i;
+    if (!rst_n) begin
+      stalled_q     <= '0;
+      stalled_seq_q <= '0;
+    end else begin
+      stalled_q <= work_valid_o & ~work_ready_i;
+      for (int pu = 0; pu < NumPu; pu++) begin
+        if (work_valid_o[pu] && !work_ready_i[pu]) stalled_seq_q[pu] <= work_o[pu].seq;
+      end
+    end
   end
 
-  // a held push is withdrawn only by a cancel that drops its command
-  a_work_held :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-      stalled_q != '0 |-> cancel_o[0] || (work_valid_o & stalled_q) == stalled_q);
+  // a waiting push is withdrawn only by a cancel on its port that covers it
+  for (genvar pu = 0; pu < NumPu; pu++) begin : gen_work_checks
+    a_work_held :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        stalled_q[pu] |-> work_valid_o[pu] ||
+        (cancel_o[pu] && signed'(stalled_seq_q[pu] - cancel_seq_o[pu]) >= 0));
+  end
 
   a_clear_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_n) clear_o != '0 |-> &idle_i);

@@ -262,9 +262,17 @@ module gn_dist
   a_no_push_when_dropped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop |-> work_valid_o == '0);
 
+  // a waiting push stays offered until taken or dropped by a cancel that covers it
+  logic [NumPu-1:0] stalled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stalled_q <= '0;
+    else stalled_q <= work_valid_o & ~work_ready_i;
+  end
+
   a_work_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (work_valid_o & ~work_ready_i) != '0 && !cancel_i |=> held_q);
+      stalled_q != '0 |-> held_q && (drop || (work_valid_o & stalled_q) == stalled_q));
 
   a_commit_whole :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1075,9 +1075,18 @@ module gn_pu
   a_queue_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= (QueueBits + 1)'(QueueDepth));
 
+  // a waiting offer is withdrawn only by a cancel that covers it
+  logic [31:0] stalled_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stalled_seq_q <= '0;
+    else if (work_valid_i && !work_ready_o) stalled_seq_q <= work_i.seq;
+  end
+
   a_work_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      work_valid_i && !work_ready_o |=> work_valid_i);
+      work_valid_i && !work_ready_o |=> work_valid_i ||
+      (cancel_i && seq_at_or_after(stalled_seq_q, cancel_seq_i)));
 
   a_clear_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> idle_o);

@@ -206,3 +206,68 @@ static void add_hold_tests(std::vector<Test>& list) {
     return column_heads_case(h, "vector_rotary_column_heads_4_8", {4, 8});
   }});
 }
+
+// Six GEMMs while both read ports refuse AR at read latency 30. The first item waits for its
+// reads, four fill the queue and the sixth waits at the work port. The cancel withdraws the
+// waiting offer in its own cycle, once from the first item's sequence number, as an engine
+// reset sends it, and once from the fourth, as an abort sends it. Items below the cancel run
+// to their results, the covered ones end cancelled, the withdrawn one never runs, and a
+// clean item follows.
+static bool withdrawn_offer_case(Harness& h, const std::string& name) {
+  static const int shapes[6][3] = {{1, 32, 32}, {2, 64, 40}, {4, 96, 56},
+                                   {5, 64, 64}, {7, 128, 80}, {8, 128, 96}};
+  Checker c{name};
+  Allocator alloc;
+  h.hbm.latency = 30;
+  uint32_t seq = 700;
+  for (int first_cancelled : {0, 3}) {
+    std::vector<Item> items;
+    for (const auto& shape : shapes)
+      items.push_back(make_item(place(alloc, h.hbm, shape[0], shape[1], shape[2], kInt8, kOutFp32,
+                                      false, false, 1), seq++));
+    const std::vector<uint8_t> model = h.hbm.mem;
+    for (int i = 0; i < 6; i++) {
+      Item& it = items[i];
+      it.expect_done = i < first_cancelled;
+      it.expect_cancelled = i >= first_cancelled;
+      if (it.expect_done) it.expected = gemm_ref::compute(it.g, model, false, kDim);
+      if (i < 5) allow_y(h.hbm, it.g);
+      h.to_send.push_back(it);
+    }
+    h.events.clear();
+    h.accepted.clear();
+    h.hbm.violations.clear();
+
+    h.ar_held = true;
+    const uint64_t start = h.cycle;
+    while (h.cycle - start < 200) h.tick();
+    if (h.to_send.size() != 1 || h.top->work_ready_o || !h.events.empty())
+      c.fail("cancel from item %d: the sixth item does not wait at the work port", first_cancelled);
+
+    h.top->cancel_i = 1;
+    h.top->cancel_seq_i = items[first_cancelled].seq;
+    h.to_send.pop_front();
+    h.tick();
+    for (int i = 0; i < 5; i++) h.tick();
+    h.ar_held = false;
+    if (!run_until_events(h, 5, kWatchdog))
+      c.fail("cancel from item %d: watchdog with %zu of 5 events", first_cancelled, h.events.size());
+    for (int i = 0; i < 300; i++) h.tick();
+    items.pop_back();
+    check_events(c, h, items);
+    check_violations(c, h);
+    for (const Item& it : items)
+      if (it.expect_done) check_item_data(c, h, it);
+    std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+  }
+  h.ar_held = false;
+  h.hbm.latency = 150;
+  std::vector<Item> after{make_item(place(alloc, h.hbm, 6, 64, 72, kInt8, kOutFp32, false, false, 1), 720)};
+  return run_items(h, name + "/after", after) && c.failures == 0;
+}
+
+static void add_work_port_tests(std::vector<Test>& list) {
+  list.push_back({"work_offer_withdrawn_by_cancel", [](Harness& h) {
+    return withdrawn_offer_case(h, "work_offer_withdrawn_by_cancel");
+  }});
+}

@@ -264,6 +264,8 @@ class Harness {
   bool critical = false;
   // THERM_DUTY of a throttled PU, or -1 while the throttle flag is 0
   int duty = -1;
+  // both read ports refuse AR while set
+  bool ar_held = false;
   uint64_t last_progress = 0;
   // raised by run_items for the units of row operators
   uint64_t quiet_limit = kQuietLimit;
@@ -370,7 +372,7 @@ class Harness {
     uint8_t r_resp = 0;
     for (int p = 0; p < 2; p++) {
       ReadPort& port = hbm.port[p];
-      if ((int)port.pending.size() < kOutstanding && random_ready(85)) ar_ready |= 1 << p;
+      if ((int)port.pending.size() < kOutstanding && random_ready(85) && !ar_held) ar_ready |= 1 << p;
       if (port.active < 0) {
         std::vector<int> eligible;
         for (int i = 0; i < (int)port.pending.size(); i++) {
@@ -3542,6 +3544,7 @@ int main(int argc, char** argv) {
   if (kDim == 32) add_late_tests(list);
   if (kDim == 32) add_hold_tests(list);
   add_vector_act_edge_tests(list);
+  add_work_port_tests(list);
   // the queue of gn_run_shards.sh takes one test per process
   if (list_only) {
     for (const Test& t : list)
