@@ -274,6 +274,12 @@ stage allocates no command while a failed command still has an unfinished
 item. The late expiry then finds only the failed command and commands that
 were already aborted, and it neither halts nor aborts again.
 
+Every abort and every engine reset sends a cancel of its own. Two failures
+that abort in consecutive cycles, or an abort followed by an engine reset,
+therefore give cancels in consecutive cycles, and the second can name an older
+or a younger sequence number than the first. Every receiver acts on each
+cancel in its own cycle.
+
 A PU drops cancelled items from its queue and stops a running item at the
 next burst boundary. The running item still owns its outstanding AXI
 transactions, and its DMA drains them. Reads switch to discard mode, in which

@@ -677,8 +677,18 @@ module gn_cmd
   assert property (@(posedge clk_i) disable iff (!rst_ni || eng_q != EngIdle)
       (evt_i[head_id_q].hits & ~entries_q[head_id_q].pending) == '0);
 
-  a_cancel_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_q |=> !cancel_q);
+  // Failures of two commands can abort in consecutive cycles, so cancels can
+  // come back to back. Each one belongs to one abort or one engine reset.
+  a_cancel_per_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_q == $past(
+      abort_now || eng_q == EngCancel
+  ));
+
+  a_abort_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_now |=> !abort_now || abort_id != $past(
+      abort_id
+  ));
 
   a_dispatch_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

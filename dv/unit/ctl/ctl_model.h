@@ -42,6 +42,7 @@ enum ErrCode : uint8_t {
   kErrRdDecerr = 0x02,
   kErrIllegal  = 0x06,
   kErrWatchdog = 0x07,
+  kErrThermal  = 0x08,
   kErrPoison   = 0x09,
 };
 

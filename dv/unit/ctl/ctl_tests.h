@@ -1417,6 +1417,79 @@ void test_watchdog_after_clear() {
   }
 }
 
+// A GEMM on PU 0 fails with a read error and the GEMM after it on PU 1 with
+// the critical flag (code 0x08), over a sweep of PU 1's latency, with
+// CLEAR_ERROR after each pair. Where PU 1 reports first, its command keeps
+// its failure and the earlier failure cancels again from its own next
+// command. Somewhere in the sweep the two failures come one cycle apart, so
+// the two cancels come in consecutive cycles.
+void test_failures_in_consecutive_cycles() {
+  tb->setup();
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 60;
+  unsigned consecutive = 0;
+  uint32_t seq = 0;
+  uint64_t tag = 400;
+  for (int latency = 30; latency <= 90; ++latency) {
+    const std::string round = "PU 1 latency " + std::to_string(latency);
+    tb->pu[1].latency_min = tb->pu[1].latency_max = latency;
+    tb->pu[0].faults[seq] = Fault{0, kErrRdSlverr, 0x1c0};
+    tb->pu[1].faults[seq + 1] = Fault{1, kErrThermal, 0};
+    const size_t cancels_before = tb->cancels.size();
+    const std::vector<Slot> pair = {make_gemm(tag, 1, 7, 96, 96), make_gemm(tag + 1, 2, 4, 256, 64)};
+    tb->submit(pair);
+    const std::vector<Record> records = tb->collect(2);
+
+    uint64_t error_a = 0, error_b = 0;
+    for (const EventSeen& event : tb->events) {
+      if (event.error && event.pu == 0 && event.seq == seq) error_a = event.cycle;
+      if (event.error && event.pu == 1 && event.seq == seq + 1) error_b = event.cycle;
+    }
+    check.expect(error_a != 0, round + ": read error reported");
+    const bool b_first = error_b != 0 && error_b < error_a;
+    Outcome aborted;
+    aborted.status = kAborted;
+    if (records.size() == 2) {
+      expect_record(records[0], tag, seq, kGemm, failure(kErrRdSlverr, 0x1, 0x1c0), round + ", read error");
+      expect_record(records[1], tag + 1, seq + 1, kGemm, b_first ? failure(kErrThermal, 0x2, 0) : aborted,
+                    round + ", critical flag");
+    }
+
+    const std::vector<uint32_t> want = b_first ? std::vector<uint32_t>{seq + 2, seq + 1}
+                                               : std::vector<uint32_t>{seq + 1};
+    const std::vector<uint32_t> got(tb->cancels.begin() + cancels_before, tb->cancels.end());
+    check.expect(got == want, round + ": one cancel per failure, from the next command");
+    if (got.size() == 2 && tb->cancel_cycles[cancels_before + 1] == tb->cancel_cycles[cancels_before] + 1)
+      consecutive++;
+
+    // the log holds the failures in the order they came
+    const std::vector<uint32_t> logged = b_first ? std::vector<uint32_t>{seq + 1, seq}
+                                                 : std::vector<uint32_t>{seq};
+    check.equal(tb->read_reg(kRegErrCount), logged.size(), round + ": error records");
+    for (uint32_t failed : logged) {
+      const bool thermal = failed == seq + 1;
+      check.equal(tb->read_reg(kRegErrRec0), thermal ? 0x010108 : 0x000101,
+                  round + ": record code, opcode and PU");
+      check.equal(tb->read_reg(kRegErrRec1), failed, round + ": record sequence number");
+      tb->write_reg(kRegErrPop, 1);
+    }
+    tb->write_reg(kRegCtrl, kCtrlEnable | kCtrlClearError);
+    seq += 2;
+    tag += 2;
+  }
+  check.expect(consecutive > 0, "two cancels in consecutive cycles somewhere in the sweep");
+
+  tb->pu[1].latency_min = 3;
+  tb->pu[1].latency_max = 30;
+  const std::vector<Slot> after = {make_gemm(tag, 1, 8, 64, 32), make_gemm(tag + 1, 2, 8, 64, 32)};
+  tb->submit(after);
+  const std::vector<Record> records = tb->collect(2);
+  if (records.size() == 2) {
+    expect_record(records[0], tag, seq, kGemm, Outcome{}, "PU 0 after the sweep");
+    expect_record(records[1], tag + 1, seq + 1, kGemm, Outcome{}, "PU 1 after the sweep");
+  }
+  check.equal(tb->read_reg(kRegErrCount), 0, "no record after the sweep");
+}
+
 std::vector<std::pair<const char*, std::function<void()>>> all_four_pu_tests() {
   return {
       {"registers", test_registers},
@@ -1457,5 +1530,6 @@ std::vector<std::pair<const char*, std::function<void()>>> all_four_pu_tests() {
       {"watchdog_own_items", test_watchdog_own_items},
       {"watchdog_after_clear", test_watchdog_after_clear},
       {"perf", test_perf},
+      {"failures_in_consecutive_cycles", test_failures_in_consecutive_cycles},
   };
 }
