@@ -247,6 +247,9 @@ failures that run to their end.
    * - ``watchdog_item_start_sweep``, ``is_k_tiles_cancel_sweep``, ``thermal_is_k_tiles_sweep``
      - Further stop points and K lengths, 32 shapes, 23 points and five K lengths
      - ``watchdog_item_start``, ``is_k_tiles_cancel``, ``thermal_is_k_tiles``
+   * - ``eng_reset_withdrawn_offer_sweep``, ``read_error_beside_critical_sweep``
+     - Further reset delays and sensor offsets, 26 delays and 71 offsets on two layouts, about 48 CPU seconds each
+     - ``eng_reset_withdrawn_offer``, ``read_error_beside_critical``
    * - The 29 ``*_profile2`` and ``*_host_stall`` cases listed in ``dv/tests/regress_only.txt``, ``perf_reduce_profile2``, ``vector_requant_profile2``, ``engine_reset_in_traffic_profile2``, ``errors_two_commands_host_stall`` and ``irq_coalescing``
      - Further GEMM, REDUCE, VECTOR, ring and error tests under HBM timing profile 2 or the host and MSI stalls (section 5.7)
      - ``gemv_int8_os_profile2``, ``registers_host_stall``, ``irq_coalescing_host_stall``
@@ -950,6 +953,15 @@ test that injects an error or a reset).
    * - ``watchdog_item_start``, ``watchdog_item_start_sweep``
      - 20 / 60
      - WATCHDOG 4 and one OS GEMM (DATAFLOW 1, N = 32) with an FP32 or BF16 residual on PU 0 or PU 1, so the expiry falls as the item starts. FAILED with code 0x07, ERR_PU_MASK 0 and ERR_ADDR 0, the NOP behind it ABORTED, one error record of PU 0xFF and one MSI, ports drained, no fetch while halted, then the same GEMM with the watchdog off, bit-exact and within its bound. M = 1, K = 32 and M = 8, K = 128 in CI, every M from 1 to 8 with K of 32, 64, 96 and 128 in the sweep
+   * - ``eng_reset_withdrawn_offer``, ``eng_reset_withdrawn_offer_sweep``
+     - 30 / 60
+     - Both read ports of PU 0 take no AR while six OS GEMMs on PU 0 (M 1 to 8, K 32 to 128, N 32 to 96) are fetched behind one CMD_TAIL write, so one item waits for its reads, four fill the work queue and the sixth is offered to PU 0. CTRL.ENG_RESET is written ``t`` cycles after the doorbell and the ports accept again a few cycles later. The reset waits for the held AR, then leaves no record and no error record, CMD_HEAD at the tail, no error halt and quiet ports, and a GEMM on each PU follows, bit-exact, within its bound and with the bytes read and written (ports and counters ``3 + 4p`` and ``4 + 4p``) that the model gives. ``t`` is 150, 275 and 400 in CI and every tenth cycle from 150 to 400 in the sweep
+   * - ``eng_reset_withdrawn_offer_mix``
+     - 30 / 60
+     - The same with 8 to 11 commands of a fixed draw, GEMMs on PU 0, PU 1 and both and one BROADCAST over both PUs, at least six with an item on PU 0, reset at 180 and 330 cycles, and a clean BROADCAST after the two GEMMs
+   * - ``read_error_beside_critical``, ``read_error_beside_critical_sweep``
+     - 30 / 60
+     - A GEMM on PU 0 (M 7, K 96, N 96, INT8, FP32 output, DATAFLOW 1) whose first X read gets SLVERR and a GEMM on PU 1 (M 4, K 256, N 64) behind one CMD_TAIL write, with a reading of 600 on PU 1 ``d`` cycles after it and of 400 40 cycles later. The first FAILED with its own fields, the second ABORTED or FAILED with code 0x08, the model following the status read ahead from the second record, the error log holding exactly the FAILED records in the order of the failures, no AR of PU 1 while critical, one MSI, then CTRL.CLEAR_ERROR and the pair again with ``d`` one larger. Both outcomes must occur over the offsets, and the FAILED and ABORTED counters and a GEMM on PU 1 end the test. ``d`` runs from 36 to 64 with the operands of the second GEMM 64 bytes past a 4 KB boundary in CI, and from 20 to 90 on the boundary and 64 bytes past it in the sweep
 
 5.1 Collective tests
 --------------------

@@ -1373,6 +1373,7 @@ const std::vector<TestCase>& vector_tests();
 #include "gn_attention_tests.h"
 #include "gn_stop_tests.h"
 #include "gn_collective_order_tests.h"
+#include "gn_cancel_tests.h"
 
 // Weight read errors of PU 1 on the first four bursts of its weight stream
 // (offsets 0, 16, 32 and 48 KB, one burst of every panel), which are issued
@@ -1427,6 +1428,7 @@ const std::vector<TestCase>& every_test() {
     list.insert(list.end(), attention_tests().begin(), attention_tests().end());
     list.insert(list.end(), stop_tests().begin(), stop_tests().end());
     list.insert(list.end(), collective_order_tests().begin(), collective_order_tests().end());
+    list.insert(list.end(), cancel_tests().begin(), cancel_tests().end());
     return list;
   }();
   return tests;
