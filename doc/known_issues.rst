@@ -385,10 +385,6 @@ The failing test cases and missed targets are listed in the table.
      - Each case runs a GEMM whose activations exceed the 64 KB activation buffer (``M x roundup(K, 64) > 65536``), with the model's ``chunked_loads`` flag on (test plan, section 5.4). Chunked activation loads are not built, so every such GEMM completes UNSUPPORTED where the model expects its result. ``is_long_k`` and ``exactness_limit`` also hold IS GEMMs across K tiles, which pass in ``is_k_tiles_k4096``, but their cases at K = 16,384 with M of 8 and more need chunks. The cases stay listed until chunked loads are built.
    * - ``attention_gqa_contexts``, ``attention_mqa_contexts``, ``attention_masked_rows``, ``attention_extremes``, ``attention_slverr_mid``, ``attention_abort_replay``, ``attention_interlocks``, ``attention_head_groups``, ``attention_q_one_port``, ``attention_throttled``, ``attention_engine_reset_mid``, ``attention_then_gemm``, ``attention_after_kv_write``, ``attention_backpressure``, ``perf_attention`` (test-top), and in ``make regress`` ``attention_gqa_context_max``, ``attention_mqa_context_max``, ``attention_mqa_context_max_wide`` (test-top)
      - ATTENTION is not built (section 1), so every ATTENTION completes UNSUPPORTED where the model expects its result, and each test fails on that record, its Y bytes and its reads. The error, abort and reset cases also wait for a faulty burst or a stream position that never comes. ``attention_after_kv_write`` also writes MQA cache entries with Y_LAYOUT 1 and 2, which miss their bounds on this release (``vector_kv_entry_column`` below). The 9,400-cycle target (``perf_attention``) is not measured.
-   * - ``eng_reset_withdrawn_offer``, ``eng_reset_withdrawn_offer_mix`` (test-top), and in ``make regress`` ``eng_reset_withdrawn_offer_sweep`` (test-top)
-     - An engine reset (interface specification, section 4.3) is written while both read ports of PU 0 take no AR, so the first GEMM on PU 0 waits for its reads, the next four fill the work queue of PU 0 and a sixth item for PU 0 is offered and not taken. After the reset reaches the distributor the offer is withdrawn before PU 0 has taken it, and the assertion ``a_work_held`` of ``gn_pu`` fails. On ``GnCfgDual`` at seed 11 it fails at every reset point that was run, three in CI and 26 from 150 to 400 cycles after the doorbell in the sweep, and at both points of the variant with a random mix of GEMMs on both PUs and a BROADCAST. Every other check of the three tests passes: no record and no error record for the cancelled commands, CMD_HEAD at the tail, quiet ports, and the GEMMs and the BROADCAST after the reset bit-exact, within their bounds and with the bytes read and written that the model gives. The tests stay listed until the distributor holds an offer until it is taken.
-   * - ``read_error_beside_critical`` (test-top), and in ``make regress`` ``read_error_beside_critical_sweep`` (test-top)
-     - A GEMM on PU 0 gets SLVERR on its first X read while a later GEMM on PU 1 meets a critical reading ``d`` cycles after the doorbell (sections 10 and 14.4). When the two failures reach the command processor in consecutive cycles, the cancel is asserted in two consecutive cycles and the assertion ``a_cancel_pulse`` of ``gn_cmd`` fails. On ``GnCfgDual`` at seed 11 this happens at ``d`` = 47 and 48 with the operands of the second GEMM placed 64 bytes past a 4 KB boundary, and at no ``d`` from 20 to 90 with them on the boundary (the sweep runs both layouts). Every other check passes in both layouts: the first GEMM FAILED with code 0x01, its burst address and ERR_PU_MASK 0x1, the second FAILED with code 0x08 up to ``d`` = 48 (47 on the boundary) and ABORTED above, the error log holding exactly the FAILED records in the order of the failures, the FAILED and ABORTED counters, and the GEMM on PU 1 that follows. The tests stay listed until the command processor gives one cancel pulse for such a pair.
    * - Mutant M11 (waived)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. The epilogue's queue of read offsets and the feed's load tags are never cleared, so both stay busy until every buffer read of the stopped item has returned, and the weight FIFO data and the collector's lane reads that arrive after the stop are dropped. The fault is therefore not equivalent (the event and the next item come up to four cycles earlier), and an equivalence proof would fail on that cycle. A test could kill it only by checking the design's own event cycle instead of a bound of the specification, no proof was run, so the row is waived, one of the two waivers that the table allows. On this release the PU testbench was built once with the fault in a copy of the repository, and ``cancel_sweep``, ``cancel_sweep_short_latency`` (348 cancels at read latencies of 1, 2 and 4 cycles, where the stopped item's last reads and write responses return inside the first cycles of the stop), ``cancel_mid_operator``, ``slverr_mid_operator``, ``stop_during_stalled_result_write_os`` and ``_is`` and ``thermal_cancel_order`` all passed on it. The whole of ``test-pu`` was not run with the fault.
    * - Mutant M33 (test-array, whole target in make regress)
