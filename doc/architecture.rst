@@ -164,8 +164,11 @@ and in ring order, and so does dispatch. Up to 16 commands are in flight
 between dispatch and retire, each in one entry of an in-flight table indexed
 by a 4-bit command identifier. The distributor splits a GEMM over the PUs of
 its PU mask and pushes one work item per PU into that PU's four-deep work
-queue. A PU runs its queue in order, so commands on disjoint PU sets run
-concurrently and commands that share a PU are ordered on it.
+queue. A work item that waits for room in a full queue is held until the PU
+takes it, except that it is withdrawn in the cycle in which a cancel that
+covers its sequence number is presented on the same port (section 6), so the
+PU never queues it. A PU runs its queue in order, so commands on disjoint PU
+sets run concurrently and commands that share a PU are ordered on it.
 
 5.2 Completion and retire
 -------------------------
@@ -270,6 +273,12 @@ cancel names a sequence number and covers every later one, so the dispatch
 stage allocates no command while a failed command still has an unfinished
 item. The late expiry then finds only the failed command and commands that
 were already aborted, and it neither halts nor aborts again.
+
+Every abort and every engine reset sends a cancel of its own. Two failures
+that abort in consecutive cycles, or an abort followed by an engine reset,
+therefore give cancels in consecutive cycles, and the second can name an older
+or a younger sequence number than the first. Every receiver acts on each
+cancel in its own cycle.
 
 A PU drops cancelled items from its queue and stops a running item at the
 next burst boundary. The running item still owns its outstanding AXI
