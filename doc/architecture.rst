@@ -295,6 +295,24 @@ withdrawn in the first cycle of the abort, in which the DMA empties the queue.
 A step that waits in a cycle closed by the thermal gate is dropped by the
 stop, because a critical gate would never open for it.
 
+Other internal requests that wait are withdrawn by the stop, flush or engine
+reset of their item. Each receiver is stopped or cleared by the same event
+and keeps nothing of a request it has not taken, so no work is lost or
+duplicated. The ports are listed in the table below.
+
+=============================== ================================= ==========================
+Sender                          Request                           Withdrawn by
+=============================== ================================= ==========================
+``gn_dma_rd_port``              Weight slot (``wslot_valid_o``)   Stop
+``gn_dma_agen``                 Burst (``burst_valid_o``)         Stop
+``gn_seq_epi``                  Write piece, vector-core input    Stop
+``gn_pu_vec_act``               Vector-core input                 Stop (flush)
+``gn_pu_vec_rot``               Vector-core input                 Stop or clear
+``gn_pu_vec_row_acc``           Finished row                      Stop (drop)
+``gn_pu_coll``                  Collective read                   Stop
+``gn_cmd_fetch``                Decoded command                   Engine reset (discard)
+=============================== ================================= ==========================
+
 Corrected single-bit ECC errors are counted and do not fail a command.
 
 7 Processing unit

@@ -275,8 +275,8 @@ The checks below are missing or limited in this release.
      - K at most 640 and Ns at most 144 (more in ``random_short_k``), to keep ``make test-top`` within minutes.
    * - Result write stalls are injected in the PU test
      - Arbitration never stalls the result collector today, so ``gn_pu_tb.sv`` hides the buffer's grant to provoke a stop during a stalled write.
-   * - Epilogue write pieces and vector-core inputs are withdrawn on a stop
-     - When its item stops, the GEMM epilogue withdraws a write piece that waits, and the epilogue and the VECTOR passes withdraw a vector-core input that waits. The write engine and the vector core register nothing from a request they have not taken, so they accept it, but it departs from the rule that a stalled request is held.
+   * - Requests withdrawn on a stop are checked by reading only
+     - When its item stops, the GEMM epilogue withdraws a write piece that waits, and the epilogue and the VECTOR passes withdraw a vector-core input that waits, as do the other senders of the table in section 6 of the architecture document. The write engine and the vector core register nothing from a request they have not taken, so they accept it. That each receiver of the table is stopped or cleared by the same event and keeps nothing of an untaken request was established by reading the RTL. No assertion at those receivers states it, and no test forces a withdrawal at each of them.
    * - The error record waits for the failed command's items
      - STATUS.ERR_HALT is set at the failure, and the error record and IRQ_STATUS.ERROR follow when every item of the command has finished, for a collective when it retires (interface specification, section 10). This holds for a watchdog failure too, so a stopped item that drains slowly delays them. A new failure after CLEAR_ERROR, or an engine reset, pushes a waiting record early with the fields merged so far, which can then differ from the completion record.
    * - A hung item whose transaction is never answered
