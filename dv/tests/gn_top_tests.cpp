@@ -27,6 +27,7 @@
 #include "gn_partition.h"
 #include "gn_scoreboard.h"
 #include "gn_thermal.h"
+#include "gn_wide_cases.h"
 #include "verilated.h"
 
 using namespace gn;

@@ -648,8 +648,9 @@ float spec_tree(const std::vector<float>& values, bool squares) {
 
 // Rows whose sums depend on the order: one large element among many small
 // ones, so that a sum in any other order rounds differently. RMSNORM and
-// SOFTMAX results of the model against the order above, with EXP, RECIP and
-// RSQRT of the model, which are checked bit for bit on their own.
+// SOFTMAX results of the model against the order above, with EXP, EXPW,
+// RECIP, RSQRT and the wide product of the model, which are checked bit for
+// bit on their own.
 void test_vector_reduction_order(Bench& b) {
   b.model.vector_built = true;
   std::mt19937_64                       random(0x6A80);
@@ -682,7 +683,8 @@ void test_vector_reduction_order(Bench& b) {
     const float v = std::fmaf(spec_tree(rows[r], true), vec_recip(static_cast<float>(kCols)), 1e-6f);
     const float g = vec_rsqrt(v);
     for (uint32_t i = 0; i < kCols; ++i) {
-      wrong += model_word(b, normed, r, i) != float_bits((rows[r][i] * g) * 1.0f) ? 1 : 0;
+      const double wide = vec_mul_wide(vec_mul_wide(rows[r][i], g), 1.0f);
+      wrong += model_word(b, normed, r, i) != float_bits(static_cast<float>(wide)) ? 1 : 0;
     }
   }
   model_check(b, wrong == 0, "model RMSNORM: " + std::to_string(wrong) + " outputs differ from the specified order");
@@ -708,7 +710,8 @@ void test_vector_reduction_order(Bench& b) {
     }
     const float inverse = vec_recip(spec_tree(e, false));
     for (uint32_t i = 0; i < kCols; ++i) {
-      wrong += model_word(b, placed, r, i) != float_bits(e[i] * inverse) ? 1 : 0;
+      const double wide = vec_mul_wide(vec_exp_wide(logits[r][i] - top), inverse);
+      wrong += model_word(b, placed, r, i) != float_bits(static_cast<float>(wide)) ? 1 : 0;
     }
   }
   model_check(b, wrong == 0, "model SOFTMAX: " + std::to_string(wrong) + " outputs differ from the specified order");
@@ -942,7 +945,7 @@ void test_vector_edge_one_valid(Bench& b) {
         default: {
           const float square = x * x;
           const float sum    = square + 1e-3f;
-          want               = float_bits((x * vec_rsqrt(sum)) * 0.75f);
+          want               = float_bits(static_cast<float>(vec_mul_wide(vec_mul_wide(x, vec_rsqrt(sum)), 0.75f)));
         }
       }
       expect_word(b, model_word(b, placed, r, 0), want, "one valid element, row " + std::to_string(r));
@@ -1173,7 +1176,7 @@ void test_vector_edge_squares_above(Bench& b) {
 }
 
 // Squares below the FP32 range round to +0: sixteen elements of 2^-76 with
-// EPS 2^-149 give x (x) RSQRT(EPS) (x) P.
+// EPS 2^-149 give (x (x)w RSQRT(EPS)) (x)w P.
 void test_vector_edge_squares_below(Bench& b) {
   b.model.vector_built = true;
   VecData data;
@@ -1184,7 +1187,7 @@ void test_vector_edge_squares_below(Bench& b) {
   const VectorBody placed = run_one(b, norm, data, 0x6F00);
   for (uint32_t r = 0; r < 2; ++r) {
     const float x    = bits_float(data.x[r][0]);
-    const float want = (x * vec_rsqrt(bits_float(1))) * 0.625f;
+    const float want = static_cast<float>(vec_mul_wide(vec_mul_wide(x, vec_rsqrt(bits_float(1))), 0.625f));
     for (uint32_t i = 0; i < 16; ++i) {
       expect_word(b, model_word(b, placed, r, i), float_bits(want), "RMSNORM with squares below range");
     }
@@ -1463,6 +1466,95 @@ void test_vector_mul_act_underflow(Bench& b) {
 }
 
 // ============================================================================
+// Wide results below the FP32 range
+// ============================================================================
+
+// One command of a case of gn_wide_cases.h on PU 0, against its bound
+VectorBody run_wide(Bench& b, const WideCase& wide, uint64_t tag) {
+  VectorBody body = edge_body(wide.op, static_cast<uint32_t>(wide.x.size()),
+                              static_cast<uint32_t>(wide.x[0].size()), wide.out_fmt);
+  body.act        = wide.act;
+  body.chan_en    = wide.chan_en;
+  body.eps        = wide.eps;
+  body.scale      = wide.scale;
+  body.out_scale  = wide.out_scale;
+  VecData data;
+  data.stride_gap = 0;
+  data.keep_scale = true;
+  data.gain       = wide.gain;
+  for (const auto& row : wide.x) {
+    data.x.push_back(fp32_row(row));
+  }
+  for (const auto& row : wide.x2) {
+    data.x2.push_back(fp32_row(row));
+  }
+  return run_one(b, body, data, tag);
+}
+
+// RMSNORM of the row of the edge-case table and of rows whose products
+// x_i (x)w g lie in the subnormal range with few significant bits, times
+// P[i] of 2^100 to 2^127, to FP32 and BF16. Every model result within 2 BF16
+// ulp of float64, and the table row exactly as its two wide products give
+// it, with the model's RECIP and RSQRT.
+void test_vector_rmsnorm_subnormal_products(Bench& b) {
+  b.model.vector_built = true;
+  uint64_t tag         = 0x7500;
+  for (const WideCase& wide : wide_rmsnorm_cases()) {
+    const VectorBody placed = run_wide(b, wide, tag++);
+    if (b.sb.hung) {
+      return;
+    }
+
+    // float64 accuracy
+    const bool fp32 = wide.out_fmt == VecFmt::kFp32;
+    for (uint32_t r = 0; r < placed.rows; ++r) {
+      const std::vector<float>& x = wide.x[r];
+      double squares = 0.0;
+      for (float value : x) {
+        squares += static_cast<double>(value) * value;
+      }
+      const double gain = 1.0 / std::sqrt(squares / x.size() + wide.eps);
+      for (uint32_t i = 0; i < placed.cols; ++i) {
+        const double   want = x[i] * gain * wide.gain[i];
+        const uint32_t code = fp32 ? model_word(b, placed, r, i) : model_half(b, placed, r, i);
+        const double   got  = fp32 ? bits_float(code) : bf16_decode(static_cast<uint16_t>(code));
+        char text[160];
+        std::snprintf(text, sizeof(text), "%s row %u element %u is %a (%s), float64 gives %a", wide.name.c_str(), r,
+                      i, got, hex_text(code).c_str(), want);
+        model_check(b, within_two_ulp(got, want), "accuracy: " + std::string(text));
+      }
+    }
+
+    // x_i (x)w g = (i g rounded to 24 bits) x 2^-149, exact in FP32 after P[i] = 2^127
+    if (fp32 && wide.name.rfind("table row", 0) == 0) {
+      const float g = vec_rsqrt(std::fmaf(2.25f, vec_recip(16.0f), wide.eps));
+      expect_word(b, model_word(b, placed, 0, 0), float_bits(static_cast<float>(1.5 * g)), "RMSNORM table row element 0");
+      for (uint32_t i = 1; i < 16; ++i) {
+        const float product = static_cast<float>(i * static_cast<double>(g));
+        expect_word(b, model_word(b, placed, 0, i), float_bits(std::ldexp(product, -22)),
+                    "RMSNORM table row element " + std::to_string(i));
+      }
+    }
+  }
+}
+
+// FP8 and INT8 outputs of results in the FP32 subnormal range for RMSNORM,
+// MUL with ACT 0 and 1, DEQUANT, SILU and SOFTMAX, at an OUT_SCALE of 2^100
+// or more at which a rounding of y_w to FP32 before the scale would change
+// at least one code.
+void test_vector_wide_fp8_scale(Bench& b) {
+  b.model.vector_built = true;
+  uint64_t tag         = 0x7540;
+  for (const WideCase& wide : wide_scale_cases()) {
+    b.sb.check(wide.moved >= 0, wide.name + ": an OUT_SCALE of 2^100 or more moves a code");
+    run_wide(b, wide, tag++);
+    if (b.sb.hung) {
+      return;
+    }
+  }
+}
+
+// ============================================================================
 // Backpressure, errors and resets in row operators
 // ============================================================================
 
@@ -1664,6 +1756,8 @@ const std::vector<TestCase>& vector_edge_tests() {
       {"vector_edge_int8_output", test_vector_edge_int8_output, 150, 60, Group::kDual},
       {"vector_edge_bf16_overflow", test_vector_edge_bf16_overflow, 150, 60, Group::kDual},
       {"vector_mul_act_underflow", test_vector_mul_act_underflow, 150, 60, Group::kDual},
+      {"vector_rmsnorm_subnormal_products", test_vector_rmsnorm_subnormal_products, 150, 60, Group::kDual},
+      {"vector_wide_fp8_scale", test_vector_wide_fp8_scale, 150, 60, Group::kDual},
       {"vector_rows_backpressure", test_vector_rows_backpressure, 150, 60, Group::kDual, Traffic::kBackpressure},
       {"vector_row_slverr_read", test_vector_row_slverr_read, 150, 60, Group::kDual},
       {"vector_state_slverr_write", test_vector_state_slverr_write, 150, 60, Group::kDual},

@@ -22,6 +22,7 @@
 #include "coll_ref.h"
 #include "gemm_ref.h"
 #include "gn_vector.h"
+#include "gn_wide_cases.h"
 #include "verilated.h"
 
 using gemm_ref::Gemm;

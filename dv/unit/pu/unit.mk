@@ -7,7 +7,8 @@ VERILATOR ?= verilator
 PU_BUILD    := $(BUILD_DIR)/pu
 PU_DV       := dv/unit/pu
 PU_MODEL    := $(abspath dv/model/gn_vector.cpp dv/model/gn_fp.cpp dv/model/gn_memory.cpp)
-PU_MODEL_H  := dv/model/gn_vector.h dv/model/gn_fp.h dv/model/gn_memory.h dv/model/gn_vec_tables.h
+PU_MODEL_H  := dv/model/gn_vector.h dv/model/gn_fp.h dv/model/gn_memory.h dv/model/gn_vec_tables.h \
+               dv/tests/gn_wide_cases.h
 PU_LISTS    := $(RTL_DIR)/gn_mem.f $(RTL_DIR)/gn_array.f $(RTL_DIR)/gn_vec.f \
                $(RTL_DIR)/gn_dma.f $(RTL_DIR)/gn_pu.f
 
@@ -21,7 +22,7 @@ PU_WAIVERS   = $(wildcard $(RTL_DIR)/lint/*.vlt)
 PU_VFLAGS   := --cc --exe --build --assert --x-assign unique \
                --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -CFLAGS -std=c++17 -CFLAGS -I$(abspath $(PU_DV)) \
-               -CFLAGS -I$(abspath dv/model)
+               -CFLAGS -I$(abspath dv/model) -CFLAGS -I$(abspath dv/tests)
 PU_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
 PU_LOGS     ?= $(PU_BUILD)/logs
 

@@ -211,4 +211,36 @@ static void add_vector_act_edge_tests(std::vector<Test>& list) {
     }
     return run_items(h, "vector_activation_x2_edges", items);
   }});
+
+  // The commands of the top-level tests vector_rmsnorm_subnormal_products and
+  // vector_wide_fp8_scale, whose products lie below the FP32 range
+  list.push_back({"vector_wide_results", [](Harness& h) {
+    std::vector<gn::WideCase> cases = gn::wide_rmsnorm_cases();
+    for (const gn::WideCase& wide : gn::wide_scale_cases()) cases.push_back(wide);
+    Allocator alloc;
+    std::vector<Item> items;
+    int id = 900;
+    for (const gn::WideCase& wide : cases) {
+      VecShape shape;
+      shape.rows = (int)wide.x.size();
+      shape.cols = (int)wide.x[0].size();
+      shape.in_fmt = shape.in2_fmt = 0;
+      shape.out_fmt = (int)wide.out_fmt;
+      shape.len_en = 0;
+      shape.chan_en = wide.chan_en ? 1 : 0;
+      shape.act = (int)wide.act;
+      Item it = vector_item(alloc, h.hbm, wide.op, id++, shape);
+      gn::VectorBody& b = it.vb;
+      b.eps = wide.eps;
+      b.scale = wide.scale;
+      b.out_scale = wide.out_scale;
+      for (uint32_t r = 0; r < b.rows; r++) {
+        std::memcpy(&h.hbm.mem[b.x_addr + (uint64_t)r * b.x_stride], wide.x[r].data(), 4 * b.cols);
+        if (!wide.x2.empty()) std::memcpy(&h.hbm.mem[b.x2_addr + (uint64_t)r * b.x2_stride], wide.x2[r].data(), 4 * b.cols);
+      }
+      if (!wide.gain.empty()) std::memcpy(&h.hbm.mem[b.p_addr], wide.gain.data(), 4 * b.cols);
+      items.push_back(it);
+    }
+    return run_items(h, "vector_wide_results", items);
+  }, "products below the FP32 range and FP8 and INT8 outputs at a large OUT_SCALE differ from the wide results"});
 }
