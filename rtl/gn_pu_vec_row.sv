@@ -10,6 +10,10 @@ module gn_pu_vec_row
   import gn_vec_pkg::RsqrtLatency;
   import gn_vec_pkg::SfuLatency;
   import gn_vec_pkg::gn_sfu_op_e;
+  import gn_vec_pkg::gn_vec_dexp_t;
+  import gn_vec_pkg::gn_wide_t;
+  import gn_vec_pkg::fp32_to_wide;
+  import gn_vec_pkg::wide_moved;
   import gn_pu_vec_row_pkg::*;
 #(
     parameter gn_cfg_t Cfg     = GnCfgFull,
@@ -17,86 +21,89 @@ module gn_pu_vec_row
 
     localparam int unsigned Lanes = Cfg.vec_lanes
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          clear_i,
-    input  logic                                          stop_i,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            clear_i,
+    input  logic                                            stop_i,
     // item settings, fixed while the item runs
-    input  logic                                          softmax_i,
-    input  logic       [              31:0]               scale_i,
-    input  gn_vfmt_e                                      in_fmt_i,
-    input  gn_vfmt_e                                      out_fmt_i,
-    input  logic                                          len_en_i,
-    input  logic       [              15:0]               cols_i,
-    input  logic       [              31:0]               eps_i,
-    input  logic       [              31:0]               out_scale_i,
-    input  logic       [   BufAddrBits-1:0]               len_base_i,
-    input  logic       [              15:0]               row_bytes_i,
-    input  logic       [              31:0]               y_stride_i,
+    input  logic                                            softmax_i,
+    input  logic         [              31:0]               scale_i,
+    input  gn_vfmt_e                                        in_fmt_i,
+    input  gn_vfmt_e                                        out_fmt_i,
+    input  logic                                            len_en_i,
+    input  logic         [              15:0]               cols_i,
+    input  logic         [              31:0]               eps_i,
+    input  logic         [              31:0]               out_scale_i,
+    input  logic         [   BufAddrBits-1:0]               len_base_i,
+    input  logic         [              15:0]               row_bytes_i,
+    input  logic         [              31:0]               y_stride_i,
     // units of whole rows
-    input  logic                                          unit_valid_i,
-    output logic                                          unit_ready_o,
-    input  logic                                          unit_slot_i,
-    input  logic       [              15:0]               unit_row_i,
-    input  logic       [               4:0]               unit_rows_i,
-    input  logic                                          unit_last_i,
-    input  gn_laddr_t                                     unit_y_addr_i,
-    output logic                                          read_done_o,
-    output logic                                          busy_o,
-    output logic                                          ecc_error_o,
+    input  logic                                            unit_valid_i,
+    output logic                                            unit_ready_o,
+    input  logic                                            unit_slot_i,
+    input  logic         [              15:0]               unit_row_i,
+    input  logic         [               4:0]               unit_rows_i,
+    input  logic                                            unit_last_i,
+    input  gn_laddr_t                                       unit_y_addr_i,
+    output logic                                            read_done_o,
+    output logic                                            busy_o,
+    output logic                                            ecc_error_o,
     // activation buffer: lengths and P
-    output logic                                          abuf_req_valid_o,
-    input  logic                                          abuf_req_ready_i,
-    output logic       [    BufRowBits-1:0]               abuf_req_row_o,
-    output logic       [      BufBanks-1:0]               abuf_req_banks_o,
-    input  logic                                          abuf_rsp_valid_i,
-    input  logic       [BufRowDataBits-1:0]               abuf_rsp_rdata_i,
-    input  logic                                          abuf_rsp_double_i,
+    output logic                                            abuf_req_valid_o,
+    input  logic                                            abuf_req_ready_i,
+    output logic         [    BufRowBits-1:0]               abuf_req_row_o,
+    output logic         [      BufBanks-1:0]               abuf_req_banks_o,
+    input  logic                                            abuf_rsp_valid_i,
+    input  logic         [BufRowDataBits-1:0]               abuf_rsp_rdata_i,
+    input  logic                                            abuf_rsp_double_i,
     // accumulator buffer port 0: X
-    output logic                                          acc_req_valid_o,
-    input  logic                                          acc_req_ready_i,
-    output logic       [    BufRowBits-1:0]               acc_req_row_o,
-    output logic       [      BufBanks-1:0]               acc_req_banks_o,
-    input  logic                                          acc_rsp_valid_i,
-    input  logic       [BufRowDataBits-1:0]               acc_rsp_rdata_i,
-    input  logic                                          acc_rsp_double_i,
+    output logic                                            acc_req_valid_o,
+    input  logic                                            acc_req_ready_i,
+    output logic         [    BufRowBits-1:0]               acc_req_row_o,
+    output logic         [      BufBanks-1:0]               acc_req_banks_o,
+    input  logic                                            acc_rsp_valid_i,
+    input  logic         [BufRowDataBits-1:0]               acc_rsp_rdata_i,
+    input  logic                                            acc_rsp_double_i,
     // shared special-function unit of lane 0
-    output logic                                          sfu_valid_o,
-    output logic       [      Fp32Bits-1:0]               sfu_a_o,
-    input  logic                                          sfu_valid_i,
-    input  logic       [      Fp32Bits-1:0]               sfu_y_i,
+    output logic                                            sfu_valid_o,
+    output logic         [      Fp32Bits-1:0]               sfu_a_o,
+    input  logic                                            sfu_valid_i,
+    input  logic         [      Fp32Bits-1:0]               sfu_y_i,
     // all sixteen special-function units for softmax
-    output logic                                          soft_sfu_valid_o,
-    output gn_sfu_op_e                                    soft_sfu_op_o,
-    output logic       [         Lanes-1:0][        31:0] soft_sfu_a_o,
-    output logic       [         Lanes-1:0][        31:0] soft_sfu_b_o,
-    input  logic                                          soft_sfu_valid_i,
-    input  logic       [         Lanes-1:0][        31:0] soft_sfu_y_i,
+    output logic                                            soft_sfu_valid_o,
+    output gn_sfu_op_e                                      soft_sfu_op_o,
+    output logic         [         Lanes-1:0][        31:0] soft_sfu_a_o,
+    output logic         [         Lanes-1:0][        31:0] soft_sfu_b_o,
+    input  logic                                            soft_sfu_valid_i,
+    input  logic         [         Lanes-1:0][        31:0] soft_sfu_y_i,
+    input  gn_wide_t     [         Lanes-1:0]               soft_sfu_wide_i,
     // lanes
-    output logic                                          vec_valid_o,
-    input  logic                                          vec_ready_i,
-    output logic       [         Lanes-1:0][LaneBits-1:0] vec_acc_o,
-    output logic       [         Lanes-1:0]               vec_mask_o,
-    output logic       [         Lanes-1:0][        31:0] vec_wscale_o,
-    output logic       [         Lanes-1:0][        31:0] vec_resid_o,
-    output logic       [              63:0]               vec_tag_o,
-    output gn_ofmt_e                                      vec_ofmt_o,
-    output logic                                          vec_residual_o,
-    output logic       [              31:0]               vec_xscale_o,
-    output logic       [              31:0]               vec_oscale_o,
-    output logic                                          soft_vec_valid_o,
-    output logic       [         Lanes-1:0][LaneBits-1:0] soft_vec_acc_o,
-    output logic       [         Lanes-1:0]               soft_vec_mask_o,
-    output logic       [              63:0]               soft_vec_tag_o,
-    output logic       [              31:0]               soft_vec_xscale_o,
-    input  logic                                          vec_out_valid_i,
-    output logic                                          vec_out_ready_o,
-    input  logic       [   HbmDataBits-1:0]               vec_out_bytes_i,
-    input  logic       [              63:0]               vec_out_tag_i,
+    output logic                                            vec_valid_o,
+    input  logic                                            vec_ready_i,
+    output logic         [         Lanes-1:0][LaneBits-1:0] vec_acc_o,
+    output logic         [         Lanes-1:0]               vec_mask_o,
+    output logic         [         Lanes-1:0][        31:0] vec_wscale_o,
+    output logic         [         Lanes-1:0][        31:0] vec_resid_o,
+    output gn_vec_dexp_t [         Lanes-1:0]               vec_dexp_o,
+    output logic         [              63:0]               vec_tag_o,
+    output gn_ofmt_e                                        vec_ofmt_o,
+    output logic                                            vec_residual_o,
+    output logic         [              31:0]               vec_xscale_o,
+    output logic         [              31:0]               vec_oscale_o,
+    output logic                                            soft_vec_valid_o,
+    output logic         [         Lanes-1:0][LaneBits-1:0] soft_vec_acc_o,
+    output logic         [         Lanes-1:0]               soft_vec_mask_o,
+    output gn_vec_dexp_t [         Lanes-1:0]               soft_vec_dexp_o,
+    output logic         [              63:0]               soft_vec_tag_o,
+    output logic         [              31:0]               soft_vec_xscale_o,
+    input  logic                                            vec_out_valid_i,
+    output logic                                            vec_out_ready_o,
+    input  logic         [   HbmDataBits-1:0]               vec_out_bytes_i,
+    input  logic         [              63:0]               vec_out_tag_i,
     // write coalescer
-    output logic                                          wr_valid_o,
-    input  logic                                          wr_ready_i,
-    output piece_t                                        wr_piece_o
+    output logic                                            wr_valid_o,
+    input  logic                                            wr_ready_i,
+    output piece_t                                          wr_piece_o
 );
 
   localparam int unsigned Streams = 2;
@@ -134,6 +141,14 @@ module gn_pu_vec_row
   } order_t;
 
   typedef struct packed {logic [WindowBits-1:0] window;} window_t;
+
+  typedef struct packed {
+    logic [63:0]          tag;
+    logic [Lanes-1:0]     mask;
+    logic [31:0]          gain;
+    gn_wide_t [Lanes-1:0] x;
+    gn_wide_t [Lanes-1:0] weight;
+  } stage_t;
 
   logic [1:0] x_log2;
   logic [1:0] y_log2;
@@ -410,6 +425,8 @@ module gn_pu_vec_row
   logic   [    Lanes-1:0][31:0] reduce_x;
   logic   [GroupBits-1:0]       join_group;
   logic   [GroupBits-1:0]       join_group_index;
+  logic                         stage_valid_q;
+  logic                         stage_free;
 
   gn_fifo #(
       .T    (order_t),
@@ -439,7 +456,7 @@ module gn_pu_vec_row
         KindHead:   join_fire = fifo_valid[StreamAb] || !len_en_i;
         KindReduce: join_fire = fifo_valid[StreamX];
         KindSoft:   join_fire = soft_join;
-        default:    join_fire = fifo_valid[StreamX] && fifo_valid[StreamAb] && vec_ready_i;
+        default:    join_fire = fifo_valid[StreamX] && fifo_valid[StreamAb] && stage_free;
       endcase
     end
   end
@@ -655,7 +672,11 @@ module gn_pu_vec_row
   // Output pass
   // ==========================================================================
 
-  logic [63:0] join_tag;
+  logic   [     63:0] join_tag;
+  logic   [Lanes-1:0] join_mask;
+  logic               output_join;
+  stage_t             stage_in;
+  stage_t             stage_q;
 
   assign join_tag = {
     13'b0,
@@ -666,20 +687,60 @@ module gn_pu_vec_row
     order_head.y_addr
   };
 
-  assign vec_valid_o = join_fire && order_head.kind == KindOutput;
-  assign vec_tag_o = join_tag;
-  assign vec_ofmt_o = gn_ofmt_e'(out_fmt_i);
-  assign vec_residual_o = 1'b0;
-  assign vec_xscale_o = order_head.gain;
-  assign vec_oscale_o = out_scale_i;
+  assign output_join = join_fire && order_head.kind == KindOutput;
   assign read_done_o = join_fire && order_head.unit_end;
 
-  // y = (x (x) g) (x) P[i], the X-scale product and then the weight scale
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      vec_acc_o[lane]    = LaneBits'(join_x[lane]);
-      vec_mask_o[lane]   = 5'(lane) < order_head.lanes;
-      vec_wscale_o[lane] = fifo_out[StreamAb].window[32*lane+:32];
+      join_mask[lane] = 5'(lane) < order_head.lanes;
+    end
+  end
+
+  always_comb begin
+    stage_in = '{tag: join_tag, mask: join_mask, gain: order_head.gain, x: '0, weight: '0};
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      stage_in.x[lane]      = fp32_to_wide(join_x[lane]);
+      stage_in.weight[lane] = fp32_to_wide(fifo_out[StreamAb].window[32*lane+:32]);
+    end
+  end
+
+  // A subnormal x or P is normalized in the join cycle and the offset is
+  // summed in a stage of its own, because the leading-zero count, the shift
+  // and the offset sum do not fit one cycle behind the window select and the
+  // widening. The stage drains whenever the lanes are ready, so a group can
+  // still join in every cycle.
+  assign stage_free = !stage_valid_q || vec_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else if (flush) begin
+      stage_valid_q <= 1'b0;
+    end else if (stage_free) begin
+      stage_valid_q <= output_join;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (output_join) begin
+      stage_q <= stage_in;
+    end
+  end
+
+  assign vec_valid_o = stage_valid_q && vec_ready_i && !flush;
+  assign vec_tag_o = stage_q.tag;
+  assign vec_mask_o = stage_q.mask;
+  assign vec_ofmt_o = gn_ofmt_e'(out_fmt_i);
+  assign vec_residual_o = 1'b0;
+  assign vec_xscale_o = stage_q.gain;
+  assign vec_oscale_o = out_scale_i;
+
+  // y_w = (x (x)w g) (x)w P[i] with x and P[i] moved
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      vec_acc_o[lane]    = LaneBits'(wide_moved(stage_q.x[lane]));
+      vec_wscale_o[lane] = wide_moved(stage_q.weight[lane]);
+      vec_dexp_o[lane]   = stage_valid_q ? pair_offset(stage_q.x[lane], stage_q.weight[lane]) : '0;
       vec_resid_o[lane]  = '0;
     end
   end
@@ -701,7 +762,7 @@ module gn_pu_vec_row
           group: join_group_index,
           row_end: order_head.row_end,
           valid_lanes: valid_lanes,
-          mask: vec_mask_o,
+          mask: join_mask,
           lane_tag: join_tag,
           gain: order_head.gain
       };
@@ -732,12 +793,14 @@ module gn_pu_vec_row
       .sfu_b_o     (soft_sfu_b_o),
       .sfu_valid_i (soft_sfu_valid_i),
       .sfu_y_i     (soft_sfu_y_i),
+      .sfu_wide_i  (soft_sfu_wide_i),
       .acc_valid_o (soft_acc_valid),
       .acc_x_o     (soft_acc_x),
       .acc_tag_o   (soft_acc_tag),
       .vec_valid_o (soft_vec_valid),
       .vec_ready_i (vec_ready_i),
       .vec_x_o     (soft_vec_x),
+      .vec_dexp_o  (soft_vec_dexp_o),
       .vec_tag_o   (soft_vec_tag),
       .busy_o      (soft_busy)
   );
@@ -791,7 +854,8 @@ module gn_pu_vec_row
 
   assign busy_o = unit_active_q || held_q != '0 || order_valid || stream_busy != '0
                   || lanes_in_flight_q != '0 || out_busy || acc_busy || tree_busy
-                  || drop_q != '0 || acc_rows_q != '0 || gain_ready_q != '0 || soft_busy;
+                  || drop_q != '0 || acc_rows_q != '0 || gain_ready_q != '0 || soft_busy
+                  || stage_valid_q;
 
   logic unused_row;
   assign unused_row = ^{order_count, x_addr[3:0], ab_addr[4:0], group_left, row_done, soft_acc_tag,
@@ -811,6 +875,30 @@ module gn_pu_vec_row
 
   a_no_lane_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lanes_in_flight_q != '1);
+
+  a_stage_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q && !vec_ready_i && !flush |=> stage_valid_q && $stable(
+      stage_q
+  ));
+
+  a_offset_on_output :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      vec_dexp_o != '0 |-> stage_valid_q && !softmax_i);
+
+  a_soft_offset_on_softmax :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) soft_vec_dexp_o != '0 |-> softmax_i);
+
+  logic [Lanes-1:0] lanes_moved;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      lanes_moved[lane] = is_moved(vec_acc_o[lane][30:0]) && is_moved(vec_wscale_o[lane][30:0]);
+    end
+  end
+
+  a_operands_moved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vec_valid_o |-> &lanes_moved);
 `endif
 
 endmodule

@@ -129,4 +129,30 @@ package gn_pu_vec_row_pkg;
     return {1'b0, 8'(8'd127 + 8'(top)), fraction};
   endfunction
 
+  // ==========================================================================
+  // Moved operands
+  // ==========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // offset of a wide value handed to the lanes moved, 0 for a special
+  function automatic gn_vec_pkg::gn_vec_dexp_t wide_offset(input gn_vec_pkg::gn_wide_t value);
+    if (value.cls.nan || value.cls.infinite || value.cls.zero) return '0;
+    return gn_vec_pkg::dexp_saturate((gn_vec_pkg::ExpCalcBits + 1)'($signed(value.exponent)));
+  endfunction
+
+  // fp32_to_wide gives a special the exponent 0, so it adds nothing
+  function automatic gn_vec_pkg::gn_vec_dexp_t pair_offset(input gn_vec_pkg::gn_wide_t a,
+                                                           input gn_vec_pkg::gn_wide_t b);
+    logic signed [gn_vec_pkg::ExpCalcBits:0] sum;
+    sum = (gn_vec_pkg::ExpCalcBits + 1)'($signed(a.exponent)) +
+        (gn_vec_pkg::ExpCalcBits + 1)'($signed(b.exponent));
+    return gn_vec_pkg::dexp_saturate(sum);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // a finite nonzero moved operand has the exponent field of 1.0
+  function automatic logic is_moved(input logic [30:0] magnitude);
+    return magnitude[30:23] == 8'd127 || magnitude[30:23] == 8'hFF || magnitude == '0;
+  endfunction
+
 endpackage

@@ -11,41 +11,43 @@ module gn_pu_vec_row_soft
 
     localparam int unsigned RowBits = RowIndexBits
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            flush_i,
-    input  logic       [Fp32Bits-1:0]       scale_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              flush_i,
+    input  logic         [Fp32Bits-1:0]       scale_i,
     // groups of the maximum, sum and output passes
-    input  logic                            in_valid_i,
-    input  logic       [   Lanes-1:0][31:0] in_x_i,
-    input  tag_t                            in_tag_i,
-    output logic                            out_room_o,
-    output logic                            hold_o,
-    output logic       [  RowMax-1:0]       max_ready_o,
+    input  logic                              in_valid_i,
+    input  logic         [   Lanes-1:0][31:0] in_x_i,
+    input  tag_t                              in_tag_i,
+    output logic                              out_room_o,
+    output logic                              hold_o,
+    output logic         [  RowMax-1:0]       max_ready_o,
     // row sums in, RECIP(l) out
-    input  logic                            sum_valid_i,
-    input  logic       [Fp32Bits-1:0]       sum_i,
-    input  logic       [ RowBits-1:0]       sum_row_i,
-    output logic                            gain_valid_o,
-    output logic       [Fp32Bits-1:0]       gain_o,
-    output logic       [ RowBits-1:0]       gain_row_o,
+    input  logic                              sum_valid_i,
+    input  logic         [Fp32Bits-1:0]       sum_i,
+    input  logic         [ RowBits-1:0]       sum_row_i,
+    output logic                              gain_valid_o,
+    output logic         [Fp32Bits-1:0]       gain_o,
+    output logic         [ RowBits-1:0]       gain_row_o,
     // special-function units of the activation unit
-    output logic                            sfu_valid_o,
-    output gn_sfu_op_e                      sfu_op_o,
-    output logic       [   Lanes-1:0][31:0] sfu_a_o,
-    output logic       [   Lanes-1:0][31:0] sfu_b_o,
-    input  logic                            sfu_valid_i,
-    input  logic       [   Lanes-1:0][31:0] sfu_y_i,
+    output logic                              sfu_valid_o,
+    output gn_sfu_op_e                        sfu_op_o,
+    output logic         [   Lanes-1:0][31:0] sfu_a_o,
+    output logic         [   Lanes-1:0][31:0] sfu_b_o,
+    input  logic                              sfu_valid_i,
+    input  logic         [   Lanes-1:0][31:0] sfu_y_i,
+    input  gn_wide_t     [   Lanes-1:0]       sfu_wide_i,
     // EXP of the sum pass to the accumulators
-    output logic                            acc_valid_o,
-    output logic       [   Lanes-1:0][31:0] acc_x_o,
-    output tag_t                            acc_tag_o,
-    // EXP of the output pass to the lanes
-    output logic                            vec_valid_o,
-    input  logic                            vec_ready_i,
-    output logic       [   Lanes-1:0][31:0] vec_x_o,
-    output tag_t                            vec_tag_o,
-    output logic                            busy_o
+    output logic                              acc_valid_o,
+    output logic         [   Lanes-1:0][31:0] acc_x_o,
+    output tag_t                              acc_tag_o,
+    // EXPW of the output pass to the lanes, moved
+    output logic                              vec_valid_o,
+    input  logic                              vec_ready_i,
+    output logic         [   Lanes-1:0][31:0] vec_x_o,
+    output gn_vec_dexp_t [   Lanes-1:0]       vec_dexp_o,
+    output tag_t                              vec_tag_o,
+    output logic                              busy_o
 );
 
   localparam int unsigned Front = FmulStages + FmaStages;
@@ -74,8 +76,8 @@ module gn_pu_vec_row_soft
   } recip_t;
 
   typedef struct packed {
-    tag_t                   tag;
-    logic [Lanes-1:0][31:0] x;
+    tag_t                 tag;
+    gn_wide_t [Lanes-1:0] e;
   } out_t;
 
   logic                dropping;
@@ -347,8 +349,9 @@ module gn_pu_vec_row_soft
   end
 
   always_ff @(posedge clk_i) begin
+    // the sum pass keeps EXP, so l is the sum of the FP32 exponentials
     if (exp_in) begin
-      sfu_op_q  <= SfuExp;
+      sfu_op_q  <= (fma_side.tag.step == StepOut) ? SfuExpw : SfuExp;
       sfu_tag_q <= exp_tag;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         if (max_infinite) begin
@@ -422,7 +425,7 @@ module gn_pu_vec_row_soft
       .clear_i    (flush_i),
       .in_valid_i (out_push),
       .in_ready_o (out_ready),
-      .in_i       ('{tag: done_tag, x: sfu_y_i}),
+      .in_i       ('{tag: done_tag, e: sfu_wide_i}),
       .out_valid_o(out_valid),
       .out_ready_i(vec_ready_i && !flush_i),
       .out_o      (out_head),
@@ -446,11 +449,17 @@ module gn_pu_vec_row_soft
     end
   end
 
-  assign out_room_o = 32'(out_flight_q) + 32'(out_count) < OutDepth;
+  assign out_room_o  = 32'(out_flight_q) + 32'(out_count) < OutDepth;
   // the lanes take a group in every cycle in which they are ready
   assign vec_valid_o = out_valid && vec_ready_i && !flush_i;
-  assign vec_x_o = out_head.x;
-  assign vec_tag_o = out_head.tag;
+  assign vec_tag_o   = out_head.tag;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      vec_x_o[lane]    = wide_moved(out_head.e[lane]);
+      vec_dexp_o[lane] = out_valid ? wide_offset(out_head.e[lane]) : '0;
+    end
+  end
 
   assign busy_o = in_flight_q != '0 || drop_q != '0 || snap_valid_q || level_valid != '0 || out_valid
                   || recip_valid || max_ready_q != '0;
@@ -463,6 +472,29 @@ module gn_pu_vec_row_soft
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // a normal FP32 result of EXPW is its wide result
+  function automatic logic wide_agrees(input logic [31:0] value, input gn_wide_t wide);
+    if (value[30:23] == '0 || value[30:23] == 8'hFF) return 1'b1;
+    return !wide.cls.nan && !wide.cls.infinite && !wide.cls.zero && wide.cls.sign == value[31]
+           && 10'(wide.exponent) + 10'd127 == 10'(value[30:23]) && wide.fraction == value[22:0];
+  endfunction
+
+  logic [Lanes-1:0] lanes_agree;
+  logic [Lanes-1:0] lanes_moved;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      lanes_agree[lane] = wide_agrees(sfu_y_i[lane], sfu_wide_i[lane]);
+      lanes_moved[lane] = is_moved(vec_x_o[lane][30:0]);
+    end
+  end
+
+  a_wide_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> &lanes_agree);
+
+  a_output_moved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vec_valid_o |-> &lanes_moved);
+
   a_front_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       product_valid == {Lanes{mul_valid}} && fma_unit_valid == {Lanes{fma_valid}});
