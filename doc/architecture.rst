@@ -994,7 +994,10 @@ port 10 and activation-buffer port 2.
   ``P[i]`` as the weight scale and no residual, ``x`` and ``P[i]`` moved as
   for every wide result (section 7.5), so the lanes form ``(x (x)w g) (x)w
   P[i]`` and round it once with the output scale. Elements past the valid
-  length are written as +0.
+  length are written as +0. A subnormal ``x`` or ``P[i]`` is normalized in
+  the cycle that joins the two windows, and the offsets are summed in an
+  output stage that hands the group to the lanes. The stage takes a new
+  group in every cycle in which the lanes are ready.
 
 SOFTMAX runs three passes over the rows of a unit, all through port 10 only,
 on the softmax datapath of the engine (``gn_pu_vec_row_soft``). Each of its
@@ -1047,7 +1050,8 @@ Reciprocals       16           ``RECIP(nf)`` of each row
 Gains             16           ``RSQRT(v)`` or ``RECIP(l)`` of each row and its ready flag
 Row maxima        16           ``(m, r)`` of each row and its ready flag
 Lane maxima       16           Running pair maximum of one row in each lane
-Softmax results   28           EXP of an output group until the lanes take it
+Output stage      1            Normalized ``x`` and ``P[i]`` of an RMSNORM output group
+Softmax results   28           EXPW of an output group, in the wide form, until the lanes take it
 ================= ============ ===============================================
 
 A finished row moves from the staging file to the held file, which the

@@ -3542,6 +3542,8 @@ int main(int argc, char** argv) {
   if (kDim == 32) add_late_tests(list);
   if (kDim == 32) add_hold_tests(list);
   add_vector_act_edge_tests(list);
+  add_vector_wide_norm_tests(list);
+  add_vector_wide_softmax_tests(list);
   // the queue of gn_run_shards.sh takes one test per process
   if (list_only) {
     for (const Test& t : list)

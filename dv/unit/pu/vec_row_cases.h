@@ -192,3 +192,64 @@ static void add_vector_norm_tests(std::vector<Test>& list) {
     }});
   }
 }
+
+// ============================================================================
+// Wide row results
+// ============================================================================
+
+static void put_fp32(Hbm& hbm, uint64_t addr, float value) {
+  const uint32_t bits = gemm_ref::float_bits(value);
+  std::memcpy(&hbm.mem[addr], &bits, 4);
+}
+
+// Called last, so that the seeds of the cases ahead of these stay as they were.
+static void add_vector_wide_norm_tests(std::vector<Test>& list) {
+  // Row 0 is x_0 = 1.5 and x_i = i x 2^-149 with P[i] = 2^127, whose products keep
+  // 24 bits below the FP32 range. Row 1 overflows from normal inputs, and row 2 has
+  // only subnormal inputs. A second item has subnormal P[i] of several leading-zero
+  // counts and FP8 or INT8 outputs scaled up by OUT_SCALE.
+  list.push_back({"vector_rmsnorm_wide", [](Harness& h) {
+    Allocator alloc;
+    std::vector<Item> items;
+    static const float out_scales[] = {0.0f, 0.0f, 0x1p16f, 0x1p22f};
+    for (int out = 0; out < 4; out++) {
+      VecShape shape;
+      shape.in_fmt = 0;
+      shape.out_fmt = out;
+      shape.rows = 3;
+      shape.cols = 16;
+      shape.len_en = 0;
+      Item it = norm_item(alloc, h.hbm, gn::VecOp::kRmsNorm, 1300 + out, shape, false);
+      gn::VectorBody& b = it.vb;
+      b.eps = 0x1p-20f;
+      b.out_scale = out_scales[out];
+      for (uint32_t i = 0; i < 16; i++) {
+        put_fp32(h.hbm, b.p_addr + 4 * i, i == 0 ? 1.0f : 0x1p127f);
+        put_fp32(h.hbm, b.x_addr + 4 * i, i == 0 ? 1.5f : std::ldexp((float)i, -149));
+        put_fp32(h.hbm, b.x_addr + b.x_stride + 4 * i, 1.0f + (float)i / 8);
+        put_fp32(h.hbm, b.x_addr + 2 * b.x_stride + 4 * i, std::ldexp((float)(i + 1), -149));
+      }
+      items.push_back(it);
+    }
+    static const float small_scales[] = {0.0f, 0.0f, 0x1p127f, 0x1p127f};
+    for (int out = 0; out < 4; out++) {
+      VecShape shape;
+      shape.in_fmt = 0;
+      shape.out_fmt = out;
+      shape.rows = 2;
+      shape.cols = 20;
+      shape.len_en = 0;
+      Item it = norm_item(alloc, h.hbm, gn::VecOp::kRmsNorm, 1304 + out, shape, false);
+      gn::VectorBody& b = it.vb;
+      b.out_scale = small_scales[out];
+      for (uint32_t i = 0; i < 20; i++) {
+        const uint32_t subnormal = (0x007FFFFFu >> (i % 12)) - i;
+        std::memcpy(&h.hbm.mem[b.p_addr + 4 * i], &subnormal, 4);
+        put_fp32(h.hbm, b.x_addr + 4 * i, std::ldexp(1.0f + (float)i / 32, 60));
+        put_fp32(h.hbm, b.x_addr + b.x_stride + 4 * i, -std::ldexp(1.0f + (float)i / 16, -20));
+      }
+      items.push_back(it);
+    }
+    return run_items(h, "vector_rmsnorm_wide", items);
+  }});
+}
