@@ -9,34 +9,36 @@ module gn_pu_vec_act
     parameter int unsigned Lanes   = 16,
     parameter int unsigned TagBits = 64
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   flush_i,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     flush_i,
     // item settings, fixed while the item runs
-    input  logic                                   gelu_i,
-    input  logic                                   mul_i,
+    input  logic                                     gelu_i,
+    input  logic                                     mul_i,
     // groups in
-    input  logic                                   in_valid_i,
-    output logic                                   in_ready_o,
-    input  logic       [  Lanes-1:0][Fp32Bits-1:0] in_x_i,
-    input  logic       [  Lanes-1:0][Fp32Bits-1:0] in_x2_i,
-    input  logic       [  Lanes-1:0]               in_mask_i,
-    input  logic       [TagBits-1:0]               in_tag_i,
+    input  logic                                     in_valid_i,
+    output logic                                     in_ready_o,
+    input  logic         [  Lanes-1:0][Fp32Bits-1:0] in_x_i,
+    input  logic         [  Lanes-1:0][Fp32Bits-1:0] in_x2_i,
+    input  logic         [  Lanes-1:0]               in_mask_i,
+    input  logic         [TagBits-1:0]               in_tag_i,
     // lane operands out
-    output logic                                   out_valid_o,
-    input  logic                                   out_ready_i,
-    output logic       [  Lanes-1:0][Fp32Bits-1:0] out_acc_o,
-    output logic       [  Lanes-1:0][Fp32Bits-1:0] out_wscale_o,
-    output logic       [  Lanes-1:0]               out_mask_o,
-    output logic       [TagBits-1:0]               out_tag_o,
-    output logic                                   busy_o,
+    output logic                                     out_valid_o,
+    input  logic                                     out_ready_i,
+    output logic         [  Lanes-1:0][Fp32Bits-1:0] out_acc_o,
+    output logic         [  Lanes-1:0][Fp32Bits-1:0] out_wscale_o,
+    output gn_vec_dexp_t [  Lanes-1:0]               out_dexp_o,
+    output logic         [  Lanes-1:0]               out_mask_o,
+    output logic         [TagBits-1:0]               out_tag_o,
+    output logic                                     busy_o,
     // special-function units lent to the row operators while no group runs
-    input  logic                                   share_valid_i,
-    input  gn_sfu_op_e                             share_op_i,
-    input  logic       [  Lanes-1:0][Fp32Bits-1:0] share_a_i,
-    input  logic       [  Lanes-1:0][Fp32Bits-1:0] share_b_i,
-    output logic                                   share_valid_o,
-    output logic       [  Lanes-1:0][Fp32Bits-1:0] share_y_o
+    input  logic                                     share_valid_i,
+    input  gn_sfu_op_e                               share_op_i,
+    input  logic         [  Lanes-1:0][Fp32Bits-1:0] share_a_i,
+    input  logic         [  Lanes-1:0][Fp32Bits-1:0] share_b_i,
+    output logic                                     share_valid_o,
+    output logic         [  Lanes-1:0][Fp32Bits-1:0] share_y_o,
+    output gn_wide_t     [  Lanes-1:0]               share_wide_o
 );
 
   // The special-function unit takes one argument per cycle and cannot stall.
@@ -72,7 +74,7 @@ module gn_pu_vec_act
   } kind_t;
 
   typedef struct packed {
-    vector_t            x2;
+    wide_vector_t       x2;
     logic [Lanes-1:0]   x_zero;
     logic [Lanes-1:0]   mask;
     logic [TagBits-1:0] tag;
@@ -323,7 +325,8 @@ module gn_pu_vec_act
       .data_o (share_tag)
   );
 
-  assign share_y_o = sfu_y;
+  assign share_y_o    = sfu_y;
+  assign share_wide_o = sfu_wide;
 
   // ==========================================================================
   // Results and the wide activation
@@ -339,6 +342,7 @@ module gn_pu_vec_act
   wide_vector_t                 product;
   vector_t                      x_eff;
   vector_t                      x2_eff;
+  wide_vector_t                 x2_wide;
   logic         [    Lanes-1:0] x_zero;
 
   gn_fifo #(
@@ -370,8 +374,9 @@ module gn_pu_vec_act
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_x2
-    assign x2_eff[lane] = mul_i ? ctx_head.x2[lane] : Fp32One;
-    assign x_zero[lane] = x_eff[lane][30:0] == '0;
+    assign x2_eff[lane]  = mul_i ? ctx_head.x2[lane] : Fp32One;
+    assign x2_wide[lane] = fp32_to_wide(x2_eff[lane]);
+    assign x_zero[lane]  = x_eff[lane][30:0] == '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -386,7 +391,7 @@ module gn_pu_vec_act
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      side_q[0] <= '{x2: x2_eff, x_zero: x_zero, mask: ctx_head.mask, tag: ctx_head.tag};
+      side_q[0] <= '{x2: x2_wide, x_zero: x_zero, mask: ctx_head.mask, tag: ctx_head.tag};
       for (int unsigned stage = 1; stage < WmulStages; stage++) begin
         side_q[stage] <= side_q[stage-1];
       end
@@ -394,31 +399,26 @@ module gn_pu_vec_act
   end
 
   // ==========================================================================
-  // Rescale for the lane product
+  // Moved operands
   // ==========================================================================
 
-  // The lane rounds f (x) x2 once. An f below 2^-126 is raised to exponent
-  // -126 and x2 lowered by as much. Where x2 cannot be lowered, or f is 0
-  // only through the EXPW clamp, both operands become the smallest normal
-  // value, whose product rounds to the same signed zero and keeps an
-  // infinite x2 infinite.
-  side_t   side_last;
-  vector_t acc_q;
-  vector_t wscale_q;
-  side_t   out_side_q;
+  // An f that is 0 only through the EXPW clamp is handed as 1.0 with the
+  // lowest offset, so that an infinite x2 still gives the infinity and a
+  // finite one the signed zero.
+  side_t                    side_last;
+  vector_t                  acc_q;
+  vector_t                  wscale_q;
+  gn_vec_dexp_t [Lanes-1:0] dexp_q;
+  side_t                    out_side_q;
 
   assign side_last = side_q[WmulStages-1];
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_out
-    gn_wide_t    f;
-    gn_fp32_t    x2_value;
-    gn_fp_kind_t x2_kind;
-    logic        clamp;
-    logic        low;
-    gn_exp_t     lowered;
-    logic        x2_floor;
-    gn_fp32_t    acc;
-    gn_fp32_t    wscale;
+    gn_wide_t     f;
+    gn_wide_t     x2;
+    logic         clamp;
+    gn_fp32_t     acc;
+    gn_vec_dexp_t dexp;
 
     gn_vec_wmul u_product (
         .clk_i    (clk_i),
@@ -432,45 +432,18 @@ module gn_pu_vec_act
     );
 
     assign f = product[lane];
-    assign x2_value = side_last.x2[lane];
-    assign x2_kind = fp32_kind(x2_value[30:0]);
+    assign x2 = side_last.x2[lane];
     assign clamp = f.cls.zero && !side_last.x_zero[lane];
-    assign low      = !(f.cls.nan || f.cls.infinite || f.cls.zero)
-        && f.exponent < gn_wide_exp_t'(Fp32ExpMin);
-    assign lowered = gn_exp_t'(x2_value[30:23]) + gn_exp_t'(f.exponent) - gn_exp_t'(Fp32ExpMin);
-    assign x2_floor = clamp || (low && (x2_value[30:23] == '0 || lowered < gn_exp_t'(1)));
-
-    always_comb begin
-      if (f.cls.nan) begin
-        acc = Fp32CanonNan;
-      end else if (f.cls.infinite) begin
-        acc = {f.cls.sign, ExpAllOnes, ManBits'(0)};
-      end else if (clamp) begin
-        acc = {f.cls.sign, ExpBits'(1), ManBits'(0)};
-      end else if (f.cls.zero) begin
-        acc = {f.cls.sign, 31'(0)};
-      end else if (low) begin
-        acc = {f.cls.sign, ExpBits'(1), f.fraction};
-      end else begin
-        acc = {f.cls.sign, ExpBits'(gn_exp_t'(f.exponent) + gn_exp_t'(ExpBias)), f.fraction};
-      end
-    end
-
-    always_comb begin
-      wscale = x2_value;
-      if (!(x2_kind.nan || x2_kind.infinite || x2_kind.zero)) begin
-        if (x2_floor) begin
-          wscale = {x2_value[31], ExpBits'(1), ManBits'(0)};
-        end else if (low) begin
-          wscale = {x2_value[31], lowered[ExpBits-1:0], x2_value[ManBits-1:0]};
-        end
-      end
-    end
+    assign acc = clamp ? {f.cls.sign, ExpBits'(ExpBias), ManBits'(0)} : wide_moved(f);
+    assign dexp = clamp ? gn_vec_dexp_t'(DexpMin) : dexp_saturate(
+        (ExpCalcBits + 1)'(gn_exp_t'(f.exponent) + gn_exp_t'(x2.exponent))
+    );
 
     always_ff @(posedge clk_i) begin
       if (advance) begin
         acc_q[lane]    <= acc;
-        wscale_q[lane] <= wscale;
+        wscale_q[lane] <= wide_moved(x2);
+        dexp_q[lane]   <= dexp;
       end
     end
   end
@@ -481,6 +454,7 @@ module gn_pu_vec_act
 
   assign out_acc_o = acc_q;
   assign out_wscale_o = wscale_q;
+  assign out_dexp_o = dexp_q;
   assign out_valid_o = out_valid_q[OutStages-1] && !flushing_q;
   assign out_mask_o = out_side_q.mask;
   assign out_tag_o = out_side_q.tag;
@@ -532,17 +506,16 @@ module gn_pu_vec_act
       out_valid_q[WmulStages-1] |-> product_valid[0]);
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_check
-    // the rescale never changes the exact product
-    a_lowered_normal :
+    // finite nonzero operands reach the lanes with exponent 0
+    a_acc_moved :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        out_valid_q[WmulStages-1] && g_out[lane].low && !g_out[lane].x2_floor
-        && !g_out[lane].x2_kind.infinite && !g_out[lane].x2_kind.nan |->
-        g_out[lane].lowered >= gn_exp_t'(1) && g_out[lane].lowered < gn_exp_t'(ExpAllOnes));
+        out_valid_q[OutStages-1] |-> acc_q[lane][30:0] == '0
+        || acc_q[lane][30:23] inside {ExpBits'(ExpBias), ExpAllOnes});
 
-    // the lanes never see a subnormal f
-    a_acc_normal :
+    a_wscale_moved :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        out_valid_q[OutStages-1] |-> acc_q[lane][30:23] != '0 || acc_q[lane][22:0] == '0);
+        out_valid_q[OutStages-1] |-> wscale_q[lane][30:0] == '0
+        || wscale_q[lane][30:23] inside {ExpBits'(ExpBias), ExpAllOnes});
   end
 `endif
 

@@ -6,6 +6,7 @@ module gn_pu_vec_pass
   import gn_pkg::*;
   import gn_seq_pkg::*;
   import gn_pu_vec_pkg::*;
+  import gn_vec_pkg::*;
 #(
     parameter gn_cfg_t Cfg     = GnCfgFull,
     parameter type     piece_t = gn_wr_piece_t,
@@ -74,6 +75,7 @@ module gn_pu_vec_pass
     output logic                                           vec_residual_o,
     output logic        [              31:0]               vec_xscale_o,
     output logic        [              31:0]               vec_oscale_o,
+    output gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]           vec_dexp_o,
     input  logic                                           vec_out_valid_i,
     output logic                                           vec_out_ready_o,
     input  logic        [   HbmDataBits-1:0]               vec_out_bytes_i,
@@ -87,6 +89,7 @@ module gn_pu_vec_pass
     input  gn_vec_pkg::gn_sfu_op_e                         share_op_i,
     input  logic        [           Lanes-1:0][      31:0] share_a_i,
     input  logic        [           Lanes-1:0][      31:0] share_b_i,
+    output gn_vec_pkg::gn_wide_t [Lanes-1:0]               share_wide_o,
     output logic                                           share_valid_o,
     output logic        [           Lanes-1:0][      31:0] share_y_o
 );
@@ -100,7 +103,6 @@ module gn_pu_vec_pass
   localparam int unsigned GroupBits = 7;
   localparam logic [BufAddrBits-1:0] X2Base = BufAddrBits'(16384 + 128);
   localparam logic [BufAddrBits-1:0] SlotBytes = BufAddrBits'(32768);
-  localparam logic [31:0] Fp32One = 32'h3F80_0000;
 
   // ==========================================================================
   // Unit register and group issue
@@ -125,6 +127,14 @@ module gn_pu_vec_pass
     logic              last;
     logic [3:0]        len_word;
   } order_t;
+
+  // an operand with its wide form, a subnormal normalized
+  typedef struct packed {
+    gn_fp32_t x;
+    gn_fp32_t second;
+    gn_wide_t x_wide;
+    gn_wide_t second_wide;
+  } operand_t;
 
   logic                       rotary;
   logic                       rot_unit_ready;
@@ -386,13 +396,15 @@ module gn_pu_vec_pass
   logic [63:0]       join_tag;
   logic [Lanes-1:0][31:0] join_x;
   logic [Lanes-1:0][31:0] join_x2;
-  logic [Lanes-1:0][31:0] join_wscale;
+  logic [Lanes-1:0][31:0] join_scale;
+  operand_t [Lanes-1:0]   join_operand;
   logic [Lanes-1:0]       join_mask;
   logic                   act_ready;
   logic                   act_valid;
   logic                   act_busy;
   logic [Lanes-1:0][31:0] act_acc;
   logic [Lanes-1:0][31:0] act_wscale;
+  gn_vec_dexp_t [Lanes-1:0] act_dexp;
   logic [Lanes-1:0]       act_mask;
   logic [63:0]            act_tag;
 
@@ -452,16 +464,162 @@ module gn_pu_vec_pass
     order_head.y_addr
   };
 
+  // FP8 and INT8 codes widen to normal values, so only FP32 and BF16 take
+  // the leading-zero count, which keeps it off the path through the decoders.
+  function automatic gn_wide_t normal_wide(input gn_fp32_t value);
+    gn_wide_t    result;
+    gn_fp_kind_t kind;
+    kind = fp32_kind(value[30:0]);
+    result.cls = '{
+        sign: value[31] && !kind.nan,
+        nan: kind.nan,
+        infinite : kind.infinite,
+        zero: kind.zero
+    };
+    result.exponent = gn_wide_exp_t'(gn_exp_t'(value[30:23]) - gn_exp_t'(ExpBias));
+    result.fraction = value[ManBits-1:0];
+    if (kind.nan || kind.infinite || kind.zero) begin
+      result.exponent = '0;
+      result.fraction = '0;
+    end
+    return result;
+  endfunction
+
+  function automatic gn_wide_t operand_wide(input logic [WindowBits-1:0] window,
+                                            input gn_vfmt_e fmt, input int unsigned lane);
+    case (fmt)
+      VfmtFp32: return fp32_to_wide(window[32*lane+:32]);
+      VfmtBf16: return fp32_to_wide({window[16*lane+:16], 16'b0});
+      default:  return normal_wide(widen(window, fmt, lane));
+    endcase
+  endfunction
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      join_x[lane]              = widen(fifo_window[StreamX], in_fmt_i, lane);
+      join_x2[lane]             = widen(fifo_window[StreamX2], in2_fmt_i, lane);
+      join_scale[lane]          = p_en ? fifo_window[StreamAb][32*lane+:32] : scale_i;
+      join_mask[lane]           = 5'(lane) < order_head.lanes;
+      join_operand[lane].x      = join_x[lane];
+      join_operand[lane].x_wide = operand_wide(fifo_window[StreamX], in_fmt_i, lane);
+      if (x2_en) begin
+        join_operand[lane].second      = join_x2[lane];
+        join_operand[lane].second_wide = operand_wide(fifo_window[StreamX2], in2_fmt_i, lane);
+      end else begin
+        join_operand[lane].second      = join_scale[lane];
+        join_operand[lane].second_wide = fp32_to_wide(join_scale[lane]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Operand stage
+  // ==========================================================================
+
+  // The wide forms are registered, so only the exponent sums and the ADD
+  // alignment stand ahead of the lanes. The stage moves only while the lanes
+  // take groups, as the join does, and a stop drops its group.
+  logic                 stage_push;
+  logic                 stage_valid_q;
+  operand_t [Lanes-1:0] stage_q;
+  logic     [Lanes-1:0] stage_mask_q;
+  logic     [     63:0] stage_tag_q;
+
+  assign stage_push = join_fire && !order_head.len && !act_en;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else if (stop_i || clear_i) begin
+      stage_valid_q <= 1'b0;
+    end else if (vec_ready_i) begin
+      stage_valid_q <= stage_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_push) begin
+      stage_q      <= join_operand;
+      stage_mask_q <= join_mask;
+      stage_tag_q  <= join_tag;
+    end
+  end
+
+  // ==========================================================================
+  // Moved operands
+  // ==========================================================================
+
+  typedef struct packed {
+    gn_fp32_t     x;
+    gn_fp32_t     x2;
+    gn_vec_dexp_t dexp;
+  } sum_t;
+
+  // finite value at exponent place <= 0, flushed below 2^-126
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic gn_fp32_t moved_down(input gn_wide_t value, input gn_exp_t place);
+    if (value.cls.zero || place < gn_exp_t'(Fp32ExpMin)) return {value.cls.sign, 31'(0)};
+    return {value.cls.sign, ExpBits'(place + gn_exp_t'(ExpBias)), value.fraction};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Both addends are scaled by 2^-K, K the larger exponent. One that falls
+  // below 2^-126 is flushed to a zero of its sign, which cannot change the
+  // sum rounded to 24 bits, because the other then lies from 1 to 2, where
+  // half an ulp is 2^-25 or more, and the sum cannot be an exact zero.
+  function automatic sum_t sum_moved(input operand_t operand);
+    sum_t     result;
+    gn_wide_t x;
+    gn_wide_t x2;
+    gn_exp_t  x_over;
+    gn_exp_t  x2_over;
+    logic     x_top;
+    x = operand.x_wide;
+    x2 = operand.second_wide;
+    result = '{x: operand.x, x2: operand.second, dexp: '0};
+    if (x.cls.nan || x.cls.infinite || x2.cls.nan || x2.cls.infinite || (x.cls.zero && x2.cls.zero))
+      return result;
+    x_over = gn_exp_t'(x.exponent) - gn_exp_t'(x2.exponent);
+    x2_over = gn_exp_t'(x2.exponent) - gn_exp_t'(x.exponent);
+    x_top = x2.cls.zero || (!x.cls.zero && x_over >= 0);
+    result.x = moved_down(x, x_top ? gn_exp_t'(0) : x_over);
+    result.x2 = moved_down(x2, x_top ? x2_over : gn_exp_t'(0));
+    result.dexp = gn_vec_dexp_t'(x_top ? x.exponent : x2.exponent);
+    return result;
+  endfunction
+
+  logic         [Lanes-1:0][31:0] stage_acc;
+  logic         [Lanes-1:0][31:0] stage_wscale;
+  logic         [Lanes-1:0][31:0] stage_resid;
+  gn_vec_dexp_t [Lanes-1:0]       stage_dexp;
+
   // ADD is fma(x, 1, x2), MUL fma(x, x2, -0) and the scaling operators fma(x, k, -0)
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      join_x[lane]    = widen(fifo_window[StreamX], in_fmt_i, lane);
-      join_x2[lane]   = widen(fifo_window[StreamX2], in2_fmt_i, lane);
-      join_mask[lane] = 5'(lane) < order_head.lanes;
+      operand_t operand;
+      sum_t     sum;
+      gn_exp_t  offset;
+      operand = stage_q[lane];
+      sum = sum_moved(operand);
+      offset = gn_exp_t'(operand.x_wide.exponent) + gn_exp_t'(operand.second_wide.exponent);
+
+      stage_acc[lane] = operand.x;
+      stage_wscale[lane] = operand.second;
+      stage_resid[lane] = operand.second;
+      stage_dexp[lane] = '0;
       case (op_i)
-        VopAdd:  join_wscale[lane] = Fp32One;
-        VopMul:  join_wscale[lane] = join_x2[lane];
-        default: join_wscale[lane] = p_en ? fifo_window[StreamAb][32*lane+:32] : scale_i;
+        VopAdd: begin
+          stage_acc[lane]    = sum.x;
+          stage_wscale[lane] = Fp32One;
+          stage_resid[lane]  = sum.x2;
+          stage_dexp[lane]   = sum.dexp;
+        end
+        VopMul, VopDequant: begin
+          stage_acc[lane]    = wide_moved(operand.x_wide);
+          stage_wscale[lane] = wide_moved(operand.second_wide);
+          stage_dexp[lane]   = dexp_saturate((ExpCalcBits + 1)'(offset));
+        end
+        default: ;
       endcase
     end
   end
@@ -535,6 +693,7 @@ module gn_pu_vec_pass
       .out_ready_i (vec_ready_i),
       .out_acc_o   (act_acc),
       .out_wscale_o(act_wscale),
+      .out_dexp_o  (act_dexp),
       .out_mask_o  (act_mask),
       .out_tag_o   (act_tag),
       .busy_o      (act_busy),
@@ -543,21 +702,22 @@ module gn_pu_vec_pass
       .share_a_i    (share_a_i),
       .share_b_i    (share_b_i),
       .share_valid_o(share_valid_o),
-      .share_y_o    (share_y_o)
+      .share_y_o    (share_y_o),
+      .share_wide_o (share_wide_o)
   );
 
-  assign ew_vec_valid = act_en ? act_valid && vec_ready_i && !stop_i && !clear_i
-                        : join_fire && !order_head.len;
+  assign ew_vec_valid = (act_en ? act_valid : stage_valid_q) && vec_ready_i && !stop_i && !clear_i;
   assign vec_valid_o  = rotary ? rot_valid && vec_ready_i : ew_vec_valid;
-  assign vec_mask_o   = rotary ? rot_mask : (act_en ? act_mask : join_mask);
-  assign vec_tag_o    = rotary ? rot_tag : (act_en ? act_tag : join_tag);
+  assign vec_mask_o   = rotary ? rot_mask : (act_en ? act_mask : stage_mask_q);
+  assign vec_tag_o    = rotary ? rot_tag : (act_en ? act_tag : stage_tag_q);
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       vec_acc_o[lane]    = {32'd0, rotary ? rot_value[lane]
-                                      : (act_en ? act_acc[lane] : join_x[lane])};
-      vec_wscale_o[lane] = rotary ? Fp32One : (act_en ? act_wscale[lane] : join_wscale[lane]);
-      vec_resid_o[lane]  = rotary ? rot_residual[lane] : join_x2[lane];
+                                      : (act_en ? act_acc[lane] : stage_acc[lane])};
+      vec_wscale_o[lane] = rotary ? Fp32One : (act_en ? act_wscale[lane] : stage_wscale[lane]);
+      vec_resid_o[lane]  = rotary ? rot_residual[lane] : stage_resid[lane];
+      vec_dexp_o[lane]   = rotary ? '0 : (act_en ? act_dexp[lane] : stage_dexp[lane]);
     end
   end
 
@@ -597,7 +757,8 @@ module gn_pu_vec_pass
   end
 
   assign busy_o = unit_active_q || (held_q != '0) || order_valid || (stream_busy != '0)
-                  || (lanes_in_flight_q != '0) || act_busy || rot_busy || out_busy;
+                  || stage_valid_q || (lanes_in_flight_q != '0) || act_busy || rot_busy
+                  || out_busy;
 
   logic unused_pass;
   assign unused_pass = ^{order_count, x_addr[3:0], x2_addr[3:0], ab_addr[4:0], unit_q.row_start,
