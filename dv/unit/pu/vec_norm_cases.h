@@ -243,30 +243,35 @@ static void add_vector_softmax_tests(std::vector<Test>& list) {
 
 // Called last, after the RMSNORM cases of the wide results.
 static void add_vector_wide_softmax_tests(std::vector<Test>& list) {
-  // Logits from 0 down past the EXPW clamp at SCALE 1, so the exponentials of pass 2
-  // reach far below the FP32 range. FP8 and INT8 outputs scale them up by 2^127.
-  // Row 1 takes the same logits times 1.5.
+  // Rows 0 and 1 hold three logits near 0, so that RECIP(l) is not a power of
+  // two, and 61 logits from -87 to -105, whose exponentials lie below 2^-126.
+  // An FP32 output of those is rounded once from the wide product. Row 2
+  // reaches down past the EXPW clamp. FP8 and INT8 outputs scale the results
+  // up by 2^127.
   list.push_back({"vector_softmax_wide", [](Harness& h) {
     Allocator alloc;
     std::vector<Item> items;
-    static const float logits[] = {0.0f,    -87.0f,  -88.5f,  -90.0f,  -92.0f,  -95.0f, -99.0f,
-                                   -103.0f, -104.0f, -110.0f, -150.0f, -200.0f, -255.5f, -256.0f,
-                                   -287.5f, -288.0f, -288.5f, -300.0f, -1.0f,   -2.0f};
+    static const float deep[] = {0.0f,    -87.0f,  -88.5f,  -90.0f,  -92.0f,  -95.0f, -99.0f,
+                                 -103.0f, -104.0f, -110.0f, -150.0f, -200.0f, -255.5f, -256.0f,
+                                 -287.5f, -288.0f, -288.5f, -300.0f, -1.0f,   -2.0f};
+    static const float near[] = {0.0f, -0.5f, -1.3f};
     static const float out_scales[] = {0.0f, 0.0f, 0x1p127f, 0x1p127f};
     for (int out = 0; out < 4; out++) {
       VecShape shape;
       shape.in_fmt = 0;
       shape.out_fmt = out;
-      shape.rows = 2;
-      shape.cols = 20;
+      shape.rows = 3;
+      shape.cols = 64;
       shape.len_en = 0;
       Item it = softmax_item(alloc, h.hbm, 1310 + out, shape, false);
       gn::VectorBody& b = it.vb;
       b.scale = 1.0f;
       b.out_scale = out_scales[out];
-      for (uint32_t i = 0; i < 20; i++) {
-        put_fp32(h.hbm, b.x_addr + 4 * i, logits[i]);
-        put_fp32(h.hbm, b.x_addr + b.x_stride + 4 * i, 1.5f * logits[i]);
+      for (uint32_t i = 0; i < 64; i++) {
+        const float tail = i == 0 ? 0.0f : -(86.5f + 0.29f * (float)i);
+        put_fp32(h.hbm, b.x_addr + 4 * i, i < 3 ? near[i] : tail);
+        put_fp32(h.hbm, b.x_addr + b.x_stride + 4 * i, i < 3 ? 0.7f * near[i] : tail - 0.11f);
+        put_fp32(h.hbm, b.x_addr + 2 * b.x_stride + 4 * i, i < 20 ? deep[i] : -(float)(i - 19));
       }
       items.push_back(it);
     }
