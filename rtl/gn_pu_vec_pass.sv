@@ -455,8 +455,6 @@ module gn_pu_vec_pass
   assign vec_residual_o = op_i inside {VopAdd, VopRotary};
   assign vec_xscale_o   = Fp32One;
   assign vec_oscale_o   = (op_i == VopRequant) ? Fp32One : out_scale_i;
-  assign vec_dexp_o     = '0;
-  assign share_wide_o   = '0;
   assign join_tag       = {
     13'b0,
     order_head.last,
