@@ -1554,6 +1554,58 @@ void test_vector_wide_fp8_scale(Bench& b) {
   }
 }
 
+// ADD of terms near the FP32 maximum whose sum overflows FP32, to FP8 and
+// INT8 at an OUT_SCALE that brings the sum back into range. Each model code is
+// the encoding of the float64 sum times OUT_SCALE, and most are not the
+// saturated code that an FP32 sum would give.
+void test_vector_add_beyond_fp32(Bench& b) {
+  b.model.vector_built = true;
+  std::mt19937_64 random(0x7580);
+  constexpr uint32_t kCols = 32;
+  const float        largest = std::numeric_limits<float>::max();
+  uint64_t           tag     = 0x7580;
+  const struct {
+    VecFmt fmt;
+    float  out_scale;
+  } outputs[] = {{VecFmt::kFp8, std::ldexp(1.0f, -121)}, {VecFmt::kInt8, std::ldexp(1.0f, -122)},
+                 {VecFmt::kFp8, 0.5f}, {VecFmt::kInt8, -std::ldexp(1.0f, -123)}};
+  for (const auto& output : outputs) {
+    WideCase wide;
+    wide.name      = "ADD beyond FP32";
+    wide.op        = VecOp::kAdd;
+    wide.out_fmt   = output.fmt;
+    wide.out_scale = output.out_scale;
+    wide.x.assign(1, std::vector<float>(kCols));
+    wide.x2.assign(1, std::vector<float>(kCols));
+    for (uint32_t i = 0; i < kCols; ++i) {
+      const float sign = i % 8 == 7 ? -1.0f : 1.0f;
+      wide.x[0][i]     = sign * std::ldexp(static_cast<float>(wide_uniform(random, 1.0, 1.99)), 127);
+      wide.x2[0][i]    = sign * std::ldexp(static_cast<float>(wide_uniform(random, 1.0, 1.99)), 126 + (i % 2));
+    }
+    wide.x[0][0]  = largest;
+    wide.x2[0][0] = largest;
+    wide.x2[0][5] = -wide.x[0][5];
+    const VectorBody placed = run_wide(b, wide, tag++);
+    if (b.sb.hung) {
+      return;
+    }
+    uint32_t unsaturated = 0;
+    for (uint32_t i = 0; i < kCols; ++i) {
+      const double   scaled = (static_cast<double>(wide.x[0][i]) + wide.x2[0][i]) * output.out_scale;
+      const uint32_t want   = vec_encode_direct(static_cast<float>(scaled), output.fmt);
+      const uint32_t code   = model_byte(b, placed, 0, i);
+      const uint32_t top    = output.fmt == VecFmt::kFp8 ? 0x7Eu : 0x7Fu;
+      unsaturated += (code & 0x7Fu) != top ? 1 : 0;
+      model_check(b, code == want,
+                  "ADD beyond FP32 element " + std::to_string(i) + " code " + hex_text(code) +
+                      ", float64 sum times OUT_SCALE gives " + hex_text(want));
+    }
+    if (std::fabs(output.out_scale) < std::ldexp(1.0f, -100)) {
+      b.sb.check(unsaturated > kCols / 2, "ADD beyond FP32: most codes are not saturated");
+    }
+  }
+}
+
 // ============================================================================
 // Backpressure, errors and resets in row operators
 // ============================================================================
@@ -1758,6 +1810,7 @@ const std::vector<TestCase>& vector_edge_tests() {
       {"vector_mul_act_underflow", test_vector_mul_act_underflow, 150, 60, Group::kDual},
       {"vector_rmsnorm_subnormal_products", test_vector_rmsnorm_subnormal_products, 150, 60, Group::kDual},
       {"vector_wide_fp8_scale", test_vector_wide_fp8_scale, 150, 60, Group::kDual},
+      {"vector_add_beyond_fp32", test_vector_add_beyond_fp32, 150, 60, Group::kDual},
       {"vector_rows_backpressure", test_vector_rows_backpressure, 150, 60, Group::kDual, Traffic::kBackpressure},
       {"vector_row_slverr_read", test_vector_row_slverr_read, 150, 60, Group::kDual},
       {"vector_state_slverr_write", test_vector_state_slverr_write, 150, 60, Group::kDual},

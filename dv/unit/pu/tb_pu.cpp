@@ -3546,6 +3546,8 @@ int main(int argc, char** argv) {
   if (kDim == 32) add_hold_tests(list);
   add_vector_act_edge_tests(list);
   add_work_port_tests(list);
+  add_vector_wide_norm_tests(list);
+  add_vector_wide_softmax_tests(list);
   // the queue of gn_run_shards.sh takes one test per process
   if (list_only) {
     for (const Test& t : list)
