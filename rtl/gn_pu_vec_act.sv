@@ -376,9 +376,12 @@ module gn_pu_vec_act
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_x2
-    assign x2_eff[lane]  = mul_i ? ctx_head.x2[lane] : Fp32One;
-    assign x2_wide[lane] = fp32_to_wide(x2_eff[lane]);
-    assign x_zero[lane]  = x_eff[lane][30:0] == '0;
+    assign x2_eff[lane] = mul_i ? ctx_head.x2[lane] : Fp32One;
+    assign x_zero[lane] = x_eff[lane][30:0] == '0;
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) x2_wide[lane] = fp32_to_wide(x2_eff[lane]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -778,6 +778,36 @@ module gn_pu_vec_pass
 
   a_no_lane_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lanes_in_flight_q != '1);
+
+  a_stage_while_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_push |-> vec_ready_i);
+
+  // zero, infinite, NaN or at exponent 0
+  function automatic logic moved_form(input logic [30:0] magnitude);
+    return magnitude == '0 || magnitude[30:23] inside {ExpBits'(ExpBias), ExpAllOnes};
+  endfunction
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_check
+    logic [30:0] x;
+    logic [30:0] x2;
+    logic        product_moved;
+
+    assign x             = stage_acc[lane][30:0];
+    assign x2            = stage_resid[lane][30:0];
+    assign product_moved = moved_form(x) && moved_form(stage_wscale[lane][30:0]);
+
+    a_product_moved :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ew_vec_valid && !act_en && op_i inside {VopMul, VopDequant} |-> product_moved);
+
+    // of two finite addends, not both zero, the larger reaches the lanes at exponent 0
+    a_sum_moved :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ew_vec_valid && op_i == VopAdd && x[30:23] != ExpAllOnes && x2[30:23] != ExpAllOnes
+        && (x != '0 || x2 != '0) |->
+        x[30:23] <= ExpBits'(ExpBias) && x2[30:23] <= ExpBits'(ExpBias)
+        && (x[30:23] == ExpBits'(ExpBias) || x2[30:23] == ExpBits'(ExpBias)));
+  end
 `endif
 
 endmodule
