@@ -3542,6 +3542,7 @@ int main(int argc, char** argv) {
   if (kDim == 32) add_late_tests(list);
   if (kDim == 32) add_hold_tests(list);
   add_vector_act_edge_tests(list);
+  add_vector_wide_edge_tests(list);
   // the queue of gn_run_shards.sh takes one test per process
   if (list_only) {
     for (const Test& t : list)

@@ -212,3 +212,78 @@ static void add_vector_act_edge_tests(std::vector<Test>& list) {
     return run_items(h, "vector_activation_x2_edges", items);
   }});
 }
+
+// Element-wise wide results: products and sums below and above the FP32
+// range, subnormal operands, a product whose 24-bit rounding makes a tie on
+// the subnormal grid, and one whose FP8 code depends on OUT_SCALE entering
+// the only rounding. Added last, so the stimulus of every other case keeps
+// its position.
+struct WidePair {
+  uint32_t x;
+  uint32_t second;
+};
+
+static const WidePair kWideProducts[] = {
+    {0x21A265B1u, 0x13175527u}, {0xA1A265B1u, 0x13175527u}, {0x1E880008u, 0x1E000000u},
+    {0x9E880008u, 0x1E000000u}, {0x00000003u, 0x49800000u}, {0x00000001u, 0x00000001u},
+    {0x80000001u, 0x00000001u}, {0x7F7FFFFFu, 0x7F7FFFFFu}, {0x00000001u, 0x7F7FFFFFu},
+    {0x807FFFFFu, 0x4B000000u}, {0x1E000000u, 0x1E000000u}, {0x0DA00000u, 0x0DA00000u},
+    {0x5F800000u, 0x1F800000u}, {0x7F800000u, 0x00000001u}, {0x7F800000u, 0x00000000u},
+    {0x00000000u, 0xFF800000u}, {0x80000000u, 0x3F800000u}, {0x7FC00000u, 0x3F800000u},
+    {0x00400000u, 0xC0000000u}, {0x3F800000u, 0x807FFFFFu}, {0x1F800001u, 0x1F800000u}};
+
+static const WidePair kWideSums[] = {
+    {0x4E800000u, 0x00000001u}, {0x3F800000u, 0xB3800000u}, {0x3F800000u, 0x33800000u},
+    {0x3F800000u, 0x33800001u}, {0x00400000u, 0x00400000u}, {0x00000001u, 0x80000001u},
+    {0x00000003u, 0x80000001u}, {0x80000000u, 0x80000000u}, {0x00000000u, 0x80000000u},
+    {0x7F7FFFFFu, 0xFF7FFFFFu}, {0x7F800000u, 0xFF800000u}, {0x7F800000u, 0x00000001u},
+    {0x807FFFFFu, 0x00000001u}, {0x00800000u, 0x80000001u}, {0x4B800000u, 0x3F800000u},
+    {0x4B800000u, 0x3F800001u}, {0x7F7FFFFFu, 0x73000000u}, {0x00000001u, 0x00000000u},
+    {0x80000000u, 0x3F800000u}, {0x33800000u, 0xCE800000u}, {0x7FC00000u, 0x00000001u}};
+
+// one FP32 row of the pairs, the second operand in X2, P or SCALE
+static Item wide_pair_item(Allocator& alloc, Hbm& hbm, gn::VecOp op, int cmd_id, int out_fmt, uint32_t out_scale,
+                           int chan_en, const WidePair* pairs, uint32_t count) {
+  VecShape shape;
+  shape.rows = 1;
+  shape.cols = (int)count;
+  shape.in_fmt = shape.in2_fmt = 0;
+  shape.out_fmt = out_fmt;
+  shape.len_en = 0;
+  shape.chan_en = chan_en;
+  shape.act = 0;
+  Item it = vector_item(alloc, hbm, op, cmd_id, shape);
+  for (uint32_t i = 0; i < count; i++) {
+    std::memcpy(&hbm.mem[it.vb.x_addr + 4ull * i], &pairs[i].x, 4);
+    if (op == gn::VecOp::kAdd || op == gn::VecOp::kMul)
+      std::memcpy(&hbm.mem[it.vb.x2_addr + 4ull * i], &pairs[i].second, 4);
+    else if (it.vb.chan_en)
+      std::memcpy(&hbm.mem[it.vb.p_addr + 4ull * i], &pairs[i].second, 4);
+  }
+  if (op == gn::VecOp::kDequant && !it.vb.chan_en) it.vb.scale = gemm_ref::bits_float(0x1E000000u);
+  it.vb.out_scale = gemm_ref::bits_float(out_scale);
+  return it;
+}
+
+static void add_vector_wide_edge_tests(std::vector<Test>& list) {
+  list.push_back({"vector_elementwise_wide_edges", [](Harness& h) {
+    constexpr uint32_t kProducts = sizeof(kWideProducts) / sizeof(kWideProducts[0]);
+    constexpr uint32_t kSums = sizeof(kWideSums) / sizeof(kWideSums[0]);
+    constexpr uint32_t kFp32 = 0;
+    constexpr uint32_t kFp8 = 2;
+    constexpr uint32_t kInt8 = 3;
+    Allocator alloc;
+    std::vector<Item> items;
+    int id = 890;
+    for (gn::VecOp op : {gn::VecOp::kMul, gn::VecOp::kDequant}) {
+      items.push_back(wide_pair_item(alloc, h.hbm, op, id++, kFp32, 0, 1, kWideProducts, kProducts));
+      items.push_back(wide_pair_item(alloc, h.hbm, op, id++, kFp8, 0x7F000000u, 1, kWideProducts, kProducts));
+      items.push_back(wide_pair_item(alloc, h.hbm, op, id++, kInt8, 0x7F000000u, 1, kWideProducts, kProducts));
+    }
+    items.push_back(wide_pair_item(alloc, h.hbm, gn::VecOp::kDequant, id++, kFp8, 0x7F000000u, 0, kWideProducts,
+                                   kProducts));
+    items.push_back(wide_pair_item(alloc, h.hbm, gn::VecOp::kAdd, id++, kFp32, 0, 0, kWideSums, kSums));
+    items.push_back(wide_pair_item(alloc, h.hbm, gn::VecOp::kAdd, id++, kFp8, 0x3F000000u, 0, kWideSums, kSums));
+    return run_items(h, "vector_elementwise_wide_edges", items);
+  }});
+}
