@@ -1273,3 +1273,70 @@ unchanged issue cycles sound.
      - Section 9.2.8 names the logistic form ``x sigma(t)`` with ``sigma(t) = exp(t) / (1 + exp(t))`` for negative ``t``.
      - ``make test-vec-accuracy``
 
+
+18 Wide result review
+=====================
+
+RMSNORM rounded ``x_i (x) g`` to FP32 before ``P[i]``, and the FP8 E4M3 and
+INT8 conversions of vector results rounded ``y`` to FP32 before OUT_SCALE, so
+a value in the FP32 subnormal range kept a few bits and a large later factor
+magnified the error. The results of the vector operators were redefined as
+wide values rounded once at the output, with OUT_SCALE inside that rounding
+(interface specification, sections 9.2.2, 9.2.4 and 9.2.5), and the
+architecture moves operand exponents to zero ahead of the epilogue lanes
+(section 7.5). The changed text was given, with the requirements, to a
+reviewer who had no part in it. The reviewer worked the cases below with
+300-bit arithmetic that rounds exactly to FP32 with subnormals kept, and
+found the X-scale range, the saturation of the offset, the clamp case of the
+activation, the RMSNORM fix, REQUANT, TOPK and the fully masked SOFTMAX rows
+sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - MUL with ACT 1, ``x = -256.5``, ``x2`` = 0x7F7FFFFF, FP8 or INT8 output, OUT_SCALE 0x7F7FFFFF. EXPW clamped at -256 gives ``q`` = -0 against -1.19e-32 (247.5 BF16 ulp). SiLU misses down to about ``x = -274.6`` and GELU down to about ``z = -271.7``, because OUT_SCALE now lies inside the one rounding.
+     - High
+     - The lower clamp of EXPW moves to ``x <= -288``. ``T`` stays below 2^32 and ``n`` at least -416, which the 10-bit wide exponent holds.
+     - ``make test-vec-accuracy`` (MUL with ACT 1 and 2 near the clamp to FP8 and INT8 at the FP32 maximum of OUT_SCALE, which fail with the clamp at -256, worst 255.4 ulp) and ``make test-vec-sfu`` (the -288 edges and arguments down to -300)
+   * - 2
+     - ROTARY with FP8 or INT8 output keeps FP32 products. ``a`` = 0x00000001, ``c_j`` = 0x3EFF0000, ``b`` = +0, OUT_SCALE 0x7F7FFFFF gives +0 against 2.375e-7 (255 ulp).
+     - High
+     - Not fixed. A wide ``dp`` needs the rotary datapath's multiplier and fused multiply-adds to work without underflow, which was not built in this release. The miss is listed in Known Issues, and the range of section 9.2.8 is not narrowed.
+     - None. The figures come from the review's arithmetic
+   * - 3
+     - ADD of ``x = x2`` = 0x7F7FFFFF with FP8 or INT8 output and OUT_SCALE 0.5 gives +inf where the scaled sum is exactly 0x7F7FFFFF. ROTARY overflows in the same way (``a = b`` = 0x7F61B1E6, ``c = s`` = 0x3F3504F3).
+     - High
+     - ADD is a wide result, the exact sum rounded to 24 significant bits. Its terms are moved by the larger exponent ahead of the lanes. ROTARY is listed with item 2.
+     - ``make test-vec-accuracy`` (ADD sums beyond the FP32 range at three OUT_SCALE values) and ``vector_add_beyond_fp32`` (test-top)
+   * - 4
+     - The plan of moved exponents cannot form LAYERNORM's ``y_w``, because ``B[i]`` times a power of two is often not an FP32 value (``P[i]`` = 2^-149 and ``B[i]`` = 1 overflow the moved addend).
+     - Medium
+     - LAYERNORM is not built. The architecture now states that its fused multiply-add will need an addend with an exponent of its own.
+     - None, LAYERNORM is not built
+   * - 5
+     - The test plan scored FP8 and INT8 outputs of the accuracy check on an FP32 run, which is the old value.
+     - Medium
+     - The accuracy check forms ``q`` from the wide result (test plan, section 7).
+     - ``make test-vec-accuracy``
+   * - 6
+     - Stale text: the SOFTMAX and SOFTMAX_BLOCK passes of the architecture, ``d_i (x) g`` in the RSQRT sizing paragraph, the LAYERNORM row of Known Issues, ``y_i`` in the NaN rule of SOFTMAX_BLOCK, and section 9.2.3 not citing 9.2.2.
+     - Low
+     - Each was changed to the new definitions.
+     - None, text only
+   * - 7
+     - Wording: the product ``y_w x OUT_SCALE`` did not say how zeros, infinities and NaN behave, the X-scale range holds for a finite nonzero ``g`` only, and no offset reaches the upper end of its range.
+     - Low
+     - Stated in sections 9.2.2 of the interface specification and 7.5 of the architecture.
+     - None, text only
+   * - 8
+     - Older than the change: the edge-case table gave ``B[0]`` for LAYERNORM with one valid element, which is +0 for ``B[0]`` = -0 with a nonnegative ``P[0]``, and ±0 at every finite element for an overflowing sum of squares, which is NaN where ``P[i]`` is infinite.
+     - Low
+     - The table rows were corrected.
+     - None, text only

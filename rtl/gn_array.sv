@@ -514,7 +514,7 @@ module gn_array
   // verilog_format: off
   // step handshake, which a stop may end in a cycle closed by the thermal gate
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_valid_i && !step_ready_o |=> step_valid_i || !$past(open_q));
+      step_valid_i && !step_ready_o |=> step_valid_i || !open_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step_valid_i && !step_ready_o ##1 step_valid_i |-> $stable(step_ctl_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
