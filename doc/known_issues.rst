@@ -371,8 +371,6 @@ The failing test cases and missed targets are listed in the table.
      - Missed requirement for these inputs. ROTARY keeps the FP32 products of ``dp`` (interface specification, section 9.2.5) and scales its FP32 result by OUT_SCALE, so a product in the FP32 subnormal range is rounded to the grid of 2^-149 before a large OUT_SCALE magnifies it, and a result that overflows FP32 stays infinite under a small one. ``a`` = 0x00000001, ``c_j`` = 0x3EFF0000 and ``b`` = +0 with OUT_SCALE 0x7F7FFFFF give +0 against 2.375e-7 (255 BF16 ulp), ``a = 3 x 2^-149`` with ``c_j`` = 0x3F3504F3 and OUT_SCALE 2^120 gives 7.8 ulp, and ``a = b`` = 0x7F61B1E6 with ``c_j = s_j`` = 0x3F3504F3 gives +inf where OUT_SCALE 0.5 brings the upper output back to 2.12e38. FP32 and BF16 outputs meet the target. These three figures were worked in exact arithmetic in the design review (design review record, section 18). On the reference model, rows of 256 elements with ``|x_i|`` from 2^-149 to 2^-127, HEAD_DIM 64, a table of cosines and sines and OUT_SCALE from 2^100 to 2^127 gave 91.26 % of 8,192 scored values within 1 BF16 ulp and a worst of 168.7 ulp, from a computation run outside the make targets with the cases of ``make test-vec-accuracy``. ``make test-vec-accuracy`` does not draw these inputs, which it would fail. A wide form of ``dp`` was not built in this release.
    * - ``vector_softmax_edges_seed164`` (test-pu-known), ``vector_softmax_reset`` (test-pu-layout)
      - ``vector_softmax_edges`` run with the stimulus of position 163 of the PU case list instead of its own (162), which it took while a new case stood ahead of it. Row 2 of the edge fill has every logit -inf, so it is fully masked, and the item has FP8 E4M3 output with a negative OUT_SCALE. The design writes 0x00 in every element of that row, as section 9.2.5 of the interface specification defines a fully masked row (+0 in OUT_FMT whatever OUT_SCALE). The reference model multiplies the +0 by OUT_SCALE and gives -0, code 0x80, so the model is at fault. The case is kept as a case of its own, and ``vector_softmax_edges`` keeps its own stimulus and passes. The regression run of this release found the same fault in ``vector_softmax_reset`` on the 8x8 layout configuration of the PU testbench, where its item 5 gives +0 in row 2 of the ``after3`` variant where the model gives 0x80, on the RTL before this release's changes (test plan, section 2.2). It passes at D = 32.
-   * - ``vector_rmsnorm_subnormal_products``, ``vector_wide_fp8_scale`` (test-top), ``vector_wide_results`` (test-pu-known, test-pu-layout)
-     - The interface specification forms the results of SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, SILU, GELU, DEQUANT and MUL as wide values that are rounded once at the output, with OUT_SCALE inside that rounding for FP8 and INT8 output (sections 9.2.2 and 9.2.5), and the reference model follows it. The vector lanes of this release round each product to FP32 before the next one and before OUT_SCALE. The tests draw products below the FP32 range and fail on their Y bytes, while every command meets its bound. On ``GnCfgDual`` at seed 11 ``vector_rmsnorm_subnormal_products`` wrote 341 Y bytes that differ from the model, the first in element 1 of the row of section 9.2.6, 0x35400000 (3 x 2^-22) where the model gives 0x352AAA85 (about 6.358e-7), and ``vector_wide_fp8_scale`` differed in one code of each of its 12 commands, at the element for which its OUT_SCALE was chosen. ``vector_wide_results`` runs the same commands at the PU's ports and fails on the same element of the same first command, in 5,101 cycles against a bound of 8,408. It was not run on the 8x8 layout configuration. The cases stay listed until the RTL of the wide results is merged.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)
      - A short ROTARY item takes longer than its bound, 449 cycles against 442 for three heads of 24 elements, 461 against 453 for eight heads of 16, and 3,027 against 2,926 for six one-row K and V cache entries. The table row address depends on the row's position, which is read from HBM with the other preloads, so the first unit waits for two read latencies, while the bound of the interface specification (section 12.2) charges one (``Lr + Tpre + Tld(0)``). At the testbench's read latency of 150 cycles, the 64 cycles of fetch and the 64 of completion that the PU testbench does not spend hide most of the second one, and longer items meet their bounds (855 cycles against 1,543 for 32 heads of 128). A column entry also takes 128 cycles at the output stage, one piece per byte, where the bound allows 80 (Microarchitecture, section 7.5.2). The bound was not changed. It would need a second ``Lr`` for ROTARY, or the positions would have to reach the PU with the command.
    * - ``vector_rotary_d6_7``, ``vector_rotary_d2_9`` (test-pu-known, test-pu-layout)

@@ -242,7 +242,7 @@ static void add_vector_act_edge_tests(std::vector<Test>& list) {
       items.push_back(it);
     }
     return run_items(h, "vector_wide_results", items);
-  }, "products below the FP32 range and FP8 and INT8 outputs at a large OUT_SCALE differ from the wide results"});
+  }});
 }
 
 // Element-wise wide results: products and sums below and above the FP32
