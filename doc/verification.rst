@@ -723,7 +723,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - Seven directed shapes, three random batches of twelve items (those whose panels are not whole bursts must complete UNSUPPORTED) and a cancel, both dataflows, INT8 and FP8, every output format, within the cycle bound
    * - test-ctl
      - Ring, command processor, distributor, registers, error log, interrupts
-     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``error_codes_two_pus`` (the lowest failing PU gives the fields), ``errlog_overflow``, ``watchdog``, ``watchdog_after_error`` (a hung item of a failed command cancelled at the expiry), ``watchdog_own_items`` (the expiry cancels its own items, and a PU error reported afterwards gives the fields), ``watchdog_after_clear`` (CTRL.CLEAR_ERROR before the expiry of a failed command with a hung item: the commands fetched after the clear wait for the expiry, then complete OK, and the expiry neither halts again nor pushes a record), ``fault_in_aborted`` (zero error fields of an ABORTED record), ``failures_in_consecutive_cycles`` (a read error on PU 0 and a critical failure of the next command on PU 1 over a sweep of PU 1's latency, which must somewhere give two cancels in consecutive cycles), ``engine_reset``, ``reset_midtraffic``, ``gemm_random``, ``policy_table`` (each row of the POLICY 0 selection table on both sides of its conditions, ROOT and the rules of a given policy, X_STRIDE against the longest K part and X_GATHER, on masks of 1 to 16 PUs with grids of 1x2, 2x1, 1x3, 2x2, 4x1 and 4x4 and the not-grids 0x9, 0x7, 0x0421, 0x001F, 0x007F and 0x1FFF, each case checked against an outcome worked out by hand, the control model and the partition planner of the reference model, then against the record and the work items), ``policy_batch`` (the cases that are not illegal back to back under PU backpressure), ``moe_legality`` (every MOE rule of section 6.5 on both sides, ranges at 2^32 - 1 and one unit beyond, against the hand outcome and ``moe_check`` of the reference model), and the collective and VECTOR cases below
+     - ``registers``, ``host_port``, ``nop_order``, ``barrier``, ``semaphores``, ``tail_race``, ``cpl_full``, ``illegal_forms``, ``unknown opcode``, ``reserved header bit``, ``illegal_halt``, ``abort_inflight``, ``abort_held_in_dist``, ``error_two_pus``, ``error_two_pus_staggered``, ``error_codes_two_pus`` (the lowest failing PU gives the fields), ``errlog_overflow``, ``watchdog``, ``watchdog_after_error`` (a hung item of a failed command cancelled at the expiry), ``watchdog_own_items`` (the expiry cancels its own items, and a PU error reported afterwards gives the fields), ``watchdog_after_clear`` (CTRL.CLEAR_ERROR before the expiry of a failed command with a hung item: the commands fetched after the clear wait for the expiry, then complete OK, and the expiry neither halts again nor pushes a record), ``fault_in_aborted`` (zero error fields of an ABORTED record), ``failures_in_consecutive_cycles`` (a read error on PU 0 and a critical failure of the next command on PU 1 over a sweep of PU 1's latency, which must somewhere give two cancels in consecutive cycles), ``abort_then_engine_reset`` (CTRL.ENG_RESET written at 41 points around a read error of a command whose item on PU 1 waits for a full queue, where the engine reset's cancel must somewhere follow the abort in the next cycle, the abort leaves the held offer and the engine reset withdraws it, and only the commands retired before it keep records), ``abort_then_late_expiry`` (a read error on PU 0 over a sweep of its latency around WATCHDOG, with a hung item on PU 1 and an item waiting at PU 2, where A's abort and the late expiry of A must somewhere come in consecutive cycles and the expiry withdraws the held offer without a second halt or record, a known failure), ``engine_reset``, ``reset_midtraffic``, ``gemm_random``, ``policy_table`` (each row of the POLICY 0 selection table on both sides of its conditions, ROOT and the rules of a given policy, X_STRIDE against the longest K part and X_GATHER, on masks of 1 to 16 PUs with grids of 1x2, 2x1, 1x3, 2x2, 4x1 and 4x4 and the not-grids 0x9, 0x7, 0x0421, 0x001F, 0x007F and 0x1FFF, each case checked against an outcome worked out by hand, the control model and the partition planner of the reference model, then against the record and the work items), ``policy_batch`` (the cases that are not illegal back to back under PU backpressure), ``moe_legality`` (every MOE rule of section 6.5 on both sides, ranges at 2^32 - 1 and one unit beyond, against the hand outcome and ``moe_check`` of the reference model), and the collective and VECTOR cases below
    * - test-link
      - Link router
      - Sixteen routers joined through repeater flops as rings of two, three and four PUs and as the 4x4 mesh with the ``GnCfgFull`` chain, configured with the roles of the Microarchitecture (section 8.4) as the test computes them. The local sources and sinks have random valid and ready gaps, and a model in the test gives the exact 64-bit lane sums with wrap, the broadcast copies, the shifted blocks (passed on cut-through by the test's member model), their order, mask, ``last``, poison and block count, ``ended_o`` and ``ended_count_o``. Cases ``idle_commits``, ``reduce_all_*``, ``reduce_subsets_*`` (a direction with no flits, one member, forwarding non-members, the two-PU shared channel), ``broadcast_*``, ``shift_chain_*`` (both directions, member subsets), ``shift_mesh_rows_columns``, ``full_rate_mesh4x4`` and ``full_rate_ring2`` (one flit per cycle at the sink and the first flit within ``4 H + 1`` cycles), ``reset_in_traffic_*``, ``engine_reset``, ``ended_count_wrap`` and ``protocol_errors`` (a flit on a port without an input stream, a flit of another epoch and a credit returned to a full counter must each fire a router assertion, under a raised error limit). Credit conservation on every joined channel runs as an assertion. In every cycle the test also sets the local valid and ready inputs to zero before it drives them, and ``src_ready_o`` must not change between the two, because the router has no path from an input to an output. Every collective has a watchdog of 200,000 cycles

@@ -1252,6 +1252,7 @@ void test_ecc_rmw() {
 // ============================================================================
 
 std::vector<std::pair<const char*, std::function<void()>>> all_four_pu_tests();
+std::vector<std::pair<const char*, std::function<void()>>> late_four_pu_tests();
 
 std::vector<std::pair<const char*, std::function<void()>>> all_tests() {
   std::vector<std::pair<const char*, std::function<void()>>> tests;
@@ -1269,6 +1270,8 @@ std::vector<std::pair<const char*, std::function<void()>>> all_tests() {
   for (const auto& test : coll_tests()) tests.push_back(test);
   for (const auto& test : vec_tests()) tests.push_back(test);
   for (const auto& test : policy_tests()) tests.push_back(test);
+  if (kPus == 4)
+    for (const auto& test : late_four_pu_tests()) tests.push_back(test);
   return tests;
 }
 
@@ -1531,5 +1534,251 @@ std::vector<std::pair<const char*, std::function<void()>>> all_four_pu_tests() {
       {"watchdog_after_clear", test_watchdog_after_clear},
       {"perf", test_perf},
       {"failures_in_consecutive_cycles", test_failures_in_consecutive_cycles},
+  };
+}
+
+// ============================================================================
+// Cancels in consecutive cycles with a held work offer
+// ============================================================================
+
+// Checks every cancel presented on port pu from trace index first on while
+// an offer waited there in the cycle before. A covering cancel must withdraw
+// the offer in its own cycle, and an older one must leave it offered.
+// Returns the withdrawals.
+unsigned check_withdrawals(unsigned pu, size_t first, const std::string& what) {
+  const std::vector<PortSeen>& trace = tb->ports[pu];
+  unsigned withdrawn = 0;
+  for (size_t i = std::max<size_t>(first, 1); i < trace.size(); ++i) {
+    const PortSeen& before = trace[i - 1];
+    const PortSeen& now = trace[i];
+    if (!now.cancel || !before.offer) continue;
+    bool pushed = false;
+    for (const Pushed& push : tb->pushed)
+      pushed |= push.pu == pu && push.seq == before.offer_seq && push.cycle >= now.cycle;
+    const bool offered = now.offer && now.offer_seq == before.offer_seq;
+    const std::string item = what + ": offer of seq " + std::to_string(before.offer_seq) +
+                             " at the cancel from " + std::to_string(now.cancel_seq);
+    if (int32_t(before.offer_seq - now.cancel_seq) >= 0) {
+      check.expect(!pushed && !offered, item + " withdrawn in the cancel cycle");
+      withdrawn++;
+    } else {
+      check.expect(offered, item + " still offered");
+    }
+  }
+  return withdrawn;
+}
+
+// Four long GEMMs fill PU 1's queue, so the item of the next command (seq 5)
+// on PU 1 waits in the distributor while its item on PU 0 fails with a read
+// error. CTRL.ENG_RESET is written over a sweep of points around the failure.
+// A failure taken before the engine reset aborts from seq 6 and leaves its
+// error record in the log, and the engine reset then cancels every unretired
+// command and withdraws the held offer. Somewhere in the sweep the two
+// cancels must come in consecutive cycles.
+void test_abort_then_engine_reset() {
+  tb->setup();
+  tb->trace_ports = true;
+  tb->pu[0].latency_min = tb->pu[0].latency_max = 60;
+  tb->pu[1].latency_min = tb->pu[1].latency_max = 600;
+  tb->pu[2].latency_min = tb->pu[2].latency_max = 20;
+  tb->pu[0].faults[5] = Fault{0, kErrRdSlverr, 0x3c0};
+  unsigned consecutive = 0;
+  uint64_t tag = 0x600;
+  for (unsigned delay = 40; delay <= 80 && !tb->timed_out; ++delay) {
+    const std::string round = "engine reset " + std::to_string(delay) + " cycles after the push";
+    const size_t pushed_before = tb->pushed.size();
+    const size_t events_before = tb->events.size();
+    const size_t cancels_before = tb->cancels.size();
+    const size_t trace_before = tb->ports[1].size();
+    std::vector<Slot> slots = {make_gemm(tag, 4, 8, 64, 32)};
+    for (unsigned i = 1; i <= 4; ++i) slots.push_back(make_gemm(tag + i, 2, 8, 64, 32));
+    slots.push_back(make_gemm(tag + 5, 3, 8, 64, 64));
+    slots.push_back(make_gemm(tag + 6, 8, 8, 64, 32));
+    tb->submit(slots);
+
+    // engine reset timed from the push of the failing item
+    uint64_t pushed_at = 0;
+    while (!tb->timed_out && !pushed_at) {
+      for (size_t i = pushed_before; i < tb->pushed.size(); ++i)
+        if (tb->pushed[i].pu == 0 && tb->pushed[i].seq == 5) pushed_at = tb->pushed[i].cycle;
+      if (!pushed_at) tb->tick();
+    }
+    while (!tb->timed_out && tb->cycle + 1 < pushed_at + delay) tb->tick();
+    const uint64_t written = tb->cycle + 1;
+    tb->write_reg(kRegCtrl, kCtrlEnable | kCtrlEngReset);
+    while (!tb->timed_out && (tb->read_reg(kRegStatus) & 4)) {
+    }
+
+    // The specification gives no latency from a report or a CTRL write to
+    // the command processor, so a report within three cycles before the
+    // write may land on either side. Outside that window the order is fixed.
+    uint64_t reported = 0;
+    for (size_t i = events_before; i < tb->events.size(); ++i)
+      if (tb->events[i].pu == 0 && tb->events[i].seq == 5 && tb->events[i].error)
+        reported = tb->events[i].cycle + 1;
+    const std::vector<uint32_t> got(tb->cancels.begin() + cancels_before, tb->cancels.end());
+    if (!check.expect(!got.empty() && got.size() <= 2, round + ": one or two cancels")) continue;
+    const uint64_t reset_at = tb->cancel_cycles.back();
+    const bool taken = got.size() == 2;
+    if (reported && reported + 4 <= written)
+      check.expect(taken, round + ": failure reported before the write is taken");
+    if (!reported || reported >= reset_at)
+      check.expect(!taken, round + ": failure reported after the cancel is dropped");
+    if (taken) {
+      check.equal(got[0], 6, round + ": abort cancels from the next command");
+      if (reset_at == tb->cancel_cycles[tb->cancel_cycles.size() - 2] + 1) consecutive++;
+    }
+    const uint32_t reset_from = got.back();
+    check.expect(int32_t(reset_from - 1) <= 0 && int32_t(7 - reset_from) <= 16,
+                 round + ": engine reset cancel from " + std::to_string(reset_from) +
+                     " covers every unretired command");
+
+    // only the first command retires
+    const std::vector<Record> records = tb->collect(1);
+    if (records.size() == 1) expect_record(records[0], tag, 0, kGemm, Outcome{}, round + ", first command");
+    check.equal(tb->read_reg(kRegCplTail), tb->cpl_head, round + ": no record for a cancelled command");
+    check.equal(tb->read_reg(kRegStatus), 0x8, round + ": idle after the engine reset");
+    check.equal(tb->read_reg(kRegCmdHead), tb->tail, round + ": CMD_HEAD at the tail");
+    check.equal(tb->read_reg(kRegErrCount), taken ? 1 : 0, round + ": error records");
+    if (taken) {
+      check.equal(tb->read_reg(kRegErrRec0), 0x000101, round + ": record code, opcode and PU");
+      check.equal(tb->read_reg(kRegErrRec1), 5, round + ": record sequence number");
+      check.equal(tb->read_reg(kRegErrRec2), 0x3c0, round + ": record address");
+      tb->write_reg(kRegErrPop, 1);
+    }
+
+    // PU 1 queued seq 1 to 4 and never saw seq 5, and seq 6 never left
+    unsigned on_pu1 = 0;
+    for (size_t i = pushed_before; i < tb->pushed.size(); ++i) {
+      const Pushed& push = tb->pushed[i];
+      if (push.pu == 1) on_pu1 += push.seq >= 1 && push.seq <= 4;
+      check.expect(!(push.pu == 1 && push.seq == 5), round + ": held item of seq 5 never queued");
+      check.expect(push.seq != 6, round + ": seq 6 never dispatched");
+    }
+    check.equal(on_pu1, 4, round + ": PU 1 items");
+    for (size_t i = events_before; i < tb->events.size(); ++i) {
+      const EventSeen& event = tb->events[i];
+      if (event.pu == 1) check.expect(event.cancelled && !event.error, round + ": PU 1 item dropped");
+      if (event.pu == 2) check.expect(!event.cancelled && !event.error, round + ": first command ran");
+    }
+    check.equal(tb->events.size() - events_before, tb->pushed.size() - pushed_before,
+                round + ": one event per work item");
+    check.equal(check_withdrawals(1, trace_before, round), 1, round + ": held offer withdrawn once");
+    tag += 7;
+  }
+  check.expect(consecutive > 0, "abort and engine reset cancels in consecutive cycles somewhere in the sweep");
+
+  tb->pu[1].latency_min = 3;
+  tb->pu[1].latency_max = 30;
+  const std::vector<Slot> after = {make_gemm(tag, 1, 8, 64, 32), make_gemm(tag + 1, 2, 8, 64, 32)};
+  tb->submit(after);
+  const std::vector<Record> records = tb->collect(2);
+  if (records.size() == 2) {
+    expect_record(records[0], tag, 0, kGemm, Outcome{}, "PU 0 after the sweep");
+    expect_record(records[1], tag + 1, 1, kGemm, Outcome{}, "PU 1 after the sweep");
+  }
+  check.equal(tb->read_reg(kRegErrCount), 0, "no record after the sweep");
+}
+
+// Command A fails with a read error on PU 0 while its item on PU 1 hangs and
+// its item on PU 2 waits at the port, because PU 2 takes no work. PU 0's
+// latency is swept around WATCHDOG, so that somewhere A's abort (from A + 1)
+// and the late expiry of the failed A (from A) come in consecutive cycles.
+// The expiry withdraws the held offer and neither halts nor logs again. A
+// report that the expiry overtakes still gives the fields, and an item the
+// expiry stops before it fails leaves the watchdog code.
+void test_abort_then_late_expiry() {
+  constexpr uint32_t kLimit = 300;
+  tb->setup();
+  tb->trace_ports = true;
+  tb->write_reg(kRegWatchdog, kLimit);
+  tb->pu[3].latency_min = tb->pu[3].latency_max = 30;
+  tb->pu[2].ready_percent = 0;
+  unsigned consecutive = 0;
+  uint32_t seq = 0;
+  uint64_t tag = 0x700;
+  for (int latency = kLimit - 20; latency <= int(kLimit) + 4 && !tb->timed_out; ++latency) {
+    const std::string round = "PU 0 latency " + std::to_string(latency);
+    const size_t pushed_before = tb->pushed.size();
+    const size_t events_before = tb->events.size();
+    const size_t cancels_before = tb->cancels.size();
+    const size_t trace_before = tb->ports[2].size();
+    const Slot failing = make_gemm(tag, 7, 8, 64, 96);
+    const Slot later = make_gemm(tag + 1, 8, 8, 64, 32);
+    check.expect(decode(failing, kPus).work && !decode(failing, kPus).illegal, round + ": A is legal");
+    tb->pu[0].latency_min = tb->pu[0].latency_max = latency;
+    tb->pu[0].faults[seq] = Fault{0, kErrRdSlverr, 0x2c0};
+    tb->pu[1].hangs[seq] = true;
+    tb->submit({failing, later});
+    const std::vector<Record> records = tb->collect(2);
+
+    uint64_t pushed_at = 0, reported = 0;
+    for (size_t i = pushed_before; i < tb->pushed.size(); ++i)
+      if (tb->pushed[i].pu == 0 && tb->pushed[i].seq == seq) pushed_at = tb->pushed[i].cycle;
+    for (size_t i = events_before; i < tb->events.size(); ++i)
+      if (tb->events[i].pu == 0 && tb->events[i].seq == seq && tb->events[i].error)
+        reported = tb->events[i].cycle + 1;
+
+    // the failure first gives two cancels, the expiry first one
+    const std::vector<uint32_t> got(tb->cancels.begin() + cancels_before, tb->cancels.end());
+    if (!check.expect(!got.empty() && got.size() <= 2, round + ": one or two cancels")) continue;
+    const bool failed_first = got.size() == 2;
+    const uint64_t expiry = tb->cancel_cycles.back();
+    check.equal(got.back(), seq, round + ": expiry cancels from A");
+    check.expect(expiry + 2 >= pushed_at + kLimit && expiry <= pushed_at + kLimit + 8,
+                 round + ": expiry " + std::to_string(expiry - pushed_at) + " cycles after the push");
+    if (reported && reported + 4 <= expiry)
+      check.expect(failed_first, round + ": failure reported well before the expiry is taken first");
+    if (!reported || reported >= expiry)
+      check.expect(!failed_first, round + ": failure reported after the expiry is not an abort");
+    if (failed_first) {
+      check.equal(got[0], seq + 1, round + ": A's abort cancels from the next command");
+      if (expiry == tb->cancel_cycles[tb->cancel_cycles.size() - 2] + 1) consecutive++;
+    }
+
+    Outcome aborted;
+    aborted.status = kAborted;
+    const Outcome outcome = reported ? failure(kErrRdSlverr, 0x1, 0x2c0) : failure(kErrWatchdog, 0, 0);
+    if (records.size() == 2) {
+      expect_record(records[0], tag, seq, kGemm, outcome, round + ", A");
+      expect_record(records[1], tag + 1, seq + 1, kGemm, aborted, round + ", after A");
+    }
+    check.equal(tb->read_reg(kRegErrCount), 1, round + ": one error record");
+    check.equal(tb->read_reg(kRegErrRec0), reported ? 0x000101 : 0xFF0107, round + ": record code, opcode and PU");
+    check.equal(tb->read_reg(kRegErrRec1), seq, round + ": record sequence number");
+    check.equal(tb->read_reg(kRegErrRec2), reported ? 0x2c0 : 0, round + ": record address");
+    tb->write_reg(kRegErrPop, 1);
+    check.equal(tb->read_reg(kRegStatus) & 0xff03, 0x2, round + ": halted once, nothing in flight");
+    tb->write_reg(kRegCtrl, kCtrlEnable | kCtrlClearError);
+
+    // PU 2 never queued A's item, PU 1's ended at the expiry, the later command never ran
+    for (size_t i = pushed_before; i < tb->pushed.size(); ++i) {
+      check.expect(tb->pushed[i].pu != 2, round + ": held item of A never queued");
+      check.expect(tb->pushed[i].seq == seq, round + ": only A's items dispatched");
+    }
+    check.expect(ended_cancelled(1, seq), round + ": hung item ended as a cancelled item");
+    check.equal(check_withdrawals(2, trace_before, round), 1, round + ": held offer withdrawn once");
+    seq += 2;
+    tag += 2;
+  }
+  check.expect(consecutive > 0, "abort and late expiry cancels in consecutive cycles somewhere in the sweep");
+
+  tb->pu[2].ready_percent = 100;
+  tb->pu[0].latency_min = 3;
+  tb->pu[0].latency_max = 30;
+  const std::vector<Slot> after = {make_gemm(tag, 4, 8, 64, 32), make_gemm(tag + 1, 3, 8, 64, 64)};
+  tb->submit(after);
+  const std::vector<Record> records = tb->collect(2);
+  if (records.size() == 2) {
+    expect_record(records[0], tag, seq, kGemm, Outcome{}, "PU 2 after the sweep");
+    expect_record(records[1], tag + 1, seq + 1, kGemm, Outcome{}, "PU 0 and 1 after the sweep");
+  }
+  check.equal(tb->read_reg(kRegErrCount), 0, "no record after the sweep");
+}
+
+std::vector<std::pair<const char*, std::function<void()>>> late_four_pu_tests() {
+  return {
+      {"abort_then_engine_reset", test_abort_then_engine_reset},
+      {"abort_then_late_expiry", test_abort_then_late_expiry},
   };
 }

@@ -270,6 +270,15 @@ struct EventSeen {
   uint64_t cycle;
 };
 
+// Work port of one PU in one cycle, with the cancel presented on it
+struct PortSeen {
+  uint64_t cycle;
+  bool offer;
+  uint32_t offer_seq;
+  bool cancel;
+  uint32_t cancel_seq;
+};
+
 struct PuModel {
   std::deque<Item> queue;
   int latency_min = 3;
@@ -312,6 +321,8 @@ struct Tb {
   uint64_t ended_low_cycles = 0;
   std::vector<uint64_t> cancel_cycles;
   unsigned clears = 0;
+  bool trace_ports = false;
+  std::vector<PortSeen> ports[kPus];
   int assertions_expected = 0;
 
   // MSI sink
@@ -471,6 +482,9 @@ struct Tb {
   }
 
   void sample_cancel() {
+    for (unsigned p = 0; p < kPus && trace_ports; ++p)
+      ports[p].push_back({cycle, bool((top->work_valid_o >> p) & 1), word_at(top->work_seq_o, p),
+                          bool((top->cancel_o >> p) & 1), word_at(top->cancel_seq_o, p)});
     for (unsigned p = 0; p < kPus; ++p) {
       if ((top->cancel_o >> p) & 1) {
         const uint32_t from = word_at(top->cancel_seq_o, p);
@@ -648,6 +662,8 @@ struct Tb {
     cancels.clear();
     cancel_cycles.clear();
     clears = 0;
+    trace_ports = false;
+    for (auto& port : ports) port.clear();
     msi_aw_seen = msi_w_seen = false;
     msi_b_delay = -1;
   }
