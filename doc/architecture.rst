@@ -864,8 +864,10 @@ rounded sum does not change. The output-scale
 multiplier adds the offset to the exponent of its product before its one
 rounding, so it rounds ``y_w x OUT_SCALE``, or ``y_w``, once to FP32 with
 subnormal results kept. A subnormal FP32 input is normalized by a
-leading-zero count and shift, in one stage ahead of the lanes
-(``fp32_to_wide`` of ``gn_vec_pkg``). Zeros, infinities and NaN are handed unchanged while a
+leading-zero count and shift (``fp32_to_wide`` of ``gn_vec_pkg``). The
+element-wise pass and the row engine each hold one register stage more ahead
+of the lanes for the moves and the offset, so their items take one cycle
+more, and the activation unit does it in its existing last stage. Zeros, infinities and NaN are handed unchanged while a
 finite partner is still moved, so that no finite product underflows to zero
 beside an infinity. An offset below -512 is saturated, which changes no
 result, because the product is then below 2^-290 for every X scale and
