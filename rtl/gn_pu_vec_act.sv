@@ -420,7 +420,7 @@ module gn_pu_vec_act
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_out
     gn_wide_t     f;
-    gn_wide_t     x2;
+    gn_wide_t     scale;
     logic         clamp;
     gn_fp32_t     acc;
     gn_vec_dexp_t dexp;
@@ -437,17 +437,17 @@ module gn_pu_vec_act
     );
 
     assign f = product[lane];
-    assign x2 = side_last.x2[lane];
+    assign scale = side_last.x2[lane];
     assign clamp = f.cls.zero && !side_last.x_zero[lane];
     assign acc = clamp ? {f.cls.sign, ExpBits'(ExpBias), ManBits'(0)} : wide_moved(f);
     assign dexp = clamp ? gn_vec_dexp_t'(DexpMin) : dexp_saturate(
-        (ExpCalcBits + 1)'(gn_exp_t'(f.exponent) + gn_exp_t'(x2.exponent))
+        (ExpCalcBits + 1)'(gn_exp_t'(f.exponent) + gn_exp_t'(scale.exponent))
     );
 
     always_ff @(posedge clk_i) begin
       if (advance) begin
         acc_q[lane]    <= acc;
-        wscale_q[lane] <= wide_moved(x2);
+        wscale_q[lane] <= wide_moved(scale);
         dexp_q[lane]   <= dexp;
       end
     end
