@@ -379,6 +379,7 @@ failed, known failures) and of the mutants (killed of all rows).
 =========== ========== ========= ======== ========= ===============
 Commit      Date       Passed    Failed   Known     Mutants killed
 =========== ========== ========= ======== ========= ===============
+b494288     2026-12-23 8,590,582 0        74        255 of 263
 f7f8a3f     2026-12-23 see below 2        70        not reached
 c7e87a6     2026-12-23 see below 0        69        stopped
 6e7f35b     2026-12-21 see below 1        18        49 of 51 run
@@ -386,6 +387,17 @@ c7e87a6     2026-12-23 see below 0        69        stopped
 SOFTMAX     2026-12-21 see below 0        see below see below
 ded628f     2026-12-21 stopped   none     none      none
 =========== ========== ========= ======== ========= ===============
+
+``make regress`` ran whole on b494288, the landed head at the start of the
+session that made the wide vector results and the cancel rules, with six job
+slots in 5,363 s beside that session's smaller builds. Lint, elaboration and
+all 26 targets finished: every unit test, ``test-pu`` (202), ``test-pu-layout``
+(136, with ``vector_softmax_reset`` listed), the ``GnCfgDual`` list (205
+passed, 63 listed), the ``GnCfgFull`` list (59 of 59), ``perf_dual`` and
+``make mutants-prove``. The mutant rows ended with 255 killed, 2 proved, 2
+waived and the 4 listed survivors, whose whole targets ran. It is the first
+run of the table to finish in ``make regress``. It ran on the RTL before that
+session's changes, and the run on the changed RTL is recorded separately.
 
 ``make regress`` ran whole on f7f8a3f, the head of the RTL of its release,
 in a fresh clone with six job slots beside a CI run. Lint and elaboration
