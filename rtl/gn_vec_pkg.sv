@@ -169,6 +169,16 @@ package gn_vec_pkg;
     return count;
   endfunction
 
+  // leading zeros of a significand, 24 for zero
+  function automatic logic [LzcBits-1:0] significand_lead_zeros(input logic [SigBits-1:0] value);
+    logic [LzcBits-1:0] count;
+    count = LzcBits'(SigBits);
+    for (int unsigned i = 0; i < SigBits; i++) begin
+      if (value[i]) count = LzcBits'(SigBits - 1 - i);
+    end
+    return count;
+  endfunction
+
   // FP32 value in the wide form, a subnormal normalized
   function automatic gn_wide_t fp32_to_wide(input gn_fp32_t value);
     gn_wide_t                  result;
@@ -177,7 +187,7 @@ package gn_vec_pkg;
     logic        [SigBits-1:0] significand;
     kind = fp32_kind(value[30:0]);
     significand = fp32_significand(value[30:0]);
-    shift = lead_zeros({significand, {(64 - SigBits) {1'b1}}});
+    shift = significand_lead_zeros(significand);
     significand = significand << shift;
     result.cls = '{
         sign: value[31] && !kind.nan,
