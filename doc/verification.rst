@@ -362,6 +362,13 @@ e3673c3      8          1,259 s      8,025     Lint 200, elaboration 424, ``make
                                                listed). The out-of-memory killer ended the
                                                elaboration of ``gn_top``, so the run failed;
                                                ``make elab`` alone on the same commit passed
+51f7b7b      4          2,121 s      7,096     Passed, with ``JOBS=4`` beside ``make regress``
+                                               (four slots) on the same machine, from a fresh
+                                               clone with an empty home directory. Lint 182 CPU
+                                               s, elaboration 399, ``make test MUTANTS=ci`` 6,512,
+                                               of which the mutant table 3,200: 263 rows, 255
+                                               killed, 2 proved, 2 waived, 4 survived (4 listed).
+                                               The wall time is not the 8-core figure
 ============ ========== ============ ========= ====================================================
 
 The faults found by these runs were fixed in the commits after them: cases
