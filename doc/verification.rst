@@ -386,6 +386,7 @@ failed, known failures) and of the mutants (killed of all rows).
 =========== ========== ========= ======== ========= ===============
 Commit      Date       Passed    Failed   Known     Mutants killed
 =========== ========== ========= ======== ========= ===============
+51f7b7b     2026-12-23 355       0        64        CI run only
 b494288     2026-12-23 8,590,582 0        74        255 of 263
 f7f8a3f     2026-12-23 see below 2        70        not reached
 c7e87a6     2026-12-23 see below 0        69        stopped
@@ -404,7 +405,18 @@ passed, 63 listed), the ``GnCfgFull`` list (59 of 59), ``perf_dual`` and
 ``make mutants-prove``. The mutant rows ended with 255 killed, 2 proved, 2
 waived and the 4 listed survivors, whose whole targets ran. It is the first
 run of the table to finish in ``make regress``. It ran on the RTL before that
-session's changes, and the run on the changed RTL is recorded separately.
+session's changes. A second run meant for the changed RTL checked out
+b494288 again by mistake and was stopped, so ``make regress`` did not run
+whole on the changed RTL.
+
+On 51f7b7b, the head of the changed RTL, the CI run of section 2.1 ran lint,
+elaboration, the CI set and every mutant row (255 killed, 2 proved, 2
+waived, 4 listed survivors). Beside it, ``SUITE=regress`` ran the
+``GnCfgDual`` list whole (213 passed, 63 listed), ``test-pu-layout`` (141
+passed, ``vector_softmax_reset`` listed) and ``perf_dual`` (8,954 cycles
+against its bound of 9,136), 355 passed and 0 failed in all. The regress-only
+cases of ``test-pu`` and of the ``GnCfgFull`` list and the whole targets of
+the four listed mutant survivors did not run on this RTL.
 
 ``make regress`` ran whole on f7f8a3f, the head of the RTL of its release,
 in a fresh clone with six job slots beside a CI run. Lint and elaboration
