@@ -265,7 +265,8 @@ processor stops fetching, sends a cancel with the sequence number of the
 first later command to every PU, retires earlier commands normally, retires
 the failed command with its code and the later ones as aborted, logs one
 record and raises the error interrupt. The ring stays halted until software
-clears the error.
+clears the error. An illegal command fails at dispatch, before any later
+command is dispatched, and sends no cancel.
 
 The watchdog still runs for a failed command whose items have not all
 finished, and its expiry cancels from that command's own sequence number. A
@@ -274,7 +275,7 @@ stage allocates no command while a failed command still has an unfinished
 item. The late expiry then finds only the failed command and commands that
 were already aborted, and it neither halts nor aborts again.
 
-Every abort and every engine reset sends a cancel of its own. Two failures
+Every other abort and every engine reset sends a cancel of its own. Two failures
 that abort in consecutive cycles, or an abort followed by an engine reset,
 therefore give cancels in consecutive cycles, and the second can name an older
 or a younger sequence number than the first. Every receiver acts on each

@@ -386,7 +386,7 @@ The failing test cases and missed targets are listed in the table.
    * - ``attention_gqa_contexts``, ``attention_mqa_contexts``, ``attention_masked_rows``, ``attention_extremes``, ``attention_slverr_mid``, ``attention_abort_replay``, ``attention_interlocks``, ``attention_head_groups``, ``attention_q_one_port``, ``attention_throttled``, ``attention_engine_reset_mid``, ``attention_then_gemm``, ``attention_after_kv_write``, ``attention_backpressure``, ``perf_attention`` (test-top), and in ``make regress`` ``attention_gqa_context_max``, ``attention_mqa_context_max``, ``attention_mqa_context_max_wide`` (test-top)
      - ATTENTION is not built (section 1), so every ATTENTION completes UNSUPPORTED where the model expects its result, and each test fails on that record, its Y bytes and its reads. The error, abort and reset cases also wait for a faulty burst or a stream position that never comes. ``attention_after_kv_write`` also writes MQA cache entries with Y_LAYOUT 1 and 2, which miss their bounds on this release (``vector_kv_entry_column`` below). The 9,400-cycle target (``perf_attention``) is not measured.
    * - ``abort_then_late_expiry`` (test-ctl)
-     - Command A is a GEMM on PUs 0 to 2 with WATCHDOG at 300. Its item on PU 0 fails with a read error after a latency swept from 280 to 304 cycles, its item on PU 1 hangs and its item on PU 2 waits at the port, and the test expects A's abort (from A + 1) and the late expiry of the failed A (from A) in consecutive cycles at some point of the sweep. Every record, error record, withdrawal and PU event matches the model, but no point gives that pair. The abort comes three cycles after the report and the expiry 302 cycles after the push, except at latency 298, where the abort falls 301 cycles after the push and the expiry slips to 303, so the gap goes from 2 to 2 and then to 0, where the two merge into one cancel from A. The slip is within the watchdog tolerance, so it is not shown to be a fault, but the consecutive pair is not covered. The pair in which a younger command's abort and the older command's expiry meet was not reached at all, because a command fetched after CTRL.CLEAR_ERROR waits at dispatch for the expiry and an illegal command, which fails without dispatch, sends no cancel.
+     - Command A is a GEMM on PUs 0 to 2 with WATCHDOG at 300. Its item on PU 0 fails with a read error after a latency swept from 280 to 304 cycles, its item on PU 1 hangs and its item on PU 2 waits at the port, and the test expects A's abort (from A + 1) and the late expiry of the failed A (from A) in consecutive cycles at some point of the sweep. Every record, error record, withdrawal and PU event matches the model, but no point gives that pair. The abort comes three cycles after the report and the expiry 302 cycles after the push, except at latency 298, where the abort falls 301 cycles after the push and the expiry slips to 303, so the gap goes from 2 to 2 and then to 0, where the two merge into one cancel from A. The slip is within the watchdog tolerance, so it is not shown to be a fault, but the consecutive pair is not covered. The pair in which a younger command's abort and the older command's expiry meet was not reached at all, because a command fetched after CTRL.CLEAR_ERROR waits at dispatch for the expiry and an illegal command sends no cancel (architecture, section 6).
    * - Mutant M11 (waived)
      - Skipping the four-cycle settle wait of the PU's stop sequence (``gn_seq_ctl``) survives ``test-pu``, including ``cancel_sweep`` with 128 cancel points. By reading, every unit that the stop sequence polls reports busy from the first drain cycle, so the wait only delays the cancelled event by four cycles, which the specification leaves free. The epilogue's queue of read offsets and the feed's load tags are never cleared, so both stay busy until every buffer read of the stopped item has returned, and the weight FIFO data and the collector's lane reads that arrive after the stop are dropped. The fault is therefore not equivalent (the event and the next item come up to four cycles earlier), and an equivalence proof would fail on that cycle. A test could kill it only by checking the design's own event cycle instead of a bound of the specification, no proof was run, so the row is waived, one of the two waivers that the table allows. On this release the PU testbench was built once with the fault in a copy of the repository, and ``cancel_sweep``, ``cancel_sweep_short_latency`` (348 cancels at read latencies of 1, 2 and 4 cycles, where the stopped item's last reads and write responses return inside the first cycles of the stop), ``cancel_mid_operator``, ``slverr_mid_operator``, ``stop_during_stalled_result_write_os`` and ``_is`` and ``thermal_cancel_order`` all passed on it. The whole of ``test-pu`` was not run with the fault.
    * - Mutant M33 (test-array, whole target in make regress)

@@ -175,7 +175,7 @@ Each figure names the make target that measured it.
 | Weight FIFO rate in and out | 128 B per cycle | 128 B per cycle each way | `make test-mem` |
 | Longest wait of a round-robin accumulator-buffer client | stated bound 9 cycles, 41 behind a 32-row drain | 9 and 41 cycles | `make test-mem` |
 | `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,309 ps, 2,221 cells | `make synth-pe` |
-| `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,954 cells | `make synth-lane` |
+| `gn_vec_lane`, same conditions | no negative slack | +71.0 ps, 24,480 cells | `make synth-lane` |
 | `gn_vec_sfu` (EXP, EXPW and RECIP, fixed point), same conditions | no negative slack | +336 ps (the `op_i` port into the input adder); 16,084 cells | `make synth-sfu` |
 | `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +814 ps (the `a_i` port into the decompose stage); 8,853 cells | `make synth-rsqrt` |
 | Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 266,197 cells | `make synth-sfu`, `make synth-rsqrt` |
@@ -188,7 +188,7 @@ Each figure names the make target that measured it.
 | `gn_pu_vec_out`, the VECTOR write pieces, same conditions | no negative slack | +917 ps worst (`y_log2_i` into the piece register), no path from an input port to an output port; 7,149 cells (-419 ps and 554 port paths before the input queue and piece register) | `make synth-vec_out` |
 | `gn_pu_vec_row_tree`, the sum tree of the row engine, same conditions | no negative slack | fails: -138 ps on `in_full_i` to `in_release_o`, a path from an input port to an output port, and 8 such paths in all (the other seven from `flush_i` through the release of one level into the level before); levels +308 ps; 142,676 cells | `make synth-vec_row_tree` |
 | `gn_pu_vec_row`, the row engine with its softmax step, the accumulators and the tree left untimed as black boxes, RSQRT as a model, same conditions | no negative slack | fails: -739 ps worst (`len_base_i` to `abuf_req_row_o`, a path from an input port to an output port) and 1,169 failing endpoints; softmax step -541 ps on 577 (`in_fmt_i` through the widening of X into its scale multipliers, 40 levels), scalar step +940 ps, read streams +734 ps, write pieces +657 ps; 1,127 paths from an input to an output; 499,456 cells without the accumulators and the tree | `make synth-vec_row_top` |
-| `gn_pu_vec_act` with the 16 `gn_vec_sfu` as timing models, same conditions | no negative slack | +50 ps (the `share_valid_i` port into the `op_i` pins of the special-function units), no path from an input port to an output port; 702,819 cells and 16 models | `make synth-vec_act` |
+| `gn_pu_vec_act` with the 16 `gn_vec_sfu` as timing models, same conditions | no negative slack | +50 ps (the `share_valid_i` port into the `op_i` pins of the special-function units), no path from an input port to an output port; 702,819 cells and 16 models, measured on the activation unit before its last stage took the moved operands of the wide results, and not run on this release | `make synth-vec_act` |
 | `gn_pu_vec_row_acc`, `gn_pu_vec_row_soft` alone, the whole row engine, `gn_pu_vec_rot` and `gn_pu_vec`, same conditions | no negative slack | not run (builds written, not run on the shared host in the time available) | `make synth-vec_row_acc`, `make synth-vec_row_soft`, `make synth-vec_row`, `make synth-vec_rot`, `make synth-pu_vec` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
 | `gn_accbuf`, the accumulator buffer of one PU (`gn_bankbuf` with 13 ports, 8 of them priority ports), same conditions | no negative slack | -1,006 ps on 13 endpoints, each a path from `req_valid_i` through the arbiter to `req_ready_o` (13 paths from an input port to an output port); banks +1,363 ps; 115,413 cells and 16 macros | `make synth-bankbuf` |
