@@ -150,11 +150,11 @@ module gn_pu_vec_row
     gn_wide_t [Lanes-1:0] weight;
   } stage_t;
 
-  logic [1:0] x_log2;
-  logic [1:0] y_log2;
-  logic [GroupBits-1:0] groups;
+  gn_vfmt_e                 in_fmt_q;
+  logic     [          1:0] x_log2_q;
+  logic     [          1:0] y_log2;
+  logic     [GroupBits-1:0] groups;
 
-  assign x_log2 = size_log2(in_fmt_i);
   assign y_log2 = size_log2(out_fmt_i);
   assign groups = GroupBits'((17'(cols_i) + 17'd15) >> 4);
 
@@ -227,7 +227,7 @@ module gn_pu_vec_row
   assign group_final = group_q == groups - 1'b1;
   assign row_done = !head_q && group_final;
 
-  assign x_addr = (slot_q ? SlotBytes : '0) + x_row_q + (BufAddrBits'(group_index) << x_log2);
+  assign x_addr = (slot_q ? SlotBytes : '0) + x_row_q + (BufAddrBits'(group_index) << x_log2_q);
   assign len_addr = len_base_i + (BufAddrBits'(first_row_q + 16'(row_q)) << 2);
   assign ab_addr = head_q ? len_addr : BufAddrBits'(group_index) << 2;
 
@@ -265,7 +265,7 @@ module gn_pu_vec_row
 
   assign acc_req_valid_o = req_valid[StreamX];
   assign acc_req_row_o = x_addr[BufAddrBits-1-:BufRowBits];
-  assign acc_req_banks_o = bank_mask(x_addr[7:5], x_log2);
+  assign acc_req_banks_o = bank_mask(x_addr[7:5], x_log2_q);
   assign abuf_req_valid_o = req_valid[StreamAb];
   assign abuf_req_row_o = ab_addr[BufAddrBits-1-:BufRowBits];
   assign abuf_req_banks_o = bank_mask(ab_addr[7:5], head_q ? 2'd0 : 2'd2);
@@ -360,6 +360,19 @@ module gn_pu_vec_row
       end
     end else begin
       granted_q <= granted_q | grant;
+    end
+  end
+
+  // The input format is taken with each unit, so that its port drives these
+  // flops only and not the widening of every lane. It changes only between
+  // items, while the engine is idle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_fmt_q <= VfmtFp32;
+      x_log2_q <= size_log2(VfmtFp32);
+    end else if (!clear_i && unit_valid_i && unit_ready_o) begin
+      in_fmt_q <= in_fmt_i;
+      x_log2_q <= size_log2(in_fmt_i);
     end
   end
 
@@ -480,7 +493,7 @@ module gn_pu_vec_row
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      join_x[lane]   = widen(fifo_out[StreamX].window, in_fmt_i, lane);
+      join_x[lane]   = widen(fifo_out[StreamX].window, in_fmt_q, lane);
       reduce_x[lane] = (5'(lane) < valid_lanes) ? join_x[lane] : '0;
     end
   end
@@ -875,6 +888,10 @@ module gn_pu_vec_row
 
   a_no_lane_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lanes_in_flight_q != '1);
+
+  a_format_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      unit_active_q || order_valid |-> in_fmt_i == in_fmt_q);
 
   a_stage_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
