@@ -134,7 +134,7 @@ The checks below are missing or limited in this release.
    * - Gap
      - Reason
    * - Row engine timing and throughput
-     - The length of a row, taken from the activation-buffer word, clamped and converted to FP32, now reaches the shared special-function unit from a register, one cycle later than before. A flat synthesis of the row engine did not finish within the one-hour step limit on a shared host, so ``make synth-vec_row`` takes the accumulators, the tree and RSQRT as models of their own builds. Of these only the tree was run (``make synth-vec_row_tree``), and it fails on paths from an input port to an output port: each tree level releases the level before in the cycle in which it starts on a full row, so ``in_full_i`` and ``flush_i`` reach ``in_release_o``. Releasing one cycle later removes the paths but slows the tree and was not tried. ``make synth-vec_row_acc``, ``make synth-vec_row_soft`` and ``make synth-vec_row`` were not run. ``make synth-vec_row_top`` times the row engine with the softmax step in place and the accumulators and the tree as black boxes whose pins are not timed, and fails with 1,169 endpoints below zero. The softmax step misses by up to 541 ps on 577 endpoints, from the format setting through the widening of the X window into its scale multipliers (40 levels), and the row engine's own logic by up to 739 ps, all of it on paths from an input port to an output port. It lists 1,127 such paths: the widened X window to ``vec_acc_o`` (and so ``in_fmt_i`` to it), the address adders from ``len_base_i`` and ``in_fmt_i`` to the request rows, ``vec_ready_i`` to ``vec_valid_o`` and ``read_done_o`` (the output join fires only while the lanes are ready), ``stop_i`` to ``unit_ready_o`` and ``acc_req_valid_o``, a response's double error to ``ecc_error_o``, and ``clear_i`` through the softmax step to the gains. None of them was fixed. The slack of the length register that replaced the old path to the special-function unit was not reported on its own. The accumulators hold one row in their staging file and the tree takes a row every eight cycles, so a unit of many short rows is slower than ``S x G`` cycles per row. The bound cases of ``make test-pu`` (16 rows of 1 and of 16 elements among them) still meet the bound of section 12.2, because ``Lg`` and ``Lt`` are charged once per unit, but shapes between the tested ones were not swept.
+     - The length of a row, taken from the activation-buffer word, clamped and converted to FP32, now reaches the shared special-function unit from a register, one cycle later than before. A flat synthesis of the row engine did not finish within the one-hour step limit on a shared host, so ``make synth-vec_row`` takes the accumulators, the tree and RSQRT as models of their own builds. Of these only the tree was run (``make synth-vec_row_tree``), and it fails on paths from an input port to an output port: each tree level releases the level before in the cycle in which it starts on a full row, so ``in_full_i`` and ``flush_i`` reach ``in_release_o``. Releasing one cycle later removes the paths but slows the tree and was not tried. ``make synth-vec_row_acc``, ``make synth-vec_row_soft`` and ``make synth-vec_row`` were not run. ``make synth-vec_row_top`` times the row engine with the softmax step in place and the accumulators and the tree as black boxes whose pins are not timed, and fails with 57 endpoints below zero, all in the row engine's own logic. The worst misses by 683 ps, on the path from ``len_base_i`` through the length address adder to ``abuf_req_row_o``. The softmax step meets the clock by 4 ps, on ``scale_i`` into a product register of its scale multipliers. The build lists 592 paths without a register between an input and an output, the worst of each endpoint. 536 of them enter the softmax step at its flush from ``clear_i`` and leave it to the gains, the gain-ready flags, the lane count and ``soft_vec_valid_o``. The other 56 join ports of the row engine: ``len_base_i`` through the length address adder to the row and banks of the activation-buffer request (16), ``out_scale_i`` and ``out_fmt_i`` passed through to ``vec_oscale_o`` and ``vec_ofmt_o`` (34), ``vec_ready_i`` to ``read_done_o`` (an output group joins only while the output stage can take it), ``stop_i`` to ``unit_ready_o`` and ``acc_req_valid_o``, ``softmax_i`` to ``abuf_req_valid_o``, ``clear_i`` to ``vec_valid_o`` and a response's valid to ``ecc_error_o``. None of them was fixed. The slack of the length register that replaced the old path to the special-function unit was not reported on its own. The accumulators hold one row in their staging file and the tree takes a row every eight cycles, so a unit of many short rows is slower than ``S x G`` cycles per row. The bound cases of ``make test-pu`` (16 rows of 1 and of 16 elements among them) still meet the bound of section 12.2, because ``Lg`` and ``Lt`` are charged once per unit, but shapes between the tested ones were not swept.
    * - RSQRT is reached by one operator
      - ``make test-vec-sfu`` checks RSQRT against the reference model at its own ports, and RMSNORM uses it in its scalar step (``make test-pu`` and ``make test-top``). LAYERNORM, its other user, is not built.
    * - The activation unit works beside the lanes, not through them
@@ -402,7 +402,7 @@ The failing test cases and missed targets are listed in the table.
    * - Coverage target (make coverage)
      - The target is 90 % of the RTL's lines and branches once every unit runs at the top level. The ``GnCfgDual`` list reached 95.1 % of line points and 93.6 % of branch points of the RTL it elaborates (test plan, section 8.3), but six VECTOR files are not yet instantiated at the top level and are not measured, so the target is not claimed. The array's branches are below 90 % (87.5 %), and so are single files, the lowest being the branches of ``gn_pu_coll_slot`` (9 of 22) and ``gn_array_grid`` (8 of 16) and the lines of ``gn_cmd_fetch`` (75.0 %).
    * - The per-unit timing of the PU is not complete
-     - Timing of record is per unit, with the half-cycle port budgets and no path from an input port to an output port, which composes only if every module is timed itself or holds only instances and wires. ``gn_pu`` holds a work queue and the muxes in front of the buffers, the DMA and the write coalescer, and it is neither timed alone nor moved into timed units. The row engine's own logic (``make synth-vec_row_top``, -739 ps and paths from input to output ports), its sum tree (-138 ps on ``in_full_i`` to ``in_release_o``), the banked buffers (``make synth-bankbuf``, -1,006 ps on ``req_valid_i`` to ``req_ready_o``) and the shared control (``make synth-top``, -469 ps through the distributor) fail, and the rotary datapath, the activation unit and ``gn_pu_vec`` have synthesis builds that were not run.
+     - Timing of record is per unit, with the half-cycle port budgets and no path from an input port to an output port, which composes only if every module is timed itself or holds only instances and wires. ``gn_pu`` holds a work queue and the muxes in front of the buffers, the DMA and the write coalescer, and it is neither timed alone nor moved into timed units. The row engine's own logic (``make synth-vec_row_top``, -683 ps and paths from input to output ports), its sum tree (-138 ps on ``in_full_i`` to ``in_release_o``), the banked buffers (``make synth-bankbuf``, -1,006 ps on ``req_valid_i`` to ``req_ready_o``) and the shared control (``make synth-top``, -469 ps through the distributor) fail, and the rotary datapath, the activation unit and ``gn_pu_vec`` have synthesis builds that were not run.
    * - Full-size PU tile synthesis takes over two hours (make synth-tile)
      - With the array and the lanes as models, ``make synth-tile`` stops at its limit of one hour (``SYN_TIMEOUT``). For one measurement the limit was lifted by hand after 57 minutes, and Yosys ended after 2 h 11 min in all (2 h 9 min of synthesis after 1.5 min of reading), with a peak of 4.1 GB. ABC took 4,245 s of it (61 %), the longest single modules being the accumulator buffer's ``gn_bankbuf`` (about eight minutes) and ``gn_seq_collect``, ``gn_seq_feed`` and ``gn_seq_epi`` (several minutes each), and the six ``check`` passes took 932 s. The netlist holds 1,639,534 cells and 48 macros besides the array and lane models. Its first timing run stopped after 5 minutes at 6.5 GB on a unit label without cells, which was then corrected, and the second was killed by signal 9 after 8 minutes 54 seconds at 6.5 GB, during the port-path search, on a shared machine, so the tile has no slack figures and no port-path result. Faster mapping of those modules, for example with more of them built once and used as models, was not tried.
    * - Paths from an input port to an output port (make synth)

@@ -187,7 +187,7 @@ Each figure names the make target that measured it.
 | `gn_pu_vec_rsp`, one VECTOR read stream, same conditions | no negative slack | +872 ps worst (`stop_i` into the response FIFO), no path from an input port to an output port; 34,476 cells | `make synth-vec_rsp` |
 | `gn_pu_vec_out`, the VECTOR write pieces, same conditions | no negative slack | +917 ps worst (`y_log2_i` into the piece register), no path from an input port to an output port; 7,149 cells (-419 ps and 554 port paths before the input queue and piece register) | `make synth-vec_out` |
 | `gn_pu_vec_row_tree`, the sum tree of the row engine, same conditions | no negative slack | fails: -138 ps on `in_full_i` to `in_release_o`, a path from an input port to an output port, and 8 such paths in all (the other seven from `flush_i` through the release of one level into the level before); levels +308 ps; 142,676 cells | `make synth-vec_row_tree` |
-| `gn_pu_vec_row`, the row engine with its softmax step, the accumulators and the tree left untimed as black boxes, RSQRT as a model, same conditions | no negative slack | fails: -739 ps worst (`len_base_i` to `abuf_req_row_o`, a path from an input port to an output port) and 1,169 failing endpoints; softmax step -541 ps on 577 (`in_fmt_i` through the widening of X into its scale multipliers, 40 levels), scalar step +940 ps, read streams +734 ps, write pieces +657 ps; 1,127 paths from an input to an output; 499,456 cells without the accumulators and the tree | `make synth-vec_row_top` |
+| `gn_pu_vec_row`, the row engine with its softmax step, the accumulators and the tree left untimed as black boxes, RSQRT as a model, same conditions | no negative slack | fails: -683 ps worst (`len_base_i` to `abuf_req_row_o`, a path from an input port to an output port) and 57 failing endpoints, all in the row engine's own logic; softmax step +4 ps (`scale_i` into a product register of its scale multipliers, 28 levels), scalar step +947 ps, read streams +637 ps, write pieces +703 ps; 592 paths from an input to an output; 530,456 cells without the accumulators and the tree | `make synth-vec_row_top` |
 | `gn_pu_vec_act` with the 16 `gn_vec_sfu` as timing models, same conditions | no negative slack | +50 ps (the `share_valid_i` port into the `op_i` pins of the special-function units), no path from an input port to an output port; 702,819 cells and 16 models | `make synth-vec_act` |
 | `gn_pu_vec_row_acc`, `gn_pu_vec_row_soft` alone, the whole row engine, `gn_pu_vec_rot` and `gn_pu_vec`, same conditions | no negative slack | not run (builds written, not run on the shared host in the time available) | `make synth-vec_row_acc`, `make synth-vec_row_soft`, `make synth-vec_row`, `make synth-vec_rot`, `make synth-pu_vec` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
