@@ -829,8 +829,8 @@ and hand their results to the same output stage (``gn_pu_vec_out``).
 Each element-wise group of 16 elements reads X through accumulator-buffer
 port 10, X2 through port 11 and the per-channel scales through
 activation-buffer port 2, widens them to FP32 and sends them through the
-epilogue lanes as the operands listed below. ROTARY sends ``f`` of section
-7.5.1 in place of ``x``. The output converters and the write coalescer then
+epilogue lanes as the operands listed below. ROTARY sends its ``dp`` of
+section 7.5.1 in place of ``x``. The output converters and the write coalescer then
 take the lanes' results at up to 64 bytes per cycle.
 
 ================= ====================== ===================== ================== ============
@@ -841,7 +841,7 @@ MUL               ``x2``                 -0                    OUT_SCALE        
 DEQUANT           ``P[i]`` or SCALE      -0                    OUT_SCALE          yes
 REQUANT           ``P[i]`` or SCALE      -0                    1.0                no
 SILU, GELU        1.0                    -0                    OUT_SCALE          yes
-ROTARY            1.0                    ``e``                 OUT_SCALE          no
+ROTARY            1.0                    -0                    OUT_SCALE          yes
 ================= ====================== ===================== ================== ============
 
 The output scale is OUT_SCALE for FP8 E4M3 and INT8 output and 1.0
@@ -871,7 +871,7 @@ more, and the activation unit does it in its existing last stage. Zeros, infinit
 finite partner is still moved, so that no finite product underflows to zero
 beside an infinity. An offset below -512 is saturated, which changes no
 result, because the product is then below 2^-290 for every X scale and
-OUT_SCALE, and no offset exceeds 254. The GEMM epilogue, REQUANT, ROTARY and
+OUT_SCALE, and no offset exceeds 257. The GEMM epilogue, REQUANT and
 the collective conversions hand the offset 0 and unmoved operands, so they
 keep the roundings of section 8.3. LAYERNORM, when it is built, needs a
 fused multiply-add that takes its addend ``B[i]`` with an exponent of its
@@ -914,13 +914,17 @@ Step   Port 10                          Port 11
 
 A complete block goes to the rotary datapath twice, as its lower group
 ``dp(a, c, b, s)`` and its upper group ``dp(b, c, -a, s)``. Per lane the
-datapath holds one multiplier and two fused multiply-adds, which form
-``w = r (x) t``, ``e = fma(-r, t, w)`` and ``f = fma(p, q, -w)`` for
-``dp(p, q, r, t)``. The lanes take ``f`` as an FP32 input with a weight
-scale of 1.0 and ``e`` as the addend, so they round ``f (+) e`` once and
-convert it with OUT_SCALE. The datapath stalls as a whole when the lanes do
-not take its last stage. It delays the four operand vectors by the four
-multiplier stages, about 8 Kbit of flops per PU.
+datapath holds one exact two-product unit (``gn_vec_dot2``). It forms both
+48-bit products, aligns the smaller to the larger in a window of 48 bits, two
+guard bits and a sticky bit, adds, normalizes and rounds once to 24
+significant bits with an exponent of its own, in ``FmulStages + FmaStages``
+cycles, the latency of the multiplier and fused multiply-add that it
+replaces. The bits of the smaller product below the window are collected
+in the sticky bit, which rounds as those bits would, because the rounding
+point then lies at least two bits above the window. The lanes take the result as a wide operand, with its exponent moved
+to zero and the exponent as the offset, so they round ``dp``, or ``dp x
+OUT_SCALE``, once. The datapath stalls as a whole when the lanes do not take
+its last stage.
 
 A block of ``n`` pairs takes two to four read cycles and two lane cycles for
 ``2n`` results, so heads of 16 elements and more issue within the four

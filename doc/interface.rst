@@ -2104,12 +2104,10 @@ The valid length of row ``r`` is ``n = min(LEN[r], COLS)`` with LEN_EN and
 ``n = COLS`` without it. Only elements ``i < n`` take part in the operator.
 Every operator except TOPK writes all COLS elements of every Y row, and an
 element ``i >= n`` is written as the encoding of +0 in OUT_FMT (all bits
-zero). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, SILU, GELU, DEQUANT, ADD
-and MUL form the result of an element as a wide value ``y_w`` (section
-9.2.4), which is rounded only at the output, as the table below gives.
-ROTARY forms an FP32 result ``y``, which is converted by step 4 of the GEMM
-epilogue (section 8.3) with OUT_SCALE for FP8 E4M3 and INT8, and section
-9.2.5 gives the encodings of REQUANT and TOPK.
+zero). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, SILU, GELU, ROTARY,
+DEQUANT, ADD and MUL form the result of an element as a wide value ``y_w``
+(section 9.2.4), which is rounded only at the output, as the table below
+gives. Section 9.2.5 gives the encodings of REQUANT and TOPK.
 
 =========== ==========================================================================================
 OUT_FMT     Output of a wide result ``y_w``
@@ -2122,8 +2120,7 @@ FP8 E4M3    ``q``, the exact product ``y_w x OUT_SCALE`` rounded once to FP32 wi
 INT8        ``q`` as for FP8 E4M3, then encoded by the rounding and saturation of step 4
 =========== ==========================================================================================
 
-For ROTARY ``q`` is ``y (x) OUT_SCALE``, as step 4 forms it. OUT_SCALE
-is used only for the formats FP8 E4M3 and INT8 and must have no bit set with FP32 and BF16 output, so -0 is
+OUT_SCALE is used only for the formats FP8 E4M3 and INT8 and must have no bit set with FP32 and BF16 output, so -0 is
 illegal there. REQUANT takes no OUT_SCALE, so its OUT_SCALE must have no bit
 set.
 
@@ -2373,13 +2370,18 @@ at ``P_ADDR + p x 4D``, the cosines ``c_j`` (``j < D/2``) followed by the sines
 starting at element ``h0`` and ``j < D/2``, with ``a = x[h0 + j]`` and
 ``b = x[h0 + j + D/2]``,
 
-* ``y[h0 + j] = dp(a, c_j, b, s_j)``, that is ``a c_j - b s_j``,
-* ``y[h0 + j + D/2] = dp(b, c_j, -a, s_j)``, that is ``b c_j + a s_j``,
+* ``y_w[h0 + j] = dp(a, c_j, b, s_j)``, that is ``a c_j - b s_j``,
+* ``y_w[h0 + j + D/2] = dp(b, c_j, -a, s_j)``, that is ``b c_j + a s_j``.
 
-where ``dp(a, b, c, d)`` carries the product ``c x d`` as a value and its
-exact residual: ``w = c (x) d``, ``e = fma(-c, d, w)``, ``f = fma(a, b, -w)``
-and the result is ``f (+) e``. Its error stays within two FP32 ulp of the
-result even when the two products nearly cancel.
+``dp(a, b, c, d)`` is the exact value of ``a x b - c x d`` rounded once to
+24 significant bits with ties to even, a wide value that is never rounded to
+a subnormal grid and never overflows. It is a NaN when an operand is a NaN,
+when a product is an infinity times a zero, or when the two products are
+infinities of the same sign. Otherwise it is the sum of the terms ``a x b``
+and ``-(c x d)`` as IEEE 754 adds exact values: an infinite term gives its
+infinity, and an exact zero sum is +0 unless both terms are zeros of sign -,
+which give -0. Every nonzero finite ``dp`` lies from 2^-298 to 2^257 in
+magnitude.
 
 **DEQUANT.** ``y_w = x_i (x)w k_i`` with ``k_i = P[i]`` with CHAN_EN and
 ``k_i = SCALE`` without it. **REQUANT** computes the FP32 product
@@ -2466,6 +2468,12 @@ Wide result below the FP32 range                    Keeps 24 significant bits un
                                                     ``P[0] = 1``, ``P[i] = 2^127`` and EPS 2^-20 gives element 1 as
                                                     ``g x 2^-22`` rounded, about 6.358e-7. FP8 E4M3 and INT8 outputs
                                                     scale ``y_w`` by OUT_SCALE before the one rounding to FP32
+ROTARY result beyond or below the FP32 range        ``dp`` keeps 24 significant bits until the output. With ``a = b =``
+                                                    2.5e38 and ``c_j = s_j`` = 0x3F3504F3, ``b c_j + a s_j`` is about
+                                                    3.5355e38, so the FP32 output is +inf, and FP8 E4M3 at OUT_SCALE
+                                                    2^-126 gives 0x48 (``q`` about 4.156). ``a`` = 0x00000001 and
+                                                    ``c_j`` = 0x3EFF0000 with ``b`` = +0 give ``y_w`` = 0.498046875 x
+                                                    2^-149 exactly, and at OUT_SCALE 0x7F7FFFFF ``q`` is about 2.375e-7
 Activation below the FP32 range (MUL, ACT 1 or 2)   ``f(x)`` keeps 24 significant bits, so the product with a large
                                                     ``x2`` is as accurate as for a normal ``f(x)``. With ``x2`` =
                                                     0x7F7FFFFF, SiLU at ``x = -131.75`` gives about -2.712e-17 and
