@@ -871,7 +871,7 @@ more, and the activation unit does it in its existing last stage. Zeros, infinit
 finite partner is still moved, so that no finite product underflows to zero
 beside an infinity. An offset below -512 is saturated, which changes no
 result, because the product is then below 2^-290 for every X scale and
-OUT_SCALE, and no offset exceeds 257. The GEMM epilogue, REQUANT and
+OUT_SCALE, and no offset exceeds 256. The GEMM epilogue, REQUANT and
 the collective conversions hand the offset 0 and unmoved operands, so they
 keep the roundings of section 8.3. LAYERNORM, when it is built, needs a
 fused multiply-add that takes its addend ``B[i]`` with an exponent of its
@@ -914,17 +914,21 @@ Step   Port 10                          Port 11
 
 A complete block goes to the rotary datapath twice, as its lower group
 ``dp(a, c, b, s)`` and its upper group ``dp(b, c, -a, s)``. Per lane the
-datapath holds one exact two-product unit (``gn_vec_dot2``). It forms both
-48-bit products, aligns the smaller to the larger in a window of 48 bits, two
-guard bits and a sticky bit, adds, normalizes and rounds once to 24
-significant bits with an exponent of its own, in ``FmulStages + FmaStages``
-cycles, the latency of the multiplier and fused multiply-add that it
-replaces. The bits of the smaller product below the window are collected
-in the sticky bit, which rounds as those bits would, because the rounding
-point then lies at least two bits above the window. The lanes take the result as a wide operand, with its exponent moved
-to zero and the exponent as the offset, so they round ``dp``, or ``dp x
-OUT_SCALE``, once. The datapath stalls as a whole when the lanes do not take
-its last stage.
+datapath holds one exact two-product unit (``gn_vec_dot2``), built like the
+fused multiply-add with a second multiplier in place of the addend path. Both
+48-bit products are normalized by a leading-zero count, so a subnormal
+operand leaves no leading zeros. The product with the smaller exponent is
+aligned to the other in a 52-bit sum of a carry bit, 48 bits, two guard bits
+and a sticky bit, and the sum is normalized and rounded once to 24
+significant bits with an exponent of its own. Bits fall below the window only
+when the exponents differ by 3 or more, and the kept result then ends at bit
+23 of the larger product or above, so the sticky bit rounds as those bits
+would. The unit takes ``FmulStages + FmaStages`` cycles, the latency of the
+multiplier and fused multiply-add that it replaces. Its last stage hands the
+result with its exponent moved to zero and the exponent as the offset, so
+ROTARY adds no cycle ahead of the lanes, and the lanes round ``dp``, or ``dp
+x OUT_SCALE``, once. The datapath stalls as a whole when the lanes do not
+take its last stage.
 
 A block of ``n`` pairs takes two to four read cycles and two lane cycles for
 ``2n`` results, so heads of 16 elements and more issue within the four
@@ -1222,7 +1226,7 @@ RMSNORM           1: sum of squares. 2: two products, output                   1
 LAYERNORM         1: compensated sum (``two_sum`` and the residual add).       7 + 3 + 4
                   2: ``d``, sum of squares. 3: ``d``, product, FMA, output
 SILU, GELU        1: argument, EXP, RECIP, products, output                    3, 6
-ROTARY            1: four operations per output element, output                4
+ROTARY            1: exact two-product sum per output element, output          4
 DEQUANT, REQUANT  1: product, output                                           1
 ADD, MUL          1: sum or product (and the activation), output               1 (4 or 7 with SiLU or GELU)
 TOPK              1: ``s`` and ``e``, streaming top-k. Scalar step: EXP of     16 (one candidate per cycle),

@@ -1308,8 +1308,8 @@ sound.
    * - 2
      - ROTARY with FP8 or INT8 output keeps FP32 products. ``a`` = 0x00000001, ``c_j`` = 0x3EFF0000, ``b`` = +0, OUT_SCALE 0x7F7FFFFF gives +0 against 2.375e-7 (255 ulp).
      - High
-     - Not fixed. A wide ``dp`` needs the rotary datapath's multiplier and fused multiply-adds to work without underflow, which was not built in this release. The miss is listed in Known Issues, and the range of section 9.2.8 is not narrowed.
-     - None. The figures come from the review's arithmetic
+     - Not fixed by that change. Section 19 makes ``dp`` a wide result.
+     - See section 19
    * - 3
      - ADD of ``x = x2`` = 0x7F7FFFFF with FP8 or INT8 output and OUT_SCALE 0.5 gives +inf where the scaled sum is exactly 0x7F7FFFFF. ROTARY overflows in the same way (``a = b`` = 0x7F61B1E6, ``c = s`` = 0x3F3504F3).
      - High
@@ -1339,4 +1339,67 @@ sound.
      - Older than the change: the edge-case table gave ``B[0]`` for LAYERNORM with one valid element, which is +0 for ``B[0]`` = -0 with a nonnegative ``P[0]``, and ±0 at every finite element for an overflowing sum of squares, which is NaN where ``P[i]`` is infinite.
      - Low
      - The table rows were corrected.
+     - None, text only
+
+19 Wide rotary review
+=====================
+
+ROTARY kept FP32 products, so a result beyond the FP32 range overflowed
+before a small OUT_SCALE could bring it back, and a product on the FP32
+subnormal grid lost its bits before a large OUT_SCALE magnified it. ``dp`` of
+section 9.2.5 of the interface specification was redefined as the exact
+value of the two products rounded once to 24 significant bits, a wide result
+rounded again only at the output, and the architecture replaces the rotary
+multiplier and fused multiply-adds by one exact two-product unit per lane
+(section 7.5.1). The changed text was given, with the requirements, to a
+reviewer who had no part in it. The reviewer worked the cases below with
+exact rational arithmetic and found the range of ``dp`` (2^-298 to below
+2^257, so the offset never saturates), the output-scale multiplier with the
+moved result at OUT_SCALE from 0x00000001 to 0x7F7FFFFF, every combination
+of zeros, infinities and NaN, ties at 24 bits broken by far smaller terms,
+the two worked cases of section 9.2.6 and the latency sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - The window argument holds only for normalized products. With ``a`` = 0x00000001, ``c_j`` = 1.0, ``b`` = 0x1A7FFFFF and ``s_j`` = 0x1A000001 the exact result is -(2^23 - 1) x 2^-196, but a unit that orders unnormalized products by their exponent sums sends the larger one to the sticky bit and gives -3 x 2^-175. 4,364 of 59,865 random cases missed that way, none with normalized products.
+     - Medium
+     - The architecture states that both products are normalized by a leading-zero count before the alignment.
+     - ``make test-vec-dot2`` (subnormal operands and products against an exact sum)
+   * - 2
+     - The text placed the rounding point above the window and left out the carry bit of the sum.
+     - Low
+     - The window is a 52-bit sum, and bits leave it only for exponent differences of 3 or more, where the kept result ends at bit 23 of the larger product or above.
+     - None, text only
+   * - 3
+     - Older than the change and shared by every wide result: a result rounded to 24 bits can land exactly on a tie at an overflow threshold that the exact value lies below. ``a`` = 0x5D118E00, ``b`` = 0x49118E00, ``c_j = s_j`` = 1.0 and OUT_SCALE 0x61E12000 give ``q`` = +inf against a float64 result of 3.4028235677942418e38 (the codes 0x7E and 127 are those of the reference). ``a`` = 0x7F7F8000, ``b = s_j`` = 0x53800000 and ``c_j`` = 1.0 give FP32 0x7F7F8000, which BF16 rounds to +inf although the exact result is below the BF16 threshold.
+     - Medium
+     - Not fixed. Correct rounding there needs a sticky bit carried with the wide value through the lanes. Listed in Known Issues, and the range of section 9.2.8 is not narrowed.
+     - None. The figures come from the review's arithmetic
+   * - 4
+     - Stale text: the test plan's two-ulp claim for rotary, the known-issues row of FP32 products, the reference model's ``dp`` and its comment, and the cycle-model row of four operations per element.
+     - Medium
+     - Each was changed to the new definition.
+     - ``make test-model`` and ``make test-vec-accuracy``
+   * - 5
+     - The architecture did not say where ROTARY moves its result, and a stage more would cost the short heads a cycle.
+     - Low
+     - The unit's last stage hands the moved result and its offset, so ROTARY adds no cycle ahead of the lanes.
+     - The ROTARY bound cases of ``make test-pu``
+   * - 6
+     - The worked case of section 9.2.6 gave 2.5e38, which is not an FP32 value.
+     - Low
+     - The row gives the bits, 0x7F3C1440.
+     - None, text only
+   * - 7
+     - The largest offset is 256, not 257.
+     - Low
+     - Corrected in section 7.5 of the architecture.
      - None, text only

@@ -2378,10 +2378,9 @@ starting at element ``h0`` and ``j < D/2``, with ``a = x[h0 + j]`` and
 a subnormal grid and never overflows. It is a NaN when an operand is a NaN,
 when a product is an infinity times a zero, or when the two products are
 infinities of the same sign. Otherwise it is the sum of the terms ``a x b``
-and ``-(c x d)`` as IEEE 754 adds exact values: an infinite term gives its
-infinity, and an exact zero sum is +0 unless both terms are zeros of sign -,
-which give -0. Every nonzero finite ``dp`` lies from 2^-298 to 2^257 in
-magnitude.
+and ``-(c x d)`` as IEEE 754 adds exact values. An infinite term gives its
+infinity, and an exact zero sum is +0 unless both terms are -0. Every
+nonzero finite ``dp`` lies from 2^-298 to 2^257 in magnitude.
 
 **DEQUANT.** ``y_w = x_i (x)w k_i`` with ``k_i = P[i]`` with CHAN_EN and
 ``k_i = SCALE`` without it. **REQUANT** computes the FP32 product
@@ -2468,8 +2467,8 @@ Wide result below the FP32 range                    Keeps 24 significant bits un
                                                     ``P[0] = 1``, ``P[i] = 2^127`` and EPS 2^-20 gives element 1 as
                                                     ``g x 2^-22`` rounded, about 6.358e-7. FP8 E4M3 and INT8 outputs
                                                     scale ``y_w`` by OUT_SCALE before the one rounding to FP32
-ROTARY result beyond or below the FP32 range        ``dp`` keeps 24 significant bits until the output. With ``a = b =``
-                                                    2.5e38 and ``c_j = s_j`` = 0x3F3504F3, ``b c_j + a s_j`` is about
+ROTARY result beyond or below the FP32 range        ``dp`` keeps 24 significant bits until the output. With ``a = b`` =
+                                                    0x7F3C1440 and ``c_j = s_j`` = 0x3F3504F3, ``b c_j + a s_j`` is about
                                                     3.5355e38, so the FP32 output is +inf, and FP8 E4M3 at OUT_SCALE
                                                     2^-126 gives 0x48 (``q`` about 4.156). ``a`` = 0x00000001 and
                                                     ``c_j`` = 0x3EFF0000 with ``b`` = +0 give ``y_w`` = 0.498046875 x
