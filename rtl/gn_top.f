@@ -21,6 +21,7 @@ rtl/gn_vec_fix2f.sv
 rtl/gn_vec_fmul.sv
 rtl/gn_vec_wmul.sv
 rtl/gn_vec_fma.sv
+rtl/gn_vec_dot2.sv
 rtl/gn_vec_cvt.sv
 rtl/gn_vec_fadd.sv
 rtl/gn_vec_delay.sv

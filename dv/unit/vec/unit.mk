@@ -103,3 +103,27 @@ test-vec-attn: $(ATTN_BUILD)/Vgn_pu_vec_attn
 	$(ATTN_BUILD)/Vgn_pu_vec_attn $(ATTN_RUN_ARGS)
 
 UNIT_TESTS += test-vec-attn
+
+# ----------------------------------------------------------------------------
+# Exact two-product unit against a fixed-point sum
+# ----------------------------------------------------------------------------
+
+DOT2_BUILD    := $(BUILD_DIR)/vec_dot2
+DOT2_CASES    := dv/tests/cases/vec_dot2_directed.txt
+DOT2_VFLAGS   := --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM \
+                 --x-assign unique --x-initial unique \
+                 -O3 -CFLAGS -O2 -CFLAGS -std=c++17 -CFLAGS -ffp-contract=off \
+                 -CFLAGS -fno-fast-math
+DOT2_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+37
+
+.PHONY: test-vec-dot2
+
+$(DOT2_BUILD)/Vgn_vec_dot2: $(VEC_SOURCES) $(RTL_DIR)/lint/vec.vlt $(VEC_DV)/test_vec_dot2.cpp
+	@mkdir -p $(@D)
+	$(VERILATOR) $(DOT2_VFLAGS) --Mdir $(DOT2_BUILD) --top-module gn_vec_dot2 \
+	    $(RTL_DIR)/lint/vec.vlt -f $(RTL_DIR)/gn_vec.f $(abspath $(VEC_DV)/test_vec_dot2.cpp)
+
+test-vec-dot2: $(DOT2_BUILD)/Vgn_vec_dot2 $(DOT2_CASES)
+	$(DOT2_BUILD)/Vgn_vec_dot2 $(DOT2_RUN_ARGS) +cases=$(CURDIR)/$(DOT2_CASES)
+
+UNIT_TESTS += test-vec-dot2
