@@ -3,8 +3,13 @@
 // ============================================================================
 
 #include <algorithm>
+#include <array>
 #include <cmath>
+#include <cstdint>
 #include <cstdio>
+#include <cstring>
+#include <limits>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -13,6 +18,7 @@
 #include "gn_model.h"
 #include "gn_moe.h"
 #include "gn_partition.h"
+#include "gn_vector.h"
 
 using namespace gn;
 
@@ -855,6 +861,328 @@ void check_vector_engine() {
 }
 
 // ============================================================================
+// Rotary dot difference
+// ============================================================================
+
+// An exact finite term as a magnitude in units of 2^-298, bit by bit, to
+// check the windowed sum of vec_dot_difference by a second method
+using Fixed = std::array<uint64_t, 10>;
+
+constexpr int kFixedBias = 298;
+
+bool fixed_bit(const Fixed& value, int bit) {
+  return ((value[bit / 64] >> (bit % 64)) & 1u) != 0;
+}
+
+Fixed fixed_product(float a, float b) {
+  Fixed value{};
+  if (a == 0.0f || b == 0.0f) {
+    return value;
+  }
+  const uint32_t a_bits = float_bits(a);
+  const uint32_t b_bits = float_bits(b);
+  const uint32_t a_field = (a_bits >> 23) & 0xFFu;
+  const uint32_t b_field = (b_bits >> 23) & 0xFFu;
+  const uint64_t a_sig   = (a_bits & 0x7FFFFFu) | (a_field != 0 ? 0x800000u : 0u);
+  const uint64_t b_sig   = (b_bits & 0x7FFFFFu) | (b_field != 0 ? 0x800000u : 0u);
+  const int      base    = static_cast<int>(std::max(a_field, 1u) + std::max(b_field, 1u)) - 300 + kFixedBias;
+  const uint64_t product = a_sig * b_sig;
+  for (int bit = 0; bit < 48; bit++) {
+    if (((product >> bit) & 1u) != 0) {
+      value[(base + bit) / 64] |= uint64_t{1} << ((base + bit) % 64);
+    }
+  }
+  return value;
+}
+
+int fixed_compare(const Fixed& a, const Fixed& b) {
+  for (int limb = 9; limb >= 0; limb--) {
+    if (a[limb] != b[limb]) {
+      return a[limb] > b[limb] ? 1 : -1;
+    }
+  }
+  return 0;
+}
+
+Fixed fixed_add(const Fixed& a, const Fixed& b) {
+  Fixed    sum{};
+  uint64_t carry = 0;
+  for (int limb = 0; limb < 10; limb++) {
+    const uint64_t partial = a[limb] + carry;
+    const uint64_t total   = partial + b[limb];
+    carry                  = (partial < carry || total < partial) ? 1 : 0;
+    sum[limb]              = total;
+  }
+  return sum;
+}
+
+// a - b for a >= b
+Fixed fixed_subtract(const Fixed& a, const Fixed& b) {
+  Fixed    difference{};
+  uint64_t borrow = 0;
+  for (int limb = 0; limb < 10; limb++) {
+    const uint64_t subtrahend = b[limb] + borrow;
+    borrow                    = (subtrahend < borrow || a[limb] < subtrahend) ? 1 : 0;
+    difference[limb]          = a[limb] - subtrahend;
+  }
+  return difference;
+}
+
+// a x b - c x d of finite operands, rounded to 24 significant bits
+double exact_dot_difference(float a, float b, float c, float d) {
+  const bool  left_negative  = std::signbit(a) != std::signbit(b);
+  const bool  right_negative = std::signbit(c) == std::signbit(d);
+  const Fixed left           = fixed_product(a, b);
+  const Fixed right          = fixed_product(c, d);
+  const Fixed none{};
+  if (fixed_compare(left, none) == 0 && fixed_compare(right, none) == 0) {
+    return left_negative && right_negative ? -0.0 : 0.0;
+  }
+
+  Fixed magnitude;
+  bool  negative;
+  if (left_negative == right_negative) {
+    magnitude = fixed_add(left, right);
+    negative  = left_negative;
+  } else if (fixed_compare(left, right) >= 0) {
+    magnitude = fixed_subtract(left, right);
+    negative  = left_negative;
+  } else {
+    magnitude = fixed_subtract(right, left);
+    negative  = right_negative;
+  }
+  int top = 639;
+  while (top >= 0 && !fixed_bit(magnitude, top)) {
+    top--;
+  }
+  if (top < 0) {
+    return 0.0;
+  }
+
+  // keep 24 bits, round on the next bit and the rest
+  const int low  = std::max(top - 23, 0);
+  uint64_t  kept = 0;
+  for (int bit = top; bit >= low; bit--) {
+    kept = 2 * kept + (fixed_bit(magnitude, bit) ? 1 : 0);
+  }
+  const bool round  = low > 0 && fixed_bit(magnitude, low - 1);
+  bool       sticky = false;
+  for (int bit = low - 2; bit >= 0 && !sticky; bit--) {
+    sticky = fixed_bit(magnitude, bit);
+  }
+  if (round && (sticky || (kept & 1) != 0)) {
+    kept++;
+  }
+  const double value = std::ldexp(static_cast<double>(kept), low - kFixedBias);
+  return negative ? -value : value;
+}
+
+uint64_t double_bits(double value) {
+  uint64_t bits;
+  std::memcpy(&bits, &value, sizeof(bits));
+  return bits;
+}
+
+bool same_wide(double a, double b) {
+  return (std::isnan(a) && std::isnan(b)) || double_bits(a) == double_bits(b);
+}
+
+float random_finite(std::mt19937& rng, uint32_t low_field, uint32_t high_field) {
+  const uint32_t field = low_field + rng() % (high_field - low_field + 1);
+  return bits_float((rng() & 0x80000000u) | (field << 23) | (rng() & 0x7FFFFFu));
+}
+
+void check_dot_difference_rules() {
+  const float  inf     = std::numeric_limits<float>::infinity();
+  const float  nan     = std::numeric_limits<float>::quiet_NaN();
+  const float  tiny    = bits_float(1);
+  const float  big     = bits_float(0x7F7FFFFFu);
+  const double ulp_one = std::ldexp(1.0, -23);
+
+  // signed zeros
+  auto negative_zero = [](double v) { return v == 0.0 && std::signbit(v); };
+  auto positive_zero = [](double v) { return v == 0.0 && !std::signbit(v); };
+  check(positive_zero(vec_dot_difference(0.0f, 1.0f, 0.0f, 1.0f)), "dp: +0 and -(+0) give +0");
+  check(negative_zero(vec_dot_difference(-0.0f, 1.0f, 0.0f, 1.0f)), "dp: -0 and -(+0) give -0");
+  check(negative_zero(vec_dot_difference(0.0f, -3.0f, -0.0f, -2.0f)), "dp: two zero terms of sign - give -0");
+  check(positive_zero(vec_dot_difference(-0.0f, 1.0f, -0.0f, 1.0f)), "dp: -0 and -(-0) give +0");
+  check(positive_zero(vec_dot_difference(1.5f, 2.0f, 3.0f, 1.0f)), "dp: exact cancellation gives +0");
+  check(positive_zero(vec_dot_difference(-1.5f, 2.0f, -3.0f, 1.0f)), "dp: exact cancellation of negatives gives +0");
+  check(vec_dot_difference(-0.0f, 1.0f, -2.0f, 1.0f) == 2.0, "dp: a zero term leaves the other");
+
+  // infinities and NaN
+  check(vec_dot_difference(inf, 2.0f, 1.0f, 1.0f) == HUGE_VAL, "dp: an infinite left term gives +inf");
+  check(vec_dot_difference(1.0f, 1.0f, inf, 2.0f) == -HUGE_VAL, "dp: an infinite right term is subtracted");
+  check(vec_dot_difference(inf, 1.0f, -inf, 1.0f) == HUGE_VAL, "dp: products of opposite signs give an infinity");
+  check(vec_dot_difference(-inf, 1.0f, 0.0f, 5.0f) == -HUGE_VAL, "dp: an infinity beside a zero term");
+  check(vec_dot_difference(inf, 1.0f, big, big) == HUGE_VAL, "dp: an infinity beside a finite term above FP32");
+  check(std::isnan(vec_dot_difference(inf, 1.0f, inf, 3.0f)), "dp: infinite products of the same sign give NaN");
+  check(std::isnan(vec_dot_difference(-inf, 1.0f, 1.0f, -inf)), "dp: negative infinite products give NaN");
+  check(std::isnan(vec_dot_difference(inf, 0.0f, 1.0f, 1.0f)), "dp: infinity times zero on the left gives NaN");
+  check(std::isnan(vec_dot_difference(1.0f, 1.0f, -0.0f, inf)), "dp: infinity times zero on the right gives NaN");
+  check(std::isnan(vec_dot_difference(inf, 0.0f, -inf, 1.0f)), "dp: an invalid product beside an infinity is NaN");
+  check(std::isnan(vec_dot_difference(1.0f, nan, 0.0f, 0.0f)) && std::isnan(vec_dot_difference(inf, 1.0f, 1.0f, nan)),
+        "dp: a NaN operand gives NaN");
+
+  // range ends, no overflow and no subnormal grid
+  check(vec_dot_difference(big, big, -big, big) == std::ldexp(double((1 << 23) - 1), 234),
+        "dp of two largest products is (2^23 - 1) x 2^234");
+  check(vec_dot_difference(tiny, tiny, 0.0f, 0.0f) == std::ldexp(1.0, -298), "dp of two smallest subnormals is 2^-298");
+  check(vec_dot_difference(tiny, bits_float(0x3EFF0000u), 0.0f, 1.0f) == std::ldexp(255.0, -158),
+        "dp: 0x00000001 x 0x3EFF0000 is 0.498046875 x 2^-149");
+  check(vec_dot_difference(tiny, 3.0f, tiny, 1.0f) == std::ldexp(1.0, -148), "dp: subnormal products cancel exactly");
+
+  // ties to even, and terms beyond the sum window
+  const float odd = 1.0f + static_cast<float>(ulp_one);
+  check(vec_dot_difference(1.0f, 1.0f, -std::ldexp(1.0f, -24), 1.0f) == 1.0, "dp: tie below 1 + 2^-23 goes to 1");
+  check(vec_dot_difference(odd, 1.0f, -std::ldexp(1.0f, -24), 1.0f) == 1.0 + 2 * ulp_one, "dp: tie above an odd value goes up");
+  check(vec_dot_difference(1.0f, 1.0f, std::ldexp(1.0f, -13), std::ldexp(1.0f, -12)) == 1.0,
+        "dp: 1 - 2^-25 is a tie that goes to 1");
+  check(vec_dot_difference(1.0f, 1.0f, std::ldexp(1.0f, -13), std::ldexp(odd, -12)) == 1.0 - ulp_one / 2,
+        "dp: just below the tie under 1 goes down");
+  check(vec_dot_difference(odd, 1.5f, 0.0f, 1.0f) == 1.5 + 2 * ulp_one, "dp: a product on a tie rounds to even");
+  check(vec_dot_difference(odd, 1.5f, std::ldexp(1.0f, -50), std::ldexp(1.0f, -50)) == 1.5 + ulp_one,
+        "dp: a term 2^-100 below a tie rounds it down");
+  check(vec_dot_difference(odd, 1.5f, -std::ldexp(1.0f, -50), std::ldexp(1.0f, -50)) == 1.5 + 2 * ulp_one,
+        "dp: a term 2^-100 above a tie rounds it up");
+  check(vec_dot_difference(1.0f, 1.0f, tiny, tiny) == 1.0, "dp: 1 - 2^-298 rounds to 1");
+  check(vec_dot_difference(big, big, -tiny, tiny) == std::ldexp(double((1 << 24) - 2), 232),
+        "dp: the largest product and the smallest round as the largest alone");
+
+  // the independent evaluation agrees on the cases above and at random
+  std::mt19937 rng(0x2D0A);
+  unsigned     mismatches = 0;
+  unsigned     trials     = 0;
+  auto compare = [&](float a, float b, float c, float d) {
+    trials++;
+    if (!same_wide(vec_dot_difference(a, b, c, d), exact_dot_difference(a, b, c, d))) {
+      if (mismatches++ < 4) {
+        std::printf("dp(%a, %a, %a, %a): %a, exact %a\n", a, b, c, d, vec_dot_difference(a, b, c, d),
+                    exact_dot_difference(a, b, c, d));
+      }
+    }
+  };
+  for (int trial = 0; trial < 100000; trial++) {
+    compare(random_finite(rng, 0, 254), random_finite(rng, 0, 254), random_finite(rng, 0, 254),
+            random_finite(rng, 0, 254));
+  }
+
+  // products that nearly cancel, a few FP32 steps of d apart
+  for (int trial = 0; trial < 200000; trial++) {
+    const uint32_t low  = trial % 4 == 0 ? 0 : 40;
+    const uint32_t high = trial % 4 == 1 ? 254 : 200;
+    const float    a    = random_finite(rng, low, high);
+    const float    b    = random_finite(rng, low, high);
+    const float    c    = random_finite(rng, low, high);
+    float          d    = static_cast<float>(static_cast<double>(a) * b / c);
+    if (!std::isfinite(d)) {
+      continue;
+    }
+    for (int step = static_cast<int>(rng() % 7) - 3; step != 0; step += step > 0 ? -1 : 1) {
+      d = std::nextafter(d, step > 0 ? inf : -inf);
+    }
+    compare(a, b, c, d);
+  }
+
+  // products 40 to 110 binades apart, across the sum window
+  for (int trial = 0; trial < 100000; trial++) {
+    const float    a     = random_finite(rng, 100, 160);
+    const float    b     = random_finite(rng, 100, 160);
+    const uint32_t apart = 40 + rng() % 71;
+    const float    c     = random_finite(rng, 60, 140);
+    const int      field = static_cast<int>((float_bits(a) >> 23) & 0xFF) + static_cast<int>((float_bits(b) >> 23) & 0xFF) -
+                      static_cast<int>((float_bits(c) >> 23) & 0xFF) - static_cast<int>(apart);
+    if (field < 1 || field > 254) {
+      continue;
+    }
+    compare(a, b, c, random_finite(rng, static_cast<uint32_t>(field), static_cast<uint32_t>(field)));
+  }
+
+  // subnormal operands and zeros
+  for (int trial = 0; trial < 100000; trial++) {
+    const float a = random_finite(rng, 0, 3);
+    const float b = trial % 8 == 0 ? 0.0f : random_finite(rng, 0, 254);
+    const float c = random_finite(rng, 0, 3);
+    const float d = trial % 8 == 1 ? -0.0f : random_finite(rng, 0, 254);
+    compare(a, b, c, d);
+  }
+  check(mismatches == 0 && trials > 400000, "dp agrees with a bitwise exact sum on " + std::to_string(trials) +
+                                                " operand sets, " + std::to_string(mismatches) + " differ");
+}
+
+// Results beyond and below the FP32 range through the whole command
+void check_rotary_row() {
+  const float cosine = bits_float(0x3F3504F3u);
+  std::vector<float> x(128);
+  for (uint32_t head = 0; head < 4; head++) {
+    for (uint32_t j = 0; j < 16; j++) {
+      const float value = head < 2 ? static_cast<float>(2.5e38 + j * 3e36) : 0.37f * (j + 1) - 2.0f * head;
+      x[32 * head + j]      = value;
+      x[32 * head + j + 16] = head < 2 ? value : -1.25f * value + 0.5f;
+    }
+  }
+  struct Output {
+    VecFmt   fmt;
+    uint32_t scale;
+    uint32_t element16;
+  };
+  const Output outputs[] = {{VecFmt::kFp8, 0x00800000u, 0x48}, {VecFmt::kInt8, 0x02000000u, 33},
+                            {VecFmt::kFp32, 0, 0x7F800000u}, {VecFmt::kBf16, 0, 0x7F80}};
+  for (const Output& output : outputs) {
+    VectorBody body;
+    body.op        = VecOp::kRotary;
+    body.rows      = 1;
+    body.cols      = 128;
+    body.head_dim  = 32;
+    body.out_fmt   = output.fmt;
+    body.out_scale = bits_float(output.scale);
+    body.x_addr    = 0x10000;
+    body.y_addr    = 0x20000;
+    body.p_addr    = 0x30000;
+    body.aux_addr  = 0x40000;
+    SparseMemory memory;
+    for (uint32_t i = 0; i < 128; i++) {
+      memory.write_u32(body.x_addr + 4 * i, float_bits(x[i]));
+    }
+    for (uint32_t i = 0; i < 32; i++) {
+      memory.write_u32(body.p_addr + 4 * i, 0x3F3504F3u);
+    }
+    memory.write_u32(body.aux_addr, 0);
+    vector_execute(body, memory);
+
+    const uint32_t size  = vec_out_size(output.fmt);
+    auto           code  = [&](uint32_t i) {
+      uint32_t value = 0;
+      for (uint32_t byte = 0; byte < size; byte++) {
+        value |= static_cast<uint32_t>(memory.read(body.y_addr + size * i + byte)) << (8 * byte);
+      }
+      return value;
+    };
+    const std::string name = "ROTARY row beyond FP32, OUT_FMT " + std::to_string(static_cast<int>(output.fmt));
+    check(code(16) == output.element16 && code(48) == code(16), name + ": element 16 as section 9.2.6 gives");
+    check(code(0) == 0 && code(47) == 0, name + ": equal products cancel to +0");
+    bool every = true;
+    for (uint32_t head = 0; head < 128; head += 32) {
+      for (uint32_t j = 0; j < 16; j++) {
+        const float a = x[head + j];
+        const float b = x[head + j + 16];
+        every = every && code(head + j) == vec_encode_wide(exact_dot_difference(a, cosine, b, cosine), output.fmt,
+                                                             body.out_scale);
+        every = every && code(head + j + 16) == vec_encode_wide(exact_dot_difference(b, cosine, -a, cosine),
+                                                                  output.fmt, body.out_scale);
+      }
+    }
+    check(every, name + ": every element from the exact dot differences");
+  }
+
+  // products on the FP32 subnormal grid, scaled back at the output
+  const double wide = vec_dot_difference(bits_float(1), bits_float(0x3EFF0000u), 0.0f, 1.0f);
+  check(float_bits(vec_output_value(wide, VecFmt::kFp8, bits_float(0x7F7FFFFFu))) == 0x347EFFFFu,
+        "q of 0.498046875 x 2^-149 at OUT_SCALE 0x7F7FFFFF is 0xFEFFFF x 2^-46");
+  check(vec_encode_wide(wide, VecFmt::kFp32, 0.0f) == 0, "0.498046875 x 2^-149 rounds to +0 in FP32");
+}
+
+// ============================================================================
 // Activation all-gather
 // ============================================================================
 
@@ -1181,6 +1509,8 @@ int main() {
   check_faults_on_two_pus();
   check_error_rules();
   check_vector_engine();
+  check_dot_difference_rules();
+  check_rotary_row();
   check_gather_rules();
   check_gather_results();
   check_gather_fault();

@@ -183,13 +183,6 @@ float shifted(float x, float scale, const Logit& s, const Logit& m) {
   return std::fmaf(x, scale, -m.value) - m.residual;
 }
 
-float dot_difference(float a, float b, float c, float d) {
-  const float product  = c * d;
-  const float residual = std::fmaf(-c, d, product);
-  const float head     = std::fmaf(a, b, -product);
-  return head + residual;
-}
-
 }  // namespace
 
 // ============================================================================
@@ -511,7 +504,122 @@ void vec_layernorm(const float* x, uint32_t n, uint32_t cols, float eps, const f
   }
 }
 
-void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* table, float* y) {
+// ============================================================================
+// Rotary dot difference
+// ============================================================================
+
+namespace {
+
+// nonzero exact product of two FP32 magnitudes, significand x 2^exponent with
+// the significand normalized to bit 47
+struct Product {
+  uint64_t significand;
+  int      exponent;
+};
+
+Product product_of(float a, float b) {
+  auto split = [](float value, uint64_t& significand, int& exponent) {
+    const uint32_t bits  = float_bits(value);
+    const int      field = static_cast<int>((bits >> 23) & 0xFFu);
+    significand          = (bits & 0x7FFFFFu) | (field != 0 ? 0x800000u : 0u);
+    exponent             = std::max(field, 1) - 150;
+  };
+  uint64_t a_sig, b_sig;
+  int      a_exp, b_exp;
+  split(a, a_sig, a_exp);
+  split(b, b_sig, b_exp);
+  Product product{a_sig * b_sig, a_exp + b_exp};
+  while ((product.significand >> 47) == 0) {
+    product.significand <<= 1;
+    product.exponent--;
+  }
+  return product;
+}
+
+// The larger term sits 72 bits up in the sum. A smaller term more than 72
+// bits below it is kept only as a sticky 1, which rounds as its exact value
+// would, because the rounding point is then at least 2^22 above the window.
+constexpr int kDotWindow = 72;
+
+}  // namespace
+
+double vec_dot_difference(float a, float b, float c, float d) {
+  const double inf = std::numeric_limits<double>::infinity();
+  const double nan = std::numeric_limits<double>::quiet_NaN();
+  if (std::isnan(a) || std::isnan(b) || std::isnan(c) || std::isnan(d)) {
+    return nan;
+  }
+
+  // the terms a x b and -(c x d)
+  const bool left_negative  = std::signbit(a) != std::signbit(b);
+  const bool right_negative = std::signbit(c) == std::signbit(d);
+  const bool left_inf       = std::isinf(a) || std::isinf(b);
+  const bool right_inf      = std::isinf(c) || std::isinf(d);
+  const bool left_zero      = a == 0.0f || b == 0.0f;
+  const bool right_zero     = c == 0.0f || d == 0.0f;
+
+  // infinities, invalid products and zeros
+  if ((left_inf && left_zero) || (right_inf && right_zero)) {
+    return nan;
+  }
+  if (left_inf && right_inf && left_negative != right_negative) {
+    return nan;
+  }
+  if (left_inf || right_inf) {
+    return (left_inf ? left_negative : right_negative) ? -inf : inf;
+  }
+  if (left_zero && right_zero) {
+    return left_negative && right_negative ? -0.0 : 0.0;
+  }
+
+  // order the nonzero terms by magnitude
+  Product large = left_zero ? product_of(c, d) : product_of(a, b);
+  bool    large_negative = left_zero ? right_negative : left_negative;
+  Product small{0, 0};
+  bool    small_negative = false;
+  if (!left_zero && !right_zero) {
+    small          = product_of(c, d);
+    small_negative = right_negative;
+    if (small.exponent > large.exponent ||
+        (small.exponent == large.exponent && small.significand > large.significand)) {
+      std::swap(large, small);
+      std::swap(large_negative, small_negative);
+    }
+  }
+
+  // exact sum in the window, the far term as a sticky 1
+  using Wide          = unsigned __int128;
+  const Wide     top  = static_cast<Wide>(large.significand) << kDotWindow;
+  const int      gap  = large.exponent - small.exponent;
+  Wide           rest = 0;
+  if (small.significand != 0) {
+    rest = gap <= kDotWindow ? static_cast<Wide>(small.significand) << (kDotWindow - gap) : Wide{1};
+  }
+  const Wide sum = small_negative == large_negative ? top + rest : top - rest;
+  if (sum == 0) {
+    return 0.0;
+  }
+
+  // one rounding to 24 significant bits, ties to even
+  int width = 0;
+  while (width < 128 && (sum >> width) != 0) {
+    width++;
+  }
+  const int shift = std::max(width - 24, 0);
+  Wide      kept  = sum >> shift;
+  if (shift > 0) {
+    const Wide dropped = sum & ((Wide{1} << shift) - 1);
+    const Wide half    = Wide{1} << (shift - 1);
+    if (dropped > half || (dropped == half && (kept & 1) != 0)) {
+      kept++;
+    }
+  }
+  const double magnitude =
+      std::ldexp(static_cast<double>(static_cast<uint64_t>(kept)), large.exponent - kDotWindow + shift);
+  return large_negative ? -magnitude : magnitude;
+}
+
+void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* table, double* y) {
   const uint32_t half = head_dim / 2;
   for (uint32_t head = 0; head + head_dim <= cols; head += head_dim) {
     for (uint32_t j = 0; j < half; j++) {
@@ -519,8 +627,8 @@ void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* t
       const float b      = x[head + j + half];
       const float cosine = table[j];
       const float sine   = table[half + j];
-      y[head + j]        = dot_difference(a, cosine, b, sine);
-      y[head + j + half] = dot_difference(b, cosine, -a, sine);
+      y[head + j]        = vec_dot_difference(a, cosine, b, sine);
+      y[head + j + half] = vec_dot_difference(b, cosine, -a, sine);
     }
   }
 }
@@ -1056,9 +1164,7 @@ void vector_execute(const VectorBody& body, SparseMemory& memory, bool values) {
         for (uint32_t i = 0; i < body.head_dim; i++) {
           entries[i] = bits_float(memory.read_u32((table + 4ull * i) % kAddressSpan));
         }
-        std::vector<float> rotated(cols);
-        vec_rotary(x.data(), cols, body.head_dim, entries.data(), rotated.data());
-        std::copy(rotated.begin(), rotated.end(), y.begin());
+        vec_rotary(x.data(), cols, body.head_dim, entries.data(), y.data());
         break;
       }
       case VecOp::kTopk: {
@@ -1092,8 +1198,7 @@ void vector_execute(const VectorBody& body, SparseMemory& memory, bool values) {
       }
     }
 
-    // ROTARY and REQUANT hold FP32 results, which the wide conversion
-    // rounds as step 4 of the GEMM epilogue does
+    // REQUANT holds FP32 products, encoded without OUT_SCALE
     for (uint32_t i = 0; i < cols; i++) {
       const bool requant = body.op == VecOp::kRequant;
       const bool masked  = i >= n && body.op != VecOp::kRotary;

@@ -126,8 +126,11 @@ void vec_rmsnorm(const float* x, uint32_t n, uint32_t cols, float eps, const flo
 void vec_layernorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain,
                    const float* bias, double* y);
 
+// dp(a, b, c, d), the exact a x b - c x d to 24 significant bits
+double vec_dot_difference(float a, float b, float c, float d);
+
 // cosines then sines of one position, head_dim values
-void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* table, float* y);
+void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* table, double* y);
 
 // index 0xFFFFFFFF and weight +0 for ranks without an expert, weights over
 // all experts with all_experts
