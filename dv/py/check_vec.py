@@ -250,12 +250,78 @@ def output_value(wide, fmt, out_scale=None):
         return wide.astype(np.float32)
 
 
+def exact_parts(value):
+    """Finite nonzero float64 magnitude as an integer times a power of two."""
+    fraction, exponent = math.frexp(value)
+    return int(fraction * 2.0 ** 53), exponent - 53
+
+
+def round_integer(value, exponent):
+    """value x 2^exponent of a nonzero integer value, rounded to 24
+    significant bits with ties to even and no exponent bound."""
+    sign = -1.0 if value < 0 else 1.0
+    value = abs(value)
+    shift = value.bit_length() - 24
+    if shift > 0:
+        kept, dropped, half = value >> shift, value & ((1 << shift) - 1), 1 << (shift - 1)
+        if dropped > half or (dropped == half and kept & 1):
+            kept += 1
+        value, exponent = kept, exponent + shift
+    return sign * math.ldexp(float(value), exponent)
+
+
+def dot_difference(a, b, c, d):
+    """dp(a, b, c, d) of section 9.2.5, the terms a x b and -(c x d) summed
+    as Python integers and rounded once."""
+    if any(math.isnan(v) for v in (a, b, c, d)):
+        return math.nan
+    left_sign = math.copysign(1.0, a) * math.copysign(1.0, b)
+    right_sign = -math.copysign(1.0, c) * math.copysign(1.0, d)
+    left_inf, right_inf = math.isinf(a) or math.isinf(b), math.isinf(c) or math.isinf(d)
+    left_zero, right_zero = a == 0 or b == 0, c == 0 or d == 0
+    if (left_inf and left_zero) or (right_inf and right_zero):
+        return math.nan
+    if left_inf and right_inf:
+        return left_sign * math.inf if left_sign == right_sign else math.nan
+    if left_inf or right_inf:
+        return (left_sign if left_inf else right_sign) * math.inf
+    if left_zero and right_zero:
+        return -0.0 if left_sign < 0 and right_sign < 0 else 0.0
+    terms = []
+    for sign, p, q, zero in ((left_sign, a, b, left_zero), (right_sign, c, d, right_zero)):
+        if not zero:
+            (p_int, p_exp), (q_int, q_exp) = exact_parts(abs(p)), exact_parts(abs(q))
+            terms.append((int(sign) * p_int * q_int, p_exp + q_exp))
+    low = min(exponent for _, exponent in terms)
+    total = sum(value << (exponent - low) for value, exponent in terms)
+    return 0.0 if total == 0 else round_integer(total, low)
+
+
+def rotary_wide(case, row, x):
+    """Wide results y_w of one ROTARY row."""
+    d = case.fields["head_dim"]
+    half = d // 2
+    table = case.data["table"][case.data["positions"][row]]
+    y = np.zeros(case.cols)
+    for head in range(0, case.cols, d):
+        for j in range(half):
+            a, b = float(x[head + j]), float(x[head + half + j])
+            cosine, sine = float(table[j]), float(table[half + j])
+            y[head + j] = dot_difference(a, cosine, b, sine)
+            y[head + half + j] = dot_difference(b, cosine, -a, sine)
+    return y
+
+
 # ============================================================================
 # Number formats
 # ============================================================================
 
 def f32_bits(value):
     return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
+
+
+def bits_float32(bits):
+    return float(np.array([bits], dtype=np.uint32).view(np.float32)[0])
 
 
 def decode(codes, fmt):
@@ -602,6 +668,8 @@ def reference_row(case, row, x, n):
         return silu64(valid)
     if name == "GELU":
         return gelu64(valid)
+    if name == "ROTARY":
+        return rotary64(case, row, x)
     if name in ("DEQUANT", "REQUANT"):
         k = case.data["chan"][:n] if "chan" in case.data else f["scale"]
         with np.errstate(invalid="ignore"):
@@ -657,9 +725,10 @@ def fp32_values(case, x, row, twin):
 
 
 def check_element_row(case, row, x, n, codes, value, figures, label):
-    """SILU, GELU, DEQUANT, ADD and MUL against this check's own reading of
-    sections 9.2.2, 9.2.4 and 9.2.5, to the bit. FP8 and INT8 outputs are
-    checked on the values q that the model writes for the same case."""
+    """SILU, GELU, ROTARY, DEQUANT, ADD and MUL against this check's own
+    reading of sections 9.2.2, 9.2.4 and 9.2.5, to the bit. FP8 and INT8
+    outputs are checked on the values q that the model writes for the same
+    case."""
     name = OPS[case.op]
     f = case.fields
     x2 = decode(case.data["x2_codes"][row], f["in2_fmt"])[:n] if name in ("ADD", "MUL") else None
@@ -667,7 +736,11 @@ def check_element_row(case, row, x, n, codes, value, figures, label):
     if name == "DEQUANT":
         k = case.data["chan"][:n] if "chan" in case.data else np.full(n, f["scale"])
     fmt = f["out_fmt"]
-    want = output_value(element_wide(name, f.get("act", 0), x[:n], x2, k), fmt, f.get("out_scale"))
+    if name == "ROTARY":
+        wide = rotary_wide(case, row, x)
+    else:
+        wide = element_wide(name, f.get("act", 0), x[:n], x2, k)
+    want = output_value(wide, fmt, f.get("out_scale"))
     if fmt == FP32:
         want_codes = np.where(np.isnan(want), 0x7FC00000, want.view(np.uint32)).astype(np.uint64)
         wrong = np.flatnonzero(codes[:n] != want_codes)
@@ -725,19 +798,20 @@ def check_case(case, legal, bound, ranges, figures, twin=None):
         if name == "SOFTMAX_BLOCK":
             errors.append(check_block_row(case, row, x, n, codes, ranges, figures, value))
             continue
-        if name == "ROTARY":
-            reference = rotary64(case, row, x)
-            errors.append(compare_row(case, codes, reference, case.cols, value, figures, label))
-            continue
         if name == "SOFTMAX" and n == 1 and np.isfinite(x[0]) and case.fields["out_fmt"] == FP32:
             figures.exact(decode(codes[:1], FP32)[0] == 1.0, f"{label}: one valid element gives "
                           f"{decode(codes[:1], FP32)[0]!r}, not exactly 1")
-        if name in ("SILU", "GELU", "ADD", "MUL", "DEQUANT"):
+        if name in ("SILU", "GELU", "ROTARY", "ADD", "MUL", "DEQUANT"):
             check_element_row(case, row, x, n, codes, value, figures, label)
         for stated_row, index, code in case.data.get("stated", []):
             if stated_row == row:
                 figures.exact(int(codes[index]) == code, f"{label}: element {index} is {int(codes[index]):#010x}, "
                               f"section 9.2.6 gives {code:#010x}")
+        for stated_row, index, bits in case.data.get("stated_q", []):
+            if stated_row == row:
+                got = f32_bits(value[index]) if value is not None else None
+                figures.exact(got == bits, f"{label}: q of element {index} is "
+                              f"{'missing' if got is None else hex(got)}, section 9.2.6 gives {bits:#010x}")
         reference = case.outside(row, x, n) if case.outside else reference_row(case, row, x, n)
         errors.append(compare_row(case, codes, reference, n, value, figures, label))
     bucket = "outside the range" if case.outside else name
@@ -753,8 +827,9 @@ def rotary64(case, row, x):
     for head in range(0, case.cols, d):
         a = x[head:head + half]
         b = x[head + half:head + d]
-        y[head:head + half] = a * cosine - b * sine
-        y[head + half:head + d] = b * cosine + a * sine
+        with np.errstate(invalid="ignore", over="ignore"):
+            y[head:head + half] = a * cosine - b * sine
+            y[head + half:head + d] = b * cosine + a * sine
     return y
 
 
@@ -1092,7 +1167,7 @@ def edge_cases():
         cases.append(make_case("ADD", f"sums beyond the FP32 range, OUT_SCALE {out_scale!r}", big, x2_values=partner,
                                out_fmt=fmt, out_scale=out_scale))
     cases += large_logit_cases() + encoding_cases() + masked_expert_cases() + range_end_cases() + activation_cases()
-    cases += wide_result_cases()
+    cases += wide_result_cases() + rotary_wide_cases()
     return cases
 
 
@@ -1339,6 +1414,102 @@ def wide_result_cases():
             index += 1
             cases.append(make_case(op, f"{label}results in the FP32 subnormal range, {name} output at "
                                    f"OUT_SCALE {scale:.4g}", out_fmt=out, out_scale=scale, **arguments))
+    return cases
+
+
+def rotary_table(rng, rows, half):
+    """Rotary table rows of random angles, FP32 cosines then sines."""
+    angles = rng.uniform(0, 2 * np.pi, (rows, half))
+    return representable(np.concatenate([np.cos(angles), np.sin(angles)], axis=1), FP32)
+
+
+def rotary_wide_cases():
+    """ROTARY results beyond and below the FP32 range: the row of the
+    edge-case table, products in the FP32 subnormal range under large
+    OUT_SCALE, and q just below the FP32 overflow threshold."""
+    cases = []
+    rng = np.random.default_rng(4517)
+    threshold = 2.0 ** 128 - 2.0 ** 103
+
+    # the row of section 9.2.6, heads 0 and 1 beyond FP32 and heads 2 and 3 ordinary
+    big = representable(2.5e38 + np.arange(16) * 3e36, FP32)
+    ordinary = representable(rng.standard_normal((2, 32)) * np.exp2(rng.uniform(-20, 20, (2, 32))), FP32)
+    x = np.concatenate([big, big, big, big, ordinary[0], ordinary[1]])[None, :]
+    table = np.full((1, 32), np.float32(np.array([0x3F3504F3], dtype=np.uint32).view(np.float32)[0]))
+    for out, power, code in ((FP8_FMT, -126, 0x48), (INT8, -123, 33)):
+        case = make_case("ROTARY", f"results beyond the FP32 range, {'FP8' if out == FP8_FMT else 'INT8'} output "
+                         f"at OUT_SCALE 2^{power}", x, out_fmt=out, out_scale=2.0 ** power, head_dim=32,
+                         positions=[0], table=table)
+        case.data["stated"] = [(0, 16, code), (0, 48, code)]
+        cases.append(case)
+    for out, code in ((FP32, 0x7F800000), (BF16_FMT, 0x7F80)):
+        case = make_case("ROTARY", f"results beyond the FP32 range, {'FP32' if out == FP32 else 'BF16'} output",
+                         x, out_fmt=out, head_dim=32, positions=[0], table=table)
+        case.data["stated"] = [(0, 16, code)]
+        limit = threshold if out == FP32 else 2.0 ** 128 - 2.0 ** 119
+
+        def beyond(row, x, n, case=case, limit=limit):
+            reference = rotary64(case, row, x)
+            return np.where(np.abs(reference) >= limit, np.copysign(np.inf, reference), reference)
+        case.outside = beyond
+        cases.append(case)
+
+    # products in the FP32 subnormal range, half of the inputs multiples of 2^-149 below 2^-137
+    scales = [2.0 ** 100, 2.0 ** 113, 1.5 * 2.0 ** 120, 2.0 ** 127, FLT_MAX]
+    rows, half = 4, 64
+    for scale in scales:
+        for out, name in ((FP8_FMT, "FP8"), (INT8, "INT8")):
+            table = rotary_table(rng, rows + 1, half)
+            table[rows, :half] = bits_float32(0x3EFF0000)
+
+            def subnormal(shape):
+                few = rng.integers(1, 2 ** 12, shape) * 2.0 ** -149
+                full = np.exp2(rng.uniform(-149, -126, shape))
+                return np.where(rng.random(shape) < 0.5, few, full) * rng.choice([-1, 1], shape)
+            a = representable(subnormal((rows, half)), FP32)
+            b = representable(subnormal((rows, half)), FP32)
+            # rows 2 and 3 cancel to a few steps of 2^-149 in b
+            cancel = representable(a[2:] * table[2:rows, :half] / table[2:rows, half:], FP32)
+            b[2:] = representable(cancel + rng.integers(-3, 4, cancel.shape) * 2.0 ** -149, FP32)
+            # the worked operands of section 9.2.6 in a row of their own
+            worked = np.zeros((1, 2 * half))
+            worked[0, 0] = bits_float32(0x00000001)
+            x = np.concatenate([np.concatenate([a, b], axis=1), worked])
+            case = make_case("ROTARY", f"products in the FP32 subnormal range, {name} output at OUT_SCALE "
+                             f"{scale:.4g}", x, out_fmt=out, out_scale=scale, head_dim=2 * half,
+                             positions=list(range(rows + 1)), table=table)
+            if scale == FLT_MAX:
+                case.data["stated_q"] = [(rows, 0, 0x347EFFFF)]
+            cases.append(case)
+
+    # q just below the FP32 overflow threshold, y_w beyond it for OUT_SCALE below 1
+    for scale in (1.0, bits_float32(0x3F7FFFFF), 0.875, 0.75):
+        for out, name in ((FP8_FMT, "FP8"), (INT8, "INT8")):
+            angles = rng.uniform(np.pi / 4 - 0.05, np.pi / 4 + 0.05, (2, 32))
+            table = representable(np.concatenate([np.cos(angles), np.sin(angles)], axis=1), FP32)
+            wide = rng.uniform(0.9, 0.9999, (2, 32)) * threshold / np.float32(scale) * rng.choice([-1, 1], (2, 32))
+            cosine, sine = table[:, :32], table[:, 32:]
+            a = representable(np.clip(wide * sine, -FLT_MAX, FLT_MAX), FP32)
+            b = representable(np.clip(wide * cosine, -FLT_MAX, FLT_MAX), FP32)
+            case = make_case("ROTARY", f"q just below the FP32 overflow threshold, {name} output at OUT_SCALE "
+                             f"{scale!r}", np.concatenate([a, b], axis=1), out_fmt=out, out_scale=scale, head_dim=64,
+                             positions=[0, 1], table=table)
+            cases.append(case)
+
+    # FP32 output of results beyond the FP32 range and in its subnormal range
+    table = rotary_table(rng, 2, 32)
+    a = np.concatenate([log_uniform(rng, 126, 128, 32), log_uniform(rng, -150, -120, 32)]).reshape(2, 32)
+    b = np.concatenate([log_uniform(rng, 126, 128, 32), log_uniform(rng, -150, -120, 32)]).reshape(2, 32)
+    for out, name in ((FP32, "FP32"), (BF16_FMT, "BF16")):
+        case = make_case("ROTARY", f"results beyond and below the FP32 range, {name} output",
+                         np.concatenate([a, b], axis=1), out_fmt=out, head_dim=64, positions=[0, 1], table=table)
+        limit = threshold if out == FP32 else 2.0 ** 128 - 2.0 ** 119
+
+        def beyond(row, x, n, case=case, limit=limit):
+            reference = rotary64(case, row, x)
+            return np.where(np.abs(reference) >= limit, np.copysign(np.inf, reference), reference)
+        case.outside = beyond
+        cases.append(case)
     return cases
 
 
@@ -1814,7 +1985,7 @@ def main(argv):
     for name, worst in function_worst.items():
         print(f"{name} against float64: worst {worst:.3f} FP32 ulp, "
               f"{figures.bit_exact.get(name, 0)} inputs checked to the bit")
-    for name in ("SILU", "GELU", "DEQUANT", "ADD", "MUL ACT 0", "MUL ACT 1", "MUL ACT 2"):
+    for name in ("SILU", "GELU", "ROTARY", "DEQUANT", "ADD", "MUL ACT 0", "MUL ACT 1", "MUL ACT 2"):
         print(f"{name}: {figures.bit_exact.get(name, 0)} results checked to the bit against sections 9.2.2, "
               "9.2.4 and 9.2.5")
         figures.exact(figures.bit_exact.get(name, 0) > 0, f"{name}: no result was checked to the bit")
