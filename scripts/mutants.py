@@ -84,6 +84,7 @@ PARTS = {
     "test-vec": {"vec": ("build/vec/Vgn_vec", "VEC_RUN_ARGS", None)},
     "test-vec-sfu": {"sfu": ("build/vec_sfu/Vgn_vec_sfu_tb", "SFU_RUN_ARGS", None)},
     "test-vec-topk": {"topk": ("build/vec_topk/Vgn_vec_topk", "TOPK_RUN_ARGS", "+test={}")},
+    "test-vec-dot2": {"dot2": ("build/vec_dot2/Vgn_vec_dot2", "DOT2_RUN_ARGS", None)},
     "test-link": {"link": ("build/link/Vgn_link_tb", "LINK_RUN_ARGS", None)},
     "test-therm": {"therm": ("build/therm/Vgn_thermal_tb", "THERM_RUN_ARGS", None)},
     "test-array": {"d8": ("build/array/d8/Vgn_array_harness",
@@ -98,7 +99,8 @@ NO_BASELINE = ("test-top", "test-top-full")
 
 # Order of the targets when no earlier run has timed them, longest first
 TARGET_ORDER = ["test-top-full", "test-top", "test-pu", "test-ctl", "test-dma", "test-array",
-                "test-mem", "test-vec-sfu", "test-vec-topk", "test-vec", "test-link", "test-therm"]
+                "test-mem", "test-vec-sfu", "test-vec-topk", "test-vec", "test-vec-dot2", "test-link",
+                "test-therm"]
 
 # Run folders of the unit tests, each given per row, so that rows of one
 # target run side by side in the schema copy

@@ -114,7 +114,7 @@ DOT2_VFLAGS   := --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM \
                  --x-assign unique --x-initial unique \
                  -O3 -CFLAGS -O2 -CFLAGS -std=c++17 -CFLAGS -ffp-contract=off \
                  -CFLAGS -fno-fast-math
-DOT2_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+37
+DOT2_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+37 +cases=$(DOT2_CASES)
 
 .PHONY: test-vec-dot2
 
@@ -124,6 +124,6 @@ $(DOT2_BUILD)/Vgn_vec_dot2: $(VEC_SOURCES) $(RTL_DIR)/lint/vec.vlt $(VEC_DV)/tes
 	    $(RTL_DIR)/lint/vec.vlt -f $(RTL_DIR)/gn_vec.f $(abspath $(VEC_DV)/test_vec_dot2.cpp)
 
 test-vec-dot2: $(DOT2_BUILD)/Vgn_vec_dot2 $(DOT2_CASES)
-	$(DOT2_BUILD)/Vgn_vec_dot2 $(DOT2_RUN_ARGS) +cases=$(CURDIR)/$(DOT2_CASES)
+	$(DOT2_BUILD)/Vgn_vec_dot2 $(DOT2_RUN_ARGS)
 
 UNIT_TESTS += test-vec-dot2
