@@ -923,12 +923,32 @@ and a sticky bit, and the sum is normalized and rounded once to 24
 significant bits with an exponent of its own. Bits fall below the window only
 when the exponents differ by 3 or more, and the kept result then ends at bit
 23 of the larger product or above, so the sticky bit rounds as those bits
-would. The unit takes ``FmulStages + FmaStages`` cycles, the latency of the
-multiplier and fused multiply-add that it replaces. Its last stage hands the
-result with its exponent moved to zero and the exponent as the offset, so
-ROTARY adds no cycle ahead of the lanes, and the lanes round ``dp``, or ``dp
-x OUT_SCALE``, once. The datapath stalls as a whole when the lanes do not
-take its last stage.
+would. For equal exponents the difference is negated when it comes out
+negative. The unit takes ``FmulStages + FmaStages`` cycles, the latency of
+the multiplier and fused multiply-add that it replaces, in the stages listed
+below.
+
+===== ==========================================================
+Stage Work
+===== ==========================================================
+1     Operand register, special results decided from the classes
+2     Both significand products
+3     Both products normalized in steps of 32, 16, 8, 4, 2 and 1
+4     Order by exponent, alignment distance
+5     Smaller product aligned, sticky bit
+6     Sum or difference
+7     Sum normalized in steps of 32, 16 and 8
+8     Sum normalized in steps of 4, 2 and 1
+9     Rounding to 24 bits, ties to even
+10    Exponent after a carry of the rounding
+11    Wide result register
+===== ==========================================================
+
+The pass forms the moved significand and the offset from the wide result
+register without a register of their own, so ROTARY adds no cycle ahead of
+the lanes, and the lanes round ``dp``, or ``dp x OUT_SCALE``, once. The
+datapath stalls as a whole when the lanes do not take its last stage. Only
+the lane mask and the tag are delayed beside the units.
 
 A block of ``n`` pairs takes two to four read cycles and two lane cycles for
 ``2n`` results, so heads of 16 elements and more issue within the four

@@ -146,7 +146,7 @@ module gn_pu_vec_pass
   logic [1:0][  BufBanks-1:0] rot_acc_banks;
   logic                       rot_valid;
   logic [Lanes-1:0][31:0]     rot_value;
-  logic [Lanes-1:0][31:0]     rot_residual;
+  gn_vec_dexp_t [Lanes-1:0]   rot_dexp;
   logic [Lanes-1:0]           rot_mask;
   logic [63:0]                rot_tag;
   logic                       ew_unit_ready;
@@ -452,7 +452,7 @@ module gn_pu_vec_pass
 
   assign read_done_o    = (join_fire && !order_head.len && order_head.unit_end) || rot_read_done;
   assign vec_ofmt_o     = gn_ofmt_e'(out_fmt_i);
-  assign vec_residual_o = op_i inside {VopAdd, VopRotary};
+  assign vec_residual_o = op_i == VopAdd;
   assign vec_xscale_o   = Fp32One;
   assign vec_oscale_o   = (op_i == VopRequant) ? Fp32One : out_scale_i;
   assign join_tag       = {
@@ -661,7 +661,7 @@ module gn_pu_vec_pass
       .out_valid_o     (rot_valid),
       .out_ready_i     (vec_ready_i),
       .out_value_o     (rot_value),
-      .out_residual_o  (rot_residual),
+      .out_dexp_o      (rot_dexp),
       .out_mask_o      (rot_mask),
       .out_tag_o       (rot_tag)
   );
@@ -716,8 +716,8 @@ module gn_pu_vec_pass
       vec_acc_o[lane]    = {32'd0, rotary ? rot_value[lane]
                                       : (act_en ? act_acc[lane] : stage_acc[lane])};
       vec_wscale_o[lane] = rotary ? Fp32One : (act_en ? act_wscale[lane] : stage_wscale[lane]);
-      vec_resid_o[lane]  = rotary ? rot_residual[lane] : stage_resid[lane];
-      vec_dexp_o[lane]   = rotary ? '0 : (act_en ? act_dexp[lane] : stage_dexp[lane]);
+      vec_resid_o[lane]  = stage_resid[lane];
+      vec_dexp_o[lane]   = rotary ? rot_dexp[lane] : (act_en ? act_dexp[lane] : stage_dexp[lane]);
     end
   end
 

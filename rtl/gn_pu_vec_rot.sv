@@ -10,43 +10,43 @@ module gn_pu_vec_rot
 #(
     parameter int unsigned Lanes = 16
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        clear_i,
-    input  logic                                        stop_i,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         clear_i,
+    input  logic                                         stop_i,
     // item settings, fixed while the item runs
-    input  gn_vfmt_e                                    in_fmt_i,
-    input  gn_vfmt_e                                    out_fmt_i,
-    input  logic        [     15:0]                     head_dim_i,
-    input  gn_ylayout_e                                 y_layout_i,
-    input  logic        [     31:0]                     y_stride_i,
+    input  gn_vfmt_e                                     in_fmt_i,
+    input  gn_vfmt_e                                     out_fmt_i,
+    input  logic         [     15:0]                     head_dim_i,
+    input  gn_ylayout_e                                  y_layout_i,
+    input  logic         [     31:0]                     y_stride_i,
     // units
-    input  logic                                        unit_valid_i,
-    output logic                                        unit_ready_o,
-    input  logic                                        unit_slot_i,
-    input  logic        [      3:0]                     unit_table_i,
-    input  logic        [      5:0]                     unit_skew_i,
-    input  logic        [     11:0]                     unit_count_i,
-    input  logic                                        unit_last_i,
-    input  gn_laddr_t                                   unit_y_addr_i,
-    output logic                                        read_done_o,
-    output logic                                        busy_o,
-    output logic                                        ecc_error_o,
+    input  logic                                         unit_valid_i,
+    output logic                                         unit_ready_o,
+    input  logic                                         unit_slot_i,
+    input  logic         [      3:0]                     unit_table_i,
+    input  logic         [      5:0]                     unit_skew_i,
+    input  logic         [     11:0]                     unit_count_i,
+    input  logic                                         unit_last_i,
+    input  gn_laddr_t                                    unit_y_addr_i,
+    output logic                                         read_done_o,
+    output logic                                         busy_o,
+    output logic                                         ecc_error_o,
     // accumulator buffer: X and the cosines on port 0, the partner half and the sines on port 1
-    output logic        [      1:0]                     acc_req_valid_o,
-    input  logic        [      1:0]                     acc_req_ready_i,
-    output logic        [      1:0][    BufRowBits-1:0] acc_req_row_o,
-    output logic        [      1:0][      BufBanks-1:0] acc_req_banks_o,
-    input  logic        [      1:0]                     acc_rsp_valid_i,
-    input  logic        [      1:0][BufRowDataBits-1:0] acc_rsp_rdata_i,
-    input  logic        [      1:0]                     acc_rsp_double_i,
-    // value and residual of each output element, rounded by the lanes
-    output logic                                        out_valid_o,
-    input  logic                                        out_ready_i,
-    output logic        [Lanes-1:0][              31:0] out_value_o,
-    output logic        [Lanes-1:0][              31:0] out_residual_o,
-    output logic        [Lanes-1:0]                     out_mask_o,
-    output logic        [     63:0]                     out_tag_o
+    output logic         [      1:0]                     acc_req_valid_o,
+    input  logic         [      1:0]                     acc_req_ready_i,
+    output logic         [      1:0][    BufRowBits-1:0] acc_req_row_o,
+    output logic         [      1:0][      BufBanks-1:0] acc_req_banks_o,
+    input  logic         [      1:0]                     acc_rsp_valid_i,
+    input  logic         [      1:0][BufRowDataBits-1:0] acc_rsp_rdata_i,
+    input  logic         [      1:0]                     acc_rsp_double_i,
+    // each output element as a moved significand and its exponent offset
+    output logic                                         out_valid_o,
+    input  logic                                         out_ready_i,
+    output logic         [Lanes-1:0][              31:0] out_value_o,
+    output gn_vec_dexp_t [Lanes-1:0]                     out_dexp_o,
+    output logic         [Lanes-1:0]                     out_mask_o,
+    output logic         [     63:0]                     out_tag_o
 );
 
   localparam int unsigned Ports = 2;
@@ -465,49 +465,40 @@ module gn_pu_vec_rot
   end
 
   // ==========================================================================
-  // Products with their residuals
+  // Exact two-product units
   // ==========================================================================
 
   // The lower element is dp(a, c, b, s) and the upper one dp(b, c, -a, s),
-  // dp(p, q, r, t) giving w = r (x) t, e = fma(-r, t, w) and f = fma(p, q, -w).
-  typedef struct packed {
-    vector_t          p;
-    vector_t          q;
-    vector_t          r;
-    vector_t          t;
-    logic [Lanes-1:0] mask;
-    logic [63:0]      tag;
-  } front_t;
-
+  // each formed as p x q - r x t by one gn_vec_dot2 per lane. Only the lane
+  // mask and the tag travel beside the units.
   typedef struct packed {
     logic [Lanes-1:0] mask;
     logic [63:0]      tag;
-  } back_t;
+  } side_t;
 
-  front_t                     front_in;
-  front_t                     front_q       [FmulStages];
-  back_t                      back_q        [ FmaStages];
-  logic      [FmulStages-1:0] front_valid_q;
-  logic      [ FmaStages-1:0] back_valid_q;
+  localparam int unsigned Dot2Stages = FmulStages + FmaStages;
+
+  vector_t                    dot_p;
+  vector_t                    dot_r;
+  side_t                      side_in;
+  side_t                      side_q       [Dot2Stages];
+  logic      [Dot2Stages-1:0] side_valid_q;
   logic                       advance;
-  vector_t                    product;
-  vector_t                    residual;
-  vector_t                    value;
+  gn_wide_t  [     Lanes-1:0] dot_result;
+  logic      [     Lanes-1:0] dot_valid;
   gn_laddr_t                  emit_y;
 
-  assign advance    = !back_valid_q[FmaStages-1] || out_ready_i;
+  assign advance    = !side_valid_q[Dot2Stages-1] || out_ready_i;
   assign core_ready = advance && !stop_i && !clear_i;
   assign emit_y     = emit_upper_q ? y_high_q : y_low_q;
 
   always_comb begin
-    front_in.p = emit_upper_q ? b_q : a_q;
-    front_in.q = c_q;
-    front_in.t = s_q;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      front_in.r[lane]    = emit_upper_q ? {~a_q[lane][31], a_q[lane][30:0]} : b_q[lane];
-      front_in.mask[lane] = 5'(lane) < emit_lanes_q;
+      dot_p[lane]        = emit_upper_q ? b_q[lane] : a_q[lane];
+      dot_r[lane]        = emit_upper_q ? {~a_q[lane][31], a_q[lane][30:0]} : b_q[lane];
+      side_in.mask[lane] = 5'(lane) < emit_lanes_q;
     end
-    front_in.tag = {
+    side_in.tag = {
       13'b0,
       emit_last_q && emit_upper_q,
       emit_lanes_q,
@@ -519,94 +510,64 @@ module gn_pu_vec_rot
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      front_valid_q <= '0;
-      back_valid_q  <= '0;
+      side_valid_q <= '0;
     end else if (stop_i || clear_i) begin
-      front_valid_q <= '0;
-      back_valid_q  <= '0;
+      side_valid_q <= '0;
     end else if (advance) begin
-      front_valid_q <= {front_valid_q[FmulStages-2:0], emit_take};
-      back_valid_q  <= {back_valid_q[FmaStages-2:0], front_valid_q[FmulStages-1]};
+      side_valid_q <= {side_valid_q[Dot2Stages-2:0], emit_take};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      front_q[0] <= front_in;
-      for (int unsigned stage = 1; stage < FmulStages; stage++) begin
-        front_q[stage] <= front_q[stage-1];
-      end
-      back_q[0] <= '{mask: front_q[FmulStages-1].mask, tag: front_q[FmulStages-1].tag};
-      for (int unsigned stage = 1; stage < FmaStages; stage++) begin
-        back_q[stage] <= back_q[stage-1];
+      side_q[0] <= side_in;
+      for (int unsigned stage = 1; stage < Dot2Stages; stage++) begin
+        side_q[stage] <= side_q[stage-1];
       end
     end
   end
 
+  // A stop or clear empties only the side pipeline. A group dropped there
+  // still passes through the units, but no valid goes with it to the lanes.
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    front_t   head;
-    logic     product_valid;
-    logic     residual_valid;
-    logic     value_valid;
-    logic     unused_valid;
-    gn_fp32_t negated_r;
-    gn_fp32_t negated_w;
-
-    assign head      = front_q[FmulStages-1];
-    assign negated_r = {~head.r[lane][31], head.r[lane][30:0]};
-    assign negated_w = {~product[lane][31], product[lane][30:0]};
-
-    gn_vec_fmul u_product (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .en_i        (advance),
-        .valid_i     (emit_take),
-        .a_i         (front_in.r[lane]),
-        .b_i         (front_in.t[lane]),
-        .exp_offset_i('0),
-        .valid_o     (product_valid),
-        .product_o   (product[lane])
-    );
-
-    gn_vec_fma u_residual (
+    gn_vec_dot2 u_dot (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .en_i    (advance),
-        .valid_i (front_valid_q[FmulStages-1]),
-        .a_i     (negated_r),
-        .b_i     (head.t[lane]),
-        .c_i     (product[lane]),
-        .valid_o (residual_valid),
-        .result_o(residual[lane])
+        .valid_i (emit_take),
+        .a_i     (dot_p[lane]),
+        .b_i     (c_q[lane]),
+        .c_i     (dot_r[lane]),
+        .d_i     (s_q[lane]),
+        .valid_o (dot_valid[lane]),
+        .result_o(dot_result[lane])
     );
-
-    gn_vec_fma u_value (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .en_i    (advance),
-        .valid_i (front_valid_q[FmulStages-1]),
-        .a_i     (head.p[lane]),
-        .b_i     (head.q[lane]),
-        .c_i     (negated_w),
-        .valid_o (value_valid),
-        .result_o(value[lane])
-    );
-
-    // the stage valids above follow the same advance
-    assign unused_valid = ^{head.mask, head.tag, product_valid, residual_valid, value_valid};
   end
 
-  assign out_valid_o = back_valid_q[FmaStages-1] && !stop_i && !clear_i;
-  assign out_value_o = value;
-  assign out_residual_o = residual;
-  assign out_mask_o = back_q[FmaStages-1].mask;
-  assign out_tag_o = back_q[FmaStages-1].tag;
+  // ==========================================================================
+  // Wide operands of the lanes
+  // ==========================================================================
+
+  // The lanes take dp moved to exponent 0 with its exponent as the offset.
+  // Zeros, infinities and NaN go with the offset 0.
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      out_value_o[lane] = wide_moved(dot_result[lane]);
+      out_dexp_o[lane]  = (dot_result[lane].cls.nan || dot_result[lane].cls.infinite
+                           || dot_result[lane].cls.zero) ? '0 : gn_vec_dexp_t'(dot_result[lane].exponent);
+    end
+  end
+
+  assign out_valid_o = side_valid_q[Dot2Stages-1] && !stop_i && !clear_i;
+  assign out_mask_o = side_q[Dot2Stages-1].mask;
+  assign out_tag_o = side_q[Dot2Stages-1].tag;
 
   assign busy_o = active_q || (held_q != '0) || order_valid || (stream_busy != '0) || emit_valid_q
-                  || (front_valid_q != '0) || (back_valid_q != '0);
+                  || (side_valid_q != '0);
 
   logic unused_rot;
-  assign unused_rot = ^{order_count, head_dim_i[15:12], y_stride_i[31:30], addr_low[3:0], addr_high[3:0]};
+  assign unused_rot = ^{order_count, head_dim_i[15:12], y_stride_i[31:30], addr_low[3:0], addr_high[3:0],
+                        dot_valid};
 
   // ==========================================================================
   // Assertions
@@ -630,9 +591,19 @@ module gn_pu_vec_rot
   a_head_in_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_q |-> head_q < count_q);
 
+  a_units_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      side_valid_q[Dot2Stages-1] |-> dot_valid == '1);
+
   a_whole_heads :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       unit_valid_i && unit_ready_o |-> unit_count_i != '0);
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_check
+    a_offset_of_finite :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_valid_o && out_dexp_o[lane] != '0 |-> out_value_o[lane][30:23] == ExpBits'(ExpBias));
+  end
 `endif
 
 endmodule

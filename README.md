@@ -79,7 +79,7 @@ thermal governor that throttles the PU's issue.
   the KV cache entry layouts of Y_LAYOUT, its legality rules and its cycle
   bound. ROTARY with short items or heads below 32 elements exceeds the
   bound (see Known Issues). The other operators are dispatched and complete
-  UNSUPPORTED. The results of RMSNORM, SOFTMAX, SILU, GELU, DEQUANT, ADD and
+  UNSUPPORTED. The results of RMSNORM, SOFTMAX, SILU, GELU, ROTARY, DEQUANT, ADD and
   MUL keep 24 significant bits and an unbounded exponent until the output, which
   rounds them once, with OUT_SCALE inside that rounding for FP8 and INT8, so a
   value below or above the FP32 range keeps its precision when a later factor
