@@ -1048,6 +1048,9 @@ void check_dot_difference_rules() {
   check(vec_dot_difference(1.0f, 1.0f, tiny, tiny) == 1.0, "dp: 1 - 2^-298 rounds to 1");
   check(vec_dot_difference(big, big, -tiny, tiny) == std::ldexp(double((1 << 24) - 2), 232),
         "dp: the largest product and the smallest round as the largest alone");
+  check(vec_dot_difference(bits_float(0x7F000000u), tiny, bits_float(0x3A800001u), bits_float(0x397FFFFFu)) ==
+            -std::ldexp(1.0 - ulp_one, -46),
+        "dp: a product with a subnormal factor cancels against one 24 binades lower");
 
   // the independent evaluation agrees on the cases above and at random
   std::mt19937 rng(0x2D0A);
@@ -1098,6 +1101,18 @@ void check_dot_difference_rules() {
     compare(a, b, c, random_finite(rng, static_cast<uint32_t>(field), static_cast<uint32_t>(field)));
   }
 
+  // products with a subnormal factor of few bits that nearly cancel
+  for (int trial = 0; trial < 100000; trial++) {
+    const float a = random_finite(rng, 200, 254);
+    const float b = bits_float((rng() & 0x80000000u) | (1 + rng() % 4096));
+    const float c = random_finite(rng, 40, 200);
+    float       d = static_cast<float>(static_cast<double>(a) * b / c);
+    for (int step = static_cast<int>(rng() % 5) - 2; step != 0; step += step > 0 ? -1 : 1) {
+      d = std::nextafter(d, step > 0 ? inf : -inf);
+    }
+    compare(a, b, c, d);
+  }
+
   // subnormal operands and zeros
   for (int trial = 0; trial < 100000; trial++) {
     const float a = random_finite(rng, 0, 3);
@@ -1106,7 +1121,7 @@ void check_dot_difference_rules() {
     const float d = trial % 8 == 1 ? -0.0f : random_finite(rng, 0, 254);
     compare(a, b, c, d);
   }
-  check(mismatches == 0 && trials > 400000, "dp agrees with a bitwise exact sum on " + std::to_string(trials) +
+  check(mismatches == 0 && trials > 500000, "dp agrees with a bitwise exact sum on " + std::to_string(trials) +
                                                 " operand sets, " + std::to_string(mismatches) + " differ");
 }
 

@@ -1417,6 +1417,13 @@ def wide_result_cases():
     return cases
 
 
+def beyond_fp32(reference, scale=1.0, limit=2.0 ** 128 - 2.0 ** 103):
+    """The reference with the infinity that the output gives where it times
+    scale reaches the overflow threshold."""
+    with np.errstate(over="ignore", invalid="ignore"):
+        return np.where(np.abs(reference * scale) >= limit, np.copysign(np.inf, reference), reference)
+
+
 def rotary_table(rng, rows, half):
     """Rotary table rows of random angles, FP32 cosines then sines."""
     angles = rng.uniform(0, 2 * np.pi, (rows, half))
@@ -1447,11 +1454,7 @@ def rotary_wide_cases():
                          x, out_fmt=out, head_dim=32, positions=[0], table=table)
         case.data["stated"] = [(0, 16, code)]
         limit = threshold if out == FP32 else 2.0 ** 128 - 2.0 ** 119
-
-        def beyond(row, x, n, case=case, limit=limit):
-            reference = rotary64(case, row, x)
-            return np.where(np.abs(reference) >= limit, np.copysign(np.inf, reference), reference)
-        case.outside = beyond
+        case.outside = lambda row, x, n, case=case, limit=limit: beyond_fp32(rotary64(case, row, x), limit=limit)
         cases.append(case)
 
     # products in the FP32 subnormal range, half of the inputs multiples of 2^-149 below 2^-137
@@ -1496,6 +1499,28 @@ def rotary_wide_cases():
                              positions=[0, 1], table=table)
             cases.append(case)
 
+    # a product with a subnormal factor of 1 to 8 steps, nearly cancelled by a
+    # product of normal factors whose exponent is up to 24 lower
+    half = 16
+    table = np.concatenate([rng.integers(1, 9, (2, half)) * 2.0 ** -149 * rng.choice([-1, 1], (2, half)),
+                            rng.uniform(0.5, 1, (2, half)) * rng.choice([-1, 1], (2, half))], axis=1)
+    table = representable(table, FP32)
+    table[0, 0], table[0, half] = bits_float32(0x00000001), bits_float32(0x397FFFFF)
+    a = representable(np.ldexp(rng.uniform(1, 2, (2, 2, half)), rng.integers(120, 127, (2, 2, half)))
+                      * rng.choice([-1, 1], (2, 2, half)), FP32)
+    b = representable(a * table[:, None, :half] / table[:, None, half:], FP32)
+    b = representable(b * (1 + rng.integers(-2, 3, b.shape) * 2.0 ** -23), FP32)
+    x = np.concatenate([a, b], axis=2).reshape(2, 4 * half)
+    x[0, 0], x[0, half] = bits_float32(0x7F000000), bits_float32(0x3A800001)
+    for out, name, scale in ((FP32, "FP32", None), (FP8_FMT, "FP8", 2.0 ** 50), (INT8, "INT8", 2.0 ** 51)):
+        case = make_case("ROTARY", f"products of a subnormal factor that nearly cancel, {name} output", x,
+                         out_fmt=out, out_scale=scale, head_dim=2 * half, positions=[0, 1], table=table)
+        if out == FP32:
+            case.data["stated"] = [(0, 0, 0xA87FFFFE)]
+        else:
+            case.outside = lambda row, x, n, case=case, scale=scale: beyond_fp32(rotary64(case, row, x), scale)
+        cases.append(case)
+
     # FP32 output of results beyond the FP32 range and in its subnormal range
     table = rotary_table(rng, 2, 32)
     a = np.concatenate([log_uniform(rng, 126, 128, 32), log_uniform(rng, -150, -120, 32)]).reshape(2, 32)
@@ -1504,11 +1529,7 @@ def rotary_wide_cases():
         case = make_case("ROTARY", f"results beyond and below the FP32 range, {name} output",
                          np.concatenate([a, b], axis=1), out_fmt=out, head_dim=64, positions=[0, 1], table=table)
         limit = threshold if out == FP32 else 2.0 ** 128 - 2.0 ** 119
-
-        def beyond(row, x, n, case=case, limit=limit):
-            reference = rotary64(case, row, x)
-            return np.where(np.abs(reference) >= limit, np.copysign(np.inf, reference), reference)
-        case.outside = beyond
+        case.outside = lambda row, x, n, case=case, limit=limit: beyond_fp32(rotary64(case, row, x), limit=limit)
         cases.append(case)
     return cases
 
