@@ -146,7 +146,7 @@ The checks below are missing or limited in this release.
    * - Weight stalls counted during K-tile step spacing
      - By reading, the PU's count of cycles stalled on weights (interface specification, section 5.2) also counts the cycles in which an IS item with K > C waits out its step spacing of ``S_K`` cycles while the weight FIFO is empty, which section 5.2 does not count as a weight stall. No test reads the counter during a K-tiled item, so no test fails on it.
    * - ROTARY not synthesized
-     - The write pieces of the VECTOR items (``gn_pu_vec_out``) meet 2.6 ns with no path from an input port to an output port (``make synth-vec_out``). The table row address of ROTARY now takes the product of the position and ``4 x HEAD_DIM`` as two 16 by 16-bit halves, which the next load step adds with the table base, so the load takes as many cycles as before. ``make synth-vec_rot`` and ``make synth-pu_vec`` were written but not run in this release, so the timing of the product, of the rotary datapath and of its operand delays (about 8 Kbit of flops per PU) is not measured.
+     - The write pieces of the VECTOR items (``gn_pu_vec_out``) meet 2.6 ns with no path from an input port to an output port (``make synth-vec_out``). The table row address of ROTARY now takes the product of the position and ``4 x HEAD_DIM`` as two 16 by 16-bit halves, which the next load step adds with the table base, so the load takes as many cycles as before. The rotary datapath holds one exact two-product unit per lane (``gn_vec_dot2``) and delays only the lane mask and the tag beside it, so the former operand delays of about 8 Kbit per PU are gone. One unit alone meets 2.6 ns at +653 ps with 13,067 cells and no path from an input port to an output port (``make synth-dot2``). ``make synth-vec_rot`` and ``make synth-pu_vec`` were written but not run in this release, so the timing of the table row product and of the pass's own logic around the units (the block walk, the operand alignment, and the moved result and offset that go to the lanes without a register), and the area of the 16 units of a PU, are not measured.
    * - Accumulating IS drain not synthesized
      - The collector adds the old lanes in 32 adders of 64 bits on the path from its block and old-lane registers to the accumulator buffer's write data, and keeps two blocks of old lanes (16 Kbit of flops at D = 32). ``make synth`` was not run on the changed PU, so neither the timing of that path nor the area is measured.
    * - Slow IS across K tiles in the taller shapes

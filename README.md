@@ -138,7 +138,7 @@ it did not reach.
 | `make perf` | Projection target on `GnCfgFull` alone | no |
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
 | `make perf-reduce` | Reduce target on `GnCfgFull` alone (`make perf-reduce-dual` runs the same block on `GnCfgDual`) | no |
-| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the special-function units, the top-k unit, the array, the shared control, the reset tree of `gn_top`, the link router, the collective unit, the accumulator buffer, the VECTOR units (read stream, write pieces, rotary datapath, activation unit, row engine and its parts, `gn_pu_vec`) and the full-size PU tile, each failing on a path from an input port to an output port or on a failed reset check (recovery, removal, reset-gated ready paths, untimed clears, loads of `rst_ni`) | no |
+| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the exact two-product unit of ROTARY, the special-function units, the top-k unit, the array, the shared control, the reset tree of `gn_top`, the link router, the collective unit, the accumulator buffer, the VECTOR units (read stream, write pieces, rotary datapath, activation unit, row engine and its parts, `gn_pu_vec`) and the full-size PU tile, each failing on a path from an input port to an output port or on a failed reset check (recovery, removal, reset-gated ready paths, untimed clears, loads of `rst_ni`) | no |
 | `make coverage` | Line and branch coverage of the RTL and counts of the testbench's cover properties over the `GnCfgDual` top-level test list, merged with `verilator_coverage` and totalled per RTL file and unit after the exclusions of `dv/cov_exclude.txt`. `make coverage-report` prints the summary again from the last run's data | no |
 
 `.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur,
@@ -176,6 +176,7 @@ Each figure names the make target that measured it.
 | Longest wait of a round-robin accumulator-buffer client | stated bound 9 cycles, 41 behind a 32-row drain | 9 and 41 cycles | `make test-mem` |
 | `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,309 ps, 2,221 cells | `make synth-pe` |
 | `gn_vec_lane`, same conditions | no negative slack | +17 ps, 23,954 cells | `make synth-lane` |
+| `gn_vec_dot2`, the exact two-product unit of one ROTARY lane, same conditions | no negative slack | +653 ps worst (the `d_i` port into the operand register under the half-cycle port budget), no path from an input port to an output port; 13,067 cells | `make synth-dot2` |
 | `gn_vec_sfu` (EXP, EXPW and RECIP, fixed point), same conditions | no negative slack | +336 ps (the `op_i` port into the input adder); 16,084 cells | `make synth-sfu` |
 | `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +814 ps (the `a_i` port into the decompose stage); 8,853 cells | `make synth-rsqrt` |
 | Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 266,197 cells | `make synth-sfu`, `make synth-rsqrt` |
