@@ -725,6 +725,9 @@ Each unit test lives in its own folder and builds into its own folder under
    * - test-vec-topk
      - Streaming top-k unit
      - Rows of 1 to 64 experts with K from 1 to 8, valid lengths shorter than COLS (the experts past them sent masked or not sent), -inf, +inf and NaN logits, scaled logits past the FP32 range and below it, equal pairs and pairs with equal ``s`` and different ``e``, candidates in random index order in a fifth of the rows, and rows left without an end. The cases are ``back_to_back`` (each row start with its first candidate and each row end with its last, every result taken at once, which must cost no input cycle), ``random_gaps``, ``long_stalls`` (results held 97 % of the cycles), ``special_values``, ``reset_mid_row`` (a reset in mid-row in about one row of 40), ``directed`` (16 fixed rows four times), ``signed_zero`` and ``signed_zero_spec``. Each case starts from random flop contents and a reset, and drives noise on every idle input field. The K entries of every row are checked against ``vec_topk`` of the reference model (index, ``s`` and ``e``) and ``K'`` against its count of ranked experts. ``signed_zero`` checks rows that mix +0 and -0 against the model, and ``signed_zero_spec`` checks the same rows against the pair order of the interface specification (section 9.2.3) written out in the test. Every result must appear exactly two cycles after its row end, or one cycle after the previous result is taken if that is later, and the input may wait only behind a row end with two results held
+   * - test-vec-dot2
+     - Exact two-product unit of ROTARY (``gn_vec_dot2``)
+     - ``dp(a, b, c, d)`` against the testbench's own exact sum, in which both products are placed as signed integers in units of 2^-298 in a 640-bit word, added and rounded once to 24 bits from all of their bits, with zeros, infinities and NaN taken from the two products formed in float64. The groups are ``directed`` (the operands of ``dv/tests/cases/vec_dot2_directed.txt``, whose hand-worked results are also checked against the exact sum: exact and near cancellation, ties at 24 bits broken only by a product far below, each product far below the other, subnormal operands and products with the case of the design review record, section 19, the range ends 2^-298 and near 2^257, signed zeros, infinities and NaN), ``signed_zero_grid`` (every combination of ±0, ±1 and ±2^-149), ``special_grid`` (every combination of eleven special values), ``random_classes`` (400,000 operand sets over every exponent class), ``near_cancellation``, ``far_apart`` (products up to 60 binades apart either way), ``far_ties``, ``subnormals`` and ``full_rate``. ``en_i`` is low in up to 40 % of the cycles, and idle inputs carry noise. Every result must arrive exactly ``FmulStages + FmaStages`` enabled cycles after its input. The test fails if a result class (NaN, infinity, each signed zero, an exact cancellation, a near cancellation, a result below 2^-149, one of 2^-298, one above 2^128, a rounding carry) or a case of products three or more binades apart or of a subnormal operand is never reached
    * - test-vec-attn
      - Attention block step of the vector core (``gn_pu_vec_attn``)
      - 24 directed and 40 random GQA blocks from a fixed seed against the reference model's attention functions, every P code and every Y code: contexts 1, 255, 256, 257, 1,000 and 4,096, 1, 3 and 8 heads, valid lengths of 0, 1 and above CTX, tied maxima, SCALE of 3.0e38 and 3.4e38, alpha and beta of zero and alpha of exactly 1, FP8 saturation codes, every OUT_FMT with clipping, a clear and a reset in mid-pass followed by a rerun, and buffer backpressure
@@ -2340,8 +2343,9 @@ Target               Parts                              Case argument
 ``test-top``         ``dual``                           ``--test NAME``
 ``test-mem``         ``secded``, ``fifo``, ``wfifo``,   none
                      ``abuf``, ``accbuf``
-``test-vec``,        ``vec``, ``sfu``, ``link``,        none
-``test-vec-sfu``,    ``therm``
+``test-vec``,        ``vec``, ``sfu``, ``dot2``,        none
+``test-vec-sfu``,    ``link``, ``therm``
+``test-vec-dot2``,
 ``test-link``,
 ``test-therm``
 ==================== ================================== ====================

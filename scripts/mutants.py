@@ -577,7 +577,7 @@ def make_database(command, folder=SCHEMA):
     for line in output.splitlines():
         if line.startswith(target + ":") and not prerequisites:
             prerequisites = [word for word in line.split(":", 1)[1].split() if "/" in word]
-        match = re.match(r"^([A-Z_]+) :?= (.*)$", line)
+        match = re.match(r"^([A-Z][A-Z0-9_]*) :?= (.*)$", line)
         if match:
             variables[match.group(1)] = match.group(2)
     return prerequisites, variables
