@@ -1607,6 +1607,154 @@ void test_vector_add_beyond_fp32(Bench& b) {
 }
 
 // ============================================================================
+// ROTARY results beyond and below the FP32 range
+// ============================================================================
+
+// One command of a case of gn_wide_cases.h on PU 0, against its bound
+VectorBody run_rotary(Bench& b, const RotaryCase& rotary, uint64_t tag) {
+  VectorBody body = edge_body(VecOp::kRotary, static_cast<uint32_t>(rotary.x.size()),
+                              static_cast<uint32_t>(rotary.x[0].size()), rotary.out_fmt);
+  body.head_dim   = rotary.head_dim;
+  body.out_scale  = rotary.out_scale;
+  VecData data;
+  data.stride_gap = 0;
+  data.keep_scale = true;
+  data.table      = rotary.table;
+  data.table_rows = static_cast<uint32_t>(rotary.table.size() / rotary.head_dim);
+  data.positions  = rotary.positions;
+  for (const auto& row : rotary.x) {
+    data.x.push_back(fp32_row(row));
+  }
+  return run_one(b, body, data, tag);
+}
+
+// Every element of a placed ROTARY command within 2 BF16 ulp of the float64
+// a c_j - b s_j or b c_j + a s_j, times OUT_SCALE for FP8 and INT8, with the
+// infinity of a result past the overflow threshold of the output. FP8 and
+// INT8 are scored on the FP32 value q that the model writes for the same
+// command, and each code must be the encoding of its q. Returns the q values
+// (or FP32 results) by row.
+std::vector<std::vector<double>> check_rotary(Bench& b, const RotaryCase& rotary, const VectorBody& placed) {
+  const bool narrow = placed.out_fmt == VecFmt::kFp8 || placed.out_fmt == VecFmt::kInt8;
+  const double limit =
+      std::ldexp(1.0, 128) - std::ldexp(1.0, placed.out_fmt == VecFmt::kBf16 ? 119 : 103);
+
+  // the model's q, four bytes per element away from Y
+  SparseMemory scratch   = b.model.hbm[0];
+  VectorBody   values    = placed;
+  values.y_addr          = 0x7F000000ull;
+  values.y_stride        = static_cast<uint32_t>(round_up(4ull * placed.cols, 64));
+  if (narrow) {
+    vector_execute(values, scratch, true);
+  }
+
+  std::vector<std::vector<double>> results(placed.rows, std::vector<double>(placed.cols));
+  const uint32_t half  = rotary.head_dim / 2;
+  unsigned       wrong = 0;
+  std::string    first;
+  for (uint32_t r = 0; r < placed.rows; ++r) {
+    const float* table = &rotary.table[rotary.positions[r] * rotary.head_dim];
+    for (uint32_t i = 0; i < placed.cols; ++i) {
+      const uint32_t head  = i / rotary.head_dim * rotary.head_dim;
+      const uint32_t j     = (i - head) % half;
+      const double   lower = rotary.x[r][head + j];
+      const double   upper = rotary.x[r][head + j + half];
+      double want = i - head < half ? lower * table[j] - upper * table[half + j]
+                                    : upper * table[j] + lower * table[half + j];
+      if (narrow) {
+        want *= placed.out_scale;
+      }
+      if (std::fabs(want) >= limit) {
+        want = std::copysign(std::numeric_limits<double>::infinity(), want);
+      }
+      double   got  = 0.0;
+      uint32_t code = 0;
+      bool     ok   = true;
+      if (narrow) {
+        got  = bits_float(scratch.read_u32(values.y_addr + uint64_t{r} * values.y_stride + 4ull * i));
+        code = model_byte(b, placed, r, i);
+        ok   = code == vec_encode_direct(static_cast<float>(got), placed.out_fmt);
+      } else if (placed.out_fmt == VecFmt::kFp32) {
+        code = model_word(b, placed, r, i);
+        got  = bits_float(code);
+      } else {
+        code = model_half(b, placed, r, i);
+        got  = bf16_decode(static_cast<uint16_t>(code));
+      }
+      results[r][i] = got;
+      if (!(ok && within_two_ulp(got, want))) {
+        if (wrong++ == 0) {
+          char text[160];
+          std::snprintf(text, sizeof(text), ", first row %u element %u: %a (%s), float64 gives %a", r, i, got,
+                        hex_text(code).c_str(), want);
+          first = text;
+        }
+      }
+    }
+  }
+  model_check(b, wrong == 0,
+              "accuracy: " + rotary.name + " has " + std::to_string(wrong) + " elements beyond 2 BF16 ulp" + first);
+  return results;
+}
+
+// The row of the edge-case table on PU 0 at read latency 40: FP8 at
+// OUT_SCALE 2^-126, INT8 at 2^-123 and FP32. Element 16 is 0x48, 33 and
+// +inf, and no upper element of heads 0 and 1 saturates in FP8 or INT8.
+void test_vector_rotary_beyond_fp32(Bench& b) {
+  b.model.vector_built = true;
+  uint64_t tag         = 0x75B0;
+  for (const RotaryCase& rotary : rotary_beyond_cases()) {
+    const VectorBody placed = run_rotary(b, rotary, tag++);
+    if (b.sb.hung) {
+      return;
+    }
+    check_rotary(b, rotary, placed);
+    if (rotary.out_fmt == VecFmt::kFp32) {
+      expect_word(b, model_word(b, placed, 0, 16), 0x7F800000u, rotary.name + " element 16");
+      continue;
+    }
+    const uint32_t stated = rotary.out_fmt == VecFmt::kFp8 ? 0x48u : 33u;
+    expect_word(b, model_byte(b, placed, 0, 16), stated, rotary.name + " element 16");
+    expect_word(b, model_byte(b, placed, 0, 48), stated, rotary.name + " element 48");
+    unsigned saturated = 0;
+    for (uint32_t head = 0; head < 64; head += 32) {
+      for (uint32_t j = 16; j < 32; ++j) {
+        saturated += (model_byte(b, placed, 0, head + j) & 0x7Fu) >= 0x7Eu ? 1 : 0;
+      }
+    }
+    model_check(b, saturated == 0, rotary.name + ": " + std::to_string(saturated) + " upper elements saturate");
+  }
+}
+
+// Rows whose products lie in the FP32 subnormal range, to FP8 and INT8 at
+// the FP32 maximum of OUT_SCALE and at OUT_SCALEs of 2^100 or more that move
+// a code, and rows beyond the FP32 range and in its subnormal range to
+// FP32 and BF16. The worked operands give q = 0x347EFFFF at 0x7F7FFFFF.
+// Products of a subnormal factor that nearly cancel against a normal
+// product far below it go to FP32, FP8 at 2^50 and INT8 at 2^51.
+void test_vector_rotary_subnormal_products(Bench& b) {
+  b.model.vector_built = true;
+  uint64_t tag         = 0x75C0;
+  for (const RotaryCase& rotary : rotary_subnormal_cases()) {
+    const bool moving = rotary.name.find("moved by row") != std::string::npos;
+    if (moving) {
+      b.sb.check(rotary.moved >= 0, rotary.name + ": an OUT_SCALE of 2^100 or more moves a code");
+    }
+    const VectorBody placed = run_rotary(b, rotary, tag++);
+    if (b.sb.hung) {
+      return;
+    }
+    const std::vector<std::vector<double>> results = check_rotary(b, rotary, placed);
+    if (rotary.out_scale == bits_float(0x7F7FFFFFu)) {
+      expect_word(b, float_bits(static_cast<float>(results[2][0])), 0x347EFFFFu, rotary.name + " q of row 2 element 0");
+    }
+    if (rotary.name.find("nearly cancel, FP32") != std::string::npos) {
+      expect_word(b, model_word(b, placed, 0, 0), 0xA87FFFFEu, rotary.name + " row 0 element 0");
+    }
+  }
+}
+
+// ============================================================================
 // Backpressure, errors and resets in row operators
 // ============================================================================
 
@@ -1811,6 +1959,8 @@ const std::vector<TestCase>& vector_edge_tests() {
       {"vector_rmsnorm_subnormal_products", test_vector_rmsnorm_subnormal_products, 150, 60, Group::kDual},
       {"vector_wide_fp8_scale", test_vector_wide_fp8_scale, 150, 60, Group::kDual},
       {"vector_add_beyond_fp32", test_vector_add_beyond_fp32, 150, 60, Group::kDual},
+      {"vector_rotary_beyond_fp32", test_vector_rotary_beyond_fp32, 40, 60, Group::kDual},
+      {"vector_rotary_subnormal_products", test_vector_rotary_subnormal_products, 150, 60, Group::kDual},
       {"vector_rows_backpressure", test_vector_rows_backpressure, 150, 60, Group::kDual, Traffic::kBackpressure},
       {"vector_row_slverr_read", test_vector_row_slverr_read, 150, 60, Group::kDual},
       {"vector_state_slverr_write", test_vector_state_slverr_write, 150, 60, Group::kDual},

@@ -1,5 +1,5 @@
 // ============================================================================
-// gn_wide_cases.h : VECTOR inputs with wide results below FP32
+// gn_wide_cases.h : VECTOR inputs with wide results outside FP32
 // ============================================================================
 
 #pragma once
@@ -267,6 +267,216 @@ inline std::vector<WideCase> wide_scale_cases() {
       wide.moved     = wide_moving_scale(wide_results(wide, 0), out, wide.out_scale);
       cases.push_back(wide);
     }
+  }
+  return cases;
+}
+
+// ============================================================================
+// ROTARY results beyond and below the FP32 range
+// ============================================================================
+
+// One ROTARY command with FP32 inputs, its table rows and the position of
+// each row
+struct RotaryCase {
+  std::string                     name;
+  VecFmt                          out_fmt   = VecFmt::kFp32;
+  float                           out_scale = 0.0f;
+  uint32_t                        head_dim  = 32;
+  int                             moved     = -1;
+  std::vector<std::vector<float>> x;
+  std::vector<float>              table;
+  std::vector<uint32_t>           positions;
+};
+
+inline std::vector<double> rotary_results(const RotaryCase& rotary, uint32_t row) {
+  const std::vector<float>& x = rotary.x[row];
+  std::vector<double>       y(x.size(), 0.0);
+  vec_rotary(x.data(), static_cast<uint32_t>(x.size()), rotary.head_dim,
+             &rotary.table[rotary.positions[row] * rotary.head_dim], y.data());
+  return y;
+}
+
+// table rows of random angles, cosines then sines
+inline std::vector<float> rotary_angles(std::mt19937_64& random, uint32_t rows, uint32_t head_dim) {
+  std::vector<float> table;
+  for (uint32_t p = 0; p < rows; ++p) {
+    std::vector<float> sines;
+    for (uint32_t j = 0; j < head_dim / 2; ++j) {
+      const double turn = wide_uniform(random, 0.0, 6.283);
+      table.push_back(static_cast<float>(std::cos(turn)));
+      sines.push_back(static_cast<float>(std::sin(turn)));
+    }
+    table.insert(table.end(), sines.begin(), sines.end());
+  }
+  return table;
+}
+
+// The row of the edge-case table: heads 0 and 1 hold 2.5e38 + j x 3e36 in
+// both halves and table row 0 holds 0x3F3504F3, so every upper element lies
+// beyond FP32. Heads 2 and 3 hold ordinary values. FP8 at OUT_SCALE 2^-126,
+// INT8 at 2^-123 and FP32.
+inline std::vector<RotaryCase> rotary_beyond_cases() {
+  std::mt19937_64    random(0x7590);
+  std::vector<float> row(128);
+  for (uint32_t head = 0; head < 4; ++head) {
+    for (uint32_t j = 0; j < 16; ++j) {
+      const float big          = static_cast<float>(2.5e38 + j * 3e36);
+      row[32 * head + j]       = head < 2 ? big : static_cast<float>(wide_power(random, -20, 20));
+      row[32 * head + j + 16]  = head < 2 ? big : static_cast<float>(wide_power(random, -20, 20));
+    }
+  }
+  RotaryCase base;
+  base.x         = {row};
+  base.table     = std::vector<float>(32, bits_float(0x3F3504F3u));
+  base.positions = {0};
+
+  std::vector<RotaryCase> cases;
+  const struct {
+    VecFmt      fmt;
+    float       out_scale;
+    const char* name;
+  } outputs[] = {{VecFmt::kFp8, std::ldexp(1.0f, -126), "FP8 at 2^-126"},
+                 {VecFmt::kInt8, std::ldexp(1.0f, -123), "INT8 at 2^-123"},
+                 {VecFmt::kFp32, 0.0f, "FP32"}};
+  for (const auto& output : outputs) {
+    RotaryCase rotary = base;
+    rotary.name       = std::string("ROTARY beyond FP32, ") + output.name;
+    rotary.out_fmt    = output.fmt;
+    rotary.out_scale  = output.out_scale;
+    cases.push_back(rotary);
+  }
+  return cases;
+}
+
+// Rows of two heads of 32 whose products lie in the FP32 subnormal range:
+// row 0 of subnormal and small normal x, row 1 of b = a c_j / s_j nudged by
+// up to two FP32 steps, so that the products nearly cancel, and row 2 with
+// the worked operands a = 0x00000001, c_j = 0x3EFF0000 and b = +0 at element
+// 0. FP8 and INT8 at the FP32 maximum of OUT_SCALE and at three OUT_SCALEs
+// of 2^100 or more that each move a code of one row. Then products of a
+// subnormal factor that nearly cancel, and FP32 and BF16 of rows beyond the
+// FP32 range and in its subnormal range.
+inline std::vector<RotaryCase> rotary_subnormal_cases() {
+  constexpr uint32_t kHeadDim = 32;
+  constexpr uint32_t kCols    = 64;
+  constexpr uint32_t kHalf    = kHeadDim / 2;
+  std::mt19937_64    random(0x75A0);
+
+  RotaryCase small;
+  small.head_dim  = kHeadDim;
+  small.table     = rotary_angles(random, 3, kHeadDim);
+  small.table[2 * kHeadDim] = bits_float(0x3EFF0000u);
+  small.positions = {0, 1, 2};
+  small.x.assign(3, std::vector<float>(kCols));
+  for (uint32_t r = 0; r < 3; ++r) {
+    const float* cosine = &small.table[small.positions[r] * kHeadDim];
+    for (uint32_t head = 0; head < kCols; head += kHeadDim) {
+      for (uint32_t j = 0; j < kHalf; ++j) {
+        auto draw = [&]() {
+          return (random() & 1) != 0 ? wide_subnormal(random) : static_cast<float>(wide_power(random, -140, -126));
+        };
+        const float a = draw();
+        float       b = draw();
+        if (r == 1 && cosine[kHalf + j] != 0.0f) {
+          b = static_cast<float>(static_cast<double>(a) * cosine[j] / cosine[kHalf + j]);
+          for (uint64_t step = random() % 5; step > 0; --step) {
+            b = std::nextafter(b, step % 2 != 0 ? std::numeric_limits<float>::infinity() : 0.0f);
+          }
+        }
+        small.x[r][head + j]         = a;
+        small.x[r][head + j + kHalf] = b;
+      }
+    }
+  }
+  small.x[2][0]     = bits_float(1);
+  small.x[2][kHalf] = 0.0f;
+
+  std::vector<RotaryCase> cases;
+  for (VecFmt out : {VecFmt::kFp8, VecFmt::kInt8}) {
+    const char* format = out == VecFmt::kFp8 ? "FP8" : "INT8";
+    RotaryCase  largest = small;
+    largest.name        = std::string("ROTARY subnormal products, ") + format + " at 0x7F7FFFFF";
+    largest.out_fmt     = out;
+    largest.out_scale   = bits_float(0x7F7FFFFFu);
+    cases.push_back(largest);
+
+    // one OUT_SCALE from each row, each a command of its own
+    for (uint32_t r = 0; r < 3; ++r) {
+      RotaryCase moving = small;
+      moving.name       = std::string("ROTARY subnormal products, ") + format + " at an OUT_SCALE moved by row " +
+                    std::to_string(r);
+      moving.out_fmt    = out;
+      moving.out_scale  = std::ldexp(1.0f, 127);
+      moving.moved      = wide_moving_scale(rotary_results(moving, r), out, moving.out_scale);
+      cases.push_back(moving);
+    }
+  }
+
+  // A product with a subnormal factor has leading zeros in its 48 bits, so a
+  // product of normal factors whose exponent is up to 24 lower can nearly
+  // cancel it. Row 0 element 0 gives -(1 - 2^-23) x 2^-46 exactly
+  // (0xA87FFFFE in FP32).
+  RotaryCase cancel;
+  cancel.head_dim  = kHeadDim;
+  cancel.positions = {0, 1};
+  cancel.x.assign(2, std::vector<float>(kCols));
+  for (uint32_t p = 0; p < 2; ++p) {
+    for (uint32_t j = 0; j < kHalf; ++j) {
+      const uint32_t few = 1 + static_cast<uint32_t>(random() % 8);
+      cancel.table.push_back(bits_float(((random() & 1) != 0 ? 0x80000000u : 0u) | few));
+    }
+    for (uint32_t j = 0; j < kHalf; ++j) {
+      cancel.table.push_back(wide_sign(random) * static_cast<float>(wide_uniform(random, 0.5, 1.0)));
+    }
+  }
+  cancel.table[0]     = bits_float(0x00000001u);
+  cancel.table[kHalf] = bits_float(0x397FFFFFu);
+  for (uint32_t r = 0; r < 2; ++r) {
+    const float* cosine = &cancel.table[r * kHeadDim];
+    for (uint32_t head = 0; head < kCols; head += kHeadDim) {
+      for (uint32_t j = 0; j < kHalf; ++j) {
+        const float a = wide_sign(random) * std::ldexp(static_cast<float>(wide_uniform(random, 1.0, 2.0)),
+                                                       120 + static_cast<int>(random() % 7));
+        float       b = static_cast<float>(static_cast<double>(a) * cosine[j] / cosine[kHalf + j]);
+        for (uint64_t step = random() % 5; step > 0; --step) {
+          b = std::nextafter(b, step % 2 != 0 ? std::numeric_limits<float>::infinity() : 0.0f);
+        }
+        cancel.x[r][head + j]         = a;
+        cancel.x[r][head + j + kHalf] = b;
+      }
+    }
+  }
+  cancel.x[0][0]     = bits_float(0x7F000000u);
+  cancel.x[0][kHalf] = bits_float(0x3A800001u);
+  const struct {
+    VecFmt      fmt;
+    float       out_scale;
+    const char* name;
+  } cancel_outputs[] = {{VecFmt::kFp32, 0.0f, "FP32"},
+                        {VecFmt::kFp8, std::ldexp(1.0f, 50), "FP8 at 2^50"},
+                        {VecFmt::kInt8, std::ldexp(1.0f, 51), "INT8 at 2^51"}};
+  for (const auto& output : cancel_outputs) {
+    RotaryCase near = cancel;
+    near.name       = std::string("ROTARY subnormal factors that nearly cancel, ") + output.name;
+    near.out_fmt    = output.fmt;
+    near.out_scale  = output.out_scale;
+    cases.push_back(near);
+  }
+
+  RotaryCase range;
+  range.head_dim  = kHeadDim;
+  range.table     = rotary_angles(random, 2, kHeadDim);
+  range.positions = {0, 1};
+  range.x.assign(2, std::vector<float>(kCols));
+  for (uint32_t i = 0; i < kCols; ++i) {
+    range.x[0][i] = static_cast<float>(wide_power(random, 126, 127.99));
+    range.x[1][i] = (random() & 1) != 0 ? wide_subnormal(random) : static_cast<float>(wide_power(random, -130, -120));
+  }
+  for (VecFmt out : {VecFmt::kFp32, VecFmt::kBf16}) {
+    RotaryCase wide = range;
+    wide.name       = std::string("ROTARY beyond and below FP32, ") + (out == VecFmt::kFp32 ? "FP32" : "BF16");
+    wide.out_fmt    = out;
+    cases.push_back(wide);
   }
   return cases;
 }
