@@ -830,8 +830,8 @@ and hand their results to the same output stage (``gn_pu_vec_out``).
 Each element-wise group of 16 elements reads X through accumulator-buffer
 port 10, X2 through port 11 and the per-channel scales through
 activation-buffer port 2, widens them to FP32 and sends them through the
-epilogue lanes as the operands listed below. ROTARY sends ``f`` of section
-7.5.1 in place of ``x``. The output converters and the write coalescer then
+epilogue lanes as the operands listed below. ROTARY sends its ``dp`` of
+section 7.5.1 in place of ``x``. The output converters and the write coalescer then
 take the lanes' results at up to 64 bytes per cycle.
 
 ================= ====================== ===================== ================== ============
@@ -842,7 +842,7 @@ MUL               ``x2``                 -0                    OUT_SCALE        
 DEQUANT           ``P[i]`` or SCALE      -0                    OUT_SCALE          yes
 REQUANT           ``P[i]`` or SCALE      -0                    1.0                no
 SILU, GELU        1.0                    -0                    OUT_SCALE          yes
-ROTARY            1.0                    ``e``                 OUT_SCALE          no
+ROTARY            1.0                    -0                    OUT_SCALE          yes
 ================= ====================== ===================== ================== ============
 
 The output scale is OUT_SCALE for FP8 E4M3 and INT8 output and 1.0
@@ -872,7 +872,7 @@ more, and the activation unit does it in its existing last stage. Zeros, infinit
 finite partner is still moved, so that no finite product underflows to zero
 beside an infinity. An offset below -512 is saturated, which changes no
 result, because the product is then below 2^-290 for every X scale and
-OUT_SCALE, and no offset exceeds 254. The GEMM epilogue, REQUANT, ROTARY and
+OUT_SCALE, and no offset exceeds 256. The GEMM epilogue, REQUANT and
 the collective conversions hand the offset 0 and unmoved operands, so they
 keep the roundings of section 8.3. LAYERNORM, when it is built, needs a
 fused multiply-add that takes its addend ``B[i]`` with an exponent of its
@@ -915,13 +915,41 @@ Step   Port 10                          Port 11
 
 A complete block goes to the rotary datapath twice, as its lower group
 ``dp(a, c, b, s)`` and its upper group ``dp(b, c, -a, s)``. Per lane the
-datapath holds one multiplier and two fused multiply-adds, which form
-``w = r (x) t``, ``e = fma(-r, t, w)`` and ``f = fma(p, q, -w)`` for
-``dp(p, q, r, t)``. The lanes take ``f`` as an FP32 input with a weight
-scale of 1.0 and ``e`` as the addend, so they round ``f (+) e`` once and
-convert it with OUT_SCALE. The datapath stalls as a whole when the lanes do
-not take its last stage. It delays the four operand vectors by the four
-multiplier stages, about 8 Kbit of flops per PU.
+datapath holds one exact two-product unit (``gn_vec_dot2``), built like the
+fused multiply-add with a second multiplier in place of the addend path. Both
+48-bit products are normalized by a leading-zero count, so a subnormal
+operand leaves no leading zeros. The product with the smaller exponent is
+aligned to the other in a 52-bit sum of a carry bit, 48 bits, two guard bits
+and a sticky bit, and the sum is normalized and rounded once to 24
+significant bits with an exponent of its own. Bits fall below the window only
+when the exponents differ by 3 or more, and the kept result then ends at bit
+23 of the larger product or above, so the sticky bit rounds as those bits
+would. For equal exponents the difference is negated when it comes out
+negative. The unit takes ``FmulStages + FmaStages`` cycles, the latency of
+the multiplier and fused multiply-add that it replaces, in the stages listed
+below.
+
+===== ==========================================================
+Stage Work
+===== ==========================================================
+1     Operand register, special results decided from the classes
+2     Both significand products
+3     Both products normalized in steps of 32, 16, 8, 4, 2 and 1
+4     Order by exponent, alignment distance
+5     Smaller product aligned, sticky bit
+6     Sum or difference
+7     Sum normalized in steps of 32, 16 and 8
+8     Sum normalized in steps of 4, 2 and 1
+9     Rounding to 24 bits, ties to even
+10    Exponent after a carry of the rounding
+11    Wide result register
+===== ==========================================================
+
+The pass forms the moved significand and the offset from the wide result
+register without a register of their own, so ROTARY adds no cycle ahead of
+the lanes, and the lanes round ``dp``, or ``dp x OUT_SCALE``, once. The
+datapath stalls as a whole when the lanes do not take its last stage. Only
+the lane mask and the tag are delayed beside the units.
 
 A block of ``n`` pairs takes two to four read cycles and two lane cycles for
 ``2n`` results, so heads of 16 elements and more issue within the four
@@ -1219,7 +1247,7 @@ RMSNORM           1: sum of squares. 2: two products, output                   1
 LAYERNORM         1: compensated sum (``two_sum`` and the residual add).       7 + 3 + 4
                   2: ``d``, sum of squares. 3: ``d``, product, FMA, output
 SILU, GELU        1: argument, EXP, RECIP, products, output                    3, 6
-ROTARY            1: four operations per output element, output                4
+ROTARY            1: exact two-product sum per output element, output          4
 DEQUANT, REQUANT  1: product, output                                           1
 ADD, MUL          1: sum or product (and the activation), output               1 (4 or 7 with SiLU or GELU)
 TOPK              1: ``s`` and ``e``, streaming top-k. Scalar step: EXP of     16 (one candidate per cycle),
