@@ -367,8 +367,8 @@ The failing test cases and missed targets are listed in the table.
      - Reason
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
-   * - Vector accuracy of ROTARY with FP8 and INT8 outputs far from the FP32 range
-     - Missed requirement for these inputs. ROTARY keeps the FP32 products of ``dp`` (interface specification, section 9.2.5) and scales its FP32 result by OUT_SCALE, so a product in the FP32 subnormal range is rounded to the grid of 2^-149 before a large OUT_SCALE magnifies it, and a result that overflows FP32 stays infinite under a small one. ``a`` = 0x00000001, ``c_j`` = 0x3EFF0000 and ``b`` = +0 with OUT_SCALE 0x7F7FFFFF give +0 against 2.375e-7 (255 BF16 ulp), ``a = 3 x 2^-149`` with ``c_j`` = 0x3F3504F3 and OUT_SCALE 2^120 gives 7.8 ulp, and ``a = b`` = 0x7F61B1E6 with ``c_j = s_j`` = 0x3F3504F3 gives +inf where OUT_SCALE 0.5 brings the upper output back to 2.12e38. FP32 and BF16 outputs meet the target. These three figures were worked in exact arithmetic in the design review (design review record, section 18). On the reference model, rows of 256 elements with ``|x_i|`` from 2^-149 to 2^-127, HEAD_DIM 64, a table of cosines and sines and OUT_SCALE from 2^100 to 2^127 gave 91.26 % of 8,192 scored values within 1 BF16 ulp and a worst of 168.7 ulp, from a computation run outside the make targets with the cases of ``make test-vec-accuracy``. ``make test-vec-accuracy`` does not draw these inputs, which it would fail. A wide form of ``dp`` was not built in this release.
+   * - Wide results that round onto a tie at an overflow threshold
+     - Missed requirement for these inputs. A wide result is rounded to 24 significant bits before its output rounding (interface specification, section 9.2.2), so a result whose exact value lies just below an overflow threshold can land exactly on it, and the tie then rounds to infinity. ROTARY with ``a`` = 0x5D118E00, ``b`` = 0x49118E00, ``c_j = s_j`` = 1.0 and OUT_SCALE 0x61E12000 gives ``q`` = +inf against a float64 result of 3.4028235677942418e38, below the FP32 threshold (the codes 0x7E and 127 equal those of the reference, but ``q`` is scored). With ``a`` = 0x7F7F8000, ``b = s_j`` = 0x53800000 and ``c_j`` = 1.0 the FP32 result 0x7F7F8000 rounds to +inf in BF16, although the exact value is below the BF16 threshold. ADD, MUL, DEQUANT and the other wide results round the same way. Both figures were worked in exact arithmetic in the design review (design review record, section 19), and no test draws these inputs. Correct rounding there needs a sticky bit carried with the wide value through the lanes, which is not built.
    * - ``vector_softmax_edges_seed164`` (test-pu-known), ``vector_softmax_reset`` (test-pu-layout)
      - ``vector_softmax_edges`` run with the stimulus of position 163 of the PU case list instead of its own (162), which it took while a new case stood ahead of it. Row 2 of the edge fill has every logit -inf, so it is fully masked, and the item has FP8 E4M3 output with a negative OUT_SCALE. The design writes 0x00 in every element of that row, as section 9.2.5 of the interface specification defines a fully masked row (+0 in OUT_FMT whatever OUT_SCALE). The reference model multiplies the +0 by OUT_SCALE and gives -0, code 0x80, so the model is at fault. The case is kept as a case of its own, and ``vector_softmax_edges`` keeps its own stimulus and passes. The regression run of this release found the same fault in ``vector_softmax_reset`` on the 8x8 layout configuration of the PU testbench, where its item 5 gives +0 in row 2 of the ``after3`` variant where the model gives 0x80, on the RTL before this release's changes (test plan, section 2.2). It passes at D = 32.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)
