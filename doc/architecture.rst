@@ -996,7 +996,10 @@ cycles after it pops the context and result stores.
 
 A stop or an engine reset empties the three stores and drops every group
 that leaves the special-function chain until the chain is empty, and no new
-group is taken meanwhile.
+group is taken meanwhile. The RECIP of a dropped group enters neither the
+SIGMOIDW multiplier nor the exponential store, because its ``e`` was
+cleared or never stored, but the group is counted until it would have left
+the multiplier, so the stop ends only after the whole chain is empty.
 
 7.5.4 Row operators
 ~~~~~~~~~~~~~~~~~~~

@@ -177,6 +177,7 @@ module gn_pu_vec_act
 
   logic                     exp_in;
   logic                     recip_in;
+  logic                     recip_take;
   logic                     kind_valid;
   kind_t                    kind;
   logic         [Lanes-1:0] sfu_valid;
@@ -190,6 +191,7 @@ module gn_pu_vec_act
   logic                     exp_valid;
   exp_t                     exp_head;
   logic         [Lanes-1:0] sig_unit_valid;
+  logic                     done_dropped;
   wide_vector_t             sig;
   logic         [Lanes-1:0] negative;
   vector_t                  z;
@@ -282,13 +284,19 @@ module gn_pu_vec_act
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .en_i     (1'b1),
-        .valid_i  (kind_valid && kind.recip),
+        .valid_i  (recip_take),
         .a_i      (sfu_y[lane]),
         .b_i      (exp_head.negative[lane] ? exp_head.value[lane] : WideOne),
         .valid_o  (sig_unit_valid[lane]),
         .product_o(sig[lane])
     );
   end
+
+  // A flush holds until the chain count is zero, so a RECIP that leaves the
+  // SFU while dropping belongs to a group issued before the flush, whose e
+  // the flush has cleared from the queue or kept out of it. Such a group
+  // forms no product and pops nothing, but it still reaches the count.
+  assign recip_take = kind_valid && kind.recip && !dropping;
 
   // e waits in order for the reciprocal of its group
   gn_fifo #(
@@ -302,12 +310,23 @@ module gn_pu_vec_act
       .in_ready_o (exp_ready),
       .in_i       ('{negative: kind.negative, value: sfu_wide}),
       .out_valid_o(exp_valid),
-      .out_ready_i(kind_valid && kind.recip && !dropping),
+      .out_ready_i(recip_take),
       .out_o      (exp_head),
       .count_o    (exp_count)
   );
 
-  assign chain_done = sig_unit_valid[0];
+  // every group leaves the chain, dropped or not
+  gn_vec_delay #(
+      .data_t(logic),
+      .Depth (WmulStages)
+  ) u_done (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(kind_valid && kind.recip),
+      .data_i (dropping),
+      .valid_o(chain_done),
+      .data_o (done_dropped)
+  );
 
   // ==========================================================================
   // Shared special-function port
@@ -354,7 +373,7 @@ module gn_pu_vec_act
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (dropping),
-      .in_valid_i (chain_done && !dropping),
+      .in_valid_i (sig_unit_valid[0] && !dropping),
       .in_ready_o (sig_ready),
       .in_i       (sig),
       .out_valid_o(sig_valid),
@@ -493,12 +512,17 @@ module gn_pu_vec_act
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       kind_valid && !kind.recip && !dropping |-> exp_ready);
 
-  a_exp_waiting :
+  // a RECIP into the sigmoid multiplier pairs with the e at the queue head
+  a_recip_meets_exp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) recip_take |-> exp_valid);
+
+  a_product_in_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kind_valid && kind.recip && !dropping |-> exp_valid);
+      sig_unit_valid[0] == (chain_done && !done_dropped));
 
   a_sig_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chain_done && !dropping |-> sig_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sig_unit_valid[0] && !dropping |-> sig_ready);
 
   a_sig_behind_context :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sig_count <= ctx_count);

@@ -127,7 +127,11 @@ module gn_pu_tb
     input  logic [  1:0] coll_flit_last_i,
     output logic         dma_abort_o,
     output logic         desc_stall_o,
-    output logic         stat_stall_o
+    output logic         stat_stall_o,
+    output logic [  5:0] act_groups_o,
+    output logic         act_dropping_o,
+    output logic         act_exp_held_o,
+    output logic         act_recip_o
 );
 
   gn_work_t             work;
@@ -286,6 +290,13 @@ module gn_pu_tb
   // requests that wait, for cases that stop an item while one is held
   assign desc_stall_o = u_pu.desc_valid && !u_pu.desc_ready;
   assign stat_stall_o = u_pu.stat_valid && !u_pu.stat_ready;
+
+  // sigmoid chain of the activation unit, for cases that stop an item in it
+  assign act_groups_o   = 6'(u_pu.u_pu_vec.u_pass.u_act.chain_count_q);
+  assign act_dropping_o = u_pu.u_pu_vec.u_pass.u_act.dropping;
+  assign act_exp_held_o = u_pu.u_pu_vec.u_pass.u_act.exp_valid;
+  assign act_recip_o    = u_pu.u_pu_vec.u_pass.u_act.kind_valid
+      && u_pu.u_pu_vec.u_pass.u_act.kind.recip;
 
   // Until the DMA serves collective reads, the C++ stand-in answers them
   // through these forces from the testbench's HBM image.

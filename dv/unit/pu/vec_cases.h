@@ -319,3 +319,81 @@ static void add_vector_wide_edge_tests(std::vector<Test>& list) {
     return run_items(h, "vector_elementwise_wide_edges", items);
   }});
 }
+
+// A cancel while the first groups of the first activation item since reset
+// are in the sigmoid chain, before any exponential has entered its queue,
+// whose storage then still holds its power-up contents. The probes show that
+// the stop found the groups there and that their RECIPs left the SFU after
+// it. The items behind it are checked against the model. Added last, so the
+// stimulus of every other case keeps its position.
+static void add_vector_act_stop_tests(std::vector<Test>& list) {
+  for (gn::VecOp op : {gn::VecOp::kGelu, gn::VecOp::kSilu}) {
+    const std::string name = "vector_" + activation_label(op, 0) + "_cancel_in_chain";
+    list.push_back({name, [name, op](Harness& h) {
+      constexpr unsigned kGroupsAtCancel = 4;
+      Checker c{name};
+      const int saved = h.hbm.latency;
+      h.hbm.latency = 70;
+      Allocator alloc;
+      VecShape shape;
+      shape.rows = 5;
+      shape.cols = 297;
+      shape.in_fmt = shape.in2_fmt = (int)gn::VecFmt::kBf16;
+      shape.out_fmt = (int)gn::VecFmt::kFp8;
+      shape.len_en = 1;
+      Item stopped = activation_item(alloc, h.hbm, op, 0, 40, shape);
+      stopped.vb.out_scale = 16.0f;
+      allow_vector_y(h.hbm, stopped.vb);
+      h.events.clear();
+      h.hbm.violations.clear();
+      h.to_send.push_back(stopped);
+
+      // cancel once the chain holds a few groups
+      bool cancelled = false;
+      bool dropping = false;
+      bool exp_before_stop = false;
+      unsigned groups_at_stop = 0;
+      int dropped_recips = 0;
+      auto step = [&]() {
+        h.tick();
+        if (h.top->act_dropping_o && !dropping) {
+          dropping = true;
+          groups_at_stop = h.top->act_groups_o;
+        }
+        exp_before_stop = exp_before_stop || (!dropping && h.top->act_exp_held_o);
+        if (h.top->act_dropping_o && h.top->act_recip_o) dropped_recips++;
+      };
+      const uint64_t start = h.cycle;
+      while (h.events.empty() && h.cycle - start < kWatchdog) {
+        if (!cancelled && h.top->act_groups_o >= kGroupsAtCancel) {
+          h.top->cancel_i = 1;
+          h.top->cancel_seq_i = stopped.seq;
+          cancelled = true;
+        }
+        step();
+      }
+      for (int i = 0; i < 100; i++) step();
+
+      if (!cancelled) c.fail("the chain never held %u groups", kGroupsAtCancel);
+      if (groups_at_stop == 0) c.fail("no group in the chain at the stop");
+      if (exp_before_stop) c.fail("an exponential entered the queue before the stop");
+      if (dropped_recips == 0) c.fail("no RECIP left the SFU after the stop");
+      stopped.expect_done = false;
+      stopped.expect_cancelled = true;
+      check_events(c, h, std::vector<Item>{stopped});
+      check_violations(c, h);
+      std::printf("  [%s] %u groups at the stop, %d RECIPs after it\n", name.c_str(), groups_at_stop,
+                  dropped_recips);
+      std::fill(h.hbm.writable.begin(), h.hbm.writable.end(), 0);
+
+      VecShape small;
+      small.cols = 700;
+      std::vector<Item> next{vector_item(alloc, h.hbm, gn::VecOp::kAdd, 41, shape),
+                             activation_item(alloc, h.hbm, op, 0, 42, shape),
+                             activation_item(alloc, h.hbm, gn::VecOp::kMul, op == gn::VecOp::kGelu ? 2 : 1, 43, small)};
+      const bool ok = run_items(h, name + "/after", next);
+      h.hbm.latency = saved;
+      return ok && c.failures == 0;
+    }});
+  }
+}
