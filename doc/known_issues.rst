@@ -322,7 +322,7 @@ The checks below are missing or limited in this release.
    * - Review findings without a covering test
      - The rows marked "test not yet written" in the design review record belong to features that are not built. In the vector review, finding 8 is covered only by the synthesis of one special-function unit and the RSQRT unit before placement, not of the vector core, and the top-level parts of findings 2, 7 and 12 (the attention target, MOE with a masked expert and the HBM byte counters) wait for the ATTENTION, MOE and VECTOR RTL.
    * - Bit exactness of the vector model is checked independently only in part
-     - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values ``q`` that the model encodes, and the NaN state encodings. The check's own NumPy reading of sections 9.2.2, 9.2.4 and 9.2.5 is compared with the model to the bit for EXP, RECIP and RSQRT on about 660,000 inputs each, and for SILU, GELU, DEQUANT and MUL with every ACT on every element of their cases (``make test-vec-accuracy``). The special-function unit RTL agrees with the model's EXP, RECIP and RSQRT (``make test-vec-sfu``). No second bit-exact implementation of the row operators, ROTARY, REQUANT and ADD exists, so the wide results of SOFTMAX, SOFTMAX_BLOCK, RMSNORM and LAYERNORM are checked against float64 only.
+     - ``make test-vec-accuracy`` compares the model with float64 to within the accuracy target, so a departure from the bit-level definitions that stays within the target would pass. Exact checks cover the SOFTMAX_BLOCK state pair, the TOPK indices, the FP8 and INT8 codes against the FP32 values ``q`` that the model encodes, and the NaN state encodings. The check's own NumPy reading of sections 9.2.2, 9.2.4 and 9.2.5 is compared with the model to the bit for EXP, RECIP and RSQRT on about 660,000 inputs each, and for SILU, GELU, ROTARY, DEQUANT and MUL with every ACT on every element of their cases (``make test-vec-accuracy``). The special-function unit RTL agrees with the model's EXP, RECIP and RSQRT (``make test-vec-sfu``). No second bit-exact implementation of the row operators, REQUANT and ADD exists, so the wide results of SOFTMAX, SOFTMAX_BLOCK, RMSNORM and LAYERNORM are checked against float64 only.
    * - Vector legality is checked on a sample
      - The check offers the model 21 illegal VECTOR bodies, one per rule or less, and two legal boundaries. Not every rule of section 6.5 has a case.
    * - Attention review tests

@@ -640,8 +640,8 @@ Section 8.4 says which of them ``make coverage`` counts.
      - Poison from the middle of a passed-on block, and ``ended_o`` timing at the commit
      - ``allgather_poison_mid_block``, ``collective_ended_timing`` (test-top, test-top-full). Both see the case only through results, records and link-poison reports
    * - CP41
-     - Vector rows fully masked and with one valid element, logits near the FP32 limit and infinite, large logits whose FP32 step exceeds the EXP range (single logits, pairs and rows from 2^20 to 2^120 at SCALE 0.1, 1/sqrt(128) and 0.7), masked TOPK experts, NaN softmax states of two encodings, subnormal inputs and exponentials, FP8 E4M3 at and past 448, INT8 saturation, FP8 and INT8 outputs on a rounding tie after the FP32 product, norm rows at the ends of the range of the accuracy target, and rows outside it. Activations of SILU, GELU and MUL with ACT 1 and 2 that are subnormal or below the FP32 range, at the clamps of EXP and EXPW, times large, tiny and infinite X2. Wide results below the FP32 range: RMSNORM products ``x_i (x)w g`` in the subnormal range times ``P[i]`` up to 2^127, and FP8 and INT8 outputs at OUT_SCALE from 2^100 to 2^127 of results in the FP32 subnormal range
-     - test-vec-accuracy on the reference model, the masked TOPK experts also at the top-k unit (test-vec-topk), ``vector_edge_inputs`` (test-top, listed as failing until the VECTOR RTL is merged) and ``vector_mul_act_underflow`` (test-top). The wide results also in ``vector_rmsnorm_subnormal_products`` and ``vector_wide_fp8_scale`` (test-top) and ``vector_wide_results`` (test-pu)
+     - Vector rows fully masked and with one valid element, logits near the FP32 limit and infinite, large logits whose FP32 step exceeds the EXP range (single logits, pairs and rows from 2^20 to 2^120 at SCALE 0.1, 1/sqrt(128) and 0.7), masked TOPK experts, NaN softmax states of two encodings, subnormal inputs and exponentials, FP8 E4M3 at and past 448, INT8 saturation, FP8 and INT8 outputs on a rounding tie after the FP32 product, norm rows at the ends of the range of the accuracy target, and rows outside it. Activations of SILU, GELU and MUL with ACT 1 and 2 that are subnormal or below the FP32 range, at the clamps of EXP and EXPW, times large, tiny and infinite X2. Wide results below the FP32 range: RMSNORM products ``x_i (x)w g`` in the subnormal range times ``P[i]`` up to 2^127, and FP8 and INT8 outputs at OUT_SCALE from 2^100 to 2^127 of results in the FP32 subnormal range. ROTARY results beyond the FP32 range (the row of section 9.2.6 at FP8 2^-126 and INT8 2^-123), ROTARY products in the FP32 subnormal range under OUT_SCALE up to 0x7F7FFFFF, and ROTARY ``q`` just below the FP32 overflow threshold
+     - test-vec-accuracy on the reference model, the masked TOPK experts also at the top-k unit (test-vec-topk), ``vector_edge_inputs`` (test-top, listed as failing until the VECTOR RTL is merged) and ``vector_mul_act_underflow`` (test-top). The wide results also in ``vector_rmsnorm_subnormal_products`` and ``vector_wide_fp8_scale`` (test-top) and ``vector_wide_results`` (test-pu), and the ROTARY ones in ``vector_rotary_beyond_fp32`` and ``vector_rotary_subnormal_products`` (test-top) and ``vector_rotary_wide`` (test-pu)
    * - CP42
      - The LayerNorm row of 5,118 ones, one ``1 + 2^-7`` and one ``1 - 2^-8``, and rotary products that nearly or exactly cancel
      - test-vec-accuracy on the reference model, ``vector_edge_inputs`` (test-top, listed as failing until the VECTOR RTL is merged)
@@ -742,7 +742,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_two_k_tiles``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``work_offer_withdrawn_by_cancel`` (six GEMMs while both read ports refuse AR, so that the sixth waits at the work port until a cancel from the first or the fourth item withdraws it, then a clean item), ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), ``cancel_sweep_short_latency`` (the same at read latencies of 1, 2 and 4 cycles and write response latencies of 1 to 4, with a cancel in every cycle of the item's first 32 and last 20 cycles and in every third cycle between, 349 cancels), ``thermal_cancel_order`` (the critical flag and a cancel of a running OS and IS item in one cycle and one cycle apart in either order, while the operands load and while the array runs, each group followed by a clean item, where only a flag that takes effect before the cancel may fail the item, with code 0x08, as section 14.4 of the interface specification states), ``thermal_flag_at_take`` (a GEMM that leaves the queue under a critical flag of one, two or four cycles must fail with code 0x08 and issue no read and no write), ``cancel_at_descriptor_stall`` (OS GEMMs with a residual of M 1, 5 and 8 and K 32, 72 and 128 at read latency 20, cancelled in the first cycle in which a descriptor waits for room in the DMA queue, and ``cancel_at_start_resid_latency20``, the same cancelled in each of the first 24 cycles, in make regress only), ``random_gemm_bounds`` (24 GEMMs of random M, K, N, DTYPE, OUT_FMT, residual and DATAFLOW from a fixed seed, half of them with K of at most 24, each run alone and checked against its own cycle bound, and ``random_gemm_bounds_500``, 500 such GEMMs from another seed, in make regress only), ``os_short_k_steady_32x32``, ``os_short_k_steady_8x128``, ``os_short_k_steady_resid``, ``is_short_k_steady_32x32`` and ``is_short_k_steady_16x64`` (7 to 64 tiles of K 8 to 16, long enough that every tile waits for the result writes of the next, section 12 of the interface specification), ``vector_softmax_backpressure_seed179`` (``vector_softmax_backpressure`` on another seed, whose unit of 16 SOFTMAX rows computes for about 4,300 cycles without a handshake, in make regress only), ``vector_softmax_edges_seed164`` (``vector_softmax_edges`` on the stimulus of another position, a known failure), the ``ktile_`` cases of section 5.4, the collective items of section 5.1 at the PU's ports, and the VECTOR items below. Every case has a progress watchdog of 3,888 cycles without a handshake, to which a case with a row operator adds the bound of its largest unit run alone (section 12.2 of the interface specification), because only the last pass of a unit writes
    * - test-pu (VECTOR)
      - PU with the VECTOR unit, DMA, buffers and lanes
-     - Each VECTOR item is checked byte for byte against ``vector_execute`` of the reference model, its reads against the beats of section 9.2.7 of the interface specification (each read once) and its cycle count against ``vector_bound``. ``vector_add_formats``, ``vector_mul_formats``, ``vector_dequant_formats`` and ``vector_requant_formats`` run every input and output format (a random second input format) on rows of 1 to 4,100 elements with random valid lengths and per-channel scales. ``vector_add_8x4096_fp32`` (16 units), ``vector_add_latency_200`` (the same at 200 cycles of read latency), ``vector_dequant_long_rows`` (rows of 9,000 INT8 elements), ``vector_random_backpressure_0`` and ``_1`` (element-wise items and GEMMs under HBM backpressure), ``vector_read_error`` (SLVERR on an X2 burst of a later unit), ``vector_write_error``, ``vector_thermal_critical`` (the critical flag in mid-item fails it with code 0x08), ``vector_cancel_mid_item`` and ``vector_reset_mid_item`` (each followed by clean items). ``vector_silu_formats``, ``vector_gelu_formats``, ``vector_mul_silu_formats`` and ``vector_mul_gelu_formats`` do the same for the activations, with the first 20 elements of every FP32 row set to the edges of SIGMOID (±0, ±inf, NaNs, ±127 and just past ±128, subnormals, the FP32 limits), and ``vector_silu_8x4096_fp32`` and its GELU and gated copies check the bound of a long item, ``vector_silu_one_group`` and its copies that of one element and of one group, where the latency of the chain is not hidden. ``vector_activation_backpressure`` mixes activations, element-wise items and GEMMs under HBM backpressure, ``vector_activation_read_error`` puts an SLVERR on an X2 burst of a gated GELU product, and ``vector_activation_cancel`` and ``vector_activation_reset`` cut MUL with SiLU, GELU and MUL with GELU (the last under backpressure) at three points while groups are in the activation chain, each followed by clean activations. ``vector_activation_x2_edges`` runs SILU, GELU and MUL with ACT 1 and 2 on 19 values of ``x`` (activations below the FP32 range, both sides of -256, ±0, ±inf, a NaN and subnormals), each MUL against 12 values of ``x2`` (±0x7F7FFFFF, ±inf, the smallest subnormal, -2^-126, 2^63, 1, 0 and a NaN among them), chosen to reach every branch of the moved operands ahead of the lanes. ``vector_wide_results`` runs the commands of ``vector_rmsnorm_subnormal_products`` and ``vector_wide_fp8_scale`` (section 5.5) as one case. The operators that the PU does not run must complete UNSUPPORTED without a read or a write: ``vector_between_gemms`` and its backpressure copy (every operator between GEMM items whose data are checked), ``vector_back_to_back`` (36 items, MUL under each activation), ``vector_cancel_queued``, ``vector_cancel_sweep`` (a cancel 0 to 7 cycles after the item is queued, which also cancels a running SILU, GELU and ROTARY), ``vector_after_error`` and ``vector_clear_and_reset``. ROTARY is checked by ``vector_rotary_d128_0`` to ``vector_rotary_d510_11``, twelve items of HEAD_DIM 2 to 512 (128 among them, and 96, 48, 24 and 6, which are not multiples of 32) in every input and output format, of one unit and of several, with units that start inside a beat and table rows at any offset, and by ``vector_rotary_backpressure`` (rotary, ADD and GEMM items under HBM backpressure), ``vector_rotary_write_stall`` (rotary items of HEAD_DIM 32 to 128 whose writes are ready in 30 % of cycles, so the lanes stall the pass while its block register holds the lower group of a block), ``vector_rotary_read_error`` (SLVERR on the X burst of a later unit, and on a table row), ``vector_rotary_cancel`` and ``vector_rotary_reset`` (three points each, then clean items) and ``vector_rotary_entries``. Random ROTARY items with HEAD_DIM from 2 to 128 also run in the mixed cases above. The KV cache entries of Y_LAYOUT 1 and 2 are checked by ``vector_column_entry``, ``vector_pieces_entry``, ``vector_entry_writes`` and its backpressure copy (REQUANT entries of eight tokens into one K and one V cache), ``vector_rotary_entries`` (ROTARY entries), ``vector_rotary_column_short_heads`` and ``vector_rotary_column_heads_4_8`` (ROTARY column entries of HEAD_DIM 16 and 2, and 4 and 8 in make regress only, at OUT_SCALE 4.0, whose groups hold fewer than 16 lanes) and ``vector_entry_cancel``. These cases also compare every byte of the cache regions with the model, so a write to a neighbouring token is found even where the write check of the testbench allows it. The table row of a ROTARY unit is expected to be read once for every unit, and a beat that two units of whole heads share is expected to be read by both. The GEMM fields of every VECTOR item describe a GEMM with no writable Y, so an item run as a GEMM shows up as reads and violations
+     - Each VECTOR item is checked byte for byte against ``vector_execute`` of the reference model, its reads against the beats of section 9.2.7 of the interface specification (each read once) and its cycle count against ``vector_bound``. ``vector_add_formats``, ``vector_mul_formats``, ``vector_dequant_formats`` and ``vector_requant_formats`` run every input and output format (a random second input format) on rows of 1 to 4,100 elements with random valid lengths and per-channel scales. ``vector_add_8x4096_fp32`` (16 units), ``vector_add_latency_200`` (the same at 200 cycles of read latency), ``vector_dequant_long_rows`` (rows of 9,000 INT8 elements), ``vector_random_backpressure_0`` and ``_1`` (element-wise items and GEMMs under HBM backpressure), ``vector_read_error`` (SLVERR on an X2 burst of a later unit), ``vector_write_error``, ``vector_thermal_critical`` (the critical flag in mid-item fails it with code 0x08), ``vector_cancel_mid_item`` and ``vector_reset_mid_item`` (each followed by clean items). ``vector_silu_formats``, ``vector_gelu_formats``, ``vector_mul_silu_formats`` and ``vector_mul_gelu_formats`` do the same for the activations, with the first 20 elements of every FP32 row set to the edges of SIGMOID (±0, ±inf, NaNs, ±127 and just past ±128, subnormals, the FP32 limits), and ``vector_silu_8x4096_fp32`` and its GELU and gated copies check the bound of a long item, ``vector_silu_one_group`` and its copies that of one element and of one group, where the latency of the chain is not hidden. ``vector_activation_backpressure`` mixes activations, element-wise items and GEMMs under HBM backpressure, ``vector_activation_read_error`` puts an SLVERR on an X2 burst of a gated GELU product, and ``vector_activation_cancel`` and ``vector_activation_reset`` cut MUL with SiLU, GELU and MUL with GELU (the last under backpressure) at three points while groups are in the activation chain, each followed by clean activations. ``vector_activation_x2_edges`` runs SILU, GELU and MUL with ACT 1 and 2 on 19 values of ``x`` (activations below the FP32 range, both sides of -256, ±0, ±inf, a NaN and subnormals), each MUL against 12 values of ``x2`` (±0x7F7FFFFF, ±inf, the smallest subnormal, -2^-126, 2^63, 1, 0 and a NaN among them), chosen to reach every branch of the moved operands ahead of the lanes. ``vector_wide_results`` runs the commands of ``vector_rmsnorm_subnormal_products`` and ``vector_wide_fp8_scale`` (section 5.5) as one case, and ``vector_rotary_wide`` those of ``vector_rotary_beyond_fp32`` and ``vector_rotary_subnormal_products`` at a read latency of 40 cycles. ``vector_rotary_wide`` fails on this design for the reason given in section 5.5, which also changes Y bytes of the ROTARY items in ``vector_rotary_d128_0``, ``vector_rotary_d128_1``, ``vector_rotary_d48_4``, ``vector_rotary_d512_5``, ``vector_rotary_d510_11``, ``vector_rotary_backpressure``, ``vector_rotary_read_error``, ``vector_rotary_cancel``, ``vector_rotary_reset``, ``vector_rotary_write_stall``, ``vector_rotary_column_heads_4_8``, ``vector_between_gemms`` and ``vector_back_to_back``. The operators that the PU does not run must complete UNSUPPORTED without a read or a write: ``vector_between_gemms`` and its backpressure copy (every operator between GEMM items whose data are checked), ``vector_back_to_back`` (36 items, MUL under each activation), ``vector_cancel_queued``, ``vector_cancel_sweep`` (a cancel 0 to 7 cycles after the item is queued, which also cancels a running SILU, GELU and ROTARY), ``vector_after_error`` and ``vector_clear_and_reset``. ROTARY is checked by ``vector_rotary_d128_0`` to ``vector_rotary_d510_11``, twelve items of HEAD_DIM 2 to 512 (128 among them, and 96, 48, 24 and 6, which are not multiples of 32) in every input and output format, of one unit and of several, with units that start inside a beat and table rows at any offset, and by ``vector_rotary_backpressure`` (rotary, ADD and GEMM items under HBM backpressure), ``vector_rotary_write_stall`` (rotary items of HEAD_DIM 32 to 128 whose writes are ready in 30 % of cycles, so the lanes stall the pass while its block register holds the lower group of a block), ``vector_rotary_read_error`` (SLVERR on the X burst of a later unit, and on a table row), ``vector_rotary_cancel`` and ``vector_rotary_reset`` (three points each, then clean items) and ``vector_rotary_entries``. Random ROTARY items with HEAD_DIM from 2 to 128 also run in the mixed cases above. The KV cache entries of Y_LAYOUT 1 and 2 are checked by ``vector_column_entry``, ``vector_pieces_entry``, ``vector_entry_writes`` and its backpressure copy (REQUANT entries of eight tokens into one K and one V cache), ``vector_rotary_entries`` (ROTARY entries), ``vector_rotary_column_short_heads`` and ``vector_rotary_column_heads_4_8`` (ROTARY column entries of HEAD_DIM 16 and 2, and 4 and 8 in make regress only, at OUT_SCALE 4.0, whose groups hold fewer than 16 lanes) and ``vector_entry_cancel``. These cases also compare every byte of the cache regions with the model, so a write to a neighbouring token is found even where the write check of the testbench allows it. The table row of a ROTARY unit is expected to be read once for every unit, and a beat that two units of whole heads share is expected to be read by both. The GEMM fields of every VECTOR item describe a GEMM with no writable Y, so an item run as a GEMM shows up as reads and violations
    * - test-pu (RMSNORM)
      - PU with the row engine, the shared special-function unit, RSQRT, DMA, buffers and lanes
      - The same checks as for the other VECTOR items (bytes against ``vector_execute``, reads once, cycles against ``vector_bound``). ``vector_rmsnorm_formats`` runs every input and output format on rows of 1 to 16,000 elements, among them rows of exactly 32 KB, so that units of 16, 8, 4, 2 and 1 rows and a last unit with fewer rows occur, with random valid lengths (0 and 0xFFFFFFFF among them) and P holding special values. ``vector_rmsnorm_edges`` sets rows with an infinity, a NaN, elements near the FP32 limit (row sum of squares beyond the range), sixteen squares below the range and signed zeros, and one row of sixteen 2^-76 with EPS 2^-149. Eight ``vector_rmsnorm_bound_*`` cases check the bound alone on 16 rows of 1 and 16 elements, 8 rows of 256 and 4,096, 32 rows of 128 BF16, 3 rows of 8,192, 4 rows of 2,048 INT8 and 17 rows of 100 FP8. ``vector_rmsnorm_backpressure`` mixes RMSNORM with GEMMs and gated products under HBM backpressure, ``vector_rmsnorm_read_error`` puts an SLVERR on the first X burst of the second unit, and ``vector_rmsnorm_cancel`` and ``vector_rmsnorm_reset`` cut an item at four points (the last under backpressure) while rows are in the accumulators, the tree and the scalar step, each followed by a clean RMSNORM and SILU. ``vector_rmsnorm_units_of_eight`` runs four items of 17 to 24 rows of 2,049 to 4,096 bytes (FP32, BF16 and INT8 input), so that each item has three units of eight rows, and ``vector_rmsnorm_after_clear`` runs RMSNORM of one row and of 16 rows, of 1 and of 16 elements each, right after an engine clear, at read latencies of 1, 8 and 20 cycles. ``vector_rmsnorm_wide`` runs the row of section 9.2.6 of the interface specification with ``x_i = i x 2^-149`` and ``P[i] = 2^127``, a row that overflows and a row of subnormal inputs, and rows of 2^60 with subnormal ``P[i]`` of 1 to 12 leading zeros, in every output format with FP8 and INT8 at OUT_SCALE up to 2^127. ``vector_between_gemms``, ``vector_back_to_back``, ``vector_after_error`` and ``vector_cancel_sweep`` now run their RMSNORM items instead of expecting UNSUPPORTED
@@ -769,13 +769,13 @@ Each unit test lives in its own folder and builds into its own folder under
      - Compile-time checks of every offset and record field against the values of the specification, and run-time checks of every register offset, opcode, code and packed field position against ``gn_pkg``, plus the byte images of a command slot and a completion record
    * - test-model
      - Reference model
-     - Self-checks of the reference model on hand-worked cases, among them the collective bounds of section 12.1 of the interface specification (958 and 1,414 cycles for the reduce target), every legality rule of the collectives, REDUCE conversions and wrap, the error mask of a failing member and the SHIFT groups. For IS across K tiles and chunked loads (interface specification, sections 8.8, 8.9 and 12) it checks the chunk widths and counts, the tile groups and the X reads they cost, the first row of the dataflow rule, the step counts, nine bounds worked by hand (among them 35,090 cycles for M = 8, K = 16384, 18,702 for M = 32, K = 4096 on one PU and 36,842 for M = 32, K = 4096, N = 4096 over 16 PUs), the exactness limit (every FP8 product at ``448 x 448`` of one sign and the INT8 extremes at K = 16384 for M = 8 and 32 in both dataflows, against their closed-form values), and random INT8 and FP8 GEMMs at K = 16384 with M = 8 and 32, in two tile groups and with an odd N, whose every result is compared with a sum taken in the order of the schedule, each PE partial within 52 bits, and with a 128-bit direct sum, and the VECTOR command in the engine (its two bound examples of section 12.2, 4,844 and 1,074 cycles, results on each PU's own data, the beats of units and rotary table rows, an illegal body and a read error). ``gn_partition_check`` adds the uneven split table, the grid test and the policy selection table of sections 8.5, 8.10 and 8.12, the legality of the new policies and of the MOE body, every legal policy (OS-S, IS-S, OS-ST, IS-ST, given and selected) on PU masks of 3, 5, 7, 13 and 16 PUs and on 2x2, 2x3, 4x2 and 1x3 grids for seven shapes, INT8 and FP8 at all four output formats, at maximum magnitude with K = 16384, each with a check that the shards cover W exactly once and that Y equals the single-PU result in every byte. MOE runs on eleven cases (k of 1, 2, 4 and 8, TOPK_ALL, unpicked experts, every token on one expert, a fully masked token) against a direct evaluation of section 9.6 from the flat tensors, once with every expert on its home and once with a throttled home moved to the replica. It checks the IS-S example bound of section 12.5 (9,600 cycles), that every shape that POLICY 0 sends to IS-S in the review cases runs there and prints the bounds of sections 12.5 and 12.6
+     - Self-checks of the reference model on hand-worked cases, among them the collective bounds of section 12.1 of the interface specification (958 and 1,414 cycles for the reduce target), every legality rule of the collectives, REDUCE conversions and wrap, the error mask of a failing member and the SHIFT groups. For IS across K tiles and chunked loads (interface specification, sections 8.8, 8.9 and 12) it checks the chunk widths and counts, the tile groups and the X reads they cost, the first row of the dataflow rule, the step counts, nine bounds worked by hand (among them 35,090 cycles for M = 8, K = 16384, 18,702 for M = 32, K = 4096 on one PU and 36,842 for M = 32, K = 4096, N = 4096 over 16 PUs), the exactness limit (every FP8 product at ``448 x 448`` of one sign and the INT8 extremes at K = 16384 for M = 8 and 32 in both dataflows, against their closed-form values), and random INT8 and FP8 GEMMs at K = 16384 with M = 8 and 32, in two tile groups and with an odd N, whose every result is compared with a sum taken in the order of the schedule, each PE partial within 52 bits, and with a 128-bit direct sum, and the VECTOR command in the engine (its two bound examples of section 12.2, 4,844 and 1,074 cycles, results on each PU's own data, the beats of units and rotary table rows, an illegal body and a read error). The ``dp`` of ROTARY is checked on its signed-zero, infinity and NaN rules, at the ends of its range (2^-298 and ``(2^23 - 1) x 2^234``), on ties to even with and without a term more than 72 bits below the other, on ``a`` = 0x7F000000, ``b`` = 0x00000001, ``c`` = 0x3A800001 and ``d`` = 0x397FFFFF, whose product with a subnormal factor nearly cancels against one with an exponent 24 lower (``-(1 - 2^-23) x 2^-46``), and on more than 500,000 operand sets (random, nearly cancelling, 40 to 110 binades apart, with a subnormal factor of few bits, and subnormal) against a bitwise exact sum over 640 bits. The ROTARY row of section 9.2.6 runs through ``vector_execute`` to FP8 at 2^-126, INT8 at 2^-123, FP32 and BF16, with element 16 as stated and every element from the exact sum, and the worked operands give ``q`` = 0x347EFFFF at OUT_SCALE 0x7F7FFFFF. ``gn_partition_check`` adds the uneven split table, the grid test and the policy selection table of sections 8.5, 8.10 and 8.12, the legality of the new policies and of the MOE body, every legal policy (OS-S, IS-S, OS-ST, IS-ST, given and selected) on PU masks of 3, 5, 7, 13 and 16 PUs and on 2x2, 2x3, 4x2 and 1x3 grids for seven shapes, INT8 and FP8 at all four output formats, at maximum magnitude with K = 16384, each with a check that the shards cover W exactly once and that Y equals the single-PU result in every byte. MOE runs on eleven cases (k of 1, 2, 4 and 8, TOPK_ALL, unpicked experts, every token on one expert, a fully masked token) against a direct evaluation of section 9.6 from the flat tensors, once with every expert on its home and once with a throttled home moved to the replica. It checks the IS-S example bound of section 12.5 (9,600 cycles), that every shape that POLICY 0 sends to IS-S in the review cases runs there and prints the bounds of sections 12.5 and 12.6
    * - test-py
      - Reference model
      - NumPy and ml-dtypes check of the model's FP8 decoding and encoding, of its GEMM results, and of its REDUCE sums and conversions, BROADCAST and SHIFT placement and collective bounds. It also runs the decoder layer of ``decoder_layer`` (section 5.5) through the model and checks every GEMM of it bit for bit against a NumPy epilogue and every VECTOR step against the float64 operator on that step's own inputs, with the accuracy target of section 9.2.8 of the interface specification (1 BF16 ulp on 99.9 % of elements, 2 on all)
    * - test-vec-accuracy
      - Reference model of the vector operators
-     - Every VECTOR operator of the model is compared with the operator computed in float64 with NumPy and ml-dtypes, on random rows from fixed seeds and the edge cases of CP41 and CP42, against the accuracy target of the interface specification (section 9.2.8) within its stated input range. FP8 and INT8 outputs are scored on the FP32 value ``q`` that each code encodes (section 9.2.2), taken from a second run of the same case in which the model writes ``q`` in place of the code (``gn_vec_run --values``) and computed directly for REQUANT, and each code must equal the encoding of that value. Rows outside the range are scored against the values that section 9.2.6 gives and reported as their own line. TOPK indices, the SOFTMAX_BLOCK maximum pair and NaN state words, and the 1.0 of a single softmax element or selected expert must match exactly. Chains of SOFTMAX_BLOCK steps over rows of 300 to 4,096 logits, at magnitudes up to 10^30, are rebuilt from the written outputs and states and compared with the softmax of the row. The compute time of one attention block, SOFTMAX_BLOCK on 8 rows of 256 FP32 scores, is checked against the 512-cycle window of section 12.2. EXP, RECIP and RSQRT are swept over their ranges against float64, with the special values of section 9.2.4 checked exactly and the worst FP32 ulp printed, and every swept input of all three functions must equal, to the bit, the check's own NumPy reading of the fixed-point steps of section 9.2.4. Every element of the SILU, GELU, DEQUANT and MUL cases must equal, to the bit, the check's own reading of EXPW, SIGMOIDW, the wide activations, the wide product and its one rounding at the output (sections 9.2.2, 9.2.4 and 9.2.5), on the values ``q`` for FP8 and INT8 outputs. Their float64 reference is the logistic form ``x sigma(t)`` of section 9.2.8, with the infinity of the real product for an infinite X2. MUL with ACT 1 and 2, SILU and GELU are drawn where the activation is subnormal or below the FP32 range times X2 up to the FP32 maximum (among them the pairs x = -131.75 and -13 with X2 = 0x7F7FFFFF), where the product is subnormal, at arguments near -128 and -256, near the FP32 maximum and with infinite X2, to FP32 and BF16. Products beyond the FP32 range are scored outside the range against infinity, and SILU at 0xC2CA469B must give -860 x 2^-149. RMSNORM is drawn on the row of section 9.2.6 with ``x_i = i x 2^-149`` and ``P[i] = 2^127``, whose every FP32 output must equal the check's own reading of the two wide products, and on rows of 63 subnormal ``x_i`` (half of them with at most 12 significant bits) after one normal ``x_0`` that sets ``g``, with ``P[i]`` from 2^100 to 2^127, to FP32 and BF16. RMSNORM, MUL with every ACT, DEQUANT with and without CHAN_EN, SILU, GELU and SOFTMAX are drawn with FP8 and INT8 output at OUT_SCALE from 2^100 to 1.75 x 2^127 where the result lies in the FP32 subnormal range or below it. ``POLY`` is evaluated for every segment and every ``t`` and must lie in the range that section 9.2.4 states. The fixed-to-FP32 converter is checked against exact rounding on 64-bit lane values around ±2^51 and the ends of the lane. The model's legality decision is checked on 21 illegal bodies and two legal edges, its cycle bound against a separate Python reading of section 12.2 on every legal case, and the committed special-function tables against their generator
+     - Every VECTOR operator of the model is compared with the operator computed in float64 with NumPy and ml-dtypes, on random rows from fixed seeds and the edge cases of CP41 and CP42, against the accuracy target of the interface specification (section 9.2.8) within its stated input range. FP8 and INT8 outputs are scored on the FP32 value ``q`` that each code encodes (section 9.2.2), taken from a second run of the same case in which the model writes ``q`` in place of the code (``gn_vec_run --values``) and computed directly for REQUANT, and each code must equal the encoding of that value. Rows outside the range are scored against the values that section 9.2.6 gives and reported as their own line. TOPK indices, the SOFTMAX_BLOCK maximum pair and NaN state words, and the 1.0 of a single softmax element or selected expert must match exactly. Chains of SOFTMAX_BLOCK steps over rows of 300 to 4,096 logits, at magnitudes up to 10^30, are rebuilt from the written outputs and states and compared with the softmax of the row. The compute time of one attention block, SOFTMAX_BLOCK on 8 rows of 256 FP32 scores, is checked against the 512-cycle window of section 12.2. EXP, RECIP and RSQRT are swept over their ranges against float64, with the special values of section 9.2.4 checked exactly and the worst FP32 ulp printed, and every swept input of all three functions must equal, to the bit, the check's own NumPy reading of the fixed-point steps of section 9.2.4. Every element of the SILU, GELU, DEQUANT and MUL cases must equal, to the bit, the check's own reading of EXPW, SIGMOIDW, the wide activations, the wide product and its one rounding at the output (sections 9.2.2, 9.2.4 and 9.2.5), on the values ``q`` for FP8 and INT8 outputs. Every ROTARY element must equal, in the same way, the check's ``dp``, whose two products are summed as Python integers and rounded once. ROTARY is drawn on the row of section 9.2.6 (element 16 stated as 0x48 at FP8 2^-126, 33 at INT8 2^-123 and +inf in FP32), on products in the FP32 subnormal range with rows that nearly cancel, to FP8 and INT8 at OUT_SCALE from 2^100 to 0x7F7FFFFF (the worked operands giving ``q`` = 0x347EFFFF), on ``q`` from 0.9 to 0.9999 of the FP32 overflow threshold at OUT_SCALE 1.0 down to 0.75, on products with a subnormal factor of 1 to 8 steps that nearly cancel against a product of normal factors (FP32, FP8 at 2^50 and INT8 at 2^51, the operands above stated as 0xA87FFFFE), and to FP32 and BF16 beyond and below the FP32 range, where results past the overflow threshold are scored outside the range against infinity. Their float64 reference is the logistic form ``x sigma(t)`` of section 9.2.8, with the infinity of the real product for an infinite X2. MUL with ACT 1 and 2, SILU and GELU are drawn where the activation is subnormal or below the FP32 range times X2 up to the FP32 maximum (among them the pairs x = -131.75 and -13 with X2 = 0x7F7FFFFF), where the product is subnormal, at arguments near -128 and -256, near the FP32 maximum and with infinite X2, to FP32 and BF16. Products beyond the FP32 range are scored outside the range against infinity, and SILU at 0xC2CA469B must give -860 x 2^-149. RMSNORM is drawn on the row of section 9.2.6 with ``x_i = i x 2^-149`` and ``P[i] = 2^127``, whose every FP32 output must equal the check's own reading of the two wide products, and on rows of 63 subnormal ``x_i`` (half of them with at most 12 significant bits) after one normal ``x_0`` that sets ``g``, with ``P[i]`` from 2^100 to 2^127, to FP32 and BF16. RMSNORM, MUL with every ACT, DEQUANT with and without CHAN_EN, SILU, GELU and SOFTMAX are drawn with FP8 and INT8 output at OUT_SCALE from 2^100 to 1.75 x 2^127 where the result lies in the FP32 subnormal range or below it. ``POLY`` is evaluated for every segment and every ``t`` and must lie in the range that section 9.2.4 states. The fixed-to-FP32 converter is checked against exact rounding on 64-bit lane values around ±2^51 and the ends of the lane. The model's legality decision is checked on 21 illegal bodies and two legal edges, its cycle bound against a separate Python reading of section 12.2 on every legal case, and the committed special-function tables against their generator
 
 4.1 Collective control tests
 ----------------------------
@@ -1712,7 +1712,15 @@ runs ADD, DEQUANT, REQUANT, MUL with every activation, SILU and GELU, so
 ``vector_edge_bf16_overflow`` and ``vector_reset_offsets`` of the second
 table, as do ``vector_rmsnorm_subnormal_products``, ``vector_wide_fp8_scale``
 and ``vector_add_beyond_fp32``, which check the wide results of section
-9.2.2. ``vector_backpressure``, ``vector_slverr_read`` and
+9.2.2. ``vector_rotary_beyond_fp32`` and ``vector_rotary_subnormal_products``
+expect the wide ROTARY result of section 9.2.5 and fail on this design,
+which forms ROTARY with two FP32 fused multiply-adds and rounds it to FP32
+before OUT_SCALE. For the same reason the Y bytes of ROTARY also differ
+from the model in ``decoder_layer``, ``vector_rotary`` and
+``vector_rotary_cancel``, in the last bits of FP32 results, in infinities
+where an FP32 product overflowed to NaN, and in the sign of zero codes.
+None of these is listed in ``dv/known_failures.txt``, because the design
+change that they check is made beside them. ``vector_backpressure``, ``vector_slverr_read`` and
 ``vector_slverr_write`` run the built operators and pass, and their cases
 with LAYERNORM, TOPK and SOFTMAX_BLOCK are listed. Every other test uses an operator that completes UNSUPPORTED or, for
 the KV entries, a Y_LAYOUT that the design rejects, fails and is listed in
@@ -1837,6 +1845,12 @@ drifts from the definitions fails there too.
    * - ``vector_add_beyond_fp32``
      - 150 / 60
      - ADD of terms near the FP32 maximum whose FP32 sum overflows, to FP8 E4M3 at OUT_SCALE 2^-121 and 0.5 and to INT8 at 2^-122 and -2^-123, with an exact zero sum among them. Every code equals the encoding of the float64 sum times OUT_SCALE, and at the small OUT_SCALE values most codes are not saturated
+   * - ``vector_rotary_beyond_fp32``
+     - 40 / 60
+     - ROTARY of the row of section 9.2.6 on PU 0 (HEAD_DIM 32, heads 0 and 1 of ``2.5e38 + j x 3e36`` in both halves, table row 0 of 0x3F3504F3, heads 2 and 3 of ordinary values) to FP8 E4M3 at OUT_SCALE 2^-126, INT8 at 2^-123 and FP32, one command each. Element 16 is 0x48, 33 and +inf, no upper element of heads 0 and 1 saturates, every FP32 result and every ``q`` of the model (from a second run that writes ``q``) is within 2 BF16 ulp of the float64 rotation with the infinity past the overflow threshold, every code is the encoding of its ``q``, every Y byte is checked against the model and every command against its bound
+   * - ``vector_rotary_subnormal_products``
+     - 150 / 60
+     - ROTARY of rows of two heads of 32 whose products lie in the FP32 subnormal range (subnormal and small normal inputs, a row that nearly cancels, and the worked operands ``a`` = 0x00000001, ``c_j`` = 0x3EFF0000, ``b`` = +0), to FP8 E4M3 and INT8 at OUT_SCALE 0x7F7FFFFF and at three OUT_SCALE values of 2^100 or more, each chosen so that a code of one row would change if ``y_w`` were rounded to FP32 before the scale, products with a subnormal factor of 1 to 8 steps that nearly cancel against a product of normal factors whose exponent is up to 24 lower (FP32, FP8 at 2^50 and INT8 at 2^51, with 0x7F000000 x 0x00000001 - 0x3A800001 x 0x397FFFFF stated as 0xA87FFFFE), and rows beyond the FP32 range and in its subnormal range to FP32 and BF16. The accuracy and encoding checks of ``vector_rotary_beyond_fp32``, ``q`` = 0x347EFFFF for the worked operands, every Y byte against the model and every command against its bound
    * - ``vector_rows_backpressure``
      - 150 / 60
      - Multi-unit SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, TOPK and ROTARY under one doorbell on masks of one and both PUs, under backpressure, with every stall kind seen

@@ -3549,6 +3549,7 @@ int main(int argc, char** argv) {
   add_vector_wide_norm_tests(list);
   add_vector_wide_softmax_tests(list);
   add_vector_wide_edge_tests(list);
+  add_vector_rotary_wide_tests(list);
   // the queue of gn_run_shards.sh takes one test per process
   if (list_only) {
     for (const Test& t : list)

@@ -263,3 +263,34 @@ static void add_vector_head_tests(std::vector<Test>& list) {
     return ok && c.failures == 0;
   }});
 }
+
+// The commands of the top-level tests vector_rotary_beyond_fp32 and
+// vector_rotary_subnormal_products, whose results lie beyond and below the
+// FP32 range, at read latency 40. Added last, so the stimulus of every
+// other case keeps its position.
+static void add_vector_rotary_wide_tests(std::vector<Test>& list) {
+  list.push_back({"vector_rotary_wide", [](Harness& h) {
+    std::vector<gn::RotaryCase> cases = gn::rotary_beyond_cases();
+    for (const gn::RotaryCase& rotary : gn::rotary_subnormal_cases()) cases.push_back(rotary);
+    Allocator alloc;
+    std::vector<Item> items;
+    int id = 1000;
+    for (const gn::RotaryCase& rotary : cases) {
+      const uint32_t rows = (uint32_t)rotary.x.size();
+      const uint32_t heads = (uint32_t)rotary.x[0].size() / rotary.head_dim;
+      Item it = rotary_item(alloc, h.hbm, id++, rows, rotary.head_dim, heads, 0, (int)rotary.out_fmt);
+      gn::VectorBody& b = it.vb;
+      b.out_scale = rotary.out_scale;
+      for (uint32_t r = 0; r < rows; r++)
+        std::memcpy(&h.hbm.mem[b.x_addr + (uint64_t)r * b.x_stride], rotary.x[r].data(), 4 * b.cols);
+      std::memcpy(&h.hbm.mem[b.p_addr], rotary.table.data(), 4 * rotary.table.size());
+      std::memcpy(&h.hbm.mem[b.aux_addr], rotary.positions.data(), 4 * rows);
+      items.push_back(it);
+    }
+    const int saved = h.hbm.latency;
+    h.hbm.latency = 40;
+    const bool ok = run_items(h, "vector_rotary_wide", items);
+    h.hbm.latency = saved;
+    return ok;
+  }});
+}
