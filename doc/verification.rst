@@ -386,6 +386,7 @@ failed, known failures) and of the mutants (killed of all rows).
 =========== ========== ========= ======== ========= ===============
 Commit      Date       Passed    Failed   Known     Mutants killed
 =========== ========== ========= ======== ========= ===============
+d43c098     2026-12-23 3,446,424 0        70        stopped
 51f7b7b     2026-12-23 355       0        64        CI run only
 b494288     2026-12-23 8,590,582 0        74        255 of 263
 f7f8a3f     2026-12-23 see below 2        70        not reached
@@ -395,6 +396,20 @@ c7e87a6     2026-12-23 see below 0        69        stopped
 SOFTMAX     2026-12-21 see below 0        see below see below
 ded628f     2026-12-21 stopped   none     none      none
 =========== ========== ========= ======== ========= ===============
+
+``make regress`` ran on d43c098, the landed head at the start of the
+session that made ROTARY a wide result, mended the activation unit's flush
+and registered the row engine's input format, with four job slots at low
+priority beside that session's builds. Lint, elaboration and all 25 test
+targets finished: every unit test, ``test-pu`` (207 cases, the regress-only
+ones among them), ``test-pu-layout`` (141 passed, ``vector_softmax_reset``
+listed), ``test-pu-known`` (its 6 listed cases), the ``GnCfgDual`` list (213
+passed, 63 listed), the ``GnCfgFull`` list (59 of 59), ``perf_dual`` and
+``make mutants-prove`` (2 rows), with no failure outside the list. These
+cover the regress-only cases that had not run on the wide-result RTL of
+51f7b7b, which d43c098 carries unchanged. The mutant rows had started three
+builds when the run was stopped to free the machine for the CI run of the
+changed RTL, so no row finished in this run.
 
 ``make regress`` ran whole on b494288, the landed head at the start of the
 session that made the wide vector results and the cancel rules, with six job

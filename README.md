@@ -219,7 +219,7 @@ Each figure names the make target that measured it.
 | IS GEMM across K tiles, M = 8, K = 4,096, on one PU of `GnCfgDual` | none (cycle-model bound 5,036) | 4,846 cycles, bit-exact | `make test-top` (test `is_k_tiles_k4096`, regress list) |
 | VECTOR RMSNORM of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 7,266) | 5,004 cycles, bit-exact | `make test-pu` (case `vector_rmsnorm_bound_8x4096_in0`) |
 | VECTOR RMSNORM of 16 rows of 16 FP32 values, one unit of short rows | none (cycle-model bound 588) | 529 cycles, bit-exact | `make test-pu` (case `vector_rmsnorm_bound_16x16_in0`) |
-| Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not measured on the RTL itself. The RTL is checked bit for bit against the reference model by the vector cases of `make test-pu` and `make test-top`, the wide results below and above the FP32 range among them. ROTARY with FP8 and INT8 output scaled up from the FP32 subnormal range misses the target (see Known Issues). The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.502 ulp with BF16 output and 0.132 ulp with FP32 output, over 2,062,430 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value ``q``. The model's EXP, RECIP and RSQRT equal a NumPy reading of their fixed-point definitions to the bit on 660,025 inputs each, and its SILU, GELU, DEQUANT, ADD and MUL on every element of their cases (61,493, 76,419, 72,448, 63,387 and 82,426 results) | `make test-vec-accuracy` |
+| Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not measured on the RTL itself. The RTL is checked bit for bit against the reference model by the vector cases of `make test-pu` and `make test-top`, the wide results below and above the FP32 range among them. A wide result that rounds onto a tie at an overflow threshold misses the target (see Known Issues), and no test draws such inputs. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.502 ulp with BF16 output and 0.132 ulp with FP32 output, over 2,039,146 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value ``q``. The model's EXP, RECIP and RSQRT equal a NumPy reading of their fixed-point definitions to the bit on 660,025 inputs each, and its SILU, GELU, ROTARY, DEQUANT, ADD and MUL on every element of their cases (61,493, 76,419, 62,784, 72,448, 63,387 and 82,426 results) | `make test-vec-accuracy` |
 | Line and branch coverage of the RTL, `GnCfgDual` top-level list (131 tests), after the listed exclusions | at least 90 % of lines and of branches, once every unit runs at the top level | 95.1 % of line points and 93.6 % of branch points of the elaborated RTL. Not claimed, because six VECTOR files are not yet instantiated at the top level and are not measured. 18 cover properties count nine cover points, one property (host DECERR) not hit | `make coverage` (summary reprinted by `make coverage-report`) |
 
 Where a package named in the requirements is not served, the nearest is
