@@ -372,9 +372,9 @@ The failing test cases and missed targets are listed in the table.
    * - ``vector_softmax_edges_seed164`` (test-pu-known), ``vector_softmax_reset`` (test-pu-layout)
      - ``vector_softmax_edges`` run with the stimulus of position 163 of the PU case list instead of its own (162), which it took while a new case stood ahead of it. Row 2 of the edge fill has every logit -inf, so it is fully masked, and the item has FP8 E4M3 output with a negative OUT_SCALE. The design writes 0x00 in every element of that row, as section 9.2.5 of the interface specification defines a fully masked row (+0 in OUT_FMT whatever OUT_SCALE). The reference model multiplies the +0 by OUT_SCALE and gives -0, code 0x80, so the model is at fault. The case is kept as a case of its own, and ``vector_softmax_edges`` keeps its own stimulus and passes. The regression run of this release found the same fault in ``vector_softmax_reset`` on the 8x8 layout configuration of the PU testbench, where its item 5 gives +0 in row 2 of the ``after3`` variant where the model gives 0x80, on the RTL before this release's changes (test plan, section 2.2). It passes at D = 32.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)
-     - A short ROTARY item takes longer than its bound, 449 cycles against 442 for three heads of 24 elements, 461 against 453 for eight heads of 16, and 3,027 against 2,926 for six one-row K and V cache entries. The table row address depends on the row's position, which is read from HBM with the other preloads, so the first unit waits for two read latencies, while the bound of the interface specification (section 12.2) charges one (``Lr + Tpre + Tld(0)``). At the testbench's read latency of 150 cycles, the 64 cycles of fetch and the 64 of completion that the PU testbench does not spend hide most of the second one, and longer items meet their bounds (855 cycles against 1,543 for 32 heads of 128). A column entry also takes 128 cycles at the output stage, one piece per byte, where the bound allows 80 (Microarchitecture, section 7.5.2). The bound was not changed. It would need a second ``Lr`` for ROTARY, or the positions would have to reach the PU with the command.
+     - A short ROTARY item takes longer than its bound, 451 cycles against 442 for three heads of 24 elements, 463 against 453 for eight heads of 16, and 3,039 against 2,926 for six one-row K and V cache entries. The table row address depends on the row's position, which is read from HBM with the other preloads, so the first unit waits for two read latencies, while the bound of the interface specification (section 12.2) charges one (``Lr + Tpre + Tld(0)``). At the testbench's read latency of 150 cycles, the 64 cycles of fetch and the 64 of completion that the PU testbench does not spend hide most of the second one, and longer items meet their bounds (857 cycles against 1,543 for 32 heads of 128). A column entry also takes 128 cycles at the output stage, one piece per byte, where the bound allows 80 (Microarchitecture, section 7.5.2). The bound was not changed. It would need a second ``Lr`` for ROTARY, or the positions would have to reach the PU with the command.
    * - ``vector_rotary_d6_7``, ``vector_rotary_d2_9`` (test-pu-known, test-pu-layout)
-     - Heads below 32 elements issue slower than the four cycles per 16 elements of the cycle model, 3,759 cycles against 1,943 for two rows of 400 heads of 6 and 590 against 443 for 40 heads of 2. A block holds the pairs of one head only, and each block takes at least two read cycles and two lane cycles (Microarchitecture, section 7.5.1). Blocks that hold several small heads were not built.
+     - Heads below 32 elements issue slower than the four cycles per 16 elements of the cycle model, 3,761 cycles against 1,943 for two rows of 400 heads of 6 and 592 against 443 for 40 heads of 2. A block holds the pairs of one head only, and each block takes at least two read cycles and two lane cycles (Microarchitecture, section 7.5.1). Blocks that hold several small heads were not built.
    * - ``vector_softmax_block``, ``vector_layernorm``, ``vector_topk``, ``vector_edge_inputs``, ``vector_backpressure_layernorm_topk_block``, ``vector_slverr_read_layernorm``, ``vector_slverr_write_layernorm``, ``vector_illegal``, ``vector_units_softmax``, ``vector_units_layernorm``, ``vector_units_softmax_block``, ``vector_units_topk``, ``vector_softmax_block_chain``, ``vector_topk_ranks``, ``vector_layernorm_mean``, ``vector_edge_masked_row``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_rows_backpressure``, ``vector_state_slverr_write`` (test-top)
      - Each test runs at least one operator that is not built (SOFTMAX_BLOCK, LAYERNORM or TOPK, section 1), so the record, the Y bytes and the reads differ. In the ``GnCfgDual`` run at seed 11 before SOFTMAX was built (``make test-top``), every record that differed from the model was the UNSUPPORTED record of such an operator. Since SOFTMAX runs on the row engine, ``vector_softmax``, ``vector_ordering``, ``vector_reduction_order`` and ``vector_engine_reset`` pass and left the list. In ``vector_edge_large_logits``, ``vector_edge_all_minus_inf``, ``vector_edge_logit_inf``, ``vector_edge_one_valid`` and ``vector_edge_scaled_overflow`` the SOFTMAX record matches the model and the first differing record is the UNSUPPORTED record of the TOPK or SOFTMAX_BLOCK command that follows it. ``vector_units_softmax`` runs in ``make regress`` only and was not run on this release. The RMSNORM, ROTARY and element-wise commands inside these tests cannot be checked apart from them, because the testbench prints only the first differing bytes. The checks of the model's results against the stated values of the interface specification and against float64, which these tests also make, pass.
    * - ``vector_rotary``, ``vector_units_rotary``, ``vector_rotary_cancel``, ``vector_kv_entry_column``, ``vector_kv_entry_pieces`` (test-top)

@@ -214,7 +214,7 @@ Each figure names the make target that measured it.
 | VECTOR ADD of 8 rows of 4,096 FP32 values on one PU, profile 2 | none | 4,460 cycles, bit-exact, 63.4 B per cycle read | `make test-top` (test `vector_add_profile2`) |
 | VECTOR SILU of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 8,610) | 6,111 cycles, bit-exact | `make test-pu` (case `vector_silu_8x4096_fp32`) |
 | VECTOR GELU of the same rows | none (cycle-model bound 14,754) | 7,017 cycles, bit-exact | `make test-pu` (case `vector_gelu_8x4096_fp32`) |
-| VECTOR ROTARY of one row of 32 heads of 128 BF16 values to FP8 on one PU, read latency 150 | none (cycle-model bound 1,543) | 855 cycles, bit-exact | `make test-pu` (case `vector_rotary_d128_1`) |
+| VECTOR ROTARY of one row of 32 heads of 128 BF16 values to FP8 on one PU, read latency 150 | none (cycle-model bound 1,543) | 857 cycles, bit-exact | `make test-pu` (case `vector_rotary_d128_1`) |
 | IS GEMM across 128 K tiles, M = 4, K = 16,384, N = 32, random INT8, on one PU, read latency 150 | none (cycle-model bound 17,510) | 13,160 cycles, bit-exact | `make test-pu` (case `ktile_k16384_int8`) |
 | IS GEMM across K tiles, M = 8, K = 4,096, on one PU of `GnCfgDual` | none (cycle-model bound 5,036) | 4,846 cycles, bit-exact | `make test-top` (test `is_k_tiles_k4096`, regress list) |
 | VECTOR RMSNORM of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 7,266) | 5,004 cycles, bit-exact | `make test-pu` (case `vector_rmsnorm_bound_8x4096_in0`) |
