@@ -386,6 +386,7 @@ failed, known failures) and of the mutants (killed of all rows).
 =========== ========== ========= ======== ========= ===============
 Commit      Date       Passed    Failed   Known     Mutants killed
 =========== ========== ========= ======== ========= ===============
+68cd029     2026-12-23 8,605,799 1        46        258 of 267
 d43c098     2026-12-23 3,446,424 0        70        stopped
 51f7b7b     2026-12-23 355       0        64        CI run only
 b494288     2026-12-23 8,590,582 0        74        255 of 263
@@ -396,6 +397,21 @@ c7e87a6     2026-12-23 see below 0        69        stopped
 SOFTMAX     2026-12-21 see below 0        see below see below
 ded628f     2026-12-21 stopped   none     none      none
 =========== ========== ========= ======== ========= ===============
+
+On 68cd029, the head of the changed RTL, the CI run of section 2.1 ran from
+a fresh clone with an empty home beside that session's last builds. Lint and
+elaboration passed, and every target of the CI set passed with its listed
+failures (``test-top`` 113 passed and 39 listed, ``test-pu`` 203, ``test-ctl``
+one listed, ``test-pu-known`` its 6), among them ``test-vec-dot2`` and the new
+ROTARY and activation cases. The mutant table ended with 258 killed, 2 proved,
+2 waived and the 4 listed survivors, and row M402 failed as "line gone",
+because the element-wise pass no longer names ROTARY in the line that it
+changes. The row's text was moved to the new line, which keeps its fault
+(no residual for ADD), and run alone afterwards it was killed by
+``vector_add_formats``. The run took
+2,604 s and 17,369 CPU s on a host shared with other builds, so it is no
+measure of the 8-core CI time or of the CPU budget. ``make regress`` did not
+run on this RTL.
 
 ``make regress`` ran on d43c098, the landed head at the start of the
 session that made ROTARY a wide result, mended the activation unit's flush
