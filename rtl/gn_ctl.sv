@@ -50,7 +50,7 @@ module gn_ctl
 
   localparam int unsigned OffsetBits = $clog2(Cfg.ring_bytes);
   localparam int unsigned RowBits = $clog2(Cfg.ring_bytes / (HostDataBits / 8));
-  localparam int unsigned PerfBits = PerfIndexBits;
+  localparam int unsigned PerfCounters = 2 + 8 * NumPu + PerfBlockCount;
   localparam int unsigned SemBits = $clog2(Cfg.num_sem);
   localparam int unsigned ErrBits = $clog2(Cfg.errlog_depth + 1);
   localparam int unsigned Causes = 5;
@@ -94,10 +94,9 @@ module gn_ctl
   logic                                err_pop;
   logic                                sem_write;
   logic        [    SemBits-1:0]       sem_idx;
+  logic        [           31:0]       sem_bits;
+  logic        [           31:0]       sem_keep;
   logic        [           31:0]       sem_value;
-  logic                                perf_read;
-  logic        [   PerfBits-1:0]       perf_idx;
-  logic                                perf_high;
 
   logic                                busy;
   logic                                err_halt;
@@ -112,7 +111,7 @@ module gn_ctl
   gn_err_rec_t                         err_oldest;
   logic        [           31:0]       ecc_corrected;
   logic        [Cfg.num_sem-1:0][31:0] sem;
-  logic        [           31:0]       perf_data;
+  logic        [PerfCounters-1:0][63:0] perf_count;
   gn_therm_state_t [NumPu-1:0]         therm_state_q;
   logic                                thermal_change;
 
@@ -162,10 +161,8 @@ module gn_ctl
       .err_pop_o       (err_pop),
       .sem_write_o     (sem_write),
       .sem_idx_o       (sem_idx),
-      .sem_value_o     (sem_value),
-      .perf_read_o     (perf_read),
-      .perf_idx_o      (perf_idx),
-      .perf_high_o     (perf_high),
+      .sem_value_o     (sem_bits),
+      .sem_keep_o      (sem_keep),
       .busy_i          (busy),
       .err_halt_i      (err_halt),
       .eng_active_i    (eng_active),
@@ -179,10 +176,13 @@ module gn_ctl
       .err_oldest_i    (err_oldest),
       .ecc_corrected_i (ecc_corrected),
       .sem_i           (sem),
-      .perf_data_i     (perf_data),
+      .perf_count_i    (perf_count),
       .therm_cfg_o     (therm_cfg_o),
       .therm_state_i   (therm_state_q)
   );
+
+  // bytes of a host semaphore write that PSTRB leaves out keep their value
+  assign sem_value = sem_bits | (sem[sem_idx] & sem_keep);
 
   // ==========================================================================
   // Ring memory
@@ -414,10 +414,7 @@ module gn_ctl
       .busy_i          (busy),
       .pu_i            (perf_i),
       .ring_corrected_i(ring_corrected),
-      .read_i          (perf_read),
-      .read_idx_i      (perf_idx),
-      .read_high_i     (perf_high),
-      .read_data_o     (perf_data),
+      .count_o         (perf_count),
       .ecc_corrected_o (ecc_corrected)
   );
 

@@ -9,9 +9,11 @@ module gn_perf
     parameter type     perf_t = gn_pu_perf_t,
 
     localparam int unsigned NumPu        = Cfg.num_pu,
-    localparam int unsigned IdxBits      = PerfIndexBits,
     localparam int unsigned RingLanes    = HostDataBits / 64,
-    localparam int unsigned RingLaneBits = $clog2(RingLanes + 1)
+    localparam int unsigned RingLaneBits = $clog2(RingLanes + 1),
+    // counter slots: base group, then 120 to 123, then 128 and up
+    localparam int unsigned BaseCount    = 2 + 4 * NumPu,
+    localparam int unsigned Counters     = BaseCount + PerfBlockCount + 4 * NumPu
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,33 +24,18 @@ module gn_perf
     input perf_t      [       NumPu-1:0] pu_i,
     input logic       [RingLaneBits-1:0] ring_corrected_i,
 
-    input  logic               read_i,
-    input  logic [IdxBits-1:0] read_idx_i,
-    input  logic               read_high_i,
-    output logic [       31:0] read_data_o,
-
-    output logic [31:0] ecc_corrected_o
+    output logic [Counters-1:0][63:0] count_o,
+    output logic [        31:0]       ecc_corrected_o
 );
 
   localparam int unsigned MacPerStep = Cfg.array_dim * Cfg.array_dim;
   localparam int unsigned EccStepBits = $clog2(RingLanes + 96 * NumPu + 1);
-  localparam int unsigned BaseCount = 2 + 4 * NumPu;
-  localparam int unsigned PuCount = 4 * NumPu;
-  localparam int unsigned Counters = BaseCount + PerfBlockCount + PuCount;
-
-  // counter slots: base group, then 120 to 123, then 128 and up
-  function automatic int unsigned slot_of(input logic [IdxBits-1:0] index);
-    if (32'(index) < BaseCount) return 32'(index);
-    if (32'(index) < PerfPuBase) return BaseCount + 32'(index) - PerfBlockBase;
-    return BaseCount + PerfBlockCount + 32'(index) - PerfPuBase;
-  endfunction
 
   logic       [   Counters-1:0][63:0] count_q;
   logic       [   Counters-1:0][63:0] step;
   perf_t      [      NumPu-1:0]       pu_q;
   logic                               retire_q;
   gn_status_e                         retire_status_q;
-  logic       [           31:0]       high_q;
   logic       [           31:0]       ecc_q;
   logic       [EccStepBits-1:0]       ecc_step;
   logic                               any_throttle;
@@ -114,24 +101,7 @@ module gn_perf
     end
   end
 
-  // ==========================================================================
-  // Register read with high-word latch
-  // ==========================================================================
-
-  // one latch for every counter, as the register map states
-  logic [$clog2(Counters)-1:0] read_slot;
-
-  assign read_slot = ($clog2(Counters))'(slot_of(read_idx_i));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      high_q <= '0;
-    end else if (read_i && !read_high_i) begin
-      high_q <= count_q[read_slot][63:32];
-    end
-  end
-
-  assign read_data_o = read_high_i ? high_q : count_q[read_slot][31:0];
+  assign count_o = count_q;
   assign ecc_corrected_o = ecc_q;
 
   // ==========================================================================
@@ -139,11 +109,6 @@ module gn_perf
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_index_mapped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> perf_mapped(
-      read_idx_i, NumPu
-  ));
-
   a_failed_at_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step[BaseCount] != '0 || step[BaseCount+1] != '0 |-> $past(

@@ -13,7 +13,9 @@ module gn_regs
     localparam int unsigned PerfBits = PerfIndexBits,
     localparam int unsigned SemBits  = $clog2(Cfg.num_sem),
     localparam int unsigned ErrBits  = $clog2(Cfg.errlog_depth + 1),
-    localparam int unsigned Causes   = 5
+    localparam int unsigned Causes   = 5,
+    localparam int unsigned PerfBase = 2 + 4 * NumPu,
+    localparam int unsigned PerfCounters = PerfBase + PerfBlockCount + 4 * NumPu
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -43,9 +45,7 @@ module gn_regs
     output logic                sem_write_o,
     output logic [ SemBits-1:0] sem_idx_o,
     output logic [        31:0] sem_value_o,
-    output logic                perf_read_o,
-    output logic [PerfBits-1:0] perf_idx_o,
-    output logic                perf_high_o,
+    output logic [        31:0] sem_keep_o,
     output gn_therm_cfg_t       therm_cfg_o,
 
     input logic                                busy_i,
@@ -61,7 +61,7 @@ module gn_regs
     input gn_err_rec_t                         err_oldest_i,
     input logic        [           31:0]       ecc_corrected_i,
     input logic        [Cfg.num_sem-1:0][31:0] sem_i,
-    input logic        [           31:0]       perf_data_i,
+    input logic        [PerfCounters-1:0][63:0] perf_count_i,
     input gn_therm_state_t [NumPu-1:0]         therm_state_i
 );
 
@@ -82,11 +82,20 @@ module gn_regs
     return result;
   endfunction
 
+  // counter slots of the performance unit: base group, then 120 to 123, then
+  // 128 and up
+  function automatic int unsigned perf_slot(input logic [PerfBits-1:0] index);
+    if (32'(index) < PerfBase) return 32'(index);
+    if (32'(index) < PerfPuBase) return PerfBase + 32'(index) - PerfBlockBase;
+    return PerfBase + PerfBlockCount + 32'(index) - PerfPuBase;
+  endfunction
+
   // ==========================================================================
   // Access phases
   // ==========================================================================
 
   logic                   setup;
+  logic                   setup_write;
   logic                   write;
   logic [ApbAddrBits-1:0] addr;
   logic [           31:0] wdata;
@@ -95,17 +104,22 @@ module gn_regs
   logic                   is_perf;
   logic                   is_code;
   logic [$clog2(NumPu)-1:0] code_pu;
+  logic [      SemBits-1:0] sem_number;
+  logic [     PerfBits-1:0] perf_number;
 
   assign setup   = apb_req_i.psel && !apb_req_i.penable;
+  assign setup_write = setup && apb_req_i.pwrite;
   assign write   = apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite;
   assign addr    = apb_req_i.paddr;
   assign wdata   = apb_req_i.pwdata;
   assign strb    = apb_req_i.pstrb;
   assign is_sem  = (addr >= RegSemBase) && (addr < SemEnd) && (addr[1:0] == 2'b00);
   assign is_perf = (addr >= RegPerfBase) && (addr < PerfEnd) && (addr[1:0] == 2'b00)
-                   && perf_mapped(PerfBits'((addr - RegPerfBase) >> 3), NumPu);
+                   && perf_mapped(perf_number, NumPu);
   assign is_code = (addr >= RegThermCode) && (addr < CodeEnd) && (addr[1:0] == 2'b00);
   assign code_pu = ($clog2(NumPu))'((addr - RegThermCode) >> 2);
+  assign sem_number = SemBits'((addr - RegSemBase) >> 2);
+  assign perf_number = PerfBits'((addr - RegPerfBase) >> 3);
 
   // ==========================================================================
   // Writable registers
@@ -189,8 +203,6 @@ module gn_regs
 
   assign enable_o = ctrl_q[CtrlEnable];
   assign halt_o = ctrl_q[CtrlHalt];
-  assign eng_reset_o = write && addr == RegCtrl && strb[0] && wdata[CtrlEngReset] && !eng_active_i;
-  assign clear_error_o = write && addr == RegCtrl && strb[0] && wdata[CtrlClearError];
   assign cmd_base_o = cmd_base_q;
   assign cmd_size_o = cmd_size_q;
   assign cmd_tail_o = cmd_tail_q;
@@ -217,16 +229,81 @@ module gn_regs
   assign unused_therm = ^{therm_warn_q[31:26], therm_warn_q[15:11], therm_throt_q[31:26],
                           therm_throt_q[15:11], therm_crit_q[31:26], therm_crit_q[15:11]};
 
-  assign irq_clear_o = write && addr == RegIrqStatus;
-  assign irq_clear_bits_o = Causes'(merge('0, wdata, strb));
-  assign err_pop_o = write && addr == RegErrPop;
-  assign sem_write_o = write && is_sem;
-  assign sem_idx_o = SemBits'((addr - RegSemBase) >> 2);
-  assign sem_value_o = merge(sem_i[sem_idx_o], wdata, strb);
+  // ==========================================================================
+  // Write strobes
+  // ==========================================================================
 
-  assign perf_read_o = setup && !apb_req_i.pwrite && is_perf;
-  assign perf_idx_o = PerfBits'((addr - RegPerfBase) >> 3);
-  assign perf_high_o = addr[2];
+  // The strobes are decoded in the setup phase and registered, so they are
+  // high in the access phase that the bus protocol places right after it.
+  // No request input then reaches an output of this unit.
+  logic                eng_reset_q;
+  logic                clear_error_q;
+  logic                irq_clear_q;
+  logic [  Causes-1:0] irq_clear_bits_q;
+  logic                err_pop_q;
+  logic                sem_write_q;
+  logic [ SemBits-1:0] sem_idx_q;
+  logic [        31:0] sem_value_q;
+  logic [        31:0] sem_keep_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_reset_q      <= 1'b0;
+      clear_error_q    <= 1'b0;
+      irq_clear_q      <= 1'b0;
+      irq_clear_bits_q <= '0;
+      err_pop_q        <= 1'b0;
+      sem_write_q      <= 1'b0;
+      sem_idx_q        <= '0;
+      sem_value_q      <= '0;
+      sem_keep_q       <= '0;
+    end else begin
+      eng_reset_q      <= setup_write && addr == RegCtrl && strb[0] && wdata[CtrlEngReset];
+      clear_error_q    <= setup_write && addr == RegCtrl && strb[0] && wdata[CtrlClearError];
+      irq_clear_q      <= setup_write && addr == RegIrqStatus;
+      irq_clear_bits_q <= Causes'(merge('0, wdata, strb));
+      err_pop_q        <= setup_write && addr == RegErrPop;
+      sem_write_q      <= setup_write && is_sem;
+      sem_idx_q        <= sem_number;
+      sem_value_q      <= merge('0, wdata, strb);
+      sem_keep_q       <= ~merge('0, '1, strb);
+    end
+  end
+
+  // The command processor starts an engine reset only from idle, which is
+  // the case in which CTRL.ENG_RESET reads 0.
+  assign eng_reset_o = eng_reset_q;
+  assign clear_error_o = clear_error_q;
+  assign irq_clear_o = irq_clear_q;
+  assign irq_clear_bits_o = irq_clear_bits_q;
+  assign err_pop_o = err_pop_q;
+
+  // The merge with the counter's value of the access phase is left to the
+  // parent, because the counter can change in the setup phase.
+  assign sem_write_o = sem_write_q;
+  assign sem_idx_o = sem_idx_q;
+  assign sem_value_o = sem_value_q;
+  assign sem_keep_o = sem_keep_q;
+
+  // ==========================================================================
+  // Counter read with high-word latch
+  // ==========================================================================
+
+  // one latch for every counter, as the register map states
+  logic                            perf_read;
+  logic [$clog2(PerfCounters)-1:0] perf_index;
+  logic [                    31:0] perf_high_q;
+
+  assign perf_read = setup && !apb_req_i.pwrite && is_perf;
+  assign perf_index = ($clog2(PerfCounters))'(perf_slot(perf_number));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_high_q <= '0;
+    end else if (perf_read && !addr[2]) begin
+      perf_high_q <= perf_count_i[perf_index][63:32];
+    end
+  end
 
   // ==========================================================================
   // Read data, sampled in the setup phase
@@ -295,9 +372,9 @@ module gn_regs
         if (is_code) begin
           rdata = {therm_state_i[code_pu].seen, 21'd0, therm_state_i[code_pu].code};
         end else if (is_sem) begin
-          rdata = sem_i[sem_idx_o];
+          rdata = sem_i[sem_number];
         end else if (is_perf) begin
-          rdata = perf_data_i;
+          rdata = addr[2] ? perf_high_q : perf_count_i[perf_index][31:0];
         end else begin
           mapped = 1'b0;
         end
@@ -344,7 +421,12 @@ module gn_regs
 
   a_perf_read_mapped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      perf_read_o |-> perf_mapped(perf_idx_o, NumPu));
+      perf_read |-> perf_mapped(perf_number, NumPu));
+
+  a_strobe_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eng_reset_q || clear_error_q || irq_clear_q || err_pop_q || sem_write_q |->
+      apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite);
 
   a_stable_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -250,6 +250,54 @@ module gn_ring
   end
 
   // ==========================================================================
+  // Fetch and completion requests
+  // ==========================================================================
+
+  // Both requests are registered on arrival, so that no ready or host
+  // response depends on them in the cycle they are raised. A completion
+  // stays requested until its merge, which is when CPL_READY rises, and the
+  // copy is dropped in that cycle.
+  logic                     cpl_valid_q;
+  logic [   OffsetBits-1:0] cpl_addr_q;
+  logic [CplRecBytes*8-1:0] cpl_data_q;
+  logic                     fetch_queued;
+  logic                     fetch_grant;
+  logic [      RowBits-1:0] fetch_row;
+  logic [              1:0] fetch_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_q <= 1'b0;
+    end else begin
+      cpl_valid_q <= cpl_valid_i && !cpl_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cpl_addr_q <= cpl_addr_i;
+    cpl_data_q <= cpl_data_i;
+  end
+
+  gn_fifo #(
+      .T    (logic [RowBits-1:0]),
+      .Depth(2)
+  ) u_fetch_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (fetch_valid_i),
+      .in_ready_o (fetch_ready_o),
+      .in_i       (fetch_row_i),
+      .out_valid_o(fetch_queued),
+      .out_ready_i(fetch_grant),
+      .out_o      (fetch_row),
+      .count_o    (fetch_count)
+  );
+
+  logic unused_fetch_count;
+  assign unused_fetch_count = ^fetch_count;
+
+  // ==========================================================================
   // Arbitration
   // ==========================================================================
 
@@ -257,7 +305,6 @@ module gn_ring
   // host read and write ports alternate when both wait.
   logic host_turn_q;
   logic cpl_grant;
-  logic fetch_grant;
   logic write_wants;
   logic write_slot;
   logic read_wants;
@@ -266,11 +313,11 @@ module gn_ring
       host_req_i.w_valid;
   assign read_wants = (read_state_q == PortData) && (read_err_q == AxiRespOkay) && rsp_room;
 
-  assign cpl_grant = !merge_now && cpl_valid_i && !(read_valid_q && read_op_q == OpCplMerge);
-  assign fetch_grant = !merge_now && !cpl_grant && fetch_valid_i;
-  assign write_slot = !merge_now && !cpl_grant && !fetch_valid_i && (!read_wants || host_turn_q);
+  assign cpl_grant = !merge_now && cpl_valid_q && !(read_valid_q && read_op_q == OpCplMerge);
+  assign fetch_grant = !merge_now && !cpl_grant && fetch_queued;
+  assign write_slot = !merge_now && !cpl_grant && !fetch_queued && (!read_wants || host_turn_q);
   assign write_grant = write_wants && write_slot;
-  assign read_grant = !merge_now && !cpl_grant && !fetch_valid_i && read_wants &&
+  assign read_grant = !merge_now && !cpl_grant && !fetch_queued && read_wants &&
       (!write_wants || !host_turn_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -280,8 +327,6 @@ module gn_ring
       host_turn_q <= read_grant;
     end
   end
-
-  assign fetch_ready_o = fetch_grant;
 
   // ==========================================================================
   // Issue
@@ -306,10 +351,10 @@ module gn_ring
       mem_wdata = merged;
     end else if (cpl_grant) begin
       mem_ce  = 1'b1;
-      mem_row = cpl_addr_i[OffsetBits-1:6];
+      mem_row = cpl_addr_q[OffsetBits-1:6];
     end else if (fetch_grant) begin
       mem_ce  = 1'b1;
-      mem_row = fetch_row_i;
+      mem_row = fetch_row;
     end else if (write_grant) begin
       mem_ce  = 1'b1;
       mem_we  = write_full;
@@ -342,8 +387,8 @@ module gn_ring
   always_ff @(posedge clk_i) begin
     read_row_q <= mem_row;
     if (cpl_grant) begin
-      read_mask_q  <= RowBytes'({CplRecBytes{1'b1}}) << cpl_addr_i[5:0];
-      read_wdata_q <= HostDataBits'(cpl_data_i) << (8 * cpl_addr_i[5:0]);
+      read_mask_q  <= RowBytes'({CplRecBytes{1'b1}}) << cpl_addr_q[5:0];
+      read_wdata_q <= HostDataBits'(cpl_data_q) << (8 * cpl_addr_q[5:0]);
     end else begin
       read_mask_q  <= write_mask;
       read_wdata_q <= host_req_i.w.data;
@@ -498,6 +543,14 @@ module gn_ring
 
   a_cpl_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_i |-> cpl_addr_i[4:0] == '0);
+
+  a_cpl_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cpl_valid_i && !cpl_ready_o |=> cpl_valid_i && $stable(
+      cpl_addr_i
+  ) && $stable(
+      cpl_data_i
+  ));
 `endif
 
 endmodule
