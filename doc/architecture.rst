@@ -1753,7 +1753,10 @@ Idle, and every router ends once both streams have passed their last flits.
 A collective is committed when the distributor pushes its work items into
 every PU queue in one cycle and, in the same cycle, drives ``cfg_valid_i``
 and each router's ``gn_link_cfg_t``. It commits only when every queue has a
-free slot and every router asserts ``ended_o``. The configuration holds the
+free slot and every router asserts ``ended_o``. It decides on the ready and
+``ended_o`` of the previous cycle, which it registers on arrival. A PU's ready
+comes from its queue count, so a ready that took no push is still high, and
+``ended_o`` falls only after a commit. The configuration holds the
 operation, the commit number (``commit``, the commit count modulo 8 including
 this commit, whose bit 0 is the epoch of the flits) and the three streams. A router takes its
 streams at the commit, not when its PU reaches the work item, so a Forward

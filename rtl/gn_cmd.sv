@@ -75,7 +75,6 @@ module gn_cmd
     input  logic          [         NumPu-1:0] pu_idle_i,
     output logic                               pu_clear_o,
 
-    output logic        retire_o,
     output gn_status_e  retire_status_o,
     output logic        retire_irq_o,
     output logic        error_o,
@@ -98,7 +97,6 @@ module gn_cmd
   logic                          err_halt_q;
   logic                          abort_rest_q;
   logic                          cancel_q;
-  logic          [         31:0] cancel_seq_q;
   logic                          error_q;
   gn_err_rec_t                   error_rec_q;
   logic                          log_wait_q;
@@ -276,12 +274,12 @@ module gn_cmd
         case (cmd.kind)
           KindWork: begin
             allocate = disp_ready_i;
-            dispatch_work = disp_ready_i;
+            dispatch_work = 1'b1;
             alloc_running = 1'b1;
           end
           KindColl: begin
             allocate = disp_ready_i;
-            dispatch_work = disp_ready_i;
+            dispatch_work = 1'b1;
           end
           KindBarrier: allocate = barrier_ok;
           KindSemAdd: begin
@@ -299,6 +297,8 @@ module gn_cmd
     end
   end
 
+  // The offer does not wait for the ready, which the distributor decodes
+  // from its hold register alone.
   assign cmd_ready = allocate;
   assign disp_valid_o = dispatch_work;
   assign disp_pus_o = cmd.pu_set;
@@ -326,6 +326,7 @@ module gn_cmd
 
   logic          head_done;
   gn_cmd_entry_t head_entry;
+  logic          retire;
   logic          retire_busy;
 
   assign head_entry = entries_q[head_id_q];
@@ -346,12 +347,14 @@ module gn_cmd
       .cpl_ready_i (cpl_ready_i),
       .cpl_addr_o  (cpl_addr_o),
       .cpl_data_o  (cpl_data_o),
-      .retire_o    (retire_o),
+      .retire_o    (retire),
       .cpl_tail_o  (cpl_tail_o),
       .full_o      (cpl_full_o),
       .busy_o      (retire_busy)
   );
 
+  // The completion pulse is the handshake of the record port, so gn_ctl forms
+  // it from cpl_valid_o and cpl_ready_i. These fields hold while the record waits.
   assign retire_irq_o = head_entry.irq;
   assign retire_status_o = head_entry.status;
 
@@ -480,7 +483,7 @@ module gn_cmd
         end
       end
 
-      if (retire_o) begin
+      if (retire) begin
         entries_q[head_id_q].valid <= 1'b0;
         head_id_q <= head_id_q + 1'b1;
       end
@@ -521,7 +524,7 @@ module gn_cmd
         seq_q <= seq_q + 32'd1;
       end
 
-      count_q <= count_q + (EntryBits + 1)'(allocate) - (EntryBits + 1)'(retire_o);
+      count_q <= count_q + (EntryBits + 1)'(allocate) - (EntryBits + 1)'(retire);
     end
   end
 
@@ -529,16 +532,26 @@ module gn_cmd
   // Error halt, cancel and error record
   // ==========================================================================
 
-  logic       log_new;
-  logic       log_push;
-  logic [7:0] log_pu;
-  logic       cancel_self;
-  logic       log_retire;
+  logic        log_new;
+  logic        log_push;
+  logic [ 7:0] log_pu;
+  logic        cancel_self;
+  logic        cancel_next;
+  logic [31:0] cancel_seq_next;
+  logic        log_retire;
 
-  assign log_retire = retire_o && (head_id_q == log_id_q);
+  assign log_retire = retire && (head_id_q == log_id_q);
 
   // a watchdog expiry also cancels the items of its own command
   assign cancel_self = entries_q[abort_id].wd_fired;
+
+  // A PU error leaves the other items of the failed command running, so
+  // its cancel starts at the next command. The watchdog also stops the
+  // items of the command that ran out of time, failed or not. The
+  // distributor registers the cancel on its way to the PUs.
+  assign cancel_next = abort_now || (eng_q == EngCancel);
+  assign cancel_seq_next = abort_now ? entries_q[abort_id].seq + 32'(!cancel_self) :
+      ((count_q != '0) ? entries_q[head_id_q].seq : seq_q);
 
   // The record waits for every item of its command, because its fields are
   // merged from every PU's report, and for a collective until it retires. A
@@ -554,7 +567,6 @@ module gn_cmd
       err_halt_q      <= 1'b0;
       abort_rest_q    <= 1'b0;
       cancel_q        <= 1'b0;
-      cancel_seq_q    <= '0;
       error_q         <= 1'b0;
       error_rec_q     <= '0;
       log_wait_q      <= 1'b0;
@@ -563,7 +575,7 @@ module gn_cmd
       signal_idx_q    <= '0;
       signal_amount_q <= '0;
     end else begin
-      cancel_q <= 1'b0;
+      cancel_q <= cancel_next;
       error_q  <= log_push;
       signal_q <= 1'b0;
 
@@ -574,22 +586,15 @@ module gn_cmd
         abort_rest_q <= 1'b0;
       end
 
-      // A PU error leaves the other items of the failed command running, so
-      // its cancel starts at the next command. The watchdog also stops the
-      // items of the command that ran out of time, failed or not.
+      // halt
       if (abort_now) begin
         if (!entries_q[abort_id].late) begin
           err_halt_q   <= 1'b1;
           abort_rest_q <= 1'b1;
         end
-        cancel_q     <= 1'b1;
-        cancel_seq_q <= entries_q[abort_id].seq + 32'(!cancel_self);
       end else if (illegal_now) begin
         err_halt_q   <= 1'b1;
         abort_rest_q <= 1'b1;
-      end else if (eng_q == EngCancel) begin
-        cancel_q     <= 1'b1;
-        cancel_seq_q <= (count_q != '0) ? entries_q[head_id_q].seq : seq_q;
       end
 
       // error record
@@ -608,7 +613,7 @@ module gn_cmd
         log_wait_q <= 1'b0;
       end
 
-      if (retire_o && head_entry.status == StatusOk && head_entry.signal_en) begin
+      if (retire && head_entry.status == StatusOk && head_entry.signal_en) begin
         signal_q        <= 1'b1;
         signal_idx_q    <= head_entry.signal_idx;
         signal_amount_q <= head_entry.signal_amount;
@@ -623,8 +628,8 @@ module gn_cmd
     end
   end
 
-  assign cancel_o = cancel_q;
-  assign cancel_seq_o = cancel_seq_q;
+  assign cancel_o = cancel_next;
+  assign cancel_seq_o = cancel_seq_next;
   assign error_o = error_q;
   assign error_rec_o = error_rec_q;
 
@@ -651,12 +656,12 @@ module gn_cmd
   // Status
   // ==========================================================================
 
-  assign busy_o = (count_q != '0);
-  assign err_halt_o = err_halt_q;
+  assign busy_o      = (count_q != '0);
+  assign err_halt_o  = err_halt_q;
   assign eng_reset_o = (eng_q != EngIdle);
-  assign idle_o      = (count_q == '0) && !fetch_busy && (cmd_head_o == cmd_tail_i) &&
-      (eng_q == EngIdle);
-  assign inflight_o = 8'(count_q);
+  // the ring is empty when CMD_TAIL meets the head, which gn_ctl compares
+  assign idle_o      = (count_q == '0) && !fetch_busy && (eng_q == EngIdle);
+  assign inflight_o  = 8'(count_q);
 
   // ==========================================================================
   // Assertions
@@ -671,7 +676,7 @@ module gn_cmd
 
   a_retire_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retire_o |-> head_entry.valid && head_entry.pending == '0);
+      retire |-> head_entry.valid && head_entry.pending == '0);
 
   a_event_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni || eng_q != EngIdle)

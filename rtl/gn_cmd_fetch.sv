@@ -99,7 +99,7 @@ module gn_cmd_fetch
   logic         [           1:0]       got_q;
   logic         [ SlotWords-1:0][63:0] slot_q;
   logic                                double_q;
-  logic         [   RowBits-1:0]       row0_q;
+  logic         [   RowBits-1:0]       row_q;
 
   logic         [OffsetBits-1:0]       slot_addr;
   logic         [           7:0]       head_next;
@@ -108,8 +108,10 @@ module gn_cmd_fetch
   assign head_next = (head_q + 8'd1 == cmd_size_i) ? 8'd0 : head_q + 8'd1;
   assign head_o = head_q;
 
+  // the slot's first row is taken as the fetch starts, so CMD_BASE reaches
+  // no output
   assign fetch_valid_o = (state_q == FetchRow0) || (state_q == FetchRow1);
-  assign fetch_row_o = (state_q == FetchRow0) ? slot_addr[OffsetBits-1:6] : row0_q + 1'b1;
+  assign fetch_row_o = row_q;
 
   // ==========================================================================
   // Decode
@@ -514,7 +516,7 @@ module gn_cmd_fetch
       head_q   <= '0;
       got_q    <= '0;
       double_q <= 1'b0;
-      row0_q   <= '0;
+      row_q    <= '0;
     end else begin
       if (head_load_i) begin
         head_q <= cmd_tail_i;
@@ -525,12 +527,13 @@ module gn_cmd_fetch
           double_q <= 1'b0;
           if (allow_i && head_q != cmd_tail_i && !head_load_i) begin
             state_q <= FetchRow0;
+            row_q   <= slot_addr[OffsetBits-1:6];
           end
         end
         FetchRow0: begin
           if (fetch_ready_i) begin
             state_q <= FetchRow1;
-            row0_q  <= fetch_row_o;
+            row_q   <= row_q + 1'b1;
             head_q  <= head_next;
           end
         end

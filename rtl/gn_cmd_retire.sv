@@ -32,14 +32,16 @@ module gn_cmd_retire
     output logic       busy_o
 );
 
-  logic                    busy_q;
-  logic        [      9:0] tail_q;
-  logic                    phase_q;
-  gn_cpl_rec_t             record_q;
-  logic        [      9:0] tail_next;
-  logic                    wrap;
-  logic                    full;
-  logic        [MaxPu-1:0] own_pus;
+  logic                         busy_q;
+  logic        [           9:0] tail_q;
+  logic                         phase_q;
+  gn_cpl_rec_t                  record_q;
+  logic        [OffsetBits-1:0] addr_q;
+  logic                         full_q;
+  logic        [           9:0] tail_next;
+  logic                         wrap;
+  logic                         full;
+  logic        [     MaxPu-1:0] own_pus;
 
   assign wrap      = (tail_q + 10'd1 == cpl_size_i);
   assign tail_next = wrap ? 10'd0 : tail_q + 10'd1;
@@ -72,6 +74,12 @@ module gn_cmd_retire
 
   always_ff @(posedge clk_i) begin
     if (!busy_q) begin
+      addr_q <= OffsetBits'({cpl_base_i[OffsetBits-1:5], 5'd0} + (OffsetBits'(tail_q) << 5));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!busy_q) begin
       record_q             <= '0;
       record_q.tag         <= head_i.tag;
       record_q.seq         <= head_i.seq;
@@ -94,13 +102,23 @@ module gn_cmd_retire
     end
   end
 
+  // The full flag goes to the interrupt one cycle late, and the address is
+  // taken with the record, so that no input of the unit reaches an output.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q <= 1'b0;
+    end else begin
+      full_q <= head_valid_i && !busy_q && full;
+    end
+  end
+
   assign cpl_valid_o = busy_q;
-  assign cpl_addr_o = OffsetBits'({cpl_base_i[OffsetBits-1:5], 5'd0} + (OffsetBits'(tail_q) << 5));
+  assign cpl_addr_o = addr_q;
   assign cpl_data_o = record_q;
 
   assign retire_o = busy_q && cpl_ready_i;
   assign cpl_tail_o = tail_q;
-  assign full_o = head_valid_i && !busy_q && full;
+  assign full_o = full_q;
   assign busy_o = busy_q;
 
   logic unused_fields;

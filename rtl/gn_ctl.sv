@@ -249,6 +249,7 @@ module gn_ctl
   logic                               error;
   gn_err_rec_t                        error_rec;
   logic                               cpl_full;
+  logic                               cmd_idle;
 
   gn_cmd #(
       .Cfg   (Cfg),
@@ -274,7 +275,7 @@ module gn_ctl
       .busy_o            (busy),
       .err_halt_o        (err_halt),
       .eng_reset_o       (eng_active),
-      .idle_o            (idle),
+      .idle_o            (cmd_idle),
       .inflight_o        (inflight),
       .cmd_head_o        (cmd_head),
       .cpl_tail_o        (cpl_tail),
@@ -307,7 +308,6 @@ module gn_ctl
       .dist_idle_i       (dist_idle),
       .pu_idle_i         (idle_i),
       .pu_clear_o        (pu_clear),
-      .retire_o          (retire),
       .retire_status_o   (retire_status),
       .retire_irq_o      (retire_irq),
       .error_o           (error),
@@ -355,6 +355,11 @@ module gn_ctl
       .evt_o           (evt),
       .idle_o          (dist_idle)
   );
+
+  // A command retires when the ring takes its record, and the block is idle
+  // once the ring holds no command either.
+  assign retire = cpl_valid && cpl_ready;
+  assign idle = cmd_idle && (cmd_head == cmd_tail[7:0]);
 
   assign cancel_seq_o = {NumPu{pu_cancel_seq}};
   assign clear_o = {NumPu{pu_clear}};

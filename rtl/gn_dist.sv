@@ -49,6 +49,17 @@ module gn_dist
 );
 
   // ==========================================================================
+  // Registered cancel, ready and router state
+  // ==========================================================================
+
+  // The command processor sends the cancel one cycle ahead, so that it is
+  // registered here and reaches the PUs and the drop in the same cycle.
+  logic                      cancel_q;
+  logic          [     31:0] cancel_seq_q;
+  logic          [NumPu-1:0] ready_q;
+  logic          [NumPu-1:0] ended_q;
+
+  // ==========================================================================
   // Held command and per-PU push
   // ==========================================================================
 
@@ -66,17 +77,19 @@ module gn_dist
   logic                      disp_coll;
 
   // Wrap-safe age test, because at most a few commands separate the two
-  assign seq_distance = signed'(work_q.seq - cancel_seq_i);
-  assign drop = held_q && cancel_i && (seq_distance >= 0);
+  assign seq_distance = signed'(work_q.seq - cancel_seq_q);
+  assign drop = held_q && cancel_q && (seq_distance >= 0);
 
   assign disp_coll = (disp_work_i.opcode == OpReduce) || (disp_work_i.opcode == OpBroadcast) ||
       (disp_work_i.opcode == OpShift) || (disp_work_i.opcode == OpGemm && disp_work_i.gemm.gather);
 
   // A collective goes to every queue in one cycle, and only once every router
   // has ended the previous one, so a drop before it leaves nothing behind.
-  // Its valid therefore follows the ready of every PU, which must come from
-  // the queue count alone.
-  assign commit = held_q && coll_q && planned_q && !drop && (&work_ready_i) && (&link_ended_i);
+  // The commit is decided on the ready and ended of the previous cycle. A
+  // PU's ready comes from its queue count, so it can fall only by a push of
+  // this distributor, and a ready that was high and took no push is high
+  // again now. A router's ended is low in the cycle after the commit.
+  assign commit = held_q && coll_q && planned_q && !drop && (&ready_q) && (&ended_q);
 
   // A cancelled command is never pushed in the cancel cycle, so every item a
   // PU must cancel is already in its queue when the cancel arrives.
@@ -86,6 +99,20 @@ module gn_dist
     else push = left_q & work_ready_i;
   end
   assign left_next = left_q & ~push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_q     <= 1'b0;
+      cancel_seq_q <= '0;
+      ready_q      <= '0;
+      ended_q      <= '0;
+    end else begin
+      cancel_q <= cancel_i;
+      if (cancel_i) cancel_seq_q <= cancel_seq_i;
+      ready_q <= work_ready_i & ~push;
+      ended_q <= commit ? '0 : link_ended_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,9 +225,9 @@ module gn_dist
 
   assign disp_ready_o = !held_q;
   assign work_valid_o = (held_q && !drop && (!coll_q || commit)) ? left_q : '0;
-  assign cancel_o = {NumPu{cancel_i}};
-  assign cancel_seq_o = cancel_seq_i;
-  assign idle_o = !held_q;
+  assign cancel_o = {NumPu{cancel_q}};
+  assign cancel_seq_o = cancel_seq_q;
+  assign idle_o = !held_q && !cancel_q;
 
   assign drop_valid_o = drop;
   assign drop_id_o = work_q.cmd_id;
@@ -210,33 +237,77 @@ module gn_dist
   // Event gathering per in-flight entry
   // ==========================================================================
 
-  gn_cmd_evt_t [Entries-1:0] gather;
+  // The error fields come from the lowest PU with a code other than link
+  // poison, or else from the lowest PU with link poison. Each field is an
+  // AND-OR of one-hot picks, so that no chain runs through the PUs.
+  logic        [            NumPu-1:0]                      error_pus;
+  logic        [            NumPu-1:0]                      poison_pus;
+  logic        [            NumPu-1:0]                      unsupported_pus;
+  logic        [            NumPu-1:0]                      cancelled_pus;
+  logic        [          Entries-1:0][          NumPu-1:0] match;
+  logic        [          Entries-1:0][          NumPu-1:0] pick;
+  logic        [          Entries-1:0][          NumPu-1:0] first;
+  logic        [  $bits(gn_err_e)-1:0][          NumPu-1:0] code_bits;
+  logic        [$bits(gn_laddr_t)-1:0][          NumPu-1:0] addr_bits;
+  logic        [                  7:0][          NumPu-1:0] pu_bits;
+  logic        [          Entries-1:0][$bits(gn_err_e)-1:0] code_pick;
+  gn_laddr_t   [          Entries-1:0]                      addr_pick;
+  logic        [          Entries-1:0][                7:0] pu_pick;
+  gn_cmd_evt_t [          Entries-1:0]                      gather;
+
+  function automatic logic [NumPu-1:0] lowest_one(input logic [NumPu-1:0] bits);
+    logic [NumPu-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < NumPu; span *= 2) begin
+      below |= below << span;
+    end
+    return bits & ~below;
+  endfunction
+
+  always_comb begin
+    for (int pu = 0; pu < NumPu; pu++) begin
+      error_pus[pu]       = evt_valid_i[pu] && evt_i[pu].error;
+      poison_pus[pu]      = evt_i[pu].err_code == ErrLinkPoison;
+      unsupported_pus[pu] = evt_valid_i[pu] && evt_i[pu].unsupported;
+      cancelled_pus[pu]   = evt_valid_i[pu] && evt_i[pu].cancelled;
+      for (int bit_index = 0; bit_index < $bits(gn_err_e); bit_index++) begin
+        code_bits[bit_index][pu] = evt_i[pu].err_code[bit_index];
+      end
+      for (int bit_index = 0; bit_index < $bits(gn_laddr_t); bit_index++) begin
+        addr_bits[bit_index][pu] = evt_i[pu].err_addr[bit_index];
+      end
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        pu_bits[bit_index][pu] = 1'((pu >> bit_index) & 1);
+      end
+    end
+  end
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
-      gather[entry] = '0;
-      gather[entry].err_pu = PuNone;
-      for (int pu = NumPu - 1; pu >= 0; pu--) begin
-        if (evt_valid_i[pu] && evt_i[pu].cmd_id == EntryBits'(entry)) begin
-          gather[entry].hits[pu] = 1'b1;
-          if (evt_i[pu].unsupported) begin
-            gather[entry].unsupported = 1'b1;
-          end
-          if (evt_i[pu].cancelled) begin
-            gather[entry].cancelled = 1'b1;
-          end
-          gather[entry].errors[pu]  = evt_i[pu].error;
-          gather[entry].poisons[pu] = evt_i[pu].error && evt_i[pu].err_code == ErrLinkPoison;
-          // the lowest PU wins, except that link poison yields to any other code
-          if (evt_i[pu].error && (evt_i[pu].err_code != ErrLinkPoison ||
-                                  gather[entry].err_code == ErrLinkPoison ||
-                                  gather[entry].err_pu == PuNone)) begin
-            gather[entry].err_code = evt_i[pu].err_code;
-            gather[entry].err_pu   = 8'(pu);
-            gather[entry].err_addr = evt_i[pu].err_addr;
-          end
-        end
+      for (int pu = 0; pu < NumPu; pu++) begin
+        match[entry][pu] = evt_valid_i[pu] && evt_i[pu].cmd_id == EntryBits'(entry);
       end
+      gather[entry] = '0;
+      gather[entry].hits[NumPu-1:0] = match[entry];
+      gather[entry].errors[NumPu-1:0] = match[entry] & error_pus;
+      gather[entry].poisons[NumPu-1:0] = match[entry] & error_pus & poison_pus;
+      gather[entry].unsupported = (match[entry] & unsupported_pus) != '0;
+      gather[entry].cancelled = (match[entry] & cancelled_pus) != '0;
+      pick[entry] = ((match[entry] & error_pus & ~poison_pus) != '0) ?
+          (match[entry] & error_pus & ~poison_pus) : (match[entry] & error_pus & poison_pus);
+      first[entry] = lowest_one(pick[entry]);
+      for (int bit_index = 0; bit_index < $bits(gn_err_e); bit_index++) begin
+        code_pick[entry][bit_index] = (first[entry] & code_bits[bit_index]) != '0;
+      end
+      for (int bit_index = 0; bit_index < $bits(gn_laddr_t); bit_index++) begin
+        addr_pick[entry][bit_index] = (first[entry] & addr_bits[bit_index]) != '0;
+      end
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        pu_pick[entry][bit_index] = (first[entry] & pu_bits[bit_index]) != '0;
+      end
+      gather[entry].err_code = gn_err_e'(code_pick[entry]);
+      gather[entry].err_addr = addr_pick[entry];
+      gather[entry].err_pu   = (pick[entry] == '0) ? PuNone : pu_pick[entry];
     end
   end
 
@@ -281,6 +352,9 @@ module gn_dist
 
   a_commit_ended :
   assert property (@(posedge clk_i) disable iff (!rst_ni) link_cfg_valid_o |-> &link_ended_i);
+
+  a_commit_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> &work_ready_i);
 
   a_pu_set_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -287,6 +287,7 @@ struct PuModel {
   int cancel_drain = 3;
   bool unsigned_cancel = false;  // compares sequence numbers without wrap
   bool ready = true;
+  bool taken = false;  // an item was pushed in the last cycle
   std::map<uint32_t, Fault> faults;  // by seq
   std::map<uint32_t, bool> hangs;    // by seq
   std::map<uint32_t, bool> unsupported;
@@ -368,7 +369,12 @@ struct Tb {
     uint32_t busy = 0;
     for (unsigned p = 0; p < kPus; ++p) {
       PuModel& model = pu[p];
-      model.ready = model.queue.size() < 4 && (rng() % 100) < model.ready_percent;
+      // A PU's ready comes from its queue count, so once raised it stays high
+      // until an item is pushed. The model withholds it at random before that.
+      const bool drawn = (rng() % 100) < model.ready_percent;
+      const bool kept = model.ready && !model.taken && model.ready_percent != 0;
+      model.ready = model.queue.size() < 4 && (kept || drawn);
+      model.taken = false;
       if (model.ready) ready |= 1u << p;
       if (model.queue.empty() && !model.event_valid) idle |= 1u << p;
       if (!model.queue.empty()) busy |= 1u << p;
@@ -474,6 +480,7 @@ struct Tb {
         const int span = pu[p].latency_max - pu[p].latency_min + 1;
         item.remaining = pu[p].latency_min + int(rng() % span);
         pu[p].queue.push_back(item);
+        pu[p].taken = true;
         pushed.push_back({p, item.seq, item.id, item.n, cycle});
         pushed.back().opcode = reinterpret_cast<uint8_t*>(&top->work_opcode_o)[p];
         if (pushed.back().opcode == kVector) pushed.back().vec = vec_at(top->work_vec_o, p);
