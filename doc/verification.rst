@@ -821,7 +821,9 @@ in one row. The 2x2 mesh is a testbench configuration, whose chain 0-1-3-2
 follows the construction of the 4x4 chain. The PU stand-in raises its active
 signal a few cycles after a collective item reaches the head of its queue,
 finishes a forward-only item once its router has ended the item's commit
-number, and can hang, fail or report link poison. The router stand-in drops
+number, and can hang, fail or report link poison. Its ready can be withheld
+at random, but once raised it stays high until an item is pushed, as the
+ready decoded from a queue count does. The router stand-in drops
 ``ended_o`` in the cycle after the commit and raises it once every PU has
 reached its item and a random delay has passed, and a test can hold it. The
 expected streams are computed in the test by walking each path of the stream
