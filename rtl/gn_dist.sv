@@ -258,7 +258,7 @@ module gn_dist
   function automatic logic [NumPu-1:0] lowest_one(input logic [NumPu-1:0] bits);
     logic [NumPu-1:0] below;
     below = bits << 1;
-    for (int span = 1; span < NumPu; span *= 2) begin
+    for (int unsigned span = 1; span < NumPu; span *= 2) begin
       below |= below << span;
     end
     return bits & ~below;
@@ -277,7 +277,7 @@ module gn_dist
         addr_bits[bit_index][pu] = evt_i[pu].err_addr[bit_index];
       end
       for (int bit_index = 0; bit_index < 8; bit_index++) begin
-        pu_bits[bit_index][pu] = 1'((pu >> bit_index) & 1);
+        pu_bits[bit_index][pu] = 1'(unsigned'(pu) >> bit_index);
       end
     end
   end
