@@ -476,6 +476,17 @@ returns three cycles after the grant. Because the macros have no write mask, a
 write of part of a bank's word is a read-modify-write that holds its bank for
 two cycles.
 
+Each port has a request entry of one request. ``req_ready_o`` is high while
+the entry is empty, and for a priority port also only while no bank writes
+back a read-modify-write, so it comes from flops and never from the request
+of the same cycle. A request that is taken is granted in that cycle when its
+banks are free, and otherwise it waits in the entry, which holds the port
+until the grant. A round-robin port is therefore taken at once, and its read
+data can return later than three cycles after the handshake. A priority
+request that is taken is granted in the same cycle unless an earlier
+priority port asks for its banks, so its read data returns three cycles after
+the handshake.
+
 Each buffer serves a fixed list of client ports. The first ports of the list
 are priority ports, which carry the streams that cannot stall, and the others
 are round-robin ports. The clients of this release are listed in the table
@@ -497,26 +508,35 @@ Accumulator        12       Epilogue read of the residual                    rou
 
 Arbitration runs once per cycle in three steps.
 
-1. Priority ports are taken in port order. A waiting priority port claims its
-   banks, so no later port can take them.
+1. Priority ports are taken in port order. A priority port that asks claims
+   its banks, also while it is held back, so no later port can take them.
 2. Each bank with a queued scrub (below) gives its next cycle to the scrub if
-   the bank is still free.
-3. Round-robin ports are taken in turn, starting at the head. The head claims
-   its banks even when it is not granted, and it moves to the next port once
-   it is idle or granted.
+   the bank is still free. A queued scrub claims its bank in either case.
+3. Round-robin requests are taken in port order. A request waiting in its
+   entry is older than one at a port, and requests taken in the same cycle
+   rank in port order. The oldest request claims its banks even when it is
+   not granted, and every request claims its banks from younger requests of
+   its own row, so no request overtakes an older one of its row in a shared
+   bank.
 
-A round-robin port is therefore granted after at most ``2 Nrr - 1`` cycles
-of waiting, where ``Nrr`` is the number of round-robin ports. Cycles in which
-a priority port or a scrub holds or claims a bank that the head asks for are
-not counted. Every port ahead of it is head for at most two counted cycles,
-one while the write-back of an earlier read-modify-write blocks it and one in
-which it is granted, and the port itself waits at most one counted cycle as
-head. A priority port waits at most one cycle when no earlier priority port
-asks for its banks. The bound is carried by the assertions
-``a_round_robin_wait`` and ``a_priority_wait`` of ``gn_bankbuf``.
+No read-modify-write or scrub is granted in a cycle that has a write-back
+and a priority request, so the next cycle has no write-back. A priority port
+therefore waits at most one cycle in a row when no earlier priority port asks
+for its banks.
+
+A round-robin request is granted after at most ``2 Nrr - 1`` cycles of
+waiting, where ``Nrr`` is the number of round-robin ports. Cycles in which a
+priority port or a scrub holds or claims a bank that the request or an older
+one asks for are not counted, and neither are cycles in which
+read-modify-writes are held back for a priority port. At most ``Nrr - 1``
+older requests are oldest before it, each for at most two counted cycles,
+one while a write-back blocks it and one in which it is granted, and the
+request itself waits at most one counted cycle as the oldest.
+The bounds are carried by the assertions ``a_round_robin_wait``,
+``a_priority_same_cycle`` and ``a_priority_wait`` of ``gn_bankbuf``.
 
 Priority ports keep their rate, less one cycle after a read-modify-write of
-another client in their banks. A round-robin port is guaranteed one grant in
+another client in any bank. A round-robin port is guaranteed one grant in
 every ``2 Nrr`` counted cycles and reaches its full rate when no other port
 shares its banks. The bounds of this release are given in the table below.
 An OS drain holds every bank for at most 32 consecutive cycles once per tile,
@@ -574,8 +594,8 @@ are described in the first rule below.
   that queued the scrub has counted the lanes.
 
 Each bank queues up to four scrubs, oldest first. A queued scrub takes its
-bank at the first cycle that no priority port holds or claims, and round-robin
-ports wait behind it. Only round-robin reads queue scrubs, and one is queued
+bank at the first cycle that no priority port holds or claims and no
+read-modify-write is held back, and round-robin ports wait behind it. Only round-robin reads queue scrubs, and one is queued
 two cycles after its read is granted, so when the first scrub of an empty
 queue is queued at most two more round-robin reads of the bank are in
 flight, and no round-robin read is granted until the queue is empty again. A
@@ -717,8 +737,8 @@ sum of four 64-bit lanes per word. At ``S_K = 1`` a block lasts four
 cycles. The read is granted one cycle after the block's first column and
 returns three cycles later, and the block is written about six cycles after
 its first column, two cycles before the block buffer takes the block after
-next. A read and a write that each slip by one cycle behind another client's
-read-modify-write therefore still fit, and the assertion
+next. A read and a write that each slip by one cycle behind the write-back of
+another client's read-modify-write therefore still fit, and the assertion
 ``a_is_block_free`` of ``gn_seq_collect`` checks that no result overwrites a
 block that has not been written. A pass reads the lanes that the previous
 pass of the same tile wrote, at least 3D cycles earlier, so those writes have

@@ -44,30 +44,139 @@ module gn_bankbuf
   localparam int unsigned CheckBits = 8;
   localparam int unsigned WordCheckBits = LanesPerBank * CheckBits;
   localparam int unsigned RoundRobin = NumPorts - PriorityPorts;
-  localparam int unsigned HeadBits = (RoundRobin > 1) ? $clog2(RoundRobin) : 1;
+  localparam int unsigned AgeRows = (RoundRobin > 0) ? RoundRobin : 1;
   localparam int unsigned ScrubSlots = 4;
   localparam int unsigned ScrubBound = 3;
   localparam int unsigned ScrubPtrBits = $clog2(ScrubSlots);
   localparam logic [LanesPerBank-1:0] WholeWord = '1;
 
   // ==========================================================================
+  // Request entries
+  // ==========================================================================
+
+  // A request is taken whenever the entry of its port is empty, which keeps
+  // req_ready_o off the request of the same cycle. It is granted in the cycle
+  // it is taken if its banks are free, and otherwise waits in the entry.
+  logic [NumPorts-1:0]                entry_valid_q;
+  logic [NumPorts-1:0]                entry_write_q;
+  logic [NumPorts-1:0][RowIdBits-1:0] entry_row_q;
+  logic [NumPorts-1:0][    Banks-1:0] entry_banks_q;
+  logic [NumPorts-1:0][    Lanes-1:0] entry_lanes_q;
+  logic [NumPorts-1:0][  RowBits-1:0] entry_wdata_q;
+
+  // requests in arbitration, from the entry or else from the port
+  logic [NumPorts-1:0]                arb_valid;
+  logic [NumPorts-1:0]                arb_write;
+  logic [NumPorts-1:0]                arb_rmw;
+  logic [NumPorts-1:0][RowIdBits-1:0] arb_row;
+  logic [NumPorts-1:0][    Banks-1:0] arb_banks;
+  logic [NumPorts-1:0][    Lanes-1:0] arb_lanes;
+  logic [NumPorts-1:0][  RowBits-1:0] arb_wdata;
+
+  logic [   Banks-1:0]                s1_valid_q;
+  logic [   Banks-1:0]                s1_rmw_q;
+  logic [   Banks-1:0]                busy;
+  logic                               write_back;
+
+  assign busy       = s1_valid_q & s1_rmw_q;
+  assign write_back = busy != '0;
+
+  // A priority port is held back while any bank writes back a
+  // read-modify-write, so a priority request that is taken is granted in
+  // the same cycle unless an earlier priority port asks for its banks.
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      req_ready_o[port] = !entry_valid_q[port] && (port >= int'(PriorityPorts) || !write_back);
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      arb_valid[port] = entry_valid_q[port] || (req_valid_i[port] && req_ready_o[port]);
+      if (entry_valid_q[port]) begin
+        arb_write[port] = entry_write_q[port];
+        arb_row[port]   = entry_row_q[port];
+        arb_banks[port] = entry_banks_q[port];
+        arb_lanes[port] = entry_lanes_q[port];
+        arb_wdata[port] = entry_wdata_q[port];
+      end else begin
+        arb_write[port] = req_write_i[port];
+        arb_row[port]   = req_row_i[port];
+        arb_banks[port] = req_banks_i[port];
+        arb_lanes[port] = req_lanes_i[port];
+        arb_wdata[port] = req_wdata_i[port];
+      end
+      arb_rmw[port] = 1'b0;
+      for (int bank = 0; bank < Banks; bank++) begin
+        logic [LanesPerBank-1:0] word_lanes;
+        word_lanes = arb_lanes[port][bank*LanesPerBank+:LanesPerBank];
+        if (arb_banks[port][bank] && word_lanes != WholeWord) begin
+          arb_rmw[port] = arb_write[port];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Grant
   // ==========================================================================
 
-  // Priority ports go first in port order. A queued scrub then takes its bank
-  // if that is still free, and the other ports follow in round-robin order
-  // from the head. A priority port and the head claim their banks even when
-  // they are not granted, so no later port can keep them waiting.
-  logic [   Banks-1:0] s1_valid_q;
-  logic [   Banks-1:0] s1_rmw_q;
-  logic [   Banks-1:0] busy;
-  logic [   Banks-1:0] scrub_waiting;
-  logic [   Banks-1:0] scrub_grant;
-  logic [NumPorts-1:0] grant;
-  logic [HeadBits-1:0] head_q;
-  logic                head_valid;
+  // Priority ports go first in port order, and a priority port claims its
+  // banks whenever it asks. A queued scrub then takes its bank if that is
+  // still free. Round-robin requests follow in port order. The oldest of them
+  // claims its banks from every other, and each claims its banks from younger
+  // ones of its own row, so no request overtakes an older one of its row. A
+  // request waiting in its entry is older than one at a port, and requests
+  // taken in the same cycle rank in port order. No read-modify-write is granted in a cycle that has a
+  // write-back and a priority request, so the next cycle has no write-back.
+  logic [   Banks-1:0]              scrub_waiting;
+  logic [   Banks-1:0]              scrub_grant;
+  logic [NumPorts-1:0]              grant;
+  logic                             hold_rmw;
+  logic [ AgeRows-1:0][AgeRows-1:0] older;
+  logic [ AgeRows-1:0][AgeRows-1:0] age_q;
+  logic [ AgeRows-1:0]              oldest;
 
-  assign busy = s1_valid_q & s1_rmw_q;
+  always_comb begin
+    hold_rmw = 1'b0;
+    for (int port = 0; port < int'(PriorityPorts); port++) begin
+      if ((req_valid_i[port] || entry_valid_q[port]) && write_back) begin
+        hold_rmw = 1'b1;
+      end
+    end
+  end
+
+  // older[first][second]: the request of round-robin port first ranks ahead
+  always_comb begin
+    older  = '0;
+    oldest = '0;
+    for (int first = 0; first < int'(RoundRobin); first++) begin
+      for (int second = 0; second < int'(RoundRobin); second++) begin
+        logic first_held;
+        logic second_held;
+        first_held  = entry_valid_q[int'(PriorityPorts)+first];
+        second_held = entry_valid_q[int'(PriorityPorts)+second];
+        if (first == second) begin
+          older[first][second] = 1'b0;
+        end else if (first_held && second_held) begin
+          older[first][second] = age_q[first][second];
+        end else if (first_held || second_held) begin
+          older[first][second] = first_held;
+        end else begin
+          older[first][second] = first < second;
+        end
+      end
+    end
+
+    for (int index = 0; index < int'(RoundRobin); index++) begin
+      oldest[index] = 1'b1;
+      for (int other = 0; other < int'(RoundRobin); other++) begin
+        if (older[other][index] && arb_valid[int'(PriorityPorts)+other]) begin
+          oldest[index] = 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     logic [Banks-1:0] taken;
@@ -75,52 +184,58 @@ module gn_bankbuf
     grant = '0;
 
     for (int port = 0; port < int'(PriorityPorts); port++) begin
-      if (req_valid_i[port]) begin
-        grant[port] = (req_banks_i[port] & taken) == '0;
+      if (arb_valid[port]) begin
+        grant[port] = (arb_banks[port] & taken) == '0 && !(hold_rmw && arb_rmw[port]);
+        taken |= arb_banks[port];
+      end else if (req_valid_i[port]) begin
         taken |= req_banks_i[port];
       end
     end
 
-    scrub_grant = scrub_waiting & ~taken;
-    taken |= scrub_grant;
+    scrub_grant = hold_rmw ? '0 : scrub_waiting & ~taken;
+    taken |= scrub_waiting;
 
-    for (int pass = 0; pass < 2; pass++) begin
-      for (int index = 0; index < int'(RoundRobin); index++) begin
-        int   port;
-        logic turn;
-        port = int'(PriorityPorts) + index;
-        turn = (pass == 0) ? (index >= int'(head_q)) : (index < int'(head_q));
-        if (turn && req_valid_i[port]) begin
-          if ((req_banks_i[port] & taken) == '0) begin
-            grant[port] = 1'b1;
-            taken |= req_banks_i[port];
-          end else if (index == int'(head_q)) begin
-            taken |= req_banks_i[port];
-          end
+    for (int index = 0; index < int'(RoundRobin); index++) begin
+      logic [Banks-1:0] claimed;
+      int               port;
+      port    = int'(PriorityPorts) + index;
+      claimed = taken;
+      for (int other = 0; other < int'(RoundRobin); other++) begin
+        int other_port;
+        other_port = int'(PriorityPorts) + other;
+        if (older[other][index] && arb_valid[other_port]
+            && (oldest[other] || arb_row[other_port] == arb_row[port])) begin
+          claimed |= arb_banks[other_port];
         end
+      end
+      grant[port] = arb_valid[port] && (arb_banks[port] & claimed) == '0
+                    && !(hold_rmw && arb_rmw[port]);
+      if (grant[port]) begin
+        taken |= arb_banks[port];
       end
     end
   end
 
-  assign req_ready_o = grant;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+      age_q         <= '0;
+    end else begin
+      entry_valid_q <= arb_valid & ~grant;
+      age_q         <= older;
+    end
+  end
 
-  // the head moves on once it is idle or granted
-  if (RoundRobin > 0) begin : gen_head
-    logic head_done;
-
-    assign head_valid = req_valid_i[PriorityPorts+32'(head_q)];
-    assign head_done  = !head_valid || grant[PriorityPorts+32'(head_q)];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        head_q <= '0;
-      end else if (head_done) begin
-        head_q <= (32'(head_q) == RoundRobin - 1) ? '0 : head_q + 1'b1;
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      if (!entry_valid_q[port]) begin
+        entry_write_q[port] <= req_write_i[port];
+        entry_row_q[port]   <= req_row_i[port];
+        entry_banks_q[port] <= req_banks_i[port];
+        entry_lanes_q[port] <= req_lanes_i[port];
+        entry_wdata_q[port] <= req_wdata_i[port];
       end
     end
-  end else begin : gen_no_head
-    assign head_valid = 1'b0;
-    assign head_q     = '0;
   end
 
   // ==========================================================================
@@ -147,13 +262,13 @@ module gn_bankbuf
       bank_wdata[bank] = '0;
       bank_round_robin[bank] = 1'b0;
       for (int port = 0; port < NumPorts; port++) begin
-        if (grant[port] && req_banks_i[port][bank]) begin
+        if (grant[port] && arb_banks[port][bank]) begin
           bank_take[bank] = 1'b1;
           bank_round_robin[bank] = port >= int'(PriorityPorts);
-          bank_write[bank] |= req_write_i[port];
-          bank_row[bank] |= req_row_i[port];
-          bank_lanes[bank] |= req_lanes_i[port][bank*LanesPerBank+:LanesPerBank];
-          bank_wdata[bank] |= req_wdata_i[port][bank*WordBits+:WordBits];
+          bank_write[bank] |= arb_write[port];
+          bank_row[bank] |= arb_row[port];
+          bank_lanes[bank] |= arb_lanes[port][bank*LanesPerBank+:LanesPerBank];
+          bank_wdata[bank] |= arb_wdata[port][bank*WordBits+:WordBits];
         end
       end
       bank_rmw[bank] = bank_write[bank] && (bank_lanes[bank] != WholeWord);
@@ -443,7 +558,7 @@ module gn_bankbuf
       rsp_single_q   <= '0;
       rsp_double_q   <= '0;
     end else begin
-      s1_port_read_q <= grant & ~req_write_i;
+      s1_port_read_q <= grant & ~arb_write;
       s2_port_read_q <= s1_port_read_q;
       rsp_valid_q    <= s2_port_read_q;
       rsp_single_q   <= bank_single;
@@ -452,7 +567,7 @@ module gn_bankbuf
   end
 
   always_ff @(posedge clk_i) begin
-    s1_port_banks_q <= req_banks_i;
+    s1_port_banks_q <= arb_banks;
     s2_port_banks_q <= s1_port_banks_q;
     rsp_banks_q     <= s2_port_banks_q;
     for (int bank = 0; bank < Banks; bank++) begin
@@ -482,28 +597,38 @@ module gn_bankbuf
   // Build per-port and per-bank terms outside the generate loops. A local
   // inside each loop copy was shared between the copies in simulation.
   logic [NumPorts-1:0]               req_stall;
+  logic [NumPorts-1:0][   Banks-1:0] claim_banks;
   logic [   Banks-1:0][NumPorts-1:0] bank_claims;
   logic [   Banks-1:0]               urgent_taken;
   logic [   Banks-1:0]               s1_urgent_q;
-  logic                              excused;
 
   assign req_stall = req_valid_i & ~req_ready_o;
 
+  // banks that each port asks for in this cycle, from its entry or its request
   always_comb begin
-    for (int bank = 0; bank < Banks; bank++) begin
-      for (int port = 0; port < NumPorts; port++) begin
-        bank_claims[bank][port] = grant[port] && req_banks_i[port][bank];
+    for (int port = 0; port < NumPorts; port++) begin
+      claim_banks[port] = '0;
+      if (arb_valid[port]) begin
+        claim_banks[port] = arb_banks[port];
+      end else if (req_valid_i[port]) begin
+        claim_banks[port] = req_banks_i[port];
       end
     end
   end
 
-  // banks that a priority port or a scrub holds or claims in this cycle
   always_comb begin
-    urgent_taken = scrub_grant;
-    for (int port = 0; port < int'(PriorityPorts); port++) begin
-      if (req_valid_i[port]) begin
-        urgent_taken |= req_banks_i[port];
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        bank_claims[bank][port] = grant[port] && arb_banks[port][bank];
       end
+    end
+  end
+
+  // banks that a priority port or a queued scrub holds or claims in this cycle
+  always_comb begin
+    urgent_taken = scrub_waiting;
+    for (int port = 0; port < int'(PriorityPorts); port++) begin
+      urgent_taken |= claim_banks[port];
     end
   end
 
@@ -514,11 +639,6 @@ module gn_bankbuf
       s1_urgent_q <= (urgent_taken & bank_take) & bank_rmw;
     end
   end
-
-  // A round-robin wait is not counted in a cycle in which a priority port or a
-  // scrub holds a bank that the head asks for.
-  assign excused = head_valid && ((req_banks_i[PriorityPorts+32'(head_q)]
-                   & (urgent_taken | (busy & s1_urgent_q))) != '0);
 
   if (Rows * RowBits / 8 != Bytes) begin : gen_bad_size
     $error("gn_bankbuf: %0d bytes is not a whole number of %0d-byte rows", Bytes, RowBits / 8);
@@ -549,53 +669,91 @@ module gn_bankbuf
 
     a_read_latency :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        grant[port] && !req_write_i[port] |-> ##3 rsp_valid_o[port]);
+        grant[port] && !arb_write[port] |-> ##3 rsp_valid_o[port]);
 
   end
 
-  // a priority port waits at most one cycle unless an earlier priority port asks for its banks
+  // A priority request that is taken with no earlier priority port asking
+  // for its banks is granted in that cycle, and a priority port waits at
+  // most one cycle in a row otherwise.
   if (PriorityPorts > 0) begin : gen_priority_checks
     logic [PriorityPorts-1:0] higher_overlap;
-    logic [PriorityPorts-1:0] stalled_q;
+    logic [PriorityPorts-1:0] priority_wait;
+    logic [PriorityPorts-1:0] waited_q;
 
     always_comb begin
       for (int port = 0; port < int'(PriorityPorts); port++) begin
         higher_overlap[port] = 1'b0;
         for (int other = 0; other < port; other++) begin
-          if (req_valid_i[other] && (req_banks_i[other] & req_banks_i[port]) != '0) begin
+          if ((claim_banks[other] & claim_banks[port]) != '0) begin
             higher_overlap[port] = 1'b1;
           end
         end
+        priority_wait[port] = (req_stall[port] && !entry_valid_q[port])
+                              || (entry_valid_q[port] && !grant[port]);
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        stalled_q <= '0;
+        waited_q <= '0;
       end else begin
-        stalled_q <= req_stall[PriorityPorts-1:0] & ~higher_overlap;
+        waited_q <= priority_wait & ~higher_overlap;
       end
     end
 
     for (genvar port = 0; port < PriorityPorts; port++) begin : gen_port
+      a_priority_same_cycle :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          req_valid_i[port] && req_ready_o[port] && !higher_overlap[port] |-> grant[port]);
+
       a_priority_wait :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          req_stall[port] && !higher_overlap[port] |-> !stalled_q[port]);
+          priority_wait[port] && !higher_overlap[port] |-> !waited_q[port]);
     end
   end
 
-  // a round-robin port is granted within its bound of cycles that are not excused
+  // A round-robin request is granted within its bound of cycles that are not
+  // excused. A cycle is excused when a priority port or a queued scrub holds
+  // or claims a bank that the request or an older one asks for, or when
+  // read-modify-writes are held back for a priority port.
   if (RoundRobin > 0) begin : gen_round_robin_checks
     logic [RoundRobin-1:0][31:0] wait_q;
+    logic [RoundRobin-1:0]       rr_wait;
+    logic [RoundRobin-1:0]       excused;
+    logic [RoundRobin-1:0]       order_broken;
+
+    always_comb begin
+      for (int index = 0; index < int'(RoundRobin); index++) begin
+        logic [Banks-1:0] chain;
+        chain = arb_banks[int'(PriorityPorts)+index];
+        for (int other = 0; other < int'(RoundRobin); other++) begin
+          if (older[other][index] && arb_valid[int'(PriorityPorts)+other]) begin
+            chain |= arb_banks[int'(PriorityPorts)+other];
+          end
+        end
+        // two requests in arbitration rank one way round
+        order_broken[index] = 1'b0;
+        for (int other = 0; other < int'(RoundRobin); other++) begin
+          if (other != index && arb_valid[int'(PriorityPorts)+index]
+              && arb_valid[int'(PriorityPorts)+other]
+              && older[other][index] == older[index][other]) begin
+            order_broken[index] = 1'b1;
+          end
+        end
+        rr_wait[index] = arb_valid[int'(PriorityPorts)+index] && !grant[int'(PriorityPorts)+index];
+        excused[index] = hold_rmw || (chain & (urgent_taken | (busy & s1_urgent_q))) != '0;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wait_q <= '0;
       end else begin
         for (int index = 0; index < int'(RoundRobin); index++) begin
-          if (!req_stall[int'(PriorityPorts)+index]) begin
+          if (!rr_wait[index]) begin
             wait_q[index] <= '0;
-          end else if (!excused) begin
+          end else if (!excused[index]) begin
             wait_q[index] <= wait_q[index] + 1;
           end
         end
@@ -605,7 +763,10 @@ module gn_bankbuf
     for (genvar index = 0; index < RoundRobin; index++) begin : gen_port
       a_round_robin_wait :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          req_stall[PriorityPorts+index] && !excused |-> wait_q[index] < 32'(WaitBound));
+          rr_wait[index] && !excused[index] |-> wait_q[index] < 32'(WaitBound));
+
+      a_age_order :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) (order_broken[index] == 1'b0));
     end
   end
 

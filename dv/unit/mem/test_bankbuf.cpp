@@ -103,6 +103,7 @@ class Bench {
   long corrected_pulses = 0;
   long conflicts = 0;
   long longest_wait[kPorts] = {};
+  uint64_t last_grant[kPorts] = {};
 
   void reset() {
     top_->rst_ni = 0;
@@ -148,50 +149,76 @@ class Bench {
     top_->clk_i = 0;
     top_->eval();
 
+    // Ready model: a port takes a request while its entry is empty, and a
+    // priority port is also held back while any bank writes back a
+    // read-modify-write.
+    const bool write_back = held_ != 0;
+    bool ready[kPorts] = {};
+    bool arbitrated[kPorts] = {};
+    const Request* front[kPorts] = {};
+    for (unsigned port = 0; port < kPorts; port++) {
+      ready[port] = !stored_[port] && (port >= kPriority || !write_back);
+      checker.expect(((top_->req_ready_o >> port) & 1) == ready[port], "req_ready_o matches the entry model");
+      arbitrated[port] = stored_[port] || (pending_[port] && ready[port]);
+      front[port] = stored_[port] ? &entry_[port] : &request_[port];
+    }
+    bool hold_rmw = false;
+    for (unsigned port = 0; port < kPriority; port++) {
+      if ((pending_[port] || stored_[port]) && write_back) hold_rmw = true;
+    }
+
     // arbiter model: priority ports in order, then queued scrubs, then the
-    // other ports in turn from the head. Priority ports and the head claim
-    // their banks when they wait.
+    // round-robin requests in port order. Priority ports claim their banks
+    // whenever they ask. The oldest round-robin request claims its banks from
+    // every other, and each claims its banks from younger requests of its own
+    // row.
     unsigned taken = held_;
     bool grant[kPorts] = {};
     for (unsigned port = 0; port < kPriority; port++) {
-      if (!pending_[port]) continue;
-      grant[port] = (request_[port].banks & taken) == 0;
-      taken |= request_[port].banks;
+      if (arbitrated[port]) {
+        grant[port] = (front[port]->banks & taken) == 0 && !(hold_rmw && rmw(*front[port]));
+        taken |= front[port]->banks;
+      } else if (pending_[port]) {
+        taken |= request_[port].banks;
+      }
     }
-    unsigned scrubs = 0;
+    unsigned waiting = 0;
     for (unsigned bank = 0; bank < kBanks; bank++) {
-      if (!scrub_[bank].empty() && scrub_[bank].front().ready <= cycle_ && ((taken >> bank) & 1) == 0) {
-        scrubs |= 1u << bank;
+      if (!scrub_[bank].empty() && scrub_[bank].front().ready <= cycle_) waiting |= 1u << bank;
+    }
+    const unsigned scrubs = hold_rmw ? 0 : waiting & ~taken;
+    taken |= waiting;
+    bool oldest[kPorts] = {};
+    for (unsigned port = kPriority; port < kPorts; port++) {
+      oldest[port] = arbitrated[port];
+      for (unsigned other = kPriority; other < kPorts; other++) {
+        if (other != port && arbitrated[other] && older(other, port)) oldest[port] = false;
       }
     }
-    taken |= scrubs;
-    for (unsigned step = 0; step < kRoundRobin; step++) {
-      const unsigned index = (head_ + step) % kRoundRobin;
-      const unsigned port = kPriority + index;
-      if (!pending_[port]) continue;
-      if ((request_[port].banks & taken) == 0) {
-        grant[port] = true;
-        taken |= request_[port].banks;
-      } else if (step == 0) {
-        taken |= request_[port].banks;
+    for (unsigned port = kPriority; port < kPorts; port++) {
+      if (!arbitrated[port]) continue;
+      unsigned claimed = taken;
+      for (unsigned other = kPriority; other < kPorts; other++) {
+        if (other == port || !arbitrated[other] || !older(other, port)) continue;
+        if (oldest[other] || front[other]->row == front[port]->row) claimed |= front[other]->banks;
       }
-    }
-    if (kRoundRobin > 0 && (!pending_[kPriority + head_] || grant[kPriority + head_])) {
-      head_ = (head_ + 1) % kRoundRobin;
+      grant[port] = (front[port]->banks & claimed) == 0 && !(hold_rmw && rmw(*front[port]));
+      if (grant[port]) taken |= front[port]->banks;
     }
     for (unsigned port = 0; port < kPorts; port++) {
-      if (pending_[port] && !grant[port]) conflicts++;
-      checker.expect(((top_->req_ready_o >> port) & 1) == grant[port], "req_ready_o matches arbiter model");
+      if (arbitrated[port] && !grant[port]) conflicts++;
     }
     check_responses();
 
-    // waits as the design grants them
+    // waits of the request at the front of each port, from the first cycle
+    // that its entry is empty until its grant
     for (unsigned port = 0; port < kPorts; port++) {
-      const bool ready = (top_->req_ready_o >> port) & 1;
-      if (pending_[port] && !ready) wait_[port]++;
-      if (pending_[port] && ready) {
+      if (!stored_[port] && !pending_[port]) continue;
+      if (grant[port]) {
         longest_wait[port] = std::max(longest_wait[port], wait_[port]);
         wait_[port] = 0;
+      } else {
+        wait_[port]++;
       }
     }
 
@@ -201,8 +228,9 @@ class Bench {
     }
     for (unsigned port = 0; port < kPorts; port++) {
       if (!grant[port]) continue;
-      const Request& request = request_[port];
+      const Request& request = *front[port];
       grants[port]++;
+      last_grant[port] = cycle_;
       if (request.write) {
         write_grants++;
         held |= apply_write(request);
@@ -216,7 +244,20 @@ class Bench {
           if (request.write) last_write_[request.row][bank] = cycle_;
         }
       }
-      pending_[port] = false;
+    }
+
+    // entries: a taken request that is not granted waits in its entry
+    for (unsigned port = 0; port < kPorts; port++) {
+      if (stored_[port]) {
+        if (grant[port]) stored_[port] = false;
+      } else if (arbitrated[port]) {
+        if (!grant[port]) {
+          stored_[port] = true;
+          entry_[port] = request_[port];
+          stamp_[port] = cycle_;
+        }
+        pending_[port] = false;
+      }
     }
     held_ = held;
 
@@ -275,7 +316,9 @@ class Bench {
 
   bool quiet() const {
     for (unsigned port = 0; port < kPorts; port++) {
-      if (pending_[port] || !directed_[port].empty() || !expected_[port].empty()) return false;
+      if (pending_[port] || stored_[port] || !directed_[port].empty() || !expected_[port].empty()) {
+        return false;
+      }
     }
     for (unsigned bank = 0; bank < kBanks; bank++) {
       if (!scrub_[bank].empty()) return false;
@@ -328,6 +371,27 @@ class Bench {
   void final() { top_->final(); }
 
  private:
+  // A write that replaces part of a word in any of its banks.
+  static bool rmw(const Request& request) {
+    if (!request.write) return false;
+    for (unsigned bank = 0; bank < kBanks; bank++) {
+      const unsigned nibble = (request.lanes >> (bank * kLanesPerBank)) & 0xf;
+      if (((request.banks >> bank) & 1) && nibble != 0xf) return true;
+    }
+    return false;
+  }
+
+  // Round-robin request of port first ranks ahead of that of port second. A
+  // waiting entry ranks by the cycle it was taken, and ahead of a request
+  // taken in this cycle. Requests taken in the same cycle rank in port order.
+  bool older(unsigned first, unsigned second) const {
+    if (stored_[first] && stored_[second]) {
+      return stamp_[first] < stamp_[second] || (stamp_[first] == stamp_[second] && first < second);
+    }
+    if (stored_[first] || stored_[second]) return stored_[first];
+    return first < second;
+  }
+
   Request random_request(const Traffic& traffic) {
     Request request;
     request.write = chance(rng_, traffic.write_percent);
@@ -489,6 +553,9 @@ class Bench {
       if (pending_[port] && request_[port].row == row && ((request_[port].banks >> bank) & 1)) {
         return true;
       }
+      if (stored_[port] && entry_[port].row == row && ((entry_[port].banks >> bank) & 1)) {
+        return true;
+      }
     }
     return false;
   }
@@ -504,13 +571,14 @@ class Bench {
   void drop_in_flight() {
     for (unsigned port = 0; port < kPorts; port++) {
       pending_[port] = false;
+      stored_[port] = false;
+      wait_[port] = 0;
       directed_[port].clear();
       expected_[port].clear();
     }
     for (auto& queue : scrub_) queue.clear();
     count_due_.clear();
     held_ = 0;
-    head_ = 0;
   }
 
   std::unique_ptr<VerilatedContext> context_;
@@ -523,14 +591,16 @@ class Bench {
   uint64_t last_access_[kRows][kBanks] = {};
   uint64_t last_write_[kRows][kBanks] = {};
   unsigned held_ = 0;
-  unsigned head_ = 0;
   std::deque<Scrub> scrub_[kBanks];
   std::map<uint64_t, long> count_due_;
   bool last_single_[kPorts] = {};
   bool last_double_[kPorts] = {};
   long wait_[kPorts] = {};
   bool pending_[kPorts] = {};
+  bool stored_[kPorts] = {};
+  uint64_t stamp_[kPorts] = {};
   Request request_[kPorts];
+  Request entry_[kPorts];
   std::deque<Request> directed_[kPorts];
   std::deque<Response> expected_[kPorts];
 };
@@ -770,6 +840,30 @@ static void scrub_queue_limit(Bench& bench) {
   bench.checker.expect(!bench.last_single(reader), "the round-robin read's scrub corrects the word");
 }
 
+// A write that waits in its entry behind a read-modify-write of bank 0 is
+// granted ahead of a read of its row that another port asks for one cycle
+// later, and the read returns the written data.
+static void taken_order(Bench& bench) {
+  const unsigned blocker = kPorts - 3;
+  const unsigned writer = kPorts - 1;
+  const unsigned reader = kPorts - 2;
+  const unsigned row = 60;
+  settle(bench);
+  bench.queue(blocker, bench.partial_write(row + 1, 0));
+  bench.queue(writer, bench.whole_write(row, 0x01));
+  const Traffic idle;
+  bench.cycle(idle);
+  bench.queue(reader, bench.read(row, 0x01));
+  settle(bench);
+  std::printf("write taken behind a read-modify-write granted at +%llu, later read at +%llu\n",
+              static_cast<unsigned long long>(bench.last_grant[writer] - bench.last_grant[blocker]),
+              static_cast<unsigned long long>(bench.last_grant[reader] - bench.last_grant[blocker]));
+  bench.checker.expect(bench.last_grant[writer] > bench.last_grant[blocker],
+                       "the write waits in its entry behind the read-modify-write");
+  bench.checker.expect(bench.last_grant[reader] > bench.last_grant[writer],
+                       "a later read of another port does not overtake a waiting write");
+}
+
 #ifdef BANKBUF_ACC
 // Vector slots: the lane read of port 10 takes one slot's four banks every cycle while landing
 // ports 8 and 9 write two banks each of the other slot, and no port may wait.
@@ -828,6 +922,7 @@ int main(int argc, char** argv) {
   arbitration(bench);
   corrected_counts(bench);
   scrub_queue_limit(bench);
+  taken_order(bench);
 #ifdef BANKBUF_ACC
   vector_slots(bench);
 #endif
@@ -843,7 +938,7 @@ int main(int argc, char** argv) {
   for (int cycle = 0; cycle < 80000 && !bench.watchdog_expired(); cycle++) {
     const bool near_reset = bench.now() + 20 > reset_at && bench.now() < reset_at + 200;
     bench.cycle(((cycle / 2000) % 2) ? busy : light);
-    if (!near_reset && cycle % 53 == 5) bench.inject(false);
+    if (!near_reset && cycle % 41 == 5) bench.inject(false);
     if (!near_reset && cycle % 211 == 9) bench.inject(true);
     if (bench.now() == reset_at) {
       bench.reset_in_traffic();

@@ -10,7 +10,7 @@ The memory library holds the single-port SRAM wrapper, the (72,64) Hsiao SECDED 
 | gn_secded_enc, gn_secded_dec | Combinational. Any single flip of the 72 bits is corrected, any double flip is flagged. |
 | gn_fifo | `in_ready_o` while not full, `out_valid_o` while not empty, `clear_i` empties it in one cycle. A stalled producer must hold valid and payload unless `clear_i` is asserted, and assertions check this. |
 | gn_wfifo | Writes are taken on even cycles after reset and reads on odd cycles. Read data, the count of corrected lanes and the double-error flag appear one cycle after the read grant. |
-| gn_bankbuf, gn_abuf, gn_accbuf | Read data appears three cycles after the grant, and so does the count of corrected lanes. A write with a partial lane mask in a bank holds that bank for two cycles, and so does a scrub. Grants follow the arbitration of the microarchitecture (section 7.2): priority ports in order, queued scrubs, then the other ports round-robin from a head that claims its banks. |
+| gn_bankbuf, gn_abuf, gn_accbuf | A port takes a request while its entry is empty, and a priority port only while no bank writes back a read-modify-write. A request is granted in the cycle it is taken if its banks are free and otherwise waits in the entry. Read data appears three cycles after the grant, and so does the count of corrected lanes. A write with a partial lane mask in a bank holds that bank for two cycles, and so does a scrub. Grants follow the arbitration of the microarchitecture (section 7.2): priority ports in order, queued scrubs, then the round-robin requests oldest first, each claiming its banks from younger ones. |
 
 The banked buffer drives one shared response register to every port. Only the banks named in a port's request carry its data, and the ECC flags of a response cover only those banks.
 
@@ -33,7 +33,7 @@ Each test is checked against a C++ model that is written independently of the RT
 | secded | gn_mem_secded_tb | 2,000 clean words, all 72 single flips on 200 words, all 2,556 double flips on 8 words | Check bits against a model of the column table, corrected data, flags |
 | fifo | gn_mem_fifo_tb | Depths 5 and 1, random valid and ready, random `clear_i`, resets in mid-traffic | Head data, count, ready and valid against a queue model |
 | wfifo | gn_wfifo | Panel tiles for four, two and one panels per tile, a read of six corrected lanes in three words, random rotation and per-macro rows, random release, a phase that keeps the FIFO full, `clear_i` and reset in mid-traffic, single and double errors | Data, count of corrected lanes, double flag, `rd_seq_o`, `row_valid_o`, slot of every ready, sustained rate |
-| abuf | gn_abuf, 3 round-robin ports | Streams on port 0, the worst cases of the arbiter, corrected lanes in one word and in four words read by two ports in one cycle, read twice and read after the scrub, partial writes over corrected lanes, random reads and whole or partial writes on all ports, single and double errors, reset in mid-traffic | Every grant against an arbiter and scrub model, longest wait against the bound, data, flags, count of corrected lanes, latency, rate |
+| abuf | gn_abuf, 3 round-robin ports | Streams on port 0, the worst cases of the arbiter, corrected lanes in one word and in four words read by two ports in one cycle, read twice and read after the scrub, partial writes over corrected lanes, random reads and whole or partial writes on all ports, single and double errors, reset in mid-traffic | Every ready against an entry, arbiter and scrub model, which checks each grant in the cycle after it, longest wait against the bound, data, flags, count of corrected lanes, latency, rate |
 | accbuf | gn_accbuf, 8 priority and 5 round-robin ports | As abuf, and the worst cases with an output-stationary drain of 32 rows and with input-stationary drains on the priority ports | As abuf |
 | badsize | gn_mem_badsize_tb | SRAM wrapper of 100 x 40 bits, with and without `SYNTHESIS`, in Verilator and slang | Elaboration fails with the size error |
 
