@@ -509,7 +509,8 @@ Accumulator        12       Epilogue read of the residual                    rou
 Arbitration runs once per cycle in three steps.
 
 1. Priority ports are taken in port order. A priority port that asks claims
-   its banks, also while it is held back, so no later port can take them.
+   its banks, also while it is held back, so no later port can take them. A
+   priority request can pass a round-robin request that waits in its entry.
 2. Each bank with a queued scrub (below) gives its next cycle to the scrub if
    the bank is still free. A queued scrub claims its bank in either case.
 3. Round-robin requests are taken in port order. A request waiting in its
