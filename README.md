@@ -192,7 +192,7 @@ Each figure names the make target that measured it.
 | `gn_pu_vec_act` with the 16 `gn_vec_sfu` as timing models, same conditions | no negative slack | +50 ps (the `share_valid_i` port into the `op_i` pins of the special-function units), no path from an input port to an output port; 702,819 cells and 16 models, measured on the activation unit before its last stage took the moved operands of the wide results, and not run on this release | `make synth-vec_act` |
 | `gn_pu_vec_row_acc`, `gn_pu_vec_row_soft` alone, the whole row engine, `gn_pu_vec_rot` and `gn_pu_vec`, same conditions | no negative slack | not run (builds written, not run on the shared host in the time available) | `make synth-vec_row_acc`, `make synth-vec_row_soft`, `make synth-vec_row`, `make synth-vec_rot`, `make synth-pu_vec` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
-| `gn_accbuf`, the accumulator buffer of one PU (`gn_bankbuf` with 13 ports, 8 of them priority ports), same conditions | no negative slack | -1,006 ps on 13 endpoints, each a path from `req_valid_i` through the arbiter to `req_ready_o` (13 paths from an input port to an output port); banks +1,363 ps; 115,413 cells and 16 macros | `make synth-bankbuf` |
+| `gn_accbuf`, the accumulator buffer of one PU (`gn_bankbuf` with 13 ports, 8 of them priority ports), same conditions | no negative slack | not decided: the timing step reached `wns max 0.00` (no negative slack) but stopped at its limit of one hour before the unit table, the port-path search and the reset checks were written, on a shared machine. Synthesis took 22 min and 0.7 GB, and `gn_bankbuf` holds 172,124 cells (Yosys statistics) and 16 macros | `make synth-bankbuf` |
 | Full-size PU tile `gn_pu_tile` with the array and lanes as models, same conditions | no negative slack | 1,639,534 cells and 48 macros (Yosys statistics, with one array model and 16 lane models); synthesis took 2 h 11 min and 4.1 GB, above the target's own limit of one hour; setup slack and port paths not reported, the timing run was killed at 6.5 GB | `make synth-tile` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
 | Link credits, two routers, one channel each way | proof | proved (smtbmc k-induction, depth 12, 8 to 15 s) | `make formal-link` |
