@@ -8,7 +8,7 @@ module gn_pu_vec_row_acc
     parameter int unsigned Lanes   = 16,
     parameter int unsigned Accs    = 8,
     parameter int unsigned RowBits = 4,
-    parameter int unsigned ReadCycles = 4,
+    parameter int unsigned ReadCycles = 3,
 
     localparam int unsigned AccBits = $clog2(Accs)
 ) (
@@ -125,8 +125,8 @@ module gn_pu_vec_row_acc
 
   // A finished row moves to the held file, which the tree reads, so the
   // staging file takes the next row while the tree works on this one. The
-  // tree releases a row before its last read, so the held file is rewritten
-  // only ReadCycles after the release.
+  // tree releases a row from a flop in its second read cycle, before its last
+  // read, so the held file is rewritten only ReadCycles after the release.
   logic                                held_full_q;
   logic [   RowBits-1:0]               held_row_q;
   logic [Accs*Lanes-1:0][Fp32Bits-1:0] held_q;
@@ -174,7 +174,8 @@ module gn_pu_vec_row_acc
   end
 
   assign row_partial_o = held_q;
-  assign row_valid_o   = held_full_q && !dropping;
+  // a flush clears the held row, and the tree starts on none in that cycle
+  assign row_valid_o   = held_full_q;
   assign row_o         = held_row_q;
 
   logic [3:0] in_flight_q;

@@ -31,7 +31,8 @@ module gn_pu_vec_row_level
 
   // The row above is released as soon as the writes of its next row, which
   // start a cycle later and land FaddStages cycles after that, can no longer
-  // overtake this level's last read.
+  // overtake this level's last read. The release leaves from a flop, so the
+  // level above treats it as already free in the cycle in which it arrives.
   localparam int unsigned ReleaseStep = (Steps > FaddStages + 1) ? Steps - 1 - FaddStages : 0;
 
   typedef struct packed {
@@ -52,26 +53,34 @@ module gn_pu_vec_row_level
   logic [FaddStages-1:0] pending_q;
   logic [FaddStages-1:0] flushed_q;
   logic                  out_full_q;
+  logic                  out_free;
   logic [   RowBits-1:0] row_q;
+  logic                  release_q;
 
-  assign start        = !issuing_q && in_full_i && !out_full_q && pending_q == '0 && !flush_i;
+  assign out_free     = !out_full_q || out_release_i;
+  assign start        = !issuing_q && in_full_i && out_free && pending_q == '0 && !flush_i;
   assign active       = (issuing_q && !flush_i) || start;
   assign step         = issuing_q ? step_q : '0;
   assign last_step    = step == StepBits'(Steps - 1);
-  assign in_release_o = active && step == StepBits'(ReleaseStep);
+  assign in_release_o = release_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issuing_q <= 1'b0;
       step_q    <= '0;
       row_q     <= '0;
+      release_q <= 1'b0;
     end else if (flush_i) begin
       issuing_q <= 1'b0;
-    end else if (active) begin
-      issuing_q <= !last_step;
-      step_q    <= step + 1'b1;
-      if (start) begin
-        row_q <= in_row_i;
+      release_q <= 1'b0;
+    end else begin
+      release_q <= active && step == StepBits'(ReleaseStep);
+      if (active) begin
+        issuing_q <= !last_step;
+        step_q    <= step + 1'b1;
+        if (start) begin
+          row_q <= in_row_i;
+        end
       end
     end
   end
