@@ -150,13 +150,24 @@ module gn_pu_vec_row
     gn_wide_t [Lanes-1:0] weight;
   } stage_t;
 
-  gn_vfmt_e                 in_fmt_q;
-  logic     [          1:0] x_log2_q;
-  logic     [          1:0] y_log2;
-  logic     [GroupBits-1:0] groups;
+  logic                       unit_take;
+  logic                       softmax_q;
+  logic     [           31:0] scale_q;
+  gn_vfmt_e                   in_fmt_q;
+  gn_vfmt_e                   out_fmt_q;
+  logic                       len_en_q;
+  logic     [           15:0] cols_q;
+  logic     [           31:0] eps_q;
+  logic     [           31:0] out_scale_q;
+  logic     [BufAddrBits-1:0] len_base_q;
+  logic     [           15:0] row_bytes_q;
+  logic     [           31:0] y_stride_q;
+  logic     [            1:0] x_log2_q;
+  logic     [            1:0] y_log2;
+  logic     [  GroupBits-1:0] groups;
 
-  assign y_log2 = size_log2(out_fmt_i);
-  assign groups = GroupBits'((17'(cols_i) + 17'd15) >> 4);
+  assign y_log2 = size_log2(out_fmt_q);
+  assign groups = GroupBits'((17'(cols_q) + 17'd15) >> 4);
 
   // ==========================================================================
   // Unit, pass and group counters
@@ -221,23 +232,23 @@ module gn_pu_vec_row
   order_t                                     order_in;
 
   assign group_index = 16'(group_q) << 4;
-  assign group_left = GroupBits'((17'(cols_i) - 17'(group_index) + 17'd15) >> 4);
-  assign group_lanes = (17'(cols_i) - 17'(group_index) >= 17'd16) ? 5'd16
-                       : 5'(17'(cols_i) - 17'(group_index));
+  assign group_left = GroupBits'((17'(cols_q) - 17'(group_index) + 17'd15) >> 4);
+  assign group_lanes = (17'(cols_q) - 17'(group_index) >= 17'd16) ? 5'd16
+                       : 5'(17'(cols_q) - 17'(group_index));
   assign group_final = group_q == groups - 1'b1;
   assign row_done = !head_q && group_final;
 
   assign x_addr = (slot_q ? SlotBytes : '0) + x_row_q + (BufAddrBits'(group_index) << x_log2_q);
-  assign len_addr = len_base_i + (BufAddrBits'(first_row_q + 16'(row_q)) << 2);
+  assign len_addr = len_base_q + (BufAddrBits'(first_row_q + 16'(row_q)) << 2);
   assign ab_addr = head_q ? len_addr : BufAddrBits'(group_index) << 2;
 
   always_comb begin
     needed = '0;
     if (head_q) begin
-      needed[StreamAb] = len_en_i;
+      needed[StreamAb] = len_en_q;
     end else begin
       needed[StreamX]  = 1'b1;
-      needed[StreamAb] = pass_q && !softmax_i;
+      needed[StreamAb] = pass_q && !softmax_q;
     end
   end
 
@@ -251,7 +262,7 @@ module gn_pu_vec_row
     if (sum_pass_q && group_q == '0) gate = max_ready[row_q] && !acc_row_busy_q;
   end
 
-  assign req_valid  = held_q | ((unit_active_q && !stop_i && order_ready && gate)
+  assign req_valid  = held_q | ((unit_active_q && order_ready && gate)
                                 ? (needed & ~granted_q & credit_ok) : '0);
   assign grant = req_valid & {abuf_req_ready_i, acc_req_ready_i};
   assign issue_done = unit_active_q && !stop_i && order_ready && gate
@@ -271,7 +282,7 @@ module gn_pu_vec_row
   assign abuf_req_banks_o = bank_mask(ab_addr[7:5], head_q ? 2'd0 : 2'd2);
 
   assign order_in = '{
-          kind: head_q ? KindHead : (softmax_i ? KindSoft : (pass_q ? KindOutput : KindReduce)),
+          kind: head_q ? KindHead : (softmax_q ? KindSoft : (pass_q ? KindOutput : KindReduce)),
           step: !pass_q ? StepMax : (sum_pass_q ? StepSum : StepOut),
           row: row_q,
           index: group_index,
@@ -285,7 +296,10 @@ module gn_pu_vec_row
           gain: gain_q[row_q]
       };
 
-  assign unit_ready_o = !unit_active_q && !stop_i && drop_q == '0;
+  // A unit is never offered during a stop or a clear, and one offered then is
+  // not taken, so the ready leaves from flops alone.
+  assign unit_ready_o = !unit_active_q && drop_q == '0;
+  assign unit_take = unit_valid_i && unit_ready_o && !clear_i && !stop_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,7 +330,7 @@ module gn_pu_vec_row
     end else if (clear_i || stop_i) begin
       unit_active_q <= 1'b0;
       granted_q     <= '0;
-    end else if (unit_valid_i && unit_ready_o) begin
+    end else if (unit_take) begin
       unit_active_q <= 1'b1;
       slot_q        <= unit_slot_i;
       first_row_q   <= unit_row_i;
@@ -340,12 +354,12 @@ module gn_pu_vec_row
         group_q <= '0;
         if (row_q != last_row_q) begin
           row_q   <= row_q + 1'b1;
-          x_row_q <= x_row_q + BufAddrBits'(row_bytes_i);
-          y_row_q <= y_row_q + y_stride_i;
+          x_row_q <= x_row_q + BufAddrBits'(row_bytes_q);
+          y_row_q <= y_row_q + y_stride_q;
           head_q  <= !pass_q;
         end else if (!pass_q) begin
           pass_q     <= 1'b1;
-          sum_pass_q <= softmax_i;
+          sum_pass_q <= softmax_q;
           row_q      <= '0;
           x_row_q    <= '0;
           y_row_q    <= y_first_q;
@@ -363,16 +377,36 @@ module gn_pu_vec_row
     end
   end
 
-  // The input format is taken with each unit, so that its port drives these
-  // flops only and not the widening of every lane. It changes only between
-  // items, while the engine is idle.
+  // The item settings are taken with each unit, so that their ports drive
+  // these flops only. They change only between items, while the engine is
+  // idle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_fmt_q <= VfmtFp32;
-      x_log2_q <= size_log2(VfmtFp32);
-    end else if (!clear_i && unit_valid_i && unit_ready_o) begin
-      in_fmt_q <= in_fmt_i;
-      x_log2_q <= size_log2(in_fmt_i);
+      softmax_q   <= 1'b0;
+      scale_q     <= '0;
+      in_fmt_q    <= VfmtFp32;
+      out_fmt_q   <= VfmtFp32;
+      len_en_q    <= 1'b0;
+      cols_q      <= '0;
+      eps_q       <= '0;
+      out_scale_q <= '0;
+      len_base_q  <= '0;
+      row_bytes_q <= '0;
+      y_stride_q  <= '0;
+      x_log2_q    <= size_log2(VfmtFp32);
+    end else if (unit_take) begin
+      softmax_q   <= softmax_i;
+      scale_q     <= scale_i;
+      in_fmt_q    <= in_fmt_i;
+      out_fmt_q   <= out_fmt_i;
+      len_en_q    <= len_en_i;
+      cols_q      <= cols_i;
+      eps_q       <= eps_i;
+      out_scale_q <= out_scale_i;
+      len_base_q  <= len_base_i;
+      row_bytes_q <= row_bytes_i;
+      y_stride_q  <= y_stride_i;
+      x_log2_q    <= size_log2(in_fmt_i);
     end
   end
 
@@ -417,7 +451,18 @@ module gn_pu_vec_row
     );
   end
 
-  assign ecc_error_o = |(rsp_valid & rsp_double) && !stop_i;
+  // the error goes out a cycle late, from a flop
+  logic ecc_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_error_q <= 1'b0;
+    end else begin
+      ecc_error_q <= |(rsp_valid & rsp_double) && !stop_i && !clear_i;
+    end
+  end
+
+  assign ecc_error_o = ecc_error_q;
 
   // ==========================================================================
   // Join
@@ -439,6 +484,7 @@ module gn_pu_vec_row
   logic   [GroupBits-1:0]       join_group;
   logic   [GroupBits-1:0]       join_group_index;
   logic                         stage_valid_q;
+  logic                         skid_valid_q;
   logic                         stage_free;
 
   gn_fifo #(
@@ -464,9 +510,9 @@ module gn_pu_vec_row
 
   always_comb begin
     join_fire = 1'b0;
-    if (order_valid && !stop_i) begin
+    if (order_valid) begin
       case (order_head.kind)
-        KindHead:   join_fire = fifo_valid[StreamAb] || !len_en_i;
+        KindHead:   join_fire = fifo_valid[StreamAb] || !len_en_q;
         KindReduce: join_fire = fifo_valid[StreamX];
         KindSoft:   join_fire = soft_join;
         default:    join_fire = fifo_valid[StreamX] && fifo_valid[StreamAb] && stage_free;
@@ -477,11 +523,11 @@ module gn_pu_vec_row
   assign order_pop = join_fire;
   assign fifo_pop[StreamX] = join_fire && order_head.kind != KindHead;
   assign fifo_pop[StreamAb] = join_fire && (order_head.kind == KindOutput
-                                            || (order_head.kind == KindHead && len_en_i));
+                                            || (order_head.kind == KindHead && len_en_q));
 
   assign len_value = fifo_out[StreamAb].window[{order_head.len_word, 5'b0}+:32];
-  assign head_count = !len_en_i ? 17'(cols_i)
-                      : ((len_value >= 32'(cols_i)) ? 17'(cols_i) : 17'(len_value));
+  assign head_count = !len_en_q ? 17'(cols_q)
+                      : ((len_value >= 32'(cols_q)) ? 17'(cols_q) : 17'(len_value));
   assign row_count = order_head.kind == KindOutput ? order_head.count : count_q[order_head.row];
 
   // lanes past the valid length enter as +0 and are written as +0
@@ -514,7 +560,7 @@ module gn_pu_vec_row
     end else if (stop_i || clear_i) begin
       len_valid_q <= 1'b0;
     end else begin
-      len_valid_q <= join_fire && order_head.kind == KindHead && !softmax_i;
+      len_valid_q <= join_fire && order_head.kind == KindHead && !softmax_q;
     end
   end
 
@@ -567,7 +613,7 @@ module gn_pu_vec_row
       .rst_ni       (rst_ni),
       .flush_i      (flush),
       .in_valid_i   ((join_fire && order_head.kind == KindReduce) || soft_acc_valid),
-      .in_square_i  (!softmax_i),
+      .in_square_i  (!softmax_q),
       .in_x_i       (soft_acc_valid ? soft_acc_x : reduce_x),
       .in_acc_i     (join_group[2:0]),
       .in_first_i   (join_group < GroupBits'(Accs)),
@@ -583,7 +629,7 @@ module gn_pu_vec_row
   );
 
   assign acc_take = tree_release;
-  assign acc_row_start = !head_q && group_q == '0 && (softmax_i ? sum_pass_q : !pass_q);
+  assign acc_row_start = !head_q && group_q == '0 && (softmax_q ? sum_pass_q : !pass_q);
   assign acc_rows_next = acc_rows_q + 2'(issue_done && acc_row_start) - 2'(acc_take);
 
   gn_pu_vec_row_tree #(
@@ -610,12 +656,12 @@ module gn_pu_vec_row
   gn_pu_vec_row_norm u_norm (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .eps_i       (eps_i),
+      .eps_i       (eps_q),
       .len_valid_i (len_valid_q),
       .len_row_i   (len_row_q),
       .sfu_valid_i (sfu_valid_i),
       .sfu_y_i     (sfu_y_i),
-      .tree_valid_i(tree_valid && !softmax_i),
+      .tree_valid_i(tree_valid && !softmax_q),
       .tree_sum_i  (tree_sum),
       .tree_row_i  (tree_row),
       .gain_valid_o(rsqrt_valid),
@@ -690,6 +736,8 @@ module gn_pu_vec_row
   logic               output_join;
   stage_t             stage_in;
   stage_t             stage_q;
+  stage_t             skid_q;
+  logic               stage_open;
 
   assign join_tag = {
     13'b0,
@@ -720,33 +768,45 @@ module gn_pu_vec_row
   // A subnormal x or P is normalized in the join cycle and the offset is
   // summed in a stage of its own, because the leading-zero count, the shift
   // and the offset sum do not fit one cycle behind the window select and the
-  // widening. The stage drains whenever the lanes are ready, so a group can
-  // still join in every cycle.
-  assign stage_free = !stage_valid_q || vec_ready_i;
+  // widening. A group that joins while the lanes hold the stage waits in the
+  // skid entry, so the join never waits on the ready of its own cycle and a
+  // group can still join in every cycle.
+  assign stage_free = !skid_valid_q;
+  assign stage_open = !stage_valid_q || vec_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
+      skid_valid_q  <= 1'b0;
     end else if (flush) begin
       stage_valid_q <= 1'b0;
-    end else if (stage_free) begin
-      stage_valid_q <= output_join;
+      skid_valid_q  <= 1'b0;
+    end else if (stage_open) begin
+      stage_valid_q <= skid_valid_q || output_join;
+      skid_valid_q  <= 1'b0;
+    end else if (output_join) begin
+      skid_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (output_join) begin
+    if (stage_open && skid_valid_q) begin
+      stage_q <= skid_q;
+    end else if (stage_open && output_join) begin
       stage_q <= stage_in;
+    end
+    if (!stage_open && output_join) begin
+      skid_q <= stage_in;
     end
   end
 
-  assign vec_valid_o = stage_valid_q && vec_ready_i && !flush;
+  assign vec_valid_o = stage_valid_q;
   assign vec_tag_o = stage_q.tag;
   assign vec_mask_o = stage_q.mask;
-  assign vec_ofmt_o = gn_ofmt_e'(out_fmt_i);
+  assign vec_ofmt_o = gn_ofmt_e'(out_fmt_q);
   assign vec_residual_o = 1'b0;
   assign vec_xscale_o = stage_q.gain;
-  assign vec_oscale_o = out_scale_i;
+  assign vec_oscale_o = out_scale_q;
 
   // y_w = (x (x)w g) (x)w P[i] with x and P[i] moved
   always_comb begin
@@ -787,14 +847,14 @@ module gn_pu_vec_row
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush),
-      .scale_i     (scale_i),
+      .scale_i     (scale_q),
       .in_valid_i  (join_fire && order_head.kind == KindSoft),
       .in_x_i      (join_x),
       .in_tag_i    (soft_in_tag),
       .out_room_o  (soft_room),
       .hold_o      (soft_hold),
       .max_ready_o (max_ready),
-      .sum_valid_i (tree_valid && softmax_i),
+      .sum_valid_i (tree_valid && softmax_q),
       .sum_i       (tree_sum),
       .sum_row_i   (tree_row),
       .gain_valid_o(soft_gain_valid),
@@ -868,7 +928,7 @@ module gn_pu_vec_row
   assign busy_o = unit_active_q || held_q != '0 || order_valid || stream_busy != '0
                   || lanes_in_flight_q != '0 || out_busy || acc_busy || tree_busy
                   || drop_q != '0 || acc_rows_q != '0 || gain_ready_q != '0 || soft_busy
-                  || stage_valid_q;
+                  || stage_valid_q || skid_valid_q;
 
   logic unused_row;
   assign unused_row = ^{order_count, x_addr[3:0], ab_addr[4:0], group_left, row_done, soft_acc_tag,
@@ -879,8 +939,8 @@ module gn_pu_vec_row
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_lanes_ready_when_joined :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) vec_valid_o |-> vec_ready_i);
+  a_skid_behind_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> stage_valid_q);
 
   a_piece_fits_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -889,9 +949,15 @@ module gn_pu_vec_row
   a_no_lane_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lanes_in_flight_q != '1);
 
-  a_format_held :
+  a_settings_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      unit_active_q || order_valid |-> in_fmt_i == in_fmt_q);
+      unit_active_q || order_valid |-> in_fmt_i == in_fmt_q && out_fmt_i == out_fmt_q
+      && softmax_i == softmax_q && scale_i == scale_q && len_en_i == len_en_q && cols_i == cols_q
+      && eps_i == eps_q && out_scale_i == out_scale_q && len_base_i == len_base_q
+      && row_bytes_i == row_bytes_q && y_stride_i == y_stride_q);
+
+  a_no_unit_in_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_valid_i |-> !stop_i);
 
   a_stage_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -381,15 +381,22 @@ module gn_pu_vec_row_soft
   // Results
   // ==========================================================================
 
-  logic                  done_valid;
-  tag_t                  done_tag;
-  logic                  out_push;
-  logic                  out_ready;
-  logic                  out_valid;
-  out_t                  out_head;
-  logic [   OutBits-1:0] out_count;
-  logic [   OutBits-1:0] out_flight_q;
-  logic [FlightBits-1:0] in_flight_q;
+  logic                        done_valid;
+  tag_t                        done_tag;
+  logic                        gain_done;
+  logic                        acc_valid_q;
+  logic [     Lanes-1:0][31:0] acc_x_q;
+  tag_t                        acc_tag_q;
+  logic                        gain_valid_q;
+  logic [          31:0]       gain_q;
+  logic [   RowBits-1:0]       gain_row_q;
+  logic                        out_push;
+  logic                        out_ready;
+  logic                        out_valid;
+  out_t                        out_head;
+  logic [   OutBits-1:0]       out_count;
+  logic [   OutBits-1:0]       out_flight_q;
+  logic [FlightBits-1:0]       in_flight_q;
 
   gn_vec_delay #(
       .data_t(tag_t),
@@ -403,19 +410,41 @@ module gn_pu_vec_row_soft
       .data_o (done_tag)
   );
 
-  assign acc_valid_o  = done_valid && done_tag.step == StepSum && !dropping;
-  assign acc_tag_o    = done_tag;
-  assign gain_valid_o = done_valid && done_tag.step == StepRecip && !dropping;
-  assign gain_o       = sfu_y_i[0];
-  assign gain_row_o   = done_tag.row;
-  assign out_push     = done_valid && done_tag.step == StepOut && !dropping;
+  assign gain_done = done_valid && done_tag.step == StepRecip && !dropping;
+  assign out_push  = done_valid && done_tag.step == StepOut && !dropping;
 
-  // lanes past the valid length enter the sum as +0
-  always_comb begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      acc_x_o[lane] = (5'(lane) < done_tag.valid_lanes) ? sfu_y_i[lane] : '0;
+  // The sums and the gain leave from flops, so that neither the results of
+  // the special-function units nor the flush reach an output.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_valid_q  <= 1'b0;
+      gain_valid_q <= 1'b0;
+    end else begin
+      acc_valid_q  <= done_valid && done_tag.step == StepSum && !dropping;
+      gain_valid_q <= gain_done;
     end
   end
+
+  // lanes past the valid length enter the sum as +0
+  always_ff @(posedge clk_i) begin
+    if (done_valid && done_tag.step == StepSum) begin
+      acc_tag_q <= done_tag;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        acc_x_q[lane] <= (5'(lane) < done_tag.valid_lanes) ? sfu_y_i[lane] : '0;
+      end
+    end
+    if (gain_done) begin
+      gain_q     <= sfu_y_i[0];
+      gain_row_q <= done_tag.row;
+    end
+  end
+
+  assign acc_valid_o  = acc_valid_q;
+  assign acc_x_o      = acc_x_q;
+  assign acc_tag_o    = acc_tag_q;
+  assign gain_valid_o = gain_valid_q;
+  assign gain_o       = gain_q;
+  assign gain_row_o   = gain_row_q;
 
   gn_fifo #(
       .T    (out_t),
@@ -446,13 +475,13 @@ module gn_pu_vec_row_soft
                       - OutBits'(out_push);
       in_flight_q  <= in_flight_q + FlightBits'(in_valid_i) + FlightBits'(recip_take)
                       - FlightBits'(done_valid && !dropping && done_tag.step != StepRecip)
-                      - FlightBits'(max_step && !dropping) - FlightBits'(gain_valid_o);
+                      - FlightBits'(max_step && !dropping) - FlightBits'(gain_done);
     end
   end
 
   assign out_room_o  = 32'(out_flight_q) + 32'(out_count) < OutDepth;
-  // the lanes take a group in every cycle in which they are ready
-  assign vec_valid_o = out_valid && vec_ready_i && !flush_i;
+  // the lanes take a group in a cycle in which they are ready
+  assign vec_valid_o = out_valid;
   assign vec_tag_o   = out_head.tag;
 
   always_comb begin
@@ -463,7 +492,7 @@ module gn_pu_vec_row_soft
   end
 
   assign busy_o = in_flight_q != '0 || drop_q != '0 || snap_valid_q || level_valid != '0 || out_valid
-                  || recip_valid || max_ready_q != '0;
+                  || recip_valid || max_ready_q != '0 || acc_valid_q || gain_valid_q;
 
   logic unused_soft;
   assign unused_soft = ^{product_valid, fma_unit_valid, recip_count};
@@ -508,6 +537,12 @@ module gn_pu_vec_row_soft
 
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_ready);
+
+  a_output_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      vec_valid_o && !vec_ready_i && !flush_i |=> vec_valid_o && $stable(
+      vec_tag_o
+  ));
 
   a_out_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
