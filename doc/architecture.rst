@@ -1118,14 +1118,15 @@ Reciprocals       16           ``RECIP(nf)`` of each row
 Gains             16           ``RSQRT(v)`` or ``RECIP(l)`` of each row and its ready flag
 Row maxima        16           ``(m, r)`` of each row and its ready flag
 Lane maxima       16           Running pair maximum of one row in each lane
-Output stage      1            Normalized ``x`` and ``P[i]`` of an RMSNORM output group
+Output stage      2            Normalized ``x`` and ``P[i]`` of an RMSNORM output group, the second while the lanes hold the first
 Softmax results   28           EXPW of an output group, in the wide form, until the lanes take it
 ================= ============ ===============================================
 
 A finished row moves from the staging file to the held file, which the
 tree reads, so the accumulators can finish the next row while the tree
-works. The tree releases the held file before its last read, so the copy
-waits four cycles after the release. A summing pass therefore starts a row
+works. The tree releases the held file from a flop in its second read
+cycle, before its last read, so the copy waits three cycles after the
+release. A summing pass therefore starts a row
 only while fewer than two rows are between its issue and the tree, and the
 tree takes one row in eight cycles. For short rows this is above the ``S x
 G`` cycles per row of section 12.2 of the interface specification, and for
