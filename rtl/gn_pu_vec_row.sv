@@ -841,8 +841,7 @@ module gn_pu_vec_row
       };
 
   gn_pu_vec_row_soft #(
-      .Lanes(Lanes),
-      .tag_t(soft_tag_t)
+      .Lanes(Lanes)
   ) u_soft (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -7,7 +7,6 @@ module gn_pu_vec_row_soft
   import gn_pu_vec_row_pkg::*;
 #(
     parameter int unsigned Lanes = RowLanes,
-    parameter type         tag_t = soft_tag_t,
 
     localparam int unsigned RowBits = RowIndexBits
 ) (
@@ -18,7 +17,7 @@ module gn_pu_vec_row_soft
     // groups of the maximum, sum and output passes
     input  logic                              in_valid_i,
     input  logic         [   Lanes-1:0][31:0] in_x_i,
-    input  tag_t                              in_tag_i,
+    input  soft_tag_t                         in_tag_i,
     output logic                              out_room_o,
     output logic                              hold_o,
     output logic         [  RowMax-1:0]       max_ready_o,
@@ -40,15 +39,17 @@ module gn_pu_vec_row_soft
     // EXP of the sum pass to the accumulators
     output logic                              acc_valid_o,
     output logic         [   Lanes-1:0][31:0] acc_x_o,
-    output tag_t                              acc_tag_o,
+    output soft_tag_t                         acc_tag_o,
     // EXPW of the output pass to the lanes, moved
     output logic                              vec_valid_o,
     input  logic                              vec_ready_i,
     output logic         [   Lanes-1:0][31:0] vec_x_o,
     output gn_vec_dexp_t [   Lanes-1:0]       vec_dexp_o,
-    output tag_t                              vec_tag_o,
+    output soft_tag_t                         vec_tag_o,
     output logic                              busy_o
 );
+
+  typedef soft_tag_t tag_t;
 
   localparam int unsigned Front = FmulStages + FmaStages;
   localparam int unsigned Levels = $clog2(Lanes);

@@ -8,17 +8,17 @@ export DESIGN_NAME          = gn_pu_vec_row
 export DESIGN_NICKNAME      = gn_pu_vec_row
 
 # A flat build of the row engine did not finish within the step limit, so the
-# accumulators, the tree and RSQRT are timing models from their own builds.
-# The softmax step has a type parameter, which a black box cannot take, so it
-# is synthesized in place (syn/vec_row_soft times it alone).
+# accumulators, the tree, the softmax step and RSQRT are timing models from
+# their own builds.
 SYN_BUILD_DIR              := $(abspath $(WORK_HOME)/..)
-export SYNTH_BLACKBOXES     = gn_pu_vec_row_acc gn_pu_vec_row_tree gn_vec_rsqrt
+export SYNTH_BLACKBOXES     = gn_pu_vec_row_acc gn_pu_vec_row_tree gn_pu_vec_row_soft gn_vec_rsqrt
 export GN_STA_MODELS        = \
   $(SYN_BUILD_DIR)/vec_row_acc/results/asap7/gn_pu_vec_row_acc/base/gn_pu_vec_row_acc.lib \
   $(SYN_BUILD_DIR)/vec_row_tree/results/asap7/gn_pu_vec_row_tree/base/gn_pu_vec_row_tree.lib \
+  $(SYN_BUILD_DIR)/vec_row_soft/results/asap7/gn_pu_vec_row_soft/base/gn_pu_vec_row_soft.lib \
   $(SYN_BUILD_DIR)/rsqrt/results/asap7/gn_vec_rsqrt/base/gn_vec_rsqrt.lib
 
-# The response FIFOs and the softmax group FIFO stay in flops.
+# The response FIFOs stay in flops.
 export SYNTH_MEMORY_MAX_BITS = 32768
 
 # units reported by syn/sta.tcl, first match wins
