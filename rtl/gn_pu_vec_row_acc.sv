@@ -10,7 +10,8 @@ module gn_pu_vec_row_acc
     parameter int unsigned RowBits = 4,
     parameter int unsigned ReadCycles = 3,
 
-    localparam int unsigned AccBits = $clog2(Accs)
+    localparam int unsigned AccBits = $clog2(Accs),
+    localparam int unsigned Latency = FmaStages + 1
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -46,7 +47,14 @@ module gn_pu_vec_row_acc
   // ==========================================================================
 
   // A group reuses its accumulator eight groups later, after the FMA result
-  // is back, so the accumulators never wait on their own result.
+  // is back, so the accumulators never wait on their own result. Groups are
+  // taken into flops first, because the multipliers of the FMAs fill the
+  // cycle behind them.
+  logic                                           in_valid_q;
+  tag_t                                           in_tag_q;
+  logic                                           in_square_q;
+  logic                                           in_first_q;
+  logic [  Lanes-1:0][Fp32Bits-1:0]               in_x_q;
   logic                                           done_valid;
   tag_t                                           done_tag;
   logic [  Lanes-1:0]                             fma_valid;
@@ -57,24 +65,39 @@ module gn_pu_vec_row_acc
   logic [RowBits-1:0]                             stage_row_q;
   logic                                           dropping;
 
-  gn_vec_delay #(
-      .data_t(tag_t),
-      .Depth (FmaStages)
-  ) u_tag (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(in_valid_i),
-      .data_i(
-      '{
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      in_tag_q <= '{
           acc: in_acc_i,
           final_op: in_final_i,
           row_end: in_row_end_i,
           unused: in_unused_i,
           row: in_row_i
-      }
-      ),
+      };
+      in_square_q <= in_square_i;
+      in_first_q <= in_first_i;
+      in_x_q <= in_x_i;
+    end
+  end
+
+  gn_vec_delay #(
+      .data_t(tag_t),
+      .Depth (FmaStages)
+  ) u_tag (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(in_valid_q),
+      .data_i (in_tag_q),
       .valid_o(done_valid),
-      .data_o(done_tag)
+      .data_o (done_tag)
   );
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
@@ -82,10 +105,10 @@ module gn_pu_vec_row_acc
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .en_i    (1'b1),
-        .valid_i (in_valid_i),
-        .a_i     (in_x_i[lane]),
-        .b_i     (in_square_i ? in_x_i[lane] : Fp32One),
-        .c_i     (in_first_i ? '0 : acc_q[in_acc_i][lane]),
+        .valid_i (in_valid_q),
+        .a_i     (in_x_q[lane]),
+        .b_i     (in_square_q ? in_x_q[lane] : Fp32One),
+        .c_i     (in_first_q ? '0 : acc_q[in_tag_q.acc][lane]),
         .valid_o (fma_valid[lane]),
         .result_o(fma_result[lane])
     );
@@ -95,15 +118,15 @@ module gn_pu_vec_row_acc
   // Row staging
   // ==========================================================================
 
-  // Results of a flushed row are still in the FMAs, so they are dropped until
-  // the pipeline is empty.
-  logic [FmaStages-1:0] flushed_q;
+  // Results of a flushed row are still in the input flops and the FMAs, so
+  // they are dropped until the pipeline is empty.
+  logic [Latency-1:0] flushed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flushed_q <= '0;
     end else begin
-      flushed_q <= {flushed_q[FmaStages-2:0], flush_i};
+      flushed_q <= {flushed_q[Latency-2:0], flush_i};
     end
   end
 
