@@ -53,10 +53,10 @@ module gn_pu_vec_row_soft
 
   localparam int unsigned Front = FmulStages + FmaStages;
   localparam int unsigned Levels = $clog2(Lanes);
-  localparam int unsigned OutDepth = Front + 1 + SfuLatency + 4;
+  localparam int unsigned OutDepth = Front + 2 + SfuLatency + 4;
   localparam int unsigned OutBits = $clog2(OutDepth + 1);
   localparam int unsigned RecipDepth = 4;
-  localparam int unsigned DropCycles = Front + 1 + SfuLatency + Levels + 2;
+  localparam int unsigned DropCycles = Front + 2 + SfuLatency + Levels + 2;
   localparam int unsigned DropBits = $clog2(DropCycles + 1);
   localparam int unsigned FlightBits = 6;
   localparam logic [31:0] Fp32PosInf = 32'h7F80_0000;
@@ -104,6 +104,34 @@ module gn_pu_vec_row_soft
   assign dropping = flush_i || drop_q != '0;
 
   // ==========================================================================
+  // Input stage
+  // ==========================================================================
+
+  // Groups and SCALE are taken into flops first, because the multipliers of
+  // the scale products fill the cycle behind them. SCALE changes only between
+  // items, long before the first group.
+  logic                   in_valid_q;
+  tag_t                   in_tag_q;
+  logic [Lanes-1:0][31:0] in_x_q;
+  logic [     31:0]       scale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    scale_q <= scale_i;
+    if (in_valid_i) begin
+      in_tag_q <= in_tag_i;
+      in_x_q   <= in_x_i;
+    end
+  end
+
+  // ==========================================================================
   // Scaled logits and differences
   // ==========================================================================
 
@@ -127,8 +155,8 @@ module gn_pu_vec_row_soft
   ) u_front (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(in_valid_i),
-      .data_i ('{tag: in_tag_i, x: in_x_i}),
+      .valid_i(in_valid_q),
+      .data_i ('{tag: in_tag_q, x: in_x_q}),
       .valid_o(mul_valid),
       .data_o (mul_side)
   );
@@ -142,9 +170,9 @@ module gn_pu_vec_row_soft
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .en_i        (1'b1),
-        .valid_i     (in_valid_i),
-        .a_i         (in_x_i[lane]),
-        .b_i         (scale_i),
+        .valid_i     (in_valid_q),
+        .a_i         (in_x_q[lane]),
+        .b_i         (scale_q),
         .exp_offset_i('0),
         .valid_o     (product_valid[lane]),
         .product_o   (product[lane])
@@ -158,7 +186,7 @@ module gn_pu_vec_row_soft
         .en_i    (1'b1),
         .valid_i (mul_valid),
         .a_i     (mul_side.x[lane]),
-        .b_i     (scale_i),
+        .b_i     (scale_q),
         .c_i     ({~offset[31], offset[30:0]}),
         .valid_o (fma_unit_valid[lane]),
         .result_o(fma_result[lane])
@@ -544,6 +572,9 @@ module gn_pu_vec_row_soft
       vec_valid_o && !vec_ready_i && !flush_i |=> vec_valid_o && $stable(
       vec_tag_o
   ));
+
+  a_scale_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_q || mul_valid |-> $stable(scale_q));
 
   a_out_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
