@@ -1100,8 +1100,8 @@ SCALE`` and then ``fma(x, SCALE, c)``.
   +0 in OUT_FMT (all bits zero).
 
 The special-function units cannot stall, so an output group is issued only
-when the result FIFO (``SfuLatency + FmulStages + FmaStages + 5`` entries,
-28) has an entry for it. Each pass issues one group per cycle, 3 issue cycles
+when the result FIFO (``SfuLatency + FmulStages + FmaStages + 6`` entries,
+29) has an entry for it. Each pass issues one group per cycle, 3 issue cycles
 per 16 elements where the cycle model charges 5.
 
 The stores of the row engine are listed in the table below.
@@ -1119,7 +1119,7 @@ Gains             16           ``RSQRT(v)`` or ``RECIP(l)`` of each row and its 
 Row maxima        16           ``(m, r)`` of each row and its ready flag
 Lane maxima       16           Running pair maximum of one row in each lane
 Output stage      2            Normalized ``x`` and ``P[i]`` of an RMSNORM output group, the second while the lanes hold the first
-Softmax results   28           EXPW of an output group, in the wide form, until the lanes take it
+Softmax results   29           EXPW of an output group, in the wide form, until the lanes take it
 ================= ============ ===============================================
 
 A finished row moves from the staging file to the held file, which the
@@ -1130,7 +1130,7 @@ release. A summing pass therefore starts a row
 only while fewer than two rows are between its issue and the tree, and the
 tree takes one row in eight cycles. For short rows this is above the ``S x
 G`` cycles per row of section 12.2 of the interface specification, and for
-SOFTMAX a row spends about 33 cycles between issue and the staging file. The
+SOFTMAX a row spends about 36 cycles between issue and the staging file. The
 units of ``make test-pu`` still meet their bounds, because the bound charges
 ``Lg`` and ``Lt`` once per unit and the engine's own latency is shorter. The engine borrows the
 special-function units of the activation unit through a second port of
@@ -1142,7 +1142,7 @@ step until 75 cycles after the stop began, the longest path through the
 step, before it takes a new unit. The softmax datapath empties its result
 FIFO, its waiting RECIP arguments and its row maxima in the same way, and
 drops every result that leaves its FP32 units or the special-function units
-until 30 cycles after the stop began.
+until 31 cycles after the stop began.
 
 SOFTMAX_BLOCK, LAYERNORM and TOPK are not built, and the PU completes them
 UNSUPPORTED. The interface specification (section 9.2)
