@@ -187,10 +187,13 @@ Each figure names the make target that measured it.
 | `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | +205 ps worst (`vec_out_tag_i` into a writer's piece store, 24 levels), no path from an input port to an output port; walkers +719 ps, writers +205 ps, slot +817 ps, own logic +215 ps (the lane count to `link_src_flit_o`); reset checks met (recovery +1,316 ps and removal +1,272 ps on 1,274 clears); 117,872 cells (-24.7 ps on 7 endpoints before the walks' row length was taken from a register) | `make synth-coll` |
 | `gn_pu_vec_rsp`, one VECTOR read stream, same conditions | no negative slack | +872 ps worst (`stop_i` into the response FIFO), no path from an input port to an output port; 34,476 cells | `make synth-vec_rsp` |
 | `gn_pu_vec_out`, the VECTOR write pieces, same conditions | no negative slack | +917 ps worst (`y_log2_i` into the piece register), no path from an input port to an output port; 7,149 cells (-419 ps and 554 port paths before the input queue and piece register) | `make synth-vec_out` |
-| `gn_pu_vec_row_tree`, the sum tree of the row engine, same conditions | no negative slack | fails: -138 ps on `in_full_i` to `in_release_o`, a path from an input port to an output port, and 8 such paths in all (the other seven from `flush_i` through the release of one level into the level before); levels +308 ps; 142,676 cells | `make synth-vec_row_tree` |
-| `gn_pu_vec_row`, the row engine with its softmax step, the accumulators and the tree left untimed as black boxes, RSQRT as a model, same conditions | no negative slack | fails: -683 ps worst (`len_base_i` to `abuf_req_row_o`, a path from an input port to an output port) and 57 failing endpoints, all in the row engine's own logic; softmax step +4 ps (`scale_i` into a product register of its scale multipliers, 28 levels), scalar step +947 ps, read streams +637 ps, write pieces +703 ps; 592 paths from an input to an output; 530,456 cells without the accumulators and the tree | `make synth-vec_row_top` |
+| `gn_pu_vec_row_tree`, the sum tree of the row engine, same conditions | no negative slack | +313 ps worst (`in_partial_i` into an adder of the first level, 24 levels), no path from an input port to an output port; 140,947 cells (-138 ps and 8 such paths before each level released the level before from a flop) | `make synth-vec_row_tree` |
+| `gn_pu_vec_row`, the row engine with the accumulators, the tree and the softmax step left untimed as black boxes, RSQRT as a model, same conditions | no negative slack | +300 ps worst (`row_q` through the length address adder to `abuf_req_row_o`, 19 levels), scalar step +929 ps, read streams +872 ps, write pieces +876 ps, no path from an input port to an output port; 131,596 cells (-683 ps and 592 such paths before the item settings were taken at unit accept and the output stage took a skid entry) | `make synth-vec_row_top` |
+| `gn_pu_vec_row_acc`, the accumulators of the row engine, same conditions | no negative slack | +895 ps worst (the input flops into an FMA product register, 35 levels), no path from an input port to an output port; 193,389 cells (-340 ps on 271 endpoints before the groups were taken into flops ahead of the FMAs) | `make synth-vec_row_acc` |
+| `gn_pu_vec_row_soft`, the softmax step of the row engine, same conditions | no negative slack | +617 ps worst (the result FIFO's read pointer to `vec_dexp_o`, 16 levels), no path from an input port to an output port; 403,252 cells (-108 ps on 120 endpoints before the groups and SCALE were taken into flops ahead of the scale multipliers) | `make synth-vec_row_soft` |
+VECROW_PENDING
 | `gn_pu_vec_act` with the 16 `gn_vec_sfu` as timing models, same conditions | no negative slack | +50 ps (the `share_valid_i` port into the `op_i` pins of the special-function units), no path from an input port to an output port; 702,819 cells and 16 models, measured on the activation unit before its last stage took the moved operands of the wide results, and not run on this release | `make synth-vec_act` |
-| `gn_pu_vec_row_acc`, `gn_pu_vec_row_soft` alone, the whole row engine, `gn_pu_vec_rot` and `gn_pu_vec`, same conditions | no negative slack | not run (builds written, not run on the shared host in the time available) | `make synth-vec_row_acc`, `make synth-vec_row_soft`, `make synth-vec_row`, `make synth-vec_rot`, `make synth-pu_vec` |
+| `gn_pu_vec_rot` and `gn_pu_vec`, same conditions | no negative slack | not run (builds written, not run on the shared host in the time available) | `make synth-vec_rot`, `make synth-pu_vec` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
 | `gn_accbuf`, the accumulator buffer of one PU (`gn_bankbuf` with 13 ports, 8 of them priority ports), same conditions | no negative slack | -1,006 ps on 13 endpoints, each a path from `req_valid_i` through the arbiter to `req_ready_o` (13 paths from an input port to an output port); banks +1,363 ps; 115,413 cells and 16 macros | `make synth-bankbuf` |
 | Full-size PU tile `gn_pu_tile` with the array and lanes as models, same conditions | no negative slack | 1,639,534 cells and 48 macros (Yosys statistics, with one array model and 16 lane models); synthesis took 2 h 11 min and 4.1 GB, above the target's own limit of one hour; setup slack and port paths not reported, the timing run was killed at 6.5 GB | `make synth-tile` |
@@ -217,8 +220,8 @@ Each figure names the make target that measured it.
 | VECTOR ROTARY of one row of 32 heads of 128 BF16 values to FP8 on one PU, read latency 150 | none (cycle-model bound 1,543) | 857 cycles, bit-exact | `make test-pu` (case `vector_rotary_d128_1`) |
 | IS GEMM across 128 K tiles, M = 4, K = 16,384, N = 32, random INT8, on one PU, read latency 150 | none (cycle-model bound 17,510) | 13,160 cycles, bit-exact | `make test-pu` (case `ktile_k16384_int8`) |
 | IS GEMM across K tiles, M = 8, K = 4,096, on one PU of `GnCfgDual` | none (cycle-model bound 5,036) | 4,846 cycles, bit-exact | `make test-top` (test `is_k_tiles_k4096`, regress list) |
-| VECTOR RMSNORM of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 7,266) | 5,004 cycles, bit-exact | `make test-pu` (case `vector_rmsnorm_bound_8x4096_in0`) |
-| VECTOR RMSNORM of 16 rows of 16 FP32 values, one unit of short rows | none (cycle-model bound 588) | 529 cycles, bit-exact | `make test-pu` (case `vector_rmsnorm_bound_16x16_in0`) |
+| VECTOR RMSNORM of 8 rows of 4,096 FP32 values on one PU, read latency 150 | none (cycle-model bound 7,266) | 4,916 cycles, bit-exact | `make test-pu` (case `vector_rmsnorm_bound_8x4096_in0`) |
+| VECTOR RMSNORM of 16 rows of 16 FP32 values, one unit of short rows | none (cycle-model bound 588) | 460 cycles, bit-exact | `make test-pu` (case `vector_rmsnorm_bound_16x16_in0`) |
 | Vector accuracy | 1 BF16 ulp on 99.9 %, 2 on all | not measured on the RTL itself. The RTL is checked bit for bit against the reference model by the vector cases of `make test-pu` and `make test-top`, the wide results below and above the FP32 range among them. A wide result that rounds onto a tie at an overflow threshold misses the target (see Known Issues), and no test draws such inputs. The specified arithmetic in the reference model: every operator 100 % within 1 ulp, worst 0.502 ulp with BF16 output and 0.132 ulp with FP32 output, over 2,039,146 elements in the stated input range, FP8 and INT8 outputs scored on their FP32 value ``q``. The model's EXP, RECIP and RSQRT equal a NumPy reading of their fixed-point definitions to the bit on 660,025 inputs each, and its SILU, GELU, ROTARY, DEQUANT, ADD and MUL on every element of their cases (61,493, 76,419, 62,784, 72,448, 63,387 and 82,426 results) | `make test-vec-accuracy` |
 | Line and branch coverage of the RTL, `GnCfgDual` top-level list (131 tests), after the listed exclusions | at least 90 % of lines and of branches, once every unit runs at the top level | 95.1 % of line points and 93.6 % of branch points of the elaborated RTL. Not claimed, because six VECTOR files are not yet instantiated at the top level and are not measured. 18 cover properties count nine cover points, one property (host DECERR) not hit | `make coverage` (summary reprinted by `make coverage-report`) |
 
