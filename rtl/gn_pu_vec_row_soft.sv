@@ -7,7 +7,6 @@ module gn_pu_vec_row_soft
   import gn_pu_vec_row_pkg::*;
 #(
     parameter int unsigned Lanes = RowLanes,
-    parameter type         tag_t = soft_tag_t,
 
     localparam int unsigned RowBits = RowIndexBits
 ) (
@@ -18,7 +17,7 @@ module gn_pu_vec_row_soft
     // groups of the maximum, sum and output passes
     input  logic                              in_valid_i,
     input  logic         [   Lanes-1:0][31:0] in_x_i,
-    input  tag_t                              in_tag_i,
+    input  soft_tag_t                         in_tag_i,
     output logic                              out_room_o,
     output logic                              hold_o,
     output logic         [  RowMax-1:0]       max_ready_o,
@@ -40,22 +39,24 @@ module gn_pu_vec_row_soft
     // EXP of the sum pass to the accumulators
     output logic                              acc_valid_o,
     output logic         [   Lanes-1:0][31:0] acc_x_o,
-    output tag_t                              acc_tag_o,
+    output soft_tag_t                         acc_tag_o,
     // EXPW of the output pass to the lanes, moved
     output logic                              vec_valid_o,
     input  logic                              vec_ready_i,
     output logic         [   Lanes-1:0][31:0] vec_x_o,
     output gn_vec_dexp_t [   Lanes-1:0]       vec_dexp_o,
-    output tag_t                              vec_tag_o,
+    output soft_tag_t                         vec_tag_o,
     output logic                              busy_o
 );
 
+  typedef soft_tag_t tag_t;
+
   localparam int unsigned Front = FmulStages + FmaStages;
   localparam int unsigned Levels = $clog2(Lanes);
-  localparam int unsigned OutDepth = Front + 1 + SfuLatency + 4;
+  localparam int unsigned OutDepth = Front + 2 + SfuLatency + 4;
   localparam int unsigned OutBits = $clog2(OutDepth + 1);
   localparam int unsigned RecipDepth = 4;
-  localparam int unsigned DropCycles = Front + 1 + SfuLatency + Levels + 2;
+  localparam int unsigned DropCycles = Front + 2 + SfuLatency + Levels + 2;
   localparam int unsigned DropBits = $clog2(DropCycles + 1);
   localparam int unsigned FlightBits = 6;
   localparam logic [31:0] Fp32PosInf = 32'h7F80_0000;
@@ -103,6 +104,34 @@ module gn_pu_vec_row_soft
   assign dropping = flush_i || drop_q != '0;
 
   // ==========================================================================
+  // Input stage
+  // ==========================================================================
+
+  // Groups and SCALE are taken into flops first, because the multipliers of
+  // the scale products fill the cycle behind them. SCALE changes only between
+  // items, long before the first group.
+  logic                   in_valid_q;
+  tag_t                   in_tag_q;
+  logic [Lanes-1:0][31:0] in_x_q;
+  logic [     31:0]       scale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    scale_q <= scale_i;
+    if (in_valid_i) begin
+      in_tag_q <= in_tag_i;
+      in_x_q   <= in_x_i;
+    end
+  end
+
+  // ==========================================================================
   // Scaled logits and differences
   // ==========================================================================
 
@@ -126,8 +155,8 @@ module gn_pu_vec_row_soft
   ) u_front (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(in_valid_i),
-      .data_i ('{tag: in_tag_i, x: in_x_i}),
+      .valid_i(in_valid_q),
+      .data_i ('{tag: in_tag_q, x: in_x_q}),
       .valid_o(mul_valid),
       .data_o (mul_side)
   );
@@ -141,9 +170,9 @@ module gn_pu_vec_row_soft
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .en_i        (1'b1),
-        .valid_i     (in_valid_i),
-        .a_i         (in_x_i[lane]),
-        .b_i         (scale_i),
+        .valid_i     (in_valid_q),
+        .a_i         (in_x_q[lane]),
+        .b_i         (scale_q),
         .exp_offset_i('0),
         .valid_o     (product_valid[lane]),
         .product_o   (product[lane])
@@ -157,7 +186,7 @@ module gn_pu_vec_row_soft
         .en_i    (1'b1),
         .valid_i (mul_valid),
         .a_i     (mul_side.x[lane]),
-        .b_i     (scale_i),
+        .b_i     (scale_q),
         .c_i     ({~offset[31], offset[30:0]}),
         .valid_o (fma_unit_valid[lane]),
         .result_o(fma_result[lane])
@@ -381,15 +410,22 @@ module gn_pu_vec_row_soft
   // Results
   // ==========================================================================
 
-  logic                  done_valid;
-  tag_t                  done_tag;
-  logic                  out_push;
-  logic                  out_ready;
-  logic                  out_valid;
-  out_t                  out_head;
-  logic [   OutBits-1:0] out_count;
-  logic [   OutBits-1:0] out_flight_q;
-  logic [FlightBits-1:0] in_flight_q;
+  logic                        done_valid;
+  tag_t                        done_tag;
+  logic                        gain_done;
+  logic                        acc_valid_q;
+  logic [     Lanes-1:0][31:0] acc_x_q;
+  tag_t                        acc_tag_q;
+  logic                        gain_valid_q;
+  logic [          31:0]       gain_q;
+  logic [   RowBits-1:0]       gain_row_q;
+  logic                        out_push;
+  logic                        out_ready;
+  logic                        out_valid;
+  out_t                        out_head;
+  logic [   OutBits-1:0]       out_count;
+  logic [   OutBits-1:0]       out_flight_q;
+  logic [FlightBits-1:0]       in_flight_q;
 
   gn_vec_delay #(
       .data_t(tag_t),
@@ -403,19 +439,41 @@ module gn_pu_vec_row_soft
       .data_o (done_tag)
   );
 
-  assign acc_valid_o  = done_valid && done_tag.step == StepSum && !dropping;
-  assign acc_tag_o    = done_tag;
-  assign gain_valid_o = done_valid && done_tag.step == StepRecip && !dropping;
-  assign gain_o       = sfu_y_i[0];
-  assign gain_row_o   = done_tag.row;
-  assign out_push     = done_valid && done_tag.step == StepOut && !dropping;
+  assign gain_done = done_valid && done_tag.step == StepRecip && !dropping;
+  assign out_push  = done_valid && done_tag.step == StepOut && !dropping;
 
-  // lanes past the valid length enter the sum as +0
-  always_comb begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      acc_x_o[lane] = (5'(lane) < done_tag.valid_lanes) ? sfu_y_i[lane] : '0;
+  // The sums and the gain leave from flops, so that neither the results of
+  // the special-function units nor the flush reach an output.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_valid_q  <= 1'b0;
+      gain_valid_q <= 1'b0;
+    end else begin
+      acc_valid_q  <= done_valid && done_tag.step == StepSum && !dropping;
+      gain_valid_q <= gain_done;
     end
   end
+
+  // lanes past the valid length enter the sum as +0
+  always_ff @(posedge clk_i) begin
+    if (done_valid && done_tag.step == StepSum) begin
+      acc_tag_q <= done_tag;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        acc_x_q[lane] <= (5'(lane) < done_tag.valid_lanes) ? sfu_y_i[lane] : '0;
+      end
+    end
+    if (gain_done) begin
+      gain_q     <= sfu_y_i[0];
+      gain_row_q <= done_tag.row;
+    end
+  end
+
+  assign acc_valid_o  = acc_valid_q;
+  assign acc_x_o      = acc_x_q;
+  assign acc_tag_o    = acc_tag_q;
+  assign gain_valid_o = gain_valid_q;
+  assign gain_o       = gain_q;
+  assign gain_row_o   = gain_row_q;
 
   gn_fifo #(
       .T    (out_t),
@@ -446,13 +504,13 @@ module gn_pu_vec_row_soft
                       - OutBits'(out_push);
       in_flight_q  <= in_flight_q + FlightBits'(in_valid_i) + FlightBits'(recip_take)
                       - FlightBits'(done_valid && !dropping && done_tag.step != StepRecip)
-                      - FlightBits'(max_step && !dropping) - FlightBits'(gain_valid_o);
+                      - FlightBits'(max_step && !dropping) - FlightBits'(gain_done);
     end
   end
 
   assign out_room_o  = 32'(out_flight_q) + 32'(out_count) < OutDepth;
-  // the lanes take a group in every cycle in which they are ready
-  assign vec_valid_o = out_valid && vec_ready_i && !flush_i;
+  // the lanes take a group in a cycle in which they are ready
+  assign vec_valid_o = out_valid;
   assign vec_tag_o   = out_head.tag;
 
   always_comb begin
@@ -463,7 +521,7 @@ module gn_pu_vec_row_soft
   end
 
   assign busy_o = in_flight_q != '0 || drop_q != '0 || snap_valid_q || level_valid != '0 || out_valid
-                  || recip_valid || max_ready_q != '0;
+                  || recip_valid || max_ready_q != '0 || acc_valid_q || gain_valid_q;
 
   logic unused_soft;
   assign unused_soft = ^{product_valid, fma_unit_valid, recip_count};
@@ -508,6 +566,15 @@ module gn_pu_vec_row_soft
 
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_ready);
+
+  a_output_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      vec_valid_o && !vec_ready_i && !flush_i |=> vec_valid_o && $stable(
+      vec_tag_o
+  ));
+
+  a_scale_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_q || mul_valid |-> $stable(scale_q));
 
   a_out_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
