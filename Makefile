@@ -204,11 +204,11 @@ mutants-prove:
 # ----------------------------------------------------------------------------
 
 # One flow run at a time. Slang keeps one module per instance, so the PE, the
-# array, the vector lane, the special-function units and the large VECTOR
-# units are built once and timed in their parents through models, and a build
+# array, the vector lane, the special-function units, the arithmetic units of
+# the activation unit and the large VECTOR units are built once and timed in their parents through models, and a build
 # comes after the builds whose models it reads. Each flow step is stopped
 # after SYN_TIMEOUT seconds, and a stopped step fails.
-SYN_BUILDS  := pe lane dot2 sfu rsqrt array top top_reset link coll topk bankbuf \
+SYN_BUILDS  := pe lane dot2 fmul fma fadd wmul sfu rsqrt array top top_reset link coll topk bankbuf \
                vec_rsp vec_out vec_rot vec_act vec_row_acc vec_row_tree vec_row_soft vec_row \
                pu_vec tile
 SYN_DIR      = $(CURDIR)/$(BUILD_DIR)/syn/$*

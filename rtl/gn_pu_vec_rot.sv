@@ -81,13 +81,38 @@ module gn_pu_vec_rot
     logic       unit_end;
   } order_t;
 
+  // The settings are copied every cycle, so that no input reaches an output
+  // in the same cycle. A unit comes at the earliest one cycle after its item
+  // settings, which are fixed while the item runs.
+  gn_vfmt_e          in_fmt_q;
+  gn_vfmt_e          out_fmt_q;
+  logic       [15:0] head_dim_q;
+  gn_ylayout_e       y_layout_q;
+  logic       [31:0] y_stride_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_fmt_q   <= gn_vfmt_e'(0);
+      out_fmt_q  <= gn_vfmt_e'(0);
+      head_dim_q <= '0;
+      y_layout_q <= gn_ylayout_e'(0);
+      y_stride_q <= '0;
+    end else begin
+      in_fmt_q   <= in_fmt_i;
+      out_fmt_q  <= out_fmt_i;
+      head_dim_q <= head_dim_i;
+      y_layout_q <= y_layout_i;
+      y_stride_q <= y_stride_i;
+    end
+  end
+
   logic [1:0] x_log2;
   logic [1:0] y_log2;
   logic [8:0] half;
 
-  assign x_log2 = size_log2(in_fmt_i);
-  assign y_log2 = size_log2(out_fmt_i);
-  assign half   = head_dim_i[9:1];
+  assign x_log2 = size_log2(in_fmt_q);
+  assign y_log2 = size_log2(out_fmt_q);
+  assign half   = head_dim_q[9:1];
 
   logic                  active_q;
   logic                  slot_q;
@@ -131,7 +156,7 @@ module gn_pu_vec_rot
   assign spill_s    = 5'(elem_s[3:0]) + lanes > 5'd16;
   assign head_end   = pairs_left <= 9'd16;
   assign block_end  = step_q == 2'd3 || (step_q == 2'd2 && !(spill_c || spill_s));
-  assign unit_end   = block_end && head_end && (head_q + head_dim_i[11:0] >= count_q);
+  assign unit_end   = block_end && head_end && (head_q + head_dim_q[11:0] >= count_q);
 
   always_comb begin
     case (step_q)
@@ -181,11 +206,11 @@ module gn_pu_vec_rot
     gn_laddr_t panel;
     case (elem[6:5])
       2'd0:    panel = '0;
-      2'd1:    panel = y_stride_i;
-      2'd2:    panel = y_stride_i << 1;
+      2'd1:    panel = y_stride_q;
+      2'd2:    panel = y_stride_q << 1;
       default: panel = three_strides_q;
     endcase
-    case (y_layout_i)
+    case (y_layout_q)
       YLayoutColumn: return y_base_q + (gn_laddr_t'(elem) << 5);
       YLayoutPieces: return (y_base_q + panel) | gn_laddr_t'(elem[4:0]);
       default:       return y_base_q + (gn_laddr_t'(elem) << y_log2);
@@ -196,28 +221,55 @@ module gn_pu_vec_rot
   // Requests
   // ==========================================================================
 
-  logic               order_ready;
-  logic               order_push;
-  order_t             order_in;
-  logic   [Ports-1:0] held_q;
-  logic   [Ports-1:0] granted_q;
-  logic   [Ports-1:0] req_valid;
-  logic   [Ports-1:0] grant;
-  logic   [Ports-1:0] credit_ok;
-  logic               issue_done;
+  logic                                order_ready;
+  logic                                order_push;
+  order_t                              order_in;
+  logic   [Ports-1:0]                  req_q;
+  logic   [Ports-1:0][ BufRowBits-1:0] req_row_q;
+  logic   [Ports-1:0][   BufBanks-1:0] req_banks_q;
+  logic   [Ports-1:0][            3:0] req_column_q;
+  logic   [Ports-1:0]                  granted_q;
+  logic   [Ports-1:0]                  wanted;
+  logic   [Ports-1:0]                  load;
+  logic   [Ports-1:0]                  grant;
+  logic   [Ports-1:0]                  credit_ok;
+  logic                                issue_done;
 
-  // a stalled request stays up and unchanged, also through a stop
-  assign req_valid  = held_q | ((active_q && !stop_i && order_ready)
-                                ? (needed & ~granted_q & credit_ok) : '0);
-  assign grant = req_valid & acc_req_ready_i;
-  assign issue_done = active_q && !stop_i && order_ready && ((needed & ~(granted_q | grant)) == '0);
+  // A request waits in its register, which the buffer sees, and stays there
+  // unchanged until it is granted, also through a stop. The next one is
+  // loaded in the cycle of the grant.
+  assign wanted     = (active_q && !stop_i && order_ready) ? (needed & ~granted_q & credit_ok) : '0;
+  assign load       = wanted & (~req_q | acc_req_ready_i);
+  assign grant      = req_q & acc_req_ready_i;
+  assign issue_done = active_q && !stop_i && order_ready && ((needed & ~(granted_q | load)) == '0);
   assign order_push = issue_done;
 
-  assign acc_req_valid_o = req_valid;
-  assign acc_req_row_o[0] = addr_low[BufAddrBits-1-:BufRowBits];
-  assign acc_req_row_o[1] = addr_high[BufAddrBits-1-:BufRowBits];
-  assign acc_req_banks_o[0] = bank_mask(addr_low[7:5], step_q[1] ? 2'd2 : x_log2);
-  assign acc_req_banks_o[1] = bank_mask(addr_high[7:5], step_q[1] ? 2'd2 : x_log2);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else if (clear_i) begin
+      req_q <= '0;
+    end else begin
+      req_q <= load | (req_q & ~acc_req_ready_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load[0]) begin
+      req_row_q[0]    <= addr_low[BufAddrBits-1-:BufRowBits];
+      req_banks_q[0]  <= bank_mask(addr_low[7:5], step_q[1] ? 2'd2 : x_log2);
+      req_column_q[0] <= addr_low[7:4];
+    end
+    if (load[1]) begin
+      req_row_q[1]    <= addr_high[BufAddrBits-1-:BufRowBits];
+      req_banks_q[1]  <= bank_mask(addr_high[7:5], step_q[1] ? 2'd2 : x_log2);
+      req_column_q[1] <= addr_high[7:4];
+    end
+  end
+
+  assign acc_req_valid_o = req_q;
+  assign acc_req_row_o   = req_row_q;
+  assign acc_req_banks_o = req_banks_q;
 
   assign order_in = '{
           ports: needed,
@@ -234,17 +286,8 @@ module gn_pu_vec_rot
           unit_end: unit_end
       };
 
-  assign unit_ready_o = !active_q && !stop_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= '0;
-    end else if (clear_i) begin
-      held_q <= '0;
-    end else begin
-      held_q <= req_valid & ~acc_req_ready_i;
-    end
-  end
+  // units come only while the item runs, never during a stop
+  assign unit_ready_o = !active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,7 +318,7 @@ module gn_pu_vec_rot
       count_q         <= unit_count_i;
       last_q          <= unit_last_i;
       y_base_q        <= unit_y_addr_i;
-      three_strides_q <= (y_stride_i << 1) + y_stride_i;
+      three_strides_q <= (y_stride_q << 1) + y_stride_q;
       head_q          <= '0;
       pair_q          <= '0;
       step_q          <= '0;
@@ -289,13 +332,13 @@ module gn_pu_vec_rot
       end else if (head_end) begin
         step_q <= '0;
         pair_q <= '0;
-        head_q <= head_q + head_dim_i[11:0];
+        head_q <= head_q + head_dim_q[11:0];
       end else begin
         step_q <= '0;
         pair_q <= pair_q + 9'd16;
       end
     end else begin
-      granted_q <= granted_q | grant;
+      granted_q <= granted_q | load;
     end
   end
 
@@ -308,21 +351,18 @@ module gn_pu_vec_rot
   logic [Ports-1:0][WindowBits-1:0] fifo_window;
   logic [Ports-1:0]                 stream_busy;
 
-  logic [Ports-1:0][           3:0] column;
-
-  assign column = {addr_high[7:4], addr_low[7:4]};
-
   for (genvar port = 0; port < Ports; port++) begin : g_port
     gn_pu_vec_rsp #(
         .Depth     (RspDepth),
-        .WindowBits(WindowBits)
+        .WindowBits(WindowBits),
+        .Held      (1)
     ) u_stream (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .clear_i     (clear_i),
         .stop_i      (stop_i),
         .grant_i     (grant[port]),
-        .column_i    (column[port]),
+        .column_i    (req_column_q[port]),
         .credit_ok_o (credit_ok[port]),
         .rsp_valid_i (acc_rsp_valid_i[port]),
         .rsp_rdata_i (acc_rsp_rdata_i[port]),
@@ -334,7 +374,19 @@ module gn_pu_vec_rot
     );
   end
 
-  assign ecc_error_o = |(acc_rsp_valid_i & acc_rsp_double_i) && !stop_i;
+  // The error is registered. The lanes take longer than that cycle, so a
+  // window joined meanwhile writes nothing before the stop.
+  logic ecc_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_error_q <= 1'b0;
+    end else begin
+      ecc_error_q <= |(acc_rsp_valid_i & acc_rsp_double_i) && !stop_i;
+    end
+  end
+
+  assign ecc_error_o = ecc_error_q;
 
   // ==========================================================================
   // Join of the steps of a block
@@ -378,8 +430,8 @@ module gn_pu_vec_rot
   // X in IN_FMT, the table in FP32
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      widened_low[lane]  = widen(fifo_window[0], order_head.step[1] ? VfmtFp32 : in_fmt_i, lane);
-      widened_high[lane] = widen(fifo_window[1], order_head.step[1] ? VfmtFp32 : in_fmt_i, lane);
+      widened_low[lane]  = widen(fifo_window[0], order_head.step[1] ? VfmtFp32 : in_fmt_q, lane);
+      widened_high[lane] = widen(fifo_window[1], order_head.step[1] ? VfmtFp32 : in_fmt_q, lane);
     end
   end
 
@@ -431,9 +483,19 @@ module gn_pu_vec_rot
   logic            core_ready;
   logic            emit_take;
 
+  logic            read_done_q;
+
   assign emit_take   = emit_valid_q && core_ready;
   assign emit_free   = !emit_valid_q || (emit_upper_q && core_ready);
-  assign read_done_o = join_fire && order_head.unit_end;
+  assign read_done_o = read_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_done_q <= 1'b0;
+    end else begin
+      read_done_q <= join_fire && order_head.unit_end;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -558,15 +620,18 @@ module gn_pu_vec_rot
     end
   end
 
-  assign out_valid_o = side_valid_q[Dot2Stages-1] && !stop_i && !clear_i;
+  // A stop or clear empties the side pipeline at the next edge, so the lanes
+  // may still take the group offered in that cycle, whose result the pieces
+  // drop.
+  assign out_valid_o = side_valid_q[Dot2Stages-1];
   assign out_mask_o = side_q[Dot2Stages-1].mask;
   assign out_tag_o = side_q[Dot2Stages-1].tag;
 
-  assign busy_o = active_q || (held_q != '0) || order_valid || (stream_busy != '0) || emit_valid_q
+  assign busy_o = active_q || (req_q != '0) || order_valid || (stream_busy != '0) || emit_valid_q
                   || (side_valid_q != '0);
 
   logic unused_rot;
-  assign unused_rot = ^{order_count, head_dim_i[15:12], y_stride_i[31:30], addr_low[3:0], addr_high[3:0],
+  assign unused_rot = ^{order_count, head_dim_q[15:12], y_stride_q[31:30], addr_low[3:0], addr_high[3:0],
                         dot_valid};
 
   // ==========================================================================
@@ -574,11 +639,20 @@ module gn_pu_vec_rot
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_request_held :
+  for (genvar port = 0; port < Ports; port++) begin : g_port_check
+    a_request_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        acc_req_valid_o[port] && !acc_req_ready_i[port] && !clear_i |=> acc_req_valid_o[port]
+        && $stable(acc_req_row_o[port]) && $stable(acc_req_banks_o[port]));
+  end
+
+  a_no_unit_in_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_valid_i |-> !stop_i);
+
+  a_settings_copied :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      held_q[0] |-> acc_req_valid_o[0] && $stable(
-      acc_req_row_o[0]
-  ));
+      unit_valid_i |-> in_fmt_q == in_fmt_i && out_fmt_q == out_fmt_i && head_dim_q == head_dim_i
+      && y_layout_q == y_layout_i && y_stride_q == y_stride_i);
 
   a_output_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -586,7 +660,7 @@ module gn_pu_vec_rot
 
   a_even_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      active_q |-> head_dim_i != '0 && !head_dim_i[0] && head_dim_i <= 16'd512);
+      active_q |-> head_dim_q != '0 && !head_dim_q[0] && head_dim_q <= 16'd512);
 
   a_head_in_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_q |-> head_q < count_q);

@@ -7,7 +7,8 @@ module gn_pu_vec_rsp
   import gn_seq_pkg::*;
 #(
     parameter int unsigned Depth      = 8,
-    parameter int unsigned WindowBits = 512
+    parameter int unsigned WindowBits = 512,
+    parameter int unsigned Held       = 0
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -107,7 +108,9 @@ module gn_pu_vec_rsp
     end
   end
 
-  assign credit_ok_o  = 32'(fifo_count) + 32'(in_flight_q) < Depth;
+  // Held counts the requests that the sender keeps in registers ahead of
+  // the grant, which the credit must leave room for.
+  assign credit_ok_o  = 32'(fifo_count) + 32'(in_flight_q) + Held < Depth;
   assign out_window_o = fifo_out.window;
   assign busy_o       = out_valid_o || (in_flight_q != '0);
 

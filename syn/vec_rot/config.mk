@@ -7,6 +7,11 @@ include $(abspath $(dir $(DESIGN_CONFIG))/../common.mk)
 export DESIGN_NAME          = gn_pu_vec_rot
 export DESIGN_NICKNAME      = gn_pu_vec_rot
 
+# The 16 exact two-product units are one timing model from syn/dot2, because
+# ABC maps every instance again.
+export SYNTH_BLACKBOXES     = gn_vec_dot2
+export GN_STA_MODELS        = $(abspath $(WORK_HOME)/../dot2)/results/asap7/gn_vec_dot2/base/gn_vec_dot2.lib
+
 # The response FIFOs of 8 windows stay in flops.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
