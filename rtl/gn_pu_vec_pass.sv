@@ -105,6 +105,60 @@ module gn_pu_vec_pass
   localparam logic [BufAddrBits-1:0] SlotBytes = BufAddrBits'(32768);
 
   // ==========================================================================
+  // Item settings
+  // ==========================================================================
+
+  // The settings are copied every cycle, so that no input reaches an output
+  // in the same cycle. A unit comes at the earliest one cycle after its item
+  // settings, which are fixed while the item runs. The rotary datapath, the
+  // activation unit and the pieces copy their own.
+  gn_vop_e                       op_q;
+  gn_vact_e                      act_q;
+  gn_vfmt_e                      in_fmt_q;
+  gn_vfmt_e                      in2_fmt_q;
+  gn_vfmt_e                      out_fmt_q;
+  logic                          len_en_q;
+  logic                          chan_en_q;
+  logic        [           15:0] cols_q;
+  logic        [           31:0] scale_q;
+  logic        [           31:0] out_scale_q;
+  logic        [BufAddrBits-1:0] len_base_q;
+  gn_ylayout_e                   y_layout_q;
+  logic        [           31:0] y_stride_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_q        <= gn_vop_e'(0);
+      act_q       <= gn_vact_e'(0);
+      in_fmt_q    <= gn_vfmt_e'(0);
+      in2_fmt_q   <= gn_vfmt_e'(0);
+      out_fmt_q   <= gn_vfmt_e'(0);
+      len_en_q    <= 1'b0;
+      chan_en_q   <= 1'b0;
+      cols_q      <= '0;
+      scale_q     <= '0;
+      out_scale_q <= '0;
+      len_base_q  <= '0;
+      y_layout_q  <= gn_ylayout_e'(0);
+      y_stride_q  <= '0;
+    end else begin
+      op_q        <= op_i;
+      act_q       <= act_i;
+      in_fmt_q    <= in_fmt_i;
+      in2_fmt_q   <= in2_fmt_i;
+      out_fmt_q   <= out_fmt_i;
+      len_en_q    <= len_en_i;
+      chan_en_q   <= chan_en_i;
+      cols_q      <= cols_i;
+      scale_q     <= scale_i;
+      out_scale_q <= out_scale_i;
+      len_base_q  <= len_base_i;
+      y_layout_q  <= y_layout_i;
+      y_stride_q  <= y_stride_i;
+    end
+  end
+
+  // ==========================================================================
   // Unit register and group issue
   // ==========================================================================
 
@@ -162,13 +216,13 @@ module gn_pu_vec_pass
   logic        [         1:0] x2_log2;
   logic        [         1:0] y_log2;
 
-  assign rotary  = op_i == VopRotary;
-  assign x2_en   = op_i inside {VopAdd, VopMul};
-  assign p_en    = op_i inside {VopDequant, VopRequant} && chan_en_i;
-  assign act_en  = op_i inside {VopSilu, VopGelu} || (op_i == VopMul && act_i != VactNone);
-  assign x_log2  = size_log2(in_fmt_i);
-  assign x2_log2 = size_log2(in2_fmt_i);
-  assign y_log2  = size_log2(out_fmt_i);
+  assign rotary  = op_q == VopRotary;
+  assign x2_en   = op_q inside {VopAdd, VopMul};
+  assign p_en    = op_q inside {VopDequant, VopRequant} && chan_en_q;
+  assign act_en  = op_q inside {VopSilu, VopGelu} || (op_q == VopMul && act_q != VactNone);
+  assign x_log2  = size_log2(in_fmt_q);
+  assign x2_log2 = size_log2(in2_fmt_q);
+  assign y_log2  = size_log2(out_fmt_q);
 
   logic                       unit_active_q;
   unit_t                      unit_q;
@@ -176,8 +230,10 @@ module gn_pu_vec_pass
   logic        [GroupBits-1:0] group_q;
   logic        [ Streams-1:0] granted_q;
   logic        [ Streams-1:0] needed;
-  logic        [ Streams-1:0] req_valid;
+  logic        [ Streams-1:0] wanted;
+  logic        [ Streams-1:0] load;
   logic        [ Streams-1:0] grant;
+  logic        [ Streams-1:0] req_ready;
   logic        [ Streams-1:0] credit_ok;
   logic        [15:0]         group_index;
   logic        [11:0]         group_offset;
@@ -208,7 +264,7 @@ module gn_pu_vec_pass
   assign x_addr    = slot_base + (BufAddrBits'(group_offset) << x_log2);
   assign x2_addr   = slot_base + X2Base + (BufAddrBits'(group_offset) << x2_log2);
   assign p_addr    = BufAddrBits'(group_index) << 2;
-  assign len_addr  = len_base_i + (BufAddrBits'(unit_q.row) << 2);
+  assign len_addr  = len_base_q + (BufAddrBits'(unit_q.row) << 2);
   assign ab_addr   = len_pending_q ? len_addr : p_addr;
 
   always_comb begin
@@ -222,28 +278,63 @@ module gn_pu_vec_pass
     end
   end
 
-  // A request stays up and unchanged until it is granted, since credits only
-  // grow while it waits. A stop issues no new request but holds a stalled
-  // one, whose response is then dropped, because the buffer takes back no
-  // request.
-  logic [Streams-1:0] held_q;
+  // A request waits in its register, which the buffer sees, and stays there
+  // unchanged until it is granted. A stop loads no new request but holds a
+  // loaded one, whose response is then dropped, because the buffer takes
+  // back no request. The next request is loaded in the cycle of the grant.
+  logic [Streams-1:0]                 req_q;
+  logic [Streams-1:0][BufRowBits-1:0] req_row_q;
+  logic [Streams-1:0][  BufBanks-1:0] req_banks_q;
+  logic [Streams-1:0][           3:0] req_column_q;
+  logic [Streams-1:0][BufRowBits-1:0] req_row;
+  logic [Streams-1:0][  BufBanks-1:0] req_banks;
+  logic [Streams-1:0][           3:0] req_column;
 
-  assign req_valid  = held_q | ((unit_active_q && !stop_i && order_ready)
-                                ? (needed & ~granted_q & credit_ok) : '0);
-  assign grant      = req_valid & {abuf_req_ready_i, acc_req_ready_i};
+  assign wanted     = (unit_active_q && !stop_i && order_ready) ? (needed & ~granted_q & credit_ok)
+                      : '0;
+  assign req_ready  = {abuf_req_ready_i, acc_req_ready_i};
+  assign load       = wanted & (~req_q | req_ready);
+  assign grant      = req_q & req_ready;
   assign issue_done = unit_active_q && !stop_i && order_ready
-                      && ((needed & ~(granted_q | grant)) == '0);
+                      && ((needed & ~(granted_q | load)) == '0);
   assign order_push = issue_done;
 
-  assign ew_acc_valid[0]       = req_valid[StreamX];
-  assign ew_acc_row[0]         = x_addr[BufAddrBits-1-:BufRowBits];
-  assign ew_acc_banks[0]       = bank_mask(x_addr[7:5], x_log2);
-  assign ew_acc_valid[1]       = req_valid[StreamX2];
-  assign ew_acc_row[1]         = x2_addr[BufAddrBits-1-:BufRowBits];
-  assign ew_acc_banks[1]       = bank_mask(x2_addr[7:5], x2_log2);
-  assign abuf_req_valid_o      = req_valid[StreamAb];
-  assign abuf_req_row_o        = ab_addr[BufAddrBits-1-:BufRowBits];
-  assign abuf_req_banks_o      = bank_mask(ab_addr[7:5], len_pending_q ? 2'd0 : 2'd2);
+  assign req_row[StreamX]      = x_addr[BufAddrBits-1-:BufRowBits];
+  assign req_banks[StreamX]    = bank_mask(x_addr[7:5], x_log2);
+  assign req_column[StreamX]   = x_addr[7:4];
+  assign req_row[StreamX2]     = x2_addr[BufAddrBits-1-:BufRowBits];
+  assign req_banks[StreamX2]   = bank_mask(x2_addr[7:5], x2_log2);
+  assign req_column[StreamX2]  = x2_addr[7:4];
+  assign req_row[StreamAb]     = ab_addr[BufAddrBits-1-:BufRowBits];
+  assign req_banks[StreamAb]   = bank_mask(ab_addr[7:5], len_pending_q ? 2'd0 : 2'd2);
+  assign req_column[StreamAb]  = {ab_addr[7:6], 2'b00};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else if (clear_i) begin
+      req_q <= '0;
+    end else begin
+      req_q <= load | (req_q & ~req_ready);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned stream = 0; stream < Streams; stream++) begin
+      if (load[stream]) begin
+        req_row_q[stream]    <= req_row[stream];
+        req_banks_q[stream]  <= req_banks[stream];
+        req_column_q[stream] <= req_column[stream];
+      end
+    end
+  end
+
+  assign ew_acc_valid     = req_q[StreamX2:StreamX];
+  assign ew_acc_row       = req_row_q[StreamX2:StreamX];
+  assign ew_acc_banks     = req_banks_q[StreamX2:StreamX];
+  assign abuf_req_valid_o = req_q[StreamAb];
+  assign abuf_req_row_o   = req_row_q[StreamAb];
+  assign abuf_req_banks_o = req_banks_q[StreamAb];
 
   assign order_in = '{
           len: len_pending_q,
@@ -255,12 +346,13 @@ module gn_pu_vec_pass
           len_word: len_addr[5:2]
       };
 
-  assign ew_unit_ready = !unit_active_q && !stop_i;
+  // units come only while the item runs, never during a stop
+  assign ew_unit_ready = !unit_active_q;
   assign ew_unit_take  = unit_valid_i && ew_unit_ready && !rotary;
 
   // Y address of each group, a row, a column entry or a pieces entry
   always_comb begin
-    case (y_layout_i)
+    case (y_layout_q)
       YLayoutColumn: group_y_step = gn_laddr_t'(512);
       YLayoutPieces: group_y_step = group_q[0] ? piece_step_q : gn_laddr_t'(16);
       default:       group_y_step = gn_laddr_t'(16) << y_log2;
@@ -273,19 +365,9 @@ module gn_pu_vec_pass
       piece_step_q <= '0;
     end else if (ew_unit_take && !clear_i) begin
       group_y_q    <= unit_y_addr_i;
-      piece_step_q <= y_stride_i - 32'd16;
+      piece_step_q <= y_stride_q - 32'd16;
     end else if (issue_done && !len_pending_q && !clear_i && !stop_i) begin
       group_y_q <= group_y_q + group_y_step;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= '0;
-    end else if (clear_i) begin
-      held_q <= '0;
-    end else begin
-      held_q <= req_valid & ~{abuf_req_ready_i, acc_req_ready_i};
     end
   end
 
@@ -316,7 +398,7 @@ module gn_pu_vec_pass
           last: unit_last_i,
           y_addr: unit_y_addr_i
       };
-      len_pending_q <= len_en_i && unit_row_start_i;
+      len_pending_q <= len_en_q && unit_row_start_i;
       group_q       <= '0;
       granted_q     <= '0;
     end else if (issue_done) begin
@@ -329,7 +411,7 @@ module gn_pu_vec_pass
         group_q <= group_q + 1'b1;
       end
     end else begin
-      granted_q <= granted_q | grant;
+      granted_q <= granted_q | load;
     end
   end
 
@@ -338,7 +420,6 @@ module gn_pu_vec_pass
   // ==========================================================================
 
   // Lengths keep the low offset bits in the order entry
-  logic [Streams-1:0][           3:0] column_in;
   logic [Streams-1:0]                 rsp_valid;
   logic [Streams-1:0][BufRowDataBits-1:0] rsp_rdata;
   logic [Streams-1:0]                 rsp_double;
@@ -347,9 +428,6 @@ module gn_pu_vec_pass
   logic [Streams-1:0][WindowBits-1:0] fifo_window;
   logic [Streams-1:0]                 stream_busy;
 
-  assign column_in[StreamX]  = x_addr[7:4];
-  assign column_in[StreamX2] = x2_addr[7:4];
-  assign column_in[StreamAb] = {ab_addr[7:6], 2'b00};
   assign rsp_valid  = {abuf_rsp_valid_i, acc_rsp_valid_i & {2{!rotary}}};
   assign rsp_rdata  = {abuf_rsp_rdata_i, acc_rsp_rdata_i};
   assign rsp_double = {abuf_rsp_double_i, acc_rsp_double_i};
@@ -357,14 +435,15 @@ module gn_pu_vec_pass
   for (genvar stream = 0; stream < Streams; stream++) begin : g_stream
     gn_pu_vec_rsp #(
         .Depth     (RspDepth),
-        .WindowBits(WindowBits)
+        .WindowBits(WindowBits),
+        .Held      (1)
     ) u_stream (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .clear_i     (clear_i),
         .stop_i      (stop_i),
         .grant_i     (grant[stream]),
-        .column_i    (column_in[stream]),
+        .column_i    (req_column_q[stream]),
         .credit_ok_o (credit_ok[stream]),
         .rsp_valid_i (rsp_valid[stream]),
         .rsp_rdata_i (rsp_rdata[stream]),
@@ -376,7 +455,19 @@ module gn_pu_vec_pass
     );
   end
 
-  assign ecc_error_o = (|(rsp_valid & rsp_double) && !stop_i) || rot_ecc_error;
+  // The error is registered. The lanes take longer than that cycle, so a
+  // window joined meanwhile writes nothing before the stop.
+  logic ecc_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_error_q <= 1'b0;
+    end else begin
+      ecc_error_q <= |(rsp_valid & rsp_double) && !stop_i;
+    end
+  end
+
+  assign ecc_error_o = ecc_error_q || rot_ecc_error;
 
   // ==========================================================================
   // Join and lane input
@@ -425,7 +516,7 @@ module gn_pu_vec_pass
   );
 
   assign len_value   = fifo_window[StreamAb][{order_head.len_word, 5'b0}+:32];
-  assign len_clamped = (len_value >= 32'(cols_i)) ? 17'(cols_i) : 17'(len_value);
+  assign len_clamped = (len_value >= 32'(cols_q)) ? 17'(cols_q) : 17'(len_value);
 
   assign join_ready = order_valid && !stop_i && (order_head.len ? fifo_valid[StreamAb]
                       : (fifo_valid[StreamX] && (fifo_valid[StreamX2] || !x2_en)
@@ -445,16 +536,26 @@ module gn_pu_vec_pass
   end
 
   // lanes past the valid length are written as +0
-  assign valid_left  = len_en_i ? valid_len_q - 17'(order_head.index) : 17'(cols_i)
+  assign valid_left  = len_en_q ? valid_len_q - 17'(order_head.index) : 17'(cols_q)
                        - 17'(order_head.index);
-  assign valid_lanes = (len_en_i && valid_len_q <= 17'(order_head.index)) ? 5'd0
+  assign valid_lanes = (len_en_q && valid_len_q <= 17'(order_head.index)) ? 5'd0
                        : ((valid_left >= 17'(order_head.lanes)) ? order_head.lanes : 5'(valid_left));
 
-  assign read_done_o    = (join_fire && !order_head.len && order_head.unit_end) || rot_read_done;
-  assign vec_ofmt_o     = gn_ofmt_e'(out_fmt_i);
-  assign vec_residual_o = op_i == VopAdd;
+  logic read_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_done_q <= 1'b0;
+    end else begin
+      read_done_q <= join_fire && !order_head.len && order_head.unit_end;
+    end
+  end
+
+  assign read_done_o    = read_done_q || rot_read_done;
+  assign vec_ofmt_o     = gn_ofmt_e'(out_fmt_q);
+  assign vec_residual_o = op_q == VopAdd;
   assign vec_xscale_o   = Fp32One;
-  assign vec_oscale_o   = (op_i == VopRequant) ? Fp32One : out_scale_i;
+  assign vec_oscale_o   = (op_q == VopRequant) ? Fp32One : out_scale_q;
   assign join_tag       = {
     13'b0,
     order_head.last,
@@ -496,15 +597,15 @@ module gn_pu_vec_pass
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      join_x[lane]              = widen(fifo_window[StreamX], in_fmt_i, lane);
-      join_x2[lane]             = widen(fifo_window[StreamX2], in2_fmt_i, lane);
-      join_scale[lane]          = p_en ? fifo_window[StreamAb][32*lane+:32] : scale_i;
+      join_x[lane]              = widen(fifo_window[StreamX], in_fmt_q, lane);
+      join_x2[lane]             = widen(fifo_window[StreamX2], in2_fmt_q, lane);
+      join_scale[lane]          = p_en ? fifo_window[StreamAb][32*lane+:32] : scale_q;
       join_mask[lane]           = 5'(lane) < order_head.lanes;
       join_operand[lane].x      = join_x[lane];
-      join_operand[lane].x_wide = operand_wide(fifo_window[StreamX], in_fmt_i, lane);
+      join_operand[lane].x_wide = operand_wide(fifo_window[StreamX], in_fmt_q, lane);
       if (x2_en) begin
         join_operand[lane].second      = join_x2[lane];
-        join_operand[lane].second_wide = operand_wide(fifo_window[StreamX2], in2_fmt_i, lane);
+        join_operand[lane].second_wide = operand_wide(fifo_window[StreamX2], in2_fmt_q, lane);
       end else begin
         join_operand[lane].second      = join_scale[lane];
         join_operand[lane].second_wide = fp32_to_wide(join_scale[lane]);
@@ -607,7 +708,7 @@ module gn_pu_vec_pass
       stage_wscale[lane] = operand.second;
       stage_resid[lane] = operand.second;
       stage_dexp[lane] = '0;
-      case (op_i)
+      case (op_q)
         VopAdd: begin
           stage_acc[lane]    = sum.x;
           stage_wscale[lane] = Fp32One;
@@ -706,18 +807,55 @@ module gn_pu_vec_pass
       .share_wide_o (share_wide_o)
   );
 
-  assign ew_vec_valid = (act_en ? act_valid : stage_valid_q) && vec_ready_i && !stop_i && !clear_i;
-  assign vec_valid_o  = rotary ? rot_valid && vec_ready_i : ew_vec_valid;
-  assign vec_mask_o   = rotary ? rot_mask : (act_en ? act_mask : stage_mask_q);
-  assign vec_tag_o    = rotary ? rot_tag : (act_en ? act_tag : stage_tag_q);
+  // ==========================================================================
+  // Lane input
+  // ==========================================================================
+
+  // Every source holds its group in a register until the lanes take it, and
+  // a stop or clear empties the registers at the next edge. The lanes may
+  // still take the group offered in that cycle, whose result the pieces
+  // drop.
+  logic                           lane_valid_q;
+  logic         [Lanes-1:0][31:0] lane_acc_q;
+  logic         [Lanes-1:0][31:0] lane_wscale_q;
+  logic         [Lanes-1:0][31:0] lane_resid_q;
+  gn_vec_dexp_t [Lanes-1:0]       lane_dexp_q;
+  logic         [Lanes-1:0]       lane_mask_q;
+  logic         [     63:0]       lane_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q <= 1'b0;
+    end else if (stop_i || clear_i) begin
+      lane_valid_q <= 1'b0;
+    end else if (vec_ready_i) begin
+      lane_valid_q <= stage_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (vec_ready_i && stage_valid_q) begin
+      lane_acc_q    <= stage_acc;
+      lane_wscale_q <= stage_wscale;
+      lane_resid_q  <= stage_resid;
+      lane_dexp_q   <= stage_dexp;
+      lane_mask_q   <= stage_mask_q;
+      lane_tag_q    <= stage_tag_q;
+    end
+  end
+
+  assign ew_vec_valid = act_en ? act_valid : lane_valid_q;
+  assign vec_valid_o  = rotary ? rot_valid : ew_vec_valid;
+  assign vec_mask_o   = rotary ? rot_mask : (act_en ? act_mask : lane_mask_q);
+  assign vec_tag_o    = rotary ? rot_tag : (act_en ? act_tag : lane_tag_q);
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       vec_acc_o[lane]    = {32'd0, rotary ? rot_value[lane]
-                                      : (act_en ? act_acc[lane] : stage_acc[lane])};
-      vec_wscale_o[lane] = rotary ? Fp32One : (act_en ? act_wscale[lane] : stage_wscale[lane]);
-      vec_resid_o[lane]  = stage_resid[lane];
-      vec_dexp_o[lane]   = rotary ? rot_dexp[lane] : (act_en ? act_dexp[lane] : stage_dexp[lane]);
+                                      : (act_en ? act_acc[lane] : lane_acc_q[lane])};
+      vec_wscale_o[lane] = rotary ? Fp32One : (act_en ? act_wscale[lane] : lane_wscale_q[lane]);
+      vec_resid_o[lane]  = lane_resid_q[lane];
+      vec_dexp_o[lane]   = rotary ? rot_dexp[lane] : (act_en ? act_dexp[lane] : lane_dexp_q[lane]);
     end
   end
 
@@ -736,7 +874,7 @@ module gn_pu_vec_pass
       .clear_i        (clear_i),
       .stop_i         (stop_i),
       .y_layout_i     (y_layout_i),
-      .y_log2_i       (y_log2),
+      .y_log2_i       (size_log2(out_fmt_i)),
       .vec_out_valid_i(vec_out_valid_i),
       .vec_out_ready_o(vec_out_ready_o),
       .vec_out_bytes_i(vec_out_bytes_i),
@@ -756,8 +894,8 @@ module gn_pu_vec_pass
     end
   end
 
-  assign busy_o = unit_active_q || (held_q != '0) || order_valid || (stream_busy != '0)
-                  || stage_valid_q || (lanes_in_flight_q != '0) || act_busy || rot_busy
+  assign busy_o = unit_active_q || (req_q != '0) || order_valid || (stream_busy != '0)
+                  || stage_valid_q || lane_valid_q || (lanes_in_flight_q != '0) || act_busy || rot_busy
                   || out_busy;
 
   logic unused_pass;
@@ -769,12 +907,32 @@ module gn_pu_vec_pass
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_lanes_ready_when_joined :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) vec_valid_o |-> vec_ready_i);
+  a_lane_input_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      vec_valid_o && !vec_ready_i && !stop_i && !clear_i |=> vec_valid_o && $stable(vec_tag_o)
+      && $stable(vec_mask_o) && $stable(vec_acc_o));
+
+  for (genvar stream = 0; stream < Streams; stream++) begin : g_request_check
+    a_request_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_q[stream] && !req_ready[stream] && !clear_i |=> req_q[stream]
+        && $stable(req_row_q[stream]) && $stable(req_banks_q[stream]));
+  end
+
+  a_no_unit_in_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_valid_i |-> !stop_i);
+
+  a_settings_copied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      unit_valid_i |-> op_q == op_i && act_q == act_i && in_fmt_q == in_fmt_i
+      && in2_fmt_q == in2_fmt_i && out_fmt_q == out_fmt_i && len_en_q == len_en_i
+      && chan_en_q == chan_en_i && cols_q == cols_i && scale_q == scale_i
+      && out_scale_q == out_scale_i && len_base_q == len_base_i && y_layout_q == y_layout_i
+      && y_stride_q == y_stride_i);
 
   a_entry_fp8 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_valid_o && y_layout_i != YLayoutRows |-> out_fmt_i == VfmtFp8);
+      wr_valid_o && y_layout_q != YLayoutRows |-> out_fmt_q == VfmtFp8);
 
   a_no_lane_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lanes_in_flight_q != '1);
@@ -792,18 +950,18 @@ module gn_pu_vec_pass
     logic [30:0] x2;
     logic        product_moved;
 
-    assign x             = stage_acc[lane][30:0];
-    assign x2            = stage_resid[lane][30:0];
-    assign product_moved = moved_form(x) && moved_form(stage_wscale[lane][30:0]);
+    assign x             = lane_acc_q[lane][30:0];
+    assign x2            = lane_resid_q[lane][30:0];
+    assign product_moved = moved_form(x) && moved_form(lane_wscale_q[lane][30:0]);
 
     a_product_moved :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ew_vec_valid && !act_en && op_i inside {VopMul, VopDequant} |-> product_moved);
+        ew_vec_valid && !act_en && op_q inside {VopMul, VopDequant} |-> product_moved);
 
     // of two finite addends, not both zero, the larger reaches the lanes at exponent 0
     a_sum_moved :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ew_vec_valid && op_i == VopAdd && x[30:23] != ExpAllOnes && x2[30:23] != ExpAllOnes
+        ew_vec_valid && op_q == VopAdd && x[30:23] != ExpAllOnes && x2[30:23] != ExpAllOnes
         && (x != '0 || x2 != '0) |->
         x[30:23] <= ExpBits'(ExpBias) && x2[30:23] <= ExpBits'(ExpBias)
         && (x[30:23] == ExpBits'(ExpBias) || x2[30:23] == ExpBits'(ExpBias)));
