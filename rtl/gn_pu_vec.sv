@@ -336,6 +336,10 @@ module gn_pu_vec
   logic                         load_last_unit;
   logic                         slot_free;
   logic                         desc_fire;
+  logic                         desc_ready;
+  logic                         desc_valid_q;
+  gn_rd_desc_t                  desc_next;
+  gn_rd_desc_t                  desc_q;
   logic                         unit_loaded;
   logic                         pass_read_done;
 
@@ -353,62 +357,80 @@ module gn_pu_vec
                                                                              && !rotary));
 
   always_comb begin
-    desc_o       = '0;
-    desc_o.count = {16'd1, 16'd1, 16'd1, 16'd1};
-    desc_o.cls   = RdClassReserved;
+    desc_next       = '0;
+    desc_next.count = {16'd1, 16'd1, 16'd1, 16'd1};
+    desc_next.cls   = RdClassReserved;
     case (load_q)
       LdParams: begin
-        desc_o.base           = vec.p_addr;
-        desc_o.count[0]       = param_bytes[16] ? 16'd32768 : 16'(param_bytes);
-        desc_o.count[1]       = param_bytes[16] ? 16'd2 : 16'd1;
-        desc_o.stride[1]      = 32'd32768;
-        desc_o.dest           = LandAbuf;
-        desc_o.land_stride[1] = SlotBytes;
+        desc_next.base           = vec.p_addr;
+        desc_next.count[0]       = param_bytes[16] ? 16'd32768 : 16'(param_bytes);
+        desc_next.count[1]       = param_bytes[16] ? 16'd2 : 16'd1;
+        desc_next.stride[1]      = 32'd32768;
+        desc_next.dest           = LandAbuf;
+        desc_next.land_stride[1] = SlotBytes;
       end
       LdLengths: begin
-        desc_o.base           = rotary ? vec.aux_addr : vec.len_addr;
-        desc_o.count[0]       = length_bytes[16] ? 16'd32768 : 16'(length_bytes);
-        desc_o.count[1]       = length_bytes[16] ? 16'd2 : 16'd1;
-        desc_o.stride[1]      = 32'd32768;
-        desc_o.dest           = LandAbuf;
-        desc_o.land_base      = BufAddrBits'(param_bytes);
-        desc_o.land_stride[1] = SlotBytes;
+        desc_next.base           = rotary ? vec.aux_addr : vec.len_addr;
+        desc_next.count[0]       = length_bytes[16] ? 16'd32768 : 16'(length_bytes);
+        desc_next.count[1]       = length_bytes[16] ? 16'd2 : 16'd1;
+        desc_next.stride[1]      = 32'd32768;
+        desc_next.dest           = LandAbuf;
+        desc_next.land_base      = BufAddrBits'(param_bytes);
+        desc_next.land_stride[1] = SlotBytes;
       end
       LdTable: begin
-        desc_o.base      = {table_addr_q[31:6], 6'd0};
-        desc_o.count[0]  = table_bytes;
-        desc_o.dest      = LandAccbuf;
-        desc_o.land_base = (loaded_q[0] ? SlotBytes : '0) + TableBase;
-        desc_o.last      = load_last_unit;
+        desc_next.base      = {table_addr_q[31:6], 6'd0};
+        desc_next.count[0]  = table_bytes;
+        desc_next.dest      = LandAccbuf;
+        desc_next.land_base = (loaded_q[0] ? SlotBytes : '0) + TableBase;
+        desc_next.last      = load_last_unit;
       end
       LdX2: begin
-        desc_o.base      = load_x2_row_q + (gn_laddr_t'(load_first_q) << x2_log2);
-        desc_o.count[0]  = 16'(load_x2_bytes);
-        desc_o.dest      = LandAccbuf;
-        desc_o.land_base = (loaded_q[0] ? SlotBytes : '0) + X2Base;
-        desc_o.last      = load_last_unit;
+        desc_next.base      = load_x2_row_q + (gn_laddr_t'(load_first_q) << x2_log2);
+        desc_next.count[0]  = 16'(load_x2_bytes);
+        desc_next.dest      = LandAccbuf;
+        desc_next.land_base = (loaded_q[0] ? SlotBytes : '0) + X2Base;
+        desc_next.last      = load_last_unit;
       end
       default: begin
-        desc_o.base      = load_x_row_q + ((gn_laddr_t'(load_first_q) << x_log2) & ~gn_laddr_t'(63));
-        desc_o.count[0]  = 16'(load_x_bytes);
-        desc_o.dest      = LandAccbuf;
-        desc_o.land_base = loaded_q[0] ? SlotBytes : '0;
-        desc_o.last      = load_last_unit && !x2_en && !rotary;
+        desc_next.base      = load_x_row_q + ((gn_laddr_t'(load_first_q) << x_log2) & ~gn_laddr_t'(63));
+        desc_next.count[0]  = 16'(load_x_bytes);
+        desc_next.dest      = LandAccbuf;
+        desc_next.land_base = loaded_q[0] ? SlotBytes : '0;
+        desc_next.last      = load_last_unit && !x2_en && !rotary;
       end
     endcase
 
     // whole rows of a row operator unit, packed at their rounded size
     if (row_op && load_q == LdX) begin
-      desc_o.base           = load_x_row_q;
-      desc_o.count[0]       = 16'(row_bytes);
-      desc_o.count[1]       = load_rows;
-      desc_o.stride[1]      = vec.x_stride;
-      desc_o.land_stride[1] = BufAddrBits'(row_bytes);
+      desc_next.base           = load_x_row_q;
+      desc_next.count[0]       = 16'(row_bytes);
+      desc_next.count[1]       = load_rows;
+      desc_next.stride[1]      = vec.x_stride;
+      desc_next.land_stride[1] = BufAddrBits'(row_bytes);
     end
   end
 
-  assign desc_valid_o = state_q == StRun && (load_q inside {LdParams, LdLengths, LdX2, LdTable}
-                                             || (load_q == LdX && slot_free));
+  assign desc_ready = state_q == StRun && (load_q inside {LdParams, LdLengths, LdX2, LdTable}
+                                           || (load_q == LdX && slot_free));
+
+  // The descriptor leaves from a register, so that its fields meet the port
+  // budget. It is formed from the load state of the cycle before, so none is
+  // offered in the cycle after one is taken, in which that state moves on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_valid_q <= 1'b0;
+    end else begin
+      desc_valid_q <= desc_ready && !desc_fire && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    desc_q <= desc_next;
+  end
+
+  assign desc_valid_o = desc_valid_q && state_q == StRun;
+  assign desc_o       = desc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -917,6 +939,11 @@ module gn_pu_vec
   a_pass_after_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StRun |-> passed_q <= loaded_q);
+
+  // the state that formed the offered descriptor has not moved
+  a_desc_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_valid_o |-> desc_ready && desc_o == desc_next);
 
   // a waiting descriptor is withdrawn only with the abort, which empties the DMA queue
   a_desc_held :
