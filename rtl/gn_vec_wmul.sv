@@ -16,6 +16,7 @@ module gn_vec_wmul
 );
 
   localparam int unsigned GuardBit = ProdBits - SigBits - 1;
+  localparam int unsigned HalfBits = SigBits / 2;
 
   // ==========================================================================
   // Stage valids
@@ -40,19 +41,23 @@ module gn_vec_wmul
   gn_fp_kind_t                 a_kind;
   gn_fp_kind_t                 b_kind;
   gn_fp_class_t                in_class;
-  logic         [ProdBits-1:0] a_sig;
-  logic         [ProdBits-1:0] b_sig;
+  logic         [ SigBits-1:0] a_sig;
+  logic         [ SigBits-1:0] b_sig;
   gn_exp_t                     a_exp;
   gn_exp_t                     b_exp;
 
-  gn_fp_class_t                mul_class_q;
-  logic         [ProdBits-1:0] mul_prod_q;
-  gn_exp_t                     mul_exp_q;
+  logic         [ LzcBits-1:0] a_zeros;
+
+  gn_fp_class_t                         mul_class_q;
+  logic         [SigBits+HalfBits-1:0] mul_low_q;
+  logic         [SigBits+HalfBits-1:0] mul_high_q;
+  logic         [ LzcBits-1:0]         mul_zeros_q;
+  gn_exp_t                             mul_exp_q;
 
   assign a_kind = fp32_kind(a_i[30:0]);
   assign b_kind = '{nan: b_i.cls.nan, infinite : b_i.cls.infinite, zero: b_i.cls.zero};
-  assign a_sig = ProdBits'(fp32_significand(a_i[30:0]));
-  assign b_sig = ProdBits'({1'b1, b_i.fraction});
+  assign a_sig = fp32_significand(a_i[30:0]);
+  assign b_sig = {1'b1, b_i.fraction};
   assign a_exp = gn_exp_t'(fp32_exponent(a_i[30:23])) - gn_exp_t'(ExpBias);
   assign b_exp = gn_exp_t'(b_i.exponent);
 
@@ -62,12 +67,20 @@ module gn_vec_wmul
   assign in_class.infinite = a_kind.infinite || b_kind.infinite;
   assign in_class.zero = a_kind.zero || b_kind.zero;
 
-  // mul_exp_q is the unbiased exponent of product bit 47
+  // The product is formed as two halves of b, which the next stage adds,
+  // because one 24 by 24-bit multiplier does not fit the input budget. The
+  // b significand is normalized, so the product has the leading zeros of a
+  // or one more, and those of a are counted here.
+  assign a_zeros = significand_lead_zeros(a_sig);
+
+  // mul_exp_q is the unbiased exponent of product bit 47 after the shift by a_zeros
   always_ff @(posedge clk_i) begin
     if (en_i && valid_i) begin
       mul_class_q <= in_class;
-      mul_prod_q  <= a_sig * b_sig;
-      mul_exp_q   <= a_exp + b_exp + gn_exp_t'(1);
+      mul_low_q   <= a_sig * b_sig[HalfBits-1:0];
+      mul_high_q  <= a_sig * b_sig[SigBits-1:HalfBits];
+      mul_zeros_q <= a_zeros;
+      mul_exp_q   <= a_exp + b_exp + gn_exp_t'(1) - gn_exp_t'(a_zeros);
     end
   end
 
@@ -76,19 +89,23 @@ module gn_vec_wmul
   // ==========================================================================
 
   // A subnormal FP32 operand leaves up to 23 leading zeros
-  logic         [ LzcBits-1:0] norm_shift;
+  logic         [ProdBits-1:0] mul_prod;
+  logic         [ProdBits-1:0] moved;
+  logic                        low_top;
 
   gn_fp_class_t                norm_class_q;
   logic         [ProdBits-1:0] norm_prod_q;
   gn_exp_t                     norm_exp_q;
 
-  assign norm_shift = lead_zeros({mul_prod_q, {(64 - ProdBits) {1'b1}}});
+  assign mul_prod = ProdBits'(mul_low_q) + (ProdBits'(mul_high_q) << HalfBits);
+  assign moved    = mul_prod << mul_zeros_q;
+  assign low_top  = !moved[ProdBits-1];
 
   always_ff @(posedge clk_i) begin
     if (en_i && valid_q[0]) begin
       norm_class_q <= mul_class_q;
-      norm_prod_q  <= mul_prod_q << norm_shift;
-      norm_exp_q   <= mul_exp_q - gn_exp_t'(norm_shift);
+      norm_prod_q  <= moved << low_top;
+      norm_exp_q   <= mul_exp_q - gn_exp_t'(low_top);
     end
   end
 
