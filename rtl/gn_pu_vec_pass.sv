@@ -618,8 +618,8 @@ module gn_pu_vec_pass
   // ==========================================================================
 
   // The wide forms are registered, so only the exponent sums and the ADD
-  // alignment stand ahead of the lanes. The stage moves only while the lanes
-  // take groups, as the join does, and a stop drops its group.
+  // alignment stand ahead of the lane register. The stage moves only while the
+  // lanes take groups, as the join does, and a stop drops its group.
   logic                 stage_push;
   logic                 stage_valid_q;
   operand_t [Lanes-1:0] stage_q;
