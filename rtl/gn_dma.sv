@@ -3,15 +3,7 @@
 // ============================================================================
 
 module gn_dma #(
-    parameter gn_pkg::gn_cfg_t Cfg      = gn_pkg::GnCfgFull,
-    parameter type             rd_req_t = gn_pkg::gn_hbm_rd_req_t,
-    parameter type             rd_rsp_t = gn_pkg::gn_hbm_rd_rsp_t,
-    parameter type             wr_req_t = gn_pkg::gn_hbm_wr_req_t,
-    parameter type             wr_rsp_t = gn_pkg::gn_hbm_wr_rsp_t,
-    parameter type             desc_t   = gn_pkg::gn_rd_desc_t,
-    parameter type             piece_t  = gn_pkg::gn_wr_piece_t,
-    parameter type             coll_t   = gn_pkg::gn_coll_rd_t,
-    parameter type             flit_t   = gn_pkg::gn_link_flit_t,
+    parameter gn_pkg::gn_cfg_t Cfg = gn_pkg::GnCfgFull,
 
     localparam int unsigned NumPorts = 2,
     localparam int unsigned NumBanks = 8,
@@ -23,66 +15,66 @@ module gn_dma #(
     localparam int unsigned WfRows = 2 ** (SeqBits - 1),
     localparam int unsigned WfRowBits = SeqBits - 1
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            clear_i,
-    input  logic                                            abort_i,
-    input  logic                                           open_next_i,
-    input  logic                                           throttle_next_i,
-    input  logic                                            desc_valid_i,
-    output logic                                            desc_ready_o,
-    input  desc_t                                           desc_i,
-    output rd_req_t           [ NumPorts-1:0]               rd_req_o,
-    input  rd_rsp_t           [ NumPorts-1:0]               rd_rsp_i,
-    output wr_req_t                                         wr_req_o,
-    input  wr_rsp_t                                         wr_rsp_i,
-    output logic              [ NumPorts-1:0]               abuf_req_valid_o,
-    input  logic              [ NumPorts-1:0]               abuf_req_ready_i,
-    output logic              [ NumPorts-1:0]               abuf_req_write_o,
-    output logic              [ NumPorts-1:0][ RowBits-1:0] abuf_req_row_o,
-    output logic              [ NumPorts-1:0][NumBanks-1:0] abuf_req_banks_o,
-    output logic              [ NumPorts-1:0][NumLanes-1:0] abuf_req_lanes_o,
-    output logic              [ NumPorts-1:0][WordBits-1:0] abuf_req_wdata_o,
-    output logic              [ NumPorts-1:0]               accbuf_req_valid_o,
-    input  logic              [ NumPorts-1:0]               accbuf_req_ready_i,
-    output logic              [ NumPorts-1:0]               accbuf_req_write_o,
-    output logic              [ NumPorts-1:0][ RowBits-1:0] accbuf_req_row_o,
-    output logic              [ NumPorts-1:0][NumBanks-1:0] accbuf_req_banks_o,
-    output logic              [ NumPorts-1:0][NumLanes-1:0] accbuf_req_lanes_o,
-    output logic              [ NumPorts-1:0][WordBits-1:0] accbuf_req_wdata_o,
-    output logic                                            res_done_o,
-    output logic                                            wf_wr_valid_o,
-    input  logic                                            wf_wr_ready_i,
-    output logic              [  SeqBits-1:0]               wf_wr_seq_o,
-    output logic              [  RotBits-1:0]               wf_wr_rot_o,
-    output logic              [ WordBits-1:0]               wf_wr_data_o,
-    input  logic              [  SeqBits-1:0]               wf_rd_seq_i,
-    output logic                                            wf_coll_o,
-    input  logic              [   WfRows-1:0]               wf_row_valid_i,
-    output logic                                            wf_coll_rd_valid_o,
-    input  logic                                            wf_coll_rd_ready_i,
-    output logic              [WfRowBits-1:0]               wf_coll_rd_row_o,
-    input  logic                                            wf_coll_rdata_valid_i,
-    input  logic              [ WordBits-1:0]               wf_rdata_i,
-    input  logic                                            wf_rdata_double_i,
-    output logic                                            wf_coll_release_o,
-    output logic              [WfRowBits-1:0]               wf_coll_release_row_o,
-    input  logic                                            coll_rd_valid_i,
-    output logic                                            coll_rd_ready_o,
-    input  coll_t                                           coll_rd_i,
-    output logic              [ NumPorts-1:0]               coll_flit_valid_o,
-    input  logic              [ NumPorts-1:0]               coll_flit_ready_i,
-    output flit_t             [ NumPorts-1:0]               coll_flit_o,
-    input  logic                                            wr_valid_i,
-    output logic                                            wr_ready_o,
-    input  piece_t                                          wr_piece_i,
-    output logic                                            wr_done_o,
-    output logic                                            err_valid_o,
-    output gn_pkg::gn_err_e                                 err_code_o,
-    output gn_pkg::gn_laddr_t                               err_addr_o,
-    output logic                                            drained_o,
-    output logic              [ NumPorts-1:0]               perf_rd_beat_o,
-    output logic                                            perf_wr_beat_o
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 clear_i,
+    input  logic                                                 abort_i,
+    input  logic                                                 open_next_i,
+    input  logic                                                 throttle_next_i,
+    input  logic                                                 desc_valid_i,
+    output logic                                                 desc_ready_o,
+    input  gn_pkg::gn_rd_desc_t                                  desc_i,
+    output gn_pkg::gn_hbm_rd_req_t [ NumPorts-1:0]               rd_req_o,
+    input  gn_pkg::gn_hbm_rd_rsp_t [ NumPorts-1:0]               rd_rsp_i,
+    output gn_pkg::gn_hbm_wr_req_t                               wr_req_o,
+    input  gn_pkg::gn_hbm_wr_rsp_t                               wr_rsp_i,
+    output logic                   [ NumPorts-1:0]               abuf_req_valid_o,
+    input  logic                   [ NumPorts-1:0]               abuf_req_ready_i,
+    output logic                   [ NumPorts-1:0]               abuf_req_write_o,
+    output logic                   [ NumPorts-1:0][ RowBits-1:0] abuf_req_row_o,
+    output logic                   [ NumPorts-1:0][NumBanks-1:0] abuf_req_banks_o,
+    output logic                   [ NumPorts-1:0][NumLanes-1:0] abuf_req_lanes_o,
+    output logic                   [ NumPorts-1:0][WordBits-1:0] abuf_req_wdata_o,
+    output logic                   [ NumPorts-1:0]               accbuf_req_valid_o,
+    input  logic                   [ NumPorts-1:0]               accbuf_req_ready_i,
+    output logic                   [ NumPorts-1:0]               accbuf_req_write_o,
+    output logic                   [ NumPorts-1:0][ RowBits-1:0] accbuf_req_row_o,
+    output logic                   [ NumPorts-1:0][NumBanks-1:0] accbuf_req_banks_o,
+    output logic                   [ NumPorts-1:0][NumLanes-1:0] accbuf_req_lanes_o,
+    output logic                   [ NumPorts-1:0][WordBits-1:0] accbuf_req_wdata_o,
+    output logic                                                 res_done_o,
+    output logic                                                 wf_wr_valid_o,
+    input  logic                                                 wf_wr_ready_i,
+    output logic                   [  SeqBits-1:0]               wf_wr_seq_o,
+    output logic                   [  RotBits-1:0]               wf_wr_rot_o,
+    output logic                   [ WordBits-1:0]               wf_wr_data_o,
+    input  logic                   [  SeqBits-1:0]               wf_rd_seq_i,
+    output logic                                                 wf_coll_o,
+    input  logic                   [   WfRows-1:0]               wf_row_valid_i,
+    output logic                                                 wf_coll_rd_valid_o,
+    input  logic                                                 wf_coll_rd_ready_i,
+    output logic                   [WfRowBits-1:0]               wf_coll_rd_row_o,
+    input  logic                                                 wf_coll_rdata_valid_i,
+    input  logic                   [ WordBits-1:0]               wf_rdata_i,
+    input  logic                                                 wf_rdata_double_i,
+    output logic                                                 wf_coll_release_o,
+    output logic                   [WfRowBits-1:0]               wf_coll_release_row_o,
+    input  logic                                                 coll_rd_valid_i,
+    output logic                                                 coll_rd_ready_o,
+    input  gn_pkg::gn_coll_rd_t                                  coll_rd_i,
+    output logic                   [ NumPorts-1:0]               coll_flit_valid_o,
+    input  logic                   [ NumPorts-1:0]               coll_flit_ready_i,
+    output gn_pkg::gn_link_flit_t  [ NumPorts-1:0]               coll_flit_o,
+    input  logic                                                 wr_valid_i,
+    output logic                                                 wr_ready_o,
+    input  gn_pkg::gn_wr_piece_t                                 wr_piece_i,
+    output logic                                                 wr_done_o,
+    output logic                                                 err_valid_o,
+    output gn_pkg::gn_err_e                                      err_code_o,
+    output gn_pkg::gn_laddr_t                                    err_addr_o,
+    output logic                                                 drained_o,
+    output logic                   [ NumPorts-1:0]               perf_rd_beat_o,
+    output logic                                                 perf_wr_beat_o
 );
 
   import gn_pkg::*;
@@ -105,13 +97,13 @@ module gn_dma #(
   // Descriptor queue
   // ==========================================================================
 
-  desc_t                                       desc_head;
+  gn_rd_desc_t                                 desc_head;
   logic                                        desc_head_valid;
   logic                                        desc_pop;
   logic                                        desc_queue_ready;
 
   gn_fifo #(
-      .T    (desc_t),
+      .T    (gn_rd_desc_t),
       .Depth(2)
   ) u_desc_queue (
       .clk_i      (clk_i),
@@ -160,7 +152,7 @@ module gn_dma #(
 
   gn_dma_agen #(
       .Cfg    (Cfg),
-      .desc_t (desc_t),
+      .desc_t (gn_rd_desc_t),
       .burst_t(gn_dma_burst_t)
   ) u_agen (
       .clk_i          (clk_i),
@@ -233,8 +225,8 @@ module gn_dma #(
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     gn_dma_rd_port #(
         .Cfg       (Cfg),
-        .req_t     (rd_req_t),
-        .rsp_t     (rd_rsp_t),
+        .req_t     (gn_hbm_rd_req_t),
+        .rsp_t     (gn_hbm_rd_rsp_t),
         .burst_t   (gn_dma_burst_t),
         .QueueDepth(PortQueue)
     ) u_rd_port (
@@ -364,8 +356,8 @@ module gn_dma #(
   end
 
   gn_dma_coll #(
-      .req_t  (coll_t),
-      .flit_t (flit_t),
+      .req_t  (gn_coll_rd_t),
+      .flit_t (gn_link_flit_t),
       .burst_t(gn_dma_burst_t)
   ) u_coll (
       .clk_i         (clk_i),
@@ -411,9 +403,9 @@ module gn_dma #(
 
   gn_dma_wr #(
       .Cfg    (Cfg),
-      .req_t  (wr_req_t),
-      .rsp_t  (wr_rsp_t),
-      .piece_t(piece_t)
+      .req_t  (gn_hbm_wr_req_t),
+      .rsp_t  (gn_hbm_wr_rsp_t),
+      .piece_t(gn_wr_piece_t)
   ) u_wr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -439,11 +439,7 @@ module gn_pu
   gn_link_flit_t [             1:0] dma_flit;
 
   gn_dma #(
-      .Cfg     (Cfg),
-      .rd_req_t(rd_req_t),
-      .rd_rsp_t(rd_rsp_t),
-      .wr_req_t(wr_req_t),
-      .wr_rsp_t(wr_rsp_t)
+      .Cfg(Cfg)
   ) u_dma (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -751,9 +747,7 @@ module gn_pu
   logic                                   coll_vec_out_ready;
 
   gn_pu_coll #(
-      .Cfg   (Cfg),
-      .work_t(work_t),
-      .evt_t (evt_t)
+      .Cfg(Cfg)
   ) u_coll (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -903,9 +897,7 @@ module gn_pu
 
 
   gn_pu_vec #(
-      .Cfg   (Cfg),
-      .work_t(work_t),
-      .evt_t (evt_t)
+      .Cfg(Cfg)
   ) u_pu_vec (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

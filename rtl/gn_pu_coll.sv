@@ -6,73 +6,69 @@ module gn_pu_coll
   import gn_pkg::*;
   import gn_seq_pkg::*;
 #(
-    parameter gn_cfg_t Cfg     = GnCfgFull,
-    parameter type     work_t  = gn_work_t,
-    parameter type     evt_t   = gn_pu_evt_t,
-    parameter type     piece_t = gn_wr_piece_t,
-    parameter type     flit_t  = gn_link_flit_t,
+    parameter gn_cfg_t Cfg = GnCfgFull,
 
     localparam int unsigned Lanes = Cfg.vec_lanes
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           clear_i,
-    input  logic                                           work_valid_i,
-    output logic                                           work_ready_o,
-    input  work_t                                          work_i,
-    input  logic                                           work_cancelled_i,
-    input  logic                                           cancel_i,
-    input  logic        [              31:0]               cancel_seq_i,
-    input  logic                                           thermal_i,
-    output logic                                           evt_valid_o,
-    output evt_t                                           evt_o,
-    output logic                                           busy_o,
-    output logic                                           coll_rd_valid_o,
-    input  logic                                           coll_rd_ready_i,
-    output gn_coll_rd_t                                    coll_rd_o,
-    input  logic        [               1:0]               flit_valid_i,
-    output logic        [               1:0]               flit_ready_o,
-    input  flit_t       [               1:0]               flit_i,
-    output logic        [               1:0]               link_src_valid_o,
-    input  logic        [               1:0]               link_src_ready_i,
-    output flit_t       [               1:0]               link_src_flit_o,
-    input  logic        [               1:0]               link_sink_valid_i,
-    output logic        [               1:0]               link_sink_ready_o,
-    input  flit_t       [               1:0]               link_sink_flit_i,
-    input  logic        [LinkCommitBits-1:0]               link_ended_count_i,
-    output logic                                           vec_valid_o,
-    input  logic                                           vec_ready_i,
-    output logic        [         Lanes-1:0][LaneBits-1:0] vec_acc_o,
-    output logic        [         Lanes-1:0]               vec_mask_o,
-    output logic        [              63:0]               vec_tag_o,
-    output gn_dtype_e                                      vec_dtype_o,
-    output gn_ofmt_e                                       vec_ofmt_o,
-    output logic        [              31:0]               vec_scale_o,
-    output logic        [              31:0]               vec_oscale_o,
-    input  logic                                           vec_out_valid_i,
-    output logic                                           vec_out_ready_o,
-    input  logic        [         Lanes-1:0][        31:0] vec_out_data_i,
-    input  logic        [              63:0]               vec_out_tag_i,
-    output logic                                           wr_valid_o,
-    input  logic                                           wr_ready_i,
-    output piece_t                                         wr_piece_o,
-    input  logic                                           wr_done_i,
-    input  logic                                           err_valid_i,
-    input  gn_err_e                                        err_code_i,
-    input  gn_laddr_t                                      err_addr_i,
-    output logic                                           abort_o,
-    input  logic                                           drained_i,
-    output logic                                           dma_clear_o,
-    output logic                                           abuf_req_valid_o,
-    input  logic                                           abuf_req_ready_i,
-    output logic                                           abuf_req_write_o,
-    output logic        [    BufRowBits-1:0]               abuf_req_row_o,
-    output logic        [      BufBanks-1:0]               abuf_req_banks_o,
-    output logic        [      BufLanes-1:0]               abuf_req_lanes_o,
-    output logic        [BufRowDataBits-1:0]               abuf_req_wdata_o,
-    input  logic                                           abuf_rsp_valid_i,
-    input  logic        [BufRowDataBits-1:0]               abuf_rsp_rdata_i,
-    input  logic                                           abuf_rsp_double_i
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             clear_i,
+    input  logic                                             work_valid_i,
+    output logic                                             work_ready_o,
+    input  gn_work_t                                         work_i,
+    input  logic                                             work_cancelled_i,
+    input  logic                                             cancel_i,
+    input  logic          [              31:0]               cancel_seq_i,
+    input  logic                                             thermal_i,
+    output logic                                             evt_valid_o,
+    output gn_pu_evt_t                                       evt_o,
+    output logic                                             busy_o,
+    output logic                                             coll_rd_valid_o,
+    input  logic                                             coll_rd_ready_i,
+    output gn_coll_rd_t                                      coll_rd_o,
+    input  logic          [               1:0]               flit_valid_i,
+    output logic          [               1:0]               flit_ready_o,
+    input  gn_link_flit_t [               1:0]               flit_i,
+    output logic          [               1:0]               link_src_valid_o,
+    input  logic          [               1:0]               link_src_ready_i,
+    output gn_link_flit_t [               1:0]               link_src_flit_o,
+    input  logic          [               1:0]               link_sink_valid_i,
+    output logic          [               1:0]               link_sink_ready_o,
+    input  gn_link_flit_t [               1:0]               link_sink_flit_i,
+    input  logic          [LinkCommitBits-1:0]               link_ended_count_i,
+    output logic                                             vec_valid_o,
+    input  logic                                             vec_ready_i,
+    output logic          [         Lanes-1:0][LaneBits-1:0] vec_acc_o,
+    output logic          [         Lanes-1:0]               vec_mask_o,
+    output logic          [              63:0]               vec_tag_o,
+    output gn_dtype_e                                        vec_dtype_o,
+    output gn_ofmt_e                                         vec_ofmt_o,
+    output logic          [              31:0]               vec_scale_o,
+    output logic          [              31:0]               vec_oscale_o,
+    input  logic                                             vec_out_valid_i,
+    output logic                                             vec_out_ready_o,
+    input  logic          [         Lanes-1:0][        31:0] vec_out_data_i,
+    input  logic          [              63:0]               vec_out_tag_i,
+    output logic                                             wr_valid_o,
+    input  logic                                             wr_ready_i,
+    output gn_wr_piece_t                                     wr_piece_o,
+    input  logic                                             wr_done_i,
+    input  logic                                             err_valid_i,
+    input  gn_err_e                                          err_code_i,
+    input  gn_laddr_t                                        err_addr_i,
+    output logic                                             abort_o,
+    input  logic                                             drained_i,
+    output logic                                             dma_clear_o,
+    output logic                                             abuf_req_valid_o,
+    input  logic                                             abuf_req_ready_i,
+    output logic                                             abuf_req_write_o,
+    output logic          [    BufRowBits-1:0]               abuf_req_row_o,
+    output logic          [      BufBanks-1:0]               abuf_req_banks_o,
+    output logic          [      BufLanes-1:0]               abuf_req_lanes_o,
+    output logic          [BufRowDataBits-1:0]               abuf_req_wdata_o,
+    input  logic                                             abuf_rsp_valid_i,
+    input  logic          [BufRowDataBits-1:0]               abuf_rsp_rdata_i,
+    input  logic                                             abuf_rsp_double_i
 );
 
   localparam int unsigned HalfLanes = LinkLanes;
@@ -101,7 +97,7 @@ module gn_pu_coll
   // ==========================================================================
 
   state_e                                           state_q;
-  work_t                                            work_q;
+  gn_work_t                                         work_q;
   logic                                             cancelled_q;
   logic                                             failed_q;
   logic                                             poison_seen_q;
@@ -268,11 +264,11 @@ module gn_pu_coll
   // The DMA flits and the router's sink flits pass two-entry queues, whose
   // ready outputs depend on their counts and the item state alone, so no
   // input of the unit reaches an output in the same cycle.
-  logic  [1:0] dma_accept;
-  logic  [1:0] dma_room;
-  logic  [1:0] dma_valid;
-  logic  [1:0] dma_pop;
-  flit_t [1:0] dma_flit;
+  logic [1:0] dma_accept;
+  logic [1:0] dma_room;
+  logic [1:0] dma_valid;
+  logic [1:0] dma_pop;
+  gn_link_flit_t [1:0] dma_flit;
 
   always_comb begin
     for (int unsigned s = 0; s < 2; s++) begin
@@ -284,7 +280,7 @@ module gn_pu_coll
     logic [1:0] unused_count;
 
     gn_fifo #(
-        .T    (flit_t),
+        .T    (gn_link_flit_t),
         .Depth(QueueDepth)
     ) u_queue (
         .clk_i      (clk_i),
@@ -373,21 +369,21 @@ module gn_pu_coll
   // Sinks and the converter lanes
   // ==========================================================================
 
-  logic    [1:0]                    sink_take;
-  logic                             vec_path;
-  logic    [1:0]                    vec_half_valid;
-  logic    [1:0]                    vec_half_poison;
-  logic                             vec_fire;
-  flight_t                          lanes_flight_q;
-  logic                             lanes_idle;
-  logic    [1:0]                    sink_accept;
-  logic    [1:0]                    sink_room;
-  logic    [1:0]                    sink_valid;
-  logic    [1:0]                    sink_pop;
-  flit_t   [1:0]                    sink_flit;
-  logic    [1:0]                    sink_open;
-  logic    [1:0]                    sink_in_last;
-  logic    [1:0][LinkBlockBits-1:0] sink_in_blocks_q;
+  logic          [1:0]                    sink_take;
+  logic                                   vec_path;
+  logic          [1:0]                    vec_half_valid;
+  logic          [1:0]                    vec_half_poison;
+  logic                                   vec_fire;
+  flight_t                                lanes_flight_q;
+  logic                                   lanes_idle;
+  logic          [1:0]                    sink_accept;
+  logic          [1:0]                    sink_room;
+  logic          [1:0]                    sink_valid;
+  logic          [1:0]                    sink_pop;
+  gn_link_flit_t [1:0]                    sink_flit;
+  logic          [1:0]                    sink_open;
+  logic          [1:0]                    sink_in_last;
+  logic          [1:0][LinkBlockBits-1:0] sink_in_blocks_q;
 
   assign vec_path = reduce && !int64;
 
@@ -422,7 +418,7 @@ module gn_pu_coll
     logic [1:0] unused_count;
 
     gn_fifo #(
-        .T    (flit_t),
+        .T    (gn_link_flit_t),
         .Depth(QueueDepth)
     ) u_queue (
         .clk_i      (clk_i),
@@ -540,15 +536,15 @@ module gn_pu_coll
 
   assign copy_pop = own_copy && wr_in_valid[0] && wr_in_ready[0];
 
-  logic      [1:0]                    piece_valid;
-  logic      [1:0]                    piece_ready;
-  piece_t    [1:0]                    piece;
-  logic      [1:0]                    wr_last;
-  logic      [1:0]                    wr_pending;
-  gn_laddr_t [1:0]                    wr_pending_addr;
-  logic                               wr_clear;
+  logic         [1:0]                    piece_valid;
+  logic         [1:0]                    piece_ready;
+  gn_wr_piece_t [1:0]                    piece;
+  logic         [1:0]                    wr_last;
+  logic         [1:0]                    wr_pending;
+  gn_laddr_t    [1:0]                    wr_pending_addr;
+  logic                                  wr_clear;
 
-  logic      [1:0][LinkBlockBits-1:0] wr_blocks;
+  logic         [1:0][LinkBlockBits-1:0] wr_blocks;
 
   assign wr_clear = clear_i || state_q == StClear;
 
@@ -562,7 +558,7 @@ module gn_pu_coll
 
   for (genvar d = 0; d < 2; d++) begin : gen_wr
     gn_pu_coll_wr #(
-        .piece_t(piece_t)
+        .piece_t(gn_wr_piece_t)
     ) u_wr (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -607,20 +603,20 @@ module gn_pu_coll
 
   typedef logic [BeatBits-1:0] beat_t;
 
-  logic         wr_pick;
-  logic         wr_prefer;
-  logic         wr_fire;
-  logic         out_load;
-  logic         out_valid_q;
-  logic         out_dir_q;
-  piece_t       out_piece_q;
-  logic         last_valid_q;
-  beat_t        last_beat_q;
-  logic   [1:0] wr_waiting;
-  logic   [1:0] continues;
-  beat_t  [1:0] head_beat;
-  beat_t        last_end;
-  logic         crosses;
+  logic               wr_pick;
+  logic               wr_prefer;
+  logic               wr_fire;
+  logic               out_load;
+  logic               out_valid_q;
+  logic               out_dir_q;
+  gn_wr_piece_t       out_piece_q;
+  logic               last_valid_q;
+  beat_t              last_beat_q;
+  logic         [1:0] wr_waiting;
+  logic         [1:0] continues;
+  beat_t        [1:0] head_beat;
+  beat_t              last_end;
+  logic               crosses;
 
   function automatic logic extends_burst(input beat_t beat, input beat_t last, input logic valid);
     return valid &&

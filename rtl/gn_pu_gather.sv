@@ -6,8 +6,7 @@ module gn_pu_gather
   import gn_pkg::*;
   import gn_seq_pkg::*;
 #(
-    parameter gn_cfg_t Cfg    = GnCfgFull,
-    parameter type     flit_t = gn_link_flit_t,
+    parameter gn_cfg_t Cfg = GnCfgFull,
 
     localparam int unsigned Banks     = BufBanks,
     localparam int unsigned RowBits   = BufRowDataBits,
@@ -37,10 +36,10 @@ module gn_pu_gather
     output logic                         busy_o,
     output logic                         src_valid_o,
     input  logic                         src_ready_i,
-    output flit_t                        src_flit_o,
+    output gn_link_flit_t                src_flit_o,
     input  logic                         sink_valid_i,
     output logic                         sink_ready_o,
-    input  flit_t                        sink_flit_i,
+    input  gn_link_flit_t                sink_flit_i,
     output logic                         req_valid_o,
     input  logic                         req_ready_i,
     output logic                         req_write_o,

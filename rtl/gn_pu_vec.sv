@@ -7,10 +7,7 @@ module gn_pu_vec
   import gn_seq_pkg::*;
   import gn_pu_vec_pkg::*;
 #(
-    parameter gn_cfg_t Cfg     = GnCfgFull,
-    parameter type     work_t  = gn_work_t,
-    parameter type     evt_t   = gn_pu_evt_t,
-    parameter type     piece_t = gn_wr_piece_t,
+    parameter gn_cfg_t Cfg = GnCfgFull,
 
     localparam int unsigned Lanes = Cfg.vec_lanes
 ) (
@@ -19,12 +16,12 @@ module gn_pu_vec
     input  logic                                             clear_i,
     input  logic                                             work_valid_i,
     output logic                                             work_ready_o,
-    input  work_t                                            work_i,
+    input  gn_work_t                                         work_i,
     input  logic                                             work_cancelled_i,
     input  logic                                             cancel_i,
     input  logic        [                31:0]               cancel_seq_i,
     output logic                                             evt_valid_o,
-    output evt_t                                             evt_o,
+    output gn_pu_evt_t                                       evt_o,
     output logic                                             busy_o,
     input  logic                                             thermal_i,
     // stream DMA
@@ -41,7 +38,7 @@ module gn_pu_vec
     output logic                                             dma_clear_o,
     output logic                                             wr_valid_o,
     input  logic                                             wr_ready_i,
-    output piece_t                                           wr_piece_o,
+    output gn_wr_piece_t                                     wr_piece_o,
     // buffers
     output logic                                             abuf_req_valid_o,
     input  logic                                             abuf_req_ready_i,
@@ -126,7 +123,7 @@ module gn_pu_vec
   // ==========================================================================
 
   state_e          state_q;
-  work_t           work_q;
+  gn_work_t        work_q;
   gn_vec_t         vec;
   logic            cancelled_q;
   logic            unsupported_q;
@@ -628,7 +625,7 @@ module gn_pu_vec
   gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]   element_vec_dexp;
   logic                                   element_vec_out_ready;
   logic                                   element_wr_valid;
-  piece_t                                 element_wr_piece;
+  gn_wr_piece_t                           element_wr_piece;
   logic                                   share_valid;
   gn_vec_pkg::gn_sfu_op_e                 share_op;
   logic [           Lanes-1:0][      31:0] share_a;
@@ -639,7 +636,7 @@ module gn_pu_vec
 
   gn_pu_vec_pass #(
       .Cfg    (Cfg),
-      .piece_t(piece_t)
+      .piece_t(gn_wr_piece_t)
   ) u_pass (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -754,11 +751,11 @@ module gn_pu_vec
   logic [                31:0]            soft_vec_xscale;
   gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]   soft_vec_dexp;
   logic                                   row_wr_valid;
-  piece_t                                 row_wr_piece;
+  gn_wr_piece_t                           row_wr_piece;
 
   gn_pu_vec_row #(
       .Cfg    (Cfg),
-      .piece_t(piece_t)
+      .piece_t(gn_wr_piece_t)
   ) u_row (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

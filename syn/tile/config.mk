@@ -7,28 +7,36 @@ include $(abspath $(dir $(DESIGN_CONFIG))/../common.mk)
 export DESIGN_NAME          = gn_pu_tile
 export DESIGN_NICKNAME      = gn_pu_tile
 
-# The array (with its PEs) and the vector lanes are timing models from their
-# own builds.
+# The large units of the PU are timing models from their own builds, so this
+# build maps only the PU's glue, the vector core around its lanes, the weight
+# FIFO, the gather unit, the link router and the thermal sensor.
 SYN_BUILD_DIR              := $(abspath $(WORK_HOME)/..)
-export SYNTH_BLACKBOXES     = gn_pu_array gn_vec_lane
-export GN_STA_MODELS        = $(SYN_BUILD_DIR)/array/results/asap7/gn_pu_array/base/gn_pu_array.lib \
-                              $(SYN_BUILD_DIR)/lane/results/asap7/gn_vec_lane/base/gn_vec_lane.lib
+GN_TILE_MODEL               = $(SYN_BUILD_DIR)/$(1)/results/asap7/$(2)/base/$(2).lib
+export SYNTH_BLACKBOXES     = gn_pu_array gn_vec_lane gn_seq gn_dma gn_abuf gn_accbuf \
+                              gn_pu_coll gn_pu_vec
+export GN_STA_MODELS        = $(call GN_TILE_MODEL,array,gn_pu_array) \
+                              $(call GN_TILE_MODEL,lane,gn_vec_lane) \
+                              $(call GN_TILE_MODEL,seq,gn_seq) \
+                              $(call GN_TILE_MODEL,dma,gn_dma) \
+                              $(call GN_TILE_MODEL,abuf,gn_abuf) \
+                              $(call GN_TILE_MODEL,bankbuf,gn_accbuf) \
+                              $(call GN_TILE_MODEL,coll,gn_pu_coll) \
+                              $(call GN_TILE_MODEL,pu_vec,gn_pu_vec)
 
-# The epilogue keeps a 6,144-bit accumulator data FIFO in flops.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
 # units reported by syn/sta.tcl, first match wins; the PU's own glue and the
 # tile ports fall into the last
-export GN_STA_UNITS         = array=^u_pu[./]u_array \
+export GN_STA_UNITS         = array=^u_pu[./]u_array\M \
                               vec_lane=^u_pu[./]u_vec[./].*u_lane \
                               vec=^u_pu[./]u_vec[./] \
-                              pu_vec=^u_pu[./]u_pu_vec[./] \
+                              pu_vec=^u_pu[./]u_pu_vec\M \
                               wfifo=^u_pu[./]u_wfifo[./] \
-                              abuf=^u_pu[./]u_abuf[./] \
-                              accbuf=^u_pu[./]u_accbuf[./] \
-                              dma=^u_pu[./]u_dma[./] \
-                              seq=^u_pu[./]u_seq[./] \
-                              coll=^u_pu[./]u_coll[./] \
+                              abuf=^u_pu[./]u_abuf\M \
+                              accbuf=^u_pu[./]u_accbuf\M \
+                              dma=^u_pu[./]u_dma\M \
+                              seq=^u_pu[./]u_seq\M \
+                              coll=^u_pu[./]u_coll\M \
                               gather=^u_pu[./]u_gather[./] \
                               link=^u_link[./] \
                               thermal=^u_thermal[./] \
