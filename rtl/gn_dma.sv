@@ -217,6 +217,7 @@ module gn_dma #(
   gn_err_e       [NumPorts-1:0]               port_err_code;
   gn_laddr_t     [NumPorts-1:0]               port_err_addr;
   logic          [NumPorts-1:0]               port_idle;
+  logic          [NumPorts-1:0]               rd_beat;
   logic          [NumPorts-1:0][ RowBits-1:0] land_row;
   logic          [NumPorts-1:0][NumBanks-1:0] land_banks;
   logic          [NumPorts-1:0][NumLanes-1:0] land_lanes;
@@ -259,7 +260,7 @@ module gn_dma #(
         .err_code_o     (port_err_code[port]),
         .err_addr_o     (port_err_addr[port]),
         .idle_o         (port_idle[port]),
-        .beat_o         (perf_rd_beat_o[port])
+        .beat_o         (rd_beat[port])
     );
   end
 
@@ -398,6 +399,7 @@ module gn_dma #(
   // ==========================================================================
 
   logic      wr_err;
+  logic      wr_beat;
   gn_err_e   wr_err_code;
   gn_laddr_t wr_err_addr;
 
@@ -423,7 +425,7 @@ module gn_dma #(
       .err_addr_o   (wr_err_addr),
       .idle_o       (wr_idle),
       .quiet_o      (wr_quiet),
-      .beat_o       (perf_wr_beat_o)
+      .beat_o       (wr_beat)
   );
 
   // ==========================================================================
@@ -475,6 +477,22 @@ module gn_dma #(
 
   assign drained_o   = !desc_head_valid && agen_idle && (&port_idle) && (!wf_valid_q || stop_q)
                        && (stop_q ? wr_quiet : wr_idle) && (!coll_active || stop_q);
+
+  // ==========================================================================
+  // Counter strobes
+  // ==========================================================================
+
+  // the beat strobes leave through flops, so that no path runs from an HBM
+  // response to them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_rd_beat_o <= '0;
+      perf_wr_beat_o <= 1'b0;
+    end else begin
+      perf_rd_beat_o <= rd_beat;
+      perf_wr_beat_o <= wr_beat;
+    end
+  end
 
   // ==========================================================================
   // Assertions

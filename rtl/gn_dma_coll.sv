@@ -59,9 +59,41 @@ module gn_dma_coll #(
   // Request and mode
   // ==========================================================================
 
-  // A request that arrives during a stop is taken and dropped, as descriptors are.
-  assign req_ready_o = rst_ni && !clear_i && (stop_i || (idle_i && !active_q));
-  assign start = req_valid_i && req_ready_o && !stop_i && !clear_i;
+  logic ready_en_q;
+  logic pending_q;
+  req_t request_q;
+
+  // A request waits in a register of its own, so that the ready is a flop
+  // and a descriptor presented in the same cycle still goes first. The
+  // enable keeps the ready low in reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_en_q <= 1'b0;
+    end else begin
+      ready_en_q <= 1'b1;
+    end
+  end
+
+  assign req_ready_o = ready_en_q && !pending_q;
+  assign start = pending_q && idle_i && !active_q && !stop_i && !clear_i;
+
+  // A request that arrives during a stop is taken and dropped, as descriptors
+  // are. One that arrives during a clear is kept.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else if (req_valid_i && req_ready_o && (clear_i || !stop_i)) begin
+      pending_q <= 1'b1;
+    end else if (clear_i || stop_i || start) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i && req_ready_o) begin
+      request_q <= req_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,7 +104,7 @@ module gn_dma_coll #(
       split_q  <= 1'b0;
     end else if (start) begin
       active_q <= 1'b1;
-      split_q  <= req_i.split;
+      split_q  <= request_q.split;
     end else if (active_q && !stop_i && !walkers_busy && (flit_valid_o == '0)) begin
       active_q <= 1'b0;
     end
@@ -100,7 +132,7 @@ module gn_dma_coll #(
         .rst_ni (rst_ni),
         .clear_i(clear_i || stop_i),
         .start_i(start),
-        .req_i  (req_i),
+        .req_i  (request_q),
         .valid_o(issue_valid[stream]),
         .next_i (issue_next[stream]),
         .addr_o (issue_addr[stream]),
@@ -178,13 +210,27 @@ module gn_dma_coll #(
   logic [ NumPorts-1:0]                                 pop;
   logic [ NumPorts-1:0]                                 pop_row;
   logic [ NumPorts-1:0]                                 push;
+  logic [     Rows-1:0]                                 row_valid_q;
+  logic                                                 release_q;
+  logic [RowIdBits-1:0]                                 release_row_q;
+
+  // The row flags and the release go through flops, so that no path runs
+  // from the weight FIFO through this unit back to it. A row is read one
+  // cycle after it lands and freed one cycle after its data returns.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= '0;
+    end else begin
+      row_valid_q <= row_valid_i;
+    end
+  end
 
   // A half asks for its next row while it holds fewer than two, counting the
   // read in flight.
   for (genvar half = 0; half < NumPorts; half++) begin : g_want
     logic [RowIdBits-1:0] row;
     assign row = {1'(half), read_ptr_q[half]};
-    assign want[half] = active_q && !stop_i && row_valid_i[row]
+    assign want[half] = active_q && !stop_i && row_valid_q[row]
                         && ((2'(held_q[half]) + 2'(inflight_q && (inflight_half_q == 1'(half)))) < 2'd2);
   end
 
@@ -218,8 +264,18 @@ module gn_dma_coll #(
   end
 
   // the row is released as its data returns, so the next burst can land in it
-  assign release_o     = rdata_valid_i && inflight_q;
-  assign release_row_o = inflight_row_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q     <= 1'b0;
+      release_row_q <= '0;
+    end else begin
+      release_q     <= rdata_valid_i && inflight_q && !clear_i;
+      release_row_q <= inflight_row_q;
+    end
+  end
+
+  assign release_o     = release_q;
+  assign release_row_o = release_row_q;
   assign ecc_err_o     = rdata_valid_i && inflight_q && rdata_double_i && !stop_i;
 
   for (genvar half = 0; half < NumPorts; half++) begin : g_rows
@@ -288,7 +344,7 @@ module gn_dma_coll #(
         .rst_ni (rst_ni),
         .clear_i(clear_i || stop_i),
         .start_i(start),
-        .req_i  (req_i),
+        .req_i  (request_q),
         .valid_o(flit_valid[stream]),
         .next_i (flit_next[stream]),
         .addr_o (flit_addr[stream]),

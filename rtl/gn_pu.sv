@@ -1042,21 +1042,25 @@ module gn_pu
 
   assign idle_o = count_q == '0 && !seq_busy && !coll_busy && !vec_item_busy && !gather_busy && drained;
 
-  // strobed bytes of the accepted W beat, registered once
+  // Strobed bytes of the W beat, registered in every cycle. The DMA's beat
+  // strobe comes from a flop of the same cycle, so it picks them.
   logic [6:0] wr_bytes_q;
+  logic [6:0] wr_bytes;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_bytes_q <= '0;
     end else begin
-      wr_bytes_q <= perf_wr_beat ? 7'($countones(hbm_wr_req_o.w.strb)) : 7'd0;
+      wr_bytes_q <= 7'($countones(hbm_wr_req_o.w.strb));
     end
   end
+
+  assign wr_bytes = perf_wr_beat ? wr_bytes_q : 7'd0;
 
   assign perf_o = '{
           busy: seq_busy || coll_busy || vec_item_busy,
           rd_beat: perf_rd_beat,
-          wr_bytes: wr_bytes_q,
+          wr_bytes: wr_bytes,
           step: perf_step,
           stall_weight: seq_busy && therm_open_i && wait_weight,
           stall_result: seq_busy && therm_open_i && step_valid && !step_ready,

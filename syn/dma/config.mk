@@ -15,6 +15,3 @@ export GN_STA_UNITS         = agen=^u_agen[./] \
                               coll=^u_coll[./] \
                               wr=^u_wr[./] \
                               dma=.
-
-# units checked by syn/sta.tcl for paths from an input to an output
-export GN_STA_PORT_UNITS    = u_agen u_coll u_wr

@@ -16,6 +16,3 @@ export GN_STA_UNITS         = ctl=^u_ctl[./] \
                               collect=^u_collect[./] \
                               epi=^u_epi[./] \
                               seq=.
-
-# units checked by syn/sta.tcl for paths from an input to an output
-export GN_STA_PORT_UNITS    = u_ctl u_feed u_collect u_epi
