@@ -209,8 +209,8 @@ mutants-prove:
 # comes after the builds whose models it reads. Each flow step is stopped
 # after SYN_TIMEOUT seconds, and a stopped step fails.
 SYN_BUILDS  := pe lane dot2 sfu rsqrt array top top_reset link coll topk bankbuf abuf \
-               seq dma vec_rsp vec_out vec_rot vec_act vec_row_acc vec_row_tree vec_row_soft \
-               vec_row pu_vec tile
+               seq_feed seq_collect seq_epi dma vec_rsp vec_out vec_rot vec_act vec_row_acc \
+               vec_row_tree vec_row_soft vec_row pu_vec tile
 SYN_DIR      = $(CURDIR)/$(BUILD_DIR)/syn/$*
 SYN_FLOW     = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                  DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk WORK_HOME=$(SYN_DIR) \

@@ -8,15 +8,18 @@ export DESIGN_NAME          = gn_pu_tile
 export DESIGN_NICKNAME      = gn_pu_tile
 
 # The large units of the PU are timing models from their own builds, so this
-# build maps only the PU's glue, the vector core around its lanes, the weight
-# FIFO, the gather unit, the link router and the thermal sensor.
+# build maps only the PU's glue, the sequencer's item control, the vector
+# core around its lanes, the weight FIFO, the gather unit, the link router
+# and the thermal sensor.
 SYN_BUILD_DIR              := $(abspath $(WORK_HOME)/..)
 GN_TILE_MODEL               = $(SYN_BUILD_DIR)/$(1)/results/asap7/$(2)/base/$(2).lib
-export SYNTH_BLACKBOXES     = gn_pu_array gn_vec_lane gn_seq gn_dma gn_abuf gn_accbuf \
-                              gn_pu_coll gn_pu_vec
+export SYNTH_BLACKBOXES     = gn_pu_array gn_vec_lane gn_seq_feed gn_seq_collect gn_seq_epi \
+                              gn_dma gn_abuf gn_accbuf gn_pu_coll gn_pu_vec
 export GN_STA_MODELS        = $(call GN_TILE_MODEL,array,gn_pu_array) \
                               $(call GN_TILE_MODEL,lane,gn_vec_lane) \
-                              $(call GN_TILE_MODEL,seq,gn_seq) \
+                              $(call GN_TILE_MODEL,seq_feed,gn_seq_feed) \
+                              $(call GN_TILE_MODEL,seq_collect,gn_seq_collect) \
+                              $(call GN_TILE_MODEL,seq_epi,gn_seq_epi) \
                               $(call GN_TILE_MODEL,dma,gn_dma) \
                               $(call GN_TILE_MODEL,abuf,gn_abuf) \
                               $(call GN_TILE_MODEL,bankbuf,gn_accbuf) \
@@ -35,7 +38,10 @@ export GN_STA_UNITS         = array=^u_pu[./]u_array\M \
                               abuf=^u_pu[./]u_abuf\M \
                               accbuf=^u_pu[./]u_accbuf\M \
                               dma=^u_pu[./]u_dma\M \
-                              seq=^u_pu[./]u_seq\M \
+                              seq_feed=^u_pu[./]u_seq[./]u_feed\M \
+                              seq_collect=^u_pu[./]u_seq[./]u_collect\M \
+                              seq_epi=^u_pu[./]u_seq[./]u_epi\M \
+                              seq=^u_pu[./]u_seq[./] \
                               coll=^u_pu[./]u_coll\M \
                               gather=^u_pu[./]u_gather[./] \
                               link=^u_link[./] \

@@ -1,8 +1,8 @@
 # ============================================================================
-# constraint.sdc : gn_seq clock and port budget
+# constraint.sdc : gn_seq_feed clock and port budget
 # ============================================================================
 
-current_design gn_seq
+current_design gn_seq_feed
 
 set clk_name     core_clock
 set clk_port     clk_i
