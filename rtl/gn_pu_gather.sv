@@ -178,7 +178,9 @@ module gn_pu_gather
   logic   [   RowBits-1:0]                  word;
 
   assign sink_done = sink_blocks_q == steps_q;
-  assign sink_ready_o = active_q && !sink_done && (poison_all_q || !write_pending_q || write_grant);
+  // A flit that would end a word waits while the word before is still to be
+  // written, so the ready comes from flops only.
+  assign sink_ready_o = active_q && !sink_done && (poison_all_q || !write_pending_q || !word_end);
   assign sink_take = sink_valid_i && sink_ready_o;
   assign poison_in = sink_take && sink_flit_i.poison && !poison_all_q;
   assign block_end = sink_flit_q == block_flits_q - 1'b1;
