@@ -10,6 +10,10 @@ export DESIGN_NICKNAME      = gn_pu_vec_rot
 # The response FIFOs of 8 windows stay in flops.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
+# The two-product units of the lanes are timing models from their own build.
+export SYNTH_BLACKBOXES     = gn_vec_dot2
+export GN_STA_MODELS        = $(abspath $(WORK_HOME)/../dot2)/results/asap7/gn_vec_dot2/base/gn_vec_dot2.lib
+
 # units reported by syn/sta.tcl, first match wins
 export GN_STA_UNITS         = rsp=^g_port \
                               lane=^g_lane \
