@@ -378,6 +378,8 @@ module gn_dma #(
       .land_row_i    (wf_row_pick),
       .land_count_i  (wslot[wf_pick].count),
       .row_valid_i   (wf_row_valid_i),
+      .wr_fire_i     (wf_wr_valid_o && wf_wr_ready_i),
+      .wr_row_i      (wf_wr_seq_o[WfRowBits-1:0]),
       .rd_valid_o    (wf_coll_rd_valid_o),
       .rd_ready_i    (wf_coll_rd_ready_i),
       .rd_row_o      (wf_coll_rd_row_o),

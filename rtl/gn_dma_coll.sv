@@ -31,6 +31,8 @@ module gn_dma_coll #(
     input  logic   [RowIdBits-1:0]               land_row_i,
     input  logic   [CountBits-1:0]               land_count_i,
     input  logic   [     Rows-1:0]               row_valid_i,
+    input  logic                                 wr_fire_i,
+    input  logic   [RowIdBits-1:0]               wr_row_i,
     output logic                                 rd_valid_o,
     input  logic                                 rd_ready_i,
     output logic   [RowIdBits-1:0]               rd_row_o,
@@ -59,38 +61,36 @@ module gn_dma_coll #(
   // Request and mode
   // ==========================================================================
 
-  logic ready_en_q;
   logic pending_q;
+  logic take;
   req_t request_q;
+  req_t request;
 
-  // A request waits in a register of its own, so that the ready is a flop
-  // and a descriptor presented in the same cycle still goes first. The
-  // enable keeps the ready low in reset.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_en_q <= 1'b0;
-    end else begin
-      ready_en_q <= 1'b1;
-    end
-  end
-
-  assign req_ready_o = ready_en_q && !pending_q;
-  assign start = pending_q && idle_i && !active_q && !stop_i && !clear_i;
+  // A request waits in a register of its own, so that its ready follows
+  // flops and the reset only. It starts in the cycle in which it is taken
+  // when the DMA is idle, and a descriptor presented in the same cycle still
+  // goes first.
+  assign req_ready_o = rst_ni && !pending_q;
+  assign take        = req_valid_i && req_ready_o;
+  assign request     = take ? req_i : request_q;
+  assign start       = (pending_q || take) && idle_i && !active_q && !stop_i && !clear_i;
 
   // A request that arrives during a stop is taken and dropped, as descriptors
   // are. One that arrives during a clear is kept.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
-    end else if (req_valid_i && req_ready_o && (clear_i || !stop_i)) begin
+    end else if (start || (stop_i && !clear_i)) begin
+      pending_q <= 1'b0;
+    end else if (take) begin
       pending_q <= 1'b1;
-    end else if (clear_i || stop_i || start) begin
+    end else if (clear_i) begin
       pending_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (req_valid_i && req_ready_o) begin
+    if (take) begin
       request_q <= req_i;
     end
   end
@@ -104,7 +104,7 @@ module gn_dma_coll #(
       split_q  <= 1'b0;
     end else if (start) begin
       active_q <= 1'b1;
-      split_q  <= request_q.split;
+      split_q  <= request.split;
     end else if (active_q && !stop_i && !walkers_busy && (flit_valid_o == '0)) begin
       active_q <= 1'b0;
     end
@@ -132,7 +132,7 @@ module gn_dma_coll #(
         .rst_ni (rst_ni),
         .clear_i(clear_i || stop_i),
         .start_i(start),
-        .req_i  (request_q),
+        .req_i  (request),
         .valid_o(issue_valid[stream]),
         .next_i (issue_next[stream]),
         .addr_o (issue_addr[stream]),
@@ -214,14 +214,20 @@ module gn_dma_coll #(
   logic                                                 release_q;
   logic [RowIdBits-1:0]                                 release_row_q;
 
-  // The row flags and the release go through flops, so that no path runs
-  // from the weight FIFO through this unit back to it. A row is read one
-  // cycle after it lands and freed one cycle after its data returns.
+  // The unit keeps its own copy of the weight FIFO's row flags, set by its
+  // landing writes and cleared by its releases in the same cycles as the
+  // FIFO's, so that no path runs from the FIFO through this unit back to it.
+  // The release leaves through a flop, one cycle after the row's data returns.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_valid_q <= '0;
-    end else begin
+    end else if (clear_i) begin
+      row_valid_q <= '0;
+    end else if (start) begin
       row_valid_q <= row_valid_i;
+    end else begin
+      row_valid_q <= (row_valid_q & ~(release_q ? Rows'(1) << release_row_q : '0))
+                     | (wr_fire_i ? Rows'(1) << wr_row_i : '0);
     end
   end
 
@@ -344,7 +350,7 @@ module gn_dma_coll #(
         .rst_ni (rst_ni),
         .clear_i(clear_i || stop_i),
         .start_i(start),
-        .req_i  (request_q),
+        .req_i  (request),
         .valid_o(flit_valid[stream]),
         .next_i (flit_next[stream]),
         .addr_o (flit_addr[stream]),
@@ -419,6 +425,11 @@ module gn_dma_coll #(
   a_one_port_each :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     &issue_next |-> issue_port[0] != issue_port[1]);
+
+  // the copy of the row flags matches the weight FIFO's while a read runs
+  a_rows_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active_q && !clear_i |-> row_valid_q == row_valid_i);
 
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &load |-> source[0] != source[1]);

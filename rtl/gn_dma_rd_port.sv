@@ -257,21 +257,10 @@ module gn_dma_rd_port #(
   logic [1:0] weight_count;
   logic       in_weight;
   logic       r_ready;
-  logic       ready_en_q;
-
-  // RREADY stays low in reset. It rises from a flop one cycle after the
-  // reset ends, so that no path runs from rst_ni to the port.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_en_q <= 1'b0;
-    end else begin
-      ready_en_q <= 1'b1;
-    end
-  end
 
   // RREADY follows the class of the beat on the port, so only a blocked class waits
   assign in_weight = (rd_rsp_i.r.id == '0);
-  assign r_ready   = ready_en_q && (in_weight ? weight_room : reserved_room);
+  assign r_ready   = rst_ni && (in_weight ? weight_room : reserved_room);
 
   gn_fifo #(
       .T    (r_t),

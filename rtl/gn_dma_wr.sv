@@ -406,24 +406,13 @@ module gn_dma_wr #(
   logic [OutBits-1:0] outstanding_q;
   logic               b_fire;
   logic               aw_room;
-  logic               ready_en_q;
-
-  // BREADY stays low in reset. It rises from a flop one cycle after the
-  // reset ends, so that no path runs from rst_ni to the port.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_en_q <= 1'b0;
-    end else begin
-      ready_en_q <= 1'b1;
-    end
-  end
 
   assign aw_room = (outstanding_q != OutBits'(MaxBursts));
   assign aw_fire = aw_head_valid && aw_room && wr_rsp_i.aw_ready;
   assign w_valid = wbeat_head_valid && len_head_valid;
   assign w_last  = (w_index_q == len_head);
   assign w_fire  = w_valid && wr_rsp_i.w_ready;
-  assign b_fire  = wr_rsp_i.b_valid && ready_en_q;
+  assign b_fire  = wr_rsp_i.b_valid;
 
   always_comb begin
     wr_req_o          = '0;
@@ -437,7 +426,7 @@ module gn_dma_wr #(
     wr_req_o.w.strb   = wbeat_head.strb;
     wr_req_o.w.last   = w_last;
     wr_req_o.w_valid  = w_valid;
-    wr_req_o.b_ready  = ready_en_q;
+    wr_req_o.b_ready  = rst_ni;
   end
 
   assign beat_o = w_fire;
