@@ -31,6 +31,8 @@ module gn_dma_coll #(
     input  logic   [RowIdBits-1:0]               land_row_i,
     input  logic   [CountBits-1:0]               land_count_i,
     input  logic   [     Rows-1:0]               row_valid_i,
+    input  logic                                 wr_fire_i,
+    input  logic   [RowIdBits-1:0]               wr_row_i,
     output logic                                 rd_valid_o,
     input  logic                                 rd_ready_i,
     output logic   [RowIdBits-1:0]               rd_row_o,
@@ -59,9 +61,39 @@ module gn_dma_coll #(
   // Request and mode
   // ==========================================================================
 
-  // A request that arrives during a stop is taken and dropped, as descriptors are.
-  assign req_ready_o = rst_ni && !clear_i && (stop_i || (idle_i && !active_q));
-  assign start = req_valid_i && req_ready_o && !stop_i && !clear_i;
+  logic pending_q;
+  logic take;
+  req_t request_q;
+  req_t request;
+
+  // A request waits in a register of its own, so that its ready follows
+  // flops and the reset only. It starts in the cycle in which it is taken
+  // when the DMA is idle, and a descriptor presented in the same cycle still
+  // goes first.
+  assign req_ready_o = rst_ni && !pending_q;
+  assign take        = req_valid_i && req_ready_o;
+  assign request     = take ? req_i : request_q;
+  assign start       = (pending_q || take) && idle_i && !active_q && !stop_i && !clear_i;
+
+  // A request that arrives during a stop is taken and dropped, as descriptors
+  // are. One that arrives during a clear is kept.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else if (start || (stop_i && !clear_i)) begin
+      pending_q <= 1'b0;
+    end else if (take) begin
+      pending_q <= 1'b1;
+    end else if (clear_i) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      request_q <= req_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,7 +104,7 @@ module gn_dma_coll #(
       split_q  <= 1'b0;
     end else if (start) begin
       active_q <= 1'b1;
-      split_q  <= req_i.split;
+      split_q  <= request.split;
     end else if (active_q && !stop_i && !walkers_busy && (flit_valid_o == '0)) begin
       active_q <= 1'b0;
     end
@@ -100,7 +132,7 @@ module gn_dma_coll #(
         .rst_ni (rst_ni),
         .clear_i(clear_i || stop_i),
         .start_i(start),
-        .req_i  (req_i),
+        .req_i  (request),
         .valid_o(issue_valid[stream]),
         .next_i (issue_next[stream]),
         .addr_o (issue_addr[stream]),
@@ -178,13 +210,33 @@ module gn_dma_coll #(
   logic [ NumPorts-1:0]                                 pop;
   logic [ NumPorts-1:0]                                 pop_row;
   logic [ NumPorts-1:0]                                 push;
+  logic [     Rows-1:0]                                 row_valid_q;
+  logic                                                 release_q;
+  logic [RowIdBits-1:0]                                 release_row_q;
+
+  // The unit keeps its own copy of the weight FIFO's row flags, set by its
+  // landing writes and cleared by its releases in the same cycles as the
+  // FIFO's, so that no path runs from the FIFO through this unit back to it.
+  // The release leaves through a flop, one cycle after the row's data returns.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= '0;
+    end else if (clear_i) begin
+      row_valid_q <= '0;
+    end else if (start) begin
+      row_valid_q <= row_valid_i;
+    end else begin
+      row_valid_q <= (row_valid_q & ~(release_q ? Rows'(1) << release_row_q : '0))
+                     | (wr_fire_i ? Rows'(1) << wr_row_i : '0);
+    end
+  end
 
   // A half asks for its next row while it holds fewer than two, counting the
   // read in flight.
   for (genvar half = 0; half < NumPorts; half++) begin : g_want
     logic [RowIdBits-1:0] row;
     assign row = {1'(half), read_ptr_q[half]};
-    assign want[half] = active_q && !stop_i && row_valid_i[row]
+    assign want[half] = active_q && !stop_i && row_valid_q[row]
                         && ((2'(held_q[half]) + 2'(inflight_q && (inflight_half_q == 1'(half)))) < 2'd2);
   end
 
@@ -218,8 +270,18 @@ module gn_dma_coll #(
   end
 
   // the row is released as its data returns, so the next burst can land in it
-  assign release_o     = rdata_valid_i && inflight_q;
-  assign release_row_o = inflight_row_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q     <= 1'b0;
+      release_row_q <= '0;
+    end else begin
+      release_q     <= rdata_valid_i && inflight_q && !clear_i;
+      release_row_q <= inflight_row_q;
+    end
+  end
+
+  assign release_o     = release_q;
+  assign release_row_o = release_row_q;
   assign ecc_err_o     = rdata_valid_i && inflight_q && rdata_double_i && !stop_i;
 
   for (genvar half = 0; half < NumPorts; half++) begin : g_rows
@@ -288,7 +350,7 @@ module gn_dma_coll #(
         .rst_ni (rst_ni),
         .clear_i(clear_i || stop_i),
         .start_i(start),
-        .req_i  (req_i),
+        .req_i  (request),
         .valid_o(flit_valid[stream]),
         .next_i (flit_next[stream]),
         .addr_o (flit_addr[stream]),
@@ -363,6 +425,11 @@ module gn_dma_coll #(
   a_one_port_each :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     &issue_next |-> issue_port[0] != issue_port[1]);
+
+  // the copy of the row flags matches the weight FIFO's while a read runs
+  a_rows_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active_q && !clear_i |-> row_valid_q == row_valid_i);
 
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &load |-> source[0] != source[1]);

@@ -439,11 +439,7 @@ module gn_pu
   gn_link_flit_t [             1:0] dma_flit;
 
   gn_dma #(
-      .Cfg     (Cfg),
-      .rd_req_t(rd_req_t),
-      .rd_rsp_t(rd_rsp_t),
-      .wr_req_t(wr_req_t),
-      .wr_rsp_t(wr_rsp_t)
+      .Cfg(Cfg)
   ) u_dma (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -751,9 +747,7 @@ module gn_pu
   logic                                   coll_vec_out_ready;
 
   gn_pu_coll #(
-      .Cfg   (Cfg),
-      .work_t(work_t),
-      .evt_t (evt_t)
+      .Cfg(Cfg)
   ) u_coll (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -903,9 +897,7 @@ module gn_pu
 
 
   gn_pu_vec #(
-      .Cfg   (Cfg),
-      .work_t(work_t),
-      .evt_t (evt_t)
+      .Cfg(Cfg)
   ) u_pu_vec (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -984,10 +976,10 @@ module gn_pu
 
   assign evt_valid_o = seq_evt_valid || coll_evt_valid || vec_evt_valid;
   assign abort = seq_abort || coll_abort || vec_abort;
-  assign dma_clear = seq_dma_clear || coll_dma_clear || vec_dma_clear;
+  assign dma_clear = clear_i || seq_dma_clear || coll_dma_clear || vec_dma_clear;
   // A VECTOR stop clears the DMA, whose weight sequence restarts at zero, so
   // the weight FIFO's read sequence must restart with it.
-  assign wf_clear = seq_wf_clear || coll_dma_clear || vec_dma_clear;
+  assign wf_clear = clear_i || seq_wf_clear || coll_dma_clear || vec_dma_clear;
   assign wr_valid = coll_busy ? coll_wr_valid : (vec_item_busy ? vec_wr_valid : seq_wr_valid);
   assign wr_piece = coll_busy ? coll_wr_piece : (vec_item_busy ? vec_wr_piece : seq_wr_piece);
 
@@ -1050,21 +1042,25 @@ module gn_pu
 
   assign idle_o = count_q == '0 && !seq_busy && !coll_busy && !vec_item_busy && !gather_busy && drained;
 
-  // strobed bytes of the accepted W beat, registered once
+  // Strobed bytes of the W beat, registered in every cycle. The DMA's beat
+  // strobe comes from a flop of the same cycle, so it picks them.
   logic [6:0] wr_bytes_q;
+  logic [6:0] wr_bytes;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_bytes_q <= '0;
     end else begin
-      wr_bytes_q <= perf_wr_beat ? 7'($countones(hbm_wr_req_o.w.strb)) : 7'd0;
+      wr_bytes_q <= 7'($countones(hbm_wr_req_o.w.strb));
     end
   end
+
+  assign wr_bytes = perf_wr_beat ? wr_bytes_q : 7'd0;
 
   assign perf_o = '{
           busy: seq_busy || coll_busy || vec_item_busy,
           rd_beat: perf_rd_beat,
-          wr_bytes: wr_bytes_q,
+          wr_bytes: wr_bytes,
           step: perf_step,
           stall_weight: seq_busy && therm_open_i && wait_weight,
           stall_result: seq_busy && therm_open_i && step_valid && !step_ready,

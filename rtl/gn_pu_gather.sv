@@ -6,8 +6,7 @@ module gn_pu_gather
   import gn_pkg::*;
   import gn_seq_pkg::*;
 #(
-    parameter gn_cfg_t Cfg    = GnCfgFull,
-    parameter type     flit_t = gn_link_flit_t,
+    parameter gn_cfg_t Cfg = GnCfgFull,
 
     localparam int unsigned Banks     = BufBanks,
     localparam int unsigned RowBits   = BufRowDataBits,
@@ -16,41 +15,41 @@ module gn_pu_gather
     localparam int unsigned FlitBits  = 13,
     localparam int unsigned Slots     = MaxPu
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         clear_i,
-    input  logic                         start_i,
-    input  logic                         start_cancelled_i,
-    input  logic [                 31:0] seq_i,
-    input  logic [                 15:0] rows_i,
-    input  logic [                 15:0] width_i,
-    input  logic [    LinkBlockBits-1:0] steps_i,
-    input  logic                         cancel_i,
-    input  logic [                 31:0] cancel_seq_i,
-    input  logic                         own_ready_i,
-    input  logic                         stop_i,
-    input  logic                         seq_event_i,
-    input  logic                         evt_taken_i,
-    output logic [         WordBits-1:0] words_o,
-    output logic                         failed_o,
-    output gn_err_e                      err_code_o,
-    output logic                         busy_o,
-    output logic                         src_valid_o,
-    input  logic                         src_ready_i,
-    output flit_t                        src_flit_o,
-    input  logic                         sink_valid_i,
-    output logic                         sink_ready_o,
-    input  flit_t                        sink_flit_i,
-    output logic                         req_valid_o,
-    input  logic                         req_ready_i,
-    output logic                         req_write_o,
-    output logic [        RowIdBits-1:0] req_row_o,
-    output logic [            Banks-1:0] req_banks_o,
-    output logic [         BufLanes-1:0] req_lanes_o,
-    output logic [          RowBits-1:0] req_wdata_o,
-    input  logic                         rsp_valid_i,
-    input  logic [          RowBits-1:0] rsp_rdata_i,
-    input  logic                         rsp_double_i
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              clear_i,
+    input  logic                              start_i,
+    input  logic                              start_cancelled_i,
+    input  logic          [             31:0] seq_i,
+    input  logic          [             15:0] rows_i,
+    input  logic          [             15:0] width_i,
+    input  logic          [LinkBlockBits-1:0] steps_i,
+    input  logic                              cancel_i,
+    input  logic          [             31:0] cancel_seq_i,
+    input  logic                              own_ready_i,
+    input  logic                              stop_i,
+    input  logic                              seq_event_i,
+    input  logic                              evt_taken_i,
+    output logic          [     WordBits-1:0] words_o,
+    output logic                              failed_o,
+    output gn_err_e                           err_code_o,
+    output logic                              busy_o,
+    output logic                              src_valid_o,
+    input  logic                              src_ready_i,
+    output gn_link_flit_t                     src_flit_o,
+    input  logic                              sink_valid_i,
+    output logic                              sink_ready_o,
+    input  gn_link_flit_t                     sink_flit_i,
+    output logic                              req_valid_o,
+    input  logic                              req_ready_i,
+    output logic                              req_write_o,
+    output logic          [    RowIdBits-1:0] req_row_o,
+    output logic          [        Banks-1:0] req_banks_o,
+    output logic          [     BufLanes-1:0] req_lanes_o,
+    output logic          [      RowBits-1:0] req_wdata_o,
+    input  logic                              rsp_valid_i,
+    input  logic          [      RowBits-1:0] rsp_rdata_i,
+    input  logic                              rsp_double_i
 );
 
   localparam int unsigned WordFlits = RowBits / LinkDataBits;
@@ -179,7 +178,9 @@ module gn_pu_gather
   logic   [   RowBits-1:0]                  word;
 
   assign sink_done = sink_blocks_q == steps_q;
-  assign sink_ready_o = active_q && !sink_done && (poison_all_q || !write_pending_q || write_grant);
+  // A flit that would end a word waits while the word before is still to be
+  // written, so the ready comes from flops only.
+  assign sink_ready_o = active_q && !sink_done && (poison_all_q || !write_pending_q || !word_end);
   assign sink_take = sink_valid_i && sink_ready_o;
   assign poison_in = sink_take && sink_flit_i.poison && !poison_all_q;
   assign block_end = sink_flit_q == block_flits_q - 1'b1;

@@ -6,11 +6,7 @@ module gn_seq
   import gn_pkg::*;
   import gn_seq_pkg::*;
 #(
-    parameter gn_cfg_t Cfg     = GnCfgFull,
-    parameter type     work_t  = gn_work_t,
-    parameter type     evt_t   = gn_pu_evt_t,
-    parameter type     desc_t  = gn_rd_desc_t,
-    parameter type     piece_t = gn_wr_piece_t,
+    parameter gn_cfg_t Cfg = GnCfgFull,
 
     localparam int unsigned Dim       = Cfg.array_dim,
     localparam int unsigned Lanes     = Cfg.vec_lanes,
@@ -22,12 +18,12 @@ module gn_seq
     input  logic                                                  clear_i,
     input  logic                                                  work_valid_i,
     output logic                                                  work_ready_o,
-    input  work_t                                                 work_i,
+    input  gn_work_t                                              work_i,
     input  logic                                                  work_cancelled_i,
     input  logic                                                  cancel_i,
     input  logic         [              31:0]                     cancel_seq_i,
     output logic                                                  evt_valid_o,
-    output evt_t                                                  evt_o,
+    output gn_pu_evt_t                                            evt_o,
     output logic                                                  busy_o,
     output logic                                                  perf_step_o,
     output logic                                                  wait_weight_o,
@@ -35,7 +31,7 @@ module gn_seq
     input  logic                                                  open_i,
     output logic                                                  desc_valid_o,
     input  logic                                                  desc_ready_i,
-    output desc_t                                                 desc_o,
+    output gn_rd_desc_t                                           desc_o,
     input  logic                                                  res_done_i,
     input  logic                                                  wr_done_i,
     input  logic                                                  err_valid_i,
@@ -52,7 +48,7 @@ module gn_seq
     output logic                                                  dma_clear_o,
     output logic                                                  wr_valid_o,
     input  logic                                                  wr_ready_i,
-    output piece_t                                                wr_piece_o,
+    output gn_wr_piece_t                                          wr_piece_o,
     input  logic         [     WfifoRows-1:0]                     wf_row_valid_i,
     output logic                                                  wf_rd_valid_o,
     input  logic                                                  wf_rd_ready_i,
@@ -176,8 +172,8 @@ module gn_seq
       .busy_o          (busy_o)
   );
 
-  assign wf_clear_o  = item_clear || clear_i;
-  assign dma_clear_o = item_clear || clear_i;
+  assign wf_clear_o  = item_clear;
+  assign dma_clear_o = item_clear;
 
   // ==========================================================================
   // Array feed
@@ -207,7 +203,7 @@ module gn_seq
       .wf_rdata_double_i(wf_rdata_double_i),
       .wf_release_o     (wf_release_o),
       .wf_release_rows_o(wf_release_rows_o),
-      .wf_clear_i       (wf_clear_o || wf_restart_i),
+      .wf_clear_i       (item_clear || clear_i || wf_restart_i),
       .abuf_req_valid_o (abuf_req_valid_o),
       .abuf_req_ready_i (abuf_req_ready_i),
       .abuf_req_row_o   (abuf_req_row_o),
