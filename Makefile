@@ -282,5 +282,96 @@ syn-usage-%:
 	    $(SYN_DIR)/$$step.time || exit 1; \
 	done
 
+# ----------------------------------------------------------------------------
+# Layout (outside CI)
+# ----------------------------------------------------------------------------
+
+# The two-PU 8x8 build is laid out unit by unit with syn/pnr/config.mk and
+# syn/pnr/constraint.sdc. A unit is a module of the layout top, laid out
+# once for all its instances, with every module below it that is not a unit
+# itself. Its child units are cut out and their pins become its ports.
+# pnr-hier elaborates the layout top once and checks that every module
+# belongs to a unit and that all instances of a unit are alike. Units are
+# listed smallest first.
+PNR_TOP      := gn_top_layout
+PNR_UNITS    := gn_pe gn_vec_rsqrt gn_vec_dot2 gn_vec_sfu gn_vec_lane \
+                gn_link_credit gn_thermal gn_irq gn_vec_fadd gn_vec_fmul gn_vec_wmul \
+                gn_vec_fma gn_pu_coll_walk gn_cmd_sem gn_errlog gn_link_stage gn_link_inbuf \
+                gn_pu_vec_out gn_dma_agen gn_cmd_retire gn_cmd_coll gn_cmd_eng gn_perf \
+                gn_pu_gather gn_pu_coll_wr gn_pu_coll_slot gn_dma_coll gn_dma_wr gn_dma_rd_port \
+                gn_pu_vec_row_norm gn_pu_vec_row_acc gn_pu_vec_rsp gn_dist gn_regs gn_cmd_fetch \
+                gn_cmd gn_seq_ctl gn_seq_walk gn_seq_feed gn_seq_collect gn_seq_epi gn_pu_coll \
+                gn_link gn_pu_vec_row_tree gn_pu_vec_row_soft gn_pu_vec_rot gn_pu_array \
+                gn_wfifo gn_ring gn_abuf gn_accbuf gn_pu_vec_act gn_pu_vec_pass gn_pu_vec_row \
+                gn_ctl gn_pu_tile gn_top_layout
+PNR_MACROS   := fakeram7_64x256 fakeram7_256x256 fakeram7_256x32
+PNR_FILES    := $(shell grep -hv '^-f' $(RTL_DIR)/gn_pkg.f $(TOP_LIST) | awk '!seen[$$0]++') \
+                $(LAYOUT_WRAP) $(foreach m,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/verilog/$(m).sv)
+PNR_DIR      := $(CURDIR)/$(BUILD_DIR)/pnr
+PNR_HIER     := $(PNR_DIR)/hier
+PNR_JOBS     ?= 4
+PNR_TIMEOUT  ?= 14400
+PNR_STEPS    := unit do-yosys do-1_synth do-floorplan do-place do-cts do-route do-finish
+PNR_FLOW      = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+                  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_UNIT=$* \
+                  WORK_HOME=$(PNR_DIR)/$* PNR_HIER_DIR=$(PNR_HIER) NUM_CORES=$(PNR_JOBS)
+PNR_TIME      = /usr/bin/time -v -o $(PNR_DIR)/$*/$(1).time timeout --kill-after=60 $(PNR_TIMEOUT)
+
+.PHONY: pnr pnr-hier pnr-summary
+
+# Every unit is run, failed or not, and the summary has one row per unit
+pnr: pnr-hier
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) --no-print-directory pnr-summary; \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
+
+pnr-hier: $(PNR_HIER)/units.txt
+
+$(PNR_HIER)/design.rtlil: $(PNR_FILES) syn/pnr/hier.tcl
+	@mkdir -p $(PNR_HIER)
+	@echo "pnr: elaborating $(PNR_TOP) (log in $(PNR_HIER))"
+	@PNR_TOP=$(PNR_TOP) PNR_MACROS="$(PNR_MACROS)" PNR_FILES="$(abspath $(PNR_FILES))" \
+	  PNR_HIER_DIR=$(PNR_HIER) /usr/bin/time -v -o $(PNR_HIER)/hier.time \
+	  timeout --kill-after=60 $(PNR_TIMEOUT) $(YOSYS) -q -l $(PNR_HIER)/hier.log -c syn/pnr/hier.tcl
+
+$(PNR_HIER)/units.txt: $(PNR_HIER)/design.rtlil syn/pnr/units.py Makefile
+	@rm -f $@
+	@$(PYTHON) syn/pnr/units.py $< $(PNR_TOP) $(PNR_HIER) $(PNR_UNITS) > $(PNR_HIER)/units.log || \
+	  { cat $(PNR_HIER)/units.log; rm -f $@; exit 1; }
+	@grep -q . $@
+
+# One unit, from the flow's canonical RTLIL to the final report. Each step
+# is stopped after PNR_TIMEOUT seconds, and a stopped step fails. The
+# netlist checks of the block hook in through PNR_NETLIST_CHECK, a make
+# target that is given the unit's final netlist.
+PNR_NETLIST_CHECK ?=
+
+pnr-%: $(PNR_HIER)/units.txt
+	@echo "pnr: $* (logs in $(PNR_DIR)/$*)"
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*
+	@for step in $(PNR_STEPS); do \
+	  if [ $$step = unit ]; then \
+	    args="run-yosys RUN_YOSYS_ARGS=-c$(CURDIR)/syn/pnr/unit.tcl"; \
+	  else \
+	    args=$$step; \
+	  fi; \
+	  $(call PNR_TIME,$$step) $(PNR_FLOW) $$args > $(PNR_DIR)/$*/$$step.log 2>&1 || \
+	    { echo "pnr: $* stopped in $$step"; tail -5 $(PNR_DIR)/$*/$$step.log; break; }; \
+	done
+	@$(if $(PNR_NETLIST_CHECK),$(MAKE) --no-print-directory $(PNR_NETLIST_CHECK) \
+	  PNR_UNIT=$* PNR_NETLIST=$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v &&) \
+	  bash syn/pnr/check.sh $* $(PNR_DIR)/$* $(PNR_STEPS)
+
+# Summary of the last run of every unit, from the rows of check.sh
+pnr-summary:
+	@bash syn/pnr/check.sh --header
+	@for unit in $(PNR_UNITS); do \
+	  cat $(PNR_DIR)/$$unit/summary.txt 2>/dev/null || printf '%-22s not run\n' $$unit; \
+	done
+
 clean:
 	rm -rf $(BUILD_DIR)
