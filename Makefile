@@ -292,7 +292,9 @@ syn-usage-%:
 # itself. Its child units are cut out and their pins become its ports.
 # pnr-hier elaborates the layout top once and checks that every module
 # belongs to a unit and that all instances of a unit are alike. Units are
-# listed smallest first.
+# listed smallest first. The floating-point units of the vector core are
+# units of their own where their parent is too large to be laid out whole,
+# and stay inside the units of PNR_WHOLE.
 PNR_TOP      := gn_top_layout
 PNR_UNITS    := gn_pe gn_vec_rsqrt gn_vec_dot2 gn_vec_sfu gn_vec_lane \
                 gn_link_credit gn_thermal gn_irq gn_vec_fadd gn_vec_fmul gn_vec_wmul \
@@ -300,10 +302,11 @@ PNR_UNITS    := gn_pe gn_vec_rsqrt gn_vec_dot2 gn_vec_sfu gn_vec_lane \
                 gn_pu_vec_out gn_dma_agen gn_cmd_retire gn_cmd_coll gn_cmd_eng gn_perf \
                 gn_pu_gather gn_pu_coll_wr gn_pu_coll_slot gn_dma_coll gn_dma_wr gn_dma_rd_port \
                 gn_pu_vec_row_norm gn_pu_vec_row_acc gn_pu_vec_rsp gn_dist gn_regs gn_cmd_fetch \
-                gn_cmd gn_seq_ctl gn_seq_walk gn_seq_feed gn_seq_collect gn_seq_epi gn_pu_coll \
+                gn_cmd gn_seq_ctl gn_seq_feed gn_seq_collect gn_seq_epi gn_pu_coll \
                 gn_link gn_pu_vec_row_tree gn_pu_vec_row_soft gn_pu_vec_rot gn_pu_array \
                 gn_wfifo gn_ring gn_abuf gn_accbuf gn_pu_vec_act gn_pu_vec_pass gn_pu_vec_row \
                 gn_ctl gn_pu_tile gn_top_layout
+PNR_WHOLE    := gn_vec_sfu gn_vec_lane
 PNR_MACROS   := fakeram7_64x256 fakeram7_256x256 fakeram7_256x32
 PNR_FILES    := $(shell grep -hv '^-f' $(RTL_DIR)/gn_pkg.f $(TOP_LIST) | awk '!seen[$$0]++') \
                 $(LAYOUT_WRAP) $(foreach m,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/verilog/$(m).sv)
@@ -339,7 +342,8 @@ $(PNR_HIER)/design.rtlil: $(PNR_FILES) syn/pnr/hier.tcl
 
 $(PNR_HIER)/units.txt: $(PNR_HIER)/design.rtlil syn/pnr/units.py Makefile
 	@rm -f $@
-	@$(PYTHON) syn/pnr/units.py $< $(PNR_TOP) $(PNR_HIER) $(PNR_UNITS) > $(PNR_HIER)/units.log || \
+	@$(PYTHON) syn/pnr/units.py $< $(PNR_TOP) $(PNR_HIER) $(PNR_UNITS) \
+	  --whole $(PNR_WHOLE) > $(PNR_HIER)/units.log || \
 	  { cat $(PNR_HIER)/units.log; rm -f $@; exit 1; }
 	@grep -q . $@
 

@@ -111,15 +111,20 @@ def main():
     parser.add_argument("top")
     parser.add_argument("out_dir")
     parser.add_argument("units", nargs="+")
+    parser.add_argument("--whole", nargs="*", default=[])
     args = parser.parse_args()
 
     modules, boxes = read_modules(args.rtlil)
     units = args.units
     errors = []
+    for unit in args.whole:
+        if unit not in units:
+            errors.append(f"{unit} is laid out whole but is not a unit")
     if args.top not in units:
         errors.append(f"the top {args.top} is not a unit")
 
-    # Walk every instance, each owned by its nearest unit
+    # Walk every instance, each owned by its nearest unit. A unit laid out
+    # whole keeps every module below it, units elsewhere among them.
     instances = collections.defaultdict(list)
     owned = collections.defaultdict(lambda: collections.defaultdict(int))
     cut = collections.defaultdict(set)
@@ -129,7 +134,8 @@ def main():
         if module not in modules:
             continue
         name = definition(module)
-        if name in units:
+        whole = owner is not None and definition(owner) in args.whole
+        if name in units and not whole:
             instances[name].append(module)
             if owner is not None:
                 cut[owner].add(module)
