@@ -25,6 +25,15 @@ export CORE_UTILIZATION     ?= 40
 export PLACE_DENSITY        ?= 0.60
 
 # ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+
+# Hold is repaired after CTS and after global route to 20 ps above zero, so
+# that the change from estimated to extracted parasitics does not leave a
+# path just below zero.
+export HOLD_SLACK_MARGIN    ?= 20
+
+# ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------
 
