@@ -366,9 +366,12 @@ pnr-%: $(PNR_HIER)/units.txt
 	  $(call PNR_TIME,$$step) $(PNR_FLOW) $$args > $(PNR_DIR)/$*/$$step.log 2>&1 || \
 	    { echo "pnr: $* stopped in $$step"; tail -5 $(PNR_DIR)/$*/$$step.log; break; }; \
 	done
-	@$(if $(PNR_NETLIST_CHECK),$(MAKE) --no-print-directory $(PNR_NETLIST_CHECK) \
-	  PNR_UNIT=$* PNR_NETLIST=$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v &&) \
-	  bash syn/pnr/check.sh $* $(PNR_DIR)/$* $(PNR_STEPS)
+	@status=0; \
+	bash syn/pnr/check.sh $* $(PNR_DIR)/$* $(PNR_STEPS) || status=1; \
+	$(if $(PNR_NETLIST_CHECK),$(MAKE) --no-print-directory $(PNR_NETLIST_CHECK) PNR_UNIT=$* \
+	  PNR_NETLIST=$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v || \
+	  { echo "  FAIL: netlist check $(PNR_NETLIST_CHECK)" | tee -a $(PNR_DIR)/$*/summary.txt; status=1; }; ) \
+	exit $$status
 
 # Summary of the last run of every unit, from the rows of check.sh
 pnr-summary:

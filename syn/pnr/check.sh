@@ -60,6 +60,7 @@ peak_gb=$(awk -v k="$peak" 'BEGIN { printf "%.1f", k / 1048576 }')
 sdc=$here/constraint.sdc
 budget_max=$(awk '$1 == "set" && $2 == "port_delay" { print $3 }' "$sdc")
 budget_min=$(awk '$1 == "set" && $2 == "port_hold" { print $3 }' "$sdc")
+period=$(awk '$1 == "set" && $2 == "clk_period" { print $3 }' "$sdc")
 
 report=$reports/6_gn_pnr.txt
 declare -A value
@@ -93,6 +94,11 @@ else
         read -r ports _ missing <<< "$rest"
         value[ports]=$ports
         [ "$missing" = 0 ] || fail+=("$missing ports without a minimum and a maximum delay") ;;
+      clock)
+        read -r name clock_period <<< "$rest"
+        value[clocks]=$(( ${value[clocks]:-0} + 1 ))
+        awk -v a="$clock_period" -v b="$period" 'BEGIN { exit !(a == b) }' || \
+          fail+=("clock $name period $clock_period, not $period") ;;
       port_delay)
         read -r direction bound delay <<< "$rest"
         expected=$([ "$bound" = max ] && echo "$budget_max" || echo "$budget_min")
@@ -106,6 +112,7 @@ else
   done < "$report"
   [ -n "${value[done]:-}" ] || fail+=("final report incomplete")
   [ -n "${value[ports]:-}" ] || fail+=("no port count")
+  [ "${value[clocks]:-0}" = 1 ] || fail+=("expected one clock")
   for corner in WC BC; do
     [ -n "${value[$corner,setup]:-}" ] || fail+=("no $corner slack")
   done

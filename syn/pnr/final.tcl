@@ -114,6 +114,7 @@ file delete $sdc_path
 
 set clocks {}
 foreach clock [all_clocks] {
+  puts $out [format "clock %s %.1f" [get_name $clock] [sta::time_sta_ui [$clock period]]]
   foreach source [get_property $clock sources] {
     lappend clocks [get_full_name $source]
   }
