@@ -33,6 +33,12 @@ export PLACE_DENSITY        ?= 0.60
 # path just below zero.
 export HOLD_SLACK_MARGIN    ?= 20
 
+# The hold buffers of a unit with many inputs pass the repair's default cap
+# (syn/pnr/repair.tcl).
+export PNR_HOLD_BUFFER_PERCENT ?= 100
+export PRE_CTS_TCL          = $(abspath $(dir $(DESIGN_CONFIG)))/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(abspath $(dir $(DESIGN_CONFIG)))/repair.tcl
+
 # ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------
