@@ -11,7 +11,6 @@ file delete -force $report_file $report_part
 set out [open $report_part w]
 
 set block [ord::get_db_block]
-set physical_only [find_physical_only_masters]
 
 proc slack_ps { value } {
   if { $value > 1e29 || $value < -1e29 } {
@@ -30,7 +29,8 @@ set area   0.0
 set dbu    [$block getDbUnitsPerMicron]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if { [lsearch -exact $physical_only $master] >= 0 } {
+  if { [string match CORE_SPACER* [$master getType]] || [string match CORE_WELLTAP* [$master getType]] ||
+       [string match ENDCAP* [$master getType]] } {
     continue
   }
   if { [$master isBlock] } {
