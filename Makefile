@@ -42,6 +42,7 @@ MODEL_TARGETS  :=
 -include dv/top.mk
 -include dv/cov.mk
 -include model/*/model.mk
+-include dv/gate/gate.mk
 
 # Cases that fail against the specification's bound stay in the suite
 UNIT_TESTS += test-pu-known
