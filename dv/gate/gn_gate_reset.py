@@ -35,7 +35,7 @@ CONTROL_WORDS = frozenset("""
     valid ready last first fin credit take push pop release request hold open
     start started stop done end ended retire clear flush abort cancel cancelled
     write read reset rst enable en next
-    error err errors resp pslverr irq status busy idle active full empty halt
+    error err errors resp pready pslverr irq status busy idle active full empty halt
     pending overflow poison poisons failed quiet ok bad available unsupported
     reached drained known seen change warn throttle critical single double
     room free space
