@@ -32,30 +32,30 @@ import tempfile
 
 # Handshakes, strobes and status flags
 CONTROL_WORDS = frozenset("""
-    valid ready last first fin credit take push pop release request hold open
-    start started stop done end ended retire clear flush abort cancel cancelled
-    write read reset rst enable en next
-    error err errors resp pready pslverr irq status busy idle active full empty halt
-    pending overflow poison poisons failed quiet ok bad available unsupported
-    reached drained known seen change warn throttle critical single double
-    room free space
+    abort active available bad busy cancel cancelled change clear credit
+    critical done double drained empty end ended err error errors failed
+    fin first flush free full halt hold idle irq known last next ok open
+    overflow pending poison poisons pop pready pslverr push quiet reached
+    read ready release request reset resp retire room rst seen single
+    space start started status stop take throttle unsupported valid warn
+    write
 """.split())
 
-# Payload, addresses, counts and configuration values
+# Payload, addresses, counts, configuration values and descriptor flags
 DATA_WORDS = frozenset("""
-    a b c k m n p s w x x2 y
-    acc act addr all amount aux banks base beat bf16 bits block blocks burst
-    bytes cache check chunks cls code col coll cols commit corrected count
-    data dataflow dest dexp dim dir drain dst dtype duty epoch eps exponent
-    fmt fp8 fraction gain gap gather group groups halves head high hits id
-    idx index infinite inflight kind ktiled ktiles lane lanes layout len lock
-    log2 low mask member members mode n nan nbytes negative ns num ofmt op
-    opcode oscale out outstanding panels partial policy port ports pos prdata
-    product prot ptr pu pus qos rank rdata recip res resid residual result
-    ring role root rot row rows rsvd scale sem seq set shape sign size slot
+    a acc act addr all amount aux b banks base beat bf16 bits block blocks
+    burst bytes c cache check chunks cls code col coll cols commit
+    corrected count data dataflow dest dexp dim dir drain dst dtype duty e
+    en enable epoch eps exponent fmt fp8 fraction gain gap gather group
+    groups halves head high hits id idx index infinite inflight k kind
+    ktiled ktiles lane lanes layout len lock log2 low m mask member
+    members mode n nan nbytes negative ns num ofmt op opcode oscale out
+    outstanding p panels partial policy port ports pos prdata product prot
+    ptr pu pus qos rank ranked rdata recip res resid residual result ring
+    role root rot row rows rsvd s scale sem seq set shape sign size slot
     span split stat state step steps strb stream stride sum tag tail tile
-    tiles timer topo unused value vector watchdog wdata weight width window
-    word words wscale xscale zero
+    tiles timer topo unused value vector w watchdog wdata weight width
+    window word words wscale x x2 xscale y zero
 """.split())
 
 # Output types of the block's own ports. While rst_ni is low their valid and
