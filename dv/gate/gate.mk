@@ -40,6 +40,7 @@ test-gate:
 GATE_UNITS ?= pe lane rsqrt sfu vec_out vec_rsp topk top
 
 gate-reset-%:
+	@mkdir -p $(GATE_BUILD)
 	@netlist=$$(ls $(BUILD_DIR)/syn/$*/results/asap7/*/base/1_2_yosys.v 2>/dev/null) && \
 	  [ $$(wc -w <<< "$$netlist") -eq 1 ] || { echo "gate-reset: FAIL: no netlist of synth-$*"; exit 1; }; \
 	  top=$$(basename $$(dirname $$(dirname $$netlist))); \
@@ -48,7 +49,6 @@ gate-reset-%:
 	  grep -v '^gate-reset:   ' $(GATE_BUILD)/reset-$*.log; exit $$status
 
 gate-reset-units:
-	@mkdir -p $(GATE_BUILD)
 	@failed=""; \
 	for unit in $(GATE_UNITS); do \
 	  $(MAKE) --no-print-directory gate-reset-$$unit || failed="$$failed $$unit"; \
