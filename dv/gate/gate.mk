@@ -82,32 +82,32 @@ $(GATE_CTL_NET): $(TB_RTL) $(GATE_DIR)/gn_gate_ctl.sv $(GATE_DIR)/ctl_config.mk 
 # ----------------------------------------------------------------------------
 
 # The GnCfgDual testbench of test-top is built again with the synthesized
-# gn_ctl in place of its RTL (dv/gate/swap/gn_ctl.sv), flattened by Yosys
-# with the Liberty functions of the cells. The PU tiles stay RTL.
+# gn_ctl in place of its RTL (dv/gate/swap/gn_ctl.sv), its cells replaced by
+# Yosys with their Liberty functions. The PU tiles stay RTL.
 GATE_TOP_BUILD := $(TOP_BUILD)/gate
-GATE_CTL_FLAT  := $(GATE_TOP_BUILD)/gn_gate_ctl_flat.v
+GATE_CTL_CELLS  := $(GATE_TOP_BUILD)/gn_gate_ctl_cells.v
 GATE_LIB_DIR   := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GATE_LIBS       = $(foreach group,AO INVBUF OA SEQ SIMPLE,$(wildcard $(GATE_LIB_DIR)/asap7sc7p5t_$(group)_RVT_TT_nldm_*.lib*))
 GATE_MACROS    := $(wildcard $(GATE_DIR)/models/*.v)
 GATE_TEST      ?= gemv_int8_os
 GATE_SECONDS   ?= 7200
 
-$(GATE_CTL_FLAT): $(GATE_CTL_NET) $(GATE_DIR)/gn_gate_flat.tcl $(GATE_MACROS)
+$(GATE_CTL_CELLS): $(GATE_CTL_NET) $(GATE_DIR)/gn_gate_cells.tcl $(GATE_MACROS)
 	@mkdir -p $(GATE_TOP_BUILD)
 	@[ $(words $(GATE_LIBS)) -eq 5 ] || { echo "gate: expected 5 Liberty files, found $(GATE_LIBS)"; exit 1; }
 	GATE_LIBS="$(GATE_LIBS)" GATE_MACROS="$(GATE_MACROS)" GATE_NETLIST=$(GATE_CTL_NET) GATE_TOP=gn_gate_ctl \
-	  GATE_OUT=$@ $(YOSYS) -q -l $(GATE_TOP_BUILD)/flat.log -c $(GATE_DIR)/gn_gate_flat.tcl
+	  GATE_OUT=$@ $(YOSYS) -q -l $(GATE_TOP_BUILD)/cells.log -c $(GATE_DIR)/gn_gate_cells.tcl
 
 GATE_TOP_LIST   := $(GATE_TOP_BUILD)/gn_top_gate.f
 GATE_TOP_PARAMS := $(GATE_TOP_BUILD)/gn_hier_params.v
 GATE_TOP_INPUTS := $(wildcard $(RTL_DIR)/lint/*.vlt) $(TOP_HARNESS)/gn_tb.vlt $(RTL_DIR)/gn_top.vlt \
                    -f $(GATE_TOP_LIST) $(TOP_HARNESS)/gn_tb_top.sv
 
-$(GATE_TOP_BUILD)/libVgn_tb_top.a: $(TB_RTL) $(GATE_CTL_FLAT) $(GATE_DIR)/swap/gn_ctl.sv
+$(GATE_TOP_BUILD)/libVgn_tb_top.a: $(TB_RTL) $(GATE_CTL_CELLS) $(GATE_DIR)/swap/gn_ctl.sv
 	@mkdir -p $(GATE_TOP_BUILD)
 	@echo "// no parameter declarations" > $(GATE_TOP_PARAMS)
 	@grep -v '^$(RTL_DIR)/gn_ctl.sv$$' $(TOP_LIST) > $(GATE_TOP_LIST)
-	@echo "$(GATE_DIR)/swap/gn_ctl.sv $(GATE_CTL_FLAT) $(GATE_MACROS)" | tr ' ' '\n' >> $(GATE_TOP_LIST)
+	@echo "$(GATE_DIR)/swap/gn_ctl.sv $(GATE_CTL_CELLS) $(GATE_MACROS)" | tr ' ' '\n' >> $(GATE_TOP_LIST)
 	@start=$$(date +%s); \
 	/usr/bin/time -v -o $(GATE_TOP_BUILD)/build_usage.txt timeout $(GATE_SECONDS) sh -c '\
 	  $(VERILATOR) $(TOP_HIER_VFLAGS) --Mdir $(GATE_TOP_BUILD) --hierarchical-params-file $(GATE_TOP_PARAMS) \

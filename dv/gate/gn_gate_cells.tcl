@@ -1,10 +1,11 @@
 # ============================================================================
-# gn_gate_flat.tcl : flat netlist with Liberty cell functions for Verilator
+# gn_gate_cells.tcl : netlist with Liberty cell functions for Verilator
 # ============================================================================
 
 # Verilator cannot read the UDP tables of the ASAP7 cell models, so each
-# cell is given the function of its Liberty file instead. The RAM macros stay
-# instances of their simulation models.
+# cell is replaced by the function of its Liberty file. The units that the
+# flow kept as modules stay modules, and the RAM macros stay instances of
+# their simulation models.
 foreach lib $::env(GATE_LIBS) {
   yosys read_liberty -ignore_miss_func $lib
 }
