@@ -150,8 +150,10 @@ module gn_pu_vec_out
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (piece_load) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_piece_o <= '0;
+    end else if (piece_load) begin
       wr_piece_o <= piece;
     end
   end

@@ -513,6 +513,10 @@ module gn_ring
     host_rsp_o.ar_ready = (read_state_q == PortIdle);
     host_rsp_o.r_valid = rsp_valid;
     host_rsp_o.r = rsp_out;
+    // The FIFO storage is not reset, so LAST and RESP are held at zero while
+    // no beat is offered.
+    host_rsp_o.r.last = rsp_valid && rsp_out.last;
+    host_rsp_o.r.resp = rsp_valid ? rsp_out.resp : AxiRespOkay;
   end
 
   assign cpl_ready_o = merge_now && read_op_q == OpCplMerge;
