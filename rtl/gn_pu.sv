@@ -976,10 +976,10 @@ module gn_pu
 
   assign evt_valid_o = seq_evt_valid || coll_evt_valid || vec_evt_valid;
   assign abort = seq_abort || coll_abort || vec_abort;
-  assign dma_clear = clear_i || seq_dma_clear || coll_dma_clear || vec_dma_clear;
+  assign dma_clear = seq_dma_clear || coll_dma_clear || vec_dma_clear;
   // A VECTOR stop clears the DMA, whose weight sequence restarts at zero, so
   // the weight FIFO's read sequence must restart with it.
-  assign wf_clear = clear_i || seq_wf_clear || coll_dma_clear || vec_dma_clear;
+  assign wf_clear = seq_wf_clear || coll_dma_clear || vec_dma_clear;
   assign wr_valid = coll_busy ? coll_wr_valid : (vec_item_busy ? vec_wr_valid : seq_wr_valid);
   assign wr_piece = coll_busy ? coll_wr_piece : (vec_item_busy ? vec_wr_piece : seq_wr_piece);
 

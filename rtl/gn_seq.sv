@@ -172,8 +172,8 @@ module gn_seq
       .busy_o          (busy_o)
   );
 
-  assign wf_clear_o  = item_clear;
-  assign dma_clear_o = item_clear;
+  assign wf_clear_o  = item_clear || clear_i;
+  assign dma_clear_o = item_clear || clear_i;
 
   // ==========================================================================
   // Array feed
@@ -203,7 +203,7 @@ module gn_seq
       .wf_rdata_double_i(wf_rdata_double_i),
       .wf_release_o     (wf_release_o),
       .wf_release_rows_o(wf_release_rows_o),
-      .wf_clear_i       (item_clear || clear_i || wf_restart_i),
+      .wf_clear_i       (wf_clear_o || wf_restart_i),
       .abuf_req_valid_o (abuf_req_valid_o),
       .abuf_req_ready_i (abuf_req_ready_i),
       .abuf_req_row_o   (abuf_req_row_o),

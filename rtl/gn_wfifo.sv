@@ -70,18 +70,12 @@ module gn_wfifo
   // Writes own even cycles and reads own odd cycles because every macro has a
   // single port.
   logic read_slot_q;
-  logic coll_q;
 
-  // The mode is taken through a flop, so that the readies come from flops
-  // only. The DMA starts a collective read many cycles before its first row
-  // lands, and the sequencer reads only in later items.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_slot_q <= 1'b0;
-      coll_q      <= 1'b0;
     end else begin
       read_slot_q <= !read_slot_q;
-      coll_q      <= coll_i;
     end
   end
 
@@ -105,14 +99,12 @@ module gn_wfifo
   assign write_distance = wr_seq_i - rd_seq_q;
   assign row_free = coll_i ? !row_valid_q[wr_seq_i[RowIdBits-1:0]] : !write_distance[SeqBits-1];
 
-  // A request taken during a clear is dropped. Every sender is cleared in
-  // the same cycle, and the clear stays off the readies.
-  assign wr_ready_o = !read_slot_q && row_free;
-  assign rd_ready_o = read_slot_q && !coll_q;
-  assign coll_rd_ready_o = read_slot_q && coll_q;
-  assign write_fire = wr_valid_i && wr_ready_o && !clear_i;
-  assign read_fire = rd_valid_i && rd_ready_o && !clear_i;
-  assign coll_read_fire = coll_rd_valid_i && coll_rd_ready_o && !clear_i;
+  assign wr_ready_o = !read_slot_q && row_free && !clear_i;
+  assign rd_ready_o = read_slot_q && !clear_i && !coll_i;
+  assign coll_rd_ready_o = read_slot_q && !clear_i && coll_i;
+  assign write_fire = wr_valid_i && wr_ready_o;
+  assign read_fire = rd_valid_i && rd_ready_o;
+  assign coll_read_fire = coll_rd_valid_i && coll_rd_ready_o;
 
   always_comb begin
     for (int row = 0; row < Rows; row++) begin
