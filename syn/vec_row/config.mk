@@ -24,7 +24,7 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 # units reported by syn/sta.tcl, first match wins
 export GN_STA_UNITS         = acc=^u_acc \
                               tree=^u_tree \
-                              soft=^u_soft[./] \
+                              soft=^u_soft \
                               norm=^u_norm[./] \
                               rsp=^g_stream \
                               out=^u_out[./] \

@@ -191,7 +191,7 @@ Each figure names the make target that measured it.
 | `gn_pu_vec_row`, the row engine with the accumulators, the tree and the softmax step left untimed as black boxes, RSQRT as a model, same conditions | no negative slack | +300 ps worst (`row_q` through the length address adder to `abuf_req_row_o`, 19 levels), scalar step +929 ps, read streams +872 ps, write pieces +876 ps, no path from an input port to an output port; 131,596 cells (-683 ps and 592 such paths before the item settings were taken at unit accept and the output stage took a skid entry) | `make synth-vec_row_top` |
 | `gn_pu_vec_row_acc`, the accumulators of the row engine, same conditions | no negative slack | +895 ps worst (the input flops into an FMA product register, 35 levels), no path from an input port to an output port; 193,389 cells (-340 ps on 271 endpoints before the groups were taken into flops ahead of the FMAs) | `make synth-vec_row_acc` |
 | `gn_pu_vec_row_soft`, the softmax step of the row engine, same conditions | no negative slack | +617 ps worst (the result FIFO's read pointer to `vec_dexp_o`, 16 levels), no path from an input port to an output port; 403,252 cells (-108 ps on 120 endpoints before the groups and SCALE were taken into flops ahead of the scale multipliers) | `make synth-vec_row_soft` |
-VECROW_PENDING
+| `gn_pu_vec_row`, the whole row engine with the accumulators, the tree, the softmax step and RSQRT as timing models, same conditions | no negative slack | +300 ps worst (`row_q` through the length address adder to `abuf_req_row_o`, 19 levels), accumulator pins +728 ps, tree pins +370 ps, softmax step pins +411 ps, scalar step +793 ps, no path from an input port to an output port, also through the ports of the five units; 131,593 cells and 4 models | `make synth-vec_row` |
 | `gn_pu_vec_act` with the 16 `gn_vec_sfu` as timing models, same conditions | no negative slack | +50 ps (the `share_valid_i` port into the `op_i` pins of the special-function units), no path from an input port to an output port; 702,819 cells and 16 models, measured on the activation unit before its last stage took the moved operands of the wide results, and not run on this release | `make synth-vec_act` |
 | `gn_pu_vec_rot` and `gn_pu_vec`, same conditions | no negative slack | not run (builds written, not run on the shared host in the time available) | `make synth-vec_rot`, `make synth-pu_vec` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
