@@ -722,7 +722,7 @@ is visible to reads on the host port no later than the cycle in which
 CPL_TAIL advances past it.
 
 The ring is full when CPL_TAIL + 1 equals CPL_HEAD modulo CPL_SIZE. While it
-is full, retirement waits and IRQ_STATUS.CPL_FULL is set at once. The wait
+is full, retirement waits and IRQ_STATUS.CPL_FULL is set in the next cycle. The wait
 does not count towards the watchdog. No record is ever overwritten before the
 host has moved CPL_HEAD past it.
 

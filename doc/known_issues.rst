@@ -49,7 +49,7 @@ missing and what a user sees.
    * - Attention and vector accuracy targets
      - The features they measure are not built, so the 9,400-cycle attention target and the vector accuracy target are not measured on the design. The vector accuracy of the specified arithmetic is measured on the reference model (``make test-vec-accuracy``).
    * - Layout target
-     - ``make pnr`` is not in this release.
+     - ``make pnr`` lays out the two-PU 8x8 build unit by unit (README, section 2.1) and fails on this release. Of its 56 units, 9 were run, on the RTL before this release's timing changes, and 8 pass (README, section 3). The detailed router of ``gn_vec_lane`` was killed at 4.5 GB on a loaded host, and the other 47 units were not run for lack of time, so no layout of the units that changed in this release exists. By a count of the cut netlists, not laid out, the parents that join their child units by plain wires have ports joined by a wire or a buffer with no flop between them: ``gn_pu_array`` 512 (64 of them from ``rst_ni``), ``gn_pu_vec_act`` 192 (112 from ``rst_ni``), ``gn_pu_tile`` 149, ``gn_pu_vec_row_soft`` 97, ``gn_ctl`` 95, ``gn_pu_vec_row_tree`` 53 and ``gn_top_layout`` 28. Each such path has a maximum delay of 1,300 ps on each end and no time left, so these units will fail setup by their wire and buffer delay, although the synthesis builds do not count a wire as a unit's path. A cut child's clock pin is not made a port of its parent, so the clock tree from the parent to a child is not built in any layout. The 0 ps minimum delays make the hold repair insert 4 to 5 buffers on every path from an input to a flop (653 on the PE), so the repair's limit on added buffers is raised to the instance count. The check that the instances of one unit are alike compares their elaborated text with the numbers dropped, which is not an equivalence proof. ``make pnr`` writes no GDS and does not run the netlist checks, which run separately on the synthesis netlists (``make gate-reset-units``). The size of the own logic of the buffers, the activation unit, the row engine, the tile, the link router, the collective unit and the units of the control at the layout configuration was not measured, and several are likely over 40,000 cells (``make synth-bankbuf`` gives 172,124 cells for the accumulator buffer at full size).
 
 2 Points not yet specified
 ==========================
@@ -134,7 +134,7 @@ The checks below are missing or limited in this release.
    * - Gap
      - Reason
    * - Row engine timing and throughput
-     - The length of a row, taken from the activation-buffer word, clamped and converted to FP32, now reaches the shared special-function unit from a register, one cycle later than before. A flat synthesis of the row engine did not finish within the one-hour step limit on a shared host, so ``make synth-vec_row`` takes the accumulators, the tree and RSQRT as models of their own builds. Of these only the tree was run (``make synth-vec_row_tree``), and it fails on paths from an input port to an output port: each tree level releases the level before in the cycle in which it starts on a full row, so ``in_full_i`` and ``flush_i`` reach ``in_release_o``. Releasing one cycle later removes the paths but slows the tree and was not tried. ``make synth-vec_row_acc``, ``make synth-vec_row_soft`` and ``make synth-vec_row`` were not run. ``make synth-vec_row_top`` times the row engine with the softmax step in place and the accumulators and the tree as black boxes whose pins are not timed, and fails with 57 endpoints below zero, all in the row engine's own logic. The worst misses by 683 ps, on the path from ``len_base_i`` through the length address adder to ``abuf_req_row_o``. The softmax step meets the clock by 4 ps, on ``scale_i`` into a product register of its scale multipliers. The build lists 592 paths without a register between an input and an output, the worst of each endpoint. 536 of them enter the softmax step at its flush from ``clear_i`` and leave it to the gains, the gain-ready flags, the lane count and ``soft_vec_valid_o``. The other 56 join ports of the row engine: ``len_base_i`` through the length address adder to the row and banks of the activation-buffer request (16), ``out_scale_i`` and ``out_fmt_i`` passed through to ``vec_oscale_o`` and ``vec_ofmt_o`` (34), ``vec_ready_i`` to ``read_done_o`` (an output group joins only while the output stage can take it), ``stop_i`` to ``unit_ready_o`` and ``acc_req_valid_o``, ``softmax_i`` to ``abuf_req_valid_o``, ``clear_i`` to ``vec_valid_o`` and a response's valid to ``ecc_error_o``. None of them was fixed. The slack of the length register that replaced the old path to the special-function unit was not reported on its own. The accumulators hold one row in their staging file and the tree takes a row every eight cycles, so a unit of many short rows is slower than ``S x G`` cycles per row. The bound cases of ``make test-pu`` (16 rows of 1 and of 16 elements among them) still meet the bound of section 12.2, because ``Lg`` and ``Lt`` are charged once per unit, but shapes between the tested ones were not swept.
+     - The row engine's five builds pass: the sum tree +313 ps (each level releases the level before from a flop), the accumulators +895 ps and the softmax step +617 ps (groups and SCALE taken into flops ahead of their multipliers), the row engine's own logic +300 ps (item settings taken at unit accept, a two-entry output stage), and the whole row engine with its parts as models +300 ps, each with no path from an input port to an output port (``make synth-vec_row_tree``, ``-vec_row_acc``, ``-vec_row_soft``, ``-vec_row_top``, ``-vec_row``). The synthesis steps of those runs were given a limit of 7,200 s on a loaded host, and the longest took 57 min 42 s, within the limit of one hour that ``make synth`` sets. The added flops cost cycles: SOFTMAX of 16 rows of 16 takes 723 cycles against its bound of 732 (687 before), and the other row cases grew by up to 90 cycles, all within their bounds. In the first cycle of a stop or a clear the row engine can still issue one buffer read and pass one group to the lanes, which are drained and dropped, and ``read_done_o`` can pulse in that cycle. The row engine's ECC error reaches the item one cycle later than before. The accumulators hold one row in their staging file and the tree takes a row every eight cycles, so a unit of many short rows is slower than ``S x G`` cycles per row, and shapes between the tested ones were not swept. The row cases of ``make test-pu-layout`` were not run on these changes.
    * - RSQRT is reached by one operator
      - ``make test-vec-sfu`` checks RSQRT against the reference model at its own ports, and RMSNORM uses it in its scalar step (``make test-pu`` and ``make test-top``). LAYERNORM, its other user, is not built.
    * - The activation unit works beside the lanes, not through them
@@ -145,8 +145,8 @@ The checks below are missing or limited in this release.
      - ``random_full_rate_a`` and the other constrained-random tests draw only shapes that this release runs, so IS with K > C, chunked activations and POLICY 0 over rows 4 to 7 are reached only by the directed cases of section 5.4 of the Test Plan. The spacing of IS steps, the weight-stall and result-stall counters of K-tiled and chunked items and the hold of a chunk load for its half are not observed at the top level.
    * - Weight stalls counted during K-tile step spacing
      - By reading, the PU's count of cycles stalled on weights (interface specification, section 5.2) also counts the cycles in which an IS item with K > C waits out its step spacing of ``S_K`` cycles while the weight FIFO is empty, which section 5.2 does not count as a weight stall. No test reads the counter during a K-tiled item, so no test fails on it.
-   * - ROTARY not synthesized
-     - The write pieces of the VECTOR items (``gn_pu_vec_out``) meet 2.6 ns with no path from an input port to an output port (``make synth-vec_out``). The table row address of ROTARY now takes the product of the position and ``4 x HEAD_DIM`` as two 16 by 16-bit halves, which the next load step adds with the table base, so the load takes as many cycles as before. The rotary datapath holds one exact two-product unit per lane (``gn_vec_dot2``) and delays only the lane mask and the tag beside it, so the former operand delays of about 8 Kbit per PU are gone. One unit alone meets 2.6 ns at +653 ps with 13,067 cells and no path from an input port to an output port (``make synth-dot2``). ``make synth-vec_rot`` and ``make synth-pu_vec`` were written but not run in this release, so the timing of the table row product and of the pass's own logic around the units (the block walk, the operand alignment, and the moved result and offset that go to the lanes without a register), and the area of the 16 units of a PU, are not measured.
+   * - ROTARY and element-wise pass timing
+     - The rotary datapath meets 2.6 ns with its 16 exact two-product units as models, +639.0 ps and no path from an input port to an output port (``make synth-vec_rot``), and one unit alone +653 ps with 13,067 cells (``make synth-dot2``). The settings of the pass engine and of the rotary datapath are copied into flops, each buffer request waits in a register until it is granted, and the lane input has a register after the operand stage. On a stop or a clear the element-wise pass, the rotary datapath and the activation unit can still hand the lanes the one group offered in that cycle, whose result the write pieces drop, while the withdrawal table of the Microarchitecture (section 6) says that a waiting input is withdrawn by the stop. Section 7.5 of the Microarchitecture still gives one register stage fewer ahead of the lanes than the pass now holds.
    * - Accumulating IS drain not synthesized
      - The collector adds the old lanes in 32 adders of 64 bits on the path from its block and old-lane registers to the accumulator buffer's write data, and keeps two blocks of old lanes (16 Kbit of flops at D = 32). ``make synth`` was not run on the changed PU, so neither the timing of that path nor the area is measured.
    * - Slow IS across K tiles in the taller shapes
@@ -160,7 +160,7 @@ The checks below are missing or limited in this release.
    * - Edge values that the definitions and the edge-case table give differently
      - The edge-case table of section 9.2.6 of the interface specification gives ``B[0]`` for LAYERNORM with one valid element and ``l_prev`` in the state of a fully masked SOFTMAX_BLOCK row. The definitions give ``fma(+0, P[0], B[0])`` and ``fma(l_prev, 1, +0)``, which are +0 where ``B[0]`` or ``l_prev`` is -0. The model follows the definitions. The tests use no -0 there, so they do not depend on the difference.
    * - Four surviving mutants and two waived ones
-     - CI runs every row of the mutant table but the waived and proved ones, each by its named case in the schema copy (test plan, section 7.1), and prints the counts of the whole table. Four rows survive their tests after a real effort and are listed below (M33, M52, M762, M806). In CI each of them runs its named case only, and its whole target runs in ``make regress``. M11 and M808 are waived, because each fault only makes an event earlier (the stop event by up to four cycles, a row of the sum tree by one cycle), which the specification bounds from above only, so no test against the specification can fail them and no equivalence proof can pass. M21 and M23 are proved equivalent by ``make mutants-prove``, and M885, whose proof found a difference on the wide EXP output, is killed by ``test-vec-sfu``. Many kills rest on a concurrent assertion alone, not on an output check, for example those of M05, M17, M29, M70, M72, M201, M701, M875 and M914.
+     - CI runs every row of the mutant table but the waived and proved ones, each by its named case in the schema copy (test plan, section 7.1), and prints the counts of the whole table. Five rows survive their tests and are listed below (M33, M52, M762, M802, M806). In CI each of them runs its named case only, and its whole target runs in ``make regress``. M11 and M808 are waived, because each fault only makes an event earlier (the stop event by up to four cycles, a row of the sum tree by one cycle), which the specification bounds from above only, so no test against the specification can fail them and no equivalence proof can pass. M21 and M23 are proved equivalent by ``make mutants-prove``, and M885, whose proof found a difference on the wide EXP output, is killed by ``test-vec-sfu``. Many kills rest on a concurrent assertion alone, not on an output check, for example those of M05, M17, M29, M70, M72, M201, M701, M875 and M914.
    * - Size of the row engine's file
      - ``gn_pu_vec_row.sv`` holds 816 lines, about 680 of them logic, above the 600 lines of the coding rules. The response streams now use ``gn_pu_vec_rsp``, the write pieces ``gn_pu_vec_out`` and the variance step its own module, but the issue counters, the join and the softmax instance still share one file.
    * - SOFTMAX_BLOCK state reads of units of fewer than four rows
@@ -219,8 +219,8 @@ The checks below are missing or limited in this release.
      - ``make synth-cmd`` synthesizes ``gn_cmd_fetch`` alone and fails. Its only failing endpoints are seven paths from ``cmd_base_i`` to ``fetch_row_o`` (the slot address of a fetch, -331 ps against the split port budget), which the unit had before the policy and MOE checks were added. Every register endpoint meets 2.6 ns at the slow corner, ``gn_cmd_policy`` with 981 ps of slack and ``gn_cmd_moe`` with 161 ps, whose worst path is the product of the expert slot count and E_STRIDE in the second decode stage. The synthesis is not part of ``make synth``, and nothing was placed. The policy and MOE rules are checked by ``test-ctl``, and no top-level test of this branch runs them.
    * - The four-PU control test uses a 2x2 mesh
      - The specification gives the chain of ``GnCfgFull`` and of the two-PU configurations only. The distributor builds the chain by one rule for every mesh with one row of two PUs or an even number of rows, which gives both specified chains and 0-1-3-2 on 2x2, and the four-PU build of test-ctl relies on that. An elaboration check stops any other mesh shape.
-   * - The collective control logic misses its timing
-     - ``make synth-top`` fails on the shared control (section 4, "The shared control fails 2.6 ns"), the distributor's event gathering by up to 239 ps. By reading, the range check of a collective multiplies ROWS by a 32-bit stride in one decode stage, the stream planner is a cycle of logic from the decoded plan to a register per PU, and the event gathering now ranks link poison below other codes in its PU chain.
+   * - Collective control and command timing
+     - The distributor registers ``work_ready_i`` and the routers' ended flags and commits a collective on the values of the cycle before, which relies on a PU's ready falling only after a push (Microarchitecture, section 8.5), an assumption that only the simulation assertion ``a_commit_ready`` checks. A collective can commit one cycle later than before. The event gathering picks the lowest PU in a tree, with the same ranking. CMD_BASE and CPL_BASE are taken one cycle before the fetch row or record address that uses them, and IRQ_STATUS.CPL_FULL is set in the cycle after retirement starts to wait.
    * - The start of a collective's watchdog depends on the PU active signal
      - The command processor marks a member as started when the PU's active signal is high while the PU's count of finished collective items is one below the item's commit number. An item that is active for a single cycle right after the previous collective item of that PU, before that item's event has passed the distributor's register, is not seen, and its member then counts as started only when its own event arrives. Found by reading, not provoked.
    * - SHIFT cycle counts are not checked
@@ -253,8 +253,8 @@ The checks below are missing or limited in this release.
      - No wire load and no buffering, except that the reset net of the synchronizer and of each block's reset stage is replaced by the budget of a buffer tree without wires (Microarchitecture, section 3). Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The reset of the PU tiles is not timed
      - ``make synth-tile`` was not run with the reset stage, so the tile's reset tree budget (five levels, chosen without a count of the tile's clears), the recovery and removal of the tile's clears and the paths from the stage through the DMA's reset gates (RREADY of both read ports and BREADY) to the tile's ports have no slack figures. ``make synth-top_reset`` keeps the tiles as black boxes, so the paths from the synchronizer to the stages of the tiles are not timed either, and only the tile's input budget of half the cycle stands for them. The reset gates of the DMA are paths from the unit's ``rst_ni`` to its outputs, which the search through the ports of the units leaves out, because that pin carries the tile's staged reset.
-   * - The shared control fails 2.6 ns
-     - ``make synth-top`` fails with 729 endpoints below zero. The distributor misses by up to 239 ps on 712 endpoints, from ``evt_i`` to its event register, and the worst path, -469 ps, runs from ``work_ready_i`` through the distributor to ``work_valid_o`` (17 endpoints). The command processor meets 2.6 ns with 140 ps to spare. The search through the ports of the units lists 6,056 paths from an input to an output, which pass through the register block (from ``apb_req_i`` to the error log, semaphores, counters and interrupts), the command processor (from the distributor's hold register to its work register, from the ring base registers to the ring), the distributor (``work_ready_i`` to ``work_valid_o``, the cancel outputs), the counters and the ring. None of them was fixed. The reset checks of the same run pass. The netlist holds 268,169 cells and 4 macros.
+   * - The shared control's timing is not measured on this release
+     - With this release's command processor and distributor, but before its register block changes, ``make synth-top`` has no failing endpoint (+101.6 ps worst, command processor +136.5 ps, distributor +511.2 ps) and 3,213 paths from an input to an output, all through the register block (registers 3,162, counters 32, ring 19). The register block now decodes its write strobes in the setup phase and drives them from flops in the access phase, and the ring registers its completion request and queues its fetch requests, but ``make synth-top`` was not run to the end on the merged control: its last run stopped at the 3,600 s step limit on a loaded host. The build therefore still counts as failing. The netlist had 256,260 cells.
    * - ``make regress`` did not run whole on the RTL of this release
      - ``make regress`` ran whole on the landed head before this release's RTL changes (test plan, section 2.2). On the RTL of this release the CI run (lint, elaboration, the CI set and every mutant row) and, with ``SUITE=regress``, ``test-top``, ``test-pu-layout`` and ``perf_dual`` ran (section 2.2 gives what finished). The regress-only cases of ``test-pu`` and of the ``GnCfgFull`` list and the whole targets of the four listed mutant survivors did not run on it.
    * - The CI run has little margin
@@ -270,7 +270,7 @@ The checks below are missing or limited in this release.
    * - VECTOR cycle bounds are checked at two read latencies
      - The element-wise VECTOR cases check the bound of section 12.2 with the HBM model at 150 cycles of read latency, and ``vector_add_latency_200`` at 200. The other latencies up to 200 that tests may use are not run.
    * - The VECTOR unit is not timed
-     - ``gn_pu_vec``, ``gn_pu_vec_pass`` and the FP32 bypass of the lane's fixed-point converter have not been synthesized. The join of the pass engine widens the elements, picks the lane operands and drives the lane input in one cycle.
+     - ``make synth-pu_vec`` stopped at its one-hour synthesis limit on a loaded host before writing its netlist, so the timing, area and port paths of ``gn_pu_vec`` and ``gn_pu_vec_pass`` are not measured. The softmax step, which that run synthesized in place, is now a model of its own build. A timing of the pass engine alone with the rotary and activation models, outside the project's builds, gave +19.3 ps with no path from an input port to an output port, its worst path from ``op_i`` into the activation unit.
    * - Random shapes are capped
      - K at most 640 and Ns at most 144 (more in ``random_short_k``), to keep ``make test-top`` within minutes.
    * - Result write stalls are injected in the PU test
@@ -397,13 +397,15 @@ The failing test cases and missed targets are listed in the table.
      - Letting a level of the row engine's sum tree start a row while its previous result is still held survives ``vector_rmsnorm_bound_16x16_in0``. The fault makes the tree faster, not wrong. Every level of one to four steps is then ready again one cycle sooner, so back-to-back rows leave the tree every 7 cycles instead of every 8, and the next level always starts in the cycle that the held result is complete, so it is never overwritten before it is read. The specification bounds RMSNORM from above, so no test checked against the model and the bound can fail the row. ``vector_rows_behind_the_tree`` and the other new SOFTMAX cases start a level early in many cycles, with every Y byte as the model gives it, and the new assertion ``a_input_held_while_read``, which requires every level's input to stay unchanged while the level reads it, holds under the fault. The fault is not equivalent cycle by cycle, so no tool proof can pass, and the row is waived, one of the two waivers that the table allows.
    * - Mutant M762 (test-pu, whole target in make regress)
      - Dropping the activation chain's flush state from its drop condition survives ``vector_activation_cancel``. The fault acts only in cycles after the flush has ended while the chain has not yet emptied. By reading there are none in the PU, because a stop lasts until the activation unit reports idle, with its chain empty, and a clear is taken only when the PU is idle, when every queue of the chain is empty and no group can be taken. A temporary monitor of the faulty line, in the new SOFTMAX cases, ``vector_activation_cancel`` and ``vector_rmsnorm_cancel``, saw a difference only in the cycle after a stop or a clear, each time with the chain and its queues empty. A proof of the activation unit with two lanes, its special-function units as boxes and the stop rule as an assumption on its busy output (``scripts/mutprove.py``, steps ``state`` and ``pdr``, 300 s) did not decide: ``abc pdr`` on the registers and outputs and the 30-cycle bounded check both timed out after 354 s wall and 111 s CPU. The row stays open.
+   * - Mutant M802 (test-pu)
+     - Letting the row engine take a unit while its drop window runs survives ``vector_softmax_after_clear``. The row engine no longer takes the stop into ``unit_ready_o``, and the VECTOR pass no longer offers a unit during a stop. With the row engine's change alone the case killed the row, and with both it does not. No new test and no proof was made, so the row is open.
    * - Mutant M52 (test-link)
      - Setting the sink ready of the router's stream 2 to 1 survives ``test-link``. Stream 2 only forwards and never takes a sink role in a legal configuration, which an assertion checks, so by reading the fault is invisible. A tool check with that rule as an assumption on the loaded configurations (``scripts/mutprove.py``, ``abc pdr`` on a miter from reset) proved 17 of its 52 properties before its 600 s limit. A later run on the merged miter, with every register asserted equal and a limit of 900 s, proved 17 of its 20 outputs and timed out on the rest, so the check is undecided and the row stays open. No test can kill the row, because a test that gives stream 2 a sink role fails the assertion on the design itself. A proof needs the invariant that stream 2's sink register stays empty, which ``abc pdr`` did not find among the router's doubled registers within the limit.
    * - Coverage target (make coverage)
      - The target is 90 % of the RTL's lines and branches once every unit runs at the top level. The ``GnCfgDual`` list reached 95.1 % of line points and 93.6 % of branch points of the RTL it elaborates (test plan, section 8.3), but six VECTOR files are not yet instantiated at the top level and are not measured, so the target is not claimed. The array's branches are below 90 % (87.5 %), and so are single files, the lowest being the branches of ``gn_pu_coll_slot`` (9 of 22) and ``gn_array_grid`` (8 of 16) and the lines of ``gn_cmd_fetch`` (75.0 %).
    * - The per-unit timing of the PU is not complete
-     - Timing of record is per unit, with the half-cycle port budgets and no path from an input port to an output port, which composes only if every module is timed itself or holds only instances and wires. ``gn_pu`` holds a work queue and the muxes in front of the buffers, the DMA and the write coalescer, and it is neither timed alone nor moved into timed units. The row engine's own logic (``make synth-vec_row_top``, -683 ps and paths from input to output ports), its sum tree (-138 ps on ``in_full_i`` to ``in_release_o``), the banked buffers (``make synth-bankbuf``, -1,006 ps on ``req_valid_i`` to ``req_ready_o``) and the shared control (``make synth-top``, -469 ps through the distributor) fail, and the rotary datapath, the activation unit and ``gn_pu_vec`` have synthesis builds that were not run.
-   * - Full-size PU tile synthesis takes over two hours (make synth-tile)
-     - With the array and the lanes as models, ``make synth-tile`` stops at its limit of one hour (``SYN_TIMEOUT``). For one measurement the limit was lifted by hand after 57 minutes, and Yosys ended after 2 h 11 min in all (2 h 9 min of synthesis after 1.5 min of reading), with a peak of 4.1 GB. ABC took 4,245 s of it (61 %), the longest single modules being the accumulator buffer's ``gn_bankbuf`` (about eight minutes) and ``gn_seq_collect``, ``gn_seq_feed`` and ``gn_seq_epi`` (several minutes each), and the six ``check`` passes took 932 s. The netlist holds 1,639,534 cells and 48 macros besides the array and lane models. Its first timing run stopped after 5 minutes at 6.5 GB on a unit label without cells, which was then corrected, and the second was killed by signal 9 after 8 minutes 54 seconds at 6.5 GB, during the port-path search, on a shared machine, so the tile has no slack figures and no port-path result. Faster mapping of those modules, for example with more of them built once and used as models, was not tried.
+     - Timing of record is per unit, with the half-cycle port budgets and no path from an input port to an output port, which composes only if every module is timed itself or holds only instances and wires. In this release the row engine and its parts, the rotary datapath, the activation unit and its arithmetic units pass. ``make synth-bankbuf`` reached no negative slack but its timing step stopped at the one-hour limit before the port-path and reset sections were written, so the build fails. The activation buffer's build (``make synth-abuf``) was not run. ``gn_pu_vec``, the shared control, the sequencer's units, the DMA and the tile are listed in their own rows. ``gn_pu`` holds a work queue and the muxes in front of the buffers, the DMA and the write coalescer, and it is timed only inside the tile.
+   * - The PU tile and its units are not timed on this release (make synth-tile)
+     - ``make synth-tile`` now takes the array, the lanes, the VECTOR unit, the buffers, the sequencer's feeder, collector and epilogue, the DMA, the link router and the collective unit as timing models of their own builds, but it was not run to the end on this release, so the tile has no slack or port-path figures. On the RTL before their last changes ``make synth-seq_feed`` failed with -983.8 ps and 1,613 paths from ``job_i`` to ``stat_o`` (401,362 cells) and ``make synth-dma`` with -337.3 ps and 5,973 paths through its units (the worst from ``wf_row_valid_i`` to ``wf_coll_rd_row_o``, 271,179 cells). The DMA's port strobes, readies and weight-row reads and the gather unit's sink ready now come from flops, but neither build was run again. The weight FIFO's readies still follow ``clear_i`` and the collective mode in the same cycle.
    * - Paths from an input port to an output port (make synth)
-     - ``make synth`` fails a build on such a path (Microarchitecture, section 4). The array's two such paths (``step_ctl_i`` to ``step_ready_o`` and to ``stat_ready_o``) were removed by its step skid, and ``make synth-array`` found none afterwards. The banked buffers grant in the cycle of the request, so ``req_valid_i`` reaches ``req_ready_o`` through the arbiter in ``gn_abuf`` and ``gn_accbuf``. ``make synth-bankbuf`` finds 13 such paths in ``gn_accbuf``, which fail by up to 1,006 ps under the half-cycle port budgets and are its only failing endpoints. A ready that does not follow the request of its own cycle needs a change of the buffer protocol and of every client, which was not attempted. Other units were not searched to the end, because the tile run did not finish.
+     - ``make synth`` fails a build on such a path (Microarchitecture, section 4). The banked buffers now take every request into an entry of its port, so ``req_ready_o`` comes from flops (``make synth-bankbuf`` reached no negative slack, the port-path search did not finish within the step limit). The cost is 172,124 cells in ``gn_bankbuf`` (93,080 before), mostly the stored write data of the 13 ports. A priority port now loses one cycle after a read-modify-write or scrub write-back in any bank, and a priority request can pass a round-robin request that waits in its entry, so a priority read of a row that a round-robin port has just written would see old data, which no client of this release does. The builds that were not run to the end on this release (shared control, VECTOR unit, buffers, sequencer, DMA, tile) may still hold such paths.

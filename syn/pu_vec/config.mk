@@ -8,16 +8,17 @@ export DESIGN_NAME          = gn_pu_vec
 export DESIGN_NICKNAME      = gn_pu_vec
 
 # The rotary datapath, the activation unit and the row engine's accumulators,
-# tree and RSQRT are timing models from their own builds. The row engine
+# tree, softmax step and RSQRT are timing models from their own builds. The row engine
 # itself has a type parameter, which a black box cannot take.
 SYN_BUILD_DIR              := $(abspath $(WORK_HOME)/..)
 export SYNTH_BLACKBOXES     = gn_pu_vec_rot gn_pu_vec_act gn_pu_vec_row_acc gn_pu_vec_row_tree \
-                              gn_vec_rsqrt
+                              gn_pu_vec_row_soft gn_vec_rsqrt
 export GN_STA_MODELS        = \
   $(SYN_BUILD_DIR)/vec_rot/results/asap7/gn_pu_vec_rot/base/gn_pu_vec_rot.lib \
   $(SYN_BUILD_DIR)/vec_act/results/asap7/gn_pu_vec_act/base/gn_pu_vec_act.lib \
   $(SYN_BUILD_DIR)/vec_row_acc/results/asap7/gn_pu_vec_row_acc/base/gn_pu_vec_row_acc.lib \
   $(SYN_BUILD_DIR)/vec_row_tree/results/asap7/gn_pu_vec_row_tree/base/gn_pu_vec_row_tree.lib \
+  $(SYN_BUILD_DIR)/vec_row_soft/results/asap7/gn_pu_vec_row_soft/base/gn_pu_vec_row_soft.lib \
   $(SYN_BUILD_DIR)/rsqrt/results/asap7/gn_vec_rsqrt/base/gn_vec_rsqrt.lib
 
 # The read streams and the softmax group FIFO stay in flops.

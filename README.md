@@ -138,7 +138,11 @@ it did not reach.
 | `make perf` | Projection target on `GnCfgFull` alone | no |
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
 | `make perf-reduce` | Reduce target on `GnCfgFull` alone (`make perf-reduce-dual` runs the same block on `GnCfgDual`) | no |
-| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of the PE, the vector lane, the exact two-product unit of ROTARY, the special-function units, the top-k unit, the array, the shared control, the reset tree of `gn_top`, the link router, the collective unit, the accumulator buffer, the VECTOR units (read stream, write pieces, rotary datapath, activation unit, row engine and its parts, `gn_pu_vec`) and the full-size PU tile, each failing on a path from an input port to an output port or on a failed reset check (recovery, removal, reset-gated ready paths, untimed clears, loads of `rst_ni`) | no |
+| `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of every build of `SYN_BUILDS`: the PE, the vector lane, the exact two-product unit of ROTARY, the FP32 adder, multiplier and fused multiply-add and the wide multiplier, the special-function units, the top-k unit, the array, the shared control, the reset tree of `gn_top`, the link router, the collective unit, the accumulator and activation buffers, the sequencer's feeder, collector and epilogue, the DMA, the VECTOR units (read stream, write pieces, rotary datapath, activation unit, row engine and its parts, `gn_pu_vec`) and the full-size PU tile, each failing on a path from an input port to an output port, on a failed reset check (recovery, removal, reset-gated ready paths, untimed clears, loads of `rst_ni`) or on a step that passes `SYN_TIMEOUT` (3,600 s) | no |
+| `make pnr` | Layout of the two-PU 8x8 build unit by unit with the OpenROAD flow on ASAP7 (section 2.1), one summary row per unit, failing if any unit fails. `make pnr-<unit>` lays out one unit, `make pnr-hier` elaborates the layout top and checks that every module belongs to a unit | no |
+| `make test-gate` | The netlist reset check on hand-written ASAP7 netlists whose outcome is known: a reset valid flag passes, and a valid flag that is not reset, a cell without a model, a port of the wrong width, an output that the rule cannot class, PREADY high in reset and a missing netlist each fail | yes |
+| `make gate-reset GATE_NETLIST=<file> GATE_TOP=<module>` | One netlist started from X in Icarus with the ASAP7 cell models. Reset is held 8 cycles with the clock running and every other input at zero, then 200 idle cycles follow. It fails on any unknown control output after the release, and on a valid or ready of a block port that is not low in reset. `make gate-reset-units` runs it on the netlists of the last `synth-pe`, `-lane`, `-rsqrt`, `-sfu`, `-vec_out`, `-vec_rsp`, `-topk` and `-top` runs | no |
+| `make gate-top` | `gemv_int8_os` (`GATE_TEST` chooses another) on the `GnCfgDual` testbench with the synthesized `gn_ctl` in place of its RTL. The PU tiles stay RTL | no |
 | `make coverage` | Line and branch coverage of the RTL and counts of the testbench's cover properties over the `GnCfgDual` top-level test list, merged with `verilator_coverage` and totalled per RTL file and unit after the exclusions of `dv/cov_exclude.txt`. `make coverage-report` prints the summary again from the last run's data | no |
 
 `.ci/run` needs nothing in `HOME`. It installs Verilator, Yosys, rumur,
@@ -157,6 +161,30 @@ Verilator's C++ is compiled through ccache in `build/ccache`. The mutant
 rows share one copy of the tree, in which each unit testbench is built once
 and each row is chosen at run time through `GN_MUTANT` (test plan, section
 7.1). A row's test stops at its first failing case or cycle watchdog expiry.
+
+### 2.1 Layout
+
+The two-PU 8x8 build (`gn_top_layout` with `GnCfgLayout`) is far past
+40,000 cells, so `make pnr` lays it out unit by unit with the stock OpenROAD
+flow on ASAP7, from one configuration (`syn/pnr/config.mk`) and one
+constraint file (`syn/pnr/constraint.sdc`). A unit is a module of the layout
+top. It holds its own logic and every module below it that is not a unit
+itself, and it is laid out once for all its instances, at the parameters it
+has in the layout top. The instances of its child units are removed, and
+their pins become ports of the unit. `make pnr-hier` elaborates the layout
+top once, and it fails if a module belongs to no unit or if the instances of
+one unit differ in parameters. The unit list is `PNR_UNITS` in the Makefile.
+The vector lane and the special-function unit are laid out whole. Where the
+activation unit and the row engine would be too large, their floating-point
+adders, multipliers and fused multiply-adds are units of their own.
+
+Every port of a unit, cut pins included, has a maximum delay of 1,300 ps and
+a minimum delay of 0 ps against `core_clock` at 2,600 ps. A unit passes when
+every net is routed, the detailed router leaves no DRC violation, and the
+worst setup and hold slack after extraction are at least zero at both the WC
+and the BC corner. Each flow step stops after `PNR_TIMEOUT` (14,400 s), and a
+stopped step fails. Of the 56 units of this release, 9 were run
+(section 3); the others have not been laid out.
 
 ## 3 Results
 
@@ -181,7 +209,7 @@ Each figure names the make target that measured it.
 | `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +814 ps (the `a_i` port into the decompose stage); 8,853 cells | `make synth-rsqrt` |
 | Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 266,197 cells | `make synth-sfu`, `make synth-rsqrt` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | +927 ps worst (`res_ready_i` into the result queue), +1,117 ps at the PE pins, no path from an input port to an output port; 97,052 cells and 1,024 PE models | `make synth` |
-| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | fails: -469 ps worst (`work_ready_i` through the distributor to `work_valid_o`, 17 endpoints) and 729 failing endpoints, the distributor -239 ps on 712 (`evt_i` to its event register); command processor +140 ps, ring +601 ps, registers +312 ps, error log +650 ps, interrupts +731 ps, counters +105 ps; 6,056 paths from an input to an output through the ports of the units (registers 3,162, command processor 1,960, distributor 882, counters 32, ring 20); reset checks met: recovery +1,316 ps on 18,524 clears, removal +282 ps, the 5 reset-gated ready outputs +947 ps, with the reset net budgeted as a four-level buffer tree; 268,169 cells, 4 macros | `make synth-top` |
+| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | measured with the command processor and distributor changes of this release but before the register block's: +101.6 ps worst (counters), no failing endpoint (command processor +136.5 ps, distributor +511.2 ps); 3,213 paths from an input to an output, all through the register block (registers 3,162, counters 32, ring 19); reset checks met (recovery +1,316 ps, removal +282 ps); 256,260 cells. The build was not run to the end on the merged control, whose register block registers its outputs | `make synth-top` |
 | `gn_top` reset tree, with `gn_ctl` whole and the tiles as black boxes, same conditions | no negative slack | +105 ps worst (the ring macro into the ECC counter of `gn_ctl`), no path from an input port to an output port; reset checks met: recovery +2,285 ps worst on 18,620 clears (the mesh repeaters +2,401 ps), removal +181 ps (the synchronizer into a repeater), the 5 reset-gated ready outputs of the control +947 ps; the paths into the tiles and from the tile-facing ports of the control are not timed; 293,775 cells, 4 macros | `make synth-top_reset` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | +291 ps worst (`src_valid_i` into a local skid buffer), no path from an input port to an output port; 148,265 cells | `make synth-link` |
 | `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | +205 ps worst (`vec_out_tag_i` into a writer's piece store, 24 levels), no path from an input port to an output port; walkers +719 ps, writers +205 ps, slot +817 ps, own logic +215 ps (the lane count to `link_src_flit_o`); reset checks met (recovery +1,316 ps and removal +1,272 ps on 1,274 clears); 117,872 cells (-24.7 ps on 7 endpoints before the walks' row length was taken from a register) | `make synth-coll` |
@@ -192,11 +220,16 @@ Each figure names the make target that measured it.
 | `gn_pu_vec_row_acc`, the accumulators of the row engine, same conditions | no negative slack | +895 ps worst (the input flops into an FMA product register, 35 levels), no path from an input port to an output port; 193,389 cells (-340 ps on 271 endpoints before the groups were taken into flops ahead of the FMAs) | `make synth-vec_row_acc` |
 | `gn_pu_vec_row_soft`, the softmax step of the row engine, same conditions | no negative slack | +617 ps worst (the result FIFO's read pointer to `vec_dexp_o`, 16 levels), no path from an input port to an output port; 403,252 cells (-108 ps on 120 endpoints before the groups and SCALE were taken into flops ahead of the scale multipliers) | `make synth-vec_row_soft` |
 | `gn_pu_vec_row`, the whole row engine with the accumulators, the tree, the softmax step and RSQRT as timing models, same conditions | no negative slack | +300 ps worst (`row_q` through the length address adder to `abuf_req_row_o`, 19 levels), accumulator pins +728 ps, tree pins +370 ps, softmax step pins +411 ps, scalar step +793 ps, no path from an input port to an output port, also through the ports of the five units; 131,593 cells and 4 models | `make synth-vec_row` |
-| `gn_pu_vec_act` with the 16 `gn_vec_sfu` as timing models, same conditions | no negative slack | +50 ps (the `share_valid_i` port into the `op_i` pins of the special-function units), no path from an input port to an output port; 702,819 cells and 16 models, measured on the activation unit before its last stage took the moved operands of the wide results, and not run on this release | `make synth-vec_act` |
-| `gn_pu_vec_rot` and `gn_pu_vec`, same conditions | no negative slack | not run (builds written, not run on the shared host in the time available) | `make synth-vec_rot`, `make synth-pu_vec` |
+| `gn_pu_vec_act` with the 16 `gn_vec_sfu` and its FP32 and wide arithmetic units as timing models, same conditions | no negative slack | +51.8 ps (the `share_valid_i` port into the `op_i` pins of the special-function units), no path from an input port to an output port, reset checks met; 194,124 cells and 112 models; the timing step took 56 min 37 s of its one-hour limit on a loaded host | `make synth-vec_act` |
+| `gn_vec_fmul`, `gn_vec_fma`, `gn_vec_fadd` and `gn_vec_wmul`, the arithmetic units of the activation unit, same conditions | no negative slack | +72.3 ps, +92.0 ps, +417.6 ps and +193.6 ps, no path from an input port to an output port; 5,376, 8,691, 2,162 and 5,247 cells | `make synth-fmul`, `make synth-fma`, `make synth-fadd`, `make synth-wmul` |
+| `gn_pu_vec_rot`, the rotary datapath with its 16 `gn_vec_dot2` as timing models, same conditions | no negative slack | +639.0 ps (`out_ready_i` into a read pointer of a stream), no path from an input port to an output port, reset checks met; 146,599 cells and 16 models | `make synth-vec_rot` |
+| `gn_pu_vec`, the VECTOR unit with its large units as timing models, same conditions | no negative slack | fails: synthesis stopped at its one-hour limit on a loaded host, before the netlist was written, so neither slack nor port paths are known. The softmax step was synthesized in place in that run and is now a model | `make synth-pu_vec` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
 | `gn_accbuf`, the accumulator buffer of one PU (`gn_bankbuf` with 13 ports, 8 of them priority ports), same conditions | no negative slack | not decided: the timing step reached `wns max 0.00` (no negative slack) but stopped at its limit of one hour before the unit table, the port-path search and the reset checks were written, on a shared machine. Synthesis took 22 min and 0.7 GB, and `gn_bankbuf` holds 172,124 cells (Yosys statistics) and 16 macros | `make synth-bankbuf` |
-| Full-size PU tile `gn_pu_tile` with the array and lanes as models, same conditions | no negative slack | 1,639,534 cells and 48 macros (Yosys statistics, with one array model and 16 lane models); synthesis took 2 h 11 min and 4.1 GB, above the target's own limit of one hour; setup slack and port paths not reported, the timing run was killed at 6.5 GB | `make synth-tile` |
+| Full-size PU tile `gn_pu_tile` with its large units as timing models, same conditions | no negative slack | not run to the end in this release: the sequencer's feeder, collector and epilogue and the DMA now have builds of their own and enter the tile as models. `make synth-seq_feed` failed on the RTL before its last changes (-983.8 ps, 1,613 paths from `job_i` to `stat_o`, 401,362 cells) and `make synth-dma` too (-337.3 ps, 5,973 port paths through its units, 271,179 cells); neither was run again on this release's RTL. The earlier whole-tile synthesis took 2 h 11 min and 4.1 GB, and its timing run was killed at 6.5 GB | `make synth-tile` |
+| Layout of the units of the two-PU 8x8 build, after routing and extraction | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | on the RTL before this release's changes, 8 of 9 units run pass with worst WC setup slack +18.9 ps (`gn_vec_sfu`), +197.3 ps (`gn_pe`), +275.0 ps (`gn_vec_rsqrt`), +287.7 ps (`gn_vec_fadd`), +383.3 ps (`gn_vec_dot2`), +581.4 ps (`gn_irq`), +822.3 ps (`gn_thermal`) and +1,009 ps (`gn_link_credit`), hold slack at least +23.5 ps at both corners, 0 DRC, 0 unrouted nets, 51 to 14,935 cells. `gn_vec_lane` stopped in detailed routing (the router was killed at 4.5 GB on a loaded host). 47 units were not run | `make pnr-<unit>` |
+| Netlists of the synthesis builds started from X | every control output known after reset | `gn_pe`, `gn_vec_lane`, `gn_vec_rsqrt`, `gn_vec_sfu`, `gn_pu_vec_rsp` and `gn_vec_topk` pass. `gn_pu_vec_out` (`wr_piece_o.last`) and `gn_ctl` (`host_rsp_o.r.resp` and `.r.last`) failed on the RTL before this release, which resets the piece register and holds those fields at zero while no beat is offered; the check was not run again on them | `make gate-reset-units` |
+| `gemv_int8_os` on `GnCfgDual` with the `gn_ctl` netlist (183,702 cells) in place of its RTL | passes against the reference model | passes, 56 checks, 991 cycles as on the RTL; the testbench build took 1,841 s at 4.5 GB, the run 4.9 s. Measured on the control before this release's changes | `make gate-top` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
 | Link credits, two routers, one channel each way | proof | proved (smtbmc k-induction, depth 12, 8 to 15 s) | `make formal-link` |
 | Link hop, 15 hops of the 16-PU chain | at most 4 cycles per hop | first flit at the sink after 61 cycles (4 per hop plus the sink register) | `make test-link` |
