@@ -293,7 +293,8 @@ syn-usage-%:
 # once for all its instances, with every module below it that is not a unit
 # itself. Its child units are cut out and their pins become its ports.
 # pnr-hier elaborates the layout top once and checks that every module
-# belongs to a unit and that all instances of a unit are alike. Units are
+# belongs to a unit. Each parameterization of a unit is laid out once, the
+# second and later ones as <unit>__v<n> (build/pnr/hier/layouts.txt). Units are
 # listed smallest first. The floating-point units of the vector core are
 # units of their own where their parent is too large to be laid out whole,
 # and stay inside the units of PNR_WHOLE.
@@ -327,7 +328,7 @@ PNR_TIME      = /usr/bin/time -v -o $(PNR_DIR)/$*/$(1).time timeout --kill-after
 # Every unit is run, failed or not, and the summary has one row per unit
 pnr: pnr-hier
 	@failed=""; \
-	for unit in $(PNR_UNITS); do \
+	for unit in $$(cat $(PNR_HIER)/layouts.txt); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
 	done; \
 	$(MAKE) --no-print-directory pnr-summary; \
@@ -378,7 +379,7 @@ pnr-%: $(PNR_HIER)/units.txt
 # Summary of the last run of every unit, from the rows of check.sh
 pnr-summary:
 	@bash syn/pnr/check.sh --header
-	@for unit in $(PNR_UNITS); do \
+	@for unit in $$(cat $(PNR_HIER)/layouts.txt); do \
 	  cat $(PNR_DIR)/$$unit/summary.txt 2>/dev/null || printf '%-22s not run\n' $$unit; \
 	done
 

@@ -148,23 +148,33 @@ def main():
         for child in children(modules, module):
             stack.append((child, owner))
 
-    # One layout stands for every instance of a unit
+    # One layout stands for every instance of one parameterization of a
+    # unit. The second and later parameterizations are laid out as
+    # <unit>__v<n>, in the order of their first module's name.
     cache = {}
     rows = []
     listing = {}
+    layouts = []
     for unit in units:
         if not instances[unit]:
             errors.append(f"unit {unit} has no instance in {args.top}")
             continue
-        ordered = sorted(instances[unit])
-        variants = {signature(modules, module, cache) for module in ordered}
-        if len(variants) != 1:
-            errors.append(f"unit {unit} has {len(variants)} parameterizations")
-        first = ordered[0]
-        first_cut = sorted(module for module in cut[first])
-        rows.append((unit, len(ordered), len(variants), len(first_cut), first))
-        listing[unit] = owned[first]
-        write_unit(modules, boxes, unit, first, cut[first], f"{args.out_dir}/{unit}.rtlil")
+        groups = collections.defaultdict(list)
+        for module in sorted(instances[unit]):
+            groups[signature(modules, module, cache)].append(module)
+        ordered = sorted(groups.values(), key=lambda group: group[0])
+        for index, group in enumerate(ordered):
+            name = unit if index == 0 else f"{unit}__v{index + 1}"
+            first = group[0]
+            first_cut = sorted(module for module in cut[first])
+            rows.append((name, len(group), len(ordered), len(first_cut), first))
+            listing[name] = owned[first]
+            layouts.append(name)
+            write_unit(modules, boxes, name, first, cut[first], f"{args.out_dir}/{name}.rtlil")
+
+    with open(f"{args.out_dir}/layouts.txt", "w") as out:
+        for name in layouts:
+            out.write(name + "\n")
 
     with open(f"{args.out_dir}/units.txt", "w") as out:
         out.write(f"{'unit':<22} {'instances':>9} {'variants':>8} {'cut':>5}  module laid out\n")

@@ -139,7 +139,7 @@ it did not reach.
 | `make perf-dual` | The per-PU workload of the projection target on `GnCfgDual` | no |
 | `make perf-reduce` | Reduce target on `GnCfgFull` alone (`make perf-reduce-dual` runs the same block on `GnCfgDual`) | no |
 | `make synth` | ORFS synthesis and OpenSTA at 2.6 ns, slow corner, of every build of `SYN_BUILDS`: the PE, the vector lane, the exact two-product unit of ROTARY, the FP32 adder, multiplier and fused multiply-add and the wide multiplier, the special-function units, the top-k unit, the array, the shared control, the reset tree of `gn_top`, the link router, the collective unit, the accumulator and activation buffers, the sequencer's feeder, collector and epilogue, the DMA, the VECTOR units (read stream, write pieces, rotary datapath, activation unit, row engine and its parts, `gn_pu_vec`) and the full-size PU tile, each failing on a path from an input port to an output port, on a failed reset check (recovery, removal, reset-gated ready paths, untimed clears, loads of `rst_ni`) or on a step that passes `SYN_TIMEOUT` (3,600 s) | no |
-| `make pnr` | Layout of the two-PU 8x8 build unit by unit with the OpenROAD flow on ASAP7 (section 2.1), one summary row per unit, failing if any unit fails. `make pnr-<unit>` lays out one unit, `make pnr-hier` elaborates the layout top and checks that every module belongs to a unit | no |
+| `make pnr` | Layout of the two-PU 8x8 build unit by unit with the OpenROAD flow on ASAP7 (section 2.1), one summary row per unit, failing if any unit fails. `make pnr-<unit>` lays out one unit, `make pnr-hier` elaborates the layout top, checks that every module belongs to a unit and lists the layouts in `build/pnr/hier/layouts.txt` | no |
 | `make test-gate` | The netlist reset check on hand-written ASAP7 netlists whose outcome is known: a reset valid flag passes, and a valid flag that is not reset, a cell without a model, a port of the wrong width, an output that the rule cannot class, PREADY high in reset and a missing netlist each fail | yes |
 | `make gate-reset GATE_NETLIST=<file> GATE_TOP=<module>` | One netlist started from X in Icarus with the ASAP7 cell models. Reset is held 8 cycles with the clock running and every other input at zero, then 200 idle cycles follow. It fails on any unknown control output after the release, and on a valid or ready of a block port that is not low in reset. `make gate-reset-units` runs it on the netlists of the last `synth-pe`, `-lane`, `-rsqrt`, `-sfu`, `-vec_out`, `-vec_rsp`, `-topk` and `-top` runs | no |
 | `make gate-top` | `gemv_int8_os` (`GATE_TEST` chooses another) on the `GnCfgDual` testbench with the synthesized `gn_ctl` in place of its RTL. The PU tiles stay RTL | no |
@@ -172,8 +172,10 @@ top. It holds its own logic and every module below it that is not a unit
 itself, and it is laid out once for all its instances, at the parameters it
 has in the layout top. The instances of its child units are removed, and
 their pins become ports of the unit. `make pnr-hier` elaborates the layout
-top once, and it fails if a module belongs to no unit or if the instances of
-one unit differ in parameters. The unit list is `PNR_UNITS` in the Makefile.
+top once, and it fails if a module belongs to no unit. Each parameterization
+of a unit is laid out once, the second and later ones as `<unit>__v<n>`
+(`gn_pu_vec_rsp__v2`, the row engine's read streams, is the only one in this
+release). The unit list is `PNR_UNITS` in the Makefile.
 The vector lane and the special-function unit are laid out whole. Where the
 activation unit and the row engine would be too large, their floating-point
 adders, multipliers and fused multiply-adds are units of their own.
@@ -183,7 +185,7 @@ a minimum delay of 0 ps against `core_clock` at 2,600 ps. A unit passes when
 every net is routed, the detailed router leaves no DRC violation, and the
 worst setup and hold slack after extraction are at least zero at both the WC
 and the BC corner. Each flow step stops after `PNR_TIMEOUT` (14,400 s), and a
-stopped step fails. Of the 56 units of this release, 9 were run
+stopped step fails. Of the 57 layouts of this release, 9 were run
 (section 3); the others have not been laid out.
 
 ## 3 Results
