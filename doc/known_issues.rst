@@ -253,8 +253,6 @@ The checks below are missing or limited in this release.
      - No wire load and no buffering, except that the reset net of the synchronizer and of each block's reset stage is replaced by the budget of a buffer tree without wires (Microarchitecture, section 3). Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The reset of the PU tiles is not timed
      - ``make synth-tile`` was not run with the reset stage, so the tile's reset tree budget (five levels, chosen without a count of the tile's clears), the recovery and removal of the tile's clears and the paths from the stage through the DMA's reset gates (RREADY of both read ports and BREADY) to the tile's ports have no slack figures. ``make synth-top_reset`` keeps the tiles as black boxes, so the paths from the synchronizer to the stages of the tiles are not timed either, and only the tile's input budget of half the cycle stands for them. The reset gates of the DMA are paths from the unit's ``rst_ni`` to its outputs, which the search through the ports of the units leaves out, because that pin carries the tile's staged reset.
-   * - The shared control's timing is not measured on this release
-     - With this release's command processor and distributor, but before its register block changes, ``make synth-top`` has no failing endpoint (+101.6 ps worst, command processor +136.5 ps, distributor +511.2 ps) and 3,213 paths from an input to an output, all through the register block (registers 3,162, counters 32, ring 19). The register block now decodes its write strobes in the setup phase and drives them from flops in the access phase, and the ring registers its completion request and queues its fetch requests, but ``make synth-top`` was not run to the end on the merged control: its last run stopped at the 3,600 s step limit on a loaded host. The build therefore still counts as failing. The netlist had 256,260 cells.
    * - ``make regress`` did not run whole on the RTL of this release
      - ``make regress`` ran whole on the landed head before this release's RTL changes (test plan, section 2.2). On the RTL of this release the CI run (lint, elaboration, the CI set and every mutant row) and, with ``SUITE=regress``, ``test-top``, ``test-pu-layout`` and ``perf_dual`` ran (section 2.2 gives what finished). The regress-only cases of ``test-pu`` and of the ``GnCfgFull`` list and the whole targets of the four listed mutant survivors did not run on it.
    * - The CI run has little margin
@@ -269,8 +267,6 @@ The checks below are missing or limited in this release.
      - ``vector_thermal_critical`` checks that the flag fails a running VECTOR item with code 0x08 and that the next item runs clean. The PU testbench keeps the read ports open, so the gating of section 14.3 of the interface specification is not seen there.
    * - VECTOR cycle bounds are checked at two read latencies
      - The element-wise VECTOR cases check the bound of section 12.2 with the HBM model at 150 cycles of read latency, and ``vector_add_latency_200`` at 200. The other latencies up to 200 that tests may use are not run.
-   * - The VECTOR unit is not timed
-     - ``make synth-pu_vec`` stopped at its one-hour synthesis limit on a loaded host before writing its netlist, so the timing, area and port paths of ``gn_pu_vec`` and ``gn_pu_vec_pass`` are not measured. The softmax step, which that run synthesized in place, is now a model of its own build. A timing of the pass engine alone with the rotary and activation models, outside the project's builds, gave +19.3 ps with no path from an input port to an output port, its worst path from ``op_i`` into the activation unit.
    * - Random shapes are capped
      - K at most 640 and Ns at most 144 (more in ``random_short_k``), to keep ``make test-top`` within minutes.
    * - Result write stalls are injected in the PU test
@@ -404,8 +400,8 @@ The failing test cases and missed targets are listed in the table.
    * - Coverage target (make coverage)
      - The target is 90 % of the RTL's lines and branches once every unit runs at the top level. The ``GnCfgDual`` list reached 95.1 % of line points and 93.6 % of branch points of the RTL it elaborates (test plan, section 8.3), but six VECTOR files are not yet instantiated at the top level and are not measured, so the target is not claimed. The array's branches are below 90 % (87.5 %), and so are single files, the lowest being the branches of ``gn_pu_coll_slot`` (9 of 22) and ``gn_array_grid`` (8 of 16) and the lines of ``gn_cmd_fetch`` (75.0 %).
    * - The per-unit timing of the PU is not complete
-     - Timing of record is per unit, with the half-cycle port budgets and no path from an input port to an output port, which composes only if every module is timed itself or holds only instances and wires. In this release the row engine and its parts, the rotary datapath, the activation unit and its arithmetic units pass. ``make synth-bankbuf`` reached no negative slack but its timing step stopped at the one-hour limit before the port-path and reset sections were written, so the build fails. The activation buffer's build (``make synth-abuf``) was not run. ``gn_pu_vec``, the shared control, the sequencer's units, the DMA and the tile are listed in their own rows. ``gn_pu`` holds a work queue and the muxes in front of the buffers, the DMA and the write coalescer, and it is timed only inside the tile.
+     - Timing of record is per unit, with the half-cycle port budgets and no path from an input port to an output port, which composes only if every module is timed itself or holds only instances and wires. In this release the row engine and its parts, the rotary datapath, the activation unit and its arithmetic units pass. ``make synth-bankbuf`` reached no negative slack but its timing step stopped at the one-hour limit before the port-path and reset sections were written, so the build fails. The activation buffer's build (``make synth-abuf``) was not run. ``gn_pu_vec`` (+143.3 ps, ``make synth-pu_vec``) and the shared control (+324.0 ps, ``make synth-top``) pass with no path from an input port to an output port. The sequencer's units, the DMA and the tile are listed in their own rows. ``gn_pu`` holds a work queue and the muxes in front of the buffers, the DMA and the write coalescer, and it is timed only inside the tile.
    * - The PU tile and its units are not timed on this release (make synth-tile)
-     - ``make synth-tile`` now takes the array, the lanes, the VECTOR unit, the buffers, the sequencer's feeder, collector and epilogue, the DMA, the link router and the collective unit as timing models of their own builds, but it was not run to the end on this release, so the tile has no slack or port-path figures. On the RTL before their last changes ``make synth-seq_feed`` failed with -983.8 ps and 1,613 paths from ``job_i`` to ``stat_o`` (401,362 cells) and ``make synth-dma`` with -337.3 ps and 5,973 paths through its units (the worst from ``wf_row_valid_i`` to ``wf_coll_rd_row_o``, 271,179 cells). The DMA's port strobes, readies and weight-row reads and the gather unit's sink ready now come from flops, but neither build was run again. The weight FIFO's readies still follow ``clear_i`` and the collective mode in the same cycle.
+     - ``make synth-tile`` now takes the array, the lanes, the VECTOR unit, the buffers, the sequencer's feeder, collector and epilogue, the DMA, the link router and the collective unit as timing models of their own builds, but it was not run to the end on this release, so the tile has no slack or port-path figures. On the RTL before their last changes ``make synth-seq_feed`` failed with -983.8 ps and 1,613 paths from ``job_i`` to ``stat_o`` (401,362 cells) and ``make synth-dma`` with -337.3 ps and 5,973 paths through its units (the worst from ``wf_row_valid_i`` to ``wf_coll_rd_row_o``, 271,179 cells). The DMA's port strobes, readies and weight-row reads and the gather unit's sink ready now come from flops. On this release ``make synth-dma`` still fails, with -190.8 ps on 4 endpoints and 4 paths from an input to an output (``rd_rsp_i`` to ``rd_req_o`` through the read ports, and ``rst_ni`` through the reset gates to ``coll_rd_ready_o`` and ``wr_req_o``), 270,632 cells; ``make synth-seq_feed`` was not run again. The weight FIFO's readies still follow ``clear_i`` and the collective mode in the same cycle.
    * - Paths from an input port to an output port (make synth)
-     - ``make synth`` fails a build on such a path (Microarchitecture, section 4). The banked buffers now take every request into an entry of its port, so ``req_ready_o`` comes from flops (``make synth-bankbuf`` reached no negative slack, the port-path search did not finish within the step limit). The cost is 172,124 cells in ``gn_bankbuf`` (93,080 before), mostly the stored write data of the 13 ports. A priority port now loses one cycle after a read-modify-write or scrub write-back in any bank, and a priority request can pass a round-robin request that waits in its entry, so a priority read of a row that a round-robin port has just written would see old data, which no client of this release does. The builds that were not run to the end on this release (shared control, VECTOR unit, buffers, sequencer, DMA, tile) may still hold such paths.
+     - ``make synth`` fails a build on such a path (Microarchitecture, section 4). The banked buffers now take every request into an entry of its port, so ``req_ready_o`` comes from flops (``make synth-bankbuf`` reached no negative slack, the port-path search did not finish within the step limit). The cost is 172,124 cells in ``gn_bankbuf`` (93,080 before), mostly the stored write data of the 13 ports. A priority port now loses one cycle after a read-modify-write or scrub write-back in any bank, and a priority request can pass a round-robin request that waits in its entry, so a priority read of a row that a round-robin port has just written would see old data, which no client of this release does. The builds that were not run to the end on this release (buffers, sequencer, tile) may still hold such paths, and ``make synth-dma`` finds 4.

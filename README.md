@@ -211,7 +211,7 @@ Each figure names the make target that measured it.
 | `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +814 ps (the `a_i` port into the decompose stage); 8,853 cells | `make synth-rsqrt` |
 | Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 266,197 cells | `make synth-sfu`, `make synth-rsqrt` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | +927 ps worst (`res_ready_i` into the result queue), +1,117 ps at the PE pins, no path from an input port to an output port; 97,052 cells and 1,024 PE models | `make synth` |
-| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | measured with the command processor and distributor changes of this release but before the register block's: +101.6 ps worst (counters), no failing endpoint (command processor +136.5 ps, distributor +511.2 ps); 3,213 paths from an input to an output, all through the register block (registers 3,162, counters 32, ring 19); reset checks met (recovery +1,316 ps, removal +282 ps); 256,260 cells. The build was not run to the end on the merged control, whose register block registers its outputs | `make synth-top` |
+| `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | +324.0 ps worst (a ring macro output into the ECC counter of the counters), no failing endpoint: command processor +332.4 ps, distributor +490.9 ps, ring +533.3 ps, registers +643.8 ps, error log +2,088 ps, interrupts +1,021 ps, counters +324.0 ps; no path from an input to an output, also through the ports of the units (6,056 before the ready, work, cancel, fetch, record and register outputs were taken from flops); reset checks met (recovery +1,316 ps on 18,609 clears, removal +282 ps, the 5 reset-gated ready outputs +947 ps); 267,864 cells and 4 macros | `make synth-top` |
 | `gn_top` reset tree, with `gn_ctl` whole and the tiles as black boxes, same conditions | no negative slack | +105 ps worst (the ring macro into the ECC counter of `gn_ctl`), no path from an input port to an output port; reset checks met: recovery +2,285 ps worst on 18,620 clears (the mesh repeaters +2,401 ps), removal +181 ps (the synchronizer into a repeater), the 5 reset-gated ready outputs of the control +947 ps; the paths into the tiles and from the tile-facing ports of the control are not timed; 293,775 cells, 4 macros | `make synth-top_reset` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | +291 ps worst (`src_valid_i` into a local skid buffer), no path from an input port to an output port; 148,265 cells | `make synth-link` |
 | `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | +205 ps worst (`vec_out_tag_i` into a writer's piece store, 24 levels), no path from an input port to an output port; walkers +719 ps, writers +205 ps, slot +817 ps, own logic +215 ps (the lane count to `link_src_flit_o`); reset checks met (recovery +1,316 ps and removal +1,272 ps on 1,274 clears); 117,872 cells (-24.7 ps on 7 endpoints before the walks' row length was taken from a register) | `make synth-coll` |
@@ -225,10 +225,10 @@ Each figure names the make target that measured it.
 | `gn_pu_vec_act` with the 16 `gn_vec_sfu` and its FP32 and wide arithmetic units as timing models, same conditions | no negative slack | +51.8 ps (the `share_valid_i` port into the `op_i` pins of the special-function units), no path from an input port to an output port, reset checks met; 194,124 cells and 112 models; the timing step took 56 min 37 s of its one-hour limit on a loaded host | `make synth-vec_act` |
 | `gn_vec_fmul`, `gn_vec_fma`, `gn_vec_fadd` and `gn_vec_wmul`, the arithmetic units of the activation unit, same conditions | no negative slack | +72.3 ps, +92.0 ps, +417.6 ps and +193.6 ps, no path from an input port to an output port; 5,376, 8,691, 2,162 and 5,247 cells | `make synth-fmul`, `make synth-fma`, `make synth-fadd`, `make synth-wmul` |
 | `gn_pu_vec_rot`, the rotary datapath with its 16 `gn_vec_dot2` as timing models, same conditions | no negative slack | +639.0 ps (`out_ready_i` into a read pointer of a stream), no path from an input port to an output port, reset checks met; 146,599 cells and 16 models | `make synth-vec_rot` |
-| `gn_pu_vec`, the VECTOR unit with its large units as timing models, same conditions | no negative slack | fails: synthesis stopped at its one-hour limit on a loaded host, before the netlist was written, so neither slack nor port paths are known. The softmax step was synthesized in place in that run and is now a model | `make synth-pu_vec` |
+| `gn_pu_vec`, the VECTOR unit with its rotary datapath, activation unit, row accumulators, tree, softmax step and RSQRT as timing models, same conditions | no negative slack | +143.3 ps worst (`desc_ready_i` into the load row register, 26 levels), row engine +335.1 ps, pass engine +683.9 ps, read streams +692.7 ps, write pieces +876.9 ps; no path from an input port to an output port, also through the ports of its units; reset checks met; 322,615 cells and 6 models | `make synth-pu_vec` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
 | `gn_accbuf`, the accumulator buffer of one PU (`gn_bankbuf` with 13 ports, 8 of them priority ports), same conditions | no negative slack | not decided: the timing step reached `wns max 0.00` (no negative slack) but stopped at its limit of one hour before the unit table, the port-path search and the reset checks were written, on a shared machine. Synthesis took 22 min and 0.7 GB, and `gn_bankbuf` holds 172,124 cells (Yosys statistics) and 16 macros | `make synth-bankbuf` |
-| Full-size PU tile `gn_pu_tile` with its large units as timing models, same conditions | no negative slack | not run to the end in this release: the sequencer's feeder, collector and epilogue and the DMA now have builds of their own and enter the tile as models. `make synth-seq_feed` failed on the RTL before its last changes (-983.8 ps, 1,613 paths from `job_i` to `stat_o`, 401,362 cells) and `make synth-dma` too (-337.3 ps, 5,973 port paths through its units, 271,179 cells); neither was run again on this release's RTL. The earlier whole-tile synthesis took 2 h 11 min and 4.1 GB, and its timing run was killed at 6.5 GB | `make synth-tile` |
+| Full-size PU tile `gn_pu_tile` with its large units as timing models, same conditions | no negative slack | not run to the end in this release: the sequencer's feeder, collector and epilogue and the DMA now have builds of their own and enter the tile as models. `make synth-seq_feed` failed on the RTL before its last changes (-983.8 ps, 1,613 paths from `job_i` to `stat_o`, 401,362 cells) and `make synth-dma` too (-337.3 ps, 5,973 port paths through its units, 271,179 cells). On this release's RTL `make synth-dma` gives -190.8 ps on 4 endpoints and 4 port paths (`rd_rsp_i` to `rd_req_o`, and `rst_ni` through the reset gates), 270,632 cells, and `make synth-seq_feed` was not run again. The earlier whole-tile synthesis took 2 h 11 min and 4.1 GB, and its timing run was killed at 6.5 GB | `make synth-tile` |
 | Layout of the units of the two-PU 8x8 build, after routing and extraction | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | on the RTL before this release's changes, 8 of 9 units run pass with worst WC setup slack +18.9 ps (`gn_vec_sfu`), +197.3 ps (`gn_pe`), +275.0 ps (`gn_vec_rsqrt`), +287.7 ps (`gn_vec_fadd`), +383.3 ps (`gn_vec_dot2`), +581.4 ps (`gn_irq`), +822.3 ps (`gn_thermal`) and +1,009 ps (`gn_link_credit`), hold slack at least +23.5 ps at both corners, 0 DRC, 0 unrouted nets, 51 to 14,935 cells. `gn_vec_lane` stopped in detailed routing (the router was killed at 4.5 GB on a loaded host). 48 layouts were not run | `make pnr-<unit>` |
 | Netlists of the synthesis builds started from X | every control output known after reset | `gn_pe`, `gn_vec_lane`, `gn_vec_rsqrt`, `gn_vec_sfu`, `gn_pu_vec_rsp` and `gn_vec_topk` pass. `gn_pu_vec_out` (`wr_piece_o.last`) and `gn_ctl` (`host_rsp_o.r.resp` and `.r.last`) failed on the RTL before this release, which resets the piece register and holds those fields at zero while no beat is offered; the check was not run again on them | `make gate-reset-units` |
 | `gemv_int8_os` on `GnCfgDual` with the `gn_ctl` netlist (183,702 cells) in place of its RTL | passes against the reference model | passes, 56 checks, 991 cycles as on the RTL; the testbench build took 1,841 s at 4.5 GB, the run 4.9 s. Measured on the control before this release's changes | `make gate-top` |
