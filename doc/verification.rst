@@ -398,6 +398,22 @@ SOFTMAX     2026-12-21 see below 0        see below see below
 ded628f     2026-12-21 stopped   none     none      none
 =========== ========== ========= ======== ========= ===============
 
+``make regress`` was not run on the RTL of the release that added the
+layout flow and registered the ports of the control, the buffers, the row
+engine, the VECTOR pass, the DMA, the gather unit and the sequencer, so the
+regress-only cases of ``test-pu`` and of the ``GnCfgFull`` list,
+``test-pu-layout`` as a whole, ``perf_dual`` and the whole targets of the
+listed mutant survivors did not run on it. The CI run of section 2.1 ran
+twice from a fresh clone with an empty home. The first, on the merged RTL
+before two fixes, passed lint and elaboration and every target of the CI
+set but two: ``test-mem`` failed three checks of the weight FIFO's readies,
+after which that FIFO's readies were restored, and mutant M802 survived and
+is listed. ``test-pu`` passed 203 cases, ``test-top`` 113 with 39 listed,
+``test-top-full`` 2, and the mutant table ended with 258 killed, 2 proved,
+2 waived and 5 survivors. That run took 2,354 s and 14,873 CPU s on a host
+shared with other builds. The second run is given in the known issues. The
+unit cases run by each change's own tests are not repeated here.
+
 On 68cd029, the head of the changed RTL, the CI run of section 2.1 ran from
 a fresh clone with an empty home beside that session's last builds. Lint and
 elaboration passed, and every target of the CI set passed with its listed
