@@ -212,7 +212,7 @@ Each figure names the make target that measured it.
 | Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 266,197 cells | `make synth-sfu`, `make synth-rsqrt` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | +927 ps worst (`res_ready_i` into the result queue), +1,117 ps at the PE pins, no path from an input port to an output port; 97,052 cells and 1,024 PE models | `make synth` |
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | +324.0 ps worst (a ring macro output into the ECC counter of the counters), no failing endpoint: command processor +332.4 ps, distributor +490.9 ps, ring +533.3 ps, registers +643.8 ps, error log +2,088 ps, interrupts +1,021 ps, counters +324.0 ps; no path from an input to an output, also through the ports of the units (6,056 before the ready, work, cancel, fetch, record and register outputs were taken from flops); reset checks met (recovery +1,316 ps on 18,609 clears, removal +282 ps, the 5 reset-gated ready outputs +947 ps); 267,864 cells and 4 macros | `make synth-top` |
-| `gn_top` reset tree, with `gn_ctl` whole and the tiles as black boxes, same conditions | no negative slack | +105 ps worst (the ring macro into the ECC counter of `gn_ctl`), no path from an input port to an output port; reset checks met: recovery +2,285 ps worst on 18,620 clears (the mesh repeaters +2,401 ps), removal +181 ps (the synchronizer into a repeater), the 5 reset-gated ready outputs of the control +947 ps; the paths into the tiles and from the tile-facing ports of the control are not timed; 293,775 cells, 4 macros | `make synth-top_reset` |
+| `gn_top` reset tree, with `gn_ctl` whole and the tiles as black boxes, same conditions | no negative slack | +105 ps worst (the ring macro into the ECC counter of `gn_ctl`), no path from an input port to an output port; reset checks met: recovery +2,285 ps worst on 18,620 clears (the mesh repeaters +2,401 ps), removal +181 ps (the synchronizer into a repeater), the 5 reset-gated ready outputs of the control +947 ps; the paths into the tiles and from the tile-facing ports of the control are not timed; 293,775 cells, 4 macros; measured before this release's changes to the control and not run again | `make synth-top_reset` |
 | `gn_link`, the router of one PU, same conditions | no negative slack | +291 ps worst (`src_valid_i` into a local skid buffer), no path from an input port to an output port; 148,265 cells | `make synth-link` |
 | `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | +205 ps worst (`vec_out_tag_i` into a writer's piece store, 24 levels), no path from an input port to an output port; walkers +719 ps, writers +205 ps, slot +817 ps, own logic +215 ps (the lane count to `link_src_flit_o`); reset checks met (recovery +1,316 ps and removal +1,272 ps on 1,274 clears); 117,872 cells (-24.7 ps on 7 endpoints before the walks' row length was taken from a register) | `make synth-coll` |
 | `gn_pu_vec_rsp`, one VECTOR read stream, same conditions | no negative slack | +872 ps worst (`stop_i` into the response FIFO), no path from an input port to an output port; 34,476 cells | `make synth-vec_rsp` |
