@@ -411,8 +411,15 @@ after which that FIFO's readies were restored, and mutant M802 survived and
 is listed. ``test-pu`` passed 203 cases, ``test-top`` 113 with 39 listed,
 ``test-top-full`` 2, and the mutant table ended with 258 killed, 2 proved,
 2 waived and 5 survivors. That run took 2,354 s and 14,873 CPU s on a host
-shared with other builds. The second run is given in the known issues. The
-unit cases run by each change's own tests are not repeated here.
+shared with other builds. The second run, on 7bbcfe2 (the RTL, testbench
+and Makefile of this release, before its last document changes), passed
+every stage: lint, elaboration, 26 test targets with 8,582,276 checks
+passed, 0 failed and 51 listed failures, among them ``test-pu``, ``test-top``,
+``test-top-full``, ``test-mem``, ``test-gate`` and the mutant table (258
+killed, 2 proved, 2 waived, the 5 listed survivors). It took 1,957 s and
+11,831 CPU s, above the budget of 9,000 CPU s, on a host that ran
+synthesis and layout jobs at low priority beside it, so the figure is no
+measure of the CI machine.
 
 On 68cd029, the head of the changed RTL, the CI run of section 2.1 ran from
 a fresh clone with an empty home beside that session's last builds. Lint and
