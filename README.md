@@ -185,7 +185,7 @@ a minimum delay of 0 ps against `core_clock` at 2,600 ps. A unit passes when
 every net is routed, the detailed router leaves no DRC violation, and the
 worst setup and hold slack after extraction are at least zero at both the WC
 and the BC corner. Each flow step stops after `PNR_TIMEOUT` (14,400 s), and a
-stopped step fails. Of the 57 layouts of this release, 9 were run
+stopped step fails. Of the 57 layouts of this release, 10 were run
 (section 3); the others have not been laid out.
 
 ## 3 Results
@@ -229,7 +229,7 @@ Each figure names the make target that measured it.
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
 | `gn_accbuf`, the accumulator buffer of one PU (`gn_bankbuf` with 13 ports, 8 of them priority ports), same conditions | no negative slack | not decided: the timing step reached `wns max 0.00` (no negative slack) but stopped at its limit of one hour before the unit table, the port-path search and the reset checks were written, on a shared machine. Synthesis took 22 min and 0.7 GB, and `gn_bankbuf` holds 172,124 cells (Yosys statistics) and 16 macros | `make synth-bankbuf` |
 | Full-size PU tile `gn_pu_tile` with its large units as timing models, same conditions | no negative slack | not run to the end in this release: the sequencer's feeder, collector and epilogue and the DMA now have builds of their own and enter the tile as models. `make synth-seq_feed` failed on the RTL before its last changes (-983.8 ps, 1,613 paths from `job_i` to `stat_o`, 401,362 cells) and `make synth-dma` too (-337.3 ps, 5,973 port paths through its units, 271,179 cells). On this release's RTL `make synth-dma` gives -190.8 ps on 4 endpoints and 4 port paths (`rd_rsp_i` to `rd_req_o`, and `rst_ni` through the reset gates), 270,632 cells, and `make synth-seq_feed` was not run again. The earlier whole-tile synthesis took 2 h 11 min and 4.1 GB, and its timing run was killed at 6.5 GB | `make synth-tile` |
-| Layout of the units of the two-PU 8x8 build, after routing and extraction | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | on the RTL before this release's changes, 8 of 9 units run pass with worst WC setup slack +18.9 ps (`gn_vec_sfu`), +197.3 ps (`gn_pe`), +275.0 ps (`gn_vec_rsqrt`), +287.7 ps (`gn_vec_fadd`), +383.3 ps (`gn_vec_dot2`), +581.4 ps (`gn_irq`), +822.3 ps (`gn_thermal`) and +1,009 ps (`gn_link_credit`), hold slack at least +23.5 ps at both corners, 0 DRC, 0 unrouted nets, 51 to 14,935 cells. `gn_vec_lane` stopped in detailed routing (the router was killed at 4.5 GB on a loaded host). 48 layouts were not run | `make pnr-<unit>` |
+| Layout of the units of the two-PU 8x8 build, after routing and extraction | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | on the RTL before this release's changes, 8 of 9 units run pass with worst WC setup slack +18.9 ps (`gn_vec_sfu`), +197.3 ps (`gn_pe`), +275.0 ps (`gn_vec_rsqrt`), +287.7 ps (`gn_vec_fadd`), +383.3 ps (`gn_vec_dot2`), +581.4 ps (`gn_irq`), +822.3 ps (`gn_thermal`) and +1,009 ps (`gn_link_credit`), hold slack at least +23.5 ps at both corners, 0 DRC, 0 unrouted nets, 51 to 14,935 cells. `gn_vec_lane` stopped in detailed routing (the router was killed at 4.5 GB on a loaded host). On this release's RTL `gn_vec_wmul` passes (+166.0 ps WC setup, hold at least +23.3 ps, 5,258 cells). 47 layouts were not run | `make pnr-<unit>` |
 | Netlists of the synthesis builds started from X | every control output known after reset | `gn_pe`, `gn_vec_lane`, `gn_vec_rsqrt`, `gn_vec_sfu`, `gn_pu_vec_rsp` and `gn_vec_topk` pass. `gn_pu_vec_out` (`wr_piece_o.last`) and `gn_ctl` (`host_rsp_o.r.resp` and `.r.last`) failed on the RTL before this release, which resets the piece register and holds those fields at zero while no beat is offered; the check was not run again on them | `make gate-reset-units` |
 | `gemv_int8_os` on `GnCfgDual` with the `gn_ctl` netlist (183,702 cells) in place of its RTL | passes against the reference model | passes, 56 checks, 991 cycles as on the RTL; the testbench build took 1,841 s at 4.5 GB, the run 4.9 s. Measured on the control before this release's changes | `make gate-top` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
