@@ -404,4 +404,4 @@ The failing test cases and missed targets are listed in the table.
    * - The PU tile and its units are not timed on this release (make synth-tile)
      - ``make synth-tile`` now takes the array, the lanes, the VECTOR unit, the buffers, the sequencer's feeder, collector and epilogue, the DMA, the link router and the collective unit as timing models of their own builds, but it was not run to the end on this release, so the tile has no slack or port-path figures. On the RTL before their last changes ``make synth-seq_feed`` failed with -983.8 ps and 1,613 paths from ``job_i`` to ``stat_o`` (401,362 cells) and ``make synth-dma`` with -337.3 ps and 5,973 paths through its units (the worst from ``wf_row_valid_i`` to ``wf_coll_rd_row_o``, 271,179 cells). The DMA's port strobes, readies and weight-row reads and the gather unit's sink ready now come from flops. On this release ``make synth-dma`` still fails, with -190.8 ps on 4 endpoints and 4 paths from an input to an output (``rd_rsp_i`` to ``rd_req_o`` through the read ports, and ``rst_ni`` through the reset gates to ``coll_rd_ready_o`` and ``wr_req_o``), 270,632 cells; ``make synth-seq_feed`` was not run again. The weight FIFO's readies still follow ``clear_i``, the collective mode and ``wr_seq_i`` in the same cycle. The tile's synthesis now finishes in 18 min at 0.9 GB (318,920 cells), but its timing was not run with the models of this release, and the unit labels of ``syn/tile/config.mk`` for its black boxes were found not to match their instances, so the timing step would stop on a unit without cells. ``make synth-seq_collect`` stopped at its one-hour limit in its early passes, and ``make synth-seq_epi`` and ``make synth-abuf`` were not run. The DMA's own build searches the DMA's ports only, as the tile did, and a search through its units' ports found 5,905 paths through the address generator (mostly from ``stop_q`` into the write engine and from ``wf_rd_seq_i`` into the read ports), 60 through the collective reader and 4 through the write engine. The path from RID to RREADY follows from the interface specification (section 3.4), where RREADY depends on the class of the beat presented, and the paths from ``rst_ni`` to RREADY, BREADY and the collective request ready are the reset gates that section 4.2 requires. The DMA's beat strobes to the counters now leave through flops, and ``perf_o.rd_beat`` comes one cycle later.
    * - Paths from an input port to an output port (make synth)
-     - ``make synth`` fails a build on such a path (Microarchitecture, section 4). The banked buffers now take every request into an entry of its port, so ``req_ready_o`` comes from flops (``make synth-bankbuf`` reached no negative slack, the port-path search did not finish within the step limit). The cost is 172,124 cells in ``gn_bankbuf`` (93,080 before), mostly the stored write data of the 13 ports. A priority port now loses one cycle after a read-modify-write or scrub write-back in any bank, and a priority request can pass a round-robin request that waits in its entry, so a priority read of a row that a round-robin port has just written would see old data, which no client of this release does. The builds that were not run to the end on this release (buffers, sequencer, tile) may still hold such paths, and ``make synth-dma`` finds 4.
+     - ``make synth`` fails a build on such a path (Microarchitecture, section 4). The banked buffers now take every request into an entry of its port, so ``req_ready_o`` comes from flops (``make synth-bankbuf`` reached no negative slack, the port-path search did not finish within the step limit, and a rerun of its timing step alone on an idle host had not written its unit table after 35 minutes when it was stopped). The cost is 172,124 cells in ``gn_bankbuf`` (93,080 before), mostly the stored write data of the 13 ports. A priority port now loses one cycle after a read-modify-write or scrub write-back in any bank, and a priority request can pass a round-robin request that waits in its entry, so a priority read of a row that a round-robin port has just written would see old data, which no client of this release does. The builds that were not run to the end on this release (buffers, sequencer, tile) may still hold such paths, and ``make synth-dma`` finds 4.
