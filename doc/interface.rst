@@ -2107,18 +2107,32 @@ element ``i >= n`` is written as the encoding of +0 in OUT_FMT (all bits
 zero). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, SILU, GELU, ROTARY,
 DEQUANT, ADD and MUL form the result of an element as a wide value ``y_w``
 (section 9.2.4), which is rounded only at the output, as the table below
-gives. Section 9.2.5 gives the encodings of REQUANT and TOPK.
+gives. ``v`` is the exact value of ``y_w``, the value that its last rounding
+to 24 significant bits took (section 9.2.4). Section 9.2.5 gives the
+encodings of REQUANT and TOPK.
 
 =========== ==========================================================================================
 OUT_FMT     Output of a wide result ``y_w``
 =========== ==========================================================================================
-FP32        ``y = y_w`` rounded to FP32 with ties to even, subnormal results kept
-BF16        That FP32 value ``y`` rounded to BF16 as in section 8.3
-FP8 E4M3    ``q``, the exact product ``y_w x OUT_SCALE`` rounded once to FP32 with ties to even and
-            subnormal results kept, with zeros, infinities and NaN as in IEEE 754, then encoded by
-            the rounding and saturation of step 4 of section 8.3
+FP32        ``v`` rounded once to FP32 with ties to even, subnormal results kept
+BF16        ``v`` rounded once to BF16 with ties to even, subnormal results kept, and beyond the BF16
+            range ±inf as in section 8.3
+FP8 E4M3    ``q``, the exact product ``y_w x OUT_SCALE`` rounded once to FP32 to nearest, with a tie
+            taken to the side of ``v x OUT_SCALE`` (to even when ``v = y_w``), subnormal results kept
+            and zeros, infinities and NaN as in IEEE 754, except that a finite product that rounds
+            beyond the FP32 range gives the largest finite FP32 value of its sign. ``q`` is then
+            encoded by the rounding and saturation of step 4 of section 8.3
 INT8        ``q`` as for FP8 E4M3, then encoded by the rounding and saturation of step 4
 =========== ==========================================================================================
+
+The FP32 and BF16 outputs are rounded from ``y_w`` and the side of ``v``, to
+nearest with a tie taken to the side of ``v``, which gives the rounding of
+``v`` because every midpoint of those grids that ``y_w`` can meet has at most
+24 significant bits. ``q`` is rounded from ``y_w``, so it can differ from the
+rounding of ``v x OUT_SCALE`` by one FP32 ulp. The saturation of ``q`` keeps
+a finite ``v x OUT_SCALE`` below the FP32 threshold from being scored as
++inf where ``y_w x OUT_SCALE`` lies above it, and it changes no code, because
+step 4 saturates an infinity to the same code.
 
 OUT_SCALE is used only for the formats FP8 E4M3 and INT8 and must have no bit set with FP32 and BF16 output, so -0 is
 illegal there. REQUANT takes no OUT_SCALE, so its OUT_SCALE must have no bit
@@ -2253,12 +2267,19 @@ significant bits whose exponent is not bounded. ``a (x)w b`` is the exact
 product ``a x b`` of two FP32 or wide operands rounded to 24 significant bits
 with ties to even, and it follows IEEE 754 for zeros, infinities and NaN. It
 never underflows or overflows and is never rounded to a subnormal grid. A
-wide value enters ``(+)``, ``(x)`` and a rounding to another format with its
-exact value. Every nonzero finite wide value that SIGMOIDW, ``fS`` and ``fG``
+wide value enters ``(+)`` and ``(x)`` with its own value, unrounded.
+
+Every rounding to 24 significant bits that forms a wide value also records
+the side of the exact value ``v`` that it rounded: equal, larger in
+magnitude or smaller in magnitude. ``v`` is the exact product of ``(x)w``,
+the exact sum of ADD and the exact values of ``dp`` and of the LAYERNORM
+expression. A wide value that no such rounding forms (EXPW, and a zero,
+infinity or NaN) equals its ``v``. Only the output rounding of section 9.2.2
+uses the side, and only at a tie. Every nonzero finite wide value that SIGMOIDW, ``fS`` and ``fG``
 below form lies from 2^-417 to the FP32 maximum in magnitude, so a signed
 10-bit exponent holds each one. A result ``y_w`` can lie beyond the FP32
 range in either direction, and its rounding at the output then gives the
-signed zero, subnormal, or infinity that the exact value gives.
+signed zero, subnormal, or infinity that ``v`` gives.
 
 **EXPW(x)**, the exponential in the wide form, follows the steps of EXP with
 two changes:
@@ -2458,10 +2479,10 @@ Squares below the FP32 range                        Rounded to +0 in the sum. Si
                                                     EPS 2^-149 give ``(x_i (x)w RSQRT(EPS)) (x)w P[i]``
 Subnormal inputs and results                        Kept. EXP and RECIP results below 2^-126 are rounded twice, to 24
                                                     significant bits by ``fix`` and then by ``ldexp``. A wide result
-                                                    is rounded to 24 significant bits and reaches the subnormal grid
-                                                    only at the output, so a subnormal FP32 output of it is rounded
-                                                    twice (SILU at ``x`` = 0xC2CA469B gives -860 x 2^-149, where one
-                                                    rounding of the real product gives -861 x 2^-149)
+                                                    reaches the subnormal grid only at the output, in one rounding of
+                                                    ``v``. SILU at ``x`` = 0xC2CA469B gives ``y_w`` = -860.5 x 2^-149
+                                                    with ``v`` larger in magnitude, so the FP32 output is
+                                                    -861 x 2^-149
 Wide result below the FP32 range                    Keeps 24 significant bits until the output. RMSNORM of
                                                     ``x_0 = 1.5`` and ``x_i = i x 2^-149`` (``i`` = 1 to 15) with
                                                     ``P[0] = 1``, ``P[i] = 2^127`` and EPS 2^-20 gives element 1 as
@@ -2473,6 +2494,14 @@ ROTARY result beyond or below the FP32 range        ``dp`` keeps 24 significant 
                                                     2^-126 gives 0x48 (``q`` about 4.156). ``a`` = 0x00000001 and
                                                     ``c_j`` = 0x3EFF0000 with ``b`` = +0 give ``y_w`` = 0.498046875 x
                                                     2^-149 exactly, and at OUT_SCALE 0x7F7FFFFF ``q`` is about 2.375e-7
+Wide result next to an overflow threshold          Rounded from ``v``, so it overflows only where ``v`` does. ADD of
+                                                    0x7F7F8000 and 0xF13CD620 gives 0x7F7F in BF16, and so does
+                                                    ROTARY with ``a`` = 0x7F7F8000, ``b = s_j`` = 0x53800000 and
+                                                    ``c_j`` = 1.0, where ``y_w`` is the BF16 tie 2^128 - 2^119. ROTARY
+                                                    with ``a`` = 0x5D118E00, ``b`` = 0x49118E00 and ``c_j = s_j`` =
+                                                    1.0 at OUT_SCALE 0x61E12000, where ``y_w x OUT_SCALE`` is the FP32
+                                                    threshold, and ADD of 0x7A634F73 and 0xEDA25BEE at OUT_SCALE
+                                                    0x449027C4, where it lies above it, give ``q`` = 0x7F7FFFFF
 Activation below the FP32 range (MUL, ACT 1 or 2)   ``f(x)`` keeps 24 significant bits, so the product with a large
                                                     ``x2`` is as accurate as for a normal ``f(x)``. With ``x2`` =
                                                     0x7F7FFFFF, SiLU at ``x = -131.75`` gives about -2.712e-17 and

@@ -71,6 +71,14 @@ package gn_vec_pkg;
 
   typedef logic signed [DexpBits-1:0] gn_vec_dexp_t;
 
+  // Side of the exact value of a rounded wide result, by magnitude. The
+  // output rounding takes a tie to that side.
+  typedef enum logic [1:0] {
+    SideExact = 2'b00,
+    SideAbove = 2'b01,
+    SideBelow = 2'b10
+  } gn_vec_side_t;
+
   // ==========================================================================
   // Output codes
   // ==========================================================================
