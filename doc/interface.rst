@@ -2107,32 +2107,40 @@ element ``i >= n`` is written as the encoding of +0 in OUT_FMT (all bits
 zero). SOFTMAX, SOFTMAX_BLOCK, RMSNORM, LAYERNORM, SILU, GELU, ROTARY,
 DEQUANT, ADD and MUL form the result of an element as a wide value ``y_w``
 (section 9.2.4), which is rounded only at the output, as the table below
-gives. ``v`` is the exact value of ``y_w``, the value that its last rounding
-to 24 significant bits took (section 9.2.4). Section 9.2.5 gives the
-encodings of REQUANT and TOPK.
+gives. ``v`` is the exact value that the last rounding of ``y_w`` to 24
+significant bits took (section 9.2.4). Section 9.2.5 gives the encodings of
+REQUANT and TOPK.
 
 =========== ==========================================================================================
 OUT_FMT     Output of a wide result ``y_w``
 =========== ==========================================================================================
 FP32        ``v`` rounded once to FP32 with ties to even, subnormal results kept
-BF16        ``v`` rounded once to BF16 with ties to even, subnormal results kept, and beyond the BF16
-            range ±inf as in section 8.3
+BF16        ``v`` rounded once to BF16 with ties to even, subnormal results kept
 FP8 E4M3    ``q``, the exact product ``y_w x OUT_SCALE`` rounded once to FP32 to nearest, with a tie
             taken to the side of ``v x OUT_SCALE`` (to even when ``v = y_w``), subnormal results kept
-            and zeros, infinities and NaN as in IEEE 754, except that a finite product that rounds
-            beyond the FP32 range gives the largest finite FP32 value of its sign. ``q`` is then
-            encoded by the rounding and saturation of step 4 of section 8.3
+            and zeros, infinities and NaN as in IEEE 754, then encoded by the rounding and saturation
+            of step 4 of section 8.3
 INT8        ``q`` as for FP8 E4M3, then encoded by the rounding and saturation of step 4
 =========== ==========================================================================================
 
+A finite ``y_w`` never gives an infinity. Where the rounding of the table
+goes beyond the FP32 range (FP32 output and ``q``) or the BF16 range, the
+result is the largest finite value of that format with the sign of ``y_w``,
+0x7F7FFFFF or 0x7F7F (0xFF7FFFFF or 0xFF7F when negative). A result beyond
+the overflow threshold is outside the range of section 9.2.8, while an
+earlier rounding of a definition can move ``v`` of an element in that range
+onto the threshold (SIGMOIDW(31) is exactly 1), so only the saturation keeps
+such an element finite. BF16 output of a wide result therefore differs from
+that of section 8.3 beyond the BF16 range, and the codes of FP8 E4M3 and INT8
+are those of an infinite ``q``.
+
 The FP32 and BF16 outputs are rounded from ``y_w`` and the side of ``v``, to
 nearest with a tie taken to the side of ``v``, which gives the rounding of
-``v`` because every midpoint of those grids that ``y_w`` can meet has at most
-24 significant bits. ``q`` is rounded from ``y_w``, so it can differ from the
-rounding of ``v x OUT_SCALE`` by one FP32 ulp. The saturation of ``q`` keeps
-a finite ``v x OUT_SCALE`` below the FP32 threshold from being scored as
-+inf where ``y_w x OUT_SCALE`` lies above it, and it changes no code, because
-step 4 saturates an infinity to the same code.
+``v``. Every midpoint of the FP32 subnormal grid and of the BF16 grid has at
+most 24 significant bits, and from 2^-126 up ``y_w`` is already an FP32 value
+or reaches the FP32 threshold, which is a tie of the 24-bit grid itself.
+``q`` is rounded from ``y_w``, so it can differ from the rounding of ``v x
+OUT_SCALE`` by one FP32 ulp.
 
 OUT_SCALE is used only for the formats FP8 E4M3 and INT8 and must have no bit set with FP32 and BF16 output, so -0 is
 illegal there. REQUANT takes no OUT_SCALE, so its OUT_SCALE must have no bit
@@ -2269,17 +2277,20 @@ with ties to even, and it follows IEEE 754 for zeros, infinities and NaN. It
 never underflows or overflows and is never rounded to a subnormal grid. A
 wide value enters ``(+)`` and ``(x)`` with its own value, unrounded.
 
-Every rounding to 24 significant bits that forms a wide value also records
-the side of the exact value ``v`` that it rounded: equal, larger in
-magnitude or smaller in magnitude. ``v`` is the exact product of ``(x)w``,
+The last rounding to 24 significant bits that forms a result ``y_w`` of
+section 9.2.5 also records the side of the exact value ``v`` that it rounded:
+equal, larger in magnitude or smaller in magnitude. ``v`` is the exact value
+of the operands of that rounding: the exact product of the last ``(x)w``,
 the exact sum of ADD and the exact values of ``dp`` and of the LAYERNORM
-expression. A wide value that no such rounding forms (EXPW, and a zero,
-infinity or NaN) equals its ``v``. Only the output rounding of section 9.2.2
-uses the side, and only at a tie. Every nonzero finite wide value that SIGMOIDW, ``fS`` and ``fG``
+expression. Earlier roundings of a definition keep no side, ``fix`` records
+none, and EXPW and a zero, infinity or NaN are taken as exact, so the
+``y_w`` of SOFTMAX_BLOCK equals its ``v``. Only the output rounding of
+section 9.2.2 uses the side, and only at a tie. Every nonzero finite wide value that SIGMOIDW, ``fS`` and ``fG``
 below form lies from 2^-417 to the FP32 maximum in magnitude, so a signed
 10-bit exponent holds each one. A result ``y_w`` can lie beyond the FP32
 range in either direction, and its rounding at the output then gives the
-signed zero, subnormal, or infinity that ``v`` gives.
+signed zero or subnormal that ``v`` gives, or the saturation of section
+9.2.2.
 
 **EXPW(x)**, the exponential in the wide form, follows the steps of EXP with
 two changes:
@@ -2490,18 +2501,21 @@ Wide result below the FP32 range                    Keeps 24 significant bits un
                                                     scale ``y_w`` by OUT_SCALE before the one rounding to FP32
 ROTARY result beyond or below the FP32 range        ``dp`` keeps 24 significant bits until the output. With ``a = b`` =
                                                     0x7F3C1440 and ``c_j = s_j`` = 0x3F3504F3, ``b c_j + a s_j`` is about
-                                                    3.5355e38, so the FP32 output is +inf, and FP8 E4M3 at OUT_SCALE
+                                                    3.5355e38, so the FP32 output is 0x7F7FFFFF, and FP8 E4M3 at OUT_SCALE
                                                     2^-126 gives 0x48 (``q`` about 4.156). ``a`` = 0x00000001 and
                                                     ``c_j`` = 0x3EFF0000 with ``b`` = +0 give ``y_w`` = 0.498046875 x
                                                     2^-149 exactly, and at OUT_SCALE 0x7F7FFFFF ``q`` is about 2.375e-7
-Wide result next to an overflow threshold          Rounded from ``v``, so it overflows only where ``v`` does. ADD of
-                                                    0x7F7F8000 and 0xF13CD620 gives 0x7F7F in BF16, and so does
-                                                    ROTARY with ``a`` = 0x7F7F8000, ``b = s_j`` = 0x53800000 and
-                                                    ``c_j`` = 1.0, where ``y_w`` is the BF16 tie 2^128 - 2^119. ROTARY
-                                                    with ``a`` = 0x5D118E00, ``b`` = 0x49118E00 and ``c_j = s_j`` =
-                                                    1.0 at OUT_SCALE 0x61E12000, where ``y_w x OUT_SCALE`` is the FP32
-                                                    threshold, and ADD of 0x7A634F73 and 0xEDA25BEE at OUT_SCALE
-                                                    0x449027C4, where it lies above it, give ``q`` = 0x7F7FFFFF
+Wide result next to an overflow threshold          Rounded from ``v`` and saturated. ADD of 0x7F7F8000 and
+                                                    0xF13CD620 gives 0x7F7F in BF16, and so does ROTARY with ``a`` =
+                                                    0x7F7F8000, ``b = s_j`` = 0x53800000 and ``c_j`` = 1.0, where
+                                                    ``y_w`` is the BF16 tie 2^128 - 2^119 and ``v`` lies below it.
+                                                    ROTARY with ``a`` = 0x5D118E00, ``b`` = 0x49118E00 and ``c_j =
+                                                    s_j`` = 1.0 at OUT_SCALE 0x61E12000 gives ``q`` = 0x7F7FFFFF at
+                                                    ``a c_j - b s_j``, where ``y_w x OUT_SCALE`` is the FP32 threshold,
+                                                    and so does ADD of 0x7A634F73 and 0xEDA25BEE at OUT_SCALE
+                                                    0x449027C4, where it lies above it. MUL with ACT 1, ``x`` = 31 and
+                                                    ``x2`` = 0x7D042108 has ``v`` on the FP32 threshold and gives
+                                                    0x7F7FFFFF in FP32
 Activation below the FP32 range (MUL, ACT 1 or 2)   ``f(x)`` keeps 24 significant bits, so the product with a large
                                                     ``x2`` is as accurate as for a normal ``f(x)``. With ``x2`` =
                                                     0x7F7FFFFF, SiLU at ``x = -131.75`` gives about -2.712e-17 and
@@ -2512,7 +2526,7 @@ Infinite ``x2`` in MUL with ACT 1 or 2              ±inf for every finite nonze
 FP8 E4M3 input 0x7E, 0xFE                           ±448. 0x7F and 0xFF are NaN
 FP8 E4M3 output at 448, past 448, or infinite       0x7E (0xFE when negative)
 INT8 output beyond -128 or 127, or infinite         -128 or 127. NaN gives 0
-BF16 output beyond the BF16 range                   ±inf, as in section 8.3
+BF16 output beyond the BF16 range                   0x7F7F or 0xFF7F for a finite wide result, ±inf for an infinite one
 =================================================== ===================================================================
 
 9.2.7 Buffers and HBM traffic
