@@ -398,8 +398,8 @@ corrected lanes is kept.
 
 The PU counters take their events one cycle later than the PU, so a counter
 read whose setup phase is in cycle ``s`` holds the events of every cycle up
-to ``s - 2``, and up to ``s - 3`` for counter ``4 + 4p``, whose byte count is
-registered once more. Counters 122, 123 and ``130 + 4p`` count the cycles in which the
+to ``s - 2``, and up to ``s - 3`` for counters ``3 + 4p`` and ``4 + 4p``, whose
+byte counts are registered once more. Counters 122, 123 and ``130 + 4p`` count the cycles in which the
 flag is in effect (section 14.1) at the same delay.
 
 A PU is busy in a cycle in which it holds a work item that has left its queue
