@@ -216,7 +216,7 @@ Each figure names the make target that measured it.
 | `gn_link`, the router of one PU, same conditions | no negative slack | +291 ps worst (`src_valid_i` into a local skid buffer), no path from an input port to an output port; 148,265 cells | `make synth-link` |
 | `gn_pu_coll`, the collective unit of one PU, same conditions | no negative slack | +205 ps worst (`vec_out_tag_i` into a writer's piece store, 24 levels), no path from an input port to an output port; walkers +719 ps, writers +205 ps, slot +817 ps, own logic +215 ps (the lane count to `link_src_flit_o`); reset checks met (recovery +1,316 ps and removal +1,272 ps on 1,274 clears); 117,872 cells (-24.7 ps on 7 endpoints before the walks' row length was taken from a register) | `make synth-coll` |
 | `gn_pu_vec_rsp`, one VECTOR read stream, same conditions | no negative slack | +872 ps worst (`stop_i` into the response FIFO), no path from an input port to an output port; 34,476 cells | `make synth-vec_rsp` |
-| `gn_pu_vec_out`, the VECTOR write pieces, same conditions | no negative slack | +917 ps worst (`y_log2_i` into the piece register), no path from an input port to an output port; 7,149 cells (-419 ps and 554 port paths before the input queue and piece register) | `make synth-vec_out` |
+| `gn_pu_vec_out`, the VECTOR write pieces, same conditions | no negative slack | +875.0 ps worst (`y_log2_i` into the piece register, 9 levels), no path from an input port to an output port; 7,711 cells (-419 ps and 554 port paths before the input queue and piece register) | `make synth-vec_out` |
 | `gn_pu_vec_row_tree`, the sum tree of the row engine, same conditions | no negative slack | +313 ps worst (`in_partial_i` into an adder of the first level, 24 levels), no path from an input port to an output port; 140,947 cells (-138 ps and 8 such paths before each level released the level before from a flop) | `make synth-vec_row_tree` |
 | `gn_pu_vec_row`, the row engine with the accumulators, the tree and the softmax step left untimed as black boxes, RSQRT as a model, same conditions | no negative slack | +300 ps worst (`row_q` through the length address adder to `abuf_req_row_o`, 19 levels), scalar step +929 ps, read streams +872 ps, write pieces +876 ps, no path from an input port to an output port; 131,596 cells (-683 ps and 592 such paths before the item settings were taken at unit accept and the output stage took a skid entry) | `make synth-vec_row_top` |
 | `gn_pu_vec_row_acc`, the accumulators of the row engine, same conditions | no negative slack | +895 ps worst (the input flops into an FMA product register, 35 levels), no path from an input port to an output port; 193,389 cells (-340 ps on 271 endpoints before the groups were taken into flops ahead of the FMAs) | `make synth-vec_row_acc` |
