@@ -887,9 +887,12 @@ multiplier adds the offset to the exponent of its product before its one
 rounding, so it rounds ``y_w x OUT_SCALE``, or ``y_w``, once to FP32 with
 subnormal results kept. A subnormal FP32 input is normalized by a
 leading-zero count and shift (``fp32_to_wide`` of ``gn_vec_pkg``). The
-element-wise pass and the row engine each hold one register stage more ahead
-of the lanes for the moves and the offset, so their items take one cycle
-more, and the activation unit does it in its existing last stage. Zeros, infinities and NaN are handed unchanged while a
+element-wise pass holds two register stages between its join and the lanes,
+the operand register with the wide forms and the lane input register with
+the moved operands and the offset. The row engine holds one, with the wide
+forms and a skid entry beside it for a group that joins while the lanes hold
+the stage, and it moves the forms and sums the offset on the way to the
+lanes. The activation unit does both in its existing last stage. Zeros, infinities and NaN are handed unchanged while a
 finite partner is still moved, so that no finite product underflows to zero
 beside an infinity. An offset below -512 is saturated, which changes no
 result, because the product is then below 2^-290 for every X scale and
