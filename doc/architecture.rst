@@ -299,20 +299,27 @@ stop, because a critical gate would never open for it.
 Other internal requests that wait are withdrawn by the stop, flush or engine
 reset of their item. Each receiver is stopped or cleared by the same event
 and keeps nothing of a request it has not taken, so no work is lost or
-duplicated. The ports are listed in the table below.
+duplicated. The VECTOR unit's requests are withdrawn one cycle late. In the
+first cycle of a stop or a clear the element-wise pass, the rotary datapath
+and the activation unit can still hand the lanes the group offered in that
+cycle, and the row engine can still issue one buffer read and pass one
+group. The read is drained, and the write pieces drop the results of those
+groups. The ports are listed in the table below.
 
-=============================== ================================= ==========================
+=============================== ================================= ==================================
 Sender                          Request                           Withdrawn by
-=============================== ================================= ==========================
+=============================== ================================= ==================================
 ``gn_dma_rd_port``              Weight slot (``wslot_valid_o``)   Stop
 ``gn_dma_agen``                 Burst (``burst_valid_o``)         Stop
 ``gn_seq_epi``                  Write piece, vector-core input    Stop
-``gn_pu_vec_act``               Vector-core input                 Stop (flush)
-``gn_pu_vec_rot``               Vector-core input                 Stop or clear
+``gn_pu_vec_pass``              Vector-core input                 Stop or clear, one cycle late
+``gn_pu_vec_act``               Vector-core input                 Stop (flush), one cycle late
+``gn_pu_vec_rot``               Vector-core input                 Stop or clear, one cycle late
+``gn_pu_vec_row``               Buffer read, vector-core input    Stop or clear, one cycle late
 ``gn_pu_vec_row_acc``           Finished row                      Stop (drop)
 ``gn_pu_coll``                  Collective read                   Stop
 ``gn_cmd_fetch``                Decoded command                   Engine reset (discard)
-=============================== ================================= ==========================
+=============================== ================================= ==================================
 
 Corrected single-bit ECC errors are counted and do not fail a command.
 

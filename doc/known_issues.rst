@@ -146,7 +146,7 @@ The checks below are missing or limited in this release.
    * - Weight stalls counted during K-tile step spacing
      - By reading, the PU's count of cycles stalled on weights (interface specification, section 5.2) also counts the cycles in which an IS item with K > C waits out its step spacing of ``S_K`` cycles while the weight FIFO is empty, which section 5.2 does not count as a weight stall. No test reads the counter during a K-tiled item, so no test fails on it.
    * - ROTARY and element-wise pass timing
-     - The rotary datapath meets 2.6 ns with its 16 exact two-product units as models, +639.0 ps and no path from an input port to an output port (``make synth-vec_rot``), and one unit alone +653 ps with 13,067 cells (``make synth-dot2``). The settings of the pass engine and of the rotary datapath are copied into flops, each buffer request waits in a register until it is granted, and the lane input has a register after the operand stage. On a stop or a clear the element-wise pass, the rotary datapath and the activation unit can still hand the lanes the one group offered in that cycle, whose result the write pieces drop, while the withdrawal table of the Microarchitecture (section 6) says that a waiting input is withdrawn by the stop.
+     - The rotary datapath meets 2.6 ns with its 16 exact two-product units as models, +639.0 ps and no path from an input port to an output port (``make synth-vec_rot``), and one unit alone +653 ps with 13,067 cells (``make synth-dot2``). The settings of the pass engine and of the rotary datapath are copied into flops, each buffer request waits in a register until it is granted, and the lane input has a register after the operand stage. On a stop or a clear the element-wise pass, the rotary datapath and the activation unit can still hand the lanes the one group offered in that cycle, whose result the write pieces drop (Microarchitecture, section 6).
    * - Accumulating IS drain not synthesized
      - The collector adds the old lanes in 32 adders of 64 bits on the path from its block and old-lane registers to the accumulator buffer's write data, and keeps two blocks of old lanes (16 Kbit of flops at D = 32). ``make synth`` was not run on the changed PU, so neither the timing of that path nor the area is measured.
    * - Slow IS across K tiles in the taller shapes
