@@ -254,7 +254,7 @@ The checks below are missing or limited in this release.
    * - The reset of the PU tiles is not timed
      - ``make synth-tile`` was not run with the reset stage, so the tile's reset tree budget (five levels, chosen without a count of the tile's clears), the recovery and removal of the tile's clears and the paths from the stage through the DMA's reset gates (RREADY of both read ports and BREADY) to the tile's ports have no slack figures. ``make synth-top_reset`` keeps the tiles as black boxes, so the paths from the synchronizer to the stages of the tiles are not timed either, and only the tile's input budget of half the cycle stands for them. The reset gates of the DMA are paths from the unit's ``rst_ni`` to its outputs, which the search through the ports of the units leaves out, because that pin carries the tile's staged reset.
    * - ``make regress`` did not run whole on the RTL of this release
-     - ``make regress`` ran whole on the landed head before this release's RTL changes (test plan, section 2.2). On the RTL of this release the CI run (lint, elaboration, the CI set and every mutant row) and, with ``SUITE=regress``, ``test-top``, ``test-pu-layout`` and ``perf_dual`` ran (section 2.2 gives what finished). The regress-only cases of ``test-pu`` and of the ``GnCfgFull`` list and the whole targets of the four listed mutant survivors did not run on it.
+     - ``make regress`` ran whole on the landed head before this release's RTL changes and was not run on the RTL of this release (test plan, section 2.2). On that RTL the CI run (lint, elaboration, the CI set and every mutant row) passed, and the regress-only cases of ``test-pu`` and of the ``GnCfgFull`` list, ``test-pu-layout`` as a whole, ``perf_dual`` and the whole targets of the five listed mutant survivors did not run.
    * - The CI run has little margin
      - CI now runs every row of the mutant table. On 8 cores ``.ci/run`` passed in 1,251 s and 8,695 CPU seconds on commit 9ac73ea (8,025 on e3673c3), within the 30 minutes and, by 3 %, within the 9,000 CPU seconds. On two cores (``taskset -c 0,1``, commit a27e1dc) it took 5,832 s, 97.2 minutes, and 7,579 CPU seconds, but its ``GnCfgFull`` build was stopped by the out-of-memory killer while a second measurement ran beside it, so the two targets measured on ``GnCfgFull`` did not run. With them the run is put at about 101 minutes, just above the 100 minutes aimed at and within the two hours of CI. About a third of the two-core time is not CPU time of the run, because the mutant runner's builds and rows wait on one another while a core is free. The six rows in package functions each rebuild the PU testbench in a copy of their own (about 1,250 CPU seconds together), which a selection read from a package variable would avoid.
    * - The backpressure mode covers the HBM ports only
