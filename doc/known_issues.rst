@@ -49,7 +49,7 @@ missing and what a user sees.
    * - Attention and vector accuracy targets
      - The features they measure are not built, so the 9,400-cycle attention target and the vector accuracy target are not measured on the design. The vector accuracy of the specified arithmetic is measured on the reference model (``make test-vec-accuracy``).
    * - Layout target
-     - ``make pnr`` lays out the two-PU 8x8 build unit by unit (README, section 2.1) and fails on this release. Of its 57 layouts, 10 were run. Of the 9 run on the RTL before this release's timing changes, 8 pass, and ``gn_vec_wmul`` passes on this release's RTL (README, section 3). The detailed router of ``gn_vec_lane`` was killed at 4.5 GB on a loaded host, and the other 47 layouts were not run for lack of time, so only one unit that changed in this release has a layout. By a count of the cut netlists, not laid out, the parents that join their child units by plain wires have ports joined by a wire or a buffer with no flop between them: ``gn_pu_array`` 512 (64 of them from ``rst_ni``), ``gn_pu_vec_act`` 192 (112 from ``rst_ni``), ``gn_pu_tile`` 149, ``gn_pu_vec_row_soft`` 97, ``gn_ctl`` 95, ``gn_pu_vec_row_tree`` 53 and ``gn_top_layout`` 28. Each such path has a maximum delay of 1,300 ps on each end and no time left, so these units will fail setup by their wire and buffer delay, although the synthesis builds do not count a wire as a unit's path. A cut child's clock pin is not made a port of its parent, so the clock tree from the parent to a child is not built in any layout. The 0 ps minimum delays make the hold repair insert 4 to 5 buffers on every path from an input to a flop (653 on the PE), so the repair's limit on added buffers is raised to the instance count. The instances of a unit are grouped into parameterizations by their elaborated text with the numbers dropped, which is not an equivalence proof. ``make pnr`` writes no GDS and does not run the netlist checks, which run separately on the synthesis netlists (``make gate-reset-units``). The size of the own logic of the buffers, the activation unit, the row engine, the tile, the link router, the collective unit and the units of the control at the layout configuration was not measured, and several are likely over 40,000 cells (``make synth-bankbuf`` gives 172,124 cells for the accumulator buffer at full size).
+     - ``make pnr`` lays out the two-PU 8x8 build unit by unit (README, section 2.1) and fails on this release. Of its 57 layouts, 11 were run. Of the 9 run on the RTL before this release's timing changes, 8 pass, ``gn_vec_wmul`` passes on this release's RTL (README, section 3) and ``gn_cmd_retire`` fails on it (below). The detailed router of ``gn_vec_lane`` was killed at 4.5 GB on a loaded host, and the other 46 layouts were not run for lack of time, so only two units that changed in this release have a layout. By a count of the cut netlists, not laid out, the parents that join their child units by plain wires have ports joined by a wire or a buffer with no flop between them: ``gn_pu_array`` 512 (64 of them from ``rst_ni``), ``gn_pu_vec_act`` 192 (112 from ``rst_ni``), ``gn_pu_tile`` 149, ``gn_pu_vec_row_soft`` 97, ``gn_ctl`` 95, ``gn_pu_vec_row_tree`` 53 and ``gn_top_layout`` 28. Each such path has a maximum delay of 1,300 ps on each end and no time left, so these units will fail setup by their wire and buffer delay, although the synthesis builds do not count a wire as a unit's path. A unit whose own logic joins an input to an output fails the same way. ``make pnr-gn_cmd_retire`` on this release routes 2,965 cells with no DRC violation and hold met, and fails setup by -85.4 ps at WC and -38.3 ps at BC on ``cpl_ready_i`` to ``retire_o``. The synthesis builds do not count such a path, because they search the ports of the command processor, not of its parts. A cut child's clock pin is not made a port of its parent, so the clock tree from the parent to a child is not built in any layout. The 0 ps minimum delays make the hold repair insert 4 to 5 buffers on every path from an input to a flop (653 on the PE), so the repair's limit on added buffers is raised to the instance count. The instances of a unit are grouped into parameterizations by their elaborated text with the numbers dropped, which is not an equivalence proof. ``make pnr`` writes no GDS and does not run the netlist checks, which run separately on the synthesis netlists (``make gate-reset-units``). The size of the own logic of the buffers, the activation unit, the row engine, the tile, the link router, the collective unit and the units of the control at the layout configuration was not measured, and several are likely over 40,000 cells (``make synth-bankbuf`` gives 172,124 cells for the accumulator buffer at full size).
 
 2 Points not yet specified
 ==========================
@@ -146,7 +146,7 @@ The checks below are missing or limited in this release.
    * - Weight stalls counted during K-tile step spacing
      - By reading, the PU's count of cycles stalled on weights (interface specification, section 5.2) also counts the cycles in which an IS item with K > C waits out its step spacing of ``S_K`` cycles while the weight FIFO is empty, which section 5.2 does not count as a weight stall. No test reads the counter during a K-tiled item, so no test fails on it.
    * - ROTARY and element-wise pass timing
-     - The rotary datapath meets 2.6 ns with its 16 exact two-product units as models, +639.0 ps and no path from an input port to an output port (``make synth-vec_rot``), and one unit alone +653 ps with 13,067 cells (``make synth-dot2``). The settings of the pass engine and of the rotary datapath are copied into flops, each buffer request waits in a register until it is granted, and the lane input has a register after the operand stage. On a stop or a clear the element-wise pass, the rotary datapath and the activation unit can still hand the lanes the one group offered in that cycle, whose result the write pieces drop, while the withdrawal table of the Microarchitecture (section 6) says that a waiting input is withdrawn by the stop. Section 7.5 of the Microarchitecture still gives one register stage fewer ahead of the lanes than the pass now holds.
+     - The rotary datapath meets 2.6 ns with its 16 exact two-product units as models, +639.0 ps and no path from an input port to an output port (``make synth-vec_rot``), and one unit alone +653 ps with 13,067 cells (``make synth-dot2``). The settings of the pass engine and of the rotary datapath are copied into flops, each buffer request waits in a register until it is granted, and the lane input has a register after the operand stage. On a stop or a clear the element-wise pass, the rotary datapath and the activation unit can still hand the lanes the one group offered in that cycle, whose result the write pieces drop (Microarchitecture, section 6).
    * - Accumulating IS drain not synthesized
      - The collector adds the old lanes in 32 adders of 64 bits on the path from its block and old-lane registers to the accumulator buffer's write data, and keeps two blocks of old lanes (16 Kbit of flops at D = 32). ``make synth`` was not run on the changed PU, so neither the timing of that path nor the area is measured.
    * - Slow IS across K tiles in the taller shapes
@@ -247,14 +247,14 @@ The checks below are missing or limited in this release.
      - ``gn_pu_tile`` has no type parameters, because Verilator 5.052 stops with an internal error on a block that has one. ``gn_top`` keeps its type parameters and stops elaboration if they differ from the package structs.
    * - Signals inside the PUs are not visible in the ``gn_top`` testbenches
      - The tile is a hierarchical block in both configurations, so the testbench sees only its ports. The coverage build of ``GnCfgDual`` (``make coverage``) is still flat.
-   * - The PU tile is timed only as a whole
-     - ``make synth-tile`` synthesizes ``gn_pu_tile`` with the array (``gn_pu_array``, with its PEs) and the vector lanes as timing models of their own builds, and ``make synth-bankbuf`` times the accumulator buffer alone. The sequencer, DMA, weight FIFO, activation buffer, gather unit and VECTOR unit have no build of their own and are timed only inside the tile. The special-function units and the top-k unit are not instantiated by the PU of this release, so they are timed alone (``make synth-sfu``, ``make synth-rsqrt``, ``make synth-topk``), and these three builds were not run again with the port-path check.
+   * - Units of the PU without a build of their own
+     - The sequencer's item control, the weight FIFO and the gather unit have no build of their own and are timed only inside the tile (``make synth-tile``), which takes the PU's other large units as models of their own builds. The special-function units and the top-k unit are not instantiated by the PU of this release, so they are timed alone (``make synth-sfu``, ``make synth-rsqrt``, ``make synth-topk``), and these three builds were not run again with the port-path check.
    * - Timing is before placement
      - No wire load and no buffering, except that the reset net of the synchronizer and of each block's reset stage is replaced by the budget of a buffer tree without wires (Microarchitecture, section 3). Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The reset of the PU tiles is not timed
      - ``make synth-tile`` was not run with the reset stage, so the tile's reset tree budget (five levels, chosen without a count of the tile's clears), the recovery and removal of the tile's clears and the paths from the stage through the DMA's reset gates (RREADY of both read ports and BREADY) to the tile's ports have no slack figures. ``make synth-top_reset`` keeps the tiles as black boxes, so the paths from the synchronizer to the stages of the tiles are not timed either, and only the tile's input budget of half the cycle stands for them. The reset gates of the DMA are paths from the unit's ``rst_ni`` to its outputs, which the search through the ports of the units leaves out, because that pin carries the tile's staged reset.
    * - ``make regress`` did not run whole on the RTL of this release
-     - ``make regress`` ran whole on the landed head before this release's RTL changes (test plan, section 2.2). On the RTL of this release the CI run (lint, elaboration, the CI set and every mutant row) and, with ``SUITE=regress``, ``test-top``, ``test-pu-layout`` and ``perf_dual`` ran (section 2.2 gives what finished). The regress-only cases of ``test-pu`` and of the ``GnCfgFull`` list and the whole targets of the four listed mutant survivors did not run on it.
+     - ``make regress`` ran whole on the landed head before this release's RTL changes and was not run on the RTL of this release (test plan, section 2.2). On that RTL the CI run (lint, elaboration, the CI set and every mutant row) passed, and the regress-only cases of ``test-pu`` and of the ``GnCfgFull`` list, ``test-pu-layout`` as a whole, ``perf_dual`` and the whole targets of the five listed mutant survivors did not run.
    * - The CI run has little margin
      - CI now runs every row of the mutant table. On 8 cores ``.ci/run`` passed in 1,251 s and 8,695 CPU seconds on commit 9ac73ea (8,025 on e3673c3), within the 30 minutes and, by 3 %, within the 9,000 CPU seconds. On two cores (``taskset -c 0,1``, commit a27e1dc) it took 5,832 s, 97.2 minutes, and 7,579 CPU seconds, but its ``GnCfgFull`` build was stopped by the out-of-memory killer while a second measurement ran beside it, so the two targets measured on ``GnCfgFull`` did not run. With them the run is put at about 101 minutes, just above the 100 minutes aimed at and within the two hours of CI. About a third of the two-core time is not CPU time of the run, because the mutant runner's builds and rows wait on one another while a core is free. The six rows in package functions each rebuild the PU testbench in a copy of their own (about 1,250 CPU seconds together), which a selection read from a package variable would avoid.
    * - The backpressure mode covers the HBM ports only
