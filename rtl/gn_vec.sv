@@ -20,6 +20,8 @@ module gn_vec
     input  logic         [         Lanes-1:0][Fp32Bits-1:0] in_wscale_i,
     input  logic         [         Lanes-1:0][Fp32Bits-1:0] in_resid_i,
     input  gn_vec_dexp_t [         Lanes-1:0]               in_dexp_i,
+    input  gn_vec_side_t [         Lanes-1:0]               in_side_i,
+    input  logic                                            in_wide_i,
     input  logic         [       TagBits-1:0]               in_tag_i,
     // work item configuration
     input  gn_dtype_e                                       cfg_dtype_i,
@@ -80,6 +82,8 @@ module gn_vec
   logic         [Lanes-1:0][Fp32Bits-1:0] in_wscale_q;
   logic         [Lanes-1:0][Fp32Bits-1:0] in_resid_q;
   gn_vec_dexp_t [Lanes-1:0]               in_dexp_q;
+  gn_vec_side_t [Lanes-1:0]               in_side_q;
+  logic                                   in_wide_q;
   meta_t                                  in_meta_q;
   gn_dtype_e                              in_dtype_q;
   logic                                   in_residual_q;
@@ -101,6 +105,8 @@ module gn_vec
       in_wscale_q   <= in_wscale_i;
       in_resid_q    <= in_resid_i;
       in_dexp_q     <= in_dexp_i;
+      in_side_q     <= in_side_i;
+      in_wide_q     <= in_wide_i;
       in_meta_q     <= '{mask: in_mask_i, tag: in_tag_i, ofmt: cfg_ofmt_i};
       in_dtype_q    <= cfg_dtype_i;
       in_residual_q <= cfg_residual_i;
@@ -178,6 +184,8 @@ module gn_vec
         .oscale_i  (oscale_q[OscaleStage-1]),
         .ofmt_i    (meta_q[CvtStage-1].ofmt),
         .dexp_i    (in_dexp_q[lane]),
+        .side_i    (in_side_q[lane]),
+        .wide_i    (in_wide_q),
         .valid_o   (lane_valid[lane]),
         .code_o    (lane_code[lane])
     );

@@ -6,14 +6,15 @@ module gn_vec_cvt
   import gn_pkg::*;
   import gn_vec_pkg::*;
 (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  logic     en_i,
-    input  logic     valid_i,
-    input  gn_ofmt_e ofmt_i,
-    input  gn_fp32_t value_i,
-    output logic     valid_o,
-    output gn_fp32_t code_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         en_i,
+    input  logic         valid_i,
+    input  gn_ofmt_e     ofmt_i,
+    input  gn_fp32_t     value_i,
+    input  gn_vec_side_t side_i,
+    output logic         valid_o,
+    output gn_fp32_t     code_o
 );
 
   localparam int unsigned KeepBits = 9;
@@ -53,20 +54,21 @@ module gn_vec_cvt
 
   // Both narrow formats keep at most nine integer bits after a right shift of
   // the significand. Shifts of 31 and more leave only sticky bits.
-  gn_exp_t                    unbiased;
-  gn_exp_t                    shift_full;
-  logic     [  ShiftBits-1:0] shift;
-  logic     [  KeepBits+31:0] shifted;
+  gn_exp_t                        unbiased;
+  gn_exp_t                        shift_full;
+  logic         [  ShiftBits-1:0] shift;
+  logic         [  KeepBits+31:0] shifted;
 
-  gn_ofmt_e                   shr_ofmt_q;
-  gn_fp32_t                   shr_value_q;
-  logic                       shr_nan_q;
-  logic                       shr_inf_q;
-  logic                       shr_saturate_q;
-  logic     [   KeepBits-1:0] shr_keep_q;
-  logic                       shr_guard_q;
-  logic                       shr_sticky_q;
-  logic     [E4m3ExpBits-1:0] shr_e4m3_exp_q;
+  gn_ofmt_e                       shr_ofmt_q;
+  gn_fp32_t                       shr_value_q;
+  gn_vec_side_t                   shr_side_q;
+  logic                           shr_nan_q;
+  logic                           shr_inf_q;
+  logic                           shr_saturate_q;
+  logic         [   KeepBits-1:0] shr_keep_q;
+  logic                           shr_guard_q;
+  logic                           shr_sticky_q;
+  logic         [E4m3ExpBits-1:0] shr_e4m3_exp_q;
 
   assign unbiased = gn_exp_t'(fp32_exponent(value_i[30:23])) - gn_exp_t'(ExpBias);
 
@@ -87,6 +89,7 @@ module gn_vec_cvt
     if (en_i && valid_i) begin
       shr_ofmt_q <= ofmt_i;
       shr_value_q <= value_i;
+      shr_side_q <= side_i;
       shr_nan_q <= fp32_is_nan(value_i[30:0]);
       shr_inf_q <= fp32_is_inf(value_i[30:0]);
       shr_saturate_q <= (ofmt_i == OfmtInt8) ? unbiased > gn_exp_t'(Int8MaxExp) :
@@ -107,6 +110,7 @@ module gn_vec_cvt
   logic     [KeepBits:0] int_mag;
   logic     [       7:0] e4m3_mag;
   logic     [      15:0] bf16;
+  logic                  bf16_tie_up;
   logic                  bf16_up;
   logic     [       7:0] e4m3;
   logic     [       7:0] int8;
@@ -116,7 +120,16 @@ module gn_vec_cvt
   assign int_mag  = {1'b0, shr_keep_q} + (KeepBits + 1)'(round_up);
   assign e4m3_mag = {1'b0, shr_e4m3_exp_q, shr_keep_q[E4m3ManBits-1:0]} + 8'(round_up);
 
-  assign bf16_up  = shr_value_q[15] && (shr_value_q[14:0] != '0 || shr_value_q[16]);
+  // A BF16 tie goes to the side of the exact value, to even when exact
+  always_comb begin
+    unique case (shr_side_q)
+      SideAbove: bf16_tie_up = 1'b1;
+      SideBelow: bf16_tie_up = 1'b0;
+      default:   bf16_tie_up = shr_value_q[16];
+    endcase
+  end
+
+  assign bf16_up = shr_value_q[15] && (shr_value_q[14:0] != '0 || bf16_tie_up);
 
   always_comb begin
     if (shr_nan_q) begin
@@ -160,6 +173,10 @@ module gn_vec_cvt
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  side_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i |-> side_i inside {SideExact, SideAbove, SideBelow});
+
   keep_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[0] && !shr_saturate_q && shr_ofmt_q == OfmtInt8 |-> !shr_keep_q[KeepBits-1]);

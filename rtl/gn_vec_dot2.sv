@@ -5,16 +5,17 @@
 module gn_vec_dot2
   import gn_vec_pkg::*;
 (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  logic     en_i,
-    input  logic     valid_i,
-    input  gn_fp32_t a_i,
-    input  gn_fp32_t b_i,
-    input  gn_fp32_t c_i,
-    input  gn_fp32_t d_i,
-    output logic     valid_o,
-    output gn_wide_t result_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         en_i,
+    input  logic         valid_i,
+    input  gn_fp32_t     a_i,
+    input  gn_fp32_t     b_i,
+    input  gn_fp32_t     c_i,
+    input  gn_fp32_t     d_i,
+    output logic         valid_o,
+    output gn_wide_t     result_o,
+    output gn_vec_side_t side_o
 );
 
   localparam int unsigned Stages = FmulStages + FmaStages;
@@ -406,19 +407,31 @@ module gn_vec_dot2
   // Stage 9: round to 24 bits, ties to even
   // ==========================================================================
 
-  logic                 round_up;
+  logic                     round_up;
+  gn_vec_side_t             side;
 
-  special_t             round_special_q;
-  logic                 round_sign_q;
-  logic                 round_zero_q;
-  logic     [SigBits:0] round_sig_q;
-  gn_exp_t              round_exp_q;
+  special_t                 round_special_q;
+  gn_vec_side_t             round_side_q;
+  logic                     round_sign_q;
+  logic                     round_zero_q;
+  logic         [SigBits:0] round_sig_q;
+  gn_exp_t                  round_exp_q;
 
   assign round_up = fine_guard_q && (fine_sticky_q || fine_kept_q[0]);
+
+  always_comb begin
+    if (fine_special_q.nan || fine_special_q.infinite || fine_zero_q
+        || !(fine_guard_q || fine_sticky_q)) begin
+      side = SideExact;
+    end else begin
+      side = round_up ? SideBelow : SideAbove;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (en_i && valid_q[7]) begin
       round_special_q <= fine_special_q;
+      round_side_q    <= side;
       round_sign_q    <= fine_sign_q;
       round_zero_q    <= fine_zero_q;
       round_sig_q     <= {1'b0, fine_kept_q} + (SigBits + 1)'(round_up);
@@ -432,6 +445,7 @@ module gn_vec_dot2
 
   // A carry leaves the significand at 2^24 with its fraction bits clear
   special_t                   exp_special_q;
+  gn_vec_side_t               exp_side_q;
   logic                       exp_sign_q;
   logic                       exp_zero_q;
   logic         [ManBits-1:0] exp_fraction_q;
@@ -440,6 +454,7 @@ module gn_vec_dot2
   always_ff @(posedge clk_i) begin
     if (en_i && valid_q[8]) begin
       exp_special_q  <= round_special_q;
+      exp_side_q     <= round_side_q;
       exp_sign_q     <= round_sign_q;
       exp_zero_q     <= round_zero_q;
       exp_fraction_q <= round_sig_q[ManBits-1:0];
@@ -451,8 +466,9 @@ module gn_vec_dot2
   // Stage 11: pack
   // ==========================================================================
 
-  gn_wide_t packed_result;
-  gn_wide_t result_q;
+  gn_wide_t     packed_result;
+  gn_wide_t     result_q;
+  gn_vec_side_t side_q;
 
   always_comb begin
     packed_result = '{cls: '0, exponent: '0, fraction: '0};
@@ -474,10 +490,12 @@ module gn_vec_dot2
   always_ff @(posedge clk_i) begin
     if (en_i && valid_q[9]) begin
       result_q <= packed_result;
+      side_q   <= exp_side_q;
     end
   end
 
   assign result_o = result_q;
+  assign side_o   = side_q;
 
   // ==========================================================================
   // Assertions

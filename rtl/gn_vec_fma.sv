@@ -5,15 +5,16 @@
 module gn_vec_fma
   import gn_vec_pkg::*;
 (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  logic     en_i,
-    input  logic     valid_i,
-    input  gn_fp32_t a_i,
-    input  gn_fp32_t b_i,
-    input  gn_fp32_t c_i,
-    output logic     valid_o,
-    output gn_fp32_t result_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         en_i,
+    input  logic         valid_i,
+    input  gn_fp32_t     a_i,
+    input  gn_fp32_t     b_i,
+    input  gn_fp32_t     c_i,
+    output logic         valid_o,
+    output gn_fp32_t     result_o,
+    output gn_vec_side_t side_o
 );
 
   // Sum layout: carry at the top, the 48-bit significand, two guard bits and
@@ -278,10 +279,13 @@ module gn_vec_fma
   // Stage 7: round and pack
   // ==========================================================================
 
-  logic                           round_up;
-  logic     [ExpBits+ManBits-1:0] rounded;
-  gn_fp32_t                       result_q;
+  logic                               inexact;
+  logic                               round_up;
+  logic         [ExpBits+ManBits-1:0] rounded;
+  gn_fp32_t                           result_q;
+  gn_vec_side_t                       side_q;
 
+  assign inexact = fin_sum_q[GuardBit:0] != '0;
   assign round_up = fin_sum_q[GuardBit] && (fin_sum_q[GuardBit-1:0] != '0 || fin_sum_q[GuardBit+1]);
   assign rounded = {fin_exp_q, fin_sum_q[SumBits-2-:ManBits]} + (ExpBits + ManBits)'(round_up);
 
@@ -298,10 +302,21 @@ module gn_vec_fma
       end else begin
         result_q <= {fin_sign_q, rounded};
       end
+
+      if (fin_special_q.nan || fin_special_q.infinite || fin_zero_q) begin
+        side_q <= SideExact;
+      end else if (fin_overflow_q) begin
+        side_q <= SideBelow;
+      end else if (inexact) begin
+        side_q <= round_up ? SideBelow : SideAbove;
+      end else begin
+        side_q <= SideExact;
+      end
     end
   end
 
   assign result_o = result_q;
+  assign side_o   = side_q;
 
   // ==========================================================================
   // Assertions

@@ -12,8 +12,10 @@ module gn_vec_fmul
     input  gn_fp32_t     a_i,
     input  gn_fp32_t     b_i,
     input  gn_vec_dexp_t exp_offset_i,
+    input  gn_vec_side_t side_i,
     output logic         valid_o,
-    output gn_fp32_t     product_o
+    output gn_fp32_t     product_o,
+    output gn_vec_side_t side_o
 );
 
   localparam int unsigned ShiftBits = 2 * ProdBits;
@@ -47,6 +49,7 @@ module gn_vec_fmul
   gn_exp_t                     b_exp;
 
   gn_fp_class_t                mul_class_q;
+  gn_vec_side_t                mul_side_q;
   logic         [ProdBits-1:0] mul_prod_q;
   gn_exp_t                     mul_exp_q;
 
@@ -67,6 +70,7 @@ module gn_vec_fmul
   always_ff @(posedge clk_i) begin
     if (en_i && valid_i) begin
       mul_class_q <= in_class;
+      mul_side_q  <= side_i;
       mul_prod_q  <= a_sig * b_sig;
       mul_exp_q   <= a_exp + b_exp + gn_exp_t'(exp_offset_i) - gn_exp_t'(ExpBias - 1);
     end
@@ -79,6 +83,7 @@ module gn_vec_fmul
   logic         [ LzcBits-1:0] norm_shift;
 
   gn_fp_class_t                norm_class_q;
+  gn_vec_side_t                norm_side_q;
   logic         [ProdBits-1:0] norm_prod_q;
   gn_exp_t                     norm_exp_q;
 
@@ -87,6 +92,7 @@ module gn_vec_fmul
   always_ff @(posedge clk_i) begin
     if (en_i && valid_q[0]) begin
       norm_class_q <= mul_class_q;
+      norm_side_q  <= mul_side_q;
       norm_prod_q  <= mul_prod_q << norm_shift;
       norm_exp_q   <= mul_exp_q - gn_exp_t'(norm_shift);
     end
@@ -102,6 +108,7 @@ module gn_vec_fmul
   logic         [ShiftBits-1:0] tiny_wide;
 
   gn_fp_class_t                 den_class_q;
+  gn_vec_side_t                 den_side_q;
   logic         [ ProdBits-1:0] den_prod_q;
   logic         [  ExpBits-1:0] den_exp_q;
   logic                         den_overflow_q;
@@ -116,6 +123,7 @@ module gn_vec_fmul
   always_ff @(posedge clk_i) begin
     if (en_i && valid_q[1]) begin
       den_class_q    <= norm_class_q;
+      den_side_q     <= norm_side_q;
       den_overflow_q <= norm_exp_q >= gn_exp_t'(ExpAllOnes) && !norm_class_q.zero;
       if (tiny) begin
         den_prod_q <= {
@@ -135,13 +143,26 @@ module gn_vec_fmul
 
   localparam int unsigned GuardBit = ProdBits - SigBits - 1;
 
-  logic                           round_up;
-  logic     [ExpBits+ManBits-1:0] rounded;
-  gn_fp32_t                       product_q;
+  // An exact tie goes to the side of the exact operand value, which makes
+  // the rounding of a wide result one rounding of that value.
+  logic                               tie_up;
+  logic                               inexact;
+  logic                               round_up;
+  logic         [ExpBits+ManBits-1:0] rounded;
+  gn_fp32_t                           product_q;
+  gn_vec_side_t                       side_q;
 
-  assign round_up = den_prod_q[GuardBit]
-      && (den_prod_q[GuardBit-1:0] != '0 || den_prod_q[GuardBit+1]);
-  assign rounded = {den_exp_q, den_prod_q[ProdBits-2-:ManBits]} + (ExpBits + ManBits)'(round_up);
+  always_comb begin
+    unique case (den_side_q)
+      SideAbove: tie_up = 1'b1;
+      SideBelow: tie_up = 1'b0;
+      default:   tie_up = den_prod_q[GuardBit+1];
+    endcase
+  end
+
+  assign inexact  = den_prod_q[GuardBit:0] != '0;
+  assign round_up = den_prod_q[GuardBit] && (den_prod_q[GuardBit-1:0] != '0 || tie_up);
+  assign rounded  = {den_exp_q, den_prod_q[ProdBits-2-:ManBits]} + (ExpBits + ManBits)'(round_up);
 
   always_ff @(posedge clk_i) begin
     if (en_i && valid_q[2]) begin
@@ -154,16 +175,33 @@ module gn_vec_fmul
       end else begin
         product_q <= {den_class_q.sign, rounded};
       end
+
+      if (den_class_q.nan) begin
+        side_q <= SideExact;
+      end else if (den_class_q.infinite || den_class_q.zero) begin
+        side_q <= den_side_q;
+      end else if (den_overflow_q) begin
+        side_q <= SideBelow;
+      end else if (inexact) begin
+        side_q <= round_up ? SideBelow : SideAbove;
+      end else begin
+        side_q <= den_side_q;
+      end
     end
   end
 
   assign product_o = product_q;
+  assign side_o    = side_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  side_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i |-> side_i inside {SideExact, SideAbove, SideBelow});
+
   normalized_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[1] && !norm_class_q.zero |-> norm_prod_q[ProdBits-1]);

@@ -25,6 +25,9 @@ module gn_vec_lane
     input  gn_ofmt_e                      ofmt_i,
     // added to the output-scale product exponent, sampled with the lane input
     input  gn_vec_dexp_t                  dexp_i,
+    // side of the exact value of a wide result, sampled with the lane input
+    input  gn_vec_side_t                  side_i,
+    input  logic                          wide_i,
     output logic                          valid_o,
     output gn_fp32_t                      code_o
 );
@@ -38,55 +41,77 @@ module gn_vec_lane
   typedef struct packed {
     gn_fp32_t wscale;
     gn_fp32_t addend;
-  } side_t;
+  } operand_t;
 
-  logic  [FmaStage-1:0] side_valid_q;
-  side_t                side_q       [FmaStage];
+  logic     [FmaStage-1:0] operand_valid_q;
+  operand_t                operand_q       [FmaStage];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      side_valid_q <= '0;
+      operand_valid_q <= '0;
     end else if (en_i) begin
-      side_valid_q <= {side_valid_q[FmaStage-2:0], valid_i};
+      operand_valid_q <= {operand_valid_q[FmaStage-2:0], valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      side_q[0] <= '{wscale: wscale_i, addend: residual_i ? resid_i : Fp32NegZero};
+      operand_q[0] <= '{wscale: wscale_i, addend: residual_i ? resid_i : Fp32NegZero};
       for (int unsigned stage = 1; stage < FmaStage; stage++) begin
-        side_q[stage] <= side_q[stage-1];
+        operand_q[stage] <= operand_q[stage-1];
       end
     end
   end
 
   // ==========================================================================
-  // Exponent offset delay
+  // Exponent offset and side delay
   // ==========================================================================
 
-  gn_vec_dexp_t dexp_q[OscaleStage];
+  typedef struct packed {
+    gn_vec_dexp_t dexp;
+    gn_vec_side_t side;
+  } offset_t;
+
+  offset_t offset_q      [OscaleStage];
+  logic    wide_q        [   CvtStage];
+  offset_t oscale_offset;
+  logic    oscale_wide;
+  logic    cvt_wide;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      dexp_q[0] <= dexp_i;
+      offset_q[0] <= '{dexp: dexp_i, side: side_i};
+      wide_q[0]   <= wide_i;
       for (int unsigned stage = 1; stage < OscaleStage; stage++) begin
-        dexp_q[stage] <= dexp_q[stage-1];
+        offset_q[stage] <= offset_q[stage-1];
+      end
+      for (int unsigned stage = 1; stage < CvtStage; stage++) begin
+        wide_q[stage] <= wide_q[stage-1];
       end
     end
   end
+
+  assign oscale_offset = offset_q[OscaleStage-1];
+  assign oscale_wide   = wide_q[OscaleStage-1];
+  assign cvt_wide      = wide_q[CvtStage-1];
 
   // ==========================================================================
   // Datapath
   // ==========================================================================
 
-  logic     fixed_valid;
-  gn_fp32_t fixed_value;
-  logic     xscaled_valid;
-  gn_fp32_t xscaled_value;
-  logic     fma_valid;
-  gn_fp32_t fma_value;
-  logic     oscaled_valid;
-  gn_fp32_t oscaled_value;
+  logic         fixed_valid;
+  gn_fp32_t     fixed_value;
+  logic         xscaled_valid;
+  gn_fp32_t     xscaled_value;
+  logic         fma_valid;
+  gn_fp32_t     fma_value;
+  gn_vec_side_t fma_side;
+  gn_vec_side_t oscale_side;
+  logic         oscaled_valid;
+  gn_fp32_t     oscaled_value;
+  gn_vec_side_t oscaled_side;
+  gn_vec_side_t cvt_side;
+  gn_vec_side_t xscaled_side;
 
   // ==========================================================================
   // FP32 bypass of the converter
@@ -134,8 +159,10 @@ module gn_vec_lane
       .a_i         (fixed_value),
       .b_i         (xscale_i),
       .exp_offset_i('0),
+      .side_i      (SideExact),
       .valid_o     (xscaled_valid),
-      .product_o   (xscaled_value)
+      .product_o   (xscaled_value),
+      .side_o      (xscaled_side)
   );
 
   gn_vec_fma u_fma (
@@ -144,11 +171,19 @@ module gn_vec_lane
       .en_i    (en_i),
       .valid_i (xscaled_valid),
       .a_i     (xscaled_value),
-      .b_i     (side_q[FmaStage-1].wscale),
-      .c_i     (side_q[FmaStage-1].addend),
+      .b_i     (operand_q[FmaStage-1].wscale),
+      .c_i     (operand_q[FmaStage-1].addend),
       .valid_o (fma_valid),
-      .result_o(fma_value)
+      .result_o(fma_value),
+      .side_o  (fma_side)
   );
+
+  // Side of a wide result at the output roundings
+  // A wide product or sum rounded in the FMA takes its side from there, and
+  // a wide value rounded upstream brings its own. Anything else is exact.
+  assign oscale_side = !oscale_wide ? SideExact :
+      (fma_side != SideExact) ? fma_side : oscale_offset.side;
+  assign cvt_side = cvt_wide ? oscaled_side : SideExact;
 
   gn_vec_fmul u_oscale (
       .clk_i       (clk_i),
@@ -157,9 +192,11 @@ module gn_vec_lane
       .valid_i     (fma_valid),
       .a_i         (fma_value),
       .b_i         (oscale_i),
-      .exp_offset_i(dexp_q[OscaleStage-1]),
+      .exp_offset_i(oscale_offset.dexp),
+      .side_i      (oscale_side),
       .valid_o     (oscaled_valid),
-      .product_o   (oscaled_value)
+      .product_o   (oscaled_value),
+      .side_o      (oscaled_side)
   );
 
   gn_vec_cvt u_cvt (
@@ -169,9 +206,13 @@ module gn_vec_lane
       .valid_i(oscaled_valid),
       .ofmt_i (ofmt_i),
       .value_i(oscaled_value),
+      .side_i (cvt_side),
       .valid_o(valid_o),
       .code_o (code_o)
   );
+
+  logic unused_side;
+  assign unused_side = ^xscaled_side;
 
   // ==========================================================================
   // Assertions
@@ -180,7 +221,12 @@ module gn_vec_lane
 `ifndef SYNTHESIS
   fma_operands_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      xscaled_valid == side_valid_q[FmaStage-1]);
+      xscaled_valid == operand_valid_q[FmaStage-1]);
+
+  // A wide value rounded upstream must reach the output roundings unchanged
+  wide_single_rounding_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fma_valid && oscale_wide && fma_side != SideExact |-> oscale_offset.side == SideExact);
 `endif
 
 endmodule

@@ -5,14 +5,15 @@
 module gn_vec_wmul
   import gn_vec_pkg::*;
 (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  logic     en_i,
-    input  logic     valid_i,
-    input  gn_fp32_t a_i,
-    input  gn_wide_t b_i,
-    output logic     valid_o,
-    output gn_wide_t product_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         en_i,
+    input  logic         valid_i,
+    input  gn_fp32_t     a_i,
+    input  gn_wide_t     b_i,
+    output logic         valid_o,
+    output gn_wide_t     product_o,
+    output gn_vec_side_t side_o
 );
 
   localparam int unsigned GuardBit = ProdBits - SigBits - 1;
@@ -38,20 +39,20 @@ module gn_vec_wmul
   // Stage 1: significand product
   // ==========================================================================
 
-  gn_fp_kind_t                 a_kind;
-  gn_fp_kind_t                 b_kind;
-  gn_fp_class_t                in_class;
-  logic         [ SigBits-1:0] a_sig;
-  logic         [ SigBits-1:0] b_sig;
-  gn_exp_t                     a_exp;
-  gn_exp_t                     b_exp;
+  gn_fp_kind_t                         a_kind;
+  gn_fp_kind_t                         b_kind;
+  gn_fp_class_t                        in_class;
+  logic         [         SigBits-1:0] a_sig;
+  logic         [         SigBits-1:0] b_sig;
+  gn_exp_t                             a_exp;
+  gn_exp_t                             b_exp;
 
-  logic         [ LzcBits-1:0] a_zeros;
+  logic         [         LzcBits-1:0] a_zeros;
 
-  gn_fp_class_t                         mul_class_q;
+  gn_fp_class_t                        mul_class_q;
   logic         [SigBits+HalfBits-1:0] mul_low_q;
   logic         [SigBits+HalfBits-1:0] mul_high_q;
-  logic         [ LzcBits-1:0]         mul_zeros_q;
+  logic         [         LzcBits-1:0] mul_zeros_q;
   gn_exp_t                             mul_exp_q;
 
   assign a_kind = fp32_kind(a_i[30:0]);
@@ -115,8 +116,10 @@ module gn_vec_wmul
 
   logic                       round_up;
   logic         [  SigBits:0] rounded;
+  gn_vec_side_t               side;
 
   gn_fp_class_t               round_class_q;
+  gn_vec_side_t               round_side_q;
   logic         [ManBits-1:0] round_frac_q;
   gn_exp_t                    round_exp_q;
 
@@ -124,10 +127,20 @@ module gn_vec_wmul
       && (norm_prod_q[GuardBit-1:0] != '0 || norm_prod_q[GuardBit+1]);
   assign rounded = {1'b0, norm_prod_q[ProdBits-1-:SigBits]} + (SigBits + 1)'(round_up);
 
+  always_comb begin
+    if (norm_class_q.nan || norm_class_q.infinite || norm_class_q.zero
+        || norm_prod_q[GuardBit:0] == '0) begin
+      side = SideExact;
+    end else begin
+      side = round_up ? SideBelow : SideAbove;
+    end
+  end
+
   // a carry out leaves the fraction zero
   always_ff @(posedge clk_i) begin
     if (en_i && valid_q[1]) begin
       round_class_q <= norm_class_q;
+      round_side_q  <= side;
       round_frac_q  <= rounded[ManBits-1:0];
       round_exp_q   <= norm_exp_q + gn_exp_t'(rounded[SigBits]);
     end
@@ -137,8 +150,9 @@ module gn_vec_wmul
   // Stage 4: special values
   // ==========================================================================
 
-  gn_wide_t result;
-  gn_wide_t product_q;
+  gn_wide_t     result;
+  gn_wide_t     product_q;
+  gn_vec_side_t side_q;
 
   always_comb begin
     result = '{cls: '0, exponent: gn_wide_exp_t'(round_exp_q), fraction: round_frac_q};
@@ -156,10 +170,14 @@ module gn_vec_wmul
   end
 
   always_ff @(posedge clk_i) begin
-    if (en_i && valid_q[2]) product_q <= result;
+    if (en_i && valid_q[2]) begin
+      product_q <= result;
+      side_q    <= round_side_q;
+    end
   end
 
   assign product_o = product_q;
+  assign side_o    = side_q;
 
   logic unused_bits;
   assign unused_bits = rounded[ManBits];
