@@ -874,15 +874,16 @@ specification with their FP32 units. For such an operator the pass hands
 each lane its input and its weight scale with their exponents moved to zero,
 so that both significands lie from 1 to 2, and a signed 10-bit exponent
 offset (``gn_vec_dexp_t`` of ``gn_vec_pkg``), the sum of the two moved
-exponents. A finite nonzero X scale (``g`` of RMSNORM, ``RECIP(l)`` of
-SOFTMAX and 1.0 otherwise) lies from 2^-64 to 2^75, so the X-scale product
-and the fused multiply-add, whose addend is -0, stay in the normal range and
-round to 24 significant bits exactly as the wide products do. ADD moves both
-of its terms by the larger of their exponents and hands that exponent as the
-offset, so the sum of the fused multiply-add is its exact sum rounded to 24
+exponents. A finite nonzero X scale (``g`` of RMSNORM and 1.0 otherwise) and
+the weight scale ``RECIP(l)`` of SOFTMAX lie from 2^-64 to 2^75, so the
+X-scale product and the fused multiply-add, whose addend is -0, stay in the
+normal range and round to 24 significant bits exactly as the wide products
+do. ADD moves both of its terms by the larger of their exponents and hands
+that exponent as the offset, so the sum of the fused multiply-add is its exact sum rounded to 24
 significant bits. A term whose moved exponent falls below -126 is handed as
 a zero of its sign, because the other term then lies from 1 to 2 and the
-rounded sum does not change. The output-scale
+rounded sum does not change. Its sign still gives the side of the exact
+sum, which the pass hands on as described below. The output-scale
 multiplier adds the offset to the exponent of its product before its one
 rounding, so it rounds ``y_w x OUT_SCALE``, or ``y_w``, once to FP32 with
 subnormal results kept. A subnormal FP32 input is normalized by a
@@ -898,6 +899,30 @@ the collective conversions hand the offset 0 and unmoved operands, so they
 keep the roundings of section 8.3. LAYERNORM, when it is built, needs a
 fused multiply-add that takes its addend ``B[i]`` with an exponent of its
 own, because ``B[i]`` times a power of two is not an FP32 value in general.
+
+Beside the offset, each lane operand carries the side of the exact value
+``v`` of its wide result (``gn_vec_side_t`` of ``gn_vec_pkg``), and each
+vector carries a wide flag. Both are registered at the input of
+``gn_vec`` with the offset, so they add no cycle. The output roundings
+take a tie to that side only when the flag is set, and the sources set it
+as listed below.
+
+================================== ========== ===========================================
+Source                             Wide flag  Side handed to the lanes
+================================== ========== ===========================================
+ADD                                1          Set by a term dropped below 2^-126, else exact
+MUL, DEQUANT                       1          Exact
+SILU, GELU                         1          Side of ``x (x)w SIGMOIDW`` (``gn_vec_wmul``)
+ROTARY                             1          Side of ``dp`` (``gn_vec_dot2``)
+RMSNORM, SOFTMAX                   1          Exact
+REQUANT, GEMM epilogue, collective 0          Exact
+================================== ========== ===========================================
+
+Where the lane's fused multiply-add rounds the wide result, its own side
+replaces the one handed in, so ``SideExact`` is handed wherever the lanes
+form the last rounding. SOFTMAX therefore hands ``RECIP(l)`` as the weight scale
+and 1.0 as the X scale, because the side of the X-scale product does not
+reach the output. The attention output lanes keep the flag clear.
 
 The slots are the lower and upper 128 rows of the accumulator buffer, not the
 bank halves described below, because the DMA lands the beats of a burst at
@@ -968,8 +993,9 @@ Stage Work
 
 The pass forms the moved significand and the offset from the wide result
 register without a register of their own, so ROTARY adds no cycle ahead of
-the lanes, and the lanes round ``dp``, or ``dp x OUT_SCALE``, once. The
-datapath stalls as a whole when the lanes do not take its last stage. Only
+the lanes, and the lanes round ``dp``, or ``dp x OUT_SCALE``, once. The side
+of the rounding of ``dp`` goes to the lanes with it. The datapath stalls as
+a whole when the lanes do not take its last stage. Only
 the lane mask and the tag are delayed beside the units.
 
 A block of ``n`` pairs takes two to four read cycles and two lane cycles for
@@ -1035,8 +1061,11 @@ rounds to 24 significant bits and never denormalizes. The exponentials and
 the results are stored in the wide form, 37 bits per lane.
 
 The final product ``f(x) (x)w x2`` is a wide result of the lanes (section
-7.5), with ``x2`` = 1.0 for SILU and GELU. The unit hands the lanes ``f(x)``
-and ``x2`` with their exponents moved to zero and the exponent offset. An
+7.5), with ``x2`` = 1.0 for SILU and GELU. SILU and GELU hand the lanes the
+side of the rounding of ``f(x)``, which the product with 1.0 keeps. MUL
+hands ``SideExact``, because the lanes round ``f(x) (x)w x2`` once more and
+take the side from that rounding. The unit hands the lanes ``f(x)`` and
+``x2`` with their exponents moved to zero and the exponent offset. An
 ``f(x)`` that is ±0 only because EXPW reached its clamp, while ``x`` is
 finite and nonzero, is handed as 1.0 of its sign with the offset -512, so an
 infinite ``x2`` gives the infinity of section 9.2.5 of the interface
@@ -1082,8 +1111,9 @@ port 10 and activation-buffer port 2.
   the epilogue lanes with ``x`` as the input, ``g`` as the X scale,
   ``P[i]`` as the weight scale and no residual, ``x`` and ``P[i]`` moved as
   for every wide result (section 7.5), so the lanes form ``(x (x)w g) (x)w
-  P[i]`` and round it once with the output scale. Elements past the valid
-  length are written as +0. A subnormal ``x`` or ``P[i]`` is normalized in
+  P[i]`` and round it once with the output scale. The second product is
+  rounded in the lanes' fused multiply-add, which gives the side. Elements
+  past the valid length are written as +0. A subnormal ``x`` or ``P[i]`` is normalized in
   the cycle that joins the two windows, and the offsets are summed in an
   output stage that hands the group to the lanes. The stage takes a new
   group in every cycle in which the lanes are ready.
@@ -1115,10 +1145,11 @@ SCALE`` and then ``fma(x, SCALE, c)``.
   the depth of the datapath.
 * Pass 2 issues a row once its gain is stored, forms ``EXPW(d)`` on the
   same special-function units and sends its wide result, moved as in section
-  7.5, through the epilogue lanes with ``RECIP(l)`` as the X scale and 1.0
-  as the weight scale, so the lanes form ``EXPW(d) (x)w RECIP(l)`` and round
-  it once with the output scale. A row whose maximum is -inf is written as
-  +0 in OUT_FMT (all bits zero).
+  7.5, through the epilogue lanes with 1.0 as the X scale and ``RECIP(l)``
+  as the weight scale, so the lanes' fused multiply-add forms ``EXPW(d) (x)w
+  RECIP(l)`` with its side and the lanes round it once with the output
+  scale. A row whose maximum is -inf is written as +0 in OUT_FMT (all bits
+  zero).
 
 The special-function units cannot stall, so an output group is issued only
 when the result FIFO (``SfuLatency + FmulStages + FmaStages + 6`` entries,

@@ -234,6 +234,8 @@ module gn_pu
   logic         [       Lanes-1:0]                     vec_mask;
   logic         [       Lanes-1:0][              31:0] vec_wscale;
   gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]                vec_dexp;
+  gn_vec_pkg::gn_vec_side_t [Lanes-1:0]                vec_side;
+  logic                                                vec_wide;
   logic         [       Lanes-1:0][              31:0] vec_resid;
   logic         [            63:0]                     vec_tag;
   gn_dtype_e                                           vec_dtype;
@@ -304,6 +306,8 @@ module gn_pu
   logic         [         Lanes-1:0]                  item_vec_mask;
   logic         [         Lanes-1:0][        31:0]    item_vec_wscale;
   gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]               item_vec_dexp;
+  gn_vec_pkg::gn_vec_side_t [Lanes-1:0]               item_vec_side;
+  logic                                               item_vec_wide;
   logic         [         Lanes-1:0][        31:0]    item_vec_resid;
   logic         [              63:0]                  item_vec_tag;
   gn_ofmt_e                                           item_vec_ofmt;
@@ -680,6 +684,8 @@ module gn_pu
       .in_mask_i     (vec_mask),
       .in_wscale_i   (vec_wscale),
       .in_dexp_i     (vec_dexp),
+      .in_side_i     (vec_side),
+      .in_wide_i     (vec_wide),
       .in_resid_i    (vec_resid),
       .in_tag_i      (vec_tag),
       .cfg_dtype_i   (vec_dtype),
@@ -952,6 +958,8 @@ module gn_pu
       .vec_xscale_o     (item_vec_xscale),
       .vec_oscale_o     (item_vec_oscale),
       .vec_dexp_o       (item_vec_dexp),
+      .vec_side_o       (item_vec_side),
+      .vec_wide_o       (item_vec_wide),
       .vec_out_valid_i  (vec_out_valid && vec_item_busy),
       .vec_out_ready_o  (item_vec_out_ready),
       .vec_out_bytes_i  (vec_out_bytes),
@@ -994,6 +1002,8 @@ module gn_pu
         vec_wscale[lane] = 32'h3F80_0000;
       end
       vec_dexp      = '0;
+      vec_side      = {Lanes{gn_vec_pkg::SideExact}};
+      vec_wide      = 1'b0;
       vec_resid     = '0;
       vec_tag       = coll_vec_tag;
       vec_dtype     = coll_vec_dtype;
@@ -1009,6 +1019,8 @@ module gn_pu
       vec_mask      = item_vec_mask;
       vec_wscale    = item_vec_wscale;
       vec_dexp      = item_vec_dexp;
+      vec_side      = item_vec_side;
+      vec_wide      = item_vec_wide;
       vec_resid     = item_vec_resid;
       vec_tag       = item_vec_tag;
       vec_dtype     = DtInt8;
@@ -1024,6 +1036,8 @@ module gn_pu
       vec_mask      = seq_vec_mask;
       vec_wscale    = seq_vec_wscale;
       vec_dexp      = '0;
+      vec_side      = {Lanes{gn_vec_pkg::SideExact}};
+      vec_wide      = 1'b0;
       vec_resid     = seq_vec_resid;
       vec_tag       = seq_vec_tag;
       vec_dtype     = seq_vec_dtype;

@@ -67,6 +67,8 @@ module gn_pu_vec
     output logic        [                31:0]               vec_xscale_o,
     output logic        [                31:0]               vec_oscale_o,
     output gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]             vec_dexp_o,
+    output gn_vec_pkg::gn_vec_side_t [Lanes-1:0]             vec_side_o,
+    output logic                                             vec_wide_o,
     input  logic                                             vec_out_valid_i,
     output logic                                             vec_out_ready_o,
     input  logic        [     HbmDataBits-1:0]               vec_out_bytes_i,
@@ -645,6 +647,7 @@ module gn_pu_vec
   logic [                31:0]            element_vec_xscale;
   logic [                31:0]            element_vec_oscale;
   gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]   element_vec_dexp;
+  gn_vec_pkg::gn_vec_side_t [Lanes-1:0]   element_vec_side;
   logic                                   element_vec_out_ready;
   logic                                   element_wr_valid;
   gn_wr_piece_t                           element_wr_piece;
@@ -718,6 +721,7 @@ module gn_pu_vec
       .vec_xscale_o     (element_vec_xscale),
       .vec_oscale_o     (element_vec_oscale),
       .vec_dexp_o       (element_vec_dexp),
+      .vec_side_o       (element_vec_side),
       .vec_out_valid_i  (vec_out_valid_i && !row_op),
       .vec_out_ready_o  (element_vec_out_ready),
       .vec_out_bytes_i  (vec_out_bytes_i),
@@ -862,8 +866,10 @@ module gn_pu_vec
   assign share_a     = softmax ? soft_share_a : {Lanes{row_share_a}};
   assign share_b     = softmax ? soft_share_b : '0;
 
-  // the operator of the item picks the engine, softmax groups leave the row
-  // engine through their own lane port
+  // The operator of the item picks the engine, and softmax groups leave the
+  // row engine through their own lane port. Softmax hands RECIP(l) as the
+  // weight scale, not the X scale, so that its product is rounded in the
+  // lane FMA, the only lane rounding whose side reaches the output.
   assign unit_ready         = row_op ? row_unit_ready : element_unit_ready;
   assign pass_read_done     = row_op ? row_read_done : element_read_done;
   assign pass_busy          = element_busy || row_busy;
@@ -877,15 +883,18 @@ module gn_pu_vec
   assign vec_valid_o        = softmax ? soft_vec_valid : row_op ? row_vec_valid : element_vec_valid;
   assign vec_acc_o          = softmax ? soft_vec_acc : row_op ? row_vec_acc : element_vec_acc;
   assign vec_mask_o         = softmax ? soft_vec_mask : row_op ? row_vec_mask : element_vec_mask;
-  assign vec_wscale_o       = softmax ? {Lanes{gn_vec_pkg::Fp32One}}
+  assign vec_wscale_o       = softmax ? {Lanes{soft_vec_xscale}}
                               : row_op ? row_vec_wscale : element_vec_wscale;
   assign vec_resid_o        = row_op ? row_vec_resid : element_vec_resid;
   assign vec_tag_o          = softmax ? soft_vec_tag : row_op ? row_vec_tag : element_vec_tag;
   assign vec_ofmt_o         = row_op ? row_vec_ofmt : element_vec_ofmt;
   assign vec_residual_o     = row_op ? row_vec_residual : element_vec_residual;
-  assign vec_xscale_o       = softmax ? soft_vec_xscale : row_op ? row_vec_xscale : element_vec_xscale;
+  assign vec_xscale_o       = softmax ? gn_vec_pkg::Fp32One : row_op ? row_vec_xscale : element_vec_xscale;
   assign vec_oscale_o       = row_op ? row_vec_oscale : element_vec_oscale;
   assign vec_dexp_o         = softmax ? soft_vec_dexp : row_op ? row_vec_dexp : element_vec_dexp;
+  assign vec_side_o         = row_op ? {Lanes{gn_vec_pkg::SideExact}} : element_vec_side;
+  assign vec_wide_o         = vec.op inside {VopSoftmax, VopSoftmaxBlock, VopRmsnorm, VopLayernorm,
+                                             VopSilu, VopGelu, VopRotary, VopDequant, VopAdd, VopMul};
   assign vec_out_ready_o    = row_op ? row_vec_out_ready : element_vec_out_ready;
   assign wr_valid_o         = row_op ? row_wr_valid : element_wr_valid;
   assign wr_piece_o         = row_op ? row_wr_piece : element_wr_piece;

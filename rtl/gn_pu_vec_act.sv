@@ -28,6 +28,7 @@ module gn_pu_vec_act
     output logic         [  Lanes-1:0][Fp32Bits-1:0] out_acc_o,
     output logic         [  Lanes-1:0][Fp32Bits-1:0] out_wscale_o,
     output gn_vec_dexp_t [  Lanes-1:0]               out_dexp_o,
+    output gn_vec_side_t [  Lanes-1:0]               out_side_o,
     output logic         [  Lanes-1:0]               out_mask_o,
     output logic         [TagBits-1:0]               out_tag_o,
     output logic                                     busy_o,
@@ -195,6 +196,10 @@ module gn_pu_vec_act
   wide_vector_t             sig;
   logic         [Lanes-1:0] negative;
   vector_t                  z;
+  gn_vec_side_t [Lanes-1:0] unused_square_side;
+  gn_vec_side_t [Lanes-1:0] unused_poly_side;
+  gn_vec_side_t [Lanes-1:0] unused_arg_side;
+  gn_vec_side_t [Lanes-1:0] unused_sig_side;
 
   assign exp_in   = gelu_i ? arg_valid[0] : (in_valid_q && !gelu_i);
   assign recip_in = one_valid[0];
@@ -220,8 +225,10 @@ module gn_pu_vec_act
         .a_i         (in_x_q[lane]),
         .b_i         (in_x_q[lane]),
         .exp_offset_i('0),
+        .side_i      (SideExact),
         .valid_o     (square_valid[lane]),
-        .product_o   (square[lane])
+        .product_o   (square[lane]),
+        .side_o      (unused_square_side[lane])
     );
 
     gn_vec_fma u_poly (
@@ -233,7 +240,8 @@ module gn_pu_vec_act
         .b_i     (square[lane]),
         .c_i     (GeluC1),
         .valid_o (poly_valid[lane]),
-        .result_o(poly[lane])
+        .result_o(poly[lane]),
+        .side_o  (unused_poly_side[lane])
     );
 
     gn_vec_fmul u_arg (
@@ -244,8 +252,10 @@ module gn_pu_vec_act
         .a_i         (front_x[lane]),
         .b_i         (poly[lane]),
         .exp_offset_i('0),
+        .side_i      (SideExact),
         .valid_o     (arg_valid[lane]),
-        .product_o   (arg[lane])
+        .product_o   (arg[lane]),
+        .side_o      (unused_arg_side[lane])
     );
 
     // SIGMOID takes v itself for z >= 0, -0 included
@@ -288,7 +298,8 @@ module gn_pu_vec_act
         .a_i      (sfu_y[lane]),
         .b_i      (exp_head.negative[lane] ? exp_head.value[lane] : WideOne),
         .valid_o  (sig_unit_valid[lane]),
-        .product_o(sig[lane])
+        .product_o(sig[lane]),
+        .side_o   (unused_sig_side[lane])
     );
   end
 
@@ -361,6 +372,7 @@ module gn_pu_vec_act
   side_t                        side_q        [WmulStages];
   logic         [    Lanes-1:0] product_valid;
   wide_vector_t                 product;
+  gn_vec_side_t [    Lanes-1:0] product_side;
   vector_t                      x_eff;
   vector_t                      x2_eff;
   wide_vector_t                 x2_wide;
@@ -428,11 +440,14 @@ module gn_pu_vec_act
 
   // An f that is 0 only through the EXPW clamp is handed as 1.0 with the
   // lowest offset, so that an infinite x2 still gives the infinity and a
-  // finite one the signed zero.
+  // finite one the signed zero. SILU and GELU hand on the side of f, which
+  // the lanes only scale by x2 = 1.0. MUL hands SideExact, because the lanes
+  // round f (x)w x2 themselves and take the side from that rounding.
   side_t                    side_last;
   vector_t                  acc_q;
   vector_t                  wscale_q;
   gn_vec_dexp_t [Lanes-1:0] dexp_q;
+  gn_vec_side_t [Lanes-1:0] value_side_q;
   side_t                    out_side_q;
 
   assign side_last = side_q[WmulStages-1];
@@ -452,7 +467,8 @@ module gn_pu_vec_act
         .a_i      (x_eff[lane]),
         .b_i      (sig_head[lane]),
         .valid_o  (product_valid[lane]),
-        .product_o(product[lane])
+        .product_o(product[lane]),
+        .side_o   (product_side[lane])
     );
 
     assign f = product[lane];
@@ -468,6 +484,7 @@ module gn_pu_vec_act
         acc_q[lane]    <= acc;
         wscale_q[lane] <= wide_moved(scale);
         dexp_q[lane]   <= dexp;
+        value_side_q[lane] <= mul_i ? SideExact : product_side[lane];
       end
     end
   end
@@ -479,6 +496,7 @@ module gn_pu_vec_act
   assign out_acc_o = acc_q;
   assign out_wscale_o = wscale_q;
   assign out_dexp_o = dexp_q;
+  assign out_side_o = value_side_q;
   assign out_valid_o = out_valid_q[OutStages-1] && !flushing_q;
   assign out_mask_o = out_side_q.mask;
   assign out_tag_o = out_side_q.tag;

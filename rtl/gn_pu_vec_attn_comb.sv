@@ -151,6 +151,8 @@ module gn_pu_vec_attn_comb
       endcase
     end
 
+    gn_vec_side_t unused_side;
+
     gn_vec_fma u_fma (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -160,7 +162,8 @@ module gn_pu_vec_attn_comb
         .b_i     (fma_b),
         .c_i     (fma_c),
         .valid_o (lane_valid[l]),
-        .result_o(out_o[l])
+        .result_o(out_o[l]),
+        .side_o  (unused_side)
     );
 
 `ifndef SYNTHESIS

@@ -86,6 +86,8 @@ module gn_pu_vec_attn_out
       .wide_o (unused_wide)
   );
 
+  gn_vec_side_t unused_side;
+
   gn_vec_fmul u_v_scale (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -94,8 +96,10 @@ module gn_pu_vec_attn_out
       .a_i         (recip),
       .b_i         (v_scale_q),
       .exp_offset_i('0),
+      .side_i      (SideExact),
       .valid_o     (w_valid),
-      .product_o   (w)
+      .product_o   (w),
+      .side_o      (unused_side)
   );
 
   gn_vec_delay #(
@@ -186,6 +190,8 @@ module gn_pu_vec_attn_out
         .oscale_i  (oscale_q),
         .ofmt_i    (ofmt_q),
         .dexp_i    ('0),
+        .side_i    (SideExact),
+        .wide_i    (1'b0),
         .valid_o   (lane_valid[l]),
         .code_o    (lane_code[l])
     );

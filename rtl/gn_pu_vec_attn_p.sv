@@ -131,6 +131,8 @@ module gn_pu_vec_attn_p
         .value_o  (fixed)
     );
 
+    gn_vec_side_t unused_side;
+
     gn_vec_fmul u_scale (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -139,8 +141,10 @@ module gn_pu_vec_attn_p
         .a_i         (fixed),
         .b_i         (scale_q),
         .exp_offset_i('0),
+        .side_i      (SideExact),
         .valid_o     (scaled_valid),
-        .product_o   (scaled)
+        .product_o   (scaled),
+        .side_o      (unused_side)
     );
 
     gn_wide_t unused_wide;
@@ -183,6 +187,7 @@ module gn_pu_vec_attn_p
         .valid_i(shift_valid_q),
         .ofmt_i (OfmtFp8),
         .value_i(shifted_q),
+        .side_i (SideExact),
         .valid_o(cvt_valid),
         .code_o (cvt_code)
     );

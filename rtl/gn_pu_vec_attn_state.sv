@@ -227,6 +227,8 @@ module gn_pu_vec_attn_state
       .value_o  (diff_value)
   );
 
+  gn_vec_side_t unused_scale_side;
+
   gn_vec_fmul u_scale (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -235,8 +237,10 @@ module gn_pu_vec_attn_state
       .a_i         (diff_value),
       .b_i         (scale_q),
       .exp_offset_i('0),
+      .side_i      (SideExact),
       .valid_o     (scaled_valid),
-      .product_o   (scaled)
+      .product_o   (scaled),
+      .side_o      (unused_scale_side)
   );
 
   gn_wide_t unused_wide;
@@ -334,6 +338,8 @@ module gn_pu_vec_attn_state
     endcase
   end
 
+  gn_vec_side_t unused_fma_side;
+
   gn_vec_fma u_fma (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -343,7 +349,8 @@ module gn_pu_vec_attn_state
       .b_i     (fma_b),
       .c_i     (fma_c),
       .valid_o (l_valid),
-      .result_o(l_next)
+      .result_o(l_next),
+      .side_o  (unused_fma_side)
   );
 
   gn_vec_delay #(

@@ -76,6 +76,7 @@ module gn_pu_vec_pass
     output logic        [              31:0]               vec_xscale_o,
     output logic        [              31:0]               vec_oscale_o,
     output gn_vec_pkg::gn_vec_dexp_t [Lanes-1:0]           vec_dexp_o,
+    output gn_vec_pkg::gn_vec_side_t [Lanes-1:0]           vec_side_o,
     input  logic                                           vec_out_valid_i,
     output logic                                           vec_out_ready_o,
     input  logic        [   HbmDataBits-1:0]               vec_out_bytes_i,
@@ -201,6 +202,7 @@ module gn_pu_vec_pass
   logic                       rot_valid;
   logic [Lanes-1:0][31:0]     rot_value;
   gn_vec_dexp_t [Lanes-1:0]   rot_dexp;
+  gn_vec_side_t [Lanes-1:0]   rot_side;
   logic [Lanes-1:0]           rot_mask;
   logic [63:0]                rot_tag;
   logic                       ew_unit_ready;
@@ -496,6 +498,7 @@ module gn_pu_vec_pass
   logic [Lanes-1:0][31:0] act_acc;
   logic [Lanes-1:0][31:0] act_wscale;
   gn_vec_dexp_t [Lanes-1:0] act_dexp;
+  gn_vec_side_t [Lanes-1:0] act_side;
   logic [Lanes-1:0]       act_mask;
   logic [63:0]            act_tag;
 
@@ -654,6 +657,7 @@ module gn_pu_vec_pass
     gn_fp32_t     x;
     gn_fp32_t     x2;
     gn_vec_dexp_t dexp;
+    gn_vec_side_t side;
   } sum_t;
 
   // finite value at exponent place <= 0, flushed below 2^-126
@@ -667,7 +671,9 @@ module gn_pu_vec_pass
   // Both addends are scaled by 2^-K, K the larger exponent. One that falls
   // below 2^-126 is flushed to a zero of its sign, which cannot change the
   // sum rounded to 24 bits, because the other then lies from 1 to 2, where
-  // half an ulp is 2^-25 or more, and the sum cannot be an exact zero.
+  // half an ulp is 2^-25 or more, and the sum cannot be an exact zero. The
+  // flushed addend still decides the side of the exact sum, which the lanes
+  // then no longer see.
   function automatic sum_t sum_moved(input operand_t operand);
     sum_t     result;
     gn_wide_t x;
@@ -675,9 +681,11 @@ module gn_pu_vec_pass
     gn_exp_t  x_over;
     gn_exp_t  x2_over;
     logic     x_top;
+    gn_exp_t  low_place;
+    logic     low_dropped;
     x = operand.x_wide;
     x2 = operand.second_wide;
-    result = '{x: operand.x, x2: operand.second, dexp: '0};
+    result = '{x: operand.x, x2: operand.second, dexp: '0, side: SideExact};
     if (x.cls.nan || x.cls.infinite || x2.cls.nan || x2.cls.infinite || (x.cls.zero && x2.cls.zero))
       return result;
     x_over = gn_exp_t'(x.exponent) - gn_exp_t'(x2.exponent);
@@ -686,6 +694,10 @@ module gn_pu_vec_pass
     result.x = moved_down(x, x_top ? gn_exp_t'(0) : x_over);
     result.x2 = moved_down(x2, x_top ? x2_over : gn_exp_t'(0));
     result.dexp = gn_vec_dexp_t'(x_top ? x.exponent : x2.exponent);
+
+    low_place = x_top ? x2_over : x_over;
+    low_dropped = !(x_top ? x2.cls.zero : x.cls.zero) && low_place < gn_exp_t'(Fp32ExpMin);
+    if (low_dropped) result.side = (x.cls.sign == x2.cls.sign) ? SideAbove : SideBelow;
     return result;
   endfunction
 
@@ -693,6 +705,7 @@ module gn_pu_vec_pass
   logic         [Lanes-1:0][31:0] stage_wscale;
   logic         [Lanes-1:0][31:0] stage_resid;
   gn_vec_dexp_t [Lanes-1:0]       stage_dexp;
+  gn_vec_side_t [Lanes-1:0]       stage_side;
 
   // ADD is fma(x, 1, x2), MUL fma(x, x2, -0) and the scaling operators fma(x, k, -0)
   always_comb begin
@@ -708,12 +721,14 @@ module gn_pu_vec_pass
       stage_wscale[lane] = operand.second;
       stage_resid[lane] = operand.second;
       stage_dexp[lane] = '0;
+      stage_side[lane] = SideExact;
       case (op_q)
         VopAdd: begin
           stage_acc[lane]    = sum.x;
           stage_wscale[lane] = Fp32One;
           stage_resid[lane]  = sum.x2;
           stage_dexp[lane]   = sum.dexp;
+          stage_side[lane]   = sum.side;
         end
         VopMul, VopDequant: begin
           stage_acc[lane]    = wide_moved(operand.x_wide);
@@ -763,6 +778,7 @@ module gn_pu_vec_pass
       .out_ready_i     (vec_ready_i),
       .out_value_o     (rot_value),
       .out_dexp_o      (rot_dexp),
+      .out_side_o      (rot_side),
       .out_mask_o      (rot_mask),
       .out_tag_o       (rot_tag)
   );
@@ -795,6 +811,7 @@ module gn_pu_vec_pass
       .out_acc_o   (act_acc),
       .out_wscale_o(act_wscale),
       .out_dexp_o  (act_dexp),
+      .out_side_o  (act_side),
       .out_mask_o  (act_mask),
       .out_tag_o   (act_tag),
       .busy_o      (act_busy),
@@ -820,6 +837,7 @@ module gn_pu_vec_pass
   logic         [Lanes-1:0][31:0] lane_wscale_q;
   logic         [Lanes-1:0][31:0] lane_resid_q;
   gn_vec_dexp_t [Lanes-1:0]       lane_dexp_q;
+  gn_vec_side_t [Lanes-1:0]       lane_side_q;
   logic         [Lanes-1:0]       lane_mask_q;
   logic         [     63:0]       lane_tag_q;
 
@@ -839,6 +857,7 @@ module gn_pu_vec_pass
       lane_wscale_q <= stage_wscale;
       lane_resid_q  <= stage_resid;
       lane_dexp_q   <= stage_dexp;
+      lane_side_q   <= stage_side;
       lane_mask_q   <= stage_mask_q;
       lane_tag_q    <= stage_tag_q;
     end
@@ -856,6 +875,7 @@ module gn_pu_vec_pass
       vec_wscale_o[lane] = rotary ? Fp32One : (act_en ? act_wscale[lane] : lane_wscale_q[lane]);
       vec_resid_o[lane]  = lane_resid_q[lane];
       vec_dexp_o[lane]   = rotary ? rot_dexp[lane] : (act_en ? act_dexp[lane] : lane_dexp_q[lane]);
+      vec_side_o[lane]   = rotary ? rot_side[lane] : (act_en ? act_side[lane] : lane_side_q[lane]);
     end
   end
 

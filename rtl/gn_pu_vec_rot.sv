@@ -45,6 +45,7 @@ module gn_pu_vec_rot
     input  logic                                         out_ready_i,
     output logic         [Lanes-1:0][              31:0] out_value_o,
     output gn_vec_dexp_t [Lanes-1:0]                     out_dexp_o,
+    output gn_vec_side_t [Lanes-1:0]                     out_side_o,
     output logic         [Lanes-1:0]                     out_mask_o,
     output logic         [     63:0]                     out_tag_o
 );
@@ -540,15 +541,16 @@ module gn_pu_vec_rot
 
   localparam int unsigned Dot2Stages = FmulStages + FmaStages;
 
-  vector_t                    dot_p;
-  vector_t                    dot_r;
-  side_t                      side_in;
-  side_t                      side_q       [Dot2Stages];
-  logic      [Dot2Stages-1:0] side_valid_q;
-  logic                       advance;
-  gn_wide_t  [     Lanes-1:0] dot_result;
-  logic      [     Lanes-1:0] dot_valid;
-  gn_laddr_t                  emit_y;
+  vector_t                       dot_p;
+  vector_t                       dot_r;
+  side_t                         side_in;
+  side_t                         side_q       [Dot2Stages];
+  logic         [Dot2Stages-1:0] side_valid_q;
+  logic                          advance;
+  gn_wide_t     [     Lanes-1:0] dot_result;
+  gn_vec_side_t [     Lanes-1:0] dot_side;
+  logic         [     Lanes-1:0] dot_valid;
+  gn_laddr_t                     emit_y;
 
   assign advance    = !side_valid_q[Dot2Stages-1] || out_ready_i;
   assign core_ready = advance && !stop_i && !clear_i;
@@ -602,7 +604,8 @@ module gn_pu_vec_rot
         .c_i     (dot_r[lane]),
         .d_i     (s_q[lane]),
         .valid_o (dot_valid[lane]),
-        .result_o(dot_result[lane])
+        .result_o(dot_result[lane]),
+        .side_o  (dot_side[lane])
     );
   end
 
@@ -610,8 +613,8 @@ module gn_pu_vec_rot
   // Wide operands of the lanes
   // ==========================================================================
 
-  // The lanes take dp moved to exponent 0 with its exponent as the offset.
-  // Zeros, infinities and NaN go with the offset 0.
+  // The lanes take dp moved to exponent 0 with its exponent as the offset and
+  // the side of its rounding. Zeros, infinities and NaN go with the offset 0.
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       out_value_o[lane] = wide_moved(dot_result[lane]);
@@ -623,6 +626,7 @@ module gn_pu_vec_rot
   // A stop or clear empties the side pipeline at the next edge, so the lanes
   // may still take the group offered in that cycle, whose result the pieces
   // drop.
+  assign out_side_o = dot_side;
   assign out_valid_o = side_valid_q[Dot2Stages-1];
   assign out_mask_o = side_q[Dot2Stages-1].mask;
   assign out_tag_o = side_q[Dot2Stages-1].tag;

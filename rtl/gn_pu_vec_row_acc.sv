@@ -101,6 +101,8 @@ module gn_pu_vec_row_acc
   );
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    gn_vec_side_t unused_side;
+
     gn_vec_fma u_square (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -110,7 +112,8 @@ module gn_pu_vec_row_acc
         .b_i     (in_square_q ? in_x_q[lane] : Fp32One),
         .c_i     (in_first_q ? '0 : acc_q[in_tag_q.acc][lane]),
         .valid_o (fma_valid[lane]),
-        .result_o(fma_result[lane])
+        .result_o(fma_result[lane]),
+        .side_o  (unused_side)
     );
   end
 

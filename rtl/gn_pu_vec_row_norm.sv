@@ -66,6 +66,8 @@ module gn_pu_vec_row_norm
 
   assign tree_row = tree_row_i;
 
+  gn_vec_side_t unused_side;
+
   gn_vec_fma u_var (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -75,7 +77,8 @@ module gn_pu_vec_row_norm
       .b_i     (recip_q[tree_row]),
       .c_i     (eps_i),
       .valid_o (var_valid),
-      .result_o(var_value)
+      .result_o(var_value),
+      .side_o  (unused_side)
   );
 
   gn_vec_delay #(

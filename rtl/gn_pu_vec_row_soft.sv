@@ -166,6 +166,8 @@ module gn_pu_vec_row_soft
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_front
     logic [31:0] offset;
 
+    gn_vec_side_t unused_scale_side;
+
     gn_vec_fmul u_scale (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -174,11 +176,15 @@ module gn_pu_vec_row_soft
         .a_i         (in_x_q[lane]),
         .b_i         (scale_q),
         .exp_offset_i('0),
+        .side_i      (SideExact),
         .valid_o     (product_valid[lane]),
-        .product_o   (product[lane])
+        .product_o   (product[lane]),
+        .side_o      (unused_scale_side)
     );
 
     assign offset = (mul_side.tag.step == StepMax) ? product[lane] : mul_max;
+
+    gn_vec_side_t unused_residual_side;
 
     gn_vec_fma u_residual (
         .clk_i   (clk_i),
@@ -189,7 +195,8 @@ module gn_pu_vec_row_soft
         .b_i     (scale_q),
         .c_i     ({~offset[31], offset[30:0]}),
         .valid_o (fma_unit_valid[lane]),
-        .result_o(fma_result[lane])
+        .result_o(fma_result[lane]),
+        .side_o  (unused_residual_side)
     );
   end
 

@@ -3293,6 +3293,7 @@ static void add_vector_tests(std::vector<Test>& list) {
 #include "gemm_long_cases.h"
 #include "mut_seq_cases.h"
 #include "hold_cases.h"
+#include "vec_side_cases.h"
 
 // Cases added after the lists above, so that the seeds of the earlier cases,
 // which follow their positions, stay as they were
@@ -3551,6 +3552,7 @@ int main(int argc, char** argv) {
   add_vector_wide_edge_tests(list);
   add_vector_act_stop_tests(list);
   add_vector_rotary_wide_tests(list);
+  add_vector_side_tests(list);
   // the queue of gn_run_shards.sh takes one test per process
   if (list_only) {
     for (const Test& t : list)

@@ -35,7 +35,7 @@ REGRESS_TESTS += test-pu-layout
 
 $(PU_BUILD)/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(PU_DV)/tb_pu.cpp \
                        $(PU_DV)/gemm_ref.h $(PU_DV)/coll_ref.h $(PU_DV)/vec_cases.h $(PU_DV)/vec_head_cases.h $(PU_DV)/vec_row_cases.h $(PU_DV)/mut_vec_cases.h $(PU_DV)/vec_norm_cases.h $(PU_DV)/gemm_long_cases.h \
-                       $(PU_DV)/mut_seq_cases.h $(PU_DV)/hold_cases.h $(PU_MODEL) $(PU_MODEL_H)
+                       $(PU_DV)/mut_seq_cases.h $(PU_DV)/hold_cases.h $(PU_DV)/vec_side_cases.h $(PU_MODEL) $(PU_MODEL_H)
 	@mkdir -p $(PU_BUILD)
 	$(VERILATOR) $(PU_VFLAGS) --Mdir $(PU_BUILD) --top-module gn_pu_tb \
 	    $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv $(abspath $(PU_DV)/tb_pu.cpp) $(PU_MODEL)
@@ -52,7 +52,7 @@ test-pu: $(PU_BUILD)/Vgn_pu_tb
 # the same testbench on the 8x8 layout configuration
 $(BUILD_DIR)/pu_layout/Vgn_pu_tb: $(PU_LISTS) $(PU_SOURCES) $(PU_DV)/gn_pu_tb.sv \
                                   $(PU_DV)/tb_pu.cpp $(PU_DV)/gemm_ref.h $(PU_DV)/coll_ref.h \
-                                  $(PU_DV)/vec_cases.h $(PU_DV)/vec_head_cases.h $(PU_DV)/vec_row_cases.h $(PU_DV)/mut_vec_cases.h $(PU_DV)/vec_norm_cases.h $(PU_DV)/gemm_long_cases.h $(PU_DV)/mut_seq_cases.h $(PU_DV)/hold_cases.h $(PU_MODEL) \
+                                  $(PU_DV)/vec_cases.h $(PU_DV)/vec_head_cases.h $(PU_DV)/vec_row_cases.h $(PU_DV)/mut_vec_cases.h $(PU_DV)/vec_norm_cases.h $(PU_DV)/gemm_long_cases.h $(PU_DV)/mut_seq_cases.h $(PU_DV)/hold_cases.h $(PU_DV)/vec_side_cases.h $(PU_MODEL) \
                                   $(PU_MODEL_H)
 	@mkdir -p $(BUILD_DIR)/pu_layout
 	$(VERILATOR) $(PU_VFLAGS) -DGN_PU_TB_LAYOUT -CFLAGS -DGN_PU_DIM=8 \
