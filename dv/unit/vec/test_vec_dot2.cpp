@@ -43,6 +43,11 @@ constexpr unsigned kInfBit       = 34;
 constexpr unsigned kNanBit       = 35;
 constexpr unsigned kSignBit      = 36;
 
+// gn_vec_side_t
+constexpr unsigned kSideExact = 0;
+constexpr unsigned kSideAbove = 1;
+constexpr unsigned kSideBelow = 2;
+
 uint32_t float_bits(float value) {
   uint32_t bits;
   std::memcpy(&bits, &value, sizeof bits);
@@ -68,6 +73,8 @@ struct Wide {
   uint32_t fraction = 0;
   // the rounding carried into a new binade, not part of the value
   bool     carry    = false;
+  // side of the exact value by magnitude, as gn_vec_side_t encodes it
+  unsigned side     = kSideExact;
 
   bool operator==(const Wide& other) const {
     return nan == other.nan && infinite == other.infinite && zero == other.zero && sign == other.sign &&
@@ -185,7 +192,9 @@ Wide exact_dp(uint32_t a, uint32_t b, uint32_t c, uint32_t d) {
   bool sticky = false;
   for (int bit = top - 25; bit >= 0 && !sticky; bit--) sticky = fixed_bit(total, bit);
   int exponent = top - kFixedBias;
-  if (guard && (sticky || (kept & 1u))) kept++;
+  const bool up = guard && (sticky || (kept & 1u));
+  if (guard || sticky) wide.side = up ? kSideBelow : kSideAbove;
+  if (up) kept++;
   if (kept == (1u << 24)) {
     kept = 1u << 23;
     exponent++;
@@ -288,6 +297,9 @@ struct Coverage {
   unsigned far_apart       = 0;
   unsigned subnormal_input = 0;
   unsigned carry_round     = 0;
+  unsigned side_above      = 0;
+  unsigned side_below      = 0;
+  unsigned side_exact      = 0;
 
   static int product_exponent(uint32_t x, uint32_t y) {
     const double product = std::fabs(static_cast<double>(bits_float(x)) * static_cast<double>(bits_float(y)));
@@ -310,6 +322,9 @@ struct Coverage {
     if (result.exponent == kExpMin) smallest++;
     if (result.exponent > 127) above_fp32++;
     if (result.carry) carry_round++;
+    if (result.side == kSideAbove) side_above++;
+    if (result.side == kSideBelow) side_below++;
+    if (result.side == kSideExact) side_exact++;
     if (left != 0.0 && right != 0.0) {
       const int left_exp  = product_exponent(in.a, in.b);
       const int right_exp = product_exponent(in.c, in.d);
@@ -326,15 +341,17 @@ struct Coverage {
 
   bool complete() const {
     return nan && infinite && positive_zero && negative_zero && cancelled && near_cancelled && below_fp32 &&
-           smallest && above_fp32 && far_apart && subnormal_input && carry_round;
+           smallest && above_fp32 && far_apart && subnormal_input && carry_round && side_above && side_below &&
+           side_exact;
   }
 
   void print() const {
     std::printf(
         "coverage: NaN %u, inf %u, +0 %u, -0 %u, cancelled %u, near cancellation %u, below FP32 %u, "
-        "2^-298 %u, above FP32 %u, far apart %u, subnormal input %u, rounding carry %u\n",
+        "2^-298 %u, above FP32 %u, far apart %u, subnormal input %u, rounding carry %u, side above %u, "
+        "side below %u, side exact %u\n",
         nan, infinite, positive_zero, negative_zero, cancelled, near_cancelled, below_fp32, smallest, above_fp32,
-        far_apart, subnormal_input, carry_round);
+        far_apart, subnormal_input, carry_round, side_above, side_below, side_exact);
   }
 };
 
@@ -443,10 +460,11 @@ class Bench {
     if (model.finite_nonzero() && (model.exponent < kExpMin || model.exponent > kExpMax)) {
       report("exact result outside the range of dp: " + model.text());
     }
-    if (!(result == model)) {
+    const unsigned side = dut_->side_o;
+    if (!(result == model) || side != model.side) {
       char text[256];
-      std::snprintf(text, sizeof text, "dp(%08x, %08x, %08x, %08x): %s, exact %s", in.a, in.b, in.c, in.d,
-                    result.text().c_str(), model.text().c_str());
+      std::snprintf(text, sizeof text, "dp(%08x, %08x, %08x, %08x): %s side %u, exact %s side %u", in.a, in.b,
+                    in.c, in.d, result.text().c_str(), side, model.text().c_str(), model.side);
       report(text);
     }
   }
