@@ -13,6 +13,8 @@ module gn_vec_cvt
     input  gn_ofmt_e     ofmt_i,
     input  gn_fp32_t     value_i,
     input  gn_vec_side_t side_i,
+    // a finite value that overflows BF16 gives the largest finite value
+    input  logic         sat_i,
     output logic         valid_o,
     output gn_fp32_t     code_o
 );
@@ -62,6 +64,7 @@ module gn_vec_cvt
   gn_ofmt_e                       shr_ofmt_q;
   gn_fp32_t                       shr_value_q;
   gn_vec_side_t                   shr_side_q;
+  logic                           shr_sat_q;
   logic                           shr_nan_q;
   logic                           shr_inf_q;
   logic                           shr_saturate_q;
@@ -90,6 +93,7 @@ module gn_vec_cvt
       shr_ofmt_q <= ofmt_i;
       shr_value_q <= value_i;
       shr_side_q <= side_i;
+      shr_sat_q <= sat_i;
       shr_nan_q <= fp32_is_nan(value_i[30:0]);
       shr_inf_q <= fp32_is_inf(value_i[30:0]);
       shr_saturate_q <= (ofmt_i == OfmtInt8) ? unbiased > gn_exp_t'(Int8MaxExp) :
@@ -112,6 +116,7 @@ module gn_vec_cvt
   logic     [      15:0] bf16;
   logic                  bf16_tie_up;
   logic                  bf16_up;
+  logic     [      15:0] bf16_rounded;
   logic     [       7:0] e4m3;
   logic     [       7:0] int8;
   gn_fp32_t              code_q;
@@ -130,12 +135,15 @@ module gn_vec_cvt
   end
 
   assign bf16_up = shr_value_q[15] && (shr_value_q[14:0] != '0 || bf16_tie_up);
+  assign bf16_rounded = shr_value_q[31:16] + 16'(bf16_up);
 
   always_comb begin
     if (shr_nan_q) begin
       bf16 = Bf16CanonNan;
+    end else if (shr_sat_q && !shr_inf_q && bf16_rounded[14:7] == 8'hFF) begin
+      bf16 = {shr_value_q[31], Bf16MaxMag};
     end else begin
-      bf16 = shr_value_q[31:16] + 16'(bf16_up);
+      bf16 = bf16_rounded;
     end
 
     if (shr_nan_q) begin

@@ -13,6 +13,8 @@ module gn_vec_fmul
     input  gn_fp32_t     b_i,
     input  gn_vec_dexp_t exp_offset_i,
     input  gn_vec_side_t side_i,
+    // a finite product that overflows gives the largest finite value
+    input  logic         sat_i,
     output logic         valid_o,
     output gn_fp32_t     product_o,
     output gn_vec_side_t side_o
@@ -50,6 +52,7 @@ module gn_vec_fmul
 
   gn_fp_class_t                mul_class_q;
   gn_vec_side_t                mul_side_q;
+  logic                        mul_sat_q;
   logic         [ProdBits-1:0] mul_prod_q;
   gn_exp_t                     mul_exp_q;
 
@@ -71,6 +74,7 @@ module gn_vec_fmul
     if (en_i && valid_i) begin
       mul_class_q <= in_class;
       mul_side_q  <= side_i;
+      mul_sat_q   <= sat_i;
       mul_prod_q  <= a_sig * b_sig;
       mul_exp_q   <= a_exp + b_exp + gn_exp_t'(exp_offset_i) - gn_exp_t'(ExpBias - 1);
     end
@@ -84,6 +88,7 @@ module gn_vec_fmul
 
   gn_fp_class_t                norm_class_q;
   gn_vec_side_t                norm_side_q;
+  logic                        norm_sat_q;
   logic         [ProdBits-1:0] norm_prod_q;
   gn_exp_t                     norm_exp_q;
 
@@ -93,6 +98,7 @@ module gn_vec_fmul
     if (en_i && valid_q[0]) begin
       norm_class_q <= mul_class_q;
       norm_side_q  <= mul_side_q;
+      norm_sat_q   <= mul_sat_q;
       norm_prod_q  <= mul_prod_q << norm_shift;
       norm_exp_q   <= mul_exp_q - gn_exp_t'(norm_shift);
     end
@@ -109,6 +115,7 @@ module gn_vec_fmul
 
   gn_fp_class_t                 den_class_q;
   gn_vec_side_t                 den_side_q;
+  logic                         den_sat_q;
   logic         [ ProdBits-1:0] den_prod_q;
   logic         [  ExpBits-1:0] den_exp_q;
   logic                         den_overflow_q;
@@ -124,6 +131,7 @@ module gn_vec_fmul
     if (en_i && valid_q[1]) begin
       den_class_q    <= norm_class_q;
       den_side_q     <= norm_side_q;
+      den_sat_q      <= norm_sat_q;
       den_overflow_q <= norm_exp_q >= gn_exp_t'(ExpAllOnes) && !norm_class_q.zero;
       if (tiny) begin
         den_prod_q <= {
@@ -149,6 +157,8 @@ module gn_vec_fmul
   logic                               inexact;
   logic                               round_up;
   logic         [ExpBits+ManBits-1:0] rounded;
+  logic                               overflow;
+  logic                               saturate;
   gn_fp32_t                           product_q;
   gn_vec_side_t                       side_q;
 
@@ -164,14 +174,22 @@ module gn_vec_fmul
   assign round_up = den_prod_q[GuardBit] && (den_prod_q[GuardBit-1:0] != '0 || tie_up);
   assign rounded  = {den_exp_q, den_prod_q[ProdBits-2-:ManBits]} + (ExpBits + ManBits)'(round_up);
 
+  // Rounding can carry into the all-ones exponent as well
+  assign overflow = den_overflow_q || rounded[ExpBits+ManBits-1-:ExpBits] == ExpAllOnes;
+  assign saturate = den_sat_q && overflow;
+
   always_ff @(posedge clk_i) begin
     if (en_i && valid_q[2]) begin
       if (den_class_q.nan) begin
         product_q <= Fp32CanonNan;
-      end else if (den_class_q.infinite || den_overflow_q) begin
+      end else if (den_class_q.infinite) begin
         product_q <= {den_class_q.sign, ExpAllOnes, ManBits'(0)};
       end else if (den_class_q.zero) begin
         product_q <= {den_class_q.sign, 31'(0)};
+      end else if (saturate) begin
+        product_q <= {den_class_q.sign, Fp32MaxMag};
+      end else if (den_overflow_q) begin
+        product_q <= {den_class_q.sign, ExpAllOnes, ManBits'(0)};
       end else begin
         product_q <= {den_class_q.sign, rounded};
       end
@@ -180,6 +198,8 @@ module gn_vec_fmul
         side_q <= SideExact;
       end else if (den_class_q.infinite || den_class_q.zero) begin
         side_q <= den_side_q;
+      end else if (saturate) begin
+        side_q <= SideAbove;
       end else if (den_overflow_q) begin
         side_q <= SideBelow;
       end else if (inexact) begin

@@ -160,6 +160,7 @@ module gn_vec_lane
       .b_i         (xscale_i),
       .exp_offset_i('0),
       .side_i      (SideExact),
+      .sat_i       (1'b0),
       .valid_o     (xscaled_valid),
       .product_o   (xscaled_value),
       .side_o      (xscaled_side)
@@ -194,6 +195,7 @@ module gn_vec_lane
       .b_i         (oscale_i),
       .exp_offset_i(oscale_offset.dexp),
       .side_i      (oscale_side),
+      .sat_i       (oscale_wide),
       .valid_o     (oscaled_valid),
       .product_o   (oscaled_value),
       .side_o      (oscaled_side)
@@ -207,6 +209,7 @@ module gn_vec_lane
       .ofmt_i (ofmt_i),
       .value_i(oscaled_value),
       .side_i (cvt_side),
+      .sat_i  (cvt_wide),
       .valid_o(valid_o),
       .code_o (code_o)
   );

@@ -23,6 +23,7 @@ package gn_vec_pkg;
   localparam logic [Fp32Bits-1:0] Fp32One = 32'h3F80_0000;
   localparam logic [Fp32Bits-1:0] Fp32NegZero = 32'h8000_0000;
   localparam logic [Fp32Bits-1:0] Fp32Half = 32'h3F00_0000;
+  localparam logic [30:0] Fp32MaxMag = 31'h7F7F_FFFF;
 
   typedef logic [Fp32Bits-1:0] gn_fp32_t;
   typedef logic signed [ExpCalcBits-1:0] gn_exp_t;
@@ -84,6 +85,7 @@ package gn_vec_pkg;
   // ==========================================================================
 
   localparam logic [15:0] Bf16CanonNan = 16'h7FC0;
+  localparam logic [14:0] Bf16MaxMag = 15'h7F7F;
   localparam logic [6:0] E4m3MaxMag = 7'h7E;
   localparam logic [6:0] E4m3NanMag = 7'h7F;
   localparam logic [7:0] Int8Max = 8'h7F;
