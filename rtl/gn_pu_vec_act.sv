@@ -226,6 +226,7 @@ module gn_pu_vec_act
         .b_i         (in_x_q[lane]),
         .exp_offset_i('0),
         .side_i      (SideExact),
+        .sat_i       (1'b0),
         .valid_o     (square_valid[lane]),
         .product_o   (square[lane]),
         .side_o      (unused_square_side[lane])
@@ -253,6 +254,7 @@ module gn_pu_vec_act
         .b_i         (poly[lane]),
         .exp_offset_i('0),
         .side_i      (SideExact),
+        .sat_i       (1'b0),
         .valid_o     (arg_valid[lane]),
         .product_o   (arg[lane]),
         .side_o      (unused_arg_side[lane])

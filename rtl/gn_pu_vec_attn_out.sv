@@ -97,6 +97,7 @@ module gn_pu_vec_attn_out
       .b_i         (v_scale_q),
       .exp_offset_i('0),
       .side_i      (SideExact),
+      .sat_i       (1'b0),
       .valid_o     (w_valid),
       .product_o   (w),
       .side_o      (unused_side)
@@ -191,6 +192,7 @@ module gn_pu_vec_attn_out
         .ofmt_i    (ofmt_q),
         .dexp_i    ('0),
         .side_i    (SideExact),
+        .sat_i     (1'b0),
         .wide_i    (1'b0),
         .valid_o   (lane_valid[l]),
         .code_o    (lane_code[l])

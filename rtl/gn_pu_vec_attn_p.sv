@@ -142,6 +142,7 @@ module gn_pu_vec_attn_p
         .b_i         (scale_q),
         .exp_offset_i('0),
         .side_i      (SideExact),
+        .sat_i       (1'b0),
         .valid_o     (scaled_valid),
         .product_o   (scaled),
         .side_o      (unused_side)
@@ -188,6 +189,7 @@ module gn_pu_vec_attn_p
         .ofmt_i (OfmtFp8),
         .value_i(shifted_q),
         .side_i (SideExact),
+        .sat_i  (1'b0),
         .valid_o(cvt_valid),
         .code_o (cvt_code)
     );

@@ -238,6 +238,7 @@ module gn_pu_vec_attn_state
       .b_i         (scale_q),
       .exp_offset_i('0),
       .side_i      (SideExact),
+      .sat_i       (1'b0),
       .valid_o     (scaled_valid),
       .product_o   (scaled),
       .side_o      (unused_scale_side)

@@ -177,6 +177,7 @@ module gn_pu_vec_row_soft
         .b_i         (scale_q),
         .exp_offset_i('0),
         .side_i      (SideExact),
+        .sat_i       (1'b0),
         .valid_o     (product_valid[lane]),
         .product_o   (product[lane]),
         .side_o      (unused_scale_side)

@@ -127,9 +127,10 @@ module gn_vec_cvt
 
   // A BF16 tie goes to the side of the exact value, to even when exact
   always_comb begin
-    unique case (shr_side_q)
+    case (shr_side_q)
       SideAbove: bf16_tie_up = 1'b1;
       SideBelow: bf16_tie_up = 1'b0;
+      SideExact: bf16_tie_up = shr_value_q[16];
       default:   bf16_tie_up = shr_value_q[16];
     endcase
   end

@@ -163,9 +163,10 @@ module gn_vec_fmul
   gn_vec_side_t                       side_q;
 
   always_comb begin
-    unique case (den_side_q)
+    case (den_side_q)
       SideAbove: tie_up = 1'b1;
       SideBelow: tie_up = 1'b0;
+      SideExact: tie_up = den_prod_q[GuardBit+1];
       default:   tie_up = den_prod_q[GuardBit+1];
     endcase
   end
