@@ -1440,35 +1440,38 @@ section 12.2 were checked, and no test was run.
    * - 1
      - An infinity still appears where the float64 result is finite and in range, because ``v`` is the exact value of the last rounding and carries the error of the steps before it. MUL with ACT 1, ``x`` = 0x41F80000 (31) and ``x2`` = 0x7D042108 has SIGMOIDW(31) = 1 exactly and ``v`` = 2^128 - 2^103, the FP32 threshold, so the FP32 output is +inf against 3.4028235677972e38. With ``x`` = 0x41E00000 (28) and ``x2`` = 0x7D120000, ``v`` is 2^128 - 2^119 and the BF16 output is +inf against 3.3961775292281e38. RMSNORM of one element ``x = 1.0`` with EPS 0x30800000 (2^-30) and ``P[0]`` = 0x7F7F8000 gives ``v = P[0]`` and a BF16 +inf against 3.3961775276490e38. The 9.2.6 row "overflows only where ``v`` does" is true but does not meet section 9.2.8.
      - High
-     - A finite ``y_w`` gives the largest finite FP32 or BF16 value of its sign at the output, as ``q`` already does, so that only an infinite ``y_w`` gives an infinity. Results beyond the threshold are outside the range of section 9.2.8 and are not scored. BF16 output of VECTOR then differs from section 8.3, and the table must say so.
-     - None. The figures come from the review's exact arithmetic
+     - A finite ``y_w`` now gives the largest finite value of its format wherever its output rounding would overflow, for FP32, BF16 and ``q`` (section 9.2.2), so only an infinite ``y_w`` gives an infinity. The lanes saturate in the output-scale multiplier and the BF16 converter, for wide results only, and the GEMM epilogue still overflows to infinity.
+     - ``vector_wide_overflow_ties`` (``make test-top``), the threshold rows of ``make test-vec-accuracy``
    * - 2
      - BF16 output through the FP32 value double rounds when ``y_w`` is an FP32 subnormal. MUL with ACT 0, ``x`` = 0x3F000000 and ``x2`` = 0x00010001 gives ``y_w = v`` = 2^-134 + 2^-150, so the BF16 output by the definition is 0x0001. The intended datapath rounds to FP32 with a tie to even (0x00008000, the BF16 tie 2^-134) and then to BF16 with a tie to the side of ``v``, which is "exact", and writes 0x0000. Both are within target (0.49999 and 0.50001 BF16 ulp), but the RTL would not match the definition bit for bit. An inexact ``y_w`` one 2^-150 above a BF16 tie with ``v`` below it fails the same way, because the side then points away from the tie.
      - Medium
-     - The BF16 rounding takes a tie to the side of ``v`` relative to the FP32 value, which is the direction of the FP32 rounding when it was inexact and the side of ``v`` otherwise. Rounding ``y_w`` to BF16 directly with its side is equivalent.
-     - None. Test not yet written
+     - The lanes take the BF16 tie to the side of the FP32 rounding where that rounding was inexact and to the side of ``v`` otherwise, which equals the rounding of ``y_w`` to BF16 with its side (architecture, section 7.5). The model rounds ``y_w`` to BF16 directly.
+     - The subnormal BF16 cases of ``make test-vec``
    * - 3
      - The change rewrites a bit-exact definition without changing the reference model or the RTL. The model still forms ``static_cast<float>(y)`` and encodes BF16 from it with ties to even, and ``q`` as the FP32 rounding of ``y x OUT_SCALE`` with no side and no saturation, so ADD of 0x7F7F8000 and 0xF13CD620 still gives 0x7F80 there against 0x7F7F in section 9.2.6. The RTL gains an enum that nothing uses. Every 9.2.6 row of the change is therefore a failing check once tests assert it.
      - High
-     - Change the model and the lanes together with the text, and add the 9.2.6 cases and cases 1 and 2 above to the accuracy check.
-     - None. The model source was read, and the check was not run
+     - The model, the NumPy check and the lanes were changed with the text, and the rows of section 9.2.6 were added to the accuracy check, the PU testbench and the top-level tests.
+     - ``make test-vec-accuracy``, ``vector_add_side_ties``, ``vector_rotary_side_ties``, ``vector_silu_subnormal_tie`` (``make test-pu``), ``vector_wide_overflow_ties`` (``make test-top``)
    * - 4
      - EXPW is defined inconsistently. Section 9.2.4 says every rounding to 24 significant bits that forms a wide value records a side, and ``fix`` is such a rounding, yet the same paragraph says that no rounding forms EXPW and that EXPW equals its ``v``. Section 9.2.2 defines ``v`` as the value that the last rounding took, which for SOFTMAX_BLOCK is ``POLY(j, t) x 2^(n-W)``. The two readings differ whenever EXPW is a tie of the output grid and ``fix`` was inexact, which is common for FP32 output below 2^-126, where every odd multiple of 2^-150 is a tie. No such ``d`` was computed, because the review did not evaluate ``POLY`` exactly.
      - Medium
-     - State that ``fix`` records no side and that the wide results of EXPW and SIGMOIDW are taken as exact, and define ``v`` in section 9.2.2 by reference to the list of section 9.2.4.
+     - Section 9.2.4 now says that ``fix`` records no side and that EXPW is taken as exact, and section 9.2.2 defines ``v`` by the last rounding of section 9.2.4.
      - None, text only
    * - 5
      - For RMSNORM, MUL with ACT 1 or 2, SOFTMAX and LAYERNORM, ``y_w`` follows one or two earlier 24-bit roundings whose sides are dropped when the value enters the next ``(x)w``. The text calls ``v`` "the exact value of ``y_w``" and the change describes the result as one rounding of the exact value. Neither holds beyond the last rounding (``(x (x)w g) x P[i]`` for RMSNORM, ``f(x) x x2`` for MUL).
      - Low
-     - Say that ``v`` is the exact result of the last rounding's operands and that earlier roundings keep no side.
-     - None, text only
+     - Section 9.2.4 now says that ``v`` is the exact value of the operands of the last rounding and that earlier roundings keep no side. MUL with ACT 1 or 2 therefore rounds ``f(x) x x2`` with the side of that product alone.
+     - ``vector_silu_subnormal_tie`` (``make test-pu``, MUL at ``x2`` = 1.0 beside SILU)
    * - 6
      - The reason given in section 9.2.2, that every midpoint ``y_w`` can meet has at most 24 significant bits, fails at the FP32 threshold 2^128 - 2^103, which has 25. The result still holds there, because ``v`` from the threshold up to 2^128 gives ``y_w`` = 2^128 and +inf, and a smaller ``v`` gives 0x7F7FFFFF, but the argument in the text does not cover this case.
      - Low
-     - Add that the FP32 threshold is a tie of the 24-bit grid itself, which both roundings break to 2^128.
+     - Section 9.2.2 now says that the FP32 threshold is a tie of the 24-bit grid itself.
      - None, text only
    * - 7
      - The tie rule of ``q`` buys nothing that section 9.2.8 needs. ``q`` can already differ by one FP32 ulp from the rounding of ``v x OUT_SCALE``, and the saturation alone handles the threshold. In the ROTARY case of section 9.2.6, the element ``a c_j - b s_j`` has ``v x OUT_SCALE`` about 3.4028235678004e38, above the threshold, so only ``b c_j + a s_j`` shows the filed fault.
      - Low
-     - Keep ties to even for ``q``, or keep the rule and name the element in the 9.2.6 row.
+     - The rule is kept, because the multiplier that forms ``q`` also rounds the FP32 subnormal grid with the side. Worked again in exact arithmetic, ``a c_j - b s_j`` of the filed case times OUT_SCALE is 3.4028235677942e38, below the threshold, and ``b c_j + a s_j`` is 3.4028235678004e38, above it, so the row of section 9.2.6 names ``a c_j - b s_j``.
      - None, text only
+
+The saturation of section 9.2.2 and the revised text of sections 9.2.2 and
+9.2.4 that answer these findings were not given to a second review.

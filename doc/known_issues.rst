@@ -159,7 +159,7 @@ The checks below are missing or limited in this release.
      - The VECTOR tests of row operators, ROTARY and Y_LAYOUT were run against the design of this release, where those operators complete UNSUPPORTED and a KV entry completes FAILED as illegal, and every one of them failed on its record, its Y bytes or its reads (Test Plan, section 5.5). That shows that their checks can fail, but not that every expectation is right, and an error in a test can still show when the vector core lands. The element-wise tests pass.
    * - Edge values that the definitions and the edge-case table give differently
      - The edge-case table of section 9.2.6 of the interface specification gives ``B[0]`` for LAYERNORM with one valid element and ``l_prev`` in the state of a fully masked SOFTMAX_BLOCK row. The definitions give ``fma(+0, P[0], B[0])`` and ``fma(l_prev, 1, +0)``, which are +0 where ``B[0]`` or ``l_prev`` is -0. The model follows the definitions. The tests use no -0 there, so they do not depend on the difference.
-   * - Four surviving mutants and two waived ones
+   * - Five surviving mutants and two waived ones
      - CI runs every row of the mutant table but the waived and proved ones, each by its named case in the schema copy (test plan, section 7.1), and prints the counts of the whole table. Five rows survive their tests and are listed below (M33, M52, M762, M802, M806). In CI each of them runs its named case only, and its whole target runs in ``make regress``. M11 and M808 are waived, because each fault only makes an event earlier (the stop event by up to four cycles, a row of the sum tree by one cycle), which the specification bounds from above only, so no test against the specification can fail them and no equivalence proof can pass. M21 and M23 are proved equivalent by ``make mutants-prove``, and M885, whose proof found a difference on the wide EXP output, is killed by ``test-vec-sfu``. Many kills rest on a concurrent assertion alone, not on an output check, for example those of M05, M17, M29, M70, M72, M201, M701, M875 and M914.
    * - Size of the row engine's file
      - ``gn_pu_vec_row.sv`` holds 816 lines, about 680 of them logic, above the 600 lines of the coding rules. The response streams now use ``gn_pu_vec_rsp``, the write pieces ``gn_pu_vec_out`` and the variance step its own module, but the issue counters, the join and the softmax instance still share one file.
@@ -272,7 +272,7 @@ The checks below are missing or limited in this release.
    * - Result write stalls are injected in the PU test
      - Arbitration never stalls the result collector today, so ``gn_pu_tb.sv`` hides the buffer's grant to provoke a stop during a stalled write.
    * - Requests withdrawn on a stop are checked by reading only
-     - When its item stops, the GEMM epilogue withdraws a write piece that waits, and the epilogue and the VECTOR passes withdraw a vector-core input that waits, as do the other senders of the table in section 6 of the architecture document. The write engine and the vector core register nothing from a request they have not taken, so they accept it. That each receiver of the table is stopped or cleared by the same event and keeps nothing of an untaken request was established by reading the RTL. No assertion at those receivers states it, and no test forces a withdrawal at each of them.
+     - When its item stops, the GEMM epilogue withdraws a write piece that waits, and the epilogue withdraws a vector-core input that waits, as do the other senders of the table in section 6 of the architecture document. The VECTOR passes and the row engine can still hand the lanes the group of the first cycle of a stop or clear, whose results the write pieces drop (that section). The write engine and the vector core register nothing from a request they have not taken, so they accept it. That each receiver of the table is stopped or cleared by the same event and keeps nothing of an untaken request was established by reading the RTL. No assertion at those receivers states it, and no test forces a withdrawal at each of them.
    * - The error record waits for the failed command's items
      - STATUS.ERR_HALT is set at the failure, and the error record and IRQ_STATUS.ERROR follow when every item of the command has finished, for a collective when it retires (interface specification, section 10). This holds for a watchdog failure too, so a stopped item that drains slowly delays them. A new failure after CLEAR_ERROR, or an engine reset, pushes a waiting record early with the fields merged so far, which can then differ from the completion record.
    * - A hung item whose transaction is never answered

@@ -386,6 +386,7 @@ failed, known failures) and of the mutants (killed of all rows).
 =========== ========== ========= ======== ========= ===============
 Commit      Date       Passed    Failed   Known     Mutants killed
 =========== ========== ========= ======== ========= ===============
+b47884e     2027-01-04 8,582,587 0        76        258 of 267
 68cd029     2026-12-23 8,605,799 1        46        258 of 267
 d43c098     2026-12-23 3,446,424 0        70        stopped
 51f7b7b     2026-12-23 355       0        64        CI run only
@@ -398,7 +399,18 @@ SOFTMAX     2026-12-21 see below 0        see below see below
 ded628f     2026-12-21 stopped   none     none      none
 =========== ========== ========= ======== ========= ===============
 
-``make regress`` was not run on the RTL of the release that added the
+``make regress`` ran whole on b47884e, the landed head of the release that
+added the layout flow, at the start of the session that made the output
+rounding of wide results take the side of their exact value, with four job
+slots at low priority beside that session's builds. Lint, elaboration and
+every target finished with no failure outside the list: ``test-pu`` (210),
+``test-pu-layout`` (144, ``vector_softmax_reset`` listed), the ``GnCfgDual``
+list (215 passed, 63 listed), the ``GnCfgFull`` list (59 of 59),
+``perf_dual``, ``make mutants-prove`` (2 rows) and the mutant table (258
+killed and the 5 listed survivors). This covers the cases that the paragraph
+below names as not run on that RTL.
+
+Before that run, ``make regress`` had not been run on the RTL of the release that added the
 layout flow and registered the ports of the control, the buffers, the row
 engine, the VECTOR pass, the DMA, the gather unit and the sequencer, so the
 regress-only cases of ``test-pu`` and of the ``GnCfgFull`` list,

@@ -192,7 +192,6 @@ module gn_pu_vec_attn_out
         .ofmt_i    (ofmt_q),
         .dexp_i    ('0),
         .side_i    (SideExact),
-        .sat_i     (1'b0),
         .wide_i    (1'b0),
         .valid_o   (lane_valid[l]),
         .code_o    (lane_code[l])

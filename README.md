@@ -205,8 +205,8 @@ Each figure names the make target that measured it.
 | Weight FIFO rate in and out | 128 B per cycle | 128 B per cycle each way | `make test-mem` |
 | Longest wait of a round-robin accumulator-buffer client | stated bound 9 cycles, 41 behind a 32-row drain | 9 and 41 cycles | `make test-mem` |
 | `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,309 ps, 2,221 cells | `make synth-pe` |
-| `gn_vec_lane`, same conditions | no negative slack | +71.0 ps, 24,480 cells | `make synth-lane` |
-| `gn_vec_dot2`, the exact two-product unit of one ROTARY lane, same conditions | no negative slack | +653 ps worst (the `d_i` port into the operand register under the half-cycle port budget), no path from an input port to an output port; 13,067 cells | `make synth-dot2` |
+| `gn_vec_lane`, same conditions | no negative slack | +21.6 ps (`xscale_i` into the X-scale product register, 29 levels), no path from an input port to an output port; 24,789 cells | `make synth-lane` |
+| `gn_vec_dot2`, the exact two-product unit of one ROTARY lane, same conditions | no negative slack | +652.6 ps worst (the `d_i` port into the operand register under the half-cycle port budget), no path from an input port to an output port; 13,327 cells | `make synth-dot2` |
 | `gn_vec_sfu` (EXP, EXPW and RECIP, fixed point), same conditions | no negative slack | +336 ps (the `op_i` port into the input adder); 16,084 cells | `make synth-sfu` |
 | `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +814 ps (the `a_i` port into the decompose stage); 8,853 cells | `make synth-rsqrt` |
 | Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 266,197 cells | `make synth-sfu`, `make synth-rsqrt` |
@@ -223,7 +223,7 @@ Each figure names the make target that measured it.
 | `gn_pu_vec_row_soft`, the softmax step of the row engine, same conditions | no negative slack | +617 ps worst (the result FIFO's read pointer to `vec_dexp_o`, 16 levels), no path from an input port to an output port; 403,252 cells (-108 ps on 120 endpoints before the groups and SCALE were taken into flops ahead of the scale multipliers) | `make synth-vec_row_soft` |
 | `gn_pu_vec_row`, the whole row engine with the accumulators, the tree, the softmax step and RSQRT as timing models, same conditions | no negative slack | +300 ps worst (`row_q` through the length address adder to `abuf_req_row_o`, 19 levels), accumulator pins +728 ps, tree pins +370 ps, softmax step pins +411 ps, scalar step +793 ps, no path from an input port to an output port, also through the ports of the five units; 131,593 cells and 4 models | `make synth-vec_row` |
 | `gn_pu_vec_act` with the 16 `gn_vec_sfu` and its FP32 and wide arithmetic units as timing models, same conditions | no negative slack | +51.8 ps (the `share_valid_i` port into the `op_i` pins of the special-function units), no path from an input port to an output port, reset checks met; 194,124 cells and 112 models; the timing step took 56 min 37 s of its one-hour limit on a loaded host | `make synth-vec_act` |
-| `gn_vec_fmul`, `gn_vec_fma`, `gn_vec_fadd` and `gn_vec_wmul`, the arithmetic units of the activation unit, same conditions | no negative slack | +72.3 ps, +92.0 ps, +417.6 ps and +193.6 ps, no path from an input port to an output port; 5,376, 8,691, 2,162 and 5,247 cells | `make synth-fmul`, `make synth-fma`, `make synth-fadd`, `make synth-wmul` |
+| `gn_vec_fmul`, `gn_vec_fma`, `gn_vec_fadd` and `gn_vec_wmul`, the arithmetic units of the activation unit, same conditions | no negative slack | `gn_vec_fmul` +118.7 ps, `gn_vec_wmul` +250.6 ps and `gn_vec_fadd` +417.6 ps (its RTL unchanged since that run). `gn_vec_fma` misses by -66.5 ps on 8 endpoints (`b_i` into the product register, 28 levels, under the half-cycle port budget; +92.0 ps before its rounding reported a side, with that stage unchanged). No path from an input port to an output port; 5,475, 5,439, 2,162 and 8,640 cells | `make synth-fmul`, `make synth-fma`, `make synth-fadd`, `make synth-wmul` |
 | `gn_pu_vec_rot`, the rotary datapath with its 16 `gn_vec_dot2` as timing models, same conditions | no negative slack | +639.0 ps (`out_ready_i` into a read pointer of a stream), no path from an input port to an output port, reset checks met; 146,599 cells and 16 models | `make synth-vec_rot` |
 | `gn_pu_vec`, the VECTOR unit with its rotary datapath, activation unit, row accumulators, tree, softmax step and RSQRT as timing models, same conditions | no negative slack | +143.3 ps worst (`desc_ready_i` into the load row register, 26 levels), row engine +335.1 ps, pass engine +683.9 ps, read streams +692.7 ps, write pieces +876.9 ps; no path from an input port to an output port, also through the ports of its units; reset checks met; 322,615 cells and 6 models | `make synth-pu_vec` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
