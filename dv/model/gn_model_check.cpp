@@ -928,8 +928,12 @@ Fixed fixed_subtract(const Fixed& a, const Fixed& b) {
   return difference;
 }
 
-// a x b - c x d of finite operands, rounded to 24 significant bits
-double exact_dot_difference(float a, float b, float c, float d) {
+// a x b - c x d of finite operands, rounded to 24 significant bits, and the
+// side of the exact value
+double exact_dot_difference(float a, float b, float c, float d, WideSide* side = nullptr) {
+  WideSide unused;
+  WideSide& taken = side != nullptr ? *side : unused;
+  taken           = WideSide::kExact;
   const bool  left_negative  = std::signbit(a) != std::signbit(b);
   const bool  right_negative = std::signbit(c) == std::signbit(d);
   const Fixed left           = fixed_product(a, b);
@@ -970,8 +974,12 @@ double exact_dot_difference(float a, float b, float c, float d) {
   for (int bit = low - 2; bit >= 0 && !sticky; bit--) {
     sticky = fixed_bit(magnitude, bit);
   }
-  if (round && (sticky || (kept & 1) != 0)) {
+  const bool up = round && (sticky || (kept & 1) != 0);
+  if (up) {
     kept++;
+  }
+  if (round || sticky) {
+    taken = up ? WideSide::kBelow : WideSide::kAbove;
   }
   const double value = std::ldexp(static_cast<double>(kept), low - kFixedBias);
   return negative ? -value : value;
@@ -1058,10 +1066,13 @@ void check_dot_difference_rules() {
   unsigned     trials     = 0;
   auto compare = [&](float a, float b, float c, float d) {
     trials++;
-    if (!same_wide(vec_dot_difference(a, b, c, d), exact_dot_difference(a, b, c, d))) {
+    WideSide        side;
+    const double    exact = exact_dot_difference(a, b, c, d, &side);
+    const WideValue model = vec_dot_result(a, b, c, d);
+    if (!same_wide(model.value, exact) || model.side != side) {
       if (mismatches++ < 4) {
-        std::printf("dp(%a, %a, %a, %a): %a, exact %a\n", a, b, c, d, vec_dot_difference(a, b, c, d),
-                    exact_dot_difference(a, b, c, d));
+        std::printf("dp(%a, %a, %a, %a): %a side %d, exact %a side %d\n", a, b, c, d, model.value,
+                    static_cast<int>(model.side), exact, static_cast<int>(side));
       }
     }
   };
@@ -1181,17 +1192,18 @@ void check_rotary_row() {
       for (uint32_t j = 0; j < 16; j++) {
         const float a = x[head + j];
         const float b = x[head + j + 16];
-        every = every && code(head + j) == vec_encode_wide(exact_dot_difference(a, cosine, b, cosine), output.fmt,
-                                                             body.out_scale);
-        every = every && code(head + j + 16) == vec_encode_wide(exact_dot_difference(b, cosine, -a, cosine),
-                                                                  output.fmt, body.out_scale);
+        WideValue lower, upper;
+        lower.value = exact_dot_difference(a, cosine, b, cosine, &lower.side);
+        upper.value = exact_dot_difference(b, cosine, -a, cosine, &upper.side);
+        every       = every && code(head + j) == vec_encode_wide(lower, output.fmt, body.out_scale) &&
+                code(head + j + 16) == vec_encode_wide(upper, output.fmt, body.out_scale);
       }
     }
     check(every, name + ": every element from the exact dot differences");
   }
 
   // products on the FP32 subnormal grid, scaled back at the output
-  const double wide = vec_dot_difference(bits_float(1), bits_float(0x3EFF0000u), 0.0f, 1.0f);
+  const WideValue wide = vec_dot_result(bits_float(1), bits_float(0x3EFF0000u), 0.0f, 1.0f);
   check(float_bits(vec_output_value(wide, VecFmt::kFp8, bits_float(0x7F7FFFFFu))) == 0x347EFFFFu,
         "q of 0.498046875 x 2^-149 at OUT_SCALE 0x7F7FFFFF is 0xFEFFFF x 2^-46");
   check(vec_encode_wide(wide, VecFmt::kFp32, 0.0f) == 0, "0.498046875 x 2^-149 rounds to +0 in FP32");

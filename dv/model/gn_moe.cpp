@@ -368,7 +368,7 @@ void moe_execute(const Config& cfg, const CmdSlot& slot, const std::vector<bool>
     std::vector<std::vector<uint8_t>> hidden(rows.size(), std::vector<uint8_t>(args.ffn));
     for (size_t i = 0; i < rows.size(); ++i) {
       for (uint32_t n = 0; n < args.ffn; ++n) {
-        const double a = vec_mul_element(g[i * args.ffn + n], u[i * args.ffn + n], VecAct::kSilu);
+        const WideValue a = vec_mul_element(g[i * args.ffn + n], u[i * args.ffn + n], VecAct::kSilu);
         hidden[i][n]   = static_cast<uint8_t>(vec_encode_wide(a, hidden_fmt, bits_float(args.h_scale)));
       }
     }

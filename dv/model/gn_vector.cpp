@@ -228,11 +228,12 @@ float exp_parts(float x, int64_t& n) {
 }
 
 // The exact value + residual to 24 significant bits, ties to even, with no
-// exponent bound and no subnormal grid. The residual is at most half a double
-// ulp of value, so it decides only a value that lies on a tie.
-double round_wide(double value, double residual = 0.0) {
+// exponent bound and no subnormal grid, and the side of the exact value. The
+// residual is at most half a double ulp of value, so it decides only a value
+// that lies on a tie.
+WideValue round_wide(double value, double residual = 0.0) {
   if (value == 0.0 || !std::isfinite(value)) {
-    return value;
+    return {value, WideSide::kExact};
   }
   int           exponent;
   const double  fraction = std::frexp(std::fabs(value), &exponent);
@@ -242,19 +243,24 @@ double round_wide(double value, double residual = 0.0) {
   int64_t       kept     = whole >> 29;
   const bool    above    = residual != 0.0 && std::signbit(residual) == std::signbit(value);
   const bool    tie_up   = residual == 0.0 ? (kept & 1) != 0 : above;
-  if (rest > half || (rest == half && tie_up)) {
+  const bool    up       = rest > half || (rest == half && tie_up);
+  if (up) {
     kept++;
   }
-  return std::copysign(std::ldexp(static_cast<double>(kept), exponent - 24), value);
+  WideSide side = up ? WideSide::kBelow : WideSide::kAbove;
+  if (rest == 0) {
+    side = residual == 0.0 ? WideSide::kExact : (above ? WideSide::kAbove : WideSide::kBelow);
+  }
+  return {std::copysign(std::ldexp(static_cast<double>(kept), exponent - 24), value), side};
 }
 
 // exact a x b + c to 24 significant bits, a and b of 24 significant bits, so
 // that the product is exact in a double and two_sum gives the exact sum
-double fma_wide(double a, double b, double c) {
+WideValue fma_wide(double a, double b, double c) {
   const double product = a * b;
   const double sum     = product + c;
   if (sum == 0.0 || !std::isfinite(sum)) {
-    return sum;
+    return {sum, WideSide::kExact};
   }
   const double c_virtual = sum - product;
   const double residual  = (product - (sum - c_virtual)) + (c - c_virtual);
@@ -333,8 +339,16 @@ float vec_rsqrt(float x) {
 
 // Wide values are doubles of 24 significant bits. Every product below is of
 // two such values, so it is exact in a double before round_wide.
-double vec_mul_wide(double a, double b) {
+WideValue vec_product_wide(double a, double b) {
   return round_wide(a * b);
+}
+
+double vec_mul_wide(double a, double b) {
+  return round_wide(a * b).value;
+}
+
+WideValue vec_add_wide(float a, float b) {
+  return fma_wide(a, 1.0, b);
 }
 
 double vec_exp_wide(float x) {
@@ -358,20 +372,20 @@ double vec_sigmoid_wide(float z) {
   // 1 + e is exact in a double for every e from 2^-24, and rounds to 1 below
   const float sum = e < 0x1p-24 ? 1.0f : static_cast<float>(1.0 + e);
   const float v   = vec_recip(sum);
-  return z >= 0.0f ? static_cast<double>(v) : round_wide(e * v);
+  return z >= 0.0f ? static_cast<double>(v) : round_wide(e * v).value;
 }
 
-double vec_silu_wide(float x) {
+WideValue vec_silu_result(float x) {
   if (x == -kInf) {
-    return -0.0;
+    return {-0.0, WideSide::kExact};
   }
   return round_wide(x * vec_sigmoid_wide(x));
 }
 
-double vec_gelu_wide(float x) {
+WideValue vec_gelu_result(float x) {
   using namespace vec_tables;
   if (x == -kInf) {
-    return -0.0;
+    return {-0.0, WideSide::kExact};
   }
   const float w = x * x;
   const float a = std::fmaf(table_value(kGeluC2), w, table_value(kGeluC1));
@@ -379,45 +393,53 @@ double vec_gelu_wide(float x) {
   return round_wide(x * vec_sigmoid_wide(z));
 }
 
+double vec_silu_wide(float x) {
+  return vec_silu_result(x).value;
+}
+
+double vec_gelu_wide(float x) {
+  return vec_gelu_result(x).value;
+}
+
 float vec_sigmoid(float z) {
   return static_cast<float>(vec_sigmoid_wide(z));
 }
 
 float vec_silu(float x) {
-  return static_cast<float>(vec_silu_wide(x));
+  return vec_output_value(vec_silu_result(x), VecFmt::kFp32, 0.0f);
 }
 
 float vec_gelu(float x) {
-  return static_cast<float>(vec_gelu_wide(x));
+  return vec_output_value(vec_gelu_result(x), VecFmt::kFp32, 0.0f);
 }
 
-double vec_mul_element(float x, float x2, VecAct act) {
+WideValue vec_mul_element(float x, float x2, VecAct act) {
   if (act == VecAct::kNone) {
-    return vec_mul_wide(x, x2);
+    return vec_product_wide(x, x2);
   }
 
   // The clamp of EXPW can leave the activation of a finite nonzero x at zero,
   // but its real value is never zero, so an infinite X2 gives an infinity.
   if (std::isinf(x2) && std::isfinite(x) && x != 0.0f) {
-    return std::signbit(x) != std::signbit(x2) ? -kInf : kInf;
+    return {std::signbit(x) != std::signbit(x2) ? -kInf : kInf, WideSide::kExact};
   }
   const double f = act == VecAct::kSilu ? vec_silu_wide(x) : vec_gelu_wide(x);
-  return vec_mul_wide(f, x2);
+  return vec_product_wide(f, x2);
 }
 
 // ============================================================================
 // Row operators
 // ============================================================================
 
-void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, double* y) {
-  std::fill(y, y + cols, 0.0);
+void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, WideValue* y) {
+  std::fill(y, y + cols, WideValue{});
   if (n == 0) {
     return;
   }
   const std::vector<Logit> s = logits_of(x, n, scale);
   const Logit              m = tree_logit_max(s, n);
   if (std::isnan(m.value)) {
-    std::fill(y, y + n, kNan);
+    std::fill(y, y + n, WideValue{kNan, WideSide::kExact});
     return;
   }
   if (m.value == -kInf) {
@@ -433,18 +455,18 @@ void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, double*
   }
   const float r = vec_recip(tree_sum(e, n));
   for (uint32_t i = 0; i < n; i++) {
-    y[i] = vec_mul_wide(vec_exp_wide(d[i]), r);
+    y[i] = vec_product_wide(vec_exp_wide(d[i]), r);
   }
 }
 
 void vec_softmax_block(const float* x, uint32_t n, uint32_t cols, float scale, SoftmaxState& state,
-                       double* y) {
-  std::fill(y, y + cols, 0.0);
+                       WideValue* y) {
+  std::fill(y, y + cols, WideValue{});
   const std::vector<Logit> s      = logits_of(x, n, scale);
   const Logit              m_prev = {state.m, state.r};
   const Logit              m_new  = logit_max(m_prev, tree_logit_max(s, n));
   if (std::isnan(m_new.value)) {
-    std::fill(y, y + n, kNan);
+    std::fill(y, y + n, WideValue{kNan, WideSide::kExact});
     state = {kNan, kNan, kNan, kNan};
     return;
   }
@@ -460,14 +482,14 @@ void vec_softmax_block(const float* x, uint32_t n, uint32_t cols, float scale, S
   for (uint32_t i = 0; i < n; i++) {
     const float d = shifted(x[i], scale, s[i], m_new);
     e[i]          = vec_exp(d);
-    y[i]          = vec_exp_wide(d);
+    y[i]          = {vec_exp_wide(d), WideSide::kExact};
   }
   const float sum = tree_sum(e, n);
   state           = {m_new.value, std::fmaf(state.l, alpha, sum), alpha, m_new.residual};
 }
 
-void vec_rmsnorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain, double* y) {
-  std::fill(y, y + cols, 0.0);
+void vec_rmsnorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain, WideValue* y) {
+  std::fill(y, y + cols, WideValue{});
   if (n == 0) {
     return;
   }
@@ -476,13 +498,13 @@ void vec_rmsnorm(const float* x, uint32_t n, uint32_t cols, float eps, const flo
   const float              v       = std::fmaf(squares, vec_recip(static_cast<float>(n)), eps);
   const float              g       = vec_rsqrt(v);
   for (uint32_t i = 0; i < n; i++) {
-    y[i] = vec_mul_wide(vec_mul_wide(x[i], g), gain[i]);
+    y[i] = vec_product_wide(vec_mul_wide(x[i], g), gain[i]);
   }
 }
 
 void vec_layernorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain,
-                   const float* bias, double* y) {
-  std::fill(y, y + cols, 0.0);
+                   const float* bias, WideValue* y) {
+  std::fill(y, y + cols, WideValue{});
   if (n == 0) {
     return;
   }
@@ -543,11 +565,11 @@ constexpr int kDotWindow = 72;
 
 }  // namespace
 
-double vec_dot_difference(float a, float b, float c, float d) {
+WideValue vec_dot_result(float a, float b, float c, float d) {
   const double inf = std::numeric_limits<double>::infinity();
   const double nan = std::numeric_limits<double>::quiet_NaN();
   if (std::isnan(a) || std::isnan(b) || std::isnan(c) || std::isnan(d)) {
-    return nan;
+    return {nan, WideSide::kExact};
   }
 
   // the terms a x b and -(c x d)
@@ -560,16 +582,16 @@ double vec_dot_difference(float a, float b, float c, float d) {
 
   // infinities, invalid products and zeros
   if ((left_inf && left_zero) || (right_inf && right_zero)) {
-    return nan;
+    return {nan, WideSide::kExact};
   }
   if (left_inf && right_inf && left_negative != right_negative) {
-    return nan;
+    return {nan, WideSide::kExact};
   }
   if (left_inf || right_inf) {
-    return (left_inf ? left_negative : right_negative) ? -inf : inf;
+    return {(left_inf ? left_negative : right_negative) ? -inf : inf, WideSide::kExact};
   }
   if (left_zero && right_zero) {
-    return left_negative && right_negative ? -0.0 : 0.0;
+    return {left_negative && right_negative ? -0.0 : 0.0, WideSide::kExact};
   }
 
   // order the nonzero terms by magnitude
@@ -588,16 +610,16 @@ double vec_dot_difference(float a, float b, float c, float d) {
   }
 
   // exact sum in the window, the far term as a sticky 1
-  using Wide          = unsigned __int128;
-  const Wide     top  = static_cast<Wide>(large.significand) << kDotWindow;
+  using Bits          = unsigned __int128;
+  const Bits     top  = static_cast<Bits>(large.significand) << kDotWindow;
   const int      gap  = large.exponent - small.exponent;
-  Wide           rest = 0;
+  Bits           rest = 0;
   if (small.significand != 0) {
-    rest = gap <= kDotWindow ? static_cast<Wide>(small.significand) << (kDotWindow - gap) : Wide{1};
+    rest = gap <= kDotWindow ? static_cast<Bits>(small.significand) << (kDotWindow - gap) : Bits{1};
   }
-  const Wide sum = small_negative == large_negative ? top + rest : top - rest;
+  const Bits sum = small_negative == large_negative ? top + rest : top - rest;
   if (sum == 0) {
-    return 0.0;
+    return {0.0, WideSide::kExact};
   }
 
   // one rounding to 24 significant bits, ties to even
@@ -606,20 +628,29 @@ double vec_dot_difference(float a, float b, float c, float d) {
     width++;
   }
   const int shift = std::max(width - 24, 0);
-  Wide      kept  = sum >> shift;
+  Bits      kept  = sum >> shift;
+  WideSide  side  = WideSide::kExact;
   if (shift > 0) {
-    const Wide dropped = sum & ((Wide{1} << shift) - 1);
-    const Wide half    = Wide{1} << (shift - 1);
-    if (dropped > half || (dropped == half && (kept & 1) != 0)) {
+    const Bits dropped = sum & ((Bits{1} << shift) - 1);
+    const Bits half    = Bits{1} << (shift - 1);
+    const bool up      = dropped > half || (dropped == half && (kept & 1) != 0);
+    if (up) {
       kept++;
+    }
+    if (dropped != 0) {
+      side = up ? WideSide::kBelow : WideSide::kAbove;
     }
   }
   const double magnitude =
       std::ldexp(static_cast<double>(static_cast<uint64_t>(kept)), large.exponent - kDotWindow + shift);
-  return large_negative ? -magnitude : magnitude;
+  return {large_negative ? -magnitude : magnitude, side};
 }
 
-void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* table, double* y) {
+double vec_dot_difference(float a, float b, float c, float d) {
+  return vec_dot_result(a, b, c, d).value;
+}
+
+void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* table, WideValue* y) {
   const uint32_t half = head_dim / 2;
   for (uint32_t head = 0; head + head_dim <= cols; head += head_dim) {
     for (uint32_t j = 0; j < half; j++) {
@@ -627,8 +658,8 @@ void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* t
       const float b      = x[head + j + half];
       const float cosine = table[j];
       const float sine   = table[half + j];
-      y[head + j]        = vec_dot_difference(a, cosine, b, sine);
-      y[head + j + half] = vec_dot_difference(b, cosine, -a, sine);
+      y[head + j]        = vec_dot_result(a, cosine, b, sine);
+      y[head + j + half] = vec_dot_result(b, cosine, -a, sine);
     }
   }
 }
@@ -728,21 +759,70 @@ uint32_t vec_encode(float y, VecFmt fmt, float out_scale) {
   }
 }
 
-float vec_output_value(double y, VecFmt fmt, float out_scale) {
-  // y and OUT_SCALE hold 24 significant bits each, so their product is exact
-  // in a double and the conversion rounds it once
-  if (fmt == VecFmt::kFp8 || fmt == VecFmt::kInt8) {
-    return canonical(static_cast<float>(y * static_cast<double>(out_scale)));
+namespace {
+
+// One double step toward the side of v. A value of at most 48 significant
+// bits that lies off a midpoint of the FP32 or BF16 grid is many double steps
+// away from it, so the step changes the rounding of a tie only.
+double toward_side(double value, WideSide side) {
+  if (side == WideSide::kExact || value == 0.0 || !std::isfinite(value)) {
+    return value;
   }
-  return canonical(static_cast<float>(y));
+  return std::nextafter(value, side == WideSide::kAbove ? std::copysign(HUGE_VAL, value) : 0.0);
 }
 
-uint32_t vec_encode_wide(double y, VecFmt fmt, float out_scale) {
-  const float value = vec_output_value(y, fmt, out_scale);
+// BF16 code of a double rounded once, ties to even, subnormals kept
+uint16_t bf16_of_double(double value) {
+  if (std::isnan(value)) {
+    return kBf16CanonicalNan;
+  }
+  const uint16_t sign      = std::signbit(value) ? 0x8000u : 0u;
+  const double   magnitude = std::fabs(value);
+  if (std::isinf(magnitude)) {
+    return sign | 0x7F80u;
+  }
+  int quantum = -133;
+  if (magnitude >= 0x1p-126) {
+    int binade;
+    std::frexp(magnitude, &binade);
+    quantum = binade - 8;
+  }
+  const double rounded = std::ldexp(std::nearbyint(std::ldexp(magnitude, -quantum)), quantum);
+  if (rounded >= 0x1p128) {
+    return sign | 0x7F80u;
+  }
+  return sign | static_cast<uint16_t>(float_bits(static_cast<float>(rounded)) >> 16);
+}
+
+}  // namespace
+
+float vec_output_value(const WideValue& y, VecFmt fmt, float out_scale) {
+  if (std::isnan(y.value)) {
+    return kNan;
+  }
+  const double moved = toward_side(y.value, y.side);
+  if (fmt == VecFmt::kFp32) {
+    return static_cast<float>(moved);
+  }
+  if (fmt == VecFmt::kBf16) {
+    return bf16_decode(bf16_of_double(moved));
+  }
+
+  // y and OUT_SCALE hold 24 significant bits each, so their product is exact
+  // in a double. The side of v x OUT_SCALE is that of v by magnitude.
+  const double product = y.value * static_cast<double>(out_scale);
+  const float  q       = canonical(static_cast<float>(toward_side(product, y.side)));
+  if (std::isinf(q) && std::isfinite(product)) {
+    return std::copysign(std::numeric_limits<float>::max(), q);
+  }
+  return q;
+}
+
+uint32_t vec_encode_wide(const WideValue& y, VecFmt fmt, float out_scale) {
   switch (fmt) {
-    case VecFmt::kFp32: return float_bits(value);
-    case VecFmt::kBf16: return bf16_encode(value);
-    default: return vec_encode_direct(value, fmt);
+    case VecFmt::kFp32: return float_bits(vec_output_value(y, fmt, out_scale));
+    case VecFmt::kBf16: return std::isnan(y.value) ? kBf16CanonicalNan : bf16_of_double(toward_side(y.value, y.side));
+    default: return vec_encode_direct(vec_output_value(y, fmt, out_scale), fmt);
   }
 }
 
@@ -1137,7 +1217,7 @@ void vector_execute(const VectorBody& body, SparseMemory& memory, bool values) {
     const uint32_t n =
         uses.lengths ? std::min(memory.read_u32(body.len_addr + 4ull * row), cols) : cols;
     const uint64_t      y_row = body.y_addr + static_cast<uint64_t>(row) * body.y_stride;
-    std::vector<double> y(cols, 0.0);
+    std::vector<WideValue> y(cols);
 
     switch (body.op) {
       case VecOp::kSoftmax: vec_softmax(x.data(), n, cols, body.scale, y.data()); break;
@@ -1186,11 +1266,11 @@ void vector_execute(const VectorBody& body, SparseMemory& memory, bool values) {
         for (uint32_t i = 0; i < n; i++) {
           const float k = body.chan_en ? gain[i] : body.scale;
           switch (body.op) {
-            case VecOp::kSilu: y[i] = vec_silu_wide(x[i]); break;
-            case VecOp::kGelu: y[i] = vec_gelu_wide(x[i]); break;
-            case VecOp::kDequant: y[i] = vec_mul_wide(x[i], k); break;
-            case VecOp::kRequant: y[i] = fp32_mul(x[i], k); break;
-            case VecOp::kAdd: y[i] = fma_wide(x[i], 1.0, x2[i]); break;
+            case VecOp::kSilu: y[i] = vec_silu_result(x[i]); break;
+            case VecOp::kGelu: y[i] = vec_gelu_result(x[i]); break;
+            case VecOp::kDequant: y[i] = vec_product_wide(x[i], k); break;
+            case VecOp::kRequant: y[i] = {fp32_mul(x[i], k), WideSide::kExact}; break;
+            case VecOp::kAdd: y[i] = vec_add_wide(x[i], x2[i]); break;
             default: y[i] = vec_mul_element(x[i], x2[i], body.act); break;
           }
         }
@@ -1206,10 +1286,10 @@ void vector_execute(const VectorBody& body, SparseMemory& memory, bool values) {
       if (masked) {
         code = 0;
       } else if (values && narrow) {
-        code = float_bits(requant ? canonical(static_cast<float>(y[i]))
+        code = float_bits(requant ? canonical(static_cast<float>(y[i].value))
                                   : vec_output_value(y[i], body.out_fmt, body.out_scale));
       } else if (requant) {
-        code = vec_encode_direct(static_cast<float>(y[i]), body.out_fmt);
+        code = vec_encode_direct(static_cast<float>(y[i].value), body.out_fmt);
       } else {
         code = vec_encode_wide(y[i], body.out_fmt, body.out_scale);
       }

@@ -89,10 +89,21 @@ float vec_exp(float x);
 float vec_recip(float x);
 float vec_rsqrt(float x);
 
-// Wide values are doubles of 24 significant bits with no exponent bound
+// Wide values are doubles of 24 significant bits with no exponent bound. A
+// result also carries the side of its exact value v, by magnitude.
+enum class WideSide : int8_t { kExact = 0, kAbove = 1, kBelow = -1 };
+
+struct WideValue {
+  double   value = 0.0;
+  WideSide side  = WideSide::kExact;
+};
 
 // a (x)w b, the exact product rounded to 24 significant bits
-double vec_mul_wide(double a, double b);
+WideValue vec_product_wide(double a, double b);
+double    vec_mul_wide(double a, double b);
+
+// ADD, the exact a + b rounded to 24 significant bits
+WideValue vec_add_wide(float a, float b);
 
 // EXPW, SIGMOIDW, fS and fG
 double vec_exp_wide(float x);
@@ -100,13 +111,17 @@ double vec_sigmoid_wide(float z);
 double vec_silu_wide(float x);
 double vec_gelu_wide(float x);
 
-// SIGMOIDW, SILU and GELU rounded once to FP32
+// SILU and GELU results with their side
+WideValue vec_silu_result(float x);
+WideValue vec_gelu_result(float x);
+
+// SIGMOIDW rounded to FP32, and the FP32 outputs of SILU and GELU
 float vec_sigmoid(float z);
 float vec_silu(float x);
 float vec_gelu(float x);
 
 // MUL of one element, f(x) (x)w x2 with f chosen by ACT
-double vec_mul_element(float x, float x2, VecAct act);
+WideValue vec_mul_element(float x, float x2, VecAct act);
 
 // ============================================================================
 // Row operators on widened FP32 values, n valid of cols, wide results
@@ -119,18 +134,19 @@ struct SoftmaxState {
   float r     = 0.0f;
 };
 
-void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, double* y);
+void vec_softmax(const float* x, uint32_t n, uint32_t cols, float scale, WideValue* y);
 void vec_softmax_block(const float* x, uint32_t n, uint32_t cols, float scale, SoftmaxState& state,
-                       double* y);
-void vec_rmsnorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain, double* y);
+                       WideValue* y);
+void vec_rmsnorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain, WideValue* y);
 void vec_layernorm(const float* x, uint32_t n, uint32_t cols, float eps, const float* gain,
-                   const float* bias, double* y);
+                   const float* bias, WideValue* y);
 
 // dp(a, b, c, d), the exact a x b - c x d to 24 significant bits
-double vec_dot_difference(float a, float b, float c, float d);
+WideValue vec_dot_result(float a, float b, float c, float d);
+double    vec_dot_difference(float a, float b, float c, float d);
 
 // cosines then sines of one position, head_dim values
-void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* table, double* y);
+void vec_rotary(const float* x, uint32_t cols, uint32_t head_dim, const float* table, WideValue* y);
 
 // index 0xFFFFFFFF and weight +0 for ranks without an expert, weights over
 // all experts with all_experts
@@ -148,10 +164,12 @@ float    vec_widen(uint32_t code, VecFmt fmt);
 // step 4 of the GEMM epilogue
 uint32_t vec_encode(float y, VecFmt fmt, float out_scale);
 
-// Output of a wide result: y for FP32 and BF16, and for FP8 and INT8 the
-// value q that the code encodes, y x OUT_SCALE rounded once to FP32
-float    vec_output_value(double y, VecFmt fmt, float out_scale);
-uint32_t vec_encode_wide(double y, VecFmt fmt, float out_scale);
+// Output of a wide result: v rounded once for FP32 and BF16, and for FP8 and
+// INT8 the value q that the code encodes, y x OUT_SCALE rounded once to FP32
+// with a tie to the side of v and saturated at the FP32 maximum. For BF16 the
+// value is that of the BF16 code.
+float    vec_output_value(const WideValue& y, VecFmt fmt, float out_scale);
+uint32_t vec_encode_wide(const WideValue& y, VecFmt fmt, float out_scale);
 
 // REQUANT rounding and saturation without the OUT_SCALE product
 uint32_t vec_encode_direct(float y, VecFmt fmt);

@@ -240,14 +240,75 @@ def element_wide(name, act, x, x2=None, k=None):
     return np.where(infinite, signed, y)
 
 
-def output_value(wide, fmt, out_scale=None):
-    """FP32 value of a wide result at the output (section 9.2.2): y_w rounded
-    once, or for FP8 and INT8 the exact y_w x OUT_SCALE rounded once."""
-    wide = np.asarray(wide, dtype=np.float64)
+def element_exact(name, act, x, x2=None, k=None):
+    """Exact values v of the wide results of element_wide, as Fractions where
+    they are finite and nonzero and as the result itself elsewhere."""
+    x = np.asarray(x, dtype=np.float32).astype(np.float64)
+    wide = element_wide(name, act, x, x2, k)
     with np.errstate(over="ignore", invalid="ignore"):
+        if name == "ADD":
+            high, low = two_sum(x, np.asarray(x2, dtype=np.float32).astype(np.float64))
+        elif name in ("SILU", "GELU"):
+            z = x.astype(np.float32)
+            if name == "GELU":
+                z = (z * fma32(CONSTANT["kGeluC2"], z * z, CONSTANT["kGeluC1"])).astype(np.float32)
+            high, low = x * sigmoid_wide(z), np.zeros(x.shape)
+        elif name == "DEQUANT":
+            high, low = x * np.asarray(k, dtype=np.float32).astype(np.float64), np.zeros(x.shape)
+        else:
+            factor = x if act == 0 else activation_wide(x, act)
+            high, low = factor * np.asarray(x2, dtype=np.float32).astype(np.float64), np.zeros(x.shape)
+    exact = []
+    for y, h, l in zip(wide, high, low):
+        finite = math.isfinite(y) and y != 0 and math.isfinite(h)
+        exact.append(Fraction(float(h)) + Fraction(float(l)) if finite else float(y))
+    return exact
+
+
+def round_exact(value, bits, side=0):
+    """Nonzero rational to bits significant bits on the exponent range of
+    FP32, subnormals kept, to nearest with a tie to even, or with side away
+    from zero (1) or toward it (-1). Infinite at and beyond 2^128."""
+    magnitude = abs(value)
+    exponent = magnitude.numerator.bit_length() - magnitude.denominator.bit_length()
+    if Fraction(2) ** exponent > magnitude:
+        exponent -= 1
+    quantum = max(exponent, -126) - (bits - 1)
+    scaled = magnitude / Fraction(2) ** quantum
+    whole = math.floor(scaled)
+    rest = scaled - whole
+    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and (side > 0 or (side == 0 and whole % 2 == 1))):
+        whole += 1
+    result = whole * Fraction(2) ** quantum
+    signed = math.inf if result >= Fraction(2) ** 128 else float(result)
+    return -signed if value < 0 else signed
+
+
+def output_value(wide, fmt, out_scale=None, exact=None):
+    """Value of a wide result at the output (section 9.2.2): v rounded once to
+    FP32 or BF16, or for FP8 and INT8 the exact y_w x OUT_SCALE rounded once
+    with a tie to the side of v x OUT_SCALE and saturated at the FP32 maximum.
+    Without exact, v is taken as y_w."""
+    wide = np.asarray(wide, dtype=np.float64)
+    exact = list(wide) if exact is None else exact
+    bits = 8 if fmt == BF16_FMT else 24
+    result = np.zeros(wide.shape)
+    for i, (y, v) in enumerate(zip(wide, exact)):
+        if not isinstance(v, Fraction):
+            v = Fraction(float(y)) if math.isfinite(y) and y != 0 else None
         if fmt in (FP8_FMT, INT8):
-            wide = wide * np.float64(np.float32(out_scale))
-        return wide.astype(np.float32)
+            scale = float(np.float32(out_scale))
+            if v is None:
+                with np.errstate(over="ignore", invalid="ignore"):
+                    result[i] = np.float32(y) * np.float32(scale) if not math.isfinite(y) else y * scale
+                continue
+            side = (abs(v) > abs(Fraction(float(y)))) - (abs(v) < abs(Fraction(float(y))))
+            q = round_exact(Fraction(float(y)) * Fraction(scale), 24, side)
+            result[i] = math.copysign(FLT_MAX, q) if math.isinf(q) else q
+        else:
+            result[i] = y if v is None else round_exact(v, bits)
+    with np.errstate(over="ignore", invalid="ignore"):
+        return result.astype(np.float32)
 
 
 def exact_parts(value):
@@ -270,9 +331,18 @@ def round_integer(value, exponent):
     return sign * math.ldexp(float(value), exponent)
 
 
-def dot_difference(a, b, c, d):
+def dot_difference(a, b, c, d, exact=None):
     """dp(a, b, c, d) of section 9.2.5, the terms a x b and -(c x d) summed
-    as Python integers and rounded once."""
+    as Python integers and rounded once. With exact, a list, the exact sum is
+    appended to it as a Fraction, or the result where it is not finite and
+    nonzero."""
+    y = dot_difference_of(a, b, c, d, exact)
+    if exact is not None and (not math.isfinite(y) or y == 0):
+        exact.append(y)
+    return y
+
+
+def dot_difference_of(a, b, c, d, exact):
     if any(math.isnan(v) for v in (a, b, c, d)):
         return math.nan
     left_sign = math.copysign(1.0, a) * math.copysign(1.0, b)
@@ -294,21 +364,29 @@ def dot_difference(a, b, c, d):
             terms.append((int(sign) * p_int * q_int, p_exp + q_exp))
     low = min(exponent for _, exponent in terms)
     total = sum(value << (exponent - low) for value, exponent in terms)
+    if total != 0 and exact is not None:
+        exact.append(Fraction(total) * Fraction(2) ** low)
     return 0.0 if total == 0 else round_integer(total, low)
 
 
-def rotary_wide(case, row, x):
-    """Wide results y_w of one ROTARY row."""
+def rotary_wide(case, row, x, exact=None):
+    """Wide results y_w of one ROTARY row, and with exact, a list, their exact
+    values in element order."""
     d = case.fields["head_dim"]
     half = d // 2
     table = case.data["table"][case.data["positions"][row]]
     y = np.zeros(case.cols)
+    lower, upper = [], []
     for head in range(0, case.cols, d):
+        lower.clear()
+        upper.clear()
         for j in range(half):
             a, b = float(x[head + j]), float(x[head + half + j])
             cosine, sine = float(table[j]), float(table[half + j])
-            y[head + j] = dot_difference(a, cosine, b, sine)
-            y[head + half + j] = dot_difference(b, cosine, -a, sine)
+            y[head + j] = dot_difference(a, cosine, b, sine, lower)
+            y[head + half + j] = dot_difference(b, cosine, -a, sine, upper)
+        if exact is not None:
+            exact.extend(lower + upper)
     return y
 
 
@@ -737,16 +815,18 @@ def check_element_row(case, row, x, n, codes, value, figures, label):
         k = case.data["chan"][:n] if "chan" in case.data else np.full(n, f["scale"])
     fmt = f["out_fmt"]
     if name == "ROTARY":
-        wide = rotary_wide(case, row, x)
+        exact = []
+        wide = rotary_wide(case, row, x, exact)
     else:
         wide = element_wide(name, f.get("act", 0), x[:n], x2, k)
-    want = output_value(wide, fmt, f.get("out_scale"))
+        exact = element_exact(name, f.get("act", 0), x[:n], x2, k)
+    want = output_value(wide[:n], fmt, f.get("out_scale"), exact[:n])
     if fmt == FP32:
         want_codes = np.where(np.isnan(want), 0x7FC00000, want.view(np.uint32)).astype(np.uint64)
         wrong = np.flatnonzero(codes[:n] != want_codes)
     elif fmt == BF16_FMT:
-        with np.errstate(over="ignore"):
-            half = want.astype(BF16).view(np.uint16)
+        # want holds BF16 values, so the upper half of the FP32 code is exact
+        half = want.view(np.uint32) >> 16
         want_codes = np.where(np.isnan(want), 0x7FC0, half).astype(np.uint64)
         wrong = np.flatnonzero(codes[:n] != want_codes)
     elif value is None:
@@ -1331,10 +1411,11 @@ def activation_cases():
                                    "FP32 maximum of OUT_SCALE", x, x2_values=np.full(x.size, FLT_MAX), act=act,
                                    out_fmt=out, out_scale=FLT_MAX))
 
-    # a subnormal result rounded twice, once by the wide product and once to FP32
-    case = make_case("SILU", "subnormal result rounded twice", np.array([0xC2CA469B], dtype=np.uint32)
+    # a subnormal result on a tie of the FP32 grid, y_w = -860.5 x 2^-149 with v
+    # larger in magnitude
+    case = make_case("SILU", "subnormal result on a tie", np.array([0xC2CA469B], dtype=np.uint32)
                      .view(np.float32).astype(np.float64))
-    case.data["stated"] = [(0, 0, 0x8000035C)]
+    case.data["stated"] = [(0, 0, 0x8000035D)]
     cases.append(case)
     return cases
 
@@ -1419,9 +1500,15 @@ def wide_result_cases():
 
 def beyond_fp32(reference, scale=1.0, limit=2.0 ** 128 - 2.0 ** 103):
     """The reference with the infinity that the output gives where it times
-    scale reaches the overflow threshold."""
+    scale reaches the overflow threshold. For FP8 and INT8 output (a scale
+    given) a finite result gives q at the FP32 maximum there instead, which
+    is returned divided by the scale."""
     with np.errstate(over="ignore", invalid="ignore"):
-        return np.where(np.abs(reference * scale) >= limit, np.copysign(np.inf, reference), reference)
+        beyond = np.abs(reference * scale) >= limit
+        if scale == 1.0:
+            return np.where(beyond, np.copysign(np.inf, reference), reference)
+        largest = np.copysign(FLT_MAX, reference) / scale
+        return np.where(beyond & np.isfinite(reference), largest, reference)
 
 
 def rotary_table(rng, rows, half):
