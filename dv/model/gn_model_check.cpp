@@ -1153,7 +1153,7 @@ void check_rotary_row() {
     uint32_t element16;
   };
   const Output outputs[] = {{VecFmt::kFp8, 0x00800000u, 0x48}, {VecFmt::kInt8, 0x02000000u, 33},
-                            {VecFmt::kFp32, 0, 0x7F800000u}, {VecFmt::kBf16, 0, 0x7F80}};
+                            {VecFmt::kFp32, 0, 0x7F7FFFFFu}, {VecFmt::kBf16, 0, 0x7F7F}};
   for (const Output& output : outputs) {
     VectorBody body;
     body.op        = VecOp::kRotary;

@@ -794,18 +794,33 @@ uint16_t bf16_of_double(double value) {
   return sign | static_cast<uint16_t>(float_bits(static_cast<float>(rounded)) >> 16);
 }
 
+// BF16 code of a wide result, saturated at 0x7F7F when y_w is finite
+uint16_t bf16_of_wide(const WideValue& y) {
+  if (std::isnan(y.value)) {
+    return kBf16CanonicalNan;
+  }
+  const uint16_t code = bf16_of_double(toward_side(y.value, y.side));
+  if ((code & 0x7FFFu) == 0x7F80u && std::isfinite(y.value)) {
+    return (code & 0x8000u) | 0x7F7Fu;
+  }
+  return code;
+}
+
 }  // namespace
 
 float vec_output_value(const WideValue& y, VecFmt fmt, float out_scale) {
   if (std::isnan(y.value)) {
     return kNan;
   }
-  const double moved = toward_side(y.value, y.side);
-  if (fmt == VecFmt::kFp32) {
-    return static_cast<float>(moved);
-  }
   if (fmt == VecFmt::kBf16) {
-    return bf16_decode(bf16_of_double(moved));
+    return bf16_decode(bf16_of_wide(y));
+  }
+  if (fmt == VecFmt::kFp32) {
+    const float value = static_cast<float>(toward_side(y.value, y.side));
+    if (std::isinf(value) && std::isfinite(y.value)) {
+      return std::copysign(std::numeric_limits<float>::max(), value);
+    }
+    return value;
   }
 
   // y and OUT_SCALE hold 24 significant bits each, so their product is exact
@@ -821,7 +836,7 @@ float vec_output_value(const WideValue& y, VecFmt fmt, float out_scale) {
 uint32_t vec_encode_wide(const WideValue& y, VecFmt fmt, float out_scale) {
   switch (fmt) {
     case VecFmt::kFp32: return float_bits(vec_output_value(y, fmt, out_scale));
-    case VecFmt::kBf16: return std::isnan(y.value) ? kBf16CanonicalNan : bf16_of_double(toward_side(y.value, y.side));
+    case VecFmt::kBf16: return bf16_of_wide(y);
     default: return vec_encode_direct(vec_output_value(y, fmt, out_scale), fmt);
   }
 }

@@ -166,8 +166,8 @@ uint32_t vec_encode(float y, VecFmt fmt, float out_scale);
 
 // Output of a wide result: v rounded once for FP32 and BF16, and for FP8 and
 // INT8 the value q that the code encodes, y x OUT_SCALE rounded once to FP32
-// with a tie to the side of v and saturated at the FP32 maximum. For BF16 the
-// value is that of the BF16 code.
+// with a tie to the side of v. A finite y saturates at the largest finite
+// value of the format. For BF16 the value is that of the BF16 code.
 float    vec_output_value(const WideValue& y, VecFmt fmt, float out_scale);
 uint32_t vec_encode_wide(const WideValue& y, VecFmt fmt, float out_scale);
 

@@ -284,6 +284,9 @@ def round_exact(value, bits, side=0):
     return -signed if value < 0 else signed
 
 
+BF16_MAX = 2.0 ** 128 - 2.0 ** 120
+
+
 def output_value(wide, fmt, out_scale=None, exact=None):
     """Value of a wide result at the output (section 9.2.2): v rounded once to
     FP32 or BF16, or for FP8 and INT8 the exact y_w x OUT_SCALE rounded once
@@ -307,6 +310,8 @@ def output_value(wide, fmt, out_scale=None, exact=None):
             result[i] = math.copysign(FLT_MAX, q) if math.isinf(q) else q
         else:
             result[i] = y if v is None else round_exact(v, bits)
+            if math.isinf(result[i]) and math.isfinite(y):
+                result[i] = math.copysign(BF16_MAX if fmt == BF16_FMT else FLT_MAX, y)
     with np.errstate(over="ignore", invalid="ignore"):
         return result.astype(np.float32)
 
@@ -1499,16 +1504,15 @@ def wide_result_cases():
 
 
 def beyond_fp32(reference, scale=1.0, limit=2.0 ** 128 - 2.0 ** 103):
-    """The reference with the infinity that the output gives where it times
-    scale reaches the overflow threshold. For FP8 and INT8 output (a scale
-    given) a finite result gives q at the FP32 maximum there instead, which
-    is returned divided by the scale."""
+    """The reference with the largest finite value of the output where a
+    finite result times scale reaches the overflow threshold, the BF16
+    maximum for the BF16 threshold and the FP32 maximum otherwise, divided
+    by the scale."""
+    largest = BF16_MAX if limit == 2.0 ** 128 - 2.0 ** 119 else FLT_MAX
     with np.errstate(over="ignore", invalid="ignore"):
         beyond = np.abs(reference * scale) >= limit
-        if scale == 1.0:
-            return np.where(beyond, np.copysign(np.inf, reference), reference)
-        largest = np.copysign(FLT_MAX, reference) / scale
-        return np.where(beyond & np.isfinite(reference), largest, reference)
+        saturated = np.copysign(largest, reference) / scale
+        return np.where(beyond & np.isfinite(reference), saturated, reference)
 
 
 def rotary_table(rng, rows, half):
@@ -1536,7 +1540,7 @@ def rotary_wide_cases():
                          positions=[0], table=table)
         case.data["stated"] = [(0, 16, code), (0, 48, code)]
         cases.append(case)
-    for out, code in ((FP32, 0x7F800000), (BF16_FMT, 0x7F80)):
+    for out, code in ((FP32, 0x7F7FFFFF), (BF16_FMT, 0x7F7F)):
         case = make_case("ROTARY", f"results beyond the FP32 range, {'FP32' if out == FP32 else 'BF16'} output",
                          x, out_fmt=out, head_dim=32, positions=[0], table=table)
         case.data["stated"] = [(0, 16, code)]

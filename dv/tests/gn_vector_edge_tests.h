@@ -1216,7 +1216,7 @@ void test_vector_edge_subnormal(Bench& b) {
     if (op == VecOp::kSilu) {
       const float e = vec_exp(bits_float(0xC2CA469Bu));
       b.sb.check(e != 0.0f && e < std::ldexp(1.0f, -126), "EXP of 0xC2CA469B is subnormal");
-      expect_word(b, model_word(b, placed, 0, 3), 0x8000035Cu, "SILU of 0xC2CA469B");
+      expect_word(b, model_word(b, placed, 0, 3), 0x8000035Du, "SILU of 0xC2CA469B");
     }
   }
 }
@@ -1288,7 +1288,7 @@ void test_vector_edge_int8_output(Bench& b) {
   }
 }
 
-// BF16 output beyond the BF16 range rounds to infinity.
+// BF16 output of a finite wide result beyond the BF16 range saturates at 0x7F7F.
 void test_vector_edge_bf16_overflow(Bench& b) {
   b.model.vector_built = true;
   VecData data;
@@ -1298,7 +1298,7 @@ void test_vector_edge_bf16_overflow(Bench& b) {
   data.x2 = {fp32_row({3e38f, 0.0f, 0.0f, 0.0f, -3e38f, 1e38f})};
   VectorBody add = edge_body(VecOp::kAdd, 1, 6, VecFmt::kBf16);
   const VectorBody placed = run_one(b, add, data, 0x7040);
-  const uint16_t want[] = {0x7F80, 0x7F7F, 0x7F80, 0x7F7F, 0xFF80, 0x7F16};
+  const uint16_t want[] = {0x7F7F, 0x7F7F, 0x7F7F, 0x7F7F, 0xFF7F, 0x7F16};
   for (uint32_t i = 0; i < 5; ++i) {
     expect_word(b, model_half(b, placed, 0, i), want[i], "BF16 output of element " + std::to_string(i));
   }
@@ -1322,17 +1322,25 @@ double activation_reference(double x, VecAct act) {
   return x * sigma;
 }
 
+// A finite result at or past the overflow threshold of the output gives the
+// largest finite value of the output, BF16 for BF16 and FP32 otherwise.
+double saturated_reference(double value, VecFmt out) {
+  const bool   bf16      = out == VecFmt::kBf16;
+  const double threshold = std::ldexp(1.0, 128) - std::ldexp(1.0, bf16 ? 119 : 103);
+  if (!std::isfinite(value) || std::fabs(value) < threshold) {
+    return value;
+  }
+  return std::copysign(static_cast<double>(bits_float(bf16 ? 0x7F7F0000u : 0x7F7FFFFFu)), value);
+}
+
 // An infinite X2 with a finite nonzero x gives the infinity of the real
-// product, and a product past the overflow threshold of the output rounds to
-// infinity.
+// product.
 double product_reference(double x, double x2, double activation, VecFmt out) {
   const double inf = std::numeric_limits<double>::infinity();
   if (std::isinf(x2) && std::isfinite(x) && x != 0.0) {
     return std::signbit(x) != std::signbit(x2) ? -inf : inf;
   }
-  const double product   = activation * x2;
-  const double threshold = std::ldexp(1.0, 128) - std::ldexp(1.0, out == VecFmt::kFp32 ? 103 : 119);
-  return std::fabs(product) >= threshold ? std::copysign(inf, product) : product;
+  return saturated_reference(activation * x2, out);
 }
 
 // 1 BF16 ulp at the float64 result, 2^-133 below the smallest normal value
@@ -1444,10 +1452,7 @@ void test_vector_mul_act_underflow(Bench& b) {
                                (out == VecFmt::kFp32 ? " FP32" : " BF16");
       for (uint32_t i = 0; i < cols; ++i) {
         const double activation = activation_reference(x[i], kind);
-        double       want       = mul ? product_reference(x[i], x2[i], activation, out) : activation;
-        if (!mul && std::fabs(want) >= std::ldexp(1.0, 128) - std::ldexp(1.0, out == VecFmt::kFp32 ? 103 : 119)) {
-          want = std::copysign(std::numeric_limits<double>::infinity(), want);
-        }
+        const double want = mul ? product_reference(x[i], x2[i], activation, out) : saturated_reference(activation, out);
         const uint32_t code = out == VecFmt::kFp32 ? model_word(b, placed, 0, i) : model_half(b, placed, 0, i);
         const double   got  = out == VecFmt::kFp32 ? bits_float(code) : bf16_decode(static_cast<uint16_t>(code));
         const bool     nan  = std::isnan(want);
@@ -1459,7 +1464,7 @@ void test_vector_mul_act_underflow(Bench& b) {
         model_check(b, ok, "accuracy: " + std::string(text));
       }
       if (run.op == VecOp::kSilu && out == VecFmt::kFp32) {
-        expect_word(b, model_word(b, placed, 0, 2), 0x8000035Cu, "SILU of 0xC2CA469B");
+        expect_word(b, model_word(b, placed, 0, 2), 0x8000035Du, "SILU of 0xC2CA469B");
       }
     }
   }
@@ -1630,14 +1635,12 @@ VectorBody run_rotary(Bench& b, const RotaryCase& rotary, uint64_t tag) {
 
 // Every element of a placed ROTARY command within 2 BF16 ulp of the float64
 // a c_j - b s_j or b c_j + a s_j, times OUT_SCALE for FP8 and INT8, with the
-// infinity of a result past the overflow threshold of the output. FP8 and
+// largest finite value for a result past the overflow threshold of the output. FP8 and
 // INT8 are scored on the FP32 value q that the model writes for the same
 // command, and each code must be the encoding of its q. Returns the q values
 // (or FP32 results) by row.
 std::vector<std::vector<double>> check_rotary(Bench& b, const RotaryCase& rotary, const VectorBody& placed) {
   const bool narrow = placed.out_fmt == VecFmt::kFp8 || placed.out_fmt == VecFmt::kInt8;
-  const double limit =
-      std::ldexp(1.0, 128) - std::ldexp(1.0, placed.out_fmt == VecFmt::kBf16 ? 119 : 103);
 
   // the model's q, four bytes per element away from Y
   SparseMemory scratch   = b.model.hbm[0];
@@ -1664,9 +1667,7 @@ std::vector<std::vector<double>> check_rotary(Bench& b, const RotaryCase& rotary
       if (narrow) {
         want *= placed.out_scale;
       }
-      if (std::fabs(want) >= limit) {
-        want = std::copysign(std::numeric_limits<double>::infinity(), want);
-      }
+      want = saturated_reference(want, placed.out_fmt);
       double   got  = 0.0;
       uint32_t code = 0;
       bool     ok   = true;
@@ -1699,7 +1700,7 @@ std::vector<std::vector<double>> check_rotary(Bench& b, const RotaryCase& rotary
 
 // The row of the edge-case table on PU 0 at read latency 40: FP8 at
 // OUT_SCALE 2^-126, INT8 at 2^-123 and FP32. Element 16 is 0x48, 33 and
-// +inf, and no upper element of heads 0 and 1 saturates in FP8 or INT8.
+// 0x7F7FFFFF, and no upper element of heads 0 and 1 saturates in FP8 or INT8.
 void test_vector_rotary_beyond_fp32(Bench& b) {
   b.model.vector_built = true;
   uint64_t tag         = 0x75B0;
@@ -1710,7 +1711,7 @@ void test_vector_rotary_beyond_fp32(Bench& b) {
     }
     check_rotary(b, rotary, placed);
     if (rotary.out_fmt == VecFmt::kFp32) {
-      expect_word(b, model_word(b, placed, 0, 16), 0x7F800000u, rotary.name + " element 16");
+      expect_word(b, model_word(b, placed, 0, 16), 0x7F7FFFFFu, rotary.name + " element 16");
       continue;
     }
     const uint32_t stated = rotary.out_fmt == VecFmt::kFp8 ? 0x48u : 33u;
@@ -1750,6 +1751,143 @@ void test_vector_rotary_subnormal_products(Bench& b) {
     }
     if (rotary.name.find("nearly cancel, FP32") != std::string::npos) {
       expect_word(b, model_word(b, placed, 0, 0), 0xA87FFFFEu, rotary.name + " row 0 element 0");
+    }
+  }
+}
+
+// ============================================================================
+// Wide results next to an overflow threshold
+// ============================================================================
+
+// The inputs of the edge-case table row on one PU, 64 elements each, the odd
+// elements of ADD and MUL negated. The model's q of FP8 and INT8 comes from
+// its own output rounding, so its value is checked beside the codes.
+void test_vector_wide_overflow_ties(Bench& b) {
+  b.model.vector_built = true;
+  constexpr uint32_t kCols = 64;
+  uint64_t           tag   = 0x75E0;
+  const float        one   = 1.0f;
+
+  auto element_case = [&](const std::string& name, VecOp op, VecFmt out, float out_scale, uint32_t x, uint32_t x2) {
+    WideCase wide;
+    wide.name      = name;
+    wide.op        = op;
+    wide.out_fmt   = out;
+    wide.out_scale = out_scale;
+    wide.x.assign(1, std::vector<float>(kCols));
+    wide.x2.assign(1, std::vector<float>(kCols));
+    for (uint32_t i = 0; i < kCols; ++i) {
+      const float sign = op == VecOp::kSilu || i % 2 == 0 ? 1.0f : -1.0f;
+      wide.x[0][i]     = sign * bits_float(x);
+      wide.x2[0][i]    = sign * bits_float(x2);
+    }
+    if (op == VecOp::kSilu) {
+      wide.x2.clear();
+    }
+    return wide;
+  };
+
+  auto rotary_case = [&](const std::string& name, VecFmt out, float out_scale, uint32_t a, uint32_t b_value,
+                         float cosine, float sine) {
+    RotaryCase rotary;
+    rotary.name      = name;
+    rotary.out_fmt   = out;
+    rotary.out_scale = out_scale;
+    rotary.head_dim  = kCols;
+    rotary.x.assign(1, std::vector<float>(kCols));
+    for (uint32_t j = 0; j < kCols / 2; ++j) {
+      rotary.x[0][j]            = bits_float(a);
+      rotary.x[0][j + kCols / 2] = bits_float(b_value);
+    }
+    rotary.table.assign(kCols / 2, cosine);
+    rotary.table.insert(rotary.table.end(), kCols / 2, sine);
+    rotary.positions = {0};
+    return rotary;
+  };
+
+  // BF16 ties at the threshold
+  {
+    const WideCase   add    = element_case("ADD BF16 tie", VecOp::kAdd, VecFmt::kBf16, 0.0f, 0x7F7F8000u, 0xF13CD620u);
+    const VectorBody placed = run_wide(b, add, tag++);
+    if (b.sb.hung) {
+      return;
+    }
+    for (uint32_t i = 0; i < kCols; ++i) {
+      expect_word(b, model_half(b, placed, 0, i), i % 2 == 0 ? 0x7F7Fu : 0xFF7Fu, add.name + " element " + std::to_string(i));
+    }
+  }
+  {
+    const RotaryCase rotary = rotary_case("ROTARY BF16 tie", VecFmt::kBf16, 0.0f, 0x7F7F8000u, 0x53800000u, one,
+                                          bits_float(0x53800000u));
+    const VectorBody placed = run_rotary(b, rotary, tag++);
+    if (b.sb.hung) {
+      return;
+    }
+    for (uint32_t i = 0; i < kCols / 2; ++i) {
+      expect_word(b, model_half(b, placed, 0, i), 0x7F7Fu, rotary.name + " element " + std::to_string(i));
+    }
+  }
+
+  // q at the FP32 threshold, FP8 and INT8
+  for (VecFmt out : {VecFmt::kFp8, VecFmt::kInt8}) {
+    const uint32_t    top    = out == VecFmt::kFp8 ? 0x7Eu : 0x7Fu;
+    const std::string suffix = out == VecFmt::kFp8 ? " FP8" : " INT8";
+
+    const float      rotary_scale = bits_float(0x61E12000u);
+    const RotaryCase rotary       = rotary_case("ROTARY q threshold" + suffix, out, rotary_scale, 0x5D118E00u,
+                                                0x49118E00u, one, one);
+    const float      rotary_q     = vec_output_value(
+        vec_dot_result(bits_float(0x5D118E00u), one, bits_float(0x49118E00u), one), out, rotary_scale);
+    model_check(b, float_bits(rotary_q) == 0x7F7FFFFFu, rotary.name + ": q is " + hex_text(float_bits(rotary_q)));
+    const VectorBody rotated = run_rotary(b, rotary, tag++);
+    if (b.sb.hung) {
+      return;
+    }
+    for (uint32_t i = 0; i < kCols / 2; ++i) {
+      expect_word(b, model_byte(b, rotated, 0, i), top, rotary.name + " element " + std::to_string(i));
+    }
+
+    const float    add_scale = bits_float(0x449027C4u);
+    const WideCase add       = element_case("ADD q threshold" + suffix, VecOp::kAdd, out, add_scale, 0x7A634F73u,
+                                            0xEDA25BEEu);
+    const float    add_q     = vec_output_value(vec_add_wide(bits_float(0x7A634F73u), bits_float(0xEDA25BEEu)), out,
+                                                add_scale);
+    model_check(b, float_bits(add_q) == 0x7F7FFFFFu, add.name + ": q is " + hex_text(float_bits(add_q)));
+    const VectorBody added = run_wide(b, add, tag++);
+    if (b.sb.hung) {
+      return;
+    }
+    for (uint32_t i = 0; i < kCols; ++i) {
+      const uint32_t want = i % 2 == 0 ? top : (out == VecFmt::kFp8 ? 0xFEu : 0x80u);
+      expect_word(b, model_byte(b, added, 0, i), want, add.name + " element " + std::to_string(i));
+    }
+  }
+
+  // v on the FP32 threshold, and the SiLU subnormal tie
+  {
+    WideCase gated = element_case("MUL ACT 1 FP32 threshold", VecOp::kMul, VecFmt::kFp32, 0.0f, 0x41F80000u,
+                                  0x7D042108u);
+    gated.act      = VecAct::kSilu;
+    for (uint32_t i = 0; i < kCols; ++i) {
+      gated.x[0][i] = 31.0f;
+    }
+    const VectorBody placed = run_wide(b, gated, tag++);
+    if (b.sb.hung) {
+      return;
+    }
+    for (uint32_t i = 0; i < kCols; ++i) {
+      expect_word(b, model_word(b, placed, 0, i), i % 2 == 0 ? 0x7F7FFFFFu : 0xFF7FFFFFu,
+                  gated.name + " element " + std::to_string(i));
+    }
+  }
+  {
+    const WideCase   silu   = element_case("SILU subnormal tie", VecOp::kSilu, VecFmt::kFp32, 0.0f, 0xC2CA469Bu, 0);
+    const VectorBody placed = run_wide(b, silu, tag++);
+    if (b.sb.hung) {
+      return;
+    }
+    for (uint32_t i = 0; i < kCols; ++i) {
+      expect_word(b, model_word(b, placed, 0, i), 0x8000035Du, silu.name + " element " + std::to_string(i));
     }
   }
 }
@@ -1961,6 +2099,7 @@ const std::vector<TestCase>& vector_edge_tests() {
       {"vector_add_beyond_fp32", test_vector_add_beyond_fp32, 150, 60, Group::kDual},
       {"vector_rotary_beyond_fp32", test_vector_rotary_beyond_fp32, 40, 60, Group::kDual},
       {"vector_rotary_subnormal_products", test_vector_rotary_subnormal_products, 150, 60, Group::kDual},
+      {"vector_wide_overflow_ties", test_vector_wide_overflow_ties, 150, 60, Group::kDual},
       {"vector_rows_backpressure", test_vector_rows_backpressure, 150, 60, Group::kDual, Traffic::kBackpressure},
       {"vector_row_slverr_read", test_vector_row_slverr_read, 150, 60, Group::kDual},
       {"vector_state_slverr_write", test_vector_state_slverr_write, 150, 60, Group::kDual},

@@ -115,18 +115,18 @@ inline std::vector<WideCase> wide_rmsnorm_cases() {
 // ============================================================================
 
 // y_w of every element of one row, from the model's operators
-inline std::vector<double> wide_results(const WideCase& wide, uint32_t row) {
+inline std::vector<WideValue> wide_results(const WideCase& wide, uint32_t row) {
   const std::vector<float>& x    = wide.x[row];
   const uint32_t            cols = static_cast<uint32_t>(x.size());
-  std::vector<double>       y(cols, 0.0);
+  std::vector<WideValue>    y(cols);
   switch (wide.op) {
     case VecOp::kRmsNorm: vec_rmsnorm(x.data(), cols, cols, wide.eps, wide.gain.data(), y.data()); break;
     case VecOp::kSoftmax: vec_softmax(x.data(), cols, cols, wide.scale, y.data()); break;
     default:
       for (uint32_t i = 0; i < cols; ++i) {
         switch (wide.op) {
-          case VecOp::kSilu: y[i] = vec_silu_wide(x[i]); break;
-          case VecOp::kDequant: y[i] = vec_mul_wide(x[i], wide.chan_en ? wide.gain[i] : wide.scale); break;
+          case VecOp::kSilu: y[i] = vec_silu_result(x[i]); break;
+          case VecOp::kDequant: y[i] = vec_product_wide(x[i], wide.chan_en ? wide.gain[i] : wide.scale); break;
           default: y[i] = vec_mul_element(x[i], wide.x2[row][i], wide.act); break;
         }
       }
@@ -155,11 +155,12 @@ inline std::vector<double> wide_boundaries(VecFmt fmt) {
 // element, or -1 when no element allows one. A y_w on a tie of the subnormal
 // grid is passed over, because the product that it rounds may lie on either
 // side of the tie.
-inline int wide_moving_scale(const std::vector<double>& y, VecFmt fmt, float& scale) {
+inline int wide_moving_scale(const std::vector<WideValue>& y, VecFmt fmt, float& scale) {
   const float lowest = std::ldexp(1.0f, 100);
   for (size_t i = 0; i < y.size(); ++i) {
-    const double value   = std::fabs(y[i]);
-    const double rounded = std::fabs(static_cast<double>(static_cast<float>(y[i])));
+    const double    value   = std::fabs(y[i].value);
+    const double    rounded = std::fabs(static_cast<double>(static_cast<float>(y[i].value)));
+    const WideValue early   = {static_cast<float>(y[i].value), WideSide::kExact};
     const double units   = std::ldexp(value, 149);
     if (!(value > 0.0 && value < std::ldexp(1.0, -126)) || rounded == value || units - std::floor(units) == 0.5) {
       continue;
@@ -172,7 +173,7 @@ inline int wide_moving_scale(const std::vector<double>& y, VecFmt fmt, float& sc
         pick = std::nextafter(pick, std::numeric_limits<float>::infinity());
       }
       if (std::isfinite(pick) && pick >= lowest && static_cast<double>(pick) < high &&
-          vec_encode_wide(y[i], fmt, pick) != vec_encode_wide(static_cast<float>(y[i]), fmt, pick)) {
+          vec_encode_wide(y[i], fmt, pick) != vec_encode_wide(early, fmt, pick)) {
         scale = pick;
         return static_cast<int>(i);
       }
@@ -288,9 +289,9 @@ struct RotaryCase {
   std::vector<uint32_t>           positions;
 };
 
-inline std::vector<double> rotary_results(const RotaryCase& rotary, uint32_t row) {
+inline std::vector<WideValue> rotary_results(const RotaryCase& rotary, uint32_t row) {
   const std::vector<float>& x = rotary.x[row];
-  std::vector<double>       y(x.size(), 0.0);
+  std::vector<WideValue>    y(x.size());
   vec_rotary(x.data(), static_cast<uint32_t>(x.size()), rotary.head_dim,
              &rotary.table[rotary.positions[row] * rotary.head_dim], y.data());
   return y;
