@@ -1638,8 +1638,79 @@ def overflow_cases():
         for out in (FP32, BF16_FMT):
             case = make_case("MUL", f"ACT {act}, products beyond the FP32 range", x, x2_values=x2, act=act,
                              out_fmt=out)
-            case.outside = lambda row, x, n, act=act: np.sign(mul64(x[:n], x2[:n], act)) * np.inf
+            largest = FLT_MAX if out == FP32 else BF16_MAX
+            case.outside = lambda row, x, n, act=act, largest=largest: np.sign(mul64(x[:n], x2[:n], act)) * largest
             cases.append(case)
+    return cases
+
+
+def threshold_cases():
+    """Wide results and q next to the FP32 and BF16 overflow thresholds: the
+    row of the edge-case table and random draws just below each threshold.
+    A result at or past its threshold is scored against the largest finite
+    value of the output."""
+    cases = []
+    rng = np.random.default_rng(2741)
+    fp32_limit = 2.0 ** 128 - 2.0 ** 103
+    bf16_limit = 2.0 ** 128 - 2.0 ** 119
+
+    def add(case, limit, scale=1.0):
+        case.outside = lambda row, x, n, case=case: beyond_fp32(reference_row(case, row, x, n), scale, limit)
+        cases.append(case)
+
+    def word(bits):
+        return bits_float32(bits)
+
+    # the row of section 9.2.6
+    add(make_case("ADD", "BF16 tie at the threshold", [word(0x7F7F8000)], x2_values=[word(0xF13CD620)],
+                  out_fmt=BF16_FMT), bf16_limit)
+    cases[-1].data["stated"] = [(0, 0, 0x7F7F)]
+    table = np.array([[1.0, word(0x53800000)]])
+    add(make_case("ROTARY", "BF16 tie at the threshold", [[word(0x7F7F8000), word(0x53800000)]], out_fmt=BF16_FMT,
+                  head_dim=2, positions=[0], table=table), bf16_limit)
+    cases[-1].data["stated"] = [(0, 0, 0x7F7F)]
+    for out, code in ((FP8_FMT, 0x7E), (INT8, 0x7F)):
+        scale = word(0x61E12000)
+        add(make_case("ROTARY", "q on the FP32 threshold", [[word(0x5D118E00), word(0x49118E00)]], out_fmt=out,
+                      out_scale=scale, head_dim=2, positions=[0], table=np.array([[1.0, 1.0]])), fp32_limit, scale)
+        cases[-1].data["stated"] = [(0, 0, code)]
+        scale = word(0x449027C4)
+        add(make_case("ADD", "q past the FP32 threshold", [word(0x7A634F73)], x2_values=[word(0xEDA25BEE)],
+                      out_fmt=out, out_scale=scale), fp32_limit, scale)
+        cases[-1].data["stated"] = [(0, 0, code)]
+    add(make_case("MUL", "ACT 1 with v on the FP32 threshold", [31.0], x2_values=[word(0x7D042108)], act=1),
+        fp32_limit)
+    cases[-1].data["stated"] = [(0, 0, 0x7F7FFFFF)]
+
+    # random draws just below each threshold
+    count = 64
+    for out, limit in ((FP32, fp32_limit), (BF16_FMT, bf16_limit)):
+        target = limit * (1.0 - np.ldexp(rng.uniform(0, 1, count), -rng.integers(8, 30, count)))
+        sign = rng.choice([-1.0, 1.0], count)
+        x = representable(sign * target * rng.uniform(0.5, 0.9, count), FP32)
+        x2 = representable(sign * target - x, FP32)
+        add(make_case("ADD", "sums below the threshold", x, x2_values=x2, out_fmt=out), limit)
+        factor = representable(np.ldexp(rng.uniform(1, 2, count), rng.integers(-20, 20, count)), FP32)
+        x = representable(sign * target / factor, FP32)
+        add(make_case("MUL", "products below the threshold", x, x2_values=factor, out_fmt=out), limit)
+        scale = float(representable(np.array([1.75]), FP32)[0])
+        add(make_case("DEQUANT", "products below the threshold", representable(sign * target / scale, FP32),
+                      scale=scale, out_fmt=out), limit)
+        sine = representable(np.ldexp(rng.uniform(1, 2, count // 2), -rng.integers(1, 20, count // 2)), FP32)
+        a = representable(target[: count // 2] / (1 + sine * 0.5), FP32)
+        b = representable(-target[: count // 2] * 0.5, FP32)
+        rows = np.concatenate([a, b])[None, :]
+        table = np.concatenate([np.ones(count // 2), sine])[None, :]
+        add(make_case("ROTARY", "results below the threshold", rows, out_fmt=out, head_dim=count, positions=[0],
+                      table=table), limit)
+    for out in (FP8_FMT, INT8):
+        scale = float(representable(np.array([2.0 ** -120 * 1.375]), FP32)[0])
+        target = fp32_limit * (1.0 - np.ldexp(rng.uniform(0, 1, count), -rng.integers(8, 30, count))) / scale
+        sign = rng.choice([-1.0, 1.0], count)
+        x = representable(sign * target * rng.uniform(0.5, 0.9, count), FP32)
+        x2 = representable(sign * target - x, FP32)
+        add(make_case("ADD", "q near the FP32 threshold", x, x2_values=x2, out_fmt=out, out_scale=scale),
+            fp32_limit, scale)
     return cases
 
 
@@ -1659,7 +1730,7 @@ def range_cases():
                      scale=2.0)
     case.outside = lambda row, x, n: np.array([0.5, 0.5, 0.0])
     cases.append(case)
-    return cases + overflow_cases()
+    return cases + overflow_cases() + threshold_cases()
 
 
 def check_block_window(figures):
