@@ -1381,7 +1381,7 @@ the two worked cases of section 9.2.6 and the latency sound.
    * - 3
      - Older than the change and shared by every wide result: a result rounded to 24 bits can land exactly on a tie at an overflow threshold that the exact value lies below. ``a`` = 0x5D118E00, ``b`` = 0x49118E00, ``c_j = s_j`` = 1.0 and OUT_SCALE 0x61E12000 give ``q`` = +inf against a float64 result of 3.4028235677942418e38 (the codes 0x7E and 127 are those of the reference). ``a`` = 0x7F7F8000, ``b = s_j`` = 0x53800000 and ``c_j`` = 1.0 give FP32 0x7F7F8000, which BF16 rounds to +inf although the exact result is below the BF16 threshold.
      - Medium
-     - Not fixed. Correct rounding there needs a sticky bit carried with the wide value through the lanes. Listed in Known Issues, and the range of section 9.2.8 is not narrowed.
+     - Fixed by the output rounding of section 20, which takes a tie to the side of the exact value and saturates a finite result. The range of section 9.2.8 is not narrowed.
      - None. The figures come from the review's arithmetic
    * - 4
      - Stale text: the test plan's two-ulp claim for rotary, the known-issues row of FP32 products, the reference model's ``dp`` and its comment, and the cycle-model row of four operations per element.

@@ -363,8 +363,6 @@ The failing test cases and missed targets are listed in the table.
      - Reason
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
-   * - Wide results that round onto a tie at an overflow threshold
-     - Missed requirement for these inputs. A wide result is rounded to 24 significant bits before its output rounding (interface specification, section 9.2.2), so a result whose exact value lies just below an overflow threshold can land exactly on it, and the tie then rounds to infinity. ROTARY with ``a`` = 0x5D118E00, ``b`` = 0x49118E00, ``c_j = s_j`` = 1.0 and OUT_SCALE 0x61E12000 gives ``q`` = +inf against a float64 result of 3.4028235677942418e38, below the FP32 threshold (the codes 0x7E and 127 equal those of the reference, but ``q`` is scored). With ``a`` = 0x7F7F8000, ``b = s_j`` = 0x53800000 and ``c_j`` = 1.0 the FP32 result 0x7F7F8000 rounds to +inf in BF16, although the exact value is below the BF16 threshold. ADD, MUL, DEQUANT and the other wide results round the same way. Both figures were worked in exact arithmetic in the design review (design review record, section 19), and no test draws these inputs. Correct rounding there needs a sticky bit carried with the wide value through the lanes, which is not built.
    * - ``vector_softmax_edges_seed164`` (test-pu-known), ``vector_softmax_reset`` (test-pu-layout)
      - ``vector_softmax_edges`` run with the stimulus of position 163 of the PU case list instead of its own (162), which it took while a new case stood ahead of it. Row 2 of the edge fill has every logit -inf, so it is fully masked, and the item has FP8 E4M3 output with a negative OUT_SCALE. The design writes 0x00 in every element of that row, as section 9.2.5 of the interface specification defines a fully masked row (+0 in OUT_FMT whatever OUT_SCALE). The reference model multiplies the +0 by OUT_SCALE and gives -0, code 0x80, so the model is at fault. The case is kept as a case of its own, and ``vector_softmax_edges`` keeps its own stimulus and passes. The regression run of this release found the same fault in ``vector_softmax_reset`` on the 8x8 layout configuration of the PU testbench, where its item 5 gives +0 in row 2 of the ``after3`` variant where the model gives 0x80, on the RTL before this release's changes (test plan, section 2.2). It passes at D = 32.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)
@@ -373,8 +371,8 @@ The failing test cases and missed targets are listed in the table.
      - Heads below 32 elements issue slower than the four cycles per 16 elements of the cycle model, 3,761 cycles against 1,943 for two rows of 400 heads of 6 and 592 against 443 for 40 heads of 2. A block holds the pairs of one head only, and each block takes at least two read cycles and two lane cycles (Microarchitecture, section 7.5.1). Blocks that hold several small heads were not built.
    * - ``vector_softmax_block``, ``vector_layernorm``, ``vector_topk``, ``vector_edge_inputs``, ``vector_backpressure_layernorm_topk_block``, ``vector_slverr_read_layernorm``, ``vector_slverr_write_layernorm``, ``vector_illegal``, ``vector_units_softmax``, ``vector_units_layernorm``, ``vector_units_softmax_block``, ``vector_units_topk``, ``vector_softmax_block_chain``, ``vector_topk_ranks``, ``vector_layernorm_mean``, ``vector_edge_masked_row``, ``vector_edge_all_minus_inf``, ``vector_edge_masked_expert``, ``vector_edge_one_valid``, ``vector_edge_large_logits``, ``vector_edge_scaled_overflow``, ``vector_edge_logit_inf``, ``vector_edge_nan_rows``, ``vector_edge_norm_inf``, ``vector_edge_squares_above``, ``vector_rows_backpressure``, ``vector_state_slverr_write`` (test-top)
      - Each test runs at least one operator that is not built (SOFTMAX_BLOCK, LAYERNORM or TOPK, section 1), so the record, the Y bytes and the reads differ. In the ``GnCfgDual`` run at seed 11 before SOFTMAX was built (``make test-top``), every record that differed from the model was the UNSUPPORTED record of such an operator. Since SOFTMAX runs on the row engine, ``vector_softmax``, ``vector_ordering``, ``vector_reduction_order`` and ``vector_engine_reset`` pass and left the list. In ``vector_edge_large_logits``, ``vector_edge_all_minus_inf``, ``vector_edge_logit_inf``, ``vector_edge_one_valid`` and ``vector_edge_scaled_overflow`` the SOFTMAX record matches the model and the first differing record is the UNSUPPORTED record of the TOPK or SOFTMAX_BLOCK command that follows it. ``vector_units_softmax`` runs in ``make regress`` only and was not run on this release. The RMSNORM, ROTARY and element-wise commands inside these tests cannot be checked apart from them, because the testbench prints only the first differing bytes. The checks of the model's results against the stated values of the interface specification and against float64, which these tests also make, pass.
-   * - ``vector_rotary``, ``vector_units_rotary``, ``vector_rotary_cancel``, ``vector_kv_entry_column``, ``vector_kv_entry_pieces`` (test-top)
-     - Every record, every Y byte and every read beat matches the model, but the commands miss their bounds of section 12.2. On ``GnCfgDual`` at seed 11 ``vector_rotary`` took 462 cycles against 429, a column entry 580 against 521, a pieces entry 468 against 459 and ROTARY with HEAD_DIM 6 1,804 against 1,023 (7,758 against 3,007 over three units). The causes are those of ``vector_rotary_d24_6`` and ``vector_rotary_d6_7`` above: the table row waits for a second read latency after the position, heads below 32 elements issue one head per block, and a column entry leaves the output stage one byte per piece.
+   * - ``vector_rotary``, ``vector_units_rotary``, ``vector_rotary_cancel``, ``vector_kv_entry_column``, ``vector_kv_entry_pieces``, ``vector_wide_overflow_ties`` (test-top)
+     - Every record, every Y byte and every read beat matches the model, but the commands miss their bounds of section 12.2. On ``GnCfgDual`` at seed 11 ``vector_rotary`` took 462 cycles against 429, a column entry 580 against 521, a pieces entry 468 against 459 and ROTARY with HEAD_DIM 6 1,804 against 1,023 (7,758 against 3,007 over three units). In ``vector_wide_overflow_ties`` every Y byte matches, and its three ROTARY commands of one row with HEAD_DIM 64 take 460 to 462 cycles against 439. The causes are those of ``vector_rotary_d24_6`` and ``vector_rotary_d6_7`` above: the table row waits for a second read latency after the position, heads below 32 elements issue one head per block, and a column entry leaves the output stage one byte per piece.
    * - ``vector_kv_column_short_heads`` (test-top)
      - Every record, every entry byte and every other panel byte matches the model, but each entry misses its bound of section 12.2. On ``GnCfgDual`` at seed 11 an entry took 580 cycles against 520 for HEAD_DIM 16, 8 and 4 and 706 against 520 for HEAD_DIM 2, for the causes of ``vector_kv_entry_column`` and ``vector_rotary_d2_9`` above.
    * - ``chunked_os_s_dual``, ``chunked_os_short``, ``chunked_groups_short``, ``chunked_is_short``, ``chunked_errors``, ``chunked_backpressure`` (test-top), and in ``make regress`` ``chunked_os_m8_k16384``, ``chunked_os_m32_k4096``, ``chunked_os_m5``, ``chunked_groups``, ``is_long_k``, ``exactness_limit``, ``chunked_latency_200`` (test-top)

@@ -811,7 +811,7 @@ Each unit test lives in its own folder and builds into its own folder under
      - ``int8_m1_one_tile``, ``int8_m8_two_tiles``, ``int8_m16_odd_kn``, ``int8_m32_odd_kn``, ``fp8_m12_bf16_resid``, ``fp8_m32_k1_int8_out``, ``fp8_m5_stream_x_fp8_out_resid``, ``os_by_rule_m8``, ``is_by_rule``, ``is_by_override``, ``os_override_n_heavy``, ``is_k_over_c_two_k_tiles``, ``abuf_limit_unsupported``, ``back_to_back_shapes``, ``read_after_write``, ``slverr_mid_operator``, ``cancel_mid_operator``, ``reset_mid_operator``, ``engine_clear_when_idle``, ``work_offer_withdrawn_by_cancel`` (six GEMMs while both read ports refuse AR, so that the sixth waits at the work port until a cancel from the first or the fourth item withdraws it, then a clean item), ``stop_during_stalled_result_write_os`` and ``_is`` (a stop while a result write is held by the buffer), ``cancel_sweep`` (a cancel at 128 points of one item's life, with a spared item behind it), ``cancel_sweep_short_latency`` (the same at read latencies of 1, 2 and 4 cycles and write response latencies of 1 to 4, with a cancel in every cycle of the item's first 32 and last 20 cycles and in every third cycle between, 349 cancels), ``thermal_cancel_order`` (the critical flag and a cancel of a running OS and IS item in one cycle and one cycle apart in either order, while the operands load and while the array runs, each group followed by a clean item, where only a flag that takes effect before the cancel may fail the item, with code 0x08, as section 14.4 of the interface specification states), ``thermal_flag_at_take`` (a GEMM that leaves the queue under a critical flag of one, two or four cycles must fail with code 0x08 and issue no read and no write), ``cancel_at_descriptor_stall`` (OS GEMMs with a residual of M 1, 5 and 8 and K 32, 72 and 128 at read latency 20, cancelled in the first cycle in which a descriptor waits for room in the DMA queue, and ``cancel_at_start_resid_latency20``, the same cancelled in each of the first 24 cycles, in make regress only), ``random_gemm_bounds`` (24 GEMMs of random M, K, N, DTYPE, OUT_FMT, residual and DATAFLOW from a fixed seed, half of them with K of at most 24, each run alone and checked against its own cycle bound, and ``random_gemm_bounds_500``, 500 such GEMMs from another seed, in make regress only), ``os_short_k_steady_32x32``, ``os_short_k_steady_8x128``, ``os_short_k_steady_resid``, ``is_short_k_steady_32x32`` and ``is_short_k_steady_16x64`` (7 to 64 tiles of K 8 to 16, long enough that every tile waits for the result writes of the next, section 12 of the interface specification), ``vector_softmax_backpressure_seed179`` (``vector_softmax_backpressure`` on another seed, whose unit of 16 SOFTMAX rows computes for about 4,300 cycles without a handshake, in make regress only), ``vector_softmax_edges_seed164`` (``vector_softmax_edges`` on the stimulus of another position, a known failure), the ``ktile_`` cases of section 5.4, the collective items of section 5.1 at the PU's ports, and the VECTOR items below. Every case has a progress watchdog of 3,888 cycles without a handshake, to which a case with a row operator adds the bound of its largest unit run alone (section 12.2 of the interface specification), because only the last pass of a unit writes
    * - test-pu (VECTOR)
      - PU with the VECTOR unit, DMA, buffers and lanes
-     - Each VECTOR item is checked byte for byte against ``vector_execute`` of the reference model, its reads against the beats of section 9.2.7 of the interface specification (each read once) and its cycle count against ``vector_bound``. ``vector_add_formats``, ``vector_mul_formats``, ``vector_dequant_formats`` and ``vector_requant_formats`` run every input and output format (a random second input format) on rows of 1 to 4,100 elements with random valid lengths and per-channel scales. ``vector_add_8x4096_fp32`` (16 units), ``vector_add_latency_200`` (the same at 200 cycles of read latency), ``vector_dequant_long_rows`` (rows of 9,000 INT8 elements), ``vector_random_backpressure_0`` and ``_1`` (element-wise items and GEMMs under HBM backpressure), ``vector_read_error`` (SLVERR on an X2 burst of a later unit), ``vector_write_error``, ``vector_thermal_critical`` (the critical flag in mid-item fails it with code 0x08), ``vector_cancel_mid_item`` and ``vector_reset_mid_item`` (each followed by clean items). ``vector_silu_formats``, ``vector_gelu_formats``, ``vector_mul_silu_formats`` and ``vector_mul_gelu_formats`` do the same for the activations, with the first 20 elements of every FP32 row set to the edges of SIGMOID (±0, ±inf, NaNs, ±127 and just past ±128, subnormals, the FP32 limits), and ``vector_silu_8x4096_fp32`` and its GELU and gated copies check the bound of a long item, ``vector_silu_one_group`` and its copies that of one element and of one group, where the latency of the chain is not hidden. ``vector_activation_backpressure`` mixes activations, element-wise items and GEMMs under HBM backpressure, ``vector_activation_read_error`` puts an SLVERR on an X2 burst of a gated GELU product, and ``vector_activation_cancel`` and ``vector_activation_reset`` cut MUL with SiLU, GELU and MUL with GELU (the last under backpressure) at three points while groups are in the activation chain, each followed by clean activations. ``vector_gelu_cancel_in_chain`` and ``vector_silu_cancel_in_chain`` cancel the first activation item after reset (BF16 in, FP8 out, 5 rows of 297 elements with valid lengths, read latency 70) once four of its groups are in the chain and before any ``e`` has entered the exponential store, whose flops still hold their power-up contents, and check through probes of the testbench wrapper that the stop found the groups there and that their RECIPs left the special-function unit after it. An ADD, the same activation and a gated activation behind it are checked against the model. ``vector_activation_x2_edges`` runs SILU, GELU and MUL with ACT 1 and 2 on 19 values of ``x`` (activations below the FP32 range, both sides of -256, ±0, ±inf, a NaN and subnormals), each MUL against 12 values of ``x2`` (±0x7F7FFFFF, ±inf, the smallest subnormal, -2^-126, 2^63, 1, 0 and a NaN among them), chosen to reach every branch of the moved operands ahead of the lanes. ``vector_wide_results`` runs the commands of ``vector_rmsnorm_subnormal_products`` and ``vector_wide_fp8_scale`` (section 5.5) as one case, and ``vector_rotary_wide`` those of ``vector_rotary_beyond_fp32`` and ``vector_rotary_subnormal_products`` at a read latency of 40 cycles. The operators that the PU does not run must complete UNSUPPORTED without a read or a write: ``vector_between_gemms`` and its backpressure copy (every operator between GEMM items whose data are checked), ``vector_back_to_back`` (36 items, MUL under each activation), ``vector_cancel_queued``, ``vector_cancel_sweep`` (a cancel 0 to 7 cycles after the item is queued, which also cancels a running SILU, GELU and ROTARY), ``vector_after_error`` and ``vector_clear_and_reset``. ROTARY is checked by ``vector_rotary_d128_0`` to ``vector_rotary_d510_11``, twelve items of HEAD_DIM 2 to 512 (128 among them, and 96, 48, 24 and 6, which are not multiples of 32) in every input and output format, of one unit and of several, with units that start inside a beat and table rows at any offset, and by ``vector_rotary_backpressure`` (rotary, ADD and GEMM items under HBM backpressure), ``vector_rotary_write_stall`` (rotary items of HEAD_DIM 32 to 128 whose writes are ready in 30 % of cycles, so the lanes stall the pass while its block register holds the lower group of a block), ``vector_rotary_read_error`` (SLVERR on the X burst of a later unit, and on a table row), ``vector_rotary_cancel`` and ``vector_rotary_reset`` (three points each, then clean items) and ``vector_rotary_entries``. Random ROTARY items with HEAD_DIM from 2 to 128 also run in the mixed cases above. The KV cache entries of Y_LAYOUT 1 and 2 are checked by ``vector_column_entry``, ``vector_pieces_entry``, ``vector_entry_writes`` and its backpressure copy (REQUANT entries of eight tokens into one K and one V cache), ``vector_rotary_entries`` (ROTARY entries), ``vector_rotary_column_short_heads`` and ``vector_rotary_column_heads_4_8`` (ROTARY column entries of HEAD_DIM 16 and 2, and 4 and 8 in make regress only, at OUT_SCALE 4.0, whose groups hold fewer than 16 lanes) and ``vector_entry_cancel``. These cases also compare every byte of the cache regions with the model, so a write to a neighbouring token is found even where the write check of the testbench allows it. The table row of a ROTARY unit is expected to be read once for every unit, and a beat that two units of whole heads share is expected to be read by both. The GEMM fields of every VECTOR item describe a GEMM with no writable Y, so an item run as a GEMM shows up as reads and violations
+     - Each VECTOR item is checked byte for byte against ``vector_execute`` of the reference model, its reads against the beats of section 9.2.7 of the interface specification (each read once) and its cycle count against ``vector_bound``. ``vector_add_formats``, ``vector_mul_formats``, ``vector_dequant_formats`` and ``vector_requant_formats`` run every input and output format (a random second input format) on rows of 1 to 4,100 elements with random valid lengths and per-channel scales. ``vector_add_8x4096_fp32`` (16 units), ``vector_add_latency_200`` (the same at 200 cycles of read latency), ``vector_dequant_long_rows`` (rows of 9,000 INT8 elements), ``vector_random_backpressure_0`` and ``_1`` (element-wise items and GEMMs under HBM backpressure), ``vector_read_error`` (SLVERR on an X2 burst of a later unit), ``vector_write_error``, ``vector_thermal_critical`` (the critical flag in mid-item fails it with code 0x08), ``vector_cancel_mid_item`` and ``vector_reset_mid_item`` (each followed by clean items). ``vector_silu_formats``, ``vector_gelu_formats``, ``vector_mul_silu_formats`` and ``vector_mul_gelu_formats`` do the same for the activations, with the first 20 elements of every FP32 row set to the edges of SIGMOID (±0, ±inf, NaNs, ±127 and just past ±128, subnormals, the FP32 limits), and ``vector_silu_8x4096_fp32`` and its GELU and gated copies check the bound of a long item, ``vector_silu_one_group`` and its copies that of one element and of one group, where the latency of the chain is not hidden. ``vector_activation_backpressure`` mixes activations, element-wise items and GEMMs under HBM backpressure, ``vector_activation_read_error`` puts an SLVERR on an X2 burst of a gated GELU product, and ``vector_activation_cancel`` and ``vector_activation_reset`` cut MUL with SiLU, GELU and MUL with GELU (the last under backpressure) at three points while groups are in the activation chain, each followed by clean activations. ``vector_gelu_cancel_in_chain`` and ``vector_silu_cancel_in_chain`` cancel the first activation item after reset (BF16 in, FP8 out, 5 rows of 297 elements with valid lengths, read latency 70) once four of its groups are in the chain and before any ``e`` has entered the exponential store, whose flops still hold their power-up contents, and check through probes of the testbench wrapper that the stop found the groups there and that their RECIPs left the special-function unit after it. An ADD, the same activation and a gated activation behind it are checked against the model. ``vector_activation_x2_edges`` runs SILU, GELU and MUL with ACT 1 and 2 on 19 values of ``x`` (activations below the FP32 range, both sides of -256, ±0, ±inf, a NaN and subnormals), each MUL against 12 values of ``x2`` (±0x7F7FFFFF, ±inf, the smallest subnormal, -2^-126, 2^63, 1, 0 and a NaN among them), chosen to reach every branch of the moved operands ahead of the lanes. ``vector_wide_results`` runs the commands of ``vector_rmsnorm_subnormal_products`` and ``vector_wide_fp8_scale`` (section 5.5) as one case, and ``vector_rotary_wide`` those of ``vector_rotary_beyond_fp32`` and ``vector_rotary_subnormal_products`` at a read latency of 40 cycles. The operators that the PU does not run must complete UNSUPPORTED without a read or a write: ``vector_between_gemms`` and its backpressure copy (every operator between GEMM items whose data are checked), ``vector_back_to_back`` (36 items, MUL under each activation), ``vector_cancel_queued``, ``vector_cancel_sweep`` (a cancel 0 to 7 cycles after the item is queued, which also cancels a running SILU, GELU and ROTARY), ``vector_after_error`` and ``vector_clear_and_reset``. ROTARY is checked by ``vector_rotary_d128_0`` to ``vector_rotary_d510_11``, twelve items of HEAD_DIM 2 to 512 (128 among them, and 96, 48, 24 and 6, which are not multiples of 32) in every input and output format, of one unit and of several, with units that start inside a beat and table rows at any offset, and by ``vector_rotary_backpressure`` (rotary, ADD and GEMM items under HBM backpressure), ``vector_rotary_write_stall`` (rotary items of HEAD_DIM 32 to 128 whose writes are ready in 30 % of cycles, so the lanes stall the pass while its block register holds the lower group of a block), ``vector_rotary_read_error`` (SLVERR on the X burst of a later unit, and on a table row), ``vector_rotary_cancel`` and ``vector_rotary_reset`` (three points each, then clean items) and ``vector_rotary_entries``. Random ROTARY items with HEAD_DIM from 2 to 128 also run in the mixed cases above. The KV cache entries of Y_LAYOUT 1 and 2 are checked by ``vector_column_entry``, ``vector_pieces_entry``, ``vector_entry_writes`` and its backpressure copy (REQUANT entries of eight tokens into one K and one V cache), ``vector_rotary_entries`` (ROTARY entries), ``vector_rotary_column_short_heads`` and ``vector_rotary_column_heads_4_8`` (ROTARY column entries of HEAD_DIM 16 and 2, and 4 and 8 in make regress only, at OUT_SCALE 4.0, whose groups hold fewer than 16 lanes) and ``vector_entry_cancel``. These cases also compare every byte of the cache regions with the model, so a write to a neighbouring token is found even where the write check of the testbench allows it. The table row of a ROTARY unit is expected to be read once for every unit, and a beat that two units of whole heads share is expected to be read by both. The GEMM fields of every VECTOR item describe a GEMM with no writable Y, so an item run as a GEMM shows up as reads and violations ``vector_add_side_ties``, ``vector_rotary_side_ties`` (read latency 40) and ``vector_silu_subnormal_tie`` run the rows of section 9.2.6 next to an overflow threshold, ADD ties with a dropped addend below 2^-126, and the SILU tie on the subnormal grid beside MUL with ACT 1 at ``x2`` of 1.0, 0.5 and 3.0.
    * - test-pu (RMSNORM)
      - PU with the row engine, the shared special-function unit, RSQRT, DMA, buffers and lanes
      - The same checks as for the other VECTOR items (bytes against ``vector_execute``, reads once, cycles against ``vector_bound``). ``vector_rmsnorm_formats`` runs every input and output format on rows of 1 to 16,000 elements, among them rows of exactly 32 KB, so that units of 16, 8, 4, 2 and 1 rows and a last unit with fewer rows occur, with random valid lengths (0 and 0xFFFFFFFF among them) and P holding special values. ``vector_rmsnorm_edges`` sets rows with an infinity, a NaN, elements near the FP32 limit (row sum of squares beyond the range), sixteen squares below the range and signed zeros, and one row of sixteen 2^-76 with EPS 2^-149. Eight ``vector_rmsnorm_bound_*`` cases check the bound alone on 16 rows of 1 and 16 elements, 8 rows of 256 and 4,096, 32 rows of 128 BF16, 3 rows of 8,192, 4 rows of 2,048 INT8 and 17 rows of 100 FP8. ``vector_rmsnorm_backpressure`` mixes RMSNORM with GEMMs and gated products under HBM backpressure, ``vector_rmsnorm_read_error`` puts an SLVERR on the first X burst of the second unit, and ``vector_rmsnorm_cancel`` and ``vector_rmsnorm_reset`` cut an item at four points (the last under backpressure) while rows are in the accumulators, the tree and the scalar step, each followed by a clean RMSNORM and SILU. ``vector_rmsnorm_units_of_eight`` runs four items of 17 to 24 rows of 2,049 to 4,096 bytes (FP32, BF16 and INT8 input), so that each item has three units of eight rows, and ``vector_rmsnorm_after_clear`` runs RMSNORM of one row and of 16 rows, of 1 and of 16 elements each, right after an engine clear, at read latencies of 1, 8 and 20 cycles. ``vector_rmsnorm_wide`` runs the row of section 9.2.6 of the interface specification with ``x_i = i x 2^-149`` and ``P[i] = 2^127``, a row that overflows and a row of subnormal inputs, and rows of 2^60 with subnormal ``P[i]`` of 1 to 12 leading zeros, in every output format with FP8 and INT8 at OUT_SCALE up to 2^127. ``vector_between_gemms``, ``vector_back_to_back``, ``vector_after_error`` and ``vector_cancel_sweep`` now run their RMSNORM items instead of expecting UNSUPPORTED
@@ -1910,9 +1910,12 @@ drifts from the definitions fails there too.
    * - ``vector_add_beyond_fp32``
      - 150 / 60
      - ADD of terms near the FP32 maximum whose FP32 sum overflows, to FP8 E4M3 at OUT_SCALE 2^-121 and 0.5 and to INT8 at 2^-122 and -2^-123, with an exact zero sum among them. Every code equals the encoding of the float64 sum times OUT_SCALE, and at the small OUT_SCALE values most codes are not saturated
+   * - ``vector_wide_overflow_ties``
+     - 150 / 60
+     - The rows of section 9.2.6 next to an overflow threshold on one PU, one command each: ADD of 0x7F7F8000 and 0xF13CD620 and ROTARY with ``a`` = 0x7F7F8000, ``b = s_j`` = 0x53800000 to BF16, ROTARY with ``a`` = 0x5D118E00, ``b`` = 0x49118E00 at OUT_SCALE 0x61E12000 and ADD of 0x7A634F73 and 0xEDA25BEE at OUT_SCALE 0x449027C4 to FP8 E4M3 and INT8, MUL with ACT 1 at ``x`` = 31 and ``x2`` = 0x7D042108 to FP32, and SILU at 0xC2CA469B to FP32. Every Y byte against the model, whose stated codes are checked, and every command against its bound. Before the output rounding took the side of the exact value the design wrote 0x7F80 for the ADD row. Listed, because the three ROTARY commands miss their bound
    * - ``vector_rotary_beyond_fp32``
      - 40 / 60
-     - ROTARY of the row of section 9.2.6 on PU 0 (HEAD_DIM 32, heads 0 and 1 of ``2.5e38 + j x 3e36`` in both halves, table row 0 of 0x3F3504F3, heads 2 and 3 of ordinary values) to FP8 E4M3 at OUT_SCALE 2^-126, INT8 at 2^-123 and FP32, one command each. Element 16 is 0x48, 33 and +inf, no upper element of heads 0 and 1 saturates, every FP32 result and every ``q`` of the model (from a second run that writes ``q``) is within 2 BF16 ulp of the float64 rotation with the infinity past the overflow threshold, every code is the encoding of its ``q``, every Y byte is checked against the model and every command against its bound
+     - ROTARY of the row of section 9.2.6 on PU 0 (HEAD_DIM 32, heads 0 and 1 of ``2.5e38 + j x 3e36`` in both halves, table row 0 of 0x3F3504F3, heads 2 and 3 of ordinary values) to FP8 E4M3 at OUT_SCALE 2^-126, INT8 at 2^-123 and FP32, one command each. Element 16 is 0x48, 33 and 0x7F7FFFFF, no upper element of heads 0 and 1 saturates, every FP32 result and every ``q`` of the model (from a second run that writes ``q``) is within 2 BF16 ulp of the float64 rotation with the largest finite value past the overflow threshold, every code is the encoding of its ``q``, every Y byte is checked against the model and every command against its bound
    * - ``vector_rotary_subnormal_products``
      - 150 / 60
      - ROTARY of rows of two heads of 32 whose products lie in the FP32 subnormal range (subnormal and small normal inputs, a row that nearly cancels, and the worked operands ``a`` = 0x00000001, ``c_j`` = 0x3EFF0000, ``b`` = +0), to FP8 E4M3 and INT8 at OUT_SCALE 0x7F7FFFFF and at three OUT_SCALE values of 2^100 or more, each chosen so that a code of one row would change if ``y_w`` were rounded to FP32 before the scale, products with a subnormal factor of 1 to 8 steps that nearly cancel against a product of normal factors whose exponent is up to 24 lower (FP32, FP8 at 2^50 and INT8 at 2^51, with 0x7F000000 x 0x00000001 - 0x3A800001 x 0x397FFFFF stated as 0xA87FFFFE), and rows beyond the FP32 range and in its subnormal range to FP32 and BF16. The accuracy and encoding checks of ``vector_rotary_beyond_fp32``, ``q`` = 0x347EFFFF for the worked operands, every Y byte against the model and every command against its bound
