@@ -40,6 +40,7 @@ struct Vector {
   uint32_t wscale[kLanes];
   uint32_t resid[kLanes];
   int dexp[kLanes];
+  Side side[kLanes];
   uint16_t mask;
   uint64_t tag;
   Config cfg;
@@ -61,6 +62,9 @@ struct Stats {
   unsigned offset_narrow = 0;
   unsigned offset_special = 0;
   unsigned offset_double_round = 0;
+  // wide lanes whose code differs from the rounding with ties to even
+  unsigned wide_lanes = 0;
+  unsigned wide_decided = 0;
 
   void count(int64_t acc, uint32_t wscale, uint32_t resid, const Config& cfg, int dexp) {
     const float y = pre_output(acc, wscale, resid, cfg);
@@ -106,7 +110,16 @@ struct Stats {
     if (as_bits(twice) != as_bits(q)) ++offset_double_round;
   }
 
+  void count_wide(const Vector& in, unsigned lane, uint32_t code) {
+    if (!in.cfg.wide) return;
+    ++wide_lanes;
+    if (code != epilogue(in.acc[lane], in.wscale[lane], in.resid[lane], in.cfg, in.dexp[lane])) {
+      ++wide_decided;
+    }
+  }
+
   void print() const {
+    std::printf("wide lanes: %u, %u decided by the side\n", wide_lanes, wide_decided);
     std::printf("reached: %u subnormal, %u zero, %u infinite, %u NaN, %u cancelled, "
                 "%u saturated, %u narrow ties\n",
                 subnormal, zero, infinite, nan, cancelled, saturated, narrow_tie);
@@ -246,8 +259,10 @@ class Harness {
         Expect entry{};
         entry.in = current_;
         for (unsigned lane = 0; lane < kLanes; ++lane) {
-          entry.code[lane] = epilogue(current_.acc[lane], current_.wscale[lane],
-                                      current_.resid[lane], current_.cfg, current_.dexp[lane]);
+          entry.code[lane] = lane_output(current_.acc[lane], current_.wscale[lane],
+                                         current_.resid[lane], current_.cfg, current_.dexp[lane],
+                                         current_.side[lane]);
+          stats_.count_wide(current_, lane, entry.code[lane]);
           stats_.count(current_.acc[lane], current_.wscale[lane], current_.resid[lane],
                        current_.cfg, current_.dexp[lane]);
         }
@@ -307,6 +322,11 @@ class Harness {
         top_->in_dexp_i[index / 32] |= ((dexp >> bit) & 1u) << (index % 32);
       }
     }
+    top_->in_side_i = 0;
+    for (unsigned lane = 0; lane < kLanes; ++lane) {
+      top_->in_side_i |= static_cast<uint32_t>(vector.side[lane]) << (2 * lane);
+    }
+    top_->in_wide_i = vector.cfg.wide;
     top_->in_mask_i = vector.mask;
     top_->in_tag_i = vector.tag;
     top_->cfg_dtype_i = vector.cfg.dtype;
@@ -373,14 +393,14 @@ class Harness {
       const uint32_t got = top_->out_data_o[lane];
       if (got != want.code[lane]) {
         ok = false;
-        char text[220];
+        char text[240];
         std::snprintf(text, sizeof text,
                       " lane%u[acc=%016" PRIx64 " ws=%08x r=%08x xs=%08x os=%08x dt=%u of=%u res=%u"
-                      " dexp=%d got=%08x want=%08x]",
+                      " dexp=%d wide=%u side=%u got=%08x want=%08x]",
                       lane, static_cast<uint64_t>(want.in.acc[lane]), want.in.wscale[lane],
                       want.in.resid[lane], want.in.cfg.xscale, want.in.cfg.oscale,
-                      want.in.cfg.dtype, ofmt, want.in.cfg.residual, want.in.dexp[lane], got,
-                      want.code[lane]);
+                      want.in.cfg.dtype, ofmt, want.in.cfg.residual, want.in.dexp[lane],
+                      want.in.cfg.wide, want.in.side[lane], got, want.code[lane]);
         detail += text;
       }
       for (unsigned byte = 0; byte < size; ++byte) {
@@ -438,13 +458,15 @@ class Packer {
  public:
   Packer(Harness& harness, uint64_t& tag) : harness_(harness), tag_(tag) {}
 
-  void add(const Config& cfg, int64_t acc, uint32_t wscale, uint32_t resid, int dexp = 0) {
+  void add(const Config& cfg, int64_t acc, uint32_t wscale, uint32_t resid, int dexp = 0,
+           Side side = kSideExact) {
     if (count_ != 0 && !same(cfg)) flush();
     vector_.cfg = cfg;
     vector_.acc[count_] = acc;
     vector_.wscale[count_] = wscale;
     vector_.resid[count_] = resid;
     vector_.dexp[count_] = dexp;
+    vector_.side[count_] = side;
     if (++count_ == kLanes) flush();
   }
 
@@ -455,6 +477,7 @@ class Packer {
       vector_.wscale[lane] = kOne;
       vector_.resid[lane] = 0;
       vector_.dexp[lane] = 0;
+      vector_.side[lane] = kSideExact;
     }
     vector_.mask = static_cast<uint16_t>((1u << count_) - 1);
     vector_.tag = tag_++;
@@ -469,7 +492,8 @@ class Packer {
   bool same(const Config& cfg) const {
     return cfg.dtype == vector_.cfg.dtype && cfg.ofmt == vector_.cfg.ofmt &&
            cfg.residual == vector_.cfg.residual && cfg.xscale == vector_.cfg.xscale &&
-           cfg.oscale == vector_.cfg.oscale && cfg.direct == vector_.cfg.direct;
+           cfg.oscale == vector_.cfg.oscale && cfg.direct == vector_.cfg.direct &&
+           cfg.wide == vector_.cfg.wide;
   }
 
   Harness& harness_;
@@ -605,8 +629,140 @@ unsigned directed(Harness& harness, uint64_t& tag) {
 }
 
 // ============================================================================
+// Wide results
+// ============================================================================
+
+// A lane case with its code worked by hand. The model must give the same
+// code, so a fault of the model shows as well as one of the design.
+struct WideCase {
+  Ofmt ofmt;
+  bool wide;
+  uint32_t value;
+  uint32_t addend;
+  uint32_t oscale;
+  int dexp;
+  Side side;
+  uint32_t code;
+};
+
+unsigned model_errors = 0;
+
+unsigned wide_directed(Harness& harness, uint64_t& tag) {
+  Packer packer(harness, tag);
+  constexpr uint32_t kNoAddend = 0xFFFFFFFFu;
+  const std::vector<WideCase> cases = {
+      // ties on the subnormal grid of the FP32 output
+      {kOfmtFp32, true, 0x3FC00000u, kNoAddend, kOne, -149, kSideAbove, 0x00000002u},
+      {kOfmtFp32, true, 0x3FC00000u, kNoAddend, kOne, -149, kSideBelow, 0x00000001u},
+      {kOfmtFp32, true, 0x3FC00000u, kNoAddend, kOne, -149, kSideExact, 0x00000002u},
+      {kOfmtFp32, true, 0x40200000u, kNoAddend, kOne, -149, kSideAbove, 0x00000003u},
+      {kOfmtFp32, true, 0x40200000u, kNoAddend, kOne, -149, kSideBelow, 0x00000002u},
+      {kOfmtFp32, true, 0x40200000u, kNoAddend, kOne, -149, kSideExact, 0x00000002u},
+      {kOfmtFp32, true, 0xC4572000u, kNoAddend, kOne, -149, kSideAbove, 0x8000035Du},
+      {kOfmtFp32, true, 0xC4572000u, kNoAddend, kOne, -149, kSideBelow, 0x8000035Cu},
+      {kOfmtFp32, true, 0xC4572000u, kNoAddend, kOne, -149, kSideExact, 0x8000035Cu},
+      {kOfmtFp32, false, 0x40200000u, kNoAddend, kOne, -149, kSideAbove, 0x00000002u},
+      {kOfmtFp32, false, 0xC4572000u, kNoAddend, kOne, -149, kSideAbove, 0x8000035Cu},
+      // BF16 ties
+      {kOfmtBf16, true, 0x3F808000u, kNoAddend, kOne, 0, kSideAbove, 0x3F81u},
+      {kOfmtBf16, true, 0x3F808000u, kNoAddend, kOne, 0, kSideBelow, 0x3F80u},
+      {kOfmtBf16, true, 0x3F808000u, kNoAddend, kOne, 0, kSideExact, 0x3F80u},
+      {kOfmtBf16, true, 0xBF818000u, kNoAddend, kOne, 0, kSideAbove, 0xBF82u},
+      {kOfmtBf16, true, 0xBF818000u, kNoAddend, kOne, 0, kSideBelow, 0xBF81u},
+      {kOfmtBf16, true, 0xBF818000u, kNoAddend, kOne, 0, kSideExact, 0xBF82u},
+      {kOfmtBf16, false, 0x3F808000u, kNoAddend, kOne, 0, kSideAbove, 0x3F80u},
+      {kOfmtBf16, false, 0x3F818000u, kNoAddend, kOne, 0, kSideBelow, 0x3F82u},
+      // BF16 ties on the subnormal grid
+      {kOfmtBf16, true, 0x00008000u, kNoAddend, kOne, 0, kSideAbove, 0x0001u},
+      {kOfmtBf16, true, 0x00008000u, kNoAddend, kOne, 0, kSideBelow, 0x0000u},
+      {kOfmtBf16, true, 0x00018000u, kNoAddend, kOne, 0, kSideBelow, 0x0001u},
+      {kOfmtBf16, true, 0x00018000u, kNoAddend, kOne, 0, kSideExact, 0x0002u},
+      {kOfmtBf16, false, 0x00008000u, kNoAddend, kOne, 0, kSideAbove, 0x0000u},
+      // BF16 tie after an inexact subnormal FP32 rounding of the offset product
+      {kOfmtBf16, true, 0x3F800040u, kNoAddend, kOne, -134, kSideExact, 0x0001u},
+      {kOfmtBf16, true, 0x3F7FFFC0u, kNoAddend, kOne, -134, kSideExact, 0x0000u},
+      {kOfmtBf16, false, 0x3F800040u, kNoAddend, kOne, -134, kSideExact, 0x0000u},
+      // BF16 overflow threshold
+      {kOfmtBf16, true, 0x7F7F8000u, kNoAddend, kOne, 0, kSideBelow, 0x7F7Fu},
+      {kOfmtBf16, true, 0x7F7F8000u, kNoAddend, kOne, 0, kSideAbove, 0x7F7Fu},
+      {kOfmtBf16, true, 0x7F7F8000u, kNoAddend, kOne, 0, kSideExact, 0x7F7Fu},
+      {kOfmtFp32, true, 0x7F7FFFFFu, kNoAddend, kOne, 1, kSideExact, 0x7F7FFFFFu},
+      {kOfmtFp32, false, 0x7F7FFFFFu, kNoAddend, kOne, 1, kSideExact, 0x7F800000u},
+      {kOfmtBf16, true, 0xFF7F8000u, kNoAddend, kOne, 0, kSideBelow, 0xFF7Fu},
+      {kOfmtBf16, false, 0x7F7F8000u, kNoAddend, kOne, 0, kSideBelow, 0x7F80u},
+      // sums rounded in the FMA take their side from there
+      {kOfmtFp32, true, 0x40200000u, 0x2B800000u, kOne, -149, kSideExact, 0x00000003u},
+      {kOfmtFp32, true, 0x40200000u, 0xAB800000u, kOne, -149, kSideExact, 0x00000002u},
+      {kOfmtFp32, false, 0x40200000u, 0x2B800000u, kOne, -149, kSideExact, 0x00000002u},
+      {kOfmtBf16, true, 0x3F808000u, 0x2B800000u, kOne, 0, kSideExact, 0x3F81u},
+      {kOfmtBf16, true, 0x3F808000u, 0xAB800000u, kOne, 0, kSideExact, 0x3F80u},
+      {kOfmtBf16, true, 0x7F7F8000u, 0xF13CD620u, kOne, 0, kSideExact, 0x7F7Fu},
+      {kOfmtBf16, false, 0x7F7F8000u, 0xF13CD620u, kOne, 0, kSideExact, 0x7F80u},
+      // 3.0 x 0x3EF55555 = 1.4375 - 2^-25 is no tie of q, so q is the FP8 tie 1.4375
+      {kOfmtFp8, true, 0x40400000u, kNoAddend, 0x3EF55555u, 0, kSideAbove, 0x3Cu},
+      {kOfmtFp8, true, 0x40400000u, kNoAddend, 0x3EF55555u, 0, kSideBelow, 0x3Cu},
+      {kOfmtFp8, true, 0x40400000u, kNoAddend, 0x3EF55555u, 0, kSideExact, 0x3Cu},
+      {kOfmtFp8, false, 0x40400000u, kNoAddend, 0x3EF55555u, 0, kSideBelow, 0x3Cu},
+      // wide results next to the FP32 threshold of q
+      {kOfmtFp8, true, 0x5D118E00u, kNoAddend, 0x61E12000u, 0, kSideBelow, 0x7Eu},
+      {kOfmtInt8, true, 0x5D118E00u, kNoAddend, 0x61E12000u, 0, kSideBelow, 0x7Fu},
+      {kOfmtFp8, true, 0x7A634F73u, 0xEDA25BEEu, 0x449027C4u, 0, kSideExact, 0x7Eu},
+      {kOfmtInt8, true, 0x7A634F73u, 0xEDA25BEEu, 0x449027C4u, 0, kSideExact, 0x7Fu},
+  };
+
+  for (const WideCase& entry : cases) {
+    const bool residual = entry.addend != kNoAddend;
+    Config cfg{kDtInt8, entry.ofmt, residual, kOne, entry.oscale, true, entry.wide};
+    const uint32_t resid = residual ? entry.addend : 0;
+    const uint32_t model = lane_output(entry.value, kOne, resid, cfg, entry.dexp, entry.side);
+    if (model != entry.code) {
+      ++model_errors;
+      std::printf("FAIL model: value %08x addend %08x oscale %08x dexp %d side %u wide %u gives "
+                  "%08x, worked %08x\n",
+                  entry.value, entry.addend, entry.oscale, entry.dexp, entry.side, entry.wide, model,
+                  entry.code);
+    }
+    packer.add(cfg, entry.value, kOne, resid, entry.dexp, entry.side);
+  }
+
+  // the direction of the tie of every pattern above, for either sign
+  for (Ofmt ofmt : {kOfmtFp32, kOfmtBf16, kOfmtFp8, kOfmtInt8}) {
+    for (bool wide : {false, true}) {
+      for (const WideCase& entry : cases) {
+        for (Side side : {kSideExact, kSideAbove, kSideBelow}) {
+          for (uint32_t sign : {0u, 0x80000000u}) {
+            const bool residual = entry.addend != kNoAddend;
+            Config cfg{kDtInt8, ofmt, residual, kOne, entry.oscale, true, wide};
+            const uint32_t resid = residual ? entry.addend ^ sign : 0;
+            const int64_t value = entry.value ^ sign;
+            const Side legal = fma_side(value, kOne, resid, cfg) == kSideExact ? side : kSideExact;
+            packer.add(cfg, value, kOne, resid, entry.dexp, legal);
+          }
+        }
+      }
+    }
+  }
+
+  packer.flush();
+  return packer.vectors();
+}
+
+// ============================================================================
 // Random vectors
 // ============================================================================
+
+// A side is drawn for every lane, wide or not. A wide lane whose FMA rounds
+// takes SideExact, because a value rounded upstream reaches the lane exactly.
+void draw_sides(Vector& vector, Stimulus& stim) {
+  for (unsigned lane = 0; lane < kLanes; ++lane) {
+    Side side = static_cast<Side>(stim.below(3));
+    if (vector.cfg.wide &&
+        fma_side(vector.acc[lane], vector.wscale[lane], vector.resid[lane], vector.cfg) != kSideExact) {
+      side = kSideExact;
+    }
+    vector.side[lane] = side;
+  }
+}
 
 // Draws configuration segments and lane values. A third of the residuals
 // cancel the product to within a few ulps to exercise massive cancellation.
@@ -621,6 +777,7 @@ void random_vectors(Harness& harness, Stimulus& stim, uint64_t& tag, unsigned co
       cfg.residual = stim.chance(60);
       cfg.xscale = stim.chance(80) ? stim.fp32(100, 130) : stim.scale();
       cfg.oscale = stim.chance(80) ? stim.fp32(110, 145) : stim.scale();
+      cfg.wide = stim.chance(30);
     }
     --segment_left;
 
@@ -653,6 +810,7 @@ void random_vectors(Harness& harness, Stimulus& stim, uint64_t& tag, unsigned co
           break;
       }
     }
+    draw_sides(vector, stim);
     harness.queue(vector);
   }
 }
@@ -668,6 +826,7 @@ void random_operands(Harness& harness, Stimulus& stim, uint64_t& tag, unsigned c
     vector.cfg.residual = stim.chance(75);
     vector.cfg.xscale = stim.chance(50) ? stim.bits32() : stim.fp32(0, 254);
     vector.cfg.oscale = stim.chance(50) ? stim.scale() : stim.fp32(60, 190);
+    vector.cfg.wide = stim.chance(50);
     vector.mask = static_cast<uint16_t>(stim.bits32());
     vector.tag = tag++;
     const unsigned offset = stim.below(10);
@@ -688,6 +847,7 @@ void random_operands(Harness& harness, Stimulus& stim, uint64_t& tag, unsigned c
         vector.resid[lane] = stim.chance(50) ? stim.bits32() : stim.fp32(0, 254);
       }
     }
+    draw_sides(vector, stim);
     harness.queue(vector);
   }
 }
@@ -719,6 +879,10 @@ int main(int argc, char** argv) {
     harness.drain(100, 100, stim, true);
     std::printf("directed: %u vectors\n", directed_vectors);
 
+    const unsigned wide_vectors = wide_directed(harness, tag);
+    harness.drain(100, 100, stim, true);
+    std::printf("wide directed: %u vectors\n", wide_vectors);
+
     // random vectors with input gaps and output backpressure
     random_vectors(harness, stim, tag, kRandomVectors / 2);
     harness.drain(80, 60, stim, false);
@@ -741,6 +905,14 @@ int main(int argc, char** argv) {
     std::printf("reset dropped %zu vectors in flight\n", harness.lost_in_reset());
     passed = harness.passed();
     failed = harness.failed();
+    if (model_errors != 0) {
+      std::printf("FAIL: %u worked cases disagree with the model\n", model_errors);
+      failed += model_errors;
+    }
+    if (harness.stats().wide_decided == 0) {
+      std::printf("FAIL: no wide lane was decided by its side\n");
+      ++failed;
+    }
     if (!harness.stats().offset_covered()) {
       std::printf("FAIL: an offset result class was never reached\n");
       ++failed;
