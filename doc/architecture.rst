@@ -934,6 +934,20 @@ form the last rounding. SOFTMAX therefore hands ``RECIP(l)`` as the weight scale
 and 1.0 as the X scale, because the side of the X-scale product does not
 reach the output. The attention output lanes keep the flag clear.
 
+With the flag set, the output-scale multiplier takes a tie on its grid
+(normal, subnormal or at the overflow threshold) to the side of the FMA
+where the FMA rounded and to the handed side otherwise, and reports the side
+of its own rounding where it was inexact. The BF16 converter takes its tie
+to that reported side, which makes its result the rounding of ``v`` also
+when the FP32 value is subnormal. With the flag set, a finite product that
+overflows in the multiplier gives the largest finite FP32 value, and a
+finite value that overflows BF16 in the converter gives 0x7F7F, with their
+signs. The FP8 E4M3 and INT8 encoders saturate such a ``q`` to the same code
+as an infinity. With the flag clear every tie goes to even and every
+overflow to infinity, as section 8.3 of the interface specification gives.
+An assertion of the lane checks that the FMA never rounds an operand whose
+handed side is not exact.
+
 The slots are the lower and upper 128 rows of the accumulator buffer, not the
 bank halves described below, because the DMA lands the beats of a burst at
 consecutive buffer addresses.
