@@ -49,7 +49,7 @@ missing and what a user sees.
    * - Attention and vector accuracy targets
      - The features they measure are not built, so the 9,400-cycle attention target and the vector accuracy target are not measured on the design. The vector accuracy of the specified arithmetic is measured on the reference model (``make test-vec-accuracy``).
    * - Layout target
-     - ``make pnr`` lays out the two-PU 8x8 build unit by unit (README, section 2.1) and fails on this release. Of its 57 layouts, 11 were run. Of the 9 run on the RTL before this release's timing changes, 8 pass, ``gn_vec_wmul`` passes on this release's RTL (README, section 3) and ``gn_cmd_retire`` fails on it (below). The detailed router of ``gn_vec_lane`` was killed at 4.5 GB on a loaded host, and the other 46 layouts were not run for lack of time, so only two units that changed in this release have a layout. By a count of the cut netlists, not laid out, the parents that join their child units by plain wires have ports joined by a wire or a buffer with no flop between them: ``gn_pu_array`` 512 (64 of them from ``rst_ni``), ``gn_pu_vec_act`` 192 (112 from ``rst_ni``), ``gn_pu_tile`` 149, ``gn_pu_vec_row_soft`` 97, ``gn_ctl`` 95, ``gn_pu_vec_row_tree`` 53 and ``gn_top_layout`` 28. Each such path has a maximum delay of 1,300 ps on each end and no time left, so these units will fail setup by their wire and buffer delay, although the synthesis builds do not count a wire as a unit's path. A unit whose own logic joins an input to an output fails the same way. ``make pnr-gn_cmd_retire`` on this release routes 2,965 cells with no DRC violation and hold met, and fails setup by -85.4 ps at WC and -38.3 ps at BC on ``cpl_ready_i`` to ``retire_o``. The synthesis builds do not count such a path, because they search the ports of the command processor, not of its parts. A cut child's clock pin is not made a port of its parent, so the clock tree from the parent to a child is not built in any layout. The 0 ps minimum delays make the hold repair insert 4 to 5 buffers on every path from an input to a flop (653 on the PE), so the repair's limit on added buffers is raised to the instance count. The instances of a unit are grouped into parameterizations by their elaborated text with the numbers dropped, which is not an equivalence proof. ``make pnr`` writes no GDS and does not run the netlist checks, which run separately on the synthesis netlists (``make gate-reset-units``). The size of the own logic of the buffers, the activation unit, the row engine, the tile, the link router, the collective unit and the units of the control at the layout configuration was not measured, and several are likely over 40,000 cells (``make synth-bankbuf`` gives 172,124 cells for the accumulator buffer at full size).
+     - ``make pnr`` lays out the two-PU 8x8 build unit by unit (README, section 2.1) and fails on this release. Of its 57 layouts, 11 were run. Of the 9 run on the RTL before the timing changes of the previous release, 8 pass, ``gn_cmd_retire`` fails (below), and ``gn_vec_dot2`` and ``gn_vec_wmul`` pass on this release's RTL (README, section 3). The detailed router of ``gn_vec_lane`` was killed at 4.5 GB on a loaded host and was not run again on its changed RTL, and the other 46 layouts were not run for lack of time. By a count of the cut netlists, not laid out, the parents that join their child units by plain wires have ports joined by a wire or a buffer with no flop between them: ``gn_pu_array`` 512 (64 of them from ``rst_ni``), ``gn_pu_vec_act`` 192 (112 from ``rst_ni``), ``gn_pu_tile`` 149, ``gn_pu_vec_row_soft`` 97, ``gn_ctl`` 95, ``gn_pu_vec_row_tree`` 53 and ``gn_top_layout`` 28. Each such path has a maximum delay of 1,300 ps on each end and no time left, so these units will fail setup by their wire and buffer delay, although the synthesis builds do not count a wire as a unit's path. A unit whose own logic joins an input to an output fails the same way. ``make pnr-gn_cmd_retire`` on this release routes 2,965 cells with no DRC violation and hold met, and fails setup by -85.4 ps at WC and -38.3 ps at BC on ``cpl_ready_i`` to ``retire_o``. The synthesis builds do not count such a path, because they search the ports of the command processor, not of its parts. A cut child's clock pin is not made a port of its parent, so the clock tree from the parent to a child is not built in any layout. The 0 ps minimum delays make the hold repair insert 4 to 5 buffers on every path from an input to a flop (653 on the PE), so the repair's limit on added buffers is raised to the instance count. The instances of a unit are grouped into parameterizations by their elaborated text with the numbers dropped, which is not an equivalence proof. ``make pnr`` writes no GDS and does not run the netlist checks, which run separately on the synthesis netlists (``make gate-reset-units``). The size of the own logic of the buffers, the activation unit, the row engine, the tile, the link router, the collective unit and the units of the control at the layout configuration was not measured, and several are likely over 40,000 cells (``make synth-bankbuf`` gives 172,124 cells for the accumulator buffer at full size).
 
 2 Points not yet specified
 ==========================

@@ -185,8 +185,9 @@ a minimum delay of 0 ps against `core_clock` at 2,600 ps. A unit passes when
 every net is routed, the detailed router leaves no DRC violation, and the
 worst setup and hold slack after extraction are at least zero at both the WC
 and the BC corner. Each flow step stops after `PNR_TIMEOUT` (14,400 s), and a
-stopped step fails. Of the 57 layouts of this release, 10 were run
-(section 3); the others have not been laid out.
+stopped step fails. Of the 57 layouts of this release, 11 were run
+(section 3), two of them again on the RTL of this release; the others have
+not been laid out.
 
 ## 3 Results
 
@@ -220,16 +221,16 @@ Each figure names the make target that measured it.
 | `gn_pu_vec_row_tree`, the sum tree of the row engine, same conditions | no negative slack | +313 ps worst (`in_partial_i` into an adder of the first level, 24 levels), no path from an input port to an output port; 140,947 cells (-138 ps and 8 such paths before each level released the level before from a flop) | `make synth-vec_row_tree` |
 | `gn_pu_vec_row`, the row engine with the accumulators, the tree and the softmax step left untimed as black boxes, RSQRT as a model, same conditions | no negative slack | +300 ps worst (`row_q` through the length address adder to `abuf_req_row_o`, 19 levels), scalar step +929 ps, read streams +872 ps, write pieces +876 ps, no path from an input port to an output port; 131,596 cells (-683 ps and 592 such paths before the item settings were taken at unit accept and the output stage took a skid entry) | `make synth-vec_row_top` |
 | `gn_pu_vec_row_acc`, the accumulators of the row engine, same conditions | no negative slack | +895 ps worst (the input flops into an FMA product register, 35 levels), no path from an input port to an output port; 193,389 cells (-340 ps on 271 endpoints before the groups were taken into flops ahead of the FMAs) | `make synth-vec_row_acc` |
-| `gn_pu_vec_row_soft`, the softmax step of the row engine, same conditions | no negative slack | +617 ps worst (the result FIFO's read pointer to `vec_dexp_o`, 16 levels), no path from an input port to an output port; 403,252 cells (-108 ps on 120 endpoints before the groups and SCALE were taken into flops ahead of the scale multipliers) | `make synth-vec_row_soft` |
+| `gn_pu_vec_row_soft`, the softmax step of the row engine, same conditions | no negative slack | +616.7 ps worst (the result FIFO's read pointer to `vec_dexp_o`, 16 levels), no path from an input port to an output port, reset checks met; 403,509 cells (-108 ps on 120 endpoints before the groups and SCALE were taken into flops ahead of the scale multipliers) | `make synth-vec_row_soft` |
 | `gn_pu_vec_row`, the whole row engine with the accumulators, the tree, the softmax step and RSQRT as timing models, same conditions | no negative slack | +300 ps worst (`row_q` through the length address adder to `abuf_req_row_o`, 19 levels), accumulator pins +728 ps, tree pins +370 ps, softmax step pins +411 ps, scalar step +793 ps, no path from an input port to an output port, also through the ports of the five units; 131,593 cells and 4 models | `make synth-vec_row` |
 | `gn_pu_vec_act` with the 16 `gn_vec_sfu` and its FP32 and wide arithmetic units as timing models, same conditions | no negative slack | +51.8 ps (the `share_valid_i` port into the `op_i` pins of the special-function units), no path from an input port to an output port, reset checks met; 194,124 cells and 112 models; the timing step took 56 min 37 s of its one-hour limit on a loaded host | `make synth-vec_act` |
 | `gn_vec_fmul`, `gn_vec_fma`, `gn_vec_fadd` and `gn_vec_wmul`, the arithmetic units of the activation unit, same conditions | no negative slack | `gn_vec_fmul` +118.7 ps, `gn_vec_wmul` +250.6 ps and `gn_vec_fadd` +417.6 ps (its RTL unchanged since that run). `gn_vec_fma` misses by -66.5 ps on 8 endpoints (`b_i` into the product register, 28 levels, under the half-cycle port budget; +92.0 ps before its rounding reported a side, with that stage unchanged). No path from an input port to an output port; 5,475, 5,439, 2,162 and 8,640 cells | `make synth-fmul`, `make synth-fma`, `make synth-fadd`, `make synth-wmul` |
-| `gn_pu_vec_rot`, the rotary datapath with its 16 `gn_vec_dot2` as timing models, same conditions | no negative slack | +639.0 ps (`out_ready_i` into a read pointer of a stream), no path from an input port to an output port, reset checks met; 146,599 cells and 16 models | `make synth-vec_rot` |
+| `gn_pu_vec_rot`, the rotary datapath with its 16 `gn_vec_dot2` as timing models, same conditions | no negative slack | +621.9 ps (`out_ready_i` into a read pointer of a stream), no path from an input port to an output port, reset checks met; 146,225 cells and 16 models | `make synth-vec_rot` |
 | `gn_pu_vec`, the VECTOR unit with its rotary datapath, activation unit, row accumulators, tree, softmax step and RSQRT as timing models, same conditions | no negative slack | +143.3 ps worst (`desc_ready_i` into the load row register, 26 levels), row engine +335.1 ps, pass engine +683.9 ps, read streams +692.7 ps, write pieces +876.9 ps; no path from an input port to an output port, also through the ports of its units; reset checks met; 322,615 cells and 6 models | `make synth-pu_vec` |
 | `gn_vec_topk`, the streaming top-k unit, same conditions | no negative slack | +920 ps worst, on `cand_i` to the input register under the half-cycle port budget; 16,510 cells | `make synth-topk` |
 | `gn_accbuf`, the accumulator buffer of one PU (`gn_bankbuf` with 13 ports, 8 of them priority ports), same conditions | no negative slack | not decided: the timing step reached `wns max 0.00` (no negative slack) but stopped at its limit of one hour before the unit table, the port-path search and the reset checks were written, on a shared machine. Synthesis took 22 min and 0.7 GB, and `gn_bankbuf` holds 172,124 cells (Yosys statistics) and 16 macros | `make synth-bankbuf` |
 | Full-size PU tile `gn_pu_tile` with its large units as timing models, same conditions | no negative slack | not run to the end in this release: the sequencer's feeder, collector and epilogue and the DMA now have builds of their own and enter the tile as models. `make synth-seq_feed` failed on the RTL before its last changes (-983.8 ps, 1,613 paths from `job_i` to `stat_o`, 401,362 cells) and `make synth-dma` too (-337.3 ps, 5,973 port paths through its units, 271,179 cells). On this release's RTL `make synth-dma` gives -190.8 ps on 4 endpoints and 4 port paths (`rd_rsp_i` to `rd_req_o`, and `rst_ni` through the reset gates), 270,632 cells, and `make synth-seq_feed` was not run again. The earlier whole-tile synthesis took 2 h 11 min and 4.1 GB, and its timing run was killed at 6.5 GB | `make synth-tile` |
-| Layout of the units of the two-PU 8x8 build, after routing and extraction | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | on the RTL before this release's changes, 8 of 9 units run pass with worst WC setup slack +18.9 ps (`gn_vec_sfu`), +197.3 ps (`gn_pe`), +275.0 ps (`gn_vec_rsqrt`), +287.7 ps (`gn_vec_fadd`), +383.3 ps (`gn_vec_dot2`), +581.4 ps (`gn_irq`), +822.3 ps (`gn_thermal`) and +1,009 ps (`gn_link_credit`), hold slack at least +23.5 ps at both corners, 0 DRC, 0 unrouted nets, 51 to 14,935 cells. `gn_vec_lane` stopped in detailed routing (the router was killed at 4.5 GB on a loaded host). On this release's RTL `gn_vec_wmul` passes (+166.0 ps WC setup, hold at least +23.3 ps, 5,258 cells). 47 layouts were not run | `make pnr-<unit>` |
+| Layout of the units of the two-PU 8x8 build, after routing and extraction | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | on the RTL before this release's changes, 8 of 9 units run pass with worst WC setup slack +18.9 ps (`gn_vec_sfu`), +197.3 ps (`gn_pe`), +275.0 ps (`gn_vec_rsqrt`), +287.7 ps (`gn_vec_fadd`), +383.3 ps (`gn_vec_dot2`), +581.4 ps (`gn_irq`), +822.3 ps (`gn_thermal`) and +1,009 ps (`gn_link_credit`), hold slack at least +23.5 ps at both corners, 0 DRC, 0 unrouted nets, 51 to 14,935 cells. `gn_vec_lane` stopped in detailed routing (the router was killed at 4.5 GB on a loaded host). `gn_cmd_retire` fails setup by -85.4 ps at WC and -38.3 ps at BC on `cpl_ready_i` to `retire_o` (2,965 cells, no DRC violation, hold met). On the RTL whose wide results take the side of their exact value, `gn_vec_dot2` passes (+354.1 ps WC setup, hold at least +43.1 ps, 14,200 cells) and so does `gn_vec_wmul` (+215.9 ps WC setup, hold at least +24.7 ps, 5,425 cells). 46 layouts were not run, among them `gn_vec_lane`, whose RTL changed | `make pnr-<unit>` |
 | Netlists of the synthesis builds started from X | every control output known after reset | `gn_pe`, `gn_vec_lane`, `gn_vec_rsqrt`, `gn_vec_sfu`, `gn_pu_vec_rsp` and `gn_vec_topk` pass. `gn_pu_vec_out` (`wr_piece_o.last`) and `gn_ctl` (`host_rsp_o.r.resp` and `.r.last`) failed on the RTL before this release, which resets the piece register and holds those fields at zero while no beat is offered; the check was not run again on them | `make gate-reset-units` |
 | `gemv_int8_os` on `GnCfgDual` with the `gn_ctl` netlist (183,702 cells) in place of its RTL | passes against the reference model | passes, 56 checks, 991 cycles as on the RTL; the testbench build took 1,841 s at 4.5 GB, the run 4.9 s. Measured on the control before this release's changes | `make gate-top` |
 | DMA read tracker, 4 trackers, 2-beat bursts | proof | proved (abc pdr, unbounded) | `make formal-dma` |
