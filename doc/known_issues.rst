@@ -254,7 +254,9 @@ The checks below are missing or limited in this release.
    * - The reset of the PU tiles is not timed
      - ``make synth-tile`` was not run with the reset stage, so the tile's reset tree budget (five levels, chosen without a count of the tile's clears), the recovery and removal of the tile's clears and the paths from the stage through the DMA's reset gates (RREADY of both read ports and BREADY) to the tile's ports have no slack figures. ``make synth-top_reset`` keeps the tiles as black boxes, so the paths from the synchronizer to the stages of the tiles are not timed either, and only the tile's input budget of half the cycle stands for them. The reset gates of the DMA are paths from the unit's ``rst_ni`` to its outputs, which the search through the ports of the units leaves out, because that pin carries the tile's staged reset.
    * - ``make regress`` did not run whole on the RTL of this release
-     - ``make regress`` ran whole on the landed head before this release's RTL changes and was not run on the RTL of this release (test plan, section 2.2). On that RTL the CI run (lint, elaboration, the CI set and every mutant row) passed, and the regress-only cases of ``test-pu`` and of the ``GnCfgFull`` list, ``test-pu-layout`` as a whole, ``perf_dual`` and the whole targets of the five listed mutant survivors did not run.
+     - ``make regress`` ran whole on b47884e, the landed head before this release's changes, with no failure outside the list, and was not run on the RTL of this release (test plan, section 2.2). On that RTL the CI run (lint, elaboration, the CI set and every mutant row) passed, and the regress-only cases of ``test-pu`` and of the ``GnCfgFull`` list, ``test-pu-layout`` as a whole, ``perf_dual`` and the whole targets of the five listed mutant survivors did not run.
+   * - Builds not run again after the wide-result rounding change
+     - The units that now carry or use the side of a wide result were synthesized again where time allowed: ``make synth-fmul``, ``-fma``, ``-wmul``, ``-dot2``, ``-lane``, ``-vec_rot`` and ``-vec_row_soft`` (README, section 3), and ``make pnr-gn_vec_dot2`` and ``make pnr-gn_vec_wmul``. ``make synth-vec_act``, ``-vec_row_acc``, ``-vec_row``, ``-vec_row_top``, ``-pu_vec`` and ``-tile``, the attention builds ``synth-attn_comb``, ``-attn_out``, ``-attn_p`` and ``-attn_state``, the layout of ``gn_vec_lane`` and the netlist reset check of the lane were not run on the changed RTL, so their README figures are of the RTL before it. Those units gained only the side and wide-flag wires beside the exponent offset and tie-offs of the new ports, except the element-wise pass, whose ADD side adds a sign test on a dropped term.
    * - The CI run has little margin
      - CI now runs every row of the mutant table. On 8 cores ``.ci/run`` passed in 1,251 s and 8,695 CPU seconds on commit 9ac73ea (8,025 on e3673c3), within the 30 minutes and, by 3 %, within the 9,000 CPU seconds. On two cores (``taskset -c 0,1``, commit a27e1dc) it took 5,832 s, 97.2 minutes, and 7,579 CPU seconds, but its ``GnCfgFull`` build was stopped by the out-of-memory killer while a second measurement ran beside it, so the two targets measured on ``GnCfgFull`` did not run. With them the run is put at about 101 minutes, just above the 100 minutes aimed at and within the two hours of CI. About a third of the two-core time is not CPU time of the run, because the mutant runner's builds and rows wait on one another while a core is free. The six rows in package functions each rebuild the PU testbench in a copy of their own (about 1,250 CPU seconds together), which a selection read from a package variable would avoid.
    * - The backpressure mode covers the HBM ports only
@@ -363,6 +365,8 @@ The failing test cases and missed targets are listed in the table.
      - Reason
    * - The projection with an FP32 residual
      - The target of the interface specification (section 13) is measured with BF16 output and no residual, at 8,704 cycles (``make test-top-full``). The cycle model gives 8,996 cycles for the same projection with an FP32 residual and 9,028 with FP32 output and an FP32 residual, so the bound of the second is above the 9,000-cycle target. Neither variant was run.
+   * - ``make synth-fma``
+     - Missed target. The FMA alone misses 2.6 ns by -66.5 ps on 8 endpoints, ``b_i`` into the product register of its first stage (28 levels) under the half-cycle budget of its input ports, with 8,640 cells. That stage did not change when the rounding stage began to report its side, and the same stage gave +92.0 ps before, so the loss comes from a different mapping of the unchanged multiplier. Inside the lane, where its inputs come from flops, ``make synth-lane`` passes at +21.6 ps. One run was made, and no second attempt.
    * - ``vector_softmax_edges_seed164`` (test-pu-known), ``vector_softmax_reset`` (test-pu-layout)
      - ``vector_softmax_edges`` run with the stimulus of position 163 of the PU case list instead of its own (162), which it took while a new case stood ahead of it. Row 2 of the edge fill has every logit -inf, so it is fully masked, and the item has FP8 E4M3 output with a negative OUT_SCALE. The design writes 0x00 in every element of that row, as section 9.2.5 of the interface specification defines a fully masked row (+0 in OUT_FMT whatever OUT_SCALE). The reference model multiplies the +0 by OUT_SCALE and gives -0, code 0x80, so the model is at fault. The case is kept as a case of its own, and ``vector_softmax_edges`` keeps its own stimulus and passes. The regression run of this release found the same fault in ``vector_softmax_reset`` on the 8x8 layout configuration of the PU testbench, where its item 5 gives +0 in row 2 of the ``after3`` variant where the model gives 0x80, on the RTL before this release's changes (test plan, section 2.2). It passes at D = 32.
    * - ``vector_rotary_d24_6``, ``vector_rotary_d16_8``, ``vector_rotary_entries`` (test-pu-known, test-pu-layout)
