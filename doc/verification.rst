@@ -387,7 +387,7 @@ failed, known failures) and of the mutants (killed of all rows).
 Commit      Date       Passed    Failed   Known     Mutants killed
 =========== ========== ========= ======== ========= ===============
 b47884e     2027-01-04 8,582,587 0        76        258 of 267
-68cd029     2026-12-23 8,605,799 1        46        258 of 267
+68cd029     2026-12-23 8,605,799 1        46        258 of 267 (CI)
 d43c098     2026-12-23 3,446,424 0        70        stopped
 51f7b7b     2026-12-23 355       0        64        CI run only
 b494288     2026-12-23 8,590,582 0        74        255 of 263
