@@ -248,7 +248,7 @@ The checks below are missing or limited in this release.
    * - Signals inside the PUs are not visible in the ``gn_top`` testbenches
      - The tile is a hierarchical block in both configurations, so the testbench sees only its ports. The coverage build of ``GnCfgDual`` (``make coverage``) is still flat.
    * - Units of the PU without a build of their own
-     - The sequencer's item control, the weight FIFO and the gather unit have no build of their own and are timed only inside the tile (``make synth-tile``), which takes the PU's other large units as models of their own builds. The special-function units and the top-k unit are not instantiated by the PU of this release, so they are timed alone (``make synth-sfu``, ``make synth-rsqrt``, ``make synth-topk``), and these three builds were not run again with the port-path check.
+     - The sequencer's item control, the weight FIFO and the gather unit have no build of their own and are timed only inside the tile (``make synth-tile``), which takes the PU's other large units as models of their own builds. The special-function units and the top-k unit are not instantiated by the PU of this release, so they are timed alone (``make synth-sfu``, ``make synth-rsqrt``, ``make synth-topk``), and of these three builds only ``make synth-sfu`` was run again with the port-path check (no such path).
    * - Timing is before placement
      - No wire load and no buffering, except that the reset net of the synchronizer and of each block's reset stage is replaced by the budget of a buffer tree without wires (Microarchitecture, section 3). Every port has half the cycle as input and output delay, so a path from an input to an output gets no time. The PE and lane models use scalar setup and delay values.
    * - The reset of the PU tiles is not timed

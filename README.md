@@ -208,9 +208,9 @@ Each figure names the make target that measured it.
 | `gn_pe` at 2.6 ns, ASAP7 slow corner, after synthesis | no negative slack | +1,309 ps, 2,221 cells | `make synth-pe` |
 | `gn_vec_lane`, same conditions | no negative slack | +21.6 ps (`xscale_i` into the X-scale product register, 29 levels), no path from an input port to an output port; 24,789 cells | `make synth-lane` |
 | `gn_vec_dot2`, the exact two-product unit of one ROTARY lane, same conditions | no negative slack | +652.6 ps worst (the `d_i` port into the operand register under the half-cycle port budget), no path from an input port to an output port; 13,327 cells | `make synth-dot2` |
-| `gn_vec_sfu` (EXP, EXPW and RECIP, fixed point), same conditions | no negative slack | +336 ps (the `op_i` port into the input adder); 16,084 cells | `make synth-sfu` |
+| `gn_vec_sfu` (EXP, EXPW and RECIP, fixed point), same conditions | no negative slack | +336.4 ps (the `op_i` port into the input adder), no path from an input port to an output port; 15,685 cells | `make synth-sfu` |
 | `gn_vec_rsqrt` (fixed point), same conditions | no negative slack | +814 ps (the `a_i` port into the decompose stage); 8,853 cells | `make synth-rsqrt` |
-| Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 266,197 cells | `make synth-sfu`, `make synth-rsqrt` |
+| Special-function units of one PU, 16 `gn_vec_sfu` and one `gn_vec_rsqrt`, before placement | at most 350,000 cells, the area set for these units | 259,813 cells | `make synth-sfu`, `make synth-rsqrt` |
 | `gn_array` 32x32 with the PE as a timing model, same conditions | no negative slack | +927 ps worst (`res_ready_i` into the result queue), +1,117 ps at the PE pins, no path from an input port to an output port; 97,052 cells and 1,024 PE models | `make synth` |
 | `gn_ctl`, the shared control of 16 PUs, same conditions | no negative slack | +324.0 ps worst (a ring macro output into the ECC counter of the counters), no failing endpoint: command processor +332.4 ps, distributor +490.9 ps, ring +533.3 ps, registers +643.8 ps, error log +2,088 ps, interrupts +1,021 ps, counters +324.0 ps; no path from an input to an output, also through the ports of the units (6,056 before the ready, work, cancel, fetch, record and register outputs were taken from flops); reset checks met (recovery +1,316 ps on 18,609 clears, removal +282 ps, the 5 reset-gated ready outputs +947 ps); 267,864 cells and 4 macros | `make synth-top` |
 | `gn_top` reset tree, with `gn_ctl` whole and the tiles as black boxes, same conditions | no negative slack | +105 ps worst (the ring macro into the ECC counter of `gn_ctl`), no path from an input port to an output port; reset checks met: recovery +2,285 ps worst on 18,620 clears (the mesh repeaters +2,401 ps), removal +181 ps (the synchronizer into a repeater), the 5 reset-gated ready outputs of the control +947 ps; the paths into the tiles and from the tile-facing ports of the control are not timed; 293,775 cells, 4 macros; measured before this release's changes to the control and not run again | `make synth-top_reset` |
