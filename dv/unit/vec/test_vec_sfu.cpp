@@ -767,8 +767,9 @@ unsigned compositions(Harness& harness, Stimulus& stim) {
       const double vk = bits_float(v[k]);
       return z[k] >= 0.0f ? vk : round_wide(wide_value(e_wide[k]) * vk);
     };
+    // The FP32 output is one rounding of the exact product, which double holds
     const auto activation = [&](size_t k) {
-      return x[i] == -INFINITY ? -0.0 : round_wide(x[i] * sigmoid(k));
+      return x[i] == -INFINITY ? -0.0 : x[i] * sigmoid(k);
     };
     if (!same_double(sigmoid(i), gn::vec_sigmoid_wide(x[i])) && ++failures <= kMaxReports) {
       std::printf("FAIL: compose.sigmoidw x=%08" PRIX32 ": got %.17g, model %.17g\n",
