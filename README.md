@@ -223,7 +223,7 @@ Each figure names the make target that measured it.
 | `gn_pu_vec_row_acc`, the accumulators of the row engine, same conditions | no negative slack | +895 ps worst (the input flops into an FMA product register, 35 levels), no path from an input port to an output port; 193,389 cells (-340 ps on 271 endpoints before the groups were taken into flops ahead of the FMAs) | `make synth-vec_row_acc` |
 | `gn_pu_vec_row_soft`, the softmax step of the row engine, same conditions | no negative slack | +616.7 ps worst (the result FIFO's read pointer to `vec_dexp_o`, 16 levels), no path from an input port to an output port, reset checks met; 403,509 cells (-108 ps on 120 endpoints before the groups and SCALE were taken into flops ahead of the scale multipliers) | `make synth-vec_row_soft` |
 | `gn_pu_vec_row`, the whole row engine with the accumulators, the tree, the softmax step and RSQRT as timing models, same conditions | no negative slack | +300 ps worst (`row_q` through the length address adder to `abuf_req_row_o`, 19 levels), accumulator pins +728 ps, tree pins +370 ps, softmax step pins +411 ps, scalar step +793 ps, no path from an input port to an output port, also through the ports of the five units; 131,593 cells and 4 models | `make synth-vec_row` |
-| `gn_pu_vec_act` with the 16 `gn_vec_sfu` and its FP32 and wide arithmetic units as timing models, same conditions | no negative slack | +51.8 ps (the `share_valid_i` port into the `op_i` pins of the special-function units), no path from an input port to an output port, reset checks met; 194,124 cells and 112 models; the timing step took 56 min 37 s of its one-hour limit on a loaded host | `make synth-vec_act` |
+| `gn_pu_vec_act` with the 16 `gn_vec_sfu` and its FP32 and wide arithmetic units as timing models, same conditions | no negative slack | +52.8 ps (the `share_valid_i` port into the `op_i` pins of the special-function units), no path from an input port to an output port, reset checks met; 194,141 cells and 112 models | `make synth-vec_act` |
 | `gn_vec_fmul`, `gn_vec_fma`, `gn_vec_fadd` and `gn_vec_wmul`, the arithmetic units of the activation unit, same conditions | no negative slack | `gn_vec_fmul` +118.7 ps, `gn_vec_wmul` +250.6 ps and `gn_vec_fadd` +417.6 ps (its RTL unchanged since that run). `gn_vec_fma` misses by -66.5 ps on 8 endpoints (`b_i` into the product register, 28 levels, under the half-cycle port budget; +92.0 ps before its rounding reported a side, with that stage unchanged). No path from an input port to an output port; 5,475, 5,439, 2,162 and 8,640 cells | `make synth-fmul`, `make synth-fma`, `make synth-fadd`, `make synth-wmul` |
 | `gn_pu_vec_rot`, the rotary datapath with its 16 `gn_vec_dot2` as timing models, same conditions | no negative slack | +621.9 ps (`out_ready_i` into a read pointer of a stream), no path from an input port to an output port, reset checks met; 146,225 cells and 16 models | `make synth-vec_rot` |
 | `gn_pu_vec`, the VECTOR unit with its rotary datapath, activation unit, row accumulators, tree, softmax step and RSQRT as timing models, same conditions | no negative slack | +143.3 ps worst (`desc_ready_i` into the load row register, 26 levels), row engine +335.1 ps, pass engine +683.9 ps, read streams +692.7 ps, write pieces +876.9 ps; no path from an input port to an output port, also through the ports of its units; reset checks met; 322,615 cells and 6 models | `make synth-pu_vec` |
