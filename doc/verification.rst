@@ -400,9 +400,9 @@ ded628f     2026-12-21 stopped   none     none      none
 =========== ========== ========= ======== ========= ===============
 
 ``make regress`` ran whole on b47884e, the landed head of the release that
-added the layout flow, at the start of the session that made the output
-rounding of wide results take the side of their exact value, with four job
-slots at low priority beside that session's builds. Lint, elaboration and
+added the layout flow, before the output rounding of wide results took the
+side of their exact value, with four job slots at low priority beside other
+builds. Lint, elaboration and
 every target finished with no failure outside the list: ``test-pu`` (210),
 ``test-pu-layout`` (144, ``vector_softmax_reset`` listed), the ``GnCfgDual``
 list (215 passed, 63 listed), the ``GnCfgFull`` list (59 of 59),
