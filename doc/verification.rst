@@ -410,6 +410,15 @@ list (215 passed, 63 listed), the ``GnCfgFull`` list (59 of 59),
 killed and the 5 listed survivors). This covers the cases that the paragraph
 below names as not run on that RTL.
 
+On 7eac064, whose wide results take the side of their exact value and
+saturate, the CI run of section 2.1 ran from a fresh clone with an empty
+home and passed every stage: lint, elaboration, the CI set with 8,582,527
+checks passed, 0 failed and the listed failures, and the mutant table (258
+killed, 2 proved, 2 waived, the 5 listed survivors). It took 1,636 s and
+11,227 CPU s, above the budget of 9,000 CPU s. ``make regress`` was not run
+on this RTL, so its regress-only cases, ``test-pu-layout`` as a whole,
+``perf_dual`` and the whole targets of the listed survivors did not run on it.
+
 Before that run, ``make regress`` had not been run on the RTL of the release that added the
 layout flow and registered the ports of the control, the buffers, the row
 engine, the VECTOR pass, the DMA, the gather unit and the sequencer, so the
