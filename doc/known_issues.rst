@@ -258,7 +258,7 @@ The checks below are missing or limited in this release.
    * - Builds not run again after the wide-result rounding change
      - The units that now carry or use the side of a wide result were synthesized again where time allowed: ``make synth-fmul``, ``-fma``, ``-wmul``, ``-dot2``, ``-lane``, ``-vec_act``, ``-vec_rot`` and ``-vec_row_soft`` (README, section 3), and ``make pnr-gn_vec_dot2`` and ``make pnr-gn_vec_wmul``. ``make synth-vec_row_acc``, ``-vec_row``, ``-vec_row_top``, ``-pu_vec`` and ``-tile``, the attention builds ``synth-attn_comb``, ``-attn_out``, ``-attn_p`` and ``-attn_state``, the layout of ``gn_vec_lane`` and the netlist reset check of the lane were not run on the changed RTL, so their README figures are of the RTL before it. Those units gained only the side and wide-flag wires beside the exponent offset and tie-offs of the new ports, except the element-wise pass, whose ADD side adds a sign test on a dropped term.
    * - The CI run has little margin
-     - CI now runs every row of the mutant table. On 8 cores ``.ci/run`` passed in 1,251 s and 8,695 CPU seconds on commit 9ac73ea (8,025 on e3673c3), within the 30 minutes and, by 3 %, within the 9,000 CPU seconds. On two cores (``taskset -c 0,1``, commit a27e1dc) it took 5,832 s, 97.2 minutes, and 7,579 CPU seconds, but its ``GnCfgFull`` build was stopped by the out-of-memory killer while a second measurement ran beside it, so the two targets measured on ``GnCfgFull`` did not run. With them the run is put at about 101 minutes, just above the 100 minutes aimed at and within the two hours of CI. About a third of the two-core time is not CPU time of the run, because the mutant runner's builds and rows wait on one another while a core is free. The six rows in package functions each rebuild the PU testbench in a copy of their own (about 1,250 CPU seconds together), which a selection read from a package variable would avoid.
+     - CI now runs every row of the mutant table. On 8 cores ``.ci/run`` passed in 1,251 s and 8,695 CPU seconds on commit 9ac73ea (8,025 on e3673c3), within the 30 minutes and, by 3 %, within the 9,000 CPU seconds. On two cores (``taskset -c 0,1``, commit a27e1dc) it took 5,832 s, 97.2 minutes, and 7,579 CPU seconds, but its ``GnCfgFull`` build was stopped by the out-of-memory killer while a second measurement ran beside it, so the two targets measured on ``GnCfgFull`` did not run. With them the run is put at about 101 minutes, just above the 100 minutes aimed at and within the two hours of CI. About a third of the two-core time is not CPU time of the run, because the mutant runner's builds and rows wait on one another while a core is free. The six rows in package functions each rebuild the PU testbench in a copy of their own (about 1,250 CPU seconds together), which a selection read from a package variable would avoid. On this release's RTL a local run from a fresh clone took 1,636 s and 11,227 CPU seconds, above the 9,000, on a host whose other builds had been stopped but whose core count and load differ from the CI machine's, so the CPU budget is not shown to hold.
    * - The backpressure mode covers the HBM ports only
      - Host and MSI stalls are a mode of their own (test plan, section 5.7), never combined with the HBM backpressure mode, and the HBM write model never takes W before its AW.
    * - Units past the split size
